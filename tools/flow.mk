@@ -1,0 +1,26 @@
+# Commands of the simulator, synthesis, router and equivalence checker, included by the Makefile.
+
+# SIMULATION
+# The test runner fills in the fields in braces for each test. Sources without a time unit
+# get 1ns/1ps.
+SIM = poppy sim -f {filelist} --top {top} --seed {seed} --timescale 1ns/1ps \
+	--cache {workdir}/cache {plusargs}
+
+# ELABORATION CHECKS
+# Chip rules refuse undriven and multiply driven nets and loops, and --no-latches refuses
+# every latch outside the clock-gate wrapper.
+ELAB = gatesyn lint --top $(TOP) --rules chip --no-latches --blackbox $(CLOCK_GATE) \
+	$(addprefix --ours ,$(MODELS)) -f $(RTL_F)
+
+# SYNTHESIS
+# The first Liberty file sets the time unit, so the macros' files, in ns, come last.
+SYNTH = gatesyn --top $(TOP) $(addprefix --lib ,$(CELL_LIBS) $(MACRO_LIBS)) --sdc $(SDC) \
+	$(foreach cell,$(DONT_USE),--dont-use '$(cell)') --same-polarity --threads $(THREADS) \
+	--stat $(SYNTH_DIR)/cells.txt -o $(SYNTH_DIR)/$(TOP).v -f $(RTL_F)
+
+# PLACE AND ROUTE
+# Takes the place of openroad in the stock flow.
+PNR = /usr/local/bin/laypnr
+
+# EQUIVALENCE
+EQ = eqcheck
