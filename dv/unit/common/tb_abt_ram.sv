@@ -1,0 +1,111 @@
+// Testbench of the RAM wrappers in flop and macro configurations.
+module tb_abt_ram;
+
+  localparam int Configs = 9;
+  localparam int TimeoutCycles = 20000;
+
+  logic clk = 1'b0;
+  logic [Configs-1:0] done;
+  int errors[Configs];
+
+  always #1.25ns clk = !clk;
+
+  // CONFIGURATIONS
+  abt_ram_1r1w_check #(
+      .DEPTH(16),
+      .WIDTH(32)
+  ) u_1r1w_flops (
+      .clk_i(clk),
+      .done_o(done[0]),
+      .errors_o(errors[0])
+  );
+  abt_ram_1r1w_check #(
+      .DEPTH(64),
+      .WIDTH(64)
+  ) u_1r1w_flops_limit (
+      .clk_i(clk),
+      .done_o(done[1]),
+      .errors_o(errors[1])
+  );
+  abt_ram_1r1w_check #(
+      .DEPTH(64),
+      .WIDTH(100)
+  ) u_1r1w_64 (
+      .clk_i(clk),
+      .done_o(done[2]),
+      .errors_o(errors[2])
+  );
+  abt_ram_1r1w_check #(
+      .DEPTH(128),
+      .WIDTH(40)
+  ) u_1r1w_128 (
+      .clk_i(clk),
+      .done_o(done[3]),
+      .errors_o(errors[3])
+  );
+  abt_ram_1r1w_check #(
+      .DEPTH(256),
+      .WIDTH(48)
+  ) u_1r1w_256 (
+      .clk_i(clk),
+      .done_o(done[4]),
+      .errors_o(errors[4])
+  );
+  abt_ram_1r1w_check #(
+      .DEPTH(200),
+      .WIDTH(24)
+  ) u_1r1w_200 (
+      .clk_i(clk),
+      .done_o(done[5]),
+      .errors_o(errors[5])
+  );
+  abt_ram_1p_check #(
+      .DEPTH(32),
+      .WIDTH(16)
+  ) u_1p_flops (
+      .clk_i(clk),
+      .done_o(done[6]),
+      .errors_o(errors[6])
+  );
+  abt_ram_1p_check #(
+      .DEPTH(256),
+      .WIDTH(204)
+  ) u_1p_256 (
+      .clk_i(clk),
+      .done_o(done[7]),
+      .errors_o(errors[7])
+  );
+  abt_ram_1p_check #(
+      .DEPTH(300),
+      .WIDTH(20)
+  ) u_1p_300 (
+      .clk_i(clk),
+      .done_o(done[8]),
+      .errors_o(errors[8])
+  );
+
+  // RESULT
+  initial begin
+    int total;
+    fork
+      wait (&done);
+      repeat (TimeoutCycles) @(posedge clk);
+    join_any
+    total = 0;
+    for (int i = 0; i < Configs; i++) begin
+      total += errors[i];
+    end
+    if (!(&done)) begin
+      $display("timeout after %0d cycles", TimeoutCycles);
+      total++;
+    end
+    if (total == 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $display("TEST FAILED (%0d errors)", total);
+      $fatal(1);
+    end
+  end
+
+endmodule

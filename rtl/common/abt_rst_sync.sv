@@ -1,0 +1,27 @@
+// Reset synchronizer with asynchronous assertion and synchronous release.
+`include "abt_assert.svh"
+
+module abt_rst_sync #(
+    parameter int unsigned STAGES = 2
+) (
+    input  logic clk_i,
+    input  logic rst_ni,
+    output logic rst_no
+);
+
+  logic [STAGES-1:0] stage_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_q <= '0;
+    end else begin
+      stage_q <= {stage_q[STAGES-2:0], 1'b1};
+    end
+  end
+
+  assign rst_no = stage_q[STAGES-1];
+
+  // ASSERTIONS
+  `ABT_STATIC_ASSERT(STAGES >= 2, "abt_rst_sync needs at least two stages")
+
+endmodule
