@@ -1,0 +1,172 @@
+#!/usr/bin/env python3
+"""Run the tests of a test list in parallel and report one line per test."""
+
+import argparse
+import concurrent.futures
+import os
+import re
+import shlex
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+DEFAULT_TIMEOUT = 600
+PASS_LINE = re.compile(r"^TEST PASSED\b", re.MULTILINE)
+FAIL_LINE = re.compile(r"^TEST FAILED\b", re.MULTILINE)
+PYTEST_SUMMARY = re.compile(r"^=*\s*(\d+ (?:passed|failed|errors?|skipped|deselected)\b.*) in [\d.]+s",
+                            re.MULTILINE)
+
+
+def parse_list(path):
+    """Tests as dictionaries, in list order. Fields: name, files, top, seed, plusargs, timeout."""
+    tests = []
+    for number, raw in enumerate(Path(path).read_text().splitlines(), 1):
+        line = raw.split("#", 1)[0].strip()
+        if not line:
+            continue
+        fields = line.split()
+        where = f"{path}:{number}"
+        if len(fields) >= 2 and fields[1] == "pytest":
+            if len(fields) not in (3, 4):
+                raise SystemExit(f"{where}: expected 'name pytest path [timeout]'")
+            tests.append({"name": fields[0], "kind": "pytest", "path": fields[2],
+                          "timeout": int(fields[3]) if len(fields) == 4 else DEFAULT_TIMEOUT})
+        else:
+            if len(fields) not in (5, 6):
+                raise SystemExit(f"{where}: expected 'name files top seed plusargs [timeout]'")
+            tests.append({"name": fields[0], "kind": "sim", "files": fields[1], "top": fields[2],
+                          "seed": fields[3],
+                          "plusargs": [] if fields[4] == "-" else fields[4].split(","),
+                          "timeout": int(fields[5]) if len(fields) == 6 else DEFAULT_TIMEOUT})
+    names = [test["name"] for test in tests]
+    duplicates = sorted({name for name in names if names.count(name) > 1})
+    if duplicates:
+        raise SystemExit(f"{path}: duplicate test names {' '.join(duplicates)}")
+    return tests
+
+
+def known_issues(path):
+    """First-column entries of the tables in a reStructuredText file of known issues."""
+    names = set()
+    if not Path(path).exists():
+        return names
+    rule = re.compile(r"^\s*=+(\s+=+)+\s*$")
+    rules_seen = 0
+    for line in Path(path).read_text().splitlines():
+        if rule.match(line):
+            rules_seen = rules_seen + 1 if rules_seen < 3 else 1
+            continue
+        if rules_seen == 2 and line.strip():
+            names.add(line.split()[0])
+    return names
+
+
+def command_for(test, sim_template, workdir):
+    if test["kind"] == "pytest":
+        return [sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider", test["path"]]
+    words = []
+    for word in shlex.split(sim_template):
+        if word == "{plusargs}":
+            words.extend(test["plusargs"])
+        else:
+            words.append(word.format(filelist=test["files"], top=test["top"], seed=test["seed"],
+                                     workdir=workdir))
+    return words
+
+
+def verdict(test, returncode, log):
+    if returncode is None:
+        return "timeout"
+    if test["kind"] == "pytest":
+        summary = PYTEST_SUMMARY.findall(log)
+        if returncode != 0 or not summary:
+            return f"exit {returncode}"
+        if re.search(r"\b(failed|error|errors)\b", summary[-1]) or "passed" not in summary[-1]:
+            return summary[-1]
+        return None
+    if returncode != 0:
+        return f"exit {returncode}"
+    if FAIL_LINE.search(log):
+        return "bench reported TEST FAILED"
+    if not PASS_LINE.search(log):
+        return "no TEST PASSED line"
+    return None
+
+
+def run_one(test, sim_template, out_dir):
+    workdir = out_dir / test["name"]
+    workdir.mkdir(parents=True, exist_ok=True)
+    log_path = out_dir / f"{test['name']}.log"
+    missing = []
+    if test["kind"] == "sim":
+        missing = [test["files"]] if not Path(test["files"]).is_file() else []
+    elif not Path(test["path"]).exists():
+        missing = [test["path"]]
+    if missing:
+        log_path.write_text(f"missing {' '.join(missing)}\n")
+        return test, f"missing {' '.join(missing)}", 0.0
+
+    command = command_for(test, sim_template, workdir)
+    start = time.monotonic()
+    with open(log_path, "w") as log:
+        log.write("$ " + shlex.join(command) + "\n")
+        log.flush()
+        process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT,
+                                   stdin=subprocess.DEVNULL, start_new_session=True)
+        try:
+            returncode = process.wait(timeout=test["timeout"])
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, 9)
+            process.wait()
+            returncode = None
+    elapsed = time.monotonic() - start
+    return test, verdict(test, returncode, log_path.read_text(errors="replace")), elapsed
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--list", default="dv/tests.list")
+    parser.add_argument("--known", default="doc/known_issues.rst")
+    parser.add_argument("--out", default="build/test")
+    parser.add_argument("--sim", required=True, help="simulator command template")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    parser.add_argument("--only", nargs="*", help="names of the tests to run")
+    args = parser.parse_args()
+
+    tests = parse_list(args.list)
+    if args.only:
+        unknown = set(args.only) - {test["name"] for test in tests}
+        if unknown:
+            raise SystemExit(f"unknown tests: {' '.join(sorted(unknown))}")
+        tests = [test for test in tests if test["name"] in args.only]
+    known = known_issues(args.known)
+    out_dir = Path(args.out)
+    out_dir.mkdir(parents=True, exist_ok=True)
+
+    passed = failed = known_failed = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        futures = [pool.submit(run_one, test, args.sim, out_dir) for test in tests]
+        for future in concurrent.futures.as_completed(futures):
+            test, reason, elapsed = future.result()
+            if reason is None:
+                passed += 1
+                print(f"PASS  {test['name']}  ({elapsed:.1f} s)", flush=True)
+            elif test["name"] in known:
+                known_failed += 1
+                print(f"FAIL  {test['name']}  {reason} (known issue)", flush=True)
+            else:
+                failed += 1
+                print(f"FAIL  {test['name']}  {reason}  log {out_dir / (test['name'] + '.log')}",
+                      flush=True)
+
+    if known_failed:
+        print(f"{known_failed} failing test(s) are listed as known issues")
+    summary = f"{passed} passed, {failed + known_failed} failed"
+    (out_dir / "summary.txt").write_text(summary + "\n")
+    print(summary)
+    return 1 if failed or not tests else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,28 @@
+# Times in ps, as in the ASAP7 Liberty files.
+set clk_period 2500
+# The APB clock is taken at 100 MHz, because the requirements give no figure.
+set pclk_period 10000
+
+# CLOCKS
+create_clock -name clk_i -period $clk_period [get_ports clk_i]
+create_clock -name pclk_i -period $pclk_period [get_ports pclk_i]
+set_clock_groups -asynchronous -group [get_clocks clk_i] -group [get_clocks pclk_i]
+set_clock_uncertainty 50 [all_clocks]
+
+# PORT DELAYS
+# The APB ports belong to pclk_i and every other port to clk_i. The minimum delays model the
+# hold side of the neighbouring logic.
+set apb_inputs [get_ports {presetn_i paddr_i* psel_i penable_i pwrite_i pwdata_i* pstrb_i* pprot_i*}]
+set apb_outputs [get_ports {prdata_o* pready_o pslverr_o}]
+set clk_inputs [delete_from_list [all_inputs] [concat [get_ports {clk_i pclk_i}] $apb_inputs]]
+set clk_outputs [delete_from_list [all_outputs] $apb_outputs]
+
+set_input_delay -max [expr {0.3 * $clk_period}] -clock clk_i $clk_inputs
+set_input_delay -min [expr {0.05 * $clk_period}] -clock clk_i $clk_inputs
+set_output_delay -max [expr {0.3 * $clk_period}] -clock clk_i $clk_outputs
+set_output_delay -min [expr {-0.05 * $clk_period}] -clock clk_i $clk_outputs
+
+set_input_delay -max [expr {0.3 * $pclk_period}] -clock pclk_i $apb_inputs
+set_input_delay -min [expr {0.05 * $pclk_period}] -clock pclk_i $apb_inputs
+set_output_delay -max [expr {0.3 * $pclk_period}] -clock pclk_i $apb_outputs
+set_output_delay -min [expr {-0.05 * $pclk_period}] -clock pclk_i $apb_outputs

@@ -1,0 +1,27 @@
+ABT_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+ABT_MACROS := fakeregfile_64x64 fakeregfile_128x64 fakeram7_256x34
+
+export PLATFORM = asap7
+export DESIGN_NAME = abt_top
+export DESIGN_NICKNAME = abt_top
+
+export VERILOG_FILES = $(addprefix $(ABT_ROOT)/,$(filter %.sv,$(shell sed -e 's@//.*@@' $(ABT_ROOT)/rtl/abt.f)))
+export VERILOG_INCLUDE_DIRS = $(ABT_ROOT)/rtl/include
+export SDC_FILE = $(ABT_ROOT)/syn/abt_top.sdc
+
+# MACROS
+export ADDITIONAL_LEFS = $(foreach macro,$(ABT_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(ABT_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+# CORNERS
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# FLOORPLAN
+export CORE_UTILIZATION = 40
+export CORE_ASPECT_RATIO = 1
+export PLACE_DENSITY = 0.55
