@@ -1,0 +1,163 @@
+Design
+======
+
+The DSP runs every symbol of every pair through one clock domain, the
+loop-timed 400 MHz ``clk_i``, and works on blocks of 64 symbols. The echo and
+NEXT cancellers are partitioned overlap-save filters in the frequency domain,
+so the design is built around one block pipeline. A shared transform unit turns
+TX symbols into spectra, the filter bank sweeps the spectra against the
+coefficients once per block, and the coefficient update rides on the same
+sweep. The equalizer, slicer, timing loop and deskew are symbol-rate logic
+around that pipeline. The APB registers are the only logic on ``pclk_i``.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Module
+     - Job
+   * - Registers
+     - ``abt_regs``
+     - APB4 slave, request/acknowledge crossing into ``clk_i``, register file,
+       interrupts, snapshot window
+   * - Converter interface
+     - ``abt_conv``
+     - DC removal, clip detection, AGC gain after the canceller, DAC path
+   * - Precoder
+     - ``abt_thp``
+     - four 24-tap THPs with two's-complement modulo and shadow swap
+   * - Transform unit
+     - ``abt_xform``
+     - 14 paths of 128-point real FFT or IFFT, block floating, static slot table
+   * - Filter bank
+     - ``abt_fbank``
+     - frequency-domain delay line, coefficient RAM, 56 complex MAC lanes
+   * - Coefficient update
+     - ``abt_update``
+     - per-bin power, reciprocal, scaled error, 28 gradient lanes, constraint
+       and restore merge
+   * - Canceller sum
+     - ``abt_ecsum``
+     - receive alignment, subtraction of the estimate, error block assembly
+   * - Receive equalizer
+     - ``abt_rxeq``
+     - FFE with LMS, training DFE, receiver modulo, PAM16 slicer, MSE
+   * - Timing recovery
+     - ``abt_timing``
+     - Mueller-Muller detector, second-order loop, phase code
+   * - Deskew
+     - ``abt_deskew``
+     - per-pair 32-symbol FIFOs and the common RX strobe
+   * - Snapshot store
+     - ``abt_snap``
+     - snapshot RAM, capture, verify and load, APB window
+   * - Sequencer
+     - ``abt_seq``
+     - time base, training states, gears, freeze, fast retrain, fallback
+
+Shared widths, enums and the structs that pass between units are in
+``abt_pkg``. Every module uses the assertion macros of ``abt_assert.svh``.
+RAMs, synchronizers, reset synchronizers and the clock gate are only used
+through the wrappers in ``rtl/common``. The RAM wrappers map every array over
+4,096 bits onto the ASAP7 ``fakeregfile`` and ``fakeram7`` macros and keep
+smaller arrays in flops.
+
+Dataflow
+--------
+
+The sequencer's time base drives every unit with a registered ``timebase_t``
+(symbol enable, block start, cycle within the block, block epoch, rate) and a
+``ctl_t`` that carries the state, the adaptation enables, the step shifts of
+the gear schedule and the per-pair freeze.
+
+* TX. The precoder turns PCS codes into s4.5 values. The converter interface
+  sends them to the DACs, and the transform unit keeps the last 128 of each
+  pair for the overlap-save window.
+* Spectra. Once per block the transform unit produces the four TX spectra. The
+  filter bank stores them in its delay line and sweeps the 64 slots against the
+  56 partitions, giving four output spectra. The output IFFTs turn them into
+  the echo and NEXT estimate of the block.
+* RX. The converter interface removes DC and flags clipping. The canceller sum
+  delays the samples to meet their estimate and subtracts it, giving the
+  cancelled signal ``r``. The AGC gain is applied to ``r``, and the equalizer
+  runs the FFE, DFE or modulo slicer on the result. Deskew lines the four pairs
+  up for the PCS.
+* Update. The error block (``r`` in training, the slicer error in data) goes
+  through the error FFTs. The update scales it by the reciprocal of the total
+  TX power per bin and applies the gradient in a later sweep, four blocks after
+  the TX block at 5G.
+
+Spectral streams pass between units as ``xf_stream_t``, one point per cycle
+with valid, first, last, index, data, block exponent and job tag. Nothing in
+the block pipeline waits on a handshake. Every consumer aligns on ``first``.
+
+Budgets
+-------
+
+Multipliers count products of two run-time operands that are each 8 bits or
+wider.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Multipliers
+   * - filter bank, 56 lanes x 3
+     - 168
+   * - update, 28 gradient lanes x 3
+     - 84
+   * - normalization (power 2, Newton 2, error scaling 8)
+     - 12
+   * - transform, 14 paths x (3 twiddle + 2 split/merge)
+     - 70
+   * - THP, 4 x 24
+     - 96
+   * - FFE 4 x 32, FFE LMS 4 x 4
+     - 144
+   * - AGC 4, MSE 4
+     - 8
+   * - total (requirement 600, filter bank and update 280)
+     - 582
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Organization
+     - Macros
+     - kbit
+   * - coefficients
+     - 64 x 2,240
+     - 35 fakeregfile_64x64
+     - 143.4
+   * - delay line
+     - 64 x 1,232
+     - 20 fakeregfile_64x64
+     - 81.9
+   * - scaled error
+     - 64 x 128
+     - 2 fakeregfile_64x64
+     - 8.2
+   * - receive alignment
+     - 256 x 48
+     - 2 fakeregfile_128x64
+     - 16.4
+   * - snapshot
+     - 256 x 204
+     - 6 fakeram7_256x34
+     - 52.2
+   * - total (requirement 320)
+     -
+     -
+     - 302.1
+
+These are the planned figures. The measured ones are in the README, with the
+make target that measured them.
+
+Units in detail
+---------------
+
+The notes below are kept by the unit designers.

@@ -1,0 +1,433 @@
+Interface specification
+=======================
+
+Abutment-EC is the four-pair DSP of a 2.5GBASE-T/5GBASE-T PHY. This note gives
+everything that is seen at the ports and in the registers of ``abt_top``. It is
+written so that the block can be verified from it without reading the RTL.
+Internal formats and pipelines are in ``design.rst`` and the unit notes.
+
+Clocks and domains
+------------------
+
+The block has two clock domains.
+
+* ``clk_i`` is the loop-timed symbol clock, 400 MHz. Every port except the APB
+  port and ``irq_o`` belongs to it.
+* ``pclk_i`` is the APB clock. It is asynchronous to ``clk_i`` and may be
+  faster or slower.
+
+Each domain has its own active-low asynchronous reset (``rst_ni`` for ``clk_i``,
+``presetn_i`` for ``pclk_i``). Both are released synchronously inside the block.
+
+At 5G one symbol per pair is exchanged in every ``clk_i`` cycle. At 2.5G one
+symbol per pair is exchanged in every second cycle. Symbols are grouped into
+blocks of 64. A block lasts 64 cycles at 5G and 128 cycles at 2.5G.
+
+Ports
+-----
+
+All ports are sampled or driven on the rising edge of their clock. Buses of
+four pairs are packed with pair A in the least significant field (index 0).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 6 10 54
+
+   * - Port
+     - Dir
+     - Width
+     - Clock
+     - Function
+   * - ``clk_i``
+     - in
+     - 1
+     -
+     - symbol clock, 400 MHz
+   * - ``rst_ni``
+     - in
+     - 1
+     - async
+     - reset of the ``clk_i`` domain, active low
+   * - ``pclk_i``
+     - in
+     - 1
+     -
+     - APB clock
+   * - ``presetn_i``
+     - in
+     - 1
+     - async
+     - reset of the APB domain, active low
+   * - ``paddr_i``
+     - in
+     - 16
+     - pclk
+     - APB4 byte address, bits 1:0 ignored
+   * - ``psel_i``, ``penable_i``, ``pwrite_i``
+     - in
+     - 1 each
+     - pclk
+     - APB4 control
+   * - ``pwdata_i``
+     - in
+     - 32
+     - pclk
+     - write data
+   * - ``pstrb_i``
+     - in
+     - 4
+     - pclk
+     - byte strobes (see the register map for their use)
+   * - ``pprot_i``
+     - in
+     - 3
+     - pclk
+     - ignored, every access is allowed
+   * - ``prdata_o``
+     - out
+     - 32
+     - pclk
+     - read data, valid with ``pready_o``
+   * - ``pready_o``
+     - out
+     - 1
+     - pclk
+     - transfer complete
+   * - ``pslverr_o``
+     - out
+     - 1
+     - pclk
+     - error response, valid with ``pready_o``
+   * - ``irq_o``
+     - out
+     - 1
+     - clk
+     - interrupt, a level
+   * - ``adc_data_i``
+     - in
+     - 4 x 12
+     - clk
+     - ADC samples, two's complement, taken in cycles with ``conv_strobe_o``
+   * - ``dac_data_o``
+     - out
+     - 4 x 10
+     - clk
+     - DAC codes in s4.5, valid in cycles with ``conv_strobe_o``
+   * - ``conv_strobe_o``
+     - out
+     - 1
+     - clk
+     - converter symbol strobe
+   * - ``phase_code_o``
+     - out
+     - 10
+     - clk
+     - sampling-phase code to the analog front end
+   * - ``pcs_tx_level_i``
+     - in
+     - 4 x 4
+     - clk
+     - PAM16 codes from the PCS, taken in cycles with ``pcs_tx_strobe_o``
+   * - ``pcs_tx_precode_i``
+     - in
+     - 1
+     - clk
+     - precode flag of the symbols taken in the same cycle
+   * - ``pcs_tx_strobe_o``
+     - out
+     - 1
+     - clk
+     - the block takes a TX symbol of every pair in this cycle
+   * - ``pcs_rx_soft_o``
+     - out
+     - 4 x 12
+     - clk
+     - deskewed soft values in s4.7, valid with ``pcs_rx_strobe_o``
+   * - ``pcs_rx_code_o``
+     - out
+     - 4 x 4
+     - clk
+     - hard decisions (PAM16 codes), valid with ``pcs_rx_strobe_o``
+   * - ``pcs_rx_strobe_o``
+     - out
+     - 1
+     - clk
+     - common RX strobe of all four pairs
+   * - ``pcs_rx_valid_o``
+     - out
+     - 1
+     - clk
+     - the RX symbols are data-mode symbols of a trained link
+   * - ``pcs_rx_precode_i``
+     - in
+     - 1
+     - clk
+     - announcement of the partner's first precoded symbol, a pulse on an RX strobe
+   * - ``pcs_retrain_i``
+     - in
+     - 1
+     - clk
+     - fast-retrain request from the PCS
+   * - ``link_state_o``
+     - out
+     - 4
+     - clk
+     - sequencer state (encoding below)
+
+Every output of the ``clk_i`` domain is driven from a register. Inputs are
+registered on entry.
+
+Number formats
+--------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Format
+     - Meaning
+   * - PAM16 code ``c``
+     - 4-bit unsigned
+     - level ``2c - 15``, so code 0 is -15 and code 15 is +15
+   * - PAM2 training symbol
+     - code 3 or 12
+     - level -9 or +9
+   * - DAC code
+     - s4.5, 10 bits
+     - precoded value ``v`` in [-16, 16), LSB 1/32 of a level unit
+   * - Soft value
+     - s4.7, 12 bits
+     - wrapped FFE output in [-16, 16), LSB 1/128
+   * - THP and DFE coefficient
+     - s3.10, 14 bits
+     - tap ``b_k`` in symbol units, LSB 1/1024
+   * - ADC sample
+     - 12-bit two's complement
+     - code -2048 and +2047 are clipped samples
+   * - Phase code
+     - 10-bit unsigned
+     - sampling phase in units of 1/1024 UI, wrapping
+   * - MSE
+     - u0.16
+     - mean squared slicer error in squared level units, saturating just below 1
+
+The THP output follows ``v = wrap(x - sum_k b_k v_(n-k))`` with ``x`` the level
+of the PCS code. The wrap is the two's-complement overflow of the s4.5 format,
+whose sign bit weighs -16, so ``v`` always lies in [-16, 16). The exact
+rounding of the product sum is given in the precoder note.
+
+Transmit path
+-------------
+
+``pcs_tx_strobe_o`` is high in every cycle at 5G and in every second cycle at
+2.5G. In such a cycle the block takes one code of every pair and the precode
+flag. The PCS holds its outputs until a cycle with the strobe has passed.
+
+While the precode flag is low, the DAC code is the level itself in s4.5 (for
+example code 12 gives +9.0). The first symbol with the flag high is the first
+precoded symbol. In the states IDLE, LISTEN and SILENT the DAC codes are zero,
+whatever the PCS sends.
+
+Partner coefficients are written into the THP shadow through the registers and
+armed by a commit. The armed set replaces the active set of all four pairs, 96
+taps, in exactly one symbol: the first precoded symbol, or when precoding is
+already on, the first symbol of the next block. The epoch of that block is
+reported in status and the THP swap interrupt is raised. Shadow writes between
+a commit and its swap are refused with ``pslverr_o``. An armed set is
+withdrawn, and the shadow unlocked, on every entry to IDLE, LISTEN or AGC.
+
+Receive path
+------------
+
+``pcs_rx_strobe_o`` is the common strobe of the four deskewed pairs. Soft
+values and codes are valid in cycles with the strobe. ``pcs_rx_valid_o`` is
+high only in DATA, from the first symbol after the pipeline refill on entry.
+
+During training the hard decision is the PAM2 decision (code 3 or 12). The
+partner precodes from a symbol that the PCS announces. The PCS raises
+``pcs_rx_precode_i`` for one cycle with ``pcs_rx_strobe_o``. Counting that
+strobe as 0, the output on strobe 512 (``PRECODE_LEAD``) is the first symbol
+that the partner sent precoded. From that symbol on, the soft value is the FFE
+output wrapped into [-16, 16), and the code is the PAM16 decision of it. Every
+pair switches on that same output strobe, whatever its deskew delay.
+
+Deskew delays (0 to 31 symbols per pair) are set by software from the PCS's
+frame alignment. With all delays zero the PCS sees the raw pair streams.
+
+Sequencer states
+----------------
+
+``link_state_o`` and the status register show the state.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - State
+     - TX
+     - Adapting
+     - Leaves when
+   * - 0
+     - IDLE
+     - silent
+     - nothing
+     - start command (slave to LISTEN, master to AGC)
+   * - 1
+     - LISTEN (slave)
+     - silent
+     - DC, FFE, DFE, timing acquisition
+     - proceed command, given once the partner is silent
+   * - 2
+     - AGC
+     - PCS symbols
+     - DC removal settles
+     - block count
+   * - 3
+     - ECHO
+     - PCS symbols, partner silent
+     - echo cancellers
+     - gear schedule ends
+   * - 4
+     - NEXT
+     - PCS symbols, partner silent
+     - echo and NEXT cancellers
+     - gear schedule ends (master to SILENT, slave to TIMING)
+   * - 5
+     - SILENT (master)
+     - silent
+     - nothing
+     - proceed command, given once the slave has trained its cancellers
+   * - 6
+     - TIMING
+     - PCS symbols
+     - AGC gain, timing (slave), FFE
+     - lock or block count
+   * - 7
+     - EQ
+     - PCS symbols
+     - FFE, DFE, timing
+     - MSE below its threshold
+   * - 8
+     - EXCHANGE
+     - PCS symbols
+     - FFE, DFE, timing
+     - DFE taps exported, partner taps committed, both precode markers seen
+   * - 9
+     - DATA
+     - PCS symbols, THP on
+     - everything at tracking steps
+     - retrain request, fallback
+   * - 10
+     - RESTORE
+     - PCS symbols
+     - nothing
+     - loaded (to DATA) or refused (full training)
+
+Every training state has the block limit of the register map. A state that
+reaches it raises the timeout interrupt and falls back. A fallback silences TX,
+withdraws any armed THP set and moves a slave to LISTEN and a master to IDLE,
+so that echo training never starts while the partner transmits. Training then
+starts again on a command from software.
+
+The AGC gain sits after the cancellers. It adapts at the start of TIMING, when
+both ends transmit, and is frozen afterwards.
+
+Snapshot and fast retrain
+-------------------------
+
+In DATA a snapshot of the trained state is captured at a block boundary, on
+command or periodically. Only a healthy boundary is taken: no pair frozen or in
+hold, no retrain pending and every pair's MSE within the capture margin of its
+long-term value. Otherwise the capture waits for the next boundary that is due.
+All adaptation is frozen from the boundary until the capture ends.
+
+A retrain request (``pcs_retrain_i`` or the retrain command) in DATA samples
+rate, echo partitions and role from the registers. With a valid snapshot whose
+header matches them, the block goes to RESTORE, checks every record and loads
+the set, then enters DATA. A restore either loads the whole set or refuses.
+A refusal raises the restore-refused interrupt and falls back to full training.
+Fast retrain at 5G reaches DATA within 1,536 cycles of the request when the
+snapshot is valid.
+
+After a restore the MSE must come within the restore margin of the MSE stored
+in the snapshot within the restore window. If it does not, the block falls back
+to full training with the MSE-check interrupt. Until the check passes, a retrain
+request or an expired freeze limit also falls back, so restores never repeat in
+a loop.
+
+Ordering
+--------
+
+Where two requests can meet on one resource, the outcome is as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Case
+     - Outcome
+   * - APB access to the snapshot window during a capture or restore
+     - completes with ``pslverr_o``, no effect, read data zero; it never delays
+       the capture or restore
+   * - THP commit in the cycle of a swap symbol
+     - a commit takes effect in the cycle after its register write reaches the
+       ``clk_i`` domain; a set armed in the cycle of the swap waits for the next
+       swap point
+   * - Shadow write while a set is armed
+     - refused with ``pslverr_o``, shadow unchanged
+   * - Writes to rate, role or echo partitions during training
+     - take effect at the next training start or accepted retrain request, never
+       in between
+   * - Retrain request before a capture boundary, or in the boundary cycle
+     - the pending capture is cancelled, the old snapshot stays valid and is
+       used for the restore
+   * - Retrain request after a capture boundary, modes unchanged
+     - verify and load are skipped because every loop has been frozen since the
+       boundary; the capture finishes and DATA is entered after the refill
+   * - Retrain request after a capture boundary, rate, partitions or role changed
+     - the capture is aborted, the snapshot is left invalid, and full training
+       starts in the new mode
+   * - Retrain request during RESTORE
+     - ignored; the restore runs to its end
+   * - Retrain request after a restore, before its MSE check passes
+     - falls back to full training
+   * - ADC clip or MSE jump on a pair
+     - that pair's canceller, FFE, DFE and AGC adaptation stop for the hold
+       time; the timing loop holds its proportional input while pair A is
+       frozen; in DATA a freeze longer than the freeze limit raises a retrain
+       request; in training states the freeze only delays convergence
+   * - Start command outside IDLE, proceed command outside LISTEN or SILENT
+     - ignored
+   * - Stop command in any state
+     - IDLE at the next cycle, TX silent, snapshot kept
+
+Resets
+------
+
+A reset of the ``clk_i`` domain alone (``rst_ni`` low, ``presetn_i`` high)
+returns every unit of that domain to IDLE. The DAC codes go to zero,
+``pcs_tx_strobe_o``, ``pcs_rx_strobe_o``, ``pcs_rx_valid_o`` and
+``conv_strobe_o`` are low during the reset, every register returns to its reset
+value, and the snapshot is invalid. The APB side notices the reset even when it
+lasts a single ``clk_i`` cycle. From the moment ``rst_ni`` falls until the APB
+side has seen its synchronized release, every APB access, including one caught
+in flight, completes with ``pslverr_o`` and has no effect. A request that was
+in flight is dropped and never runs after the reset.
+
+A reset of the APB domain alone (``presetn_i`` low, ``rst_ni`` high) does not
+disturb the link. An access that had already reached the ``clk_i`` domain
+completes there, so a write takes effect, but no response is given on APB. The
+first access after ``presetn_i`` rises is served normally.
+
+No port accepts a transfer while the logic behind it is in reset. An APB access
+in the first ``pclk_i`` cycle after ``presetn_i`` rises is served. An access in
+the first cycle after ``rst_ni`` rises completes with ``pslverr_o`` until the
+release has crossed into the APB domain (at most a few ``pclk_i`` cycles), and
+is served after that.
+
+Register map
+------------
+
+The register map is given in ``registers.rst``.
+
+.. include:: registers.rst
