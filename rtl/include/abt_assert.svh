@@ -37,9 +37,9 @@
 `define ABT_COVER(name, prop, clk = clk_i, rst_n = rst_ni) \
   name : cover property (@(posedge clk) disable iff (!(rst_n)) (prop));
 
-// Elaboration-time parameter check
-`define ABT_STATIC_ASSERT(cond, msg) \
-  if (!(cond)) begin : gen_static_assert_failed \
+// Elaboration-time parameter check, named when a scope holds more than one
+`define ABT_STATIC_ASSERT(cond, msg, name = gen_static_assert_failed) \
+  if (!(cond)) begin : name \
     $error(msg); \
   end
 
@@ -51,7 +51,7 @@
 `define ABT_ASSERT_NEXT(name, ante, cons, clk = clk_i, rst_n = rst_ni)
 `define ABT_ASSERT_ONEHOT0(name, sig, clk = clk_i, rst_n = rst_ni)
 `define ABT_COVER(name, prop, clk = clk_i, rst_n = rst_ni)
-`define ABT_STATIC_ASSERT(cond, msg)
+`define ABT_STATIC_ASSERT(cond, msg, name = gen_static_assert_failed)
 
 `endif
 
