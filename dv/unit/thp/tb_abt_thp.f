@@ -1,0 +1,4 @@
++incdir+rtl/include
+rtl/pkg/abt_pkg.sv
+rtl/thp/abt_thp.sv
+dv/unit/thp/tb_abt_thp.sv
