@@ -1,0 +1,133 @@
+Converter interface
+===================
+
+``abt_conv`` sits between the converters and the DSP. On the receive side it
+removes the DC offset of each ADC stream, flags clipped samples and saturates
+the result into the canceller's input format. The digital AGC gain is applied
+later, to the cancelled signal ``r`` from the canceller sum, and gives the
+equalizer input. On the transmit side it registers the precoder output as the
+DAC code. All registers advance in cycles with ``timebase_i.sym_en``, and
+``conv_strobe_o`` is that enable.
+
+We put the AGC after the canceller because a gain set on the local echo alone
+saturates the receive alignment buffer on short cables. The canceller therefore
+works in ADC units, and only the far-end signal is scaled.
+
+DC removal
+----------
+
+Each pair has a leaky integrator ``A`` in s11.14 (26 bits, ADC LSB units). In
+every symbol slot with ``ctl_i.dc_adapt`` high it takes the ADC sample ``a`` of
+the previous slot:
+
+``A' = A - floor(A / 4096) + 4 * a``
+
+This is a one-pole average with a time constant of 4096 symbols (10 us at 5G),
+and it settles within 1/4 LSB above the true mean. ``dc_offset_o`` is the top 16
+bits of ``A`` (s11.4, rounded down). The receive sample is
+
+``rx = sat12(a - floor(A / 16384 + 1/2))``
+
+using ``A`` before the update that takes ``a``. With ``dc_adapt`` low the
+estimate is held. A sample at either rail (code -2048 or +2047) sets ``clip_o``
+for that pair, aligned with the ``rx_o`` sample it belongs to.
+
+AGC
+---
+
+``eq`` is ``r`` (s11.4) times the gain ``g`` (``agc_gain_o``, u3.9) divided by
+64, so one symbol unit at the equalizer is ``64 / g`` ADC LSB:
+
+``eq = sat16(floor((r * g + 128) / 256))`` in s4.11.
+
+The gain adapts on the mean magnitude of ``eq``. ``cfg_i.agc_target`` is that
+target in u4.8 symbol units. In units of 2^-11, the error of each ``eq`` sample
+is ``e = 8 * target - |eq|``, and the gain accumulator ``G`` (u3.21, 24 bits)
+takes
+
+``G' = clamp(G + floor(e * 1024 / 2^mu), 0, 2^24 - 1)``
+
+with ``mu = ctl_i.mu_agc``. The update happens in the slot after ``e`` is
+formed, only for samples that came with ``r_valid_i``, and only while
+``ctl_i.agc_adapt`` is high and the pair's bit of ``ctl_i.freeze`` is low.
+Otherwise the gain is held. ``agc_gain_o`` is the top 12 bits of ``G``, and
+the multiplier uses that value. The gain is 1.0 after reset.
+
+A pulse on ``load_i`` loads ``G`` with ``load_agc_gain_i`` (lower bits zero)
+and ``A`` with ``load_dc_i`` (lower bits zero) in any cycle. A load wins over
+an update in the same cycle.
+
+Note that peaks of PAM16 with ISI run well above the mean magnitude, so the
+target must leave room below the s4.11 limit of 16.
+
+DAC path
+--------
+
+In each slot the DAC register takes ``tx_v_i`` if ``tx_valid_i`` is high and
+``ctl_i.tx_silent`` is low, and zero otherwise.
+
+Timing
+------
+
+The enable is ``sym_en`` throughout, so a value taken in the ``sym_en`` cycle
+of slot ``s`` is seen by the next unit in the ``sym_en`` cycle of a later slot.
+
+===================================== ======== ========= ===========
+Path                                  Slots    5G cycles 2.5G cycles
+===================================== ======== ========= ===========
+``adc_data_i`` to ``rx_o``, ``clip_o`` 2        2         4
+``r_i`` to ``eq_o``                   2        2         4
+``tx_v_i`` to ``dac_data_o``          1        1         2
+===================================== ======== ========= ===========
+
+``rx_valid_o`` equals ``sym_en``. ``eq_valid_o`` is ``sym_en`` for samples
+that entered with ``r_valid_i``. ``r_valid_i`` and ``tx_valid_i`` may only be
+high in cycles with ``sym_en`` (asserted).
+
+Ports
+-----
+
+===================== ===== =============================================================
+Port                  Dir   Function
+===================== ===== =============================================================
+``timebase_i``        in    ``sym_en`` is used
+``ctl_i``             in    ``dc_adapt``, ``agc_adapt``, ``freeze``, ``mu_agc``,
+                            ``tx_silent``
+``cfg_i``             in    ``agc_target`` is used
+``adc_data_i``        in    ADC codes, taken in cycles with ``conv_strobe_o``
+``rx_o``              out   DC-removed samples, 12 bits in ADC LSB
+``rx_valid_o``        out   equal to ``sym_en``
+``clip_o``            out   the sample on ``rx_o`` was at a rail
+``r_i``, ``r_valid_i`` in   cancelled signal, s11.4
+``eq_o``              out   equalizer input, s4.11
+``eq_valid_o``        out   ``eq_o`` carries a sample
+``tx_v_i``,           in    precoder output and its valid
+``tx_valid_i``
+``dac_data_o``        out   DAC codes, s4.5, valid in cycles with ``conv_strobe_o``
+``conv_strobe_o``     out   equal to ``sym_en``
+``agc_gain_o``        out   gain in use, u3.9
+``dc_offset_o``       out   DC estimate, s11.4
+``load_i``            in    load of the snapshot state below
+``load_agc_gain_i``   in    gains to load
+``load_dc_i``         in    DC offsets to load
+===================== ===== =============================================================
+
+Cost
+----
+
+The unit has four multipliers (16 x 13, one per pair) and about 560
+flip-flops. Synthesis of the unit alone at the slow corner meets 2.5 ns, with
+the gain product from ``r_i`` as the longest path.
+
+Verification
+------------
+
+The testbench in ``dv/unit/conv`` checks every output in every cycle against a
+slot-level model in the bench, at 5G and 2.5G. It covers DC convergence to a
+random per-pair offset (within 8 LSB, about four standard deviations of the
+estimate), AGC convergence to the target within 5% with one pair frozen (its
+gain must not move), rail samples, saturation of ``rx`` and ``eq``, gaps in
+``r_valid_i``, fast gain steps that reach the clamps, random loads, silence and
+reset in mid-traffic. Seeds 1 and 2 pass, and six one-line faults in the
+freeze, rounding, rail, error sign, silence and DC enable logic were each
+caught.

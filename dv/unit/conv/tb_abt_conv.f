@@ -1,0 +1,4 @@
++incdir+rtl/include
+rtl/pkg/abt_pkg.sv
+rtl/conv/abt_conv.sv
+dv/unit/conv/tb_abt_conv.sv

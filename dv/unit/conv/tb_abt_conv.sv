@@ -1,0 +1,433 @@
+// Converter interface testbench with a slot-level model of every path.
+module tb_abt_conv;
+  import abt_pkg::*;
+
+  localparam int TimeoutCycles = 600000;
+  localparam int MaxReports = 20;
+  localparam int DcFrac = DC_W - ADC_W;
+  localparam int DcAccFrac = 14;
+  localparam int DcShift = 12;
+  localparam int GainExtra = 12;
+  localparam int GainAccFrac = 9 + GainExtra;
+  localparam longint GainAccMax = (longint'(1) <<< (AGC_W + GainExtra)) - 1;
+  localparam int EqShift = R_FRAC + 9 + 6 - EQ_FRAC;
+
+  // CLOCK AND RESET
+  logic clk = 1'b0;
+  logic rst_n;
+  always #1.25ns clk = !clk;
+
+  // DUT
+  timebase_t                            timebase;
+  ctl_t                                 ctl;
+  cfg_t                                 cfg;
+  logic      [NUM_PAIRS-1:0][ADC_W-1:0] adc;
+  logic      [NUM_PAIRS-1:0][ RX_W-1:0] rx;
+  logic                                 rx_valid;
+  logic      [NUM_PAIRS-1:0]            clip;
+  logic      [NUM_PAIRS-1:0][  R_W-1:0] r;
+  logic                                 r_valid;
+  logic      [NUM_PAIRS-1:0][ EQ_W-1:0] eq;
+  logic                                 eq_valid;
+  logic      [NUM_PAIRS-1:0][DAC_W-1:0] tx_v;
+  logic                                 tx_valid;
+  logic      [NUM_PAIRS-1:0][DAC_W-1:0] dac;
+  logic                                 strobe;
+  logic      [NUM_PAIRS-1:0][AGC_W-1:0] gain;
+  logic      [NUM_PAIRS-1:0][ DC_W-1:0] dc;
+  logic                                 load;
+  logic      [NUM_PAIRS-1:0][AGC_W-1:0] load_gain;
+  logic      [NUM_PAIRS-1:0][ DC_W-1:0] load_dc;
+
+  abt_conv u_dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .timebase_i     (timebase),
+      .ctl_i          (ctl),
+      .cfg_i          (cfg),
+      .adc_data_i     (adc),
+      .rx_o           (rx),
+      .rx_valid_o     (rx_valid),
+      .clip_o         (clip),
+      .r_i            (r),
+      .r_valid_i      (r_valid),
+      .eq_o           (eq),
+      .eq_valid_o     (eq_valid),
+      .tx_v_i         (tx_v),
+      .tx_valid_i     (tx_valid),
+      .dac_data_o     (dac),
+      .conv_strobe_o  (strobe),
+      .agc_gain_o     (gain),
+      .dc_offset_o    (dc),
+      .load_i         (load),
+      .load_agc_gain_i(load_gain),
+      .load_dc_i      (load_dc)
+  );
+
+  // DRIVER KNOBS
+  rate_e                  rate_knob = RATE_5G;
+  int                     dc_offset_knob                   [NUM_PAIRS];
+  int                     adc_amplitude = 300;
+  int                     rail_permille = 0;
+  int                     r_amplitude = 200;  // in ADC LSB
+  int                     r_valid_permille = 1000;
+  logic                   dc_adapt_knob = 1'b0;
+  logic                   agc_adapt_knob = 1'b0;
+  logic                   silent_knob = 1'b0;
+  logic   [NUM_PAIRS-1:0] freeze_knob = '0;
+  int                     mu_knob = 10;
+  int                     load_permille = 0;
+  int                     reset_cycles = 0;
+  int                     tb_cycle = 0;
+  int                     tb_len = BLOCK_LEN;
+
+  // MODEL STATE, one register per DUT stage
+  longint                 m_dc_acc                         [NUM_PAIRS];
+  int                     m_adc                            [NUM_PAIRS];
+  logic                   m_rail                           [NUM_PAIRS];
+  int                     m_rx                             [NUM_PAIRS];
+  logic                   m_clip                           [NUM_PAIRS];
+  longint                 m_product                        [NUM_PAIRS];
+  int                     m_eq                             [NUM_PAIRS];
+  longint                 m_err                            [NUM_PAIRS];
+  longint                 m_gain_acc                       [NUM_PAIRS];
+  int                     m_dac                            [NUM_PAIRS];
+  logic                   m_product_valid;
+  logic                   m_eq_valid;
+  logic                   m_err_valid;
+
+  // RESULTS
+  int                     errors = 0;
+  int                     checks = 0;
+  int                     clips_seen = 0;
+  int                     saturations = 0;
+  int                     loads_seen = 0;
+  int                     gain_moves = 0;
+  int                     gain_clamps = 0;
+  int                     eq_saturations = 0;
+
+  function automatic void fail(input string msg);
+    errors++;
+    if (errors <= MaxReports) begin
+      $display("ERROR at %0t: %s", $time, msg);
+    end
+  endfunction
+
+  function automatic longint floor_div(input longint a, input longint b);
+    longint q;
+    q = a / b;
+    if ((a % b != 0) && ((a < 0) != (b < 0))) begin
+      q = q - 1;
+    end
+    return q;
+  endfunction
+
+  function automatic longint clamp(input longint value, input longint low, input longint high);
+    return (value < low) ? low : ((value > high) ? high : value);
+  endfunction
+
+  function automatic int gain_of(input longint acc);
+    return int'(acc >>> GainExtra);
+  endfunction
+
+  function automatic void model_reset();
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      m_dc_acc[p] = 0;
+      m_adc[p] = 0;
+      m_rail[p] = 1'b0;
+      m_rx[p] = 0;
+      m_clip[p] = 1'b0;
+      m_product[p] = 0;
+      m_eq[p] = 0;
+      m_err[p] = 0;
+      m_gain_acc[p] = longint'(1) <<< GainAccFrac;
+      m_dac[p] = 0;
+    end
+    m_product_valid = 1'b0;
+    m_eq_valid = 1'b0;
+    m_err_valid = 1'b0;
+  endfunction
+
+  // DRIVER
+  always @(negedge clk) begin
+    int value;
+
+    tb_cycle = tb_cycle + 1;
+    if (tb_cycle >= tb_len) begin
+      tb_cycle = 0;
+      timebase.epoch = timebase.epoch + 1'b1;
+      timebase.rate = rate_knob;
+      tb_len = (rate_knob == RATE_5G) ? BLOCK_LEN : 2 * BLOCK_LEN;
+    end
+    timebase.cycle = CYCLE_W'(tb_cycle);
+    timebase.blk_start = (tb_cycle == 0);
+    timebase.sym_en = (timebase.rate == RATE_5G) || (tb_cycle % 2 == 0);
+
+    if (reset_cycles > 0) begin
+      rst_n = 1'b0;
+      reset_cycles--;
+    end else begin
+      rst_n = 1'b1;
+    end
+
+    ctl = '0;
+    ctl.dc_adapt = dc_adapt_knob;
+    ctl.agc_adapt = agc_adapt_knob;
+    ctl.tx_silent = silent_knob;
+    ctl.freeze = freeze_knob;
+    ctl.mu_agc = 5'(mu_knob);
+
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      if (int'($urandom_range(999)) < rail_permille) begin
+        value = $urandom_range(1) ? 2047 : -2048;
+      end else begin
+        value = dc_offset_knob[p] + int'($urandom_range(2 * adc_amplitude)) - adc_amplitude;
+        value = int'(clamp(value, -2048, 2047));
+      end
+      adc[p] = ADC_W'(value);
+      r[p] = R_W'((int'($urandom_range(2 * r_amplitude)) - r_amplitude) * (1 << R_FRAC) +
+                  int'($urandom_range((1 << R_FRAC) - 1)));
+      tx_v[p] = DAC_W'($urandom);
+      load_gain[p] = AGC_W'($urandom);
+      load_dc[p] = DC_W'($urandom);
+    end
+    r_valid = timebase.sym_en && (int'($urandom_range(999)) < r_valid_permille);
+    tx_valid = timebase.sym_en && ($urandom_range(15) != 0);
+    load = (int'($urandom_range(999)) < load_permille);
+  end
+
+  // MODEL AND CHECKER
+  always @(posedge clk) begin
+    longint dc_round;
+    longint diff;
+    longint rounded;
+    longint magnitude;
+    longint step;
+    logic   agc_on;
+
+    if (!rst_n) begin
+      model_reset();
+    end else begin
+      // Outputs of this cycle
+      checks++;
+      if (strobe !== timebase.sym_en || rx_valid !== timebase.sym_en) begin
+        fail("strobe or rx_valid_o differs from the symbol enable");
+      end
+      if (eq_valid !== (m_eq_valid && timebase.sym_en)) begin
+        fail($sformatf("eq_valid_o %0b", eq_valid));
+      end
+      for (int p = 0; p < NUM_PAIRS; p++) begin
+        if (int'($signed(rx[p])) != m_rx[p]) begin
+          fail($sformatf("rx_o pair %0d: %0d, expected %0d", p, $signed(rx[p]), m_rx[p]));
+        end
+        if (clip[p] !== m_clip[p]) begin
+          fail($sformatf("clip_o pair %0d: %0b, expected %0b", p, clip[p], m_clip[p]));
+        end
+        if (int'($signed(eq[p])) != m_eq[p]) begin
+          fail($sformatf("eq_o pair %0d: %0d, expected %0d", p, $signed(eq[p]), m_eq[p]));
+        end
+        if (int'(gain[p]) != gain_of(m_gain_acc[p])) begin
+          fail($sformatf(
+               "agc_gain_o pair %0d: %0d, expected %0d", p, gain[p], gain_of(m_gain_acc[p])));
+        end
+        if (longint'($signed(dc[p])) != (m_dc_acc[p] >>> (DcAccFrac - DcFrac))) begin
+          fail($sformatf("dc_offset_o pair %0d: %0d", p, $signed(dc[p])));
+        end
+        if (int'($signed(dac[p])) != m_dac[p]) begin
+          fail($sformatf("dac_data_o pair %0d: %0d, expected %0d", p, $signed(dac[p]), m_dac[p]));
+        end
+        clips_seen += int'(clip[p] && timebase.sym_en);
+      end
+
+      // Next state, every stage from the old values
+      for (int p = 0; p < NUM_PAIRS; p++) begin
+        longint old_gain;
+        longint old_dc;
+        old_gain = m_gain_acc[p];
+        old_dc   = m_dc_acc[p];
+        agc_on   = ctl.agc_adapt && !ctl.freeze[p];
+        if (load) begin
+          m_gain_acc[p] = longint'(load_gain[p]) <<< GainExtra;
+          m_dc_acc[p]   = longint'($signed(load_dc[p])) <<< (DcAccFrac - DcFrac);
+          loads_seen++;
+        end
+        if (timebase.sym_en) begin
+          dc_round = floor_div(old_dc + (1 << (DcAccFrac - 1)), longint'(1) <<< DcAccFrac);
+          diff = longint'(m_adc[p]) - dc_round;
+          m_rx[p] = int'(clamp(diff, -2048, 2047));
+          saturations += int'(diff != m_rx[p]);
+          m_clip[p] = m_rail[p];
+          if (!load && ctl.dc_adapt) begin
+            m_dc_acc[p] = old_dc - floor_div(old_dc, 1 << DcShift) +
+                longint'(m_adc[p]) * (1 << (DcAccFrac - DcShift));
+          end
+          m_adc[p]  = int'($signed(adc[p]));
+          m_rail[p] = (m_adc[p] == 2047) || (m_adc[p] == -2048);
+
+          if (!load && m_err_valid && agc_on) begin
+            step = floor_div(m_err[p] * (1 << (GainAccFrac - EQ_FRAC)), longint'(1) <<< ctl.mu_agc);
+            m_gain_acc[p] = clamp(old_gain + step, 0, GainAccMax);
+            gain_moves++;
+            gain_clamps += int'(m_gain_acc[p] != old_gain + step);
+          end
+          magnitude = (m_eq[p] < 0) ? -m_eq[p] : m_eq[p];
+          m_err[p]  = longint'(cfg.agc_target) * (1 << (EQ_FRAC - 8)) - magnitude;
+          rounded   = floor_div(m_product[p] + (1 << (EqShift - 1)), 1 << EqShift);
+          m_eq[p]   = int'(clamp(rounded, -32768, 32767));
+          eq_saturations += int'(rounded != m_eq[p]);
+          m_product[p] = longint'($signed(r[p])) * longint'(gain_of(old_gain));
+          m_dac[p] = (tx_valid && !ctl.tx_silent) ? int'($signed(tx_v[p])) : 0;
+        end
+      end
+      if (timebase.sym_en) begin
+        m_err_valid = m_eq_valid;
+        m_eq_valid = m_product_valid;
+        m_product_valid = r_valid;
+      end
+    end
+  end
+
+  // BEHAVIOURAL CHECKS
+  task automatic cycles(input int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  task automatic check_dc_converged();
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      int offset;
+      offset = int'($signed(dc[p])) >>> DcFrac;
+      if ((offset - dc_offset_knob[p] > 8) || (dc_offset_knob[p] - offset > 8)) begin
+        fail($sformatf("DC of pair %0d settled at %0d, offset %0d", p, offset, dc_offset_knob[p]));
+      end
+    end
+  endtask
+
+  // Mean |eq| over a window, against the target.
+  task automatic check_agc_converged();
+    longint sum   [NUM_PAIRS];
+    int     count;
+    count = 0;
+    for (int p = 0; p < NUM_PAIRS; p++) sum[p] = 0;
+    repeat (4000) begin
+      @(posedge clk);
+      if (eq_valid) begin
+        count++;
+        for (int p = 0; p < NUM_PAIRS; p++) begin
+          sum[p] += ($signed(eq[p]) < 0) ? -longint'($signed(eq[p])) : longint'($signed(eq[p]));
+        end
+      end
+    end
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      longint mean;
+      longint target;
+      mean   = sum[p] / count;
+      target = longint'(cfg.agc_target) * 8;
+      if (!freeze_knob[p] && ((mean > target + target / 20) || (mean < target - target / 20))) begin
+        fail($sformatf("AGC of pair %0d settled at mean %0d, target %0d", p, mean, target));
+      end
+    end
+  endtask
+
+  task automatic run_rate(input rate_e rate);
+    logic [NUM_PAIRS-1:0][AGC_W-1:0] held;
+    rate_knob = rate;
+    cycles(4 * BLOCK_LEN);
+
+    // DC removal converges on a per-pair offset
+    for (int p = 0; p < NUM_PAIRS; p++) dc_offset_knob[p] = int'($urandom_range(400)) - 200;
+    dc_adapt_knob = 1'b1;
+    cycles((rate == RATE_5G) ? 40000 : 80000);
+    check_dc_converged();
+    dc_adapt_knob = 1'b0;
+
+    // AGC converges to the target, except on a frozen pair
+    cfg.agc_target = AGC_W'(5 << 8);
+    r_amplitude = 150 + int'($urandom_range(400));
+    mu_knob = 9;
+    freeze_knob = 4'b0100;
+    held = gain;
+    agc_adapt_knob = 1'b1;
+    cycles(20000);
+    check_agc_converged();
+    if (gain[2] != held[2]) begin
+      fail("gain of a frozen pair moved");
+    end
+    agc_adapt_knob = 1'b0;
+    freeze_knob = '0;
+
+    // Rails, saturation, gaps in r_valid_i, silence, loads and fast steps
+    rail_permille = 30;
+    adc_amplitude = 2047;
+    dc_adapt_knob = 1'b1;
+    r_amplitude = 2047;
+    r_valid_permille = 700;
+    agc_adapt_knob = 1'b1;
+    mu_knob = 2;
+    load_permille = 5;
+    silent_knob = 1'b1;
+    cycles(2000);
+    silent_knob = 1'b0;
+    cycles(5000);
+    rail_permille = 0;
+    adc_amplitude = 300;
+    r_amplitude = 200;
+    r_valid_permille = 1000;
+    agc_adapt_knob = 1'b0;
+    dc_adapt_knob = 1'b0;
+    load_permille = 0;
+
+    // Reset in mid-traffic
+    reset_cycles = 2;
+    cycles(200);
+  endtask
+
+  // MAIN
+  initial begin
+    timebase = '0;
+    timebase.rate = RATE_5G;
+    tb_cycle = BLOCK_LEN - 1;
+    ctl = '0;
+    cfg = '0;
+    adc = '0;
+    r = '0;
+    tx_v = '0;
+    load = 1'b0;
+    load_gain = '0;
+    load_dc = '0;
+    r_valid = 1'b0;
+    tx_valid = 1'b0;
+    rst_n = 1'b0;
+    for (int p = 0; p < NUM_PAIRS; p++) dc_offset_knob[p] = 0;
+    model_reset();
+    reset_cycles = 3;
+    cycles(6);
+    run_rate(RATE_5G);
+    run_rate(RATE_2G5);
+    finish_test();
+  end
+
+  initial begin
+    cycles(TimeoutCycles);
+    fail($sformatf("watchdog expired after %0d cycles", TimeoutCycles));
+    finish_test();
+  end
+
+  // RESULT
+  task automatic finish_test();
+    $display("cycles checked %0d, clips %0d, rx saturations %0d, eq saturations %0d, loads %0d",
+             checks, clips_seen, saturations, eq_saturations, loads_seen);
+    $display("gain updates %0d, of which clamped %0d", gain_moves, gain_clamps);
+    if (clips_seen == 0 || saturations == 0 || eq_saturations == 0 || loads_seen == 0
+        || gain_moves == 0 || gain_clamps == 0) begin
+      fail("coverage hole");
+    end
+    if (errors == 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $display("TEST FAILED (%0d errors)", errors);
+      $fatal(1);
+    end
+  endtask
+
+endmodule

@@ -1,0 +1,272 @@
+// Converter interface: DC removal, clip detection, digital AGC and the DAC path.
+`include "abt_assert.svh"
+
+module abt_conv
+  import abt_pkg::*;
+(
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
+    // Only some fields of the shared control structs are used here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  timebase_t                            timebase_i,
+    input  ctl_t                                 ctl_i,
+    input  cfg_t                                 cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic      [NUM_PAIRS-1:0][ADC_W-1:0] adc_data_i,
+    output logic      [NUM_PAIRS-1:0][ RX_W-1:0] rx_o,
+    output logic                                 rx_valid_o,
+    output logic      [NUM_PAIRS-1:0]            clip_o,
+    input  logic      [NUM_PAIRS-1:0][  R_W-1:0] r_i,
+    input  logic                                 r_valid_i,
+    output logic      [NUM_PAIRS-1:0][ EQ_W-1:0] eq_o,
+    output logic                                 eq_valid_o,
+    input  logic      [NUM_PAIRS-1:0][DAC_W-1:0] tx_v_i,
+    input  logic                                 tx_valid_i,
+    output logic      [NUM_PAIRS-1:0][DAC_W-1:0] dac_data_o,
+    output logic                                 conv_strobe_o,
+    output logic      [NUM_PAIRS-1:0][AGC_W-1:0] agc_gain_o,
+    output logic      [NUM_PAIRS-1:0][ DC_W-1:0] dc_offset_o,
+    input  logic                                 load_i,
+    input  logic      [NUM_PAIRS-1:0][AGC_W-1:0] load_agc_gain_i,
+    input  logic      [NUM_PAIRS-1:0][ DC_W-1:0] load_dc_i
+);
+
+  // DC REMOVAL FORMATS
+  localparam int unsigned DC_FRAC = DC_W - ADC_W;
+  localparam int unsigned DC_ACC_FRAC = 14;
+  localparam int unsigned DC_ACC_W = ADC_W + DC_ACC_FRAC;
+  localparam int unsigned DC_SHIFT = 12;  // time constant of 4096 symbols
+  localparam int unsigned DIFF_W = ADC_W + 2;
+
+  // AGC FORMATS
+  localparam int unsigned AGC_FRAC = 9;  // u3.9
+  localparam int unsigned TARGET_FRAC = 8;  // u4.8 target of the mean of |eq|
+  localparam int unsigned GAIN_EXTRA = 12;
+  localparam int unsigned GAIN_ACC_W = AGC_W + GAIN_EXTRA;
+  localparam int unsigned GAIN_ACC_FRAC = AGC_FRAC + GAIN_EXTRA;
+  localparam int unsigned AGC_SCALE_SHIFT = 6;  // eq = r * gain / 64
+  localparam int unsigned PRODUCT_W = R_W + AGC_W + 1;
+  localparam int unsigned EQ_SHIFT = R_FRAC + AGC_FRAC + AGC_SCALE_SHIFT - EQ_FRAC;
+  localparam int unsigned AGC_ERR_W = EQ_W + 1;
+  localparam int unsigned STEP_W = AGC_ERR_W + GAIN_ACC_FRAC - EQ_FRAC;
+  localparam int unsigned GAIN_SUM_W = STEP_W + 1;
+  localparam logic [GAIN_ACC_W-1:0] GAIN_RESET = GAIN_ACC_W'(1) << GAIN_ACC_FRAC;  // 1.0
+
+  `ABT_STATIC_ASSERT(
+      (EQ_SHIFT > 0) && (DC_ACC_FRAC >= DC_SHIFT) && (DC_ACC_FRAC > DC_FRAC) && (STEP_W > GAIN_ACC_W),
+      "converter formats are inconsistent")
+
+  logic sym_en;
+
+  assign sym_en        = timebase_i.sym_en;
+  assign conv_strobe_o = sym_en;
+  assign rx_valid_o    = sym_en;
+
+  // AGC VALID PIPELINE
+  logic product_valid_q;
+  logic eq_valid_q;
+  logic err_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      product_valid_q <= 1'b0;
+      eq_valid_q      <= 1'b0;
+      err_valid_q     <= 1'b0;
+    end else if (sym_en) begin
+      product_valid_q <= r_valid_i;
+      eq_valid_q      <= product_valid_q;
+      err_valid_q     <= eq_valid_q;
+    end
+  end
+
+  assign eq_valid_o = eq_valid_q && sym_en;
+
+  // PER-PAIR PATHS
+  for (genvar p = 0; p < NUM_PAIRS; p++) begin : gen_pair
+
+    logic signed [     ADC_W-1:0] adc_q;
+    logic                         rail_q;
+    logic signed [  DC_ACC_W-1:0] dc_acc_q;
+    logic signed [  DC_ACC_W-1:0] dc_acc_d;
+    logic signed [    DIFF_W-1:0] dc_round;
+    logic signed [    DIFF_W-1:0] diff;
+    logic signed [      RX_W-1:0] rx_q;
+    logic                         clip_q;
+    logic signed [ PRODUCT_W-1:0] product_q;
+    logic signed [ PRODUCT_W-1:0] product_rounded;
+    logic signed [      EQ_W-1:0] eq_q;
+    logic signed [ AGC_ERR_W-1:0] err_q;
+    logic signed [ AGC_ERR_W-1:0] err_d;
+    logic        [GAIN_ACC_W-1:0] gain_acc_q;
+    logic signed [    STEP_W-1:0] step;
+    logic signed [GAIN_SUM_W-1:0] gain_sum;
+    logic        [     DAC_W-1:0] dac_q;
+    logic                         agc_enable;
+
+    // ADC sample and rail detection
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        adc_q  <= '0;
+        rail_q <= 1'b0;
+      end else if (sym_en) begin
+        adc_q <= adc_data_i[p];
+        rail_q <= (adc_data_i[p] == {1'b0, {(ADC_W - 1) {1'b1}}})
+               || (adc_data_i[p] == {1'b1, {(ADC_W - 1) {1'b0}}});
+      end
+    end
+
+    // Leaky integrator, written as one three-input add to close in a cycle
+    assign dc_acc_d = dc_acc_q - (dc_acc_q >>> DC_SHIFT)
+                    + (DC_ACC_W'(adc_q) <<< (DC_ACC_FRAC - DC_SHIFT));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        dc_acc_q <= '0;
+      end else if (load_i) begin
+        dc_acc_q <= DC_ACC_W'($signed(load_dc_i[p])) <<< (DC_ACC_FRAC - DC_FRAC);
+      end else if (sym_en && ctl_i.dc_adapt) begin
+        dc_acc_q <= dc_acc_d;
+      end
+    end
+
+    // Offset removal and saturation
+    assign dc_round = DIFF_W'((dc_acc_q + DC_ACC_W'(1 << (DC_ACC_FRAC - 1))) >>> DC_ACC_FRAC);
+    assign diff     = DIFF_W'(adc_q) - dc_round;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        rx_q   <= '0;
+        clip_q <= 1'b0;
+      end else if (sym_en) begin
+        if (diff > DIFF_W'(2 ** (RX_W - 1) - 1)) begin
+          rx_q <= {1'b0, {(RX_W - 1) {1'b1}}};
+        end else if (diff < -DIFF_W'(2 ** (RX_W - 1))) begin
+          rx_q <= {1'b1, {(RX_W - 1) {1'b0}}};
+        end else begin
+          rx_q <= RX_W'(diff);
+        end
+        clip_q <= rail_q;
+      end
+    end
+
+    assign rx_o[p]        = rx_q;
+    assign clip_o[p]      = clip_q;
+    assign dc_offset_o[p] = dc_acc_q[DC_ACC_W-1-:DC_W];
+
+    // AGC gain product
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        product_q <= '0;
+      end else if (sym_en) begin
+        product_q <= $signed(r_i[p]) * $signed({1'b0, gain_acc_q[GAIN_ACC_W-1-:AGC_W]});
+      end
+    end
+
+    // Round half up and saturate to s4.11
+    assign product_rounded = (product_q + PRODUCT_W'(1 << (EQ_SHIFT - 1))) >>> EQ_SHIFT;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        eq_q <= '0;
+      end else if (sym_en) begin
+        if (product_rounded > PRODUCT_W'(2 ** (EQ_W - 1) - 1)) begin
+          eq_q <= {1'b0, {(EQ_W - 1) {1'b1}}};
+        end else if (product_rounded < -PRODUCT_W'(2 ** (EQ_W - 1))) begin
+          eq_q <= {1'b1, {(EQ_W - 1) {1'b0}}};
+        end else begin
+          eq_q <= EQ_W'(product_rounded);
+        end
+      end
+    end
+
+    assign eq_o[p] = eq_q;
+
+    // Magnitude error against the target, in eq units
+    assign err_d = eq_q[EQ_W-1]
+                 ? AGC_ERR_W'({cfg_i.agc_target, (EQ_FRAC - TARGET_FRAC)'(0)}) + AGC_ERR_W'(eq_q)
+                 : AGC_ERR_W'({cfg_i.agc_target, (EQ_FRAC - TARGET_FRAC)'(0)}) - AGC_ERR_W'(eq_q);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        err_q <= '0;
+      end else if (sym_en) begin
+        err_q <= err_d;
+      end
+    end
+
+    // Gain update
+    assign agc_enable = ctl_i.agc_adapt && !ctl_i.freeze[p];
+    assign step = (STEP_W'(err_q) <<< (GAIN_ACC_FRAC - EQ_FRAC)) >>> ctl_i.mu_agc;
+    assign gain_sum = $signed(GAIN_SUM_W'(gain_acc_q)) + GAIN_SUM_W'(step);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        gain_acc_q <= GAIN_RESET;
+      end else if (load_i) begin
+        gain_acc_q <= {load_agc_gain_i[p], GAIN_EXTRA'(0)};
+      end else if (sym_en && err_valid_q && agc_enable) begin
+        if (gain_sum < 0) begin
+          gain_acc_q <= '0;
+        end else if (gain_sum > GAIN_SUM_W'(2 ** GAIN_ACC_W - 1)) begin
+          gain_acc_q <= '1;
+        end else begin
+          gain_acc_q <= GAIN_ACC_W'(gain_sum);
+        end
+      end
+    end
+
+    assign agc_gain_o[p] = gain_acc_q[GAIN_ACC_W-1-:AGC_W];
+
+    // DAC code
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        dac_q <= '0;
+      end else if (sym_en) begin
+        dac_q <= (tx_valid_i && !ctl_i.tx_silent) ? tx_v_i[p] : '0;
+      end
+    end
+
+    assign dac_data_o[p] = dac_q;
+
+    // ASSERTIONS
+`ifdef ABT_ASSERTIONS_ON
+    // Registered copies stand in for $past and $stable, which Verilator 5.052 misjudged in
+    // this module.
+    logic                         dc_may_change_q;
+    logic                         gain_may_change_q;
+    logic                         load_seen_q;
+    logic signed [  DC_ACC_W-1:0] dc_acc_seen_q;
+    logic        [GAIN_ACC_W-1:0] gain_acc_seen_q;
+    logic        [     AGC_W-1:0] load_gain_seen_q;
+    logic        [      DC_W-1:0] load_dc_seen_q;
+
+    always_ff @(posedge clk_i) begin
+      dc_may_change_q   <= load_i || (sym_en && ctl_i.dc_adapt);
+      gain_may_change_q <= load_i || (sym_en && agc_enable);
+      load_seen_q       <= load_i;
+      dc_acc_seen_q     <= dc_acc_q;
+      gain_acc_seen_q   <= gain_acc_q;
+      load_gain_seen_q  <= load_agc_gain_i[p];
+      load_dc_seen_q    <= load_dc_i[p];
+    end
+
+    `ABT_ASSERT(dc_hold_a, dc_may_change_q || (dc_acc_q == dc_acc_seen_q))
+    `ABT_ASSERT(gain_hold_a, gain_may_change_q || (gain_acc_q == gain_acc_seen_q))
+    `ABT_ASSERT_IMPLY(load_a, load_seen_q,
+                      (agc_gain_o[p] == load_gain_seen_q) && (dc_offset_o[p] == load_dc_seen_q))
+`endif
+    `ABT_ASSERT_NEXT(dac_silent_a, sym_en && ctl_i.tx_silent, dac_data_o[p] == '0)
+    `ABT_COVER(clip_c, clip_q)
+    `ABT_COVER(gain_floor_c, agc_enable && (gain_acc_q == '0))
+
+  end : gen_pair
+
+  // ASSERTIONS
+  `ABT_ASSERT_IMPLY(r_on_symbol_a, r_valid_i, sym_en)
+  `ABT_ASSERT_IMPLY(tx_on_symbol_a, tx_valid_i, sym_en)
+  `ABT_ASSERT_KNOWN(rx_known_a, rx_o)
+  `ABT_ASSERT_KNOWN(eq_known_a, eq_o)
+  `ABT_ASSERT_KNOWN(dac_known_a, dac_data_o)
+  `ABT_ASSERT_KNOWN(clip_known_a, clip_o)
+
+endmodule
