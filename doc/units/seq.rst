@@ -1,0 +1,277 @@
+Sequencer
+=========
+
+``abt_seq`` owns the time base and the link state. It walks the link through
+training, shifts the step-size gears, freezes adaptation per pair, schedules
+snapshot captures and runs fast retrain and fallback. Its outputs are the time
+base ``timebase_o``, the control word ``ctl_o``, the snapshot requests, the
+interrupt events and ``link_state_o``. All of them are registered. The time
+base is in ``abt_seq_timebase``, the per-pair freeze in ``abt_seq_freeze`` and
+the control word table in ``abt_seq_ctl``.
+
+Time base
+---------
+
+The time base runs in every state, IDLE included. After reset it runs at 5G
+with cycle 0 and epoch 0.
+
+============= ===================================================================
+Field         Behaviour
+============= ===================================================================
+``cycle``     0 to 63 at 5G, 0 to 127 at 2.5G
+``blk_start`` high exactly when ``cycle`` is 0
+``sym_en``    high in every cycle at 5G, in even cycles at 2.5G
+``epoch``     steps by one in every ``blk_start`` cycle, wraps at 16 bits
+``rate``      changes only in a ``blk_start`` cycle that enters LISTEN or AGC
+============= ===================================================================
+
+``timebase_o.rate`` always equals ``ctl_o.rate``.
+
+State changes
+-------------
+
+Every state change happens at a block boundary. The sequencer decides in the
+last cycle of a block from what it has seen during the block, and the new state
+holds from the next ``blk_start`` cycle. ``link_state_o``, ``ctl_o.state`` and
+the rest of ``ctl_o`` change in that cycle. Command pulses (``cmd_i`` fields,
+``pcs_retrain_i``, ``snap_pass_i``, ``snap_refuse_i``) are latched until the
+block end that acts on them, and a pulse that the state at that block end does
+not use is dropped. ``cmd.proceed`` is the exception: in LISTEN it is kept
+until the slave has frequency lock.
+
+============ ===================================================================== ===============
+State        Leaves at the block end where                                         Next state
+============ ===================================================================== ===============
+IDLE         ``cmd.start`` was seen                                                LISTEN (slave),
+                                                                                   AGC (master)
+LISTEN       ``cmd.proceed`` was seen and, for a slave, ``freq_lock_i`` is high    AGC
+AGC          ``agc_blocks`` blocks have passed                                     ECHO
+ECHO         the echo gear schedule has ended                                      NEXT
+NEXT         the NEXT gear schedule has ended                                      SILENT (master),
+                                                                                   TIMING (slave)
+SILENT       ``cmd.proceed`` was seen                                              TIMING
+TIMING       ``agc_blocks`` blocks and the ``GEAR_TKP`` schedule have passed and,  EQ
+             for a slave, ``freq_lock_i`` is high
+EQ           ``mse_i`` of every pair is below ``mse_eq_threshold``                 EXCHANGE
+EXCHANGE     the partner taps are committed, ``thp_precoding_i`` has been high,    DATA
+             and ``PRECODE_LEAD`` symbols have passed since ``pcs_rx_precode_i``
+DATA         a retrain request was seen (see below)                                RESTORE, LISTEN
+RESTORE      the load passed and six refill blocks have passed                     DATA
+============ ===================================================================== ===============
+
+The partner taps count as committed once ``thp_armed_i`` has been high and has
+fallen again, which the precoder does at the swap. ``cmd.stop`` takes every
+state to IDLE at the next block end and has priority over everything else.
+
+A master given ``cmd.start`` goes straight to AGC and transmits, so software
+must give it only while the partner is silent. A slave listens first.
+
+Timeouts and fallback
+~~~~~~~~~~~~~~~~~~~~~
+
+AGC, ECHO, NEXT, TIMING, EQ and EXCHANGE time out once ``limit_blocks`` blocks
+have passed without a normal exit (``limit_blocks`` of zero disables this).
+RESTORE times out after 64 blocks. LISTEN, SILENT, IDLE and DATA wait without a
+limit.
+
+Every fallback (a timeout, a refused restore, a failed post-restore check, or a
+retrain that cannot restore) goes to LISTEN for both roles. The transmitter is
+silent there, the modes are sampled again from ``cfg_i`` and the new rate takes
+effect, and AGC is entered only on ``cmd.proceed``, once software knows the
+partner is silent. A master in LISTEN adapts nothing. A running capture or
+restore is stopped with ``snap_abort_o``.
+
+Modes
+-----
+
+``rate``, ``role`` and ``echo_parts`` are sampled from ``cfg_i`` at the block
+end that leaves IDLE on ``cmd.start`` and at every fallback, and drive
+``ctl_o.rate``, ``ctl_o.role`` and ``ctl_o.echo_parts``. ``echo_parts`` of 0 is
+taken as 1 and above 8 as 8. A retrain request compares ``cfg_i`` with the
+running modes at the block end that acts on it.
+
+Control word
+------------
+
+============ ========= ===== ===== ====== ====== ===== ===== ============= =========
+State        TX silent DC    AGC   echo   NEXT   FFE   DFE   timing (slave) error
+============ ========= ===== ===== ====== ====== ===== ===== ============= =========
+IDLE         yes                                             off           cancelled
+LISTEN       yes       slave                     slave slave acquire       cancelled
+AGC                    yes                                   hold freq     cancelled
+ECHO                               yes                       hold freq     cancelled
+NEXT                               yes    yes                hold freq     cancelled
+SILENT       yes                                             off           cancelled
+TIMING                       first                     yes   track         cancelled
+EQ                                               yes   yes   track         cancelled
+EXCHANGE                                         yes   yes   track         cancelled
+DATA                   yes         yes    yes    yes         track         slicer
+RESTORE                                                      hold freq     slicer
+============ ========= ===== ===== ====== ====== ===== ===== ============= =========
+
+"first" means the first ``agc_blocks`` blocks of TIMING, when both ends
+transmit and the canceller is already trained. A master's ``tim_mode`` is
+always ``TIM_OFF``.
+
+From a capture boundary until ``snap_done_i``, and in RESTORE, every adapt
+enable is low, ``ctl_o.freeze`` is all ones and a tracking slave is set to
+``TIM_HOLD_FREQ``.
+
+The one-cycle pulses are set in the first cycle of the new state:
+
+* ``pipe_restart`` on entry to LISTEN or AGC,
+* ``thp_disarm`` on entry to IDLE, LISTEN or AGC (the committed-taps flag and
+  the precode markers are cleared with it),
+* ``dfe_export`` on entry to EXCHANGE.
+
+Gear schedules
+~~~~~~~~~~~~~~
+
+Each loop has a schedule ``cfg_i.gear[g]``. In every training state the
+schedule restarts at state entry: ``shift0`` for ``16 * dur0`` blocks, then
+``shift1``. ECHO and NEXT end when ``16 * (dur0 + dur1)`` blocks of their own
+schedule have passed. In NEXT the echo loop runs at its ``shift1``. In DATA every
+loop runs at ``shift_track``, except after a restore, when ``shift1`` runs for
+the first ``16 * dur1`` blocks. The shifts appear in ``mu_echo``, ``mu_next``,
+``mu_ffe``, ``mu_dfe``, ``mu_agc``, ``tim_kp`` and ``tim_ki`` whether or not
+the loop adapts.
+
+Freeze
+------
+
+Freeze is per pair. A pair is frozen in the cycle after ``clip_i`` is high (in
+any state but IDLE) or after ``mse_i`` exceeds ``mse_lt_i + mse_jump_margin``
+(in DATA only), and stays frozen until ``hold_blocks`` block ends have passed
+without a new trigger. In DATA a pair that has been frozen for
+``freeze_limit`` block ends raises a retrain request and ``IRQ_FREEZE_LIMIT``
+once (``freeze_limit`` of zero disables this).
+
+Capture
+-------
+
+A capture is requested in DATA by ``cmd.capture`` or, with ``capture_auto``,
+every ``capture_period`` blocks. It starts only at a healthy block end:
+
+* no pair frozen or in hold,
+* no capture running and the store not busy,
+* no post-restore check pending,
+* every pair's ``mse_i`` within ``capture_margin`` of ``mse_lt_i``,
+* no retrain request seen by that block end.
+
+A command waits for the next healthy block end. A periodic request that meets
+an unhealthy one is dropped until the next period. ``snap_capture_o`` is high
+in the first cycle of the capture block (the capture boundary), and every loop
+is frozen from that cycle until ``snap_done_i``.
+
+Fast retrain
+------------
+
+A retrain request is ``cmd.retrain``, ``pcs_retrain_i`` or a freeze limit. It
+counts only in DATA. At the block end the sequencer takes the first case that
+applies:
+
+#. A post-restore check is pending: fallback.
+#. ``cfg_i`` modes differ from the running ones: fallback. A running capture is
+   aborted and the snapshot stays invalid.
+#. A capture is running: RESTORE without verify or load. The freeze stays on
+   until ``snap_done_i``, and DATA follows after the six refill blocks.
+#. A snapshot is valid: RESTORE with ``snap_restore_o`` in its first cycle.
+#. Otherwise: fallback.
+
+A request seen up to and including the last cycle of the block before a capture
+boundary counts as before it. The capture is not started, the old snapshot stays
+valid and case 4 applies. From the boundary cycle on, case 3 applies.
+
+In RESTORE, ``snap_refuse_i`` gives ``IRQ_RESTORE_REFUSED`` and a fallback at
+the block end. After ``snap_pass_i`` six blocks pass for the canceller and
+equalizer pipelines to refill, and DATA is entered with ``IRQ_RESTORE_DONE``.
+
+After a restore the post-restore check runs at every block end in DATA. It
+passes when every pair's ``mse_i`` is within ``restore_margin`` of
+``snap_mse_ref_i``. If ``restore_window`` block ends pass without that, the
+sequencer raises ``IRQ_MSE_CHECK_FAIL`` and falls back.
+
+========================================== ======================================
+Step at 5G                                 Cycles
+========================================== ======================================
+request to the block end                   at most 64
+verify, load and tail in the store         895
+refill from the pass to DATA                385
+request to DATA                            at most 1,344
+========================================== ======================================
+
+A request after a capture boundary reaches DATA within 448 cycles.
+
+Interrupt events
+----------------
+
+``irq_event_o`` bits are one-cycle pulses, registered.
+
+======================== ========================================================
+Event                    Raised
+======================== ========================================================
+``IRQ_DATA_UP``          on entry to DATA
+``IRQ_TIMEOUT``          with a timeout fallback
+``IRQ_FALLBACK``         with every fallback
+``IRQ_RESTORE_DONE``     on entry to DATA from RESTORE
+``IRQ_RESTORE_REFUSED``  with the fallback after ``snap_refuse_i``
+``IRQ_CAPTURE_DONE``     on ``snap_done_i`` during a capture
+``IRQ_FREEZE_LIMIT``     when a pair reaches ``freeze_limit`` in DATA
+``IRQ_FREQ_LOCK``        when ``freq_lock_i`` rises
+``IRQ_MSE_CHECK_FAIL``   with the fallback after a failed post-restore check
+======================== ========================================================
+
+``IRQ_THP_SWAP`` and ``IRQ_CLIP`` are driven low here and raised at the top level.
+
+Ports
+-----
+
+=========================== ===== =====================================================
+Port                        Dir   Function
+=========================== ===== =====================================================
+``cfg_i``, ``cmd_i``        in    configuration and command pulses
+``clip_i``                  in    ADC clip per pair
+``mse_i``, ``mse_lt_i``     in    short-term and long-term MSE per pair
+``freq_lock_i``             in    timing loop frequency lock
+``thp_armed_i``             in    precoder holds an armed tap set
+``thp_precoding_i``         in    precoder is precoding
+``pcs_rx_precode_i``        in    PCS announcement of the partner's first precoded symbol
+``pcs_retrain_i``           in    PCS retrain request
+``snap_*_i``                in    snapshot store state and verdicts
+``snap_capture_o``          out   start a capture at this boundary
+``snap_restore_o``          out   start a verify and load
+``snap_abort_o``            out   stop the running capture or restore
+``timebase_o``              out   time base
+``ctl_o``                   out   control word
+``irq_event_o``             out   interrupt events
+``link_state_o``            out   state, equal to ``ctl_o.state``
+=========================== ===== =====================================================
+
+Verification
+------------
+
+The sequencer carries assertions on the time base, the state change timing,
+the snapshot requests and the freeze during a capture.
+
+``dv/unit/seq/tb_abt_seq.sv`` checks the control word in every cycle against
+the table above, with a model of the snapshot store that answers like the
+real one (pass in the last cycle of the 14th block at 5G). It walks a slave at
+2.5G and a master and a slave at 5G from IDLE to DATA and checks:
+
+* the rate switch on entry to LISTEN, proceed without lock, state lengths for
+  AGC and ECHO, and DATA only after the precode markers and ``PRECODE_LEAD``,
+* a capture held back by a hold, a periodic capture skipped at an unhealthy
+  boundary, and adaptation frozen through every capture,
+* fast retrain by ``pcs_retrain_i`` and ``cmd.retrain`` at three block phases
+  (worst 1,345 cycles at 5G as the testbench counts them, against 1,536),
+* a request in the last cycle before a capture boundary (restore, no capture)
+  and right after it (no restore, DATA within seven blocks, freeze kept),
+* a failed post-restore check, a retrain during the check, a refused restore,
+  a rate change with a capture running, an ECHO timeout, a freeze limit, and
+  stop.
+
+It runs as ``seq_s1`` and passes.
+
+Synthesis of the unit alone at 2.5 ns on the slow corner gives 2,398 cells, 280
+of them flops, 339 um2, and meets the clock by 58 ps on the layout estimate.
+The unit has no multipliers and no RAM.

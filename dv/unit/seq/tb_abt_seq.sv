@@ -1,0 +1,645 @@
+// Testbench of the sequencer: training walk, capture, fast retrain and fallback.
+module tb_abt_seq;
+  import abt_pkg::*;
+
+  localparam int TimeoutCycles = 600000;
+  localparam int FastRetrainLimit = 1536;
+  localparam int StorePassCycles = 896;  // restore request to pass in the store at 5G
+  localparam int RefillBlocks = 6;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  int   errors = 0;
+  int   cycles = 0;
+
+  always #1.25ns clk = !clk;
+
+  // DUT
+
+  cfg_t                 cfg;
+  cmd_t                 cmd;
+  logic [NUM_PAIRS-1:0] clip;
+  logic [NUM_PAIRS-1:0][MSE_W-1:0] mse, mse_lt, mse_ref;
+  logic freq_lock, thp_armed, thp_precoding, rx_precode, pcs_retrain;
+  logic snap_busy, snap_valid, snap_done, snap_pass, snap_refuse;
+  logic snap_capture, snap_restore, snap_abort;
+  timebase_t                timebase;
+  ctl_t                     ctl;
+  logic       [NUM_IRQ-1:0] irq;
+  seq_state_e               state;
+
+  abt_seq u_dut (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .cfg_i           (cfg),
+      .cmd_i           (cmd),
+      .clip_i          (clip),
+      .mse_i           (mse),
+      .mse_lt_i        (mse_lt),
+      .freq_lock_i     (freq_lock),
+      .thp_armed_i     (thp_armed),
+      .thp_precoding_i (thp_precoding),
+      .pcs_rx_precode_i(rx_precode),
+      .pcs_retrain_i   (pcs_retrain),
+      .snap_busy_i     (snap_busy),
+      .snap_valid_i    (snap_valid),
+      .snap_done_i     (snap_done),
+      .snap_pass_i     (snap_pass),
+      .snap_refuse_i   (snap_refuse),
+      .snap_mse_ref_i  (mse_ref),
+      .snap_capture_o  (snap_capture),
+      .snap_restore_o  (snap_restore),
+      .snap_abort_o    (snap_abort),
+      .timebase_o      (timebase),
+      .ctl_o           (ctl),
+      .irq_event_o     (irq),
+      .link_state_o    (state)
+  );
+
+  always @(posedge clk) begin
+    cycles++;
+    if (cycles > TimeoutCycles) begin
+      $display("ERROR: watchdog expired after %0d cycles in %s", cycles, state.name());
+      $display("TEST FAILED");
+      $fatal(1);
+    end
+  end
+
+  task automatic check(bit condition, string message);
+    if (!condition) begin
+      errors++;
+      $display("ERROR: %s (cycle %0d, state %s)", message, cycles, state.name());
+    end
+  endtask
+
+  // SNAPSHOT STORE MODEL
+
+  int capture_cycles = 3000;
+  int restore_cycles = StorePassCycles;
+  bit refuse_next = 1'b0;
+  int store_timer = 0;
+  bit store_capturing = 1'b0;
+  bit store_restoring = 1'b0;
+  int captures = 0;
+  int restores = 0;
+  int aborts = 0;
+
+  // Registered like the store, so the monitor reads settled values at the falling edge
+  always @(posedge clk) begin
+    snap_done   <= 1'b0;
+    snap_pass   <= 1'b0;
+    snap_refuse <= 1'b0;
+    if (!rst_n) begin
+      store_capturing = 1'b0;
+      store_restoring = 1'b0;
+      snap_busy <= 1'b0;
+    end else begin
+      if (snap_abort) begin
+        aborts++;
+        if (store_capturing) snap_valid <= 1'b0;
+        store_capturing = 1'b0;
+        store_restoring = 1'b0;
+      end
+      if (store_timer > 0) store_timer--;
+      if (store_capturing && store_timer == 0) begin
+        store_capturing = 1'b0;
+        snap_done  <= 1'b1;
+        snap_valid <= 1'b1;
+      end
+      if (store_restoring && store_timer == 0) begin
+        store_restoring = 1'b0;
+        snap_pass   <= !refuse_next;
+        snap_refuse <= refuse_next;
+      end
+      if (snap_capture) begin
+        check(!store_capturing && !store_restoring, "capture requested while the store is busy");
+        captures++;
+        store_capturing = 1'b1;
+        store_timer     = capture_cycles - 1;
+        snap_valid <= 1'b0;
+      end
+      if (snap_restore) begin
+        check(!store_capturing && !store_restoring, "restore requested while the store is busy");
+        check(snap_valid, "restore requested without a valid snapshot");
+        restores++;
+        store_restoring = 1'b1;
+        store_timer     = refuse_next ? 200 : restore_cycles - 2;
+      end
+      snap_busy <= store_capturing || store_restoring;
+    end
+  end
+
+  // MONITOR
+
+  seq_state_e last_state = ST_IDLE;
+  int         entry_epoch = 0;
+  int         entry_cycle = 0;
+  bit         came_from_restore = 1'b0;
+  int         irq_count                [NUM_IRQ];
+  bit         monitor_ctl = 1'b0;
+
+  function automatic int blocks_in_state();
+    return int'(16'(timebase.epoch - 16'(entry_epoch)));
+  endfunction
+
+  function automatic logic [4:0] expected_shift(gear_e gear, int blocks);
+    gear_t schedule = cfg.gear[gear];
+    if (state == ST_DATA) begin
+      if (came_from_restore && blocks < 16 * schedule.dur1) return schedule.shift1;
+      return schedule.shift_track;
+    end
+    if (state == ST_NEXT && gear == GEAR_ECHO) return schedule.shift1;
+    return (blocks < 16 * schedule.dur0) ? schedule.shift0 : schedule.shift1;
+  endfunction
+
+  // Control word of the state table, outside captures
+  task automatic check_ctl(bit entry);
+    bit slave = ctl.role == ROLE_SLAVE;
+    bit frozen = ((store_capturing || snap_capture || snap_done) && !snap_abort) ||
+        (state == ST_RESTORE);
+    int blocks = blocks_in_state();
+    ctl_t expect_ctl = '0;
+    expect_ctl.tx_silent = state inside {ST_IDLE, ST_LISTEN, ST_SILENT};
+    expect_ctl.dc_adapt = (state == ST_LISTEN && slave) || state inside {ST_AGC, ST_DATA};
+    expect_ctl.agc_adapt = state == ST_TIMING && blocks < cfg.agc_blocks;
+    expect_ctl.echo_adapt = state inside {ST_ECHO, ST_NEXT, ST_DATA};
+    expect_ctl.next_adapt = state inside {ST_NEXT, ST_DATA};
+    expect_ctl.ffe_adapt  = (state == ST_LISTEN && slave) ||
+        state inside {ST_TIMING, ST_EQ, ST_EXCHANGE, ST_DATA};
+    expect_ctl.dfe_adapt = (state == ST_LISTEN && slave) || state inside {ST_EQ, ST_EXCHANGE};
+    expect_ctl.err_src = (state inside {ST_DATA, ST_RESTORE}) ? ERR_SLICER : ERR_CANCELLED;
+    if (!slave || state inside {ST_IDLE, ST_SILENT}) expect_ctl.tim_mode = TIM_OFF;
+    else if (state == ST_LISTEN) expect_ctl.tim_mode = TIM_ACQUIRE;
+    else if (state inside {ST_AGC, ST_ECHO, ST_NEXT, ST_RESTORE})
+      expect_ctl.tim_mode = TIM_HOLD_FREQ;
+    else expect_ctl.tim_mode = TIM_TRACK;
+    if (frozen) begin
+      {expect_ctl.dc_adapt, expect_ctl.agc_adapt, expect_ctl.echo_adapt, expect_ctl.next_adapt,
+       expect_ctl.ffe_adapt, expect_ctl.dfe_adapt} = '0;
+      if (expect_ctl.tim_mode == TIM_TRACK) expect_ctl.tim_mode = TIM_HOLD_FREQ;
+    end
+    expect_ctl.pipe_restart = entry && state inside {ST_LISTEN, ST_AGC};
+    expect_ctl.thp_disarm   = entry && state inside {ST_IDLE, ST_LISTEN, ST_AGC};
+    expect_ctl.dfe_export   = entry && state == ST_EXCHANGE;
+
+    check(ctl.state == state, "ctl.state differs from link_state");
+    check(ctl.tx_silent == expect_ctl.tx_silent, "tx_silent");
+    check(
+        {ctl.dc_adapt, ctl.agc_adapt, ctl.echo_adapt, ctl.next_adapt, ctl.ffe_adapt,
+           ctl.dfe_adapt} == {expect_ctl.dc_adapt, expect_ctl.agc_adapt, expect_ctl.echo_adapt,
+                              expect_ctl.next_adapt, expect_ctl.ffe_adapt, expect_ctl.dfe_adapt},
+        $sformatf(
+        "adapt enables %b, expected %b in block %0d",
+        {
+          ctl.dc_adapt, ctl.agc_adapt, ctl.echo_adapt, ctl.next_adapt, ctl.ffe_adapt, ctl.dfe_adapt
+        },
+        {
+          expect_ctl.dc_adapt,
+          expect_ctl.agc_adapt,
+          expect_ctl.echo_adapt,
+          expect_ctl.next_adapt,
+          expect_ctl.ffe_adapt,
+          expect_ctl.dfe_adapt
+        },
+        blocks
+        ));
+    check(ctl.err_src == expect_ctl.err_src, "error source");
+    check(ctl.tim_mode == expect_ctl.tim_mode, $sformatf("tim_mode %s", ctl.tim_mode.name()));
+    check(
+        {ctl.pipe_restart, ctl.thp_disarm, ctl.dfe_export} ==
+          {expect_ctl.pipe_restart, expect_ctl.thp_disarm, expect_ctl.dfe_export},
+        "entry pulses");
+    if (frozen) check(ctl.freeze == '1, "freeze during a capture or restore");
+    check(ctl.mu_echo == expected_shift(GEAR_ECHO, blocks), "mu_echo");
+    check(ctl.mu_next == expected_shift(GEAR_NEXT, blocks), "mu_next");
+    check(ctl.mu_ffe == expected_shift(GEAR_FFE, blocks), "mu_ffe");
+    check(ctl.tim_kp == expected_shift(GEAR_TKP, blocks), "tim_kp");
+    check(ctl.rate == timebase.rate, "ctl rate and time base rate");
+  endtask
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      automatic bit entry = state != last_state;
+      for (int bit_index = 0; bit_index < NUM_IRQ; bit_index++) begin
+        if (irq[bit_index]) irq_count[bit_index]++;
+      end
+      if (entry) begin
+        check(timebase.blk_start, "state change outside a block start");
+        came_from_restore = last_state == ST_RESTORE;
+        entry_epoch       = timebase.epoch;
+        entry_cycle       = cycles;
+        $display("%8d: %s -> %s (rate %s)", cycles, last_state.name(), state.name(),
+                 timebase.rate.name());
+      end
+      if (monitor_ctl) check_ctl(entry);
+      check(timebase.blk_start == (timebase.cycle == 0), "blk_start");
+      check(timebase.sym_en == (timebase.rate == RATE_5G || !timebase.cycle[0]), "sym_en");
+      last_state = state;
+    end
+  end
+
+  // DRIVERS
+
+  task automatic pulse(string name);
+    @(negedge clk);
+    case (name)
+      "start":   cmd.start = 1'b1;
+      "proceed": cmd.proceed = 1'b1;
+      "stop":    cmd.stop = 1'b1;
+      "retrain": cmd.retrain = 1'b1;
+      "capture": cmd.capture = 1'b1;
+      "pcs":     pcs_retrain = 1'b1;
+      default:   rx_precode = 1'b1;
+    endcase
+    @(negedge clk);
+    cmd         = '0;
+    pcs_retrain = 1'b0;
+    rx_precode  = 1'b0;
+  endtask
+
+  task automatic wait_state(seq_state_e target, int max_blocks, string what);
+    int waited = 0;
+    int limit = max_blocks * 128 + 2;
+    while (state != target && waited < limit) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(state == target, $sformatf("%s: %s not reached", what, target.name()));
+    @(negedge clk);
+  endtask
+
+  task automatic wait_blocks(int count);
+    repeat (count) begin
+      do @(negedge clk); while (!timebase.blk_start);
+    end
+  endtask
+
+  task automatic expect_stay(seq_state_e target, int count, string what);
+    repeat (count) begin
+      wait_blocks(1);
+      check(state == target, $sformatf("%s: left %s", what, target.name()));
+    end
+  endtask
+
+  // Cycles at which the last cycle of the running block is seen
+  task automatic wait_block_last();
+    do @(negedge clk); while (timebase.cycle != ((timebase.rate == RATE_5G) ? 63 : 127));
+  endtask
+
+  // Training walk from IDLE to DATA with the stimuli of a cooperating partner
+  task automatic train(role_e role, rate_e rate);
+    int blocks;
+    cfg.role = role;
+    cfg.rate = rate;
+    freq_lock = 1'b0;
+    mse = {NUM_PAIRS{16'd3000}};
+    pulse("start");
+    if (role == ROLE_SLAVE) begin
+      wait_state(ST_LISTEN, 2, "start");
+      check(timebase.rate == rate, "rate applied on entry to LISTEN");
+      pulse("proceed");
+      expect_stay(ST_LISTEN, 3, "proceed without lock");
+      freq_lock = 1'b1;
+    end
+    wait_state(ST_AGC, 2, "start or proceed");
+    check(timebase.rate == rate, "rate on entry to AGC");
+    blocks = cycles;
+    wait_state(ST_ECHO, cfg.agc_blocks + 1, "AGC");
+    check((cycles - blocks) == cfg.agc_blocks * ((rate == RATE_5G) ? 64 : 128), $sformatf(
+          "AGC lasted %0d cycles", cycles - blocks));
+    blocks = cycles;
+    wait_state(ST_NEXT, 40, "echo schedule");
+    check(
+        (cycles - blocks) == 16 * (cfg.gear[GEAR_ECHO].dur0 + cfg.gear[GEAR_ECHO].dur1) *
+          ((rate == RATE_5G) ? 64 : 128),
+        "ECHO length");
+    if (role == ROLE_MASTER) begin
+      wait_state(ST_SILENT, 40, "NEXT schedule");
+      expect_stay(ST_SILENT, 2, "silent without proceed");
+      pulse("proceed");
+    end
+    wait_state(ST_TIMING, 40, "NEXT schedule or proceed");
+    wait_state(ST_EQ, 40, "timing");
+    expect_stay(ST_EQ, 2, "MSE above threshold");
+    mse = {NUM_PAIRS{16'd200}};
+    mse_lt = {NUM_PAIRS{16'd200}};
+    wait_state(ST_EXCHANGE, 2, "MSE below threshold");
+
+    // Precoder exchange: commit, swap at the first precoded symbol, RX announcement
+    wait_blocks(1);
+    thp_armed = 1'b1;
+    wait_blocks(1);
+    expect_stay(ST_EXCHANGE, 1, "armed, not swapped");
+    thp_armed     = 1'b0;
+    thp_precoding = 1'b1;
+    expect_stay(ST_EXCHANGE, 1, "no RX announcement");
+    pulse("rx");
+    blocks = cycles;
+    wait_state(ST_DATA, PRECODE_LEAD / 64 + 3, "precode markers");
+    check(cycles - blocks >= PRECODE_LEAD * ((rate == RATE_5G) ? 1 : 2), $sformatf(
+          "DATA %0d cycles after the RX announcement", cycles - blocks));
+    check(cycles - blocks <= PRECODE_LEAD * ((rate == RATE_5G) ? 1 : 2) + 130,
+          "DATA late after the precode markers");
+  endtask
+
+  // Request to DATA through a restore, in cycles
+  task automatic fast_retrain(string source, int phase, output int latency);
+    int start;
+    wait_blocks(1);
+    repeat (phase) @(negedge clk);
+    start = cycles;
+    pulse(source);
+    wait_state(ST_RESTORE, 2, "retrain request");
+    wait_state(ST_DATA, 40, "restore");
+    latency = cycles - start;
+  endtask
+
+  // TESTS
+
+  task automatic test_slave_training();
+    int before_lock;
+    train(ROLE_SLAVE, RATE_2G5);
+    @(negedge clk);
+    check(irq_count[IRQ_FREQ_LOCK] == 1, "frequency lock event");
+    check(irq_count[IRQ_DATA_UP] == 1, "data-up event");
+  endtask
+
+  task automatic test_capture();
+    int start;
+    int data_up = irq_count[IRQ_CAPTURE_DONE];
+
+    // A frozen pair delays a commanded capture until its hold ends
+    clip[2] = 1'b1;
+    @(negedge clk);
+    @(negedge clk);
+    check(ctl.freeze[2] && !ctl.freeze[1], "clip freezes its own pair");
+    clip[2] = 1'b0;
+    pulse("capture");
+    expect_stay(ST_DATA, cfg.hold_blocks, "capture during hold");
+    check(captures == 0, "capture started during a hold");
+    wait_blocks(2);
+    check(captures == 1, "capture after the hold");
+    check(store_capturing, "capture running");
+    wait_state(ST_DATA, 1, "capture");
+    while (store_capturing) @(negedge clk);
+    repeat (2) @(negedge clk);
+    check(irq_count[IRQ_CAPTURE_DONE] == data_up + 1, "capture-done event");
+    check(ctl.ffe_adapt, "adaptation resumes after the capture");
+
+    // A periodic capture at an unhealthy boundary waits for the next period
+    cfg.capture_period = 10;
+    cfg.capture_auto = 1'b1;
+    mse[1] = 16'd550;  // over the capture margin, under the jump margin
+    wait_blocks(25);
+    check(captures == 1, "periodic capture with MSE away from its long-term value");
+    mse[1] = 16'd200;
+    wait_blocks(12);
+    check(captures == 2, "periodic capture at a healthy boundary");
+    cfg.capture_auto = 1'b0;
+    while (store_capturing) @(negedge clk);
+  endtask
+
+  task automatic test_restore(rate_e rate);
+    int latency;
+    int worst = 0;
+    int phases[3] = '{0, 30, (rate == RATE_5G) ? 62 : 126};
+    foreach (phases[index]) begin
+      fast_retrain((index % 2) ? "retrain" : "pcs", phases[index], latency);
+      worst = (latency > worst) ? latency : worst;
+      @(negedge clk);
+      check(irq_count[IRQ_RESTORE_DONE] > 0, "restore-done event");
+      wait_blocks(2);
+      check(state == ST_DATA, "post-restore check failed with MSE at its reference");
+      wait_blocks(cfg.restore_window);
+    end
+    $display("fast retrain at %s: worst %0d cycles from request to DATA", rate.name(), worst);
+    if (rate == RATE_5G) begin
+      check(worst <= FastRetrainLimit, $sformatf("fast retrain took %0d cycles", worst));
+    end
+  endtask
+
+  task automatic test_check_failure();
+    int fails = irq_count[IRQ_MSE_CHECK_FAIL];
+    int latency;
+    mse_ref = {NUM_PAIRS{16'd100}};
+    mse     = {NUM_PAIRS{16'd500}};
+    fast_retrain("pcs", 5, latency);
+    wait_state(ST_LISTEN, cfg.restore_window + 2, "failed post-restore check");
+    check(irq_count[IRQ_MSE_CHECK_FAIL] == fails + 1, "MSE-check-fail event");
+    check(ctl.tx_silent, "fallback silences the transmitter");
+    mse_ref = {NUM_PAIRS{16'd200}};
+    mse     = {NUM_PAIRS{16'd200}};
+  endtask
+
+  task automatic test_retrain_during_check();
+    int latency;
+    int fallbacks = irq_count[IRQ_FALLBACK];
+    mse = {NUM_PAIRS{16'd500}};
+    fast_retrain("pcs", 3, latency);
+    pulse("retrain");
+    wait_state(ST_LISTEN, 2, "retrain before the post-restore check passed");
+    check(irq_count[IRQ_FALLBACK] == fallbacks + 1, "fallback event");
+    mse = {NUM_PAIRS{16'd200}};
+  endtask
+
+  task automatic test_refuse();
+    int latency;
+    int refused = irq_count[IRQ_RESTORE_REFUSED];
+    refuse_next = 1'b1;
+    pulse("pcs");
+    wait_state(ST_RESTORE, 2, "retrain");
+    wait_state(ST_LISTEN, 10, "refused restore");
+    check(irq_count[IRQ_RESTORE_REFUSED] == refused + 1, "restore-refused event");
+    refuse_next = 1'b0;
+  endtask
+
+  // Retrain requests in the last cycle of the block before a capture boundary and
+  // in the boundary cycle itself
+  task automatic test_capture_boundary();
+    int restores_before = restores;
+    int captures_before = captures;
+    int start;
+
+    while (store_capturing) @(negedge clk);
+    wait_blocks(1);
+    pulse("capture");
+    wait_block_last();
+    cmd.retrain = 1'b1;
+    @(negedge clk);
+    cmd.retrain = 1'b0;
+    check(!snap_capture, "capture started at a boundary with a retrain request");
+    wait_state(ST_RESTORE, 1, "retrain before the boundary");
+    check(captures == captures_before, "capture after a retrain in the boundary cycle");
+    check(restores == restores_before + 1, "retrain before the boundary did not restore");
+    wait_state(ST_DATA, 40, "restore");
+    wait_blocks(cfg.restore_window + 1);
+
+    // After the boundary: no verify or load, DATA after the refill, frozen until done
+    captures_before = captures;
+    restores_before = restores;
+    while (store_capturing) @(negedge clk);
+    pulse("capture");
+    while (!snap_capture) @(negedge clk);
+    start = cycles;
+    pcs_retrain = 1'b1;
+    @(negedge clk);
+    pcs_retrain = 1'b0;
+    wait_state(ST_RESTORE, 1, "retrain after the boundary");
+    wait_state(ST_DATA, RefillBlocks + 1, "skipped restore");
+    $display("retrain after a capture boundary: %0d cycles to DATA", cycles - start);
+    check(restores == restores_before, "restore requested after a capture boundary");
+    check(cycles - start <= (RefillBlocks + 1) * ((timebase.rate == RATE_5G) ? 64 : 128) + 1,
+          "skipped restore too slow");
+    check(store_capturing && ctl.freeze == '1 && !ctl.echo_adapt, "freeze kept until capture end");
+    while (store_capturing) @(negedge clk);
+    repeat (2) @(negedge clk);
+    check(ctl.echo_adapt, "adaptation after the capture");
+    wait_blocks(cfg.restore_window + 1);
+  endtask
+
+  task automatic test_mode_change();
+    int fallbacks = irq_count[IRQ_FALLBACK];
+    cfg.rate = (timebase.rate == RATE_5G) ? RATE_2G5 : RATE_5G;
+    pulse("capture");
+    while (!snap_capture) @(negedge clk);
+    repeat (10) @(negedge clk);
+    pulse("retrain");
+    wait_state(ST_LISTEN, 2, "retrain with a new rate");
+    check(timebase.rate == cfg.rate, "new rate on entry to LISTEN");
+    check(!snap_valid, "capture not aborted by a mode change");
+    check(irq_count[IRQ_FALLBACK] == fallbacks + 1, "fallback event on a mode change");
+  endtask
+
+  task automatic test_timeout();
+    int timeouts = irq_count[IRQ_TIMEOUT];
+    cfg.limit_blocks = 10;
+    freq_lock = 1'b1;
+    pulse("proceed");
+    wait_state(ST_ECHO, 10, "proceed");
+    wait_state(ST_LISTEN, 12, "echo timeout");
+    check(irq_count[IRQ_TIMEOUT] == timeouts + 1, "timeout event");
+    cfg.limit_blocks = 300;
+  endtask
+
+  task automatic test_freeze_limit();
+    int limits = irq_count[IRQ_FREEZE_LIMIT];
+    clip[0] = 1'b1;
+    wait_state(ST_RESTORE, cfg.freeze_limit + 3, "freeze limit");
+    check(irq_count[IRQ_FREEZE_LIMIT] == limits + 1, "freeze-limit event");
+    clip[0] = 1'b0;
+    wait_state(ST_DATA, 40, "restore after a freeze limit");
+    wait_blocks(cfg.restore_window + cfg.hold_blocks + 1);
+  endtask
+
+  task automatic test_stop();
+    pulse("stop");
+    wait_state(ST_IDLE, 2, "stop");
+  endtask
+
+  // MAIN
+
+  initial begin
+    cfg = '0;
+    for (int gear = 0; gear < NUM_GEARS; gear++) begin
+      cfg.gear[gear].shift0      = 5'(2 + gear);
+      cfg.gear[gear].shift1      = 5'(8 + gear);
+      cfg.gear[gear].shift_track = 5'(14 + gear);
+      cfg.gear[gear].dur0        = 8'd1;
+      cfg.gear[gear].dur1        = (gear == GEAR_TKP) ? 8'd0 : 8'd1;
+    end
+    cfg.echo_parts       = 4'd8;
+    cfg.limit_blocks     = 16'd300;
+    cfg.agc_blocks       = 8'd4;
+    cfg.mse_eq_threshold = 16'd1000;
+    cfg.mse_jump_margin  = 16'd400;
+    cfg.capture_margin   = 16'd300;
+    cfg.restore_margin   = 16'd100;
+    cfg.restore_window   = 16'd6;
+    cfg.hold_blocks      = 8'd3;
+    cfg.freeze_limit     = 16'd5;
+    cmd                  = '0;
+    clip                 = '0;
+    mse                  = '0;
+    mse_lt               = '0;
+    mse_ref              = {NUM_PAIRS{16'd200}};
+    freq_lock            = 1'b0;
+    thp_armed            = 1'b0;
+    thp_precoding        = 1'b0;
+    rx_precode           = 1'b0;
+    pcs_retrain          = 1'b0;
+    snap_busy            = 1'b0;
+    snap_valid           = 1'b0;
+    snap_done            = 1'b0;
+    snap_pass            = 1'b0;
+    snap_refuse          = 1'b0;
+
+    repeat (5) @(negedge clk);
+    check(state == ST_IDLE && ctl.tx_silent, "transmitter silent in reset");
+    rst_n = 1'b1;
+    repeat (3) @(negedge clk);
+    check(state == ST_IDLE && ctl.tx_silent, "reset state");
+    monitor_ctl = 1'b1;
+
+    // Slave at 2.5G
+    test_slave_training();
+    test_capture();
+    test_restore(RATE_2G5);
+    test_capture_boundary();
+    test_check_failure();
+
+    // Back to DATA after the fallback, then a rate change to 5G
+    freq_lock = 1'b1;
+    pulse("proceed");
+    wait_state(ST_AGC, 2, "proceed after fallback");
+    test_stop();
+    thp_precoding = 1'b0;
+    train(ROLE_SLAVE, RATE_2G5);
+    test_mode_change();
+    test_timeout();
+
+    // Master at 5G
+    test_stop();
+    thp_precoding = 1'b0;
+    cfg.rate = RATE_5G;
+    train(ROLE_MASTER, RATE_5G);
+    pulse("capture");
+    wait_blocks(2);
+    while (store_capturing) @(negedge clk);
+    test_restore(RATE_5G);
+    test_capture_boundary();
+    test_refuse();
+    freq_lock = 1'b1;
+    pulse("proceed");
+    wait_state(ST_AGC, 2, "proceed after refusal");
+    test_stop();
+    thp_precoding = 1'b0;
+    train(ROLE_MASTER, RATE_5G);
+    pulse("capture");
+    wait_blocks(2);
+    while (store_capturing) @(negedge clk);
+    test_retrain_during_check();
+
+    // Slave at 5G
+    test_stop();
+    thp_precoding = 1'b0;
+    train(ROLE_SLAVE, RATE_5G);
+    pulse("capture");
+    wait_blocks(2);
+    while (store_capturing) @(negedge clk);
+    test_restore(RATE_5G);
+    test_freeze_limit();
+    test_stop();
+
+    repeat (10) @(negedge clk);
+    $display("%0d captures, %0d restores, %0d aborts", captures, restores, aborts);
+    $display("%0d errors", errors);
+    if (errors == 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $display("TEST FAILED");
+      $fatal(1);
+    end
+  end
+
+endmodule

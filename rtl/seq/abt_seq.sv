@@ -1,0 +1,616 @@
+// Link sequencer: training phases, gear shifting, freeze, capture and fast retrain.
+`include "abt_assert.svh"
+
+module abt_seq
+  import abt_pkg::*;
+(
+    input  logic                                  clk_i,
+    input  logic                                  rst_ni,
+    input  cfg_t                                  cfg_i,
+    input  cmd_t                                  cmd_i,
+    input  logic       [NUM_PAIRS-1:0]            clip_i,
+    input  logic       [NUM_PAIRS-1:0][MSE_W-1:0] mse_i,
+    input  logic       [NUM_PAIRS-1:0][MSE_W-1:0] mse_lt_i,
+    input  logic                                  freq_lock_i,
+    input  logic                                  thp_armed_i,
+    input  logic                                  thp_precoding_i,
+    input  logic                                  pcs_rx_precode_i,
+    input  logic                                  pcs_retrain_i,
+    input  logic                                  snap_busy_i,
+    input  logic                                  snap_valid_i,
+    input  logic                                  snap_done_i,
+    input  logic                                  snap_pass_i,
+    input  logic                                  snap_refuse_i,
+    input  logic       [NUM_PAIRS-1:0][MSE_W-1:0] snap_mse_ref_i,
+    output logic                                  snap_capture_o,
+    output logic                                  snap_restore_o,
+    output logic                                  snap_abort_o,
+    output timebase_t                             timebase_o,
+    output ctl_t                                  ctl_o,
+    output logic       [  NUM_IRQ-1:0]            irq_event_o,
+    output seq_state_e                            link_state_o
+);
+
+  // Blocks between the end of a restore load and DATA, covering the canceller
+  // and equalizer pipelines (about 330 cycles at 5G).
+  localparam int unsigned RefillBlocks = 6;
+  // A restore that has not reached DATA after this many blocks is abandoned.
+  // The snapshot store always answers well before, so only a broken transform
+  // or update path can trigger it.
+  localparam int unsigned RestoreLimitBlocks = 64;
+  localparam int unsigned CountW = 16;
+  localparam int unsigned LeadW = $clog2(PRECODE_LEAD + 1);
+
+  typedef struct packed {
+    rate_e      rate;
+    role_e      role;
+    logic [3:0] echo_parts;
+  } modes_t;
+
+  // TIME BASE
+  timebase_t                  timebase;
+  logic                       block_last;
+  logic                       rate_load;
+  rate_e                      rate_next;
+
+  // STATE
+  seq_state_e                 state_q;
+  seq_state_e                 state_d;
+  modes_t                     modes_q;
+  modes_t                     modes_d;
+  modes_t                     modes_cfg;
+  logic       [   CountW-1:0] state_blocks_q;
+  logic       [   CountW-1:0] state_blocks_d;
+  logic       [   CountW-1:0] blocks_done;
+  logic                       state_change;
+
+  // LATCHED EVENTS
+  logic                       start_q;
+  logic                       stop_q;
+  logic                       proceed_q;
+  logic                       retrain_q;
+  logic                       capture_cmd_q;
+  logic                       capture_auto_q;
+  logic                       pass_q;
+  logic                       refuse_q;
+  logic                       armed_seen_q;
+  logic                       precoding_seen_q;
+  logic                       rx_marker_q;
+  logic                       start_seen;
+  logic                       stop_seen;
+  logic                       proceed_seen;
+  logic                       retrain_seen;
+  logic                       pass_seen;
+  logic                       refuse_seen;
+  logic       [    LeadW-1:0] rx_lead_q;
+  logic                       rx_lead_done;
+  logic                       committed;
+
+  // CAPTURE, RESTORE AND CHECK
+  logic                       capturing_q;
+  logic                       capture_start;
+  logic                       capture_healthy;
+  logic       [   CountW-1:0] period_blocks_q;
+  logic                       refill_active_q;
+  logic       [          3:0] refill_blocks_q;
+  logic                       skip_load_q;
+  logic                       check_pending_q;
+  logic       [   CountW-1:0] check_blocks_q;
+  logic                       check_pass;
+  logic                       from_restore_q;
+  logic                       abort;
+  logic                       restore_start;
+
+  // FREEZE
+  logic       [NUM_PAIRS-1:0] pair_freeze;
+  logic                       freeze_limit_hit;
+
+  // DECISIONS AT THE BLOCK END
+  logic                       fallback;
+  logic                       timeout;
+  logic                       refused;
+  logic                       check_fail;
+  logic                       restore_skip;
+  logic                       go_data;
+  logic                       freq_lock_q;
+
+  ctl_t                       ctl_q;
+  ctl_t                       ctl_d;
+  logic                       capturing_next;
+  logic                       reconverge;
+  logic                       unused_inputs;
+  logic       [  NUM_IRQ-1:0] irq_q;
+  logic       [  NUM_IRQ-1:0] irq_d;
+  logic                       snap_capture_q;
+  logic                       snap_restore_q;
+  logic                       snap_abort_q;
+
+  // TIME BASE
+
+  assign rate_load = state_change && ((state_d == ST_LISTEN) || (state_d == ST_AGC));
+  assign rate_next = modes_d.rate;
+
+  abt_seq_timebase u_timebase (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .rate_load_i (rate_load),
+      .rate_i      (rate_next),
+      .block_last_o(block_last),
+      .timebase_o  (timebase)
+  );
+
+  // MODES
+
+  always_comb begin
+    modes_cfg.rate = cfg_i.rate;
+    modes_cfg.role = cfg_i.role;
+    if (cfg_i.echo_parts == '0) begin
+      modes_cfg.echo_parts = 4'd1;
+    end else if (cfg_i.echo_parts > 4'(NUM_ECHO_PARTS)) begin
+      modes_cfg.echo_parts = 4'(NUM_ECHO_PARTS);
+    end else begin
+      modes_cfg.echo_parts = cfg_i.echo_parts;
+    end
+  end
+
+  // EVENT LATCHES
+
+  assign start_seen   = start_q || cmd_i.start;
+  assign stop_seen    = stop_q || cmd_i.stop;
+  assign proceed_seen = proceed_q || cmd_i.proceed;
+  assign retrain_seen = retrain_q || cmd_i.retrain || pcs_retrain_i || freeze_limit_hit;
+  assign pass_seen    = pass_q || snap_pass_i;
+  assign refuse_seen  = refuse_q || snap_refuse_i;
+  assign committed    = armed_seen_q && !thp_armed_i;
+  assign rx_lead_done = rx_marker_q && (rx_lead_q == '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      start_q   <= 1'b0;
+      stop_q    <= 1'b0;
+      proceed_q <= 1'b0;
+      retrain_q <= 1'b0;
+      pass_q    <= 1'b0;
+      refuse_q  <= 1'b0;
+    end else if (block_last) begin
+      start_q   <= 1'b0;
+      stop_q    <= 1'b0;
+      proceed_q <= proceed_seen && !state_change && (state_q == ST_LISTEN);
+      retrain_q <= 1'b0;
+      pass_q    <= pass_seen && !state_change && (state_q == ST_RESTORE);
+      refuse_q  <= 1'b0;
+    end else begin
+      start_q   <= start_seen;
+      stop_q    <= stop_seen;
+      proceed_q <= proceed_seen;
+      retrain_q <= retrain_seen;
+      pass_q    <= pass_seen;
+      refuse_q  <= refuse_seen;
+    end
+  end
+
+  // Precode markers. The RX announcement leads the partner's first precoded
+  // symbol by PRECODE_LEAD symbols, so DATA waits until that symbol is due.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      armed_seen_q     <= 1'b0;
+      precoding_seen_q <= 1'b0;
+      rx_marker_q      <= 1'b0;
+      rx_lead_q        <= '0;
+    end else if (ctl_q.thp_disarm) begin
+      armed_seen_q     <= 1'b0;
+      precoding_seen_q <= 1'b0;
+      rx_marker_q      <= 1'b0;
+      rx_lead_q        <= '0;
+    end else begin
+      if (thp_armed_i) begin
+        armed_seen_q <= 1'b1;
+      end
+      if (thp_precoding_i) begin
+        precoding_seen_q <= 1'b1;
+      end
+      if (pcs_rx_precode_i && !rx_marker_q) begin
+        rx_marker_q <= 1'b1;
+        rx_lead_q   <= LeadW'(PRECODE_LEAD);
+      end else if (rx_marker_q && timebase.sym_en && (rx_lead_q != '0)) begin
+        rx_lead_q <= rx_lead_q - 1'b1;
+      end
+    end
+  end
+
+  // FREEZE
+
+  abt_seq_freeze u_freeze (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .block_last_i  (block_last),
+      .enable_i      (state_q != ST_IDLE),
+      .jump_enable_i (state_q == ST_DATA),
+      .limit_enable_i(state_q == ST_DATA),
+      .clip_i        (clip_i),
+      .mse_i         (mse_i),
+      .mse_lt_i      (mse_lt_i),
+      .jump_margin_i (cfg_i.mse_jump_margin),
+      .hold_blocks_i (cfg_i.hold_blocks),
+      .freeze_limit_i(cfg_i.freeze_limit),
+      .freeze_o      (pair_freeze),
+      .limit_hit_o   (freeze_limit_hit)
+  );
+
+  // HEALTH AND MSE CHECKS
+
+  always_comb begin
+    capture_healthy = (pair_freeze == '0) && !capturing_q && !snap_busy_i && !check_pending_q;
+    check_pass = 1'b1;
+    for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+      if ({1'b0, mse_i[pair]} > ({1'b0, mse_lt_i[pair]} + {1'b0, cfg_i.capture_margin})) begin
+        capture_healthy = 1'b0;
+      end
+      if ({1'b0, mse_i[pair]} > ({1'b0, snap_mse_ref_i[pair]} + {1'b0, cfg_i.restore_margin})) begin
+        check_pass = 1'b0;
+      end
+    end
+  end
+
+  // STATE TRANSITIONS
+
+  function automatic logic schedule_done(logic [7:0] dur0, logic [7:0] dur1,
+                                         logic [CountW-1:0] blocks);
+    logic [CountW-1:0] length;
+    length = CountW'({1'b0, dur0} + {1'b0, dur1}) << 4;
+    return blocks >= length;
+  endfunction
+
+  function automatic logic limited(seq_state_e state);
+    return (state == ST_AGC) || (state == ST_ECHO) || (state == ST_NEXT) ||
+        (state == ST_TIMING) || (state == ST_EQ) || (state == ST_EXCHANGE);
+  endfunction
+
+  assign blocks_done = (state_blocks_q == '1) ? state_blocks_q : state_blocks_q + 1'b1;
+
+  always_comb begin
+    logic normal_exit;
+    logic all_below;
+    logic modes_differ;
+
+    state_d       = state_q;
+    modes_d       = modes_q;
+    normal_exit   = 1'b0;
+    fallback      = 1'b0;
+    timeout       = 1'b0;
+    refused       = 1'b0;
+    check_fail    = 1'b0;
+    restore_skip  = 1'b0;
+    restore_start = 1'b0;
+    abort         = 1'b0;
+    capture_start = 1'b0;
+    modes_differ  = modes_cfg != modes_q;
+
+    all_below     = 1'b1;
+    for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+      if (mse_i[pair] >= cfg_i.mse_eq_threshold) begin
+        all_below = 1'b0;
+      end
+    end
+
+    if (block_last) begin
+      unique case (state_q)
+        ST_IDLE: begin
+          if (start_seen) begin
+            state_d = (cfg_i.role == ROLE_SLAVE) ? ST_LISTEN : ST_AGC;
+            modes_d = modes_cfg;
+          end
+        end
+
+        ST_LISTEN: begin
+          if (proceed_seen && ((modes_q.role == ROLE_MASTER) || freq_lock_i)) begin
+            state_d = ST_AGC;
+          end
+        end
+
+        ST_AGC: begin
+          normal_exit = blocks_done >= CountW'(cfg_i.agc_blocks);
+          if (normal_exit) begin
+            state_d = ST_ECHO;
+          end
+        end
+
+        ST_ECHO: begin
+          normal_exit =
+              schedule_done(cfg_i.gear[GEAR_ECHO].dur0, cfg_i.gear[GEAR_ECHO].dur1, blocks_done);
+          if (normal_exit) begin
+            state_d = ST_NEXT;
+          end
+        end
+
+        ST_NEXT: begin
+          normal_exit =
+              schedule_done(cfg_i.gear[GEAR_NEXT].dur0, cfg_i.gear[GEAR_NEXT].dur1, blocks_done);
+          if (normal_exit) begin
+            state_d = (modes_q.role == ROLE_MASTER) ? ST_SILENT : ST_TIMING;
+          end
+        end
+
+        ST_SILENT: begin
+          if (proceed_seen) begin
+            state_d = ST_TIMING;
+          end
+        end
+
+        ST_TIMING: begin
+          normal_exit = (blocks_done >= CountW'(cfg_i.agc_blocks)) &&
+              schedule_done(cfg_i.gear[GEAR_TKP].dur0, cfg_i.gear[GEAR_TKP].dur1, blocks_done) &&
+              ((modes_q.role == ROLE_MASTER) || freq_lock_i);
+          if (normal_exit) begin
+            state_d = ST_EQ;
+          end
+        end
+
+        ST_EQ: begin
+          normal_exit = all_below;
+          if (normal_exit) begin
+            state_d = ST_EXCHANGE;
+          end
+        end
+
+        ST_EXCHANGE: begin
+          normal_exit = committed && precoding_seen_q && rx_lead_done;
+          if (normal_exit) begin
+            state_d = ST_DATA;
+          end
+        end
+
+        ST_DATA: begin
+          if (check_pending_q && !check_pass &&
+              (check_blocks_q + 1'b1 >= cfg_i.restore_window)) begin
+            check_fail = 1'b1;
+            fallback   = 1'b1;
+          end else if (retrain_seen) begin
+            if (check_pending_q || modes_differ) begin
+              fallback = 1'b1;
+            end else if (capturing_q) begin
+              state_d      = ST_RESTORE;
+              restore_skip = 1'b1;
+            end else if (snap_valid_i) begin
+              state_d       = ST_RESTORE;
+              restore_start = 1'b1;
+            end else begin
+              fallback = 1'b1;
+            end
+          end else if ((capture_cmd_q || capture_auto_q) && capture_healthy) begin
+            capture_start = 1'b1;
+          end
+        end
+
+        ST_RESTORE: begin
+          if (refuse_seen && !refill_active_q) begin
+            refused  = 1'b1;
+            fallback = 1'b1;
+          end else if (refill_active_q && (refill_blocks_q == 4'(RefillBlocks - 1))) begin
+            state_d = ST_DATA;
+          end
+          normal_exit = refill_active_q || pass_seen;
+        end
+
+        default: begin
+          state_d = ST_IDLE;
+        end
+      endcase
+
+      if (!fallback && !normal_exit && limited(
+              state_q
+          ) && (cfg_i.limit_blocks != '0) && (blocks_done >= cfg_i.limit_blocks)) begin
+        timeout  = 1'b1;
+        fallback = 1'b1;
+      end
+
+      if (!fallback && (state_q == ST_RESTORE) && (blocks_done >= CountW'(RestoreLimitBlocks))) begin
+        timeout  = 1'b1;
+        fallback = 1'b1;
+      end
+
+      if (fallback) begin
+        state_d = ST_LISTEN;
+        modes_d = modes_cfg;
+        abort   = capturing_q || ((state_q == ST_RESTORE) && !skip_load_q);
+      end
+
+      if (stop_seen && (state_q != ST_IDLE)) begin
+        state_d       = ST_IDLE;
+        modes_d       = modes_q;
+        fallback      = 1'b0;
+        timeout       = 1'b0;
+        refused       = 1'b0;
+        check_fail    = 1'b0;
+        restore_skip  = 1'b0;
+        restore_start = 1'b0;
+        capture_start = 1'b0;
+        abort         = capturing_q || ((state_q == ST_RESTORE) && !skip_load_q);
+      end
+    end
+  end
+
+  assign state_change = state_d != state_q;
+  assign go_data = state_change && (state_d == ST_DATA);
+  assign state_blocks_d = state_change ? '0 : (block_last ? blocks_done : state_blocks_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q        <= ST_IDLE;
+      modes_q        <= '{rate: RATE_5G, role: ROLE_MASTER, echo_parts: 4'(NUM_ECHO_PARTS)};
+      state_blocks_q <= '0;
+    end else begin
+      state_q        <= state_d;
+      modes_q        <= modes_d;
+      state_blocks_q <= state_blocks_d;
+    end
+  end
+
+  // CAPTURE
+
+  // A capture command waits for a healthy boundary. A periodic capture that
+  // meets an unhealthy boundary is dropped until the next period.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      capture_cmd_q   <= 1'b0;
+      capture_auto_q  <= 1'b0;
+      period_blocks_q <= '0;
+      capturing_q     <= 1'b0;
+    end else begin
+      if (state_change || capture_start) begin
+        capture_cmd_q  <= 1'b0;
+        capture_auto_q <= 1'b0;
+      end else begin
+        if (cmd_i.capture && (state_q == ST_DATA) && !capturing_q) begin
+          capture_cmd_q <= 1'b1;
+        end
+        if (block_last && (state_q == ST_DATA)) begin
+          capture_auto_q <= cfg_i.capture_auto && (cfg_i.capture_period != '0) &&
+              (period_blocks_q + 1'b1 >= cfg_i.capture_period);
+        end
+      end
+
+      if ((state_q != ST_DATA) || !cfg_i.capture_auto) begin
+        period_blocks_q <= '0;
+      end else if (block_last) begin
+        period_blocks_q <= (period_blocks_q + 1'b1 >= cfg_i.capture_period) ? '0 :
+            period_blocks_q + 1'b1;
+      end
+
+      if (capture_start) begin
+        capturing_q <= 1'b1;
+      end else if (snap_done_i || abort) begin
+        capturing_q <= 1'b0;
+      end
+    end
+  end
+
+  // RESTORE AND POST-RESTORE CHECK
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      refill_active_q <= 1'b0;
+      refill_blocks_q <= '0;
+      skip_load_q     <= 1'b0;
+      check_pending_q <= 1'b0;
+      check_blocks_q  <= '0;
+      from_restore_q  <= 1'b0;
+    end else begin
+      if (state_change) begin
+        refill_active_q <= restore_skip;
+        refill_blocks_q <= '0;
+        skip_load_q     <= restore_skip;
+      end else if (block_last && (state_q == ST_RESTORE)) begin
+        if (refill_active_q) begin
+          refill_blocks_q <= refill_blocks_q + 1'b1;
+        end else if (pass_seen && !refuse_seen) begin
+          refill_active_q <= 1'b1;
+        end
+      end
+
+      if (state_change) begin
+        check_pending_q <= go_data && (state_q == ST_RESTORE);
+        check_blocks_q  <= '0;
+        from_restore_q  <= go_data && (state_q == ST_RESTORE);
+      end else if (block_last && check_pending_q) begin
+        if (check_pass) begin
+          check_pending_q <= 1'b0;
+        end else begin
+          check_blocks_q <= check_blocks_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  // CONTROL WORD
+
+  assign capturing_next = (capturing_q || capture_start) && !snap_done_i && !abort;
+  assign reconverge = state_change ? (state_q == ST_RESTORE) : from_restore_q;
+
+  abt_seq_ctl #(
+      .BlockW(CountW)
+  ) u_ctl (
+      .state_i      (state_d),
+      .entry_i      (state_change),
+      .rate_i       (modes_d.rate),
+      .role_i       (modes_d.role),
+      .echo_parts_i (modes_d.echo_parts),
+      .blocks_i     (state_blocks_d),
+      .reconverge_i (reconverge),
+      .frozen_i     (capturing_next),
+      .pair_freeze_i(pair_freeze),
+      .gear_i       (cfg_i.gear),
+      .agc_blocks_i (cfg_i.agc_blocks),
+      .ctl_o        (ctl_d)
+  );
+
+  // INTERRUPT EVENTS
+
+  always_comb begin
+    irq_d                      = '0;
+    irq_d[IRQ_DATA_UP]         = go_data;
+    irq_d[IRQ_TIMEOUT]         = timeout;
+    irq_d[IRQ_FALLBACK]        = fallback;
+    irq_d[IRQ_RESTORE_DONE]    = go_data && (state_q == ST_RESTORE);
+    irq_d[IRQ_RESTORE_REFUSED] = refused;
+    irq_d[IRQ_CAPTURE_DONE]    = snap_done_i && capturing_q;
+    irq_d[IRQ_FREEZE_LIMIT]    = freeze_limit_hit;
+    irq_d[IRQ_FREQ_LOCK]       = freq_lock_i && !freq_lock_q;
+    irq_d[IRQ_MSE_CHECK_FAIL]  = check_fail;
+  end
+
+  // OUTPUT REGISTERS
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctl_q           <= '0;
+      ctl_q.tx_silent <= 1'b1;
+      irq_q           <= '0;
+      freq_lock_q     <= 1'b0;
+      snap_capture_q  <= 1'b0;
+      snap_restore_q  <= 1'b0;
+      snap_abort_q    <= 1'b0;
+    end else begin
+      ctl_q          <= ctl_d;
+      irq_q          <= irq_d;
+      freq_lock_q    <= freq_lock_i;
+      snap_capture_q <= capture_start;
+      snap_restore_q <= restore_start;
+      snap_abort_q   <= abort;
+    end
+  end
+
+  // Fields read by other units only
+  assign unused_inputs = ^{cfg_i.agc_target, cfg_i.phase_code, cfg_i.lock_threshold,
+                           cfg_i.deskew_delay, cmd_i.thp_commit};
+
+  assign timebase_o = timebase;
+  assign ctl_o = ctl_q;
+  assign irq_event_o = irq_q;
+  assign link_state_o = state_q;
+  assign snap_capture_o = snap_capture_q;
+  assign snap_restore_o = snap_restore_q;
+  assign snap_abort_o = snap_abort_q;
+
+  // ASSERTIONS
+
+  `ABT_ASSERT_KNOWN(state_known, state_q)
+  `ABT_ASSERT_KNOWN(ctl_known, ctl_q)
+  `ABT_ASSERT_ONEHOT0(snap_request_onehot, {snap_capture_q, snap_restore_q, snap_abort_q})
+  `ABT_ASSERT(state_changes_at_start, $stable(state_q) || timebase.blk_start)
+  `ABT_ASSERT(ctl_state_matches, ctl_q.state == state_q)
+  `ABT_ASSERT_IMPLY(capture_in_data, snap_capture_q, (state_q == ST_DATA) && timebase.blk_start)
+  `ABT_ASSERT_IMPLY(restore_on_entry, snap_restore_q, (state_q == ST_RESTORE) && timebase.blk_start)
+  `ABT_ASSERT_IMPLY(silent_states_silent,
+                    (state_q == ST_IDLE) || (state_q == ST_LISTEN) || (state_q == ST_SILENT),
+                    ctl_q.tx_silent)
+  `ABT_ASSERT_IMPLY(
+      frozen_while_capturing, capturing_q,
+      !(ctl_q.echo_adapt || ctl_q.next_adapt || ctl_q.ffe_adapt || ctl_q.dfe_adapt || ctl_q.agc_adapt || ctl_q.dc_adapt))
+  `ABT_ASSERT_IMPLY(master_timing_off, ctl_q.role == ROLE_MASTER, ctl_q.tim_mode == TIM_OFF)
+  `ABT_ASSERT(rate_follows_modes, timebase.rate == ctl_q.rate)
+  `ABT_COVER(cover_restore_skip, restore_skip)
+  `ABT_COVER(cover_capture_cancelled,
+             block_last && retrain_seen && capture_cmd_q && (state_q == ST_DATA))
+
+endmodule

@@ -1,0 +1,149 @@
+// Control word of the sequencer state, before its output register.
+`include "abt_assert.svh"
+
+module abt_seq_ctl
+  import abt_pkg::*;
+#(
+    parameter int unsigned BlockW = 16
+) (
+    input  seq_state_e                 state_i,
+    input  logic                       entry_i,        // first cycle of state_i
+    input  rate_e                      rate_i,
+    input  role_e                      role_i,
+    input  logic       [          3:0] echo_parts_i,
+    input  logic       [   BlockW-1:0] blocks_i,       // blocks since entry
+    input  logic                       reconverge_i,   // DATA entered from RESTORE
+    input  logic                       frozen_i,       // capture running
+    input  logic       [NUM_PAIRS-1:0] pair_freeze_i,
+    input  gear_t      [NUM_GEARS-1:0] gear_i,
+    input  logic       [          7:0] agc_blocks_i,
+    output ctl_t                       ctl_o
+);
+
+  // Training states run shift0 then shift1. DATA runs shift_track, after a
+  // restore preceded by shift1 for dur1 blocks.
+  function automatic logic [4:0] gear_shift(gear_t gear, logic [BlockW-1:0] blocks, logic data,
+                                            logic reconverge);
+    if (data) begin
+      return (reconverge && (blocks < (BlockW'(gear.dur1) << 4))) ? gear.shift1 : gear.shift_track;
+    end
+    return (blocks < (BlockW'(gear.dur0) << 4)) ? gear.shift0 : gear.shift1;
+  endfunction
+
+  always_comb begin
+    logic frozen_all;
+    logic slave;
+
+    frozen_all       = frozen_i || (state_i == ST_RESTORE);
+    slave            = role_i == ROLE_SLAVE;
+
+    ctl_o            = '0;
+    ctl_o.state      = state_i;
+    ctl_o.rate       = rate_i;
+    ctl_o.role       = role_i;
+    ctl_o.echo_parts = echo_parts_i;
+    ctl_o.err_src    = ERR_CANCELLED;
+    ctl_o.tim_mode   = TIM_OFF;
+
+    for (int gear = 0; gear < NUM_GEARS; gear++) begin
+      logic [4:0] shift;
+      shift = gear_shift(gear_i[gear], blocks_i, state_i == ST_DATA, reconverge_i);
+      unique case (gear_e'(gear))
+        GEAR_ECHO: ctl_o.mu_echo = shift;
+        GEAR_NEXT: ctl_o.mu_next = shift;
+        GEAR_FFE:  ctl_o.mu_ffe = shift;
+        GEAR_DFE:  ctl_o.mu_dfe = shift;
+        GEAR_TKP:  ctl_o.tim_kp = shift;
+        GEAR_TKI:  ctl_o.tim_ki = shift;
+        default:   ctl_o.mu_agc = shift;
+      endcase
+    end
+
+    // Echo keeps its second gear while the NEXT partitions train.
+    if (state_i == ST_NEXT) begin
+      ctl_o.mu_echo = gear_i[GEAR_ECHO].shift1;
+    end
+
+    unique case (state_i)
+      ST_IDLE: begin
+        ctl_o.tx_silent = 1'b1;
+      end
+      ST_LISTEN: begin
+        ctl_o.tx_silent = 1'b1;
+        if (slave) begin
+          ctl_o.dc_adapt  = 1'b1;
+          ctl_o.ffe_adapt = 1'b1;
+          ctl_o.dfe_adapt = 1'b1;
+          ctl_o.tim_mode  = TIM_ACQUIRE;
+        end
+      end
+      ST_AGC: begin
+        ctl_o.dc_adapt = 1'b1;
+        ctl_o.tim_mode = slave ? TIM_HOLD_FREQ : TIM_OFF;
+      end
+      ST_ECHO: begin
+        ctl_o.echo_adapt = 1'b1;
+        ctl_o.tim_mode   = slave ? TIM_HOLD_FREQ : TIM_OFF;
+      end
+      ST_NEXT: begin
+        ctl_o.echo_adapt = 1'b1;
+        ctl_o.next_adapt = 1'b1;
+        ctl_o.tim_mode   = slave ? TIM_HOLD_FREQ : TIM_OFF;
+      end
+      ST_SILENT: begin
+        ctl_o.tx_silent = 1'b1;
+      end
+      ST_TIMING: begin
+        ctl_o.agc_adapt = blocks_i < BlockW'(agc_blocks_i);
+        ctl_o.ffe_adapt = 1'b1;
+        ctl_o.tim_mode  = slave ? TIM_TRACK : TIM_OFF;
+      end
+      ST_EQ, ST_EXCHANGE: begin
+        ctl_o.ffe_adapt = 1'b1;
+        ctl_o.dfe_adapt = 1'b1;
+        ctl_o.tim_mode  = slave ? TIM_TRACK : TIM_OFF;
+      end
+      ST_DATA: begin
+        ctl_o.dc_adapt   = 1'b1;
+        ctl_o.echo_adapt = 1'b1;
+        ctl_o.next_adapt = 1'b1;
+        ctl_o.ffe_adapt  = 1'b1;
+        ctl_o.err_src    = ERR_SLICER;
+        ctl_o.tim_mode   = slave ? TIM_TRACK : TIM_OFF;
+      end
+      ST_RESTORE: begin
+        ctl_o.err_src  = ERR_SLICER;
+        ctl_o.tim_mode = slave ? TIM_HOLD_FREQ : TIM_OFF;
+      end
+      default: begin
+        ctl_o.tx_silent = 1'b1;
+      end
+    endcase
+
+    // Every loop stays frozen from a capture boundary until the capture ends.
+    if (frozen_all) begin
+      ctl_o.dc_adapt   = 1'b0;
+      ctl_o.agc_adapt  = 1'b0;
+      ctl_o.echo_adapt = 1'b0;
+      ctl_o.next_adapt = 1'b0;
+      ctl_o.ffe_adapt  = 1'b0;
+      ctl_o.dfe_adapt  = 1'b0;
+      if (ctl_o.tim_mode != TIM_OFF) begin
+        ctl_o.tim_mode = TIM_HOLD_FREQ;
+      end
+    end
+    ctl_o.freeze = frozen_all ? '1 : pair_freeze_i;
+
+    // Entry pulses
+    if (entry_i) begin
+      ctl_o.pipe_restart = (state_i == ST_LISTEN) || (state_i == ST_AGC);
+      ctl_o.thp_disarm   = (state_i == ST_IDLE) || (state_i == ST_LISTEN) || (state_i == ST_AGC);
+      ctl_o.dfe_export   = state_i == ST_EXCHANGE;
+    end
+  end
+
+  // ASSERTIONS
+  // A gear schedule runs up to 16 * 510 blocks.
+  `ABT_STATIC_ASSERT(BlockW >= 13, "abt_seq_ctl: BlockW too narrow for the gear schedules")
+
+endmodule
