@@ -1,0 +1,293 @@
+Snapshot store
+==============
+
+``abt_snap`` keeps one snapshot of the trained link for a fast retrain. The
+snapshot sits in a 256 x 204-bit RAM built from six ``fakeram7_256x34`` macros
+behind the one-port wrapper ``abt_ram_1p``. Four engines share its port:
+capture, verify, load and the APB window. Capture, verify and load never
+overlap, and the window only gets the port while all three are idle. One CRC
+circuit serves both capture and verify.
+
+The store is driven by the sequencer (``capture_i``, ``restore_i``,
+``abort_i``) and answers with ``done_o``, ``pass_o`` and ``refuse_o``, each a
+one-cycle pulse.
+
+Record layout
+-------------
+
+A snapshot is a header and 60 records of four rows each. Every record sits at a
+fixed place, so no engine searches the RAM. Record ``id`` takes rows ``4*id``
+to ``4*id+3``.
+
+============ ========== =========================================================
+Rows         Record id  Contents
+============ ========== =========================================================
+0 to 223     0 to 55    canceller partition, id = lane = ``pair*14 + partition``
+224 to 239   56 to 59   pair record of pair ``id - 56``
+240          none       header
+241 to 255   none       unused
+============ ========== =========================================================
+
+Records of inactive partitions are neither written nor read. Their rows hold
+whatever was there before.
+
+Each row of a record has a 192-bit payload (bits 191:0) and a 12-bit side field
+(bits 203:192). The side fields of rows 0 to 3, read in that order, form a
+48-bit trailer.
+
+=============== ======= ==========================================================
+Trailer bits    Field   Meaning
+=============== ======= ==========================================================
+47:42           id      record id, checked against the record's place
+41:37           exp     tap exponent (canceller records), zero in pair records
+36:32           zero
+31:16           epoch   block epoch of the capture boundary
+15:0            crc     CRC of the record
+=============== ======= ==========================================================
+
+So row 0 carries ``id`` and ``exp``, row 1 ``epoch[15:8]``, row 2
+``epoch[7:0]`` and ``crc[15:12]``, and row 3 ``crc[11:0]``.
+
+Canceller records
+~~~~~~~~~~~~~~~~~
+
+A canceller record holds the first 64 real time-domain taps of a partition at
+12 bits. Tap ``t`` is in row ``t / 16``, bits ``12*(t mod 16) + 11`` down to
+``12*(t mod 16)``, as a two's-complement number. The tap value is
+``tap * 2^exp`` in the units of the capture IFFT's output word at exponent 0.
+
+Pair records
+~~~~~~~~~~~~
+
+========= ============ =================================================
+Row       Bits         Field
+========= ============ =================================================
+0         191:0        FFE taps 0 to 11, 16 bits each, tap 0 lowest
+1         191:0        FFE taps 12 to 23
+2         127:0        FFE taps 24 to 31, bits 191:128 zero
+3         11:0         AGC gain
+3         27:12        DC offset
+3         43:28        long-term MSE latched at the capture boundary
+3         191:44       zero
+========= ============ =================================================
+
+Header
+~~~~~~
+
+============ ============= ========================================================
+Bits         Field         Meaning
+============ ============= ========================================================
+15:0         crc           CRC of the header row
+31:16        epoch         block epoch of the capture boundary
+51:32        freq          timing frequency term
+57:52        count         number of records in the set (active partitions + 4)
+61:58        echo_parts    ``ctl.echo_parts`` at capture
+62           role          0 master, 1 slave
+63           rate          0 5G, 1 2.5G
+79:64        mark          ``0xA55A`` when the set is complete
+203:80       zero
+============ ============= ========================================================
+
+CRC
+~~~
+
+Every record and the header carry a CRC-16 with polynomial
+x^16 + x^12 + x^5 + 1 (0x1021), initial value 0xFFFF, no reflection and no
+final XOR (the CRC-16/CCITT-FALSE parameters, check value 0x29B1). The message
+is the record's rows in order, each from bit 203 down to bit 0, with the 16 CRC
+bits taken as zero. For the header the message is its one row with bits 15:0
+taken as zero.
+
+Active partitions
+-----------------
+
+The active set follows ``rate`` and ``echo_parts`` (1 to 8). With
+``n = echo_parts`` at 5G and ``n = ceil(echo_parts / 2)`` at 2.5G, partitions
+0 to n-1 (echo) are active. At 5G all six NEXT partitions are active, and at
+2.5G only the delay-0 ones (partitions 8, 10 and 12). The record count is
+``4 * (n + 6) + 4`` at 5G and ``4 * (n + 3) + 4`` at 2.5G.
+
+Capture
+-------
+
+A capture starts on ``capture_i`` and takes ``ctl_i.rate``, ``role`` and
+``echo_parts``, ``timebase_i.epoch`` and ``mse_lt_i`` in that cycle. The
+sequencer raises ``capture_i`` in the first cycle of the block that is the
+capture boundary and keeps every loop frozen until ``done_o``. The steps are:
+
+#. The header row is written with all bits zero, which clears the mark, and
+   ``valid_o`` falls.
+#. After 16 cycles, for in-flight updates to land, the four pair records are
+   written from the live FFE taps, AGC gains and DC offsets and the latched
+   MSE. The frequency term for the header is taken at the same time.
+#. One capture job per block is issued on ``job_o`` (``capture = 1``, ``pair``,
+   ``part``, ``epoch``) for every active partition in lane order. A job is set
+   in the last cycle of a block and holds through the next block.
+#. Each capture IFFT result on ``cap_i`` (``tag.kind = XF_CAP_IFFT``) is
+   written as the record named by its tag. Points with ``idx`` 0 to 31 carry
+   taps ``2*idx`` (``re``) and ``2*idx + 1`` (``im``). Each 16-bit word is
+   rounded half up to 12 bits and saturated, ``(x + 8) >> 4``, and the record
+   exponent is ``cap_i.exp + 4``. Points from 32 up are ignored. Rows 0 and 1 are
+   written as they fill, rows 2 and 3 once the CRC is known.
+#. When every active record has arrived, the header is written with the mark,
+   ``done_o`` pulses and ``valid_o`` rises.
+
+If the records have not all arrived 8 blocks after the last job, the capture
+ends with ``done_o`` and ``valid_o`` stays low. At 5G a capture of 56
+partitions takes about 58 blocks.
+
+Verify
+------
+
+A restore starts on ``restore_i`` and takes ``ctl_i.rate``, ``role`` and
+``echo_parts`` in that cycle. The verify pass reads one row per cycle: the
+header, then the pair records, then the active canceller records in lane order.
+It refuses the set if any of these fails:
+
+* header mark, rate, role, echo partitions or record count differ from the
+  request,
+* header CRC,
+* a record's id differs from its place,
+* a record's epoch differs from the header's,
+* a record's CRC.
+
+The pass takes ``17 + 4 * active`` reads plus four cycles, 245 cycles at 5G
+with all partitions, counted from ``restore_i``. The stored CRC is compared in
+the cycle after the computed one is registered. A refusal is reported by
+``refuse_o`` at the end of the pass, and nothing is loaded.
+
+Load
+----
+
+After a pass, the load starts at the next block boundary and streams the taps
+to the restore FFTs, eight lanes per block in seven blocks. Group ``g`` holds
+lanes ``8g`` to ``8g+7``, and lane ``8g+s`` goes on ``res_o[s]``. Inactive
+lanes are streamed as zeros so their coefficients are cleared.
+
+========================= ==========================================================
+Field of ``res_o[s]``     Value
+========================= ==========================================================
+``valid``                 high for 32 consecutive cycles from block cycle 11
+``idx``, ``first``,       point ``m`` 0 to 31, ``first`` at 0, ``last`` at 31
+``last``
+``data.re``, ``data.im``  taps ``2m`` and ``2m+1`` shifted left by 4, zero for
+                          inactive lanes
+``exp``                   stored exponent minus 4, zero for inactive lanes
+``tag``                   ``XF_RES_FFT``, the lane's pair and partition, job epoch
+========================= ==========================================================
+
+The transform unit appends the zero half (points 32 to 63) after ``last``.
+
+During a group block ``job_o`` has ``restore = 1`` and names the first lane of
+the group. The first stream point leaves in block cycle 11 at both rates, so
+with the appended zero half the transform input is busy until cycle 74, which
+at 5G is cycle 10 of the next block. Three blocks
+after the last group, for the restore FFT and the merge into the sweep,
+``pass_o`` pulses in the last cycle of a block, where the sequencer decides. The FFE taps, AGC gains, DC
+offsets and frequency term are loaded in the same cycle (``ffe_load_o``,
+``conv_load_o``, ``freq_load_o``), and ``mse_ref_o`` takes the stored MSE.
+
+At 5G, ``restore_i`` in the first cycle of a block gives ``pass_o`` 895 cycles
+later, in the last cycle of the 14th block (4 blocks of verify and wait, 7 of
+load, 3 of tail).
+
+APB window
+----------
+
+The window is a word-addressed 32-bit view of the RAM on ``win_*``. Word
+address ``8r + w`` maps to row ``r``:
+
+========= =======================================================================
+Word w    Row bits
+========= =======================================================================
+0 to 5    ``32w + 31`` to ``32w``
+6         203 to 192 in bits 11:0, bits 31:12 read zero and are ignored on write
+7         reads zero, writes are ignored
+========= =======================================================================
+
+A request is taken when ``win_req_i`` is high and has been seen low since the
+last one, so it may be held until ``win_ack_o``. ``win_ack_o`` pulses two
+cycles after the request is taken, with ``win_rdata_o`` for a read. A write
+reads the row and writes it back merged in the second cycle, because the macro
+has no write mask. Any access that meets a capture, verify or load,
+including one that starts in the cycle of ``capture_i`` or ``restore_i``,
+answers with ``win_err_o`` and has no effect.
+
+A write of word 2 of the header row sets ``valid_o`` to whether bits 15:0 of
+the written word equal the mark. This lets software validate a set it has
+written back, or invalidate the stored one.
+
+Abort
+-----
+
+``abort_i`` stops any engine at once. An aborted capture leaves ``valid_o`` low
+and the mark cleared. An aborted restore gives no verdict and loads nothing
+directly, but canceller coefficients already merged stay in the coefficient RAM.
+``capture_i`` or ``restore_i`` together with ``abort_i`` starts nothing.
+
+Ports
+-----
+
+============================ ===== ================================================
+Port                         Dir   Function
+============================ ===== ================================================
+``capture_i``                in    start a capture at this boundary
+``restore_i``                in    start a verify and load
+``abort_i``                  in    stop the running capture, verify or load
+``busy_o``                   out   capture, verify or load running
+``valid_o``                  out   a complete snapshot is stored
+``done_o``                   out   capture ended (with ``valid_o`` set if complete)
+``pass_o``                   out   restore loaded, direct loads in the same cycle
+``refuse_o``                 out   verify failed
+``mse_ref_o``                out   MSE latched at the boundary, or the restored MSE
+``win_*``                    both  APB window
+``job_o``                    out   capture or restore job of the running block
+``cap_i``                    in    capture IFFT results
+``res_o``                    out   restore FFT inputs
+``*_load_o``                 out   direct loads of FFE, AGC, DC and frequency
+============================ ===== ================================================
+
+Open points
+-----------
+
+* The design notes call for two capture IFFTs per block (28 blocks at 5G). We
+  issue one job per block because the transform unit has one capture path. A second job per
+  block needs a second ``cap_i`` stream or both results on one stream, which
+  the store already accepts by tag.
+* The stream start cycle 11 and the three-block tail must match the restore FFT
+  path and the merge in the coefficient update. Restore streams 0 to 3 use the
+  output IFFT paths and 4 to 7 the error FFT paths of the transform unit, so
+  the filter bank and the error path must be idle in RESTORE.
+
+Verification
+------------
+
+``dv/unit/snap/tb_abt_snap.sv`` builds its expected records and CRCs on its own
+from this note and checks its CRC against the check value above. Per seed it
+runs:
+
+* window write and read back of all eight words of a row,
+* a full set written through the window, restored, with every restore stream
+  point, exponent, tag and direct load compared,
+* refusals for a flipped payload bit, a flipped pair record trailer bit, a
+  record of another epoch with a correct CRC, a record in another lane's place,
+  a bad header CRC, and another rate, role or partition count,
+* a pass with noise in the rows of an inactive lane,
+* window reads and writes during a restore and a capture, which must error with
+  no effect,
+* a capture from random capture IFFT streams and live state, read back row by
+  row against the expected records, and restored,
+* capture with abort in one cycle, abort in mid-capture and mid-restore, and
+  the valid mark written through the window.
+
+The test list runs it at 5G and 2.5G with random and full partition sets
+(``snap_*``). All four pass. The bench also builds and passes under Verilator.
+
+Synthesis
+---------
+
+Synthesis of the unit alone at 2.5 ns on the slow corner gives 26,121 cells,
+6,986 of them flops, 6,634 um2 with the six macros, and meets the clock by
+45 ps on the layout estimate. The unit has no multipliers. Most of the flops
+are the restore stream buffers (two rows per stream, 3,072 bits) and the FFE
+load register (2,048 bits), which the single ``ffe_load_o`` strobe needs.

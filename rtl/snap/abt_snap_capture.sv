@@ -1,0 +1,481 @@
+// Snapshot capture into the record RAM.
+`include "abt_assert.svh"
+
+module abt_snap_capture
+  import abt_pkg::*;
+  import abt_snap_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic [EPOCH_W-1:0] epoch_i,
+    input logic block_last_i,
+    input logic start_i,
+    input logic abort_i,
+    input rate_e rate_i,
+    input role_e role_i,
+    input logic [3:0] echo_parts_i,
+    input xf_stream_t cap_i,
+    input logic [NUM_PAIRS-1:0][FFE_TAPS-1:0][FFE_COEF_W-1:0] ffe_taps_i,
+    input logic signed [FREQ_W-1:0] freq_i,
+    input logic [NUM_PAIRS-1:0][AGC_W-1:0] agc_gain_i,
+    input logic [NUM_PAIRS-1:0][DC_W-1:0] dc_offset_i,
+    input logic [NUM_PAIRS-1:0][MSE_W-1:0] mse_lt_i,
+    output logic busy_o,
+    output logic crc_owner_o,  // flop copy of busy_o
+    output logic done_o,  // one cycle
+    output logic success_o,  // with done_o
+    output logic [NUM_PAIRS-1:0][MSE_W-1:0] mse_ref_o,
+    output snap_job_t job_o,
+    output logic ram_we_o,
+    output logic [ROW_ADDR_W-1:0] ram_addr_o,
+    output row_t ram_wdata_o,
+    output logic [15:0] crc_seed_o,
+    output row_t crc_row_o,
+    input logic [15:0] crc_i
+);
+
+  // Cycles between the boundary and the first read of the frozen FFE, AGC, DC
+  // and frequency state, so that updates already in flight have landed.
+  localparam int unsigned SettleCycles = 16;
+  // Blocks after the last capture job before missing records end the capture.
+  localparam int unsigned TailBlocks = 8;
+  localparam int unsigned PointIdxW = SLOT_W;
+
+  typedef enum logic [2:0] {
+    CapIdle,
+    CapClear,
+    CapSettle,
+    CapPairCrc,
+    CapPairWrite,
+    CapCancel,
+    CapHeaderCrc,
+    CapHeaderWrite
+  } cap_state_e;
+
+  cap_state_e                               state_q;
+  rate_e                                    rate_q;
+  role_e                                    role_q;
+  logic       [             3:0]            parts_q;
+  logic       [     EPOCH_W-1:0]            epoch_q;
+  logic       [      FREQ_W-1:0]            freq_q;
+  logic       [             4:0]            settle_q;
+  logic       [      PAIR_W-1:0]            pair_q;
+  logic       [             2:0]            step_q;
+  logic       [             1:0]            fetch_row;
+  logic       [             1:0]            stage_row;
+  logic       [   PAYLOAD_W-1:0]            pair_payload;
+  logic       [   PAYLOAD_W-1:0]            pair_payload_q;
+  logic       [            15:0]            crc_q;
+  logic       [   NUM_LANES-1:0]            active_mask;
+  logic       [   NUM_LANES-1:0]            received_q;
+  logic       [   NUM_PAIRS-1:0][MSE_W-1:0] mse_ref_q;
+
+  // JOB ISSUE
+  logic       [      PAIR_W-1:0]            job_pair_q;
+  logic       [      PART_W-1:0]            job_part_q;
+  logic                                     jobs_left_q;
+  logic       [             3:0]            tail_q;
+  snap_job_t                                job_q;
+
+  // RECORD ASSEMBLY
+  logic                                     point_valid_q;
+  logic       [   PointIdxW-1:0]            point_idx_q;
+  logic       [        ID_W-1:0]            point_lane_q;
+  logic       [2*SNAP_TAP_W-1:0]            point_taps_q;
+  logic       [    XF_EXP_W-1:0]            point_exp_q;
+  logic       [   PAYLOAD_W-1:0]            assembly_q;
+  logic       [   PAYLOAD_W-1:0]            assembly_row;
+  logic       [   PAYLOAD_W-1:0]            hold2_q;
+  logic       [   PAYLOAD_W-1:0]            hold3_q;
+  logic       [        ID_W-1:0]            record_lane_q;
+  logic       [    XF_EXP_W-1:0]            record_exp_q;
+  logic       [             1:0]            flush_q;  // rows 2 and 3 still to write
+  logic                                     row_done;
+  logic       [             1:0]            row_index;
+
+  row_t                                     pair_row;
+  row_t                                     header_row;
+  row_t                                     cancel_row;
+  trailer_t                                 pair_trailer;
+  trailer_t                                 cancel_trailer;
+  logic                                     all_received;
+  logic                                     unused_marks;
+
+  // ACTIVE SET
+
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_active
+    assign active_mask[lane] = part_active(rate_q, parts_q, PART_W'(lane % NUM_PARTS));
+  end
+
+  assign all_received = (received_q & active_mask) == active_mask;
+
+  // PAIR RECORDS AND HEADER
+
+  // Each pass over a pair record fetches row k into a register in step k and
+  // uses it in step k+1, which keeps the live inputs off the CRC path.
+  assign fetch_row = step_q[1:0];
+  assign stage_row = 2'(step_q - 1'b1);
+
+  always_comb begin
+    pair_payload = '0;
+    unique case (fetch_row)
+      2'd0, 2'd1, 2'd2: begin
+        for (int tap = 0; tap < FFE_PER_ROW; tap++) begin
+          if (int'(fetch_row) * FFE_PER_ROW + tap < FFE_TAPS) begin
+            pair_payload[tap*FFE_COEF_W+:FFE_COEF_W] =
+                ffe_taps_i[pair_q][int'(fetch_row)*FFE_PER_ROW+tap];
+          end
+        end
+      end
+      default: begin
+        pair_payload[PR_AGC_LSB+:AGC_W] = agc_gain_i[pair_q];
+        pair_payload[PR_DC_LSB+:DC_W]   = dc_offset_i[pair_q];
+        pair_payload[PR_MSE_LSB+:MSE_W] = mse_ref_q[pair_q];
+      end
+    endcase
+
+    pair_trailer       = '0;
+    pair_trailer.id    = PAIR_RECORD_BASE + ID_W'(pair_q);
+    pair_trailer.epoch = epoch_q;
+    pair_trailer.crc   = (state_q == CapPairWrite) ? crc_q : 16'h0000;
+    pair_row           = {trailer_slice(pair_trailer, stage_row), pair_payload_q};
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pair_payload_q <= '0;
+    end else if (((state_q == CapPairCrc) || (state_q == CapPairWrite)) && !step_q[2]) begin
+      pair_payload_q <= pair_payload;
+    end
+  end
+
+  always_comb begin
+    header_row                         = '0;
+    header_row[HDR_EPOCH_LSB+:EPOCH_W] = epoch_q;
+    header_row[HDR_FREQ_LSB+:FREQ_W]   = freq_q;
+    header_row[HDR_COUNT_LSB+:ID_W]    = record_count(rate_q, parts_q);
+    header_row[HDR_PARTS_LSB+:4]       = parts_q;
+    header_row[HDR_ROLE_BIT]           = role_q;
+    header_row[HDR_RATE_BIT]           = rate_q;
+    header_row[HDR_MARK_LSB+:16]       = VALID_MARK;
+    if (state_q == CapHeaderWrite) begin
+      header_row[HDR_CRC_LSB+:16] = crc_q;
+    end
+  end
+
+  // CANCELLER RECORDS
+
+  // Tap conversion: 16-bit transform word to 12 bits, rounded and saturated
+  function automatic logic [SNAP_TAP_W-1:0] to_tap(logic signed [XF_W-1:0] value);
+    logic signed [XF_W:0] rounded;
+    rounded = ($signed({value[XF_W-1], value}) + 17'sd8) >>> 4;
+    if (rounded > 17'sd2047) begin
+      return 12'h7FF;
+    end else if (rounded < -17'sd2048) begin
+      return 12'h800;
+    end
+    return rounded[SNAP_TAP_W-1:0];
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      point_valid_q <= 1'b0;
+      point_idx_q   <= '0;
+      point_lane_q  <= '0;
+      point_taps_q  <= '0;
+      point_exp_q   <= '0;
+    end else begin
+      point_valid_q <= (state_q == CapCancel) && cap_i.valid && (cap_i.tag.kind == XF_CAP_IFFT) &&
+          (cap_i.idx < PointIdxW'(TAPS_PER_PART / 2));
+      point_idx_q <= cap_i.idx;
+      point_lane_q <= lane_of(cap_i.tag.pair, cap_i.tag.part);
+      point_taps_q <= {to_tap(cap_i.data.im), to_tap(cap_i.data.re)};
+      point_exp_q <= XF_EXP_W'(cap_i.exp + XF_EXP_W'(4));
+    end
+  end
+
+  assign row_index = point_idx_q[4:3];
+  assign row_done  = point_valid_q && (point_idx_q[2:0] == 3'd7);
+
+  always_comb begin
+    assembly_row = assembly_q;
+    assembly_row[int'(point_idx_q[2:0])*2*SNAP_TAP_W+:2*SNAP_TAP_W] = point_taps_q;
+  end
+
+  always_comb begin
+    logic [1:0] write_row;
+    cancel_trailer       = '0;
+    cancel_trailer.id    = record_lane_q;
+    cancel_trailer.exp   = record_exp_q;
+    cancel_trailer.epoch = epoch_q;
+    cancel_trailer.crc   = crc_q;
+    write_row            = (flush_q != '0) ? ((flush_q == 2'd2) ? 2'd2 : 2'd3) : row_index;
+    unique case (write_row)
+      2'd2:    cancel_row = {trailer_slice(cancel_trailer, 2'd2), hold2_q};
+      2'd3:    cancel_row = {trailer_slice(cancel_trailer, 2'd3), hold3_q};
+      default: cancel_row = {trailer_slice(cancel_trailer, write_row), assembly_row};
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      assembly_q    <= '0;
+      hold2_q       <= '0;
+      hold3_q       <= '0;
+      record_lane_q <= '0;
+      record_exp_q  <= '0;
+    end else if (point_valid_q) begin
+      assembly_q <= assembly_row;
+      if (point_idx_q == '0) begin
+        record_lane_q <= point_lane_q;
+        record_exp_q  <= point_exp_q;
+      end
+      if (row_done && (row_index == 2'd2)) begin
+        hold2_q <= assembly_row;
+      end
+      if (row_done && (row_index == 2'd3)) begin
+        hold3_q <= assembly_row;
+      end
+    end
+  end
+
+  // CRC AND RAM
+
+  always_comb begin
+    crc_seed_o = crc_q;
+    crc_row_o  = '0;
+    unique case (state_q)
+      CapPairCrc: begin
+        crc_seed_o = (stage_row == 2'd0) ? CRC_INIT : crc_q;
+        crc_row_o  = record_crc_mask(pair_row, stage_row);
+      end
+      CapHeaderCrc: begin
+        crc_seed_o = CRC_INIT;
+        crc_row_o  = header_row;
+      end
+      default: begin
+        crc_seed_o = (row_index == 2'd0) ? CRC_INIT : crc_q;
+        crc_row_o =
+            record_crc_mask({trailer_slice(cancel_trailer, row_index), assembly_row}, row_index);
+      end
+    endcase
+  end
+
+  always_comb begin
+    ram_we_o    = 1'b0;
+    ram_addr_o  = '0;
+    ram_wdata_o = '0;
+    unique case (state_q)
+      CapClear: begin
+        ram_we_o   = 1'b1;
+        ram_addr_o = HEADER_ROW;
+      end
+      CapPairWrite: begin
+        ram_we_o    = step_q != '0;
+        ram_addr_o  = ROW_ADDR_W'(RECORD_ROWS * (NUM_LANES + int'(pair_q)) + int'(stage_row));
+        ram_wdata_o = pair_row;
+      end
+      CapHeaderWrite: begin
+        ram_we_o    = 1'b1;
+        ram_addr_o  = HEADER_ROW;
+        ram_wdata_o = header_row;
+      end
+      CapCancel: begin
+        ram_wdata_o = cancel_row;
+        if (flush_q != '0) begin
+          ram_we_o   = 1'b1;
+          ram_addr_o = {record_lane_q, (flush_q == 2'd2) ? 2'd2 : 2'd3};
+        end else if (row_done && (row_index <= 2'd1)) begin
+          ram_we_o   = 1'b1;
+          ram_addr_o = {record_lane_q, row_index};
+        end
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  // SEQUENCE
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q    <= CapIdle;
+      rate_q     <= RATE_5G;
+      role_q     <= ROLE_MASTER;
+      parts_q    <= '0;
+      epoch_q    <= '0;
+      freq_q     <= '0;
+      settle_q   <= '0;
+      pair_q     <= '0;
+      step_q     <= '0;
+      crc_q      <= '0;
+      received_q <= '0;
+      mse_ref_q  <= '0;
+      flush_q    <= '0;
+      done_o     <= 1'b0;
+      success_o  <= 1'b0;
+    end else begin
+      done_o    <= 1'b0;
+      success_o <= 1'b0;
+
+      if (abort_i) begin
+        state_q <= CapIdle;
+        flush_q <= '0;
+      end else begin
+        unique case (state_q)
+          CapIdle: begin
+            if (start_i) begin
+              state_q    <= CapClear;
+              rate_q     <= rate_i;
+              role_q     <= role_i;
+              parts_q    <= echo_parts_i;
+              epoch_q    <= epoch_i;
+              mse_ref_q  <= mse_lt_i;
+              received_q <= '0;
+              settle_q   <= 5'(SettleCycles - 1);
+            end
+          end
+
+          CapClear: begin
+            state_q <= CapSettle;
+          end
+
+          CapSettle: begin
+            settle_q <= settle_q - 1'b1;
+            if (settle_q == '0) begin
+              freq_q  <= freq_i;
+              state_q <= CapPairCrc;
+              pair_q  <= '0;
+              step_q  <= '0;
+            end
+          end
+
+          CapPairCrc: begin
+            step_q <= step_q + 1'b1;
+            if (step_q != '0) begin
+              crc_q <= crc_i;
+            end
+            if (step_q == 3'd4) begin
+              step_q  <= '0;
+              state_q <= CapPairWrite;
+            end
+          end
+
+          CapPairWrite: begin
+            step_q <= step_q + 1'b1;
+            if (step_q == 3'd4) begin
+              step_q  <= '0;
+              pair_q  <= pair_q + 1'b1;
+              state_q <= (pair_q == PAIR_W'(NUM_PAIRS - 1)) ? CapCancel : CapPairCrc;
+            end
+          end
+
+          CapCancel: begin
+            if (row_done) begin
+              crc_q <= crc_i;
+            end
+            if (row_done && (row_index == 2'd3)) begin
+              flush_q <= 2'd2;
+            end else if (flush_q == 2'd2) begin
+              flush_q <= 2'd3;
+            end else if (flush_q == 2'd3) begin
+              flush_q                   <= '0;
+              received_q[record_lane_q] <= 1'b1;
+            end
+
+            if ((flush_q == '0) && !point_valid_q && all_received) begin
+              state_q <= CapHeaderCrc;
+            end else if (!jobs_left_q && (tail_q == 4'(TailBlocks)) && (flush_q == '0)) begin
+              state_q <= CapIdle;
+              done_o  <= 1'b1;
+            end
+          end
+
+          CapHeaderCrc: begin
+            crc_q   <= crc_i;
+            state_q <= CapHeaderWrite;
+          end
+
+          CapHeaderWrite: begin
+            state_q   <= CapIdle;
+            done_o    <= 1'b1;
+            success_o <= 1'b1;
+          end
+
+          default: begin
+            state_q <= CapIdle;
+          end
+        endcase
+      end
+    end
+  end
+
+  // The CRC select is a flop of its own to keep the state decode off the verify
+  // CRC path. It falls one cycle after the state returns to idle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      crc_owner_o <= 1'b0;
+    end else if (abort_i || done_o) begin
+      crc_owner_o <= 1'b0;
+    end else if (start_i && (state_q == CapIdle)) begin
+      crc_owner_o <= 1'b1;
+    end
+  end
+
+  // CAPTURE JOBS
+
+  // One capture job per block, in lane order over the active partitions. The job
+  // is set in the last cycle of a block and holds for the whole next block.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_q       <= '0;
+      job_pair_q  <= '0;
+      job_part_q  <= '0;
+      jobs_left_q <= 1'b0;
+      tail_q      <= '0;
+    end else if (abort_i || (state_q == CapIdle)) begin
+      job_q       <= '0;
+      job_pair_q  <= '0;
+      job_part_q  <= '0;
+      jobs_left_q <= 1'b1;
+      tail_q      <= '0;
+    end else if (block_last_i) begin
+      job_q <= '0;
+      if ((state_q == CapCancel) && jobs_left_q) begin
+        logic [PART_W:0] next;
+        next = part_next(rate_q, parts_q, job_part_q);
+        job_q.capture <= 1'b1;
+        job_q.pair    <= job_pair_q;
+        job_q.part    <= job_part_q;
+        job_q.epoch   <= TAG_EPOCH_W'(epoch_i + 1'b1);
+        job_part_q    <= next[PART_W-1:0];
+        if (next[PART_W]) begin
+          job_pair_q  <= job_pair_q + 1'b1;
+          jobs_left_q <= job_pair_q != PAIR_W'(NUM_PAIRS - 1);
+        end
+      end else if ((state_q == CapCancel) && (tail_q != 4'(TailBlocks))) begin
+        tail_q <= tail_q + 1'b1;
+      end
+    end
+  end
+
+  // Points are placed by idx, so the stream marks are not needed
+  assign unused_marks = cap_i.first ^ cap_i.last;
+
+  assign busy_o       = state_q != CapIdle;
+  assign mse_ref_o    = mse_ref_q;
+  assign job_o        = job_q;
+
+  // ASSERTIONS
+
+  `ABT_ASSERT_KNOWN(state_known, state_q)
+  `ABT_ASSERT_IMPLY(one_record_at_a_time, row_done && (row_index == 2'd0), flush_q == '0)
+  `ABT_ASSERT_IMPLY(record_rows_in_order, point_valid_q && (point_idx_q != '0),
+                    point_lane_q == record_lane_q)
+  `ABT_ASSERT_IMPLY(exponent_in_range,
+                    (state_q == CapCancel) && cap_i.valid && (cap_i.tag.kind == XF_CAP_IFFT),
+                    $signed(cap_i.exp) <= $signed(XF_EXP_W'(11)))
+  `ABT_ASSERT_IMPLY(capture_only_active, point_valid_q, active_mask[point_lane_q])
+  `ABT_ASSERT_IMPLY(no_write_in_idle, state_q == CapIdle, !ram_we_o)
+
+endmodule

@@ -1,0 +1,296 @@
+// Restore streams that feed the stored taps to the restore FFTs.
+`include "abt_assert.svh"
+
+module abt_snap_load
+  import abt_pkg::*;
+  import abt_snap_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input timebase_t timebase_i,
+    input logic block_last_i,
+    input logic start_i,
+    input logic abort_i,
+    input rate_e rate_i,
+    input logic [3:0] echo_parts_i,
+    output logic busy_o,
+    output logic done_o,  // one cycle, in the last cycle of a block
+    output snap_job_t job_o,
+    output logic ram_en_o,
+    output logic [ROW_ADDR_W-1:0] ram_addr_o,
+    input row_t ram_rdata_i,
+    output xf_stream_t [NUM_RES_STREAMS-1:0] res_o
+);
+
+  localparam int unsigned Groups = NUM_LANES / NUM_RES_STREAMS;
+  localparam int unsigned GroupW = $clog2(Groups);
+  localparam int unsigned StreamW = $clog2(NUM_RES_STREAMS);
+  // Blocks after the last group for the restore FFTs and the merge into the sweep.
+  localparam int unsigned TailBlocks = 3;
+  // Row k of stream s is read in cycle 8k+s, and every stream holds row k from
+  // cycle 8k+10, so point 0 leaves in cycle ResStart of the block.
+  localparam int unsigned ResStart = 11;
+  localparam int unsigned ReadCycles = RECORD_ROWS * NUM_RES_STREAMS;
+  localparam int unsigned PointW = SLOT_W;
+  localparam int unsigned LastPoint = TAPS_PER_PART / 2 - 1;
+
+  typedef enum logic [1:0] {
+    LoadIdle,
+    LoadWait,
+    LoadGroups,
+    LoadTail
+  } load_state_e;
+
+  load_state_e state_q;
+  logic block_penultimate;
+  rate_e rate_q;
+  logic [3:0] parts_q;
+  logic [GroupW-1:0] group_q;
+  logic [1:0] tail_q;
+  snap_job_t job_q;
+  logic group_block_q;  // the running block streams a group
+
+  // ROW READS
+  logic read_valid;
+  logic [StreamW-1:0] read_stream;
+  logic [1:0] read_row;
+  logic [ID_W-1:0] read_lane;
+  logic fill_valid_q;
+  logic [StreamW-1:0] fill_stream_q;
+  logic fill_first_q;
+
+  // STREAM BUFFERS
+  logic [NUM_RES_STREAMS-1:0][PAYLOAD_W-1:0] next_q;
+  logic [NUM_RES_STREAMS-1:0][PAYLOAD_W-1:0] current_q;
+  logic [NUM_RES_STREAMS-1:0][XF_EXP_W-1:0] next_exp_q;
+  logic [NUM_RES_STREAMS-1:0][XF_EXP_W-1:0] stream_exp_q;
+  logic [NUM_RES_STREAMS-1:0] stream_active_q;
+  xf_tag_t [NUM_RES_STREAMS-1:0] stream_tag_q;
+  logic transfer;
+  logic transfer_first;
+
+  // EMISSION
+  logic emitting_q;
+  logic [PointW-1:0] point_q;
+  xf_stream_t [NUM_RES_STREAMS-1:0] res_q;
+  logic unused_inputs;
+
+  function automatic logic [ID_W-1:0] group_lane(logic [GroupW-1:0] group, int stream);
+    return ID_W'(int'(group) * NUM_RES_STREAMS + stream);
+  endfunction
+
+  function automatic logic lane_active(rate_e rate, logic [3:0] parts, logic [ID_W-1:0] lane);
+    return part_active(rate, parts, PART_W'(lane % ID_W'(NUM_PARTS)));
+  endfunction
+
+  assign block_penultimate = timebase_i.cycle ==
+      ((timebase_i.rate == RATE_5G) ? CYCLE_W'(BLOCK_LEN - 2) : CYCLE_W'(2 * BLOCK_LEN - 2));
+
+  // GROUP SEQUENCE
+
+  // Group g holds lanes 8g to 8g+7, one lane per restore stream, one group per block.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q       <= LoadIdle;
+      rate_q        <= RATE_5G;
+      parts_q       <= '0;
+      group_q       <= '0;
+      tail_q        <= '0;
+      job_q         <= '0;
+      group_block_q <= 1'b0;
+      done_o        <= 1'b0;
+    end else begin
+      done_o <= 1'b0;
+      if (abort_i) begin
+        state_q       <= LoadIdle;
+        job_q         <= '0;
+        group_block_q <= 1'b0;
+      end else begin
+        unique case (state_q)
+          LoadIdle: begin
+            if (start_i) begin
+              state_q <= LoadWait;
+              rate_q  <= rate_i;
+              parts_q <= echo_parts_i;
+              group_q <= '0;
+            end
+          end
+
+          LoadWait, LoadGroups: begin
+            if (block_last_i) begin
+              logic [ID_W-1:0] first_lane;
+              logic            last_group;
+              last_group = (state_q == LoadGroups) && (group_q == GroupW'(Groups - 1));
+              first_lane = group_lane((state_q == LoadWait) ? group_q : group_q + 1'b1, 0);
+              job_q         <= '0;
+              group_block_q <= !last_group;
+              if (last_group) begin
+                state_q <= LoadTail;
+                tail_q  <= '0;
+              end else begin
+                state_q       <= LoadGroups;
+                job_q.restore <= 1'b1;
+                job_q.pair    <= PAIR_W'(first_lane / ID_W'(NUM_PARTS));
+                job_q.part    <= PART_W'(first_lane % ID_W'(NUM_PARTS));
+                job_q.epoch   <= TAG_EPOCH_W'(timebase_i.epoch + 1'b1);
+                if (state_q == LoadGroups) begin
+                  group_q <= group_q + 1'b1;
+                end
+              end
+            end
+          end
+
+          // The pass is placed in the last cycle of the block, where the
+          // sequencer decides, to save a block of refill wait.
+          LoadTail: begin
+            if (block_last_i) begin
+              tail_q <= tail_q + 1'b1;
+            end
+            if (block_penultimate && (tail_q == 2'(TailBlocks - 1))) begin
+              state_q <= LoadIdle;
+              done_o  <= 1'b1;
+            end
+          end
+
+          default: begin
+            state_q <= LoadIdle;
+          end
+        endcase
+      end
+    end
+  end
+
+  // ROW READS
+
+  assign read_stream = timebase_i.cycle[StreamW-1:0];
+  assign read_row = timebase_i.cycle[StreamW+:2];
+  assign read_lane = group_lane(group_q, int'(read_stream));
+  assign read_valid = group_block_q && (timebase_i.cycle < CYCLE_W'(ReadCycles)) && lane_active(
+      rate_q, parts_q, read_lane
+  ) && !abort_i;
+
+  assign ram_en_o = read_valid;
+  assign ram_addr_o = {read_lane, read_row};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_valid_q  <= 1'b0;
+      fill_stream_q <= '0;
+      fill_first_q  <= 1'b0;
+    end else begin
+      fill_valid_q  <= read_valid;
+      fill_stream_q <= read_stream;
+      fill_first_q  <= read_row == 2'd0;
+    end
+  end
+
+  // STREAM BUFFERS
+
+  // Every stream moves to its next row in the same cycle (9, 17, 25 and 33).
+  assign transfer = group_block_q && (timebase_i.cycle[2:0] == 3'd1) &&
+      (timebase_i.cycle >= CYCLE_W'(9)) && (timebase_i.cycle <= CYCLE_W'(33));
+  assign transfer_first = transfer && (timebase_i.cycle == CYCLE_W'(9));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_q          <= '0;
+      next_exp_q      <= '0;
+      current_q       <= '0;
+      stream_exp_q    <= '0;
+      stream_active_q <= '0;
+      stream_tag_q    <= '0;
+    end else begin
+      if (fill_valid_q) begin
+        next_q[fill_stream_q] <= ram_rdata_i[PAYLOAD_W-1:0];
+        if (fill_first_q) begin
+          next_exp_q[fill_stream_q] <= ram_rdata_i[PAYLOAD_W+1+:XF_EXP_W];
+        end
+      end
+
+      if (transfer) begin
+        current_q <= next_q;
+      end
+
+      if (transfer_first) begin
+        for (int stream = 0; stream < NUM_RES_STREAMS; stream++) begin
+          logic [ID_W-1:0] lane;
+          logic            active;
+          lane   = group_lane(group_q, stream);
+          active = lane_active(rate_q, parts_q, lane);
+          stream_active_q[stream]    <= active;
+          stream_exp_q[stream]       <= active ? XF_EXP_W'(next_exp_q[stream] - XF_EXP_W'(4)) : '0;
+          stream_tag_q[stream].kind  <= XF_RES_FFT;
+          stream_tag_q[stream].pair  <= PAIR_W'(lane / ID_W'(NUM_PARTS));
+          stream_tag_q[stream].part  <= PART_W'(lane % ID_W'(NUM_PARTS));
+          stream_tag_q[stream].epoch <= job_q.epoch;
+        end
+      end
+    end
+  end
+
+  // EMISSION
+
+  // Point m carries taps 2m and 2m+1. The transform unit appends the zero half
+  // after the point with last set.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      emitting_q <= 1'b0;
+      point_q    <= '0;
+      res_q      <= '0;
+    end else begin
+      logic              emit;
+      logic [PointW-1:0] point;
+      emit  = 1'b0;
+      point = point_q;
+      if (abort_i) begin
+        emitting_q <= 1'b0;
+      end else if (group_block_q && (timebase_i.cycle == CYCLE_W'(ResStart - 1))) begin
+        emit  = 1'b1;
+        point = '0;
+        emitting_q <= 1'b1;
+        point_q    <= PointW'(1);
+      end else if (emitting_q) begin
+        emit = 1'b1;
+        point_q    <= point_q + 1'b1;
+        emitting_q <= point_q != PointW'(LastPoint);
+      end
+
+      for (int stream = 0; stream < NUM_RES_STREAMS; stream++) begin
+        logic [2*SNAP_TAP_W-1:0] taps;
+        taps = current_q[stream][int'(point[2:0])*2*SNAP_TAP_W+:2*SNAP_TAP_W];
+        res_q[stream] <= '0;
+        if (emit) begin
+          res_q[stream].valid <= 1'b1;
+          res_q[stream].first <= point == '0;
+          res_q[stream].last  <= point == PointW'(LastPoint);
+          res_q[stream].idx   <= point[SLOT_W-1:0];
+          res_q[stream].exp   <= stream_exp_q[stream];
+          res_q[stream].tag   <= stream_tag_q[stream];
+          if (stream_active_q[stream]) begin
+            res_q[stream].data.re <= {taps[SNAP_TAP_W-1:0], 4'h0};
+            res_q[stream].data.im <= {taps[2*SNAP_TAP_W-1:SNAP_TAP_W], 4'h0};
+          end
+        end
+      end
+    end
+  end
+
+  // Row 0 carries the record id and a zero bit beside the exponent
+  assign unused_inputs = ^{timebase_i.sym_en, timebase_i.blk_start,
+                           ram_rdata_i[ROW_W-1-:ID_W], ram_rdata_i[PAYLOAD_W]};
+
+  assign busy_o = state_q != LoadIdle;
+  assign job_o = job_q;
+  assign res_o = res_q;
+
+  // ASSERTIONS
+
+  `ABT_ASSERT_KNOWN(state_known, state_q)
+  `ABT_ASSERT_IMPLY(done_in_last_cycle, done_o, block_last_i)
+  `ABT_ASSERT_IMPLY(reads_in_group_blocks, ram_en_o, state_q == LoadGroups)
+  `ABT_ASSERT_IMPLY(streams_start_together, res_q[0].valid && res_q[0].first,
+                    timebase_i.cycle == CYCLE_W'(ResStart))
+  `ABT_ASSERT_IMPLY(group_fits_block, group_block_q,
+                    timebase_i.cycle != CYCLE_W'(ResStart - 1) || !emitting_q)
+
+endmodule
