@@ -38,7 +38,7 @@ lint:
 
 test:
 	$(PYTHON) dv/run_tests.py --list dv/tests.list --known doc/known_issues.rst \
-		--out $(BUILD)/test --jobs $(JOBS) --sim '$(SIM)'
+		--out $(BUILD)/test --jobs $(JOBS) --sim '$(SIM)' $(if $(TESTS),--only $(TESTS))
 
 elab:
 	$(ELAB)

@@ -7,3 +7,7 @@ lint_off -rule UNUSEDPARAM -file "*_pkg.sv"
 // synchronous use of a net that also resets flops asynchronously.
 lint_off -rule SYNCASYNCNET -file "*" -match "*'rst_ni'"
 lint_off -rule SYNCASYNCNET -file "*" -match "*'presetn_i'"
+
+// The last stage of a reset synchronizer is the released reset of its domain, and the stages
+// also shift synchronously, so its own flops count as both uses.
+lint_off -rule SYNCASYNCNET -file "*abt_rst_sync.sv" -match "*stage_q*"

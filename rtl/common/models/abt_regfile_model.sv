@@ -20,8 +20,6 @@ module abt_regfile_model #(
   // The read samples the array before the write of the same edge lands, so a read of the
   // word being written returns the old data when both clocks are the same.
   logic [BITS-1:0] mem           [WORDS];
-  logic [BITS-1:0] collision_old;
-  logic            collision;
 
   always_ff @(posedge wclk) begin
     if (wen_in) begin
@@ -36,12 +34,9 @@ module abt_regfile_model #(
   end
 
   // ASSERTIONS
-  always_ff @(posedge rclk) begin
-    collision <= ren_in && wen_in && (raddr_in == waddr_in);
-    collision_old <= mem[raddr_in];
-  end
-
-  `ABT_ASSERT_IMPLY(read_during_write_old, collision, rdata_out == collision_old, rclk, 1'b1)
+  // The check reads only the previous edge's inputs, so it holds from a random start state.
+  `ABT_ASSERT_NEXT(read_during_write_old, ren_in && wen_in && (raddr_in == waddr_in),
+                   rdata_out == $past(mem[raddr_in]), rclk, 1'b1)
   `ABT_ASSERT_KNOWN(read_enable_known, ren_in, rclk, 1'b1)
   `ABT_ASSERT_KNOWN(write_enable_known, wen_in, wclk, 1'b1)
   `ABT_ASSERT_IMPLY(read_address_known, ren_in, !$isunknown(raddr_in), rclk, 1'b1)
