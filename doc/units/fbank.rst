@@ -1,0 +1,153 @@
+Filter bank
+===========
+
+``abt_fbank`` holds the frequency-domain delay line (FDL) of the four TX
+spectra, the coefficient RAM of the 56 partitions, and the 56 complex MAC lanes
+that sweep both once per block. The sweep follows the TX FFT output: every
+cycle in which ``tx_spec_i`` carries a slot, that slot of the FDL word and of
+the coefficient word is read, multiplied and summed into the four output
+spectra. Nothing in the unit waits on a handshake, and the sweep is driven by
+``tx_spec_i`` alone, so any slot order works as long as every spectrum uses the
+same one. ``timebase_i`` is not used.
+
+The update (``abt_update``) rides on the same sweep. It taps the FDL word and
+the coefficient word as they are read and returns every coefficient word to be
+written back. The filter bank never writes a coefficient on its own.
+
+Ports
+-----
+
+================== ===== ========================================================
+Port               Dir   Function
+================== ===== ========================================================
+``tx_spec_i``      in    four TX spectra, one slot per cycle, aligned across pairs
+``ctl_i``          in    ``rate``, ``echo_parts`` and ``pipe_restart`` are used
+``out_spec_o``     out   four output spectra to the output IFFTs
+``sweep_o``        out   slot, ``first`` and epoch of the FDL word on ``fdl_rd_o``
+``fdl_rd_o``       out   spectra at delays 0 to 11 of all four TX pairs
+``fdl_exp_o``      out   their block exponents, constant through a sweep
+``coef_rd_o``      out   coefficient word of the slot on ``sweep_o`` three cycles
+                         earlier
+``coef_wr_*_i``    in    coefficient word written back by the update
+================== ===== ========================================================
+
+Formats
+-------
+
+Every spectrum in the canceller has the value ``data * 2^exp``, where ``data``
+is the integer on the stream and ``exp`` its signed block exponent. A TX
+spectrum is the unnormalized 128-point DFT of the DAC codes in DAC LSBs, and an
+output spectrum is the unnormalized DFT of the echo and NEXT estimate in ADC
+LSBs. Slot 0 holds bin 0 in ``re`` and bin 64 in ``im``.
+
+============== ======== ==========================================================
+Quantity       Width    Meaning
+============== ======== ==========================================================
+stored X       14 + 14  TX data rounded half up by 2 bits, saturating, exponent
+                        ``exp + 2``
+coefficient W  20 + 20  s2.17, gain in ADC LSB per DAC LSB, so W = 1.0 is 2^17
+product        36       ``W * X`` of one lane, exact
+aligned term   28       ``floor(floor(product / 2^8) / 2^a)``
+output data    16       ``sat16(floor((sum + 2^7) / 2^8))``
+output exp     5        ``e_max - 1``
+============== ======== ==========================================================
+
+For output pair ``p``, ``e_max`` is the largest stored exponent among the
+partitions of ``p`` that are active and whose delay already holds a spectrum
+(0 if there is none). A lane's alignment ``a`` is ``e_max`` minus its own
+exponent, limited to 0..27. The newest spectrum is rounded to 14 bits before it
+enters the MAC, the FDL and the update, so all three see the same value.
+
+Partition ``j`` of receive pair ``p`` is lane ``14p + j``. Partitions 0 to 7
+are E0 to E7 on the pair's own spectrum at delays 0 to 7. Partition
+``8 + 2s + d`` is NEXT from source ``s`` (the other pairs in ascending order) at
+delay ``d``. In slot 0 a lane forms ``Wr*Xr`` and ``Wi*Xi``, otherwise the
+complex product with three multipliers, ``Wr(Xr+Xi)``, ``Xi(Wr+Wi)`` and
+``Xr(Wi-Wr)``. The bank has 168 multipliers.
+
+Active partitions
+-----------------
+
+At 5G echo partitions below ``ctl_i.echo_parts`` and all six NEXT partitions
+are active. At 2.5G at most four echo partitions and the NEXT partitions at
+delay 0 are active. The set is taken at the first slot of each sweep. An
+inactive lane holds its multiplier operands and adds zero, and the update
+writes zero into its coefficients.
+
+Pipeline
+--------
+
+Cycle 0 is the cycle in which ``tx_spec_i`` carries a slot.
+
+===== =================================================================
+Cycle Work
+===== =================================================================
+0     FDL read issued, newest spectrum rounded and registered
+1     FDL word on ``fdl_rd_o`` and ``sweep_o``, FDL write-back shifted
+      by one spectrum
+3     coefficient read issued
+4     coefficient word on ``coef_rd_o``, pre-adders
+5     three multipliers per lane
+6     post-adders, alignment
+7-9   adder tree, one level per cycle, rounding constant in the second
+10    rounding and saturation
+11    slot on ``out_spec_o``
+===== =================================================================
+
+The output slot leaves 11 cycles after its TX slot, with the same ``first``,
+``last``, ``idx`` and tag epoch. The output tag is ``XF_OUT_IFFT`` with the
+receive pair in ``pair``. The spectra on ``fdl_rd_o`` are held for three cycles
+inside the unit so that the MAC meets the coefficient word, because the update
+needs its FDL taps three cycles before the coefficient word (see the update
+note). Exponents and the active set are held in per-stage copies, so a sweep can
+start in the cycle after the previous one ends.
+
+RAM use
+-------
+
+Both arrays are 64-word 1R1W RAMs behind ``abt_ram_1r1w``. The FDL word is 4
+pairs x 11 spectra x 28 bits (1232 bits) and the coefficient word 56 x 40 bits
+(2240 bits). Each word is read once and written once per sweep.
+
+* The FDL word of a slot is read in cycle 0 and written back in cycle 1 with
+  the newest spectrum at delay 1 and the oldest dropped. The block exponents
+  move in flops at the last slot of the sweep.
+* A coefficient word must be written back after its read and before its next
+  read. The update writes it in the cycle after the read data.
+* A read and a write of the same word never fall in one cycle.
+
+Assertions check all three rules, the sweep shape (``first``, 64 distinct
+slots, ``last``), the alignment of the four TX streams, and that a TX exponent
+leaves room for the +2 of the stored format.
+
+Reset and restart
+-----------------
+
+After reset the unit ignores ``tx_spec_i`` until the next slot with ``first``,
+so a reset in mid-block drops the rest of that block. Stored spectra read as
+zero until the sweep has written them since the last reset or pipeline
+restart. ``ctl_i.pipe_restart`` takes effect at the next
+sweep start. Coefficients are unknown after reset, so ``out_spec_o`` carries
+zero data during the first sweep. The update clears every coefficient in that
+sweep.
+
+Tests
+-----
+
+``canceller_fbank_s1`` runs the filter bank alone. The bench writes two random
+coefficient sets through ``coef_wr_*_i`` (the first for seven sweeps, then the
+second), drives random TX spectra in a bit-reversed slot order with exponents
+from -3 to 4, cuts the echo partitions to five for nine sweeps and restarts the
+pipeline before sweep 11. Every output slot and exponent, and a hash of every
+FDL word and its exponents, match the reference model
+(``dv/unit/canceller/canc_model.py``) bit for bit. The output timing (11 cycles)
+is checked too. The vectors are written by ``dv/unit/canceller/gen_vectors.py``
+into ``dv/tests/cases/canceller/``.
+
+Not built
+---------
+
+* Nothing for 2.5G beyond the active set. The unit takes a 2.5G sweep as 64
+  consecutive slots in a 128-cycle block, which the update bench runs
+  (``canceller_2g5_s1``).
+* Capture and restore use the update's merge and tap paths, not the bank's.

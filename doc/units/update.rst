@@ -1,0 +1,294 @@
+Coefficient update
+==================
+
+``abt_update`` adapts the 56 canceller partitions by power-normalized
+frequency-domain LMS with a delayed gradient, and runs the gradient constraint.
+It has no coefficient store of its own. It rides on the filter bank's sweep,
+takes each coefficient word as it is read, and returns the word to be written
+back in the next cycle with every change merged in. The normalizer
+(``abt_update_norm``) holds the TX power per bin, the reciprocal table and the
+scaled error buffer.
+
+For the sweep of block ``n`` and partition ``j`` (source pair ``q``, delay
+``d``) of receive pair ``p``, the update is
+
+``W_j[k] += 2^-mu * conj(X_q,d+D[k]) * E_p,n-D[k] * R[k]``
+
+where ``X_q,d+D`` is the FDL spectrum ``d + D`` blocks old, ``E_p,n-D`` the
+error spectrum of block ``n - D`` and ``R[k] = 1 / (sum_q P_q[k] + floor)``.
+
+Ports
+-----
+
+================== ===== ========================================================
+Port               Dir   Function
+================== ===== ========================================================
+``tx_spec_i``      in    TX spectra, for the power estimate and the sweep timing
+``err_spec_i``     in    error spectra of the four receive pairs
+``sweep_i``        in    FDL tap timing from the filter bank
+``fdl_rd_i``       in    FDL word, one cycle after the TX slot
+``fdl_exp_i``      in    FDL exponents
+``coef_rd_i``      in    coefficient word, four cycles after the TX slot
+``coef_wr_*_o``    out   coefficient word to write, five cycles after the TX slot
+``con_o``          out   coefficients of the partition being constrained
+``con_i``          in    constraint result from the transform unit
+``ctl_i``          in    ``echo_parts``, ``rate``, ``echo_adapt``, ``next_adapt``,
+                         ``mu_echo``, ``mu_next``, ``freeze``, ``pipe_restart``
+``snap_job_i``     in    ``capture`` suppresses the constraint launch of its block
+``cap_o``          out   idle (``valid`` low)
+``res_i``          in    ignored
+================== ===== ========================================================
+
+Power and reciprocal
+--------------------
+
+In every sweep one TX pair, ``q = epoch mod 4`` of the TX tag, refreshes its
+power. Slot 0 gives bins 0 and 64 separately.
+
+* The instantaneous power is ``|X|^2 * 2^(2e - 10)``, floored, with ``X`` the
+  stored 14-bit spectrum and ``e`` its exponent, saturated to 18 bits. The unit
+  is 2^10 DAC LSB^2.
+* ``P <- P + floor((inst - P) / 8)``. The first refresh of a pair after reset
+  or restart loads ``inst`` directly. A pair enters the sum from the sweep
+  after its first refresh.
+* In the same sweep, before this refresh lands, each slot computes
+  ``S = sum P + 4096`` (21 bits). Slot 0 serves bin 0 in even blocks and bin 64
+  in odd blocks.
+* ``L`` is the position of the leading one of ``S`` (12 to 20) and
+  ``m = floor(S * 2^(15 - L))`` (u1.15). The seed ``y0`` comes from a 64-entry
+  table on ``m[14:9]`` (u0.10, written by ``rtl/update/gen_recip_seed.py``).
+* One Newton step: ``c = floor((2^26 - m * y0) / 2^10)``,
+  ``y = min(floor((y0 * c + 2^8) / 2^9), 65535)`` (u0.16).
+* The table holds ``(y, L)`` for 65 bins, so ``R = y * 2^-(16 + L + 10)``.
+
+The table entry is written in cycle 9 after the TX slot. Scaled errors are
+forced to zero until two reciprocal passes have completed after reset.
+
+Scaled error
+------------
+
+The error spectrum of block ``m`` (tag epoch ``m``) is scaled on arrival:
+
+``Et = sat16(floor((E * y + 2^(L+2)) / 2^(L+3)))``
+
+with bin 64's ``(y, L)`` for the imaginary half of slot 0. ``Et`` is written
+into a one-block 1R1W buffer three cycles after the error slot. The error
+exponent and epoch are kept from the first slot. The value is
+``Et * 2^(e_E - 23)``.
+
+The sweep reads the buffer with the TX slot. The error block used by sweep
+``n`` is the newest one whose first scaled slot was written before the sweep
+started, and the sweep adapts only if its tag epoch is ``n - D`` (mod 16).
+A late or missing error block therefore stops adaptation for that block
+instead of applying a gradient from the wrong block.
+
+Gradient lanes
+--------------
+
+Each receive pair has seven lanes with the partition pairs (E0, Na0),
+(E1, Na1), (E2, Nb0), (E3, Nb1), (E4, Nc0), (E5, Nc1), (E6, E7), where Na, Nb
+and Nc are the NEXT sources in ascending pair order. A partition adapts when it
+is active, its class is enabled (``echo_adapt`` or ``next_adapt``) and its
+receive pair is not frozen. In each sweep a lane serves
+
+* the first partition in even blocks and the second in odd blocks, if both
+  adapt,
+* the one that adapts, if only one does.
+
+The served partition is updated if the error block matches and the partition
+has no constraint in flight or launched in this sweep. All conditions are taken
+at the first slot of the sweep.
+
+A lane forms ``conj(X) * Et`` with three multipliers (``Er(Xr-Xi)``,
+``Xi(Er+Ei)``, ``Xr(Ei-Er)``), or ``Er*Xr`` and ``Xi*Ei`` in slot 0. Each
+component is scaled and rounded as
+
+``delta = sat21(floor((v + 2^(s-1)) / 2^s))``, ``s = mu + 6 - e_X - e_E``
+
+with ``s`` limited to 0..31 (no rounding term for ``s = 0``), ``mu`` from
+``mu_echo`` or ``mu_next`` by the class of the served partition and ``e_X``
+the exponent of the FDL spectrum used. The new coefficient is
+``sat20(W + delta)`` per component. The lanes hold 84 multipliers and the
+normalizer 12 (two squares, two Newton products, eight error products).
+
+Gradient constraint
+-------------------
+
+One partition per block is constrained, in round robin over lane index
+``14p + j`` among the partitions that adapt. The candidate for a block is
+searched during the previous one. It is launched at the first slot if it still
+adapts and is not in flight, no restart is pending and ``snap_job_i.capture``
+is low. Otherwise no partition is launched and the search resumes from the
+same candidate.
+
+* Launch: the partition's coefficients are tapped from ``coef_rd_i`` and sent
+  on ``con_o`` in slot order, ``data = sat16(floor((W + 8) / 16))`` with
+  exponent -13. The tag is ``XF_CON_IFFT``, pair, partition and the sweep's
+  epoch. ``con_o`` leaves five cycles after the TX slot.
+* The transform unit must return the correction, not the constrained spectrum:
+  the spectrum of taps 64 to 127 of the IFFT of the launched data, with taps 0
+  to 63 zeroed, tagged ``XF_CON_FFT`` with the launch's pair, partition and
+  epoch. The merge subtracts it, so updates made to the kept half are never
+  rounded to the 16-bit stream format.
+* A result is taken only if its tag matches an in-flight record (kept per
+  launch epoch modulo 8). Others are dropped. A record not answered within
+  eight blocks is dropped when its slot is reused.
+* The result is stored by slot and merged into the first sweep whose cycle 2
+  comes after the result's first slot:
+  ``W <- sat20(W - round(C * 2^(e_C + 17)))``, rounded half up for negative
+  shifts. The lane of that partition serves it in that sweep, and the lane's
+  other partition is not updated in that block.
+
+Coefficient write
+-----------------
+
+For each partition the written value is, in order of precedence: zero in the
+first sweep after reset or restart and while the partition is inactive, the
+merge, the gradient update, or the word as read.
+
+Sweep timing
+------------
+
+Cycle 0 is the cycle in which ``tx_spec_i`` carries a slot.
+
+===== ==================================================================
+Cycle Work
+===== ==================================================================
+0     scaled error read issued, power operand selected
+1     FDL taps and scaled error, lane pre-adders
+2     lane multipliers, constraint result read
+3     post-adder with rounding term, shift, saturation, correction scaled
+4     coefficient word from the bank, add, saturate, merge
+5     ``coef_wr_*_o`` and ``con_o``
+===== ==================================================================
+
+Update delay and latency budget
+-------------------------------
+
+Sweep ``n`` starts ``s_n = 64n + 64 + p`` cycles after the first TX symbol of
+block ``n`` at 5G, where ``p`` is the TX FFT's delay after the block. The error
+spectrum of block ``m`` must start (``t_e``) between 67 and 4 cycles before
+sweep ``m + D`` starts, so
+
+``t_e(m) + 4 <= s_(m+D) <= t_e(m) + 67``.
+
+The upper bound comes from the one-block error buffer. With the transform
+unit's current constants (window read 2 cycles into the next block, forward
+path 115 cycles, inverse path 117 cycles, error read 2 cycles after the first
+error sample) and ``a`` cycles in the canceller sum:
+
+====================================================== ======= ===========
+Step                                                   cycles  cycle
+====================================================== ======= ===========
+TX block complete, TX FFT read starts                  66      66
+TX FFT, first slot of sweep ``n``                      115     181
+filter bank, first output slot                         11      192
+output IFFT, first estimate sample                     117     309
+canceller sum, first ``r`` sample                      a       309 + a
+slicer error timing (16 symbols)                       16      325 + a
+error FFT read starts                                  2       327 + a
+error FFT, first error slot (``t_e``)                  115     442 + a
+scaled error written and seen by the sweep             4       446 + a
+====================================================== ======= ===========
+
+``64D + 181 >= 446 + a`` needs D = 5 for 0 <= a <= 55. D = 4 holds only if the
+three transform paths return to about 90 cycles each (then ``t_e = 365 + a``
+and D = 4 holds for 0 <= a <= 43). The RTL takes D from ``UPDATE_DELAY_5G`` in
+the package (4 at present), and the FDL depth follows it. The three RTL benches
+pass with D = 4, and also with D = 5 when the package and the model are set to
+5. At D = 5 the FDL grows to 12 stored spectra (1344 bits, one more 64x64
+register file, 4.1 kbit).
+
+At 2.5G the transform constants give ``t_e = 650 + a'`` and
+``s_(m+D) = 128D + 309``, with a buffer bound of ``t_e + 131``. D = 3 fits for
+``a' <= 39``. The RTL uses the 5G value at both rates for now.
+
+Slicer error through the FFE
+----------------------------
+
+In DATA (``ctl_i.err_src`` is ``ERR_SLICER``) the error is the slicer error,
+which reaches the canceller through the FFE. Where the FFE's phase in a bin passes 90 degrees, the update in that bin
+points away from the solution and diverges (FFE taps -0.6, 1, -0.6 around the
+main cursor give a gain of -0.2 at DC). The rule is:
+
+* each error bin of receive pair ``p`` is rotated by minus the FFE phase of
+  ``p`` in that bin, rounded to a multiple of 90 degrees, before it is scaled.
+  The rotation is a swap of ``re`` and ``im`` and sign changes (quadrant 1:
+  ``(im, -re)``, 2: ``(-re, -im)``, 3: ``(-im, re)``), bin 0 and bin 64 only
+  change sign,
+* the quadrants (2 bits x 65 bins x 4 pairs) come from an FFT of the FFE taps
+  run in a borrowed constraint slot once the FFE has settled, and are held
+  until the next such run,
+* in training (error = ``r``) no rotation is applied.
+
+This is not built. Until it is, tracking in DATA relies on an FFE whose phase
+stays within 90 degrees in every bin, since no step size keeps such a bin from
+drifting.
+
+Reset and restart
+-----------------
+
+After reset the TX and error streams are ignored until their next slot with
+``first``. Reset or ``ctl_i.pipe_restart`` makes the next sweep a clearing
+sweep. Every coefficient is written as zero, no constraint is launched or
+merged, the in-flight records are cleared and the power estimates restart. The
+reciprocal table keeps its values across a restart.
+
+Tests
+-----
+
+``canceller_update_s1`` runs the filter bank and the update together for 32
+blocks against ``dv/unit/canceller/canc_model.py``. The bench drives random TX
+and error spectra in a bit-reversed slot order, delivers error block ``m`` in
+block ``m + D - 1`` and each constraint result two blocks after its launch, with
+corrections computed by ``numpy.fft`` from the launched data.
+
+========================================= =====================================
+Case                                      Check
+========================================= =====================================
+output spectra, FDL taps                  every slot and exponent, bit exact
+coefficients after every sweep            hash per partition, full words at
+                                          the end
+reciprocal of every bin with 0, 64 (R10)  per bin after each sweep
+error block of every partition (R1)       error block 12 missing, block 18
+                                          tagged 19: no update in sweeps 16, 22
+lane pairing and parity                   NEXT enabled from block 9, E6 and E7
+                                          from block 12
+saturation                                step shift 0 in blocks 6 and 7
+freeze                                    pair 2 frozen in blocks 14 to 16
+constraint round robin and launch data    tag and hash of every ``con_o`` stream
+merge by tag (R6)                         result of launch 9 with epoch 1,
+                                          of launch 15 with another partition
+capture                                   no launch in block 20
+restart                                   clearing sweep 26
+========================================= =====================================
+
+``canceller_2g5_s1`` runs the same checks for 16 blocks of 128 cycles at 2.5G,
+with the echo partitions cut to four and then three, NEXT adapting from block 4,
+and the error and constraint streams at the same offsets as at 5G.
+
+``canceller_reset_s1`` runs 20 blocks with every partition adapting and resets
+the unit for six cycles in the middle of block 9, while its TX stream is
+running and just before its error stream starts. Blocks 0 to 8 and 10 to 19
+must match the model, which starts afresh at block 10. Block 9 is not checked.
+
+``canceller_train_model`` checks that these formats converge. It trains the
+bit-true model on the 100 m reference channel at 5G for 700 blocks with every
+partition adapting at step shift 2, with ``numpy.fft`` rounded to 16 bits and a
+block exponent in place of the transform unit and no partner signal or noise.
+The cancellation of echo and NEXT together must reach 50 dB (it reaches 56 dB).
+Longer runs of the same set-up settled near 71 dB, reaching 50 dB after about
+620 blocks at step shift 2 and about 1000 at step shift 3. Step shift 1 was
+slower than 2, and step shift 0 diverged.
+
+Faults put into a copy of the RTL (parity select, freeze, the error epoch check,
+the tag check on epoch and partition, the capture gate, coefficient saturation)
+each made ``canceller_update_s1`` fail. Removing the reset resynchronization of
+the filter bank or the clearing sweep made ``canceller_reset_s1`` fail.
+
+Not built
+---------
+
+* Capture (``cap_o``) and restore merge (``res_i``).
+* The error rotation above.
+* A separate update delay for 2.5G.

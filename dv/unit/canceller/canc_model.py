@@ -1,0 +1,441 @@
+"""Bit-true block model of the spectral filter bank and the coefficient update.
+
+Written from doc/units/fbank.rst and doc/units/update.rst. One call of Canceller.sweep()
+covers one block: the filter output of the block, the coefficient words written back, the
+constraint launch and the reciprocal table after the block.
+"""
+
+import numpy as np
+
+PAIRS = 4
+SLOTS = 64
+BINS = 65
+PARTS = 14
+ECHO_PARTS = 8
+NEXT_BASE = 8
+LANES = PAIRS * PARTS
+GRAD_PER_PAIR = 7
+DELAY = 4
+FDL_TAPS = ECHO_PARTS + DELAY
+
+SPEC_W = 14
+XF_W = 16
+COEF_W = 20
+COEF_FRAC = 17
+SERR_W = 16
+DELTA_W = COEF_W + 1
+ALIGN_W = 28
+PROD_DROP = 8
+OUT_SHIFT = 16
+POW_W = 18
+POW_SHIFT = 10
+POW_ALPHA = 3
+POW_FLOOR = 1 << 12
+ERR_SHIFT = 3
+SHIFT_BIAS = 6
+CON_DROP = COEF_W - XF_W
+CON_EXP = CON_DROP - COEF_FRAC
+IN_FLIGHT = 8
+EPOCH_MOD = 16
+
+
+def recip_seeds():
+    return [round((1 << 10) / (1 + (i + 0.5) / 64)) for i in range(64)]
+
+
+SEEDS = recip_seeds()
+
+
+def sat(value, width):
+    top = (1 << (width - 1)) - 1
+    return max(-top - 1, min(top, value))
+
+
+def wrap_exp(value):
+    value &= 0x1F
+    return value - 32 if value >= 16 else value
+
+
+def spec_round(value):
+    return min((value + 2) >> 2, (1 << (SPEC_W - 1)) - 1)
+
+
+def part_is_echo(part):
+    return part < NEXT_BASE
+
+
+def part_source(pair, part):
+    if part_is_echo(part):
+        return pair
+    rank = (part - NEXT_BASE) // 2
+    return rank if rank < pair else rank + 1
+
+
+def part_delay(part):
+    return part if part_is_echo(part) else (part - NEXT_BASE) % 2
+
+
+def grad_lane_part(lane, second):
+    if lane == GRAD_PER_PAIR - 1:
+        return 7 if second else 6
+    return NEXT_BASE + lane if second else lane
+
+
+def part_grad_lane(part):
+    if part >= NEXT_BASE:
+        return part - NEXT_BASE
+    return min(part, GRAD_PER_PAIR - 1)
+
+
+def active_lanes(rate_2g5, echo_parts):
+    if rate_2g5:
+        echo_parts = min(echo_parts, 4)
+    active = []
+    for pair in range(PAIRS):
+        for part in range(PARTS):
+            if part_is_echo(part):
+                active.append(part < echo_parts)
+            else:
+                active.append((not rate_2g5) or part_delay(part) == 0)
+    return active
+
+
+def complex_product(w_re, w_im, x_re, x_im, slot):
+    """Filter product W*X; slot 0 carries bins 0 and 64 as two real products."""
+    if slot == 0:
+        return w_re * x_re, w_im * x_im
+    return w_re * x_re - w_im * x_im, w_re * x_im + w_im * x_re
+
+
+def grad_product(x_re, x_im, e_re, e_im, slot):
+    """Gradient product conj(X)*E; slot 0 carries bins 0 and 64."""
+    if slot == 0:
+        return e_re * x_re, x_im * e_im
+    return x_re * e_re + x_im * e_im, x_re * e_im - x_im * e_re
+
+
+def pow_scale(square, exponent):
+    shift = 2 * exponent - POW_SHIFT
+    value = square << shift if shift >= 0 else square >> (-shift)
+    return min(value, (1 << POW_W) - 1)
+
+
+def pow_smooth(old, inst, init):
+    if not init:
+        return inst
+    return old + ((inst - old) >> POW_ALPHA)
+
+
+def reciprocal(total):
+    lead = total.bit_length() - 1
+    mant = (total << (20 - lead)) >> 5
+    seed = SEEDS[(mant >> 9) & 0x3F]
+    estimate = mant * seed
+    correction = ((1 << 26) - estimate) >> 10
+    refined = seed * correction
+    mantissa = min((refined + (1 << 8)) >> 9, (1 << 16) - 1)
+    return mantissa, lead
+
+
+def serr_round(value, mantissa, lead):
+    shift = lead + ERR_SHIFT
+    return sat((value * mantissa + (1 << (shift - 1))) >> shift, SERR_W)
+
+
+def delta_round(value, shift):
+    bias = (1 << (shift - 1)) if shift > 0 else 0
+    return sat((value + bias) >> shift, DELTA_W)
+
+
+def correction(value, exponent):
+    shift = min(max(exponent + COEF_FRAC, 24 - 31), 24)
+    wide = -(value << 24)
+    if shift < 24:
+        wide += 1 << (24 - 1 - shift)
+    return sat(wide >> (24 - shift), DELTA_W)
+
+
+def con_round(value):
+    return min((value + (1 << (CON_DROP - 1))) >> CON_DROP, (1 << (XF_W - 1)) - 1)
+
+
+def first_from(mask, start):
+    for offset in range(LANES):
+        lane = (start + offset) % LANES
+        if mask[lane]:
+            return lane
+    return None
+
+
+class Canceller:
+    """State of the filter bank and the update between sweeps."""
+
+    def __init__(self):
+        self.history = []  # stored spectra, newest first: (data[pair][slot] complex ints, exps)
+        self.stored_exp = [[0] * (FDL_TAPS - 1) for _ in range(PAIRS)]
+        self.fill = 0
+        self.coef = None  # [lane][slot] (re, im), None until written
+        self.coef_swept = False
+        self.power = [[0] * BINS for _ in range(PAIRS)]
+        self.pow_init = [False] * PAIRS
+        self.recip = [None] * BINS
+        self.recip_passes = 0
+        self.passes_before = 0  # passes completed when the latest sweep started
+        self.serr = None  # (epoch, exps, data[pair][slot])
+        self.flight = [None] * IN_FLIGHT
+        self.armed = None
+        self.candidate = None
+        self.search_from = 0
+        self.clear_pending = True
+
+    # FILTER BANK
+    def fdl_word(self, tx):
+        """Spectra at delays 0..11 for this sweep, invalid delays zero."""
+        word = []
+        for pair in range(PAIRS):
+            row = [tx[pair]]
+            for delay in range(1, FDL_TAPS):
+                if delay <= self.fill and delay <= len(self.history):
+                    row.append(self.history[delay - 1][pair])
+                else:
+                    row.append(np.zeros((SLOTS, 2), dtype=np.int64))
+            word.append(row)
+        return word
+
+    def fdl_exps(self, tx_exp):
+        return [[tx_exp[pair]] + self.stored_exp[pair] for pair in range(PAIRS)]
+
+    def filter_output(self, word, exps, coef, active):
+        out = np.zeros((PAIRS, SLOTS, 2), dtype=np.int64)
+        out_exp = []
+        for pair in range(PAIRS):
+            used = [part for part in range(PARTS)
+                    if active[pair * PARTS + part] and part_delay(part) <= self.fill]
+            largest = max((exps[part_source(pair, part)][part_delay(part)] for part in used),
+                          default=0)
+            out_exp.append(wrap_exp(largest + OUT_SHIFT - COEF_FRAC))
+            for slot in range(SLOTS):
+                total = [1 << (OUT_SHIFT - PROD_DROP - 1)] * 2
+                for part in range(PARTS):
+                    lane = pair * PARTS + part
+                    if not active[lane]:
+                        continue
+                    gap = largest - exps[part_source(pair, part)][part_delay(part)]
+                    align = min(max(gap, 0), ALIGN_W - 1)
+                    x = word[part_source(pair, part)][part_delay(part)][slot]
+                    w = coef[lane][slot]
+                    for comp, prod in enumerate(complex_product(w[0], w[1], x[0], x[1], slot)):
+                        total[comp] += (prod >> PROD_DROP) >> align
+                for comp in range(2):
+                    out[pair, slot, comp] = sat(total[comp] >> (OUT_SHIFT - PROD_DROP), XF_W)
+        return out, out_exp
+
+    # UPDATE
+    def sweep(self, epoch, tx, tx_exp, ctl, write=None):
+        """One block. tx[pair] is (64, 2) of transform outputs in slot order, tx_exp the
+        transform exponents. ctl holds the per-block controls. write, if given, replaces the
+        update (filter bank alone) and lists the words written back per slot."""
+        tx_q = [np.array([[spec_round(int(v)) for v in row] for row in tx[pair]],
+                         dtype=np.int64) for pair in range(PAIRS)]
+        exp_q = [wrap_exp(tx_exp[pair] + 2) for pair in range(PAIRS)]
+        result = {}
+
+        restart = self.clear_pending or ctl.get("restart", False)
+        self.clear_pending = False
+        if restart:
+            self.fill = 0
+        active = active_lanes(ctl.get("rate_2g5", False), ctl["echo_parts"])
+
+        word = self.fdl_word(tx_q)
+        exps = self.fdl_exps(exp_q)
+        coef_read = self.coef if self.coef is not None else \
+            [[(0, 0)] * SLOTS for _ in range(LANES)]
+        coef_ok = self.coef_swept
+        out, out_exp = self.filter_output(word, exps, coef_read, active)
+        if not coef_ok:
+            out[:] = 0
+        result["out"] = out
+        result["out_exp"] = out_exp
+        result["fdl"] = word
+        result["fdl_exp"] = exps
+
+        if write is not None:
+            self.coef = write
+        else:
+            self.coef = self.update(epoch, word, exps, coef_read, active, ctl, restart, result)
+        self.coef_swept = True
+
+        self.refresh_power(epoch, tx_q, exp_q, restart)
+        result["recip"] = list(self.recip)
+
+        self.history.insert(0, tx_q)
+        del self.history[FDL_TAPS:]
+        for pair in range(PAIRS):
+            self.stored_exp[pair] = [exp_q[pair]] + self.stored_exp[pair][:-1]
+        self.fill = min(self.fill + 1, FDL_TAPS - 1)
+        result["coef"] = self.coef
+        return result
+
+    def adapting(self, ctl, active):
+        flags = []
+        for pair in range(PAIRS):
+            for part in range(PARTS):
+                enable = ctl["echo_adapt"] if part_is_echo(part) else ctl["next_adapt"]
+                flags.append(active[pair * PARTS + part] and enable and not ctl["freeze"][pair])
+        return flags
+
+    def in_flight(self):
+        mask = [False] * LANES
+        for entry in self.flight:
+            if entry is not None:
+                mask[entry[0] * PARTS + entry[1]] = True
+        return mask
+
+    def update(self, epoch, word, exps, coef, active, ctl, restart, result):
+        adapting = self.adapting(ctl, active)
+        if restart:
+            self.serr = None
+            self.flight = [None] * IN_FLIGHT
+            self.armed = None
+        flying = self.in_flight()
+
+        # constraint launch and the next candidate
+        launch = None
+        if (self.candidate is not None and adapting[self.candidate] and not restart
+                and not ctl.get("capture", False) and not flying[self.candidate]):
+            launch = self.candidate
+        if restart:
+            self.search_from = 0
+        elif launch is not None:
+            self.search_from = (launch + 1) % LANES
+        elif self.candidate is not None:
+            self.search_from = self.candidate
+        self.candidate = first_from(adapting, self.search_from)
+
+        err_ok = self.serr is not None and self.serr[0] == (epoch - DELAY) % EPOCH_MOD
+        serr_exp = self.serr[1] if self.serr is not None else [0] * PAIRS
+
+        grad = {}
+        for pair in range(PAIRS):
+            for lane in range(GRAD_PER_PAIR):
+                lane_a = pair * PARTS + grad_lane_part(lane, False)
+                lane_b = pair * PARTS + grad_lane_part(lane, True)
+                if adapting[lane_a] and adapting[lane_b]:
+                    second = bool(epoch & 1)
+                else:
+                    second = adapting[lane_b]
+                chosen = lane_b if second else lane_a
+                enable = (adapting[chosen] and err_ok and not restart and not flying[chosen]
+                          and chosen != launch)
+                grad[(pair, lane)] = (second, enable)
+
+        # merge of a constraint result that arrived before this sweep
+        merge = None
+        if self.armed is not None and not restart:
+            merge = self.armed
+            self.flight[merge["entry"]] = None
+        self.armed = None
+
+        if launch is not None:
+            self.flight[epoch % IN_FLIGHT] = (launch // PARTS, launch % PARTS, epoch)
+            result["con"] = {
+                "pair": launch // PARTS,
+                "part": launch % PARTS,
+                "epoch": epoch,
+                "data": [(con_round(coef[launch][slot][0]), con_round(coef[launch][slot][1]))
+                         for slot in range(SLOTS)],
+            }
+        else:
+            result["con"] = None
+
+        new = [list(coef[lane]) for lane in range(LANES)]
+        for pair in range(PAIRS):
+            for lane in range(GRAD_PER_PAIR):
+                second, enable = grad[(pair, lane)]
+                merge_here = (merge is not None and merge["pair"] == pair
+                              and part_grad_lane(merge["part"]) == lane)
+                if merge_here:
+                    second = merge["part"] == grad_lane_part(lane, True)
+                part = grad_lane_part(lane, second)
+                target = pair * PARTS + part
+                if not (merge_here or enable):
+                    continue
+                if merge_here:
+                    for slot in range(SLOTS):
+                        c = merge["data"][slot]
+                        w = coef[target][slot]
+                        new[target][slot] = (sat(w[0] + correction(c[0], merge["exp"]), COEF_W),
+                                             sat(w[1] + correction(c[1], merge["exp"]), COEF_W))
+                    continue
+                source = part_source(pair, part)
+                delay = part_delay(part) + DELAY
+                mu = ctl["mu_echo"] if part_is_echo(part) else ctl["mu_next"]
+                shift = mu + SHIFT_BIAS - exps[source][delay] - serr_exp[pair]
+                shift = min(max(shift, 0), 31)
+                for slot in range(SLOTS):
+                    x = word[source][delay][slot]
+                    e = self.serr[2][pair][slot]
+                    prods = grad_product(int(x[0]), int(x[1]), e[0], e[1], slot)
+                    w = coef[target][slot]
+                    new[target][slot] = (sat(w[0] + delta_round(prods[0], shift), COEF_W),
+                                         sat(w[1] + delta_round(prods[1], shift), COEF_W))
+        for lane in range(LANES):
+            if restart or not active[lane]:
+                new[lane] = [(0, 0)] * SLOTS
+        result["launch"] = launch
+        result["merge"] = merge
+        return new
+
+    def refresh_power(self, epoch, tx_q, exp_q, restart):
+        if restart:
+            self.pow_init = [False] * PAIRS
+        odd = epoch & 1
+        for slot in range(SLOTS):
+            bins = [slot] if slot else [64 if odd else 0]
+            for b in bins:
+                total = POW_FLOOR
+                for pair in range(PAIRS):
+                    if self.pow_init[pair]:
+                        total += self.power[pair][b]
+                self.recip[b] = reciprocal(total)
+        self.passes_before = self.recip_passes
+        self.recip_passes = min(self.recip_passes + 1, 2)
+        pair = epoch % PAIRS
+        for slot in range(SLOTS):
+            re, im = int(tx_q[pair][slot][0]), int(tx_q[pair][slot][1])
+            if slot == 0:
+                updates = [(0, pow_scale(re * re, exp_q[pair])),
+                           (64, pow_scale(im * im, exp_q[pair]))]
+            else:
+                updates = [(slot, pow_scale(re * re + im * im, exp_q[pair]))]
+            for b, inst in updates:
+                self.power[pair][b] = pow_smooth(self.power[pair][b], inst, self.pow_init[pair])
+        self.pow_init[pair] = True
+
+    def error_block(self, epoch, err, err_exp):
+        """A scaled error block arriving during the latest sweep, after its reciprocal
+        writes. Scaling starts once two passes have completed."""
+        ready = self.passes_before >= 2
+        data = []
+        for pair in range(PAIRS):
+            row = []
+            for slot in range(SLOTS):
+                if not ready:
+                    row.append((0, 0))
+                    continue
+                m_re, l_re = self.recip[slot]
+                m_im, l_im = self.recip[64] if slot == 0 else self.recip[slot]
+                row.append((serr_round(int(err[pair][slot][0]), m_re, l_re),
+                            serr_round(int(err[pair][slot][1]), m_im, l_im)))
+            data.append(row)
+        self.serr = (epoch % EPOCH_MOD, list(err_exp), data)
+
+    def con_result(self, tag, data, exp):
+        """A constraint result arriving on the return stream."""
+        entry = self.flight[tag["epoch"] % IN_FLIGHT]
+        if (tag["kind"] == "con_fft" and entry is not None
+                and entry == (tag["pair"], tag["part"], tag["epoch"])):
+            self.armed = {"pair": tag["pair"], "part": tag["part"],
+                          "entry": tag["epoch"] % IN_FLIGHT, "exp": exp, "data": data}
+            return True
+        return False

@@ -1,0 +1,315 @@
+#!/usr/bin/env python3
+"""Writes the stimulus and expected values of the canceller unit benches.
+
+Run from the repository root: python3 dv/unit/canceller/gen_vectors.py
+Output goes to dv/tests/cases/canceller/<scenario>/.
+"""
+
+import pathlib
+import sys
+
+import numpy as np
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
+import canc_model as cm  # noqa: E402
+
+OUT_DIR = pathlib.Path(__file__).resolve().parents[2] / "tests" / "cases" / "canceller"
+
+# stream order of every spectrum: 6-bit bit reversal
+ORDER = [int(f"{pos:06b}"[::-1], 2) for pos in range(cm.SLOTS)]
+
+FNV_START = 0x811C9DC5
+FNV_PRIME = 0x01000193
+
+
+def fnv(chunks, start=FNV_START):
+    value = start
+    for chunk in chunks:
+        value = ((value * FNV_PRIME) & 0xFFFFFFFF) ^ (chunk & 0xFFFFFFFF)
+    return value
+
+
+def pack(re, im, width):
+    mask = (1 << width) - 1
+    return ((re & mask) << width) | (im & mask)
+
+
+def write_hex(path, values, digits):
+    path.write_text("".join(f"{v & ((1 << (4 * digits)) - 1):0{digits}x}\n" for v in values))
+
+
+def coef_word(coef, slot):
+    word = 0
+    for lane in range(cm.LANES):
+        re, im = coef[lane][slot]
+        word |= pack(re, im, cm.COEF_W) << (2 * cm.COEF_W * lane)
+    return word
+
+
+def random_spectra(rng, blocks, scale):
+    return rng.integers(-scale, scale, size=(blocks, cm.PAIRS, cm.SLOTS, 2), dtype=np.int64)
+
+
+def constraint_result(con):
+    """Spectrum of taps 64..127 of the launched coefficients, as the transform returns it."""
+    data = con["data"]
+    scale = 2.0 ** cm.CON_EXP
+    bins = np.zeros(cm.BINS, dtype=complex)
+    bins[0] = data[0][0] * scale
+    bins[64] = data[0][1] * scale
+    for slot in range(1, cm.SLOTS):
+        bins[slot] = complex(data[slot][0], data[slot][1]) * scale
+    taps = np.fft.irfft(bins, 128)
+    taps[:64] = 0.0
+    back = np.fft.rfft(taps)
+    peak = max(np.max(np.abs(back.real)), np.max(np.abs(back.imag)), 1e-30)
+    exponent = int(np.ceil(np.log2(peak / 32000.0)))
+    exponent = max(min(exponent, 15), -16)
+    unit = 2.0 ** exponent
+    out = [None] * cm.SLOTS
+    out[0] = (int(round(back[0].real / unit)), int(round(back[64].real / unit)))
+    for slot in range(1, cm.SLOTS):
+        out[slot] = (int(round(back[slot].real / unit)), int(round(back[slot].imag / unit)))
+    return out, exponent
+
+
+def ctl_word(ctl):
+    freeze = sum(1 << pair for pair in range(cm.PAIRS) if ctl["freeze"][pair])
+    return (int(ctl.get("restart", False)) << 24 | int(ctl.get("capture", False)) << 23
+            | int(ctl["echo_adapt"]) << 22 | int(ctl["next_adapt"]) << 21
+            | ctl["mu_echo"] << 16 | ctl["mu_next"] << 11 | freeze << 7
+            | ctl["echo_parts"] << 3)
+
+
+def write_common(folder, tx, tx_exp, ctls):
+    blocks = len(ctls)
+    write_hex(folder / "order.hex", ORDER, 2)
+    write_hex(folder / "ctl.hex", [ctl_word(c) for c in ctls], 7)
+    write_hex(folder / "tx.hex",
+              [pack(int(tx[b, p, ORDER[pos], 0]), int(tx[b, p, ORDER[pos], 1]), cm.XF_W)
+               for b in range(blocks) for p in range(cm.PAIRS) for pos in range(cm.SLOTS)], 8)
+    write_hex(folder / "tx_exp.hex",
+              [tx_exp[b][p] for b in range(blocks) for p in range(cm.PAIRS)], 2)
+
+
+def write_filter_expect(folder, results):
+    write_hex(folder / "out.hex",
+              [pack(int(r["out"][p, ORDER[pos], 0]), int(r["out"][p, ORDER[pos], 1]), cm.XF_W)
+               for r in results for p in range(cm.PAIRS) for pos in range(cm.SLOTS)], 8)
+    write_hex(folder / "out_exp.hex", [r["out_exp"][p] for r in results for p in range(cm.PAIRS)], 2)
+    hashes = []
+    for r in results:
+        chunks = []
+        for pos in range(cm.SLOTS):
+            for p in range(cm.PAIRS):
+                for d in range(cm.FDL_TAPS):
+                    x = r["fdl"][p][d][ORDER[pos]]
+                    chunks.append(pack(int(x[0]), int(x[1]), cm.SPEC_W))
+        for p in range(cm.PAIRS):
+            for d in range(cm.FDL_TAPS):
+                chunks.append(r["fdl_exp"][p][d] & 0x1F)
+        hashes.append(fnv(chunks))
+    write_hex(folder / "fdl_hash.hex", hashes, 8)
+
+
+def fbank_scenario(rng):
+    """Filter bank alone, coefficients loaded through the write port."""
+    blocks = 14
+    tx = random_spectra(rng, blocks, 1 << 15)
+    tx_exp = rng.integers(-3, 5, size=(blocks, cm.PAIRS)).tolist()
+    sets = []
+    for _ in range(2):
+        coef = [[(int(rng.integers(-(1 << 19), 1 << 19)), int(rng.integers(-(1 << 19), 1 << 19)))
+                 for _ in range(cm.SLOTS)] for _ in range(cm.LANES)]
+        sets.append(coef)
+    switch = 7
+    ctls = []
+    for b in range(blocks):
+        ctls.append({"echo_adapt": False, "next_adapt": False, "mu_echo": 0, "mu_next": 0,
+                     "freeze": [False] * 4, "echo_parts": 5 if b < 9 else 8,
+                     "restart": b == 11})
+    model = cm.Canceller()
+    results = []
+    for b in range(blocks):
+        results.append(model.sweep(b % cm.EPOCH_MOD, tx[b], tx_exp[b], ctls[b],
+                                   write=sets[0] if b < switch else sets[1]))
+    folder = OUT_DIR / "fbank"
+    folder.mkdir(parents=True, exist_ok=True)
+    write_common(folder, tx, tx_exp, ctls)
+    write_filter_expect(folder, results)
+    for index, coef in enumerate(sets):
+        write_hex(folder / f"coef_{'ab'[index]}.hex",
+                  [coef_word(coef, slot) for slot in range(cm.SLOTS)], 560)
+    (folder / "params.txt").write_text(f"blocks {blocks}\nswitch {switch}\nreset -1\nperiod 64\n"
+                                       "rate_2g5 0\n")
+
+
+def run_update(name, rng, blocks, ctls, events):
+    """Filter bank and update together, with the error and constraint streams from the bench.
+
+    events may hold missing_error, wrong_epoch_error, wrong_epoch_launch, wrong_part_launch
+    and reset (a block cut by a reset in mid-block; the model restarts after it).
+    """
+    tx = random_spectra(rng, blocks, 1 << 15)
+    tx_exp = rng.integers(0, 4, size=(blocks, cm.PAIRS)).tolist()
+    err = random_spectra(rng, blocks, 1 << 14)
+    err_exp = rng.integers(-2, 3, size=(blocks, cm.PAIRS)).tolist()
+    reset = events.get("reset", -1)
+
+    model = cm.Canceller()
+    results = []
+    err_info, err_data, err_exps = [], [], []
+    con_info, con_data = [], []
+    launches = {}
+    for b in range(blocks):
+        if b == reset:
+            model = cm.Canceller()
+            results.append(None)
+        else:
+            r = model.sweep(b % cm.EPOCH_MOD, tx[b], tx_exp[b], ctls[b])
+            results.append(r)
+            if r["con"] is not None:
+                launches[b] = r["con"]
+
+        # error block m, delivered one block before the sweep that uses it
+        m = b - (cm.DELAY - 1)
+        send = m >= 0 and m != events.get("missing_error")
+        tag = (m + 1 if m == events.get("wrong_epoch_error") else m) % cm.EPOCH_MOD
+        err_info.append(int(send) << 4 | (tag & 0xF))
+        for p in range(cm.PAIRS):
+            err_exps.append(err_exp[max(m, 0)][p] if send else 0)
+            for pos in range(cm.SLOTS):
+                e = err[max(m, 0), p, ORDER[pos]] if send else (0, 0)
+                err_data.append(pack(int(e[0]), int(e[1]), cm.XF_W))
+        if send:
+            model.error_block(tag, err[m], err_exp[m])
+
+        # constraint result of launch n = b - 2, returned in this block
+        n = b - 2
+        if n in launches:
+            con = launches[n]
+            data, exponent = constraint_result(con)
+            epoch = n % cm.EPOCH_MOD
+            if n == events.get("wrong_epoch_launch"):
+                epoch = (n + cm.IN_FLIGHT) % cm.EPOCH_MOD
+            part = con["part"]
+            if n == events.get("wrong_part_launch"):
+                part = (part + 1) % cm.PARTS
+            tag = {"kind": "con_fft", "pair": con["pair"], "part": part, "epoch": epoch}
+            model.con_result(tag, data, exponent)
+            con_info.append(1 << 19 | con["pair"] << 17 | part << 13 | epoch << 9
+                            | (exponent & 0x1F))
+            con_data.extend(pack(data[ORDER[pos]][0], data[ORDER[pos]][1], cm.XF_W)
+                            for pos in range(cm.SLOTS))
+        else:
+            con_info.append(0)
+            con_data.extend([0] * cm.SLOTS)
+
+    # the block cut by the reset is not checked, its entries are placeholders
+    blank = {"out": np.zeros((cm.PAIRS, cm.SLOTS, 2), dtype=np.int64), "out_exp": [0] * cm.PAIRS,
+             "fdl": [[np.zeros((cm.SLOTS, 2), dtype=np.int64)] * cm.FDL_TAPS] * cm.PAIRS,
+             "fdl_exp": [[0] * cm.FDL_TAPS] * cm.PAIRS, "coef": [[(0, 0)] * cm.SLOTS] * cm.LANES,
+             "con": None, "recip": [None] * cm.BINS, "launch": None, "merge": None}
+    results = [blank if r is None else r for r in results]
+
+    folder = OUT_DIR / name
+    folder.mkdir(parents=True, exist_ok=True)
+    write_common(folder, tx, tx_exp, ctls)
+    write_filter_expect(folder, results)
+    write_hex(folder / "err_info.hex", err_info, 2)
+    write_hex(folder / "err.hex", err_data, 8)
+    write_hex(folder / "err_exp.hex", err_exps, 2)
+    write_hex(folder / "con_info.hex", con_info, 5)
+    write_hex(folder / "con.hex", con_data, 8)
+
+    coef_hash = []
+    for r in results:
+        for lane in range(cm.LANES):
+            chunks = []
+            for pos in range(cm.SLOTS):
+                value = pack(*r["coef"][lane][ORDER[pos]], cm.COEF_W)
+                chunks += [value & 0xFFFFFFFF, value >> 32]
+            coef_hash.append(fnv(chunks))
+    write_hex(folder / "coef_hash.hex", coef_hash, 8)
+    write_hex(folder / "coef_final.hex",
+              [coef_word(results[-1]["coef"], slot) for slot in range(cm.SLOTS)], 560)
+
+    con_out = []
+    for r in results:
+        con = r["con"]
+        if con is None:
+            con_out.append(0)
+            continue
+        chunks = [pack(*con["data"][ORDER[pos]], cm.XF_W) for pos in range(cm.SLOTS)]
+        con_out.append(1 << 42 | con["pair"] << 40 | con["part"] << 36 | con["epoch"] << 32
+                       | fnv(chunks))
+    write_hex(folder / "con_out.hex", con_out, 11)
+
+    recip = []
+    for r in results:
+        for b in range(cm.BINS):
+            entry = r["recip"][b]
+            recip.append((1 << 21) if entry is None else (entry[0] << 5 | entry[1]))
+    write_hex(folder / "recip.hex", recip, 6)
+    rate_2g5 = int(any(ctl.get("rate_2g5", False) for ctl in ctls))
+    period = 128 if rate_2g5 else 64
+    (folder / "params.txt").write_text(f"blocks {blocks}\nreset {reset}\nperiod {period}\n"
+                                       f"rate_2g5 {rate_2g5}\n")
+    return results, launches
+
+
+def update_scenario(rng):
+    blocks = 32
+    ctls = []
+    for b in range(blocks):
+        ctls.append({
+            "echo_adapt": True,
+            "next_adapt": b >= 9,
+            "mu_echo": 0 if b in (6, 7) else 5,
+            "mu_next": 7,
+            "freeze": [b in (14, 15, 16) and p == 2 for p in range(4)],
+            "echo_parts": 6 if b < 12 else 8,
+            "capture": b == 20,
+            "restart": b == 26,
+        })
+    events = {"missing_error": 12, "wrong_epoch_error": 18, "wrong_epoch_launch": 9,
+              "wrong_part_launch": 15}
+    results, launches = run_update("update", rng, blocks, ctls, events)
+
+    # the scenario must keep exercising these cases
+    merges = [b for b, r in enumerate(results) if r.get("merge")]
+    saturated = any(abs(v) == (1 << 19) or v == (1 << 19) - 1
+                    for r in results for lane in r["coef"] for slot in lane for v in slot)
+    assert merges and saturated, (merges, saturated)
+    assert any(r["launch"] is None for r in results[2:26])
+    assert events["wrong_epoch_launch"] in launches and events["wrong_part_launch"] in launches
+
+
+def reset_scenario(rng):
+    blocks = 20
+    ctls = [{"echo_adapt": True, "next_adapt": True, "mu_echo": 5, "mu_next": 7,
+             "freeze": [False] * 4, "echo_parts": 8} for _ in range(blocks)]
+    results, _ = run_update("reset", rng, blocks, ctls, {"reset": 9})
+    assert any(r.get("merge") for r in results[:9]) and any(r.get("merge") for r in results[10:])
+
+
+def rate_2g5_scenario(rng):
+    """2.5G: blocks of 128 cycles, four echo partitions and one NEXT partition per source."""
+    blocks = 16
+    ctls = [{"rate_2g5": True, "echo_adapt": True, "next_adapt": b >= 4,
+             "mu_echo": 4, "mu_next": 5, "freeze": [False] * 4, "echo_parts": 6 if b < 8 else 3}
+            for b in range(blocks)]
+    results, _ = run_update("update_2g5", rng, blocks, ctls, {})
+    assert any(r.get("merge") for r in results)
+
+
+def main():
+    rng = np.random.default_rng(20261220)
+    fbank_scenario(rng)
+    update_scenario(rng)
+    reset_scenario(rng)
+    rate_2g5_scenario(rng)
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,93 @@
+"""Echo and NEXT training with the bit-true update formats on the 100 m reference channel.
+
+The filter bank and update are the bit-true model of the RTL. The transforms are numpy.fft
+rounded to 16 bits with a block exponent, standing in for the transform unit.
+"""
+
+import pathlib
+import sys
+
+import numpy as np
+
+HERE = pathlib.Path(__file__).resolve().parent
+sys.path.insert(0, str(HERE))
+import canc_model as cm  # noqa: E402
+import gen_vectors as gv  # noqa: E402
+
+CHANNELS = HERE.parents[1] / "tests" / "cases" / "channels"
+TARGET_DB = 50.0
+BLOCKS = 700
+STEP_SHIFT = 2
+
+
+def to_slots(bins):
+    slots = np.zeros((cm.SLOTS, 2))
+    slots[0] = [bins[0].real, bins[64].real]
+    slots[1:, 0] = bins[1:64].real
+    slots[1:, 1] = bins[1:64].imag
+    peak = max(np.max(np.abs(slots)), 1e-9)
+    exponent = int(np.ceil(np.log2(peak / 32000.0)))
+    return np.round(slots / 2.0 ** exponent).astype(np.int64), exponent
+
+
+def to_bins(slots, exponent):
+    bins = np.zeros(cm.BINS, dtype=complex)
+    bins[0] = slots[0][0]
+    bins[64] = slots[0][1]
+    bins[1:64] = slots[1:, 0] + 1j * slots[1:, 1]
+    return bins * 2.0 ** exponent
+
+
+def train(blocks, step_shift, seed=5):
+    rng = np.random.default_rng(seed)
+    echo = np.loadtxt(CHANNELS / "ref100m_5g_echo.txt", comments="#").reshape(cm.PAIRS, 512)
+    cross = np.loadtxt(CHANNELS / "ref100m_5g_next.txt", comments="#").reshape(cm.PAIRS, 3, 128)
+    length = (blocks + 2) * cm.SLOTS
+    tx = (rng.integers(0, 16, size=(cm.PAIRS, length)) * 2 - 15) * 32  # DAC LSBs
+    rx = np.zeros((cm.PAIRS, length))
+    for pair in range(cm.PAIRS):
+        rx[pair] += np.convolve(tx[pair], echo[pair])[:length]
+        others = [source for source in range(cm.PAIRS) if source != pair]
+        for rank, source in enumerate(others):
+            rx[pair] += np.convolve(tx[source], cross[pair, rank])[:length]
+
+    model = cm.Canceller()
+    ctl = {"echo_adapt": True, "next_adapt": True, "mu_echo": step_shift,
+           "mu_next": step_shift, "freeze": [False] * cm.PAIRS, "echo_parts": 8}
+    errors, launches, history = {}, {}, []
+    for block in range(1, blocks):
+        spectra = [to_slots(np.fft.rfft(tx[pair, (block - 1) * 64:(block + 1) * 64]))
+                   for pair in range(cm.PAIRS)]
+        result = model.sweep(block % cm.EPOCH_MOD, np.array([s for s, _ in spectra]),
+                             [e for _, e in spectra], ctl)
+        if result["con"] is not None:
+            launches[block] = result["con"]
+
+        residual = total = 0.0
+        err = []
+        for pair in range(cm.PAIRS):
+            estimate = np.fft.irfft(to_bins(result["out"][pair], result["out_exp"][pair]), 128)
+            wanted = rx[pair, block * 64:(block + 1) * 64]
+            left = wanted - estimate[64:]
+            residual += np.sum(left ** 2)
+            total += np.sum(wanted ** 2)
+            err.append(to_slots(np.fft.rfft(np.concatenate([np.zeros(64), left]))))
+        history.append(10 * np.log10(total / max(residual, 1e-30)))
+
+        errors[block + cm.DELAY - 1] = (block % cm.EPOCH_MOD, err)
+        if block in errors:
+            tag, data = errors.pop(block)
+            model.error_block(tag, np.array([s for s, _ in data]), [e for _, e in data])
+        if block - 2 in launches:
+            con = launches.pop(block - 2)
+            data, exponent = gv.constraint_result(con)
+            model.con_result({"kind": "con_fft", "pair": con["pair"], "part": con["part"],
+                              "epoch": con["epoch"]}, data, exponent)
+    return np.array(history)
+
+
+def test_training_reaches_target():
+    history = train(BLOCKS, STEP_SHIFT)
+    final = np.mean(history[-16:])
+    print(f"cancellation after {BLOCKS} blocks at step shift {STEP_SHIFT}: {final:.1f} dB")
+    assert final >= TARGET_DB

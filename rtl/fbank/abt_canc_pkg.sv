@@ -1,0 +1,80 @@
+// Partition map and sweep timing shared by the filter bank and the coefficient update.
+package abt_canc_pkg;
+
+  import abt_pkg::*;
+
+  // SWEEP TIMING
+  localparam int unsigned COEF_LAG = 3;  // cycles from the FDL read data to the coefficient read data
+  localparam int unsigned SPEC_DROP = XF_W - SPEC_W;  // LSBs dropped when a spectrum is stored
+  localparam int unsigned GRAD_LANES_PER_PAIR = NUM_GRAD_LANES / NUM_PAIRS;
+
+  // STORED SPECTRUM
+  // Rounds a transform output component to the stored width, half up, saturating.
+  function automatic logic signed [SPEC_W-1:0] spec_round(logic signed [XF_W-1:0] value);
+    logic signed [XF_W:0] rounded;
+    rounded = (XF_W + 1)'(value) + (XF_W + 1)'(1 <<< (SPEC_DROP - 1));
+    rounded = rounded >>> SPEC_DROP;
+    if (rounded > (XF_W + 1)'((1 <<< (SPEC_W - 1)) - 1)) begin
+      return SPEC_W'((1 <<< (SPEC_W - 1)) - 1);
+    end
+    return SPEC_W'(rounded);
+  endfunction
+
+  // PARTITION MAP
+  function automatic bit part_is_echo(int unsigned part);
+    return part < PART_NEXT_BASE;
+  endfunction
+
+  // TX pair whose spectrum feeds partition part of receive pair pair
+  function automatic int unsigned part_source(int unsigned pair, int unsigned part);
+    int unsigned source_rank;
+    if (part_is_echo(part)) begin
+      return pair;
+    end
+    source_rank = (part - PART_NEXT_BASE) >> $clog2(NUM_NEXT_PER_SRC);
+    return (source_rank < pair) ? source_rank : source_rank + 1;
+  endfunction
+
+  // Block delay of the spectrum that partition part multiplies
+  function automatic int unsigned part_delay(int unsigned part);
+    if (part_is_echo(part)) begin
+      return part;
+    end
+    return (part - PART_NEXT_BASE) & (NUM_NEXT_PER_SRC - 1);
+  endfunction
+
+  // Partitions in use for a rate and an echo partition count, lane = pair*14 + partition
+  function automatic logic [NUM_LANES-1:0] active_lanes(rate_e rate, logic [3:0] echo_count);
+    logic [3:0] echo_parts;
+    echo_parts = echo_count;
+    if (rate == RATE_2G5 && echo_parts > 4'd4) begin
+      echo_parts = 4'd4;
+    end
+    for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+      for (int part = 0; part < NUM_PARTS; part++) begin
+        if (part_is_echo(part)) begin
+          active_lanes[pair*NUM_PARTS+part] = 4'(part) < echo_parts;
+        end else begin
+          active_lanes[pair*NUM_PARTS+part] = (rate == RATE_5G) || (part_delay(part) == 0);
+        end
+      end
+    end
+  endfunction
+
+  // Gradient lane of a receive pair that serves partition part
+  function automatic int unsigned part_grad_lane(int unsigned part);
+    if (part >= PART_NEXT_BASE) begin
+      return part - PART_NEXT_BASE;
+    end
+    return (part < GRAD_LANES_PER_PAIR - 1) ? part : GRAD_LANES_PER_PAIR - 1;
+  endfunction
+
+  // The two partitions of a gradient lane, in the order of block parity
+  function automatic int unsigned grad_lane_part(int unsigned lane, bit second);
+    if (lane == GRAD_LANES_PER_PAIR - 1) begin
+      return second ? NUM_ECHO_PARTS - 1 : NUM_ECHO_PARTS - 2;
+    end
+    return second ? PART_NEXT_BASE + lane : lane;
+  endfunction
+
+endpackage

@@ -1,0 +1,603 @@
+// Spectral filter bank: TX delay line, coefficient store and the per-block MAC sweep.
+`include "abt_assert.svh"
+
+module abt_fbank
+  import abt_pkg::*;
+  import abt_canc_pkg::*;
+(
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    input  timebase_t                  timebase_i,
+    input  ctl_t                       ctl_i,
+    input  xf_stream_t [NUM_PAIRS-1:0] tx_spec_i,
+    output xf_stream_t [NUM_PAIRS-1:0] out_spec_o,
+    output sweep_t                     sweep_o,
+    output coef_word_t                 coef_rd_o,
+    output fdl_word_t                  fdl_rd_o,
+    output fdl_exp_t                   fdl_exp_o,
+    input  logic                       coef_wr_valid_i,
+    input  logic       [   SLOT_W-1:0] coef_wr_slot_i,
+    input  coef_word_t                 coef_wr_i
+);
+
+  // FORMATS
+  localparam int unsigned StoredTaps = FDL_TAPS - 1;
+  localparam int unsigned MacTaps = NUM_ECHO_PARTS;  // delays 0..7 feed the MAC lanes
+  localparam int unsigned FillW = $clog2(FDL_TAPS);
+  localparam int unsigned ProdW = COEF_W + SPEC_W + 2;
+  localparam int unsigned ProdDrop = 8;  // LSBs dropped before alignment
+  localparam int unsigned AlignW = ProdW - ProdDrop;
+  localparam int unsigned SumW = AlignW + 4;
+  localparam int unsigned OutShift = 16;  // output LSB in product LSBs at the largest exponent
+  localparam int unsigned OutRound = OutShift - ProdDrop;
+  localparam int unsigned AlignMaxW = 5;
+
+  // PIPELINE STAGES (cycle after the TX spectrum slot arrives)
+  localparam int unsigned StageFdl = 1;
+  localparam int unsigned StageCoefRead = StageFdl + COEF_LAG - 1;
+  localparam int unsigned StageMac = StageFdl + COEF_LAG;
+  localparam int unsigned StageAlign = StageMac + 2;
+  localparam int unsigned StageOut = StageMac + 7;
+
+  typedef struct packed {
+    logic                   valid;
+    logic                   first;
+    logic                   last;
+    logic [SLOT_W-1:0]      slot;
+    logic [TAG_EPOCH_W-1:0] epoch;
+  } slot_ctl_t;
+
+  typedef spec_cplx_t [NUM_PAIRS-1:0][StoredTaps-1:0] fdl_ram_word_t;
+  typedef spec_cplx_t [NUM_PAIRS-1:0][MacTaps-1:0] mac_spec_t;
+  typedef logic [AlignMaxW-1:0] align_t;
+  typedef logic signed [XF_EXP_W-1:0] exp_t;
+
+  // SLOT CONTROL PIPELINE
+  slot_ctl_t slot_in;
+  slot_ctl_t stage_q[StageOut:1];
+
+  // A stream is joined at its next first slot, so a reset in mid-block drops the rest of it.
+  logic tx_synced_q;
+  logic tx_live;
+
+  assign tx_live = tx_spec_i[0].valid && (tx_synced_q || tx_spec_i[0].first);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tx_synced_q <= 1'b0;
+    end else if (tx_spec_i[0].valid && tx_spec_i[0].first) begin
+      tx_synced_q <= 1'b1;
+    end
+  end
+
+  assign slot_in = '{
+          valid: tx_live,
+          first: tx_live && tx_spec_i[0].first,
+          last: tx_live && tx_spec_i[0].last,
+          slot: tx_spec_i[0].idx,
+          epoch: tx_spec_i[0].tag.epoch
+      };
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int stage = 1; stage <= StageOut; stage++) begin
+        stage_q[stage] <= '0;
+      end
+    end else begin
+      stage_q[1] <= slot_in;
+      for (int stage = 2; stage <= StageOut; stage++) begin
+        stage_q[stage] <= stage_q[stage-1];
+      end
+    end
+  end
+
+  // ACTIVE LANES
+  logic [NUM_LANES-1:0] lane_active_blk_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lane_active_blk_q <= '0;
+    end else if (slot_in.first) begin
+      lane_active_blk_q <= active_lanes(ctl_i.rate, ctl_i.echo_parts);
+    end
+  end
+
+  // NEWEST SPECTRUM
+  // Rounded to the stored width here so that the delay line, the MAC and the update all see
+  // the same value of the newest spectrum.
+  spec_cplx_t [NUM_PAIRS-1:0] tx_q;
+  exp_t       [NUM_PAIRS-1:0] tx_exp_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+      tx_q[pair].re <= spec_round(tx_spec_i[pair].data.re);
+      tx_q[pair].im <= spec_round(tx_spec_i[pair].data.im);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tx_exp_q <= '0;
+    end else if (slot_in.first) begin
+      for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+        tx_exp_q[pair] <= tx_spec_i[pair].exp + XF_EXP_W'(SPEC_DROP);
+      end
+    end
+  end
+
+  // DELAY LINE FILL
+  // A restart takes effect at the next sweep start, so one sweep never mixes two fill levels.
+  logic [FillW-1:0] fill_q;
+  logic             restart_pending_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_q            <= '0;
+      restart_pending_q <= 1'b0;
+    end else begin
+      if (slot_in.first) begin
+        restart_pending_q <= ctl_i.pipe_restart;
+      end else if (ctl_i.pipe_restart) begin
+        restart_pending_q <= 1'b1;
+      end
+
+      if (slot_in.first && (restart_pending_q || ctl_i.pipe_restart)) begin
+        fill_q <= '0;
+      end else if (stage_q[StageFdl].last && fill_q < FillW'(StoredTaps)) begin
+        fill_q <= fill_q + 1'b1;
+      end
+    end
+  end
+
+  // DELAY LINE RAM
+  fdl_ram_word_t fdl_ram_rd;
+  fdl_ram_word_t fdl_ram_wr;
+  fdl_word_t     fdl_word;
+
+  abt_ram_1r1w #(
+      .DEPTH(NUM_SLOTS),
+      .WIDTH($bits(fdl_ram_word_t))
+  ) u_fdl_ram (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .rd_en_i  (slot_in.valid),
+      .rd_addr_i(slot_in.slot),
+      .rd_data_o(fdl_ram_rd),
+      .wr_en_i  (stage_q[StageFdl].valid),
+      .wr_addr_i(stage_q[StageFdl].slot),
+      .wr_data_i(fdl_ram_wr)
+  );
+
+  // Stored spectra not yet written since the last restart read as zero.
+  always_comb begin
+    for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+      fdl_word[pair][0] = tx_q[pair];
+      for (int delay = 1; delay < FDL_TAPS; delay++) begin
+        fdl_word[pair][delay] = (FillW'(delay) <= fill_q) ? fdl_ram_rd[pair][delay-1] : '0;
+      end
+      for (int delay = 0; delay < StoredTaps; delay++) begin
+        fdl_ram_wr[pair][delay] = fdl_word[pair][delay];
+      end
+    end
+  end
+
+  // DELAY LINE EXPONENTS
+  exp_t [NUM_PAIRS-1:0][StoredTaps-1:0] stored_exp_q;
+  exp_t [NUM_PAIRS-1:0][  FDL_TAPS-1:0] spec_exp;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stored_exp_q <= '0;
+    end else if (stage_q[StageFdl].last) begin
+      for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+        stored_exp_q[pair][0] <= tx_exp_q[pair];
+        for (int delay = 1; delay < StoredTaps; delay++) begin
+          stored_exp_q[pair][delay] <= stored_exp_q[pair][delay-1];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+      spec_exp[pair][0] = tx_exp_q[pair];
+      for (int delay = 1; delay < FDL_TAPS; delay++) begin
+        spec_exp[pair][delay] = stored_exp_q[pair][delay-1];
+      end
+    end
+  end
+
+  assign fdl_exp_o = spec_exp;
+
+  // SWEEP TAPS TO THE UPDATE
+  assign fdl_rd_o = fdl_word;
+  assign sweep_o = '{
+          valid: stage_q[StageFdl].valid,
+          first: stage_q[StageFdl].first,
+          slot: stage_q[StageFdl].slot,
+          epoch: stage_q[StageFdl].epoch
+      };
+
+  // EXPONENT ALIGNMENT
+  // Computed once per block from the exponents seen with the first slot, then held in a
+  // context register that takes over when the first slot reaches the alignment stage.
+  exp_t   [NUM_PAIRS-1:0] max_exp_q;
+  align_t [NUM_LANES-1:0] align_next_q;
+  align_t [NUM_LANES-1:0] align_q;
+  exp_t   [NUM_PAIRS-1:0] out_exp_next_q;
+  exp_t   [NUM_PAIRS-1:0] out_exp_align_q;
+
+  function automatic logic lane_in_use(logic [NUM_LANES-1:0] active, logic [FillW-1:0] fill,
+                                       int unsigned pair, int unsigned part);
+    return active[pair*NUM_PARTS+part] && (FillW'(part_delay(part)) <= fill);
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      max_exp_q <= '0;
+    end else if (stage_q[StageFdl].first) begin
+      for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+        exp_t largest;
+        logic found;
+        largest = '0;
+        found   = 1'b0;
+        for (int part = 0; part < NUM_PARTS; part++) begin
+          if (lane_in_use(lane_active_blk_q, fill_q, pair, part)) begin
+            if (!found || spec_exp[part_source(pair, part)][part_delay(part)] > largest) begin
+              largest = spec_exp[part_source(pair, part)][part_delay(part)];
+            end
+            found = 1'b1;
+          end
+        end
+        max_exp_q[pair] <= largest;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      align_next_q   <= '0;
+      out_exp_next_q <= '0;
+    end else if (stage_q[StageFdl+1].first) begin
+      for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+        out_exp_next_q[pair] <= max_exp_q[pair] + XF_EXP_W'(OutShift - COEF_FRAC);
+        for (int part = 0; part < NUM_PARTS; part++) begin
+          logic signed [XF_EXP_W:0] gap;
+          gap = (XF_EXP_W + 1)'(max_exp_q[pair]) -
+              (XF_EXP_W + 1)'(spec_exp[part_source(pair, part)][part_delay(part)]);
+          if (gap < 0) begin
+            align_next_q[pair*NUM_PARTS+part] <= '0;
+          end else if (gap > (XF_EXP_W + 1)'(AlignW - 1)) begin
+            align_next_q[pair*NUM_PARTS+part] <= AlignMaxW'(AlignW - 1);
+          end else begin
+            align_next_q[pair*NUM_PARTS+part] <= AlignMaxW'(gap);
+          end
+        end
+      end
+    end
+  end
+
+  // BLOCK CONTEXTS
+  logic                 coef_swept_q;
+  logic                 coef_ok_read_q;
+  logic                 coef_ok_align_q;
+  logic                 coef_ok_out_q;
+  logic [NUM_LANES-1:0] lane_active_mac_q;
+  logic [NUM_LANES-1:0] lane_active_align_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      coef_swept_q        <= 1'b0;
+      coef_ok_read_q      <= 1'b0;
+      coef_ok_align_q     <= 1'b0;
+      coef_ok_out_q       <= 1'b0;
+      lane_active_mac_q   <= '0;
+      lane_active_align_q <= '0;
+      align_q             <= '0;
+      out_exp_align_q     <= '0;
+    end else begin
+      if (stage_q[StageCoefRead].last) begin
+        coef_swept_q <= 1'b1;
+      end
+      if (stage_q[StageCoefRead].first) begin
+        coef_ok_read_q <= coef_swept_q;
+      end
+      if (stage_q[StageMac-1].first) begin
+        lane_active_mac_q <= lane_active_blk_q;
+      end
+      if (stage_q[StageAlign-1].first) begin
+        lane_active_align_q <= lane_active_mac_q;
+        align_q             <= align_next_q;
+        out_exp_align_q     <= out_exp_next_q;
+        coef_ok_align_q     <= coef_ok_read_q;
+      end
+      if (stage_q[StageOut-1].first) begin
+        coef_ok_out_q <= coef_ok_align_q;
+      end
+    end
+  end
+
+  // SPECTRUM DELAY TO THE COEFFICIENT READ
+  mac_spec_t mac_spec_q[StageMac:StageFdl+1];
+
+  always_ff @(posedge clk_i) begin
+    for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+      for (int delay = 0; delay < MacTaps; delay++) begin
+        mac_spec_q[StageFdl+1][pair][delay] <= fdl_word[pair][delay];
+      end
+    end
+    for (int stage = StageFdl + 2; stage <= StageMac; stage++) begin
+      mac_spec_q[stage] <= mac_spec_q[stage-1];
+    end
+  end
+
+  // COEFFICIENT RAM
+  coef_word_t coef_ram_rd;
+
+  abt_ram_1r1w #(
+      .DEPTH(NUM_SLOTS),
+      .WIDTH($bits(coef_word_t))
+  ) u_coef_ram (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .rd_en_i  (stage_q[StageCoefRead].valid),
+      .rd_addr_i(stage_q[StageCoefRead].slot),
+      .rd_data_o(coef_ram_rd),
+      .wr_en_i  (coef_wr_valid_i),
+      .wr_addr_i(coef_wr_slot_i),
+      .wr_data_i(coef_wr_i)
+  );
+
+  assign coef_rd_o = coef_ram_rd;
+
+  // MAC LANES
+  logic signed [NUM_PAIRS-1:0][NUM_PARTS-1:0][AlignW-1:0] aligned_re_q;
+  logic signed [NUM_PAIRS-1:0][NUM_PARTS-1:0][AlignW-1:0] aligned_im_q;
+
+  for (genvar pair = 0; pair < NUM_PAIRS; pair++) begin : g_pair
+    for (genvar part = 0; part < NUM_PARTS; part++) begin : g_lane
+      localparam int unsigned Lane = pair * NUM_PARTS + part;
+      localparam int unsigned Source = part_source(pair, part);
+      localparam int unsigned Delay = part_delay(part);
+
+      spec_cplx_t               spec;
+      coef_cplx_t               coef;
+      logic signed [COEF_W-1:0] coef_re_q;
+      logic signed [  SPEC_W:0] spec_sum_q;
+      logic signed [SPEC_W-1:0] spec_im_q;
+      logic signed [  COEF_W:0] coef_sum_q;
+      logic signed [SPEC_W-1:0] spec_re_q;
+      logic signed [  COEF_W:0] coef_diff_q;
+      logic                     real_pair_q;
+      logic signed [ ProdW-2:0] prod1_q;
+      logic signed [ ProdW-2:0] prod2_q;
+      logic signed [ ProdW-2:0] prod3_q;
+      logic                     real_pair_prod_q;
+      logic signed [ ProdW-1:0] prod_re;
+      logic signed [ ProdW-1:0] prod_im;
+
+      assign spec = mac_spec_q[StageMac][Source][Delay];
+      assign coef = coef_ram_rd[Lane];
+
+      // Pre-adders. Slot 0 carries the real bins 0 and 64, so the lane forms Wr*Xr and
+      // Wi*Xi there instead of a complex product. Inactive lanes hold their operands.
+      always_ff @(posedge clk_i) begin
+        if (lane_active_mac_q[Lane] && stage_q[StageMac].valid) begin
+          coef_re_q   <= coef.re;
+          spec_im_q   <= spec.im;
+          spec_re_q   <= spec.re;
+          coef_diff_q <= (COEF_W + 1)'(coef.im) - (COEF_W + 1)'(coef.re);
+          real_pair_q <= stage_q[StageMac].slot == '0;
+          if (stage_q[StageMac].slot == '0) begin
+            spec_sum_q <= (SPEC_W + 1)'(spec.re);
+            coef_sum_q <= (COEF_W + 1)'(coef.im);
+          end else begin
+            spec_sum_q <= (SPEC_W + 1)'(spec.re) + (SPEC_W + 1)'(spec.im);
+            coef_sum_q <= (COEF_W + 1)'(coef.re) + (COEF_W + 1)'(coef.im);
+          end
+        end
+      end
+
+      // Three multipliers
+      always_ff @(posedge clk_i) begin
+        prod1_q          <= (ProdW - 1)'(coef_re_q * spec_sum_q);
+        prod2_q          <= (ProdW - 1)'(spec_im_q * coef_sum_q);
+        prod3_q          <= (ProdW - 1)'(spec_re_q * coef_diff_q);
+        real_pair_prod_q <= real_pair_q;
+      end
+
+      // Post-adders and alignment
+      always_comb begin
+        if (real_pair_prod_q) begin
+          prod_re = ProdW'(prod1_q);
+          prod_im = ProdW'(prod2_q);
+        end else begin
+          prod_re = ProdW'(prod1_q) - ProdW'(prod2_q);
+          prod_im = ProdW'(prod1_q) + ProdW'(prod3_q);
+        end
+      end
+
+      always_ff @(posedge clk_i) begin
+        if (lane_active_align_q[Lane]) begin
+          aligned_re_q[pair][part] <= AlignW'(prod_re >>> ProdDrop) >>> align_q[Lane];
+          aligned_im_q[pair][part] <= AlignW'(prod_im >>> ProdDrop) >>> align_q[Lane];
+        end else begin
+          aligned_re_q[pair][part] <= '0;
+          aligned_im_q[pair][part] <= '0;
+        end
+      end
+    end
+  end
+
+  // ADDER TREES
+  // One adder level per stage. The rounding constant of the output rides in the second level.
+  localparam int unsigned Level1 = (NUM_PARTS + 1) / 2;
+  localparam int unsigned Level2 = (Level1 + 2) / 2;
+
+  logic signed [NUM_PAIRS-1:0][Level1-1:0][  AlignW:0] level1_re_q;
+  logic signed [NUM_PAIRS-1:0][Level1-1:0][  AlignW:0] level1_im_q;
+  logic signed [NUM_PAIRS-1:0][Level2-1:0][AlignW+1:0] level2_re_q;
+  logic signed [NUM_PAIRS-1:0][Level2-1:0][AlignW+1:0] level2_im_q;
+  logic signed [NUM_PAIRS-1:0][       1:0][AlignW+2:0] level3_re_q;
+  logic signed [NUM_PAIRS-1:0][       1:0][AlignW+2:0] level3_im_q;
+
+  function automatic logic signed [AlignW:0] level1_term(
+      logic signed [NUM_PARTS-1:0][AlignW-1:0] terms, int unsigned index);
+    logic signed [AlignW:0] total;
+    total = (AlignW + 1)'($signed(terms[2*index]));
+    if (2 * index + 1 < NUM_PARTS) begin
+      total = total + (AlignW + 1)'($signed(terms[2*index+1]));
+    end
+    return total;
+  endfunction
+
+  function automatic logic signed [AlignW+1:0] level2_term(
+      logic signed [Level1-1:0][AlignW:0] terms, int unsigned index);
+    logic signed [AlignW+1:0] total;
+    total = (AlignW + 2)'($signed(terms[2*index]));
+    if (2 * index + 1 < Level1) begin
+      total = total + (AlignW + 2)'($signed(terms[2*index+1]));
+    end else begin
+      total = total + (AlignW + 2)'(1 <<< (OutRound - 1));
+    end
+    return total;
+  endfunction
+
+  always_ff @(posedge clk_i) begin
+    for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+      for (int index = 0; index < Level1; index++) begin
+        level1_re_q[pair][index] <= level1_term(aligned_re_q[pair], index);
+        level1_im_q[pair][index] <= level1_term(aligned_im_q[pair], index);
+      end
+      for (int index = 0; index < Level2; index++) begin
+        level2_re_q[pair][index] <= level2_term(level1_re_q[pair], index);
+        level2_im_q[pair][index] <= level2_term(level1_im_q[pair], index);
+      end
+      for (int index = 0; index < 2; index++) begin
+        level3_re_q[pair][index] <= (AlignW + 3)'($signed(
+            level2_re_q[pair][2*index]
+        )) + (AlignW + 3)'($signed(
+            level2_re_q[pair][2*index+1]
+        ));
+        level3_im_q[pair][index] <= (AlignW + 3)'($signed(
+            level2_im_q[pair][2*index]
+        )) + (AlignW + 3)'($signed(
+            level2_im_q[pair][2*index+1]
+        ));
+      end
+    end
+  end
+
+  // OUTPUT SPECTRA
+  function automatic logic signed [XF_W-1:0] out_round(logic signed [AlignW+2:0] left,
+                                                       logic signed [AlignW+2:0] right);
+    logic signed [SumW-1:0] rounded;
+    rounded = (SumW'(left) + SumW'(right)) >>> OutRound;
+    if (rounded > SumW'((1 <<< (XF_W - 1)) - 1)) begin
+      return XF_W'((1 <<< (XF_W - 1)) - 1);
+    end
+    if (rounded < -SumW'(1 <<< (XF_W - 1))) begin
+      return XF_W'(1 <<< (XF_W - 1));
+    end
+    return XF_W'(rounded);
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_spec_o <= '0;
+    end else begin
+      for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+        out_spec_o[pair].valid     <= stage_q[StageOut-1].valid;
+        out_spec_o[pair].first     <= stage_q[StageOut-1].first;
+        out_spec_o[pair].last      <= stage_q[StageOut-1].last;
+        out_spec_o[pair].idx       <= stage_q[StageOut-1].slot;
+        out_spec_o[pair].tag.kind  <= XF_OUT_IFFT;
+        out_spec_o[pair].tag.pair  <= PAIR_W'(pair);
+        out_spec_o[pair].tag.part  <= '0;
+        out_spec_o[pair].tag.epoch <= stage_q[StageOut-1].epoch;
+        if (stage_q[StageOut-1].first) begin
+          out_spec_o[pair].exp <= out_exp_align_q[pair];
+        end
+        // Coefficient words are unknown until the first sweep has written them back.
+        if (stage_q[StageOut-1].valid && (stage_q[StageOut-1].first ? coef_ok_align_q : coef_ok_out_q))
+        begin
+          out_spec_o[pair].data.re <= out_round(level3_re_q[pair][0], level3_re_q[pair][1]);
+          out_spec_o[pair].data.im <= out_round(level3_im_q[pair][0], level3_im_q[pair][1]);
+        end else begin
+          out_spec_o[pair].data <= '0;
+        end
+      end
+    end
+  end
+
+  // ASSERTIONS
+  localparam exp_t ExpStoredMax = exp_t'((1 << (XF_EXP_W - 1)) - 1 - int'(SPEC_DROP));
+
+  logic unused;
+  assign unused = ^{timebase_i, ctl_i, stage_q[StageOut]};
+
+  for (genvar pair = 1; pair < NUM_PAIRS; pair++) begin : g_tx_aligned
+    `ABT_ASSERT(tx_streams_aligned,
+                {tx_spec_i[pair].valid, tx_spec_i[pair].first, tx_spec_i[pair].last,
+                 tx_spec_i[pair].idx} == {tx_spec_i[0].valid, tx_spec_i[0].first,
+                 tx_spec_i[0].last, tx_spec_i[0].idx})
+    `ABT_ASSERT_IMPLY(tx_exp_stored_range, tx_spec_i[pair].valid && tx_spec_i[pair].first, $signed(
+                      tx_spec_i[pair].exp) <= ExpStoredMax)
+  end
+
+  `ABT_ASSERT_IMPLY(tx_exp_stored_range0, slot_in.first, $signed(tx_spec_i[0].exp) <= ExpStoredMax)
+  `ABT_ASSERT_KNOWN(tx_ctl_known, slot_in)
+  `ABT_ASSERT_IMPLY(tx_data_known, slot_in.valid, !$isunknown(tx_spec_i))
+  `ABT_ASSERT_KNOWN(coef_wr_valid_known, coef_wr_valid_i)
+  `ABT_ASSERT_IMPLY(coef_wr_known, coef_wr_valid_i, !$isunknown({coef_wr_slot_i, coef_wr_i}))
+  `ABT_ASSERT_IMPLY(out_spec_known, out_spec_o[0].valid, !$isunknown(out_spec_o))
+  `ABT_ASSERT_IMPLY(fdl_rd_known, sweep_o.valid, !$isunknown({fdl_rd_o, fdl_exp_o}))
+
+`ifdef ABT_ASSERTIONS_ON
+  // Sweep shape: 64 consecutive slots from first to last, no slot twice.
+  logic [     SLOT_W:0] slot_count_q;
+  logic [NUM_SLOTS-1:0] slot_seen_q;
+  logic [NUM_SLOTS-1:0] coef_pending_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_count_q <= '0;
+      slot_seen_q  <= '0;
+    end else if (slot_in.valid) begin
+      slot_count_q <= slot_in.last ? '0 : (slot_in.first ? 1 : slot_count_q + 1'b1);
+      slot_seen_q  <= slot_in.last ? '0 :
+          ((slot_in.first ? '0 : slot_seen_q) | (NUM_SLOTS'(1) << slot_in.slot));
+    end
+  end
+
+  `ABT_ASSERT_IMPLY(sweep_first_after_last, slot_in.first, slot_count_q == '0)
+  `ABT_ASSERT_IMPLY(sweep_continues, slot_in.valid && !slot_in.first, slot_count_q != '0)
+  `ABT_ASSERT_IMPLY(sweep_length, slot_in.last, slot_count_q == (SLOT_W + 1)'(NUM_SLOTS - 1))
+  `ABT_ASSERT_IMPLY(sweep_slot_once, slot_in.valid && !slot_in.first, !slot_seen_q[slot_in.slot])
+
+  // Coefficient RAM: every word read once and written back once before its next read.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      coef_pending_q <= '0;
+    end else begin
+      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+        if (coef_wr_valid_i && coef_wr_slot_i == SLOT_W'(slot)) begin
+          coef_pending_q[slot] <= 1'b0;
+        end else if (stage_q[StageCoefRead].valid && stage_q[StageCoefRead].slot == SLOT_W'(slot))
+        begin
+          coef_pending_q[slot] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  `ABT_ASSERT_IMPLY(coef_read_after_write, stage_q[StageCoefRead].valid,
+                    !coef_pending_q[stage_q[StageCoefRead].slot])
+  `ABT_ASSERT_IMPLY(coef_write_after_read, coef_wr_valid_i, coef_pending_q[coef_wr_slot_i])
+  `ABT_ASSERT_IMPLY(coef_no_collision, coef_wr_valid_i && stage_q[StageCoefRead].valid,
+                    coef_wr_slot_i != stage_q[StageCoefRead].slot)
+  `ABT_ASSERT_IMPLY(fdl_no_collision, slot_in.valid && stage_q[StageFdl].valid,
+                    slot_in.slot != stage_q[StageFdl].slot)
+`endif
+
+endmodule
