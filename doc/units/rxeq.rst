@@ -1,0 +1,251 @@
+Receive equalizer
+=================
+
+``abt_rxeq`` holds four identical equalizer pairs. Each pair is a 32-tap FFE
+with decimated LMS, followed by a 24-tap training DFE with a two-level slicer
+and, once the partner precodes, by the receiver modulo and a PAM16 slicer. The
+whole pair is one pipeline that advances by one stage per symbol, in cycles
+with ``eq_valid_i``. The pipeline clock of each pair is gated by that strobe,
+so the same logic serves 5G and 2.5G and every latency below is a whole number
+of symbols.
+
+Datapath
+--------
+
+The FFE computes ``y(n) = sum_(k=0..31) c_k x(n-k)`` on the AGC output. The
+main cursor is tap 6 (``FFE_MAIN``): after initialization ``c_6 = 1.0`` and
+every other tap is zero, so ``y(n)`` decides the symbol whose main sample is
+``x(n-6)``. Two products and their sum form one carry-save tree, then a
+four-input adder stage and a four-input adder with rounding give ``y``.
+
+In training the DFE subtracts the post-cursor ISI of the past PAM2 decisions
+``a`` (-9 or +9):
+
+``z(n) = y(n) - sum_(k=1..24) b_k a(n-k)``
+
+The products with a decision are shift-adds (``9b = 8b + b``). Taps 3 to 24
+are summed in transposed form two symbols ahead, tap 2 one symbol ahead, and
+tap 1 is speculative: both candidates ``y - 9b_1 - ...`` and ``y + 9b_1 - ...``
+are registered, and the previous decision selects one. The loop through the
+decision is therefore a 2:1 mux and a sign bit.
+
+In data mode the DFE is bypassed, ``z = y``, and the output is wrapped to
+[-16, 16) by dropping the bits above the s4.11 sign. The DFE keeps running in
+the background, and its result is not used.
+
+==== ================================================================
+Adv  Work (stage count from the advance that takes ``x(n)``)
+==== ================================================================
+0    ``x(n)`` into the delay line (top 14 bits, s4.9)
+1    products of 2 taps summed, 16 partial sums
+2    16 partial sums to 4
+3    4 partial sums to ``y(n)``, rounded to s7.11 and saturated
+4    ``y - 9b_1`` and ``y + 9b_1`` (first-tap candidates)
+5    tap 2 and the transposed sum of taps 3..24 subtracted, saturated
+6    decision: candidate chosen by ``a(n-1)``, or ``y`` in modulo mode
+7    soft value, code, slicer error, detector outputs registered
+==== ================================================================
+
+Formats
+-------
+
+======================= ========= =====================================================
+Quantity                Format    Notes
+======================= ========= =====================================================
+``eq_i``                s4.11     level units, the top 14 bits (s4.9) enter the filter
+FFE tap                 s1.14     ``ffe_taps_o``, the filter uses the top 14 bits (s1.12)
+FFE tap accumulator     s1.26     12 bits below the port format for LMS
+``y``, ``z``            s7.11     saturating
+DFE tap                 s3.10     ``dfe_taps_o``, the THP coefficient format
+DFE tap accumulator     s3.20     10 bits below the port format for LMS
+``soft_o``              s4.7      ``z`` wrapped, rounded half up, wrapping again
+``slicer_err_o``        s4.11     saturating
+``ted_sample_o``        s7.7      ``z`` rounded half up, saturating
+``ted_decision_o``      s5.0      integer level, saturating at -31 and +31
+``mse_o``, ``mse_lt_o`` u0.16     squared level units
+======================= ========= =====================================================
+
+Slicers
+-------
+
+* Training: ``a = +9`` (code 12) if ``z >= 0``, else ``a = -9`` (code 3).
+  The soft value is ``z`` wrapped and rounded, and the error is
+  ``e = z - a``.
+* Data: ``w`` is ``z`` wrapped to [-16, 16) in s4.11 and the code is
+  ``floor((w + 16) / 2)``, which is the top four bits of ``w`` with the sign
+  inverted. The level is ``2c - 15`` and the error ``e = w - (2c - 15)``,
+  always within [-1, 1).
+* The detector decision is ``a`` in training. In data it is the unwrapped
+  decision, the level plus the multiple of 32 that the wrap removed.
+
+``slicer_err_o`` is ``e``, positive when the soft value lies above the level.
+
+Precode switch
+--------------
+
+A pair switches from the DFE to the modulo at the decision of the symbol that
+the PCS names. The PCS raises ``rx_precode_i`` in a cycle with
+``rx_strobe_i``, and the partner's first precoded symbol leaves the deskew unit
+exactly ``PRECODE_LEAD`` strobes later on every pair. Pair ``p`` reaches that
+symbol ``PRECODE_LEAD - D_p`` strobes after the announcement, where ``D_p`` is
+its deskew delay, so it loads a counter with
+
+``PRECODE_LEAD - 1 - L - D_p``
+
+and counts the advances after the announcing cycle. ``L`` is the number of
+advances between an output and the strobe that carries it with delay zero: 3
+at 5G and 1 at 2.5G (one cycle to ``sym_valid_o`` and two through the deskew
+unit). The decision made in the advance that takes the counter to zero is the
+first modulo decision. The deskew delays are taken at block boundaries, as in
+the deskew unit. They must not change between the announcement and the switch.
+
+``modulo_active_o[p]`` is high from the cycle after the switch. It is cleared
+in every state other than EXCHANGE, DATA and RESTORE, and an announcement is
+ignored in those states.
+
+Adaptation
+----------
+
+Both LMS loops are decimated. A phase counter of each pair advances with the
+pipeline, and in phase ``g`` (0 to 7) the FFE updates taps ``4g .. 4g+3`` and
+the DFE taps ``b_(3g+1) .. b_(3g+3)``, so every tap is updated once in 8
+symbols at both rates. The error of symbol ``n`` is used one advance after it
+is registered, with the samples and decisions of that same symbol.
+
+* FFE: ``c_k -= 2^-mu_ffe * e * x(n-k)``, with ``e`` clipped to [-2, 2)
+  (s1.10) and ``x`` truncated to s4.7, in both training and data.
+* DFE: ``b_k += 2^-mu_dfe * e * sign(a(n-k))``, in training only.
+* The step is an arithmetic right shift (rounding down). Every tap saturates at
+  its accumulator range.
+* ``ctl_i.freeze[p]`` stops both loops of pair ``p``. The DFE also stops in
+  modulo mode.
+* While ``ctl_i.tim_mode`` is not ``TIM_OFF``, pair A does not update its tap
+  6, so the FFE cannot follow the timing loop by sliding its main cursor. The
+  tap stays at 1.0 after initialization, so in a slave the AGC must bring
+  pair A's main cursor to 1.0 at the FFE input.
+
+Taps are written in this order of priority:
+
+1. ``ctl_i.state == ST_IDLE`` and ``ctl_i.pipe_restart`` (entry to LISTEN or
+   AGC) set the FFE to the unit impulse at tap 6 and the DFE to zero, so a
+   fallback to full training starts from the same taps as the first training.
+   Reset does the same.
+2. ``ffe_load_i`` loads all 128 FFE taps from ``ffe_load_taps_i`` in one
+   cycle, with the accumulator bits below s1.14 cleared. It is taken in any
+   cycle, advance or not.
+3. LMS.
+
+``ctl_i.dfe_export`` stops the DFE LMS of every pair until the state returns
+to one before EQ (IDLE, LISTEN, AGC, ECHO, NEXT, SILENT or TIMING).
+``dfe_taps_o`` always shows the taps that the DFE uses, so from the export on
+it holds the exported set, which the partner then uses as its precoder. The
+FFE keeps adapting and settles on that target.
+
+MSE
+---
+
+Each pair keeps two exponential averages of ``e^2``, with ``e`` clipped to
+magnitudes below 1 and the square truncated to u0.16:
+
+* ``mse_o``: ``A += e^2 - A / 2^7`` and ``mse_o = A / 2^7`` (about 128 symbols),
+* ``mse_lt_o``: the same with ``2^13`` (about 8192 symbols). It holds while
+  ``ctl_i.freeze[p]`` is high.
+
+Both start from zero at reset and on ``ctl_i.pipe_restart``, and include the
+error of a symbol two cycles after its ``sym_valid_o``.
+
+Timing
+------
+
+Outputs wait for 64 advances after reset (priming), because the data registers
+are not reset. Until then ``sym_valid_o`` stays low and neither LMS nor MSE
+runs.
+
+===================================================== ======== ========= ===========
+Path                                                  Advances 5G cycles 2.5G cycles
+===================================================== ======== ========= ===========
+``eq_i`` of ``x(n)`` to outputs from ``y(n)``         7        8         15
+main sample ``x(j)`` to soft value of symbol ``j``    13       14        27
+===================================================== ======== ========= ===========
+
+``sym_valid_o``, ``slicer_err_valid_o`` and ``ted_valid_o`` are one cycle high
+after each advance once primed. The outputs hold until the next advance.
+
+Ports
+-----
+
+========================= ===== ==============================================================
+Port                      Dir   Function
+========================= ===== ==============================================================
+``eq_i``, ``eq_valid_i``  in    AGC output of each pair, one symbol per cycle with the valid
+``rx_precode_i``          in    precode announcement, taken with ``rx_strobe_i``
+``rx_strobe_i``           in    common deskewed strobe
+``soft_o``, ``code_o``    out   soft value and decision of each pair, with ``sym_valid_o``
+``slicer_err_o``          out   slicer error, with ``slicer_err_valid_o``
+``ted_sample_o``          out   pair A output for the timing detector, with ``ted_valid_o``
+``ted_decision_o``        out   pair A decision for the timing detector
+``modulo_active_o``       out   the pair slices precoded symbols
+``mse_o``, ``mse_lt_o``   out   short- and long-term MSE of each pair
+``dfe_taps_o``            out   DFE taps in s3.10, ``[pair][k-1]`` is ``b_k``
+``ffe_taps_o``            out   FFE taps in s1.14, ``[pair][k]`` is ``c_k``
+``ffe_load_i``            in    load ``ffe_load_taps_i`` into every FFE
+``timebase_i``            in    ``blk_start`` (deskew delays), ``rate``
+``ctl_i``                 in    ``state``, ``ffe_adapt``, ``dfe_adapt``, ``mu_ffe``, ``mu_dfe``,
+                                ``freeze``, ``tim_mode``, ``dfe_export``, ``pipe_restart``
+``cfg_i``                 in    ``deskew_delay``
+========================= ===== ==============================================================
+
+Multipliers
+-----------
+
+The FFE has 32 multipliers of 14 x 14 bits per pair (128), its LMS 4 of
+12 x 12 per pair (16), and the MSE one 12 x 12 square per pair (4). The
+detector products of pair A are 15 x 6 and do not count.
+
+Verification
+------------
+
+``dv/unit/rxeq/tb_abt_rxeq.sv`` runs the four pairs and the deskew unit on
+input from ``gen_rxeq_vectors.py``. Each pair has its own six-tap ISI channel
+(main cursor about 0.65), noise of 0.04 level units and its own arrival skew
+(3, 0, 11 and 7 symbols). The partner sends 8000 PAM2 symbols and then 3000
+PAM16 symbols precoded with the DFE taps that the hardware exported. The
+script's floating-point equalizer runs the same algorithm on the same
+channels. The bench checks:
+
+* every decision from symbol 1000 on, against the transmitted codes, across
+  the precode switch of all four pairs,
+* the pair offsets found from the decisions against the arrival skews, and the
+  deskew delays taking effect at the block boundary,
+* the exported DFE taps against the post-cursors of the exported FFE convolved
+  with the channel (within 0.03), and the main cursor and precursors,
+* MSE over the last 2048 training and data symbols and the long-term MSE at
+  the end of training. One pair's figure scatters by about 0.5 dB between two
+  runs of the same algorithm, so each pair must be within 1.5 dB of the
+  reference and the mean of the four pairs within 0.5 dB,
+* FFE initialization, freeze of pair B, the snapshot load and the DFE hold
+  after the export.
+
+=============== ==== ==== ====== ================= =================
+Test            Rate Seed Result Largest pair diff Largest mean diff
+=============== ==== ==== ====== ================= =================
+``rxeq_5g_s1``  5G   1    pass   0.64 dB           0.23 dB
+``rxeq_5g_s2``  5G   2    pass   0.63 dB           0.14 dB
+``rxeq_2g5_s3`` 2.5G 3    pass   0.64 dB           0.20 dB
+=============== ==== ==== ====== ================= =================
+
+The differences are MSE of the hardware against the reference, over the
+three measurements (training, data and long-term).
+
+Synthesized alone at 400 MHz on the slow corner, ``abt_rxeq`` met the clock
+with an estimated area of about 16,100 um2, before layout. The reference
+channels are covered by the top-level tests.
+
+Open points
+-----------
+
+* The training is decision directed, with no reference sequence. It converges
+  on the bench channels, whose eye is open from the start. On the 100 m
+  reference channel the initial eye is closed and convergence is not shown.
+* ``ted_decision_o`` saturates at +-31, so data-mode symbols whose unwrapped
+  value lies beyond that bias the detector slightly.

@@ -1,0 +1,14 @@
++incdir+rtl/include
+rtl/pkg/abt_pkg.sv
+rtl/common/abt_clk_gate.sv
+rtl/common/abt_ram_1r1w.sv
+rtl/common/models/abt_regfile_model.sv
+rtl/common/models/fakeregfile_64x64.sv
+rtl/common/models/fakeregfile_128x64.sv
+rtl/rxeq/abt_rxeq_pkg.sv
+rtl/rxeq/abt_rxeq_ffe.sv
+rtl/rxeq/abt_rxeq_dfe.sv
+rtl/rxeq/abt_rxeq_mse.sv
+rtl/rxeq/abt_rxeq.sv
+rtl/deskew/abt_deskew.sv
+dv/unit/rxeq/tb_abt_rxeq.sv

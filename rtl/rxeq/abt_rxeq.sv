@@ -1,0 +1,226 @@
+// Receive equalizer of the four pairs.
+module abt_rxeq
+  import abt_pkg::*;
+  import abt_rxeq_pkg::*;
+(
+    input  logic                                                      clk_i,
+    input  logic                                                      rst_ni,
+    input  timebase_t                                                 timebase_i,
+    input  ctl_t                                                      ctl_i,
+    input  cfg_t                                                      cfg_i,
+    input  logic        [NUM_PAIRS-1:0][    EQ_W-1:0]                 eq_i,
+    input  logic                                                      eq_valid_i,
+    input  logic                                                      rx_precode_i,
+    input  logic                                                      rx_strobe_i,
+    output logic        [NUM_PAIRS-1:0][  SOFT_W-1:0]                 soft_o,
+    output logic        [NUM_PAIRS-1:0][   PAM_W-1:0]                 code_o,
+    output logic                                                      sym_valid_o,
+    output logic        [NUM_PAIRS-1:0][   ERR_W-1:0]                 slicer_err_o,
+    output logic                                                      slicer_err_valid_o,
+    output logic signed [   SOFT_W+2:0]                               ted_sample_o,
+    output logic signed [    PAM_W+1:0]                               ted_decision_o,
+    output logic                                                      ted_valid_o,
+    output logic        [NUM_PAIRS-1:0]                               modulo_active_o,
+    output logic        [NUM_PAIRS-1:0][   MSE_W-1:0]                 mse_o,
+    output logic        [NUM_PAIRS-1:0][   MSE_W-1:0]                 mse_lt_o,
+    output logic        [NUM_PAIRS-1:0][DFE_TAPS-1:0][THP_COEF_W-1:0] dfe_taps_o,
+    output logic        [NUM_PAIRS-1:0][FFE_TAPS-1:0][FFE_COEF_W-1:0] ffe_taps_o,
+    input  logic                                                      ffe_load_i,
+    input  logic        [NUM_PAIRS-1:0][FFE_TAPS-1:0][FFE_COEF_W-1:0] ffe_load_taps_i
+);
+
+  `include "abt_assert.svh"
+
+  localparam int unsigned PrimeW = $clog2(PRIME_SYMBOLS + 1);
+  localparam int unsigned CountW = $clog2(PRECODE_LEAD + 1);
+
+  logic adv;
+
+  assign adv = eq_valid_i;
+
+  // PRIMING
+  // Data registers are not reset, so outputs, adaptation and MSE wait until
+  // the delay line and pipeline hold real samples.
+  logic [PrimeW-1:0] prime_q;
+  logic primed;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prime_q <= '0;
+    end else if (adv && !primed) begin
+      prime_q <= prime_q + 1'b1;
+    end
+  end
+
+  assign primed = (prime_q == PrimeW'(PRIME_SYMBOLS));
+
+  // MODE CONTROL
+  logic train_state;
+  logic early_state;  // before the equalizer phase, when an export is void
+  logic init_taps;
+
+  assign init_taps   = (ctl_i.state == ST_IDLE) || ctl_i.pipe_restart;
+  assign train_state = !(ctl_i.state inside {ST_EXCHANGE, ST_DATA, ST_RESTORE});
+  assign early_state = !(ctl_i.state inside {ST_EQ, ST_EXCHANGE, ST_DATA, ST_RESTORE});
+
+  // DESKEW DELAYS
+  // Taken at a block boundary, as the deskew unit takes them.
+  logic [NUM_PAIRS-1:0][4:0] delay_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      delay_q <= '0;
+    end else if (timebase_i.blk_start) begin
+      delay_q <= cfg_i.deskew_delay;
+    end
+  end
+
+  // PRECODE SWITCH
+  // The announcement on strobe j names strobe j + PRECODE_LEAD. Pair p
+  // decides that symbol PRECODE_LEAD - deskew delay - pipeline lead advances
+  // after the strobe, counting only advances after the announcing cycle.
+  logic [CountW-1:0] lead;
+  logic announce;
+  logic [NUM_PAIRS-1:0] armed_q;
+  logic [NUM_PAIRS-1:0][CountW-1:0] count_q;
+  logic [NUM_PAIRS-1:0] fire;
+
+  assign announce = rx_precode_i && rx_strobe_i;
+  assign lead = CountW'(PRECODE_LEAD - (STAGE_OUT - STAGE_DEC))
+      - ((timebase_i.rate == RATE_5G) ? CountW'(STROBE_LAG) : CountW'(STROBE_LAG / 2));
+
+  for (genvar p = 0; p < NUM_PAIRS; p++) begin : g_switch
+    assign fire[p] = armed_q[p] && adv && (count_q[p] == CountW'(1));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        armed_q[p] <= 1'b0;
+        count_q[p] <= '0;
+      end else if (train_state && !announce) begin
+        armed_q[p] <= 1'b0;
+      end else if (announce) begin
+        armed_q[p] <= 1'b1;
+        count_q[p] <= lead - CountW'(delay_q[p]);
+      end else if (adv && armed_q[p]) begin
+        armed_q[p] <= (count_q[p] != CountW'(1));
+        count_q[p] <= count_q[p] - 1'b1;
+      end
+    end
+  end
+
+  // PAIRS
+  logic signed [NUM_PAIRS-1:0][FFE_Y_W-1:0] ffe_y;
+  logic signed [NUM_PAIRS-1:0][SOFT_W+2:0] ted_sample;
+  logic signed [NUM_PAIRS-1:0][PAM_W+1:0] ted_decision;
+  logic [NUM_PAIRS-1:0][DFE_TAPS-1:0][THP_COEF_W-1:0] dfe_taps;
+  logic export_hold_q;
+  logic sym_valid_q;
+
+  for (genvar p = 0; p < NUM_PAIRS; p++) begin : g_pair
+    logic ffe_adapt;
+    logic dfe_adapt;
+    logic pin_main;
+
+    assign ffe_adapt = ctl_i.ffe_adapt && !ctl_i.freeze[p] && primed;
+    assign dfe_adapt = ctl_i.dfe_adapt && !ctl_i.freeze[p] && primed && !modulo_active_o[p]
+        && !export_hold_q;
+
+    // Pair A keeps its main tap while the timing loop runs, so the loop and
+    // the FFE cannot trade phase between them.
+    assign pin_main = (p == 0) && (ctl_i.tim_mode != TIM_OFF);
+
+    abt_rxeq_ffe u_ffe (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .adv_i      (adv),
+        .x_i        (eq_i[p]),
+        .y_o        (ffe_y[p]),
+        .init_i     (init_taps),
+        .load_i     (ffe_load_i),
+        .load_taps_i(ffe_load_taps_i[p]),
+        .adapt_i    (ffe_adapt),
+        .pin_main_i (pin_main),
+        .mu_i       (ctl_i.mu_ffe),
+        .err_i      (slicer_err_o[p]),
+        .taps_o     (ffe_taps_o[p])
+    );
+
+    abt_rxeq_dfe u_dfe (
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .adv_i         (adv),
+        .primed_i      (primed),
+        .y_i           (ffe_y[p]),
+        .init_i        (init_taps),
+        .adapt_i       (dfe_adapt),
+        .mu_i          (ctl_i.mu_dfe),
+        .mod_fire_i    (fire[p]),
+        .mod_clear_i   (train_state),
+        .mod_active_o  (modulo_active_o[p]),
+        .soft_o        (soft_o[p]),
+        .code_o        (code_o[p]),
+        .err_o         (slicer_err_o[p]),
+        .ted_sample_o  (ted_sample[p]),
+        .ted_decision_o(ted_decision[p]),
+        .taps_o        (dfe_taps[p])
+    );
+
+    abt_rxeq_mse u_mse (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .valid_i  (sym_valid_q),
+        .clear_i  (ctl_i.pipe_restart),
+        .err_i    (slicer_err_o[p]),
+        .hold_lt_i(ctl_i.freeze[p]),
+        .mse_o    (mse_o[p]),
+        .mse_lt_o (mse_lt_o[p])
+    );
+  end
+
+  // OUTPUT STROBES
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sym_valid_q <= 1'b0;
+    end else begin
+      sym_valid_q <= adv && primed;
+    end
+  end
+
+  assign sym_valid_o        = sym_valid_q;
+  assign slicer_err_valid_o = sym_valid_q;
+  assign ted_valid_o        = sym_valid_q;
+  assign ted_sample_o       = ted_sample[0];
+  assign ted_decision_o     = ted_decision[0];
+
+  // DFE EXPORT
+  // The export freezes the DFE, so the partner's precoder and our own
+  // feedback keep the same taps and the FFE settles on that target. The live
+  // taps are the exported set until training starts again.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      export_hold_q <= 1'b0;
+    end else if (ctl_i.dfe_export) begin
+      export_hold_q <= 1'b1;
+    end else if (early_state) begin
+      export_hold_q <= 1'b0;
+    end
+  end
+
+  assign dfe_taps_o = dfe_taps;
+
+  // UNUSED
+  // Only pair A feeds the timing loop, and the structs are shared by every unit.
+  logic unused;
+  assign unused = ^{timebase_i, ctl_i, cfg_i, ted_sample[NUM_PAIRS-1:1], ted_decision[NUM_PAIRS-1:1]};
+
+  // ASSERTIONS
+  `ABT_ASSERT_KNOWN(a_valid_known, {sym_valid_o, modulo_active_o, armed_q})
+  `ABT_ASSERT_IMPLY(a_fire_only_armed, |fire, adv)
+  `ABT_ASSERT_IMPLY(a_output_data_known, sym_valid_o, !$isunknown({soft_o, code_o, slicer_err_o}))
+  `ABT_ASSERT_IMPLY(a_lead_positive, announce, lead > CountW'(31))
+  `ABT_ASSERT_IMPLY(a_modulo_sticky, |($past(modulo_active_o) & ~modulo_active_o),
+                    $past(train_state))
+  `ABT_ASSERT_NEXT(a_export_holds_taps, export_hold_q && !init_taps, $stable(dfe_taps_o))
+  `ABT_COVER(c_precode_fire, |fire)
+
+endmodule

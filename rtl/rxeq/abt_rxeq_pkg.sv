@@ -1,0 +1,34 @@
+// Internal formats and pipeline positions of the receive equalizer.
+package abt_rxeq_pkg;
+
+  import abt_pkg::*;
+
+  // FFE
+  localparam int unsigned FFE_MAIN = 6;  // main-cursor tap, unity after init
+  localparam int unsigned FFE_Y_W = 19;  // FFE output s7.11 in symbol units
+  localparam int unsigned FFE_Y_FRAC = 11;
+  localparam int unsigned FFE_ACC_W = FFE_COEF_W + 12;  // s1.26 LMS accumulator
+  localparam int unsigned FFE_X_W = 14;  // s4.9 sample into the filter multipliers
+  localparam int unsigned FFE_C_W = 14;  // s1.12 tap into the filter multipliers
+
+  // DFE
+  localparam int unsigned DFE_ACC_W = THP_COEF_W + 10;  // s3.20 LMS accumulator
+  localparam int unsigned DFE_SUM_W = THP_COEF_W + 8;  // s11.10 feedback partial sums
+  localparam int unsigned CAND_W = FFE_Y_W + 5;  // s12.11 candidate before saturation
+
+  // LMS DECIMATION
+  localparam int unsigned LMS_PHASES = 8;  // each tap is updated once in 8 symbols
+
+  // PIPELINE POSITIONS
+  // Stages count symbol advances after x(n) is taken into the delay line.
+  localparam int unsigned STAGE_DEC = 6;  // decision a(n) registered
+  localparam int unsigned STAGE_OUT = 7;  // soft, code and error registered
+  localparam int unsigned PRIME_SYMBOLS = 64;  // advances before outputs count as valid
+  localparam int unsigned DESKEW_LATENCY = 2;  // cycles from deskew input to the common strobe
+  localparam int unsigned STROBE_LAG = DESKEW_LATENCY + 1;  // cycles from output advance to strobe
+
+  // MSE
+  localparam int unsigned MSE_SHIFT = 7;  // short-term average over 128 symbols
+  localparam int unsigned MSE_LT_SHIFT = 13;  // long-term average over 8192 symbols
+
+endpackage
