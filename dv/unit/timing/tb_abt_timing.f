@@ -1,0 +1,4 @@
++incdir+rtl/include
+rtl/pkg/abt_pkg.sv
+rtl/timing/abt_timing.sv
+dv/unit/timing/tb_abt_timing.sv

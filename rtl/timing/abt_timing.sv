@@ -1,0 +1,258 @@
+// Mueller-Muller timing recovery loop driving the sampling phase.
+module abt_timing
+  import abt_pkg::*;
+(
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    input  timebase_t                 timebase_i,
+    input  ctl_t                      ctl_i,
+    input  cfg_t                      cfg_i,
+    input  logic signed [ SOFT_W+2:0] ted_sample_i,
+    input  logic signed [  PAM_W+1:0] ted_decision_i,
+    input  logic                      ted_valid_i,
+    output logic        [PHASE_W-1:0] phase_code_o,
+    output logic signed [ FREQ_W-1:0] freq_o,
+    output logic                      lock_o,
+    input  logic                      freq_load_i,
+    input  logic signed [ FREQ_W-1:0] freq_load_value_i
+);
+
+  `include "abt_assert.svh"
+
+  // FORMATS
+  localparam int unsigned SampleW = SOFT_W + 3;  // s7.7
+  localparam int unsigned DecW = PAM_W + 2;
+  localparam int unsigned ProdW = SampleW + DecW;
+  localparam int unsigned TedW = ProdW + 1;
+  localparam int unsigned GainBase = 16;  // detector output is scaled by 2^(16 - shift)
+  localparam int unsigned ScaledW = TedW + GainBase;
+  localparam int unsigned PhaseFrac = 20;  // phase and frequency LSB is 2^-20 of a code
+  localparam int unsigned PhaseAccW = PHASE_W + PhaseFrac;
+  localparam int unsigned IncW = FREQ_W + 1;
+  localparam int unsigned LockWindow = 1024;  // symbols per lock measurement
+  localparam int unsigned WindowW = $clog2(LockWindow);
+  localparam int unsigned LockWindows = 2;  // quiet windows in a row for lock
+  localparam int unsigned QuietW = $clog2(LockWindows + 1);
+
+  localparam logic signed [ScaledW-1:0] StepMax = ScaledW'(2 ** (FREQ_W - 1) - 1);
+  localparam logic signed [ScaledW-1:0] StepMin = -ScaledW'(2 ** (FREQ_W - 1) - 1);
+  localparam logic signed [FREQ_W:0] FreqMax = (FREQ_W + 1)'(2 ** (FREQ_W - 1) - 1);
+  localparam logic signed [FREQ_W:0] FreqMin = -(FREQ_W + 1)'(2 ** (FREQ_W - 1) - 1);
+
+  // MODE
+  logic loop_on;
+  logic freq_adapt;
+  logic prop_on;
+
+  // In TIM_HOLD_FREQ the partner is silent, so the detector sees only noise.
+  // The phase then advances at the held frequency alone.
+  assign loop_on    = (ctl_i.tim_mode != TIM_OFF);
+  assign prop_on    = (ctl_i.tim_mode inside {TIM_ACQUIRE, TIM_TRACK}) && !ctl_i.freeze[0];
+  assign freq_adapt = prop_on;
+
+  // DETECTOR INPUTS
+  logic signed [SampleW-1:0] sample_q;
+  logic signed [SampleW-1:0] sample_prev_q;
+  logic signed [DecW-1:0] dec_q;
+  logic signed [DecW-1:0] dec_prev_q;
+  logic [1:0] fill_q;
+  logic in_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_q     <= '0;
+      in_valid_q <= 1'b0;
+    end else begin
+      in_valid_q <= ted_valid_i && (fill_q != 2'd0);
+      if (ted_valid_i && fill_q != 2'd2) begin
+        fill_q <= fill_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ted_valid_i) begin
+      sample_q      <= ted_sample_i;
+      dec_q         <= ted_decision_i;
+      sample_prev_q <= sample_q;
+      dec_prev_q    <= dec_q;
+    end
+  end
+
+  // MUELLER-MULLER PRODUCTS
+  logic signed [ProdW-1:0] cross_now_q;  // y(n) a(n-1)
+  logic signed [ProdW-1:0] cross_prev_q;  // y(n-1) a(n)
+  logic prod_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prod_valid_q <= 1'b0;
+    end else begin
+      prod_valid_q <= in_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (in_valid_q) begin
+      cross_now_q  <= sample_q * dec_prev_q;
+      cross_prev_q <= sample_prev_q * dec_q;
+    end
+  end
+
+  // DETECTOR OUTPUT
+  logic signed [TedW-1:0] ted_q;
+  logic ted_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ted_valid_q <= 1'b0;
+    end else begin
+      ted_valid_q <= prod_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (prod_valid_q) begin
+      ted_q <= TedW'(cross_now_q) - TedW'(cross_prev_q);
+    end
+  end
+
+  // LOOP GAINS
+  logic signed [ScaledW-1:0] prop_full;
+  logic signed [ScaledW-1:0] integ_full;
+  logic signed [FREQ_W-1:0] prop_q;
+  logic signed [FREQ_W-1:0] integ_q;
+  logic step_valid_q;
+
+  // Both steps are rounded to nearest. A floor here biases the integrator by
+  // half an LSB a symbol, which the loop then cancels with a phase offset.
+  assign prop_full  = ((ScaledW'(ted_q) <<< GainBase) + (ScaledW'(1) <<< ctl_i.tim_kp >>> 1)) >>> ctl_i.tim_kp;
+  assign integ_full = ((ScaledW'(ted_q) <<< GainBase) + (ScaledW'(1) <<< ctl_i.tim_ki >>> 1)) >>> ctl_i.tim_ki;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_valid_q <= 1'b0;
+      prop_q       <= '0;
+      integ_q      <= '0;
+    end else begin
+      step_valid_q <= ted_valid_q;
+      if (ted_valid_q) begin
+        prop_q  <= clip_step(prop_full);
+        integ_q <= clip_step(integ_full);
+      end
+    end
+  end
+
+  function automatic logic signed [FREQ_W-1:0] clip_step(input logic signed [ScaledW-1:0] v);
+    if (v > StepMax) return StepMax[FREQ_W-1:0];
+    if (v < StepMin) return StepMin[FREQ_W-1:0];
+    return v[FREQ_W-1:0];
+  endfunction
+
+  // FREQUENCY INTEGRATOR
+  logic signed [FREQ_W-1:0] freq_q;
+  logic signed [  FREQ_W:0] freq_sum;
+
+  assign freq_sum = (FREQ_W + 1)'(freq_q) + (FREQ_W + 1)'(integ_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      freq_q <= '0;
+    end else if (freq_load_i) begin
+      freq_q <= freq_load_value_i;
+    end else if (step_valid_q && freq_adapt) begin
+      if (freq_sum > FreqMax) freq_q <= FreqMax[FREQ_W-1:0];
+      else if (freq_sum < FreqMin) freq_q <= FreqMin[FREQ_W-1:0];
+      else freq_q <= freq_sum[FREQ_W-1:0];
+    end
+  end
+
+  assign freq_o = freq_q;
+
+  // PHASE ACCUMULATOR
+  // The increment is registered a cycle ahead to keep the accumulator loop
+  // a single two-input add.
+  logic signed [IncW-1:0] inc_q;
+  logic [PhaseAccW-1:0] phase_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inc_q <= '0;
+    end else begin
+      inc_q <= (timebase_i.sym_en && loop_on ? IncW'(freq_q) : '0)
+          + (step_valid_q && prop_on ? IncW'(prop_q) : '0);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_q <= '0;
+    end else if (!loop_on) begin
+      phase_q <= {cfg_i.phase_code, {PhaseFrac{1'b0}}};
+    end else begin
+      phase_q <= phase_q + PhaseAccW'(inc_q);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_code_o <= '0;
+    end else begin
+      phase_code_o <= loop_on ? phase_q[PhaseAccW-1-:PHASE_W] : cfg_i.phase_code;
+    end
+  end
+
+  // LOCK DETECT
+  // Lock is two windows in a row in which the frequency term moved by no
+  // more than the threshold. It is cleared with the loop off and frozen while
+  // the frequency is held.
+  logic [WindowW-1:0] window_q;
+  logic signed [FREQ_W-1:0] freq_start_q;
+  logic [QuietW-1:0] quiet_q;
+  logic signed [FREQ_W:0] drift;
+  logic [FREQ_W:0] drift_abs;
+  logic window_end;
+  logic measure;
+
+  assign measure    = prop_on;
+  assign window_end = measure && timebase_i.sym_en && (window_q == WindowW'(LockWindow - 1));
+  assign drift      = (FREQ_W + 1)'(freq_q) - (FREQ_W + 1)'(freq_start_q);
+  assign drift_abs  = drift[FREQ_W] ? -drift : drift;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      window_q     <= '0;
+      freq_start_q <= '0;
+      quiet_q      <= '0;
+    end else if (!loop_on) begin
+      window_q     <= '0;
+      freq_start_q <= freq_q;
+      quiet_q      <= '0;
+    end else if (measure && timebase_i.sym_en) begin
+      window_q <= window_q + 1'b1;
+      if (window_end) begin
+        freq_start_q <= freq_q;
+        if (drift_abs > (FREQ_W + 1)'(cfg_i.lock_threshold)) begin
+          quiet_q <= '0;
+        end else if (quiet_q != QuietW'(LockWindows)) begin
+          quiet_q <= quiet_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  assign lock_o = (quiet_q == QuietW'(LockWindows));
+
+  // UNUSED
+  logic unused;
+  assign unused = ^{timebase_i, ctl_i, cfg_i};
+
+  // ASSERTIONS
+  `ABT_ASSERT_KNOWN(a_outputs_known, {phase_code_o, freq_o, lock_o})
+  `ABT_ASSERT_NEXT(a_off_holds_code, !loop_on, phase_code_o == $past(cfg_i.phase_code))
+  `ABT_ASSERT_IMPLY(a_freq_in_range, 1'b1, freq_q != -(FREQ_W'(2 ** (FREQ_W - 1))))
+  `ABT_ASSERT_NEXT(a_hold_keeps_freq, ctl_i.tim_mode == TIM_HOLD_FREQ && !freq_load_i, $stable(
+                                                                                           freq_q))
+  `ABT_ASSERT_IMPLY(a_off_no_lock, !loop_on && !$past(loop_on), !lock_o)
+
+endmodule
