@@ -1,0 +1,84 @@
+Deskew
+======
+
+``abt_deskew`` delays each pair by its own number of symbols so that the four
+pairs leave on one strobe. Each pair writes every symbol from the equalizer
+into a 32-entry circular buffer (a 32 x 16 RAM through the RAM wrapper, held
+in flops), and all four share the write address. In the cycle after a write,
+pair ``p`` reads the word written ``D_p`` symbols before the newest one, where
+``D_p`` is ``cfg_i.deskew_delay[p]`` (0 to 31). The read data is the output,
+and ``strobe_o`` marks it.
+
+A delay of 31 symbols covers 77.5 ns at 5G and 155 ns at 2.5G, so the 50 ns of
+pair skew fits at both rates.
+
+Timing
+------
+
+``strobe_o`` is high exactly two cycles after each ``valid_i``, and the
+outputs hold from one strobe to the next. On a strobe, pair ``p`` shows the
+symbol that entered with the ``valid_i`` ``D_p`` symbols before the one that
+caused the strobe. With every delay at zero the PCS sees the raw pair streams,
+two cycles after the equalizer.
+
+============================= =================================
+Path                          Latency
+============================= =================================
+``valid_i`` to ``strobe_o``   2 cycles
+pair ``p`` data               2 cycles plus ``D_p`` symbols
+============================= =================================
+
+Delay changes
+-------------
+
+The delays are taken from ``cfg_i`` in the cycle with ``timebase_i.blk_start``
+and apply to every read after it, so the first strobe with the new delays is
+the first one two or more cycles after that cycle. Until then the pairs keep
+their old delays. From then on a pair's output steps to the new delay at
+once: its stream skips or repeats up to 31 symbols, since the buffer always
+holds the last 32. We do not mark this in ``data_valid_o``, because the delays
+are meant to be set in training, before the PCS announces precoding. The
+receive equalizer takes the delays at the same boundaries for its precode
+switch, so a change between the announcement and the switch misplaces the
+switch.
+
+Data valid
+----------
+
+``data_valid_o`` (``pcs_rx_valid_o``) is high while the state is DATA and 32
+symbols have been written since reset. It follows the state with the same two
+cycles of latency as the data, and it is not tied to the strobe.
+
+Ports
+-----
+
+==================== ===== ========================================================
+Port                 Dir   Function
+==================== ===== ========================================================
+``soft_i``           in    soft value of each pair, s4.7, with ``valid_i``
+``code_i``           in    code of each pair, with ``valid_i``
+``valid_i``          in    a symbol of every pair
+``soft_o``           out   deskewed soft values, with ``strobe_o``
+``code_o``           out   deskewed codes, with ``strobe_o``
+``strobe_o``         out   common strobe
+``data_valid_o``     out   data-mode symbols of a trained link
+``timebase_i``       in    ``blk_start``
+``ctl_i``            in    ``state``
+``cfg_i``            in    ``deskew_delay``
+==================== ===== ========================================================
+
+Assertions
+----------
+
+The unit asserts that the fill count stays within 32, that the write address
+moves exactly with ``valid_i``, that ``strobe_o`` follows ``valid_i`` by two
+cycles (through the read), and that data marked valid was written.
+
+Verification
+------------
+
+The receive equalizer bench drives this unit. It measures each pair's offset
+from the decisions with all delays at zero, checks the offsets against the
+arrival skews, programs the delays, and then checks every strobe against the
+alignment it must have, before and after the block boundary that applies the
+change. It also checks ``data_valid_o`` outside and inside DATA.

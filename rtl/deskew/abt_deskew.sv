@@ -1,0 +1,124 @@
+// Per-pair deskew buffers onto one receive strobe.
+module abt_deskew
+  import abt_pkg::*;
+(
+    input  logic                                  clk_i,
+    input  logic                                  rst_ni,
+    input  timebase_t                             timebase_i,
+    input  ctl_t                                  ctl_i,
+    input  cfg_t                                  cfg_i,
+    input  logic      [NUM_PAIRS-1:0][SOFT_W-1:0] soft_i,
+    input  logic      [NUM_PAIRS-1:0][ PAM_W-1:0] code_i,
+    input  logic                                  valid_i,
+    output logic      [NUM_PAIRS-1:0][SOFT_W-1:0] soft_o,
+    output logic      [NUM_PAIRS-1:0][ PAM_W-1:0] code_o,
+    output logic                                  strobe_o,
+    output logic                                  data_valid_o
+);
+
+  `include "abt_assert.svh"
+
+  localparam int unsigned Depth = 32;
+  localparam int unsigned AddrW = $clog2(Depth);
+  localparam int unsigned WordW = SOFT_W + PAM_W;
+  localparam int unsigned FillW = $clog2(Depth + 1);
+
+  // DELAYS
+  // A new delay is taken at the next block boundary. Until then the pair
+  // keeps its old delay, and from then on its output steps to the new one.
+  logic [NUM_PAIRS-1:0][AddrW-1:0] delay_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      delay_q <= '0;
+    end else if (timebase_i.blk_start) begin
+      delay_q <= cfg_i.deskew_delay;
+    end
+  end
+
+  // WRITE SIDE
+  logic [AddrW-1:0] wr_addr_q;
+  logic [AddrW-1:0] last_addr_q;
+  logic [FillW-1:0] fill_q;
+  logic rd_en_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_addr_q   <= '0;
+      last_addr_q <= '0;
+      fill_q      <= '0;
+      rd_en_q     <= 1'b0;
+    end else begin
+      rd_en_q <= valid_i;
+      if (valid_i) begin
+        wr_addr_q   <= wr_addr_q + 1'b1;
+        last_addr_q <= wr_addr_q;
+        if (fill_q != FillW'(Depth)) begin
+          fill_q <= fill_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  // BUFFERS
+  // The read follows the write by a cycle, so a delay of zero returns the
+  // word just written and a delay of 31 reads a word in the cycle its slot
+  // is rewritten, which the RAM returns as the old word.
+  for (genvar p = 0; p < NUM_PAIRS; p++) begin : g_pair
+    logic [AddrW-1:0] rd_addr;
+    logic [WordW-1:0] rd_data;
+
+    assign rd_addr = last_addr_q - delay_q[p];
+
+    abt_ram_1r1w #(
+        .DEPTH(Depth),
+        .WIDTH(WordW)
+    ) u_buffer (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .rd_en_i  (rd_en_q),
+        .rd_addr_i(rd_addr),
+        .rd_data_o(rd_data),
+        .wr_en_i  (valid_i),
+        .wr_addr_i(wr_addr_q),
+        .wr_data_i({soft_i[p], code_i[p]})
+    );
+
+    assign soft_o[p] = rd_data[WordW-1-:SOFT_W];
+    assign code_o[p] = rd_data[PAM_W-1:0];
+  end
+
+  // STROBE AND DATA VALID
+  logic full;
+  logic data_ok_q;
+
+  assign full = (fill_q == FillW'(Depth));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      strobe_o     <= 1'b0;
+      data_ok_q    <= 1'b0;
+      data_valid_o <= 1'b0;
+    end else begin
+      strobe_o     <= rd_en_q;
+      data_ok_q    <= full && (ctl_i.state == ST_DATA);
+      data_valid_o <= data_ok_q;
+    end
+  end
+
+  // UNUSED
+  logic unused;
+  assign unused = ^{timebase_i, ctl_i, cfg_i};
+
+  // ASSERTIONS
+  `ABT_ASSERT(a_fill_bounded, fill_q <= FillW'(Depth))
+  `ABT_ASSERT_NEXT(a_read_after_write, valid_i, rd_en_q)
+  `ABT_ASSERT_NEXT(a_strobe_after_read, rd_en_q, strobe_o)
+  `ABT_ASSERT_NEXT(a_no_strobe_without_read, !rd_en_q, !strobe_o)
+  `ABT_ASSERT_NEXT(a_write_advances, valid_i, wr_addr_q == $past(wr_addr_q) + 1'b1)
+  `ABT_ASSERT_NEXT(a_write_holds, !valid_i, $stable(wr_addr_q))
+  `ABT_ASSERT_IMPLY(a_read_written, rd_en_q && data_ok_q, fill_q == FillW'(Depth))
+  `ABT_ASSERT_KNOWN(a_control_known, {strobe_o, data_valid_o, fill_q})
+  `ABT_ASSERT_IMPLY(a_valid_data_known, strobe_o && data_valid_o, !$isunknown({soft_o, code_o}))
+
+endmodule
