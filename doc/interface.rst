@@ -206,7 +206,7 @@ Number formats
      - code -2048 and +2047 are clipped samples
    * - Phase code
      - 10-bit unsigned
-     - sampling phase in units of 1/1024 UI, wrapping
+     - sampling phase in units of 1/1024 of the ``clk_i`` period at both rates, wrapping; a larger code samples later
    * - MSE
      - u0.16
      - mean squared slicer error in squared level units, saturating just below 1
