@@ -5,6 +5,9 @@ covers one block: the filter output of the block, the coefficient words written 
 constraint launch and the reciprocal table after the block.
 """
 
+import pathlib
+import re
+
 import numpy as np
 
 PAIRS = 4
@@ -15,7 +18,9 @@ ECHO_PARTS = 8
 NEXT_BASE = 8
 LANES = PAIRS * PARTS
 GRAD_PER_PAIR = 7
-DELAY = 4
+# The update delay is a design constant of the package, so the model takes it from there.
+_PKG = pathlib.Path(__file__).resolve().parents[3] / "rtl" / "pkg" / "abt_pkg.sv"
+DELAY = int(re.search(r"UPDATE_DELAY_5G\s*=\s*(\d+)", _PKG.read_text()).group(1))
 FDL_TAPS = ECHO_PARTS + DELAY
 
 SPEC_W = 14
