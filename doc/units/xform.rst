@@ -1,0 +1,351 @@
+Transform unit
+==============
+
+``abt_xform`` computes every 128-point real transform of the canceller on 14
+identical paths (``abt_xform_path``). A path takes one complex point per cycle
+and turns a 64-point complex block into a 128-point real FFT or IFFT by packing.
+It holds a radix-2^3 decimation-in-frequency pipeline with single-path delay
+feedback (``abt_xform_core``), one general twiddle multiplier with three real
+multipliers, and the split or merge stage with two. Constant rotations are
+shift-and-add. The unit therefore has 70 multipliers, which is also the count
+that the synthesis multiplier script gives.
+
+Each path works in 64-cycle frames that start with the ``first`` point of its
+input. A path keeps its direction while a job is in flight and may start a job
+in every frame. Jobs never wait. A path takes a new job only in phase with its
+previous frames, and a change of direction needs the path idle, both checked
+by assertions.
+
+Slot table
+----------
+
+The table is fixed, and RESTORE (``ctl_i.state``) selects its second column.
+
+====== ======================================= =====================================
+Path   Training and data                       Restore
+====== ======================================= =====================================
+0..3   TX FFT of pair p (``tx_i``)             TX FFT of pair p
+4..7   output IFFT of pair p (``out_spec_i``)  restore FFT p (``res_i[p]``)
+8..11  error FFT of pair p (``err_i``)         restore FFT 4 + p (``res_i[4+p]``)
+12     constraint IFFT (``con_i``), or the     idle
+       capture IFFT (``cap_i``) in a block
+       where ``cap_i`` is valid
+13     constraint FFT, fed by path 12          idle
+====== ======================================= =====================================
+
+In RESTORE the output spectra and error blocks, which keep coming, are dropped
+at the path inputs, and a restore stream outside RESTORE is an assertion. A job
+cut by the change of state leaves a damaged block, which no unit uses because
+nothing adapts in RESTORE. The change of direction on paths 4..7 needs those
+paths idle for two frames, which the verify pass of the snapshot store gives at
+the start and its three-block tail at the end. ``con_i`` and ``cap_i`` must not
+be valid in the same cycle.
+
+Ports
+-----
+
+================= ===== ==============================================================
+Port              Dir   Function
+================= ===== ==============================================================
+``tx_i``          in    DAC code of each pair, s4.5, one per symbol with ``tx_valid_i``
+``err_i``         in    error sample of each pair with ``err_valid_i``
+``err_first_i``   in    sample 0 of an error block, with ``err_valid_i``
+``err_epoch_i``   in    epoch of the receive block of the errors, with ``err_first_i``
+``out_spec_i``    in    output spectra from the filter bank, slot order
+``con_i``         in    coefficient spectrum of the partition to constrain, slot order
+``cap_i``         in    coefficient spectrum of a partition to capture, slot order
+``res_i``         in    restore taps, 32 points per stream (below)
+``tx_spec_o``     out   TX spectra, slot order
+``echo_est_o``    out   echo and NEXT estimate, time points 0..31 in path order
+``err_spec_o``    out   error spectra, slot order
+``con_o``         out   constraint correction spectrum, slot order
+``cap_o``         out   captured taps, time points 0..31 in path order
+``res_o``         out   restored coefficient spectra, slot order
+``timebase_i``    in    ``blk_start``, ``cycle``, ``epoch`` and ``rate`` are used
+``ctl_i``         in    ``state`` and ``pipe_restart``
+``snap_job_i``    in    not used
+================= ===== ==============================================================
+
+``err_first_i`` and ``err_epoch_i`` were added to the port list so that the
+error blocks are framed by their producer.
+
+Stream values
+-------------
+
+A stream carries the value ``data * 2^exp``. All transforms use these
+definitions, with ``x`` the 128 real samples and ``X`` the 65 bins.
+
+* Forward transforms give the unnormalized DFT, ``X[k] = sum x[n] W^(nk)`` with
+  ``W = exp(-2 pi j / 128)``. The output exponent is the input exponent plus 7.
+* Inverse transforms give the normalized inverse,
+  ``x[n] = (1/128) sum X[k] W^(-nk)`` over all 128 bins of the Hermitian
+  spectrum. The output exponent is the input exponent plus 1.
+
+An output exponent outside -16..15 is a producer error and is caught by an
+assertion. Forward inputs must therefore have an exponent of at most 8, and
+inverse inputs at most 14.
+
+A time-domain block is 64 complex points with ``re`` = sample ``2m`` and ``im``
+= sample ``2m + 1``, and ``idx`` = ``m``. A spectrum is 64 slots, ``idx`` being
+the slot. Slot 0 holds bin 0 in ``re`` and bin 64 in ``im``.
+
+Slot order
+----------
+
+Slots come in periods of two. Period ``j`` holds slots ``2j`` and ``2j + 1``.
+
+============ ========================= =========================
+Period       slot ``2j``               slot ``2j + 1``
+============ ========================= =========================
+0            bins 0 and 64             bin 32
+1 to 15      bin ``32 - 2j``           bin ``32 + 2j``
+16 to 31     bin ``2(j - 16) + 1``     bin ``63 - 2(j - 16)``
+============ ========================= =========================
+
+So the order starts 0/64, 32, 30, 34, 28, 36, ..., 2, 62, 1, 63, 3, 61, ...,
+31, 33. Every spectrum in the canceller uses this order: the TX, error,
+constraint and restore FFTs produce it, and the output, constraint and capture
+IFFTs expect it on their inputs. The generator
+``rtl/xform/gen_xform_tables.py`` chose it as the order with the smallest sum
+of the two pairing-buffer delays (31 + 38 cycles) and writes it into
+``abt_xform_tables_pkg.sv``.
+
+The inverse output leaves in the pipeline's bit-reversed order: position ``q``
+of the 64 output cycles carries time point ``m = bitrev6(q)``, and ``idx`` is
+``m``. ``echo_est_o`` and ``cap_o`` pass on only the points 0..31, which are the
+even positions, so they are valid in every second cycle of the frame, with
+``first`` on point 0 and ``last`` on point 31.
+
+Arithmetic
+----------
+
+All rounding is half up, ``round(v / 2^s) = floor((v + 2^(s-1)) / 2^s)``, and
+all saturation is to the 16-bit range -32768..32767. Inside a path a component
+is 19 bits with 2 bits below the stream LSB, so a stream value ``d`` enters as
+``4d``.
+
+**Forward input.** Point ``m`` of the input stream is ``z[m] = x[2m] + j
+x[2m+1]``. The core input is ``4 z[m]``.
+
+**Inverse input (merge).** For the slot pair of period ``j >= 1`` with bins
+``k`` (first slot) and ``64 - k`` (second), the inputs are ``a`` = ``X[k]`` and
+``b`` = ``X[64-k]`` as integers. With ``S = a + conj(b)``, ``D = a - conj(b)``
+and ``u = conj(t_k)`` (``t_k`` below),
+
+* ``R = round(u * D / 2^14)``, real and imaginary part each rounded,
+* ``Z[k] = S + R`` and ``Z[64-k] = conj(S - R)``.
+
+In period 0, with slot 0 = ``(X0, X64)`` and slot 1 = ``X32``,
+``Z[0] = (X0 + X64) + j (X0 - X64)`` and ``Z[32] = 2 conj(X32)``. These values
+are half the packed spectrum, in internal units. For the output IFFTs (paths
+4..7 fed by ``out_spec_i``) both ``Z[k]`` and ``Z[64-k]`` are negated when
+``k`` is odd, which is the
+multiplication of ``X[k]`` by ``(-1)^k`` that moves the kept overlap-save half
+to time points 0..31. The core input for bin ``n`` is ``swap(Z[n])``, where
+``swap(p + jq) = q + jp``, because the core computes a forward DFT.
+
+**Core.** The core is a 64-point DFT in the 8 x 8 form, ``n = 8 n1 + n2`` and
+``k = k1 + 8 k2``. Each 8-point DFT is three radix-2 butterflies in
+decimation-in-frequency order. A butterfly on ``p`` and ``q`` gives
+``floor((p + q + 1) / 2)`` and ``floor((p - q + 1) / 2)`` per component.
+
+* After the first butterfly of each group, the difference outputs with index
+  ``m = 2b + c`` (``b``, ``c`` the two remaining input bits) are rotated by
+  ``W8^m``. ``W8^2 = -j`` is exact. ``W8`` is ``(p, q) -> (round((p + q) *
+  46341 / 2^16), round((q - p) * 46341 / 2^16))`` and ``W8^3`` is ``-j``
+  followed by ``W8``.
+* After the second butterfly, the difference outputs whose remaining input bit
+  is 1 are multiplied by ``-j`` (exact).
+* Between the groups, the point ``(n2, k1)`` is multiplied by ``W64^(n2 k1)``,
+  ``(p, q) -> (round((c p - s q) / 2^14), round((c q + s p) / 2^14))``, with
+  ``c = floor(cos(2 pi e / 64) 2^14 + 0.5)`` and
+  ``s = floor(-sin(2 pi e / 64) 2^14 + 0.5)`` for ``e = n2 k1``.
+
+The core output is ``DFT(input) / 64`` with these roundings. The pipeline
+emits it in bit-reversed order, and the pairing buffer is the only reordering.
+The buffer has 33 words of 38 bits. Every bin has a fixed address in each
+direction, chosen by the generator so that bins sharing an address are never
+live at the same time, even with a new job in every frame.
+
+**Forward output (split).** With ``Zc`` the core output, the period of bins
+``k`` and ``64 - k`` reads ``a = Zc[k]`` and ``b = Zc[64-k]``. With
+``A = a + conj(b)``, ``B = a - conj(b)`` and
+``T = round(t_k * B / 2^14)`` (each part rounded),
+
+* slot ``2j`` = ``sat(round((A + T) / 16))``,
+* slot ``2j + 1`` = ``sat(round(conj(A - T) / 16))``.
+
+In period 0, slot 0 = ``sat(round(2 (Zc0.re + Zc0.im) / 16))`` +
+``j sat(round(2 (Zc0.re - Zc0.im) / 16))`` and slot 1 =
+``sat(round(2 conj(Zc32) / 16))``.
+
+The split twiddle is ``t_k = -j W^k``, stored as
+``(floor(-sin(2 pi k / 128) 2^14 + 0.5), floor(-cos(2 pi k / 128) 2^14 + 0.5))``.
+The merge uses its conjugate. All twiddles are s1.14, 16 bits.
+
+**Inverse output.** The core output ``v`` at position ``q`` gives time point
+``bitrev6(q)`` as ``sat(round(v.im / 4)) + j sat(round(v.re / 4))``.
+
+A forward transform of real input never saturates except at +32768, and an
+inverse never saturates.
+
+Staging
+-------
+
+**TX window.** Sample ``i`` of block ``n`` is the ``i``-th ``tx_valid_i`` after
+the ``blk_start`` of block ``n``. Each pair keeps two blocks of samples. The TX
+FFT of block ``n`` starts at block cycle 2 (5G) or 66 (2.5G) of block ``n``
+and transforms samples 0..63 of block ``n - 1`` followed by samples 0..63 of
+block ``n``. Its input is the DAC code times 64 with exponent -6, so the TX
+spectrum has exponent 1 and is the DFT of the codes in DAC LSBs. The tag is TX
+FFT, the pair, partition 0 and the low four bits of ``n``. A half of the window
+that has not been written since reset reads as zeros, so the first spectrum
+after reset is defined.
+
+**Error block.** ``err_first_i`` marks sample 0 of a block of 64 samples, and
+further samples before the next ``err_first_i`` are ignored. Each pair stores
+one block, because every word is read before the next block writes it. The
+error FFT transforms 64 zero samples followed by the 64 error samples, so its
+output is the spectrum of the overlap-save error window. Each block is
+normalized by the previous one:
+
+* ``spare`` is the number of sign bits (0..15) that every sample of the
+  previous block had beyond the first, which is 15 when that block was all
+  zeros and 0 after reset or a pipeline restart,
+* ``shift = max(spare - 1, 0)``,
+* each sample enters as ``sat(e * 2^shift)`` with exponent ``-shift``.
+
+The spare bit of headroom lets a block grow by 2 against the previous one
+before it saturates. The first block after reset or a restart is taken
+unshifted. The tag is error FFT, the pair, partition 0 and ``err_epoch_i``.
+
+**Constraint.** ``con_i`` carries the coefficient spectrum ``W`` of one
+partition with its tag. Path 12 forms ``w = IFFT(W)``, the buffer keeps time
+points 32..63 (taps 64..127) and feeds ``[taps 0..63 = 0, taps 64..127]`` to
+path 13, so ``con_o`` is the correction ``C = FFT(w with taps 0..63 zeroed)``.
+The update applies the constraint as ``W - C``. The correction is small once
+the partition has converged, so its 16-bit rounding stays small against ``W``.
+``con_o`` carries the tag of ``con_i`` with the kind changed to constraint FFT
+and the exponent of ``con_i`` plus 8.
+
+**Capture.** ``cap_i`` is transformed by path 12 without the ``(-1)^k`` and
+``cap_o`` carries taps 0..63 as points 0..31 with exponent plus 1 and the
+tag of ``cap_i``. The capture IFFT takes path 12 for its frame, so the update
+does not send ``con_i`` in that frame.
+
+**Restore.** ``res_i[s]`` carries 32 points (taps 0..63) on consecutive cycles,
+``idx`` 0..31, ``first`` on 0 and ``last`` on 31. The unit appends 32 zero
+points and ``res_o[s]`` is the forward transform with exponent plus 7 and the
+tag of ``res_i[s]``.
+
+Pipeline restart
+----------------
+
+``ctl_i.pipe_restart`` drops every job in flight on all paths, the TX and error
+reads in progress, the constraint turnaround and the restore padding. An output
+block that is leaving stops at once without ``last``, which the consumers
+ignore because they restart in the same cycle. The error normalization starts
+again as after reset. Jobs that start after the restart may take any phase.
+
+Timing
+------
+
+Latency is counted from the cycle of the first input point at the path to the
+cycle of the first output point. Path timing does not depend on the rate.
+
+=============================== ========= ==========================================
+Transform                       Latency   Made of
+=============================== ========= ==========================================
+forward                         115       input register 1, core 76, pairing 31,
+                                          split 7
+inverse                         117       input register 1, merge and pairing 38,
+                                          core 76, output register 2
+constraint (``con_i`` to        252       inverse 117, turnaround 20, forward 115
+``con_o``)
+=============================== ========= ==========================================
+
+The core latency is the 63 cycles of its delay lines and 13 pipeline
+registers. The latency is above the 90 cycles budgeted in the Abutment-EC
+architecture (section Transform unit), because a real
+transform must pair bins ``k`` and ``64 - k``, which leave the core far apart.
+Across the forward and inverse directions the two pairing delays cannot sum to
+less than about 62 cycles, and this order reaches 69.
+
+Stream phases are counted from the ``blk_start`` cycle of block ``n`` (cycle
+0), or from the first point of the input stream.
+
+=========================== ======================= =======================
+Event                       5G                      2.5G
+=========================== ======================= =======================
+TX FFT input, point 0       4                       68
+``tx_spec_o`` slot 0        119                     183
+``err_spec_o`` slot 0       ``err_first_i`` + 119   ``err_first_i`` + 183
+``echo_est_o`` point 0      ``out_spec_i`` + 117    ``out_spec_i`` + 117
+``con_o`` slot 0            ``con_i`` + 252         ``con_i`` + 252
+``cap_o`` point 0           ``cap_i`` + 117         ``cap_i`` + 117
+``res_o`` slot 0            ``res_i`` + 115         ``res_i`` + 115
+=========================== ======================= =======================
+
+With the 11-cycle filter bank and the canceller sum below, ``err_spec_o`` of
+block ``n`` starts 314 cycles after ``tx_spec_o`` of block ``n`` at 5G (388
+at 2.5G). The sweep of block ``n + D`` starts ``64 D`` cycles (``128 D`` at
+2.5G) after the sweep of block ``n``, so D = 5 at 5G leaves 6 cycles for the
+normalizer and D = 4 at 2.5G leaves 124. The package value of 4 at 5G is too
+small for these latencies.
+
+Precision
+---------
+
+With 2 fraction bits inside the path, each rounding in the core adds at most
+1/8 LSB of the output, and the twiddle quantization (2^-15 per component)
+adds at most about 1 LSB at full scale. The worst case over the pipeline is
+below 5 LSB per component, and the bench checks every point against
+``numpy.fft`` with a limit of 5 LSB and an RMS limit of 1 LSB per job. The bench
+measured 1.07 LSB worst case and 0.32 LSB RMS over 65 directed and random jobs.
+
+Verification
+------------
+
+``dv/unit/xform/tb_abt_xform_path.sv`` runs one path through forward and
+inverse jobs back to back and with idle frames: impulses, full-scale DC of both
+signs, Nyquist, tones, alternating extremes, zeros, small values and random
+blocks, and every inverse job with and without ``(-1)^k``. Expected values and
+exponents come from ``dv/unit/xform/xform_vectors.py``, which uses ``numpy.fft``
+and the slot order and exponent rules above. The bench also reads any file in
+the same format (``+VECTORS=``, with ``+TOL_MAX=`` and ``+TOL_RMS=``), so a
+bit-true model can be checked with a limit of 0. ``+MID_RESET`` resets the path
+in the middle of traffic, and ``+MID_FLUSH`` restarts it, and both expect the
+jobs in flight to be lost and the next job to be right.
+
+``dv/unit/xform/tb_abt_xform.sv`` runs the whole unit with all 14 paths: the
+TX window (with a full-scale DC block and a Nyquist block), error blocks whose
+size jumps up and down so that the normalization shifts and saturates, output
+IFFTs, constraints and captures on path 12, and then RESTORE with restore FFTs
+on paths 4..11 while output spectra and error blocks keep arriving and must be
+dropped. Its stimulus and
+expected blocks come from ``dv/unit/xform/xform_unit_vectors.py``. ``+RATE_2G5``
+runs the same blocks on the 2.5G time base.
+
+============================= ==================== ============ ==============
+Test                          Blocks checked       Worst error  RMS error
+============================= ==================== ============ ==============
+``xform_path_s1``             65 jobs              1.07 LSB     0.32 LSB
+``xform_path_reset_s2``       63 jobs, 2 lost      1.09 LSB     0.31 LSB
+``xform_path_flush_s4``       63 jobs, 2 lost      1.07 LSB     0.31 LSB
+``xform_unit_s1``             230 output blocks    1.06 LSB     0.31 LSB
+``xform_unit_s2``             230 output blocks    1.09 LSB     0.31 LSB
+``xform_unit_2g5_s3``         230 output blocks    1.03 LSB     0.31 LSB
+============================= ==================== ============ ==============
+
+All six pass in the simulator and also build and pass under Verilator 5.052.
+``xform_path_bittrue_s1`` runs the path bench on the vectors of the reference
+model in ``dv/model`` with a limit of 0 LSB, and its 33 jobs match bit for bit.
+Timing was checked by synthesis at 2.5 ns on the ASAP7 slow corner, with the
+clock met after area recovery in both runs.
+
+================== ========= =========== ==============
+Synthesized        Cells     Registers   Area (um^2)
+================== ========= =========== ==============
+one path           19,700    5,170       2,944
+whole unit         306,700   82,000      46,084
+================== ========= =========== ==============

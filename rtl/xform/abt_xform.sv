@@ -1,0 +1,224 @@
+// Shared transform unit of the spectral cancellers: staging, slot table and 14 paths.
+`include "abt_assert.svh"
+
+module abt_xform
+  import abt_pkg::*;
+  import abt_xform_pkg::*;
+(
+    input  logic                                        clk_i,
+    input  logic                                        rst_ni,
+    input  timebase_t                                   timebase_i,
+    // Only the state and pipe_restart are used.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  ctl_t                                        ctl_i,
+    input  snap_job_t                                   snap_job_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic       [      NUM_PAIRS-1:0][DAC_W-1:0] tx_i,
+    input  logic                                        tx_valid_i,
+    input  logic       [      NUM_PAIRS-1:0][ERR_W-1:0] err_i,
+    input  logic                                        err_valid_i,
+    input  logic                                        err_first_i,
+    input  logic       [    TAG_EPOCH_W-1:0]            err_epoch_i,
+    input  xf_stream_t [      NUM_PAIRS-1:0]            out_spec_i,
+    input  xf_stream_t                                  con_i,
+    input  xf_stream_t                                  cap_i,
+    input  xf_stream_t [NUM_RES_STREAMS-1:0]            res_i,
+    output xf_stream_t [      NUM_PAIRS-1:0]            tx_spec_o,
+    output xf_stream_t [      NUM_PAIRS-1:0]            echo_est_o,
+    output xf_stream_t [      NUM_PAIRS-1:0]            err_spec_o,
+    output xf_stream_t                                  con_o,
+    output xf_stream_t                                  cap_o,
+    output xf_stream_t [NUM_RES_STREAMS-1:0]            res_o
+);
+
+  // SLOT TABLE
+  // path  0..3   TX FFT of pair p
+  // path  4..7   output IFFT of pair p, or restore FFT p
+  // path  8..11  error FFT of pair p, or restore FFT 4 + p
+  // path 12      constraint IFFT or capture IFFT
+  // path 13      constraint FFT
+  localparam int unsigned NumPaths = 14;
+  localparam int unsigned PathTx = 0;
+  localparam int unsigned PathOut = 4;
+  localparam int unsigned PathErr = 8;
+  localparam int unsigned PathConIfft = 12;
+  localparam int unsigned PathConFft = 13;
+
+  `ABT_STATIC_ASSERT(NUM_RES_STREAMS == 2 * NUM_PAIRS, "restore streams map onto eight paths")
+
+  xf_stream_t [ NumPaths-1:0] path_in;
+  logic       [ NumPaths-1:0] path_inverse;
+  logic       [ NumPaths-1:0] path_flip;
+  xf_stream_t [ NumPaths-1:0] path_out;
+  xf_stream_t                 con_fft_in;
+
+  // TX STAGING
+  xf_stream_t [NUM_PAIRS-1:0] tx_fft;
+
+  // A pipeline restart drops every job in flight, because the time base may change its
+  // block length in the same cycle.
+  logic                       flush;
+  logic                       restore_mode;
+
+  assign flush = ctl_i.pipe_restart;
+
+  // In RESTORE paths 4 to 11 serve the restore streams, and the output spectra and error
+  // blocks, which keep coming, are dropped at their inputs.
+  assign restore_mode = ctl_i.state == ST_RESTORE;
+
+  abt_xform_txstage u_txstage (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .flush_i   (flush),
+      .timebase_i(timebase_i),
+      .tx_i      (tx_i),
+      .tx_valid_i(tx_valid_i),
+      .fft_o     (tx_fft)
+  );
+
+  // ERROR STAGING
+  xf_stream_t [NUM_PAIRS-1:0] err_fft;
+
+  abt_xform_errstage u_errstage (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (flush),
+      .timebase_i (timebase_i),
+      .err_i      (err_i),
+      .err_valid_i(err_valid_i),
+      .err_first_i(err_first_i),
+      .err_epoch_i(err_epoch_i),
+      .fft_o      (err_fft)
+  );
+
+  // RESTORE INPUT
+  // A restore stream brings the 32 points of taps 0..63, and the zero half follows here.
+  xf_stream_t [NUM_RES_STREAMS-1:0]      res_full;
+  logic       [NUM_RES_STREAMS-1:0]      res_pad_q;
+  logic       [NUM_RES_STREAMS-1:0][4:0] res_pad_idx_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      res_pad_q     <= '0;
+      res_pad_idx_q <= '0;
+    end else if (flush) begin
+      res_pad_q <= '0;
+    end else begin
+      for (int s = 0; s < NUM_RES_STREAMS; s++) begin
+        if (res_i[s].valid && res_i[s].last) begin
+          res_pad_q[s]     <= 1'b1;
+          res_pad_idx_q[s] <= '0;
+        end else if (res_pad_q[s]) begin
+          res_pad_idx_q[s] <= res_pad_idx_q[s] + 5'd1;
+          if (res_pad_idx_q[s] == 5'd31) begin
+            res_pad_q[s] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < NUM_RES_STREAMS; s++) begin
+      res_full[s] = res_i[s];
+      res_full[s].last = 1'b0;
+      if (res_pad_q[s]) begin
+        res_full[s]       = '0;
+        res_full[s].valid = 1'b1;
+        res_full[s].last  = (res_pad_idx_q[s] == 5'd31);
+        res_full[s].idx   = {1'b1, res_pad_idx_q[s]};
+      end
+    end
+  end
+
+  // PATH INPUTS
+  always_comb begin
+    for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+      path_in[PathTx+pair]      = tx_fft[pair];
+      path_inverse[PathTx+pair] = 1'b0;
+      path_flip[PathTx+pair]    = 1'b0;
+
+      if (restore_mode) begin
+        path_in[PathOut+pair]      = res_full[pair];
+        path_inverse[PathOut+pair] = 1'b0;
+        path_flip[PathOut+pair]    = 1'b0;
+        path_in[PathErr+pair]      = res_full[NUM_PAIRS+pair];
+      end else begin
+        path_in[PathOut+pair]      = out_spec_i[pair];
+        path_inverse[PathOut+pair] = 1'b1;
+        path_flip[PathOut+pair]    = 1'b1;
+        path_in[PathErr+pair]      = err_fft[pair];
+      end
+      path_inverse[PathErr+pair] = 1'b0;
+      path_flip[PathErr+pair] = 1'b0;
+    end
+
+    path_in[PathConIfft]      = cap_i.valid ? cap_i : con_i;
+    path_inverse[PathConIfft] = 1'b1;
+    path_flip[PathConIfft]    = 1'b0;
+    path_in[PathConFft]       = con_fft_in;
+    path_inverse[PathConFft]  = 1'b0;
+    path_flip[PathConFft]     = 1'b0;
+  end
+
+  // PATHS
+  for (genvar path = 0; path < NumPaths; path++) begin : g_path
+    abt_xform_path u_path (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .flush_i  (flush),
+        .in_i     (path_in[path]),
+        .inverse_i(path_inverse[path]),
+        .flip_i   (path_flip[path]),
+        .out_o    (path_out[path])
+    );
+  end
+
+  // CONSTRAINT TURNAROUND
+  abt_xform_conbuf u_conbuf (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .flush_i(flush),
+      .ifft_i (path_out[PathConIfft]),
+      .fft_o  (con_fft_in)
+  );
+
+  // OUTPUTS
+  // Inverse outputs leave in path order: position k carries time point bitrev6(k). Only the
+  // points m = 0..31 are passed on, and point 31 is the last.
+  function automatic xf_stream_t select(xf_stream_t stream, xf_kind_e kind);
+    return (stream.valid && (stream.tag.kind == kind)) ? stream : '0;
+  endfunction
+
+  function automatic xf_stream_t first_half(xf_stream_t stream, xf_kind_e kind);
+    xf_stream_t out;
+    out = select(stream, kind);
+    if (out.idx[5]) begin
+      out = '0;
+    end
+    out.last = out.valid && (out.idx == 6'(NUM_SLOTS / 2 - 1));
+    return out;
+  endfunction
+
+  always_comb begin
+    for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+      tx_spec_o[pair]       = path_out[PathTx+pair];
+      echo_est_o[pair]      = first_half(path_out[PathOut+pair], XF_OUT_IFFT);
+      err_spec_o[pair]      = select(path_out[PathErr+pair], XF_ERR_FFT);
+      res_o[pair]           = select(path_out[PathOut+pair], XF_RES_FFT);
+      res_o[NUM_PAIRS+pair] = select(path_out[PathErr+pair], XF_RES_FFT);
+    end
+    cap_o = first_half(path_out[PathConIfft], XF_CAP_IFFT);
+    con_o = path_out[PathConFft];
+  end
+
+  // ASSERTIONS
+  `ABT_ASSERT_IMPLY(con_and_cap_apart, cap_i.valid, !con_i.valid)
+  for (genvar s = 0; s < NUM_RES_STREAMS; s++) begin : g_res_assert
+    `ABT_ASSERT_IMPLY(restore_in_restore, res_i[s].valid, restore_mode)
+    `ABT_ASSERT_IMPLY(restore_half_length, res_i[s].valid && res_i[s].first, !res_pad_q[s])
+    `ABT_ASSERT_IMPLY(restore_last_at_31, res_i[s].valid && res_i[s].last,
+                      res_i[s].idx == 6'(NUM_SLOTS / 2 - 1))
+  end
+
+endmodule
