@@ -72,6 +72,8 @@ module abt_top
   logic                               slicer_err_valid;
   logic [NUM_PAIRS-1:0][ERR_W-1:0]    err_sample;
   logic                               err_sample_valid;
+  logic                               err_sample_first;
+  logic [TAG_EPOCH_W-1:0]             err_sample_epoch;
   logic [NUM_PAIRS-1:0][SOFT_W-1:0]   eq_soft;
   logic [NUM_PAIRS-1:0][PAM_W-1:0]    eq_code;
   logic                               eq_sym_valid;
@@ -252,6 +254,8 @@ module abt_top
     .tx_valid_i      (tx_v_valid),
     .err_i           (err_sample),
     .err_valid_i     (err_sample_valid),
+    .err_first_i     (err_sample_first),
+    .err_epoch_i     (err_sample_epoch),
     .out_spec_i      (out_spec),
     .con_i           (con_to_xf),
     .cap_i           (cap_to_xf),
@@ -317,7 +321,9 @@ module abt_top
     .slicer_err_i    (slicer_err),
     .slicer_err_valid_i (slicer_err_valid),
     .err_o           (err_sample),
-    .err_valid_o     (err_sample_valid)
+    .err_valid_o     (err_sample_valid),
+    .err_first_o     (err_sample_first),
+    .err_epoch_o     (err_sample_epoch)
   );
 
   // RECEIVE EQUALIZER
