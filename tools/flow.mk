@@ -6,6 +6,10 @@
 SIM = poppy sim -f {filelist} --top {top} --seed {seed} --timescale 1ns/1ps \
 	--cache {workdir}/cache {plusargs}
 
+# Random two-state start of the design under test, named @random_init in the test list. The
+# runner fills in {seed}.
+SIM_RANDOM_INIT = --two-state=random:{seed} --two-state-module abt_top
+
 # ELABORATION CHECKS
 # Chip rules refuse undriven and multiply driven nets and loops, and --no-latches refuses
 # every latch outside the clock-gate wrapper.
