@@ -38,7 +38,8 @@ lint:
 
 test:
 	$(PYTHON) dv/run_tests.py --list dv/tests.list --known doc/known_issues.rst \
-		--out $(BUILD)/test --jobs $(JOBS) --sim '$(SIM)' $(if $(TESTS),--only $(TESTS))
+		--out $(BUILD)/test --jobs $(JOBS) --sim '$(SIM)' \
+		--sim-option 'random_init=$(SIM_RANDOM_INIT)' $(if $(TESTS),--only $(TESTS))
 
 elab:
 	$(ELAB)

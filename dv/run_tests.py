@@ -62,13 +62,21 @@ def known_issues(path):
     return names
 
 
-def command_for(test, sim_template, workdir):
+def command_for(test, sim_template, workdir, sim_options):
     if test["kind"] == "pytest":
         return [sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider", test["path"]]
     words = []
     for word in shlex.split(sim_template):
         if word == "{plusargs}":
-            words.extend(test["plusargs"])
+            for arg in test["plusargs"]:
+                # @name stands for a simulator option set kept with the simulator command
+                if arg.startswith("@"):
+                    if arg[1:] not in sim_options:
+                        raise SystemExit(f"{test['name']}: no simulator option set {arg}")
+                    words.extend(option.format(top=test["top"], seed=test["seed"])
+                                 for option in shlex.split(sim_options[arg[1:]]))
+                else:
+                    words.append(arg)
         else:
             words.append(word.format(filelist=test["files"], top=test["top"], seed=test["seed"],
                                      workdir=workdir))
@@ -94,7 +102,7 @@ def verdict(test, returncode, log):
     return None
 
 
-def run_one(test, sim_template, out_dir):
+def run_one(test, sim_template, out_dir, sim_options):
     workdir = out_dir / test["name"]
     workdir.mkdir(parents=True, exist_ok=True)
     log_path = out_dir / f"{test['name']}.log"
@@ -107,7 +115,7 @@ def run_one(test, sim_template, out_dir):
         log_path.write_text(f"missing {' '.join(missing)}\n")
         return test, f"missing {' '.join(missing)}", 0.0
 
-    command = command_for(test, sim_template, workdir)
+    command = command_for(test, sim_template, workdir, sim_options)
     start = time.monotonic()
     with open(log_path, "w") as log:
         log.write("$ " + shlex.join(command) + "\n")
@@ -132,9 +140,12 @@ def main():
     parser.add_argument("--sim", required=True, help="simulator command template")
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--only", nargs="*", help="names of the tests to run")
+    parser.add_argument("--sim-option", action="append", default=[], metavar="NAME=OPTIONS",
+                        help="simulator options that a test list entry names as @NAME")
     args = parser.parse_args()
 
     tests = parse_list(args.list)
+    sim_options = dict(item.split("=", 1) for item in args.sim_option)
     if args.only:
         unknown = set(args.only) - {test["name"] for test in tests}
         if unknown:
@@ -146,7 +157,7 @@ def main():
 
     passed = failed = known_failed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = [pool.submit(run_one, test, args.sim, out_dir) for test in tests]
+        futures = [pool.submit(run_one, test, args.sim, out_dir, sim_options) for test in tests]
         for future in concurrent.futures.as_completed(futures):
             test, reason, elapsed = future.result()
             if reason is None:
