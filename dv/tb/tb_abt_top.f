@@ -1,0 +1,5 @@
+-f rtl/abt_sim.f
+dv/tb/abt_tb_if.sv
+dv/tb/abt_tb_pkg.sv
+dv/tests/abt_top_tests.sv
+dv/tb/tb_abt_top.sv

@@ -1,0 +1,118 @@
+// Top-level testbench of abt_top, one test per run chosen by +TEST=.
+module tb_abt_top;
+  import abt_pkg::*;
+  import abt_tb_pkg::*;
+
+  // CLOCKS
+  realtime clk_period;
+  realtime pclk_period;
+  logic    clk = 1'b0;
+  logic    pclk = 1'b0;
+
+  initial begin
+    clk_period  = 2.5;
+    pclk_period = arg_real("pclk_ns", 9.7);
+    fork
+      forever #(clk_period / 2.0) clk = ~clk;
+      begin
+        #(0.31 * pclk_period);
+        forever #(pclk_period / 2.0) pclk = ~pclk;
+      end
+    join_none
+  end
+
+  abt_apb_if apb_if (.pclk(pclk));
+  abt_line_if line_if (.clk(clk));
+
+  // DESIGN
+  abt_top dut (
+      .clk_i           (clk),
+      .rst_ni          (line_if.rst_n),
+      .pclk_i          (pclk),
+      .presetn_i       (apb_if.presetn),
+      .paddr_i         (apb_if.paddr),
+      .psel_i          (apb_if.psel),
+      .penable_i       (apb_if.penable),
+      .pwrite_i        (apb_if.pwrite),
+      .pwdata_i        (apb_if.pwdata),
+      .pstrb_i         (apb_if.pstrb),
+      .pprot_i         (apb_if.pprot),
+      .prdata_o        (apb_if.prdata),
+      .pready_o        (apb_if.pready),
+      .pslverr_o       (apb_if.pslverr),
+      .irq_o           (line_if.irq),
+      .adc_data_i      (line_if.adc_data),
+      .dac_data_o      (line_if.dac_data),
+      .conv_strobe_o   (line_if.conv_strobe),
+      .phase_code_o    (line_if.phase_code),
+      .pcs_tx_level_i  (line_if.tx_level),
+      .pcs_tx_precode_i(line_if.tx_precode),
+      .pcs_tx_strobe_o (line_if.tx_strobe),
+      .pcs_rx_soft_o   (line_if.rx_soft),
+      .pcs_rx_code_o   (line_if.rx_code),
+      .pcs_rx_strobe_o (line_if.rx_strobe),
+      .pcs_rx_valid_o  (line_if.rx_valid),
+      .pcs_rx_precode_i(line_if.rx_precode),
+      .pcs_retrain_i   (line_if.retrain),
+      .link_state_o    (line_if.link_state)
+  );
+
+  // The cancelled signal is the only internal net the bench reads, for the
+  // cancellation figure.
+  assign line_if.cancelled = dut.cancelled;
+  assign line_if.cancelled_valid = dut.cancelled_valid;
+
+  // APB RESET
+  apb_quiet_in_reset :
+  assert property (@(posedge pclk) !apb_if.presetn |-> !apb_if.pready)
+  else abt_tb_pkg::fail("pready_o high while presetn_i is low");
+
+  // WATCHDOG
+  longint unsigned clk_count;
+
+  always @(posedge clk) begin
+    clk_count <= clk_count + 1;
+    if (clk_count == watchdog_limit) begin
+      fail($sformatf("watchdog: test still running after %0d clk_i cycles", watchdog_limit));
+      finish_test();
+    end
+  end
+
+  // TEST
+  abt_env env;
+  string  test_name;
+
+  initial begin
+    clk_count = 0;
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "reg_smoke";
+
+    // outputs before the first reset, known only when the design starts in two states
+    line_if.rst_n  = 1'b1;
+    apb_if.presetn = 1'b1;
+    #1;
+    start_outputs_known = !$isunknown(
+        {
+          line_if.link_state,
+          line_if.conv_strobe,
+          line_if.tx_strobe,
+          line_if.rx_strobe,
+          apb_if.pready
+        }
+    );
+    env = new(apb_if, line_if, clk_period, pclk_period);
+    $display("test %s, pclk_i period %0.2f ns", test_name, pclk_period);
+    abt_top_tests_pkg::run(env, test_name);
+    finish_test();
+  end
+
+  function automatic void finish_test();
+    if (error_count == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $error("%0d errors", error_count);
+      $display("TEST FAILED");
+    end
+    $finish;
+  endfunction
+
+endmodule

@@ -1,0 +1,1025 @@
+// Top-level tests of abt_top, run by name from the testbench.
+package abt_top_tests_pkg;
+  import abt_pkg::*;
+  import abt_tb_pkg::*;
+
+  typedef struct {
+    string  channel;
+    string  rate;
+    bit     slave;
+    real    ppm;
+    bit     custom_skew;
+    real    skew_ns[NUM_PAIRS];
+    longint data_symbols;
+    bit     check_switch;
+    real    min_cancel_db;
+    int     partner_train_blocks;
+    bit     compare_model;
+  } link_config_t;
+
+  task automatic run(abt_env env, string name);
+    link_config_t cfg;
+    case (name)
+      "reg_smoke":   reg_smoke(env);
+      "reset_clk":   reset_clk(env);
+      "reset_apb":   reset_apb(env);
+      "random_init": random_init(env);
+      default: begin
+        if (link_preset(name, cfg)) link(env, name, cfg);
+        else fail({"unknown test ", name});
+      end
+    endcase
+  endtask
+
+  // REGISTER SMOKE TEST
+  task automatic reg_smoke(abt_env env);
+    watchdog_limit = 600_000;
+    env.start();
+    env.reset_both();
+    identification(env);
+    reset_values(env);
+    read_back(env, 6);
+    shadow_access(env);
+    refused_accesses(env);
+    snapshot_window(env);
+    commands(env);
+    clip_interrupt(env);
+    random_traffic(env, 300);
+  endtask
+
+  task automatic identification(abt_env env);
+    env.read_expect(REG_ID, ID_VALUE, '1, "ID");
+    env.read_expect(REG_VERSION, VERSION_VALUE, '1, "VERSION");
+    env.read_expect(REG_ID | 16'h3, ID_VALUE, '1, "ID, address bits 1:0 set");
+    env.read_expect(REG_VERSION | 16'h2, VERSION_VALUE, '1, "VERSION, address bit 1 set");
+  endtask
+
+  task automatic reset_values(abt_env env);
+    reg_desc_t regs[$];
+    rw_registers(regs);
+    foreach (regs[i])
+      env.read_expect(regs[i].addr, regs[i].reset, '1, {regs[i].name, " reset value"});
+    env.read_expect(REG_CMD, '0, '1, "CMD");
+    env.read_expect(REG_IRQ_STATUS, '0, '1, "IRQ_STATUS reset value");
+    env.read_expect(REG_STATUS, '0, 32'h0001_F00F, "STATUS after reset");
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      for (int k = 0; k < THP_TAPS; k++)
+      env.read_expect(shadow_addr(p, k), '0, '1, "THP shadow reset");
+    end
+  endtask
+
+  // Value that a write leaves in an RW register.
+  function automatic logic [31:0] merged(logic [31:0] old, logic [31:0] data, logic [3:0] strb,
+                                         logic [31:0] mask);
+    logic [31:0] lanes;
+    lanes = strobe_mask(strb) & mask;
+    return (old & ~lanes) | (data & lanes);
+  endfunction
+
+  function automatic bit mode_legal(logic [31:0] value);
+    return value[11:8] >= 1 && value[11:8] <= 8;
+  endfunction
+
+  task automatic write_model(abt_env env, ref reg_desc_t regs[$], ref logic [31:0] model[$],
+                             input int i, input logic [31:0] data, input logic [3:0] strb);
+    logic [31:0] next;
+    logic [31:0] rdata;
+    apb_resp_e resp;
+    next = merged(model[i], data, strb, regs[i].mask);
+    env.raw(1'b1, regs[i].addr, data, strb, rdata, resp);
+    if (regs[i].addr == REG_MODE && !mode_legal(next)) begin
+      if (resp != APB_ERROR) fail($sformatf("MODE write 0x%08h strobe %b not refused", data, strb));
+      return;
+    end
+    if (resp != APB_OKAY) begin
+      fail($sformatf("%s write 0x%08h strobe %b: %s", regs[i].name, data, strb, resp.name()));
+      return;
+    end
+    model[i] = next;
+  endtask
+
+  task automatic read_back(abt_env env, int passes);
+    reg_desc_t regs[$];
+    logic [31:0] model[$];
+    logic [31:0] data;
+    logic [3:0] strb;
+    rw_registers(regs);
+    foreach (regs[i]) model.push_back(regs[i].reset);
+    for (int pass = 0; pass < passes; pass++) begin
+      foreach (regs[i]) begin
+        data = $urandom;
+        if (regs[i].addr == REG_MODE && $urandom_range(3) != 0)
+          data[11:8] = 4'($urandom_range(8, 1));
+        strb = (pass < 2) ? 4'hF : 4'($urandom);
+        if (pass == 2 && i == 0) strb = 4'h0;
+        write_model(env, regs, model, i, data, strb);
+        if ($urandom_range(1))
+          env.read_expect(regs[i].addr, model[i], '1, {regs[i].name, " read back"});
+      end
+      foreach (regs[i]) env.read_expect(regs[i].addr, model[i], '1, {regs[i].name, " read back"});
+    end
+
+    // back to reset values for the tests that follow
+    foreach (regs[i]) env.write(regs[i].addr, regs[i].reset);
+  endtask
+
+  task automatic shadow_access(abt_env env);
+    int          coef  [NUM_PAIRS][THP_TAPS];
+    int          pair;
+    int          tap;
+    logic [31:0] data;
+    logic [ 3:0] strb;
+    logic [15:0] raw14;
+    foreach (coef[p, k]) coef[p][k] = 0;
+    repeat (60) begin
+      pair  = $urandom_range(NUM_PAIRS - 1);
+      tap   = $urandom_range(THP_TAPS - 1);
+      data  = $urandom;
+      strb  = 4'($urandom);
+      raw14 = 16'(coef[pair][tap]);
+      if (strb[0]) raw14[7:0] = data[7:0];
+      if (strb[1]) raw14[13:8] = data[13:8];
+      env.write(shadow_addr(pair, tap), data, strb);
+      coef[pair][tap] = sext(32'(raw14[13:0]), THP_COEF_W);
+      env.read_expect(shadow_addr(pair, tap), 32'(coef[pair][tap]), '1, "THP shadow read back");
+    end
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      for (int k = 0; k < THP_TAPS; k++) begin
+        env.read_expect(shadow_addr(p, k), 32'(coef[p][k]), '1, "THP shadow");
+        env.write(shadow_addr(p, k), '0);
+      end
+    end
+  endtask
+
+  task automatic refused_accesses(abt_env env);
+    logic [15:0] read_only[$];
+    logic [15:0] unmapped [$];
+    logic [31:0] original;
+    logic [31:0] mode;
+    logic [ 3:0] illegal  [4] = '{4'd0, 4'd9, 4'd12, 4'd15};
+
+    // read-only words
+    read_only = '{
+        REG_ID,
+        REG_VERSION,
+        REG_STATUS,
+        REG_EPOCH,
+        REG_FREQ,
+        REG_PHASE,
+        REG_IRQ_RAW,
+        REG_PAIR,
+        REG_PAIR + 16'h4,
+        REG_PAIR + 16'h8,
+        REG_PAIR + 16'h3C,
+        dfe_addr(0, 0),
+        dfe_addr(3, 23)
+    };
+    foreach (read_only[i]) env.expect_error(1'b1, read_only[i], 32'hFFFF_FFFF);
+    env.read_expect(REG_ID, ID_VALUE, '1, "ID after a refused write");
+    env.read_expect(REG_VERSION, VERSION_VALUE, '1, "VERSION after a refused write");
+    env.read_expect(dfe_addr(0, 0), '0, '1, "DFE tap after a refused write");
+
+    // holes in the map
+    unmapped = '{
+        16'h0008,
+        16'h000C,
+        16'h001C,
+        16'h005C,
+        16'h0060,
+        16'h007C,
+        16'h009C,
+        16'h00A0,
+        16'h00BC,
+        16'h0100,
+        16'h0200,
+        16'h03FC,
+        16'h0460,
+        16'h047C,
+        16'h04E0,
+        16'h05E0,
+        16'h0660,
+        16'h07E0,
+        16'h0800,
+        16'h1000,
+        16'h1FFC,
+        16'h4000,
+        16'h8000,
+        16'hFFFC
+    };
+    foreach (unmapped[i]) begin
+      env.expect_error(1'b0, unmapped[i]);
+      env.expect_error(1'b1, unmapped[i], $urandom);
+    end
+
+    // partition counts outside 1..8
+    env.read(REG_MODE, original);
+    foreach (illegal[i]) begin
+      mode = original;
+      mode[11:8] = illegal[i];
+      env.expect_error(1'b1, REG_MODE, mode);
+    end
+    env.read_expect(REG_MODE, original, '1, "MODE after refused partition counts");
+  endtask
+
+  task automatic snapshot_window(abt_env env);
+    logic [15:0] row_base;
+    logic [31:0] words[8];
+    logic [31:0] expected;
+
+    // an unused row of the store
+    row_base = REG_SNAP + 16'(4 * 8 * 250);
+    env.expect_error(1'b1, row_base, 32'h1234_5678, 4'b0111);
+    env.expect_error(1'b1, row_base, 32'h1234_5678, 4'b1000);
+    foreach (words[w]) begin
+      words[w] = $urandom;
+      env.write(row_base + 16'(4 * w), words[w]);
+    end
+    foreach (words[w]) begin
+      expected = (w < 6) ? words[w] : (w == 6) ? (words[w] & 32'hFFF) : '0;
+      env.read_expect(row_base + 16'(4 * w), expected, '1, $sformatf("snapshot window word %0d", w
+                      ));
+    end
+  endtask
+
+  task automatic commands(abt_env env);
+    bit reached;
+    env.write(REG_MODE, 32'h0000_0500);
+    env.command(CMD_START);
+    env.wait_state(ST_AGC, 4 * 64, reached);
+    env.read_expect(REG_STATUS, 32'h0000_0502, 32'h0000_0F3F, "STATUS in AGC as a master at 5G");
+    env.read_expect(REG_CMD, '0, '1, "CMD after a command");
+    env.command(CMD_STOP);
+    env.wait_state(ST_IDLE, 4 * 64, reached);
+    env.read_expect(REG_STATUS, 32'h0, 32'h0000_000F, "STATUS after STOP");
+    env.write(REG_MODE, 32'h0000_0800);
+  endtask
+
+  task automatic clip_interrupt(abt_env env);
+    logic [31:0] data;
+    int          rises;
+    env.write(REG_IRQ_ENABLE, '0);
+    env.write(REG_IRQ_STATUS, 32'h7FF);
+    env.read_expect(REG_IRQ_STATUS, '0, 32'h100, "IRQ_STATUS.CLIP after clearing");
+
+    // clipping on pair 1, held while IRQ_RAW is read
+    env.frontend.override_value[1] = 2047;
+    env.frontend.override_on[1] = 1'b1;
+    env.symbols(8);
+    env.read_expect(REG_IRQ_RAW, 32'h100, 32'h100, "IRQ_RAW.CLIP while clipping");
+    env.frontend.override_on[1] = 1'b0;
+    env.symbols(16);
+    env.read_expect(REG_IRQ_RAW, '0, 32'h100, "IRQ_RAW.CLIP after clipping");
+    env.read_expect(REG_IRQ_STATUS, 32'h100, 32'h100, "IRQ_STATUS.CLIP latched");
+    env.clk_cycles(4);
+    check(env.line_vif.irq === 1'b0, "irq_o high with the interrupt disabled");
+
+    // enable, then clear
+    rises = env.irq_monitor.rises;
+    env.write(REG_IRQ_ENABLE, 32'h100);
+    env.clk_cycles(4);
+    check(env.line_vif.irq === 1'b1, "irq_o low with CLIP latched and enabled");
+    check(env.irq_monitor.rises == rises + 1, "irq_o did not rise exactly once when enabled");
+    env.write(REG_IRQ_STATUS, 32'h0);
+    env.write(REG_IRQ_STATUS, 32'h100, 4'b1101);
+    env.read_expect(REG_IRQ_STATUS, 32'h100, 32'h100,
+                    "IRQ_STATUS.CLIP after writes that do not clear");
+    env.clk_cycles(4);
+    check(env.line_vif.irq === 1'b1, "irq_o fell without a clearing write");
+    env.write(REG_IRQ_STATUS, 32'h100, 4'b0010);
+    env.clk_cycles(4);
+    check(env.line_vif.irq === 1'b0, "irq_o high after CLIP was cleared");
+    env.read_expect(REG_IRQ_STATUS, '0, 32'h100, "IRQ_STATUS.CLIP after clearing");
+
+    // the other rail on pair 3
+    env.frontend.override_value[3] = -2048;
+    env.frontend.override_on[3] = 1'b1;
+    env.symbols(1);
+    env.frontend.override_on[3] = 1'b0;
+    env.symbols(16);
+    env.clk_cycles(4);
+    check(env.line_vif.irq === 1'b1, "irq_o low after a clip at -2048");
+    check(env.irq_monitor.rises == rises + 2, "irq_o did not rise again for the second clip");
+    env.read_expect(REG_IRQ_STATUS, 32'h100, 32'h100, "IRQ_STATUS.CLIP after a clip at -2048");
+    env.write(REG_IRQ_STATUS, 32'h7FF);
+    env.write(REG_IRQ_ENABLE, '0);
+    env.read(REG_IRQ_STATUS, data);
+    env.clk_cycles(4);
+    check(env.line_vif.irq === 1'b0, "irq_o high with every interrupt disabled");
+  endtask
+
+  task automatic random_traffic(abt_env env, int count);
+    reg_desc_t        regs [$];
+    logic      [31:0] model[$];
+    logic      [31:0] data;
+    int               i;
+    rw_registers(regs);
+    foreach (regs[j]) begin
+      env.read(regs[j].addr, data);
+      model.push_back(data);
+    end
+    env.apb.back_to_back_percent = 50;
+    repeat (count) begin
+      i = $urandom_range(regs.size() - 1);
+      case ($urandom_range(
+          3
+      ))
+        0: env.read_expect(REG_ID, ID_VALUE, '1, "ID in random traffic");
+        1: begin
+          data = $urandom;
+          if (regs[i].addr == REG_MODE) data[11:8] = 4'($urandom_range(8, 1));
+          write_model(env, regs, model, i, data, 4'($urandom));
+        end
+        default: env.read_expect(regs[i].addr, model[i], '1, {regs[i].name, " in random traffic"});
+      endcase
+    end
+    env.apb.back_to_back_percent = 30;
+  endtask
+
+  // RESET OF THE CLK_I DOMAIN
+  task automatic reset_clk(abt_env env);
+    realtime lengths[$];
+    realtime rise;
+    reg_desc_t regs[$];
+    logic [31:0] rdata;
+    apb_resp_e resp;
+    bit reached;
+    watchdog_limit = 2_000_000;
+    env.start();
+    env.reset_both();
+    rw_registers(regs);
+    lengths = '{
+        0.9,
+        env.clk_period,
+        3.1 * env.clk_period,
+        1.0 * env.pclk_period,
+        4.3 * env.pclk_period,
+        40.0 * env.pclk_period
+    };
+    foreach (lengths[i]) begin
+      note($sformatf("reset of clk_i for %0.2f ns", lengths[i]));
+
+      // link and registers in use
+      env.write(REG_AGC, 32'h0000_0123);
+      env.write(REG_DESKEW, 32'h0102_0304);
+      env.write(shadow_addr(2, 5), 32'h0000_0ABC);
+      env.write(REG_MODE, 32'h0000_0800);
+      env.command(CMD_START);
+      env.wait_state(ST_AGC, 4 * 64, reached);
+      env.symbols($urandom_range(200, 20));
+
+      // a write caught by the reset
+      fork
+        env.raw(1'b1, REG_LIMIT, 32'h00AB_CDEF, 4'hF, rdata, resp, 0);
+        begin
+          env.wait_bus(1'b0);
+          #(real'($urandom_range(1000)) / 1000.0 * 2.0 * env.pclk_period);
+          pulse_clk_reset(env, lengths[i], rise);
+        end
+      join
+      if (resp == APB_ABORTED) fail("write caught by the clk_i reset did not complete");
+
+      // a long reset also refuses an access that starts inside it
+      if (lengths[i] > 10.0 * env.pclk_period) begin
+        fork
+          begin
+            #(2.0 * env.pclk_period);
+            env.line_vif.rst_n = 1'b0;
+          end
+          begin
+            #(3.0 * env.pclk_period);
+            env.expect_error(1'b1, REG_AGC, 32'h0000_0777);
+            env.expect_error(1'b0, REG_ID);
+          end
+        join
+        #(real'($urandom_range(1000)) / 1000.0 * env.clk_period);
+        env.line_vif.rst_n = 1'b1;
+      end
+      #(20.0 * env.pclk_period);
+
+      // the same reset with the bus idle, then an access in the first cycle after it
+      @(posedge env.apb_vif.pclk);
+      #(real'($urandom_range(1000)) / 1000.0 * env.pclk_period);
+      pulse_clk_reset(env, lengths[i], rise);
+      first_access_after_clk_reset(env, rise, i % 2 == 1);
+
+      // every register back to its reset value and the link idle
+      foreach (regs[j])
+      env.read_expect(regs[j].addr, regs[j].reset, '1, {regs[j].name, " after reset"});
+      env.read_expect(shadow_addr(2, 5), '0, '1, "THP shadow after reset");
+      env.read_expect(REG_STATUS, '0, 32'h0000_F00F, "STATUS after reset");
+      check(env.line_vif.link_state == ST_IDLE, "link not idle after reset");
+    end
+
+    // the link starts again after the last reset
+    env.write(REG_MODE, 32'h0000_0800);
+    env.command(CMD_START);
+    env.wait_state(ST_AGC, 4 * 64, reached);
+    env.wait_state(ST_ECHO, 40 * 64, reached);
+  endtask
+
+  task automatic pulse_clk_reset(abt_env env, realtime length, output realtime rise);
+    env.line_vif.rst_n = 1'b0;
+    #(length);
+    env.line_vif.rst_n = 1'b1;
+    rise = $realtime;
+  endtask
+
+  // Accesses from the first pclk_i cycle after rst_ni rises, until one is served.
+  task automatic first_access_after_clk_reset(abt_env env, realtime rise, bit write_first);
+    realtime          bound;
+    realtime          setup;
+    realtime          first_setup;
+    logic      [31:0] rdata;
+    apb_resp_e        resp;
+    int               tries;
+    bound = 8.0 * env.pclk_period + 4.0 * env.clk_period;
+    tries = 0;
+    do begin
+      if (write_first) env.raw(1'b1, REG_AGC, 32'h0000_0456, 4'hF, rdata, resp, 0);
+      else env.raw(1'b0, REG_ID, '0, '0, rdata, resp, 0);
+      setup = env.apb.last_setup;
+      if (tries == 0) first_setup = setup;
+      tries++;
+      if (resp == APB_ERROR && setup > rise + bound) begin
+        fail($sformatf(
+             "access %0.1f ns after rst_ni rose still refused, bound %0.1f ns", setup - rise, bound
+             ));
+      end
+      if (resp == APB_ABORTED) break;
+    end while (resp != APB_OKAY && tries < 40);
+    if (resp != APB_OKAY) fail("no access served after the clk_i reset");
+    if (!write_first) begin
+      if (rdata !== ID_VALUE) fail($sformatf("ID reads 0x%08h after the clk_i reset", rdata));
+    end else begin
+      env.read_expect(REG_AGC, 32'h0000_0456, '1, "AGC written after the clk_i reset");
+      env.write(REG_AGC, 32'h0000_0200);
+    end
+    check(first_setup - rise <= env.pclk_period,
+          "the first access after rst_ni rose did not start in the first pclk_i cycle");
+    note($sformatf(
+         "served %0d access(es) after rst_ni rose, first setup %0.1f ns after it",
+         tries,
+         first_setup - rise
+         ));
+  endtask
+
+  // RESET OF THE APB DOMAIN
+  task automatic reset_apb(abt_env env);
+    realtime          lengths      [$];
+    logic      [31:0] rdata;
+    logic      [31:0] value;
+    apb_resp_e        resp;
+    bit               reached;
+    bit               link_running;
+    watchdog_limit = 2_000_000;
+    env.start();
+    env.reset_both();
+    lengths = '{
+        0.4 * env.pclk_period,
+        1.0 * env.pclk_period,
+        2.5 * env.pclk_period,
+        7.0 * env.pclk_period,
+        20.0 * env.pclk_period
+    };
+
+    // link in training, watched for a return to IDLE
+    env.write(REG_AGC, 32'h0000_0321);
+    env.write(REG_MODE, 32'h0000_0800);
+    env.command(CMD_START);
+    env.wait_state(ST_AGC, 4 * 64, reached);
+    env.watch_link = 1;
+
+    foreach (lengths[i]) begin
+      note($sformatf("reset of pclk_i for %0.2f ns", lengths[i]));
+      value = 32'h0010_0000 | 32'($urandom_range(16'hFFFF));
+
+      // A write is launched in its setup cycle only once the previous access
+      // has retired, so the bus rests for longer than the retirement first.
+      #(4.0 * env.pclk_period + 4.0 * env.clk_period);
+
+      // a launched write caught in its access phase still executes once
+      fork
+        env.raw(1'b1, REG_LIMIT, value, 4'hF, rdata, resp, 0);
+        begin
+          env.wait_bus(1'b1);
+          #(real'($urandom_range(800)) / 1000.0 * env.pclk_period);
+          env.apb_vif.presetn = 1'b0;
+          env.apb.idle_bus();
+          #(lengths[i]);
+          env.apb_vif.presetn = 1'b1;
+        end
+      join
+      env.raw(1'b0, REG_LIMIT, '0, '0, rdata, resp, 0);
+      if (resp != APB_OKAY) fail($sformatf("first read after presetn_i rose: %s", resp.name()));
+      else if (rdata !== value) begin
+        fail($sformatf(
+             "LIMIT reads 0x%08h after the APB reset, the launched write was 0x%08h", rdata, value
+             ));
+      end
+
+      // bus idle during the reset, then a write in the first cycle after it
+      #(real'($urandom_range(1000)) / 1000.0 * env.pclk_period);
+      env.apb_vif.presetn = 1'b0;
+      #(lengths[i]);
+      env.apb_vif.presetn = 1'b1;
+      env.raw(1'b1, REG_MSE_MARGIN, value, 4'hF, rdata, resp, 0);
+      if (resp != APB_OKAY) fail($sformatf("first write after presetn_i rose: %s", resp.name()));
+      env.read_expect(REG_MSE_MARGIN, value, '1, "MSE_MARGIN written after the APB reset");
+      env.read_expect(REG_AGC, 32'h0000_0321, '1, "AGC kept through the APB reset");
+      env.read_expect(REG_MODE, 32'h0000_0800, '1, "MODE kept through the APB reset");
+    end
+    env.watch_link = 0;
+    check(env.line_vif.link_state != ST_IDLE, "link idle after the APB resets");
+  endtask
+
+  // RANDOM INITIAL STATE
+  task automatic random_init(abt_env env);
+    bit reached;
+    watchdog_limit = 600_000;
+    if (!start_outputs_known) begin
+      fail(
+          "the DUT outputs were unknown before reset, so it did not start from a random two-state value");
+    end
+    env.start();
+    env.reset_both();
+    env.clk_cycles(2);
+    check(!$isunknown(
+          {
+            env.line_vif.link_state,
+            env.line_vif.conv_strobe,
+            env.line_vif.tx_strobe,
+            env.line_vif.rx_strobe,
+            env.line_vif.rx_valid,
+            env.line_vif.irq,
+            env.line_vif.dac_data,
+            env.line_vif.phase_code
+          }
+          ), "control outputs unknown after reset");
+    check(env.line_vif.link_state == ST_IDLE, "link not idle after reset");
+    check(env.line_vif.irq === 1'b0, "irq_o high after reset");
+    identification(env);
+    reset_values(env);
+    env.write(REG_MODE, 32'h0000_0800);
+    env.command(CMD_START);
+    env.wait_state(ST_AGC, 4 * 64, reached);
+    env.wait_state(ST_ECHO, 40 * 64, reached);
+  endtask
+
+  // LINK TESTS
+  function automatic bit link_preset(string name, output link_config_t cfg);
+    real skew[$];
+    cfg.channel = "ref100m";
+    cfg.rate = "5g";
+    cfg.slave = 0;
+    cfg.ppm = 0.0;
+    cfg.custom_skew = 0;
+    foreach (cfg.skew_ns[p]) cfg.skew_ns[p] = 0.0;
+    cfg.data_symbols = 20000;
+    cfg.check_switch = 0;
+    cfg.min_cancel_db = 50.0;
+    cfg.partner_train_blocks = 64;
+    cfg.compare_model = 1;
+    case (name)
+      "link_master_5g": ;
+      "link_master_2g5": cfg.rate = "2g5";
+      "link_master_5g_short": cfg.channel = "short10m";
+      "link_slave_5g_p100": begin
+        cfg.slave = 1;
+        cfg.ppm   = 100.0;
+      end
+      "link_slave_5g_m100": begin
+        cfg.slave = 1;
+        cfg.ppm   = -100.0;
+      end
+      "precode_skew": begin
+        cfg.channel = "short10m";
+        cfg.min_cancel_db = -999.0;
+        cfg.custom_skew = 1;
+        cfg.skew_ns = '{50.0, 0.0, 31.0, 12.0};
+        cfg.check_switch = 1;
+        cfg.data_symbols = 8000;
+        cfg.compare_model = 0;
+      end
+      "deskew_50ns": begin
+        cfg.channel = "short10m";
+        cfg.min_cancel_db = -999.0;
+        cfg.custom_skew = 1;
+        cfg.skew_ns = '{0.0, 50.0, 25.0, 40.0};
+        cfg.data_symbols = 8000;
+        cfg.compare_model = 0;
+      end
+      default: return 0;
+    endcase
+
+    // overrides
+    cfg.channel = arg_string("channel", cfg.channel);
+    cfg.rate = arg_string("rate", cfg.rate);
+    cfg.ppm = arg_real("ppm", cfg.ppm);
+    cfg.data_symbols = arg_int("data_symbols", int'(cfg.data_symbols));
+    cfg.compare_model = arg_int("model", cfg.compare_model) != 0;
+    cfg.partner_train_blocks = arg_int("partner_train_blocks", cfg.partner_train_blocks);
+    if (arg_reals("skew", skew) && skew.size() == NUM_PAIRS) begin
+      cfg.custom_skew = 1;
+      foreach (cfg.skew_ns[p]) cfg.skew_ns[p] = skew[p];
+    end
+    return 1;
+  endfunction
+
+  task automatic link(abt_env env, string name, link_config_t cfg);
+    int            exported       [NUM_PAIRS] [THP_TAPS];
+    int            dfe            [NUM_PAIRS] [THP_TAPS];
+    real           cancel_next    [NUM_PAIRS];
+    real           cancel_data    [NUM_PAIRS];
+    real           model_snr      [        $];
+    int            lags           [NUM_PAIRS];
+    int            deskewed       [NUM_PAIRS];
+    int            max_lag;
+    longint        block_cycles;
+    longint        state_cycles;
+    longint        first_precoded;
+    longint        ended;
+    logic   [31:0] value;
+    logic   [31:0] deskew;
+    logic   [31:0] gears          [NUM_GEARS];
+    logic   [31:0] agc_gain       [NUM_PAIRS];
+    bit            ok;
+    int            fd;
+    string         dump;
+    string         report;
+
+    block_cycles   = (cfg.rate == "5g") ? 64 : 128;
+    state_cycles   = 4100 * block_cycles;
+    watchdog_limit = longint'(arg_int("watchdog", 6_000_000));
+    foreach (cancel_next[p]) cancel_next[p] = -999.0;
+    foreach (cancel_data[p]) cancel_data[p] = -999.0;
+
+    // PLANT AND CLOCKS
+    if (!env.use_channel(cfg.channel, cfg.rate)) return;
+    if (cfg.slave) begin
+      env.frontend.partner_period = 1.0 / (1.0 + cfg.ppm * 1.0e-6);
+      env.frontend.partner_phase  = real'($urandom_range(999)) / 1000.0;
+    end else begin
+      env.frontend.partner_phase = arg_real("theta", 0.0);
+    end
+    if (cfg.custom_skew) begin
+      foreach (cfg.skew_ns[p]) begin
+        env.plant.extra_delay[p] = (cfg.skew_ns[p] - env.channel.skew_ns[p]) * 1.0e-9 * env.channel.baud;
+      end
+    end
+    env.plant.noise_rms *= arg_real("noise", 1.0);
+    note($sformatf(
+         "%s at %s as %s, partner %0.1f ppm, skew %0.1f %0.1f %0.1f %0.1f ns",
+         cfg.channel,
+         cfg.rate,
+         cfg.slave ? "slave" : "master",
+         cfg.slave ? cfg.ppm : 0.0,
+         env.channel.skew_ns[0] + env.plant.extra_delay[0] / env.channel.baud * 1.0e9,
+         env.channel.skew_ns[1] + env.plant.extra_delay[1] / env.channel.baud * 1.0e9,
+         env.channel.skew_ns[2] + env.plant.extra_delay[2] / env.channel.baud * 1.0e9,
+         env.channel.skew_ns[3] + env.plant.extra_delay[3] / env.channel.baud * 1.0e9
+         ));
+    env.start();
+    env.reset_both();
+
+    // dump for the model, one line per symbol from the first block out of IDLE
+    void'($system({"mkdir -p ", env.out_dir}));
+    dump = {env.out_dir, "/link_dump.txt"};
+    fd   = $fopen(dump, "w");
+    if (fd == 0) fail({"cannot write ", dump});
+    else $fwrite(fd, "# state adc0..3 dac0..3 soft0..3 code0..3 cursor0..3\n");
+    env.frontend.dump_fd = fd;
+    env.frontend.dump_armed = 1;
+
+    // CONFIGURATION
+    value = 32'h0000_0800;
+    value[0] = (cfg.rate != "5g");
+    value[1] = cfg.slave;
+    env.write(REG_MODE, value);
+    env.write(REG_IRQ_ENABLE, 32'h7FF);
+    for (int g = 0; g < NUM_GEARS; g++) begin
+      if ($value$plusargs($sformatf("gear%0d=%%h", g), value))
+        env.write(REG_GEAR + 16'(4 * g), value);
+      env.read(REG_GEAR + 16'(4 * g), gears[g]);
+    end
+    for (int p = 0; p < NUM_PAIRS; p++) env.channel.post_cursors(p, exported[p]);
+    env.write_shadow(exported);
+    env.tx_check.taps = exported;
+
+    // TRAINING OF BOTH ENDS
+    env.command(CMD_START);
+    if (cfg.slave) slave_training(env, cfg, state_cycles, cancel_next, ok);
+    else master_training(env, cfg, state_cycles, cancel_next, ok);
+    if (!ok) begin
+      finish_dump(env, fd);
+      return;
+    end
+    env.wait_state(ST_EQ, state_cycles, ok);
+    if (ok) env.wait_state(ST_EXCHANGE, state_cycles, ok);
+    if (!ok) begin
+      finish_dump(env, fd);
+      return;
+    end
+
+    // EXCHANGE
+    env.read_dfe(dfe);
+    env.partner.taps = dfe;
+    env.command(CMD_THP_COMMIT);
+    env.read_expect(REG_STATUS, 32'h0000_8000, 32'h0000_8000, "STATUS.THP_ARMED after the commit");
+
+    // frame alignment and deskew
+    if (!env.sink.align(256, 2047, lags)) begin
+      finish_dump(env, fd);
+      return;
+    end
+    max_lag = 0;
+    foreach (lags[p]) if (lags[p] > max_lag) max_lag = lags[p];
+    deskew = '0;
+    foreach (lags[p]) begin
+      if (max_lag - lags[p] > 31)
+        fail($sformatf("pair %0d lags %0d symbols behind the last pair", p, max_lag - lags[p]));
+      deskew[8*p+:5] = 5'(max_lag - lags[p]);
+    end
+    note(
+        $sformatf(
+        "RX lags %0d %0d %0d %0d symbols, DESKEW 0x%08h", lags[0], lags[1], lags[2], lags[3], deskew
+        ));
+    env.write(REG_DESKEW, deskew);
+    env.symbols(512);
+    if (!env.sink.align(256, 2047, deskewed)) begin
+      finish_dump(env, fd);
+      return;
+    end
+    foreach (deskewed[p]) begin
+      if (deskewed[p] != max_lag) begin
+        fail($sformatf(
+             "pair %0d lags %0d after deskew, the common lag should be %0d", p, deskewed[p], max_lag
+             ));
+      end
+    end
+
+    // precoding of both directions
+    env.source.switch_at = env.source.count + 64;
+    first_precoded = env.partner.count + 1024;
+    if (first_precoded + max_lag - PRECODE_LEAD < env.sink.count + 64) begin
+      first_precoded = env.sink.count + 64 + PRECODE_LEAD - max_lag;
+    end
+    env.partner.data_from = first_precoded;
+    env.sink.common_lag = max_lag;
+    env.sink.announce_at = first_precoded + max_lag - PRECODE_LEAD;
+    env.sink.check_valid_only = !cfg.check_switch;
+    env.sink.check_from = cfg.check_switch ? first_precoded + max_lag - 256 : first_precoded + max_lag;
+    note($sformatf(
+         "partner precodes from its symbol %0d, announced on RX strobe %0d",
+         first_precoded,
+         env.sink.announce_at
+         ));
+
+    env.wait_state(ST_DATA, state_cycles, ok);
+    if (!ok) begin
+      finish_dump(env, fd);
+      return;
+    end
+    env.read_expect(REG_IRQ_STATUS, 32'h1, 32'h1, "IRQ_STATUS.DATA_UP");
+    check(env.line_vif.irq === 1'b1 && env.irq_monitor.rises > 0, "irq_o not raised by DATA_UP");
+    env.read_expect(REG_STATUS, 32'h0F01_0009, 32'h0F01_000F, "STATUS in DATA");
+    env.symbols(16 * 64);
+    check(env.line_vif.rx_valid === 1'b1, "pcs_rx_valid_o low 16 blocks into DATA");
+    for (int p = 0; p < NUM_PAIRS; p++) env.read(REG_PAIR + 16'(16 * p + 12), agc_gain[p]);
+
+    // DATA
+    env.symbols(cfg.data_symbols / 2);
+    env.sink.snr_on = 1;
+    env.symbols(cfg.data_symbols - cfg.data_symbols / 2);
+    env.sink.snr_on = 0;
+    ended = env.frontend.count;
+    env.symbols(1100);
+    if (env.frontend.save_window(ended, 1024, 1023)) measure_saved(env, "in DATA", cancel_data);
+    finish_dump(env, fd);
+
+    // RESULTS
+    foreach (cancel_next[p]) begin
+      if (env.sink.checked[p] < cfg.data_symbols) begin
+        fail($sformatf(
+             "pair %0d: %0d data symbols checked, %0d expected",
+             p,
+             env.sink.checked[p],
+             cfg.data_symbols
+             ));
+      end
+      if (env.sink.errors[p] != 0)
+        fail($sformatf("pair %0d: %0d symbol errors", p, env.sink.errors[p]));
+      if (cancel_next[p] < cfg.min_cancel_db) begin
+        fail($sformatf(
+             "pair %0d: cancellation %0.1f dB at the end of NEXT, target %0.1f dB",
+             p,
+             cancel_next[p],
+             cfg.min_cancel_db
+             ));
+      end
+      if (cancel_data[p] < cfg.min_cancel_db) begin
+        fail($sformatf(
+             "pair %0d: cancellation %0.1f dB in DATA, target %0.1f dB",
+             p,
+             cancel_data[p],
+             cfg.min_cancel_db
+             ));
+      end
+    end
+    if (env.tx_check.mismatches != 0)
+      fail($sformatf("%0d TX symbols wrong", env.tx_check.mismatches));
+    if (cfg.check_switch && env.sink.training_errors != 0) begin
+      fail($sformatf(
+           "%0d PAM2 decisions wrong just before the precode switch", env.sink.training_errors));
+    end
+    if (env.tx_check.precoded_checked == 0) fail("no precoded TX symbol was checked");
+
+    // model of the same algorithm on the recorded samples
+    if (cfg.compare_model) begin
+      write_meta(env, cfg, gears, agc_gain);
+      report = env.run_model(dump, {env.out_dir, "/link_meta.json"});
+      if (!json_reals(report, "model_snr_db", model_snr) || model_snr.size() != NUM_PAIRS) begin
+        fail("model report has no model_snr_db");
+        model_snr.delete();
+      end
+    end
+    print_results(env, name, cfg, cancel_next, cancel_data, model_snr);
+  endtask
+
+  // Master: the partner listens while the block trains its cancellers, then
+  // trains its own while the block is silent.
+  task automatic master_training(input abt_env env, input link_config_t cfg,
+                                 input longint state_cycles, ref real cancel[NUM_PAIRS],
+                                 output bit ok);
+    env.wait_state(ST_AGC, 8 * 128, ok);
+    if (!ok) return;
+    own_cancellers(env, state_cycles, ST_SILENT, cancel, ok);
+    if (!ok) return;
+    env.partner.mode = PARTNER_TRAIN;
+    env.symbols(longint'(cfg.partner_train_blocks) * BLOCK_LEN);
+    measure_saved(env, "at the end of NEXT", cancel);
+    env.command(CMD_PROCEED);
+    env.wait_state(ST_TIMING, 8 * 128, ok);
+  endtask
+
+  // Slave: the block listens and locks while the partner trains, then trains
+  // its cancellers while the partner is silent.
+  task automatic slave_training(input abt_env env, input link_config_t cfg,
+                                input longint state_cycles, ref real cancel[NUM_PAIRS],
+                                output bit ok);
+    logic   [31:0] value;
+    longint        trained;
+    env.wait_state(ST_LISTEN, 8 * 128, ok);
+    if (!ok) return;
+    env.partner.mode = PARTNER_TRAIN;
+    trained = 0;
+    value = '0;
+    while (trained < state_cycles && !(value[STATUS_FREQ_LOCK] && trained >= cfg.partner_train_blocks * BLOCK_LEN)) begin
+      env.symbols(BLOCK_LEN);
+      trained += BLOCK_LEN;
+      env.status(value);
+    end
+    if (!value[STATUS_FREQ_LOCK]) begin
+      env.read(REG_FREQ, value);
+      fail($sformatf(
+           "no frequency lock after %0d symbols of partner training, FREQ %0d LSB, %0d expected",
+           trained,
+           $signed(
+               value
+           ),
+           -int'(cfg.ppm * 1073.7)
+           ));
+      ok = 0;
+      return;
+    end
+    env.read(REG_FREQ, value);
+    note($sformatf(
+         "frequency lock after at most %0d symbols, FREQ %0d LSB, %0d expected",
+         trained,
+         $signed(
+             value
+         ),
+         -int'(cfg.ppm * 1073.7)
+         ));
+    env.read_expect(REG_IRQ_STATUS, 32'h200, 32'h200, "IRQ_STATUS.FREQ_LOCK");
+
+    // the partner falls silent, and its last symbols must pass before echo training
+    env.partner.mode = PARTNER_SILENT;
+    env.symbols(env.channel.delay[NUM_PAIRS-1] + env.channel.il_taps + 64);
+    env.command(CMD_PROCEED);
+    env.wait_state(ST_AGC, 8 * 128, ok);
+    if (!ok) return;
+    own_cancellers(env, state_cycles, ST_TIMING, cancel, ok);
+    env.partner.mode = PARTNER_TRAIN;
+    if (!ok) return;
+    env.symbols(2400);
+    measure_saved(env, "at the end of NEXT", cancel);
+  endtask
+
+  // AGC, ECHO and NEXT with the partner silent, and the cancellation at the end of NEXT.
+  task automatic own_cancellers(input abt_env env, input longint state_cycles,
+                                input seq_state_e after, ref real cancel[NUM_PAIRS], output bit ok);
+    longint ended;
+    env.symbols(400);
+    if (!env.tx_check.align()) fail("TX path: DAC codes do not follow the bypassed PCS symbols");
+    env.wait_state(ST_ECHO, state_cycles, ok);
+    if (ok) env.wait_state(ST_NEXT, state_cycles, ok);
+    if (ok) env.wait_leave(ST_NEXT, state_cycles, ok);
+    if (!ok) return;
+    ended = env.frontend.count;
+    if (env.line_vif.link_state != after) begin
+      fail($sformatf(
+           "NEXT was followed by state %0d, expected %s", env.line_vif.link_state, after.name()));
+      ok = 0;
+      return;
+    end
+    note($sformatf("link state %s", after.name()));
+    if (after == ST_TIMING) env.partner.mode = PARTNER_TRAIN;
+    env.symbols(1100);
+    ok = env.frontend.save_window(ended - 64, 1024, 1023);
+  endtask
+
+  // Cancellation in the saved window, once the partner has been on the line
+  // long enough to find the lag of the cancelled stream.
+  task automatic measure_saved(input abt_env env, input string where, ref real cancel[NUM_PAIRS]);
+    int lag;
+    lag = env.frontend.find_lag(env.frontend.count - 1100, 1024, 1023);
+    if (lag < 0) return;
+    env.frontend.cancellation(lag, cancel);
+    note($sformatf("cancelled signal follows its ADC sample by %0d symbols", lag));
+    note($sformatf(
+         "cancellation %s: %0.1f %0.1f %0.1f %0.1f dB",
+         where,
+         cancel[0],
+         cancel[1],
+         cancel[2],
+         cancel[3]
+         ));
+  endtask
+
+  task automatic finish_dump(abt_env env, int fd);
+    env.frontend.dump_fd = 0;
+    if (fd != 0) $fclose(fd);
+  endtask
+
+  // Model settings: rate, channel, partitions and the first precoded sample of
+  // each pair. The block's gears and AGC gains are passed only on request,
+  // because the model then inherits a fault in either and the SNR comparison
+  // loses its edge.
+  task automatic write_meta(abt_env env, link_config_t cfg, logic [31:0] gears[NUM_GEARS],
+                            logic [31:0] agc_gain[NUM_PAIRS]);
+    int    fd;
+    string loops[4] = '{"echo", "next", "ffe", "dfe"};
+    fd = $fopen({env.out_dir, "/link_meta.json"}, "w");
+    if (fd == 0) begin
+      fail("cannot write the model settings");
+      return;
+    end
+    $fwrite(fd, "{\n \"rate\": \"%s\",\n \"channel\": \"%s\",\n \"echo_parts\": 8,\n", cfg.rate,
+            cfg.channel);
+    if (arg_int("model_block_settings", 0) != 0) begin
+      $fwrite(fd, " \"agc_gain_code\": [%0d, %0d, %0d, %0d],\n", agc_gain[0][11:0],
+              agc_gain[1][11:0], agc_gain[2][11:0], agc_gain[3][11:0]);
+      $fwrite(fd, " \"gears\": {");
+      foreach (loops[g]) begin
+        $fwrite(fd, "%s\"%s\": [%0d, %0d, %0d, %0d, %0d]", g == 0 ? "" : ", ", loops[g],
+                gears[g][4:0], 16 * gears[g][23:16], gears[g][9:5], 16 * gears[g][31:24],
+                gears[g][14:10]);
+      end
+      $fwrite(fd, "},\n");
+    end
+    $fwrite(fd, " \"precode_sample\": [%0d, %0d, %0d, %0d]\n}\n", env.frontend.precode_row[0],
+            env.frontend.precode_row[1], env.frontend.precode_row[2], env.frontend.precode_row[3]);
+    $fclose(fd);
+  endtask
+
+  task automatic print_results(abt_env env, string name, link_config_t cfg,
+                               real cancel_next[NUM_PAIRS], real cancel_data[NUM_PAIRS],
+                               real model_snr[$]);
+    real rtl;
+    $display("RESULTS of %s (make test), %s at %s as %s", name, cfg.channel, cfg.rate,
+             cfg.slave ? "slave" : "master");
+    $display("pair  cancel NEXT dB  cancel DATA dB  slicer SNR dB  model SNR dB  symbols  errors");
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      rtl = env.sink.snr_db(p);
+      if (model_snr.size() == NUM_PAIRS) begin
+        $display("%4d  %14.2f  %14.2f  %13.2f  %12.2f  %7d  %6d", p, cancel_next[p],
+                 cancel_data[p], rtl, model_snr[p], env.sink.checked[p], env.sink.errors[p]);
+        if (rtl < model_snr[p] - 0.5) begin
+          fail($sformatf(
+               "pair %0d: slicer SNR %0.2f dB, model %0.2f dB, allowed 0.5 dB below",
+               p,
+               rtl,
+               model_snr[p]
+               ));
+        end
+      end else begin
+        $display("%4d  %14.2f  %14.2f  %13.2f  %12s  %7d  %6d", p, cancel_next[p], cancel_data[p],
+                 rtl, "-", env.sink.checked[p], env.sink.errors[p]);
+      end
+    end
+    $display("TX symbols checked: %0d bypassed, %0d precoded, %0d silent, %0d wrong",
+             env.tx_check.plain_checked, env.tx_check.precoded_checked,
+             env.tx_check.silent_checked, env.tx_check.mismatches);
+  endtask
+
+endpackage
