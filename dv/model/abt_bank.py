@@ -1,0 +1,191 @@
+"""Bit-true sweep of the spectral filter bank, from the filter bank note."""
+
+import numpy as np
+
+import abt_xform as xf
+
+NUM_PAIRS = 4
+SLOTS = 64
+PARTS = 14
+ECHO_PARTS = 8
+NEXT_BASE = 8
+FDL_TAPS = 12  # delays 0 (newest) to 11
+
+# FORMATS
+SPEC_W = 14
+SPEC_ROUND = 2  # stored X drops two bits, exponent + 2
+COEF_W = 20
+COEF_FRAC = 17
+PROD_DROP = 8
+ALIGN_MAX = 27
+SUM_LSB = 9  # the sum has LSB 2^(e_max - 9)
+OUT_W = 16
+RESET_SHIFT = 8  # output shift after reset or a block forced to zero
+MAX_SHIFT = 16
+
+
+def saturate(value, width):
+    limit = 1 << (width - 1)
+    return np.clip(value, -limit, limit - 1)
+
+
+def floor_shift(value, shift):
+    return np.asarray(value, dtype=np.int64) >> shift
+
+
+def part_source(pair, part):
+    if part < NEXT_BASE:
+        return pair
+    others = [s for s in range(NUM_PAIRS) if s != pair]
+    return others[(part - NEXT_BASE) // 2]
+
+
+def part_delay(part):
+    return part if part < NEXT_BASE else (part - NEXT_BASE) % 2
+
+
+def active_set(rate, echo_parts):
+    """Active partitions per receive pair (the same for all pairs)."""
+    active = np.zeros(PARTS, dtype=bool)
+    if rate == "5g":
+        active[:echo_parts] = True
+        active[NEXT_BASE:] = True
+    else:
+        active[: min(echo_parts, 4)] = True
+        active[NEXT_BASE::2] = True
+    return active
+
+
+class Bank:
+    """FDL, coefficients and MAC lanes. Spectra are complex integer arrays of
+    64 slots in bin order, slot 0 holding bin 0 in re and bin 64 in im."""
+
+    def __init__(self):
+        self.fdl_re = np.zeros((NUM_PAIRS, FDL_TAPS, SLOTS), dtype=np.int64)
+        self.fdl_im = np.zeros((NUM_PAIRS, FDL_TAPS, SLOTS), dtype=np.int64)
+        self.fdl_exp = np.zeros((NUM_PAIRS, FDL_TAPS), dtype=np.int64)
+        self.held = np.zeros((NUM_PAIRS, FDL_TAPS), dtype=bool)  # written since restart
+        self.coef_re = np.zeros((NUM_PAIRS, PARTS, SLOTS), dtype=np.int64)
+        self.coef_im = np.zeros((NUM_PAIRS, PARTS, SLOTS), dtype=np.int64)
+
+        # output shift prediction per receive pair
+        self.width_prev = np.zeros(NUM_PAIRS, dtype=np.int64)
+        self.lsb_prev = np.zeros(NUM_PAIRS, dtype=np.int64)
+        self.shift_reset = np.ones(NUM_PAIRS, dtype=bool)
+
+    def restart(self):
+        self.held[:] = False
+
+    def store(self, tx_re, tx_im, tx_exp):
+        """Rounds the newest TX spectra and shifts them into delay 0."""
+        half = 1 << (SPEC_ROUND - 1)
+        re = saturate(floor_shift(np.asarray(tx_re) + half, SPEC_ROUND), SPEC_W)
+        im = saturate(floor_shift(np.asarray(tx_im) + half, SPEC_ROUND), SPEC_W)
+        for data in (self.fdl_re, self.fdl_im, self.fdl_exp, self.held):
+            data[:, 1:] = data[:, :-1].copy()
+        self.fdl_re[:, 0] = re
+        self.fdl_im[:, 0] = im
+        self.fdl_exp[:, 0] = np.asarray(tx_exp) + SPEC_ROUND
+        self.held[:, 0] = True
+
+    def sweep(self, tx_re, tx_im, tx_exp, active, forced_zero=False):
+        """One block. Returns the output spectra (re, im) and their exponents.
+
+        forced_zero marks a block whose output the bank sends as zero because
+        its coefficients were not yet written; the next block then restarts
+        the shift prediction.
+        """
+        self.store(tx_re, tx_im, tx_exp)
+        out_re = np.zeros((NUM_PAIRS, SLOTS), dtype=np.int64)
+        out_im = np.zeros((NUM_PAIRS, SLOTS), dtype=np.int64)
+        out_exp = np.zeros(NUM_PAIRS, dtype=np.int64)
+
+        for pair in range(NUM_PAIRS):
+            lanes = [(j, part_source(pair, j), part_delay(j)) for j in range(PARTS) if active[j]]
+            exps = [self.fdl_exp[src, d] for _, src, d in lanes if self.held[src, d]]
+            e_max = max(exps) if exps else 0
+            acc_re = np.zeros(SLOTS, dtype=np.int64)
+            acc_im = np.zeros(SLOTS, dtype=np.int64)
+            for j, src, d in lanes:
+                if not self.held[src, d]:
+                    continue
+                xr, xi = self.fdl_re[src, d], self.fdl_im[src, d]
+                wr, wi = self.coef_re[pair, j], self.coef_im[pair, j]
+                pr = wr * xr - wi * xi
+                pi = wr * xi + wi * xr
+                pr[0] = wr[0] * xr[0]  # bins 0 and 64 are real
+                pi[0] = wi[0] * xi[0]
+                align = int(np.clip(e_max - self.fdl_exp[src, d], 0, ALIGN_MAX))
+                acc_re += floor_shift(floor_shift(pr, PROD_DROP), align)
+                acc_im += floor_shift(floor_shift(pi, PROD_DROP), align)
+
+            # block-floating output, shift predicted from the previous block
+            lsb = e_max - SUM_LSB
+            if self.shift_reset[pair]:
+                shift = RESET_SHIFT
+            else:
+                shift = int(np.clip(self.width_prev[pair] + self.lsb_prev[pair] - lsb - 15, 0, MAX_SHIFT))
+            out_re[pair] = saturate(floor_shift(floor_shift(2 * acc_re, shift) + 1, 1), OUT_W)
+            out_im[pair] = saturate(floor_shift(floor_shift(2 * acc_im, shift) + 1, 1), OUT_W)
+            out_exp[pair] = lsb + shift
+            self.width_prev[pair] = max(width(acc_re), width(acc_im))
+            self.lsb_prev[pair] = lsb
+            self.shift_reset[pair] = forced_zero
+        if forced_zero:
+            out_re[:], out_im[:] = 0, 0
+        return out_re, out_im, out_exp
+
+
+def width(values):
+    """Smallest w with -2^(w-1) <= v < 2^(w-1) for every value."""
+    return max(int(v if v >= 0 else ~v).bit_length() for v in values) + 1
+
+
+def value(re, im, exp):
+    """Complex value of integer spectra with per-row block exponents."""
+    scale = 2.0 ** np.asarray(exp, dtype=float)
+    return (np.asarray(re) + 1j * np.asarray(im)) * scale[..., None]
+
+
+# BIT-TRUE ESTIMATE PATH
+def load_taps(model, taps):
+    """Coefficients (s2.17) from 64 time-domain taps per partition, ADC LSB per DAC LSB."""
+    spectra = np.fft.rfft(np.concatenate([taps, np.zeros_like(taps)], axis=-1), axis=-1)
+    slots = np.array(spectra[..., :SLOTS])
+    slots[..., 0] = spectra[..., 0].real + 1j * spectra[..., SLOTS].real
+    model.coef_re[:] = saturate(np.round(slots.real * 2**COEF_FRAC).astype(np.int64), COEF_W)
+    model.coef_im[:] = saturate(np.round(slots.imag * 2**COEF_FRAC).astype(np.int64), COEF_W)
+
+
+def held_taps(model):
+    """Time-domain taps (128 per partition) that the stored coefficients hold."""
+    slots = (model.coef_re + 1j * model.coef_im) / 2**COEF_FRAC
+    bins = np.zeros(slots.shape[:-1] + (SLOTS + 1,), dtype=complex)
+    bins[..., 0] = slots[..., 0].real
+    bins[..., SLOTS] = slots[..., 0].imag
+    bins[..., 1:SLOTS] = slots[..., 1:]
+    return np.fft.irfft(bins, 2 * SLOTS, axis=-1)
+
+
+def estimate_blocks(model, dac, active):
+    """Echo and NEXT estimate through the TX FFT, the sweep and the output IFFT.
+
+    dac holds the DAC codes of the four pairs, a whole number of blocks. Returns
+    the estimate in ADC LSB and the exponent of its last block.
+    """
+    previous = np.zeros((NUM_PAIRS, 64), dtype=np.int64)
+    out = []
+    for m in range(dac.shape[1] // 64):
+        block = dac[:, m * 64 : (m + 1) * 64]
+        window = np.concatenate([previous, block], axis=1) * 64
+        previous = block
+        tx_re, tx_im, tx_exp = xf.forward_int(window[:, 0::2], window[:, 1::2], np.full(NUM_PAIRS, -6))
+        tx_re, tx_im = xf.slots_to_bin_order(tx_re, tx_im)
+        out_re, out_im, out_exp = model.sweep(tx_re, tx_im, tx_exp, active)
+        out_re, out_im = xf.bin_order_to_slots(out_re, out_im)
+        t_re, t_im, t_exp = xf.inverse_int(out_re, out_im, out_exp, flip=True, fine=True)
+        samples = np.empty((NUM_PAIRS, 64))
+        samples[:, 0::2] = t_re[:, :32] * 2.0 ** t_exp[:, None]
+        samples[:, 1::2] = t_im[:, :32] * 2.0 ** t_exp[:, None]
+        out.append(samples)
+    return np.concatenate(out, axis=1), t_exp

@@ -1,0 +1,405 @@
+#!/usr/bin/env python3
+"""Reference model of the receive chain, with its own link simulation.
+
+Runs on a recorded testbench dump or on the model's own cable plant, and
+reports per-pair slicer SNR and echo plus NEXT cancellation in dB.
+"""
+
+import argparse
+import json
+import sys
+
+import numpy as np
+
+import abt_canceller
+import abt_plant
+import abt_rxeq
+import abt_thp
+
+BLOCK = abt_canceller.BLOCK
+NUM_PAIRS = 4
+
+# SEQUENCER STATES (seq_state_e)
+ST_IDLE, ST_LISTEN, ST_AGC, ST_ECHO, ST_NEXT, ST_SILENT = 0, 1, 2, 3, 4, 5
+ST_TIMING, ST_EQ, ST_EXCHANGE, ST_DATA, ST_RESTORE = 6, 7, 8, 9, 10
+STATE_NAMES = {
+    "IDLE": ST_IDLE,
+    "LISTEN": ST_LISTEN,
+    "AGC": ST_AGC,
+    "ECHO": ST_ECHO,
+    "NEXT": ST_NEXT,
+    "SILENT": ST_SILENT,
+    "TIMING": ST_TIMING,
+    "EQ": ST_EQ,
+    "EXCHANGE": ST_EXCHANGE,
+    "DATA": ST_DATA,
+    "RESTORE": ST_RESTORE,
+}
+PARTNER_TRAINS = (ST_TIMING, ST_EQ, ST_EXCHANGE)
+
+# GEAR SCHEDULES: (shift0, blocks0, shift1, blocks1, shift_track), step = 2**-shift.
+# The registers count the durations in units of 16 blocks.
+DEFAULT_GEARS = {
+    "echo": (2, 192, 3, 64, 14),
+    "next": (2, 512, 5, 512, 14),
+    "ffe": (11, 800, 13, 160, 15),
+    "dfe": (10, 800, 12, 160, 14),
+}
+
+# STATE LENGTHS IN BLOCKS OF THE MODEL'S OWN LINK
+DEFAULT_SCHEDULE = {
+    "5g": [("ECHO", 256), ("NEXT", 1024), ("TIMING", 48), ("EQ", 960), ("EXCHANGE", 16), ("DATA", 256)],
+    "2g5": [("ECHO", 256), ("NEXT", 1024), ("TIMING", 48), ("EQ", 960), ("EXCHANGE", 16), ("DATA", 256)],
+}
+
+THROUGH_CURSOR = 4  # main cursor tap of the generated through responses
+DC_TIME = 4096  # symbols, one-pole DC estimate
+AGC_UNIT = 64.0  # ADC LSB per level unit at gain 1.0
+AGC_CODE_ONE = 512  # u3.9
+AGC_MAX = 8.0
+EQ_LIMIT = 16.0  # s4.11 equalizer input
+AGC_TARGET = 6.0  # mean magnitude at the equalizer input, level units
+AGC_SHIFT = 8
+AGC_BLOCKS = 16  # the AGC adapts in the first blocks of TIMING
+
+
+class ReceiveChain:
+    """Canceller, equalizer and slicers of four pairs, fed block by block."""
+
+    def __init__(
+        self,
+        rate="5g",
+        echo_parts=None,
+        gears=None,
+        ffe_main=6,
+        agc_code=None,
+        agc_target=AGC_TARGET,
+        eq_limit=EQ_LIMIT,
+        ffe_limit=abt_rxeq.FFE_LIMIT,
+        **canceller_args,
+    ):
+        self.rate = rate
+        self.canceller = abt_canceller.SpectralCanceller(rate, echo_parts, **canceller_args)
+        self.eq = abt_rxeq.Equalizer(main=ffe_main, ffe_limit=ffe_limit)
+        self.eq_limit = eq_limit
+        self.main = ffe_main
+        self.gears = dict(DEFAULT_GEARS if gears is None else gears)
+        # gain 1.0 after reset, or held at the block's own final codes
+        self.agc_fixed = agc_code is not None
+        self.agc_target = agc_target
+        self.agc = np.ones(NUM_PAIRS) if agc_code is None else np.asarray(agc_code, float) / AGC_CODE_ONE
+        self.dc = np.zeros(NUM_PAIRS)
+        self.block = 0
+        self.state_prev = None
+        self.state_now = None
+        self.state_blocks = 0
+        self.err_scale = None
+
+        # logs, one entry per block
+        self.r = []
+        self.est = []
+        self.soft = []
+        self.dec = []
+        self.err = []
+        self.data = []
+        self.states = []
+
+    def _step(self, name, adapting):
+        """Step of a loop: the schedule restarts at every state entry, the echo
+        loop runs its second gear in NEXT, and every loop tracks in DATA."""
+        if not adapting:
+            return 0.0
+        shift0, blocks0, shift1, _, track = self.gears[name]
+        if self.state_now == ST_DATA:
+            shift = track
+        elif name == "echo" and self.state_now == ST_NEXT:
+            shift = shift1
+        elif self.state_blocks < blocks0:
+            shift = shift0
+        else:
+            shift = shift1
+        return 2.0**-shift
+
+    def _controls(self, state):
+        if state != self.state_prev:
+            self.state_blocks = 0
+        self.state_now = state
+        canc = self.canceller
+        canc.adapt_echo = state in (ST_ECHO, ST_NEXT, ST_DATA)
+        canc.adapt_next = state in (ST_NEXT, ST_DATA)
+        canc.mu_echo = self._step("echo", canc.adapt_echo)
+        canc.mu_next = self._step("next", canc.adapt_next)
+        eq = self.eq
+        eq.adapt_ffe = state in PARTNER_TRAINS + (ST_DATA,)
+        eq.adapt_dfe = state == ST_EQ  # the export on entry to EXCHANGE stops it
+        eq.mu_ffe = self._step("ffe", eq.adapt_ffe)
+        eq.mu_dfe = self._step("dfe", eq.adapt_dfe)
+
+    def process_block(self, adc, dac, state, data_mode, reference=None):
+        """One block: adc and dac are (4, 64), data_mode is (4, 64) booleans.
+
+        reference, if given, holds the partner's training levels aligned with
+        the equalizer output (NaN where unknown).
+        """
+        self._controls(state)
+        if state in (ST_LISTEN, ST_AGC):
+            x = np.zeros_like(adc, dtype=float)
+            for j in range(BLOCK):
+                x[:, j] = adc[:, j] - self.dc
+                self.dc += (adc[:, j] - self.dc) / DC_TIME
+        else:
+            x = adc - self.dc[:, None]
+
+        est = self.canceller.estimate(dac)
+        r = x - est
+        if state in (ST_ECHO, ST_NEXT):
+            self.canceller.push_error(self.block, r)
+
+        # agc on the mean magnitude, in the first blocks of TIMING
+        eq_in = np.zeros_like(r)
+        if state == ST_TIMING and self.state_blocks < AGC_BLOCKS and not self.agc_fixed:
+            for j in range(BLOCK):
+                eq_in[:, j] = np.clip(r[:, j] * self.agc / AGC_UNIT, -self.eq_limit, self.eq_limit)
+                step = (self.agc_target - np.abs(eq_in[:, j])) * 2.0**-AGC_SHIFT
+                self.agc = np.clip(self.agc + step, 0.0, AGC_MAX)
+        else:
+            eq_in = np.clip(r * self.agc[:, None] / AGC_UNIT, -self.eq_limit, self.eq_limit)
+
+        soft = np.zeros((NUM_PAIRS, BLOCK))
+        dec = np.zeros((NUM_PAIRS, BLOCK))
+        err = np.zeros((NUM_PAIRS, BLOCK))
+        if state in PARTNER_TRAINS + (ST_DATA,):
+            soft, dec, err = self.eq.block(eq_in, data_mode, reference)
+        else:
+            self.eq.idle(eq_in)
+
+        self.r.append(r)
+        self.est.append(est)
+        self.soft.append(soft)
+        self.dec.append(dec)
+        self.err.append(err)
+        self.data.append(data_mode)
+        self.states.append(state)
+
+        # data-mode canceller error, aligned with the previous block's samples
+        if state == ST_DATA and self.block >= 1 and self.states[-2] == ST_DATA:
+            if self.err_scale is None:
+                self.err_scale = AGC_UNIT / (self.agc * self.eq.ffe[:, self.main])
+            joined = np.concatenate([self.err[-2], err], axis=1)
+            aligned = joined[:, self.main : self.main + BLOCK] * self.err_scale[:, None]
+            self.canceller.push_error(self.block - 1, aligned)
+
+        self.state_prev = state
+        self.state_blocks += 1
+        self.block += 1
+
+    def run(self, adc, dac, states, data_mode, reference=None):
+        blocks = adc.shape[1] // BLOCK
+        for m in range(blocks):
+            s = slice(m * BLOCK, (m + 1) * BLOCK)
+            ref = None if reference is None else reference[:, s]
+            self.process_block(adc[:, s], dac[:, s], int(states[m * BLOCK]), data_mode[:, s], ref)
+
+    # MEASUREMENTS
+    def blocks_in(self, state):
+        return [m for m, s in enumerate(self.states) if s == state]
+
+    def cancellation_db(self, xtalk, blocks):
+        """Echo plus NEXT power over the power left after cancellation, per pair."""
+        comp = np.concatenate([xtalk[:, m * BLOCK : (m + 1) * BLOCK] for m in blocks], axis=1)
+        est = np.concatenate([self.est[m] for m in blocks], axis=1)
+        return 10 * np.log10(np.sum(comp**2, axis=1) / np.sum((comp - est) ** 2, axis=1))
+
+    def snr_db(self, blocks):
+        err = np.concatenate([self.err[m] for m in blocks], axis=1)
+        data = np.concatenate([self.data[m] for m in blocks], axis=1)
+        out = np.zeros(NUM_PAIRS)
+        for p in range(NUM_PAIRS):
+            out[p] = abt_rxeq.snr_db(err[p][data[p]])
+        return out
+
+
+# LINK SIMULATION
+def schedule_states(schedule):
+    return np.concatenate([np.full(blocks * BLOCK, STATE_NAMES[name]) for name, blocks in schedule])
+
+
+def simulate_link(
+    channel, schedule, seed=1, gears=None, echo_parts=None, noise=True, aided=True, **canceller_args
+):
+    """Trains and runs the model over its own cable plant.
+
+    The partner precodes DATA with the model's exported DFE taps. With aided
+    set, the equalizer trains on the partner's known PAM2 levels instead of its
+    own decisions. Returns a dict with the chain, the inputs it saw (states,
+    adc, dac), the echo and NEXT component (xtalk), the partner's PAM16 codes,
+    the partner's training level at the ADC sample of its main cursor (cursor,
+    zero where none) and the sample of the first precoded symbol per pair.
+    """
+    rng = np.random.default_rng(seed)
+    states = schedule_states(schedule)
+    total = len(states)
+    data_start = int(np.argmax(states == ST_DATA)) if np.any(states == ST_DATA) else total
+
+    # local transmitter: PAM2 in training, precoded PAM16 in DATA
+    train = rng.choice([-1, 1], size=(NUM_PAIRS, total)) * abt_rxeq.TRAIN_LEVEL
+    local_codes = rng.integers(0, 16, size=(NUM_PAIRS, total))
+    local = np.where(np.isin(states, (ST_AGC, ST_ECHO, ST_NEXT) + PARTNER_TRAINS), train, 0.0)
+    local = (local * (1 << abt_thp.DAC_FRAC)).astype(np.int64)
+    silent_partner = np.isin(states, (ST_ECHO, ST_NEXT, ST_AGC, ST_IDLE))
+    partner_train = rng.choice([-1, 1], size=(NUM_PAIRS, total)) * abt_rxeq.TRAIN_LEVEL
+    partner = np.where(silent_partner, 0.0, partner_train)
+    partner = (partner * (1 << abt_thp.DAC_FRAC)).astype(np.int64)
+    partner_codes = rng.integers(0, 16, size=(NUM_PAIRS, total))
+    noise_samples = channel.noise(seed + 1000, total) if noise else None
+
+    chain = ReceiveChain(channel.rate, echo_parts, gears, **canceller_args)
+    first_sample = [data_start + channel.delay[p] + THROUGH_CURSOR for p in range(NUM_PAIRS)]
+    cursor = np.zeros((NUM_PAIRS, total))
+    for p in range(NUM_PAIRS):
+        lag = channel.delay[p] + THROUGH_CURSOR
+        cursor[p, lag:] = np.where(partner[p, : total - lag] != 0, partner_train[p, : total - lag], 0)
+        cursor[p, first_sample[p] :] = 0
+    data_mode = precode_mask(first_sample, chain.main, total)
+    reference = training_reference(cursor, chain.main) if aided else None
+
+    # training, then precoders from the exported taps
+    adc, xtalk = channel.adc(local[:, :data_start], partner[:, :data_start], noise_samples)
+    ref = None if reference is None else reference[:, :data_start]
+    chain.run(adc, local[:, :data_start], states[:data_start], data_mode[:, :data_start], ref)
+    if data_start < total:
+        taps = abt_thp.coef_to_int(chain.eq.exported_taps())
+        for p in range(NUM_PAIRS):
+            pre_partner = abt_thp.Precoder(taps[p])
+            partner[p, data_start:] = pre_partner.run(abt_thp.level_of_code(partner_codes[p, data_start:]))
+            pre_local = abt_thp.Precoder(taps[p])
+            local[p, data_start:] = pre_local.run(abt_thp.level_of_code(local_codes[p, data_start:]))
+        adc, xtalk = channel.adc(local, partner, noise_samples)
+        chain.run(adc[:, data_start:], local[:, data_start:], states[data_start:], data_mode[:, data_start:])
+    return {
+        "chain": chain,
+        "states": states,
+        "adc": adc,
+        "dac": local,
+        "xtalk": xtalk,
+        "partner_codes": partner_codes,
+        "cursor": cursor,
+        "first_sample": first_sample,
+    }
+
+
+def precode_mask(first_sample, main, total):
+    """Equalizer outputs that are sliced as PAM16, per pair."""
+    mask = np.zeros((NUM_PAIRS, total), dtype=bool)
+    for p, first in enumerate(first_sample):
+        mask[p, first + main :] = True
+    return mask
+
+
+def training_reference(cursor, main):
+    """Partner training levels aligned with the equalizer output, NaN where none."""
+    ref = np.full(cursor.shape, np.nan)
+    ref[:, main:] = np.where(cursor[:, :-main] != 0, cursor[:, :-main], np.nan)
+    return ref
+
+
+# RECORDED DUMPS
+def load_dump(path):
+    """Columns: state, adc0..3, dac0..3, then optionally soft0..3 and code0..3,
+    then optionally cursor0..3."""
+    table = np.loadtxt(path, comments="#", dtype=np.int64, ndmin=2)
+    out = {"states": table[:, 0], "adc": table[:, 1:5].T, "dac": table[:, 5:9].T}
+    if table.shape[1] >= 17:
+        out["soft"] = table[:, 9:13].T
+        out["code"] = table[:, 13:17].T
+    if table.shape[1] >= 21:
+        out["cursor"] = table[:, 17:21].T
+    return out
+
+
+def write_dump(path, states, adc, dac, soft=None, code=None, cursor=None):
+    """Writes the dump format that load_dump reads."""
+    columns = [states[None, :], adc, dac]
+    header = "state adc0..3 dac0..3"
+    if soft is not None:
+        columns += [soft, code]
+        header += " soft0..3 code0..3"
+    if cursor is not None:
+        columns.append(cursor)
+        header += " cursor0..3"
+    table = np.concatenate(columns, axis=0).T.astype(np.int64)
+    np.savetxt(path, table, fmt="%d", header=header)
+
+
+def rtl_snr_db(soft, code, valid):
+    """Slicer SNR from the block's own soft values and decisions."""
+    wrapped = abt_thp.receive_modulo(soft) / (1 << abt_thp.SOFT_FRAC)
+    err = wrapped - abt_thp.level_of_code(code)
+    return np.array([abt_rxeq.snr_db(err[p][valid[p]]) for p in range(NUM_PAIRS)])
+
+
+def run_dump(dump_path, meta_path):
+    with open(meta_path) as fh:
+        meta = json.load(fh)
+    dump = load_dump(dump_path)
+    gears = None
+    if "gears" in meta:
+        gears = {name: tuple(value) for name, value in meta["gears"].items()}
+    chain = ReceiveChain(
+        meta.get("rate", "5g"), meta.get("echo_parts"), gears, ffe_main=meta.get("ffe_main", 6), agc_code=meta.get("agc_gain_code")
+    )
+    total = dump["adc"].shape[1] // BLOCK * BLOCK
+    data_mode = precode_mask(meta["precode_sample"], chain.main, total)
+    reference = None
+    if "cursor" in dump:
+        reference = training_reference(dump["cursor"][:, :total].astype(float), chain.main)
+    chain.run(dump["adc"][:, :total], dump["dac"][:, :total], dump["states"][:total], data_mode, reference)
+
+    report = {}
+    data_blocks = chain.blocks_in(ST_DATA)
+    window = data_blocks[len(data_blocks) // 2 :]
+    if window:
+        report["model_snr_db"] = chain.snr_db(window).round(2).tolist()
+    if "soft" in dump and window:
+        valid = np.zeros((NUM_PAIRS, total), dtype=bool)
+        valid[:, window[0] * BLOCK : (window[-1] + 1) * BLOCK] = True
+        valid &= dump["states"][None, :total] == ST_DATA
+        report["rtl_snr_db"] = rtl_snr_db(dump["soft"][:, :total], dump["code"][:, :total], valid).round(2).tolist()
+    if "channel" in meta:
+        channel = abt_plant.Channel(meta["channel"], meta.get("rate", "5g"))
+        xtalk = channel.crosstalk(dump["dac"][:, :total].astype(float))
+        for name, state in (("next", ST_NEXT), ("data", ST_DATA)):
+            blocks = chain.blocks_in(state)[-16:]
+            if blocks:
+                report[f"cancellation_{name}_db"] = chain.cancellation_db(xtalk, blocks).round(2).tolist()
+    return report
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--dump", help="testbench dump, one symbol per line")
+    parser.add_argument("--meta", help="JSON sidecar of the dump (see doc/model.rst)")
+    parser.add_argument("--channel", default="ref100m", help="own simulation: channel name")
+    parser.add_argument("--rate", default="5g", choices=["5g", "2g5"])
+    parser.add_argument("--seed", type=int, default=1)
+    args = parser.parse_args(argv)
+
+    if args.dump:
+        report = run_dump(args.dump, args.meta)
+    else:
+        channel = abt_plant.Channel(args.channel, args.rate)
+        link = simulate_link(channel, DEFAULT_SCHEDULE[args.rate], args.seed)
+        chain, xtalk = link["chain"], link["xtalk"]
+        data_blocks = chain.blocks_in(ST_DATA)
+        report = {
+            "cancellation_next_db": chain.cancellation_db(xtalk, chain.blocks_in(ST_NEXT)[-16:]).round(2).tolist(),
+            "cancellation_data_db": chain.cancellation_db(xtalk, data_blocks[-16:]).round(2).tolist(),
+            "model_snr_db": chain.snr_db(data_blocks[len(data_blocks) // 2 :]).round(2).tolist(),
+        }
+    json.dump(report, sys.stdout, indent=1)
+    print()
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
