@@ -12,8 +12,9 @@ the control word table in ``abt_seq_ctl``.
 Time base
 ---------
 
-The time base runs in every state, IDLE included. After reset it runs at 5G
-with cycle 0 and epoch 0.
+The time base runs in every state, IDLE included. During reset it rests on the
+last cycle of a block with ``sym_en`` low, so block 0 (epoch 0, 5G) starts in
+the first cycle after reset.
 
 ============= ===================================================================
 Field         Behaviour
@@ -30,10 +31,10 @@ Field         Behaviour
 State changes
 -------------
 
-Every state change happens at a block boundary. The sequencer decides in the
-last cycle of a block from what it has seen during the block, and the new state
-holds from the next ``blk_start`` cycle. ``link_state_o``, ``ctl_o.state`` and
-the rest of ``ctl_o`` change in that cycle. Command pulses (``cmd_i`` fields,
+Every state change except a stop happens at a block boundary. The sequencer
+decides in the last cycle of a block from what it has seen during the block,
+and the new state holds from the next ``blk_start`` cycle. ``link_state_o``,
+``ctl_o.state`` and the rest of ``ctl_o`` change in that cycle. Command pulses (``cmd_i`` fields,
 ``pcs_retrain_i``, ``snap_pass_i``, ``snap_refuse_i``) are latched until the
 block end that acts on them, and a pulse that the state at that block end does
 not use is dropped. ``cmd.proceed`` is the exception: in LISTEN it is kept
@@ -60,11 +61,34 @@ RESTORE      the load passed and six refill blocks have passed                  
 ============ ===================================================================== ===============
 
 The partner taps count as committed once ``thp_armed_i`` has been high and has
-fallen again, which the precoder does at the swap. ``cmd.stop`` takes every
-state to IDLE at the next block end and has priority over everything else.
+fallen again, which the precoder does at the swap.
 
 A master given ``cmd.start`` goes straight to AGC and transmits, so software
 must give it only while the partner is silent. A slave listens first.
+
+Commands
+~~~~~~~~
+
+A command that the state does not use has no effect, now or later:
+
+* ``cmd.start`` outside IDLE,
+* ``cmd.proceed`` outside LISTEN and SILENT,
+* a retrain request outside DATA. In RESTORE the restore runs to its end, and a
+  request in the last cycle of RESTORE is not carried into DATA.
+
+``cmd.stop`` in any state but IDLE wins over every other event. In the cycle
+after the command the sequencer aborts a running capture or restore
+(``snap_abort_o``) and freezes every loop, and ``link_state_o`` is IDLE in the
+cycle after that, two cycles after the command. TX is silent and the armed
+precoder set is withdrawn from then on. Block-end decisions in either cycle
+are dropped, and so is any command pulse seen up to IDLE. The modes are kept.
+
+A stop keeps the snapshot. A valid snapshot stays valid, and a stop during a
+restore leaves it valid. A capture cleared the old snapshot at its boundary,
+so a stop during a capture aborts it and leaves no valid snapshot.
+
+The stop takes two cycles because the restore streams of the store must have
+stopped before the state leaves RESTORE, and ``snap_abort_o`` is registered.
 
 Timeouts and fallback
 ~~~~~~~~~~~~~~~~~~~~~
@@ -93,28 +117,28 @@ running modes at the block end that acts on it.
 Control word
 ------------
 
-============ ========= ===== ===== ====== ====== ===== ===== ============= =========
-State        TX silent DC    AGC   echo   NEXT   FFE   DFE   timing (slave) error
-============ ========= ===== ===== ====== ====== ===== ===== ============= =========
-IDLE         yes                                             off           cancelled
-LISTEN       yes       slave                     slave slave acquire       cancelled
-AGC                    yes                                   hold freq     cancelled
-ECHO                               yes                       hold freq     cancelled
-NEXT                               yes    yes                hold freq     cancelled
-SILENT       yes                                             off           cancelled
-TIMING                       first                     yes   track         cancelled
-EQ                                               yes   yes   track         cancelled
-EXCHANGE                                         yes   yes   track         cancelled
-DATA                   yes         yes    yes    yes         track         slicer
-RESTORE                                                      hold freq     slicer
-============ ========= ===== ===== ====== ====== ===== ===== ============= =========
+======== ========= ===== ============ ==== ==== ===== ===== ============== =========
+State    TX silent DC    AGC          echo NEXT FFE   DFE   timing (slave) error
+======== ========= ===== ============ ==== ==== ===== ===== ============== =========
+IDLE     yes                                                off            cancelled
+LISTEN   yes       slave slave, first           slave slave acquire        cancelled
+AGC                yes                                      hold freq      cancelled
+ECHO                                  yes                   hold freq      cancelled
+NEXT                                  yes  yes              hold freq      cancelled
+SILENT   yes                                                off            cancelled
+TIMING                   first                  yes         track          cancelled
+EQ                                              yes   yes   track          cancelled
+EXCHANGE                                        yes   yes   track          cancelled
+DATA               yes                yes  yes  yes         track          slicer
+RESTORE                                                     hold freq      slicer
+======== ========= ===== ============ ==== ==== ===== ===== ============== =========
 
-"first" means the first ``agc_blocks`` blocks of TIMING, when both ends
-transmit and the canceller is already trained. A master's ``tim_mode`` is
-always ``TIM_OFF``.
+"first" means the first ``agc_blocks`` blocks of the state. A master's
+``tim_mode`` is always ``TIM_OFF``.
 
-From a capture boundary until ``snap_done_i``, and in RESTORE, every adapt
-enable is low, ``ctl_o.freeze`` is all ones and a tracking slave is set to
+From a capture boundary until ``snap_done_i``, in RESTORE, and in the cycle
+after a stop command, every adapt enable is low, ``ctl_o.freeze`` is all ones
+and a running timing loop (``TIM_ACQUIRE`` or ``TIM_TRACK``) is set to
 ``TIM_HOLD_FREQ``.
 
 The one-cycle pulses are set in the first cycle of the new state:
@@ -123,6 +147,26 @@ The one-cycle pulses are set in the first cycle of the new state:
 * ``thp_disarm`` on entry to IDLE, LISTEN or AGC (the committed-taps flag and
   the precode markers are cleared with it),
 * ``dfe_export`` on entry to EXCHANGE.
+
+AGC
+~~~
+
+The AGC gain follows the canceller and sets the scale of the equalizer input.
+A slave trains its FFE and DFE and acquires timing in LISTEN with pair A's FFE
+main tap pinned at 1.0, so the gain must settle early in LISTEN. The gain
+therefore adapts in two places:
+
+* the first ``agc_blocks`` blocks of LISTEN, in a slave only. The local TX is
+  silent there, so the AGC sees the partner's signal alone.
+* the first ``agc_blocks`` blocks of TIMING, in both roles. Both ends transmit
+  and the trained canceller removes the local echo and NEXT.
+
+In both places the AGC drives the mean magnitude of the equalizer input to
+``cfg_i.agc_target``. The partner sends the PAM2 training levels in both, and
+the local echo is absent in LISTEN and cancelled in TIMING, so one target
+serves both. The value that puts pair A's main tap at 1.0 depends on the cable
+and is given in Receive equalizer, Start-up. The gain is held in DATA, where
+the PAM16 levels have a different mean magnitude.
 
 Gear schedules
 ~~~~~~~~~~~~~~
@@ -163,6 +207,13 @@ an unhealthy one is dropped until the next period. ``snap_capture_o`` is high
 in the first cycle of the capture block (the capture boundary), and every loop
 is frozen from that cycle until ``snap_done_i``.
 
+The sequencer takes the capture length from ``snap_done_i`` alone. The store
+issues one capture job per block, so a capture lasts one block per active
+partition plus about two: 58 blocks at 5G with all 56 partitions and 30 blocks
+at 2.5G with 28. Every loop is frozen for that long. A ``capture_period`` near
+or below that length keeps the loops frozen most of the time, so the period
+must be well above it (its reset value is 4,096 blocks).
+
 Fast retrain
 ------------
 
@@ -191,16 +242,51 @@ passes when every pair's ``mse_i`` is within ``restore_margin`` of
 ``snap_mse_ref_i``. If ``restore_window`` block ends pass without that, the
 sequencer raises ``IRQ_MSE_CHECK_FAIL`` and falls back.
 
+Refill and budget
+~~~~~~~~~~~~~~~~~
+
+The store passes in the last cycle of a block, once the restored taps are
+merged, and the next block is the first one cancelled with them. Its first
+symbol with a full FFE window reaches the PCS after the receive pipeline:
+
+============================================== ========= ===========
+Step after ``snap_pass_i``                     5G cycles 2.5G cycles
+============================================== ========= ===========
+to the next block start                        1         1
+canceller sum, ``rx`` to ``r``                 297       355
+AGC                                            2         4
+rest of the FFE window (31 symbols)            31        62
+equalizer, ``x(n)`` to its outputs             8         15
+deskew, 31 symbols and 2 cycles at most        33        64
+total                                          372       501
+============================================== ========= ===========
+
+Five refill blocks end 321 cycles after the pass at 5G, which is too early.
+Six end after 385 cycles, 13 cycles after the last pipeline stage has refilled.
+At 2.5G six blocks take 769 cycles.
+
 ========================================== ======================================
 Step at 5G                                 Cycles
 ========================================== ======================================
-request to the block end                   at most 64
-verify, load and tail in the store         895
-refill from the pass to DATA                385
+request to the block end that acts on it   1 to 64
+``snap_restore_o`` to ``snap_pass_i``      895 (verify and wait 4 blocks, load 7,
+                                           tail 3)
+pass to DATA, six refill blocks            385
 request to DATA                            at most 1,344
 ========================================== ======================================
 
-A request after a capture boundary reaches DATA within 448 cycles.
+This leaves 192 cycles against the limit of 1,536. A request after a capture
+boundary reaches DATA within 448 cycles. The restore figure is the store's own
+(its testbench measures 895 cycles). The merge of the restore spectra into the
+coefficient RAM is not built in the update yet, so the chain from the pass to
+the first cancelled block has not run.
+
+Note that ``mse_i`` is a 128-symbol average. When DATA is entered it still
+carries the errors of RESTORE, where the output transforms serve the restore
+and the equalizer slices uncancelled samples. We therefore expect the MSE jump
+check to freeze every pair on entry to DATA until ``mse_i`` has decayed below
+``mse_lt_i + mse_jump_margin`` and ``hold_blocks`` more block ends have
+passed. This follows from the unit notes and has not been run.
 
 Interrupt events
 ----------------
@@ -255,23 +341,37 @@ the snapshot requests and the freeze during a capture.
 
 ``dv/unit/seq/tb_abt_seq.sv`` checks the control word in every cycle against
 the table above, with a model of the snapshot store that answers like the
-real one (pass in the last cycle of the 14th block at 5G). It walks a slave at
-2.5G and a master and a slave at 5G from IDLE to DATA and checks:
+real one (pass in the last cycle of the 14th block at 5G, capture done after
+one block per active partition plus two). It walks a slave at 2.5G and a
+master and a slave at 5G from IDLE to DATA and checks:
 
-* the rate switch on entry to LISTEN, proceed without lock, state lengths for
-  AGC and ECHO, and DATA only after the precode markers and ``PRECODE_LEAD``,
+* the rate switch on entry to LISTEN, the AGC in the first ``agc_blocks``
+  blocks of LISTEN and TIMING, proceed without lock, state lengths for AGC,
+  ECHO and NEXT, and DATA only after the precode markers and ``PRECODE_LEAD``,
 * a capture held back by a hold, a periodic capture skipped at an unhealthy
   boundary, and adaptation frozen through every capture,
 * fast retrain by ``pcs_retrain_i`` and ``cmd.retrain`` at three block phases
   (worst 1,345 cycles at 5G as the testbench counts them, against 1,536),
 * a request in the last cycle before a capture boundary (restore, no capture)
   and right after it (no restore, DATA within seven blocks, freeze kept),
+* retrain requests in the verify, load and refill phases of a restore and in
+  its last cycle (DATA after exactly 20 blocks, no second restore, no
+  fallback),
+* ``cmd.start`` and ``cmd.proceed`` in DATA, and ``cmd.proceed`` in the last
+  cycle of NEXT, all without effect,
+* stops in LISTEN, AGC, DATA, RESTORE and during a capture, at several block
+  phases and in the last cycle of AGC: IDLE two cycles after the command, TX
+  silent and disarmed, the abort only with a capture or restore running, the
+  snapshot kept otherwise, no fallback event, and a start in the cycle after
+  the stop ignored,
 * a failed post-restore check, a retrain during the check, a refused restore,
-  a rate change with a capture running, an ECHO timeout, a freeze limit, and
-  stop.
+  a rate change with a capture running, an ECHO timeout and a freeze limit.
 
-It runs as ``seq_s1`` and passes.
+It runs as ``seq_s1`` and passes. Nine one-line faults in the stop, command
+and AGC logic were each caught by it.
 
-Synthesis of the unit alone at 2.5 ns on the slow corner gives 2,398 cells, 280
-of them flops, 339 um2, and meets the clock by 58 ps on the layout estimate.
-The unit has no multipliers and no RAM.
+Synthesis of the unit alone at 2.5 ns on the slow corner, with 30% of the
+period as input and output delay, gives 2,318 cells, 279 of them flops,
+333 um2, and meets the clock on the layout estimate. The longest path runs
+from ``mse_i`` into the control word register. The unit has no multipliers
+and no RAM.

@@ -31,8 +31,10 @@ module abt_seq
     output seq_state_e                            link_state_o
 );
 
-  // Blocks between the end of a restore load and DATA, covering the canceller
-  // and equalizer pipelines (about 330 cycles at 5G).
+  // Blocks between the end of a restore load and DATA. The first symbol
+  // cancelled with the restored taps reaches the PCS up to 372 cycles after
+  // the pass at 5G (canceller sum 297, AGC 2, FFE window 31, equalizer 8,
+  // deskew 33), so five blocks are not enough.
   localparam int unsigned RefillBlocks = 6;
   // A restore that has not reached DATA after this many blocks is abandoned.
   // The snapshot store always answers well before, so only a broken transform
@@ -66,7 +68,7 @@ module abt_seq
 
   // LATCHED EVENTS
   logic                       start_q;
-  logic                       stop_q;
+  logic                       stop_q;  // cycle after a stop command, state goes to IDLE
   logic                       proceed_q;
   logic                       retrain_q;
   logic                       capture_cmd_q;
@@ -77,9 +79,10 @@ module abt_seq
   logic                       precoding_seen_q;
   logic                       rx_marker_q;
   logic                       start_seen;
-  logic                       stop_seen;
+  logic                       stop_now;
   logic                       proceed_seen;
   logic                       retrain_seen;
+  logic                       stopping;
   logic                       pass_seen;
   logic                       refuse_seen;
   logic       [    LeadW-1:0] rx_lead_q;
@@ -156,7 +159,6 @@ module abt_seq
   // EVENT LATCHES
 
   assign start_seen   = start_q || cmd_i.start;
-  assign stop_seen    = stop_q || cmd_i.stop;
   assign proceed_seen = proceed_q || cmd_i.proceed;
   assign retrain_seen = retrain_q || cmd_i.retrain || pcs_retrain_i || freeze_limit_hit;
   assign pass_seen    = pass_q || snap_pass_i;
@@ -164,10 +166,23 @@ module abt_seq
   assign committed    = armed_seen_q && !thp_armed_i;
   assign rx_lead_done = rx_marker_q && (rx_lead_q == '0);
 
+  // A stop takes two cycles, so that the snapshot store has dropped its
+  // restore streams before the state leaves RESTORE. Both cycles clear the
+  // latches, which drops a start given before IDLE is reached.
+  assign stop_now = cmd_i.stop && (state_q != ST_IDLE) && !stop_q;
+  assign stopping = stop_now || stop_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       start_q   <= 1'b0;
       stop_q    <= 1'b0;
+      proceed_q <= 1'b0;
+      retrain_q <= 1'b0;
+      pass_q    <= 1'b0;
+      refuse_q  <= 1'b0;
+    end else if (stopping) begin
+      start_q   <= 1'b0;
+      stop_q    <= stop_now;
       proceed_q <= 1'b0;
       retrain_q <= 1'b0;
       pass_q    <= 1'b0;
@@ -181,7 +196,7 @@ module abt_seq
       refuse_q  <= 1'b0;
     end else begin
       start_q   <= start_seen;
-      stop_q    <= stop_seen;
+      stop_q    <= 1'b0;
       proceed_q <= proceed_seen;
       retrain_q <= retrain_seen;
       pass_q    <= pass_seen;
@@ -293,7 +308,7 @@ module abt_seq
       end
     end
 
-    if (block_last) begin
+    if (block_last && !stopping) begin
       unique case (state_q)
         ST_IDLE: begin
           if (start_seen) begin
@@ -414,19 +429,15 @@ module abt_seq
         modes_d = modes_cfg;
         abort   = capturing_q || ((state_q == ST_RESTORE) && !skip_load_q);
       end
+    end
 
-      if (stop_seen && (state_q != ST_IDLE)) begin
-        state_d       = ST_IDLE;
-        modes_d       = modes_q;
-        fallback      = 1'b0;
-        timeout       = 1'b0;
-        refused       = 1'b0;
-        check_fail    = 1'b0;
-        restore_skip  = 1'b0;
-        restore_start = 1'b0;
-        capture_start = 1'b0;
-        abort         = capturing_q || ((state_q == ST_RESTORE) && !skip_load_q);
-      end
+    // The stop aborts a running capture or restore in its first cycle and
+    // enters IDLE in the next, with the modes kept.
+    if (stop_now) begin
+      abort = capturing_q || ((state_q == ST_RESTORE) && !skip_load_q);
+    end
+    if (stop_q) begin
+      state_d = ST_IDLE;
     end
   end
 
@@ -537,7 +548,7 @@ module abt_seq
       .echo_parts_i (modes_d.echo_parts),
       .blocks_i     (state_blocks_d),
       .reconverge_i (reconverge),
-      .frozen_i     (capturing_next),
+      .frozen_i     (capturing_next || stop_now),
       .pair_freeze_i(pair_freeze),
       .gear_i       (cfg_i.gear),
       .agc_blocks_i (cfg_i.agc_blocks),
@@ -597,7 +608,10 @@ module abt_seq
   `ABT_ASSERT_KNOWN(state_known, state_q)
   `ABT_ASSERT_KNOWN(ctl_known, ctl_q)
   `ABT_ASSERT_ONEHOT0(snap_request_onehot, {snap_capture_q, snap_restore_q, snap_abort_q})
-  `ABT_ASSERT(state_changes_at_start, $stable(state_q) || timebase.blk_start)
+  `ABT_ASSERT(state_changes_at_start, $stable(state_q)
+              || timebase.blk_start || (state_q == ST_IDLE))
+  `ABT_ASSERT_NEXT(stop_enters_idle, stop_q, state_q == ST_IDLE)
+  `ABT_ASSERT_NEXT(stop_one_cycle, stop_q, !stop_q)
   `ABT_ASSERT(ctl_state_matches, ctl_q.state == state_q)
   `ABT_ASSERT_IMPLY(capture_in_data, snap_capture_q, (state_q == ST_DATA) && timebase.blk_start)
   `ABT_ASSERT_IMPLY(restore_on_entry, snap_restore_q, (state_q == ST_RESTORE) && timebase.blk_start)
@@ -610,6 +624,7 @@ module abt_seq
   `ABT_ASSERT_IMPLY(master_timing_off, ctl_q.role == ROLE_MASTER, ctl_q.tim_mode == TIM_OFF)
   `ABT_ASSERT(rate_follows_modes, timebase.rate == ctl_q.rate)
   `ABT_COVER(cover_restore_skip, restore_skip)
+  `ABT_COVER(cover_stop_in_restore, stop_now && (state_q == ST_RESTORE))
   `ABT_COVER(cover_capture_cancelled,
              block_last && retrain_seen && capture_cmd_q && (state_q == ST_DATA))
 

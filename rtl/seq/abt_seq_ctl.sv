@@ -13,7 +13,7 @@ module abt_seq_ctl
     input  logic       [          3:0] echo_parts_i,
     input  logic       [   BlockW-1:0] blocks_i,       // blocks since entry
     input  logic                       reconverge_i,   // DATA entered from RESTORE
-    input  logic                       frozen_i,       // capture running
+    input  logic                       frozen_i,       // capture running or stop
     input  logic       [NUM_PAIRS-1:0] pair_freeze_i,
     input  gear_t      [NUM_GEARS-1:0] gear_i,
     input  logic       [          7:0] agc_blocks_i,
@@ -71,6 +71,7 @@ module abt_seq_ctl
       ST_LISTEN: begin
         ctl_o.tx_silent = 1'b1;
         if (slave) begin
+          ctl_o.agc_adapt = blocks_i < BlockW'(agc_blocks_i);
           ctl_o.dc_adapt  = 1'b1;
           ctl_o.ffe_adapt = 1'b1;
           ctl_o.dfe_adapt = 1'b1;
@@ -120,7 +121,8 @@ module abt_seq_ctl
       end
     endcase
 
-    // Every loop stays frozen from a capture boundary until the capture ends.
+    // Every loop stays frozen from a capture boundary until the capture ends,
+    // and in the cycle before a stop enters IDLE.
     if (frozen_all) begin
       ctl_o.dc_adapt   = 1'b0;
       ctl_o.agc_adapt  = 1'b0;

@@ -39,15 +39,21 @@ module abt_seq_timebase
     timebase_d.sym_en = (timebase_d.rate == RATE_5G) || !timebase_d.cycle[0];
   end
 
+  // Reset parks the count on the last cycle of a block with the symbol enable low, so no
+  // strobe leaves the block during reset and block 0 starts in the first cycle after it.
+  logic running_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      timebase_q.sym_en    <= 1'b1;
-      timebase_q.blk_start <= 1'b1;
-      timebase_q.cycle     <= '0;
-      timebase_q.epoch     <= '0;
+      timebase_q.sym_en    <= 1'b0;
+      timebase_q.blk_start <= 1'b0;
+      timebase_q.cycle     <= LastCycle5G;
+      timebase_q.epoch     <= '1;
       timebase_q.rate      <= RATE_5G;
+      running_q            <= 1'b0;
     end else begin
       timebase_q <= timebase_d;
+      running_q  <= 1'b1;
     end
   end
 
@@ -57,8 +63,9 @@ module abt_seq_timebase
   // ASSERTIONS
   `ABT_ASSERT_KNOWN(timebase_known, timebase_q)
   `ABT_ASSERT(start_at_cycle_zero, timebase_q.blk_start == (timebase_q.cycle == '0))
-  `ABT_ASSERT_IMPLY(symbol_every_cycle_5g, timebase_q.rate == RATE_5G, timebase_q.sym_en)
-  `ABT_ASSERT_IMPLY(symbol_even_cycles_2g5, timebase_q.rate == RATE_2G5,
+  `ABT_ASSERT_IMPLY(symbol_every_cycle_5g, running_q && (timebase_q.rate == RATE_5G),
+                    timebase_q.sym_en)
+  `ABT_ASSERT_IMPLY(symbol_even_cycles_2g5, running_q && (timebase_q.rate == RATE_2G5),
                     timebase_q.sym_en == !timebase_q.cycle[0])
   `ABT_ASSERT_IMPLY(cycle_in_block, timebase_q.rate == RATE_5G, timebase_q.cycle <= LastCycle5G)
   `ABT_ASSERT(rate_changes_at_start, $stable(timebase_q.rate) || timebase_q.blk_start)

@@ -65,6 +65,10 @@ module tb_abt_seq;
     end
   end
 
+  function automatic int block_cycles();
+    return (timebase.rate == RATE_5G) ? 64 : 128;
+  endfunction
+
   task automatic check(bit condition, string message);
     if (!condition) begin
       errors++;
@@ -74,7 +78,15 @@ module tb_abt_seq;
 
   // SNAPSHOT STORE MODEL
 
-  int capture_cycles = 3000;
+  // The store issues one capture job per active partition and block, and the
+  // last record lands two blocks after the last job. That is 58 blocks at 5G
+  // with every partition active.
+  function automatic int capture_cycles();
+    int echo = (ctl.rate == RATE_5G) ? int'(ctl.echo_parts) : (int'(ctl.echo_parts) + 1) / 2;
+    int lanes = NUM_PAIRS * (echo + ((ctl.rate == RATE_5G) ? 6 : 3));
+    return (lanes + 2) * block_cycles() + 40;
+  endfunction
+
   int restore_cycles = StorePassCycles;
   bit refuse_next = 1'b0;
   int store_timer = 0;
@@ -115,7 +127,7 @@ module tb_abt_seq;
         check(!store_capturing && !store_restoring, "capture requested while the store is busy");
         captures++;
         store_capturing = 1'b1;
-        store_timer     = capture_cycles - 1;
+        store_timer     = capture_cycles() - 1;
         snap_valid <= 1'b0;
       end
       if (snap_restore) begin
@@ -138,6 +150,11 @@ module tb_abt_seq;
   int         irq_count                [NUM_IRQ];
   bit         monitor_ctl = 1'b0;
 
+  // A stop command was taken in the last cycle
+  bit         stop_prev = 1'b0;
+
+  always @(posedge clk) stop_prev <= cmd.stop && (state != ST_IDLE) && !stop_prev;
+
   function automatic int blocks_in_state();
     return int'(16'(timebase.epoch - 16'(entry_epoch)));
   endfunction
@@ -156,12 +173,13 @@ module tb_abt_seq;
   task automatic check_ctl(bit entry);
     bit slave = ctl.role == ROLE_SLAVE;
     bit frozen = ((store_capturing || snap_capture || snap_done) && !snap_abort) ||
-        (state == ST_RESTORE);
+        (state == ST_RESTORE) || stop_prev;
     int blocks = blocks_in_state();
     ctl_t expect_ctl = '0;
     expect_ctl.tx_silent = state inside {ST_IDLE, ST_LISTEN, ST_SILENT};
     expect_ctl.dc_adapt = (state == ST_LISTEN && slave) || state inside {ST_AGC, ST_DATA};
-    expect_ctl.agc_adapt = state == ST_TIMING && blocks < cfg.agc_blocks;
+    expect_ctl.agc_adapt = (state == ST_TIMING || (state == ST_LISTEN && slave)) &&
+        blocks < cfg.agc_blocks;
     expect_ctl.echo_adapt = state inside {ST_ECHO, ST_NEXT, ST_DATA};
     expect_ctl.next_adapt = state inside {ST_NEXT, ST_DATA};
     expect_ctl.ffe_adapt  = (state == ST_LISTEN && slave) ||
@@ -176,7 +194,7 @@ module tb_abt_seq;
     if (frozen) begin
       {expect_ctl.dc_adapt, expect_ctl.agc_adapt, expect_ctl.echo_adapt, expect_ctl.next_adapt,
        expect_ctl.ffe_adapt, expect_ctl.dfe_adapt} = '0;
-      if (expect_ctl.tim_mode == TIM_TRACK) expect_ctl.tim_mode = TIM_HOLD_FREQ;
+      if (expect_ctl.tim_mode != TIM_OFF) expect_ctl.tim_mode = TIM_HOLD_FREQ;
     end
     expect_ctl.pipe_restart = entry && state inside {ST_LISTEN, ST_AGC};
     expect_ctl.thp_disarm   = entry && state inside {ST_IDLE, ST_LISTEN, ST_AGC};
@@ -217,6 +235,12 @@ module tb_abt_seq;
     check(ctl.rate == timebase.rate, "ctl rate and time base rate");
   endtask
 
+  bit timebase_started;
+
+  always @(posedge clk or negedge rst_n) begin
+    timebase_started <= rst_n;
+  end
+
   always @(negedge clk) begin
     if (rst_n) begin
       automatic bit entry = state != last_state;
@@ -224,7 +248,7 @@ module tb_abt_seq;
         if (irq[bit_index]) irq_count[bit_index]++;
       end
       if (entry) begin
-        check(timebase.blk_start, "state change outside a block start");
+        check(timebase.blk_start || state == ST_IDLE, "state change outside a block start");
         came_from_restore = last_state == ST_RESTORE;
         entry_epoch       = timebase.epoch;
         entry_cycle       = cycles;
@@ -233,7 +257,12 @@ module tb_abt_seq;
       end
       if (monitor_ctl) check_ctl(entry);
       check(timebase.blk_start == (timebase.cycle == 0), "blk_start");
-      check(timebase.sym_en == (timebase.rate == RATE_5G || !timebase.cycle[0]), "sym_en");
+      // The time base parks with the symbol enable low until its first edge after reset.
+      if (timebase_started) begin
+        check(timebase.sym_en == (timebase.rate == RATE_5G || !timebase.cycle[0]), "sym_en");
+      end else begin
+        check(!timebase.sym_en, "sym_en before the first edge after reset");
+      end
       last_state = state;
     end
   end
@@ -297,8 +326,10 @@ module tb_abt_seq;
     if (role == ROLE_SLAVE) begin
       wait_state(ST_LISTEN, 2, "start");
       check(timebase.rate == rate, "rate applied on entry to LISTEN");
+      check(ctl.agc_adapt, "AGC idle on entry to LISTEN");
       pulse("proceed");
-      expect_stay(ST_LISTEN, 3, "proceed without lock");
+      expect_stay(ST_LISTEN, 5, "proceed without lock");
+      check(!ctl.agc_adapt, "AGC still adapting after agc_blocks in LISTEN");
       freq_lock = 1'b1;
     end
     wait_state(ST_AGC, 2, "start or proceed");
@@ -314,7 +345,13 @@ module tb_abt_seq;
           ((rate == RATE_5G) ? 64 : 128),
         "ECHO length");
     if (role == ROLE_MASTER) begin
-      wait_state(ST_SILENT, 40, "NEXT schedule");
+      // A proceed in the last cycle of NEXT is not carried into SILENT
+      wait_blocks(16 * (cfg.gear[GEAR_NEXT].dur0 + cfg.gear[GEAR_NEXT].dur1) - 1);
+      wait_block_last();
+      cmd.proceed = 1'b1;
+      @(negedge clk);
+      cmd.proceed = 1'b0;
+      check(state == ST_SILENT, "NEXT length");
       expect_stay(ST_SILENT, 2, "silent without proceed");
       pulse("proceed");
     end
@@ -531,9 +568,105 @@ module tb_abt_seq;
     wait_blocks(cfg.restore_window + cfg.hold_blocks + 1);
   endtask
 
-  task automatic test_stop();
-    pulse("stop");
-    wait_state(ST_IDLE, 2, "stop");
+  // Stop in the cycle after a block start plus phase, or at once for a
+  // negative phase. IDLE follows two cycles after the command with TX silent,
+  // a running capture or restore is aborted, and the snapshot is otherwise kept.
+  task automatic test_stop(int phase, bit start_after, string what);
+    seq_state_e state_before;
+    bit         valid_before;
+    bit         capturing;
+    bit         restoring;
+    int         aborts_before = aborts;
+    int         fallbacks = irq_count[IRQ_FALLBACK];
+    if (phase >= 0) begin
+      wait_blocks(1);
+      repeat (phase) @(negedge clk);
+    end
+    state_before = state;
+    valid_before = snap_valid;
+    capturing    = store_capturing;
+    restoring    = store_restoring;
+    cmd.stop     = 1'b1;
+    @(negedge clk);
+    cmd.stop  = 1'b0;
+    cmd.start = start_after;
+    check(state == state_before, $sformatf(
+          "%s: left %s in the cycle after the stop", what, state_before.name()));
+    @(negedge clk);
+    cmd.start = 1'b0;
+    check(state == ST_IDLE, $sformatf("%s: not IDLE two cycles after the stop", what));
+    check(ctl.tx_silent && ctl.thp_disarm, $sformatf("%s: TX not silenced and disarmed", what));
+    check(aborts == aborts_before + int'(capturing || restoring), $sformatf(
+          "%s: %0d aborts", what, aborts - aborts_before));
+    check(snap_valid == (valid_before && !capturing), $sformatf(
+          "%s: snapshot valid %b", what, snap_valid));
+    check(irq_count[IRQ_FALLBACK] == fallbacks, $sformatf("%s: fallback event", what));
+    expect_stay(ST_IDLE, 2, what);
+  endtask
+
+  // A stop in the last cycle of AGC wins over the move to ECHO
+  task automatic test_stop_at_state_end();
+    cfg.role = ROLE_MASTER;
+    pulse("start");
+    wait_state(ST_AGC, 2, "start");
+    wait_blocks(cfg.agc_blocks - 1);
+    wait_block_last();
+    test_stop(-1, 1'b1, "stop in the last cycle of AGC, start after it");
+  endtask
+
+  task automatic test_stop_in_restore();
+    pulse("retrain");
+    wait_state(ST_RESTORE, 2, "retrain");
+    wait_blocks(6);
+    repeat (30) @(negedge clk);
+    check(store_restoring, "restore not running in its seventh block");
+    test_stop(-1, 1'b0, "stop in RESTORE during the load");
+  endtask
+
+  task automatic test_stop_in_capture();
+    pulse("capture");
+    while (!snap_capture) @(negedge clk);
+    wait_blocks(10);
+    test_stop(13, 1'b0, "stop during a capture");
+  endtask
+
+  // Retrain requests in every phase of a restore at 5G, the last one in its
+  // last cycle, change nothing. DATA follows 14 + 6 blocks after the request.
+  task automatic test_retrain_in_restore();
+    int restores_before = restores;
+    int fallbacks = irq_count[IRQ_FALLBACK];
+    int done = irq_count[IRQ_RESTORE_DONE];
+    wait_blocks(1);
+    pulse("pcs");
+    wait_state(ST_RESTORE, 2, "retrain for a restore");
+    repeat (100) @(negedge clk);
+    pulse("retrain");
+    wait_blocks(6);
+    repeat (30) @(negedge clk);
+    pulse("pcs");
+    wait_blocks(8);
+    pulse("retrain");
+    wait_blocks(4);
+    wait_block_last();
+    check(state == ST_RESTORE, "RESTORE left before its 20th block");
+    cmd.retrain = 1'b1;
+    pcs_retrain = 1'b1;
+    @(negedge clk);
+    cmd.retrain = 1'b0;
+    pcs_retrain = 1'b0;
+    check(state == ST_DATA, "DATA not entered after 20 blocks of RESTORE");
+    check(restores == restores_before + 1, "retrain in RESTORE started another restore");
+    expect_stay(ST_DATA, 2, "retrain in the last cycle of RESTORE");
+    check(irq_count[IRQ_RESTORE_DONE] == done + 1, "restore-done event");
+    check(irq_count[IRQ_FALLBACK] == fallbacks, "retrain in RESTORE fell back");
+    wait_blocks(cfg.restore_window + 1);
+  endtask
+
+  task automatic test_ignored_commands();
+    pulse("start");
+    expect_stay(ST_DATA, 2, "start in DATA");
+    pulse("proceed");
+    expect_stay(ST_DATA, 2, "proceed in DATA");
   endtask
 
   // MAIN
@@ -591,27 +724,36 @@ module tb_abt_seq;
     freq_lock = 1'b1;
     pulse("proceed");
     wait_state(ST_AGC, 2, "proceed after fallback");
-    test_stop();
+    test_stop(5, 1'b1, "stop in AGC, start after it");
     thp_precoding = 1'b0;
     train(ROLE_SLAVE, RATE_2G5);
     test_mode_change();
     test_timeout();
 
     // Master at 5G
-    test_stop();
+    test_stop(17, 1'b0, "stop in LISTEN");
     thp_precoding = 1'b0;
     cfg.rate = RATE_5G;
+    test_stop_at_state_end();
     train(ROLE_MASTER, RATE_5G);
     pulse("capture");
     wait_blocks(2);
     while (store_capturing) @(negedge clk);
     test_restore(RATE_5G);
     test_capture_boundary();
+    test_retrain_in_restore();
+    test_ignored_commands();
+    test_stop(20, 1'b0, "stop in DATA");
+    thp_precoding = 1'b0;
+    train(ROLE_MASTER, RATE_5G);
+    test_stop_in_restore();
+    thp_precoding = 1'b0;
+    train(ROLE_MASTER, RATE_5G);
     test_refuse();
     freq_lock = 1'b1;
     pulse("proceed");
     wait_state(ST_AGC, 2, "proceed after refusal");
-    test_stop();
+    test_stop(63, 1'b0, "stop in AGC");
     thp_precoding = 1'b0;
     train(ROLE_MASTER, RATE_5G);
     pulse("capture");
@@ -620,7 +762,7 @@ module tb_abt_seq;
     test_retrain_during_check();
 
     // Slave at 5G
-    test_stop();
+    test_stop(0, 1'b0, "stop in LISTEN at a block start");
     thp_precoding = 1'b0;
     train(ROLE_SLAVE, RATE_5G);
     pulse("capture");
@@ -628,7 +770,7 @@ module tb_abt_seq;
     while (store_capturing) @(negedge clk);
     test_restore(RATE_5G);
     test_freeze_limit();
-    test_stop();
+    test_stop_in_capture();
 
     repeat (10) @(negedge clk);
     $display("%0d captures, %0d restores, %0d aborts", captures, restores, aborts);
