@@ -64,21 +64,56 @@ Gains
 -----
 
 For PAM2 at +-9 and a raised-cosine pulse with roll-off 0.5 the detector gain
-is about 16 LSB per code of phase error. The loop gain per symbol is then
-about ``16 * 2^(-4 - kp)``. A loop delay of ``L`` symbols costs that gain
-times ``L`` radians of phase margin at the crossover, and we keep it near 0.25
-for tracking and below 0.5 for acquisition. The canceller and equalizer put
-``L`` at about 220 symbols, which gives the following settings.
+``Kd`` is 15.9 LSB of ``t`` per code of phase error. Per symbol the
+proportional gain is then ``Kd * 2^(-4 - kp)``, about ``2^-kp``, and the
+integral gain about ``2^-ki``. Larger pulse slopes raise the detector gain in
+proportion.
 
-============ ==== ==== ================ ================ ============
-Use          kp   ki   Gain per symbol  Gain x 220       Bandwidth
-============ ==== ==== ================ ================ ============
-Acquisition  9    21   1.9e-3           0.43             120 kHz
-Tracking     10   23   9.7e-4           0.21             60 kHz
-============ ==== ==== ================ ================ ============
+The loop delay is set by the canceller pipeline. A phase code reaches the
+detector through the whole receive path:
 
-``ki`` about ``2 kp + 3`` gives a damping factor near 1.4 for this detector
-gain. Larger pulse slopes raise the detector gain in proportion.
+============================================= ========= ===========
+Stage                                         5G cycles 2.5G cycles
+============================================= ========= ===========
+front end, code to the sample it sets         1         2
+converter input                               2         4
+canceller sum, ``rx`` to ``r``                297       355
+AGC                                           2         4
+equalizer, main sample to detector outputs    14        27
+this unit, ``ted_valid_i`` to the code        7         7
+total                                         323       399
+total in symbols                              323       199.5
+============================================= ========= ===========
+
+The front end slot is what we assume for the analog front end model. Because
+the delay in symbols is longest at 5G, 5G sets the gains.
+
+We take the margins from the linearized loop, with the open-loop gain
+``L(z) = (Kp + Ki / (1 - z^-1)) z^-D / (1 - z^-1)`` and ``D`` the delay in
+symbols. The gears below keep ``ki = 2 kp + 2``, which gives a damping factor
+of 1.0. The bandwidth is the -3 dB frequency of the closed loop.
+
+=================== ==== ==== ============ ===== ===== ============ ======= ==============
+Gear                kp   ki   5G crossover 5G PM 5G GM 5G bandwidth 2.5G PM 2.5G bandwidth
+=================== ==== ==== ============ ===== ===== ============ ======= ==============
+Acquisition         10   22   64 kHz       58    13.7  116 kHz      65      48 kHz
+Tracking, training  11   24   32 kHz       67    19.9  46 kHz       71      21 kHz
+Tracking, DATA      12   26   16 kHz       72    26.0  21 kHz       73      10 kHz
+=================== ==== ==== ============ ===== ===== ============ ======= ==============
+
+Phase margins (PM) are in degrees and gain margins (GM) in dB. The former
+acquisition gear (kp 9, ki 21) was chosen for a delay of 220 symbols. At 323
+symbols it keeps 47 degrees and 7.7 dB, so we moved every gear down by one
+step.
+
+The gears map onto ``GEAR_TKP`` and ``GEAR_TKI`` as ``shift0``, ``shift1`` and
+``shift_track``. Acquisition at 200 ppm reaches lock within 15,360 symbols in
+the testbench, so ``dur0`` should be at least 16 (16,384 symbols). With the
+acquisition gear the frequency term moves by more than 256 LSB in some lock
+windows at the testbench noise, and the lock then falls again. We use a
+``lock_threshold`` of 1024 (about 1 ppm per window). Note that a gear of kp 4
+or ki 10 is far outside the stable range at this delay, and the frequency runs
+to its limit.
 
 Ports
 -----
@@ -101,17 +136,27 @@ Verification
 ------------
 
 ``dv/unit/timing/tb_abt_timing.sv`` closes the loop around a sampled
-raised-cosine pulse with PAM2 symbols, noise of 0.3 level units, a loop delay
-of 220 symbols and a fixed frequency offset. It acquires for 80,000 symbols
-with the acquisition gains, tracks for 20,000 with the tracking gains, then
-holds with noise only at the input, freezes pair A and loads a frequency.
+raised-cosine pulse with PAM2 symbols, noise of 0.3 level units and a fixed
+frequency offset. The sample of each symbol sees the phase code of 316 cycles
+earlier at 5G and 392 at 2.5G, which with the 7 cycles of the unit gives the
+loop delay above. At 2.5G ``sym_en`` is high in even cycles. The bench
+acquires for 80,000 symbols, tracks for 20,000 with each tracking gear, then
+holds with noise only at the input, freezes pair A and loads a frequency. It
+checks lock after acquisition, a tracking error within 0.02 UI rms and 0.01 UI
+mean, and a frequency term within 2 ppm of the offset after each tracking
+gear. Plusargs override the gears.
 
-===================== ======== =============================== ==================
-Test                  Offset   Frequency error after tracking  Tracking error rms
-===================== ======== =============================== ==================
-``timing_200ppm_s1``  +200 ppm within 0.2 ppm                  0.0009 UI
-``timing_m200ppm_s2`` -200 ppm within 0.2 ppm                  0.0009 UI
-``timing_0ppm_s3``    0        within 0.2 ppm                  0.0009 UI
-===================== ======== =============================== ==================
+========================= ==== ======== ========== ============== ==============
+Test                      Rate Offset   Lock after Frequency      Tracking error
+                                        (symbols)  error, DATA    rms, DATA
+========================= ==== ======== ========== ============== ==============
+``timing_200ppm_s1``      5G   +200 ppm 14,336     0.01 ppm       0.0004 UI
+``timing_m200ppm_s2``     5G   -200 ppm 15,360     0.05 ppm       0.0004 UI
+``timing_0ppm_s3``        5G   0        9,216      0.03 ppm       0.0005 UI
+``timing_2g5_200ppm_s4``  2.5G +200 ppm 15,360     0.04 ppm       0.0006 UI
+``timing_2g5_m200ppm_s5`` 2.5G -200 ppm 15,360     0.01 ppm       0.0003 UI
+``timing_2g5_0ppm_s6``    2.5G 0        10,240     0.02 ppm       0.0006 UI
+========================= ==== ======== ========== ============== ==============
 
-The loop has not yet run against the top-level equalizer and cable model.
+All six pass. The loop has not yet run against the top-level equalizer and
+cable model.

@@ -3,7 +3,15 @@ module tb_abt_timing;
 
   import abt_pkg::*;
 
-  localparam int LoopDelay = 220;  // symbols from a phase code to the samples it sets
+  // Cycles from a phase code to the detector input of the sample it sets: one
+  // slot in the front end, then the converter input (2 slots), the canceller
+  // sum (297 cycles at 5G, 355 at 2.5G), the AGC (2 slots) and the equalizer
+  // from the main sample to the detector outputs (13 advances, 14 and 27
+  // cycles). The loop itself adds 7 cycles.
+  localparam int DelayCycles5G = 1 + 2 + 297 + 2 + 14;
+  localparam int DelayCycles2G5 = 2 + 4 + 355 + 4 + 27;
+  localparam int MaxDelayCycles = DelayCycles2G5;
+
   localparam int IsiSpan = 8;
   localparam real Level = 9.0;
   localparam real Rolloff = 0.5;
@@ -17,10 +25,20 @@ module tb_abt_timing;
   localparam real FreqTolerance = 2147.0;  // 2 ppm in frequency LSBs
   localparam real NoiseRms = 0.3;  // sample noise in symbol units
 
+  // Default gears of the timing loop, overridden by plusargs of the same names
+  int   acquire_kp = 10;
+  int   acquire_ki = 22;
+  int   track_kp = 11;
+  int   track_ki = 24;
+  int   data_kp = 12;
+  int   data_ki = 26;
+
   // CLOCK AND RESET
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   int   errors = 0;
+  bit   rate_2g5 = 1'b0;
+  int   delay_cycles = DelayCycles5G;
 
   always #1.25ns clk = !clk;
 
@@ -53,18 +71,35 @@ module tb_abt_timing;
       .freq_load_value_i(freq_load_value)
   );
 
+  // TIME BASE
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      timebase <= '0;
+      timebase.sym_en <= 1'b1;
+      timebase.blk_start <= 1'b1;
+    end else begin
+      logic [CYCLE_W-1:0] next_cycle;
+      next_cycle = (timebase.cycle == CYCLE_W'(rate_2g5 ? 127 : 63)) ? '0 : timebase.cycle + 1'b1;
+      timebase.cycle     <= next_cycle;
+      timebase.blk_start <= next_cycle == '0;
+      timebase.sym_en    <= !rate_2g5 || !next_cycle[0];
+      timebase.rate      <= rate_2g5 ? RATE_2G5 : RATE_5G;
+    end
+  end
+
   // CHANNEL MODEL
   // The sample of symbol n is taken at code/1024 UI after the nominal
   // instant, and the far end's ideal instant is at PhaseStart + ppm * n.
-  // A larger code samples later. The samples see the code of LoopDelay
-  // symbols earlier, like the equalizer and canceller pipeline.
+  // A larger code samples later. The sample sees the code of delay_cycles
+  // cycles earlier and reaches the detector in the cycle after its slot.
   real ppm;
   real timing_error;
   longint unsigned symbol = 0;
-  int code_line[LoopDelay];
+  int code_line[MaxDelayCycles];
   real symbols[2*IsiSpan+1];
   bit silent = 1'b0;
   int noise_seed = 7;
+  event symbol_done;
 
   function automatic real pulse(real t);
     real x = 3.14159265358979 * t;
@@ -80,38 +115,32 @@ module tb_abt_timing;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      for (int i = 0; i < LoopDelay; i++) code_line[i] <= int'(cfg.phase_code);
+      for (int i = 0; i < MaxDelayCycles; i++) code_line[i] <= int'(cfg.phase_code);
       ted_valid <= 1'b0;
     end else begin
-      real y;
-      real delta;
-      y = 0.0;
-      for (int i = 2 * IsiSpan; i > 0; i--) symbols[i] = symbols[i-1];
-      symbols[0] = ($urandom_range(0, 1) == 1) ? Level : -Level;
-      delta = wrap_ui(real'(code_line[LoopDelay-1]) / 1024.0 - PhaseStart - ppm * real'(symbol));
-      // symbols[IsiSpan] is the symbol being sampled, higher indices are older
-      for (int k = -IsiSpan; k <= IsiSpan; k++) y += symbols[IsiSpan+k] * pulse(real'(k) + delta);
-      y += NoiseRms * real'($dist_normal(noise_seed, 0, 1000)) / 1000.0;
-      timing_error <= delta;
-      // A silent partner leaves noise, and the equalizer still slices it
-      if (silent) y = 3.0 * NoiseRms * real'($dist_normal(noise_seed, 0, 1000)) / 1000.0;
-      ted_sample   <= (SOFT_W + 3)'($rtoi(y * 128.0));
-      ted_decision <= (y >= 0.0) ? (PAM_W + 2)'(9) : -(PAM_W + 2)'(9);
-      ted_valid    <= 1'b1;
-      for (int i = LoopDelay - 1; i > 0; i--) code_line[i] <= code_line[i-1];
+      ted_valid <= 1'b0;
+      if (timebase.sym_en) begin
+        real y;
+        real delta;
+        y = 0.0;
+        for (int i = 2 * IsiSpan; i > 0; i--) symbols[i] = symbols[i-1];
+        symbols[0] = ($urandom_range(0, 1) == 1) ? Level : -Level;
+        delta =
+            wrap_ui(real'(code_line[delay_cycles-1]) / 1024.0 - PhaseStart - ppm * real'(symbol));
+        // symbols[IsiSpan] is the symbol being sampled, higher indices are older
+        for (int k = -IsiSpan; k <= IsiSpan; k++) y += symbols[IsiSpan+k] * pulse(real'(k) + delta);
+        y += NoiseRms * real'($dist_normal(noise_seed, 0, 1000)) / 1000.0;
+        timing_error <= delta;
+        // A silent partner leaves noise, and the equalizer still slices it
+        if (silent) y = 3.0 * NoiseRms * real'($dist_normal(noise_seed, 0, 1000)) / 1000.0;
+        ted_sample   <= (SOFT_W + 3)'($rtoi(y * 128.0));
+        ted_decision <= (y >= 0.0) ? (PAM_W + 2)'(9) : -(PAM_W + 2)'(9);
+        ted_valid    <= 1'b1;
+        symbol       <= symbol + 1;
+        ->symbol_done;
+      end
+      for (int i = MaxDelayCycles - 1; i > 0; i--) code_line[i] <= code_line[i-1];
       code_line[0] <= int'(phase_code);
-      symbol <= symbol + 1;
-    end
-  end
-
-  // TIME BASE
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      timebase <= '0;
-    end else begin
-      timebase.sym_en    <= 1'b1;
-      timebase.cycle     <= timebase.cycle + 1'b1;
-      timebase.blk_start <= (timebase.cycle == 7'd63);
     end
   end
 
@@ -120,6 +149,7 @@ module tb_abt_timing;
     real sum = 0.0;
     real sum_sq = 0.0;
     for (int i = 0; i < count; i++) begin
+      @(symbol_done);
       @(negedge clk);
       sum += timing_error;
       sum_sq += timing_error * timing_error;
@@ -128,9 +158,42 @@ module tb_abt_timing;
     rms  = $sqrt(sum_sq / count);
   endtask
 
+  task automatic track(int kp, int ki, string name, real freq_expect);
+    real mean;
+    real rms;
+    real freq_error;
+    ctl.tim_mode = TIM_TRACK;
+    ctl.tim_kp   = 5'(kp);
+    ctl.tim_ki   = 5'(ki);
+    run_symbols(TrackSymbols, mean, rms);
+    freq_error = $itor(freq) - freq_expect;
+    $display("%s: freq %0d (%.3f ppm off), error mean %.4f rms %.4f UI", name, freq,
+             freq_error / 1073.74, mean, rms);
+    if (rms > MaxTrackRms || mean > MaxTrackMean || mean < -MaxTrackMean) begin
+      $error("%s: tracking error too large", name);
+      errors++;
+    end
+    if (freq_error > FreqTolerance || freq_error < -FreqTolerance) begin
+      $error("%s: frequency term %0d is not the offset %0.0f", name, freq, freq_expect);
+      errors++;
+    end
+  endtask
+
+  // Frequency lock is timed from the start of acquisition
+  longint unsigned acquire_start = 0;
+  longint unsigned lock_symbol = 0;
+  bit lock_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (lock && !lock_seen && ctl.tim_mode == TIM_ACQUIRE) begin
+      lock_seen   <= 1'b1;
+      lock_symbol <= symbol - acquire_start;
+    end
+  end
+
   // WATCHDOG
   initial begin
-    #((AcquireSymbols + TrackSymbols + 4 * HoldSymbols + 1000) * 2.5ns);
+    #((AcquireSymbols + 2 * TrackSymbols + 4 * HoldSymbols + 1000) * 2 * 2.5ns);
     $display("watchdog expired");
     $display("TEST FAILED");
     $fatal(1);
@@ -143,18 +206,32 @@ module tb_abt_timing;
     real freq_expect;
     logic signed [FREQ_W-1:0] held;
     real hold_start;
+    int threshold;
 
     if (!$value$plusargs("ppm=%f", ppm)) ppm = 200.0;
+    rate_2g5 = $test$plusargs("rate2g5");
+    delay_cycles = rate_2g5 ? DelayCycles2G5 : DelayCycles5G;
+    void'($value$plusargs("acquire_kp=%d", acquire_kp));
+    void'($value$plusargs("acquire_ki=%d", acquire_ki));
+    void'($value$plusargs("track_kp=%d", track_kp));
+    void'($value$plusargs("track_ki=%d", track_ki));
+    void'($value$plusargs("data_kp=%d", data_kp));
+    void'($value$plusargs("data_ki=%d", data_ki));
+    $display(
+        "rate %s, %0.0f ppm, %0d cycles from the phase code to the detector, gains %0d/%0d, %0d/%0d, %0d/%0d",
+        rate_2g5 ? "2.5G" : "5G", ppm, delay_cycles, acquire_kp, acquire_ki, track_kp, track_ki,
+        data_kp, data_ki);
     ppm = ppm * 1e-6;
     freq_expect = ppm * 1024.0 * 1048576.0;
 
     ctl = '0;
     cfg = '0;
     ctl.tim_mode = TIM_OFF;
-    ctl.tim_kp = 5'd9;
-    ctl.tim_ki = 5'd21;
+    ctl.tim_kp = 5'(acquire_kp);
+    ctl.tim_ki = 5'(acquire_ki);
     cfg.phase_code = 10'd300;
-    cfg.lock_threshold = 16'd2048;  // about 2 ppm per window
+    cfg.lock_threshold = 16'd1024;  // about 1 ppm per window
+    if ($value$plusargs("lock_threshold=%d", threshold)) cfg.lock_threshold = 16'(threshold);
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
     repeat (20) @(negedge clk);
@@ -166,33 +243,20 @@ module tb_abt_timing;
     end
 
     // Acquisition
-    ctl.tim_mode = TIM_ACQUIRE;
+    acquire_start = symbol;
+    ctl.tim_mode  = TIM_ACQUIRE;
     run_symbols(AcquireSymbols, mean, rms);
-    $display("acquire: freq %0d (expected %0.0f), lock %b, error mean %.4f rms %.4f UI", freq,
-             freq_expect, lock, mean, rms);
+    $display(
+        "acquire: freq %0d (expected %0.0f), lock %b after %0d symbols, error mean %.4f rms %.4f UI",
+        freq, freq_expect, lock, lock_symbol, mean, rms);
     if (lock !== 1'b1) begin
       $error("no frequency lock after acquisition");
       errors++;
     end
 
-    // Tracking with the tracking gains
-    ctl.tim_mode = TIM_TRACK;
-    ctl.tim_kp   = 5'd10;
-    ctl.tim_ki   = 5'd23;
-    run_symbols(TrackSymbols, mean, rms);
-    $display("track: freq %0d, error mean %.4f rms %.4f UI", freq, mean, rms);
-    if (rms > MaxTrackRms || mean > MaxTrackMean || mean < -MaxTrackMean) begin
-      $error("tracking error too large");
-      errors++;
-    end
-    if ($itor(
-            freq
-        ) - freq_expect > FreqTolerance || $itor(
-            freq
-        ) - freq_expect < -FreqTolerance) begin
-      $error("frequency term %0d is not the offset %0.0f", freq, freq_expect);
-      errors++;
-    end
+    // Tracking with the training and data gains
+    track(track_kp, track_ki, "track", freq_expect);
+    track(data_kp, data_ki, "data", freq_expect);
 
     // Partner silent with the frequency held
     ctl.tim_mode = TIM_HOLD_FREQ;
