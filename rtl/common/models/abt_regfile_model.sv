@@ -35,8 +35,12 @@ module abt_regfile_model #(
 
   // ASSERTIONS
   // The check reads only the previous edge's inputs, so it holds from a random start state.
+  logic [BITS-1:0] addressed_word;
+
+  assign addressed_word = mem[raddr_in];
+
   `ABT_ASSERT_NEXT(read_during_write_old, ren_in && wen_in && (raddr_in == waddr_in),
-                   rdata_out == $past(mem[raddr_in]), rclk, 1'b1)
+                   rdata_out == $past(addressed_word), rclk, 1'b1)
   `ABT_ASSERT_KNOWN(read_enable_known, ren_in, rclk, 1'b1)
   `ABT_ASSERT_KNOWN(write_enable_known, wen_in, wclk, 1'b1)
   `ABT_ASSERT_IMPLY(read_address_known, ren_in, !$isunknown(raddr_in), rclk, 1'b1)
