@@ -273,9 +273,9 @@ Sequencer states
      - nothing
      - start command (slave to LISTEN, master to AGC)
    * - 1
-     - LISTEN (slave)
+     - LISTEN
      - silent
-     - DC, FFE, DFE, timing acquisition
+     - slave: DC, AGC, FFE, DFE, timing acquisition; master (after a fallback): nothing
      - proceed command, given once the partner is silent
    * - 2
      - AGC
@@ -325,12 +325,14 @@ Sequencer states
 
 Every training state has the block limit of the register map. A state that
 reaches it raises the timeout interrupt and falls back. A fallback silences TX,
-withdraws any armed THP set and moves a slave to LISTEN and a master to IDLE,
-so that echo training never starts while the partner transmits. Training then
-starts again on a command from software.
+withdraws any armed THP set and moves the block to LISTEN in either role, so
+that echo training never starts while the partner transmits. A master adapts
+nothing in LISTEN. Training starts again with the proceed command, which
+software gives once the partner is silent.
 
-The AGC gain sits after the cancellers. It adapts at the start of TIMING, when
-both ends transmit, and is frozen afterwards.
+The AGC gain sits after the cancellers. A slave adapts it at the start of
+LISTEN, where it hears the partner alone, and every role adapts it again at the
+start of TIMING, when both ends transmit. It is frozen at all other times.
 
 Snapshot and fast retrain
 -------------------------
@@ -399,7 +401,9 @@ Where two requests can meet on one resource, the outcome is as follows.
    * - Start command outside IDLE, proceed command outside LISTEN or SILENT
      - ignored
    * - Stop command in any state
-     - IDLE at the next cycle, TX silent, snapshot kept
+     - IDLE two cycles later, TX silent, any armed THP set withdrawn; a valid
+       snapshot stays valid, and a capture in progress is aborted and leaves no
+       valid snapshot
 
 Resets
 ------
