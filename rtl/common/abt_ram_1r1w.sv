@@ -54,6 +54,8 @@ module abt_ram_1r1w #(
     localparam int unsigned FullAddrWidth = TileAddrWidth + BankWidth;
     localparam int unsigned PaddedWidth = Tiles * TileWidth;
     localparam int unsigned BankSlots = 2 ** BankWidth;
+    localparam int unsigned LastDepth = DEPTH - (Banks - 1) * TileDepth;
+    localparam bit SmallLast = (TileDepth == 128) && (LastDepth <= 64);  // remainder bank 64 deep
 
     logic [FullAddrWidth-1:0] rd_addr_full;
     logic [FullAddrWidth-1:0] wr_addr_full;
@@ -88,15 +90,15 @@ module abt_ram_1r1w #(
       assign bank_wr_en = wr_en_i && (wr_bank == BankWidth'(bank));
 
       for (genvar tile = 0; tile < Tiles; tile++) begin : g_tile
-        if (TileDepth == 64) begin : g_64x64
+        if (TileDepth == 64 || (SmallLast && bank == Banks - 1)) begin : g_64x64
           fakeregfile_64x64 u_macro (
               .rclk     (clk_i),
               .ren_in   (bank_rd_en),
-              .raddr_in (rd_addr_full[TileAddrWidth-1:0]),
+              .raddr_in (rd_addr_full[5:0]),
               .rdata_out(bank_data[bank][tile*TileWidth+:TileWidth]),
               .wclk     (clk_i),
               .wen_in   (bank_wr_en),
-              .waddr_in (wr_addr_full[TileAddrWidth-1:0]),
+              .waddr_in (wr_addr_full[5:0]),
               .wdata_in (wr_data_padded[tile*TileWidth+:TileWidth]),
               .wmask_in ({TileWidth{1'b1}})
           );

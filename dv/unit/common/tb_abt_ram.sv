@@ -1,7 +1,7 @@
 // Testbench of the RAM wrappers in flop and macro configurations.
 module tb_abt_ram;
 
-  localparam int Configs = 9;
+  localparam int Configs = 10;
   localparam int TimeoutCycles = 20000;
 
   logic clk = 1'b0;
@@ -59,6 +59,14 @@ module tb_abt_ram;
       .done_o(done[5]),
       .errors_o(errors[5])
   );
+  abt_ram_1r1w_check #(
+      .DEPTH(320),
+      .WIDTH(48)
+  ) u_1r1w_320 (
+      .clk_i(clk),
+      .done_o(done[9]),
+      .errors_o(errors[9])
+  );
   abt_ram_1p_check #(
       .DEPTH(32),
       .WIDTH(16)
@@ -84,6 +92,12 @@ module tb_abt_ram;
       .errors_o(errors[8])
   );
 
+  // MACRO CHOICE
+  // The 320-word array must end in a 64-word bank. The reference fails to elaborate otherwise.
+  localparam int SmallBankAddr = $bits(
+      u_1r1w_320.u_dut.g_macros.g_bank[2].g_tile[0].g_64x64.u_macro.raddr_in
+  );
+
   // RESULT
   initial begin
     int total;
@@ -94,6 +108,10 @@ module tb_abt_ram;
     total = 0;
     for (int i = 0; i < Configs; i++) begin
       total += errors[i];
+    end
+    if (SmallBankAddr != 6) begin
+      $display("320-word array: last bank is not 64 words deep");
+      total++;
     end
     if (!(&done)) begin
       $display("timeout after %0d cycles", TimeoutCycles);
