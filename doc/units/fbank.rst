@@ -48,15 +48,18 @@ stored X       14 + 14  TX data rounded half up by 2 bits, saturating, exponent
 coefficient W  20 + 20  s2.17, gain in ADC LSB per DAC LSB, so W = 1.0 is 2^17
 product        36       ``W * X`` of one lane, exact
 aligned term   28       ``floor(floor(product / 2^8) / 2^a)``
-output data    16       ``sat16(floor((sum + 2^7) / 2^8))``
-output exp     5        ``e_max - 1``
+sum            32       sum of the aligned terms of a pair, LSB ``2^(e_max - 9)``
+output data    16       ``sat16(floor((floor(2 sum / 2^s) + 1) / 2))``
+output exp     5        ``e_max - 9 + s``
 ============== ======== ==========================================================
 
 For output pair ``p``, ``e_max`` is the largest stored exponent among the
 partitions of ``p`` that are active and whose delay already holds a spectrum
 (0 if there is none). A lane's alignment ``a`` is ``e_max`` minus its own
 exponent, limited to 0..27. The newest spectrum is rounded to 14 bits before it
-enters the MAC, the FDL and the update, so all three see the same value.
+enters the MAC, the FDL and the update, so all three see the same value. The
+output rounding is half up for every shift ``s``, including ``s = 0``, where the
+output is the saturated sum.
 
 Partition ``j`` of receive pair ``p`` is lane ``14p + j``. Partitions 0 to 7
 are E0 to E7 on the pair's own spectrum at delays 0 to 7. Partition
@@ -64,6 +67,31 @@ are E0 to E7 on the pair's own spectrum at delays 0 to 7. Partition
 delay ``d``. In slot 0 a lane forms ``Wr*Xr`` and ``Wi*Xi``, otherwise the
 complex product with three multipliers, ``Wr(Xr+Xi)``, ``Xi(Wr+Wi)`` and
 ``Xr(Wi-Wr)``. The bank has 168 multipliers.
+
+Output exponent
+---------------
+
+The output spectra are block floating. Each receive pair gets its own shift
+``s`` per block, predicted from the previous block of that pair, so that the
+previous block's largest sum would leave with one spare bit:
+
+* ``w`` is the width of the largest sum of the previous block, the smallest
+  ``w`` for which every real and imaginary sum ``v`` of its 64 slots satisfies
+  ``-2^(w-1) <= v < 2^(w-1)``. It is taken on the exact 32-bit sums, before
+  rounding and saturation.
+* ``s = min(max(w + b_prev - b - 15, 0), 16)``, where ``b = e_max - 9`` is the
+  sum LSB exponent of this block and ``b_prev`` that of the previous block.
+* After reset, and after a block whose output was forced to zero because the
+  coefficients were not yet written, the shift is 8. This gives ``e_max - 1``,
+  the exponent of a full-scale sum.
+
+A block whose peak more than doubles over the previous one saturates, and the
+next block takes a larger exponent from the unsaturated sums. Blocks are
+counted in sweep order, so a pipeline restart does not reset the prediction.
+On the 100 m reference channel the output exponent settles between -2 and 0,
+where a fixed ``e_max - 1`` gave 2. The output IFFTs keep two more bits of
+the result (see the transform note), so the estimate reaches the canceller sum
+with an LSB of 1/8 to 1/2 ADC LSB.
 
 Active partitions
 -----------------
@@ -89,8 +117,9 @@ Cycle Work
 4     coefficient word on ``coef_rd_o``, pre-adders
 5     three multipliers per lane
 6     post-adders, alignment
-7-9   adder tree, one level per cycle, rounding constant in the second
-10    rounding and saturation
+7-9   adder tree: 14 to 7, 7 to 3, 3 to 1 terms
+9     shift of the next block, when its first slot enters the sum
+10    peak of the block, rounding and saturation
 11    slot on ``out_spec_o``
 ===== =================================================================
 
@@ -100,7 +129,10 @@ receive pair in ``pair``. The spectra on ``fdl_rd_o`` are held for three cycles
 inside the unit so that the MAC meets the coefficient word, because the update
 needs its FDL taps three cycles before the coefficient word (see the update
 note). Exponents and the active set are held in per-stage copies, so a sweep can
-start in the cycle after the previous one ends.
+start in the cycle after the previous one ends. In that case the last slot of
+the previous block is still in the sum register when the next shift is chosen,
+and its sums are taken into the peak directly. The adder trees and the output
+rounding of each pair sit in ``abt_fbank_out``.
 
 RAM use
 -------
@@ -142,7 +174,28 @@ pipeline before sweep 11. Every output slot and exponent, and a hash of every
 FDL word and its exponents, match the reference model
 (``dv/unit/canceller/canc_model.py``) bit for bit. The output timing (11 cycles)
 is checked too. The vectors are written by ``dv/unit/canceller/gen_vectors.py``
-into ``dv/tests/cases/canceller/``.
+into ``dv/tests/cases/canceller/``. Across the four canceller scenarios the
+output exponents range from -5 to 9, and the outputs of the update scenarios
+include saturated blocks.
+
+``canceller_resolution`` loads the 100 m reference channel's own echo and NEXT
+responses as coefficients and passes 120 blocks of random DAC codes through the
+bit-true TX FFT of the reference model, the filter bank model and the fine
+output IFFT (merge and output from the transform note, core from the reference
+model). It compares the estimate with the linear convolution of the codes with
+the taps that the coefficients hold, after 12 blocks of settling.
+
+======== ================= ============== ========= ===============================
+Rate     Output exponent   Estimate rms   Error rms Ceiling per pair
+======== ================= ============== ========= ===============================
+5G       -2 to 0           250.9 LSB      0.326 LSB 57.7, 58.1, 57.5, 57.6 dB
+2.5G     -2 to 0           209.3 LSB      0.284 LSB 57.6, 57.3, 57.4, 57.2 dB
+======== ================= ============== ========= ===============================
+
+No output component saturated in these runs. The fixed exponent ``e_max - 1``
+with the plain IFFT output allowed about 38 dB at 5G and 36 dB at 2.5G in the
+reference model. The remaining error comes mostly from the 14-bit stored TX
+spectra, which alone allow about 60 dB.
 
 Not built
 ---------

@@ -123,8 +123,12 @@ same candidate.
 
 * Launch: the partition's coefficients are tapped from ``coef_rd_i`` and sent
   on ``con_o`` in slot order, ``data = sat16(floor((W + 8) / 16))`` with
-  exponent -13. The tag is ``XF_CON_IFFT``, pair, partition and the sweep's
-  epoch. ``con_o`` leaves five cycles after the TX slot.
+  value exponent -13. The tag is ``XF_CON_IFFT``, pair, partition and the
+  sweep's epoch. ``con_o`` leaves five cycles after the TX slot.
+* Both constraint streams carry their exponent plus 16 (``CON_EXP_BIAS``), so
+  ``con_o.exp`` is 3 and a result with ``exp`` has the value exponent
+  ``e_C = exp - 16``. The corrections of a converged partition lie far below
+  2^-16, where the 5-bit field cannot reach.
 * The transform unit must return the correction, not the constrained spectrum:
   the spectrum of taps 64 to 127 of the IFFT of the launched data, with taps 0
   to 63 zeroed, tagged ``XF_CON_FFT`` with the launch's pair, partition and
@@ -134,7 +138,9 @@ same candidate.
   launch epoch modulo 8). Others are dropped. A record not answered within
   eight blocks is dropped when its slot is reused.
 * The result is stored by slot and merged into the first sweep whose cycle 2
-  comes after the result's first slot:
+  comes after the result's first slot, which is the sweep five blocks after the
+  launch at 5G and three blocks after it at 2.5G with the transform unit's
+  299-cycle constraint latency:
   ``W <- sat20(W - round(C * 2^(e_C + 17)))``, rounded half up for negative
   shifts. The lane of that partition serves it in that sweep, and the lane's
   other partition is not updated in that block.
@@ -165,43 +171,52 @@ Cycle Work
 Update delay and latency budget
 -------------------------------
 
-Sweep ``n`` starts ``s_n = 64n + 64 + p`` cycles after the first TX symbol of
-block ``n`` at 5G, where ``p`` is the TX FFT's delay after the block. The error
-spectrum of block ``m`` must start (``t_e``) between 67 and 4 cycles before
-sweep ``m + D`` starts, so
+The update delay ``D`` is ``UPDATE_DELAY_5G`` (5) at 5G and
+``UPDATE_DELAY_2G5`` (4) at 2.5G, both in the package. The rate is taken at the
+first slot of each sweep with the rest of the block context, and it selects the
+expected error epoch ``n - D`` and the FDL delay ``d + D`` of every gradient
+lane (a 2:1 choice per lane). The FDL holds 12 stored spectra for the 5G delay.
 
-``t_e(m) + 4 <= s_(m+D) <= t_e(m) + 67``.
+Cycles below count from the ``blk_start`` of block ``m``, with the stream
+phases of the transform note and the canceller sum note. ``t_e`` is the first
+error slot of block ``m`` at the update, and ``s`` is the first TX slot of the
+sweep that uses it.
 
-The upper bound comes from the one-block error buffer. With the transform
-unit's current constants (window read 2 cycles into the next block, forward
-path 115 cycles, inverse path 117 cycles, error read 2 cycles after the first
-error sample) and ``a`` cycles in the canceller sum:
+=================================================== ====== ====== ====== ======
+Step                                                5G     5G     2.5G   2.5G
+                                                    cycles cycle  cycles cycle
+=================================================== ====== ====== ====== ======
+TX FFT input, point 0                               4      4      68     68
+TX FFT, first slot of sweep ``m`` (forward path)    115    119    115    183
+filter bank, first output slot                      11     130    11     194
+output IFFT, first estimate point                   117    247    117    311
+canceller sum, first ``r``                          50     297    44     355
+slicer lag, first error sample                      17     314    33     388
+error FFT read and forward path (``t_e``)           119    433    183    571
+scaled error written                                3      436    3      574
+=================================================== ====== ====== ====== ======
 
-====================================================== ======= ===========
-Step                                                   cycles  cycle
-====================================================== ======= ===========
-TX block complete, TX FFT read starts                  66      66
-TX FFT, first slot of sweep ``n``                      115     181
-filter bank, first output slot                         11      192
-output IFFT, first estimate sample                     117     309
-canceller sum, first ``r`` sample                      a       309 + a
-slicer error timing (16 symbols)                       16      325 + a
-error FFT read starts                                  2       327 + a
-error FFT, first error slot (``t_e``)                  115     442 + a
-scaled error written and seen by the sweep             4       446 + a
-====================================================== ======= ===========
+The sweep that uses error block ``m`` starts at ``s = 64(m + D) + 119`` at 5G
+and ``s = 128(m + D) + 183`` at 2.5G. It must find block ``m`` written and not
+yet overwritten by block ``m + 1``:
 
-``64D + 181 >= 446 + a`` needs D = 5 for 0 <= a <= 55. D = 4 holds only if the
-three transform paths return to about 90 cycles each (then ``t_e = 365 + a``
-and D = 4 holds for 0 <= a <= 43). The RTL takes D from ``UPDATE_DELAY_5G`` in
-the package (4 at present), and the FDL depth follows it. The three RTL benches
-pass with D = 4, and also with D = 5 when the package and the model are set to
-5. At D = 5 the FDL grows to 12 stored spectra (1344 bits, one more 64x64
-register file, 4.1 kbit).
+* ``t_e + 4 <= s``, so that the first scaled slot is written before the sweep
+  starts,
+* ``s <= t_e + 66`` at 5G and ``s <= t_e + 130`` at 2.5G, so that every slot is
+  read before block ``m + 1`` writes it.
 
-At 2.5G the transform constants give ``t_e = 650 + a'`` and
-``s_(m+D) = 128D + 309``, with a buffer bound of ``t_e + 131``. D = 3 fits for
-``a' <= 39``. The RTL uses the 5G value at both rates for now.
+================ ======= ====== ============ ============ ==========================
+Rate             D       ``s``  lower bound  upper bound  margin
+================ ======= ====== ============ ============ ==========================
+5G               5       439    437          499          2 cycles early, 60 late
+2.5G             4       695    575          701          120 cycles early, 6 late
+================ ======= ====== ============ ============ ==========================
+
+No single delay serves both rates. D = 4 at 5G is 62 cycles too early, and
+D = 5 at 2.5G is 122 cycles too late, which would make every 2.5G sweep find
+block ``m + 1`` and never adapt. A change of more than 2 cycles in the transform
+latency, the filter bank or the canceller sum at 5G, or of more than 6 cycles
+at 2.5G, needs a new delay.
 
 Slicer error through the FFE
 ----------------------------
@@ -276,19 +291,61 @@ must match the model, which starts afresh at block 10. Block 9 is not checked.
 bit-true model on the 100 m reference channel at 5G for 700 blocks with every
 partition adapting at step shift 2, with ``numpy.fft`` rounded to 16 bits and a
 block exponent in place of the transform unit and no partner signal or noise.
-The cancellation of echo and NEXT together must reach 50 dB (it reaches 56 dB).
-Longer runs of the same set-up settled near 71 dB, reaching 50 dB after about
+The cancellation of echo and NEXT together must reach 50 dB. It reached 53.3 dB
+with the block-floating filter bank output and the constraint exponent bias.
+Longer runs of the earlier set-up settled near 71 dB, reaching 50 dB after about
 620 blocks at step shift 2 and about 1000 at step shift 3. Step shift 1 was
-slower than 2, and step shift 0 diverged.
+slower than 2, and step shift 0 diverged. These longer runs have not been
+repeated since.
 
 Faults put into a copy of the RTL (parity select, freeze, the error epoch check,
 the tag check on epoch and partition, the capture gate, coefficient saturation)
 each made ``canceller_update_s1`` fail. Removing the reset resynchronization of
 the filter bank or the clearing sweep made ``canceller_reset_s1`` fail.
 
+Whole canceller
+---------------
+
+``dv/unit/canceller/tb_canc_chain.sv`` connects the transform unit, the filter
+bank, the update and the canceller sum as the top level does, and drives the
+DAC codes and ADC samples of the 100 m reference channel on its own time base.
+``chain_vectors.py`` writes the stimulus and the expected values into
+``build/canceller`` when the bench starts.
+
+* ``conv`` loads the channel's echo and NEXT responses, 64 taps per partition,
+  as coefficients in sweep 3 with adaptation off. From block 7 every ``r`` must
+  lie within 2 ADC LSB (32 in s11.4) of ``16 (rx - y)``, where ``y`` is the
+  linear convolution of the DAC codes with the taps that the coefficients hold.
+  The coefficient RAM is addressed by stream slot, so word ``s`` holds the bin
+  that the transform note gives for slot ``s``.
+* ``train`` trains echo and NEXT from zero on the same channel and compares the
+  cancellation over the last 16 blocks with the bench's model of the same
+  algorithm (``test_canc_convergence.train_on``: the bit-true filter bank and
+  update, ``numpy.fft`` for the transforms, the same update delay and constraint
+  return). The bench passes if it comes within 3 dB of the model.
+* In both, every sweep from ``D + 1`` on must find the error block of its own
+  block minus ``D`` (R1), at 5G and at 2.5G.
+
+The model trains with step shift 2 in ADC LSB. ``r`` reaches the error FFT in
+s11.4, so the error spectrum is 16 times larger and the RTL runs step shift 6
+for the same step. The gear schedule must allow for this in ECHO and NEXT.
+
+================================== ======= ====================================================
+Test                               Blocks  Result
+================================== ======= ====================================================
+``canceller_chain_conv_5g_s1``     40      8,448 samples, worst 1.38 ADC LSB, rms 0.33 ADC LSB
+``canceller_chain_conv_2g5_s2``    40      8,448 samples, worst 1.13 ADC LSB, rms 0.28 ADC LSB
+``canceller_chain_train_5g_s3``    600     44.5 dB, model 46.2 dB
+``canceller_chain_train_2g5_s4``   600     50.6 dB, model 51.3 dB
+================================== ======= ====================================================
+
+Every sweep found its error block in all four runs. Training tracks the model
+within 2 dB at every eighth of the run. A copy of the update with the 5G delay
+at both rates made ``canceller_2g5_s1`` fail, and the constraint turnaround
+without its scaling left the 5G training run at 34 dB after 600 blocks.
+
 Not built
 ---------
 
 * Capture (``cap_o``) and restore merge (``res_i``).
 * The error rotation above.
-* A separate update delay for 2.5G.

@@ -56,7 +56,7 @@ Port              Dir   Function
 ``cap_i``         in    coefficient spectrum of a partition to capture, slot order
 ``res_i``         in    restore taps, 32 points per stream (below)
 ``tx_spec_o``     out   TX spectra, slot order
-``echo_est_o``    out   echo and NEXT estimate, time points 0..31 in path order
+``echo_est_o``    out   echo and NEXT estimate, time points 0..31 in path order, fine
 ``err_spec_o``    out   error spectra, slot order
 ``con_o``         out   constraint correction spectrum, slot order
 ``cap_o``         out   captured taps, time points 0..31 in path order
@@ -79,11 +79,12 @@ definitions, with ``x`` the 128 real samples and ``X`` the 65 bins.
   ``W = exp(-2 pi j / 128)``. The output exponent is the input exponent plus 7.
 * Inverse transforms give the normalized inverse,
   ``x[n] = (1/128) sum X[k] W^(-nk)`` over all 128 bins of the Hermitian
-  spectrum. The output exponent is the input exponent plus 1.
+  spectrum. The output exponent is the input exponent plus 1, except for the
+  output IFFTs, whose fine output has the input exponent minus 1.
 
 An output exponent outside -16..15 is a producer error and is caught by an
 assertion. Forward inputs must therefore have an exponent of at most 8, and
-inverse inputs at most 14.
+inverse inputs at most 14 (fine output at least -15).
 
 A time-domain block is 64 complex points with ``re`` = sample ``2m`` and ``im``
 = sample ``2m + 1``, and ``idx`` = ``m``. A spectrum is 64 slots, ``idx`` being
@@ -186,8 +187,17 @@ The merge uses its conjugate. All twiddles are s1.14, 16 bits.
 **Inverse output.** The core output ``v`` at position ``q`` gives time point
 ``bitrev6(q)`` as ``sat(round(v.im / 4)) + j sat(round(v.re / 4))``.
 
-A forward transform of real input never saturates except at +32768, and an
-inverse never saturates.
+**Fine output.** The output IFFTs (paths 4..7 fed by ``out_spec_i``) give
+``sat(v.im) + j sat(v.re)`` instead, keeping the two fraction bits, with the
+exponent two lower. The echo estimate is far below the full scale of its
+spectrum, because the filter bank normalizes the spectrum's peak bin, so the
+fine output rarely comes near saturation. The path takes the choice with its
+first input point (``fine_i``) and keeps it with the job, so a fine job and a
+plain one can follow each other on a path.
+
+A forward transform of real input never saturates except at +32768, and a plain
+inverse never saturates. A fine inverse saturates when a time point exceeds a
+quarter of the 16-bit range in plain units.
 
 Staging
 -------
@@ -223,10 +233,25 @@ unshifted. The tag is error FFT, the pair, partition 0 and ``err_epoch_i``.
 partition with its tag. Path 12 forms ``w = IFFT(W)``, the buffer keeps time
 points 32..63 (taps 64..127) and feeds ``[taps 0..63 = 0, taps 64..127]`` to
 path 13, so ``con_o`` is the correction ``C = FFT(w with taps 0..63 zeroed)``.
-The update applies the constraint as ``W - C``. The correction is small once
-the partition has converged, so its 16-bit rounding stays small against ``W``.
+The update applies the constraint as ``W - C``.
+
+The kept taps 64..127 are small against the coefficients, and the forward
+transform would round most of them away at the scale of the inverse output. The
+buffer therefore scales them up before the FFT:
+
+* ``spare`` is the number of sign bits beyond the first that every real and
+  imaginary part of the 32 kept points has (15 when they are all zero),
+* ``shift = min(spare, e + 16)``, with ``e`` the exponent of the inverse output,
+  so that the scaled exponent stays at -16 or above,
+* each kept point enters the FFT as ``d * 2^shift``, which cannot overflow, with
+  exponent ``e - shift``.
+
 ``con_o`` carries the tag of ``con_i`` with the kind changed to constraint FFT
-and the exponent of ``con_i`` plus 8.
+and the exponent of ``con_i`` plus 8 minus ``shift``. The buffer starts the FFT
+65 cycles after the first inverse output point, once the last kept point has
+been written, because the FFT takes its exponent with its first point. Without
+the scaling the canceller bench trained to 34 dB in 600 blocks at 5G, against
+46 dB for the NumPy model of the same algorithm.
 
 **Capture.** ``cap_i`` is transformed by path 12 without the ``(-1)^k`` and
 ``cap_o`` carries taps 0..63 as points 0..31 with exponent plus 1 and the
@@ -260,7 +285,7 @@ forward                         115       input register 1, core 76, pairing 31,
                                           split 7
 inverse                         117       input register 1, merge and pairing 38,
                                           core 76, output register 2
-constraint (``con_i`` to        252       inverse 117, turnaround 20, forward 115
+constraint (``con_i`` to        299       inverse 117, turnaround 67, forward 115
 ``con_o``)
 =============================== ========= ==========================================
 
@@ -281,7 +306,7 @@ TX FFT input, point 0       4                       68
 ``tx_spec_o`` slot 0        119                     183
 ``err_spec_o`` slot 0       ``err_first_i`` + 119   ``err_first_i`` + 183
 ``echo_est_o`` point 0      ``out_spec_i`` + 117    ``out_spec_i`` + 117
-``con_o`` slot 0            ``con_i`` + 252         ``con_i`` + 252
+``con_o`` slot 0            ``con_i`` + 299         ``con_i`` + 299
 ``cap_o`` point 0           ``cap_i`` + 117         ``cap_i`` + 117
 ``res_o`` slot 0            ``res_i`` + 115         ``res_i`` + 115
 =========================== ======================= =======================
@@ -324,7 +349,14 @@ IFFTs, constraints and captures on path 12, and then RESTORE with restore FFTs
 on paths 4..11 while output spectra and error blocks keep arriving and must be
 dropped. Its stimulus and
 expected blocks come from ``dv/unit/xform/xform_unit_vectors.py``. ``+RATE_2G5``
-runs the same blocks on the 2.5G time base.
+runs the same blocks on the 2.5G time base. The estimate is checked in its fine
+format, with the error divided by 4 so that every port is measured in the LSB
+of a plain inverse output. Every fourth constraint job carries the spectrum of
+64 taps, whose tail is only rounding residue, with input exponents of -8 and
+4, so the turnaround scales it up as far as the exponent allows. A correction
+may leave with an exponent up to 15 below ``exp + 8`` and is compared in the
+LSB of ``exp + 8``. The bench fails if no correction was scaled. The path bench
+runs plain jobs only.
 
 ============================= ==================== ============ ==============
 Test                          Blocks checked       Worst error  RMS error
@@ -332,16 +364,18 @@ Test                          Blocks checked       Worst error  RMS error
 ``xform_path_s1``             65 jobs              1.07 LSB     0.32 LSB
 ``xform_path_reset_s2``       63 jobs, 2 lost      1.09 LSB     0.31 LSB
 ``xform_path_flush_s4``       63 jobs, 2 lost      1.07 LSB     0.31 LSB
-``xform_unit_s1``             230 output blocks    1.06 LSB     0.31 LSB
-``xform_unit_s2``             230 output blocks    1.09 LSB     0.31 LSB
-``xform_unit_2g5_s3``         230 output blocks    1.03 LSB     0.31 LSB
+``xform_unit_s1``             230 output blocks    0.88 LSB     0.27 LSB
+``xform_unit_s2``             230 output blocks    0.99 LSB     0.27 LSB
+``xform_unit_2g5_s3``         230 output blocks    0.97 LSB     0.28 LSB
 ============================= ==================== ============ ==============
 
-All six pass in the simulator and also build and pass under Verilator 5.052.
+All six pass in the simulator. They were also built and passed under Verilator
+5.052 before the fine output was added, and have not been run there since.
 ``xform_path_bittrue_s1`` runs the path bench on the vectors of the reference
 model in ``dv/model`` with a limit of 0 LSB, and its 33 jobs match bit for bit.
 Timing was checked by synthesis at 2.5 ns on the ASAP7 slow corner, with the
-clock met after area recovery in both runs.
+clock met after area recovery in both runs. The figures below predate the fine
+output.
 
 ================== ========= =========== ==============
 Synthesized        Cells     Registers   Area (um^2)

@@ -8,6 +8,11 @@ package abt_canc_pkg;
   localparam int unsigned SPEC_DROP = XF_W - SPEC_W;  // LSBs dropped when a spectrum is stored
   localparam int unsigned GRAD_LANES_PER_PAIR = NUM_GRAD_LANES / NUM_PAIRS;
 
+  // CONSTRAINT STREAMS
+  // The correction of a converged partition lies far below 2^-16, so the constraint streams
+  // carry their exponent plus this bias to keep it inside the 5-bit field.
+  localparam int signed CON_EXP_BIAS = 16;
+
   // STORED SPECTRUM
   // Rounds a transform output component to the stored width, half up, saturating.
   function automatic logic signed [SPEC_W-1:0] spec_round(logic signed [XF_W-1:0] value);

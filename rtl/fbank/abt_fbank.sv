@@ -27,16 +27,15 @@ module abt_fbank
   localparam int unsigned ProdW = COEF_W + SPEC_W + 2;
   localparam int unsigned ProdDrop = 8;  // LSBs dropped before alignment
   localparam int unsigned AlignW = ProdW - ProdDrop;
-  localparam int unsigned SumW = AlignW + 4;
-  localparam int unsigned OutShift = 16;  // output LSB in product LSBs at the largest exponent
-  localparam int unsigned OutRound = OutShift - ProdDrop;
   localparam int unsigned AlignMaxW = 5;
+  localparam int unsigned BaseW = XF_EXP_W + 2;
 
   // PIPELINE STAGES (cycle after the TX spectrum slot arrives)
   localparam int unsigned StageFdl = 1;
   localparam int unsigned StageCoefRead = StageFdl + COEF_LAG - 1;
   localparam int unsigned StageMac = StageFdl + COEF_LAG;
   localparam int unsigned StageAlign = StageMac + 2;
+  localparam int unsigned StageSum = StageMac + 5;
   localparam int unsigned StageOut = StageMac + 7;
 
   typedef struct packed {
@@ -51,6 +50,7 @@ module abt_fbank
   typedef spec_cplx_t [NUM_PAIRS-1:0][MacTaps-1:0] mac_spec_t;
   typedef logic [AlignMaxW-1:0] align_t;
   typedef logic signed [XF_EXP_W-1:0] exp_t;
+  typedef logic signed [BaseW-1:0] base_t;
 
   // SLOT CONTROL PIPELINE
   slot_ctl_t slot_in;
@@ -224,8 +224,8 @@ module abt_fbank
   exp_t   [NUM_PAIRS-1:0] max_exp_q;
   align_t [NUM_LANES-1:0] align_next_q;
   align_t [NUM_LANES-1:0] align_q;
-  exp_t   [NUM_PAIRS-1:0] out_exp_next_q;
-  exp_t   [NUM_PAIRS-1:0] out_exp_align_q;
+  base_t  [NUM_PAIRS-1:0] base_next_q;
+  base_t  [NUM_PAIRS-1:0] base_align_q;
 
   function automatic logic lane_in_use(logic [NUM_LANES-1:0] active, logic [FillW-1:0] fill,
                                        int unsigned pair, int unsigned part);
@@ -256,11 +256,11 @@ module abt_fbank
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      align_next_q   <= '0;
-      out_exp_next_q <= '0;
+      align_next_q <= '0;
+      base_next_q  <= '0;
     end else if (stage_q[StageFdl+1].first) begin
       for (int pair = 0; pair < NUM_PAIRS; pair++) begin
-        out_exp_next_q[pair] <= max_exp_q[pair] + XF_EXP_W'(OutShift - COEF_FRAC);
+        base_next_q[pair] <= BaseW'(max_exp_q[pair]) + BaseW'(ProdDrop) - BaseW'(COEF_FRAC);
         for (int part = 0; part < NUM_PARTS; part++) begin
           logic signed [XF_EXP_W:0] gap;
           gap = (XF_EXP_W + 1)'(max_exp_q[pair]) -
@@ -281,7 +281,6 @@ module abt_fbank
   logic                 coef_swept_q;
   logic                 coef_ok_read_q;
   logic                 coef_ok_align_q;
-  logic                 coef_ok_out_q;
   logic [NUM_LANES-1:0] lane_active_mac_q;
   logic [NUM_LANES-1:0] lane_active_align_q;
 
@@ -290,11 +289,10 @@ module abt_fbank
       coef_swept_q        <= 1'b0;
       coef_ok_read_q      <= 1'b0;
       coef_ok_align_q     <= 1'b0;
-      coef_ok_out_q       <= 1'b0;
       lane_active_mac_q   <= '0;
       lane_active_align_q <= '0;
       align_q             <= '0;
-      out_exp_align_q     <= '0;
+      base_align_q        <= '0;
     end else begin
       if (stage_q[StageCoefRead].last) begin
         coef_swept_q <= 1'b1;
@@ -308,11 +306,8 @@ module abt_fbank
       if (stage_q[StageAlign-1].first) begin
         lane_active_align_q <= lane_active_mac_q;
         align_q             <= align_next_q;
-        out_exp_align_q     <= out_exp_next_q;
+        base_align_q        <= base_next_q;
         coef_ok_align_q     <= coef_ok_read_q;
-      end
-      if (stage_q[StageOut-1].first) begin
-        coef_ok_out_q <= coef_ok_align_q;
       end
     end
   end
@@ -429,104 +424,40 @@ module abt_fbank
     end
   end
 
-  // ADDER TREES
-  // One adder level per stage. The rounding constant of the output rides in the second level.
-  localparam int unsigned Level1 = (NUM_PARTS + 1) / 2;
-  localparam int unsigned Level2 = (Level1 + 2) / 2;
+  // OUTPUT SPECTRA
+  xf_cplx_t [NUM_PAIRS-1:0] out_data;
+  exp_t     [NUM_PAIRS-1:0] out_exp;
 
-  logic signed [NUM_PAIRS-1:0][Level1-1:0][  AlignW:0] level1_re_q;
-  logic signed [NUM_PAIRS-1:0][Level1-1:0][  AlignW:0] level1_im_q;
-  logic signed [NUM_PAIRS-1:0][Level2-1:0][AlignW+1:0] level2_re_q;
-  logic signed [NUM_PAIRS-1:0][Level2-1:0][AlignW+1:0] level2_im_q;
-  logic signed [NUM_PAIRS-1:0][       1:0][AlignW+2:0] level3_re_q;
-  logic signed [NUM_PAIRS-1:0][       1:0][AlignW+2:0] level3_im_q;
-
-  function automatic logic signed [AlignW:0] level1_term(
-      logic signed [NUM_PARTS-1:0][AlignW-1:0] terms, int unsigned index);
-    logic signed [AlignW:0] total;
-    total = (AlignW + 1)'($signed(terms[2*index]));
-    if (2 * index + 1 < NUM_PARTS) begin
-      total = total + (AlignW + 1)'($signed(terms[2*index+1]));
-    end
-    return total;
-  endfunction
-
-  function automatic logic signed [AlignW+1:0] level2_term(
-      logic signed [Level1-1:0][AlignW:0] terms, int unsigned index);
-    logic signed [AlignW+1:0] total;
-    total = (AlignW + 2)'($signed(terms[2*index]));
-    if (2 * index + 1 < Level1) begin
-      total = total + (AlignW + 2)'($signed(terms[2*index+1]));
-    end else begin
-      total = total + (AlignW + 2)'(1 <<< (OutRound - 1));
-    end
-    return total;
-  endfunction
-
-  always_ff @(posedge clk_i) begin
-    for (int pair = 0; pair < NUM_PAIRS; pair++) begin
-      for (int index = 0; index < Level1; index++) begin
-        level1_re_q[pair][index] <= level1_term(aligned_re_q[pair], index);
-        level1_im_q[pair][index] <= level1_term(aligned_im_q[pair], index);
-      end
-      for (int index = 0; index < Level2; index++) begin
-        level2_re_q[pair][index] <= level2_term(level1_re_q[pair], index);
-        level2_im_q[pair][index] <= level2_term(level1_im_q[pair], index);
-      end
-      for (int index = 0; index < 2; index++) begin
-        level3_re_q[pair][index] <= (AlignW + 3)'($signed(
-            level2_re_q[pair][2*index]
-        )) + (AlignW + 3)'($signed(
-            level2_re_q[pair][2*index+1]
-        ));
-        level3_im_q[pair][index] <= (AlignW + 3)'($signed(
-            level2_im_q[pair][2*index]
-        )) + (AlignW + 3)'($signed(
-            level2_im_q[pair][2*index+1]
-        ));
-      end
-    end
+  for (genvar pair = 0; pair < NUM_PAIRS; pair++) begin : g_out
+    abt_fbank_out #(
+        .TERMS (NUM_PARTS),
+        .TERM_W(AlignW)
+    ) u_out (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .term_re_i(aligned_re_q[pair]),
+        .term_im_i(aligned_im_q[pair]),
+        .start_i  (stage_q[StageSum].first),
+        .data_ok_i(coef_ok_align_q),
+        .base_i   (base_align_q[pair]),
+        .slot_i   (stage_q[StageSum+1].valid),
+        .data_o   (out_data[pair]),
+        .exp_o    (out_exp[pair])
+    );
   end
 
-  // OUTPUT SPECTRA
-  function automatic logic signed [XF_W-1:0] out_round(logic signed [AlignW+2:0] left,
-                                                       logic signed [AlignW+2:0] right);
-    logic signed [SumW-1:0] rounded;
-    rounded = (SumW'(left) + SumW'(right)) >>> OutRound;
-    if (rounded > SumW'((1 <<< (XF_W - 1)) - 1)) begin
-      return XF_W'((1 <<< (XF_W - 1)) - 1);
-    end
-    if (rounded < -SumW'(1 <<< (XF_W - 1))) begin
-      return XF_W'(1 <<< (XF_W - 1));
-    end
-    return XF_W'(rounded);
-  endfunction
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      out_spec_o <= '0;
-    end else begin
-      for (int pair = 0; pair < NUM_PAIRS; pair++) begin
-        out_spec_o[pair].valid     <= stage_q[StageOut-1].valid;
-        out_spec_o[pair].first     <= stage_q[StageOut-1].first;
-        out_spec_o[pair].last      <= stage_q[StageOut-1].last;
-        out_spec_o[pair].idx       <= stage_q[StageOut-1].slot;
-        out_spec_o[pair].tag.kind  <= XF_OUT_IFFT;
-        out_spec_o[pair].tag.pair  <= PAIR_W'(pair);
-        out_spec_o[pair].tag.part  <= '0;
-        out_spec_o[pair].tag.epoch <= stage_q[StageOut-1].epoch;
-        if (stage_q[StageOut-1].first) begin
-          out_spec_o[pair].exp <= out_exp_align_q[pair];
-        end
-        // Coefficient words are unknown until the first sweep has written them back.
-        if (stage_q[StageOut-1].valid && (stage_q[StageOut-1].first ? coef_ok_align_q : coef_ok_out_q))
-        begin
-          out_spec_o[pair].data.re <= out_round(level3_re_q[pair][0], level3_re_q[pair][1]);
-          out_spec_o[pair].data.im <= out_round(level3_im_q[pair][0], level3_im_q[pair][1]);
-        end else begin
-          out_spec_o[pair].data <= '0;
-        end
-      end
+  always_comb begin
+    for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+      out_spec_o[pair]           = '0;
+      out_spec_o[pair].valid     = stage_q[StageOut].valid;
+      out_spec_o[pair].first     = stage_q[StageOut].first;
+      out_spec_o[pair].last      = stage_q[StageOut].last;
+      out_spec_o[pair].idx       = stage_q[StageOut].slot;
+      out_spec_o[pair].tag.kind  = XF_OUT_IFFT;
+      out_spec_o[pair].tag.pair  = PAIR_W'(pair);
+      out_spec_o[pair].tag.epoch = stage_q[StageOut].epoch;
+      out_spec_o[pair].exp       = out_exp[pair];
+      out_spec_o[pair].data      = stage_q[StageOut].valid ? out_data[pair] : '0;
     end
   end
 
@@ -534,7 +465,7 @@ module abt_fbank
   localparam exp_t ExpStoredMax = exp_t'((1 << (XF_EXP_W - 1)) - 1 - int'(SPEC_DROP));
 
   logic unused;
-  assign unused = ^{timebase_i, ctl_i, stage_q[StageOut]};
+  assign unused = ^{timebase_i, ctl_i};
 
   for (genvar pair = 1; pair < NUM_PAIRS; pair++) begin : g_tx_aligned
     `ABT_ASSERT(tx_streams_aligned,
@@ -559,21 +490,35 @@ module abt_fbank
   logic [NUM_SLOTS-1:0] slot_seen_q;
   logic [NUM_SLOTS-1:0] coef_pending_q;
 
+  // A pipeline restart may cut the TX stream in the middle of a block without last, so the
+  // shape is checked again from the next first slot.
+  logic                 shape_synced_q;
+  logic                 shape_live;
+
+  assign shape_live = slot_in.valid && (shape_synced_q || slot_in.first);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      slot_count_q <= '0;
-      slot_seen_q  <= '0;
-    end else if (slot_in.valid) begin
+      slot_count_q   <= '0;
+      slot_seen_q    <= '0;
+      shape_synced_q <= 1'b0;
+    end else if (ctl_i.pipe_restart) begin
+      slot_count_q   <= '0;
+      slot_seen_q    <= '0;
+      shape_synced_q <= 1'b0;
+    end else if (shape_live) begin
+      shape_synced_q <= 1'b1;
       slot_count_q <= slot_in.last ? '0 : (slot_in.first ? 1 : slot_count_q + 1'b1);
-      slot_seen_q  <= slot_in.last ? '0 :
+      slot_seen_q    <= slot_in.last ? '0 :
           ((slot_in.first ? '0 : slot_seen_q) | (NUM_SLOTS'(1) << slot_in.slot));
     end
   end
 
-  `ABT_ASSERT_IMPLY(sweep_first_after_last, slot_in.first, slot_count_q == '0)
-  `ABT_ASSERT_IMPLY(sweep_continues, slot_in.valid && !slot_in.first, slot_count_q != '0)
-  `ABT_ASSERT_IMPLY(sweep_length, slot_in.last, slot_count_q == (SLOT_W + 1)'(NUM_SLOTS - 1))
-  `ABT_ASSERT_IMPLY(sweep_slot_once, slot_in.valid && !slot_in.first, !slot_seen_q[slot_in.slot])
+  `ABT_ASSERT_IMPLY(sweep_first_after_last, shape_live && slot_in.first, slot_count_q == '0)
+  `ABT_ASSERT_IMPLY(sweep_continues, shape_live && !slot_in.first, slot_count_q != '0)
+  `ABT_ASSERT_IMPLY(sweep_length, shape_live && slot_in.last,
+                    slot_count_q == (SLOT_W + 1)'(NUM_SLOTS - 1))
+  `ABT_ASSERT_IMPLY(sweep_slot_once, shape_live && !slot_in.first, !slot_seen_q[slot_in.slot])
 
   // Coefficient RAM: every word read once and written back once before its next read.
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -26,7 +26,8 @@ module abt_update
 );
 
   // FORMATS
-  localparam int unsigned Delay = UPDATE_DELAY_5G;  // blocks, both rates
+  localparam int unsigned Delay5g = UPDATE_DELAY_5G;  // blocks
+  localparam int unsigned Delay2g5 = UPDATE_DELAY_2G5;
   localparam int unsigned Lanes = NUM_GRAD_LANES;
   localparam int unsigned LanesPerPair = GRAD_LANES_PER_PAIR;
   localparam int unsigned LaneW = $clog2(NUM_LANES);
@@ -262,8 +263,11 @@ module abt_update
   logic [Lanes-1:0] grad_enable;
   logic [Lanes-1:0][4:0] grad_mu;
   logic err_matches;
+  logic [TAG_EPOCH_W-1:0] delay_now;
 
-  assign err_matches = serr_started && (serr_epoch == slot_in.epoch - TAG_EPOCH_W'(Delay));
+  // The delay follows the rate taken at the first slot, like the rest of the block context.
+  assign delay_now   = TAG_EPOCH_W'((ctl_i.rate == RATE_2G5) ? Delay2g5 : Delay5g);
+  assign err_matches = serr_started && (serr_epoch == slot_in.epoch - delay_now);
 
   always_comb begin
     for (int pair = 0; pair < NUM_PAIRS; pair++) begin
@@ -296,9 +300,13 @@ module abt_update
   logic                        launch_q;
   logic [      LaneW-1:0]      launch_lane_q;
   logic [TAG_EPOCH_W-1:0]      block_epoch_q;
+  logic [TAG_EPOCH_W-1:0]      block_delay_q;
+  logic                        delay_short_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      block_delay_q <= TAG_EPOCH_W'(Delay5g);
+      delay_short_q <= 1'b0;
       grad_second_q <= '0;
       grad_enable_q <= '0;
       grad_mu_q     <= '0;
@@ -320,6 +328,8 @@ module abt_update
       launch_q      <= launch;
       launch_lane_q <= launch_lane;
       block_epoch_q <= slot_in.epoch;
+      block_delay_q <= delay_now;
+      delay_short_q <= ctl_i.rate == RATE_2G5;
     end
   end
 
@@ -354,18 +364,23 @@ module abt_update
       localparam int unsigned PartA = grad_lane_part(lane, 1'b0);
       localparam int unsigned PartB = grad_lane_part(lane, 1'b1);
 
+      localparam int unsigned SourceA = part_source(pair, PartA);
+      localparam int unsigned SourceB = part_source(pair, PartB);
+      localparam int unsigned TapA5g = part_delay(PartA) + Delay5g;
+      localparam int unsigned TapA2g5 = part_delay(PartA) + Delay2g5;
+      localparam int unsigned TapB5g = part_delay(PartB) + Delay5g;
+      localparam int unsigned TapB2g5 = part_delay(PartB) + Delay2g5;
+
       exp_t              spec_exp;
+      exp_t              exp_a;
+      exp_t              exp_b;
       logic signed [8:0] shift;
 
-      assign spec_exp = grad_second_q[Index] ? exp_t'(fdl_exp_i[part_source(
-          pair, PartB
-      )][part_delay(
-          PartB
-      )+Delay]) : exp_t'(fdl_exp_i[part_source(
-          pair, PartA
-      )][part_delay(
-          PartA
-      )+Delay]);
+      assign exp_a = delay_short_q ? exp_t'(fdl_exp_i[SourceA][TapA2g5]) :
+          exp_t'(fdl_exp_i[SourceA][TapA5g]);
+      assign exp_b = delay_short_q ? exp_t'(fdl_exp_i[SourceB][TapB2g5]) :
+          exp_t'(fdl_exp_i[SourceB][TapB5g]);
+      assign spec_exp = grad_second_q[Index] ? exp_b : exp_a;
       assign shift = 9'(grad_mu_q[Index]) + 9'(ShiftBias) - 9'(spec_exp) - 9'(serr_exp_q[pair]);
 
       always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -429,15 +444,19 @@ module abt_update
       logic                        real_pair_prod_q;
       logic signed [ GradSumW-1:0] round_bias;
 
-      assign spec = grad_second_q[Index] ? fdl_rd_i[part_source(
-          pair, PartB
-      )][part_delay(
-          PartB
-      )+Delay] : fdl_rd_i[part_source(
-          pair, PartA
-      )][part_delay(
-          PartA
-      )+Delay];
+      localparam int unsigned SourceA = part_source(pair, PartA);
+      localparam int unsigned SourceB = part_source(pair, PartB);
+      localparam int unsigned TapA5g = part_delay(PartA) + Delay5g;
+      localparam int unsigned TapA2g5 = part_delay(PartA) + Delay2g5;
+      localparam int unsigned TapB5g = part_delay(PartB) + Delay5g;
+      localparam int unsigned TapB2g5 = part_delay(PartB) + Delay2g5;
+
+      spec_cplx_t spec_a;
+      spec_cplx_t spec_b;
+
+      assign spec_a = delay_short_q ? fdl_rd_i[SourceA][TapA2g5] : fdl_rd_i[SourceA][TapA5g];
+      assign spec_b = delay_short_q ? fdl_rd_i[SourceB][TapB2g5] : fdl_rd_i[SourceB][TapB5g];
+      assign spec = grad_second_q[Index] ? spec_b : spec_a;
       assign err = serr[pair];
 
       // conj(X) * E. Slot 0 holds the real bins 0 and 64 and takes Xr*Er and Xi*Ei.
@@ -549,7 +568,7 @@ module abt_update
     localparam int unsigned WideW = XF_W + CorrOffset + 2;
     int signed               shift;
     logic signed [WideW-1:0] wide;
-    shift = int'(exponent) + int'(COEF_FRAC);
+    shift = int'(exponent) - CON_EXP_BIAS + int'(COEF_FRAC);
     if (shift > CorrOffset) begin
       shift = CorrOffset;
     end
@@ -714,7 +733,7 @@ module abt_update
       con_o.first <= write_launch_q && stage_q[StageWrite].first;
       con_o.last <= write_launch_q && stage_q[StageWrite].last;
       con_o.idx <= stage_q[StageWrite].slot;
-      con_o.exp <= XF_EXP_W'(ConExp);
+      con_o.exp <= XF_EXP_W'(ConExp + CON_EXP_BIAS);
       con_o.tag <= '{
           kind: XF_CON_IFFT,
           pair: pair_of(write_launch_lane_q),
@@ -741,7 +760,7 @@ module abt_update
   `ABT_ASSERT_IMPLY(sweep_in_step, stage_q[StageGrad].valid,
                     sweep_i.valid && sweep_i.slot == stage_q[StageGrad].slot)
   `ABT_ASSERT_IMPLY(grad_uses_error_block, stage_q[StageGrad].first && (|grad_enable_q),
-                    (block_epoch_q - serr_epoch_q) == TAG_EPOCH_W'(Delay))
+                    (block_epoch_q - serr_epoch_q) == block_delay_q)
   `ABT_ASSERT_IMPLY(launch_is_active, launch, active[launch_lane])
   `ABT_ASSERT_IMPLY(con_result_not_overlapping, con_i.valid && con_i.first, !writing_q)
   `ABT_ASSERT_IMPLY(con_result_known, con_i.valid, !$isunknown(con_i))
@@ -752,5 +771,33 @@ module abt_update
   `ABT_COVER(con_merged, merge_take)
   `ABT_COVER(flight_timed_out, launch && flight_q[slot_in.epoch[InFlightW-1:0]].valid)
   `ABT_COVER(error_block_missing, slot_in.first && !err_matches)
+
+
+`ifdef ABT_ASSERTIONS_ON
+  // Error stream shape, from the first block after reset or a pipeline restart, which may cut
+  // the stream in the middle of a block.
+  logic [SLOT_W:0] err_count_q;
+  logic            err_synced_q;
+  logic            err_live;
+
+  assign err_live = err_spec_i[0].valid && (err_synced_q || err_spec_i[0].first);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_count_q  <= '0;
+      err_synced_q <= 1'b0;
+    end else if (ctl_i.pipe_restart) begin
+      err_count_q  <= '0;
+      err_synced_q <= 1'b0;
+    end else if (err_live) begin
+      err_synced_q <= 1'b1;
+      err_count_q  <= err_spec_i[0].last ? '0 : (err_spec_i[0].first ? 1 : err_count_q + 1'b1);
+    end
+  end
+
+  `ABT_ASSERT_IMPLY(err_first_after_last, err_live && err_spec_i[0].first, err_count_q == '0)
+  `ABT_ASSERT_IMPLY(err_block_length, err_live && err_spec_i[0].last,
+                    err_count_q == (SLOT_W + 1)'(NUM_SLOTS - 1))
+`endif
 
 endmodule

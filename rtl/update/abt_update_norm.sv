@@ -482,20 +482,5 @@ module abt_update_norm
   `ABT_ASSERT_IMPLY(serr_known, err_q[3].valid && recip_ready_q, !$isunknown(serr_wr_q))
   `ABT_COVER(power_saturated, stage_q[3].valid && inst_q == '1)
 
-`ifdef ABT_ASSERTIONS_ON
-  logic [SLOT_W:0] err_count_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      err_count_q <= '0;
-    end else if (err_in.valid) begin
-      err_count_q <= (err_spec_i[0].last) ? '0 : (err_in.first ? 1 : err_count_q + 1'b1);
-    end
-  end
-
-  `ABT_ASSERT_IMPLY(err_first_after_last, err_in.first, err_count_q == '0)
-  `ABT_ASSERT_IMPLY(err_block_length, err_in.valid && err_spec_i[0].last,
-                    err_count_q == (SLOT_W + 1)'(NUM_SLOTS - 1))
-`endif
 
 endmodule

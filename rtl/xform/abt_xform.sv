@@ -49,6 +49,7 @@ module abt_xform
   xf_stream_t [ NumPaths-1:0] path_in;
   logic       [ NumPaths-1:0] path_inverse;
   logic       [ NumPaths-1:0] path_flip;
+  logic       [ NumPaths-1:0] path_fine;
   xf_stream_t [ NumPaths-1:0] path_out;
   xf_stream_t                 con_fft_in;
 
@@ -153,6 +154,13 @@ module abt_xform
       path_flip[PathErr+pair] = 1'b0;
     end
 
+    // The output IFFTs keep the core's fraction bits, because the estimate is far below the
+    // full scale of its spectrum and would otherwise lose two bits of resolution.
+    path_fine = '0;
+    for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+      path_fine[PathOut+pair] = !restore_mode;
+    end
+
     path_in[PathConIfft]      = cap_i.valid ? cap_i : con_i;
     path_inverse[PathConIfft] = 1'b1;
     path_flip[PathConIfft]    = 1'b0;
@@ -170,6 +178,7 @@ module abt_xform
         .in_i     (path_in[path]),
         .inverse_i(path_inverse[path]),
         .flip_i   (path_flip[path]),
+        .fine_i   (path_fine[path]),
         .out_o    (path_out[path])
     );
   end

@@ -12,6 +12,7 @@ module abt_xform_path
     input  xf_stream_t in_i,
     input  logic       inverse_i,  // with in_i.first: the job is an inverse transform
     input  logic       flip_i,     // with in_i.first: multiply the inverse input by (-1)^k
+    input  logic       fine_i,     // with in_i.first: the inverse output keeps two more bits
     output xf_stream_t out_o
 );
 
@@ -44,6 +45,7 @@ module abt_xform_path
   logic [5:0] frame_pos;
   logic       inverse;
   logic       flip;
+  logic       fine;
 
   assign start_next = in_i.valid && in_i.first;
   assign start = in_q.valid && in_q.first;
@@ -53,11 +55,13 @@ module abt_xform_path
       frame_pos <= '0;
       inverse   <= 1'b0;
       flip      <= 1'b0;
+      fine      <= 1'b0;
     end else begin
       frame_pos <= start_next ? '0 : frame_pos + 6'd1;
       if (start_next) begin
         inverse <= inverse_i;
         flip    <= flip_i;
+        fine    <= fine_i && inverse_i;
       end
     end
   end
@@ -179,12 +183,29 @@ module abt_xform_path
     return scaled[XF_W-1:0];
   endfunction
 
+  // A fine job takes the core value with its fraction bits, two bits lower in exponent.
+  function automatic logic signed [XF_W-1:0] to_stream_fine(logic signed [CORE_W-1:0] value);
+    if (value > CORE_W'(OutMax)) begin
+      return OutMax;
+    end
+    if (value < CORE_W'(OutMin)) begin
+      return OutMin;
+    end
+    return value[XF_W-1:0];
+  endfunction
+
   xf_cplx_t       time_data_q;
   logic     [5:0] time_pos_q;
+  logic           out_fine;
 
   always_ff @(posedge clk_i) begin
-    time_data_q.re <= to_stream(core_data_out.im);
-    time_data_q.im <= to_stream(core_data_out.re);
+    if (out_fine) begin
+      time_data_q.re <= to_stream_fine(core_data_out.im);
+      time_data_q.im <= to_stream_fine(core_data_out.re);
+    end else begin
+      time_data_q.re <= to_stream(core_data_out.im);
+      time_data_q.im <= to_stream(core_data_out.re);
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -199,9 +220,11 @@ module abt_xform_path
   typedef struct packed {
     xf_tag_t                    tag;
     logic signed [XF_EXP_W-1:0] exp;
+    logic                       fine;
   } desc_t;
 
   desc_t                    desc_q     [Jobs];
+  desc_t                    out_desc_q;
   logic        [  Jobs-1:0] pending_q;
   logic        [CountW-1:0] count_q    [Jobs];
   logic        [       1:0] push_ptr_q;
@@ -212,11 +235,24 @@ module abt_xform_path
 
   logic signed [XF_EXP_W:0] exp_step;
 
-  assign exp_step = (XF_EXP_W + 1)'(inverse ? INV_EXP_STEP : FWD_EXP_STEP);
+  always_comb begin
+    if (!inverse) begin
+      exp_step = (XF_EXP_W + 1)'(FWD_EXP_STEP);
+    end else if (fine) begin
+      exp_step = (XF_EXP_W + 1)'(INV_EXP_STEP - CORE_FRAC);
+    end else begin
+      exp_step = (XF_EXP_W + 1)'(INV_EXP_STEP);
+    end
+  end
+
   assign exp_sum = (XF_EXP_W + 1)'(in_q.exp) + exp_step;
   assign in_desc.tag = in_q.tag;
   assign in_desc.exp = exp_sum[XF_EXP_W-1:0];
+  assign in_desc.fine = fine;
   assign fire = pending_q[pop_ptr_q] && (count_q[pop_ptr_q] == '0);
+
+  // The first output point is converted in the cycle of fire, before out_desc_q is loaded.
+  assign out_fine = fire ? desc_q[pop_ptr_q].fine : out_desc_q.fine;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -252,9 +288,8 @@ module abt_xform_path
   end
 
   // OUTPUT
-  logic        out_active_q;
-  logic  [5:0] out_count_q;
-  desc_t       out_desc_q;
+  logic       out_active_q;
+  logic [5:0] out_count_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

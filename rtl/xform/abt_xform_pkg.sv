@@ -33,7 +33,9 @@ package abt_xform_pkg;
   localparam int unsigned ERR_READ_5G = 2;  // cycles from the first error sample to the first read
   localparam int unsigned ERR_READ_2G5 = 66;
   localparam int unsigned ERR_HEADROOM = 1;  // bits left above the previous block's peak
-  localparam int unsigned CON_READ = 18;  // constraint IFFT output to the first buffer read
+  // The FFT takes the exponent with its first point, so the turnaround waits until the last
+  // tail point of the constraint IFFT has been written and its peak is known.
+  localparam int unsigned CON_READ = 65;  // constraint IFFT output to the first buffer read
 
   // CANCELLER SUM
   // Block n is replayed from the alignment buffer EST_BLOCKS blocks after it was written,

@@ -18,9 +18,15 @@ ECHO_PARTS = 8
 NEXT_BASE = 8
 LANES = PAIRS * PARTS
 GRAD_PER_PAIR = 7
-# The update delay is a design constant of the package, so the model takes it from there.
+# The update delays are design constants of the package, so the model takes them from there.
 _PKG = pathlib.Path(__file__).resolve().parents[3] / "rtl" / "pkg" / "abt_pkg.sv"
 DELAY = int(re.search(r"UPDATE_DELAY_5G\s*=\s*(\d+)", _PKG.read_text()).group(1))
+DELAY_2G5 = int(re.search(r"UPDATE_DELAY_2G5\s*=\s*(\d+)", _PKG.read_text()).group(1))
+
+
+def update_delay(rate_2g5):
+    return DELAY_2G5 if rate_2g5 else DELAY
+
 FDL_TAPS = ECHO_PARTS + DELAY
 
 SPEC_W = 14
@@ -31,7 +37,9 @@ SERR_W = 16
 DELTA_W = COEF_W + 1
 ALIGN_W = 28
 PROD_DROP = 8
-OUT_SHIFT = 16
+OUT_SHIFT_DEFAULT = 8  # output shift after a block without data
+OUT_SHIFT_MAX = 16
+OUT_PEAK_TARGET = 15  # predicted peak width at the output, one bit below the 16-bit range
 POW_W = 18
 POW_SHIFT = 10
 POW_ALPHA = 3
@@ -39,7 +47,8 @@ POW_FLOOR = 1 << 12
 ERR_SHIFT = 3
 SHIFT_BIAS = 6
 CON_DROP = COEF_W - XF_W
-CON_EXP = CON_DROP - COEF_FRAC
+CON_EXP = CON_DROP - COEF_FRAC  # exponent of the launched coefficients
+CON_EXP_BIAS = 16  # constraint streams carry their exponent plus this
 IN_FLIGHT = 8
 EPOCH_MOD = 16
 
@@ -59,6 +68,17 @@ def sat(value, width):
 def wrap_exp(value):
     value &= 0x1F
     return value - 32 if value >= 16 else value
+
+
+def sum_width(value):
+    """Bits of the smallest two's complement word that holds value."""
+    value = int(value)
+    return (value if value >= 0 else -value - 1).bit_length() + 1
+
+
+def out_round(value, shift):
+    """Half up for any shift, then saturation to the stream width."""
+    return sat((((2 * int(value)) >> shift) + 1) >> 1, XF_W)
 
 
 def spec_round(value):
@@ -153,7 +173,7 @@ def delta_round(value, shift):
 
 
 def correction(value, exponent):
-    shift = min(max(exponent + COEF_FRAC, 24 - 31), 24)
+    shift = min(max(exponent - CON_EXP_BIAS + COEF_FRAC, 24 - 31), 24)
     wide = -(value << 24)
     if shift < 24:
         wide += 1 << (24 - 1 - shift)
@@ -181,6 +201,7 @@ class Canceller:
         self.fill = 0
         self.coef = None  # [lane][slot] (re, im), None until written
         self.coef_swept = False
+        self.out_peak = [None] * PAIRS  # (width of the largest sum, sum LSB exponent)
         self.power = [[0] * BINS for _ in range(PAIRS)]
         self.pow_init = [False] * PAIRS
         self.recip = [None] * BINS
@@ -210,7 +231,7 @@ class Canceller:
     def fdl_exps(self, tx_exp):
         return [[tx_exp[pair]] + self.stored_exp[pair] for pair in range(PAIRS)]
 
-    def filter_output(self, word, exps, coef, active):
+    def filter_output(self, word, exps, coef, active, coef_ok):
         out = np.zeros((PAIRS, SLOTS, 2), dtype=np.int64)
         out_exp = []
         for pair in range(PAIRS):
@@ -218,9 +239,17 @@ class Canceller:
                     if active[pair * PARTS + part] and part_delay(part) <= self.fill]
             largest = max((exps[part_source(pair, part)][part_delay(part)] for part in used),
                           default=0)
-            out_exp.append(wrap_exp(largest + OUT_SHIFT - COEF_FRAC))
+            base = largest + PROD_DROP - COEF_FRAC
+            if self.out_peak[pair] is None:
+                shift = OUT_SHIFT_DEFAULT
+            else:
+                width, previous = self.out_peak[pair]
+                shift = min(max(width + previous - base - OUT_PEAK_TARGET, 0), OUT_SHIFT_MAX)
+            assert not coef_ok or -16 <= base + shift < 16, "output exponent out of range"
+            out_exp.append(wrap_exp(base + shift))
+            peak = 1
             for slot in range(SLOTS):
-                total = [1 << (OUT_SHIFT - PROD_DROP - 1)] * 2
+                total = [0, 0]
                 for part in range(PARTS):
                     lane = pair * PARTS + part
                     if not active[lane]:
@@ -232,7 +261,9 @@ class Canceller:
                     for comp, prod in enumerate(complex_product(w[0], w[1], x[0], x[1], slot)):
                         total[comp] += (prod >> PROD_DROP) >> align
                 for comp in range(2):
-                    out[pair, slot, comp] = sat(total[comp] >> (OUT_SHIFT - PROD_DROP), XF_W)
+                    out[pair, slot, comp] = out_round(total[comp], shift)
+                    peak = max(peak, sum_width(total[comp]))
+            self.out_peak[pair] = (peak, base) if coef_ok else None
         return out, out_exp
 
     # UPDATE
@@ -256,7 +287,7 @@ class Canceller:
         coef_read = self.coef if self.coef is not None else \
             [[(0, 0)] * SLOTS for _ in range(LANES)]
         coef_ok = self.coef_swept
-        out, out_exp = self.filter_output(word, exps, coef_read, active)
+        out, out_exp = self.filter_output(word, exps, coef_read, active, coef_ok)
         if not coef_ok:
             out[:] = 0
         result["out"] = out
@@ -317,7 +348,8 @@ class Canceller:
             self.search_from = self.candidate
         self.candidate = first_from(adapting, self.search_from)
 
-        err_ok = self.serr is not None and self.serr[0] == (epoch - DELAY) % EPOCH_MOD
+        block_delay = update_delay(ctl.get("rate_2g5", False))
+        err_ok = self.serr is not None and self.serr[0] == (epoch - block_delay) % EPOCH_MOD
         serr_exp = self.serr[1] if self.serr is not None else [0] * PAIRS
 
         grad = {}
@@ -373,7 +405,7 @@ class Canceller:
                                              sat(w[1] + correction(c[1], merge["exp"]), COEF_W))
                     continue
                 source = part_source(pair, part)
-                delay = part_delay(part) + DELAY
+                delay = part_delay(part) + block_delay
                 mu = ctl["mu_echo"] if part_is_echo(part) else ctl["mu_next"]
                 shift = mu + SHIFT_BIAS - exps[source][delay] - serr_exp[pair]
                 shift = min(max(shift, 0), 31)

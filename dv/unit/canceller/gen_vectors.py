@@ -64,13 +64,13 @@ def constraint_result(con):
     back = np.fft.rfft(taps)
     peak = max(np.max(np.abs(back.real)), np.max(np.abs(back.imag)), 1e-30)
     exponent = int(np.ceil(np.log2(peak / 32000.0)))
-    exponent = max(min(exponent, 15), -16)
+    exponent = max(min(exponent, 15 - cm.CON_EXP_BIAS), -16 - cm.CON_EXP_BIAS)
     unit = 2.0 ** exponent
     out = [None] * cm.SLOTS
     out[0] = (int(round(back[0].real / unit)), int(round(back[64].real / unit)))
     for slot in range(1, cm.SLOTS):
         out[slot] = (int(round(back[slot].real / unit)), int(round(back[slot].imag / unit)))
-    return out, exponent
+    return out, exponent + cm.CON_EXP_BIAS
 
 
 def ctl_word(ctl):
@@ -172,7 +172,7 @@ def run_update(name, rng, blocks, ctls, events):
                 launches[b] = r["con"]
 
         # error block m, delivered one block before the sweep that uses it
-        m = b - (cm.DELAY - 1)
+        m = b - (cm.update_delay(ctls[b].get("rate_2g5", False)) - 1)
         send = m >= 0 and m != events.get("missing_error")
         tag = (m + 1 if m == events.get("wrong_epoch_error") else m) % cm.EPOCH_MOD
         err_info.append(int(send) << 4 | (tag & 0xF))

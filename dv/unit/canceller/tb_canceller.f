@@ -5,6 +5,7 @@ rtl/common/models/abt_regfile_model.sv
 rtl/common/models/fakeregfile_64x64.sv
 rtl/common/models/fakeregfile_128x64.sv
 rtl/fbank/abt_canc_pkg.sv
+rtl/fbank/abt_fbank_out.sv
 rtl/fbank/abt_fbank.sv
 rtl/update/abt_recip_seed_pkg.sv
 rtl/update/abt_update_norm.sv

@@ -464,7 +464,7 @@ module tb_canceller;
       if (con_out.idx != order[pos] || con_out.first != (pos == 0) ||
           con_out.tag.kind != XF_CON_IFFT || !want[42] ||
           {con_out.tag.pair, con_out.tag.part, con_out.tag.epoch} != want[41:32] ||
-          con_out.exp != XF_EXP_W'(-13)) begin
+          con_out.exp != XF_EXP_W'(-13 + abt_canc_pkg::CON_EXP_BIAS)) begin
         mismatch($sformatf(
                  "block %0d constraint launch beat %0d tag %h, model %h",
                  block,

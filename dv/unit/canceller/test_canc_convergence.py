@@ -20,14 +20,17 @@ BLOCKS = 700
 STEP_SHIFT = 2
 
 
-def to_slots(bins):
+def to_slots(bins, exponent=None):
+    """Bins 0..64 to 16-bit slots, with the given exponent or one from the peak."""
     slots = np.zeros((cm.SLOTS, 2))
     slots[0] = [bins[0].real, bins[64].real]
     slots[1:, 0] = bins[1:64].real
     slots[1:, 1] = bins[1:64].imag
-    peak = max(np.max(np.abs(slots)), 1e-9)
-    exponent = int(np.ceil(np.log2(peak / 32000.0)))
-    return np.round(slots / 2.0 ** exponent).astype(np.int64), exponent
+    if exponent is None:
+        peak = max(np.max(np.abs(slots)), 1e-9)
+        exponent = int(np.ceil(np.log2(peak / 32000.0)))
+    data = np.clip(np.round(slots / 2.0**exponent), -(1 << 15), (1 << 15) - 1)
+    return data.astype(np.int64), exponent
 
 
 def to_bins(slots, exponent):
@@ -38,25 +41,39 @@ def to_bins(slots, exponent):
     return bins * 2.0 ** exponent
 
 
-def train(blocks, step_shift, seed=5):
-    rng = np.random.default_rng(seed)
-    echo = np.loadtxt(CHANNELS / "ref100m_5g_echo.txt", comments="#").reshape(cm.PAIRS, 512)
-    cross = np.loadtxt(CHANNELS / "ref100m_5g_next.txt", comments="#").reshape(cm.PAIRS, 3, 128)
-    length = (blocks + 2) * cm.SLOTS
-    tx = (rng.integers(0, 16, size=(cm.PAIRS, length)) * 2 - 15) * 32  # DAC LSBs
+def channel(rate):
+    span, next_span = (512, 128) if rate == "5g" else (256, 64)
+    echo = np.loadtxt(CHANNELS / f"ref100m_{rate}_echo.txt", comments="#").reshape(cm.PAIRS, span)
+    cross = np.loadtxt(CHANNELS / f"ref100m_{rate}_next.txt", comments="#").reshape(
+        cm.PAIRS, 3, next_span)
+    return echo, cross
+
+
+def crosstalk(tx, echo, cross):
+    length = tx.shape[1]
     rx = np.zeros((cm.PAIRS, length))
     for pair in range(cm.PAIRS):
         rx[pair] += np.convolve(tx[pair], echo[pair])[:length]
         others = [source for source in range(cm.PAIRS) if source != pair]
         for rank, source in enumerate(others):
             rx[pair] += np.convolve(tx[source], cross[pair, rank])[:length]
+    return rx
 
+
+def train_on(tx, rx, blocks, step_shift, rate_2g5=False, tx_exp=None, con_delay=3):
+    """Trains on DAC codes tx and ADC samples rx and returns the cancellation per block.
+
+    tx_exp fixes the TX spectrum exponent as the transform unit does, and con_delay is the
+    number of blocks from a constraint launch to the sweep that merges its result.
+    """
     model = cm.Canceller()
+    delay = cm.update_delay(rate_2g5)
     ctl = {"echo_adapt": True, "next_adapt": True, "mu_echo": step_shift,
-           "mu_next": step_shift, "freeze": [False] * cm.PAIRS, "echo_parts": 8}
+           "mu_next": step_shift, "freeze": [False] * cm.PAIRS, "echo_parts": 8,
+           "rate_2g5": rate_2g5}
     errors, launches, history = {}, {}, []
     for block in range(1, blocks):
-        spectra = [to_slots(np.fft.rfft(tx[pair, (block - 1) * 64:(block + 1) * 64]))
+        spectra = [to_slots(np.fft.rfft(tx[pair, (block - 1) * 64:(block + 1) * 64]), tx_exp)
                    for pair in range(cm.PAIRS)]
         result = model.sweep(block % cm.EPOCH_MOD, np.array([s for s, _ in spectra]),
                              [e for _, e in spectra], ctl)
@@ -74,16 +91,24 @@ def train(blocks, step_shift, seed=5):
             err.append(to_slots(np.fft.rfft(np.concatenate([np.zeros(64), left]))))
         history.append(10 * np.log10(total / max(residual, 1e-30)))
 
-        errors[block + cm.DELAY - 1] = (block % cm.EPOCH_MOD, err)
+        errors[block + delay - 1] = (block % cm.EPOCH_MOD, err)
         if block in errors:
             tag, data = errors.pop(block)
             model.error_block(tag, np.array([s for s, _ in data]), [e for _, e in data])
-        if block - 2 in launches:
-            con = launches.pop(block - 2)
+        if block - con_delay + 1 in launches:
+            con = launches.pop(block - con_delay + 1)
             data, exponent = gv.constraint_result(con)
             model.con_result({"kind": "con_fft", "pair": con["pair"], "part": con["part"],
                               "epoch": con["epoch"]}, data, exponent)
     return np.array(history)
+
+
+def train(blocks, step_shift, seed=5):
+    rng = np.random.default_rng(seed)
+    echo, cross = channel("5g")
+    length = (blocks + 2) * cm.SLOTS
+    tx = (rng.integers(0, 16, size=(cm.PAIRS, length)) * 2 - 15) * 32  # DAC LSBs
+    return train_on(tx, crosstalk(tx, echo, cross), blocks, step_shift)
 
 
 def test_training_reaches_target():

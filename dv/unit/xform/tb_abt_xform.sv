@@ -13,6 +13,9 @@ module tb_abt_xform;
   localparam int unsigned ConPhase = 30;
   localparam int unsigned ResPhase = 10;
   localparam int unsigned WatchdogCycles = 100_000;
+  localparam int PortEcho = 1;
+  localparam int PortCon = 3;
+  localparam int ConShiftMax = 15;
   localparam string PortName[Ports] = '{"tx_spec", "echo_est", "err_spec", "con", "cap", "res"};
 
   // PLUSARGS
@@ -370,8 +373,12 @@ module tb_abt_xform;
 
   lane_state_t lane_state[Ports][Lanes];
 
+  int con_scaled = 0;
+
   task automatic finish_block(int port, int lane);
     int  r;
+    real scale;
+    real gain;
     real diff;
     real job_sq;
     int  points;
@@ -385,12 +392,22 @@ module tb_abt_xform;
     r = queue[port][lane].pop_front();
     points = rec_points[r];
     job_sq = 0.0;
+    // The estimate keeps two more bits, and its error is measured in the LSB of the other
+    // inverse outputs.
+    scale = (port == PortEcho) ? 4.0 : 1.0;
     if (lane_state[port][lane].count != points) begin
       $error("%s[%0d]: %0d points, expected %0d", PortName[port], lane,
              lane_state[port][lane].count, points);
       errors++;
     end
-    if (lane_state[port][lane].exp != rec_exp[r]) begin
+    // The constraint turnaround scales the tail up, so the correction may leave with a lower
+    // exponent. Its points are compared in the LSB of the expected exponent.
+    gain = 1.0;
+    if (port == PortCon && lane_state[port][lane].exp < rec_exp[r] &&
+        lane_state[port][lane].exp >= rec_exp[r] - ConShiftMax) begin
+      gain = 2.0 ** (lane_state[port][lane].exp - rec_exp[r]);
+      con_scaled++;
+    end else if (lane_state[port][lane].exp != rec_exp[r]) begin
       $error("%s[%0d] record %0d: exponent %0d, expected %0d", PortName[port], lane, r,
              lane_state[port][lane].exp, rec_exp[r]);
       errors++;
@@ -408,7 +425,7 @@ module tb_abt_xform;
         errors++;
         continue;
       end
-      diff = lane_state[port][lane].re[i] - rec_re[r][i];
+      diff = (lane_state[port][lane].re[i] * gain - rec_re[r][i]) / scale;
       diff = (diff < 0.0) ? -diff : diff;
       job_sq += diff * diff;
       if (diff > worst) worst = diff;
@@ -417,7 +434,7 @@ module tb_abt_xform;
                lane_state[port][lane].re[i], rec_re[r][i]);
         errors++;
       end
-      diff = lane_state[port][lane].im[i] - rec_im[r][i];
+      diff = (lane_state[port][lane].im[i] * gain - rec_im[r][i]) / scale;
       diff = (diff < 0.0) ? -diff : diff;
       job_sq += diff * diff;
       if (diff > worst) worst = diff;
@@ -560,6 +577,11 @@ module tb_abt_xform;
     if (left != 0) errors++;
     $display("checked %0d output blocks, worst error %f LSB, rms %f LSB", blocks_checked, worst,
              $sqrt(sum_sq / ((points_total > 0) ? points_total : 1)));
+    $display("%0d constraint corrections scaled up in the turnaround", con_scaled);
+    if (con_scaled == 0) begin
+      $display("no constraint correction was scaled up");
+      errors++;
+    end
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin

@@ -36,6 +36,7 @@ module tb_abt_xform_path;
       .in_i     (in_stream),
       .inverse_i(in_inverse),
       .flip_i   (in_flip),
+      .fine_i   (1'b0),
       .out_o    (out_stream)
   );
 

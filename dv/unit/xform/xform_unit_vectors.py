@@ -41,8 +41,25 @@ def random_spectrum(rng, scale):
     return words
 
 
-def time_points(slots, exp_in, flip):
+def constrained_spectrum(rng):
+    """Slots of the spectrum of 64 random taps followed by 64 zeros."""
+    taps = np.concatenate([rng.integers(-200, 201, 64), np.zeros(64)])
+    spectrum = np.fft.rfft(taps)
+    slots = np.empty(SLOTS, dtype=complex)
+    slots[0] = np.round(spectrum[0].real) + 1j * np.round(spectrum[64].real)
+    for slot in range(1, SLOTS):
+        value = spectrum[SLOT_BIN[slot]]
+        slots[slot] = np.round(value.real) + 1j * np.round(value.imag)
+    return slots
+
+
+def time_points(slots, exp_in, flip, fine=False):
+    """Inverse points. A fine job keeps two more bits, clipped to the 16-bit stream."""
     points, exp_out = inverse_expect(slots, exp_in, flip)
+    if fine:
+        points = (np.clip(points.real * 4, -FULL - 1, FULL)
+                  + 1j * np.clip(points.imag * 4, -FULL - 1, FULL))
+        exp_out -= 2
     return points, exp_out
 
 
@@ -98,7 +115,7 @@ class Plan:
                     slots = random_spectrum(rng, scale)
                     exp_in = int(rng.integers(-8, 8))
                     out.append((exp_in, slots))
-                    points, exp_out = time_points(slots, exp_in, True)
+                    points, exp_out = time_points(slots, exp_in, True, fine=True)
                     self.record(PORT_ECHO, pair, epoch, KIND_OUT, exp_out, points[:32])
                 entry["out"] = out
 
@@ -106,6 +123,11 @@ class Plan:
                 if block % 3 != 2:
                     slots = random_spectrum(rng, [FULL, 2000][block % 2])
                     exp_in = int(rng.integers(-8, 7))
+                    if block % 6 == 3:
+                        # a constrained partition: the tail holds only rounding residue,
+                        # so the turnaround scales it up as far as the exponent allows
+                        slots = constrained_spectrum(rng)
+                        exp_in = -8 if block % 12 == 3 else 4
                     part = int(rng.integers(0, 14))
                     pair = int(rng.integers(0, 4))
                     tag_epoch = (epoch + 9) & 15

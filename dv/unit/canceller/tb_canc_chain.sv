@@ -1,0 +1,393 @@
+// Transform unit, filter bank, update and canceller sum together against NumPy vectors.
+`include "abt_assert.svh"
+
+module tb_canc_chain;
+  import abt_pkg::*;
+
+  // LIMITS
+  localparam int unsigned MaxBlocks = 640;
+  localparam int unsigned MaxSymbols = MaxBlocks * BLOCK_LEN;
+  localparam int unsigned Tolerance = 32;  // 2 ADC LSB in r units (s11.4)
+  localparam real DbMargin = 3.0;  // allowed shortfall against the model
+  localparam int unsigned DrainCycles = 800;
+  localparam int unsigned MaxReport = 20;
+
+  // CLOCK AND RESET
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  int unsigned cycle = 0;
+
+  always #1.25 clk = ~clk;
+
+  // Block 0 starts in the first cycle after reset.
+  always_ff @(posedge clk) begin
+    cycle <= rst_n ? cycle + 1 : 0;
+  end
+
+  // PARAMETERS AND VECTORS
+  string scenario;
+  string dir;
+  int blocks;
+  int rate_2g5;
+  int load_sweep;
+  int check_from;
+  int model_db_x100;
+  int step_shift;
+  int settle_db;
+  int period;
+  int seed;
+  logic [39:0] tx_mem[MaxSymbols];
+  logic [47:0] rx_mem[MaxSymbols];
+  logic [63:0] expect_mem[MaxSymbols];
+  coef_word_t coef_mem[NUM_SLOTS];
+
+  function automatic int read_param(string path, string name, int fallback);
+    int fd;
+    int value;
+    string key;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      $fatal(1, "cannot open %s", path);
+    end
+    while ($fscanf(
+        fd, "%s %d", key, value
+    ) == 2) begin
+      if (key == name) begin
+        $fclose(fd);
+        return value;
+      end
+    end
+    $fclose(fd);
+    return fallback;
+  endfunction
+
+  // DUT
+  timebase_t timebase;
+  ctl_t ctl;
+  logic [NUM_PAIRS-1:0][DAC_W-1:0] tx;
+  logic tx_valid;
+  logic [NUM_PAIRS-1:0][RX_W-1:0] rx;
+  logic rx_valid;
+
+  xf_stream_t [NUM_PAIRS-1:0] tx_spec;
+  xf_stream_t [NUM_PAIRS-1:0] echo_est;
+  xf_stream_t [NUM_PAIRS-1:0] err_spec;
+  xf_stream_t [NUM_PAIRS-1:0] out_spec;
+  xf_stream_t con_to_xf;
+  xf_stream_t con_from_xf;
+  xf_stream_t cap_to_xf;
+  xf_stream_t cap_from_xf;
+  xf_stream_t [NUM_RES_STREAMS-1:0] res_from_xf;
+  sweep_t sweep;
+  coef_word_t coef_rd;
+  fdl_word_t fdl_rd;
+  fdl_exp_t fdl_exp;
+  logic update_wr_valid;
+  logic [SLOT_W-1:0] update_wr_slot;
+  coef_word_t update_wr;
+  coef_word_t coef_wr;
+  logic [NUM_PAIRS-1:0][R_W-1:0] r;
+  logic r_valid;
+  logic [NUM_PAIRS-1:0][ERR_W-1:0] err;
+  logic err_valid;
+  logic err_first;
+  logic [TAG_EPOCH_W-1:0] err_epoch;
+
+  abt_xform u_xform (
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .timebase_i (timebase),
+      .ctl_i      (ctl),
+      .snap_job_i ('0),
+      .tx_i       (tx),
+      .tx_valid_i (tx_valid),
+      .err_i      (err),
+      .err_valid_i(err_valid),
+      .err_first_i(err_first),
+      .err_epoch_i(err_epoch),
+      .out_spec_i (out_spec),
+      .con_i      (con_to_xf),
+      .cap_i      (cap_to_xf),
+      .res_i      ('0),
+      .tx_spec_o  (tx_spec),
+      .echo_est_o (echo_est),
+      .err_spec_o (err_spec),
+      .con_o      (con_from_xf),
+      .cap_o      (cap_from_xf),
+      .res_o      (res_from_xf)
+  );
+
+  abt_fbank u_fbank (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .timebase_i     (timebase),
+      .ctl_i          (ctl),
+      .tx_spec_i      (tx_spec),
+      .out_spec_o     (out_spec),
+      .sweep_o        (sweep),
+      .coef_rd_o      (coef_rd),
+      .fdl_rd_o       (fdl_rd),
+      .fdl_exp_o      (fdl_exp),
+      .coef_wr_valid_i(update_wr_valid),
+      .coef_wr_slot_i (update_wr_slot),
+      .coef_wr_i      (coef_wr)
+  );
+
+  abt_update u_update (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .timebase_i     (timebase),
+      .ctl_i          (ctl),
+      .snap_job_i     ('0),
+      .tx_spec_i      (tx_spec),
+      .err_spec_i     (err_spec),
+      .sweep_i        (sweep),
+      .coef_rd_i      (coef_rd),
+      .fdl_rd_i       (fdl_rd),
+      .fdl_exp_i      (fdl_exp),
+      .coef_wr_valid_o(update_wr_valid),
+      .coef_wr_slot_o (update_wr_slot),
+      .coef_wr_o      (update_wr),
+      .con_o          (con_to_xf),
+      .con_i          (con_from_xf),
+      .cap_o          (cap_to_xf),
+      .res_i          (res_from_xf)
+  );
+
+  abt_ecsum u_ecsum (
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .timebase_i        (timebase),
+      .ctl_i             (ctl),
+      .rx_i              (rx),
+      .rx_valid_i        (rx_valid),
+      .echo_est_i        (echo_est),
+      .r_o               (r),
+      .r_valid_o         (r_valid),
+      .slicer_err_i      ('0),
+      .slicer_err_valid_i(1'b0),
+      .err_o             (err),
+      .err_valid_o       (err_valid),
+      .err_first_o       (err_first),
+      .err_epoch_o       (err_epoch)
+  );
+
+  // COEFFICIENT LOAD
+  // In the load sweep the bench's word replaces the update's, at the update's own timing.
+  // With adaptation off the update then writes back every word as it was read.
+  int unsigned coef_writes = 0;
+  logic loading;
+
+  assign loading = (scenario == "conv") && (int'(coef_writes / NUM_SLOTS) == load_sweep);
+  assign coef_wr = loading ? coef_mem[update_wr_slot] : update_wr;
+
+  always_ff @(posedge clk) begin
+    if (update_wr_valid) begin
+      coef_writes <= coef_writes + 1;
+    end
+  end
+
+  // STIMULUS
+  always @(posedge clk) begin
+    int b;
+    int c;
+    int k;
+    if (rst_n) begin
+      b = cycle / period;
+      c = cycle % period;
+      k = b * BLOCK_LEN + (rate_2g5 ? c / 2 : c);
+      timebase.sym_en    <= !rate_2g5 || (c % 2 == 0);
+      timebase.blk_start <= (c == 0);
+      timebase.cycle     <= CYCLE_W'(c);
+      timebase.epoch     <= EPOCH_W'(b);
+      timebase.rate      <= rate_2g5 ? RATE_2G5 : RATE_5G;
+      tx_valid           <= (b < blocks) && (!rate_2g5 || (c % 2 == 0));
+      rx_valid           <= (b < blocks) && (!rate_2g5 || (c % 2 == 0));
+      for (int p = 0; p < NUM_PAIRS; p++) begin
+        tx[p] <= (b < blocks) ? tx_mem[k][DAC_W*p+:DAC_W] : '0;
+        rx[p] <= (b < blocks) ? rx_mem[k][RX_W*p+:RX_W] : '0;
+      end
+    end
+  end
+
+  // CANCELLED OUTPUT
+  // r leaves in sample order, one per symbol, from sample 0 of block 0.
+  int unsigned r_count = 0;
+  int errors = 0;
+  int checks = 0;
+  real worst = 0.0;
+  real sum_sq = 0.0;
+  real block_rx = 0.0;
+  real block_left = 0.0;
+  real block_db[MaxBlocks];
+
+  always @(posedge clk) begin
+    if (rst_n && r_valid) begin
+      int b;
+      b = r_count / BLOCK_LEN;
+      for (int p = 0; p < NUM_PAIRS; p++) begin
+        real got;
+        real rx_value;
+        got = real'($signed(r[p]));
+        rx_value = real'($signed(rx_mem[r_count][RX_W*p+:RX_W]));
+        block_rx += rx_value * rx_value;
+        block_left += (got / 16.0) * (got / 16.0);
+        if (scenario == "conv" && b >= check_from && b < blocks) begin
+          real wanted;
+          real diff;
+          wanted = real'($signed(expect_mem[r_count][16*p+:16]));
+          diff   = (got > wanted) ? got - wanted : wanted - got;
+          checks++;
+          sum_sq += diff * diff;
+          if (diff > worst) worst = diff;
+          if (diff > Tolerance) begin
+            if (errors < MaxReport) begin
+              $display("[%0d] MISMATCH block %0d sample %0d pair %0d: r %0d, expected %0d", cycle,
+                       b, r_count % BLOCK_LEN, p, $signed(r[p]), $rtoi(wanted));
+            end
+            errors++;
+          end
+        end
+      end
+      if (r_count % BLOCK_LEN == BLOCK_LEN - 1) begin
+        block_db[b] = 10.0 * $log10(block_rx / ((block_left > 0.0) ? block_left : 1.0e-30));
+        block_rx = 0.0;
+        block_left = 0.0;
+      end
+      r_count <= r_count + 1;
+    end
+  end
+
+  // ERROR BLOCK PER SWEEP
+  // Every sweep from the update delay on must find the error block of its own block minus
+  // the delay, at either rate.
+  int unsigned sweeps = 0;
+  int sweeps_matched = 0;
+  int sweeps_missed = 0;
+  int delay;
+
+  always @(posedge clk) begin
+    if (rst_n && u_update.slot_in.first) begin
+      if (sweeps > delay && sweeps < blocks) begin
+        if (u_update.err_matches) begin
+          sweeps_matched++;
+        end else begin
+          sweeps_missed++;
+          if (sweeps_missed <= MaxReport) begin
+            $display("[%0d] sweep %0d found no error block of block %0d", cycle, sweeps,
+                     sweeps - delay);
+          end
+        end
+      end
+      sweeps <= sweeps + 1;
+    end
+  end
+
+  // SEQUENCE
+  initial begin
+    string command;
+    int rc;
+    real final_db;
+    real model_db;
+    rst_n = 1'b0;
+    timebase = '0;
+    ctl = '0;
+    tx = '0;
+    tx_valid = 1'b0;
+    rx = '0;
+    rx_valid = 1'b0;
+    if (!$value$plusargs("scenario=%s", scenario)) scenario = "conv";
+    if (!$value$plusargs("blocks=%d", blocks)) blocks = 40;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    rate_2g5 = $test$plusargs("rate_2g5");
+    dir = $sformatf("build/canceller/chain_%s_%s_%0d", scenario, rate_2g5 ? "2g5" : "5g", seed);
+    command = $sformatf(
+        "python3 dv/unit/canceller/chain_vectors.py --scenario %s --rate %s --blocks %0d --seed %0d --out %s",
+        scenario,
+        rate_2g5 ? "2g5" : "5g",
+        blocks,
+        seed,
+        dir
+    );
+    rc = $system(command);
+    if (rc != 0) $fatal(1, "vector generator failed: %s", command);
+    if (blocks > MaxBlocks) $fatal(1, "%0d blocks, at most %0d", blocks, MaxBlocks);
+    $readmemh({dir, "/tx.hex"}, tx_mem);
+    $readmemh({dir, "/rx.hex"}, rx_mem);
+    load_sweep = read_param({dir, "/params.txt"}, "load_sweep", -1);
+    check_from = read_param({dir, "/params.txt"}, "check_from", blocks);
+    model_db_x100 = read_param({dir, "/params.txt"}, "model_db_x100", 0);
+    step_shift = read_param({dir, "/params.txt"}, "step_shift", 0);
+    settle_db = read_param({dir, "/params.txt"}, "settle_db", 16);
+    if (scenario == "conv") begin
+      $readmemh({dir, "/coef.hex"}, coef_mem);
+      $readmemh({dir, "/expect.hex"}, expect_mem);
+    end
+    period         = rate_2g5 ? 2 * BLOCK_LEN : BLOCK_LEN;
+    delay          = rate_2g5 ? UPDATE_DELAY_2G5 : UPDATE_DELAY_5G;
+
+    ctl.state      = ST_ECHO;
+    ctl.rate       = rate_2g5 ? RATE_2G5 : RATE_5G;
+    ctl.echo_parts = 4'd8;
+    ctl.err_src    = ERR_CANCELLED;
+    ctl.echo_adapt = scenario == "train";
+    ctl.next_adapt = scenario == "train";
+    ctl.mu_echo    = 5'(step_shift);
+    ctl.mu_next    = 5'(step_shift);
+
+    repeat (4) @(posedge clk);
+    @(negedge clk) rst_n = 1'b1;
+
+    // Run every block, then drain the pipeline.
+    fork
+      wait (cycle >= blocks * period + DrainCycles);
+      begin
+        repeat (blocks * period + 4 * DrainCycles) @(posedge clk);
+        $display("watchdog: no end after %0d cycles", blocks * period + 4 * DrainCycles);
+        errors++;
+      end
+    join_any
+
+    if (r_count != blocks * BLOCK_LEN) begin
+      $display("%0d cancelled samples, expected %0d", r_count, blocks * BLOCK_LEN);
+      errors++;
+    end
+    if (sweeps_missed != 0 || sweeps_matched < blocks - delay - 2) begin
+      $display("error block per sweep: %0d matched, %0d missed", sweeps_matched, sweeps_missed);
+      errors++;
+    end
+
+    if (scenario == "conv") begin
+      if (checks < (blocks - check_from) * BLOCK_LEN * NUM_PAIRS) begin
+        $display("only %0d checks", checks);
+        errors++;
+      end
+      $display("conv: %0d samples checked, worst %0.2f, rms %0.3f in 1/16 ADC LSB (limit %0d)",
+               checks, worst, $sqrt(sum_sq / ((checks > 0) ? checks : 1)), Tolerance);
+    end else begin
+      final_db = 0.0;
+      for (int b = blocks - settle_db; b < blocks; b++) begin
+        final_db += block_db[b] / settle_db;
+      end
+      model_db = model_db_x100 / 100.0;
+      for (int b = 0; b < blocks; b += blocks / 8) begin
+        $display("block %0d: cancellation %0.1f dB", b, block_db[b]);
+      end
+      $display("train: %0.1f dB over the last %0d blocks, model %0.1f dB (margin %0.1f dB)",
+               final_db, settle_db, model_db, DbMargin);
+      if (final_db < model_db - DbMargin) begin
+        errors++;
+      end
+    end
+    $display("%0d sweeps with their error block, %0d without", sweeps_matched, sweeps_missed);
+
+    if (errors == 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $display("TEST FAILED (%0d errors)", errors);
+      $fatal(1);
+    end
+  end
+
+endmodule
