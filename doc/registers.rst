@@ -1,0 +1,629 @@
+Every register is a 32-bit word at a byte address on the APB port. All
+registers live in the ``clk_i`` domain, so an access is carried across to
+``clk_i``, executed there in one cycle (or passed to the snapshot store) and
+answered back on ``pclk_i``. ``pready_o`` is low while the access crosses.
+Address bits 1:0 are ignored and ``pprot_i`` is ignored, so every access is
+allowed at every privilege level.
+
+Access types
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Type
+     - Behaviour
+   * - RW
+     - Read and write. Each byte lane whose ``pstrb_i`` bit is set is written,
+       the other lanes keep their value. Bits outside the fields read as zero
+       and ignore writes.
+   * - RO
+     - Read only. A write completes with ``pslverr_o`` and has no effect.
+   * - W1C
+     - A write of 1 clears the status bit, in the byte lanes whose strobe is
+       set. A write of 0 has no effect. An event in the same ``clk_i`` cycle
+       as the clearing write wins, so the bit stays set.
+   * - WO pulse
+     - A write of 1, in a lane whose strobe is set, gives a pulse of one
+       ``clk_i`` cycle on the matching ``cmd_t`` signal, in the cycle after the
+       write executes. Reads return zero.
+
+An access completes with ``pslverr_o`` and has no effect in these cases:
+
+* a read or write of an address that is not in the map below
+* a write to an RO register, which includes the ID and the exported DFE taps
+* a write to the THP shadow while ``STATUS.THP_ARMED`` is set
+* a write to ``MODE`` that would leave ``ECHO_PARTS`` at 0 or above 8
+* a write to the snapshot window with any ``pstrb_i`` bit low
+* an access that the snapshot store answers with an error
+* an access while the ``clk_i`` domain is in reset, or before its release has
+  crossed into the APB domain (see below)
+
+Whenever ``pslverr_o`` is high, ``prdata_o`` is zero. A write with every
+strobe low is a legal access and changes nothing in RW, W1C or command
+registers.
+
+Register summary
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 20 10 16 40
+
+   * - Address
+     - Name
+     - Type
+     - Reset
+     - Contents
+   * - 0x0000
+     - ``ID``
+     - RO
+     - 0x4142_5445
+     - block identifier ("ABTE")
+   * - 0x0004
+     - ``VERSION``
+     - RO
+     - 0x0001_0000
+     - register map version 1.0
+   * - 0x0010
+     - ``MODE``
+     - RW
+     - 0x0000_0800
+     - rate, role, echo partitions
+   * - 0x0014
+     - ``CMD``
+     - WO pulse
+     - 0
+     - sequencer and THP commands
+   * - 0x0018
+     - ``CAPTURE``
+     - RW
+     - 0x0001_1000
+     - snapshot period and automatic capture
+   * - 0x0020
+     - ``LIMIT``
+     - RW
+     - 0x0020_1000
+     - training state limit, AGC length
+   * - 0x0024
+     - ``MSE_THRESH``
+     - RW
+     - 0x0800_0400
+     - EQ exit threshold, freeze jump margin
+   * - 0x0028
+     - ``MSE_MARGIN``
+     - RW
+     - 0x0100_0100
+     - capture and restore MSE margins
+   * - 0x002C
+     - ``RESTORE``
+     - RW
+     - 0x0000_0080
+     - post-restore MSE check window
+   * - 0x0030
+     - ``FREEZE``
+     - RW
+     - 0x0100_0008
+     - freeze hold time and limit
+   * - 0x0034
+     - ``AGC``
+     - RW
+     - 0x0000_0200
+     - AGC target
+   * - 0x0038
+     - ``TIMING``
+     - RW
+     - 0x0040_0000
+     - master phase code, lock threshold
+   * - 0x003C
+     - ``DESKEW``
+     - RW
+     - 0
+     - per-pair deskew delays
+   * - 0x0040 to 0x0058
+     - ``GEAR_ECHO`` to ``GEAR_AGC``
+     - RW
+     - see below
+     - step-size schedules, one per loop
+   * - 0x0080
+     - ``STATUS``
+     - RO
+     - 
+     - sequencer and link status
+   * - 0x0084
+     - ``EPOCH``
+     - RO
+     - 
+     - block epoch, THP swap epoch
+   * - 0x0088
+     - ``FREQ``
+     - RO
+     - 
+     - timing loop frequency term
+   * - 0x008C
+     - ``PHASE``
+     - RO
+     - 
+     - phase code driven to the front end
+   * - 0x0090
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - latched interrupt events
+   * - 0x0094
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - interrupt enables
+   * - 0x0098
+     - ``IRQ_RAW``
+     - RO
+     - 
+     - event inputs in the cycle of the read
+   * - 0x00C0 to 0x00FC
+     - ``PAIR[0..3]``
+     - RO
+     - 
+     - per-pair MSE, long-term MSE, DC offset, AGC gain
+   * - 0x0400 to 0x05DC
+     - ``THP_SHADOW[p][k]``
+     - RW
+     - 0
+     - partner THP coefficients, shadow copy
+   * - 0x0600 to 0x07DC
+     - ``DFE_TAP[p][k]``
+     - RO
+     - 
+     - converged DFE taps for export
+   * - 0x2000 to 0x3FFC
+     - ``SNAP[w]``
+     - RW
+     - 
+     - snapshot store window, 2,048 words
+
+Addresses between these ranges are unmapped. Registers marked RO without a
+reset value show live state from the ``clk_i`` domain, sampled in the cycle the
+read executes.
+
+Modes and commands
+~~~~~~~~~~~~~~~~~~
+
+``MODE`` (0x0010, RW). The sequencer samples these fields when training starts
+and when it accepts a retrain request, never in between.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 10 62
+
+   * - Bits
+     - Field
+     - Reset
+     - Meaning
+   * - 0
+     - ``RATE``
+     - 0
+     - 0 is 5G, 1 is 2.5G (``rate_e``)
+   * - 1
+     - ``ROLE``
+     - 0
+     - 0 is master, 1 is loop-timed slave (``role_e``)
+   * - 11:8
+     - ``ECHO_PARTS``
+     - 8
+     - active echo partitions at 5G, 1 to 8. Other values are refused.
+
+``CMD`` (0x0014, WO pulse).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 72
+
+   * - Bit
+     - Field
+     - Pulse
+   * - 0
+     - ``START``
+     - ``cmd.start``, start training from IDLE
+   * - 1
+     - ``PROCEED``
+     - ``cmd.proceed``, leave LISTEN or SILENT
+   * - 2
+     - ``STOP``
+     - ``cmd.stop``, return to IDLE
+   * - 3
+     - ``RETRAIN``
+     - ``cmd.retrain``, fast-retrain request
+   * - 4
+     - ``CAPTURE``
+     - ``cmd.capture``, capture a snapshot at the next healthy boundary
+   * - 5
+     - ``THP_COMMIT``
+     - ``cmd.thp_commit``, arm the THP shadow
+
+Several bits written together pulse together. What each command does in each
+state is given with the sequencer states above.
+
+Training and adaptation
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Durations are in blocks (64 symbols). Every field below takes effect in the
+``clk_i`` cycle after the write executes, and the sequencer uses the value it
+finds when it next tests the condition.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 10 26 12 38
+
+   * - Register
+     - Bits
+     - Field
+     - Reset
+     - Meaning
+   * - ``CAPTURE``
+     - 15:0
+     - ``PERIOD``
+     - 4096
+     - blocks between automatic captures in DATA
+   * - ``CAPTURE``
+     - 16
+     - ``AUTO``
+     - 1
+     - automatic periodic capture enabled
+   * - ``LIMIT``
+     - 15:0
+     - ``BLOCKS``
+     - 4096
+     - block limit of every training state
+   * - ``LIMIT``
+     - 23:16
+     - ``AGC_BLOCKS``
+     - 32
+     - length of the AGC state
+   * - ``MSE_THRESH``
+     - 15:0
+     - ``EQ``
+     - 0x0400
+     - EQ is left once every pair's MSE is below this (u0.16)
+   * - ``MSE_THRESH``
+     - 31:16
+     - ``JUMP``
+     - 0x0800
+     - a pair freezes when its MSE exceeds its long-term MSE by this
+   * - ``MSE_MARGIN``
+     - 15:0
+     - ``CAPTURE``
+     - 0x0100
+     - a boundary is healthy when every MSE is within this of its long-term
+       value
+   * - ``MSE_MARGIN``
+     - 31:16
+     - ``RESTORE``
+     - 0x0100
+     - the post-restore check passes when every MSE is within this of the
+       stored MSE
+   * - ``RESTORE``
+     - 15:0
+     - ``WINDOW``
+     - 128
+     - blocks after a restore in which the MSE check must pass
+   * - ``FREEZE``
+     - 7:0
+     - ``HOLD``
+     - 8
+     - blocks a pair stays frozen after its last clip or MSE jump
+   * - ``FREEZE``
+     - 31:16
+     - ``LIMIT``
+     - 256
+     - freeze length in DATA that raises a retrain request
+   * - ``AGC``
+     - 11:0
+     - ``TARGET``
+     - 0x200
+     - AGC output level target, in the AGC gain format (u3.9)
+   * - ``TIMING``
+     - 9:0
+     - ``PHASE_CODE``
+     - 0
+     - phase code held in master mode, driven on ``phase_code_o``
+   * - ``TIMING``
+     - 31:16
+     - ``LOCK_THRESHOLD``
+     - 64
+     - frequency lock threshold of the timing loop
+   * - ``DESKEW``
+     - 4:0, 12:8, 20:16, 28:24
+     - ``PAIR0`` to ``PAIR3``
+     - 0
+     - deskew delay of each pair in symbols, 0 to 31
+
+Gear schedules
+~~~~~~~~~~~~~~
+
+Each adaptive loop has one register at ``0x0040 + 4 * gear``, where ``gear`` is
+the ``gear_e`` code. A loop runs with step ``2^-SHIFT0`` for ``DUR0`` units of
+16 blocks, then with ``2^-SHIFT1`` for ``DUR1`` units, and with
+``2^-SHIFT_TRACK`` in DATA.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 72
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 4:0
+     - ``SHIFT0``
+     - step shift of the first gear
+   * - 9:5
+     - ``SHIFT1``
+     - step shift of the second gear
+   * - 14:10
+     - ``SHIFT_TRACK``
+     - step shift in DATA
+   * - 23:16
+     - ``DUR0``
+     - first gear length, units of 16 blocks
+   * - 31:24
+     - ``DUR1``
+     - second gear length, units of 16 blocks
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Register
+     - Reset
+     - SHIFT0
+     - SHIFT1
+     - SHIFT_TRACK
+     - DUR0
+     - DUR1
+   * - 0x0040
+     - ``GEAR_ECHO``
+     - 0x1008_3126
+     - 6
+     - 9
+     - 12
+     - 8
+     - 16
+   * - 0x0044
+     - ``GEAR_NEXT``
+     - 0x1008_3147
+     - 7
+     - 10
+     - 12
+     - 8
+     - 16
+   * - 0x0048
+     - ``GEAR_FFE``
+     - 0x1008_3568
+     - 8
+     - 11
+     - 13
+     - 8
+     - 16
+   * - 0x004C
+     - ``GEAR_DFE``
+     - 0x1008_3568
+     - 8
+     - 11
+     - 13
+     - 8
+     - 16
+   * - 0x0050
+     - ``GEAR_TKP``
+     - 0x0804_20C4
+     - 4
+     - 6
+     - 8
+     - 4
+     - 8
+   * - 0x0054
+     - ``GEAR_TKI``
+     - 0x0804_398A
+     - 10
+     - 12
+     - 14
+     - 4
+     - 8
+   * - 0x0058
+     - ``GEAR_AGC``
+     - 0x0202_2906
+     - 6
+     - 8
+     - 10
+     - 2
+     - 2
+
+Status
+~~~~~~
+
+``STATUS`` (0x0080, RO) shows the ``status_t`` fields.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 68
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 3:0
+     - ``STATE``
+     - sequencer state, as ``link_state_o``
+   * - 4
+     - ``RATE``
+     - rate in use (not the ``MODE`` field)
+   * - 5
+     - ``ROLE``
+     - role in use
+   * - 11:8
+     - ``ECHO_PARTS``
+     - echo partitions in use
+   * - 12
+     - ``LINK_UP``
+     - ``pcs_rx_valid_o``
+   * - 13
+     - ``SNAP_VALID``
+     - a valid snapshot is stored
+   * - 14
+     - ``SNAP_BUSY``
+     - a capture or restore is running
+   * - 15
+     - ``THP_ARMED``
+     - a committed THP set waits for its swap, shadow writes are refused
+   * - 16
+     - ``THP_PRECODING``
+     - the THP precodes
+   * - 17
+     - ``FREQ_LOCK``
+     - the timing loop reports frequency lock
+   * - 23:20
+     - ``FREEZE``
+     - per-pair freeze, pair 0 in bit 20
+   * - 27:24
+     - ``MODULO_ACTIVE``
+     - per-pair receiver modulo and PAM16 slicing, pair 0 in bit 24
+
+``EPOCH`` (0x0084, RO) holds the block epoch in bits 15:0 (``BLOCK``) and the
+epoch of the last THP swap in bits 31:16 (``THP_SWAP``). Both halves are
+sampled in the same cycle.
+
+``FREQ`` (0x0088, RO) holds the 20-bit frequency term of the timing loop in
+bits 19:0 (``VALUE``), sign-extended to 32 bits. ``PHASE`` (0x008C, RO) holds
+the 10-bit phase code in bits 9:0 (``CODE``).
+
+Per-pair registers
+~~~~~~~~~~~~~~~~~~
+
+Pair ``p`` (0 to 3) has four RO words at ``0x00C0 + 0x10 * p``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 16 12 60
+
+   * - Offset
+     - Register
+     - Bits
+     - Meaning
+   * - 0x0
+     - ``PAIR_MSE``
+     - 15:0
+     - short-term MSE, u0.16
+   * - 0x4
+     - ``PAIR_MSE_LT``
+     - 15:0
+     - long-term MSE, u0.16
+   * - 0x8
+     - ``PAIR_DC``
+     - 15:0
+     - DC offset estimate, s11.4 in ADC LSB, sign-extended to 32 bits
+   * - 0xC
+     - ``PAIR_AGC_GAIN``
+     - 11:0
+     - AGC gain, u3.9
+
+Interrupts
+~~~~~~~~~~
+
+The three interrupt registers share one bit layout, that of ``irq_e``.
+``IRQ_STATUS`` latches every event whatever the enables, and ``irq_o`` is high
+while any bit is set in both ``IRQ_STATUS`` and ``IRQ_ENABLE``. ``irq_o`` is a
+``clk_i`` register and follows a change of either register one cycle later.
+``IRQ_RAW`` shows the event inputs in the cycle the read executes. Most events
+are single-cycle pulses, so it mainly shows level sources such as ``CLIP``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 26 66
+
+   * - Bit
+     - Field
+     - Event
+   * - 0
+     - ``DATA_UP``
+     - DATA entered
+   * - 1
+     - ``TIMEOUT``
+     - a training state reached its block limit
+   * - 2
+     - ``FALLBACK``
+     - fallback to full training
+   * - 3
+     - ``RESTORE_DONE``
+     - a restore loaded its set
+   * - 4
+     - ``RESTORE_REFUSED``
+     - a restore refused its set
+   * - 5
+     - ``CAPTURE_DONE``
+     - a capture finished
+   * - 6
+     - ``FREEZE_LIMIT``
+     - a freeze outlasted ``FREEZE.LIMIT`` in DATA
+   * - 7
+     - ``THP_SWAP``
+     - the armed THP set became active
+   * - 8
+     - ``CLIP``
+     - an ADC sample clipped on any pair
+   * - 9
+     - ``FREQ_LOCK``
+     - the timing loop locked
+   * - 10
+     - ``MSE_CHECK_FAIL``
+     - the post-restore MSE check failed
+
+THP shadow and DFE taps
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Tap ``k`` (0 to 23) of pair ``p`` sits at ``0x0400 + 0x80 * p + 4 * k`` in the
+THP shadow and at ``0x0600 + 0x80 * p + 4 * k`` in the DFE taps. Tap ``k`` is
+the coefficient of ``v_(n-k-1)``, so tap 0 is ``b_1``. Each word holds one
+s3.10 coefficient in bits 13:0 (``COEF``) and reads sign-extended to 32 bits.
+Words with ``k`` from 24 to 31 are unmapped. The two arrays share their layout,
+so the exported DFE taps can be copied word by word into the partner's shadow.
+
+A shadow write takes byte lanes 0 and 1 from ``pstrb_i`` and ignores lanes 2
+and 3. The shadow drives ``abt_thp`` directly, and a ``CMD.THP_COMMIT`` arms it.
+Shadow writes are refused while ``STATUS.THP_ARMED`` is set, so software should
+write all 96 taps, then commit, then wait for ``THP_SWAP``. Reads are always
+allowed.
+
+Snapshot window
+~~~~~~~~~~~~~~~
+
+Byte address ``0x2000 + 4 * w`` maps to word ``w`` (0 to 2047) of the snapshot
+store, passed on as ``SNAP_ADDR_W``-bit word address. A read or a full-word
+write is handed to the store, and its answer defines ``prdata_o`` and
+``pslverr_o``. The record layout, and which words are writable, are given in
+the snapshot note. During a capture or restore the store answers with an error,
+so such accesses complete with ``pslverr_o`` and have no effect. A write with a
+partial strobe is refused by the register block and never reaches the store.
+
+Clock crossing and resets
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An access is launched in its setup cycle, or later if the previous access is
+still being retired. With ``Tp`` the ``pclk_i`` period and ``Tc`` the
+``clk_i`` period, a register access completes within ``6 Tp + 4 Tc`` of its
+setup cycle, plus the answer time of the snapshot store for the window. The
+next access may be launched once the previous one has been retired in the
+``clk_i`` domain, which takes up to ``3 Tp + 3 Tc`` after its completion.
+Accesses are executed in the order they are issued, each exactly once.
+
+A reset of the ``clk_i`` domain is noticed on the APB side at once, however
+short. An access that overlaps ``rst_ni`` low completes with ``pslverr_o``,
+unless the ``clk_i`` domain executed it before the reset began, in which case
+it may complete normally and its effect is then undone by the reset. After
+``rst_ni`` rises, accesses keep completing with ``pslverr_o`` for at most
+``8 Tp + 4 Tc``, and are served after that. A request held across the reset is
+never executed afterwards.
+
+While ``presetn_i`` is low, ``pready_o`` is low and no access is taken. An
+access whose request had been launched before the APB reset is still executed
+once in the ``clk_i`` domain, but gets no response. An access that starts in
+the first cycle after ``presetn_i`` rises is served normally, after that
+request has been retired, and completes within ``16 Tp + 10 Tc`` of the
+release.
