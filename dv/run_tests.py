@@ -70,11 +70,14 @@ def command_for(test, sim_template, workdir, sim_options):
         if word == "{plusargs}":
             for arg in test["plusargs"]:
                 # @name stands for a simulator option set kept with the simulator command
+                # @name:module passes a module name to the set, abt_top by default
                 if arg.startswith("@"):
-                    if arg[1:] not in sim_options:
-                        raise SystemExit(f"{test['name']}: no simulator option set {arg}")
-                    words.extend(option.format(top=test["top"], seed=test["seed"])
-                                 for option in shlex.split(sim_options[arg[1:]]))
+                    name, _, module = arg[1:].partition(":")
+                    if name not in sim_options:
+                        raise SystemExit(f"{test['name']}: no simulator option set @{name}")
+                    words.extend(option.format(top=test["top"], seed=test["seed"],
+                                               module=module or "abt_top")
+                                 for option in shlex.split(sim_options[name]))
                 else:
                     words.append(arg)
         else:
