@@ -424,10 +424,13 @@ completes there, so a write takes effect, but no response is given on APB. The
 first access after ``presetn_i`` rises is served normally.
 
 No port accepts a transfer while the logic behind it is in reset. An APB access
-in the first ``pclk_i`` cycle after ``presetn_i`` rises is served. An access in
-the first cycle after ``rst_ni`` rises completes with ``pslverr_o`` until the
-release has crossed into the APB domain (at most a few ``pclk_i`` cycles), and
-is served after that.
+in the first ``pclk_i`` cycle after ``presetn_i`` rises is served, and completes
+within 16 Tp + 10 Tc of its setup cycle (Tp is the ``pclk_i`` period and Tc the
+``clk_i`` period). An access after ``rst_ni`` rises completes with
+``pslverr_o`` until the release has crossed into the APB domain, which takes at
+most 8 Tp + 4 Tc, and is served after that. In normal operation a register
+access completes within 6 Tp + 4 Tc of its setup cycle. Every response with
+``pslverr_o`` returns zero read data.
 
 Register map
 ------------
