@@ -87,8 +87,8 @@ the gear schedule and the per-pair freeze.
   up for the PCS.
 * Update. The error block (``r`` in training, the slicer error in data) goes
   through the error FFTs. The update scales it by the reciprocal of the total
-  TX power per bin and applies the gradient in a later sweep, four blocks after
-  the TX block at 5G.
+  TX power per bin and applies the gradient in a later sweep, five blocks after
+  the TX block at 5G and four at 2.5G.
 
 Spectral streams pass between units as ``xf_stream_t``, one point per cycle
 with valid, first, last, index, data, block exponent and job tag. Nothing in
@@ -134,17 +134,17 @@ wider.
      - 35 fakeregfile_64x64
      - 143.4
    * - delay line
-     - 64 x 1,232
-     - 20 fakeregfile_64x64
-     - 81.9
+     - 64 x 1,344 (4 pairs x 12 spectra x 28 bits)
+     - 21 fakeregfile_64x64
+     - 86.0
    * - scaled error
      - 64 x 128
      - 2 fakeregfile_64x64
      - 8.2
    * - receive alignment
-     - 256 x 48
-     - 2 fakeregfile_128x64
-     - 16.4
+     - 320 x 48
+     - 2 fakeregfile_128x64, 1 fakeregfile_64x64
+     - 20.5
    * - snapshot
      - 256 x 204
      - 6 fakeram7_256x34
@@ -152,12 +152,33 @@ wider.
    * - total (requirement 320)
      -
      -
-     - 302.1
+     - 310.3
 
-These are the planned figures. The measured ones are in the README, with the
+The transform paths take 115 cycles (forward) and 117 cycles (inverse) from
+first input to first output, not the 90 of the first plan, because bins ``k``
+and ``64 - k`` leave the FFT pipeline far apart and must be paired. The update
+delay is therefore 5 blocks at 5G and 4 blocks at 2.5G, the delay line holds 12
+stored spectra, and the receive alignment buffer holds 5 blocks. The unit notes
+give the stage-by-stage budget.
+
+These are the design's figures. The measured ones are in the README, with the
 make target that measured them.
 
 Units in detail
 ---------------
 
-The notes below are kept by the unit designers.
+.. toctree::
+   :maxdepth: 1
+
+   units/regs
+   units/conv
+   units/thp
+   units/xform
+   units/fbank
+   units/update
+   units/ecsum
+   units/rxeq
+   units/timing
+   units/deskew
+   units/snap
+   units/seq

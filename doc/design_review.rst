@@ -1,0 +1,141 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had only the
+requirements and the plan. They worked concrete cases through it and reported
+the faults they could show. A second reading of the plan added cases R11 to
+R15. Each row gives the failing case, its severity, the fix, and the test or
+run that covers it. Where that test does not exist yet, the row says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 32 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - With an update delay of 3 blocks at 5G, the sweep of block m+3 reads
+       the error of block m-2, so every partition gets the gradient of another
+       partition and training does not converge.
+     - high
+     - Update delay D = 4 at 5G from ``64 D >= De + r``, transform paths held
+       near 90 cycles, output IFFT input multiplied by (-1)^k, training error
+       delayed to the data-mode timing. The delay line holds 11 spectra.
+     - not written yet: canceller bench gradient alignment check
+   * - R2
+     - A retrain request just after a capture boundary waited for the capture
+       and then ran a full restore, 1,678 cycles against the limit of 1,536.
+     - high
+     - Every loop is frozen from the boundary, so the request skips verify and
+       load, lets the capture finish and enters DATA after the refill. A
+       request in the boundary cycle cancels the capture.
+     - not written yet: top-level retrain-in-capture test
+   * - R3
+     - The THP was switched on by an APB commit while the partner still sliced
+       PAM2 without modulo, so a symbol such as +15 with ``b1 = 0.5`` and
+       ``v(n-1) = -10`` arrived as -17.
+     - high
+     - The PCS switches precoding with a per-symbol flag and announces the
+       partner's first precoded symbol on its RX timeline. Each pair's slicer
+       switches at that symbol less its deskew delay.
+     - not written yet: top-level precode switch-over with skewed pairs
+   * - R4
+     - A commit between the look-ahead stage and the first-tap stage precoded
+       one symbol with mixed taps, and at 2.5G the result depended on the
+       enable phase.
+     - medium
+     - A commit only arms the shadow. The swap happens at the first precoded
+       symbol or the first symbol of the next block, both stages switch in the
+       same symbol, and shadow writes are refused until then.
+     - THP bench (commits at every enable phase at both rates)
+   * - R5
+     - A slave trained its cancellers before locking frequency. At +100 and
+       -100 ppm, echo tap 400 moved 0.08 UI and cancellation stopped near
+       42 dB.
+     - high
+     - The slave locks frequency in LISTEN while the master trains and holds
+       its frequency term while it trains its own cancellers.
+     - not written yet: top-level slave cancellation at both ppm signs
+   * - R6
+     - At a capture boundary the capture took the constraint FFT path with a
+       constraint in flight, and the fixed merge wrote captured taps of one
+       partition into another.
+     - high
+     - Every transform job carries a tag and a merge needs a matching tag.
+       Capture takes the constraint FFT path one block after the IFFT path.
+     - not written yet: canceller bench and top-level capture test
+   * - R7
+     - A one-cycle reset of ``clk_i`` alone was missed by the APB side, which
+       then ran the pending write again after the reset.
+     - high
+     - An APB-side flag set asynchronously by ``rst_ni`` and cleared after the
+       synchronized release, PSLVERR while it is set, and the ``clk_i`` side
+       taking a request only after it has seen the request low.
+     - register bench (reset pulses at every handshake phase)
+   * - R8
+     - After a cable swap the periodic capture stored the wrong cable's
+       coefficients, the post-restore check passed against them, and with a
+       short freeze limit restores repeated forever.
+     - high
+     - Capture only at a healthy boundary and store the long-term MSE. From a
+       restore until its check passes, a retrain or freeze expiry falls back to
+       full training.
+     - not written yet: top-level cable swap test
+   * - R9
+     - A rate change written before a retrain had two outcomes depending on
+       which copy of the rate the restore compared.
+     - medium
+     - Modes are sampled when a retrain request is accepted and compared with
+       the header. A mismatch refuses and trains fully in the new mode.
+     - not written yet: top-level rate change across a fast retrain
+   * - R10
+     - Slot 0 carries bins 0 and 64, so 65 reciprocals per block were needed
+       from two Newton multipliers, and a shared power and error word needed
+       two accesses per cycle on a 1R1W macro.
+     - medium
+     - One reciprocal per bin per block into a 65-entry flop table, bins 0 and
+       64 in alternate blocks. Power stays in flops and the scaled error has
+       its own array.
+     - not written yet: canceller bench normalizer check
+   * - R11
+     - In DATA the canceller error is the slicer error, seen through the FFE.
+       Where the FFE phase in a bin passes 90 degrees (taps -0.6, 1, -0.6 give
+       -0.2 at DC), each normalized update grows the residual in that bin.
+     - high
+     - Rotate each error bin by minus the FFE phase rounded to 90 degrees.
+     - open
+   * - R12
+     - A fallback sent the sequencer to AGC and ECHO on a block count while the
+       partner still transmitted, so the far-end signal became noise in the
+       echo error.
+     - high
+     - Every fallback silences TX and sends a slave to LISTEN and a master to
+       IDLE. Training starts again only on a command given once the partner is
+       silent. Rate changes apply on entry to LISTEN too.
+     - open
+   * - R13
+     - The AGC gain was set on local echo alone and frozen. On a short cable
+       the partner's signal later saturated the 12-bit alignment buffer.
+     - high
+     - The AGC gain is applied to the cancelled signal and adapts at the start
+       of TIMING. The canceller's training error is taken ahead of the gain.
+     - open
+   * - R14
+     - An exchange that timed out left the old partner taps armed, and the
+       shadow refused the taps of the next training.
+     - medium
+     - Entry to IDLE, LISTEN or AGC withdraws an armed set and unlocks the
+       shadow.
+     - open
+   * - R15
+     - A retrain request after a capture boundary skipped verify, which held
+       the only comparison of the sampled modes with the coefficient set, so a
+       rate change was missed.
+     - medium
+     - Before skipping verify, the sampled rate, partitions and role are
+       compared with the running ones. A difference aborts the capture, leaves
+       the snapshot invalid and starts full training.
+     - open
