@@ -12,11 +12,15 @@ of symbols.
 Datapath
 --------
 
-The FFE computes ``y(n) = sum_(k=0..31) c_k x(n-k)`` on the AGC output. The
-main cursor is tap 6 (``FFE_MAIN``): after initialization ``c_6 = 1.0`` and
-every other tap is zero, so ``y(n)`` decides the symbol whose main sample is
-``x(n-6)``. Two products and their sum form one carry-save tree, then a
-four-input adder stage and a four-input adder with rounding give ``y``.
+The FFE computes ``y(n) = 4 sum_(k=0..31) c_k x(n-k)`` on the AGC output.
+The input ``x`` is a quarter of the level, so a signal of up to 64 levels fits
+the s4.11 range of ``eq_i``. On the 100 m reference channel the training signal
+reaches 50 levels and precoded data more, and with ``x`` in whole levels about
+15 % of the samples clipped at 16. The main cursor is tap 6 (``FFE_MAIN``):
+after initialization ``c_6 = 1.0`` and every other tap is zero, so ``y(n)``
+decides the symbol whose main sample is ``x(n-6)``. Two products and their
+sum form one carry-save tree, then a four-input adder stage and a four-input
+adder with rounding give ``y``.
 
 In training the DFE subtracts the post-cursor ISI of the past PAM2 decisions
 ``a`` (-9 or +9):
@@ -52,7 +56,7 @@ Formats
 ======================= ========= =====================================================
 Quantity                Format    Notes
 ======================= ========= =====================================================
-``eq_i``                s4.11     level units, the top 14 bits (s4.9) enter the filter
+``eq_i``                s4.11     a quarter of the level, the top 14 bits (s4.9) enter the filter
 FFE tap                 s1.14     ``ffe_taps_o``, the filter uses the top 14 bits (s1.12)
 FFE tap accumulator     s1.26     12 bits below the port format for LMS
 ``y``, ``z``            s7.11     saturating
@@ -60,7 +64,7 @@ DFE tap                 s3.10     ``dfe_taps_o``, the THP coefficient format
 DFE tap accumulator     s3.20     10 bits below the port format for LMS
 ``soft_o``              s4.7      ``z`` wrapped, rounded half up, wrapping again
 ``slicer_err_o``        s4.11     saturating
-``ted_sample_o``        s7.7      ``z`` rounded half up, saturating
+``ted_sample_o``        s7.7      ``z`` rounded half up, saturating, moved with a clipped decision
 ``ted_decision_o``      s5.0      integer level, saturating at -31 and +31
 ``mse_o``, ``mse_lt_o`` u0.16     squared level units
 ======================= ========= =====================================================
@@ -76,7 +80,9 @@ Slicers
   inverted. The level is ``2c - 15`` and the error ``e = w - (2c - 15)``,
   always within [-1, 1).
 * The detector decision is ``a`` in training. In data it is the unwrapped
-  decision, the level plus the multiple of 32 that the wrap removed.
+  decision, the level plus the multiple of 32 that the wrap removed, saturated
+  at -31 and +31. When it saturates, ``ted_sample_o`` is lowered by the same
+  whole number of levels, so it is still the decision plus the slicer error.
 
 ``slicer_err_o`` is ``e``, positive when the soft value lies above the level.
 
@@ -113,16 +119,19 @@ symbols at both rates. The error of symbol ``n`` is used one advance after it
 is registered, with the samples and decisions of that same symbol.
 
 * FFE: ``c_k -= 2^-mu_ffe * e * x(n-k)``, with ``e`` clipped to [-2, 2)
-  (s1.10) and ``x`` truncated to s4.7, in both training and data.
-* DFE: ``b_k += 2^-mu_dfe * e * sign(a(n-k))``, in training only.
+  (s1.10) and ``x`` truncated to s4.7, in both training and data. Because
+  ``x`` is a quarter of the level, the step in level terms is
+  ``2^-(mu_ffe+2)``.
+* DFE: ``b_k += 2^-mu_dfe * e * sign(a(n-k))``, in training only, with
+  ``ctl_i.dfe_adapt`` or in TIMING (see Start-up).
 * The step is an arithmetic right shift (rounding down). Every tap saturates at
   its accumulator range.
 * ``ctl_i.freeze[p]`` stops both loops of pair ``p``. The DFE also stops in
   modulo mode.
 * While ``ctl_i.tim_mode`` is not ``TIM_OFF``, pair A does not update its tap
   6, so the FFE cannot follow the timing loop by sliding its main cursor. The
-  tap stays at 1.0 after initialization, so in a slave the AGC must bring
-  pair A's main cursor to 1.0 at the FFE input.
+  tap stays at 1.0 after initialization, so in a slave the AGC sets pair A's
+  gain (see Start-up).
 
 Taps are written in this order of priority:
 
@@ -140,6 +149,98 @@ to one before EQ (IDLE, LISTEN, AGC, ECHO, NEXT, SILENT or TIMING).
 ``dfe_taps_o`` always shows the taps that the DFE uses, so from the export on
 it holds the exported set, which the partner then uses as its precoder. The
 FFE keeps adapting and settles on that target.
+
+Start-up
+--------
+
+The block gets no reference sequence from the PCS, so training is decision
+directed from the first symbol. The DFE adapts in TIMING as well as in EQ,
+whenever the FFE adapts (``ctl_i.state`` is ``ST_TIMING`` and
+``ctl_i.ffe_adapt`` is high), although the control word enables only the FFE
+there. On the 100 m channel the eye is closed at first. The DFE sees white
+decisions, learns the long post-cursor tail within a few thousand symbols and
+opens the eye. An FFE trained alone is slower, and in earlier runs of the study
+with a simpler model 3 of 48 pairs at 5G settled with the polarity inverted.
+
+Three settings decide whether the 100 m channel trains:
+
+* Input range. Without the factor 4 in the FFE, 15 % of the training samples
+  clip at 16 levels at 5G even with a mean magnitude of 9 levels, and no pair
+  converged.
+* Gears. The first gear must be ``mu_ffe = 11`` and ``mu_dfe = 11`` or smaller
+  steps. With ``mu_ffe = 10`` a third of the pairs of the 100 m channel at 5G
+  did not converge, and an FFE step raised to 10 after convergence made the MSE
+  worse. A second gear of 12 for both after 20,000 symbols lowered the MSE of
+  the converged pairs by about 1 dB and slowed the two slow pairs.
+* AGC target. Pair A of a slave keeps ``c_6 = 1.0``, so its gain comes from the
+  AGC alone. The target (mean magnitude of ``eq_i``) must be the value at which
+  pair A's MMSE main tap is 1.0. The AGC cannot see the main cursor, so the
+  target follows the cable like ``echo_parts``:
+
+  ============================= ============================ ===============
+  Channel                       Target, mean ``eq_i``        ``agc_target``
+  ============================= ============================ ===============
+  short cable, no ISI           2.25                         0x240
+  100 m reference, 2.5G         2.63                         0x2A0
+  100 m reference, 5G           3.25                         0x340
+  ============================= ============================ ===============
+
+  A target of 2.25 on the 100 m channel at 5G leaves pair A's combined main
+  cursor near 0.8, and in an earlier run of the study its MSE stayed above
+  0 dB for over 100,000 symbols. A
+  master, and pairs B to D of a slave, adapt ``c_6`` and need the target only
+  for the input range.
+
+``dv/unit/rxeq/startup_study.py`` runs the reference equalizer on the committed
+channels with the partner's PAM2 through the cable, ADC noise from the channel
+metadata, echo and NEXT left at -50 dB of their own power, the AGC settled on
+the target above, and pair A pinned. Each row is 8 seeds of 4 pairs, over
+40,000 symbols at 5G and 24,000 at 2.5G, with TIMING for the first 3,072. A
+pair counts as converged when its last 2,000 decisions are all right, and as
+inverted when they are all wrong at one delay.
+
+======= ==== =========== ========= ======== ========== ============ ========== ==========
+Channel Rate Variant     Converged Inverted Last wrong MSE < -10 dB MSE pair A MSE others
+======= ==== =========== ========= ======== ========== ============ ========== ==========
+100 m   5G   chosen      32/32     0        37,497     16/32        -0.6 dB    -5.1 dB
+100 m   5G   FFE first   31/32     0        37,497     14/32        3.6 dB     -4.9 dB
+100 m   5G   CMA first   31/32     0        37,497     16/32        3.6 dB     -5.3 dB
+100 m   5G   input x 1   0/32      0                   0/32         11.3 dB    10.4 dB
+100 m   5G   large steps 0/32      0                   0/32         16.5 dB    16.1 dB
+100 m   2.5G chosen      32/32     0        2,747      27/32        -8.3 dB    -11.7 dB
+100 m   2.5G FFE first   32/32     0        9,771      24/32        -3.8 dB    -13.9 dB
+100 m   2.5G CMA first   32/32     0        6,577      24/32        -3.8 dB    -13.9 dB
+100 m   2.5G input x 1   25/32     0        21,975     0/32         3.9 dB     4.8 dB
+100 m   2.5G large steps 5/32      0        21,696     0/32         7.2 dB     10.6 dB
+10 m    5G   chosen      32/32     0        1,575      13,974       -16.0 dB   -14.8 dB
+10 m    5G   FFE first   32/32     0        1,137      13,974       -15.7 dB   -14.7 dB
+10 m    5G   CMA first   32/32     0        1,137      13,975       -15.7 dB   -14.7 dB
+10 m    5G   large steps 32/32     0        1,738      24/32        -13.0 dB   -9.7 dB
+10 m    2.5G chosen      32/32     0        0          10,793       -13.5 dB   -12.7 dB
+10 m    2.5G FFE first   32/32     0        0          10,699       -13.1 dB   -12.6 dB
+10 m    2.5G CMA first   32/32     0        0          10,709       -13.1 dB   -12.6 dB
+10 m    2.5G large steps 32/32     0        1,028      24/32        -10.8 dB   -7.8 dB
+======= ==== =========== ========= ======== ========== ============ ========== ==========
+
+The variants are:
+
+* chosen: FFE and DFE from the first symbol, ``mu_ffe = 11``, ``mu_dfe = 11``,
+* FFE first: the DFE waits for EQ, ``mu_dfe = 12``,
+* CMA first: as FFE first, with the FFE error in TIMING replaced by
+  ``y (y^2 - 81) / 128`` (a constant-modulus phase),
+* input x 1: the FFE without the factor 4, where the 100 m signal clips at 16
+  levels (on the short cable it equals chosen, so those rows are left out),
+* large steps: ``mu_ffe = 9``, ``mu_dfe = 10``.
+
+MSE is in squared levels over the last 2,000 symbols. "Last wrong" is the
+latest symbol with a wrong decision among the converged pairs, and "MSE
+< -10 dB" the symbol by which every pair got there, or how many did.
+
+Decisions settle well before the MSE does. On the 100 m channel at 5G the FFE
+needs more than 40,000 symbols (100 us) to reach the MSE that PAM16 needs, and
+the EQ state must allow for it. The pair with the 0.5 precursor (pair B) and
+pinned pair A converge slowest. A CMA phase needs two more multipliers per
+pair and did not converge more pairs, so it is not built.
 
 MSE
 ---
@@ -206,7 +307,10 @@ Verification
 ------------
 
 ``dv/unit/rxeq/tb_abt_rxeq.sv`` runs the four pairs and the deskew unit on
-input from ``gen_rxeq_vectors.py``. Each pair has its own six-tap ISI channel
+input from ``gen_rxeq_vectors.py``. It has two modes, synthetic channels with
+the precode switch and data, and blind training on a committed cable plant.
+
+In the synthetic mode each pair has its own six-tap ISI channel
 (main cursor about 0.65), noise of 0.04 level units and its own arrival skew
 (3, 0, 11 and 7 symbols). The partner sends 8000 PAM2 symbols and then 3000
 PAM16 symbols precoded with the DFE taps that the hardware exported. The
@@ -226,26 +330,63 @@ channels. The bench checks:
 * FFE initialization, freeze of pair B, the snapshot load and the DFE hold
   after the export.
 
-=============== ==== ==== ====== ================= =================
-Test            Rate Seed Result Largest pair diff Largest mean diff
-=============== ==== ==== ====== ================= =================
-``rxeq_5g_s1``  5G   1    pass   0.64 dB           0.23 dB
-``rxeq_5g_s2``  5G   2    pass   0.63 dB           0.14 dB
-``rxeq_2g5_s3`` 2.5G 3    pass   0.64 dB           0.20 dB
-=============== ==== ==== ====== ================= =================
+With ``+channel=ref100m`` or ``+channel=short10m`` the partner sends PAM2
+through pair ``p`` of the committed through response, with the echo and NEXT
+responses left at -50 dB, the ADC noise of the channel metadata and ADC
+rounding. The AGC gain is fixed at the target of the Start-up table, and the
+arrival skews are as above. The bench drives the control word of TIMING (FFE
+only) for 3,072 symbols and then EQ, with ``mu_ffe = 11``, ``mu_dfe = 11`` and
+``tim_mode`` at ``TIM_TRACK``, so pair A keeps its main tap. There is no data
+section. The script runs the same training in floating point, including the
+pipeline delay of the LMS updates (an error reaches the FFE output 10 symbols
+and the DFE output 6 symbols after its own). The symbol at which decisions
+settle moves by thousands of symbols when the LMS start moves by a few, so the
+bench checks every decision of the second half of training, and from 256
+symbols after the reference's last wrong decision if that is later. It also
+checks the pair offsets, pair A's main tap, and the MSE over the last 2,048
+symbols and the long-term MSE with the tolerances above.
+
+``rxeq_ted_s1`` drives the slicer of one pair in data mode with 20,000 random
+FFE outputs, a quarter of them near the saturation at 31 levels, and checks
+``ted_decision_o`` and ``ted_sample_o`` against a model in the bench. It fails
+on the slicer before the sample correction.
+
+======================= ========= ==== ==== ====== ================= =================
+Test                    Plant     Rate Seed Result Largest pair diff Largest mean diff
+======================= ========= ==== ==== ====== ================= =================
+``rxeq_5g_s1``          synthetic 5G   1    pass   0.60 dB           0.17 dB
+``rxeq_5g_s2``          synthetic 5G   2    pass   -0.61 dB          -0.17 dB
+``rxeq_2g5_s3``         synthetic 2.5G 3    pass   0.51 dB           0.20 dB
+``rxeq_ref100m_5g_s4``  100 m     5G   4    fail   -2.10 dB          -0.78 dB
+``rxeq_ref100m_2g5_s5`` 100 m     2.5G 5    pass   -0.64 dB          -0.40 dB
+``rxeq_short10m_5g_s6`` 10 m      5G   6    fail   -0.93 dB          -0.57 dB
+``rxeq_ted_s1``         none           1    pass
+======================= ========= ==== ==== ====== ================= =================
 
 The differences are MSE of the hardware against the reference, over the
-three measurements (training, data and long-term).
+measurements of each test (training, data and long-term, or training and
+long-term on a plant), negative where the hardware is lower. Every decision
+that the plant tests check was right. Both failures are on MSE alone, with the
+hardware below the reference. On the 100 m channel at 5G the FFE is still
+converging at the end of the test, and the reference itself moves by up to
+3.2 dB per pair (0.9 dB in the mean) when its LMS start is shifted by a few
+symbols. On the 10 m channel the hardware is lower on all four pairs and the
+cause is not found. The 10 m plant test runs at 5G only.
 
-Synthesized alone at 400 MHz on the slow corner, ``abt_rxeq`` met the clock
-with an estimated area of about 16,100 um2, before layout. The reference
-channels are covered by the top-level tests.
+Synthesized alone with the timing and deskew units at 400 MHz on the slow
+corner, ``abt_rxeq`` met the clock by 27 ps with an estimated area of about
+16,100 um2, before layout. The multiplier count is unchanged.
 
 Open points
 -----------
 
-* The training is decision directed, with no reference sequence. It converges
-  on the bench channels, whose eye is open from the start. On the 100 m
-  reference channel the initial eye is closed and convergence is not shown.
-* ``ted_decision_o`` saturates at +-31, so data-mode symbols whose unwrapped
-  value lies beyond that bias the detector slightly.
+* On the 100 m channel at 5G the slowest pair of 32 made its last wrong
+  decision at symbol 37,497 of 40,000, and half the pairs had not reached
+  -10 dB. The EQ state limit must allow for that, and a faster FFE start is
+  still wanted.
+* The AGC target depends on the cable, because pair A's main tap is pinned at
+  1.0 and the AGC measures the mean magnitude.
+* Before the sample correction, the detector offset from the saturated
+  decisions was 0.0016 of the main cursor on the 100 m channel at 5G, where
+  1.9 % of the unwrapped values lie beyond 31 (``startup_study.py``). The
+  correction removes it at the cost of one 9-bit subtractor.

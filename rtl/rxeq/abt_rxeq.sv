@@ -63,6 +63,13 @@ module abt_rxeq
   assign train_state = !(ctl_i.state inside {ST_EXCHANGE, ST_DATA, ST_RESTORE});
   assign early_state = !(ctl_i.state inside {ST_EQ, ST_EXCHANGE, ST_DATA, ST_RESTORE});
 
+  // The DFE adapts in TIMING too, whenever the FFE does. On a long cable the
+  // eye is closed at first, and an FFE trained alone can drift or lock with
+  // the polarity inverted.
+  logic startup;
+
+  assign startup = (ctl_i.state == ST_TIMING) && ctl_i.ffe_adapt;
+
   // DESKEW DELAYS
   // Taken at a block boundary, as the deskew unit takes them.
   logic [NUM_PAIRS-1:0][4:0] delay_q;
@@ -122,8 +129,8 @@ module abt_rxeq
     logic pin_main;
 
     assign ffe_adapt = ctl_i.ffe_adapt && !ctl_i.freeze[p] && primed;
-    assign dfe_adapt = ctl_i.dfe_adapt && !ctl_i.freeze[p] && primed && !modulo_active_o[p]
-        && !export_hold_q;
+    assign dfe_adapt = (ctl_i.dfe_adapt || startup) && !ctl_i.freeze[p] && primed
+        && !modulo_active_o[p] && !export_hold_q;
 
     // Pair A keeps its main tap while the timing loop runs, so the loop and
     // the FFE cannot trade phase between them.
@@ -222,5 +229,6 @@ module abt_rxeq
                     $past(train_state))
   `ABT_ASSERT_NEXT(a_export_holds_taps, export_hold_q && !init_taps, $stable(dfe_taps_o))
   `ABT_COVER(c_precode_fire, |fire)
+  `ABT_COVER(c_startup_dfe, startup && primed && ctl_i.dfe_adapt == 1'b0)
 
 endmodule

@@ -205,12 +205,31 @@ module abt_rxeq_dfe
   assign ted_round = TedRoundW'(((FFE_Y_W + 1)'(z_q) + (FFE_Y_W + 1)'(2 ** (SoftDrop - 1)))
       >>> SoftDrop);
 
+  // A saturated decision moves its sample by the same whole number of levels,
+  // so the detector still sees level plus slicer error. The products of the
+  // two clipped levels then cancel in y(n) d(n-1) - y(n-1) d(n), and the large
+  // unwrapped values of a long channel cannot bias the timing loop.
+  logic dec_clipped;
+  logic signed [8:0] excess;
+  logic signed [TedW-1:0] ted_clipped;
+  logic signed [TedW-1:0] ted_next;
+
+  assign dec_clipped = sym_mod_q && (unwrapped_full > 9'(DecMax) || unwrapped_full < 9'(DecMin));
+  assign excess      = unwrapped_full - 9'(unwrapped);
+  assign ted_clipped = TedW'(ted_round) - (TedW'(excess) <<< SOFT_FRAC);
+
+  always_comb begin
+    if (dec_clipped) ted_next = ted_clipped;
+    else if (ted_round > TedMax) ted_next = TedMax[TedW-1:0];
+    else ted_next = ted_round[TedW-1:0];
+  end
+
   // STAGE 4, OUTPUTS
   always_ff @(posedge clk_pipe) begin
     soft_o         <= SOFT_W'((EQ_W'(wrapped) + EQ_W'(2 ** (SoftDrop - 1))) >>> SoftDrop);
     code_o         <= sym_mod_q ? code_pam16 : (dec_q ? TRAIN_CODE_HI : TRAIN_CODE_LO);
     err_o          <= err;
-    ted_sample_o   <= (ted_round > TedMax) ? TedMax[TedW-1:0] : ted_round[TedW-1:0];
+    ted_sample_o   <= ted_next;
     ted_decision_o <= unwrapped;
   end
 

@@ -35,7 +35,7 @@ module abt_rxeq_ffe
   localparam int unsigned Sum1W = PairW - ProdDrop;  // s7.14
   localparam int unsigned Sum2W = Sum1W + 2;
   localparam int unsigned SumW = Sum2W + 2;
-  localparam int unsigned YDrop = TermFrac - FFE_Y_FRAC;
+  localparam int unsigned YDrop = TermFrac - FFE_Y_FRAC - FFE_GAIN_SHIFT;
   localparam int unsigned RoundW = SumW - YDrop;
   localparam int unsigned ErrLmsW = 12;  // s1.10
   localparam int unsigned XLmsW = 12;  // s4.7
@@ -242,6 +242,7 @@ module abt_rxeq_ffe
   // ASSERTIONS
   `ABT_STATIC_ASSERT((FFE_TAPS % LMS_PHASES == 0) && (FFE_MAIN < FFE_TAPS),
                      "FFE taps must split evenly over the LMS phases")
+  `ABT_STATIC_ASSERT(YDrop >= 1, "FFE output scaling leaves no bit to round", g_ydrop_failed)
   `ABT_ASSERT_ONEHOT0(a_one_tap_source, {init_i, load_i})
   `ABT_ASSERT_KNOWN(a_taps_known, taps_o)
 

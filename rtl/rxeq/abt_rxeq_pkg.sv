@@ -10,6 +10,9 @@ package abt_rxeq_pkg;
   localparam int unsigned FFE_ACC_W = FFE_COEF_W + 12;  // s1.26 LMS accumulator
   localparam int unsigned FFE_X_W = 14;  // s4.9 sample into the filter multipliers
   localparam int unsigned FFE_C_W = 14;  // s1.12 tap into the filter multipliers
+  // The filter sum is scaled by 4, so eq_i carries a quarter of the level and the
+  // long-cable signal (peaks near 60 levels) fits its s4.11 range.
+  localparam int unsigned FFE_GAIN_SHIFT = 2;
 
   // DFE
   localparam int unsigned DFE_ACC_W = THP_COEF_W + 10;  // s3.20 LMS accumulator

@@ -2,6 +2,7 @@
 """Stimulus and floating-point reference for the receive equalizer bench."""
 
 import argparse
+import json
 import pathlib
 import sys
 
@@ -22,15 +23,30 @@ CHANNELS = [
 ]
 CURSOR = 1  # position of the main cursor in every channel
 
+# CABLE PLANT RUNS
+CHANNEL_DIR = pathlib.Path(__file__).resolve().parents[2] / "tests" / "cases" / "channels"
+RESIDUAL_DB = -50.0  # echo and NEXT left after cancellation, relative to their own power
+TIMING_SYMBOLS = 3072  # 48 blocks of TIMING before EQ
+PLANT_TRAIN = {"5g": 40000, "2g5": 24000}
+# Mean magnitude at the FFE input, in levels, at which the MMSE main tap is
+# 1.0, so that pair A's pinned tap is right. The hardware input is a quarter of it.
+AGC_TARGET = {("ref100m", "5g"): 13.0, ("ref100m", "2g5"): 10.5, ("short10m", "5g"): 9.0,
+              ("short10m", "2g5"): 9.0}
+PLANT_MU = (11, 11)  # FFE and DFE step shifts
+
 # EQUALIZER, as in the hardware
 FFE_TAPS = 32
 FFE_MAIN = 6
+FFE_GAIN = 4.0  # the filter sum is scaled by 4, so the input is a quarter of the level
 DFE_TAPS = 24
 LMS_PHASES = 8
-MU_FFE_SHIFT = 11
+FFE_UPDATE_DELAY = 10  # symbols from the sample of an error to the first output with its update
+DFE_UPDATE_DELAY = 6
+MU_FFE_SHIFT = 9  # 2^-11 of the level, as before the input scaling
 MU_DFE_SHIFT = 10
 TRAIN_LEVEL = 9.0
 LMS_ERR_CLIP = 2.0
+ERR_LIMIT = 16.0  # the slicer error saturates in s4.11
 MSE_SHIFT = 7
 MSE_LT_SHIFT = 13
 EXPORT_TOLERANCE = 0.03  # symbol units
@@ -46,49 +62,66 @@ def wrap32(v):
 
 
 class Equalizer:
-    """Floating-point FFE and DFE with the LMS schedule and slicers of the hardware."""
+    """Floating-point FFE and DFE of every pair with the LMS schedule and slicers of the hardware.
 
-    def __init__(self):
-        self.c = np.zeros(FFE_TAPS)
-        self.c[FFE_MAIN] = 1.0
-        self.b = np.zeros(DFE_TAPS)
-        self.x_hist = np.zeros(FFE_TAPS)
-        self.a_hist = np.zeros(DFE_TAPS)  # past training decisions, newest first
+    Samples are FFE input values, a quarter of the level. Pinned pairs keep the main tap.
+    """
+
+    def __init__(self, pairs, mu_ffe=MU_FFE_SHIFT, mu_dfe=MU_DFE_SHIFT, pinned=(), gain=FFE_GAIN):
+        self.c = np.zeros((pairs, FFE_TAPS))
+        self.c[:, FFE_MAIN] = 1.0
+        self.b = np.zeros((pairs, DFE_TAPS))
+        self.x_hist = np.zeros((pairs, FFE_TAPS))
+        self.a_hist = np.zeros((pairs, DFE_TAPS))  # past training decisions, newest first
         self.n = 0
-        self.mse = 0.0
-        self.mse_lt = 0.0
+        self.mse = np.zeros(pairs)
+        self.mse_lt = np.zeros(pairs)
+        self.mu_ffe = mu_ffe
+        self.mu_dfe = mu_dfe
+        self.free_main = np.array([p not in pinned for p in range(pairs)], dtype=float)
+        self.gain = gain
+        self.pending = []  # updates on their way through the pipeline: (due, taps, slice, step)
 
-    def step(self, x, modulo):
-        self.x_hist = np.roll(self.x_hist, 1)
-        self.x_hist[0] = x
-        y = float(self.c @ self.x_hist)
+    def step(self, x, modulo, dfe_on=True, cma=False):
+        for due, coef, taps, delta in [u for u in self.pending if u[0] == self.n]:
+            coef[:, taps] += delta
+        self.pending = [u for u in self.pending if u[0] > self.n]
+        self.x_hist = np.roll(self.x_hist, 1, axis=1)
+        self.x_hist[:, 0] = x
+        y = self.gain * np.einsum("ij,ij->i", self.c, self.x_hist)
         if modulo:
             w = wrap32(y)
-            code = int(np.floor((w + 16.0) / 2.0))
-            level = 2 * code - 15
-            err = w - level
-            a = TRAIN_LEVEL if y >= 0 else -TRAIN_LEVEL
+            code = np.floor((w + 16.0) / 2.0).astype(int)
+            err = w - (2 * code - 15)
+            a = np.where(y >= 0, TRAIN_LEVEL, -TRAIN_LEVEL)
         else:
-            z = y - float(self.b @ self.a_hist)
-            a = TRAIN_LEVEL if z >= 0 else -TRAIN_LEVEL
-            code = 12 if a > 0 else 3
-            err = z - a
+            z = y - np.einsum("ij,ij->i", self.b, self.a_hist)
+            a = np.where(z >= 0, TRAIN_LEVEL, -TRAIN_LEVEL)
+            code = np.where(a > 0, 12, 3)
+            err = np.clip(z - a, -ERR_LIMIT, ERR_LIMIT)
 
         phase = self.n % LMS_PHASES
         lanes = FFE_TAPS // LMS_PHASES
-        e_clip = float(np.clip(err, -LMS_ERR_CLIP, LMS_ERR_CLIP))
-        for k in range(phase * lanes, (phase + 1) * lanes):
-            self.c[k] -= 2.0 ** -MU_FFE_SHIFT * e_clip * self.x_hist[k]
-        if not modulo:
+        taps = slice(phase * lanes, (phase + 1) * lanes)
+        if cma:
+            e_clip = np.clip(y * (y * y - TRAIN_LEVEL**2) / 128.0, -LMS_ERR_CLIP, LMS_ERR_CLIP)
+        else:
+            e_clip = np.clip(err, -LMS_ERR_CLIP, LMS_ERR_CLIP)
+        step = 2.0**-self.mu_ffe * e_clip[:, None] * self.x_hist[:, taps]
+        if phase * lanes <= FFE_MAIN < (phase + 1) * lanes:
+            step[:, FFE_MAIN - phase * lanes] *= self.free_main
+        self.pending.append((self.n + FFE_UPDATE_DELAY, self.c, taps, -step))
+        if dfe_on and not modulo:
             lanes = DFE_TAPS // LMS_PHASES
-            for k in range(phase * lanes, (phase + 1) * lanes):
-                self.b[k] += 2.0 ** -MU_DFE_SHIFT * err * np.sign(self.a_hist[k])
-        self.a_hist = np.roll(self.a_hist, 1)
-        self.a_hist[0] = a
+            taps = slice(phase * lanes, (phase + 1) * lanes)
+            delta = 2.0**-self.mu_dfe * err[:, None] * np.sign(self.a_hist[:, taps])
+            self.pending.append((self.n + DFE_UPDATE_DELAY, self.b, taps, delta))
+        self.a_hist = np.roll(self.a_hist, 1, axis=1)
+        self.a_hist[:, 0] = a
 
-        sq = min(err * err, 1.0)
-        self.mse += (sq - self.mse) * 2.0 ** -MSE_SHIFT
-        self.mse_lt += (sq - self.mse_lt) * 2.0 ** -MSE_LT_SHIFT
+        sq = np.minimum(err * err, 1.0)
+        self.mse += (sq - self.mse) * 2.0**-MSE_SHIFT
+        self.mse_lt += (sq - self.mse_lt) * 2.0**-MSE_LT_SHIFT
         self.n += 1
         return code, err
 
@@ -123,7 +156,12 @@ def received(p, train_codes, data_codes, noise, b):
     v_data = thp(2.0 * data_codes - 15.0, b, history)
     v_all = np.concatenate([train_levels, v_data])
     x = np.convolve(v_all, CHANNELS[p])[: len(noise)] + noise
-    return np.round(x * 2**EQ_FRAC) / 2**EQ_FRAC
+    return quantize_input(x / FFE_GAIN)
+
+
+def quantize_input(x):
+    """FFE input in s4.11, saturating as the AGC does."""
+    return np.clip(np.round(x * 2**EQ_FRAC), -32768, 32767) / 2**EQ_FRAC
 
 
 def signed(value, bits):
@@ -169,6 +207,137 @@ def check_export(taps_file):
     return dfe, failures
 
 
+# CABLE PLANT
+class Plant:
+    """Through, echo and NEXT responses of one committed channel, in ADC LSB per DAC LSB."""
+
+    def __init__(self, name, rate):
+        stem = CHANNEL_DIR / f"{name}_{rate}"
+        self.meta = json.loads(stem.with_suffix(".json").read_text())
+        load = lambda kind: np.loadtxt(f"{stem}_{kind}.txt", comments="#")
+        self.il = load("il").reshape(NUM_PAIRS, -1)
+        self.echo = load("echo").reshape(NUM_PAIRS, -1)
+        self.next = load("next").reshape(NUM_PAIRS, NUM_PAIRS - 1, -1)
+        self.cursor = [int(np.argmax(h)) for h in self.il]
+        self.target = AGC_TARGET[(name, rate)]
+
+
+def plant_input(plant, rng, count, residual_db=RESIDUAL_DB):
+    """Partner PAM2 through the cable, residual echo and NEXT, noise and ADC rounding.
+
+    Returns the FFE input of every pair (a quarter of the level), the partner's
+    codes and the AGC gain in levels per ADC LSB. The gain makes the mean
+    magnitude equal to the plant's target, as a settled AGC does.
+    """
+    dac_unit = 32  # DAC LSB per level
+    settle = plant.il.shape[1] + plant.echo.shape[1]
+    total = count + settle
+    codes = np.where(rng.integers(0, 2, (NUM_PAIRS, total)) > 0, 12, 3)
+    local = TRAIN_LEVEL * dac_unit * rng.choice([-1.0, 1.0], (NUM_PAIRS, total))
+    noise = rng.normal(0.0, plant.meta["noise_rms_lsb"], (NUM_PAIRS, total))
+    x = np.zeros((NUM_PAIRS, count))
+    gain = np.zeros(NUM_PAIRS)
+    for p in range(NUM_PAIRS):
+        adc = np.convolve((2.0 * codes[p] - 15.0) * dac_unit, plant.il[p])[:total]
+        crosstalk = np.convolve(local[p], plant.echo[p])[:total]
+        for k, q in enumerate([q for q in range(NUM_PAIRS) if q != p]):
+            crosstalk += np.convolve(local[q], plant.next[p, k])[:total]
+        adc = np.round(adc + crosstalk * 10 ** (residual_db / 20) + noise[p])[settle:]
+        gain[p] = plant.target / np.mean(np.abs(adc))
+        x[p] = quantize_input(adc * gain[p] / FFE_GAIN)
+    return x, codes[:, settle:], gain
+
+
+def train_plant(x, mu, pinned):
+    """Reference training on the plant, FFE and DFE from the first symbol as in TIMING and EQ."""
+    pairs, count = x.shape
+    eq = Equalizer(pairs, mu[0], mu[1], pinned)
+    codes = np.zeros((pairs, count), dtype=int)
+    errs = np.zeros((pairs, count))
+    mse = np.zeros((pairs, count))
+    mse_lt = np.zeros((pairs, count))
+    for n in range(count):
+        codes[:, n], errs[:, n] = eq.step(x[:, n], False)
+        mse[:, n] = eq.mse
+        mse_lt[:, n] = eq.mse_lt
+    return codes, errs, mse, mse_lt, eq
+
+
+def plant_vectors(args, out, rng):
+    """Blind training on a committed channel: input, expected codes and reference MSE."""
+    plant = Plant(args.channel, args.rate)
+    count = PLANT_TRAIN[args.rate]
+    pre = max(SKEW) + FFE_TAPS
+    x, codes, _ = plant_input(plant, rng, count + pre)
+    dec, _, mse, mse_lt, _ = train_plant(x, PLANT_MU, pinned=(0,))
+
+    # Symbol j of pair p is decided on sample j + delay. A pair whose first two
+    # cursors are nearly equal may settle one symbol either side of its peak,
+    # so the delay is taken from the decisions at the end of training.
+    failures = 0
+    first_clean = 0
+    delays = []
+    for p in range(NUM_PAIRS):
+        candidates = range(FFE_MAIN + plant.cursor[p] - 2, FFE_MAIN + plant.cursor[p] + 3)
+        tail = lambda d: np.sum(dec[p, count + pre - WINDOW :] != codes[p, count + pre - WINDOW - d : count + pre - d])
+        delay = min(candidates, key=tail)
+        wrong = np.nonzero(dec[p, delay:] != codes[p, : count + pre - delay])[0]
+        last_wrong = int(wrong[-1]) - pre if len(wrong) else -pre
+        first_clean = max(first_clean, last_wrong + 1)
+        delays.append(delay)
+        print(f"pair {p}: decision delay {delay}, {len(wrong)} wrong decisions, last at symbol {last_wrong}")
+    # The symbol at which decisions settle moves by thousands of symbols when
+    # the LMS start moves by a few, so the bench checks the second half alone.
+    check_from = max(first_clean + 256, count // 2)
+    if check_from > count - 2 * WINDOW:
+        print("reference decisions are not clean over the last part of training")
+        failures += 1
+
+    # Every pair's input is advanced by its extra delay, so that the pair
+    # offsets follow the arrival skews alone.
+    base = min(delays)
+    x_out = []
+    for p in range(NUM_PAIRS):
+        start = pre - SKEW[p] + delays[p] - base
+        x_out.append(np.concatenate([x[p][start:], np.zeros(start)]))
+    write_input_plain(out, x_out, count)
+    with open(out / "rxeq_codes.hex", "w") as f:
+        for n in range(count):
+            word = 0
+            for p in range(NUM_PAIRS):
+                word |= int(codes[p, n + pre]) << (4 * p)
+            f.write(f"{word:04x}\n")
+
+    # MSE by decided symbol, over the last window of training
+    report = []
+    end = count - base - max(SKEW)
+    for p in range(NUM_PAIRS):
+        trace = mse[p, pre + delays[p] :]
+        trace_lt = mse_lt[p, pre + delays[p] :]
+        report.append(dict(mean=float(np.mean(trace[end - WINDOW : end])), lt=float(trace_lt[end - 1])))
+        print(f"pair {p}: MSE {10 * np.log10(report[-1]['mean']):6.1f} dB over the last {WINDOW} symbols")
+
+    def u16(v):
+        return int(min(round(v * 2**16), 0xFFFF))
+
+    words = [count, count, WINDOW, end, PLANT_MU[0], PLANT_MU[1]]
+    words += [u16(r["mean"]) for r in report] * 2 + [u16(r["lt"]) for r in report]
+    words += SKEW + [TIMING_SYMBOLS, check_from]
+    (out / "rxeq_ref.hex").write_text("".join(f"{w:08x}\n" for w in words))
+    return failures
+
+
+def write_input_plain(out, x_all, count):
+    """One line per arrival index with pair 3 first, from per-pair sample lists."""
+    with open(out / "rxeq_in.hex", "w") as f:
+        for m in range(count):
+            word = 0
+            for p in range(NUM_PAIRS):
+                v = int(np.clip(np.round(x_all[p][m] * 2**EQ_FRAC), -32768, 32767))
+                word |= (v & 0xFFFF) << (16 * p)
+            f.write(f"{word:016x}\n")
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("out_dir", help="folder for the vector files")
@@ -179,10 +348,14 @@ def main():
         "the script checks them against the channel and rewrites the input with the partner "
         "precoding with them",
     )
+    parser.add_argument("--channel", help="train blind on this committed channel (ref100m, short10m)")
+    parser.add_argument("--rate", default="5g", choices=["5g", "2g5"], help="rate of the committed channel")
     args = parser.parse_args()
     out = pathlib.Path(args.out_dir)
     out.mkdir(parents=True, exist_ok=True)
     rng = np.random.default_rng(args.seed)
+    if args.channel:
+        return 1 if plant_vectors(args, out, rng) else 0
 
     n_total = N_TRAIN + N_DATA
     delay = FFE_MAIN + CURSOR  # symbol j is decided on sample j + delay
@@ -200,26 +373,27 @@ def main():
     report = []
     for p, (train_codes, data_codes, noise) in enumerate(pairs):
         # Training, then the reference precodes with its own taps
-        eq = Equalizer()
+        eq = Equalizer(1)
         x_train = received(p, train_codes, data_codes, noise, np.zeros(DFE_TAPS))
         mse_trace = np.zeros(n_total + pre)
         for j in range(n_first):
-            eq.step(x_train[j], False)
-            mse_trace[j] = eq.mse
-        b_export = np.round(eq.b * 2**THP_COEF_FRAC) / 2**THP_COEF_FRAC
+            eq.step(x_train[j : j + 1], False)
+            mse_trace[j] = eq.mse[0]
+        b_export = np.round(eq.b[0] * 2**THP_COEF_FRAC) / 2**THP_COEF_FRAC
         x = received(p, train_codes, data_codes, noise, b_export)
         assert np.allclose(x[:n_first], x_train[:n_first])
 
         # Data, switching to the modulo slicer at the first data decision
         data_errors = 0
-        mse_lt_train = eq.mse_lt
+        mse_lt_train = eq.mse_lt[0]
         for j in range(n_first, n_total + pre):
             decided = j - delay
             modulo = decided >= n_first
-            code, _ = eq.step(x[j], modulo)
-            mse_trace[j] = eq.mse
+            code, _ = eq.step(x[j : j + 1], modulo)
+            code = int(code[0])
+            mse_trace[j] = eq.mse[0]
             if decided == n_first - 1:
-                mse_lt_train = eq.mse_lt
+                mse_lt_train = eq.mse_lt[0]
             if modulo:
                 data_errors += int(code != data_codes[decided - n_first])
             else:
@@ -255,7 +429,7 @@ def main():
     words = [n_total, N_TRAIN, WINDOW, n_total - delay - max(SKEW), MU_FFE_SHIFT, MU_DFE_SHIFT]
     for key in ["mean_train", "mean_data", "mse_lt_train"]:
         words += [u16(r[key]) for r in report]
-    words += SKEW
+    words += SKEW + [0, 0]
     (out / "rxeq_ref.hex").write_text("".join(f"{w:08x}\n" for w in words))
 
     for p, r in enumerate(report):

@@ -3,8 +3,8 @@ module tb_abt_rxeq;
 
   import abt_pkg::*;
 
-  localparam int MaxSymbols = 16384;
-  localparam int RefWords = 22;
+  localparam int MaxSymbols = 65536;
+  localparam int RefWords = 24;
   // One pair's MSE over 2048 symbols scatters by about 0.5 dB between two runs
   // of the same algorithm, so a pair is held to 1.5 dB and the mean of the
   // four pairs to 0.5 dB.
@@ -14,7 +14,6 @@ module tb_abt_rxeq;
   localparam int SearchLow = -80;  // outputs are counted from the end of priming, so offsets can be negative
   localparam int SearchHigh = 80;
   localparam int FlushSymbols = 300;
-  localparam int MeasureStart = 1000;
   localparam int MeasureLen = 256;
   localparam int AlignAt = 1400;
 
@@ -37,6 +36,10 @@ module tb_abt_rxeq;
   int data_end;
   int errors = 0;
   bit rate_2g5;
+  string channel;  // committed cable plant, or empty for the synthetic channels
+  bit plant;
+  int measure_start = 1000;
+  int check_from;
 
   function automatic int ref_word(int index);
     return int'(ref_mem[index]);
@@ -212,6 +215,10 @@ module tb_abt_rxeq;
     return code_mem[n][PAM_W*p+:PAM_W];
   endfunction
 
+  function automatic real tap_value(logic [FFE_COEF_W-1:0] tap);
+    return real'($signed(tap)) / real'(1 << FFE_COEF_FRAC);
+  endfunction
+
   function automatic real to_db(real ratio);
     return 10.0 * $ln(ratio) / $ln(10.0);
   endfunction
@@ -226,7 +233,7 @@ module tb_abt_rxeq;
       int found = SearchLow - 1;
       for (int r = SearchLow; r < SearchHigh; r++) begin
         int miss = 0;
-        for (int k = MeasureStart; k < MeasureStart + MeasureLen; k++) begin
+        for (int k = measure_start; k < measure_start + MeasureLen; k++) begin
           if (code_hist[p][k] !== expected_code(p, k - r)) miss++;
         end
         if (miss == 0) begin
@@ -275,9 +282,19 @@ module tb_abt_rxeq;
     rate_2g5 = $test$plusargs("rate2g5");
     block_cycles = rate_2g5 ? 2 * BLOCK_LEN : BLOCK_LEN;
     if (!$value$plusargs("vecdir=%s", vec_dir)) vec_dir = "build/rxeq/vec";
+    plant = $value$plusargs("channel=%s", channel);
     vec_seed = $urandom_range(1, 1000);
+    $display("vector seed %0d", vec_seed);
     rc = $system(
-        $sformatf("python3 dv/unit/rxeq/gen_rxeq_vectors.py %s --seed %0d", vec_dir, vec_seed));
+        $sformatf(
+            "python3 dv/unit/rxeq/gen_rxeq_vectors.py %s --seed %0d%s",
+            vec_dir,
+            vec_seed,
+            plant ? $sformatf(
+                " --channel %s --rate %s", channel, rate_2g5 ? "2g5" : "5g"
+            ) : ""
+        )
+    );
     if (rc != 0) begin
       $display("vector generation failed with %0d", rc);
       $display("TEST FAILED");
@@ -290,9 +307,10 @@ module tb_abt_rxeq;
     n_train     = ref_word(1);
     mse_window  = ref_word(2);
     data_end    = ref_word(3);
+    check_from  = ref_word(23);
     cycle_limit = (n_symbols + 4 * FlushSymbols) * (rate_2g5 ? 2 : 1) + 2000;
-    $display("rate %s, %0d symbols, vector seed %0d", rate_2g5 ? "2.5G" : "5G", n_symbols,
-             vec_seed);
+    $display("rate %s, %0d symbols, vector seed %0d, %s", rate_2g5 ? "2.5G" : "5G", n_symbols,
+             vec_seed, plant ? channel : "synthetic channels");
 
     ctl = '0;
     cfg = '0;
@@ -312,14 +330,63 @@ module tb_abt_rxeq;
       end
     end
 
-    // Training
+    if (plant) begin
+      train_blind();
+    end else begin
+      train_and_precode();
+    end
+
+    $display("%0d errors", errors);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    if (errors != 0) $fatal(1);
+    $finish;
+  end
+
+  // BLIND TRAINING ON A CABLE PLANT
+  // The control word of TIMING enables the FFE alone, and the equalizer must
+  // adapt its DFE there as well, as the reference does. The timing loop is
+  // marked as running, so pair A keeps its main tap. Decisions are checked
+  // from the symbol after which the reference makes no more errors.
+  task automatic train_blind();
+    ctl.state     = ST_TIMING;
+    ctl.tim_mode  = TIM_TRACK;
+    ctl.ffe_adapt = 1'b1;
+    ctl.mu_ffe    = 5'(ref_word(4));
+    ctl.mu_dfe    = 5'(ref_word(5));
+    wait (in_index >= ref_word(22));
+    @(negedge clk);
+    ctl.state     = ST_EQ;
+    ctl.dfe_adapt = 1'b1;
+
+    measure_start = check_from + 200;
+    at_strobe(measure_start + MeasureLen);
+    measure_offsets();
+    at_strobe(n_symbols + common_offset - 10);
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      $display("pair %0d: FFE taps 4..8 %.3f %.3f %.3f %.3f %.3f, DFE taps 1..3 %.3f %.3f %.3f", p,
+               tap_value(ffe_taps[p][4]), tap_value(ffe_taps[p][5]), tap_value(ffe_taps[p][6]),
+               tap_value(ffe_taps[p][7]), tap_value(ffe_taps[p][8]), real'($signed(dfe_taps[p][0])
+               ) / 1024.0, real'($signed(dfe_taps[p][1])) / 1024.0, real'($signed(dfe_taps[p][2])
+               ) / 1024.0);
+    end
+    check_codes();
+    check_mse();
+    if (ffe_taps[0][6] !== FFE_COEF_W'(1 << FFE_COEF_FRAC)) begin
+      $error("pair 0 main tap moved while the timing loop runs");
+      errors++;
+    end
+  endtask
+
+  // TRAINING, PRECODE SWITCH AND DATA ON THE SYNTHETIC CHANNELS
+  task automatic train_and_precode();
     ctl.state     = ST_EQ;
     ctl.ffe_adapt = 1'b1;
     ctl.dfe_adapt = 1'b1;
     ctl.mu_ffe    = 5'(ref_word(4));
     ctl.mu_dfe    = 5'(ref_word(5));
 
-    at_strobe(MeasureStart + MeasureLen);
+    at_strobe(measure_start + MeasureLen);
     measure_offsets();
     first_data = n_train + common_offset;
 
@@ -392,13 +459,7 @@ module tb_abt_rxeq;
       $error("DFE taps moved after the export");
       errors++;
     end
-
-    $display("%0d errors", errors);
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED");
-    if (errors != 0) $fatal(1);
-    $finish;
-  end
+  endtask
 
   // CHECKS
   // The partner precodes with the taps that were exported. The script checks
@@ -436,10 +497,10 @@ module tb_abt_rxeq;
     int compared = 0;
     int wrong = 0;
     int data_compared = 0;
-    for (int k = MeasureStart; k < int'(strobe_count); k++) begin
+    for (int k = plant ? 0 : measure_start; k < int'(strobe_count); k++) begin
       for (int p = 0; p < NUM_PAIRS; p++) begin
         int n = k - (aligned_hist[k] ? common_offset : raw_offset[p]);
-        if (n < 0 || n >= data_end) continue;
+        if (n < check_from || n >= data_end) continue;
         compared++;
         if (n >= n_train) data_compared++;
         if (code_hist[p][k] !== expected_code(p, n)) begin
@@ -453,6 +514,13 @@ module tb_abt_rxeq;
     end
     $display("codes: %0d compared (%0d data), %0d wrong", compared, data_compared, wrong);
     if (wrong != 0) errors++;
+    if (plant) begin
+      if (compared < NUM_PAIRS * (data_end - check_from - 100)) begin
+        $error("too few training symbols compared");
+        errors++;
+      end
+      return;
+    end
     if (data_compared < NUM_PAIRS * (data_end - n_train - 100)) begin
       $error("too few data symbols compared");
       errors++;
@@ -480,18 +548,24 @@ module tb_abt_rxeq;
       real train_db;
       real data_db;
       real lt_db;
-      for (int n = n_train - mse_window; n < n_train; n++) begin
+      int  train_end = plant ? data_end : n_train;
+      for (int n = train_end - mse_window; n < train_end; n++) begin
         train_sum += real'(mse_hist[p][n+raw_offset[p]]);
       end
       for (int n = data_end - mse_window; n < data_end; n++) begin
         data_sum += real'(mse_hist[p][n+raw_offset[p]]);
       end
       train_db = to_db(train_sum / mse_window / real'(ref_word(6 + p)));
-      data_db  = to_db(data_sum / mse_window / real'(ref_word(10 + p)));
-      lt_db    = to_db(real'(mse_lt_hist[p][n_train-1+raw_offset[p]]) / real'(ref_word(14 + p)));
-      $display(
-          "pair %0d MSE against the reference: training %.2f dB, data %.2f dB, long-term %.2f dB",
-          p, train_db, data_db, lt_db);
+      data_db  = plant ? 0.0 : to_db(data_sum / mse_window / real'(ref_word(10 + p)));
+      lt_db    = to_db(real'(mse_lt_hist[p][train_end-1+raw_offset[p]]) / real'(ref_word(14 + p)));
+      if (plant) begin
+        $display("pair %0d MSE against the reference: training %.2f dB, long-term %.2f dB", p,
+                 train_db, lt_db);
+      end else begin
+        $display(
+            "pair %0d MSE against the reference: training %.2f dB, data %.2f dB, long-term %.2f dB",
+            p, train_db, data_db, lt_db);
+      end
       if (outside(
               train_db, PairToleranceDb
           ) || outside(
@@ -506,8 +580,13 @@ module tb_abt_rxeq;
       data_mean += data_db / NUM_PAIRS;
       lt_mean += lt_db / NUM_PAIRS;
     end
-    $display("mean MSE against the reference: training %.2f dB, data %.2f dB, long-term %.2f dB",
-             train_mean, data_mean, lt_mean);
+    if (plant) begin
+      $display("mean MSE against the reference: training %.2f dB, long-term %.2f dB", train_mean,
+               lt_mean);
+    end else begin
+      $display("mean MSE against the reference: training %.2f dB, data %.2f dB, long-term %.2f dB",
+               train_mean, data_mean, lt_mean);
+    end
     if (outside(
             train_mean, MeanToleranceDb
         ) || outside(
