@@ -300,7 +300,7 @@ Sequencer states
    * - 6
      - TIMING
      - PCS symbols
-     - AGC gain, timing (slave), FFE
+     - AGC gain, timing (slave), FFE, DFE
      - lock or block count
    * - 7
      - EQ
