@@ -59,19 +59,19 @@ package abt_tb_pkg;
     regs.push_back('{REG_MODE, 32'h0000_0800, 32'h0000_0F03, "MODE"});
     regs.push_back('{REG_CAPTURE, 32'h0001_1000, 32'h0001_FFFF, "CAPTURE"});
     regs.push_back('{REG_LIMIT, 32'h0020_1000, 32'h00FF_FFFF, "LIMIT"});
-    regs.push_back('{REG_MSE_THRESH, 32'h0800_0400, 32'hFFFF_FFFF, "MSE_THRESH"});
-    regs.push_back('{REG_MSE_MARGIN, 32'h0100_0100, 32'hFFFF_FFFF, "MSE_MARGIN"});
+    regs.push_back('{REG_MSE_THRESH, 32'h0800_0A00, 32'hFFFF_FFFF, "MSE_THRESH"});
+    regs.push_back('{REG_MSE_MARGIN, 32'h0280_0400, 32'hFFFF_FFFF, "MSE_MARGIN"});
     regs.push_back('{REG_RESTORE, 32'h0000_0080, 32'h0000_FFFF, "RESTORE"});
     regs.push_back('{REG_FREEZE, 32'h0100_0008, 32'hFFFF_00FF, "FREEZE"});
-    regs.push_back('{REG_AGC, 32'h0000_0200, 32'h0000_0FFF, "AGC"});
-    regs.push_back('{REG_TIMING, 32'h0040_0000, 32'hFFFF_03FF, "TIMING"});
+    regs.push_back('{REG_AGC, 32'h0000_0340, 32'h0000_0FFF, "AGC"});
+    regs.push_back('{REG_TIMING, 32'h0400_0000, 32'hFFFF_03FF, "TIMING"});
     regs.push_back('{REG_DESKEW, 32'h0000_0000, 32'h1F1F_1F1F, "DESKEW"});
-    regs.push_back('{REG_GEAR + 16'h00, 32'h1008_3126, 32'hFFFF_7FFF, "GEAR_ECHO"});
-    regs.push_back('{REG_GEAR + 16'h04, 32'h1008_3147, 32'hFFFF_7FFF, "GEAR_NEXT"});
-    regs.push_back('{REG_GEAR + 16'h08, 32'h1008_3568, 32'hFFFF_7FFF, "GEAR_FFE"});
-    regs.push_back('{REG_GEAR + 16'h0C, 32'h1008_3568, 32'hFFFF_7FFF, "GEAR_DFE"});
-    regs.push_back('{REG_GEAR + 16'h10, 32'h0804_20C4, 32'hFFFF_7FFF, "GEAR_TKP"});
-    regs.push_back('{REG_GEAR + 16'h14, 32'h0804_398A, 32'hFFFF_7FFF, "GEAR_TKI"});
+    regs.push_back('{REG_GEAR + 16'h00, 32'h0818_48E6, 32'hFFFF_7FFF, "GEAR_ECHO"});
+    regs.push_back('{REG_GEAR + 16'h04, 32'h2020_4906, 32'hFFFF_7FFF, "GEAR_NEXT"});
+    regs.push_back('{REG_GEAR + 16'h08, 32'h2814_358B, 32'hFFFF_7FFF, "GEAR_FFE"});
+    regs.push_back('{REG_GEAR + 16'h0C, 32'h2814_358B, 32'hFFFF_7FFF, "GEAR_DFE"});
+    regs.push_back('{REG_GEAR + 16'h10, 32'h0810_316A, 32'hFFFF_7FFF, "GEAR_TKP"});
+    regs.push_back('{REG_GEAR + 16'h14, 32'h0810_6B16, 32'hFFFF_7FFF, "GEAR_TKI"});
     regs.push_back('{REG_GEAR + 16'h18, 32'h0202_2906, 32'hFFFF_7FFF, "GEAR_AGC"});
     regs.push_back('{REG_IRQ_ENABLE, 32'h0000_0000, 32'h0000_07FF, "IRQ_ENABLE"});
   endfunction
@@ -374,9 +374,11 @@ package abt_tb_pkg;
     logic [23:0] next_mem[NUM_PAIRS*NUM_SOURCES*MAX_NEXT_TAPS];
 
     function bit load(string dir, string name, string rate);
-      string stem;
-      string meta;
-      real   values[$];
+      string       stem;
+      string       meta;
+      real         values [$];
+      int unsigned errors;
+      errors = error_count;
       this.name = name;
       this.rate = rate;
       stem = {dir, "/", name, "_", rate};
@@ -426,7 +428,7 @@ package abt_tb_pkg;
           if (magnitude(il[p][k]) > magnitude(il[p][main_cursor[p]])) main_cursor[p] = k;
         end
       end
-      return error_count == 0;
+      return error_count == errors;
     endfunction
 
     function int to_int(logic [23:0] word);
@@ -629,6 +631,7 @@ package abt_tb_pkg;
     virtual abt_line_if vif;
     longint count;  // symbols taken by the block
     longint switch_at;  // first PAM16 precoded symbol, -1 none
+    longint stop_at;  // first symbol back to PAM2 training, -1 none
     bit advance;
     byte code_log[NUM_PAIRS][SYMBOL_LOG];
     bit flag_log[SYMBOL_LOG];
@@ -636,13 +639,14 @@ package abt_tb_pkg;
     function new(virtual abt_line_if vif);
       this.vif = vif;
       switch_at = -1;
+      stop_at = -1;
       vif.tx_level = '0;
       vif.tx_precode = 1'b0;
     endfunction
 
     function void present();
       bit data;
-      data = switch_at >= 0 && count >= switch_at;
+      data = switch_at >= 0 && count >= switch_at && (stop_at < 0 || count < stop_at);
       for (int p = 0; p < NUM_PAIRS; p++) begin
         if (data) vif.tx_level[p] = PAM_W'($urandom_range(15));
         else vif.tx_level[p] = $urandom_range(1) ? TRAIN_CODE_HI : TRAIN_CODE_LO;
@@ -1180,6 +1184,17 @@ package abt_tb_pkg;
     string out_dir;
     longint cycles;
     bit watch_link;  // the link must keep running
+    longint retrain_cycle;  // pcs_retrain_i is high for this one cycle
+    longint state_since;  // first cycle of the current link state
+    logic [3:0] last_state;
+    int unsigned entries[16];  // entries into each link state
+    longint change_cycle[$];
+    logic [3:0] change_state[$];
+    longint last_tx_strobe;
+    bit tx_slow;  // pcs_tx_strobe_o comes every second cycle
+    bit tx_rate_known;
+    int unsigned rate_switches;
+    longint rate_switch_cycle;
     logic [15:0] states_seen;  // since the last IDLE or LISTEN
 
     function new(virtual abt_apb_if apb_vif, virtual abt_line_if line_vif, realtime clk_period,
@@ -1194,6 +1209,9 @@ package abt_tb_pkg;
       apb_vif.presetn = 1'b0;
       line_vif.rst_n = 1'b0;
       line_vif.retrain = 1'b0;
+      retrain_cycle = -1;
+      last_tx_strobe = -1;
+      last_state = 'x;
       channel = new();
       partner = new();
       source = new(line_vif);
@@ -1219,11 +1237,26 @@ package abt_tb_pkg;
       join_none
     endtask
 
+    // Swaps the cable in mid-run. Echo, NEXT and the through path take the new
+    // responses from the next sample on, and the histories are kept.
+    function bit swap_channel(string name, string rate);
+      abt_channel next;
+      next = new();
+      if (!next.load(arg_string("channels", "dv/tests/cases/channels"), name, rate)) return 0;
+      channel = next;
+      plant.ch = next;
+      plant.noise_rms = next.noise_rms;
+      note($sformatf("cable plant now %s_%s", name, rate));
+      return 1;
+    endfunction
+
     // Every clk_i-side action of the bench, in one process so that their order is fixed.
     task automatic line_loop();
       forever begin
         @(negedge line_vif.clk);
         cycles++;
+        line_vif.retrain = (cycles == retrain_cycle);
+        trace_states();
         source.tick();
         frontend.tick();
         sink.tick();
@@ -1236,6 +1269,35 @@ package abt_tb_pkg;
         end
       end
     endtask
+
+    // State changes and the symbol rate seen on pcs_tx_strobe_o.
+    function void trace_states();
+      longint gap;
+      if (line_vif.link_state !== last_state) begin
+        state_since = cycles;
+        last_state  = line_vif.link_state;
+        if (!$isunknown(line_vif.link_state)) begin
+          entries[line_vif.link_state]++;
+          change_cycle.push_back(cycles);
+          change_state.push_back(line_vif.link_state);
+        end
+      end
+      if (line_vif.rst_n !== 1'b1) begin
+        last_tx_strobe = -1;
+        return;
+      end
+      if (line_vif.tx_strobe !== 1'b1) return;
+      gap = cycles - last_tx_strobe;
+      if (last_tx_strobe >= 0 && gap <= 2) begin
+        if (tx_rate_known && (gap == 2) != tx_slow) begin
+          rate_switches++;
+          rate_switch_cycle = cycles;
+        end
+        tx_slow = (gap == 2);
+        tx_rate_known = 1;
+      end
+      last_tx_strobe = cycles;
+    endfunction
 
     // Setup phase, or with access set the access phase, of the transfer on the bus.
     task automatic wait_bus(bit access);

@@ -1,0 +1,1361 @@
+// Top-level corner-case tests of abt_top, run by name from the testbench.
+package abt_top_corner_tests_pkg;
+  import abt_pkg::*;
+  import abt_tb_pkg::*;
+
+  localparam logic [15:0] SNAP_MARK = 16'hA55A;
+  localparam int HEADER_ROW = 240;
+  localparam int SPARE_ROW = 250;
+  localparam int PAIR_RECORD = 56;
+  localparam int NUM_RECORDS = 60;
+  localparam int RESTORE_LIMIT = 1536;  // cycles from request to DATA at 5G
+  localparam int SKIP_LIMIT = 448;  // the same after a capture boundary
+  localparam logic [31:0] IRQ_ALL = 32'h0000_07FF;
+  localparam longint BLOCK = BLOCK_LEN;  // signed copy for index arithmetic
+
+  typedef struct {
+    longint      start;
+    longint      stop;
+    logic [31:0] status;
+  } poll_t;
+
+  int block_cycles = 64;
+  bit full_training;  // reset gears and EQ threshold instead of the short schedule
+
+  function automatic bit known(string name);
+    case (name)
+      "retrain_rate_down", "retrain_rate_up", "retrain_capture", "snap_corrupt",
+          "snap_window_busy", "clip_burst", "cable_swap", "restore_recheck", "thp_commit_race":
+      return 1;
+      default: return 0;
+    endcase
+  endfunction
+
+  task automatic run(abt_env env, string name);
+    case (name)
+      "retrain_rate_down": retrain_rate(env, 1'b0);
+      "retrain_rate_up":   retrain_rate(env, 1'b1);
+      "retrain_capture":   retrain_capture(env);
+      "snap_corrupt":      snap_corrupt(env);
+      "snap_window_busy":  snap_window_busy(env);
+      "clip_burst":        clip_burst(env);
+      "cable_swap":        cable_swap(env);
+      "restore_recheck":   restore_recheck(env);
+      "thp_commit_race":   thp_commit_race(env);
+      default:             fail({"unknown test ", name});
+    endcase
+  endtask
+
+  // BLOCK TIMING
+  // Every state change happens at a block boundary and the rate changes only
+  // with one, so the last change gives the block phase.
+  function automatic longint phase(abt_env env);
+    return (env.cycles - env.state_since) % block_cycles;
+  endfunction
+
+  function automatic bit slow_rate(string rate);
+    return rate != "5g";
+  endfunction
+
+  function automatic string rate_name(bit slow);
+    return slow ? "2g5" : "5g";
+  endfunction
+
+  task automatic wait_phase(abt_env env, int low, int high);
+    while (!(phase(env) >= low && phase(env) <= high)) @(negedge env.line_vif.clk);
+  endtask
+
+  // Command write placed so that it executes inside one block. The capture
+  // boundary of a CMD.CAPTURE is then the start of the next block.
+  task automatic command_in_block(input abt_env env, input int bit_index,
+                                  output longint block_start, output bit ok);
+    logic      [31:0] rdata;
+    apb_resp_e        resp;
+    env.clk_cycles(block_cycles);
+    wait_phase(env, 2, 6);
+    block_start = env.cycles - phase(env);
+    env.raw(1'b1, REG_CMD, 32'h1 << bit_index, 4'hF, rdata, resp, 0);
+    if (resp != APB_OKAY) fail($sformatf("CMD bit %0d: %s", bit_index, resp.name()));
+    ok = env.cycles <= block_start + block_cycles - 3;
+    if (!ok) fail($sformatf("CMD bit %0d did not complete inside its block", bit_index));
+  endtask
+
+  // Block epoch of a block boundary seen from the bench.
+  task automatic epoch_here(input abt_env env, output longint block_start, output int epoch);
+    logic      [31:0] rdata;
+    apb_resp_e        resp;
+    epoch = -1;
+    repeat (4) begin
+      env.clk_cycles(block_cycles);
+      wait_phase(env, 2, 6);
+      block_start = env.cycles - phase(env);
+      env.raw(1'b0, REG_EPOCH, '0, '0, rdata, resp, 0);
+      if (resp == APB_OKAY && env.cycles <= block_start + block_cycles - 2) begin
+        epoch = int'(rdata[15:0]);
+        return;
+      end
+    end
+    fail("EPOCH could not be read inside one block");
+  endtask
+
+  function automatic int epoch_of(longint cycle, longint block_start, int epoch);
+    return int'(16'(epoch + (cycle - block_start) / block_cycles));
+  endfunction
+
+  // STATE HELPERS
+  task automatic report_state(abt_env env);
+    logic [31:0] status;
+    logic [31:0] irq;
+    env.read(REG_STATUS, status);
+    env.read(REG_IRQ_STATUS, irq);
+    note($sformatf("STATUS 0x%08h, IRQ_STATUS 0x%03h", status, irq[NUM_IRQ-1:0]));
+  endtask
+
+  task automatic wait_in(input abt_env env, input seq_state_e state, input longint max_cycles,
+                         output bit ok);
+    longint limit;
+    limit = env.cycles + max_cycles;
+    ok = 0;
+    while (env.cycles < limit) begin
+      if (env.line_vif.link_state == state) begin
+        ok = 1;
+        note($sformatf("link state %s", state.name()));
+        return;
+      end
+      @(negedge env.line_vif.clk);
+    end
+    fail($sformatf(
+         "link state %s not reached in %0d cycles, state is %0d",
+         state.name(),
+         max_cycles,
+         env.line_vif.link_state
+         ));
+  endtask
+
+  task automatic wait_entry(input abt_env env, input seq_state_e state,
+                            input int unsigned count_before, input longint max_cycles,
+                            output bit ok);
+    longint limit;
+    limit = env.cycles + max_cycles;
+    ok = 0;
+    while (env.cycles < limit) begin
+      if (env.entries[state] > count_before) begin
+        ok = 1;
+        note($sformatf("link state %s entered", state.name()));
+        return;
+      end
+      @(negedge env.line_vif.clk);
+    end
+    fail($sformatf(
+         "no entry to %s in %0d cycles, state is %0d",
+         state.name(),
+         max_cycles,
+         env.line_vif.link_state
+         ));
+    report_state(env);
+  endtask
+
+  // Waits for a fallback, seen as the link back in IDLE or LISTEN.
+  task automatic wait_fallback(input abt_env env, input longint max_cycles, output bit ok);
+    longint limit;
+    limit = env.cycles + max_cycles;
+    ok = 0;
+    while (env.cycles < limit) begin
+      if (env.line_vif.link_state == ST_IDLE || env.line_vif.link_state == ST_LISTEN) begin
+        ok = 1;
+        note($sformatf("fallback to state %0d", env.line_vif.link_state));
+        return;
+      end
+      @(negedge env.line_vif.clk);
+    end
+    fail($sformatf("no fallback in %0d cycles, state is %0d", max_cycles, env.line_vif.link_state));
+    report_state(env);
+  endtask
+
+  // A fallback goes to LISTEN in either role.
+  function automatic void check_fallback_state(abt_env env);
+    check(env.line_vif.link_state == ST_LISTEN, $sformatf(
+          "fallback went to state %0d, expected LISTEN", env.line_vif.link_state));
+  endfunction
+
+  // INTERRUPTS
+  function automatic string irq_name(int index);
+    irq_e irq;
+    irq = irq_e'(index);
+    return irq.name();
+  endfunction
+
+  task automatic irq_clear(abt_env env);
+    env.write(REG_IRQ_STATUS, IRQ_ALL);
+  endtask
+
+  task automatic irq_expect(abt_env env, logic [31:0] set, logic [31:0] clear, string where);
+    logic [31:0] value;
+    env.read(REG_IRQ_STATUS, value);
+    for (int i = 0; i < NUM_IRQ; i++) begin
+      if (set[i] && !value[i]) fail($sformatf("%s: %s not raised", where, irq_name(i)));
+      if (clear[i] && value[i]) fail($sformatf("%s: %s raised", where, irq_name(i)));
+    end
+  endtask
+
+  function automatic logic [31:0] irq_bit(irq_e irq);
+    return 32'h1 << irq;
+  endfunction
+
+  // SNAPSHOT WINDOW
+  function automatic logic [15:0] snap_addr(int row, int word);
+    return REG_SNAP + 16'(4 * (8 * row + word));
+  endfunction
+
+  // Header fields of the stored set.
+  task automatic read_header(input abt_env env, input bit slow, output bit valid, output int epoch);
+    logic [31:0] words[3];
+    for (int w = 0; w < 3; w++) env.read(snap_addr(HEADER_ROW, w), words[w]);
+    valid = words[2][15:0] == SNAP_MARK;
+    epoch = int'(words[0][31:16]);
+    if (valid) begin
+      check(words[1][31] == slow, "snapshot header rate differs from the rate in use");
+      check(words[1][30] == 1'b0, "snapshot header role is not master");
+      check(words[1][29:26] == 4'd8, "snapshot header echo partitions are not 8");
+    end
+  endtask
+
+  // The store's rows hold unknown values until written, so the id fields are
+  // cleared first for report_records to read them.
+  task automatic clear_record_ids(abt_env env);
+    for (int id = 0; id < NUM_RECORDS; id++) env.write(snap_addr(4 * id, 6), '0);
+  endtask
+
+  // Records whose trailer carries their own id, counted by epoch, to tell
+  // which records an incomplete capture wrote.
+  task automatic report_records(abt_env env);
+    logic  [31:0] side     [3];
+    int           per_epoch[int];
+    string        missing;
+    string        text;
+    int           epoch;
+    missing = "";
+    for (int id = 0; id < NUM_RECORDS; id++) begin
+      env.read(snap_addr(4 * id, 6), side[0]);
+      if (side[0][11:6] !== 6'(id)) begin
+        missing = {missing, $sformatf(" %0d", id)};
+        continue;
+      end
+      for (int r = 1; r < 3; r++) env.read(snap_addr(4 * id + r, 6), side[r]);
+      epoch = int'({side[1][7:0], side[2][11:4]});
+      if (per_epoch.exists(epoch)) per_epoch[epoch]++;
+      else per_epoch[epoch] = 1;
+    end
+    text = "";
+    foreach (per_epoch[e]) text = {text, $sformatf(" %0d at epoch %0d,", per_epoch[e], e)};
+    note($sformatf("records with their id:%s none at:%s", text, missing));
+  endtask
+
+  // SNAPSHOT SET WRITTEN BY SOFTWARE
+  typedef logic [203:0] row_t;
+
+  function automatic logic [15:0] crc_rows(row_t rows[$]);
+    logic [15:0] crc;
+    bit          feedback;
+    crc = 16'hFFFF;
+    foreach (rows[r]) begin
+      for (int b = 203; b >= 0; b--) begin
+        feedback = crc[15] ^ rows[r][b];
+        crc = {crc[14:0], 1'b0};
+        if (feedback) crc ^= 16'h1021;
+      end
+    end
+    return crc;
+  endfunction
+
+  // CRC-16/CCITT-FALSE of "123456789" is 0x29B1.
+  function automatic bit crc_self_check();
+    string        text;
+    logic  [15:0] crc;
+    bit           feedback;
+    text = "123456789";
+    crc  = 16'hFFFF;
+    for (int i = 0; i < text.len(); i++) begin
+      for (int b = 7; b >= 0; b--) begin
+        feedback = crc[15] ^ text[i][b];
+        crc = {crc[14:0], 1'b0};
+        if (feedback) crc ^= 16'h1021;
+      end
+    end
+    return crc == 16'h29B1;
+  endfunction
+
+  function automatic bit record_active(bit slow, int id);
+    int part;
+    if (id >= PAIR_RECORD) return 1;
+    part = id % NUM_PARTS;
+    if (part < NUM_ECHO_PARTS) return part < (slow ? NUM_ECHO_PARTS / 2 : NUM_ECHO_PARTS);
+    return !slow || (part - NUM_ECHO_PARTS) % 2 == 0;
+  endfunction
+
+  task automatic write_row(abt_env env, int row, row_t value);
+    for (int w = 0; w < 6; w++) env.write(snap_addr(row, w), value[32*w+:32]);
+    env.write(snap_addr(row, 6), 32'(value[203:192]));
+  endtask
+
+  // A complete set of zero taps, unit FFE main tap, for eight echo partitions,
+  // validated by the mark write. The header row goes last, mark word last.
+  task automatic write_snapshot(abt_env env, bit slow, int epoch);
+    row_t        rows    [$];
+    row_t        header;
+    logic [47:0] side;
+    logic [15:0] crc;
+    int          records;
+    if (!crc_self_check()) fail("bench CRC does not give the CRC-16/CCITT-FALSE check value");
+    records = 0;
+    for (int id = 0; id < NUM_RECORDS; id++) begin
+      if (!record_active(slow, id)) continue;
+      records++;
+      rows.delete();
+      for (int r = 0; r < 4; r++) rows.push_back('0);
+      if (id >= PAIR_RECORD) begin
+        rows[0][16*4+:16] = 16'h4000;
+        rows[3][11:0] = 12'h200;
+      end
+      side = {6'(id), 5'd0, 5'd0, 16'(epoch), 16'h0000};
+      for (int r = 0; r < 4; r++) rows[r][203:192] = side[47-12*r-:12];
+      crc = crc_rows(rows);
+      rows[2][195:192] = crc[15:12];
+      rows[3][203:192] = crc[11:0];
+      for (int r = 0; r < 4; r++) write_row(env, 4 * id + r, rows[r]);
+    end
+    header = '0;
+    header[31:16] = 16'(epoch);
+    header[57:52] = 6'(records);
+    header[61:58] = 4'd8;
+    header[63] = slow;
+    header[79:64] = SNAP_MARK;
+    rows.delete();
+    rows.push_back(header);
+    header[15:0] = crc_rows(rows);
+    for (int w = 0; w < 7; w++)
+      if (w != 2)
+        env.write(snap_addr(HEADER_ROW, w), w == 6 ? 32'(header[203:192]) : header[32*w+:32]);
+    env.write(snap_addr(HEADER_ROW, 2), header[95:64]);
+    env.read_expect(REG_STATUS, 32'h1 << STATUS_SNAP_VALID, 32'h1 << STATUS_SNAP_VALID,
+                    "STATUS.SNAP_VALID after a set was written");
+    note($sformatf("snapshot of %0d records written through the window, epoch %0d", records, epoch
+         ));
+  endtask
+
+  // A capture, and where it fails, a set written through the window so that
+  // the rest of the test still runs. The capture failure stays counted.
+  task automatic capture_or_write(input abt_env env, input bit slow, output bit ok,
+                                  output int epoch);
+    capture(env, slow, ok, epoch);
+    if (ok) return;
+    epoch = $urandom_range(16'hFFFF);
+    write_snapshot(env, slow, epoch);
+    ok = 1;
+  endtask
+
+  // Capture on command, waiting for its interrupt.
+  task automatic capture(input abt_env env, input bit slow, output bit ok, output int epoch);
+    logic   [31:0] value;
+    longint        limit;
+    bit            valid;
+    env.write(REG_IRQ_STATUS, irq_bit(IRQ_CAPTURE_DONE));
+    env.command(CMD_CAPTURE);
+    limit = env.cycles + 120 * block_cycles;
+    ok = 0;
+    while (env.cycles < limit && !ok) begin
+      env.symbols(BLOCK_LEN);
+      env.read(REG_IRQ_STATUS, value);
+      ok = value[IRQ_CAPTURE_DONE];
+    end
+    if (!ok) begin
+      fail("capture command gave no CAPTURE_DONE in 120 blocks");
+      return;
+    end
+    read_header(env, slow, valid, epoch);
+    env.read_expect(REG_STATUS, 32'h1 << STATUS_SNAP_VALID, 32'h1 << STATUS_SNAP_VALID,
+                    "STATUS.SNAP_VALID after a capture");
+    if (!valid) begin
+      fail("snapshot header has no mark after a capture");
+      report_records(env);
+    end
+    ok = valid;
+    note($sformatf("snapshot captured at epoch %0d", epoch));
+  endtask
+
+  // LINK BRING-UP
+  // Sequencing only: the MSE thresholds and capture margin are opened so that
+  // the link reaches DATA and captures on the control path alone. These tests
+  // check control and ordering, not signal quality.
+  task automatic fast_settings(abt_env env, bit slow, logic [15:0] restore_margin);
+    reg_desc_t        regs  [$];
+    logic      [31:0] value;
+    rw_registers(regs);
+    foreach (regs[i]) begin
+      value = regs[i].reset;
+      case (regs[i].addr)
+        REG_MODE: value = 32'h0000_0800 | 32'(slow);
+        REG_CAPTURE: value[16] = 1'b0;
+        REG_LIMIT: if (!full_training) value[23:16] = 8'd8;
+        REG_MSE_THRESH: value = {16'hFFFF, full_training ? value[15:0] : 16'hFFFF};
+        REG_MSE_MARGIN: value = {restore_margin, 16'hFFFF};
+        REG_IRQ_ENABLE: value = IRQ_ALL;
+        default: begin
+          if (regs[i].addr < REG_GEAR || regs[i].addr >= REG_GEAR + 16'(4 * NUM_GEARS)) continue;
+          if (!full_training) value[31:16] = 16'h0101;
+        end
+      endcase
+      env.write(regs[i].addr, value);
+    end
+  endtask
+
+  task automatic report_mse(abt_env env, string where);
+    logic [31:0] mse[NUM_PAIRS];
+    logic [31:0] long_term[NUM_PAIRS];
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      env.read(REG_PAIR + 16'(16 * p), mse[p]);
+      env.read(REG_PAIR + 16'(16 * p + 4), long_term[p]);
+    end
+    note($sformatf(
+         "MSE %s: %04h %04h %04h %04h, long-term %04h %04h %04h %04h",
+         where,
+         mse[0][15:0],
+         mse[1][15:0],
+         mse[2][15:0],
+         mse[3][15:0],
+         long_term[0][15:0],
+         long_term[1][15:0],
+         long_term[2][15:0],
+         long_term[3][15:0]
+         ));
+  endtask
+
+  function automatic void quiet_partner(abt_env env);
+    env.partner.mode = PARTNER_SILENT;
+    env.partner.data_from = -1;
+    env.source.switch_at = -1;
+    env.source.stop_at = -1;
+    env.sink.announce_at = -1;
+  endfunction
+
+  // Full training of a master from IDLE or LISTEN to DATA.
+  task automatic train(input abt_env env, output bit ok);
+    longint        budget;
+    logic   [31:0] value;
+    int            dfe    [NUM_PAIRS][THP_TAPS];
+    budget = (full_training ? 4100 : 200) * block_cycles;
+    quiet_partner(env);
+    if (env.line_vif.link_state == ST_IDLE) env.command(CMD_START);
+    else if (env.line_vif.link_state == ST_LISTEN) env.command(CMD_PROCEED);
+    else begin
+      fail($sformatf("training asked for in state %0d", env.line_vif.link_state));
+      ok = 0;
+      return;
+    end
+    wait_in(env, ST_AGC, 8 * block_cycles, ok);
+    if (!ok) return;
+    env.symbols(400);
+    if (!env.tx_check.aligned && !env.tx_check.align())
+      fail("TX path: DAC codes do not follow the bypassed PCS symbols");
+
+    // own cancellers with the partner silent, then the partner trains
+    wait_in(env, ST_SILENT, budget, ok);
+    if (!ok) return;
+    env.partner.mode = PARTNER_TRAIN;
+    env.symbols(16 * BLOCK_LEN);
+    env.command(CMD_PROCEED);
+    wait_in(env, ST_TIMING, 8 * block_cycles, ok);
+    if (ok) wait_in(env, ST_EXCHANGE, budget, ok);
+    if (!ok) return;
+
+    // exchange: our taps are already in the shadow, the partner takes the exported DFE
+    env.read_dfe(dfe);
+    env.partner.taps = dfe;
+    env.command(CMD_THP_COMMIT);
+    env.source.switch_at  = env.source.count + 64;
+    env.partner.data_from = env.partner.count + 64;
+    env.sink.announce_at  = env.sink.count + 64;
+    wait_in(env, ST_DATA, (PRECODE_LEAD + 32 * BLOCK_LEN) * block_cycles / BLOCK_LEN, ok);
+    if (!ok) begin
+      env.status(value);
+      note($sformatf(
+           "EXCHANGE not left: STATUS 0x%08h, %0d RX strobes since the announcement",
+           value,
+           env.sink.count - env.sink.announce_at
+           ));
+    end
+  endtask
+
+  task automatic setup(input abt_env env, input string channel, input bit slow,
+                       input logic [15:0] restore_margin, output bit ok);
+    int taps[NUM_PAIRS][THP_TAPS];
+    block_cycles = slow ? 2 * BLOCK_LEN : BLOCK_LEN;
+    ok = env.use_channel(channel, rate_name(slow));
+    if (!ok) return;
+    env.start();
+    env.reset_both();
+    fast_settings(env, slow, restore_margin);
+    clear_record_ids(env);
+    for (int p = 0; p < NUM_PAIRS; p++) env.channel.post_cursors(p, taps[p]);
+    env.write_shadow(taps);
+    env.tx_check.taps = taps;
+    train(env, ok);
+  endtask
+
+  // Drives pcs_retrain_i for one cycle at a random block phase.
+  function automatic longint retrain_soon(abt_env env);
+    env.retrain_cycle = env.cycles + 8 + longint'($urandom_range(block_cycles - 1));
+    return env.retrain_cycle;
+  endfunction
+
+  // RATE CHANGE ACROSS A FAST RETRAIN
+  task automatic retrain_rate(abt_env env, bit from_slow);
+    bit          ok;
+    bit          to_slow;
+    int          epoch;
+    int unsigned restores;
+    int unsigned datas;
+    int unsigned switches;
+    int unsigned agcs;
+    int          first_change;
+    int          switch_change;
+    int          old_block;
+    longint      request;
+    watchdog_limit = 3_000_000;
+    to_slow = !from_slow;
+    setup(env, "short10m", from_slow, 16'hFFFF, ok);
+    if (!ok) return;
+    capture_or_write(env, from_slow, ok, epoch);
+    if (!ok) return;
+    switches = env.rate_switches;
+    first_change = env.change_cycle.size() - 1;
+
+    // the new rate is written in DATA and nothing changes before the request
+    env.write(REG_MODE, 32'h0000_0800 | 32'(to_slow));
+    env.symbols(8 * BLOCK_LEN);
+    env.read_expect(REG_STATUS, 32'h9 | (32'(from_slow) << 4), 32'h1F,
+                    "STATUS after MODE.RATE was written in DATA");
+    check(env.rate_switches == switches, "symbol rate changed on the MODE write");
+    irq_clear(env);
+
+    // the request samples the new rate, so the stored header does not match
+    restores = env.entries[ST_RESTORE];
+    datas = env.entries[ST_DATA];
+    request = retrain_soon(env);
+    wait_fallback(env, 40 * block_cycles, ok);
+    check(env.entries[ST_RESTORE] == restores + 1,
+          "the retrain with a new rate did not go through RESTORE");
+    check(env.entries[ST_DATA] == datas, "DATA entered with a snapshot of the other rate");
+    irq_expect(env, irq_bit(IRQ_RESTORE_REFUSED) | irq_bit(IRQ_FALLBACK), irq_bit(IRQ_RESTORE_DONE
+               ) | irq_bit(IRQ_DATA_UP), "retrain with a new rate");
+    if (!ok) return;
+    check_fallback_state(env);
+
+    // full training at the new rate, on the cable's response at that rate
+    if (!env.swap_channel("short10m", rate_name(to_slow))) return;
+    env.tx_check.aligned = 0;
+    old_block = block_cycles;
+    block_cycles = to_slow ? 2 * BLOCK_LEN : BLOCK_LEN;
+    agcs = env.entries[ST_AGC];
+    train(env, ok);
+    if (ok) begin
+      env.read_expect(REG_STATUS, 32'h9 | (32'(to_slow) << 4), 32'h1F,
+                      "STATUS in DATA at the new rate");
+    end
+    if (env.entries[ST_AGC] == agcs) return;
+    check(env.tx_slow == to_slow, "pcs_tx_strobe_o does not run at the new rate");
+
+    // one rate switch, on entry to AGC or LISTEN, checked as far as training got
+    check(env.rate_switches == switches + 1, $sformatf(
+          "%0d symbol rate switches after the request, expected 1", env.rate_switches - switches));
+    switch_change = -1;
+    for (int i = first_change; i < env.change_cycle.size(); i++) begin
+      if ((env.change_state[i] == ST_AGC || env.change_state[i] == ST_LISTEN)
+          && env.rate_switch_cycle >= env.change_cycle[i]
+          && env.rate_switch_cycle <= env.change_cycle[i] + 3) begin
+        switch_change = i;
+      end
+    end
+    if (switch_change < 0) begin
+      fail($sformatf(
+           "symbol rate switched in cycle %0d, not on entry to AGC or LISTEN", env.rate_switch_cycle
+           ));
+      return;
+    end
+    note($sformatf(
+         "symbol rate switched on entry to state %0d, %0d cycles after the request",
+         env.change_state[switch_change],
+         env.change_cycle[switch_change] - request
+         ));
+
+    // block length from the state changes on either side of the switch
+    for (int i = first_change; i < env.change_cycle.size(); i++) begin
+      if (i < switch_change && (env.change_cycle[switch_change] - env.change_cycle[i]) % old_block != 0)
+        fail($sformatf("state change in cycle %0d is off the old block grid", env.change_cycle[i]));
+      if (i > switch_change && (env.change_cycle[i] - env.change_cycle[switch_change]) % block_cycles != 0)
+        fail($sformatf("state change in cycle %0d is off the new block grid", env.change_cycle[i]));
+    end
+  endtask
+
+  // RETRAIN REQUEST AROUND A CAPTURE BOUNDARY
+  // The window refuses every access while a capture runs, so the header is
+  // read only once STATUS.SNAP_BUSY is low.
+  task automatic wait_store_idle(input abt_env env, input int max_blocks, output bit was_busy);
+    logic   [31:0] value;
+    longint        limit;
+    limit = env.cycles + max_blocks * block_cycles;
+    env.status(value);
+    was_busy = value[STATUS_SNAP_BUSY];
+    while (value[STATUS_SNAP_BUSY] && env.cycles < limit) begin
+      env.symbols(BLOCK_LEN);
+      env.status(value);
+    end
+    if (value[STATUS_SNAP_BUSY])
+      fail($sformatf("snapshot store still busy after %0d blocks", max_blocks));
+  endtask
+
+  task automatic retrain_capture(abt_env env);
+    bit          ok;
+    bit          valid;
+    int          offset;
+    int          old_epoch;
+    int          new_epoch;
+    int          boundary_epoch;
+    int          epoch;
+    longint      epoch_block;
+    longint      command_block;
+    longint      boundary;
+    longint      request;
+    longint      latency;
+    int unsigned restores;
+    int unsigned datas;
+    bit          after;
+    bit          busy;
+    watchdog_limit = 3_000_000;
+    offset = arg_int("offset", 0);
+    after = offset > 0;
+    setup(env, "short10m", 1'b0, 16'hFFFF, ok);
+    if (!ok) return;
+    capture_or_write(env, 1'b0, ok, old_epoch);
+    if (!ok) return;
+    irq_clear(env);
+
+    // a second capture, with the request placed around its boundary
+    epoch_here(env, epoch_block, epoch);
+    command_in_block(env, CMD_CAPTURE, command_block, ok);
+    if (!ok) return;
+    boundary = command_block + block_cycles;
+    boundary_epoch = epoch_of(boundary, epoch_block, epoch);
+    restores = env.entries[ST_RESTORE];
+    datas = env.entries[ST_DATA];
+    request = boundary + offset;
+    env.retrain_cycle = request;
+    note($sformatf(
+         "capture boundary in cycle %0d (epoch %0d), request in cycle %0d",
+         boundary,
+         boundary_epoch,
+         request
+         ));
+    wait_entry(env, ST_RESTORE, restores, 3 * block_cycles, ok);
+    if (ok) wait_entry(env, ST_DATA, datas, 4 * RESTORE_LIMIT, ok);
+    if (!ok) return;
+    latency = env.state_since - request;
+    $display("RESULTS of retrain_capture, request at boundary offset %0d: %0d cycles to DATA",
+             offset, latency);
+    check(latency <= RESTORE_LIMIT, $sformatf(
+          "retrain took %0d cycles to DATA, limit %0d", latency, RESTORE_LIMIT));
+
+    // before or in the boundary cycle the old set is restored, after it the capture completes
+    wait_store_idle(env, 80, busy);
+    if (!after) check(!busy, "a capture was still running after a request before its boundary");
+    read_header(env, 1'b0, valid, new_epoch);
+    check(valid, "no valid snapshot after the retrain");
+    env.read_expect(REG_STATUS, 32'h1 << STATUS_SNAP_VALID, 32'h1 << STATUS_SNAP_VALID,
+                    "STATUS.SNAP_VALID after the retrain");
+    if (after) begin
+      check(latency <= SKIP_LIMIT, $sformatf(
+            "request after the boundary took %0d cycles, verify and load must be skipped (%0d)",
+            latency,
+            SKIP_LIMIT
+            ));
+      check(new_epoch == boundary_epoch, $sformatf(
+            "snapshot epoch %0d after the retrain, the capture at epoch %0d should have completed",
+            new_epoch,
+            boundary_epoch
+            ));
+      irq_expect(env, irq_bit(IRQ_RESTORE_DONE) | irq_bit(IRQ_CAPTURE_DONE), irq_bit(
+                 IRQ_RESTORE_REFUSED) | irq_bit(IRQ_FALLBACK), "request after the boundary");
+    end else begin
+      check(new_epoch == old_epoch, $sformatf(
+            "snapshot epoch %0d after the retrain, the old snapshot (epoch %0d) should be kept",
+            new_epoch,
+            old_epoch
+            ));
+      irq_expect(env, irq_bit(IRQ_RESTORE_DONE), irq_bit(IRQ_RESTORE_REFUSED) | irq_bit(IRQ_FALLBACK
+                 ) | irq_bit(IRQ_CAPTURE_DONE), "request before the boundary");
+
+      // the cancelled capture does not come back later
+      env.symbols(80 * BLOCK_LEN);
+      irq_expect(env, '0, irq_bit(IRQ_CAPTURE_DONE), "80 blocks after the restore");
+      read_header(env, 1'b0, valid, new_epoch);
+      check(valid && new_epoch == old_epoch, "old snapshot replaced after the restore");
+    end
+    check(env.line_vif.link_state == ST_DATA, "link left DATA after the retrain");
+  endtask
+
+  // SNAPSHOT CORRUPTED THROUGH APB
+  task automatic snap_corrupt(abt_env env);
+    bit                 ok;
+    int                 epoch;
+    int                 record;
+    int                 row;
+    int                 word;
+    int                 bit_index;
+    int unsigned        restores;
+    int unsigned        datas;
+    int unsigned        echoes;
+    logic        [31:0] value;
+    logic        [31:0] flipped;
+    watchdog_limit = 3_000_000;
+    setup(env, "short10m", 1'b0, 16'hFFFF, ok);
+    if (!ok) return;
+    capture_or_write(env, 1'b0, ok, epoch);
+    if (!ok) return;
+
+    // one bit of one record, written back through the window
+    record = $urandom_range(NUM_RECORDS - 1);
+    row = 4 * record + $urandom_range(3);
+    word = $urandom_range(6);
+    bit_index = (word == 6) ? $urandom_range(11) : $urandom_range(31);
+    env.read(snap_addr(row, word), value);
+    flipped = value ^ (32'h1 << bit_index);
+    env.write(snap_addr(row, word), flipped);
+    env.read_expect(snap_addr(row, word), flipped, '1, "corrupted snapshot word");
+    note($sformatf("record %0d, row %0d, word %0d, bit %0d flipped", record, row, word, bit_index));
+
+    // the restore refuses and full training follows
+    irq_clear(env);
+    restores = env.entries[ST_RESTORE];
+    datas = env.entries[ST_DATA];
+    void'(retrain_soon(env));
+    wait_fallback(env, 40 * block_cycles, ok);
+    check(env.entries[ST_RESTORE] == restores + 1, "the retrain did not go through RESTORE");
+    check(env.entries[ST_DATA] == datas, "DATA entered with a corrupted snapshot");
+    irq_expect(env, irq_bit(IRQ_RESTORE_REFUSED) | irq_bit(IRQ_FALLBACK), irq_bit(IRQ_RESTORE_DONE
+               ) | irq_bit(IRQ_DATA_UP), "restore of a corrupted set");
+    if (!ok) return;
+    check_fallback_state(env);
+    echoes = env.entries[ST_ECHO];
+    train(env, ok);
+    check(env.entries[ST_ECHO] == echoes + 1, "training after the refusal skipped ECHO");
+  endtask
+
+  // SNAPSHOT WINDOW DURING CAPTURE AND RESTORE
+  task automatic busy_accesses(input abt_env env, input int count, input longint deadline,
+                               input seq_state_e state, output int done);
+    done = 0;
+    for (int i = 0; i < count; i++) begin
+      if (env.cycles + 80 > deadline) return;
+      case ($urandom_range(
+          3
+      ))
+        0: env.expect_error(1'b0, snap_addr($urandom_range(255), $urandom_range(7)));
+        1: env.expect_error(1'b1, snap_addr(SPARE_ROW, $urandom_range(6)), $urandom);
+        2: env.expect_error(1'b1, snap_addr(HEADER_ROW, 2), '0);
+        default: env.expect_error(1'b0, snap_addr(HEADER_ROW, 2));
+      endcase
+      if (env.line_vif.link_state != state) fail("snapshot window access outlasted the busy state");
+      done++;
+    end
+  endtask
+
+  task automatic snap_window_busy(abt_env env);
+    bit                 ok;
+    bit                 valid;
+    int                 epoch;
+    int                 block_epoch;
+    int                 done;
+    longint             epoch_block;
+    longint             command_block;
+    longint             boundary;
+    longint             quiet_length;
+    longint             busy_length;
+    longint             finished;
+    longint             request;
+    longint             latency;
+    int unsigned        restores;
+    int unsigned        datas;
+    logic        [31:0] spare         [7];
+    watchdog_limit = 3_000_000;
+    setup(env, "short10m", 1'b0, 16'hFFFF, ok);
+    if (!ok) return;
+    foreach (spare[w]) begin
+      spare[w] = (w == 6) ? 32'($urandom_range(12'hFFF)) : $urandom;
+      env.write(snap_addr(SPARE_ROW, w), spare[w]);
+    end
+    env.write(REG_IRQ_ENABLE, irq_bit(IRQ_CAPTURE_DONE));
+
+    // capture with the window idle, then with the window in use
+    for (int pass = 0; pass < 2; pass++) begin
+      irq_clear(env);
+      epoch_here(env, epoch_block, block_epoch);
+      command_in_block(env, CMD_CAPTURE, command_block, ok);
+      if (!ok) return;
+      boundary = command_block + block_cycles;
+      if (pass == 1) begin
+        while (env.cycles < boundary + 4) @(negedge env.line_vif.clk);
+        busy_accesses(env, 16, boundary + 40 * block_cycles, ST_DATA, done);
+        env.read_expect(REG_STATUS, 32'h1 << STATUS_SNAP_BUSY, 32'h1 << STATUS_SNAP_BUSY,
+                        "STATUS.SNAP_BUSY after the window accesses");
+        check(done >= 8, $sformatf("only %0d window accesses during the capture", done));
+      end
+      finished = -1;
+      while (env.cycles < boundary + 120 * block_cycles && finished < 0) begin
+        @(negedge env.line_vif.clk);
+        if (env.line_vif.irq === 1'b1) finished = env.cycles;
+      end
+      if (finished < 0) begin
+        fail("capture gave no CAPTURE_DONE interrupt");
+        return;
+      end
+      read_header(env, 1'b0, valid, epoch);
+      check(valid, "snapshot invalid after the capture");
+      check(epoch == epoch_of(boundary, epoch_block, block_epoch), $sformatf(
+            "capture stored epoch %0d, its boundary was epoch %0d",
+            epoch,
+            epoch_of(
+                boundary, epoch_block, block_epoch
+            )
+            ));
+      if (pass == 0) quiet_length = finished - boundary;
+      else busy_length = finished - boundary;
+    end
+    $display("RESULTS of snap_window_busy: capture %0d cycles idle, %0d with window accesses",
+             quiet_length, busy_length);
+    check(busy_length <= quiet_length + 2, "window accesses delayed the capture");
+    foreach (spare[w])
+      env.read_expect(snap_addr(SPARE_ROW, w), spare[w], '1, "spare row after refused writes");
+
+    // restore with the window in use while the store verifies and loads
+    read_header(env, 1'b0, valid, epoch);
+    if (!valid) write_snapshot(env, 1'b0, $urandom_range(16'hFFFF));
+    env.write(REG_IRQ_ENABLE, IRQ_ALL);
+    irq_clear(env);
+    restores = env.entries[ST_RESTORE];
+    datas = env.entries[ST_DATA];
+    request = retrain_soon(env);
+    wait_entry(env, ST_RESTORE, restores, 3 * block_cycles, ok);
+    if (!ok) return;
+    busy_accesses(env, 8, env.state_since + 12 * block_cycles, ST_RESTORE, done);
+    check(done >= 4, $sformatf("only %0d window accesses during the restore", done));
+    wait_entry(env, ST_DATA, datas, 2 * RESTORE_LIMIT, ok);
+    if (!ok) return;
+    latency = env.state_since - request;
+    $display("RESULTS of snap_window_busy: restore with window accesses, %0d cycles to DATA",
+             latency);
+    check(latency <= RESTORE_LIMIT, $sformatf(
+          "restore with window accesses took %0d cycles, limit %0d", latency, RESTORE_LIMIT));
+    irq_expect(env, irq_bit(IRQ_RESTORE_DONE), irq_bit(IRQ_RESTORE_REFUSED) | irq_bit(IRQ_FALLBACK),
+               "restore with window accesses");
+    read_header(env, 1'b0, valid, epoch);
+    check(valid, "snapshot mark lost through a refused header write");
+    foreach (spare[w])
+      env.read_expect(snap_addr(SPARE_ROW, w), spare[w], '1, "spare row after the restore");
+  endtask
+
+  // ADC CLIPPING IN DATA
+  task automatic poll_status(abt_env env, ref poll_t polls[$]);
+    poll_t sample;
+    sample.start = env.cycles;
+    env.status(sample.status);
+    sample.stop = env.cycles;
+    polls.push_back(sample);
+  endtask
+
+  task automatic read_pair_state(input abt_env env, input int pair, output int taps[THP_TAPS],
+                                 output logic [31:0] gain);
+    logic [31:0] data;
+    for (int k = 0; k < THP_TAPS; k++) begin
+      env.read(dfe_addr(pair, k), data);
+      taps[k] = sext(data, THP_COEF_W);
+      if (data !== 32'(taps[k]))
+        fail($sformatf("DFE tap %0d of pair %0d not sign-extended", k, pair));
+    end
+    env.read(REG_PAIR + 16'(16 * pair + 12), gain);
+    if (gain[31:AGC_W] != '0) fail($sformatf("AGC gain word of pair %0d is 0x%08h", pair, gain));
+  endtask
+
+  task automatic clip_burst(abt_env env);
+    localparam int HOLD_BLOCKS = 4;
+    localparam int LIMIT_BLOCKS = 16;
+    localparam int SHORT_BLOCKS = 3;
+    bit                 ok;
+    int                 epoch;
+    int                 pair;
+    int                 must_freeze;
+    int                 taps_before   [THP_TAPS];
+    int                 taps_after    [THP_TAPS];
+    logic        [31:0] gain_before;
+    logic        [31:0] gain_after;
+    logic        [31:0] record        [       6];
+    logic        [31:0] gain_register;
+    longint             first;
+    longint             last;
+    longint             left;
+    int unsigned        restores;
+    int unsigned        datas;
+    poll_t              polls         [       $];
+    logic        [ 3:0] others;
+    watchdog_limit = 3_000_000;
+    setup(env, "short10m", 1'b0, 16'hFFFF, ok);
+    if (!ok) return;
+    env.write(REG_FREEZE, {16'(LIMIT_BLOCKS), 8'h00, 8'(HOLD_BLOCKS)});
+    capture_or_write(env, 1'b0, ok, epoch);
+    if (!ok) return;
+    pair = $urandom_range(NUM_PAIRS - 1);
+    read_pair_state(env, pair, taps_before, gain_before);
+    irq_clear(env);
+    restores = env.entries[ST_RESTORE];
+    datas = env.entries[ST_DATA];
+
+    // short burst: the pair freezes for the hold time and the link stays up
+    env.frontend.override_value[pair] = $urandom_range(1) ? 2047 : -2048;
+    env.frontend.override_on[pair] = 1'b1;
+    first = env.cycles;
+    while (env.cycles < first + SHORT_BLOCKS * block_cycles) poll_status(env, polls);
+    env.frontend.override_on[pair] = 1'b0;
+    last = env.cycles;
+    while (env.cycles < last + (HOLD_BLOCKS + 3) * block_cycles) poll_status(env, polls);
+    note($sformatf("pair %0d clipped from cycle %0d to %0d", pair, first, last));
+    must_freeze = 0;
+    foreach (polls[i]) begin
+      others = polls[i].status[23:20] & ~(4'h1 << pair);
+      if (others != '0)
+        fail($sformatf(
+             "STATUS.FREEZE 0x%h with only pair %0d clipping", polls[i].status[23:20], pair));
+      if (polls[i].status[3:0] != ST_DATA)
+        fail($sformatf("state %0d during a short clip burst", polls[i].status[3:0]));
+      if (polls[i].start >= first + 16 && polls[i].stop <= last + (HOLD_BLOCKS - 1) * block_cycles - 16) begin
+        must_freeze++;
+        if (!polls[i].status[20+pair]) begin
+          fail($sformatf(
+               "pair %0d not frozen %0d cycles after its last clip, hold %0d blocks",
+               pair,
+               polls[i].start - last,
+               HOLD_BLOCKS
+               ));
+        end
+      end
+      if (polls[i].start >= last + (HOLD_BLOCKS + 1) * block_cycles + 16 && polls[i].status[20+pair]) begin
+        fail($sformatf(
+             "pair %0d still frozen %0d cycles after its last clip, hold %0d blocks",
+             pair,
+             polls[i].start - last,
+             HOLD_BLOCKS
+             ));
+      end
+    end
+    check(must_freeze >= 4, $sformatf("only %0d STATUS reads inside the freeze", must_freeze));
+    irq_expect(env, irq_bit(IRQ_CLIP), irq_bit(IRQ_FREEZE_LIMIT) | irq_bit(IRQ_FALLBACK) | irq_bit(
+               IRQ_RESTORE_DONE), "short clip burst");
+    check(env.entries[ST_RESTORE] == restores && env.entries[ST_DATA] == datas,
+          "the link left DATA on a burst shorter than the freeze limit");
+    read_pair_state(env, pair, taps_after, gain_after);
+    check(taps_after == taps_before, "DFE taps of the clipped pair moved in DATA");
+    check(gain_after == gain_before, "AGC gain of the clipped pair moved in DATA");
+
+    // long burst: the freeze limit raises a retrain, restored from the snapshot
+    irq_clear(env);
+    env.frontend.override_on[pair] = 1'b1;
+    first = env.cycles;
+    while (env.line_vif.link_state == ST_DATA && env.cycles < first + 2 * LIMIT_BLOCKS * block_cycles) begin
+      @(negedge env.line_vif.clk);
+    end
+    env.frontend.override_on[pair] = 1'b0;
+    if (env.line_vif.link_state == ST_DATA) begin
+      fail($sformatf("link still in DATA after a clip burst of %0d blocks", 2 * LIMIT_BLOCKS));
+      return;
+    end
+    left = env.state_since - first;
+    note($sformatf(
+         "link left DATA for state %0d, %0d cycles into the burst", env.line_vif.link_state, left));
+    check(left >= (LIMIT_BLOCKS - 1) * block_cycles && left <= (LIMIT_BLOCKS + 3) * block_cycles,
+          $sformatf(
+          "link left DATA %0d cycles into the burst, freeze limit %0d blocks", left, LIMIT_BLOCKS));
+    check(env.line_vif.link_state == ST_RESTORE, "the freeze limit did not lead to a restore");
+    wait_entry(env, ST_DATA, datas, 4 * RESTORE_LIMIT, ok);
+    if (!ok) return;
+    irq_expect(env, irq_bit(IRQ_FREEZE_LIMIT) | irq_bit(IRQ_RESTORE_DONE), irq_bit(
+               IRQ_RESTORE_REFUSED) | irq_bit(IRQ_FALLBACK), "long clip burst");
+    env.symbols((HOLD_BLOCKS + 2) * BLOCK_LEN);
+    env.read_expect(REG_STATUS, 32'h9, 32'h00F0_000F, "STATUS after the long burst and restore");
+
+    // stored state of the clipped pair after the bursts
+    capture(env, 1'b0, ok, epoch);
+    if (!ok) return;
+    read_pair_state(env, pair, taps_after, gain_after);
+    env.read(REG_PAIR + 16'(16 * pair + 12), gain_register);
+    for (int r = 2; r < 4; r++) begin
+      for (int w = 0; w < 6; w++) env.read(snap_addr(4 * (PAIR_RECORD + pair) + r, w), record[w]);
+      if (r == 2)
+        check(record[4] == '0 && record[5] == '0, "pair record row 2 bits 191:128 not zero");
+      else begin
+        check(
+            record[1][31:12] == '0 && record[2] == '0 && record[3] == '0 && record[4] == '0
+              && record[5] == '0,
+            "pair record row 3 bits 191:44 not zero");
+        check(record[0][11:0] == gain_register[11:0], $sformatf(
+              "stored AGC gain 0x%03h, PAIR_AGC_GAIN 0x%03h", record[0][11:0], gain_register[11:0]
+              ));
+      end
+    end
+  endtask
+
+  // CABLE SWAPPED AFTER TRAINING
+  // The MSE check needs a trained link, so this test trains with the reset
+  // gears and EQ threshold, and captures once the long-term MSE has settled
+  // (about three of its 8,192-symbol time constants).
+  task automatic cable_swap(abt_env env);
+    bit          ok;
+    int          epoch;
+    int unsigned restores;
+    int unsigned datas;
+    watchdog_limit = 8_000_000;
+    full_training  = 1;
+    setup(env, "short10m", 1'b0, 16'h0100, ok);
+    if (!ok) return;
+    env.write(REG_RESTORE, 32'd32);
+    env.symbols(400 * BLOCK_LEN);
+    capture_or_write(env, 1'b0, ok, epoch);
+    if (!ok) return;
+    report_mse(env, "at the capture");
+
+    // another cable, then a retrain: the restore loads but its MSE check fails
+    if (!env.swap_channel("ref100m", "5g")) return;
+    env.symbols(16 * BLOCK_LEN);
+    irq_clear(env);
+    restores = env.entries[ST_RESTORE];
+    datas = env.entries[ST_DATA];
+    env.command(CMD_RETRAIN);
+    wait_entry(env, ST_RESTORE, restores, 4 * block_cycles, ok);
+    if (ok) wait_entry(env, ST_DATA, datas, 4 * RESTORE_LIMIT, ok);
+    if (!ok) return;
+    report_mse(env, "after the restore onto the other cable");
+    wait_fallback(env, 40 * block_cycles, ok);
+    irq_expect(env, irq_bit(IRQ_MSE_CHECK_FAIL) | irq_bit(IRQ_FALLBACK) | irq_bit(IRQ_RESTORE_DONE),
+               irq_bit(IRQ_RESTORE_REFUSED), "restore onto another cable");
+    if (!ok) return;
+    check_fallback_state(env);
+
+    // no second restore without a command
+    env.symbols(32 * BLOCK_LEN);
+    check(env.entries[ST_RESTORE] == restores + 1, "restore repeated after the failed MSE check");
+    check(env.line_vif.link_state == ST_IDLE || env.line_vif.link_state == ST_LISTEN,
+          "link left the fallback state without a command");
+  endtask
+
+  // RETRAIN DURING THE POST-RESTORE CHECK
+  task automatic restore_recheck(abt_env env);
+    bit          ok;
+    int          epoch;
+    int unsigned restores;
+    int unsigned datas;
+    watchdog_limit = 3_000_000;
+    setup(env, "short10m", 1'b0, 16'h0100, ok);
+    if (!ok) return;
+    capture_or_write(env, 1'b0, ok, epoch);
+    if (!ok) return;
+    if (!env.swap_channel("ref100m", "5g")) return;
+    env.symbols(16 * BLOCK_LEN);
+    irq_clear(env);
+    restores = env.entries[ST_RESTORE];
+    datas = env.entries[ST_DATA];
+    void'(retrain_soon(env));
+    wait_entry(env, ST_RESTORE, restores, 4 * block_cycles, ok);
+    if (ok) wait_entry(env, ST_DATA, datas, 4 * RESTORE_LIMIT, ok);
+    if (!ok) return;
+
+    // a request in the first block of DATA, before any check, falls back
+    env.retrain_cycle = env.cycles + 2;
+    wait_fallback(env, 8 * block_cycles, ok);
+    check(env.entries[ST_RESTORE] == restores + 1, "a retrain during the MSE check restored again");
+    irq_expect(env, irq_bit(IRQ_FALLBACK), irq_bit(IRQ_RESTORE_REFUSED),
+               "retrain during the post-restore check");
+    if (ok) check_fallback_state(env);
+  endtask
+
+  // THP COMMIT RACE
+  // A precoded DAC code decodes to its PCS level through 1 + B(z) of the set given.
+  function automatic bit precoded_ok(abt_env env, longint n, ref int taps[NUM_PAIRS][THP_TAPS]);
+    longint acc;
+    longint wrapped;
+    longint k;
+    int     level;
+    k = n - env.tx_check.lag;
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      acc = longint'(env.tx_check.dac_log[p][n%SYMBOL_LOG]) * 1024;
+      for (int t = 0; t < THP_TAPS; t++) begin
+        acc += longint'(taps[p][t]) * env.tx_check.dac_log[p][(n-t-1)%SYMBOL_LOG];
+      end
+      level   = level_of(env.source.code_log[p][k%SYMBOL_LOG]);
+      wrapped = ((acc - 32768 * level) % 1048576 + 1048576 + 524288) % 1048576 - 524288;
+      if (wrapped > 512 || wrapped < -512) return 0;
+    end
+    return 1;
+  endfunction
+
+  // PCS index of the swap symbol: every precoded symbol before it decodes with
+  // the old set and every one from it with the new set, all four pairs.
+  function automatic longint find_swap(abt_env env, longint from,
+                                       ref int old_set[NUM_PAIRS][THP_TAPS],
+                                       ref int new_set[NUM_PAIRS][THP_TAPS]);
+    longint first;
+    longint last;
+    longint swap;
+    longint k;
+    int     wrong;
+    bit     good;
+    first = from + env.tx_check.lag;
+    last  = env.tx_check.count - 8;
+    swap  = -1;
+    for (longint n = first; n <= last && swap < 0; n++) begin
+      k = n - env.tx_check.lag;
+      if (env.source.flag_log[k%SYMBOL_LOG] && precoded_ok(
+              env, n, new_set
+          ) && !precoded_ok(
+              env, n, old_set
+          ))
+        swap = n;
+    end
+    if (swap < 0) begin
+      fail($sformatf("no precoded symbol from PCS symbol %0d decodes with the new set only", from));
+      return -1;
+    end
+    wrong = 0;
+    for (longint n = first; n <= last; n++) begin
+      k = n - env.tx_check.lag;
+      if (!env.source.flag_log[k%SYMBOL_LOG]) continue;
+      good = (n < swap) ? precoded_ok(env, n, old_set) : precoded_ok(env, n, new_set);
+      if (!good) begin
+        wrong++;
+        if (wrong <= 5) begin
+          fail($sformatf(
+               "PCS symbol %0d (swap at %0d) does not decode with the %s set",
+               k,
+               swap - env.tx_check.lag,
+               (n < swap) ? "old" : "new"
+               ));
+        end
+      end
+    end
+    return swap - env.tx_check.lag;
+  endfunction
+
+  function automatic longint next_start(longint k, int start_phase);
+    longint r;
+    r = ((k - start_phase) % BLOCK + BLOCK) % BLOCK;
+    return (r == 0) ? k : k + BLOCK - r;
+  endfunction
+
+  task automatic new_set(ref int taps[NUM_PAIRS][THP_TAPS]);
+    foreach (taps[p, k]) taps[p][k] = $urandom_range(4000) - 2000;
+  endtask
+
+  task automatic thp_commit_race(abt_env env);
+    string         rate;
+    bit            slow;
+    bit            ok;
+    bit            at_first;
+    bit            legal;
+    int            old_set        [NUM_PAIRS][THP_TAPS];
+    int            next_set       [NUM_PAIRS][THP_TAPS];
+    int            commits;
+    int            echo_phase;
+    int            start_phase;
+    int            swap_epoch;
+    int            base_epoch;
+    int            expected_epoch;
+    longint        base_swap;
+    longint        first_precoded;
+    longint        target;
+    longint        k0;
+    longint        k1;
+    longint        swap;
+    logic   [31:0] value;
+    logic   [31:0] epoch_word;
+    watchdog_limit = 4_000_000;
+    rate = arg_string("rate", "5g");
+    slow = slow_rate(rate);
+    block_cycles = slow ? 2 * BLOCK_LEN : BLOCK_LEN;
+    commits = arg_int("commits", 8);
+    if (!env.use_channel("short10m", rate)) return;
+    env.start();
+    env.reset_both();
+
+    // a long ECHO state with the partner silent, no block limit
+    env.write(REG_MODE, 32'h0000_0800 | 32'(slow));
+    env.write(REG_LIMIT, 32'h0008_0000);
+    env.write(REG_GEAR, 32'hFFFF_3126);
+    env.command(CMD_START);
+    wait_in(env, ST_AGC, 8 * block_cycles, ok);
+    if (ok) wait_in(env, ST_ECHO, 16 * block_cycles, ok);
+    if (!ok) return;
+    echo_phase = int'(env.source.count % BLOCK);
+    env.symbols(400);
+    if (!env.tx_check.align()) begin
+      fail("TX path: DAC codes do not follow the bypassed PCS symbols");
+      return;
+    end
+
+    // this test checks every precoded symbol against the set in force
+    env.tx_check.aligned = 0;
+    foreach (old_set[p, k]) old_set[p][k] = 0;
+    start_phase = -1;
+    base_swap   = -1;
+    irq_clear(env);
+
+    for (int i = 0; i < commits; i++) begin
+      at_first = (i % 2 == 1);
+      new_set(next_set);
+      env.write_shadow(next_set);
+
+      // commit timing
+      first_precoded = -1;
+      if (at_first) begin
+        env.source.stop_at = env.source.count;
+        env.symbols(2 * BLOCK_LEN);
+        first_precoded = env.source.count + 120 + $urandom_range(BLOCK_LEN - 1);
+        if (i == 1) first_precoded += 300;
+        env.source.switch_at = first_precoded;
+        env.source.stop_at = first_precoded + 3 * BLOCK_LEN;
+        target = (i == 1) ? env.source.count : first_precoded - 35 + $urandom_range(70);
+      end else begin
+        if (env.source.switch_at < 0 || env.source.stop_at >= 0) begin
+          env.source.switch_at = env.source.count + 8;
+          env.source.stop_at   = -1;
+          env.symbols(32);
+        end
+        target = next_start(env.source.count + 40, (start_phase < 0) ? echo_phase : start_phase);
+        target += longint'($urandom_range(70)) - 35;
+      end
+      while (env.source.count < target) @(negedge env.line_vif.clk);
+      k0 = env.source.count;
+      env.command(CMD_THP_COMMIT);
+      k1 = env.source.count;
+
+      // shadow writes are refused while the set is armed
+      if (i == 1) begin
+        env.read_expect(REG_STATUS, 32'h1 << STATUS_THP_ARMED, 32'h1 << STATUS_THP_ARMED,
+                        "STATUS.THP_ARMED after a commit");
+        env.expect_error(1'b1, shadow_addr(2, 7), 32'(next_set[2][7] ^ 14'h155));
+        env.read_expect(shadow_addr(2, 7), 32'(next_set[2][7]), '1, "shadow after a refused write");
+        check(env.source.count < first_precoded,
+              "armed-set checks ran past the first precoded symbol");
+      end
+
+      // the swap and its epoch
+      while (env.source.count < ((first_precoded > k1) ? first_precoded : k1) + 2 * BLOCK_LEN + 16)
+      @(negedge env.line_vif.clk);
+      env.symbols(64);
+      env.read_expect(REG_STATUS, '0, 32'h1 << STATUS_THP_ARMED, "STATUS.THP_ARMED after the swap");
+      irq_expect(env, irq_bit(IRQ_THP_SWAP), '0, $sformatf("commit %0d", i));
+      env.write(REG_IRQ_STATUS, irq_bit(IRQ_THP_SWAP));
+      env.read(REG_EPOCH, epoch_word);
+      swap_epoch = int'(epoch_word[31:16]);
+      swap = find_swap(env, k0, old_set, next_set);
+      note($sformatf(
+           "commit %0d from PCS symbol %0d to %0d, first precoded %0d, swap at %0d, epoch %0d",
+           i,
+           k0,
+           k1,
+           first_precoded,
+           swap,
+           swap_epoch
+           ));
+      old_set = next_set;
+      if (swap < 0) continue;
+
+      // the first block-start swap sets the block grid of the PCS symbols
+      if (start_phase < 0 && !at_first) begin
+        start_phase = int'(swap % BLOCK);
+        value = 32'((start_phase - echo_phase + BLOCK + 4) % BLOCK);
+        check(value <= 8, $sformatf(
+              "first block-start swap at phase %0d, ECHO began at PCS phase %0d",
+              start_phase,
+              echo_phase
+              ));
+        base_swap  = swap;
+        base_epoch = swap_epoch;
+      end
+
+      // legal swap points for the commit window
+      if (at_first && k1 + 3 < first_precoded) legal = swap == first_precoded;
+      else if (at_first)
+        legal = (swap == first_precoded && k0 <= first_precoded)
+            || (start_phase >= 0 && swap % BLOCK == start_phase && swap > first_precoded
+                && swap >= k0 && swap <= next_start(
+            k1 + 3, start_phase
+        ));
+      else
+        legal = start_phase >= 0 && swap % BLOCK == start_phase && swap >= k0 && swap <= next_start(
+            k1 + 3, start_phase
+        );
+      check(
+          legal, $sformatf(
+          "commit %0d: swap at PCS symbol %0d is not the first swap point after the commit", i, swap
+          ));
+      if (base_swap >= 0) begin
+        expected_epoch = int'(16'(base_epoch + (swap - base_swap) / BLOCK));
+        check(swap_epoch == expected_epoch, $sformatf(
+              "commit %0d: EPOCH.THP_SWAP %0d, the swap symbol lies in epoch %0d",
+              i,
+              swap_epoch,
+              expected_epoch
+              ));
+      end
+    end
+
+    // an exchange that times out withdraws the armed set
+    env.source.stop_at = env.source.count;
+    env.command(CMD_STOP);
+    wait_in(env, ST_IDLE, 4 * block_cycles, ok);
+    if (!ok) return;
+    fast_settings(env, slow, 16'hFFFF);
+    env.write(REG_IRQ_ENABLE, '0);
+    env.write(REG_LIMIT, 32'h0008_0040);
+    quiet_partner(env);
+    env.command(CMD_START);
+    wait_in(env, ST_SILENT, 200 * block_cycles, ok);
+    if (!ok) return;
+    env.partner.mode = PARTNER_TRAIN;
+    env.symbols(16 * BLOCK_LEN);
+    env.command(CMD_PROCEED);
+    wait_in(env, ST_EXCHANGE, 200 * block_cycles, ok);
+    if (!ok) return;
+    new_set(next_set);
+    env.write_shadow(next_set);
+    env.read(REG_EPOCH, epoch_word);
+    irq_clear(env);
+    env.command(CMD_THP_COMMIT);
+    env.read_expect(REG_STATUS, 32'h1 << STATUS_THP_ARMED, 32'h1 << STATUS_THP_ARMED,
+                    "STATUS.THP_ARMED in EXCHANGE");
+    env.expect_error(1'b1, shadow_addr(1, 3), 32'h0000_0155);
+    wait_fallback(env, 80 * block_cycles, ok);
+    if (!ok) return;
+    irq_expect(env, irq_bit(IRQ_TIMEOUT) | irq_bit(IRQ_FALLBACK), irq_bit(IRQ_THP_SWAP),
+               "EXCHANGE timeout");
+    check_fallback_state(env);
+    env.read_expect(REG_STATUS, '0, 32'h1 << STATUS_THP_ARMED,
+                    "STATUS.THP_ARMED after the timeout");
+    env.write(shadow_addr(1, 3), 32'h0000_0155);
+    env.read_expect(shadow_addr(1, 3), 32'h0000_0155, '1, "shadow written after the timeout");
+
+    // precoding after the withdrawal swaps nothing
+    env.source.switch_at = env.source.count + 16;
+    env.source.stop_at   = env.source.count + 4 * BLOCK_LEN;
+    env.symbols(6 * BLOCK_LEN);
+    irq_expect(env, '0, irq_bit(IRQ_THP_SWAP), "precoding after the withdrawal");
+    env.read_expect(REG_EPOCH, epoch_word, 32'hFFFF_0000, "EPOCH.THP_SWAP after the withdrawal");
+  endtask
+
+endpackage
