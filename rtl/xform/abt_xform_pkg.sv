@@ -46,7 +46,7 @@ package abt_xform_pkg;
   localparam int unsigned EST_BLOCKS_5G = 4;
   localparam int unsigned EST_CYCLE_5G = 37;
   localparam int unsigned EST_BLOCKS_2G5 = 2;
-  localparam int unsigned EST_CYCLE_2G5 = 95;
+  localparam int unsigned EST_CYCLE_2G5 = 96;  // even, so r leaves on symbol cycles
   localparam int unsigned SLICER_LAG = 16;  // r samples from a symbol's r to its slicer error
 
 endpackage

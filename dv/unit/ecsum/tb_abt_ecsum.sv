@@ -9,7 +9,7 @@ module tb_abt_ecsum;
   localparam int unsigned EstArrival5g = 247;  // first estimate point, from the transform note
   localparam int unsigned EstArrival2g5 = 311;
   localparam int unsigned RDue5g = 297;  // r of sample 0, from the unit note
-  localparam int unsigned RDue2g5 = 355;
+  localparam int unsigned RDue2g5 = 356;
   localparam int unsigned WatchdogCycles = 50_000;
 
   // CLOCK AND RESET
@@ -161,6 +161,11 @@ module tb_abt_ecsum;
         if (cycle != due + 1) begin
           $error("r of block %0d sample %0d at cycle %0d, due %0d", r_block, r_index, cycle - 1,
                  due);
+          errors++;
+        end
+        // the converter interface takes r only in symbol cycles
+        if (rate_2g5 && ((cycle - 1) % 2 != 0)) begin
+          $error("r of block %0d sample %0d outside a symbol cycle", r_block, r_index);
           errors++;
         end
         for (int p = 0; p < NUM_PAIRS; p++) begin
