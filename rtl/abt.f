@@ -44,6 +44,7 @@ rtl/fbank/abt_fbank.sv
 // update
 rtl/update/abt_recip_seed_pkg.sv
 rtl/update/abt_update_norm.sv
+rtl/update/abt_update_snap.sv
 rtl/update/abt_update.sv
 
 // ecsum

@@ -127,8 +127,10 @@ capture boundary and keeps every loop frozen until ``done_o``. The steps are:
    written as the record named by its tag. Points with ``idx`` 0 to 31 carry
    taps ``2*idx`` (``re``) and ``2*idx + 1`` (``im``). Each 16-bit word is
    rounded half up to 12 bits and saturated, ``(x + 8) >> 4``, and the record
-   exponent is ``cap_i.exp + 4``. Points from 32 up are ignored. Rows 0 and 1 are
-   written as they fill, rows 2 and 3 once the CRC is known.
+   exponent is ``cap_i.exp + 4``. Points from 32 up are ignored. The transform
+   unit delivers the points in bit-reversed order, so the record is collected
+   whole and, after point 31, its rows are written in order, rows 2 and 3 once
+   the CRC is known. The next record may start two cycles after point 31.
 #. When every active record has arrived, the header is written with the mark,
    ``done_o`` pulses and ``valid_o`` rises.
 
@@ -159,15 +161,19 @@ the cycle after the computed one is registered. A refusal is reported by
 Load
 ----
 
-After a pass, the load starts at the next block boundary and streams the taps
-to the restore FFTs, eight lanes per block in seven blocks. Group ``g`` holds
+After a pass, the load streams the taps to the restore FFTs, eight lanes per
+load block in seven load blocks. A load block starts in block cycle 60, so that
+the restore FFT output (115 cycles after the stream) reaches the update in block
+cycle 58, three cycles after the first TX slot of a sweep, at both rates.
+Cycles of the load are counted from that start (load cycles). Group ``g`` holds
 lanes ``8g`` to ``8g+7``, and lane ``8g+s`` goes on ``res_o[s]``. Inactive
 lanes are streamed as zeros so their coefficients are cleared.
 
 ========================= ==========================================================
 Field of ``res_o[s]``     Value
 ========================= ==========================================================
-``valid``                 high for 32 consecutive cycles from block cycle 11
+``valid``                 high for 32 consecutive cycles from load cycle 11
+                          (block cycle 7 at 5G, 71 at 2.5G)
 ``idx``, ``first``,       point ``m`` 0 to 31, ``first`` at 0, ``last`` at 31
 ``last``
 ``data.re``, ``data.im``  taps ``2m`` and ``2m+1`` shifted left by 4, zero for
@@ -178,18 +184,19 @@ Field of ``res_o[s]``     Value
 
 The transform unit appends the zero half (points 32 to 63) after ``last``.
 
-During a group block ``job_o`` has ``restore = 1`` and names the first lane of
-the group. The first stream point leaves in block cycle 11 at both rates, so
-with the appended zero half the transform input is busy until cycle 74, which
-at 5G is cycle 10 of the next block. Three blocks
-after the last group, for the restore FFT and the merge into the sweep,
-``pass_o`` pulses in the last cycle of a block, where the sequencer decides. The FFE taps, AGC gains, DC
+During a load block ``job_o`` has ``restore = 1`` and names the first lane of
+the group. With the appended zero half the transform input is busy for 64
+cycles from the stream start, up to the next group's start. The update merges
+each group into the sweep that starts in the block after the stream (see the
+update note). ``pass_o`` pulses in the last cycle of the second block after the
+one in which the last load block ends, where the sequencer decides, four cycles
+after the last merged word is written at 5G. The FFE taps, AGC gains, DC
 offsets and frequency term are loaded in the same cycle (``ffe_load_o``,
 ``conv_load_o``, ``freq_load_o``), and ``mse_ref_o`` takes the stored MSE.
 
-At 5G, ``restore_i`` in the first cycle of a block gives ``pass_o`` 895 cycles
-later, in the last cycle of the 14th block (4 blocks of verify and wait, 7 of
-load, 3 of tail).
+At 5G, ``restore_i`` in the first cycle of a block gives ``pass_o`` 831 cycles
+later, in the last cycle of the 13th block. This was measured in
+``canceller_snap_5g_s1``.
 
 APB window
 ----------
@@ -251,13 +258,17 @@ Open points
 -----------
 
 * The design notes call for two capture IFFTs per block (28 blocks at 5G). We
-  issue one job per block because the transform unit has one capture path. A second job per
-  block needs a second ``cap_i`` stream or both results on one stream, which
-  the store already accepts by tag.
-* The stream start cycle 11 and the three-block tail must match the restore FFT
-  path and the merge in the coefficient update. Restore streams 0 to 3 use the
-  output IFFT paths and 4 to 7 the error FFT paths of the transform unit, so
-  the filter bank and the error path must be idle in RESTORE.
+  issue one job per block because the transform unit has one capture stream. A
+  second capture IFFT on the constraint FFT path, started one cycle after the
+  first, would deliver its points in the other cycles, so both could share
+  ``cap_i`` by tag if the record collection were doubled.
+* At 2.5G this unit takes ``ceil(echo_parts / 2)`` echo partitions and the
+  filter bank and update take ``min(echo_parts, 4)``. They agree only for
+  ``echo_parts`` of 1, 7 or 8. A lane that the update holds active and this unit
+  does not is restored as zero.
+* Restore streams 0 to 3 use the output IFFT paths and 4 to 7 the error FFT
+  paths of the transform unit, so the filter bank and the error path must be
+  idle in RESTORE.
 
 Verification
 ------------

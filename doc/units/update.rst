@@ -34,9 +34,9 @@ Port               Dir   Function
 ``con_i``          in    constraint result from the transform unit
 ``ctl_i``          in    ``echo_parts``, ``rate``, ``echo_adapt``, ``next_adapt``,
                          ``mu_echo``, ``mu_next``, ``freeze``, ``pipe_restart``
-``snap_job_i``     in    ``capture`` suppresses the constraint launch of its block
-``cap_o``          out   idle (``valid`` low)
-``res_i``          in    ignored
+``snap_job_i``     in    capture job (suppresses the constraint launch), restore group
+``cap_o``          out   coefficients of the partition being captured, slot order
+``res_i``          in    restored spectra from the restore FFTs, slot order
 ================== ===== ========================================================
 
 Power and reciprocal
@@ -145,12 +145,61 @@ same candidate.
   shifts. The lane of that partition serves it in that sweep, and the lane's
   other partition is not updated in that block.
 
+Capture and restore
+-------------------
+
+Both paths sit in ``abt_update_snap`` and use the sweep, so the coefficient RAM
+keeps one read and one write per slot.
+
+**Capture.** ``snap_job_i`` is taken at the first slot of each sweep. With
+``capture`` set, the partition it names is tapped from ``coef_rd_i`` and leaves
+on ``cap_o`` in the same cycle as ``con_o`` would (cycle 5), tagged
+``XF_CAP_IFFT`` with the job's pair, partition and epoch. No constraint is
+launched in that sweep, so ``cap_o`` and ``con_o`` never overlap.
+
+The capture is block floating. Every sweep measures the peak width ``w`` of one
+partition, the smallest width that holds every real and imaginary part of its
+64 words. It measures the active partition after the one captured in this
+sweep, or the first active partition when nothing is captured, which is the
+order in which the snapshot store issues its jobs. The captured data is
+
+``data = sat16(floor(W * 2^(16 - w) + 1/2))``, ``exp = w - 17``
+
+with ``w`` from the previous sweep if that sweep measured this partition, and
+``w = 20`` otherwise. Capture streams carry their exponent plus 16, like the
+constraint streams. The transform unit adds 1 and the store adds 4, so a
+record holds ``w - 12`` and its tap ``t`` has the value ``t * 2^(w - 28)`` ADC
+LSB per DAC LSB.
+
+**Restore.** A restore job names the first lane of a group of eight. The two
+newest jobs are kept. Restore stream ``s`` may write only lane ``8g + s`` of a
+kept group ``g`` and must carry that job's epoch and ``XF_RES_FFT``. Its first
+slot must arrive in cycle 3 of the sweep (block cycle 58 at both rates, which
+the store's load phase gives), and each slot must match the sweep slot of that
+cycle. Otherwise the stream is dropped. The word of a taken slot is
+
+``W = sat20(floor(d * 2^(e + 1) + 1/2))``
+
+with ``d`` the stream data and ``e`` its exponent, and it replaces the
+coefficient in the cycle 5 write of the same sweep. The gradient and any
+constraint merge of that lane are overwritten.
+
+A group whose stream leaves the store in block cycle 7 of block ``b`` at 5G (71
+at 2.5G) is therefore written by the sweep that starts in block cycle 55 of
+block ``b + 1``, slot ``k`` in block cycle ``60 + k``.
+
+Note that a restored word has an LSB of ``2^(w - 8)`` coefficient LSB, 1/128 of
+the largest word the partition can hold, because the restore FFT scales its
+output by 1/128 and the taps fill only half its input.
+
 Coefficient write
 -----------------
 
 For each partition the written value is, in order of precedence: zero in the
 first sweep after reset or restart and while the partition is inactive, the
-merge, the gradient update, or the word as read.
+restored word, the merge, the gradient update, or the word as read. The zero
+sweep writes every word once, so nothing read from the RAM before it is used,
+and the filter bank forces its output to zero during it.
 
 Sweep timing
 ------------
@@ -163,9 +212,11 @@ Cycle Work
 0     scaled error read issued, power operand selected
 1     FDL taps and scaled error, lane pre-adders
 2     lane multipliers, constraint result read
-3     post-adder with rounding term, shift, saturation, correction scaled
-4     coefficient word from the bank, add, saturate, merge
-5     ``coef_wr_*_o`` and ``con_o``
+3     post-adder with rounding term, shift, saturation, correction scaled,
+      restored slot on ``res_i`` scaled
+4     coefficient word from the bank, add, saturate, merge or restore,
+      capture word scaled, peak measured
+5     ``coef_wr_*_o``, ``con_o`` and ``cap_o``
 ===== ==================================================================
 
 Update delay and latency budget
@@ -344,8 +395,43 @@ within 2 dB at every eighth of the run. A copy of the update with the 5G delay
 at both rates made ``canceller_2g5_s1`` fail, and the constraint turnaround
 without its scaling left the 5G training run at 34 dB after 600 blocks.
 
+``canceller_snap_5g_s1`` and ``canceller_snap_2g5_s2`` run the same bench
+with the snapshot store added.
+
+* Random 64-tap responses, scaled from 2^-9 to 2^-1.5, are loaded as
+  coefficients with silent TX and adaptation on. The gradient is then zero and
+  only the constraints move the coefficients.
+* At a block boundary with constraints in flight (checked) a capture starts and
+  every pair is frozen until it ends. Every record's exponent must equal
+  ``w - 12`` of the model and every tap ``floor(h * 2^(28 - w) + 1/2)`` within
+  1 LSB, with ``h`` the taps that the loaded coefficients hold.
+* After the capture every coefficient must be within 4,096 LSB of the loaded
+  value (R6).
+* A pipeline restart must give a sweep of zero words.
+* A restore of the captured set must write, within 6 LSB of the restore FFT
+  output (``2^(w - 8)`` coefficient LSB) and 1.5 LSB rms per partition, the
+  coefficients that ``numpy.fft`` gives for the stored taps, and within 12 LSB
+  and 2 LSB rms of the loaded coefficients (round trip).
+
+Every constraint launched before the capture boundary must also have been
+merged when the capture ends. A capture exponent one too high, restored words
+written into the neighbouring lane, and a load phase one cycle early each made
+``canceller_snap_5g_s1`` fail when put into a copy of the RTL.
+
+========================== ======= ===== ============ ============ ============
+Test                       Records Taps  R6 change    Restore      Round trip
+                                         (coef LSB)   worst, rms   worst, rms
+========================== ======= ===== ============ ============ ============
+``canceller_snap_5g_s1``   48      1     32           0.78, 0.32   1.25, 0.42
+``canceller_snap_2g5_s2``  28      1     32           0.78, 0.31   1.23, 0.40
+========================== ======= ===== ============ ============ ============
+
 Not built
 ---------
 
-* Capture (``cap_o``) and restore merge (``res_i``).
 * The error rotation above.
+* A second capture stream. The slot table can run a capture IFFT on the
+  constraint FFT path as well, without new multipliers, which would halve a
+  5G capture to 28 blocks. It needs a second ``cap_o`` from the update and a
+  second ``cap_i`` into the transform unit, and the constraint FFT path would
+  join one block after the capture starts and idle one block at its end.

@@ -39,7 +39,9 @@ cut by the change of state leaves a damaged block, which no unit uses because
 nothing adapts in RESTORE. The change of direction on paths 4..7 needs those
 paths idle for two frames, which the verify pass of the snapshot store gives at
 the start and its three-block tail at the end. ``con_i`` and ``cap_i`` must not
-be valid in the same cycle.
+be valid in the same cycle. After RESTORE each output spectrum and error block
+joins its path at its next ``first``, so the tail of a block cut by the change
+of state is dropped.
 
 Ports
 -----

@@ -332,17 +332,23 @@ module abt_ecsum
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    for (int pair = 0; pair < NUM_PAIRS; pair++) begin
-      logic signed [DiffW-1:0] diff;
-      diff = (DiffW'(signed'(rx_q[pair*RX_W+:RX_W])) <<< R_FRAC)
-          - DiffW'(signed'(est_scaled_q[pair]));
-      if (diff > DiffW'(RMax)) begin
-        r_q[pair] <= RMax;
-      end else if (diff < DiffW'(RMin)) begin
-        r_q[pair] <= RMin;
-      end else begin
-        r_q[pair] <= diff[R_W-1:0];
+  // The converter interface samples r in every symbol, valid or not, so r is reset and loaded
+  // only with valid samples to keep unwritten alignment words from reaching it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r_q <= '0;
+    end else if (stage1_valid_q) begin
+      for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+        logic signed [DiffW-1:0] diff;
+        diff = (DiffW'(signed'(rx_q[pair*RX_W+:RX_W])) <<< R_FRAC)
+            - DiffW'(signed'(est_scaled_q[pair]));
+        if (diff > DiffW'(RMax)) begin
+          r_q[pair] <= RMax;
+        end else if (diff < DiffW'(RMin)) begin
+          r_q[pair] <= RMin;
+        end else begin
+          r_q[pair] <= diff[R_W-1:0];
+        end
       end
     end
   end
@@ -406,8 +412,10 @@ module abt_ecsum
   logic [NUM_PAIRS-1:0][ERR_W-1:0] slicer_q;
   logic                            lag_read_q;
 
-  always_ff @(posedge clk_i) begin
-    if (slicer_err_valid_i) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slicer_q <= '0;
+    end else if (slicer_err_valid_i) begin
       slicer_q <= slicer_err_i;
     end
   end
@@ -432,7 +440,8 @@ module abt_ecsum
 
   // ASSERTIONS
   `ABT_ASSERT_KNOWN(control_known, {r_valid_o, err_valid_o, err_first_o, replaying_q})
-  `ABT_ASSERT_IMPLY(output_known, r_valid_o, !$isunknown(r_o))
+  `ABT_ASSERT_KNOWN(output_known, r_o)
+  `ABT_ASSERT_KNOWN(error_known, err_o)
   logic estimates_aligned;
 
   assign estimates_aligned = echo_est_i[1].valid && echo_est_i[2].valid && echo_est_i[3].valid

@@ -82,4 +82,26 @@ package abt_canc_pkg;
     return second ? PART_NEXT_BASE + lane : lane;
   endfunction
 
+  localparam int unsigned LANE_W = $clog2(NUM_LANES);
+
+  // First lane of mask at or after start, wrapping, with a found flag on top
+  function automatic logic [LANE_W:0] lane_first_from(logic [NUM_LANES-1:0] mask,
+                                                      logic [LANE_W-1:0] start);
+    logic [NUM_LANES-1:0] rotated;
+    logic [ LANE_W-1:0] offset_found;
+    logic [   LANE_W:0] lane;
+    rotated      = NUM_LANES'({mask, mask} >> start);
+    offset_found = '0;
+    for (int offset = NUM_LANES - 1; offset >= 0; offset--) begin
+      if (rotated[offset]) begin
+        offset_found = LANE_W'(offset);
+      end
+    end
+    lane = (LANE_W + 1)'(start) + (LANE_W + 1)'(offset_found);
+    if (lane >= (LANE_W + 1)'(NUM_LANES)) begin
+      lane = lane - (LANE_W + 1)'(NUM_LANES);
+    end
+    return {|rotated, LANE_W'(lane)};
+  endfunction
+
 endpackage

@@ -52,54 +52,57 @@ module abt_snap_capture
     CapHeaderWrite
   } cap_state_e;
 
-  cap_state_e                               state_q;
-  rate_e                                    rate_q;
-  role_e                                    role_q;
-  logic       [             3:0]            parts_q;
-  logic       [     EPOCH_W-1:0]            epoch_q;
-  logic       [      FREQ_W-1:0]            freq_q;
-  logic       [             4:0]            settle_q;
-  logic       [      PAIR_W-1:0]            pair_q;
-  logic       [             2:0]            step_q;
-  logic       [             1:0]            fetch_row;
-  logic       [             1:0]            stage_row;
-  logic       [   PAYLOAD_W-1:0]            pair_payload;
-  logic       [   PAYLOAD_W-1:0]            pair_payload_q;
-  logic       [            15:0]            crc_q;
-  logic       [   NUM_LANES-1:0]            active_mask;
-  logic       [   NUM_LANES-1:0]            received_q;
-  logic       [   NUM_PAIRS-1:0][MSE_W-1:0] mse_ref_q;
+  cap_state_e                                   state_q;
+  rate_e                                        rate_q;
+  role_e                                        role_q;
+  logic       [             3:0]                parts_q;
+  logic       [     EPOCH_W-1:0]                epoch_q;
+  logic       [      FREQ_W-1:0]                freq_q;
+  logic       [             4:0]                settle_q;
+  logic       [      PAIR_W-1:0]                pair_q;
+  logic       [             2:0]                step_q;
+  logic       [             1:0]                fetch_row;
+  logic       [             1:0]                stage_row;
+  logic       [   PAYLOAD_W-1:0]                pair_payload;
+  logic       [   PAYLOAD_W-1:0]                pair_payload_q;
+  logic       [            15:0]                crc_q;
+  logic       [   NUM_LANES-1:0]                active_mask;
+  logic       [   NUM_LANES-1:0]                received_q;
+  logic       [   NUM_PAIRS-1:0][    MSE_W-1:0] mse_ref_q;
 
   // JOB ISSUE
-  logic       [      PAIR_W-1:0]            job_pair_q;
-  logic       [      PART_W-1:0]            job_part_q;
-  logic                                     jobs_left_q;
-  logic       [             3:0]            tail_q;
-  snap_job_t                                job_q;
+  logic       [      PAIR_W-1:0]                job_pair_q;
+  logic       [      PART_W-1:0]                job_part_q;
+  logic                                         jobs_left_q;
+  logic       [             3:0]                tail_q;
+  snap_job_t                                    job_q;
 
   // RECORD ASSEMBLY
-  logic                                     point_valid_q;
-  logic       [   PointIdxW-1:0]            point_idx_q;
-  logic       [        ID_W-1:0]            point_lane_q;
-  logic       [2*SNAP_TAP_W-1:0]            point_taps_q;
-  logic       [    XF_EXP_W-1:0]            point_exp_q;
-  logic       [   PAYLOAD_W-1:0]            assembly_q;
-  logic       [   PAYLOAD_W-1:0]            assembly_row;
-  logic       [   PAYLOAD_W-1:0]            hold2_q;
-  logic       [   PAYLOAD_W-1:0]            hold3_q;
-  logic       [        ID_W-1:0]            record_lane_q;
-  logic       [    XF_EXP_W-1:0]            record_exp_q;
-  logic       [             1:0]            flush_q;  // rows 2 and 3 still to write
-  logic                                     row_done;
-  logic       [             1:0]            row_index;
+  logic                                         point_valid_q;
+  logic       [   PointIdxW-1:0]                point_idx_q;
+  logic       [        ID_W-1:0]                point_lane_q;
+  logic       [2*SNAP_TAP_W-1:0]                point_taps_q;
+  logic       [    XF_EXP_W-1:0]                point_exp_q;
+  logic       [ RECORD_ROWS-1:0][PAYLOAD_W-1:0] record_q;
+  logic       [   PAYLOAD_W-1:0]                assembly_row;
+  logic       [             2:0]                drain_q;  // row 0..3 plus one being written
+  logic       [        ID_W-1:0]                drain_lane_q;
+  logic       [    XF_EXP_W-1:0]                drain_exp_q;
+  logic       [   PAYLOAD_W-1:0]                hold2_q;
+  logic       [   PAYLOAD_W-1:0]                hold3_q;
+  logic       [        ID_W-1:0]                record_lane_q;
+  logic       [    XF_EXP_W-1:0]                record_exp_q;
+  logic       [             1:0]                flush_q;  // rows 2 and 3 still to write
+  logic                                         row_done;
+  logic       [             1:0]                row_index;
 
-  row_t                                     pair_row;
-  row_t                                     header_row;
-  row_t                                     cancel_row;
-  trailer_t                                 pair_trailer;
-  trailer_t                                 cancel_trailer;
-  logic                                     all_received;
-  logic                                     unused_marks;
+  row_t                                         pair_row;
+  row_t                                         header_row;
+  row_t                                         cancel_row;
+  trailer_t                                     pair_trailer;
+  trailer_t                                     cancel_trailer;
+  logic                                         all_received;
+  logic                                         unused_marks;
 
   // ACTIVE SET
 
@@ -194,19 +197,17 @@ module abt_snap_capture
     end
   end
 
-  assign row_index = point_idx_q[4:3];
-  assign row_done  = point_valid_q && (point_idx_q[2:0] == 3'd7);
-
-  always_comb begin
-    assembly_row = assembly_q;
-    assembly_row[int'(point_idx_q[2:0])*2*SNAP_TAP_W+:2*SNAP_TAP_W] = point_taps_q;
-  end
+  // The capture IFFT delivers its points in bit-reversed order, so every row fills until the
+  // last point. The record is collected whole, and its rows are then written in order.
+  assign row_index    = 2'(drain_q - 3'd1);
+  assign row_done     = drain_q != '0;
+  assign assembly_row = record_q[row_index];
 
   always_comb begin
     logic [1:0] write_row;
     cancel_trailer       = '0;
-    cancel_trailer.id    = record_lane_q;
-    cancel_trailer.exp   = record_exp_q;
+    cancel_trailer.id    = drain_lane_q;
+    cancel_trailer.exp   = drain_exp_q;
     cancel_trailer.epoch = epoch_q;
     cancel_trailer.crc   = crc_q;
     write_row            = (flush_q != '0) ? ((flush_q == 2'd2) ? 2'd2 : 2'd3) : row_index;
@@ -219,17 +220,34 @@ module abt_snap_capture
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      assembly_q    <= '0;
+      record_q      <= '0;
       hold2_q       <= '0;
       hold3_q       <= '0;
       record_lane_q <= '0;
       record_exp_q  <= '0;
-    end else if (point_valid_q) begin
-      assembly_q <= assembly_row;
-      if (point_idx_q == '0) begin
-        record_lane_q <= point_lane_q;
-        record_exp_q  <= point_exp_q;
+      drain_q       <= '0;
+      drain_lane_q  <= '0;
+      drain_exp_q   <= '0;
+    end else begin
+      if (point_valid_q) begin
+        record_q[point_idx_q[4:3]][int'(point_idx_q[2:0])*2*SNAP_TAP_W+:2*SNAP_TAP_W] <=
+            point_taps_q;
+        if (point_idx_q == '0) begin
+          record_lane_q <= point_lane_q;
+          record_exp_q  <= point_exp_q;
+        end
       end
+
+      if (abort_i || (state_q != CapCancel)) begin
+        drain_q <= '0;
+      end else if (drain_q != '0) begin
+        drain_q <= (drain_q == 3'(RECORD_ROWS)) ? '0 : drain_q + 3'd1;
+      end else if (point_valid_q && (point_idx_q == PointIdxW'(TAPS_PER_PART / 2 - 1))) begin
+        drain_q      <= 3'd1;
+        drain_lane_q <= record_lane_q;
+        drain_exp_q  <= record_exp_q;
+      end
+
       if (row_done && (row_index == 2'd2)) begin
         hold2_q <= assembly_row;
       end
@@ -284,10 +302,10 @@ module abt_snap_capture
         ram_wdata_o = cancel_row;
         if (flush_q != '0) begin
           ram_we_o   = 1'b1;
-          ram_addr_o = {record_lane_q, (flush_q == 2'd2) ? 2'd2 : 2'd3};
+          ram_addr_o = {drain_lane_q, (flush_q == 2'd2) ? 2'd2 : 2'd3};
         end else if (row_done && (row_index <= 2'd1)) begin
           ram_we_o   = 1'b1;
-          ram_addr_o = {record_lane_q, row_index};
+          ram_addr_o = {drain_lane_q, row_index};
         end
       end
       default: begin
@@ -379,13 +397,14 @@ module abt_snap_capture
             end else if (flush_q == 2'd2) begin
               flush_q <= 2'd3;
             end else if (flush_q == 2'd3) begin
-              flush_q                   <= '0;
-              received_q[record_lane_q] <= 1'b1;
+              flush_q                  <= '0;
+              received_q[drain_lane_q] <= 1'b1;
             end
 
-            if ((flush_q == '0) && !point_valid_q && all_received) begin
+            if ((flush_q == '0) && (drain_q == '0) && !point_valid_q && all_received) begin
               state_q <= CapHeaderCrc;
-            end else if (!jobs_left_q && (tail_q == 4'(TailBlocks)) && (flush_q == '0)) begin
+            end else if (!jobs_left_q && (tail_q == 4'(TailBlocks)) && (flush_q == '0) &&
+                         (drain_q == '0)) begin
               state_q <= CapIdle;
               done_o  <= 1'b1;
             end

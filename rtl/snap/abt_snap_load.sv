@@ -25,11 +25,16 @@ module abt_snap_load
   localparam int unsigned Groups = NUM_LANES / NUM_RES_STREAMS;
   localparam int unsigned GroupW = $clog2(Groups);
   localparam int unsigned StreamW = $clog2(NUM_RES_STREAMS);
-  // Blocks after the last group for the restore FFTs and the merge into the sweep.
+  // Blocks from the one in which the last load block ends to the pass, for the restore FFTs
+  // and the merge into the sweep.
   localparam int unsigned TailBlocks = 3;
-  // Row k of stream s is read in cycle 8k+s, and every stream holds row k from
-  // cycle 8k+10, so point 0 leaves in cycle ResStart of the block.
+  // Row k of stream s is read in load cycle 8k+s, and every stream holds row k from
+  // load cycle 8k+10, so point 0 leaves in load cycle ResStart.
   localparam int unsigned ResStart = 11;
+  // Load cycle 0 is block cycle LoadPhase, so that the restore FFT output, 115 cycles after the
+  // stream start, reaches the update in block cycle 58, three cycles after the sweep's first
+  // TX slot, at both rates.
+  localparam int unsigned LoadPhase = 60;
   localparam int unsigned ReadCycles = RECORD_ROWS * NUM_RES_STREAMS;
   localparam int unsigned PointW = SLOT_W;
   localparam int unsigned LastPoint = TAPS_PER_PART / 2 - 1;
@@ -43,6 +48,8 @@ module abt_snap_load
 
   load_state_e state_q;
   logic block_penultimate;
+  logic [CYCLE_W-1:0] load_cycle;
+  logic load_last;
   rate_e rate_q;
   logic [3:0] parts_q;
   logic [GroupW-1:0] group_q;
@@ -86,6 +93,17 @@ module abt_snap_load
   assign block_penultimate = timebase_i.cycle ==
       ((timebase_i.rate == RATE_5G) ? CYCLE_W'(BLOCK_LEN - 2) : CYCLE_W'(2 * BLOCK_LEN - 2));
 
+  // LOAD PHASE
+  always_comb begin
+    if (timebase_i.rate == RATE_5G) begin
+      load_cycle = CYCLE_W'(SLOT_W'(timebase_i.cycle[SLOT_W-1:0] - SLOT_W'(LoadPhase)));
+      load_last  = load_cycle == CYCLE_W'(BLOCK_LEN - 1);
+    end else begin
+      load_cycle = timebase_i.cycle - CYCLE_W'(LoadPhase);
+      load_last  = load_cycle == CYCLE_W'(2 * BLOCK_LEN - 1);
+    end
+  end
+
   // GROUP SEQUENCE
 
   // Group g holds lanes 8g to 8g+7, one lane per restore stream, one group per block.
@@ -117,7 +135,7 @@ module abt_snap_load
           end
 
           LoadWait, LoadGroups: begin
-            if (block_last_i) begin
+            if (load_last) begin
               logic [ID_W-1:0] first_lane;
               logic            last_group;
               last_group = (state_q == LoadGroups) && (group_q == GroupW'(Groups - 1));
@@ -162,10 +180,10 @@ module abt_snap_load
 
   // ROW READS
 
-  assign read_stream = timebase_i.cycle[StreamW-1:0];
-  assign read_row = timebase_i.cycle[StreamW+:2];
+  assign read_stream = load_cycle[StreamW-1:0];
+  assign read_row = load_cycle[StreamW+:2];
   assign read_lane = group_lane(group_q, int'(read_stream));
-  assign read_valid = group_block_q && (timebase_i.cycle < CYCLE_W'(ReadCycles)) && lane_active(
+  assign read_valid = group_block_q && (load_cycle < CYCLE_W'(ReadCycles)) && lane_active(
       rate_q, parts_q, read_lane
   ) && !abort_i;
 
@@ -186,10 +204,10 @@ module abt_snap_load
 
   // STREAM BUFFERS
 
-  // Every stream moves to its next row in the same cycle (9, 17, 25 and 33).
-  assign transfer = group_block_q && (timebase_i.cycle[2:0] == 3'd1) &&
-      (timebase_i.cycle >= CYCLE_W'(9)) && (timebase_i.cycle <= CYCLE_W'(33));
-  assign transfer_first = transfer && (timebase_i.cycle == CYCLE_W'(9));
+  // Every stream moves to its next row in the same load cycle (9, 17, 25 and 33).
+  assign transfer = group_block_q && (load_cycle[2:0] == 3'd1) && (load_cycle >= CYCLE_W'(9)) &&
+      (load_cycle <= CYCLE_W'(33));
+  assign transfer_first = transfer && (load_cycle == CYCLE_W'(9));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -244,7 +262,7 @@ module abt_snap_load
       point = point_q;
       if (abort_i) begin
         emitting_q <= 1'b0;
-      end else if (group_block_q && (timebase_i.cycle == CYCLE_W'(ResStart - 1))) begin
+      end else if (group_block_q && (load_cycle == CYCLE_W'(ResStart - 1))) begin
         emit  = 1'b1;
         point = '0;
         emitting_q <= 1'b1;
@@ -289,8 +307,8 @@ module abt_snap_load
   `ABT_ASSERT_IMPLY(done_in_last_cycle, done_o, block_last_i)
   `ABT_ASSERT_IMPLY(reads_in_group_blocks, ram_en_o, state_q == LoadGroups)
   `ABT_ASSERT_IMPLY(streams_start_together, res_q[0].valid && res_q[0].first,
-                    timebase_i.cycle == CYCLE_W'(ResStart))
+                    load_cycle == CYCLE_W'(ResStart))
   `ABT_ASSERT_IMPLY(group_fits_block, group_block_q,
-                    timebase_i.cycle != CYCLE_W'(ResStart - 1) || !emitting_q)
+                    load_cycle != CYCLE_W'(ResStart - 1) || !emitting_q)
 
 endmodule

@@ -45,6 +45,7 @@ module abt_update
   localparam int unsigned StageGrad = 1;
   localparam int unsigned StageMergeRead = 2;
   localparam int unsigned StageWrite = StageGrad + COEF_LAG;
+  localparam int unsigned StageRestore = StageWrite - 1;
 
   typedef logic signed [XF_EXP_W-1:0] exp_t;
 
@@ -216,25 +217,6 @@ module abt_update
       !restart_now && !snap_job_i.capture && !in_flight_padded[candidate_q];
   assign launch_lane = candidate_q;
 
-  function automatic logic [LaneW:0] first_from(logic [NUM_LANES-1:0] mask,
-                                                logic [LaneW-1:0] start);
-    logic [NUM_LANES-1:0] rotated;
-    logic [    LaneW-1:0] offset_found;
-    logic [      LaneW:0] lane;
-    rotated      = NUM_LANES'({mask, mask} >> start);
-    offset_found = '0;
-    for (int offset = NUM_LANES - 1; offset >= 0; offset--) begin
-      if (rotated[offset]) begin
-        offset_found = LaneW'(offset);
-      end
-    end
-    lane = (LaneW + 1)'(start) + (LaneW + 1)'(offset_found);
-    if (lane >= (LaneW + 1)'(NUM_LANES)) begin
-      lane = lane - (LaneW + 1)'(NUM_LANES);
-    end
-    return {|rotated, LaneW'(lane)};
-  endfunction
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       candidate_q       <= '0;
@@ -253,7 +235,7 @@ module abt_update
         search_from_q <= candidate_q;
       end
     end else if (search_q) begin
-      {candidate_valid_q, candidate_q} <= first_from(search_mask_q, search_from_q);
+      {candidate_valid_q, candidate_q} <= lane_first_from(search_mask_q, search_from_q);
       search_q <= 1'b0;
     end
   end
@@ -519,7 +501,8 @@ module abt_update
       armed_q   <= '0;
       merge_q   <= '0;
     end else begin
-      if (con_i.valid && con_i.last) begin
+      // A result cut by a pipeline restart ends without last.
+      if ((con_i.valid && con_i.last) || ctl_i.pipe_restart) begin
         writing_q <= 1'b0;
       end else if (accept) begin
         writing_q <= 1'b1;
@@ -595,6 +578,31 @@ module abt_update
     merge_delta_q[0] <= correction(merge_rd.re, merge_q.exp);
     merge_delta_q[1] <= correction(merge_rd.im, merge_q.exp);
   end
+
+  // CAPTURE AND RESTORE
+  logic       [      NUM_LANES-1:0] restore;
+  coef_cplx_t [NUM_RES_STREAMS-1:0] restore_coef;
+
+  abt_update_snap u_snap (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .snap_job_i    (snap_job_i),
+      .active_i      (active),
+      .restart_i     (restart_now),
+      .sweep_first_i (slot_in.first),
+      .res_valid_i   (stage_q[StageRestore].valid),
+      .res_first_i   (stage_q[StageRestore].first),
+      .res_slot_i    (stage_q[StageRestore].slot),
+      .tap_valid_i   (stage_q[StageWrite].valid),
+      .tap_first_i   (stage_q[StageWrite].first),
+      .tap_last_i    (stage_q[StageWrite].last),
+      .tap_slot_i    (stage_q[StageWrite].slot),
+      .coef_rd_i     (coef_rd_i),
+      .res_i         (res_i),
+      .cap_o         (cap_o),
+      .restore_o     (restore),
+      .restore_coef_o(restore_coef)
+  );
 
   // WRITE CONTEXT
   logic [      Lanes-1:0] write_second_q;
@@ -680,6 +688,12 @@ module abt_update
             coef_next[lane_a] = updated;
           end
         end
+        if (restore[lane_a]) begin
+          coef_next[lane_a] = restore_coef[lane_a%NUM_RES_STREAMS];
+        end
+        if (restore[lane_b]) begin
+          coef_next[lane_b] = restore_coef[lane_b%NUM_RES_STREAMS];
+        end
         if (write_zero_q[lane_a]) begin
           coef_next[lane_a] = '0;
         end
@@ -749,11 +763,8 @@ module abt_update
     end
   end
 
-  // CAPTURE AND RESTORE
-  assign cap_o = '0;
-
   logic unused;
-  assign unused = ^{timebase_i, ctl_i, snap_job_i, sweep_i, res_i, fdl_exp_i, merge_q.entry,
+  assign unused = ^{timebase_i, ctl_i, sweep_i, fdl_exp_i, merge_q.entry,
                     stage_q[StageWrite].epoch, tx_spec_i};
 
   // ASSERTIONS
@@ -771,7 +782,6 @@ module abt_update
   `ABT_COVER(con_merged, merge_take)
   `ABT_COVER(flight_timed_out, launch && flight_q[slot_in.epoch[InFlightW-1:0]].valid)
   `ABT_COVER(error_block_missing, slot_in.first && !err_matches)
-
 
 `ifdef ABT_ASSERTIONS_ON
   // Error stream shape, from the first block after reset or a pipeline restart, which may cut

@@ -132,6 +132,47 @@ module abt_xform
     end
   end
 
+  // RESTORE EXIT
+  // After RESTORE the output spectra and error blocks join the paths at their next first
+  // point, because the tail of a block cut by the change of state would reach a path out of
+  // frame order.
+  logic       [NUM_PAIRS-1:0] out_synced_q;
+  logic       [NUM_PAIRS-1:0] err_synced_q;
+  xf_stream_t [NUM_PAIRS-1:0] out_joined;
+  xf_stream_t [NUM_PAIRS-1:0] err_joined;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_synced_q <= '1;
+      err_synced_q <= '1;
+    end else if (restore_mode) begin
+      out_synced_q <= '0;
+      err_synced_q <= '0;
+    end else begin
+      for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+        if (out_spec_i[pair].valid && out_spec_i[pair].first) begin
+          out_synced_q[pair] <= 1'b1;
+        end
+        if (err_fft[pair].valid && err_fft[pair].first) begin
+          err_synced_q[pair] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+      out_joined[pair] = out_spec_i[pair];
+      err_joined[pair] = err_fft[pair];
+      if (!out_synced_q[pair] && !out_spec_i[pair].first) begin
+        out_joined[pair].valid = 1'b0;
+      end
+      if (!err_synced_q[pair] && !err_fft[pair].first) begin
+        err_joined[pair].valid = 1'b0;
+      end
+    end
+  end
+
   // PATH INPUTS
   always_comb begin
     for (int pair = 0; pair < NUM_PAIRS; pair++) begin
@@ -145,10 +186,10 @@ module abt_xform
         path_flip[PathOut+pair]    = 1'b0;
         path_in[PathErr+pair]      = res_full[NUM_PAIRS+pair];
       end else begin
-        path_in[PathOut+pair]      = out_spec_i[pair];
+        path_in[PathOut+pair]      = out_joined[pair];
         path_inverse[PathOut+pair] = 1'b1;
         path_flip[PathOut+pair]    = 1'b1;
-        path_in[PathErr+pair]      = err_fft[pair];
+        path_in[PathErr+pair]      = err_joined[pair];
       end
       path_inverse[PathErr+pair] = 1'b0;
       path_flip[PathErr+pair] = 1'b0;

@@ -6,6 +6,9 @@ cancelled output must equal 16 (rx - y), where y is the linear convolution of th
 with the taps that the coefficients hold.
 train: echo and NEXT training from zero on the same channel, with the cancellation of the
 bench's model of the same algorithm (test_canc_convergence.train_on) as the reference.
+snap: random 64-tap responses are loaded as coefficients, captured into the snapshot store
+and restored. The model gives the 12-bit taps of the capture, and (with --restore) the
+coefficients that the restore of the captured taps must write.
 """
 
 import argparse
@@ -28,6 +31,9 @@ LOAD_SWEEP = 3  # sweep whose coefficient writes the bench replaces
 TX_EXP = 1  # exponent of every TX spectrum from the transform unit
 STEP_SHIFT = 2  # training step in ADC LSB units, as in the model
 SETTLE_DB = 16  # blocks averaged for a cancellation figure
+SNAP_TAPS = 64
+TAP_W = 12
+CAP_WIDTH_OFFSET = 28  # tap = h * 2^(28 - w), w the peak width of the captured coefficients
 
 
 def slot_bins():
@@ -93,19 +99,116 @@ def train_scenario(rate, blocks, rng, folder):
     return tx, rx, {"model_db_x100": int(round(100 * final)), "step_shift": STEP_SHIFT + R_FRAC}
 
 
+def signed_width(values):
+    """Smallest two's-complement width that holds every value."""
+    values = np.asarray(values, dtype=np.int64)
+    width = 1
+    while values.max() >= (1 << (width - 1)) or values.min() < -(1 << (width - 1)):
+        width += 1
+    return width
+
+
+def snap_echo_parts(rate):
+    # Six echo partitions at 5G leave two inactive per pair. At 2.5G all four are used.
+    return 6 if rate == "5g" else 8
+
+
+def snap_taps(rng, active):
+    """Random responses of 64 taps whose coefficient peaks sit clear of a width boundary."""
+    taps = np.zeros((cm.PAIRS, cm.PARTS, SNAP_TAPS))
+    widths = np.zeros(cm.LANES, dtype=int)
+    for lane in range(cm.LANES):
+        if not active[lane]:
+            continue
+        while True:
+            scale = 2.0 ** rng.uniform(-9, -1.5)
+            envelope = np.exp(-np.arange(SNAP_TAPS) / rng.uniform(4, 40))
+            h = rng.standard_normal(SNAP_TAPS) * envelope * scale
+            spectrum = np.fft.rfft(np.concatenate([h, np.zeros(SNAP_TAPS)]))
+            if np.max(np.abs(spectrum)) > 3.0:
+                continue
+            parts = np.concatenate([spectrum.real, spectrum.imag]) * 2**cm.COEF_FRAC
+            low = signed_width(np.round(parts * 0.97))
+            high = signed_width(np.round(parts * 1.03))
+            if low == high:
+                taps[lane // cm.PARTS, lane % cm.PARTS] = h
+                widths[lane] = high
+                break
+    return taps, widths
+
+
+def capture_taps(held, widths, active):
+    """12-bit taps and record exponents the capture must store, half-up rounding."""
+    expect = np.zeros((cm.LANES, SNAP_TAPS), dtype=np.int64)
+    for lane in range(cm.LANES):
+        if active[lane]:
+            value = held[lane // cm.PARTS, lane % cm.PARTS, :SNAP_TAPS]
+            scaled = np.floor(value * 2.0 ** (CAP_WIDTH_OFFSET - widths[lane]) + 0.5)
+            expect[lane] = np.clip(scaled, -(1 << (TAP_W - 1)), (1 << (TAP_W - 1)) - 1)
+    return expect, np.where(active, widths - 12, 0)
+
+
+def record_line(exp, taps):
+    word = int(exp) & 0xFF
+    for tap in taps:
+        word = (word << TAP_W) | (int(tap) & ((1 << TAP_W) - 1))
+    return word
+
+
+def snap_scenario(rate, blocks, rng, folder):
+    active = cm.active_lanes(rate == "2g5", snap_echo_parts(rate))
+    taps, widths = snap_taps(rng, active)
+    coef, held = res.load_coefficients(taps)
+    expect, exps = capture_taps(held, widths, active)
+    stream = [[coef[lane][b] for b in slot_bins()] for lane in range(cm.LANES)]
+    write_hex(folder / "coef.hex", [gv.coef_word(stream, slot) for slot in range(cm.SLOTS)], 560)
+    write_hex(folder / "cap_expect.hex",
+              [record_line(exps[lane], expect[lane][::-1]) for lane in range(cm.LANES)], 194)
+    length = blocks * 64
+    zeros = np.zeros((cm.PAIRS, length), dtype=np.int64)
+    return zeros, zeros, {"load_sweep": LOAD_SWEEP, "echo_parts": snap_echo_parts(rate)}
+
+
+def restore_model(source, folder):
+    """Coefficients written by the restore of the captured records in source."""
+    coef = [[(0, 0)] * cm.SLOTS for _ in range(cm.LANES)]
+    for lane, line in enumerate(pathlib.Path(source).read_text().split()):
+        word = int(line, 16)
+        exp = (word >> (SNAP_TAPS * TAP_W)) & 0xFF
+        exp = exp - 256 if exp >= 128 else exp
+        taps = []
+        for t in range(SNAP_TAPS):
+            tap = (word >> (TAP_W * t)) & ((1 << TAP_W) - 1)
+            taps.append(tap - (1 << TAP_W) if tap >= (1 << (TAP_W - 1)) else tap)
+        h = np.array(taps, dtype=float) * 2.0 ** (exp - cm.CON_EXP_BIAS)
+        spectrum = np.fft.rfft(np.concatenate([h, np.zeros(SNAP_TAPS)])) * 2**cm.COEF_FRAC
+        re = np.clip(np.floor(spectrum.real + 0.5), -(1 << 19), (1 << 19) - 1).astype(int)
+        im = np.clip(np.floor(spectrum.imag + 0.5), -(1 << 19), (1 << 19) - 1).astype(int)
+        bins = slot_bins()
+        coef[lane] = [(int(re[0]), int(re[64]))] + [
+            (int(re[bins[slot]]), int(im[bins[slot]])) for slot in range(1, cm.SLOTS)]
+    write_hex(folder / "restore_expect.hex",
+              [gv.coef_word(coef, slot) for slot in range(cm.SLOTS)], 560)
+
+
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--scenario", choices=["conv", "train"], required=True)
+    parser.add_argument("--scenario", choices=["conv", "train", "snap"], required=True)
     parser.add_argument("--rate", choices=["5g", "2g5"], default="5g")
     parser.add_argument("--blocks", type=int, required=True)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--out", required=True)
+    parser.add_argument("--restore", help="captured records, one lane a line")
     args = parser.parse_args()
 
     folder = pathlib.Path(args.out)
     folder.mkdir(parents=True, exist_ok=True)
+    if args.restore:
+        restore_model(args.restore, folder)
+        return
     rng = np.random.default_rng(args.seed)
-    scenario = conv_scenario if args.scenario == "conv" else train_scenario
+    scenario = {"conv": conv_scenario, "train": train_scenario, "snap": snap_scenario}[
+        args.scenario]
     tx, rx, params = scenario(args.rate, args.blocks, rng, folder)
     write_hex(folder / "tx.hex", [pack(tx[:, k], DAC_W) for k in range(tx.shape[1])], 10)
     write_hex(folder / "rx.hex", [pack(rx[:, k], 12) for k in range(rx.shape[1])], 12)

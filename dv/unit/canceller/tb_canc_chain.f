@@ -21,6 +21,15 @@ rtl/fbank/abt_fbank_out.sv
 rtl/fbank/abt_fbank.sv
 rtl/update/abt_recip_seed_pkg.sv
 rtl/update/abt_update_norm.sv
+rtl/update/abt_update_snap.sv
 rtl/update/abt_update.sv
 rtl/ecsum/abt_ecsum.sv
+rtl/common/abt_ram_1p.sv
+rtl/common/models/fakeram7_256x34.sv
+rtl/snap/abt_snap_pkg.sv
+rtl/snap/abt_snap_crc.sv
+rtl/snap/abt_snap_capture.sv
+rtl/snap/abt_snap_verify.sv
+rtl/snap/abt_snap_load.sv
+rtl/snap/abt_snap.sv
 dv/unit/canceller/tb_canc_chain.sv

@@ -1,4 +1,4 @@
-// Transform unit, filter bank, update and canceller sum together against NumPy vectors.
+// Transform unit, filter bank, update, canceller sum and snapshot store against NumPy vectors.
 `include "abt_assert.svh"
 
 module tb_canc_chain;
@@ -11,6 +11,10 @@ module tb_canc_chain;
   localparam real DbMargin = 3.0;  // allowed shortfall against the model
   localparam int unsigned DrainCycles = 800;
   localparam int unsigned MaxReport = 20;
+  localparam int unsigned Lanes = NUM_LANES;
+  localparam int unsigned SnapTaps = 64;
+  localparam int unsigned CaptureAfter = 10;  // blocks from the load sweep to the capture
+  localparam int R6Tolerance = 1 << 12;  // coefficient LSB, constraint turnaround residue
 
   // CLOCK AND RESET
   logic clk = 1'b0;
@@ -25,6 +29,7 @@ module tb_canc_chain;
   end
 
   // PARAMETERS AND VECTORS
+  int errors = 0;
   string scenario;
   string dir;
   int blocks;
@@ -40,6 +45,8 @@ module tb_canc_chain;
   logic [47:0] rx_mem[MaxSymbols];
   logic [63:0] expect_mem[MaxSymbols];
   coef_word_t coef_mem[NUM_SLOTS];
+  logic [SnapTaps*SNAP_TAP_W+7:0] cap_expect_mem[Lanes];
+  coef_word_t restore_expect_mem[NUM_SLOTS];
 
   function automatic int read_param(string path, string name, int fallback);
     int fd;
@@ -78,6 +85,8 @@ module tb_canc_chain;
   xf_stream_t cap_to_xf;
   xf_stream_t cap_from_xf;
   xf_stream_t [NUM_RES_STREAMS-1:0] res_from_xf;
+  xf_stream_t [NUM_RES_STREAMS-1:0] res_to_xf;
+  snap_job_t snap_job;
   sweep_t sweep;
   coef_word_t coef_rd;
   fdl_word_t fdl_rd;
@@ -98,7 +107,7 @@ module tb_canc_chain;
       .rst_ni     (rst_n),
       .timebase_i (timebase),
       .ctl_i      (ctl),
-      .snap_job_i ('0),
+      .snap_job_i (snap_job),
       .tx_i       (tx),
       .tx_valid_i (tx_valid),
       .err_i      (err),
@@ -108,7 +117,7 @@ module tb_canc_chain;
       .out_spec_i (out_spec),
       .con_i      (con_to_xf),
       .cap_i      (cap_to_xf),
-      .res_i      ('0),
+      .res_i      (res_to_xf),
       .tx_spec_o  (tx_spec),
       .echo_est_o (echo_est),
       .err_spec_o (err_spec),
@@ -138,7 +147,7 @@ module tb_canc_chain;
       .rst_ni         (rst_n),
       .timebase_i     (timebase),
       .ctl_i          (ctl),
-      .snap_job_i     ('0),
+      .snap_job_i     (snap_job),
       .tx_spec_i      (tx_spec),
       .err_spec_i     (err_spec),
       .sweep_i        (sweep),
@@ -172,13 +181,67 @@ module tb_canc_chain;
       .err_epoch_o       (err_epoch)
   );
 
+  // SNAPSHOT STORE
+  logic snap_capture = 1'b0;
+  logic snap_restore = 1'b0;
+  logic snap_busy;
+  logic snap_valid;
+  logic snap_done;
+  logic snap_pass;
+  logic snap_refuse;
+  logic win_req = 1'b0;
+  logic [SNAP_ADDR_W-1:0] win_addr = '0;
+  logic win_ack;
+  logic [APB_DATA_W-1:0] win_rdata;
+  logic win_err;
+
+  abt_snap u_snap (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .timebase_i       (timebase),
+      .ctl_i            (ctl),
+      .cfg_i            ('0),
+      .capture_i        (snap_capture),
+      .restore_i        (snap_restore),
+      .abort_i          (1'b0),
+      .busy_o           (snap_busy),
+      .valid_o          (snap_valid),
+      .done_o           (snap_done),
+      .pass_o           (snap_pass),
+      .refuse_o         (snap_refuse),
+      .mse_ref_o        (),
+      .win_req_i        (win_req),
+      .win_we_i         (1'b0),
+      .win_addr_i       (win_addr),
+      .win_wdata_i      ('0),
+      .win_ack_o        (win_ack),
+      .win_rdata_o      (win_rdata),
+      .win_err_o        (win_err),
+      .job_o            (snap_job),
+      .cap_i            (cap_from_xf),
+      .res_o            (res_to_xf),
+      .ffe_taps_i       ('0),
+      .freq_i           ('0),
+      .agc_gain_i       ('0),
+      .dc_offset_i      ('0),
+      .mse_lt_i         ('0),
+      .ffe_load_o       (),
+      .ffe_load_taps_o  (),
+      .freq_load_o      (),
+      .freq_load_value_o(),
+      .conv_load_o      (),
+      .agc_load_gain_o  (),
+      .dc_load_o        ()
+  );
+
   // COEFFICIENT LOAD
   // In the load sweep the bench's word replaces the update's, at the update's own timing.
   // With adaptation off the update then writes back every word as it was read.
   int unsigned coef_writes = 0;
   logic loading;
 
-  assign loading = (scenario == "conv") && (int'(coef_writes / NUM_SLOTS) == load_sweep);
+  assign loading = (scenario == "conv" || scenario == "snap") &&
+      (int'(coef_writes / NUM_SLOTS) == load_sweep);
   assign coef_wr = loading ? coef_mem[update_wr_slot] : update_wr;
 
   always_ff @(posedge clk) begin
@@ -186,6 +249,48 @@ module tb_canc_chain;
       coef_writes <= coef_writes + 1;
     end
   end
+
+  // SWEEP GRAB
+  // Keeps every word that the update writes in the next whole sweep after grab_arm is set.
+  logic grab_arm = 1'b0;
+  logic grabbing = 1'b0;
+  logic grab_done = 1'b0;
+  coef_word_t grab_mem[NUM_SLOTS];
+
+  always @(posedge clk) begin
+    if (update_wr_valid) begin
+      if (update_wr_slot == '0) begin
+        grabbing <= grab_arm;
+        if (grab_arm) begin
+          grab_arm <= 1'b0;
+          grab_mem[0] <= update_wr;
+        end
+      end else if (grabbing) begin
+        grab_mem[update_wr_slot] <= update_wr;
+        if (update_wr_slot == SLOT_W'(NUM_SLOTS - 1)) begin
+          grabbing  <= 1'b0;
+          grab_done <= 1'b1;
+        end
+      end
+    end
+  end
+
+  task automatic grab_sweep(string what);
+    int waited;
+    @(negedge clk);
+    grab_done = 1'b0;
+    grab_arm  = 1'b1;
+    waited    = 0;
+    @(negedge clk);
+    while (!(grab_done && !grab_arm && !grabbing) && waited < 4 * period) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (!grab_done) begin
+      $display("[%0d] %s: no whole sweep to grab", cycle, what);
+      errors++;
+    end
+  endtask
 
   // STIMULUS
   always @(posedge clk) begin
@@ -213,7 +318,6 @@ module tb_canc_chain;
   // CANCELLED OUTPUT
   // r leaves in sample order, one per symbol, from sample 0 of block 0.
   int unsigned r_count = 0;
-  int errors = 0;
   int checks = 0;
   real worst = 0.0;
   real sum_sq = 0.0;
@@ -273,7 +377,7 @@ module tb_canc_chain;
           sweeps_matched++;
         end else begin
           sweeps_missed++;
-          if (sweeps_missed <= MaxReport) begin
+          if (sweeps_missed <= MaxReport && scenario != "snap") begin
             $display("[%0d] sweep %0d found no error block of block %0d", cycle, sweeps,
                      sweeps - delay);
           end
@@ -282,6 +386,237 @@ module tb_canc_chain;
       sweeps <= sweeps + 1;
     end
   end
+
+  // SNAPSHOT SEQUENCE
+  // Load known coefficients, capture them while constraints are in flight, clear them with a
+  // pipeline restart, and restore the snapshot.
+  logic [SnapTaps*SNAP_TAP_W+7:0] captured[Lanes];
+  logic [Lanes-1:0] lane_active;
+  int lane_width[Lanes];
+
+  function automatic int magnitude(int value);
+    return (value < 0) ? -value : value;
+  endfunction
+
+  task automatic wait_block_start();
+    do @(negedge clk); while (!timebase.blk_start);
+  endtask
+
+  task automatic window_read(int row, int word, output logic [APB_DATA_W-1:0] data);
+    int waited;
+    win_addr = SNAP_ADDR_W'(8 * row + word);
+    win_req  = 1'b1;
+    waited   = 0;
+    do begin
+      @(negedge clk);
+      waited++;
+    end while (!win_ack && waited < 16);
+    if (!win_ack || win_err) begin
+      $display("[%0d] window read of row %0d word %0d failed", cycle, row, word);
+      errors++;
+    end
+    data    = win_rdata;
+    win_req = 1'b0;
+    @(negedge clk);
+  endtask
+
+  task automatic read_records();
+    for (int lane = 0; lane < Lanes; lane++) begin
+      logic [3*APB_DATA_W-1:0] unused_high;
+      logic [SnapTaps*SNAP_TAP_W-1:0] taps;
+      logic [APB_DATA_W-1:0] data;
+      logic [4:0] exp;
+      captured[lane] = '0;
+      if (!lane_active[lane]) continue;
+      for (int row = 0; row < 4; row++) begin
+        for (int word = 0; word < 6; word++) begin
+          window_read(4 * lane + row, word, data);
+          taps[row*192+word*APB_DATA_W+:APB_DATA_W] = data;
+        end
+      end
+      window_read(4 * lane, 6, data);
+      exp = data[5:1];
+      captured[lane] = {8'(signed'(exp)), taps};
+    end
+  endtask
+
+  task automatic check_capture();
+    int fd;
+    int worst;
+    int lanes_checked;
+    worst = 0;
+    lanes_checked = 0;
+    for (int lane = 0; lane < Lanes; lane++) begin
+      int exp_got;
+      int exp_want;
+      if (!lane_active[lane]) continue;
+      exp_got = int'($signed(captured[lane][SnapTaps*SNAP_TAP_W+:8]));
+      exp_want = int'($signed(cap_expect_mem[lane][SnapTaps*SNAP_TAP_W+:8]));
+      lane_width[lane] = exp_got + 12;
+      if (exp_got != exp_want) begin
+        $display("capture lane %0d: exponent %0d, model %0d", lane, exp_got, exp_want);
+        errors++;
+      end
+      for (int t = 0; t < SnapTaps; t++) begin
+        int got;
+        int want;
+        got  = int'($signed(captured[lane][SNAP_TAP_W*t+:SNAP_TAP_W]));
+        want = int'($signed(cap_expect_mem[lane][SNAP_TAP_W*t+:SNAP_TAP_W]));
+        if (magnitude(got - want) > worst) worst = magnitude(got - want);
+        if (magnitude(got - want) > 1) begin
+          if (errors < MaxReport) begin
+            $display("capture lane %0d tap %0d: %0d, model %0d", lane, t, got, want);
+          end
+          errors++;
+        end
+      end
+      lanes_checked++;
+    end
+    $display("capture: %0d records, worst tap difference %0d LSB (limit 1)", lanes_checked, worst);
+    fd = $fopen({dir, "/captured.hex"}, "w");
+    for (int lane = 0; lane < Lanes; lane++) begin
+      $fdisplay(fd, "%0194h", captured[lane]);
+    end
+    $fclose(fd);
+  endtask
+
+  // Coefficients in the grabbed sweep against reference words, per lane in units of
+  // 2^(w - 8) coefficient LSB (one LSB of the restore FFT output), or exactly for zero lanes.
+  task automatic compare_sweep(string what, ref coef_word_t reference[NUM_SLOTS],
+                               input real max_lsb, input real rms_lsb, input bit scaled);
+    real worst_all;
+    real rms_worst;
+    worst_all = 0.0;
+    rms_worst = 0.0;
+    for (int lane = 0; lane < Lanes; lane++) begin
+      real unit;
+      real sum_sq;
+      real worst;
+      sum_sq = 0.0;
+      worst  = 0.0;
+      unit   = scaled ? 2.0 ** (lane_width[lane] - 8) : 1.0;
+      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+        for (int part = 0; part < 2; part++) begin
+          int  got;
+          int  want;
+          real diff;
+          got  = part ? int'(grab_mem[slot][lane].im) : int'(grab_mem[slot][lane].re);
+          want = part ? int'(reference[slot][lane].im) : int'(reference[slot][lane].re);
+          if (!lane_active[lane]) want = 0;
+          diff = real'(magnitude(got - want)) / unit;
+          sum_sq += diff * diff;
+          if (diff > worst) worst = diff;
+          if ((!lane_active[lane] && got != 0) || diff > max_lsb) begin
+            if (errors < MaxReport) begin
+              $display("%s lane %0d slot %0d part %0d: %0d, expected %0d", what, lane, slot, part,
+                       got, want);
+            end
+            errors++;
+          end
+        end
+      end
+      if (worst > worst_all) worst_all = worst;
+      if ($sqrt(sum_sq / (2 * NUM_SLOTS)) > rms_worst) rms_worst = $sqrt(sum_sq / (2 * NUM_SLOTS));
+      if (lane_active[lane] && $sqrt(sum_sq / (2 * NUM_SLOTS)) > rms_lsb) begin
+        $display("%s lane %0d: rms %0.2f over its limit %0.2f", what, lane,
+                 $sqrt(sum_sq / (2 * NUM_SLOTS)), rms_lsb);
+        errors++;
+      end
+    end
+    $display("%s: worst %0.2f, worst lane rms %0.2f (limits %0.2f, %0.2f, %s)", what, worst_all,
+             rms_worst, max_lsb, rms_lsb, scaled ? "LSB of the restore FFT" : "coefficient LSB");
+  endtask
+
+  task automatic snap_sequence();
+    int waited;
+    int rc;
+    string command;
+    coef_word_t zero_mem[NUM_SLOTS];
+    for (int slot = 0; slot < NUM_SLOTS; slot++) zero_mem[slot] = '0;
+    for (int lane = 0; lane < Lanes; lane++) begin
+      lane_active[lane] = cap_expect_mem[lane] != '0;
+      lane_width[lane]  = 20;
+    end
+
+    // Capture at a block boundary with constraints in flight (R6)
+    do @(negedge clk); while (coef_writes < (load_sweep + CaptureAfter) * NUM_SLOTS);
+    wait_block_start();
+    if (u_update.in_flight == '0) begin
+      $display("[%0d] no constraint in flight at the capture boundary", cycle);
+      errors++;
+    end
+    snap_capture = 1'b1;
+    ctl.freeze   = '1;
+    @(negedge clk);
+    snap_capture = 1'b0;
+    waited = 0;
+    while (!snap_done && waited < 80 * period) begin
+      @(negedge clk);
+      waited++;
+    end
+    // Every constraint launched before the boundary must have been merged by now, because
+    // none is launched during a capture.
+    if (u_update.in_flight != '0) begin
+      $display("[%0d] constraints still in flight after the capture: %h", cycle,
+               u_update.in_flight);
+      errors++;
+    end
+    @(negedge clk);
+    ctl.freeze = '0;
+    if (waited >= 80 * period || !snap_valid) begin
+      $display("[%0d] capture did not complete (done %0b valid %0b)", cycle, snap_done, snap_valid);
+      errors++;
+    end
+    $display("[%0d] capture done after %0d blocks", cycle, waited / period);
+
+    // Coefficients unchanged by the capture
+    repeat (2 * period) @(negedge clk);
+    grab_sweep("after capture");
+    compare_sweep("coefficients after capture", coef_mem, real'(R6Tolerance), real'(R6Tolerance),
+                  1'b0);
+
+    read_records();
+    check_capture();
+
+    // Clearing sweep of the restart
+    wait_block_start();
+    ctl.pipe_restart = 1'b1;
+    @(negedge clk);
+    ctl.pipe_restart = 1'b0;
+    grab_sweep("after restart");
+    compare_sweep("coefficients after restart", zero_mem, 0.0, 0.0, 1'b0);
+
+    // Restore
+    ctl.echo_adapt = 1'b0;
+    ctl.next_adapt = 1'b0;
+    wait_block_start();
+    ctl.state    = ST_RESTORE;
+    snap_restore = 1'b1;
+    @(negedge clk);
+    snap_restore = 1'b0;
+    waited = 0;
+    while (!snap_pass && !snap_refuse && waited < 40 * period) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (!snap_pass) begin
+      $display("[%0d] restore gave no pass (refuse %0b)", cycle, snap_refuse);
+      errors++;
+    end
+    $display("[%0d] restore passed after %0d cycles", cycle, waited + 1);
+    ctl.state = ST_DATA;
+    command = $sformatf(
+        "python3 dv/unit/canceller/chain_vectors.py --scenario snap --blocks 1 --out %s --restore %s/captured.hex",
+        dir,
+        dir
+    );
+    rc = $system(command);
+    if (rc != 0) $fatal(1, "restore model failed: %s", command);
+    $readmemh({dir, "/restore_expect.hex"}, restore_expect_mem);
+    grab_sweep("after restore");
+    compare_sweep("restore against the model", restore_expect_mem, 6.0, 1.5, 1'b1);
+    compare_sweep("round trip", coef_mem, 12.0, 2.0, 1'b1);
+  endtask
 
   // SEQUENCE
   initial begin
@@ -323,20 +658,44 @@ module tb_canc_chain;
       $readmemh({dir, "/coef.hex"}, coef_mem);
       $readmemh({dir, "/expect.hex"}, expect_mem);
     end
+    if (scenario == "snap") begin
+      $readmemh({dir, "/coef.hex"}, coef_mem);
+      $readmemh({dir, "/cap_expect.hex"}, cap_expect_mem);
+    end
     period         = rate_2g5 ? 2 * BLOCK_LEN : BLOCK_LEN;
     delay          = rate_2g5 ? UPDATE_DELAY_2G5 : UPDATE_DELAY_5G;
 
     ctl.state      = ST_ECHO;
     ctl.rate       = rate_2g5 ? RATE_2G5 : RATE_5G;
-    ctl.echo_parts = 4'd8;
+    ctl.echo_parts = 4'(read_param({dir, "/params.txt"}, "echo_parts", 8));
     ctl.err_src    = ERR_CANCELLED;
-    ctl.echo_adapt = scenario == "train";
-    ctl.next_adapt = scenario == "train";
+    // The snapshot run adapts with silent TX, so the gradient is zero and only the constraints
+    // change the loaded coefficients.
+    ctl.echo_adapt = scenario == "train" || scenario == "snap";
+    ctl.next_adapt = scenario == "train" || scenario == "snap";
     ctl.mu_echo    = 5'(step_shift);
     ctl.mu_next    = 5'(step_shift);
 
     repeat (4) @(posedge clk);
     @(negedge clk) rst_n = 1'b1;
+
+    if (scenario == "snap") begin
+      fork
+        snap_sequence();
+        begin
+          repeat (blocks * period) @(posedge clk);
+          $display("watchdog: snapshot sequence not done after %0d cycles", blocks * period);
+          errors++;
+        end
+      join_any
+      if (errors == 0) begin
+        $display("TEST PASSED");
+        $finish;
+      end else begin
+        $display("TEST FAILED (%0d errors)", errors);
+        $fatal(1);
+      end
+    end
 
     // Run every block, then drain the pipeline.
     fork

@@ -9,5 +9,6 @@ rtl/fbank/abt_fbank_out.sv
 rtl/fbank/abt_fbank.sv
 rtl/update/abt_recip_seed_pkg.sv
 rtl/update/abt_update_norm.sv
+rtl/update/abt_update_snap.sv
 rtl/update/abt_update.sv
 dv/unit/canceller/tb_canceller.sv

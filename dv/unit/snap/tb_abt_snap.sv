@@ -12,7 +12,10 @@ module tb_abt_snap;
   localparam int HeaderRow = 240;
   localparam int PairRowBase = 224;
   localparam int Lanes = 56;
-  localparam int ResStart = 11;
+  // The restore FFT output of a stream that starts in this block cycle meets the sweep's merge
+  // stage, 115 cycles later in block cycle 58, at both rates.
+  localparam int ResStart5g = 7;
+  localparam int ResStart2g5 = 71;
   localparam logic [15:0] ValidMark = 16'hA55A;
 
   typedef logic [RowBits-1:0] row_t;
@@ -517,7 +520,8 @@ module tb_abt_snap;
     end
     check(res_first_cycle.size() == Lanes / NUM_RES_STREAMS, "restore group count");
     foreach (res_first_cycle[index]) begin
-      check(res_first_cycle[index] == ResStart, "restore stream start cycle");
+      check(res_first_cycle[index] == ((timebase.rate == RATE_5G) ? ResStart5g : ResStart2g5),
+            "restore stream start cycle");
     end
     $display("%s: pass after %0d cycles", what, latency);
   endtask
