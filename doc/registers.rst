@@ -89,12 +89,12 @@ Register summary
    * - 0x0024
      - ``MSE_THRESH``
      - RW
-     - 0x0800_0400
+     - 0x0800_0A00
      - EQ exit threshold, freeze jump margin
    * - 0x0028
      - ``MSE_MARGIN``
      - RW
-     - 0x0100_0100
+     - 0x0280_0400
      - capture and restore MSE margins
    * - 0x002C
      - ``RESTORE``
@@ -109,12 +109,12 @@ Register summary
    * - 0x0034
      - ``AGC``
      - RW
-     - 0x0000_0200
+     - 0x0000_0340
      - AGC target
    * - 0x0038
      - ``TIMING``
      - RW
-     - 0x0040_0000
+     - 0x0400_0000
      - master phase code, lock threshold
    * - 0x003C
      - ``DESKEW``
@@ -283,7 +283,7 @@ finds when it next tests the condition.
    * - ``MSE_THRESH``
      - 15:0
      - ``EQ``
-     - 0x0400
+     - 0x0A00
      - EQ is left once every pair's MSE is below this (u0.16)
    * - ``MSE_THRESH``
      - 31:16
@@ -293,13 +293,13 @@ finds when it next tests the condition.
    * - ``MSE_MARGIN``
      - 15:0
      - ``CAPTURE``
-     - 0x0100
+     - 0x0400
      - a boundary is healthy when every MSE is within this of its long-term
        value
    * - ``MSE_MARGIN``
      - 31:16
      - ``RESTORE``
-     - 0x0100
+     - 0x0280
      - the post-restore check passes when every MSE is within this of the
        stored MSE
    * - ``RESTORE``
@@ -320,7 +320,7 @@ finds when it next tests the condition.
    * - ``AGC``
      - 11:0
      - ``TARGET``
-     - 0x200
+     - 0x340
      - AGC output level target, in the AGC gain format (u3.9)
    * - ``TIMING``
      - 9:0
@@ -330,7 +330,7 @@ finds when it next tests the condition.
    * - ``TIMING``
      - 31:16
      - ``LOCK_THRESHOLD``
-     - 64
+     - 1024
      - frequency lock threshold of the timing loop
    * - ``DESKEW``
      - 4:0, 12:8, 20:16, 28:24
@@ -382,51 +382,51 @@ the ``gear_e`` code. A loop runs with step ``2^-SHIFT0`` for ``DUR0`` units of
      - DUR1
    * - 0x0040
      - ``GEAR_ECHO``
-     - 0x1008_3126
+     - 0x0818_48E6
      - 6
-     - 9
-     - 12
+     - 7
+     - 18
+     - 24
      - 8
-     - 16
    * - 0x0044
      - ``GEAR_NEXT``
-     - 0x1008_3147
-     - 7
-     - 10
-     - 12
-     - 8
-     - 16
-   * - 0x0048
-     - ``GEAR_FFE``
-     - 0x1008_3568
-     - 8
-     - 11
-     - 13
-     - 8
-     - 16
-   * - 0x004C
-     - ``GEAR_DFE``
-     - 0x1008_3568
-     - 8
-     - 11
-     - 13
-     - 8
-     - 16
-   * - 0x0050
-     - ``GEAR_TKP``
-     - 0x0804_20C4
-     - 4
+     - 0x2020_4906
      - 6
      - 8
-     - 4
+     - 18
+     - 32
+     - 32
+   * - 0x0048
+     - ``GEAR_FFE``
+     - 0x2814_358B
+     - 11
+     - 12
+     - 13
+     - 20
+     - 40
+   * - 0x004C
+     - ``GEAR_DFE``
+     - 0x2814_358B
+     - 11
+     - 12
+     - 13
+     - 20
+     - 40
+   * - 0x0050
+     - ``GEAR_TKP``
+     - 0x0810_316A
+     - 10
+     - 11
+     - 12
+     - 16
      - 8
    * - 0x0054
      - ``GEAR_TKI``
-     - 0x0804_398A
-     - 10
-     - 12
-     - 14
-     - 4
+     - 0x0810_6B16
+     - 22
+     - 24
+     - 26
+     - 16
      - 8
    * - 0x0058
      - ``GEAR_AGC``
@@ -436,6 +436,70 @@ the ``gear_e`` code. A loop runs with step ``2^-SHIFT0`` for ``DUR0`` units of
      - 10
      - 2
      - 2
+
+Reset values
+~~~~~~~~~~~~
+
+The reset values are chosen for the 100 m reference channel at 5G, so that
+software writes only ``MODE``, the THP shadow and the commands to train a link
+on it. We chose each one as follows.
+
+* ``GEAR_ECHO`` and ``GEAR_NEXT``. The cancelled signal reaches the error
+  transform in s11.4, so a canceller shift is 4 larger than the same step in
+  ADC LSB. ECHO runs 2^-6 for 384 blocks and 2^-7 for 128. NEXT runs 2^-6 for
+  512 blocks and 2^-8 for 512, while the echo loop stays at its second gear of
+  2^-7. With the NEXT gears of the reference model, an echo step of 2^-8 in
+  NEXT gave 3 to 4 dB less cancellation at the end of NEXT on the 100 m
+  channel, and one of 2^-6 up to 2 dB less.
+* ``SHIFT_TRACK`` of the cancellers is 18. In DATA the s4.11 slicer error
+  takes the place of ``r`` unscaled, so this step is far below the training
+  steps. It is kept small because the update does not yet rotate the error by
+  the FFE phase (Coefficient update, Slicer error through the FFE).
+* ``GEAR_FFE`` and ``GEAR_DFE`` run 2^-11 for 320 blocks, then 2^-12. A first
+  gear of 2^-10 left pairs of the 100 m channel unconverged (Receive
+  equalizer, Start-up).
+* ``GEAR_TKP`` and ``GEAR_TKI`` give kp 10, 11, 12 and ki 22, 24, 26, with 256
+  blocks (16,384 symbols) of acquisition. These keep at least 58 degrees of
+  phase margin at the loop delay of 323 cycles (Timing recovery, Gains). With
+  kp 4 and ki 10 the frequency term runs to its limit.
+* ``TIMING.LOCK_THRESHOLD`` is 1024 LSB, about 1 ppm per 1024-symbol window.
+  With 256 or less, the noise of the acquisition gear makes the lock fall
+  again.
+* ``AGC.TARGET`` is 0x340 (3.25 levels), the value that puts the main tap of a
+  slave's pair A at 1.0 on the 100 m channel at 5G. Other cables need their own
+  value (Receive equalizer, Start-up). A master adapts every main tap and needs
+  the target only for the input range. With 0x200 the main taps of a master ran
+  into their limit of 2.0.
+* ``MSE_THRESH.EQ`` is 0x0A00 (0.039 squared levels, -14.1 dB). At that MSE
+  the PAM16 slicer, whose decision distance is one level, errs on about 5e-7
+  of the symbols with Gaussian noise.
+* ``MSE_THRESH.JUMP`` is 0x0800. The short-term MSE averages 128 symbols, so at
+  the EQ threshold it scatters by about 12 % (0.005 squared levels). The
+  margin is about six of those deviations.
+* ``MSE_MARGIN.CAPTURE`` is 0x0400, about three deviations of the short-term
+  MSE at the EQ threshold. A margin of one deviation or less would find all
+  four pairs healthy at only a third of the block boundaries, and most
+  periodic captures would be skipped.
+* ``MSE_MARGIN.RESTORE`` is 0x0280, which is 1 dB at the EQ threshold, the
+  bound that the requirements set on the MSE after a fast retrain.
+* ``RESTORE.WINDOW`` is 128 blocks, twice the 4,096 symbols in which the MSE
+  must recover, so that a restore that meets the requirement is not failed.
+* ``FREEZE.HOLD`` is 8 blocks, four time constants of the short-term MSE, so
+  the average has settled before adaptation resumes.
+* ``CAPTURE.PERIOD`` is 4,096 blocks. A capture freezes every loop for 58
+  blocks at 5G, so the loops are frozen for 1.4 % of the time.
+
+We measured the canceller gears in the top-level testbench with a master
+(``link_master_5g``, ``link_master_2g5`` and ``link_master_5g_short``). The
+table gives the combined cancellation of the four pairs at the end of NEXT.
+
+========================= ================================
+Channel                   Cancellation at the end of NEXT
+========================= ================================
+100 m, 5G                 50.1, 50.5, 50.3, 50.2 dB
+100 m, 2.5G               53.3, 52.0, 53.0, 53.1 dB
+10 m, 5G                  47.1, 48.7, 47.4, 46.9 dB
+========================= ================================
 
 Status
 ~~~~~~

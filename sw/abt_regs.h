@@ -55,13 +55,13 @@
 
 /* MSE THRESHOLDS AND MARGINS */
 #define ABT_MSE_THRESH_ADDR           0x0024u
-#define ABT_MSE_THRESH_RESET          0x08000400u
+#define ABT_MSE_THRESH_RESET          0x08000A00u
 #define ABT_MSE_THRESH_EQ_SHIFT       0u
 #define ABT_MSE_THRESH_EQ_MASK        0x0000FFFFu
 #define ABT_MSE_THRESH_JUMP_SHIFT     16u
 #define ABT_MSE_THRESH_JUMP_MASK      0xFFFF0000u
 #define ABT_MSE_MARGIN_ADDR           0x0028u
-#define ABT_MSE_MARGIN_RESET          0x01000100u
+#define ABT_MSE_MARGIN_RESET          0x02800400u
 #define ABT_MSE_MARGIN_CAPTURE_SHIFT  0u
 #define ABT_MSE_MARGIN_CAPTURE_MASK   0x0000FFFFu
 #define ABT_MSE_MARGIN_RESTORE_SHIFT  16u
@@ -81,11 +81,11 @@
 
 /* AGC AND TIMING */
 #define ABT_AGC_ADDR                     0x0034u
-#define ABT_AGC_RESET                    0x00000200u
+#define ABT_AGC_RESET                    0x00000340u
 #define ABT_AGC_TARGET_SHIFT             0u
 #define ABT_AGC_TARGET_MASK              0x00000FFFu
 #define ABT_TIMING_ADDR                  0x0038u
-#define ABT_TIMING_RESET                 0x00400000u
+#define ABT_TIMING_RESET                 0x04000000u
 #define ABT_TIMING_PHASE_CODE_SHIFT      0u
 #define ABT_TIMING_PHASE_CODE_MASK       0x000003FFu
 #define ABT_TIMING_LOCK_THRESHOLD_SHIFT  16u
@@ -122,12 +122,12 @@
 #define ABT_GEAR_DUR0_MASK          0x00FF0000u
 #define ABT_GEAR_DUR1_SHIFT         24u
 #define ABT_GEAR_DUR1_MASK          0xFF000000u
-#define ABT_GEAR_ECHO_RESET         0x10083126u
-#define ABT_GEAR_NEXT_RESET         0x10083147u
-#define ABT_GEAR_FFE_RESET          0x10083568u
-#define ABT_GEAR_DFE_RESET          0x10083568u
-#define ABT_GEAR_TKP_RESET          0x080420C4u
-#define ABT_GEAR_TKI_RESET          0x0804398Au
+#define ABT_GEAR_ECHO_RESET         0x081848E6u
+#define ABT_GEAR_NEXT_RESET         0x20204906u
+#define ABT_GEAR_FFE_RESET          0x2814358Bu
+#define ABT_GEAR_DFE_RESET          0x2814358Bu
+#define ABT_GEAR_TKP_RESET          0x0810316Au
+#define ABT_GEAR_TKI_RESET          0x08106B16u
 #define ABT_GEAR_AGC_RESET          0x02022906u
 
 /* STATUS */

@@ -58,14 +58,14 @@ package abt_regs_pkg;
 
   // MSE THRESHOLDS AND MARGINS
   localparam logic [15:0] MSE_THRESH_ADDR = 16'h0024;
-  localparam logic [31:0] MSE_THRESH_RESET = 32'h0800_0400;
+  localparam logic [31:0] MSE_THRESH_RESET = 32'h0800_0A00;
   localparam int unsigned MSE_THRESH_EQ_LSB = 0;
   localparam int unsigned MSE_THRESH_EQ_WIDTH = 16;
   localparam int unsigned MSE_THRESH_JUMP_LSB = 16;
   localparam int unsigned MSE_THRESH_JUMP_WIDTH = 16;
 
   localparam logic [15:0] MSE_MARGIN_ADDR = 16'h0028;
-  localparam logic [31:0] MSE_MARGIN_RESET = 32'h0100_0100;
+  localparam logic [31:0] MSE_MARGIN_RESET = 32'h0280_0400;
   localparam int unsigned MSE_MARGIN_CAPTURE_LSB = 0;
   localparam int unsigned MSE_MARGIN_CAPTURE_WIDTH = 16;
   localparam int unsigned MSE_MARGIN_RESTORE_LSB = 16;
@@ -86,12 +86,12 @@ package abt_regs_pkg;
 
   // AGC AND TIMING
   localparam logic [15:0] AGC_ADDR = 16'h0034;
-  localparam logic [31:0] AGC_RESET = 32'h0000_0200;
+  localparam logic [31:0] AGC_RESET = 32'h0000_0340;
   localparam int unsigned AGC_TARGET_LSB = 0;
   localparam int unsigned AGC_TARGET_WIDTH = 12;
 
   localparam logic [15:0] TIMING_ADDR = 16'h0038;
-  localparam logic [31:0] TIMING_RESET = 32'h0040_0000;
+  localparam logic [31:0] TIMING_RESET = 32'h0400_0000;
   localparam int unsigned TIMING_PHASE_CODE_LSB = 0;
   localparam int unsigned TIMING_PHASE_CODE_WIDTH = 10;
   localparam int unsigned TIMING_LOCK_THRESHOLD_LSB = 16;
@@ -129,12 +129,12 @@ package abt_regs_pkg;
   localparam int unsigned GEAR_DUR0_WIDTH = 8;
   localparam int unsigned GEAR_DUR1_LSB = 24;
   localparam int unsigned GEAR_DUR1_WIDTH = 8;
-  localparam logic [31:0] GEAR_ECHO_RESET = 32'h1008_3126;
-  localparam logic [31:0] GEAR_NEXT_RESET = 32'h1008_3147;
-  localparam logic [31:0] GEAR_FFE_RESET = 32'h1008_3568;
-  localparam logic [31:0] GEAR_DFE_RESET = 32'h1008_3568;
-  localparam logic [31:0] GEAR_TKP_RESET = 32'h0804_20C4;
-  localparam logic [31:0] GEAR_TKI_RESET = 32'h0804_398A;
+  localparam logic [31:0] GEAR_ECHO_RESET = 32'h0818_48E6;
+  localparam logic [31:0] GEAR_NEXT_RESET = 32'h2020_4906;
+  localparam logic [31:0] GEAR_FFE_RESET = 32'h2814_358B;
+  localparam logic [31:0] GEAR_DFE_RESET = 32'h2814_358B;
+  localparam logic [31:0] GEAR_TKP_RESET = 32'h0810_316A;
+  localparam logic [31:0] GEAR_TKI_RESET = 32'h0810_6B16;
   localparam logic [31:0] GEAR_AGC_RESET = 32'h0202_2906;
 
   // STATUS
