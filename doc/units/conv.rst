@@ -16,21 +16,29 @@ works in ADC units, and only the far-end signal is scaled.
 DC removal
 ----------
 
-Each pair has a leaky integrator ``A`` in s11.14 (26 bits, ADC LSB units). In
+Each pair has a leaky integrator ``A`` in s11.18 (30 bits, ADC LSB units). In
 every symbol slot with ``ctl_i.dc_adapt`` high it takes the ADC sample ``a`` of
 the previous slot:
 
-``A' = A - floor(A / 4096) + 4 * a``
+``A' = A - floor(A / 2^k) + a * 2^(18 - k)``
 
-This is a one-pole average with a time constant of 4096 symbols (10 us at 5G),
-and it settles within 1/4 LSB above the true mean. ``dc_offset_o`` is the top 16
+with ``k = 12`` in every state but DATA and ``k = 16`` in DATA
+(``ctl_i.state``). This is a one-pole average with a time constant of 4096
+symbols (10 us at 5G) while the offset is acquired and 65,536 symbols in DATA.
+It settles within 1/4 LSB above the true mean. ``dc_offset_o`` is the top 16
 bits of ``A`` (s11.4, rounded down). The receive sample is
 
-``rx = sat12(a - floor(A / 16384 + 1/2))``
+``rx = sat12(a - floor(A / 2^18 + 1/2))``
 
 using ``A`` before the update that takes ``a``. With ``dc_adapt`` low the
 estimate is held. A sample at either rail (code -2048 or +2047) sets ``clip_o``
 for that pair, aligned with the ``rx_o`` sample it belongs to.
+
+We slow the estimate down in DATA because its wander is not seen by the
+canceller and stays in ``r``. With 4096 symbols on the 10 m channel at 5G, the
+combined cancellation measured in DATA fell from 47 dB at the end of NEXT to
+39 dB, and the slicer SNR of pairs 0, 2 and 3 fell by 1.6 to 2.1 dB. With the
+estimate held in DATA the cancellation stayed at 47 dB.
 
 AGC
 ---
@@ -125,9 +133,10 @@ Verification
 The testbench in ``dv/unit/conv`` checks every output in every cycle against a
 slot-level model in the bench, at 5G and 2.5G. It covers DC convergence to a
 random per-pair offset (within 8 LSB, about four standard deviations of the
-estimate), AGC convergence to the target within 5% with one pair frozen (its
+estimate), the slow estimate in DATA (an offset step of 40 LSB must be followed
+by 6 to 16 LSB after 20,000 symbols), AGC convergence to the target within 5% with one pair frozen (its
 gain must not move), rail samples, saturation of ``rx`` and ``eq``, gaps in
 ``r_valid_i``, fast gain steps that reach the clamps, random loads, silence and
 reset in mid-traffic. Seeds 1 and 2 pass, and six one-line faults in the
 freeze, rounding, rail, error sign, silence and DC enable logic were each
-caught.
+caught. A DATA time constant of 2^14 symbols was caught as well.

@@ -33,9 +33,10 @@ module abt_conv
 
   // DC REMOVAL FORMATS
   localparam int unsigned DC_FRAC = DC_W - ADC_W;
-  localparam int unsigned DC_ACC_FRAC = 14;
+  localparam int unsigned DC_ACC_FRAC = 18;
   localparam int unsigned DC_ACC_W = ADC_W + DC_ACC_FRAC;
   localparam int unsigned DC_SHIFT = 12;  // time constant of 4096 symbols
+  localparam int unsigned DC_SHIFT_DATA = 16;  // 65536 symbols in DATA
   localparam int unsigned DIFF_W = ADC_W + 2;
 
   // AGC FORMATS
@@ -53,12 +54,14 @@ module abt_conv
   localparam logic [GAIN_ACC_W-1:0] GAIN_RESET = GAIN_ACC_W'(1) << GAIN_ACC_FRAC;  // 1.0
 
   `ABT_STATIC_ASSERT(
-      (EQ_SHIFT > 0) && (DC_ACC_FRAC >= DC_SHIFT) && (DC_ACC_FRAC > DC_FRAC) && (STEP_W > GAIN_ACC_W),
+      (EQ_SHIFT > 0) && (DC_ACC_FRAC >= DC_SHIFT_DATA) && (DC_SHIFT_DATA > DC_SHIFT) && (DC_ACC_FRAC > DC_FRAC) && (STEP_W > GAIN_ACC_W),
       "converter formats are inconsistent")
 
   logic sym_en;
+  logic dc_slow;
 
   assign sym_en        = timebase_i.sym_en;
+  assign dc_slow       = (ctl_i.state == ST_DATA);
   assign conv_strobe_o = sym_en;
   assign rx_valid_o    = sym_en;
 
@@ -88,6 +91,8 @@ module abt_conv
     logic                         rail_q;
     logic signed [  DC_ACC_W-1:0] dc_acc_q;
     logic signed [  DC_ACC_W-1:0] dc_acc_d;
+    logic signed [  DC_ACC_W-1:0] dc_leak;
+    logic signed [  DC_ACC_W-1:0] dc_in;
     logic signed [    DIFF_W-1:0] dc_round;
     logic signed [    DIFF_W-1:0] diff;
     logic signed [      RX_W-1:0] rx_q;
@@ -115,9 +120,13 @@ module abt_conv
       end
     end
 
-    // Leaky integrator, written as one three-input add to close in a cycle
-    assign dc_acc_d = dc_acc_q - (dc_acc_q >>> DC_SHIFT)
-                    + (DC_ACC_W'(adc_q) <<< (DC_ACC_FRAC - DC_SHIFT));
+    // Leaky integrator, written as one three-input add to close in a cycle. In DATA it is
+    // 16 times slower, because the wander of the estimate stays in r. With 4096 symbols it
+    // cost about 8 dB of cancellation on the 10 m channel.
+    assign dc_leak = dc_slow ? (dc_acc_q >>> DC_SHIFT_DATA) : (dc_acc_q >>> DC_SHIFT);
+    assign dc_in   = dc_slow ? (DC_ACC_W'(adc_q) <<< (DC_ACC_FRAC - DC_SHIFT_DATA))
+                             : (DC_ACC_W'(adc_q) <<< (DC_ACC_FRAC - DC_SHIFT));
+    assign dc_acc_d = dc_acc_q - dc_leak + dc_in;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin

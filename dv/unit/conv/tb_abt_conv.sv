@@ -5,8 +5,9 @@ module tb_abt_conv;
   localparam int TimeoutCycles = 600000;
   localparam int MaxReports = 20;
   localparam int DcFrac = DC_W - ADC_W;
-  localparam int DcAccFrac = 14;
+  localparam int DcAccFrac = 18;
   localparam int DcShift = 12;
+  localparam int DcShiftData = 16;
   localparam int GainExtra = 12;
   localparam int GainAccFrac = 9 + GainExtra;
   localparam longint GainAccMax = (longint'(1) <<< (AGC_W + GainExtra)) - 1;
@@ -65,46 +66,47 @@ module tb_abt_conv;
   );
 
   // DRIVER KNOBS
-  rate_e                  rate_knob = RATE_5G;
-  int                     dc_offset_knob                   [NUM_PAIRS];
-  int                     adc_amplitude = 300;
-  int                     rail_permille = 0;
-  int                     r_amplitude = 200;  // in ADC LSB
-  int                     r_valid_permille = 1000;
-  logic                   dc_adapt_knob = 1'b0;
-  logic                   agc_adapt_knob = 1'b0;
-  logic                   silent_knob = 1'b0;
-  logic   [NUM_PAIRS-1:0] freeze_knob = '0;
-  int                     mu_knob = 10;
-  int                     load_permille = 0;
-  int                     reset_cycles = 0;
-  int                     tb_cycle = 0;
-  int                     tb_len = BLOCK_LEN;
+  rate_e                      rate_knob = RATE_5G;
+  int                         dc_offset_knob                   [NUM_PAIRS];
+  int                         adc_amplitude = 300;
+  int                         rail_permille = 0;
+  int                         r_amplitude = 200;  // in ADC LSB
+  int                         r_valid_permille = 1000;
+  logic                       dc_adapt_knob = 1'b0;
+  seq_state_e                 state_knob = ST_IDLE;
+  logic                       agc_adapt_knob = 1'b0;
+  logic                       silent_knob = 1'b0;
+  logic       [NUM_PAIRS-1:0] freeze_knob = '0;
+  int                         mu_knob = 10;
+  int                         load_permille = 0;
+  int                         reset_cycles = 0;
+  int                         tb_cycle = 0;
+  int                         tb_len = BLOCK_LEN;
 
   // MODEL STATE, one register per DUT stage
-  longint                 m_dc_acc                         [NUM_PAIRS];
-  int                     m_adc                            [NUM_PAIRS];
-  logic                   m_rail                           [NUM_PAIRS];
-  int                     m_rx                             [NUM_PAIRS];
-  logic                   m_clip                           [NUM_PAIRS];
-  longint                 m_product                        [NUM_PAIRS];
-  int                     m_eq                             [NUM_PAIRS];
-  longint                 m_err                            [NUM_PAIRS];
-  longint                 m_gain_acc                       [NUM_PAIRS];
-  int                     m_dac                            [NUM_PAIRS];
-  logic                   m_product_valid;
-  logic                   m_eq_valid;
-  logic                   m_err_valid;
+  longint                     m_dc_acc                         [NUM_PAIRS];
+  int                         m_adc                            [NUM_PAIRS];
+  logic                       m_rail                           [NUM_PAIRS];
+  int                         m_rx                             [NUM_PAIRS];
+  logic                       m_clip                           [NUM_PAIRS];
+  longint                     m_product                        [NUM_PAIRS];
+  int                         m_eq                             [NUM_PAIRS];
+  longint                     m_err                            [NUM_PAIRS];
+  longint                     m_gain_acc                       [NUM_PAIRS];
+  int                         m_dac                            [NUM_PAIRS];
+  logic                       m_product_valid;
+  logic                       m_eq_valid;
+  logic                       m_err_valid;
 
   // RESULTS
-  int                     errors = 0;
-  int                     checks = 0;
-  int                     clips_seen = 0;
-  int                     saturations = 0;
-  int                     loads_seen = 0;
-  int                     gain_moves = 0;
-  int                     gain_clamps = 0;
-  int                     eq_saturations = 0;
+  int                         errors = 0;
+  int                         checks = 0;
+  int                         clips_seen = 0;
+  int                         saturations = 0;
+  int                         loads_seen = 0;
+  int                         gain_moves = 0;
+  int                         gain_clamps = 0;
+  int                         eq_saturations = 0;
 
   function automatic void fail(input string msg);
     errors++;
@@ -171,6 +173,7 @@ module tb_abt_conv;
     end
 
     ctl = '0;
+    ctl.state = state_knob;
     ctl.dc_adapt = dc_adapt_knob;
     ctl.agc_adapt = agc_adapt_knob;
     ctl.tx_silent = silent_knob;
@@ -203,6 +206,7 @@ module tb_abt_conv;
     longint rounded;
     longint magnitude;
     longint step;
+    int     shift;
     logic   agc_on;
 
     if (!rst_n) begin
@@ -258,8 +262,9 @@ module tb_abt_conv;
           saturations += int'(diff != m_rx[p]);
           m_clip[p] = m_rail[p];
           if (!load && ctl.dc_adapt) begin
-            m_dc_acc[p] = old_dc - floor_div(old_dc, 1 << DcShift) +
-                longint'(m_adc[p]) * (1 << (DcAccFrac - DcShift));
+            shift = (ctl.state == ST_DATA) ? DcShiftData : DcShift;
+            m_dc_acc[p] = old_dc - floor_div(old_dc, longint'(1) <<< shift) +
+                longint'(m_adc[p]) * (longint'(1) <<< (DcAccFrac - shift));
           end
           m_adc[p]  = int'($signed(adc[p]));
           m_rail[p] = (m_adc[p] == 2047) || (m_adc[p] == -2048);
@@ -330,6 +335,7 @@ module tb_abt_conv;
 
   task automatic run_rate(input rate_e rate);
     logic [NUM_PAIRS-1:0][AGC_W-1:0] held;
+    int start_dc[NUM_PAIRS];
     rate_knob = rate;
     cycles(4 * BLOCK_LEN);
 
@@ -338,6 +344,23 @@ module tb_abt_conv;
     dc_adapt_knob = 1'b1;
     cycles((rate == RATE_5G) ? 40000 : 80000);
     check_dc_converged();
+
+    // In DATA the estimate follows an offset step of 40 LSB with a time constant of 65536
+    // symbols, so it covers about a quarter of the step in 20000 symbols.
+    state_knob = ST_DATA;
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      start_dc[p] = int'($signed(dc[p]));
+      dc_offset_knob[p] += 40;
+    end
+    cycles((rate == RATE_5G) ? 20000 : 40000);
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      int moved;
+      moved = (int'($signed(dc[p])) - start_dc[p]) >>> DcFrac;
+      if (moved < 6 || moved > 16) begin
+        fail($sformatf("DC of pair %0d moved by %0d LSB in DATA, 6 to 16 expected", p, moved));
+      end
+    end
+    state_knob = ST_IDLE;
     dc_adapt_knob = 1'b0;
 
     // AGC converges to the target, except on a frozen pair
