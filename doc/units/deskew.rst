@@ -2,12 +2,22 @@ Deskew
 ======
 
 ``abt_deskew`` delays each pair by its own number of symbols so that the four
-pairs leave on one strobe. Each pair writes every symbol from the equalizer
-into a 32-entry circular buffer (a 32 x 16 RAM through the RAM wrapper, held
-in flops), and all four share the write address. In the cycle after a write,
-pair ``p`` reads the word written ``D_p`` symbols before the newest one, where
-``D_p`` is ``cfg_i.deskew_delay[p]`` (0 to 31). The read data is the output,
-and ``strobe_o`` marks it.
+pairs leave on one strobe. Each pair writes one word per symbol slot into a
+32-entry circular buffer (a 32 x 16 RAM through the RAM wrapper, held in
+flops), and all four share the write address. The slot is the cycle after
+``timebase_i.sym_en``, which is where the equalizer shows a new symbol with
+``valid_i``. A slot without ``valid_i`` writes zero. In the cycle after a
+write, pair ``p`` reads the word written ``D_p`` symbols before the newest one,
+where ``D_p`` is ``cfg_i.deskew_delay[p]`` (0 to 31). The read data is the
+output, and ``strobe_o`` marks it.
+
+The strobe therefore runs in every symbol slot from the first one after reset,
+also before the equalizer is primed and across the gap in ``r`` after a
+pipeline restart. The PCS counts strobes to find the receive latency of each
+pair, and it would count too few if the strobe followed ``valid_i``. At 5G the
+equalizer starts 361 slots after reset and loses 37 more at the restart on
+entry to AGC, which is more than the 339 symbols from the partner's symbol to
+its decision, so the counted latency came out negative.
 
 A delay of 31 symbols covers 77.5 ns at 5G and 155 ns at 2.5G, so the 50 ns of
 pair skew fits at both rates.
@@ -15,16 +25,15 @@ pair skew fits at both rates.
 Timing
 ------
 
-``strobe_o`` is high exactly two cycles after each ``valid_i``, and the
+``strobe_o`` is high exactly two cycles after each symbol slot, and the
 outputs hold from one strobe to the next. On a strobe, pair ``p`` shows the
-symbol that entered with the ``valid_i`` ``D_p`` symbols before the one that
-caused the strobe. With every delay at zero the PCS sees the raw pair streams,
+symbol written ``D_p`` slots before the one that caused the strobe. With every delay at zero the PCS sees the raw pair streams,
 two cycles after the equalizer.
 
 ============================= =================================
 Path                          Latency
 ============================= =================================
-``valid_i`` to ``strobe_o``   2 cycles
+slot to ``strobe_o``          2 cycles
 pair ``p`` data               2 cycles plus ``D_p`` symbols
 ============================= =================================
 
@@ -57,12 +66,12 @@ Port                 Dir   Function
 ==================== ===== ========================================================
 ``soft_i``           in    soft value of each pair, s4.7, with ``valid_i``
 ``code_i``           in    code of each pair, with ``valid_i``
-``valid_i``          in    a symbol of every pair
+``valid_i``          in    a symbol of every pair, only in a slot
 ``soft_o``           out   deskewed soft values, with ``strobe_o``
 ``code_o``           out   deskewed codes, with ``strobe_o``
 ``strobe_o``         out   common strobe
 ``data_valid_o``     out   data-mode symbols of a trained link
-``timebase_i``       in    ``blk_start``
+``timebase_i``       in    ``blk_start``, ``sym_en``
 ``ctl_i``            in    ``state``
 ``cfg_i``            in    ``deskew_delay``
 ==================== ===== ========================================================
@@ -70,9 +79,10 @@ Port                 Dir   Function
 Assertions
 ----------
 
-The unit asserts that the fill count stays within 32, that the write address
-moves exactly with ``valid_i``, that ``strobe_o`` follows ``valid_i`` by two
-cycles (through the read), and that data marked valid was written.
+The unit asserts that the fill count stays within 32, that ``valid_i`` comes
+only in a slot, that the write address moves exactly with the slots, that
+``strobe_o`` follows each slot by two cycles (through the read), and that data
+marked valid was written.
 
 Verification
 ------------
@@ -82,3 +92,7 @@ from the decisions with all delays at zero, checks the offsets against the
 arrival skews, programs the delays, and then checks every strobe against the
 alignment it must have, before and after the block boundary that applies the
 change. It also checks ``data_valid_o`` outside and inside DATA.
+``rxeq_5g_s1`` and ``rxeq_2g5_s3`` pass with the strobe in every slot. In the
+top-level link tests the strobe follows the symbol enable with a constant
+offset, and the PCS found the lag of each pair at 334 to 336 strobes on the
+10 m channel.

@@ -37,6 +37,11 @@ module abt_deskew
   end
 
   // WRITE SIDE
+  // Every symbol slot is written, in the cycle after its sym_en, where the equalizer shows
+  // a new symbol. A slot without one, as before the equalizer is primed or across a pipeline
+  // restart, writes zero. The strobe then counts symbols, and the PCS can measure the
+  // receive latency by counting strobes.
+  logic slot_q;
   logic [AddrW-1:0] wr_addr_q;
   logic [AddrW-1:0] last_addr_q;
   logic [FillW-1:0] fill_q;
@@ -44,13 +49,15 @@ module abt_deskew
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      slot_q      <= 1'b0;
       wr_addr_q   <= '0;
       last_addr_q <= '0;
       fill_q      <= '0;
       rd_en_q     <= 1'b0;
     end else begin
-      rd_en_q <= valid_i;
-      if (valid_i) begin
+      slot_q  <= timebase_i.sym_en;
+      rd_en_q <= slot_q;
+      if (slot_q) begin
         wr_addr_q   <= wr_addr_q + 1'b1;
         last_addr_q <= wr_addr_q;
         if (fill_q != FillW'(Depth)) begin
@@ -79,9 +86,9 @@ module abt_deskew
         .rd_en_i  (rd_en_q),
         .rd_addr_i(rd_addr),
         .rd_data_o(rd_data),
-        .wr_en_i  (valid_i),
+        .wr_en_i  (slot_q),
         .wr_addr_i(wr_addr_q),
-        .wr_data_i({soft_i[p], code_i[p]})
+        .wr_data_i(valid_i ? {soft_i[p], code_i[p]} : '0)
     );
 
     assign soft_o[p] = rd_data[WordW-1-:SOFT_W];
@@ -112,11 +119,12 @@ module abt_deskew
 
   // ASSERTIONS
   `ABT_ASSERT(a_fill_bounded, fill_q <= FillW'(Depth))
-  `ABT_ASSERT_NEXT(a_read_after_write, valid_i, rd_en_q)
+  `ABT_ASSERT_IMPLY(a_valid_in_slot, valid_i, slot_q)
+  `ABT_ASSERT_NEXT(a_read_after_write, slot_q, rd_en_q)
   `ABT_ASSERT_NEXT(a_strobe_after_read, rd_en_q, strobe_o)
   `ABT_ASSERT_NEXT(a_no_strobe_without_read, !rd_en_q, !strobe_o)
-  `ABT_ASSERT_NEXT(a_write_advances, valid_i, wr_addr_q == $past(wr_addr_q) + 1'b1)
-  `ABT_ASSERT_NEXT(a_write_holds, !valid_i, $stable(wr_addr_q))
+  `ABT_ASSERT_NEXT(a_write_advances, slot_q, wr_addr_q == $past(wr_addr_q) + 1'b1)
+  `ABT_ASSERT_NEXT(a_write_holds, !slot_q, $stable(wr_addr_q))
   `ABT_ASSERT_IMPLY(a_read_written, rd_en_q && data_ok_q, fill_q == FillW'(Depth))
   `ABT_ASSERT_KNOWN(a_control_known, {strobe_o, data_valid_o, fill_q})
   `ABT_ASSERT_IMPLY(a_valid_data_known, strobe_o && data_valid_o, !$isunknown({soft_o, code_o}))
