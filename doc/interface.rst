@@ -239,8 +239,10 @@ withdrawn, and the shadow unlocked, on every entry to IDLE, LISTEN or AGC.
 Receive path
 ------------
 
-``pcs_rx_strobe_o`` is the common strobe of the four deskewed pairs. Soft
-values and codes are valid in cycles with the strobe. ``pcs_rx_valid_o`` is
+``pcs_rx_strobe_o`` is the common strobe of the four deskewed pairs. It is
+high in every symbol slot from the end of reset (every cycle at 5G, every
+second cycle at 2.5G). Soft values and codes are valid in cycles with the
+strobe, and they are zero in slots that carry no received symbol yet. ``pcs_rx_valid_o`` is
 high only in DATA, from the first symbol after the pipeline refill on entry.
 
 During training the hard decision is the PAM2 decision (code 3 or 12). The
