@@ -53,9 +53,13 @@ previous block's largest sum, and restarts at 8 after reset or a block sent as
 zero.
 
 The coefficient update (power estimate, reciprocal, scaled error, gradient
-rounding, constraint merge) is modeled in floating point only. The note leaves
-out the contents of the reciprocal seed table, so a bit-true update cannot be
-written from the specification yet.
+rounding, constraint merge) is modeled in floating point only. The update note
+gives the index and the Newton step of the reciprocal, but the seed table
+itself is written by a generator in the RTL tree and its rule is not in the
+note, so a bit-true update cannot be written from the specification yet. The
+scaling of the constraint tail before its FFT and the exponent bias of the
+constraint streams change only the rounding of that path, so the floating-point
+model has no counterpart for them.
 
 Cross-checks with the unit benches
 ----------------------------------
@@ -81,7 +85,9 @@ choices where the note leaves a value open:
   error spectrum is the DFT of 64 zeros followed by the error block.
 * The sweep of block ``n`` reads the coefficients, forms the estimate, then
   adds ``2^-mu * conj(X_(n-D-j)) * E_(n-D) / (sum_q P_q + 2^22)`` to every
-  served partition. D is 4 at both rates, as in the RTL.
+  served partition. D is 5 at 5G and 4 at 2.5G.
+* The model works in ADC LSB, while ``r`` reaches the error transform in
+  s11.4. A register shift ``s`` is therefore the model's step ``2^-(s-4)``.
 * ``P_q`` per bin is smoothed with weight 2^-3, TX pair ``n mod 4`` in block
   ``n``. Its first refresh loads the instantaneous power, and a pair enters
   the sum only after that.
@@ -89,28 +95,88 @@ choices where the note leaves a value open:
   partitions adapt.
 * One adapting partition per block, in round robin over lane index, is
   launched for the constraint. It takes no gradient from its launch until its
-  correction (the spectrum of taps 64 to 127) is subtracted four blocks later
-  at 5G and two at 2.5G. In the merge block its lane partner takes no
+  correction (the spectrum of taps 64 to 127) is subtracted five blocks later
+  at 5G and three at 2.5G. In the merge block its lane partner takes no
   gradient either.
-* In DATA the error is the slicer error (soft value minus decision) of the
-  symbol whose main sample lies in the block, divided by the AGC gain times the
-  FFE main tap. The rotation by the FFE phase that the update note proposes is
-  not modeled.
+* In DATA the error of sample ``i`` is the slicer error of the symbol whose
+  main sample is ``r`` sample ``i``. The block feeds the s4.11 slicer error to
+  the error transform in place of the s11.4 ``r`` without rescaling, so the
+  model counts one level of slicer error as 2^7 ADC LSB. The rotation by the
+  FFE phase that the update note proposes is not built, and it is not modeled.
+* A pipeline restart (entry to LISTEN or AGC) clears the coefficients, the
+  delay line and the power estimates.
 
-The equalizer follows the receive equalizer note in floating point. The FFE
-starts as a unit impulse at tap 6, its output decides the symbol whose main
-sample is six symbols older, and both LMS loops are decimated: in phase
-``n mod 8`` the FFE updates four taps (``c_k -= 2^-mu e x(n-k)`` with ``e``
-clipped to [-2, 2)) and the DFE three (``b_k += 2^-mu e sign(a(n-k))``), at
-both rates. Errors are the soft value minus the decision. The FFE adapts from
-TIMING on, as the state table of the interface specification gives. The DFE
-adapts in EQ only, because the export on entry to EXCHANGE stops it, and its
-taps are the partner's precoder set. The training decision is the PAM2 decision, or the
-partner's known level where the dump gives one. A step is ``2^-shift``, and
-the gears follow the sequencer note: the schedule restarts at each state entry,
-the echo loop runs its second gear in NEXT, and every loop runs its tracking
-shift in DATA. The model's default schedule is ECHO 256 blocks, NEXT 1,024,
-TIMING 48, EQ 960, EXCHANGE 16 and DATA 256, with these gears:
+Equalizer and AGC
+-----------------
+
+The equalizer follows the receive equalizer note in floating point. The AGC
+output ``x`` is a quarter of the level, and the FFE output is
+``y = 4 sum c_k x(n-k)``, saturated to +-128. The FFE starts as a unit impulse
+at tap 6, and ``y(n)`` decides the symbol whose main sample is ``x(n-6)``.
+Both LMS loops are decimated. In phase ``n mod 8`` the FFE updates four taps
+(``c_k -= 2^-mu e x(n-k)`` with ``e`` clipped to [-2, 2)) and the DFE three
+(``b_k += 2^-mu e sign(a(n-k))``). An update reaches the FFE output 10 symbols
+and the DFE output 6 symbols after the symbol whose error it uses. FFE taps
+saturate at +-2 and DFE taps at +-8. Errors are the soft value minus the
+decision, and the training decision is the PAM2 decision of ``z``.
+
+The loops run as the control word of the sequencer note gives them:
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - DC
+     - AGC
+     - FFE
+     - DFE
+   * - LISTEN (slave)
+     - yes
+     - first ``agc_blocks`` blocks
+     - yes
+     - yes
+   * - AGC
+     - yes
+     -
+     -
+     -
+   * - TIMING
+     -
+     - first ``agc_blocks`` blocks
+     - yes
+     - yes
+   * - EQ
+     -
+     -
+     - yes
+     - yes
+   * - EXCHANGE
+     -
+     -
+     - yes
+     - stopped by the export
+   * - DATA
+     -
+     -
+     - tracking
+     - no (modulo mode)
+
+Entry to LISTEN or AGC resets the FFE to the unit impulse and the DFE and MSE
+to zero. Entry to EXCHANGE exports the DFE taps, which the partner then uses
+as its precoder. In a slave, pair A keeps its main tap at 1.0 in every state
+but IDLE and SILENT, because its timing loop is running. The model has no
+timing loop, because it works on samples taken after the phase was chosen.
+
+The AGC follows the converter note. The equalizer input is ``r`` times the gain
+over 64, saturated to +-16 (s4.11). While the AGC adapts, each sample moves
+the gain by ``2^-mu_agc (target - |x|)``, and the gain stays in [0, 8). The
+target is the ``AGC.TARGET`` code in u4.8. For its own link the model takes
+the value that the receive equalizer note gives for the cable (0x340 at 100 m
+and 5G, 0x2A0 at 100 m and 2.5G, 0x240 at 10 m).
+
+A step is ``2^-shift``. The schedule restarts at each state entry, the echo
+loop runs its second gear in NEXT, and every loop runs its tracking shift in
+DATA. The model's defaults are the register reset values:
 
 .. list-table::
    :header-rows: 1
@@ -120,30 +186,29 @@ TIMING 48, EQ 960, EXCHANGE 16 and DATA 256, with these gears:
      - Second gear
      - DATA
    * - echo
-     - 2^-2 for 192 blocks
-     - 2^-3
-     - 2^-14
+     - 6 for 384 blocks
+     - 7
+     - 18
    * - NEXT
-     - 2^-2 for 512 blocks
-     - 2^-5
-     - 2^-14
+     - 6 for 512 blocks
+     - 8
+     - 18
    * - FFE
-     - 2^-11 for 800 blocks
-     - 2^-13
-     - 2^-15
+     - 11 for 320 blocks
+     - 12
+     - 13
    * - DFE
-     - 2^-10 for 800 blocks
-     - 2^-12
+     - 11 for 320 blocks
+     - 12
+     - not used
+   * - AGC
+     - 6 for 32 blocks
+     - 8
      - not used
 
-The AGC follows the converter note: the equalizer input is ``r`` times the
-gain over 64, saturated to +-16 (s4.11), and in the first 16 blocks of TIMING
-the gain takes ``2^-8 * (target - |eq|)`` per sample from 1.0, with a target
-mean magnitude of 6. The FFE taps saturate at +-2 (s1.14) and the DFE taps at
-+-8. A dump can give the block's own final gain codes, which the model then
-holds. DC removal is the one-pole estimate of the converter note. The model
-has no timing loop, because it works on samples taken after the phase was
-chosen.
+The model's own link runs as a master, with ECHO 512 blocks, NEXT 1,024,
+TIMING 384, EQ 960, EXCHANGE 16 and DATA 256. The partner sends PAM2 in TIMING,
+EQ and EXCHANGE and precodes DATA with the model's exported taps.
 
 Channels
 --------
@@ -228,9 +293,14 @@ bits.
 Feeding the model from the testbench
 ------------------------------------
 
-The top-level bench dumps one text line per symbol, and the model replays it:
+The top-level bench dumps one text line per converter strobe, and the model
+replays it:
 
 ``python3 dv/model/abt_model.py --dump run.txt --meta run.json``
+
+The first line must be the first symbol of a block, so that line ``64n`` starts
+block ``n`` of the dump. Every block has 64 strobes at both rates, so a dump
+that starts in the first cycle out of IDLE meets this.
 
 .. list-table::
    :header-rows: 1
@@ -240,9 +310,9 @@ The top-level bench dumps one text line per symbol, and the model replays it:
    * - 1
      - ``link_state_o`` code
    * - 2 to 5
-     - ADC codes of pairs 0 to 3
+     - ADC codes of pairs 0 to 3 (``adc_data_i``)
    * - 6 to 9
-     - DAC codes of pairs 0 to 3, the same symbol
+     - DAC codes of pairs 0 to 3 (``dac_data_o``), the same strobe
    * - 10 to 13 (optional)
      - soft values of pairs 0 to 3, s4.7 integers
    * - 14 to 17 (optional)
@@ -250,6 +320,14 @@ The top-level bench dumps one text line per symbol, and the model replays it:
    * - 18 to 21 (optional)
      - the partner's training level whose main cursor is in this ADC sample,
        zero where there is none
+
+The model moves the port samples into the canceller's framing. The converter
+interface hands an ADC code to the canceller two symbols after it is taken
+(``rx_o``), and ``dac_data_o`` carries the precoder output of the previous
+symbol, so sample ``i`` of block ``n`` is the ADC code of line ``64n + i - 2``
+and the DAC code of line ``64n + i + 1``. With ``"framing": "canceller"`` the
+columns are taken as already in that framing, which is how the model's own
+runs are written.
 
 .. list-table::
    :header-rows: 1
@@ -259,43 +337,76 @@ The top-level bench dumps one text line per symbol, and the model replays it:
    * - ``rate``
      - ``5g`` or ``2g5``
    * - ``precode_sample``
-     - per pair, the ADC sample holding the main cursor of the partner's first
-       precoded symbol
-   * - ``channel`` (optional)
-     - channel name, for the cancellation measurement
-   * - ``agc_gain_code`` (optional)
-     - the four AGC gain codes (u3.9) reached by the block, held by the model
-   * - ``echo_parts``, ``ffe_main``, ``gears`` (optional)
-     - active echo partitions, FFE main tap, and per loop
-       ``[shift0, blocks0, shift1, blocks1, shift_track]``
+     - per pair, the line whose ADC code holds the main cursor of the partner's
+       first precoded symbol
+   * - ``framing``
+     - ``ports`` (default) or ``canceller``
+   * - ``role``
+     - ``master`` (default) or ``slave``
+   * - ``gears``
+     - per loop (``echo``, ``next``, ``ffe``, ``dfe``, ``agc``) the programmed
+       ``[shift0, blocks0, shift1, blocks1, shift_track]``, blocks being 16
+       times the register durations. Loops left out keep the reset values.
+   * - ``agc_target``, ``agc_blocks``, ``echo_parts``
+     - the programmed ``AGC.TARGET`` code, ``LIMIT.AGC_BLOCKS`` and echo
+       partitions
+   * - ``channel``
+     - channel name, for the cancellation measurement and for the AGC target
+       when ``agc_target`` is not given
+   * - ``agc_gain_code``
+     - the four AGC gain codes (u3.9) that the block reached, held by the model
+       from the start
+   * - ``dfe_export``
+     - the block's exported DFE taps (4 x 24, s3.10), which the model takes as
+       its own export on entry to EXCHANGE
+   * - ``ffe_data``
+     - the block's FFE taps (4 x 32, s1.14) in the first cycle of DATA, loaded
+       into the model's FFE on entry to DATA
+   * - ``aided``
+     - train on the partner levels of columns 18 to 21 instead of decisions
+   * - ``ffe_main``
+     - FFE main tap, 6 unless given
 
 The report gives, per pair, the model's slicer SNR and, with soft values in the
-dump, the block's own slicer SNR over the second half of DATA. The requirement
-is that the block's SNR lies within 0.5 dB of the model's. With a channel name
-it also gives the cancellation (echo and NEXT power over the power left after
-cancellation, over the last 16 blocks of NEXT and of DATA). Slicer SNR is 85
-(the mean square of the PAM16 levels) over the mean squared slicer error.
+dump, the block's own slicer SNR, both over the second half of DATA. The
+requirement is that the block's SNR lies within 0.5 dB of the model's. With a
+channel name it also gives the cancellation (echo and NEXT power over the power
+left after cancellation, over the last 16 blocks of NEXT and of DATA). Slicer
+SNR is 85 (the mean square of the PAM16 levels) over the mean squared slicer
+error. The report also lists the model's final AGC codes and exported DFE
+taps.
+
+Note that the partner precodes with the taps that the block exported. A model
+trained on its own from the same samples ends with other DFE taps and another
+FFE, and in DATA its FFE must then move to the block's precoder through
+decisions that are already wrong. Decision-directed training is also chaotic:
+the receive equalizer note finds 3 dB per pair between runs of one algorithm
+on the 100 m channel at 5G. For the 0.5 dB comparison the model should
+therefore start DATA in the block's own state, given by ``agc_gain_code``,
+``dfe_export`` and ``ffe_data``. Without these keys the report gives the model
+trained on its own. ``test_dump_replay.py`` replays a run in port framing with
+that state and gets each pair's SNR within 0.1 dB of the run itself.
 
 Results
 -------
 
 The model's tests are the ``model_*`` entries of ``dv/tests.list``, and
-``xform_path_bittrue_s1`` runs the transform path bench on the model's
-vectors. All pass except the two known issues below. The figures were printed
-by these tests (seed 3 for the links, seed 7 for the canceller).
+``dv/model/test_rxeq.py`` checks the equalizer formats, the LMS timing and the
+loop controls per state against the notes. The figures below were printed by
+these tests (seed 3 for the links, seed 7 for the canceller).
 
 .. list-table::
    :header-rows: 1
 
    * - Run
      - Result
-   * - RTL transform path against the bit-true model, 33 jobs
-     - 0 LSB difference
    * - bit-true transform against numpy.fft, 200 random jobs each way
      - forward at most 0.87 LSB (0.31 RMS), inverse at most 1.09 LSB
        (0.39 RMS)
    * - bank sweep against exact sums, steady exponents
      - at most 0.98 output LSB, no saturation, peak between 2^12 and 2^15
+   * - bank sweep against the canceller bench's vectors
+     - bit exact, outputs and exponents
    * - bit-true estimate path against direct convolution, with the channels'
        own echo and NEXT as coefficients
      - at most 1.39 ADC LSB at 100 m and 0.48 at 10 m (estimate LSB 1/4 and
@@ -303,59 +414,82 @@ by these tests (seed 3 for the links, seed 7 for the canceller).
    * - cancellation that the estimate's arithmetic alone allows, 100 m
      - 57.0 to 57.9 dB at 5G, 56.8 to 57.9 dB at 2.5G
    * - floating-point cancellation after NEXT, ``ref100m_5g``
-     - 52.3, 53.7, 53.8, 53.5 dB
+     - 53.7, 54.1, 54.3, 54.5 dB
    * - floating-point cancellation after NEXT, ``ref100m_2g5``
-     - 57.4, 58.3, 57.8, 58.1 dB
+     - 58.4, 58.2, 57.9, 57.8 dB
+   * - replay of a 2.5G link in port framing, started in the run's own state
+     - SNR within 0.1 dB of the run on every pair
 
 We read the 2 LSB of the requirement in ADC LSB, the unit of the samples that
 the estimate cancels, because the estimate's own LSB changes from block to
 block with the output shift.
 
-The link runs train the equalizer on the partner's known levels. Each checks
-that the PAM16 error count matches the measured SNR, that no pair is at
-24.1 dB (the SNR of decisions that do not follow the partner), and on the
-100 m channel that cancellation in DATA reaches 50 dB. Slicer SNR in DATA, per
-pair:
+The link runs check that the PAM16 error count over the second half of DATA
+(8,192 symbols per pair) matches the measured SNR, that no pair is at 24.1 dB
+(the SNR of decisions that do not follow the partner), and on the 100 m channel
+that cancellation in DATA reaches 50 dB. ``model_link_specified`` and
+``model_link_wide_input`` train on the partner's known levels, and
+``model_dd_training`` trains on decisions as the block does. The wide input
+saturates at +-64 at the equalizer input (256 levels) instead of +-16. Slicer
+SNR in DATA, per pair:
 
 .. list-table::
    :header-rows: 1
 
    * - Link
-     - Specified formats
-     - Input range +-64, target 7
+     - Specified, known levels
+     - Specified, own decisions
+     - Wide input, known levels
    * - ``ref100m_5g``, FFE main tap 6
-     - fails on every pair
-     - 34.6, 24.0 (fails), 29.2, 34.5 dB
+     - 32.1, 24.8 (968 errors), 33.5, 31.9 dB
+     - 30.7, 24.3 (1,639 errors), 32.8, 31.6 dB
+     - 31.0, 24.2 (2,838 errors), 33.1, 32.2 dB
    * - ``ref100m_5g``, FFE main tap 10
      - not run
-     - 35.1, 29.8, 29.6, 34.4 dB
+     - not run
+     - 32.1, 25.7 (456 errors), 32.2, 31.0 dB
    * - ``ref100m_2g5``
-     - 34.6, 30.5, 33.4, 34.6 dB, with 149 to 519 errors in 8,192
-     - 37.1, 35.7, 36.5, 36.9 dB
+     - 33.9, 32.4, 34.5, 33.2 dB
+     - 34.3, 32.5, 34.6, 31.8 dB
+     - 33.9, 33.0, 34.7, 33.5 dB
    * - ``short10m_5g``
-     - 37.9, 31.5, 37.1, 38.3 dB, with 5 errors on pair 1
-     - 38.5, 31.5, 37.7, 39.0 dB
+     - 35.6, 30.8, 36.4, 35.2 dB
+     - 35.6, 30.9, 36.4, 35.2 dB
+     - 35.6, 30.8, 36.4, 35.2 dB
 
-Cancellation in DATA on ``ref100m_5g`` with the wider input is 53.6, 54.5,
-54.3 and 52.9 dB.
+Cancellation in DATA on ``ref100m_5g`` is 54.6 to 55.5 dB, and on
+``ref100m_2g5`` 58.7 to 59.5 dB. The runs that pass make at most 6 symbol
+errors per pair.
+
+Pair 1 of the 100 m channel at 5G is the one with the precursor of 0.5, and its
+FFE does not converge within the model's EQ state. The other pairs and the
+2.5G and 10 m links pass. An FFE and DFE of the specified size, with ideal
+decisions and the optimum taps for that channel and noise, would give pair 1
+a slicer SNR of 35.5 dB (37.2 dB with the main tap at 14), so the limit is the
+LMS start-up and not the filter size. Run alone on the through response with
+known levels and no canceller, pair 1 reaches an MSE of -4.6 dB after 200,000
+symbols with a step of 2^-13 and about 0 dB with 2^-11, while the other pairs
+reach -14 dB with 2^-13 and about -5 dB with 2^-11. The receive equalizer note
+reports the same slow pair in its own study (-5.1 dB after 40,000 symbols).
+Trained on decisions, the model ends its EQ state (61,440 symbols) with an MSE
+over the last 2,048 symbols of -12.2, -4.6, -13.7 and -10.9 dB, so no pair has
+reached the EQ exit threshold of the register map (-14.1 dB) by then, and pair
+1 is far from it.
 
 Known issues found by the model:
 
-* ``model_link_specified``. The AGC output range (+-16) and the FFE tap range
-  (+-2) together leave too little gain. A target low enough to avoid clipping
-  drives the FFE taps into saturation, and a higher one clips the precoded
-  signal in DATA, which gives symbol errors that the SNR does not show. With
-  the input range widened to +-64 the same runs pass, except pair 1 at 100 m
-  and 5G, which also needs the FFE main tap beyond 6 (its precursor is strong
-  at its sampling phase).
-* ``model_dd_training``. Trained on their own PAM2 decisions, as the block
-  trains, and otherwise with the passing settings of the wider input, the
-  model's FFE and DFE fail in DATA on every pair of the 100 m channel at 5G and
-  on pair 1 at 2.5G. The 10 m channel at 5G trains.
+* ``model_link_specified`` and ``model_dd_training``. Pair 1 of
+  ``ref100m_5g`` is still at 24 dB at the end of the model's EQ state (960
+  blocks) with the specified equalizer start-up and gears, and makes up to
+  1,639 errors in 8,192 symbols in DATA. In further runs on decisions, with
+  ECHO 256 blocks and TIMING 48, neither the main tap at 10, nor a second FFE
+  and DFE gear of 2^-13 with EQ 2,000 blocks, nor EQ 3,000 blocks brought pair 1
+  above 25.4 dB. The 2.5G and 10 m links pass.
 
 Not covered
 -----------
 
 * The coefficient update is not bit-true.
-* The equalizer and AGC are modeled in floating point with their ranges only,
-  and the model has no timing recovery, deskew or snapshot.
+* The equalizer and AGC are modeled in floating point with their ranges only.
+  The model has no timing recovery, deskew, freeze or snapshot, and no error
+  rotation by the FFE phase in DATA.

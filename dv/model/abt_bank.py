@@ -51,7 +51,7 @@ def active_set(rate, echo_parts):
         active[:echo_parts] = True
         active[NEXT_BASE:] = True
     else:
-        active[: min(echo_parts, 4)] = True
+        active[: (echo_parts + 1) // 2] = True
         active[NEXT_BASE::2] = True
     return active
 

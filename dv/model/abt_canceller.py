@@ -14,11 +14,10 @@ NEXT_BASE = 8
 # Gradient lane pairs of partitions, the first served in even blocks
 LANE_PAIRS = [(0, 8), (1, 9), (2, 10), (3, 11), (4, 12), (5, 13), (6, 7)]
 
-# The update uses the 5G delay at both rates. The constraint result is merged
-# four sweeps after its launch at 5G and two at 2.5G.
+# The constraint result is merged five sweeps after its launch at 5G and three at 2.5G.
 RATE_PARAMS = {
-    "5g": {"echo_parts": 8, "next_per_src": 2, "update_delay": 4, "constraint_latency": 4},
-    "2g5": {"echo_parts": 4, "next_per_src": 1, "update_delay": 4, "constraint_latency": 2},
+    "5g": {"echo_parts": 8, "next_per_src": 2, "update_delay": 5, "constraint_latency": 5},
+    "2g5": {"echo_parts": 4, "next_per_src": 1, "update_delay": 4, "constraint_latency": 3},
 }
 POWER_FLOOR = 4096 * 1024  # DAC LSB^2, added to the total power per bin
 

@@ -36,64 +36,104 @@ STATE_NAMES = {
     "RESTORE": ST_RESTORE,
 }
 PARTNER_TRAINS = (ST_TIMING, ST_EQ, ST_EXCHANGE)
+BEFORE_EQ = (ST_IDLE, ST_LISTEN, ST_AGC, ST_ECHO, ST_NEXT, ST_SILENT, ST_TIMING)
 
-# GEAR SCHEDULES: (shift0, blocks0, shift1, blocks1, shift_track), step = 2**-shift.
-# The registers count the durations in units of 16 blocks.
+# GEAR SCHEDULES: (shift0, blocks0, shift1, blocks1, shift_track), the register
+# reset values. The registers count the durations in units of 16 blocks.
 DEFAULT_GEARS = {
-    "echo": (2, 192, 3, 64, 14),
-    "next": (2, 512, 5, 512, 14),
-    "ffe": (11, 800, 13, 160, 15),
-    "dfe": (10, 800, 12, 160, 14),
+    "echo": (6, 384, 7, 128, 18),
+    "next": (6, 512, 8, 512, 18),
+    "ffe": (11, 320, 12, 640, 13),
+    "dfe": (11, 320, 12, 640, 13),
+    "agc": (6, 32, 8, 32, 10),
 }
 
 # STATE LENGTHS IN BLOCKS OF THE MODEL'S OWN LINK
-DEFAULT_SCHEDULE = {
-    "5g": [("ECHO", 256), ("NEXT", 1024), ("TIMING", 48), ("EQ", 960), ("EXCHANGE", 16), ("DATA", 256)],
-    "2g5": [("ECHO", 256), ("NEXT", 1024), ("TIMING", 48), ("EQ", 960), ("EXCHANGE", 16), ("DATA", 256)],
-}
+# ECHO and NEXT follow their gears, and TIMING lasts the timing gear schedule.
+SCHEDULE = [("ECHO", 512), ("NEXT", 1024), ("TIMING", 384), ("EQ", 960), ("EXCHANGE", 16), ("DATA", 256)]
+DEFAULT_SCHEDULE = {"5g": SCHEDULE, "2g5": SCHEDULE}
+
+# The canceller error reaches the error FFT in s11.4, 16 times its ADC value,
+# so a register shift s is the model's step 2^-(s-4) in ADC LSB.
+CANC_SHIFT_OFFSET = 4
+# In DATA the s4.11 slicer error takes the place of r without rescaling, so
+# one level of error counts as 2^7 ADC LSB.
+SLICER_ERR_SCALE = 2.0 ** (11 - 4)
 
 THROUGH_CURSOR = 4  # main cursor tap of the generated through responses
 DC_TIME = 4096  # symbols, one-pole DC estimate
-AGC_UNIT = 64.0  # ADC LSB per level unit at gain 1.0
+AGC_UNIT = 64.0  # ADC LSB per equalizer input unit at gain 1.0
 AGC_CODE_ONE = 512  # u3.9
 AGC_MAX = 8.0
-EQ_LIMIT = 16.0  # s4.11 equalizer input
-AGC_TARGET = 6.0  # mean magnitude at the equalizer input, level units
-AGC_SHIFT = 8
-AGC_BLOCKS = 16  # the AGC adapts in the first blocks of TIMING
+AGC_TARGET_ONE = 256  # u4.8
+AGC_TARGET_RESET = 0x200
+AGC_BLOCKS = 32  # agc_blocks after reset
+FFE_TAP_FRAC = 14  # s1.14
+
+# mean magnitude of the equalizer input that puts pair A's main tap at 1.0
+AGC_TARGETS = {
+    ("short10m", "5g"): 0x240,
+    ("short10m", "2g5"): 0x240,
+    ("ref100m", "2g5"): 0x2A0,
+    ("ref100m", "5g"): 0x340,
+}
+
+# Converter latency in symbol slots: rx_o carries the ADC sample of two slots
+# earlier, and dac_data_o the precoder output of one slot earlier.
+ADC_TO_RX = 2
+TX_TO_DAC = 1
 
 
 class ReceiveChain:
-    """Canceller, equalizer and slicers of four pairs, fed block by block."""
+    """Canceller, AGC, equalizer and slicers of four pairs, fed block by block."""
 
     def __init__(
         self,
         rate="5g",
         echo_parts=None,
         gears=None,
-        ffe_main=6,
+        ffe_main=abt_rxeq.FFE_MAIN,
         agc_code=None,
-        agc_target=AGC_TARGET,
-        eq_limit=EQ_LIMIT,
+        agc_target=AGC_TARGET_RESET,
+        agc_blocks=AGC_BLOCKS,
+        role="master",
+        dfe_export=None,
+        ffe_data=None,
+        eq_limit=abt_rxeq.EQ_LIMIT,
         ffe_limit=abt_rxeq.FFE_LIMIT,
         **canceller_args,
     ):
         self.rate = rate
+        self.echo_parts = echo_parts
+        self.canceller_args = canceller_args
         self.canceller = abt_canceller.SpectralCanceller(rate, echo_parts, **canceller_args)
         self.eq = abt_rxeq.Equalizer(main=ffe_main, ffe_limit=ffe_limit)
         self.eq_limit = eq_limit
         self.main = ffe_main
-        self.gears = dict(DEFAULT_GEARS if gears is None else gears)
+        self.gears = dict(DEFAULT_GEARS)
+        self.gears.update(gears or {})
+        self.role = role
+        self.agc_blocks = agc_blocks
+        self.agc_target = agc_target / AGC_TARGET_ONE
         # gain 1.0 after reset, or held at the block's own final codes
         self.agc_fixed = agc_code is not None
-        self.agc_target = agc_target
         self.agc = np.ones(NUM_PAIRS) if agc_code is None else np.asarray(agc_code, float) / AGC_CODE_ONE
         self.dc = np.zeros(NUM_PAIRS)
         self.block = 0
         self.state_prev = None
         self.state_now = None
         self.state_blocks = 0
-        self.err_scale = None
+        self.dfe_exported = False
+        self.exported = np.zeros((NUM_PAIRS, abt_rxeq.DFE_TAPS))
+        # taps that the block exported, which the partner precodes with
+        self.forced_export = None
+        if dfe_export is not None:
+            self.forced_export = np.asarray(dfe_export, dtype=float) / (1 << abt_thp.THP_COEF_FRAC)
+        # FFE taps that the block had on entry to DATA
+        self.forced_ffe = None
+        if ffe_data is not None:
+            self.forced_ffe = np.asarray(ffe_data, dtype=float) / (1 << FFE_TAP_FRAC)
+        self.ffe_data_entry = None
 
         # logs, one entry per block
         self.r = []
@@ -103,37 +143,60 @@ class ReceiveChain:
         self.err = []
         self.data = []
         self.states = []
+        self.agc_log = []
 
-    def _step(self, name, adapting):
-        """Step of a loop: the schedule restarts at every state entry, the echo
-        loop runs its second gear in NEXT, and every loop tracks in DATA."""
-        if not adapting:
-            return 0.0
+    def _shift(self, name):
+        """Step shift of a loop: the schedule restarts at every state entry,
+        the echo loop runs its second gear in NEXT, and every loop tracks in DATA."""
         shift0, blocks0, shift1, _, track = self.gears[name]
         if self.state_now == ST_DATA:
-            shift = track
-        elif name == "echo" and self.state_now == ST_NEXT:
-            shift = shift1
-        elif self.state_blocks < blocks0:
-            shift = shift0
-        else:
-            shift = shift1
-        return 2.0**-shift
+            return track
+        if name == "echo" and self.state_now == ST_NEXT:
+            return shift1
+        return shift0 if self.state_blocks < blocks0 else shift1
 
     def _controls(self, state):
         if state != self.state_prev:
             self.state_blocks = 0
+            if state in (ST_LISTEN, ST_AGC):
+                self._pipe_restart()
+            if state == ST_EXCHANGE:
+                if self.forced_export is not None:
+                    self.eq.dfe = self.forced_export.copy()
+                self.exported = self.eq.dfe.copy()
+                self.dfe_exported = True
+            if state in BEFORE_EQ:
+                self.dfe_exported = False
+            if state == ST_DATA:
+                self.ffe_data_entry = self.eq.ffe.copy()
+                if self.forced_ffe is not None:
+                    self.eq.load_ffe(self.forced_ffe)
         self.state_now = state
+        slave = self.role == "slave"
+        listening = state == ST_LISTEN and slave
+
+        self.dc_adapt = state == ST_AGC or listening
+        self.agc_adapt = (state == ST_TIMING or listening) and self.state_blocks < self.agc_blocks and not self.agc_fixed
+        self.mu_agc = 2.0 ** -self._shift("agc")
+
         canc = self.canceller
         canc.adapt_echo = state in (ST_ECHO, ST_NEXT, ST_DATA)
         canc.adapt_next = state in (ST_NEXT, ST_DATA)
-        canc.mu_echo = self._step("echo", canc.adapt_echo)
-        canc.mu_next = self._step("next", canc.adapt_next)
+        canc.mu_echo = 2.0 ** -(self._shift("echo") - CANC_SHIFT_OFFSET) if canc.adapt_echo else 0.0
+        canc.mu_next = 2.0 ** -(self._shift("next") - CANC_SHIFT_OFFSET) if canc.adapt_next else 0.0
+
         eq = self.eq
-        eq.adapt_ffe = state in PARTNER_TRAINS + (ST_DATA,)
-        eq.adapt_dfe = state == ST_EQ  # the export on entry to EXCHANGE stops it
-        eq.mu_ffe = self._step("ffe", eq.adapt_ffe)
-        eq.mu_dfe = self._step("dfe", eq.adapt_dfe)
+        eq.adapt_ffe = state in PARTNER_TRAINS + (ST_DATA,) or listening
+        eq.adapt_dfe = (state in (ST_TIMING, ST_EQ) or listening) and not self.dfe_exported
+        eq.mu_ffe = 2.0 ** -self._shift("ffe")
+        eq.mu_dfe = 2.0 ** -self._shift("dfe")
+        # a running timing loop pins pair A's main tap
+        eq.pinned[0] = slave and state not in (ST_IDLE, ST_SILENT)
+        self.equalizing = state in PARTNER_TRAINS + (ST_DATA, ST_RESTORE) or listening
+
+    def _pipe_restart(self):
+        self.eq.restart()
+        self.canceller = abt_canceller.SpectralCanceller(self.rate, self.echo_parts, **self.canceller_args)
 
     def process_block(self, adc, dac, state, data_mode, reference=None):
         """One block: adc and dac are (4, 64), data_mode is (4, 64) booleans.
@@ -142,7 +205,7 @@ class ReceiveChain:
         the equalizer output (NaN where unknown).
         """
         self._controls(state)
-        if state in (ST_LISTEN, ST_AGC):
+        if self.dc_adapt:
             x = np.zeros_like(adc, dtype=float)
             for j in range(BLOCK):
                 x[:, j] = adc[:, j] - self.dc
@@ -155,12 +218,12 @@ class ReceiveChain:
         if state in (ST_ECHO, ST_NEXT):
             self.canceller.push_error(self.block, r)
 
-        # agc on the mean magnitude, in the first blocks of TIMING
-        eq_in = np.zeros_like(r)
-        if state == ST_TIMING and self.state_blocks < AGC_BLOCKS and not self.agc_fixed:
+        # agc on the mean magnitude of the equalizer input
+        if self.agc_adapt:
+            eq_in = np.zeros_like(r)
             for j in range(BLOCK):
                 eq_in[:, j] = np.clip(r[:, j] * self.agc / AGC_UNIT, -self.eq_limit, self.eq_limit)
-                step = (self.agc_target - np.abs(eq_in[:, j])) * 2.0**-AGC_SHIFT
+                step = (self.agc_target - np.abs(eq_in[:, j])) * self.mu_agc
                 self.agc = np.clip(self.agc + step, 0.0, AGC_MAX)
         else:
             eq_in = np.clip(r * self.agc[:, None] / AGC_UNIT, -self.eq_limit, self.eq_limit)
@@ -168,7 +231,7 @@ class ReceiveChain:
         soft = np.zeros((NUM_PAIRS, BLOCK))
         dec = np.zeros((NUM_PAIRS, BLOCK))
         err = np.zeros((NUM_PAIRS, BLOCK))
-        if state in PARTNER_TRAINS + (ST_DATA,):
+        if self.equalizing:
             soft, dec, err = self.eq.block(eq_in, data_mode, reference)
         else:
             self.eq.idle(eq_in)
@@ -180,13 +243,12 @@ class ReceiveChain:
         self.err.append(err)
         self.data.append(data_mode)
         self.states.append(state)
+        self.agc_log.append(self.agc.copy())
 
         # data-mode canceller error, aligned with the previous block's samples
         if state == ST_DATA and self.block >= 1 and self.states[-2] == ST_DATA:
-            if self.err_scale is None:
-                self.err_scale = AGC_UNIT / (self.agc * self.eq.ffe[:, self.main])
             joined = np.concatenate([self.err[-2], err], axis=1)
-            aligned = joined[:, self.main : self.main + BLOCK] * self.err_scale[:, None]
+            aligned = joined[:, self.main : self.main + BLOCK] * SLICER_ERR_SCALE
             self.canceller.push_error(self.block - 1, aligned)
 
         self.state_prev = state
@@ -225,9 +287,9 @@ def schedule_states(schedule):
 
 
 def simulate_link(
-    channel, schedule, seed=1, gears=None, echo_parts=None, noise=True, aided=True, **canceller_args
+    channel, schedule, seed=1, gears=None, echo_parts=None, noise=True, aided=False, agc_target=None, **chain_args
 ):
-    """Trains and runs the model over its own cable plant.
+    """Trains and runs the model over its own cable plant, as a master.
 
     The partner precodes DATA with the model's exported DFE taps. With aided
     set, the equalizer trains on the partner's known PAM2 levels instead of its
@@ -240,6 +302,8 @@ def simulate_link(
     states = schedule_states(schedule)
     total = len(states)
     data_start = int(np.argmax(states == ST_DATA)) if np.any(states == ST_DATA) else total
+    if agc_target is None:
+        agc_target = AGC_TARGETS.get((channel.name, channel.rate), AGC_TARGET_RESET)
 
     # local transmitter: PAM2 in training, precoded PAM16 in DATA
     train = rng.choice([-1, 1], size=(NUM_PAIRS, total)) * abt_rxeq.TRAIN_LEVEL
@@ -253,7 +317,7 @@ def simulate_link(
     partner_codes = rng.integers(0, 16, size=(NUM_PAIRS, total))
     noise_samples = channel.noise(seed + 1000, total) if noise else None
 
-    chain = ReceiveChain(channel.rate, echo_parts, gears, **canceller_args)
+    chain = ReceiveChain(channel.rate, echo_parts, gears, agc_target=agc_target, **chain_args)
     first_sample = [data_start + channel.delay[p] + THROUGH_CURSOR for p in range(NUM_PAIRS)]
     cursor = np.zeros((NUM_PAIRS, total))
     for p in range(NUM_PAIRS):
@@ -268,7 +332,7 @@ def simulate_link(
     ref = None if reference is None else reference[:, :data_start]
     chain.run(adc, local[:, :data_start], states[:data_start], data_mode[:, :data_start], ref)
     if data_start < total:
-        taps = abt_thp.coef_to_int(chain.eq.exported_taps())
+        taps = abt_thp.coef_to_int(chain.exported)
         for p in range(NUM_PAIRS):
             pre_partner = abt_thp.Precoder(taps[p])
             partner[p, data_start:] = pre_partner.run(abt_thp.level_of_code(partner_codes[p, data_start:]))
@@ -331,6 +395,18 @@ def write_dump(path, states, adc, dac, soft=None, code=None, cursor=None):
     np.savetxt(path, table, fmt="%d", header=header)
 
 
+def port_framing(dump):
+    """Moves port samples into the canceller's framing.
+
+    Sample i of block n is the DAC code of line 64n + i + TX_TO_DAC and the ADC
+    code of line 64n + i - ADC_TO_RX. Returns adc and dac of equal length.
+    """
+    adc = np.concatenate([np.zeros((NUM_PAIRS, ADC_TO_RX), dtype=np.int64), dump["adc"]], axis=1)
+    dac = dump["dac"][:, TX_TO_DAC:]
+    length = min(adc.shape[1], dac.shape[1])
+    return adc[:, :length], dac[:, :length]
+
+
 def rtl_snr_db(soft, code, valid):
     """Slicer SNR from the block's own soft values and decisions."""
     wrapped = abt_thp.receive_modulo(soft) / (1 << abt_thp.SOFT_FRAC)
@@ -338,22 +414,47 @@ def rtl_snr_db(soft, code, valid):
     return np.array([abt_rxeq.snr_db(err[p][valid[p]]) for p in range(NUM_PAIRS)])
 
 
+def chain_from_meta(meta):
+    gears = {name: tuple(value) for name, value in meta.get("gears", {}).items()}
+    agc_target = meta.get("agc_target")
+    if agc_target is None:
+        agc_target = AGC_TARGETS.get((meta.get("channel"), meta.get("rate", "5g")), AGC_TARGET_RESET)
+    return ReceiveChain(
+        meta.get("rate", "5g"),
+        meta.get("echo_parts"),
+        gears,
+        ffe_main=meta.get("ffe_main", abt_rxeq.FFE_MAIN),
+        agc_code=meta.get("agc_gain_code"),
+        agc_target=agc_target,
+        agc_blocks=meta.get("agc_blocks", AGC_BLOCKS),
+        role=meta.get("role", "master"),
+        dfe_export=meta.get("dfe_export"),
+        ffe_data=meta.get("ffe_data"),
+    )
+
+
 def run_dump(dump_path, meta_path):
     with open(meta_path) as fh:
         meta = json.load(fh)
     dump = load_dump(dump_path)
-    gears = None
-    if "gears" in meta:
-        gears = {name: tuple(value) for name, value in meta["gears"].items()}
-    chain = ReceiveChain(
-        meta.get("rate", "5g"), meta.get("echo_parts"), gears, ffe_main=meta.get("ffe_main", 6), agc_code=meta.get("agc_gain_code")
-    )
-    total = dump["adc"].shape[1] // BLOCK * BLOCK
-    data_mode = precode_mask(meta["precode_sample"], chain.main, total)
+    chain = chain_from_meta(meta)
+    ports = meta.get("framing", "ports") == "ports"
+    cursor = dump.get("cursor") if meta.get("aided", False) else None
+    if ports:
+        adc, dac = port_framing(dump)
+        first = [s + ADC_TO_RX for s in meta["precode_sample"]]
+        if cursor is not None:
+            cursor = np.concatenate([np.zeros((NUM_PAIRS, ADC_TO_RX), dtype=np.int64), cursor], axis=1)
+    else:
+        adc, dac = dump["adc"], dump["dac"]
+        first = meta["precode_sample"]
+    total = adc.shape[1] // BLOCK * BLOCK
+    states = dump["states"][:total]
+    data_mode = precode_mask(first, chain.main, total)
     reference = None
-    if "cursor" in dump:
-        reference = training_reference(dump["cursor"][:, :total].astype(float), chain.main)
-    chain.run(dump["adc"][:, :total], dump["dac"][:, :total], dump["states"][:total], data_mode, reference)
+    if cursor is not None:
+        reference = training_reference(cursor[:, :total].astype(float), chain.main)
+    chain.run(adc[:, :total], dac[:, :total], states, data_mode, reference)
 
     report = {}
     data_blocks = chain.blocks_in(ST_DATA)
@@ -363,15 +464,21 @@ def run_dump(dump_path, meta_path):
     if "soft" in dump and window:
         valid = np.zeros((NUM_PAIRS, total), dtype=bool)
         valid[:, window[0] * BLOCK : (window[-1] + 1) * BLOCK] = True
-        valid &= dump["states"][None, :total] == ST_DATA
+        valid &= states[None, :] == ST_DATA
         report["rtl_snr_db"] = rtl_snr_db(dump["soft"][:, :total], dump["code"][:, :total], valid).round(2).tolist()
     if "channel" in meta:
         channel = abt_plant.Channel(meta["channel"], meta.get("rate", "5g"))
-        xtalk = channel.crosstalk(dump["dac"][:, :total].astype(float))
+        xtalk = channel.crosstalk(dac[:, :total].astype(float))
+        if ports:
+            # the echo of line k lands in the ADC code of line k, which is rx sample k + ADC_TO_RX
+            shift = ADC_TO_RX + TX_TO_DAC
+            xtalk = np.concatenate([np.zeros((NUM_PAIRS, shift)), xtalk[:, : total - shift]], axis=1)
         for name, state in (("next", ST_NEXT), ("data", ST_DATA)):
             blocks = chain.blocks_in(state)[-16:]
             if blocks:
                 report[f"cancellation_{name}_db"] = chain.cancellation_db(xtalk, blocks).round(2).tolist()
+    report["agc_gain_code"] = np.round(chain.agc * AGC_CODE_ONE).astype(int).tolist()
+    report["dfe_export"] = abt_thp.coef_to_int(chain.exported).tolist()
     return report
 
 

@@ -24,6 +24,7 @@ class Channel:
         self.next = load("next").reshape(NUM_PAIRS, NUM_PAIRS - 1, m["next_taps"])
         self.delay = list(m["delay_symbols"])
         self.noise_rms = m["noise_rms_lsb"]
+        self.name = name
         self.rate = rate
 
     def crosstalk(self, local_dac):

@@ -5,10 +5,19 @@ import numpy as np
 NUM_PAIRS = 4
 FFE_TAPS = 32
 DFE_TAPS = 24
+FFE_MAIN = 6
+FFE_GAIN = 4.0  # the input is a quarter of the level
 TRAIN_LEVEL = 9.0  # PAM2 training levels are -9 and +9
+EQ_LIMIT = 16.0  # s4.11 input
 FFE_LIMIT = 2.0  # s1.14 taps
 DFE_LIMIT = 8.0  # s3.10 taps
+OUT_LIMIT = 128.0  # s7.11 y and z
+ERR_CLIP = 2.0  # FFE LMS error, s1.10
 PAM16_POWER = 85.0  # mean square of the levels -15..15
+
+# An error reaches the FFE output 10 symbols and the DFE output 6 symbols after its own.
+FFE_LMS_DELAY = 10
+DFE_LMS_DELAY = 6
 
 
 def wrap16(value):
@@ -26,31 +35,41 @@ def slice_pam2(value):
 
 
 class Equalizer:
-    """FFE on the cancelled signal of every pair, with its training DFE.
+    """FFE on the AGC output of every pair, with its training DFE.
 
-    The FFE starts as a unit impulse at tap main, and its output at symbol n
-    decides the symbol whose main sample is n - main. In training the DFE
-    subtracts the post-cursor ISI of the PAM2 decisions. In data the output is
-    wrapped and sliced to PAM16. Both LMS loops are decimated: in phase
-    g = n mod 8 the FFE updates taps 4g to 4g+3 and the DFE taps b_(3g+1) to
-    b_(3g+3). Errors are soft value minus decision.
+    The FFE output is y(n) = 4 sum c_k x(n-k) and decides the symbol whose main
+    sample is x(n - main). In training the DFE subtracts the post-cursor ISI of
+    the PAM2 decisions. In data the output is wrapped and sliced to PAM16. Both
+    LMS loops are decimated: in phase g = n mod 8 the FFE updates taps 4g to
+    4g+3 and the DFE taps b_(3g+1) to b_(3g+3).
     """
 
-    def __init__(self, main=6, ffe_limit=FFE_LIMIT):
+    def __init__(self, main=FFE_MAIN, ffe_limit=FFE_LIMIT):
         self.main = main
         self.ffe_limit = ffe_limit
-        self.ffe = np.zeros((NUM_PAIRS, FFE_TAPS))
-        self.ffe[:, main] = 1.0
-        self.dfe = np.zeros((NUM_PAIRS, DFE_TAPS))
-        self.line = np.zeros((NUM_PAIRS, FFE_TAPS))
-        self.past = np.zeros((NUM_PAIRS, DFE_TAPS))  # decisions, newest first
+        self.history = np.zeros((NUM_PAIRS, FFE_TAPS - 1))  # oldest first
         self.count = 0
-        self.mse = np.zeros(NUM_PAIRS)
-        self.mse_lt = np.zeros(NUM_PAIRS)
         self.mu_ffe = 0.0
         self.mu_dfe = 0.0
         self.adapt_ffe = False
         self.adapt_dfe = False
+        self.pinned = np.zeros(NUM_PAIRS, dtype=bool)  # main tap held at 1.0
+        self.restart()
+
+    def restart(self):
+        """Reset or pipeline restart: unit impulse, zero DFE, MSE from zero."""
+        self.ffe = np.zeros((NUM_PAIRS, FFE_TAPS))
+        self.ffe[:, self.main] = 1.0
+        self.dfe = np.zeros((NUM_PAIRS, DFE_TAPS))
+        self.past = np.zeros((NUM_PAIRS, DFE_TAPS))  # a(n-1) first
+        self.ffe_pending = np.zeros((FFE_LMS_DELAY, NUM_PAIRS, FFE_TAPS))
+        self.dfe_pending = np.zeros((DFE_LMS_DELAY, NUM_PAIRS, DFE_TAPS))
+        self.mse = np.zeros(NUM_PAIRS)
+        self.mse_lt = np.zeros(NUM_PAIRS)
+
+    def load_ffe(self, taps):
+        self.ffe = np.array(taps, dtype=float)
+        self.ffe_pending[:] = 0.0
 
     def block(self, samples, data_mode, reference=None):
         """Equalizes (4, n) samples symbol by symbol. Returns soft, decisions, errors.
@@ -59,10 +78,7 @@ class Equalizer:
         in training.
         """
         count = samples.shape[1]
-        xbuf = np.concatenate([self.line[:, ::-1], samples], axis=1)
-        dbuf = np.concatenate([self.past[:, ::-1], np.zeros((NUM_PAIRS, count))], axis=1)
-        ffe = self.ffe[:, ::-1]  # views, oldest sample first
-        dfe = self.dfe[:, ::-1]
+        xbuf = np.concatenate([self.history, samples], axis=1)
         data_mode = np.asarray(data_mode, dtype=bool)
         if reference is None:
             reference = np.full((NUM_PAIRS, count), np.nan)
@@ -70,42 +86,50 @@ class Equalizer:
         soft = np.zeros((NUM_PAIRS, count))
         dec = np.zeros((NUM_PAIRS, count))
         err = np.zeros((NUM_PAIRS, count))
-        train_dfe = ~data_mode & self.adapt_dfe
+        free_main = ~self.pinned
 
         for n in range(count):
-            window = xbuf[:, n + 1 : n + 1 + FFE_TAPS]
-            past = dbuf[:, n : n + DFE_TAPS]
-            y = np.einsum("ij,ij->i", ffe, window)
+            # delayed lms updates land
+            slot_f = self.count % FFE_LMS_DELAY
+            slot_d = self.count % DFE_LMS_DELAY
+            self.ffe += self.ffe_pending[slot_f]
+            np.clip(self.ffe, -self.ffe_limit, self.ffe_limit, out=self.ffe)
+            self.ffe_pending[slot_f] = 0.0
+            self.dfe += self.dfe_pending[slot_d]
+            np.clip(self.dfe, -DFE_LIMIT, DFE_LIMIT, out=self.dfe)
+            self.dfe_pending[slot_d] = 0.0
+
+            window = xbuf[:, n : n + FFE_TAPS][:, ::-1]  # x(n-k)
+            y = np.clip(FFE_GAIN * np.einsum("ij,ij->i", self.ffe, window), -OUT_LIMIT, OUT_LIMIT)
             mode = data_mode[:, n]
 
             # slicers
-            fed_back = y - np.einsum("ij,ij->i", dfe, past)
+            z = np.clip(y - np.einsum("ij,ij->i", self.dfe, self.past), -OUT_LIMIT, OUT_LIMIT)
             wrapped = wrap16(y)
-            pam16 = slice_pam16(wrapped)
-            pam2 = np.where(aided[:, n], reference[:, n], slice_pam2(fed_back))
-            s_n = np.where(mode, wrapped, fed_back)
-            d_n = np.where(mode, pam16, pam2)
-            e_n = s_n - d_n
+            pam2 = np.where(aided[:, n], reference[:, n], slice_pam2(z))
+            s_n = np.where(mode, wrapped, wrap16(z))
+            d_n = np.where(mode, slice_pam16(wrapped), pam2)
+            e_n = np.where(mode, wrapped, z) - d_n
 
             # decimated lms
             phase = self.count % 8
             if self.adapt_ffe:
-                ffe_taps = slice(FFE_TAPS - 4 * phase - 4, FFE_TAPS - 4 * phase)
-                clipped = np.clip(e_n, -2.0, 2.0)
-                ffe[:, ffe_taps] -= self.mu_ffe * clipped[:, None] * window[:, ffe_taps]
-                np.clip(ffe, -self.ffe_limit, self.ffe_limit, out=ffe)
+                taps = slice(4 * phase, 4 * phase + 4)
+                clipped = np.clip(e_n, -ERR_CLIP, ERR_CLIP)
+                step = -self.mu_ffe * clipped[:, None] * window[:, taps]
+                if 4 * phase <= self.main < 4 * phase + 4:
+                    step[:, self.main - 4 * phase] *= free_main
+                self.ffe_pending[slot_f][:, taps] = step
             if self.adapt_dfe:
-                dfe_taps = slice(DFE_TAPS - 3 * phase - 3, DFE_TAPS - 3 * phase)
-                step = self.mu_dfe * e_n * train_dfe[:, n]
-                dfe[:, dfe_taps] += step[:, None] * np.sign(past[:, dfe_taps])
-                np.clip(dfe, -DFE_LIMIT, DFE_LIMIT, out=dfe)
+                taps = slice(3 * phase, 3 * phase + 3)
+                step = self.mu_dfe * (e_n * ~mode)[:, None] * np.sign(self.past[:, taps])
+                self.dfe_pending[slot_d][:, taps] = step
             self.count += 1
 
-            dbuf[:, n + DFE_TAPS] = d_n
+            self.past = np.concatenate([d_n[:, None], self.past[:, :-1]], axis=1)
             soft[:, n], dec[:, n], err[:, n] = s_n, d_n, e_n
 
-        self.line = xbuf[:, -FFE_TAPS:][:, ::-1].copy()
-        self.past = dbuf[:, -DFE_TAPS:][:, ::-1].copy()
+        self.history = xbuf[:, -(FFE_TAPS - 1) :].copy()
 
         # short- and long-term mse of the clipped error
         square = np.minimum(err**2, 1.0)
@@ -117,7 +141,7 @@ class Equalizer:
 
     def idle(self, samples):
         """Fills the delay line without output while the equalizer is unused."""
-        self.line = np.array(samples[:, ::-1][:, :FFE_TAPS], dtype=float)
+        self.history = np.concatenate([self.history, samples], axis=1)[:, -(FFE_TAPS - 1) :]
         self.count += samples.shape[1]
 
     def exported_taps(self):

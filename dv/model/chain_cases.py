@@ -18,7 +18,7 @@ def run(name, rate, blocks=24, seed=34):
     """
     channel = plant.Channel(name, rate)
     model = bank.Bank()
-    active = bank.active_set(rate, 8 if rate == "5g" else 4)
+    active = bank.active_set(rate, 8)
     taps = np.zeros((4, bank.PARTS, 64))
     for pair in range(4):
         others = [s for s in range(4) if s != pair]

@@ -10,8 +10,8 @@ import abt_thp as thp
 
 SCHEDULE = model.DEFAULT_SCHEDULE
 
-# AGC output range that leaves the FFE taps inside s1.14
-WIDE_INPUT = {"eq_limit": 64.0, "agc_target": 7.0}
+# equalizer input range of +-256 levels instead of the specified +-64
+WIDE_INPUT = {"eq_limit": 64.0}
 
 
 def partner_errors(chain, channel, partner_codes, blocks):
@@ -60,8 +60,8 @@ def check_link(link):
         assert np.all(cancel >= 50.0)
 
 
-def run_link(name, rate, **options):
+def run_link(name, rate, aided=True, **options):
     channel = plant.Channel(name, rate)
-    result = model.simulate_link(channel, SCHEDULE[rate], seed=3, **options)
+    result = model.simulate_link(channel, SCHEDULE[rate], seed=3, aided=aided, **options)
     result.update(name=name, rate=rate, channel=channel)
     return result

@@ -26,7 +26,7 @@ def exact_output(model, active):
     return out
 
 
-@pytest.mark.parametrize("rate,echo_parts", [("5g", 8), ("5g", 5), ("2g5", 4)])
+@pytest.mark.parametrize("rate,echo_parts", [("5g", 8), ("5g", 5), ("2g5", 8), ("2g5", 5)])
 def test_sweep_matches_exact_sum_within_rounding(rate, echo_parts):
     rng = np.random.default_rng(41)
     model = bank.Bank()

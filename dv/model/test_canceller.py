@@ -12,12 +12,12 @@ TARGET_DB = 50.0  # combined echo and NEXT cancellation
 @pytest.mark.parametrize("rate", ["5g", "2g5"])
 def test_cancellation_on_reference_channel(rate):
     channel = plant.Channel("ref100m", rate)
-    schedule = [("ECHO", 256), ("NEXT", 1024)]
+    schedule = model.SCHEDULE[:2]
     link = model.simulate_link(channel, schedule, seed=7)
     chain, xtalk = link["chain"], link["xtalk"]
 
-    echo_end = chain.cancellation_db(xtalk, range(240, 256))
-    final = chain.cancellation_db(xtalk, range(1280 - 16, 1280))
+    echo_end = chain.cancellation_db(xtalk, chain.blocks_in(model.ST_ECHO)[-16:])
+    final = chain.cancellation_db(xtalk, chain.blocks_in(model.ST_NEXT)[-16:])
     print(f"ref100m {rate}: after ECHO {np.round(echo_end, 1)} dB, after NEXT {np.round(final, 1)} dB")
     assert np.all(final >= TARGET_DB)
 

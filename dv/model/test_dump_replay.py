@@ -27,7 +27,17 @@ def test_dump_replay_reproduces_the_run(link, tmp_path):
     model.write_dump(
         dump, link["states"][:total], link["adc"][:, :total], link["dac"][:, :total], soft, code, link["cursor"][:, :total]
     )
-    meta.write_text(json.dumps({"rate": link["rate"], "channel": link["name"], "precode_sample": link["first_sample"]}))
+    meta.write_text(
+        json.dumps(
+            {
+                "rate": link["rate"],
+                "channel": link["name"],
+                "precode_sample": link["first_sample"],
+                "framing": "canceller",
+                "aided": True,
+            }
+        )
+    )
     report = model.run_dump(str(dump), str(meta))
     print(json.dumps(report))
 
@@ -35,3 +45,45 @@ def test_dump_replay_reproduces_the_run(link, tmp_path):
     assert np.allclose(report["model_snr_db"], chain.snr_db(window), atol=0.01)
     assert np.allclose(report["rtl_snr_db"], report["model_snr_db"], atol=0.1)
     assert np.allclose(report["cancellation_data_db"], chain.cancellation_db(link["xtalk"], chain.blocks_in(model.ST_DATA)[-16:]), atol=0.01)
+
+
+def test_replay_of_port_samples(link, tmp_path):
+    # The ADC code on a port line holds the echo of the DAC code on the same
+    # line, as in the bench. The canceller then sees the echo three symbols
+    # later than in the model's own run, which moves its tail by three taps.
+    chain = link["chain"]
+    total = len(chain.states) * model.BLOCK
+    lag = model.TX_TO_DAC
+
+    def later(values, count):
+        return np.concatenate([np.zeros((4, count), dtype=values.dtype), values[:, : total - count]], axis=1)
+
+    dump = tmp_path / "ports.txt"
+    meta = tmp_path / "ports.json"
+    model.write_dump(
+        dump, link["states"][:total], later(link["adc"], lag), later(link["dac"], lag), cursor=later(link["cursor"], lag)
+    )
+    first = [s + lag for s in link["first_sample"]]
+    exported = thp.coef_to_int(chain.exported).tolist()
+    meta.write_text(
+        json.dumps(
+            {
+                "rate": link["rate"],
+                "channel": link["name"],
+                "precode_sample": first,
+                "framing": "ports",
+                "aided": True,
+                "agc_gain_code": np.round(chain.agc * 512).astype(int).tolist(),
+                "dfe_export": exported,
+                "ffe_data": np.round(chain.ffe_data_entry * 2**14).astype(int).tolist(),
+            }
+        )
+    )
+    report = model.run_dump(str(dump), str(meta))
+    print(json.dumps(report))
+
+    window = second_half(chain.blocks_in(model.ST_DATA))
+    assert np.allclose(report["model_snr_db"], chain.snr_db(window), atol=0.5)
+    data = chain.blocks_in(model.ST_DATA)[-16:]
+    own = chain.cancellation_db(link["xtalk"], data)
+    assert np.all(np.array(report["cancellation_data_db"]) > own - 3.0)

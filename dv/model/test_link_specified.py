@@ -11,6 +11,6 @@ def test_link_with_the_specified_formats(name, rate):
 
 
 def test_link_with_a_wider_input_and_the_specified_main_tap():
-    # pair 1 is sampled where its precursor is strong and needs more FFE taps
-    # ahead of the main tap than six
+    # pair 1 is sampled where its precursor is strong, and its FFE converges
+    # slowest
     check_link(run_link("ref100m", "5g", **WIDE_INPUT))

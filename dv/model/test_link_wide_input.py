@@ -1,4 +1,4 @@
-"""Whole receive chain with the equalizer input range widened to +-64."""
+"""Whole receive chain with the equalizer input range widened to +-256 levels."""
 
 import pytest
 

@@ -1,0 +1,132 @@
+"""Equalizer formats, LMS timing and the loop controls per state."""
+
+import numpy as np
+import pytest
+
+import abt_model as model
+import abt_rxeq as rxeq
+
+NO_DATA = np.zeros((4, 64), dtype=bool)
+
+
+def test_quarter_level_input_gives_whole_levels():
+    rng = np.random.default_rng(61)
+    levels = rng.choice([-9.0, 9.0], size=(4, 64))
+    eq = rxeq.Equalizer()
+    soft, dec, err = eq.block(levels / 4, NO_DATA)
+
+    # y(n) decides the symbol whose main sample is x(n - 6)
+    assert np.array_equal(dec[:, 6:], levels[:, :-6])
+    assert np.allclose(err[:, 6:], 0.0)
+
+
+def test_ffe_update_lands_ten_symbols_later():
+    eq = rxeq.Equalizer()
+    eq.adapt_ffe = True
+    eq.mu_ffe = 2.0**-11
+    samples = np.zeros((4, 64))
+    samples[:, 0] = 0.25
+
+    # symbol 0 sees y = 0, decides +9 and clips its error to -2
+    eq.block(samples[:, :10], NO_DATA[:, :10])
+    assert eq.ffe[0, 0] == 0.0
+    eq.block(samples[:, 10:11], NO_DATA[:, :1])
+    assert eq.ffe[0, 0] == pytest.approx(2.0 * 2.0**-11 * 0.25)
+
+
+def test_dfe_update_lands_six_symbols_later():
+    eq = rxeq.Equalizer()
+    eq.adapt_dfe = True
+    eq.mu_dfe = 2.0**-11
+    samples = np.full((4, 64), 2.0)
+    eq.block(samples[:, :6], NO_DATA[:, :6])
+
+    # symbols 0 to 5 had no past decisions, so the first step is the one of
+    # symbol 8 (phase 0 again, y = 8, decision +9), which lands before symbol 14
+    eq.block(samples[:, 6:14], NO_DATA[:, :8])
+    assert np.all(eq.dfe == 0.0)
+    eq.block(samples[:, 14:15], NO_DATA[:, :1])
+    assert np.allclose(eq.dfe[:, :3], -(2.0**-11))
+    assert np.all(eq.dfe[:, 3:] == 0.0)
+
+
+def test_pinned_main_tap_holds():
+    rng = np.random.default_rng(62)
+    eq = rxeq.Equalizer()
+    eq.adapt_ffe = True
+    eq.mu_ffe = 2.0**-8
+    eq.pinned[0] = True
+    eq.block(rng.normal(0, 2, (4, 640)), np.zeros((4, 640), dtype=bool))
+    assert eq.ffe[0, rxeq.FFE_MAIN] == 1.0
+    assert np.all(eq.ffe[1:, rxeq.FFE_MAIN] != 1.0)
+    assert np.any(eq.ffe[0] != np.eye(rxeq.FFE_TAPS)[rxeq.FFE_MAIN])
+
+
+# control word of the sequencer note, per state: (dc, agc in its first blocks,
+# ffe, dfe, echo, next)
+SLAVE_CONTROLS = {
+    model.ST_LISTEN: (True, True, True, True, False, False),
+    model.ST_AGC: (True, False, False, False, False, False),
+    model.ST_ECHO: (False, False, False, False, True, False),
+    model.ST_NEXT: (False, False, False, False, True, True),
+    model.ST_TIMING: (False, True, True, True, False, False),
+    model.ST_EQ: (False, False, True, True, False, False),
+    model.ST_EXCHANGE: (False, False, True, False, False, False),
+    model.ST_DATA: (False, False, True, False, True, True),
+}
+
+
+@pytest.mark.parametrize("role", ["master", "slave"])
+def test_loop_controls_follow_the_sequencer(role):
+    chain = model.ReceiveChain("5g", role=role)
+    for state, expected in SLAVE_CONTROLS.items():
+        chain._controls(state)
+        chain.state_prev = state
+        seen = (
+            chain.dc_adapt,
+            chain.agc_adapt,
+            chain.eq.adapt_ffe,
+            chain.eq.adapt_dfe,
+            chain.canceller.adapt_echo,
+            chain.canceller.adapt_next,
+        )
+        if role == "master" and state == model.ST_LISTEN:
+            expected = (False,) * 6
+        assert seen == expected, state
+        assert chain.eq.pinned[0] == (role == "slave")
+
+    # the AGC stops after agc_blocks blocks of TIMING
+    chain._controls(model.ST_TIMING)
+    chain.state_prev = model.ST_TIMING
+    chain.state_blocks = model.AGC_BLOCKS
+    chain._controls(model.ST_TIMING)
+    assert not chain.agc_adapt
+
+
+def test_restart_and_export():
+    chain = model.ReceiveChain("5g")
+    chain.eq.ffe[:] = 0.5
+    chain.eq.dfe[:] = 0.25
+    chain._controls(model.ST_EQ)
+    chain.state_prev = model.ST_EQ
+    chain._controls(model.ST_EXCHANGE)
+    assert np.all(chain.exported == 0.25)
+    chain.state_prev = model.ST_EXCHANGE
+    chain._controls(model.ST_AGC)
+    assert np.array_equal(chain.eq.ffe, np.tile(np.eye(rxeq.FFE_TAPS)[rxeq.FFE_MAIN], (4, 1)))
+    assert np.all(chain.eq.dfe == 0.0)
+
+
+def test_canceller_steps_in_register_terms():
+    chain = model.ReceiveChain("5g")
+    chain._controls(model.ST_ECHO)
+    assert chain.canceller.mu_echo == 2.0**-2
+    chain.state_prev = model.ST_ECHO
+    chain._controls(model.ST_NEXT)
+    assert chain.canceller.mu_echo == 2.0**-3
+    assert chain.canceller.mu_next == 2.0**-2
+    chain.state_prev = model.ST_NEXT
+    chain._controls(model.ST_DATA)
+    assert chain.canceller.mu_echo == 2.0**-14
+    assert chain.canceller.delay == 5
+    assert model.ReceiveChain("2g5").canceller.delay == 4
