@@ -321,7 +321,8 @@ finds when it next tests the condition.
      - 11:0
      - ``TARGET``
      - 0x340
-     - AGC output level target, in the AGC gain format (u3.9)
+     - mean magnitude of the AGC output that the gain adapts to, u4.8 in units
+       of the equalizer input (a quarter of a level)
    * - ``TIMING``
      - 9:0
      - ``PHASE_CODE``
