@@ -1,0 +1,131 @@
+Mutation testing
+================
+
+We measure whether the tests catch faults by planting one-line faults in a copy
+of the RTL and running the test that should catch each one. The faults are kept
+in one table, ``dv/mutants/mutants.csv``, which is committed before any run.
+Every row is a deliberate test bug for a copy of the design in
+``build/mutants/<id>/`` and is never applied to the product RTL.
+
+Drawing the table
+-----------------
+
+The table is drawn once, across the RTL units (``rtl/*/`` without the package,
+the include folder, the memory models and generated constant tables):
+
+.. code-block:: sh
+
+   python3 dv/mutants/draw.py --count 30 --seed N > dv/mutants/mutants.csv
+
+A later draw only adds rows, numbered after the last one, and never redraws a
+line that is already in the table:
+
+.. code-block:: sh
+
+   python3 dv/mutants/draw.py --count 10 --seed M --append >> dv/mutants/mutants.csv
+
+The script lists every logic line that can carry a fault, sorts the lines into
+control and datapath, and draws half of the rows from each list with ``shuf``.
+The random source of ``shuf`` is a byte stream derived from the seed, so a draw
+is repeatable. Declarations, assertion macros, generate constructs and lint
+sinks for unused bits are never drawn.
+
+A line counts as control when it holds a condition, a case or a signal of
+control by its name (state, valid, enable, start, done, request, count, address,
+swap, armed, abort and the like). Every other line counts as datapath. The
+class is stored in the row, so it can be reviewed.
+
+Each line gets one fault. The script first picks an operator among those that
+apply to the line, then one place on the line, both from the seed:
+
+==============  ==========================================================
+Operator        Fault
+==============  ==========================================================
+``eq_ne``       ``==`` and ``!=`` swapped
+``relational``  ``<`` and ``<=`` or ``>`` and ``>=`` swapped
+``add_sub``     binary ``+`` and ``-`` swapped
+``and_or``      ``&&`` and ``||`` or ``&`` and ``|`` swapped
+``constant``    a literal one larger (``1'b0`` and ``1'b1`` swapped)
+``invert``      an ``if`` condition negated, or a ``!`` dropped
+``drop_term``   one operand of a sum or of a logic or bitwise chain dropped
+``stuck``       a control signal assigned zero
+==============  ==========================================================
+
+=========  ==================================================================
+Column     Meaning
+=========  ==================================================================
+``id``     row name, ``m01`` upwards
+``file``   RTL file, relative to the repository root
+``line``   line number in that file
+``old``    the line as drawn, which must still match when the row is run
+``new``    the line with its fault
+``unit``   RTL folder of the file
+``kind``   ``control`` or ``datapath``
+``test``   name of the test in ``dv/tests.list`` that must catch the fault
+=========  ==================================================================
+
+The test comes from the unit (for example ``thp_s1`` for the THP and
+``ram_wrappers_s1`` for the RAM wrappers). A row whose unit has no test yet gets
+``none`` until a test is named for it.
+
+Running
+-------
+
+``make mutants`` runs the rows of the units listed in
+``dv/mutants/enabled.list``. A unit is listed once its own tests pass.
+``make mutants MUTANTS="m03 m07"`` runs the named rows whatever their unit.
+The runner first runs each needed test on an unchanged copy, then for each row
+copies ``rtl``, ``dv`` and ``sw`` to ``build/mutants/<id>/``, applies the row and
+runs its test with the simulator command and test list of ``make test``. Two
+runs go at a time.
+
+==================  =============================================================
+Verdict             Meaning
+==================  =============================================================
+killed              the test ran to its end line and failed, or the bench's own
+                    cycle watchdog fired
+survived            the test passed
+timeout             the test ran past its wall-clock limit, which is not a kill
+no result           the test ended without its end line, for example on a build
+                    error, which is not a kill
+line gone           the line no longer matches ``old``, so the row must leave
+baseline fails      the test fails on the unchanged design, so the unit is not
+                    ready
+==================  =============================================================
+
+The target fails unless every row is killed or listed in
+``dv/mutants/survivors.csv`` (columns ``id``, ``verdict``, ``reason``). A
+survivor is listed as ``equivalent`` once an equivalence check shows it, or as
+``waived`` with its reason. At most two rows may be waived. A surviving row
+otherwise needs a new test.
+
+The equivalence check runs eqy on the module of the mutated file, against the
+same module unchanged, with every other source from ``rtl/abt.f``:
+
+.. code-block:: sh
+
+   python3 dv/mutants/equiv.py m17
+
+It writes its work to ``build/mutants/eqy/<id>/`` and prints ``PASS`` only for a
+proof of equivalence. A fault in a reset value is never equivalent in this
+check, so such a survivor needs a test.
+
+Trial run
+---------
+
+We tried the scripts on provisional draws of 30 rows from the THP, converter
+and common units, written to ``build/``. The committed table is drawn later over
+every unit.
+
+* In the first draw 25 rows were killed. Four survived and one gave no result,
+  all in generate loops and generate conditions of the RAM and synchronizer
+  wrappers. Such lines are no longer drawn, because the fault either stops
+  elaboration or changes an unused bank.
+* In the second draw (seed 11) 26 rows were killed and 4 survived. Two THP
+  survivors were proved equivalent by eqy: a cast to 14 bits before a sign
+  extension to 15 bits, and one more pass of a loop that only writes past the
+  end of an array. The two converter survivors (the reset value of
+  ``err_valid_q`` and ``agc_enable`` dropped from ``gain_may_change_q``) were
+  not analysed further.
+
+Each trial took about 30 s with two runs at a time.

@@ -1,0 +1,80 @@
+#!/usr/bin/env python3
+"""Check with eqy that a surviving mutant is equivalent to the unchanged design."""
+
+import argparse
+import re
+import shutil
+import subprocess
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+import run  # noqa: E402
+
+
+def sources(file_list):
+    """Include folders and source files of a file list, as absolute paths."""
+    includes, files = [], []
+    for raw in (ROOT / file_list).read_text().splitlines():
+        line = raw.split("//", 1)[0].strip()
+        if line.startswith("+incdir+"):
+            includes.append(str(ROOT / line[len("+incdir+"):]))
+        elif line:
+            files.append(str(ROOT / line))
+    return includes, files
+
+
+def top_of(row):
+    text = (ROOT / row["file"]).read_text()
+    match = re.search(r"^\s*module\s+(\w+)", text, re.MULTILINE)
+    return match.group(1) if match else f"abt_{row['unit']}"
+
+
+def script(includes, files, top):
+    words = ["read_slang", "-DSYNTHESIS"] + [f"-I{path}" for path in includes] + files
+    return f"{' '.join(words)} --top {top}\nprep -top {top}\nasync2sync\n"
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("id", help="row of the mutant table")
+    parser.add_argument("--table", type=Path, default=ROOT / "dv" / "mutants" / "mutants.csv")
+    parser.add_argument("--files", default="rtl/abt.f", help="file list of the design")
+    parser.add_argument("--out", type=Path, default=ROOT / "build" / "mutants" / "eqy")
+    parser.add_argument("--depth", type=int, default=5)
+    parser.add_argument("--limit", type=int, default=1200, help="seconds")
+    args = parser.parse_args()
+
+    rows = [row for row in run.read_csv(args.table) if row["id"] == args.id]
+    if not rows:
+        raise SystemExit(f"no row {args.id} in {args.table}")
+    row = rows[0]
+    work = (args.out / row["id"]).resolve()
+    if work.exists():
+        shutil.rmtree(work)
+    mutated = work / "gate" / row["file"]
+    mutated.parent.mkdir(parents=True)
+    shutil.copy(ROOT / row["file"], mutated)
+    if not run.apply(work / "gate", row):
+        raise SystemExit(f"{row['id']}: line {row['line']} of {row['file']} no longer matches")
+
+    includes, files = sources(args.files)
+    gate_files = [str(mutated) if Path(path) == ROOT / row["file"] else path for path in files]
+    top = top_of(row)
+    config = work / f"{row['id']}.eqy"
+    config.write_text(f"[gold]\n{script(includes, files, top)}\n[gate]\n{script(includes, gate_files, top)}\n"
+                      f"[strategy sat]\nuse sat\ndepth {args.depth}\n")
+    try:
+        result = subprocess.run(["eqy", "-f", config.name], cwd=work, timeout=args.limit,
+                                stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+        status = "PASS" if result.returncode == 0 else f"FAIL (exit {result.returncode})"
+        (work / "eqy.log").write_text(result.stdout)
+    except subprocess.TimeoutExpired:
+        status = "TIMEOUT"
+    print(f"{status}  {row['id']}  {row['file']}:{row['line']}  {top}  log {work / 'eqy.log'}")
+    return 0 if status == "PASS" else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,179 @@
+#!/usr/bin/env python3
+"""Apply each mutant of the table to a copy of the tree, run its test and report killed or survived."""
+
+import argparse
+import concurrent.futures
+import csv
+import os
+import shutil
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(ROOT / "dv"))
+import run_tests  # noqa: E402
+
+COPIED = ["rtl", "dv", "sw"]
+
+
+def read_csv(path):
+    if not path.exists():
+        return []
+    lines = [line for line in path.read_text().splitlines() if line.strip() and not line.startswith("#")]
+    return list(csv.DictReader(lines))
+
+
+def read_list(path):
+    if not path.exists():
+        return set()
+    return {line.split("#", 1)[0].strip() for line in path.read_text().splitlines()} - {""}
+
+
+def make_copy(dest):
+    if dest.exists():
+        shutil.rmtree(dest)
+    dest.mkdir(parents=True)
+    for name in COPIED:
+        if (ROOT / name).exists():
+            shutil.copytree(ROOT / name, dest / name, ignore=shutil.ignore_patterns("__pycache__"))
+    # Benches read generated vectors from build/ by relative path.
+    (dest / "build").symlink_to(ROOT / "build")
+
+
+def apply(dest, row):
+    """Replace the row's line in the copy. False if the line is no longer there."""
+    path = dest / row["file"]
+    if not path.exists():
+        return False
+    lines = path.read_text().split("\n")
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index] != row["old"]:
+        return False
+    lines[index] = row["new"]
+    path.write_text("\n".join(lines))
+    return True
+
+
+def simulate(dest, test, sim, sim_options):
+    """Verdict of run_tests (None for a pass), whether the bench ran to its end line, and seconds."""
+    workdir = dest / "sim" / test["name"]
+    workdir.mkdir(parents=True, exist_ok=True)
+    log_path = dest / f"{test['name']}.log"
+    command = run_tests.command_for(test, sim, workdir.resolve(), sim_options)
+    start = time.monotonic()
+    with open(log_path, "w") as log:
+        process = subprocess.Popen(command, cwd=dest, stdout=log, stderr=subprocess.STDOUT,
+                                   stdin=subprocess.DEVNULL, start_new_session=True)
+        try:
+            returncode = process.wait(timeout=test["timeout"])
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, 9)
+            process.wait()
+            returncode = None
+    text = log_path.read_text(errors="replace")
+    ended = bool(run_tests.PASS_LINE.search(text) or run_tests.FAIL_LINE.search(text))
+    return run_tests.verdict(test, returncode, text), ended, time.monotonic() - start
+
+
+def run_mutant(row, test, sim, sim_options, out):
+    dest = out / row["id"]
+    make_copy(dest)
+    if not apply(dest, row):
+        return row, "line gone", ""
+    reason, ended, seconds = simulate(dest, test, sim, sim_options)
+    if reason == "timeout":
+        return row, "timeout", f"{seconds:.0f} s"
+    if reason is None:
+        return row, "survived", f"{seconds:.0f} s"
+    if not ended:
+        return row, "no result", f"{reason}, the bench did not run to its end, log {dest / test['name']}.log"
+    return row, "killed", reason
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    here = ROOT / "dv" / "mutants"
+    parser.add_argument("--table", type=Path, default=here / "mutants.csv")
+    parser.add_argument("--enabled", type=Path, default=here / "enabled.list")
+    parser.add_argument("--survivors", type=Path, default=here / "survivors.csv")
+    parser.add_argument("--list", type=Path, default=ROOT / "dv" / "tests.list")
+    parser.add_argument("--out", type=Path, default=ROOT / "build" / "mutants")
+    parser.add_argument("--sim", required=True, help="simulator command template")
+    parser.add_argument("--sim-option", action="append", default=[],
+                        help="NAME=OPTIONS for a test list's @NAME, as for the test runner")
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--ids", nargs="*", help="run only these rows, enabled or not")
+    args = parser.parse_args()
+
+    rows = read_csv(args.table)
+    if args.ids:
+        rows = [row for row in rows if row["id"] in args.ids]
+    else:
+        enabled = read_list(args.enabled)
+        rows = [row for row in rows if row["unit"] in enabled]
+    if not rows:
+        print("no mutants to run")
+        return 1
+    tests = {test["name"]: test for test in run_tests.parse_list(args.list)}
+    sim_options = dict(item.split("=", 1) for item in args.sim_option)
+    out = args.out.resolve()
+    out.mkdir(parents=True, exist_ok=True)
+
+    results = []
+    runnable = []
+    for row in rows:
+        if row["test"] not in tests:
+            results.append((row, "no test", row["test"]))
+        else:
+            runnable.append(row)
+
+    # A kill only counts against a test that passes on the unchanged design.
+    baseline = {}
+    names = sorted({row["test"] for row in runnable})
+    base = out / "baseline"
+    make_copy(base)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        for name, (reason, _, seconds) in zip(names, pool.map(
+                lambda name: simulate(base, tests[name], args.sim, sim_options), names)):
+            baseline[name] = reason
+            state = "passes" if reason is None else f"FAILS ({reason})"
+            print(f"baseline  {name}  {state}  ({seconds:.0f} s)", flush=True)
+    for row in list(runnable):
+        if baseline[row["test"]] is not None:
+            results.append((row, "baseline fails", row["test"]))
+            runnable.remove(row)
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        futures = [pool.submit(run_mutant, row, tests[row["test"]], args.sim, sim_options, out) for row in runnable]
+        for future in concurrent.futures.as_completed(futures):
+            row, state, detail = future.result()
+            results.append((row, state, detail))
+            print(f"{state.upper():9} {row['id']}  {row['file']}:{row['line']}  {row['test']}  {detail}",
+                  flush=True)
+
+    survivors = {row["id"]: row for row in read_csv(args.survivors)}
+    waived = [key for key, row in survivors.items() if row["verdict"] == "waived"]
+    counts = {}
+    problems = []
+    for row, state, detail in sorted(results, key=lambda item: item[0]["id"]):
+        counts[state] = counts.get(state, 0) + 1
+        if state == "killed":
+            continue
+        if state in ("survived", "timeout") and row["id"] in survivors:
+            continue
+        problems.append(f"{row['id']} {state} {detail}".rstrip())
+    if len(waived) > 2:
+        problems.append(f"{len(waived)} waived survivors, at most 2 are allowed")
+
+    summary = ", ".join(f"{count} {state}" for state, count in sorted(counts.items()))
+    (out / "summary.txt").write_text(summary + "\n" + "\n".join(problems) + "\n")
+    print(summary)
+    for problem in problems:
+        print(f"needs attention: {problem}")
+    return 1 if problems else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
