@@ -98,8 +98,9 @@ module abt_snap_fv
   );
 
   // ENVIRONMENT
-  // The trace starts in reset, the programmed partition count is 1 to 8, and the
-  // rate of the time base only changes in reset.
+  // The trace starts in reset, the programmed partition count is 1 to 8, no cycle
+  // carries both a capture and a restore request, and the rate of the time base only
+  // changes in reset.
   logic first_q = 1'b1;
 
   always_ff @(posedge clk_i) begin
@@ -111,6 +112,8 @@ module abt_snap_fv
       assume (!rst_ni);
     end
     assume (echo_parts_i >= 4'd1 && echo_parts_i <= 4'd8);
+    // The sequencer raises at most one request to the store in a cycle, and asserts it.
+    assume (!(capture_i && restore_i));
 `ifdef SNAP_FV_NO_CAPTURE
     // Ownership has a proof of its own, so this one starts no capture.
     assume (!capture_i);

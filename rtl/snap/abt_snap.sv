@@ -380,6 +380,7 @@ module abt_snap
   `ABT_ASSERT_IMPLY(crc_owner_covers_capture, cap_busy, cap_crc_owner)
   `ABT_ASSERT_IMPLY(crc_free_for_verify, ver_busy, !cap_crc_owner)
   `ABT_ASSERT_IMPLY(no_request_while_busy, engine_busy, !capture_i && !restore_i)
+  `ABT_ASSERT(one_request_at_a_time, !(capture_i && restore_i))
   `ABT_ASSERT_ONEHOT0(one_job, {cap_job.capture, load_job.restore})
   `ABT_ASSERT_NEXT(window_ack_once, win_ack_q, !win_ack_q)
   `ABT_ASSERT_IMPLY(window_idle_when_busy, engine_busy, !win_en)
