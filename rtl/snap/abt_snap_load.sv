@@ -86,8 +86,33 @@ module abt_snap_load
     return ID_W'(int'(group) * NUM_RES_STREAMS + stream);
   endfunction
 
+  // LANE MAP
+  // Pair and partition of every lane number come from constant tables, so no divider is
+  // built. Numbers past the last lane map to zero.
+  typedef logic [2**ID_W-1:0][PAIR_W-1:0] lane_pair_t;
+  typedef logic [2**ID_W-1:0][PART_W-1:0] lane_part_t;
+
+  function automatic lane_pair_t lane_pair_table();
+    lane_pair_t table_value = '0;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      table_value[lane] = PAIR_W'(lane / NUM_PARTS);
+    end
+    return table_value;
+  endfunction
+
+  function automatic lane_part_t lane_part_table();
+    lane_part_t table_value = '0;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      table_value[lane] = PART_W'(lane % NUM_PARTS);
+    end
+    return table_value;
+  endfunction
+
+  localparam lane_pair_t LanePair = lane_pair_table();
+  localparam lane_part_t LanePart = lane_part_table();
+
   function automatic logic lane_active(rate_e rate, logic [3:0] parts, logic [ID_W-1:0] lane);
-    return part_active(rate, parts, PART_W'(lane % ID_W'(NUM_PARTS)));
+    return part_active(rate, parts, LanePart[lane]);
   endfunction
 
   assign block_penultimate = timebase_i.cycle ==
@@ -148,8 +173,8 @@ module abt_snap_load
               end else begin
                 state_q       <= LoadGroups;
                 job_q.restore <= 1'b1;
-                job_q.pair    <= PAIR_W'(first_lane / ID_W'(NUM_PARTS));
-                job_q.part    <= PART_W'(first_lane % ID_W'(NUM_PARTS));
+                job_q.pair    <= LanePair[first_lane];
+                job_q.part    <= LanePart[first_lane];
                 job_q.epoch   <= TAG_EPOCH_W'(timebase_i.epoch + 1'b1);
                 if (state_q == LoadGroups) begin
                   group_q <= group_q + 1'b1;
@@ -238,8 +263,8 @@ module abt_snap_load
           stream_active_q[stream]    <= active;
           stream_exp_q[stream]       <= active ? XF_EXP_W'(next_exp_q[stream] - XF_EXP_W'(4)) : '0;
           stream_tag_q[stream].kind  <= XF_RES_FFT;
-          stream_tag_q[stream].pair  <= PAIR_W'(lane / ID_W'(NUM_PARTS));
-          stream_tag_q[stream].part  <= PART_W'(lane % ID_W'(NUM_PARTS));
+          stream_tag_q[stream].pair  <= LanePair[lane];
+          stream_tag_q[stream].part  <= LanePart[lane];
           stream_tag_q[stream].epoch <= job_q.epoch;
         end
       end
