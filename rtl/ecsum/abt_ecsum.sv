@@ -40,8 +40,10 @@ module abt_ecsum
     logic [RxWordW-1:0]     rx;
   } align_word_t;
 
+  // Slot a number of blocks back, modulo ALIGN_BLOCKS, with one compare and no divider.
   function automatic logic [SlotW-1:0] slot_back(logic [SlotW-1:0] slot, int unsigned blocks);
-    return SlotW'((int'(slot) + ALIGN_BLOCKS - blocks) % ALIGN_BLOCKS);
+    return (int'(slot) >= int'(blocks)) ? SlotW'(int'(slot) - int'(blocks))
+                                        : SlotW'(int'(slot) + ALIGN_BLOCKS - int'(blocks));
   endfunction
 
   // RECEIVE WRITE
