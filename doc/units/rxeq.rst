@@ -154,10 +154,10 @@ Start-up
 --------
 
 The block gets no reference sequence from the PCS, so training is decision
-directed from the first symbol. The DFE adapts in TIMING as well as in EQ,
-whenever the FFE adapts (``ctl_i.state`` is ``ST_TIMING`` and
-``ctl_i.ffe_adapt`` is high), although the control word enables only the FFE
-there. On the 100 m channel the eye is closed at first. The DFE sees white
+directed from the first symbol. The DFE adapts in TIMING as well as in EQ.
+The sequencer sets ``ctl_i.dfe_adapt`` in TIMING, and the unit also adapts the
+DFE whenever the FFE adapts there (``ctl_i.state`` is ``ST_TIMING`` and
+``ctl_i.ffe_adapt`` is high), so both enables agree. On the 100 m channel the eye is closed at first. The DFE sees white
 decisions, learns the long post-cursor tail within a few thousand symbols and
 opens the eye. An FFE trained alone is slower, and in earlier runs of the study
 with a simpler model 3 of 48 pairs at 5G settled with the polarity inverted.

@@ -84,8 +84,10 @@ precoder set is withdrawn from then on. Block-end decisions in either cycle
 are dropped, and so is any command pulse seen up to IDLE. The modes are kept.
 
 A stop keeps the snapshot. A valid snapshot stays valid, and a stop during a
-restore leaves it valid. A capture cleared the old snapshot at its boundary,
-so a stop during a capture aborts it and leaves no valid snapshot.
+restore leaves it valid. The store clears the old snapshot when it starts a
+capture, so a stop during a capture aborts it and leaves no valid snapshot. A
+stop in the boundary cycle cancels the capture before the store starts it, and
+the old snapshot stays valid.
 
 The stop takes two cycles because the restore streams of the store must have
 stopped before the state leaves RESTORE, and ``snap_abort_o`` is registered.
@@ -111,8 +113,10 @@ Modes
 ``rate``, ``role`` and ``echo_parts`` are sampled from ``cfg_i`` at the block
 end that leaves IDLE on ``cmd.start`` and at every fallback, and drive
 ``ctl_o.rate``, ``ctl_o.role`` and ``ctl_o.echo_parts``. ``echo_parts`` of 0 is
-taken as 1 and above 8 as 8. A retrain request compares ``cfg_i`` with the
-running modes at the block end that acts on it.
+taken as 1 and above 8 as 8. At the block end that accepts a retrain request
+the modes are sampled again and compared with the running ones, which are the
+modes of the stored header. A difference refuses the restore (case 2 under
+Fast retrain), because a restore runs at the running rate.
 
 Control word
 ------------
@@ -126,7 +130,7 @@ AGC                yes                                      hold freq      cance
 ECHO                                  yes                   hold freq      cancelled
 NEXT                                  yes  yes              hold freq      cancelled
 SILENT   yes                                                off            cancelled
-TIMING                   first                  yes         track          cancelled
+TIMING                   first                  yes   yes   track          cancelled
 EQ                                              yes   yes   track          cancelled
 EXCHANGE                                        yes   yes   track          cancelled
 DATA               yes                yes  yes  yes         track          slicer
@@ -203,9 +207,13 @@ every ``capture_period`` blocks. It starts only at a healthy block end:
 * no retrain request seen by that block end.
 
 A command waits for the next healthy block end. A periodic request that meets
-an unhealthy one is dropped until the next period. ``snap_capture_o`` is high
-in the first cycle of the capture block (the capture boundary), and every loop
-is frozen from that cycle until ``snap_done_i``.
+an unhealthy one is dropped until the next period. Every loop is frozen from
+the first cycle of the capture block (the capture boundary) until
+``snap_done_i``. ``snap_capture_o`` is high in the second cycle of that block,
+and only when no retrain request and no stop came in the boundary cycle. The
+store is started one cycle late so that such a request still finds the old
+snapshot valid. A cancelled capture lifts the freeze in the next cycle, and a
+command capture is not retried.
 
 The sequencer takes the capture length from ``snap_done_i`` alone. The store
 issues one capture job per block, so a capture lasts one block per active
@@ -222,19 +230,22 @@ counts only in DATA. At the block end the sequencer takes the first case that
 applies:
 
 #. A post-restore check is pending: fallback.
-#. ``cfg_i`` modes differ from the running ones: fallback. A running capture is
-   aborted and the snapshot stays invalid.
+#. ``cfg_i`` modes differ from the running ones: RESTORE without a store job.
+   A running capture is aborted and leaves no valid snapshot, and a valid
+   snapshot is kept. At the end of that block the restore is refused with
+   ``IRQ_RESTORE_REFUSED`` and a fallback, which samples the modes again and
+   trains in the new ones.
 #. A capture is running: RESTORE without verify or load. The freeze stays on
    until ``snap_done_i``, and DATA follows after the six refill blocks.
 #. A snapshot is valid: RESTORE with ``snap_restore_o`` in its first cycle.
 #. Otherwise: fallback.
 
-A request seen up to and including the last cycle of the block before a capture
-boundary counts as before it. The capture is not started, the old snapshot stays
-valid and case 4 applies. From the boundary cycle on, case 3 applies.
+A request seen up to and including the boundary cycle counts as before the
+capture boundary. The capture is not started, the old snapshot stays valid and
+case 4 applies. From the second cycle of the capture block on, case 3 applies.
 
 In RESTORE, ``snap_refuse_i`` gives ``IRQ_RESTORE_REFUSED`` and a fallback at
-the block end. After ``snap_pass_i`` six blocks pass for the canceller and
+the block end, as a mode change does. After ``snap_pass_i`` six blocks pass for the canceller and
 equalizer pipelines to refill, and DATA is entered with ``IRQ_RESTORE_DONE``.
 
 After a restore the post-restore check runs at every block end in DATA. It
@@ -300,7 +311,7 @@ Event                    Raised
 ``IRQ_TIMEOUT``          with a timeout fallback
 ``IRQ_FALLBACK``         with every fallback
 ``IRQ_RESTORE_DONE``     on entry to DATA from RESTORE
-``IRQ_RESTORE_REFUSED``  with the fallback after ``snap_refuse_i``
+``IRQ_RESTORE_REFUSED``  with the fallback after ``snap_refuse_i`` or a mode change
 ``IRQ_CAPTURE_DONE``     on ``snap_done_i`` during a capture
 ``IRQ_FREEZE_LIMIT``     when a pair reaches ``freeze_limit`` in DATA
 ``IRQ_FREQ_LOCK``        when ``freq_lock_i`` rises
@@ -324,7 +335,7 @@ Port                        Dir   Function
 ``pcs_rx_precode_i``        in    PCS announcement of the partner's first precoded symbol
 ``pcs_retrain_i``           in    PCS retrain request
 ``snap_*_i``                in    snapshot store state and verdicts
-``snap_capture_o``          out   start a capture at this boundary
+``snap_capture_o``          out   start a capture, second cycle of the block
 ``snap_restore_o``          out   start a verify and load
 ``snap_abort_o``            out   stop the running capture or restore
 ``timebase_o``              out   time base
@@ -337,7 +348,9 @@ Verification
 ------------
 
 The sequencer carries assertions on the time base, the state change timing,
-the snapshot requests and the freeze during a capture.
+the snapshot requests and the freeze during a capture. The time base checks
+that look back one cycle skip the first edge after a reset, because a reset
+pulse shorter than a cycle is never seen by ``disable iff``.
 
 ``dv/unit/seq/tb_abt_seq.sv`` checks the control word in every cycle against
 the table above, with a model of the snapshot store that answers like the
@@ -352,8 +365,11 @@ master and a slave at 5G from IDLE to DATA and checks:
   boundary, and adaptation frozen through every capture,
 * fast retrain by ``pcs_retrain_i`` and ``cmd.retrain`` at three block phases
   (worst 1,345 cycles at 5G as the testbench counts them, against 1,536),
-* a request in the last cycle before a capture boundary (restore, no capture)
-  and right after it (no restore, DATA within seven blocks, freeze kept),
+* a request in the last cycle before a capture boundary and in the boundary
+  cycle (restore, no capture, the loops frozen only in the boundary cycle, the
+  snapshot kept), and in the cycle after it (no restore, DATA within seven
+  blocks, freeze kept), with every freeze at a block start matched by a
+  capture start or a cancelling request in the next cycle,
 * retrain requests in the verify, load and refill phases of a restore and in
   its last cycle (DATA after exactly 20 blocks, no second restore, no
   fallback),
@@ -365,13 +381,17 @@ master and a slave at 5G from IDLE to DATA and checks:
   snapshot kept otherwise, no fallback event, and a start in the cycle after
   the stop ignored,
 * a failed post-restore check, a retrain during the check, a refused restore,
-  a rate change with a capture running, an ECHO timeout and a freeze limit.
+  a rate change with and without a capture running (RESTORE for one block
+  without a store job, then ``IRQ_RESTORE_REFUSED`` and a fallback at the new
+  rate, the capture aborted), an ECHO timeout and a freeze limit,
+* a reset pulse of 0.9 ns between two clock edges in IDLE, after which the
+  time base restarts at block 0 and a master trains to DATA again.
 
 It runs as ``seq_s1`` and passes. Nine one-line faults in the stop, command
 and AGC logic were each caught by it.
 
 Synthesis of the unit alone at 2.5 ns on the slow corner, with 30% of the
-period as input and output delay, gives 2,318 cells, 279 of them flops,
-333 um2, and meets the clock on the layout estimate. The longest path runs
+period as input and output delay, gives 2,345 cells, 281 of them flops,
+336 um2, and meets the clock on the layout estimate with 14 ps to spare. The longest path runs
 from ``mse_i`` into the control word register. The unit has no multipliers
 and no RAM.

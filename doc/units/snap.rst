@@ -112,8 +112,14 @@ Capture
 
 A capture starts on ``capture_i`` and takes ``ctl_i.rate``, ``role`` and
 ``echo_parts``, ``timebase_i.epoch`` and ``mse_lt_i`` in that cycle. The
-sequencer raises ``capture_i`` in the first cycle of the block that is the
-capture boundary and keeps every loop frozen until ``done_o``. The steps are:
+sequencer freezes every loop from the first cycle of the capture block (the
+capture boundary) until ``done_o``, and raises ``capture_i`` in the second
+cycle of that block. A retrain request or a stop in the boundary cycle cancels
+the capture before ``capture_i``, and because the store changes nothing before
+``capture_i`` the old snapshot and ``valid_o`` stay as they were. The epoch is
+the same in both cycles. The pair records end 58 cycles after ``capture_i``, so
+at 5G the first capture job is still issued at the end of the boundary block.
+The steps are:
 
 #. The header row is written with all bits zero, which clears the mark, and
    ``valid_o`` falls.
@@ -238,7 +244,7 @@ Ports
 ============================ ===== ================================================
 Port                         Dir   Function
 ============================ ===== ================================================
-``capture_i``                in    start a capture at this boundary
+``capture_i``                in    start a capture, second cycle of the block
 ``restore_i``                in    start a verify and load
 ``abort_i``                  in    stop the running capture, verify or load
 ``busy_o``                   out   capture, verify or load running

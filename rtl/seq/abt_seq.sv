@@ -82,6 +82,7 @@ module abt_seq
   logic                       stop_now;
   logic                       proceed_seen;
   logic                       retrain_seen;
+  logic                       retrain_now;  // request in this cycle
   logic                       stopping;
   logic                       pass_seen;
   logic                       refuse_seen;
@@ -92,11 +93,15 @@ module abt_seq
   // CAPTURE, RESTORE AND CHECK
   logic                       capturing_q;
   logic                       capture_start;
+  logic                       capture_arm_q;  // capture boundary, start not yet issued
+  logic                       capture_cancel;
   logic                       capture_healthy;
   logic       [   CountW-1:0] period_blocks_q;
   logic                       refill_active_q;
   logic       [          3:0] refill_blocks_q;
   logic                       skip_load_q;
+  logic                       mode_refuse_q;  // RESTORE entered with changed modes
+  logic                       restore_running;
   logic                       check_pending_q;
   logic       [   CountW-1:0] check_blocks_q;
   logic                       check_pass;
@@ -114,6 +119,7 @@ module abt_seq
   logic                       refused;
   logic                       check_fail;
   logic                       restore_skip;
+  logic                       mode_refuse;
   logic                       go_data;
   logic                       freq_lock_q;
 
@@ -160,7 +166,8 @@ module abt_seq
 
   assign start_seen   = start_q || cmd_i.start;
   assign proceed_seen = proceed_q || cmd_i.proceed;
-  assign retrain_seen = retrain_q || cmd_i.retrain || pcs_retrain_i || freeze_limit_hit;
+  assign retrain_now  = cmd_i.retrain || pcs_retrain_i || freeze_limit_hit;
+  assign retrain_seen = retrain_q || retrain_now;
   assign pass_seen    = pass_q || snap_pass_i;
   assign refuse_seen  = refuse_q || snap_refuse_i;
   assign committed    = armed_seen_q && !thp_armed_i;
@@ -296,6 +303,7 @@ module abt_seq
     refused       = 1'b0;
     check_fail    = 1'b0;
     restore_skip  = 1'b0;
+    mode_refuse   = 1'b0;
     restore_start = 1'b0;
     abort         = 1'b0;
     capture_start = 1'b0;
@@ -381,8 +389,12 @@ module abt_seq
             check_fail = 1'b1;
             fallback   = 1'b1;
           end else if (retrain_seen) begin
-            if (check_pending_q || modes_differ) begin
+            if (check_pending_q) begin
               fallback = 1'b1;
+            end else if (modes_differ) begin
+              state_d     = ST_RESTORE;
+              mode_refuse = 1'b1;
+              abort       = capturing_q;
             end else if (capturing_q) begin
               state_d      = ST_RESTORE;
               restore_skip = 1'b1;
@@ -398,7 +410,7 @@ module abt_seq
         end
 
         ST_RESTORE: begin
-          if (refuse_seen && !refill_active_q) begin
+          if (mode_refuse_q || (refuse_seen && !refill_active_q)) begin
             refused  = 1'b1;
             fallback = 1'b1;
           end else if (refill_active_q && (refill_blocks_q == 4'(RefillBlocks - 1))) begin
@@ -427,14 +439,14 @@ module abt_seq
       if (fallback) begin
         state_d = ST_LISTEN;
         modes_d = modes_cfg;
-        abort   = capturing_q || ((state_q == ST_RESTORE) && !skip_load_q);
+        abort   = capturing_q || restore_running;
       end
     end
 
     // The stop aborts a running capture or restore in its first cycle and
     // enters IDLE in the next, with the modes kept.
     if (stop_now) begin
-      abort = capturing_q || ((state_q == ST_RESTORE) && !skip_load_q);
+      abort = (capturing_q && !capture_arm_q) || restore_running;
     end
     if (stop_q) begin
       state_d = ST_IDLE;
@@ -461,13 +473,21 @@ module abt_seq
 
   // A capture command waits for a healthy boundary. A periodic capture that
   // meets an unhealthy boundary is dropped until the next period.
+  // The loops freeze in the boundary cycle, but the store is started one cycle
+  // later, so that a retrain request or a stop in the boundary cycle still
+  // cancels the capture and leaves the old snapshot valid.
+  assign capture_cancel = capture_arm_q && (retrain_now || stopping);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       capture_cmd_q   <= 1'b0;
       capture_auto_q  <= 1'b0;
       period_blocks_q <= '0;
       capturing_q     <= 1'b0;
+      capture_arm_q   <= 1'b0;
     end else begin
+      capture_arm_q <= capture_start;
+
       if (state_change || capture_start) begin
         capture_cmd_q  <= 1'b0;
         capture_auto_q <= 1'b0;
@@ -490,7 +510,7 @@ module abt_seq
 
       if (capture_start) begin
         capturing_q <= 1'b1;
-      end else if (snap_done_i || abort) begin
+      end else if (snap_done_i || abort || capture_cancel) begin
         capturing_q <= 1'b0;
       end
     end
@@ -503,6 +523,7 @@ module abt_seq
       refill_active_q <= 1'b0;
       refill_blocks_q <= '0;
       skip_load_q     <= 1'b0;
+      mode_refuse_q   <= 1'b0;
       check_pending_q <= 1'b0;
       check_blocks_q  <= '0;
       from_restore_q  <= 1'b0;
@@ -511,6 +532,7 @@ module abt_seq
         refill_active_q <= restore_skip;
         refill_blocks_q <= '0;
         skip_load_q     <= restore_skip;
+        mode_refuse_q   <= mode_refuse;
       end else if (block_last && (state_q == ST_RESTORE)) begin
         if (refill_active_q) begin
           refill_blocks_q <= refill_blocks_q + 1'b1;
@@ -533,9 +555,13 @@ module abt_seq
     end
   end
 
+  // A restore without verify and load, or one refused for its modes, runs no store job.
+  assign restore_running = (state_q == ST_RESTORE) && !skip_load_q && !mode_refuse_q;
+
   // CONTROL WORD
 
-  assign capturing_next = (capturing_q || capture_start) && !snap_done_i && !abort;
+  assign capturing_next = (capturing_q || capture_start) && !snap_done_i && !abort &&
+      !capture_cancel;
   assign reconverge = state_change ? (state_q == ST_RESTORE) : from_restore_q;
 
   abt_seq_ctl #(
@@ -585,7 +611,7 @@ module abt_seq
       ctl_q          <= ctl_d;
       irq_q          <= irq_d;
       freq_lock_q    <= freq_lock_i;
-      snap_capture_q <= capture_start;
+      snap_capture_q <= capture_arm_q && !capture_cancel;
       snap_restore_q <= restore_start;
       snap_abort_q   <= abort;
     end
@@ -613,7 +639,10 @@ module abt_seq
   `ABT_ASSERT_NEXT(stop_enters_idle, stop_q, state_q == ST_IDLE)
   `ABT_ASSERT_NEXT(stop_one_cycle, stop_q, !stop_q)
   `ABT_ASSERT(ctl_state_matches, ctl_q.state == state_q)
-  `ABT_ASSERT_IMPLY(capture_in_data, snap_capture_q, (state_q == ST_DATA) && timebase.blk_start)
+  `ABT_ASSERT_IMPLY(capture_arm_at_start, capture_arm_q, (state_q == ST_DATA) && timebase.blk_start)
+  `ABT_ASSERT_IMPLY(capture_after_start, snap_capture_q,
+                    (state_q == ST_DATA) && (timebase.cycle == CYCLE_W'(1)))
+  `ABT_ASSERT_IMPLY(mode_refuse_no_store_job, mode_refuse_q, !snap_restore_q)
   `ABT_ASSERT_IMPLY(restore_on_entry, snap_restore_q, (state_q == ST_RESTORE) && timebase.blk_start)
   `ABT_ASSERT_IMPLY(silent_states_silent,
                     (state_q == ST_IDLE) || (state_q == ST_LISTEN) || (state_q == ST_SILENT),
@@ -627,5 +656,7 @@ module abt_seq
   `ABT_COVER(cover_stop_in_restore, stop_now && (state_q == ST_RESTORE))
   `ABT_COVER(cover_capture_cancelled,
              block_last && retrain_seen && capture_cmd_q && (state_q == ST_DATA))
+  `ABT_COVER(cover_capture_cancelled_at_boundary, capture_cancel && retrain_now)
+  `ABT_COVER(cover_mode_refuse, mode_refuse)
 
 endmodule

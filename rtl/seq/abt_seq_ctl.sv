@@ -97,6 +97,7 @@ module abt_seq_ctl
       ST_TIMING: begin
         ctl_o.agc_adapt = blocks_i < BlockW'(agc_blocks_i);
         ctl_o.ffe_adapt = 1'b1;
+        ctl_o.dfe_adapt = 1'b1;
         ctl_o.tim_mode  = slave ? TIM_TRACK : TIM_OFF;
       end
       ST_EQ, ST_EXCHANGE: begin

@@ -68,7 +68,9 @@ module abt_seq_timebase
   `ABT_ASSERT_IMPLY(symbol_even_cycles_2g5, running_q && (timebase_q.rate == RATE_2G5),
                     timebase_q.sym_en == !timebase_q.cycle[0])
   `ABT_ASSERT_IMPLY(cycle_in_block, timebase_q.rate == RATE_5G, timebase_q.cycle <= LastCycle5G)
-  `ABT_ASSERT(rate_changes_at_start, $stable(timebase_q.rate) || timebase_q.blk_start)
-  `ABT_ASSERT(epoch_steps_at_start, $stable(timebase_q.epoch) || timebase_q.blk_start)
+  // The look-back checks skip the first edge after a reset, because a reset pulse
+  // shorter than a cycle falls between two edges and disable iff never sees it.
+  `ABT_ASSERT(rate_changes_at_start, !running_q || $stable(timebase_q.rate) || timebase_q.blk_start)
+  `ABT_ASSERT(epoch_steps_at_start, !running_q || $stable(timebase_q.epoch) || timebase_q.blk_start)
 
 endmodule

@@ -155,6 +155,14 @@ module tb_abt_seq;
 
   always @(posedge clk) stop_prev <= cmd.stop && (state != ST_IDLE) && !stop_prev;
 
+  // The loops freeze in a capture boundary cycle before the store is started in
+  // the next one. The monitor accepts such a freeze at a block start and checks
+  // in the next cycle that a capture started or a request cancelled it.
+  bit boundary_freeze = 1'b0;
+  bit request_at_edge = 1'b0;
+
+  always @(posedge clk) request_at_edge <= cmd.retrain || pcs_retrain || cmd.stop;
+
   function automatic int blocks_in_state();
     return int'(16'(timebase.epoch - 16'(entry_epoch)));
   endfunction
@@ -184,13 +192,17 @@ module tb_abt_seq;
     expect_ctl.next_adapt = state inside {ST_NEXT, ST_DATA};
     expect_ctl.ffe_adapt  = (state == ST_LISTEN && slave) ||
         state inside {ST_TIMING, ST_EQ, ST_EXCHANGE, ST_DATA};
-    expect_ctl.dfe_adapt = (state == ST_LISTEN && slave) || state inside {ST_EQ, ST_EXCHANGE};
+    expect_ctl.dfe_adapt = (state == ST_LISTEN && slave) ||
+        state inside {ST_TIMING, ST_EQ, ST_EXCHANGE};
     expect_ctl.err_src = (state inside {ST_DATA, ST_RESTORE}) ? ERR_SLICER : ERR_CANCELLED;
     if (!slave || state inside {ST_IDLE, ST_SILENT}) expect_ctl.tim_mode = TIM_OFF;
     else if (state == ST_LISTEN) expect_ctl.tim_mode = TIM_ACQUIRE;
     else if (state inside {ST_AGC, ST_ECHO, ST_NEXT, ST_RESTORE})
       expect_ctl.tim_mode = TIM_HOLD_FREQ;
     else expect_ctl.tim_mode = TIM_TRACK;
+    boundary_freeze = !frozen && !entry && (state == ST_DATA) && (timebase.cycle == 0) &&
+        (ctl.freeze == '1) && !ctl.echo_adapt;
+    if (boundary_freeze) frozen = 1'b1;
     if (frozen) begin
       {expect_ctl.dc_adapt, expect_ctl.agc_adapt, expect_ctl.echo_adapt, expect_ctl.next_adapt,
        expect_ctl.ffe_adapt, expect_ctl.dfe_adapt} = '0;
@@ -254,6 +266,13 @@ module tb_abt_seq;
         entry_cycle       = cycles;
         $display("%8d: %s -> %s (rate %s)", cycles, last_state.name(), state.name(),
                  timebase.rate.name());
+      end
+      if (monitor_ctl && (state == ST_DATA) && (timebase.cycle == 1)) begin
+        if (snap_capture) begin
+          check(boundary_freeze, "capture not frozen from its boundary cycle");
+        end else if (boundary_freeze) begin
+          check(request_at_edge, "loops frozen at a block start without a capture");
+        end
       end
       if (monitor_ctl) check_ctl(entry);
       check(timebase.blk_start == (timebase.cycle == 0), "blk_start");
@@ -490,8 +509,8 @@ module tb_abt_seq;
     refuse_next = 1'b0;
   endtask
 
-  // Retrain requests in the last cycle of the block before a capture boundary and
-  // in the boundary cycle itself
+  // Retrain requests in the last cycle of the block before a capture boundary, in
+  // the boundary cycle itself and in the cycle after it
   task automatic test_capture_boundary();
     int restores_before = restores;
     int captures_before = captures;
@@ -508,6 +527,26 @@ module tb_abt_seq;
     wait_state(ST_RESTORE, 1, "retrain before the boundary");
     check(captures == captures_before, "capture after a retrain in the boundary cycle");
     check(restores == restores_before + 1, "retrain before the boundary did not restore");
+    wait_state(ST_DATA, 40, "restore");
+    wait_blocks(cfg.restore_window + 1);
+
+    // In the boundary cycle: counts as before it, the old snapshot is restored
+    captures_before = captures;
+    restores_before = restores;
+    check(snap_valid, "no valid snapshot before the boundary-cycle request");
+    wait_blocks(1);
+    pulse("capture");
+    wait_blocks(1);
+    check(ctl.freeze == '1 && !ctl.echo_adapt, "loops not frozen in the capture boundary cycle");
+    pcs_retrain = 1'b1;
+    @(negedge clk);
+    pcs_retrain = 1'b0;
+    check(!snap_capture, "capture started after a retrain in its boundary cycle");
+    check(ctl.echo_adapt, "freeze kept after the capture was cancelled");
+    wait_state(ST_RESTORE, 1, "retrain in the boundary cycle");
+    check(captures == captures_before, "capture after a retrain in the boundary cycle");
+    check(restores == restores_before + 1, "retrain in the boundary cycle did not restore");
+    check(snap_valid, "old snapshot lost by a retrain in the boundary cycle");
     wait_state(ST_DATA, 40, "restore");
     wait_blocks(cfg.restore_window + 1);
 
@@ -534,17 +573,35 @@ module tb_abt_seq;
     wait_blocks(cfg.restore_window + 1);
   endtask
 
-  task automatic test_mode_change();
-    int fallbacks = irq_count[IRQ_FALLBACK];
-    cfg.rate = (timebase.rate == RATE_5G) ? RATE_2G5 : RATE_5G;
-    pulse("capture");
-    while (!snap_capture) @(negedge clk);
-    repeat (10) @(negedge clk);
+  // A retrain with a new rate enters RESTORE, starts no store job, and is refused
+  // at the end of that block. A running capture is aborted.
+  task automatic test_mode_change(bit with_capture);
+    int    fallbacks = irq_count[IRQ_FALLBACK];
+    int    refused = irq_count[IRQ_RESTORE_REFUSED];
+    int    done = irq_count[IRQ_RESTORE_DONE];
+    int    restores_before = restores;
+    int    aborts_before = aborts;
+    bit    valid_before;
+    rate_e new_rate = (timebase.rate == RATE_5G) ? RATE_2G5 : RATE_5G;
+    cfg.rate = new_rate;
+    if (with_capture) begin
+      pulse("capture");
+      while (!snap_capture) @(negedge clk);
+      repeat (10) @(negedge clk);
+    end
+    valid_before = snap_valid;
+    check(valid_before || with_capture, "no valid snapshot before the mode change");
     pulse("retrain");
-    wait_state(ST_LISTEN, 2, "retrain with a new rate");
-    check(timebase.rate == cfg.rate, "new rate on entry to LISTEN");
-    check(!snap_valid, "capture not aborted by a mode change");
+    wait_state(ST_RESTORE, 2, "retrain with a new rate");
+    check(restores == restores_before, "restore started with a new rate");
+    check(aborts == aborts_before + int'(with_capture), $sformatf(
+          "%0d aborts on a mode change", aborts - aborts_before));
+    wait_state(ST_LISTEN, 2, "refusal of a restore with a new rate");
+    check(timebase.rate == new_rate, "new rate on entry to LISTEN");
+    check(snap_valid == (valid_before && !with_capture), "snapshot after a mode change");
+    check(irq_count[IRQ_RESTORE_REFUSED] == refused + 1, "restore-refused event on a mode change");
     check(irq_count[IRQ_FALLBACK] == fallbacks + 1, "fallback event on a mode change");
+    check(irq_count[IRQ_RESTORE_DONE] == done, "restore-done event on a mode change");
   endtask
 
   task automatic test_timeout();
@@ -662,6 +719,26 @@ module tb_abt_seq;
     wait_blocks(cfg.restore_window + 1);
   endtask
 
+  // A reset pulse shorter than a cycle, between two clock edges, in IDLE. The
+  // sequencer restarts from block 0 and trains again.
+  task automatic test_short_reset();
+    monitor_ctl = 1'b0;
+    wait_blocks(1);
+    repeat (20) @(negedge clk);
+    #0.1ns rst_n = 1'b0;
+    #0.9ns rst_n = 1'b1;
+    @(negedge clk);
+    check(state == ST_IDLE && ctl.tx_silent, "state after a short reset");
+    check(timebase.cycle == 0 && timebase.epoch == 0 && timebase.blk_start,
+          "time base not restarted by a short reset");
+    last_state  = ST_IDLE;
+    entry_epoch = 0;
+    @(negedge clk);
+    monitor_ctl   = 1'b1;
+    thp_precoding = 1'b0;
+    train(ROLE_MASTER, RATE_5G);
+  endtask
+
   task automatic test_ignored_commands();
     pulse("start");
     expect_stay(ST_DATA, 2, "start in DATA");
@@ -727,7 +804,11 @@ module tb_abt_seq;
     test_stop(5, 1'b1, "stop in AGC, start after it");
     thp_precoding = 1'b0;
     train(ROLE_SLAVE, RATE_2G5);
-    test_mode_change();
+    test_mode_change(1'b0);
+    test_stop(7, 1'b0, "stop in LISTEN after a mode change");
+    thp_precoding = 1'b0;
+    train(ROLE_SLAVE, RATE_2G5);
+    test_mode_change(1'b1);
     test_timeout();
 
     // Master at 5G
@@ -771,6 +852,7 @@ module tb_abt_seq;
     test_restore(RATE_5G);
     test_freeze_limit();
     test_stop_in_capture();
+    test_short_reset();
 
     repeat (10) @(negedge clk);
     $display("%0d captures, %0d restores, %0d aborts", captures, restores, aborts);
