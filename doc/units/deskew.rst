@@ -51,6 +51,16 @@ receive equalizer takes the delays at the same boundaries for its precode
 switch, so a change between the announcement and the switch misplaces the
 switch.
 
+Words before reset
+------------------
+
+The buffer array has no reset, so after power-up it holds unknown values and
+after a ``clk_i`` reset it holds the words of the previous run. A strobe whose
+word for pair ``p`` was not written since reset (fewer than ``D_p + 1`` slots
+so far) therefore shows zero for that pair's soft value and code. Each pair
+registers this with its read, from the slot count since reset, which saturates
+at 32. Every strobe thus carries known data from the first one after reset.
+
 Data valid
 ----------
 
@@ -81,8 +91,8 @@ Assertions
 
 The unit asserts that the fill count stays within 32, that ``valid_i`` comes
 only in a slot, that the write address moves exactly with the slots, that
-``strobe_o`` follows each slot by two cycles (through the read), and that data
-marked valid was written.
+``strobe_o`` follows each slot by two cycles (through the read), that data
+marked valid was written, and that the outputs are known on every strobe.
 
 Verification
 ------------
@@ -96,3 +106,12 @@ change. It also checks ``data_valid_o`` outside and inside DATA.
 top-level link tests the strobe follows the symbol enable with a constant
 offset, and the PCS found the lag of each pair at 334 to 336 strobes on the
 10 m channel.
+
+``dv/unit/deskew/tb_abt_deskew.sv`` checks every strobe against a reference of
+the words written per slot, with random delays of 1 to 31 (one of them 31),
+random symbols and ``valid_i`` low in one slot of eight. It starts from the
+unknown array after power-up, then applies a 0.9 ns reset between two clock
+edges and a reset of three cycles, and expects zero for every word not written
+since the last reset and known outputs on every strobe. It runs as
+``deskew_5g_s1`` and ``deskew_2g5_s2`` and passes. With the outputs taken
+straight from the array it fails on the first strobe after power-up.

@@ -71,11 +71,22 @@ module abt_deskew
   // The read follows the write by a cycle, so a delay of zero returns the
   // word just written and a delay of 31 reads a word in the cycle its slot
   // is rewritten, which the RAM returns as the old word.
+  // The buffer has no reset, so a word not written since reset reads as zero
+  // instead of passing on what the array held.
   for (genvar p = 0; p < NUM_PAIRS; p++) begin : g_pair
     logic [AddrW-1:0] rd_addr;
     logic [WordW-1:0] rd_data;
+    logic             written_q;  // word being read was written since reset
 
     assign rd_addr = last_addr_q - delay_q[p];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        written_q <= 1'b0;
+      end else if (rd_en_q) begin
+        written_q <= fill_q > FillW'(delay_q[p]);
+      end
+    end
 
     abt_ram_1r1w #(
         .DEPTH(Depth),
@@ -91,8 +102,8 @@ module abt_deskew
         .wr_data_i(valid_i ? {soft_i[p], code_i[p]} : '0)
     );
 
-    assign soft_o[p] = rd_data[WordW-1-:SOFT_W];
-    assign code_o[p] = rd_data[PAM_W-1:0];
+    assign soft_o[p] = written_q ? rd_data[WordW-1-:SOFT_W] : '0;
+    assign code_o[p] = written_q ? rd_data[PAM_W-1:0] : '0;
   end
 
   // STROBE AND DATA VALID
@@ -127,6 +138,6 @@ module abt_deskew
   `ABT_ASSERT_NEXT(a_write_holds, !slot_q, $stable(wr_addr_q))
   `ABT_ASSERT_IMPLY(a_read_written, rd_en_q && data_ok_q, fill_q == FillW'(Depth))
   `ABT_ASSERT_KNOWN(a_control_known, {strobe_o, data_valid_o, fill_q})
-  `ABT_ASSERT_IMPLY(a_valid_data_known, strobe_o && data_valid_o, !$isunknown({soft_o, code_o}))
+  `ABT_ASSERT_IMPLY(a_strobe_data_known, strobe_o, !$isunknown({soft_o, code_o}))
 
 endmodule
