@@ -452,7 +452,7 @@ package abt_top_tests_pkg;
       if (rdata !== ID_VALUE) fail($sformatf("ID reads 0x%08h after the clk_i reset", rdata));
     end else begin
       env.read_expect(REG_AGC, 32'h0000_0456, '1, "AGC written after the clk_i reset");
-      env.write(REG_AGC, 32'h0000_0200);
+      env.write(REG_AGC, 32'h0000_0340);  // back to the reset value
     end
     check(first_setup - rise <= env.pclk_period,
           "the first access after rst_ni rose did not start in the first pclk_i cycle");
