@@ -384,13 +384,18 @@ Where two requests can meet on one resource, the outcome is as follows.
        in between
    * - Retrain request before a capture boundary, or in the boundary cycle
      - the pending capture is cancelled, the old snapshot stays valid and is
-       used for the restore
+       used for the restore; the boundary cycle is the first cycle of the block
+       that the capture would start in
    * - Retrain request after a capture boundary, modes unchanged
      - verify and load are skipped because every loop has been frozen since the
        boundary; the capture finishes and DATA is entered after the refill
    * - Retrain request after a capture boundary, rate, partitions or role changed
-     - the capture is aborted, the snapshot is left invalid, and full training
-       starts in the new mode
+     - the capture is aborted and the snapshot is left invalid; the block spends
+       one block in RESTORE, raises the restore-refused and fallback interrupts
+       and starts full training in the new mode
+   * - Retrain request with a valid snapshot, rate, partitions or role changed
+     - one block in RESTORE without reading the snapshot, then the
+       restore-refused and fallback interrupts and full training in the new mode
    * - Retrain request during RESTORE
      - ignored; the restore runs to its end
    * - Retrain request after a restore, before its MSE check passes
