@@ -278,7 +278,7 @@ module abt_ecsum
       sample_epoch_q <= '0;
       sample_idx_q   <= '0;
     end else begin
-      sample_q       <= replay_step;
+      sample_q       <= replay_step && !ctl_i.pipe_restart;
       sample_ok_q    <= replay_ok_q;
       sample_odd_q   <= replay_idx_q[0];
       sample_epoch_q <= replay_epoch_q;
@@ -299,7 +299,7 @@ module abt_ecsum
       stage1_first_q <= 1'b0;
       stage1_epoch_q <= '0;
     end else begin
-      stage1_valid_q <= sample_q && rx_ok;
+      stage1_valid_q <= sample_q && rx_ok && !ctl_i.pipe_restart;
       stage1_first_q <= sample_q && (sample_idx_q == '0);
       stage1_epoch_q <= sample_epoch_q;
     end
@@ -313,6 +313,9 @@ module abt_ecsum
       est_scaled_q[pair] <= est_ok ? scale(est_value, half_exp_q[sample_epoch_q[0]][pair]) : '0;
     end
   end
+
+  // A pipeline restart also drops the samples already in these stages, because the rate
+  // may change with it and a late sample would leave outside a symbol cycle.
 
   // STAGE 2: SUBTRACT
   localparam int unsigned DiffW = R_W + 2;
@@ -328,7 +331,7 @@ module abt_ecsum
       r_first_q <= 1'b0;
       r_epoch_q <= '0;
     end else begin
-      r_valid_q <= stage1_valid_q;
+      r_valid_q <= stage1_valid_q && !ctl_i.pipe_restart;
       r_first_q <= stage1_valid_q && stage1_first_q;
       r_epoch_q <= stage1_epoch_q;
     end
@@ -450,7 +453,8 @@ module abt_ecsum
       && (echo_est_i[1].idx == echo_est_i[0].idx);
 
   `ABT_ASSERT_IMPLY(estimates_in_step, echo_est_i[0].valid, estimates_aligned)
-  `ABT_ASSERT_IMPLY(estimate_in_time, est_write && echo_est_i[0].first && replaying_q,
+  `ABT_ASSERT_IMPLY(estimate_in_time,
+                    est_write && echo_est_i[0].first && replaying_q && !ctl_i.pipe_restart,
                     replay_epoch_q != echo_est_i[0].tag.epoch)
   `ABT_ASSERT_IMPLY(replay_not_overrun, replay_start && !ctl_i.pipe_restart,
                     !replaying_q || (replay_idx_q == 6'(BLOCK_LEN - 1)))
