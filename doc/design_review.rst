@@ -24,7 +24,8 @@ run that covers it. Where that test does not exist yet, the row says so.
      - Update delay D = 4 at 5G from ``64 D >= De + r``, transform paths held
        near 90 cycles, output IFFT input multiplied by (-1)^k, training error
        delayed to the data-mode timing. The delay line holds 11 spectra.
-     - not written yet: canceller bench gradient alignment check
+     - ``canceller_update_s1`` (error block of every partition),
+       ``canceller_chain_train_5g_s3`` and ``canceller_chain_train_2g5_s4``
    * - R2
      - A retrain request just after a capture boundary waited for the capture
        and then ran a full restore, 1,678 cycles against the limit of 1,536.
@@ -32,7 +33,8 @@ run that covers it. Where that test does not exist yet, the row says so.
      - Every loop is frozen from the boundary, so the request skips verify and
        load, lets the capture finish and enters DATA after the refill. A
        request in the boundary cycle cancels the capture.
-     - not written yet: top-level retrain-in-capture test
+     - ``top_retrain_capture_before_s1``, ``top_retrain_capture_at_s2``,
+       ``top_retrain_capture_after_s3`` (cycles to DATA measured)
    * - R3
      - The THP was switched on by an APB commit while the partner still sliced
        PAM2 without modulo, so a symbol such as +15 with ``b1 = 0.5`` and
@@ -41,7 +43,8 @@ run that covers it. Where that test does not exist yet, the row says so.
      - The PCS switches precoding with a per-symbol flag and announces the
        partner's first precoded symbol on its RX timeline. Each pair's slicer
        switches at that symbol less its deskew delay.
-     - not written yet: top-level precode switch-over with skewed pairs
+     - ``rxeq_5g_s1`` (switch at the announced symbol per pair);
+       ``top_precode_skew_s1`` fails, see the known issues
    * - R4
      - A commit between the look-ahead stage and the first-tap stage precoded
        one symbol with mixed taps, and at 2.5G the result depended on the
@@ -50,7 +53,8 @@ run that covers it. Where that test does not exist yet, the row says so.
      - A commit only arms the shadow. The swap happens at the first precoded
        symbol or the first symbol of the next block, both stages switch in the
        same symbol, and shadow writes are refused until then.
-     - THP bench (commits at every enable phase at both rates)
+     - ``thp_s1`` to ``thp_s3`` (commits at every enable phase at both rates),
+       ``thp_swap`` proof
    * - R5
      - A slave trained its cancellers before locking frequency. At +100 and
        -100 ppm, echo tap 400 moved 0.08 UI and cancellation stopped near
@@ -58,7 +62,9 @@ run that covers it. Where that test does not exist yet, the row says so.
      - high
      - The slave locks frequency in LISTEN while the master trains and holds
        its frequency term while it trains its own cancellers.
-     - not written yet: top-level slave cancellation at both ppm signs
+     - ``timing_200ppm_s1`` and ``timing_m200ppm_s2``;
+       ``top_link_slave_p100_s1`` and ``top_link_slave_m100_s2`` fail, see the
+       known issues
    * - R6
      - At a capture boundary the capture took the constraint FFT path with a
        constraint in flight, and the fixed merge wrote captured taps of one
@@ -66,7 +72,8 @@ run that covers it. Where that test does not exist yet, the row says so.
      - high
      - Every transform job carries a tag and a merge needs a matching tag.
        Capture takes the constraint FFT path one block after the IFFT path.
-     - not written yet: canceller bench and top-level capture test
+     - ``canceller_update_s1`` (merge by tag), ``canceller_snap_5g_s1``
+       (capture with a constraint in flight), ``top_snap_window_busy_s1``
    * - R7
      - A one-cycle reset of ``clk_i`` alone was missed by the APB side, which
        then ran the pending write again after the reset.
@@ -74,7 +81,8 @@ run that covers it. Where that test does not exist yet, the row says so.
      - An APB-side flag set asynchronously by ``rst_ni`` and cleared after the
        synchronized release, PSLVERR while it is set, and the ``clk_i`` side
        taking a request only after it has seen the request low.
-     - register bench (reset pulses at every handshake phase)
+     - ``regs_s1``, ``regs_long_s3`` (reset pulses at every handshake phase),
+       ``top_reset_clk_s1``, ``top_reset_apb_s1``
    * - R8
      - After a cable swap the periodic capture stored the wrong cable's
        coefficients, the post-restore check passed against them, and with a
@@ -83,14 +91,16 @@ run that covers it. Where that test does not exist yet, the row says so.
      - Capture only at a healthy boundary and store the long-term MSE. From a
        restore until its check passes, a retrain or freeze expiry falls back to
        full training.
-     - not written yet: top-level cable swap test
+     - ``top_restore_recheck_s1``; ``top_cable_swap_s1`` fails, see the known
+       issues
    * - R9
      - A rate change written before a retrain had two outcomes depending on
        which copy of the rate the restore compared.
      - medium
      - Modes are sampled when a retrain request is accepted and compared with
        the header. A mismatch refuses and trains fully in the new mode.
-     - not written yet: top-level rate change across a fast retrain
+     - ``seq_s1``; ``top_retrain_rate_down_s1`` and ``top_retrain_rate_up_s2``
+       fail, see the known issues
    * - R10
      - Slot 0 carries bins 0 and 64, so 65 reciprocals per block were needed
        from two Newton multipliers, and a shared power and error word needed
@@ -99,14 +109,15 @@ run that covers it. Where that test does not exist yet, the row says so.
      - One reciprocal per bin per block into a 65-entry flop table, bins 0 and
        64 in alternate blocks. Power stays in flops and the scaled error has
        its own array.
-     - not written yet: canceller bench normalizer check
+     - ``canceller_update_s1`` (reciprocal of every bin, slot 0 included)
    * - R11
      - In DATA the canceller error is the slicer error, seen through the FFE.
        Where the FFE phase in a bin passes 90 degrees (taps -0.6, 1, -0.6 give
        -0.2 at DC), each normalized update grows the residual in that bin.
      - high
      - Rotate each error bin by minus the FFE phase rounded to 90 degrees.
-     - open
+       The rule is written in the update note and is not built yet.
+     - not built, listed in the known issues
    * - R12
      - A fallback sent the sequencer to AGC and ECHO on a block count while the
        partner still transmitted, so the far-end signal became noise in the
@@ -115,21 +126,23 @@ run that covers it. Where that test does not exist yet, the row says so.
      - Every fallback silences TX and sends a slave to LISTEN and a master to
        IDLE. Training starts again only on a command given once the partner is
        silent. Rate changes apply on entry to LISTEN too.
-     - open
+     - ``seq_s1`` (fallback from every training state to LISTEN)
    * - R13
      - The AGC gain was set on local echo alone and frozen. On a short cable
        the partner's signal later saturated the 12-bit alignment buffer.
      - high
      - The AGC gain is applied to the cancelled signal and adapts at the start
-       of TIMING. The canceller's training error is taken ahead of the gain.
-     - open
+       of TIMING (and of LISTEN in a slave). The canceller's training error is
+       taken ahead of the gain.
+     - ``conv_s1``, ``conv_s2``, ``seq_s1`` (AGC windows)
    * - R14
      - An exchange that timed out left the old partner taps armed, and the
        shadow refused the taps of the next training.
      - medium
      - Entry to IDLE, LISTEN or AGC withdraws an armed set and unlocks the
        shadow.
-     - open
+     - ``thp_s1`` (disarm), ``seq_s1``, ``top_thp_commit_race_5g_s1`` (exchange
+       timeout)
    * - R15
      - A retrain request after a capture boundary skipped verify, which held
        the only comparison of the sampled modes with the coefficient set, so a
@@ -138,4 +151,4 @@ run that covers it. Where that test does not exist yet, the row says so.
      - Before skipping verify, the sampled rate, partitions and role are
        compared with the running ones. A difference aborts the capture, leaves
        the snapshot invalid and starts full training.
-     - open
+     - ``seq_s1`` (mode change with and without a capture running)
