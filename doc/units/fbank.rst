@@ -43,8 +43,8 @@ LSBs. Slot 0 holds bin 0 in ``re`` and bin 64 in ``im``.
 ============== ======== ==========================================================
 Quantity       Width    Meaning
 ============== ======== ==========================================================
-stored X       14 + 14  TX data rounded half up by 2 bits, saturating, exponent
-                        ``exp + 2``
+stored X       14 + 14  TX data rounded half up by 1 bit, saturating at both
+                        ends, exponent ``exp + 1``
 coefficient W  20 + 20  s2.17, gain in ADC LSB per DAC LSB, so W = 1.0 is 2^17
 product        36       ``W * X`` of one lane, exact
 aligned term   28       ``floor(floor(product / 2^8) / 2^a)``
@@ -97,8 +97,10 @@ Active partitions
 -----------------
 
 At 5G echo partitions below ``ctl_i.echo_parts`` and all six NEXT partitions
-are active. At 2.5G at most four echo partitions and the NEXT partitions at
-delay 0 are active. The set is taken at the first slot of each sweep. An
+are active. At 2.5G echo partitions below ``ceil(echo_parts / 2)`` and the NEXT
+partitions at delay 0 are active. A 2.5G partition spans two 5G ones, so both
+rates cancel the same cable span, and the snapshot store counts its records
+by the same rule. The set is taken at the first slot of each sweep. An
 inactive lane holds its multiplier operands and adds zero, and the update
 writes zero into its coefficients.
 
@@ -150,7 +152,7 @@ pairs x 11 spectra x 28 bits (1232 bits) and the coefficient word 56 x 40 bits
 
 Assertions check all three rules, the sweep shape (``first``, 64 distinct
 slots, ``last``), the alignment of the four TX streams, and that a TX exponent
-leaves room for the +2 of the stored format.
+leaves room for the +1 of the stored format.
 
 Reset and restart
 -----------------
@@ -188,14 +190,21 @@ the taps that the coefficients hold, after 12 blocks of settling.
 ======== ================= ============== ========= ===============================
 Rate     Output exponent   Estimate rms   Error rms Ceiling per pair
 ======== ================= ============== ========= ===============================
-5G       -2 to 0           250.9 LSB      0.326 LSB 57.7, 58.1, 57.5, 57.6 dB
-2.5G     -2 to 0           209.3 LSB      0.284 LSB 57.6, 57.3, 57.4, 57.2 dB
+5G       -2 to 0           250.9 LSB      0.249 LSB 59.9, 60.5, 59.8, 60.0 dB
+2.5G     -2 to 0           209.3 LSB      0.222 LSB 59.8, 59.3, 59.6, 59.2 dB
 ======== ================= ============== ========= ===============================
 
 No output component saturated in these runs. The fixed exponent ``e_max - 1``
 with the plain IFFT output allowed about 38 dB at 5G and 36 dB at 2.5G in the
 reference model. The remaining error comes mostly from the 14-bit stored TX
-spectra, which alone allow about 60 dB.
+spectra.
+
+The stored spectrum drops one bit of the transform word, not two. The TX FFT has
+the fixed exponent 1, so its word has room for a block of equal full-scale
+codes, while random codes give components of about 2,400 DAC LSB rms against a
+stored limit of 32,764. Dropping two bits lowers the ceiling above to about
+57.7 dB. A TX block that saturates the stored word (a long run of one level)
+disturbs the estimate and the gradient only while it is in the delay line.
 
 Not built
 ---------

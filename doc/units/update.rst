@@ -121,12 +121,20 @@ adapts and is not in flight, no restart is pending and ``snap_job_i.capture``
 is low. Otherwise no partition is launched and the search resumes from the
 same candidate.
 
+* Launch scale: while the candidate is read in the sweep before its launch,
+  the update ORs the magnitude bits (``W`` for ``W >= 0``, ``~W`` otherwise,
+  19 bits) of both components of its 64 words. ``k`` is the largest value in
+  0..4 for which bits ``18 - k`` and up of that OR are zero, which keeps every
+  launched component below 2^14. ``k`` is 0 if the measuring sweep cleared the
+  coefficients or had no valid candidate, or if the launched partition is not
+  the one measured.
 * Launch: the partition's coefficients are tapped from ``coef_rd_i`` and sent
-  on ``con_o`` in slot order, ``data = sat16(floor((W + 8) / 16))`` with
-  value exponent -13. The tag is ``XF_CON_IFFT``, pair, partition and the
-  sweep's epoch. ``con_o`` leaves five cycles after the TX slot.
+  on ``con_o`` in slot order, ``data = sat16(floor((W + 2^(3-k)) / 2^(4-k)))``
+  (``data = W`` for ``k = 4``) with value exponent ``-13 - k``. The tag is
+  ``XF_CON_IFFT``, pair, partition and the sweep's epoch. ``con_o`` leaves five
+  cycles after the TX slot.
 * Both constraint streams carry their exponent plus 16 (``CON_EXP_BIAS``), so
-  ``con_o.exp`` is 3 and a result with ``exp`` has the value exponent
+  ``con_o.exp`` is ``3 - k`` and a result with ``exp`` has the value exponent
   ``e_C = exp - 16``. The corrections of a converged partition lie far below
   2^-16, where the 5-bit field cannot reach.
 * The transform unit must return the correction, not the constrained spectrum:
@@ -142,8 +150,14 @@ same candidate.
   launch at 5G and three blocks after it at 2.5G with the transform unit's
   299-cycle constraint latency:
   ``W <- sat20(W - round(C * 2^(e_C + 17)))``, rounded half up for negative
-  shifts. The lane of that partition serves it in that sweep, and the lane's
-  other partition is not updated in that block.
+  shifts. The shift ``e_C + 17`` is limited to -17..24, and every correction
+  shifted by -17 rounds to zero. The lane of that partition serves it in that
+  sweep, and the lane's other partition is not updated in that block.
+
+The constraint IFFT rounds at twice the launch LSB, and the merge leaves that
+rounding behind as the new tail of taps 64 to 127. The tails of all 14
+partitions add to the estimate error, so the launch scale matters most where
+the echo is weak against its own coefficient range (the 10 m channel).
 
 Capture and restore
 -------------------
@@ -216,7 +230,8 @@ Cycle Work
       restored slot on ``res_i`` scaled
 4     coefficient word from the bank, add, saturate, merge or restore,
       capture word scaled, peak measured
-5     ``coef_wr_*_o``, ``con_o`` and ``cap_o``
+5     ``coef_wr_*_o``, ``con_o`` and ``cap_o``, written word of the next
+      launch candidate measured
 ===== ==================================================================
 
 Update delay and latency budget
@@ -330,7 +345,8 @@ restart                                   clearing sweep 26
 ========================================= =====================================
 
 ``canceller_2g5_s1`` runs the same checks for 16 blocks of 128 cycles at 2.5G,
-with the echo partitions cut to four and then three, NEXT adapting from block 4,
+with ``echo_parts`` at 6 and then 3 (three and then two active echo partitions),
+NEXT adapting from block 4,
 and the error and constraint streams at the same offsets as at 5G.
 
 ``canceller_reset_s1`` runs 20 blocks with every partition adapting and resets
@@ -342,8 +358,8 @@ must match the model, which starts afresh at block 10. Block 9 is not checked.
 bit-true model on the 100 m reference channel at 5G for 700 blocks with every
 partition adapting at step shift 2, with ``numpy.fft`` rounded to 16 bits and a
 block exponent in place of the transform unit and no partner signal or noise.
-The cancellation of echo and NEXT together must reach 50 dB. It reached 53.3 dB
-with the block-floating filter bank output and the constraint exponent bias.
+The cancellation of echo and NEXT together must reach 50 dB. It reached 55.2 dB
+with the TX exponent of the transform unit (1) and the stored format above.
 Longer runs of the earlier set-up settled near 71 dB, reaching 50 dB after about
 620 blocks at step shift 2 and about 1000 at step shift 3. Step shift 1 was
 slower than 2, and step shift 0 diverged. These longer runs have not been
@@ -359,7 +375,8 @@ Whole canceller
 
 ``dv/unit/canceller/tb_canc_chain.sv`` connects the transform unit, the filter
 bank, the update and the canceller sum as the top level does, and drives the
-DAC codes and ADC samples of the 100 m reference channel on its own time base.
+DAC codes and ADC samples of the 100 m reference channel (or, with
+``+channel=short10m``, the 10 m channel) on its own time base.
 ``chain_vectors.py`` writes the stimulus and the expected values into
 ``build/canceller`` when the bench starts.
 
@@ -369,11 +386,17 @@ DAC codes and ADC samples of the 100 m reference channel on its own time base.
   linear convolution of the DAC codes with the taps that the coefficients hold.
   The coefficient RAM is addressed by stream slot, so word ``s`` holds the bin
   that the transform note gives for slot ``s``.
-* ``train`` trains echo and NEXT from zero on the same channel and compares the
-  cancellation over the last 16 blocks with the bench's model of the same
-  algorithm (``test_canc_convergence.train_on``: the bit-true filter bank and
-  update, ``numpy.fft`` for the transforms, the same update delay and constraint
-  return). The bench passes if it comes within 3 dB of the model.
+* ``train`` trains echo and NEXT from zero and compares the cancellation over
+  the last 16 blocks with the bench's model of the same algorithm
+  (``test_canc_convergence.train_on``: the bit-true filter bank and update,
+  ``numpy.fft`` for the transforms, the same update delay and constraint
+  return). Cancellation is measured twice, against the ADC samples and against
+  the noiseless echo and NEXT (``expect.hex``, s11.4), whose estimate error
+  is ``16 rx - r`` subtracted from it. The ADC rounding alone limits the first
+  figure to about 49 dB on the 10 m channel, so only the second can show
+  50 dB there. The bench passes if both come within 3 dB of the model and, with
+  ``+target_db``, if the second reaches the target. ``+gears=b:s/b:s`` changes
+  the step shift (in ADC LSB, as in the model) from the sweep of block ``b``.
 * In both, every sweep from ``D + 1`` on must find the error block of its own
   block minus ``D`` (R1), at 5G and at 2.5G.
 
@@ -381,16 +404,40 @@ The model trains with step shift 2 in ADC LSB. ``r`` reaches the error FFT in
 s11.4, so the error spectrum is 16 times larger and the RTL runs step shift 6
 for the same step. The gear schedule must allow for this in ECHO and NEXT.
 
-================================== ======= ====================================================
-Test                               Blocks  Result
-================================== ======= ====================================================
-``canceller_chain_conv_5g_s1``     40      8,448 samples, worst 1.38 ADC LSB, rms 0.33 ADC LSB
-``canceller_chain_conv_2g5_s2``    40      8,448 samples, worst 1.13 ADC LSB, rms 0.28 ADC LSB
-``canceller_chain_train_5g_s3``    600     44.5 dB, model 46.2 dB
-``canceller_chain_train_2g5_s4``   600     50.6 dB, model 51.3 dB
-================================== ======= ====================================================
+The train results give the cancellation against the ADC samples and then
+against the echo and NEXT alone, each with the model's figure.
 
-Every sweep found its error block in all four runs. Training tracks the model
+=================================== ======= ===================================================
+Test                                Blocks  Result
+=================================== ======= ===================================================
+``canceller_chain_conv_5g_s1``      40      8,448 samples, worst 1.19 ADC LSB, rms 0.25 ADC LSB
+``canceller_chain_conv_2g5_s2``     40      8,448 samples, worst 0.94 ADC LSB, rms 0.22 ADC LSB
+``canceller_chain_train_5g_s3``     600     45.3 (46.4) dB, 45.5 (46.6) dB
+``canceller_chain_train_2g5_s4``    600     52.4 (52.9) dB, 54.1 (54.9) dB
+``canceller_chain_train_10m_5g_s8`` 1200    48.1 (48.5) dB, 54.3 (56.4) dB, target 50 dB
+=================================== ======= ===================================================
+
+``canceller_chain_train_10m_5g_s8`` runs the 10 m channel at 5G with step
+shift 2 and then 3 from block 700. The same schedule was run once on the other
+three channel and rate pairs (seeds 9 to 11, not in the test list):
+
+========= ====== ============================ ==============================
+Channel   Rate   Against ADC samples (model)  Against echo and NEXT (model)
+========= ====== ============================ ==============================
+100 m     5G     55.4 (57.2) dB               58.0 (62.5) dB
+100 m     2.5G   54.8 (56.4) dB               58.6 (64.1) dB
+10 m      5G     48.1 (48.5) dB               54.3 (56.4) dB
+10 m      2.5G   48.0 (48.3) dB               55.9 (59.2) dB
+========= ====== ============================ ==============================
+
+Above about 55 dB the RTL falls behind the model by more than the bench's
+3 dB margin (4.5 and 5.5 dB on the 100 m channel, 3.3 dB on the 10 m channel
+at 2.5G), because the model's transforms are ``numpy.fft`` and the estimate
+path of the transform unit allows about 60 dB (``canceller_resolution`` and
+the filter bank note). These three runs would fail the margin check and are
+not in the test list.
+
+Every sweep found its error block in every run. Training tracks the model
 within 2 dB at every eighth of the run. A copy of the update with the 5G delay
 at both rates made ``canceller_2g5_s1`` fail, and the constraint turnaround
 without its scaling left the 5G training run at 34 dB after 600 blocks.
@@ -399,8 +446,10 @@ without its scaling left the 5G training run at 34 dB after 600 blocks.
 with the snapshot store added.
 
 * Random 64-tap responses, scaled from 2^-9 to 2^-1.5, are loaded as
-  coefficients with silent TX and adaptation on. The gradient is then zero and
-  only the constraints move the coefficients.
+  coefficients with silent TX, and adaptation starts once the load sweep has
+  been written. The gradient is then zero and only the constraints move the
+  coefficients. The load bypasses the update, and a launch in the sweep after
+  it would be scaled by the words that the update wrote, not the loaded ones.
 * At a block boundary with constraints in flight (checked) a capture starts and
   every pair is frozen until it ends. Every record's exponent must equal
   ``w - 12`` of the model and every tap ``floor(h * 2^(28 - w) + 1/2)`` within
@@ -422,9 +471,44 @@ written into the neighbouring lane, and a load phase one cycle early each made
 Test                       Records Taps  R6 change    Restore      Round trip
                                          (coef LSB)   worst, rms   worst, rms
 ========================== ======= ===== ============ ============ ============
-``canceller_snap_5g_s1``   48      1     32           0.78, 0.32   1.25, 0.42
-``canceller_snap_2g5_s2``  28      1     32           0.78, 0.31   1.23, 0.40
+``canceller_snap_5g_s1``   48      1     16           0.78, 0.34   1.25, 0.42
+``canceller_snap_2g5_s2``  28      1     2            0.78, 0.32   1.23, 0.40
 ========================== ======= ===== ============ ============ ============
+
+Cancellation floor
+------------------
+
+``dv/unit/canceller/floor_study.py`` trains a vectorized model of the same
+algorithm (lane pairing, update delay, round-robin constraint with its
+turnaround) in which every rounding point of the hardware is a quantizer that
+can be switched off, and reports the cancellation against the ADC samples and
+against the echo and NEXT alone. It does not model the internal rounding of the
+transform unit. The runs below train for 2,048 blocks with step shift 2, 3, 4
+and 5 for 512 blocks each and add the channel's noise (1.25 ADC LSB rms at
+100 m, 0.44 at 10 m), at 5G. Each row makes one stage ideal and leaves the
+others as built.
+
+===================================================== ========== ==========
+Stage made ideal                                      100 m (dB) 10 m (dB)
+===================================================== ========== ==========
+none                                                  58.7       56.8
+stored TX spectrum (14 bits)                          59.4       57.2
+constraint launch and IFFT output                     59.0       57.4
+gradient rounding and 20-bit coefficients             58.8       56.9
+TX FFT word, output, estimate, error FFT word,        58.7       56.7 to
+normalizer, scaled error (each alone)                            56.8
+all                                                   60.2       58.4
+===================================================== ========== ==========
+
+With the stored spectrum dropping two bits and the launch at the fixed
+exponent -13, the same runs give 55.4 dB and 53.2 dB. With only the constraint
+path so built and everything else ideal they give 57.2 dB and 54.3 dB, and with
+only the stored spectrum so built 57.1 dB and 56.2 dB. The constraint path was
+therefore the largest cost at 10 m, where the echo is weak against the
+coefficient range that the fixed launch exponent allows, and about equal to the
+stored spectrum at 100 m. In the bench, with the transform unit's own
+rounding, 1,000 blocks at step shift 2 on the 10 m channel gave 47.2 dB with
+the fixed launch exponent and 50.5 dB with the scaled launch (model 51.9 dB).
 
 Not built
 ---------

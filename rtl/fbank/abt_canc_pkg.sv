@@ -5,7 +5,9 @@ package abt_canc_pkg;
 
   // SWEEP TIMING
   localparam int unsigned COEF_LAG = 3;  // cycles from the FDL read data to the coefficient read data
-  localparam int unsigned SPEC_DROP = XF_W - SPEC_W;  // LSBs dropped when a spectrum is stored
+  // The transform word has room for a constant TX block, and random data peaks about four
+  // bits below that, so a stored spectrum drops one LSB and saturates rather than dropping two.
+  localparam int unsigned SPEC_DROP = 1;  // LSBs dropped when a spectrum is stored
   localparam int unsigned GRAD_LANES_PER_PAIR = NUM_GRAD_LANES / NUM_PAIRS;
 
   // CONSTRAINT STREAMS
@@ -21,6 +23,9 @@ package abt_canc_pkg;
     rounded = rounded >>> SPEC_DROP;
     if (rounded > (XF_W + 1)'((1 <<< (SPEC_W - 1)) - 1)) begin
       return SPEC_W'((1 <<< (SPEC_W - 1)) - 1);
+    end
+    if (rounded < -(XF_W + 1)'(1 <<< (SPEC_W - 1))) begin
+      return SPEC_W'(1 <<< (SPEC_W - 1));
     end
     return SPEC_W'(rounded);
   endfunction
@@ -48,17 +53,23 @@ package abt_canc_pkg;
     return (part - PART_NEXT_BASE) & (NUM_NEXT_PER_SRC - 1);
   endfunction
 
+  // Echo partitions in use. A 2.5G partition spans two 5G ones, so ceil(echo_parts / 2) covers
+  // the same cable span as echo_parts does at 5G.
+  function automatic logic [4:0] active_echo_parts(rate_e rate, logic [3:0] echo_count);
+    if (rate == RATE_2G5) begin
+      return ({1'b0, echo_count} + 5'd1) >> 1;
+    end
+    return {1'b0, echo_count};
+  endfunction
+
   // Partitions in use for a rate and an echo partition count, lane = pair*14 + partition
   function automatic logic [NUM_LANES-1:0] active_lanes(rate_e rate, logic [3:0] echo_count);
-    logic [3:0] echo_parts;
-    echo_parts = echo_count;
-    if (rate == RATE_2G5 && echo_parts > 4'd4) begin
-      echo_parts = 4'd4;
-    end
+    logic [4:0] echo_parts;
+    echo_parts = active_echo_parts(rate, echo_count);
     for (int pair = 0; pair < NUM_PAIRS; pair++) begin
       for (int part = 0; part < NUM_PARTS; part++) begin
         if (part_is_echo(part)) begin
-          active_lanes[pair*NUM_PARTS+part] = 4'(part) < echo_parts;
+          active_lanes[pair*NUM_PARTS+part] = 5'(part) < echo_parts;
         end else begin
           active_lanes[pair*NUM_PARTS+part] = (rate == RATE_5G) || (part_delay(part) == 0);
         end

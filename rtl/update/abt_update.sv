@@ -543,8 +543,11 @@ module abt_update
   );
 
   // Correction in coefficient LSBs, negated and rounded: -C * 2^(exp + COEF_FRAC). Shifts
-  // beyond the window saturate or round to zero.
+  // above the window saturate.
   localparam int signed CorrOffset = 24;
+  // The right shift stops at -17, where every correction rounds to zero. Stopping at -7 would
+  // apply a correction below that range up to 256 times too large.
+  localparam int signed CorrShiftMin = -(XF_W + 1);
 
   function automatic logic signed [DeltaW-1:0] correction(logic signed [XF_W-1:0] value,
                                                           exp_t exponent);
@@ -555,8 +558,8 @@ module abt_update
     if (shift > CorrOffset) begin
       shift = CorrOffset;
     end
-    if (shift < CorrOffset - 31) begin
-      shift = CorrOffset - 31;
+    if (shift < CorrShiftMin) begin
+      shift = CorrShiftMin;
     end
     wide = -(WideW'(value) <<< CorrOffset);
     if (shift < CorrOffset) begin
@@ -718,12 +721,108 @@ module abt_update
     coef_wr_o <= coef_next;
   end
 
+  // CONSTRAINT LAUNCH WIDTH
+  // The constraint IFFT rounds at a fixed fraction of its input scale, and that rounding is
+  // left behind as the new tail of the partition. The launch is therefore scaled up by the peak
+  // of the words written for the candidate in the sweep before, with one bit spare.
+  localparam int unsigned ConShiftMax = ConDrop;
+  localparam int unsigned ConShiftW = $clog2(ConShiftMax + 1);
+
+  function automatic logic [COEF_W-2:0] magnitude_bits(logic signed [COEF_W-1:0] value);
+    return value[COEF_W-2:0] ^ {(COEF_W - 1) {value[COEF_W-1]}};
+  endfunction
+
+  // Largest k <= ConShiftMax that keeps the peak below 2^(XF_W - 2) after the launch rounding
+  function automatic logic [ConShiftW-1:0] con_shift_of(logic [COEF_W-2:0] bits);
+    con_shift_of = '0;
+    for (int k = 1; k <= int'(ConShiftMax); k++) begin
+      if ((bits >> (XF_W - 2 + ConDrop - k)) == '0) begin
+        con_shift_of = ConShiftW'(k);
+      end
+    end
+  endfunction
+
+  coef_cplx_t                 measure_coef;
+  logic       [    LaneW-1:0] measure_lane;
+  logic                       measure_first_q;
+  logic       [    LaneW-1:0] peak_lane_q;
+  logic       [   COEF_W-2:0] peak_bits_q;
+  logic       [   COEF_W-2:0] peak_bits_all;
+  logic                       peak_valid_q;
+  logic       [ConShiftW-1:0] con_shift_now;
+  logic       [ConShiftW-1:0] con_shift_q;
+
+  // The written word is measured, so a restore or merge in the measuring sweep is seen.
+  assign measure_lane = measure_first_q ? candidate_q : peak_lane_q;
+
+  always_comb begin
+    measure_coef = '0;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      if (measure_lane == LaneW'(lane)) begin
+        measure_coef = coef_wr_o[lane];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      measure_first_q <= 1'b0;
+      peak_lane_q     <= '0;
+      peak_bits_q     <= '0;
+      peak_valid_q    <= 1'b0;
+    end else begin
+      measure_first_q <= stage_q[StageWrite].valid && stage_q[StageWrite].first;
+      if (coef_wr_valid_o && measure_first_q) begin
+        peak_lane_q  <= candidate_q;
+        peak_valid_q <= candidate_valid_q;
+        peak_bits_q  <= magnitude_bits(measure_coef.re) | magnitude_bits(measure_coef.im);
+      end else if (coef_wr_valid_o) begin
+        peak_bits_q <= peak_bits_all;
+      end
+    end
+  end
+
+  // At 5G the last word of the measuring sweep is still being written when the launch starts,
+  // so it joins the peak here.
+  always_comb begin
+    peak_bits_all = peak_bits_q;
+    if (coef_wr_valid_o && !measure_first_q) begin
+      peak_bits_all = peak_bits_q | magnitude_bits(measure_coef.re) |
+          magnitude_bits(measure_coef.im);
+    end
+  end
+
+  always_comb begin
+    con_shift_now = con_shift_q;
+    if (stage_q[StageWrite].first) begin
+      con_shift_now = (peak_valid_q && peak_lane_q == write_launch_lane_q) ?
+          con_shift_of(peak_bits_all) : '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      con_shift_q <= '0;
+    end else if (stage_q[StageWrite].valid && stage_q[StageWrite].first) begin
+      con_shift_q <= con_shift_now;
+    end
+  end
+
   // CONSTRAINT LAUNCH TAP
-  function automatic logic signed [XF_W-1:0] con_round(logic signed [COEF_W-1:0] value);
+  function automatic logic signed [XF_W-1:0] con_round(logic signed [COEF_W-1:0] value,
+                                                       logic [ConShiftW-1:0] shift);
     logic signed [COEF_W:0] rounded;
-    rounded = ((COEF_W + 1)'(value) + (COEF_W + 1)'(1 <<< (ConDrop - 1))) >>> ConDrop;
+    int unsigned            drop;
+    drop = ConDrop - int'(shift);
+    rounded = (COEF_W + 1)'(value);
+    if (drop > 0) begin
+      rounded = (rounded + (COEF_W + 1)'(1 <<< (drop - 1))) >>> drop;
+    end
     if (rounded > (COEF_W + 1)'((1 <<< (XF_W - 1)) - 1)) begin
       return XF_W'((1 <<< (XF_W - 1)) - 1);
+    end
+    if (rounded < -(COEF_W + 1)'(1 <<< (XF_W - 1))) begin
+      return XF_W'(1 <<< (XF_W - 1));
     end
     return XF_W'(rounded);
   endfunction
@@ -747,7 +846,7 @@ module abt_update
       con_o.first <= write_launch_q && stage_q[StageWrite].first;
       con_o.last <= write_launch_q && stage_q[StageWrite].last;
       con_o.idx <= stage_q[StageWrite].slot;
-      con_o.exp <= XF_EXP_W'(ConExp + CON_EXP_BIAS);
+      con_o.exp <= XF_EXP_W'(ConExp - int'(con_shift_now) + CON_EXP_BIAS);
       con_o.tag <= '{
           kind: XF_CON_IFFT,
           pair: pair_of(write_launch_lane_q),
@@ -755,8 +854,8 @@ module abt_update
           epoch: write_epoch_q
       };
       if (write_launch_q && stage_q[StageWrite].valid) begin
-        con_o.data.re <= con_round(launch_coef.re);
-        con_o.data.im <= con_round(launch_coef.im);
+        con_o.data.re <= con_round(launch_coef.re, con_shift_now);
+        con_o.data.im <= con_round(launch_coef.im, con_shift_now);
       end else begin
         con_o.data <= '0;
       end
@@ -778,6 +877,9 @@ module abt_update
   `ABT_ASSERT_IMPLY(coef_wr_known, coef_wr_valid_o, !$isunknown(coef_wr_o))
   `ABT_ASSERT_IMPLY(merge_lane_in_flight, merge_take, flight_q[armed_q.entry].valid)
   `ABT_ASSERT_IMPLY(con_out_known, con_o.valid, !$isunknown(con_o))
+  `ABT_ASSERT_IMPLY(con_launch_in_range, write_launch_q && stage_q[StageWrite].valid,
+                    ((magnitude_bits(launch_coef.re) | magnitude_bits(launch_coef.im
+                    )) >> (XF_W - 2 + ConDrop - int'(con_shift_now))) == '0 || con_shift_now == '0)
   `ABT_COVER(con_result_dropped, con_i.valid && con_i.first && !accept)
   `ABT_COVER(con_merged, merge_take)
   `ABT_COVER(flight_timed_out, launch && flight_q[slot_in.epoch[InFlightW-1:0]].valid)

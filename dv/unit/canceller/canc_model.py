@@ -30,6 +30,7 @@ def update_delay(rate_2g5):
 FDL_TAPS = ECHO_PARTS + DELAY
 
 SPEC_W = 14
+SPEC_DROP = 1  # LSBs dropped from the 16-bit transform word, exponent + 1
 XF_W = 16
 COEF_W = 20
 COEF_FRAC = 17
@@ -82,7 +83,7 @@ def out_round(value, shift):
 
 
 def spec_round(value):
-    return min((value + 2) >> 2, (1 << (SPEC_W - 1)) - 1)
+    return sat((value + (1 << (SPEC_DROP - 1))) >> SPEC_DROP, SPEC_W)
 
 
 def part_is_echo(part):
@@ -113,8 +114,9 @@ def part_grad_lane(part):
 
 
 def active_lanes(rate_2g5, echo_parts):
+    # A 2.5G partition spans two 5G ones: ceil(echo_parts / 2) keeps the cable span.
     if rate_2g5:
-        echo_parts = min(echo_parts, 4)
+        echo_parts = (echo_parts + 1) // 2
     active = []
     for pair in range(PAIRS):
         for part in range(PARTS):
@@ -173,15 +175,33 @@ def delta_round(value, shift):
 
 
 def correction(value, exponent):
-    shift = min(max(exponent - CON_EXP_BIAS + COEF_FRAC, 24 - 31), 24)
+    # Below -(XF_W + 1) every value rounds to zero, so the shift stops there.
+    shift = min(max(exponent - CON_EXP_BIAS + COEF_FRAC, -(XF_W + 1)), 24)
     wide = -(value << 24)
     if shift < 24:
         wide += 1 << (24 - 1 - shift)
     return sat(wide >> (24 - shift), DELTA_W)
 
 
-def con_round(value):
-    return min((value + (1 << (CON_DROP - 1))) >> CON_DROP, (1 << (XF_W - 1)) - 1)
+def con_shift(coef_words):
+    """Launch scale from a partition's peak: the largest k <= CON_DROP that keeps every
+    launched component below 2^(XF_W - 2)."""
+    bits = 0
+    for word in coef_words:
+        for value in word:
+            bits |= value if value >= 0 else ~value
+    shift = 0
+    for k in range(1, CON_DROP + 1):
+        if bits >> (XF_W - 2 + CON_DROP - k) == 0:
+            shift = k
+    return shift
+
+
+def con_round(value, shift=0):
+    drop = CON_DROP - shift
+    if drop > 0:
+        value = (value + (1 << (drop - 1))) >> drop
+    return sat(value, XF_W)
 
 
 def first_from(mask, start):
@@ -212,6 +232,7 @@ class Canceller:
         self.armed = None
         self.candidate = None
         self.search_from = 0
+        self.measure = None  # (candidate, launch shift) from the words written last sweep
         self.clear_pending = True
 
     # FILTER BANK
@@ -273,7 +294,7 @@ class Canceller:
         update (filter bank alone) and lists the words written back per slot."""
         tx_q = [np.array([[spec_round(int(v)) for v in row] for row in tx[pair]],
                          dtype=np.int64) for pair in range(PAIRS)]
-        exp_q = [wrap_exp(tx_exp[pair] + 2) for pair in range(PAIRS)]
+        exp_q = [wrap_exp(tx_exp[pair] + SPEC_DROP) for pair in range(PAIRS)]
         result = {}
 
         restart = self.clear_pending or ctl.get("restart", False)
@@ -347,6 +368,7 @@ class Canceller:
         elif self.candidate is not None:
             self.search_from = self.candidate
         self.candidate = first_from(adapting, self.search_from)
+        measured = self.measure
 
         block_delay = update_delay(ctl.get("rate_2g5", False))
         err_ok = self.serr is not None and self.serr[0] == (epoch - block_delay) % EPOCH_MOD
@@ -375,12 +397,15 @@ class Canceller:
 
         if launch is not None:
             self.flight[epoch % IN_FLIGHT] = (launch // PARTS, launch % PARTS, epoch)
+            shift = measured[1] if measured is not None and measured[0] == launch else 0
             result["con"] = {
                 "pair": launch // PARTS,
                 "part": launch % PARTS,
                 "epoch": epoch,
-                "data": [(con_round(coef[launch][slot][0]), con_round(coef[launch][slot][1]))
-                         for slot in range(SLOTS)],
+                "shift": shift,
+                "exp": CON_EXP - shift,
+                "data": [(con_round(coef[launch][slot][0], shift),
+                          con_round(coef[launch][slot][1], shift)) for slot in range(SLOTS)],
             }
         else:
             result["con"] = None
@@ -419,6 +444,9 @@ class Canceller:
         for lane in range(LANES):
             if restart or not active[lane]:
                 new[lane] = [(0, 0)] * SLOTS
+        # The next launch is scaled by the words written for its candidate now.
+        self.measure = None if self.candidate is None else (
+            self.candidate, con_shift(new[self.candidate]))
         result["launch"] = launch
         result["merge"] = merge
         return new

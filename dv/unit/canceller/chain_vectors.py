@@ -4,8 +4,10 @@
 conv: the 100 m channel's echo and NEXT responses are loaded as coefficients, and the
 cancelled output must equal 16 (rx - y), where y is the linear convolution of the DAC codes
 with the taps that the coefficients hold.
-train: echo and NEXT training from zero on the same channel, with the cancellation of the
-bench's model of the same algorithm (test_canc_convergence.train_on) as the reference.
+train: echo and NEXT training from zero on the 100 m or the 10 m channel, with the cancellation
+of the bench's model of the same algorithm (test_canc_convergence.train_on) as the reference.
+The noiseless crosstalk goes out as well, so that the cancellation is also measured against
+the echo and NEXT alone, without the ADC rounding that no canceller can remove.
 snap: random 64-tap responses are loaded as coefficients, captured into the snapshot store
 and restored. The model gives the 12-bit taps of the capture, and (with --restore) the
 coefficients that the restore of the captured taps must write.
@@ -86,17 +88,39 @@ def conv_scenario(rate, blocks, rng, folder):
     return tx, rx, {"load_sweep": LOAD_SWEEP, "check_from": LOAD_SWEEP + 4}
 
 
-def train_scenario(rate, blocks, rng, folder):
+def parse_gears(text):
+    """Step changes as 'block:shift/block:shift', shifts in ADC LSB units."""
+    if not text:
+        return []
+    return [tuple(int(v) for v in gear.split(":")) for gear in text.split("/")]
+
+
+def train_scenario(rate, blocks, rng, folder, channel="ref100m", gears=(), target_db=None):
     tx = (rng.integers(0, 16, size=(cm.PAIRS, blocks * 64)) * 2 - 15) * 32
-    echo, cross = conv.channel(rate)
-    rx = np.clip(np.round(conv.crosstalk(tx.astype(float), echo, cross)), -ADC_MAX - 1, ADC_MAX)
+    echo, cross = conv.channel(rate, channel)
+    xtalk = conv.crosstalk(tx.astype(float), echo, cross)
+    rx = np.clip(np.round(xtalk), -ADC_MAX - 1, ADC_MAX)
     # A constraint result reaches the sweep 5 blocks after its launch at 5G and 3 at 2.5G.
-    history = conv.train_on(tx, rx, blocks, STEP_SHIFT, rate_2g5=rate == "2g5", tx_exp=TX_EXP,
-                            con_delay=5 if rate == "5g" else 3)
+    history, history_xt = conv.train_on(tx, rx, blocks, STEP_SHIFT, rate_2g5=rate == "2g5",
+                                        tx_exp=TX_EXP, con_delay=5 if rate == "5g" else 3,
+                                        gears=gears, xtalk=xtalk)
     final = float(np.mean(history[-SETTLE_DB:]))
-    (folder / "model_db.txt").write_text("".join(f"{v:.2f}\n" for v in history))
-    print(f"model cancellation over the last {SETTLE_DB} blocks: {final:.1f} dB")
-    return tx, rx, {"model_db_x100": int(round(100 * final)), "step_shift": STEP_SHIFT + R_FRAC}
+    final_xt = float(np.mean(history_xt[-SETTLE_DB:]))
+    (folder / "model_db.txt").write_text(
+        "".join(f"{v:.2f} {w:.2f}\n" for v, w in zip(history, history_xt)))
+    print(f"model cancellation over the last {SETTLE_DB} blocks: {final:.1f} dB, "
+          f"{final_xt:.1f} dB of the echo and NEXT")
+    clean = np.clip(np.round(xtalk * 2**R_FRAC), -(1 << 15), (1 << 15) - 1)
+    write_hex(folder / "expect.hex", [pack(clean[:, k], 16) for k in range(tx.shape[1])], 16)
+    params = {"model_db_x100": int(round(100 * final)),
+              "model_echo_db_x100": int(round(100 * final_xt)),
+              "step_shift": STEP_SHIFT + R_FRAC, "gears": len(gears)}
+    for index, (block, shift) in enumerate(gears):
+        params[f"gear{index}_block"] = block
+        params[f"gear{index}_shift"] = shift + R_FRAC
+    if target_db is not None:
+        params["target_db_x100"] = int(round(100 * target_db))
+    return tx, rx, params
 
 
 def signed_width(values):
@@ -199,6 +223,9 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--out", required=True)
     parser.add_argument("--restore", help="captured records, one lane a line")
+    parser.add_argument("--channel", choices=["ref100m", "short10m"], default="ref100m")
+    parser.add_argument("--gears", default="", help="train: step shifts as block:shift/...")
+    parser.add_argument("--target-db", type=float, help="train: least echo and NEXT cancellation")
     args = parser.parse_args()
 
     folder = pathlib.Path(args.out)
@@ -207,9 +234,12 @@ def main():
         restore_model(args.restore, folder)
         return
     rng = np.random.default_rng(args.seed)
-    scenario = {"conv": conv_scenario, "train": train_scenario, "snap": snap_scenario}[
-        args.scenario]
-    tx, rx, params = scenario(args.rate, args.blocks, rng, folder)
+    if args.scenario == "train":
+        tx, rx, params = train_scenario(args.rate, args.blocks, rng, folder, args.channel,
+                                        parse_gears(args.gears), args.target_db)
+    else:
+        scenario = {"conv": conv_scenario, "snap": snap_scenario}[args.scenario]
+        tx, rx, params = scenario(args.rate, args.blocks, rng, folder)
     write_hex(folder / "tx.hex", [pack(tx[:, k], DAC_W) for k in range(tx.shape[1])], 10)
     write_hex(folder / "rx.hex", [pack(rx[:, k], 12) for k in range(rx.shape[1])], 12)
     params.update({"blocks": args.blocks, "rate_2g5": int(args.rate == "2g5"),

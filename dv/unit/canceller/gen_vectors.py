@@ -53,7 +53,7 @@ def random_spectra(rng, blocks, scale):
 def constraint_result(con):
     """Spectrum of taps 64..127 of the launched coefficients, as the transform returns it."""
     data = con["data"]
-    scale = 2.0 ** cm.CON_EXP
+    scale = 2.0 ** con["exp"]
     bins = np.zeros(cm.BINS, dtype=complex)
     bins[0] = data[0][0] * scale
     bins[64] = data[0][1] * scale
@@ -189,6 +189,9 @@ def run_update(name, rng, blocks, ctls, events):
         if n in launches:
             con = launches[n]
             data, exponent = constraint_result(con)
+            # Every third result takes a small exponent, so the merge shifts right by 8 to 15.
+            if n % 3 == 1:
+                exponent = -16 + n % 8
             epoch = n % cm.EPOCH_MOD
             if n == events.get("wrong_epoch_launch"):
                 epoch = (n + cm.IN_FLIGHT) % cm.EPOCH_MOD
@@ -241,9 +244,10 @@ def run_update(name, rng, blocks, ctls, events):
             con_out.append(0)
             continue
         chunks = [pack(*con["data"][ORDER[pos]], cm.XF_W) for pos in range(cm.SLOTS)]
-        con_out.append(1 << 42 | con["pair"] << 40 | con["part"] << 36 | con["epoch"] << 32
-                       | fnv(chunks))
-    write_hex(folder / "con_out.hex", con_out, 11)
+        exp = (con["exp"] + cm.CON_EXP_BIAS) & 0x1F
+        con_out.append(exp << 43 | 1 << 42 | con["pair"] << 40 | con["part"] << 36
+                       | con["epoch"] << 32 | fnv(chunks))
+    write_hex(folder / "con_out.hex", con_out, 12)
 
     recip = []
     for r in results:
@@ -294,7 +298,8 @@ def reset_scenario(rng):
 
 
 def rate_2g5_scenario(rng):
-    """2.5G: blocks of 128 cycles, four echo partitions and one NEXT partition per source."""
+    """2.5G: blocks of 128 cycles and one NEXT partition per source. echo_parts of 6 and then
+    3 makes three and then two echo partitions active."""
     blocks = 16
     ctls = [{"rate_2g5": True, "echo_adapt": True, "next_adapt": b >= 4,
              "mu_echo": 4, "mu_next": 5, "freeze": [False] * 4, "echo_parts": 6 if b < 8 else 3}

@@ -5,7 +5,8 @@ module tb_canc_chain;
   import abt_pkg::*;
 
   // LIMITS
-  localparam int unsigned MaxBlocks = 640;
+  localparam int unsigned MaxBlocks = 1280;
+  localparam int unsigned MaxGears = 4;
   localparam int unsigned MaxSymbols = MaxBlocks * BLOCK_LEN;
   localparam int unsigned Tolerance = 32;  // 2 ADC LSB in r units (s11.4)
   localparam real DbMargin = 3.0;  // allowed shortfall against the model
@@ -37,6 +38,13 @@ module tb_canc_chain;
   int load_sweep;
   int check_from;
   int model_db_x100;
+  int model_echo_db_x100;
+  int target_db_x100;
+  int gears;
+  int gear_block[MaxGears];
+  int gear_shift[MaxGears];
+  string channel;
+  string gear_text;
   int step_shift;
   int settle_db;
   int period;
@@ -324,6 +332,9 @@ module tb_canc_chain;
   real block_rx = 0.0;
   real block_left = 0.0;
   real block_db[MaxBlocks];
+  real block_xt = 0.0;
+  real block_left_xt = 0.0;
+  real block_echo_db[MaxBlocks];
 
   always @(posedge clk) begin
     if (rst_n && r_valid) begin
@@ -336,6 +347,15 @@ module tb_canc_chain;
         rx_value = real'($signed(rx_mem[r_count][RX_W*p+:RX_W]));
         block_rx += rx_value * rx_value;
         block_left += (got / 16.0) * (got / 16.0);
+        // expect.hex holds the noiseless crosstalk in training, and 16 rx - r is the estimate.
+        if (scenario == "train") begin
+          real clean;
+          real left;
+          clean = real'($signed(expect_mem[r_count][16*p+:16]));
+          left  = clean - 16.0 * rx_value + got;
+          block_xt += (clean / 16.0) * (clean / 16.0);
+          block_left_xt += (left / 16.0) * (left / 16.0);
+        end
         if (scenario == "conv" && b >= check_from && b < blocks) begin
           real wanted;
           real diff;
@@ -355,8 +375,12 @@ module tb_canc_chain;
       end
       if (r_count % BLOCK_LEN == BLOCK_LEN - 1) begin
         block_db[b] = 10.0 * $log10(block_rx / ((block_left > 0.0) ? block_left : 1.0e-30));
+        block_echo_db[b] = 10.0 * $log10(((block_xt > 0.0) ? block_xt : 1.0e-30) /
+                                         ((block_left_xt > 0.0) ? block_left_xt : 1.0e-30));
         block_rx = 0.0;
         block_left = 0.0;
+        block_xt = 0.0;
+        block_left_xt = 0.0;
       end
       r_count <= r_count + 1;
     end
@@ -538,6 +562,13 @@ module tb_canc_chain;
       lane_width[lane]  = 20;
     end
 
+    // The snapshot run adapts with silent TX, so the gradient is zero and only the constraints
+    // change the loaded coefficients. The load bypasses the update, which scales a constraint
+    // launch by the words it wrote itself, so adaptation starts after the load sweep.
+    do @(negedge clk); while (coef_writes < (load_sweep + 1) * NUM_SLOTS);
+    ctl.echo_adapt = 1'b1;
+    ctl.next_adapt = 1'b1;
+
     // Capture at a block boundary with constraints in flight (R6)
     do @(negedge clk); while (coef_writes < (load_sweep + CaptureAfter) * NUM_SLOTS);
     wait_block_start();
@@ -623,7 +654,9 @@ module tb_canc_chain;
     string command;
     int rc;
     real final_db;
+    real final_echo_db;
     real model_db;
+    real model_echo_db;
     rst_n = 1'b0;
     timebase = '0;
     ctl = '0;
@@ -635,15 +668,22 @@ module tb_canc_chain;
     if (!$value$plusargs("blocks=%d", blocks)) blocks = 40;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     rate_2g5 = $test$plusargs("rate_2g5");
-    dir = $sformatf("build/canceller/chain_%s_%s_%0d", scenario, rate_2g5 ? "2g5" : "5g", seed);
+    if (!$value$plusargs("channel=%s", channel)) channel = "ref100m";
+    if (!$value$plusargs("gears=%s", gear_text)) gear_text = "";
+    if (!$value$plusargs("target_db=%d", target_db_x100)) target_db_x100 = 0;
+    else target_db_x100 *= 100;
+    dir = $sformatf("build/canceller/chain_%s_%s_%s_%0d", scenario, channel,
+                    rate_2g5 ? "2g5" : "5g", seed);
     command = $sformatf(
-        "python3 dv/unit/canceller/chain_vectors.py --scenario %s --rate %s --blocks %0d --seed %0d --out %s",
+        "python3 dv/unit/canceller/chain_vectors.py --scenario %s --rate %s --blocks %0d --seed %0d --out %s --channel %s",
         scenario,
         rate_2g5 ? "2g5" : "5g",
         blocks,
         seed,
-        dir
+        dir,
+        channel
     );
+    if (gear_text != "") command = {command, " --gears ", gear_text};
     rc = $system(command);
     if (rc != 0) $fatal(1, "vector generator failed: %s", command);
     if (blocks > MaxBlocks) $fatal(1, "%0d blocks, at most %0d", blocks, MaxBlocks);
@@ -654,6 +694,16 @@ module tb_canc_chain;
     model_db_x100 = read_param({dir, "/params.txt"}, "model_db_x100", 0);
     step_shift = read_param({dir, "/params.txt"}, "step_shift", 0);
     settle_db = read_param({dir, "/params.txt"}, "settle_db", 16);
+    model_echo_db_x100 = read_param({dir, "/params.txt"}, "model_echo_db_x100", 0);
+    gears = read_param({dir, "/params.txt"}, "gears", 0);
+    if (gears > MaxGears) $fatal(1, "%0d gears, at most %0d", gears, MaxGears);
+    for (int g = 0; g < gears; g++) begin
+      gear_block[g] = read_param({dir, "/params.txt"}, $sformatf("gear%0d_block", g), -1);
+      gear_shift[g] = read_param({dir, "/params.txt"}, $sformatf("gear%0d_shift", g), -1);
+    end
+    if (scenario == "train") begin
+      $readmemh({dir, "/expect.hex"}, expect_mem);
+    end
     if (scenario == "conv") begin
       $readmemh({dir, "/coef.hex"}, coef_mem);
       $readmemh({dir, "/expect.hex"}, expect_mem);
@@ -669,10 +719,8 @@ module tb_canc_chain;
     ctl.rate       = rate_2g5 ? RATE_2G5 : RATE_5G;
     ctl.echo_parts = 4'(read_param({dir, "/params.txt"}, "echo_parts", 8));
     ctl.err_src    = ERR_CANCELLED;
-    // The snapshot run adapts with silent TX, so the gradient is zero and only the constraints
-    // change the loaded coefficients.
-    ctl.echo_adapt = scenario == "train" || scenario == "snap";
-    ctl.next_adapt = scenario == "train" || scenario == "snap";
+    ctl.echo_adapt = scenario == "train";
+    ctl.next_adapt = scenario == "train";
     ctl.mu_echo    = 5'(step_shift);
     ctl.mu_next    = 5'(step_shift);
 
@@ -696,6 +744,16 @@ module tb_canc_chain;
         $fatal(1);
       end
     end
+
+    // Step changes take effect from the sweep of their block, as in the model.
+    fork
+      for (int g = 0; g < gears; g++) begin
+        wait (sweeps == gear_block[g]);
+        @(negedge clk);
+        ctl.mu_echo = 5'(gear_shift[g]);
+        ctl.mu_next = 5'(gear_shift[g]);
+      end
+    join_none
 
     // Run every block, then drain the pipeline.
     fork
@@ -725,16 +783,27 @@ module tb_canc_chain;
                checks, worst, $sqrt(sum_sq / ((checks > 0) ? checks : 1)), Tolerance);
     end else begin
       final_db = 0.0;
+      final_echo_db = 0.0;
       for (int b = blocks - settle_db; b < blocks; b++) begin
         final_db += block_db[b] / settle_db;
+        final_echo_db += block_echo_db[b] / settle_db;
       end
       model_db = model_db_x100 / 100.0;
+      model_echo_db = model_echo_db_x100 / 100.0;
       for (int b = 0; b < blocks; b += blocks / 8) begin
-        $display("block %0d: cancellation %0.1f dB", b, block_db[b]);
+        $display("block %0d: cancellation %0.1f dB, %0.1f dB of the echo and NEXT", b, block_db[b],
+                 block_echo_db[b]);
       end
       $display("train: %0.1f dB over the last %0d blocks, model %0.1f dB (margin %0.1f dB)",
                final_db, settle_db, model_db, DbMargin);
-      if (final_db < model_db - DbMargin) begin
+      $display("train: %0.1f dB of the echo and NEXT, model %0.1f dB", final_echo_db,
+               model_echo_db);
+      if (final_db < model_db - DbMargin || final_echo_db < model_echo_db - DbMargin) begin
+        errors++;
+      end
+      if (target_db_x100 > 0 && final_echo_db < target_db_x100 / 100.0) begin
+        $display("train: %0.1f dB of the echo and NEXT is below the %0.1f dB target",
+                 final_echo_db, target_db_x100 / 100.0);
         errors++;
       end
     end

@@ -54,7 +54,7 @@ module tb_canceller;
   logic [19:0] con_info_mem[MaxBlocks];
   logic [31:0] con_mem[MaxBlocks*NUM_SLOTS];
   logic [31:0] coef_hash_mem[MaxBlocks*NUM_LANES];
-  logic [43:0] con_out_mem[MaxBlocks];
+  logic [47:0] con_out_mem[MaxBlocks];
   logic [23:0] recip_mem[MaxBlocks*(NUM_SLOTS+1)];
   coef_word_t coef_final_mem[NUM_SLOTS];
   coef_word_t coef_a_mem[NUM_SLOTS];
@@ -452,7 +452,7 @@ module tb_canceller;
   always @(posedge clk) begin
     int block;
     int pos;
-    logic [43:0] want;
+    logic [47:0] want;
     logic [31:0] value;
     if (rst_n && !bench_writes && con_out.valid && beat_of(
             ConLatency, block, pos
@@ -464,7 +464,7 @@ module tb_canceller;
       if (con_out.idx != order[pos] || con_out.first != (pos == 0) ||
           con_out.tag.kind != XF_CON_IFFT || !want[42] ||
           {con_out.tag.pair, con_out.tag.part, con_out.tag.epoch} != want[41:32] ||
-          con_out.exp != XF_EXP_W'(-13 + abt_canc_pkg::CON_EXP_BIAS)) begin
+          con_out.exp != want[47:43]) begin
         mismatch($sformatf(
                  "block %0d constraint launch beat %0d tag %h, model %h",
                  block,

@@ -18,6 +18,7 @@ CHANNELS = HERE.parents[1] / "tests" / "cases" / "channels"
 TARGET_DB = 50.0
 BLOCKS = 700
 STEP_SHIFT = 2
+TX_EXP = 1  # the transform unit's TX spectra are the DFT of the DAC codes with exponent 1
 
 
 def to_slots(bins, exponent=None):
@@ -41,10 +42,10 @@ def to_bins(slots, exponent):
     return bins * 2.0 ** exponent
 
 
-def channel(rate):
+def channel(rate, name="ref100m"):
     span, next_span = (512, 128) if rate == "5g" else (256, 64)
-    echo = np.loadtxt(CHANNELS / f"ref100m_{rate}_echo.txt", comments="#").reshape(cm.PAIRS, span)
-    cross = np.loadtxt(CHANNELS / f"ref100m_{rate}_next.txt", comments="#").reshape(
+    echo = np.loadtxt(CHANNELS / f"{name}_{rate}_echo.txt", comments="#").reshape(cm.PAIRS, span)
+    cross = np.loadtxt(CHANNELS / f"{name}_{rate}_next.txt", comments="#").reshape(
         cm.PAIRS, 3, next_span)
     return echo, cross
 
@@ -60,19 +61,25 @@ def crosstalk(tx, echo, cross):
     return rx
 
 
-def train_on(tx, rx, blocks, step_shift, rate_2g5=False, tx_exp=None, con_delay=3):
+def train_on(tx, rx, blocks, step_shift, rate_2g5=False, tx_exp=None, con_delay=3,
+             gears=(), xtalk=None):
     """Trains on DAC codes tx and ADC samples rx and returns the cancellation per block.
 
     tx_exp fixes the TX spectrum exponent as the transform unit does, and con_delay is the
-    number of blocks from a constraint launch to the sweep that merges its result.
+    number of blocks from a constraint launch to the sweep that merges its result. gears
+    lists (block, step shift) pairs that take effect from the sweep of that block. With the
+    noiseless crosstalk xtalk, the cancellation against it is returned as well.
     """
     model = cm.Canceller()
     delay = cm.update_delay(rate_2g5)
     ctl = {"echo_adapt": True, "next_adapt": True, "mu_echo": step_shift,
            "mu_next": step_shift, "freeze": [False] * cm.PAIRS, "echo_parts": 8,
            "rate_2g5": rate_2g5}
-    errors, launches, history = {}, {}, []
+    errors, launches, history, history_xt = {}, {}, [], []
     for block in range(1, blocks):
+        for start, shift in gears:
+            if block == start:
+                ctl["mu_echo"] = ctl["mu_next"] = shift
         spectra = [to_slots(np.fft.rfft(tx[pair, (block - 1) * 64:(block + 1) * 64]), tx_exp)
                    for pair in range(cm.PAIRS)]
         result = model.sweep(block % cm.EPOCH_MOD, np.array([s for s, _ in spectra]),
@@ -80,7 +87,7 @@ def train_on(tx, rx, blocks, step_shift, rate_2g5=False, tx_exp=None, con_delay=
         if result["con"] is not None:
             launches[block] = result["con"]
 
-        residual = total = 0.0
+        residual = total = residual_xt = total_xt = 0.0
         err = []
         for pair in range(cm.PAIRS):
             estimate = np.fft.irfft(to_bins(result["out"][pair], result["out_exp"][pair]), 128)
@@ -88,8 +95,13 @@ def train_on(tx, rx, blocks, step_shift, rate_2g5=False, tx_exp=None, con_delay=
             left = wanted - estimate[64:]
             residual += np.sum(left ** 2)
             total += np.sum(wanted ** 2)
+            if xtalk is not None:
+                clean = xtalk[pair, block * 64:(block + 1) * 64]
+                residual_xt += np.sum((clean - estimate[64:]) ** 2)
+                total_xt += np.sum(clean ** 2)
             err.append(to_slots(np.fft.rfft(np.concatenate([np.zeros(64), left]))))
         history.append(10 * np.log10(total / max(residual, 1e-30)))
+        history_xt.append(10 * np.log10(max(total_xt, 1e-30) / max(residual_xt, 1e-30)))
 
         errors[block + delay - 1] = (block % cm.EPOCH_MOD, err)
         if block in errors:
@@ -100,6 +112,8 @@ def train_on(tx, rx, blocks, step_shift, rate_2g5=False, tx_exp=None, con_delay=
             data, exponent = gv.constraint_result(con)
             model.con_result({"kind": "con_fft", "pair": con["pair"], "part": con["part"],
                               "epoch": con["epoch"]}, data, exponent)
+    if xtalk is not None:
+        return np.array(history), np.array(history_xt)
     return np.array(history)
 
 
@@ -108,7 +122,7 @@ def train(blocks, step_shift, seed=5):
     echo, cross = channel("5g")
     length = (blocks + 2) * cm.SLOTS
     tx = (rng.integers(0, 16, size=(cm.PAIRS, length)) * 2 - 15) * 32  # DAC LSBs
-    return train_on(tx, crosstalk(tx, echo, cross), blocks, step_shift)
+    return train_on(tx, crosstalk(tx, echo, cross), blocks, step_shift, tx_exp=TX_EXP)
 
 
 def test_training_reaches_target():
