@@ -55,10 +55,25 @@ wins over the integrator. The phase carries on from its live value.
 Lock detect
 -----------
 
-The loop measures how far the frequency moves in windows of 1024 symbols.
-``lock_o`` rises after two windows in a row in which it moved by no more than
-``cfg_i.lock_threshold`` LSB, and falls after a window in which it moved more.
-It is cleared in ``TIM_OFF`` and held in ``TIM_HOLD_FREQ``.
+The loop checks the frequency term at the end of every window of 1024
+symbols. A quiet run starts with a reference value of the frequency, and each
+window end compares the frequency with that reference, not with the value one
+window earlier. ``lock_o`` rises at the end of the eighth window in a row in
+which the frequency stayed within ``cfg_i.lock_threshold`` LSB of the
+reference, so the frequency must stay in that band for 8,192 symbols. A window
+that ends outside the band clears the run and lock, and makes the current
+frequency the new reference. While locked, the reference follows the frequency
+at every window end, so a slow drift of less than the threshold per window
+keeps the lock.
+
+We compare with the start of the run because a ringing loop is nearly still
+at the peak of an overshoot. A window-to-window test sees two quiet windows
+there and declares lock several ppm from the offset, which a slave then keeps
+while it trains its cancellers.
+
+Windows count symbols (cycles with ``timebase_i.sym_en``) in ``TIM_ACQUIRE``
+and ``TIM_TRACK`` with ``ctl_i.freeze[0]`` low. The detector is cleared in
+``TIM_OFF`` and held in ``TIM_HOLD_FREQ`` and while pair A is frozen.
 
 Gains
 -----
@@ -79,10 +94,10 @@ front end, code to the sample it sets         1         2
 converter input                               2         4
 canceller sum, ``rx`` to ``r``                297       355
 AGC                                           2         4
-equalizer, main sample to detector outputs    14        27
+equalizer, main sample to detector outputs    18        35
 this unit, ``ted_valid_i`` to the code        7         7
-total                                         323       399
-total in symbols                              323       199.5
+total                                         327       407
+total in symbols                              327       203.5
 ============================================= ========= ===========
 
 The front end slot is what we assume for the analog front end model. Because
@@ -96,9 +111,9 @@ of 1.0. The bandwidth is the -3 dB frequency of the closed loop.
 =================== ==== ==== ============ ===== ===== ============ ======= ==============
 Gear                kp   ki   5G crossover 5G PM 5G GM 5G bandwidth 2.5G PM 2.5G bandwidth
 =================== ==== ==== ============ ===== ===== ============ ======= ==============
-Acquisition         10   22   64 kHz       58    13.7  116 kHz      65      48 kHz
-Tracking, training  11   24   32 kHz       67    19.9  46 kHz       71      21 kHz
-Tracking, DATA      12   26   16 kHz       72    26.0  21 kHz       73      10 kHz
+Acquisition         10   22   64 kHz       58    13.6  117 kHz      65      48 kHz
+Tracking, training  11   24   32 kHz       67    19.8  46 kHz       70      21 kHz
+Tracking, DATA      12   26   16 kHz       72    25.9  21 kHz       73      10 kHz
 =================== ==== ==== ============ ===== ===== ============ ======= ==============
 
 Phase margins (PM) are in degrees and gain margins (GM) in dB. The former
@@ -107,11 +122,12 @@ symbols it keeps 47 degrees and 7.7 dB, so we moved every gear down by one
 step.
 
 The gears map onto ``GEAR_TKP`` and ``GEAR_TKI`` as ``shift0``, ``shift1`` and
-``shift_track``. Acquisition at 200 ppm reaches lock within 15,360 symbols in
-the testbench, so ``dur0`` should be at least 16 (16,384 symbols). With the
-acquisition gear the frequency term moves by more than 256 LSB in some lock
-windows at the testbench noise, and the lock then falls again. We use a
-``lock_threshold`` of 1024 (about 1 ppm per window). Note that a gear of kp 4
+``shift_track``. At 200 ppm the testbench reaches lock within 28,672 symbols,
+because the frequency must also hold for eight windows. The acquisition gear
+(``dur0`` of 16 is 16,384 symbols) can therefore end before lock, and lock then
+rises in the tracking gear. With the acquisition gear the frequency term moves
+by more than 256 LSB in some lock windows at the testbench noise, and the lock
+then falls again. We use a ``lock_threshold`` of 1024 (about 1 ppm). Note that a gear of kp 4
 or ki 10 is far outside the stable range at this delay, and the frequency runs
 to its limit.
 
@@ -142,21 +158,37 @@ earlier at 5G and 392 at 2.5G, which with the 7 cycles of the unit gives the
 loop delay above. At 2.5G ``sym_en`` is high in even cycles. The bench
 acquires for 80,000 symbols, tracks for 20,000 with each tracking gear, then
 holds with noise only at the input, freezes pair A and loads a frequency. It
-checks lock after acquisition, a tracking error within 0.02 UI rms and 0.01 UI
+checks lock after acquisition, a frequency term within 2 ppm of the offset in
+the cycle in which lock rises, a tracking error within 0.02 UI rms and 0.01 UI
 mean, and a frequency term within 2 ppm of the offset after each tracking
-gear. Plusargs override the gears.
+gear. Plusargs override the gears and the acquisition length.
 
-========================= ==== ======== ========== ============== ==============
-Test                      Rate Offset   Lock after Frequency      Tracking error
-                                        (symbols)  error, DATA    rms, DATA
-========================= ==== ======== ========== ============== ==============
-``timing_200ppm_s1``      5G   +200 ppm 14,336     0.01 ppm       0.0004 UI
-``timing_m200ppm_s2``     5G   -200 ppm 15,360     0.05 ppm       0.0004 UI
-``timing_0ppm_s3``        5G   0        9,216      0.03 ppm       0.0005 UI
-``timing_2g5_200ppm_s4``  2.5G +200 ppm 15,360     0.04 ppm       0.0006 UI
-``timing_2g5_m200ppm_s5`` 2.5G -200 ppm 15,360     0.01 ppm       0.0003 UI
-``timing_2g5_0ppm_s6``    2.5G 0        10,240     0.02 ppm       0.0006 UI
-========================= ==== ======== ========== ============== ==============
+The two ring tests acquire with kp 12 and ki 22, which leaves 18 degrees of
+phase margin at 5G and a closed-loop peak of 10 dB, for 120,000 symbols. The
+frequency then rings around the offset for tens of thousands of symbols. With
+the former window-to-window detector, lock rose 3.4 ppm (5G) and 4.1 ppm
+(2.5G) from the offset and both tests failed.
 
-All six pass. The loop has not yet run against the top-level equalizer and
-cable model.
+============================= ==== ======== ========== ============ ============ ==============
+Test                          Rate Offset   Lock after Frequency    Frequency    Tracking error
+                                            (symbols)  error at     error, DATA  rms, DATA
+                                                       lock
+============================= ==== ======== ========== ============ ============ ==============
+``timing_200ppm_s1``          5G   +200 ppm 24,576     -0.17 ppm    0.01 ppm     0.0004 UI
+``timing_m200ppm_s2``         5G   -200 ppm 25,600     0.22 ppm     -0.05 ppm    0.0004 UI
+``timing_0ppm_s3``            5G   0        19,456     -0.03 ppm    0.02 ppm     0.0005 UI
+``timing_2g5_200ppm_s4``      2.5G +200 ppm 23,552     -0.09 ppm    -0.04 ppm    0.0006 UI
+``timing_2g5_m200ppm_s5``     2.5G -200 ppm 28,672     -0.14 ppm    0.01 ppm     0.0003 UI
+``timing_2g5_0ppm_s6``        2.5G 0        24,576     0.20 ppm     0.02 ppm     0.0006 UI
+``timing_ring_m200ppm_s1``    5G   -200 ppm 75,776     0.20 ppm     -0.04 ppm    0.0005 UI
+``timing_2g5_ring_200ppm_s1`` 2.5G +200 ppm 72,704     -0.29 ppm    -0.04 ppm    0.0005 UI
+============================= ==== ======== ========== ============ ============ ==============
+
+All eight pass. With the former detector the six plain tests locked 9,216 to
+15,360 symbols after the start, and ``timing_200ppm_s1`` locked 1.7 ppm from
+the offset. In ``top_link_slave_p100_s1`` (100 m cable, partner
+at +100 ppm) lock rose 79,168 symbols into LISTEN with the frequency term at
+-110,147 LSB against -107,370 expected, 2.6 ppm from the offset. The loop in
+that link settles more slowly than in the testbench, so a frequency that
+stays within 1 ppm for 8,192 symbols can still be a few ppm from its final
+value there.

@@ -31,7 +31,7 @@ module abt_timing
   localparam int unsigned IncW = FREQ_W + 1;
   localparam int unsigned LockWindow = 1024;  // symbols per lock measurement
   localparam int unsigned WindowW = $clog2(LockWindow);
-  localparam int unsigned LockWindows = 2;  // quiet windows in a row for lock
+  localparam int unsigned LockWindows = 8;  // quiet windows in a row for lock
   localparam int unsigned QuietW = $clog2(LockWindows + 1);
 
   localparam logic signed [ScaledW-1:0] StepMax = ScaledW'(2 ** (FREQ_W - 1) - 1);
@@ -203,39 +203,44 @@ module abt_timing
   end
 
   // LOCK DETECT
-  // Lock is two windows in a row in which the frequency term moved by no
-  // more than the threshold. It is cleared with the loop off and frozen while
-  // the frequency is held.
+  // Each window end compares the frequency with the value at the start of the
+  // current quiet run, not with the previous window. A ringing loop is nearly
+  // still at the peak of an overshoot, so window-to-window steps alone let lock
+  // rise there. Once locked, the reference follows every window end.
   logic [WindowW-1:0] window_q;
-  logic signed [FREQ_W-1:0] freq_start_q;
+  logic signed [FREQ_W-1:0] freq_ref_q;
   logic [QuietW-1:0] quiet_q;
   logic signed [FREQ_W:0] drift;
   logic [FREQ_W:0] drift_abs;
   logic window_end;
+  logic window_quiet;
   logic measure;
 
-  assign measure    = prop_on;
-  assign window_end = measure && timebase_i.sym_en && (window_q == WindowW'(LockWindow - 1));
-  assign drift      = (FREQ_W + 1)'(freq_q) - (FREQ_W + 1)'(freq_start_q);
-  assign drift_abs  = drift[FREQ_W] ? -drift : drift;
+  assign measure      = prop_on;
+  assign window_end   = measure && timebase_i.sym_en && (window_q == WindowW'(LockWindow - 1));
+  assign drift        = (FREQ_W + 1)'(freq_q) - (FREQ_W + 1)'(freq_ref_q);
+  assign drift_abs    = drift[FREQ_W] ? -drift : drift;
+  assign window_quiet = (drift_abs <= (FREQ_W + 1)'(cfg_i.lock_threshold));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      window_q     <= '0;
-      freq_start_q <= '0;
-      quiet_q      <= '0;
+      window_q   <= '0;
+      freq_ref_q <= '0;
+      quiet_q    <= '0;
     end else if (!loop_on) begin
-      window_q     <= '0;
-      freq_start_q <= freq_q;
-      quiet_q      <= '0;
+      window_q   <= '0;
+      freq_ref_q <= freq_q;
+      quiet_q    <= '0;
     end else if (measure && timebase_i.sym_en) begin
       window_q <= window_q + 1'b1;
       if (window_end) begin
-        freq_start_q <= freq_q;
-        if (drift_abs > (FREQ_W + 1)'(cfg_i.lock_threshold)) begin
-          quiet_q <= '0;
+        if (!window_quiet) begin
+          freq_ref_q <= freq_q;
+          quiet_q    <= '0;
         end else if (quiet_q != QuietW'(LockWindows)) begin
           quiet_q <= quiet_q + 1'b1;
+        end else begin
+          freq_ref_q <= freq_q;
         end
       end
     end
@@ -254,5 +259,6 @@ module abt_timing
   `ABT_ASSERT_NEXT(a_hold_keeps_freq, ctl_i.tim_mode == TIM_HOLD_FREQ && !freq_load_i, $stable(
                                                                                            freq_q))
   `ABT_ASSERT_IMPLY(a_off_no_lock, !loop_on && !$past(loop_on), !lock_o)
+  `ABT_ASSERT_NEXT(a_lock_after_quiet_run, !lock_o && !window_end, !lock_o)
 
 endmodule

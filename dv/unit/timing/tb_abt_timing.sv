@@ -9,23 +9,24 @@ module tb_abt_timing;
   // from the main sample to the detector outputs (13 advances, 14 and 27
   // cycles). The loop itself adds 7 cycles.
   localparam int DelayCycles5G = 1 + 2 + 297 + 2 + 14;
-  localparam int DelayCycles2G5 = 2 + 4 + 355 + 4 + 27;
+  localparam int DelayCycles2G5 = 2 + 4 + 356 + 4 + 27;
   localparam int MaxDelayCycles = DelayCycles2G5;
 
   localparam int IsiSpan = 8;
   localparam real Level = 9.0;
   localparam real Rolloff = 0.5;
   localparam real PhaseStart = 0.37;  // UI, phase of the far end's ideal sampling instant
-  localparam int AcquireSymbols = 80000;
   localparam int TrackSymbols = 20000;
   localparam int HoldSymbols = 4000;
   localparam real MaxTrackRms = 0.02;  // UI
   localparam real MaxTrackMean = 0.01;
   localparam real MaxHoldDrift = 0.01;
   localparam real FreqTolerance = 2147.0;  // 2 ppm in frequency LSBs
+  localparam real LockTolerance = 2147.0;  // frequency error allowed when lock rises
   localparam real NoiseRms = 0.3;  // sample noise in symbol units
 
   // Default gears of the timing loop, overridden by plusargs of the same names
+  int   acquire_symbols = 80000;
   int   acquire_kp = 10;
   int   acquire_ki = 22;
   int   track_kp = 11;
@@ -183,17 +184,20 @@ module tb_abt_timing;
   longint unsigned acquire_start = 0;
   longint unsigned lock_symbol = 0;
   bit lock_seen = 1'b0;
+  logic signed [FREQ_W-1:0] lock_freq;
 
   always @(posedge clk) begin
     if (lock && !lock_seen && ctl.tim_mode == TIM_ACQUIRE) begin
       lock_seen   <= 1'b1;
       lock_symbol <= symbol - acquire_start;
+      lock_freq   <= freq;
     end
   end
 
   // WATCHDOG
   initial begin
-    #((AcquireSymbols + 2 * TrackSymbols + 4 * HoldSymbols + 1000) * 2 * 2.5ns);
+    void'($value$plusargs("acquire_symbols=%d", acquire_symbols));
+    #((acquire_symbols + 2 * TrackSymbols + 4 * HoldSymbols + 1000) * 2 * 2.5ns);
     $display("watchdog expired");
     $display("TEST FAILED");
     $fatal(1);
@@ -211,6 +215,7 @@ module tb_abt_timing;
     if (!$value$plusargs("ppm=%f", ppm)) ppm = 200.0;
     rate_2g5 = $test$plusargs("rate2g5");
     delay_cycles = rate_2g5 ? DelayCycles2G5 : DelayCycles5G;
+    void'($value$plusargs("acquire_symbols=%d", acquire_symbols));
     void'($value$plusargs("acquire_kp=%d", acquire_kp));
     void'($value$plusargs("acquire_ki=%d", acquire_ki));
     void'($value$plusargs("track_kp=%d", track_kp));
@@ -245,13 +250,24 @@ module tb_abt_timing;
     // Acquisition
     acquire_start = symbol;
     ctl.tim_mode  = TIM_ACQUIRE;
-    run_symbols(AcquireSymbols, mean, rms);
+    run_symbols(acquire_symbols, mean, rms);
     $display(
         "acquire: freq %0d (expected %0.0f), lock %b after %0d symbols, error mean %.4f rms %.4f UI",
         freq, freq_expect, lock, lock_symbol, mean, rms);
     if (lock !== 1'b1) begin
       $error("no frequency lock after acquisition");
       errors++;
+    end
+
+    // Lock must not rise on a pass of the frequency through the offset
+    if (lock_seen) begin
+      $display("lock: freq %0d at the rise, %.3f ppm off", lock_freq,
+               (real'(lock_freq) - freq_expect) / 1073.74);
+      if (real'(lock_freq) - freq_expect > LockTolerance ||
+          real'(lock_freq) - freq_expect < -LockTolerance) begin
+        $error("lock rose with the frequency term %0d, offset %0.0f", lock_freq, freq_expect);
+        errors++;
+      end
     end
 
     // Tracking with the training and data gains
