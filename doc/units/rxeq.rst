@@ -18,7 +18,8 @@ the s4.11 range of ``eq_i``. On the 100 m reference channel the training signal
 reaches 50 levels and precoded data more, and with ``x`` in whole levels about
 15 % of the samples clipped at 16. The main cursor is tap 6 (``FFE_MAIN``):
 after initialization ``c_6 = 1.0`` and every other tap is zero, so ``y(n)``
-decides the symbol whose main sample is ``x(n-6)``. Two products and their
+decides the symbol whose main sample is ``x(n-6)``. Six taps reach ahead of
+the main cursor (see Main tap position). Two products and their
 sum form one carry-save tree, then a four-input adder stage and a four-input
 adder with rounding give ``y``.
 
@@ -136,7 +137,7 @@ is registered, with the samples and decisions of that same symbol.
 Taps are written in this order of priority:
 
 1. ``ctl_i.state == ST_IDLE`` and ``ctl_i.pipe_restart`` (entry to LISTEN or
-   AGC) set the FFE to the unit impulse at tap 6 and the DFE to zero, so a
+   AGC) set the FFE to the unit impulse at tap 10 and the DFE to zero, so a
    fallback to full training starts from the same taps as the first training.
    Reset does the same.
 2. ``ffe_load_i`` loads all 128 FFE taps from ``ffe_load_taps_i`` in one
@@ -172,7 +173,7 @@ Three settings decide whether the 100 m channel trains:
   did not converge, and an FFE step raised to 10 after convergence made the MSE
   worse. A second gear of 12 for both after 20,000 symbols lowered the MSE of
   the converged pairs by about 1 dB and slowed the two slow pairs.
-* AGC target. Pair A of a slave keeps ``c_6 = 1.0``, so its gain comes from the
+* AGC target. Pair A of a slave keeps ``c_10 = 1.0``, so its gain comes from the
   AGC alone. The target (mean magnitude of ``eq_i``) must be the value at which
   pair A's MMSE main tap is 1.0. The AGC cannot see the main cursor, so the
   target follows the cable like ``echo_parts``:
@@ -188,7 +189,7 @@ Three settings decide whether the 100 m channel trains:
   A target of 2.25 on the 100 m channel at 5G leaves pair A's combined main
   cursor near 0.8, and in an earlier run of the study its MSE stayed above
   0 dB for over 100,000 symbols. A
-  master, and pairs B to D of a slave, adapt ``c_6`` and need the target only
+  master, and pairs B to D of a slave, adapt ``c_10`` and need the target only
   for the input range.
 
 ``dv/unit/rxeq/startup_study.py`` runs the reference equalizer on the committed
@@ -202,27 +203,28 @@ inverted when they are all wrong at one delay.
 ======= ==== =========== ========= ======== ========== ============ ========== ==========
 Channel Rate Variant     Converged Inverted Last wrong MSE < -10 dB MSE pair A MSE others
 ======= ==== =========== ========= ======== ========== ============ ========== ==========
-100 m   5G   chosen      32/32     0        37,497     16/32        -0.6 dB    -5.1 dB
+100 m   5G   chosen      32/32     0        37,491     16/32        -0.7 dB    -5.2 dB
 100 m   5G   FFE first   31/32     0        37,497     14/32        3.6 dB     -4.9 dB
 100 m   5G   CMA first   31/32     0        37,497     16/32        3.6 dB     -5.3 dB
 100 m   5G   input x 1   0/32      0                   0/32         11.3 dB    10.4 dB
 100 m   5G   large steps 0/32      0                   0/32         16.5 dB    16.1 dB
-100 m   2.5G chosen      32/32     0        2,747      27/32        -8.3 dB    -11.7 dB
+100 m   2.5G chosen      32/32     0        3,309      25/32        -8.1 dB    -11.7 dB
 100 m   2.5G FFE first   32/32     0        9,771      24/32        -3.8 dB    -13.9 dB
 100 m   2.5G CMA first   32/32     0        6,577      24/32        -3.8 dB    -13.9 dB
 100 m   2.5G input x 1   25/32     0        21,975     0/32         3.9 dB     4.8 dB
 100 m   2.5G large steps 5/32      0        21,696     0/32         7.2 dB     10.6 dB
-10 m    5G   chosen      32/32     0        1,575      13,974       -16.0 dB   -14.8 dB
+10 m    5G   chosen      32/32     0        650        11,333       -16.2 dB   -16.7 dB
 10 m    5G   FFE first   32/32     0        1,137      13,974       -15.7 dB   -14.7 dB
 10 m    5G   CMA first   32/32     0        1,137      13,975       -15.7 dB   -14.7 dB
 10 m    5G   large steps 32/32     0        1,738      24/32        -13.0 dB   -9.7 dB
-10 m    2.5G chosen      32/32     0        0          10,793       -13.5 dB   -12.7 dB
+10 m    2.5G chosen      32/32     0        451        9,405        -13.8 dB   -13.7 dB
 10 m    2.5G FFE first   32/32     0        0          10,699       -13.1 dB   -12.6 dB
 10 m    2.5G CMA first   32/32     0        0          10,709       -13.1 dB   -12.6 dB
 10 m    2.5G large steps 32/32     0        1,028      24/32        -10.8 dB   -7.8 dB
 ======= ==== =========== ========= ======== ========== ============ ========== ==========
 
-The variants are:
+The chosen rows are with the main tap at 10 and the other rows with the main
+tap at 6. The variants are:
 
 * chosen: FFE and DFE from the first symbol, ``mu_ffe = 11``, ``mu_dfe = 11``,
 * FFE first: the DFE waits for EQ, ``mu_dfe = 12``,
@@ -241,6 +243,53 @@ needs more than 40,000 symbols (100 us) to reach the MSE that PAM16 needs, and
 the EQ state must allow for it. The pair with the 0.5 precursor (pair B) and
 pinned pair A converge slowest. A CMA phase needs two more multipliers per
 pair and did not converge more pairs, so it is not built.
+
+Main tap position
+-----------------
+
+On both reference cables pair 1 is sampled where the cursor ahead of the peak
+is large, 0.5 of the peak at 100 m and 0.6 at 10 m. The FFE cancels it with a
+response that reaches ahead of the main tap and decays like 0.5^k or 0.6^k,
+so six taps ahead of the main tap were too few. With ``FFE_MAIN`` at 6, pair 1
+stayed near -11 dB on the 10 m cable and near -6 dB on the 100 m cable while
+the other pairs went on converging. Moving the main tap to 10 costs four
+symbols of latency and no multiplier, and the other pairs move by up to 1.6 dB
+either way, which is within the scatter of the reference between LMS starts.
+
+The main tap stays at 6 for now. The canceller error in DATA is aligned by
+``SLICER_LAG`` (canceller sum), which must grow by the same four symbols, and
+with four more symbols the 5G error block misses the update's deadline by two
+cycles, so the canceller pipeline has to be rebalanced first. A run with the
+lag left at 16 and the main tap at 10 trained but fed the canceller a slicer
+error four symbols late in DATA, which turns the error of a bin by up to 180
+degrees.
+
+The table gives the floating-point reference (``gen_rxeq_vectors.py``) on
+seed 4 with pair A pinned, as in a slave, decision directed from the first
+symbol, with both steps at 2^-11 for 20,480 symbols and 2^-12 after. MSE is
+over the last 8,192 of 256,000 symbols. The optimum is the least-squares
+FFE and DFE for ideal past decisions, for pair 1.
+
+=========== ========= ======== ======== ======== ======== ==============
+Cable, 5G   Main tap  Pair 0   Pair 1   Pair 2   Pair 3   Pair 1 optimum
+=========== ========= ======== ======== ======== ======== ==============
+100 m       6         -12.8 dB -5.8 dB  -14.4 dB -12.3 dB -14.8 dB
+100 m       10        -11.2 dB -10.3 dB -13.1 dB -13.5 dB -15.8 dB
+10 m        6         -19.4 dB -12.0 dB -18.3 dB -17.9 dB -27.2 dB
+10 m        10        -19.6 dB -16.0 dB -18.2 dB -18.0 dB -29.8 dB
+=========== ========= ======== ======== ======== ======== ==============
+
+At 100 m pair 1 is still well above the optimum, and no pair reaches the EQ
+exit threshold of -14.1 dB within 256,000 symbols. A linear analysis of the
+LMS modes from the same start predicts pair 1 within 1.5 dB. The remaining
+error of pair 1 sits in modes with time constants of millions of symbols at
+these steps (3 million for the largest one at 2^-11). They belong to the FFE
+response near the band edge, where the 100 m channel is 27 dB down.
+
+A fixed prefilter ``x(n) - 0.875 x(n-1)`` ahead of the FFE lowers the largest
+eigenvalue 15 times. With a step of 2^-8 the same analysis still leaves pair 1
+at -12.6 dB after 256,000 symbols. We did not build it, because
+it would also move the AGC target of a slave's pair A.
 
 MSE
 ---
@@ -266,7 +315,7 @@ runs.
 Path                                                  Advances 5G cycles 2.5G cycles
 ===================================================== ======== ========= ===========
 ``eq_i`` of ``x(n)`` to outputs from ``y(n)``         7        8         15
-main sample ``x(j)`` to soft value of symbol ``j``    13       14        27
+main sample ``x(j)`` to soft value of symbol ``j``    17       18        35
 ===================================================== ======== ========= ===========
 
 ``sym_valid_o``, ``slicer_err_valid_o`` and ``ted_valid_o`` are one cycle high
@@ -344,7 +393,13 @@ settle moves by thousands of symbols when the LMS start moves by a few, so the
 bench checks every decision of the second half of training, and from 256
 symbols after the reference's last wrong decision if that is later. It also
 checks the pair offsets, pair A's main tap, and the MSE over the last 2,048
-symbols and the long-term MSE with the tolerances above.
+symbols and the long-term MSE with the tolerances above. The MSE window ends
+64 symbols before the end of training, because the last input samples are
+still in the pipeline when the input ends.
+
+Two plusargs lengthen a plant run: ``+symbols=N`` trains for N symbols (up to
+about 262,000), and ``+gear2=N`` changes both steps to 2^-12 from input
+symbol N on, in the bench and in the script.
 
 ``rxeq_ted_s1`` drives the slicer of one pair in data mode with 20,000 random
 FFE outputs, a quarter of them near the saturation at 31 levels, and checks
@@ -354,24 +409,43 @@ on the slicer before the sample correction.
 ======================= ========= ==== ==== ====== ================= =================
 Test                    Plant     Rate Seed Result Largest pair diff Largest mean diff
 ======================= ========= ==== ==== ====== ================= =================
-``rxeq_5g_s1``          synthetic 5G   1    pass   0.60 dB           0.17 dB
-``rxeq_5g_s2``          synthetic 5G   2    pass   -0.61 dB          -0.17 dB
-``rxeq_2g5_s3``         synthetic 2.5G 3    pass   0.51 dB           0.20 dB
-``rxeq_ref100m_5g_s4``  100 m     5G   4    fail   -2.10 dB          -0.78 dB
-``rxeq_ref100m_2g5_s5`` 100 m     2.5G 5    pass   -0.64 dB          -0.40 dB
-``rxeq_short10m_5g_s6`` 10 m      5G   6    fail   -0.93 dB          -0.57 dB
+``rxeq_5g_s1``          synthetic 5G   1    pass   -0.84 dB          0.21 dB
+``rxeq_5g_s2``          synthetic 5G   2    pass   -0.68 dB          -0.42 dB
+``rxeq_2g5_s3``         synthetic 2.5G 3    pass   0.62 dB           0.24 dB
+``rxeq_ref100m_5g_s4``  100 m     5G   4    fail   7.75 dB           1.97 dB
+``rxeq_ref100m_2g5_s5`` 100 m     2.5G 5    pass   0.63 dB           0.20 dB
+``rxeq_short10m_5g_s6`` 10 m      5G   6    pass   -0.92 dB          -0.41 dB
 ``rxeq_ted_s1``         none           1    pass
 ======================= ========= ==== ==== ====== ================= =================
 
 The differences are MSE of the hardware against the reference, over the
 measurements of each test (training, data and long-term, or training and
-long-term on a plant), negative where the hardware is lower. Every decision
-that the plant tests check was right. Both failures are on MSE alone, with the
-hardware below the reference. On the 100 m channel at 5G the FFE is still
-converging at the end of the test, and the reference itself moves by up to
-3.2 dB per pair (0.9 dB in the mean) when its LMS start is shifted by a few
-symbols. On the 10 m channel the hardware is lower on all four pairs and the
-cause is not found. The 10 m plant test runs at 5G only.
+long-term on a plant), negative where the hardware is lower. In
+``rxeq_ref100m_5g_s4`` pair 2, whose two largest cursors are nearly equal, did
+not converge in the hardware (9,910 wrong decisions), while the reference made
+its last wrong decision at symbol 10,049. The same test on seeds 1, 2, 3 and 5
+made no wrong decision, and seeds 1 and 5 missed the MSE tolerance on pair 3
+by up to 0.7 dB. On this channel the FFE is still converging at the end of the
+test, and the reference itself moves by up to 3.2 dB per pair when its LMS
+start is shifted by a few symbols. The 10 m plant test runs at 5G only.
+
+Plant-mode MSE of the hardware over the last 2,048 symbols of training, seed 4,
+with pair A pinned:
+
+================================ ======== ======== ======== ========
+Run, 5G                          Pair 0   Pair 1   Pair 2   Pair 3
+================================ ======== ======== ======== ========
+100 m, 40,000 symbols            -2.7 dB  -2.2 dB  -0.3 dB  -9.3 dB
+100 m, 256,000 symbols, gear 2   -10.3 dB -10.0 dB -12.6 dB -13.7 dB
+10 m, 40,000 symbols (seed 6)    -17.6 dB -16.9 dB -15.2 dB -17.3 dB
+10 m, 256,000 symbols, gear 2    -20.4 dB -22.3 dB -17.9 dB -19.8 dB
+================================ ======== ======== ======== ========
+
+The long runs use ``+symbols=256000 +gear2=20480``, which is the EQ state of
+the register defaults. On the 100 m channel they met every check. On the
+10 m channel every decision was right, but the hardware was 1.8 to 2.8 dB
+below the reference on every pair, so the run failed the MSE tolerance. The
+cause of that difference is not found.
 
 Synthesized alone with the timing and deskew units at 400 MHz on the slow
 corner, ``abt_rxeq`` met the clock by 27 ps with an estimated area of about
@@ -380,8 +454,15 @@ corner, ``abt_rxeq`` met the clock by 27 ps with an estimated area of about
 Open points
 -----------
 
+* On the 100 m channel at 5G no pair reaches the EQ exit threshold of -14.1 dB
+  within 256,000 symbols (see Main tap position).
+* ``SLICER_LAG`` is still 16, four symbols short of the new equalizer
+  latency, so the slicer error in DATA reaches the canceller update four
+  samples late. With ``SLICER_LAG`` at 20 and the present update delay, the
+  cancellers did not train at all in ``top_link_master_short_s2`` (0.0 dB at
+  the end of NEXT), so the canceller timing must be derived again first.
 * On the 100 m channel at 5G the slowest pair of 32 made its last wrong
-  decision at symbol 37,497 of 40,000, and half the pairs had not reached
+  decision at symbol 37,491 of 40,000, and half the pairs had not reached
   -10 dB. The EQ state limit must allow for that, and a faster FFE start is
   still wanted.
 * The AGC target depends on the cable, because pair A's main tap is pinned at

@@ -33,6 +33,8 @@ PLANT_TRAIN = {"5g": 40000, "2g5": 24000}
 AGC_TARGET = {("ref100m", "5g"): 13.0, ("ref100m", "2g5"): 10.5, ("short10m", "5g"): 9.0,
               ("short10m", "2g5"): 9.0}
 PLANT_MU = (11, 11)  # FFE and DFE step shifts
+PLANT_GEAR2 = 12  # both step shifts from the --gear2 symbol on
+OUTPUT_MARGIN = 64  # symbols
 
 # EQUALIZER, as in the hardware
 FFE_TAPS = 32
@@ -248,8 +250,11 @@ def plant_input(plant, rng, count, residual_db=RESIDUAL_DB):
     return x, codes[:, settle:], gain
 
 
-def train_plant(x, mu, pinned):
-    """Reference training on the plant, FFE and DFE from the first symbol as in TIMING and EQ."""
+def train_plant(x, mu, pinned, gear2=None):
+    """Reference training on the plant, FFE and DFE from the first symbol as in TIMING and EQ.
+
+    gear2 is (symbol, shift): both steps change to 2^-shift from that input symbol on.
+    """
     pairs, count = x.shape
     eq = Equalizer(pairs, mu[0], mu[1], pinned)
     codes = np.zeros((pairs, count), dtype=int)
@@ -257,6 +262,8 @@ def train_plant(x, mu, pinned):
     mse = np.zeros((pairs, count))
     mse_lt = np.zeros((pairs, count))
     for n in range(count):
+        if gear2 and n == gear2[0]:
+            eq.mu_ffe = eq.mu_dfe = gear2[1]
         codes[:, n], errs[:, n] = eq.step(x[:, n], False)
         mse[:, n] = eq.mse
         mse_lt[:, n] = eq.mse_lt
@@ -266,10 +273,11 @@ def train_plant(x, mu, pinned):
 def plant_vectors(args, out, rng):
     """Blind training on a committed channel: input, expected codes and reference MSE."""
     plant = Plant(args.channel, args.rate)
-    count = PLANT_TRAIN[args.rate]
+    count = args.symbols or PLANT_TRAIN[args.rate]
     pre = max(SKEW) + FFE_TAPS
+    gear2 = (args.gear2 + pre, PLANT_GEAR2) if args.gear2 else None
     x, codes, _ = plant_input(plant, rng, count + pre)
-    dec, _, mse, mse_lt, _ = train_plant(x, PLANT_MU, pinned=(0,))
+    dec, _, mse, mse_lt, _ = train_plant(x, PLANT_MU, pinned=(0,), gear2=gear2)
 
     # Symbol j of pair p is decided on sample j + delay. A pair whose first two
     # cursors are nearly equal may settle one symbol either side of its peak,
@@ -308,9 +316,11 @@ def plant_vectors(args, out, rng):
                 word |= int(codes[p, n + pre]) << (4 * p)
             f.write(f"{word:04x}\n")
 
-    # MSE by decided symbol, over the last window of training
+    # MSE by decided symbol, over the last window of training. The window ends
+    # OUTPUT_MARGIN symbols early, because the bench records no output for the
+    # last input samples, which are still in the pipeline when the input ends.
     report = []
-    end = count - base - max(SKEW)
+    end = count - base - max(SKEW) - OUTPUT_MARGIN
     for p in range(NUM_PAIRS):
         trace = mse[p, pre + delays[p] :]
         trace_lt = mse_lt[p, pre + delays[p] :]
@@ -323,6 +333,7 @@ def plant_vectors(args, out, rng):
     words = [count, count, WINDOW, end, PLANT_MU[0], PLANT_MU[1]]
     words += [u16(r["mean"]) for r in report] * 2 + [u16(r["lt"]) for r in report]
     words += SKEW + [TIMING_SYMBOLS, check_from]
+    words += [args.gear2, PLANT_GEAR2] if args.gear2 else [0, 0]
     (out / "rxeq_ref.hex").write_text("".join(f"{w:08x}\n" for w in words))
     return failures
 
@@ -350,6 +361,9 @@ def main():
     )
     parser.add_argument("--channel", help="train blind on this committed channel (ref100m, short10m)")
     parser.add_argument("--rate", default="5g", choices=["5g", "2g5"], help="rate of the committed channel")
+    parser.add_argument("--symbols", type=int, help="training length on a committed channel")
+    parser.add_argument("--gear2", type=int, default=0,
+                        help="input symbol from which both steps of the plant training are 2^-12")
     args = parser.parse_args()
     out = pathlib.Path(args.out_dir)
     out.mkdir(parents=True, exist_ok=True)
@@ -429,7 +443,7 @@ def main():
     words = [n_total, N_TRAIN, WINDOW, n_total - delay - max(SKEW), MU_FFE_SHIFT, MU_DFE_SHIFT]
     for key in ["mean_train", "mean_data", "mse_lt_train"]:
         words += [u16(r[key]) for r in report]
-    words += SKEW + [0, 0]
+    words += SKEW + [0, 0, 0, 0]
     (out / "rxeq_ref.hex").write_text("".join(f"{w:08x}\n" for w in words))
 
     for p, r in enumerate(report):

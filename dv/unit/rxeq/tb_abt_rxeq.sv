@@ -3,8 +3,9 @@ module tb_abt_rxeq;
 
   import abt_pkg::*;
 
-  localparam int MaxSymbols = 65536;
-  localparam int RefWords = 24;
+  localparam int MaxSymbols = 262144;
+  localparam int MainTap = abt_rxeq_pkg::FFE_MAIN;  // FFE tap set to 1.0 by initialization
+  localparam int RefWords = 26;
   // One pair's MSE over 2048 symbols scatters by about 0.5 dB between two runs
   // of the same algorithm, so a pair is held to 1.5 dB and the mean of the
   // four pairs to 0.5 dB.
@@ -37,6 +38,9 @@ module tb_abt_rxeq;
   int errors = 0;
   bit rate_2g5;
   string channel;  // committed cable plant, or empty for the synthetic channels
+  string plant_args = "";  // extra options of the plant vectors
+  int plant_symbols;
+  int plant_gear2;
   bit plant;
   int measure_start = 1000;
   int check_from;
@@ -283,6 +287,10 @@ module tb_abt_rxeq;
     block_cycles = rate_2g5 ? 2 * BLOCK_LEN : BLOCK_LEN;
     if (!$value$plusargs("vecdir=%s", vec_dir)) vec_dir = "build/rxeq/vec";
     plant = $value$plusargs("channel=%s", channel);
+    if ($value$plusargs("symbols=%d", plant_symbols))
+      plant_args = $sformatf(" --symbols %0d", plant_symbols);
+    if ($value$plusargs("gear2=%d", plant_gear2))
+      plant_args = {plant_args, $sformatf(" --gear2 %0d", plant_gear2)};
     vec_seed = $urandom_range(1, 1000);
     $display("vector seed %0d", vec_seed);
     rc = $system(
@@ -291,7 +299,7 @@ module tb_abt_rxeq;
             vec_dir,
             vec_seed,
             plant ? $sformatf(
-                " --channel %s --rate %s", channel, rate_2g5 ? "2g5" : "5g"
+                " --channel %s --rate %s%s", channel, rate_2g5 ? "2g5" : "5g", plant_args
             ) : ""
         )
     );
@@ -323,7 +331,7 @@ module tb_abt_rxeq;
     // Taps after initialization
     for (int p = 0; p < NUM_PAIRS; p++) begin
       for (int k = 0; k < FFE_TAPS; k++) begin
-        if (ffe_taps[p][k] !== ((k == 6) ? FFE_COEF_W'(1 << FFE_COEF_FRAC) : '0)) begin
+        if (ffe_taps[p][k] !== ((k == MainTap) ? FFE_COEF_W'(1 << FFE_COEF_FRAC) : '0)) begin
           $error("pair %0d FFE tap %0d is %h after init", p, k, ffe_taps[p][k]);
           errors++;
         end
@@ -358,21 +366,28 @@ module tb_abt_rxeq;
     @(negedge clk);
     ctl.state     = ST_EQ;
     ctl.dfe_adapt = 1'b1;
+    if (ref_word(24) != 0) begin
+      wait (in_index >= ref_word(24));
+      @(negedge clk);
+      ctl.mu_ffe = 5'(ref_word(25));
+      ctl.mu_dfe = 5'(ref_word(25));
+    end
 
     measure_start = check_from + 200;
     at_strobe(measure_start + MeasureLen);
     measure_offsets();
     at_strobe(n_symbols + common_offset - 10);
     for (int p = 0; p < NUM_PAIRS; p++) begin
-      $display("pair %0d: FFE taps 4..8 %.3f %.3f %.3f %.3f %.3f, DFE taps 1..3 %.3f %.3f %.3f", p,
-               tap_value(ffe_taps[p][4]), tap_value(ffe_taps[p][5]), tap_value(ffe_taps[p][6]),
-               tap_value(ffe_taps[p][7]), tap_value(ffe_taps[p][8]), real'($signed(dfe_taps[p][0])
-               ) / 1024.0, real'($signed(dfe_taps[p][1])) / 1024.0, real'($signed(dfe_taps[p][2])
-               ) / 1024.0);
+      $display("pair %0d: FFE taps %0d..%0d %.3f %.3f %.3f %.3f %.3f, DFE taps 1..3 %.3f %.3f %.3f",
+               p, MainTap - 2, MainTap + 2, tap_value(ffe_taps[p][MainTap-2]), tap_value(
+               ffe_taps[p][MainTap-1]), tap_value(ffe_taps[p][MainTap]), tap_value(
+               ffe_taps[p][MainTap+1]), tap_value(ffe_taps[p][MainTap+2]), real'($signed
+               (dfe_taps[p][0])) / 1024.0, real'($signed(dfe_taps[p][1])) / 1024.0, real'($signed
+               (dfe_taps[p][2])) / 1024.0);
     end
     check_codes();
     check_mse();
-    if (ffe_taps[0][6] !== FFE_COEF_W'(1 << FFE_COEF_FRAC)) begin
+    if (ffe_taps[0][MainTap] !== FFE_COEF_W'(1 << FFE_COEF_FRAC)) begin
       $error("pair 0 main tap moved while the timing loop runs");
       errors++;
     end
