@@ -36,7 +36,10 @@ UNIT_TESTS = {
     "seq": "seq_s1",
     "fbank": "canceller_fbank_s1",
     "update": "canceller_update_s1",
-    "xform": "canceller_fbank_s1",
+    "xform": "xform_unit_s1",
+    "ecsum": "ecsum_5g_s1",
+    "deskew": "deskew_5g_s1",
+    "regs": "regs_s1",
     "rxeq": "rxeq_5g_s1",
     "timing": "timing_200ppm_s1",
 }
