@@ -48,18 +48,22 @@ fraction bits inside the path, halves with rounding in every butterfly, and
 sends spectra in the slot order of the transform note (0/64, 32, 30, 34, ...).
 The output IFFTs use the fine output, which keeps those two bits. The bank
 sweep is an independent implementation of the filter bank note, block-floating
-output included: each pair's output shift is predicted from the width of its
-previous block's largest sum, and restarts at 8 after reset or a block sent as
-zero.
+output included. Each TX spectrum is stored rounded half up by one bit and
+saturated to 14 bits at both ends, with its exponent raised by 1. Each pair's
+output shift is predicted from the width of its previous block's largest sum,
+and restarts at 8 after reset or a block sent as zero. At 2.5G the echo
+partitions below ``ceil(echo_parts / 2)`` and the NEXT partitions at delay 0
+are active, so both rates cover the same cable span.
 
 The coefficient update (power estimate, reciprocal, scaled error, gradient
 rounding, constraint merge) is modeled in floating point only. The update note
 gives the index and the Newton step of the reciprocal, but the seed table
 itself is written by a generator in the RTL tree and its rule is not in the
 note, so a bit-true update cannot be written from the specification yet. The
-scaling of the constraint tail before its FFT and the exponent bias of the
-constraint streams change only the rounding of that path, so the floating-point
-model has no counterpart for them.
+launch scale of the constraint (``k`` from 0 to 4, taken from the partition's
+peak in the sweep before), the exponent bias of the constraint streams and the
+merge shift (down to -17) change only the rounding of that path, so the
+floating-point model has no counterpart for them.
 
 Cross-checks with the unit benches
 ----------------------------------
@@ -73,6 +77,12 @@ Cross-checks with the unit benches
   ``dv/tests/cases/canceller/fbank`` through ``abt_bank.py`` and requires its
   expected outputs and exponents bit for bit. Those values come from the
   canceller bench's own model, so the two implementations check each other.
+  The vectors saturate about half of the stored components, at both ends.
+* ``model_bank`` also reads the constraint launches of the ``update``,
+  ``update_2g5`` and ``reset`` vectors. Every launched partition must be in the
+  active set of its block, and every launch exponent (``3 - k``) must lie in
+  -1 to 3. At 2.5G with ``echo_parts`` at 3 the vectors launch E1, which only
+  the rounded-up count allows.
 
 Canceller algorithm
 -------------------
@@ -404,15 +414,17 @@ these tests (seed 3 for the links, seed 7 for the canceller).
      - forward at most 0.87 LSB (0.31 RMS), inverse at most 1.09 LSB
        (0.39 RMS)
    * - bank sweep against exact sums, steady exponents
-     - at most 0.98 output LSB, no saturation, peak between 2^12 and 2^15
+     - at most 0.77 output LSB, no saturation, peak between 2^12 and 2^15
    * - bank sweep against the canceller bench's vectors
      - bit exact, outputs and exponents
+   * - constraint launches of the canceller bench's update vectors
+     - 61 launches, every partition active, exponents -1 to 3
    * - bit-true estimate path against direct convolution, with the channels'
        own echo and NEXT as coefficients
-     - at most 1.39 ADC LSB at 100 m and 0.48 at 10 m (estimate LSB 1/4 and
+     - at most 1.17 ADC LSB at 100 m and 0.34 at 10 m (estimate LSB 1/4 and
        1/8 ADC LSB)
    * - cancellation that the estimate's arithmetic alone allows, 100 m
-     - 57.0 to 57.9 dB at 5G, 56.8 to 57.9 dB at 2.5G
+     - 59.4 to 60.7 dB at 5G, 58.9 to 60.1 dB at 2.5G
    * - floating-point cancellation after NEXT, ``ref100m_5g``
      - 53.7, 54.1, 54.3, 54.5 dB
    * - floating-point cancellation after NEXT, ``ref100m_2g5``

@@ -125,9 +125,9 @@ same candidate.
   the update ORs the magnitude bits (``W`` for ``W >= 0``, ``~W`` otherwise,
   19 bits) of both components of its 64 words. ``k`` is the largest value in
   0..4 for which bits ``18 - k`` and up of that OR are zero, which keeps every
-  launched component below 2^14. ``k`` is 0 if the measuring sweep cleared the
-  coefficients or had no valid candidate, or if the launched partition is not
-  the one measured.
+  launched component below 2^14. A clearing sweep measures the zero words it
+  writes, so it gives ``k`` = 4. ``k`` is 0 if the measuring sweep had no valid
+  candidate, or if the launched partition is not the one measured.
 * Launch: the partition's coefficients are tapped from ``coef_rd_i`` and sent
   on ``con_o`` in slot order, ``data = sat16(floor((W + 2^(3-k)) / 2^(4-k)))``
   (``data = W`` for ``k = 4``) with value exponent ``-13 - k``. The tag is

@@ -13,7 +13,7 @@ FDL_TAPS = 12  # delays 0 (newest) to 11
 
 # FORMATS
 SPEC_W = 14
-SPEC_ROUND = 2  # stored X drops two bits, exponent + 2
+SPEC_ROUND = 1  # stored X drops one bit, exponent + 1
 COEF_W = 20
 COEF_FRAC = 17
 PROD_DROP = 8

@@ -69,12 +69,27 @@ def held_max(model, active):
 
 
 def test_stored_spectrum_rounding_and_saturation():
+    # half up by one bit, then 14-bit saturation at both ends
     model = bank.Bank()
-    values = np.array([-(1 << 15), -6, -5, -2, -1, 0, 1, 2, 5, 6, (1 << 15) - 1] + [0] * 53)
-    model.store(np.tile(values, (4, 1)), np.zeros((4, 64), dtype=np.int64), np.array([0, 1, 2, 3]))
-    expected = [-8192, -1, -1, 0, 0, 0, 0, 1, 1, 2, 8191]
-    assert list(model.fdl_re[0, 0, :11]) == expected
-    assert list(model.fdl_exp[:, 0]) == [2, 3, 4, 5]
+    values = [-(1 << 15), -16386, -16385, -6, -5, -2, -1, 0, 1, 2, 5, 6, 16381, 16382, 16383, (1 << 15) - 1]
+    expected = [-8192, -8192, -8192, -3, -2, -1, 0, 0, 1, 1, 3, 3, 8191, 8191, 8191, 8191]
+    tx_re = np.zeros((4, 64), dtype=np.int64)
+    tx_re[:, : len(values)] = values
+    model.store(tx_re, -tx_re, np.array([0, 1, 2, 3]))
+    assert list(model.fdl_re[0, 0, : len(values)]) == expected
+    negated = [8191, 8191, 8191, 3, 3, 1, 1, 0, 0, -1, -2, -3, -8190, -8191, -8191, -8192]
+    assert list(model.fdl_im[0, 0, : len(values)]) == negated
+    assert list(model.fdl_exp[:, 0]) == [1, 2, 3, 4]
+
+
+def test_active_partitions():
+    # 2.5G keeps ceil(echo_parts / 2) echo partitions and the NEXT partitions at delay 0
+    for echo_parts in range(1, 9):
+        full = bank.active_set("5g", echo_parts)
+        half = bank.active_set("2g5", echo_parts)
+        assert list(np.flatnonzero(full)) == list(range(echo_parts)) + list(range(8, 14))
+        assert list(np.flatnonzero(half)) == list(range(-(-echo_parts // 2))) + [8, 10, 12]
+    assert [int(bank.active_set("2g5", n)[:8].sum()) for n in range(1, 9)] == [1, 1, 2, 2, 3, 3, 4, 4]
 
 
 def test_bank_output_is_linear_convolution():
@@ -169,3 +184,25 @@ def test_canceller_bench_vectors_agree():
         assert np.array_equal(exp, out_exp[b]), f"block {b}"
         # the set written back in this sweep is read by the next one
         model.coef_re[:], model.coef_im[:] = sets[0 if b < switch else 1]
+
+
+@pytest.mark.parametrize("scenario", ["update", "update_2g5", "reset"])
+def test_canceller_launches_follow_active_set(scenario):
+    # launch tags and exponents of the canceller bench, against the active set and con_o.exp = 3 - k
+    folder = pathlib.Path(__file__).resolve().parents[1] / "tests" / "cases" / "canceller" / scenario
+    if not folder.exists():
+        pytest.fail(f"missing {folder}")
+    launches = [int(text, 16) for text in (folder / "con_out.hex").read_text().split()]
+    ctl = [int(text, 16) for text in (folder / "ctl.hex").read_text().split()]
+    rate = "2g5" if scenario.endswith("2g5") else "5g"
+    count = 0
+    for block, word in enumerate(launches):
+        if not (word >> 42) & 1:
+            continue
+        part = (word >> 36) & 0xF
+        exp = word >> 43
+        exp = exp - 32 if exp >= 16 else exp
+        assert bank.active_set(rate, (ctl[block] >> 3) & 0xF)[part], f"block {block} partition {part}"
+        assert -1 <= exp <= 3, f"block {block} exponent {exp}"
+        count += 1
+    assert count >= len(launches) // 2
