@@ -9,6 +9,8 @@ SDC := syn/abt_top.sdc
 BUILD := build
 SYNTH_DIR := $(BUILD)/synth
 PNR_DIR := $(BUILD)/pnr
+# Instances u_<unit> of modules abt_<unit>, kept apart in synthesis and reported one by one
+UNITS := regs seq conv thp xform fbank update ecsum rxeq timing deskew snap
 
 PYTHON ?= python3
 JOBS ?= $(shell nproc)
@@ -46,22 +48,58 @@ elab:
 
 synth:
 	mkdir -p $(SYNTH_DIR)
+	rm -f $(addprefix $(SYNTH_DIR)/,$(TOP).v units.tsv timing.rpt paths.rpt words.json area.rpt)
 	$(SYNTH) 2>&1 | tee $(SYNTH_DIR)/synth.log; test $${PIPESTATUS[0]} -eq 0
 	RTL_F=$(RTL_F) TOP=$(TOP) OUT=$(SYNTH_DIR)/words.json \
 		CELL_LIBS="$(MACRO_LIBS) $(filter %SEQ_RVT_SS_nldm_220123.lib,$(CELL_LIBS))" \
 		yosys -q -l $(SYNTH_DIR)/multipliers.log -c syn/multipliers.tcl
 	$(PYTHON) syn/area_report.py --json $(SYNTH_DIR)/words.json --netlist $(SYNTH_DIR)/$(TOP).v \
-		--stat $(SYNTH_DIR)/cells.txt --top $(TOP) --unit u_fbank --unit u_update \
+		--units $(SYNTH_DIR)/units.tsv --top $(TOP) --unit u_fbank --unit u_update \
 		> $(SYNTH_DIR)/area.tmp
 	mv $(SYNTH_DIR)/area.tmp $(SYNTH_DIR)/area.rpt
-	cat $(SYNTH_DIR)/area.rpt
+	cat $(SYNTH_DIR)/area.rpt $(SYNTH_DIR)/timing.rpt
 
-pnr: synth
+# The whole design is far past the 40,000 cells that one layout run takes, so each unit is
+# synthesized alone and laid out from the same settings and constraints.
+PNR_UNITS ?= $(UNITS)
+
+pnr: $(PNR_UNITS:%=pnr-%)
+
+pnr-%: TOP = abt_$*
+pnr-%: SYNTH_DIR = $(PNR_DIR)/$*/synth
+pnr-%: UNITS =
+pnr-%:
+	mkdir -p $(SYNTH_DIR)
+	$(SYNTH) > $(SYNTH_DIR)/synth.log 2>&1
 	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-		WORK_HOME=$(CURDIR)/$(PNR_DIR) OPENROAD_EXE=$(PNR) \
-		SYNTH_NETLIST_FILES=$(CURDIR)/$(SYNTH_DIR)/$(TOP).v NUM_CORES=$(THREADS)
+		DESIGN_NAME=$(TOP) DESIGN_NICKNAME=$(TOP) WORK_HOME=$(CURDIR)/$(PNR_DIR)/$* \
+		OPENROAD_EXE=$(PNR) SYNTH_NETLIST_FILES=$(CURDIR)/$(SYNTH_DIR)/$(TOP).v NUM_CORES=$(THREADS)
 
-coverage formal mutants model:
+formal:
+	$(PYTHON) formal/run_formal.py --out $(BUILD)/formal
+
+mutants:
+	$(PYTHON) dv/mutants/run.py --table dv/mutants/mutants.csv --enabled dv/mutants/enabled.list \
+		--list dv/tests.list --out $(BUILD)/mutants --jobs 2 --sim '$(SIM)' \
+		--sim-option 'random_init=$(SIM_RANDOM_INIT)' $(if $(MUTANTS),--ids $(MUTANTS))
+
+# Every simulation bench of the test list is built under Verilator with line, branch and
+# cover-point counters. The census builds abt_top alone and runs it for no time, so that lines
+# which no bench reaches still count as missed.
+COVERAGE_MIN := 90
+COVERAGE_VERILATOR := --binary --timing --assert --coverage-line --coverage-user \
+	--x-initial unique --timescale 1ns/1ps -Wno-fatal
+COVERAGE_CENSUS := -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
+COVERAGE_RANDOM_INIT := +verilator+rand+reset+2
+
+coverage:
+	$(PYTHON) dv/run_coverage.py --list dv/tests.list --known doc/known_issues.rst \
+		--out $(BUILD)/coverage --jobs $(JOBS) --verilator-options '$(COVERAGE_VERILATOR)' \
+		--random-init '$(COVERAGE_RANDOM_INIT)' --census $(SIM_F) $(TOP) \
+		--census-options '$(COVERAGE_CENSUS)' --exclude rtl/common/models \
+		--minimum $(COVERAGE_MIN) $(if $(TESTS),--only $(TESTS))
+
+model:
 	@echo "make $@: not yet available" >&2
 	@false
 

@@ -4,17 +4,19 @@ set clk_period 2500
 set pclk_period 10000
 
 # CLOCKS
+# The same file constrains each unit on its own for layout. A unit without pclk_i gets a
+# virtual APB clock, and the APB port lists below come out empty.
 create_clock -name clk_i -period $clk_period [get_ports clk_i]
-create_clock -name pclk_i -period $pclk_period [get_ports pclk_i]
+create_clock -name pclk_i -period $pclk_period [get_ports -quiet pclk_i]
 set_clock_groups -asynchronous -group [get_clocks clk_i] -group [get_clocks pclk_i]
 set_clock_uncertainty 50 [all_clocks]
 
 # PORT DELAYS
 # The APB ports belong to pclk_i and every other port to clk_i. The minimum delays model the
 # hold side of the neighbouring logic.
-set apb_inputs [get_ports {presetn_i paddr_i* psel_i penable_i pwrite_i pwdata_i* pstrb_i* pprot_i*}]
-set apb_outputs [get_ports {prdata_o* pready_o pslverr_o}]
-set clk_inputs [delete_from_list [all_inputs] [concat [get_ports {clk_i pclk_i}] $apb_inputs]]
+set apb_inputs [get_ports -quiet {presetn_i paddr_i* psel_i penable_i pwrite_i pwdata_i* pstrb_i* pprot_i*}]
+set apb_outputs [get_ports -quiet {prdata_o* pready_o pslverr_o}]
+set clk_inputs [delete_from_list [all_inputs] [concat [get_ports -quiet {clk_i pclk_i}] $apb_inputs]]
 set clk_outputs [delete_from_list [all_outputs] $apb_outputs]
 
 set_input_delay -max [expr {0.3 * $clk_period}] -clock clk_i $clk_inputs
@@ -22,7 +24,11 @@ set_input_delay -min [expr {0.05 * $clk_period}] -clock clk_i $clk_inputs
 set_output_delay -max [expr {0.3 * $clk_period}] -clock clk_i $clk_outputs
 set_output_delay -min [expr {-0.05 * $clk_period}] -clock clk_i $clk_outputs
 
-set_input_delay -max [expr {0.3 * $pclk_period}] -clock pclk_i $apb_inputs
-set_input_delay -min [expr {0.05 * $pclk_period}] -clock pclk_i $apb_inputs
-set_output_delay -max [expr {0.3 * $pclk_period}] -clock pclk_i $apb_outputs
-set_output_delay -min [expr {-0.05 * $pclk_period}] -clock pclk_i $apb_outputs
+if {[llength $apb_inputs] > 0} {
+  set_input_delay -max [expr {0.3 * $pclk_period}] -clock pclk_i $apb_inputs
+  set_input_delay -min [expr {0.05 * $pclk_period}] -clock pclk_i $apb_inputs
+}
+if {[llength $apb_outputs] > 0} {
+  set_output_delay -max [expr {0.3 * $pclk_period}] -clock pclk_i $apb_outputs
+  set_output_delay -min [expr {-0.05 * $pclk_period}] -clock pclk_i $apb_outputs
+}

@@ -12,7 +12,8 @@ export SDC_FILE = $(ABT_ROOT)/syn/abt_top.sdc
 # MACROS
 export ADDITIONAL_LEFS = $(foreach macro,$(ABT_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(ABT_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
-export MACRO_PLACE_HALO = 2 2
+# With 2 um the router left spacing faults and shorts at the pin edge of a register file.
+export MACRO_PLACE_HALO = 4 4
 export GDS_ALLOW_EMPTY = fake.*
 
 # CORNERS
@@ -25,3 +26,11 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION = 40
 export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY = 0.55
+# The register file's ports outnumber the pin slots on every second track of its die.
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
+# TIMING REPAIR
+# Hold is repaired with 10 ps in hand, because detailed routing can take a few ps back after
+# the last repair.
+export HOLD_SLACK_MARGIN = 10
+export POST_CTS_TCL = $(ABT_ROOT)/syn/post_cts.tcl

@@ -1,0 +1,415 @@
+#!/usr/bin/env python3
+"""Run the simulation tests of a test list under Verilator and report the RTL's coverage."""
+
+import argparse
+import concurrent.futures
+import os
+import re
+import shlex
+import shutil
+import subprocess
+import sys
+import time
+from collections import defaultdict
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+import run_tests  # noqa: E402
+
+POINT_LINE = re.compile(r"^C '(.*)' (\d+)$")
+SUMMARY_LINE = re.compile(r"^\s*(line|branch)\s*:\s*[\d.]+%\s*\(\s*(\d+)/\s*(\d+)\)", re.MULTILINE)
+FIRST_ERROR = re.compile(r"^(?:\[\d+\] )?(%Error\b.*|ERROR\b.*|TEST FAILED.*)$", re.MULTILINE)
+BUILD_TIMEOUT = 1800
+CENSUS = "census"
+
+
+# COVERAGE DATA
+
+def read_points(path):
+    """Points of a coverage file as (fields, count), fields in file order."""
+    points = []
+    for line in Path(path).read_text(errors="replace").splitlines():
+        match = POINT_LINE.match(line)
+        if not match:
+            continue
+        fields = {}
+        for item in match.group(1).split("\x01"):
+            if "\x02" in item:
+                name, value = item.split("\x02", 1)
+                fields[name] = value
+        points.append((fields, int(match.group(2))))
+    return points
+
+
+def write_points(path, points):
+    with open(path, "w") as out:
+        out.write("# SystemC::Coverage-3\n")
+        for fields, count in points:
+            key = "".join(f"\x01{name}\x02{value}" for name, value in fields.items())
+            out.write(f"C '{key}' {count}\n")
+
+
+def identity(fields):
+    return tuple(fields.get(name, "") for name in ("f", "l", "n", "t", "o", "bin"))
+
+
+def normalize(points, zero=False):
+    """One point per source location, whatever bench or instance path it was measured in.
+
+    Verilator names each point after the first instance of its module, so the same line
+    measured in two benches would otherwise stay two points after the merge."""
+    merged = {}
+    for fields, count in points:
+        fields = dict(fields)
+        module = fields.get("page", "").split("/", 1)[-1]
+        if fields.get("t") in ("line", "branch"):
+            fields["h"] = module
+        elif fields.get("t") == "user":
+            fields["h"] = f"{module}.{fields.get('o', '')}"
+        key = identity(fields)
+        if key in merged:
+            merged[key] = (merged[key][0], merged[key][1] + (0 if zero else count))
+        else:
+            merged[key] = (fields, 0 if zero else count)
+    return list(merged.values())
+
+
+def unit_of(path, rtl_root, excluded):
+    """Unit name of an RTL file (its folder under rtl/, or top), or None outside the RTL."""
+    path = Path(os.path.normpath(path))
+    try:
+        relative = path.relative_to(rtl_root)
+    except ValueError:
+        return None
+    if any(path.is_relative_to(folder) for folder in excluded):
+        return None
+    return relative.parts[0] if len(relative.parts) > 1 else "top"
+
+
+# BUILD AND RUN
+
+def run_logged(command, log_path, timeout):
+    with open(log_path, "w") as log:
+        log.write("$ " + shlex.join(command) + "\n")
+        log.flush()
+        process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT,
+                                   stdin=subprocess.DEVNULL, start_new_session=True)
+        try:
+            return process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, 9)
+            process.wait()
+            return None
+
+
+def build(bench, options, out_dir, make_jobs):
+    obj_dir = out_dir / "obj" / bench["name"]
+    log_path = out_dir / "logs" / f"build_{bench['name']}.log"
+    if not Path(bench["files"]).is_file():
+        log_path.write_text(f"missing {bench['files']}\n")
+        return bench, f"missing {bench['files']}", 0.0
+    command = (["verilator"] + options + bench["extra"]
+               + ["-f", bench["files"], "--top-module", bench["top"],
+                  "--Mdir", str(obj_dir), "-o", "sim", "--build", "-j", str(make_jobs)])
+    start = time.monotonic()
+    returncode = run_logged(command, log_path, BUILD_TIMEOUT)
+    elapsed = time.monotonic() - start
+    if returncode is None:
+        return bench, "build timed out", elapsed
+    if returncode != 0 or not (obj_dir / "sim").is_file():
+        first = FIRST_ERROR.search(log_path.read_text(errors="replace"))
+        detail = ", " + " ".join(first.group(1).split())[:160] if first else ""
+        return bench, f"build failed (exit {returncode}){detail}", elapsed
+    return bench, None, elapsed
+
+
+def relocate(plusarg, work_dir):
+    """Point an output folder under build/ into the coverage run's own folder, so that the
+    coverage run and make test never share one."""
+    if "=" in plusarg:
+        name, value = plusarg.split("=", 1)
+        if value.startswith("build/"):
+            return f"{name}={work_dir}/{value[len('build/'):]}"
+    return plusarg
+
+
+def run_test(test, bench, out_dir, random_init):
+    data_path = out_dir / "data" / f"{test['name']}.raw.dat"
+    log_path = out_dir / "logs" / f"{test['name']}.log"
+    command = [str(out_dir / "obj" / bench["name"] / "sim"), f"+verilator+seed+{test['seed']}",
+               f"+verilator+coverage+file+{data_path}"]
+    for arg in test["plusargs"]:
+        if arg.partition(":")[0] == "@random_init":
+            # Verilator randomizes every variable without an initializer, not only the module's.
+            command.extend(random_init)
+        elif arg.startswith("@"):
+            return test, f"no Verilator equivalent of {arg}", 0.0
+        else:
+            command.append(relocate(arg, out_dir / "work"))
+    start = time.monotonic()
+    returncode = run_logged(command, log_path, test["timeout"])
+    elapsed = time.monotonic() - start
+    log = log_path.read_text(errors="replace")
+    reason = run_tests.verdict(test, returncode, log)
+    if reason is None and not data_path.is_file():
+        reason = "no coverage data written"
+    elif reason is not None:
+        first = FIRST_ERROR.search(log)
+        if first:
+            reason += ", " + " ".join(first.group(1).split())[:160]
+    return test, reason, elapsed
+
+
+def run_census(bench, out_dir):
+    """Run the census model for no time at all, only so that it writes every point."""
+    data_path = out_dir / "data" / f"{CENSUS}.raw.dat"
+    log_path = out_dir / "logs" / f"{CENSUS}.log"
+    command = [str(out_dir / "obj" / bench["name"] / "sim"), f"+verilator+coverage+file+{data_path}"]
+    returncode = run_logged(command, log_path, 600)
+    reason = None if returncode == 0 and data_path.is_file() else f"exit {returncode}"
+    return {"name": CENSUS}, reason, 0.0
+
+
+# REPORT
+
+def percent(hit, total):
+    return f"{100.0 * hit / total:.2f}" if total else "-"
+
+
+def tally(points, rtl_root, excluded):
+    """Hit and total line and branch points per unit and per file."""
+    units = defaultdict(lambda: [0, 0, 0, 0])
+    files = defaultdict(lambda: [0, 0, 0, 0])
+    for fields, count in points:
+        kind = fields.get("t")
+        unit = unit_of(fields.get("f", ""), rtl_root, excluded)
+        if unit is None or kind not in ("line", "branch"):
+            continue
+        column = 0 if kind == "line" else 2
+        for table, key in ((units, unit), (files, os.path.normpath(fields["f"]))):
+            table[key][column + 1] += 1
+            table[key][column] += count > 0
+    return units, files
+
+
+def verilator_summary(data_path, annotate_dir, log_path):
+    """Line and branch totals as verilator_coverage itself counts them."""
+    shutil.rmtree(annotate_dir, ignore_errors=True)
+    command = ["verilator_coverage", "--annotate", str(annotate_dir), str(data_path)]
+    returncode = run_logged(command, log_path, 600)
+    text = Path(log_path).read_text(errors="replace")
+    totals = {kind: (int(hit), int(total)) for kind, hit, total in SUMMARY_LINE.findall(text)}
+    if returncode != 0 or set(totals) != {"line", "branch"}:
+        return None
+    return totals
+
+
+def table(header, rows):
+    widths = [max(len(str(row[i])) for row in [header] + rows) for i in range(len(header))]
+    rule = "  ".join("=" * width for width in widths)
+    lines = [rule, "  ".join(str(cell).ljust(width) for cell, width in zip(header, widths)), rule]
+    lines += ["  ".join(str(cell).ljust(width) for cell, width in zip(row, widths)) for row in rows]
+    return lines + [rule]
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--list", default="dv/tests.list")
+    parser.add_argument("--known", default="doc/known_issues.rst")
+    parser.add_argument("--out", default="build/coverage")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    parser.add_argument("--make-jobs", type=int,
+                        help="compile jobs within one bench build, a quarter of --jobs by default")
+    parser.add_argument("--only", nargs="*", help="names of the tests to run")
+    parser.add_argument("--verilator-options", required=True,
+                        help="options of every bench build")
+    parser.add_argument("--random-init", required=True,
+                        help="run-time options that stand for @random_init")
+    parser.add_argument("--census", nargs=2, metavar=("FILELIST", "TOP"),
+                        help="design whose points all count, whether a bench reaches them or not")
+    parser.add_argument("--census-options", default="",
+                        help="extra options of the census build")
+    parser.add_argument("--rtl", default="rtl")
+    parser.add_argument("--exclude", action="append", default=[],
+                        help="folder under the RTL whose files are not counted")
+    parser.add_argument("--minimum", type=float, required=True,
+                        help="least line and branch coverage in percent")
+    args = parser.parse_args()
+
+    out_dir = Path(args.out)
+    for folder in ("logs", "data", "work"):
+        shutil.rmtree(out_dir / folder, ignore_errors=True)
+        (out_dir / folder).mkdir(parents=True)
+    (out_dir / "obj").mkdir(exist_ok=True)
+    make_jobs = args.make_jobs or max(1, args.jobs // 4)
+    options = shlex.split(args.verilator_options)
+    random_init = shlex.split(args.random_init)
+    rtl_root = Path(os.path.normpath(args.rtl))
+    excluded = [Path(os.path.normpath(folder)) for folder in args.exclude]
+
+    # TESTS AND BENCHES
+    tests = [test for test in run_tests.parse_list(args.list) if test["kind"] == "sim"]
+    if args.only:
+        unknown = set(args.only) - {test["name"] for test in tests}
+        if unknown:
+            raise SystemExit(f"unknown or non-simulation tests: {' '.join(sorted(unknown))}")
+        tests = [test for test in tests if test["name"] in args.only]
+    benches = {}
+    for test in tests:
+        name = Path(test["files"]).stem
+        bench = benches.setdefault(name, {"name": name, "files": test["files"],
+                                          "top": test["top"], "extra": [], "tests": []})
+        if (bench["files"], bench["top"]) != (test["files"], test["top"]):
+            raise SystemExit(f"{test['name']}: bench {name} is built with two tops")
+        bench["tests"].append(test)
+    if args.census:
+        benches[CENSUS] = {"name": CENSUS, "files": args.census[0], "top": args.census[1],
+                           "extra": shlex.split(args.census_options), "tests": []}
+    known = run_tests.known_issues(args.known)
+
+    # BUILD, THEN RUN EACH BENCH'S TESTS AS SOON AS IT IS BUILT
+    # Work is started longest first, a test weighing its timeout and a build the sum of its
+    # tests' timeouts, so the long top-level tests do not wait behind small builds.
+    build_failures = {}
+    results = {}
+    ready = [(sum(test["timeout"] for test in bench["tests"]), "build", bench)
+             for bench in benches.values()]
+    # The census is as large as the top-level bench and gates the report, so it starts early.
+    ready = [(max(item[0] for item in ready) if item[2]["name"] == CENSUS else item[0],
+              item[1], item[2]) for item in ready]
+    running = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        while ready or running:
+            ready.sort(key=lambda item: -item[0])
+            while ready and len(running) < max(1, args.jobs):
+                _, kind, item = ready.pop(0)
+                if kind == "build":
+                    future = pool.submit(build, item, options, out_dir, make_jobs)
+                elif kind == "census":
+                    future = pool.submit(run_census, item, out_dir)
+                else:
+                    future = pool.submit(run_test, item[0], item[1], out_dir, random_init)
+                running[future] = kind
+            done, _ = concurrent.futures.wait(
+                running, return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                kind = running.pop(future)
+                if kind == "build":
+                    bench, reason, elapsed = future.result()
+                    if reason:
+                        build_failures[bench["name"]] = reason
+                        print(f"FAIL  build {bench['name']}  {reason}  log "
+                              f"{out_dir / 'logs' / ('build_' + bench['name'] + '.log')}", flush=True)
+                        continue
+                    print(f"BUILT {bench['name']}  ({elapsed:.1f} s)", flush=True)
+                    if bench["name"] == CENSUS:
+                        ready.append((BUILD_TIMEOUT, "census", bench))
+                    ready += [(test["timeout"], "test", (test, bench)) for test in bench["tests"]]
+                    continue
+                test, reason, elapsed = future.result()
+                results[test["name"]] = reason
+                if reason is None:
+                    print(f"PASS  {test['name']}  ({elapsed:.1f} s)", flush=True)
+                else:
+                    note = " (known issue)" if test["name"] in known else ""
+                    print(f"FAIL  {test['name']}  ({elapsed:.1f} s)  {reason}{note}  log "
+                          f"{out_dir / 'logs' / (test['name'] + '.log')}", flush=True)
+
+    # NORMALIZE AND MERGE
+    # Only passing tests count, because a failed test has not shown that what it reached works.
+    sources = []
+    if args.census and CENSUS not in build_failures and results.get(CENSUS) is None:
+        census_raw = out_dir / "data" / f"{CENSUS}.raw.dat"
+        write_points(out_dir / "data" / f"{CENSUS}.dat", normalize(read_points(census_raw), zero=True))
+        sources.append(out_dir / "data" / f"{CENSUS}.dat")
+    for test in tests:
+        if results.get(test["name"], "not run") is None:
+            raw = out_dir / "data" / f"{test['name']}.raw.dat"
+            write_points(out_dir / "data" / f"{test['name']}.dat", normalize(read_points(raw)))
+            sources.append(out_dir / "data" / f"{test['name']}.dat")
+    merged_path = out_dir / "merged.dat"
+    merged_path.unlink(missing_ok=True)
+    if not sources:
+        print("no coverage data to merge", file=sys.stderr)
+        return 1
+    command = ["verilator_coverage", "--write", str(merged_path)] + [str(s) for s in sources]
+    if run_logged(command, out_dir / "logs" / "merge.log", 600) != 0:
+        print(f"merging failed, log {out_dir / 'logs' / 'merge.log'}", file=sys.stderr)
+        return 1
+    points = normalize(read_points(merged_path))
+    rtl_points = [(fields, count) for fields, count in points
+                  if unit_of(fields.get("f", ""), rtl_root, excluded) is not None]
+    write_points(out_dir / "rtl.dat", rtl_points)
+
+    # FIGURES
+    units, files = tally(rtl_points, rtl_root, excluded)
+    total = [sum(row[i] for row in units.values()) for i in range(4)]
+    checked = verilator_summary(out_dir / "rtl.dat", out_dir / "annotated",
+                                out_dir / "logs" / "annotate.log")
+    problems = []
+    if checked is None:
+        problems.append("verilator_coverage gave no line and branch summary of the RTL")
+    elif checked != {"line": (total[0], total[1]), "branch": (total[2], total[3])}:
+        problems.append(f"verilator_coverage counts {checked}, this report {total}")
+
+    covers = sorted(((os.path.normpath(fields.get("f", "")), int(fields.get("l", 0)),
+                      fields.get("o", "") + (f" {fields['bin']}" if "bin" in fields else ""), count)
+                     for fields, count in points if fields.get("t") in ("user", "covergroup")
+                     and not fields.get("f", "").startswith("/")))
+
+    header = ["unit", "lines hit", "lines", "line %", "branches hit", "branches", "branch %"]
+    rows = [[unit, row[0], row[1], percent(row[0], row[1]), row[2], row[3],
+             percent(row[2], row[3])] for unit, row in sorted(units.items())]
+    rows.append(["total", total[0], total[1], percent(total[0], total[1]),
+                 total[2], total[3], percent(total[2], total[3])])
+    report = ["Verilator line and branch points of the RTL", ""] + table(header, rows)
+    file_rows = [[path, row[0], row[1], percent(row[0], row[1]), row[2], row[3],
+                  percent(row[2], row[3])] for path, row in sorted(files.items())]
+    report += ["", "Per file", ""] + table(["file"] + header[1:], file_rows)
+    report += ["", "Cover points", ""]
+    report += table(["file", "line", "cover point", "hits"], [list(c) for c in covers]) \
+        if covers else ["none in the merged data"]
+    report += ["", "Tests", ""]
+    test_rows = [[f"build {name}", reason] for name, reason in sorted(build_failures.items())]
+    for test in tests:
+        reason = results.get(test["name"], "not run")
+        note = " (known issue)" if reason and test["name"] in known else ""
+        test_rows.append([test["name"], (reason or "pass") + note])
+    if args.census:
+        test_rows.append([CENSUS, "ran" if results.get(CENSUS, "not run") is None
+                          else results.get(CENSUS, "not run")])
+    report += table(["test", "result"], test_rows)
+
+    # VERDICT
+    line_percent = 100.0 * total[0] / total[1] if total[1] else 0.0
+    branch_percent = 100.0 * total[2] / total[3] if total[3] else 0.0
+    if line_percent < args.minimum:
+        problems.append(f"line coverage {line_percent:.2f}% is below {args.minimum:g}%")
+    if branch_percent < args.minimum:
+        problems.append(f"branch coverage {branch_percent:.2f}% is below {args.minimum:g}%")
+    for name, reason in sorted(build_failures.items()):
+        problems.append(f"bench {name} did not build: {reason}")
+    for test in tests:
+        reason = results.get(test["name"], "not run")
+        if reason is not None and test["name"] not in known:
+            problems.append(f"test {test['name']} failed under Verilator: {reason}")
+    if args.census and results.get(CENSUS, "not run") is not None:
+        problems.append(f"census of {args.census[1]} did not run: "
+                        f"{build_failures.get(CENSUS) or results.get(CENSUS, 'not run')}")
+    missed = [c for c in covers if c[3] == 0]
+    for path, line, name, _ in missed:
+        problems.append(f"cover point {name} ({path}:{line}) never hit")
+    report += ["", "Verdict", ""] + ([f"- {problem}" for problem in problems] or ["pass"])
+
+    (out_dir / "report.txt").write_text("\n".join(report) + "\n")
+    summary = (f"line {line_percent:.2f}% ({total[0]}/{total[1]}), "
+               f"branch {branch_percent:.2f}% ({total[2]}/{total[3]}), "
+               f"{len(problems)} problem(s)")
+    (out_dir / "summary.txt").write_text(summary + "\n")
+    print("\n".join(report))
+    print(summary)
+    return 1 if problems else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
