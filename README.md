@@ -45,8 +45,8 @@ make lint test elab
 | `lint` | Verilator `-Wall` and slang on `rtl/abt.f`, waivers in `lint/` |
 | `test` | every test in `dv/tests.list`, logs in `build/test/` |
 | `elab` | elaboration checks for latches, loops, undriven and multiply driven nets |
-| `synth` | synthesis at 400 MHz, slow corner, with the area report in `build/synth/area.rpt` |
-| `pnr` | OpenROAD-flow-scripts from the synthesized netlist, in `build/pnr/` |
+| `synth` | synthesis at 400 MHz, slow corner, each unit kept apart, with the area, multiplier, SRAM and slack report in `build/synth/area.rpt` and the worst path of each unit in `build/synth/paths.rpt` |
+| `pnr` | layout of each unit on its own through OpenROAD-flow-scripts, in `build/pnr/<unit>/` (`PNR_UNITS` picks the units) |
 | `coverage`, `formal`, `mutants`, `model` | not available yet |
 
 The tool that runs each step, and its version, is listed in [tools/README.rst](tools/README.rst).
@@ -57,10 +57,72 @@ Failing tests that are accepted for now are listed in
 
 | figure | limit | measured | target |
 |---|---|---|---|
-| multipliers of 8 bits or wider | 600 | not measured yet | `make synth` |
-| multipliers in filter bank and update | 280 | not measured yet | `make synth` |
-| SRAM macros | 320 kbit | not measured yet | `make synth` |
+| cell area, macros included | none | 137,514 um² | `make synth` |
+| flip-flops | none | 157,649 | `make synth` |
+| multipliers of 8 bits or wider | 600 | 582 | `make synth` |
+| multipliers in filter bank and update | 280 | 264 | `make synth` |
+| SRAM macros | 320 kbit | 310.3 kbit | `make synth` |
+| worst setup slack, 400 MHz, slow corner | no negative slack | -420.7 ps, missed | `make synth` |
 | combined echo and NEXT cancellation, 100 m, both rates | at least 50 dB | not measured yet | `make test` |
 | slicer SNR against the double-precision model | within 0.5 dB | not measured yet | `make test` |
 | fast retrain to data mode at 5G | 1,536 cycles | not measured yet | `make test` |
 | MSE after fast retrain, within 4,096 symbols | within 1 dB | not measured yet | `make test` |
+
+The slacks come from the synthesis timing report, which takes ideal clocks and wire loads by
+fan-out, before the buffering that layout adds. The synthesis tool's own estimate with that
+buffering misses the clock by 232 ps. The worst path into each unit is written to
+`build/synth/paths.rpt`.
+
+### Synthesis by unit
+
+| unit | area (um²) | share | flip-flops | multipliers | worst setup slack (ps) |
+|---|---|---|---|---|---|
+| `u_xform` | 46,283 | 33.7 % | 82,023 | 70 | -248.8 |
+| `u_fbank` | 35,832 | 26.1 % | 20,934 | 168 | -280.2 |
+| `u_update` | 20,043 | 14.6 % | 19,488 | 96 | -288.3 |
+| `u_rxeq` | 16,130 | 11.7 % | 14,226 | 148 | -158.6 |
+| `u_snap` | 6,729 | 4.9 % | 6,980 | 0 | -420.7 |
+| `u_thp` | 4,508 | 3.3 % | 2,718 | 96 | -52.2 |
+| `u_ecsum` | 4,156 | 3.0 % | 6,041 | 0 | 14.3 |
+| `u_regs` | 1,433 | 1.0 % | 1,981 | 0 | 476.7 |
+| `u_deskew` | 1,139 | 0.8 % | 2,152 | 0 | 1,326.0 |
+| `u_conv` | 657 | 0.5 % | 559 | 4 | -52.3 |
+| `u_seq` | 328 | 0.2 % | 284 | 0 | 39.4 |
+| `u_timing` | 268 | 0.2 % | 263 | 0 | -144.3 |
+
+The multiplier count comes from the word-level design that `syn/multipliers.tcl` writes. A
+product counts when both operands are run-time signals of 8 bits or more, so the timing
+detector's products with a 6-bit decision do not. The count agrees with the `*` operators of
+the RTL, unit by unit.
+
+### Layout
+
+The whole design has about 816,000 cells, far past the 40,000 cells that one layout run may
+take, so `make pnr` synthesizes each unit on its own and lays it out from the same
+`syn/config.mk` and `syn/abt_top.sdc`. The SDC gives every unit port 30 % of the period as
+input or output delay in place of the neighbouring units. A unit without `pclk_i` gets a
+virtual APB clock. Slacks are the worst of the slow (WC) and fast (BC) corners after routing.
+
+| unit | cells after layout | worst setup slack (ps) | worst hold slack (ps) | router DRC | result |
+|---|---|---|---|---|---|
+| `u_seq` | 4,171 | 450.9 | 9.7 | 0 | passes |
+| `u_timing` | 2,855 | 230.1 | 9.5 | 0 | passes |
+| `u_conv` | 7,952 | 99.9 | 7.7 | 0 | passes |
+| `u_deskew` | 11,246 | 1,267.2 | 10.0 | 0 | passes |
+| `u_regs` | 24,441 | 969.6 | 6.5 | 0 | passes |
+| `u_thp` | 39,294 | 395.8 | 8.0 | 0 | passes |
+| `u_snap` (6 macros) | 51,799 | 171.9 | 8.7 | 0 | passes |
+| `u_rxeq` | 150,968 | 67.4 | 1.6 | 0 | passes |
+| `u_ecsum` (3 macros) | 41,967 | 736.1 | 8.8 | 0 | passes |
+| `u_update` (2 macros) | 211,405 | 10.1 | 7.3 | 0 | passes |
+| `u_fbank` (56 macros) | 247,486 | 197.5 | 5.0 | 0 | passes |
+| `u_xform` | 465,072 | 202.5 | 7.7 | 0 | passes |
+
+Every unit passes: every net is routed, with no router DRC or antenna fault and no negative
+setup or hold slack at either corner. Hold is repaired a second time after the clock tree
+(`syn/post_cts.tcl`) because the first repair stops at its buffer limit in every unit. Timing
+repair buffers take 11 to 44 % of the standard-cell area after layout (12,342 um² of the
+60,001 um² of `u_xform`). Note that `u_fbank`, `u_update`, `u_rxeq`, `u_snap`, `u_timing`,
+`u_conv` and `u_thp` show negative slack in synthesis but meet setup once laid out alone, with
+their neighbours replaced by port delays. The routed netlists have not been checked for
+equivalence yet.
