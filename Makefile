@@ -31,7 +31,7 @@ DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF*
 
 include tools/flow.mk
 
-.PHONY: lint test elab synth pnr coverage formal mutants model clean
+.PHONY: lint test elab synth pnr coverage formal mutants clean
 
 lint:
 	verilator --lint-only -Wall --top-module $(TOP) lint/verilator.vlt \
@@ -98,10 +98,6 @@ coverage:
 		--random-init '$(COVERAGE_RANDOM_INIT)' --census $(SIM_F) $(TOP) \
 		--census-options '$(COVERAGE_CENSUS)' --exclude rtl/common/models \
 		--minimum $(COVERAGE_MIN) $(if $(TESTS),--only $(TESTS))
-
-model:
-	@echo "make $@: not yet available" >&2
-	@false
 
 clean:
 	rm -rf $(BUILD)

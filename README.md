@@ -47,7 +47,13 @@ make lint test elab
 | `elab` | elaboration checks for latches, loops, undriven and multiply driven nets |
 | `synth` | synthesis at 400 MHz, slow corner, each unit kept apart, with the area, multiplier, SRAM and slack report in `build/synth/area.rpt` and the worst path of each unit in `build/synth/paths.rpt` |
 | `pnr` | layout of each unit on its own through OpenROAD-flow-scripts, in `build/pnr/<unit>/` (`PNR_UNITS` picks the units) |
-| `coverage`, `formal`, `mutants`, `model` | not available yet |
+| `coverage` | every bench of the test list under Verilator, line, branch and cover-point counts per unit in `build/coverage/`; fails below 90 % or when a bench cannot run |
+| `formal` | SymbiYosys proofs of the precoder swap and bypass and of the snapshot verify, load and ownership rules, in `formal/` |
+| `mutants` | the committed table of deliberate one-line faults (`dv/mutants/mutants.csv`), each applied to a copy of the design and run against its test |
+
+CI runs `make lint test elab` (see `.ci/run`, which also installs SciPy and pytest when they
+are missing). `coverage`, `formal`, `mutants`, `synth` and `pnr` run outside CI for now, and
+their state is given in the known issues.
 
 The tool that runs each step, and its version, is listed in [tools/README.rst](tools/README.rst).
 Failing tests that are accepted for now are listed in
