@@ -93,11 +93,26 @@ baseline fails      the test fails on the unchanged design, so the unit is not
                     ready
 ==================  =============================================================
 
-The target fails unless every row is killed or listed in
-``dv/mutants/survivors.csv`` (columns ``id``, ``verdict``, ``reason``). A
-survivor is listed as ``equivalent`` once an equivalence check shows it, or as
-``waived`` with its reason. At most two rows may be waived. A surviving row
-otherwise needs a new test.
+The target fails unless every row is killed or resolved in
+``dv/mutants/survivors.csv``:
+
+===========  ===============================================================
+Column       Meaning
+===========  ===============================================================
+``id``       row of the table
+``verdict``  ``test``, ``equivalent`` or ``waived``
+``test``     for ``test``, the test that must kill the row, otherwise ``-``
+``reason``   the new check, the proof log, or why the row is waived
+===========  ===============================================================
+
+A row with verdict ``test`` is run against the test of its survivors row in
+place of the test of the table, and it must be killed there. The table itself
+is not changed. A row that is ``equivalent`` or ``waived`` may survive or time
+out, but it fails the target if its test kills it, because the listing is then
+stale. Any other verdict, a listed id that is not in the table, or more than
+two waived rows also fail the target. An ``equivalent`` row needs a ``PASS``
+from the equivalence check below, and a ``test`` row needs a check whose
+expected values come from the bench model or the unit note, never from the RTL.
 
 The equivalence check runs eqy on the module of the mutated file, against the
 same module unchanged, with every other source from ``rtl/abt.f``:
@@ -108,7 +123,56 @@ same module unchanged, with every other source from ``rtl/abt.f``:
 
 It writes its work to ``build/mutants/eqy/<id>/`` and prints ``PASS`` only for a
 proof of equivalence. A fault in a reset value is never equivalent in this
-check, so such a survivor needs a test.
+check, so such a survivor needs a test or, where no test can see it, a waiver.
+
+Survivors of the committed table
+--------------------------------
+
+``make mutants`` killed 25 of the 30 rows. We resolved the five survivors as
+follows. Each new check fails with its row applied to a copy and passes on the
+product.
+
+=====  ==========  ========================  ==================================
+Row    Verdict     Test or proof             Reason
+=====  ==========  ========================  ==================================
+m03    waived      none                      ``coef_ok_align_q`` is reloaded
+                                             at ``stage_q[StageAlign-1].first``
+                                             before its one reader samples it
+                                             at ``stage_q[StageSum].first``,
+                                             and ``stage_q`` is reset, so the
+                                             reset value is never seen
+m05    waived      none                      ``GEAR_ECHO`` is 0, so ``4 *`` and
+                                             ``5 *`` give the same constant
+m08    test        ``seq_s1``                new capture request check
+m22    test        ``canceller_restore_s1``  new restore scenario
+m25    test        ``canceller_restore_s1``  new restore scenario
+=====  ==========  ========================  ==================================
+
+* m03 faults a reset value, which the equivalence check never accepts. The
+  register is written at the first slot of every block before the output
+  stage reads it, and the pipeline that carries that slot is reset, so no test
+  can see the fault.
+* m05 changes only a localparam of a compile-time check. We elaborated
+  ``abt_regs_file`` with and without it by the script of ``equiv.py``, and the
+  two netlists were identical apart from the source path. ``equiv.py m05``
+  gave no answer. Its eqy partition step writes thousands of partitions for
+  this block and was still running after 1,200 s in one run and after 19
+  minutes in another, so the row is waived and not listed as equivalent.
+* m08 sets ``capture_auto_q`` after every state change, so a capture starts at
+  the first healthy block end in DATA. Every entry to DATA in ``seq_s1`` was
+  followed at once by a hold, a command or a retrain, which hid it. The bench
+  now waits four healthy blocks in DATA after its last training with no
+  request and expects no capture, and a monitor requires a command taken in
+  DATA or ``capture_auto`` at every capture start.
+* m22 takes the magnitude bits of the launch scale from bit 18 instead of the
+  sign, which differs only for words of ``2^18`` or more. The update scenarios
+  never gave a candidate whose every word lay in the range where the fault
+  lowers the peak. The restore scenario writes such words into the candidate
+  group and checks ``con_o.exp`` of the launch after it.
+* m25 keeps a restore stream live only in its first slot. ``canceller_update_s1``
+  drives no restore streams, and the fault was caught only by
+  ``canceller_snap_5g_s1``, which its row does not name. The restore scenario
+  of the update bench checks every restored word against the model.
 
 Trial run
 ---------

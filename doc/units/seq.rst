@@ -385,7 +385,11 @@ master and a slave at 5G from IDLE to DATA and checks:
   without a store job, then ``IRQ_RESTORE_REFUSED`` and a fallback at the new
   rate, the capture aborted), an ECHO timeout and a freeze limit,
 * a reset pulse of 0.9 ns between two clock edges in IDLE, after which the
-  time base restarts at block 0 and a master trains to DATA again.
+  time base restarts at block 0 and a master trains to DATA again,
+* no capture in the first four blocks of that DATA, in which every pair is
+  healthy and neither ``cmd.capture`` nor ``capture_auto`` is given, and in
+  every capture start a command taken in DATA since the last capture or
+  ``capture_auto`` set.
 
 It runs as ``seq_s1`` and passes. Nine one-line faults in the stop, command
 and AGC logic were each caught by it.

@@ -354,6 +354,19 @@ the unit for six cycles in the middle of block 9, while its TX stream is
 running and just before its error stream starts. Blocks 0 to 8 and 10 to 19
 must match the model, which starts afresh at block 10. Block 9 is not checked.
 
+``canceller_restore_s1`` runs 24 blocks with only the echo partitions of pair 0
+adapting, so every constraint candidate lies in lane group 0. The bench drives
+restore jobs and eight restore streams into sweep cycle 3 of blocks 6, 7, 11,
+14, 18 and 19 (groups 0, 0, 2, 0, 6 and 0), and the model replaces the written
+words by ``sat20(floor(d * 2^(e + 1) + 1/2))``. The restores of group 0 in
+blocks 6, 7 and 14 carry ``|d|`` from 24,577 to 32,767 with ``e = 3``, so every
+word of the measured candidate is at least ``3 * 2^17`` in magnitude. The
+launch in the next block must then have ``k = 0`` and ``con_o.exp = 3``, which
+fails if the magnitude bits are taken from bit 18 instead of the sign. The
+restores of groups 2 and 6 carry random data with ``e`` from -4 to 0. Every
+coefficient write, every launch and the output spectra are checked as in
+``canceller_update_s1``.
+
 ``canceller_train_model`` checks that these formats converge. It trains the
 bit-true model on the 100 m reference channel at 5G for 700 blocks with every
 partition adapting at step shift 2, with ``numpy.fft`` rounded to 16 bits and a

@@ -16,6 +16,7 @@ sys.path.insert(0, str(ROOT / "dv"))
 import run_tests  # noqa: E402
 
 COPIED = ["rtl", "dv", "sw"]
+VERDICTS = ("test", "equivalent", "waived")
 
 
 def read_csv(path):
@@ -108,6 +109,14 @@ def main():
     args = parser.parse_args()
 
     rows = read_csv(args.table)
+    survivors = {row["id"]: row for row in read_csv(args.survivors)}
+    problems = [f"{key} listed as a survivor with verdict {row['verdict']!r}"
+                for key, row in survivors.items() if row["verdict"] not in VERDICTS]
+    problems += [f"{key} listed as a survivor but not in the table"
+                 for key in survivors.keys() - {row["id"] for row in rows}]
+    # A survivor resolved by a test runs against that test, which must kill it.
+    rows = [dict(row, test=survivors[row["id"]]["test"])
+            if survivors.get(row["id"], {}).get("verdict") == "test" else row for row in rows]
     if args.ids:
         rows = [row for row in rows if row["id"] in args.ids]
     else:
@@ -153,17 +162,19 @@ def main():
             print(f"{state.upper():9} {row['id']}  {row['file']}:{row['line']}  {row['test']}  {detail}",
                   flush=True)
 
-    survivors = {row["id"]: row for row in read_csv(args.survivors)}
     waived = [key for key, row in survivors.items() if row["verdict"] == "waived"]
     counts = {}
-    problems = []
     for row, state, detail in sorted(results, key=lambda item: item[0]["id"]):
         counts[state] = counts.get(state, 0) + 1
+        verdict = survivors.get(row["id"], {}).get("verdict")
+        if state == "killed" and verdict in (None, "test"):
+            continue
         if state == "killed":
+            problems.append(f"{row['id']} killed by {row['test']} but listed as {verdict}")
+        elif state in ("survived", "timeout") and verdict in ("equivalent", "waived"):
             continue
-        if state in ("survived", "timeout") and row["id"] in survivors:
-            continue
-        problems.append(f"{row['id']} {state} {detail}".rstrip())
+        else:
+            problems.append(f"{row['id']} {state} {detail}".rstrip())
     if len(waived) > 2:
         problems.append(f"{len(waived)} waived survivors, at most 2 are allowed")
 

@@ -197,6 +197,14 @@ def con_shift(coef_words):
     return shift
 
 
+def res_scale(value, exponent):
+    """Restored word: sat20(floor(d * 2^(e + 1) + 1/2))."""
+    if exponent + 1 >= 0:
+        return sat(value << (exponent + 1), COEF_W)
+    drop = -(exponent + 1)
+    return sat((value + (1 << (drop - 1))) >> drop, COEF_W)
+
+
 def con_round(value, shift=0):
     drop = CON_DROP - shift
     if drop > 0:
@@ -288,10 +296,11 @@ class Canceller:
         return out, out_exp
 
     # UPDATE
-    def sweep(self, epoch, tx, tx_exp, ctl, write=None):
+    def sweep(self, epoch, tx, tx_exp, ctl, write=None, restore=None):
         """One block. tx[pair] is (64, 2) of transform outputs in slot order, tx_exp the
         transform exponents. ctl holds the per-block controls. write, if given, replaces the
-        update (filter bank alone) and lists the words written back per slot."""
+        update (filter bank alone) and lists the words written back per slot. restore, if
+        given, maps lanes to the words that the restore streams carry into this sweep."""
         tx_q = [np.array([[spec_round(int(v)) for v in row] for row in tx[pair]],
                          dtype=np.int64) for pair in range(PAIRS)]
         exp_q = [wrap_exp(tx_exp[pair] + SPEC_DROP) for pair in range(PAIRS)]
@@ -319,7 +328,8 @@ class Canceller:
         if write is not None:
             self.coef = write
         else:
-            self.coef = self.update(epoch, word, exps, coef_read, active, ctl, restart, result)
+            self.coef = self.update(epoch, word, exps, coef_read, active, ctl, restart, result,
+                                    restore or {})
         self.coef_swept = True
 
         self.refresh_power(epoch, tx_q, exp_q, restart)
@@ -348,7 +358,7 @@ class Canceller:
                 mask[entry[0] * PARTS + entry[1]] = True
         return mask
 
-    def update(self, epoch, word, exps, coef, active, ctl, restart, result):
+    def update(self, epoch, word, exps, coef, active, ctl, restart, result, restore=None):
         adapting = self.adapting(ctl, active)
         if restart:
             self.serr = None
@@ -441,6 +451,9 @@ class Canceller:
                     w = coef[target][slot]
                     new[target][slot] = (sat(w[0] + delta_round(prods[0], shift), COEF_W),
                                          sat(w[1] + delta_round(prods[1], shift), COEF_W))
+        # A restored word replaces the merge and the gradient, and the clearing write wins.
+        for lane, words in (restore or {}).items():
+            new[lane] = list(words)
         for lane in range(LANES):
             if restart or not active[lane]:
                 new[lane] = [(0, 0)] * SLOTS

@@ -18,6 +18,7 @@ OUT_DIR = pathlib.Path(__file__).resolve().parents[2] / "tests" / "cases" / "can
 # stream order of every spectrum: 6-bit bit reversal
 ORDER = [int(f"{pos:06b}"[::-1], 2) for pos in range(cm.SLOTS)]
 
+RES_STREAMS = 8
 FNV_START = 0x811C9DC5
 FNV_PRIME = 0x01000193
 
@@ -75,7 +76,9 @@ def constraint_result(con):
 
 def ctl_word(ctl):
     freeze = sum(1 << pair for pair in range(cm.PAIRS) if ctl["freeze"][pair])
-    return (int(ctl.get("restart", False)) << 24 | int(ctl.get("capture", False)) << 23
+    restore = ctl.get("restore")
+    job = 1 << 25 | 8 * restore["group"] << 26 if restore else 0
+    return (job | int(ctl.get("restart", False)) << 24 | int(ctl.get("capture", False)) << 23
             | int(ctl["echo_adapt"]) << 22 | int(ctl["next_adapt"]) << 21
             | ctl["mu_echo"] << 16 | ctl["mu_next"] << 11 | freeze << 7
             | ctl["echo_parts"] << 3)
@@ -84,7 +87,8 @@ def ctl_word(ctl):
 def write_common(folder, tx, tx_exp, ctls):
     blocks = len(ctls)
     write_hex(folder / "order.hex", ORDER, 2)
-    write_hex(folder / "ctl.hex", [ctl_word(c) for c in ctls], 7)
+    words = [ctl_word(c) for c in ctls]
+    write_hex(folder / "ctl.hex", words, 8 if max(words) >> 28 else 7)
     write_hex(folder / "tx.hex",
               [pack(int(tx[b, p, ORDER[pos], 0]), int(tx[b, p, ORDER[pos], 1]), cm.XF_W)
                for b in range(blocks) for p in range(cm.PAIRS) for pos in range(cm.SLOTS)], 8)
@@ -148,7 +152,9 @@ def run_update(name, rng, blocks, ctls, events):
     """Filter bank and update together, with the error and constraint streams from the bench.
 
     events may hold missing_error, wrong_epoch_error, wrong_epoch_launch, wrong_part_launch
-    and reset (a block cut by a reset in mid-block; the model restarts after it).
+    and reset (a block cut by a reset in mid-block; the model restarts after it). A control
+    entry may hold a restore job: the group of eight lanes, and per stream the exponent and
+    the data of every slot, which enter with the sweep of that block.
     """
     tx = random_spectra(rng, blocks, 1 << 15)
     tx_exp = rng.integers(0, 4, size=(blocks, cm.PAIRS)).tolist()
@@ -160,13 +166,25 @@ def run_update(name, rng, blocks, ctls, events):
     results = []
     err_info, err_data, err_exps = [], [], []
     con_info, con_data = [], []
+    res_info, res_data, res_exps = [], [], []
     launches = {}
     for b in range(blocks):
+        job = ctls[b].get("restore")
+        restore = {}
+        res_info.append(0 if job is None else 1 << 7 | job["group"] << 4 | b % cm.EPOCH_MOD)
+        for stream in range(RES_STREAMS):
+            data = job["data"][stream] if job else [(0, 0)] * cm.SLOTS
+            exp = job["exp"][stream] if job else 0
+            res_exps.append(exp)
+            res_data.extend(pack(*data[ORDER[pos]], cm.XF_W) for pos in range(cm.SLOTS))
+            lane = 8 * job["group"] + stream if job else cm.LANES
+            if lane < cm.LANES:
+                restore[lane] = [(cm.res_scale(re, exp), cm.res_scale(im, exp)) for re, im in data]
         if b == reset:
             model = cm.Canceller()
             results.append(None)
         else:
-            r = model.sweep(b % cm.EPOCH_MOD, tx[b], tx_exp[b], ctls[b])
+            r = model.sweep(b % cm.EPOCH_MOD, tx[b], tx_exp[b], ctls[b], restore=restore)
             results.append(r)
             if r["con"] is not None:
                 launches[b] = r["con"]
@@ -224,6 +242,11 @@ def run_update(name, rng, blocks, ctls, events):
     write_hex(folder / "err_exp.hex", err_exps, 2)
     write_hex(folder / "con_info.hex", con_info, 5)
     write_hex(folder / "con.hex", con_data, 8)
+    has_restore = any(res_info)
+    if has_restore:
+        write_hex(folder / "res_info.hex", res_info, 2)
+        write_hex(folder / "res.hex", res_data, 8)
+        write_hex(folder / "res_exp.hex", res_exps, 2)
 
     coef_hash = []
     for r in results:
@@ -258,7 +281,8 @@ def run_update(name, rng, blocks, ctls, events):
     rate_2g5 = int(any(ctl.get("rate_2g5", False) for ctl in ctls))
     period = 128 if rate_2g5 else 64
     (folder / "params.txt").write_text(f"blocks {blocks}\nreset {reset}\nperiod {period}\n"
-                                       f"rate_2g5 {rate_2g5}\n")
+                                       f"rate_2g5 {rate_2g5}\n"
+                                       + ("restore 1\n" if has_restore else ""))
     return results, launches
 
 
@@ -308,12 +332,51 @@ def rate_2g5_scenario(rng):
     assert any(r.get("merge") for r in results)
 
 
+def restore_job(rng, group, large):
+    """Random restore spectra for a group. Large ones put every word at 3 * 2^17 or more in
+    magnitude, where the launch scale must stay at 0."""
+    data, exps = [], []
+    for _ in range(RES_STREAMS):
+        if large:
+            size = rng.integers(24577, 32768, size=(cm.SLOTS, 2))
+            sign = rng.choice([-1, 1], size=(cm.SLOTS, 2))
+            values = size * sign
+            exps.append(3)
+        else:
+            values = rng.integers(-(1 << 15), 1 << 15, size=(cm.SLOTS, 2))
+            exps.append(int(rng.integers(-4, 1)))
+        data.append([(int(re), int(im)) for re, im in values])
+    return {"group": group, "data": data, "exp": exps}
+
+
+def restore_scenario(rng):
+    """Restore jobs into adapting lanes. Only the echo partitions of pair 0 adapt, all in
+    group 0, so every launch after a restore of that group is scaled by restored words."""
+    blocks = 24
+    jobs = {6: (0, True), 7: (0, True), 11: (2, False), 14: (0, True), 18: (6, False),
+            19: (0, False)}
+    ctls = []
+    for b in range(blocks):
+        ctl = {"echo_adapt": True, "next_adapt": False, "mu_echo": 5, "mu_next": 7,
+               "freeze": [p != 0 for p in range(cm.PAIRS)], "echo_parts": 8}
+        if b in jobs:
+            ctl["restore"] = restore_job(rng, *jobs[b])
+        ctls.append(ctl)
+    results, launches = run_update("restore", rng, blocks, ctls, {})
+
+    # launches right after a large restore of group 0, which the model scales by 0
+    after = [b + 1 for b, (group, large) in jobs.items() if group == 0 and large]
+    scaled = [launches[b]["shift"] for b in after if b in launches]
+    assert scaled and all(shift == 0 for shift in scaled), scaled
+
+
 def main():
     rng = np.random.default_rng(20261220)
     fbank_scenario(rng)
     update_scenario(rng)
     reset_scenario(rng)
     rate_2g5_scenario(rng)
+    restore_scenario(rng)
 
 
 if __name__ == "__main__":

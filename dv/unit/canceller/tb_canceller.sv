@@ -7,12 +7,14 @@ module tb_canceller;
   // SCENARIO LIMITS
   localparam int unsigned MaxBlocks = 32;
   localparam int unsigned Beats = MaxBlocks * NUM_PAIRS * NUM_SLOTS;
+  localparam int unsigned ResBeats = MaxBlocks * NUM_RES_STREAMS * NUM_SLOTS;
   localparam int unsigned T0 = 40;  // cycle of the first sweep
   localparam int unsigned ErrOffset = 30;  // error block m arrives in block m + 3
   localparam int unsigned ConOffset = 40;  // constraint result of launch n arrives in block n + 2
   localparam int unsigned WriteOffset = 5;  // bench writes of the filter bank scenario
   localparam int unsigned OutLatency = 11;
   localparam int unsigned ConLatency = 5;
+  localparam int unsigned ResOffset = 3;  // restore slots enter in sweep cycle 3
   localparam int unsigned RecipCheck = 20;
   localparam int unsigned ResetOffset = 20;  // reset in mid-block, before the error stream
   localparam int unsigned ResetCycles = 6;
@@ -41,8 +43,9 @@ module tb_canceller;
   int reset_block;
   int period;  // cycles per block
   int rate_2g5;
+  int with_restore;
   logic [5:0] order[NUM_SLOTS];
-  logic [27:0] ctl_mem[MaxBlocks];
+  logic [31:0] ctl_mem[MaxBlocks];
   logic [31:0] tx_mem[Beats];
   logic [7:0] tx_exp_mem[MaxBlocks*NUM_PAIRS];
   logic [31:0] out_mem[Beats];
@@ -56,6 +59,9 @@ module tb_canceller;
   logic [31:0] coef_hash_mem[MaxBlocks*NUM_LANES];
   logic [47:0] con_out_mem[MaxBlocks];
   logic [23:0] recip_mem[MaxBlocks*(NUM_SLOTS+1)];
+  logic [7:0] res_info_mem[MaxBlocks];
+  logic [31:0] res_mem[ResBeats];
+  logic [7:0] res_exp_mem[MaxBlocks*NUM_RES_STREAMS];
   coef_word_t coef_final_mem[NUM_SLOTS];
   coef_word_t coef_a_mem[NUM_SLOTS];
   coef_word_t coef_b_mem[NUM_SLOTS];
@@ -90,6 +96,7 @@ module tb_canceller;
     reset_block = read_param({dir, "/params.txt"}, "reset");
     period = read_param({dir, "/params.txt"}, "period");
     rate_2g5 = read_param({dir, "/params.txt"}, "rate_2g5");
+    with_restore = read_param({dir, "/params.txt"}, "restore");
     if (blocks <= 0 || blocks > MaxBlocks) begin
       $fatal(1, "bad block count %0d in %s", blocks, dir);
     end
@@ -113,6 +120,11 @@ module tb_canceller;
       $readmemh({dir, "/con_out.hex"}, con_out_mem);
       $readmemh({dir, "/recip.hex"}, recip_mem);
       $readmemh({dir, "/coef_final.hex"}, coef_final_mem);
+    end
+    if (with_restore == 1) begin
+      $readmemh({dir, "/res_info.hex"}, res_info_mem);
+      $readmemh({dir, "/res.hex"}, res_mem);
+      $readmemh({dir, "/res_exp.hex"}, res_exp_mem);
     end
   end
 
@@ -147,7 +159,6 @@ module tb_canceller;
   assign coef_wr_slot  = bench_writes ? bench_wr_slot : update_wr_slot;
   assign coef_wr       = bench_writes ? bench_wr : update_wr;
   assign timebase      = '0;
-  assign res_in        = '0;
 
   abt_fbank u_fbank (
       .clk_i          (clk),
@@ -220,6 +231,7 @@ module tb_canceller;
     tx_spec  = '0;
     err_spec = '0;
     con_in   = '0;
+    res_in   = '0;
     if (rst_n && beat_of(0, block, pos) && block < blocks) begin
       for (int pair = 0; pair < NUM_PAIRS; pair++) begin
         tx_spec[pair] = beat(
@@ -264,13 +276,33 @@ module tb_canceller;
         int'(con_info_mem[block][12:9])
       );
     end
+    if (rst_n && with_restore == 1 && beat_of(
+            ResOffset, block, pos
+        ) && block < blocks && res_info_mem[block][7]) begin
+      for (int stream = 0; stream < NUM_RES_STREAMS; stream++) begin
+        int lane;
+        lane = 8 * int'(res_info_mem[block][6:4]) + stream;
+        if (lane < NUM_LANES) begin
+          res_in[stream] = beat(
+            block,
+            pos,
+            res_mem[(block*NUM_RES_STREAMS+stream)*NUM_SLOTS+pos],
+            res_exp_mem[block*NUM_RES_STREAMS+stream],
+            XF_RES_FFT,
+            lane / NUM_PARTS,
+            lane % NUM_PARTS,
+            int'(res_info_mem[block][3:0])
+          );
+        end
+      end
+    end
   end
 
   // Controls of block b hold from five cycles before its sweep starts.
   always_comb begin
     int block;
     int pos;
-    logic [27:0] word;
+    logic [31:0] word;
     ctl      = '0;
     snap_job = '0;
     block    = (cyc + 5 < T0) ? 0 : int'((cyc + 5 - T0) / period);
@@ -286,6 +318,12 @@ module tb_canceller;
     ctl.freeze = word[10:7];
     ctl.echo_parts = word[6:3];
     snap_job.capture = word[23];
+    if (word[25]) begin
+      snap_job.restore = 1'b1;
+      snap_job.pair    = PAIR_W'(word[31:26] / NUM_PARTS);
+      snap_job.part    = PART_W'(word[31:26] % NUM_PARTS);
+      snap_job.epoch   = TAG_EPOCH_W'(block);
+    end
     for (int next = 0; next < blocks; next++) begin
       if (ctl_mem[next][24] && cyc == T0 + next * period - 10) begin
         ctl.pipe_restart = 1'b1;
@@ -466,13 +504,15 @@ module tb_canceller;
           {con_out.tag.pair, con_out.tag.part, con_out.tag.epoch} != want[41:32] ||
           con_out.exp != want[47:43]) begin
         mismatch($sformatf(
-                 "block %0d constraint launch beat %0d tag %h, model %h",
+                 "block %0d constraint launch beat %0d tag %h exp %0d, model %h exp %0d",
                  block,
                  pos,
                  {
                    con_out.tag.pair, con_out.tag.part, con_out.tag.epoch
                  },
-                 want[41:32]
+                 con_out.exp,
+                 want[41:32],
+                 want[47:43]
                  ));
       end
       if (pos == NUM_SLOTS - 1) begin

@@ -163,6 +163,16 @@ module tb_abt_seq;
 
   always @(posedge clk) request_at_edge <= cmd.retrain || pcs_retrain || cmd.stop;
 
+  // A capture needs a command taken in DATA or the periodic request. A command is
+  // dropped when DATA is left and used up by the capture it starts.
+  bit capture_asked = 1'b0;
+
+  always @(posedge clk) begin
+    if (snap_capture) check(capture_asked || cfg.capture_auto, "capture without a request");
+    if (!rst_n || state != ST_DATA || snap_capture) capture_asked <= 1'b0;
+    else if (cmd.capture) capture_asked <= 1'b1;
+  end
+
   function automatic int blocks_in_state();
     return int'(16'(timebase.epoch - 16'(entry_epoch)));
   endfunction
@@ -739,6 +749,14 @@ module tb_abt_seq;
     train(ROLE_MASTER, RATE_5G);
   endtask
 
+  // Fresh DATA with every pair healthy, no command and no periodic capture
+  task automatic test_no_request();
+    int captures_before = captures;
+    check(!cfg.capture_auto, "periodic capture left on");
+    expect_stay(ST_DATA, 4, "healthy DATA without a request");
+    check(captures == captures_before, "capture started without a request");
+  endtask
+
   task automatic test_ignored_commands();
     pulse("start");
     expect_stay(ST_DATA, 2, "start in DATA");
@@ -853,6 +871,7 @@ module tb_abt_seq;
     test_freeze_limit();
     test_stop_in_capture();
     test_short_reset();
+    test_no_request();
 
     repeat (10) @(negedge clk);
     $display("%0d captures, %0d restores, %0d aborts", captures, restores, aborts);
