@@ -359,6 +359,22 @@ to full training with the MSE-check interrupt. Until the check passes, a retrain
 request or an expired freeze limit also falls back, so restores never repeat in
 a loop.
 
+Snapshot records and window
+---------------------------
+
+The snapshot store keeps its records in a 256-row RAM of 204 bits. The layout
+of every record, the CRC and the APB window onto the RAM are part of this
+specification and are kept in the snapshot store note, from which they are
+included here.
+
+.. include:: units/snap.rst
+   :start-line: 14
+   :end-line: 100
+
+.. include:: units/snap.rst
+   :start-line: 206
+   :end-line: 232
+
 Ordering
 --------
 
