@@ -80,7 +80,7 @@ formal:
 
 mutants:
 	$(PYTHON) dv/mutants/run.py --table dv/mutants/mutants.csv --enabled dv/mutants/enabled.list \
-		--list dv/tests.list --out $(BUILD)/mutants --jobs 2 --sim '$(SIM)' \
+		--list dv/tests.list --out $(BUILD)/mutants --jobs $(JOBS) --sim '$(SIM)' \
 		--sim-option 'random_init=$(SIM_RANDOM_INIT)' $(if $(MUTANTS),--ids $(MUTANTS))
 
 # Every simulation bench of the test list is built under Verilator with line, branch and

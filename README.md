@@ -37,7 +37,7 @@ equalizes, slices and deskews the four pairs for the PCS.
 The CI test command is:
 
 ```
-make lint test elab
+make lint test elab mutants
 ```
 
 | target | what it does |
@@ -51,8 +51,8 @@ make lint test elab
 | `formal` | SymbiYosys proofs of the precoder swap and bypass and of the snapshot verify, load and ownership rules, in `formal/` |
 | `mutants` | the committed table of deliberate one-line faults (`dv/mutants/mutants.csv`), each applied to a copy of the design and run against its test |
 
-CI runs `make lint test elab` (see `.ci/run`, which also installs SciPy and pytest when they
-are missing). `coverage`, `formal`, `mutants`, `synth` and `pnr` run outside CI for now, and
+CI runs `make lint test elab mutants` (see `.ci/run`, which also installs SciPy and pytest
+when they are missing). `coverage`, `formal`, `synth` and `pnr` run outside CI for now, and
 their state is given in the known issues.
 
 The tool that runs each step, and its version, is listed in [tools/README.rst](tools/README.rst).
