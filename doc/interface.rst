@@ -23,6 +23,16 @@ At 5G one symbol per pair is exchanged in every ``clk_i`` cycle. At 2.5G one
 symbol per pair is exchanged in every second cycle. Symbols are grouped into
 blocks of 64. A block lasts 64 cycles at 5G and 128 cycles at 2.5G.
 
+In a loop-timed slave ``clk_i`` is the recovered clock. The front end makes it
+from its own reference, shifted by ``phase_code_o`` in steps of 1/1024 of a
+``clk_i`` period, so a code that keeps moving changes the frequency of
+``clk_i``. The DAC and the ADC both run on ``clk_i``, and the local echo and
+NEXT responses therefore stay fixed in ``clk_i`` cycles whatever the code does.
+Only the partner's signal crosses the frequency offset, and it is sampled at
+the phase that the code selects. A wrap of the code is one whole ``clk_i``
+period and drops or repeats no sample. In a master the code holds its
+programmed value, so ``clk_i`` is the reference itself.
+
 Ports
 -----
 
