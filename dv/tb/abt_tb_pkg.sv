@@ -934,9 +934,11 @@ package abt_tb_pkg;
     abt_pcs_sink sink;
     real partner_period;  // local symbol periods
     real partner_phase;  // local symbol periods
-    real phase_ui;  // unwrapped phase code
+    real phase_ui;  // unwrapped phase code, local symbol periods
     int last_code;
     bit have_code;
+    int cycles_per_symbol;  // clk_i cycles between converter strobes
+    int since_strobe;
     longint count;  // local samples
     bit noise_on;
     bit override_on[NUM_PAIRS];
@@ -960,6 +962,7 @@ package abt_tb_pkg;
       this.sink = sink;
       partner_period = 1.0;
       partner_phase = 0.0;
+      cycles_per_symbol = 1;
       noise_on = 1;
       dump_start = -1;
       foreach (precode_row[p]) precode_row[p] = -1;
@@ -976,7 +979,12 @@ package abt_tb_pkg;
               real'(1 << R_FRAC);
         end
       end
-      if (vif.conv_strobe === 1'b1) convert();
+      since_strobe++;
+      if (vif.conv_strobe === 1'b1) begin
+        if (since_strobe <= 2) cycles_per_symbol = since_strobe;
+        since_strobe = 0;
+        convert();
+      end
     endfunction
 
     function void convert();
@@ -994,13 +1002,16 @@ package abt_tb_pkg;
       longint value;
 
       // DAC and phase interpolator
+      // The code shifts the whole clk_i by 1/1024 of a cycle per step, so at 2.5G
+      // a symbol spans 2048 codes. DAC and ADC move together, which leaves echo and
+      // NEXT on the local grid, and only the partner's signal sees the phase.
       for (int p = 0; p < NUM_PAIRS; p++) codes[p] = int'($signed(vif.dac_data[p]));
       if (!have_code) begin
-        phase_ui  = real'(vif.phase_code) / 1024.0;
+        phase_ui  = real'(vif.phase_code) / (1024.0 * real'(cycles_per_symbol));
         have_code = 1;
       end else begin
         delta = (int'(vif.phase_code) - last_code + 1536) % 1024 - 512;
-        phase_ui += real'(delta) / 1024.0;
+        phase_ui += real'(delta) / (1024.0 * real'(cycles_per_symbol));
       end
       last_code = int'(vif.phase_code);
       plant.push_local(codes);
