@@ -591,6 +591,12 @@ package abt_top_tests_pkg;
         cfg.slave = 1;
         cfg.ppm   = -100.0;
       end
+      "link_slave_5g_0ppm": cfg.slave = 1;
+      "link_slave_2g5_p100": begin
+        cfg.rate  = "2g5";
+        cfg.slave = 1;
+        cfg.ppm   = 100.0;
+      end
       "precode_skew": begin
         cfg.channel = "short10m";
         cfg.min_cancel_db = -999.0;
@@ -714,7 +720,7 @@ package abt_top_tests_pkg;
       return;
     end
     env.wait_state(ST_EQ, state_cycles, ok);
-    if (ok) env.wait_state(ST_EXCHANGE, state_cycles, ok);
+    if (ok) equalizer_training(env, state_cycles, ok);
     if (!ok) begin
       finish_dump(env, fd);
       return;
@@ -792,6 +798,8 @@ package abt_top_tests_pkg;
     env.symbols(cfg.data_symbols - cfg.data_symbols / 2);
     env.sink.snr_on = 0;
     ended = env.frontend.count;
+    if (env.line_vif.link_state != ST_DATA)
+      fail($sformatf("link left DATA during the data phase, state %0d", env.line_vif.link_state));
     env.symbols(1100);
     if (env.frontend.save_window(ended, 1024, 1023)) measure_saved(env, "in DATA", cancel_data);
     finish_dump(env, fd);
@@ -861,12 +869,58 @@ package abt_top_tests_pkg;
     env.wait_state(ST_TIMING, 8 * 128, ok);
   endtask
 
+  // Frequency term per ppm of offset. It is in 2^-20 code per symbol, and a code is
+  // 1/1024 of a clk_i cycle, so at 2.5G a symbol spans 2048 codes.
+  function automatic real freq_per_ppm(link_config_t cfg);
+    return 1.0e-6 * 1024.0 * (cfg.rate == "5g" ? 1.0 : 2.0) * 1048576.0;
+  endfunction
+
+  // A faster partner needs an earlier sample in every symbol, so the code falls.
+  function automatic int expected_freq(link_config_t cfg);
+    return -int'(cfg.ppm * freq_per_ppm(cfg));
+  endfunction
+
+  // EQ ends once every pair's MSE is under the exit threshold. The last MSE of
+  // each pair is reported, so that a timeout names the pair that held it.
+  task automatic equalizer_training(input abt_env env, input longint state_cycles,
+                                    output bit ok);
+    logic   [31:0] value;
+    logic   [31:0] threshold;
+    real           mse_db    [NUM_PAIRS];
+    longint        limit;
+    env.read(REG_MSE_THRESH, threshold);
+    foreach (mse_db[p]) mse_db[p] = 999.0;
+    limit = env.cycles + state_cycles;
+    while (env.line_vif.link_state == ST_EQ && env.cycles < limit) begin
+      for (int p = 0; p < NUM_PAIRS; p++) begin
+        env.read(REG_PAIR + 16'(16 * p), value);
+        if (env.line_vif.link_state == ST_EQ) mse_db[p] = db10(real'(value[15:0]) / 65536.0);
+      end
+      env.symbols(16 * BLOCK_LEN);
+    end
+    ok = env.line_vif.link_state == ST_EXCHANGE || env.states_seen[ST_EXCHANGE];
+    if (ok) begin
+      note("link state ST_EXCHANGE");
+      return;
+    end
+    fail($sformatf(
+         "EQ was followed by state %0d, not EXCHANGE; MSE last sampled in EQ %0.1f %0.1f %0.1f %0.1f dB, exit threshold %0.1f dB",
+         env.line_vif.link_state,
+         mse_db[0],
+         mse_db[1],
+         mse_db[2],
+         mse_db[3],
+         db10(real'(threshold[15:0]) / 65536.0)
+         ));
+  endtask
+
   // Slave: the block listens and locks while the partner trains, then trains
   // its cancellers while the partner is silent.
   task automatic slave_training(input abt_env env, input link_config_t cfg,
                                 input longint state_cycles, ref real cancel[NUM_PAIRS],
                                 output bit ok);
     logic   [31:0] value;
+    logic   [31:0] frequency;
     longint        trained;
     env.wait_state(ST_LISTEN, 8 * 128, ok);
     if (!ok) return;
@@ -878,27 +932,27 @@ package abt_top_tests_pkg;
       trained += BLOCK_LEN;
       env.status(value);
     end
+    env.read(REG_FREQ, frequency);
     if (!value[STATUS_FREQ_LOCK]) begin
-      env.read(REG_FREQ, value);
       fail($sformatf(
            "no frequency lock after %0d symbols of partner training, FREQ %0d LSB, %0d expected",
            trained,
            $signed(
-               value
+               frequency
            ),
-           -int'(cfg.ppm * 1073.7)
+           expected_freq(cfg)
            ));
       ok = 0;
       return;
     end
-    env.read(REG_FREQ, value);
     note($sformatf(
-         "frequency lock after at most %0d symbols, FREQ %0d LSB, %0d expected",
+         "frequency lock after at most %0d symbols, FREQ %0d LSB, %0d expected, %0.1f ppm off",
          trained,
          $signed(
-             value
+             frequency
          ),
-         -int'(cfg.ppm * 1073.7)
+         expected_freq(cfg),
+         -real'($signed(frequency)) / freq_per_ppm(cfg) - cfg.ppm
          ));
     env.read_expect(REG_IRQ_STATUS, 32'h200, 32'h200, "IRQ_STATUS.FREQ_LOCK");
 
@@ -913,15 +967,65 @@ package abt_top_tests_pkg;
     if (!ok) return;
     env.symbols(2400);
     measure_saved(env, "at the end of NEXT", cancel);
+    timing_training(env, cfg, state_cycles);
+  endtask
+
+  // TIMING of a slave ends on frequency lock. The frequency term and the lock
+  // bit are sampled every 16 blocks, so that a timeout shows how the loop moved.
+  task automatic timing_training(input abt_env env, input link_config_t cfg,
+                                 input longint state_cycles);
+    logic   [31:0] value;
+    real           offset;
+    real           lowest;
+    real           highest;
+    int            samples;
+    int            locked;
+    longint        limit;
+    lowest  = 1.0e9;
+    highest = -1.0e9;
+    samples = 0;
+    locked  = 0;
+    limit   = env.cycles + state_cycles;
+    while (env.line_vif.link_state == ST_TIMING && env.cycles < limit) begin
+      env.read(REG_FREQ, value);
+      offset = -real'($signed(value)) / freq_per_ppm(cfg);
+      env.status(value);
+      if (env.line_vif.link_state == ST_TIMING) begin
+        samples++;
+        if (offset < lowest) lowest = offset;
+        if (offset > highest) highest = offset;
+        if (value[STATUS_FREQ_LOCK]) locked++;
+      end
+      env.symbols(16 * BLOCK_LEN);
+    end
+    note($sformatf(
+         "TIMING: tracked offset %0.1f to %0.1f ppm against %0.1f, locked in %0d of %0d samples",
+         lowest,
+         highest,
+         cfg.ppm,
+         locked,
+         samples
+         ));
   endtask
 
   // AGC, ECHO and NEXT with the partner silent, and the cancellation at the end of NEXT.
   task automatic own_cancellers(input abt_env env, input longint state_cycles,
                                 input seq_state_e after, ref real cancel[NUM_PAIRS], output bit ok);
     longint ended;
+    logic   [31:0] dc [NUM_PAIRS];
     env.symbols(400);
     if (!env.tx_check.align()) fail("TX path: DAC codes do not follow the bypassed PCS symbols");
     env.wait_state(ST_ECHO, state_cycles, ok);
+
+    // The plant has no offset, so the estimate held through ECHO and NEXT is its error.
+    for (int p = 0; p < NUM_PAIRS; p++) env.read(REG_PAIR + 16'(16 * p + 8), dc[p]);
+    note($sformatf(
+         "DC estimate held in ECHO: %0.2f %0.2f %0.2f %0.2f ADC LSB",
+         real'($signed(dc[0])) / 16.0,
+         real'($signed(dc[1])) / 16.0,
+         real'($signed(dc[2])) / 16.0,
+         real'($signed(dc[3])) / 16.0
+         ));
     if (ok) env.wait_state(ST_NEXT, state_cycles, ok);
     if (ok) env.wait_leave(ST_NEXT, state_cycles, ok);
     if (!ok) return;
