@@ -63,8 +63,9 @@ run that covers it. Where that test does not exist yet, the row says so.
      - The slave locks frequency in LISTEN while the master trains and holds
        its frequency term while it trains its own cancellers.
      - ``timing_200ppm_s1`` and ``timing_m200ppm_s2``;
-       ``top_link_slave_p100_s1`` and ``top_link_slave_m100_s2`` fail, see the
-       known issues
+       ``top_link_slave_p100_s1``, ``top_link_slave_m100_s2``,
+       ``top_link_slave_0ppm_s1``, ``top_link_slave_0ppm_s3`` and
+       ``top_link_slave_2g5_p100_s4`` fail, see the known issues
    * - R6
      - At a capture boundary the capture took the constraint FFT path with a
        constraint in flight, and the fixed merge wrote captured taps of one

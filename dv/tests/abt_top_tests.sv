@@ -967,13 +967,13 @@ package abt_top_tests_pkg;
     if (!ok) return;
     env.symbols(2400);
     measure_saved(env, "at the end of NEXT", cancel);
-    timing_training(env, cfg, state_cycles);
+    timing_training(env, cfg, state_cycles, ok);
   endtask
 
   // TIMING of a slave ends on frequency lock. The frequency term and the lock
   // bit are sampled every 16 blocks, so that a timeout shows how the loop moved.
   task automatic timing_training(input abt_env env, input link_config_t cfg,
-                                 input longint state_cycles);
+                                 input longint state_cycles, output bit ok);
     logic   [31:0] value;
     real           offset;
     real           lowest;
@@ -1006,6 +1006,8 @@ package abt_top_tests_pkg;
          locked,
          samples
          ));
+    ok = env.line_vif.link_state == ST_EQ || env.states_seen[ST_EQ];
+    if (!ok) fail($sformatf("TIMING was followed by state %0d, not EQ", env.line_vif.link_state));
   endtask
 
   // AGC, ECHO and NEXT with the partner silent, and the cancellation at the end of NEXT.
