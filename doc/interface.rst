@@ -31,7 +31,7 @@ NEXT responses therefore stay fixed in ``clk_i`` cycles whatever the code does.
 Only the partner's signal crosses the frequency offset, and it is sampled at
 the phase that the code selects. A wrap of the code is one whole ``clk_i``
 period and drops or repeats no sample. In a master the code holds its
-programmed value, so ``clk_i`` is the reference itself.
+programmed value, so ``clk_i`` keeps the frequency of the reference.
 
 Ports
 -----
