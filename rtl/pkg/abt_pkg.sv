@@ -102,15 +102,16 @@ package abt_pkg;
     ST_RESTORE  = 4'd10
   } seq_state_e;
 
-  typedef enum logic [2:0] {
-    XF_NONE     = 3'd0,
-    XF_TX_FFT   = 3'd1,
-    XF_OUT_IFFT = 3'd2,
-    XF_ERR_FFT  = 3'd3,
-    XF_CON_IFFT = 3'd4,
-    XF_CON_FFT  = 3'd5,
-    XF_CAP_IFFT = 3'd6,
-    XF_RES_FFT  = 3'd7
+  typedef enum logic [3:0] {
+    XF_NONE     = 4'd0,
+    XF_TX_FFT   = 4'd1,
+    XF_OUT_IFFT = 4'd2,
+    XF_ERR_FFT  = 4'd3,
+    XF_CON_IFFT = 4'd4,
+    XF_CON_FFT  = 4'd5,
+    XF_CAP_IFFT = 4'd6,
+    XF_RES_FFT  = 4'd7,
+    XF_FFE_FFT  = 4'd8   // FFE taps on the constraint FFT path
   } xf_kind_e;
 
   typedef enum logic [1:0] {

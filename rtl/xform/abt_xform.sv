@@ -22,6 +22,7 @@ module abt_xform
     input  xf_stream_t [      NUM_PAIRS-1:0]            out_spec_i,
     input  xf_stream_t                                  con_i,
     input  xf_stream_t                                  cap_i,
+    input  xf_stream_t                                  ffe_i,
     input  xf_stream_t [NUM_RES_STREAMS-1:0]            res_i,
     output xf_stream_t [      NUM_PAIRS-1:0]            tx_spec_o,
     output xf_stream_t [      NUM_PAIRS-1:0]            echo_est_o,
@@ -36,7 +37,7 @@ module abt_xform
   // path  4..7   output IFFT of pair p, or restore FFT p
   // path  8..11  error FFT of pair p, or restore FFT 4 + p
   // path 12      constraint IFFT or capture IFFT
-  // path 13      constraint FFT
+  // path 13      constraint FFT, or an FFE tap FFT in a frame the constraints leave free
   localparam int unsigned NumPaths = 14;
   localparam int unsigned PathTx = 0;
   localparam int unsigned PathOut = 4;
@@ -205,7 +206,7 @@ module abt_xform
     path_in[PathConIfft]      = cap_i.valid ? cap_i : con_i;
     path_inverse[PathConIfft] = 1'b1;
     path_flip[PathConIfft]    = 1'b0;
-    path_in[PathConFft]       = con_fft_in;
+    path_in[PathConFft]       = con_fft_in.valid ? con_fft_in : ffe_i;
     path_inverse[PathConFft]  = 1'b0;
     path_flip[PathConFft]     = 1'b0;
   end
@@ -264,6 +265,8 @@ module abt_xform
 
   // ASSERTIONS
   `ABT_ASSERT_IMPLY(con_and_cap_apart, cap_i.valid, !con_i.valid)
+  `ABT_ASSERT_IMPLY(ffe_and_con_fft_apart, ffe_i.valid, !con_fft_in.valid)
+  `ABT_ASSERT_IMPLY(ffe_kind, ffe_i.valid, ffe_i.tag.kind == XF_FFE_FFT)
   for (genvar s = 0; s < NUM_RES_STREAMS; s++) begin : g_res_assert
     `ABT_ASSERT_IMPLY(restore_in_restore, res_i[s].valid, restore_mode)
     `ABT_ASSERT_IMPLY(restore_half_length, res_i[s].valid && res_i[s].first, !res_pad_q[s])

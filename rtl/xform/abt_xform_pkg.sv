@@ -36,6 +36,7 @@ package abt_xform_pkg;
   // The FFT takes the exponent with its first point, so the turnaround waits until the last
   // tail point of the constraint IFFT has been written and its peak is known.
   localparam int unsigned CON_READ = 65;  // constraint IFFT output to the first buffer read
+  localparam int unsigned CON_FFT_START = INV_LATENCY + CON_READ + 2;  // con_i to the FFT input
 
   // CANCELLER SUM
   // Block n is replayed from the alignment buffer EST_BLOCKS blocks after it was written,
