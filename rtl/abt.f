@@ -41,8 +41,10 @@ rtl/fbank/abt_canc_pkg.sv
 rtl/fbank/abt_fbank_out.sv
 rtl/fbank/abt_fbank.sv
 
-// update
+// update, which reads the FFE main tap
+rtl/rxeq/abt_rxeq_pkg.sv
 rtl/update/abt_recip_seed_pkg.sv
+rtl/update/abt_update_rot.sv
 rtl/update/abt_update_norm.sv
 rtl/update/abt_update_snap.sv
 rtl/update/abt_update.sv
@@ -51,7 +53,6 @@ rtl/update/abt_update.sv
 rtl/ecsum/abt_ecsum.sv
 
 // rxeq
-rtl/rxeq/abt_rxeq_pkg.sv
 rtl/rxeq/abt_rxeq_ffe.sv
 rtl/rxeq/abt_rxeq_dfe.sv
 rtl/rxeq/abt_rxeq_mse.sv

@@ -105,6 +105,7 @@ module abt_top
   logic                               coef_wr_valid;
   logic [SLOT_W-1:0]                  coef_wr_slot;
   coef_word_t                         coef_wr;
+  xf_stream_t                         ffe_to_xf;
 
   // SNAPSHOT
   snap_job_t                          snap_job;
@@ -259,6 +260,7 @@ module abt_top
     .out_spec_i      (out_spec),
     .con_i           (con_to_xf),
     .cap_i           (cap_to_xf),
+    .ffe_i           (ffe_to_xf),
     .res_i           (res_to_xf),
     .tx_spec_o       (tx_spec),
     .echo_est_o      (echo_est),
@@ -304,7 +306,9 @@ module abt_top
     .con_o           (con_to_xf),
     .con_i           (con_from_xf),
     .cap_o           (cap_to_xf),
-    .res_i           (res_from_xf)
+    .res_i           (res_from_xf),
+    .ffe_taps_i      (ffe_taps),
+    .ffe_o           (ffe_to_xf)
   );
 
   // CANCELLER SUM

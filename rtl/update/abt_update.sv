@@ -22,7 +22,9 @@ module abt_update
     output xf_stream_t                       con_o,
     input  xf_stream_t                       con_i,
     output xf_stream_t                       cap_o,
-    input  xf_stream_t [NUM_RES_STREAMS-1:0] res_i
+    input  xf_stream_t [NUM_RES_STREAMS-1:0] res_i,
+    input  logic       [      NUM_PAIRS-1:0][FFE_TAPS-1:0][FFE_COEF_W-1:0] ffe_taps_i,
+    output xf_stream_t                       ffe_o
 );
 
   // FORMATS
@@ -145,6 +147,28 @@ module abt_update
     end
   end
 
+  // FFE PHASE QUADRANTS
+  logic                                     borrow;
+  logic [NUM_PAIRS-1:0][NUM_SLOTS:0][1:0] quad;
+  logic [NUM_PAIRS-1:0]                     quad_valid;
+
+  abt_update_rot #(
+      .LAUNCH_CYCLE(StageWrite + 1)
+  ) u_rot (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .ctl_i        (ctl_i),
+      .sweep_first_i(slot_in.first),
+      .sweep_epoch_i(slot_in.epoch),
+      .restart_i    (restart_now),
+      .ffe_taps_i   (ffe_taps_i),
+      .borrow_o     (borrow),
+      .ffe_o        (ffe_o),
+      .con_i        (con_i),
+      .quad_o       (quad),
+      .quad_valid_o (quad_valid)
+  );
+
   // NORMALIZED ERROR
   serr_cplx_t [  NUM_PAIRS-1:0]               serr;
   logic                                       serr_started;
@@ -157,6 +181,9 @@ module abt_update
       .tx_spec_i     (tx_spec_i),
       .err_spec_i    (err_spec_i),
       .restart_i     (restart_now),
+      .rotate_i      (ctl_i.err_src == ERR_SLICER),
+      .quad_i        (quad),
+      .quad_valid_i  (quad_valid),
       .serr_o        (serr),
       .serr_started_o(serr_started),
       .serr_epoch_o  (serr_epoch),
@@ -214,7 +241,7 @@ module abt_update
   assign adapting_padded = (1 << LaneW)'(adapting);
   assign in_flight_padded = (1 << LaneW)'(in_flight);
   assign launch = slot_in.first && candidate_valid_q && adapting_padded[candidate_q] &&
-      !restart_now && !snap_job_i.capture && !in_flight_padded[candidate_q];
+      !restart_now && !snap_job_i.capture && !borrow && !in_flight_padded[candidate_q];
   assign launch_lane = candidate_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -880,7 +907,7 @@ module abt_update
   `ABT_ASSERT_IMPLY(con_launch_in_range, write_launch_q && stage_q[StageWrite].valid,
                     ((magnitude_bits(launch_coef.re) | magnitude_bits(launch_coef.im
                     )) >> (XF_W - 2 + ConDrop - int'(con_shift_now))) == '0 || con_shift_now == '0)
-  `ABT_COVER(con_result_dropped, con_i.valid && con_i.first && !accept)
+  `ABT_COVER(con_result_dropped, con_i.valid && con_i.first && con_i.tag.kind == XF_CON_FFT && !accept)
   `ABT_COVER(con_merged, merge_take)
   `ABT_COVER(flight_timed_out, launch && flight_q[slot_in.epoch[InFlightW-1:0]].valid)
   `ABT_COVER(error_block_missing, slot_in.first && !err_matches)

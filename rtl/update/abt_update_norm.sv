@@ -11,6 +11,9 @@ module abt_update_norm
     input xf_stream_t [NUM_PAIRS-1:0] tx_spec_i,
     input xf_stream_t [NUM_PAIRS-1:0] err_spec_i,
     input logic restart_i,  // with the first slot of a sweep
+    input logic rotate_i,  // the error is the slicer error
+    input logic [NUM_PAIRS-1:0][NUM_SLOTS:0][1:0] quad_i,  // FFE phase quadrant per slot
+    input logic [NUM_PAIRS-1:0] quad_valid_i,
     output serr_cplx_t [NUM_PAIRS-1:0] serr_o,  // slot of tx_spec_i, a cycle later
     output logic serr_started_o,
     output logic [TAG_EPOCH_W-1:0] serr_epoch_o,  // newest scaled error block
@@ -392,10 +395,77 @@ module abt_update_norm
     end
   end
 
-  // stage 0: reciprocal of the slot, bin 64 for the imaginary half of slot 0
+  // SLICER ERROR ROTATION
+  // The slicer error reaches the canceller through the FFE, so each bin is turned back by the
+  // FFE phase rounded to a quadrant. A pair without quadrants since its last restart gives a
+  // zero error, because an unrotated bin may point away from the solution.
+  logic                 rotate_q;
+  logic [NUM_PAIRS-1:0] hold_q;
+  logic                 rotate;
+  logic [NUM_PAIRS-1:0] hold;
+
+  assign rotate = err_in.first ? rotate_i : rotate_q;
+  assign hold   = err_in.first ? (rotate_i ? ~quad_valid_i : '0) : hold_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rotate_q <= 1'b0;
+      hold_q   <= '0;
+    end else if (err_in.first) begin
+      rotate_q <= rotate;
+      hold_q   <= hold;
+    end
+  end
+
+  function automatic logic signed [XF_W-1:0] negate(logic signed [XF_W-1:0] value);
+    if (value == {1'b1, {(XF_W - 1) {1'b0}}}) begin
+      return {1'b0, {(XF_W - 1) {1'b1}}};
+    end
+    return -value;
+  endfunction
+
+  // Multiplies by (-j)^quad. Slot 0 holds the real bins 0 and 64, whose quadrant is 0 or 2.
+  function automatic xf_cplx_t err_rotate(xf_cplx_t value, logic [1:0] quad, logic top_negative,
+                                          logic real_pair);
+    xf_cplx_t turned;
+    if (real_pair) begin
+      turned.re = quad[1] ? negate(value.re) : value.re;
+      turned.im = top_negative ? negate(value.im) : value.im;
+    end else begin
+      case (quad)
+        2'd1: begin
+          turned.re = value.im;
+          turned.im = negate(value.re);
+        end
+        2'd2: begin
+          turned.re = negate(value.re);
+          turned.im = negate(value.im);
+        end
+        2'd3: begin
+          turned.re = negate(value.im);
+          turned.im = value.re;
+        end
+        default: turned = value;
+      endcase
+    end
+    return turned;
+  endfunction
+
+  // stage 0: rotation, reciprocal of the slot, bin 64 for the imaginary half of slot 0
   always_ff @(posedge clk_i) begin
     for (int pair = 0; pair < NUM_PAIRS; pair++) begin
-      err_data_q[pair] <= err_spec_i[pair].data;
+      if (!rotate) begin
+        err_data_q[pair] <= err_spec_i[pair].data;
+      end else if (hold[pair]) begin
+        err_data_q[pair] <= '0;
+      end else begin
+        err_data_q[pair] <= err_rotate(
+            err_spec_i[pair].data,
+            quad_i[pair][bin_of(err_in.slot)],
+            quad_i[pair][TopBin][1],
+            err_in.slot == '0
+        );
+      end
     end
     err_recip_q[0] <= recip_q[bin_of(err_in.slot)];
     err_lead_q[0] <= recip_lead_q[bin_of(err_in.slot)];

@@ -19,7 +19,9 @@ rtl/xform/abt_xform.sv
 rtl/fbank/abt_canc_pkg.sv
 rtl/fbank/abt_fbank_out.sv
 rtl/fbank/abt_fbank.sv
+rtl/rxeq/abt_rxeq_pkg.sv
 rtl/update/abt_recip_seed_pkg.sv
+rtl/update/abt_update_rot.sv
 rtl/update/abt_update_norm.sv
 rtl/update/abt_update_snap.sv
 rtl/update/abt_update.sv

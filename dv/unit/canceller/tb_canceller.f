@@ -7,7 +7,11 @@ rtl/common/models/fakeregfile_128x64.sv
 rtl/fbank/abt_canc_pkg.sv
 rtl/fbank/abt_fbank_out.sv
 rtl/fbank/abt_fbank.sv
+rtl/xform/abt_xform_tables_pkg.sv
+rtl/xform/abt_xform_pkg.sv
+rtl/rxeq/abt_rxeq_pkg.sv
 rtl/update/abt_recip_seed_pkg.sv
+rtl/update/abt_update_rot.sv
 rtl/update/abt_update_norm.sv
 rtl/update/abt_update_snap.sv
 rtl/update/abt_update.sv

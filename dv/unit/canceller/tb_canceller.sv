@@ -194,7 +194,9 @@ module tb_canceller;
       .con_o          (con_out),
       .con_i          (con_in),
       .cap_o          (cap_out),
-      .res_i          (res_in)
+      .res_i          (res_in),
+      .ffe_taps_i     ('0),
+      .ffe_o          ()
   );
 
   // STIMULUS
