@@ -8,6 +8,12 @@ train: echo and NEXT training from zero on the 100 m or the 10 m channel, with t
 of the bench's model of the same algorithm (test_canc_convergence.train_on) as the reference.
 The noiseless crosstalk goes out as well, so that the cancellation is also measured against
 the echo and NEXT alone, without the ADC rounding that no canceller can remove.
+data: tracking in data mode from coefficients at 0.9 of the channel's responses, with the slicer
+error of a silent partner (the FFE output of the residual) as the error. The FFE is either
+-0.6, 1, -0.6 about its main tap (gain -0.2 at DC) or a 0.6-symbol fractional delay, whose
+phase passes 90 degrees only above bin 53. The residual in the band where the phase passes 90
+degrees must converge, and the model is also run without the rotation to show that it
+diverges there.
 snap: random 64-tap responses are loaded as coefficients, captured into the snapshot store
 and restored. The model gives the 12-bit taps of the capture, and (with --restore) the
 coefficients that the restore of the captured taps must write.
@@ -15,6 +21,7 @@ coefficients that the restore of the captured taps must write.
 
 import argparse
 import pathlib
+import re
 import sys
 
 import numpy as np
@@ -34,6 +41,13 @@ TX_EXP = 1  # exponent of every TX spectrum from the transform unit
 STEP_SHIFT = 2  # training step in ADC LSB units, as in the model
 SETTLE_DB = 16  # blocks averaged for a cancellation figure
 SNAP_TAPS = 64
+DATA_STEP_SHIFT = 3  # the step times the FFE's peak gain of 2.2 must stay below shift 2
+DATA_LOAD_SCALE = 0.9  # loaded responses against the channel's
+DATA_RISE_DB = 6.0  # least rise of the band cancellation that counts as converging
+FFE_FRAC = 14
+FFE_TAPS = 32
+_RXEQ_PKG = HERE.parents[2] / "rtl" / "rxeq" / "abt_rxeq_pkg.sv"
+FFE_MAIN = int(re.search(r"FFE_MAIN\s*=\s*(\d+)", _RXEQ_PKG.read_text()).group(1))
 TAP_W = 12
 CAP_WIDTH_OFFSET = 28  # tap = h * 2^(28 - w), w the peak width of the captured coefficients
 
@@ -121,6 +135,66 @@ def train_scenario(rate, blocks, rng, folder, channel="ref100m", gears=(), targe
     if target_db is not None:
         params["target_db_x100"] = int(round(100 * target_db))
     return tx, rx, params
+
+
+def ffe_taps(shape):
+    """s1.14 FFE taps of every pair about FFE_MAIN, and the 64-point DFT bins in which the
+    FFE phase passes 90 degrees."""
+    taps = np.zeros(FFE_TAPS)
+    if shape == "dc":
+        taps[FFE_MAIN - 1:FFE_MAIN + 2] = [-0.6, 1.0, -0.6]
+        band = (0, 1)
+    else:
+        offset = np.arange(FFE_TAPS) - FFE_MAIN - 0.6
+        window = np.where(np.abs(offset) < 20, np.cos(np.pi * offset / 40) ** 2, 0.0)
+        taps = np.sinc(offset) * window
+        band = (27, 32)
+    fixed = np.round(taps * 2**FFE_FRAC).astype(np.int64)
+    return np.tile(fixed, (cm.PAIRS, 1)), band
+
+
+def band_db(band_left, band_xt, blocks):
+    return 10 * np.log10(np.sum(band_xt[blocks]) / max(np.sum(band_left[blocks]), 1e-30))
+
+
+def data_scenario(rate, blocks, rng, folder, shape):
+    tx = (rng.integers(0, 16, size=(cm.PAIRS, blocks * 64)) * 2 - 15) * 32
+    echo, cross = conv.channel(rate)
+    xtalk = conv.crosstalk(tx.astype(float), echo, cross)
+    rx = np.clip(np.round(xtalk), -ADC_MAX - 1, ADC_MAX)
+    taps, active = res.channel_taps(rate)
+    coef, _ = res.load_coefficients(taps * DATA_LOAD_SCALE)
+    fixed, band = ffe_taps(shape)
+    ffe = (fixed / 2**FFE_FRAC, FFE_MAIN)
+    # The figures start at block 1, and the bench's start window at block LOAD_SWEEP + 4.
+    start = slice(LOAD_SWEEP + 3, LOAD_SWEEP + 3 + SETTLE_DB)
+    final = slice(-SETTLE_DB, None)
+    figures = {}
+    for rotate in (True, False):
+        history, history_xt, band_left, band_xt = conv.train_on(
+            tx, rx, blocks, DATA_STEP_SHIFT, rate_2g5=rate == "2g5", tx_exp=TX_EXP,
+            con_delay=5 if rate == "5g" else 3, xtalk=xtalk, ffe=ffe, rotate=rotate,
+            load=(LOAD_SWEEP, coef), band=band)
+        figures[rotate] = (float(np.mean(history[final])), float(np.mean(history_xt[final])),
+                           band_db(band_left, band_xt, start), band_db(band_left, band_xt, final))
+        print(f"model {'with' if rotate else 'without'} rotation: {figures[rotate][1]:.1f} dB of "
+              f"the echo and NEXT, band {band[0]}..{band[1]} from {figures[rotate][2]:.1f} dB to "
+              f"{figures[rotate][3]:.1f} dB")
+    # The case must need the rotation: it converges with it and diverges without.
+    assert figures[True][3] >= figures[True][2] + DATA_RISE_DB, "model does not converge"
+    assert figures[False][3] < figures[False][2], "model converges without the rotation"
+    stream = [[coef[lane][b] for b in slot_bins()] for lane in range(cm.LANES)]
+    write_hex(folder / "coef.hex", [gv.coef_word(stream, slot) for slot in range(cm.SLOTS)], 560)
+    clean = np.clip(np.round(xtalk * 2**R_FRAC), -(1 << 15), (1 << 15) - 1)
+    write_hex(folder / "expect.hex", [pack(clean[:, k], 16) for k in range(tx.shape[1])], 16)
+    write_hex(folder / "ffe.hex", [pack(fixed[pair], 16) for pair in range(cm.PAIRS)], 128)
+    return tx, rx, {"load_sweep": LOAD_SWEEP, "check_from": LOAD_SWEEP + 4,
+                    "step_shift": DATA_STEP_SHIFT + R_FRAC,
+                    "model_db_x100": int(round(100 * figures[True][0])),
+                    "model_echo_db_x100": int(round(100 * figures[True][1])),
+                    "model_band_db_x100": int(round(100 * figures[True][3])),
+                    "band_lo": band[0], "band_hi": band[1],
+                    "rise_db_x100": int(round(100 * DATA_RISE_DB))}
 
 
 def signed_width(values):
@@ -217,7 +291,7 @@ def restore_model(source, folder):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--scenario", choices=["conv", "train", "snap"], required=True)
+    parser.add_argument("--scenario", choices=["conv", "train", "snap", "data"], required=True)
     parser.add_argument("--rate", choices=["5g", "2g5"], default="5g")
     parser.add_argument("--blocks", type=int, required=True)
     parser.add_argument("--seed", type=int, default=1)
@@ -226,6 +300,7 @@ def main():
     parser.add_argument("--channel", choices=["ref100m", "short10m"], default="ref100m")
     parser.add_argument("--gears", default="", help="train: step shifts as block:shift/...")
     parser.add_argument("--target-db", type=float, help="train: least echo and NEXT cancellation")
+    parser.add_argument("--ffe", choices=["dc", "edge"], default="dc", help="data: FFE shape")
     args = parser.parse_args()
 
     folder = pathlib.Path(args.out)
@@ -237,6 +312,8 @@ def main():
     if args.scenario == "train":
         tx, rx, params = train_scenario(args.rate, args.blocks, rng, folder, args.channel,
                                         parse_gears(args.gears), args.target_db)
+    elif args.scenario == "data":
+        tx, rx, params = data_scenario(args.rate, args.blocks, rng, folder, args.ffe)
     else:
         scenario = {"conv": conv_scenario, "snap": snap_scenario}[args.scenario]
         tx, rx, params = scenario(args.rate, args.blocks, rng, folder)

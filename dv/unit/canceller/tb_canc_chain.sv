@@ -3,6 +3,8 @@
 
 module tb_canc_chain;
   import abt_pkg::*;
+  import abt_xform_pkg::SLICER_LAG;
+  import abt_rxeq_pkg::FFE_MAIN;
 
   // LIMITS
   localparam int unsigned MaxBlocks = 1280;
@@ -55,6 +57,12 @@ module tb_canc_chain;
   coef_word_t coef_mem[NUM_SLOTS];
   logic [SnapTaps*SNAP_TAP_W+7:0] cap_expect_mem[Lanes];
   coef_word_t restore_expect_mem[NUM_SLOTS];
+  logic [FFE_TAPS*FFE_COEF_W-1:0] ffe_mem[NUM_PAIRS];
+  string ffe_shape;
+  int band_lo;
+  int band_hi;
+  int model_band_db_x100;
+  int rise_db_x100;
 
   function automatic int read_param(string path, string name, int fallback);
     int fd;
@@ -92,6 +100,8 @@ module tb_canc_chain;
   xf_stream_t con_from_xf;
   xf_stream_t cap_to_xf;
   xf_stream_t cap_from_xf;
+  xf_stream_t ffe_to_xf;
+  logic [NUM_PAIRS-1:0][FFE_TAPS-1:0][FFE_COEF_W-1:0] ffe_taps;
   xf_stream_t [NUM_RES_STREAMS-1:0] res_from_xf;
   xf_stream_t [NUM_RES_STREAMS-1:0] res_to_xf;
   snap_job_t snap_job;
@@ -106,6 +116,7 @@ module tb_canc_chain;
   logic [NUM_PAIRS-1:0][R_W-1:0] r;
   logic r_valid;
   logic [NUM_PAIRS-1:0][ERR_W-1:0] err;
+  logic [NUM_PAIRS-1:0][ERR_W-1:0] slicer_err = '0;
   logic err_valid;
   logic err_first;
   logic [TAG_EPOCH_W-1:0] err_epoch;
@@ -125,6 +136,7 @@ module tb_canc_chain;
       .out_spec_i (out_spec),
       .con_i      (con_to_xf),
       .cap_i      (cap_to_xf),
+      .ffe_i      (ffe_to_xf),
       .res_i      (res_to_xf),
       .tx_spec_o  (tx_spec),
       .echo_est_o (echo_est),
@@ -168,7 +180,9 @@ module tb_canc_chain;
       .con_o          (con_to_xf),
       .con_i          (con_from_xf),
       .cap_o          (cap_to_xf),
-      .res_i          (res_from_xf)
+      .res_i          (res_from_xf),
+      .ffe_taps_i     (ffe_taps),
+      .ffe_o          (ffe_to_xf)
   );
 
   abt_ecsum u_ecsum (
@@ -181,8 +195,8 @@ module tb_canc_chain;
       .echo_est_i        (echo_est),
       .r_o               (r),
       .r_valid_o         (r_valid),
-      .slicer_err_i      ('0),
-      .slicer_err_valid_i(1'b0),
+      .slicer_err_i      (slicer_err),
+      .slicer_err_valid_i(1'b1),
       .err_o             (err),
       .err_valid_o       (err_valid),
       .err_first_o       (err_first),
@@ -248,7 +262,7 @@ module tb_canc_chain;
   int unsigned coef_writes = 0;
   logic loading;
 
-  assign loading = (scenario == "conv" || scenario == "snap") &&
+  assign loading = (scenario == "conv" || scenario == "snap" || scenario == "data") &&
       (int'(coef_writes / NUM_SLOTS) == load_sweep);
   assign coef_wr = loading ? coef_mem[update_wr_slot] : update_wr;
 
@@ -335,6 +349,30 @@ module tb_canc_chain;
   real block_xt = 0.0;
   real block_left_xt = 0.0;
   real block_echo_db[MaxBlocks];
+  real block_left_wave[NUM_PAIRS][BLOCK_LEN];
+  real block_xt_wave[NUM_PAIRS][BLOCK_LEN];
+  real band_left[MaxBlocks];
+  real band_xt[MaxBlocks];
+
+  // Energy of bins band_lo..band_hi of the 64-point DFT of one block of every pair
+  function automatic real band_energy(ref real wave[NUM_PAIRS][BLOCK_LEN]);
+    real energy;
+    energy = 0.0;
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      for (int k = band_lo; k <= band_hi; k++) begin
+        real re;
+        real im;
+        re = 0.0;
+        im = 0.0;
+        for (int n = 0; n < BLOCK_LEN; n++) begin
+          re += wave[p][n] * $cos(2.0 * 3.14159265358979 * k * n / BLOCK_LEN);
+          im -= wave[p][n] * $sin(2.0 * 3.14159265358979 * k * n / BLOCK_LEN);
+        end
+        energy += re * re + im * im;
+      end
+    end
+    return energy;
+  endfunction
 
   always @(posedge clk) begin
     if (rst_n && r_valid) begin
@@ -348,13 +386,15 @@ module tb_canc_chain;
         block_rx += rx_value * rx_value;
         block_left += (got / 16.0) * (got / 16.0);
         // expect.hex holds the noiseless crosstalk in training, and 16 rx - r is the estimate.
-        if (scenario == "train") begin
+        if (scenario == "train" || scenario == "data") begin
           real clean;
           real left;
           clean = real'($signed(expect_mem[r_count][16*p+:16]));
           left  = clean - 16.0 * rx_value + got;
           block_xt += (clean / 16.0) * (clean / 16.0);
           block_left_xt += (left / 16.0) * (left / 16.0);
+          block_left_wave[p][r_count%BLOCK_LEN] = left / 16.0;
+          block_xt_wave[p][r_count%BLOCK_LEN] = clean / 16.0;
         end
         if (scenario == "conv" && b >= check_from && b < blocks) begin
           real wanted;
@@ -377,12 +417,45 @@ module tb_canc_chain;
         block_db[b] = 10.0 * $log10(block_rx / ((block_left > 0.0) ? block_left : 1.0e-30));
         block_echo_db[b] = 10.0 * $log10(((block_xt > 0.0) ? block_xt : 1.0e-30) /
                                          ((block_left_xt > 0.0) ? block_left_xt : 1.0e-30));
+        if (scenario == "data") begin
+          band_left[b] = band_energy(block_left_wave);
+          band_xt[b]   = band_energy(block_xt_wave);
+        end
         block_rx = 0.0;
         block_left = 0.0;
         block_xt = 0.0;
         block_left_xt = 0.0;
       end
       r_count <= r_count + 1;
+    end
+  end
+
+  // SLICER ERROR
+  // With the partner silent the slicer error is the FFE output of r about the main tap. The
+  // canceller sum pairs the error of sample n with r(n + SLICER_LAG), so each error is formed
+  // from the samples seen so far and held until the next sample.
+  int r_seen[NUM_PAIRS][MaxSymbols];
+
+  always @(posedge clk) begin
+    if (rst_n && r_valid) begin
+      int n;
+      n = int'(r_count) + 1 - int'(SLICER_LAG);
+      for (int p = 0; p < NUM_PAIRS; p++) begin
+        longint sum;
+        r_seen[p][r_count] = int'($signed(r[p]));
+        sum = 0;
+        for (int k = 0; k < FFE_TAPS; k++) begin
+          int index;
+          index = n + int'(FFE_MAIN) - k;
+          if (index >= 0 && index <= int'(r_count)) begin
+            sum += longint'($signed(ffe_taps[p][k])) * longint'(r_seen[p][index]);
+          end
+        end
+        sum = (sum + (longint'(1) <<< (FFE_COEF_FRAC - 1))) >>> FFE_COEF_FRAC;
+        if (sum > 32767) sum = 32767;
+        if (sum < -32768) sum = -32768;
+        slicer_err[p] <= ERR_W'(sum);
+      end
     end
   end
 
@@ -652,8 +725,11 @@ module tb_canc_chain;
   // SEQUENCE
   initial begin
     string command;
+    string rate_name;
     int rc;
     real final_db;
+    real start_band_db;
+    real final_band_db;
     real final_echo_db;
     real model_db;
     real model_echo_db;
@@ -672,18 +748,23 @@ module tb_canc_chain;
     if (!$value$plusargs("gears=%s", gear_text)) gear_text = "";
     if (!$value$plusargs("target_db=%d", target_db_x100)) target_db_x100 = 0;
     else target_db_x100 *= 100;
-    dir = $sformatf("build/canceller/chain_%s_%s_%s_%0d", scenario, channel,
-                    rate_2g5 ? "2g5" : "5g", seed);
+    if (!$value$plusargs("ffe=%s", ffe_shape)) ffe_shape = "dc";
+    // A conditional of two string literals is padded to the longer one by some tools.
+    rate_name = "5g";
+    if (rate_2g5) rate_name = "2g5";
+    dir = $sformatf("build/canceller/chain_%s_%s_%s_%0d", scenario, channel, rate_name, seed);
+    if (scenario == "data") dir = {dir, "_", ffe_shape};
     command = $sformatf(
         "python3 dv/unit/canceller/chain_vectors.py --scenario %s --rate %s --blocks %0d --seed %0d --out %s --channel %s",
         scenario,
-        rate_2g5 ? "2g5" : "5g",
+        rate_name,
         blocks,
         seed,
         dir,
         channel
     );
     if (gear_text != "") command = {command, " --gears ", gear_text};
+    if (scenario == "data") command = {command, " --ffe ", ffe_shape};
     rc = $system(command);
     if (rc != 0) $fatal(1, "vector generator failed: %s", command);
     if (blocks > MaxBlocks) $fatal(1, "%0d blocks, at most %0d", blocks, MaxBlocks);
@@ -712,6 +793,20 @@ module tb_canc_chain;
       $readmemh({dir, "/coef.hex"}, coef_mem);
       $readmemh({dir, "/cap_expect.hex"}, cap_expect_mem);
     end
+    ffe_taps = '0;
+    if (scenario == "data") begin
+      $readmemh({dir, "/coef.hex"}, coef_mem);
+      $readmemh({dir, "/expect.hex"}, expect_mem);
+      $readmemh({dir, "/ffe.hex"}, ffe_mem);
+      for (int p = 0; p < NUM_PAIRS; p++) ffe_taps[p] = ffe_mem[p];
+      band_lo = read_param({dir, "/params.txt"}, "band_lo", -1);
+      band_hi = read_param({dir, "/params.txt"}, "band_hi", -2);
+      model_band_db_x100 = read_param({dir, "/params.txt"}, "model_band_db_x100", 0);
+      rise_db_x100 = read_param({dir, "/params.txt"}, "rise_db_x100", 0);
+      if (band_lo < 0 || band_hi < band_lo || rise_db_x100 <= 0) begin
+        $fatal(1, "data scenario parameters missing from %s/params.txt", dir);
+      end
+    end
     period         = rate_2g5 ? 2 * BLOCK_LEN : BLOCK_LEN;
     delay          = rate_2g5 ? UPDATE_DELAY_2G5 : UPDATE_DELAY_5G;
 
@@ -719,6 +814,10 @@ module tb_canc_chain;
     ctl.rate       = rate_2g5 ? RATE_2G5 : RATE_5G;
     ctl.echo_parts = 4'(read_param({dir, "/params.txt"}, "echo_parts", 8));
     ctl.err_src    = ERR_CANCELLED;
+    if (scenario == "data") begin
+      ctl.state   = ST_DATA;
+      ctl.err_src = ERR_SLICER;
+    end
     ctl.echo_adapt = scenario == "train";
     ctl.next_adapt = scenario == "train";
     ctl.mu_echo    = 5'(step_shift);
@@ -743,6 +842,18 @@ module tb_canc_chain;
         $display("TEST FAILED (%0d errors)", errors);
         $fatal(1);
       end
+    end
+
+    // Data mode tracks from the loaded coefficients, from the sweep after the load.
+    if (scenario == "data") begin
+      fork
+        begin
+          wait (coef_writes >= (load_sweep + 1) * NUM_SLOTS);
+          @(negedge clk);
+          ctl.echo_adapt = 1'b1;
+          ctl.next_adapt = 1'b1;
+        end
+      join_none
     end
 
     // Step changes take effect from the sweep of their block, as in the model.
@@ -804,6 +915,35 @@ module tb_canc_chain;
       if (target_db_x100 > 0 && final_echo_db < target_db_x100 / 100.0) begin
         $display("train: %0.1f dB of the echo and NEXT is below the %0.1f dB target",
                  final_echo_db, target_db_x100 / 100.0);
+        errors++;
+      end
+    end
+    if (scenario == "data") begin
+      real sum_left;
+      real sum_xt;
+      sum_left = 0.0;
+      sum_xt = 0.0;
+      for (int b = check_from; b < check_from + settle_db; b++) begin
+        sum_left += band_left[b];
+        sum_xt += band_xt[b];
+      end
+      start_band_db = 10.0 * $log10(sum_xt / ((sum_left > 0.0) ? sum_left : 1.0e-30));
+      sum_left = 0.0;
+      sum_xt = 0.0;
+      for (int b = blocks - settle_db; b < blocks; b++) begin
+        sum_left += band_left[b];
+        sum_xt += band_xt[b];
+      end
+      final_band_db = 10.0 * $log10(sum_xt / ((sum_left > 0.0) ? sum_left : 1.0e-30));
+      $display("data: bins %0d..%0d from %0.1f dB (blocks %0d to %0d) to %0.1f dB, model %0.1f dB",
+               band_lo, band_hi, start_band_db, check_from, check_from + settle_db - 1,
+               final_band_db, model_band_db_x100 / 100.0);
+      if (final_band_db < model_band_db_x100 / 100.0 - DbMargin) begin
+        $display("data: band cancellation more than %0.1f dB below the model", DbMargin);
+        errors++;
+      end
+      if (final_band_db < start_band_db + rise_db_x100 / 100.0) begin
+        $display("data: band cancellation rose by less than %0.1f dB", rise_db_x100 / 100.0);
         errors++;
       end
     end
