@@ -86,9 +86,12 @@ the gear schedule and the per-pair freeze.
   runs the FFE, DFE or modulo slicer on the result. Deskew lines the four pairs
   up for the PCS.
 * Update. The error block (``r`` in training, the slicer error in data) goes
-  through the error FFTs. The update scales it by the reciprocal of the total
-  TX power per bin and applies the gradient in a later sweep, five blocks after
-  the TX block at 5G and four at 2.5G.
+  through the error FFTs. In data each bin is first turned back by the FFE's
+  phase in that bin, rounded to a quadrant, which the update takes from FFE
+  tap transforms run on the constraint FFT path in borrowed constraint slots.
+  The update scales the error by the reciprocal of the total TX power per bin
+  and applies the gradient in a later sweep, five blocks after the TX block at
+  5G and four at 2.5G.
 
 Spectral streams pass between units as ``xf_stream_t``, one point per cycle
 with valid, first, last, index, data, block exponent and job tag. Nothing in

@@ -115,9 +115,13 @@ run that covers it. Where that test does not exist yet, the row says so.
        Where the FFE phase in a bin passes 90 degrees (taps -0.6, 1, -0.6 give
        -0.2 at DC), each normalized update grows the residual in that bin.
      - high
-     - Rotate each error bin by minus the FFE phase rounded to 90 degrees.
-       The rule is written in the update note and is not built yet.
-     - not built, listed in the known issues
+     - Rotate each error bin by minus the FFE phase rounded to 90 degrees,
+       with the quadrants taken from FFE tap transforms in borrowed
+       constraint slots and refreshed every 16 sweeps and after every restart
+       and restore.
+     - ``canceller_chain_data_dc_5g_s5`` (taps -0.6, 1, -0.6),
+       ``canceller_chain_data_edge_5g_s6`` (phase past 90 degrees near the
+       band edge); the 100 m link in DATA is not measured yet
    * - R12
      - A fallback sent the sequencer to AGC and ECHO on a block count while the
        partner still transmitted, so the far-end signal became noise in the

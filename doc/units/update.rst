@@ -31,12 +31,15 @@ Port               Dir   Function
 ``coef_rd_i``      in    coefficient word, four cycles after the TX slot
 ``coef_wr_*_o``    out   coefficient word to write, five cycles after the TX slot
 ``con_o``          out   coefficients of the partition being constrained
-``con_i``          in    constraint result from the transform unit
-``ctl_i``          in    ``echo_parts``, ``rate``, ``echo_adapt``, ``next_adapt``,
-                         ``mu_echo``, ``mu_next``, ``freeze``, ``pipe_restart``
+``con_i``          in    constraint and FFE tap results from the transform unit
+``ctl_i``          in    ``state``, ``echo_parts``, ``rate``, ``echo_adapt``,
+                         ``next_adapt``, ``mu_echo``, ``mu_next``, ``freeze``,
+                         ``err_src``, ``pipe_restart``
 ``snap_job_i``     in    capture job (suppresses the constraint launch), restore group
 ``cap_o``          out   coefficients of the partition being captured, slot order
 ``res_i``          in    restored spectra from the restore FFTs, slot order
+``ffe_taps_i``     in    FFE taps of the four pairs, s1.14, for the quadrants
+``ffe_o``          out   FFE tap stream to the constraint FFT path
 ================== ===== ========================================================
 
 Power and reciprocal
@@ -67,7 +70,8 @@ forced to zero until two reciprocal passes have completed after reset.
 Scaled error
 ------------
 
-The error spectrum of block ``m`` (tag epoch ``m``) is scaled on arrival:
+The error spectrum of block ``m`` (tag epoch ``m``) is scaled on arrival,
+after the rotation of a slicer error (section Slicer error through the FFE):
 
 ``Et = sat16(floor((E * y + 2^(L+2)) / 2^(L+3)))``
 
@@ -117,8 +121,8 @@ Gradient constraint
 One partition per block is constrained, in round robin over lane index
 ``14p + j`` among the partitions that adapt. The candidate for a block is
 searched during the previous one. It is launched at the first slot if it still
-adapts and is not in flight, no restart is pending and ``snap_job_i.capture``
-is low. Otherwise no partition is launched and the search resumes from the
+adapts and is not in flight, no restart is pending, ``snap_job_i.capture``
+is low and the sweep is not borrowed for the FFE quadrants (below). Otherwise no partition is launched and the search resumes from the
 same candidate.
 
 * Launch scale: while the candidate is read in the sweep before its launch,
@@ -288,23 +292,94 @@ Slicer error through the FFE
 ----------------------------
 
 In DATA (``ctl_i.err_src`` is ``ERR_SLICER``) the error is the slicer error,
-which reaches the canceller through the FFE. Where the FFE's phase in a bin passes 90 degrees, the update in that bin
-points away from the solution and diverges (FFE taps -0.6, 1, -0.6 around the
-main cursor give a gain of -0.2 at DC). The rule is:
+which reaches the canceller through the FFE. The true gradient of a bin is
+``conj(X) * conj(C) * E``, with ``C`` the FFE response about its main tap. The
+update leaves out ``conj(C)``, so where the FFE's phase in a bin passes 90
+degrees the update points away from the solution and that bin diverges at any
+step size (taps -0.6, 1, -0.6 about the main tap give -0.2 at DC). We
+therefore turn each error bin back by the FFE phase rounded to a quadrant,
+which keeps the remaining phase within 45 degrees and needs no multiplier.
 
-* each error bin of receive pair ``p`` is rotated by minus the FFE phase of
-  ``p`` in that bin, rounded to a multiple of 90 degrees, before it is scaled.
-  The rotation is a swap of ``re`` and ``im`` and sign changes (quadrant 1:
-  ``(im, -re)``, 2: ``(-re, -im)``, 3: ``(-im, re)``), bin 0 and bin 64 only
-  change sign,
-* the quadrants (2 bits x 65 bins x 4 pairs) come from an FFT of the FFE taps
-  run in a borrowed constraint slot once the FFE has settled, and are held
-  until the next such run,
-* in training (error = ``r``) no rotation is applied.
+Rotation
+~~~~~~~~
 
-This is not built. Until it is, tracking in DATA relies on an FFE whose phase
-stays within 90 degrees in every bin, since no step size keeps such a bin from
-drifting.
+``abt_update_rot`` holds a quadrant ``q`` (2 bits) per bin and receive pair,
+65 x 4 entries in flops, and a valid flag per pair. In the first cycle of the
+error scaling (cycle 0 of the error slot, which already held the reciprocal
+read) each error word of pair ``p`` becomes ``E * (-j)^q``:
+
+===== ==============================
+``q`` rotated word
+===== ==============================
+0     ``(re, im)``
+1     ``(im, -re)``
+2     ``(-re, -im)``
+3     ``(-im, re)``
+===== ==============================
+
+In slot 0 the real part takes the sign of bin 0's quadrant and the imaginary
+part that of bin 64, whose quadrants are only 0 or 2. A negation saturates, so
+-32768 becomes 32767. The rotation adds a multiplexer in front of the stage 0
+register and no cycle, so the error path timing and the update delay are
+unchanged.
+
+The source is taken at the first slot of each error block as it reaches the
+update and held for the block. That is about two blocks after the canceller
+sum chose the source, so the blocks in flight at a change of source are
+rotated by the new rule. In training (``ERR_CANCELLED``) nothing is rotated. In DATA the error of
+a pair whose valid flag is low is forced to zero for the whole block, so
+nothing adapts on an unrotated slicer error.
+
+Quadrants
+~~~~~~~~~
+
+A quadrant comes from a forward transform of the pair's FFE taps on the
+constraint FFT path of the transform unit. Tap ``i`` (s1.14, exponent -14) is
+placed at sample ``i - FFE_MAIN + 64`` of the 128-sample window, so every tap
+lies in the window and the result is ``(-1)^k C[k]``. For each slot of the
+result (bin ``k``)
+
+* ``s = re + im`` and ``d = re - im``,
+* ``q = 2 * (s < 0) + ((s < 0) xor (d < 0))``, plus 2 for an odd bin,
+* in slot 0, ``q = 2`` for a negative real part (bin 0) and for a negative
+  imaginary part (bin 64), else 0.
+
+A phase exactly on a boundary goes to the quadrant counterclockwise of it. The
+job is tagged ``XF_FFE_FFT`` with the pair, partition 0 and the epoch of the
+borrowed sweep. A result is taken only if its tag matches a job on record
+(kept per sweep epoch modulo 8), so a constraint result is never read as FFE
+quadrants and the constraint merge, which takes only ``XF_CON_FFT``, never
+sees an FFE result (R6). Quadrants are written slot by slot as the result
+arrives, and the pair's valid flag is set with its last slot.
+
+Refresh schedule
+~~~~~~~~~~~~~~~~
+
+A sweep is borrowed only in EQ, EXCHANGE and DATA, where the FFE is trained
+and the cancellers are frozen or tracking, so training keeps every constraint
+slot.
+
+* Reset, a pipeline restart and RESTORE clear every valid flag and make every
+  pair pending. RESTORE loads the FFE taps, so the pending pairs wait until it
+  ends.
+* A pending pair borrows the next sweep, lowest pair first, so all four are
+  refreshed in four consecutive sweeps.
+* Otherwise every sweep whose epoch is a multiple of 16 is borrowed for the
+  next pair in round robin. Each pair is refreshed every 64 blocks, which is
+  10.2 us at 5G and 20.5 us at 2.5G.
+
+A borrowed sweep launches no constraint, exactly as a capture sweep, and the
+round robin resumes from the same candidate. The constraints therefore lose
+one slot in 16 in DATA. The constraint FFT path is then free for the frame
+that starts ``CON_FFT_START`` (184) cycles after the launch would have left
+in sweep cycle 5. That is sweep cycle 61 of the sweep two (5G) or one (2.5G)
+after the borrowed one, where ``ffe_o`` starts its 64 points. With the
+forward latency of 115 cycles the quadrants of a pair are written from 304
+cycles after the borrowed sweep starts, so after a restore all four pairs
+are valid about nine blocks later at 5G.
+
+Between refreshes the remaining phase of a bin stays below 90 degrees as long
+as the FFE's phase in that bin moves by less than 45 degrees.
 
 Reset and restart
 -----------------
@@ -455,6 +530,57 @@ within 2 dB at every eighth of the run. A copy of the update with the 5G delay
 at both rates made ``canceller_2g5_s1`` fail, and the constraint turnaround
 without its scaling left the 5G training run at 34 dB after 600 blocks.
 
+``data`` runs the slicer-error path of DATA at 5G. The coefficients are loaded
+with 0.9 times the channel's echo and NEXT responses in sweep 3 with
+``ERR_SLICER`` and ``ST_DATA`` from reset, and they track from the next sweep.
+The partner is silent, so the bench forms the slicer error as the FFE output
+of ``r`` about ``FFE_MAIN``, ``sum_k c_k r(n + FFE_MAIN - k)`` rounded to the
+units of ``r``, and presents the error of sample ``n`` with
+``r(n + SLICER_LAG)`` as the equalizer does. The same taps go to
+``ffe_taps_i``. With the error in the units of ``r`` the step shift compares
+with the training runs (model step shift 3, RTL 7), not with the register
+default of ``SHIFT_TRACK``. Step shift 2 left the model at 14 dB, because the
+step times the FFE's peak gain of 2.2 is then past the stable step of the
+delayed update.
+
+``+ffe=dc`` uses taps -0.6, 1, -0.6 about the main tap (gain -0.2 below bin
+12). ``+ffe=edge`` uses a 0.6-symbol fractional delay (a windowed sinc over
+the 32 taps, sampling a little over half a symbol late), whose phase passes
+-90 degrees at bin 53 and -135 degrees at bin 63. The bench measures the
+residual against the echo and NEXT alone in the bins of each block's 64-point
+DFT where the phase is past 90 degrees (0 and 1 for ``dc``, 27 to 32 for
+``edge``), summed over 16 blocks. It passes if
+
+* that band cancellation over the last 16 blocks is within 3 dB of the model
+  and at least 6 dB above its value over blocks 7 to 22,
+* the echo and NEXT cancellation is within 3 dB of the model, as in ``train``.
+
+The model (``test_canc_convergence.train_on`` with ``ffe``) rotates each error
+bin by the quadrant of ``numpy.angle`` of the FFE response and leaves out the
+constraint launch in the borrowed sweeps. ``chain_vectors.py`` runs it with
+and without the rotation and refuses a case that does not converge with the
+rotation by 6 dB or does not diverge without it.
+
+=================================== ====== ========================== =====================
+Test                                Blocks Band, start to end (model) Echo and NEXT (model)
+=================================== ====== ========================== =====================
+``canceller_chain_data_dc_5g_s5``   1000   19.6 to 29.2 (30.1) dB     33.7 (33.8) dB
+``canceller_chain_data_edge_5g_s6`` 1000   19.0 to 46.7 (47.4) dB     52.4 (53.8) dB
+=================================== ====== ========================== =====================
+
+The model without the rotation goes from 18.4 to 9.9 dB in the ``dc`` band and
+from 17.2 to 0.7 dB in the ``edge`` band. Two faults were put into copies of
+the RTL under ``build/`` and both tests were run against each in the
+simulator. With the rotation removed (the stage 0 register always takes the
+unrotated word) the band fell from 18.5 to 10.0 dB (``dc``) and from 16.5 to
+0.1 dB (``edge``), and the echo and NEXT ended at 25.4 and 9.8 dB. With the
+180 degree correction of odd bins left out of the quadrant, both ended below
+-11 dB. All four runs failed.
+
+Tracking in DATA is slow wherever the FFE's gain is small, because the step
+of a bin scales with that gain. The bins near 12 in the ``dc`` case, where
+the gain passes through zero, hardly adapt at all.
+
 ``canceller_snap_5g_s1`` and ``canceller_snap_2g5_s2`` run the same bench
 with the snapshot store added.
 
@@ -526,7 +652,6 @@ the fixed launch exponent and 50.5 dB with the scaled launch (model 51.9 dB).
 Not built
 ---------
 
-* The error rotation above.
 * A second capture stream. The slot table can run a capture IFFT on the
   constraint FFT path as well, without new multipliers, which would halve a
   5G capture to 28 blocks. It needs a second ``cap_o`` from the update and a

@@ -30,7 +30,9 @@ Path   Training and data                       Restore
 12     constraint IFFT (``con_i``), or the     idle
        capture IFFT (``cap_i``) in a block
        where ``cap_i`` is valid
-13     constraint FFT, fed by path 12          idle
+13     constraint FFT, fed by path 12, or an   idle
+       FFE tap FFT (``ffe_i``) in a frame
+       that no constraint uses
 ====== ======================================= =====================================
 
 In RESTORE the output spectra and error blocks, which keep coming, are dropped
@@ -56,11 +58,12 @@ Port              Dir   Function
 ``out_spec_i``    in    output spectra from the filter bank, slot order
 ``con_i``         in    coefficient spectrum of the partition to constrain, slot order
 ``cap_i``         in    coefficient spectrum of a partition to capture, slot order
+``ffe_i``         in    FFE taps of one pair, 64 time points, for the constraint FFT path
 ``res_i``         in    restore taps, 32 points per stream (below)
 ``tx_spec_o``     out   TX spectra, slot order
 ``echo_est_o``    out   echo and NEXT estimate, time points 0..31 in path order, fine
 ``err_spec_o``    out   error spectra, slot order
-``con_o``         out   constraint correction spectrum, slot order
+``con_o``         out   constraint correction or FFE spectrum, slot order, by tag kind
 ``cap_o``         out   captured taps, time points 0..31 in path order
 ``res_o``         out   restored coefficient spectra, slot order
 ``timebase_i``    in    ``blk_start``, ``cycle``, ``epoch`` and ``rate`` are used
@@ -255,6 +258,15 @@ been written, because the FFT takes its exponent with its first point. Without
 the scaling the canceller bench trained to 34 dB in 600 blocks at 5G, against
 46 dB for the NumPy model of the same algorithm.
 
+**FFE taps.** ``ffe_i`` feeds path 13 directly in any frame in which the
+turnaround does not, which the update gives by launching no constraint in a
+borrowed sweep. It carries a plain time-domain block tagged ``XF_FFE_FFT``,
+and ``con_o`` carries its forward transform with that tag. An ``ffe_i`` point
+in the same cycle as a turnaround point is an assertion. The turnaround feeds
+path 13 ``CON_FFT_START`` (184) cycles after the first point of ``con_i``,
+so the free frame of a sweep without a launch starts 184 cycles after the
+launch would have.
+
 **Capture.** ``cap_i`` is transformed by path 12 without the ``(-1)^k`` and
 ``cap_o`` carries taps 0..63 as points 0..31 with exponent plus 1 and the
 tag of ``cap_i``. The capture IFFT takes path 12 for its frame, so the update
@@ -309,6 +321,7 @@ TX FFT input, point 0       4                       68
 ``err_spec_o`` slot 0       ``err_first_i`` + 119   ``err_first_i`` + 183
 ``echo_est_o`` point 0      ``out_spec_i`` + 117    ``out_spec_i`` + 117
 ``con_o`` slot 0            ``con_i`` + 299         ``con_i`` + 299
+``con_o`` slot 0 (FFE)      ``ffe_i`` + 115         ``ffe_i`` + 115
 ``cap_o`` point 0           ``cap_i`` + 117         ``cap_i`` + 117
 ``res_o`` slot 0            ``res_i`` + 115         ``res_i`` + 115
 =========================== ======================= =======================
