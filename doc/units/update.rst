@@ -553,7 +553,11 @@ DFT where the phase is past 90 degrees (0 and 1 for ``dc``, 27 to 32 for
 
 * that band cancellation over the last 16 blocks is within 3 dB of the model
   and at least 6 dB above its value over blocks 7 to 22,
-* the echo and NEXT cancellation is within 3 dB of the model, as in ``train``.
+* the echo and NEXT cancellation is within 3 dB of the model, as in ``train``,
+* every pair's quadrants are valid at the end and each entry equals the
+  quadrant of ``numpy.angle`` of the FFE response, except where the gain is
+  below 0.05 or the phase within 2 degrees of a boundary (248 and 252 of the
+  260 entries are checked).
 
 The model (``test_canc_convergence.train_on`` with ``ffe``) rotates each error
 bin by the quadrant of ``numpy.angle`` of the FFE response and leaves out the

@@ -153,6 +153,20 @@ def ffe_taps(shape):
     return np.tile(fixed, (cm.PAIRS, 1)), band
 
 
+def expected_quadrants(fixed):
+    """Quadrant of each slot, then of bin 64, from numpy.angle; 0xF where the FFE's gain is
+    below 0.05 or its phase within 2 degrees of a quadrant boundary."""
+    shifted = np.zeros(128)
+    for index, tap in enumerate(fixed / 2**FFE_FRAC):
+        shifted[(index - FFE_MAIN) % 128] = tap
+    response = np.fft.rfft(shifted)
+    quads = conv.ffe_quadrants(fixed / 2**FFE_FRAC, FFE_MAIN)
+    degrees = np.degrees(np.angle(response))
+    unsure = (np.abs(response) < 0.05) | (np.abs(np.mod(degrees, 90.0) - 45.0) < 2.0)
+    values = np.where(unsure, 0xF, quads)
+    return [int(values[b]) for b in slot_bins()] + [int(values[64])]
+
+
 def band_db(band_left, band_xt, blocks):
     return 10 * np.log10(np.sum(band_xt[blocks]) / max(np.sum(band_left[blocks]), 1e-30))
 
@@ -188,6 +202,8 @@ def data_scenario(rate, blocks, rng, folder, shape):
     clean = np.clip(np.round(xtalk * 2**R_FRAC), -(1 << 15), (1 << 15) - 1)
     write_hex(folder / "expect.hex", [pack(clean[:, k], 16) for k in range(tx.shape[1])], 16)
     write_hex(folder / "ffe.hex", [pack(fixed[pair], 16) for pair in range(cm.PAIRS)], 128)
+    write_hex(folder / "quad_expect.hex",
+              [q for pair in range(cm.PAIRS) for q in expected_quadrants(fixed[pair])], 1)
     return tx, rx, {"load_sweep": LOAD_SWEEP, "check_from": LOAD_SWEEP + 4,
                     "step_shift": DATA_STEP_SHIFT + R_FRAC,
                     "model_db_x100": int(round(100 * figures[True][0])),

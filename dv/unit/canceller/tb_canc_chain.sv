@@ -58,6 +58,7 @@ module tb_canc_chain;
   logic [SnapTaps*SNAP_TAP_W+7:0] cap_expect_mem[Lanes];
   coef_word_t restore_expect_mem[NUM_SLOTS];
   logic [FFE_TAPS*FFE_COEF_W-1:0] ffe_mem[NUM_PAIRS];
+  logic [3:0] quad_expect_mem[NUM_PAIRS*(NUM_SLOTS+1)];
   string ffe_shape;
   int band_lo;
   int band_hi;
@@ -722,6 +723,37 @@ module tb_canc_chain;
     compare_sweep("round trip", coef_mem, 12.0, 2.0, 1'b1);
   endtask
 
+  // FFE QUADRANTS
+  // The update's quadrant table against numpy.angle of the FFE response, except where the
+  // gain is tiny or the phase is within 2 degrees of a boundary.
+  task automatic check_quadrants();
+    int checked;
+    checked = 0;
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      if (!u_update.quad_valid[p]) begin
+        $display("data: pair %0d has no valid quadrants", p);
+        errors++;
+      end
+      for (int entry = 0; entry <= NUM_SLOTS; entry++) begin
+        logic [3:0] want;
+        logic [1:0] got;
+        want = quad_expect_mem[p*(NUM_SLOTS+1)+entry];
+        got  = u_update.quad[p][entry];
+        if (want == 4'hF) continue;
+        checked++;
+        if (got != want[1:0]) begin
+          $display("data: pair %0d entry %0d quadrant %0d, expected %0d", p, entry, got, want);
+          errors++;
+        end
+      end
+    end
+    $display("data: %0d FFE quadrants checked", checked);
+    if (checked < NUM_PAIRS * NUM_SLOTS * 3 / 4) begin
+      $display("data: too few quadrants checked");
+      errors++;
+    end
+  endtask
+
   // SEQUENCE
   initial begin
     string command;
@@ -798,6 +830,7 @@ module tb_canc_chain;
       $readmemh({dir, "/coef.hex"}, coef_mem);
       $readmemh({dir, "/expect.hex"}, expect_mem);
       $readmemh({dir, "/ffe.hex"}, ffe_mem);
+      $readmemh({dir, "/quad_expect.hex"}, quad_expect_mem);
       for (int p = 0; p < NUM_PAIRS; p++) ffe_taps[p] = ffe_mem[p];
       band_lo = read_param({dir, "/params.txt"}, "band_lo", -1);
       band_hi = read_param({dir, "/params.txt"}, "band_hi", -2);
@@ -946,6 +979,7 @@ module tb_canc_chain;
         $display("data: band cancellation rose by less than %0.1f dB", rise_db_x100 / 100.0);
         errors++;
       end
+      check_quadrants();
     end
     $display("%0d sweeps with their error block, %0d without", sweeps_matched, sweeps_missed);
 
