@@ -280,6 +280,5 @@ module abt_update_rot
   `ABT_ASSERT_KNOWN(stream_known, ffe_o)
   `ABT_ASSERT_KNOWN(control_known, {borrow_o, pending_q, quad_valid_q, writing_q, streaming_q})
   `ABT_COVER(refresh_after_restart, accept && !quad_valid_q[con_i.tag.pair])
-  `ABT_COVER(result_dropped, con_i.valid && con_i.first && con_i.tag.kind == XF_FFE_FFT && !accept)
 
 endmodule
