@@ -215,6 +215,7 @@ package abt_pkg;
   typedef coef_cplx_t [NUM_LANES-1:0] coef_word_t;  // lane = pair*14 + partition
   typedef spec_cplx_t [NUM_PAIRS-1:0][FDL_TAPS-1:0] fdl_word_t;  // [tx pair][delay]
   typedef logic signed [NUM_PAIRS-1:0][FDL_TAPS-1:0][XF_EXP_W-1:0] fdl_exp_t;
+  typedef logic [NUM_PAIRS-1:0][FFE_TAPS-1:0][FFE_COEF_W-1:0] ffe_taps_t;  // s1.14 per pair
 
   // GEAR SCHEDULE
   typedef struct packed {

@@ -23,7 +23,7 @@ module abt_update
     input  xf_stream_t                       con_i,
     output xf_stream_t                       cap_o,
     input  xf_stream_t [NUM_RES_STREAMS-1:0] res_i,
-    input  logic       [      NUM_PAIRS-1:0][FFE_TAPS-1:0][FFE_COEF_W-1:0] ffe_taps_i,
+    input  ffe_taps_t                        ffe_taps_i,
     output xf_stream_t                       ffe_o
 );
 
@@ -148,9 +148,9 @@ module abt_update
   end
 
   // FFE PHASE QUADRANTS
-  logic                                     borrow;
+  logic                                   borrow;
   logic [NUM_PAIRS-1:0][NUM_SLOTS:0][1:0] quad;
-  logic [NUM_PAIRS-1:0]                     quad_valid;
+  logic [NUM_PAIRS-1:0]                   quad_valid;
 
   abt_update_rot #(
       .LAUNCH_CYCLE(StageWrite + 1)
@@ -907,7 +907,8 @@ module abt_update
   `ABT_ASSERT_IMPLY(con_launch_in_range, write_launch_q && stage_q[StageWrite].valid,
                     ((magnitude_bits(launch_coef.re) | magnitude_bits(launch_coef.im
                     )) >> (XF_W - 2 + ConDrop - int'(con_shift_now))) == '0 || con_shift_now == '0)
-  `ABT_COVER(con_result_dropped, con_i.valid && con_i.first && con_i.tag.kind == XF_CON_FFT && !accept)
+  `ABT_COVER(con_result_dropped,
+             con_i.valid && con_i.first && con_i.tag.kind == XF_CON_FFT && !accept)
   `ABT_COVER(con_merged, merge_take)
   `ABT_COVER(flight_timed_out, launch && flight_q[slot_in.epoch[InFlightW-1:0]].valid)
   `ABT_COVER(error_block_missing, slot_in.first && !err_matches)

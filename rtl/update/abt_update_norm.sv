@@ -461,7 +461,9 @@ module abt_update_norm
       end else begin
         err_data_q[pair] <= err_rotate(
             err_spec_i[pair].data,
-            quad_i[pair][bin_of(err_in.slot)],
+            quad_i[pair][bin_of(
+                err_in.slot
+            )],
             quad_i[pair][TopBin][1],
             err_in.slot == '0
         );

@@ -9,18 +9,18 @@ module abt_update_rot
 #(
     parameter int unsigned LAUNCH_CYCLE = 5  // sweep cycle in which a constraint launch leaves
 ) (
-    input  logic                                              clk_i,
-    input  logic                                              rst_ni,
-    input  ctl_t                                              ctl_i,
-    input  logic                                              sweep_first_i,
-    input  logic       [TAG_EPOCH_W-1:0]                      sweep_epoch_i,
-    input  logic                                              restart_i,      // with sweep_first_i
-    input  logic       [  NUM_PAIRS-1:0][FFE_TAPS-1:0][FFE_COEF_W-1:0] ffe_taps_i,
-    output logic                                              borrow_o,       // with sweep_first_i
-    output xf_stream_t                                        ffe_o,
-    input  xf_stream_t                                        con_i,
-    output logic       [  NUM_PAIRS-1:0][NUM_SLOTS:0][1:0]    quad_o,
-    output logic       [  NUM_PAIRS-1:0]                      quad_valid_o
+    input logic clk_i,
+    input logic rst_ni,
+    input ctl_t ctl_i,
+    input logic sweep_first_i,
+    input logic [TAG_EPOCH_W-1:0] sweep_epoch_i,
+    input logic restart_i,  // with sweep_first_i
+    input ffe_taps_t ffe_taps_i,
+    output logic borrow_o,  // with sweep_first_i
+    output xf_stream_t ffe_o,
+    input xf_stream_t con_i,
+    output logic [NUM_PAIRS-1:0][NUM_SLOTS:0][1:0] quad_o,
+    output logic [NUM_PAIRS-1:0] quad_valid_o
 );
 
   // SCHEDULE
@@ -35,8 +35,10 @@ module abt_update_rot
   localparam int unsigned TopBin = NUM_SLOTS;
   localparam int signed TapOffset = int'(FFE_MAIN) - int'(FFT_POINTS / 2);
 
-  `ABT_STATIC_ASSERT(EmitCycle >= 2 && EmitCycle < BLOCK_LEN, "FFE job outside its sweep", g_emit_failed)
-  `ABT_STATIC_ASSERT(PeriodW <= TAG_EPOCH_W && JobW <= TAG_EPOCH_W, "epoch too short", g_epoch_failed)
+  `ABT_STATIC_ASSERT(EmitCycle >= 2 && EmitCycle < BLOCK_LEN, "FFE job outside its sweep",
+                     g_emit_failed)
+  `ABT_STATIC_ASSERT(PeriodW <= TAG_EPOCH_W && JobW <= TAG_EPOCH_W, "epoch too short",
+                     g_epoch_failed)
   `ABT_STATIC_ASSERT(FFE_MAIN < FFT_POINTS / 2 && FFE_TAPS - FFE_MAIN <= FFT_POINTS / 2,
                      "FFE taps do not fit the transform window", g_window_failed)
 
@@ -46,12 +48,12 @@ module abt_update_rot
     logic [TAG_EPOCH_W-1:0] epoch;
   } job_t;
 
-  logic                   refresh_state;
-  logic                   periodic;
-  logic [  NUM_PAIRS-1:0] pending_q;
-  logic [     PAIR_W-1:0] next_pair_q;
-  logic [     PAIR_W-1:0] pick_pair;
-  logic                   restart_any;
+  logic                 refresh_state;
+  logic                 periodic;
+  logic [NUM_PAIRS-1:0] pending_q;
+  logic [   PAIR_W-1:0] next_pair_q;
+  logic [   PAIR_W-1:0] pick_pair;
+  logic                 restart_any;
 
   assign restart_any = ctl_i.pipe_restart || (ctl_i.state == ST_RESTORE);
   assign refresh_state = ctl_i.state inside {ST_EQ, ST_EXCHANGE, ST_DATA};
@@ -133,9 +135,9 @@ module abt_update_rot
   // Tap i sits at sample i - FFE_MAIN + 64, so the main cursor lands on sample 64. Every tap
   // then lies inside the window without wrapping, and the transform of the shifted taps is
   // (-1)^k times the response about the main cursor.
-  logic                  streaming_q;
-  logic [  SLOT_W-1:0]   point_q;
-  job_t                  stream_job_q;
+  logic              streaming_q;
+  logic [SLOT_W-1:0] point_q;
+  job_t              stream_job_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -166,8 +168,8 @@ module abt_update_rot
     return XF_W'($signed(taps[tap]));
   endfunction
 
-  logic [FFE_TAPS-1:0][FFE_COEF_W-1:0] stream_taps;
-  xf_cplx_t                            point_data;
+  logic     [FFE_TAPS-1:0][FFE_COEF_W-1:0] stream_taps;
+  xf_cplx_t                                point_data;
 
   assign stream_taps = ffe_taps_i[stream_job_q.pair];
 
@@ -187,12 +189,16 @@ module abt_update_rot
     end else begin
       ffe_o.valid <= streaming_q && !restart_any;
       ffe_o.first <= streaming_q && (point_q == '0);
-      ffe_o.last  <= streaming_q && (point_q == SLOT_W'(NUM_SLOTS - 1));
-      ffe_o.idx   <= point_q;
-      ffe_o.data  <= streaming_q ? point_data : '0;
-      ffe_o.exp   <= XF_EXP_W'(-int'(FFE_COEF_FRAC));
-      ffe_o.tag   <= '{kind: XF_FFE_FFT, pair: stream_job_q.pair, part: '0,
-                       epoch: stream_job_q.epoch};
+      ffe_o.last <= streaming_q && (point_q == SLOT_W'(NUM_SLOTS - 1));
+      ffe_o.idx <= point_q;
+      ffe_o.data <= streaming_q ? point_data : '0;
+      ffe_o.exp <= XF_EXP_W'(-int'(FFE_COEF_FRAC));
+      ffe_o.tag <= '{
+          kind: XF_FFE_FFT,
+          pair: stream_job_q.pair,
+          part: '0,
+          epoch: stream_job_q.epoch
+      };
     end
   end
 
@@ -236,9 +242,9 @@ module abt_update_rot
   endfunction
 
   logic [NUM_PAIRS-1:0][NUM_SLOTS:0][1:0] quad_q;
-  logic [NUM_PAIRS-1:0] quad_valid_q;
-  logic                 take;
-  logic [PAIR_W-1:0]    take_pair;
+  logic [NUM_PAIRS-1:0]                   quad_valid_q;
+  logic                                   take;
+  logic [   PAIR_W-1:0]                   take_pair;
 
   assign take = con_i.valid && (accept || writing_q);
   assign take_pair = accept ? con_i.tag.pair : write_pair_q;

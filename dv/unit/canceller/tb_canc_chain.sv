@@ -395,7 +395,7 @@ module tb_canc_chain;
           block_xt += (clean / 16.0) * (clean / 16.0);
           block_left_xt += (left / 16.0) * (left / 16.0);
           block_left_wave[p][r_count%BLOCK_LEN] = left / 16.0;
-          block_xt_wave[p][r_count%BLOCK_LEN] = clean / 16.0;
+          block_xt_wave[p][r_count%BLOCK_LEN]   = clean / 16.0;
         end
         if (scenario == "conv" && b >= check_from && b < blocks) begin
           real wanted;
@@ -955,7 +955,7 @@ module tb_canc_chain;
       real sum_left;
       real sum_xt;
       sum_left = 0.0;
-      sum_xt = 0.0;
+      sum_xt   = 0.0;
       for (int b = check_from; b < check_from + settle_db; b++) begin
         sum_left += band_left[b];
         sum_xt += band_xt[b];
