@@ -304,9 +304,9 @@ Rotation
 ~~~~~~~~
 
 ``abt_update_rot`` holds a quadrant ``q`` (2 bits) per bin and receive pair,
-65 x 4 entries in flops, and a valid flag per pair. In the first cycle of the
-error scaling (cycle 0 of the error slot, which already held the reciprocal
-read) each error word of pair ``p`` becomes ``E * (-j)^q``:
+65 x 4 entries in flops, and a valid flag per pair. In stage 0 of the error
+scaling, where the reciprocal is read, each error word of pair ``p`` becomes
+``E * (-j)^q``:
 
 ===== ==============================
 ``q`` rotated word
@@ -323,12 +323,13 @@ part that of bin 64, whose quadrants are only 0 or 2. A negation saturates, so
 register and no cycle, so the error path timing and the update delay are
 unchanged.
 
-The source is taken at the first slot of each error block as it reaches the
-update and held for the block. That is about two blocks after the canceller
-sum chose the source, so the blocks in flight at a change of source are
-rotated by the new rule. In training (``ERR_CANCELLED``) nothing is rotated. In DATA the error of
-a pair whose valid flag is low is forced to zero for the whole block, so
-nothing adapts on an unrotated slicer error.
+In training (``ERR_CANCELLED``) nothing is rotated. In DATA the error of a
+pair whose valid flag is low is forced to zero for the whole block, so
+nothing adapts on an unrotated slicer error. The source and the valid flags
+are taken at the first slot of each error block as it reaches the update and
+held for the block. That is about two blocks after the canceller sum chose the
+source, so the blocks in flight at a change of source are rotated by the new
+rule.
 
 Quadrants
 ~~~~~~~~~
@@ -344,8 +345,9 @@ result (bin ``k``)
 * in slot 0, ``q = 2`` for a negative real part (bin 0) and for a negative
   imaginary part (bin 64), else 0.
 
-A phase exactly on a boundary goes to the quadrant counterclockwise of it. The
-job is tagged ``XF_FFE_FFT`` with the pair, partition 0 and the epoch of the
+A phase exactly on a boundary goes where these signs put it (45 and -45
+degrees to quadrant 0, 135 degrees to 1, -135 degrees to 3), and a zero
+response gives 0. The job is tagged ``XF_FFE_FFT`` with the pair, partition 0 and the epoch of the
 borrowed sweep. A result is taken only if its tag matches a job on record
 (kept per sweep epoch modulo 8), so a constraint result is never read as FFE
 quadrants and the constraint merge, which takes only ``XF_CON_FFT``, never
