@@ -121,7 +121,8 @@ run that covers it. Where that test does not exist yet, the row says so.
        and restore.
      - ``canceller_chain_data_dc_5g_s5`` (taps -0.6, 1, -0.6),
        ``canceller_chain_data_edge_5g_s6`` (phase past 90 degrees near the
-       band edge); the 100 m link in DATA is not measured yet
+       band edge), ``canceller_chain_data_dc_2g5_s7``; the 100 m link in
+       DATA is not measured yet
    * - R12
      - A fallback sent the sequencer to AGC and ECHO on a block count while the
        partner still transmitted, so the far-end signal became noise in the

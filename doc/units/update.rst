@@ -532,7 +532,7 @@ within 2 dB at every eighth of the run. A copy of the update with the 5G delay
 at both rates made ``canceller_2g5_s1`` fail, and the constraint turnaround
 without its scaling left the 5G training run at 34 dB after 600 blocks.
 
-``data`` runs the slicer-error path of DATA at 5G. The coefficients are loaded
+``data`` runs the slicer-error path of DATA. The coefficients are loaded
 with 0.9 times the channel's echo and NEXT responses in sweep 3 with
 ``ERR_SLICER`` and ``ST_DATA`` from reset, and they track from the next sweep.
 The partner is silent, so the bench forms the slicer error as the FFE output
@@ -572,14 +572,17 @@ Test                                Blocks Band, start to end (model) Echo and N
 =================================== ====== ========================== =====================
 ``canceller_chain_data_dc_5g_s5``   1000   19.6 to 29.2 (30.1) dB     33.7 (33.8) dB
 ``canceller_chain_data_edge_5g_s6`` 1000   19.0 to 46.7 (47.4) dB     52.4 (53.8) dB
+``canceller_chain_data_dc_2g5_s7``  1000   19.9 to 29.7 (30.4) dB     33.5 (33.4) dB
 =================================== ====== ========================== =====================
 
-The model without the rotation goes from 18.4 to 9.9 dB in the ``dc`` band and
-from 17.2 to 0.7 dB in the ``edge`` band. Two faults were put into copies of
+The 5G tests give the same figures in the simulator and under Verilator. The
+model without the rotation goes from 18.4 to 9.9 dB in the ``dc`` band (19.3
+to 3.1 dB at 2.5G) and from 17.2 to 0.7 dB in the ``edge`` band. Two faults were put into copies of
 the RTL under ``build/`` and both tests were run against each in the
 simulator. With the rotation removed (the stage 0 register always takes the
 unrotated word) the band fell from 18.5 to 10.0 dB (``dc``) and from 16.5 to
-0.1 dB (``edge``), and the echo and NEXT ended at 25.4 and 9.8 dB. With the
+0.1 dB (``edge``), and the echo and NEXT ended at 25.4 and 9.8 dB. At 2.5G
+the ``dc`` band fell from 17.9 to 2.1 dB. With the
 180 degree correction of odd bins left out of the quadrant, both ended below
 -11 dB. All four runs failed.
 
