@@ -575,7 +575,7 @@ Test                                Blocks Band, start to end (model) Echo and N
 ``canceller_chain_data_dc_2g5_s7``  1000   19.9 to 29.7 (30.4) dB     33.5 (33.4) dB
 =================================== ====== ========================== =====================
 
-The 5G tests give the same figures in the simulator and under Verilator. The
+All three tests give the same figures in the simulator and under Verilator. The
 model without the rotation goes from 18.4 to 9.9 dB in the ``dc`` band (19.3
 to 3.1 dB at 2.5G) and from 17.2 to 0.7 dB in the ``edge`` band. Two faults were put into copies of
 the RTL under ``build/`` and both tests were run against each in the
