@@ -102,15 +102,16 @@ package abt_pkg;
     ST_RESTORE  = 4'd10
   } seq_state_e;
 
-  typedef enum logic [2:0] {
-    XF_NONE     = 3'd0,
-    XF_TX_FFT   = 3'd1,
-    XF_OUT_IFFT = 3'd2,
-    XF_ERR_FFT  = 3'd3,
-    XF_CON_IFFT = 3'd4,
-    XF_CON_FFT  = 3'd5,
-    XF_CAP_IFFT = 3'd6,
-    XF_RES_FFT  = 3'd7
+  typedef enum logic [3:0] {
+    XF_NONE     = 4'd0,
+    XF_TX_FFT   = 4'd1,
+    XF_OUT_IFFT = 4'd2,
+    XF_ERR_FFT  = 4'd3,
+    XF_CON_IFFT = 4'd4,
+    XF_CON_FFT  = 4'd5,
+    XF_CAP_IFFT = 4'd6,
+    XF_RES_FFT  = 4'd7,
+    XF_FFE_FFT  = 4'd8   // FFE taps on the constraint FFT path
   } xf_kind_e;
 
   typedef enum logic [1:0] {
@@ -214,6 +215,7 @@ package abt_pkg;
   typedef coef_cplx_t [NUM_LANES-1:0] coef_word_t;  // lane = pair*14 + partition
   typedef spec_cplx_t [NUM_PAIRS-1:0][FDL_TAPS-1:0] fdl_word_t;  // [tx pair][delay]
   typedef logic signed [NUM_PAIRS-1:0][FDL_TAPS-1:0][XF_EXP_W-1:0] fdl_exp_t;
+  typedef logic [NUM_PAIRS-1:0][FFE_TAPS-1:0][FFE_COEF_W-1:0] ffe_taps_t;  // s1.14 per pair
 
   // GEAR SCHEDULE
   typedef struct packed {
