@@ -175,7 +175,39 @@ module abt_ecsum
   logic                                                est_write;
   logic                                                est_parity;
 
-  assign est_write  = echo_est_i[0].valid && (echo_est_i[0].tag.kind == XF_OUT_IFFT);
+  // RESTART FENCE
+  // The filter bank finishes the sweep it is in when the pipeline restarts, and the transform
+  // unit starts its output IFFT afterwards, so estimates of blocks that started before the
+  // restart still arrive on the old rate's schedule. They are dropped here, because the new
+  // rate reads those blocks back at other cycles and keeps its points at other addresses. The
+  // fence holds for half the tag epoch range, longer than any estimate is in flight.
+  localparam int unsigned FenceBlocks = 2 ** (TAG_EPOCH_W - 1);
+
+  logic                   fence_q;
+  logic [TAG_EPOCH_W-1:0] fence_epoch_q;  // first block that started at or after the restart
+  logic [TAG_EPOCH_W-1:0] est_age;
+  logic [TAG_EPOCH_W-1:0] fence_age;
+  logic                   est_stale;
+
+  assign est_age   = echo_est_i[0].tag.epoch - fence_epoch_q;
+  assign fence_age = timebase_i.epoch[TAG_EPOCH_W-1:0] - fence_epoch_q;
+  assign est_stale = ctl_i.pipe_restart || (fence_q && est_age[TAG_EPOCH_W-1]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fence_q       <= 1'b0;
+      fence_epoch_q <= '0;
+    end else if (ctl_i.pipe_restart) begin
+      fence_q       <= 1'b1;
+      fence_epoch_q <= timebase_i.epoch[TAG_EPOCH_W-1:0]
+          + TAG_EPOCH_W'(timebase_i.blk_start ? 0 : 1);
+    end else if (timebase_i.blk_start && (fence_age == TAG_EPOCH_W'(FenceBlocks - 1))) begin
+      fence_q <= 1'b0;
+    end
+  end
+
+  assign est_write = echo_est_i[0].valid && (echo_est_i[0].tag.kind == XF_OUT_IFFT)
+      && !est_stale;
   assign est_parity = echo_est_i[0].tag.epoch[0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
