@@ -29,7 +29,7 @@ BUFFER_LIFE = 64
 # second sample is read at READ + STEP (2m + 1). The allocation holds for
 # arrivals up to EARLY cycles earlier and LATE cycles later.
 EST_RATES = {"5G": dict(arrival=247, read=294, step=1, block=64),
-             "2G5": dict(arrival=311, read=352, step=2, block=128)}
+             "2G5": dict(arrival=311, read=353, step=2, block=128)}
 EST_EARLY = 11
 EST_LATE = 4
 
