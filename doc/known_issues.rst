@@ -17,7 +17,7 @@ rxeq_ref100m_5g_s4            In blind training on the 100 m channel at 5G pair 
 rxeq_short10m_5g_s6           On the 10 m channel at 5G the hardware MSE over training is 0.51 dB below (better than) its floating-point reference in the mean of the four pairs, just outside the bench's 0.5 dB window, with the FFE main tap at 6. The cause of the difference is not found.
 top_link_master_5g_s1         On the 100 m channel at 5G the link reaches 52.1 to 53.1 dB of cancellation at the end of NEXT but never leaves EQ, because pair 1 (sampled beside a 0.5 precursor) stays near -10.5 dB MSE against the -14.1 dB exit threshold with the FFE main tap at 6. The reference model shows the same pair limit (model_link_specified). Moving the main tap to 10 needs the canceller pipeline rebalanced first (receive equalizer note, Main tap position).
 top_link_master_short_s2      On the 10 m channel at 5G the link reaches 50.8 to 52.6 dB at the end of NEXT but pair 1 stays near -12 dB MSE in EQ, for the same reason as top_link_master_5g_s1, and the state times out.
-top_link_master_2g5_s1        On the 100 m channel at 2.5G the link reaches DATA with 54.6 to 56.6 dB at the end of NEXT, but pairs 1 and 3 make symbol errors in DATA.
+top_link_master_2g5_s1        On the 100 m channel at 2.5G the link reaches DATA with 54.6 to 56.6 dB at the end of NEXT, but pairs 1 and 3 make five symbol errors in DATA at 31.8 to 33.2 dB slicer SNR. No gear change, DC or AGC step, capture, tracking update or restart comes before them, and holding the DC estimate or the canceller tracking in DATA leaves the same five errors. The trained FFE and the exported precoder taps leave post-cursor ISI beyond the 24 precoder taps that alone limits the pairs to 32.4 to 34.1 dB, where the joint optimum of the same 32 FFE and 24 feedback taps reaches about 44 dB, so the equalizer training stops far from that optimum.
 top_link_slave_p100_s1        A slave at +100 ppm locks its frequency within 2.6 ppm, but its cancellation at the end of NEXT is 38.2 to 47.2 dB and the link does not leave EQ. The cause of the cancellation shortfall is not found.
 top_link_slave_m100_s2        As top_link_slave_p100_s1, at -100 ppm.
 top_precode_skew_s1           After the precode switch-over with skewed pairs, pair 1 makes symbol errors in DATA on the 10 m channel, where its MSE is limited as in top_link_master_short_s2.
@@ -27,4 +27,5 @@ pnr                           Layout runs unit by unit with port delays in place
 error_rotation                The rotation of the DATA-mode canceller error by the FFE phase (design review R11) is not built. The rule is in the coefficient update note.
 capture_length                Capture takes one partition per block through one capture stream, so a full 5G capture lasts about 58 blocks instead of the planned 28, with every loop frozen for that time. A second capture stream needs a port between the update and the transform unit.
 ffe_main_tap                  The FFE main cursor is at tap 6, which leaves the pair sampled beside a large precursor above the EQ exit threshold at 5G. Tap 10 fixes it in the bench but needs SLICER_LAG and the 5G update timing moved by four symbols.
+dc_removal_data               In DATA the DC estimate averages the raw ADC stream over 65,536 symbols and wanders within about one ADC LSB (seen from -0.9 to +0.9 LSB), so the whole-LSB offset it removes steps every few blocks. On the 100 m channel at 2.5G this takes pair 1 from 55.5 dB (estimate held in DATA) to 51.4 dB of cancellation in DATA. It causes no symbol error.
 ============================  ==========================================================================
