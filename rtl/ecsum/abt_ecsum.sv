@@ -198,7 +198,7 @@ module abt_ecsum
       fence_q       <= 1'b0;
       fence_epoch_q <= '0;
     end else if (ctl_i.pipe_restart) begin
-      fence_q       <= 1'b1;
+      fence_q <= 1'b1;
       fence_epoch_q <= timebase_i.epoch[TAG_EPOCH_W-1:0]
           + TAG_EPOCH_W'(timebase_i.blk_start ? 0 : 1);
     end else if (timebase_i.blk_start && (fence_age == TAG_EPOCH_W'(FenceBlocks - 1))) begin
@@ -206,8 +206,7 @@ module abt_ecsum
     end
   end
 
-  assign est_write = echo_est_i[0].valid && (echo_est_i[0].tag.kind == XF_OUT_IFFT)
-      && !est_stale;
+  assign est_write  = echo_est_i[0].valid && (echo_est_i[0].tag.kind == XF_OUT_IFFT) && !est_stale;
   assign est_parity = echo_est_i[0].tag.epoch[0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -152,7 +152,7 @@ module tb_abt_ecsum_restart;
       n = m - (block_slow[m] ? ReadBlocks2g5 : ReadBlocks5g);
       if (n < 0) continue;
       first_r = block_start[m] + (block_slow[m] ? RCycle2g5 : RCycle5g);
-      replay = first_r - ReplayLead;
+      replay  = first_r - ReplayLead;
       if (block_start[n] >= replay) continue;
       if (n + AlignBlocks < blocks && block_start[n+AlignBlocks] <= replay) continue;
       for (int i = 0; i < BLOCK_LEN; i++) begin
@@ -196,8 +196,8 @@ module tb_abt_ecsum_restart;
         if (t >= total_cycles) break;
         if (restart_in(arrival, t - 1)) break;
         if (est_block_at[t] >= 0) begin
-          $error("schedule: estimates of blocks %0d and %0d meet in cycle %0d", est_block_at[t],
-                 n, t);
+          $error("schedule: estimates of blocks %0d and %0d meet in cycle %0d", est_block_at[t], n,
+                 t);
           schedule_errors++;
         end
         est_block_at[t] = n;
@@ -259,7 +259,7 @@ module tb_abt_ecsum_restart;
     int value[NUM_PAIRS];
   } line_word_t;
 
-  line_word_t line[$];
+  line_word_t line         [          $];
   line_word_t due_error;
   bit         error_due;
   int         errors;
@@ -293,8 +293,8 @@ module tb_abt_ecsum_restart;
         for (int p = 0; p < NUM_PAIRS; p++) begin
           word.value[p] = expected_r(n, p, i, exp_used[k]);
           if ($signed(r[p]) != word.value[p]) begin
-            $error("r block %0d pair %0d sample %0d (cycle %0d): got %0d expected %0d", n, p, i,
-                   k, $signed(r[p]), word.value[p]);
+            $error("r block %0d pair %0d sample %0d (cycle %0d): got %0d expected %0d", n, p, i, k,
+                   $signed(r[p]), word.value[p]);
             errors++;
           end
         end
