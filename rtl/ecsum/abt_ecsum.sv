@@ -180,7 +180,8 @@ module abt_ecsum
   // unit starts its output IFFT afterwards, so estimates of blocks that started before the
   // restart still arrive on the old rate's schedule. They are dropped here, because the new
   // rate reads those blocks back at other cycles and keeps its points at other addresses. The
-  // fence holds for half the tag epoch range, longer than any estimate is in flight.
+  // fence is lifted seven blocks on, later than any estimate is in flight and soon enough that
+  // epochs modulo 16 still tell the two sides apart.
   localparam int unsigned FenceBlocks = 2 ** (TAG_EPOCH_W - 1);
 
   logic                   fence_q;
