@@ -20,7 +20,7 @@ package abt_pkg;
   localparam int unsigned PART_W = 4;
   localparam int unsigned NUM_LANES = NUM_PAIRS * NUM_PARTS;  // 56 MAC lanes
   localparam int unsigned NUM_GRAD_LANES = NUM_LANES / 2;  // 28 gradient lanes
-  localparam int unsigned UPDATE_DELAY_5G = 5;  // blocks, set by the transform and alignment latency
+  localparam int unsigned UPDATE_DELAY_5G = 6;  // blocks, set by the transform and alignment latency
   localparam int unsigned UPDATE_DELAY_2G5 = 4;  // blocks, the one-block error buffer rules out 5
   localparam int unsigned FDL_DEPTH = NUM_ECHO_PARTS + UPDATE_DELAY_5G - 1;  // stored spectra per TX pair
   localparam int unsigned FDL_TAPS = FDL_DEPTH + 1;  // with the spectrum streaming in

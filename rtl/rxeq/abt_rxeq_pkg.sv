@@ -4,10 +4,9 @@ package abt_rxeq_pkg;
   import abt_pkg::*;
 
   // FFE
-  // Ten taps ahead of the main cursor would let a pair sampled beside a precursor of
-  // 0.5 to 0.6 reach the EQ exit threshold, but the canceller's slicer-error lag and
-  // update timing must move with it, so six stay until that is rebalanced.
-  localparam int unsigned FFE_MAIN = 6;  // main-cursor tap, unity after init
+  // Ten taps ahead of the main cursor, because the reference cables sample one pair beside
+  // a precursor of 0.5 to 0.6 whose inverse decays slowly. SLICER_LAG follows this tap.
+  localparam int unsigned FFE_MAIN = 10;  // main-cursor tap, unity after init
   localparam int unsigned FFE_Y_W = 19;  // FFE output s7.11 in symbol units
   localparam int unsigned FFE_Y_FRAC = 11;
   localparam int unsigned FFE_ACC_W = FFE_COEF_W + 12;  // s1.26 LMS accumulator

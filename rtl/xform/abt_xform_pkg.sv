@@ -30,7 +30,9 @@ package abt_xform_pkg;
   localparam int unsigned TX_SHIFT = XF_W - DAC_W;
   localparam int unsigned TX_READ_5G = 2;  // block cycle of the first TX window read
   localparam int unsigned TX_READ_2G5 = 66;
-  localparam int unsigned ERR_READ_5G = 2;  // cycles from the first error sample to the first read
+  // The 5G read waits 32 cycles, which centres the error block in the update's window for
+  // a delay of 6 blocks. One stored block allows 1 to 32.
+  localparam int unsigned ERR_READ_5G = 32;  // cycles from the first error sample to the first read
   localparam int unsigned ERR_READ_2G5 = 66;
   localparam int unsigned ERR_HEADROOM = 1;  // bits left above the previous block's peak
   // The FFT takes the exponent with its first point, so the turnaround waits until the last
@@ -47,6 +49,6 @@ package abt_xform_pkg;
   localparam int unsigned EST_CYCLE_5G = 37;
   localparam int unsigned EST_BLOCKS_2G5 = 2;
   localparam int unsigned EST_CYCLE_2G5 = 96;  // even, so r leaves on symbol cycles
-  localparam int unsigned SLICER_LAG = 16;  // r samples from a symbol's r to its slicer error
+  localparam int unsigned SLICER_LAG = 20;  // r samples from a symbol's r to its slicer error
 
 endpackage

@@ -5,7 +5,7 @@ module tb_abt_ecsum;
   import abt_pkg::*;
 
   localparam int unsigned Blocks = 16;
-  localparam int unsigned Lag = 16;  // SLICER_LAG of the unit note
+  localparam int unsigned Lag = 20;  // SLICER_LAG of the unit note
   localparam int unsigned EstArrival5g = 247;  // first estimate point, from the transform note
   localparam int unsigned EstArrival2g5 = 311;
   localparam int unsigned RDue5g = 297;  // r of sample 0, from the unit note
