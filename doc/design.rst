@@ -134,9 +134,9 @@ wider.
      - 35 fakeregfile_64x64
      - 143.4
    * - delay line
-     - 64 x 1,344 (4 pairs x 12 spectra x 28 bits)
-     - 21 fakeregfile_64x64
-     - 86.0
+     - 64 x 1,456 (4 pairs x 13 spectra x 28 bits)
+     - 23 fakeregfile_64x64
+     - 94.2
    * - scaled error
      - 64 x 128
      - 2 fakeregfile_64x64
@@ -152,14 +152,16 @@ wider.
    * - total (requirement 320)
      -
      -
-     - 310.3
+     - 318.5
 
 The transform paths take 115 cycles (forward) and 117 cycles (inverse) from
 first input to first output, not the 90 of the first plan, because bins ``k``
-and ``64 - k`` leave the FFT pipeline far apart and must be paired. The update
-delay is therefore 5 blocks at 5G and 4 blocks at 2.5G, the delay line holds 12
-stored spectra, and the receive alignment buffer holds 5 blocks. The unit notes
-give the stage-by-stage budget.
+and ``64 - k`` leave the FFT pipeline far apart and must be paired. With the
+FFE main cursor at tap 10 the slicer error leaves the equalizer 20 symbols
+after its sample reaches the canceller sum. The update delay is therefore 6
+blocks at 5G and 4 blocks at 2.5G, the delay line holds 13 stored spectra, and
+the receive alignment buffer holds 5 blocks. The unit notes give the
+stage-by-stage budget, and the coefficient update note gives the margins.
 
 These are the design's figures. The measured ones are in the README, with the
 make target that measured them.

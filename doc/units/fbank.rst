@@ -140,8 +140,10 @@ RAM use
 -------
 
 Both arrays are 64-word 1R1W RAMs behind ``abt_ram_1r1w``. The FDL word is 4
-pairs x 11 spectra x 28 bits (1232 bits) and the coefficient word 56 x 40 bits
-(2240 bits). Each word is read once and written once per sweep.
+pairs x 13 spectra x 28 bits (1456 bits, 23 macros) and the coefficient word
+56 x 40 bits (2240 bits). The FDL depth is ``FDL_DEPTH``, the 8 echo delays
+plus the 5G update delay less one, so the oldest spectrum that a gradient lane
+reads at 5G (delay 7 + 6) is still stored. Each word is read once and written once per sweep.
 
 * The FDL word of a slot is read in cycle 0 and written back in cycle 1 with
   the newest spectrum at delay 1 and the oldest dropped. The block exponents

@@ -16,9 +16,9 @@ The FFE computes ``y(n) = 4 sum_(k=0..31) c_k x(n-k)`` on the AGC output.
 The input ``x`` is a quarter of the level, so a signal of up to 64 levels fits
 the s4.11 range of ``eq_i``. On the 100 m reference channel the training signal
 reaches 50 levels and precoded data more, and with ``x`` in whole levels about
-15 % of the samples clipped at 16. The main cursor is tap 6 (``FFE_MAIN``):
-after initialization ``c_6 = 1.0`` and every other tap is zero, so ``y(n)``
-decides the symbol whose main sample is ``x(n-6)``. Six taps reach ahead of
+15 % of the samples clipped at 16. The main cursor is tap 10 (``FFE_MAIN``):
+after initialization ``c_10 = 1.0`` and every other tap is zero, so ``y(n)``
+decides the symbol whose main sample is ``x(n-10)``. Ten taps reach ahead of
 the main cursor (see Main tap position). Two products and their
 sum form one carry-save tree, then a four-input adder stage and a four-input
 adder with rounding give ``y``.
@@ -129,8 +129,8 @@ is registered, with the samples and decisions of that same symbol.
   its accumulator range.
 * ``ctl_i.freeze[p]`` stops both loops of pair ``p``. The DFE also stops in
   modulo mode.
-* While ``ctl_i.tim_mode`` is not ``TIM_OFF``, pair A does not update its tap
-  6, so the FFE cannot follow the timing loop by sliding its main cursor. The
+* While ``ctl_i.tim_mode`` is not ``TIM_OFF``, pair A does not update its main
+  tap, so the FFE cannot follow the timing loop by sliding its main cursor. The
   tap stays at 1.0 after initialization, so in a slave the AGC sets pair A's
   gain (see Start-up).
 
@@ -256,13 +256,14 @@ the other pairs went on converging. Moving the main tap to 10 costs four
 symbols of latency and no multiplier, and the other pairs move by up to 1.6 dB
 either way, which is within the scatter of the reference between LMS starts.
 
-The main tap stays at 6 for now. The canceller error in DATA is aligned by
-``SLICER_LAG`` (canceller sum), which must grow by the same four symbols, and
-with four more symbols the 5G error block misses the update's deadline by two
-cycles, so the canceller pipeline has to be rebalanced first. A run with the
-lag left at 16 and the main tap at 10 trained but fed the canceller a slicer
-error four symbols late in DATA, which turns the error of a bin by up to 180
-degrees.
+The main tap is at 10. The canceller error in DATA is aligned by
+``SLICER_LAG`` (canceller sum), which grew by the same four symbols to 20. With
+four more symbols the 5G error block missed the update's deadline by two
+cycles, so the 5G update delay went from 5 to 6 blocks and the 5G error read
+of the transform unit waits 30 cycles longer (coefficient update note, Update
+delay and latency budget). A run with the lag left at 16 and the main tap at 10
+trained but fed the canceller a slicer error four symbols late in DATA, which
+turns the error of a bin by up to 180 degrees.
 
 The table gives the floating-point reference (``gen_rxeq_vectors.py``) on
 seed 4 with pair A pinned, as in a slave, decision directed from the first
@@ -456,11 +457,6 @@ Open points
 
 * On the 100 m channel at 5G no pair reaches the EQ exit threshold of -14.1 dB
   within 256,000 symbols (see Main tap position).
-* ``SLICER_LAG`` is still 16, four symbols short of the new equalizer
-  latency, so the slicer error in DATA reaches the canceller update four
-  samples late. With ``SLICER_LAG`` at 20 and the present update delay, the
-  cancellers did not train at all in ``top_link_master_short_s2`` (0.0 dB at
-  the end of NEXT), so the canceller timing must be derived again first.
 * On the 100 m channel at 5G the slowest pair of 32 made its last wrong
   decision at symbol 37,491 of 40,000, and half the pairs had not reached
   -10 dB. The EQ state limit must allow for that, and a faster FFE start is

@@ -237,16 +237,19 @@ Cycle Work
 Update delay and latency budget
 -------------------------------
 
-The update delay ``D`` is ``UPDATE_DELAY_5G`` (5) at 5G and
+The update delay ``D`` is ``UPDATE_DELAY_5G`` (6) at 5G and
 ``UPDATE_DELAY_2G5`` (4) at 2.5G, both in the package. The rate is taken at the
 first slot of each sweep with the rest of the block context, and it selects the
 expected error epoch ``n - D`` and the FDL delay ``d + D`` of every gradient
-lane (a 2:1 choice per lane). The FDL holds 12 stored spectra for the 5G delay.
+lane (a 2:1 choice per lane). The FDL holds 13 stored spectra for the 5G delay.
 
 Cycles below count from the ``blk_start`` of block ``m``, with the stream
 phases of the transform note and the canceller sum note. ``t_e`` is the first
 error slot of block ``m`` at the update, and ``s`` is the first TX slot of the
-sweep that uses it.
+sweep that uses it. The slicer lag is ``SLICER_LAG`` (20) samples of ``r``
+plus the one-cycle error register. The error read waits ``ERR_READ_5G`` (32)
+or ``ERR_READ_2G5`` (66) cycles after the first error sample, and the stream
+reaches the error FFT two cycles after that.
 
 =================================================== ====== ====== ====== ======
 Step                                                5G     5G     2.5G   2.5G
@@ -257,9 +260,10 @@ TX FFT, first slot of sweep ``m`` (forward path)    115    119    115    183
 filter bank, first output slot                      11     130    11     194
 output IFFT, first estimate point                   117    247    117    311
 canceller sum, first ``r``                          50     297    44     355
-slicer lag, first error sample                      17     314    33     388
-error FFT read and forward path (``t_e``)           119    433    183    571
-scaled error written                                3      436    3      574
+slicer lag, first error sample                      21     318    41     396
+error read wait and FFT input                       34     352    68     464
+error FFT forward path (``t_e``)                    115    467    115    579
+scaled error written                                3      470    3      582
 =================================================== ====== ====== ====== ======
 
 The sweep that uses error block ``m`` starts at ``s = 64(m + D) + 119`` at 5G
@@ -274,15 +278,26 @@ yet overwritten by block ``m + 1``:
 ================ ======= ====== ============ ============ ==========================
 Rate             D       ``s``  lower bound  upper bound  margin
 ================ ======= ====== ============ ============ ==========================
-5G               5       439    437          499          2 cycles early, 60 late
-2.5G             4       695    575          701          120 cycles early, 6 late
+5G               6       503    471          533          32 cycles early, 30 late
+2.5G             4       695    583          709          112 cycles early, 14 late
 ================ ======= ====== ============ ============ ==========================
 
-No single delay serves both rates. D = 4 at 5G is 62 cycles too early, and
-D = 5 at 2.5G is 122 cycles too late, which would make every 2.5G sweep find
-block ``m + 1`` and never adapt. A change of more than 2 cycles in the transform
-latency, the filter bank or the canceller sum at 5G, or of more than 6 cycles
-at 2.5G, needs a new delay.
+With the FFE main cursor at tap 10 the slicer error, and with it the training
+error, leaves four samples later than with tap 6. At D = 5 the 5G error block
+then missed the sweep by two cycles, and no cycle could be taken from the
+error path without a stage of the equalizer or the transform unit. We chose
+D = 6 and moved the 5G error read from 2 to 32 cycles, which centres the window
+and costs one more stored spectrum per TX pair (two 64 x 64 macros, 8.2 kbit).
+The one-block error store of the transform unit allows a read wait of 1 to 32
+cycles at 5G. At D = 6 with the read wait of 2, the late margin would have
+been zero.
+
+No single delay serves both rates, and the 2.5G error read is left at 66. A
+change of more than 30 cycles in the latency of the transform unit, the
+filter bank, the canceller sum or the equalizer at 5G, or of more than 14
+cycles at 2.5G, needs a new delay or read wait. The data-mode error rotation
+may add a stage before the scaling, which moves ``t_e`` later and uses the
+early margin.
 
 Slicer error through the FFE
 ----------------------------
@@ -425,9 +440,9 @@ Test                                Blocks  Result
 =================================== ======= ===================================================
 ``canceller_chain_conv_5g_s1``      40      8,448 samples, worst 1.19 ADC LSB, rms 0.25 ADC LSB
 ``canceller_chain_conv_2g5_s2``     40      8,448 samples, worst 0.94 ADC LSB, rms 0.22 ADC LSB
-``canceller_chain_train_5g_s3``     600     45.3 (46.4) dB, 45.5 (46.6) dB
-``canceller_chain_train_2g5_s4``    600     52.4 (52.9) dB, 54.1 (54.9) dB
-``canceller_chain_train_10m_5g_s8`` 1200    48.1 (48.5) dB, 54.3 (56.4) dB, target 50 dB
+``canceller_chain_train_5g_s3``     600     45.3 (45.2) dB, 45.5 (45.5) dB
+``canceller_chain_train_2g5_s4``    600     52.3 (52.9) dB, 53.9 (54.9) dB
+``canceller_chain_train_10m_5g_s8`` 1200    48.1 (48.6) dB, 54.2 (56.5) dB, target 50 dB
 =================================== ======= ===================================================
 
 ``canceller_chain_train_10m_5g_s8`` runs the 10 m channel at 5G with step

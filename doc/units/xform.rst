@@ -217,8 +217,13 @@ after reset is defined.
 **Error block.** ``err_first_i`` marks sample 0 of a block of 64 samples, and
 further samples before the next ``err_first_i`` are ignored. Each pair stores
 one block, because every word is read before the next block writes it. The
-error FFT transforms 64 zero samples followed by the 64 error samples, so its
-output is the spectrum of the overlap-save error window. Each block is
+read starts ``ERR_READ_5G`` (32) or ``ERR_READ_2G5`` (66) cycles after
+``err_first_i`` and the stream reaches the path two cycles later. With one
+stored block the 5G wait may be 1 to 32 cycles and the 2.5G wait 64 to 97. The
+5G wait places the error spectrum in the middle of the update's window (see
+the coefficient update note, Update delay and latency budget). The error FFT
+transforms 64 zero samples followed by the 64 error samples, so its output is
+the spectrum of the overlap-save error window. Each block is
 normalized by the previous one:
 
 * ``spare`` is the number of sign bits (0..15) that every sample of the
@@ -306,19 +311,18 @@ Event                       5G                      2.5G
 =========================== ======================= =======================
 TX FFT input, point 0       4                       68
 ``tx_spec_o`` slot 0        119                     183
-``err_spec_o`` slot 0       ``err_first_i`` + 119   ``err_first_i`` + 183
+``err_spec_o`` slot 0       ``err_first_i`` + 149   ``err_first_i`` + 183
 ``echo_est_o`` point 0      ``out_spec_i`` + 117    ``out_spec_i`` + 117
 ``con_o`` slot 0            ``con_i`` + 299         ``con_i`` + 299
 ``cap_o`` point 0           ``cap_i`` + 117         ``cap_i`` + 117
 ``res_o`` slot 0            ``res_i`` + 115         ``res_i`` + 115
 =========================== ======================= =======================
 
-With the 11-cycle filter bank and the canceller sum below, ``err_spec_o`` of
-block ``n`` starts 314 cycles after ``tx_spec_o`` of block ``n`` at 5G (388
-at 2.5G). The sweep of block ``n + D`` starts ``64 D`` cycles (``128 D`` at
-2.5G) after the sweep of block ``n``, so D = 5 at 5G leaves 6 cycles for the
-normalizer and D = 4 at 2.5G leaves 124. The package value of 4 at 5G is too
-small for these latencies.
+With the 11-cycle filter bank, the canceller sum and a slicer lag of 20
+samples, ``err_spec_o`` of block ``n`` starts 348 cycles after ``tx_spec_o``
+of block ``n`` at 5G (396 at 2.5G). The sweep of block ``n + D`` starts
+``64 D`` cycles (``128 D`` at 2.5G) after the sweep of block ``n``, so D = 6
+at 5G leaves 36 cycles for the normalizer and D = 4 at 2.5G leaves 116.
 
 Precision
 ---------

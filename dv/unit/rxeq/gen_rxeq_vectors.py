@@ -4,6 +4,7 @@
 import argparse
 import json
 import pathlib
+import re
 import sys
 
 import numpy as np
@@ -38,7 +39,8 @@ OUTPUT_MARGIN = 64  # symbols
 
 # EQUALIZER, as in the hardware
 FFE_TAPS = 32
-FFE_MAIN = 6
+_RXEQ_PKG = pathlib.Path(__file__).resolve().parents[3] / "rtl" / "rxeq" / "abt_rxeq_pkg.sv"
+FFE_MAIN = int(re.search(r"FFE_MAIN\s*=\s*(\d+)", _RXEQ_PKG.read_text()).group(1))
 FFE_GAIN = 4.0  # the filter sum is scaled by 4, so the input is a quarter of the level
 DFE_TAPS = 24
 LMS_PHASES = 8
