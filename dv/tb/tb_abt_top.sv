@@ -62,6 +62,25 @@ module tb_abt_top;
   assign line_if.cancelled = dut.cancelled;
   assign line_if.cancelled_valid = dut.cancelled_valid;
 
+  // EQ EXIT
+  // The MSE of every pair when EQ ends, read from the equalizer because a
+  // fallback restarts the averages before a register read could reach them.
+  seq_state_e last_state;
+
+  always @(posedge clk) begin
+    last_state <= seq_state_e'(line_if.link_state);
+    if (last_state == ST_EQ && line_if.link_state != ST_EQ) begin
+      string text;
+      text = "MSE at the end of EQ, short/long term in dB:";
+      for (int p = 0; p < NUM_PAIRS; p++) begin
+        text = {text, $sformatf(" %0.1f/%0.1f",
+                                10.0 * $log10((real'(dut.mse[p]) + 0.5) / 65536.0),
+                                10.0 * $log10((real'(dut.mse_lt[p]) + 0.5) / 65536.0))};
+      end
+      $display("%0.1f ns: %s", $realtime, text);
+    end
+  end
+
   // APB RESET
   apb_quiet_in_reset :
   assert property (@(posedge pclk) !apb_if.presetn |-> !apb_if.pready)
