@@ -292,6 +292,56 @@ eigenvalue 15 times. With a step of 2^-8 the same analysis still leaves pair 1
 at -12.6 dB after 256,000 symbols. We did not build it, because
 it would also move the AGC target of a slave's pair A.
 
+Start-up limit on the 100 m channel
+-----------------------------------
+
+We followed the mean tap error of the decimated LMS from the unit impulse at
+tap 10 in a linear model (``dv/unit/rxeq/ffe_mode_study.py``, seed 1). For
+each pair it takes the least-squares FFE and DFE for ideal past decisions at
+the decision delay of the initial main tap and gives the MSE that the loops
+would reach without gradient noise and with every decision right. The
+simulated LMS has gradient noise and wrong decisions on top, and in our
+floating-point runs over 262,000 symbols it stayed 1 to 5 dB above this
+bound.
+
+========================= ===== ===== ======== ======== ======== ======== ============
+100 m, 5G                 FFE   DFE   Pair 0   Pair 1   Pair 2   Pair 3   Largest mode
+                          step  step  262,000  262,000  262,000  262,000  rate
+========================= ===== ===== ======== ======== ======== ======== ============
+optimum                                -18.5 dB -15.8 dB -18.7 dB -18.6 dB
+register defaults         2^-11 2^-11  -15.4 dB -11.7 dB -15.6 dB -15.4 dB x1.0
+larger DFE step           2^-11 2^-8   -16.6 dB -13.1 dB -16.8 dB -16.6 dB x1.1
+best pair of steps found  2^-10 2^-6   -17.4 dB -13.7 dB -17.5 dB -17.4 dB x2.4
+prefilter 0.875           2^-7  2^-5   -17.0 dB -14.4 dB -17.5 dB -17.0 dB x1.8
+========================= ===== ===== ======== ======== ======== ======== ============
+
+The defaults row uses 2^-11 throughout, so it is faster than the second gear
+of the register defaults. We searched FFE steps of 2^-8 to 2^-12 (2^-5 to
+2^-12 behind the prefilter) and DFE steps of 2^-5 to 2^-11, with the largest
+mode rate held to 2.5 times that of the defaults.
+
+Pair 1 is limited by one direction of the joint FFE and DFE weights. Its
+optimum puts the largest FFE tap one position after the initial main tap
+(``c_10 = 0.42``, ``c_11 = 1.23``, ``b_1 = 1.42``) and cancels the 0.5
+precursor with ten alternating taps ahead of it. At 262,000 symbols the
+remaining FFE error alone would add about 24 dB of MSE and the DFE error alone
+as much, but the two nearly cancel, because a move of the FFE response by one
+tap is almost undone by the DFE. The mode that carries most of the remainder
+is an FFE response at the band edge, where the channel is 27 dB down, with a
+time constant of about 3 million symbols at the default steps. A larger step only helps until the low-frequency modes, which
+carry most of the input power, reach the stability limit of an update that
+arrives 10 symbols late. No schedule and no prefilter that we tried brings
+pair 1 below the EQ exit threshold of -14.1 dB with margin within the
+262,144 symbols of the EQ state, even in the linear bound, so the register
+defaults were left unchanged. The 10 m channel converges at the defaults
+(-20.8 to -21.5 dB at 262,000 symbols in the same bound).
+
+A start from a preset FFE, a recursive least-squares update of the taps
+around the main cursor, or a decision delay chosen per pair after TIMING
+remain to be studied. The steps of the best row speed up the largest mode by
+10 times on the 10 m channel, so a faster schedule would need its own gears
+per cable.
+
 MSE
 ---
 
@@ -455,8 +505,8 @@ corner, ``abt_rxeq`` met the clock by 27 ps with an estimated area of about
 Open points
 -----------
 
-* On the 100 m channel at 5G no pair reaches the EQ exit threshold of -14.1 dB
-  within 256,000 symbols (see Main tap position).
+* On the 100 m channel at 5G pair 1 does not reach the EQ exit threshold of
+  -14.1 dB within the EQ state (see Start-up limit on the 100 m channel).
 * On the 100 m channel at 5G the slowest pair of 32 made its last wrong
   decision at symbol 37,491 of 40,000, and half the pairs had not reached
   -10 dB. The EQ state limit must allow for that, and a faster FFE start is
