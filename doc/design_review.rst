@@ -21,9 +21,10 @@ run that covers it. Where that test does not exist yet, the row says so.
        the error of block m-2, so every partition gets the gradient of another
        partition and training does not converge.
      - high
-     - Update delay D = 4 at 5G from ``64 D >= De + r``, transform paths held
-       near 90 cycles, output IFFT input multiplied by (-1)^k, training error
-       delayed to the data-mode timing. The delay line holds 11 spectra.
+     - Update delay from ``64 D >= De + r``, output IFFT input multiplied by
+       (-1)^k, training error delayed to the data-mode timing. With the
+       transform latencies as built and the FFE main cursor at tap 10, D is 6
+       at 5G and 4 at 2.5G, and the delay line holds 13 spectra.
      - ``canceller_update_s1`` (error block of every partition),
        ``canceller_chain_train_5g_s3`` and ``canceller_chain_train_2g5_s4``
    * - R2
