@@ -290,7 +290,9 @@ D = 6 and moved the 5G error read from 2 to 32 cycles, which centres the window
 and costs one more stored spectrum per TX pair (two 64 x 64 macros, 8.2 kbit).
 The one-block error store of the transform unit allows a read wait of 1 to 32
 cycles at 5G. At D = 6 with the read wait of 2, the late margin would have
-been zero.
+been zero. A copy of the RTL with the 5G read wait at 1, one cycle past the
+late bound, failed ``canceller_chain_conv_5g_s1`` on a read of the scaled
+error buffer in the cycle of its write.
 
 No single delay serves both rates, and the 2.5G error read is left at 66. A
 change of more than 30 cycles in the latency of the transform unit, the
