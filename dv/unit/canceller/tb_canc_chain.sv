@@ -44,6 +44,7 @@ module tb_canc_chain;
   int gear_block[MaxGears];
   int gear_shift[MaxGears];
   string channel;
+  string rate_name;
   string gear_text;
   int step_shift;
   int settle_db;
@@ -672,12 +673,14 @@ module tb_canc_chain;
     if (!$value$plusargs("gears=%s", gear_text)) gear_text = "";
     if (!$value$plusargs("target_db=%d", target_db_x100)) target_db_x100 = 0;
     else target_db_x100 *= 100;
-    dir = $sformatf("build/canceller/chain_%s_%s_%s_%0d", scenario, channel,
-                    rate_2g5 ? "2g5" : "5g", seed);
+    // Assigned apart, because a ternary of two literals is padded to the longer one.
+    if (rate_2g5) rate_name = "2g5";
+    else rate_name = "5g";
+    dir = $sformatf("build/canceller/chain_%s_%s_%s_%0d", scenario, channel, rate_name, seed);
     command = $sformatf(
         "python3 dv/unit/canceller/chain_vectors.py --scenario %s --rate %s --blocks %0d --seed %0d --out %s --channel %s",
         scenario,
-        rate_2g5 ? "2g5" : "5g",
+        rate_name,
         blocks,
         seed,
         dir,
