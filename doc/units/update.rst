@@ -286,7 +286,7 @@ With the FFE main cursor at tap 10 the slicer error, and with it the training
 error, leaves four samples later than with tap 6. At D = 5 the 5G error block
 then missed the sweep by two cycles. Only one cycle could be taken from the
 error path (a read wait of 1) without removing a pipeline stage of the
-equalizer or the transform unit, and it would have left no margin. We chose
+equalizer or the transform unit, one short of the two needed. We chose
 D = 6 and moved the 5G error read from 2 to 32 cycles, which centres the window
 and costs one more stored spectrum per TX pair (two 64 x 64 macros, 8.2 kbit).
 The one-block error store of the transform unit allows a read wait of 1 to 32
