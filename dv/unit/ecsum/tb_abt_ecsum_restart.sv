@@ -6,7 +6,7 @@ module tb_abt_ecsum_restart;
 
   // Figures of the unit note. The reading block of block n is n + 4 at 5G and n + 2 at 2.5G,
   // at the rate of the reading block.
-  localparam int unsigned Lag = 16;  // SLICER_LAG
+  localparam int unsigned Lag = 20;  // SLICER_LAG of the unit note
   localparam int unsigned EstArrival5g = 247;  // first estimate point after its block starts
   localparam int unsigned EstArrival2g5 = 311;
   localparam int unsigned ReadBlocks5g = 4;
