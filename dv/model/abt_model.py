@@ -6,6 +6,7 @@ reports per-pair slicer SNR and echo plus NEXT cancellation in dB.
 """
 
 import argparse
+import dataclasses
 import json
 import sys
 
@@ -61,7 +62,9 @@ CANC_SHIFT_OFFSET = 4
 SLICER_ERR_SCALE = 2.0 ** (11 - 4)
 
 THROUGH_CURSOR = 4  # main cursor tap of the generated through responses
-DC_TIME = 4096  # symbols, one-pole DC estimate
+DC_TIME = 4096  # symbols, one-pole DC estimate while it is acquired
+DC_TIME_DATA = 65536  # symbols, the slower estimate of DATA
+DC_FRAC = 4  # s11.4
 AGC_UNIT = 64.0  # ADC LSB per equalizer input unit at gain 1.0
 AGC_CODE_ONE = 512  # u3.9
 AGC_MAX = 8.0
@@ -83,6 +86,28 @@ AGC_TARGETS = {
 ADC_TO_RX = 2
 TX_TO_DAC = 1
 
+# Symbols from rx sample j to the equalizer output of that sample: the canceller
+# sum (297 cycles at 5G, 356 at 2.5G), the AGC (2 slots) and the FFE (7 advances).
+# A freeze that starts in block B reaches the equalizer with the samples of
+# about block B - round(EQ_LAG / 64).
+R_LATENCY = {"5g": 297, "2g5": 178}
+AGC_SLOTS = 2
+EQ_ADVANCES = 7
+# and from the equalizer output to the common RX strobe with zero deskew: the
+# soft value of symbol j leaves 11 advances after y of its main sample (17 with
+# the main tap at 6), then one cycle and the deskew unit's two
+EQ_TO_SOFT = 11
+SOFT_TO_STROBE = 3
+
+
+def eq_lag_blocks(rate):
+    return round((R_LATENCY[rate] + AGC_SLOTS + EQ_ADVANCES) / BLOCK)
+
+
+def strobe_latency(rate, main):
+    """Dump lines from the ADC line of a main sample to the RX strobe of its symbol."""
+    return ADC_TO_RX + R_LATENCY[rate] + AGC_SLOTS + main + EQ_TO_SOFT + SOFT_TO_STROBE
+
 
 class ReceiveChain:
     """Canceller, AGC, equalizer and slicers of four pairs, fed block by block."""
@@ -92,13 +117,14 @@ class ReceiveChain:
         rate="5g",
         echo_parts=None,
         gears=None,
-        ffe_main=abt_rxeq.FFE_MAIN,
+        ffe_main=None,
+        adaptation=abt_rxeq.SPECIFIED,
         agc_code=None,
         agc_target=AGC_TARGET_RESET,
         agc_blocks=AGC_BLOCKS,
         role="master",
         dfe_export=None,
-        ffe_data=None,
+        capture=None,
         eq_limit=abt_rxeq.EQ_LIMIT,
         ffe_limit=abt_rxeq.FFE_LIMIT,
         **canceller_args,
@@ -107,9 +133,11 @@ class ReceiveChain:
         self.echo_parts = echo_parts
         self.canceller_args = canceller_args
         self.canceller = abt_canceller.SpectralCanceller(rate, echo_parts, **canceller_args)
-        self.eq = abt_rxeq.Equalizer(main=ffe_main, ffe_limit=ffe_limit)
+        if ffe_main is not None:
+            adaptation = dataclasses.replace(adaptation, main=ffe_main)
+        self.eq = abt_rxeq.Equalizer(adaptation, ffe_limit=ffe_limit)
         self.eq_limit = eq_limit
-        self.main = ffe_main
+        self.main = adaptation.main
         self.gears = dict(DEFAULT_GEARS)
         self.gears.update(gears or {})
         self.role = role
@@ -129,10 +157,20 @@ class ReceiveChain:
         self.forced_export = None
         if dfe_export is not None:
             self.forced_export = np.asarray(dfe_export, dtype=float) / (1 << abt_thp.THP_COEF_FRAC)
-        # FFE taps that the block had on entry to DATA
-        self.forced_ffe = None
-        if ffe_data is not None:
-            self.forced_ffe = np.asarray(ffe_data, dtype=float) / (1 << FFE_TAP_FRAC)
+        # the block's own state at a capture boundary, loaded at that boundary
+        self.capture = None
+        if capture is not None:
+            lag = eq_lag_blocks(rate)
+            self.capture = {
+                "block": int(capture["block"]),
+                "done_block": int(capture.get("done_block", capture["block"])),
+                "eq_block": int(capture["block"]) - lag,
+                "eq_done_block": int(capture.get("done_block", capture["block"])) - lag,
+                "ffe": np.asarray(capture["ffe"], dtype=float) / (1 << FFE_TAP_FRAC),
+                "agc": np.asarray(capture["agc_gain_code"], dtype=float) / AGC_CODE_ONE,
+                "dc": np.asarray(capture["dc"], dtype=float) / (1 << DC_FRAC) if "dc" in capture else None,
+            }
+        self.agc_at_capture = None
         self.ffe_data_entry = None
 
         # logs, one entry per block
@@ -169,25 +207,38 @@ class ReceiveChain:
                 self.dfe_exported = False
             if state == ST_DATA:
                 self.ffe_data_entry = self.eq.ffe.copy()
-                if self.forced_ffe is not None:
-                    self.eq.load_ffe(self.forced_ffe)
         self.state_now = state
         slave = self.role == "slave"
         listening = state == ST_LISTEN and slave
 
-        self.dc_adapt = state == ST_AGC or listening
+        # Every loop is frozen from a capture boundary until the capture is done.
+        # The equalizer sees the freeze some blocks of samples earlier than the
+        # cancellers, and takes the captured FFE and AGC gain there.
+        cap = self.capture
+        frozen = cap is not None and cap["block"] <= self.block < cap["done_block"]
+        eq_frozen = cap is not None and cap["eq_block"] <= self.block < cap["eq_done_block"]
+        if cap is not None and self.block == cap["eq_block"]:
+            self.agc_at_capture = self.agc.copy()
+            self.eq.load_ffe(cap["ffe"])
+            self.agc = cap["agc"].copy()
+            self.agc_fixed = True
+        if cap is not None and self.block == cap["block"] and cap["dc"] is not None:
+            self.dc = cap["dc"].copy()
+
+        self.dc_adapt = (state in (ST_AGC, ST_DATA) or listening) and not frozen
+        self.dc_time = DC_TIME_DATA if state == ST_DATA else DC_TIME
         self.agc_adapt = (state == ST_TIMING or listening) and self.state_blocks < self.agc_blocks and not self.agc_fixed
         self.mu_agc = 2.0 ** -self._shift("agc")
 
         canc = self.canceller
-        canc.adapt_echo = state in (ST_ECHO, ST_NEXT, ST_DATA)
-        canc.adapt_next = state in (ST_NEXT, ST_DATA)
+        canc.adapt_echo = state in (ST_ECHO, ST_NEXT, ST_DATA) and not frozen
+        canc.adapt_next = state in (ST_NEXT, ST_DATA) and not frozen
         canc.mu_echo = 2.0 ** -(self._shift("echo") - CANC_SHIFT_OFFSET) if canc.adapt_echo else 0.0
         canc.mu_next = 2.0 ** -(self._shift("next") - CANC_SHIFT_OFFSET) if canc.adapt_next else 0.0
 
         eq = self.eq
-        eq.adapt_ffe = state in PARTNER_TRAINS + (ST_DATA,) or listening
-        eq.adapt_dfe = (state in (ST_TIMING, ST_EQ) or listening) and not self.dfe_exported
+        eq.adapt_ffe = (state in PARTNER_TRAINS + (ST_DATA,) or listening) and not eq_frozen
+        eq.adapt_dfe = (state in (ST_TIMING, ST_EQ) or listening) and not self.dfe_exported and not eq_frozen
         eq.mu_ffe = 2.0 ** -self._shift("ffe")
         eq.mu_dfe = 2.0 ** -self._shift("dfe")
         # a running timing loop pins pair A's main tap
@@ -209,7 +260,7 @@ class ReceiveChain:
             x = np.zeros_like(adc, dtype=float)
             for j in range(BLOCK):
                 x[:, j] = adc[:, j] - self.dc
-                self.dc += (adc[:, j] - self.dc) / DC_TIME
+                self.dc += (adc[:, j] - self.dc) / self.dc_time
         else:
             x = adc - self.dc[:, None]
 
@@ -423,14 +474,36 @@ def chain_from_meta(meta):
         meta.get("rate", "5g"),
         meta.get("echo_parts"),
         gears,
-        ffe_main=meta.get("ffe_main", abt_rxeq.FFE_MAIN),
+        ffe_main=meta.get("ffe_main"),
         agc_code=meta.get("agc_gain_code"),
         agc_target=agc_target,
         agc_blocks=meta.get("agc_blocks", AGC_BLOCKS),
         role=meta.get("role", "master"),
         dfe_export=meta.get("dfe_export"),
-        ffe_data=meta.get("ffe_data"),
+        capture=meta.get("capture"),
     )
+
+
+def snr_blocks(chain, meta, ports):
+    """Blocks over which the model's SNR is taken, and the dump lines of the block's own.
+
+    Without a window in the JSON file both are the second half of DATA. With
+    snr_lines, the dump lines of the testbench's own SNR window on the RX
+    strobe, the model takes the blocks whose main samples lie in that window
+    moved back by the receive latency.
+    """
+    data_blocks = chain.blocks_in(ST_DATA)
+    if "snr_lines" not in meta:
+        window = data_blocks[len(data_blocks) // 2 :]
+        if not window:
+            return [], None
+        return window, (window[0] * BLOCK, (window[-1] + 1) * BLOCK)
+    first, last = meta["snr_lines"]
+    latency = strobe_latency(chain.rate, chain.main) if ports else 0
+    start = first - latency + (ADC_TO_RX if ports else 0)
+    end = last - latency + (ADC_TO_RX if ports else 0)
+    window = [m for m in data_blocks if m * BLOCK >= start and (m + 1) * BLOCK <= end]
+    return window, (first, last)
 
 
 def run_dump(dump_path, meta_path):
@@ -457,13 +530,13 @@ def run_dump(dump_path, meta_path):
     chain.run(adc[:, :total], dac[:, :total], states, data_mode, reference)
 
     report = {}
-    data_blocks = chain.blocks_in(ST_DATA)
-    window = data_blocks[len(data_blocks) // 2 :]
+    window, lines = snr_blocks(chain, meta, ports)
     if window:
         report["model_snr_db"] = chain.snr_db(window).round(2).tolist()
+        report["model_snr_blocks"] = [window[0], window[-1] + 1]
     if "soft" in dump and window:
         valid = np.zeros((NUM_PAIRS, total), dtype=bool)
-        valid[:, window[0] * BLOCK : (window[-1] + 1) * BLOCK] = True
+        valid[:, lines[0] : lines[1]] = True
         valid &= states[None, :] == ST_DATA
         report["rtl_snr_db"] = rtl_snr_db(dump["soft"][:, :total], dump["code"][:, :total], valid).round(2).tolist()
     if "channel" in meta:
@@ -478,6 +551,9 @@ def run_dump(dump_path, meta_path):
             if blocks:
                 report[f"cancellation_{name}_db"] = chain.cancellation_db(xtalk, blocks).round(2).tolist()
     report["agc_gain_code"] = np.round(chain.agc * AGC_CODE_ONE).astype(int).tolist()
+    if chain.agc_at_capture is not None:
+        report["model_agc_gain_code"] = np.round(chain.agc_at_capture * AGC_CODE_ONE).astype(int).tolist()
+    report["ffe_main"] = chain.main
     report["dfe_export"] = abt_thp.coef_to_int(chain.exported).tolist()
     return report
 

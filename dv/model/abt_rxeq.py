@@ -1,23 +1,45 @@
 """Double-precision receive equalizer: FFE, training DFE, modulo and slicers."""
 
+from dataclasses import dataclass
+
 import numpy as np
 
 NUM_PAIRS = 4
 FFE_TAPS = 32
 DFE_TAPS = 24
-FFE_MAIN = 6
+FFE_MAIN = 10  # main-cursor tap of the receive equalizer note
 FFE_GAIN = 4.0  # the input is a quarter of the level
 TRAIN_LEVEL = 9.0  # PAM2 training levels are -9 and +9
 EQ_LIMIT = 16.0  # s4.11 input
 FFE_LIMIT = 2.0  # s1.14 taps
 DFE_LIMIT = 8.0  # s3.10 taps
 OUT_LIMIT = 128.0  # s7.11 y and z
-ERR_CLIP = 2.0  # FFE LMS error, s1.10
 PAM16_POWER = 85.0  # mean square of the levels -15..15
 
 # An error reaches the FFE output 10 symbols and the DFE output 6 symbols after its own.
 FFE_LMS_DELAY = 10
 DFE_LMS_DELAY = 6
+LMS_PHASES = 8  # every tap is updated once in 8 symbols
+
+
+@dataclass(frozen=True)
+class Adaptation:
+    """FFE and DFE start-up and LMS, as the receive equalizer note specifies them.
+
+    main is the tap set to 1.0 at restart. In phase n mod phases the FFE updates
+    FFE_TAPS / phases taps and the DFE DFE_TAPS / phases taps. An update reaches
+    the output ffe_delay (dfe_delay) symbols after the symbol whose error it
+    uses. The FFE error is clipped to +-err_clip.
+    """
+
+    main: int = FFE_MAIN
+    phases: int = LMS_PHASES
+    ffe_delay: int = FFE_LMS_DELAY
+    dfe_delay: int = DFE_LMS_DELAY
+    err_clip: float = 2.0
+
+
+SPECIFIED = Adaptation()
 
 
 def wrap16(value):
@@ -44,8 +66,13 @@ class Equalizer:
     4g+3 and the DFE taps b_(3g+1) to b_(3g+3).
     """
 
-    def __init__(self, main=FFE_MAIN, ffe_limit=FFE_LIMIT):
-        self.main = main
+    def __init__(self, adaptation=SPECIFIED, ffe_limit=FFE_LIMIT):
+        if FFE_TAPS % adaptation.phases or DFE_TAPS % adaptation.phases:
+            raise ValueError(f"{adaptation.phases} LMS phases do not divide the taps")
+        self.adaptation = adaptation
+        self.main = adaptation.main
+        self.ffe_per_phase = FFE_TAPS // adaptation.phases
+        self.dfe_per_phase = DFE_TAPS // adaptation.phases
         self.ffe_limit = ffe_limit
         self.history = np.zeros((NUM_PAIRS, FFE_TAPS - 1))  # oldest first
         self.count = 0
@@ -62,8 +89,8 @@ class Equalizer:
         self.ffe[:, self.main] = 1.0
         self.dfe = np.zeros((NUM_PAIRS, DFE_TAPS))
         self.past = np.zeros((NUM_PAIRS, DFE_TAPS))  # a(n-1) first
-        self.ffe_pending = np.zeros((FFE_LMS_DELAY, NUM_PAIRS, FFE_TAPS))
-        self.dfe_pending = np.zeros((DFE_LMS_DELAY, NUM_PAIRS, DFE_TAPS))
+        self.ffe_pending = np.zeros((self.adaptation.ffe_delay, NUM_PAIRS, FFE_TAPS))
+        self.dfe_pending = np.zeros((self.adaptation.dfe_delay, NUM_PAIRS, DFE_TAPS))
         self.mse = np.zeros(NUM_PAIRS)
         self.mse_lt = np.zeros(NUM_PAIRS)
 
@@ -90,8 +117,8 @@ class Equalizer:
 
         for n in range(count):
             # delayed lms updates land
-            slot_f = self.count % FFE_LMS_DELAY
-            slot_d = self.count % DFE_LMS_DELAY
+            slot_f = self.count % self.adaptation.ffe_delay
+            slot_d = self.count % self.adaptation.dfe_delay
             self.ffe += self.ffe_pending[slot_f]
             np.clip(self.ffe, -self.ffe_limit, self.ffe_limit, out=self.ffe)
             self.ffe_pending[slot_f] = 0.0
@@ -112,16 +139,18 @@ class Equalizer:
             e_n = np.where(mode, wrapped, z) - d_n
 
             # decimated lms
-            phase = self.count % 8
+            phase = self.count % self.adaptation.phases
             if self.adapt_ffe:
-                taps = slice(4 * phase, 4 * phase + 4)
-                clipped = np.clip(e_n, -ERR_CLIP, ERR_CLIP)
-                step = -self.mu_ffe * clipped[:, None] * window[:, taps]
-                if 4 * phase <= self.main < 4 * phase + 4:
-                    step[:, self.main - 4 * phase] *= free_main
+                first = self.ffe_per_phase * phase
+                taps = slice(first, first + self.ffe_per_phase)
+                clip = self.adaptation.err_clip
+                step = -self.mu_ffe * np.clip(e_n, -clip, clip)[:, None] * window[:, taps]
+                if first <= self.main < first + self.ffe_per_phase:
+                    step[:, self.main - first] *= free_main
                 self.ffe_pending[slot_f][:, taps] = step
             if self.adapt_dfe:
-                taps = slice(3 * phase, 3 * phase + 3)
+                first = self.dfe_per_phase * phase
+                taps = slice(first, first + self.dfe_per_phase)
                 step = self.mu_dfe * (e_n * ~mode)[:, None] * np.sign(self.past[:, taps])
                 self.dfe_pending[slot_d][:, taps] = step
             self.count += 1

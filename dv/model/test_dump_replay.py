@@ -65,6 +65,10 @@ def test_replay_of_port_samples(link, tmp_path):
     )
     first = [s + lag for s in link["first_sample"]]
     exported = thp.coef_to_int(chain.exported).tolist()
+
+    # the run's FFE on entry to DATA, as a capture whose boundary reaches the
+    # equalizer in the first DATA block, with no freeze
+    boundary = chain.blocks_in(model.ST_DATA)[0] + model.eq_lag_blocks(link["rate"])
     meta.write_text(
         json.dumps(
             {
@@ -73,9 +77,13 @@ def test_replay_of_port_samples(link, tmp_path):
                 "precode_sample": first,
                 "framing": "ports",
                 "aided": True,
-                "agc_gain_code": np.round(chain.agc * 512).astype(int).tolist(),
                 "dfe_export": exported,
-                "ffe_data": np.round(chain.ffe_data_entry * 2**14).astype(int).tolist(),
+                "capture": {
+                    "block": boundary,
+                    "done_block": boundary,
+                    "agc_gain_code": np.round(chain.agc * 512).astype(int).tolist(),
+                    "ffe": np.round(chain.ffe_data_entry * 2**14).astype(int).tolist(),
+                },
             }
         )
     )

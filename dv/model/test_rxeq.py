@@ -15,9 +15,10 @@ def test_quarter_level_input_gives_whole_levels():
     eq = rxeq.Equalizer()
     soft, dec, err = eq.block(levels / 4, NO_DATA)
 
-    # y(n) decides the symbol whose main sample is x(n - 6)
-    assert np.array_equal(dec[:, 6:], levels[:, :-6])
-    assert np.allclose(err[:, 6:], 0.0)
+    # y(n) decides the symbol whose main sample is x(n - main)
+    main = rxeq.FFE_MAIN
+    assert np.array_equal(dec[:, main:], levels[:, :-main])
+    assert np.allclose(err[:, main:], 0.0)
 
 
 def test_ffe_update_lands_ten_symbols_later():
@@ -39,6 +40,7 @@ def test_dfe_update_lands_six_symbols_later():
     eq.adapt_dfe = True
     eq.mu_dfe = 2.0**-11
     samples = np.full((4, 64), 2.0)
+    eq.history[:] = 2.0
     eq.block(samples[:, :6], NO_DATA[:, :6])
 
     # symbols 0 to 5 had no past decisions, so the first step is the one of
@@ -72,7 +74,7 @@ SLAVE_CONTROLS = {
     model.ST_TIMING: (False, True, True, True, False, False),
     model.ST_EQ: (False, False, True, True, False, False),
     model.ST_EXCHANGE: (False, False, True, False, False, False),
-    model.ST_DATA: (False, False, True, False, True, True),
+    model.ST_DATA: (True, False, True, False, True, True),
 }
 
 
