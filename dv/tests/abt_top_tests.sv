@@ -17,6 +17,21 @@ package abt_top_tests_pkg;
     bit     compare_model;
   } link_config_t;
 
+  // Block state at a capture boundary, read back through the snapshot window
+  typedef struct {
+    longint block;  // dump block of the capture boundary
+    longint done_block;  // first dump block after the capture ended
+    int     ffe[NUM_PAIRS][FFE_TAPS];
+    int     agc[NUM_PAIRS];
+    int     dc[NUM_PAIRS];
+    int     mse_lt[NUM_PAIRS];
+  } model_state_t;
+
+  localparam int SNAP_HEADER_ROW = 240;
+  localparam int SNAP_PAIR_RECORD = 56;
+  localparam int SNAP_FFE_PER_ROW = 12;
+  localparam real MODEL_SNR_TOLERANCE_DB = 0.5;  // per-pair slicer SNR against the model
+
   task automatic run(abt_env env, string name);
     link_config_t cfg;
     case (name)
@@ -642,7 +657,10 @@ package abt_top_tests_pkg;
     logic   [31:0] deskew;
     logic   [31:0] gears          [NUM_GEARS];
     logic   [31:0] agc_gain       [NUM_PAIRS];
+    model_state_t  entry;
+    longint        snr_lines      [2];
     bit            ok;
+    bit            have_entry;
     int            fd;
     string         dump;
     string         report;
@@ -782,6 +800,8 @@ package abt_top_tests_pkg;
     env.read_expect(REG_IRQ_STATUS, 32'h1, 32'h1, "IRQ_STATUS.DATA_UP");
     check(env.line_vif.irq === 1'b1 && env.irq_monitor.rises > 0, "irq_o not raised by DATA_UP");
     env.read_expect(REG_STATUS, 32'h0F01_0009, 32'h0F01_000F, "STATUS in DATA");
+    have_entry = 0;
+    if (cfg.compare_model) capture_state(env, entry, have_entry);
     env.symbols(16 * 64);
     check(env.line_vif.rx_valid === 1'b1, "pcs_rx_valid_o low 16 blocks into DATA");
     for (int p = 0; p < NUM_PAIRS; p++) env.read(REG_PAIR + 16'(16 * p + 12), agc_gain[p]);
@@ -789,8 +809,10 @@ package abt_top_tests_pkg;
     // DATA
     env.symbols(cfg.data_symbols / 2);
     env.sink.snr_on = 1;
+    snr_lines[0] = env.frontend.count - env.frontend.dump_start;
     env.symbols(cfg.data_symbols - cfg.data_symbols / 2);
     env.sink.snr_on = 0;
+    snr_lines[1] = env.frontend.count - env.frontend.dump_start;
     ended = env.frontend.count;
     env.symbols(1100);
     if (env.frontend.save_window(ended, 1024, 1023)) measure_saved(env, "in DATA", cancel_data);
@@ -834,8 +856,18 @@ package abt_top_tests_pkg;
     if (env.tx_check.precoded_checked == 0) fail("no precoded TX symbol was checked");
 
     // model of the same algorithm on the recorded samples
-    if (cfg.compare_model) begin
-      write_meta(env, cfg, gears, agc_gain);
+    if (cfg.compare_model && have_entry) begin
+      foreach (agc_gain[p]) begin
+        if (agc_gain[p][AGC_W-1:0] != AGC_W'(entry.agc[p])) begin
+          fail($sformatf(
+               "pair %0d: AGC gain 0x%03h in the register, 0x%03h in the snapshot",
+               p,
+               agc_gain[p][AGC_W-1:0],
+               entry.agc[p]
+               ));
+        end
+      end
+      write_meta(env, cfg, gears, dfe, entry, snr_lines);
       report = env.run_model(dump, {env.out_dir, "/link_meta.json"});
       if (!json_reals(report, "model_snr_db", model_snr) || model_snr.size() != NUM_PAIRS) begin
         fail("model report has no model_snr_db");
@@ -961,12 +993,106 @@ package abt_top_tests_pkg;
     if (fd != 0) $fclose(fd);
   endtask
 
-  // Model settings: rate, channel, partitions and the first precoded sample of
-  // each pair. The block's gears and AGC gains are passed only on request,
-  // because the model then inherits a fault in either and the SNR comparison
-  // loses its edge.
+  // SNAPSHOT READ-BACK
+  function automatic logic [15:0] snap_word(int row, int word);
+    return REG_SNAP + 16'(4 * (8 * row + word));
+  endfunction
+
+  function automatic longint dump_line(abt_env env);
+    return env.frontend.count - env.frontend.dump_start;
+  endfunction
+
+  // Captures a snapshot at the first healthy boundary of DATA and reads back
+  // the FFE taps, AGC gains, DC offsets and long-term MSE that it stored. The
+  // boundary is found from the header epoch and one EPOCH read that falls
+  // inside a single dump block.
+  task automatic capture_state(input abt_env env, output model_state_t entry, output bit ok);
+    logic   [31:0] value;
+    logic   [31:0] low;
+    logic   [15:0] epoch_now;
+    longint        line_before;
+    longint        line_after;
+    longint        block_now;
+    int            row;
+    int            tap;
+    bit            done;
+    ok = 0;
+
+    // epoch of a known dump block
+    while (dump_line(env) % BLOCK_LEN != 8) env.symbols(1);
+    line_before = dump_line(env);
+    env.read(REG_EPOCH, value);
+    line_after = dump_line(env);
+    if (line_before / BLOCK_LEN != line_after / BLOCK_LEN) begin
+      fail($sformatf("EPOCH read spans dump lines %0d to %0d", line_before, line_after));
+      return;
+    end
+    epoch_now = value[15:0];
+    block_now = line_before / BLOCK_LEN;
+
+    // capture, every loop frozen until it is done
+    env.write(REG_IRQ_STATUS, 32'h1 << IRQ_CAPTURE_DONE);
+    env.command(CMD_CAPTURE);
+    done = 0;
+    for (int b = 0; b < 256 && !done; b++) begin
+      env.symbols(BLOCK_LEN);
+      env.read(REG_IRQ_STATUS, value);
+      done = value[IRQ_CAPTURE_DONE];
+    end
+    if (!done) begin
+      fail("no CAPTURE_DONE within 256 blocks of the capture command in DATA");
+      return;
+    end
+    entry.done_block = dump_line(env) / BLOCK_LEN;
+    env.status(value);
+    if (!value[STATUS_SNAP_VALID]) begin
+      fail("capture in DATA done without a valid snapshot");
+      return;
+    end
+    env.read(snap_word(SNAP_HEADER_ROW, 0), value);
+    entry.block = block_now + longint'($signed(value[31:16] - epoch_now));
+
+    // pair records
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      row = 4 * (SNAP_PAIR_RECORD + p);
+      env.read(snap_word(row, 6), value);
+      if (value[11:6] != 6'(SNAP_PAIR_RECORD + p)) begin
+        fail($sformatf("pair record %0d carries id %0d", SNAP_PAIR_RECORD + p, value[11:6]));
+        return;
+      end
+      for (int r = 0; r < 3; r++) begin
+        for (int w = 0; w < SNAP_FFE_PER_ROW / 2; w++) begin
+          tap = SNAP_FFE_PER_ROW * r + 2 * w;
+          if (tap >= FFE_TAPS) break;
+          env.read(snap_word(row + r, w), value);
+          entry.ffe[p][tap] = sext(32'(value[15:0]), FFE_COEF_W);
+          entry.ffe[p][tap+1] = sext(32'(value[31:16]), FFE_COEF_W);
+        end
+      end
+      env.read(snap_word(row + 3, 0), low);
+      env.read(snap_word(row + 3, 1), value);
+      entry.agc[p] = int'(low[11:0]);
+      entry.dc[p] = sext(32'(low[27:12]), DC_W);
+      entry.mse_lt[p] = int'({value[11:0], low[31:28]});
+    end
+    note($sformatf(
+         "capture in DATA from dump block %0d to %0d, long-term MSE %0d %0d %0d %0d",
+         entry.block,
+         entry.done_block,
+         entry.mse_lt[0],
+         entry.mse_lt[1],
+         entry.mse_lt[2],
+         entry.mse_lt[3]
+         ));
+    ok = 1;
+  endtask
+
+  // Model settings: rate, channel, partitions, gears, the first precoded sample
+  // of each pair, the taps that the partner precodes with, the block's state
+  // at the capture boundary and the dump lines of the SNR window.
   task automatic write_meta(abt_env env, link_config_t cfg, logic [31:0] gears[NUM_GEARS],
-                            logic [31:0] agc_gain[NUM_PAIRS]);
+                            int dfe[NUM_PAIRS][THP_TAPS], model_state_t entry,
+                            longint snr_lines[2]);
     int    fd;
     string loops[4] = '{"echo", "next", "ffe", "dfe"};
     fd = $fopen({env.out_dir, "/link_meta.json"}, "w");
@@ -976,17 +1102,31 @@ package abt_top_tests_pkg;
     end
     $fwrite(fd, "{\n \"rate\": \"%s\",\n \"channel\": \"%s\",\n \"echo_parts\": 8,\n", cfg.rate,
             cfg.channel);
-    if (arg_int("model_block_settings", 0) != 0) begin
-      $fwrite(fd, " \"agc_gain_code\": [%0d, %0d, %0d, %0d],\n", agc_gain[0][11:0],
-              agc_gain[1][11:0], agc_gain[2][11:0], agc_gain[3][11:0]);
-      $fwrite(fd, " \"gears\": {");
-      foreach (loops[g]) begin
-        $fwrite(fd, "%s\"%s\": [%0d, %0d, %0d, %0d, %0d]", g == 0 ? "" : ", ", loops[g],
-                gears[g][4:0], 16 * gears[g][23:16], gears[g][9:5], 16 * gears[g][31:24],
-                gears[g][14:10]);
-      end
-      $fwrite(fd, "},\n");
+    $fwrite(fd, " \"ffe_main\": %0d,\n", abt_rxeq_pkg::FFE_MAIN);
+    $fwrite(fd, " \"gears\": {");
+    foreach (loops[g]) begin
+      $fwrite(fd, "%s\"%s\": [%0d, %0d, %0d, %0d, %0d]", g == 0 ? "" : ", ", loops[g],
+              gears[g][4:0], 16 * gears[g][23:16], gears[g][9:5], 16 * gears[g][31:24],
+              gears[g][14:10]);
     end
+    $fwrite(fd, "},\n \"dfe_export\": [");
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      $fwrite(fd, "%s[", p == 0 ? "" : ", ");
+      for (int k = 0; k < THP_TAPS; k++) $fwrite(fd, "%s%0d", k == 0 ? "" : ", ", dfe[p][k]);
+      $fwrite(fd, "]");
+    end
+    $fwrite(fd, "],\n \"capture\": {\"block\": %0d, \"done_block\": %0d,", entry.block,
+            entry.done_block);
+    $fwrite(fd, " \"agc_gain_code\": [%0d, %0d, %0d, %0d],", entry.agc[0], entry.agc[1],
+            entry.agc[2], entry.agc[3]);
+    $fwrite(fd, " \"dc\": [%0d, %0d, %0d, %0d],\n  \"ffe\": [", entry.dc[0], entry.dc[1],
+            entry.dc[2], entry.dc[3]);
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      $fwrite(fd, "%s[", p == 0 ? "" : ", ");
+      for (int k = 0; k < FFE_TAPS; k++) $fwrite(fd, "%s%0d", k == 0 ? "" : ", ", entry.ffe[p][k]);
+      $fwrite(fd, "]");
+    end
+    $fwrite(fd, "]},\n \"snr_lines\": [%0d, %0d],\n", snr_lines[0], snr_lines[1]);
     $fwrite(fd, " \"precode_sample\": [%0d, %0d, %0d, %0d]\n}\n", env.frontend.precode_row[0],
             env.frontend.precode_row[1], env.frontend.precode_row[2], env.frontend.precode_row[3]);
     $fclose(fd);
@@ -998,23 +1138,27 @@ package abt_top_tests_pkg;
     real rtl;
     $display("RESULTS of %s (make test), %s at %s as %s", name, cfg.channel, cfg.rate,
              cfg.slave ? "slave" : "master");
-    $display("pair  cancel NEXT dB  cancel DATA dB  slicer SNR dB  model SNR dB  symbols  errors");
+    $display(
+        "pair  cancel NEXT dB  cancel DATA dB  slicer SNR dB  model SNR dB  difference dB  symbols  errors");
     for (int p = 0; p < NUM_PAIRS; p++) begin
       rtl = env.sink.snr_db(p);
       if (model_snr.size() == NUM_PAIRS) begin
-        $display("%4d  %14.2f  %14.2f  %13.2f  %12.2f  %7d  %6d", p, cancel_next[p],
-                 cancel_data[p], rtl, model_snr[p], env.sink.checked[p], env.sink.errors[p]);
-        if (rtl < model_snr[p] - 0.5) begin
+        $display("%4d  %14.2f  %14.2f  %13.2f  %12.2f  %13.2f  %7d  %6d", p, cancel_next[p],
+                 cancel_data[p], rtl, model_snr[p], rtl - model_snr[p], env.sink.checked[p],
+                 env.sink.errors[p]);
+        if (rtl < model_snr[p] - MODEL_SNR_TOLERANCE_DB
+            || rtl > model_snr[p] + MODEL_SNR_TOLERANCE_DB) begin
           fail($sformatf(
-               "pair %0d: slicer SNR %0.2f dB, model %0.2f dB, allowed 0.5 dB below",
+               "pair %0d: slicer SNR %0.2f dB, model %0.2f dB, more than %0.1f dB apart",
                p,
                rtl,
-               model_snr[p]
+               model_snr[p],
+               MODEL_SNR_TOLERANCE_DB
                ));
         end
       end else begin
-        $display("%4d  %14.2f  %14.2f  %13.2f  %12s  %7d  %6d", p, cancel_next[p], cancel_data[p],
-                 rtl, "-", env.sink.checked[p], env.sink.errors[p]);
+        $display("%4d  %14.2f  %14.2f  %13.2f  %12s  %13s  %7d  %6d", p, cancel_next[p],
+                 cancel_data[p], rtl, "-", "-", env.sink.checked[p], env.sink.errors[p]);
       end
     end
     $display("TX symbols checked: %0d bypassed, %0d precoded, %0d silent, %0d wrong",
