@@ -657,6 +657,8 @@ package abt_top_tests_pkg;
     logic   [31:0] deskew;
     logic   [31:0] gears          [NUM_GEARS];
     logic   [31:0] agc_gain       [NUM_PAIRS];
+    logic   [31:0] agc_target;
+    logic   [31:0] limit;
     model_state_t  entry;
     longint        snr_lines      [2];
     bit            ok;
@@ -857,6 +859,8 @@ package abt_top_tests_pkg;
 
     // model of the same algorithm on the recorded samples
     if (cfg.compare_model && have_entry) begin
+      env.read(REG_AGC, agc_target);
+      env.read(REG_LIMIT, limit);
       foreach (agc_gain[p]) begin
         if (agc_gain[p][AGC_W-1:0] != AGC_W'(entry.agc[p])) begin
           fail($sformatf(
@@ -867,7 +871,7 @@ package abt_top_tests_pkg;
                ));
         end
       end
-      write_meta(env, cfg, gears, dfe, entry, snr_lines);
+      write_meta(env, cfg, gears, agc_target[11:0], limit[23:16], dfe, entry, snr_lines);
       report = env.run_model(dump, {env.out_dir, "/link_meta.json"});
       if (!json_reals(report, "model_snr_db", model_snr) || model_snr.size() != NUM_PAIRS) begin
         fail("model report has no model_snr_db");
@@ -1091,10 +1095,13 @@ package abt_top_tests_pkg;
   // of each pair, the taps that the partner precodes with, the block's state
   // at the capture boundary and the dump lines of the SNR window.
   task automatic write_meta(abt_env env, link_config_t cfg, logic [31:0] gears[NUM_GEARS],
+                            logic [11:0] agc_target, logic [7:0] agc_blocks,
                             int dfe[NUM_PAIRS][THP_TAPS], model_state_t entry,
                             longint snr_lines[2]);
     int    fd;
-    string loops[4] = '{"echo", "next", "ffe", "dfe"};
+    string loops[5] = '{"echo", "next", "ffe", "dfe", "agc"};
+    gear_e gear_of[5] = '{GEAR_ECHO, GEAR_NEXT, GEAR_FFE, GEAR_DFE, GEAR_AGC};
+    int    g;
     fd = $fopen({env.out_dir, "/link_meta.json"}, "w");
     if (fd == 0) begin
       fail("cannot write the model settings");
@@ -1102,10 +1109,13 @@ package abt_top_tests_pkg;
     end
     $fwrite(fd, "{\n \"rate\": \"%s\",\n \"channel\": \"%s\",\n \"echo_parts\": 8,\n", cfg.rate,
             cfg.channel);
-    $fwrite(fd, " \"ffe_main\": %0d,\n", abt_rxeq_pkg::FFE_MAIN);
+    $fwrite(fd, " \"role\": \"%s\",\n \"ffe_main\": %0d,\n", cfg.slave ? "slave" : "master",
+            abt_rxeq_pkg::FFE_MAIN);
+    $fwrite(fd, " \"agc_target\": %0d,\n \"agc_blocks\": %0d,\n", agc_target, agc_blocks);
     $fwrite(fd, " \"gears\": {");
-    foreach (loops[g]) begin
-      $fwrite(fd, "%s\"%s\": [%0d, %0d, %0d, %0d, %0d]", g == 0 ? "" : ", ", loops[g],
+    foreach (loops[i]) begin
+      g = int'(gear_of[i]);
+      $fwrite(fd, "%s\"%s\": [%0d, %0d, %0d, %0d, %0d]", i == 0 ? "" : ", ", loops[i],
               gears[g][4:0], 16 * gears[g][23:16], gears[g][9:5], 16 * gears[g][31:24],
               gears[g][14:10]);
     end
