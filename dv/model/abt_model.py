@@ -51,7 +51,11 @@ DEFAULT_GEARS = {
 
 # STATE LENGTHS IN BLOCKS OF THE MODEL'S OWN LINK
 # ECHO and NEXT follow their gears, and TIMING lasts the timing gear schedule.
-SCHEDULE = [("ECHO", 512), ("NEXT", 1024), ("TIMING", 384), ("EQ", 960), ("EXCHANGE", 16), ("DATA", 256)]
+# EQ is left at the first block end where every pair's MSE is below the
+# threshold, and times out at the block limit.
+LIMIT_BLOCKS = 4096  # LIMIT.BLOCKS after reset
+MSE_THRESH_EQ = 0x0A00 / 65536  # MSE_THRESH.EQ after reset, u0.16
+SCHEDULE = [("ECHO", 512), ("NEXT", 1024), ("TIMING", 384), ("EQ", LIMIT_BLOCKS), ("EXCHANGE", 16), ("DATA", 256)]
 DEFAULT_SCHEDULE = {"5g": SCHEDULE, "2g5": SCHEDULE}
 
 # The canceller error reaches the error FFT in s11.4, 16 times its ADC value,
@@ -338,25 +342,38 @@ def schedule_states(schedule):
 
 
 def simulate_link(
-    channel, schedule, seed=1, gears=None, echo_parts=None, noise=True, aided=False, agc_target=None, **chain_args
+    channel,
+    schedule,
+    seed=1,
+    gears=None,
+    echo_parts=None,
+    noise=True,
+    aided=False,
+    agc_target=None,
+    eq_threshold=MSE_THRESH_EQ,
+    **chain_args,
 ):
     """Trains and runs the model over its own cable plant, as a master.
 
-    The partner precodes DATA with the model's exported DFE taps. With aided
-    set, the equalizer trains on the partner's known PAM2 levels instead of its
-    own decisions. Returns a dict with the chain, the inputs it saw (states,
-    adc, dac), the echo and NEXT component (xtalk), the partner's PAM16 codes,
-    the partner's training level at the ADC sample of its main cursor (cursor,
-    zero where none) and the sample of the first precoded symbol per pair.
+    EQ lasts at most its length in the schedule and ends at the first block end
+    at which every pair's short-term MSE is below eq_threshold (None keeps the
+    full length). A link whose EQ times out stops there, as the block falls
+    back, and the result has eq_timeout set. The partner precodes DATA with the
+    model's exported DFE taps. With aided set, the equalizer trains on the
+    partner's known PAM2 levels instead of its own decisions. Returns a dict
+    with the chain, the inputs it saw (states, adc, dac), the echo and NEXT
+    component (xtalk), the partner's PAM16 codes, the partner's training level
+    at the ADC sample of its main cursor (cursor, zero where none), the sample
+    of the first precoded symbol per pair and the EQ length in blocks.
     """
     rng = np.random.default_rng(seed)
     states = schedule_states(schedule)
     total = len(states)
-    data_start = int(np.argmax(states == ST_DATA)) if np.any(states == ST_DATA) else total
     if agc_target is None:
         agc_target = AGC_TARGETS.get((channel.name, channel.rate), AGC_TARGET_RESET)
 
-    # local transmitter: PAM2 in training, precoded PAM16 in DATA
+    # Signals for the longest schedule. Every state from TIMING to EXCHANGE
+    # sends PAM2 both ways, so a shorter EQ keeps a prefix of them.
     train = rng.choice([-1, 1], size=(NUM_PAIRS, total)) * abt_rxeq.TRAIN_LEVEL
     local_codes = rng.integers(0, 16, size=(NUM_PAIRS, total))
     local = np.where(np.isin(states, (ST_AGC, ST_ECHO, ST_NEXT) + PARTNER_TRAINS), train, 0.0)
@@ -367,40 +384,73 @@ def simulate_link(
     partner = (partner * (1 << abt_thp.DAC_FRAC)).astype(np.int64)
     partner_codes = rng.integers(0, 16, size=(NUM_PAIRS, total))
     noise_samples = channel.noise(seed + 1000, total) if noise else None
-
     chain = ReceiveChain(channel.rate, echo_parts, gears, agc_target=agc_target, **chain_args)
-    first_sample = [data_start + channel.delay[p] + THROUGH_CURSOR for p in range(NUM_PAIRS)]
-    cursor = np.zeros((NUM_PAIRS, total))
-    for p in range(NUM_PAIRS):
-        lag = channel.delay[p] + THROUGH_CURSOR
-        cursor[p, lag:] = np.where(partner[p, : total - lag] != 0, partner_train[p, : total - lag], 0)
-        cursor[p, first_sample[p] :] = 0
-    data_mode = precode_mask(first_sample, chain.main, total)
-    reference = training_reference(cursor, chain.main) if aided else None
 
-    # training, then precoders from the exported taps
-    adc, xtalk = channel.adc(local[:, :data_start], partner[:, :data_start], noise_samples)
-    ref = None if reference is None else reference[:, :data_start]
-    chain.run(adc, local[:, :data_start], states[:data_start], data_mode[:, :data_start], ref)
-    if data_start < total:
-        taps = abt_thp.coef_to_int(chain.exported)
+    def inputs(states):
+        data_start = int(np.argmax(states == ST_DATA)) if np.any(states == ST_DATA) else len(states)
+        first_sample = [data_start + channel.delay[p] + THROUGH_CURSOR for p in range(NUM_PAIRS)]
+        length = len(states)
+        cursor = np.zeros((NUM_PAIRS, length))
         for p in range(NUM_PAIRS):
-            pre_partner = abt_thp.Precoder(taps[p])
-            partner[p, data_start:] = pre_partner.run(abt_thp.level_of_code(partner_codes[p, data_start:]))
-            pre_local = abt_thp.Precoder(taps[p])
-            local[p, data_start:] = pre_local.run(abt_thp.level_of_code(local_codes[p, data_start:]))
-        adc, xtalk = channel.adc(local, partner, noise_samples)
-        chain.run(adc[:, data_start:], local[:, data_start:], states[data_start:], data_mode[:, data_start:])
-    return {
+            lag = channel.delay[p] + THROUGH_CURSOR
+            cursor[p, lag:] = np.where(partner[p, : length - lag] != 0, partner_train[p, : length - lag], 0)
+            cursor[p, first_sample[p] :] = 0
+        data_mode = precode_mask(first_sample, chain.main, length)
+        reference = training_reference(cursor, chain.main) if aided else None
+        return data_start, first_sample, cursor, data_mode, reference
+
+    # training, block by block for the EQ exit
+    data_start, first_sample, cursor, data_mode, reference = inputs(states)
+    adc, xtalk = channel.adc(local[:, :data_start], partner[:, :data_start], noise_samples)
+    eq_blocks = 0
+    timeout = False
+    m = 0
+    while m * BLOCK < data_start:
+        s = slice(m * BLOCK, (m + 1) * BLOCK)
+        state = int(states[m * BLOCK])
+        chain.process_block(adc[:, s], local[:, s], state, data_mode[:, s], None if reference is None else reference[:, s])
+        m += 1
+        if state != ST_EQ:
+            continue
+        eq_blocks += 1
+        leaving = eq_threshold is not None and np.all(chain.eq.mse < eq_threshold)
+        still_eq = m * BLOCK < len(states) and states[m * BLOCK] == ST_EQ
+        if leaving and still_eq:
+            # the rest of the schedule follows this block end
+            after = int(np.argmax((states[m * BLOCK :] != ST_EQ))) + m * BLOCK
+            states = np.concatenate([states[: m * BLOCK], states[after:]])
+            total = len(states)
+            data_start, first_sample, cursor, data_mode, reference = inputs(states)
+        elif not leaving and eq_threshold is not None and not still_eq:
+            timeout = True
+            break
+    result = {
         "chain": chain,
-        "states": states,
+        "states": states[: m * BLOCK],
         "adc": adc,
-        "dac": local,
+        "dac": local[:, : m * BLOCK],
         "xtalk": xtalk,
         "partner_codes": partner_codes,
         "cursor": cursor,
         "first_sample": first_sample,
+        "eq_blocks": eq_blocks,
+        "eq_timeout": timeout,
     }
+    if timeout or data_start >= total:
+        return result
+
+    # precoders from the exported taps
+    local, partner, partner_codes = local[:, :total], partner[:, :total], partner_codes[:, :total]
+    taps = abt_thp.coef_to_int(chain.exported)
+    for p in range(NUM_PAIRS):
+        pre_partner = abt_thp.Precoder(taps[p])
+        partner[p, data_start:] = pre_partner.run(abt_thp.level_of_code(partner_codes[p, data_start:]))
+        pre_local = abt_thp.Precoder(taps[p])
+        local[p, data_start:] = pre_local.run(abt_thp.level_of_code(local_codes[p, data_start:total]))
+    adc, xtalk = channel.adc(local, partner, noise_samples)
+    chain.run(adc[:, data_start:], local[:, data_start:], states[data_start:], data_mode[:, data_start:])
+    result.update(states=states, adc=adc, dac=local, xtalk=xtalk, partner_codes=partner_codes)
+    return result
 
 
 def precode_mask(first_sample, main, total):

@@ -10,6 +10,9 @@ import abt_thp as thp
 
 SCHEDULE = model.DEFAULT_SCHEDULE
 
+# EQ of a fixed 960 blocks, without the exit on the MSE threshold
+FIXED_EQ = [(name, 960 if name == "EQ" else blocks) for name, blocks in model.SCHEDULE]
+
 # equalizer input range of +-256 levels instead of the specified +-64
 WIDE_INPUT = {"eq_limit": 64.0}
 
@@ -41,6 +44,9 @@ def second_half(blocks):
 
 def check_link(link):
     chain, channel = link["chain"], link["channel"]
+    mse_db = np.round(10 * np.log10(np.maximum(chain.eq.mse, 1e-12)), 1)
+    print(f"{link['name']} {link['rate']} (FFE main tap {chain.main}): EQ {link['eq_blocks']} blocks, MSE {mse_db} dB")
+    assert not link["eq_timeout"], f"EQ not left within {link['eq_blocks']} blocks, MSE {mse_db} dB"
     data = chain.blocks_in(model.ST_DATA)
     errors, checked = partner_errors(chain, channel, link["partner_codes"], second_half(data))
     snr = chain.snr_db(second_half(data))
@@ -60,8 +66,9 @@ def check_link(link):
         assert np.all(cancel >= 50.0)
 
 
-def run_link(name, rate, aided=True, **options):
+def run_link(name, rate, aided=True, schedule=None, **options):
     channel = plant.Channel(name, rate)
-    result = model.simulate_link(channel, SCHEDULE[rate], seed=3, aided=aided, **options)
+    schedule = SCHEDULE[rate] if schedule is None else schedule
+    result = model.simulate_link(channel, schedule, seed=3, aided=aided, **options)
     result.update(name=name, rate=rate, channel=channel)
     return result
