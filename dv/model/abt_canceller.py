@@ -87,6 +87,7 @@ class SpectralCanceller:
         self.mu_next = 0.0
         self.adapt_echo = False
         self.adapt_next = False
+        self.frozen_rx = np.zeros(NUM_PAIRS, dtype=bool)  # receive pairs frozen by the sequencer
 
     # TIME-DOMAIN VIEW
     def taps(self, rx, part):
@@ -164,7 +165,7 @@ class SpectralCanceller:
         return out
 
     def _update(self, scaled_err, idle):
-        mask = self.adapting() & ~idle
+        mask = self.adapting() & ~idle & ~self.frozen_rx[:, None]
         for _, rx, part, _ in self.in_flight:
             mask[rx, part] = False
         mu = np.where(self.echo_mask, self.mu_echo, self.mu_next) * mask

@@ -75,6 +75,8 @@ AGC_MAX = 8.0
 AGC_TARGET_ONE = 256  # u4.8
 AGC_TARGET_RESET = 0x200
 AGC_BLOCKS = 32  # agc_blocks after reset
+MSE_JUMP = 0x0800 / 65536  # MSE_THRESH.JUMP after reset, u0.16
+HOLD_BLOCKS = 8  # FREEZE.HOLD after reset
 FFE_TAP_FRAC = 14  # s1.14
 
 # mean magnitude of the equalizer input that puts pair A's main tap at 1.0
@@ -129,6 +131,8 @@ class ReceiveChain:
         role="master",
         dfe_export=None,
         capture=None,
+        mse_jump=MSE_JUMP,
+        hold_blocks=HOLD_BLOCKS,
         eq_limit=abt_rxeq.EQ_LIMIT,
         ffe_limit=abt_rxeq.FFE_LIMIT,
         **canceller_args,
@@ -142,6 +146,8 @@ class ReceiveChain:
         self.eq = abt_rxeq.Equalizer(adaptation, ffe_limit=ffe_limit)
         self.eq_limit = eq_limit
         self.main = adaptation.main
+        self.mse_jump = mse_jump
+        self.eq.hold_blocks = hold_blocks
         self.gears = dict(DEFAULT_GEARS)
         self.gears.update(gears or {})
         self.role = role
@@ -247,6 +253,9 @@ class ReceiveChain:
         eq.mu_dfe = 2.0 ** -self._shift("dfe")
         # a running timing loop pins pair A's main tap
         eq.pinned[0] = slave and state not in (ST_IDLE, ST_SILENT)
+        # in DATA a jump of the MSE over its long-term value freezes the pair
+        eq.jump_margin = self.mse_jump if state == ST_DATA else None
+        canc.frozen_rx = eq.frozen.copy()
         self.equalizing = state in PARTNER_TRAINS + (ST_DATA, ST_RESTORE) or listening
 
     def _pipe_restart(self):
@@ -604,6 +613,7 @@ def run_dump(dump_path, meta_path):
     if chain.agc_at_capture is not None:
         report["model_agc_gain_code"] = np.round(chain.agc_at_capture * AGC_CODE_ONE).astype(int).tolist()
     report["ffe_main"] = chain.main
+    report["model_frozen_symbols"] = chain.eq.frozen_symbols.tolist()
     report["dfe_export"] = abt_thp.coef_to_int(chain.exported).tolist()
     return report
 

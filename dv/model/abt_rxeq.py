@@ -15,6 +15,8 @@ FFE_LIMIT = 2.0  # s1.14 taps
 DFE_LIMIT = 8.0  # s3.10 taps
 OUT_LIMIT = 128.0  # s7.11 y and z
 PAM16_POWER = 85.0  # mean square of the levels -15..15
+MSE_SHIFT = 7  # short-term MSE, about 128 symbols
+MSE_LT_SHIFT = 13  # long-term MSE, about 8192 symbols
 
 # An error reaches the FFE output 10 symbols and the DFE output 6 symbols after its own.
 FFE_LMS_DELAY = 10
@@ -81,6 +83,12 @@ class Equalizer:
         self.adapt_ffe = False
         self.adapt_dfe = False
         self.pinned = np.zeros(NUM_PAIRS, dtype=bool)  # main tap held at 1.0
+        # MSE jump freeze of the sequencer note, off unless a margin is set
+        self.jump_margin = None
+        self.hold_blocks = 8
+        self.frozen = np.zeros(NUM_PAIRS, dtype=bool)
+        self.hold = np.zeros(NUM_PAIRS, dtype=int)
+        self.frozen_symbols = np.zeros(NUM_PAIRS, dtype=int)
         self.restart()
 
     def restart(self):
@@ -93,6 +101,8 @@ class Equalizer:
         self.dfe_pending = np.zeros((self.adaptation.dfe_delay, NUM_PAIRS, DFE_TAPS))
         self.mse = np.zeros(NUM_PAIRS)
         self.mse_lt = np.zeros(NUM_PAIRS)
+        self.frozen = np.zeros(NUM_PAIRS, dtype=bool)
+        self.hold = np.zeros(NUM_PAIRS, dtype=int)
 
     def load_ffe(self, taps):
         self.ffe = np.array(taps, dtype=float)
@@ -114,8 +124,12 @@ class Equalizer:
         dec = np.zeros((NUM_PAIRS, count))
         err = np.zeros((NUM_PAIRS, count))
         free_main = ~self.pinned
+        triggered = np.zeros(NUM_PAIRS, dtype=bool)
+        alpha = 2.0**-MSE_SHIFT
+        alpha_lt = 2.0**-MSE_LT_SHIFT
 
         for n in range(count):
+            running = ~self.frozen
             # delayed lms updates land
             slot_f = self.count % self.adaptation.ffe_delay
             slot_d = self.count % self.adaptation.dfe_delay
@@ -144,28 +158,36 @@ class Equalizer:
                 first = self.ffe_per_phase * phase
                 taps = slice(first, first + self.ffe_per_phase)
                 clip = self.adaptation.err_clip
-                step = -self.mu_ffe * np.clip(e_n, -clip, clip)[:, None] * window[:, taps]
+                step = -self.mu_ffe * (np.clip(e_n, -clip, clip) * running)[:, None] * window[:, taps]
                 if first <= self.main < first + self.ffe_per_phase:
                     step[:, self.main - first] *= free_main
                 self.ffe_pending[slot_f][:, taps] = step
             if self.adapt_dfe:
                 first = self.dfe_per_phase * phase
                 taps = slice(first, first + self.dfe_per_phase)
-                step = self.mu_dfe * (e_n * ~mode)[:, None] * np.sign(self.past[:, taps])
+                step = self.mu_dfe * (e_n * ~mode * running)[:, None] * np.sign(self.past[:, taps])
                 self.dfe_pending[slot_d][:, taps] = step
             self.count += 1
 
             self.past = np.concatenate([d_n[:, None], self.past[:, :-1]], axis=1)
             soft[:, n], dec[:, n], err[:, n] = s_n, d_n, e_n
 
+            # short- and long-term MSE of the clipped error, the long-term one
+            # held while the pair is frozen, and the jump that freezes a pair
+            square = np.minimum(e_n**2, 1.0)
+            self.mse += (square - self.mse) * alpha
+            self.mse_lt = np.where(running, self.mse_lt + (square - self.mse_lt) * alpha_lt, self.mse_lt)
+            self.frozen_symbols += self.frozen
+            if self.jump_margin is not None:
+                jump = self.mse > self.mse_lt + self.jump_margin
+                triggered |= jump
+                self.frozen |= jump
+
         self.history = xbuf[:, -(FFE_TAPS - 1) :].copy()
 
-        # short- and long-term mse of the clipped error
-        square = np.minimum(err**2, 1.0)
-        for name, shift in (("mse", 7), ("mse_lt", 13)):
-            alpha = 2.0**-shift
-            weights = alpha * (1 - alpha) ** np.arange(count - 1, -1, -1)
-            setattr(self, name, (1 - alpha) ** count * getattr(self, name) + square @ weights)
+        # a pair stays frozen until hold_blocks block ends pass without a jump
+        self.hold = np.where(triggered, self.hold_blocks, np.maximum(self.hold - 1, 0))
+        self.frozen = self.hold > 0
         return soft, dec, err
 
     def idle(self, samples):

@@ -10,9 +10,6 @@ import abt_thp as thp
 
 SCHEDULE = model.DEFAULT_SCHEDULE
 
-# EQ of a fixed 960 blocks, without the exit on the MSE threshold
-FIXED_EQ = [(name, 960 if name == "EQ" else blocks) for name, blocks in model.SCHEDULE]
-
 # equalizer input range of +-256 levels instead of the specified +-64
 WIDE_INPUT = {"eq_limit": 64.0}
 
