@@ -19,8 +19,8 @@ package abt_top_tests_pkg;
 
   // Block state at a capture boundary, read back through the snapshot window
   typedef struct {
-    longint block;  // dump block of the capture boundary
-    longint done_block;  // first dump block after the capture ended
+    longint block;                     // dump block of the capture boundary
+    longint done_block;                // first dump block after the capture ended
     int     ffe[NUM_PAIRS][FFE_TAPS];
     int     agc[NUM_PAIRS];
     int     dc[NUM_PAIRS];
@@ -641,31 +641,31 @@ package abt_top_tests_pkg;
   endfunction
 
   task automatic link(abt_env env, string name, link_config_t cfg);
-    int            exported       [NUM_PAIRS] [THP_TAPS];
-    int            dfe            [NUM_PAIRS] [THP_TAPS];
-    real           cancel_next    [NUM_PAIRS];
-    real           cancel_data    [NUM_PAIRS];
-    real           model_snr      [        $];
-    int            lags           [NUM_PAIRS];
-    int            deskewed       [NUM_PAIRS];
-    int            max_lag;
-    longint        block_cycles;
-    longint        state_cycles;
-    longint        first_precoded;
-    longint        ended;
-    logic   [31:0] value;
-    logic   [31:0] deskew;
-    logic   [31:0] gears          [NUM_GEARS];
-    logic   [31:0] agc_gain       [NUM_PAIRS];
-    logic   [31:0] agc_target;
-    logic   [31:0] limit;
-    model_state_t  entry;
-    longint        snr_lines      [2];
-    bit            ok;
-    bit            have_entry;
-    int            fd;
-    string         dump;
-    string         report;
+    int                  exported       [NUM_PAIRS] [THP_TAPS];
+    int                  dfe            [NUM_PAIRS] [THP_TAPS];
+    real                 cancel_next    [NUM_PAIRS];
+    real                 cancel_data    [NUM_PAIRS];
+    real                 model_snr      [        $];
+    int                  lags           [NUM_PAIRS];
+    int                  deskewed       [NUM_PAIRS];
+    int                  max_lag;
+    longint              block_cycles;
+    longint              state_cycles;
+    longint              first_precoded;
+    longint              ended;
+    logic         [31:0] value;
+    logic         [31:0] deskew;
+    logic         [31:0] gears          [NUM_GEARS];
+    logic         [31:0] agc_gain       [NUM_PAIRS];
+    logic         [31:0] agc_target;
+    logic         [31:0] limit;
+    model_state_t        entry;
+    longint              snr_lines      [        2];
+    bit                  ok;
+    bit                  have_entry;
+    int                  fd;
+    string               dump;
+    string               report;
 
     block_cycles   = (cfg.rate == "5g") ? 64 : 128;
     state_cycles   = 4100 * block_cycles;
@@ -1069,7 +1069,7 @@ package abt_top_tests_pkg;
           tap = SNAP_FFE_PER_ROW * r + 2 * w;
           if (tap >= FFE_TAPS) break;
           env.read(snap_word(row + r, w), value);
-          entry.ffe[p][tap] = sext(32'(value[15:0]), FFE_COEF_W);
+          entry.ffe[p][tap]   = sext(32'(value[15:0]), FFE_COEF_W);
           entry.ffe[p][tap+1] = sext(32'(value[31:16]), FFE_COEF_W);
         end
       end
