@@ -122,13 +122,19 @@ Equalizer and AGC
 The equalizer follows the receive equalizer note in floating point. The AGC
 output ``x`` is a quarter of the level, and the FFE output is
 ``y = 4 sum c_k x(n-k)``, saturated to +-128. The FFE starts as a unit impulse
-at tap 6, and ``y(n)`` decides the symbol whose main sample is ``x(n-6)``.
-Both LMS loops are decimated. In phase ``n mod 8`` the FFE updates four taps
-(``c_k -= 2^-mu e x(n-k)`` with ``e`` clipped to [-2, 2)) and the DFE three
-(``b_k += 2^-mu e sign(a(n-k))``). An update reaches the FFE output 10 symbols
-and the DFE output 6 symbols after the symbol whose error it uses. FFE taps
-saturate at +-2 and DFE taps at +-8. Errors are the soft value minus the
-decision, and the training decision is the PAM2 decision of ``z``.
+at the main tap, which the note puts at 10, and ``y(n)`` decides the symbol
+whose main sample is ``x(n - main)``. Both LMS loops are decimated. In phase
+``n mod 8`` the FFE updates four taps (``c_k -= 2^-mu e x(n-k)`` with ``e``
+clipped to [-2, 2)) and the DFE three (``b_k += 2^-mu e sign(a(n-k))``). An
+update reaches the FFE output 10 symbols and the DFE output 6 symbols after the
+symbol whose error it uses. FFE taps saturate at +-2 and DFE taps at +-8.
+Errors are the soft value minus the decision, and the training decision is the
+PAM2 decision of ``z``.
+
+The main tap, the number of LMS phases, the two update delays and the error
+clip are the fields of ``abt_rxeq.Adaptation``, so that another start-up or
+LMS schedule can be run against the specified one. ``abt_rxeq.SPECIFIED``
+holds the values above, and every model test uses it unless it says otherwise.
 
 The loops run as the control word of the sequencer note gives them:
 
@@ -166,13 +172,23 @@ The loops run as the control word of the sequencer note gives them:
      - yes
      - stopped by the export
    * - DATA
-     -
+     - slow
      -
      - tracking
      - no (modulo mode)
 
-Entry to LISTEN or AGC resets the FFE to the unit impulse and the DFE and MSE
-to zero. Entry to EXCHANGE exports the DFE taps, which the partner then uses
+The DC estimate has a time constant of 4,096 symbols while it is acquired and
+65,536 symbols in DATA, as in the converter note. Entry to LISTEN or AGC resets
+the FFE to the unit impulse and the DFE and MSE to zero.
+
+The MSE averages follow the equalizer note symbol by symbol (``e`` clipped to
+magnitudes below 1, 2^-7 and 2^-13), and the long-term one holds while its pair
+is frozen. In DATA a pair freezes, as the sequencer note gives it, once its
+short-term MSE exceeds its long-term MSE by the reset value of
+``MSE_THRESH.JUMP`` (0.031 squared levels). Its FFE, DFE and canceller updates
+then stop until ``FREEZE.HOLD`` (8) block ends have passed without a new jump.
+The model takes the freeze in the equalizer's own time, without the few cycles
+that the sequencer adds, and has no clip freeze and no freeze limit. Entry to EXCHANGE exports the DFE taps, which the partner then uses
 as its precoder. In a slave, pair A keeps its main tap at 1.0 in every state
 but IDLE and SILENT, because its timing loop is running. The model has no
 timing loop, because it works on samples taken after the phase was chosen.
@@ -217,8 +233,12 @@ DATA. The model's defaults are the register reset values:
      - not used
 
 The model's own link runs as a master, with ECHO 512 blocks, NEXT 1,024,
-TIMING 384, EQ 960, EXCHANGE 16 and DATA 256. The partner sends PAM2 in TIMING,
-EQ and EXCHANGE and precodes DATA with the model's exported taps.
+TIMING 384, EXCHANGE 16 and DATA 256. EQ ends as the sequencer ends it, at the
+first block end where the short-term MSE of every pair is below the reset value
+of ``MSE_THRESH.EQ`` (-14.1 dB), and times out after the reset value of
+``LIMIT.BLOCKS`` (4,096 blocks). A link that times out stops there, because the
+block would fall back to full training. The partner sends PAM2 in TIMING, EQ
+and EXCHANGE and precodes DATA with the model's exported taps.
 
 Channels
 --------
@@ -364,38 +384,66 @@ runs are written.
      - channel name, for the cancellation measurement and for the AGC target
        when ``agc_target`` is not given
    * - ``agc_gain_code``
-     - the four AGC gain codes (u3.9) that the block reached, held by the model
-       from the start
+     - four AGC gain codes (u3.9), held by the model from the start instead of
+       its own AGC
    * - ``dfe_export``
      - the block's exported DFE taps (4 x 24, s3.10), which the model takes as
        its own export on entry to EXCHANGE
-   * - ``ffe_data``
-     - the block's FFE taps (4 x 32, s1.14) in the first cycle of DATA, loaded
-       into the model's FFE on entry to DATA
+   * - ``capture``
+     - the block's state at a capture boundary: ``block`` (the dump block of
+       the boundary), ``done_block`` (the first block after the capture ended),
+       ``ffe`` (4 x 32, s1.14), ``agc_gain_code`` and ``dc`` (s11.4)
+   * - ``snr_lines``
+     - the dump lines ``[first, end)`` of the testbench's own SNR window on the
+       RX strobe
    * - ``aided``
      - train on the partner levels of columns 18 to 21 instead of decisions
    * - ``ffe_main``
-     - FFE main tap, 6 unless given
+     - FFE main tap, 10 unless given
+
+The partner precodes with the taps that the block exported. A model trained on
+its own from the same samples ends with other DFE taps and another FFE, and in
+DATA its FFE must then move to the block's precoder through decisions that are
+already wrong, which leaves every pair near 24 dB. Decision-directed training
+is also chaotic, so even with the right export two runs of one algorithm end
+some dB apart on the 100 m channel. The model therefore takes the block's own
+state where the ports and registers show it:
+
+* the exported DFE taps, read from ``DFE_TAP`` at the start of EXCHANGE, which
+  are also the partner's precoder,
+* the FFE taps, AGC gains and DC offsets of a snapshot. The testbench gives
+  ``CMD.CAPTURE`` as DATA is entered, waits for ``IRQ_STATUS.CAPTURE_DONE``
+  and reads the four pair records and the header through the snapshot window,
+* the dump block of the capture boundary, from the header epoch and one read of
+  ``EPOCH`` that starts and ends within one dump block.
+
+Every loop of the block is frozen from the capture boundary until the capture
+is done, and the model freezes its own loops over the same blocks. Its
+cancellers and DC estimate take the freeze at the boundary block. Its
+equalizer takes it, together with the captured FFE taps and AGC gains, five
+blocks earlier at 5G and three at 2.5G, because that is where the samples are
+that the block's equalizer is working on at the boundary (canceller sum, AGC
+and FFE latency of the unit notes). The cancellers are the model's own,
+trained on the same samples.
 
 The report gives, per pair, the model's slicer SNR and, with soft values in the
-dump, the block's own slicer SNR, both over the second half of DATA. The
-requirement is that the block's SNR lies within 0.5 dB of the model's. With a
-channel name it also gives the cancellation (echo and NEXT power over the power
-left after cancellation, over the last 16 blocks of NEXT and of DATA). Slicer
-SNR is 85 (the mean square of the PAM16 levels) over the mean squared slicer
-error. The report also lists the model's final AGC codes and exported DFE
+dump, the block's own slicer SNR from the dump. With ``snr_lines`` both cover
+the testbench's SNR window, the model's moved back by the receive latency of
+the unit notes. Without it both cover the second half of DATA. Slicer SNR is 85
+(the mean square of the PAM16 levels) over the mean squared slicer error. With
+a channel name the report also gives the cancellation (echo and NEXT power over
+the power left after cancellation, over the last 16 blocks of NEXT and of
+DATA). It also lists the AGC codes in use at the end, the model's own AGC codes
+at the capture (``model_agc_gain_code``), the main tap and the exported DFE
 taps.
 
-Note that the partner precodes with the taps that the block exported. A model
-trained on its own from the same samples ends with other DFE taps and another
-FFE, and in DATA its FFE must then move to the block's precoder through
-decisions that are already wrong. Decision-directed training is also chaotic:
-the receive equalizer note finds 3 dB per pair between runs of one algorithm
-on the 100 m channel at 5G. For the 0.5 dB comparison the model should
-therefore start DATA in the block's own state, given by ``agc_gain_code``,
-``dfe_export`` and ``ffe_data``. Without these keys the report gives the model
-trained on its own. ``test_dump_replay.py`` replays a run in port framing with
-that state and gets each pair's SNR within 0.1 dB of the run itself.
+The link tests pass the programmed gears, AGC target and length, role, the main
+tap of the equalizer package, the exported taps, the captured state and the SNR
+window. They check that the AGC gains of the snapshot equal the ``PAIR_AGC_GAIN``
+registers, and that each pair's slicer SNR, as the testbench measures it, lies
+within 0.5 dB of the model's on either side. ``test_dump_replay.py`` replays a
+run of the model in port framing with its state at DATA entry and gets each
+pair's SNR within 0.1 dB of the run itself.
 
 Results
 -------
@@ -436,72 +484,150 @@ We read the 2 LSB of the requirement in ADC LSB, the unit of the samples that
 the estimate cancels, because the estimate's own LSB changes from block to
 block with the output shift.
 
-The link runs check that the PAM16 error count over the second half of DATA
-(8,192 symbols per pair) matches the measured SNR, that no pair is at 24.1 dB
-(the SNR of decisions that do not follow the partner), and on the 100 m channel
-that cancellation in DATA reaches 50 dB. ``model_link_specified`` and
+Slicer SNR against the block
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The link tests compare the block's slicer SNR with the model replayed from the
+block's captured state, as described above. The RTL has its FFE main tap at 6,
+and the testbench passes that value to the model. Each cell gives the block's
+SNR, the model's SNR and their difference, in dB.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test (``make test``)
+     - Pair 0
+     - Pair 1
+     - Pair 2
+     - Pair 3
+   * - ``top_link_master_2g5_s1``, 100 m, 2.5G
+     - 33.65, 33.53, +0.12
+     - 31.62, 31.60, +0.02
+     - 32.83, 32.80, +0.03
+     - 33.91, 33.94, -0.03
+   * - ``top_model_short_5g_s1``, 10 m, 5G
+     - 34.07, 34.01, +0.06
+     - 33.04, 33.05, -0.01
+     - 37.54, 37.49, +0.05
+     - 36.76, 37.07, -0.31
+
+Every pair is within the 0.5 dB of the requirement. The 100 m link at 5G does
+not reach DATA yet, so it has no figures. ``top_link_master_2g5_s1`` fails on
+its symbol errors (see the known issues). The model makes its largest slicer
+errors in the same short bursts as the block on pairs 1 and 3, so those errors
+come from the algorithm on this channel and not from a difference between the
+RTL and the model.
+
+The comparison can fail. Replayed with 2 LSB RMS of extra noise on every ADC
+sample of the dump, the 2.5G link gives model SNRs 0.8 to 1.2 dB below the
+block, and the test reports all four pairs as more than 0.5 dB apart.
+
+Before the model had the MSE jump freeze, the same comparison under Verilator
+(another noise draw) found pair 1 of the 2.5G link 0.74 dB below the model.
+With the freeze the model keeps the pairs of ``top_link_master_2g5_s1`` frozen
+for 17 to 31 % of their DATA symbols (4,415, 7,813, 6,108 and 6,037 of
+25,508), and those of ``top_model_short_5g_s1`` for 15 to 24 %, with the reset
+value of ``MSE_THRESH.JUMP``.
+
+The model's own AGC gains at the capture show how noisy the AGC is. It runs
+only its first gear (2^-6) in its 32 blocks of TIMING, because
+``LIMIT.AGC_BLOCKS`` equals the first gear's length. Replaying the 2.5G link,
+the model's gain over blocks 8 to 32 of TIMING has a mean of 435 to 463 codes
+and a standard deviation of 53 to 84 codes per pair, and the block ended at
+311, 292, 253 and 502. On the 10 m link the two ended within 8 % of each other.
+
+Model links
+~~~~~~~~~~~
+
+The link runs check that EQ is left on the MSE threshold before the block
+limit, that the PAM16 error count over the second half of DATA (8,192 symbols
+per pair) matches the measured SNR, that no pair is at 24.1 dB (the SNR of
+decisions that do not follow the partner), and on the 100 m channel that
+cancellation in DATA reaches 50 dB. ``model_link_specified`` and
 ``model_link_wide_input`` train on the partner's known levels, and
 ``model_dd_training`` trains on decisions as the block does. The wide input
-saturates at +-64 at the equalizer input (256 levels) instead of +-16. Slicer
-SNR in DATA, per pair:
+saturates at +-64 at the equalizer input (256 levels) instead of +-16. With the
+main tap at 10 (``make test``, seed 3):
 
 .. list-table::
    :header-rows: 1
 
    * - Link
-     - Specified, known levels
-     - Specified, own decisions
-     - Wide input, known levels
-   * - ``ref100m_5g``, FFE main tap 6
-     - 32.1, 24.8 (968 errors), 33.5, 31.9 dB
-     - 30.7, 24.3 (1,639 errors), 32.8, 31.6 dB
-     - 31.0, 24.2 (2,838 errors), 33.1, 32.2 dB
-   * - ``ref100m_5g``, FFE main tap 10
-     - not run
-     - not run
-     - 32.1, 25.7 (456 errors), 32.2, 31.0 dB
+     - Training
+     - EQ
+     - Slicer SNR in DATA
    * - ``ref100m_2g5``
-     - 33.9, 32.4, 34.5, 33.2 dB
-     - 34.3, 32.5, 34.6, 31.8 dB
-     - 33.9, 33.0, 34.7, 33.5 dB
+     - known levels
+     - 367 blocks
+     - 31.3, 30.5, 32.6, 35.4 dB
+   * - ``ref100m_2g5``
+     - own decisions
+     - 364 blocks
+     - 32.1, 30.9, 33.0, 35.3 dB
    * - ``short10m_5g``
-     - 35.6, 30.8, 36.4, 35.2 dB
-     - 35.6, 30.9, 36.4, 35.2 dB
-     - 35.6, 30.8, 36.4, 35.2 dB
+     - known levels
+     - 1 block
+     - 36.4, 35.5, 34.2, 34.5 dB
+   * - ``short10m_5g``
+     - own decisions
+     - 1 block
+     - 36.3, 35.5, 34.2, 34.5 dB
+   * - ``ref100m_5g``
+     - known levels
+     - timeout, MSE -17.1, -12.3, -17.4, -14.7 dB
+     -
+   * - ``ref100m_5g``
+     - own decisions
+     - timeout, MSE -16.9, -12.6, -17.3, -14.6 dB
+     -
+   * - ``ref100m_5g``, wide input
+     - known levels
+     - timeout, MSE -17.1, -12.5, -17.4, -14.7 dB
+     -
 
-Cancellation in DATA on ``ref100m_5g`` is 54.6 to 55.5 dB, and on
-``ref100m_2g5`` 58.7 to 59.5 dB. The runs that pass make at most 6 symbol
-errors per pair.
+The links that reach DATA make no symbol error in the second half of DATA, and
+cancellation in DATA on ``ref100m_2g5`` is 58.3 to 59.2 dB. The MSE of a
+timeout is the short-term MSE at the end of EQ, against the exit threshold of
+-14.1 dB.
 
-Pair 1 of the 100 m channel at 5G is the one with the precursor of 0.5, and its
-FFE does not converge within the model's EQ state. The other pairs and the
-2.5G and 10 m links pass. An FFE and DFE of the specified size, with ideal
-decisions and the optimum taps for that channel and noise, would give pair 1
-a slicer SNR of 35.5 dB (37.2 dB with the main tap at 14), so the limit is the
-LMS start-up and not the filter size. Run alone on the through response with
-known levels and no canceller, pair 1 reaches an MSE of -4.6 dB after 200,000
-symbols with a step of 2^-13 and about 0 dB with 2^-11, while the other pairs
-reach -14 dB with 2^-13 and about -5 dB with 2^-11. The receive equalizer note
-reports the same slow pair in its own study (-5.1 dB after 40,000 symbols).
-Trained on decisions, the model ends its EQ state (61,440 symbols) with an MSE
-over the last 2,048 symbols of -12.2, -4.6, -13.7 and -10.9 dB, so no pair has
-reached the EQ exit threshold of the register map (-14.1 dB) by then, and pair
-1 is far from it.
+So the specified algorithm cannot bring pair 1 of the 100 m channel at 5G, the
+pair sampled beside the 0.5 precursor, to the EQ exit threshold within the EQ
+state. It ends 1.8 dB short with known levels and 1.5 dB short on its own
+decisions. An FFE and DFE of the specified size, with ideal decisions and the
+optimum taps for that channel and noise, would give pair 1 a slicer SNR of
+35.5 dB (37.2 dB with the main tap at 14), so the limit is the LMS and not the
+filter size.
 
-Known issues found by the model:
+We also ran the decision-directed link with other start-ups, the rest of the
+algorithm as specified (``abt_rxeq.Adaptation``, seed 3):
 
-* ``model_link_specified`` and ``model_dd_training``. Pair 1 of
-  ``ref100m_5g`` is still at 24 dB at the end of the model's EQ state (960
-  blocks) with the specified equalizer start-up and gears, and makes up to
-  1,639 errors in 8,192 symbols in DATA. In further runs on decisions, with
-  ECHO 256 blocks and TIMING 48, neither the main tap at 10, nor a second FFE
-  and DFE gear of 2^-13 with EQ 2,000 blocks, nor EQ 3,000 blocks brought pair 1
-  above 25.4 dB. The 2.5G and 10 m links pass.
+.. list-table::
+   :header-rows: 1
+
+   * - Variant
+     - EQ
+     - Slicer SNR in DATA
+     - Symbol errors
+   * - main tap 12
+     - 4,020 blocks
+     - 33.7, 29.8, 31.6, 34.9 dB
+     - 0, 3, 0, 0
+   * - main tap 14
+     - 3,129 blocks
+     - 32.6, 32.0, 32.9, 28.6 dB
+     - 1, 0, 0, 27
+
+Both leave EQ within the limit of 4,096 blocks, the main tap at 14 with about
+a quarter of the limit to spare. Each costs its distance from 10 in symbols of
+latency and no multiplier. These are single runs on one seed.
 
 Not covered
 -----------
 
 * The coefficient update is not bit-true.
 * The equalizer and AGC are modeled in floating point with their ranges only.
-  The model has no timing recovery, deskew, freeze or snapshot, and no error
-  rotation by the FFE phase in DATA.
+  The model has no timing recovery, deskew, snapshot store, clip freeze or
+  freeze limit, and no error rotation by the FFE phase in DATA.
+* The replay loads the block's FFE and AGC state at the capture boundary, but
+  trains its own cancellers. The canceller records of the snapshot are not
+  read back.
