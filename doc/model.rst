@@ -617,9 +617,19 @@ algorithm as specified (``abt_rxeq.Adaptation``, seed 3):
      - 32.6, 32.0, 32.9, 28.6 dB
      - 1, 0, 0, 27
 
-Both leave EQ within the limit of 4,096 blocks, the main tap at 14 with about
-a quarter of the limit to spare. Each costs its distance from 10 in symbols of
-latency and no multiplier. These are single runs on one seed.
+Both leave EQ within the limit of 4,096 blocks on seed 3, the main tap at 14
+with about a quarter of the limit to spare, at a cost of four symbols of
+latency and no multiplier. The result does not hold on other seeds. With the
+main tap at 14, seeds 1, 2 and 4 time out with pair 1 at -11.8, -6.9 and
+-6.2 dB, and with the main tap at 10 seeds 1, 2 and 4 time out with pair 1 at
+-11.8, -4.6 and -4.4 dB. So neither start-up reaches the exit threshold
+reliably.
+
+On seed 1 with the main tap at 14, pair 2 ends EQ with every FFE tap at zero
+and a DFE that reproduces its own past decisions exactly, so its MSE is
+-58 dB while it ignores the partner. Decision-directed training of the
+specified kind can therefore lock into a state that passes the EQ exit check.
+We saw it once in the nine runs above.
 
 Not covered
 -----------
