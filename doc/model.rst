@@ -434,8 +434,9 @@ the unit notes. Without it both cover the second half of DATA. Slicer SNR is 85
 a channel name the report also gives the cancellation (echo and NEXT power over
 the power left after cancellation, over the last 16 blocks of NEXT and of
 DATA). It also lists the AGC codes in use at the end, the model's own AGC codes
-at the capture (``model_agc_gain_code``), the main tap and the exported DFE
-taps.
+at the capture (``model_agc_gain_code``), the symbols that each pair spent
+frozen by MSE jumps (``model_frozen_symbols``), the main tap and the exported
+DFE taps.
 
 The link tests pass the programmed gears, AGC target and length, role, the main
 tap of the equalizer package, the exported taps, the captured state and the SNR
