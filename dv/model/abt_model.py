@@ -75,7 +75,8 @@ AGC_MAX = 8.0
 AGC_TARGET_ONE = 256  # u4.8
 AGC_TARGET_RESET = 0x200
 AGC_BLOCKS = 32  # agc_blocks after reset
-MSE_JUMP = 0x0800 / 65536  # MSE_THRESH.JUMP after reset, u0.16
+MSE_ONE = 65536  # u0.16
+MSE_JUMP = 0x0800 / MSE_ONE  # MSE_THRESH.JUMP after reset
 HOLD_BLOCKS = 8  # FREEZE.HOLD after reset
 FFE_TAP_FRAC = 14  # s1.14
 
@@ -179,6 +180,7 @@ class ReceiveChain:
                 "ffe": np.asarray(capture["ffe"], dtype=float) / (1 << FFE_TAP_FRAC),
                 "agc": np.asarray(capture["agc_gain_code"], dtype=float) / AGC_CODE_ONE,
                 "dc": np.asarray(capture["dc"], dtype=float) / (1 << DC_FRAC) if "dc" in capture else None,
+                "mse_lt": np.asarray(capture["mse_lt"], dtype=float) / MSE_ONE if "mse_lt" in capture else None,
             }
         self.agc_at_capture = None
         self.ffe_data_entry = None
@@ -230,6 +232,8 @@ class ReceiveChain:
         if cap is not None and self.block == cap["eq_block"]:
             self.agc_at_capture = self.agc.copy()
             self.eq.load_ffe(cap["ffe"])
+            if cap["mse_lt"] is not None:
+                self.eq.mse_lt = cap["mse_lt"].copy()
             self.agc = cap["agc"].copy()
             self.agc_fixed = True
         if cap is not None and self.block == cap["block"] and cap["dc"] is not None:
@@ -247,6 +251,7 @@ class ReceiveChain:
         canc.mu_next = 2.0 ** -(self._shift("next") - CANC_SHIFT_OFFSET) if canc.adapt_next else 0.0
 
         eq = self.eq
+        eq.held = eq_frozen
         eq.adapt_ffe = (state in PARTNER_TRAINS + (ST_DATA,) or listening) and not eq_frozen
         eq.adapt_dfe = (state in (ST_TIMING, ST_EQ) or listening) and not self.dfe_exported and not eq_frozen
         eq.mu_ffe = 2.0 ** -self._shift("ffe")

@@ -89,6 +89,7 @@ class Equalizer:
         self.frozen = np.zeros(NUM_PAIRS, dtype=bool)
         self.hold = np.zeros(NUM_PAIRS, dtype=int)
         self.frozen_symbols = np.zeros(NUM_PAIRS, dtype=int)
+        self.held = False  # every pair frozen, as during a capture
         self.restart()
 
     def restart(self):
@@ -129,7 +130,7 @@ class Equalizer:
         alpha_lt = 2.0**-MSE_LT_SHIFT
 
         for n in range(count):
-            running = ~self.frozen
+            running = ~self.frozen & (not self.held)
             # delayed lms updates land
             slot_f = self.count % self.adaptation.ffe_delay
             slot_d = self.count % self.adaptation.dfe_delay

@@ -1129,8 +1129,10 @@ package abt_top_tests_pkg;
             entry.done_block);
     $fwrite(fd, " \"agc_gain_code\": [%0d, %0d, %0d, %0d],", entry.agc[0], entry.agc[1],
             entry.agc[2], entry.agc[3]);
-    $fwrite(fd, " \"dc\": [%0d, %0d, %0d, %0d],\n  \"ffe\": [", entry.dc[0], entry.dc[1],
-            entry.dc[2], entry.dc[3]);
+    $fwrite(fd, " \"dc\": [%0d, %0d, %0d, %0d],", entry.dc[0], entry.dc[1], entry.dc[2],
+            entry.dc[3]);
+    $fwrite(fd, " \"mse_lt\": [%0d, %0d, %0d, %0d],\n  \"ffe\": [", entry.mse_lt[0],
+            entry.mse_lt[1], entry.mse_lt[2], entry.mse_lt[3]);
     for (int p = 0; p < NUM_PAIRS; p++) begin
       $fwrite(fd, "%s[", p == 0 ? "" : ", ");
       for (int k = 0; k < FFE_TAPS; k++) $fwrite(fd, "%s%0d", k == 0 ? "" : ", ", entry.ffe[p][k]);
