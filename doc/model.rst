@@ -502,15 +502,15 @@ SNR, the model's SNR and their difference, in dB.
      - Pair 2
      - Pair 3
    * - ``top_link_master_2g5_s1``, 100 m, 2.5G
-     - 33.65, 33.53, +0.12
-     - 31.62, 31.60, +0.02
-     - 32.83, 32.80, +0.03
-     - 33.91, 33.94, -0.03
+     - 33.64, 33.62, +0.02
+     - 31.62, 31.61, +0.01
+     - 32.83, 32.82, +0.01
+     - 33.92, 33.92, -0.00
    * - ``top_model_short_5g_s1``, 10 m, 5G
-     - 34.07, 34.01, +0.06
-     - 33.04, 33.05, -0.01
-     - 37.54, 37.49, +0.05
-     - 36.76, 37.07, -0.31
+     - 34.07, 33.97, +0.10
+     - 33.04, 32.97, +0.07
+     - 37.54, 37.47, +0.07
+     - 36.76, 37.04, -0.28
 
 Every pair is within the 0.5 dB of the requirement. The 100 m link at 5G does
 not reach DATA yet, so it has no figures. ``top_link_master_2g5_s1`` fails on
@@ -523,12 +523,41 @@ The comparison can fail. Replayed with 2 LSB RMS of extra noise on every ADC
 sample of the dump, the 2.5G link gives model SNRs 0.8 to 1.2 dB below the
 block, and the test reports all four pairs as more than 0.5 dB apart.
 
-Before the model had the MSE jump freeze, the same comparison under Verilator
-(another noise draw) found pair 1 of the 2.5G link 0.74 dB below the model.
-With the freeze the model keeps the pairs of ``top_link_master_2g5_s1`` frozen
-for 17 to 31 % of their DATA symbols (4,415, 7,813, 6,108 and 6,037 of
-25,508), and those of ``top_model_short_5g_s1`` for 15 to 24 %, with the reset
-value of ``MSE_THRESH.JUMP``.
+Under Verilator, which draws other noise, the same tests give these
+differences (block minus model), replayed with the final model:
+
+* ``top_link_master_2g5_s1``: +0.08, -0.43, +0.01 and +0.13 dB. The run needs
+  ``+verilator+error+limit`` to pass the known canceller sum assertion at the
+  start of AGC, which otherwise stops it.
+* ``top_model_short_5g_s1``: -0.17, -0.15, +0.02 and -0.08 dB. The test fails
+  there on 7 symbol errors of pair 1, at 30.0 dB in the block and 30.2 dB in
+  the model.
+
+Pair 1 of the Verilator 2.5G run is the closest to the limit. In two windows
+of 16 blocks its SNR falls 1.2 and 3.1 dB below the model's, and a fit of the
+difference of the soft values on the FFE input explains 85 % of it with tap
+differences of about 0.002. The block's FFE drifts away from the model's there
+and comes back.
+
+That comparison was 0.74 dB apart on pair 1 before the model had the MSE jump
+freeze. The testbench samples ``STATUS.FREEZE`` about once a block in the SNR
+window, and the model gives its share of frozen blocks over the same window:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test (``make test``)
+     - Block, frozen share per pair
+     - Model, frozen share per pair
+   * - ``top_link_master_2g5_s1``
+     - 0.34, 0.50, 0.40, 0.11
+     - 0.36, 0.53, 0.46, 0.12
+   * - ``top_model_short_5g_s1``
+     - 0.36, 0.16, 0.00, 0.00
+     - 0.38, 0.16, 0.00, 0.00
+
+With the reset value of ``MSE_THRESH.JUMP`` the pairs of the 100 m link at 2.5G
+are frozen for up to half of DATA.
 
 The model's own AGC gains at the capture show how noisy the AGC is. It runs
 only its first gear (2^-6) in its 32 blocks of TIMING, because

@@ -194,6 +194,7 @@ class ReceiveChain:
         self.data = []
         self.states = []
         self.agc_log = []
+        self.frozen_log = []  # pairs frozen by an MSE jump at the end of each block
 
     def _shift(self, name):
         """Step shift of a loop: the schedule restarts at every state entry,
@@ -313,6 +314,7 @@ class ReceiveChain:
         self.data.append(data_mode)
         self.states.append(state)
         self.agc_log.append(self.agc.copy())
+        self.frozen_log.append(self.eq.frozen.copy())
 
         # data-mode canceller error, aligned with the previous block's samples
         if state == ST_DATA and self.block >= 1 and self.states[-2] == ST_DATA:
@@ -598,6 +600,8 @@ def run_dump(dump_path, meta_path):
     if window:
         report["model_snr_db"] = chain.snr_db(window).round(2).tolist()
         report["model_snr_blocks"] = [window[0], window[-1] + 1]
+        frozen = np.array([chain.frozen_log[m] for m in window])
+        report["model_frozen_fraction"] = frozen.mean(axis=0).round(3).tolist()
     if "soft" in dump and window:
         valid = np.zeros((NUM_PAIRS, total), dtype=bool)
         valid[:, lines[0] : lines[1]] = True

@@ -661,6 +661,8 @@ package abt_top_tests_pkg;
     logic         [31:0] limit;
     model_state_t        entry;
     longint              snr_lines      [        2];
+    real                 frozen         [NUM_PAIRS];
+    real                 model_frozen   [        $];
     bit                  ok;
     bit                  have_entry;
     int                  fd;
@@ -812,7 +814,7 @@ package abt_top_tests_pkg;
     env.symbols(cfg.data_symbols / 2);
     env.sink.snr_on = 1;
     snr_lines[0] = env.frontend.count - env.frontend.dump_start;
-    env.symbols(cfg.data_symbols - cfg.data_symbols / 2);
+    symbols_with_freeze(env, cfg.data_symbols - cfg.data_symbols / 2, frozen);
     env.sink.snr_on = 0;
     snr_lines[1] = env.frontend.count - env.frontend.dump_start;
     ended = env.frontend.count;
@@ -876,6 +878,21 @@ package abt_top_tests_pkg;
       if (!json_reals(report, "model_snr_db", model_snr) || model_snr.size() != NUM_PAIRS) begin
         fail("model report has no model_snr_db");
         model_snr.delete();
+      end
+      if (json_reals(
+              report, "model_frozen_fraction", model_frozen
+          ) && model_frozen.size() == NUM_PAIRS) begin
+        note($sformatf(
+             "share of the SNR window frozen by MSE jumps: block %0.2f %0.2f %0.2f %0.2f, model %0.2f %0.2f %0.2f %0.2f",
+             frozen[0],
+             frozen[1],
+             frozen[2],
+             frozen[3],
+             model_frozen[0],
+             model_frozen[1],
+             model_frozen[2],
+             model_frozen[3]
+             ));
       end
     end
     print_results(env, name, cfg, cancel_next, cancel_data, model_snr);
@@ -995,6 +1012,26 @@ package abt_top_tests_pkg;
   task automatic finish_dump(abt_env env, int fd);
     env.frontend.dump_fd = 0;
     if (fd != 0) $fclose(fd);
+  endtask
+
+  // Waits the given symbols and samples STATUS.FREEZE about once a block on the way.
+  task automatic symbols_with_freeze(input abt_env env, input longint count,
+                                     output real share[NUM_PAIRS]);
+    logic   [31:0] value;
+    longint        target;
+    int            polls;
+    int            hits   [NUM_PAIRS];
+    target = env.frontend.count + count;
+    polls  = 0;
+    foreach (hits[p]) hits[p] = 0;
+    while (env.frontend.count < target) begin
+      env.status(value);
+      polls++;
+      foreach (hits[p]) hits[p] += int'(value[20+p]);
+      if (env.frontend.count + BLOCK_LEN < target) env.symbols(BLOCK_LEN);
+      else env.symbols(target - env.frontend.count);
+    end
+    foreach (share[p]) share[p] = real'(hits[p]) / real'(polls);
   endtask
 
   // SNAPSHOT READ-BACK
