@@ -526,10 +526,10 @@ block, and the test reports all four pairs as more than 0.5 dB apart.
 Under Verilator, which draws other noise, the same tests give these
 differences (block minus model), replayed with the final model:
 
-* ``top_link_master_2g5_s1``: +0.08, -0.43, +0.01 and +0.13 dB. The run needs
+* ``top_link_master_2g5_s1``: +0.08, -0.43, -0.01 and +0.13 dB. The run needs
   ``+verilator+error+limit`` to pass the known canceller sum assertion at the
   start of AGC, which otherwise stops it.
-* ``top_model_short_5g_s1``: -0.17, -0.15, +0.02 and -0.08 dB. The test fails
+* ``top_model_short_5g_s1``: -0.17, -0.14, +0.03 and -0.08 dB. The test fails
   there on 7 symbol errors of pair 1, at 30.0 dB in the block and 30.2 dB in
   the model.
 
