@@ -95,14 +95,14 @@ TX_TO_DAC = 1
 
 # Symbols from rx sample j to the equalizer output of that sample: the canceller
 # sum (297 cycles at 5G, 356 at 2.5G), the AGC (2 slots) and the FFE (7 advances).
-# A freeze that starts in block B reaches the equalizer with the samples of
-# about block B - round(EQ_LAG / 64).
+# A freeze that starts in block B therefore reaches the equalizer while it works
+# on the samples of about block B - eq_lag_blocks(rate).
 R_LATENCY = {"5g": 297, "2g5": 178}
 AGC_SLOTS = 2
 EQ_ADVANCES = 7
-# and from the equalizer output to the common RX strobe with zero deskew: the
-# soft value of symbol j leaves 11 advances after y of its main sample (17 with
-# the main tap at 6), then one cycle and the deskew unit's two
+# The soft value of a symbol leaves main + 11 advances after its main sample
+# enters the FFE (17 with the main tap at 6), and reaches the common RX strobe
+# one cycle and the deskew unit's two later with zero deskew.
 EQ_TO_SOFT = 11
 SOFT_TO_STROBE = 3
 
