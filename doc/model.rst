@@ -520,7 +520,7 @@ come from the algorithm on this channel and not from a difference between the
 RTL and the model.
 
 The comparison can fail. Replayed with 2 LSB RMS of extra noise on every ADC
-sample of the dump, the 2.5G link gives model SNRs 0.8 to 1.2 dB below the
+sample of the dump, the 2.5G link gives model SNRs 0.8 to 1.3 dB below the
 block, and the test reports all four pairs as more than 0.5 dB apart.
 
 Under Verilator, which draws other noise, the same tests give these
