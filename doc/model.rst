@@ -524,40 +524,50 @@ sample of the dump, the 2.5G link gives model SNRs 0.8 to 1.3 dB below the
 block, and the test reports all four pairs as more than 0.5 dB apart.
 
 Under Verilator, which draws other noise, the same tests give these
-differences (block minus model), replayed with the final model:
+differences (block minus model):
 
-* ``top_link_master_2g5_s1``: +0.08, -0.43, -0.01 and +0.13 dB. The run needs
-  ``+verilator+error+limit`` to pass the known canceller sum assertion at the
-  start of AGC, which otherwise stops it.
-* ``top_model_short_5g_s1``: -0.17, -0.14, +0.03 and -0.08 dB. The test fails
-  there on 7 symbol errors of pair 1, at 30.0 dB in the block and 30.2 dB in
+* ``top_link_master_2g5_s1``: +0.06, +0.83, +0.11 and +0.02 dB, so pair 1
+  fails the comparison. The run needs ``+verilator+error+limit`` to pass the
+  known canceller sum assertion at the start of AGC, which otherwise stops it.
+* ``top_model_short_5g_s1``: -0.13, -0.10, +0.09 and -0.42 dB. The test fails
+  there on 7 symbol errors of pair 1, at 30.0 dB in the block and 30.1 dB in
   the model.
 
-Pair 1 of the Verilator 2.5G run is the closest to the limit. In two windows
-of 16 blocks its SNR falls 1.2 and 3.1 dB below the model's, and a fit of the
-difference of the soft values on the FFE input explains 85 % of it with tap
-differences of about 0.002. The block's FFE drifts away from the model's there
-and comes back.
+Pair 1 of the 2.5G link is the unstable one. In earlier Verilator runs, with
+the same training and a few register reads less in DATA, it came out 0.43 and
+0.55 dB below the model, and 0.74 dB below before the model had the MSE jump
+freeze. In one of those runs its SNR fell 1.2 and 3.1 dB below the model's in
+two windows of 16 blocks, and a fit of the difference of the soft values on the
+FFE input explained 85 % of it with tap differences of about 0.002, so the two
+FFEs drift apart and back. The freeze holds that pair for most of the window
+(see below), and the blocks in which it is frozen depend on small differences
+of the MSE at the jump margin, so block and model track the partner over
+different stretches.
 
-That comparison was 0.74 dB apart on pair 1 before the model had the MSE jump
-freeze. The testbench samples ``STATUS.FREEZE`` about once a block in the SNR
-window, and the model gives its share of frozen blocks over the same window:
+The testbench samples ``STATUS.FREEZE`` about once a block in the SNR window,
+and the model gives its share of frozen blocks over the same window:
 
 .. list-table::
    :header-rows: 1
 
-   * - Test (``make test``)
+   * - Run
      - Block, frozen share per pair
      - Model, frozen share per pair
    * - ``top_link_master_2g5_s1``
      - 0.34, 0.50, 0.40, 0.11
      - 0.36, 0.53, 0.46, 0.12
+   * - ``top_link_master_2g5_s1`` under Verilator
+     - 0.32, 0.65, 0.43, 0.22
+     - 0.37, 0.80, 0.47, 0.24
    * - ``top_model_short_5g_s1``
      - 0.36, 0.16, 0.00, 0.00
      - 0.38, 0.16, 0.00, 0.00
+   * - ``top_model_short_5g_s1`` under Verilator
+     - 0.00, 0.52, 0.20, 0.00
+     - 0.00, 0.49, 0.21, 0.00
 
 With the reset value of ``MSE_THRESH.JUMP`` the pairs of the 100 m link at 2.5G
-are frozen for up to half of DATA.
+are frozen for up to two thirds of the SNR window.
 
 The model's own AGC gains at the capture show how noisy the AGC is. It runs
 only its first gear (2^-6) in its 32 blocks of TIMING, because
