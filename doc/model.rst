@@ -533,10 +533,10 @@ differences (block minus model):
   there on 7 symbol errors of pair 1, at 30.0 dB in the block and 30.1 dB in
   the model.
 
-Pair 1 of the 2.5G link is the unstable one. In earlier Verilator runs, with
-the same training and a few register reads less in DATA, it came out 0.43 and
-0.55 dB below the model, and 0.74 dB below before the model had the MSE jump
-freeze. In one of those runs its SNR fell 1.2 and 3.1 dB below the model's in
+Pair 1 of the 2.5G link is the unstable one. In an earlier Verilator run, with
+the same training and fewer register reads in DATA, it came out 0.43 dB below
+the final model (0.55 dB before the model took the captured long-term MSE, and
+0.74 dB before it had the MSE jump freeze). In that run its SNR fell 1.2 and 3.1 dB below the model's in
 two windows of 16 blocks, and a fit of the difference of the soft values on the
 FFE input explained 85 % of it with tap differences of about 0.002, so the two
 FFEs drift apart and back. The freeze holds that pair for most of the window
