@@ -512,7 +512,8 @@ SNR, the model's SNR and their difference, in dB.
      - 37.54, 37.47, +0.07
      - 36.76, 37.04, -0.28
 
-Every pair is within the 0.5 dB of the requirement. The 100 m link at 5G does
+Under the simulator every pair is within the 0.5 dB of the requirement. The
+100 m link at 5G does
 not reach DATA yet, so it has no figures. ``top_link_master_2g5_s1`` fails on
 its symbol errors (see the known issues). The model makes its largest slicer
 errors in the same short bursts as the block on pairs 1 and 3, so those errors
@@ -527,19 +528,21 @@ Under Verilator, which draws other noise, the same tests give these
 differences (block minus model):
 
 * ``top_link_master_2g5_s1``: +0.06, +0.83, +0.11 and +0.02 dB, so pair 1
-  fails the comparison. The run needs ``+verilator+error+limit`` to pass the
-  known canceller sum assertion at the start of AGC, which otherwise stops it.
-* ``top_model_short_5g_s1``: -0.13, -0.10, +0.09 and -0.42 dB. The test fails
+  fails the comparison. We ran the ``make coverage`` build by hand with
+  ``+verilator+error+limit``, because the known canceller sum assertion at the
+  start of AGC stops the run otherwise.
+* ``top_model_short_5g_s1`` (``make coverage``): -0.13, -0.10, +0.09 and
+  -0.42 dB. The test fails
   there on 7 symbol errors of pair 1, at 30.0 dB in the block and 30.1 dB in
   the model.
 
 Pair 1 of the 2.5G link is the unstable one. In an earlier Verilator run, with
 the same training and fewer register reads in DATA, it came out 0.43 dB below
 the final model (0.55 dB before the model took the captured long-term MSE, and
-0.74 dB before it had the MSE jump freeze). In that run its SNR fell 1.2 and 3.1 dB below the model's in
-two windows of 16 blocks, and a fit of the difference of the soft values on the
-FFE input explained 85 % of it with tap differences of about 0.002, so the two
-FFEs drift apart and back. The freeze holds that pair for most of the window
+0.74 dB before it had the MSE jump freeze). In that run its SNR fell 1.2 and
+3.1 dB below the model's in two windows of 16 blocks, and a fit of the
+difference of the soft values on the FFE input explained 85 % of it with tap
+differences of about 0.002, so the two FFEs drift apart and back. The freeze holds that pair for most of the window
 (see below), and the blocks in which it is frozen depend on small differences
 of the MSE at the jump margin, so block and model track the partner over
 different stretches.
