@@ -665,14 +665,17 @@ with about a quarter of the limit to spare, at a cost of four symbols of
 latency and no multiplier. The result does not hold on other seeds. With the
 main tap at 14, seeds 1, 2 and 4 time out with pair 1 at -11.8, -6.9 and
 -6.2 dB, and with the main tap at 10 seeds 1, 2 and 4 time out with pair 1 at
--11.8, -4.6 and -4.4 dB. So neither start-up reaches the exit threshold
-reliably.
+-11.8, -4.6 and -4.4 dB. With the main tap at 14 and the FFE and DFE held at
+their first gear (2^-11) through EQ, all four seeds time out, with pair 1 at
+-12.1, -7.7, -11.9 and -0.4 dB. So no start-up that we ran reaches the exit
+threshold reliably.
 
 On seed 1 with the main tap at 14, pair 2 ends EQ with every FFE tap at zero
 and a DFE that reproduces its own past decisions exactly, so its MSE is
--58 dB while it ignores the partner. Decision-directed training of the
-specified kind can therefore lock into a state that passes the EQ exit check.
-We saw it once in the nine runs above.
+-58 dB while it ignores the partner. The same happened to pair 2 on seed 1
+with the first gear held (-96 dB). Decision-directed training of the specified
+kind can therefore lock into a state that passes the EQ exit check. We saw it
+in two of the thirteen runs above.
 
 Not covered
 -----------
