@@ -11,8 +11,9 @@ Test or target                Reason
 ============================  ==========================================================================
 coverage                      Under Verilator the passing tests reach 96.8% of the RTL's line points (826 of 853) and 96.1% of its branch points (1,069 of 1,112), but the target fails. tb_abt_ram does not build, because a localparam takes $bits of a hierarchical reference. 15 tests fail under Verilator, among them most top-level link, reset and retrain tests and both snap_props tests. The four 5G scenarios of tb_canc_chain, which failed because their rate string came out as " 5g", now pass under Verilator, and the coverage figures above were not measured again since. The cover points cover_access_after_wait_low, c_startup_dfe and restore_dropped are never hit.
 formal                        Five proofs pass (thp_swap, thp_bypass, snap_verify, snap_load, snap_owner, all unbounded). thp_model, which compares every precoder output with the wrap of the rounded feedback sum, times out at its bound of depth 40 after 150 s, so the target fails. The same property runs as an assertion in thp_props_s1 and thp_props_s2, which pass.
-model_dd_training             Trained on its own decisions with the specified equalizer start-up and gears, the model leaves pair 1 of the 100 m channel at 5G (the pair with the 0.5 precursor) at 24.3 dB with 1,639 symbol errors in 8,192 in DATA. Its FFE has not converged at the end of EQ. The 2.5G and 10 m channels pass.
-model_link_specified          With the specified formats and gears, trained on known levels, pair 1 of the 100 m channel at 5G ends at 24.8 dB with 968 symbol errors in 8,192 in DATA, and at 24.2 dB with the input range widened. Its FFE converges too slowly in EQ. The 2.5G and 10 m channels pass.
+model_dd_training             Trained on its own decisions with the specified equalizer (main tap 10) and gears, the model times out in EQ on the 100 m channel at 5G after 4,096 blocks, because pair 1 (the pair with the 0.5 precursor) stays near -12.6 dB MSE against the -14.1 dB exit threshold. The 2.5G and 10 m links pass.
+model_link_specified          Trained on known levels with the specified equalizer (main tap 10), formats and gears, the model times out in EQ on the 100 m channel at 5G after 4,096 blocks with pair 1 near -12.3 dB MSE against the -14.1 dB exit threshold, and near -12.5 dB with the input range widened. The 2.5G and 10 m links pass.
+model_link_wide_input         With the equalizer input widened to +-64 levels, the model times out in EQ on the 100 m channel at 5G as in model_link_specified (pair 1 near -12.5 dB MSE). The test passed while the model kept EQ at a fixed 960 blocks and had no MSE jump freeze.
 rxeq_ref100m_5g_s4            In blind training on the 100 m channel at 5G pair 2, whose two largest cursors are nearly equal, does not converge on this seed (9,910 wrong decisions) while the reference does. Seeds 1, 2, 3 and 5 make no wrong decision, and seeds 1 and 5 miss the MSE tolerance on pair 3 by up to 0.7 dB. The FFE is still converging at the end of the test.
 rxeq_short10m_5g_s6           Passes in the simulator (mean -0.41 dB against the reference) but fails under Verilator, where the bench draws another vector seed and so trains on other noise and symbols. There pair 1 ends 1.80 dB below (better than) its floating-point reference, outside the 1.5 dB window, and the reference makes its last wrong decision at symbol 1,078. The hardware also came out 1.8 to 2.8 dB below the reference on the long 10 m runs of the receive equalizer note, and the cause of that gap is not found.
 top_link_master_5g_s1         On the 100 m channel at 5G the link reaches 52.0 to 53.4 dB of cancellation at the end of NEXT but does not leave EQ with the FFE main tap at 10. At the end of the EQ state (4,096 blocks) the short-term MSE is -15.0, -12.0, -16.3 and -15.5 dB, so pair 1 (sampled beside a 0.5 precursor) misses the -14.1 dB threshold. Its LMS is held back by a mode of the joint FFE and DFE weights with a time constant of about 3 million symbols, and no step schedule or prefilter that we studied reaches the threshold within the state even in a linear bound (receive equalizer note, Start-up limit on the 100 m channel). Cancellation and symbol errors in DATA are therefore not measured at 5G.
@@ -32,5 +33,10 @@ synth                         The full design misses 400 MHz in synthesis: worst
 pnr                           Layout runs unit by unit with port delays in place of the neighbours. The routed netlists are not yet proved equal to the RTL, and the gate-level test from an unknown start has not been run.
 data_tracking_gain            In DATA the canceller adapts each bin at the tracking step times the FFE's gain in that bin, so bins where that gain is small track slowly and a bin with zero gain not at all. With taps -0.6, 1, -0.6 and step shift 3 the bins below the zero crossing rose only from 19.6 to 29.2 dB in 1,000 blocks (canceller_chain_data_dc_5g_s5). The 100 m link in DATA has not been measured with the rotation, because the 5G link does not reach DATA.
 capture_length                Capture takes one partition per block through one capture stream, so a full 5G capture lasts about 58 blocks instead of the planned 28, with every loop frozen for that time. A second capture stream needs a port between the update and the transform unit.
+top_model_short_5g_s1         Passes under the simulator. Under Verilator, which draws other noise, pair 1 of the 10 m link at 5G ends at 30.0 dB (the model gives 30.2 dB on the same samples) and makes 7 symbol errors in DATA, the pair limit of top_link_master_short_s2.
+agc_gear                      The AGC adapts only in its first gear (2^-6), because LIMIT.AGC_BLOCKS (32) equals the first gear's length of GEAR_AGC, so its final gain is one sample of a noisy loop. Replaying top_link_master_2g5_s1, the model's gain over TIMING has a standard deviation of 53 to 84 codes around 435 to 463, and the block ended at 311, 292, 253 and 502. A slave's pair A, whose main tap is pinned, takes that error into its main cursor.
+mse_jump_freeze               With the reset value of MSE_THRESH.JUMP the MSE jump freeze holds the pairs of the 100 m link at 2.5G for 0.34, 0.50, 0.40 and 0.11 of the SNR window of top_link_master_2g5_s1 (STATUS.FREEZE sampled once a block, the model gives 0.36 to 0.53), and for up to 0.65 under Verilator. The short-term MSE of DATA jumps by more than the margin in bursts of large slicer errors. A pair frozen that often is not reproduced within 0.5 dB by the model: pair 1 of the 2.5G link under Verilator is 0.83 dB above it.
+dfe_self_lock                 In the model's decision-directed training on the 100 m channel at 5G with the main tap at 14 and seed 1, pair 2 ended EQ with every FFE tap at zero and a DFE that reproduces its own decisions, at -58 dB MSE (-96 dB with the first gear held through EQ). Such a pair passes the EQ exit check while it ignores the partner. Seen in two of thirteen runs on that channel (main taps 10, 12 and 14, seeds 1 to 4).
+precode_start_timing          With two register reads added before CMD.START in link_master_2g5 (training starts 30 ns later), pair 3 makes symbol errors from the first precoded symbols of DATA on, the first five each one code above the sent one, and ends at 26.0 dB with 762 errors in 16,448 symbols. The cause is not found.
 dc_removal_data               In DATA the DC estimate averages the raw ADC stream over 65,536 symbols and wanders within about one ADC LSB (seen from -0.9 to +0.9 LSB), so the whole-LSB offset it removes steps every few blocks. On the 100 m channel at 2.5G this takes pair 1 from 55.5 dB (estimate held in DATA) to 51.4 dB of cancellation in DATA. It causes no symbol error.
 ============================  ==========================================================================

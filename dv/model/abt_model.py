@@ -6,6 +6,7 @@ reports per-pair slicer SNR and echo plus NEXT cancellation in dB.
 """
 
 import argparse
+import dataclasses
 import json
 import sys
 
@@ -50,7 +51,11 @@ DEFAULT_GEARS = {
 
 # STATE LENGTHS IN BLOCKS OF THE MODEL'S OWN LINK
 # ECHO and NEXT follow their gears, and TIMING lasts the timing gear schedule.
-SCHEDULE = [("ECHO", 512), ("NEXT", 1024), ("TIMING", 384), ("EQ", 960), ("EXCHANGE", 16), ("DATA", 256)]
+# EQ is left at the first block end where every pair's MSE is below the
+# threshold, and times out at the block limit.
+LIMIT_BLOCKS = 4096  # LIMIT.BLOCKS after reset
+MSE_THRESH_EQ = 0x0A00 / 65536  # MSE_THRESH.EQ after reset, u0.16
+SCHEDULE = [("ECHO", 512), ("NEXT", 1024), ("TIMING", 384), ("EQ", LIMIT_BLOCKS), ("EXCHANGE", 16), ("DATA", 256)]
 DEFAULT_SCHEDULE = {"5g": SCHEDULE, "2g5": SCHEDULE}
 
 # The canceller error reaches the error FFT in s11.4, 16 times its ADC value,
@@ -61,13 +66,18 @@ CANC_SHIFT_OFFSET = 4
 SLICER_ERR_SCALE = 2.0 ** (11 - 4)
 
 THROUGH_CURSOR = 4  # main cursor tap of the generated through responses
-DC_TIME = 4096  # symbols, one-pole DC estimate
+DC_TIME = 4096  # symbols, one-pole DC estimate while it is acquired
+DC_TIME_DATA = 65536  # symbols, the slower estimate of DATA
+DC_FRAC = 4  # s11.4
 AGC_UNIT = 64.0  # ADC LSB per equalizer input unit at gain 1.0
 AGC_CODE_ONE = 512  # u3.9
 AGC_MAX = 8.0
 AGC_TARGET_ONE = 256  # u4.8
 AGC_TARGET_RESET = 0x200
 AGC_BLOCKS = 32  # agc_blocks after reset
+MSE_ONE = 65536  # u0.16
+MSE_JUMP = 0x0800 / MSE_ONE  # MSE_THRESH.JUMP after reset
+HOLD_BLOCKS = 8  # FREEZE.HOLD after reset
 FFE_TAP_FRAC = 14  # s1.14
 
 # mean magnitude of the equalizer input that puts pair A's main tap at 1.0
@@ -83,6 +93,28 @@ AGC_TARGETS = {
 ADC_TO_RX = 2
 TX_TO_DAC = 1
 
+# Symbols from rx sample j to the equalizer output of that sample: the canceller
+# sum (297 cycles at 5G, 356 at 2.5G), the AGC (2 slots) and the FFE (7 advances).
+# A freeze that starts in block B therefore reaches the equalizer while it works
+# on the samples of about block B - eq_lag_blocks(rate).
+R_LATENCY = {"5g": 297, "2g5": 178}
+AGC_SLOTS = 2
+EQ_ADVANCES = 7
+# The soft value of a symbol leaves main + 11 advances after its main sample
+# enters the FFE (17 with the main tap at 6), and reaches the common RX strobe
+# one cycle and the deskew unit's two later with zero deskew.
+EQ_TO_SOFT = 11
+SOFT_TO_STROBE = 3
+
+
+def eq_lag_blocks(rate):
+    return round((R_LATENCY[rate] + AGC_SLOTS + EQ_ADVANCES) / BLOCK)
+
+
+def strobe_latency(rate, main):
+    """Dump lines from the ADC line of a main sample to the RX strobe of its symbol."""
+    return ADC_TO_RX + R_LATENCY[rate] + AGC_SLOTS + main + EQ_TO_SOFT + SOFT_TO_STROBE
+
 
 class ReceiveChain:
     """Canceller, AGC, equalizer and slicers of four pairs, fed block by block."""
@@ -92,13 +124,16 @@ class ReceiveChain:
         rate="5g",
         echo_parts=None,
         gears=None,
-        ffe_main=abt_rxeq.FFE_MAIN,
+        ffe_main=None,
+        adaptation=abt_rxeq.SPECIFIED,
         agc_code=None,
         agc_target=AGC_TARGET_RESET,
         agc_blocks=AGC_BLOCKS,
         role="master",
         dfe_export=None,
-        ffe_data=None,
+        capture=None,
+        mse_jump=MSE_JUMP,
+        hold_blocks=HOLD_BLOCKS,
         eq_limit=abt_rxeq.EQ_LIMIT,
         ffe_limit=abt_rxeq.FFE_LIMIT,
         **canceller_args,
@@ -107,9 +142,13 @@ class ReceiveChain:
         self.echo_parts = echo_parts
         self.canceller_args = canceller_args
         self.canceller = abt_canceller.SpectralCanceller(rate, echo_parts, **canceller_args)
-        self.eq = abt_rxeq.Equalizer(main=ffe_main, ffe_limit=ffe_limit)
+        if ffe_main is not None:
+            adaptation = dataclasses.replace(adaptation, main=ffe_main)
+        self.eq = abt_rxeq.Equalizer(adaptation, ffe_limit=ffe_limit)
         self.eq_limit = eq_limit
-        self.main = ffe_main
+        self.main = adaptation.main
+        self.mse_jump = mse_jump
+        self.eq.hold_blocks = hold_blocks
         self.gears = dict(DEFAULT_GEARS)
         self.gears.update(gears or {})
         self.role = role
@@ -129,10 +168,21 @@ class ReceiveChain:
         self.forced_export = None
         if dfe_export is not None:
             self.forced_export = np.asarray(dfe_export, dtype=float) / (1 << abt_thp.THP_COEF_FRAC)
-        # FFE taps that the block had on entry to DATA
-        self.forced_ffe = None
-        if ffe_data is not None:
-            self.forced_ffe = np.asarray(ffe_data, dtype=float) / (1 << FFE_TAP_FRAC)
+        # the block's own state at a capture boundary, loaded at that boundary
+        self.capture = None
+        if capture is not None:
+            lag = eq_lag_blocks(rate)
+            self.capture = {
+                "block": int(capture["block"]),
+                "done_block": int(capture.get("done_block", capture["block"])),
+                "eq_block": int(capture["block"]) - lag,
+                "eq_done_block": int(capture.get("done_block", capture["block"])) - lag,
+                "ffe": np.asarray(capture["ffe"], dtype=float) / (1 << FFE_TAP_FRAC),
+                "agc": np.asarray(capture["agc_gain_code"], dtype=float) / AGC_CODE_ONE,
+                "dc": np.asarray(capture["dc"], dtype=float) / (1 << DC_FRAC) if "dc" in capture else None,
+                "mse_lt": np.asarray(capture["mse_lt"], dtype=float) / MSE_ONE if "mse_lt" in capture else None,
+            }
+        self.agc_at_capture = None
         self.ffe_data_entry = None
 
         # logs, one entry per block
@@ -144,6 +194,7 @@ class ReceiveChain:
         self.data = []
         self.states = []
         self.agc_log = []
+        self.frozen_log = []  # pairs frozen by an MSE jump at the end of each block
 
     def _shift(self, name):
         """Step shift of a loop: the schedule restarts at every state entry,
@@ -169,29 +220,48 @@ class ReceiveChain:
                 self.dfe_exported = False
             if state == ST_DATA:
                 self.ffe_data_entry = self.eq.ffe.copy()
-                if self.forced_ffe is not None:
-                    self.eq.load_ffe(self.forced_ffe)
         self.state_now = state
         slave = self.role == "slave"
         listening = state == ST_LISTEN and slave
 
-        self.dc_adapt = state == ST_AGC or listening
+        # Every loop is frozen from a capture boundary until the capture is done.
+        # The equalizer sees the freeze some blocks of samples earlier than the
+        # cancellers, and takes the captured FFE and AGC gain there.
+        cap = self.capture
+        frozen = cap is not None and cap["block"] <= self.block < cap["done_block"]
+        eq_frozen = cap is not None and cap["eq_block"] <= self.block < cap["eq_done_block"]
+        if cap is not None and self.block == cap["eq_block"]:
+            self.agc_at_capture = self.agc.copy()
+            self.eq.load_ffe(cap["ffe"])
+            if cap["mse_lt"] is not None:
+                self.eq.mse_lt = cap["mse_lt"].copy()
+            self.agc = cap["agc"].copy()
+            self.agc_fixed = True
+        if cap is not None and self.block == cap["block"] and cap["dc"] is not None:
+            self.dc = cap["dc"].copy()
+
+        self.dc_adapt = (state in (ST_AGC, ST_DATA) or listening) and not frozen
+        self.dc_time = DC_TIME_DATA if state == ST_DATA else DC_TIME
         self.agc_adapt = (state == ST_TIMING or listening) and self.state_blocks < self.agc_blocks and not self.agc_fixed
         self.mu_agc = 2.0 ** -self._shift("agc")
 
         canc = self.canceller
-        canc.adapt_echo = state in (ST_ECHO, ST_NEXT, ST_DATA)
-        canc.adapt_next = state in (ST_NEXT, ST_DATA)
+        canc.adapt_echo = state in (ST_ECHO, ST_NEXT, ST_DATA) and not frozen
+        canc.adapt_next = state in (ST_NEXT, ST_DATA) and not frozen
         canc.mu_echo = 2.0 ** -(self._shift("echo") - CANC_SHIFT_OFFSET) if canc.adapt_echo else 0.0
         canc.mu_next = 2.0 ** -(self._shift("next") - CANC_SHIFT_OFFSET) if canc.adapt_next else 0.0
 
         eq = self.eq
-        eq.adapt_ffe = state in PARTNER_TRAINS + (ST_DATA,) or listening
-        eq.adapt_dfe = (state in (ST_TIMING, ST_EQ) or listening) and not self.dfe_exported
+        eq.held = eq_frozen
+        eq.adapt_ffe = (state in PARTNER_TRAINS + (ST_DATA,) or listening) and not eq_frozen
+        eq.adapt_dfe = (state in (ST_TIMING, ST_EQ) or listening) and not self.dfe_exported and not eq_frozen
         eq.mu_ffe = 2.0 ** -self._shift("ffe")
         eq.mu_dfe = 2.0 ** -self._shift("dfe")
         # a running timing loop pins pair A's main tap
         eq.pinned[0] = slave and state not in (ST_IDLE, ST_SILENT)
+        # in DATA a jump of the MSE over its long-term value freezes the pair
+        eq.jump_margin = self.mse_jump if state == ST_DATA else None
+        canc.frozen_rx = eq.frozen.copy()
         self.equalizing = state in PARTNER_TRAINS + (ST_DATA, ST_RESTORE) or listening
 
     def _pipe_restart(self):
@@ -209,7 +279,7 @@ class ReceiveChain:
             x = np.zeros_like(adc, dtype=float)
             for j in range(BLOCK):
                 x[:, j] = adc[:, j] - self.dc
-                self.dc += (adc[:, j] - self.dc) / DC_TIME
+                self.dc += (adc[:, j] - self.dc) / self.dc_time
         else:
             x = adc - self.dc[:, None]
 
@@ -244,6 +314,7 @@ class ReceiveChain:
         self.data.append(data_mode)
         self.states.append(state)
         self.agc_log.append(self.agc.copy())
+        self.frozen_log.append(self.eq.frozen.copy())
 
         # data-mode canceller error, aligned with the previous block's samples
         if state == ST_DATA and self.block >= 1 and self.states[-2] == ST_DATA:
@@ -287,25 +358,38 @@ def schedule_states(schedule):
 
 
 def simulate_link(
-    channel, schedule, seed=1, gears=None, echo_parts=None, noise=True, aided=False, agc_target=None, **chain_args
+    channel,
+    schedule,
+    seed=1,
+    gears=None,
+    echo_parts=None,
+    noise=True,
+    aided=False,
+    agc_target=None,
+    eq_threshold=MSE_THRESH_EQ,
+    **chain_args,
 ):
     """Trains and runs the model over its own cable plant, as a master.
 
-    The partner precodes DATA with the model's exported DFE taps. With aided
-    set, the equalizer trains on the partner's known PAM2 levels instead of its
-    own decisions. Returns a dict with the chain, the inputs it saw (states,
-    adc, dac), the echo and NEXT component (xtalk), the partner's PAM16 codes,
-    the partner's training level at the ADC sample of its main cursor (cursor,
-    zero where none) and the sample of the first precoded symbol per pair.
+    EQ lasts at most its length in the schedule and ends at the first block end
+    at which every pair's short-term MSE is below eq_threshold (None keeps the
+    full length). A link whose EQ times out stops there, as the block falls
+    back, and the result has eq_timeout set. The partner precodes DATA with the
+    model's exported DFE taps. With aided set, the equalizer trains on the
+    partner's known PAM2 levels instead of its own decisions. Returns a dict
+    with the chain, the inputs it saw (states, adc, dac), the echo and NEXT
+    component (xtalk), the partner's PAM16 codes, the partner's training level
+    at the ADC sample of its main cursor (cursor, zero where none), the sample
+    of the first precoded symbol per pair and the EQ length in blocks.
     """
     rng = np.random.default_rng(seed)
     states = schedule_states(schedule)
     total = len(states)
-    data_start = int(np.argmax(states == ST_DATA)) if np.any(states == ST_DATA) else total
     if agc_target is None:
         agc_target = AGC_TARGETS.get((channel.name, channel.rate), AGC_TARGET_RESET)
 
-    # local transmitter: PAM2 in training, precoded PAM16 in DATA
+    # Signals for the longest schedule. Every state from TIMING to EXCHANGE
+    # sends PAM2 both ways, so a shorter EQ keeps a prefix of them.
     train = rng.choice([-1, 1], size=(NUM_PAIRS, total)) * abt_rxeq.TRAIN_LEVEL
     local_codes = rng.integers(0, 16, size=(NUM_PAIRS, total))
     local = np.where(np.isin(states, (ST_AGC, ST_ECHO, ST_NEXT) + PARTNER_TRAINS), train, 0.0)
@@ -316,40 +400,73 @@ def simulate_link(
     partner = (partner * (1 << abt_thp.DAC_FRAC)).astype(np.int64)
     partner_codes = rng.integers(0, 16, size=(NUM_PAIRS, total))
     noise_samples = channel.noise(seed + 1000, total) if noise else None
-
     chain = ReceiveChain(channel.rate, echo_parts, gears, agc_target=agc_target, **chain_args)
-    first_sample = [data_start + channel.delay[p] + THROUGH_CURSOR for p in range(NUM_PAIRS)]
-    cursor = np.zeros((NUM_PAIRS, total))
-    for p in range(NUM_PAIRS):
-        lag = channel.delay[p] + THROUGH_CURSOR
-        cursor[p, lag:] = np.where(partner[p, : total - lag] != 0, partner_train[p, : total - lag], 0)
-        cursor[p, first_sample[p] :] = 0
-    data_mode = precode_mask(first_sample, chain.main, total)
-    reference = training_reference(cursor, chain.main) if aided else None
 
-    # training, then precoders from the exported taps
-    adc, xtalk = channel.adc(local[:, :data_start], partner[:, :data_start], noise_samples)
-    ref = None if reference is None else reference[:, :data_start]
-    chain.run(adc, local[:, :data_start], states[:data_start], data_mode[:, :data_start], ref)
-    if data_start < total:
-        taps = abt_thp.coef_to_int(chain.exported)
+    def inputs(states):
+        data_start = int(np.argmax(states == ST_DATA)) if np.any(states == ST_DATA) else len(states)
+        first_sample = [data_start + channel.delay[p] + THROUGH_CURSOR for p in range(NUM_PAIRS)]
+        length = len(states)
+        cursor = np.zeros((NUM_PAIRS, length))
         for p in range(NUM_PAIRS):
-            pre_partner = abt_thp.Precoder(taps[p])
-            partner[p, data_start:] = pre_partner.run(abt_thp.level_of_code(partner_codes[p, data_start:]))
-            pre_local = abt_thp.Precoder(taps[p])
-            local[p, data_start:] = pre_local.run(abt_thp.level_of_code(local_codes[p, data_start:]))
-        adc, xtalk = channel.adc(local, partner, noise_samples)
-        chain.run(adc[:, data_start:], local[:, data_start:], states[data_start:], data_mode[:, data_start:])
-    return {
+            lag = channel.delay[p] + THROUGH_CURSOR
+            cursor[p, lag:] = np.where(partner[p, : length - lag] != 0, partner_train[p, : length - lag], 0)
+            cursor[p, first_sample[p] :] = 0
+        data_mode = precode_mask(first_sample, chain.main, length)
+        reference = training_reference(cursor, chain.main) if aided else None
+        return data_start, first_sample, cursor, data_mode, reference
+
+    # training, block by block for the EQ exit
+    data_start, first_sample, cursor, data_mode, reference = inputs(states)
+    adc, xtalk = channel.adc(local[:, :data_start], partner[:, :data_start], noise_samples)
+    eq_blocks = 0
+    timeout = False
+    m = 0
+    while m * BLOCK < data_start:
+        s = slice(m * BLOCK, (m + 1) * BLOCK)
+        state = int(states[m * BLOCK])
+        chain.process_block(adc[:, s], local[:, s], state, data_mode[:, s], None if reference is None else reference[:, s])
+        m += 1
+        if state != ST_EQ:
+            continue
+        eq_blocks += 1
+        leaving = eq_threshold is not None and np.all(chain.eq.mse < eq_threshold)
+        still_eq = m * BLOCK < len(states) and states[m * BLOCK] == ST_EQ
+        if leaving and still_eq:
+            # the rest of the schedule follows this block end
+            after = int(np.argmax((states[m * BLOCK :] != ST_EQ))) + m * BLOCK
+            states = np.concatenate([states[: m * BLOCK], states[after:]])
+            total = len(states)
+            data_start, first_sample, cursor, data_mode, reference = inputs(states)
+        elif not leaving and eq_threshold is not None and not still_eq:
+            timeout = True
+            break
+    result = {
         "chain": chain,
-        "states": states,
+        "states": states[: m * BLOCK],
         "adc": adc,
-        "dac": local,
+        "dac": local[:, : m * BLOCK],
         "xtalk": xtalk,
         "partner_codes": partner_codes,
         "cursor": cursor,
         "first_sample": first_sample,
+        "eq_blocks": eq_blocks,
+        "eq_timeout": timeout,
     }
+    if timeout or data_start >= total:
+        return result
+
+    # precoders from the exported taps
+    local, partner, partner_codes = local[:, :total], partner[:, :total], partner_codes[:, :total]
+    taps = abt_thp.coef_to_int(chain.exported)
+    for p in range(NUM_PAIRS):
+        pre_partner = abt_thp.Precoder(taps[p])
+        partner[p, data_start:] = pre_partner.run(abt_thp.level_of_code(partner_codes[p, data_start:]))
+        pre_local = abt_thp.Precoder(taps[p])
+        local[p, data_start:] = pre_local.run(abt_thp.level_of_code(local_codes[p, data_start:total]))
+    adc, xtalk = channel.adc(local, partner, noise_samples)
+    chain.run(adc[:, data_start:], local[:, data_start:], states[data_start:], data_mode[:, data_start:])
+    result.update(states=states, adc=adc, dac=local, xtalk=xtalk, partner_codes=partner_codes)
+    return result
 
 
 def precode_mask(first_sample, main, total):
@@ -423,14 +540,36 @@ def chain_from_meta(meta):
         meta.get("rate", "5g"),
         meta.get("echo_parts"),
         gears,
-        ffe_main=meta.get("ffe_main", abt_rxeq.FFE_MAIN),
+        ffe_main=meta.get("ffe_main"),
         agc_code=meta.get("agc_gain_code"),
         agc_target=agc_target,
         agc_blocks=meta.get("agc_blocks", AGC_BLOCKS),
         role=meta.get("role", "master"),
         dfe_export=meta.get("dfe_export"),
-        ffe_data=meta.get("ffe_data"),
+        capture=meta.get("capture"),
     )
+
+
+def snr_blocks(chain, meta, ports):
+    """Blocks over which the model's SNR is taken, and the dump lines of the block's own.
+
+    Without a window in the JSON file both are the second half of DATA. With
+    snr_lines, the dump lines of the testbench's own SNR window on the RX
+    strobe, the model takes the blocks whose main samples lie in that window
+    moved back by the receive latency.
+    """
+    data_blocks = chain.blocks_in(ST_DATA)
+    if "snr_lines" not in meta:
+        window = data_blocks[len(data_blocks) // 2 :]
+        if not window:
+            return [], None
+        return window, (window[0] * BLOCK, (window[-1] + 1) * BLOCK)
+    first, last = meta["snr_lines"]
+    latency = strobe_latency(chain.rate, chain.main) if ports else 0
+    start = first - latency + (ADC_TO_RX if ports else 0)
+    end = last - latency + (ADC_TO_RX if ports else 0)
+    window = [m for m in data_blocks if m * BLOCK >= start and (m + 1) * BLOCK <= end]
+    return window, (first, last)
 
 
 def run_dump(dump_path, meta_path):
@@ -457,13 +596,15 @@ def run_dump(dump_path, meta_path):
     chain.run(adc[:, :total], dac[:, :total], states, data_mode, reference)
 
     report = {}
-    data_blocks = chain.blocks_in(ST_DATA)
-    window = data_blocks[len(data_blocks) // 2 :]
+    window, lines = snr_blocks(chain, meta, ports)
     if window:
         report["model_snr_db"] = chain.snr_db(window).round(2).tolist()
+        report["model_snr_blocks"] = [window[0], window[-1] + 1]
+        frozen = np.array([chain.frozen_log[m] for m in window])
+        report["model_frozen_fraction"] = frozen.mean(axis=0).round(3).tolist()
     if "soft" in dump and window:
         valid = np.zeros((NUM_PAIRS, total), dtype=bool)
-        valid[:, window[0] * BLOCK : (window[-1] + 1) * BLOCK] = True
+        valid[:, lines[0] : lines[1]] = True
         valid &= states[None, :] == ST_DATA
         report["rtl_snr_db"] = rtl_snr_db(dump["soft"][:, :total], dump["code"][:, :total], valid).round(2).tolist()
     if "channel" in meta:
@@ -478,6 +619,10 @@ def run_dump(dump_path, meta_path):
             if blocks:
                 report[f"cancellation_{name}_db"] = chain.cancellation_db(xtalk, blocks).round(2).tolist()
     report["agc_gain_code"] = np.round(chain.agc * AGC_CODE_ONE).astype(int).tolist()
+    if chain.agc_at_capture is not None:
+        report["model_agc_gain_code"] = np.round(chain.agc_at_capture * AGC_CODE_ONE).astype(int).tolist()
+    report["ffe_main"] = chain.main
+    report["model_frozen_symbols"] = chain.eq.frozen_symbols.tolist()
     report["dfe_export"] = abt_thp.coef_to_int(chain.exported).tolist()
     return report
 
