@@ -100,8 +100,24 @@ module abt_timing
   end
 
   // DETECTOR OUTPUT
-  logic signed [TedW-1:0] ted_q;
+  // Both steps are rounded to nearest. A floor here biases the integrator by
+  // half an LSB a symbol, which the loop then cancels with a phase offset.
+  // The detector output is scaled by 2^GainBase before the shift, so only a
+  // shift past GainBase rounds, and its half LSB is added here with the
+  // difference. The step stage is then a bare shift, and the shift amounts are
+  // registered with the rounded values so that both always match.
+  logic signed [TedW:0] ted_prop_q;
+  logic signed [TedW:0] ted_integ_q;
+  logic [4:0] kp_q;
+  logic [4:0] ki_q;
   logic ted_valid_q;
+
+  function automatic logic signed [TedW:0] half_step(input logic [4:0] shift);
+    if (shift > 5'(GainBase)) begin
+      return (TedW + 1)'(1) <<< (shift - 5'(GainBase) - 5'd1);
+    end
+    return '0;
+  endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -113,7 +129,10 @@ module abt_timing
 
   always_ff @(posedge clk_i) begin
     if (prod_valid_q) begin
-      ted_q <= TedW'(cross_now_q) - TedW'(cross_prev_q);
+      ted_prop_q <= (TedW + 1)'(cross_now_q) - (TedW + 1)'(cross_prev_q) + half_step(ctl_i.tim_kp);
+      ted_integ_q <= (TedW + 1)'(cross_now_q) - (TedW + 1)'(cross_prev_q) + half_step(ctl_i.tim_ki);
+      kp_q <= ctl_i.tim_kp;
+      ki_q <= ctl_i.tim_ki;
     end
   end
 
@@ -124,10 +143,8 @@ module abt_timing
   logic signed [FREQ_W-1:0] integ_q;
   logic step_valid_q;
 
-  // Both steps are rounded to nearest. A floor here biases the integrator by
-  // half an LSB a symbol, which the loop then cancels with a phase offset.
-  assign prop_full  = ((ScaledW'(ted_q) <<< GainBase) + (ScaledW'(1) <<< ctl_i.tim_kp >>> 1)) >>> ctl_i.tim_kp;
-  assign integ_full = ((ScaledW'(ted_q) <<< GainBase) + (ScaledW'(1) <<< ctl_i.tim_ki >>> 1)) >>> ctl_i.tim_ki;
+  assign prop_full  = (ScaledW'(ted_prop_q) <<< GainBase) >>> kp_q;
+  assign integ_full = (ScaledW'(ted_integ_q) <<< GainBase) >>> ki_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
