@@ -78,12 +78,14 @@ module abt_xform_pair
     end
   end
 
-  logic signed [AbW-1:0] a_re_q;
-  logic signed [AbW-1:0] a_im_q;
-  logic signed [AbW-1:0] b_re_q;
-  logic signed [AbW-1:0] b_im_q;
-  period_t               period_q;
-  logic                  flip_q;
+  logic signed [ AbW-1:0] a_re_q;
+  logic signed [ AbW-1:0] a_im_q;
+  logic signed [ AbW-1:0] b_re_q;
+  logic signed [ AbW-1:0] b_im_q;
+  period_t                period_q;
+  logic                   flip_q;
+  logic signed [TW_W-1:0] tw_re_q;
+  logic signed [TW_W-1:0] tw_im_q;
 
   always_ff @(posedge clk_i) begin
     if (phase_odd) begin
@@ -104,19 +106,23 @@ module abt_xform_pair
     end
   end
 
+  // The twiddle of the period is looked up with the period register, so the
+  // table stays off the multiplier path.
+  always_ff @(posedge clk_i) begin
+    if (phase_odd) begin
+      tw_re_q <= SPLIT_TW_RE[period];
+      tw_im_q <= SPLIT_TW_IM[period];
+    end
+  end
+
   // PRODUCTS
   // Even cycles form tr*b_re and ti*b_im, odd cycles tr*b_im and ti*b_re.
-  logic signed [ TW_W-1:0] tw_re;
-  logic signed [ TW_W-1:0] tw_im;
   logic signed [ProdW-1:0] prod_a_q;
   logic signed [ProdW-1:0] prod_b_q;
 
-  assign tw_re = SPLIT_TW_RE[period_q];
-  assign tw_im = SPLIT_TW_IM[period_q];
-
   always_ff @(posedge clk_i) begin
-    prod_a_q <= ProdW'(tw_re) * ProdW'(phase_odd ? b_im_q : b_re_q);
-    prod_b_q <= ProdW'(tw_im) * ProdW'(phase_odd ? b_re_q : b_im_q);
+    prod_a_q <= ProdW'(tw_re_q) * ProdW'(phase_odd ? b_im_q : b_re_q);
+    prod_b_q <= ProdW'(tw_im_q) * ProdW'(phase_odd ? b_re_q : b_im_q);
   end
 
   // ROTATED DIFFERENCE
