@@ -363,11 +363,9 @@ module abt_fbank
       logic signed [  COEF_W:0] coef_sum_q;
       logic signed [SPEC_W-1:0] spec_re_q;
       logic signed [  COEF_W:0] coef_diff_q;
-      logic                     real_pair_q;
       logic signed [ ProdW-2:0] prod1_q;
       logic signed [ ProdW-2:0] prod2_q;
       logic signed [ ProdW-2:0] prod3_q;
-      logic                     real_pair_prod_q;
       logic signed [ ProdW-1:0] prod_re;
       logic signed [ ProdW-1:0] prod_im;
 
@@ -375,42 +373,39 @@ module abt_fbank
       assign coef = coef_ram_rd[Lane];
 
       // Pre-adders. Slot 0 carries the real bins 0 and 64, so the lane forms Wr*Xr and
-      // Wi*Xi there instead of a complex product. Inactive lanes hold their operands.
+      // Wi*Xi there instead of a complex product. The first product is then zero, the second
+      // is -Wr*Xr and the third Wi*Xi, so the post-adders need no select. Inactive lanes hold
+      // their operands.
       always_ff @(posedge clk_i) begin
         if (lane_active_mac_q[Lane] && stage_q[StageMac].valid) begin
-          coef_re_q   <= coef.re;
-          spec_im_q   <= spec.im;
-          spec_re_q   <= spec.re;
-          coef_diff_q <= (COEF_W + 1)'(coef.im) - (COEF_W + 1)'(coef.re);
-          real_pair_q <= stage_q[StageMac].slot == '0;
           if (stage_q[StageMac].slot == '0) begin
-            spec_sum_q <= (SPEC_W + 1)'(spec.re);
-            coef_sum_q <= (COEF_W + 1)'(coef.im);
+            coef_re_q   <= '0;
+            spec_sum_q  <= (SPEC_W + 1)'(spec.re);
+            spec_im_q   <= spec.re;
+            coef_sum_q  <= -(COEF_W + 1)'(coef.re);
+            spec_re_q   <= spec.im;
+            coef_diff_q <= (COEF_W + 1)'(coef.im);
           end else begin
-            spec_sum_q <= (SPEC_W + 1)'(spec.re) + (SPEC_W + 1)'(spec.im);
-            coef_sum_q <= (COEF_W + 1)'(coef.re) + (COEF_W + 1)'(coef.im);
+            coef_re_q   <= coef.re;
+            spec_sum_q  <= (SPEC_W + 1)'(spec.re) + (SPEC_W + 1)'(spec.im);
+            spec_im_q   <= spec.im;
+            coef_sum_q  <= (COEF_W + 1)'(coef.re) + (COEF_W + 1)'(coef.im);
+            spec_re_q   <= spec.re;
+            coef_diff_q <= (COEF_W + 1)'(coef.im) - (COEF_W + 1)'(coef.re);
           end
         end
       end
 
       // Three multipliers
       always_ff @(posedge clk_i) begin
-        prod1_q          <= (ProdW - 1)'(coef_re_q * spec_sum_q);
-        prod2_q          <= (ProdW - 1)'(spec_im_q * coef_sum_q);
-        prod3_q          <= (ProdW - 1)'(spec_re_q * coef_diff_q);
-        real_pair_prod_q <= real_pair_q;
+        prod1_q <= (ProdW - 1)'(coef_re_q * spec_sum_q);
+        prod2_q <= (ProdW - 1)'(spec_im_q * coef_sum_q);
+        prod3_q <= (ProdW - 1)'(spec_re_q * coef_diff_q);
       end
 
       // Post-adders and alignment
-      always_comb begin
-        if (real_pair_prod_q) begin
-          prod_re = ProdW'(prod1_q);
-          prod_im = ProdW'(prod2_q);
-        end else begin
-          prod_re = ProdW'(prod1_q) - ProdW'(prod2_q);
-          prod_im = ProdW'(prod1_q) + ProdW'(prod3_q);
-        end
-      end
+      assign prod_re = ProdW'(prod1_q) - ProdW'(prod2_q);
+      assign prod_im = ProdW'(prod1_q) + ProdW'(prod3_q);
 
       always_ff @(posedge clk_i) begin
         if (lane_active_align_q[Lane]) begin
