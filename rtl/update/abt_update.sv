@@ -381,11 +381,20 @@ module abt_update
     end
   end
 
+  // The rounding constant of each lane is decoded when its shift is taken, to keep the decode
+  // off the post-adder.
+  logic signed [Lanes-1:0][GradSumW-1:0] round_bias_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      shift_q <= '0;
+      shift_q      <= '0;
+      round_bias_q <= '0;
     end else if (stage_q[StageGrad+1].first) begin
       shift_q <= shift_next_q;
+      for (int index = 0; index < Lanes; index++) begin
+        round_bias_q[index] <= (shift_next_q[index] == '0) ? '0 :
+            GradSumW'(1) <<< (shift_next_q[index] - 1'b1);
+      end
     end
   end
 
@@ -419,12 +428,9 @@ module abt_update
       logic signed [     SERR_W:0] err_sum_q;
       logic signed [   SPEC_W-1:0] spec_re_q;
       logic signed [     SERR_W:0] err_diff_q;
-      logic                        real_pair_q;
       logic signed [GradProdW-1:0] prod1_q;
       logic signed [GradProdW-1:0] prod2_q;
       logic signed [GradProdW-1:0] prod3_q;
-      logic                        real_pair_prod_q;
-      logic signed [ GradSumW-1:0] round_bias;
 
       localparam int unsigned SourceA = part_source(pair, PartA);
       localparam int unsigned SourceB = part_source(pair, PartB);
@@ -441,46 +447,43 @@ module abt_update
       assign spec = grad_second_q[Index] ? spec_b : spec_a;
       assign err = serr[pair];
 
-      // conj(X) * E. Slot 0 holds the real bins 0 and 64 and takes Xr*Er and Xi*Ei.
+      // conj(X) * E. Slot 0 holds the real bins 0 and 64 and takes Xr*Er and Xi*Ei. There the
+      // first product is zero and the other two carry Xr*Er and Xi*Ei, so the post-adders
+      // need no select.
       always_ff @(posedge clk_i) begin
         if (grad_enable_q[Index] && stage_q[StageGrad].valid) begin
-          err_re_q <= err.re;
-          spec_im_q <= spec.im;
-          spec_re_q <= spec.re;
-          err_diff_q <= (SERR_W + 1)'(err.im) - (SERR_W + 1)'(err.re);
-          real_pair_q <= stage_q[StageGrad].slot == '0;
           if (stage_q[StageGrad].slot == '0) begin
+            err_re_q    <= '0;
             spec_diff_q <= (SPEC_W + 1)'(spec.re);
-            err_sum_q   <= (SERR_W + 1)'(err.im);
+            spec_im_q   <= spec.re;
+            err_sum_q   <= (SERR_W + 1)'(err.re);
+            spec_re_q   <= spec.im;
+            err_diff_q  <= (SERR_W + 1)'(err.im);
           end else begin
+            err_re_q    <= err.re;
             spec_diff_q <= (SPEC_W + 1)'(spec.re) - (SPEC_W + 1)'(spec.im);
+            spec_im_q   <= spec.im;
             err_sum_q   <= (SERR_W + 1)'(err.re) + (SERR_W + 1)'(err.im);
+            spec_re_q   <= spec.re;
+            err_diff_q  <= (SERR_W + 1)'(err.im) - (SERR_W + 1)'(err.re);
           end
         end
       end
 
       always_ff @(posedge clk_i) begin
-        prod1_q          <= GradProdW'(err_re_q * spec_diff_q);
-        prod2_q          <= GradProdW'(spec_im_q * err_sum_q);
-        prod3_q          <= GradProdW'(spec_re_q * err_diff_q);
-        real_pair_prod_q <= real_pair_q;
+        prod1_q <= GradProdW'(err_re_q * spec_diff_q);
+        prod2_q <= GradProdW'(spec_im_q * err_sum_q);
+        prod3_q <= GradProdW'(spec_re_q * err_diff_q);
       end
 
       // The rounding constant joins the post-adder as a third operand.
-      assign round_bias = (shift_q[Index] == '0) ? '0 : GradSumW'(1) <<< (shift_q[Index] - 1'b1);
-
       always_ff @(posedge clk_i) begin
-        if (real_pair_prod_q) begin
-          delta_q[Index][0] <= delta_round(GradSumW'(prod1_q) + round_bias, shift_q[Index]);
-          delta_q[Index][1] <= delta_round(GradSumW'(prod2_q) + round_bias, shift_q[Index]);
-        end else begin
-          delta_q[Index][0] <= delta_round(
-              GradSumW'(prod1_q) + GradSumW'(prod2_q) + round_bias, shift_q[Index]
-          );
-          delta_q[Index][1] <= delta_round(
-              GradSumW'(prod1_q) + GradSumW'(prod3_q) + round_bias, shift_q[Index]
-          );
-        end
+        delta_q[Index][0] <= delta_round(
+            GradSumW'(prod1_q) + GradSumW'(prod2_q) + round_bias_q[Index], shift_q[Index]
+        );
+        delta_q[Index][1] <= delta_round(
+            GradSumW'(prod1_q) + GradSumW'(prod3_q) + round_bias_q[Index], shift_q[Index]
+        );
       end
 
     end

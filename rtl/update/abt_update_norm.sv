@@ -340,12 +340,13 @@ module abt_update_norm
   } err_ctl_t;
 
   err_ctl_t                                       err_in;
-  err_ctl_t                                       err_q          [3:1];
+  err_ctl_t                                       err_q         [3:1];
   xf_cplx_t    [NUM_PAIRS-1:0]                    err_data_q;
-  exp_t        [NUM_PAIRS-1:0]                    err_exp_q      [3:1];
-  logic        [   RecipW-1:0]                    err_recip_q    [  2];
-  logic        [    LeadW-1:0]                    err_lead_q     [  2];
-  logic        [    LeadW-1:0]                    err_lead_prod_q[  2];
+  exp_t        [NUM_PAIRS-1:0]                    err_exp_q     [3:1];
+  logic        [   RecipW-1:0]                    err_recip_q   [  2];
+  logic        [    LeadW-1:0]                    err_lead_q    [  2];
+  logic        [      LeadW:0]                    err_shift_q   [  2];
+  logic signed [   ErrProdW:0]                    err_half_q    [  2];
   logic signed [NUM_PAIRS-1:0][1:0][ErrProdW-1:0] err_prod_q;
   serr_cplx_t  [NUM_PAIRS-1:0]                    serr_wr_q;
   logic                                           recip_ready_q;
@@ -409,16 +410,19 @@ module abt_update_norm
       err_prod_q[pair][0] <= ErrProdW'(err_data_q[pair].re * $signed({1'b0, err_recip_q[0]}));
       err_prod_q[pair][1] <= ErrProdW'(err_data_q[pair].im * $signed({1'b0, err_recip_q[1]}));
     end
-    err_lead_prod_q <= err_lead_q;
+    // The shift and its rounding constant are worked out here, off the stage 2 path
+    for (int half = 0; half < 2; half++) begin
+      err_shift_q[half] <= (LeadW + 1)'(err_lead_q[half]) + (LeadW + 1)'(ErrShift);
+      err_half_q[half] <= (ErrProdW + 1)'(1) <<<
+          ((LeadW + 1)'(err_lead_q[half]) + (LeadW + 1)'(ErrShift) - 1'b1);
+    end
   end
 
   // stage 2: drop the reciprocal exponent, round and saturate
-  function automatic logic signed [SERR_W-1:0] serr_round(logic signed [ErrProdW-1:0] value,
-                                                          logic [LeadW-1:0] lead);
-    logic [LeadW:0] shift;
+  function automatic logic signed [SERR_W-1:0] serr_round(
+      logic signed [ErrProdW-1:0] value, logic [LeadW:0] shift, logic signed [ErrProdW:0] half);
     logic signed [ErrProdW:0] rounded;
-    shift   = (LeadW + 1)'(lead) + (LeadW + 1)'(ErrShift);
-    rounded = ((ErrProdW + 1)'(value) + ((ErrProdW + 1)'(1) <<< (shift - 1))) >>> shift;
+    rounded = ((ErrProdW + 1)'(value) + half) >>> shift;
     if (rounded > (ErrProdW + 1)'((1 <<< (SERR_W - 1)) - 1)) begin
       return SERR_W'((1 <<< (SERR_W - 1)) - 1);
     end
@@ -431,8 +435,8 @@ module abt_update_norm
   always_ff @(posedge clk_i) begin
     for (int pair = 0; pair < NUM_PAIRS; pair++) begin
       if (recip_ready_q) begin
-        serr_wr_q[pair].re <= serr_round(err_prod_q[pair][0], err_lead_prod_q[0]);
-        serr_wr_q[pair].im <= serr_round(err_prod_q[pair][1], err_lead_prod_q[1]);
+        serr_wr_q[pair].re <= serr_round(err_prod_q[pair][0], err_shift_q[0], err_half_q[0]);
+        serr_wr_q[pair].im <= serr_round(err_prod_q[pair][1], err_shift_q[1], err_half_q[1]);
       end else begin
         serr_wr_q[pair] <= '0;
       end

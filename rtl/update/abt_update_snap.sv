@@ -77,10 +77,11 @@ module abt_update_snap
     int signed               shift;
     shift = XF_W + CON_EXP_BIAS - int'(COEF_FRAC) - int'(exponent);
     wide  = WideW'(data) <<< XF_W;
+    // Rounded half up as an increment between two shifts, which is shorter than a wide add
+    // of the half LSB ahead of the shift.
     if (shift > 0) begin
-      wide = wide + (WideW'(1) <<< (shift - 1));
+      wide = ((wide >>> (shift - 1)) + WideW'(1)) >>> 1;
     end
-    wide = wide >>> shift;
     if (wide > WideW'((1 <<< (COEF_W - 1)) - 1)) begin
       return COEF_W'((1 <<< (COEF_W - 1)) - 1);
     end
