@@ -346,7 +346,6 @@ module abt_update_norm
   logic        [   RecipW-1:0]                    err_recip_q   [  2];
   logic        [    LeadW-1:0]                    err_lead_q    [  2];
   logic        [      LeadW:0]                    err_shift_q   [  2];
-  logic signed [   ErrProdW:0]                    err_half_q    [  2];
   logic signed [NUM_PAIRS-1:0][1:0][ErrProdW-1:0] err_prod_q;
   serr_cplx_t  [NUM_PAIRS-1:0]                    serr_wr_q;
   logic                                           recip_ready_q;
@@ -410,19 +409,19 @@ module abt_update_norm
       err_prod_q[pair][0] <= ErrProdW'(err_data_q[pair].re * $signed({1'b0, err_recip_q[0]}));
       err_prod_q[pair][1] <= ErrProdW'(err_data_q[pair].im * $signed({1'b0, err_recip_q[1]}));
     end
-    // The shift and its rounding constant are worked out here, off the stage 2 path
+    // The shift less one is worked out here, off the stage 2 path
     for (int half = 0; half < 2; half++) begin
-      err_shift_q[half] <= (LeadW + 1)'(err_lead_q[half]) + (LeadW + 1)'(ErrShift);
-      err_half_q[half] <= (ErrProdW + 1)'(1) <<<
-          ((LeadW + 1)'(err_lead_q[half]) + (LeadW + 1)'(ErrShift) - 1'b1);
+      err_shift_q[half] <= (LeadW + 1)'(err_lead_q[half]) + (LeadW + 1)'(ErrShift - 1);
     end
   end
 
   // stage 2: drop the reciprocal exponent, round and saturate
-  function automatic logic signed [SERR_W-1:0] serr_round(
-      logic signed [ErrProdW-1:0] value, logic [LeadW:0] shift, logic signed [ErrProdW:0] half);
+  // Rounded half up as an increment between two shifts, which is shorter than a wide add of the
+  // half LSB ahead of the shift. The shift is never below ErrShift.
+  function automatic logic signed [SERR_W-1:0] serr_round(logic signed [ErrProdW-1:0] value,
+                                                          logic [LeadW:0] shift_less_one);
     logic signed [ErrProdW:0] rounded;
-    rounded = ((ErrProdW + 1)'(value) + half) >>> shift;
+    rounded = (((ErrProdW + 1)'(value) >>> shift_less_one) + (ErrProdW + 1)'(1)) >>> 1;
     if (rounded > (ErrProdW + 1)'((1 <<< (SERR_W - 1)) - 1)) begin
       return SERR_W'((1 <<< (SERR_W - 1)) - 1);
     end
@@ -435,8 +434,8 @@ module abt_update_norm
   always_ff @(posedge clk_i) begin
     for (int pair = 0; pair < NUM_PAIRS; pair++) begin
       if (recip_ready_q) begin
-        serr_wr_q[pair].re <= serr_round(err_prod_q[pair][0], err_shift_q[0], err_half_q[0]);
-        serr_wr_q[pair].im <= serr_round(err_prod_q[pair][1], err_shift_q[1], err_half_q[1]);
+        serr_wr_q[pair].re <= serr_round(err_prod_q[pair][0], err_shift_q[0]);
+        serr_wr_q[pair].im <= serr_round(err_prod_q[pair][1], err_shift_q[1]);
       end else begin
         serr_wr_q[pair] <= '0;
       end
