@@ -136,7 +136,7 @@ module abt_rxeq_ffe
   // LMS GRADIENT
   logic [PhaseW-1:0] phase_q;
   logic signed [ErrLmsW-1:0] err_clip;
-  logic signed [XLmsW-1:0] x_sel[Lanes];
+  logic signed [XLmsW-1:0] x_sel_q[Lanes];
   logic signed [GradW-1:0] grad_q[Lanes];
   logic [PhaseW-1:0] grad_phase_q;
   logic grad_valid_q;
@@ -147,8 +147,16 @@ module abt_rxeq_ffe
     else err_clip = err_i[ErrLmsW:1];
   end
 
-  for (genvar i = 0; i < Lanes; i++) begin : g_xsel
-    assign x_sel[i] = line_q[LMS_OFFSET+Lanes*phase_q+i][FFE_X_W-1-:XLmsW];
+  // The gradient samples are picked a symbol ahead, from one line position earlier and for the
+  // next phase, so the phase select stays off the gradient multipliers.
+  logic [PhaseW-1:0] phase_next;
+
+  assign phase_next = phase_q + 1'b1;
+
+  always_ff @(posedge clk_pipe) begin
+    for (int i = 0; i < Lanes; i++) begin
+      x_sel_q[i] <= line_q[LMS_OFFSET-1+Lanes*phase_next+i][FFE_X_W-1-:XLmsW];
+    end
   end
 
   always_ff @(posedge clk_pipe or negedge rst_ni) begin
@@ -165,7 +173,7 @@ module abt_rxeq_ffe
 
   always_ff @(posedge clk_pipe) begin
     for (int i = 0; i < Lanes; i++) begin
-      grad_q[i] <= err_clip * x_sel[i];
+      grad_q[i] <= err_clip * x_sel_q[i];
     end
   end
 
@@ -243,6 +251,8 @@ module abt_rxeq_ffe
   `ABT_STATIC_ASSERT((FFE_TAPS % LMS_PHASES == 0) && (FFE_MAIN < FFE_TAPS),
                      "FFE taps must split evenly over the LMS phases")
   `ABT_STATIC_ASSERT(YDrop >= 1, "FFE output scaling leaves no bit to round", g_ydrop_failed)
+  `ABT_STATIC_ASSERT(LMS_OFFSET >= 1, "gradient samples are picked one line position early",
+                     g_offset_failed)
   `ABT_ASSERT_ONEHOT0(a_one_tap_source, {init_i, load_i})
   `ABT_ASSERT_KNOWN(a_taps_known, taps_o)
 
