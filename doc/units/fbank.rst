@@ -66,7 +66,9 @@ are E0 to E7 on the pair's own spectrum at delays 0 to 7. Partition
 ``8 + 2s + d`` is NEXT from source ``s`` (the other pairs in ascending order) at
 delay ``d``. In slot 0 a lane forms ``Wr*Xr`` and ``Wi*Xi``, otherwise the
 complex product with three multipliers, ``Wr(Xr+Xi)``, ``Xi(Wr+Wi)`` and
-``Xr(Wi-Wr)``. The bank has 168 multipliers.
+``Xr(Wi-Wr)``. In slot 0 the lane zeroes the first product and forms
+``-Wr*Xr`` and ``Wi*Xi`` with the other two, so the post-adders are the same in
+every slot. The bank has 168 multipliers.
 
 Output exponent
 ---------------

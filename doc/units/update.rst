@@ -100,7 +100,8 @@ has no constraint in flight or launched in this sweep. All conditions are taken
 at the first slot of the sweep.
 
 A lane forms ``conj(X) * Et`` with three multipliers (``Er(Xr-Xi)``,
-``Xi(Er+Ei)``, ``Xr(Ei-Er)``), or ``Er*Xr`` and ``Xi*Ei`` in slot 0. Each
+``Xi(Er+Ei)``, ``Xr(Ei-Er)``), or ``Er*Xr`` and ``Xi*Ei`` in slot 0, where the
+first product is zero and the other two carry them. Each
 component is scaled and rounded as
 
 ``delta = sat21(floor((v + 2^(s-1)) / 2^s))``, ``s = mu + 6 - e_X - e_E``
