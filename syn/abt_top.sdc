@@ -32,3 +32,9 @@ if {[llength $apb_outputs] > 0} {
   set_output_delay -max [expr {0.3 * $pclk_period}] -clock pclk_i $apb_outputs
   set_output_delay -min [expr {-0.05 * $pclk_period}] -clock pclk_i $apb_outputs
 }
+
+# DESIGN RULES
+# Synthesis leaves nets of high fan-out unbuffered unless a limit is set, and its timing reports
+# then charge the whole load to one cell (a register driving the write enables of 35 register
+# files came out 1.3 ns late). The limit makes it build the buffer trees that layout would.
+set_max_fanout 16 [current_design]
