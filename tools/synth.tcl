@@ -50,6 +50,14 @@ if {[llength $units] > 0} {
 set_design_rules -same_polarity
 read_sdc $::env(SDC)
 
+# AIM
+# gatesyn sizes every path to meet its own layout estimate and trades the rest for area, but
+# the reports below time with ideal clocks, fan-out wire loads and no buffers. Multiplier
+# and adder stages then come out up to 10 % of the period late in the reports while the
+# estimate meets. Building for 85 % of the period keeps the reports at or under the SDC's
+# clock. The SDC and the reported slacks keep the full period.
+set_layout_estimate -figures {aim 0.85}
+
 synthesize
 report_results
 
