@@ -74,13 +74,16 @@ module abt_update_snap
                                                          logic signed [XF_EXP_W-1:0] exponent);
     localparam int unsigned WideW = 2 * XF_W + 2;
     logic signed [WideW-1:0] wide;
+    logic signed [   XF_W:0] narrow;
     int signed               shift;
     shift = XF_W + CON_EXP_BIAS - int'(COEF_FRAC) - int'(exponent);
-    wide  = WideW'(data) <<< XF_W;
-    // Rounded half up as an increment between two shifts, which is shorter than a wide add
-    // of the half LSB ahead of the shift.
-    if (shift > 0) begin
-      wide = ((wide >>> (shift - 1)) + WideW'(1)) >>> 1;
+    // Only a shift past the data LSB rounds. It rounds half up with an increment between two
+    // shifts of the data word, which is shorter than a wide add of the half LSB.
+    if (shift > int'(XF_W)) begin
+      narrow = (((XF_W + 1)'(data) >>> (shift - int'(XF_W) - 1)) + (XF_W + 1)'(1)) >>> 1;
+      wide   = WideW'(narrow);
+    end else begin
+      wide = (WideW'(data) <<< XF_W) >>> shift;
     end
     if (wide > WideW'((1 <<< (COEF_W - 1)) - 1)) begin
       return COEF_W'((1 <<< (COEF_W - 1)) - 1);
