@@ -63,12 +63,12 @@ Failing tests that are accepted for now are listed in
 
 | figure | requirement | measured | measured by |
 |---|---|---|---|
-| cell area, macros included | none | 137,514 um² | `make synth` |
-| flip-flops | none | 157,649 | `make synth` |
+| cell area, macros included | none | 141,336 um² | `make synth` |
+| flip-flops | none | 159,558 | `make synth` |
 | multipliers of 8 bits or wider | 600 | 582 | `make synth` |
 | multipliers in filter bank and update | 280 | 264 | `make synth` |
 | SRAM macros | 320 kbit | 310.3 kbit | `make synth` |
-| worst setup slack, 400 MHz, slow corner | no negative slack | -420.7 ps, missed | `make synth` |
+| worst setup slack, 400 MHz, slow corner | no negative slack | 184.2 ps, met | `make synth` |
 | combined echo and NEXT cancellation, 100 m, 5G, end of NEXT | at least 50 dB | 52.1 to 53.1 dB per pair | `make test` (`top_link_master_5g_s1`) |
 | combined echo and NEXT cancellation, 100 m, 2.5G, end of NEXT | at least 50 dB | 54.6 to 56.6 dB per pair | `make test` (`top_link_master_2g5_s1`) |
 | combined echo and NEXT cancellation in DATA, 10 m, 5G | at least 50 dB | 52.5 to 53.7 dB per pair | `make test` (`top_deskew_50ns_s1`) |
@@ -77,27 +77,43 @@ Failing tests that are accepted for now are listed in
 | fast retrain to data mode at 5G | 1,536 cycles | 1,217 cycles (full restore), 447 (request after a capture boundary) | `make test` (`top_retrain_capture_before_s1`, `_after_s3`) |
 | MSE after fast retrain, within 4,096 symbols | within 1 dB | not measured | `make test` |
 
-The slacks come from the synthesis timing report, which takes ideal clocks and wire loads by
-fan-out, before the buffering that layout adds. The synthesis tool's own estimate with that
-buffering misses the clock by 232 ps. The worst path into each unit is written to
-`build/synth/paths.rpt`.
+The slacks come from the synthesis timing report, which takes ideal clocks, wire loads by
+fan-out and only the buffers that synthesis builds itself. Synthesis sizes each path to just
+meet its own estimate of the layout, and the report then showed multiplier and adder stages up
+to 10 % of the period late. We therefore build for 85 % of the period, with a fan-out limit of 16
+in the SDC, while the clock and the reported slacks stay at 2.5 ns (see
+[tools/README.rst](tools/README.rst)). Without that margin the same RTL ended 25 to 40 ps short
+in `u_xform`, `u_fbank` and `u_update`, and the result moved by some 40 ps from one small change
+of the text to the next. The margin and the limit cost about 2.5 % of cell area (`make synth`
+without them gave 137,893 um² on nearly the same RTL). The worst path into each unit is written
+to `build/synth/paths.rpt`.
 
 ### Synthesis by unit
 
-| unit | area (um²) | share | flip-flops | multipliers | worst setup slack (ps) |
-|---|---|---|---|---|---|
-| `u_xform` | 46,283 | 33.7 % | 82,023 | 70 | -248.8 |
-| `u_fbank` | 35,832 | 26.1 % | 20,934 | 168 | -280.2 |
-| `u_update` | 20,043 | 14.6 % | 19,488 | 96 | -288.3 |
-| `u_rxeq` | 16,130 | 11.7 % | 14,226 | 148 | -158.6 |
-| `u_snap` | 6,729 | 4.9 % | 6,980 | 0 | -420.7 |
-| `u_thp` | 4,508 | 3.3 % | 2,718 | 96 | -52.2 |
-| `u_ecsum` | 4,156 | 3.0 % | 6,041 | 0 | 14.3 |
-| `u_regs` | 1,433 | 1.0 % | 1,981 | 0 | 476.7 |
-| `u_deskew` | 1,139 | 0.8 % | 2,152 | 0 | 1,326.0 |
-| `u_conv` | 657 | 0.5 % | 559 | 4 | -52.3 |
-| `u_seq` | 328 | 0.2 % | 284 | 0 | 39.4 |
-| `u_timing` | 268 | 0.2 % | 263 | 0 | -144.3 |
+| unit | area (um²) | share | flip-flops | multipliers | worst setup slack (ps) | worst path |
+|---|---|---|---|---|---|---|
+| `u_xform` | 47,436 | 33.6 % | 82,367 | 70 | 209.5 | twiddle multiplier of a path (`s_minus_c_q` to `a_term_q`) |
+| `u_fbank` | 36,787 | 26.0 % | 20,868 | 168 | 208.4 | MAC lane multiplier (`spec_sum_q` to `prod1_q`) |
+| `u_update` | 20,512 | 14.5 % | 20,321 | 96 | 230.4 | error scaling multiplier (`err_recip_q` to `err_prod_q`) |
+| `u_rxeq` | 16,778 | 11.9 % | 14,370 | 148 | 184.2 | FFE product pair sum (`tap_q` to `sum1_q`) |
+| `u_snap` | 7,026 | 5.0 % | 7,572 | 0 | 684.3 | CRC of a capture row (`state_q` to `crc_q`) |
+| `u_thp` | 4,545 | 3.2 % | 2,718 | 96 | 277.0 | precoder group sum (`v_hist_q` to `group_sum_q`) |
+| `u_ecsum` | 4,243 | 3.0 % | 6,046 | 0 | 467.7 | estimate scaling (`sample_epoch_q` to `est_scaled_q`) |
+| `u_regs` | 1,456 | 1.0 % | 1,981 | 0 | 869.1 | read data select (`cfg_q` to `resp_rdata_q`) |
+| `u_deskew` | 1,180 | 0.8 % | 2,157 | 0 | 1,414.5 | FIFO read (`delay_q` to `rd_data_q`) |
+| `u_conv` | 711 | 0.5 % | 575 | 4 | 233.0 | AGC product (`u_ecsum` `r_q` to `product_q`) |
+| `u_seq` | 337 | 0.2 % | 286 | 0 | 335.8 | control word (`state_blocks_q` to `ctl_q`) |
+| `u_timing` | 292 | 0.2 % | 297 | 0 | 416.9 | lock detector (`freq_ref_q` to `quiet_q`) |
+
+Closing timing added 1,243 flip-flops to the 158,315 that the same target counted before:
+
+- `u_update` 814, mostly the per-lane rounding constants of the gradient lanes,
+- `u_xform` 319 for the split twiddles, looked up a cycle ahead,
+- `u_rxeq` 144 for the FFE gradient samples, picked a symbol ahead,
+- `u_timing` 32 for the rounded detector outputs,
+- `u_fbank` 66 fewer, as the slot 0 select left the MAC lanes.
+
+Every input-to-output latency of the canceller units and the equalizer is unchanged.
 
 The multiplier count comes from the word-level design that `syn/multipliers.tcl` writes. A
 product counts when both operands are run-time signals of 8 bits or more, so the timing
