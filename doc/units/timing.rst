@@ -22,7 +22,9 @@ With ``y`` the detector sample (``ted_sample_i``, s7.7) and ``d`` the decision
   ``p(n)`` once per detector output.
 
 ``kp`` and ``ki`` are ``ctl_i.tim_kp`` and ``ctl_i.tim_ki``. Both steps round
-half up and are clipped to +-(2^19 - 1) before use. The phase accumulator has
+half up and are clipped to +-(2^19 - 1) before use. The shifts are sampled with the
+detector difference, one cycle before the steps are formed, and the half LSB of a shift past
+16 is added there. The phase accumulator has
 30 bits and the frequency 20 bits (``FREQ_W``), both with an LSB of 2^-20 of a
 code, so the frequency is in codes per symbol. 1 ppm is 1073.7 LSB, and the
 range is about +-488 ppm.
