@@ -122,7 +122,7 @@ the RTL, unit by unit.
 
 ### Layout
 
-The whole design has about 816,000 cells, far past the 40,000 cells that one layout run may
+The whole design has about 856,000 cells, far past the 40,000 cells that one layout run may
 take, so `make pnr` synthesizes each unit on its own and lays it out from the same
 `syn/config.mk` and `syn/abt_top.sdc`. The SDC gives every unit port 30 % of the period as
 input or output delay in place of the neighbouring units. A unit without `pclk_i` gets a
@@ -131,12 +131,12 @@ virtual APB clock. Slacks are the worst of the slow (WC) and fast (BC) corners a
 | unit | cells after layout | worst setup slack (ps) | worst hold slack (ps) | router DRC | result |
 |---|---|---|---|---|---|
 | `u_seq` | 4,171 | 450.9 | 9.7 | 0 | passes |
-| `u_timing` | 2,855 | 230.1 | 9.5 | 0 | passes |
+| `u_timing` | 2,897 | 553.7 | 9.1 | 0 | passes |
 | `u_conv` | 7,952 | 99.9 | 7.7 | 0 | passes |
 | `u_deskew` | 11,246 | 1,267.2 | 10.0 | 0 | passes |
 | `u_regs` | 24,441 | 969.6 | 6.5 | 0 | passes |
 | `u_thp` | 39,294 | 395.8 | 8.0 | 0 | passes |
-| `u_snap` (6 macros) | 51,799 | 171.9 | 8.7 | 0 | passes |
+| `u_snap` (6 macros) | 52,615 | 989.0 | 0.9 | 0 | passes |
 | `u_rxeq` | 150,968 | 67.4 | 1.6 | 0 | passes |
 | `u_ecsum` (3 macros) | 41,967 | 736.1 | 8.8 | 0 | passes |
 | `u_update` (2 macros) | 211,405 | 10.1 | 7.3 | 0 | passes |
@@ -147,7 +147,11 @@ Every unit passes: every net is routed, with no router DRC or antenna fault and 
 setup or hold slack at either corner. Hold is repaired a second time after the clock tree
 (`syn/post_cts.tcl`) because the first repair stops at its buffer limit in every unit. Timing
 repair buffers take 11 to 44 % of the standard-cell area after layout (12,342 um² of the
-60,001 um² of `u_xform`). Note that `u_fbank`, `u_update`, `u_rxeq`, `u_snap`, `u_timing`,
-`u_conv` and `u_thp` show negative slack in synthesis but meet setup once laid out alone, with
-their neighbours replaced by port delays. The routed netlists have not been checked for
-equivalence yet.
+60,001 um² of `u_xform`). The routed netlists have not been checked for equivalence yet.
+
+The rows of `u_timing` and `u_snap` come from layouts of the current RTL with the current
+synthesis settings (85 % aim, fan-out limit). The other rows come from the RTL and settings
+before timing closure. That includes `u_xform`, `u_fbank`, `u_update` and `u_rxeq`, whose RTL
+changed and which were not laid out again. The hold slack of `u_snap` (0.9 ps at the fast
+corner, a register to the `res_o` port) is thin, because routing took back most of the 10 ps
+margin of the hold repair.
