@@ -22,6 +22,8 @@ top_link_master_2g5_s1        On the 100 m channel at 2.5G the link reaches DATA
 top_link_slave_p100_s1        Frequency lock comes 21.1 ppm from the offset. The DC estimates held in ECHO are -10.3 to -4.4 ADC LSB and cancellation at the end of NEXT is 38.2 to 47.2 dB (slave_dc_estimate). In TIMING the tracked offset moves from 103 to 191 ppm (slave_timing), and EQ then times out with every pair's MSE between -2.8 and -0.3 dB.
 top_link_slave_m100_s2        Frequency lock comes 0.6 ppm from the offset. The DC estimates held in ECHO are -4.4 to -0.6 LSB and cancellation at the end of NEXT is 45.1 to 53.0 dB (slave_dc_estimate). In TIMING the tracked offset runs from -91 ppm to the loop's limit of +488 ppm and the state times out (slave_timing).
 top_cable_swap_s1             The link now trains to DATA on the 10 m channel, but its short-term MSE at the capture is already near 1/3 on every pair (0x54FD to 0x5984, a slicer error spread over the whole decision interval), so after the swap to the 100 m cable the restore passes its MSE check and no fallback follows. By our reading of the corner bench, it starts the partner's precoding and the announcement both 64 symbols ahead without the RX lag (about 339 symbols) that the link test adds, so the slicer switches about 170 strobes after the first precoded symbol arrives. This was not confirmed in a run.
+synth                         make synth meets 400 MHz (worst setup slack 184.2 ps) only with synthesis built for 85 % of the period and a fan-out limit of 16. At the default aim the same RTL misses by 25 to 40 ps in the single-cycle multipliers of the transform unit, filter bank and update, which cannot be split further without changing the canceller latency.
+pnr                           Layout runs unit by unit with port delays in place of the neighbours. The routed netlists are not yet proved equal to the RTL, and the gate-level test from an unknown start has not been run. Only u_timing and u_snap were laid out again after the timing changes and the new synthesis settings. The layout rows of the other units, among them the changed u_xform, u_fbank, u_update and u_rxeq, come from the earlier RTL and settings.
 top_link_slave_0ppm_s1        With the partner at 0 ppm the timing loop runs to its negative limit in LISTEN (FREQ -524,287) and never locks (slave_timing).
 top_link_slave_0ppm_s3        Frequency lock comes 3.8 ppm from the offset. DC estimates of 1.3, 7.4, -0.7 and -2.3 LSB held in ECHO give 52.0, 42.4, 52.8 and 49.9 dB at the end of NEXT, so the shortfall needs no frequency offset (slave_dc_estimate). In TIMING the tracked offset runs from 17 ppm to the +488 ppm limit and the state times out (slave_timing).
 top_link_slave_2g5_p100_s4    At 2.5G the slave locks 1.0 ppm from the offset, holds DC estimates of -4.3 to 2.8 LSB in ECHO and reaches 45.4 to 49.9 dB at the end of NEXT (slave_dc_estimate). It reaches DATA, but pair A (the timing pair) makes 377 symbol errors at 21.8 dB slicer SNR, 2.3 dB under the model, pairs B and C make 2 and 1, and the link falls back to LISTEN after 16,448 symbols of DATA. The canceller sum's estimate_in_time assertion fires once after the rate change, as in top_link_master_2g5_s1.
@@ -29,8 +31,6 @@ slave_dc_estimate             The slave's cancellation shortfall comes from the 
 slave_timing                  In the link the slave's timing loop runs to its limit in TIMING in every 5G run that gets there, and in LISTEN on seed 1 at 0 ppm (on a copy of the bench also at +30 and +200 ppm), while the timing bench locks within 0.3 ppm at 0 and +-200 ppm. The loop adapts together with the FFE and DFE in both states. On a copy of the bench, neither removing the partner's low frequencies nor sampling its true pulse at 32 phases per symbol (in place of the band-limited interpolation) cured the timing failures. At 0 ppm on seed 1 the phase code falls steadily from the start of LISTEN (-1 UI after 15,000 symbols, -7.8 UI after 45,000). The cause is not found. Under Verilator, whose random streams differ, the five slave runs show the same faults on other seeds (the loop at its limit in LISTEN or TIMING, DC estimates up to 9.6 LSB in ECHO with 33.5 dB on that pair), and the 2.5G run stops at the first estimate_in_time assertion.
 plant_through_tail            The through responses of the channel files stop at 256 taps (128 at 2.5G) and drop the transformer's slow undershoot, whose sum is -4.3 times the main cursor at 5G. The plant's far-end path therefore passes DC, and the baseline wander of the full response (-18.7 dB of the main cursor at 5G, -20.4 dB at 2.5G) never reaches the design. Fractional sampling phases are the band-limited interpolation of symbol-spaced taps, with no excess bandwidth.
 adc_offset                    The ADC model has no offset, so no top-level test checks that DC removal settles before ECHO. With a time constant of 4,096 symbols, the 32 AGC blocks would remove only about 40 % of a real offset.
-synth                         The full design misses 400 MHz in synthesis: worst setup slack -420.7 ps in the snapshot CRC (a 204-bit row in one cycle), and -250 to -290 ps in the transform, filter bank and update multiply stages. Each unit meets timing after layout on its own (make pnr), but no full-chip layout was run.
-pnr                           Layout runs unit by unit with port delays in place of the neighbours. The routed netlists are not yet proved equal to the RTL, and the gate-level test from an unknown start has not been run.
 data_tracking_gain            In DATA the canceller adapts each bin at the tracking step times the FFE's gain in that bin, so bins where that gain is small track slowly and a bin with zero gain not at all. With taps -0.6, 1, -0.6 and step shift 3 the bins below the zero crossing rose only from 19.6 to 29.2 dB in 1,000 blocks (canceller_chain_data_dc_5g_s5). The 100 m link in DATA has not been measured with the rotation, because the 5G link does not reach DATA.
 capture_length                Capture takes one partition per block through one capture stream, so a full 5G capture lasts about 58 blocks instead of the planned 28, with every loop frozen for that time. A second capture stream needs a port between the update and the transform unit.
 top_model_short_5g_s1         Passes under the simulator. Under Verilator, which draws other noise, pair 1 of the 10 m link at 5G ends at 30.0 dB (the model gives 30.2 dB on the same samples) and makes 7 symbol errors in DATA, the pair limit of top_link_master_short_s2.
