@@ -125,6 +125,14 @@ It writes its work to ``build/mutants/eqy/<id>/`` and prints ``PASS`` only for a
 proof of equivalence. A fault in a reset value is never equivalent in this
 check, so such a survivor needs a test or, where no test can see it, a waiver.
 
+Rows that left the table
+------------------------
+
+Row m04 (the slot 0 post-adder of the filter bank's MAC lanes) left the table when the
+lanes' slot 0 operands were rearranged for timing and its line was gone. Row m31 was
+drawn in its place with ``draw.py --count 1 --seed 31 --append``, so the table keeps 30
+faults.
+
 Survivors of the committed table
 --------------------------------
 
