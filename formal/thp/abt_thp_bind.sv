@@ -22,7 +22,11 @@ bind abt_thp abt_thp_props u_props_0 (
     .tap_i          (gen_pair[0].tap_q),
     .neg_tap1_i     (gen_pair[0].neg_tap1_q),
     .precode_stage_i(precode_q),
-    .level_stage_i  (gen_pair[0].level_q)
+    .level_stage_i  (gen_pair[0].level_q),
+    .hist_i         (gen_pair[0].v_hist_q),
+    .group_sum_i    (gen_pair[0].group_sum_q),
+    .near_sum_i     (gen_pair[0].near_sum_q),
+    .rest_i         (gen_pair[0].rest_q)
 );
 bind abt_thp abt_thp_props u_props_1 (
     .clk_i          (clk_i),
@@ -47,7 +51,11 @@ bind abt_thp abt_thp_props u_props_1 (
     .tap_i          (gen_pair[1].tap_q),
     .neg_tap1_i     (gen_pair[1].neg_tap1_q),
     .precode_stage_i(precode_q),
-    .level_stage_i  (gen_pair[1].level_q)
+    .level_stage_i  (gen_pair[1].level_q),
+    .hist_i         (gen_pair[1].v_hist_q),
+    .group_sum_i    (gen_pair[1].group_sum_q),
+    .near_sum_i     (gen_pair[1].near_sum_q),
+    .rest_i         (gen_pair[1].rest_q)
 );
 bind abt_thp abt_thp_props u_props_2 (
     .clk_i          (clk_i),
@@ -72,7 +80,11 @@ bind abt_thp abt_thp_props u_props_2 (
     .tap_i          (gen_pair[2].tap_q),
     .neg_tap1_i     (gen_pair[2].neg_tap1_q),
     .precode_stage_i(precode_q),
-    .level_stage_i  (gen_pair[2].level_q)
+    .level_stage_i  (gen_pair[2].level_q),
+    .hist_i         (gen_pair[2].v_hist_q),
+    .group_sum_i    (gen_pair[2].group_sum_q),
+    .near_sum_i     (gen_pair[2].near_sum_q),
+    .rest_i         (gen_pair[2].rest_q)
 );
 bind abt_thp abt_thp_props u_props_3 (
     .clk_i          (clk_i),
@@ -97,5 +109,9 @@ bind abt_thp abt_thp_props u_props_3 (
     .tap_i          (gen_pair[3].tap_q),
     .neg_tap1_i     (gen_pair[3].neg_tap1_q),
     .precode_stage_i(precode_q),
-    .level_stage_i  (gen_pair[3].level_q)
+    .level_stage_i  (gen_pair[3].level_q),
+    .hist_i         (gen_pair[3].v_hist_q),
+    .group_sum_i    (gen_pair[3].group_sum_q),
+    .near_sum_i     (gen_pair[3].near_sum_q),
+    .rest_i         (gen_pair[3].rest_q)
 );

@@ -4,33 +4,38 @@
 module abt_thp_props
   import abt_pkg::*;
 (
-    input logic                                         clk_i,
-    input logic                                         rst_ni,
+    input logic                                                  clk_i,
+    input logic                                                  rst_ni,
     // Only some fields of the shared control structs are used here.
     /* verilator lint_off UNUSEDSIGNAL */
-    input timebase_t                                    timebase_i,
-    input ctl_t                                         ctl_i,
+    input timebase_t                                             timebase_i,
+    input ctl_t                                                  ctl_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic        [     PAM_W-1:0]                 level_i,
-    input logic                                         precode_i,
-    input logic        [  THP_TAPS-1:0][THP_COEF_W-1:0] shadow_i,
-    input logic                                         commit_i,
-    input logic        [     DAC_W-1:0]                 v_o,
-    input logic                                         armed_o,
-    input logic                                         precoding_o,
-    input logic                                         swap_o,
-    input logic        [   EPOCH_W-1:0]                 swap_epoch_o,
+    input logic        [              PAM_W-1:0]                 level_i,
+    input logic                                                  precode_i,
+    input logic        [           THP_TAPS-1:0][THP_COEF_W-1:0] shadow_i,
+    input logic                                                  commit_i,
+    input logic        [              DAC_W-1:0]                 v_o,
+    input logic                                                  armed_o,
+    input logic                                                  precoding_o,
+    input logic                                                  swap_o,
+    input logic        [            EPOCH_W-1:0]                 swap_epoch_o,
     // internal state of the pair
-    input logic        [     DAC_W-1:0]                 v_hist_i,
-    input logic        [           4:0]                 swap_stage_i,
-    input logic                                         last_precode_i,
-    input logic                                         armed_i,
-    input logic        [   EPOCH_W-1:0]                 pending_epoch_i,
-    input logic                                         swap_pulse_i,
-    input logic        [           5:0]                 precode_stage_i,
-    input logic signed [       PAM_W:0]                 level_stage_i  [         5],
-    input logic signed [THP_COEF_W-1:0]                 tap_i          [2:THP_TAPS],
-    input logic signed [  THP_COEF_W:0]                 neg_tap1_i
+    input logic        [              DAC_W-1:0]                 v_hist_i,
+    input logic        [                    4:0]                 swap_stage_i,
+    input logic                                                  last_precode_i,
+    input logic                                                  armed_i,
+    input logic        [            EPOCH_W-1:0]                 pending_epoch_i,
+    input logic                                                  swap_pulse_i,
+    input logic        [                    5:0]                 precode_stage_i,
+    input logic signed [                PAM_W:0]                 level_stage_i  [             5],
+    input logic signed [         THP_COEF_W-1:0]                 tap_i          [    2:THP_TAPS],
+    input logic signed [           THP_COEF_W:0]                 neg_tap1_i,
+    // partial feedback sums of the pair
+    input logic signed [              DAC_W-1:0]                 hist_i         [    THP_TAPS-3],
+    input logic signed [DAC_W+THP_COEF_FRAC-1:0]                 group_sum_i    [(THP_TAPS-3)/7],
+    input logic signed [DAC_W+THP_COEF_FRAC-1:0]                 near_sum_i,
+    input logic signed [DAC_W+THP_COEF_FRAC-1:0]                 rest_i
 );
 
   // FORMATS
@@ -40,8 +45,13 @@ module abt_thp_props
   localparam int unsigned TAP3_STAGE = 2;
   localparam int unsigned TAP2_STAGE = 3;
   localparam int unsigned SUM_W = DAC_W + THP_COEF_FRAC;
+  localparam int unsigned SUM_FRAC = DAC_FRAC + THP_COEF_FRAC;
   localparam int unsigned ACC_W = 32;
   localparam int unsigned LEVEL_W = PAM_W + 2;
+  localparam int unsigned HIST_LEN = THP_TAPS - 3;  // codes held for the look-ahead groups
+  localparam int unsigned GROUP_TAPS = 7;
+  localparam int unsigned NUM_GROUPS = HIST_LEN / GROUP_TAPS;
+  localparam logic signed [SUM_W-1:0] ROUND_BIAS = SUM_W'((1 << (THP_COEF_FRAC - 1)) - 1);
 
   typedef logic [THP_TAPS-1:0][THP_COEF_W-1:0] tap_set_t;
 
@@ -56,21 +66,100 @@ module abt_thp_props
     return LEVEL_W'(2 * int'(code) - 15);
   endfunction
 
-  // Half-up rounding of the feedback and the 10-bit wrap. Bits of the sum above
-  // 2^20 (units of 2^-15) cannot reach the wrapped code, so the sum is kept at 20 bits.
-  function automatic logic [DAC_W-1:0] precode_value(input logic [PAM_W-1:0] code,
-                                                     input tap_set_t taps,
-                                                     input logic [THP_TAPS-1:0][DAC_W-1:0] past);
+  function automatic logic signed [SUM_W-1:0] coef_value(input logic [THP_COEF_W-1:0] tap);
+    logic signed [THP_COEF_W:0] coef;
+    coef = (THP_COEF_W + 1)'($signed(tap));
+    return SUM_W'(coef);
+  endfunction
+
+  // Product of a tap and a code, modulo one period of the wrap
+  function automatic logic signed [SUM_W-1:0] product(input logic [THP_COEF_W-1:0] tap,
+                                                      input logic [DAC_W-1:0] code);
+    return coef_value(tap) * SUM_W'($signed(code));
+  endfunction
+
+  // Sum of b_k * v_(n-k) over taps first to last, where codes[0] is v_(n-lag)
+  function automatic logic signed [SUM_W-1:0] tap_sum(
+      input logic [THP_TAPS-1:0][THP_COEF_W-1:0] taps, input logic [THP_TAPS-1:0][DAC_W-1:0] codes,
+      input int first, input int last, input int lag);
     logic signed [SUM_W-1:0] sum;
+    sum = '0;
+    for (int k = 1; k <= THP_TAPS; k++) begin
+      if (k >= first && k <= last) begin
+        sum += product(taps[k-1], codes[k-lag]);
+      end
+    end
+    return sum;
+  endfunction
+
+  // Feedback sum P of a symbol whose newest past code is codes[0]. Bits of the sum
+  // above 2^20 (units of 2^-15) cannot reach the wrapped code, so it is kept at 20 bits.
+  function automatic logic signed [SUM_W-1:0] feedback_sum(
+      input logic [THP_TAPS-1:0][THP_COEF_W-1:0] taps, input logic [THP_TAPS-1:0][DAC_W-1:0] codes);
+    return product(taps[0], codes[0]) + tap_sum(taps, codes, 2, THP_TAPS, 1);
+  endfunction
+
+  // Half-up rounding of the feedback and the 10-bit wrap
+  function automatic logic [DAC_W-1:0] wrap_code(input logic [PAM_W-1:0] code,
+                                                 input logic signed [SUM_W-1:0] sum);
     logic signed [SUM_W-1:0] feedback;
     logic signed [SUM_W-1:0] value;
-    sum = '0;
-    for (int k = 0; k < THP_TAPS; k++) begin
-      sum += SUM_W'($signed(taps[k])) * SUM_W'($signed(past[k]));
-    end
     feedback = (sum + SUM_W'(1 << (THP_COEF_FRAC - 1))) >>> THP_COEF_FRAC;
     value = (SUM_W'(pam_level(code)) <<< DAC_FRAC) - feedback;
     return value[DAC_W-1:0];
+  endfunction
+
+  function automatic logic [DAC_W-1:0] precode_value(input logic [PAM_W-1:0] code,
+                                                     input tap_set_t taps,
+                                                     input logic [THP_TAPS-1:0][DAC_W-1:0] past);
+    return wrap_code(code, feedback_sum(taps, past));
+  endfunction
+
+  // The same code in the form of the unit's note: tap 1 enters negated, the rounding
+  // constant is added, and the code is taken from the top bits. The algebra proof
+  // shows that both forms agree for every sum.
+  function automatic logic signed [SUM_W-1:0] negated_coef(input logic [THP_COEF_W-1:0] tap);
+    logic signed [THP_COEF_W:0] coef;
+    coef = -$signed({tap[THP_COEF_W-1], tap});
+    return SUM_W'(coef);
+  endfunction
+
+  function automatic logic signed [SUM_W-1:0] negated_product(input logic [THP_COEF_W-1:0] tap,
+                                                              input logic [DAC_W-1:0] code);
+    return negated_coef(tap) * SUM_W'($signed(code));
+  endfunction
+
+  // Level as the unit stores it, zero for a slot not filled since reset
+  function automatic logic signed [PAM_W:0] stage_level(input symbol_t symbol);
+    return symbol.valid ? (PAM_W + 1)'(pam_level(symbol.code)) : '0;
+  endfunction
+
+  // Level, rounding constant and the feedback of taps 2 to 24
+  function automatic logic signed [SUM_W-1:0] rest_value(input logic signed [PAM_W:0] level,
+                                                         input logic signed [SUM_W-1:0] rest_sum);
+    return $signed({level, SUM_FRAC'(0)}) + ROUND_BIAS - rest_sum;
+  endfunction
+
+  function automatic logic [DAC_W-1:0] loop_code(input logic signed [SUM_W-1:0] rest,
+                                                 input logic signed [SUM_W-1:0] tap1_term);
+    logic signed [SUM_W-1:0] value;
+    value = rest + tap1_term;
+    return value[SUM_W-1-:DAC_W];
+  endfunction
+
+  function automatic logic [DAC_W-1:0] split_code(input logic [PAM_W-1:0] code,
+                                                  input logic signed [SUM_W-1:0] tap1_term,
+                                                  input logic signed [SUM_W-1:0] rest_sum);
+    return loop_code(rest_value((PAM_W + 1)'(pam_level(code)), rest_sum), tap1_term);
+  endfunction
+
+  // A partner with the same taps passes the code through 1 + B(z), wraps the sum
+  // into [-16, 16) and slices it to the nearest odd level.
+  function automatic logic [PAM_W-1:0] slice(input logic [DAC_W-1:0] value,
+                                             input logic signed [SUM_W-1:0] sum);
+    logic [SUM_W-1:0] received;
+    received = (SUM_W'($signed(value)) <<< THP_COEF_FRAC) + sum;
+    return {~received[SUM_W-1], received[SUM_W-2-:PAM_W-1]};
   endfunction
 
   function automatic logic [DAC_W-1:0] bypass_value(input logic [PAM_W-1:0] code);
@@ -156,6 +245,34 @@ module abt_thp_props
     return newer ? pending_q : active_q;
   endfunction
 
+  // Each symbol also carries its own set through the stages, so the set of a stage
+  // after a shift is the set of the stage before it. The sums below use these copies.
+  tap_set_t [STAGES-1:0] symbol_set_q;
+  tap_set_t              out_set_q;
+  logic                  sets_ok;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      symbol_set_q <= '0;
+      out_set_q    <= '0;
+    end else if (sym_en) begin
+      if (swap_take) begin
+        symbol_set_q[0] <= shadow_i;
+      end
+      for (int s = 1; s < STAGES; s++) begin
+        symbol_set_q[s] <= symbol_set_q[s-1];
+      end
+      out_set_q <= symbol_set_q[LOOP];
+    end
+  end
+
+  always_comb begin
+    sets_ok = (out_set_q == active_q) && (out_q.valid || (out_q == '0));
+    for (int s = 0; s < STAGES; s++) begin
+      sets_ok &= (symbol_set_q[s] == in_force(s)) && (stage_q[s].valid || (stage_q[s] == '0));
+    end
+  end
+
   // REFERENCE DATAPATH
   // The feedback is taken from the codes that left the precoder, so a wrong code
   // is reported once and not carried into the reference.
@@ -168,11 +285,16 @@ module abt_thp_props
   assign loop_set = in_force(LOOP);
   assign past     = {seen_q[THP_TAPS-2:0], v_hist_i};
 
+  // Rest sums of the symbols in the loop stage and on the output, formed as the unit
+  // forms them from the reference sets and codes.
+  logic signed [SUM_W-1:0] rest_q;
+  logic signed [SUM_W-1:0] out_rest_q;
+
   always_comb begin
     if (!stage_q[LOOP].valid) begin
       expected_d = '0;
     end else if (stage_q[LOOP].precode) begin
-      expected_d = precode_value(stage_q[LOOP].code, loop_set, past);
+      expected_d = loop_code(rest_q, negated_product(symbol_set_q[LOOP][0], past[0]));
     end else begin
       expected_d = bypass_value(stage_q[LOOP].code);
     end
@@ -182,11 +304,58 @@ module abt_thp_props
     if (!rst_ni) begin
       seen_q     <= '0;
       expected_q <= '0;
+      rest_q     <= '0;
+      out_rest_q <= '0;
     end else if (sym_en) begin
-      seen_q     <= past;
+      seen_q <= past;
       expected_q <= expected_d;
+      rest_q <= rest_value(
+          stage_level(stage_q[TAP2_STAGE]), tap_sum(symbol_set_q[TAP2_STAGE], past, 2, THP_TAPS, 2)
+      );
+      out_rest_q <= rest_q;
     end
   end
+
+  // PARTIAL SUMS
+  // The pipeline registers hold these sums for the symbols in their stages, which
+  // makes the model property inductive.
+  logic hist_ok;
+  logic sums_ok;
+
+  always_comb begin
+    hist_ok = 1'b1;
+    for (int d = 1; d < HIST_LEN; d++) begin
+      hist_ok &= (hist_i[d] == $signed(past[d]));
+    end
+  end
+
+  // Groups work one symbol ahead of tap 3, which works one ahead of tap 2.
+  always_comb begin
+    tap_set_t group_set;
+    tap_set_t near_set;
+    group_set = symbol_set_q[FAR_STAGE+1];
+    near_set  = symbol_set_q[TAP3_STAGE+1];
+    sums_ok   = near_sum_i == tap_sum(near_set, past, 3, THP_TAPS, 2);
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      sums_ok &= group_sum_i[g] ==
+          tap_sum(group_set, past, 4 + g * GROUP_TAPS, 3 + (g + 1) * GROUP_TAPS, 3);
+    end
+    sums_ok &= rest_i == rest_q;
+  end
+
+  // The rest sums in the form of the model, for the symbols that were taken
+  logic rest_ok;
+
+  assign rest_ok = (!stage_q[LOOP].valid || rest_q == rest_value(
+      stage_level(stage_q[LOOP]), tap_sum(symbol_set_q[LOOP], past, 2, THP_TAPS, 1)
+  )) && (!out_q.valid || out_rest_q == rest_value(
+      stage_level(out_q), tap_sum(out_set_q, seen_q, 2, THP_TAPS, 1)
+  ));
+
+  // BACK-TO-BACK RECEIVER
+  logic [PAM_W-1:0] decision;
+
+  assign decision = slice(v_hist_i, feedback_sum(out_set_q, seen_q));
 
   // Level and flag stages, which make the bypass property inductive
   logic level_ok;
@@ -195,8 +364,7 @@ module abt_thp_props
     level_ok = (precode_stage_i[STAGES] == out_q.precode);
     for (int s = 0; s < STAGES; s++) begin
       level_ok &= (precode_stage_i[s] == stage_q[s].precode) &&
-                  (level_stage_i[s] == (stage_q[s].valid ? (PAM_W+1)'(pam_level(stage_q[s].code)) :
-          '0));
+          (level_stage_i[s] == stage_level(stage_q[s]));
     end
   end
 
@@ -243,7 +411,54 @@ module abt_thp_props
     if (rst_ni) begin
       assert (v_hist_i == expected_q);
       assert (v_o == (ctl_i.tx_silent ? '0 : expected_q));
+      assert (!out_q.valid || !out_q.precode || (v_hist_i == loop_code(
+          out_rest_q, negated_product(out_set_q[0], seen_q[0])
+      )));
+      assert (rest_ok);
+      assert (hist_ok);
+      assert (sums_ok);
+      assert (sets_ok);
+      assert (far_ok);
+      assert (tap_i[3] == $signed(tap3_set[2]));
+      assert (tap_i[2] == $signed(tap2_set[1]));
+      assert (neg_tap1_i == -$signed({loop_set[0][THP_COEF_W-1], loop_set[0]}));
+      assert (track_ok);
+      assert (level_ok);
     end
+  end
+`endif
+
+`ifdef THP_FV_ALGEBRA
+  // Each step of the argument for every value, so that the model and link properties
+  // follow from the pipeline proof. The harness leaves only its inputs free, so the
+  // operands are taken from the free shadow bits.
+  logic        [     PAM_W-1:0] any_code;
+  logic        [THP_COEF_W-1:0] any_tap;
+  logic        [     DAC_W-1:0] any_value;
+  logic signed [     SUM_W-1:0] any_product;
+  logic signed [     SUM_W-1:0] any_rest;
+  logic signed [     SUM_W-1:0] any_sum;
+
+  assign any_code    = shadow_i[0][PAM_W-1:0];
+  assign any_tap     = shadow_i[1];
+  assign any_value   = shadow_i[2][DAC_W-1:0];
+  assign any_product = {shadow_i[3], shadow_i[4][SUM_W-THP_COEF_W-1:0]};
+  assign any_rest    = {shadow_i[5], shadow_i[6][SUM_W-THP_COEF_W-1:0]};
+  assign any_sum     = {shadow_i[7], shadow_i[8][SUM_W-THP_COEF_W-1:0]};
+
+  always_comb begin
+    assert (negated_coef(any_tap) == -coef_value(any_tap));
+    assert ((-any_product) * SUM_W'($signed(
+        any_value
+    )) == -(any_product * SUM_W'($signed(
+        any_value
+    ))));
+    assert (split_code(
+        any_code, -any_product, any_rest
+    ) == wrap_code(
+        any_code, any_product + any_rest
+    ));
+    assert (slice(wrap_code(any_code, any_sum), any_sum) == any_code);
   end
 `endif
 
@@ -292,6 +507,13 @@ module abt_thp_props
   `ABT_ASSERT(bypass_a, sym_en && warm_q == 5'(WARM) && !out_q.precode |-> v_hist_i == bypass_value(
                         out_q.code) && !precoding_o)
   `ABT_ASSERT_IMPLY(expected_a, sym_en, v_hist_i == expected_q)
+  `ABT_ASSERT_IMPLY(link_a, out_q.valid && out_q.precode, decision == out_q.code)
+  `ABT_ASSERT(rest_a, rest_ok)
+  `ABT_ASSERT_IMPLY(split_form_a, out_q.valid && out_q.precode, v_hist_i == loop_code(
+                    out_rest_q, negated_product(out_set_q[0], seen_q[0])
+                    ) && v_hist_i == split_code(out_q.code, negated_product(out_set_q[0], seen_q[0]
+                                                ), tap_sum(out_set_q, seen_q, 2, THP_TAPS, 1)))
+  `ABT_ASSERT(partial_sums_a, hist_ok && sums_ok && sets_ok)
   `ABT_ASSERT_IMPLY(silent_a, ctl_i.tx_silent, v_o == '0)
   `ABT_ASSERT(level_track_a, level_ok)
 

@@ -1,7 +1,7 @@
 [options]
-mode bmc
-depth 40
-timeout 150
+mode prove
+depth 2
+timeout 200
 
 [engines]
 smtbmc bitwuzla
