@@ -1,4 +1,4 @@
-// Property checker of the snapshot store.
+// Property checkers of the snapshot store.
 bind abt_snap abt_snap_props u_props (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
@@ -42,4 +42,20 @@ bind abt_snap abt_snap_props u_props (
     .ffe_load_o      (ffe_load_o),
     .freq_load_o     (freq_load_o),
     .conv_load_o     (conv_load_o)
+);
+bind abt_snap abt_snap_cap_props u_cap_props (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .timebase_i    (timebase_i),
+    .ctl_i         (ctl_i),
+    .capture_i     (capture_i),
+    .abort_i       (abort_i),
+    .busy_o        (busy_o),
+    .valid_o       (valid_o),
+    .done_o        (done_o),
+    .ram_en_i      (ram_en),
+    .ram_we_i      (ram_we),
+    .ram_addr_i    (ram_addr),
+    .ram_wdata_i   (ram_wdata),
+    .window_write_i(win_write)
 );

@@ -6,7 +6,7 @@ depth 6
 abc pdr
 
 [script]
-read_slang -DFORMAL -DSYNTHESIS -DSNAP_FV_OWNER -DSNAP_FV_FREE_RAM -I. abt_pkg.sv abt_snap_pkg.sv abt_snap_crc.sv abt_snap_capture.sv abt_snap_verify.sv abt_snap_load.sv abt_snap.sv abt_ram_1p_fv.sv abt_snap_props.sv abt_snap_bind.sv abt_snap_fv.sv --top abt_snap_fv
+read_slang -DFORMAL -DSYNTHESIS -DSNAP_FV_OWNER -DSNAP_FV_FREE_RAM -I. abt_pkg.sv abt_snap_pkg.sv abt_snap_crc.sv abt_snap_capture.sv abt_snap_verify.sv abt_snap_load.sv abt_snap.sv abt_ram_1p_fv.sv abt_snap_props.sv abt_snap_cap_props.sv abt_snap_bind.sv abt_snap_fv.sv --top abt_snap_fv
 prep -top abt_snap_fv
 flatten
 memory_map
@@ -25,5 +25,6 @@ rtl/snap/abt_snap_load.sv
 rtl/snap/abt_snap.sv
 formal/snap/abt_ram_1p_fv.sv
 formal/snap/abt_snap_props.sv
+formal/snap/abt_snap_cap_props.sv
 formal/snap/abt_snap_bind.sv
 formal/snap/abt_snap_fv.sv
