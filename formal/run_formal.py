@@ -15,11 +15,13 @@ ROOT = Path(__file__).resolve().parents[1]
 
 
 def options(sby):
-    """Mode and depth from the [options] section."""
+    """Mode, depth and the proof's own time limit from the [options] section."""
     text = sby.read_text()
     section = re.search(r"^\[options\]\n(.*?)(^\[|\Z)", text, re.MULTILINE | re.DOTALL)
     values = dict(line.split(None, 1) for line in section.group(1).splitlines() if line.strip())
-    return values.get("mode", "bmc").strip(), values.get("depth", "20").strip()
+    timeout = values.get("timeout")
+    return (values.get("mode", "bmc").strip(), values.get("depth", "20").strip(),
+            int(timeout) if timeout else None)
 
 
 def run(sby, out, limit):
@@ -70,10 +72,15 @@ def main():
 
     failed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = {pool.submit(run, sby, out, args.limit): sby for sby in proofs}
+        futures = {}
+        for sby in proofs:
+            # A proof with a limit of its own gets that limit and time to stop.
+            own = options(sby)[2]
+            limit = own + 30 if own else args.limit
+            futures[pool.submit(run, sby, out, limit)] = sby
         for future in concurrent.futures.as_completed(futures):
             name, status, seconds, log = future.result()
-            mode, depth = options(futures[future])
+            mode, depth, _ = options(futures[future])
             scope = "unbounded" if mode == "prove" else f"bounded, depth {depth}"
             if status == "PASS":
                 print(f"PASS  {name}  {mode}, {scope}  ({seconds:.0f} s)", flush=True)
