@@ -10,7 +10,8 @@ fixed.
 Test or target                Reason
 ============================  ==========================================================================
 coverage                      Under Verilator the passing tests reach 96.8% of the RTL's line points (826 of 853) and 96.1% of its branch points (1,069 of 1,112), but the target fails. tb_abt_ram does not build, because a localparam takes $bits of a hierarchical reference. 19 tests fail under Verilator, among them most top-level link, reset and retrain tests, both snap_props tests and the 5G scenarios of tb_canc_chain, whose rate string comes out as " 5g". The cover points cover_access_after_wait_low, c_startup_dfe and restore_dropped are never hit.
-formal                        Five proofs pass (thp_swap, thp_bypass, snap_verify, snap_load, snap_owner, all unbounded). thp_model, which compares every precoder output with the wrap of the rounded feedback sum, times out at its bound of depth 40 after 150 s, so the target fails. The same property runs as an assertion in thp_props_s1 and thp_props_s2, which pass.
+formal                        Two proofs do not decide, so the target fails. The induction step of thp_model (depth 2), which ties each precoder code to its feedback sums, is still open after 200 s. Its model and back-to-back link run as assertions in thp_props_s1 and thp_props_s2, which pass, and their arithmetic is proved by thp_algebra. The bounded proof snap_capture_crc (depth 40) does not get past step 28 in 240 s, and the same CRC check passes in snap_props_5g_s1 and snap_props_random_s4. The bound of snap_capture (depth 80) reaches no canceller record and no write of the mark.
+capture_result_tag            The capture engine stores a result for any lane that its tag names and does not check the tag's epoch, so a result still in flight when a capture is aborted would be stored by a capture started before it arrives. This was found by reasoning and no test shows it.
 model_dd_training             Trained on its own decisions with the specified equalizer start-up and gears, the model leaves pair 1 of the 100 m channel at 5G (the pair with the 0.5 precursor) at 24.3 dB with 1,639 symbol errors in 8,192 in DATA. Its FFE has not converged at the end of EQ. The 2.5G and 10 m channels pass.
 model_link_specified          With the specified formats and gears, trained on known levels, pair 1 of the 100 m channel at 5G ends at 24.8 dB with 968 symbol errors in 8,192 in DATA, and at 24.2 dB with the input range widened. Its FFE converges too slowly in EQ. The 2.5G and 10 m channels pass.
 rxeq_ref100m_5g_s4            In blind training on the 100 m channel at 5G pair 2, whose two largest cursors are nearly equal, does not converge on this seed (9,910 wrong decisions) while the reference does. Seeds 1, 2, 3 and 5 make no wrong decision, and seeds 1 and 5 miss the MSE tolerance on pair 3 by up to 0.7 dB. The FFE is still converging at the end of the test.
