@@ -94,7 +94,10 @@ module tb_abt_ram;
 
   // MACRO CHOICE
   // The 320-word array must end in a 64-word bank. The reference fails to elaborate otherwise.
-  localparam int SmallBankAddr = $bits(
+  // It is read at run time because a constant may not take a hierarchical reference.
+  int small_bank_addr;
+
+  assign small_bank_addr = $bits(
       u_1r1w_320.u_dut.g_macros.g_bank[2].g_tile[0].g_64x64.u_macro.raddr_in
   );
 
@@ -109,7 +112,7 @@ module tb_abt_ram;
     for (int i = 0; i < Configs; i++) begin
       total += errors[i];
     end
-    if (SmallBankAddr != 6) begin
+    if (small_bank_addr != 6) begin
       $display("320-word array: last bank is not 64 words deep");
       total++;
     end
