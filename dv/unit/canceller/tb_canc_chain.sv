@@ -652,6 +652,7 @@ module tb_canc_chain;
   // SEQUENCE
   initial begin
     string command;
+    string rate_name;
     int rc;
     real final_db;
     real final_echo_db;
@@ -672,12 +673,13 @@ module tb_canc_chain;
     if (!$value$plusargs("gears=%s", gear_text)) gear_text = "";
     if (!$value$plusargs("target_db=%d", target_db_x100)) target_db_x100 = 0;
     else target_db_x100 *= 100;
-    dir = $sformatf("build/canceller/chain_%s_%s_%s_%0d", scenario, channel,
-                    rate_2g5 ? "2g5" : "5g", seed);
+    // A string literal pads to the width of the other branch of ?: and can print with a space
+    rate_name = rate_2g5 ? string'("2g5") : string'("5g");
+    dir = $sformatf("build/canceller/chain_%s_%s_%s_%0d", scenario, channel, rate_name, seed);
     command = $sformatf(
         "python3 dv/unit/canceller/chain_vectors.py --scenario %s --rate %s --blocks %0d --seed %0d --out %s --channel %s",
         scenario,
-        rate_2g5 ? "2g5" : "5g",
+        rate_name,
         blocks,
         seed,
         dir,
