@@ -24,9 +24,27 @@
     else $error("%m: assertion %s failed", `"name`");
 
 // Antecedent implies consequent one cycle later
+`ifdef VERILATOR
+// Under Verilator disable iff is sampled at the clock edge only, so a reset pulse between two
+// edges would not stop an attempt in flight. The flag marks a reset since the last edge.
+`define ABT_ASSERT_NEXT(name, ante, cons, clk = clk_i, rst_n = rst_ni) \
+  logic name``_reset_q; \
+  always_ff @(posedge clk or negedge rst_n) begin \
+    /* verilator coverage_block_off */ \
+    if (!(rst_n)) begin \
+      name``_reset_q <= 1'b1; \
+    end else begin \
+      name``_reset_q <= 1'b0; \
+    end \
+  end \
+  name : assert property (@(posedge clk) disable iff (!(rst_n) || name``_reset_q) \
+    (ante) |=> (cons)) \
+    else $error("%m: assertion %s failed", `"name`");
+`else
 `define ABT_ASSERT_NEXT(name, ante, cons, clk = clk_i, rst_n = rst_ni) \
   name : assert property (@(posedge clk) disable iff (!(rst_n)) (ante) |=> (cons)) \
     else $error("%m: assertion %s failed", `"name`");
+`endif
 
 // At most one bit set
 `define ABT_ASSERT_ONEHOT0(name, sig, clk = clk_i, rst_n = rst_ni) \
