@@ -246,10 +246,10 @@ The faulty copy with the request synchronizer reset to 0 passes, because the
 reset also clears ``req_q``. That fault is equivalent while both measures stay
 in place.
 
-Under Verilator, ``disable iff`` is only evaluated at clock edges, so an
-assertion whose attempt spans a ``clk_i`` reset shorter than a cycle fails
-there. The bench therefore makes no ``clk_i`` reset shorter than a cycle when
-it runs under Verilator. The simulator runs all of them.
+Under Verilator, ``disable iff`` is only evaluated at clock edges, so the
+assertion macros add a flag there that marks a reset since the last edge. The
+bench makes the same resets, shorter than a cycle included, under both
+simulators.
 
 Open points
 -----------

@@ -776,17 +776,11 @@ module tb_abt_regs;
     end
   endtask
 
-  // Under Verilator, disable iff is only tested at clock edges, so no clk_i reset there is
-  // shorter than a cycle. The simulator runs them all.
   function automatic realtime reset_length(bit core, int choice);
     if (core) begin
       case (choice)
         0: return tc;
-`ifdef VERILATOR
-        1: return tc;
-`else
         1: return tc * $urandom_range(10, 90) / 100.0;
-`endif
         default: return tp * $urandom_range(2, 5) + tc;
       endcase
     end
