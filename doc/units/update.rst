@@ -363,9 +363,10 @@ blocks 6, 7 and 14 carry ``|d|`` from 24,577 to 32,767 with ``e = 3``, so every
 word of the measured candidate is at least ``3 * 2^17`` in magnitude. The
 launch in the next block must then have ``k = 0`` and ``con_o.exp = 3``, which
 fails if the magnitude bits are taken from bit 18 instead of the sign. The
-restores of groups 2 and 6 carry random data with ``e`` from -4 to 0. Every
-coefficient write, every launch and the output spectra are checked as in
-``canceller_update_s1``.
+restores of groups 2 and 6 carry random data with ``e`` from -4 to 0. In block
+22 a job for group 0 comes with streams that carry the epoch of block 14, whose
+job is no longer kept, so the unit must drop them. Every coefficient write,
+every launch and the output spectra are checked as in ``canceller_update_s1``.
 
 ``canceller_train_model`` checks that these formats converge. It trains the
 bit-true model on the 100 m reference channel at 5G for 700 blocks with every

@@ -171,14 +171,16 @@ def run_update(name, rng, blocks, ctls, events):
     for b in range(blocks):
         job = ctls[b].get("restore")
         restore = {}
-        res_info.append(0 if job is None else 1 << 7 | job["group"] << 4 | b % cm.EPOCH_MOD)
+        # Streams tagged with the epoch of a job that is no longer kept are dropped.
+        epoch = job.get("epoch", b) if job else b
+        res_info.append(0 if job is None else 1 << 7 | job["group"] << 4 | epoch % cm.EPOCH_MOD)
         for stream in range(RES_STREAMS):
             data = job["data"][stream] if job else [(0, 0)] * cm.SLOTS
             exp = job["exp"][stream] if job else 0
             res_exps.append(exp)
             res_data.extend(pack(*data[ORDER[pos]], cm.XF_W) for pos in range(cm.SLOTS))
             lane = 8 * job["group"] + stream if job else cm.LANES
-            if lane < cm.LANES:
+            if lane < cm.LANES and epoch == b:
                 restore[lane] = [(cm.res_scale(re, exp), cm.res_scale(im, exp)) for re, im in data]
         if b == reset:
             model = cm.Canceller()
@@ -351,7 +353,9 @@ def restore_job(rng, group, large):
 
 def restore_scenario(rng):
     """Restore jobs into adapting lanes. Only the echo partitions of pair 0 adapt, all in
-    group 0, so every launch after a restore of that group is scaled by restored words."""
+    group 0, so every launch after a restore of that group is scaled by restored words.
+    The streams of the job in block 22 carry the epoch of block 14, whose job is no longer
+    one of the two kept, so the unit must drop them."""
     blocks = 24
     jobs = {6: (0, True), 7: (0, True), 11: (2, False), 14: (0, True), 18: (6, False),
             19: (0, False)}
@@ -362,6 +366,9 @@ def restore_scenario(rng):
         if b in jobs:
             ctl["restore"] = restore_job(rng, *jobs[b])
         ctls.append(ctl)
+    # own generator, so that the other blocks keep their data
+    ctls[22]["restore"] = restore_job(np.random.default_rng(22), 0, False)
+    ctls[22]["restore"]["epoch"] = 14
     results, launches = run_update("restore", rng, blocks, ctls, {})
 
     # launches right after a large restore of group 0, which the model scales by 0
