@@ -83,12 +83,16 @@ mutants:
 		--list dv/tests.list --out $(BUILD)/mutants --jobs $(JOBS) --sim '$(SIM)' \
 		--sim-option 'random_init=$(SIM_RANDOM_INIT)' $(if $(MUTANTS),--ids $(MUTANTS))
 
-# Every simulation bench of the test list is built under Verilator with line, branch and
-# cover-point counters. The census builds abt_top alone and runs it for no time, so that lines
-# which no bench reaches still count as missed.
+# Every simulation bench of the test list is built once under Verilator with line, branch and
+# cover-point counters, and its tests run from that build. The census builds abt_top alone and
+# runs it for no time, so that lines which no bench reaches still count as missed. The models in
+# rtl/common/models stand in for the memory macros and are not counted. JOBS slots are shared
+# by the tests and the compile jobs of every build.
 COVERAGE_MIN := 90
+# The model is cut into eight C++ groups so that a large bench compiles in parallel, and code
+# that runs once at start-up is compiled without optimization.
 COVERAGE_VERILATOR := --binary --timing --assert --coverage-line --coverage-user \
-	--x-initial unique --timescale 1ns/1ps -Wno-fatal
+	--x-initial unique --timescale 1ns/1ps -Wno-fatal --output-groups 8 -MAKEFLAGS OPT_SLOW=-O0
 COVERAGE_CENSUS := -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
 COVERAGE_RANDOM_INIT := +verilator+rand+reset+2
 

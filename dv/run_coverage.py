@@ -88,12 +88,12 @@ def unit_of(path, rtl_root, excluded):
 
 # BUILD AND RUN
 
-def run_logged(command, log_path, timeout):
+def run_logged(command, log_path, timeout, env=None):
     with open(log_path, "w") as log:
         log.write("$ " + shlex.join(command) + "\n")
         log.flush()
         process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT,
-                                   stdin=subprocess.DEVNULL, start_new_session=True)
+                                   stdin=subprocess.DEVNULL, start_new_session=True, env=env)
         try:
             return process.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
@@ -102,17 +102,49 @@ def run_logged(command, log_path, timeout):
             return None
 
 
-def build(bench, options, out_dir, make_jobs):
+class JobServer:
+    """Job slots shared by the runner and every C++ build, in the form of GNU make's jobserver.
+
+    The runner holds one slot for each build or test it runs. A build's make takes that slot
+    as its own and reads further ones from the FIFO while they are free, so a large bench
+    compiles on every core that no test or other build is using."""
+
+    def __init__(self, path, slots):
+        path.unlink(missing_ok=True)
+        os.mkfifo(path)
+        self.path = path
+        self.read_fd = os.open(path, os.O_RDONLY | os.O_NONBLOCK)
+        self.write_fd = os.open(path, os.O_WRONLY)
+        os.write(self.write_fd, b"+" * slots)
+        self.env = dict(os.environ, MAKEFLAGS=f"-j{slots} --jobserver-auth=fifo:{path.resolve()}")
+
+    def take(self):
+        try:
+            return os.read(self.read_fd, 1) or None
+        except BlockingIOError:
+            return None
+
+    def give(self, token):
+        os.write(self.write_fd, token)
+
+    def close(self):
+        os.close(self.read_fd)
+        os.close(self.write_fd)
+        self.path.unlink(missing_ok=True)
+
+
+def build(bench, options, out_dir, env):
     obj_dir = out_dir / "obj" / bench["name"]
     log_path = out_dir / "logs" / f"build_{bench['name']}.log"
     if not Path(bench["files"]).is_file():
         log_path.write_text(f"missing {bench['files']}\n")
         return bench, f"missing {bench['files']}", 0.0
+    # No -j here: make then follows the jobserver named in MAKEFLAGS.
     command = (["verilator"] + options + bench["extra"]
                + ["-f", bench["files"], "--top-module", bench["top"],
-                  "--Mdir", str(obj_dir), "-o", "sim", "--build", "-j", str(make_jobs)])
+                  "--Mdir", str(obj_dir), "-o", "sim", "--build"])
     start = time.monotonic()
-    returncode = run_logged(command, log_path, BUILD_TIMEOUT)
+    returncode = run_logged(command, log_path, BUILD_TIMEOUT, env)
     elapsed = time.monotonic() - start
     if returncode is None:
         return bench, "build timed out", elapsed
@@ -217,9 +249,8 @@ def main():
     parser.add_argument("--list", default="dv/tests.list")
     parser.add_argument("--known", default="doc/known_issues.rst")
     parser.add_argument("--out", default="build/coverage")
-    parser.add_argument("--jobs", type=int, default=os.cpu_count())
-    parser.add_argument("--make-jobs", type=int,
-                        help="compile jobs within one bench build, a quarter of --jobs by default")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count(),
+                        help="slots shared by the tests and the compile jobs of the builds")
     parser.add_argument("--only", nargs="*", help="names of the tests to run")
     parser.add_argument("--verilator-options", required=True,
                         help="options of every bench build")
@@ -241,7 +272,6 @@ def main():
         shutil.rmtree(out_dir / folder, ignore_errors=True)
         (out_dir / folder).mkdir(parents=True)
     (out_dir / "obj").mkdir(exist_ok=True)
-    make_jobs = args.make_jobs or max(1, args.jobs // 4)
     options = shlex.split(args.verilator_options)
     random_init = shlex.split(args.random_init)
     rtl_root = Path(os.path.normpath(args.rtl))
@@ -278,22 +308,34 @@ def main():
     ready = [(max(item[0] for item in ready) if item[2]["name"] == CENSUS else item[0],
               item[1], item[2]) for item in ready]
     running = {}
+    slots = JobServer(out_dir / "jobserver", max(1, args.jobs))
+    start = time.monotonic()
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         while ready or running:
             ready.sort(key=lambda item: -item[0])
-            while ready and len(running) < max(1, args.jobs):
+            while ready:
+                token = slots.take()
+                if token is None:
+                    break
                 _, kind, item = ready.pop(0)
                 if kind == "build":
-                    future = pool.submit(build, item, options, out_dir, make_jobs)
+                    future = pool.submit(build, item, options, out_dir, slots.env)
                 elif kind == "census":
                     future = pool.submit(run_census, item, out_dir)
                 else:
                     future = pool.submit(run_test, item[0], item[1], out_dir, random_init)
-                running[future] = kind
+                running[future] = (kind, token)
+            if ready and not running:
+                # A make killed at its timeout keeps the slots it held, so add one back.
+                slots.give(b"+")
+                continue
+            # While work waits, look for a slot that a build's make has given back.
             done, _ = concurrent.futures.wait(
-                running, return_when=concurrent.futures.FIRST_COMPLETED)
+                running, timeout=0.2 if ready else None,
+                return_when=concurrent.futures.FIRST_COMPLETED)
             for future in done:
-                kind = running.pop(future)
+                kind, token = running.pop(future)
+                slots.give(token)
                 if kind == "build":
                     bench, reason, elapsed = future.result()
                     if reason:
@@ -314,6 +356,9 @@ def main():
                     note = " (known issue)" if test["name"] in known else ""
                     print(f"FAIL  {test['name']}  ({elapsed:.1f} s)  {reason}{note}  log "
                           f"{out_dir / 'logs' / (test['name'] + '.log')}", flush=True)
+
+    slots.close()
+    elapsed_all = time.monotonic() - start
 
     # NORMALIZE AND MERGE
     # Only passing tests count, because a failed test has not shown that what it reached works.
@@ -404,7 +449,8 @@ def main():
     (out_dir / "report.txt").write_text("\n".join(report) + "\n")
     summary = (f"line {line_percent:.2f}% ({total[0]}/{total[1]}), "
                f"branch {branch_percent:.2f}% ({total[2]}/{total[3]}), "
-               f"{len(problems)} problem(s)")
+               f"{len(problems)} problem(s), builds and tests {elapsed_all:.0f} s "
+               f"on {max(1, args.jobs)} slot(s)")
     (out_dir / "summary.txt").write_text(summary + "\n")
     print("\n".join(report))
     print(summary)
