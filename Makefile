@@ -87,7 +87,8 @@ mutants:
 # cover-point counters, and its tests run from that build. The census builds abt_top alone and
 # runs it for no time, so that lines which no bench reaches still count as missed. The models in
 # rtl/common/models stand in for the memory macros and are not counted. JOBS slots are shared
-# by the tests and the compile jobs of every build.
+# by the tests and the compile jobs of every build. Only passing tests count, so the tests named
+# in the known issues are skipped unless COVERAGE_ALL is set. Their benches are still built.
 COVERAGE_MIN := 90
 # The model is cut into eight C++ groups so that a large bench compiles in parallel, and code
 # that runs once at start-up is compiled without optimization.
@@ -101,7 +102,7 @@ coverage:
 		--out $(BUILD)/coverage --jobs $(JOBS) --verilator-options '$(COVERAGE_VERILATOR)' \
 		--random-init '$(COVERAGE_RANDOM_INIT)' --census $(SIM_F) $(TOP) \
 		--census-options '$(COVERAGE_CENSUS)' --exclude rtl/common/models \
-		--minimum $(COVERAGE_MIN) $(if $(TESTS),--only $(TESTS))
+		--minimum $(COVERAGE_MIN) $(if $(COVERAGE_ALL),,--skip-known) $(if $(TESTS),--only $(TESTS))
 
 clean:
 	rm -rf $(BUILD)

@@ -260,6 +260,9 @@ def main():
                         help="design whose points all count, whether a bench reaches them or not")
     parser.add_argument("--census-options", default="",
                         help="extra options of the census build")
+    parser.add_argument("--skip-known", action="store_true",
+                        help="run no test that the known issues list, since only passing tests "
+                             "count; their benches are still built")
     parser.add_argument("--rtl", default="rtl")
     parser.add_argument("--exclude", action="append", default=[],
                         help="folder under the RTL whose files are not counted")
@@ -346,7 +349,8 @@ def main():
                     print(f"BUILT {bench['name']}  ({elapsed:.1f} s)", flush=True)
                     if bench["name"] == CENSUS:
                         ready.append((BUILD_TIMEOUT, "census", bench))
-                    ready += [(test["timeout"], "test", (test, bench)) for test in bench["tests"]]
+                    ready += [(test["timeout"], "test", (test, bench)) for test in bench["tests"]
+                              if not (args.skip_known and test["name"] in known)]
                     continue
                 test, reason, elapsed = future.result()
                 results[test["name"]] = reason
@@ -418,6 +422,8 @@ def main():
     test_rows = [[f"build {name}", reason] for name, reason in sorted(build_failures.items())]
     for test in tests:
         reason = results.get(test["name"], "not run")
+        if args.skip_known and test["name"] in known:
+            reason = "skipped"
         note = " (known issue)" if reason and test["name"] in known else ""
         test_rows.append([test["name"], (reason or "pass") + note])
     if args.census:
