@@ -47,7 +47,7 @@ make lint test elab mutants
 | `elab` | elaboration checks for latches, loops, undriven and multiply driven nets |
 | `synth` | synthesis at 400 MHz, slow corner, each unit kept apart, with the area, multiplier, SRAM and slack report in `build/synth/area.rpt` and the worst path of each unit in `build/synth/paths.rpt` |
 | `pnr` | layout of each unit on its own through OpenROAD-flow-scripts, in `build/pnr/<unit>/` (`PNR_UNITS` picks the units) |
-| `coverage` | every bench of the test list under Verilator, line, branch and cover-point counts per unit in `build/coverage/`; fails below 90 % or when a bench cannot run |
+| `coverage` | every bench of the test list under Verilator, line, branch and cover-point counts per unit in `build/coverage/`; fails below 90 %, on a missed cover point or when a bench cannot run; tests in the known issues are skipped unless `COVERAGE_ALL=1` |
 | `formal` | SymbiYosys proofs of the precoder swap and bypass and of the snapshot verify, load and ownership rules, in `formal/` |
 | `mutants` | the committed table of deliberate one-line faults (`dv/mutants/mutants.csv`), each applied to a copy of the design and run against its test |
 
@@ -76,6 +76,7 @@ Failing tests that are accepted for now are listed in
 | slicer SNR against the double-precision model | within 0.5 dB | not measured, no link test compares with the model yet | `make test` |
 | fast retrain to data mode at 5G | 1,536 cycles | 1,217 cycles (full restore), 447 (request after a capture boundary) | `make test` (`top_retrain_capture_before_s1`, `_after_s3`) |
 | MSE after fast retrain, within 4,096 symbols | within 1 dB | not measured | `make test` |
+| line and branch coverage of the RTL | at least 90 % | 96.45 % of lines, 96.13 % of branches, one cover point unreachable | `make coverage` |
 
 The slacks come from the synthesis timing report, which takes ideal clocks and wire loads by
 fan-out, before the buffering that layout adds. The synthesis tool's own estimate with that
