@@ -95,6 +95,7 @@ module abt_top
   xf_stream_t                         con_to_xf;
   xf_stream_t                         con_from_xf;
   xf_stream_t                         cap_to_xf;
+  xf_stream_t                         cap_fft_to_xf;
   xf_stream_t                         cap_from_xf;
   xf_stream_t [NUM_RES_STREAMS-1:0]   res_to_xf;
   xf_stream_t [NUM_RES_STREAMS-1:0]   res_from_xf;
@@ -260,6 +261,7 @@ module abt_top
     .out_spec_i      (out_spec),
     .con_i           (con_to_xf),
     .cap_i           (cap_to_xf),
+    .cap_fft_i       (cap_fft_to_xf),
     .ffe_i           (ffe_to_xf),
     .res_i           (res_to_xf),
     .tx_spec_o       (tx_spec),
@@ -306,6 +308,7 @@ module abt_top
     .con_o           (con_to_xf),
     .con_i           (con_from_xf),
     .cap_o           (cap_to_xf),
+    .cap_fft_o       (cap_fft_to_xf),
     .res_i           (res_from_xf),
     .ffe_taps_i      (ffe_taps),
     .ffe_o           (ffe_to_xf)

@@ -295,6 +295,9 @@ package abt_pkg;
     logic [PAIR_W-1:0]      pair;
     logic [PART_W-1:0]      part;
     logic [TAG_EPOCH_W-1:0] epoch;
+    logic                   capture_fft;  // second capture on the constraint FFT path
+    logic [PAIR_W-1:0]      pair_fft;
+    logic [PART_W-1:0]      part_fft;
   } snap_job_t;
 
   // STATUS TO SOFTWARE

@@ -40,6 +40,12 @@ module abt_snap_capture
   // Blocks after the last capture job before missing records end the capture.
   localparam int unsigned TailBlocks = 8;
   localparam int unsigned PointIdxW = SLOT_W;
+  // Job blocks before the second capture stream joins. The constraint FFT path must first drain
+  // the last constraint launched before the boundary, 21 cycles ahead of the join at both rates.
+  localparam int unsigned JoinBlocks5g = 5;
+  localparam int unsigned JoinBlocks2g5 = 2;
+  localparam int unsigned JoinW = 3;
+  localparam int unsigned Buffers = 2;  // records collected at once, one per capture stream
 
   typedef enum logic [2:0] {
     CapIdle,
@@ -71,10 +77,21 @@ module abt_snap_capture
   logic       [   NUM_PAIRS-1:0][    MSE_W-1:0] mse_ref_q;
 
   // JOB ISSUE
+  typedef struct packed {
+    logic              last;  // no active lane follows
+    logic [PAIR_W-1:0] pair;
+    logic [PART_W-1:0] part;
+  } job_lane_t;
+
   logic       [      PAIR_W-1:0]                job_pair_q;
   logic       [      PART_W-1:0]                job_part_q;
   logic                                         jobs_left_q;
   logic       [             3:0]                tail_q;
+  logic       [       JoinW-1:0]                join_q;
+  logic       [       JoinW-1:0]                join_blocks;
+  logic                                         job_issue;
+  job_lane_t                                    second_lane;
+  job_lane_t                                    third_lane;
   snap_job_t                                    job_q;
 
   // RECORD ASSEMBLY
@@ -83,15 +100,20 @@ module abt_snap_capture
   logic       [        ID_W-1:0]                point_lane_q;
   logic       [2*SNAP_TAP_W-1:0]                point_taps_q;
   logic       [    XF_EXP_W-1:0]                point_exp_q;
-  logic       [ RECORD_ROWS-1:0][PAYLOAD_W-1:0] record_q;
+  logic       [     Buffers-1:0][RECORD_ROWS-1:0][PAYLOAD_W-1:0] record_q;
+  logic       [     Buffers-1:0][       ID_W-1:0]                record_lane_q;
+  logic       [     Buffers-1:0][   XF_EXP_W-1:0]                record_exp_q;
+  logic       [     Buffers-1:0]                                 filling_q;
+  logic       [     Buffers-1:0]                                 point_hit;
+  logic                                                          point_buffer;
+  logic                                                          point_last;
+  logic                                                          drain_buffer_q;
   logic       [   PAYLOAD_W-1:0]                assembly_row;
   logic       [             2:0]                drain_q;  // row 0..3 plus one being written
   logic       [        ID_W-1:0]                drain_lane_q;
   logic       [    XF_EXP_W-1:0]                drain_exp_q;
   logic       [   PAYLOAD_W-1:0]                hold2_q;
   logic       [   PAYLOAD_W-1:0]                hold3_q;
-  logic       [        ID_W-1:0]                record_lane_q;
-  logic       [    XF_EXP_W-1:0]                record_exp_q;
   logic       [             1:0]                flush_q;  // rows 2 and 3 still to write
   logic                                         row_done;
   logic       [             1:0]                row_index;
@@ -197,11 +219,24 @@ module abt_snap_capture
     end
   end
 
-  // The capture IFFT delivers its points in bit-reversed order, so every row fills until the
-  // last point. The record is collected whole, and its rows are then written in order.
+  // Each capture IFFT delivers its points in bit-reversed order, so every row fills until the
+  // last point. A record is collected whole and its rows are then written in order. The second
+  // stream runs 7 cycles behind the first, so each record has its own buffer while the two
+  // fill, and the first has been written when the second is complete. Point 0 leaves first
+  // and claims the buffer that is not filling, later points follow their lane. The next record
+  // of a stream starts two cycles after point 31 and overwrites each row only after the drain
+  // has read it.
+  always_comb begin
+    for (int buffer = 0; buffer < Buffers; buffer++) begin
+      point_hit[buffer] = filling_q[buffer] && (record_lane_q[buffer] == point_lane_q);
+    end
+    point_buffer = (point_idx_q == '0) ? filling_q[0] : point_hit[1];
+  end
+
+  assign point_last   = point_valid_q && (point_idx_q == PointIdxW'(TAPS_PER_PART / 2 - 1));
   assign row_index    = 2'(drain_q - 3'd1);
   assign row_done     = drain_q != '0;
-  assign assembly_row = record_q[row_index];
+  assign assembly_row = record_q[drain_buffer_q][row_index];
 
   always_comb begin
     logic [1:0] write_row;
@@ -220,32 +255,40 @@ module abt_snap_capture
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      record_q      <= '0;
-      hold2_q       <= '0;
-      hold3_q       <= '0;
-      record_lane_q <= '0;
-      record_exp_q  <= '0;
-      drain_q       <= '0;
-      drain_lane_q  <= '0;
-      drain_exp_q   <= '0;
+      record_q       <= '0;
+      record_lane_q  <= '0;
+      record_exp_q   <= '0;
+      filling_q      <= '0;
+      hold2_q        <= '0;
+      hold3_q        <= '0;
+      drain_q        <= '0;
+      drain_buffer_q <= 1'b0;
+      drain_lane_q   <= '0;
+      drain_exp_q    <= '0;
     end else begin
       if (point_valid_q) begin
-        record_q[point_idx_q[4:3]][int'(point_idx_q[2:0])*2*SNAP_TAP_W+:2*SNAP_TAP_W] <=
-            point_taps_q;
+        record_q[point_buffer][point_idx_q[4:3]][int'(point_idx_q[2:0])*2*SNAP_TAP_W+:2*SNAP_TAP_W]
+            <= point_taps_q;
         if (point_idx_q == '0) begin
-          record_lane_q <= point_lane_q;
-          record_exp_q  <= point_exp_q;
+          record_lane_q[point_buffer] <= point_lane_q;
+          record_exp_q[point_buffer]  <= point_exp_q;
+          filling_q[point_buffer]     <= 1'b1;
+        end
+        if (point_last) begin
+          filling_q[point_buffer] <= 1'b0;
         end
       end
 
       if (abort_i || (state_q != CapCancel)) begin
-        drain_q <= '0;
+        drain_q   <= '0;
+        filling_q <= '0;
       end else if (drain_q != '0) begin
         drain_q <= (drain_q == 3'(RECORD_ROWS)) ? '0 : drain_q + 3'd1;
-      end else if (point_valid_q && (point_idx_q == PointIdxW'(TAPS_PER_PART / 2 - 1))) begin
-        drain_q      <= 3'd1;
-        drain_lane_q <= record_lane_q;
-        drain_exp_q  <= record_exp_q;
+      end else if (point_last) begin
+        drain_q        <= 3'd1;
+        drain_buffer_q <= point_buffer;
+        drain_lane_q   <= record_lane_q[point_buffer];
+        drain_exp_q    <= record_exp_q[point_buffer];
       end
 
       if (row_done && (row_index == 2'd2)) begin
@@ -443,8 +486,27 @@ module abt_snap_capture
 
   // CAPTURE JOBS
 
-  // One capture job per block, in lane order over the active partitions. The job
-  // is set in the last cycle of a block and holds for the whole next block.
+  // Jobs go out in lane order over the active partitions. The first is set in the cycle after
+  // capture_i and holds to the end of the boundary block, so the sweep that starts in that
+  // block already captures. Each later job is set in the last cycle of a block and holds for
+  // the whole next block. From the join on, a job names a second lane for the constraint FFT
+  // path.
+  function automatic job_lane_t lane_after(rate_e rate, logic [3:0] parts, logic [PAIR_W-1:0] pair,
+                                           logic [PART_W-1:0] part);
+    logic      [PART_W:0] next;
+    job_lane_t            after;
+    next       = part_next(rate, parts, part);
+    after.part = next[PART_W-1:0];
+    after.pair = next[PART_W] ? pair + 1'b1 : pair;
+    after.last = next[PART_W] && (pair == PAIR_W'(NUM_PAIRS - 1));
+    return after;
+  endfunction
+
+  assign join_blocks = (rate_q == RATE_5G) ? JoinW'(JoinBlocks5g) : JoinW'(JoinBlocks2g5);
+  assign job_issue = (state_q == CapClear) || block_last_i;
+  assign second_lane = lane_after(rate_q, parts_q, job_pair_q, job_part_q);
+  assign third_lane = lane_after(rate_q, parts_q, second_lane.pair, second_lane.part);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       job_q       <= '0;
@@ -452,27 +514,37 @@ module abt_snap_capture
       job_part_q  <= '0;
       jobs_left_q <= 1'b0;
       tail_q      <= '0;
+      join_q      <= '0;
     end else if (abort_i || (state_q == CapIdle)) begin
       job_q       <= '0;
       job_pair_q  <= '0;
       job_part_q  <= '0;
       jobs_left_q <= 1'b1;
       tail_q      <= '0;
-    end else if (block_last_i) begin
+      join_q      <= '0;
+    end else if (job_issue) begin
       job_q <= '0;
-      if ((state_q == CapCancel) && jobs_left_q) begin
-        logic [PART_W:0] next;
-        next = part_next(rate_q, parts_q, job_part_q);
+      if (jobs_left_q) begin
         job_q.capture <= 1'b1;
         job_q.pair    <= job_pair_q;
         job_q.part    <= job_part_q;
-        job_q.epoch   <= TAG_EPOCH_W'(epoch_i + 1'b1);
-        job_part_q    <= next[PART_W-1:0];
-        if (next[PART_W]) begin
-          job_pair_q  <= job_pair_q + 1'b1;
-          jobs_left_q <= job_pair_q != PAIR_W'(NUM_PAIRS - 1);
+        job_q.epoch   <= TAG_EPOCH_W'((state_q == CapClear) ? epoch_i : epoch_i + 1'b1);
+        if ((join_q == join_blocks) && !second_lane.last) begin
+          job_q.capture_fft <= 1'b1;
+          job_q.pair_fft    <= second_lane.pair;
+          job_q.part_fft    <= second_lane.part;
+          job_pair_q        <= third_lane.pair;
+          job_part_q        <= third_lane.part;
+          jobs_left_q       <= !third_lane.last;
+        end else begin
+          job_pair_q  <= second_lane.pair;
+          job_part_q  <= second_lane.part;
+          jobs_left_q <= !second_lane.last;
         end
-      end else if ((state_q == CapCancel) && (tail_q != 4'(TailBlocks))) begin
+        if (join_q != join_blocks) begin
+          join_q <= join_q + 1'b1;
+        end
+      end else if (block_last_i && (state_q == CapCancel) && (tail_q != 4'(TailBlocks))) begin
         tail_q <= tail_q + 1'b1;
       end
     end
@@ -489,12 +561,17 @@ module abt_snap_capture
 
   `ABT_ASSERT_KNOWN(state_known, state_q)
   `ABT_ASSERT_IMPLY(one_record_at_a_time, row_done && (row_index == 2'd0), flush_q == '0)
-  `ABT_ASSERT_IMPLY(record_rows_in_order, point_valid_q && (point_idx_q != '0),
-                    point_lane_q == record_lane_q)
+  `ABT_ASSERT_IMPLY(record_rows_in_order, point_valid_q && (point_idx_q != '0), |point_hit)
+  `ABT_ASSERT_IMPLY(record_buffer_free, point_valid_q && (point_idx_q == '0), !(&filling_q))
+  `ABT_ASSERT_IMPLY(record_drain_free, point_last && (state_q == CapCancel),
+                    (drain_q == '0) && ((flush_q == '0) || (flush_q == 2'd3)))
+  `ABT_ASSERT_IMPLY(second_job_follows, job_q.capture_fft, job_q.capture)
   `ABT_ASSERT_IMPLY(exponent_in_range,
                     (state_q == CapCancel) && cap_i.valid && (cap_i.tag.kind == XF_CAP_IFFT),
                     $signed(cap_i.exp) <= $signed(XF_EXP_W'(11)))
   `ABT_ASSERT_IMPLY(capture_only_active, point_valid_q, active_mask[point_lane_q])
+  `ABT_ASSERT_IMPLY(records_after_pair_records, cap_i.valid && (cap_i.tag.kind == XF_CAP_IFFT),
+                    !(state_q inside {CapClear, CapSettle, CapPairCrc, CapPairWrite}))
   `ABT_ASSERT_IMPLY(no_write_in_idle, state_q == CapIdle, !ram_we_o)
 
 endmodule

@@ -22,6 +22,7 @@ module abt_update
     output xf_stream_t                       con_o,
     input  xf_stream_t                       con_i,
     output xf_stream_t                       cap_o,
+    output xf_stream_t                       cap_fft_o,
     input  xf_stream_t [NUM_RES_STREAMS-1:0] res_i,
     input  ffe_taps_t                        ffe_taps_i,
     output xf_stream_t                       ffe_o
@@ -161,6 +162,7 @@ module abt_update
       .sweep_first_i(slot_in.first),
       .sweep_epoch_i(slot_in.epoch),
       .restart_i    (restart_now),
+      .capture_i    (snap_job_i.capture),
       .ffe_taps_i   (ffe_taps_i),
       .borrow_o     (borrow),
       .ffe_o        (ffe_o),
@@ -630,6 +632,7 @@ module abt_update
       .coef_rd_i     (coef_rd_i),
       .res_i         (res_i),
       .cap_o         (cap_o),
+      .cap_fft_o     (cap_fft_o),
       .restore_o     (restore),
       .restore_coef_o(restore_coef)
   );

@@ -15,6 +15,7 @@ module abt_update_rot
     input logic sweep_first_i,
     input logic [TAG_EPOCH_W-1:0] sweep_epoch_i,
     input logic restart_i,  // with sweep_first_i
+    input logic capture_i,  // with sweep_first_i
     input ffe_taps_t ffe_taps_i,
     output logic borrow_o,  // with sweep_first_i
     output xf_stream_t ffe_o,
@@ -71,8 +72,10 @@ module abt_update_rot
 
   // Refreshes run only where the FFE is trained and the cancellers wait or track, so training
   // keeps every constraint slot. The restore loads the FFE taps, so its pairs wait for DATA.
+  // A capture sweep is never borrowed, because the capture needs the constraint FFT path free
+  // of forward jobs from the sweep after its first one.
   assign borrow_o = sweep_first_i && !restart_i && !restart_any && refresh_state &&
-      ((|pending_q) || periodic);
+      !capture_i && ((|pending_q) || periodic);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

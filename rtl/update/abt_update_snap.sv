@@ -21,6 +21,7 @@ module abt_update_snap
     input  coef_word_t                       coef_rd_i,
     input  xf_stream_t [NUM_RES_STREAMS-1:0] res_i,
     output xf_stream_t                       cap_o,
+    output xf_stream_t                       cap_fft_o,
     output logic       [      NUM_LANES-1:0] restore_o,
     output coef_cplx_t [NUM_RES_STREAMS-1:0] restore_coef_o
 );
@@ -90,29 +91,71 @@ module abt_update_snap
     return COEF_W'(wide);
   endfunction
 
-  // CAPTURE JOB OF THE SWEEP
-  // The job is taken at the sweep's first slot and moves to the tap stage with its first word,
-  // because at 5G the previous sweep is still tapping for four cycles.
+  // CAPTURE JOBS OF THE SWEEP
+  // Stream 0 feeds the constraint IFFT path and stream 1 the constraint FFT path. The jobs are
+  // taken at the sweep's first slot and move to the tap stage with its first word, because at
+  // 5G the previous sweep is still tapping for four cycles.
+  localparam int unsigned CapStreams = 2;
+
   typedef struct packed {
     logic             valid;
     logic [LaneW-1:0] lane;
     xf_tag_t          tag;
   } cap_job_t;
 
-  cap_job_t             cap_pend_q;
-  cap_job_t             cap_job_q;
-  cap_job_t             cap_job;
-  logic     [LaneW-1:0] job_lane;
-  logic     [  LaneW:0] next_lane;
+  cap_job_t [CapStreams-1:0] cap_pend_q;
+  cap_job_t [CapStreams-1:0] cap_job_q;
+  cap_job_t [CapStreams-1:0] cap_job;
+  cap_job_t [CapStreams-1:0] job_now;
+  logic     [     LaneW-1:0] last_lane;
+  logic     [       LaneW:0] next_lane_q;
+  logic     [       LaneW:0] after_next;
+  logic     [       LaneW:0] after_next_q;
 
-  assign job_lane = lane_of(snap_job_i.pair, snap_job_i.part);
-  assign next_lane = snap_job_i.capture ? lane_first_from(
-      active_i, (job_lane == LaneW'(NUM_LANES - 1)) ? '0 : job_lane + 1'b1
-  ) : lane_first_from(
-      active_i, '0
+  assign job_now[0] = '{
+          valid: snap_job_i.capture,
+          lane: lane_of(snap_job_i.pair, snap_job_i.part),
+          tag: '{
+              kind: XF_CAP_IFFT,
+              pair: snap_job_i.pair,
+              part: snap_job_i.part,
+              epoch: snap_job_i.epoch
+          }
+      };
+  assign job_now[1] = '{
+          valid: snap_job_i.capture && snap_job_i.capture_fft,
+          lane: lane_of(snap_job_i.pair_fft, snap_job_i.part_fft),
+          tag: '{
+              kind: XF_CAP_IFFT,
+              pair: snap_job_i.pair_fft,
+              part: snap_job_i.part_fft,
+              epoch: snap_job_i.epoch
+          }
+      };
+
+  // The two lanes that follow this sweep's jobs are found in two registered steps. The job
+  // holds for the whole block, so both are settled long before the next sweep starts.
+  assign last_lane = job_now[1].valid ? job_now[1].lane : job_now[0].lane;
+
+  // With one active lane the search finds that lane again, and both units measure it.
+  assign after_next = lane_first_from(
+      active_i,
+      (next_lane_q[LaneW-1:0] == LaneW'(NUM_LANES - 1)) ? '0 : next_lane_q[LaneW-1:0] + 1'b1
   );
 
-  assign cap_job = (tap_valid_i && tap_first_i) ? cap_pend_q : cap_job_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_lane_q  <= '0;
+      after_next_q <= '0;
+    end else begin
+      next_lane_q <= job_now[0].valid ? lane_first_from(
+          active_i, (last_lane == LaneW'(NUM_LANES - 1)) ? '0 : last_lane + 1'b1
+      ) : lane_first_from(
+          active_i, '0
+      );
+      after_next_q <= after_next;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -120,16 +163,10 @@ module abt_update_snap
       cap_job_q  <= '0;
     end else begin
       if (sweep_first_i) begin
-        cap_pend_q <= '{
-            valid: snap_job_i.capture && !restart_i,
-            lane: job_lane,
-            tag: '{
-                kind: XF_CAP_IFFT,
-                pair: snap_job_i.pair,
-                part: snap_job_i.part,
-                epoch: snap_job_i.epoch
-            }
-        };
+        for (int stream = 0; stream < CapStreams; stream++) begin
+          cap_pend_q[stream]       <= job_now[stream];
+          cap_pend_q[stream].valid <= job_now[stream].valid && !restart_i;
+        end
       end
       if (tap_valid_i && tap_first_i) begin
         cap_job_q <= cap_pend_q;
@@ -137,30 +174,32 @@ module abt_update_snap
     end
   end
 
-  // PEAK OF THE NEXT LANE
-  // Each sweep measures the peak of the lane expected to be captured in the next one, so the
-  // capture can scale it to the stream word. The last slot is folded in combinationally,
+  assign cap_job = (tap_valid_i && tap_first_i) ? cap_pend_q : cap_job_q;
+
+  // PEAKS OF THE NEXT LANES
+  // Each sweep measures the peaks of the two lanes expected to be captured next, so the
+  // capture can scale them to the stream word. The last slot is folded in combinationally,
   // because at 5G it arrives in the cycle before the next sweep's first capture word.
-  logic       [ LaneW-1:0] meas_next_q;
-  logic       [ LaneW-1:0] meas_lane_q;
-  logic       [ SignW-1:0] meas_acc_q;
-  logic       [ SignW-1:0] meas_bits;
-  logic                    meas_done_q;
-  logic       [ LaneW-1:0] meas_done_lane_q;
-  logic       [WidthW-1:0] meas_done_width_q;
-  logic       [ LaneW-1:0] meas_lane;
-
-  coef_cplx_t              meas_coef;
-
-  assign meas_lane = tap_first_i ? meas_next_q : meas_lane_q;
-  assign meas_bits = sign_changes(meas_coef) | (tap_first_i ? '0 : meas_acc_q);
+  logic       [CapStreams-1:0][ LaneW-1:0] meas_next_q;
+  logic       [CapStreams-1:0][ LaneW-1:0] meas_lane_q;
+  logic       [CapStreams-1:0][ SignW-1:0] meas_acc_q;
+  logic       [CapStreams-1:0][ SignW-1:0] meas_bits;
+  logic       [CapStreams-1:0]             meas_done_q;
+  logic       [CapStreams-1:0][ LaneW-1:0] meas_done_lane_q;
+  logic       [CapStreams-1:0][WidthW-1:0] meas_done_width_q;
+  logic       [CapStreams-1:0][ LaneW-1:0] meas_lane;
+  coef_cplx_t [CapStreams-1:0]             meas_coef;
 
   always_comb begin
-    meas_coef = '0;
-    for (int lane = 0; lane < NUM_LANES; lane++) begin
-      if (meas_lane == LaneW'(lane)) begin
-        meas_coef = coef_rd_i[lane];
+    for (int unit = 0; unit < CapStreams; unit++) begin
+      meas_lane[unit] = tap_first_i ? meas_next_q[unit] : meas_lane_q[unit];
+      meas_coef[unit] = '0;
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        if (meas_lane[unit] == LaneW'(lane)) begin
+          meas_coef[unit] = coef_rd_i[lane];
+        end
       end
+      meas_bits[unit] = sign_changes(meas_coef[unit]) | (tap_first_i ? '0 : meas_acc_q[unit]);
     end
   end
 
@@ -169,68 +208,96 @@ module abt_update_snap
       meas_next_q       <= '0;
       meas_lane_q       <= '0;
       meas_acc_q        <= '0;
-      meas_done_q       <= 1'b0;
+      meas_done_q       <= '0;
       meas_done_lane_q  <= '0;
       meas_done_width_q <= '0;
     end else begin
       if (restart_i) begin
-        meas_done_q <= 1'b0;
+        meas_done_q <= '0;
       end
-      if (sweep_first_i && next_lane[LaneW]) begin
-        meas_next_q <= next_lane[LaneW-1:0];
+      if (sweep_first_i && next_lane_q[LaneW]) begin
+        meas_next_q[0] <= next_lane_q[LaneW-1:0];
+      end
+      if (sweep_first_i && after_next_q[LaneW]) begin
+        meas_next_q[1] <= after_next_q[LaneW-1:0];
       end
       if (tap_valid_i) begin
-        meas_lane_q <= meas_lane;
-        meas_acc_q  <= meas_bits;
-        if (tap_last_i) begin
-          meas_done_q       <= !restart_i;
-          meas_done_lane_q  <= meas_lane;
-          meas_done_width_q <= width_of(meas_bits);
+        for (int unit = 0; unit < CapStreams; unit++) begin
+          meas_lane_q[unit] <= meas_lane[unit];
+          meas_acc_q[unit]  <= meas_bits[unit];
+          if (tap_last_i) begin
+            meas_done_q[unit]       <= !restart_i;
+            meas_done_lane_q[unit]  <= meas_lane[unit];
+            meas_done_width_q[unit] <= width_of(meas_bits[unit]);
+          end
         end
       end
     end
   end
 
-  // CAPTURE STREAM
+  // CAPTURE STREAMS
   // Without a measurement of the lane the widest scaling is taken, which cannot saturate.
-  logic       [WidthW-1:0] cap_width;
-  logic       [WidthW-1:0] cap_width_q;
-  coef_cplx_t              cap_coef;
+  // Stream 1 leaves 7 cycles after stream 0. The odd offset puts the points of the two inverse
+  // transforms into alternate cycles at the store, and 7 cycles give the store time to write the
+  // first record before the second is complete.
+  localparam int unsigned CapFftDelay = 7;
 
-  assign cap_width = (tap_first_i && meas_done_q && (meas_done_lane_q == cap_job.lane)) ?
-      meas_done_width_q : (tap_first_i ? WidthW'(COEF_W) : cap_width_q);
+  logic       [CapStreams-1:0][WidthW-1:0] cap_width;
+  logic       [CapStreams-1:0][WidthW-1:0] cap_width_q;
+  coef_cplx_t [CapStreams-1:0]             cap_coef;
+  xf_stream_t [CapStreams-1:0]             cap_q;
+  xf_stream_t [CapFftDelay-1:0]            cap_fft_q;
 
   always_comb begin
-    cap_coef = '0;
-    for (int lane = 0; lane < NUM_LANES; lane++) begin
-      if (cap_job.lane == LaneW'(lane)) begin
-        cap_coef = coef_rd_i[lane];
+    for (int stream = 0; stream < CapStreams; stream++) begin
+      cap_width[stream] = tap_first_i ? WidthW'(COEF_W) : cap_width_q[stream];
+      for (int unit = CapStreams - 1; unit >= 0; unit--) begin
+        if (tap_first_i && meas_done_q[unit] && (meas_done_lane_q[unit] == cap_job[stream].lane))
+        begin
+          cap_width[stream] = meas_done_width_q[unit];
+        end
+      end
+      cap_coef[stream] = '0;
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        if (cap_job[stream].lane == LaneW'(lane)) begin
+          cap_coef[stream] = coef_rd_i[lane];
+        end
       end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cap_width_q <= WidthW'(COEF_W);
-      cap_o       <= '0;
+      cap_width_q <= {CapStreams{WidthW'(COEF_W)}};
+      cap_q       <= '0;
+      cap_fft_q   <= '0;
     end else begin
-      if (tap_valid_i && tap_first_i) begin
-        cap_width_q <= cap_width;
+      for (int stream = 0; stream < CapStreams; stream++) begin
+        if (tap_valid_i && tap_first_i) begin
+          cap_width_q[stream] <= cap_width[stream];
+        end
+        cap_q[stream].valid <= cap_job[stream].valid && tap_valid_i;
+        cap_q[stream].first <= cap_job[stream].valid && tap_valid_i && tap_first_i;
+        cap_q[stream].last  <= cap_job[stream].valid && tap_valid_i && tap_last_i;
+        cap_q[stream].idx   <= tap_slot_i;
+        cap_q[stream].exp   <= XF_EXP_W'(int'(cap_width[stream]) + CapExpBase);
+        cap_q[stream].tag   <= cap_job[stream].tag;
+        if (cap_job[stream].valid && tap_valid_i) begin
+          cap_q[stream].data.re <= cap_scale(cap_coef[stream].re, cap_width[stream]);
+          cap_q[stream].data.im <= cap_scale(cap_coef[stream].im, cap_width[stream]);
+        end else begin
+          cap_q[stream].data <= '0;
+        end
       end
-      cap_o.valid <= cap_job.valid && tap_valid_i;
-      cap_o.first <= cap_job.valid && tap_valid_i && tap_first_i;
-      cap_o.last  <= cap_job.valid && tap_valid_i && tap_last_i;
-      cap_o.idx   <= tap_slot_i;
-      cap_o.exp   <= XF_EXP_W'(int'(cap_width) + CapExpBase);
-      cap_o.tag   <= cap_job.tag;
-      if (cap_job.valid && tap_valid_i) begin
-        cap_o.data.re <= cap_scale(cap_coef.re, cap_width);
-        cap_o.data.im <= cap_scale(cap_coef.im, cap_width);
-      end else begin
-        cap_o.data <= '0;
+      cap_fft_q[0] <= cap_q[1];
+      for (int stage = 1; stage < CapFftDelay; stage++) begin
+        cap_fft_q[stage] <= cap_fft_q[stage-1];
       end
     end
   end
+
+  assign cap_o     = cap_q[0];
+  assign cap_fft_o = cap_fft_q[CapFftDelay-1];
 
   // RESTORE JOBS
   // The two newest restore jobs are kept, because a group's spectra arrive while the next
@@ -242,11 +309,11 @@ module abt_update_snap
   } res_job_t;
 
   res_job_t [1:0] res_job_q;
-  res_job_t       job_now;
+  res_job_t       res_now;
 
-  assign job_now = '{
+  assign res_now = '{
           valid: snap_job_i.restore,
-          group: GroupW'(job_lane >> StreamW),
+          group: GroupW'(job_now[0].lane >> StreamW),
           epoch: snap_job_i.epoch
       };
 
@@ -255,9 +322,9 @@ module abt_update_snap
       res_job_q <= '0;
     end else if (restart_i) begin
       res_job_q <= '0;
-    end else if (job_now.valid && (job_now != res_job_q[0])) begin
+    end else if (res_now.valid && (res_now != res_job_q[0])) begin
       res_job_q[1] <= res_job_q[0];
-      res_job_q[0] <= job_now;
+      res_job_q[0] <= res_now;
     end
   end
 
@@ -334,8 +401,12 @@ module abt_update_snap
   // ASSERTIONS
   `ABT_ASSERT_IMPLY(restore_in_step, |res_hit_q, tap_valid_i)
   `ABT_ASSERT_IMPLY(capture_known, cap_o.valid, !$isunknown(cap_o))
+  `ABT_ASSERT_IMPLY(capture_fft_known, cap_fft_o.valid, !$isunknown(cap_fft_o))
+  `ABT_ASSERT_IMPLY(capture_lanes_ascend, job_now[1].valid, job_now[1].lane > job_now[0].lane)
   `ABT_ASSERT_KNOWN(restore_known, restore_o)
-  `ABT_COVER(capture_measured, cap_o.valid && cap_o.first && (cap_width_q != WidthW'(COEF_W)))
+  `ABT_COVER(capture_measured, cap_o.valid && cap_o.first && (cap_width_q[0] != WidthW'(COEF_W)))
+  `ABT_COVER(capture_fft_measured,
+             cap_fft_o.valid && cap_fft_o.first && (cap_width_q[1] != WidthW'(COEF_W)))
   `ABT_COVER(restore_merged, |res_hit_q)
   `ABT_COVER(restore_dropped,
              res_valid_i && res_first_i && res_i[0].valid && res_i[0].first && !res_take[0])

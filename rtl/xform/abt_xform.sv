@@ -22,6 +22,7 @@ module abt_xform
     input  xf_stream_t [      NUM_PAIRS-1:0]            out_spec_i,
     input  xf_stream_t                                  con_i,
     input  xf_stream_t                                  cap_i,
+    input  xf_stream_t                                  cap_fft_i,
     input  xf_stream_t                                  ffe_i,
     input  xf_stream_t [NUM_RES_STREAMS-1:0]            res_i,
     output xf_stream_t [      NUM_PAIRS-1:0]            tx_spec_o,
@@ -37,7 +38,8 @@ module abt_xform
   // path  4..7   output IFFT of pair p, or restore FFT p
   // path  8..11  error FFT of pair p, or restore FFT 4 + p
   // path 12      constraint IFFT or capture IFFT
-  // path 13      constraint FFT, or an FFE tap FFT in a frame the constraints leave free
+  // path 13      constraint FFT, or an FFE tap FFT in a frame the constraints leave free, or
+  //              the second capture IFFT
   localparam int unsigned NumPaths = 14;
   localparam int unsigned PathTx = 0;
   localparam int unsigned PathOut = 4;
@@ -206,8 +208,13 @@ module abt_xform
     path_in[PathConIfft]      = cap_i.valid ? cap_i : con_i;
     path_inverse[PathConIfft] = 1'b1;
     path_flip[PathConIfft]    = 1'b0;
-    path_in[PathConFft]       = con_fft_in.valid ? con_fft_in : ffe_i;
-    path_inverse[PathConFft]  = 1'b0;
+    path_in[PathConFft]       = ffe_i;
+    if (con_fft_in.valid) begin
+      path_in[PathConFft] = con_fft_in;
+    end else if (cap_fft_i.valid) begin
+      path_in[PathConFft] = cap_fft_i;
+    end
+    path_inverse[PathConFft]  = cap_fft_i.valid;
     path_flip[PathConFft]     = 1'b0;
   end
 
@@ -259,13 +266,20 @@ module abt_xform
       res_o[pair]           = select(path_out[PathOut+pair], XF_RES_FFT);
       res_o[NUM_PAIRS+pair] = select(path_out[PathErr+pair], XF_RES_FFT);
     end
-    cap_o = first_half(path_out[PathConIfft], XF_CAP_IFFT);
-    con_o = path_out[PathConFft];
+    // The second capture starts one cycle after the first, so the kept points of the two
+    // inverse outputs fall in alternate cycles.
+    cap_o = first_half(path_out[PathConIfft], XF_CAP_IFFT) |
+        first_half(path_out[PathConFft], XF_CAP_IFFT);
+    con_o = (path_out[PathConFft].tag.kind == XF_CAP_IFFT) ? '0 : path_out[PathConFft];
   end
 
   // ASSERTIONS
   `ABT_ASSERT_IMPLY(con_and_cap_apart, cap_i.valid, !con_i.valid)
   `ABT_ASSERT_IMPLY(ffe_and_con_fft_apart, ffe_i.valid, !con_fft_in.valid)
+  `ABT_ASSERT_IMPLY(cap_fft_apart, cap_fft_i.valid, !con_fft_in.valid && !ffe_i.valid)
+  `ABT_ASSERT_IMPLY(cap_fft_kind, cap_fft_i.valid, cap_fft_i.tag.kind == XF_CAP_IFFT)
+  `ABT_ASSERT_IMPLY(cap_streams_interleave, first_half(path_out[PathConIfft], XF_CAP_IFFT).valid,
+                    !first_half(path_out[PathConFft], XF_CAP_IFFT).valid)
   `ABT_ASSERT_IMPLY(ffe_kind, ffe_i.valid, ffe_i.tag.kind == XF_FFE_FFT)
   for (genvar s = 0; s < NUM_RES_STREAMS; s++) begin : g_res_assert
     `ABT_ASSERT_IMPLY(restore_in_restore, res_i[s].valid, restore_mode)

@@ -100,6 +100,7 @@ module tb_canc_chain;
   xf_stream_t con_to_xf;
   xf_stream_t con_from_xf;
   xf_stream_t cap_to_xf;
+  xf_stream_t cap_fft_to_xf;
   xf_stream_t cap_from_xf;
   xf_stream_t ffe_to_xf;
   logic [NUM_PAIRS-1:0][FFE_TAPS-1:0][FFE_COEF_W-1:0] ffe_taps;
@@ -137,6 +138,7 @@ module tb_canc_chain;
       .out_spec_i (out_spec),
       .con_i      (con_to_xf),
       .cap_i      (cap_to_xf),
+      .cap_fft_i  (cap_fft_to_xf),
       .ffe_i      (ffe_to_xf),
       .res_i      (res_to_xf),
       .tx_spec_o  (tx_spec),
@@ -181,6 +183,7 @@ module tb_canc_chain;
       .con_o          (con_to_xf),
       .con_i          (con_from_xf),
       .cap_o          (cap_to_xf),
+      .cap_fft_o      (cap_fft_to_xf),
       .res_i          (res_from_xf),
       .ffe_taps_i     (ffe_taps),
       .ffe_o          (ffe_to_xf)
@@ -672,7 +675,8 @@ module tb_canc_chain;
       $display("[%0d] capture did not complete (done %0b valid %0b)", cycle, snap_done, snap_valid);
       errors++;
     end
-    $display("[%0d] capture done after %0d blocks", cycle, waited / period);
+    $display("[%0d] capture done after %0d cycles, %0.2f blocks", cycle, waited + 1,
+             real'(waited + 1) / real'(period));
 
     // Coefficients unchanged by the capture
     repeat (2 * period) @(negedge clk);

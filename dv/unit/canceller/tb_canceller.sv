@@ -194,6 +194,7 @@ module tb_canceller;
       .con_o          (con_out),
       .con_i          (con_in),
       .cap_o          (cap_out),
+      .cap_fft_o      (),
       .res_i          (res_in),
       .ffe_taps_i     ('0),
       .ffe_o          ()

@@ -311,45 +311,69 @@ module tb_abt_snap;
 
   // CAPTURE STREAM SOURCE
 
-  // Answers each capture job with the first half of a capture IFFT, 32 points from
-  // cycle 20 of the block, as the transform unit sends it.
+  // Answers each capture job as the transform unit does, one block after the job: from cycle 20
+  // the first job's 32 kept points leave in bit-reversed order in every second cycle, and the
+  // second job's 7 cycles later, so the two records arrive interleaved.
+  localparam int SecondOffset = 7;
   int cap_re[Lanes][64];
   int cap_im[Lanes][64];
   int cap_exp[Lanes];
   int cap_jobs[Lanes];
-  bit cap_running = 1'b0;
-  int cap_point;
-  snap_job_t cap_job;
+  int cap_pairs;
+  bit cap_running[2] = '{1'b0, 1'b0};
+  int cap_pos[2];
+  int cap_lane[2];
+  int cap_epoch[2];
+  snap_job_t cap_prev = '0;
+
+  function automatic int bitrev5(int value);
+    int result = 0;
+    for (int b = 0; b < 5; b++) if (value[b]) result |= 1 << (4 - b);
+    return result;
+  endfunction
 
   always @(negedge clk) begin
     if (!rst_n) begin
       cap         = '0;
-      cap_running = 1'b0;
+      cap_running = '{1'b0, 1'b0};
     end else begin
-      if (timebase.cycle == 7'd0 && job.capture) begin
-        cap_jobs[job.pair*14+job.part]++;
+      if (timebase.cycle == 7'd20 && cap_prev.capture) begin
+        cap_jobs[cap_prev.pair*14+cap_prev.part]++;
+        cap_running[0] = 1'b1;
+        cap_pos[0]     = 0;
+        cap_lane[0]    = cap_prev.pair * 14 + cap_prev.part;
+        cap_epoch[0]   = cap_prev.epoch;
       end
-      if (timebase.cycle == 7'd20 && job.capture) begin
-        cap_running = 1'b1;
-        cap_point   = 0;
-        cap_job     = job;
+      if (timebase.cycle == 7'(20 + SecondOffset) && cap_prev.capture && cap_prev.capture_fft) begin
+        cap_jobs[cap_prev.pair_fft*14+cap_prev.part_fft]++;
+        cap_pairs++;
+        cap_running[1] = 1'b1;
+        cap_pos[1]     = 0;
+        cap_lane[1]    = cap_prev.pair_fft * 14 + cap_prev.part_fft;
+        cap_epoch[1]   = cap_prev.epoch;
       end
+      if (timebase.cycle == 7'(20 + SecondOffset)) cap_prev = job;
       cap = '0;
-      if (cap_running) begin
-        automatic int lane = cap_job.pair * 14 + cap_job.part;
-        cap.valid     = 1'b1;
-        cap.first     = cap_point == 0;
-        cap.last      = cap_point == 31;
-        cap.idx       = SLOT_W'(cap_point);
-        cap.data.re   = XF_W'(cap_re[lane][cap_point]);
-        cap.data.im   = XF_W'(cap_im[lane][cap_point]);
-        cap.exp       = XF_EXP_W'(cap_exp[lane]);
-        cap.tag.kind  = XF_CAP_IFFT;
-        cap.tag.pair  = cap_job.pair;
-        cap.tag.part  = cap_job.part;
-        cap.tag.epoch = cap_job.epoch;
-        cap_point++;
-        if (cap_point == 32) cap_running = 1'b0;
+      for (int stream = 0; stream < 2; stream++) begin
+        if (cap_running[stream]) begin
+          if (cap_pos[stream] % 2 == 0) begin
+            automatic int point = bitrev5(cap_pos[stream] / 2);
+            automatic int lane = cap_lane[stream];
+            cap.valid     = 1'b1;
+            cap.first     = point == 0;
+            cap.last      = point == 31;
+            cap.idx       = SLOT_W'(point);
+            cap.data.re   = XF_W'(cap_re[lane][point]);
+            cap.data.im   = XF_W'(cap_im[lane][point]);
+            cap.exp       = XF_EXP_W'(cap_exp[lane]);
+            cap.tag.kind  = XF_CAP_IFFT;
+            cap.tag.pair  = PAIR_W'(lane / 14);
+            cap.tag.part  = PART_W'(lane % 14);
+            cap.tag.epoch = TAG_EPOCH_W'(cap_epoch[stream]);
+          end
+          cap_pos[stream]++;
+          if (cap_pos[stream] == 64) cap_running[stream] = 1'b0;
+        end
       end
     end
   end
@@ -608,6 +632,15 @@ module tb_abt_snap;
     check(new_word == old_word, "window write during restore took effect");
   endtask
 
+  // The second stream joins after five job blocks at 5G and two at 2.5G, once the constraint
+  // FFT path has drained, and then every block carries two jobs while two lanes are left.
+  function automatic int expected_pairs(rate_e rate, int parts);
+    int active = 0;
+    int join_blocks = (rate == RATE_5G) ? 5 : 2;
+    for (int lane = 0; lane < Lanes; lane++) active += lane_active(rate, parts, lane);
+    return (active <= join_blocks) ? 0 : (active - join_blocks) / 2;
+  endfunction
+
   task automatic test_capture();
     int epoch;
     int waited = 0;
@@ -618,6 +651,7 @@ module tb_abt_snap;
     // Live state and capture streams
     randomize_model(rate, role, parts);
     foreach (cap_jobs[lane]) cap_jobs[lane] = 0;
+    cap_pairs = 0;
     for (int lane = 0; lane < Lanes; lane++) begin
       cap_exp[lane] = $urandom_range(0, 22) - 11;
       for (int point = 0; point < 64; point++) begin
@@ -653,7 +687,10 @@ module tb_abt_snap;
     check(done, "capture did not finish");
     @(negedge clk);
     check(valid, "capture left the snapshot invalid");
-    $display("capture: done after %0d cycles", waited + 1);
+    $display("capture: done after %0d cycles, %0.2f blocks, %0d blocks with two jobs", waited + 1,
+             real'(waited + 1) / ((rate == RATE_5G) ? 64.0 : 128.0), cap_pairs);
+    check(cap_pairs == expected_pairs(rate, parts), $sformatf(
+          "%0d blocks with two capture jobs, expected %0d", cap_pairs, expected_pairs(rate, parts)));
 
     // Expected set
     m_epoch = epoch;

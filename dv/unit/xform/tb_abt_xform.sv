@@ -67,6 +67,7 @@ module tb_abt_xform;
       .out_spec_i (out_spec),
       .con_i      (con_in),
       .cap_i      (cap_in),
+      .cap_fft_i  ('0),
       .ffe_i      ('0),
       .res_i      (res_in),
       .tx_spec_o  (tx_spec),
