@@ -359,8 +359,10 @@ package abt_top_corner_tests_pkg;
     logic   [31:0] value;
     longint        limit;
     bit            valid;
+    longint        start;
     env.write(REG_IRQ_STATUS, irq_bit(IRQ_CAPTURE_DONE));
     env.command(CMD_CAPTURE);
+    start = env.cycles;
     limit = env.cycles + 120 * block_cycles;
     ok = 0;
     while (env.cycles < limit && !ok) begin
@@ -380,7 +382,8 @@ package abt_top_corner_tests_pkg;
       report_records(env);
     end
     ok = valid;
-    note($sformatf("snapshot captured at epoch %0d", epoch));
+    note($sformatf("snapshot captured at epoch %0d, done seen %0d cycles after the command",
+                   epoch, env.cycles - start));
   endtask
 
   // LINK BRING-UP

@@ -222,8 +222,10 @@ def signed_width(values):
     return width
 
 
-def snap_echo_parts(rate):
+def snap_echo_parts(rate, parts=None):
     # Six echo partitions at 5G leave two inactive per pair. At 2.5G all four are used.
+    if parts is not None:
+        return parts
     return 6 if rate == "5g" else 8
 
 
@@ -269,8 +271,8 @@ def record_line(exp, taps):
     return word
 
 
-def snap_scenario(rate, blocks, rng, folder):
-    active = cm.active_lanes(rate == "2g5", snap_echo_parts(rate))
+def snap_scenario(rate, blocks, rng, folder, parts=None):
+    active = cm.active_lanes(rate == "2g5", snap_echo_parts(rate, parts))
     taps, widths = snap_taps(rng, active)
     coef, held = res.load_coefficients(taps)
     expect, exps = capture_taps(held, widths, active)
@@ -280,7 +282,7 @@ def snap_scenario(rate, blocks, rng, folder):
               [record_line(exps[lane], expect[lane][::-1]) for lane in range(cm.LANES)], 194)
     length = blocks * 64
     zeros = np.zeros((cm.PAIRS, length), dtype=np.int64)
-    return zeros, zeros, {"load_sweep": LOAD_SWEEP, "echo_parts": snap_echo_parts(rate)}
+    return zeros, zeros, {"load_sweep": LOAD_SWEEP, "echo_parts": snap_echo_parts(rate, parts)}
 
 
 def restore_model(source, folder):
@@ -317,6 +319,8 @@ def main():
     parser.add_argument("--gears", default="", help="train: step shifts as block:shift/...")
     parser.add_argument("--target-db", type=float, help="train: least echo and NEXT cancellation")
     parser.add_argument("--ffe", choices=["dc", "edge"], default="dc", help="data: FFE shape")
+    parser.add_argument("--snap-parts", type=int, choices=range(1, 9),
+                        help="snap: echo partitions, 6 at 5G and 8 at 2.5G by default")
     args = parser.parse_args()
 
     folder = pathlib.Path(args.out)
@@ -330,9 +334,10 @@ def main():
                                         parse_gears(args.gears), args.target_db)
     elif args.scenario == "data":
         tx, rx, params = data_scenario(args.rate, args.blocks, rng, folder, args.ffe)
+    elif args.scenario == "snap":
+        tx, rx, params = snap_scenario(args.rate, args.blocks, rng, folder, args.snap_parts)
     else:
-        scenario = {"conv": conv_scenario, "snap": snap_scenario}[args.scenario]
-        tx, rx, params = scenario(args.rate, args.blocks, rng, folder)
+        tx, rx, params = conv_scenario(args.rate, args.blocks, rng, folder)
     write_hex(folder / "tx.hex", [pack(tx[:, k], DAC_W) for k in range(tx.shape[1])], 10)
     write_hex(folder / "rx.hex", [pack(rx[:, k], 12) for k in range(rx.shape[1])], 12)
     params.update({"blocks": args.blocks, "rate_2g5": int(args.rate == "2g5"),

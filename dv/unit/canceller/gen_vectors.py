@@ -78,6 +78,8 @@ def ctl_word(ctl):
     freeze = sum(1 << pair for pair in range(cm.PAIRS) if ctl["freeze"][pair])
     restore = ctl.get("restore")
     job = 1 << 25 | 8 * restore["group"] << 26 if restore else 0
+    if ctl.get("capture", False):
+        job = ctl["capture_lane"] << 26
     return (job | int(ctl.get("restart", False)) << 24 | int(ctl.get("capture", False)) << 23
             | int(ctl["echo_adapt"]) << 22 | int(ctl["next_adapt"]) << 21
             | ctl["mu_echo"] << 16 | ctl["mu_next"] << 11 | freeze << 7
@@ -257,6 +259,7 @@ def run_update(name, rng, blocks, ctls, events):
                 chunks += [value & 0xFFFFFFFF, value >> 32]
             coef_hash.append(fnv(chunks))
     write_hex(folder / "coef_hash.hex", coef_hash, 8)
+    write_capture(folder, results, ctls)
     write_hex(folder / "coef_final.hex",
               [coef_word(results[-1]["coef"], slot) for slot in range(cm.SLOTS)], 560)
 
@@ -286,6 +289,55 @@ def run_update(name, rng, blocks, ctls, events):
     return results, launches
 
 
+CAP_BLOCKS = 2  # capture blocks written for the bench
+CAP_UNMEASURED = 20  # width taken for a lane that the sweep before did not measure
+
+
+def signed_width(values):
+    width = 1
+    for value in values:
+        while not -(1 << (width - 1)) <= value < (1 << (width - 1)):
+            width += 1
+    return width
+
+
+def capture_stream(coef, width):
+    """Capture words of one lane in sweep order, scaled by the given peak width."""
+    words = []
+    for pos in range(cm.SLOTS):
+        parts = [cm.sat(((int(v) << cm.XF_W) + (1 << (width - 1))) >> width, cm.XF_W)
+                 for v in coef[ORDER[pos]]]
+        words.append(pack(parts[0], parts[1], cm.XF_W))
+    return words, width + cm.CON_EXP_BIAS - cm.COEF_FRAC - cm.XF_W
+
+
+def write_capture(folder, results, ctls):
+    """Both capture streams of each capture block. A capture job names lanes l and l + 1. The
+    sweep before measures the two lanes after its own job, or lanes 0 and 1 without one, and
+    every other lane is scaled by the widest word."""
+    blocks = [b for b, ctl in enumerate(ctls) if ctl.get("capture", False)]
+    assert len(blocks) <= CAP_BLOCKS
+    info = [0xFF] * (3 * CAP_BLOCKS)
+    data = [0] * (2 * CAP_BLOCKS * cm.SLOTS)
+    for index, block in enumerate(blocks):
+        before = ctls[block - 1]
+        assert block >= 2 and before["echo_parts"] == 8 and not before.get("rate_2g5", False)
+        first = before["capture_lane"] + 2 if before.get("capture", False) else 0
+        measured = {lane % cm.LANES: signed_width(
+            [v for slot in results[block - 2]["coef"][lane % cm.LANES] for v in slot])
+            for lane in (first, first + 1)}
+        info[3 * index] = block
+        for stream in range(2):
+            lane = ctls[block]["capture_lane"] + stream
+            words, exp = capture_stream(results[block - 1]["coef"][lane],
+                                        measured.get(lane, CAP_UNMEASURED))
+            start = (2 * index + stream) * cm.SLOTS
+            data[start:start + cm.SLOTS] = words
+            info[3 * index + 1 + stream] = lane << 8 | (exp & 0x1F)
+    write_hex(folder / "cap_info.hex", info, 4)
+    write_hex(folder / "cap.hex", data, 8)
+
+
 def update_scenario(rng):
     blocks = 32
     ctls = []
@@ -297,7 +349,8 @@ def update_scenario(rng):
             "mu_next": 7,
             "freeze": [b in (14, 15, 16) and p == 2 for p in range(4)],
             "echo_parts": 6 if b < 12 else 8,
-            "capture": b == 20,
+            "capture": b in (20, 21),
+            "capture_lane": {20: 10, 21: 12}.get(b, 0),
             "restart": b == 26,
         })
     events = {"missing_error": 12, "wrong_epoch_error": 18, "wrong_epoch_launch": 9,

@@ -60,6 +60,7 @@ module tb_canc_chain;
   logic [FFE_TAPS*FFE_COEF_W-1:0] ffe_mem[NUM_PAIRS];
   logic [3:0] quad_expect_mem[NUM_PAIRS*(NUM_SLOTS+1)];
   string ffe_shape;
+  int snap_parts;
   int band_lo;
   int band_hi;
   int model_band_db_x100;
@@ -628,16 +629,50 @@ module tb_canc_chain;
              rms_worst, max_lsb, rms_lsb, scaled ? "LSB of the restore FFT" : "coefficient LSB");
   endtask
 
+  // Capture jobs by block, counted where the store changes its job
+  int cap_job_blocks = 0;
+  int cap_pair_blocks = 0;
+  snap_job_t cap_job_seen = '0;
+
+  always @(negedge clk) begin
+    if (snap_job != cap_job_seen && snap_job.capture) begin
+      cap_job_blocks++;
+      if (snap_job.capture_fft) cap_pair_blocks++;
+    end
+    cap_job_seen = snap_job;
+  end
+
+  // The second stream joins after five job blocks at 5G and two at 2.5G. The last job block's
+  // sweep starts in its cycle 55, the second stream enters the transform unit 12 cycles later,
+  // its last kept point leaves 117 + 62 cycles after that, and the store needs a few cycles
+  // for the last record and the header.
+  localparam int CaptureEndMargin = 16;
+
+  task automatic capture_schedule(input int records, output int job_blocks, output int pairs,
+                                  output int limit);
+    int join_blocks = rate_2g5 ? 2 : 5;
+    int single = (records < join_blocks) ? records : join_blocks;
+    pairs      = (records - single) / 2;
+    job_blocks = records - pairs;
+    limit      = (job_blocks - 1) * period + 55 + 12 + 117 + 62 + CaptureEndMargin;
+  endtask
+
   task automatic snap_sequence();
     int waited;
     int rc;
+    int records = 0;
+    int job_blocks;
+    int pairs;
+    int limit;
     string command;
     coef_word_t zero_mem[NUM_SLOTS];
     for (int slot = 0; slot < NUM_SLOTS; slot++) zero_mem[slot] = '0;
     for (int lane = 0; lane < Lanes; lane++) begin
       lane_active[lane] = cap_expect_mem[lane] != '0;
       lane_width[lane]  = 20;
+      records += lane_active[lane];
     end
+    capture_schedule(records, job_blocks, pairs, limit);
 
     // The snapshot run adapts with silent TX, so the gradient is zero and only the constraints
     // change the loaded coefficients. The load bypasses the update, which scales a constraint
@@ -655,6 +690,8 @@ module tb_canc_chain;
     end
     snap_capture = 1'b1;
     ctl.freeze   = '1;
+    cap_job_blocks = 0;
+    cap_pair_blocks = 0;
     @(negedge clk);
     snap_capture = 1'b0;
     waited = 0;
@@ -675,8 +712,18 @@ module tb_canc_chain;
       $display("[%0d] capture did not complete (done %0b valid %0b)", cycle, snap_done, snap_valid);
       errors++;
     end
-    $display("[%0d] capture done after %0d cycles, %0.2f blocks", cycle, waited + 1,
-             real'(waited + 1) / real'(period));
+    $display("[%0d] capture done after %0d cycles, %0.2f blocks (limit %0d cycles)", cycle,
+             waited + 1, real'(waited + 1) / real'(period), limit);
+    $display("capture: %0d jobs in %0d blocks, %0d of them with two (expected %0d and %0d)",
+             records, cap_job_blocks, cap_pair_blocks, job_blocks, pairs);
+    if (cap_job_blocks != job_blocks || cap_pair_blocks != pairs) begin
+      $display("capture: job schedule differs");
+      errors++;
+    end
+    if (waited + 1 > limit) begin
+      $display("capture: longer than its schedule allows");
+      errors++;
+    end
 
     // Coefficients unchanged by the capture
     repeat (2 * period) @(negedge clk);
@@ -785,11 +832,13 @@ module tb_canc_chain;
     if (!$value$plusargs("target_db=%d", target_db_x100)) target_db_x100 = 0;
     else target_db_x100 *= 100;
     if (!$value$plusargs("ffe=%s", ffe_shape)) ffe_shape = "dc";
+    if (!$value$plusargs("snap_parts=%d", snap_parts)) snap_parts = 0;
     // A conditional of two string literals is padded to the longer one by some tools.
     rate_name = "5g";
     if (rate_2g5) rate_name = "2g5";
     dir = $sformatf("build/canceller/chain_%s_%s_%s_%0d", scenario, channel, rate_name, seed);
     if (scenario == "data") dir = {dir, "_", ffe_shape};
+    if (snap_parts != 0) dir = $sformatf("%s_parts%0d", dir, snap_parts);
     command = $sformatf(
         "python3 dv/unit/canceller/chain_vectors.py --scenario %s --rate %s --blocks %0d --seed %0d --out %s --channel %s",
         scenario,
@@ -801,6 +850,7 @@ module tb_canc_chain;
     );
     if (gear_text != "") command = {command, " --gears ", gear_text};
     if (scenario == "data") command = {command, " --ffe ", ffe_shape};
+    if (snap_parts != 0) command = $sformatf("%s --snap-parts %0d", command, snap_parts);
     rc = $system(command);
     if (rc != 0) $fatal(1, "vector generator failed: %s", command);
     if (blocks > MaxBlocks) $fatal(1, "%0d blocks, at most %0d", blocks, MaxBlocks);

@@ -63,6 +63,9 @@ module tb_canceller;
   logic [31:0] res_mem[ResBeats];
   logic [7:0] res_exp_mem[MaxBlocks*NUM_RES_STREAMS];
   coef_word_t coef_final_mem[NUM_SLOTS];
+  localparam int unsigned CapBlocks = 2;
+  logic [15:0] cap_info_mem[3*CapBlocks];  // per capture block: block, lane and exponent by stream
+  logic [31:0] cap_mem[2*CapBlocks*NUM_SLOTS];
   coef_word_t coef_a_mem[NUM_SLOTS];
   coef_word_t coef_b_mem[NUM_SLOTS];
 
@@ -120,6 +123,8 @@ module tb_canceller;
       $readmemh({dir, "/con_out.hex"}, con_out_mem);
       $readmemh({dir, "/recip.hex"}, recip_mem);
       $readmemh({dir, "/coef_final.hex"}, coef_final_mem);
+      $readmemh({dir, "/cap_info.hex"}, cap_info_mem);
+      $readmemh({dir, "/cap.hex"}, cap_mem);
     end
     if (with_restore == 1) begin
       $readmemh({dir, "/res_info.hex"}, res_info_mem);
@@ -138,6 +143,7 @@ module tb_canceller;
   xf_stream_t                       con_out;
   xf_stream_t                       con_in;
   xf_stream_t                       cap_out;
+  xf_stream_t                       cap_fft_out;
   xf_stream_t [NUM_RES_STREAMS-1:0] res_in;
   sweep_t                           sweep;
   coef_word_t                       coef_rd;
@@ -194,7 +200,7 @@ module tb_canceller;
       .con_o          (con_out),
       .con_i          (con_in),
       .cap_o          (cap_out),
-      .cap_fft_o      (),
+      .cap_fft_o      (cap_fft_out),
       .res_i          (res_in),
       .ffe_taps_i     ('0),
       .ffe_o          ()
@@ -320,7 +326,16 @@ module tb_canceller;
     ctl.mu_next = word[15:11];
     ctl.freeze = word[10:7];
     ctl.echo_parts = word[6:3];
-    snap_job.capture = word[23];
+    // A capture job names lane l for the first stream and l + 1 for the second.
+    if (word[23]) begin
+      snap_job.capture     = 1'b1;
+      snap_job.pair        = PAIR_W'(word[31:26] / NUM_PARTS);
+      snap_job.part        = PART_W'(word[31:26] % NUM_PARTS);
+      snap_job.capture_fft = 1'b1;
+      snap_job.pair_fft    = PAIR_W'((word[31:26] + 1) / NUM_PARTS);
+      snap_job.part_fft    = PART_W'((word[31:26] + 1) % NUM_PARTS);
+      snap_job.epoch       = TAG_EPOCH_W'(block);
+    end
     if (word[25]) begin
       snap_job.restore = 1'b1;
       snap_job.pair    = PAIR_W'(word[31:26] / NUM_PARTS);
@@ -489,6 +504,62 @@ module tb_canceller;
     end
   end
 
+  // Capture streams
+  // Stream 0 leaves with the constraint launch, stream 1 seven cycles later, both in sweep order
+  // and only in a capture block.
+  localparam int unsigned CapFftDelay = 7;
+  int cap_beats[CapBlocks][2];
+
+  function automatic int cap_index(int block);
+    for (int index = 0; index < CapBlocks; index++) begin
+      if (int'(cap_info_mem[3*index]) == block) return index;
+    end
+    return -1;
+  endfunction
+
+  always @(posedge clk) begin
+    int block;
+    int pos;
+    int index;
+    int lane;
+    int line;
+    xf_stream_t stream;
+    for (int number = 0; number < 2; number++) begin
+      stream = number ? cap_fft_out : cap_out;
+      if (rst_n && !bench_writes && stream.valid) begin
+        index = beat_of(ConLatency + number * CapFftDelay, block, pos) ? cap_index(block) : -1;
+        if (index < 0) begin
+          mismatch($sformatf("capture stream %0d out of a capture block (cycle %0d)", number, cyc));
+        end else begin
+          cap_beats[index][number]++;
+          line = 3 * index + 1 + number;
+          lane = int'(cap_info_mem[line][15:8]);
+          if (stream.idx != order[pos] || stream.first != (pos == 0) ||
+              stream.last != (pos == NUM_SLOTS - 1) || stream.tag.kind != XF_CAP_IFFT ||
+              int'(stream.tag.pair) * NUM_PARTS + int'(stream.tag.part) != lane ||
+              stream.exp != cap_info_mem[line][XF_EXP_W-1:0] ||
+              {stream.data.re, stream.data.im} != cap_mem[(2*index+number)*NUM_SLOTS+pos]) begin
+            mismatch($sformatf(
+                     "block %0d capture stream %0d beat %0d: lane %0d exp %0d data %h, model lane %0d exp %0d data %h",
+                     block,
+                     number,
+                     pos,
+                     int'(stream.tag.pair) * NUM_PARTS + int'(stream.tag.part),
+                     stream.exp,
+                     {
+                       stream.data.re, stream.data.im
+                     },
+                     lane,
+                     cap_info_mem[line][XF_EXP_W-1:0],
+                     cap_mem[(2*index+number)*NUM_SLOTS+pos]
+                     ));
+          end
+          if (pos == NUM_SLOTS - 1) checks++;
+        end
+      end
+    end
+  end
+
   // Constraint launches
   always @(posedge clk) begin
     int block;
@@ -576,6 +647,16 @@ module tb_canceller;
       end
       if (block != reset_block && !bench_writes && write_count[block] != NUM_SLOTS) begin
         mismatch($sformatf("block %0d has %0d coefficient writes", block, write_count[block]));
+      end
+    end
+    if (!bench_writes) begin
+      for (int index = 0; index < CapBlocks; index++) begin
+        for (int number = 0; number < 2; number++) begin
+          if (cap_info_mem[3*index] != 16'hFF && cap_beats[index][number] != NUM_SLOTS) begin
+            mismatch($sformatf("capture block %0d stream %0d has %0d beats",
+                               cap_info_mem[3*index], number, cap_beats[index][number]));
+          end
+        end
       end
     end
     if (!bench_writes) begin
