@@ -166,6 +166,15 @@ blocks at 5G and 4 blocks at 2.5G, the delay line holds 13 stored spectra, and
 the receive alignment buffer holds 5 blocks. The unit notes give the
 stage-by-stage budget, and the coefficient update note gives the margins.
 
+The same latency sets the length of a snapshot capture. Capture taps two
+partitions per sweep, one into the constraint IFFT path and one into the
+constraint FFT path, which runs it as an inverse transform. The second path
+must first drain the last constraint launched before the capture boundary,
+which takes until the sixth capture block at 5G and the third at 2.5G, and the
+last records leave the transform unit about three blocks after their sweep. A
+full capture at 5G therefore takes 31 job blocks and about 34 blocks in all,
+not the 28 of the first plan.
+
 These are the design's figures. The measured ones are in the README, with the
 make target that measured them.
 

@@ -73,9 +73,14 @@ run that covers it. Where that test does not exist yet, the row says so.
        partition into another.
      - high
      - Every transform job carries a tag and a merge needs a matching tag.
-       Capture takes the constraint FFT path one block after the IFFT path.
-     - ``canceller_update_s1`` (merge by tag), ``canceller_snap_5g_s1``
-       (capture with a constraint in flight), ``top_snap_window_busy_s1``
+       Capture takes the constraint FFT path once the last constraint
+       launched before the boundary has left it, five job blocks after the
+       IFFT path at 5G and two at 2.5G, and no constraint or FFE job is
+       started on it during a capture.
+     - ``canceller_update_s1`` (merge by tag, both capture streams),
+       ``canceller_snap_5g_s1``, ``canceller_snap_full_5g_s3``,
+       ``canceller_snap_2g5_s2`` (capture with a constraint in flight),
+       ``top_snap_window_busy_s1``
    * - R7
      - A one-cycle reset of ``clk_i`` alone was missed by the APB side, which
        then ran the pending write again after the reset.

@@ -353,7 +353,13 @@ In DATA a snapshot of the trained state is captured at a block boundary, on
 command or periodically. Only a healthy boundary is taken: no pair frozen or in
 hold, no retrain pending and every pair's MSE within the capture margin of its
 long-term value. Otherwise the capture waits for the next boundary that is due.
-All adaptation is frozen from the boundary until the capture ends.
+All adaptation is frozen from the boundary until the capture ends, and the
+snapshot window refuses every access for that time. With ``n`` active
+partitions a capture issues ``min(n, 5) + ceil((n - min(n, 5)) / 2)`` capture
+jobs at 5G and ``min(n, 2) + ceil((n - min(n, 2)) / 2)`` at 2.5G, one block
+each, and ends about three blocks after its last job. A full capture at 5G
+(56 partitions) ends 2,170 cycles (34 blocks) after the boundary, and one at
+2.5G (28 partitions) 2,049 cycles (16 blocks) after it.
 
 A retrain request (``pcs_retrain_i`` or the retrain command) in DATA samples
 rate, echo partitions and role from the registers. With a valid snapshot whose

@@ -32,7 +32,7 @@ adc_offset                    The ADC model has no offset, so no top-level test 
 synth                         The full design misses 400 MHz in synthesis: worst setup slack -420.7 ps in the snapshot CRC (a 204-bit row in one cycle), and -250 to -290 ps in the transform, filter bank and update multiply stages. Each unit meets timing after layout on its own (make pnr), but no full-chip layout was run.
 pnr                           Layout runs unit by unit with port delays in place of the neighbours. The routed netlists are not yet proved equal to the RTL, and the gate-level test from an unknown start has not been run.
 data_tracking_gain            In DATA the canceller adapts each bin at the tracking step times the FFE's gain in that bin, so bins where that gain is small track slowly and a bin with zero gain not at all. With taps -0.6, 1, -0.6 and step shift 3 the bins below the zero crossing rose only from 19.6 to 29.2 dB in 1,000 blocks (canceller_chain_data_dc_5g_s5). The 100 m link in DATA has not been measured with the rotation, because the 5G link does not reach DATA.
-capture_length                Capture takes one partition per block through one capture stream, so a full 5G capture lasts about 58 blocks instead of the planned 28, with every loop frozen for that time. A second capture stream needs a port between the update and the transform unit.
+capture_length                A full 5G capture ends 2,170 cycles (33.9 blocks) after its boundary (canceller_snap_full_5g_s3, 2,172 cycles in top_snap_window_busy_s1), not within the planned 28 blocks, with every loop frozen for that time. Capture now uses both constraint paths, but the constraint FFT path can join only when the last constraint launched before the boundary has left it (184 + 115 + 64 cycles after its launch), which is the sixth job block, and the last records leave the transform unit about three blocks after their sweep. 56 partitions at two per block and that tail alone take about 31 blocks.
 top_model_short_5g_s1         Passes under the simulator. Under Verilator, which draws other noise, pair 1 of the 10 m link at 5G ends at 30.0 dB (the model gives 30.2 dB on the same samples) and makes 7 symbol errors in DATA, the pair limit of top_link_master_short_s2.
 agc_gear                      The AGC adapts only in its first gear (2^-6), because LIMIT.AGC_BLOCKS (32) equals the first gear's length of GEAR_AGC, so its final gain is one sample of a noisy loop. Replaying top_link_master_2g5_s1, the model's gain over TIMING has a standard deviation of 53 to 84 codes around 435 to 463, and the block ended at 311, 292, 253 and 502. A slave's pair A, whose main tap is pinned, takes that error into its main cursor.
 mse_jump_freeze               With the reset value of MSE_THRESH.JUMP the MSE jump freeze holds the pairs of the 100 m link at 2.5G for 0.34, 0.50, 0.40 and 0.11 of the SNR window of top_link_master_2g5_s1 (STATUS.FREEZE sampled once a block, the model gives 0.36 to 0.53), and for up to 0.65 under Verilator. The short-term MSE of DATA jumps by more than the margin in bursts of large slicer errors. A pair frozen that often is not reproduced within 0.5 dB by the model: pair 1 of the 2.5G link under Verilator is 0.83 dB above it.

@@ -487,8 +487,8 @@ on it. We chose each one as follows.
   must recover, so that a restore that meets the requirement is not failed.
 * ``FREEZE.HOLD`` is 8 blocks, four time constants of the short-term MSE, so
   the average has settled before adaptation resumes.
-* ``CAPTURE.PERIOD`` is 4,096 blocks. A capture freezes every loop for 58
-  blocks at 5G, so the loops are frozen for 1.4 % of the time.
+* ``CAPTURE.PERIOD`` is 4,096 blocks. A capture freezes every loop for 34
+  blocks at 5G, so the loops are frozen for 0.8 % of the time.
 
 We measured the canceller gears in the top-level testbench with a master
 (``link_master_5g``, ``link_master_2g5`` and ``link_master_5g_short``). The

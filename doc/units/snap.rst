@@ -117,32 +117,67 @@ capture boundary) until ``done_o``, and raises ``capture_i`` in the second
 cycle of that block. A retrain request or a stop in the boundary cycle cancels
 the capture before ``capture_i``, and because the store changes nothing before
 ``capture_i`` the old snapshot and ``valid_o`` stay as they were. The epoch is
-the same in both cycles. The pair records end 58 cycles after ``capture_i``, so
-at 5G the first capture job is still issued at the end of the boundary block.
-The steps are:
+the same in both cycles. The steps are:
 
 #. The header row is written with all bits zero, which clears the mark, and
    ``valid_o`` falls.
 #. After 16 cycles, for in-flight updates to land, the four pair records are
    written from the live FFE taps, AGC gains and DC offsets and the latched
    MSE. The frequency term for the header is taken at the same time.
-#. One capture job per block is issued on ``job_o`` (``capture = 1``, ``pair``,
-   ``part``, ``epoch``) for every active partition in lane order. A job is set
-   in the last cycle of a block and holds through the next block.
+#. Capture jobs are issued on ``job_o`` for every active partition in lane
+   order. The first job is set in the cycle after ``capture_i`` and holds to
+   the end of the boundary block, so the sweep that starts in block cycle 55
+   of the boundary block already captures. Each later job is set in the last
+   cycle of a block and holds through the next block. A job names one lane
+   (``capture = 1``, ``pair``, ``part``) for the constraint IFFT path and,
+   from the join on, a second one (``capture_fft = 1``, ``pair_fft``,
+   ``part_fft``) for the constraint FFT path. The join is the sixth job block
+   at 5G and the third at 2.5G (below).
 #. Each capture IFFT result on ``cap_i`` (``tag.kind = XF_CAP_IFFT``) is
-   written as the record named by its tag. Points with ``idx`` 0 to 31 carry
+   written as the record named by its tag. A result must not arrive before the
+   pair records are written, which the path latency gives at both rates. Points with ``idx`` 0 to 31 carry
    taps ``2*idx`` (``re``) and ``2*idx + 1`` (``im``). Each 16-bit word is
    rounded half up to 12 bits and saturated, ``(x + 8) >> 4``, and the record
    exponent is ``cap_i.exp + 4``. Points from 32 up are ignored. The transform
-   unit delivers the points in bit-reversed order, so the record is collected
+   unit delivers the points in bit-reversed order, so a record is collected
    whole and, after point 31, its rows are written in order, rows 2 and 3 once
-   the CRC is known. The next record may start two cycles after point 31.
+   the CRC is known. Two records are collected at once, one per stream. The
+   second stream runs 7 cycles behind the first, and its points arrive in the
+   cycles between those of the first. Point 0 of a record claims the buffer
+   that is not filling, and the later points follow their lane. The first
+   record's rows are written before the second is complete, and the next
+   record of a stream may start two cycles after its point 31.
 #. When every active record has arrived, the header is written with the mark,
    ``done_o`` pulses and ``valid_o`` rises.
 
 If the records have not all arrived 8 blocks after the last job, the capture
-ends with ``done_o`` and ``valid_o`` stays low. At 5G a capture of 56
-partitions takes about 58 blocks.
+ends with ``done_o`` and ``valid_o`` stays low.
+
+The constraint FFT path is free for the second stream only once it has drained
+the last forward job launched before the boundary. The update launches no
+constraint and borrows no sweep for the FFE quadrants while it sees a capture
+job, and the sweep of the boundary block already has one, so the last forward
+job is a launch in the sweep before. Its transform starts 184 cycles after that
+launch and leaves the path 115 + 64 cycles later, 21 cycles before the second
+stream of the sixth job block (5G) or the third (2.5G) reaches the path. With
+``n`` active partitions and the join after ``j`` job blocks, the capture takes
+``min(n, j) + ceil((n - min(n, j)) / 2)`` job blocks.
+
+===== ======= ========== ======= ====== ===============================
+Rate  Records Job blocks Cycles  Blocks Test
+===== ======= ========== ======= ====== ===============================
+5G    56      31         2,170   33.9   ``canceller_snap_full_5g_s3``
+5G    48      27         1,914   29.9   ``canceller_snap_5g_s1``
+5G    28      17         1,274   19.9   ``canceller_snap_one_5g_s4``
+2.5G  28      15         2,049   16.0   ``canceller_snap_2g5_s2``
+===== ======= ========== ======= ====== ===============================
+
+The canceller chain bench raises ``capture_i`` in the first cycle of the
+boundary block, and the cycles run from there to ``done_o``. In the link, ``top_snap_window_busy_s1`` measured 2,172
+cycles from the boundary to the interrupt for a full 5G capture. The plan's 28
+blocks at 5G assumed that the constraint FFT path joins one block after the
+boundary. With the measured path latency it joins five blocks later, and the
+last records leave the transform unit about three blocks after their jobs.
 
 Verify
 ------
@@ -254,7 +289,8 @@ Port                         Dir   Function
 ``refuse_o``                 out   verify failed
 ``mse_ref_o``                out   MSE latched at the boundary, or the restored MSE
 ``win_*``                    both  APB window
-``job_o``                    out   capture or restore job of the running block
+``job_o``                    out   capture or restore job of the running block,
+                                   with a second capture lane from the join
 ``cap_i``                    in    capture IFFT results
 ``res_o``                    out   restore FFT inputs
 ``*_load_o``                 out   direct loads of FFE, AGC, DC and frequency
@@ -263,11 +299,6 @@ Port                         Dir   Function
 Open points
 -----------
 
-* The design notes call for two capture IFFTs per block (28 blocks at 5G). We
-  issue one job per block because the transform unit has one capture stream. A
-  second capture IFFT on the constraint FFT path, started one cycle after the
-  first, would deliver its points in the other cycles, so both could share
-  ``cap_i`` by tag if the record collection were doubled.
 * At 2.5G this unit takes ``ceil(echo_parts / 2)`` echo partitions and the
   filter bank and update take ``min(echo_parts, 4)``. They agree only for
   ``echo_parts`` of 1, 7 or 8. A lane that the update holds active and this unit
@@ -293,7 +324,10 @@ runs:
 * window reads and writes during a restore and a capture, which must error with
   no effect,
 * a capture from random capture IFFT streams and live state, read back row by
-  row against the expected records, and restored,
+  row against the expected records, and restored. The bench answers each job
+  one block later as the transform unit would, with the two streams
+  interleaved in bit-reversed order, and checks that every active lane got one
+  job and that the number of blocks with two jobs follows the join,
 * capture with abort in one cycle, abort in mid-capture and mid-restore, and
   the valid mark written through the window.
 

@@ -35,8 +35,10 @@ Port               Dir   Function
 ``ctl_i``          in    ``state``, ``echo_parts``, ``rate``, ``echo_adapt``,
                          ``next_adapt``, ``mu_echo``, ``mu_next``, ``freeze``,
                          ``err_src``, ``pipe_restart``
-``snap_job_i``     in    capture job (suppresses the constraint launch), restore group
-``cap_o``          out   coefficients of the partition being captured, slot order
+``snap_job_i``     in    capture jobs (suppress the constraint launch and the borrow),
+                         restore group
+``cap_o``          out   first partition being captured, slot order
+``cap_fft_o``      out   second partition being captured, 7 cycles after ``cap_o``
 ``res_i``          in    restored spectra from the restore FFTs, slot order
 ``ffe_taps_i``     in    FFE taps of the four pairs, s1.14, for the quadrants
 ``ffe_o``          out   FFE tap stream to the constraint FFT path
@@ -172,19 +174,30 @@ keeps one read and one write per slot.
 **Capture.** ``snap_job_i`` is taken at the first slot of each sweep. With
 ``capture`` set, the partition it names is tapped from ``coef_rd_i`` and leaves
 on ``cap_o`` in the same cycle as ``con_o`` would (cycle 5), tagged
-``XF_CAP_IFFT`` with the job's pair, partition and epoch. No constraint is
-launched in that sweep, so ``cap_o`` and ``con_o`` never overlap.
+``XF_CAP_IFFT`` with the job's pair, partition and epoch. With ``capture_fft``
+also set, the partition named by ``pair_fft`` and ``part_fft`` is tapped from
+the same words and leaves on ``cap_fft_o`` 7 cycles later (cycle 12), for the
+constraint FFT path. The odd offset puts the kept points of the two inverse
+transforms into alternate cycles, and 7 cycles let the store write the first
+record before the second is complete. No constraint is launched and no sweep is
+borrowed for the FFE quadrants while a capture job is seen, so ``cap_o`` and
+``con_o`` never overlap, and the constraint FFT path runs no forward job from
+the sweep after the first capture sweep on. The job is held for the whole
+block, so the lanes that follow it are found in two registered steps before
+the next sweep.
 
-The capture is block floating. Every sweep measures the peak width ``w`` of one
-partition, the smallest width that holds every real and imaginary part of its
-64 words. It measures the active partition after the one captured in this
-sweep, or the first active partition when nothing is captured, which is the
-order in which the snapshot store issues its jobs. The captured data is
+The capture is block floating. Every sweep measures the peak width ``w`` of two
+partitions, the smallest width that holds every real and imaginary part of
+their 64 words. It measures the two active partitions after the last one
+captured in this sweep, or the first two active partitions when nothing is
+captured, which is the order in which the snapshot store issues its jobs. The
+captured data is
 
 ``data = sat16(floor(W * 2^(16 - w) + 1/2))``, ``exp = w - 17``
 
 with ``w`` from the previous sweep if that sweep measured this partition, and
-``w = 20`` otherwise. Capture streams carry their exponent plus 16, like the
+``w = 20`` otherwise. Note that a capture sweep with one job measures two
+partitions too, so both streams of the first two-job sweep are measured. Capture streams carry their exponent plus 16, like the
 constraint streams. The transform unit adds 1 and the store adds 4, so a
 record holds ``w - 12`` and its tap ``t`` has the value ``t * 2^(w - 28)`` ADC
 LSB per DAC LSB.
@@ -236,6 +249,7 @@ Cycle Work
       capture word scaled, peak measured
 5     ``coef_wr_*_o``, ``con_o`` and ``cap_o``, written word of the next
       launch candidate measured
+12    ``cap_fft_o``
 ===== ==================================================================
 
 Update delay and latency budget
@@ -388,8 +402,12 @@ slot.
   next pair in round robin. Each pair is refreshed every 64 blocks, which is
   10.2 us at 5G and 20.5 us at 2.5G.
 
-A borrowed sweep launches no constraint, exactly as a capture sweep, and the
-round robin resumes from the same candidate. The constraints therefore lose
+A sweep with a capture job is never borrowed, because the second capture
+stream needs the constraint FFT path free of forward jobs. A pending pair waits
+for the end of the capture, and a periodic refresh that falls in a capture is
+skipped until the next period. A borrowed sweep launches no constraint,
+exactly as a capture sweep, and the round robin resumes from the same
+candidate. The constraints therefore lose
 one slot in 16 in DATA. The constraint FFT path is then free for the frame
 that starts ``CON_FFT_START`` (184) cycles after the launch would have left
 in sweep cycle 5. That is sweep cycle 61 of the sweep two (5G) or one (2.5G)
@@ -435,7 +453,9 @@ freeze                                    pair 2 frozen in blocks 14 to 16
 constraint round robin and launch data    tag and hash of every ``con_o`` stream
 merge by tag (R6)                         result of launch 9 with epoch 1,
                                           of launch 15 with another partition
-capture                                   no launch in block 20
+capture                                   both streams of blocks 20 and 21 against
+                                          the model, lanes 10 and 11 unmeasured,
+                                          12 and 13 measured, no launch in either
 restart                                   clearing sweep 26
 ========================================= =====================================
 
@@ -608,8 +628,7 @@ Tracking in DATA is slow wherever the FFE's gain is small, because the step
 of a bin scales with that gain. The bins near 12 in the ``dc`` case, where
 the gain passes through zero, hardly adapt at all.
 
-``canceller_snap_5g_s1`` and ``canceller_snap_2g5_s2`` run the same bench
-with the snapshot store added.
+``canceller_snap_*`` run the same bench with the snapshot store added.
 
 * Random 64-tap responses, scaled from 2^-9 to 2^-1.5, are loaded as
   coefficients with silent TX, and adaptation starts once the load sweep has
@@ -619,7 +638,11 @@ with the snapshot store added.
 * At a block boundary with constraints in flight (checked) a capture starts and
   every pair is frozen until it ends. Every record's exponent must equal
   ``w - 12`` of the model and every tap ``floor(h * 2^(28 - w) + 1/2)`` within
-  1 LSB, with ``h`` the taps that the loaded coefficients hold.
+  1 LSB, with ``h`` the taps that the loaded coefficients hold. The bench
+  counts the job blocks and the blocks with two jobs against the schedule of
+  the snapshot store note, and the capture must end within 262 cycles of the
+  start of its last job block's sweep (cycle 55 of that block, 12 cycles to the
+  second stream, 117 + 62 cycles to its last point and 16 for the store).
 * After the capture every coefficient must be within 4,096 LSB of the loaded
   value (R6).
 * A pipeline restart must give a sweep of zero words.
@@ -633,13 +656,32 @@ merged when the capture ends. A capture exponent one too high, restored words
 written into the neighbouring lane, and a load phase one cycle early each made
 ``canceller_snap_5g_s1`` fail when put into a copy of the RTL.
 
-========================== ======= ===== ============ ============ ============
-Test                       Records Taps  R6 change    Restore      Round trip
-                                         (coef LSB)   worst, rms   worst, rms
-========================== ======= ===== ============ ============ ============
-``canceller_snap_5g_s1``   48      1     16           0.78, 0.34   1.25, 0.42
-``canceller_snap_2g5_s2``  28      1     2            0.78, 0.32   1.23, 0.40
-========================== ======= ===== ============ ============ ============
+============================== ======= ===== ========== ============ ============ ============
+Test                           Records Taps  Capture    R6 change    Restore      Round trip
+                                             (cycles)   (coef LSB)   worst, rms   worst, rms
+============================== ======= ===== ========== ============ ============ ============
+``canceller_snap_5g_s1``       48      1     1,914      16           0.78, 0.34   1.25, 0.42
+``canceller_snap_full_5g_s3``  56      1     2,170      16           0.77, 0.33   1.53, 0.41
+``canceller_snap_one_5g_s4``   28      1     1,274      32           0.75, 0.33   1.19, 0.41
+``canceller_snap_2g5_s2``      28      1     2,049      2            0.78, 0.32   1.23, 0.40
+============================== ======= ===== ========== ============ ============ ============
+
+``canceller_snap_one_5g_s4`` has one echo partition per pair. Its second
+stream joins with the sixth of its 17 job blocks, as in the full runs.
+
+Six faults were put into copies of the RTL under ``build/`` and each was run
+once against one test in the simulator, and every one failed it:
+
+* both capture streams scaled by the widest word (``canceller_update_s1``,
+  data and exponent of the measured lanes),
+* the second stream joining one job block early at 5G
+  (``canceller_snap_full_5g_s3``) or at 2.5G (``canceller_snap_2g5_s2``), both
+  caught by the transform path's direction and frame assertions,
+* a borrow allowed in a capture sweep (``top_snap_window_busy_s1``, the FFE
+  tap stream met the second capture stream at the constraint FFT path),
+* the second stream 1 cycle behind the first instead of 7
+  (``canceller_snap_full_5g_s3``, the store's drain assertion),
+* every record collected in the first buffer (``snap_5g_full_s3``).
 
 Cancellation floor
 ------------------
@@ -675,12 +717,3 @@ coefficient range that the fixed launch exponent allows, and about equal to the
 stored spectrum at 100 m. In the bench, with the transform unit's own
 rounding, 1,000 blocks at step shift 2 on the 10 m channel gave 47.2 dB with
 the fixed launch exponent and 50.5 dB with the scaled launch (model 51.9 dB).
-
-Not built
----------
-
-* A second capture stream. The slot table can run a capture IFFT on the
-  constraint FFT path as well, without new multipliers, which would halve a
-  5G capture to 28 blocks. It needs a second ``cap_o`` from the update and a
-  second ``cap_i`` into the transform unit, and the constraint FFT path would
-  join one block after the capture starts and idle one block at its end.

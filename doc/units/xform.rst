@@ -32,7 +32,8 @@ Path   Training and data                       Restore
        where ``cap_i`` is valid
 13     constraint FFT, fed by path 12, or an   idle
        FFE tap FFT (``ffe_i``) in a frame
-       that no constraint uses
+       that no constraint uses, or the
+       second capture IFFT (``cap_fft_i``)
 ====== ======================================= =====================================
 
 In RESTORE the output spectra and error blocks, which keep coming, are dropped
@@ -41,7 +42,11 @@ cut by the change of state leaves a damaged block, which no unit uses because
 nothing adapts in RESTORE. The change of direction on paths 4..7 needs those
 paths idle for two frames, which the verify pass of the snapshot store gives at
 the start and its three-block tail at the end. ``con_i`` and ``cap_i`` must not
-be valid in the same cycle. After RESTORE each output spectrum and error block
+be valid in the same cycle, nor ``cap_fft_i`` with the turnaround or ``ffe_i``.
+Path 13 changes direction for a capture, so ``cap_fft_i`` may start only once
+its last forward job has left the path (115 + 64 cycles after that job's first
+point), and a forward job only once the capture has left (117 + 64 cycles).
+The path's assertions check both. After RESTORE each output spectrum and error block
 joins its path at its next ``first``, so the tail of a block cut by the change
 of state is dropped.
 
@@ -58,13 +63,15 @@ Port              Dir   Function
 ``out_spec_i``    in    output spectra from the filter bank, slot order
 ``con_i``         in    coefficient spectrum of the partition to constrain, slot order
 ``cap_i``         in    coefficient spectrum of a partition to capture, slot order
+``cap_fft_i``     in    second partition to capture, on path 13, slot order
 ``ffe_i``         in    FFE taps of one pair, 64 time points, for the constraint FFT path
 ``res_i``         in    restore taps, 32 points per stream (below)
 ``tx_spec_o``     out   TX spectra, slot order
 ``echo_est_o``    out   echo and NEXT estimate, time points 0..31 in path order, fine
 ``err_spec_o``    out   error spectra, slot order
 ``con_o``         out   constraint correction or FFE spectrum, slot order, by tag kind
-``cap_o``         out   captured taps, time points 0..31 in path order
+``cap_o``         out   captured taps of both capture IFFTs, time points 0..31 in
+                        path order
 ``res_o``         out   restored coefficient spectra, slot order
 ``timebase_i``    in    ``blk_start``, ``cycle``, ``epoch`` and ``rate`` are used
 ``ctl_i``         in    ``state`` and ``pipe_restart``
@@ -275,7 +282,11 @@ launch would have.
 **Capture.** ``cap_i`` is transformed by path 12 without the ``(-1)^k`` and
 ``cap_o`` carries taps 0..63 as points 0..31 with exponent plus 1 and the
 tag of ``cap_i``. The capture IFFT takes path 12 for its frame, so the update
-does not send ``con_i`` in that frame.
+does not send ``con_i`` in that frame. ``cap_fft_i`` is transformed by path 13
+in the same way, and its points join ``cap_o``. The update sends it 7 cycles
+after ``cap_i``, so the kept points of the two paths fall in alternate cycles,
+and the store tells the records apart by tag. ``con_o`` never carries a
+capture result.
 
 **Restore.** ``res_i[s]`` carries 32 points (taps 0..63) on consecutive cycles,
 ``idx`` 0..31, ``first`` on 0 and ``last`` on 31. The unit appends 32 zero
@@ -328,6 +339,7 @@ TX FFT input, point 0       4                       68
 ``con_o`` slot 0            ``con_i`` + 299         ``con_i`` + 299
 ``con_o`` slot 0 (FFE)      ``ffe_i`` + 115         ``ffe_i`` + 115
 ``cap_o`` point 0           ``cap_i`` + 117         ``cap_i`` + 117
+``cap_o`` point 0 (path 13) ``cap_fft_i`` + 117     ``cap_fft_i`` + 117
 ``res_o`` slot 0            ``res_i`` + 115         ``res_i`` + 115
 =========================== ======================= =======================
 
@@ -375,7 +387,9 @@ of a plain inverse output. Every fourth constraint job carries the spectrum of
 4, so the turnaround scales it up as far as the exponent allows. A correction
 may leave with an exponent up to 15 below ``exp + 8`` and is compared in the
 LSB of ``exp + 8``. The bench fails if no correction was scaled. The path bench
-runs plain jobs only.
+runs plain jobs only. Neither bench drives ``cap_fft_i``. The second capture
+stream is run by the canceller chain bench (coefficient update note), where the
+transform unit, the update and the snapshot store work together.
 
 ============================= ==================== ============ ==============
 Test                          Blocks checked       Worst error  RMS error

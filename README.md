@@ -76,6 +76,7 @@ Failing tests that are accepted for now are listed in
 | slicer SNR against the double-precision model | within 0.5 dB | not measured, no link test compares with the model yet | `make test` |
 | fast retrain to data mode at 5G | 1,536 cycles | 1,217 cycles (full restore), 447 (request after a capture boundary) | `make test` (`top_retrain_capture_before_s1`, `_after_s3`) |
 | MSE after fast retrain, within 4,096 symbols | within 1 dB | not measured | `make test` |
+| snapshot capture at 5G, 56 partitions, boundary to done | none (28 blocks planned) | 2,172 cycles (33.9 blocks), missed | `make test` (`top_snap_window_busy_s1`) |
 
 The synthesis rows predate the 5G update delay of 6 blocks, which adds one stored spectrum per
 TX pair to the delay line (two 64 x 64 macros, 8.2 kbit, 318.5 kbit in all by the count in
