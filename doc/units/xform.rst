@@ -387,9 +387,13 @@ of a plain inverse output. Every fourth constraint job carries the spectrum of
 4, so the turnaround scales it up as far as the exponent allows. A correction
 may leave with an exponent up to 15 below ``exp + 8`` and is compared in the
 LSB of ``exp + 8``. The bench fails if no correction was scaled. The path bench
-runs plain jobs only. Neither bench drives ``cap_fft_i``. The second capture
-stream is run by the canceller chain bench (coefficient update note), where the
-transform unit, the update and the snapshot store work together.
+runs plain jobs only. In the block after the restore the unit bench also sends a
+capture to each path, the one on ``cap_fft_i`` 7 cycles after the one on
+``cap_i``, once path 13 has drained its last constraint. It tells the two
+interleaved results on ``cap_o`` apart by tag and checks both against
+``numpy.fft``. Their data come from a random generator of their own, so the
+other blocks are unchanged. With the direction of path 13 held at forward in a
+copy of the RTL, ``xform_unit_s1`` failed.
 
 ============================= ==================== ============ ==============
 Test                          Blocks checked       Worst error  RMS error
@@ -397,9 +401,9 @@ Test                          Blocks checked       Worst error  RMS error
 ``xform_path_s1``             65 jobs              1.07 LSB     0.32 LSB
 ``xform_path_reset_s2``       63 jobs, 2 lost      1.09 LSB     0.31 LSB
 ``xform_path_flush_s4``       63 jobs, 2 lost      1.07 LSB     0.31 LSB
-``xform_unit_s1``             230 output blocks    0.88 LSB     0.27 LSB
-``xform_unit_s2``             230 output blocks    0.99 LSB     0.27 LSB
-``xform_unit_2g5_s3``         230 output blocks    0.97 LSB     0.28 LSB
+``xform_unit_s1``             232 output blocks    0.97 LSB     0.28 LSB
+``xform_unit_s2``             232 output blocks    0.94 LSB     0.28 LSB
+``xform_unit_2g5_s3``         232 output blocks    0.99 LSB     0.27 LSB
 ============================= ==================== ============ ==============
 
 All six pass in the simulator. They were also built and passed under Verilator

@@ -12,6 +12,7 @@ module tb_abt_xform;
   localparam int unsigned OutPhase = 2;
   localparam int unsigned ConPhase = 30;
   localparam int unsigned ResPhase = 10;
+  localparam int unsigned CapFftDelay = 7;
   localparam int unsigned WatchdogCycles = 100_000;
   localparam int PortEcho = 1;
   localparam int PortCon = 3;
@@ -44,6 +45,7 @@ module tb_abt_xform;
   xf_stream_t [      NUM_PAIRS-1:0]            out_spec;
   xf_stream_t                                  con_in;
   xf_stream_t                                  cap_in;
+  xf_stream_t                                  cap_fft_in;
   xf_stream_t [NUM_RES_STREAMS-1:0]            res_in;
   xf_stream_t [      NUM_PAIRS-1:0]            tx_spec;
   xf_stream_t [      NUM_PAIRS-1:0]            echo_est;
@@ -67,7 +69,7 @@ module tb_abt_xform;
       .out_spec_i (out_spec),
       .con_i      (con_in),
       .cap_i      (cap_in),
-      .cap_fft_i  ('0),
+      .cap_fft_i  (cap_fft_in),
       .ffe_i      ('0),
       .res_i      (res_in),
       .tx_spec_o  (tx_spec),
@@ -85,6 +87,7 @@ module tb_abt_xform;
   bit has_out[MaxBlocks];
   bit has_con[MaxBlocks];
   bit has_cap[MaxBlocks];
+  bit has_cap2[MaxBlocks];
   bit has_res[MaxBlocks];
   bit in_restore[MaxBlocks];
   int codes[MaxBlocks][NUM_PAIRS][BLOCK_LEN];
@@ -99,6 +102,12 @@ module tb_abt_xform;
   int p12_epoch[MaxBlocks];
   int p12_re[MaxBlocks][NUM_SLOTS];
   int p12_im[MaxBlocks][NUM_SLOTS];
+  int p13_exp[MaxBlocks];
+  int p13_pair[MaxBlocks];
+  int p13_part[MaxBlocks];
+  int p13_epoch[MaxBlocks];
+  int p13_re[MaxBlocks][NUM_SLOTS];
+  int p13_im[MaxBlocks][NUM_SLOTS];
   int res_exp[MaxBlocks][NUM_RES_STREAMS];
   int res_epoch[MaxBlocks][NUM_RES_STREAMS];
   int res_re[MaxBlocks][NUM_RES_STREAMS][NUM_SLOTS/2];
@@ -126,16 +135,17 @@ module tb_abt_xform;
     for (int b = 0; b < num_blocks; b++) begin
       rc = $fscanf(
           fd,
-          "%s %d %d %d %d %d %d",
+          "%s %d %d %d %d %d %d %d",
           word,
           has_err[b],
           has_out[b],
           has_con[b],
           has_cap[b],
           has_res[b],
-          in_restore[b]
+          in_restore[b],
+          has_cap2[b]
       );
-      if (rc != 7) $fatal(1, "bad block line %0d", b);
+      if (rc != 8) $fatal(1, "bad block line %0d", b);
       for (int p = 0; p < NUM_PAIRS; p++)
       for (int i = 0; i < BLOCK_LEN; i++) rc = $fscanf(fd, "%d", codes[b][p][i]);
       if (has_err[b]) begin
@@ -156,6 +166,12 @@ module tb_abt_xform;
         read_words(fd, re, im, NUM_SLOTS);
         p12_re[b] = re;
         p12_im[b] = im;
+      end
+      if (has_cap2[b]) begin
+        rc = $fscanf(fd, "%d %d %d %d", p13_exp[b], p13_pair[b], p13_part[b], p13_epoch[b]);
+        read_words(fd, re, im, NUM_SLOTS);
+        p13_re[b] = re;
+        p13_im[b] = im;
       end
       if (has_res[b]) begin
         for (int s = 0; s < NUM_RES_STREAMS; s++) begin
@@ -331,6 +347,26 @@ module tb_abt_xform;
         );
       end
 
+      // second capture on path 13, seven cycles behind path 12
+      jb = (cycle - ConPhase - CapFftDelay) / block_cycles;
+      k  = (cycle - ConPhase - CapFftDelay) % block_cycles;
+      cap_fft_in <= '0;
+      if (cycle >= ConPhase + CapFftDelay && jb < num_blocks && has_cap2[jb] && k < NUM_SLOTS)
+      begin
+        cap_fft_in <= word(
+            k == 0,
+            k,
+            k == NUM_SLOTS - 1,
+            p13_re[jb][k],
+            p13_im[jb][k],
+            p13_exp[jb],
+            XF_CAP_IFFT,
+            p13_pair[jb],
+            p13_part[jb],
+            p13_epoch[jb]
+        );
+      end
+
       // restore, 32 points from ResPhase
       jb = (cycle - ResPhase) / block_cycles;
       k  = (cycle - ResPhase) % block_cycles;
@@ -492,6 +528,17 @@ module tb_abt_xform;
     end
   endtask
 
+  // The capture port carries both capture paths, told apart by the tag of the path 13 jobs.
+  function automatic int cap_lane(xf_stream_t s);
+    for (int b = 0; b < num_blocks; b++) begin
+      if (has_cap2[b] && s.tag.pair == PAIR_W'(p13_pair[b]) && s.tag.part == PART_W'(p13_part[b])
+          && s.tag.epoch == TAG_EPOCH_W'(p13_epoch[b])) begin
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
   always @(posedge clk) begin
     if (rst_n) begin
       for (int p = 0; p < NUM_PAIRS; p++) begin
@@ -500,7 +547,7 @@ module tb_abt_xform;
         observe(2, p, err_spec[p]);
       end
       observe(3, 0, con_out);
-      observe(4, 0, cap_out);
+      observe(4, cap_lane(cap_out), cap_out);
       for (int s = 0; s < NUM_RES_STREAMS; s++) observe(5, s, res_out[s]);
     end
   end
@@ -562,6 +609,7 @@ module tb_abt_xform;
     out_spec = '0;
     con_in = '0;
     cap_in = '0;
+    cap_fft_in = '0;
     res_in = '0;
     repeat (4 + seed % 5) @(posedge clk);
     rst_n <= 1'b1;

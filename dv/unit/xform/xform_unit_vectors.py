@@ -22,6 +22,9 @@ IGNORED_BLOCKS = 4
 RESTORE_FIRST = NORMAL_BLOCKS + 3
 RESTORE_BLOCKS = 2
 TOTAL_BLOCKS = RESTORE_FIRST + RESTORE_BLOCKS + 4
+# Both capture paths run in the block after the restore, once path 13 has drained the last
+# constraint. The second capture reaches path 13 seven cycles after the first, as from the update.
+CAPTURE_BOTH = RESTORE_FIRST + RESTORE_BLOCKS
 EPOCH0 = 11  # epoch of block 0, so the 4-bit tags wrap during the run
 DAC_MAX = 511
 PORT_TX, PORT_ECHO, PORT_ERR, PORT_CON, PORT_CAP, PORT_RES = range(6)
@@ -66,6 +69,7 @@ def time_points(slots, exp_in, flip, fine=False):
 class Plan:
     def __init__(self, seed):
         self.rng = np.random.default_rng(seed)
+        self.capture_rng = np.random.default_rng(seed + 7919)  # keeps the other draws unchanged
         self.stim = []
         self.records = []
 
@@ -151,6 +155,18 @@ class Plan:
                         taps, exp_out = time_points(slots, exp_in, False)
                         self.record(PORT_CAP, 0, tag_epoch, KIND_CAP, exp_out, taps[:32])
 
+            # a capture on each path, recorded on lanes 0 and 1 of the capture port
+            if block == CAPTURE_BOTH:
+                for key, lane in (("cap", 0), ("cap2", 1)):
+                    slots = random_spectrum(self.capture_rng, [FULL, 2000][lane])
+                    exp_in = int(self.capture_rng.integers(-8, 7))
+                    part = int(self.capture_rng.integers(0, 14))
+                    pair = int(self.capture_rng.integers(0, 4))
+                    tag_epoch = (epoch + 9 + 4 * lane) & 15
+                    entry[key] = (exp_in, slots, pair, part, tag_epoch)
+                    taps, exp_out = time_points(slots, exp_in, False)
+                    self.record(PORT_CAP, lane, tag_epoch, KIND_CAP, exp_out, taps[:32])
+
             # streams that the unit must drop in RESTORE, with no expected output
             if IGNORED_FIRST <= block < IGNORED_FIRST + IGNORED_BLOCKS:
                 entry["err"] = rng.integers(-FULL - 1, FULL + 1, (PAIRS, 64))
@@ -178,7 +194,8 @@ class Plan:
         lines = [f"blocks {TOTAL_BLOCKS} {EPOCH0}"]
         for block, entry in enumerate(self.stim):
             flags = [int("err" in entry), int("out" in entry), int("con" in entry),
-                     int("cap" in entry), int("res" in entry), entry["restore"]]
+                     int("cap" in entry), int("res" in entry), entry["restore"],
+                     int("cap2" in entry)]
             lines.append("block " + " ".join(str(flag) for flag in flags))
             for pair in range(PAIRS):
                 lines.append(" ".join(str(int(v)) for v in entry["codes"][pair]))
@@ -189,7 +206,7 @@ class Plan:
             if "out" in entry:
                 for exp_in, slots in entry["out"]:
                     lines.append(f"{exp_in} " + " ".join(f"{int(v.real)} {int(v.imag)}" for v in slots))
-            for key in ("con", "cap"):
+            for key in ("con", "cap", "cap2"):
                 if key in entry:
                     exp_in, slots, pair, part, tag_epoch = entry[key]
                     lines.append(f"{exp_in} {pair} {part} {tag_epoch} "
