@@ -58,73 +58,67 @@ module abt_snap_capture
     CapHeaderWrite
   } cap_state_e;
 
-  cap_state_e                                   state_q;
-  rate_e                                        rate_q;
-  role_e                                        role_q;
-  logic       [             3:0]                parts_q;
-  logic       [     EPOCH_W-1:0]                epoch_q;
-  logic       [      FREQ_W-1:0]                freq_q;
-  logic       [             4:0]                settle_q;
-  logic       [      PAIR_W-1:0]                pair_q;
-  logic       [             2:0]                step_q;
-  logic       [             1:0]                fetch_row;
-  logic       [             1:0]                stage_row;
-  logic       [   PAYLOAD_W-1:0]                pair_payload;
-  logic       [   PAYLOAD_W-1:0]                pair_payload_q;
-  logic       [            15:0]                crc_q;
-  logic       [   NUM_LANES-1:0]                active_mask;
-  logic       [   NUM_LANES-1:0]                received_q;
-  logic       [   NUM_PAIRS-1:0][    MSE_W-1:0] mse_ref_q;
+  typedef logic [RECORD_ROWS-1:0][PAYLOAD_W-1:0] record_t;
+
+  cap_state_e                                  state_q;
+  rate_e                                       rate_q;
+  role_e                                       role_q;
+  logic       [             3:0]               parts_q;
+  logic       [     EPOCH_W-1:0]               epoch_q;
+  logic       [      FREQ_W-1:0]               freq_q;
+  logic       [             4:0]               settle_q;
+  logic       [      PAIR_W-1:0]               pair_q;
+  logic       [             2:0]               step_q;
+  logic       [             1:0]               fetch_row;
+  logic       [             1:0]               stage_row;
+  logic       [   PAYLOAD_W-1:0]               pair_payload;
+  logic       [   PAYLOAD_W-1:0]               pair_payload_q;
+  logic       [            15:0]               crc_q;
+  logic       [   NUM_LANES-1:0]               active_mask;
+  logic       [   NUM_LANES-1:0]               received_q;
+  logic       [   NUM_PAIRS-1:0][   MSE_W-1:0] mse_ref_q;
 
   // JOB ISSUE
-  typedef struct packed {
-    logic              last;  // no active lane follows
-    logic [PAIR_W-1:0] pair;
-    logic [PART_W-1:0] part;
-  } job_lane_t;
-
-  logic       [      PAIR_W-1:0]                job_pair_q;
-  logic       [      PART_W-1:0]                job_part_q;
-  logic                                         jobs_left_q;
-  logic       [             3:0]                tail_q;
-  logic       [       JoinW-1:0]                join_q;
-  logic       [       JoinW-1:0]                join_blocks;
-  logic                                         job_issue;
-  job_lane_t                                    second_lane;
-  job_lane_t                                    third_lane;
-  snap_job_t                                    job_q;
+  logic       [      PAIR_W-1:0]               job_pair_q;
+  logic       [      PART_W-1:0]               job_part_q;
+  logic                                        jobs_left_q;
+  logic       [             3:0]               tail_q;
+  logic       [       JoinW-1:0]               join_q;
+  logic       [       JoinW-1:0]               join_blocks;
+  logic                                        job_issue;
+  snap_job_t                                   job_q;
 
   // RECORD ASSEMBLY
-  logic                                         point_valid_q;
-  logic       [   PointIdxW-1:0]                point_idx_q;
-  logic       [        ID_W-1:0]                point_lane_q;
-  logic       [2*SNAP_TAP_W-1:0]                point_taps_q;
-  logic       [    XF_EXP_W-1:0]                point_exp_q;
-  logic       [     Buffers-1:0][RECORD_ROWS-1:0][PAYLOAD_W-1:0] record_q;
-  logic       [     Buffers-1:0][       ID_W-1:0]                record_lane_q;
-  logic       [     Buffers-1:0][   XF_EXP_W-1:0]                record_exp_q;
-  logic       [     Buffers-1:0]                                 filling_q;
-  logic       [     Buffers-1:0]                                 point_hit;
-  logic                                                          point_buffer;
-  logic                                                          point_last;
-  logic                                                          drain_buffer_q;
-  logic       [   PAYLOAD_W-1:0]                assembly_row;
-  logic       [             2:0]                drain_q;  // row 0..3 plus one being written
-  logic       [        ID_W-1:0]                drain_lane_q;
-  logic       [    XF_EXP_W-1:0]                drain_exp_q;
-  logic       [   PAYLOAD_W-1:0]                hold2_q;
-  logic       [   PAYLOAD_W-1:0]                hold3_q;
-  logic       [             1:0]                flush_q;  // rows 2 and 3 still to write
-  logic                                         row_done;
-  logic       [             1:0]                row_index;
+  logic                                        point_valid_q;
+  logic       [   PointIdxW-1:0]               point_idx_q;
+  logic       [        ID_W-1:0]               point_lane_q;
+  logic       [2*SNAP_TAP_W-1:0]               point_taps_q;
+  logic       [    XF_EXP_W-1:0]               point_exp_q;
+  record_t    [     Buffers-1:0]               record_q;
+  logic       [     Buffers-1:0][    ID_W-1:0] record_lane_q;
+  logic       [     Buffers-1:0][XF_EXP_W-1:0] record_exp_q;
+  logic       [     Buffers-1:0]               filling_q;
+  logic       [     Buffers-1:0]               point_hit;
+  logic                                        point_buffer;
+  logic                                        point_last;
+  logic                                        drain_buffer_q;
+  logic       [   PAYLOAD_W-1:0]               assembly_row;
+  logic       [             2:0]               drain_q;  // row 0..3 plus one being written
+  logic       [        ID_W-1:0]               drain_lane_q;
+  logic       [    XF_EXP_W-1:0]               drain_exp_q;
+  logic       [   PAYLOAD_W-1:0]               hold2_q;
+  logic       [   PAYLOAD_W-1:0]               hold3_q;
+  logic       [             1:0]               flush_q;  // rows 2 and 3 still to write
+  logic                                        row_done;
+  logic       [             1:0]               row_index;
 
-  row_t                                         pair_row;
-  row_t                                         header_row;
-  row_t                                         cancel_row;
-  trailer_t                                     pair_trailer;
-  trailer_t                                     cancel_trailer;
-  logic                                         all_received;
-  logic                                         unused_marks;
+  row_t                                        pair_row;
+  row_t                                        header_row;
+  row_t                                        cancel_row;
+  trailer_t                                    pair_trailer;
+  trailer_t                                    cancel_trailer;
+  logic                                        all_received;
+  logic                                        unused_marks;
 
   // ACTIVE SET
 
@@ -486,6 +480,15 @@ module abt_snap_capture
 
   // CAPTURE JOBS
 
+  typedef struct packed {
+    logic              last;  // no active lane follows
+    logic [PAIR_W-1:0] pair;
+    logic [PART_W-1:0] part;
+  } job_lane_t;
+
+  job_lane_t second_lane;
+  job_lane_t third_lane;
+
   // Jobs go out in lane order over the active partitions. The first is set in the cycle after
   // capture_i and holds to the end of the boundary block, so the sweep that starts in that
   // block already captures. Each later job is set in the last cycle of a block and holds for
@@ -503,9 +506,9 @@ module abt_snap_capture
   endfunction
 
   assign join_blocks = (rate_q == RATE_5G) ? JoinW'(JoinBlocks5g) : JoinW'(JoinBlocks2g5);
-  assign job_issue = (state_q == CapClear) || block_last_i;
+  assign job_issue   = (state_q == CapClear) || block_last_i;
   assign second_lane = lane_after(rate_q, parts_q, job_pair_q, job_part_q);
-  assign third_lane = lane_after(rate_q, parts_q, second_lane.pair, second_lane.part);
+  assign third_lane  = lane_after(rate_q, parts_q, second_lane.pair, second_lane.part);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -242,11 +242,11 @@ module abt_update_snap
   // first record before the second is complete.
   localparam int unsigned CapFftDelay = 7;
 
-  logic       [CapStreams-1:0][WidthW-1:0] cap_width;
-  logic       [CapStreams-1:0][WidthW-1:0] cap_width_q;
-  coef_cplx_t [CapStreams-1:0]             cap_coef;
-  xf_stream_t [CapStreams-1:0]             cap_q;
-  xf_stream_t [CapFftDelay-1:0]            cap_fft_q;
+  logic       [ CapStreams-1:0][WidthW-1:0] cap_width;
+  logic       [ CapStreams-1:0][WidthW-1:0] cap_width_q;
+  coef_cplx_t [ CapStreams-1:0]             cap_coef;
+  xf_stream_t [ CapStreams-1:0]             cap_q;
+  xf_stream_t [CapFftDelay-1:0]             cap_fft_q;
 
   always_comb begin
     for (int stream = 0; stream < CapStreams; stream++) begin

@@ -214,8 +214,8 @@ module abt_xform
     end else if (cap_fft_i.valid) begin
       path_in[PathConFft] = cap_fft_i;
     end
-    path_inverse[PathConFft]  = cap_fft_i.valid;
-    path_flip[PathConFft]     = 1'b0;
+    path_inverse[PathConFft] = cap_fft_i.valid;
+    path_flip[PathConFft]    = 1'b0;
   end
 
   // PATHS
