@@ -266,8 +266,8 @@ module abt_xform
       res_o[pair]           = select(path_out[PathOut+pair], XF_RES_FFT);
       res_o[NUM_PAIRS+pair] = select(path_out[PathErr+pair], XF_RES_FFT);
     end
-    // The second capture starts one cycle after the first, so the kept points of the two
-    // inverse outputs fall in alternate cycles.
+    // The second capture starts an odd number of cycles after the first, so the kept points
+    // of the two inverse outputs fall in alternate cycles.
     cap_o = first_half(path_out[PathConIfft], XF_CAP_IFFT) |
         first_half(path_out[PathConFft], XF_CAP_IFFT);
     con_o = (path_out[PathConFft].tag.kind == XF_CAP_IFFT) ? '0 : path_out[PathConFft];
