@@ -342,3 +342,6 @@ Synthesis of the unit alone at 2.5 ns on the slow corner gives 26,121 cells,
 45 ps on the layout estimate. The unit has no multipliers. Most of the flops
 are the restore stream buffers (two rows per stream, 3,072 bits) and the FFE
 load register (2,048 bits), which the single ``ffe_load_o`` strobe needs.
+These figures predate the second capture stream. Its record buffer, lane,
+exponent and fill flags add about 785 flops by count, and the unit has not been
+synthesized since.

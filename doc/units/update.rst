@@ -184,7 +184,9 @@ borrowed for the FFE quadrants while a capture job is seen, so ``cap_o`` and
 ``con_o`` never overlap, and the constraint FFT path runs no forward job from
 the sweep after the first capture sweep on. The job is held for the whole
 block, so the lanes that follow it are found in two registered steps before
-the next sweep.
+the next sweep. The second stream adds about 585 flops by count (its output
+register, the 7-stage delay, a second peak measurement and the job registers)
+and no multiplier, and the unit has not been synthesized since.
 
 The capture is block floating. Every sweep measures the peak width ``w`` of two
 partitions, the smallest width that holds every real and imaginary part of
