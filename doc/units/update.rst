@@ -669,7 +669,9 @@ Test                           Records Taps  Capture    R6 change    Restore    
 ============================== ======= ===== ========== ============ ============ ============
 
 ``canceller_snap_one_5g_s4`` has one echo partition per pair. Its second
-stream joins with the sixth of its 17 job blocks, as in the full runs.
+stream joins with the sixth of its 17 job blocks, as in the full runs. The
+four tests and the four update bench tests also pass under Verilator 5.052,
+with the same capture lengths.
 
 Six faults were put into copies of the RTL under ``build/`` and each was run
 once against one test in the simulator, and every one failed it:

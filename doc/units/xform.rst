@@ -406,8 +406,9 @@ Test                          Blocks checked       Worst error  RMS error
 ``xform_unit_2g5_s3``         232 output blocks    0.99 LSB     0.27 LSB
 ============================= ==================== ============ ==============
 
-All six pass in the simulator. They were also built and passed under Verilator
-5.052 before the fine output was added, and have not been run there since.
+All six pass in the simulator. ``xform_unit_s1`` and ``xform_unit_2g5_s3``
+also pass under Verilator 5.052 with the same figures. The path bench was last
+run there before the fine output was added.
 ``xform_path_bittrue_s1`` runs the path bench on the vectors of the reference
 model in ``dv/model`` with a limit of 0 LSB, and its 33 jobs match bit for bit.
 Timing was checked by synthesis at 2.5 ns on the ASAP7 slow corner, with the
