@@ -117,7 +117,9 @@ capture boundary) until ``done_o``, and raises ``capture_i`` in the second
 cycle of that block. A retrain request or a stop in the boundary cycle cancels
 the capture before ``capture_i``, and because the store changes nothing before
 ``capture_i`` the old snapshot and ``valid_o`` stay as they were. The epoch is
-the same in both cycles. The steps are:
+the same in both cycles. A ``capture_i`` later than the second cycle of a block
+is an assertion, because the first job would miss the boundary block's sweep
+and the join would come too early. The steps are:
 
 #. The header row is written with all bits zero, which clears the mark, and
    ``valid_o`` falls.

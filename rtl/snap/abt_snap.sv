@@ -381,6 +381,9 @@ module abt_snap
   `ABT_ASSERT_IMPLY(crc_free_for_verify, ver_busy, !cap_crc_owner)
   `ABT_ASSERT_IMPLY(no_request_while_busy, engine_busy, !capture_i && !restore_i)
   `ABT_ASSERT(one_request_at_a_time, !(capture_i && restore_i))
+  // The first capture job must reach the sweep that starts in the boundary block, and the
+  // second stream's join is counted from it.
+  `ABT_ASSERT_IMPLY(capture_at_block_start, capture_i && !abort_i, timebase_i.cycle <= CYCLE_W'(1))
   `ABT_ASSERT_ONEHOT0(one_job, {cap_job.capture, load_job.restore})
   `ABT_ASSERT_NEXT(window_ack_once, win_ack_q, !win_ack_q)
   `ABT_ASSERT_IMPLY(window_idle_when_busy, engine_busy, !win_en)
