@@ -357,7 +357,7 @@ All adaptation is frozen from the boundary until the capture ends, and the
 snapshot window refuses every access for that time. With ``n`` active
 partitions a capture issues ``min(n, 5) + ceil((n - min(n, 5)) / 2)`` capture
 jobs at 5G and ``min(n, 2) + ceil((n - min(n, 2)) / 2)`` at 2.5G, one block
-each, and ends about three blocks after its last job. A full capture at 5G
+each, and ends about 250 cycles after cycle 55 of its last job block. A full capture at 5G
 (56 partitions) ends 2,170 cycles (34 blocks) after the boundary, and one at
 2.5G (28 partitions) 2,049 cycles (16 blocks) after it.
 
