@@ -643,8 +643,8 @@ the gain passes through zero, hardly adapt at all.
   1 LSB, with ``h`` the taps that the loaded coefficients hold. The bench
   counts the job blocks and the blocks with two jobs against the schedule of
   the snapshot store note, and the capture must end within 262 cycles of the
-  start of its last job block's sweep (cycle 55 of that block, 12 cycles to the
-  second stream, 117 + 62 cycles to its last point and 16 for the store).
+  start of its last job block (55 cycles to the sweep, 12 to the second
+  stream, 117 + 62 to its last point and 16 for the store).
 * After the capture every coefficient must be within 4,096 LSB of the loaded
   value (R6).
 * A pipeline restart must give a sweep of zero words.
