@@ -137,8 +137,9 @@ and the join would come too early. The steps are:
    at 5G and the third at 2.5G (below).
 #. Each capture IFFT result on ``cap_i`` (``tag.kind = XF_CAP_IFFT``) is
    written as the record named by its tag. A result must not arrive before the
-   pair records are written, which the path latency gives at both rates. Points with ``idx`` 0 to 31 carry
-   taps ``2*idx`` (``re``) and ``2*idx + 1`` (``im``). Each 16-bit word is
+   pair records are written, which the path latency gives at both rates.
+   Points with ``idx`` 0 to 31 carry taps ``2*idx`` (``re``) and
+   ``2*idx + 1`` (``im``). Each 16-bit word is
    rounded half up to 12 bits and saturated, ``(x + 8) >> 4``, and the record
    exponent is ``cap_i.exp + 4``. Points from 32 up are ignored. The transform
    unit delivers the points in bit-reversed order, so a record is collected
@@ -160,8 +161,9 @@ the last forward job launched before the boundary. The update launches no
 constraint and borrows no sweep for the FFE quadrants while it sees a capture
 job, and the sweep of the boundary block already has one, so the last forward
 job is a launch in the sweep before. Its transform starts 184 cycles after that
-launch and leaves the path 115 + 64 cycles later, 21 cycles before the second
-stream of the sixth job block (5G) or the third (2.5G) reaches the path. With
+launch and leaves the path 115 + 64 cycles later, at least 27 cycles before the
+second stream of the sixth job block (5G) or the third (2.5G) reaches the path
+in sweep cycle 12. With
 ``n`` active partitions and the join after ``j`` job blocks, the capture takes
 ``min(n, j) + ceil((n - min(n, j)) / 2)`` job blocks.
 
@@ -175,8 +177,9 @@ Rate  Records Job blocks Cycles  Blocks Test
 ===== ======= ========== ======= ====== ===============================
 
 The canceller chain bench raises ``capture_i`` in the first cycle of the
-boundary block, and the cycles run from there to ``done_o``. In the link, ``top_snap_window_busy_s1`` measured 2,172
-cycles from the boundary to the interrupt for a full 5G capture. The plan's 28
+boundary block, and the cycles run from there to ``done_o``. In the link,
+``top_snap_window_busy_s1`` measured 2,172 cycles from the boundary to the
+interrupt for a full 5G capture. The plan's 28
 blocks at 5G assumed that the constraint FFT path joins one block after the
 boundary. With the measured path latency it joins five blocks later, and the
 last records leave the transform unit about three blocks after their jobs.

@@ -41,7 +41,7 @@ module abt_snap_capture
   localparam int unsigned TailBlocks = 8;
   localparam int unsigned PointIdxW = SLOT_W;
   // Job blocks before the second capture stream joins. The constraint FFT path must first drain
-  // the last constraint launched before the boundary, 21 cycles ahead of the join at both rates.
+  // the last constraint launched before the boundary, 27 cycles ahead of the join at both rates.
   localparam int unsigned JoinBlocks5g = 5;
   localparam int unsigned JoinBlocks2g5 = 2;
   localparam int unsigned JoinW = 3;
