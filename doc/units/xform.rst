@@ -32,7 +32,8 @@ Path   Training and data                       Restore
        where ``cap_i`` is valid
 13     constraint FFT, fed by path 12, or an   idle
        FFE tap FFT (``ffe_i``) in a frame
-       that no constraint uses
+       that no constraint uses, or the
+       second capture IFFT (``cap_fft_i``)
 ====== ======================================= =====================================
 
 In RESTORE the output spectra and error blocks, which keep coming, are dropped
@@ -41,7 +42,11 @@ cut by the change of state leaves a damaged block, which no unit uses because
 nothing adapts in RESTORE. The change of direction on paths 4..7 needs those
 paths idle for two frames, which the verify pass of the snapshot store gives at
 the start and its three-block tail at the end. ``con_i`` and ``cap_i`` must not
-be valid in the same cycle. After RESTORE each output spectrum and error block
+be valid in the same cycle, nor ``cap_fft_i`` with the turnaround or ``ffe_i``.
+Path 13 changes direction for a capture, so ``cap_fft_i`` may start only once
+its last forward job has left the path (115 + 64 cycles after that job's first
+point), and a forward job only once the capture has left (117 + 64 cycles).
+The path's assertions check both. After RESTORE each output spectrum and error block
 joins its path at its next ``first``, so the tail of a block cut by the change
 of state is dropped.
 
@@ -58,13 +63,15 @@ Port              Dir   Function
 ``out_spec_i``    in    output spectra from the filter bank, slot order
 ``con_i``         in    coefficient spectrum of the partition to constrain, slot order
 ``cap_i``         in    coefficient spectrum of a partition to capture, slot order
+``cap_fft_i``     in    second partition to capture, on path 13, slot order
 ``ffe_i``         in    FFE taps of one pair, 64 time points, for the constraint FFT path
 ``res_i``         in    restore taps, 32 points per stream (below)
 ``tx_spec_o``     out   TX spectra, slot order
 ``echo_est_o``    out   echo and NEXT estimate, time points 0..31 in path order, fine
 ``err_spec_o``    out   error spectra, slot order
 ``con_o``         out   constraint correction or FFE spectrum, slot order, by tag kind
-``cap_o``         out   captured taps, time points 0..31 in path order
+``cap_o``         out   captured taps of both capture IFFTs, time points 0..31 in
+                        path order
 ``res_o``         out   restored coefficient spectra, slot order
 ``timebase_i``    in    ``blk_start``, ``cycle``, ``epoch`` and ``rate`` are used
 ``ctl_i``         in    ``state`` and ``pipe_restart``
@@ -275,7 +282,11 @@ launch would have.
 **Capture.** ``cap_i`` is transformed by path 12 without the ``(-1)^k`` and
 ``cap_o`` carries taps 0..63 as points 0..31 with exponent plus 1 and the
 tag of ``cap_i``. The capture IFFT takes path 12 for its frame, so the update
-does not send ``con_i`` in that frame.
+does not send ``con_i`` in that frame. ``cap_fft_i`` is transformed by path 13
+in the same way, and its points join ``cap_o``. The update sends it 7 cycles
+after ``cap_i``, so the kept points of the two paths fall in alternate cycles,
+and the store tells the records apart by tag. ``con_o`` never carries a
+capture result.
 
 **Restore.** ``res_i[s]`` carries 32 points (taps 0..63) on consecutive cycles,
 ``idx`` 0..31, ``first`` on 0 and ``last`` on 31. The unit appends 32 zero
@@ -328,6 +339,7 @@ TX FFT input, point 0       4                       68
 ``con_o`` slot 0            ``con_i`` + 299         ``con_i`` + 299
 ``con_o`` slot 0 (FFE)      ``ffe_i`` + 115         ``ffe_i`` + 115
 ``cap_o`` point 0           ``cap_i`` + 117         ``cap_i`` + 117
+``cap_o`` point 0 (path 13) ``cap_fft_i`` + 117     ``cap_fft_i`` + 117
 ``res_o`` slot 0            ``res_i`` + 115         ``res_i`` + 115
 =========================== ======================= =======================
 
@@ -375,7 +387,13 @@ of a plain inverse output. Every fourth constraint job carries the spectrum of
 4, so the turnaround scales it up as far as the exponent allows. A correction
 may leave with an exponent up to 15 below ``exp + 8`` and is compared in the
 LSB of ``exp + 8``. The bench fails if no correction was scaled. The path bench
-runs plain jobs only.
+runs plain jobs only. In the block after the restore the unit bench also sends a
+capture to each path, the one on ``cap_fft_i`` 7 cycles after the one on
+``cap_i``, once path 13 has drained its last constraint. It tells the two
+interleaved results on ``cap_o`` apart by tag and checks both against
+``numpy.fft``. Their data come from a random generator of their own, so the
+other blocks are unchanged. With the direction of path 13 held at forward in a
+copy of the RTL, ``xform_unit_s1`` failed.
 
 ============================= ==================== ============ ==============
 Test                          Blocks checked       Worst error  RMS error
@@ -383,13 +401,14 @@ Test                          Blocks checked       Worst error  RMS error
 ``xform_path_s1``             65 jobs              1.07 LSB     0.32 LSB
 ``xform_path_reset_s2``       63 jobs, 2 lost      1.09 LSB     0.31 LSB
 ``xform_path_flush_s4``       63 jobs, 2 lost      1.07 LSB     0.31 LSB
-``xform_unit_s1``             230 output blocks    0.88 LSB     0.27 LSB
-``xform_unit_s2``             230 output blocks    0.99 LSB     0.27 LSB
-``xform_unit_2g5_s3``         230 output blocks    0.97 LSB     0.28 LSB
+``xform_unit_s1``             232 output blocks    0.97 LSB     0.28 LSB
+``xform_unit_s2``             232 output blocks    0.94 LSB     0.28 LSB
+``xform_unit_2g5_s3``         232 output blocks    0.99 LSB     0.27 LSB
 ============================= ==================== ============ ==============
 
-All six pass in the simulator. They were also built and passed under Verilator
-5.052 before the fine output was added, and have not been run there since.
+All six pass in the simulator. ``xform_unit_s1`` and ``xform_unit_2g5_s3``
+also pass under Verilator 5.052 with the same figures. The path bench was last
+run there before the fine output was added.
 ``xform_path_bittrue_s1`` runs the path bench on the vectors of the reference
 model in ``dv/model`` with a limit of 0 LSB, and its 33 jobs match bit for bit.
 Timing was checked by synthesis at 2.5 ns on the ASAP7 slow corner, with the

@@ -77,6 +77,7 @@ Failing tests that are accepted for now are listed in
 | fast retrain to data mode at 5G | 1,536 cycles | 1,217 cycles (full restore), 447 (request after a capture boundary) | `make test` (`top_retrain_capture_before_s1`, `_after_s3`) |
 | MSE after fast retrain, within 4,096 symbols | within 1 dB | not measured | `make test` |
 | line and branch coverage of the RTL | at least 90 % | 96.45 % of lines, 96.13 % of branches, one cover point unreachable | `make coverage` |
+| snapshot capture at 5G, 56 partitions, boundary to done | none (28 blocks planned) | 2,172 cycles (33.9 blocks), missed | `make test` (`top_snap_window_busy_s1`) |
 
 The slacks come from the synthesis timing report, which takes ideal clocks, wire loads by
 fan-out and only the buffers that synthesis builds itself. Synthesis sizes each path to just
