@@ -185,7 +185,7 @@ The MSE averages follow the equalizer note symbol by symbol (``e`` clipped to
 magnitudes below 1, 2^-7 and 2^-13), and the long-term one holds while its pair
 is frozen. In DATA a pair freezes, as the sequencer note gives it, once its
 short-term MSE exceeds its long-term MSE by the reset value of
-``MSE_THRESH.JUMP`` (0.031 squared levels). Its FFE, DFE and canceller updates
+``MSE_THRESH.JUMP`` (0.19 squared levels). Its FFE, DFE and canceller updates
 then stop until ``FREEZE.HOLD`` (8) block ends have passed without a new jump.
 The model takes the freeze in the equalizer's own time, without the few cycles
 that the sequencer adds, and has no clip freeze and no freeze limit. Entry to EXCHANGE exports the DFE taps, which the partner then uses
@@ -542,13 +542,15 @@ the final model (0.55 dB before the model took the captured long-term MSE, and
 0.74 dB before it had the MSE jump freeze). In that run its SNR fell 1.2 and
 3.1 dB below the model's in two windows of 16 blocks, and a fit of the
 difference of the soft values on the FFE input explained 85 % of it with tap
-differences of about 0.002, so the two FFEs drift apart and back. The freeze holds that pair for most of the window
-(see below), and the blocks in which it is frozen depend on small differences
-of the MSE at the jump margin, so block and model track the partner over
-different stretches.
+differences of about 0.002, so the two FFEs drift apart and back. With the earlier jump margin of 0x0800
+the freeze held that pair for most of the window, and the blocks in which it
+was frozen depended on small differences of the MSE at the margin, so block
+and model tracked the partner over different stretches.
 
 The testbench samples ``STATUS.FREEZE`` about once a block in the SNR window,
-and the model gives its share of frozen blocks over the same window:
+and the model gives its share of frozen blocks over the same window. The first
+four rows were measured with the earlier ``MSE_THRESH.JUMP`` of 0x0800, the
+others with the reset value of 0x3000:
 
 .. list-table::
    :header-rows: 1
@@ -568,9 +570,17 @@ and the model gives its share of frozen blocks over the same window:
    * - ``top_model_short_5g_s1`` under Verilator
      - 0.00, 0.52, 0.20, 0.00
      - 0.00, 0.49, 0.21, 0.00
+   * - ``top_link_master_2g5_s1``, jump margin 0x3000
+     - 0.00, 0.00, 0.00, 0.00
+     - 0.00, 0.00, 0.00, 0.00
+   * - ``top_model_short_5g_s1``, jump margin 0x3000
+     - 0.00, 0.00, 0.00, 0.00
+     - 0.00, 0.00, 0.00, 0.00
 
-With the reset value of ``MSE_THRESH.JUMP`` the pairs of the 100 m link at 2.5G
-are frozen for up to two thirds of the SNR window.
+With the margin of 0x0800 the pairs of the 100 m link at 2.5G were frozen for
+up to two thirds of the SNR window. With 0x3000 no pair of either link froze.
+The slicer SNR of the 2.5G link changed by at most 0.17 dB (pair 3, from 32.33
+to 32.50 dB) and that of the 10 m link by at most 0.2 dB.
 
 The model's own AGC gains at the capture show how noisy the AGC is. It runs
 only its first gear (2^-6) in its 32 blocks of TIMING, because

@@ -89,7 +89,7 @@ Register summary
    * - 0x0024
      - ``MSE_THRESH``
      - RW
-     - 0x0800_0A00
+     - 0x3000_0A00
      - EQ exit threshold, freeze jump margin
    * - 0x0028
      - ``MSE_MARGIN``
@@ -288,7 +288,7 @@ finds when it next tests the condition.
    * - ``MSE_THRESH``
      - 31:16
      - ``JUMP``
-     - 0x0800
+     - 0x3000
      - a pair freezes when its MSE exceeds its long-term MSE by this
    * - ``MSE_MARGIN``
      - 15:0
@@ -474,9 +474,23 @@ on it. We chose each one as follows.
 * ``MSE_THRESH.EQ`` is 0x0A00 (0.039 squared levels, -14.1 dB). At that MSE
   the PAM16 slicer, whose decision distance is one level, errs on about 5e-7
   of the symbols with Gaussian noise.
-* ``MSE_THRESH.JUMP`` is 0x0800. The short-term MSE averages 128 symbols, so at
-  the EQ threshold it scatters by about 12 % (0.005 squared levels). The
-  margin is about six of those deviations.
+* ``MSE_THRESH.JUMP`` is 0x3000 (0.19 squared levels), about six deviations of
+  the short-term MSE of a healthy link in DATA. That MSE averages 128 symbols,
+  but the slicer error of our links is correlated over tens of symbols (by
+  about 0.5 at lag 25 on the 100 m channel at 2.5G, and by 0.3 to 0.7 at lag
+  64 on the 10 m channel at 5G), so the average scatters far more than white
+  noise would let it. We recomputed it from the soft values and decisions
+  that the testbench records in the DATA windows of ``top_link_master_2g5_s1``
+  and ``top_model_short_5g_s1``. Its standard deviation was 0.012 to 0.029
+  squared levels, and it rose at most 0.17 above its mean. With the earlier
+  margin of 0x0800, sized for white noise, those links were frozen for up to
+  0.55 of the SNR window, and a pair that was disturbed on entry to DATA
+  stayed frozen with its long-term MSE held, so its equalizer could not
+  recover. A pair whose decisions no longer follow the partner has an MSE
+  near 1/3 (0x5555) and still freezes from any long-term MSE below the EQ
+  threshold, about 130 symbols after the jump. A rise of the MSE by less than
+  the margin cannot be told from the scatter of a healthy link and does not
+  freeze.
 * ``MSE_MARGIN.CAPTURE`` is 0x0400, about three deviations of the short-term
   MSE at the EQ threshold. A margin of one deviation or less would find all
   four pairs healthy at only a third of the block boundaries, and most

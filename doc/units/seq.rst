@@ -384,6 +384,10 @@ master and a slave at 5G from IDLE to DATA and checks:
   a rate change with and without a capture running (RESTORE for one block
   without a store job, then ``IRQ_RESTORE_REFUSED`` and a fallback at the new
   rate, the capture aborted), an ECHO timeout and a freeze limit,
+* the MSE jump with the reset value of ``mse_jump_margin`` (0x3000): no
+  freeze with a pair's MSE 0x2C00 over its long-term value of 0x0A00 (the
+  largest rise seen on a healthy link), a freeze of that pair alone two cycles
+  after its MSE reaches 0x5555, and its release after the hold,
 * a reset pulse of 0.9 ns between two clock edges in IDLE, after which the
   time base restarts at block 0 and a master trains to DATA again,
 * no capture in the first four blocks of that DATA, in which every pair is

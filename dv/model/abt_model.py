@@ -76,7 +76,7 @@ AGC_TARGET_ONE = 256  # u4.8
 AGC_TARGET_RESET = 0x200
 AGC_BLOCKS = 32  # agc_blocks after reset
 MSE_ONE = 65536  # u0.16
-MSE_JUMP = 0x0800 / MSE_ONE  # MSE_THRESH.JUMP after reset
+MSE_JUMP = 0x3000 / MSE_ONE  # MSE_THRESH.JUMP after reset
 HOLD_BLOCKS = 8  # FREEZE.HOLD after reset
 FFE_TAP_FRAC = 14  # s1.14
 

@@ -58,7 +58,7 @@ package abt_regs_pkg;
 
   // MSE THRESHOLDS AND MARGINS
   localparam logic [15:0] MSE_THRESH_ADDR = 16'h0024;
-  localparam logic [31:0] MSE_THRESH_RESET = 32'h0800_0A00;
+  localparam logic [31:0] MSE_THRESH_RESET = 32'h3000_0A00;
   localparam int unsigned MSE_THRESH_EQ_LSB = 0;
   localparam int unsigned MSE_THRESH_EQ_WIDTH = 16;
   localparam int unsigned MSE_THRESH_JUMP_LSB = 16;

@@ -625,6 +625,40 @@ module tb_abt_seq;
     cfg.limit_blocks = 300;
   endtask
 
+  // MSE jump freeze with the reset value of MSE_THRESH.JUMP. A pair whose
+  // decisions no longer follow the partner, as after a cable swap, has an MSE
+  // near a third of a squared level and must freeze. The highest short-term MSE
+  // seen on a healthy 100 m or 10 m link, 0.17 over its long-term value, must not.
+  task automatic test_mse_jump();
+    localparam logic [15:0] JumpReset = 16'h3000;
+    localparam logic [15:0] LongTerm = 16'h0A00;
+    logic [15:0] margin = cfg.mse_jump_margin;
+    cfg.mse_jump_margin = JumpReset;
+    mse_lt = {NUM_PAIRS{LongTerm}};
+    mse = {NUM_PAIRS{LongTerm}};
+    wait_blocks(cfg.hold_blocks + 1);
+    check(ctl.freeze == '0, "freeze with every MSE at its long-term value");
+
+    mse[3] = LongTerm + 16'h2C00;
+    wait_blocks(2);
+    check(ctl.freeze == '0, "freeze on a healthy excursion of the short-term MSE");
+
+    mse[3] = 16'h5555;
+    @(negedge clk);
+    @(negedge clk);
+    check(ctl.freeze == 4'b1000, "no freeze of pair 3 with its MSE at a third");
+    mse[3] = LongTerm;
+    wait_blocks(cfg.hold_blocks - 1);
+    check(ctl.freeze == 4'b1000, "pair 3 released before its hold ended");
+    wait_blocks(2);
+    check(ctl.freeze == '0, "pair 3 still frozen after its hold");
+
+    mse = '0;
+    mse_lt = '0;
+    cfg.mse_jump_margin = margin;
+    wait_blocks(1);
+  endtask
+
   task automatic test_freeze_limit();
     int limits = irq_count[IRQ_FREEZE_LIMIT];
     clip[0] = 1'b1;
@@ -868,6 +902,7 @@ module tb_abt_seq;
     wait_blocks(2);
     while (store_capturing) @(negedge clk);
     test_restore(RATE_5G);
+    test_mse_jump();
     test_freeze_limit();
     test_stop_in_capture();
     test_short_reset();
