@@ -44,8 +44,10 @@ run that covers it. Where that test does not exist yet, the row says so.
      - The PCS switches precoding with a per-symbol flag and announces the
        partner's first precoded symbol on its RX timeline. Each pair's slicer
        switches at that symbol less its deskew delay.
-     - ``rxeq_5g_s1`` (switch at the announced symbol per pair);
-       ``top_precode_skew_s1`` fails, see the known issues
+     - ``rxeq_5g_s1`` (switch at the announced symbol per pair),
+       ``top_precode_skew_s1`` and the ``top_precode_phase_*`` tests (every
+       decision 64 strobes either side of the switch at several start
+       phases); two of the 2.5G phase tests fail, see the known issues
    * - R4
      - A commit between the look-ahead stage and the first-tap stage precoded
        one symbol with mixed taps, and at 2.5G the result depended on the

@@ -36,6 +36,8 @@ capture_length                Capture takes one partition per block through one 
 top_model_short_5g_s1         Passes under the simulator. Under Verilator, which draws other noise, pair 1 of the 10 m link at 5G ends at 30.0 dB (the model gives 30.2 dB on the same samples) and makes 7 symbol errors in DATA, the pair limit of top_link_master_short_s2.
 agc_gear                      The AGC adapts only in its first gear (2^-6), because LIMIT.AGC_BLOCKS (32) equals the first gear's length of GEAR_AGC, so its final gain is one sample of a noisy loop. Replaying top_link_master_2g5_s1, the model's gain over TIMING has a standard deviation of 53 to 84 codes around 435 to 463, and the block ended at 311, 292, 253 and 502. A slave's pair A, whose main tap is pinned, takes that error into its main cursor.
 dfe_self_lock                 In the model's decision-directed training on the 100 m channel at 5G with the main tap at 14 and seed 1, pair 2 ended EQ with every FFE tap at zero and a DFE that reproduces its own decisions, at -58 dB MSE (-96 dB with the first gear held through EQ). Such a pair passes the EQ exit check while it ignores the partner. Seen in two of thirteen runs on that channel (main taps 10, 12 and 14, seeds 1 to 4).
-precode_start_timing          With two register reads added before CMD.START in link_master_2g5 (training starts 30 ns later), pair 3 makes symbol errors from the first precoded symbols of DATA on, the first five each one code above the sent one, and ends at 26.0 dB with 762 errors in 16,448 symbols. The cause is not found.
 dc_removal_data               In DATA the DC estimate averages the raw ADC stream over 65,536 symbols and wanders within about one ADC LSB (seen from -0.9 to +0.9 LSB), so the whole-LSB offset it removes steps every few blocks. On the 100 m channel at 2.5G this takes pair 1 from 55.5 dB (estimate held in DATA) to 51.4 dB of cancellation in DATA. It causes no symbol error.
+top_precode_phase_2g5_c2_s1   Pair 1 decides two symbols wrong 50 and 51 strobes after the precode switch (13 symbol errors in DATA). Both 2.5G runs that fail show their first error at the same strobe, 160192, because the runs are equal up to the switch, and there pair 1's slicer error is already in a slow excursion of about +0.5 levels that began in EXCHANGE, while it still sliced PAM2, about 90 strobes before this switch (slicer_error_wander). The switch itself is on time: the other six phase tests decide every symbol of 64 strobes either side of it right, and copies of the design with the switch one advance late at 5G or early at 2.5G fail at the switch symbol.
+top_precode_phase_2g5_c3_s1   As top_precode_phase_2g5_c2_s1, with the switch 21 strobes later: pair 1 makes 8 errors within 64 strobes after it and 100 in DATA, at 32.2 dB. With the earlier MSE_THRESH.JUMP of 0x0800 the same run froze pair 1 for the rest of DATA and ended at 24.5 dB with 738 errors.
+slicer_error_wander           In DATA the slicer error is dominated by a slow component: its mean over 128 symbols carries 35 to 42 % of its power on the 100 m channel at 2.5G and 43 to 75 % on the 10 m channel at 5G (top_link_master_2g5_s1, top_model_short_5g_s1), and its autocorrelation at a lag of 25 symbols is 0.45 or more. Excursions of +0.5 levels over some 64 symbols cause the bursts of errors one code above the sent one in top_link_master_2g5_s1 and in the precode phase tests. The model, which replays the same samples, gives the same slicer SNR within 0.4 dB, so the wander is in the samples or the algorithm rather than in the RTL alone. Its source is not found.
 ============================  ==========================================================================

@@ -110,6 +110,15 @@ the deskew unit. They must not change between the announcement and the switch.
 in every state other than EXCHANGE, DATA and RESTORE, and an announcement is
 ignored in those states.
 
+At the top level the ``top_precode_phase_*`` tests train a master on the
+100 m channel at 2.5G and on the 10 m channel at 5G with skewed pairs, and
+start training 0 to 3 cycles late with the partner's first precoded symbol
+moved by 0, 21, 42 or 63 symbols. The testbench checks every decision of the
+64 strobes before the switch (PAM2) and of the 64 from it on (PAM16),
+whatever ``pcs_rx_valid_o`` shows. A copy of the design that switches one
+advance late at 5G, or one early at 2.5G, fails there at the switch symbol
+itself on two or three of the four pairs.
+
 Adaptation
 ----------
 

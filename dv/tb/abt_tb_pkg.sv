@@ -795,6 +795,10 @@ package abt_tb_pkg;
     int lag[NUM_PAIRS];
     int common_lag;
     longint announce_at;
+    longint switch_at;  // strobe of the partner's first precoded symbol, -1 none
+    int switch_window;  // strobes checked on each side of switch_at, 0 none
+    longint switch_checked[NUM_PAIRS];
+    longint switch_errors[NUM_PAIRS];
     longint check_from;
     bit check_valid_only;
     longint checked[NUM_PAIRS];
@@ -811,6 +815,8 @@ package abt_tb_pkg;
       this.vif = vif;
       this.partner = partner;
       announce_at = -1;
+      switch_at = -1;
+      switch_window = 0;
       check_from = -1;
       common_lag = -1;
       check_valid_only = 1;
@@ -830,8 +836,52 @@ package abt_tb_pkg;
       end
       valid_log[index%SYMBOL_LOG] = vif.rx_valid;
       if (index == announce_at) vif.rx_precode = 1'b1;
+      if (switch_at >= 0 && index >= switch_at - switch_window && index < switch_at + switch_window)
+        check_switch(index);
       if (check_from >= 0 && index >= check_from) check_one(index);
       count++;
+    endfunction
+
+    // Decisions next to the precode switch, PAM2 before it and PAM16 from it on,
+    // whatever pcs_rx_valid_o says.
+    function void check_switch(longint index);
+      longint        sent;
+      partner_mode_e kind;
+      partner_mode_e wanted;
+      int            got;
+      int            expected;
+      sent   = index - common_lag;
+      kind   = partner.kind_of(sent);
+      wanted = (index < switch_at) ? PARTNER_TRAIN : PARTNER_DATA;
+      if (kind != wanted) begin
+        fail($sformatf(
+             "RX strobe %0d, %0d from the switch: partner symbol %0d is %s, expected %s",
+             index,
+             index - switch_at,
+             sent,
+             kind.name(),
+             wanted.name()
+             ));
+        return;
+      end
+      for (int p = 0; p < NUM_PAIRS; p++) begin
+        got = int'(vif.rx_code[p]);
+        expected = partner.code_of(p, sent);
+        switch_checked[p]++;
+        if (got != expected) begin
+          switch_errors[p]++;
+          if (switch_errors[p] <= 5) begin
+            fail($sformatf(
+                 "RX pair %0d strobe %0d, %0d from the precode switch: code %0d, sent %0d",
+                 p,
+                 index,
+                 index - switch_at,
+                 got,
+                 expected
+                 ));
+          end
+        end
+      end
     endfunction
 
     function void check_one(longint index);

@@ -15,6 +15,10 @@ package abt_top_tests_pkg;
     real    min_cancel_db;
     int     partner_train_blocks;
     bit     compare_model;
+    int     start_cycles;    // clk_i cycles waited before CMD.START
+    int     precode_offset;  // symbols added to the partner's first precoded symbol
+    int     switch_window;   // strobes checked on each side of the precode switch
+    bit     switch_only;     // data-mode symbol errors away from the switch are only reported
   } link_config_t;
 
   // Block state at a capture boundary, read back through the snapshot window
@@ -594,6 +598,10 @@ package abt_top_tests_pkg;
     cfg.min_cancel_db = 50.0;
     cfg.partner_train_blocks = 64;
     cfg.compare_model = 1;
+    cfg.start_cycles = 0;
+    cfg.precode_offset = 0;
+    cfg.switch_window = 0;
+    cfg.switch_only = 0;
     case (name)
       "link_master_5g": ;
       "link_master_2g5": cfg.rate = "2g5";
@@ -620,6 +628,22 @@ package abt_top_tests_pkg;
         cfg.check_switch = 1;
         cfg.data_symbols = 8000;
         cfg.compare_model = 0;
+      end
+      "precode_phase_2g5", "precode_phase_5g": begin
+        if (name == "precode_phase_2g5") begin
+          cfg.rate = "2g5";
+        end else begin
+          cfg.channel = "short10m";
+          cfg.custom_skew = 1;
+          cfg.skew_ns = '{50.0, 0.0, 31.0, 12.0};
+        end
+        cfg.min_cancel_db = -999.0;
+        cfg.data_symbols = 2048;
+        cfg.compare_model = 0;
+        cfg.start_cycles = arg_int("start_cycles", 0);
+        cfg.precode_offset = arg_int("precode_offset", 0);
+        cfg.switch_window = 64;
+        cfg.switch_only = 1;
       end
       "deskew_50ns": begin
         cfg.channel = "short10m";
@@ -734,6 +758,7 @@ package abt_top_tests_pkg;
     env.tx_check.taps = exported;
 
     // TRAINING OF BOTH ENDS
+    env.clk_cycles(cfg.start_cycles);
     env.command(CMD_START);
     if (cfg.slave) slave_training(env, cfg, state_cycles, cancel_next, ok);
     else master_training(env, cfg, state_cycles, cancel_next, ok);
@@ -787,13 +812,15 @@ package abt_top_tests_pkg;
 
     // precoding of both directions
     env.source.switch_at = env.source.count + 64;
-    first_precoded = env.partner.count + 1024;
+    first_precoded = env.partner.count + 1024 + cfg.precode_offset;
     if (first_precoded + max_lag - PRECODE_LEAD < env.sink.count + 64) begin
       first_precoded = env.sink.count + 64 + PRECODE_LEAD - max_lag;
     end
     env.partner.data_from = first_precoded;
     env.sink.common_lag = max_lag;
     env.sink.announce_at = first_precoded + max_lag - PRECODE_LEAD;
+    env.sink.switch_at = first_precoded + max_lag;
+    env.sink.switch_window = cfg.switch_window;
     env.sink.check_valid_only = !cfg.check_switch;
     env.sink.check_from = cfg.check_switch ? first_precoded + max_lag - 256 : first_precoded + max_lag;
     note($sformatf(
@@ -840,8 +867,34 @@ package abt_top_tests_pkg;
              cfg.data_symbols
              ));
       end
-      if (env.sink.errors[p] != 0)
+      if (env.sink.errors[p] != 0 && cfg.switch_only) begin
+        note($sformatf(
+             "pair %0d: %0d symbol errors in DATA, %0d of them next to the switch",
+             p,
+             env.sink.errors[p],
+             env.sink.switch_errors[p]
+             ));
+      end else if (env.sink.errors[p] != 0) begin
         fail($sformatf("pair %0d: %0d symbol errors", p, env.sink.errors[p]));
+      end
+      if (cfg.switch_window > 0) begin
+        if (env.sink.switch_checked[p] != 2 * cfg.switch_window) begin
+          fail($sformatf(
+               "pair %0d: %0d decisions checked next to the precode switch, %0d expected",
+               p,
+               env.sink.switch_checked[p],
+               2 * cfg.switch_window
+               ));
+        end
+        if (env.sink.switch_errors[p] != 0) begin
+          fail($sformatf(
+               "pair %0d: %0d wrong decisions within %0d strobes of the precode switch",
+               p,
+               env.sink.switch_errors[p],
+               cfg.switch_window
+               ));
+        end
+      end
       if (cancel_next[p] < cfg.min_cancel_db) begin
         fail($sformatf(
              "pair %0d: cancellation %0.1f dB at the end of NEXT, target %0.1f dB",
@@ -1319,6 +1372,11 @@ package abt_top_tests_pkg;
     $display("TX symbols checked: %0d bypassed, %0d precoded, %0d silent, %0d wrong",
              env.tx_check.plain_checked, env.tx_check.precoded_checked,
              env.tx_check.silent_checked, env.tx_check.mismatches);
+    if (cfg.switch_window > 0) begin
+      $display("Precode switch, start %0d cycles late, %0d strobes on each side: wrong %0d %0d %0d %0d",
+               cfg.start_cycles, cfg.switch_window, env.sink.switch_errors[0],
+               env.sink.switch_errors[1], env.sink.switch_errors[2], env.sink.switch_errors[3]);
+    end
   endtask
 
 endpackage
