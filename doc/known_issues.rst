@@ -18,7 +18,7 @@ rxeq_ref100m_5g_s4            In blind training on the 100 m channel at 5G pair 
 rxeq_short10m_5g_s6           Passes in the simulator (mean -0.41 dB against the reference) but fails under Verilator, where the bench draws another vector seed and so trains on other noise and symbols. There pair 1 ends 1.80 dB below (better than) its floating-point reference, outside the 1.5 dB window, and the reference makes its last wrong decision at symbol 1,078. The hardware also came out 1.8 to 2.8 dB below the reference on the long 10 m runs of the receive equalizer note, and the cause of that gap is not found.
 top_link_master_5g_s1         On the 100 m channel at 5G the link reaches 52.0 to 53.4 dB of cancellation at the end of NEXT but does not leave EQ with the FFE main tap at 10. At the end of the EQ state (4,096 blocks) the short-term MSE is -15.0, -12.0, -16.3 and -15.5 dB, so pair 1 (sampled beside a 0.5 precursor) misses the -14.1 dB threshold. Its LMS is held back by a mode of the joint FFE and DFE weights with a time constant of about 3 million symbols, and no step schedule or prefilter that we studied reaches the threshold within the state even in a linear bound (receive equalizer note, Start-up limit on the 100 m channel). Cancellation and symbol errors in DATA are therefore not measured at 5G.
 top_link_master_short_s2      The outcome changed between two runs of the same seed that differed only by a diagnostic print in the testbench. In the failing run EQ ended in its first block, when pair 1's short-term MSE was -14.4 dB against a long-term -9.0 dB, and in DATA pair 1's cancellation fell to 45.1 dB from 52.0 dB at the end of NEXT (no symbol error in 22,299, the other pairs 52.2 to 52.7 dB). The least-squares FFE of that pair turns 12 of 65 bins beyond 90 degrees (3 for the other pairs), and without the error rotation (error_rotation) the DATA update points away from the solution in those bins. The earlier run passed with 52.7 dB on pair 1.
-top_link_master_2g5_s1        On the 100 m channel at 2.5G the link reaches DATA with 54.6 to 56.6 dB at the end of NEXT, but pairs 1 and 3 make five symbol errors in DATA at 31.8 to 33.2 dB slicer SNR. No gear change, DC or AGC step, capture, tracking update or restart comes before them, and holding the DC estimate or the canceller tracking in DATA leaves the same five errors. The trained FFE and the exported precoder taps leave post-cursor ISI beyond the 24 precoder taps that alone limits the pairs to 32.4 to 34.1 dB, where the joint optimum of the same 32 FFE and 24 feedback taps reaches about 44 dB, so the equalizer training stops far from that optimum.
+top_link_master_2g5_s1        On the 100 m channel at 2.5G the link reaches DATA with 54.6 to 56.6 dB at the end of NEXT, but pair 1 makes five symbol errors in DATA at 32.9 dB slicer SNR (under Verilator pair 0 makes 3 and pair 1 26, at 34.2 and 30.2 dB). No gear change, DC or AGC step, capture, tracking update or restart comes before them, and holding the DC estimate or the canceller tracking in DATA leaves the same five errors. The trained FFE and the exported precoder taps leave post-cursor ISI beyond the 24 precoder taps that alone limits the pairs to 32.4 to 34.1 dB, where the joint optimum of the same 32 FFE and 24 feedback taps reaches about 44 dB, so the equalizer training stops far from that optimum.
 top_link_slave_p100_s1        Frequency lock comes 21.1 ppm from the offset. The DC estimates held in ECHO are -10.3 to -4.4 ADC LSB and cancellation at the end of NEXT is 38.2 to 47.2 dB (slave_dc_estimate). In TIMING the tracked offset moves from 103 to 191 ppm (slave_timing), and EQ then times out with every pair's MSE between -2.8 and -0.3 dB.
 top_link_slave_m100_s2        Frequency lock comes 0.6 ppm from the offset. The DC estimates held in ECHO are -4.4 to -0.6 LSB and cancellation at the end of NEXT is 45.1 to 53.0 dB (slave_dc_estimate). In TIMING the tracked offset runs from -91 ppm to the loop's limit of +488 ppm and the state times out (slave_timing).
 top_cable_swap_s1             The link now trains to DATA on the 10 m channel, but its short-term MSE at the capture is already near 1/3 on every pair (0x54FD to 0x5984, a slicer error spread over the whole decision interval), so after the swap to the 100 m cable the restore passes its MSE check and no fallback follows. By our reading of the corner bench, it starts the partner's precoding and the announcement both 64 symbols ahead without the RX lag (about 339 symbols) that the link test adds, so the slicer switches about 170 strobes after the first precoded symbol arrives. This was not confirmed in a run.
@@ -33,11 +33,14 @@ synth                         The full design misses 400 MHz in synthesis: worst
 pnr                           Layout runs unit by unit with port delays in place of the neighbours. The routed netlists are not yet proved equal to the RTL, and the gate-level test from an unknown start has not been run.
 data_tracking_gain            In DATA the canceller adapts each bin at the tracking step times the FFE's gain in that bin, so bins where that gain is small track slowly and a bin with zero gain not at all. With taps -0.6, 1, -0.6 and step shift 3 the bins below the zero crossing rose only from 19.6 to 29.2 dB in 1,000 blocks (canceller_chain_data_dc_5g_s5). The 100 m link in DATA has not been measured with the rotation, because the 5G link does not reach DATA.
 capture_length                Capture takes one partition per block through one capture stream, so a full 5G capture lasts about 58 blocks instead of the planned 28, with every loop frozen for that time. A second capture stream needs a port between the update and the transform unit.
-top_model_short_5g_s1         Passes under the simulator. Under Verilator, which draws other noise, pair 1 of the 10 m link at 5G ends at 30.0 dB (the model gives 30.2 dB on the same samples) and makes 7 symbol errors in DATA, the pair limit of top_link_master_short_s2.
+top_model_short_5g_s1         Passes under the simulator. Under Verilator, which draws other noise, pair 1 of the 10 m link at 5G ends at 32.5 dB (the model gives 32.4 dB on the same samples) and makes one symbol error in DATA (slicer_error_wander).
 agc_gear                      The AGC adapts only in its first gear (2^-6), because LIMIT.AGC_BLOCKS (32) equals the first gear's length of GEAR_AGC, so its final gain is one sample of a noisy loop. Replaying top_link_master_2g5_s1, the model's gain over TIMING has a standard deviation of 53 to 84 codes around 435 to 463, and the block ended at 311, 292, 253 and 502. A slave's pair A, whose main tap is pinned, takes that error into its main cursor.
 dfe_self_lock                 In the model's decision-directed training on the 100 m channel at 5G with the main tap at 14 and seed 1, pair 2 ended EQ with every FFE tap at zero and a DFE that reproduces its own decisions, at -58 dB MSE (-96 dB with the first gear held through EQ). Such a pair passes the EQ exit check while it ignores the partner. Seen in two of thirteen runs on that channel (main taps 10, 12 and 14, seeds 1 to 4).
 dc_removal_data               In DATA the DC estimate averages the raw ADC stream over 65,536 symbols and wanders within about one ADC LSB (seen from -0.9 to +0.9 LSB), so the whole-LSB offset it removes steps every few blocks. On the 100 m channel at 2.5G this takes pair 1 from 55.5 dB (estimate held in DATA) to 51.4 dB of cancellation in DATA. It causes no symbol error.
-top_precode_phase_2g5_c2_s1   Pair 1 decides two symbols wrong 50 and 51 strobes after the precode switch (13 symbol errors in DATA). Both 2.5G runs that fail show their first error at the same strobe, 160192, because the runs are equal up to the switch, and there pair 1's slicer error is already in a slow excursion of about +0.5 levels that began in EXCHANGE, while it still sliced PAM2, about 90 strobes before this switch (slicer_error_wander). The switch itself is on time: the other six phase tests decide every symbol of 64 strobes either side of it right, and copies of the design with the switch one advance late at 5G or early at 2.5G fail at the switch symbol.
-top_precode_phase_2g5_c3_s1   As top_precode_phase_2g5_c2_s1, with the switch 21 strobes later: pair 1 makes 8 errors within 64 strobes after it and 100 in DATA, at 32.2 dB. With the earlier MSE_THRESH.JUMP of 0x0800 the same run froze pair 1 for the rest of DATA and ended at 24.5 dB with 738 errors.
-slicer_error_wander           In DATA the slicer error is dominated by a slow component: its mean over 128 symbols carries 35 to 42 % of its power on the 100 m channel at 2.5G and 43 to 75 % on the 10 m channel at 5G (top_link_master_2g5_s1, top_model_short_5g_s1), and its autocorrelation at a lag of 25 symbols is 0.45 or more. Excursions of +0.5 levels over some 64 symbols cause the bursts of errors one code above the sent one in top_link_master_2g5_s1 and in the precode phase tests. The model, which replays the same samples, gives the same slicer SNR within 0.4 dB, so the wander is in the samples or the algorithm rather than in the RTL alone. Its source is not found.
+top_precode_phase_2g5_c0_s1   Passes under the simulator. Under Verilator pair 0 decides the symbols 58 and 59 strobes after the precode switch wrong, each one code below the sent one, at 33.8 dB (slicer_error_wander). No phase test, under either simulator, has an error less than 8 strobes from the switch.
+top_precode_phase_2g5_c1_s1   Passes under the simulator. Under Verilator pair 0 errs 25 strobes and pair 1 52 and 57 strobes after the precode switch, one code off each (slicer_error_wander).
+top_precode_phase_2g5_c2_s1   Passes under Verilator. Under the simulator pair 1 decides the symbols 50 and 51 strobes after the precode switch wrong (13 symbol errors in DATA), because its slicer error is already in a slow excursion of about +0.5 levels that began in EXCHANGE, while it still sliced PAM2, about 90 strobes before the switch (slicer_error_wander). Both failing 2.5G runs of the simulator err first at the same strobe, 160192, as the runs are equal up to the switch. Copies of the design with the switch one advance late at 5G or early at 2.5G fail at the switch symbol itself.
+top_precode_phase_2g5_c3_s1   Passes under Verilator. Under the simulator, as top_precode_phase_2g5_c2_s1 with the switch 21 strobes later, pair 1 makes 8 errors within 64 strobes after it and 100 in DATA, at 32.2 dB. With the earlier MSE_THRESH.JUMP of 0x0800 the same run froze pair 1 for the rest of DATA and ended at 24.5 dB with 738 errors.
+top_precode_phase_5g_c2_s1    Passes under the simulator. Under Verilator pair 1 of the 10 m link errs 8 and 36 strobes after the precode switch, one code below the sent one each, at 33.2 dB (slicer_error_wander).
+slicer_error_wander           In DATA the slicer error is dominated by a slow component. Its mean over 128 symbols carries 35 to 42 % of its power on the 100 m channel at 2.5G and 43 to 75 % on the 10 m channel at 5G (top_link_master_2g5_s1, top_model_short_5g_s1), and excursions of about 0.5 levels over some 64 symbols give the bursts of errors one code off in those tests and the precode phase tests. A least-squares fit of the error on the partner's precoded symbols, rebuilt from the decisions and the exported taps of the recorded runs (a one-off script, not in the suite), explains 68 to 83 % of its power on the 100 m channel and 86 to 88 % on the 10 m channel by the symbols 25 to 300 back, and 1 to 7 % by the 24 symbols that the precoder covers. Pair 1 of the 10 m link, which has precursor ISI, reaches 87 % only with the 8 symbols ahead included. The wander is therefore post-cursor ISI beyond the precoder's span that the trained FFE leaves (top_link_master_2g5_s1).
 ============================  ==========================================================================

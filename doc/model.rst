@@ -576,11 +576,20 @@ others with the reset value of 0x3000:
    * - ``top_model_short_5g_s1``, jump margin 0x3000
      - 0.00, 0.00, 0.00, 0.00
      - 0.00, 0.00, 0.00, 0.00
+   * - ``top_link_master_2g5_s1``, jump margin 0x3000, under Verilator
+     - 0.00, 0.05, 0.00, 0.00
+     - 0.00, 0.06, 0.00, 0.00
+   * - ``top_model_short_5g_s1``, jump margin 0x3000, under Verilator
+     - 0.00, 0.00, 0.00, 0.00
+     - 0.00, 0.00, 0.00, 0.00
 
 With the margin of 0x0800 the pairs of the 100 m link at 2.5G were frozen for
-up to two thirds of the SNR window. With 0x3000 no pair of either link froze.
-The slicer SNR of the 2.5G link changed by at most 0.17 dB (pair 3, from 32.33
-to 32.50 dB) and that of the 10 m link by at most 0.2 dB.
+up to two thirds of the SNR window. With 0x3000 only pair 1 of that link under
+Verilator froze, for 0.05 of the window. Block and model then agreed within
+0.40 dB on every pair of both links under both simulators, the largest gap
+being pair 0 of the 10 m link under the simulator. There the new margin moved
+the slicer SNR of the 2.5G link by at most 0.17 dB (pair 3, from 32.33 to
+32.50 dB) and that of the 10 m link by at most 0.2 dB.
 
 The model's own AGC gains at the capture show how noisy the AGC is. It runs
 only its first gear (2^-6) in its 32 blocks of TIMING, because
