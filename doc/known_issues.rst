@@ -47,5 +47,5 @@ top_precode_phase_2g5_c2_s1   Passes under Verilator. Under the simulator pair 1
 top_precode_phase_2g5_c3_s1   Passes under Verilator. Under the simulator, as top_precode_phase_2g5_c2_s1 with the switch 21 strobes later, pair 1 makes 8 errors within 64 strobes after it and 100 in DATA, at 32.2 dB. With the earlier MSE_THRESH.JUMP of 0x0800 the same run froze pair 1 for the rest of DATA and ended at 24.5 dB with 738 errors.
 top_precode_phase_5g_c2_s1    Passes under the simulator. Under Verilator pair 1 of the 10 m link errs 8 and 36 strobes after the precode switch, one code below the sent one each, at 33.2 dB (slicer_error_wander).
 slicer_error_wander           In DATA the slicer error is dominated by a slow component. Its mean over 128 symbols carries 35 to 42 % of its power on the 100 m channel at 2.5G and 43 to 75 % on the 10 m channel at 5G (top_link_master_2g5_s1, top_model_short_5g_s1), and excursions of about 0.5 levels over some 64 symbols give the bursts of errors one code off in those tests and the precode phase tests. A least-squares fit of the error on the partner's precoded symbols, rebuilt from the decisions and the exported taps of the recorded runs (a one-off script, not in the suite), explains 68 to 83 % of its power on the 100 m channel and 86 to 88 % on the 10 m channel by the symbols 25 to 300 back, and 1 to 7 % by the 24 symbols that the precoder covers. Pair 1 of the 10 m link, which has precursor ISI, reaches 87 % only with the 8 symbols ahead included. The wander is therefore post-cursor ISI beyond the precoder's span that the trained FFE leaves (top_link_master_2g5_s1).
-precode_marker               Found by reading, not run. The receive equalizer takes pcs_rx_precode_i only in a cycle with pcs_rx_strobe_o and only in EXCHANGE, DATA and RESTORE, but the sequencer latches any pulse from ECHO on, until the next entry to IDLE, LISTEN or AGC. A PCS that announced in EQ, or off the strobe, would let the block enter DATA with every pair still slicing PAM2. The interface note does not say what such an announcement does.
+precode_marker                Found by reading, not run. The receive equalizer takes pcs_rx_precode_i only in a cycle with pcs_rx_strobe_o and only in EXCHANGE, DATA and RESTORE, but the sequencer latches any pulse from ECHO on, until the next entry to IDLE, LISTEN or AGC. A PCS that announced in EQ, or off the strobe, would let the block enter DATA with every pair still slicing PAM2. The interface note does not say what such an announcement does.
 ============================  ==========================================================================
