@@ -16,9 +16,9 @@ The FFE computes ``y(n) = 4 sum_(k=0..31) c_k x(n-k)`` on the AGC output.
 The input ``x`` is a quarter of the level, so a signal of up to 64 levels fits
 the s4.11 range of ``eq_i``. On the 100 m reference channel the training signal
 reaches 50 levels and precoded data more, and with ``x`` in whole levels about
-15 % of the samples clipped at 16. The main cursor is tap 6 (``FFE_MAIN``):
-after initialization ``c_6 = 1.0`` and every other tap is zero, so ``y(n)``
-decides the symbol whose main sample is ``x(n-6)``. Six taps reach ahead of
+15 % of the samples clipped at 16. The main cursor is tap 10 (``FFE_MAIN``):
+after initialization ``c_10 = 1.0`` and every other tap is zero, so ``y(n)``
+decides the symbol whose main sample is ``x(n-10)``. Ten taps reach ahead of
 the main cursor (see Main tap position). Two products and their
 sum form one carry-save tree, then a four-input adder stage and a four-input
 adder with rounding give ``y``.
@@ -129,8 +129,8 @@ is registered, with the samples and decisions of that same symbol.
   its accumulator range.
 * ``ctl_i.freeze[p]`` stops both loops of pair ``p``. The DFE also stops in
   modulo mode.
-* While ``ctl_i.tim_mode`` is not ``TIM_OFF``, pair A does not update its tap
-  6, so the FFE cannot follow the timing loop by sliding its main cursor. The
+* While ``ctl_i.tim_mode`` is not ``TIM_OFF``, pair A does not update its main
+  tap, so the FFE cannot follow the timing loop by sliding its main cursor. The
   tap stays at 1.0 after initialization, so in a slave the AGC sets pair A's
   gain (see Start-up).
 
@@ -256,13 +256,14 @@ the other pairs went on converging. Moving the main tap to 10 costs four
 symbols of latency and no multiplier, and the other pairs move by up to 1.6 dB
 either way, which is within the scatter of the reference between LMS starts.
 
-The main tap stays at 6 for now. The canceller error in DATA is aligned by
-``SLICER_LAG`` (canceller sum), which must grow by the same four symbols, and
-with four more symbols the 5G error block misses the update's deadline by two
-cycles, so the canceller pipeline has to be rebalanced first. A run with the
-lag left at 16 and the main tap at 10 trained but fed the canceller a slicer
-error four symbols late in DATA, which turns the error of a bin by up to 180
-degrees.
+The main tap is at 10. The canceller error in DATA is aligned by
+``SLICER_LAG`` (canceller sum), which grew by the same four symbols to 20. With
+four more symbols the 5G error block missed the update's deadline by two
+cycles, so the 5G update delay went from 5 to 6 blocks and the 5G error read
+of the transform unit waits 30 cycles longer (coefficient update note, Update
+delay and latency budget). A run with the lag left at 16 and the main tap at 10
+trained but fed the canceller a slicer error four symbols late in DATA, which
+turns the error of a bin by up to 180 degrees.
 
 The table gives the floating-point reference (``gen_rxeq_vectors.py``) on
 seed 4 with pair A pinned, as in a slave, decision directed from the first
@@ -290,6 +291,56 @@ A fixed prefilter ``x(n) - 0.875 x(n-1)`` ahead of the FFE lowers the largest
 eigenvalue 15 times. With a step of 2^-8 the same analysis still leaves pair 1
 at -12.6 dB after 256,000 symbols. We did not build it, because
 it would also move the AGC target of a slave's pair A.
+
+Start-up limit on the 100 m channel
+-----------------------------------
+
+We followed the mean tap error of the decimated LMS from the unit impulse at
+tap 10 in a linear model (``dv/unit/rxeq/ffe_mode_study.py``, seed 1). For
+each pair it takes the least-squares FFE and DFE for ideal past decisions at
+the decision delay of the initial main tap and gives the MSE that the loops
+would reach without gradient noise and with every decision right. The
+simulated LMS has gradient noise and wrong decisions on top, and in our
+floating-point runs over 262,000 symbols it stayed 1 to 5 dB above this
+bound.
+
+========================= ===== ===== ======== ======== ======== ======== ============
+100 m, 5G                 FFE   DFE   Pair 0   Pair 1   Pair 2   Pair 3   Largest mode
+                          step  step  262,000  262,000  262,000  262,000  rate
+========================= ===== ===== ======== ======== ======== ======== ============
+optimum                                -18.5 dB -15.8 dB -18.7 dB -18.6 dB
+register defaults         2^-11 2^-11  -15.4 dB -11.7 dB -15.6 dB -15.4 dB x1.0
+larger DFE step           2^-11 2^-8   -16.6 dB -13.1 dB -16.8 dB -16.6 dB x1.1
+best pair of steps found  2^-10 2^-6   -17.4 dB -13.7 dB -17.5 dB -17.4 dB x2.4
+prefilter 0.875           2^-7  2^-5   -17.0 dB -14.4 dB -17.5 dB -17.0 dB x1.8
+========================= ===== ===== ======== ======== ======== ======== ============
+
+The defaults row uses 2^-11 throughout, so it is faster than the second gear
+of the register defaults. We searched FFE steps of 2^-8 to 2^-12 (2^-5 to
+2^-12 behind the prefilter) and DFE steps of 2^-5 to 2^-11, with the largest
+mode rate held to 2.5 times that of the defaults.
+
+Pair 1 is limited by one direction of the joint FFE and DFE weights. Its
+optimum puts the largest FFE tap one position after the initial main tap
+(``c_10 = 0.42``, ``c_11 = 1.23``, ``b_1 = 1.42``) and cancels the 0.5
+precursor with ten alternating taps ahead of it. At 262,000 symbols the
+remaining FFE error alone would add about 24 dB of MSE and the DFE error alone
+as much, but the two nearly cancel, because a move of the FFE response by one
+tap is almost undone by the DFE. The mode that carries most of the remainder
+is an FFE response at the band edge, where the channel is 27 dB down, with a
+time constant of about 3 million symbols at the default steps. A larger step only helps until the low-frequency modes, which
+carry most of the input power, reach the stability limit of an update that
+arrives 10 symbols late. No schedule and no prefilter that we tried brings
+pair 1 below the EQ exit threshold of -14.1 dB with margin within the
+262,144 symbols of the EQ state, even in the linear bound, so the register
+defaults were left unchanged. The 10 m channel converges at the defaults
+(-20.8 to -21.5 dB at 262,000 symbols in the same bound).
+
+A start from a preset FFE, a recursive least-squares update of the taps
+around the main cursor, or a decision delay chosen per pair after TIMING
+remain to be studied. The steps of the best row speed up the largest mode by
+10 times on the 10 m channel, so a faster schedule would need its own gears
+per cable.
 
 MSE
 ---
@@ -454,13 +505,8 @@ corner, ``abt_rxeq`` met the clock by 27 ps with an estimated area of about
 Open points
 -----------
 
-* On the 100 m channel at 5G no pair reaches the EQ exit threshold of -14.1 dB
-  within 256,000 symbols (see Main tap position).
-* ``SLICER_LAG`` is still 16, four symbols short of the new equalizer
-  latency, so the slicer error in DATA reaches the canceller update four
-  samples late. With ``SLICER_LAG`` at 20 and the present update delay, the
-  cancellers did not train at all in ``top_link_master_short_s2`` (0.0 dB at
-  the end of NEXT), so the canceller timing must be derived again first.
+* On the 100 m channel at 5G pair 1 does not reach the EQ exit threshold of
+  -14.1 dB within the EQ state (see Start-up limit on the 100 m channel).
 * On the 100 m channel at 5G the slowest pair of 32 made its last wrong
   decision at symbol 37,491 of 40,000, and half the pairs had not reached
   -10 dB. The EQ state limit must allow for that, and a faster FFE start is
