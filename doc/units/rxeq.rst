@@ -336,11 +336,134 @@ pair 1 below the EQ exit threshold of -14.1 dB with margin within the
 defaults were left unchanged. The 10 m channel converges at the defaults
 (-20.8 to -21.5 dB at 262,000 symbols in the same bound).
 
-A start from a preset FFE, a recursive least-squares update of the taps
-around the main cursor, or a decision delay chosen per pair after TIMING
-remain to be studied. The steps of the best row speed up the largest mode by
-10 times on the 10 m channel, so a faster schedule would need its own gears
-per cable.
+The steps of the best row speed up the largest mode by 10 times on the 10 m
+channel, so a faster schedule would need its own gears per cable. Other
+schemes are compared in the next section.
+
+Adaptation schemes against the EQ state
+---------------------------------------
+
+We compared schemes for the 32-tap FFE and the 24-tap training DFE with
+``dv/unit/rxeq/eq_adapt_study.py`` on the 100 m reference channel at both
+rates, seed 1. Its linear part takes the least-squares FFE and DFE of each
+pair for ideal past decisions and follows the mean tap error through TIMING
+(384 blocks) and EQ (4,096 blocks). Both states restart the gear schedule, so
+the first gear runs 320 blocks in each. The figure is the MSE at the end of
+EQ without gradient noise and with every decision right. "Fastest mode" is
+the largest rate per symbol of the mean dynamics. We take 0.06 as the limit
+of the delayed, decimated update (see below).
+
+========================================= ======== ======== ======== ======== ========
+100 m, 5G (linear bound, end of EQ)       Pair 0   Pair 1   Pair 2   Pair 3   Fastest
+========================================= ======== ======== ======== ======== ========
+least-squares optimum                     -18.5 dB -15.8 dB -18.7 dB -18.6 dB
+register defaults (2^-11, then 2^-12)     -15.0 dB -11.5 dB -15.2 dB -15.1 dB 0.036
+both steps held at 2^-11                  -15.4 dB -11.8 dB -15.7 dB -15.4 dB 0.036
+DFE 2^-8                                  -16.7 dB -13.2 dB -16.9 dB -16.7 dB 0.040
+FFE 2^-10, DFE 2^-8                       -16.9 dB -13.2 dB -17.2 dB -16.9 dB 0.075
+best decision delay per pair, 2^-11       -15.4 dB -13.1 dB -15.7 dB -15.4 dB 0.036
+gradient weighted by 1 + 4 (1 - cos w)    -15.0 dB -10.5 dB -15.4 dB -15.0 dB 0.038
+DFE preset to its optimum, 2^-11          -18.5 dB -14.8 dB -18.6 dB -18.5 dB 0.036
+FFE preset to its optimum, 2^-11          -15.8 dB -13.0 dB -15.9 dB -15.8 dB 0.036
+FFE decoupled from the DFE, 2^-10         -18.1 dB -14.3 dB -18.0 dB -18.1 dB 0.040
+FFE decoupled from the DFE, 2^-9          -18.3 dB -14.7 dB -18.6 dB -18.3 dB 0.079
+========================================= ======== ======== ======== ======== ========
+
+========================================= ======== ======== ======== ======== ========
+100 m, 2.5G (linear bound, end of EQ)     Pair 0   Pair 1   Pair 2   Pair 3   Fastest
+========================================= ======== ======== ======== ======== ========
+least-squares optimum                     -24.1 dB -23.0 dB -24.2 dB -24.3 dB
+register defaults (2^-11, then 2^-12)     -17.1 dB -16.2 dB -17.0 dB -17.1 dB 0.015
+both steps held at 2^-11                  -18.3 dB -17.3 dB -18.2 dB -18.3 dB 0.015
+DFE 2^-8                                  -21.4 dB -19.7 dB -21.2 dB -21.4 dB 0.019
+FFE 2^-10, DFE 2^-8                       -22.0 dB -20.5 dB -21.9 dB -22.0 dB 0.034
+best decision delay per pair, 2^-11       -18.3 dB -17.3 dB -18.2 dB -18.3 dB 0.015
+gradient weighted by 1 + 4 (1 - cos w)    -18.7 dB -17.9 dB -18.7 dB -18.7 dB 0.016
+DFE preset to its optimum, 2^-11          -23.9 dB -22.6 dB -23.9 dB -24.0 dB 0.015
+FFE preset to its optimum, 2^-11          -19.2 dB -18.3 dB -19.3 dB -19.2 dB 0.015
+FFE decoupled from the DFE, 2^-10         -22.5 dB -21.3 dB -22.4 dB -22.5 dB 0.020
+FFE decoupled from the DFE, 2^-9          -23.6 dB -22.3 dB -23.6 dB -23.6 dB 0.040
+========================================= ======== ======== ======== ======== ========
+
+The variants are:
+
+* best decision delay: the optimum at decision delays of -1 to +2 around
+  that of the initial main tap, each from the unit impulse at tap 10, best of
+  the four for each pair. Any delay but +0 needs a re-seat of the FFE after
+  TIMING, because a blind start locks to the largest cursor.
+* weighted gradient: the FFE gradient multiplied by a fixed symmetric
+  three-tap filter that lifts the band edge 9 times, which leaves the
+  optimum unchanged.
+* presets: one half of the taps starts at its joint optimum and the other
+  half from the unit impulse or zero. Neither is known at the start, so these
+  rows only show where the slow modes lie.
+* decoupled: the DFE is taken to be at its conditional optimum at every
+  symbol, so the FFE sees the Schur complement of the DFE block. A design
+  would remove from each FFE regressor the part that the past decisions
+  explain, using a learned correlation of the line with the decisions.
+
+The decision-directed runs (``--float``) use the floating-point equalizer of
+the bench from a blind start on the same timeline, with the squared error
+clipped at 1 as in the MSE unit. The exit is the first EQ block end at which
+every pair's short-term MSE is below -14.1 dB. The MSE is taken over the last
+2,048 symbols of EQ, or over the 2,048 symbols before that exit.
+
+============ ================================ ======== ======== ======== ======== ===========
+Rate         Scheme                           Pair 0   Pair 1   Pair 2   Pair 3   EQ exit
+============ ================================ ======== ======== ======== ======== ===========
+5G           register defaults, end of EQ     -12.9 dB -10.0 dB -11.4 dB -14.5 dB none
+5G           DFE 2^-8, before the exit        -44.5 dB -8.7 dB  -70.1 dB -49.2 dB block 1,200
+2.5G         register defaults, before exit   -13.8 dB -10.4 dB -12.0 dB -15.0 dB block 383
+2.5G         register defaults, end of EQ     -15.0 dB -13.3 dB -13.8 dB -15.8 dB
+2.5G         DFE 2^-8, before the exit        -11.8 dB -12.6 dB -13.6 dB -12.0 dB block 912
+2.5G         DFE 2^-8, end of EQ              -16.1 dB -16.0 dB -16.6 dB -15.5 dB
+5G           second gear 2^-10 and 2^-7       -0.3 dB  -0.3 dB  -0.3 dB  -0.3 dB  none
+5G           decoupled, FFE 2^-11             0.0 dB   0.0 dB   0.0 dB   0.0 dB   none
+2.5G         decoupled, FFE 2^-11             0.0 dB   0.0 dB   0.0 dB   -15.2 dB none
+============ ================================ ======== ======== ======== ======== ===========
+
+What we found:
+
+* The update delay sets the largest step. The FFE update reaches the filter
+  10 symbols after its sample and each tap moves once in 8 symbols. At 5G the
+  defaults already run the fastest mode at 0.036 per symbol, and a second
+  gear of 2^-10 and 2^-7 (0.079) diverged in the decision-directed run. At
+  2.5G the input carries less low-frequency power, so the same rate is
+  reached at about twice the FFE step.
+* The decision delay is not the cause. The optimum changes by 0.4 dB at most
+  over four delays, and the best delay leaves pair 1 at 5G at -13.1 dB in the
+  bound.
+* The slow modes are joint FFE and DFE modes, not band-edge modes of the
+  input alone. Weighting the gradient towards the band edge makes pair 1
+  worse, and so did the prefilter of the previous section.
+* A DFE that sits at its optimum removes most of the slow error (the DFE
+  preset and decoupled rows). The decoupled FFE, built with a correlation
+  learned over about 1,000 symbols (2^-10) from the start of EQ, diverged on
+  seven of eight pairs. We take the cause to be the estimation error. The
+  update matrix is the input correlation less the product of the learned
+  correlations, and the eigenvalues that decoupling should speed up are the
+  smallest of that difference, so an error of a few percent in the learned
+  correlation can make it indefinite. Pair 1 at 5G still ends 0.2 to 0.7 dB above the
+  exit threshold in the bound at a stable step, so no gradient scheme we found
+  gives it margin within the EQ state. Only a start near the joint optimum of
+  both filters does, which calls for a least-squares solve from measured
+  correlations. That was not studied.
+* With a DFE step of 2^-8 from the blind start, the error of three pairs at
+  5G went to zero (below -200 dB at the end of EQ), which only a DFE that
+  reproduces its own past decisions can give. The DFE must not be faster in
+  TIMING.
+* At 2.5G the link exits EQ at the first block end at which all four
+  short-term MSEs happen to be below the threshold, and the export then fixes
+  the partner's precoder. In the defaults run that came at block 383 with
+  pair 1 at -10.4 dB over the last 2,048 symbols. The PAM16 slicer SNR is
+  about 19.3 dB above the negative MSE in dB, so the four pairs stood at 29.7
+  to 34.3 dB, the range in which ``top_link_master_2g5_s1`` makes its symbol
+  errors in DATA. A faster schedule
+  moves this exit rather than the MSE at it, so the 2.5G errors need an exit
+  rule that waits for convergence as well as faster loops.
+
+We did not change the RTL or the register defaults, because no scheme won at
+both rates.
 
 MSE
 ---
@@ -506,7 +629,12 @@ Open points
 -----------
 
 * On the 100 m channel at 5G pair 1 does not reach the EQ exit threshold of
-  -14.1 dB within the EQ state (see Start-up limit on the 100 m channel).
+  -14.1 dB within the EQ state, and no gradient scheme that we studied gives
+  it margin (see Adaptation schemes against the EQ state). A least-squares
+  start of both filters from measured correlations is the next candidate.
+* At 2.5G the EQ exit comes at the first block end at which the short-term
+  MSE of every pair is under the threshold, before the loops have converged,
+  and the exported taps are then fixed for DATA.
 * On the 100 m channel at 5G the slowest pair of 32 made its last wrong
   decision at symbol 37,491 of 40,000, and half the pairs had not reached
   -10 dB. The EQ state limit must allow for that, and a faster FFE start is
