@@ -418,6 +418,8 @@ Rate         Scheme                           Pair 0   Pair 1   Pair 2   Pair 3 
 2.5G         DFE 2^-8, before the exit        -11.8 dB -12.6 dB -13.6 dB -12.0 dB block 912
 2.5G         DFE 2^-8, end of EQ              -16.1 dB -16.0 dB -16.6 dB -15.5 dB
 5G           second gear 2^-10 and 2^-7       -0.3 dB  -0.3 dB  -0.3 dB  -0.3 dB  none
+5G           second gear 2^-10 and 2^-8       -0.3 dB  -0.3 dB  -0.3 dB  -0.3 dB  none
+2.5G         second gear 2^-10 and 2^-8       -5.6 dB  -6.1 dB  -8.2 dB  -9.3 dB  none
 5G           decoupled, FFE 2^-11             0.0 dB   0.0 dB   0.0 dB   0.0 dB   none
 2.5G         decoupled, FFE 2^-11             0.0 dB   0.0 dB   0.0 dB   -15.2 dB none
 ============ ================================ ======== ======== ======== ======== ===========
@@ -427,9 +429,10 @@ What we found:
 * The update delay sets the largest step. The FFE update reaches the filter
   10 symbols after its sample and each tap moves once in 8 symbols. At 5G the
   defaults already run the fastest mode at 0.036 per symbol, and a second
-  gear of 2^-10 and 2^-7 (0.079) diverged in the decision-directed run. At
-  2.5G the input carries less low-frequency power, so the same rate is
-  reached at about twice the FFE step.
+  gear of 2^-10 and 2^-7 (0.079) diverged in the decision-directed run, and
+  so did 2^-10 and 2^-8. At 2.5G the input carries less low-frequency power
+  and 2^-10 with 2^-8 keeps the mean rate at 0.034, yet that run diverged too,
+  so the mean rate is not the whole limit there.
 * The decision delay is not the cause. The optimum changes by 0.4 dB at most
   over four delays, and the best delay leaves pair 1 at 5G at -13.1 dB in the
   bound.
@@ -437,17 +440,29 @@ What we found:
   input alone. Weighting the gradient towards the band edge makes pair 1
   worse, and so did the prefilter of the previous section.
 * A DFE that sits at its optimum removes most of the slow error (the DFE
-  preset and decoupled rows). The decoupled FFE, built with a correlation
-  learned over about 1,000 symbols (2^-10) from the start of EQ, diverged on
-  seven of eight pairs. We take the cause to be the estimation error. The
-  update matrix is the input correlation less the product of the learned
-  correlations, and the eigenvalues that decoupling should speed up are the
-  smallest of that difference, so an error of a few percent in the learned
-  correlation can make it indefinite. Pair 1 at 5G still ends 0.2 to 0.7 dB above the
-  exit threshold in the bound at a stable step, so no gradient scheme we found
-  gives it margin within the EQ state. Only a start near the joint optimum of
-  both filters does, which calls for a least-squares solve from measured
-  correlations. That was not studied.
+  preset and decoupled rows), but pair 1 at 5G still ends within 0.7 dB of
+  the exit threshold in the bound at a stable step. The decoupled FFE, built
+  with a correlation learned over about 1,000 symbols (2^-10) from the start
+  of EQ, diverged on seven of eight pairs. We take the cause to be the
+  estimation error. The update matrix is the input correlation less the
+  product of the learned correlations, and the eigenvalues that decoupling
+  should speed up are the smallest of that difference, so an error of a few
+  percent in the learned correlation can make it indefinite. No gradient
+  scheme we found gives pair 1 at 5G margin within the EQ state.
+* A start near the joint optimum of both filters can be computed. With
+  ``--solve`` the script trains with the register defaults through TIMING,
+  keeps the FFE line, the past decisions and each decision, and solves the
+  least-squares taps from the sample covariance of a window. The solution is
+  scored on the 8,192 symbols after the longest window. It reaches the
+  optimum on every pair at both rates from 2,048 symbols (table below), so
+  a solve after TIMING would give pair 1 at 5G its full 1.7 dB of margin.
+  Our first attempt at cheaper statistics (the FFE block made Toeplitz from
+  32 autocorrelation lags, the decisions taken as white, with and without a
+  1 % diagonal load) gave MSEs above 0 dB on most pairs, and we have not
+  found whether the approximation or the attempt is at fault. The sample
+  covariance needs 528 products of two line samples per symbol, far beyond
+  the 18 multipliers left, unless they are gathered over fewer symbols or
+  with narrower operands.
 * With a DFE step of 2^-8 from the blind start, the error of three pairs at
   5G went to zero (below -200 dB at the end of EQ), which only a DFE that
   reproduces its own past decisions can give. The DFE must not be faster in
@@ -458,12 +473,23 @@ What we found:
   pair 1 at -10.4 dB over the last 2,048 symbols. The PAM16 slicer SNR is
   about 19.3 dB above the negative MSE in dB, so the four pairs stood at 29.7
   to 34.3 dB, the range in which ``top_link_master_2g5_s1`` makes its symbol
-  errors in DATA. A faster schedule
-  moves this exit rather than the MSE at it, so the 2.5G errors need an exit
-  rule that waits for convergence as well as faster loops.
+  errors in DATA. A faster schedule moves this exit rather than the MSE at
+  it, so the 2.5G errors need an exit rule that waits for convergence as well
+  as faster loops.
 
-We did not change the RTL or the register defaults, because no scheme won at
-both rates.
+====================================== ======== ======== ======== ========
+Least-squares start, sample covariance Pair 0   Pair 1   Pair 2   Pair 3
+====================================== ======== ======== ======== ========
+5G, 2,048 symbols                      -18.4 dB -15.6 dB -18.5 dB -18.3 dB
+5G, 8,192 symbols                      -18.5 dB -15.7 dB -18.6 dB -18.4 dB
+2.5G, 2,048 symbols                    -24.1 dB -22.7 dB -24.1 dB -24.1 dB
+2.5G, 8,192 symbols                    -24.2 dB -22.8 dB -24.2 dB -24.2 dB
+====================================== ======== ======== ======== ========
+
+We did not change the RTL or the register defaults, because no scheme that
+fits the present equalizer won at both rates. The least-squares start wins
+in floating point, but it needs a solver and a statistics path that we have
+not designed.
 
 MSE
 ---
@@ -631,7 +657,8 @@ Open points
 * On the 100 m channel at 5G pair 1 does not reach the EQ exit threshold of
   -14.1 dB within the EQ state, and no gradient scheme that we studied gives
   it margin (see Adaptation schemes against the EQ state). A least-squares
-  start of both filters from measured correlations is the next candidate.
+  start of both filters from the sample covariance after TIMING reaches the
+  optimum in floating point and is the next candidate.
 * At 2.5G the EQ exit comes at the first block end at which the short-term
   MSE of every pair is under the threshold, before the loops have converged,
   and the exported taps are then fixed for DATA.

@@ -228,14 +228,81 @@ FLOAT_RUNS = {
 }
 
 
+# LEAST-SQUARES START
+SOLVE_WINDOWS = (2048, 8192)
+SOLVE_TEST = 8192  # symbols after the windows on which a solution is scored
+RIDGE = 1e-2  # diagonal loading, relative to the mean diagonal
+
+
+def least_squares(rate, seed):
+    """Taps solved from statistics gathered with the decisions after TIMING.
+
+    The equalizer trains with the register defaults through TIMING, then the
+    FFE line, the past decisions and the decision of each symbol are kept.
+    The taps are solved from the sample covariance of a window, and from an
+    approximation a design could gather more cheaply (the FFE block made
+    Toeplitz from the line's autocorrelation, the decisions taken as white),
+    with and without diagonal loading. Each solution is scored on later
+    symbols against the decisions.
+    """
+    plant = ref.Plant("ref100m", rate)
+    timing = TIMING_BLOCKS * BLOCK
+    kept = max(SOLVE_WINDOWS) + SOLVE_TEST
+    x, _, _ = ref.plant_input(plant, np.random.default_rng(seed), timing + kept)
+    eq = ref.Equalizer(ref.NUM_PAIRS, 11, 11)
+    line = np.zeros((ref.NUM_PAIRS, kept, ref.FFE_TAPS))
+    past = np.zeros((ref.NUM_PAIRS, kept, ref.DFE_TAPS))
+    target = np.zeros((ref.NUM_PAIRS, kept))
+    for n in range(timing + kept):
+        if n == GEAR0_BLOCKS * BLOCK:
+            eq.mu_ffe = eq.mu_dfe = 12
+        before = eq.a_hist.copy()
+        code, _ = eq.step(x[:, n], False)
+        if n >= timing:
+            i = n - timing
+            line[:, i] = eq.x_hist * ref.FFE_GAIN
+            past[:, i] = before
+            target[:, i] = np.where(code > 7, ref.TRAIN_LEVEL, -ref.TRAIN_LEVEL)
+    test = slice(kept - SOLVE_TEST, kept)
+    lags = np.abs(np.subtract.outer(np.arange(ref.FFE_TAPS), np.arange(ref.FFE_TAPS)))
+    rows = []
+    for p in range(ref.NUM_PAIRS):
+        u = np.concatenate([line[p], -past[p]], axis=1)
+        score = lambda w: 10 * np.log10(np.mean((u[test] @ w - target[p, test]) ** 2))
+        row = {}
+        for window in SOLVE_WINDOWS:
+            part = slice(0, window)
+            r = u[part].T @ u[part] / window
+            cross = u[part].T @ target[p, part] / window
+            row[("sample", window)] = score(np.linalg.solve(r, cross))
+            auto = np.array([np.mean(line[p, part, 0] * line[p, part, lag]) for lag in range(ref.FFE_TAPS)])
+            approx = r.copy()
+            approx[: ref.FFE_TAPS, : ref.FFE_TAPS] = auto[lags]
+            approx[ref.FFE_TAPS :, ref.FFE_TAPS :] = ref.TRAIN_LEVEL**2 * np.eye(ref.DFE_TAPS)
+            cross_approx = cross.copy()
+            cross_approx[ref.FFE_TAPS :] = 0.0
+            row[("approx", window)] = score(np.linalg.solve(approx, cross_approx))
+            load = RIDGE * np.trace(approx) / len(approx) * np.eye(len(approx))
+            row[("loaded", window)] = score(np.linalg.solve(approx + load, cross_approx))
+        rows.append(row)
+    for key in rows[0]:
+        kind, window = key
+        print(f"{rate:3} {kind:7} window {window:5}: " + " ".join(f"{r[key]:6.1f} dB" for r in rows), flush=True)
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--rate", choices=["5g", "2g5"], action="append")
+    parser.add_argument("--solve", action="store_true", help="score least-squares starts (about 3 minutes a rate)")
     parser.add_argument("--float", dest="float_runs", action="append", choices=list(FLOAT_RUNS),
                         help="run this scheme decision directed (about 5 minutes each)")
     args = parser.parse_args()
     rates = args.rate or ["5g", "2g5"]
+    if args.solve:
+        for rate in rates:
+            least_squares(rate, args.seed)
+        return 0
     if not args.float_runs:
         linear(rates, args.seed)
         return 0
