@@ -456,13 +456,15 @@ What we found:
   scored on the 8,192 symbols after the longest window. It reaches the
   optimum on every pair at both rates from 2,048 symbols (table below), so
   a solve after TIMING would give pair 1 at 5G its full 1.7 dB of margin.
-  Our first attempt at cheaper statistics (the FFE block made Toeplitz from
-  32 autocorrelation lags, the decisions taken as white, with and without a
-  1 % diagonal load) gave MSEs above 0 dB on most pairs, and we have not
-  found whether the approximation or the attempt is at fault. The sample
-  covariance needs 528 products of two line samples per symbol, far beyond
-  the 18 multipliers left, unless they are gathered over fewer symbols or
-  with narrower operands.
+  The solve needs exactly the sample covariance of the regressors it is
+  applied to. A symmetric random error of 1e-4 of the largest covariance
+  entry lost 7 to 16 dB at 5G (pair 1 ended at -0.1 dB) and 10 to 13 dB at
+  2.5G. Cheaper statistics (the FFE block made Toeplitz from 32
+  autocorrelation lags, the decisions taken as white, with and without a 1 %
+  diagonal load) ended above -5 dB on every pair. The sample covariance needs
+  528 products of two line samples per symbol, far beyond the 18 multipliers
+  left, unless they are gathered over fewer symbols or with narrower
+  operands.
 * With a DFE step of 2^-8 from the blind start, the error of three pairs at
   5G went to zero (below -200 dB at the end of EQ), which only a DFE that
   reproduces its own past decisions can give. The DFE must not be faster in

@@ -232,6 +232,7 @@ FLOAT_RUNS = {
 SOLVE_WINDOWS = (2048, 8192)
 SOLVE_TEST = 8192  # symbols after the windows on which a solution is scored
 RIDGE = 1e-2  # diagonal loading, relative to the mean diagonal
+PERTURB = 1e-4  # symmetric random error, relative to the largest covariance entry
 
 
 def least_squares(rate, seed):
@@ -275,6 +276,10 @@ def least_squares(rate, seed):
             r = u[part].T @ u[part] / window
             cross = u[part].T @ target[p, part] / window
             row[("sample", window)] = score(np.linalg.solve(r, cross))
+            # sensitivity: a small symmetric error in the covariance
+            noise = np.random.default_rng(seed).normal(size=r.shape)
+            noise = (noise + noise.T) / 2 * PERTURB * np.max(np.abs(r))
+            row[("perturbed", window)] = score(np.linalg.solve(r + noise, cross))
             auto = np.array([np.mean(line[p, part, 0] * line[p, part, lag]) for lag in range(ref.FFE_TAPS)])
             approx = r.copy()
             approx[: ref.FFE_TAPS, : ref.FFE_TAPS] = auto[lags]
@@ -287,7 +292,7 @@ def least_squares(rate, seed):
         rows.append(row)
     for key in rows[0]:
         kind, window = key
-        print(f"{rate:3} {kind:7} window {window:5}: " + " ".join(f"{r[key]:6.1f} dB" for r in rows), flush=True)
+        print(f"{rate:3} {kind:9} window {window:5}: " + " ".join(f"{r[key]:6.1f} dB" for r in rows), flush=True)
 
 
 def main():
