@@ -452,19 +452,25 @@ What we found:
 * A start near the joint optimum of both filters can be computed. With
   ``--solve`` the script trains with the register defaults through TIMING,
   keeps the FFE line, the past decisions and each decision, and solves the
-  least-squares taps from the sample covariance of a window. The solution is
-  scored on the 8,192 symbols after the longest window. It reaches the
-  optimum on every pair at both rates from 2,048 symbols (table below), so
-  a solve after TIMING would give pair 1 at 5G its full 1.7 dB of margin.
-  The solve needs exactly the sample covariance of the regressors it is
+  least-squares taps from the sample covariance of a window. Each solution
+  is scored on the last 8,192 symbols kept, against the decisions. It
+  reaches the optimum on every pair at both rates from 2,048 symbols (table
+  below), so a solve after TIMING would give pair 1 at 5G its full 1.7 dB of
+  margin.
+* The solve needs exactly the sample covariance of the regressors it is
   applied to. A symmetric random error of 1e-4 of the largest covariance
-  entry lost 7 to 16 dB at 5G (pair 1 ended at -0.1 dB) and 10 to 13 dB at
+  entry lost 7 to 17 dB at 5G (pair 1 ended at +1.0 dB) and 10 to 13 dB at
   2.5G. Cheaper statistics (the FFE block made Toeplitz from 32
   autocorrelation lags, the decisions taken as white, with and without a 1 %
-  diagonal load) ended above -5 dB on every pair. The sample covariance needs
-  528 products of two line samples per symbol, far beyond the 18 multipliers
-  left, unless they are gathered over fewer symbols or with narrower
-  operands.
+  diagonal load) ended above -2 dB on every pair.
+* The covariance of a full window needs 528 products of two line samples per
+  symbol, far beyond the 18 multipliers left. The vectors need not be
+  consecutive, though. Four multipliers a pair (the LMS multipliers, idle
+  while the statistics are gathered) form one vector's products in 132
+  cycles, and 512 vectors taken 132 symbols apart (67,584 symbols) left pair
+  1 at 5G at -15.1 dB, 1,024 vectors at -15.5 dB. The covariance of one pair
+  is 1,596 words, which at 32 bits is about the size of the snapshot RAM.
+  Neither the solver nor the storage has been designed.
 * With a DFE step of 2^-8 from the blind start, the error of three pairs at
   5G went to zero (below -200 dB at the end of EQ), which only a DFE that
   reproduces its own past decisions can give. The DFE must not be faster in
@@ -479,14 +485,20 @@ What we found:
   it, so the 2.5G errors need an exit rule that waits for convergence as well
   as faster loops.
 
-====================================== ======== ======== ======== ========
-Least-squares start, sample covariance Pair 0   Pair 1   Pair 2   Pair 3
-====================================== ======== ======== ======== ========
-5G, 2,048 symbols                      -18.4 dB -15.6 dB -18.5 dB -18.3 dB
-5G, 8,192 symbols                      -18.5 dB -15.7 dB -18.6 dB -18.4 dB
-2.5G, 2,048 symbols                    -24.1 dB -22.7 dB -24.1 dB -24.1 dB
-2.5G, 8,192 symbols                    -24.2 dB -22.8 dB -24.2 dB -24.2 dB
-====================================== ======== ======== ======== ========
+======================================== ======== ======== ======== ========
+Least-squares start, sample covariance   Pair 0   Pair 1   Pair 2   Pair 3
+======================================== ======== ======== ======== ========
+5G, 2,048 consecutive symbols            -18.4 dB -15.6 dB -18.6 dB -18.3 dB
+5G, 8,192 consecutive symbols            -18.5 dB -15.7 dB -18.7 dB -18.4 dB
+5G, 256 vectors 132 symbols apart        -17.5 dB -14.1 dB -17.9 dB -17.5 dB
+5G, 512 vectors 132 symbols apart        -18.1 dB -15.1 dB -18.4 dB -18.1 dB
+5G, 1,024 vectors 132 symbols apart      -18.2 dB -15.5 dB -18.6 dB -18.2 dB
+2.5G, 2,048 consecutive symbols          -24.1 dB -22.9 dB -24.2 dB -24.0 dB
+2.5G, 8,192 consecutive symbols          -24.2 dB -23.0 dB -24.3 dB -24.2 dB
+2.5G, 256 vectors 132 symbols apart      -22.9 dB -21.9 dB -23.4 dB -22.9 dB
+2.5G, 512 vectors 132 symbols apart      -23.7 dB -22.4 dB -23.8 dB -23.7 dB
+2.5G, 1,024 vectors 132 symbols apart    -24.0 dB -22.7 dB -24.1 dB -24.0 dB
+======================================== ======== ======== ======== ========
 
 We did not change the RTL or the register defaults, because no scheme that
 fits the present equalizer won at both rates. The least-squares start wins

@@ -233,6 +233,10 @@ SOLVE_WINDOWS = (2048, 8192)
 SOLVE_TEST = 8192  # symbols after the windows on which a solution is scored
 RIDGE = 1e-2  # diagonal loading, relative to the mean diagonal
 PERTURB = 1e-4  # symmetric random error, relative to the largest covariance entry
+# Sparse gathering: one regressor vector every SPARSE_SPACING symbols, so that
+# four multipliers a pair form the 528 products of a vector in 132 cycles.
+SPARSE_SPACING = 132
+SPARSE_COUNTS = (256, 512, 1024)
 
 
 def least_squares(rate, seed):
@@ -248,7 +252,7 @@ def least_squares(rate, seed):
     """
     plant = ref.Plant("ref100m", rate)
     timing = TIMING_BLOCKS * BLOCK
-    kept = max(SOLVE_WINDOWS) + SOLVE_TEST
+    kept = max(max(SOLVE_WINDOWS), SPARSE_SPACING * max(SPARSE_COUNTS)) + SOLVE_TEST
     x, _, _ = ref.plant_input(plant, np.random.default_rng(seed), timing + kept)
     eq = ref.Equalizer(ref.NUM_PAIRS, 11, 11)
     line = np.zeros((ref.NUM_PAIRS, kept, ref.FFE_TAPS))
@@ -289,10 +293,16 @@ def least_squares(rate, seed):
             row[("approx", window)] = score(np.linalg.solve(approx, cross_approx))
             load = RIDGE * np.trace(approx) / len(approx) * np.eye(len(approx))
             row[("loaded", window)] = score(np.linalg.solve(approx + load, cross_approx))
+        for count in SPARSE_COUNTS:
+            part = slice(0, SPARSE_SPACING * count, SPARSE_SPACING)
+            r = u[part].T @ u[part] / count
+            cross = u[part].T @ target[p, part] / count
+            row[("sparse", count)] = score(np.linalg.solve(r, cross))
         rows.append(row)
     for key in rows[0]:
         kind, window = key
-        print(f"{rate:3} {kind:9} window {window:5}: " + " ".join(f"{r[key]:6.1f} dB" for r in rows), flush=True)
+        size = "vectors" if kind == "sparse" else "symbols"
+        print(f"{rate:3} {kind:9} {window:5} {size}: " + " ".join(f"{r[key]:6.1f} dB" for r in rows), flush=True)
 
 
 def main():
