@@ -469,7 +469,8 @@ What we found:
   while the statistics are gathered) form one vector's products in 132
   cycles, and 512 vectors taken 132 symbols apart (67,584 symbols) left pair
   1 at 5G at -15.1 dB, 1,024 vectors at -15.5 dB. The covariance of one pair
-  is 1,596 words, which at 32 bits is about the size of the snapshot RAM.
+  is 1,596 words, which at 32 bits is about the size of the snapshot RAM
+  (we did not check whether 32 bits are precise enough).
   Neither the solver nor the storage has been designed.
 * With a DFE step of 2^-8 from the blind start, the error of three pairs at
   5G went to zero (below -200 dB at the end of EQ), which only a DFE that
