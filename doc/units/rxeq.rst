@@ -385,6 +385,8 @@ FFE decoupled from the DFE, 2^-10         -22.5 dB -21.3 dB -22.4 dB -22.5 dB 0.
 FFE decoupled from the DFE, 2^-9          -23.6 dB -22.3 dB -23.6 dB -23.6 dB 0.040
 ========================================= ======== ======== ======== ======== ========
 
+With ``--seed 2`` the 5G rows come out within 0.2 dB of these.
+
 The variants are:
 
 * best decision delay: the optimum at decision delays of -1 to +2 around
