@@ -44,6 +44,7 @@ def main():
     parser.add_argument("--out", type=Path, default=ROOT / "build" / "mutants" / "eqy")
     parser.add_argument("--depth", type=int, default=5)
     parser.add_argument("--limit", type=int, default=1200, help="seconds")
+    parser.add_argument("--jobs", type=int, default=1, help="partitions proved at once")
     args = parser.parse_args()
 
     rows = [row for row in run.read_csv(args.table) if row["id"] == args.id]
@@ -66,7 +67,7 @@ def main():
     config.write_text(f"[gold]\n{script(includes, files, top)}\n[gate]\n{script(includes, gate_files, top)}\n"
                       f"[strategy sat]\nuse sat\ndepth {args.depth}\n")
     try:
-        result = subprocess.run(["eqy", "-f", config.name], cwd=work, timeout=args.limit,
+        result = subprocess.run(["eqy", "-j", str(args.jobs), "-f", config.name], cwd=work, timeout=args.limit,
                                 stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
         status = "PASS" if result.returncode == 0 else f"FAIL (exit {result.returncode})"
         (work / "eqy.log").write_text(result.stdout)
