@@ -117,6 +117,7 @@ module abt_rxeq
 
   // PAIRS
   logic signed [NUM_PAIRS-1:0][FFE_Y_W-1:0] ffe_y;
+  logic signed [NUM_PAIRS-1:0][FFE_X_W-1:0] ffe_main;
   logic signed [NUM_PAIRS-1:0][SOFT_W+2:0] ted_sample;
   logic signed [NUM_PAIRS-1:0][PAM_W+1:0] ted_decision;
   logic [NUM_PAIRS-1:0][DFE_TAPS-1:0][THP_COEF_W-1:0] dfe_taps;
@@ -142,6 +143,7 @@ module abt_rxeq
         .adv_i      (adv),
         .x_i        (eq_i[p]),
         .y_o        (ffe_y[p]),
+        .main_o     (ffe_main[p]),
         .init_i     (init_taps),
         .load_i     (ffe_load_i),
         .load_taps_i(ffe_load_taps_i[p]),
@@ -184,6 +186,21 @@ module abt_rxeq
     );
   end
 
+  // TIMING DETECTOR SAMPLE
+  // In training the detector takes pair A's main-cursor sample ahead of the
+  // FFE. The FFE zeroes the precursor and the DFE the postcursor of its own
+  // output, so a detector behind them has no slope at any phase and the loop
+  // drifts with the taps. The pulse ahead of the FFE fixes the phase.
+  localparam int unsigned MainFrac = FFE_X_W - (EQ_W - EQ_FRAC);
+  localparam int unsigned TedShift = SOFT_FRAC + FFE_GAIN_SHIFT - MainFrac;
+
+  logic signed [SOFT_W+2:0] ted_main;
+
+  assign ted_main = (SOFT_W + 3)'($signed(ffe_main[0])) <<< TedShift;
+
+  `ABT_STATIC_ASSERT(SOFT_FRAC + FFE_GAIN_SHIFT >= MainFrac, "detector sample would lose bits",
+                     g_ted_shift_failed)
+
   // OUTPUT STROBES
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -196,7 +213,7 @@ module abt_rxeq
   assign sym_valid_o        = sym_valid_q;
   assign slicer_err_valid_o = sym_valid_q;
   assign ted_valid_o        = sym_valid_q;
-  assign ted_sample_o       = ted_sample[0];
+  assign ted_sample_o       = modulo_active_o[0] ? ted_sample[0] : ted_main;
   assign ted_decision_o     = ted_decision[0];
 
   // DFE EXPORT
@@ -218,7 +235,8 @@ module abt_rxeq
   // UNUSED
   // Only pair A feeds the timing loop, and the structs are shared by every unit.
   logic unused;
-  assign unused = ^{timebase_i, ctl_i, cfg_i, ted_sample[NUM_PAIRS-1:1], ted_decision[NUM_PAIRS-1:1]};
+  assign unused = ^{timebase_i, ctl_i, cfg_i, ted_sample[NUM_PAIRS-1:1], ted_decision[NUM_PAIRS-1:1],
+      ffe_main[NUM_PAIRS-1:1]};
 
   // ASSERTIONS
   `ABT_ASSERT_KNOWN(a_valid_known, {sym_valid_o, modulo_active_o, armed_q})

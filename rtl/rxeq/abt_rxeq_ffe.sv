@@ -10,6 +10,7 @@ module abt_rxeq_ffe
     input  logic                                       adv_i,
     input  logic signed [    EQ_W-1:0]                 x_i,
     output logic signed [ FFE_Y_W-1:0]                 y_o,
+    output logic signed [ FFE_X_W-1:0]                 main_o,
     input  logic                                       init_i,
     input  logic                                       load_i,
     input  logic        [FFE_TAPS-1:0][FFE_COEF_W-1:0] load_taps_i,
@@ -76,6 +77,9 @@ module abt_rxeq_ffe
       line_q[i] <= line_q[i-1];
     end
   end
+
+  // The main-cursor sample of the symbol whose slicer outputs leave now
+  assign main_o = line_q[FFE_MAIN+STAGE_OUT];
 
   // FILTER PRODUCTS
   // The filter takes the top bits of the sample and of the tap, and the full
