@@ -28,27 +28,50 @@ module abt_timing
   localparam int unsigned ScaledW = TedW + GainBase;
   localparam int unsigned PhaseFrac = 20;  // phase and frequency LSB is 2^-20 of a code
   localparam int unsigned PhaseAccW = PHASE_W + PhaseFrac;
-  localparam int unsigned IncW = FREQ_W + 1;
+  localparam int unsigned IncW = FREQ_W + 2;
   localparam int unsigned LockWindow = 1024;  // symbols per lock measurement
   localparam int unsigned WindowW = $clog2(LockWindow);
   localparam int unsigned LockWindows = 8;  // quiet windows in a row for lock
   localparam int unsigned QuietW = $clog2(LockWindows + 1);
+  localparam int unsigned SettleSymbols = 8192;  // proportional path alone in TIM_ACQUIRE
+  localparam int unsigned SettleW = $clog2(SettleSymbols + 1);
 
   localparam logic signed [ScaledW-1:0] StepMax = ScaledW'(2 ** (FREQ_W - 1) - 1);
   localparam logic signed [ScaledW-1:0] StepMin = -ScaledW'(2 ** (FREQ_W - 1) - 1);
-  localparam logic signed [FREQ_W:0] FreqMax = (FREQ_W + 1)'(2 ** (FREQ_W - 1) - 1);
-  localparam logic signed [FREQ_W:0] FreqMin = -(FREQ_W + 1)'(2 ** (FREQ_W - 1) - 1);
+  localparam logic signed [FREQ_W+1:0] FreqMax = (FREQ_W + 2)'(2 ** (FREQ_W - 1) - 1);
+  localparam logic signed [FREQ_W+1:0] FreqMin = -(FREQ_W + 2)'(2 ** (FREQ_W - 1) - 1);
 
   // MODE
   logic loop_on;
   logic freq_adapt;
   logic prop_on;
+  logic settled;
 
   // In TIM_HOLD_FREQ the partner is silent, so the detector sees only noise.
   // The phase then advances at the held frequency alone.
   assign loop_on    = (ctl_i.tim_mode != TIM_OFF);
   assign prop_on    = (ctl_i.tim_mode inside {TIM_ACQUIRE, TIM_TRACK}) && !ctl_i.freeze[0];
-  assign freq_adapt = prop_on;
+  assign freq_adapt = prop_on && settled;
+
+  // PHASE FIRST
+  // Whenever the detector comes back on, the proportional path runs alone
+  // for SettleSymbols before the integrator joins. The detector is decision
+  // directed, and the equalizer is still converging at that point. Once the
+  // decisions slip a symbol a late sample reads as early, so an integrator
+  // wound up on the first phase error slips on and runs to its limit.
+  logic [SettleW-1:0] settle_q;
+
+  assign settled = (settle_q == SettleW'(SettleSymbols));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      settle_q <= '0;
+    end else if (!prop_on) begin
+      settle_q <= '0;
+    end else if (timebase_i.sym_en && !settled) begin
+      settle_q <= settle_q + 1'b1;
+    end
+  end
 
   // DETECTOR INPUTS
   logic signed [SampleW-1:0] sample_q;
@@ -149,11 +172,22 @@ module abt_timing
     return v[FREQ_W-1:0];
   endfunction
 
+  // RATE SCALING
+  // A code is 1/1024 of a clk_i cycle, so a 2.5G symbol spans 2048 codes. Both
+  // steps are doubled there to keep the loop gains per symbol of 5G.
+  logic rate_2g5;
+  logic signed [FREQ_W:0] prop_step;
+  logic signed [FREQ_W:0] integ_step;
+
+  assign rate_2g5   = (timebase_i.rate != RATE_5G);
+  assign prop_step  = rate_2g5 ? ((FREQ_W + 1)'(prop_q) <<< 1) : (FREQ_W + 1)'(prop_q);
+  assign integ_step = rate_2g5 ? ((FREQ_W + 1)'(integ_q) <<< 1) : (FREQ_W + 1)'(integ_q);
+
   // FREQUENCY INTEGRATOR
   logic signed [FREQ_W-1:0] freq_q;
-  logic signed [  FREQ_W:0] freq_sum;
+  logic signed [FREQ_W+1:0] freq_sum;
 
-  assign freq_sum = (FREQ_W + 1)'(freq_q) + (FREQ_W + 1)'(integ_q);
+  assign freq_sum = (FREQ_W + 2)'(freq_q) + (FREQ_W + 2)'(integ_step);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -180,7 +214,7 @@ module abt_timing
       inc_q <= '0;
     end else begin
       inc_q <= (timebase_i.sym_en && loop_on ? IncW'(freq_q) : '0)
-          + (step_valid_q && prop_on ? IncW'(prop_q) : '0);
+          + (step_valid_q && prop_on ? IncW'(prop_step) : '0);
     end
   end
 
@@ -216,7 +250,7 @@ module abt_timing
   logic window_quiet;
   logic measure;
 
-  assign measure      = prop_on;
+  assign measure      = freq_adapt;
   assign window_end   = measure && timebase_i.sym_en && (window_q == WindowW'(LockWindow - 1));
   assign drift        = (FREQ_W + 1)'(freq_q) - (FREQ_W + 1)'(freq_ref_q);
   assign drift_abs    = drift[FREQ_W] ? -drift : drift;

@@ -21,8 +21,8 @@ module tb_abt_timing;
   localparam real MaxTrackRms = 0.02;  // UI
   localparam real MaxTrackMean = 0.01;
   localparam real MaxHoldDrift = 0.01;
-  localparam real FreqTolerance = 2147.0;  // 2 ppm in frequency LSBs
-  localparam real LockTolerance = 2147.0;  // frequency error allowed when lock rises
+  localparam real FreqToleranceppm = 2.0;
+  localparam real LockToleranceppm = 2.0;  // frequency error allowed when lock rises
   localparam real NoiseRms = 0.3;  // sample noise in symbol units
 
   // Default gears of the timing loop, overridden by plusargs of the same names
@@ -89,11 +89,15 @@ module tb_abt_timing;
   end
 
   // CHANNEL MODEL
-  // The sample of symbol n is taken at code/1024 UI after the nominal
-  // instant, and the far end's ideal instant is at PhaseStart + ppm * n.
-  // A larger code samples later. The sample sees the code of delay_cycles
-  // cycles earlier and reaches the detector in the cycle after its slot.
+  // A code is 1/1024 of a clk_i cycle, so the sample of symbol n is taken
+  // code/(1024 * cycles_per_symbol) UI after the nominal instant, with the
+  // code unwrapped as the front end does. The far end's ideal instant is at
+  // PhaseStart + ppm * n. A larger code samples later. The sample sees the
+  // code of delay_cycles cycles earlier and reaches the detector in the cycle
+  // after its slot.
   real ppm;
+  real codes_per_symbol = 1024.0;
+  real freq_per_ppm = 1024.0 * 1048576.0 * 1.0e-6;
   real timing_error;
   longint unsigned symbol = 0;
   int code_line[MaxDelayCycles];
@@ -114,6 +118,10 @@ module tb_abt_timing;
     return v - $floor(v + 0.5);
   endfunction
 
+  function automatic int unwrap_code(int previous, logic [PHASE_W-1:0] code);
+    return previous + ((int'(code) - previous) % 1024 + 1536) % 1024 - 512;
+  endfunction
+
   always @(posedge clk) begin
     if (!rst_n) begin
       for (int i = 0; i < MaxDelayCycles; i++) code_line[i] <= int'(cfg.phase_code);
@@ -127,7 +135,8 @@ module tb_abt_timing;
         for (int i = 2 * IsiSpan; i > 0; i--) symbols[i] = symbols[i-1];
         symbols[0] = ($urandom_range(0, 1) == 1) ? Level : -Level;
         delta =
-            wrap_ui(real'(code_line[delay_cycles-1]) / 1024.0 - PhaseStart - ppm * real'(symbol));
+            wrap_ui(real'(code_line[delay_cycles-1]) / codes_per_symbol - PhaseStart
+                    - ppm * real'(symbol));
         // symbols[IsiSpan] is the symbol being sampled, higher indices are older
         for (int k = -IsiSpan; k <= IsiSpan; k++) y += symbols[IsiSpan+k] * pulse(real'(k) + delta);
         y += NoiseRms * real'($dist_normal(noise_seed, 0, 1000)) / 1000.0;
@@ -141,7 +150,7 @@ module tb_abt_timing;
         ->symbol_done;
       end
       for (int i = MaxDelayCycles - 1; i > 0; i--) code_line[i] <= code_line[i-1];
-      code_line[0] <= int'(phase_code);
+      code_line[0] <= unwrap_code(code_line[0], phase_code);
     end
   end
 
@@ -169,12 +178,12 @@ module tb_abt_timing;
     run_symbols(TrackSymbols, mean, rms);
     freq_error = $itor(freq) - freq_expect;
     $display("%s: freq %0d (%.3f ppm off), error mean %.4f rms %.4f UI", name, freq,
-             freq_error / 1073.74, mean, rms);
+             freq_error / freq_per_ppm, mean, rms);
     if (rms > MaxTrackRms || mean > MaxTrackMean || mean < -MaxTrackMean) begin
       $error("%s: tracking error too large", name);
       errors++;
     end
-    if (freq_error > FreqTolerance || freq_error < -FreqTolerance) begin
+    if (freq_error > FreqToleranceppm * freq_per_ppm || freq_error < -FreqToleranceppm * freq_per_ppm) begin
       $error("%s: frequency term %0d is not the offset %0.0f", name, freq, freq_expect);
       errors++;
     end
@@ -227,7 +236,9 @@ module tb_abt_timing;
         rate_2g5 ? "2.5G" : "5G", ppm, delay_cycles, acquire_kp, acquire_ki, track_kp, track_ki,
         data_kp, data_ki);
     ppm = ppm * 1e-6;
-    freq_expect = ppm * 1024.0 * 1048576.0;
+    codes_per_symbol = rate_2g5 ? 2048.0 : 1024.0;
+    freq_per_ppm = codes_per_symbol * 1048576.0 * 1.0e-6;
+    freq_expect = ppm * codes_per_symbol * 1048576.0;
 
     ctl = '0;
     cfg = '0;
@@ -262,9 +273,9 @@ module tb_abt_timing;
     // Lock must not rise on a pass of the frequency through the offset
     if (lock_seen) begin
       $display("lock: freq %0d at the rise, %.3f ppm off", lock_freq,
-               (real'(lock_freq) - freq_expect) / 1073.74);
-      if (real'(lock_freq) - freq_expect > LockTolerance ||
-          real'(lock_freq) - freq_expect < -LockTolerance) begin
+               (real'(lock_freq) - freq_expect) / freq_per_ppm);
+      if (real'(lock_freq) - freq_expect > LockToleranceppm * freq_per_ppm ||
+          real'(lock_freq) - freq_expect < -LockToleranceppm * freq_per_ppm) begin
         $error("lock rose with the frequency term %0d, offset %0.0f", lock_freq, freq_expect);
         errors++;
       end
