@@ -59,9 +59,14 @@ module abt_conv
 
   logic sym_en;
   logic dc_slow;
+  logic dc_restart;
 
+  // Training restarts the estimate on AGC entry, so a slave drops what it
+  // averaged in LISTEN. The partner's signal has strong low frequencies on a
+  // long cable, that average wanders by several LSB, and ECHO would hold it.
   assign sym_en        = timebase_i.sym_en;
   assign dc_slow       = (ctl_i.state == ST_DATA);
+  assign dc_restart    = ctl_i.pipe_restart && (ctl_i.state == ST_AGC);
   assign conv_strobe_o = sym_en;
   assign rx_valid_o    = sym_en;
 
@@ -133,6 +138,8 @@ module abt_conv
         dc_acc_q <= '0;
       end else if (load_i) begin
         dc_acc_q <= DC_ACC_W'($signed(load_dc_i[p])) <<< (DC_ACC_FRAC - DC_FRAC);
+      end else if (dc_restart) begin
+        dc_acc_q <= '0;
       end else if (sym_en && ctl_i.dc_adapt) begin
         dc_acc_q <= dc_acc_d;
       end
@@ -250,7 +257,7 @@ module abt_conv
     logic        [      DC_W-1:0] load_dc_seen_q;
 
     always_ff @(posedge clk_i) begin
-      dc_may_change_q   <= load_i || (sym_en && ctl_i.dc_adapt);
+      dc_may_change_q   <= load_i || dc_restart || (sym_en && ctl_i.dc_adapt);
       gain_may_change_q <= load_i || (sym_en && agc_enable);
       load_seen_q       <= load_i;
       dc_acc_seen_q     <= dc_acc_q;

@@ -79,6 +79,7 @@ module tb_abt_conv;
   logic       [NUM_PAIRS-1:0] freeze_knob = '0;
   int                         mu_knob = 10;
   int                         load_permille = 0;
+  int                         restart_permille = 0;  // AGC entry pulses
   int                         reset_cycles = 0;
   int                         tb_cycle = 0;
   int                         tb_len = BLOCK_LEN;
@@ -179,6 +180,7 @@ module tb_abt_conv;
     ctl.tx_silent = silent_knob;
     ctl.freeze = freeze_knob;
     ctl.mu_agc = 5'(mu_knob);
+    ctl.pipe_restart = (int'($urandom_range(999)) < restart_permille);
 
     for (int p = 0; p < NUM_PAIRS; p++) begin
       if (int'($urandom_range(999)) < rail_permille) begin
@@ -254,6 +256,8 @@ module tb_abt_conv;
           m_gain_acc[p] = longint'(load_gain[p]) <<< GainExtra;
           m_dc_acc[p]   = longint'($signed(load_dc[p])) <<< (DcAccFrac - DcFrac);
           loads_seen++;
+        end else if (ctl.pipe_restart && ctl.state == ST_AGC) begin
+          m_dc_acc[p] = 0;
         end
         if (timebase.sym_en) begin
           dc_round = floor_div(old_dc + (1 << (DcAccFrac - 1)), longint'(1) <<< DcAccFrac);
@@ -261,7 +265,7 @@ module tb_abt_conv;
           m_rx[p] = int'(clamp(diff, -2048, 2047));
           saturations += int'(diff != m_rx[p]);
           m_clip[p] = m_rail[p];
-          if (!load && ctl.dc_adapt) begin
+          if (!load && !(ctl.pipe_restart && ctl.state == ST_AGC) && ctl.dc_adapt) begin
             shift = (ctl.state == ST_DATA) ? DcShiftData : DcShift;
             m_dc_acc[p] = old_dc - floor_div(old_dc, longint'(1) <<< shift) +
                 longint'(m_adc[p]) * (longint'(1) <<< (DcAccFrac - shift));
@@ -360,6 +364,19 @@ module tb_abt_conv;
         fail($sformatf("DC of pair %0d moved by %0d LSB in DATA, 6 to 16 expected", p, moved));
       end
     end
+    // AGC entry restarts the estimate, and the samples after it adapt from zero
+    state_knob = ST_AGC;
+    restart_permille = 1000;
+    cycles(1);
+    restart_permille = 0;
+    cycles(1);
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      if (int'($signed(dc[p])) != 0) begin
+        fail($sformatf("DC of pair %0d is %0d after the AGC entry", p, $signed(dc[p])));
+      end
+    end
+    cycles((rate == RATE_5G) ? 40000 : 80000);
+    check_dc_converged();
     state_knob = ST_IDLE;
     dc_adapt_knob = 1'b0;
 
