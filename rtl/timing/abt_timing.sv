@@ -254,7 +254,8 @@ module abt_timing
   assign window_end   = measure && timebase_i.sym_en && (window_q == WindowW'(LockWindow - 1));
   assign drift        = (FREQ_W + 1)'(freq_q) - (FREQ_W + 1)'(freq_ref_q);
   assign drift_abs    = drift[FREQ_W] ? -drift : drift;
-  assign window_quiet = (drift_abs <= (FREQ_W + 1)'(cfg_i.lock_threshold));
+  // The threshold is doubled at 2.5G, where a ppm is twice the frequency LSBs
+  assign window_quiet = (drift_abs <= ((FREQ_W + 1)'(cfg_i.lock_threshold) <<< rate_2g5));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
