@@ -98,7 +98,11 @@ module abt_seq_ctl
         ctl_o.agc_adapt = blocks_i < BlockW'(agc_blocks_i);
         ctl_o.ffe_adapt = 1'b1;
         ctl_o.dfe_adapt = 1'b1;
-        ctl_o.tim_mode  = slave ? TIM_TRACK : TIM_OFF;
+        // The equalizer restarts here, so the loop keeps its LISTEN frequency
+        // for four AGC lengths before its decisions are trusted.
+        if (slave) begin
+          ctl_o.tim_mode = (blocks_i < (BlockW'(agc_blocks_i) << 2)) ? TIM_HOLD_FREQ : TIM_TRACK;
+        end
       end
       ST_EQ, ST_EXCHANGE: begin
         ctl_o.ffe_adapt = 1'b1;

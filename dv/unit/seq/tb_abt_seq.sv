@@ -209,6 +209,7 @@ module tb_abt_seq;
     else if (state == ST_LISTEN) expect_ctl.tim_mode = TIM_ACQUIRE;
     else if (state inside {ST_AGC, ST_ECHO, ST_NEXT, ST_RESTORE})
       expect_ctl.tim_mode = TIM_HOLD_FREQ;
+    else if (state == ST_TIMING && blocks < 4 * cfg.agc_blocks) expect_ctl.tim_mode = TIM_HOLD_FREQ;
     else expect_ctl.tim_mode = TIM_TRACK;
     boundary_freeze = !frozen && !entry && (state == ST_DATA) && (timebase.cycle == 0) &&
         (ctl.freeze == '1) && !ctl.echo_adapt;
