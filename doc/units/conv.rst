@@ -31,7 +31,23 @@ bits of ``A`` (s11.4, rounded down). The receive sample is
 ``rx = sat12(a - floor(A / 2^18 + 1/2))``
 
 using ``A`` before the update that takes ``a``. With ``dc_adapt`` low the
-estimate is held. A sample at either rail (code -2048 or +2047) sets ``clip_o``
+estimate is held. A pulse on ``ctl_i.pipe_restart`` in AGC (the entry to AGC)
+clears ``A``, so training forms the estimate anew in AGC.
+
+We restart the estimate because a slave forms it in LISTEN on the partner's
+signal. On the 100 m cable that signal has strong low frequencies (see the
+known issue ``plant_through_tail``), and the 4096-symbol average wandered by
+-10.3 to -4.4 LSB in ``top_link_slave_p100_s1``. The AGC state removed only
+part of it, the rest stayed in the canceller error through ECHO and NEXT, and
+cancellation at the end of NEXT was 38.2 to 47.2 dB. With the restart the
+estimates at ECHO entry are -1.0 to -0.06 LSB and cancellation is 51.9 to
+53.4 dB (``make test``). A master sees no change, because its estimate is
+still zero on AGC entry.
+
+We also tried trimming the estimate on the mean of the cancelled signal in
+ECHO and NEXT, which would settle a real offset there. It fixed the slaves as
+well but cost a master 1.7 and 2.8 dB on two pairs (50.7 and 50.1 dB against
+52.4 and 52.9 dB), so we did not keep it. A sample at either rail (code -2048 or +2047) sets ``clip_o``
 for that pair, aligned with the ``rx_o`` sample it belongs to.
 
 We slow the estimate down in DATA because its wander is not seen by the
@@ -80,13 +96,13 @@ Timing
 The enable is ``sym_en`` throughout, so a value taken in the ``sym_en`` cycle
 of slot ``s`` is seen by the next unit in the ``sym_en`` cycle of a later slot.
 
-===================================== ======== ========= ===========
-Path                                  Slots    5G cycles 2.5G cycles
-===================================== ======== ========= ===========
+====================================== ======== ========= ===========
+Path                                   Slots    5G cycles 2.5G cycles
+====================================== ======== ========= ===========
 ``adc_data_i`` to ``rx_o``, ``clip_o`` 2        2         4
-``r_i`` to ``eq_o``                   2        2         4
-``tx_v_i`` to ``dac_data_o``          1        1         2
-===================================== ======== ========= ===========
+``r_i`` to ``eq_o``                    2        2         4
+``tx_v_i`` to ``dac_data_o``           1        1         2
+====================================== ======== ========= ===========
 
 ``rx_valid_o`` equals ``sym_en``. ``eq_valid_o`` is ``sym_en`` for samples
 that entered with ``r_valid_i``. ``r_valid_i`` and ``tx_valid_i`` may only be
@@ -99,8 +115,8 @@ Ports
 Port                  Dir   Function
 ===================== ===== =============================================================
 ``timebase_i``        in    ``sym_en`` is used
-``ctl_i``             in    ``dc_adapt``, ``agc_adapt``, ``freeze``, ``mu_agc``,
-                            ``tx_silent``
+``ctl_i``             in    ``state``, ``pipe_restart``, ``dc_adapt``,
+                            ``agc_adapt``, ``freeze``, ``mu_agc``, ``tx_silent``
 ``cfg_i``             in    ``agc_target`` is used
 ``adc_data_i``        in    ADC codes, taken in cycles with ``conv_strobe_o``
 ``rx_o``              out   DC-removed samples, 12 bits in ADC LSB
@@ -134,7 +150,8 @@ The testbench in ``dv/unit/conv`` checks every output in every cycle against a
 slot-level model in the bench, at 5G and 2.5G. It covers DC convergence to a
 random per-pair offset (within 8 LSB, about four standard deviations of the
 estimate), the slow estimate in DATA (an offset step of 40 LSB must be followed
-by 6 to 16 LSB after 20,000 symbols), AGC convergence to the target within 5% with one pair frozen (its
+by 6 to 16 LSB after 20,000 symbols), the restart on AGC entry (zero in the
+next cycle, then convergence again), AGC convergence to the target within 5% with one pair frozen (its
 gain must not move), rail samples, saturation of ``rx`` and ``eq``, gaps in
 ``r_valid_i``, fast gain steps that reach the clamps, random loads, silence and
 reset in mid-traffic. Seeds 1 and 2 pass, and six one-line faults in the

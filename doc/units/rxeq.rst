@@ -65,7 +65,7 @@ DFE tap                 s3.10     ``dfe_taps_o``, the THP coefficient format
 DFE tap accumulator     s3.20     10 bits below the port format for LMS
 ``soft_o``              s4.7      ``z`` wrapped, rounded half up, wrapping again
 ``slicer_err_o``        s4.11     saturating
-``ted_sample_o``        s7.7      ``z`` rounded half up, saturating, moved with a clipped decision
+``ted_sample_o``        s7.7      training: pair A's main-tap input, data: ``z`` rounded half up, saturating, moved with a clipped decision
 ``ted_decision_o``      s5.0      integer level, saturating at -31 and +31
 ``mse_o``, ``mse_lt_o`` u0.16     squared level units
 ======================= ========= =====================================================
@@ -86,6 +86,14 @@ Slicers
   whole number of levels, so it is still the decision plus the slicer error.
 
 ``slicer_err_o`` is ``e``, positive when the soft value lies above the level.
+
+In training ``ted_sample_o`` is not ``z`` but pair A's FFE input at the main
+tap, scaled by the filter gain of 4 (``line[FFE_MAIN + STAGE_OUT]``, so it
+leaves with the decision of its own symbol). Behind the FFE and DFE the
+detector has no slope, because the FFE zeroes the precursor and the DFE the
+postcursor of ``z`` at any phase, and the loop drifted with the taps. The
+pulse ahead of the FFE ties the lock phase to the channel. The switch follows
+``modulo_active_o[0]``.
 
 Precode switch
 --------------
