@@ -61,11 +61,15 @@ run that covers it. Where that test does not exist yet, the row says so.
        42 dB.
      - high
      - The slave locks frequency in LISTEN while the master trains and holds
-       its frequency term while it trains its own cancellers.
-     - ``timing_200ppm_s1`` and ``timing_m200ppm_s2``;
-       ``top_link_slave_p100_s1``, ``top_link_slave_m100_s2``,
-       ``top_link_slave_0ppm_s1``, ``top_link_slave_0ppm_s3`` and
-       ``top_link_slave_2g5_p100_s4`` fail, see the known issues
+       its frequency term while it trains its own cancellers. In training the
+       detector takes pair A's main-tap input ahead of the FFE, each
+       acquisition starts on the proportional path alone, and the DC
+       estimate restarts on AGC entry.
+     - ``timing_200ppm_s1`` and ``timing_m200ppm_s2``; at the end of NEXT
+       ``top_link_slave_m100_s2`` and ``top_link_slave_0ppm_s1`` reach 50 dB
+       on every pair after lock in LISTEN, ``top_link_slave_p100_s1`` does
+       not lock (slave_timing), ``top_link_slave_0ppm_s3`` misses by 0.1 dB
+       on one pair, and all five slave runs fail later, see the known issues
    * - R6
      - At a capture boundary the capture took the constraint FFT path with a
        constraint in flight, and the fixed merge wrote captured taps of one

@@ -18,13 +18,14 @@ rxeq_short10m_5g_s6           On the 10 m channel at 5G the hardware MSE over tr
 top_link_master_5g_s1         On the 100 m channel at 5G the link reaches 52.1 to 53.1 dB of cancellation at the end of NEXT but never leaves EQ, because pair 1 (sampled beside a 0.5 precursor) stays near -10.5 dB MSE against the -14.1 dB exit threshold with the FFE main tap at 6. The reference model shows the same pair limit (model_link_specified). Moving the main tap to 10 needs the canceller pipeline rebalanced first (receive equalizer note, Main tap position).
 top_link_master_short_s2      On the 10 m channel at 5G the link reaches 50.8 to 52.6 dB at the end of NEXT but pair 1 stays near -12 dB MSE in EQ, for the same reason as top_link_master_5g_s1, and the state times out.
 top_link_master_2g5_s1        On the 100 m channel at 2.5G the link reaches DATA with 54.6 to 56.6 dB at the end of NEXT, but pairs 1 and 3 make symbol errors in DATA, and the canceller sum's estimate_in_time assertion fires once after the time base changes rate.
-top_link_slave_p100_s1        Frequency lock comes 21.1 ppm from the offset. The DC estimates held in ECHO are -10.3 to -4.4 ADC LSB and cancellation at the end of NEXT is 38.2 to 47.2 dB (slave_dc_estimate). In TIMING the tracked offset moves from 103 to 191 ppm (slave_timing), and EQ then times out with every pair's MSE between -2.8 and -0.3 dB.
-top_link_slave_m100_s2        Frequency lock comes 0.6 ppm from the offset. The DC estimates held in ECHO are -4.4 to -0.6 LSB and cancellation at the end of NEXT is 45.1 to 53.0 dB (slave_dc_estimate). In TIMING the tracked offset runs from -91 ppm to the loop's limit of +488 ppm and the state times out (slave_timing).
-top_link_slave_0ppm_s1        With the partner at 0 ppm the timing loop runs to its negative limit in LISTEN (FREQ -524,287) and never locks (slave_timing).
-top_link_slave_0ppm_s3        Frequency lock comes 3.8 ppm from the offset. DC estimates of 1.3, 7.4, -0.7 and -2.3 LSB held in ECHO give 52.0, 42.4, 52.8 and 49.9 dB at the end of NEXT, so the shortfall needs no frequency offset (slave_dc_estimate). In TIMING the tracked offset runs from 17 ppm to the +488 ppm limit and the state times out (slave_timing).
-top_link_slave_2g5_p100_s4    At 2.5G the slave locks 1.0 ppm from the offset, holds DC estimates of -4.3 to 2.8 LSB in ECHO and reaches 45.4 to 49.9 dB at the end of NEXT (slave_dc_estimate). It reaches DATA, but pair A (the timing pair) makes 377 symbol errors at 21.8 dB slicer SNR, 2.3 dB under the model, pairs B and C make 2 and 1, and the link falls back to LISTEN after 16,448 symbols of DATA. The canceller sum's estimate_in_time assertion fires once after the rate change, as in top_link_master_2g5_s1.
-slave_dc_estimate             The slave's cancellation shortfall comes from the DC estimate, not from the frequency offset or the clocking of the bench. A slave forms the estimate in LISTEN on the partner's signal, whose low frequencies (plant_through_tail) make the 4,096-symbol average wander by several LSB. The 32 AGC blocks remove only about 40 % of that, ECHO and NEXT hold the rest, and the canceller's floor follows the offset left in its error. On a copy of the bench, removing the partner's low frequencies raised top_link_slave_p100_s1 to 48.9 to 53.4 dB, and 8 LSB of offset added in ECHO and NEXT dropped top_link_master_5g_s1 from 52.1 to 53.1 dB to 39.7 to 43.6 dB.
-slave_timing                  In the link the slave's timing loop runs to its limit in TIMING in every 5G run that gets there, and in LISTEN on seed 1 at 0 ppm (on a copy of the bench also at +30 and +200 ppm), while the timing bench locks within 0.3 ppm at 0 and +-200 ppm. The loop adapts together with the FFE and DFE in both states. On a copy of the bench, neither removing the partner's low frequencies nor sampling its true pulse at 32 phases per symbol (in place of the band-limited interpolation) cured the timing failures. At 0 ppm on seed 1 the phase code falls steadily from the start of LISTEN (-1 UI after 15,000 symbols, -7.8 UI after 45,000). The cause is not found. Under Verilator, whose random streams differ, the five slave runs show the same faults on other seeds (the loop at its limit in LISTEN or TIMING, DC estimates up to 9.6 LSB in ECHO with 33.5 dB on that pair), and the 2.5G run stops at the first estimate_in_time assertion.
+top_link_slave_p100_s1        The timing loop runs to its limit in LISTEN (FREQ 524,174 LSB, with lock declared there, see timing_lock_at_limit), because at +100 ppm the proportional path alone cannot hold the phase on the narrow late side of the detector (slave_timing). Cancellation at the end of NEXT is 51.9 to 53.4 dB. TIMING stays at the limit and EQ times out with every pair's MSE between -0.5 and -0.4 dB.
+top_link_slave_m100_s2        Frequency lock comes 0.5 ppm from the offset after 95,232 symbols of LISTEN, and cancellation at the end of NEXT is 51.0 to 52.9 dB. In TIMING the tracked offset stays between -109.5 and -95.3 ppm. EQ then times out with MSE -2.5, -5.4, -6.0 and -30.0 dB, which we have not separated from the EQ start-up fault of top_link_master_5g_s1.
+top_link_slave_0ppm_s1        Frequency lock comes 1.0 ppm from the offset after 17,152 symbols of LISTEN, and cancellation at the end of NEXT is 50.6 to 53.2 dB. In TIMING the tracked offset wanders between -4.5 and 3.7 ppm, lock is held in 17 of 240 samples but not when the state's schedule ends, and TIMING times out (slave_timing).
+top_link_slave_0ppm_s3        Frequency lock comes 0.4 ppm from the offset after 112,704 symbols of LISTEN. Cancellation at the end of NEXT is 51.5, 49.9, 53.5 and 52.6 dB, so pair B misses 50 dB by 0.1 dB with a DC estimate of -1.75 LSB held (dc_estimate_spread). TIMING tracks -4.3 to 2.8 ppm, and EQ times out with MSE -3.1, -0.4, -6.5 and -5.6 dB.
+top_link_slave_2g5_p100_s4    At 2.5G the slave locks 0.8 ppm from the offset, reaches 55.0 to 56.5 dB at the end of NEXT, tracks 98.1 to 101.2 ppm in TIMING and reaches DATA. Pair A (the timing pair) makes no symbol error at 33.5 dB slicer SNR and pairs B and D none, but pair C makes 5,159 errors at 24.1 dB from the first DATA symbols, and the link falls back to LISTEN after 16,448 symbols of DATA. The cause on pair C is not found. The model SNR reads 24.1 dB on every pair. The canceller sum's estimate_in_time assertion fires once after the rate change, as in top_link_master_2g5_s1.
+dc_estimate_spread            Both roles form the DC estimate in AGC on the local echo, whose low frequencies leave a spread of about 1 LSB (up to 1.75 LSB seen), and ECHO and NEXT hold it in the canceller error (about 2 dB at 1.75 LSB). Trimming the estimate on the mean of the cancelled signal in ECHO and NEXT removed the spread in the slave runs but cost top_link_master_5g_s1 1.7 and 2.8 dB on two pairs, so it was not kept (converter note, DC removal).
+slave_timing                  Found and fixed in the link: the training detector sat behind the FFE and DFE, where it has no slope; the integrator wound up on the first phase error and the decisions then slipped; TIMING tracked on an equalizer that had just restarted; the 2.5G steps were half size once the code moved to clk_i cycles (timing note). Open: at +100 ppm the loop still slips in LISTEN, because the Mueller-Muller zero of the 100 m pulse lies about 0.2 symbol past its peak and the decisions slip about 0.5 symbol past it. Moving the zero with a share of y(n) a(n) or a weight of 3/4 on the postcursor product biased the loop while the decisions were still wrong, and doubling the detector gain made the 0 and -100 ppm runs fail. In TIMING the frequency wanders by about 4 ppm. The slave runs were not repeated under Verilator after these changes.
+timing_lock_at_limit          The lock detector declares lock while the frequency term sits at its limit, because a clipped integrator stays within the lock band. top_link_slave_p100_s1 leaves LISTEN that way.
 plant_through_tail            The through responses of the channel files stop at 256 taps (128 at 2.5G) and drop the transformer's slow undershoot, whose sum is -4.3 times the main cursor at 5G. The plant's far-end path therefore passes DC, and the baseline wander of the full response (-18.7 dB of the main cursor at 5G, -20.4 dB at 2.5G) never reaches the design. Fractional sampling phases are the band-limited interpolation of symbol-spaced taps, with no excess bandwidth.
 adc_offset                    The ADC model has no offset, so no top-level test checks that DC removal settles before ECHO. With a time constant of 4,096 symbols, the 32 AGC blocks would remove only about 40 % of a real offset.
 top_precode_skew_s1           After the precode switch-over with skewed pairs, pair 1 makes symbol errors in DATA on the 10 m channel, where its MSE is limited as in top_link_master_short_s2.
