@@ -248,14 +248,18 @@ module abt_timing
   logic [FREQ_W:0] drift_abs;
   logic window_end;
   logic window_quiet;
+  logic at_limit;
   logic measure;
 
   assign measure      = freq_adapt;
   assign window_end   = measure && timebase_i.sym_en && (window_q == WindowW'(LockWindow - 1));
   assign drift        = (FREQ_W + 1)'(freq_q) - (FREQ_W + 1)'(freq_ref_q);
   assign drift_abs    = drift[FREQ_W] ? -drift : drift;
-  // The threshold is doubled at 2.5G, where a ppm is twice the frequency LSBs
-  assign window_quiet = (drift_abs <= ((FREQ_W + 1)'(cfg_i.lock_threshold) <<< rate_2g5));
+  // The threshold is doubled at 2.5G, where a ppm is twice the frequency LSBs.
+  // A frequency clipped at its limit is still, so a window there never counts.
+  assign at_limit     = (freq_q == FreqMax[FREQ_W-1:0]) || (freq_q == FreqMin[FREQ_W-1:0]);
+  assign window_quiet = !at_limit
+      && (drift_abs <= ((FREQ_W + 1)'(cfg_i.lock_threshold) <<< rate_2g5));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

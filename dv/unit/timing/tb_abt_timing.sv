@@ -265,6 +265,25 @@ module tb_abt_timing;
     $display(
         "acquire: freq %0d (expected %0.0f), lock %b after %0d symbols, error mean %.4f rms %.4f UI",
         freq, freq_expect, lock, lock_symbol, mean, rms);
+
+    // An offset beyond the loop's range holds the frequency at its limit,
+    // where it is still but must not be taken for lock
+    if ($test$plusargs("unstable")) begin
+      if (freq != FREQ_W'(2 ** (FREQ_W - 1) - 1) && freq != -FREQ_W'(2 ** (FREQ_W - 1) - 1)) begin
+        $error("frequency term %0d is not at its limit", freq);
+        errors++;
+      end
+      if (lock_seen || lock) begin
+        $error("lock rose with the frequency at its limit");
+        errors++;
+      end
+      $display("%0d errors", errors);
+      if (errors == 0) $display("TEST PASSED");
+      else $display("TEST FAILED");
+      if (errors != 0) $fatal(1);
+      $finish;
+    end
+
     if (lock !== 1'b1) begin
       $error("no frequency lock after acquisition");
       errors++;
