@@ -65,11 +65,12 @@ run that covers it. Where that test does not exist yet, the row says so.
        detector takes pair A's main-tap input ahead of the FFE, each
        acquisition starts on the proportional path alone, and the DC
        estimate restarts on AGC entry.
-     - ``timing_200ppm_s1`` and ``timing_m200ppm_s2``; at the end of NEXT
+     - ``timing_200ppm_s1``, ``timing_m200ppm_s2`` and ``timing_limit_s1``
+       (no lock at the frequency limit). After lock in LISTEN,
        ``top_link_slave_m100_s2`` and ``top_link_slave_0ppm_s1`` reach 50 dB
-       on every pair after lock in LISTEN, ``top_link_slave_p100_s1`` does
-       not lock (slave_timing), ``top_link_slave_0ppm_s3`` misses by 0.1 dB
-       on one pair, and all five slave runs fail later, see the known issues
+       at the end of NEXT on every pair and ``top_link_slave_0ppm_s3`` misses
+       by 0.1 dB on one pair. ``top_link_slave_p100_s1`` does not lock. All
+       five slave runs fail, see the known issues
    * - R6
      - At a capture boundary the capture took the constraint FFT path with a
        constraint in flight, and the fixed merge wrote captured taps of one

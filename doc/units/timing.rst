@@ -85,7 +85,9 @@ symbols while the integrator runs. A quiet run starts with a reference value of 
 window end compares the frequency with that reference, not with the value one
 window earlier. ``lock_o`` rises at the end of the eighth window in a row in
 which the frequency stayed within ``cfg_i.lock_threshold`` LSB of the
-reference, so the frequency must stay in that band for 8,192 symbols. At 2.5G
+reference, so the frequency must stay in that band for 8,192 symbols. A
+window that ends with the frequency at either limit never counts as quiet,
+because a clipped integrator is still (``timing_limit_s1``). At 2.5G
 the band is twice ``cfg_i.lock_threshold``, so the register means the same
 ppm at both rates. A window
 that ends outside the band clears the run and lock, and makes the current
@@ -233,13 +235,14 @@ Test                           Offset   Lock in LISTEN End of NEXT  TIMING, ppm 
 ``top_link_slave_0ppm_s1``     0        1.0 ppm off    50.6-53.2 dB -4.5 to 3.7     TIMING times out
 ``top_link_slave_0ppm_s3``     0        -0.4 ppm off   49.9-53.5 dB -4.3 to 2.8     EQ times out
 ``top_link_slave_m100_s2``     -100 ppm -0.5 ppm off   51.0-52.9 dB -109.5 to -95.3 EQ times out
-``top_link_slave_p100_s1``     +100 ppm at the limit   51.9-53.4 dB at the limit    EQ times out
+``top_link_slave_p100_s1``     +100 ppm none           not reached  not reached     LISTEN times out
 ``top_link_slave_2g5_p100_s4`` +100 ppm -0.8 ppm off   55.0-56.5 dB 98.1 to 101.2   DATA, pair C errors
 ============================== ======== ============== ============ =============== ===================
 
 At +100 ppm the proportional path alone cannot hold the phase on the narrow
 late side of the S-curve, the decisions slip, and the loop runs to its limit
-in LISTEN. In TIMING the frequency wanders by about 4 ppm around the offset,
+in LISTEN. Before lock was kept from rising at the limit, the run went on to
+51.9 to 53.4 dB at the end of NEXT. In TIMING the frequency wanders by about 4 ppm around the offset,
 so lock is held in only some windows. The TIMING column gives the tracked
 offset. The 5G runs that reach EQ leave it with pair MSEs of -30 to
 -0.3 dB, and we have not separated that from the master's EQ start-up
