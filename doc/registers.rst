@@ -332,7 +332,9 @@ finds when it next tests the condition.
      - 31:16
      - ``LOCK_THRESHOLD``
      - 1024
-     - frequency lock threshold of the timing loop
+     - frequency lock threshold of the timing loop, in ``FREQ`` LSBs at 5G
+       (1024 is about 1 ppm); the loop doubles it at 2.5G, so it means the
+       same ppm at both rates
    * - ``DESKEW``
      - 4:0, 12:8, 20:16, 28:24
      - ``PAIR0`` to ``PAIR3``
@@ -556,7 +558,8 @@ epoch of the last THP swap in bits 31:16 (``THP_SWAP``). Both halves are
 sampled in the same cycle.
 
 ``FREQ`` (0x0088, RO) holds the 20-bit frequency term of the timing loop in
-bits 19:0 (``VALUE``), sign-extended to 32 bits. ``PHASE`` (0x008C, RO) holds
+bits 19:0 (``VALUE``), sign-extended to 32 bits. Its LSB is 2^-20 phase code
+per symbol, so 1 ppm is 1073.7 LSB at 5G and 2147.5 LSB at 2.5G. ``PHASE`` (0x008C, RO) holds
 the 10-bit phase code in bits 9:0 (``CODE``).
 
 Per-pair registers
