@@ -186,6 +186,10 @@ module abt_timing
   // FREQUENCY INTEGRATOR
   logic signed [FREQ_W-1:0] freq_q;
   logic signed [FREQ_W+1:0] freq_sum;
+  logic clip;
+
+  assign clip = step_valid_q && freq_adapt && !freq_load_i
+      && (freq_sum > FreqMax || freq_sum < FreqMin);
 
   assign freq_sum = (FREQ_W + 2)'(freq_q) + (FREQ_W + 2)'(integ_step);
 
@@ -249,6 +253,7 @@ module abt_timing
   logic window_end;
   logic window_quiet;
   logic at_limit;
+  logic clipped_q;  // the integrator clipped in this window
   logic measure;
 
   assign measure      = freq_adapt;
@@ -256,9 +261,10 @@ module abt_timing
   assign drift        = (FREQ_W + 1)'(freq_q) - (FREQ_W + 1)'(freq_ref_q);
   assign drift_abs    = drift[FREQ_W] ? -drift : drift;
   // The threshold is doubled at 2.5G, where a ppm is twice the frequency LSBs.
-  // A frequency clipped at its limit is still, so a window there never counts.
+  // A frequency clipped at its limit is still, so a window in which the
+  // integrator clipped, or that ends at the limit, never counts.
   assign at_limit     = (freq_q == FreqMax[FREQ_W-1:0]) || (freq_q == FreqMin[FREQ_W-1:0]);
-  assign window_quiet = !at_limit
+  assign window_quiet = !at_limit && !clipped_q
       && (drift_abs <= ((FREQ_W + 1)'(cfg_i.lock_threshold) <<< rate_2g5));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -282,6 +288,16 @@ module abt_timing
           freq_ref_q <= freq_q;
         end
       end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clipped_q <= 1'b0;
+    end else if (!loop_on || window_end) begin
+      clipped_q <= 1'b0;
+    end else if (clip) begin
+      clipped_q <= 1'b1;
     end
   end
 
