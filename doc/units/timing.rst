@@ -86,8 +86,9 @@ window end compares the frequency with that reference, not with the value one
 window earlier. ``lock_o`` rises at the end of the eighth window in a row in
 which the frequency stayed within ``cfg_i.lock_threshold`` LSB of the
 reference, so the frequency must stay in that band for 8,192 symbols. A
-window that ends with the frequency at either limit never counts as quiet,
-because a clipped integrator is still (``timing_limit_s1``). At 2.5G
+window that ends with the frequency at either limit, or in which the
+integrator clipped, never counts as quiet, because a clipped integrator is
+still (``timing_limit_s1``). At 2.5G
 the band is twice ``cfg_i.lock_threshold``, so the register means the same
 ppm at both rates. A window
 that ends outside the band clears the run and lock, and makes the current
