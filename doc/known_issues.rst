@@ -18,21 +18,21 @@ rxeq_short10m_5g_s6           Passes in the simulator (mean -0.41 dB against the
 top_link_master_5g_s1         On the 100 m channel at 5G the link reaches 52.0 to 53.4 dB of cancellation at the end of NEXT but does not leave EQ with the FFE main tap at 10. At the end of the EQ state (4,096 blocks) the short-term MSE is -15.0, -12.0, -16.3 and -15.5 dB, so pair 1 (sampled beside a 0.5 precursor) misses the -14.1 dB threshold. Its LMS is held back by a mode of the joint FFE and DFE weights with a time constant of about 3 million symbols, and no step schedule, prefilter, decision delay, gradient weighting or decoupling of the FFE from the DFE that we studied gives pair 1 margin below the threshold within the state even in a linear bound (receive equalizer note, Start-up limit on the 100 m channel and Adaptation schemes against the EQ state). Cancellation and symbol errors in DATA are therefore not measured at 5G.
 top_link_master_short_s2      The outcome changed between two runs of the same seed that differed only by a diagnostic print in the testbench. In the failing run EQ ended in its first block, when pair 1's short-term MSE was -14.4 dB against a long-term -9.0 dB, and in DATA pair 1's cancellation fell to 45.1 dB from 52.0 dB at the end of NEXT (no symbol error in 22,299, the other pairs 52.2 to 52.7 dB). The least-squares FFE of that pair turns 12 of 65 bins beyond 90 degrees (3 for the other pairs), and without the error rotation (error_rotation) the DATA update points away from the solution in those bins. The earlier run passed with 52.7 dB on pair 1.
 top_link_master_2g5_s1        On the 100 m channel at 2.5G the link reaches DATA with 54.6 to 56.6 dB at the end of NEXT, but pair 1 makes five symbol errors in DATA at 32.9 dB slicer SNR (under Verilator pair 0 makes 3 and pair 1 26, at 34.2 and 30.2 dB). No gear change, DC or AGC step, capture, tracking update or restart comes before them, and holding the DC estimate or the canceller tracking in DATA leaves the same five errors. The trained FFE and the exported precoder taps leave post-cursor ISI beyond the 24 precoder taps that alone limits the pairs to 32.4 to 34.1 dB, where the joint optimum of the same 32 FFE and 24 feedback taps reaches about 44 dB, so the equalizer training stops far from that optimum. EQ ends at the first block end at which every pair's short-term MSE is under the threshold, and the exported taps are then fixed. In the floating-point equalizer with the register defaults that came at EQ block 383 with pair 1 at -10.4 dB over the last 2,048 symbols, so faster loops alone move the exit and not the MSE at it (receive equalizer note, Adaptation schemes against the EQ state).
-top_link_slave_p100_s1        Frequency lock comes 21.1 ppm from the offset. The DC estimates held in ECHO are -10.3 to -4.4 ADC LSB and cancellation at the end of NEXT is 38.2 to 47.2 dB (slave_dc_estimate). In TIMING the tracked offset moves from 103 to 191 ppm (slave_timing), and EQ then times out with every pair's MSE between -2.8 and -0.3 dB.
-top_link_slave_m100_s2        Frequency lock comes 0.6 ppm from the offset. The DC estimates held in ECHO are -4.4 to -0.6 LSB and cancellation at the end of NEXT is 45.1 to 53.0 dB (slave_dc_estimate). In TIMING the tracked offset runs from -91 ppm to the loop's limit of +488 ppm and the state times out (slave_timing).
+top_link_slave_p100_s1        The timing loop runs to its limit in LISTEN and never locks (FREQ 521,658 LSB after 262,400 symbols against -107,374), because at +100 ppm the proportional path alone cannot hold the phase on the narrow late side of the detector (slave_timing). Before the loop was kept from locking at its limit, the run went on and reached 51.9 to 53.4 dB at the end of NEXT.
+top_link_slave_m100_s2        Frequency lock comes 0.5 ppm from the offset after 95,232 symbols of LISTEN, and cancellation at the end of NEXT is 51.0 to 52.9 dB. In TIMING the tracked offset stays between -109.5 and -95.3 ppm. EQ then times out with MSE -2.5, -5.4, -6.0 and -30.0 dB, which we have not separated from the EQ start-up fault of top_link_master_5g_s1.
+top_link_slave_0ppm_s1        Frequency lock comes 1.0 ppm from the offset after 17,152 symbols of LISTEN, and cancellation at the end of NEXT is 50.6 to 53.2 dB. In TIMING the tracked offset wanders between -4.5 and 3.7 ppm, lock is held in 17 of 240 samples but not when the state's schedule ends, and TIMING times out (slave_timing).
+top_link_slave_0ppm_s3        Frequency lock comes 0.4 ppm from the offset after 112,704 symbols of LISTEN. Cancellation at the end of NEXT is 51.5, 49.9, 53.5 and 52.6 dB, so pair B misses 50 dB by 0.1 dB with a DC estimate of -1.75 LSB held (dc_estimate_spread). TIMING tracks -4.3 to 2.8 ppm, and EQ times out with MSE -3.1, -0.4, -6.5 and -5.6 dB.
+top_link_slave_2g5_p100_s4    At 2.5G the slave locks 0.8 ppm from the offset, reaches 55.0 to 56.5 dB at the end of NEXT, tracks 98.1 to 101.2 ppm in TIMING and reaches DATA. Pair A (the timing pair) makes no symbol error at 33.5 dB slicer SNR and pairs B and D none, but pair C makes 5,159 errors at 24.1 dB from the first DATA symbols, and the link falls back to LISTEN after 16,448 symbols of DATA. The cause on pair C is not found. The model SNR reads 24.1 dB on every pair. The canceller sum's estimate_in_time assertion fires once after the rate change, as in top_link_master_2g5_s1.
+dc_estimate_spread            Both roles form the DC estimate in AGC on the local echo, whose low frequencies leave a spread of about 1 LSB (up to 1.75 LSB seen), and ECHO and NEXT hold it in the canceller error (about 2 dB at 1.75 LSB). Trimming the estimate on the mean of the cancelled signal in ECHO and NEXT removed the spread in the slave runs but cost top_link_master_5g_s1 1.7 and 2.8 dB on two pairs, so it was not kept (converter note, DC removal).
+slave_timing                  Found and fixed in the link: the training detector sat behind the FFE and DFE, where it has no slope; the integrator wound up on the first phase error and the decisions then slipped; TIMING tracked on an equalizer that had just restarted; the 2.5G steps were half size once the code moved to clk_i cycles (timing note). Open: at +100 ppm the loop still slips in LISTEN, because the Mueller-Muller zero of the 100 m pulse lies about 0.2 symbol past its peak and the decisions slip about 0.5 symbol past it. Moving the zero with a share of y(n) a(n) or a weight of 3/4 on the postcursor product biased the loop while the decisions were still wrong, and doubling the detector gain made the 0 and -100 ppm runs fail. In TIMING the frequency wanders by about 4 ppm. Under Verilator only top_link_slave_0ppm_s1 was repeated, before the lock test at the frequency limit: it locks 0.6 ppm from the offset, reaches 52.0, 49.7, 53.6 and 51.5 dB at the end of NEXT (1.75 LSB of DC held on pair B, dc_estimate_spread), tracks -5.7 to 4.3 ppm in TIMING and times out in EQ.
+timing_ring_m200ppm_s1        Passes in the simulator but fails under Verilator, whose noise differs: lock rises after 87,040 symbols and falls again before the end of acquisition with the ring gear (18 degrees of phase margin). It failed the same way before the changes to the loop (lock rose after 75,776 symbols and fell).
 top_cable_swap_s1             The link now trains to DATA on the 10 m channel, but its short-term MSE at the capture is already near 1/3 on every pair (0x54FD to 0x5984, a slicer error spread over the whole decision interval), so after the swap to the 100 m cable the restore passes its MSE check and no fallback follows. By our reading of the corner bench, it starts the partner's precoding and the announcement both 64 symbols ahead without the RX lag (about 339 symbols) that the link test adds, so the slicer switches about 170 strobes after the first precoded symbol arrives. This was not confirmed in a run.
 top_deskew_50ns_s1            Passes in the simulator but fails under Verilator (make coverage), where pair 1 makes 4 symbol errors in DATA on the 10 m channel. Its slicer SNR there is 31 to 33 dB in both simulators (seeds 1 to 4), low enough that errors come and go with the random stream, the limit of top_precode_skew_s1. Verilator seed 3 fails too, and top_precode_skew_s1 passes under Verilator.
 top_random_init_s3            Passes in the simulator but fails under Verilator (make coverage), with pready_o high at the first pclk_i edge while presetn_i is low. When the random start leaves the output of the APB reset synchronizer low, the flops it clears see no falling edge and keep their random values until that edge, although the hardware clears them at once. The simulator fails the same way with seeds 4 and 7.
-timing_ring_m200ppm_s1        Passes in the simulator but fails under Verilator (make coverage), whose random symbol stream differs: lock rises at 75,776 symbols and falls again before acquisition ends. The simulator fails the same way with seeds 8, 14 and 19 of 1 to 40, and Verilator with seeds 1, 36 and 40, so lock of the ringing loop at these gains is marginal.
 synth                         make synth meets 400 MHz (worst setup slack 184.2 ps) only with synthesis built for 85 % of the period and a fan-out limit of 16. At the default aim the same RTL misses by 25 to 40 ps in the single-cycle multipliers of the transform unit, filter bank and update, which cannot be split further without changing the canceller latency.
 pnr                           Layout runs unit by unit with port delays in place of the neighbours. The routed netlists are not yet proved equal to the RTL, and the gate-level test from an unknown start has not been run. Only u_timing and u_snap were laid out again after the timing changes and the new synthesis settings. The layout rows of the other units, among them the changed u_xform, u_fbank, u_update and u_rxeq, come from the earlier RTL and settings.
 capture_result_tag            The capture engine stores a result for any lane that its tag names and does not check the tag's epoch, so a result still in flight when a capture is aborted would be stored by a capture started before it arrives. This was found by reasoning and no test shows it.
 model_link_wide_input         With the equalizer input widened to +-64 levels, the model times out in EQ on the 100 m channel at 5G as in model_link_specified (pair 1 near -12.5 dB MSE). The test passed while the model kept EQ at a fixed 960 blocks and had no MSE jump freeze.
-top_link_slave_0ppm_s1        With the partner at 0 ppm the timing loop runs to its negative limit in LISTEN (FREQ -524,287) and never locks (slave_timing).
-top_link_slave_0ppm_s3        Frequency lock comes 3.8 ppm from the offset. DC estimates of 1.3, 7.4, -0.7 and -2.3 LSB held in ECHO give 52.0, 42.4, 52.8 and 49.9 dB at the end of NEXT, so the shortfall needs no frequency offset (slave_dc_estimate). In TIMING the tracked offset runs from 17 ppm to the +488 ppm limit and the state times out (slave_timing).
-top_link_slave_2g5_p100_s4    At 2.5G the slave locks 1.0 ppm from the offset, holds DC estimates of -4.3 to 2.8 LSB in ECHO and reaches 45.4 to 49.9 dB at the end of NEXT (slave_dc_estimate). It reaches DATA, but pair A (the timing pair) makes 377 symbol errors at 21.8 dB slicer SNR, 2.3 dB under the model, pairs B and C make 2 and 1, and the link falls back to LISTEN after 16,448 symbols of DATA. The canceller sum's estimate_in_time assertion fires once after the rate change, as in top_link_master_2g5_s1.
-slave_dc_estimate             The slave's cancellation shortfall comes from the DC estimate, not from the frequency offset or the clocking of the bench. A slave forms the estimate in LISTEN on the partner's signal, whose low frequencies (plant_through_tail) make the 4,096-symbol average wander by several LSB. The 32 AGC blocks remove only about 40 % of that, ECHO and NEXT hold the rest, and the canceller's floor follows the offset left in its error. On a copy of the bench, removing the partner's low frequencies raised top_link_slave_p100_s1 to 48.9 to 53.4 dB, and 8 LSB of offset added in ECHO and NEXT dropped top_link_master_5g_s1 from 52.1 to 53.1 dB to 39.7 to 43.6 dB.
-slave_timing                  In the link the slave's timing loop runs to its limit in TIMING in every 5G run that gets there, and in LISTEN on seed 1 at 0 ppm (on a copy of the bench also at +30 and +200 ppm), while the timing bench locks within 0.3 ppm at 0 and +-200 ppm. The loop adapts together with the FFE and DFE in both states. On a copy of the bench, neither removing the partner's low frequencies nor sampling its true pulse at 32 phases per symbol (in place of the band-limited interpolation) cured the timing failures. At 0 ppm on seed 1 the phase code falls steadily from the start of LISTEN (-1 UI after 15,000 symbols, -7.8 UI after 45,000). The cause is not found. Under Verilator, whose random streams differ, the five slave runs show the same faults on other seeds (the loop at its limit in LISTEN or TIMING, DC estimates up to 9.6 LSB in ECHO with 33.5 dB on that pair), and the 2.5G run stops at the first estimate_in_time assertion.
 plant_through_tail            The through responses of the channel files stop at 256 taps (128 at 2.5G) and drop the transformer's slow undershoot, whose sum is -4.3 times the main cursor at 5G. The plant's far-end path therefore passes DC, and the baseline wander of the full response (-18.7 dB of the main cursor at 5G, -20.4 dB at 2.5G) never reaches the design. Fractional sampling phases are the band-limited interpolation of symbol-spaced taps, with no excess bandwidth.
 adc_offset                    The ADC model has no offset, so no top-level test checks that DC removal settles before ECHO. With a time constant of 4,096 symbols, the 32 AGC blocks would remove only about 40 % of a real offset.
 data_tracking_gain            In DATA the canceller adapts each bin at the tracking step times the FFE's gain in that bin, so bins where that gain is small track slowly and a bin with zero gain not at all. With taps -0.6, 1, -0.6 and step shift 3 the bins below the zero crossing rose only from 19.6 to 29.2 dB in 1,000 blocks (canceller_chain_data_dc_5g_s5). The 100 m link in DATA has not been measured with the rotation, because the 5G link does not reach DATA.
