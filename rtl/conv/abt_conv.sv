@@ -94,6 +94,9 @@ module abt_conv
     logic signed [  DC_ACC_W-1:0] dc_leak;
     logic signed [  DC_ACC_W-1:0] dc_in;
     logic signed [    DIFF_W-1:0] dc_round;
+    logic signed [    DIFF_W-1:0] dc_floor;
+    logic signed [    DIFF_W-1:0] dc_applied_q;  // offset removed in DATA
+    logic signed [    DIFF_W-1:0] dc_removed;
     logic signed [    DIFF_W-1:0] diff;
     logic signed [      RX_W-1:0] rx_q;
     logic                         clip_q;
@@ -140,7 +143,27 @@ module abt_conv
 
     // Offset removal and saturation
     assign dc_round = DIFF_W'((dc_acc_q + DC_ACC_W'(1 << (DC_ACC_FRAC - 1))) >>> DC_ACC_FRAC);
-    assign diff     = DIFF_W'(adc_q) - dc_round;
+    assign dc_floor = DIFF_W'(dc_acc_q >>> DC_ACC_FRAC);
+
+    // A whole-LSB step of the removed offset lands in r, where the canceller never sees it.
+    // In DATA the removed offset therefore moves only once the estimate has left the band
+    // [O - 1, O + 1) around it, so the estimate's wander of about one LSB causes no step.
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        dc_applied_q <= '0;
+      end else if (sym_en) begin
+        if (!dc_slow) begin
+          dc_applied_q <= dc_round;
+        end else if (dc_floor > dc_applied_q) begin
+          dc_applied_q <= dc_applied_q + DIFF_W'(1);
+        end else if (dc_floor < dc_applied_q - DIFF_W'(1)) begin
+          dc_applied_q <= dc_applied_q - DIFF_W'(1);
+        end
+      end
+    end
+
+    assign dc_removed = dc_slow ? dc_applied_q : dc_round;
+    assign diff       = DIFF_W'(adc_q) - dc_removed;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -260,6 +283,8 @@ module abt_conv
     end
 
     `ABT_ASSERT(dc_hold_a, dc_may_change_q || (dc_acc_q == dc_acc_seen_q))
+    `ABT_ASSERT_IMPLY(dc_applied_near_a, dc_slow && !load_seen_q,
+                      (dc_floor <= dc_applied_q + DIFF_W'(1)) && (dc_floor >= dc_applied_q - DIFF_W'(2)))
     `ABT_ASSERT(gain_hold_a, gain_may_change_q || (gain_acc_q == gain_acc_seen_q))
     `ABT_ASSERT_IMPLY(load_a, load_seen_q,
                       (agc_gain_o[p] == load_gain_seen_q) && (dc_offset_o[p] == load_dc_seen_q))

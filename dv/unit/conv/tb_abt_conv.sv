@@ -85,6 +85,7 @@ module tb_abt_conv;
 
   // MODEL STATE, one register per DUT stage
   longint                     m_dc_acc                         [NUM_PAIRS];
+  longint                     m_dc_applied                     [NUM_PAIRS];
   int                         m_adc                            [NUM_PAIRS];
   logic                       m_rail                           [NUM_PAIRS];
   int                         m_rx                             [NUM_PAIRS];
@@ -107,6 +108,8 @@ module tb_abt_conv;
   int                         gain_moves = 0;
   int                         gain_clamps = 0;
   int                         eq_saturations = 0;
+  int                         applied_steps = 0;
+  int                         applied_held = 0;
 
   function automatic void fail(input string msg);
     errors++;
@@ -135,6 +138,7 @@ module tb_abt_conv;
   function automatic void model_reset();
     for (int p = 0; p < NUM_PAIRS; p++) begin
       m_dc_acc[p] = 0;
+      m_dc_applied[p] = 0;
       m_adc[p] = 0;
       m_rail[p] = 1'b0;
       m_rx[p] = 0;
@@ -202,6 +206,7 @@ module tb_abt_conv;
   // MODEL AND CHECKER
   always @(posedge clk) begin
     longint dc_round;
+    longint dc_floor;
     longint diff;
     longint rounded;
     longint magnitude;
@@ -257,7 +262,21 @@ module tb_abt_conv;
         end
         if (timebase.sym_en) begin
           dc_round = floor_div(old_dc + (1 << (DcAccFrac - 1)), longint'(1) <<< DcAccFrac);
-          diff = longint'(m_adc[p]) - dc_round;
+          dc_floor = floor_div(old_dc, longint'(1) <<< DcAccFrac);
+          if (ctl.state == ST_DATA) begin
+            diff = longint'(m_adc[p]) - m_dc_applied[p];
+            applied_held += int'(dc_round != m_dc_applied[p]);
+            if (dc_floor > m_dc_applied[p]) begin
+              m_dc_applied[p]++;
+              applied_steps++;
+            end else if (dc_floor < m_dc_applied[p] - 1) begin
+              m_dc_applied[p]--;
+              applied_steps++;
+            end
+          end else begin
+            diff = longint'(m_adc[p]) - dc_round;
+            m_dc_applied[p] = dc_round;
+          end
           m_rx[p] = int'(clamp(diff, -2048, 2047));
           saturations += int'(diff != m_rx[p]);
           m_clip[p] = m_rail[p];
@@ -440,8 +459,10 @@ module tb_abt_conv;
     $display("cycles checked %0d, clips %0d, rx saturations %0d, eq saturations %0d, loads %0d",
              checks, clips_seen, saturations, eq_saturations, loads_seen);
     $display("gain updates %0d, of which clamped %0d", gain_moves, gain_clamps);
+    $display("removed offset in DATA: %0d steps, %0d symbols away from the rounded estimate",
+             applied_steps, applied_held);
     if (clips_seen == 0 || saturations == 0 || eq_saturations == 0 || loads_seen == 0
-        || gain_moves == 0 || gain_clamps == 0) begin
+        || gain_moves == 0 || gain_clamps == 0 || applied_steps == 0 || applied_held == 0) begin
       fail("coverage hole");
     end
     if (errors == 0) begin
