@@ -31,6 +31,7 @@ package abt_top_tests_pkg;
   localparam int SNAP_PAIR_RECORD = 56;
   localparam int SNAP_FFE_PER_ROW = 12;
   localparam real MODEL_SNR_TOLERANCE_DB = 0.5;  // per-pair slicer SNR against the model
+  localparam real DATA_CANCEL_MARGIN_DB = 1.0;  // DATA cancellation below the end of NEXT
 
   task automatic run(abt_env env, string name);
     link_config_t cfg;
@@ -651,6 +652,7 @@ package abt_top_tests_pkg;
     int                  dfe            [NUM_PAIRS] [THP_TAPS];
     real                 cancel_next    [NUM_PAIRS];
     real                 cancel_data    [NUM_PAIRS];
+    real                 cancel_midway  [NUM_PAIRS];
     real                 model_snr      [        $];
     int                  lags           [NUM_PAIRS];
     int                  deskewed       [NUM_PAIRS];
@@ -680,6 +682,7 @@ package abt_top_tests_pkg;
     watchdog_limit = longint'(arg_int("watchdog", 6_000_000));
     foreach (cancel_next[p]) cancel_next[p] = -999.0;
     foreach (cancel_data[p]) cancel_data[p] = -999.0;
+    foreach (cancel_midway[p]) cancel_midway[p] = -999.0;
 
     // PLANT AND CLOCKS
     if (!env.use_channel(cfg.channel, cfg.rate)) return;
@@ -818,6 +821,8 @@ package abt_top_tests_pkg;
 
     // DATA
     env.symbols(cfg.data_symbols / 2);
+    if (env.frontend.save_window(env.frontend.count - 1100, 1024, 1023))
+      measure_saved(env, "midway through DATA", cancel_midway);
     env.sink.snr_on = 1;
     snr_lines[0] = env.frontend.count - env.frontend.dump_start;
     symbols_with_freeze(env, cfg.data_symbols - cfg.data_symbols / 2, frozen);
@@ -829,6 +834,9 @@ package abt_top_tests_pkg;
     env.symbols(1100);
     if (env.frontend.save_window(ended, 1024, 1023)) measure_saved(env, "in DATA", cancel_data);
     finish_dump(env, fd);
+
+    // The lower of the two DATA figures counts, against the target and against the end of NEXT.
+    foreach (cancel_data[p]) if (cancel_midway[p] < cancel_data[p]) cancel_data[p] = cancel_midway[p];
 
     // RESULTS
     foreach (cancel_next[p]) begin
@@ -856,6 +864,15 @@ package abt_top_tests_pkg;
              p,
              cancel_data[p],
              cfg.min_cancel_db
+             ));
+      end
+      if (cancel_data[p] < cancel_next[p] - DATA_CANCEL_MARGIN_DB) begin
+        fail($sformatf(
+             "pair %0d: cancellation %0.1f dB in DATA, %0.1f dB at the end of NEXT, more than %0.1f dB lower",
+             p,
+             cancel_data[p],
+             cancel_next[p],
+             DATA_CANCEL_MARGIN_DB
              ));
       end
     end
