@@ -132,6 +132,7 @@ module abt_top
   logic signed [FREQ_W-1:0]           freq_load_value;
   logic [NUM_PAIRS-1:0][AGC_W-1:0]    agc_gain;
   logic [NUM_PAIRS-1:0][DC_W-1:0]     dc_offset;
+  logic [NUM_PAIRS-1:0][R_W-1:0]      dc_fine;
   logic                               conv_load;
   logic [NUM_PAIRS-1:0][AGC_W-1:0]    agc_load_gain;
   logic [NUM_PAIRS-1:0][DC_W-1:0]     dc_load_value;
@@ -221,6 +222,7 @@ module abt_top
     .conv_strobe_o   (conv_strobe_o),
     .agc_gain_o      (agc_gain),
     .dc_offset_o     (dc_offset),
+    .dc_fine_o       (dc_fine),
     .load_i          (conv_load),
     .load_agc_gain_i (agc_load_gain),
     .load_dc_i       (dc_load_value)
@@ -320,6 +322,7 @@ module abt_top
     .rx_i            (rx_sample),
     .rx_valid_i      (rx_sample_valid),
     .echo_est_i      (echo_est),
+    .dc_fine_i       (dc_fine),
     .r_o             (cancelled),
     .r_valid_o       (cancelled_valid),
     .slicer_err_i    (slicer_err),

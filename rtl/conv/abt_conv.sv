@@ -26,6 +26,7 @@ module abt_conv
     output logic                                 conv_strobe_o,
     output logic      [NUM_PAIRS-1:0][AGC_W-1:0] agc_gain_o,
     output logic      [NUM_PAIRS-1:0][ DC_W-1:0] dc_offset_o,
+    output logic      [NUM_PAIRS-1:0][  R_W-1:0] dc_fine_o,
     input  logic                                 load_i,
     input  logic      [NUM_PAIRS-1:0][AGC_W-1:0] load_agc_gain_i,
     input  logic      [NUM_PAIRS-1:0][ DC_W-1:0] load_dc_i
@@ -38,6 +39,10 @@ module abt_conv
   localparam int unsigned DC_SHIFT = 12;  // time constant of 4096 symbols
   localparam int unsigned DC_SHIFT_DATA = 16;  // 65536 symbols in DATA
   localparam int unsigned DIFF_W = ADC_W + 2;
+  localparam int unsigned FINE_W = DC_W + 3;
+  localparam logic signed [FINE_W-1:0] DC_FINE_BAND = 16;  // one ADC LSB in s11.4
+  localparam logic signed [R_W-1:0] R_MAX = {1'b0, {(R_W - 1) {1'b1}}};
+  localparam logic signed [R_W-1:0] R_MIN = {1'b1, {(R_W - 1) {1'b0}}};
 
   // AGC FORMATS
   localparam int unsigned AGC_FRAC = 9;  // u3.9
@@ -94,9 +99,10 @@ module abt_conv
     logic signed [  DC_ACC_W-1:0] dc_leak;
     logic signed [  DC_ACC_W-1:0] dc_in;
     logic signed [    DIFF_W-1:0] dc_round;
-    logic signed [    DIFF_W-1:0] dc_floor;
-    logic signed [    DIFF_W-1:0] dc_applied_q;  // offset removed in DATA
-    logic signed [    DIFF_W-1:0] dc_removed;
+    logic signed [    DIFF_W-1:0] dc_applied_q;  // whole-LSB offset removed from rx
+    logic signed [      DC_W-1:0] dc_nearest;
+    logic signed [    FINE_W-1:0] dc_fine;  // estimate less both removed offsets
+    logic signed [       R_W-1:0] dc_fine_q;
     logic signed [    DIFF_W-1:0] diff;
     logic signed [      RX_W-1:0] rx_q;
     logic                         clip_q;
@@ -143,27 +149,40 @@ module abt_conv
 
     // Offset removal and saturation
     assign dc_round = DIFF_W'((dc_acc_q + DC_ACC_W'(1 << (DC_ACC_FRAC - 1))) >>> DC_ACC_FRAC);
-    assign dc_floor = DIFF_W'(dc_acc_q >>> DC_ACC_FRAC);
 
-    // A whole-LSB step of the removed offset lands in r, where the canceller never sees it.
-    // In DATA the removed offset therefore moves only once the estimate has left the band
-    // [O - 1, O + 1) around it, so the estimate's wander of about one LSB causes no step.
+    // A whole-LSB step of the offset removed from rx lands in r, where the canceller never
+    // sees it, and so does the wander of the estimate. In DATA the whole-LSB offset is held
+    // at its value on entry. The canceller sum removes a fine offset from r, which steps by
+    // 1/16 LSB towards the rest of the estimate only while that lies more than one LSB away.
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         dc_applied_q <= '0;
+      end else if (sym_en && !dc_slow) begin
+        dc_applied_q <= dc_round;
+      end
+    end
+
+    assign dc_nearest = DC_W'((dc_acc_q + DC_ACC_W'(1 << (DC_ACC_FRAC - DC_FRAC - 1)))
+                              >>> (DC_ACC_FRAC - DC_FRAC));
+    assign dc_fine = FINE_W'(dc_nearest) - (FINE_W'(dc_applied_q) <<< DC_FRAC)
+        - FINE_W'(dc_fine_q);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        dc_fine_q <= '0;
       end else if (sym_en) begin
         if (!dc_slow) begin
-          dc_applied_q <= dc_round;
-        end else if (dc_floor > dc_applied_q) begin
-          dc_applied_q <= dc_applied_q + DIFF_W'(1);
-        end else if (dc_floor < dc_applied_q - DIFF_W'(1)) begin
-          dc_applied_q <= dc_applied_q - DIFF_W'(1);
+          dc_fine_q <= '0;
+        end else if ((dc_fine > DC_FINE_BAND) && (dc_fine_q != R_MAX)) begin
+          dc_fine_q <= dc_fine_q + R_W'(1);
+        end else if ((dc_fine < -DC_FINE_BAND) && (dc_fine_q != R_MIN)) begin
+          dc_fine_q <= dc_fine_q - R_W'(1);
         end
       end
     end
 
-    assign dc_removed = dc_slow ? dc_applied_q : dc_round;
-    assign diff       = DIFF_W'(adc_q) - dc_removed;
+    assign dc_fine_o[p] = dc_fine_q;
+    assign diff         = DIFF_W'(adc_q) - (dc_slow ? dc_applied_q : dc_round);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -283,8 +302,6 @@ module abt_conv
     end
 
     `ABT_ASSERT(dc_hold_a, dc_may_change_q || (dc_acc_q == dc_acc_seen_q))
-    `ABT_ASSERT_IMPLY(dc_applied_near_a, dc_slow && !load_seen_q,
-                      (dc_floor <= dc_applied_q + DIFF_W'(1)) && (dc_floor >= dc_applied_q - DIFF_W'(2)))
     `ABT_ASSERT(gain_hold_a, gain_may_change_q || (gain_acc_q == gain_acc_seen_q))
     `ABT_ASSERT_IMPLY(load_a, load_seen_q,
                       (agc_gain_o[p] == load_gain_seen_q) && (dc_offset_o[p] == load_dc_seen_q))

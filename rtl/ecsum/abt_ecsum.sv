@@ -16,6 +16,7 @@ module abt_ecsum
     input  logic       [  NUM_PAIRS-1:0][ RX_W-1:0] rx_i,
     input  logic                                    rx_valid_i,
     input  xf_stream_t [  NUM_PAIRS-1:0]            echo_est_i,
+    input  logic       [  NUM_PAIRS-1:0][  R_W-1:0] dc_fine_i,
     output logic       [  NUM_PAIRS-1:0][  R_W-1:0] r_o,
     output logic                                    r_valid_o,
     input  logic       [  NUM_PAIRS-1:0][ERR_W-1:0] slicer_err_i,
@@ -378,7 +379,7 @@ module abt_ecsum
       for (int pair = 0; pair < NUM_PAIRS; pair++) begin
         logic signed [DiffW-1:0] diff;
         diff = (DiffW'(signed'(rx_q[pair*RX_W+:RX_W])) <<< R_FRAC)
-            - DiffW'(signed'(est_scaled_q[pair]));
+            - DiffW'(signed'(est_scaled_q[pair])) - DiffW'(signed'(dc_fine_i[pair]));
         if (diff > DiffW'(RMax)) begin
           r_q[pair] <= RMax;
         end else if (diff < DiffW'(RMin)) begin

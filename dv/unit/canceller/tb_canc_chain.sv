@@ -194,6 +194,7 @@ module tb_canc_chain;
       .rx_i              (rx),
       .rx_valid_i        (rx_valid),
       .echo_est_i        (echo_est),
+      .dc_fine_i         ('0),
       .r_o               (r),
       .r_valid_o         (r_valid),
       .slicer_err_i      (slicer_err),

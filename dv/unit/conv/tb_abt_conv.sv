@@ -36,6 +36,7 @@ module tb_abt_conv;
   logic                                 strobe;
   logic      [NUM_PAIRS-1:0][AGC_W-1:0] gain;
   logic      [NUM_PAIRS-1:0][ DC_W-1:0] dc;
+  logic      [NUM_PAIRS-1:0][  R_W-1:0] dc_fine;
   logic                                 load;
   logic      [NUM_PAIRS-1:0][AGC_W-1:0] load_gain;
   logic      [NUM_PAIRS-1:0][ DC_W-1:0] load_dc;
@@ -60,6 +61,7 @@ module tb_abt_conv;
       .conv_strobe_o  (strobe),
       .agc_gain_o     (gain),
       .dc_offset_o    (dc),
+      .dc_fine_o      (dc_fine),
       .load_i         (load),
       .load_agc_gain_i(load_gain),
       .load_dc_i      (load_dc)
@@ -86,6 +88,7 @@ module tb_abt_conv;
   // MODEL STATE, one register per DUT stage
   longint                     m_dc_acc                         [NUM_PAIRS];
   longint                     m_dc_applied                     [NUM_PAIRS];
+  int                         m_dc_fine                        [NUM_PAIRS];
   int                         m_adc                            [NUM_PAIRS];
   logic                       m_rail                           [NUM_PAIRS];
   int                         m_rx                             [NUM_PAIRS];
@@ -108,7 +111,8 @@ module tb_abt_conv;
   int                         gain_moves = 0;
   int                         gain_clamps = 0;
   int                         eq_saturations = 0;
-  int                         applied_steps = 0;
+  int                         fine_seen = 0;
+  int                         fine_held = 0;
   int                         applied_held = 0;
 
   function automatic void fail(input string msg);
@@ -139,6 +143,7 @@ module tb_abt_conv;
     for (int p = 0; p < NUM_PAIRS; p++) begin
       m_dc_acc[p] = 0;
       m_dc_applied[p] = 0;
+      m_dc_fine[p] = 0;
       m_adc[p] = 0;
       m_rail[p] = 1'b0;
       m_rx[p] = 0;
@@ -206,7 +211,8 @@ module tb_abt_conv;
   // MODEL AND CHECKER
   always @(posedge clk) begin
     longint dc_round;
-    longint dc_floor;
+    longint dc_nearest;
+    longint dc_rest;
     longint diff;
     longint rounded;
     longint magnitude;
@@ -242,6 +248,10 @@ module tb_abt_conv;
         if (longint'($signed(dc[p])) != (m_dc_acc[p] >>> (DcAccFrac - DcFrac))) begin
           fail($sformatf("dc_offset_o pair %0d: %0d", p, $signed(dc[p])));
         end
+        if (int'($signed(dc_fine[p])) != m_dc_fine[p]) begin
+          fail($sformatf(
+               "dc_fine_o pair %0d: %0d, expected %0d", p, $signed(dc_fine[p]), m_dc_fine[p]));
+        end
         if (int'($signed(dac[p])) != m_dac[p]) begin
           fail($sformatf("dac_data_o pair %0d: %0d, expected %0d", p, $signed(dac[p]), m_dac[p]));
         end
@@ -262,20 +272,21 @@ module tb_abt_conv;
         end
         if (timebase.sym_en) begin
           dc_round = floor_div(old_dc + (1 << (DcAccFrac - 1)), longint'(1) <<< DcAccFrac);
-          dc_floor = floor_div(old_dc, longint'(1) <<< DcAccFrac);
+          dc_nearest = floor_div(old_dc + (1 << (DcAccFrac - DcFrac - 1)),
+                                 longint'(1) <<< (DcAccFrac - DcFrac));
           if (ctl.state == ST_DATA) begin
             diff = longint'(m_adc[p]) - m_dc_applied[p];
+            // the fine offset steps by one towards the rest of the estimate outside a band
+            dc_rest = dc_nearest - 16 * m_dc_applied[p] - m_dc_fine[p];
+            if (dc_rest > 16 && m_dc_fine[p] < 32767) m_dc_fine[p]++;
+            else if (dc_rest < -16 && m_dc_fine[p] > -32768) m_dc_fine[p]--;
+            fine_seen += int'(m_dc_fine[p] != 0);
+            fine_held += int'(dc_rest != 0 && dc_rest >= -16 && dc_rest <= 16);
             applied_held += int'(dc_round != m_dc_applied[p]);
-            if (dc_floor > m_dc_applied[p]) begin
-              m_dc_applied[p]++;
-              applied_steps++;
-            end else if (dc_floor < m_dc_applied[p] - 1) begin
-              m_dc_applied[p]--;
-              applied_steps++;
-            end
           end else begin
             diff = longint'(m_adc[p]) - dc_round;
             m_dc_applied[p] = dc_round;
+            m_dc_fine[p] = 0;
           end
           m_rx[p] = int'(clamp(diff, -2048, 2047));
           saturations += int'(diff != m_rx[p]);
@@ -459,10 +470,10 @@ module tb_abt_conv;
     $display("cycles checked %0d, clips %0d, rx saturations %0d, eq saturations %0d, loads %0d",
              checks, clips_seen, saturations, eq_saturations, loads_seen);
     $display("gain updates %0d, of which clamped %0d", gain_moves, gain_clamps);
-    $display("removed offset in DATA: %0d steps, %0d symbols away from the rounded estimate",
-             applied_steps, applied_held);
+    $display("DATA: %0d symbols with a fine offset, %0d held inside the band, %0d with the rounded estimate moved",
+             fine_seen, fine_held, applied_held);
     if (clips_seen == 0 || saturations == 0 || eq_saturations == 0 || loads_seen == 0
-        || gain_moves == 0 || gain_clamps == 0 || applied_steps == 0 || applied_held == 0) begin
+        || gain_moves == 0 || gain_clamps == 0 || fine_seen == 0 || fine_held == 0 || applied_held == 0) begin
       fail("coverage hole");
     end
     if (errors == 0) begin

@@ -11,6 +11,8 @@ module tb_abt_ecsum;
   localparam int unsigned RDue5g = 297;  // r of sample 0, from the unit note
   localparam int unsigned RDue2g5 = 356;
   localparam int unsigned WatchdogCycles = 50_000;
+  localparam int unsigned FineSpan = 16;  // cycles that each DC fine offset is held
+  localparam int unsigned FineSpans = 512;
 
   // CLOCK AND RESET
   logic clk = 1'b0;
@@ -24,6 +26,7 @@ module tb_abt_ecsum;
   logic       [  NUM_PAIRS-1:0][ RX_W-1:0] rx;
   logic                                    rx_valid;
   xf_stream_t [  NUM_PAIRS-1:0]            echo_est;
+  logic       [  NUM_PAIRS-1:0][  R_W-1:0] dc_fine;
   logic       [  NUM_PAIRS-1:0][  R_W-1:0] r;
   logic                                    r_valid;
   logic       [  NUM_PAIRS-1:0][ERR_W-1:0] slicer_err;
@@ -41,6 +44,7 @@ module tb_abt_ecsum;
       .rx_i              (rx),
       .rx_valid_i        (rx_valid),
       .echo_est_i        (echo_est),
+      .dc_fine_i         (dc_fine),
       .r_o               (r),
       .r_valid_o         (r_valid),
       .slicer_err_i      (slicer_err),
@@ -62,6 +66,7 @@ module tb_abt_ecsum;
   int est_exp[Blocks][NUM_PAIRS];
   int est_re[Blocks][NUM_PAIRS][BLOCK_LEN/2];
   int est_im[Blocks][NUM_PAIRS][BLOCK_LEN/2];
+  int fine_val[FineSpans][NUM_PAIRS];
 
   function automatic int bitrev6(int value);
     int out = 0;
@@ -82,13 +87,16 @@ module tb_abt_ecsum;
     return int'((longint'(value) + (longint'(1) <<< (-shift - 1))) >>> (-shift));
   endfunction
 
+  // The fine offset is taken in the cycle that forms r, the one before r leaves.
   function automatic int expected_r(int n, int p, int i);
     int est = 0;
+    int formed;
     if (has_est[n]) begin
       est = (i % 2 == 0) ? est_re[n][p][i/2] : est_im[n][p][i/2];
       est = scale(est, est_exp[n][p]);
     end
-    return sat16(longint'(16) * rx_val[n][p][i] - est);
+    formed = n * block_cycles + (rate_2g5 ? RDue2g5 + 2 * i : RDue5g + i) - 1;
+    return sat16(longint'(16) * rx_val[n][p][i] - est - fine_val[formed/FineSpan][p]);
   endfunction
 
   // DRIVER
@@ -112,6 +120,8 @@ module tb_abt_ecsum;
 
       rx_valid           <= (b < Blocks) && (c % step == 0);
       for (int p = 0; p < NUM_PAIRS; p++) rx[p] <= RX_W'((b < Blocks) ? rx_val[b][p][c/step] : 0);
+
+      for (int p = 0; p < NUM_PAIRS; p++) dc_fine[p] <= R_W'(fine_val[(cycle/FineSpan)%FineSpans][p]);
 
       slicer_err_valid <= (c % step == 0);
       for (int p = 0; p < NUM_PAIRS; p++) slicer_err[p] <= ERR_W'($urandom);
@@ -254,12 +264,21 @@ module tb_abt_ecsum;
       end
     end
 
+    // DC fine offsets, mostly small and sometimes at the extremes
+    for (int k = 0; k < FineSpans; k++) begin
+      for (int p = 0; p < NUM_PAIRS; p++) begin
+        fine_val[k][p] = (k % 7 == 5) ? int'($urandom_range(65535)) - 32768
+                                      : int'($urandom_range(64)) - 32;
+      end
+    end
+
     errors = 0;
     cycle = 0;
     switch_cycle = (Blocks / 2) * block_cycles + (rate_2g5 ? RDue2g5 : RDue5g);
     timebase = '0;
     ctl = '0;
     rx = '0;
+    dc_fine = '0;
     rx_valid = 1'b0;
     echo_est = '0;
     slicer_err = '0;

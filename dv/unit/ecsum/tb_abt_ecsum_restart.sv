@@ -50,6 +50,7 @@ module tb_abt_ecsum_restart;
       .rx_i              (rx),
       .rx_valid_i        (rx_valid),
       .echo_est_i        (echo_est),
+      .dc_fine_i         ('0),
       .r_o               (r),
       .r_valid_o         (r_valid),
       .slicer_err_i      (slicer_err),
