@@ -442,7 +442,12 @@ The link tests pass the programmed gears, AGC target and length, role, the main
 tap of the equalizer package, the exported taps, the captured state and the SNR
 window. They check that the AGC gains of the snapshot equal the ``PAIR_AGC_GAIN``
 registers, and that each pair's slicer SNR, as the testbench measures it, lies
-within 0.5 dB of the model's on either side. ``test_dump_replay.py`` replays a
+within 0.5 dB of the model's on either side. Independently of the model, the
+testbench measures each pair's cancellation as the power of the plant's own
+echo and NEXT over what the cancelled signal leaves of it, in windows of 1,024
+symbols at the end of NEXT, midway through DATA and at its end. A pair fails if
+the lower DATA figure is more than 1.0 dB under its end of NEXT, and, in every
+link test but the deskew and precode skew tests, if any figure is under 50 dB. ``test_dump_replay.py`` replays a
 run of the model in port framing with its state at DATA entry and gets each
 pair's SNR within 0.1 dB of the run itself.
 

@@ -28,17 +28,39 @@ symbols (10 us at 5G) while the offset is acquired and 65,536 symbols in DATA.
 It settles within 1/4 LSB above the true mean. ``dc_offset_o`` is the top 16
 bits of ``A`` (s11.4, rounded down). The receive sample is
 
-``rx = sat12(a - floor(A / 2^18 + 1/2))``
+``rx = sat12(a - O)``
 
-using ``A`` before the update that takes ``a``. With ``dc_adapt`` low the
-estimate is held. A sample at either rail (code -2048 or +2047) sets ``clip_o``
-for that pair, aligned with the ``rx_o`` sample it belongs to.
+with ``O = floor(A / 2^18 + 1/2)`` in every state but DATA, using ``A``
+before the update that takes ``a``. With ``dc_adapt`` low the estimate is
+held. A sample at either rail (code -2048 or +2047) sets ``clip_o`` for that
+pair, aligned with the ``rx_o`` sample it belongs to.
 
-We slow the estimate down in DATA because its wander is not seen by the
-canceller and stays in ``r``. With 4096 symbols on the 10 m channel at 5G, the
+Any change of the offset removed in DATA is not seen by the canceller and
+stays in ``r``. We therefore slow the estimate down in DATA, and remove it in
+two parts there:
+
+* ``O`` is held at its value from the last symbol before DATA.
+* A fine offset ``F`` (``dc_fine_o``, s11.4) is zero outside DATA. In every
+  DATA symbol, with ``N = floor(A / 2^14 + 1/2)`` (the estimate in s11.4) and
+  ``d = N - 16 O - F``, ``F`` steps by +1 if ``d > 16`` and by -1 if
+  ``d < -16``, and it saturates at 16 bits. The canceller sum subtracts ``F``
+  from ``r``.
+
+So ``r`` follows an offset drift in steps of 1/16 LSB, and ignores the wander
+of the estimate while it stays within one LSB of the offset removed.
+
+With a time constant of 4096 symbols in DATA on the 10 m channel at 5G, the
 combined cancellation measured in DATA fell from 47 dB at the end of NEXT to
-39 dB, and the slicer SNR of pairs 0, 2 and 3 fell by 1.6 to 2.1 dB. With the
-estimate held in DATA the cancellation stayed at 47 dB.
+39 dB. With 65,536 symbols the estimate still wanders by about one LSB
+(seen from -0.9 to +0.9 LSB), and rounding it to whole LSBs for ``rx`` stepped
+the removed offset every few blocks. That took ``top_deskew_50ns_s1`` to 45.1
+dB on pair 1 against 51.9 dB at the end of NEXT, and pair 1 of
+``top_link_master_2g5_s1`` from 56.1 to 52.1 dB. Moving ``O`` only when the
+estimate left a one-LSB band still let pair 3 at 2.5G step, to 52.0 dB
+midway through DATA. Removing the estimate in s11.4 without the band left pair
+0 of ``top_model_short_5g_s1`` at 50.9 dB, where the band gives 52.1 dB. The
+scheme above gives the figures of the estimate held in DATA (section
+Verification).
 
 AGC
 ---
@@ -115,6 +137,8 @@ Port                  Dir   Function
 ``conv_strobe_o``     out   equal to ``sym_en``
 ``agc_gain_o``        out   gain in use, u3.9
 ``dc_offset_o``       out   DC estimate, s11.4
+``dc_fine_o``         out   fine offset ``F`` that the canceller sum removes from
+                            ``r``, s11.4
 ``load_i``            in    load of the snapshot state below
 ``load_agc_gain_i``   in    gains to load
 ``load_dc_i``         in    DC offsets to load
@@ -125,7 +149,10 @@ Cost
 
 The unit has four multipliers (16 x 13, one per pair) and about 560
 flip-flops. Synthesis of the unit alone at the slow corner meets 2.5 ns, with
-the gain product from ``r_i`` as the longest path.
+the gain product from ``r_i`` as the longest path. The held offset and the
+fine offset of DATA add about 120 flip-flops and a one-cycle loop of a
+19-bit three-input add, a compare and a 16-bit increment per pair. The unit
+has not been synthesized again since.
 
 Verification
 ------------
@@ -139,4 +166,27 @@ gain must not move), rail samples, saturation of ``rx`` and ``eq``, gaps in
 ``r_valid_i``, fast gain steps that reach the clamps, random loads, silence and
 reset in mid-traffic. Seeds 1 and 2 pass, and six one-line faults in the
 freeze, rounding, rail, error sign, silence and DC enable logic were each
-caught. A DATA time constant of 2^14 symbols was caught as well.
+caught. A DATA time constant of 2^14 symbols was caught as well. The model
+holds ``O`` and steps ``F`` in DATA as above, and the bench fails unless some
+DATA symbols have a nonzero ``F``, some hold ``F`` inside the band, and some
+have ``O`` apart from the rounded estimate.
+
+The link tests measure the cancellation against the plant's own echo and NEXT
+at the end of NEXT and in DATA (reference model note, section Feeding the model
+from the testbench). With the DC removal above, the lower of the two DATA figures per pair
+was, in the simulator:
+
+============================== ========================= =========================
+Test                           End of NEXT (dB)          DATA, lower figure (dB)
+============================== ========================= =========================
+``top_deskew_50ns_s1``         51.6, 51.9, 51.3, 52.5    52.2, 52.7, 52.1, 52.9
+``top_model_short_5g_s1``      51.6, 51.9, 51.3, 52.5    52.1, 52.9, 51.7, 52.7
+``top_link_master_short_s2``   50.5, 52.0, 52.0, 51.9    51.5, 53.4, 52.1, 52.8
+``top_link_master_2g5_s1``     55.9, 56.1, 55.9, 55.3    56.2, 55.5, 56.1, 55.0
+============================== ========================= =========================
+
+On copies of the earlier RTL with the DC estimate held in DATA,
+``top_deskew_50ns_s1`` gave 52.2, 52.7, 52.1 and 52.9 dB at the end of DATA
+and ``top_link_master_2g5_s1`` 56.2, 55.8, 56.0 and 54.9 dB as its lower
+figure. Pair 3 at 2.5G therefore stays 0.3 to 0.4 dB under its end of NEXT
+with or without the DC path.

@@ -402,6 +402,12 @@ are valid about nine blocks later at 5G.
 Between refreshes the remaining phase of a bin stays below 90 degrees as long
 as the FFE's phase in that bin moves by less than 45 degrees.
 
+In the link the slicer error is far larger than the training error was, so the
+tracking step sets the gradient noise in DATA. With ``SHIFT_TRACK`` at 18 the
+10 m link in DATA measured the same cancellation with and without the
+canceller updates, and shifts of 12 and 10 lost 8 to 24 dB to gradient noise
+(known issue data_tracking_step).
+
 Reset and restart
 -----------------
 

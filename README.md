@@ -71,8 +71,8 @@ Failing tests that are accepted for now are listed in
 | worst setup slack, 400 MHz, slow corner | no negative slack | 184.2 ps, met | `make synth` |
 | combined echo and NEXT cancellation, 100 m, 5G, end of NEXT | at least 50 dB | 52.0 to 53.4 dB per pair | `make test` (`top_link_master_5g_s1`) |
 | combined echo and NEXT cancellation, 100 m, 2.5G, end of NEXT | at least 50 dB | 54.7 to 56.4 dB per pair | `make test` (`top_link_master_2g5_s1`) |
-| combined echo and NEXT cancellation in DATA, 10 m, 5G | at least 50 dB | 52.2 to 53.4 dB per pair | `make test` (`top_deskew_50ns_s1`) |
-| combined echo and NEXT cancellation in DATA, 100 m | at least 50 dB | 52.9 to 57.1 dB per pair at 2.5G, with one symbol error; not measured at 5G, where the link does not leave EQ | `make test` (`top_link_master_2g5_s1`) |
+| combined echo and NEXT cancellation in DATA, 10 m, 5G | at least 50 dB | 52.1 to 52.9 dB per pair, the lower of two windows | `make test` (`top_deskew_50ns_s1`) |
+| combined echo and NEXT cancellation in DATA, 100 m | at least 50 dB | 55.0 to 56.2 dB per pair at 2.5G, the lower of two windows, with five symbol errors on pair 1; not measured at 5G, where the link does not leave EQ | `make test` (`top_link_master_2g5_s1`) |
 | slicer SNR against the double-precision model | within 0.5 dB | not measured, no link test compares with the model yet | `make test` |
 | fast retrain to data mode at 5G | 1,536 cycles | 1,217 cycles (full restore), 447 (request after a capture boundary) | `make test` (`top_retrain_capture_before_s1`, `_after_s3`) |
 | MSE after fast retrain, within 4,096 symbols | within 1 dB | not measured | `make test` |
