@@ -836,7 +836,9 @@ package abt_top_tests_pkg;
     finish_dump(env, fd);
 
     // The lower of the two DATA figures counts, against the target and against the end of NEXT.
-    foreach (cancel_data[p]) if (cancel_midway[p] < cancel_data[p]) cancel_data[p] = cancel_midway[p];
+    foreach (cancel_data[p]) begin
+      if (cancel_midway[p] < cancel_data[p]) cancel_data[p] = cancel_midway[p];
+    end
 
     // RESULTS
     foreach (cancel_next[p]) begin

@@ -164,8 +164,7 @@ module abt_conv
 
     assign dc_nearest = DC_W'((dc_acc_q + DC_ACC_W'(1 << (DC_ACC_FRAC - DC_FRAC - 1)))
                               >>> (DC_ACC_FRAC - DC_FRAC));
-    assign dc_fine = FINE_W'(dc_nearest) - (FINE_W'(dc_applied_q) <<< DC_FRAC)
-        - FINE_W'(dc_fine_q);
+    assign dc_fine = FINE_W'(dc_nearest) - (FINE_W'(dc_applied_q) <<< DC_FRAC) - FINE_W'(dc_fine_q);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin

@@ -470,8 +470,9 @@ module tb_abt_conv;
     $display("cycles checked %0d, clips %0d, rx saturations %0d, eq saturations %0d, loads %0d",
              checks, clips_seen, saturations, eq_saturations, loads_seen);
     $display("gain updates %0d, of which clamped %0d", gain_moves, gain_clamps);
-    $display("DATA: %0d symbols with a fine offset, %0d held inside the band, %0d with the rounded estimate moved",
-             fine_seen, fine_held, applied_held);
+    $display(
+        "DATA: %0d symbols with a fine offset, %0d held inside the band, %0d with the rounded estimate moved",
+        fine_seen, fine_held, applied_held);
     if (clips_seen == 0 || saturations == 0 || eq_saturations == 0 || loads_seen == 0
         || gain_moves == 0 || gain_clamps == 0 || fine_seen == 0 || fine_held == 0 || applied_held == 0) begin
       fail("coverage hole");

@@ -121,7 +121,9 @@ module tb_abt_ecsum;
       rx_valid           <= (b < Blocks) && (c % step == 0);
       for (int p = 0; p < NUM_PAIRS; p++) rx[p] <= RX_W'((b < Blocks) ? rx_val[b][p][c/step] : 0);
 
-      for (int p = 0; p < NUM_PAIRS; p++) dc_fine[p] <= R_W'(fine_val[(cycle/FineSpan)%FineSpans][p]);
+      for (int p = 0; p < NUM_PAIRS; p++) begin
+        dc_fine[p] <= R_W'(fine_val[(cycle/FineSpan)%FineSpans][p]);
+      end
 
       slicer_err_valid <= (c % step == 0);
       for (int p = 0; p < NUM_PAIRS; p++) slicer_err[p] <= ERR_W'($urandom);
@@ -267,8 +269,8 @@ module tb_abt_ecsum;
     // DC fine offsets, mostly small and sometimes at the extremes
     for (int k = 0; k < FineSpans; k++) begin
       for (int p = 0; p < NUM_PAIRS; p++) begin
-        fine_val[k][p] = (k % 7 == 5) ? int'($urandom_range(65535)) - 32768
-                                      : int'($urandom_range(64)) - 32;
+        fine_val[k][p] = (k % 7 == 5) ? int'($urandom_range(65535)) - 32768 :
+            int'($urandom_range(64)) - 32;
       end
     end
 
