@@ -35,7 +35,7 @@ adc_offset                    The ADC model has no offset, so no top-level test 
 data_tracking_gain            In DATA the canceller adapts each bin at the tracking step times the FFE's gain in that bin, so bins where that gain is small track slowly and a bin with zero gain not at all. With taps -0.6, 1, -0.6 and step shift 3 the bins below the zero crossing rose only from 19.6 to 29.2 dB in 1,000 blocks (canceller_chain_data_dc_5g_s5). The 100 m link in DATA has not been measured with the rotation, because the 5G link does not reach DATA.
 data_tracking_step            With the reset value of SHIFT_TRACK (18) the canceller tracking in DATA changes nothing that the link tests measure. On copies of the RTL, stopping the canceller updates in DATA moved the DATA cancellation of top_deskew_50ns_s1 by at most 0.3 dB. Written through the gear registers, a tracking shift of 12 took that test from 51.4 to 52.3 dB at the end of NEXT to 39.6 to 45.1 dB in DATA, and 10 to 27.2 to 35.2 dB, as the gradient noise of the slicer error would. At shift 12 a slicer error taken one symbol late gave within 0.9 dB of the same figures, so these runs cannot show that the slicer error is aligned to its block.
 capture_length                Capture takes one partition per block through one capture stream, so a full 5G capture lasts about 58 blocks instead of the planned 28, with every loop frozen for that time. A second capture stream needs a port between the update and the transform unit.
-top_model_short_5g_s1         Passes under the simulator. Under Verilator, which draws other noise, pair 1 of the 10 m link at 5G ends at 30.0 dB (the model gives 30.2 dB on the same samples) and makes 7 symbol errors in DATA, the pair limit of top_link_master_short_s2.
+top_model_short_5g_s1         Passes under the simulator. Under Verilator, which draws other noise, pair 1 of the 10 m link at 5G ends at 32.3 dB slicer SNR (the model gives 32.25 dB on the same samples) and makes one symbol error in DATA, 747 symbols after the partner's first precoded symbol (code 15 for 0, at the edge of the modulo). Its cancellation in DATA is 51.9 to 52.4 dB per pair against 50.9 to 52.7 dB at the end of NEXT. This entry gave 30.0 dB and 7 symbol errors before the DC change of the converter interface, and that RTL was not run again under Verilator.
 agc_gear                      The AGC adapts only in its first gear (2^-6), because LIMIT.AGC_BLOCKS (32) equals the first gear's length of GEAR_AGC, so its final gain is one sample of a noisy loop. Replaying top_link_master_2g5_s1, the model's gain over TIMING has a standard deviation of 53 to 84 codes around 435 to 463, and the block ended at 311, 292, 253 and 502. A slave's pair A, whose main tap is pinned, takes that error into its main cursor.
 mse_jump_freeze               With the reset value of MSE_THRESH.JUMP the MSE jump freeze holds the pairs of the 100 m link at 2.5G for 0.34, 0.50, 0.40 and 0.11 of the SNR window of top_link_master_2g5_s1 (STATUS.FREEZE sampled once a block, the model gives 0.36 to 0.53), and for up to 0.65 under Verilator. The short-term MSE of DATA jumps by more than the margin in bursts of large slicer errors. A pair frozen that often is not reproduced within 0.5 dB by the model: pair 1 of the 2.5G link under Verilator is 0.83 dB above it.
 dfe_self_lock                 In the model's decision-directed training on the 100 m channel at 5G with the main tap at 14 and seed 1, pair 2 ended EQ with every FFE tap at zero and a DFE that reproduces its own decisions, at -58 dB MSE (-96 dB with the first gear held through EQ). Such a pair passes the EQ exit check while it ignores the partner. Seen in two of thirteen runs on that channel (main taps 10, 12 and 14, seeds 1 to 4).
