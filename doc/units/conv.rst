@@ -185,6 +185,12 @@ Test                           End of NEXT (dB)          DATA, lower figure (dB)
 ``top_link_master_2g5_s1``     55.9, 56.1, 55.9, 55.3    56.2, 55.5, 56.1, 55.0
 ============================== ========================= =========================
 
+Under Verilator (built by ``make coverage``), which draws other noise,
+``top_deskew_50ns_s1`` gave 52.4, 52.7, 52.1 and 52.7 dB against 50.9, 51.5,
+51.7 and 52.7 dB at the end of NEXT, ``top_model_short_5g_s1`` 51.9, 52.4, 52.1
+and 52.4 dB, and ``top_link_master_2g5_s1`` 56.4, 53.4, 56.3 and 55.0 dB against
+56.1, 53.1, 55.9 and 55.4 dB. ``conv_s1`` and ``conv_s2`` pass there too.
+
 On copies of the earlier RTL with the DC estimate held in DATA,
 ``top_deskew_50ns_s1`` gave 52.2, 52.7, 52.1 and 52.9 dB at the end of DATA
 and ``top_link_master_2g5_s1`` 56.2, 55.8, 56.0 and 54.9 dB as its lower
