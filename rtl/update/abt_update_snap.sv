@@ -73,26 +73,31 @@ module abt_update_snap
   // round(data * 2^(exp - CON_EXP_BIAS + COEF_FRAC)), half up, saturated to the coefficient
   function automatic logic signed [COEF_W-1:0] res_scale(logic signed [XF_W-1:0] data,
                                                          logic signed [XF_EXP_W-1:0] exponent);
-    localparam int unsigned WideW = 2 * XF_W + 2;
-    logic signed [WideW-1:0] wide;
-    logic signed [   XF_W:0] narrow;
-    int signed               shift;
-    shift = XF_W + CON_EXP_BIAS - int'(COEF_FRAC) - int'(exponent);
-    // Only a shift past the data LSB rounds. It rounds half up with an increment between two
-    // shifts of the data word, which is shorter than a wide add of the half LSB.
-    if (shift > int'(XF_W)) begin
-      narrow = (((XF_W + 1)'(data) >>> (shift - int'(XF_W) - 1)) + (XF_W + 1)'(1)) >>> 1;
-      wide   = WideW'(narrow);
-    end else begin
-      wide = (WideW'(data) <<< XF_W) >>> shift;
+    logic signed [XF_W:0] narrow;
+    logic                 over;
+    int signed            left;
+    left = int'(exponent) + int'(COEF_FRAC) - CON_EXP_BIAS;
+
+    // Only a right shift rounds. It rounds half up with an increment between two shifts of the
+    // data word, which is shorter than a wide add of the half LSB, and it never saturates.
+    if (left < 0) begin
+      narrow = (((XF_W + 1)'(data) >>> (-left - 1)) + (XF_W + 1)'(1)) >>> 1;
+      return COEF_W'(narrow);
     end
-    if (wide > WideW'((1 <<< (COEF_W - 1)) - 1)) begin
-      return COEF_W'((1 <<< (COEF_W - 1)) - 1);
+
+    // A left shift saturates when a data bit that differs from the sign would reach the sign
+    // bit of the coefficient. That test reads the data, not the shifted word, so it runs
+    // beside the shifter.
+    over = 1'b0;
+    for (int bit_index = 0; bit_index < XF_W - 1; bit_index++) begin
+      if ((bit_index + left >= int'(COEF_W) - 1) && (data[bit_index] != data[XF_W-1])) begin
+        over = 1'b1;
+      end
     end
-    if (wide < -WideW'(1 <<< (COEF_W - 1))) begin
-      return COEF_W'(1 <<< (COEF_W - 1));
+    if (over) begin
+      return data[XF_W-1] ? COEF_W'(1 <<< (COEF_W - 1)) : COEF_W'((1 <<< (COEF_W - 1)) - 1);
     end
-    return COEF_W'(wide);
+    return COEF_W'(data) <<< left;
   endfunction
 
   // CAPTURE JOBS OF THE SWEEP
