@@ -185,6 +185,7 @@ module abt_top
     .thp_armed_i     (thp_armed),
     .thp_precoding_i (thp_precoding),
     .pcs_rx_precode_i(pcs_rx_precode_i),
+    .pcs_rx_strobe_i (pcs_rx_strobe_o),
     .pcs_retrain_i   (pcs_retrain_i),
     .snap_busy_i     (snap_busy),
     .snap_valid_i    (snap_valid),

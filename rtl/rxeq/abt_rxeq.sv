@@ -86,13 +86,15 @@ module abt_rxeq
   // The announcement on strobe j names strobe j + PRECODE_LEAD. Pair p
   // decides that symbol PRECODE_LEAD - deskew delay - pipeline lead advances
   // after the strobe, counting only advances after the announcing cycle.
+  // Only the first announcement on a strobe in EXCHANGE is taken, as in the
+  // sequencer.
   logic [CountW-1:0] lead;
   logic announce;
   logic [NUM_PAIRS-1:0] armed_q;
   logic [NUM_PAIRS-1:0][CountW-1:0] count_q;
   logic [NUM_PAIRS-1:0] fire;
 
-  assign announce = rx_precode_i && rx_strobe_i;
+  assign announce = rx_precode_i && rx_strobe_i && (ctl_i.state == ST_EXCHANGE);
   assign lead = CountW'(PRECODE_LEAD - (STAGE_OUT - STAGE_DEC))
       - ((timebase_i.rate == RATE_5G) ? CountW'(STROBE_LAG) : CountW'(STROBE_LAG / 2));
 
@@ -103,9 +105,9 @@ module abt_rxeq
       if (!rst_ni) begin
         armed_q[p] <= 1'b0;
         count_q[p] <= '0;
-      end else if (train_state && !announce) begin
+      end else if (train_state) begin
         armed_q[p] <= 1'b0;
-      end else if (announce) begin
+      end else if (announce && !armed_q[p] && !modulo_active_o[p]) begin
         armed_q[p] <= 1'b1;
         count_q[p] <= lead - CountW'(delay_q[p]);
       end else if (adv && armed_q[p]) begin

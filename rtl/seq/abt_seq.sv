@@ -15,6 +15,7 @@ module abt_seq
     input  logic                                  thp_armed_i,
     input  logic                                  thp_precoding_i,
     input  logic                                  pcs_rx_precode_i,
+    input  logic                                  pcs_rx_strobe_i,
     input  logic                                  pcs_retrain_i,
     input  logic                                  snap_busy_i,
     input  logic                                  snap_valid_i,
@@ -78,6 +79,7 @@ module abt_seq
   logic                       armed_seen_q;
   logic                       precoding_seen_q;
   logic                       rx_marker_q;
+  logic                       rx_announce;
   logic                       start_seen;
   logic                       stop_now;
   logic                       proceed_seen;
@@ -172,6 +174,7 @@ module abt_seq
   assign refuse_seen  = refuse_q || snap_refuse_i;
   assign committed    = armed_seen_q && !thp_armed_i;
   assign rx_lead_done = rx_marker_q && (rx_lead_q == '0);
+  assign rx_announce  = pcs_rx_precode_i && pcs_rx_strobe_i && (state_q == ST_EXCHANGE);
 
   // A stop takes two cycles, so that the snapshot store has dropped its
   // restore streams before the state leaves RESTORE. Both cycles clear the
@@ -213,6 +216,8 @@ module abt_seq
 
   // Precode markers. The RX announcement leads the partner's first precoded
   // symbol by PRECODE_LEAD symbols, so DATA waits until that symbol is due.
+  // Only the first announcement on an RX strobe in EXCHANGE is taken, as in
+  // the equalizer, so that both switch on the same one.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       armed_seen_q     <= 1'b0;
@@ -231,7 +236,7 @@ module abt_seq
       if (thp_precoding_i) begin
         precoding_seen_q <= 1'b1;
       end
-      if (pcs_rx_precode_i && !rx_marker_q) begin
+      if (rx_announce && !rx_marker_q) begin
         rx_marker_q <= 1'b1;
         rx_lead_q   <= LeadW'(PRECODE_LEAD);
       end else if (rx_marker_q && timebase.sym_en && (rx_lead_q != '0)) begin

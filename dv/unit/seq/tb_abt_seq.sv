@@ -20,7 +20,7 @@ module tb_abt_seq;
   cmd_t                 cmd;
   logic [NUM_PAIRS-1:0] clip;
   logic [NUM_PAIRS-1:0][MSE_W-1:0] mse, mse_lt, mse_ref;
-  logic freq_lock, thp_armed, thp_precoding, rx_precode, pcs_retrain;
+  logic freq_lock, thp_armed, thp_precoding, rx_precode, rx_strobe, pcs_retrain;
   logic snap_busy, snap_valid, snap_done, snap_pass, snap_refuse;
   logic snap_capture, snap_restore, snap_abort;
   timebase_t                timebase;
@@ -40,6 +40,7 @@ module tb_abt_seq;
       .thp_armed_i     (thp_armed),
       .thp_precoding_i (thp_precoding),
       .pcs_rx_precode_i(rx_precode),
+      .pcs_rx_strobe_i (rx_strobe),
       .pcs_retrain_i   (pcs_retrain),
       .snap_busy_i     (snap_busy),
       .snap_valid_i    (snap_valid),
@@ -55,6 +56,10 @@ module tb_abt_seq;
       .irq_event_o     (irq),
       .link_state_o    (state)
   );
+
+  // The deskewed RX strobe runs at 2.5G in the phase opposite to the symbol
+  // enable, so an announcement is taken on the strobe and not on sym_en.
+  assign rx_strobe = (timebase.rate == RATE_5G) || timebase.cycle[0];
 
   always @(posedge clk) begin
     cycles++;
@@ -315,6 +320,14 @@ module tb_abt_seq;
     rx_precode  = 1'b0;
   endtask
 
+  // One-cycle RX announcement, on an RX strobe or between two
+  task automatic announce(bit on_strobe);
+    do @(negedge clk); while (rx_strobe != on_strobe);
+    rx_precode = 1'b1;
+    @(negedge clk);
+    rx_precode = 1'b0;
+  endtask
+
   task automatic wait_state(seq_state_e target, int max_blocks, string what);
     int waited = 0;
     int limit = max_blocks * 128 + 2;
@@ -386,6 +399,7 @@ module tb_abt_seq;
     end
     wait_state(ST_TIMING, 40, "NEXT schedule or proceed");
     wait_state(ST_EQ, 40, "timing");
+    announce(1'b1);
     expect_stay(ST_EQ, 2, "MSE above threshold");
     mse = {NUM_PAIRS{16'd200}};
     mse_lt = {NUM_PAIRS{16'd200}};
@@ -399,8 +413,21 @@ module tb_abt_seq;
     thp_armed     = 1'b0;
     thp_precoding = 1'b1;
     expect_stay(ST_EXCHANGE, 1, "no RX announcement");
-    pulse("rx");
+
+    // An announcement in EQ or off the strobe is ignored, so the markers wait
+    // for the one on the strobe and a later one does not move DATA.
+    if (rate == RATE_2G5) begin
+      announce(1'b0);
+    end
+    expect_stay(ST_EXCHANGE, PRECODE_LEAD / 64 + 2, "announcement in EQ or off the strobe");
+    announce(1'b1);
     blocks = cycles;
+    fork
+      begin
+        repeat (300) @(negedge clk);
+        announce(1'b1);
+      end
+    join_none
     wait_state(ST_DATA, PRECODE_LEAD / 64 + 3, "precode markers");
     check(cycles - blocks >= PRECODE_LEAD * ((rate == RATE_5G) ? 1 : 2), $sformatf(
           "DATA %0d cycles after the RX announcement", cycles - blocks));
