@@ -198,12 +198,14 @@ also runs in simulation (``capture_crc_a``) and passes there.
 Findings
 --------
 
-* The capture engine writes a result for any lane that its tag names, active or
-  not, and it does not check the tag's epoch. It relies on the transform unit
-  returning only the jobs of the running capture. A result in flight when a
-  capture is aborted would be collected by a capture started before it arrives.
-  The unit asserts the first rule (``capture_only_active``) in simulation, and
-  the capture proof assumes both.
+* The capture engine took a result for any lane that its tag named and did
+  not check the tag's epoch, so a result in flight when a capture was aborted
+  would have been collected by a capture started before it arrived. It now
+  takes only results whose lane and epoch belong to a job of the running
+  capture (snapshot store note). The capture proof still assumes results of
+  issued jobs only, so the stale case is checked in simulation only
+  (``snap_*`` tests), and the unit asserts that a taken result names an active
+  lane (``capture_only_active``).
 * The verify engine reads partition 0 of every pair even when no echo
   partition is active. An echo partition count of 0 or above 8 is outside the
   documented range, and the registers should keep it there.

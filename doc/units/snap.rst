@@ -135,9 +135,16 @@ and the join would come too early. The steps are:
    from the join on, a second one (``capture_fft = 1``, ``pair_fft``,
    ``part_fft``) for the constraint FFT path. The join is the sixth job block
    at 5G and the third at 2.5G (below).
-#. Each capture IFFT result on ``cap_i`` (``tag.kind = XF_CAP_IFFT``) is
-   written as the record named by its tag. A result must not arrive before the
-   pair records are written, which the path latency gives at both rates.
+#. Each capture IFFT result on ``cap_i`` (``tag.kind = XF_CAP_IFFT``) of a
+   job of the running capture is written as the record named by its tag. A
+   result counts as one of those when its lane is at or below the last lane
+   issued and its tag epoch lies between the boundary block and the current
+   block (the 4-bit difference to ``timebase_i.epoch`` at most the blocks
+   since the boundary). Jobs go out in lane order and carry the epoch of the
+   block that holds them, so a result left over from an aborted capture fails
+   one of the two and is dropped. The rule assumes that a result arrives
+   within 15 blocks of its job. Such a result must not arrive before the pair
+   records are written, which the path latency gives at both rates.
    Points with ``idx`` 0 to 31 carry taps ``2*idx`` (``re``) and
    ``2*idx + 1`` (``im``). Each 16-bit word is
    rounded half up to 12 bits and saturated, ``(x + 8) >> 4``, and the record
@@ -274,7 +281,8 @@ Abort
 -----
 
 ``abort_i`` stops any engine at once. An aborted capture leaves ``valid_o`` low
-and the mark cleared. An aborted restore gives no verdict and loads nothing
+and the mark cleared, and a point that arrives in the cycle of the abort is
+dropped. An aborted restore gives no verdict and loads nothing
 directly, but canceller coefficients already merged stay in the coefficient RAM.
 ``capture_i`` or ``restore_i`` together with ``abort_i`` starts nothing.
 
@@ -334,7 +342,13 @@ runs:
   interleaved in bit-reversed order, and checks that every active lane got one
   job and that the number of blocks with two jobs follows the join,
 * capture with abort in one cycle, abort in mid-capture and mid-restore, and
-  the valid mark written through the window.
+  the valid mark written through the window,
+* a capture aborted in its seventh job block at 5G (fourth at 2.5G) after the
+  job of that block was taken, and a new capture of other taps at the next
+  block start while the results of the aborted one still arrive. The bench
+  keeps each result's data from its launch, so a stale result would show as a
+  wrong record. The new set is read back against the expected records and
+  restored.
 
 The test list runs it at 5G and 2.5G with random and full partition sets
 (``snap_*``). All four pass. The bench also builds and passes under Verilator.

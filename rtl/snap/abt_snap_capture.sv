@@ -120,6 +120,13 @@ module abt_snap_capture
   logic                                        all_received;
   logic                                        unused_marks;
 
+  // RESULT MATCH
+  logic       [ TAG_EPOCH_W-1:0]               blocks_q;  // since the boundary, saturating
+  logic       [        ID_W-1:0]               issued_last_q;  // highest lane issued
+  logic       [ TAG_EPOCH_W-1:0]               result_age;
+  logic       [        ID_W-1:0]               result_lane;
+  logic                                        result_match;
+
   // ACTIVE SET
 
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_active
@@ -182,6 +189,16 @@ module abt_snap_capture
     end
   end
 
+  // RESULT MATCH
+
+  // A result is taken only for a job of this capture. Jobs go out in lane order, and each
+  // carries the epoch of the block that holds it, so a result left over from an aborted
+  // capture names a block before this boundary or a lane not issued yet.
+  assign result_lane  = lane_of(cap_i.tag.pair, cap_i.tag.part);
+  assign result_age   = TAG_EPOCH_W'(epoch_i) - cap_i.tag.epoch;
+  assign result_match = cap_i.valid && (cap_i.tag.kind == XF_CAP_IFFT) &&
+      (result_age <= blocks_q) && (result_lane <= issued_last_q);
+
   // CANCELLER RECORDS
 
   // Tap conversion: 16-bit transform word to 12 bits, rounded and saturated
@@ -204,10 +221,10 @@ module abt_snap_capture
       point_taps_q  <= '0;
       point_exp_q   <= '0;
     end else begin
-      point_valid_q <= (state_q == CapCancel) && cap_i.valid && (cap_i.tag.kind == XF_CAP_IFFT) &&
+      point_valid_q <= (state_q == CapCancel) && !abort_i && result_match &&
           (cap_i.idx < PointIdxW'(TAPS_PER_PART / 2));
       point_idx_q <= cap_i.idx;
-      point_lane_q <= lane_of(cap_i.tag.pair, cap_i.tag.part);
+      point_lane_q <= result_lane;
       point_taps_q <= {to_tap(cap_i.data.im), to_tap(cap_i.data.re)};
       point_exp_q <= XF_EXP_W'(cap_i.exp + XF_EXP_W'(4));
     end
@@ -515,18 +532,25 @@ module abt_snap_capture
       job_q       <= '0;
       job_pair_q  <= '0;
       job_part_q  <= '0;
-      jobs_left_q <= 1'b0;
-      tail_q      <= '0;
-      join_q      <= '0;
+      jobs_left_q   <= 1'b0;
+      tail_q        <= '0;
+      join_q        <= '0;
+      blocks_q      <= '0;
+      issued_last_q <= '0;
     end else if (abort_i || (state_q == CapIdle)) begin
-      job_q       <= '0;
-      job_pair_q  <= '0;
-      job_part_q  <= '0;
-      jobs_left_q <= 1'b1;
-      tail_q      <= '0;
-      join_q      <= '0;
+      job_q         <= '0;
+      job_pair_q    <= '0;
+      job_part_q    <= '0;
+      jobs_left_q   <= 1'b1;
+      tail_q        <= '0;
+      join_q        <= '0;
+      blocks_q      <= '0;
+      issued_last_q <= '0;
     end else if (job_issue) begin
       job_q <= '0;
+      if (block_last_i && (blocks_q != '1)) begin
+        blocks_q <= blocks_q + 1'b1;
+      end
       if (jobs_left_q) begin
         job_q.capture <= 1'b1;
         job_q.pair    <= job_pair_q;
@@ -539,10 +563,12 @@ module abt_snap_capture
           job_pair_q        <= third_lane.pair;
           job_part_q        <= third_lane.part;
           jobs_left_q       <= !third_lane.last;
+          issued_last_q     <= lane_of(second_lane.pair, second_lane.part);
         end else begin
-          job_pair_q  <= second_lane.pair;
-          job_part_q  <= second_lane.part;
-          jobs_left_q <= !second_lane.last;
+          job_pair_q    <= second_lane.pair;
+          job_part_q    <= second_lane.part;
+          jobs_left_q   <= !second_lane.last;
+          issued_last_q <= lane_of(job_pair_q, job_part_q);
         end
         if (join_q != join_blocks) begin
           join_q <= join_q + 1'b1;
@@ -573,7 +599,7 @@ module abt_snap_capture
                     (state_q == CapCancel) && cap_i.valid && (cap_i.tag.kind == XF_CAP_IFFT),
                     $signed(cap_i.exp) <= $signed(XF_EXP_W'(11)))
   `ABT_ASSERT_IMPLY(capture_only_active, point_valid_q, active_mask[point_lane_q])
-  `ABT_ASSERT_IMPLY(records_after_pair_records, cap_i.valid && (cap_i.tag.kind == XF_CAP_IFFT),
+  `ABT_ASSERT_IMPLY(records_after_pair_records, result_match,
                     !(state_q inside {CapClear, CapSettle, CapPairCrc, CapPairWrite}))
   `ABT_ASSERT_IMPLY(no_write_in_idle, state_q == CapIdle, !ram_we_o)
 

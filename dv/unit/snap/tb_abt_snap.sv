@@ -313,18 +313,38 @@ module tb_abt_snap;
 
   // Answers each capture job as the transform unit does, one block after the job: from cycle 20
   // the first job's 32 kept points leave in bit-reversed order in every second cycle, and the
-  // second job's 7 cycles later, so the two records arrive interleaved.
+  // second job's 7 cycles later, so the two records arrive interleaved. A result keeps the data
+  // of its launch and still leaves after an abort. Only jobs taken in the current generation
+  // of the test are counted.
   localparam int SecondOffset = 7;
   int cap_re[Lanes][64];
   int cap_im[Lanes][64];
   int cap_exp[Lanes];
   int cap_jobs[Lanes];
   int cap_pairs;
+  int cap_generation = 0;
+  int cap_prev_generation = 0;
   bit cap_running[2] = '{1'b0, 1'b0};
   int cap_pos[2];
   int cap_lane[2];
   int cap_epoch[2];
+  int cap_data_re[2][64];
+  int cap_data_im[2][64];
+  int cap_data_exp[2];
   snap_job_t cap_prev = '0;
+
+  function automatic void launch(int stream, int lane, int epoch);
+    if (cap_prev_generation == cap_generation) cap_jobs[lane]++;
+    cap_running[stream]  = 1'b1;
+    cap_pos[stream]      = 0;
+    cap_lane[stream]     = lane;
+    cap_epoch[stream]    = epoch;
+    cap_data_exp[stream] = cap_exp[lane];
+    for (int point = 0; point < 64; point++) begin
+      cap_data_re[stream][point] = cap_re[lane][point];
+      cap_data_im[stream][point] = cap_im[lane][point];
+    end
+  endfunction
 
   function automatic int bitrev5(int value);
     int result = 0;
@@ -338,21 +358,16 @@ module tb_abt_snap;
       cap_running = '{1'b0, 1'b0};
     end else begin
       if (timebase.cycle == 7'd20 && cap_prev.capture) begin
-        cap_jobs[cap_prev.pair*14+cap_prev.part]++;
-        cap_running[0] = 1'b1;
-        cap_pos[0]     = 0;
-        cap_lane[0]    = cap_prev.pair * 14 + cap_prev.part;
-        cap_epoch[0]   = cap_prev.epoch;
+        launch(0, cap_prev.pair * 14 + cap_prev.part, cap_prev.epoch);
       end
       if (timebase.cycle == 7'(20 + SecondOffset) && cap_prev.capture && cap_prev.capture_fft) begin
-        cap_jobs[cap_prev.pair_fft*14+cap_prev.part_fft]++;
-        cap_pairs++;
-        cap_running[1] = 1'b1;
-        cap_pos[1]     = 0;
-        cap_lane[1]    = cap_prev.pair_fft * 14 + cap_prev.part_fft;
-        cap_epoch[1]   = cap_prev.epoch;
+        if (cap_prev_generation == cap_generation) cap_pairs++;
+        launch(1, cap_prev.pair_fft * 14 + cap_prev.part_fft, cap_prev.epoch);
       end
-      if (timebase.cycle == 7'(20 + SecondOffset)) cap_prev = job;
+      if (timebase.cycle == 7'(20 + SecondOffset)) begin
+        cap_prev            = job;
+        cap_prev_generation = cap_generation;
+      end
       cap = '0;
       for (int stream = 0; stream < 2; stream++) begin
         if (cap_running[stream]) begin
@@ -363,9 +378,9 @@ module tb_abt_snap;
             cap.first     = point == 0;
             cap.last      = point == 31;
             cap.idx       = SLOT_W'(point);
-            cap.data.re   = XF_W'(cap_re[lane][point]);
-            cap.data.im   = XF_W'(cap_im[lane][point]);
-            cap.exp       = XF_EXP_W'(cap_exp[lane]);
+            cap.data.re   = XF_W'(cap_data_re[stream][point]);
+            cap.data.im   = XF_W'(cap_data_im[stream][point]);
+            cap.exp       = XF_EXP_W'(cap_data_exp[stream]);
             cap.tag.kind  = XF_CAP_IFFT;
             cap.tag.pair  = PAIR_W'(lane / 14);
             cap.tag.part  = PART_W'(lane % 14);
@@ -641,17 +656,8 @@ module tb_abt_snap;
     return (active <= join_blocks) ? 0 : (active - join_blocks) / 2;
   endfunction
 
-  task automatic test_capture();
-    int epoch;
-    int waited = 0;
-    rate_e rate = m_rate;
-    role_e role = m_role;
-    int parts = m_parts;
-
-    // Live state and capture streams
-    randomize_model(rate, role, parts);
-    foreach (cap_jobs[lane]) cap_jobs[lane] = 0;
-    cap_pairs = 0;
+  // Canceller taps of the next capture
+  task automatic new_capture_data();
     for (int lane = 0; lane < Lanes; lane++) begin
       cap_exp[lane] = $urandom_range(0, 22) - 11;
       for (int point = 0; point < 64; point++) begin
@@ -660,6 +666,37 @@ module tb_abt_snap;
         if ($urandom_range(0, 9) == 0) cap_re[lane][point] = 32767;
       end
     end
+  endtask
+
+  // With abort_first, a capture of other taps is aborted in the last block before the boundary,
+  // after the job of that block was taken, so its last results arrive during the new capture.
+  task automatic test_capture(bit abort_first = 1'b0);
+    int epoch;
+    int waited = 0;
+    rate_e rate = m_rate;
+    role_e role = m_role;
+    int parts = m_parts;
+
+    if (abort_first) begin
+      new_capture_data();
+      wait_block_start();
+      capture = 1'b1;
+      @(negedge clk);
+      capture = 1'b0;
+      repeat ((rate == RATE_5G) ? 6 : 3) wait_block_start();
+      repeat (40) @(negedge clk);
+      check(busy, "capture to be aborted has ended");
+      abort = 1'b1;
+      @(negedge clk);
+      abort = 1'b0;
+    end
+
+    // Live state and capture streams
+    randomize_model(rate, role, parts);
+    cap_generation++;
+    foreach (cap_jobs[lane]) cap_jobs[lane] = 0;
+    cap_pairs = 0;
+    new_capture_data();
     for (int pair = 0; pair < NUM_PAIRS; pair++) begin
       for (int tap = 0; tap < FFE_TAPS; tap++) ffe_live[pair][tap] = 16'(m_ffe[pair][tap]);
       agc_live[pair] = 12'(m_agc[pair]);
@@ -830,6 +867,8 @@ module tb_abt_snap;
     test_restore_valid("restore of a captured set");
 
     test_abort();
+    test_capture(1'b1);
+    test_restore_valid("restore of a capture restarted after an abort");
 
     repeat (10) @(negedge clk);
     $display("%0d errors", errors);
