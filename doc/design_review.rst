@@ -44,7 +44,8 @@ run that covers it. Where that test does not exist yet, the row says so.
      - The PCS switches precoding with a per-symbol flag and announces the
        partner's first precoded symbol on its RX timeline. Each pair's slicer
        switches at that symbol less its deskew delay.
-     - ``rxeq_5g_s1`` (switch at the announced symbol per pair),
+     - ``rxeq_5g_s1`` (switch at the announced symbol per pair), ``seq_s1``
+       (announcements in EQ, off the strobe and repeated are ignored),
        ``top_precode_skew_s1`` and the ``top_precode_phase_*`` tests (every
        decision 64 strobes either side of the switch at several start
        phases); two of the 2.5G phase tests fail, see the known issues
@@ -82,7 +83,8 @@ run that covers it. Where that test does not exist yet, the row says so.
      - ``canceller_update_s1`` (merge by tag, both capture streams),
        ``canceller_snap_5g_s1``, ``canceller_snap_full_5g_s3``,
        ``canceller_snap_2g5_s2`` (capture with a constraint in flight),
-       ``top_snap_window_busy_s1``
+       ``top_snap_window_busy_s1``, ``snap_5g_s1`` to ``snap_random_s4``
+       (results of an aborted capture in flight at a restart)
    * - R7
      - A one-cycle reset of ``clk_i`` alone was missed by the APB side, which
        then ran the pending write again after the reset.

@@ -263,6 +263,12 @@ that the partner sent precoded. From that symbol on, the soft value is the FFE
 output wrapped into [-16, 16), and the code is the PAM16 decision of it. Every
 pair switches on that same output strobe, whatever its deskew delay.
 
+The block takes only the first announcement that comes with the strobe while
+``link_state_o`` is EXCHANGE. An announcement in any other state, in a cycle
+without the strobe, or after the first one in EXCHANGE is ignored and not kept,
+so the PCS must announce in EXCHANGE. The slicer switch and the earliest entry
+to DATA both count from the announcement taken.
+
 Deskew delays (0 to 31 symbols per pair) are set by software from the PCS's
 frame alignment. With all delays zero the PCS sees the raw pair streams.
 
@@ -439,6 +445,10 @@ Where two requests can meet on one resource, the outcome is as follows.
        request; in training states the freeze only delays convergence
    * - Start command outside IDLE, proceed command outside LISTEN or SILENT
      - ignored
+   * - ``pcs_rx_precode_i`` outside EXCHANGE, without ``pcs_rx_strobe_o``, or
+       after the first announcement taken in EXCHANGE
+     - ignored by the equalizer and the sequencer alike and not kept, so the
+       block stays in EXCHANGE until an announcement on a strobe in EXCHANGE
    * - Stop command in any state
      - IDLE two cycles later, TX silent, any armed THP set withdrawn; a valid
        snapshot stays valid, and a capture in progress is aborted and leaves no

@@ -491,10 +491,19 @@ on it. We chose each one as follows.
   threshold, about 130 symbols after the jump. A rise of the MSE by less than
   the margin cannot be told from the scatter of a healthy link and does not
   freeze.
-* ``MSE_MARGIN.CAPTURE`` is 0x0400, about three deviations of the short-term
-  MSE at the EQ threshold. A margin of one deviation or less would find all
-  four pairs healthy at only a third of the block boundaries, and most
-  periodic captures would be skipped.
+* ``MSE_MARGIN.CAPTURE`` is 0x0400. It was sized as three deviations of the
+  short-term MSE at the EQ threshold with white noise. On trained links the
+  rise of ``mse_i`` over ``mse_lt_i`` at the block ends of DATA has a
+  standard deviation of 0x02E8 to 0x0BB7 per pair and peaks up to 0x203A,
+  so the margin is only 0.3 to 1.4 deviations. All four pairs were still
+  within it at 68 % of those block ends in ``top_deskew_50ns_s1`` (110 of
+  161) and ``top_model_short_5g_s1`` (161 of 237), and at 71 % in
+  ``top_link_master_2g5_s1`` (272 of 384), with no pair frozen. About three
+  periodic captures in ten are therefore skipped to the next period, and
+  captures are not rare, so we kept the value. A margin of 0x2000 would have
+  passed all but one of those block ends. The figures come from a monitor
+  bound into the sequencer on a copy of the testbench (seed 1, the
+  simulator), which is not part of ``make test``.
 * ``MSE_MARGIN.RESTORE`` is 0x0280, which is 1 dB at the EQ threshold, the
   bound that the requirements set on the MSE after a fast retrain.
 * ``RESTORE.WINDOW`` is 128 blocks, twice the 4,096 symbols in which the MSE

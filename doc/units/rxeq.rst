@@ -107,8 +107,10 @@ first modulo decision. The deskew delays are taken at block boundaries, as in
 the deskew unit. They must not change between the announcement and the switch.
 
 ``modulo_active_o[p]`` is high from the cycle after the switch. It is cleared
-in every state other than EXCHANGE, DATA and RESTORE, and an announcement is
-ignored in those states.
+in every state other than EXCHANGE, DATA and RESTORE. Only the first
+announcement on a strobe in EXCHANGE is taken, which is the sequencer's rule
+too. An announcement in another state, and one that comes while a pair is
+armed or already slices the modulo, is ignored.
 
 At the top level the ``top_precode_phase_*`` tests train a master on the
 100 m channel at 2.5G and on the 10 m channel at 5G with skewed pairs, and

@@ -55,13 +55,16 @@ TIMING       ``agc_blocks`` blocks and the ``GEAR_TKP`` schedule have passed and
              for a slave, ``freq_lock_i`` is high
 EQ           ``mse_i`` of every pair is below ``mse_eq_threshold``                 EXCHANGE
 EXCHANGE     the partner taps are committed, ``thp_precoding_i`` has been high,    DATA
-             and ``PRECODE_LEAD`` symbols have passed since ``pcs_rx_precode_i``
+             and ``PRECODE_LEAD`` symbols have passed since the announcement
 DATA         a retrain request was seen (see below)                                RESTORE, LISTEN
 RESTORE      the load passed and six refill blocks have passed                     DATA
 ============ ===================================================================== ===============
 
 The partner taps count as committed once ``thp_armed_i`` has been high and has
-fallen again, which the precoder does at the swap.
+fallen again, which the precoder does at the swap. The announcement is the
+first cycle in EXCHANGE with both ``pcs_rx_precode_i`` and ``pcs_rx_strobe_i``
+high, as in the equalizer. A pulse in another state or off the strobe is not
+kept, and a later one does not move the exit.
 
 A master given ``cmd.start`` goes straight to AGC and transmits, so software
 must give it only while the partner is silent. A slave listens first.
@@ -361,6 +364,9 @@ master and a slave at 5G from IDLE to DATA and checks:
 * the rate switch on entry to LISTEN, the AGC in the first ``agc_blocks``
   blocks of LISTEN and TIMING, proceed without lock, state lengths for AGC,
   ECHO and NEXT, and DATA only after the precode markers and ``PRECODE_LEAD``,
+  with an announcement in EQ, one off the RX strobe at 2.5G (the bench runs
+  that strobe in the phase opposite to ``sym_en``) and a repeat 300 cycles
+  after the one taken all ignored,
 * a capture held back by a hold, a periodic capture skipped at an unhealthy
   boundary, and adaptation frozen through every capture,
 * fast retrain by ``pcs_retrain_i`` and ``cmd.retrain`` at three block phases
