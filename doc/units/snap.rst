@@ -345,10 +345,13 @@ runs:
   the valid mark written through the window,
 * a capture aborted in its seventh job block at 5G (fourth at 2.5G) after the
   job of that block was taken, and a new capture of other taps at the next
-  block start while the results of the aborted one still arrive. The bench
-  keeps each result's data from its launch, so a stale result would show as a
-  wrong record. The new set is read back against the expected records and
-  restored.
+  block start. Here the bench answers every job two blocks late, so the last
+  three results of the aborted capture arrive during the new one, two of them
+  in its canceller phase (``cover_stale_result``). Each result keeps the data
+  of its launch. The new set is read back against the expected records and
+  restored. A copy of the engine without the lane and epoch check fails there
+  on ``records_after_pair_records`` and ``record_rows_in_order``, while a
+  copy with either check alone passes.
 
 The test list runs it at 5G and 2.5G with random and full partition sets
 (``snap_*``). All four pass. The bench also builds and passes under Verilator.

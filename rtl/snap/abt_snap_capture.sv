@@ -602,5 +602,7 @@ module abt_snap_capture
   `ABT_ASSERT_IMPLY(records_after_pair_records, result_match,
                     !(state_q inside {CapClear, CapSettle, CapPairCrc, CapPairWrite}))
   `ABT_ASSERT_IMPLY(no_write_in_idle, state_q == CapIdle, !ram_we_o)
+  `ABT_COVER(cover_stale_result, (state_q == CapCancel) && cap_i.valid &&
+             (cap_i.tag.kind == XF_CAP_IFFT) && !result_match)
 
 endmodule

@@ -313,9 +313,10 @@ module tb_abt_snap;
 
   // Answers each capture job as the transform unit does, one block after the job: from cycle 20
   // the first job's 32 kept points leave in bit-reversed order in every second cycle, and the
-  // second job's 7 cycles later, so the two records arrive interleaved. A result keeps the data
-  // of its launch and still leaves after an abort. Only jobs taken in the current generation
-  // of the test are counted.
+  // second job's 7 cycles later, so the two records arrive interleaved. With cap_delay set, each
+  // job is answered that many blocks later, as the last records of the transform unit are. A
+  // result keeps the data of its launch and still leaves after an abort. Only jobs taken in the
+  // current generation of the test are counted.
   localparam int SecondOffset = 7;
   int cap_re[Lanes][64];
   int cap_im[Lanes][64];
@@ -324,6 +325,9 @@ module tb_abt_snap;
   int cap_pairs;
   int cap_generation = 0;
   int cap_prev_generation = 0;
+  int cap_delay = 0;
+  snap_job_t cap_queue[$];
+  int cap_queue_generation[$];
   bit cap_running[2] = '{1'b0, 1'b0};
   int cap_pos[2];
   int cap_lane[2];
@@ -356,6 +360,8 @@ module tb_abt_snap;
     if (!rst_n) begin
       cap         = '0;
       cap_running = '{1'b0, 1'b0};
+      cap_queue.delete();
+      cap_queue_generation.delete();
     end else begin
       if (timebase.cycle == 7'd20 && cap_prev.capture) begin
         launch(0, cap_prev.pair * 14 + cap_prev.part, cap_prev.epoch);
@@ -365,8 +371,14 @@ module tb_abt_snap;
         launch(1, cap_prev.pair_fft * 14 + cap_prev.part_fft, cap_prev.epoch);
       end
       if (timebase.cycle == 7'(20 + SecondOffset)) begin
-        cap_prev            = job;
-        cap_prev_generation = cap_generation;
+        cap_queue.push_back(job);
+        cap_queue_generation.push_back(cap_generation);
+        if (cap_queue.size() > cap_delay) begin
+          cap_prev            = cap_queue.pop_front();
+          cap_prev_generation = cap_queue_generation.pop_front();
+        end else begin
+          cap_prev = '0;
+        end
       end
       cap = '0;
       for (int stream = 0; stream < 2; stream++) begin
@@ -669,7 +681,8 @@ module tb_abt_snap;
   endtask
 
   // With abort_first, a capture of other taps is aborted in the last block before the boundary,
-  // after the job of that block was taken, so its last results arrive during the new capture.
+  // after the job of that block was taken. Jobs are answered two blocks late, so the last three
+  // results of the aborted capture arrive during the new one, two of them in its canceller phase.
   task automatic test_capture(bit abort_first = 1'b0);
     int epoch;
     int waited = 0;
@@ -678,6 +691,7 @@ module tb_abt_snap;
     int parts = m_parts;
 
     if (abort_first) begin
+      cap_delay = 2;
       new_capture_data();
       wait_block_start();
       capture = 1'b1;
