@@ -45,7 +45,8 @@ run that covers it. Where that test does not exist yet, the row says so.
        partner's first precoded symbol on its RX timeline. Each pair's slicer
        switches at that symbol less its deskew delay.
      - ``rxeq_5g_s1`` (switch at the announced symbol per pair), ``seq_s1``
-       (announcements in EQ, off the strobe and repeated are ignored),
+       (announcements in EQ, off the strobe and repeated are ignored) and the
+       top-level link tests (in EQ and off the strobe),
        ``top_precode_skew_s1`` and the ``top_precode_phase_*`` tests (every
        decision 64 strobes either side of the switch at several start
        phases); two of the 2.5G phase tests fail, see the known issues

@@ -121,6 +121,12 @@ whatever ``pcs_rx_valid_o`` shows. A copy of the design that switches one
 advance late at 5G, or one early at 2.5G, fails there at the switch symbol
 itself on two or three of the four pairs.
 
+Every link test of the top-level testbench also announces once on a strobe
+early in EQ and, at 2.5G, once in the cycle after a strobe in EXCHANGE, before
+the real announcement. It fails on a valid RX strobe before the switch. A copy
+of the sequencer that takes any announcement fails
+``top_precode_phase_2g5_c0_s1`` there, with DATA entered 1,252 strobes early.
+
 Adaptation
 ----------
 

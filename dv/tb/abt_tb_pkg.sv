@@ -795,6 +795,9 @@ package abt_tb_pkg;
     int lag[NUM_PAIRS];
     int common_lag;
     longint announce_at;
+    longint stray_at;      // announcement on this strobe, to be ignored outside EXCHANGE
+    longint stray_off_at;  // announcement in the first cycle without a strobe after count reaches it
+    bit early_valid_seen;
     longint switch_at;  // strobe of the partner's first precoded symbol, -1 none
     int switch_window;  // strobes checked on each side of switch_at, 0 none
     longint switch_checked[NUM_PAIRS];
@@ -815,6 +818,9 @@ package abt_tb_pkg;
       this.vif = vif;
       this.partner = partner;
       announce_at = -1;
+      stray_at = -1;
+      stray_off_at = -1;
+      early_valid_seen = 1'b0;
       switch_at = -1;
       switch_window = 0;
       check_from = -1;
@@ -826,7 +832,11 @@ package abt_tb_pkg;
     function void tick();
       longint index;
       vif.rx_precode = 1'b0;
-      if (vif.rst_n !== 1'b1 || !vif.rx_strobe) return;
+      if (vif.rst_n !== 1'b1) return;
+      if (!vif.rx_strobe) begin
+        if (count == stray_off_at) vif.rx_precode = 1'b1;
+        return;
+      end
       index = count;
       for (int p = 0; p < NUM_PAIRS; p++) begin
         code_log[p][index%SYMBOL_LOG] = byte'(vif.rx_code[p]);
@@ -835,7 +845,13 @@ package abt_tb_pkg;
         last_code[p] = int'(vif.rx_code[p]);
       end
       valid_log[index%SYMBOL_LOG] = vif.rx_valid;
-      if (index == announce_at) vif.rx_precode = 1'b1;
+      if (index == announce_at || index == stray_at) vif.rx_precode = 1'b1;
+      // DATA comes PRECODE_LEAD symbols after the announcement at the earliest
+      if (switch_at >= 0 && index < switch_at && vif.rx_valid && !early_valid_seen) begin
+        early_valid_seen = 1'b1;
+        fail($sformatf("RX strobe %0d valid %0d strobes before the precode switch", index,
+                       switch_at - index));
+      end
       if (switch_at >= 0 && index >= switch_at - switch_window && index < switch_at + switch_window)
         check_switch(index);
       if (check_from >= 0 && index >= check_from) check_one(index);

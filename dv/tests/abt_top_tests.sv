@@ -767,6 +767,7 @@ package abt_top_tests_pkg;
       return;
     end
     env.wait_state(ST_EQ, state_cycles, ok);
+    env.sink.stray_at = env.sink.count + 8;
     if (ok) equalizer_training(env, state_cycles, ok);
     if (!ok) begin
       finish_dump(env, fd);
@@ -810,7 +811,9 @@ package abt_top_tests_pkg;
       end
     end
 
-    // precoding of both directions
+    // precoding of both directions, after an announcement off the strobe that
+    // must be ignored (none at 5G, where every cycle has a strobe)
+    env.sink.stray_off_at = env.sink.count + 8;
     env.source.switch_at = env.source.count + 64;
     first_precoded = env.partner.count + 1024 + cfg.precode_offset;
     if (first_precoded + max_lag - PRECODE_LEAD < env.sink.count + 64) begin
