@@ -194,8 +194,8 @@ module abt_snap_capture
   // A result is taken only for a job of this capture. Jobs go out in lane order, and each
   // carries the epoch of the block that holds it, so a result left over from an aborted
   // capture names a block before this boundary or a lane not issued yet.
-  assign result_lane  = lane_of(cap_i.tag.pair, cap_i.tag.part);
-  assign result_age   = TAG_EPOCH_W'(epoch_i) - cap_i.tag.epoch;
+  assign result_lane = lane_of(cap_i.tag.pair, cap_i.tag.part);
+  assign result_age = TAG_EPOCH_W'(epoch_i) - cap_i.tag.epoch;
   assign result_match = cap_i.valid && (cap_i.tag.kind == XF_CAP_IFFT) &&
       (result_age <= blocks_q) && (result_lane <= issued_last_q);
 
@@ -529,9 +529,9 @@ module abt_snap_capture
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      job_q       <= '0;
-      job_pair_q  <= '0;
-      job_part_q  <= '0;
+      job_q         <= '0;
+      job_pair_q    <= '0;
+      job_part_q    <= '0;
       jobs_left_q   <= 1'b0;
       tail_q        <= '0;
       join_q        <= '0;
@@ -602,7 +602,8 @@ module abt_snap_capture
   `ABT_ASSERT_IMPLY(records_after_pair_records, result_match,
                     !(state_q inside {CapClear, CapSettle, CapPairCrc, CapPairWrite}))
   `ABT_ASSERT_IMPLY(no_write_in_idle, state_q == CapIdle, !ram_we_o)
-  `ABT_COVER(cover_stale_result, (state_q == CapCancel) && cap_i.valid &&
-             (cap_i.tag.kind == XF_CAP_IFFT) && !result_match)
+  `ABT_COVER(
+      cover_stale_result,
+      (state_q == CapCancel) && cap_i.valid && (cap_i.tag.kind == XF_CAP_IFFT) && !result_match)
 
 endmodule
