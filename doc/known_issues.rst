@@ -39,7 +39,6 @@ capture_length                A full 5G capture ends 2,170 cycles (33.9 blocks) 
 top_model_short_5g_s1         Passes under the simulator. Under Verilator, which draws other noise, pair 1 of the 10 m link at 5G ends at 32.3 dB slicer SNR (the model gives 32.25 dB on the same samples) and makes one symbol error in DATA, 747 symbols after the partner's first precoded symbol (code 15 for 0, at the edge of the modulo). Its cancellation in DATA is 51.9 to 52.4 dB per pair against 50.9 to 52.7 dB at the end of NEXT. This entry gave 30.0 dB and 7 symbol errors before the DC change of the converter interface, and that RTL was not run again under Verilator.
 agc_gear                      The AGC adapts only in its first gear (2^-6), because LIMIT.AGC_BLOCKS (32) equals the first gear's length of GEAR_AGC, so its final gain is one sample of a noisy loop. Replaying top_link_master_2g5_s1, the model's gain over TIMING has a standard deviation of 53 to 84 codes around 435 to 463, and the block ended at 311, 292, 253 and 502. A slave's pair A, whose main tap is pinned, takes that error into its main cursor.
 dfe_self_lock                 In the model's decision-directed training on the 100 m channel at 5G with the main tap at 14 and seed 1, pair 2 ended EQ with every FFE tap at zero and a DFE that reproduces its own decisions, at -58 dB MSE (-96 dB with the first gear held through EQ). Such a pair passes the EQ exit check while it ignores the partner. Seen in two of thirteen runs on that channel (main taps 10, 12 and 14, seeds 1 to 4). In the equalizer study, with a DFE step of 2^-8 from the blind start (GEAR_DFE SHIFT0 of 8), three of the four pairs of the floating-point equalizer at 5G locked onto their own decisions, with an error below -200 dB and so below the EQ exit threshold. Nothing in the design detects such a lock. The register defaults (2^-11) did not lock on the same input (receive equalizer note, Adaptation schemes against the EQ state).
-capture_result_tag            The capture engine stores a result for any lane that its tag names and does not check the tag's epoch, so a result still in flight when a capture is aborted would be stored by a capture started before it arrives. This was found by reasoning and no test shows it.
 model_link_wide_input         With the equalizer input widened to +-64 levels, the model times out in EQ on the 100 m channel at 5G as in model_link_specified (pair 1 near -12.5 dB MSE). The test passed while the model kept EQ at a fixed 960 blocks and had no MSE jump freeze.
 top_precode_phase_2g5_c0_s1   Passes under the simulator. Under Verilator pair 0 decides the symbols 58 and 59 strobes after the precode switch wrong, each one code below the sent one, at 33.8 dB (slicer_error_wander). No phase test, under either simulator, has an error less than 8 strobes from the switch.
 top_precode_phase_2g5_c1_s1   Passes under the simulator. Under Verilator pair 0 errs 25 strobes and pair 1 52 and 57 strobes after the precode switch, one code off each (slicer_error_wander).
@@ -47,5 +46,4 @@ top_precode_phase_2g5_c2_s1   Passes under Verilator. Under the simulator pair 1
 top_precode_phase_2g5_c3_s1   Passes under Verilator. Under the simulator, as top_precode_phase_2g5_c2_s1 with the switch 21 strobes later, pair 1 makes 8 errors within 64 strobes after it and 100 in DATA, at 32.2 dB. With the earlier MSE_THRESH.JUMP of 0x0800 the same run froze pair 1 for the rest of DATA and ended at 24.5 dB with 738 errors.
 top_precode_phase_5g_c2_s1    Passes under the simulator. Under Verilator pair 1 of the 10 m link errs 8 and 36 strobes after the precode switch, one code below the sent one each, at 33.2 dB (slicer_error_wander).
 slicer_error_wander           In DATA the slicer error is dominated by a slow component. Its mean over 128 symbols carries 35 to 42 % of its power on the 100 m channel at 2.5G and 43 to 75 % on the 10 m channel at 5G (top_link_master_2g5_s1, top_model_short_5g_s1), and excursions of about 0.5 levels over some 64 symbols give the bursts of errors one code off in those tests and the precode phase tests. A least-squares fit of the error on the partner's precoded symbols, rebuilt from the decisions and the exported taps of the recorded runs (a one-off script, not in the suite), explains 68 to 83 % of its power on the 100 m channel and 86 to 88 % on the 10 m channel by the symbols 25 to 300 back, and 1 to 7 % by the 24 symbols that the precoder covers. Pair 1 of the 10 m link, which has precursor ISI, reaches 87 % only with the 8 symbols ahead included. The wander is therefore post-cursor ISI beyond the precoder's span that the trained FFE leaves (top_link_master_2g5_s1).
-precode_marker                Found by reading, not run. The receive equalizer takes pcs_rx_precode_i only in a cycle with pcs_rx_strobe_o and only in EXCHANGE, DATA and RESTORE, but the sequencer latches any pulse from ECHO on, until the next entry to IDLE, LISTEN or AGC. A PCS that announced in EQ, or off the strobe, would let the block enter DATA with every pair still slicing PAM2. The interface note does not say what such an announcement does.
 ============================  ==========================================================================

@@ -115,8 +115,10 @@ first modulo decision. The deskew delays are taken at block boundaries, as in
 the deskew unit. They must not change between the announcement and the switch.
 
 ``modulo_active_o[p]`` is high from the cycle after the switch. It is cleared
-in every state other than EXCHANGE, DATA and RESTORE, and an announcement is
-ignored in those states.
+in every state other than EXCHANGE, DATA and RESTORE. Only the first
+announcement on a strobe in EXCHANGE is taken, which is the sequencer's rule
+too. An announcement in another state, and one that comes while a pair is
+armed or already slices the modulo, is ignored.
 
 At the top level the ``top_precode_phase_*`` tests train a master on the
 100 m channel at 2.5G and on the 10 m channel at 5G with skewed pairs, and
@@ -126,6 +128,12 @@ moved by 0, 21, 42 or 63 symbols. The testbench checks every decision of the
 whatever ``pcs_rx_valid_o`` shows. A copy of the design that switches one
 advance late at 5G, or one early at 2.5G, fails there at the switch symbol
 itself on two or three of the four pairs.
+
+Every link test of the top-level testbench also announces once on a strobe
+early in EQ and, at 2.5G, once in the cycle after a strobe in EXCHANGE, before
+the real announcement. It fails on a valid RX strobe before the switch. A copy
+of the sequencer that takes any announcement fails
+``top_precode_phase_2g5_c0_s1`` there, with DATA entered 1,252 strobes early.
 
 Adaptation
 ----------
