@@ -121,6 +121,8 @@ module tb_abt_top;
     env = new(apb_if, line_if, clk_period, pclk_period);
     $display("test %s, pclk_i period %0.2f ns", test_name, pclk_period);
     if (abt_top_corner_tests_pkg::known(test_name)) abt_top_corner_tests_pkg::run(env, test_name);
+    else if (abt_top_partition_tests_pkg::known(test_name))
+      abt_top_partition_tests_pkg::run(env, test_name);
     else abt_top_tests_pkg::run(env, test_name);
     finish_test();
   end
