@@ -468,17 +468,19 @@ package abt_top_partition_tests_pkg;
 
   // LINK, CAPTURE AND FAST RETRAIN WITH FEWER PARTITIONS
   task automatic parts_link(abt_env env);
-    logic        [31:0] saved         [int]       [ROW_WORDS];
+    logic        [31:0] saved          [int]       [ROW_WORDS];
     logic        [31:0] value;
-    real                cancel_next   [NUM_PAIRS];
-    real                cancel_data   [NUM_PAIRS];
-    real                bound         [NUM_PAIRS];
-    real                snr           [NUM_PAIRS];
-    real                mse_before    [NUM_PAIRS];
-    real                mse_after     [NUM_PAIRS];
-    longint             errors_before [NUM_PAIRS];
-    longint             checked_before[NUM_PAIRS];
-    longint             errors_early  [NUM_PAIRS];
+    real                cancel_next    [NUM_PAIRS];
+    real                cancel_data    [NUM_PAIRS];
+    real                bound          [NUM_PAIRS];
+    real                snr            [NUM_PAIRS];
+    real                mse_before     [NUM_PAIRS];
+    real                mse_after      [NUM_PAIRS];
+    longint             errors_before  [NUM_PAIRS];
+    longint             checked_before [NUM_PAIRS];
+    longint             errors_early   [NUM_PAIRS];
+    real                cancel_restored[NUM_PAIRS];
+    longint             ended;
     longint             total;
     int                 first_error;
     int                 last_error;
@@ -566,6 +568,11 @@ package abt_top_partition_tests_pkg;
     end
     mean_mse(env, mse_after);
     foreach (errors_early[p]) errors_early[p] = env.sink.errors[p] - errors_before[p];
+    ended = env.frontend.count;
+    env.symbols(1100);
+    foreach (cancel_restored[p]) cancel_restored[p] = -999.0;
+    if (env.frontend.save_window(ended, 1024, 1023))
+      abt_top_tests_pkg::measure_saved(env, "after the restore", cancel_restored);
     for (int p = 0; p < NUM_PAIRS; p++) begin
       if (db10(mse_after[p] / mse_before[p]) > MSE_RECOVERY_DB) begin
         fail($sformatf(
@@ -619,6 +626,8 @@ package abt_top_partition_tests_pkg;
         env.sink.errors[2] - errors_before[2], env.sink.errors[3] - errors_before[3],
         errors_early[0], errors_early[1], errors_early[2], errors_early[3]);
     $display("  symbols after DATA entry with errors: %0d to %0d", first_error, last_error);
+    $display("  cancellation after the restore:  %0.1f %0.1f %0.1f %0.1f dB", cancel_restored[0],
+             cancel_restored[1], cancel_restored[2], cancel_restored[3]);
     $display(
         "  MSE before and 4,096 symbols after the restore: %0.1f/%0.1f %0.1f/%0.1f %0.1f/%0.1f %0.1f/%0.1f dB",
         db10(mse_before[0]), db10(mse_after[0]), db10(mse_before[1]), db10(mse_after[1]), db10(
