@@ -23,11 +23,12 @@ Port               Dir   Function
 ``tx_spec_i``      in    four TX spectra, one slot per cycle, aligned across pairs
 ``ctl_i``          in    ``rate``, ``echo_parts`` and ``pipe_restart`` are used
 ``out_spec_o``     out   four output spectra to the output IFFTs
-``sweep_o``        out   slot, ``first`` and epoch of the FDL word on ``fdl_rd_o``
+``sweep_o``        out   sweep stages 0 to 4 (valid, ``first``, ``last``, slot,
+                         epoch), stage 1 being the FDL word on ``fdl_rd_o``
 ``fdl_rd_o``       out   spectra at delays 0 to 11 of all four TX pairs
 ``fdl_exp_o``      out   their block exponents, constant through a sweep
-``coef_rd_o``      out   coefficient word of the slot on ``sweep_o`` three cycles
-                         earlier
+``coef_rd_o``      out   coefficient word of the slot in stage 1 of ``sweep_o``
+                         three cycles earlier
 ``coef_wr_*_i``    in    coefficient word written back by the update
 ================== ===== ========================================================
 
@@ -115,8 +116,8 @@ Cycle 0 is the cycle in which ``tx_spec_i`` carries a slot.
 Cycle Work
 ===== =================================================================
 0     FDL read issued, newest spectrum rounded and registered
-1     FDL word on ``fdl_rd_o`` and ``sweep_o``, FDL write-back shifted
-      by one spectrum
+1     FDL word on ``fdl_rd_o`` and stage 1 of ``sweep_o``, FDL
+      write-back shifted by one spectrum
 3     coefficient read issued
 4     coefficient word on ``coef_rd_o``, pre-adders
 5     three multipliers per lane
@@ -137,6 +138,12 @@ start in the cycle after the previous one ends. In that case the last slot of
 the previous block is still in the sum register when the next shift is chosen,
 and its sums are taken into the peak directly. The adder trees and the output
 rounding of each pair sit in ``abt_fbank_out``.
+
+The slot control of this pipeline (valid, ``first``, ``last``, slot and epoch
+per cycle) is the sweep of the canceller. Stages 0 to 4 leave on ``sweep_o``,
+stage 0 combinationally from ``tx_spec_i``, and the update takes every step of
+its own timing from them rather than keeping a copy, so both units join a TX
+stream at the same first slot.
 
 RAM use
 -------

@@ -115,4 +115,30 @@ package abt_canc_pkg;
     return {|rotated, LANE_W'(lane)};
   endfunction
 
+  // COEFFICIENT LANE SELECT
+  // A lane past the last one selects zero.
+  function automatic coef_cplx_t lane_coef(coef_word_t word, logic [LANE_W-1:0] lane);
+    lane_coef = '0;
+    for (int index = 0; index < NUM_LANES; index++) begin
+      if (lane == LANE_W'(index)) begin
+        lane_coef = word[index];
+      end
+    end
+  endfunction
+
+  // SWEEP PIPELINE
+  // Stage 0 is the TX spectrum slot as it arrives and stage n the same slot n cycles later.
+  // The filter bank keeps the pipeline and the update reads its first stages.
+  localparam int unsigned SWEEP_STAGES = COEF_LAG + 1;
+
+  typedef struct packed {
+    logic                   valid;
+    logic                   first;
+    logic                   last;
+    logic [SLOT_W-1:0]      slot;
+    logic [TAG_EPOCH_W-1:0] epoch;
+  } sweep_stage_t;
+
+  typedef sweep_stage_t [SWEEP_STAGES:0] sweep_t;
+
 endpackage

@@ -38,14 +38,6 @@ module abt_fbank
   localparam int unsigned StageSum = StageMac + 5;
   localparam int unsigned StageOut = StageMac + 7;
 
-  typedef struct packed {
-    logic                   valid;
-    logic                   first;
-    logic                   last;
-    logic [SLOT_W-1:0]      slot;
-    logic [TAG_EPOCH_W-1:0] epoch;
-  } slot_ctl_t;
-
   typedef spec_cplx_t [NUM_PAIRS-1:0][StoredTaps-1:0] fdl_ram_word_t;
   typedef spec_cplx_t [NUM_PAIRS-1:0][MacTaps-1:0] mac_spec_t;
   typedef logic [AlignMaxW-1:0] align_t;
@@ -53,8 +45,10 @@ module abt_fbank
   typedef logic signed [BaseW-1:0] base_t;
 
   // SLOT CONTROL PIPELINE
-  slot_ctl_t slot_in;
-  slot_ctl_t stage_q[StageOut:1];
+  sweep_stage_t slot_in;
+  sweep_stage_t stage_q [StageOut:1];
+
+  `ABT_STATIC_ASSERT(StageOut >= SWEEP_STAGES, "sweep stages outside the pipeline")
 
   // A stream is joined at its next first slot, so a reset in mid-block drops the rest of it.
   logic tx_synced_q;
@@ -210,13 +204,14 @@ module abt_fbank
   assign fdl_exp_o = spec_exp;
 
   // SWEEP TAPS TO THE UPDATE
-  assign fdl_rd_o = fdl_word;
-  assign sweep_o = '{
-          valid: stage_q[StageFdl].valid,
-          first: stage_q[StageFdl].first,
-          slot: stage_q[StageFdl].slot,
-          epoch: stage_q[StageFdl].epoch
-      };
+  assign fdl_rd_o  = fdl_word;
+
+  always_comb begin
+    sweep_o[0] = slot_in;
+    for (int stage = 1; stage <= SWEEP_STAGES; stage++) begin
+      sweep_o[stage] = stage_q[stage];
+    end
+  end
 
   // EXPONENT ALIGNMENT
   // Computed once per block from the exponents seen with the first slot, then held in a
@@ -477,7 +472,7 @@ module abt_fbank
   `ABT_ASSERT_KNOWN(coef_wr_valid_known, coef_wr_valid_i)
   `ABT_ASSERT_IMPLY(coef_wr_known, coef_wr_valid_i, !$isunknown({coef_wr_slot_i, coef_wr_i}))
   `ABT_ASSERT_IMPLY(out_spec_known, out_spec_o[0].valid, !$isunknown(out_spec_o))
-  `ABT_ASSERT_IMPLY(fdl_rd_known, sweep_o.valid, !$isunknown({fdl_rd_o, fdl_exp_o}))
+  `ABT_ASSERT_IMPLY(fdl_rd_known, sweep_o[StageFdl].valid, !$isunknown({fdl_rd_o, fdl_exp_o}))
 
 `ifdef ABT_ASSERTIONS_ON
   // Sweep shape: 64 consecutive slots from first to last, no slot twice.

@@ -204,14 +204,6 @@ package abt_pkg;
     xf_tag_t                    tag;
   } xf_stream_t;
 
-  // FILTER BANK SWEEP
-  typedef struct packed {
-    logic                   valid;
-    logic                   first;
-    logic [SLOT_W-1:0]      slot;
-    logic [TAG_EPOCH_W-1:0] epoch;
-  } sweep_t;
-
   typedef coef_cplx_t [NUM_LANES-1:0] coef_word_t;  // lane = pair*14 + partition
   typedef spec_cplx_t [NUM_PAIRS-1:0][FDL_TAPS-1:0] fdl_word_t;  // [tx pair][delay]
   typedef logic signed [NUM_PAIRS-1:0][FDL_TAPS-1:0][XF_EXP_W-1:0] fdl_exp_t;

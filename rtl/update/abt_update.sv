@@ -53,14 +53,6 @@ module abt_update
 
   typedef struct packed {
     logic                   valid;
-    logic                   first;
-    logic                   last;
-    logic [SLOT_W-1:0]      slot;
-    logic [TAG_EPOCH_W-1:0] epoch;
-  } slot_ctl_t;
-
-  typedef struct packed {
-    logic                   valid;
     logic [PAIR_W-1:0]      pair;
     logic [PART_W-1:0]      part;
     logic [TAG_EPOCH_W-1:0] epoch;
@@ -92,43 +84,14 @@ module abt_update
   endfunction
 
   // SLOT CONTROL
-  slot_ctl_t slot_in;
-  slot_ctl_t stage_q[StageWrite:1];
+  // The filter bank's sweep, registered there, so both units see the same slots.
+  sweep_stage_t                slot_in;
+  sweep_stage_t [StageWrite:1] stage_q;
 
-  // A stream is joined at its next first slot, so a reset in mid-block drops the rest of it.
-  logic tx_synced_q;
-  logic tx_live;
+  `ABT_STATIC_ASSERT(StageWrite <= SWEEP_STAGES, "update stages past the bank's sweep")
 
-  assign tx_live = tx_spec_i[0].valid && (tx_synced_q || tx_spec_i[0].first);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tx_synced_q <= 1'b0;
-    end else if (tx_spec_i[0].valid && tx_spec_i[0].first) begin
-      tx_synced_q <= 1'b1;
-    end
-  end
-
-  assign slot_in = '{
-          valid: tx_live,
-          first: tx_live && tx_spec_i[0].first,
-          last: tx_live && tx_spec_i[0].last,
-          slot: tx_spec_i[0].idx,
-          epoch: tx_spec_i[0].tag.epoch
-      };
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int stage = 1; stage <= StageWrite; stage++) begin
-        stage_q[stage] <= '0;
-      end
-    end else begin
-      stage_q[1] <= slot_in;
-      for (int stage = 2; stage <= StageWrite; stage++) begin
-        stage_q[stage] <= stage_q[stage-1];
-      end
-    end
-  end
+  assign slot_in = sweep_i[0];
+  assign stage_q = sweep_i[StageWrite:1];
 
   // RESTART AND CLEAR
   // After reset and after a pipeline restart the next sweep writes zeros to every word.
@@ -785,14 +748,7 @@ module abt_update
   // The written word is measured, so a restore or merge in the measuring sweep is seen.
   assign measure_lane = measure_first_q ? candidate_q : peak_lane_q;
 
-  always_comb begin
-    measure_coef = '0;
-    for (int lane = 0; lane < NUM_LANES; lane++) begin
-      if (measure_lane == LaneW'(lane)) begin
-        measure_coef = coef_wr_o[lane];
-      end
-    end
-  end
+  assign measure_coef = lane_coef(coef_wr_o, measure_lane);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -859,14 +815,7 @@ module abt_update
 
   coef_cplx_t launch_coef;
 
-  always_comb begin
-    launch_coef = '0;
-    for (int lane = 0; lane < NUM_LANES; lane++) begin
-      if (write_launch_lane_q == LaneW'(lane)) begin
-        launch_coef = coef_rd_i[lane];
-      end
-    end
-  end
+  assign launch_coef = lane_coef(coef_rd_i, write_launch_lane_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -893,12 +842,10 @@ module abt_update
   end
 
   logic unused;
-  assign unused = ^{timebase_i, ctl_i, sweep_i, fdl_exp_i, merge_q.entry,
+  assign unused = ^{timebase_i, ctl_i, slot_in, fdl_exp_i, merge_q.entry,
                     stage_q[StageWrite].epoch, tx_spec_i};
 
   // ASSERTIONS
-  `ABT_ASSERT_IMPLY(sweep_in_step, stage_q[StageGrad].valid,
-                    sweep_i.valid && sweep_i.slot == stage_q[StageGrad].slot)
   `ABT_ASSERT_IMPLY(grad_uses_error_block, stage_q[StageGrad].first && (|grad_enable_q),
                     (block_epoch_q - serr_epoch_q) == block_delay_q)
   `ABT_ASSERT_IMPLY(launch_is_active, launch, active[launch_lane])

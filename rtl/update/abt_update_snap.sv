@@ -159,14 +159,7 @@ module abt_update_snap
   assign meas_lane = tap_first_i ? meas_next_q : meas_lane_q;
   assign meas_bits = sign_changes(meas_coef) | (tap_first_i ? '0 : meas_acc_q);
 
-  always_comb begin
-    meas_coef = '0;
-    for (int lane = 0; lane < NUM_LANES; lane++) begin
-      if (meas_lane == LaneW'(lane)) begin
-        meas_coef = coef_rd_i[lane];
-      end
-    end
-  end
+  assign meas_coef = lane_coef(coef_rd_i, meas_lane);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -204,14 +197,7 @@ module abt_update_snap
   assign cap_width = (tap_first_i && meas_done_q && (meas_done_lane_q == cap_job.lane)) ?
       meas_done_width_q : (tap_first_i ? WidthW'(COEF_W) : cap_width_q);
 
-  always_comb begin
-    cap_coef = '0;
-    for (int lane = 0; lane < NUM_LANES; lane++) begin
-      if (cap_job.lane == LaneW'(lane)) begin
-        cap_coef = coef_rd_i[lane];
-      end
-    end
-  end
+  assign cap_coef = lane_coef(coef_rd_i, cap_job.lane);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

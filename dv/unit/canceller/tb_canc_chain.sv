@@ -106,7 +106,7 @@ module tb_canc_chain;
   xf_stream_t [NUM_RES_STREAMS-1:0] res_from_xf;
   xf_stream_t [NUM_RES_STREAMS-1:0] res_to_xf;
   snap_job_t snap_job;
-  sweep_t sweep;
+  abt_canc_pkg::sweep_t sweep;
   coef_word_t coef_rd;
   fdl_word_t fdl_rd;
   fdl_exp_t fdl_exp;

@@ -139,7 +139,7 @@ module tb_canceller;
   xf_stream_t                       con_in;
   xf_stream_t                       cap_out;
   xf_stream_t [NUM_RES_STREAMS-1:0] res_in;
-  sweep_t                           sweep;
+  abt_canc_pkg::sweep_t             sweep;
   coef_word_t                       coef_rd;
   fdl_word_t                        fdl_rd;
   fdl_exp_t                         fdl_exp;
@@ -412,10 +412,10 @@ module tb_canceller;
     int block;
     int pos;
     logic [31:0] value;
-    if (rst_n && sweep.valid && beat_of(1, block, pos) && block != reset_block) begin
+    if (rst_n && sweep[1].valid && beat_of(1, block, pos) && block != reset_block) begin
       value = (pos == 0) ? FnvStart : fdl_hash;
-      if (sweep.slot != order[pos] || sweep.first != (pos == 0)) begin
-        mismatch($sformatf("sweep %0d beat %0d slot %0d", block, pos, sweep.slot));
+      if (sweep[1].slot != order[pos] || sweep[1].first != (pos == 0)) begin
+        mismatch($sformatf("sweep %0d beat %0d slot %0d", block, pos, sweep[1].slot));
       end
       for (int pair = 0; pair < NUM_PAIRS; pair++) begin
         for (int delay = 0; delay < FDL_TAPS; delay++) begin
