@@ -9,7 +9,7 @@ fixed.
 ============================  ==========================================================================
 Test or target                Reason
 ============================  ==========================================================================
-coverage                      Every bench builds under Verilator and every test that is not listed here passes (make coverage). The passing tests reach 96.45% of the RTL's line points (843 of 874) and 96.13% of its branch points (1,094 of 1,138), and every cover point but one is hit. The target fails on cover_access_after_wait_low, which cannot be reached as written: after a clk_i reset the APB side launches no request until the core has left CORE_WAIT_LOW and its live flag has crossed to pclk_i, so no request reaches the core in the cycle after that state. With JOBS=4 the target took 19 min 11 s and 36.5 min of CPU time on a machine with a load average of 18 to 35 on 8 cores, and the top-level bench's build (16 min there) is the longest path. top_precode_skew_s1 passes under Verilator (COVERAGE_ALL=1).
+coverage                      Every bench builds under Verilator and every test that is not listed here passes (make coverage). The passing tests reach 96.45% of the RTL's line points (843 of 874) and 96.13% of its branch points (1,094 of 1,138), and every cover point but one is hit. The one missed, cover_access_after_wait_low, asked for an access in the cycle after CORE_WAIT_LOW, which the APB side cannot launch that early. It now marks the first access after that state and is hit in regs_s1 and regs_s2 under Verilator, but the whole target has not been run again since. With JOBS=4 the target took 19 min 11 s and 36.5 min of CPU time on a machine with a load average of 18 to 35 on 8 cores, and the top-level bench's build (16 min there) is the longest path. top_precode_skew_s1 passes under Verilator (COVERAGE_ALL=1).
 formal                        Two proofs do not decide, so the target fails. The induction step of thp_model (depth 2), which ties each precoder code to its feedback sums, is still open after 200 s. Its model and back-to-back link run as assertions in thp_props_s1 and thp_props_s2, which pass, and their arithmetic is proved by thp_algebra. The bounded proof snap_capture_crc (depth 40) does not get past step 28 in 240 s, and the same CRC check passes in snap_props_5g_s1 and snap_props_random_s4. The bound of snap_capture (depth 80) reaches no canceller record and no write of the mark.
 model_dd_training             Trained on its own decisions with the specified equalizer (main tap 10) and gears, the model times out in EQ on the 100 m channel at 5G after 4,096 blocks, because pair 1 (the pair with the 0.5 precursor) stays near -12.6 dB MSE against the -14.1 dB exit threshold. The 2.5G and 10 m links pass.
 model_link_specified          Trained on known levels with the specified equalizer (main tap 10), formats and gears, the model times out in EQ on the 100 m channel at 5G after 4,096 blocks with pair 1 near -12.3 dB MSE against the -14.1 dB exit threshold, and near -12.5 dB with the input range widened. The 2.5G and 10 m links pass.

@@ -376,6 +376,23 @@ module abt_regs
   `ABT_ASSERT_NEXT(payload_held, req_core && core_state_q != CORE_WAIT_LOW, $stable(addr_q)
                    && $stable(write_q) && $stable(wdata_q) && $stable(strb_q))
 
-  `ABT_COVER(cover_access_after_wait_low, $past(core_state_q == CORE_WAIT_LOW) && acc_valid)
+`ifdef ABT_ASSERTIONS_ON
+  // First access taken after a clk_i reset. The APB side launches it only once the live flag
+  // has crossed, so it is looked for at any distance from the exit of CORE_WAIT_LOW. Its time
+  // bound is measured by the testbench, which knows both clock periods.
+  logic first_access_pending_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_access_pending_q <= 1'b0;
+    end else if (core_state_q == CORE_WAIT_LOW && core_state_d == CORE_IDLE) begin
+      first_access_pending_q <= 1'b1;
+    end else if (acc_valid) begin
+      first_access_pending_q <= 1'b0;
+    end
+  end
+
+  `ABT_COVER(cover_access_after_wait_low, first_access_pending_q && acc_valid)
+`endif
 
 endmodule
