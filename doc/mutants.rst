@@ -119,7 +119,7 @@ same module unchanged, with every other source from ``rtl/abt.f``:
 
 .. code-block:: sh
 
-   python3 dv/mutants/equiv.py m17
+   python3 dv/mutants/equiv.py <id>
 
 It writes its work to ``build/mutants/eqy/<id>/`` and prints ``PASS`` only for a
 proof of equivalence. A fault in a reset value is never equivalent in this
@@ -132,6 +132,13 @@ Row m04 (the slot 0 post-adder of the filter bank's MAC lanes) left the table wh
 lanes' slot 0 operands were rearranged for timing and its line was gone. Row m31 was
 drawn in its place with ``draw.py --count 1 --seed 31 --append``, so the table keeps 30
 faults.
+
+Rows m17 (the reset loop of the update's own slot pipeline) and m23 (the launch lane
+select of the update) left the table when the update was changed to take the filter
+bank's sweep stages and the shared lane select of the canceller package, and both
+lines were gone. Rows m32 (the row read of the capture assembly in ``abt_snap_capture``) and m33
+(the shift loop of the slot pipeline in ``abt_update_norm``) were drawn in their place with
+``draw.py --count 2 --seed 53 --append``.
 
 Survivors of the committed table
 --------------------------------
