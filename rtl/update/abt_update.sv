@@ -846,6 +846,8 @@ module abt_update
                     stage_q[StageWrite].epoch, tx_spec_i};
 
   // ASSERTIONS
+  `ABT_ASSERT_IMPLY(sweep_in_step, sweep_i[0].valid,
+                    tx_spec_i[0].valid && tx_spec_i[0].idx == sweep_i[0].slot)
   `ABT_ASSERT_IMPLY(grad_uses_error_block, stage_q[StageGrad].first && (|grad_enable_q),
                     (block_epoch_q - serr_epoch_q) == block_delay_q)
   `ABT_ASSERT_IMPLY(launch_is_active, launch, active[launch_lane])
