@@ -18,7 +18,8 @@ the include folder, the memory models and generated constant tables):
    python3 dv/mutants/draw.py --count 30 --seed N > dv/mutants/mutants.csv
 
 A later draw only adds rows, numbered after the last one, and never redraws a
-line that is already in the table:
+line that is already in the table (``--kind`` draws every row from one class, to replace a
+retired row of that class):
 
 .. code-block:: sh
 
@@ -119,7 +120,7 @@ same module unchanged, with every other source from ``rtl/abt.f``:
 
 .. code-block:: sh
 
-   python3 dv/mutants/equiv.py m17
+   python3 dv/mutants/equiv.py <id>
 
 It writes its work to ``build/mutants/eqy/<id>/`` and prints ``PASS`` only for a
 proof of equivalence. A fault in a reset value is never equivalent in this
@@ -132,6 +133,19 @@ Row m04 (the slot 0 post-adder of the filter bank's MAC lanes) left the table wh
 lanes' slot 0 operands were rearranged for timing and its line was gone. Row m31 was
 drawn in its place with ``draw.py --count 1 --seed 31 --append``, so the table keeps 30
 faults.
+
+Rows m17 (the reset loop of the update's own slot pipeline) and m23 (the launch lane
+select of the update) left the table when the update was changed to take the filter
+bank's sweep stages and the shared lane select of the canceller package, and both
+lines were gone. Rows m32 (the row read of the capture assembly in ``abt_snap_capture``) and m33
+(the shift loop of the slot pipeline in ``abt_update_norm``) were drawn in their place with
+``draw.py --count 2 --seed 53 --append``.
+
+Row m32 was drawn on a tree without the second capture stream, whose record double
+buffer changed its line (``record_q`` is now indexed by buffer as well as row), so it left
+the table before it was run. Row m34, on the verify issue of ``abt_snap_verify``, was drawn
+in its place from the control lines alone with ``draw.py --count 1 --kind control --seed 67
+--append``, which keeps 15 control and 15 datapath rows.
 
 Survivors of the committed table
 --------------------------------

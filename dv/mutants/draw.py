@@ -269,6 +269,8 @@ def main():
                         help="print only new rows, numbered after the table, for '>>'")
     parser.add_argument("--table", type=Path, default=TABLE)
     parser.add_argument("--units", nargs="*", help="draw only from these units")
+    parser.add_argument("--kind", choices=["control", "datapath"],
+                        help="draw every row from this class, to replace a retired row of it")
     args = parser.parse_args()
 
     existing = read_table(args.table) if args.append else []
@@ -288,8 +290,11 @@ def main():
     with tempfile.TemporaryDirectory() as scratch:
         source = Path(scratch) / "random"
         random_source(args.seed, source)
-        control = shuf(pools["control"], args.count // 2, source)
-        datapath = shuf(pools["datapath"], args.count - args.count // 2, source)
+        wanted = {"control": args.count // 2, "datapath": args.count - args.count // 2}
+        if args.kind:
+            wanted = {kind: args.count if kind == args.kind else 0 for kind in wanted}
+        control = shuf(pools["control"], wanted["control"], source)
+        datapath = shuf(pools["datapath"], wanted["datapath"], source)
 
     tests = test_names()
     writer = csv.writer(sys.stdout, lineterminator="\n")
@@ -308,7 +313,7 @@ def main():
                          test_for(rel, rel.parts[1], tests)])
         next_id += 1
     short = [kind for kind, drawn in (("control", control), ("datapath", datapath))
-             if len(drawn) < (args.count // 2 if kind == "control" else args.count - args.count // 2)]
+             if len(drawn) < wanted[kind]]
     if short:
         print(f"draw.py: too few {' and '.join(short)} lines to draw from", file=sys.stderr)
         return 1

@@ -202,12 +202,7 @@ module abt_update_snap
   always_comb begin
     for (int unit = 0; unit < CapStreams; unit++) begin
       meas_lane[unit] = tap_first_i ? meas_next_q[unit] : meas_lane_q[unit];
-      meas_coef[unit] = '0;
-      for (int lane = 0; lane < NUM_LANES; lane++) begin
-        if (meas_lane[unit] == LaneW'(lane)) begin
-          meas_coef[unit] = coef_rd_i[lane];
-        end
-      end
+      meas_coef[unit] = lane_coef(coef_rd_i, meas_lane[unit]);
       meas_bits[unit] = sign_changes(meas_coef[unit]) | (tap_first_i ? '0 : meas_acc_q[unit]);
     end
   end
@@ -266,12 +261,7 @@ module abt_update_snap
           cap_width[stream] = meas_done_width_q[unit];
         end
       end
-      cap_coef[stream] = '0;
-      for (int lane = 0; lane < NUM_LANES; lane++) begin
-        if (cap_job[stream].lane == LaneW'(lane)) begin
-          cap_coef[stream] = coef_rd_i[lane];
-        end
-      end
+      cap_coef[stream] = lane_coef(coef_rd_i, cap_job[stream].lane);
     end
   end
 
