@@ -19,19 +19,28 @@ package abt_top_corner_tests_pkg;
     logic [31:0] status;
   } poll_t;
 
+  localparam int SETTLE_BLOCKS = 400;  // about three long-term MSE time constants
+  localparam int RECOVERY_SYMBOLS = 4096;  // MSE back within 1 dB after this
+  localparam real RECOVERY_DB = 1.0;
+  localparam int CLEAN_SYMBOLS = 8192;  // error-free window after a recovery
+
   int block_cycles = 64;
   bit full_training;  // reset gears and EQ threshold instead of the short schedule
+  bit defaults;  // every register at reset but the rate, full training
 
   function automatic bit known(string name);
     case (name)
       "retrain_rate_down", "retrain_rate_up", "retrain_capture", "snap_corrupt",
-          "snap_window_busy", "clip_burst", "cable_swap", "restore_recheck", "thp_commit_race":
+          "snap_window_busy", "clip_burst", "cable_swap", "restore_recheck", "thp_commit_race",
+          "retrain_trained", "mse_jump":
       return 1;
       default: return 0;
     endcase
   endfunction
 
   task automatic run(abt_env env, string name);
+    defaults = arg_int("defaults", 0) != 0;
+    full_training = defaults;
     case (name)
       "retrain_rate_down": retrain_rate(env, 1'b0);
       "retrain_rate_up":   retrain_rate(env, 1'b1);
@@ -42,6 +51,8 @@ package abt_top_corner_tests_pkg;
       "cable_swap":        cable_swap(env);
       "restore_recheck":   restore_recheck(env);
       "thp_commit_race":   thp_commit_race(env);
+      "retrain_trained":   retrain_trained(env);
+      "mse_jump":          mse_jump(env);
       default:             fail({"unknown test ", name});
     endcase
   endtask
@@ -59,6 +70,19 @@ package abt_top_corner_tests_pkg;
 
   function automatic string rate_name(bit slow);
     return slow ? "2g5" : "5g";
+  endfunction
+
+  // Cable and rate of the trained link, short10m at 5G unless given.
+  function automatic string link_channel();
+    return arg_string("channel", "short10m");
+  endfunction
+
+  function automatic bit link_slow();
+    return slow_rate(arg_string("rate", "5g"));
+  endfunction
+
+  function automatic string other_channel(string channel);
+    return channel == "short10m" ? "ref100m" : "short10m";
   endfunction
 
   task automatic wait_phase(abt_env env, int low, int high);
@@ -152,6 +176,26 @@ package abt_top_corner_tests_pkg;
          max_cycles,
          env.line_vif.link_state
          ));
+    report_state(env);
+  endtask
+
+  // Waits for a later training state, and stops early on a fallback.
+  task automatic wait_training(input abt_env env, input seq_state_e state,
+                               input longint max_cycles, output bit ok);
+    longint limit;
+    limit = env.cycles + max_cycles;
+    ok = 0;
+    while (env.cycles < limit && env.line_vif.link_state != state) begin
+      if (env.line_vif.link_state == ST_IDLE || env.line_vif.link_state == ST_LISTEN) break;
+      @(negedge env.line_vif.clk);
+    end
+    ok = env.line_vif.link_state == state;
+    if (ok) begin
+      note($sformatf("link state %s", state.name()));
+      return;
+    end
+    fail($sformatf("link state %s not reached, state is %0d", state.name(),
+                   env.line_vif.link_state));
     report_state(env);
   endtask
 
@@ -370,6 +414,8 @@ package abt_top_corner_tests_pkg;
     end
     if (!ok) begin
       fail("capture command gave no CAPTURE_DONE in 120 blocks");
+      report_mse(env, "at the capture timeout");
+      report_state(env);
       return;
     end
     read_header(env, slow, valid, epoch);
@@ -384,12 +430,18 @@ package abt_top_corner_tests_pkg;
   endtask
 
   // LINK BRING-UP
-  // Sequencing only: the MSE thresholds and capture margin are opened so that
-  // the link reaches DATA and captures on the control path alone. These tests
-  // check control and ordering, not signal quality.
+  // Without +defaults the MSE thresholds and capture margin are opened so that
+  // the link reaches DATA and captures on the control path alone. Those runs
+  // check control and ordering, not signal quality. With +defaults only the
+  // rate and the interrupt enables are written.
   task automatic fast_settings(abt_env env, bit slow, logic [15:0] restore_margin);
     reg_desc_t        regs  [$];
     logic      [31:0] value;
+    if (defaults) begin
+      env.write(REG_MODE, 32'h0000_0800 | 32'(slow));
+      env.write(REG_IRQ_ENABLE, IRQ_ALL);
+      return;
+    end
     rw_registers(regs);
     foreach (regs[i]) begin
       value = regs[i].reset;
@@ -443,8 +495,18 @@ package abt_top_corner_tests_pkg;
     longint        budget;
     logic   [31:0] value;
     int            dfe    [NUM_PAIRS][THP_TAPS];
+    int            taps   [NUM_PAIRS][THP_TAPS];
+    int            again  [NUM_PAIRS][THP_TAPS];
+    int            changed;
     budget = (full_training ? 4100 : 200) * block_cycles;
     quiet_partner(env);
+
+    // our precoder takes the post-cursors of the cable in use, deskew starts at zero
+    for (int p = 0; p < NUM_PAIRS; p++) env.channel.post_cursors(p, taps[p]);
+    env.write_shadow(taps);
+    env.tx_check.taps = taps;
+    env.write(REG_DESKEW, '0);
+    env.sink.common_lag = -1;
     if (env.line_vif.link_state == ST_IDLE) env.command(CMD_START);
     else if (env.line_vif.link_state == ST_LISTEN) env.command(CMD_PROCEED);
     else begin
@@ -465,17 +527,35 @@ package abt_top_corner_tests_pkg;
     env.symbols(16 * BLOCK_LEN);
     env.command(CMD_PROCEED);
     wait_in(env, ST_TIMING, 8 * block_cycles, ok);
-    if (ok) wait_in(env, ST_EXCHANGE, budget, ok);
+    if (ok) wait_training(env, ST_EXCHANGE, 2 * budget, ok);
     if (!ok) return;
 
     // exchange: our taps are already in the shadow, the partner takes the exported DFE
     env.read_dfe(dfe);
     env.partner.taps = dfe;
     env.command(CMD_THP_COMMIT);
-    env.source.switch_at  = env.source.count + 64;
-    env.partner.data_from = env.partner.count + 64;
-    env.sink.announce_at  = env.sink.count + 64;
-    wait_in(env, ST_DATA, (PRECODE_LEAD + 32 * BLOCK_LEN) * block_cycles / BLOCK_LEN, ok);
+    schedule_precoding(env, ok);
+    if (!ok) return;
+
+    // the DFE stops adapting on entry to EXCHANGE, so the exported set stays put
+    env.read_dfe(again);
+    changed = 0;
+    foreach (dfe[p, k]) begin
+      if (again[p][k] != dfe[p][k]) begin
+        changed++;
+        if (changed <= 4) begin
+          note($sformatf(
+               "DFE tap %0d of pair %0d read %0d on entry to EXCHANGE and %0d later",
+               k,
+               p,
+               dfe[p][k],
+               again[p][k]
+               ));
+        end
+      end
+    end
+    check(changed == 0, $sformatf("%0d exported DFE taps changed during EXCHANGE", changed));
+    wait_in(env, ST_DATA, (4096 + 32 * BLOCK_LEN) * block_cycles / BLOCK_LEN, ok);
     if (!ok) begin
       env.status(value);
       note($sformatf(
@@ -486,19 +566,68 @@ package abt_top_corner_tests_pkg;
     end
   endtask
 
+  // Partner precoding placed as the interface asks. The pairs are deskewed to
+  // their common lag first, and the announcement leaves PRECODE_LEAD strobes
+  // before the first precoded symbol reaches the PCS, so every pair's slicer
+  // switches on that symbol.
+  task automatic schedule_precoding(input abt_env env, output bit ok);
+    int            lags          [NUM_PAIRS];
+    int            deskewed      [NUM_PAIRS];
+    int            max_lag;
+    logic   [31:0] deskew;
+    longint        first_precoded;
+    ok = env.sink.align(256, 2047, lags);
+    if (!ok) return;
+    max_lag = 0;
+    foreach (lags[p]) if (lags[p] > max_lag) max_lag = lags[p];
+    deskew = '0;
+    foreach (lags[p]) begin
+      if (max_lag - lags[p] > 31) begin
+        fail($sformatf("pair %0d lags %0d symbols behind the last pair", p, max_lag - lags[p]));
+        ok = 0;
+        return;
+      end
+      deskew[8*p+:5] = 5'(max_lag - lags[p]);
+    end
+    env.write(REG_DESKEW, deskew);
+    env.symbols(512);
+    ok = env.sink.align(256, 2047, deskewed);
+    if (!ok) return;
+    foreach (deskewed[p]) begin
+      if (deskewed[p] != max_lag) begin
+        fail($sformatf("pair %0d lags %0d after deskew, expected %0d", p, deskewed[p], max_lag));
+        ok = 0;
+      end
+    end
+    if (!ok) return;
+
+    env.source.switch_at = env.source.count + 64;
+    first_precoded = env.partner.count + 1024;
+    if (first_precoded + max_lag - PRECODE_LEAD < env.sink.count + 64) begin
+      first_precoded = env.sink.count + 64 + PRECODE_LEAD - max_lag;
+    end
+    env.partner.data_from = first_precoded;
+    env.sink.common_lag = max_lag;
+    env.sink.announce_at = first_precoded + max_lag - PRECODE_LEAD;
+    note($sformatf(
+         "RX lag %0d symbols, DESKEW 0x%08h, partner precodes from its symbol %0d, announced on RX strobe %0d",
+         max_lag,
+         deskew,
+         first_precoded,
+         env.sink.announce_at
+         ));
+  endtask
+
   task automatic setup(input abt_env env, input string channel, input bit slow,
                        input logic [15:0] restore_margin, output bit ok);
-    int taps[NUM_PAIRS][THP_TAPS];
     block_cycles = slow ? 2 * BLOCK_LEN : BLOCK_LEN;
     ok = env.use_channel(channel, rate_name(slow));
     if (!ok) return;
+    if (defaults) watchdog_limit = longint'(arg_int("watchdog", 20_000_000));
     env.start();
     env.reset_both();
     fast_settings(env, slow, restore_margin);
     clear_record_ids(env);
-    for (int p = 0; p < NUM_PAIRS; p++) env.channel.post_cursors(p, taps[p]);
-    env.write_shadow(taps);
-    env.tx_check.taps = taps;
     train(env, ok);
   endtask
 
@@ -507,6 +636,369 @@ package abt_top_corner_tests_pkg;
     env.retrain_cycle = env.cycles + 8 + longint'($urandom_range(block_cycles - 1));
     return env.retrain_cycle;
   endfunction
+
+  // SIGNAL QUALITY ON A TRAINED LINK
+  typedef struct {
+    longint symbols[NUM_PAIRS];
+    longint errors[NUM_PAIRS];
+    real    mse[NUM_PAIRS];  // squared levels, the unit of PAIR_MSE
+  } window_t;
+
+  // Symbol errors and slicer error power on the RX strobes first to last - 1,
+  // taken from the sink's log and compared with the partner's PAM16 symbols.
+  function automatic window_t rx_window(abt_env env, longint first, longint last);
+    window_t w;
+    real     power[NUM_PAIRS];
+    longint  sent;
+    int      slot;
+    int      got;
+    real     error;
+    foreach (power[p]) begin
+      power[p] = 0.0;
+      w.symbols[p] = 0;
+      w.errors[p] = 0;
+      w.mse[p] = -1.0;
+    end
+    if (env.sink.common_lag < 0 || first < env.sink.count - SYMBOL_LOG / 2 || last > env.sink.count)
+    begin
+      fail($sformatf(
+           "RX strobes %0d to %0d are not in the log (strobe %0d, common lag %0d)",
+           first,
+           last,
+           env.sink.count,
+           env.sink.common_lag
+           ));
+      return w;
+    end
+    for (longint i = first; i < last; i++) begin
+      slot = int'(i % SYMBOL_LOG);
+      sent = i - env.sink.common_lag;
+      if (!env.sink.valid_log[slot] || env.partner.kind_of(sent) != PARTNER_DATA) continue;
+      for (int p = 0; p < NUM_PAIRS; p++) begin
+        got = int'(env.sink.code_log[p][slot]);
+        w.symbols[p]++;
+        if (got != env.partner.code_of(p, sent)) w.errors[p]++;
+        error = real'(env.sink.soft_log[p][slot]) / 128.0 - real'(level_of(got));
+        power[p] += error * error;
+      end
+    end
+    foreach (power[p]) begin
+      if (w.symbols[p] < (last - first) / 2) begin
+        fail($sformatf(
+             "pair %0d: %0d valid data symbols on %0d RX strobes", p, w.symbols[p], last - first));
+      end
+      if (w.symbols[p] > 0) w.mse[p] = power[p] / real'(w.symbols[p]);
+    end
+    return w;
+  endfunction
+
+  // PAIR_MSE of every pair read every 128 symbols over the next span symbols,
+  // and the slicer figures of the RX strobes of the same span.
+  task automatic measure_mse(input abt_env env, input longint span, output real mse[NUM_PAIRS],
+                             output window_t rx);
+    longint        first_strobe;
+    longint        next;
+    longint        stop;
+    int            samples;
+    logic   [31:0] value;
+    foreach (mse[p]) mse[p] = 0.0;
+    first_strobe = env.sink.count;
+    next = env.frontend.count;
+    stop = env.frontend.count + span;
+    samples = 0;
+    while (env.frontend.count < stop) begin
+      if (env.frontend.count >= next) begin
+        for (int p = 0; p < NUM_PAIRS; p++) begin
+          env.read(REG_PAIR + 16'(16 * p), value);
+          mse[p] += real'(value[15:0]) / 65536.0;
+        end
+        samples++;
+        next += 128;
+      end else begin
+        @(negedge env.line_vif.clk);
+      end
+    end
+    foreach (mse[p]) mse[p] /= real'(samples);
+    rx = rx_window(env, first_strobe, env.sink.count);
+  endtask
+
+  // DATA on a freshly trained link, until the long-term MSE has settled. The
+  // MSE and the freeze bits are logged on the way, and the link must stay up.
+  task automatic settle(input abt_env env, output bit ok);
+    logic [31:0] value;
+    for (int step = 0; step < SETTLE_BLOCKS / 50; step++) begin
+      env.symbols(50 * BLOCK_LEN);
+      env.status(value);
+      report_mse(env, $sformatf("%0d blocks into DATA, FREEZE 0x%h", 50 * (step + 1), value[23:20]));
+      if (value[3:0] != ST_DATA) begin
+        fail($sformatf("trained link left DATA for state %0d while settling", value[3:0]));
+        report_state(env);
+        ok = 0;
+        return;
+      end
+    end
+    ok = 1;
+  endtask
+
+  function automatic string pair_counts(longint counts[NUM_PAIRS]);
+    return $sformatf("%0d %0d %0d %0d", counts[0], counts[1], counts[2], counts[3]);
+  endfunction
+
+  // A window of PAM16 symbols in DATA without a symbol error.
+  task automatic clean_window(input abt_env env, input string where);
+    window_t rx;
+    longint  first;
+    longint  errors;
+    first = env.sink.count;
+    env.symbols(CLEAN_SYMBOLS);
+    rx = rx_window(env, first, env.sink.count);
+    errors = 0;
+    foreach (rx.errors[p]) errors += rx.errors[p];
+    note($sformatf(
+         "%s: symbol errors %s in %s symbols, slicer MSE %0.1f %0.1f %0.1f %0.1f dB",
+         where,
+         pair_counts(rx.errors),
+         pair_counts(rx.symbols),
+         db10(rx.mse[0]),
+         db10(rx.mse[1]),
+         db10(rx.mse[2]),
+         db10(rx.mse[3])
+         ));
+    check(errors == 0, $sformatf("%s: %0d symbol errors", where, errors));
+  endtask
+
+  // After a restore: the post-restore check passes within its window, the
+  // link stays in DATA, and the symbols after that window are error-free.
+  task automatic check_recovered(input abt_env env, input longint entry, input string where);
+    logic [31:0] window;
+    env.read(REG_RESTORE, window);
+    while (env.cycles < entry + (longint'(window[15:0]) + 2) * block_cycles) begin
+      @(negedge env.line_vif.clk);
+    end
+    irq_expect(env, '0, irq_bit(IRQ_MSE_CHECK_FAIL) | irq_bit(IRQ_FALLBACK) | irq_bit(
+               IRQ_RESTORE_REFUSED), {where, ", post-restore check"});
+    if (env.line_vif.link_state != ST_DATA) begin
+      fail($sformatf("%s: link in state %0d after the restore window", where,
+                     env.line_vif.link_state));
+      return;
+    end
+    clean_window(env, {where, ", after the restore window"});
+  endtask
+
+  // FAST RETRAIN OF A TRAINED LINK
+  // The link trains with the register defaults and captures on command, and
+  // pcs_retrain_i then restores it on the unchanged channel. The MSE before
+  // is taken over the 4,096 symbols ahead of the request, and after over the
+  // last 1,024 of the 4,096 symbols from the first DATA cycle.
+  task automatic retrain_trained(abt_env env);
+    string       channel;
+    bit          slow;
+    bit          ok;
+    int          epoch;
+    int          cycles_per_symbol;
+    int unsigned restores;
+    int unsigned datas;
+    longint      request;
+    longint      latency;
+    longint      entry;
+    real         reg_earlier[NUM_PAIRS];
+    real         reg_before [NUM_PAIRS];
+    real         reg_after  [NUM_PAIRS];
+    real         reg_change [NUM_PAIRS];
+    real         rx_change  [NUM_PAIRS];
+    window_t     rx_earlier;
+    window_t     rx_before;
+    window_t     rx_after;
+    defaults = 1;
+    full_training = 1;
+    channel = link_channel();
+    slow = link_slow();
+    setup(env, channel, slow, 16'hFFFF, ok);
+    if (!ok) return;
+    cycles_per_symbol = block_cycles / BLOCK_LEN;
+    settle(env, ok);
+    if (!ok) return;
+    capture(env, slow, ok, epoch);
+    if (!ok) return;
+    env.symbols(16 * BLOCK_LEN);
+
+    // two windows before the event, the earlier one only to show the drift without it
+    measure_mse(env, RECOVERY_SYMBOLS, reg_earlier, rx_earlier);
+    measure_mse(env, RECOVERY_SYMBOLS, reg_before, rx_before);
+
+    // request at a random block phase
+    irq_clear(env);
+    restores = env.entries[ST_RESTORE];
+    datas = env.entries[ST_DATA];
+    request = retrain_soon(env);
+    wait_entry(env, ST_RESTORE, restores, 3 * block_cycles, ok);
+    if (ok) wait_entry(env, ST_DATA, datas, 8 * RESTORE_LIMIT, ok);
+    if (!ok) return;
+    entry = env.state_since;
+    latency = entry - request;
+    while (env.cycles < entry + (RECOVERY_SYMBOLS - 1024) * cycles_per_symbol) begin
+      @(negedge env.line_vif.clk);
+    end
+    measure_mse(env, 1024, reg_after, rx_after);
+    irq_expect(env, irq_bit(IRQ_RESTORE_DONE), irq_bit(IRQ_RESTORE_REFUSED) | irq_bit(IRQ_FALLBACK),
+               "fast retrain");
+
+    $display("RESULTS of retrain_trained (make test), %s at %s with the register defaults",
+             channel, rate_name(slow));
+    $display("request to DATA: %0d cycles%s", latency, slow ? "" : $sformatf(
+             ", limit %0d", RESTORE_LIMIT));
+    $display("MSE in dB over 4,096 symbols ahead of the 4,096 before the request (earlier), over those");
+    $display("4,096 (before), and over symbols 3,072 to 4,095 after the first DATA cycle (after)");
+    $display(
+        "pair  PAIR_MSE earlier  before  after  change  slicer MSE earlier  before  after  change  errors before  after");
+    foreach (reg_before[p]) begin
+      reg_change[p] = db10(reg_after[p]) - db10(reg_before[p]);
+      rx_change[p]  = db10(rx_after.mse[p]) - db10(rx_before.mse[p]);
+      $display("%4d  %16.2f  %6.2f  %5.2f  %6.2f  %17.2f  %6.2f  %5.2f  %6.2f  %13d  %5d", p,
+               db10(reg_earlier[p]), db10(reg_before[p]), db10(reg_after[p]), reg_change[p],
+               db10(rx_earlier.mse[p]), db10(rx_before.mse[p]), db10(rx_after.mse[p]),
+               rx_change[p], rx_before.errors[p], rx_after.errors[p]);
+    end
+    if (!slow) begin
+      check(latency <= RESTORE_LIMIT, $sformatf(
+            "fast retrain took %0d cycles to DATA, limit %0d", latency, RESTORE_LIMIT));
+    end
+    foreach (reg_change[p]) begin
+      check(reg_change[p] <= RECOVERY_DB, $sformatf(
+            "pair %0d: PAIR_MSE %0.2f dB above its value before the retrain after %0d symbols",
+            p,
+            reg_change[p],
+            RECOVERY_SYMBOLS
+            ));
+      check(rx_change[p] <= RECOVERY_DB, $sformatf(
+            "pair %0d: slicer MSE %0.2f dB above its value before the retrain after %0d symbols",
+            p,
+            rx_change[p],
+            RECOVERY_SYMBOLS
+            ));
+    end
+    check_recovered(env, entry, "fast retrain");
+  endtask
+
+  // MSE JUMP IN DATA
+  // One pair's ADC is held at mid-scale, which is not a rail, so its MSE jumps
+  // without a clip. A short hold freezes that pair alone for the hold time,
+  // and one past the freeze limit raises a retrain that restores the link.
+  task automatic mse_jump(abt_env env);
+    localparam int SHORT_BLOCKS = 2;
+    string              channel;
+    bit                 slow;
+    bit                 ok;
+    int                 epoch;
+    int                 pair;
+    int                 hold_blocks;
+    int                 limit_blocks;
+    logic        [31:0] freeze;
+    logic        [ 3:0] others;
+    longint             first;
+    longint             last;
+    longint             left;
+    longint             frozen_first;
+    longint             frozen_last;
+    int unsigned        restores;
+    int unsigned        datas;
+    poll_t              polls        [$];
+    defaults = 1;
+    full_training = 1;
+    channel = link_channel();
+    slow = link_slow();
+    setup(env, channel, slow, 16'hFFFF, ok);
+    if (!ok) return;
+    settle(env, ok);
+    if (!ok) return;
+    capture(env, slow, ok, epoch);
+    if (!ok) return;
+    env.read(REG_FREEZE, freeze);
+    hold_blocks  = int'(freeze[7:0]);
+    limit_blocks = int'(freeze[31:16]);
+    env.symbols(16 * BLOCK_LEN);
+    pair = $urandom_range(NUM_PAIRS - 1);
+    irq_clear(env);
+    restores = env.entries[ST_RESTORE];
+    datas = env.entries[ST_DATA];
+
+    // short jump: the pair freezes alone, for at least the hold time after it
+    env.frontend.override_value[pair] = 0;
+    env.frontend.override_on[pair] = 1'b1;
+    first = env.cycles;
+    while (env.cycles < first + SHORT_BLOCKS * block_cycles) poll_status(env, polls);
+    env.frontend.override_on[pair] = 1'b0;
+    last = env.cycles;
+    while (env.cycles < last + (hold_blocks + 12) * block_cycles) poll_status(env, polls);
+    frozen_first = -1;
+    frozen_last = -1;
+    foreach (polls[i]) begin
+      others = polls[i].status[23:20] & ~(4'h1 << pair);
+      if (others != '0)
+        fail($sformatf(
+             "STATUS.FREEZE 0x%h with only pair %0d disturbed", polls[i].status[23:20], pair));
+      if (polls[i].status[3:0] != ST_DATA)
+        fail($sformatf("state %0d during a short MSE jump", polls[i].status[3:0]));
+      if (polls[i].status[20+pair]) begin
+        if (frozen_first < 0) frozen_first = polls[i].start;
+        frozen_last = polls[i].start;
+      end
+    end
+    note($sformatf(
+         "pair %0d held at mid-scale from cycle %0d to %0d, frozen from %0d to %0d",
+         pair,
+         first,
+         last,
+         frozen_first,
+         frozen_last
+         ));
+    $display("RESULTS of mse_jump (make test), %s at %s: pair %0d frozen %0d to %0d cycles after a %0d-block jump, hold %0d blocks",
+             channel, rate_name(slow), pair, frozen_first - first, frozen_last - first,
+             SHORT_BLOCKS, hold_blocks);
+    if (frozen_first < 0) begin
+      fail($sformatf("pair %0d never frozen by an MSE jump", pair));
+    end else begin
+      check(frozen_last >= last + (hold_blocks - 1) * block_cycles, $sformatf(
+            "pair %0d thawed %0d cycles after the jump ended, hold %0d blocks",
+            pair,
+            frozen_last - last,
+            hold_blocks
+            ));
+      check(!polls[polls.size()-1].status[20+pair], $sformatf(
+            "pair %0d still frozen %0d blocks after the jump ended", pair, hold_blocks + 12));
+    end
+    irq_expect(env, '0, irq_bit(IRQ_CLIP) | irq_bit(IRQ_FREEZE_LIMIT) | irq_bit(IRQ_FALLBACK) |
+               irq_bit(IRQ_RESTORE_DONE), "short MSE jump");
+    check(env.entries[ST_RESTORE] == restores && env.entries[ST_DATA] == datas,
+          "the link left DATA on a jump shorter than the freeze limit");
+    clean_window(env, "after the short MSE jump");
+
+    // long jump: the freeze limit raises a retrain, restored from the snapshot
+    irq_clear(env);
+    env.frontend.override_on[pair] = 1'b1;
+    first = env.cycles;
+    while (env.line_vif.link_state == ST_DATA && env.cycles < first + (limit_blocks + 32) * block_cycles)
+    begin
+      @(negedge env.line_vif.clk);
+    end
+    env.frontend.override_on[pair] = 1'b0;
+    if (env.line_vif.link_state == ST_DATA) begin
+      fail($sformatf("link still in DATA %0d blocks into the jump", limit_blocks + 32));
+      return;
+    end
+    left = env.state_since - first;
+    $display("RESULTS of mse_jump (make test): link left DATA for state %0d, %0d cycles into the jump, freeze limit %0d blocks",
+             env.line_vif.link_state, left, limit_blocks);
+    check(left >= (limit_blocks - 1) * block_cycles && left <= (limit_blocks + 12) * block_cycles,
+          $sformatf(
+          "link left DATA %0d cycles into the jump, freeze limit %0d blocks", left, limit_blocks));
+    check(env.line_vif.link_state == ST_RESTORE, "the freeze limit did not lead to a restore");
+    wait_entry(env, ST_DATA, datas, 8 * RESTORE_LIMIT, ok);
+    if (!ok) return;
+    irq_expect(env, irq_bit(IRQ_FREEZE_LIMIT) | irq_bit(IRQ_RESTORE_DONE), irq_bit(
+               IRQ_RESTORE_REFUSED) | irq_bit(IRQ_FALLBACK) | irq_bit(IRQ_CLIP), "long MSE jump");
+    check_recovered(env, env.state_since, "restore after the long MSE jump");
+  endtask
 
   // RATE CHANGE ACROSS A FAST RETRAIN
   task automatic retrain_rate(abt_env env, bit from_slow);
@@ -521,9 +1013,11 @@ package abt_top_corner_tests_pkg;
     int          switch_change;
     int          old_block;
     longint      request;
+    string       channel;
     watchdog_limit = 3_000_000;
     to_slow = !from_slow;
-    setup(env, "short10m", from_slow, 16'hFFFF, ok);
+    channel = link_channel();
+    setup(env, channel, from_slow, 16'hFFFF, ok);
     if (!ok) return;
     capture_or_write(env, from_slow, ok, epoch);
     if (!ok) return;
@@ -552,7 +1046,7 @@ package abt_top_corner_tests_pkg;
     check_fallback_state(env);
 
     // full training at the new rate, on the cable's response at that rate
-    if (!env.swap_channel("short10m", rate_name(to_slow))) return;
+    if (!env.swap_channel(channel, rate_name(to_slow))) return;
     env.tx_check.aligned = 0;
     old_block = block_cycles;
     block_cycles = to_slow ? 2 * BLOCK_LEN : BLOCK_LEN;
@@ -561,6 +1055,7 @@ package abt_top_corner_tests_pkg;
     if (ok) begin
       env.read_expect(REG_STATUS, 32'h9 | (32'(to_slow) << 4), 32'h1F,
                       "STATUS in DATA at the new rate");
+      if (defaults) clean_window(env, "DATA at the new rate");
     end
     if (env.entries[ST_AGC] == agcs) return;
     check(env.tx_slow == to_slow, "pcs_tx_strobe_o does not run at the new rate");
@@ -631,12 +1126,16 @@ package abt_top_corner_tests_pkg;
     int unsigned datas;
     bit          after;
     bit          busy;
+    bit          slow;
+    longint      entry;
     watchdog_limit = 3_000_000;
     offset = arg_int("offset", 0);
     after = offset > 0;
-    setup(env, "short10m", 1'b0, 16'hFFFF, ok);
+    slow = link_slow();
+    setup(env, link_channel(), slow, 16'hFFFF, ok);
     if (!ok) return;
-    capture_or_write(env, 1'b0, ok, old_epoch);
+    if (defaults) env.symbols(SETTLE_BLOCKS * BLOCK_LEN);
+    capture_or_write(env, slow, ok, old_epoch);
     if (!ok) return;
     irq_clear(env);
 
@@ -659,21 +1158,25 @@ package abt_top_corner_tests_pkg;
     wait_entry(env, ST_RESTORE, restores, 3 * block_cycles, ok);
     if (ok) wait_entry(env, ST_DATA, datas, 4 * RESTORE_LIMIT, ok);
     if (!ok) return;
-    latency = env.state_since - request;
-    $display("RESULTS of retrain_capture, request at boundary offset %0d: %0d cycles to DATA",
-             offset, latency);
-    check(latency <= RESTORE_LIMIT, $sformatf(
-          "retrain took %0d cycles to DATA, limit %0d", latency, RESTORE_LIMIT));
+    entry = env.state_since;
+    latency = entry - request;
+    $display("RESULTS of retrain_capture, request at boundary offset %0d: %0d cycles to DATA at %s",
+             offset, latency, rate_name(slow));
+    if (!slow) begin
+      check(latency <= RESTORE_LIMIT, $sformatf(
+            "retrain took %0d cycles to DATA, limit %0d", latency, RESTORE_LIMIT));
+    end
 
     // before or in the boundary cycle the old set is restored, after it the capture completes
     wait_store_idle(env, 80, busy);
     if (!after) check(!busy, "a capture was still running after a request before its boundary");
-    read_header(env, 1'b0, valid, new_epoch);
+    read_header(env, slow, valid, new_epoch);
     check(valid, "no valid snapshot after the retrain");
     env.read_expect(REG_STATUS, 32'h1 << STATUS_SNAP_VALID, 32'h1 << STATUS_SNAP_VALID,
                     "STATUS.SNAP_VALID after the retrain");
     if (after) begin
-      check(latency <= SKIP_LIMIT, $sformatf(
+      if (!slow)
+        check(latency <= SKIP_LIMIT, $sformatf(
             "request after the boundary took %0d cycles, verify and load must be skipped (%0d)",
             latency,
             SKIP_LIMIT
@@ -697,10 +1200,11 @@ package abt_top_corner_tests_pkg;
       // the cancelled capture does not come back later
       env.symbols(80 * BLOCK_LEN);
       irq_expect(env, '0, irq_bit(IRQ_CAPTURE_DONE), "80 blocks after the restore");
-      read_header(env, 1'b0, valid, new_epoch);
+      read_header(env, slow, valid, new_epoch);
       check(valid && new_epoch == old_epoch, "old snapshot replaced after the restore");
     end
     check(env.line_vif.link_state == ST_DATA, "link left DATA after the retrain");
+    if (defaults) check_recovered(env, entry, "retrain around a capture");
   endtask
 
   // SNAPSHOT CORRUPTED THROUGH APB
@@ -716,14 +1220,17 @@ package abt_top_corner_tests_pkg;
     int unsigned        echoes;
     logic        [31:0] value;
     logic        [31:0] flipped;
+    bit                 slow;
     watchdog_limit = 3_000_000;
-    setup(env, "short10m", 1'b0, 16'hFFFF, ok);
+    slow = link_slow();
+    setup(env, link_channel(), slow, 16'hFFFF, ok);
     if (!ok) return;
-    capture_or_write(env, 1'b0, ok, epoch);
+    if (defaults) env.symbols(SETTLE_BLOCKS * BLOCK_LEN);
+    capture_or_write(env, slow, ok, epoch);
     if (!ok) return;
 
     // one bit of one record, written back through the window
-    record = $urandom_range(NUM_RECORDS - 1);
+    do record = $urandom_range(NUM_RECORDS - 1); while (!record_active(slow, record));
     row = 4 * record + $urandom_range(3);
     word = $urandom_range(6);
     bit_index = (word == 6) ? $urandom_range(11) : $urandom_range(31);
@@ -748,6 +1255,7 @@ package abt_top_corner_tests_pkg;
     echoes = env.entries[ST_ECHO];
     train(env, ok);
     check(env.entries[ST_ECHO] == echoes + 1, "training after the refusal skipped ECHO");
+    if (ok && defaults) clean_window(env, "DATA after the refused restore");
   endtask
 
   // SNAPSHOT WINDOW DURING CAPTURE AND RESTORE
@@ -886,9 +1394,14 @@ package abt_top_corner_tests_pkg;
   endtask
 
   task automatic clip_burst(abt_env env);
-    localparam int HOLD_BLOCKS = 4;
-    localparam int LIMIT_BLOCKS = 16;
     localparam int SHORT_BLOCKS = 3;
+    int                 hold_blocks;
+    int                 limit_blocks;
+    bit                 slow;
+    logic        [31:0] freeze;
+    longint             clean_from;
+    int                 jump_blocks;
+    window_t            rx;
     bit                 ok;
     int                 epoch;
     int                 pair;
@@ -907,10 +1420,20 @@ package abt_top_corner_tests_pkg;
     poll_t              polls         [       $];
     logic        [ 3:0] others;
     watchdog_limit = 3_000_000;
-    setup(env, "short10m", 1'b0, 16'hFFFF, ok);
+    slow = link_slow();
+    setup(env, link_channel(), slow, 16'hFFFF, ok);
     if (!ok) return;
-    env.write(REG_FREEZE, {16'(LIMIT_BLOCKS), 8'h00, 8'(HOLD_BLOCKS)});
-    capture_or_write(env, 1'b0, ok, epoch);
+    if (!defaults) env.write(REG_FREEZE, {16'd16, 8'h00, 8'd4});
+    env.read(REG_FREEZE, freeze);
+    hold_blocks  = int'(freeze[7:0]);
+    limit_blocks = int'(freeze[31:16]);
+
+    // With the jump check on, the clipped samples reach the slicer after the
+    // receive pipeline and the 128-symbol MSE average, and can hold the freeze
+    // that much longer.
+    jump_blocks  = defaults ? 12 : 0;
+    if (defaults) env.symbols(SETTLE_BLOCKS * BLOCK_LEN);
+    capture_or_write(env, slow, ok, epoch);
     if (!ok) return;
     pair = $urandom_range(NUM_PAIRS - 1);
     read_pair_state(env, pair, taps_before, gain_before);
@@ -925,7 +1448,8 @@ package abt_top_corner_tests_pkg;
     while (env.cycles < first + SHORT_BLOCKS * block_cycles) poll_status(env, polls);
     env.frontend.override_on[pair] = 1'b0;
     last = env.cycles;
-    while (env.cycles < last + (HOLD_BLOCKS + 3) * block_cycles) poll_status(env, polls);
+    clean_from = env.sink.count + 512;
+    while (env.cycles < last + (hold_blocks + 3 + jump_blocks) * block_cycles) poll_status(env, polls);
     note($sformatf("pair %0d clipped from cycle %0d to %0d", pair, first, last));
     must_freeze = 0;
     foreach (polls[i]) begin
@@ -935,23 +1459,24 @@ package abt_top_corner_tests_pkg;
              "STATUS.FREEZE 0x%h with only pair %0d clipping", polls[i].status[23:20], pair));
       if (polls[i].status[3:0] != ST_DATA)
         fail($sformatf("state %0d during a short clip burst", polls[i].status[3:0]));
-      if (polls[i].start >= first + 16 && polls[i].stop <= last + (HOLD_BLOCKS - 1) * block_cycles - 16) begin
+      if (polls[i].start >= first + 16 && polls[i].stop <= last + (hold_blocks - 1) * block_cycles - 16) begin
         must_freeze++;
         if (!polls[i].status[20+pair]) begin
           fail($sformatf(
                "pair %0d not frozen %0d cycles after its last clip, hold %0d blocks",
                pair,
                polls[i].start - last,
-               HOLD_BLOCKS
+               hold_blocks
                ));
         end
       end
-      if (polls[i].start >= last + (HOLD_BLOCKS + 1) * block_cycles + 16 && polls[i].status[20+pair]) begin
+      if (polls[i].start >= last + (hold_blocks + 1 + jump_blocks) * block_cycles + 16
+          && polls[i].status[20+pair]) begin
         fail($sformatf(
              "pair %0d still frozen %0d cycles after its last clip, hold %0d blocks",
              pair,
              polls[i].start - last,
-             HOLD_BLOCKS
+             hold_blocks
              ));
       end
     end
@@ -964,34 +1489,46 @@ package abt_top_corner_tests_pkg;
     check(taps_after == taps_before, "DFE taps of the clipped pair moved in DATA");
     check(gain_after == gain_before, "AGC gain of the clipped pair moved in DATA");
 
+    // no symbol error once the clipped samples have left the receive pipeline
+    if (defaults) begin
+      while (env.sink.count < clean_from + CLEAN_SYMBOLS) @(negedge env.line_vif.clk);
+      rx = rx_window(env, clean_from, clean_from + CLEAN_SYMBOLS);
+      $display("RESULTS of clip_burst (make test): pair %0d, symbol errors %s in %s symbols from 512 after a %0d-block burst",
+               pair, pair_counts(rx.errors), pair_counts(rx.symbols), SHORT_BLOCKS);
+      foreach (rx.errors[p])
+        check(rx.errors[p] == 0, $sformatf(
+              "pair %0d: %0d symbol errors after the short burst", p, rx.errors[p]));
+    end
+
     // long burst: the freeze limit raises a retrain, restored from the snapshot
     irq_clear(env);
     env.frontend.override_on[pair] = 1'b1;
     first = env.cycles;
-    while (env.line_vif.link_state == ST_DATA && env.cycles < first + 2 * LIMIT_BLOCKS * block_cycles) begin
+    while (env.line_vif.link_state == ST_DATA && env.cycles < first + 2 * limit_blocks * block_cycles) begin
       @(negedge env.line_vif.clk);
     end
     env.frontend.override_on[pair] = 1'b0;
     if (env.line_vif.link_state == ST_DATA) begin
-      fail($sformatf("link still in DATA after a clip burst of %0d blocks", 2 * LIMIT_BLOCKS));
+      fail($sformatf("link still in DATA after a clip burst of %0d blocks", 2 * limit_blocks));
       return;
     end
     left = env.state_since - first;
     note($sformatf(
          "link left DATA for state %0d, %0d cycles into the burst", env.line_vif.link_state, left));
-    check(left >= (LIMIT_BLOCKS - 1) * block_cycles && left <= (LIMIT_BLOCKS + 3) * block_cycles,
+    check(left >= (limit_blocks - 1) * block_cycles && left <= (limit_blocks + 3) * block_cycles,
           $sformatf(
-          "link left DATA %0d cycles into the burst, freeze limit %0d blocks", left, LIMIT_BLOCKS));
+          "link left DATA %0d cycles into the burst, freeze limit %0d blocks", left, limit_blocks));
     check(env.line_vif.link_state == ST_RESTORE, "the freeze limit did not lead to a restore");
     wait_entry(env, ST_DATA, datas, 4 * RESTORE_LIMIT, ok);
     if (!ok) return;
     irq_expect(env, irq_bit(IRQ_FREEZE_LIMIT) | irq_bit(IRQ_RESTORE_DONE), irq_bit(
                IRQ_RESTORE_REFUSED) | irq_bit(IRQ_FALLBACK), "long clip burst");
-    env.symbols((HOLD_BLOCKS + 2) * BLOCK_LEN);
+    if (defaults) check_recovered(env, env.state_since, "restore after the long burst");
+    env.symbols((hold_blocks + 2) * BLOCK_LEN);
     env.read_expect(REG_STATUS, 32'h9, 32'h00F0_000F, "STATUS after the long burst and restore");
 
     // stored state of the clipped pair after the bursts
-    capture(env, 1'b0, ok, epoch);
+    capture(env, slow, ok, epoch);
     if (!ok) return;
     read_pair_state(env, pair, taps_after, gain_after);
     env.read(REG_PAIR + 16'(16 * pair + 12), gain_register);
@@ -1014,34 +1551,44 @@ package abt_top_corner_tests_pkg;
   // CABLE SWAPPED AFTER TRAINING
   // The MSE check needs a trained link, so this test trains with the reset
   // gears and EQ threshold, and captures once the long-term MSE has settled
-  // (about three of its 8,192-symbol time constants).
+  // (about three of its 8,192-symbol time constants). With +defaults the
+  // link then trains again on the new cable.
   task automatic cable_swap(abt_env env);
-    bit          ok;
-    int          epoch;
-    int unsigned restores;
-    int unsigned datas;
+    bit            ok;
+    bit            slow;
+    int            epoch;
+    int unsigned   restores;
+    int unsigned   datas;
+    int unsigned   echoes;
+    string         channel;
+    string         next_channel;
+    logic   [31:0] window;
     watchdog_limit = 8_000_000;
     full_training  = 1;
-    setup(env, "short10m", 1'b0, 16'h0100, ok);
+    channel = link_channel();
+    slow = link_slow();
+    next_channel = arg_string("swap_to", other_channel(channel));
+    setup(env, channel, slow, 16'h0100, ok);
     if (!ok) return;
-    env.write(REG_RESTORE, 32'd32);
-    env.symbols(400 * BLOCK_LEN);
-    capture_or_write(env, 1'b0, ok, epoch);
+    if (!defaults) env.write(REG_RESTORE, 32'd32);
+    env.symbols(SETTLE_BLOCKS * BLOCK_LEN);
+    capture_or_write(env, slow, ok, epoch);
     if (!ok) return;
     report_mse(env, "at the capture");
 
     // another cable, then a retrain: the restore loads but its MSE check fails
-    if (!env.swap_channel("ref100m", "5g")) return;
+    if (!env.swap_channel(next_channel, rate_name(slow))) return;
     env.symbols(16 * BLOCK_LEN);
     irq_clear(env);
     restores = env.entries[ST_RESTORE];
     datas = env.entries[ST_DATA];
     env.command(CMD_RETRAIN);
     wait_entry(env, ST_RESTORE, restores, 4 * block_cycles, ok);
-    if (ok) wait_entry(env, ST_DATA, datas, 4 * RESTORE_LIMIT, ok);
+    if (ok) wait_entry(env, ST_DATA, datas, 8 * RESTORE_LIMIT, ok);
     if (!ok) return;
     report_mse(env, "after the restore onto the other cable");
-    wait_fallback(env, 40 * block_cycles, ok);
+    env.read(REG_RESTORE, window);
+    wait_fallback(env, (longint'(window[15:0]) + 8) * block_cycles, ok);
     irq_expect(env, irq_bit(IRQ_MSE_CHECK_FAIL) | irq_bit(IRQ_FALLBACK) | irq_bit(IRQ_RESTORE_DONE),
                irq_bit(IRQ_RESTORE_REFUSED), "restore onto another cable");
     if (!ok) return;
@@ -1052,6 +1599,17 @@ package abt_top_corner_tests_pkg;
     check(env.entries[ST_RESTORE] == restores + 1, "restore repeated after the failed MSE check");
     check(env.line_vif.link_state == ST_IDLE || env.line_vif.link_state == ST_LISTEN,
           "link left the fallback state without a command");
+    if (!defaults) return;
+
+    // full training on the new cable
+    echoes = env.entries[ST_ECHO];
+    train(env, ok);
+    check(env.entries[ST_ECHO] == echoes + 1, "training on the new cable skipped ECHO");
+    if (!ok) return;
+    env.read_expect(REG_STATUS, 32'h9 | (32'(slow) << 4), 32'h1F, "STATUS in DATA on the new cable");
+    $display("RESULTS of cable_swap (make test): %s to %s at %s, MSE check failed, relinked on %s",
+             channel, next_channel, rate_name(slow), next_channel);
+    clean_window(env, "DATA on the new cable");
   endtask
 
   // RETRAIN DURING THE POST-RESTORE CHECK
