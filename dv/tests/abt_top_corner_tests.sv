@@ -388,11 +388,13 @@ package abt_top_corner_tests_pkg;
   endtask
 
   // A capture, and where it fails, a set written through the window so that
-  // the rest of the test still runs. The capture failure stays counted.
+  // the rest of the test still runs. The capture failure stays counted. With
+  // the register defaults the test stops instead, because a written set of
+  // zero taps would fail every post-restore check.
   task automatic capture_or_write(input abt_env env, input bit slow, output bit ok,
                                   output int epoch);
     capture(env, slow, ok, epoch);
-    if (ok) return;
+    if (ok || defaults) return;
     epoch = $urandom_range(16'hFFFF);
     write_snapshot(env, slow, epoch);
     ok = 1;
@@ -629,6 +631,7 @@ package abt_top_corner_tests_pkg;
     fast_settings(env, slow, restore_margin);
     clear_record_ids(env);
     train(env, ok);
+    if (ok && defaults) settle(env, ok);
   endtask
 
   // Drives pcs_retrain_i for one cycle at a random block phase.
@@ -816,8 +819,6 @@ package abt_top_corner_tests_pkg;
     setup(env, channel, slow, 16'hFFFF, ok);
     if (!ok) return;
     cycles_per_symbol = block_cycles / BLOCK_LEN;
-    settle(env, ok);
-    if (!ok) return;
     capture(env, slow, ok, epoch);
     if (!ok) return;
     env.symbols(16 * BLOCK_LEN);
@@ -900,6 +901,7 @@ package abt_top_corner_tests_pkg;
     longint             left;
     longint             frozen_first;
     longint             frozen_last;
+    int                 others_frozen;
     int unsigned        restores;
     int unsigned        datas;
     poll_t              polls        [$];
@@ -908,8 +910,6 @@ package abt_top_corner_tests_pkg;
     channel = link_channel();
     slow = link_slow();
     setup(env, channel, slow, 16'hFFFF, ok);
-    if (!ok) return;
-    settle(env, ok);
     if (!ok) return;
     capture(env, slow, ok, epoch);
     if (!ok) return;
@@ -932,11 +932,14 @@ package abt_top_corner_tests_pkg;
     while (env.cycles < last + (hold_blocks + 12) * block_cycles) poll_status(env, polls);
     frozen_first = -1;
     frozen_last = -1;
+    others_frozen = 0;
     foreach (polls[i]) begin
       others = polls[i].status[23:20] & ~(4'h1 << pair);
-      if (others != '0)
-        fail($sformatf(
-             "STATUS.FREEZE 0x%h with only pair %0d disturbed", polls[i].status[23:20], pair));
+      if (others != '0) begin
+        others_frozen++;
+        if (others_frozen == 1)
+          note($sformatf("STATUS.FREEZE 0x%h in cycle %0d", polls[i].status[23:20], polls[i].start));
+      end
       if (polls[i].status[3:0] != ST_DATA)
         fail($sformatf("state %0d during a short MSE jump", polls[i].status[3:0]));
       if (polls[i].status[20+pair]) begin
@@ -955,6 +958,12 @@ package abt_top_corner_tests_pkg;
     $display("RESULTS of mse_jump (make test), %s at %s: pair %0d frozen %0d to %0d cycles after a %0d-block jump, hold %0d blocks",
              channel, rate_name(slow), pair, frozen_first - first, frozen_last - first,
              SHORT_BLOCKS, hold_blocks);
+    check(others_frozen == 0, $sformatf(
+          "other pairs frozen in %0d of %0d STATUS reads with only pair %0d disturbed",
+          others_frozen,
+          polls.size(),
+          pair
+          ));
     if (frozen_first < 0) begin
       fail($sformatf("pair %0d never frozen by an MSE jump", pair));
     end else begin
@@ -1134,12 +1143,53 @@ package abt_top_corner_tests_pkg;
     slow = link_slow();
     setup(env, link_channel(), slow, 16'hFFFF, ok);
     if (!ok) return;
-    if (defaults) env.symbols(SETTLE_BLOCKS * BLOCK_LEN);
     capture_or_write(env, slow, ok, old_epoch);
     if (!ok) return;
     irq_clear(env);
 
+    // with +new_rate the other rate is written first, which the request samples
+    if (arg_int("new_rate", 0) != 0) begin
+      env.write(REG_MODE, 32'h0000_0800 | 32'(!slow));
+      restores = env.entries[ST_RESTORE];
+      datas = env.entries[ST_DATA];
+      epoch_here(env, epoch_block, epoch);
+      command_in_block(env, CMD_CAPTURE, command_block, ok);
+      if (!ok) return;
+      boundary = command_block + block_cycles;
+      request = boundary + offset;
+      env.retrain_cycle = request;
+      note($sformatf("rate changed, capture boundary in cycle %0d, request in cycle %0d", boundary,
+                     request));
+      wait_entry(env, ST_RESTORE, restores, 3 * block_cycles, ok);
+      if (!ok) return;
+      latency = env.state_since;
+      wait_fallback(env, 4 * block_cycles, ok);
+      if (!ok) return;
+      $display("RESULTS of retrain_capture with a new rate, offset %0d: %0d cycles in RESTORE",
+               offset, env.state_since - latency);
+      check(env.state_since - latency == block_cycles, $sformatf(
+            "%0d cycles in RESTORE, one block expected", env.state_since - latency));
+      check(env.entries[ST_DATA] == datas, "DATA entered after a rate change");
+      check_fallback_state(env);
+      irq_expect(env, irq_bit(IRQ_RESTORE_REFUSED) | irq_bit(IRQ_FALLBACK), irq_bit(
+                 IRQ_RESTORE_DONE) | irq_bit(IRQ_DATA_UP) | irq_bit(IRQ_CAPTURE_DONE),
+                 "request with a new rate around a capture boundary");
+      wait_store_idle(env, 80, busy);
+      if (after) begin
+        env.read_expect(REG_STATUS, '0, 32'h1 << STATUS_SNAP_VALID,
+                        "STATUS.SNAP_VALID after an aborted capture");
+      end else begin
+        read_header(env, slow, valid, new_epoch);
+        check(valid && new_epoch == old_epoch, "old snapshot not kept after a rate change");
+      end
+      return;
+    end
+
     // a second capture, with the request placed around its boundary
+    if (defaults) begin
+      report_mse(env, "before the capture command");
+      report_state(env);
+    end
     epoch_here(env, epoch_block, epoch);
     command_in_block(env, CMD_CAPTURE, command_block, ok);
     if (!ok) return;
@@ -1225,7 +1275,6 @@ package abt_top_corner_tests_pkg;
     slow = link_slow();
     setup(env, link_channel(), slow, 16'hFFFF, ok);
     if (!ok) return;
-    if (defaults) env.symbols(SETTLE_BLOCKS * BLOCK_LEN);
     capture_or_write(env, slow, ok, epoch);
     if (!ok) return;
 
@@ -1432,7 +1481,6 @@ package abt_top_corner_tests_pkg;
     // receive pipeline and the 128-symbol MSE average, and can hold the freeze
     // that much longer.
     jump_blocks  = defaults ? 12 : 0;
-    if (defaults) env.symbols(SETTLE_BLOCKS * BLOCK_LEN);
     capture_or_write(env, slow, ok, epoch);
     if (!ok) return;
     pair = $urandom_range(NUM_PAIRS - 1);
@@ -1570,8 +1618,10 @@ package abt_top_corner_tests_pkg;
     next_channel = arg_string("swap_to", other_channel(channel));
     setup(env, channel, slow, 16'h0100, ok);
     if (!ok) return;
-    if (!defaults) env.write(REG_RESTORE, 32'd32);
-    env.symbols(SETTLE_BLOCKS * BLOCK_LEN);
+    if (!defaults) begin
+      env.write(REG_RESTORE, 32'd32);
+      env.symbols(SETTLE_BLOCKS * BLOCK_LEN);
+    end
     capture_or_write(env, slow, ok, epoch);
     if (!ok) return;
     report_mse(env, "at the capture");
