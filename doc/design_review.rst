@@ -35,7 +35,13 @@ run that covers it. Where that test does not exist yet, the row says so.
        load, lets the capture finish and enters DATA after the refill. A
        request in the boundary cycle cancels the capture.
      - ``top_retrain_capture_before_s1``, ``top_retrain_capture_at_s2``,
-       ``top_retrain_capture_after_s3`` (cycles to DATA measured)
+       ``top_retrain_capture_after_s3`` (cycles to DATA measured); on trained
+       links with the register defaults
+       ``top_retrain_capture_trained_before_10m_5g_s1``,
+       ``top_retrain_capture_trained_at_10m_5g_s2``,
+       ``top_retrain_capture_trained_after_10m_5g_s3`` and
+       ``top_retrain_capture_trained_at_100m_2g5_s2``, which fail, see the
+       known issues
    * - R3
      - The THP was switched on by an APB commit while the partner still sliced
        PAM2 without modulo, so a symbol such as +15 with ``b1 = 0.5`` and
@@ -93,16 +99,20 @@ run that covers it. Where that test does not exist yet, the row says so.
      - Capture only at a healthy boundary and store the long-term MSE. From a
        restore until its check passes, a retrain or freeze expiry falls back to
        full training.
-     - ``top_restore_recheck_s1``; ``top_cable_swap_s1`` fails, see the known
-       issues
+     - ``top_restore_recheck_s1``, ``top_cable_swap_s1``; with the register
+       defaults and a relink on the new cable
+       ``top_cable_swap_trained_10m_5g_s1`` and
+       ``top_cable_swap_trained_100m_2g5_s1``, which fail, see the known issues
    * - R9
      - A rate change written before a retrain had two outcomes depending on
        which copy of the rate the restore compared.
      - medium
      - Modes are sampled when a retrain request is accepted and compared with
        the header. A mismatch refuses and trains fully in the new mode.
-     - ``seq_s1``; ``top_retrain_rate_down_s1`` and ``top_retrain_rate_up_s2``
-       fail, see the known issues
+     - ``seq_s1``, ``top_retrain_rate_down_s1``, ``top_retrain_rate_up_s2``;
+       on trained links with the register defaults
+       ``top_retrain_rate_down_trained_10m_s1`` and
+       ``top_retrain_rate_up_trained_10m_s2``
    * - R10
      - Slot 0 carries bins 0 and 64, so 65 reciprocals per block were needed
        from two Newton multipliers, and a shared power and error word needed
@@ -158,4 +168,8 @@ run that covers it. Where that test does not exist yet, the row says so.
      - Before skipping verify, the sampled rate, partitions and role are
        compared with the running ones. A difference aborts the capture, leaves
        the snapshot invalid and starts full training.
-     - ``seq_s1`` (mode change with and without a capture running)
+     - ``seq_s1`` (mode change with and without a capture running); on a
+       trained link ``top_retrain_capture_trained_rate_before_10m_5g_s1`` and
+       ``top_retrain_capture_trained_rate_after_10m_5g_s3`` (rate written
+       before the capture command, request one cycle before or after the
+       boundary)
