@@ -47,18 +47,19 @@ case because the link leaves DATA (freeze_lockup).
 Test or target                                     Reason
 =================================================  ===========================================================================
 top_retrain_trained_100m_5g_s1                     The target case. The 100 m link at 5G does not leave EQ (top_link_master_5g_s1), so no retrain is measured there. Pairs 0 and 1 ended EQ at -8.3 and -10.7 dB.
-top_retrain_trained_10m_5g_s1                      The restore reaches DATA in 1,270 cycles (limit 1,536), but over symbols 3,072 to 4,095 after the first DATA cycle the MSE of pairs 1 and 2 is 4.5 and 6.5 dB above the 4,096 symbols before the request (slicer error 4.8 and 6.9 dB), against 1 dB, and pair 1 then makes 13 symbol errors in 8,192 (restore_mse).
+top_retrain_trained_10m_5g_s1                      The restore reaches DATA in 1,270 cycles (limit 1,536), but over symbols 3,072 to 4,095 after the first DATA cycle the MSE of pairs 1 and 2 is 4.5 and 6.5 dB above the 4,096 symbols before the request (slicer error 4.8 and 6.9 dB), against 1 dB, and pair 1 then makes 13 symbol errors in 8,192 (restore_mse). Under Verilator, whose random streams differ, the restore takes 1,257 cycles and pairs 1 to 3 come back 2.8 to 5.5 dB worse.
 top_retrain_trained_100m_2g5_s1                    The link leaves DATA 250 blocks after training, before any capture (freeze_lockup). Seeds 2 and 3 of the same run were tried: seed 3 fails the same way, and seed 2 keeps pair 0 at -4.7 dB (eq_exit_dip) and restores in 2,296 cycles with pairs 1 and 3 1.7 to 1.8 dB worse, then fails its post-restore check.
-top_cable_swap_trained_10m_5g_s1                   The swap to the 100 m cable is caught (MSE check fails, fallback to LISTEN, no second restore), but the relink on the 100 m cable at 5G does not leave EQ (top_link_master_5g_s1).
+top_cable_swap_trained_10m_5g_s1                   The swap to the 100 m cable is caught (MSE check fails, fallback to LISTEN, no second restore), but the relink on the 100 m cable at 5G does not leave EQ (top_link_master_5g_s1). The relink waits out EQ, so the run takes about 6 minutes under Verilator.
 top_cable_swap_trained_100m_2g5_s1                 The 100 m link at 2.5G leaves DATA before the capture (freeze_lockup), so the swap is not reached.
-top_clip_burst_trained_10m_5g_s1                   The clipped pair freezes, the link makes no symbol error after the short burst, and the long burst restores the link without an error after the restore window. It fails because other pairs freeze on their own in 58 STATUS reads (data_mse_swing), the link leaves DATA 250 blocks into the long burst instead of 256, and the capture after the bursts finds no healthy boundary in 120 blocks.
+top_clip_burst_trained_10m_5g_s1                   The clipped pair freezes, the link makes no symbol error after the short burst, and the long burst restores the link without an error after the restore window. It fails because other pairs freeze on their own in 58 STATUS reads (data_mse_swing), the link leaves DATA 250 blocks into the long burst instead of 256, and the capture after the bursts finds no healthy boundary in 120 blocks. Under Verilator the clipped pair 0 also makes 4 symbol errors in the 8,192 symbols from 512 after the short burst.
 top_clip_burst_trained_100m_2g5_s1                 The 100 m link at 2.5G leaves DATA before the burst (freeze_lockup).
 top_mse_jump_trained_10m_5g_s1                     The held pair freezes 322 cycles after its MSE jump starts, no symbol error follows, and the long jump retrains at 262 blocks and restores cleanly. It fails because other pairs freeze on their own during the short jump (data_mse_swing) and the held pair is still frozen 20 blocks after it ended.
 top_mse_jump_trained_100m_2g5_s1                   The 100 m link at 2.5G leaves DATA before the jump (freeze_lockup).
-top_retrain_capture_trained_before_10m_5g_s1       The old snapshot is restored in 1,217 cycles, but pair 1 then makes 70 symbol errors in 8,192 at -8.7 dB after the restore window (restore_mse).
-top_retrain_capture_trained_at_10m_5g_s2           The link leaves DATA for LISTEN while it settles after training, with the freeze-limit and fallback interrupts raised (freeze_lockup).
+top_retrain_capture_trained_before_10m_5g_s1       The old snapshot is restored in 1,217 cycles, but pair 1 then makes 70 symbol errors in 8,192 at -8.7 dB after the restore window (restore_mse). It passes under Verilator, whose random streams differ (1,217 cycles, no symbol error).
+top_retrain_capture_trained_at_10m_5g_s2           The link leaves DATA for LISTEN while it settles after training, with the freeze-limit and fallback interrupts raised (freeze_lockup). It passes under Verilator, whose random streams differ (1,280 cycles, no symbol error).
 top_retrain_capture_trained_after_10m_5g_s3        Pair 3 was frozen when the capture was commanded (data_mse_swing), so the boundary that the bench expects was not healthy and the request found no capture running. The old snapshot was then restored in 1,279 cycles, and pair 1 made 11 symbol errors after the restore window.
-top_retrain_capture_trained_at_100m_2g5_s2         The request in the boundary cycle restores the old snapshot in 2,304 cycles, but pair 0 left EQ on a dip (eq_exit_dip) and makes 7,097 symbol errors in 8,192 after the restore window.
+top_retrain_capture_trained_at_100m_2g5_s2         The request in the boundary cycle restores the old snapshot in 2,304 cycles, but pair 0 left EQ on a dip (eq_exit_dip) and makes 7,097 symbol errors in 8,192 after the restore window. Under Verilator the capture before the test finds no healthy boundary in 120 blocks.
+top_retrain_rate_down_trained_10m_s1               It passes in the simulator. Under Verilator, whose random streams differ, pair 1 makes 2 symbol errors in 8,191 at -11.7 dB after the relink at 2.5G on the 10 m cable.
 top_snap_corrupt_trained_100m_2g5_s1               The 100 m link at 2.5G leaves DATA before the capture (freeze_lockup).
 freeze_lockup                                      The long-term MSE holds while its pair is frozen (receive equalizer note, MSE), and the jump check compares the short-term MSE with it, so a pair whose MSE settles more than MSE_THRESH.JUMP above the held value never thaws, and the freeze limit then raises a retrain. On the 100 m channel at 2.5G (seeds 1 and 3) pair 0 froze on entry to DATA with its long-term MSE held at 0x1888 and 0x1D4E while its MSE stayed at 0x2944 to 0x4BFF, and after 256 blocks the link fell back to LISTEN, with no snapshot to restore.
 eq_exit_dip                                        EQ ends once every pair's 128-symbol MSE is below MSE_THRESH.EQ, so a pair can leave on a short dip while its long-term MSE is far higher. On seed 2 at 2.5G on the 100 m channel pair 0 left EQ at -14.8 dB with a long-term -4.4 dB and ran at -4.8 dB in DATA. A probe of top_link_master_2g5 on seed 2 (not in the list) left EQ with pairs 1 and 2 at -5.2 and -7.1 dB long-term, made 7,600 and 1,804 symbol errors and fell back after 16,448 symbols of DATA.
