@@ -60,6 +60,7 @@ top_retrain_capture_trained_at_10m_5g_s2           The link leaves DATA for LIST
 top_retrain_capture_trained_after_10m_5g_s3        Pair 3 was frozen when the capture was commanded (data_mse_swing), so the boundary that the bench expects was not healthy and the request found no capture running. The old snapshot was then restored in 1,279 cycles, and pair 1 made 11 symbol errors after the restore window.
 top_retrain_capture_trained_at_100m_2g5_s2         The request in the boundary cycle restores the old snapshot in 2,304 cycles, but pair 0 left EQ on a dip (eq_exit_dip) and makes 7,097 symbol errors in 8,192 after the restore window. Under Verilator the capture before the test finds no healthy boundary in 120 blocks.
 top_retrain_rate_down_trained_10m_s1               It passes in the simulator. Under Verilator, whose random streams differ, pair 1 makes 2 symbol errors in 8,191 at -11.7 dB after the relink at 2.5G on the 10 m cable.
+top_retrain_capture_trained_rate_after_10m_5g_s3   It passes in the simulator. Under Verilator the request with the new rate spends one block in RESTORE and falls back as specified, but STATUS.SNAP_VALID stays set afterwards. That is the outcome when no capture was running, so the boundary was probably not healthy (data_mse_swing). The bench cannot see whether a capture started, and this was not confirmed.
 top_snap_corrupt_trained_100m_2g5_s1               The 100 m link at 2.5G leaves DATA before the capture (freeze_lockup).
 freeze_lockup                                      The long-term MSE holds while its pair is frozen (receive equalizer note, MSE), and the jump check compares the short-term MSE with it, so a pair whose MSE settles more than MSE_THRESH.JUMP above the held value never thaws, and the freeze limit then raises a retrain. On the 100 m channel at 2.5G (seeds 1 and 3) pair 0 froze on entry to DATA with its long-term MSE held at 0x1888 and 0x1D4E while its MSE stayed at 0x2944 to 0x4BFF, and after 256 blocks the link fell back to LISTEN, with no snapshot to restore.
 eq_exit_dip                                        EQ ends once every pair's 128-symbol MSE is below MSE_THRESH.EQ, so a pair can leave on a short dip while its long-term MSE is far higher. On seed 2 at 2.5G on the 100 m channel pair 0 left EQ at -14.8 dB with a long-term -4.4 dB and ran at -4.8 dB in DATA. A probe of top_link_master_2g5 on seed 2 (not in the list) left EQ with pairs 1 and 2 at -5.2 and -7.1 dB long-term, made 7,600 and 1,804 symbol errors and fell back after 16,448 symbols of DATA.
