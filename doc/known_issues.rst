@@ -26,7 +26,6 @@ top_link_slave_2g5_p100_s4    At 2.5G the slave locks 0.8 ppm from the offset, r
 dc_estimate_spread            Both roles form the DC estimate in AGC on the local echo, whose low frequencies leave a spread of about 1 LSB (up to 1.75 LSB seen), and ECHO and NEXT hold it in the canceller error (about 2 dB at 1.75 LSB). Trimming the estimate on the mean of the cancelled signal in ECHO and NEXT removed the spread in the slave runs but cost top_link_master_5g_s1 1.7 and 2.8 dB on two pairs, so it was not kept (converter note, DC removal).
 slave_timing                  Found and fixed in the link: the training detector sat behind the FFE and DFE, where it has no slope; the integrator wound up on the first phase error and the decisions then slipped; TIMING tracked on an equalizer that had just restarted; the 2.5G steps were half size once the code moved to clk_i cycles (timing note). Open: at +100 ppm the loop still slips in LISTEN, because the Mueller-Muller zero of the 100 m pulse lies about 0.2 symbol past its peak and the decisions slip about 0.5 symbol past it. Moving the zero with a share of y(n) a(n) or a weight of 3/4 on the postcursor product biased the loop while the decisions were still wrong, and doubling the detector gain made the 0 and -100 ppm runs fail. In TIMING the frequency wanders by about 4 ppm. Under Verilator only top_link_slave_0ppm_s1 was repeated, before the lock test at the frequency limit: it locks 0.6 ppm from the offset, reaches 52.0, 49.7, 53.6 and 51.5 dB at the end of NEXT (1.75 LSB of DC held on pair B, dc_estimate_spread), tracks -5.7 to 4.3 ppm in TIMING and times out in EQ.
 timing_ring_m200ppm_s1        Passes in the simulator but fails under Verilator, whose noise differs: lock rises after 87,040 symbols and falls again before the end of acquisition with the ring gear (18 degrees of phase margin). It failed the same way before the changes to the loop (lock rose after 75,776 symbols and fell).
-top_cable_swap_s1             The link now trains to DATA on the 10 m channel, but its short-term MSE at the capture is already near 1/3 on every pair (0x54FD to 0x5984, a slicer error spread over the whole decision interval), so after the swap to the 100 m cable the restore passes its MSE check and no fallback follows. By our reading of the corner bench, it starts the partner's precoding and the announcement both 64 symbols ahead without the RX lag (about 339 symbols) that the link test adds, so the slicer switches about 170 strobes after the first precoded symbol arrives. This was not confirmed in a run.
 top_deskew_50ns_s1            Passes in the simulator but fails under Verilator (make coverage), where pair 1 makes 4 symbol errors in DATA on the 10 m channel. Its slicer SNR there is 31 to 33 dB in both simulators (seeds 1 to 4), low enough that errors come and go with the random stream, the limit of top_precode_skew_s1. Verilator seed 3 fails too, and top_precode_skew_s1 passes under Verilator.
 top_random_init_s3            Passes in the simulator but fails under Verilator (make coverage), with pready_o high at the first pclk_i edge while presetn_i is low. When the random start leaves the output of the APB reset synchronizer low, the flops it clears see no falling edge and keep their random values until that edge, although the hardware clears them at once. The simulator fails the same way with seeds 4 and 7.
 synth                         make synth meets 400 MHz (worst setup slack 184.2 ps) only with synthesis built for 85 % of the period and a fan-out limit of 16. At the default aim the same RTL misses by 25 to 40 ps in the single-cycle multipliers of the transform unit, filter bank and update, which cannot be split further without changing the canceller latency.
@@ -53,3 +52,36 @@ top_precode_phase_2g5_c3_s1   Passes under Verilator. Under the simulator, as to
 top_precode_phase_5g_c2_s1    Passes under the simulator. Under Verilator pair 1 of the 10 m link errs 8 and 36 strobes after the precode switch, one code below the sent one each, at 33.2 dB (slicer_error_wander).
 slicer_error_wander           In DATA the slicer error is dominated by a slow component. Its mean over 128 symbols carries 35 to 42 % of its power on the 100 m channel at 2.5G and 43 to 75 % on the 10 m channel at 5G (top_link_master_2g5_s1, top_model_short_5g_s1), and excursions of about 0.5 levels over some 64 symbols give the bursts of errors one code off in those tests and the precode phase tests. A least-squares fit of the error on the partner's precoded symbols, rebuilt from the decisions and the exported taps of the recorded runs (a one-off script, not in the suite), explains 68 to 83 % of its power on the 100 m channel and 86 to 88 % on the 10 m channel by the symbols 25 to 300 back, and 1 to 7 % by the 24 symbols that the precoder covers. Pair 1 of the 10 m link, which has precursor ISI, reaches 87 % only with the 8 symbols ahead included. The wander is therefore post-cursor ISI beyond the precoder's span that the trained FFE leaves (top_link_master_2g5_s1).
 ============================  ==========================================================================
+
+Trained-link tests
+------------------
+
+These tests train with every register at its reset value except the rate, so they check signal
+quality as well as ordering. The 100 m channel at 5G does not leave EQ yet, so they run on the
+10 m channel at 5G and the 100 m channel at 2.5G, where the seed-1 runs fail before their corner
+case because the link leaves DATA (freeze_lockup).
+
+=================================================  ===========================================================================
+Test or target                                     Reason
+=================================================  ===========================================================================
+top_retrain_trained_100m_5g_s1                     The target case. The 100 m link at 5G does not leave EQ (top_link_master_5g_s1), so no retrain is measured there. Pairs 0 and 1 ended EQ at -8.3 and -10.7 dB.
+top_retrain_trained_10m_5g_s1                      The restore reaches DATA in 1,270 cycles (limit 1,536), but over symbols 3,072 to 4,095 after the first DATA cycle the MSE of pairs 1 and 2 is 4.5 and 6.5 dB above the 4,096 symbols before the request (slicer error 4.8 and 6.9 dB), against 1 dB, and pair 1 then makes 13 symbol errors in 8,192 (restore_mse). Under Verilator, whose random streams differ, the restore takes 1,257 cycles and pairs 1 to 3 come back 2.8 to 5.5 dB worse.
+top_retrain_trained_100m_2g5_s1                    The link leaves DATA 250 blocks after training, before any capture (freeze_lockup). Seeds 2 and 3 of the same run were tried: seed 3 fails the same way, and seed 2 keeps pair 0 at -4.7 dB (eq_exit_dip) and restores in 2,296 cycles with pairs 1 and 3 1.7 to 1.8 dB worse, then fails its post-restore check.
+top_cable_swap_trained_10m_5g_s1                   The swap to the 100 m cable is caught (MSE check fails, fallback to LISTEN, no second restore), but the relink on the 100 m cable at 5G does not leave EQ (top_link_master_5g_s1). The relink waits out EQ, so the run takes about 6 minutes under Verilator.
+top_cable_swap_trained_100m_2g5_s1                 The 100 m link at 2.5G leaves DATA before the capture (freeze_lockup), so the swap is not reached.
+top_clip_burst_trained_10m_5g_s1                   The clipped pair freezes, the link makes no symbol error after the short burst, and the long burst restores the link without an error after the restore window. It fails because other pairs freeze on their own in 58 STATUS reads (data_mse_swing), the link leaves DATA 250 blocks into the long burst instead of 256, and the capture after the bursts finds no healthy boundary in 120 blocks. Under Verilator the clipped pair 0 also makes 4 symbol errors in the 8,192 symbols from 512 after the short burst.
+top_clip_burst_trained_100m_2g5_s1                 The 100 m link at 2.5G leaves DATA before the burst (freeze_lockup).
+top_mse_jump_trained_10m_5g_s1                     The held pair freezes 322 cycles after its MSE jump starts, no symbol error follows, and the long jump retrains at 262 blocks and restores cleanly. It fails because other pairs freeze on their own during the short jump (data_mse_swing) and the held pair is still frozen 20 blocks after it ended.
+top_mse_jump_trained_100m_2g5_s1                   The 100 m link at 2.5G leaves DATA before the jump (freeze_lockup).
+top_retrain_capture_trained_before_10m_5g_s1       The old snapshot is restored in 1,217 cycles, but pair 1 then makes 70 symbol errors in 8,192 at -8.7 dB after the restore window (restore_mse). It passes under Verilator, whose random streams differ (1,217 cycles, no symbol error).
+top_retrain_capture_trained_at_10m_5g_s2           The link leaves DATA for LISTEN while it settles after training, with the freeze-limit and fallback interrupts raised (freeze_lockup). It passes under Verilator, whose random streams differ (1,280 cycles, no symbol error).
+top_retrain_capture_trained_after_10m_5g_s3        Pair 3 was frozen when the capture was commanded (data_mse_swing), so the boundary that the bench expects was not healthy and the request found no capture running. The old snapshot was then restored in 1,279 cycles, and pair 1 made 11 symbol errors after the restore window.
+top_retrain_capture_trained_at_100m_2g5_s2         The request in the boundary cycle restores the old snapshot in 2,304 cycles, but pair 0 left EQ on a dip (eq_exit_dip) and makes 7,097 symbol errors in 8,192 after the restore window. Under Verilator the capture before the test finds no healthy boundary in 120 blocks.
+top_retrain_rate_down_trained_10m_s1               It passes in the simulator. Under Verilator, whose random streams differ, pair 1 makes 2 symbol errors in 8,191 at -11.7 dB after the relink at 2.5G on the 10 m cable.
+top_retrain_capture_trained_rate_after_10m_5g_s3   It passes in the simulator. Under Verilator the request with the new rate spends one block in RESTORE and falls back as specified, but STATUS.SNAP_VALID stays set afterwards. That is the outcome when no capture was running, so the boundary was probably not healthy (data_mse_swing). The bench cannot see whether a capture started, and this was not confirmed.
+top_snap_corrupt_trained_100m_2g5_s1               The 100 m link at 2.5G leaves DATA before the capture (freeze_lockup).
+freeze_lockup                                      The long-term MSE holds while its pair is frozen (receive equalizer note, MSE), and the jump check compares the short-term MSE with it, so a pair whose MSE settles more than MSE_THRESH.JUMP above the held value never thaws, and the freeze limit then raises a retrain. On the 100 m channel at 2.5G (seeds 1 and 3) pair 0 froze on entry to DATA with its long-term MSE held at 0x1888 and 0x1D4E while its MSE stayed at 0x2944 to 0x4BFF, and after 256 blocks the link fell back to LISTEN, with no snapshot to restore.
+eq_exit_dip                                        EQ ends once every pair's 128-symbol MSE is below MSE_THRESH.EQ, so a pair can leave on a short dip while its long-term MSE is far higher. On seed 2 at 2.5G on the 100 m channel pair 0 left EQ at -14.8 dB with a long-term -4.4 dB and ran at -4.8 dB in DATA. A probe of top_link_master_2g5 on seed 2 (not in the list) left EQ with pairs 1 and 2 at -5.2 and -7.1 dB long-term, made 7,600 and 1,804 symbol errors and fell back after 16,448 symbols of DATA.
+data_mse_swing                                     With no disturbance, the short-term MSE of a 10 m link at 5G in DATA moved between 0x021B and 0x0C7D on pair 0 and between 0x0691 and 0x2D75 on pair 1 in consecutive reads 50 blocks apart, far beyond the 12 % scatter that the MSE_THRESH.JUMP default assumes. Some pair was frozen by the jump check in 7 of 8 such reads, so other pairs freeze during a clip or jump on one pair and most capture boundaries are unhealthy. The cause is not found.
+restore_mse                                        After a fast retrain on an unchanged 10 m channel at 5G, one or two pairs come back 4.5 to 6.9 dB worse than before the request, where the MSE moved by at most 2.7 dB over the 4,096 symbols before that without an event. The restored pair can then make symbol errors after the post-restore check has passed.
+=================================================  ===========================================================================
