@@ -123,7 +123,11 @@ same module unchanged, with every other source from ``rtl/abt.f``:
    python3 dv/mutants/equiv.py <id>
 
 It writes its work to ``build/mutants/eqy/<id>/`` and prints ``PASS`` only for a
-proof of equivalence. A fault in a reset value is never equivalent in this
+proof of equivalence. ``--jobs N`` proves N partitions at once. ``--blackbox MODULE`` keeps
+a submodule as the same black box on both sides, which is sound only for a module that the
+row does not change (the script refuses the module of the mutated file). It keeps eqy off
+large submodules such as the FFT core of a transform path, whose thousands of partitions
+otherwise outlast the time limit. A fault in a reset value is never equivalent in this
 check, so such a survivor needs a test or, where no test can see it, a waiver.
 
 Rows that left the table
@@ -168,6 +172,8 @@ m05    waived      none                      ``GEAR_ECHO`` is 0, so ``4 *`` and
 m08    test        ``seq_s1``                new capture request check
 m22    test        ``canceller_restore_s1``  new restore scenario
 m25    test        ``canceller_restore_s1``  new restore scenario
+m31    equivalent  ``equiv.py`` PASS         a write past the end of an
+                                             unpacked array has no effect
 =====  ==========  ========================  ==================================
 
 * m03 faults a reset value, which the equivalence check never accepts. The
@@ -180,6 +186,13 @@ m25    test        ``canceller_restore_s1``  new restore scenario
   gave no answer. Its eqy partition step writes thousands of partitions for
   this block and was still running after 1,200 s in one run and after 19
   minutes in another, so the row is waived and not listed as equivalent.
+* m31, drawn later, runs the reset loop of the transform path's job descriptors
+  to ``i <= Jobs``, so it also writes index 4 of ``count_q`` and ``desc_q``,
+  whose last index is 3. ``equiv.py m31 --blackbox abt_xform_core --blackbox
+  abt_xform_pair --blackbox abt_ram_1r1w`` proves the path equal to the product
+  in 5 s. The same call on m29, a real fault of the same module, fails. Without
+  the black boxes eqy had proved 2,009 of 9,160 partitions of the FFT core after
+  30 minutes.
 * m08 sets ``capture_auto_q`` after every state change, so a capture starts at
   the first healthy block end in DATA. Every entry to DATA in ``seq_s1`` was
   followed at once by a hold, a command or a retrain, which hid it. The bench

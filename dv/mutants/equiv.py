@@ -31,8 +31,9 @@ def top_of(row):
     return match.group(1) if match else f"abt_{row['unit']}"
 
 
-def script(includes, files, top):
+def script(includes, files, top, blackboxes):
     words = ["read_slang", "-DSYNTHESIS"] + [f"-I{path}" for path in includes] + files
+    words += [f"--blackboxed-module {name}" for name in blackboxes]
     return f"{' '.join(words)} --top {top}\nprep -top {top}\nasync2sync\n"
 
 
@@ -45,6 +46,9 @@ def main():
     parser.add_argument("--depth", type=int, default=5)
     parser.add_argument("--limit", type=int, default=1200, help="seconds")
     parser.add_argument("--jobs", type=int, default=1, help="partitions proved at once")
+    parser.add_argument("--blackbox", action="append", default=[], metavar="MODULE",
+                        help="module to keep as the same black box on both sides; only for a "
+                             "module whose source the row does not change")
     args = parser.parse_args()
 
     rows = [row for row in run.read_csv(args.table) if row["id"] == args.id]
@@ -64,7 +68,11 @@ def main():
     gate_files = [str(mutated) if Path(path) == ROOT / row["file"] else path for path in files]
     top = top_of(row)
     config = work / f"{row['id']}.eqy"
-    config.write_text(f"[gold]\n{script(includes, files, top)}\n[gate]\n{script(includes, gate_files, top)}\n"
+    for name in args.blackbox:
+        if re.search(rf"^\s*module\s+{name}\b", (ROOT / row["file"]).read_text(), re.MULTILINE):
+            raise SystemExit(f"{row['id']}: {name} is defined in the mutated file")
+    config.write_text(f"[gold]\n{script(includes, files, top, args.blackbox)}\n"
+                      f"[gate]\n{script(includes, gate_files, top, args.blackbox)}\n"
                       f"[strategy sat]\nuse sat\ndepth {args.depth}\n")
     try:
         result = subprocess.run(["eqy", "-j", str(args.jobs), "-f", config.name], cwd=work, timeout=args.limit,
