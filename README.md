@@ -28,7 +28,8 @@ equalizes, slices and deskews the four pairs for the PCS.
 - Power-normalized frequency-domain LMS with an alternating gradient constraint
 - Tomlinson-Harashima precoder for PAM16 with a two's-complement modulo
 - 32-tap FFE with LMS, PAM16 slicer and a 24-tap training DFE whose taps are exported
-- Mueller-Muller timing recovery tracking ±100 ppm, deskew of up to 31 symbols
+- Data-mode canceller error rotated by the FFE phase of each bin
+- Mueller-Muller timing recovery for a loop-timed slave, deskew of up to 31 symbols
 - Fast-retrain snapshot of about 48 kbit with a CRC on each record
 - APB4 register interface on its own clock
 
@@ -48,12 +49,13 @@ make lint test elab mutants
 | `synth` | synthesis at 400 MHz, slow corner, each unit kept apart, with the area, multiplier, SRAM and slack report in `build/synth/area.rpt` and the worst path of each unit in `build/synth/paths.rpt` |
 | `pnr` | layout of each unit on its own through OpenROAD-flow-scripts, in `build/pnr/<unit>/` (`PNR_UNITS` picks the units) |
 | `coverage` | every bench of the test list under Verilator, line, branch and cover-point counts per unit in `build/coverage/`; fails below 90 %, on a missed cover point or when a bench cannot run; tests in the known issues are skipped unless `COVERAGE_ALL=1` |
-| `formal` | SymbiYosys proofs of the precoder swap and bypass and of the snapshot verify, load and ownership rules, in `formal/` |
+| `formal` | SymbiYosys proofs of the precoder swap, bypass and model and of the snapshot capture, verify, load and ownership rules, in `formal/` |
 | `mutants` | the committed table of deliberate one-line faults (`dv/mutants/mutants.csv`), each applied to a copy of the design and run against its test |
 
 CI runs `make lint test elab mutants` (see `.ci/run`, which also installs SciPy and pytest
 when they are missing). `coverage`, `formal`, `synth` and `pnr` run outside CI for now, and
-their state is given in the known issues.
+their state is given in the known issues: two proofs do not decide, and the coverage run takes
+about 20 minutes, most of it the build of the top-level bench under Verilator.
 
 The tool that runs each step, and its version, is listed in [tools/README.rst](tools/README.rst).
 Failing tests that are accepted for now are listed in
@@ -63,21 +65,38 @@ Failing tests that are accepted for now are listed in
 
 | figure | requirement | measured | measured by |
 |---|---|---|---|
-| cell area, macros included | none | 141,336 um² | `make synth` |
-| flip-flops | none | 159,558 | `make synth` |
+| cell area, macros included | none | 144,563 um² | `make synth` |
+| flip-flops | none | 162,097 | `make synth` |
 | multipliers of 8 bits or wider | 600 | 582 | `make synth` |
 | multipliers in filter bank and update | 280 | 264 | `make synth` |
-| SRAM macros | 320 kbit | 310.3 kbit | `make synth` |
-| worst setup slack, 400 MHz, slow corner | no negative slack | 184.2 ps, met | `make synth` |
-| combined echo and NEXT cancellation, 100 m, 5G, end of NEXT | at least 50 dB | 52.0 to 53.4 dB per pair | `make test` (`top_link_master_5g_s1`) |
-| combined echo and NEXT cancellation, 100 m, 2.5G, end of NEXT | at least 50 dB | 54.7 to 56.4 dB per pair | `make test` (`top_link_master_2g5_s1`) |
-| combined echo and NEXT cancellation in DATA, 10 m, 5G | at least 50 dB | 52.1 to 52.9 dB per pair, the lower of two windows | `make test` (`top_deskew_50ns_s1`) |
-| combined echo and NEXT cancellation in DATA, 100 m | at least 50 dB | 55.0 to 56.2 dB per pair at 2.5G, the lower of two windows, with five symbol errors on pair 1; not measured at 5G, where the link does not leave EQ | `make test` (`top_link_master_2g5_s1`) |
-| slicer SNR against the double-precision model | within 0.5 dB | not measured, no link test compares with the model yet | `make test` |
-| fast retrain to data mode at 5G | 1,536 cycles | 1,217 cycles (full restore), 447 (request after a capture boundary) | `make test` (`top_retrain_capture_before_s1`, `_after_s3`) |
-| MSE after fast retrain, within 4,096 symbols | within 1 dB | not measured | `make test` |
-| line and branch coverage of the RTL | at least 90 % | 96.45 % of lines, 96.13 % of branches, one cover point unreachable | `make coverage` |
-| snapshot capture at 5G, 56 partitions, boundary to done | none (28 blocks planned) | 2,172 cycles (33.9 blocks), missed | `make test` (`top_snap_window_busy_s1`) |
+| SRAM macros | 320 kbit | 318.5 kbit | `make synth` |
+| worst setup slack, 400 MHz, slow corner | no negative slack | 55.3 ps, met | `make synth` |
+| combined echo and NEXT cancellation, 100 m, 5G, end of NEXT | at least 50 dB | 51.7 to 53.2 dB per pair | `make test` (`top_link_master_5g_s1`) |
+| combined echo and NEXT cancellation, 100 m, 2.5G, end of NEXT | at least 50 dB | 55.3 to 55.9 dB per pair | `make test` (`top_link_master_2g5_s1`) |
+| combined echo and NEXT cancellation in DATA, 100 m, 2.5G | at least 50 dB | 55.9 to 56.2 dB per pair, the lower of two windows, with 8 symbol errors on pair 1 | `make test` (`top_link_master_2g5_s1`) |
+| combined echo and NEXT cancellation in DATA, 100 m, 5G | at least 50 dB | not measured, the link does not leave EQ (pair 1 at -12.0 dB against -14.1 dB) | `make test` (`top_link_master_5g_s1`) |
+| combined echo and NEXT cancellation in DATA, 10 m, 5G | none | 52.0 to 52.9 dB per pair, no symbol error | `make test` (`top_deskew_50ns_s1`) |
+| slicer SNR against the double-precision model, 100 m, 2.5G | within 0.5 dB | 0.01 to 0.16 dB apart (table below) | `make test` (`top_link_master_2g5_s1`) |
+| slicer SNR against the double-precision model, 10 m, 5G | within 0.5 dB | 0.07 to 0.36 dB apart (table below) | `make test` (`top_model_short_5g_s1`) |
+| fast retrain to DATA at 5G, 10 m link | 1,536 cycles | 1,217 cycles (full restore), 447 (request after a capture boundary), 1,270 on a link trained with the register defaults | `make test` (`top_retrain_capture_before_s1`, `_after_s3`, `top_retrain_trained_10m_5g_s1`) |
+| fast retrain to DATA at 5G, 100 m link | 1,536 cycles | not measured, the link does not leave EQ | `make test` (`top_retrain_trained_100m_5g_s1`) |
+| MSE after fast retrain, within 4,096 symbols | within 1 dB | missed: pairs 1 and 2 come back 4.5 and 6.5 dB worse on the 10 m link at 5G | `make test` (`top_retrain_trained_10m_5g_s1`) |
+| snapshot capture at 5G, 56 partitions, boundary to done | none (28 blocks planned) | 2,172 cycles (33.9 blocks) | `make test` (`top_snap_window_busy_s1`) |
+| line and branch coverage of the RTL | at least 90 % | 96.45 % of lines, 96.13 % of branches, before the last merges of this landing | `make coverage` |
+
+Slicer SNR of the block and of the model, started from the block's captured state and fed the
+same converter samples (`make test`):
+
+| link | pair 0 | pair 1 | pair 2 | pair 3 |
+|---|---|---|---|---|
+| 100 m, 2.5G, block / model (dB) | 35.87 / 35.81 | 31.66 / 31.65 | 35.22 / 35.06 | 32.70 / 32.55 |
+| 10 m, 5G, block / model (dB) | 33.96 / 33.60 | 34.12 / 33.84 | 34.70 / 34.40 | 34.73 / 34.66 |
+
+The 5G master on the 100 m channel stays in EQ because the LMS start-up of the FFE and training
+DFE is too slow for the pair sampled beside a 0.5 precursor. The study in the receive
+equalizer note (Adaptation schemes against the EQ state) finds no gradient scheme that gives
+that pair margin within the EQ state, and a least-squares start of both filters is the
+candidate. The slave and the fast-retrain figures are in the known issues.
 
 The slacks come from the synthesis timing report, which takes ideal clocks, wire loads by
 fan-out and only the buffers that synthesis builds itself. Synthesis sizes each path to just
@@ -86,40 +105,25 @@ to 10 % of the period late. We therefore build for 85 % of the period, with a fa
 in the SDC, while the clock and the reported slacks stay at 2.5 ns (see
 [tools/README.rst](tools/README.rst)). Without that margin the same RTL ended 25 to 40 ps short
 in `u_xform`, `u_fbank` and `u_update`, and the result moved by some 40 ps from one small change
-of the text to the next. The margin and the limit cost about 2.5 % of cell area (`make synth`
-without them gave 137,893 um² on nearly the same RTL). The worst path into each unit is written
-to `build/synth/paths.rpt`.
-
-The synthesis rows predate the 5G update delay of 6 blocks, which adds one stored spectrum per
-TX pair to the delay line (two 64 x 64 macros, 8.2 kbit, 318.5 kbit in all by the count in
-[doc/design.rst](doc/design.rst)). `make synth` has not been run since.
+of the text to the next. The margin and the limit cost about 2.5 % of cell area. The worst path
+into each unit is written to `build/synth/paths.rpt`.
 
 ### Synthesis by unit
 
 | unit | area (um²) | share | flip-flops | multipliers | worst setup slack (ps) | worst path |
 |---|---|---|---|---|---|---|
-| `u_xform` | 47,436 | 33.6 % | 82,367 | 70 | 209.5 | twiddle multiplier of a path (`s_minus_c_q` to `a_term_q`) |
-| `u_fbank` | 36,787 | 26.0 % | 20,868 | 168 | 208.4 | MAC lane multiplier (`spec_sum_q` to `prod1_q`) |
-| `u_update` | 20,512 | 14.5 % | 20,321 | 96 | 230.4 | error scaling multiplier (`err_recip_q` to `err_prod_q`) |
-| `u_rxeq` | 16,778 | 11.9 % | 14,370 | 148 | 184.2 | FFE product pair sum (`tap_q` to `sum1_q`) |
-| `u_snap` | 7,026 | 5.0 % | 7,572 | 0 | 684.3 | CRC of a capture row (`state_q` to `crc_q`) |
-| `u_thp` | 4,545 | 3.2 % | 2,718 | 96 | 277.0 | precoder group sum (`v_hist_q` to `group_sum_q`) |
-| `u_ecsum` | 4,243 | 3.0 % | 6,046 | 0 | 467.7 | estimate scaling (`sample_epoch_q` to `est_scaled_q`) |
-| `u_regs` | 1,456 | 1.0 % | 1,981 | 0 | 869.1 | read data select (`cfg_q` to `resp_rdata_q`) |
-| `u_deskew` | 1,180 | 0.8 % | 2,157 | 0 | 1,414.5 | FIFO read (`delay_q` to `rd_data_q`) |
-| `u_conv` | 711 | 0.5 % | 575 | 4 | 233.0 | AGC product (`u_ecsum` `r_q` to `product_q`) |
-| `u_seq` | 337 | 0.2 % | 286 | 0 | 335.8 | control word (`state_blocks_q` to `ctl_q`) |
-| `u_timing` | 292 | 0.2 % | 297 | 0 | 416.9 | lock detector (`freq_ref_q` to `quiet_q`) |
-
-Closing timing added 1,243 flip-flops to the 158,315 that the same target counted before:
-
-- `u_update` 814, mostly the per-lane rounding constants of the gradient lanes,
-- `u_xform` 319 for the split twiddles, looked up a cycle ahead,
-- `u_rxeq` 144 for the FFE gradient samples, picked a symbol ahead,
-- `u_timing` 32 for the rounded detector outputs,
-- `u_fbank` 66 fewer, as the slot 0 select left the MAC lanes.
-
-Every input-to-output latency of the canceller units and the equalizer is unchanged.
+| `u_xform` | 47,718 | 33.0 % | 82,547 | 70 | 96.0 | split stage of a path (`inverse` to `u_pair.a_im_q`) |
+| `u_fbank` | 37,450 | 25.9 % | 20,885 | 168 | 55.3 | MAC lane multiplier (`spec_im_q` to `prod2_q`) |
+| `u_update` | 21,854 | 15.1 % | 21,447 | 96 | 167.3 | gradient lane (`prod1_q` to `delta_q`) |
+| `u_rxeq` | 16,798 | 11.6 % | 14,370 | 148 | 154.3 | FFE product pair sum (`tap_q` to `sum1_q`) |
+| `u_snap` | 7,536 | 5.2 % | 8,374 | 0 | 833.9 | verify CRC (`crc_q`) |
+| `u_thp` | 4,558 | 3.2 % | 2,718 | 96 | 201.4 | precoder group sum (`v_hist_q` to `group_sum_q`) |
+| `u_ecsum` | 4,433 | 3.1 % | 6,332 | 0 | 321.3 | estimate scaling (`sample_epoch_q` to `est_scaled_q`) |
+| `u_regs` | 1,454 | 1.0 % | 1,981 | 0 | 777.1 | read data select (`cfg_q` to `resp_rdata_q`) |
+| `u_deskew` | 1,182 | 0.8 % | 2,157 | 0 | 1,443.8 | FIFO read (`rd_data_q`) |
+| `u_conv` | 881 | 0.6 % | 687 | 4 | 231.8 | AGC product (`u_ecsum` `r_q` to `product_q`) |
+| `u_seq` | 338 | 0.2 % | 286 | 0 | 272.5 | control word (`u_rxeq` MSE `acc_q` to `ctl_q`) |
+| `u_timing` | 310 | 0.2 % | 313 | 0 | 446.7 | phase accumulator (`inc_q` to `phase_q`) |
 
 The multiplier count comes from the word-level design that `syn/multipliers.tcl` writes. A
 product counts when both operands are run-time signals of 8 bits or more, so the timing
@@ -128,7 +132,7 @@ the RTL, unit by unit.
 
 ### Layout
 
-The whole design has about 856,000 cells, far past the 40,000 cells that one layout run may
+The whole design has about 876,000 cells, far past the 40,000 cells that one layout run may
 take, so `make pnr` synthesizes each unit on its own and lays it out from the same
 `syn/config.mk` and `syn/abt_top.sdc`. The SDC gives every unit port 30 % of the period as
 input or output delay in place of the neighbouring units. A unit without `pclk_i` gets a
@@ -155,9 +159,10 @@ setup or hold slack at either corner. Hold is repaired a second time after the c
 repair buffers take 11 to 44 % of the standard-cell area after layout (12,342 um² of the
 60,001 um² of `u_xform`). The routed netlists have not been checked for equivalence yet.
 
-The rows of `u_timing` and `u_snap` come from layouts of the current RTL with the current
-synthesis settings (85 % aim, fan-out limit). The other rows come from the RTL and settings
-before timing closure. That includes `u_xform`, `u_fbank`, `u_update` and `u_rxeq`, whose RTL
+The rows of `u_timing` and `u_snap` come from layouts with the current synthesis settings
+(85 % aim, fan-out limit), before the last changes of this landing to their RTL. The other rows
+come from the RTL and settings before timing closure, and no layout has placed the two delay
+line macros that the 5G update delay of 6 adds to the filter bank (58 macros now). That includes `u_xform`, `u_fbank`, `u_update` and `u_rxeq`, whose RTL
 changed and which were not laid out again. The hold slack of `u_snap` (0.9 ps at the fast
 corner, a register to the `res_o` port) is thin, because routing took back most of the 10 ps
 margin of the hold repair.
