@@ -146,9 +146,13 @@ and the join would come too early. The steps are:
    within 15 blocks of its job. Such a result must not arrive before the pair
    records are written, which the path latency gives at both rates.
    Points with ``idx`` 0 to 31 carry taps ``2*idx`` (``re``) and
-   ``2*idx + 1`` (``im``). Each 16-bit word is
-   rounded half up to 12 bits and saturated, ``(x + 8) >> 4``, and the record
-   exponent is ``cap_i.exp + 4``. Points from 32 up are ignored. The transform
+   ``2*idx + 1`` (``im``). Points from 32 up are ignored. The record is
+   normalized before it is rounded. Its shift ``s`` is the largest value up
+   to 15 for which every one of its 64 words times ``2^s`` still fits in 16
+   bits, limited so that the record exponent ``cap_i.exp + 4 - s`` is -12 or
+   above (the restore takes 4 off and the FFT adds 7). Each word is shifted
+   left by ``s``, rounded half up to 12 bits and saturated,
+   ``(x * 2^s + 8) >> 4``. The transform
    unit delivers the points in bit-reversed order, so a record is collected
    whole and, after point 31, its rows are written in order, rows 2 and 3 once
    the CRC is known. Two records are collected at once, one per stream. The
@@ -157,6 +161,12 @@ and the join would come too early. The steps are:
    that is not filling, and the later points follow their lane. The first
    record's rows are written before the second is complete, and the next
    record of a stream may start two cycles after its point 31.
+
+   We normalize because the capture stream is scaled to the peak of the
+   partition's spectrum. A smooth partition of a trained link (the echo tail
+   or a NEXT partition) has its time-domain peak 5 to 7 bits below that, so
+   without the shift its taps kept only 5 to 7 bits, and on the 10 m link a
+   restored set matched the captured coefficients only to about 42 dB.
 #. When every active record has arrived, the header is written with the mark,
    ``done_o`` pulses and ``valid_o`` rises.
 
@@ -337,7 +347,9 @@ runs:
 * window reads and writes during a restore and a capture, which must error with
   no effect,
 * a capture from random capture IFFT streams and live state, read back row by
-  row against the expected records, and restored. The bench answers each job
+  row against the expected records, and restored. Half the lanes carry words
+  narrowed by 1 to 15 bits, so the normalization and its exponent limit are
+  checked. The bench answers each job
   one block later as the transform unit would, with the two streams
   interleaved in bit-reversed order, and checks that every active lane got one
   job and that the number of blocks with two jobs follows the join,
@@ -365,5 +377,7 @@ Synthesis of the unit alone at 2.5 ns on the slow corner gives 26,121 cells,
 are the restore stream buffers (two rows per stream, 3,072 bits) and the FFE
 load register (2,048 bits), which the single ``ffe_load_o`` strobe needs.
 These figures predate the second capture stream. Its record buffer, lane,
-exponent and fill flags add about 785 flops by count, and the unit has not been
+exponent and fill flags add about 785 flops by count. The record buffers now
+hold the 16-bit words until the drain normalizes them, which adds 512 flops,
+and the drain has 16 shifters ahead of the CRC. The unit has not been
 synthesized since.

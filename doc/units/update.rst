@@ -202,9 +202,9 @@ captured data is
 with ``w`` from the previous sweep if that sweep measured this partition, and
 ``w = 20`` otherwise. Note that a capture sweep with one job measures two
 partitions too, so both streams of the first two-job sweep are measured. Capture streams carry their exponent plus 16, like the
-constraint streams. The transform unit adds 1 and the store adds 4, so a
-record holds ``w - 12`` and its tap ``t`` has the value ``t * 2^(w - 28)`` ADC
-LSB per DAC LSB.
+constraint streams. The transform unit adds 1 and the store adds 4 less its
+normalizing shift ``s`` (snapshot note), so a record holds ``w - 12 - s`` and
+its tap ``t`` has the value ``t * 2^(w - 28 - s)`` ADC LSB per DAC LSB.
 
 **Restore.** A restore job names the first lane of a group of eight. The two
 newest jobs are kept. Restore stream ``s`` may write only lane ``8g + s`` of a

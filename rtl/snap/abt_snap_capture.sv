@@ -58,74 +58,83 @@ module abt_snap_capture
     CapHeaderWrite
   } cap_state_e;
 
-  typedef logic [RECORD_ROWS-1:0][PAYLOAD_W-1:0] record_t;
+  localparam int unsigned SignW = XF_W - 1;
+  localparam int unsigned ShiftW = $clog2(XF_W);
+  localparam int signed StoredExpMin = -12;  // the restore takes 4 off and the FFT adds 7
 
-  cap_state_e                                  state_q;
-  rate_e                                       rate_q;
-  role_e                                       role_q;
-  logic       [             3:0]               parts_q;
-  logic       [     EPOCH_W-1:0]               epoch_q;
-  logic       [      FREQ_W-1:0]               freq_q;
-  logic       [             4:0]               settle_q;
-  logic       [      PAIR_W-1:0]               pair_q;
-  logic       [             2:0]               step_q;
-  logic       [             1:0]               fetch_row;
-  logic       [             1:0]               stage_row;
-  logic       [   PAYLOAD_W-1:0]               pair_payload;
-  logic       [   PAYLOAD_W-1:0]               pair_payload_q;
-  logic       [            15:0]               crc_q;
-  logic       [   NUM_LANES-1:0]               active_mask;
-  logic       [   NUM_LANES-1:0]               received_q;
-  logic       [   NUM_PAIRS-1:0][   MSE_W-1:0] mse_ref_q;
+  typedef logic [RECORD_ROWS-1:0][TAPS_PER_ROW*XF_W-1:0] record_t;
+
+  cap_state_e                                 state_q;
+  rate_e                                      rate_q;
+  role_e                                      role_q;
+  logic       [            3:0]               parts_q;
+  logic       [    EPOCH_W-1:0]               epoch_q;
+  logic       [     FREQ_W-1:0]               freq_q;
+  logic       [            4:0]               settle_q;
+  logic       [     PAIR_W-1:0]               pair_q;
+  logic       [            2:0]               step_q;
+  logic       [            1:0]               fetch_row;
+  logic       [            1:0]               stage_row;
+  logic       [  PAYLOAD_W-1:0]               pair_payload;
+  logic       [  PAYLOAD_W-1:0]               pair_payload_q;
+  logic       [           15:0]               crc_q;
+  logic       [  NUM_LANES-1:0]               active_mask;
+  logic       [  NUM_LANES-1:0]               received_q;
+  logic       [  NUM_PAIRS-1:0][   MSE_W-1:0] mse_ref_q;
 
   // JOB ISSUE
-  logic       [      PAIR_W-1:0]               job_pair_q;
-  logic       [      PART_W-1:0]               job_part_q;
-  logic                                        jobs_left_q;
-  logic       [             3:0]               tail_q;
-  logic       [       JoinW-1:0]               join_q;
-  logic       [       JoinW-1:0]               join_blocks;
-  logic                                        job_issue;
-  snap_job_t                                   job_q;
+  logic       [     PAIR_W-1:0]               job_pair_q;
+  logic       [     PART_W-1:0]               job_part_q;
+  logic                                       jobs_left_q;
+  logic       [            3:0]               tail_q;
+  logic       [      JoinW-1:0]               join_q;
+  logic       [      JoinW-1:0]               join_blocks;
+  logic                                       job_issue;
+  snap_job_t                                  job_q;
 
   // RECORD ASSEMBLY
-  logic                                        point_valid_q;
-  logic       [   PointIdxW-1:0]               point_idx_q;
-  logic       [        ID_W-1:0]               point_lane_q;
-  logic       [2*SNAP_TAP_W-1:0]               point_taps_q;
-  logic       [    XF_EXP_W-1:0]               point_exp_q;
-  record_t    [     Buffers-1:0]               record_q;
-  logic       [     Buffers-1:0][    ID_W-1:0] record_lane_q;
-  logic       [     Buffers-1:0][XF_EXP_W-1:0] record_exp_q;
-  logic       [     Buffers-1:0]               filling_q;
-  logic       [     Buffers-1:0]               point_hit;
-  logic                                        point_buffer;
-  logic                                        point_last;
-  logic                                        drain_buffer_q;
-  logic       [   PAYLOAD_W-1:0]               assembly_row;
-  logic       [             2:0]               drain_q;  // row 0..3 plus one being written
-  logic       [        ID_W-1:0]               drain_lane_q;
-  logic       [    XF_EXP_W-1:0]               drain_exp_q;
-  logic       [   PAYLOAD_W-1:0]               hold2_q;
-  logic       [   PAYLOAD_W-1:0]               hold3_q;
-  logic       [             1:0]               flush_q;  // rows 2 and 3 still to write
-  logic                                        row_done;
-  logic       [             1:0]               row_index;
+  logic                                       point_valid_q;
+  logic       [  PointIdxW-1:0]               point_idx_q;
+  logic       [       ID_W-1:0]               point_lane_q;
+  logic       [     2*XF_W-1:0]               point_words_q;
+  logic       [      SignW-1:0]               point_changes;
+  logic       [   XF_EXP_W-1:0]               point_exp_q;
+  record_t    [    Buffers-1:0]               record_q;
+  logic       [    Buffers-1:0][    ID_W-1:0] record_lane_q;
+  logic       [    Buffers-1:0][XF_EXP_W-1:0] record_exp_q;
+  logic       [    Buffers-1:0][   SignW-1:0] record_changes_q;  // sign changes of the words
+  logic       [      SignW-1:0]               last_changes;
+  logic       [     ShiftW-1:0]               last_shift;
+  logic       [    Buffers-1:0]               filling_q;
+  logic       [    Buffers-1:0]               point_hit;
+  logic                                       point_buffer;
+  logic                                       point_last;
+  logic                                       drain_buffer_q;
+  logic       [  PAYLOAD_W-1:0]               assembly_row;
+  logic       [            2:0]               drain_q;  // row 0..3 plus one being written
+  logic       [       ID_W-1:0]               drain_lane_q;
+  logic       [   XF_EXP_W-1:0]               drain_exp_q;
+  logic       [     ShiftW-1:0]               drain_shift_q;
+  logic       [  PAYLOAD_W-1:0]               hold2_q;
+  logic       [  PAYLOAD_W-1:0]               hold3_q;
+  logic       [            1:0]               flush_q;  // rows 2 and 3 still to write
+  logic                                       row_done;
+  logic       [            1:0]               row_index;
 
-  row_t                                        pair_row;
-  row_t                                        header_row;
-  row_t                                        cancel_row;
-  trailer_t                                    pair_trailer;
-  trailer_t                                    cancel_trailer;
-  logic                                        all_received;
-  logic                                        unused_marks;
+  row_t                                       pair_row;
+  row_t                                       header_row;
+  row_t                                       cancel_row;
+  trailer_t                                   pair_trailer;
+  trailer_t                                   cancel_trailer;
+  logic                                       all_received;
+  logic                                       unused_marks;
 
   // RESULT MATCH
-  logic       [ TAG_EPOCH_W-1:0]               blocks_q;  // since the boundary, saturating
-  logic       [        ID_W-1:0]               issued_last_q;  // highest lane issued
-  logic       [ TAG_EPOCH_W-1:0]               result_age;
-  logic       [        ID_W-1:0]               result_lane;
-  logic                                        result_match;
+  logic       [TAG_EPOCH_W-1:0]               blocks_q;  // since the boundary, saturating
+  logic       [       ID_W-1:0]               issued_last_q;  // highest lane issued
+  logic       [TAG_EPOCH_W-1:0]               result_age;
+  logic       [       ID_W-1:0]               result_lane;
+  logic                                       result_match;
 
   // ACTIVE SET
 
@@ -201,10 +210,27 @@ module abt_snap_capture
 
   // CANCELLER RECORDS
 
-  // Tap conversion: 16-bit transform word to 12 bits, rounded and saturated
-  function automatic logic [SNAP_TAP_W-1:0] to_tap(logic signed [XF_W-1:0] value);
-    logic signed [XF_W:0] rounded;
-    rounded = ($signed({value[XF_W-1], value}) + 17'sd8) >>> 4;
+  function automatic logic [SignW-1:0] sign_changes(logic [XF_W-1:0] value);
+    return value[XF_W-2:0] ^ value[XF_W-1:1];
+  endfunction
+
+  // Left shift that brings the widest word of a record to the top of the transform word
+  function automatic logic [ShiftW-1:0] shift_of(logic [SignW-1:0] changes);
+    shift_of = ShiftW'(XF_W - 1);
+    for (int bit_index = 0; bit_index < SignW; bit_index++) begin
+      if (changes[bit_index]) begin
+        shift_of = ShiftW'(XF_W - 2 - bit_index);
+      end
+    end
+  endfunction
+
+  // Tap conversion: normalized transform word to 12 bits, rounded and saturated
+  function automatic logic [SNAP_TAP_W-1:0] to_tap(logic signed [XF_W-1:0] value,
+                                                   logic [ShiftW-1:0] shift);
+    logic signed [XF_W-1:0] normalized;
+    logic signed [  XF_W:0] rounded;
+    normalized = value <<< shift;
+    rounded = ($signed({normalized[XF_W-1], normalized}) + 17'sd8) >>> 4;
     if (rounded > 17'sd2047) begin
       return 12'h7FF;
     end else if (rounded < -17'sd2048) begin
@@ -218,14 +244,14 @@ module abt_snap_capture
       point_valid_q <= 1'b0;
       point_idx_q   <= '0;
       point_lane_q  <= '0;
-      point_taps_q  <= '0;
+      point_words_q <= '0;
       point_exp_q   <= '0;
     end else begin
       point_valid_q <= (state_q == CapCancel) && !abort_i && result_match &&
           (cap_i.idx < PointIdxW'(TAPS_PER_PART / 2));
       point_idx_q <= cap_i.idx;
       point_lane_q <= result_lane;
-      point_taps_q <= {to_tap(cap_i.data.im), to_tap(cap_i.data.re)};
+      point_words_q <= {cap_i.data.im, cap_i.data.re};
       point_exp_q <= XF_EXP_W'(cap_i.exp + XF_EXP_W'(4));
     end
   end
@@ -244,10 +270,38 @@ module abt_snap_capture
     point_buffer = (point_idx_q == '0) ? filling_q[0] : point_hit[1];
   end
 
-  assign point_last   = point_valid_q && (point_idx_q == PointIdxW'(TAPS_PER_PART / 2 - 1));
-  assign row_index    = 2'(drain_q - 3'd1);
-  assign row_done     = drain_q != '0;
-  assign assembly_row = record_q[drain_buffer_q][row_index];
+  assign point_last = point_valid_q && (point_idx_q == PointIdxW'(TAPS_PER_PART / 2 - 1));
+  assign row_index = 2'(drain_q - 3'd1);
+  assign row_done = drain_q != '0;
+
+  // Record normalization
+  // Smooth partitions of a trained link have time-domain peaks 5 to 7 bits below the spectral
+  // peak that scales the capture stream, so every record is shifted to its own widest word
+  // before the 12-bit rounding. The shift is limited so the restore exponent stays in range.
+  assign point_changes = sign_changes(
+      point_words_q[XF_W-1:0]
+  ) | sign_changes(
+      point_words_q[2*XF_W-1:XF_W]
+  );
+  assign last_changes = point_changes | record_changes_q[point_buffer];
+
+  always_comb begin
+    logic signed [XF_EXP_W:0] headroom;
+    headroom = (XF_EXP_W + 1)'($signed(record_exp_q[point_buffer])) - (XF_EXP_W + 1)'(StoredExpMin);
+    last_shift = shift_of(last_changes);
+    if (headroom < 0) begin
+      last_shift = '0;
+    end else if (headroom < $signed((XF_EXP_W + 1)'(last_shift))) begin
+      last_shift = ShiftW'(headroom);
+    end
+  end
+
+  always_comb begin
+    for (int tap = 0; tap < TAPS_PER_ROW; tap++) begin
+      assembly_row[tap*SNAP_TAP_W+:SNAP_TAP_W] =
+          to_tap(record_q[drain_buffer_q][row_index][tap*XF_W+:XF_W], drain_shift_q);
+    end
+  end
 
   always_comb begin
     logic [1:0] write_row;
@@ -266,24 +320,28 @@ module abt_snap_capture
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      record_q       <= '0;
-      record_lane_q  <= '0;
-      record_exp_q   <= '0;
-      filling_q      <= '0;
-      hold2_q        <= '0;
-      hold3_q        <= '0;
-      drain_q        <= '0;
-      drain_buffer_q <= 1'b0;
-      drain_lane_q   <= '0;
-      drain_exp_q    <= '0;
+      record_q         <= '0;
+      record_lane_q    <= '0;
+      record_exp_q     <= '0;
+      record_changes_q <= '0;
+      filling_q        <= '0;
+      hold2_q          <= '0;
+      hold3_q          <= '0;
+      drain_q          <= '0;
+      drain_buffer_q   <= 1'b0;
+      drain_lane_q     <= '0;
+      drain_exp_q      <= '0;
+      drain_shift_q    <= '0;
     end else begin
       if (point_valid_q) begin
-        record_q[point_buffer][point_idx_q[4:3]][int'(point_idx_q[2:0])*2*SNAP_TAP_W+:2*SNAP_TAP_W]
-            <= point_taps_q;
+        record_q[point_buffer][point_idx_q[4:3]][int'(point_idx_q[2:0])*2*XF_W+:2*XF_W]
+            <= point_words_q;
+        record_changes_q[point_buffer] <= last_changes;
         if (point_idx_q == '0) begin
-          record_lane_q[point_buffer] <= point_lane_q;
-          record_exp_q[point_buffer]  <= point_exp_q;
-          filling_q[point_buffer]     <= 1'b1;
+          record_lane_q[point_buffer]    <= point_lane_q;
+          record_exp_q[point_buffer]     <= point_exp_q;
+          record_changes_q[point_buffer] <= point_changes;
+          filling_q[point_buffer]        <= 1'b1;
         end
         if (point_last) begin
           filling_q[point_buffer] <= 1'b0;
@@ -299,7 +357,8 @@ module abt_snap_capture
         drain_q        <= 3'd1;
         drain_buffer_q <= point_buffer;
         drain_lane_q   <= record_lane_q[point_buffer];
-        drain_exp_q    <= record_exp_q[point_buffer];
+        drain_exp_q    <= record_exp_q[point_buffer] - XF_EXP_W'(last_shift);
+        drain_shift_q  <= last_shift;
       end
 
       if (row_done && (row_index == 2'd2)) begin

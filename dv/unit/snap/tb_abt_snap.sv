@@ -405,6 +405,25 @@ module tb_abt_snap;
     end
   end
 
+  // Largest shift that keeps every word of the record's first 32 points in 16 bits, with the
+  // stored exponent at -12 or above
+  function automatic int record_shift(int lane, int exponent);
+    int shift = 0;
+    bit fits = 1'b1;
+    while (fits && (shift < 15) && (exponent - shift > -12)) begin
+      for (int point = 0; point < 32; point++) begin
+        int doubled_re = cap_re[lane][point] * (1 << (shift + 1));
+        int doubled_im = cap_im[lane][point] * (1 << (shift + 1));
+        if ((doubled_re > 32767) || (doubled_re < -32768) || (doubled_im > 32767) ||
+            (doubled_im < -32768)) begin
+          fits = 1'b0;
+        end
+      end
+      if (fits) shift++;
+    end
+    return shift;
+  endfunction
+
   function automatic int to_tap(int value);
     int rounded = (value + 8) >>> 4;
     if (rounded > 2047) return 2047;
@@ -671,11 +690,13 @@ module tb_abt_snap;
   // Canceller taps of the next capture
   task automatic new_capture_data();
     for (int lane = 0; lane < Lanes; lane++) begin
+      // Half the lanes have small words, as a trained link gives for smooth partitions
+      int narrow = $urandom_range(0, 1) ? $urandom_range(1, 15) : 0;
       cap_exp[lane] = $urandom_range(0, 22) - 11;
       for (int point = 0; point < 64; point++) begin
-        cap_re[lane][point] = $signed(16'($urandom));
-        cap_im[lane][point] = $signed(16'($urandom));
-        if ($urandom_range(0, 9) == 0) cap_re[lane][point] = 32767;
+        cap_re[lane][point] = $signed(16'($urandom)) >>> narrow;
+        cap_im[lane][point] = $signed(16'($urandom)) >>> narrow;
+        if ((narrow == 0) && ($urandom_range(0, 9) == 0)) cap_re[lane][point] = 32767;
       end
     end
   endtask
@@ -747,12 +768,14 @@ module tb_abt_snap;
     m_epoch = epoch;
     for (int lane = 0; lane < Lanes; lane++) begin
       bit active = lane_active(rate, parts, lane);
+      int shift;
       check(cap_jobs[lane] == (active ? 1 : 0), $sformatf(
             "lane %0d got %0d capture jobs", lane, cap_jobs[lane]));
-      m_exp[lane] = cap_exp[lane] + 4;
+      shift = record_shift(lane, cap_exp[lane] + 4);
+      m_exp[lane] = cap_exp[lane] + 4 - shift;
       for (int point = 0; point < 32; point++) begin
-        m_taps[lane][2*point]   = to_tap(cap_re[lane][point]) & 12'hFFF;
-        m_taps[lane][2*point+1] = to_tap(cap_im[lane][point]) & 12'hFFF;
+        m_taps[lane][2*point]   = to_tap(cap_re[lane][point] * (1 << shift)) & 12'hFFF;
+        m_taps[lane][2*point+1] = to_tap(cap_im[lane][point] * (1 << shift)) & 12'hFFF;
       end
     end
 
