@@ -223,8 +223,8 @@ A group whose stream leaves the store in block cycle 7 of block ``b`` at 5G (71
 at 2.5G) is therefore written by the sweep that starts in block cycle 55 of
 block ``b + 1``, slot ``k`` in block cycle ``60 + k``.
 
-Note that a restored word has an LSB of ``2^(w - 8)`` coefficient LSB, 1/128 of
-the largest word the partition can hold, because the restore FFT scales its
+Note that a restored word has an LSB of ``2^(w - 8 - s)`` coefficient LSB, with
+``s`` the record's normalizing shift, because the restore FFT scales its
 output by 1/128 and the taps fill only half its input.
 
 Coefficient write
@@ -658,7 +658,7 @@ the gain passes through zero, hardly adapt at all.
   value (R6).
 * A pipeline restart must give a sweep of zero words.
 * A restore of the captured set must write, within 6 LSB of the restore FFT
-  output (``2^(w - 8)`` coefficient LSB) and 1.5 LSB rms per partition, the
+  output (``2^(w - 8 - s)`` coefficient LSB) and 1.5 LSB rms per partition, the
   coefficients that ``numpy.fft`` gives for the stored taps, and within 12 LSB
   and 2 LSB rms of the loaded coefficients (round trip).
 
@@ -671,16 +671,17 @@ written into the neighbouring lane, and a load phase one cycle early each made
 Test                           Records Taps  Capture    R6 change    Restore      Round trip
                                              (cycles)   (coef LSB)   worst, rms   worst, rms
 ============================== ======= ===== ========== ============ ============ ============
-``canceller_snap_5g_s1``       48      1     1,914      16           0.78, 0.34   1.25, 0.42
-``canceller_snap_full_5g_s3``  56      1     2,170      16           0.77, 0.33   1.53, 0.41
-``canceller_snap_one_5g_s4``   28      1     1,274      32           0.75, 0.33   1.19, 0.41
-``canceller_snap_2g5_s2``      28      1     2,049      2            0.78, 0.32   1.23, 0.40
+``canceller_snap_5g_s1``       48      1     1,914      32           0.75, 0.39   3.91, 0.56
+``canceller_snap_full_5g_s3``  56      1     2,170      16           0.75, 0.34   4.00, 0.56
+``canceller_snap_one_5g_s4``   28      1     1,274      32           1.00, 0.36   3.59, 0.56
+``canceller_snap_2g5_s2``      28      1     2,049      2            0.75, 0.36   3.75, 0.56
 ============================== ======= ===== ========== ============ ============ ============
 
 ``canceller_snap_one_5g_s4`` has one echo partition per pair. Its second
 stream joins with the sixth of its 17 job blocks, as in the full runs. The
-four tests and the four update bench tests also pass under Verilator 5.052,
-with the same capture lengths.
+four tests and the four update bench tests also passed under Verilator 5.052,
+with the same capture lengths, before the records were normalized, and they
+have not been run there since.
 
 Six faults were put into copies of the RTL under ``build/`` and each was run
 once against one test in the simulator, and every one failed it:

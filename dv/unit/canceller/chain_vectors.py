@@ -246,7 +246,10 @@ def snap_taps(rng, active):
             parts = np.concatenate([spectrum.real, spectrum.imag]) * 2**cm.COEF_FRAC
             low = signed_width(np.round(parts * 0.97))
             high = signed_width(np.round(parts * 1.03))
-            if low == high:
+            words = h * 2.0 ** (CAP_WIDTH_OFFSET + 4 - high)
+            words_low = signed_width(np.round(words * 0.97))
+            words_high = signed_width(np.round(words * 1.03))
+            if low == high and words_low == words_high:
                 taps[lane // cm.PARTS, lane % cm.PARTS] = h
                 widths[lane] = high
                 break
@@ -254,14 +257,21 @@ def snap_taps(rng, active):
 
 
 def capture_taps(held, widths, active):
-    """12-bit taps and record exponents the capture must store, half-up rounding."""
+    """12-bit taps and record exponents the capture must store, half-up rounding.
+
+    A record is shifted left by the most that keeps its 16-bit words in range, with its
+    exponent w - 12 - shift held at -12 or above."""
     expect = np.zeros((cm.LANES, SNAP_TAPS), dtype=np.int64)
+    exps = np.zeros(cm.LANES, dtype=int)
     for lane in range(cm.LANES):
         if active[lane]:
             value = held[lane // cm.PARTS, lane % cm.PARTS, :SNAP_TAPS]
-            scaled = np.floor(value * 2.0 ** (CAP_WIDTH_OFFSET - widths[lane]) + 0.5)
+            words = np.round(value * 2.0 ** (CAP_WIDTH_OFFSET + 4 - widths[lane]))
+            shift = min(16 - signed_width(words), widths[lane])
+            scaled = np.floor(value * 2.0 ** (CAP_WIDTH_OFFSET - widths[lane] + shift) + 0.5)
             expect[lane] = np.clip(scaled, -(1 << (TAP_W - 1)), (1 << (TAP_W - 1)) - 1)
-    return expect, np.where(active, widths - 12, 0)
+            exps[lane] = widths[lane] - 12 - shift
+    return expect, exps
 
 
 def record_line(exp, taps):
