@@ -41,7 +41,7 @@ dfe_self_lock                 In the model's decision-directed training on the 1
 top_parts_10m_5g_s1           On the 10 m channel at 5G with ECHO_PARTS 7 the link reaches DATA, and the snapshot holds exactly the active records. In the simulator pair 3 reaches 49.0 dB in DATA, where the echo beyond 448 taps alone allows 53.6 dB in that window (echo_parts_10m), and pair 1 makes 15 symbol errors at 31.9 dB slicer SNR, as pair 1 of the 10 m link does in top_model_short_5g_s1. Under Verilator every pair reaches 50.7 to 52.7 dB with no symbol error. Both enter DATA 1,249 cycles after the retrain request and then fail as in restore_cancellation.
 top_parts_10m_2g5_s2          On the 10 m channel at 2.5G with ECHO_PARTS 7 (all four 2.5G partitions) one pair drops from about 55 dB at the end of NEXT to 45 dB in DATA, with the DATA-mode drop of top_link_master_2g5_s1 (pair 3 and 4 symbol errors on pair 2 in the simulator, pair 2 and 33 symbol errors on pair 1 under Verilator). The fast retrain takes 2,200 to 2,230 cycles to DATA and fails as in restore_cancellation.
 top_parts_2g5_below_s4        Two partitions at 2.5G (ECHO_PARTS 4), below what the cable needs, so the 50 dB target is not checked (echo_parts_10m). In the simulator cancellation in DATA is 54.2, 50.5, 50.4 and 41.7 dB against 58.8, 51.9, 51.9 and 41.7 dB that the echo beyond 128 taps allows in that window, with no symbol error. Under Verilator it is 52.1, 48.1, 42.9 and 38.3 dB against 55.2, 50.9, 48.9 and 38.8 dB, and pair 2 makes 7 symbol errors at 29.8 dB. Both fail on the fast retrain (restore_cancellation).
-restore_cancellation          After a fast retrain of the 10 m link with register defaults, the restore loads its set and DATA is entered in time, but every pair then makes symbol errors with pcs_rx_valid_o high from the first DATA symbol on (129 to 2,098 per pair in top_parts_10m_5g_s1 in the simulator), and cancellation 4,096 symbols later is 20 to 26 dB, where DATA had 50 to 53 dB before the request. The restore itself now writes every pair's coefficients within 48.9 to 53.8 dB of those at the capture (41.5 to 42.4 dB before the records were normalized), and over DATA symbols 288 to 800 after the restore cancellation is 47.5, 39.6, 50.1 and 46.4 dB. About 12 blocks into DATA the coefficients start to drift, and 8 blocks later they match the captured set only to 26 to 30 dB, so the tracking update that resumes after the restore drives them away. The symbol errors start before that drift, so their cause lies outside the canceller coefficients. The FFE taps, AGC gains and DC offsets at DATA entry equal those at the capture, and the frequency term is zero on this master link. Seen in the simulator and under Verilator, with 7 and 8 echo partitions at 5G and with 2 and 4 at 2.5G. The retrain corner tests open the MSE thresholds and check neither symbol errors nor cancellation after a restore.
+restore_cancellation          After a fast retrain of the 10 m link with register defaults, the restore loads its set and DATA is entered in time, but every pair then makes symbol errors with pcs_rx_valid_o high from the first DATA symbol on (129 to 2,098 per pair in top_parts_10m_5g_s1 in the simulator), and cancellation 4,096 symbols later is 20 to 26 dB, where DATA had 50 to 53 dB before the request. The restore itself now writes every pair's coefficients within 48.9 to 53.8 dB of those at the capture (41.5 to 42.4 dB before the records were normalized), and over DATA symbols 288 to 800 after the restore cancellation is 47.5, 39.6, 50.1 and 46.4 dB. About 12 blocks into DATA the coefficients start to drift, and 8 blocks later they match the captured set only to 26 to 30 dB, so the update that resumes after the restore drives them away. A copy of the design whose loops run at shift_track instead of shift1 after a restore keeps them within 48.8 to 54.4 dB and reaches 50.6, 51.5, 51.0 and 47.7 dB after the restore, with the MSE of pairs 0 and 3 still 3.5 and 3.8 dB above its value before the request and the same 129 to 163 symbol errors per pair. The symbol errors start before that drift, so their cause lies outside the canceller coefficients. The FFE taps, AGC gains and DC offsets at DATA entry equal those at the capture, and the frequency term is zero on this master link. Seen in the simulator and under Verilator, with 7 and 8 echo partitions at 5G and with 2 and 4 at 2.5G. The retrain corner tests open the MSE thresholds and check neither symbol errors nor cancellation after a restore.
 echo_parts_10m                The echo of the 10 m channel files does not end with the cable. The slow undershoot of the hybrid leakage fills the whole span, so the echo beyond 7, 6 and 5 partitions lies only 52.6, 47.4 and 44.7 dB under pair 3's echo and NEXT at 5G, and beyond 3 of 4 partitions 44.6 dB at 2.5G (white TX, whole response). ECHO_PARTS 7 is the fewest counts that leaves every pair above 50 dB before adaptation, and at 2.5G it still gives all four partitions, so no reduced 2.5G count can meet the target on this channel.
 inactive_partitions           No port shows the coefficients of an inactive partition. The partition tests see them only through the snapshot, whose inactive records must keep what was written before, and through cancellation that must stay within 2 dB of what the echo beyond the active taps allows in the same window. That bound is below the floor of the active partitions, and so catches an inactive partition that adapts, only for pair 3 at 2.5G with two partitions (top_parts_2g5_below_s4).
 model_link_wide_input         With the equalizer input widened to +-64 levels, the model times out in EQ on the 100 m channel at 5G as in model_link_specified (pair 1 near -12.5 dB MSE). The test passed while the model kept EQ at a fixed 960 blocks and had no MSE jump freeze.
