@@ -65,12 +65,12 @@ Failing tests that are accepted for now are listed in
 
 | figure | requirement | measured | measured by |
 |---|---|---|---|
-| cell area, macros included | none | 144,563 um² | `make synth` |
-| flip-flops | none | 162,097 | `make synth` |
+| cell area, macros included | none | 145,337 um² | `make synth` |
+| flip-flops | none | 162,651 | `make synth` |
 | multipliers of 8 bits or wider | 600 | 582 | `make synth` |
 | multipliers in filter bank and update | 280 | 264 | `make synth` |
 | SRAM macros | 320 kbit | 318.5 kbit | `make synth` |
-| worst setup slack, 400 MHz, slow corner | no negative slack | 55.3 ps, met | `make synth` |
+| worst setup slack, 400 MHz, slow corner | no negative slack | 84.7 ps, met | `make synth` |
 | combined echo and NEXT cancellation, 100 m, 5G, end of NEXT | at least 50 dB | 51.7 to 53.2 dB per pair | `make test` (`top_link_master_5g_s1`) |
 | combined echo and NEXT cancellation, 100 m, 2.5G, end of NEXT | at least 50 dB | 55.3 to 55.9 dB per pair | `make test` (`top_link_master_2g5_s1`) |
 | combined echo and NEXT cancellation in DATA, 100 m, 2.5G | at least 50 dB | 55.9 to 56.2 dB per pair, the lower of two windows, with 8 symbol errors on pair 1 | `make test` (`top_link_master_2g5_s1`) |
@@ -80,7 +80,7 @@ Failing tests that are accepted for now are listed in
 | slicer SNR against the double-precision model, 10 m, 5G | within 0.5 dB | 0.07 to 0.36 dB apart (table below) | `make test` (`top_model_short_5g_s1`) |
 | fast retrain to DATA at 5G, 10 m link | 1,536 cycles | 1,217 cycles (full restore), 447 (request after a capture boundary), 1,270 on a link trained with the register defaults | `make test` (`top_retrain_capture_before_s1`, `_after_s3`, `top_retrain_trained_10m_5g_s1`) |
 | fast retrain to DATA at 5G, 100 m link | 1,536 cycles | not measured, the link does not leave EQ | `make test` (`top_retrain_trained_100m_5g_s1`) |
-| MSE after fast retrain, within 4,096 symbols | within 1 dB | missed: pairs 1 and 2 come back 4.5 and 6.5 dB worse on the 10 m link at 5G | `make test` (`top_retrain_trained_10m_5g_s1`) |
+| MSE after fast retrain, within 4,096 symbols | within 1 dB | missed: pairs 0 to 3 come back 2.2, 9.9, 2.4 and 1.2 dB worse on the 10 m link at 5G, because the update's after-restore gear moves the restored coefficients away (known issue restore_cancellation) | `make test` (`top_retrain_trained_10m_5g_s1`) |
 | snapshot capture at 5G, 56 partitions, boundary to done | none (28 blocks planned) | 2,172 cycles (33.9 blocks) | `make test` (`top_snap_window_busy_s1`) |
 | line and branch coverage of the RTL | at least 90 % | 96.45 % of lines, 96.13 % of branches, before the last merges of this landing | `make coverage` |
 
@@ -112,18 +112,18 @@ into each unit is written to `build/synth/paths.rpt`.
 
 | unit | area (um²) | share | flip-flops | multipliers | worst setup slack (ps) | worst path |
 |---|---|---|---|---|---|---|
-| `u_xform` | 47,718 | 33.0 % | 82,547 | 70 | 96.0 | split stage of a path (`inverse` to `u_pair.a_im_q`) |
-| `u_fbank` | 37,450 | 25.9 % | 20,885 | 168 | 55.3 | MAC lane multiplier (`spec_im_q` to `prod2_q`) |
-| `u_update` | 21,854 | 15.1 % | 21,447 | 96 | 167.3 | gradient lane (`prod1_q` to `delta_q`) |
-| `u_rxeq` | 16,798 | 11.6 % | 14,370 | 148 | 154.3 | FFE product pair sum (`tap_q` to `sum1_q`) |
-| `u_snap` | 7,536 | 5.2 % | 8,374 | 0 | 833.9 | verify CRC (`crc_q`) |
-| `u_thp` | 4,558 | 3.2 % | 2,718 | 96 | 201.4 | precoder group sum (`v_hist_q` to `group_sum_q`) |
-| `u_ecsum` | 4,433 | 3.1 % | 6,332 | 0 | 321.3 | estimate scaling (`sample_epoch_q` to `est_scaled_q`) |
-| `u_regs` | 1,454 | 1.0 % | 1,981 | 0 | 777.1 | read data select (`cfg_q` to `resp_rdata_q`) |
-| `u_deskew` | 1,182 | 0.8 % | 2,157 | 0 | 1,443.8 | FIFO read (`rd_data_q`) |
-| `u_conv` | 881 | 0.6 % | 687 | 4 | 231.8 | AGC product (`u_ecsum` `r_q` to `product_q`) |
-| `u_seq` | 338 | 0.2 % | 286 | 0 | 272.5 | control word (`u_rxeq` MSE `acc_q` to `ctl_q`) |
-| `u_timing` | 310 | 0.2 % | 313 | 0 | 446.7 | phase accumulator (`inc_q` to `phase_q`) |
+| `u_xform` | 47,769 | 32.9 % | 82,547 | 70 | 133.3 | twiddle multiplier of a path (to `u_twiddle.a_term_q`) |
+| `u_fbank` | 37,601 | 25.9 % | 20,885 | 168 | 108.9 | MAC lane multiplier (to `prod2_q`) |
+| `u_update` | 21,911 | 15.1 % | 21,447 | 96 | 84.7 | capture stream word (to `u_snap.cap_q`) |
+| `u_rxeq` | 16,804 | 11.6 % | 14,370 | 148 | 104.0 | FFE product pair sum (to `sum1_q`) |
+| `u_snap` | 8,064 | 5.5 % | 8,928 | 0 | 388.7 | verify CRC (to `u_verify.crc_q`) |
+| `u_thp` | 4,559 | 3.1 % | 2,718 | 96 | 204.9 | precoder group sum (to `group_sum_q`) |
+| `u_ecsum` | 4,433 | 3.1 % | 6,332 | 0 | 255.4 | estimate scaling (to `est_scaled_q`) |
+| `u_regs` | 1,452 | 1.0 % | 1,981 | 0 | 704.3 | read data select (to `resp_rdata_q`) |
+| `u_deskew` | 1,178 | 0.8 % | 2,157 | 0 | 1,409.9 | FIFO read (to `rd_data_q`) |
+| `u_conv` | 873 | 0.6 % | 687 | 4 | 224.2 | AGC loop (to `gain_acc_q`) |
+| `u_seq` | 337 | 0.2 % | 286 | 0 | 255.9 | control word (to `ctl_q`) |
+| `u_timing` | 311 | 0.2 % | 313 | 0 | 398.4 | phase accumulator (to `phase_q`) |
 
 The multiplier count comes from the word-level design that `syn/multipliers.tcl` writes. A
 product counts when both operands are run-time signals of 8 bits or more, so the timing
