@@ -9,11 +9,12 @@ fixed.
 ============================  ==========================================================================
 Test or target                Reason
 ============================  ==========================================================================
-coverage                      Every bench builds under Verilator and every test that is not listed here passes (make coverage). The passing tests reach 96.45% of the RTL's line points (843 of 874) and 96.13% of its branch points (1,094 of 1,138), and every cover point but one is hit. The one missed, cover_access_after_wait_low, asked for an access in the cycle after CORE_WAIT_LOW, which the APB side cannot launch that early. It now marks the first access after that state and is hit in regs_s1 and regs_s2 under Verilator, but the whole target has not been run again since. With JOBS=4 the target took 19 min 11 s and 36.5 min of CPU time on a machine with a load average of 18 to 35 on 8 cores, and the top-level bench's build (16 min there) is the longest path. top_precode_skew_s1 passes under Verilator (COVERAGE_ALL=1).
+coverage                      Every bench built under Verilator on the tree before the last merges of this landing, where the passing tests reached 96.45% of the RTL's line points (843 of 874) and 96.13% of its branch points (1,094 of 1,138) and every cover point but cover_access_after_wait_low was hit; that point has since been rewritten to the first access after CORE_WAIT_LOW and is hit in regs_s1 and regs_s2 under Verilator. On the final tree make coverage fails: the top-level bench, which now carries the trained-link, precode-phase and partition tests, did not finish its Verilator build within the runner's 30-minute limit on a machine loaded with other runs, so no top-level test ran under Verilator there and the totals were not measured. Splitting the top bench's test dispatch is the remedy we expect to need.
 formal                        Two proofs do not decide, so the target fails. The induction step of thp_model (depth 2), which ties each precoder code to its feedback sums, is still open after 200 s. Its model and back-to-back link run as assertions in thp_props_s1 and thp_props_s2, which pass, and their arithmetic is proved by thp_algebra. The bounded proof snap_capture_crc (depth 40) does not get past step 28 in 240 s, and the same CRC check passes in snap_props_5g_s1 and snap_props_random_s4. The bound of snap_capture (depth 80) reaches no canceller record and no write of the mark.
 model_dd_training             Trained on its own decisions with the specified equalizer (main tap 10) and gears, the model times out in EQ on the 100 m channel at 5G after 4,096 blocks, because pair 1 (the pair with the 0.5 precursor) stays near -12.6 dB MSE against the -14.1 dB exit threshold. The 2.5G and 10 m links pass.
 model_link_specified          Trained on known levels with the specified equalizer (main tap 10), formats and gears, the model times out in EQ on the 100 m channel at 5G after 4,096 blocks with pair 1 near -12.3 dB MSE against the -14.1 dB exit threshold, and near -12.5 dB with the input range widened. The 2.5G and 10 m links pass.
 rxeq_ref100m_5g_s4            In blind training on the 100 m channel at 5G pair 2, whose two largest cursors are nearly equal, does not converge on this seed (9,910 wrong decisions) while the reference does. Seeds 1, 2, 3 and 5 make no wrong decision, and seeds 1 and 5 miss the MSE tolerance on pair 3 by up to 0.7 dB. The FFE is still converging at the end of the test.
+rxeq_ref100m_2g5_s5           Passes in the simulator but fails under Verilator (make coverage), where the bench draws another vector seed: pair 1 ends outside the 1.5 dB window around its floating-point reference. Seen first with the FFE main tap at 10, and the cause is not found.
 rxeq_short10m_5g_s6           Passes in the simulator (mean -0.41 dB against the reference) but fails under Verilator, where the bench draws another vector seed and so trains on other noise and symbols. There pair 1 ends 1.80 dB below (better than) its floating-point reference, outside the 1.5 dB window, and the reference makes its last wrong decision at symbol 1,078. The hardware also came out 1.8 to 2.8 dB below the reference on the long 10 m runs of the receive equalizer note, and the cause of that gap is not found.
 top_link_master_5g_s1         On the 100 m channel at 5G the link reaches 52.0 to 53.4 dB of cancellation at the end of NEXT but does not leave EQ with the FFE main tap at 10. At the end of the EQ state (4,096 blocks) the short-term MSE is -15.0, -12.0, -16.3 and -15.5 dB, so pair 1 (sampled beside a 0.5 precursor) misses the -14.1 dB threshold. Its LMS is held back by a mode of the joint FFE and DFE weights with a time constant of about 3 million symbols, and no step schedule, prefilter, decision delay, gradient weighting or decoupling of the FFE from the DFE that we studied gives pair 1 margin below the threshold within the state even in a linear bound (receive equalizer note, Start-up limit on the 100 m channel and Adaptation schemes against the EQ state). Cancellation and symbol errors in DATA are therefore not measured at 5G.
 top_link_master_short_s2      EQ ends in its first block, when pair 1's short-term MSE is -14.4 dB against a long-term -9.0 dB, and pair 1 then makes one symbol error 42 symbols after the partner's first precoded symbol (code 0 for 15, at the edge of the modulo). The same error came before the DC change of the converter interface, which removed a second one and the fall of pair 1's cancellation in DATA. Cancellation in DATA is 51.5 to 53.4 dB per pair against 50.5 to 52.0 dB at the end of NEXT. The outcome of this seed changed before with only a diagnostic print in the testbench.
