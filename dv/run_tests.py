@@ -6,6 +6,7 @@ import concurrent.futures
 import os
 import re
 import shlex
+import shutil
 import subprocess
 import sys
 import time
@@ -105,6 +106,11 @@ def verdict(test, returncode, log):
     return None
 
 
+def drop_cache(workdir):
+    """Remove a test's compiled simulation image: about 60 MB a test, never read again."""
+    shutil.rmtree(Path(workdir) / "cache", ignore_errors=True)
+
+
 def run_one(test, sim_template, out_dir, sim_options):
     workdir = out_dir / test["name"]
     workdir.mkdir(parents=True, exist_ok=True)
@@ -132,6 +138,7 @@ def run_one(test, sim_template, out_dir, sim_options):
             process.wait()
             returncode = None
     elapsed = time.monotonic() - start
+    drop_cache(workdir)
     return test, verdict(test, returncode, log_path.read_text(errors="replace")), elapsed
 
 

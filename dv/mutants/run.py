@@ -73,6 +73,7 @@ def simulate(dest, test, sim, sim_options):
             os.killpg(process.pid, 9)
             process.wait()
             returncode = None
+    run_tests.drop_cache(workdir)
     text = log_path.read_text(errors="replace")
     ended = bool(run_tests.PASS_LINE.search(text) or run_tests.FAIL_LINE.search(text))
     return run_tests.verdict(test, returncode, text), ended, time.monotonic() - start
