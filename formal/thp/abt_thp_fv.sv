@@ -73,12 +73,22 @@ module abt_thp_fv
   end
 
   always_comb begin
+`ifndef THP_FV_MODEL
     if (first_q) begin
       assume (!rst_ni);
     end
+`endif
     if (armed_q) begin
       assume (shadow == shadow_q);
     end
+`ifdef THP_FV_MODEL
+    // Datapath proof: a symbol in every cycle and no reset after the start, which the
+    // proof script puts into the initial state. Every datapath register is enabled by
+    // sym_en, and a reset restarts the unit and the checkers alike, so these traces
+    // give every code sequence of the unit.
+    assume (sym_en_i);
+    assume (rst_ni);
+`endif
   end
 
 endmodule

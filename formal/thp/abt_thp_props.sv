@@ -92,6 +92,34 @@ module abt_thp_props
     return sum;
   endfunction
 
+  // Look-ahead group g (taps 4 + 7g to 10 + 7g) and the sum of taps 3 to 24 in the
+  // grouping of the unit's note. The algebra proof shows that the grouping gives the
+  // same sum as the plain one above.
+  function automatic logic signed [SUM_W-1:0] group_sum(
+      input logic [THP_TAPS-1:0][THP_COEF_W-1:0] taps, input logic [THP_TAPS-1:0][DAC_W-1:0] codes,
+      input int group, input int lag);
+    return tap_sum(taps, codes, 4 + group * GROUP_TAPS, 3 + (group + 1) * GROUP_TAPS, lag);
+  endfunction
+
+  function automatic logic signed [SUM_W-1:0] near_sum(
+      input logic [THP_TAPS-1:0][THP_COEF_W-1:0] taps, input logic [THP_TAPS-1:0][DAC_W-1:0] codes,
+      input int lag);
+    logic signed [SUM_W-1:0] sum;
+    sum = product(taps[2], codes[3-lag]);
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      sum += group_sum(taps, codes, g, lag);
+    end
+    return sum;
+  endfunction
+
+  // Level, rounding constant, taps 3 to 24 and then tap 2, in the unit's order
+  function automatic logic signed [SUM_W-1:0] grouped_rest(
+      input logic signed [PAM_W:0] level, input logic [THP_TAPS-1:0][THP_COEF_W-1:0] taps,
+      input logic [THP_TAPS-1:0][DAC_W-1:0] codes, input int lag);
+    return $signed({level, SUM_FRAC'(0)}) + ROUND_BIAS - near_sum(taps, codes, lag) -
+        product(taps[1], codes[2-lag]);
+  endfunction
+
   // Feedback sum P of a symbol whose newest past code is codes[0]. Bits of the sum
   // above 2^20 (units of 2^-15) cannot reach the wrapped code, so it is kept at 20 bits.
   function automatic logic signed [SUM_W-1:0] feedback_sum(
@@ -247,14 +275,18 @@ module abt_thp_props
 
   // Each symbol also carries its own set through the stages, so the set of a stage
   // after a shift is the set of the stage before it. The sums below use these copies.
-  tap_set_t [STAGES-1:0] symbol_set_q;
-  tap_set_t              out_set_q;
-  logic                  sets_ok;
+  // The copies are separate registers, not one packed array, so that the prover can
+  // replace each by the set it is proved equal to.
+  tap_set_t symbol_set_q[STAGES];
+  tap_set_t out_set_q;
+  logic     sets_ok;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      symbol_set_q <= '0;
-      out_set_q    <= '0;
+      for (int s = 0; s < STAGES; s++) begin
+        symbol_set_q[s] <= '0;
+      end
+      out_set_q <= '0;
     end else if (sym_en) begin
       if (swap_take) begin
         symbol_set_q[0] <= shadow_i;
@@ -285,16 +317,38 @@ module abt_thp_props
   assign loop_set = in_force(LOOP);
   assign past     = {seen_q[THP_TAPS-2:0], v_hist_i};
 
-  // Rest sums of the symbols in the loop stage and on the output, formed as the unit
-  // forms them from the reference sets and codes.
-  logic signed [SUM_W-1:0] rest_q;
-  logic signed [SUM_W-1:0] out_rest_q;
+  // Partial sums of the symbols in the pipeline, formed stage by stage as the unit's
+  // note groups them. Each product takes the tap and the code from the unit's own
+  // registers, which the relations below prove to hold the set in force for the
+  // symbol and the codes sent, so that the prover meets each product only once.
+  tap_set_t                               unit_set;
+  logic        [THP_TAPS-1:0][DAC_W-1:0] unit_codes;
+  logic signed [   SUM_W-1:0]            group_model_q[NUM_GROUPS];
+  logic signed [   SUM_W-1:0]            near_model_q;
+  logic signed [   SUM_W-1:0]            near_model;
+  logic signed [   SUM_W-1:0]            rest_q;
+  logic signed [   SUM_W-1:0]            out_rest_q;
+
+  always_comb begin
+    unit_set   = '0;
+    unit_codes = '0;
+    for (int k = 2; k <= THP_TAPS; k++) begin
+      unit_set[k-1] = tap_i[k];
+    end
+    for (int d = 0; d < HIST_LEN; d++) begin
+      unit_codes[d] = hist_i[d];
+    end
+    near_model = product(unit_set[2], unit_codes[0]);
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      near_model += group_model_q[g];
+    end
+  end
 
   always_comb begin
     if (!stage_q[LOOP].valid) begin
       expected_d = '0;
     end else if (stage_q[LOOP].precode) begin
-      expected_d = loop_code(rest_q, negated_product(symbol_set_q[LOOP][0], past[0]));
+      expected_d = loop_code(rest_q, SUM_W'(neg_tap1_i) * SUM_W'($signed(unit_codes[0])));
     end else begin
       expected_d = bypass_value(stage_q[LOOP].code);
     end
@@ -302,16 +356,23 @@ module abt_thp_props
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      seen_q     <= '0;
-      expected_q <= '0;
-      rest_q     <= '0;
-      out_rest_q <= '0;
+      seen_q       <= '0;
+      expected_q   <= '0;
+      near_model_q <= '0;
+      rest_q       <= '0;
+      out_rest_q   <= '0;
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        group_model_q[g] <= '0;
+      end
     end else if (sym_en) begin
       seen_q <= past;
       expected_q <= expected_d;
-      rest_q <= rest_value(
-          stage_level(stage_q[TAP2_STAGE]), tap_sum(symbol_set_q[TAP2_STAGE], past, 2, THP_TAPS, 2)
-      );
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        group_model_q[g] <= group_sum(unit_set, unit_codes, g, 4);
+      end
+      near_model_q <= near_model;
+      rest_q <= $signed({stage_level(stage_q[TAP2_STAGE]), SUM_FRAC'(0)}) + ROUND_BIAS -
+          near_model_q - product(unit_set[1], unit_codes[0]);
       out_rest_q <= rest_q;
     end
   end
@@ -321,6 +382,7 @@ module abt_thp_props
   // makes the model property inductive.
   logic hist_ok;
   logic sums_ok;
+  logic model_ok;
 
   always_comb begin
     hist_ok = 1'b1;
@@ -335,12 +397,18 @@ module abt_thp_props
     tap_set_t near_set;
     group_set = symbol_set_q[FAR_STAGE+1];
     near_set  = symbol_set_q[TAP3_STAGE+1];
-    sums_ok   = near_sum_i == tap_sum(near_set, past, 3, THP_TAPS, 2);
+    sums_ok   = near_sum_i == near_sum(near_set, past, 2);
     for (int g = 0; g < NUM_GROUPS; g++) begin
-      sums_ok &= group_sum_i[g] ==
-          tap_sum(group_set, past, 4 + g * GROUP_TAPS, 3 + (g + 1) * GROUP_TAPS, 3);
+      sums_ok &= group_sum_i[g] == group_sum(group_set, past, g, 3);
     end
     sums_ok &= rest_i == rest_q;
+  end
+
+  always_comb begin
+    model_ok = (near_sum_i == near_model_q) && (rest_i == rest_q);
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      model_ok &= group_sum_i[g] == group_model_q[g];
+    end
   end
 
   // The rest sums in the form of the model, for the symbols that were taken
@@ -407,24 +475,20 @@ module abt_thp_props
 `ifdef FORMAL
 
 `ifdef THP_FV_MODEL
+  // Every relation also holds in reset, so none is guarded by it, which lets the
+  // prover use each equality as a substitution.
   always_comb begin
-    if (rst_ni) begin
-      assert (v_hist_i == expected_q);
-      assert (v_o == (ctl_i.tx_silent ? '0 : expected_q));
-      assert (!out_q.valid || !out_q.precode || (v_hist_i == loop_code(
-          out_rest_q, negated_product(out_set_q[0], seen_q[0])
-      )));
-      assert (rest_ok);
-      assert (hist_ok);
-      assert (sums_ok);
-      assert (sets_ok);
-      assert (far_ok);
-      assert (tap_i[3] == $signed(tap3_set[2]));
-      assert (tap_i[2] == $signed(tap2_set[1]));
-      assert (neg_tap1_i == -$signed({loop_set[0][THP_COEF_W-1], loop_set[0]}));
-      assert (track_ok);
-      assert (level_ok);
-    end
+    assert (v_hist_i == expected_q);
+    assert (v_o == (ctl_i.tx_silent ? '0 : expected_q));
+    assert (hist_ok);
+    assert (model_ok);
+    assert (sets_ok);
+    assert (far_ok);
+    assert (tap_i[3] == $signed(tap3_set[2]));
+    assert (tap_i[2] == $signed(tap2_set[1]));
+    assert (neg_tap1_i == -$signed({loop_set[0][THP_COEF_W-1], loop_set[0]}));
+    assert (track_ok);
+    assert (level_ok);
   end
 `endif
 
@@ -438,7 +502,6 @@ module abt_thp_props
   logic signed [     SUM_W-1:0] any_product;
   logic signed [     SUM_W-1:0] any_rest;
   logic signed [     SUM_W-1:0] any_sum;
-
   assign any_code    = shadow_i[0][PAM_W-1:0];
   assign any_tap     = shadow_i[1];
   assign any_value   = shadow_i[2][DAC_W-1:0];
@@ -509,11 +572,15 @@ module abt_thp_props
   `ABT_ASSERT_IMPLY(expected_a, sym_en, v_hist_i == expected_q)
   `ABT_ASSERT_IMPLY(link_a, out_q.valid && out_q.precode, decision == out_q.code)
   `ABT_ASSERT(rest_a, rest_ok)
+  // The model registers, formed from the unit's own taps and codes, against the same
+  // grouped sums over the reference sets and codes
+  `ABT_ASSERT_IMPLY(rest_grouped_a, stage_q[LOOP].valid, rest_q == grouped_rest(
+                    stage_level(stage_q[LOOP]), symbol_set_q[LOOP], past, 1))
   `ABT_ASSERT_IMPLY(split_form_a, out_q.valid && out_q.precode, v_hist_i == loop_code(
                     out_rest_q, negated_product(out_set_q[0], seen_q[0])
                     ) && v_hist_i == split_code(out_q.code, negated_product(out_set_q[0], seen_q[0]
                                                 ), tap_sum(out_set_q, seen_q, 2, THP_TAPS, 1)))
-  `ABT_ASSERT(partial_sums_a, hist_ok && sums_ok && sets_ok)
+  `ABT_ASSERT(partial_sums_a, hist_ok && sums_ok && sets_ok && model_ok)
   `ABT_ASSERT_IMPLY(silent_a, ctl_i.tx_silent, v_o == '0)
   `ABT_ASSERT(level_track_a, level_ok)
 
