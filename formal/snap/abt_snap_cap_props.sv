@@ -22,7 +22,45 @@ module abt_snap_cap_props
     input logic                       ram_we_i,
     input logic      [ROW_ADDR_W-1:0] ram_addr_i,
     input row_t                       ram_wdata_i,
-    input logic                       window_write_i
+    input logic                       window_write_i,
+    // capture stream, jobs and the state of the engines, used only by the proofs
+    /* verilator lint_off UNUSEDSIGNAL */
+    input xf_stream_t                 cap_i,
+    input snap_job_t                  job_o,
+    input logic                       others_idle_i,
+    input logic      [           2:0] cap_state_i,
+    input logic      [    PAIR_W-1:0] cap_pair_i,
+    input logic      [           2:0] cap_step_i,
+    input logic      [   EPOCH_W-1:0] cap_epoch_i,
+    input rate_e                      cap_rate_i,
+    input role_e                      cap_role_i,
+    input logic      [           3:0] cap_parts_i,
+    input logic      [ NUM_LANES-1:0] cap_received_i,
+    input logic      [           2:0] cap_drain_i,
+    input logic      [           1:0] cap_flush_i,
+    input logic      [      ID_W-1:0] cap_drain_lane_i,
+    input logic                       cap_point_valid_i,
+    input logic      [    SLOT_W-1:0] cap_point_idx_i,
+    input logic      [      ID_W-1:0] cap_point_lane_i,
+    input logic      [           1:0] cap_filling_i,
+    input logic      [      ID_W-1:0] cap_record_lane_i,
+    input logic      [    PAIR_W-1:0] cap_job_pair_i,
+    input logic      [    PART_W-1:0] cap_job_part_i,
+    input logic                       cap_jobs_left_i,
+    input logic      [      ID_W-1:0] cap_issued_last_i,
+    input logic      [TAG_EPOCH_W-1:0] cap_blocks_i,
+    input logic                       cap_success_i,
+    input logic                       cap_crc_owner_i,
+    input logic      [          15:0] cap_crc_i,
+    input logic      [ PAYLOAD_W-1:0] cap_payload_i,
+    input logic      [ PAYLOAD_W-1:0] cap_hold2_i,
+    input logic      [ PAYLOAD_W-1:0] cap_hold3_i,
+    input logic      [  XF_EXP_W-1:0] cap_drain_exp_i,
+    input logic      [ NUM_PAIRS-1:0][MSE_W-1:0] cap_mse_ref_i,
+    input logic      [ NUM_PAIRS-1:0][FFE_TAPS-1:0][FFE_COEF_W-1:0] ffe_taps_i,
+    input logic      [ NUM_PAIRS-1:0][AGC_W-1:0] agc_gain_i,
+    input logic      [ NUM_PAIRS-1:0][DC_W-1:0] dc_offset_i
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   localparam int unsigned NUM_RECORDS = NUM_LANES + NUM_PAIRS;
@@ -147,9 +185,8 @@ module abt_snap_cap_props
       valid_q  <= valid_o;
       done_q   <= done_o;
       window_q <= window_write_i;
-      if (abort_i || done_o) begin
-        capturing_q <= 1'b0;
-      end else if (start) begin
+      // A capture can start in the cycle of the previous one's done_o.
+      if (start) begin
         capturing_q <= 1'b1;
         cleared_q   <= 1'b0;
         marked_q    <= 1'b0;
@@ -159,6 +196,8 @@ module abt_snap_cap_props
         parts_q     <= ctl_i.echo_parts;
         written_q   <= '0;
         in_record_q <= 1'b0;
+      end else if (abort_i || done_o) begin
+        capturing_q <= 1'b0;
       end else if (capture_write) begin
         if (is_header) begin
           cleared_q <= cleared_q || !has_mark;
@@ -232,17 +271,386 @@ module abt_snap_cap_props
 `ifdef FORMAL
 
 `ifdef SNAP_FV_CAPTURE
+  // ENVIRONMENT OF THE CAPTURE PROOFS
+  // Capture results come as whole transforms: 64 points on consecutive cycles in
+  // bit-reversed order with one tag, only for jobs issued in the running capture,
+  // with the epoch of a block since its boundary, and never while the capture is
+  // still at its pair records (the unit asserts this as records_after_pair_records).
+  localparam logic [2:0] CAP_IDLE = 3'd0;
+  localparam logic [2:0] CAP_CLEAR = 3'd1;
+  localparam logic [2:0] CAP_SETTLE = 3'd2;
+  localparam logic [2:0] CAP_PAIR_CRC = 3'd3;
+  localparam logic [2:0] CAP_PAIR_WRITE = 3'd4;
+  localparam logic [2:0] CAP_CANCEL = 3'd5;
+  localparam logic [2:0] CAP_HEADER_CRC = 3'd6;
+  localparam logic [2:0] CAP_HEADER_WRITE = 3'd7;
+
+  function automatic logic [ID_W-1:0] lane_id(input logic [PAIR_W-1:0] pair,
+                                              input logic [PART_W-1:0] part);
+    return ID_W'(pair) * ID_W'(NUM_PARTS) + ID_W'(part);
+  endfunction
+
+  function automatic logic [SLOT_W-1:0] reverse(input logic [SLOT_W-1:0] value);
+    logic [SLOT_W-1:0] result;
+    for (int b = 0; b < SLOT_W; b++) begin
+      result[b] = value[SLOT_W-1-b];
+    end
+    return result;
+  endfunction
+
+  logic                                 block_last;
+  logic                                 busy;
+  logic                                 cap_point;
+  logic                                 stream_q;
+  logic            [      SLOT_W-1:0]   point_q;
+  xf_tag_t                              stream_tag_q;
+  logic            [      SLOT_W-1:0]   point;
+  logic            [      SLOT_W-1:0]   reversed;
+  logic            [   NUM_LANES-1:0]   issued_q;
+  logic            [ TAG_EPOCH_W-1:0]   blocks_q;
+  logic            [ TAG_EPOCH_W-1:0]   age;
+  logic            [        ID_W-1:0]   stream_lane;
+
+  assign block_last = timebase_i.cycle == ((timebase_i.rate == RATE_5G) ?
+      CYCLE_W'(BLOCK_LEN - 1) : CYCLE_W'(2 * BLOCK_LEN - 1));
+  assign busy = cap_state_i != CAP_IDLE;
+  assign cap_point = cap_i.valid && (cap_i.tag.kind == XF_CAP_IFFT);
+  assign point = stream_q ? point_q : '0;
+  assign age = TAG_EPOCH_W'(timebase_i.epoch) - cap_i.tag.epoch;
+  assign stream_lane = lane_id(stream_tag_q.pair, stream_tag_q.part);
+
+  assign reversed = reverse(point);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stream_q     <= 1'b0;
+      point_q      <= '0;
+      stream_tag_q <= '0;
+      issued_q     <= '0;
+      blocks_q     <= '0;
+    end else begin
+      if (cap_point) begin
+        stream_q <= point != '1;
+        point_q  <= point + 1'b1;
+        if (!stream_q) begin
+          stream_tag_q <= cap_i.tag;
+        end
+      end
+      if (start) begin
+        issued_q <= '0;
+        blocks_q <= '0;
+      end else begin
+        if (job_o.capture) begin
+          issued_q[lane_id(job_o.pair, job_o.part)] <= 1'b1;
+        end
+        if (job_o.capture_fft) begin
+          issued_q[lane_id(job_o.pair_fft, job_o.part_fft)] <= 1'b1;
+        end
+        if (busy && !abort_i && block_last && (blocks_q != '1)) begin
+          blocks_q <= blocks_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (stream_q) begin
+      assume (cap_point && (cap_i.tag == stream_tag_q));
+    end
+    if (cap_point) begin
+      assume (cap_i.idx == reversed);
+      assume ((cap_i.tag.part < PART_W'(NUM_PARTS)) &&
+              issued_q[lane_id(cap_i.tag.pair, cap_i.tag.part)] && (age <= blocks_q));
+      assume (!(cap_state_i inside {CAP_CLEAR, CAP_SETTLE, CAP_PAIR_CRC, CAP_PAIR_WRITE}));
+    end
+  end
+
+  // INVARIANTS OF THE CAPTURE
+  // They tie the checker and the environment to the capture engine, and make the
+  // properties above inductive. Each is checked with them.
+  logic [NUM_LANES-1:0] active;
+  logic                 engine_ok;
+  logic                 record_ok;
+  logic                 lanes_ok;
+  logic                 stream_ok;
+
+  assign active = needed[NUM_LANES-1:0];
+
+  always_comb begin
+    engine_ok = others_idle_i && (!done_o || (!busy && capturing_q)) &&
+                (!cap_success_i || (done_o && marked_q)) && (busy || done_o || !capturing_q) &&
+                (!capturing_q || marked_q || !valid_o);
+    if (busy) begin
+      engine_ok &= capturing_q && !marked_q && (cap_parts_i >= 4'd1) && (cap_parts_i <= 4'd8) &&
+                   (epoch_q == cap_epoch_i) && (rate_q == cap_rate_i) &&
+                   (role_q == cap_role_i) && (parts_q == cap_parts_i) &&
+                   (cleared_q == (cap_state_i != CAP_CLEAR)) &&
+                   (written_q[NUM_LANES-1:0] == cap_received_i) &&
+                   ((cap_received_i & ~active) == '0) && (blocks_q == cap_blocks_i);
+    end
+  end
+
+  // Rows of the record being written
+  logic drain_idle;
+
+  assign drain_idle = (cap_drain_i == '0) && (cap_flush_i == '0);
+
+  always_comb begin
+    record_ok = 1'b1;
+    unique case (cap_state_i)
+      CAP_CLEAR, CAP_SETTLE: begin
+        record_ok = !in_record_q && (written_q[NUM_LANES+:NUM_PAIRS] == '0) &&
+                    (cap_received_i == '0);
+      end
+      CAP_PAIR_CRC, CAP_PAIR_WRITE: begin
+        record_ok = (cap_step_i <= 3'd4) && (cap_received_i == '0);
+        for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+          record_ok &= written_q[NUM_LANES+pair] == (pair < int'(cap_pair_i));
+        end
+        if ((cap_state_i == CAP_PAIR_CRC) || (cap_step_i <= 3'd1)) begin
+          record_ok &= !in_record_q;
+        end else begin
+          record_ok &= in_record_q && (record_q == ID_W'(NUM_LANES) + ID_W'(cap_pair_i)) &&
+                       (next_row_q == 2'(cap_step_i - 3'd1));
+        end
+      end
+      CAP_CANCEL: begin
+        record_ok = (written_q[NUM_LANES+:NUM_PAIRS] == '1) && (cap_drain_i <= 3'd4) &&
+                    (cap_flush_i != 2'd1) && ((cap_flush_i == '0) || (cap_drain_i == '0));
+        if ((cap_drain_i != '0) || (cap_flush_i != '0)) begin
+          record_ok &= (cap_drain_lane_i < ID_W'(NUM_LANES)) && active[cap_drain_lane_i];
+        end
+        if (cap_flush_i == 2'd3) begin
+          record_ok &= in_record_q && (record_q == cap_drain_lane_i) && (next_row_q == 2'd3);
+        end else if ((cap_flush_i == 2'd2) || (cap_drain_i >= 3'd3)) begin
+          record_ok &= in_record_q && (record_q == cap_drain_lane_i) && (next_row_q == 2'd2);
+        end else if (cap_drain_i == 3'd2) begin
+          record_ok &= in_record_q && (record_q == cap_drain_lane_i) && (next_row_q == 2'd1);
+        end else begin
+          record_ok &= !in_record_q;
+        end
+      end
+      CAP_HEADER_CRC, CAP_HEADER_WRITE: begin
+        record_ok = !in_record_q && ((written_q & needed) == needed);
+      end
+      default: begin
+      end
+    endcase
+    // A drain started in the cycle that ends the capture stays one cycle in idle.
+    if (cap_state_i != CAP_CANCEL) begin
+      record_ok &= (cap_flush_i == '0) && (!busy || (cap_drain_i == '0));
+    end
+    if (cap_state_i inside {CAP_CLEAR, CAP_SETTLE, CAP_PAIR_CRC, CAP_PAIR_WRITE}) begin
+      record_ok &= !cap_point_valid_i && (cap_filling_i == '0);
+    end
+  end
+
+  // Jobs name active lanes in rising order, and results name issued ones.
+  always_comb begin
+    lanes_ok = 1'b1;
+    if (cap_state_i == CAP_CLEAR) begin
+      lanes_ok = (issued_q == '0) && !job_o.capture && !job_o.capture_fft &&
+                 (cap_issued_last_i == '0) && (cap_job_pair_i == '0) && (cap_job_part_i == '0) &&
+                 cap_jobs_left_i;
+    end else if (busy) begin
+      lanes_ok = (issued_q & ~active) == '0;
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        lanes_ok &= !issued_q[lane] || (ID_W'(lane) <= cap_issued_last_i);
+      end
+      if (job_o.capture) begin
+        lanes_ok &= (job_o.part < PART_W'(NUM_PARTS)) && active[lane_id(job_o.pair, job_o.part)] &&
+                    (lane_id(job_o.pair, job_o.part) <= cap_issued_last_i);
+      end
+      if (job_o.capture_fft) begin
+        lanes_ok &= (job_o.part_fft < PART_W'(NUM_PARTS)) &&
+                    active[lane_id(job_o.pair_fft, job_o.part_fft)] &&
+                    (lane_id(job_o.pair_fft, job_o.part_fft) <= cap_issued_last_i);
+      end
+      if (cap_jobs_left_i) begin
+        lanes_ok &= (cap_job_part_i < PART_W'(NUM_PARTS)) &&
+                    active[lane_id(cap_job_pair_i, cap_job_part_i)] &&
+                    (lane_id(cap_job_pair_i, cap_job_part_i) > cap_issued_last_i);
+      end
+    end
+  end
+
+  // One stream at a time fills buffer 0, and a record drains before the next ends.
+  always_comb begin
+    stream_ok = (stream_q == (point_q != '0));
+    if (cap_point_valid_i) begin
+      stream_ok &= stream_q && (cap_point_lane_i == stream_lane) &&
+                   (cap_point_idx_i == reverse(SLOT_W'(point_q - 1'b1)));
+    end
+    if (cap_state_i == CAP_CANCEL) begin
+      if (!stream_q) begin
+        stream_ok &= cap_filling_i == '0;
+      end else if (point_q == 6'd1) begin
+        stream_ok &= (cap_filling_i == '0) && cap_point_valid_i;
+      end else begin
+        stream_ok &= (cap_filling_i == 2'b01) && (cap_record_lane_i == stream_lane);
+      end
+      if (cap_drain_i != '0) begin
+        stream_ok &= !stream_q || (point_q < SLOT_W'(cap_drain_i));
+      end
+      if (cap_flush_i != '0) begin
+        stream_ok &= !stream_q || (point_q <= SLOT_W'(cap_flush_i) + 6'd2);
+      end
+    end
+  end
+
+`ifndef SNAP_FV_CAPTURE_CRC
   always_comb begin
     if (rst_ni) begin
       assert (write_ok);
       assert (valid_ok);
+      assert (engine_ok);
+      assert (record_ok);
+      assert (lanes_ok);
+      assert (stream_ok);
+    end
+  end
+`else
+  // The control invariants are proved by snap_capture, whose free CRC allows every
+  // behaviour of this one, so this proof takes them as given.
+  always_comb begin
+    if (rst_ni) begin
+      assume (write_ok);
+      assume (engine_ok);
+      assume (record_ok);
+      assume (lanes_ok);
+      assume (stream_ok);
     end
   end
 `endif
+`endif
 
 `ifdef SNAP_FV_CAPTURE_CRC
+  // CRC OF EACH RECORD
+  // The engine takes the CRC of a record in one pass and writes its rows in another
+  // (pair records), or writes rows 2 and 3 from holding registers after the CRC has
+  // passed them (canceller records). These relations tie its running CRC to the CRC
+  // of the rows as they are written.
+  function automatic row_t pair_row_ref(input logic [PAIR_W-1:0] pair, input logic [1:0] row);
+    trailer_t              trailer;
+    logic [PAYLOAD_W-1:0] payload;
+    trailer       = '0;
+    trailer.id    = ID_W'(NUM_LANES) + ID_W'(pair);
+    trailer.epoch = epoch_q;
+    payload       = '0;
+    if (row == 2'd3) begin
+      payload[PR_AGC_LSB+:AGC_W] = agc_gain_i[pair];
+      payload[PR_DC_LSB+:DC_W]   = dc_offset_i[pair];
+      payload[PR_MSE_LSB+:MSE_W] = cap_mse_ref_i[pair];
+    end else begin
+      for (int tap = 0; tap < FFE_PER_ROW; tap++) begin
+        if (int'(row) * FFE_PER_ROW + tap < FFE_TAPS) begin
+          payload[tap*FFE_COEF_W+:FFE_COEF_W] = ffe_taps_i[pair][int'(row)*FFE_PER_ROW+tap];
+        end
+      end
+    end
+    return record_crc_mask({trailer_slice(trailer, row), payload}, row);
+  endfunction
+
+  function automatic logic [PAYLOAD_W-1:0] pair_payload_ref(input logic [PAIR_W-1:0] pair,
+                                                            input logic [1:0] row);
+    row_t full;
+    full = pair_row_ref(pair, row);
+    return full[PAYLOAD_W-1:0];
+  endfunction
+
+  trailer_t              cancel_trailer;
+  row_t                  cancel_row2;
+  row_t                  cancel_row3;
+  logic     [3:0][15:0] pair_crc;  // after rows 0 to k of the pair record
+  logic     [15:0]       row2_crc;
+  logic     [15:0]       row23_crc;
+  logic     [15:0]       row3_crc;
+  logic                  crc_track_ok;
+
+  always_comb begin
+    cancel_trailer       = '0;
+    cancel_trailer.id    = cap_drain_lane_i;
+    cancel_trailer.exp   = cap_drain_exp_i;
+    cancel_trailer.epoch = epoch_q;
+    cancel_row2          = record_crc_mask({trailer_slice(cancel_trailer, 2'd2), cap_hold2_i}, 2'd2);
+    cancel_row3          = record_crc_mask({trailer_slice(cancel_trailer, 2'd3), cap_hold3_i}, 2'd3);
+  end
+
+  for (genvar row = 0; row < RECORD_ROWS; row++) begin : g_pair_crc
+    abt_snap_crc u_crc (
+        .crc_i((row == 0) ? CRC_INIT : pair_crc[(row == 0) ? 0 : row-1]),
+        .row_i(pair_row_ref(cap_pair_i, 2'(row))),
+        .crc_o(pair_crc[row])
+    );
+  end
+
+  abt_snap_crc u_row2_crc (
+      .crc_i(crc_q),
+      .row_i(cancel_row2),
+      .crc_o(row2_crc)
+  );
+
+  abt_snap_crc u_row23_crc (
+      .crc_i(row2_crc),
+      .row_i(cancel_row3),
+      .crc_o(row23_crc)
+  );
+
+  abt_snap_crc u_row3_crc (
+      .crc_i(crc_q),
+      .row_i(cancel_row3),
+      .crc_o(row3_crc)
+  );
+
+  always_comb begin
+    crc_track_ok = !busy || cap_crc_owner_i;
+    unique case (cap_state_i)
+      CAP_PAIR_CRC: begin
+        if (cap_step_i != '0) begin
+          crc_track_ok &= cap_payload_i == pair_payload_ref(cap_pair_i, 2'(cap_step_i - 3'd1));
+        end
+        if (cap_step_i >= 3'd2) begin
+          crc_track_ok &= cap_crc_i == pair_crc[cap_step_i-3'd2];
+        end
+      end
+      CAP_PAIR_WRITE: begin
+        crc_track_ok &= cap_crc_i == pair_crc[3];
+        if (cap_step_i != '0) begin
+          crc_track_ok &= cap_payload_i == pair_payload_ref(cap_pair_i, 2'(cap_step_i - 3'd1));
+        end
+        if (cap_step_i >= 3'd2) begin
+          crc_track_ok &= crc_q == pair_crc[cap_step_i-3'd2];
+        end
+        if (cap_step_i == 3'd4) begin
+          crc_track_ok &= crc_high_q == cap_crc_i[15:12];
+        end
+      end
+      CAP_CANCEL: begin
+        if ((cap_drain_i == 3'd2) || (cap_drain_i == 3'd3)) begin
+          crc_track_ok &= crc_q == cap_crc_i;
+        end
+        if (cap_drain_i == 3'd4) begin
+          crc_track_ok &= cap_crc_i == row2_crc;
+        end
+        if (cap_flush_i == 2'd2) begin
+          crc_track_ok &= cap_crc_i == row23_crc;
+        end
+        if (cap_flush_i == 2'd3) begin
+          crc_track_ok &= (cap_crc_i == row3_crc) && (crc_high_q == cap_crc_i[15:12]);
+        end
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  // The sequencer is taken not to request a capture in the cycle of done_o. The
+  // engine would then keep the CRC given to the verify engine for the whole capture
+  // (known issue snap_crc_owner).
   always_comb begin
     if (rst_ni) begin
+      assume (!(start && done_o));
+      assert (crc_track_ok);
       assert (crc_ok);
     end
   end

@@ -58,9 +58,8 @@ module abt_snap_fv
     ctl.echo_parts     = echo_parts_i;
   end
 
-  logic      busy;
-  snap_job_t job;
-  logic      restore_request;
+  logic busy;
+  logic restore_request;
 
   // Verify and load only read the RAM, and their ownership has its own proof, so the
   // capture proofs start no restore.
@@ -92,7 +91,7 @@ module abt_snap_fv
       .win_ack_o        (),
       .win_rdata_o      (),
       .win_err_o        (),
-      .job_o            (job),
+      .job_o            (),
       .cap_i            (cap_i),
       .res_o            (),
       .ffe_taps_i       (ffe_taps_i),
@@ -122,51 +121,6 @@ module abt_snap_fv
     dc_offset_q <= dc_offset_i;
   end
 
-  // Capture jobs issued since the last capture started
-  logic [NUM_LANES-1:0] issued_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      issued_q <= '0;
-    end else if (capture_i && !abort_i && !busy) begin
-      issued_q <= '0;
-    end else if (job.capture) begin
-      issued_q[int'(job.pair)*NUM_PARTS+int'(job.part)] <= 1'b1;
-    end
-  end
-
-  // Capture results come as whole transforms: 64 points on consecutive cycles in
-  // bit-reversed order, all with the tag of the first.
-  logic                 stream_q;
-  logic    [SLOT_W-1:0] point_q;
-  xf_tag_t              stream_tag_q;
-  logic                 cap_point;
-  logic    [SLOT_W-1:0] point;
-  logic    [SLOT_W-1:0] reversed;
-
-  assign cap_point = cap_i.valid && (cap_i.tag.kind == XF_CAP_IFFT);
-  assign point     = stream_q ? point_q : '0;
-
-  always_comb begin
-    for (int b = 0; b < SLOT_W; b++) begin
-      reversed[b] = point[SLOT_W-1-b];
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stream_q     <= 1'b0;
-      point_q      <= '0;
-      stream_tag_q <= '0;
-    end else if (cap_point) begin
-      stream_q <= point != '1;
-      point_q  <= point + 1'b1;
-      if (!stream_q) begin
-        stream_tag_q <= cap_i.tag;
-      end
-    end
-  end
-
   // ENVIRONMENT
   // The trace starts in reset, the programmed partition count is 1 to 8, no cycle
   // carries both a capture and a restore request, and the rate of the time base only
@@ -190,18 +144,6 @@ module abt_snap_fv
       assume (ffe_taps_i == ffe_taps_q && freq_i == freq_q && agc_gain_i == agc_gain_q &&
               dc_offset_i == dc_offset_q);
     end
-`endif
-`ifdef SNAP_FV_CAPTURE
-    if (stream_q) begin
-      assume (cap_point && (cap_i.tag == stream_tag_q));
-    end
-    if (cap_point) begin
-      assume (cap_i.idx == reversed);
-    end
-    // The transform unit returns capture results only for the jobs of this capture.
-    assume (!cap_i.valid || (cap_i.tag.kind != XF_CAP_IFFT) ||
-            ((cap_i.tag.part < PART_W'(NUM_PARTS)) &&
-             issued_q[int'(cap_i.tag.pair)*NUM_PARTS+int'(cap_i.tag.part)]));
 `endif
 `ifdef SNAP_FV_NO_CAPTURE
     // Ownership has a proof of its own, so this one starts no capture.
