@@ -1,10 +1,10 @@
 [options]
-mode bmc
-depth 40
-timeout 240
+mode prove
+depth 2
+timeout 660
 
 [engines]
-abc bmc3
+smtbmc bitwuzla
 
 [script]
 read_slang -DFORMAL -DSYNTHESIS -DSNAP_FV_CAPTURE -DSNAP_FV_CAPTURE_CRC -DSNAP_FV_FREE_RAM -I. abt_pkg.sv abt_snap_pkg.sv abt_snap_crc.sv abt_snap_capture.sv abt_snap_verify.sv abt_snap_load.sv abt_snap.sv abt_ram_1p_fv.sv abt_snap_props.sv abt_snap_cap_props.sv abt_snap_bind.sv abt_snap_fv.sv --top abt_snap_fv
