@@ -5,61 +5,61 @@ module abt_snap_cap_props
   import abt_pkg::*;
   import abt_snap_pkg::*;
 (
-    input logic                       clk_i,
-    input logic                       rst_ni,
+    input logic                                                       clk_i,
+    input logic                                                       rst_ni,
     // Only the epoch and the mode fields are used here.
     /* verilator lint_off UNUSEDSIGNAL */
-    input timebase_t                  timebase_i,
-    input ctl_t                       ctl_i,
+    input timebase_t                                                  timebase_i,
+    input ctl_t                                                       ctl_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                       capture_i,
-    input logic                       abort_i,
-    input logic                       busy_o,
-    input logic                       valid_o,
-    input logic                       done_o,
+    input logic                                                       capture_i,
+    input logic                                                       abort_i,
+    input logic                                                       busy_o,
+    input logic                                                       valid_o,
+    input logic                                                       done_o,
     // RAM write port and the window's own writes
-    input logic                       ram_en_i,
-    input logic                       ram_we_i,
-    input logic      [ROW_ADDR_W-1:0] ram_addr_i,
-    input row_t                       ram_wdata_i,
-    input logic                       window_write_i,
+    input logic                                                       ram_en_i,
+    input logic                                                       ram_we_i,
+    input logic       [ ROW_ADDR_W-1:0]                               ram_addr_i,
+    input row_t                                                       ram_wdata_i,
+    input logic                                                       window_write_i,
     // capture stream, jobs and the state of the engines, used only by the proofs
     /* verilator lint_off UNUSEDSIGNAL */
-    input xf_stream_t                 cap_i,
-    input snap_job_t                  job_o,
-    input logic                       others_idle_i,
-    input logic      [           2:0] cap_state_i,
-    input logic      [    PAIR_W-1:0] cap_pair_i,
-    input logic      [           2:0] cap_step_i,
-    input logic      [   EPOCH_W-1:0] cap_epoch_i,
-    input rate_e                      cap_rate_i,
-    input role_e                      cap_role_i,
-    input logic      [           3:0] cap_parts_i,
-    input logic      [ NUM_LANES-1:0] cap_received_i,
-    input logic      [           2:0] cap_drain_i,
-    input logic      [           1:0] cap_flush_i,
-    input logic      [      ID_W-1:0] cap_drain_lane_i,
-    input logic                       cap_point_valid_i,
-    input logic      [    SLOT_W-1:0] cap_point_idx_i,
-    input logic      [      ID_W-1:0] cap_point_lane_i,
-    input logic      [           1:0] cap_filling_i,
-    input logic      [      ID_W-1:0] cap_record_lane_i,
-    input logic      [    PAIR_W-1:0] cap_job_pair_i,
-    input logic      [    PART_W-1:0] cap_job_part_i,
-    input logic                       cap_jobs_left_i,
-    input logic      [      ID_W-1:0] cap_issued_last_i,
-    input logic      [TAG_EPOCH_W-1:0] cap_blocks_i,
-    input logic                       cap_success_i,
-    input logic                       cap_crc_owner_i,
-    input logic      [          15:0] cap_crc_i,
-    input logic      [ PAYLOAD_W-1:0] cap_payload_i,
-    input logic      [ PAYLOAD_W-1:0] cap_hold2_i,
-    input logic      [ PAYLOAD_W-1:0] cap_hold3_i,
-    input logic      [  XF_EXP_W-1:0] cap_drain_exp_i,
-    input logic      [ NUM_PAIRS-1:0][MSE_W-1:0] cap_mse_ref_i,
-    input logic      [ NUM_PAIRS-1:0][FFE_TAPS-1:0][FFE_COEF_W-1:0] ffe_taps_i,
-    input logic      [ NUM_PAIRS-1:0][AGC_W-1:0] agc_gain_i,
-    input logic      [ NUM_PAIRS-1:0][DC_W-1:0] dc_offset_i
+    input xf_stream_t                                                 cap_i,
+    input snap_job_t                                                  job_o,
+    input logic                                                       others_idle_i,
+    input logic       [            2:0]                               cap_state_i,
+    input logic       [     PAIR_W-1:0]                               cap_pair_i,
+    input logic       [            2:0]                               cap_step_i,
+    input logic       [    EPOCH_W-1:0]                               cap_epoch_i,
+    input rate_e                                                      cap_rate_i,
+    input role_e                                                      cap_role_i,
+    input logic       [            3:0]                               cap_parts_i,
+    input logic       [  NUM_LANES-1:0]                               cap_received_i,
+    input logic       [            2:0]                               cap_drain_i,
+    input logic       [            1:0]                               cap_flush_i,
+    input logic       [       ID_W-1:0]                               cap_drain_lane_i,
+    input logic                                                       cap_point_valid_i,
+    input logic       [     SLOT_W-1:0]                               cap_point_idx_i,
+    input logic       [       ID_W-1:0]                               cap_point_lane_i,
+    input logic       [            1:0]                               cap_filling_i,
+    input logic       [       ID_W-1:0]                               cap_record_lane_i,
+    input logic       [     PAIR_W-1:0]                               cap_job_pair_i,
+    input logic       [     PART_W-1:0]                               cap_job_part_i,
+    input logic                                                       cap_jobs_left_i,
+    input logic       [       ID_W-1:0]                               cap_issued_last_i,
+    input logic       [TAG_EPOCH_W-1:0]                               cap_blocks_i,
+    input logic                                                       cap_success_i,
+    input logic                                                       cap_crc_owner_i,
+    input logic       [           15:0]                               cap_crc_i,
+    input logic       [  PAYLOAD_W-1:0]                               cap_payload_i,
+    input logic       [  PAYLOAD_W-1:0]                               cap_hold2_i,
+    input logic       [  PAYLOAD_W-1:0]                               cap_hold3_i,
+    input logic       [   XF_EXP_W-1:0]                               cap_drain_exp_i,
+    input logic       [  NUM_PAIRS-1:0][   MSE_W-1:0]                 cap_mse_ref_i,
+    input logic       [  NUM_PAIRS-1:0][FFE_TAPS-1:0][FFE_COEF_W-1:0] ffe_taps_i,
+    input logic       [  NUM_PAIRS-1:0][   AGC_W-1:0]                 agc_gain_i,
+    input logic       [  NUM_PAIRS-1:0][    DC_W-1:0]                 dc_offset_i
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -298,18 +298,18 @@ module abt_snap_cap_props
     return result;
   endfunction
 
-  logic                                 block_last;
-  logic                                 busy;
-  logic                                 cap_point;
-  logic                                 stream_q;
-  logic            [      SLOT_W-1:0]   point_q;
-  xf_tag_t                              stream_tag_q;
-  logic            [      SLOT_W-1:0]   point;
-  logic            [      SLOT_W-1:0]   reversed;
-  logic            [   NUM_LANES-1:0]   issued_q;
-  logic            [ TAG_EPOCH_W-1:0]   blocks_q;
-  logic            [ TAG_EPOCH_W-1:0]   age;
-  logic            [        ID_W-1:0]   stream_lane;
+  logic                      block_last;
+  logic                      busy;
+  logic                      cap_point;
+  logic                      stream_q;
+  logic    [     SLOT_W-1:0] point_q;
+  xf_tag_t                   stream_tag_q;
+  logic    [     SLOT_W-1:0] point;
+  logic    [     SLOT_W-1:0] reversed;
+  logic    [  NUM_LANES-1:0] issued_q;
+  logic    [TAG_EPOCH_W-1:0] blocks_q;
+  logic    [TAG_EPOCH_W-1:0] age;
+  logic    [       ID_W-1:0] stream_lane;
 
   assign block_last = timebase_i.cycle == ((timebase_i.rate == RATE_5G) ?
       CYCLE_W'(BLOCK_LEN - 1) : CYCLE_W'(2 * BLOCK_LEN - 1));
@@ -359,8 +359,9 @@ module abt_snap_cap_props
     end
     if (cap_point) begin
       assume (cap_i.idx == reversed);
-      assume ((cap_i.tag.part < PART_W'(NUM_PARTS)) &&
-              issued_q[lane_id(cap_i.tag.pair, cap_i.tag.part)] && (age <= blocks_q));
+      assume ((cap_i.tag.part < PART_W'(NUM_PARTS)) && issued_q[lane_id(
+          cap_i.tag.pair, cap_i.tag.part
+      )] && (age <= blocks_q));
       assume (!(cap_state_i inside {CAP_CLEAR, CAP_SETTLE, CAP_PAIR_CRC, CAP_PAIR_WRITE}));
     end
   end
@@ -391,10 +392,6 @@ module abt_snap_cap_props
   end
 
   // Rows of the record being written
-  logic drain_idle;
-
-  assign drain_idle = (cap_drain_i == '0) && (cap_flush_i == '0);
-
   always_comb begin
     record_ok = 1'b1;
     unique case (cap_state_i)
@@ -459,17 +456,17 @@ module abt_snap_cap_props
       end
       if (job_o.capture) begin
         lanes_ok &= (job_o.part < PART_W'(NUM_PARTS)) && active[lane_id(job_o.pair, job_o.part)] &&
-                    (lane_id(job_o.pair, job_o.part) <= cap_issued_last_i);
+            (lane_id(job_o.pair, job_o.part) <= cap_issued_last_i);
       end
       if (job_o.capture_fft) begin
         lanes_ok &= (job_o.part_fft < PART_W'(NUM_PARTS)) &&
-                    active[lane_id(job_o.pair_fft, job_o.part_fft)] &&
-                    (lane_id(job_o.pair_fft, job_o.part_fft) <= cap_issued_last_i);
+            active[lane_id(job_o.pair_fft, job_o.part_fft)] &&
+            (lane_id(job_o.pair_fft, job_o.part_fft) <= cap_issued_last_i);
       end
       if (cap_jobs_left_i) begin
         lanes_ok &= (cap_job_part_i < PART_W'(NUM_PARTS)) &&
-                    active[lane_id(cap_job_pair_i, cap_job_part_i)] &&
-                    (lane_id(cap_job_pair_i, cap_job_part_i) > cap_issued_last_i);
+            active[lane_id(cap_job_pair_i, cap_job_part_i)] &&
+            (lane_id(cap_job_pair_i, cap_job_part_i) > cap_issued_last_i);
       end
     end
   end
@@ -479,7 +476,7 @@ module abt_snap_cap_props
     stream_ok = (stream_q == (point_q != '0));
     if (cap_point_valid_i) begin
       stream_ok &= stream_q && (cap_point_lane_i == stream_lane) &&
-                   (cap_point_idx_i == reverse(SLOT_W'(point_q - 1'b1)));
+          (cap_point_idx_i == reverse(SLOT_W'(point_q - 1'b1)));
     end
     if (cap_state_i == CAP_CANCEL) begin
       if (!stream_q) begin
@@ -531,8 +528,8 @@ module abt_snap_cap_props
   // passed them (canceller records). These relations tie its running CRC to the CRC
   // of the rows as they are written.
   function automatic row_t pair_row_ref(input logic [PAIR_W-1:0] pair, input logic [1:0] row);
-    trailer_t              trailer;
-    logic [PAYLOAD_W-1:0] payload;
+    trailer_t                 trailer;
+    logic     [PAYLOAD_W-1:0] payload;
     trailer       = '0;
     trailer.id    = ID_W'(NUM_LANES) + ID_W'(pair);
     trailer.epoch = epoch_q;
@@ -561,24 +558,24 @@ module abt_snap_cap_props
   trailer_t              cancel_trailer;
   row_t                  cancel_row2;
   row_t                  cancel_row3;
-  logic     [3:0][15:0] pair_crc;  // after rows 0 to k of the pair record
+  logic     [ 3:0][15:0] pair_crc;  // after rows 0 to k of the pair record
   logic     [15:0]       row2_crc;
   logic     [15:0]       row23_crc;
   logic     [15:0]       row3_crc;
   logic                  crc_track_ok;
 
   always_comb begin
-    cancel_trailer       = '0;
-    cancel_trailer.id    = cap_drain_lane_i;
-    cancel_trailer.exp   = cap_drain_exp_i;
+    cancel_trailer = '0;
+    cancel_trailer.id = cap_drain_lane_i;
+    cancel_trailer.exp = cap_drain_exp_i;
     cancel_trailer.epoch = epoch_q;
-    cancel_row2          = record_crc_mask({trailer_slice(cancel_trailer, 2'd2), cap_hold2_i}, 2'd2);
-    cancel_row3          = record_crc_mask({trailer_slice(cancel_trailer, 2'd3), cap_hold3_i}, 2'd3);
+    cancel_row2 = record_crc_mask({trailer_slice(cancel_trailer, 2'd2), cap_hold2_i}, 2'd2);
+    cancel_row3 = record_crc_mask({trailer_slice(cancel_trailer, 2'd3), cap_hold3_i}, 2'd3);
   end
 
   for (genvar row = 0; row < RECORD_ROWS; row++) begin : g_pair_crc
     abt_snap_crc u_crc (
-        .crc_i((row == 0) ? CRC_INIT : pair_crc[(row == 0) ? 0 : row-1]),
+        .crc_i((row == 0) ? CRC_INIT : pair_crc[(row==0)?0 : row-1]),
         .row_i(pair_row_ref(cap_pair_i, 2'(row))),
         .crc_o(pair_crc[row])
     );

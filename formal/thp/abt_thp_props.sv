@@ -275,8 +275,6 @@ module abt_thp_props
 
   // Each symbol also carries its own set through the stages, so the set of a stage
   // after a shift is the set of the stage before it. The sums below use these copies.
-  // The copies are separate registers, not one packed array, so that the prover can
-  // replace each by the set it is proved equal to.
   tap_set_t symbol_set_q[STAGES];
   tap_set_t out_set_q;
   logic     sets_ok;
@@ -321,7 +319,7 @@ module abt_thp_props
   // note groups them. Each product takes the tap and the code from the unit's own
   // registers, which the relations below prove to hold the set in force for the
   // symbol and the codes sent, so that the prover meets each product only once.
-  tap_set_t                               unit_set;
+  tap_set_t                              unit_set;
   logic        [THP_TAPS-1:0][DAC_W-1:0] unit_codes;
   logic signed [   SUM_W-1:0]            group_model_q[NUM_GROUPS];
   logic signed [   SUM_W-1:0]            near_model_q;
@@ -371,8 +369,11 @@ module abt_thp_props
         group_model_q[g] <= group_sum(unit_set, unit_codes, g, 4);
       end
       near_model_q <= near_model;
-      rest_q <= $signed({stage_level(stage_q[TAP2_STAGE]), SUM_FRAC'(0)}) + ROUND_BIAS -
-          near_model_q - product(unit_set[1], unit_codes[0]);
+      rest_q <= $signed(
+          {stage_level(stage_q[TAP2_STAGE]), SUM_FRAC'(0)}
+      ) + ROUND_BIAS - near_model_q - product(
+          unit_set[1], unit_codes[0]
+      );
       out_rest_q <= rest_q;
     end
   end
@@ -475,8 +476,7 @@ module abt_thp_props
 `ifdef FORMAL
 
 `ifdef THP_FV_MODEL
-  // Every relation also holds in reset, so none is guarded by it, which lets the
-  // prover use each equality as a substitution.
+  // Every relation also holds in reset, so none is guarded by it.
   always_comb begin
     assert (v_hist_i == expected_q);
     assert (v_o == (ctl_i.tx_silent ? '0 : expected_q));
