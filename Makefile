@@ -75,8 +75,10 @@ pnr-%:
 		DESIGN_NAME=$(TOP) DESIGN_NICKNAME=$(TOP) WORK_HOME=$(CURDIR)/$(PNR_DIR)/$* \
 		OPENROAD_EXE=$(PNR) SYNTH_NETLIST_FILES=$(CURDIR)/$(SYNTH_DIR)/$(TOP).v NUM_CORES=$(THREADS)
 
+FORMAL_JOBS ?= 4
+
 formal:
-	$(PYTHON) formal/run_formal.py --out $(BUILD)/formal
+	$(PYTHON) formal/run_formal.py --out $(BUILD)/formal --jobs $(FORMAL_JOBS)
 
 mutants:
 	$(PYTHON) dv/mutants/run.py --table dv/mutants/mutants.csv --enabled dv/mutants/enabled.list \

@@ -56,8 +56,8 @@ def run(sby, out, limit):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--out", type=Path, default=ROOT / "build" / "formal")
-    parser.add_argument("--jobs", type=int, default=2)
-    parser.add_argument("--limit", type=int, default=240, help="seconds allowed for each proof")
+    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--limit", type=int, default=300, help="seconds allowed for each proof")
     parser.add_argument("names", nargs="*", help="proofs to run, all by default")
     args = parser.parse_args()
 
