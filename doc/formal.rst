@@ -11,11 +11,10 @@ SVA for simulation, and it is bound into the unit, so the proof and the
 testbench check the same statement.
 
 Every proof is run by ``make formal``, which prints one line per proof and fails
-on a failed, undecided, errored or timed-out proof. Each proof has 240 s unless
-it sets a limit of its own (``thp_model`` 200 s, ``snap_capture`` 420 s,
-``snap_capture_crc`` 240 s), which the runner extends by 30 s for the prover to
-stop. Two proofs run at a time. The whole target took 7 min 24 s of wall time,
-with two proofs failing at their limits.
+on a failed, undecided, errored or timed-out proof. Each proof has 300 s unless
+it sets a limit of its own (``snap_capture_crc`` 660 s), which the runner
+extends by 30 s for the prover to stop, and ``FORMAL_JOBS`` proofs (4 by
+default) run at a time. CI runs the target.
 
 The prover does not read the units' own concurrent assertions, because its
 front end does not take them, so the proofs define ``SYNTHESIS``. Those
@@ -24,35 +23,55 @@ assertions run in simulation.
 Proofs
 ------
 
-====================== ====== =============================================================== ============ =====================
-Proof                  Unit   Property                                                        Method       Result
-====================== ====== =============================================================== ============ =====================
-``thp_swap``           THP    All 96 taps switch for the same symbol, and no shadow change    k-induction  proved, unbounded
+Every proof below passes. A proof of k-induction passes only if both its base
+case and its induction step pass, and it then holds in every reachable state,
+without a bound.
+
+====================== ====== =============================================================== ============
+Proof                  Unit   Property                                                        Method
+====================== ====== =============================================================== ============
+``thp_swap``           THP    All 96 taps switch for the same symbol, and no shadow change    k-induction
                               reaches a stage before the swap symbol                          (depth 8)
-``thp_bypass``         THP    A bypassed symbol leaves as exactly ``32 * x``, and             k-induction  proved, unbounded
+``thp_bypass``         THP    A bypassed symbol leaves as exactly ``32 * x``, and             k-induction
                               ``v_o`` is zero while ``tx_silent`` is high                     (depth 8)
-``thp_algebra``        THP    The unit's form of the code equals ``wrap(32 * x - round(P))``  k-induction  proved, every value
+``thp_algebra``        THP    The unit's form of the code equals ``wrap(32 * x - round(P))``  k-induction
                               for every sum, and a receiver with the same sum slices the      (depth 1)
                               code back to the sent level
-``thp_model``          THP    Each code of pair 0 equals the unit's form of the code over     k-induction  undecided, fails
-                              the codes sent, for every coefficient set                       (depth 2)
-``snap_verify``        Snap   A verify pass only passes when the header and every needed      k-induction  proved, unbounded
+``thp_model``          THP    Every pipeline sum of pair 0 and every code it sends are the    k-induction
+                              grouped sums of the note over the taps in force and the codes   (depth 2)
+                              sent, and the taps and history hold the set in force and the
+                              codes sent
+``snap_verify``        Snap   A verify pass only passes when the header and every needed      k-induction
                               record were read whole with their CRC, id and epoch correct,    (depth 4)
                               and it refuses otherwise
-``snap_load``          Snap   No restore stream, restore job, direct load or ``pass_o``       k-induction  proved, unbounded
+``snap_load``          Snap   No restore stream, restore job, direct load or ``pass_o``       k-induction
                               without a verify pass that no abort met                         (depth 4)
-``snap_owner``         Snap   Capture never runs beside verify or load, and capture and       PDR          proved, unbounded
+``snap_owner``         Snap   Capture never runs beside verify or load, and capture and       PDR
                               restore never start together
-``snap_capture``       Snap   Capture writes one set of one boundary, clears the mark         BMC          no failure within
-                              first, writes the mark last, and writes nothing after an        (depth 80)   the bound
-                              abort
-``snap_capture_crc``   Snap   Each record's stored CRC equals the CRC of its rows as          BMC          undecided, fails
-                              written                                                         (depth 40)
-====================== ====== =============================================================== ============ =====================
+``snap_capture``       Snap   Capture writes one set of one boundary, clears the mark         k-induction
+                              first, writes the mark last and only over a whole set, and      (depth 2)
+                              writes nothing after an abort
+``snap_capture_crc``   Snap   Each record's stored CRC equals the CRC of its rows as          k-induction
+                              written, and the header's that of the header row                (depth 2)
+====================== ====== =============================================================== ============
 
-The results above are from the RTL of this landing and were measured with
-``make formal``. A proof of k-induction passes only if both its base case and
-its induction step pass.
+``make formal`` on this tree proved all nine in 3 min 8 s of wall time, with
+four proofs at a time on a shared 8-core machine whose load was about 20. The
+times below are each proof's own, from the same run.
+
+====================== ======
+Proof                  Time
+====================== ======
+``thp_swap``           61 s
+``thp_bypass``         8 s
+``thp_algebra``        4 s
+``thp_model``          49 s
+``snap_verify``        73 s
+``snap_load``          63 s
+``snap_owner``         51 s
+``snap_capture``       50 s
+``snap_capture_crc``   187 s
+====================== ======
 
 THP precoder
 ------------
@@ -79,38 +98,45 @@ Range, model and link
 
 Every 10-bit code lies in [-16, 16) by its format, so a range check on the code
 alone could not fail, and we do not count one. What can fail is which value in
-that range the unit sends. The checker states it in three steps:
+that range the unit sends. The argument has these steps:
 
-#. ``thp_model``: each precoded code equals ``split(x, -b_1 * v_(n-1), R)``,
-   the top 10 bits of ``32768 * x + 511 - R`` plus the tap-1 term with the
-   coefficient negated, where ``R`` is the sum of taps 2 to 24 over the codes
-   sent. This is the unit's own form from its note, computed here from the
-   checker's sets and codes.
-#. ``thp_algebra``: for every tap, code, product and rest sum, the negated
-   coefficient gives the negated product, ``split(x, -p, R)`` equals
-   ``wrap(32 * x - round(p + R))``, and a receiver that adds the same sum ``S``
-   to the code, wraps into [-16, 16) and slices returns ``x``.
-#. Together they give the two properties of the requirements: the code is the
-   wrap into [-16, 16) of ``32 * x - round(P)``, and a back-to-back receiver with
-   the matching taps returns exactly the sent symbol.
+#. ``thp_model`` proves that the taps of each stage hold the set in force for
+   the symbol in that stage, that the unit's history holds the codes sent, and
+   that the levels and flags follow their symbols.
+#. In the same proof, the checker forms the look-ahead group sums, the near sum
+   (tap 3 and the three groups), the rest (level, rounding constant, near sum and
+   tap 2) and the code (rest plus the negated tap-1 product, top 10 bits) stage by
+   stage, as the unit's note groups them, and every register of the unit equals
+   the checker's. Each product takes its tap and code from the unit's registers
+   that step 1 ties to the set in force and the codes sent.
+#. ``thp_algebra`` proves, for every tap, code, product and rest sum, that the
+   negated coefficient gives the negated product, that ``split(x, -p, R)``
+   equals ``wrap(32 * x - round(p + R))``, and that a receiver that adds the same
+   sum ``S`` to the code, wraps into [-16, 16) and slices returns ``x``.
+#. The grouped sum adds each of taps 2 to 24 once. Addition modulo 2^20 is
+   associative and commutative, so it equals ``sum_(k=2..24) b_k * v_(n-k)``.
+   This step is not machine-checked. The prover did not decide the reordering of
+   23 sums of 20 bits within three minutes, so we left it to this argument and to
+   the simulation assertions ``rest_a`` and ``rest_grouped_a``.
 
-``thp_algebra`` takes its free operands from the harness's shadow input, which
-is the only free value the harness offers at every width.
+Together these give the two properties of the requirements: the code is the
+wrap into [-16, 16) of ``32 * x - round(P)``, and a back-to-back receiver with
+the matching taps returns exactly the sent symbol.
 
-``thp_model`` is written for induction. Besides the swap invariants it asserts
-that the unit's code history equals the checker's, that each look-ahead group,
-the near sum and the rest register hold the sum of their taps over the codes
-sent for the symbol in their stage, and that the checker's rest sums have the
-form above. All of these also run as assertions in simulation and hold there.
-The proof does not decide. With 200 s its induction step is still open, and so
-it fails ``make formal``. We tried, each without a decision after five minutes:
-a symbol in every cycle with a reset only at the start, the induction step
-without the reset, one pair of checkers, one look-ahead group, and, as an
-experiment outside the repository, 4-bit coefficients. The earlier bounded
-form of the model (depth 40) did not get past step 9 in two minutes. The cause
-is not found. The model and link properties are therefore checked in simulation
-(``model_a``, ``split_form_a``, ``link_a``) and their arithmetic is proved by
-``thp_algebra``, but the pipeline step is not proved.
+``thp_model`` runs with a symbol in every cycle and no reset after the first
+cycle, whose state the proof script writes into the initial state. Every
+datapath register of the unit and the checker is enabled by ``sym_en``, and a
+reset restarts both, so these traces give every code sequence that the unit can
+send. The control at both rates and under reset is covered by ``thp_swap`` and
+``thp_bypass``. Only pair 0 has free coefficients in this proof, because the
+four pairs are copies of one generate block.
+
+The products in step 2 use the unit's own tap and history registers. The prover
+otherwise meets two copies of a 14 x 10 product whose operands are only proved
+equal, and it did not decide that for one look-ahead group within two minutes,
+even with the package reduced to 5-bit coefficients, 6-bit codes and 10 taps.
+With the operands shared, the induction step decides in about a minute. Step 1
+ties those registers to the checker's own record of sets and codes.
 
 Snapshot store
 --------------
@@ -146,12 +172,14 @@ note does not say which wins.
 Capture
 ~~~~~~~
 
-The capture checker (``formal/snap/abt_snap_cap_props.sv``) sees only the
-store's ports and the write port of its RAM, so it does not depend on the
-capture engine's pipeline. It also takes the window's write strobe, to tell
-window writes from capture writes. A capture starts on ``capture_i`` with no
-abort and no engine busy, and ends with ``done_o`` or an abort. The checker
-keeps the epoch and modes of that cycle and the records written since.
+The capture checker (``formal/snap/abt_snap_cap_props.sv``) states the
+properties at the store's ports and the write port of its RAM, so they do not
+depend on the capture engine's pipeline. It also takes the window's write
+strobe, to tell window writes from capture writes. A capture starts on
+``capture_i`` with no abort and no engine busy, and ends with ``done_o`` or an
+abort. A start in the cycle of the previous capture's ``done_o`` begins a new
+capture. The checker keeps the epoch and modes of that cycle and the records
+written since.
 
 * The first capture write is the header without the mark, and there is one.
 * Every record row written is of a record in the needed set, its rows come in
@@ -169,31 +197,45 @@ keeps the epoch and modes of that cycle and the records written since.
 * Each record's stored CRC equals the CRC of its rows as written, and the
   header's CRC that of the header row (``capture_crc_a``).
 
-For the capture proof the harness adds what the rest of the chip guarantees:
-no restore starts (verify and load only read the RAM), and capture results
-come as whole transforms, 64 points on consecutive cycles in bit-reversed
-order with one tag, only for jobs issued in the current capture.
+A whole capture takes thousands of cycles, so both capture proofs are
+inductive. Their environment, in the checker under ``SNAP_FV_CAPTURE``, adds
+what the rest of the chip guarantees:
 
-``snap_capture`` runs every property except the CRC, with the CRC circuit
+* no restore starts (verify and load only read the RAM, and their ownership has
+  its own proof),
+* capture results come as whole transforms, 64 points on consecutive cycles in
+  bit-reversed order with one tag, one transform at a time,
+* a result names a job of the running capture (either capture stream), with the
+  epoch of a block since the boundary,
+* no result arrives while the capture clears the header, settles or writes its
+  pair records (the unit asserts this as ``records_after_pair_records``).
+
+The transform unit interleaves the kept points of the two capture streams in
+alternate cycles. The proofs give the streams one after the other, so the
+second record buffer and the interleaving are checked only in simulation.
+
+The invariants that make the induction close tie the checker to the capture
+engine: its state, pair and step, the latched epoch and modes, the received
+set against the records written, the drain and flush stages against the record
+being written, the job lanes and the highest lane issued, the blocks since the
+boundary, and the point pipeline and record buffer against the environment's
+stream. They also keep the verify and load engines idle.
+
+``snap_capture`` proves every property except the CRC, with the CRC circuit
 replaced by a free value (``formal/snap/abt_snap_crc_fv.sv``), which the
-control of a capture does not depend on. It is a bounded proof of depth 80. A
-capture can start in cycle 1 at the earliest, and within the bound it clears
-the header, writes all four pair records (the last row in cycle 58 at the
-earliest), enters its canceller phase and can be aborted in any of those
-cycles. The first capture job is issued at the end of a block, in cycle 63 at
-the earliest, and its last point reaches the store 62 cycles later, so no
-canceller record and no header with the mark is written within the bound. Those
-parts are checked only by the same assertions in simulation, over whole
-captures. Run unbounded by PDR, the same properties were still undecided after
-six minutes.
+control of a capture does not depend on.
 
-``snap_capture_crc`` checks the CRC property with the real CRC circuit. It needs
-the live FFE, AGC and DC state held while the capture runs, as the sequencer
-holds it. Without that rule the prover finds a pair record whose CRC differs
-from its rows, because the CRC pass and the write pass read the live state at
-different times. With the rule, the bounded proof does not get past step 28,
-the first row 3 of a pair record, within its 240 s, so it fails. The property
-also runs in simulation (``capture_crc_a``) and passes there.
+``snap_capture_crc`` uses the real CRC circuit. It takes the invariants of
+``snap_capture`` as given, which is sound because the free CRC allows every
+behaviour of this proof, and adds those of the CRC: in the pair-record passes,
+the fetched payload is the row of the live state and the running CRC is the CRC
+of the rows before it, and in a canceller record, the running CRC follows the
+rows written and the holding registers of rows 2 and 3. It needs the live FFE,
+AGC and DC state held while the capture runs, as the sequencer holds it.
+Without that rule the prover finds a pair record whose CRC differs from its
+rows, because the CRC pass and the write pass read the live state at different
+times. It also assumes that no capture starts in the cycle of the previous
+capture's ``done_o`` (see Findings).
 
 Findings
 --------
@@ -202,10 +244,16 @@ Findings
   not check the tag's epoch, so a result in flight when a capture was aborted
   would have been collected by a capture started before it arrived. It now
   takes only results whose lane and epoch belong to a job of the running
-  capture (snapshot store note). The capture proof still assumes results of
-  issued jobs only, so the stale case is checked in simulation only
+  capture (snapshot store note). The capture proofs assume results of jobs of
+  the running capture only, so the stale case is checked in simulation only
   (``snap_*`` tests), and the unit asserts that a taken result names an active
   lane (``capture_only_active``).
+* A capture requested in the cycle of the previous capture's ``done_o`` is
+  accepted, but the engine's CRC select flop gives ``done_o`` priority over the
+  start, so the CRC circuit follows the verify engine for that whole capture and
+  every stored CRC is wrong. The restore then refuses the set. We found it while
+  writing the invariants of ``snap_capture_crc``, which assumes that no capture
+  starts in that cycle, and it is listed as a known issue.
 * The verify engine reads partition 0 of every pair even when no echo
   partition is active. An echo partition count of 0 or above 8 is outside the
   documented range, and the registers should keep it there.
@@ -215,21 +263,12 @@ Simulation
 
 The checkers are bound into the unit testbenches by the file lists in
 ``formal/thp`` and ``formal/snap``. The tests ``thp_props_s1``,
-``thp_props_s2``, ``snap_props_5g_s1`` and ``snap_props_random_s4`` pass in the
-simulator and under Verilator. We checked that the bound checkers are live on
-copies of the RTL and checkers. With the bypass code of the THP checker off by
-one LSB, ``bypass_a`` and ``expected_a`` fail on every pair. With tap 2 loaded
-one stage late in the THP, ``tap2_a``, ``model_a`` and ``expected_a`` fail. With
-the receiver's slicer sign bit inverted, ``link_a`` fails. In the capture
-engine, a pair record written with the next epoch, the mark written after the
-first record, and row 2 of a canceller record held one row early make
-``capture_write_a`` or ``capture_crc_a`` fail.
+``thp_props_s2``, ``snap_props_5g_s1`` and ``snap_props_random_s4`` run every
+simulation property and pass in the simulator and under Verilator. The
+proof-only relations and environment of the capture checker are not compiled
+there.
 
-The proofs were checked for vacuity in the same way. With the epoch check of
-row 1 removed from the verify engine, ``snap_verify`` no longer proves. With
-tap 2 loaded one stage late, ``thp_swap`` fails in its base case at step 6. With
-the load engine started by a stray data bit, ``snap_load`` fails. With the
-rounding constant of the unit's form off by one, or the slicer's sign bit
-inverted, ``thp_algebra`` fails. With a pair record written with the next
-epoch, ``snap_capture`` fails at step 26, and with the abort ignored by the
-capture engine it fails at step 25 on a write after the abort.
+The proofs were checked against planted faults on copies of the RTL. With tap 3
+multiplied by the code one symbol too old, ``thp_model`` fails its induction
+step. With a pair record written with the next epoch, and with the abort
+ignored by the capture engine, ``snap_capture`` fails.

@@ -38,7 +38,7 @@ equalizes, slices and deskews the four pairs for the PCS.
 The CI test command is:
 
 ```
-make lint test elab mutants
+make lint test elab formal mutants
 ```
 
 | target | what it does |
@@ -49,13 +49,14 @@ make lint test elab mutants
 | `synth` | synthesis at 400 MHz, slow corner, each unit kept apart, with the area, multiplier, SRAM and slack report in `build/synth/area.rpt` and the worst path of each unit in `build/synth/paths.rpt` |
 | `pnr` | layout of each unit on its own through OpenROAD-flow-scripts, in `build/pnr/<unit>/` (`PNR_UNITS` picks the units) |
 | `coverage` | every bench of the test list under Verilator, line, branch and cover-point counts per unit in `build/coverage/`; fails below 90 %, on a missed cover point or when a bench cannot run; tests in the known issues are skipped unless `COVERAGE_ALL=1` |
-| `formal` | SymbiYosys proofs of the precoder swap, bypass and model and of the snapshot capture, verify, load and ownership rules, in `formal/` |
+| `formal` | SymbiYosys proofs of the precoder swap, bypass, algebra and pipeline model and of the snapshot capture, capture CRC, verify, load and ownership rules, in `formal/`; fails on any proof that does not pass (see `doc/formal.rst`) |
 | `mutants` | the committed table of deliberate one-line faults (`dv/mutants/mutants.csv`), each applied to a copy of the design and run against its test |
 
-CI runs `make lint test elab mutants` (see `.ci/run`, which also installs SciPy and pytest
-when they are missing). `coverage`, `formal`, `synth` and `pnr` run outside CI for now, and
-their state is given in the known issues: two proofs do not decide, and the coverage run takes
-about 20 minutes, most of it the build of the top-level bench under Verilator.
+CI runs `make lint test elab formal mutants` (see `.ci/run`, which also installs SciPy and
+pytest when they are missing, and fails when a tool that the targets need is missing).
+`coverage`, `synth` and `pnr` run outside CI for now, and their state is given in the known
+issues: the coverage run takes about 20 minutes, most of it the build of the top-level bench
+under Verilator.
 
 The tool that runs each step, and its version, is listed in [tools/README.rst](tools/README.rst).
 Failing tests that are accepted for now are listed in
