@@ -271,4 +271,7 @@ there.
 The proofs were checked against planted faults on copies of the RTL. With tap 3
 multiplied by the code one symbol too old, ``thp_model`` fails its induction
 step. With a pair record written with the next epoch, and with the abort
-ignored by the capture engine, ``snap_capture`` fails.
+ignored by the capture engine, ``snap_capture`` fails its induction step. With
+row 2 of a canceller record held one row early, ``snap_capture_crc`` fails its
+induction step. The base cases of these proofs are too short to reach the
+faults, so the failures are of the induction step alone.
