@@ -120,6 +120,33 @@ module abt_thp_props
         product(taps[1], codes[2-lag]);
   endfunction
 
+  // The sum of taps 2 to 24 over any products, plain and in the grouping of the note,
+  // where terms[k-1] stands for the product of tap k
+  typedef logic signed [THP_TAPS-1:0][SUM_W-1:0] terms_t;
+
+  function automatic logic signed [SUM_W-1:0] plain_terms(input terms_t terms);
+    logic signed [SUM_W-1:0] sum;
+    sum = '0;
+    for (int k = 2; k <= THP_TAPS; k++) begin
+      sum += terms[k-1];
+    end
+    return sum;
+  endfunction
+
+  function automatic logic signed [SUM_W-1:0] near_terms(input terms_t terms);
+    logic signed [SUM_W-1:0] near;
+    logic signed [SUM_W-1:0] group;
+    near = terms[2];
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      group = '0;
+      for (int k = 4 + g * GROUP_TAPS; k <= 3 + (g + 1) * GROUP_TAPS; k++) begin
+        group += terms[k-1];
+      end
+      near += group;
+    end
+    return near;
+  endfunction
+
   // Feedback sum P of a symbol whose newest past code is codes[0]. Bits of the sum
   // above 2^20 (units of 2^-15) cannot reach the wrapped code, so it is kept at 20 bits.
   function automatic logic signed [SUM_W-1:0] feedback_sum(
@@ -494,14 +521,21 @@ module abt_thp_props
 
 `ifdef THP_FV_ALGEBRA
   // Each step of the argument for every value, so that the model and link properties
-  // follow from the pipeline proof. The harness leaves only its inputs free, so the
-  // operands are taken from the free shadow bits.
-  logic        [     PAM_W-1:0] any_code;
-  logic        [THP_COEF_W-1:0] any_tap;
-  logic        [     DAC_W-1:0] any_value;
-  logic signed [     SUM_W-1:0] any_product;
-  logic signed [     SUM_W-1:0] any_rest;
-  logic signed [     SUM_W-1:0] any_sum;
+  // follow from the pipeline proof. The operands are taken from the free shadow bits
+  // and, for the grouped sum, also from the checker's history.
+  logic        [                      PAM_W-1:0] any_code;
+  logic        [                 THP_COEF_W-1:0] any_tap;
+  logic        [                      DAC_W-1:0] any_value;
+  logic signed [                      SUM_W-1:0] any_product;
+  logic signed [                      SUM_W-1:0] any_rest;
+  logic signed [                      SUM_W-1:0] any_sum;
+  logic        [THP_TAPS*(THP_COEF_W+DAC_W)-1:0] any_bits;
+  terms_t                                        any_terms;
+  logic signed [                        PAM_W:0] any_level;
+
+  assign any_bits    = {shadow_i, seen_q};
+  assign any_terms   = any_bits[THP_TAPS*SUM_W-1:0];
+  assign any_level   = stage_level(stage_q[0]);
   assign any_code    = shadow_i[0][PAM_W-1:0];
   assign any_tap     = shadow_i[1];
   assign any_value   = shadow_i[2][DAC_W-1:0];
@@ -522,6 +556,15 @@ module abt_thp_props
         any_code, any_product + any_rest
     ));
     assert (slice(wrap_code(any_code, any_sum), any_sum) == any_code);
+    // The rest in the unit's grouping equals the rest over the plain sum, for any
+    // products.
+    assert ($signed(
+        {any_level, SUM_FRAC'(0)}
+    ) + ROUND_BIAS - near_terms(
+        any_terms
+    ) - any_terms[1] == rest_value(
+        any_level, plain_terms(any_terms)
+    ));
   end
 `endif
 

@@ -3,7 +3,7 @@ mode prove
 depth 1
 
 [engines]
-smtbmc bitwuzla
+smtbmc yices
 
 [script]
 read_slang -DFORMAL -DSYNTHESIS -DTHP_FV_ALGEBRA -I. abt_pkg.sv abt_thp.sv abt_thp_props.sv abt_thp_bind.sv abt_thp_fv.sv --top abt_thp_fv
