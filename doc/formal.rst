@@ -20,6 +20,11 @@ The prover does not read the units' own concurrent assertions, because its
 front end does not take them, so the proofs define ``SYNTHESIS``. Those
 assertions run in simulation.
 
+The k-induction proofs use Bitwuzla, except ``thp_algebra``, which uses Yices.
+Bitwuzla, as the prover drives it, did not decide the reordering of the grouped
+sum within three minutes, and Yices decides the whole proof in about ten
+seconds.
+
 Proofs
 ------
 
@@ -34,9 +39,10 @@ Proof                  Unit   Property                                          
                               reaches a stage before the swap symbol                          (depth 8)
 ``thp_bypass``         THP    A bypassed symbol leaves as exactly ``32 * x``, and             k-induction
                               ``v_o`` is zero while ``tx_silent`` is high                     (depth 8)
-``thp_algebra``        THP    The unit's form of the code equals ``wrap(32 * x - round(P))``  k-induction
-                              for every sum, and a receiver with the same sum slices the      (depth 1)
-                              code back to the sent level
+``thp_algebra``        THP    The unit's grouped sum is the plain sum, its form of the code   k-induction
+                              equals ``wrap(32 * x - round(P))`` for every sum, and a         (depth 1)
+                              receiver with the same sum slices the code back to the sent
+                              level
 ``thp_model``          THP    Every pipeline sum of pair 0 and every code it sends are the    k-induction
                               grouped sums of the note over the taps in force and the codes   (depth 2)
                               sent, and the taps and history hold the set in force and the
@@ -55,22 +61,22 @@ Proof                  Unit   Property                                          
                               written, and the header's that of the header row                (depth 2)
 ====================== ====== =============================================================== ============
 
-``make formal`` on this tree proved all nine in 3 min 8 s of wall time, with
-four proofs at a time on a shared 8-core machine whose load was about 20. The
-times below are each proof's own, from the same run.
+``make formal`` on this tree proved all nine in 2 min 46 s of wall time, with
+four proofs at a time on a shared 8-core machine whose load was between 14 and
+20. The times below are each proof's own, from the same run.
 
 ====================== ======
 Proof                  Time
 ====================== ======
-``thp_swap``           61 s
-``thp_bypass``         8 s
-``thp_algebra``        4 s
-``thp_model``          49 s
-``snap_verify``        73 s
-``snap_load``          63 s
-``snap_owner``         51 s
-``snap_capture``       50 s
-``snap_capture_crc``   187 s
+``thp_swap``           49 s
+``thp_bypass``         6 s
+``thp_algebra``        6 s
+``thp_model``          46 s
+``snap_verify``        72 s
+``snap_load``          56 s
+``snap_owner``         40 s
+``snap_capture``       44 s
+``snap_capture_crc``   166 s
 ====================== ======
 
 THP precoder
@@ -109,19 +115,18 @@ that range the unit sends. The argument has these steps:
    stage, as the unit's note groups them, and every register of the unit equals
    the checker's. Each product takes its tap and code from the unit's registers
    that step 1 ties to the set in force and the codes sent.
-#. ``thp_algebra`` proves, for every tap, code, product and rest sum, that the
-   negated coefficient gives the negated product, that ``split(x, -p, R)``
+#. ``thp_algebra`` proves, for any 23 products, that the rest in the unit's
+   grouping (level and rounding constant, less tap 3 and the three groups, less
+   tap 2) equals the rest over the plain ``sum_(k=2..24) b_k * v_(n-k)``.
+#. ``thp_algebra`` also proves, for every tap, code, product and rest sum, that
+   the negated coefficient gives the negated product, that ``split(x, -p, R)``
    equals ``wrap(32 * x - round(p + R))``, and that a receiver that adds the same
    sum ``S`` to the code, wraps into [-16, 16) and slices returns ``x``.
-#. The grouped sum adds each of taps 2 to 24 once. Addition modulo 2^20 is
-   associative and commutative, so it equals ``sum_(k=2..24) b_k * v_(n-k)``.
-   This step is not machine-checked. The prover did not decide the reordering of
-   23 sums of 20 bits within three minutes, so we left it to this argument and to
-   the simulation assertions ``rest_a`` and ``rest_grouped_a``.
 
-Together these give the two properties of the requirements: the code is the
-wrap into [-16, 16) of ``32 * x - round(P)``, and a back-to-back receiver with
-the matching taps returns exactly the sent symbol.
+Each step is machine-checked, and joined by hand they give the two properties
+of the requirements: the code is the wrap into [-16, 16) of
+``32 * x - round(P)``, and a back-to-back receiver with the matching taps
+returns exactly the sent symbol.
 
 ``thp_model`` runs with a symbol in every cycle and no reset after the first
 cycle, whose state the proof script writes into the initial state. Every

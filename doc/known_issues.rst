@@ -12,7 +12,6 @@ Test or target                Reason
 coverage                      Every bench built under Verilator on the tree before the last merges of this landing, where the passing tests reached 96.45% of the RTL's line points (843 of 874) and 96.13% of its branch points (1,094 of 1,138) and every cover point but cover_access_after_wait_low was hit; that point has since been rewritten to the first access after CORE_WAIT_LOW and is hit in regs_s1 and regs_s2 under Verilator. On the final tree make coverage fails: the top-level bench, which now carries the trained-link, precode-phase and partition tests, did not finish its Verilator build within the runner's 30-minute limit on a machine loaded with other runs, so no top-level test ran under Verilator there and the totals were not measured. Splitting the top bench's test dispatch is the remedy we expect to need.
 snap_capture_crc              Passes only under the assumption that no capture starts in the cycle of the previous capture's done_o. Such a start is accepted, but the capture engine's CRC select flop gives done_o priority over the start, so the CRC circuit serves the verify engine for that whole capture and every stored CRC is wrong (the restore then refuses the set). The fault is in the RTL and is left to its owner. The simulation assertion crc_owner_a, bound in snap_props_5g_s1 and snap_props_random_s4, checks the select, but neither test starts a capture in that cycle.
 snap_capture                  The proofs give the two capture streams one after the other, while the transform unit interleaves their kept points in alternate cycles, so the second record buffer and the interleaving are checked in simulation only (snap_props_5g_s1, snap_props_random_s4 and the top-level retrain tests).
-thp_model                     The step from the grouped sums of the unit's note to the plain sum of taps 2 to 24 is argued by associativity and checked by the simulation assertions rest_a and rest_grouped_a, but not proved, because the prover did not decide the reordering of 23 sums of 20 bits within three minutes.
 model_dd_training             Trained on its own decisions with the specified equalizer (main tap 10) and gears, the model times out in EQ on the 100 m channel at 5G after 4,096 blocks, because pair 1 (the pair with the 0.5 precursor) stays near -12.6 dB MSE against the -14.1 dB exit threshold. The 2.5G and 10 m links pass.
 model_link_specified          Trained on known levels with the specified equalizer (main tap 10), formats and gears, the model times out in EQ on the 100 m channel at 5G after 4,096 blocks with pair 1 near -12.3 dB MSE against the -14.1 dB exit threshold, and near -12.5 dB with the input range widened. The 2.5G and 10 m links pass.
 rxeq_ref100m_5g_s4            In blind training on the 100 m channel at 5G pair 2, whose two largest cursors are nearly equal, does not converge on this seed (9,910 wrong decisions) while the reference does. Seeds 1, 2, 3 and 5 make no wrong decision, and seeds 1 and 5 miss the MSE tolerance on pair 3 by up to 0.7 dB. The FFE is still converging at the end of the test.
