@@ -43,10 +43,9 @@ Proof                  Unit   Property                                          
                               equals ``wrap(32 * x - round(P))`` for every sum, and a         (depth 1)
                               receiver with the same sum slices the code back to the sent
                               level
-``thp_model``          THP    Every pipeline sum of pair 0 and every code it sends are the    k-induction
-                              grouped sums of the note over the taps in force and the codes   (depth 2)
-                              sent, and the taps and history hold the set in force and the
-                              codes sent
+``thp_model``          THP    Every pipeline sum and every code sent are the grouped sums     k-induction
+                              of the note over the taps in force and the codes sent, and the  (depth 2)
+                              taps and history hold the set in force and the codes sent
 ``snap_verify``        Snap   A verify pass only passes when the header and every needed      k-induction
                               record were read whole with their CRC, id and epoch correct,    (depth 4)
                               and it refuses otherwise
@@ -128,13 +127,8 @@ of the requirements: the code is the wrap into [-16, 16) of
 ``32 * x - round(P)``, and a back-to-back receiver with the matching taps
 returns exactly the sent symbol.
 
-``thp_model`` runs with a symbol in every cycle and no reset after the first
-cycle, whose state the proof script writes into the initial state. Every
-datapath register of the unit and the checker is enabled by ``sym_en``, and a
-reset restarts both, so these traces give every code sequence that the unit can
-send. The control at both rates and under reset is covered by ``thp_swap`` and
-``thp_bypass``. Only pair 0 has free coefficients in this proof, because the
-four pairs are copies of one generate block.
+``thp_model`` uses the harness of the other THP proofs, with free symbol
+enables, resets and coefficients of all four pairs.
 
 The products in step 2 use the unit's own tap and history registers. The prover
 otherwise meets two copies of a 14 x 10 product whose operands are only proved

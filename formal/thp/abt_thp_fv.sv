@@ -1,9 +1,7 @@
 // Formal harness of the precoder with free inputs and the shadow hold rule.
 module abt_thp_fv
   import abt_pkg::*;
-#(
-    parameter logic [NUM_PAIRS-1:0] PAIR_MASK = '1  // pairs with free taps, others held at zero
-) (
+(
     input logic                                               clk_i,
     input logic                                               rst_ni,
     input logic                                               sym_en_i,
@@ -31,11 +29,7 @@ module abt_thp_fv
     ctl                = '0;
     ctl.tx_silent      = tx_silent_i;
     ctl.thp_disarm     = disarm_i;
-    for (int p = 0; p < NUM_PAIRS; p++) begin
-      for (int k = 0; k < THP_TAPS; k++) begin
-        shadow[p][k] = PAIR_MASK[p] ? shadow_free_i[p][k] : '0;
-      end
-    end
+    shadow             = shadow_free_i;
   end
 
   abt_thp u_dut (
@@ -73,22 +67,12 @@ module abt_thp_fv
   end
 
   always_comb begin
-`ifndef THP_FV_MODEL
     if (first_q) begin
       assume (!rst_ni);
     end
-`endif
     if (armed_q) begin
       assume (shadow == shadow_q);
     end
-`ifdef THP_FV_MODEL
-    // Datapath proof: a symbol in every cycle and no reset after the start, which the
-    // proof script puts into the initial state. Every datapath register is enabled by
-    // sym_en, and a reset restarts the unit and the checkers alike, so these traces
-    // give every code sequence of the unit.
-    assume (sym_en_i);
-    assume (rst_ni);
-`endif
   end
 
 endmodule

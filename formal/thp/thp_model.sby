@@ -6,10 +6,8 @@ depth 2
 smtbmc bitwuzla
 
 [script]
-read_slang -DFORMAL -DSYNTHESIS -DTHP_FV_MODEL -I. -G PAIR_MASK=4'b0001 abt_pkg.sv abt_thp.sv abt_thp_props.sv abt_thp_bind.sv abt_thp_fv.sv --top abt_thp_fv
+read_slang -DFORMAL -DSYNTHESIS -DTHP_FV_MODEL -I. abt_pkg.sv abt_thp.sv abt_thp_props.sv abt_thp_bind.sv abt_thp_fv.sv --top abt_thp_fv
 prep -top abt_thp_fv
-chformal -lower
-sim -clock clk_i -resetn rst_ni -rstlen 2 -n 1 -zinit -w
 
 [files]
 rtl/pkg/abt_pkg.sv
