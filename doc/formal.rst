@@ -60,22 +60,22 @@ Proof                  Unit   Property                                          
                               written, and the header's that of the header row                (depth 2)
 ====================== ====== =============================================================== ============
 
-``make formal`` on this tree proved all nine in 2 min 46 s of wall time, with
-four proofs at a time on a shared 8-core machine whose load was between 14 and
-20. The times below are each proof's own, from the same run.
+``make formal`` on this tree proved all nine in 3 min 23 s of wall time, with
+four proofs at a time on a shared 8-core machine whose load was about 17. The
+times below are each proof's own, from the same run.
 
 ====================== ======
 Proof                  Time
 ====================== ======
-``thp_swap``           49 s
-``thp_bypass``         6 s
-``thp_algebra``        6 s
-``thp_model``          46 s
-``snap_verify``        72 s
-``snap_load``          56 s
-``snap_owner``         40 s
-``snap_capture``       44 s
-``snap_capture_crc``   166 s
+``thp_swap``           66 s
+``thp_bypass``         7 s
+``thp_algebra``        9 s
+``thp_model``          119 s
+``snap_verify``        96 s
+``snap_load``          65 s
+``snap_owner``         38 s
+``snap_capture``       47 s
+``snap_capture_crc``   204 s
 ====================== ======
 
 THP precoder
@@ -134,8 +134,8 @@ The products in step 2 use the unit's own tap and history registers. The prover
 otherwise meets two copies of a 14 x 10 product whose operands are only proved
 equal, and it did not decide that for one look-ahead group within two minutes,
 even with the package reduced to 5-bit coefficients, 6-bit codes and 10 taps.
-With the operands shared, the induction step decides in about a minute. Step 1
-ties those registers to the checker's own record of sets and codes.
+With the operands shared, the induction step decides in one to two minutes.
+Step 1 ties those registers to the checker's own record of sets and codes.
 
 Snapshot store
 --------------
