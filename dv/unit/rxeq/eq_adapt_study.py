@@ -13,6 +13,7 @@ import sys
 
 import numpy as np
 from scipy.linalg import expm
+from scipy.signal import lfilter
 
 import gen_rxeq_vectors as ref
 
@@ -305,6 +306,84 @@ def least_squares(rate, seed):
         print(f"{rate:3} {kind:9} {window:5} {size}: " + " ".join(f"{r[key]:6.1f} dB" for r in rows), flush=True)
 
 
+# FRACTIONAL-DELAY STAGE AHEAD OF THE FFE
+# Four-tap Lagrange interpolators for delays of 0, 1/4, 1/2 and 3/4 symbol
+# (one symbol of bulk delay), coefficients rounded to 2^-6 so that each is a
+# sum of at most three shifted copies of the input.
+STAGE_PHASES = (0.0, 0.25, 0.5, 0.75)
+STAGE_TAPS = 4
+STAGE_FRAC = 6
+# Reference stage: a 16-tap Kaiser-windowed sinc at eighth-symbol steps,
+# unquantized, to see what any digital delay could give.
+IDEAL_PHASES = tuple(np.arange(8) / 8)
+IDEAL_TAPS = 16
+
+
+def lagrange_delay(delay, taps=STAGE_TAPS, frac=STAGE_FRAC):
+    bulk = (taps - 1) // 2
+    coef = np.ones(taps)
+    for j in range(taps):
+        for m in range(taps):
+            if m != j:
+                coef[j] *= (bulk + delay - m) / (j - m)
+    return np.round(coef * 2**frac) / 2**frac
+
+
+def sinc_delay(delay, taps=IDEAL_TAPS):
+    k = np.arange(taps)
+    return np.sinc(k - (taps // 2 - 1) - delay) * np.kaiser(taps, 6.0)
+
+
+def phase_rules(h):
+    """Cursors around the largest one, for the phase rules."""
+    c = int(np.argmax(h))
+    return c, h[c], h[c - 1], h[c + 1]
+
+
+def fractional(channels, rates, seed, ideal):
+    """Optimum and linear bound of every pair behind each phase of the stage.
+
+    The plant's through response is symbol spaced, so the stage output is the
+    input filtered by the stage, and the decision delay follows the largest
+    cursor of the filtered response, as a blind start locks to it. The rules
+    are evaluated on the expected cursors: "mm" picks the phase whose
+    Mueller-Muller value h(+1) - h(-1), in units of the largest cursor, is
+    nearest zero, and "peak" the phase with the largest cursor per unit of
+    input power.
+    """
+    phases = IDEAL_PHASES if ideal else STAGE_PHASES
+    design = sinc_delay if ideal else lagrange_delay
+    for channel in channels:
+        for rate in rates:
+            plant = ref.Plant(channel, rate)
+            x, a, n = regression(plant, seed)
+            table = np.zeros((len(phases), ref.NUM_PAIRS, 2))
+            mm = np.zeros((len(phases), ref.NUM_PAIRS))
+            peak = np.zeros((len(phases), ref.NUM_PAIRS))
+            for i, delay in enumerate(phases):
+                coef = design(delay)
+                filtered = lfilter(coef, 1.0, x, axis=1)
+                for p in range(ref.NUM_PAIRS):
+                    h = np.convolve(plant.il[p], coef)
+                    c, main, pre, post = phase_rules(h)
+                    mm[i, p] = (post - pre) / main
+                    peak[i, p] = main / np.sqrt(np.sum(h**2))
+                    r, w, jmin = optimum(filtered, a, n, p, ref.FFE_MAIN + c)
+                    table[i, p] = 10 * np.log10(jmin), bound(r, w, jmin, SCHEMES["register defaults"])[0]
+                print(f"{channel:8} {rate:3} delay {delay:5.3f} " + (f"{coef}" if not ideal else ""), flush=True)
+                print("   optimum " + " ".join(f"{v:6.1f} dB" for v in table[i, :, 0])
+                      + " | end of EQ " + " ".join(f"{v:6.1f} dB" for v in table[i, :, 1])
+                      + " | mm " + " ".join(f"{v:+.2f}" for v in mm[i])
+                      + " | peak " + " ".join(f"{v:.3f}" for v in peak[i]), flush=True)
+            best = np.argmin(table[:, :, 1], axis=0)
+            by_mm = np.argmin(np.abs(mm), axis=0)
+            by_peak = np.argmax(peak, axis=0)
+            for label, pick in (("best", best), ("mm rule", by_mm), ("peak rule", by_peak)):
+                print(f"{channel:8} {rate:3} {label:9} phases "
+                      + " ".join(f"{phases[k]:5.3f}" for k in pick) + "  end of EQ "
+                      + " ".join(f"{table[k, p, 1]:6.1f} dB" for p, k in enumerate(pick)), flush=True)
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--seed", type=int, default=1)
@@ -312,8 +391,15 @@ def main():
     parser.add_argument("--solve", action="store_true", help="score least-squares starts (about 3 minutes a rate)")
     parser.add_argument("--float", dest="float_runs", action="append", choices=list(FLOAT_RUNS),
                         help="run this scheme decision directed (about 5 minutes each)")
+    parser.add_argument("--fractional", action="store_true",
+                        help="bound every pair behind each phase of a fractional-delay stage (both cables)")
+    parser.add_argument("--ideal", action="store_true",
+                        help="with --fractional, a 16-tap windowed sinc at eighth-symbol steps instead")
     args = parser.parse_args()
     rates = args.rate or ["5g", "2g5"]
+    if args.fractional:
+        fractional(("ref100m", "short10m"), rates, args.seed, args.ideal)
+        return 0
     if args.solve:
         for rate in rates:
             least_squares(rate, args.seed)
