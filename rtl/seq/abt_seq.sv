@@ -314,9 +314,11 @@ module abt_seq
     capture_start = 1'b0;
     modes_differ  = modes_cfg != modes_q;
 
+    // Both averages must be under the threshold, so that a pair cannot leave
+    // EQ on a short dip of its 128-symbol MSE.
     all_below     = 1'b1;
     for (int pair = 0; pair < NUM_PAIRS; pair++) begin
-      if (mse_i[pair] >= cfg_i.mse_eq_threshold) begin
+      if ((mse_i[pair] >= cfg_i.mse_eq_threshold) || (mse_lt_i[pair] >= cfg_i.mse_eq_threshold)) begin
         all_below = 1'b0;
       end
     end

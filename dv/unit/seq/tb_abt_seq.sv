@@ -365,6 +365,7 @@ module tb_abt_seq;
     cfg.rate = rate;
     freq_lock = 1'b0;
     mse = {NUM_PAIRS{16'd3000}};
+    mse_lt = {NUM_PAIRS{16'd3000}};
     pulse("start");
     if (role == ROLE_SLAVE) begin
       wait_state(ST_LISTEN, 2, "start");
@@ -402,9 +403,21 @@ module tb_abt_seq;
     wait_state(ST_EQ, 40, "timing");
     announce(1'b1);
     expect_stay(ST_EQ, 2, "MSE above threshold");
+
+    // EQ waits for both averages of every pair, and the threshold itself is not below it
+    mse = {NUM_PAIRS{16'd200}};
+    expect_stay(ST_EQ, 2, "long-term MSE above threshold");
+    mse_lt = {NUM_PAIRS{16'd200}};
+    mse_lt[2] = cfg.mse_eq_threshold;
+    expect_stay(ST_EQ, 2, "long-term MSE of pair 2 at threshold");
+    mse_lt[2] = 16'd200;
+    mse[1] = cfg.mse_eq_threshold;
+    expect_stay(ST_EQ, 2, "MSE of pair 1 at threshold");
+    mse[1] = cfg.mse_eq_threshold - 1'b1;
+    mse_lt[3] = cfg.mse_eq_threshold - 1'b1;
+    wait_state(ST_EXCHANGE, 2, "MSE below threshold");
     mse = {NUM_PAIRS{16'd200}};
     mse_lt = {NUM_PAIRS{16'd200}};
-    wait_state(ST_EXCHANGE, 2, "MSE below threshold");
 
     // Precoder exchange: commit, swap at the first precoded symbol, RX announcement
     wait_blocks(1);
