@@ -51,8 +51,8 @@ DEFAULT_GEARS = {
 
 # STATE LENGTHS IN BLOCKS OF THE MODEL'S OWN LINK
 # ECHO and NEXT follow their gears, and TIMING lasts the timing gear schedule.
-# EQ is left at the first block end where every pair's MSE is below the
-# threshold, and times out at the block limit.
+# EQ is left at the first block end where both the short- and the long-term
+# MSE of every pair are below the threshold, and times out at the block limit.
 LIMIT_BLOCKS = 4096  # LIMIT.BLOCKS after reset
 MSE_THRESH_EQ = 0x0A00 / 65536  # MSE_THRESH.EQ after reset, u0.16
 SCHEDULE = [("ECHO", 512), ("NEXT", 1024), ("TIMING", 384), ("EQ", LIMIT_BLOCKS), ("EXCHANGE", 16), ("DATA", 256)]
@@ -372,8 +372,8 @@ def simulate_link(
     """Trains and runs the model over its own cable plant, as a master.
 
     EQ lasts at most its length in the schedule and ends at the first block end
-    at which every pair's short-term MSE is below eq_threshold (None keeps the
-    full length). A link whose EQ times out stops there, as the block falls
+    at which the short- and the long-term MSE of every pair are below
+    eq_threshold (None keeps the full length). A link whose EQ times out stops there, as the block falls
     back, and the result has eq_timeout set. The partner precodes DATA with the
     model's exported DFE taps. With aided set, the equalizer trains on the
     partner's known PAM2 levels instead of its own decisions. Returns a dict
@@ -429,7 +429,9 @@ def simulate_link(
         if state != ST_EQ:
             continue
         eq_blocks += 1
-        leaving = eq_threshold is not None and np.all(chain.eq.mse < eq_threshold)
+        leaving = eq_threshold is not None and bool(
+            np.all(chain.eq.mse < eq_threshold) and np.all(chain.eq.mse_lt < eq_threshold)
+        )
         still_eq = m * BLOCK < len(states) and states[m * BLOCK] == ST_EQ
         if leaving and still_eq:
             # the rest of the schedule follows this block end

@@ -42,8 +42,10 @@ def second_half(blocks):
 def check_link(link):
     chain, channel = link["chain"], link["channel"]
     mse_db = np.round(10 * np.log10(np.maximum(chain.eq.mse, 1e-12)), 1)
-    print(f"{link['name']} {link['rate']} (FFE main tap {chain.main}): EQ {link['eq_blocks']} blocks, MSE {mse_db} dB")
-    assert not link["eq_timeout"], f"EQ not left within {link['eq_blocks']} blocks, MSE {mse_db} dB"
+    lt_db = np.round(10 * np.log10(np.maximum(chain.eq.mse_lt, 1e-12)), 1)
+    print(f"{link['name']} {link['rate']} (FFE main tap {chain.main}): EQ {link['eq_blocks']} blocks, "
+          f"MSE {mse_db} dB, long-term {lt_db} dB")
+    assert not link["eq_timeout"], f"EQ not left within {link['eq_blocks']} blocks, MSE {mse_db} dB, long-term {lt_db} dB"
     data = chain.blocks_in(model.ST_DATA)
     errors, checked = partner_errors(chain, channel, link["partner_codes"], second_half(data))
     snr = chain.snr_db(second_half(data))
