@@ -204,14 +204,21 @@ def decision_directed(rate, seed, gears, decoupled=False):
             n += 1
     to_db = lambda v: 10 * np.log10(v)
     last = to_db(np.mean(sq[:, -2048:], axis=1))
-    # first block end of EQ at which every pair's short-term MSE is below the exit threshold
+    # First block end of EQ at which every pair's short-term and long-term MSE
+    # are below the exit threshold. The long-term average runs from the start
+    # of TIMING, where the equalizer of the block has already seen ECHO and
+    # NEXT, so it starts at one squared level as the clipped error there.
     short = np.zeros_like(sq)
+    long_term = np.zeros_like(sq)
     acc = np.zeros(ref.NUM_PAIRS)
+    acc_lt = np.ones(ref.NUM_PAIRS)
     for i in range(count):
         acc += (sq[:, i] - acc) * 2.0**-ref.MSE_SHIFT
+        acc_lt += (sq[:, i] - acc_lt) * 2.0**-ref.MSE_LT_SHIFT
         short[:, i] = acc
+        long_term[:, i] = acc_lt
     ends = np.arange(timing_end + BLOCK - 1, count, BLOCK)
-    below = np.all(to_db(short[:, ends]) < EXIT_DB, axis=0)
+    below = np.all(to_db(short[:, ends]) < EXIT_DB, axis=0) & np.all(to_db(long_term[:, ends]) < EXIT_DB, axis=0)
     if not below.any():
         return last, None, None
     exit_block = int(np.argmax(below)) + 1
@@ -413,7 +420,7 @@ def main():
             last, exit_block, at_exit = decision_directed(rate, args.seed, gears, decoupled)
             print(f"{rate:3} {name:24} end of EQ: " + " ".join(f"{m:6.1f} dB" for m in last), flush=True)
             if exit_block:
-                print(f"{'':28} first exit at EQ block {exit_block}, 2,048 symbols before it: "
+                print(f"{'':28} exit at EQ block {exit_block}, 2,048 symbols before it: "
                       + " ".join(f"{m:6.1f} dB" for m in at_exit), flush=True)
             else:
                 print(f"{'':28} no block end of EQ with every pair below the threshold", flush=True)
