@@ -1008,36 +1008,56 @@ package abt_top_tests_pkg;
     return -int'(cfg.ppm * freq_per_ppm(cfg));
   endfunction
 
-  // EQ ends once every pair's MSE is under the exit threshold. The last MSE of
-  // each pair is reported, so that a timeout names the pair that held it.
+  // EQ ends once both MSE averages of every pair are under the exit threshold.
+  // The last values of each pair are reported, so that a timeout names the
+  // pair that held it, and every 256 blocks they are noted as a trace.
   task automatic equalizer_training(input abt_env env, input longint state_cycles,
                                     output bit ok);
     logic   [31:0] value;
     logic   [31:0] threshold;
     real           mse_db    [NUM_PAIRS];
+    real           lt_db     [NUM_PAIRS];
     longint        limit;
+    int            samples;
     env.read(REG_MSE_THRESH, threshold);
     foreach (mse_db[p]) mse_db[p] = 999.0;
-    limit = env.cycles + state_cycles;
+    foreach (lt_db[p]) lt_db[p] = 999.0;
+    limit   = env.cycles + state_cycles;
+    samples = 0;
     while (env.line_vif.link_state == ST_EQ && env.cycles < limit) begin
       for (int p = 0; p < NUM_PAIRS; p++) begin
         env.read(REG_PAIR + 16'(16 * p), value);
         if (env.line_vif.link_state == ST_EQ) mse_db[p] = db10(real'(value[15:0]) / 65536.0);
+        env.read(REG_PAIR + 16'(16 * p + 4), value);
+        if (env.line_vif.link_state == ST_EQ) lt_db[p] = db10(real'(value[15:0]) / 65536.0);
       end
+      if (samples % 16 == 0) begin
+        note($sformatf("EQ block %0d: MSE %0.1f %0.1f %0.1f %0.1f dB, long-term %0.1f %0.1f %0.1f %0.1f dB",
+                       16 * samples, mse_db[0], mse_db[1], mse_db[2], mse_db[3], lt_db[0], lt_db[1],
+                       lt_db[2], lt_db[3]));
+      end
+      samples++;
       env.symbols(16 * BLOCK_LEN);
     end
+    note($sformatf("MSE last sampled in EQ %0.1f %0.1f %0.1f %0.1f dB, long-term %0.1f %0.1f %0.1f %0.1f dB",
+                   mse_db[0], mse_db[1], mse_db[2], mse_db[3], lt_db[0], lt_db[1], lt_db[2],
+                   lt_db[3]));
     ok = env.line_vif.link_state == ST_EXCHANGE || env.states_seen[ST_EXCHANGE];
     if (ok) begin
       note("link state ST_EXCHANGE");
       return;
     end
     fail($sformatf(
-         "EQ was followed by state %0d, not EXCHANGE; MSE last sampled in EQ %0.1f %0.1f %0.1f %0.1f dB, exit threshold %0.1f dB",
+         "EQ was followed by state %0d, not EXCHANGE; MSE last sampled in EQ %0.1f %0.1f %0.1f %0.1f dB, long-term %0.1f %0.1f %0.1f %0.1f dB, exit threshold %0.1f dB",
          env.line_vif.link_state,
          mse_db[0],
          mse_db[1],
          mse_db[2],
          mse_db[3],
+         lt_db[0],
+         lt_db[1],
+         lt_db[2],
+         lt_db[3],
          db10(real'(threshold[15:0]) / 65536.0)
          ));
   endtask
