@@ -324,7 +324,7 @@ Sequencer states
      - EQ
      - PCS symbols
      - FFE, DFE, timing
-     - MSE below its threshold
+     - short- and long-term MSE of every pair below its threshold
    * - 8
      - EXCHANGE
      - PCS symbols

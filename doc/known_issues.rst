@@ -11,14 +11,15 @@ Test or target                Reason
 ============================  ==========================================================================
 coverage                      Every bench built under Verilator on the tree before the last merges of this landing, where the passing tests reached 96.45% of the RTL's line points (843 of 874) and 96.13% of its branch points (1,094 of 1,138) and every cover point but cover_access_after_wait_low was hit; that point has since been rewritten to the first access after CORE_WAIT_LOW and is hit in regs_s1 and regs_s2 under Verilator. On the final tree make coverage fails: the top-level bench, which now carries the trained-link, precode-phase and partition tests, did not finish its Verilator build within the runner's 30-minute limit on a machine loaded with other runs, so no top-level test ran under Verilator there and the totals were not measured. Splitting the top bench's test dispatch is the remedy we expect to need.
 formal                        Two proofs do not decide, so the target fails. The induction step of thp_model (depth 2), which ties each precoder code to its feedback sums, is still open after 200 s. Its model and back-to-back link run as assertions in thp_props_s1 and thp_props_s2, which pass, and their arithmetic is proved by thp_algebra. The bounded proof snap_capture_crc (depth 40) does not get past step 28 in 240 s, and the same CRC check passes in snap_props_5g_s1 and snap_props_random_s4. The bound of snap_capture (depth 80) reaches no canceller record and no write of the mark.
-model_dd_training             Trained on its own decisions with the specified equalizer (main tap 10) and gears, the model times out in EQ on the 100 m channel at 5G after 4,096 blocks, because pair 1 (the pair with the 0.5 precursor) stays near -12.6 dB MSE against the -14.1 dB exit threshold. The 2.5G and 10 m links pass.
-model_link_specified          Trained on known levels with the specified equalizer (main tap 10), formats and gears, the model times out in EQ on the 100 m channel at 5G after 4,096 blocks with pair 1 near -12.3 dB MSE against the -14.1 dB exit threshold, and near -12.5 dB with the input range widened. The 2.5G and 10 m links pass.
+model_dd_training             Trained on its own decisions with the specified equalizer (main tap 10) and gears, the model times out in EQ on the 100 m channel at 5G after 4,096 blocks, because pair 1 (the pair with the 0.5 precursor) ends at -12.6 dB short-term and -11.3 dB long-term MSE against the -14.1 dB exit threshold. The 10 m link passes. The 2.5G link passes but leaves EQ at block 4,002, 94 blocks before the limit, since the exit waits for the long-term MSE as well.
+model_link_specified          Trained on known levels with the specified equalizer (main tap 10), formats and gears, the model times out in EQ on the 100 m channel at 5G after 4,096 blocks with pair 1 at -12.3 dB short-term and -10.6 dB long-term MSE against the -14.1 dB exit threshold, and at -12.5 and -11.0 dB with the input range widened. The 10 m link passes. The 2.5G link passes but leaves EQ at block 4,014, 82 blocks before the limit.
 rxeq_ref100m_5g_s4            In blind training on the 100 m channel at 5G pair 2, whose two largest cursors are nearly equal, does not converge on this seed (9,910 wrong decisions) while the reference does. Seeds 1, 2, 3 and 5 make no wrong decision, and seeds 1 and 5 miss the MSE tolerance on pair 3 by up to 0.7 dB. The FFE is still converging at the end of the test.
 rxeq_ref100m_2g5_s5           Passes in the simulator but fails under Verilator (make coverage), where the bench draws another vector seed: pair 1 ends outside the 1.5 dB window around its floating-point reference. Seen first with the FFE main tap at 10, and the cause is not found.
 rxeq_short10m_5g_s6           Passes in the simulator (mean -0.41 dB against the reference) but fails under Verilator, where the bench draws another vector seed and so trains on other noise and symbols. There pair 1 ends 1.80 dB below (better than) its floating-point reference, outside the 1.5 dB window, and the reference makes its last wrong decision at symbol 1,078. The hardware also came out 1.8 to 2.8 dB below the reference on the long 10 m runs of the receive equalizer note, and the cause of that gap is not found.
-top_link_master_5g_s1         On the 100 m channel at 5G the link reaches 52.0 to 53.4 dB of cancellation at the end of NEXT but does not leave EQ with the FFE main tap at 10. At the end of the EQ state (4,096 blocks) the short-term MSE is -15.0, -12.0, -16.3 and -15.5 dB, so pair 1 (sampled beside a 0.5 precursor) misses the -14.1 dB threshold. Its LMS is held back by a mode of the joint FFE and DFE weights with a time constant of about 3 million symbols, and no step schedule, prefilter, decision delay, gradient weighting or decoupling of the FFE from the DFE that we studied gives pair 1 margin below the threshold within the state even in a linear bound (receive equalizer note, Start-up limit on the 100 m channel and Adaptation schemes against the EQ state). Cancellation and symbol errors in DATA are therefore not measured at 5G.
-top_link_master_short_s2      EQ ends in its first block, when pair 1's short-term MSE is -14.4 dB against a long-term -9.0 dB, and pair 1 then makes one symbol error 42 symbols after the partner's first precoded symbol (code 0 for 15, at the edge of the modulo). The same error came before the DC change of the converter interface, which removed a second one and the fall of pair 1's cancellation in DATA. Cancellation in DATA is 51.5 to 53.4 dB per pair against 50.5 to 52.0 dB at the end of NEXT. The outcome of this seed changed before with only a diagnostic print in the testbench.
-top_link_master_2g5_s1        On the 100 m channel at 2.5G the link reaches DATA with 54.6 to 56.6 dB at the end of NEXT, but pair 1 makes five symbol errors in DATA at 32.9 dB slicer SNR (under Verilator pair 0 makes 3 and pair 1 26, at 34.2 and 30.2 dB). No gear change, DC or AGC step, capture, tracking update or restart comes before them, and holding the DC estimate or the canceller tracking in DATA leaves the same five errors. The trained FFE and the exported precoder taps leave post-cursor ISI beyond the 24 precoder taps that alone limits the pairs to 32.4 to 34.1 dB, where the joint optimum of the same 32 FFE and 24 feedback taps reaches about 44 dB, so the equalizer training stops far from that optimum. EQ ends at the first block end at which every pair's short-term MSE is under the threshold, and the exported taps are then fixed. In the floating-point equalizer with the register defaults that came at EQ block 383 with pair 1 at -10.4 dB over the last 2,048 symbols, so faster loops alone move the exit and not the MSE at it (receive equalizer note, Adaptation schemes against the EQ state).
+top_link_master_5g_s1         On the 100 m channel at 5G the link reaches 52.0 to 53.4 dB of cancellation at the end of NEXT but does not leave EQ with the FFE main tap at 10. In the last read of EQ (4,096 blocks) the short-term MSE is -13.3, -8.6, -16.0 and -15.9 dB and the long-term MSE -14.2, -10.8, -13.1 and -13.6 dB, so pair 1 (sampled beside a 0.5 precursor) misses the -14.1 dB threshold, and pairs 2 and 3 miss it on the long-term average. Pair 1's LMS is held back by a mode of the joint FFE and DFE weights with a time constant of about 3 million symbols, and no step schedule, prefilter, decision delay, gradient weighting, decoupling of the FFE from the DFE or fractional-delay stage ahead of the FFE that we studied gives pair 1 margin below the threshold within the state even in a linear bound (receive equalizer note, Start-up limit on the 100 m channel, Adaptation schemes against the EQ state and Fractional-delay stage). Cancellation and symbol errors in DATA are therefore not measured at 5G.
+top_link_master_short_s2      Passes under the simulator since EQ waits for the long-term MSE (EQ now ends with pair 1 at -14.1 dB long-term, and pair 1 reaches 33.95 dB in DATA with no symbol error). Before that, EQ ended in its first block with pair 1 at -14.4 dB short-term and -9.0 dB long-term, and pair 1 made one symbol error 42 symbols after the partner's first precoded symbol. Not run under Verilator since the change.
+top_precode_skew_s1           Fails under the simulator since EQ waits for the long-term MSE. Every pair's slicer SNR rose (38.1, 33.4, 34.9 and 38.9 dB against 35.3, 32.3, 34.4 and 37.2 dB with the earlier exit in its first blocks), but pair 1 of the 10 m link makes one symbol error about 10,000 symbols into DATA, one code off, where the earlier run made none. At 33 dB pair 1 errs now and then (top_deskew_50ns_s1, slicer_error_wander). Not run under Verilator since the change.
+top_link_master_2g5_s1        On the 100 m channel at 2.5G the link leaves EQ after about 2,300 blocks, when the long-term MSE of pair 1 reaches the threshold (last read in EQ -16.4, -14.0, -16.9 and -15.1 dB long-term), and reaches DATA with 55.3 to 55.9 dB at the end of NEXT and 55.4 to 56.8 dB in DATA. Pair 1 makes three symbol errors in DATA at 33.7 dB slicer SNR (35.7, 33.7, 36.1 and 34.5 dB per pair, 0.02 to 0.19 dB from the model), one 37 symbols after the partner's first precoded symbol and two in a row about 18,700 symbols later, one of them across the wrap (code 15 for 0), as in slicer_error_wander. With the earlier exit on the short-term MSE alone, EQ ended after about 380 blocks and pair 1 made five errors at 32.9 dB (under Verilator pair 0 made 3 and pair 1 26, at 34.2 and 30.2 dB). The trained FFE and the exported precoder taps leave post-cursor ISI beyond the 24 precoder taps, and at 2.5G the equalizer converges only to about the exit threshold within EQ (receive equalizer note, Adaptation schemes against the EQ state).
 top_link_slave_p100_s1        The timing loop runs to its limit in LISTEN and never locks (FREQ 521,658 LSB after 262,400 symbols against -107,374), because at +100 ppm the proportional path alone cannot hold the phase on the narrow late side of the detector (slave_timing). Before the loop was kept from locking at its limit, the run went on and reached 51.9 to 53.4 dB at the end of NEXT.
 top_link_slave_m100_s2        Frequency lock comes 0.5 ppm from the offset after 95,232 symbols of LISTEN, and cancellation at the end of NEXT is 51.0 to 52.9 dB. In TIMING the tracked offset stays between -109.5 and -95.3 ppm. EQ then times out with MSE -2.5, -5.4, -6.0 and -30.0 dB, which we have not separated from the EQ start-up fault of top_link_master_5g_s1.
 top_link_slave_0ppm_s1        Frequency lock comes 1.0 ppm from the offset after 17,152 symbols of LISTEN, and cancellation at the end of NEXT is 50.6 to 53.2 dB. In TIMING the tracked offset wanders between -4.5 and 3.7 ppm, lock is held in 17 of 240 samples but not when the state's schedule ends, and TIMING times out (slave_timing).
@@ -39,18 +40,18 @@ capture_length                A full 5G capture ends 2,170 cycles (33.9 blocks) 
 top_model_short_5g_s1         Passes under the simulator. Under Verilator, which draws other noise, pair 1 of the 10 m link at 5G ends at 32.3 dB slicer SNR (the model gives 32.25 dB on the same samples) and makes one symbol error in DATA, 747 symbols after the partner's first precoded symbol (code 15 for 0, at the edge of the modulo). Its cancellation in DATA is 51.9 to 52.4 dB per pair against 50.9 to 52.7 dB at the end of NEXT. This entry gave 30.0 dB and 7 symbol errors before the DC change of the converter interface, and that RTL was not run again under Verilator.
 agc_gear                      The AGC adapts only in its first gear (2^-6), because LIMIT.AGC_BLOCKS (32) equals the first gear's length of GEAR_AGC, so its final gain is one sample of a noisy loop. Replaying top_link_master_2g5_s1, the model's gain over TIMING has a standard deviation of 53 to 84 codes around 435 to 463, and the block ended at 311, 292, 253 and 502. A slave's pair A, whose main tap is pinned, takes that error into its main cursor.
 dfe_self_lock                 In the model's decision-directed training on the 100 m channel at 5G with the main tap at 14 and seed 1, pair 2 ended EQ with every FFE tap at zero and a DFE that reproduces its own decisions, at -58 dB MSE (-96 dB with the first gear held through EQ). Such a pair passes the EQ exit check while it ignores the partner. Seen in two of thirteen runs on that channel (main taps 10, 12 and 14, seeds 1 to 4). In the equalizer study, with a DFE step of 2^-8 from the blind start (GEAR_DFE SHIFT0 of 8), three of the four pairs of the floating-point equalizer at 5G locked onto their own decisions, with an error below -200 dB and so below the EQ exit threshold. Nothing in the design detects such a lock. The register defaults (2^-11) did not lock on the same input (receive equalizer note, Adaptation schemes against the EQ state).
-top_parts_10m_5g_s1           On the 10 m channel at 5G with ECHO_PARTS 7 the link reaches DATA, and the snapshot holds exactly the active records. In the simulator pair 3 reaches 49.0 dB in DATA, where the echo beyond 448 taps alone allows 53.6 dB in that window (echo_parts_10m), and pair 1 makes 15 symbol errors at 31.9 dB slicer SNR, as pair 1 of the 10 m link does in top_model_short_5g_s1. Under Verilator every pair reaches 50.7 to 52.7 dB with no symbol error. Both enter DATA 1,249 cycles after the retrain request and then fail as in restore_cancellation.
-top_parts_10m_2g5_s2          On the 10 m channel at 2.5G with ECHO_PARTS 7 (all four 2.5G partitions) one pair drops from about 55 dB at the end of NEXT to 45 dB in DATA, with the DATA-mode drop of top_link_master_2g5_s1 (pair 3 and 4 symbol errors on pair 2 in the simulator, pair 2 and 33 symbol errors on pair 1 under Verilator). The fast retrain takes 2,200 to 2,230 cycles to DATA and fails as in restore_cancellation.
-top_parts_2g5_below_s4        Two partitions at 2.5G (ECHO_PARTS 4), below what the cable needs, so the 50 dB target is not checked (echo_parts_10m). In the simulator cancellation in DATA is 54.2, 50.5, 50.4 and 41.7 dB against 58.8, 51.9, 51.9 and 41.7 dB that the echo beyond 128 taps allows in that window, with no symbol error. Under Verilator it is 52.1, 48.1, 42.9 and 38.3 dB against 55.2, 50.9, 48.9 and 38.8 dB, and pair 2 makes 7 symbol errors at 29.8 dB. Both fail on the fast retrain (restore_cancellation).
+top_parts_10m_5g_s1           On the 10 m channel at 5G with ECHO_PARTS 7 the link reaches DATA, and the snapshot holds exactly the active records. In the simulator, since EQ waits for the long-term MSE, pair 3 reaches 49.7 dB in DATA, where the echo beyond 448 taps alone allows 52.5 dB in that window (echo_parts_10m), and no pair makes a symbol error in DATA (slicer SNR 36.1, 33.9, 35.1 and 36.0 dB). Before the change pair 3 reached 49.0 dB and pair 1 made 15 symbol errors at 31.9 dB. Under Verilator, on earlier RTL, every pair reached 50.7 to 52.7 dB with no symbol error. Both enter DATA about 1,250 cycles after the retrain request and then fail as in restore_cancellation (pair 1 at -5.9 dB 4,096 symbols after the restore, 1,270 symbol errors).
+top_parts_10m_2g5_s2          On the 10 m channel at 2.5G with ECHO_PARTS 7 (all four 2.5G partitions). In the simulator, since EQ waits for the long-term MSE, cancellation in DATA is 54.3 to 55.6 dB with no symbol error (slicer SNR 33.4, 32.9, 36.7 and 34.3 dB). Before the change one pair dropped from about 55 dB at the end of NEXT to 45 dB in DATA (pair 3 and 4 symbol errors on pair 2, and under Verilator pair 2 and 33 symbol errors on pair 1). The fast retrain takes 2,200 to 2,260 cycles to DATA and fails as in restore_cancellation.
+top_parts_2g5_below_s4        Two partitions at 2.5G (ECHO_PARTS 4), below what the cable needs, so the 50 dB target is not checked (echo_parts_10m). In the simulator, since EQ waits for the long-term MSE, cancellation in DATA is 50.5, 50.7, 47.7 and 40.5 dB against 52.2, 53.2, 48.2 and 40.5 dB that the echo beyond 128 taps allows in that window, with no symbol error. Under Verilator, on earlier RTL, it was 52.1, 48.1, 42.9 and 38.3 dB against 55.2, 50.9, 48.9 and 38.8 dB, and pair 2 made 7 symbol errors at 29.8 dB. Both fail on the fast retrain (restore_cancellation).
 restore_cancellation          After a fast retrain of the 10 m link with register defaults, the restore loads its set and DATA is entered in time, but every pair then makes symbol errors with pcs_rx_valid_o high from the first DATA symbol on (129 to 2,098 per pair in top_parts_10m_5g_s1 in the simulator), and cancellation 4,096 symbols later is 20 to 26 dB, where DATA had 50 to 53 dB before the request. The restore itself now writes every pair's coefficients within 48.9 to 53.8 dB of those at the capture (41.5 to 42.4 dB before the records were normalized), and over DATA symbols 288 to 800 after the restore cancellation is 47.5, 39.6, 50.1 and 46.4 dB. About 12 blocks into DATA the coefficients start to drift, and 8 blocks later they match the captured set only to 26 to 30 dB, so the update that resumes after the restore drives them away. A copy of the design whose loops run at shift_track instead of shift1 after a restore keeps them within 48.8 to 54.4 dB and reaches 50.6, 51.5, 51.0 and 47.7 dB after the restore, with the MSE of pairs 0 and 3 still 3.5 and 3.8 dB above its value before the request and the same 129 to 163 symbol errors per pair. The symbol errors start before that drift, so their cause lies outside the canceller coefficients. The FFE taps, AGC gains and DC offsets at DATA entry equal those at the capture, and the frequency term is zero on this master link. Seen in the simulator and under Verilator, with 7 and 8 echo partitions at 5G and with 2 and 4 at 2.5G. The retrain corner tests open the MSE thresholds and check neither symbol errors nor cancellation after a restore.
 echo_parts_10m                The echo of the 10 m channel files does not end with the cable. The slow undershoot of the hybrid leakage fills the whole span, so the echo beyond 7, 6 and 5 partitions lies only 52.6, 47.4 and 44.7 dB under pair 3's echo and NEXT at 5G, and beyond 3 of 4 partitions 44.6 dB at 2.5G (white TX, whole response). ECHO_PARTS 7 is the fewest counts that leaves every pair above 50 dB before adaptation, and at 2.5G it still gives all four partitions, so no reduced 2.5G count can meet the target on this channel.
 inactive_partitions           No port shows the coefficients of an inactive partition. The partition tests see them only through the snapshot, whose inactive records must keep what was written before, and through cancellation that must stay within 2 dB of what the echo beyond the active taps allows in the same window. That bound is below the floor of the active partitions, and so catches an inactive partition that adapts, only for pair 3 at 2.5G with two partitions (top_parts_2g5_below_s4).
-model_link_wide_input         With the equalizer input widened to +-64 levels, the model times out in EQ on the 100 m channel at 5G as in model_link_specified (pair 1 near -12.5 dB MSE). The test passed while the model kept EQ at a fixed 960 blocks and had no MSE jump freeze.
-top_precode_phase_2g5_c0_s1   Passes under the simulator. Under Verilator pair 0 decides the symbols 58 and 59 strobes after the precode switch wrong, each one code below the sent one, at 33.8 dB (slicer_error_wander). No phase test, under either simulator, has an error less than 8 strobes from the switch.
-top_precode_phase_2g5_c1_s1   Passes under the simulator. Under Verilator pair 0 errs 25 strobes and pair 1 52 and 57 strobes after the precode switch, one code off each (slicer_error_wander).
-top_precode_phase_2g5_c2_s1   Passes under Verilator. Under the simulator pair 1 decides the symbols 50 and 51 strobes after the precode switch wrong (13 symbol errors in DATA), because its slicer error is already in a slow excursion of about +0.5 levels that began in EXCHANGE, while it still sliced PAM2, about 90 strobes before the switch (slicer_error_wander). Both failing 2.5G runs of the simulator err first at the same strobe, 160192, as the runs are equal up to the switch. Copies of the design with the switch one advance late at 5G or early at 2.5G fail at the switch symbol itself.
-top_precode_phase_2g5_c3_s1   Passes under Verilator. Under the simulator, as top_precode_phase_2g5_c2_s1 with the switch 21 strobes later, pair 1 makes 8 errors within 64 strobes after it and 100 in DATA, at 32.2 dB. With the earlier MSE_THRESH.JUMP of 0x0800 the same run froze pair 1 for the rest of DATA and ended at 24.5 dB with 738 errors.
-top_precode_phase_5g_c2_s1    Passes under the simulator. Under Verilator pair 1 of the 10 m link errs 8 and 36 strobes after the precode switch, one code below the sent one each, at 33.2 dB (slicer_error_wander).
+model_link_wide_input         With the equalizer input widened to +-64 levels, the model times out in EQ on the 100 m channel at 5G as in model_link_specified (pair 1 at -12.5 dB short-term and -11.0 dB long-term MSE). The test passed while the model kept EQ at a fixed 960 blocks and had no MSE jump freeze.
+top_precode_phase_2g5_c0_s1   Fails under the simulator since EQ waits for the long-term MSE: pair 1 decides the symbol 37 strobes after the precode switch wrong (code 10 for 11) at 34.3 dB, the first error of top_link_master_2g5_s1. Before the change it passed there, and under Verilator pair 0 erred 58 and 59 strobes after the switch at 33.8 dB (slicer_error_wander); not run under Verilator since. No phase test, under either simulator, had an error less than 8 strobes from the switch before the change.
+top_precode_phase_2g5_c1_s1   Passes under the simulator. Under Verilator, before EQ waited for the long-term MSE, pair 0 erred 25 strobes and pair 1 52 and 57 strobes after the precode switch, one code off each (slicer_error_wander). Not run under Verilator since the change.
+top_precode_phase_2g5_c2_s1   Passed under Verilator before EQ waited for the long-term MSE (not run there since). Under the simulator pair 1 makes 10 wrong decisions within 64 strobes of the precode switch, the first 12 strobes after it, and 27 symbol errors in DATA at 34.2 dB. Before the change it erred 50 and 51 strobes after the switch (13 in DATA), in a slow excursion of the slicer error of about +0.5 levels that began in EXCHANGE (slicer_error_wander). Copies of the design with the switch one advance late at 5G or early at 2.5G fail at the switch symbol itself.
+top_precode_phase_2g5_c3_s1   Passed under Verilator before EQ waited for the long-term MSE (not run there since). Under the simulator, with the switch 21 strobes later than in top_precode_phase_2g5_c2_s1, pair 1 errs at the switch symbol and the next (one code below each), makes 25 wrong decisions within 64 strobes of the switch and then 1,496 errors in DATA at 23.8 dB, so its decisions stop following the partner (data_pair_failure). Before the change it made 8 errors within 64 strobes and 100 in DATA at 32.2 dB.
+top_precode_phase_5g_c2_s1    Passes under the simulator. Under Verilator, before EQ waited for the long-term MSE, pair 1 of the 10 m link erred 8 and 36 strobes after the precode switch, one code below the sent one each, at 33.2 dB (slicer_error_wander). Not run under Verilator since the change.
 slicer_error_wander           In DATA the slicer error is dominated by a slow component. Its mean over 128 symbols carries 35 to 42 % of its power on the 100 m channel at 2.5G and 43 to 75 % on the 10 m channel at 5G (top_link_master_2g5_s1, top_model_short_5g_s1), and excursions of about 0.5 levels over some 64 symbols give the bursts of errors one code off in those tests and the precode phase tests. A least-squares fit of the error on the partner's precoded symbols, rebuilt from the decisions and the exported taps of the recorded runs (a one-off script, not in the suite), explains 68 to 83 % of its power on the 100 m channel and 86 to 88 % on the 10 m channel by the symbols 25 to 300 back, and 1 to 7 % by the 24 symbols that the precoder covers. Pair 1 of the 10 m link, which has precursor ISI, reaches 87 % only with the 8 symbols ahead included. The wander is therefore post-cursor ISI beyond the precoder's span that the trained FFE leaves (top_link_master_2g5_s1).
 ============================  ==========================================================================
 
@@ -60,29 +61,29 @@ Trained-link tests
 These tests train with every register at its reset value except the rate, so they check signal
 quality as well as ordering. The 100 m channel at 5G does not leave EQ yet, so they run on the
 10 m channel at 5G and the 100 m channel at 2.5G, where the seed-1 runs fail before their corner
-case because the link leaves DATA (freeze_lockup).
+case because EQ times out (top_retrain_trained_100m_2g5_s1).
 
 =================================================  ===========================================================================
 Test or target                                     Reason
 =================================================  ===========================================================================
 top_retrain_trained_100m_5g_s1                     The target case. The 100 m link at 5G does not leave EQ (top_link_master_5g_s1), so no retrain is measured there. Pairs 0 and 1 ended EQ at -8.3 and -10.7 dB.
-top_retrain_trained_10m_5g_s1                      The restore reaches DATA in about 1,270 cycles (limit 1,536), but over symbols 3,072 to 4,095 after the first DATA cycle the PAIR_MSE of pairs 0 to 3 is 2.0, 9.9, 2.4 and 1.2 dB above the 4,096 symbols before the request, against 1 dB, and pair 1 then makes 944 symbol errors in 8,192 (restore_mse, restore_cancellation). Before the records were normalized pairs 1 and 2 came back 4.5 and 6.5 dB worse. Under Verilator, whose random streams differ, the restore took 1,257 cycles and pairs 1 to 3 came back 2.8 to 5.5 dB worse; it has not been run there since.
-top_retrain_trained_100m_2g5_s1                    The link leaves DATA 250 blocks after training, before any capture (freeze_lockup). Seeds 2 and 3 of the same run were tried: seed 3 fails the same way, and seed 2 keeps pair 0 at -4.7 dB (eq_exit_dip) and restores in 2,296 cycles with pairs 1 and 3 1.7 to 1.8 dB worse, then fails its post-restore check.
+top_retrain_trained_10m_5g_s1                      The restore reaches DATA in 1,228 cycles (limit 1,536), but over symbols 3,072 to 4,095 after the first DATA cycle the PAIR_MSE of pair 1 is 6.5 dB and of pair 3 2.7 dB above the 4,096 symbols before the request, against 1 dB, and pair 1 then makes 762 symbol errors in 8,192 at -6.0 dB (restore_mse, restore_cancellation). These are the figures since EQ waits for the long-term MSE. Before the records were normalized pairs 1 and 2 came back 4.5 and 6.5 dB worse. Under Verilator, on earlier RTL, the restore took 1,257 cycles and pairs 1 to 3 came back 2.8 to 5.5 dB worse; it has not been run there since.
+top_retrain_trained_100m_2g5_s1                    Since EQ waits for the long-term MSE, the 100 m link at 2.5G of the trained-link tests does not leave EQ: after 4,096 blocks pair 1 reads -11.4 dB short-term and -12.8 dB long-term, and the link falls back to LISTEN before DATA. Before the change it left DATA 250 blocks after training (freeze_lockup). Seeds 2 and 3 were tried with the earlier exit: seed 3 failed the same way, and seed 2 kept pair 0 at -4.7 dB after a dip exit and failed its post-restore check.
 top_cable_swap_trained_10m_5g_s1                   The swap to the 100 m cable is caught (MSE check fails, fallback to LISTEN, no second restore), but the relink on the 100 m cable at 5G does not leave EQ (top_link_master_5g_s1). The relink waits out EQ, so the run takes about 6 minutes under Verilator.
-top_cable_swap_trained_100m_2g5_s1                 The 100 m link at 2.5G leaves DATA before the capture (freeze_lockup), so the swap is not reached.
-top_clip_burst_trained_10m_5g_s1                   The clipped pair freezes, the link makes no symbol error after the short burst, and the long burst restores the link without an error after the restore window. It fails because other pairs freeze on their own in 58 STATUS reads (data_mse_swing), the link leaves DATA 250 blocks into the long burst instead of 256, and the capture after the bursts finds no healthy boundary in 120 blocks. Under Verilator the clipped pair 0 also makes 4 symbol errors in the 8,192 symbols from 512 after the short burst.
-top_clip_burst_trained_100m_2g5_s1                 The 100 m link at 2.5G leaves DATA before the burst (freeze_lockup).
-top_mse_jump_trained_10m_5g_s1                     The held pair freezes 322 cycles after its MSE jump starts, no symbol error follows, and the long jump retrains at 262 blocks and restores cleanly. It fails because other pairs freeze on their own during the short jump (data_mse_swing) and the held pair is still frozen 20 blocks after it ended.
-top_mse_jump_trained_100m_2g5_s1                   The 100 m link at 2.5G leaves DATA before the jump (freeze_lockup).
-top_retrain_capture_trained_before_10m_5g_s1       The old snapshot is restored in 1,217 cycles, but pair 1 then makes 70 symbol errors in 8,192 at -8.7 dB after the restore window (restore_mse). It passes under Verilator, whose random streams differ (1,217 cycles, no symbol error).
-top_retrain_capture_trained_at_10m_5g_s2           The link leaves DATA for LISTEN while it settles after training, with the freeze-limit and fallback interrupts raised (freeze_lockup). It passes under Verilator, whose random streams differ (1,280 cycles, no symbol error).
-top_retrain_capture_trained_after_10m_5g_s3        Pair 3 was frozen when the capture was commanded (data_mse_swing), so the boundary that the bench expects was not healthy and the request found no capture running. The old snapshot was then restored in 1,279 cycles, and pair 1 made 11 symbol errors after the restore window.
-top_retrain_capture_trained_at_100m_2g5_s2         The request in the boundary cycle restores the old snapshot in 2,304 cycles, but pair 0 left EQ on a dip (eq_exit_dip) and makes 7,097 symbol errors in 8,192 after the restore window. Under Verilator the capture before the test finds no healthy boundary in 120 blocks.
+top_cable_swap_trained_100m_2g5_s1                 Since EQ waits for the long-term MSE, the 100 m link at 2.5G of the trained-link tests does not leave EQ: after 4,096 blocks pair 1 reads -11.4 dB short-term and -12.8 dB long-term, and the link falls back to LISTEN before DATA. Before the change it left DATA 250 blocks after training (freeze_lockup). The swap is not reached.
+top_clip_burst_trained_10m_5g_s1                   The clipped pair freezes and the link makes no symbol error after the short burst. The long burst raises the freeze-limit retrain 16,428 cycles into it, but after the restore window pair 1 makes 998 symbol errors in 8,192 at -4.0 dB (restore_mse), STATUS still shows frozen pairs after the restore, and the capture after the bursts finds no healthy boundary in 120 blocks. These are the figures since EQ waits for the long-term MSE; before it, other pairs froze on their own in 58 STATUS reads (data_mse_swing). Under Verilator, on earlier RTL, the clipped pair 0 also made 4 symbol errors in the 8,192 symbols from 512 after the short burst.
+top_clip_burst_trained_100m_2g5_s1                 Since EQ waits for the long-term MSE, the 100 m link at 2.5G of the trained-link tests does not leave EQ: after 4,096 blocks pair 1 reads -11.4 dB short-term and -12.8 dB long-term, and the link falls back to LISTEN before DATA. Before the change it left DATA 250 blocks after training (freeze_lockup). The burst is not reached.
+top_mse_jump_trained_10m_5g_s1                     The held pair freezes 458 to 970 cycles after its MSE jump starts and no symbol error follows the short jump. The long jump retrains through the freeze limit, but after the restore window pair 1 makes 1,296 symbol errors in 8,192 at -3.9 dB (restore_mse). Before EQ waited for the long-term MSE, the run failed instead because other pairs froze on their own during the short jump (data_mse_swing).
+top_mse_jump_trained_100m_2g5_s1                   Since EQ waits for the long-term MSE, the 100 m link at 2.5G of the trained-link tests does not leave EQ: after 4,096 blocks pair 1 reads -11.4 dB short-term and -12.8 dB long-term, and the link falls back to LISTEN before DATA. Before the change it left DATA 250 blocks after training (freeze_lockup). The jump is not reached.
+top_retrain_capture_trained_before_10m_5g_s1       The old snapshot is restored in 1,217 cycles, but pair 1 then makes 557 symbol errors in 8,192 at -6.1 dB after the restore window (restore_mse). It passed under Verilator on earlier RTL, whose random streams differ (1,217 cycles, no symbol error).
+top_retrain_capture_trained_at_10m_5g_s2           The request in the boundary cycle restores the old snapshot in 1,280 cycles, but pair 1 then makes 1,298 symbol errors in 8,192 at -3.8 dB after the restore window (restore_mse). Before EQ waited for the long-term MSE the link left DATA for LISTEN while it settled after training (freeze_lockup). It passed under Verilator on earlier RTL (1,280 cycles, no symbol error).
+top_retrain_capture_trained_after_10m_5g_s3        The request after the capture boundary found no capture running, so the boundary that the bench expects was not healthy (before EQ waited for the long-term MSE, pair 3 was seen frozen there, data_mse_swing). The old snapshot is restored in 1,279 cycles and the post-restore check then fails, with IRQ_MSE_CHECK_FAIL and a fallback to LISTEN. Before the change pair 1 made 11 symbol errors after the restore window instead.
+top_retrain_capture_trained_at_100m_2g5_s2         Pair 0 leaves EQ with both averages under the threshold (long-term -14.1 dB) but reads 0x5F6A (-4.3 dB) 50 blocks into DATA and stays near there (data_pair_failure). The request in the boundary cycle restores the old snapshot in 2,304 cycles, and after the restore window pair 0 makes 6,897 and pair 1 126 symbol errors in 8,192. Before EQ waited for the long-term MSE, pair 0 left EQ on a short dip of its MSE with a long-term -4.4 dB. Under Verilator, on earlier RTL, the capture before the test found no healthy boundary in 120 blocks.
 top_retrain_rate_down_trained_10m_s1               It passes in the simulator. Under Verilator, whose random streams differ, pair 1 makes 2 symbol errors in 8,191 at -11.7 dB after the relink at 2.5G on the 10 m cable.
 top_retrain_capture_trained_rate_after_10m_5g_s3   It passes in the simulator. Under Verilator the request with the new rate spends one block in RESTORE and falls back as specified, but STATUS.SNAP_VALID stays set afterwards. That is the outcome when no capture was running, so the boundary was probably not healthy (data_mse_swing). The bench cannot see whether a capture started, and this was not confirmed.
-top_snap_corrupt_trained_100m_2g5_s1               The 100 m link at 2.5G leaves DATA before the capture (freeze_lockup).
-freeze_lockup                                      The long-term MSE holds while its pair is frozen (receive equalizer note, MSE), and the jump check compares the short-term MSE with it, so a pair whose MSE settles more than MSE_THRESH.JUMP above the held value never thaws, and the freeze limit then raises a retrain. On the 100 m channel at 2.5G (seeds 1 and 3) pair 0 froze on entry to DATA with its long-term MSE held at 0x1888 and 0x1D4E while its MSE stayed at 0x2944 to 0x4BFF, and after 256 blocks the link fell back to LISTEN, with no snapshot to restore.
-eq_exit_dip                                        EQ ends once every pair's 128-symbol MSE is below MSE_THRESH.EQ, so a pair can leave on a short dip while its long-term MSE is far higher. On seed 2 at 2.5G on the 100 m channel pair 0 left EQ at -14.8 dB with a long-term -4.4 dB and ran at -4.8 dB in DATA. A probe of top_link_master_2g5 on seed 2 (not in the list) left EQ with pairs 1 and 2 at -5.2 and -7.1 dB long-term, made 7,600 and 1,804 symbol errors and fell back after 16,448 symbols of DATA.
+top_snap_corrupt_trained_100m_2g5_s1               Since EQ waits for the long-term MSE, the 100 m link at 2.5G of the trained-link tests does not leave EQ: after 4,096 blocks pair 1 reads -11.4 dB short-term and -12.8 dB long-term, and the link falls back to LISTEN before DATA. Before the change it left DATA 250 blocks after training (freeze_lockup). The capture is not reached.
+freeze_lockup                                      The long-term MSE holds while its pair is frozen (receive equalizer note, MSE), and the jump check compares the short-term MSE with it, so a pair whose MSE settles more than MSE_THRESH.JUMP above the held value never thaws, and the freeze limit then raises a retrain. On the 100 m channel at 2.5G (seeds 1 and 3) pair 0 froze on entry to DATA with its long-term MSE held at 0x1888 and 0x1D4E while its MSE stayed at 0x2944 to 0x4BFF, and after 256 blocks the link fell back to LISTEN, with no snapshot to restore. Those pairs had left EQ on a dip of their short-term MSE. EQ now also waits for the long-term MSE, so a pair enters DATA with a long-term MSE under 0x0A00 and freezes on a jump only above 0x3A00 (-6.4 dB), which a pair that still follows the partner should not reach (data_mse_swing saw up to 0x2D75). The seed-1 runs now time out in EQ instead. The mechanism itself is unchanged, and in the probe of data_pair_failure the link again left DATA after 16,448 symbols, the length of the freeze limit.
+data_pair_failure                                  On seed 2 on the 100 m channel at 2.5G a pair that left EQ with both MSE averages under the threshold (long-term -14.1 dB) stopped following the partner in DATA. In top_retrain_capture_trained_at_100m_2g5_s2 pair 0 read 0x5F6A (-4.3 dB) 50 blocks into DATA. In a probe of top_link_master_2g5 on seed 2 (not in the list) EQ ended after about 3,150 blocks, pair 1 erred from 56 symbols after the partner's first precoded symbol, made 8,448 errors in 16,448 DATA symbols, and the link fell back to LISTEN after them (pair 2, which failed there with the earlier exit, made none). top_precode_phase_2g5_c3_s1 shows the same on pair 1 from the switch symbol. The cause is not found.
 data_mse_swing                                     With no disturbance, the short-term MSE of a 10 m link at 5G in DATA moved between 0x021B and 0x0C7D on pair 0 and between 0x0691 and 0x2D75 on pair 1 in consecutive reads 50 blocks apart, far beyond the 12 % scatter that the MSE_THRESH.JUMP default assumes. Some pair was frozen by the jump check in 7 of 8 such reads, so other pairs freeze during a clip or jump on one pair and most capture boundaries are unhealthy. The cause is not found.
 restore_mse                                        After a fast retrain on an unchanged 10 m channel at 5G, one or two pairs come back 4.5 to 6.9 dB worse than before the request, where the MSE moved by at most 2.7 dB over the 4,096 symbols before that without an event. The restored pair can then make symbol errors after the post-restore check has passed.
 =================================================  ===========================================================================

@@ -234,9 +234,9 @@ DATA. The model's defaults are the register reset values:
 
 The model's own link runs as a master, with ECHO 512 blocks, NEXT 1,024,
 TIMING 384, EXCHANGE 16 and DATA 256. EQ ends as the sequencer ends it, at the
-first block end where the short-term MSE of every pair is below the reset value
-of ``MSE_THRESH.EQ`` (-14.1 dB), and times out after the reset value of
-``LIMIT.BLOCKS`` (4,096 blocks). A link that times out stops there, because the
+first block end where the short-term and the long-term MSE of every pair are
+below the reset value of ``MSE_THRESH.EQ`` (-14.1 dB), and times out after the
+reset value of ``LIMIT.BLOCKS`` (4,096 blocks). A link that times out stops there, because the
 block would fall back to full training. The partner sends PAM2 in TIMING, EQ
 and EXCHANGE and precodes DATA with the model's exported taps.
 
@@ -625,37 +625,40 @@ main tap at 10 (``make test``, seed 3):
      - Slicer SNR in DATA
    * - ``ref100m_2g5``
      - known levels
-     - 367 blocks
-     - 31.3, 30.5, 32.6, 35.4 dB
+     - 4,014 blocks
+     - 33.7, 33.3, 34.7, 37.6 dB
    * - ``ref100m_2g5``
      - own decisions
-     - 364 blocks
-     - 32.1, 30.9, 33.0, 35.3 dB
+     - 4,002 blocks
+     - 34.5, 34.4, 34.5, 37.4 dB
    * - ``short10m_5g``
      - known levels
-     - 1 block
-     - 36.4, 35.5, 34.2, 34.5 dB
+     - 124 blocks
+     - 35.7, 36.8, 34.1, 34.4 dB
    * - ``short10m_5g``
      - own decisions
-     - 1 block
-     - 36.3, 35.5, 34.2, 34.5 dB
+     - 121 blocks
+     - 35.8, 36.9, 34.2, 34.4 dB
    * - ``ref100m_5g``
      - known levels
-     - timeout, MSE -17.1, -12.3, -17.4, -14.7 dB
+     - timeout, MSE -17.1, -12.3, -17.4, -14.7 dB, long-term -14.6, -10.6, -12.6, -12.1 dB
      -
    * - ``ref100m_5g``
      - own decisions
-     - timeout, MSE -16.9, -12.6, -17.3, -14.6 dB
+     - timeout, MSE -16.9, -12.6, -17.3, -14.6 dB, long-term -14.2, -11.3, -11.7, -12.0 dB
      -
    * - ``ref100m_5g``, wide input
      - known levels
-     - timeout, MSE -17.1, -12.5, -17.4, -14.7 dB
+     - timeout, MSE -17.1, -12.5, -17.4, -14.7 dB, long-term -14.6, -11.0, -12.8, -12.1 dB
      -
 
 The links that reach DATA make no symbol error in the second half of DATA, and
-cancellation in DATA on ``ref100m_2g5`` is 58.3 to 59.2 dB. The MSE of a
-timeout is the short-term MSE at the end of EQ, against the exit threshold of
--14.1 dB.
+cancellation in DATA on ``ref100m_2g5`` is 58.1 to 59.4 dB. The MSE of a
+timeout is the short-term and long-term MSE at the end of EQ, against the exit
+threshold of -14.1 dB. Both ``ref100m_2g5`` links leave EQ less than 100 blocks
+before its limit, so the 2.5G model links pass with little margin. With the earlier
+exit on the short-term MSE alone they left after about 365 blocks and reached
+30.5 to 35.4 dB.
 
 So the specified algorithm cannot bring pair 1 of the 100 m channel at 5G, the
 pair sampled beside the 0.5 precursor, to the EQ exit threshold within the EQ

@@ -284,7 +284,7 @@ finds when it next tests the condition.
      - 15:0
      - ``EQ``
      - 0x0A00
-     - EQ is left once every pair's MSE is below this (u0.16)
+     - EQ is left once both MSE averages of every pair are below this (u0.16)
    * - ``MSE_THRESH``
      - 31:16
      - ``JUMP``

@@ -431,9 +431,10 @@ The variants are:
 
 The decision-directed runs (``--float``) use the floating-point equalizer of
 the bench from a blind start on the same timeline, with the squared error
-clipped at 1 as in the MSE unit. The exit is the first EQ block end at which
-every pair's short-term MSE is below -14.1 dB. The MSE is taken over the last
-2,048 symbols of EQ, or over the 2,048 symbols before that exit.
+clipped at 1 as in the MSE unit. In the table the exit is the first EQ block
+end at which every pair's short-term MSE is below -14.1 dB, the rule of the
+sequencer when these runs were made. The MSE is taken over the last 2,048
+symbols of EQ, or over the 2,048 symbols before that exit.
 
 ============ ================================ ======== ======== ======== ======== ===========
 Rate         Scheme                           Pair 0   Pair 1   Pair 2   Pair 3   EQ exit
@@ -503,15 +504,19 @@ What we found:
   5G went to zero (below -200 dB at the end of EQ), which only a DFE that
   reproduces its own past decisions can give. The DFE must not be faster in
   TIMING.
-* At 2.5G the link exits EQ at the first block end at which all four
-  short-term MSEs happen to be below the threshold, and the export then fixes
-  the partner's precoder. In the defaults run that came at block 383 with
-  pair 1 at -10.4 dB over the last 2,048 symbols. The PAM16 slicer SNR is
-  about 19.3 dB above the negative MSE in dB, so the four pairs stood at 29.7
-  to 34.3 dB, the range in which ``top_link_master_2g5_s1`` makes its symbol
-  errors in DATA. A faster schedule moves this exit rather than the MSE at
-  it, so the 2.5G errors need an exit rule that waits for convergence as well
-  as faster loops.
+* At 2.5G the link used to exit EQ at the first block end at which all four
+  short-term MSEs happened to be below the threshold, and the export then
+  fixed the partner's precoder. In the defaults run that came at block 383
+  with pair 1 at -10.4 dB over the last 2,048 symbols. The PAM16 slicer SNR
+  is about 19.3 dB above the negative MSE in dB, so the four pairs stood at
+  29.7 to 34.3 dB, the range in which ``top_link_master_2g5_s1`` made its
+  symbol errors in DATA. A faster schedule moves this exit rather than the
+  MSE at it. The sequencer now also waits for the long-term MSE (see MSE),
+  and the study's exit follows it, with the long-term average starting at
+  one squared level at the start of TIMING. With that rule the same defaults
+  run finds no exit within EQ, with pairs 1 and 2 at -13.3 and -13.8 dB over
+  the last 2,048 symbols, so at 2.5G the floating-point equalizer with the
+  register defaults converges to about the threshold and no further.
 
 ======================================== ======== ======== ======== ========
 Least-squares start, sample covariance   Pair 0   Pair 1   Pair 2   Pair 3
@@ -533,6 +538,77 @@ fits the present equalizer won at both rates. The least-squares start wins
 in floating point, but it needs a solver and a statistics path that we have
 not designed.
 
+Fractional-delay stage
+----------------------
+
+We looked at a per-pair fractional-delay stage ahead of the FFE, so that pair 1
+would be equalized as if it were sampled nearer its peak. The stage is a
+four-tap Lagrange interpolator with one symbol of bulk delay, its
+coefficients rounded to 2^-6 so that each is a sum of at most three shifts
+(``-1/16, 13/16, 9/32, -1/32`` for a quarter symbol, ``-1/16, 9/16, 9/16,
+-1/16`` for a half), selectable per pair among delays of 0, 1/4, 1/2 and 3/4
+symbol. The cancellers are trained before TIMING and sit ahead of it, so the
+stage would not disturb them, and the phase would have to be fixed in TIMING
+before the FFE converges.
+
+``eq_adapt_study.py --fractional`` filters the plant input of every pair by
+each phase of the stage, takes the least-squares FFE and DFE at the decision
+delay of the largest cursor of the filtered response, and follows the linear
+bound of the register defaults through TIMING and EQ, as in the previous
+section (seed 1). ``--ideal`` does the same with a 16-tap Kaiser-windowed sinc
+at eighth-symbol steps, to see what any digital delay could give.
+
+============== ===== ======== ======== ======== ======== ========================
+Cable, rate    Delay Pair 0   Pair 1   Pair 2   Pair 3   Pair 1 optimum
+============== ===== ======== ======== ======== ======== ========================
+100 m, 5G      0     -15.0 dB -11.5 dB -15.2 dB -15.0 dB -15.8 dB
+100 m, 5G      1/4   -14.9 dB -10.7 dB -14.9 dB -14.9 dB -15.8 dB
+100 m, 5G      1/2   -5.9 dB  -4.2 dB  -6.3 dB  -6.0 dB  -16.1 dB
+100 m, 5G      3/4   -14.9 dB -10.1 dB -15.1 dB -14.9 dB -15.3 dB
+100 m, 2.5G    0     -17.1 dB -16.2 dB -17.0 dB -17.1 dB -23.0 dB
+100 m, 2.5G    1/4   -16.2 dB -15.2 dB -16.1 dB -16.2 dB -23.0 dB
+100 m, 2.5G    1/2   -6.9 dB  -6.6 dB  -7.1 dB  -6.9 dB  -22.7 dB
+100 m, 2.5G    3/4   -16.6 dB -15.7 dB -16.6 dB -16.6 dB -23.0 dB
+10 m, 5G       0     -19.2 dB -19.0 dB -19.2 dB -19.2 dB -29.7 dB
+10 m, 5G       1/4   -18.4 dB -18.1 dB -18.3 dB -18.4 dB -29.9 dB
+10 m, 5G       1/2   -15.3 dB -9.2 dB  -10.3 dB -15.3 dB -29.9 dB
+10 m, 5G       3/4   -19.1 dB -17.4 dB -19.0 dB -19.1 dB -28.2 dB
+10 m, 2.5G     0     -19.7 dB -19.5 dB -20.1 dB -19.6 dB -33.0 dB
+10 m, 2.5G     1/4   -18.9 dB -18.6 dB -19.2 dB -18.9 dB -33.0 dB
+10 m, 2.5G     1/2   -15.8 dB -9.2 dB  -10.0 dB -15.7 dB -32.8 dB
+10 m, 2.5G     3/4   -19.6 dB -19.3 dB -18.8 dB -19.5 dB -33.0 dB
+============== ===== ======== ======== ======== ======== ========================
+
+The pair columns are the bound at the end of EQ. Delay 0 is the design
+without the stage. With the four-tap stage the best phase of every pair, on
+both cables and at both rates, is delay 0. The half-symbol phase has a zero
+near the band edge, which the FFE must undo, and is far worse than the
+others.
+
+The windowed sinc, free of that droop, gives pair 1 at 5G at best -12.4 dB at
+a quarter symbol (-12.1 dB at an eighth), 1.7 dB above the exit threshold of
+-14.1 dB, and gains the other pairs at most 0.1 dB. At 2.5G and on the 10 m
+cable no pair gains more than 0.2 dB. The optimum of pair 1 at 5G stays
+between -15.1 and -16.3 dB at every phase. We read this as the stage filtering
+symbol-spaced samples: it can move the cursors (the precursor of pair 1 at
+5G falls from 0.50 to 0.34 of the peak at a quarter symbol) but not what the
+sampling phase has folded into the band, which sets the optimum and the slow
+joint mode of the previous sections.
+
+Two rules were scored on the expected cursors of the filtered response:
+
+* Mueller-Muller: the phase whose ``h(+1) - h(-1)``, per unit of the largest
+  cursor, is nearest zero. It picks a half or three-quarter symbol on several
+  pairs and loses up to 10 dB against delay 0.
+* Largest cursor: the phase with the largest cursor per unit of input power.
+  It keeps delay 0 on pair 1 at 5G and picks a half symbol on pair 2, losing
+  8.9 dB there.
+
+A bound above the threshold cannot be beaten by the decision-directed
+equalizer, so the floating-point runs were not repeated with the stage. The
+stage gives pair 1 no margin and was not built. The 5G link on the 100 m
+channel therefore still does not leave EQ (``top_link_master_5g_s1``).
+
 MSE
 ---
 
@@ -545,6 +621,11 @@ magnitudes below 1 and the square truncated to u0.16:
 
 Both start from zero at reset and on ``ctl_i.pipe_restart``, and include the
 error of a symbol two cycles after its ``sym_valid_o``.
+
+The sequencer leaves EQ only when both averages of every pair are under
+``MSE_THRESH.EQ``. The short-term average alone scatters by several dB around
+its mean on the 100 m channel, and a pair that left EQ on one of its dips
+carried unconverged taps into DATA (sequencer note, State changes).
 
 Timing
 ------
@@ -697,13 +778,17 @@ Open points
 -----------
 
 * On the 100 m channel at 5G pair 1 does not reach the EQ exit threshold of
-  -14.1 dB within the EQ state, and no gradient scheme that we studied gives
-  it margin (see Adaptation schemes against the EQ state). A least-squares
+  -14.1 dB within the EQ state, and neither a gradient scheme that we studied
+  nor a fractional-delay stage gives it margin (see Adaptation schemes
+  against the EQ state and Fractional-delay stage). A least-squares
   start of both filters from the sample covariance after TIMING reaches the
   optimum in floating point and is the next candidate.
-* At 2.5G the EQ exit comes at the first block end at which the short-term
-  MSE of every pair is under the threshold, before the loops have converged,
-  and the exported taps are then fixed for DATA.
+* At 2.5G on the 100 m channel the long-term MSE of the slowest pair reaches
+  the EQ exit threshold late in EQ or not at all. The link leaves EQ after
+  about 2,300 blocks in ``top_link_master_2g5_s1``, the model links after
+  about 4,000 of 4,096, and the trained-link tests and the floating-point
+  study time out. A fractional-delay stage ahead of the FFE gives no pair
+  margin (see Fractional-delay stage).
 * On the 100 m channel at 5G the slowest pair of 32 made its last wrong
   decision at symbol 37,491 of 40,000, and half the pairs had not reached
   -10 dB. The EQ state limit must allow for that, and a faster FFE start is

@@ -53,12 +53,23 @@ NEXT         the NEXT gear schedule has ended                                   
 SILENT       ``cmd.proceed`` was seen                                              TIMING
 TIMING       ``agc_blocks`` blocks and the ``GEAR_TKP`` schedule have passed and,  EQ
              for a slave, ``freq_lock_i`` is high
-EQ           ``mse_i`` of every pair is below ``mse_eq_threshold``                 EXCHANGE
+EQ           ``mse_i`` and ``mse_lt_i`` of every pair are below                    EXCHANGE
+             ``mse_eq_threshold``
 EXCHANGE     the partner taps are committed, ``thp_precoding_i`` has been high,    DATA
              and ``PRECODE_LEAD`` symbols have passed since the announcement
 DATA         a retrain request was seen (see below)                                RESTORE, LISTEN
 RESTORE      the load passed and six refill blocks have passed                     DATA
 ============ ===================================================================== ===============
+
+The EQ exit waits for the long-term MSE as well, because the 128-symbol
+``mse_i`` of a pair still far from convergence dips under the threshold for a
+few blocks at a time. On the 100 m channel at 2.5G a pair left EQ that way
+with a long-term MSE of -4.4 dB. The long-term MSE restarts from zero on entry
+to AGC and runs through ECHO and NEXT, where the equalizer sees no partner
+signal and its clipped error is near one level, so it is high when TIMING
+starts. On entry to EQ the 100 m links read -1.1 to -9.6 dB
+(``top_link_master_5g_s1``, ``top_link_master_2g5_s1``). A pair frozen on a clip in EQ holds its
+long-term MSE, which only delays the exit until the hold ends.
 
 The partner taps count as committed once ``thp_armed_i`` has been high and has
 fallen again, which the precoder does at the swap. The announcement is the
@@ -373,6 +384,10 @@ master and a slave at 5G from IDLE to DATA and checks:
   with an announcement in EQ, one off the RX strobe at 2.5G (the bench runs
   that strobe in the phase opposite to ``sym_en``) and a repeat 300 cycles
   after the one taken all ignored,
+* the EQ exit: no exit while every short-term MSE is under the threshold and
+  the long-term MSE is above it, nor while one pair's long-term or short-term
+  MSE equals the threshold, and EXCHANGE within two blocks once both are
+  under it,
 * a capture held back by a hold, a periodic capture skipped at an unhealthy
   boundary, and adaptation frozen through every capture,
 * fast retrain by ``pcs_retrain_i`` and ``cmd.retrain`` at three block phases

@@ -73,11 +73,11 @@ Failing tests that are accepted for now are listed in
 | worst setup slack, 400 MHz, slow corner | no negative slack | 84.7 ps, met | `make synth` |
 | combined echo and NEXT cancellation, 100 m, 5G, end of NEXT | at least 50 dB | 51.7 to 53.2 dB per pair | `make test` (`top_link_master_5g_s1`) |
 | combined echo and NEXT cancellation, 100 m, 2.5G, end of NEXT | at least 50 dB | 55.3 to 55.9 dB per pair | `make test` (`top_link_master_2g5_s1`) |
-| combined echo and NEXT cancellation in DATA, 100 m, 2.5G | at least 50 dB | 55.9 to 56.2 dB per pair, the lower of two windows, with 8 symbol errors on pair 1 | `make test` (`top_link_master_2g5_s1`) |
-| combined echo and NEXT cancellation in DATA, 100 m, 5G | at least 50 dB | not measured, the link does not leave EQ (pair 1 at -12.0 dB against -14.1 dB) | `make test` (`top_link_master_5g_s1`) |
+| combined echo and NEXT cancellation in DATA, 100 m, 2.5G | at least 50 dB | 55.4 to 56.2 dB per pair, the lower of two windows, with 3 symbol errors on pair 1 | `make test` (`top_link_master_2g5_s1`) |
+| combined echo and NEXT cancellation in DATA, 100 m, 5G | at least 50 dB | not measured, the link does not leave EQ (pair 1 at -10.8 dB long-term against -14.1 dB) | `make test` (`top_link_master_5g_s1`) |
 | combined echo and NEXT cancellation in DATA, 10 m, 5G | none | 52.0 to 52.9 dB per pair, no symbol error | `make test` (`top_deskew_50ns_s1`) |
-| slicer SNR against the double-precision model, 100 m, 2.5G | within 0.5 dB | 0.01 to 0.16 dB apart (table below) | `make test` (`top_link_master_2g5_s1`) |
-| slicer SNR against the double-precision model, 10 m, 5G | within 0.5 dB | 0.07 to 0.36 dB apart (table below) | `make test` (`top_model_short_5g_s1`) |
+| slicer SNR against the double-precision model, 100 m, 2.5G | within 0.5 dB | 0.02 to 0.19 dB apart (table below) | `make test` (`top_link_master_2g5_s1`) |
+| slicer SNR against the double-precision model, 10 m, 5G | within 0.5 dB | 0.03 to 0.26 dB apart (table below) | `make test` (`top_model_short_5g_s1`) |
 | fast retrain to DATA at 5G, 10 m link | 1,536 cycles | 1,217 cycles (full restore), 447 (request after a capture boundary), 1,261 on a link trained with the register defaults | `make test` (`top_retrain_capture_before_s1`, `_after_s3`, `top_retrain_trained_10m_5g_s1`) |
 | fast retrain to DATA at 5G, 100 m link | 1,536 cycles | not measured, the link does not leave EQ | `make test` (`top_retrain_trained_100m_5g_s1`) |
 | MSE after fast retrain, within 4,096 symbols | within 1 dB | missed: pairs 0 to 3 come back 2.2, 9.9, 2.4 and 1.2 dB worse on the 10 m link at 5G, because the update's after-restore gear moves the restored coefficients away (known issue restore_cancellation) | `make test` (`top_retrain_trained_10m_5g_s1`) |
@@ -89,14 +89,14 @@ same converter samples (`make test`):
 
 | link | pair 0 | pair 1 | pair 2 | pair 3 |
 |---|---|---|---|---|
-| 100 m, 2.5G, block / model (dB) | 35.87 / 35.81 | 31.66 / 31.65 | 35.22 / 35.06 | 32.70 / 32.55 |
-| 10 m, 5G, block / model (dB) | 33.96 / 33.60 | 34.12 / 33.84 | 34.70 / 34.40 | 34.73 / 34.66 |
+| 100 m, 2.5G, block / model (dB) | 35.74 / 35.59 | 33.73 / 33.68 | 36.12 / 35.93 | 34.50 / 34.48 |
+| 10 m, 5G, block / model (dB) | 37.81 / 37.85 | 33.90 / 33.82 | 35.14 / 34.88 | 37.23 / 37.26 |
 
 The 5G master on the 100 m channel stays in EQ because the LMS start-up of the FFE and training
 DFE is too slow for the pair sampled beside a 0.5 precursor. The study in the receive
-equalizer note (Adaptation schemes against the EQ state) finds no gradient scheme that gives
-that pair margin within the EQ state, and a least-squares start of both filters is the
-candidate. The slave and the fast-retrain figures are in the known issues.
+equalizer note (Adaptation schemes against the EQ state, Fractional-delay stage) finds no
+gradient scheme and no fractional-delay stage ahead of the FFE that gives that pair margin
+within the EQ state, and a least-squares start of both filters is the candidate. The slave and the fast-retrain figures are in the known issues.
 
 The slacks come from the synthesis timing report, which takes ideal clocks, wire loads by
 fan-out and only the buffers that synthesis builds itself. Synthesis sizes each path to just
