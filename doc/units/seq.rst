@@ -426,7 +426,9 @@ It runs as ``seq_s1`` and passes. Nine one-line faults in the stop, command
 and AGC logic were each caught by it.
 
 Synthesis of the unit alone at 2.5 ns on the slow corner, with 30% of the
-period as input and output delay, gives 2,345 cells, 281 of them flops,
-336 um2, and meets the clock on the layout estimate with 14 ps to spare. The longest path runs
-from ``mse_i`` into the control word register. The unit has no multipliers
-and no RAM.
+period as input and output delay (the synthesis step of ``make pnr-seq``),
+gives 2,550 cells, 281 of them flops, 355 um2, and meets the clock on the
+layout estimate with 380 ps to spare. The EQ exit on both MSE averages added
+63 cells and 10 um2 to the 2,487 cells and 345 um2 of the same run before
+it. The longest path runs from ``mse_i`` into the control word register. The
+unit has no multipliers and no RAM.
