@@ -66,7 +66,7 @@ case because EQ times out (top_retrain_trained_100m_2g5_s1).
 =================================================  ===========================================================================
 Test or target                                     Reason
 =================================================  ===========================================================================
-top_retrain_trained_100m_5g_s1                     The target case. The 100 m link at 5G does not leave EQ (top_link_master_5g_s1), so no retrain is measured there. Pairs 0 and 1 ended EQ at -8.3 and -10.7 dB.
+top_retrain_trained_100m_5g_s1                     The target case. The 100 m link at 5G does not leave EQ (top_link_master_5g_s1), so no retrain is measured there. At the end of EQ the short-term MSE is -8.3, -10.7, -14.1 and -14.5 dB and the long-term MSE -10.5, -9.4, -13.6 and -12.3 dB.
 top_retrain_trained_10m_5g_s1                      The restore reaches DATA in 1,228 cycles (limit 1,536), but over symbols 3,072 to 4,095 after the first DATA cycle the PAIR_MSE of pair 1 is 6.5 dB and of pair 3 2.7 dB above the 4,096 symbols before the request, against 1 dB, and pair 1 then makes 762 symbol errors in 8,192 at -6.0 dB (restore_mse, restore_cancellation). These are the figures since EQ waits for the long-term MSE. Before the records were normalized pairs 1 and 2 came back 4.5 and 6.5 dB worse. Under Verilator, on earlier RTL, the restore took 1,257 cycles and pairs 1 to 3 came back 2.8 to 5.5 dB worse; it has not been run there since.
 top_retrain_trained_100m_2g5_s1                    Since EQ waits for the long-term MSE, the 100 m link at 2.5G of the trained-link tests does not leave EQ: after 4,096 blocks pair 1 reads -11.4 dB short-term and -12.8 dB long-term, and the link falls back to LISTEN before DATA. Before the change it left DATA 250 blocks after training (freeze_lockup). Seeds 2 and 3 were tried with the earlier exit: seed 3 failed the same way, and seed 2 kept pair 0 at -4.7 dB after a dip exit and failed its post-restore check.
 top_cable_swap_trained_10m_5g_s1                   The swap to the 100 m cable is caught (MSE check fails, fallback to LISTEN, no second restore), but the relink on the 100 m cable at 5G does not leave EQ (top_link_master_5g_s1). The relink waits out EQ, so the run takes about 6 minutes under Verilator.
