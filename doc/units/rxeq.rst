@@ -547,9 +547,12 @@ four-tap Lagrange interpolator with one symbol of bulk delay, its
 coefficients rounded to 2^-6 so that each is a sum of at most three shifts
 (``-1/16, 13/16, 9/32, -1/32`` for a quarter symbol, ``-1/16, 9/16, 9/16,
 -1/16`` for a half), selectable per pair among delays of 0, 1/4, 1/2 and 3/4
-symbol. The cancellers are trained before TIMING and sit ahead of it, so the
-stage would not disturb them, and the phase would have to be fixed in TIMING
-before the FFE converges.
+symbol. On the s4.9 line that the FFE takes, the quarter and three-quarter
+phases need seven shifted terms and the half phase six, the sum fits s5.15
+(21 bits) before it is rounded back, and the stage holds three 14-bit samples
+and adds one symbol of latency per pair. The cancellers are trained before
+TIMING and sit ahead of it, so the stage would not disturb them, and the
+phase would have to be fixed in TIMING before the FFE converges.
 
 ``eq_adapt_study.py --fractional`` filters the plant input of every pair by
 each phase of the stage, takes the least-squares FFE and DFE at the decision
