@@ -107,6 +107,7 @@ module abt_seq
   logic                       check_pending_q;
   logic       [   CountW-1:0] check_blocks_q;
   logic                       check_pass;
+  logic                       eq_converged;  // both MSE averages of every pair under the threshold
   logic                       from_restore_q;
   logic                       abort;
   logic                       restore_start;
@@ -266,10 +267,16 @@ module abt_seq
 
   // HEALTH AND MSE CHECKS
 
+  // EQ waits for the long-term MSE as well, so that a pair cannot leave on a
+  // short dip of its 128-symbol MSE.
   always_comb begin
     capture_healthy = (pair_freeze == '0) && !capturing_q && !snap_busy_i && !check_pending_q;
     check_pass = 1'b1;
+    eq_converged = 1'b1;
     for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+      if ((mse_i[pair] >= cfg_i.mse_eq_threshold) || (mse_lt_i[pair] >= cfg_i.mse_eq_threshold)) begin
+        eq_converged = 1'b0;
+      end
       if ({1'b0, mse_i[pair]} > ({1'b0, mse_lt_i[pair]} + {1'b0, cfg_i.capture_margin})) begin
         capture_healthy = 1'b0;
       end
@@ -297,7 +304,6 @@ module abt_seq
 
   always_comb begin
     logic normal_exit;
-    logic all_below;
     logic modes_differ;
 
     state_d       = state_q;
@@ -313,15 +319,6 @@ module abt_seq
     abort         = 1'b0;
     capture_start = 1'b0;
     modes_differ  = modes_cfg != modes_q;
-
-    // Both averages must be under the threshold, so that a pair cannot leave
-    // EQ on a short dip of its 128-symbol MSE.
-    all_below     = 1'b1;
-    for (int pair = 0; pair < NUM_PAIRS; pair++) begin
-      if ((mse_i[pair] >= cfg_i.mse_eq_threshold) || (mse_lt_i[pair] >= cfg_i.mse_eq_threshold)) begin
-        all_below = 1'b0;
-      end
-    end
 
     if (block_last && !stopping) begin
       unique case (state_q)
@@ -377,7 +374,7 @@ module abt_seq
         end
 
         ST_EQ: begin
-          normal_exit = all_below;
+          normal_exit = eq_converged;
           if (normal_exit) begin
             state_d = ST_EXCHANGE;
           end
@@ -646,6 +643,7 @@ module abt_seq
   `ABT_ASSERT_NEXT(stop_enters_idle, stop_q, state_q == ST_IDLE)
   `ABT_ASSERT_NEXT(stop_one_cycle, stop_q, !stop_q)
   `ABT_ASSERT(ctl_state_matches, ctl_q.state == state_q)
+  `ABT_ASSERT_IMPLY(eq_exit_converged, (state_q == ST_EQ) && (state_d == ST_EXCHANGE), eq_converged)
   `ABT_ASSERT_IMPLY(capture_arm_at_start, capture_arm_q, (state_q == ST_DATA) && timebase.blk_start)
   `ABT_ASSERT_IMPLY(capture_after_start, snap_capture_q,
                     (state_q == ST_DATA) && (timebase.cycle == CYCLE_W'(1)))
