@@ -585,18 +585,18 @@ Cable, rate    Delay Pair 0   Pair 1   Pair 2   Pair 3   Pair 1 optimum
 The pair columns are the bound at the end of EQ. Delay 0 is the design
 without the stage. With the four-tap stage the best phase of every pair, on
 both cables and at both rates, is delay 0. The half-symbol phase has a zero
-near the band edge, which the FFE must undo, and is far worse than the
-others.
+at the band edge, as every real half-symbol delay has, which the FFE must
+undo, and it is far worse than the others with the windowed sinc too.
 
-The windowed sinc, free of that droop, gives pair 1 at 5G at best -12.4 dB at
+The windowed sinc gives pair 1 at 5G at best -12.4 dB at
 a quarter symbol (-12.1 dB at an eighth), 1.7 dB above the exit threshold of
 -14.1 dB, and gains the other pairs at most 0.1 dB. At 2.5G and on the 10 m
 cable no pair gains more than 0.2 dB. The optimum of pair 1 at 5G stays
 between -15.1 and -16.3 dB at every phase. We read this as the stage filtering
 symbol-spaced samples: it can move the cursors (the precursor of pair 1 at
 5G falls from 0.50 to 0.34 of the peak at a quarter symbol) but not what the
-sampling phase has folded into the band, which sets the optimum and the slow
-joint mode of the previous sections.
+sampling phase has folded into the band, which sets the optimum. The slow
+joint mode of the previous sections stays as well.
 
 Two rules were scored on the expected cursors of the filtered response:
 
@@ -607,8 +607,9 @@ Two rules were scored on the expected cursors of the filtered response:
   It keeps delay 0 on pair 1 at 5G and picks a half symbol on pair 2, losing
   8.9 dB there.
 
-A bound above the threshold cannot be beaten by the decision-directed
-equalizer, so the floating-point runs were not repeated with the stage. The
+The decision-directed equalizer has stayed 1 to 5 dB above this bound, so
+a bound above the threshold leaves no margin to find there, and the
+floating-point runs were not repeated with the stage. The
 stage gives pair 1 no margin and was not built. The 5G link on the 100 m
 channel therefore still does not leave EQ (``top_link_master_5g_s1``).
 
