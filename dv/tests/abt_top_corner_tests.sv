@@ -815,6 +815,9 @@ package abt_top_corner_tests_pkg;
     window_t     rx_earlier;
     window_t     rx_before;
     window_t     rx_after;
+    window_t     rx_entry;
+    longint      entry_strobe;
+    logic [31:0] gain;
     defaults = 1;
     full_training = 1;
     channel = link_channel();
@@ -840,9 +843,11 @@ package abt_top_corner_tests_pkg;
     if (!ok) return;
     entry = env.state_since;
     latency = entry - request;
+    entry_strobe = env.sink.count;
     while (env.cycles < entry + (RECOVERY_SYMBOLS - 1024) * cycles_per_symbol) begin
       @(negedge env.line_vif.clk);
     end
+    rx_entry = rx_window(env, entry_strobe, env.sink.count);
     measure_mse(env, 1024, reg_after, rx_after);
     irq_expect(env, irq_bit(IRQ_RESTORE_DONE), irq_bit(IRQ_RESTORE_REFUSED) | irq_bit(IRQ_FALLBACK),
                "fast retrain");
@@ -863,6 +868,12 @@ package abt_top_corner_tests_pkg;
                db10(rx_earlier.mse[p]), db10(rx_before.mse[p]), db10(rx_after.mse[p]),
                rx_change[p], rx_before.errors[p], rx_after.errors[p]);
     end
+    $display("symbol errors on the RX strobes from the first DATA cycle to the window after: %s in %s",
+             pair_counts(rx_entry.errors), pair_counts(rx_entry.symbols));
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      env.read(REG_PAIR + 16'(16 * p + 12), gain);
+      $display("pair %0d AGC gain 0x%03h", p, gain[11:0]);
+    end
     if (!slow) begin
       check(latency <= RESTORE_LIMIT, $sformatf(
             "fast retrain took %0d cycles to DATA, limit %0d", latency, RESTORE_LIMIT));
@@ -878,6 +889,14 @@ package abt_top_corner_tests_pkg;
             "pair %0d: slicer MSE %0.2f dB above its value before the retrain after %0d symbols",
             p,
             rx_change[p],
+            RECOVERY_SYMBOLS
+            ));
+    end
+    foreach (rx_entry.errors[p]) begin
+      check(rx_entry.errors[p] == 0 && rx_after.errors[p] == 0, $sformatf(
+            "pair %0d: %0d symbol errors in the %0d symbols after the restore",
+            p,
+            rx_entry.errors[p] + rx_after.errors[p],
             RECOVERY_SYMBOLS
             ));
     end

@@ -277,6 +277,7 @@ package abt_pkg;
     logic                  pipe_restart;
     logic                  thp_disarm;
     logic                  dfe_export;
+    logic                  restore_paths;  // restore streams own the output and error paths
   } ctl_t;
 
   // SNAPSHOT JOBS

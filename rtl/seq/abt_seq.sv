@@ -104,6 +104,7 @@ module abt_seq
   logic                       skip_load_q;
   logic                       mode_refuse_q;  // RESTORE entered with changed modes
   logic                       restore_running;
+  logic                       restore_load;  // restore streams own their transform paths
   logic                       check_pending_q;
   logic       [   CountW-1:0] check_blocks_q;
   logic                       check_pass;
@@ -565,6 +566,12 @@ module abt_seq
 
   // CONTROL WORD
 
+  // The restore streams hold the output and error transform paths only until the load has
+  // passed. The refill blocks need those paths, or the first DATA blocks leave uncancelled.
+  assign restore_load = (state_d == ST_RESTORE) &&
+      (state_change ? restore_start : (restore_running && !refill_active_q &&
+                                       !(block_last && pass_seen)));
+
   assign capturing_next = (capturing_q || capture_start) && !snap_done_i && !abort &&
       !capture_cancel;
   assign reconverge = state_change ? (state_q == ST_RESTORE) : from_restore_q;
@@ -579,6 +586,7 @@ module abt_seq
       .echo_parts_i (modes_d.echo_parts),
       .blocks_i     (state_blocks_d),
       .reconverge_i (reconverge),
+      .restore_load_i(restore_load),
       .frozen_i     (capturing_next || stop_now),
       .pair_freeze_i(pair_freeze),
       .gear_i       (cfg_i.gear),

@@ -13,6 +13,7 @@ module abt_seq_ctl
     input  logic       [          3:0] echo_parts_i,
     input  logic       [   BlockW-1:0] blocks_i,       // blocks since entry
     input  logic                       reconverge_i,   // DATA entered from RESTORE
+    input  logic                       restore_load_i, // restore load not yet passed
     input  logic                       frozen_i,       // capture running or stop
     input  logic       [NUM_PAIRS-1:0] pair_freeze_i,
     input  gear_t      [NUM_GEARS-1:0] gear_i,
@@ -21,7 +22,9 @@ module abt_seq_ctl
 );
 
   // Training states run shift0 then shift1. DATA runs shift_track, after a
-  // restore preceded by shift1 for dur1 blocks.
+  // restore preceded by shift1 for dur1 blocks. The cancellers are left out of
+  // that, because their shift1 is a step on the cancelled signal of training and
+  // DATA adapts them on the slicer error.
   function automatic logic [4:0] gear_shift(gear_t gear, logic [BlockW-1:0] blocks, logic data,
                                             logic reconverge);
     if (data) begin
@@ -47,7 +50,8 @@ module abt_seq_ctl
 
     for (int gear = 0; gear < NUM_GEARS; gear++) begin
       logic [4:0] shift;
-      shift = gear_shift(gear_i[gear], blocks_i, state_i == ST_DATA, reconverge_i);
+      shift = gear_shift(gear_i[gear], blocks_i, state_i == ST_DATA,
+                         reconverge_i && !(gear_e'(gear) inside {GEAR_ECHO, GEAR_NEXT}));
       unique case (gear_e'(gear))
         GEAR_ECHO: ctl_o.mu_echo = shift;
         GEAR_NEXT: ctl_o.mu_next = shift;
@@ -140,6 +144,7 @@ module abt_seq_ctl
       end
     end
     ctl_o.freeze = frozen_all ? '1 : pair_freeze_i;
+    ctl_o.restore_paths = restore_load_i;
 
     // Entry pulses
     if (entry_i) begin

@@ -8,7 +8,7 @@ module abt_xform
     input  logic                                        clk_i,
     input  logic                                        rst_ni,
     input  timebase_t                                   timebase_i,
-    // Only the state and pipe_restart are used.
+    // Only restore_paths and pipe_restart are used.
     /* verilator lint_off UNUSEDSIGNAL */
     input  ctl_t                                        ctl_i,
     input  snap_job_t                                   snap_job_i,
@@ -66,9 +66,9 @@ module abt_xform
 
   assign flush = ctl_i.pipe_restart;
 
-  // In RESTORE paths 4 to 11 serve the restore streams, and the output spectra and error
-  // blocks, which keep coming, are dropped at their inputs.
-  assign restore_mode = ctl_i.state == ST_RESTORE;
+  // Until the restore load has passed, paths 4 to 11 serve the restore streams, and the output
+  // spectra and error blocks, which keep coming, are dropped at their inputs.
+  assign restore_mode = ctl_i.restore_paths;
 
   abt_xform_txstage u_txstage (
       .clk_i     (clk_i),

@@ -748,6 +748,7 @@ module tb_canc_chain;
     ctl.next_adapt = 1'b0;
     wait_block_start();
     ctl.state    = ST_RESTORE;
+    ctl.restore_paths = 1'b1;
     snap_restore = 1'b1;
     @(negedge clk);
     snap_restore = 1'b0;
@@ -762,6 +763,7 @@ module tb_canc_chain;
     end
     $display("[%0d] restore passed after %0d cycles", cycle, waited + 1);
     ctl.state = ST_DATA;
+    ctl.restore_paths = 1'b0;
     command = $sformatf(
         "python3 dv/unit/canceller/chain_vectors.py --scenario snap --blocks 1 --out %s --restore %s/captured.hex",
         dir,

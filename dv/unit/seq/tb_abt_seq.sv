@@ -185,7 +185,10 @@ module tb_abt_seq;
   function automatic logic [4:0] expected_shift(gear_e gear, int blocks);
     gear_t schedule = cfg.gear[gear];
     if (state == ST_DATA) begin
-      if (came_from_restore && blocks < 16 * schedule.dur1) return schedule.shift1;
+      // The cancellers adapt on the slicer error in DATA and skip the re-convergence gear.
+      if (came_from_restore && !(gear inside {GEAR_ECHO, GEAR_NEXT}) &&
+          blocks < 16 * schedule.dur1)
+        return schedule.shift1;
       return schedule.shift_track;
     end
     if (state == ST_NEXT && gear == GEAR_ECHO) return schedule.shift1;
@@ -263,6 +266,20 @@ module tb_abt_seq;
     check(ctl.rate == timebase.rate, "ctl rate and time base rate");
   endtask
 
+  // The restore streams own their transform paths from RESTORE entry to the block end of the pass.
+  bit paths_expected = 1'b0;
+  bit pass_in_block = 1'b0;
+
+  task automatic check_restore_paths(bit entry);
+    if (state != ST_RESTORE) paths_expected = 1'b0;
+    else if (entry) paths_expected = snap_restore;
+    else if (timebase.blk_start && pass_in_block) paths_expected = 1'b0;
+    if (timebase.blk_start) pass_in_block = 1'b0;
+    if (snap_pass) pass_in_block = 1'b1;
+    check(ctl.restore_paths == paths_expected, $sformatf(
+          "restore_paths %0b, expected %0b", ctl.restore_paths, paths_expected));
+  endtask
+
   bit timebase_started;
 
   always @(posedge clk or negedge rst_n) begin
@@ -291,6 +308,7 @@ module tb_abt_seq;
         end
       end
       if (monitor_ctl) check_ctl(entry);
+      check_restore_paths(entry);
       check(timebase.blk_start == (timebase.cycle == 0), "blk_start");
       // The time base parks with the symbol enable low until its first edge after reset.
       if (timebase_started) begin

@@ -267,6 +267,7 @@ module tb_abt_xform;
       timebase.epoch     <= EPOCH_W'(epoch0 + b);
       timebase.rate      <= rate_2g5 ? RATE_2G5 : RATE_5G;
       ctl.state          <= (b >= num_blocks || in_restore[b]) ? ST_RESTORE : ST_DATA;
+      ctl.restore_paths  <= b >= num_blocks || in_restore[b];
 
       tx_valid           <= (b < num_blocks) && (!rate_2g5 || (c % 2 == 0));
       for (int p = 0; p < NUM_PAIRS; p++)
