@@ -116,6 +116,7 @@ module abt_top
   logic                               snap_busy;
   logic                               snap_valid;
   logic                               snap_done;
+  logic                               snap_swept;
   logic                               snap_pass;
   logic                               snap_refuse;
   logic [NUM_PAIRS-1:0][MSE_W-1:0]    snap_mse_ref;
@@ -191,6 +192,7 @@ module abt_top
     .snap_busy_i     (snap_busy),
     .snap_valid_i    (snap_valid),
     .snap_done_i     (snap_done),
+    .snap_swept_i    (snap_swept),
     .snap_pass_i     (snap_pass),
     .snap_refuse_i   (snap_refuse),
     .snap_mse_ref_i  (snap_mse_ref),
@@ -411,6 +413,7 @@ module abt_top
     .busy_o          (snap_busy),
     .valid_o         (snap_valid),
     .done_o          (snap_done),
+    .swept_o         (snap_swept),
     .pass_o          (snap_pass),
     .refuse_o        (snap_refuse),
     .mse_ref_o       (snap_mse_ref),

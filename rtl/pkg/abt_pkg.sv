@@ -278,6 +278,7 @@ package abt_pkg;
     logic                  thp_disarm;
     logic                  dfe_export;
     logic                  restore_paths;  // restore streams own the output and error paths
+    logic                  con_hold;  // no constraint launch or FFE borrow, capture ahead
   } ctl_t;
 
   // SNAPSHOT JOBS

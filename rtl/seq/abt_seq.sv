@@ -20,6 +20,7 @@ module abt_seq
     input  logic                                  snap_busy_i,
     input  logic                                  snap_valid_i,
     input  logic                                  snap_done_i,
+    input  logic                                  snap_swept_i,
     input  logic                                  snap_pass_i,
     input  logic                                  snap_refuse_i,
     input  logic       [NUM_PAIRS-1:0][MSE_W-1:0] snap_mse_ref_i,
@@ -41,6 +42,12 @@ module abt_seq
   // The snapshot store always answers well before, so only a broken transform
   // or update path can trigger it.
   localparam int unsigned RestoreLimitBlocks = 64;
+  // Blocks without a constraint launch or FFE borrow ahead of a capture boundary. The last
+  // forward job on the constraint FFT path then leaves it before the second capture stream
+  // of the boundary block's sweep needs it, so the store runs both streams from the start.
+  localparam int unsigned CaptureLead5g = 5;
+  localparam int unsigned CaptureLead2g5 = 2;
+  localparam int unsigned CaptureLeadW = 3;
   localparam int unsigned CountW = 16;
   localparam int unsigned LeadW = $clog2(PRECODE_LEAD + 1);
 
@@ -94,10 +101,17 @@ module abt_seq
 
   // CAPTURE, RESTORE AND CHECK
   logic                       capturing_q;
+  logic                       capture_swept_q;  // every capture sweep has passed
   logic                       capture_start;
   logic                       capture_arm_q;  // capture boundary, start not yet issued
   logic                       capture_cancel;
   logic                       capture_healthy;
+  logic                       capture_lead_q;  // constraint launches held for a capture
+  logic                       capture_lead_d;
+  logic       [CaptureLeadW-1:0] lead_blocks_q;  // held blocks completed, saturating
+  logic       [CaptureLeadW-1:0] lead_length;
+  logic                       lead_done;
+  logic                       auto_soon;
   logic       [   CountW-1:0] period_blocks_q;
   logic                       refill_active_q;
   logic       [          3:0] refill_blocks_q;
@@ -410,7 +424,7 @@ module abt_seq
             end else begin
               fallback = 1'b1;
             end
-          end else if ((capture_cmd_q || capture_auto_q) && capture_healthy) begin
+          end else if ((capture_cmd_q || capture_auto_q) && capture_healthy && lead_done) begin
             capture_start = 1'b1;
           end
         end
@@ -490,6 +504,7 @@ module abt_seq
       capture_auto_q  <= 1'b0;
       period_blocks_q <= '0;
       capturing_q     <= 1'b0;
+      capture_swept_q <= 1'b0;
       capture_arm_q   <= 1'b0;
     end else begin
       capture_arm_q <= capture_start;
@@ -518,6 +533,42 @@ module abt_seq
         capturing_q <= 1'b1;
       end else if (snap_done_i || abort || capture_cancel) begin
         capturing_q <= 1'b0;
+      end
+      capture_swept_q <= capturing_next && !capture_start && (capture_swept_q || snap_swept_i);
+    end
+  end
+
+  // CAPTURE LEAD
+  // Launches stop for the lead before a capture boundary. A periodic capture starts its lead so
+  // that the boundary stays on the period, and a command starts its lead when it is taken and
+  // then waits for a healthy block end. The hold stays on through the boundary block.
+  assign lead_length = (modes_q.rate == RATE_5G) ? CaptureLeadW'(CaptureLead5g) :
+      CaptureLeadW'(CaptureLead2g5);
+  assign lead_done = capture_lead_q && (lead_blocks_q + 1'b1 >= lead_length);
+  // The periodic request is taken at the block end after the one that completes the period.
+  assign auto_soon = cfg_i.capture_auto && (cfg_i.capture_period != '0) &&
+      ((period_blocks_q + CountW'(lead_length)) >= cfg_i.capture_period);
+
+  always_comb begin
+    capture_lead_d = capture_lead_q;
+    if (stopping || (state_d != ST_DATA)) begin
+      capture_lead_d = 1'b0;
+    end else if (block_last) begin
+      capture_lead_d = capture_start || (!capturing_q && (capture_cmd_q || auto_soon ||
+                                                          (cmd_i.capture && (state_q == ST_DATA))));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      capture_lead_q <= 1'b0;
+      lead_blocks_q  <= '0;
+    end else begin
+      capture_lead_q <= capture_lead_d;
+      if (!capture_lead_d) begin
+        lead_blocks_q <= '0;
+      end else if (block_last && capture_lead_q && (lead_blocks_q != '1)) begin
+        lead_blocks_q <= lead_blocks_q + 1'b1;
       end
     end
   end
@@ -587,7 +638,8 @@ module abt_seq
       .blocks_i     (state_blocks_d),
       .reconverge_i (reconverge),
       .restore_load_i(restore_load),
-      .frozen_i     (capturing_next || stop_now),
+      .frozen_i     ((capturing_next && !capture_swept_q && !snap_swept_i) || stop_now),
+      .con_hold_i   (capture_lead_d),
       .pair_freeze_i(pair_freeze),
       .gear_i       (cfg_i.gear),
       .agc_blocks_i (cfg_i.agc_blocks),
@@ -660,8 +712,9 @@ module abt_seq
   `ABT_ASSERT_IMPLY(silent_states_silent,
                     (state_q == ST_IDLE) || (state_q == ST_LISTEN) || (state_q == ST_SILENT),
                     ctl_q.tx_silent)
+  `ABT_ASSERT_IMPLY(capture_after_lead, snap_capture_q, ctl_q.con_hold)
   `ABT_ASSERT_IMPLY(
-      frozen_while_capturing, capturing_q,
+      frozen_while_capturing, capturing_q && !capture_swept_q,
       !(ctl_q.echo_adapt || ctl_q.next_adapt || ctl_q.ffe_adapt || ctl_q.dfe_adapt || ctl_q.agc_adapt || ctl_q.dc_adapt))
   `ABT_ASSERT_IMPLY(master_timing_off, ctl_q.role == ROLE_MASTER, ctl_q.tim_mode == TIM_OFF)
   `ABT_ASSERT(rate_follows_modes, timebase.rate == ctl_q.rate)

@@ -15,6 +15,7 @@ module abt_seq_ctl
     input  logic                       reconverge_i,   // DATA entered from RESTORE
     input  logic                       restore_load_i, // restore load not yet passed
     input  logic                       frozen_i,       // capture running or stop
+    input  logic                       con_hold_i,     // no constraint launch ahead of a capture
     input  logic       [NUM_PAIRS-1:0] pair_freeze_i,
     input  gear_t      [NUM_GEARS-1:0] gear_i,
     input  logic       [          7:0] agc_blocks_i,
@@ -145,6 +146,7 @@ module abt_seq_ctl
     end
     ctl_o.freeze = frozen_all ? '1 : pair_freeze_i;
     ctl_o.restore_paths = restore_load_i;
+    ctl_o.con_hold = con_hold_i;
 
     // Entry pulses
     if (entry_i) begin

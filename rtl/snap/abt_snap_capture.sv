@@ -10,6 +10,7 @@ module abt_snap_capture
     input logic [EPOCH_W-1:0] epoch_i,
     input logic block_last_i,
     input logic start_i,
+    input logic quiet_i,  // with start_i, no forward job left on the constraint FFT path
     input logic abort_i,
     input rate_e rate_i,
     input role_e role_i,
@@ -23,6 +24,7 @@ module abt_snap_capture
     output logic busy_o,
     output logic crc_owner_o,  // flop copy of busy_o
     output logic done_o,  // one cycle
+    output logic swept_o,  // every capture sweep has passed
     output logic success_o,  // with done_o
     output logic [NUM_PAIRS-1:0][MSE_W-1:0] mse_ref_o,
     output snap_job_t job_o,
@@ -40,8 +42,9 @@ module abt_snap_capture
   // Blocks after the last capture job before missing records end the capture.
   localparam int unsigned TailBlocks = 8;
   localparam int unsigned PointIdxW = SLOT_W;
-  // Job blocks before the second capture stream joins. The constraint FFT path must first drain
-  // the last constraint launched before the boundary, 27 cycles ahead of the join at both rates.
+  // Job blocks before the second capture stream joins, unless the capture starts quiet. The
+  // constraint FFT path must first drain the last constraint launched before the boundary, 27
+  // cycles ahead of the join at both rates.
   localparam int unsigned JoinBlocks5g = 5;
   localparam int unsigned JoinBlocks2g5 = 2;
   localparam int unsigned JoinW = 3;
@@ -86,6 +89,7 @@ module abt_snap_capture
   logic       [     PAIR_W-1:0]               job_pair_q;
   logic       [     PART_W-1:0]               job_part_q;
   logic                                       jobs_left_q;
+  logic                                       quiet_q;
   logic       [            3:0]               tail_q;
   logic       [      JoinW-1:0]               join_q;
   logic       [      JoinW-1:0]               join_blocks;
@@ -434,6 +438,7 @@ module abt_snap_capture
       rate_q     <= RATE_5G;
       role_q     <= ROLE_MASTER;
       parts_q    <= '0;
+      quiet_q    <= 1'b0;
       epoch_q    <= '0;
       freq_q     <= '0;
       settle_q   <= '0;
@@ -460,6 +465,7 @@ module abt_snap_capture
               rate_q     <= rate_i;
               role_q     <= role_i;
               parts_q    <= echo_parts_i;
+              quiet_q    <= quiet_i;
               epoch_q    <= epoch_i;
               mse_ref_q  <= mse_lt_i;
               received_q <= '0;
@@ -615,7 +621,7 @@ module abt_snap_capture
         job_q.pair    <= job_pair_q;
         job_q.part    <= job_part_q;
         job_q.epoch   <= TAG_EPOCH_W'((state_q == CapClear) ? epoch_i : epoch_i + 1'b1);
-        if ((join_q == join_blocks) && !second_lane.last) begin
+        if (((join_q == join_blocks) || quiet_q) && !second_lane.last) begin
           job_q.capture_fft <= 1'b1;
           job_q.pair_fft    <= second_lane.pair;
           job_q.part_fft    <= second_lane.part;
@@ -642,6 +648,7 @@ module abt_snap_capture
   assign unused_marks = cap_i.first ^ cap_i.last;
 
   assign busy_o       = state_q != CapIdle;
+  assign swept_o      = busy_o && !jobs_left_q && !job_q.capture;
   assign mse_ref_o    = mse_ref_q;
   assign job_o        = job_q;
 

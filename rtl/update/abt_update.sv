@@ -125,7 +125,7 @@ module abt_update
       .sweep_first_i(slot_in.first),
       .sweep_epoch_i(slot_in.epoch),
       .restart_i    (restart_now),
-      .capture_i    (snap_job_i.capture),
+      .capture_i    (snap_job_i.capture || ctl_i.con_hold),
       .ffe_taps_i   (ffe_taps_i),
       .borrow_o     (borrow),
       .ffe_o        (ffe_o),
@@ -206,7 +206,8 @@ module abt_update
   assign adapting_padded = (1 << LaneW)'(adapting);
   assign in_flight_padded = (1 << LaneW)'(in_flight);
   assign launch = slot_in.first && candidate_valid_q && adapting_padded[candidate_q] &&
-      !restart_now && !snap_job_i.capture && !borrow && !in_flight_padded[candidate_q];
+      !restart_now && !snap_job_i.capture && !ctl_i.con_hold && !borrow &&
+      !in_flight_padded[candidate_q];
   assign launch_lane = candidate_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

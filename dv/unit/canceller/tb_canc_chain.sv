@@ -61,6 +61,7 @@ module tb_canc_chain;
   logic [3:0] quad_expect_mem[NUM_PAIRS*(NUM_SLOTS+1)];
   string ffe_shape;
   int snap_parts;
+  int capture_lead;  // blocks of held constraint launches before the capture, 0 for none
   int band_lo;
   int band_hi;
   int model_band_db_x100;
@@ -643,7 +644,16 @@ module tb_canc_chain;
     cap_job_seen = snap_job;
   end
 
-  // The second stream joins after five job blocks at 5G and two at 2.5G. The last job block's
+  // No constraint is launched and no sweep borrowed while the launches are held
+  int held_launches = 0;
+
+  always @(negedge clk) begin
+    if (u_update.launch && ctl.con_hold) held_launches++;
+    if (u_update.u_rot.borrow_o && ctl.con_hold) held_launches++;
+  end
+
+  // The second stream joins after five job blocks at 5G and two at 2.5G, or at once after a
+  // capture lead. The last job block's
   // sweep starts in its cycle 55, the second stream enters the transform unit 12 cycles later,
   // its last kept point leaves 117 + 62 cycles after that, and the store needs a few cycles
   // for the last record and the header.
@@ -651,7 +661,7 @@ module tb_canc_chain;
 
   task automatic capture_schedule(input int records, output int job_blocks, output int pairs,
                                   output int limit);
-    int join_blocks = rate_2g5 ? 2 : 5;
+    int join_blocks = (capture_lead != 0) ? 0 : (rate_2g5 ? 2 : 5);
     int single = (records < join_blocks) ? records : join_blocks;
     pairs      = (records - single) / 2;
     job_blocks = records - pairs;
@@ -665,6 +675,7 @@ module tb_canc_chain;
     int job_blocks;
     int pairs;
     int limit;
+    int swept;
     string command;
     coef_word_t zero_mem[NUM_SLOTS];
     for (int slot = 0; slot < NUM_SLOTS; slot++) zero_mem[slot] = '0;
@@ -682,10 +693,15 @@ module tb_canc_chain;
     ctl.echo_adapt = 1'b1;
     ctl.next_adapt = 1'b1;
 
-    // Capture at a block boundary with constraints in flight (R6)
-    do @(negedge clk); while (coef_writes < (load_sweep + CaptureAfter) * NUM_SLOTS);
+    // Capture at a block boundary with constraints in flight (R6), or after a lead of blocks
+    // without launches, held as the sequencer does through the boundary block
+    do @(negedge clk);
+    while (coef_writes < (load_sweep + CaptureAfter - capture_lead) * NUM_SLOTS);
     wait_block_start();
-    if (u_update.in_flight == '0) begin
+    if (capture_lead != 0) begin
+      ctl.con_hold = 1'b1;
+      repeat (capture_lead) wait_block_start();
+    end else if (u_update.in_flight == '0) begin
       $display("[%0d] no constraint in flight at the capture boundary", cycle);
       errors++;
     end
@@ -696,10 +712,14 @@ module tb_canc_chain;
     @(negedge clk);
     snap_capture = 1'b0;
     waited = 0;
+    swept = 0;
     while (!snap_done && waited < 80 * period) begin
       @(negedge clk);
       waited++;
+      if (timebase.blk_start) ctl.con_hold = 1'b0;
+      if (swept == 0 && u_snap.swept_o) swept = waited + 1;
     end
+    ctl.con_hold = 1'b0;
     // Every constraint launched before the boundary must have been merged by now, because
     // none is launched during a capture.
     if (u_update.in_flight != '0) begin
@@ -723,6 +743,17 @@ module tb_canc_chain;
     end
     if (waited + 1 > limit) begin
       $display("capture: longer than its schedule allows");
+      errors++;
+    end
+    // The loops may adapt again from the block after the last job block
+    $display("capture: every sweep passed after %0d cycles, %0.2f blocks (expected %0d)", swept,
+             real'(swept) / real'(period), job_blocks * period);
+    if (swept != job_blocks * period) begin
+      $display("capture: sweeps passed at the wrong cycle");
+      errors++;
+    end
+    if (held_launches != 0) begin
+      $display("capture: %0d launches or borrows while held", held_launches);
       errors++;
     end
 
@@ -836,6 +867,8 @@ module tb_canc_chain;
     else target_db_x100 *= 100;
     if (!$value$plusargs("ffe=%s", ffe_shape)) ffe_shape = "dc";
     if (!$value$plusargs("snap_parts=%d", snap_parts)) snap_parts = 0;
+    capture_lead = 0;
+    if ($test$plusargs("capture_lead")) capture_lead = rate_2g5 ? 2 : 5;
     // A conditional of two string literals is padded to the longer one by some tools.
     rate_name = "5g";
     if (rate_2g5) rate_name = "2g5";

@@ -21,7 +21,7 @@ module tb_abt_seq;
   logic [NUM_PAIRS-1:0] clip;
   logic [NUM_PAIRS-1:0][MSE_W-1:0] mse, mse_lt, mse_ref;
   logic freq_lock, thp_armed, thp_precoding, rx_precode, rx_strobe, pcs_retrain;
-  logic snap_busy, snap_valid, snap_done, snap_pass, snap_refuse;
+  logic snap_busy, snap_valid, snap_done, snap_swept, snap_pass, snap_refuse;
   logic snap_capture, snap_restore, snap_abort;
   timebase_t                timebase;
   ctl_t                     ctl;
@@ -45,6 +45,7 @@ module tb_abt_seq;
       .snap_busy_i     (snap_busy),
       .snap_valid_i    (snap_valid),
       .snap_done_i     (snap_done),
+      .snap_swept_i    (snap_swept),
       .snap_pass_i     (snap_pass),
       .snap_refuse_i   (snap_refuse),
       .snap_mse_ref_i  (mse_ref),
@@ -92,6 +93,13 @@ module tb_abt_seq;
     return (lanes + 2) * block_cycles() + 40;
   endfunction
 
+  // The model ends its capture sweeps this many blocks before the last record lands.
+  localparam int SweptTailBlocks = 3;
+
+  function automatic int capture_lead();
+    return (ctl.rate == RATE_5G) ? 5 : 2;
+  endfunction
+
   int restore_cycles = StorePassCycles;
   bit refuse_next = 1'b0;
   int store_timer = 0;
@@ -110,6 +118,7 @@ module tb_abt_seq;
       store_capturing = 1'b0;
       store_restoring = 1'b0;
       snap_busy <= 1'b0;
+      snap_swept <= 1'b0;
     end else begin
       if (snap_abort) begin
         aborts++;
@@ -143,6 +152,7 @@ module tb_abt_seq;
         store_timer     = refuse_next ? 200 : restore_cycles - 2;
       end
       snap_busy <= store_capturing || store_restoring;
+      snap_swept <= store_capturing && (store_timer <= SweptTailBlocks * block_cycles());
     end
   end
 
@@ -159,6 +169,21 @@ module tb_abt_seq;
   bit         stop_prev = 1'b0;
 
   always @(posedge clk) stop_prev <= cmd.stop && (state != ST_IDLE) && !stop_prev;
+
+  // The control word follows the store's end of sweeps one cycle late.
+  bit swept_prev = 1'b0;
+  always @(posedge clk) swept_prev <= snap_swept;
+
+  // Every capture starts after the lead of held constraint launches, counted at block starts
+  // up to and including the boundary block.
+  int hold_run = 0;
+  always @(negedge clk) begin
+    if (rst_n && timebase.blk_start) hold_run = ctl.con_hold ? hold_run + 1 : 0;
+    if (rst_n && snap_capture) begin
+      check(ctl.con_hold && hold_run >= capture_lead() + 1, $sformatf(
+            "capture after %0d held blocks, lead %0d", hold_run, capture_lead()));
+    end
+  end
 
   // The loops freeze in a capture boundary cycle before the store is started in
   // the next one. The monitor accepts such a freeze at a block start and checks
@@ -198,7 +223,7 @@ module tb_abt_seq;
   // Control word of the state table, outside captures
   task automatic check_ctl(bit entry);
     bit slave = ctl.role == ROLE_SLAVE;
-    bit frozen = ((store_capturing || snap_capture || snap_done) && !snap_abort) ||
+    bit frozen = ((store_capturing || snap_capture || snap_done) && !swept_prev && !snap_abort) ||
         (state == ST_RESTORE) || stop_prev;
     int blocks = blocks_in_state();
     ctl_t expect_ctl = '0;
@@ -489,8 +514,12 @@ module tb_abt_seq;
     pulse("capture");
     expect_stay(ST_DATA, cfg.hold_blocks, "capture during hold");
     check(captures == 0, "capture started during a hold");
-    wait_blocks(2);
-    check(captures == 1, "capture after the hold");
+    check(ctl.con_hold, "constraint launches not held for a commanded capture");
+    wait_blocks(capture_lead() - cfg.hold_blocks);
+    check(captures == 0, "capture started before its lead");
+    wait_blocks(1);
+    repeat (2) @(negedge clk);
+    check(captures == 1, "capture after the hold and the lead");
     check(store_capturing, "capture running");
     wait_state(ST_DATA, 1, "capture");
     while (store_capturing) @(negedge clk);
@@ -575,6 +604,7 @@ module tb_abt_seq;
     while (store_capturing) @(negedge clk);
     wait_blocks(1);
     pulse("capture");
+    wait_blocks(capture_lead());
     wait_block_last();
     cmd.retrain = 1'b1;
     @(negedge clk);
@@ -592,7 +622,7 @@ module tb_abt_seq;
     check(snap_valid, "no valid snapshot before the boundary-cycle request");
     wait_blocks(1);
     pulse("capture");
-    wait_blocks(1);
+    wait_blocks(capture_lead() + 1);
     check(ctl.freeze == '1 && !ctl.echo_adapt, "loops not frozen in the capture boundary cycle");
     pcs_retrain = 1'b1;
     @(negedge clk);
@@ -916,7 +946,8 @@ module tb_abt_seq;
     test_stop_at_state_end();
     train(ROLE_MASTER, RATE_5G);
     pulse("capture");
-    wait_blocks(2);
+    while (!snap_capture) @(negedge clk);
+    @(negedge clk);
     while (store_capturing) @(negedge clk);
     test_restore(RATE_5G);
     test_capture_boundary();
@@ -936,7 +967,8 @@ module tb_abt_seq;
     thp_precoding = 1'b0;
     train(ROLE_MASTER, RATE_5G);
     pulse("capture");
-    wait_blocks(2);
+    while (!snap_capture) @(negedge clk);
+    @(negedge clk);
     while (store_capturing) @(negedge clk);
     test_retrain_during_check();
 
@@ -945,7 +977,8 @@ module tb_abt_seq;
     thp_precoding = 1'b0;
     train(ROLE_SLAVE, RATE_5G);
     pulse("capture");
-    wait_blocks(2);
+    while (!snap_capture) @(negedge clk);
+    @(negedge clk);
     while (store_capturing) @(negedge clk);
     test_restore(RATE_5G);
     test_mse_jump();
