@@ -23,8 +23,17 @@ package abt_top_corner_tests_pkg;
   localparam int RECOVERY_SYMBOLS = 4096;  // MSE back within 1 dB after this
   localparam real RECOVERY_DB = 1.0;
   localparam int CLEAN_SYMBOLS = 8192;  // error-free window after a recovery
+  // Blocks of held constraint launches between a capture command and the earliest boundary
+  localparam int CAPTURE_LEAD_5G = 5;
+  localparam int CAPTURE_LEAD_2G5 = 2;
 
   int block_cycles = 64;
+
+  // First boundary at which a capture commanded in the block from command_block can start
+  function automatic longint capture_boundary(longint command_block);
+    return command_block + (1 + ((block_cycles == 64) ? CAPTURE_LEAD_5G : CAPTURE_LEAD_2G5))
+        * block_cycles;
+  endfunction
   bit full_training;  // reset gears and EQ threshold instead of the short schedule
   bit defaults;  // every register at reset but the rate, full training
 
@@ -1177,12 +1186,12 @@ package abt_top_corner_tests_pkg;
       epoch_here(env, epoch_block, epoch);
       command_in_block(env, CMD_CAPTURE, command_block, ok);
       if (!ok) return;
-      boundary = command_block + block_cycles;
+      boundary = capture_boundary(command_block);
       request = boundary + offset;
       env.retrain_cycle = request;
       note($sformatf("rate changed, capture boundary in cycle %0d, request in cycle %0d", boundary,
                      request));
-      wait_entry(env, ST_RESTORE, restores, 3 * block_cycles, ok);
+      wait_entry(env, ST_RESTORE, restores, request - env.cycles + 3 * block_cycles, ok);
       if (!ok) return;
       latency = env.state_since;
       wait_fallback(env, 4 * block_cycles, ok);
@@ -1215,7 +1224,7 @@ package abt_top_corner_tests_pkg;
     epoch_here(env, epoch_block, epoch);
     command_in_block(env, CMD_CAPTURE, command_block, ok);
     if (!ok) return;
-    boundary = command_block + block_cycles;
+    boundary = capture_boundary(command_block);
     boundary_epoch = epoch_of(boundary, epoch_block, epoch);
     restores = env.entries[ST_RESTORE];
     datas = env.entries[ST_DATA];
@@ -1227,7 +1236,7 @@ package abt_top_corner_tests_pkg;
          boundary_epoch,
          request
          ));
-    wait_entry(env, ST_RESTORE, restores, 3 * block_cycles, ok);
+    wait_entry(env, ST_RESTORE, restores, request - env.cycles + 3 * block_cycles, ok);
     if (ok) wait_entry(env, ST_DATA, datas, 4 * RESTORE_LIMIT, ok);
     if (!ok) return;
     entry = env.state_since;
@@ -1380,7 +1389,7 @@ package abt_top_corner_tests_pkg;
       epoch_here(env, epoch_block, block_epoch);
       command_in_block(env, CMD_CAPTURE, command_block, ok);
       if (!ok) return;
-      boundary = command_block + block_cycles;
+      boundary = capture_boundary(command_block);
       if (pass == 1) begin
         while (env.cycles < boundary + 4) @(negedge env.line_vif.clk);
         busy_accesses(env, 16, boundary + 40 * block_cycles, ST_DATA, done);

@@ -544,7 +544,7 @@ module abt_seq
   // then waits for a healthy block end. The hold stays on through the boundary block.
   assign lead_length = (modes_q.rate == RATE_5G) ? CaptureLeadW'(CaptureLead5g) :
       CaptureLeadW'(CaptureLead2g5);
-  assign lead_done = capture_lead_q && (lead_blocks_q + 1'b1 >= lead_length);
+  assign lead_done = capture_lead_q && (({1'b0, lead_blocks_q} + 1'b1) >= {1'b0, lead_length});
   // The periodic request is taken at the block end after the one that completes the period.
   assign auto_soon = cfg_i.capture_auto && (cfg_i.capture_period != '0) &&
       ((period_blocks_q + CountW'(lead_length)) >= cfg_i.capture_period);

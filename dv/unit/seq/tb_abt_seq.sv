@@ -538,6 +538,19 @@ module tb_abt_seq;
     check(captures == 2, "periodic capture at a healthy boundary");
     cfg.capture_auto = 1'b0;
     while (store_capturing) @(negedge clk);
+
+    // A command that meets unhealthy block ends long after its lead starts at the first
+    // healthy one, with the launches held meanwhile
+    mse[1] = 16'd550;
+    pulse("capture");
+    wait_blocks(12);
+    check(captures == 2, "commanded capture with MSE away from its long-term value");
+    check(ctl.con_hold, "launches not held while a command waits");
+    mse[1] = 16'd200;
+    wait_blocks(1);
+    repeat (2) @(negedge clk);
+    check(captures == 3, "commanded capture at the first healthy block end after a long wait");
+    while (store_capturing) @(negedge clk);
   endtask
 
   task automatic test_restore(rate_e rate);
