@@ -135,6 +135,7 @@ module abt_top
   logic [NUM_PAIRS-1:0][AGC_W-1:0]    agc_gain;
   logic [NUM_PAIRS-1:0][DC_W-1:0]     dc_offset;
   logic [NUM_PAIRS-1:0][R_W-1:0]      dc_fine;
+  logic [NUM_PAIRS-1:0][DC_W-1:0]     dc_removed;
   logic                               conv_load;
   logic [NUM_PAIRS-1:0][AGC_W-1:0]    agc_load_gain;
   logic [NUM_PAIRS-1:0][DC_W-1:0]     dc_load_value;
@@ -227,6 +228,7 @@ module abt_top
     .agc_gain_o      (agc_gain),
     .dc_offset_o     (dc_offset),
     .dc_fine_o       (dc_fine),
+    .dc_removed_o    (dc_removed),
     .load_i          (conv_load),
     .load_agc_gain_i (agc_load_gain),
     .load_dc_i       (dc_load_value)
@@ -430,7 +432,7 @@ module abt_top
     .ffe_taps_i      (ffe_taps),
     .freq_i          (tim_freq),
     .agc_gain_i      (agc_gain),
-    .dc_offset_i     (dc_offset),
+    .dc_offset_i     (dc_removed),
     .mse_lt_i        (mse_lt),
     .ffe_load_o      (ffe_load),
     .ffe_load_taps_o (ffe_load_taps),

@@ -27,6 +27,7 @@ module abt_conv
     output logic      [NUM_PAIRS-1:0][AGC_W-1:0] agc_gain_o,
     output logic      [NUM_PAIRS-1:0][ DC_W-1:0] dc_offset_o,
     output logic      [NUM_PAIRS-1:0][  R_W-1:0] dc_fine_o,
+    output logic      [NUM_PAIRS-1:0][ DC_W-1:0] dc_removed_o,  // whole and fine offset, s11.4
     input  logic                                 load_i,
     input  logic      [NUM_PAIRS-1:0][AGC_W-1:0] load_agc_gain_i,
     input  logic      [NUM_PAIRS-1:0][ DC_W-1:0] load_dc_i
@@ -64,6 +65,7 @@ module abt_conv
 
   logic sym_en;
   logic dc_slow;
+  logic dc_hold;
   logic dc_restart;
 
   // Training restarts the estimate on AGC entry, so a slave drops what it
@@ -71,6 +73,9 @@ module abt_conv
   // long cable, that average wanders by several LSB, and ECHO would hold it.
   assign sym_en        = timebase_i.sym_en;
   assign dc_slow       = (ctl_i.state == ST_DATA);
+  // The removed offset is kept through RESTORE, where a load sets it to the captured one, so
+  // that the restored canceller sees the offset it was trained with.
+  assign dc_hold       = dc_slow || (ctl_i.state == ST_RESTORE);
   assign dc_restart    = ctl_i.pipe_restart && (ctl_i.state == ST_AGC);
   assign conv_strobe_o = sym_en;
   assign rx_valid_o    = sym_en;
@@ -164,7 +169,9 @@ module abt_conv
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         dc_applied_q <= '0;
-      end else if (sym_en && !dc_slow) begin
+      end else if (load_i) begin
+        dc_applied_q <= DIFF_W'($signed(load_dc_i[p]) >>> DC_FRAC);
+      end else if (sym_en && !dc_hold) begin
         dc_applied_q <= dc_round;
       end
     end
@@ -176,8 +183,10 @@ module abt_conv
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         dc_fine_q <= '0;
+      end else if (load_i) begin
+        dc_fine_q <= R_W'(load_dc_i[p][DC_FRAC-1:0]);
       end else if (sym_en) begin
-        if (!dc_slow) begin
+        if (!dc_hold) begin
           dc_fine_q <= '0;
         end else if ((dc_fine > DC_FINE_BAND) && (dc_fine_q != R_MAX)) begin
           dc_fine_q <= dc_fine_q + R_W'(1);
@@ -188,7 +197,14 @@ module abt_conv
     end
 
     assign dc_fine_o[p] = dc_fine_q;
-    assign diff         = DIFF_W'(adc_q) - (dc_slow ? dc_applied_q : dc_round);
+    assign diff         = DIFF_W'(adc_q) - (dc_hold ? dc_applied_q : dc_round);
+
+    // Offset removed from r, for the snapshot
+    logic signed [FINE_W-1:0] dc_removed;
+
+    assign dc_removed = (FINE_W'(dc_applied_q) <<< DC_FRAC) + FINE_W'(dc_fine_q);
+    assign dc_removed_o[p] = (dc_removed > FINE_W'(R_MAX)) ? DC_W'(R_MAX) :
+        (dc_removed < FINE_W'(R_MIN)) ? DC_W'(R_MIN) : DC_W'(dc_removed);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin

@@ -37,6 +37,7 @@ module tb_abt_conv;
   logic      [NUM_PAIRS-1:0][AGC_W-1:0] gain;
   logic      [NUM_PAIRS-1:0][ DC_W-1:0] dc;
   logic      [NUM_PAIRS-1:0][  R_W-1:0] dc_fine;
+  logic      [NUM_PAIRS-1:0][ DC_W-1:0] dc_removed;
   logic                                 load;
   logic      [NUM_PAIRS-1:0][AGC_W-1:0] load_gain;
   logic      [NUM_PAIRS-1:0][ DC_W-1:0] load_dc;
@@ -62,6 +63,7 @@ module tb_abt_conv;
       .agc_gain_o     (gain),
       .dc_offset_o    (dc),
       .dc_fine_o      (dc_fine),
+      .dc_removed_o   (dc_removed),
       .load_i         (load),
       .load_agc_gain_i(load_gain),
       .load_dc_i      (load_dc)
@@ -216,6 +218,8 @@ module tb_abt_conv;
     longint dc_nearest;
     longint dc_rest;
     longint diff;
+    longint load_applied;
+    longint load_fine;
     longint rounded;
     longint magnitude;
     longint step;
@@ -254,6 +258,11 @@ module tb_abt_conv;
           fail($sformatf(
                "dc_fine_o pair %0d: %0d, expected %0d", p, $signed(dc_fine[p]), m_dc_fine[p]));
         end
+        if (longint'($signed(dc_removed[p])) !=
+            clamp(16 * m_dc_applied[p] + m_dc_fine[p], -32768, 32767)) begin
+          fail($sformatf("dc_removed_o pair %0d: %0d, expected %0d", p, $signed(dc_removed[p]),
+                         16 * m_dc_applied[p] + m_dc_fine[p]));
+        end
         if (int'($signed(dac[p])) != m_dac[p]) begin
           fail($sformatf("dac_data_o pair %0d: %0d, expected %0d", p, $signed(dac[p]), m_dac[p]));
         end
@@ -270,6 +279,8 @@ module tb_abt_conv;
         if (load) begin
           m_gain_acc[p] = longint'(load_gain[p]) <<< GainExtra;
           m_dc_acc[p]   = longint'($signed(load_dc[p])) <<< (DcAccFrac - DcFrac);
+          load_applied = floor_div(longint'($signed(load_dc[p])), 16);
+          load_fine    = longint'($signed(load_dc[p])) - 16 * load_applied;
           loads_seen++;
         end else if (ctl.pipe_restart && ctl.state == ST_AGC) begin
           m_dc_acc[p] = 0;
@@ -278,7 +289,16 @@ module tb_abt_conv;
           dc_round = floor_div(old_dc + (1 << (DcAccFrac - 1)), longint'(1) <<< DcAccFrac);
           dc_nearest = floor_div(old_dc + (1 << (DcAccFrac - DcFrac - 1)),
                                  longint'(1) <<< (DcAccFrac - DcFrac));
-          if (ctl.state == ST_DATA) begin
+          // The removed offset is held in DATA and RESTORE, and a load sets it (below).
+          if (load) begin
+            diff = longint'(m_adc[p]) - ((ctl.state inside {ST_DATA, ST_RESTORE}) ?
+                                         m_dc_applied[p] : dc_round);
+          end else if (ctl.state == ST_RESTORE) begin
+            diff = longint'(m_adc[p]) - m_dc_applied[p];
+            dc_rest = dc_nearest - 16 * m_dc_applied[p] - m_dc_fine[p];
+            if (dc_rest > 16 && m_dc_fine[p] < 32767) m_dc_fine[p]++;
+            else if (dc_rest < -16 && m_dc_fine[p] > -32768) m_dc_fine[p]--;
+          end else if (ctl.state == ST_DATA) begin
             diff = longint'(m_adc[p]) - m_dc_applied[p];
             // the fine offset steps by one towards the rest of the estimate outside a band
             dc_rest = dc_nearest - 16 * m_dc_applied[p] - m_dc_fine[p];
@@ -316,6 +336,10 @@ module tb_abt_conv;
           eq_saturations += int'(rounded != m_eq[p]);
           m_product[p] = longint'($signed(r[p])) * longint'(gain_of(old_gain));
           m_dac[p] = (tx_valid && !ctl.tx_silent) ? int'($signed(tx_v[p])) : 0;
+        end
+        if (load) begin
+          m_dc_applied[p] = load_applied;
+          m_dc_fine[p] = load_fine;
         end
       end
       if (timebase.sym_en) begin
@@ -394,6 +418,17 @@ module tb_abt_conv;
         fail($sformatf("DC of pair %0d moved by %0d LSB in DATA, 6 to 16 expected", p, moved));
       end
     end
+    // RESTORE keeps the removed offset, and a load there sets it to the loaded one, which
+    // DATA then keeps
+    state_knob = ST_RESTORE;
+    dc_adapt_knob = 1'b0;
+    cycles(500);
+    load_permille = 5;
+    cycles(3000);
+    load_permille = 0;
+    state_knob = ST_DATA;
+    dc_adapt_knob = 1'b1;
+    cycles(2000);
     // AGC entry restarts the estimate, and the samples after it adapt from zero
     state_knob = ST_AGC;
     restart_permille = 1000;
