@@ -359,13 +359,16 @@ In DATA a snapshot of the trained state is captured at a block boundary, on
 command or periodically. Only a healthy boundary is taken: no pair frozen or in
 hold, no retrain pending and every pair's MSE within the capture margin of its
 long-term value. Otherwise the capture waits for the next boundary that is due.
-All adaptation is frozen from the boundary until the capture ends, and the
-snapshot window refuses every access for that time. With ``n`` active
-partitions a capture issues ``min(n, 5) + ceil((n - min(n, 5)) / 2)`` capture
-jobs at 5G and ``min(n, 2) + ceil((n - min(n, 2)) / 2)`` at 2.5G, one block
-each, and ends about 250 cycles after cycle 55 of its last job block. A full capture at 5G
-(56 partitions) ends 2,170 cycles (34 blocks) after the boundary, and one at
-2.5G (28 partitions) 2,049 cycles (16 blocks) after it.
+Ahead of a capture boundary the block stops its gradient constraint for five
+blocks at 5G and two at 2.5G, so a commanded capture starts at the sixth block
+end after the command at the earliest (the third at 2.5G), and a periodic one
+on its period. All adaptation is frozen from the boundary until the capture
+has read its last partition, which is ``ceil(n / 2)`` blocks with ``n`` active
+partitions, and the capture ends about three blocks later with the
+capture-done interrupt. The snapshot window refuses every access until then.
+A full capture at 5G (56 partitions) freezes the link for 1,792 cycles (28
+blocks) and ends 1,987 cycles (31 blocks) after the boundary, and one at 2.5G
+(28 partitions) freezes it for 14 blocks and ends after about 15.
 
 A retrain request (``pcs_retrain_i`` or the retrain command) in DATA samples
 rate, echo partitions and role from the registers. With a valid snapshot whose
@@ -426,7 +429,9 @@ Where two requests can meet on one resource, the outcome is as follows.
        that the capture would start in
    * - Retrain request after a capture boundary, modes unchanged
      - verify and load are skipped because every loop has been frozen since the
-       boundary; the capture finishes and DATA is entered after the refill
+       boundary (or, in the last three blocks of the capture, has tracked for
+       at most those blocks); the capture finishes and DATA is entered after
+       the refill
    * - Retrain request after a capture boundary, rate, partitions or role changed
      - the capture is aborted and the snapshot is left invalid; the block spends
        one block in RESTORE, raises the restore-refused and fallback interrupts

@@ -35,14 +35,14 @@ plant_through_tail            The through responses of the channel files stop at
 adc_offset                    The ADC model has no offset, so no top-level test checks that DC removal settles before ECHO. With a time constant of 4,096 symbols, the 32 AGC blocks would remove only about 40 % of a real offset.
 data_tracking_gain            In DATA the canceller adapts each bin at the tracking step times the FFE's gain in that bin, so bins where that gain is small track slowly and a bin with zero gain not at all. With taps -0.6, 1, -0.6 and step shift 3 the bins below the zero crossing rose only from 19.6 to 29.2 dB in 1,000 blocks (canceller_chain_data_dc_5g_s5). The 100 m link in DATA has not been measured with the rotation, because the 5G link does not reach DATA.
 data_tracking_step            With the reset value of SHIFT_TRACK (18) the canceller tracking in DATA changes nothing that the link tests measure. On copies of the RTL, stopping the canceller updates in DATA moved the DATA cancellation of top_deskew_50ns_s1 by at most 0.3 dB. Written through the gear registers, a tracking shift of 12 took that test from 51.4 to 52.3 dB at the end of NEXT to 39.6 to 45.1 dB in DATA, and 10 to 27.2 to 35.2 dB, as the gradient noise of the slicer error would. At shift 12 a slicer error taken one symbol late gave within 0.9 dB of the same figures, so these runs cannot show that the slicer error is aligned to its block.
-capture_length                A full 5G capture ends 2,170 cycles (33.9 blocks) after its boundary (canceller_snap_full_5g_s3, 2,172 cycles in top_snap_window_busy_s1), not within the planned 28 blocks, with every loop frozen for that time. Capture now uses both constraint paths, but the constraint FFT path can join only when the last constraint launched before the boundary has left it (184 + 115 + 64 cycles after its launch), which is the sixth job block, and the last records leave the transform unit about three blocks after their sweep. 56 partitions at two per block and that tail alone take about 31 blocks.
+capture_length                After its lead a full 5G capture freezes the loops for 28.0 blocks (1,792 cycles, canceller_snap_lead_full_5g_s5), as planned, but the store stays busy and the snapshot window refuses access until the header write 31.0 blocks after the boundary (1,985 cycles, 1,987 in top_snap_window_busy_s1), because the last records leave the transform unit about three blocks after their sweep. The lead holds the gradient constraint for five blocks before every boundary and delays a commanded capture by five blocks. A capture started without the lead, with constraints in flight, freezes the loops for 31 blocks and ends after 33.9 (canceller_snap_full_5g_s3).
 top_model_short_5g_s1         Passes under the simulator. Under Verilator, which draws other noise, pair 1 of the 10 m link at 5G ends at 32.3 dB slicer SNR (the model gives 32.25 dB on the same samples) and makes one symbol error in DATA, 747 symbols after the partner's first precoded symbol (code 15 for 0, at the edge of the modulo). Its cancellation in DATA is 51.9 to 52.4 dB per pair against 50.9 to 52.7 dB at the end of NEXT. This entry gave 30.0 dB and 7 symbol errors before the DC change of the converter interface, and that RTL was not run again under Verilator.
 agc_gear                      The AGC adapts only in its first gear (2^-6), because LIMIT.AGC_BLOCKS (32) equals the first gear's length of GEAR_AGC, so its final gain is one sample of a noisy loop. Replaying top_link_master_2g5_s1, the model's gain over TIMING has a standard deviation of 53 to 84 codes around 435 to 463, and the block ended at 311, 292, 253 and 502. A slave's pair A, whose main tap is pinned, takes that error into its main cursor.
 dfe_self_lock                 In the model's decision-directed training on the 100 m channel at 5G with the main tap at 14 and seed 1, pair 2 ended EQ with every FFE tap at zero and a DFE that reproduces its own decisions, at -58 dB MSE (-96 dB with the first gear held through EQ). Such a pair passes the EQ exit check while it ignores the partner. Seen in two of thirteen runs on that channel (main taps 10, 12 and 14, seeds 1 to 4). In the equalizer study, with a DFE step of 2^-8 from the blind start (GEAR_DFE SHIFT0 of 8), three of the four pairs of the floating-point equalizer at 5G locked onto their own decisions, with an error below -200 dB and so below the EQ exit threshold. Nothing in the design detects such a lock. The register defaults (2^-11) did not lock on the same input (receive equalizer note, Adaptation schemes against the EQ state).
-top_parts_10m_5g_s1           On the 10 m channel at 5G with ECHO_PARTS 7 the link reaches DATA, and the snapshot holds exactly the active records. In the simulator pair 3 reaches 49.0 dB in DATA, where the echo beyond 448 taps alone allows 53.6 dB in that window (echo_parts_10m), and pair 1 makes 15 symbol errors at 31.9 dB slicer SNR, as pair 1 of the 10 m link does in top_model_short_5g_s1. Under Verilator every pair reaches 50.7 to 52.7 dB with no symbol error. Both enter DATA 1,249 cycles after the retrain request and then fail as in restore_cancellation.
-top_parts_10m_2g5_s2          On the 10 m channel at 2.5G with ECHO_PARTS 7 (all four 2.5G partitions) one pair drops from about 55 dB at the end of NEXT to 45 dB in DATA, with the DATA-mode drop of top_link_master_2g5_s1 (pair 3 and 4 symbol errors on pair 2 in the simulator, pair 2 and 33 symbol errors on pair 1 under Verilator). The fast retrain takes 2,200 to 2,230 cycles to DATA and fails as in restore_cancellation.
-top_parts_2g5_below_s4        Two partitions at 2.5G (ECHO_PARTS 4), below what the cable needs, so the 50 dB target is not checked (echo_parts_10m). In the simulator cancellation in DATA is 54.2, 50.5, 50.4 and 41.7 dB against 58.8, 51.9, 51.9 and 41.7 dB that the echo beyond 128 taps allows in that window, with no symbol error. Under Verilator it is 52.1, 48.1, 42.9 and 38.3 dB against 55.2, 50.9, 48.9 and 38.8 dB, and pair 2 makes 7 symbol errors at 29.8 dB. Both fail on the fast retrain (restore_cancellation).
-restore_cancellation          After a fast retrain of the 10 m link with register defaults, the restore loads its set and DATA is entered in time, but every pair then makes symbol errors with pcs_rx_valid_o high from the first DATA symbol on (129 to 2,098 per pair in top_parts_10m_5g_s1 in the simulator), and cancellation 4,096 symbols later is 20 to 26 dB, where DATA had 50 to 53 dB before the request. The restore itself now writes every pair's coefficients within 48.9 to 53.8 dB of those at the capture (41.5 to 42.4 dB before the records were normalized), and over DATA symbols 288 to 800 after the restore cancellation is 47.5, 39.6, 50.1 and 46.4 dB. About 12 blocks into DATA the coefficients start to drift, and 8 blocks later they match the captured set only to 26 to 30 dB, so the update that resumes after the restore drives them away. A copy of the design whose loops run at shift_track instead of shift1 after a restore keeps them within 48.8 to 54.4 dB and reaches 50.6, 51.5, 51.0 and 47.7 dB after the restore, with the MSE of pairs 0 and 3 still 3.5 and 3.8 dB above its value before the request and the same 129 to 163 symbol errors per pair. The symbol errors start before that drift, so their cause lies outside the canceller coefficients. The FFE taps, AGC gains and DC offsets at DATA entry equal those at the capture, and the frequency term is zero on this master link. Seen in the simulator and under Verilator, with 7 and 8 echo partitions at 5G and with 2 and 4 at 2.5G. The retrain corner tests open the MSE thresholds and check neither symbol errors nor cancellation after a restore.
+top_parts_10m_5g_s1           On the 10 m channel at 5G with ECHO_PARTS 7 the link reaches DATA, and the snapshot holds exactly the active records. In the simulator pair 3 reaches 50.2 dB in DATA, where the echo beyond 448 taps alone allows 53.6 dB in that window (echo_parts_10m), and pair 1 makes 23 symbol errors at 31.7 dB slicer SNR, as pair 1 of the 10 m link does in top_model_short_5g_s1. The restore reaches DATA in 1,272 cycles with no symbol error in the first 4,096 symbols and 51.1, 52.0, 50.2 and 47.4 dB of cancellation (restore_cancellation), but pairs 0 and 1 come back 1.5 and 1.1 dB above their MSE before it (restore_mse) and pair 1 makes 20 symbol errors later. Not rerun under Verilator since the restore fixes.
+top_parts_10m_2g5_s2          On the 10 m channel at 2.5G with ECHO_PARTS 7 (all four 2.5G partitions) pairs 1 and 2 make 1 and 13 symbol errors in DATA at 33.1 and 32.1 dB slicer SNR in the simulator (slicer_error_wander). The restore reaches DATA in 2,266 cycles with no symbol error in the first 4,096 symbols, but cancellation falls from 55.0, 55.6, 54.2 and 55.8 dB in DATA to 51.7, 53.0, 51.9 and 52.5 dB (restore_cancellation), pairs 0 and 1 come back 1.3 and 1.1 dB above their MSE before it (restore_mse), and pairs 1 and 3 make one symbol error each later. Not rerun under Verilator since the restore fixes.
+top_parts_2g5_below_s4        Two partitions at 2.5G (ECHO_PARTS 4), below what the cable needs, so the 50 dB target is not checked (echo_parts_10m). In the simulator cancellation in DATA is 54.4, 50.5, 50.5 and 41.6 dB against 58.8, 51.9, 51.9 and 41.7 dB that the echo beyond 128 taps allows in that window, with no symbol error. After the restore it is 50.0, 47.4, 48.9 and 40.3 dB (restore_cancellation), pair 3, whose MSE is set by the uncancelled echo, comes back 4.5 dB above its MSE before the request, and pair 1 makes one symbol error in the first 4,096 symbols. Not rerun under Verilator since the restore fixes.
+restore_cancellation          Two causes are fixed: the output and error transform paths stayed with the restore through the refill blocks, so DATA began uncancelled and every pair made 129 to 163 symbol errors from the first DATA symbol, and the cancellers ran the training step of their second gear on the slicer error after a restore, which drove the restored set away (sequencer note, Gear schedules). What is left is the loss of the snapshot round trip: cancellation after a restore is 1 to 3.3 dB below that in DATA before it (top_parts_*), and the tracking step of 2^-18 does not win it back within 4,096 symbols. We expect the restore FFT's output to be the limit. A restored word has an LSB of 2^(w-8-s) coefficient LSB (update note), 8 bits below the spectral peak for a record without a normalizing shift, and on the 10 m link the restored coefficients matched the captured ones only to 48.9 to 53.8 dB. A finer restore output has not been tried.
 echo_parts_10m                The echo of the 10 m channel files does not end with the cable. The slow undershoot of the hybrid leakage fills the whole span, so the echo beyond 7, 6 and 5 partitions lies only 52.6, 47.4 and 44.7 dB under pair 3's echo and NEXT at 5G, and beyond 3 of 4 partitions 44.6 dB at 2.5G (white TX, whole response). ECHO_PARTS 7 is the fewest counts that leaves every pair above 50 dB before adaptation, and at 2.5G it still gives all four partitions, so no reduced 2.5G count can meet the target on this channel.
 inactive_partitions           No port shows the coefficients of an inactive partition. The partition tests see them only through the snapshot, whose inactive records must keep what was written before, and through cancellation that must stay within 2 dB of what the echo beyond the active taps allows in the same window. That bound is below the floor of the active partitions, and so catches an inactive partition that adapts, only for pair 3 at 2.5G with two partitions (top_parts_2g5_below_s4).
 model_link_wide_input         With the equalizer input widened to +-64 levels, the model times out in EQ on the 100 m channel at 5G as in model_link_specified (pair 1 near -12.5 dB MSE). The test passed while the model kept EQ at a fixed 960 blocks and had no MSE jump freeze.
@@ -66,23 +66,24 @@ case because the link leaves DATA (freeze_lockup).
 Test or target                                     Reason
 =================================================  ===========================================================================
 top_retrain_trained_100m_5g_s1                     The target case. The 100 m link at 5G does not leave EQ (top_link_master_5g_s1), so no retrain is measured there. Pairs 0 and 1 ended EQ at -8.3 and -10.7 dB.
-top_retrain_trained_10m_5g_s1                      The restore reaches DATA in about 1,270 cycles (limit 1,536), but over symbols 3,072 to 4,095 after the first DATA cycle the PAIR_MSE of pairs 0 to 3 is 2.0, 9.9, 2.4 and 1.2 dB above the 4,096 symbols before the request, against 1 dB, and pair 1 then makes 944 symbol errors in 8,192 (restore_mse, restore_cancellation). Before the records were normalized pairs 1 and 2 came back 4.5 and 6.5 dB worse. Under Verilator, whose random streams differ, the restore took 1,257 cycles and pairs 1 to 3 came back 2.8 to 5.5 dB worse; it has not been run there since.
-top_retrain_trained_100m_2g5_s1                    The link leaves DATA 250 blocks after training, before any capture (freeze_lockup). Seeds 2 and 3 of the same run were tried: seed 3 fails the same way, and seed 2 keeps pair 0 at -4.7 dB (eq_exit_dip) and restores in 2,296 cycles with pairs 1 and 3 1.7 to 1.8 dB worse, then fails its post-restore check.
+top_retrain_trained_10m_5g_s1                      The restore reaches DATA in 1,261 cycles (limit 1,536) with no symbol error from the first DATA cycle on. Over symbols 3,072 to 4,095 after the first DATA cycle the PAIR_MSE of pairs 0 to 3 is 0.07, 1.22, -0.02 and 0.75 dB above the 4,096 symbols before the request (slicer MSE -0.09, 0.57, 0.66 and 0.72 dB), so pair 1 misses the 1 dB by 0.22 dB (restore_mse). Without an event the two windows before the request differ by up to 0.8 dB. Under Verilator it has not been run since the restore fixes.
+top_retrain_trained_100m_2g5_s1                    The link now stays in DATA and captures. The restore reaches DATA in 2,248 cycles, pair 0 makes 7 symbol errors in the first 4,096 symbols, and pairs 0, 1 and 3 come back 3.15, 2.31 and 3.45 dB above their PAIR_MSE before the request while pair 2 comes back 1.47 dB below (restore_mse). After the restore window pairs 0 to 2 make 5, 41 and 20 symbol errors in 8,192, with pair 1 at -7.0 dB. Under Verilator it has not been run since the restore fixes.
 top_cable_swap_trained_10m_5g_s1                   The swap to the 100 m cable is caught (MSE check fails, fallback to LISTEN, no second restore), but the relink on the 100 m cable at 5G does not leave EQ (top_link_master_5g_s1). The relink waits out EQ, so the run takes about 6 minutes under Verilator.
-top_cable_swap_trained_100m_2g5_s1                 The 100 m link at 2.5G leaves DATA before the capture (freeze_lockup), so the swap is not reached.
-top_clip_burst_trained_10m_5g_s1                   The clipped pair freezes, the link makes no symbol error after the short burst, and the long burst restores the link without an error after the restore window. It fails because other pairs freeze on their own in 58 STATUS reads (data_mse_swing), the link leaves DATA 250 blocks into the long burst instead of 256, and the capture after the bursts finds no healthy boundary in 120 blocks. Under Verilator the clipped pair 0 also makes 4 symbol errors in the 8,192 symbols from 512 after the short burst.
+top_cable_swap_trained_100m_2g5_s1                 Passes in the simulator since the capture lead moved the capture: the link stays in DATA, the swap is caught and the relink reaches DATA. Before that the link left DATA before the capture (freeze_lockup). Not run under Verilator since.
+top_clip_burst_trained_10m_5g_s1                   Passes in the simulator since the restore fixes and the capture lead. Before that other pairs froze on their own in 58 STATUS reads (data_mse_swing), the link left DATA 250 blocks into the long burst instead of 256, and the capture after the bursts found no healthy boundary in 120 blocks. Under Verilator the clipped pair 0 also made 4 symbol errors in the 8,192 symbols from 512 after the short burst; not run there since.
 top_clip_burst_trained_100m_2g5_s1                 The 100 m link at 2.5G leaves DATA before the burst (freeze_lockup).
-top_mse_jump_trained_10m_5g_s1                     The held pair freezes 322 cycles after its MSE jump starts, no symbol error follows, and the long jump retrains at 262 blocks and restores cleanly. It fails because other pairs freeze on their own during the short jump (data_mse_swing) and the held pair is still frozen 20 blocks after it ended.
+top_mse_jump_trained_10m_5g_s1                     Passes in the simulator since the restore fixes and the capture lead. Before that other pairs froze on their own during the short jump (data_mse_swing) and the held pair was still frozen 20 blocks after it ended. Not run under Verilator since.
 top_mse_jump_trained_100m_2g5_s1                   The 100 m link at 2.5G leaves DATA before the jump (freeze_lockup).
-top_retrain_capture_trained_before_10m_5g_s1       The old snapshot is restored in 1,217 cycles, but pair 1 then makes 70 symbol errors in 8,192 at -8.7 dB after the restore window (restore_mse). It passes under Verilator, whose random streams differ (1,217 cycles, no symbol error).
-top_retrain_capture_trained_at_10m_5g_s2           The link leaves DATA for LISTEN while it settles after training, with the freeze-limit and fallback interrupts raised (freeze_lockup). It passes under Verilator, whose random streams differ (1,280 cycles, no symbol error).
-top_retrain_capture_trained_after_10m_5g_s3        Pair 3 was frozen when the capture was commanded (data_mse_swing), so the boundary that the bench expects was not healthy and the request found no capture running. The old snapshot was then restored in 1,279 cycles, and pair 1 made 11 symbol errors after the restore window.
+top_retrain_capture_trained_before_10m_5g_s1       Passes in the simulator since the restore fixes (restored in 1,217 cycles before them, with 70 symbol errors on pair 1 after the restore window). It passed under Verilator before the fixes and has not been run there since.
+top_retrain_capture_trained_at_10m_5g_s2           Passes in the simulator since the capture lead moved the capture. Before that the link left DATA for LISTEN while it settled after training (freeze_lockup). It passed under Verilator before the fixes and has not been run there since.
+top_retrain_capture_trained_after_10m_5g_s3        The request one cycle after the boundary that the bench expects (six blocks after the command) found no capture running, so that block end was probably not healthy (data_mse_swing), and the old snapshot was restored in 1,279 cycles. No symbol error followed the restore window.
 top_retrain_capture_trained_at_100m_2g5_s2         The request in the boundary cycle restores the old snapshot in 2,304 cycles, but pair 0 left EQ on a dip (eq_exit_dip) and makes 7,097 symbol errors in 8,192 after the restore window. Under Verilator the capture before the test finds no healthy boundary in 120 blocks.
-top_retrain_rate_down_trained_10m_s1               It passes in the simulator. Under Verilator, whose random streams differ, pair 1 makes 2 symbol errors in 8,191 at -11.7 dB after the relink at 2.5G on the 10 m cable.
-top_retrain_capture_trained_rate_after_10m_5g_s3   It passes in the simulator. Under Verilator the request with the new rate spends one block in RESTORE and falls back as specified, but STATUS.SNAP_VALID stays set afterwards. That is the outcome when no capture was running, so the boundary was probably not healthy (data_mse_swing). The bench cannot see whether a capture started, and this was not confirmed.
-top_snap_corrupt_trained_100m_2g5_s1               The 100 m link at 2.5G leaves DATA before the capture (freeze_lockup).
+top_retrain_rate_down_trained_10m_s1               After the relink at 2.5G on the 10 m cable pair 2 makes 2 symbol errors in 8,191 at -11.7 dB in the simulator, and under Verilator, whose random streams differ, pair 1 made 2 at -11.7 dB (slicer_error_wander). It passed in the simulator before the capture lead moved the capture, and with it the relink, by five blocks.
+top_retrain_capture_trained_rate_after_10m_5g_s3   The request with the new rate spends one block in RESTORE and falls back as specified, but STATUS.SNAP_VALID stays set afterwards, in the simulator since the capture lead and under Verilator before. That is the outcome when no capture was running, so the boundary was probably not healthy (data_mse_swing). The bench cannot see whether a capture started, and this was not confirmed.
+top_snap_corrupt_trained_10m_5g_s1                 The corrupted record is refused and the link falls back, but after the full relink on the 10 m cable pair 1 makes 11 symbol errors in 8,192 at -12.4 dB in the simulator (slicer_error_wander). It passed before the capture lead moved the capture, and with it the relink, by five blocks. Nothing in the relink differs in function.
+top_snap_corrupt_trained_100m_2g5_s1               Passes in the simulator since the capture lead moved the capture. Before that the link left DATA before the capture (freeze_lockup). Not run under Verilator since.
 freeze_lockup                                      The long-term MSE holds while its pair is frozen (receive equalizer note, MSE), and the jump check compares the short-term MSE with it, so a pair whose MSE settles more than MSE_THRESH.JUMP above the held value never thaws, and the freeze limit then raises a retrain. On the 100 m channel at 2.5G (seeds 1 and 3) pair 0 froze on entry to DATA with its long-term MSE held at 0x1888 and 0x1D4E while its MSE stayed at 0x2944 to 0x4BFF, and after 256 blocks the link fell back to LISTEN, with no snapshot to restore.
 eq_exit_dip                                        EQ ends once every pair's 128-symbol MSE is below MSE_THRESH.EQ, so a pair can leave on a short dip while its long-term MSE is far higher. On seed 2 at 2.5G on the 100 m channel pair 0 left EQ at -14.8 dB with a long-term -4.4 dB and ran at -4.8 dB in DATA. A probe of top_link_master_2g5 on seed 2 (not in the list) left EQ with pairs 1 and 2 at -5.2 and -7.1 dB long-term, made 7,600 and 1,804 symbol errors and fell back after 16,448 symbols of DATA.
 data_mse_swing                                     With no disturbance, the short-term MSE of a 10 m link at 5G in DATA moved between 0x021B and 0x0C7D on pair 0 and between 0x0691 and 0x2D75 on pair 1 in consecutive reads 50 blocks apart, far beyond the 12 % scatter that the MSE_THRESH.JUMP default assumes. Some pair was frozen by the jump check in 7 of 8 such reads, so other pairs freeze during a clip or jump on one pair and most capture boundaries are unhealthy. The cause is not found.
-restore_mse                                        After a fast retrain on an unchanged 10 m channel at 5G, one or two pairs come back 4.5 to 6.9 dB worse than before the request, where the MSE moved by at most 2.7 dB over the 4,096 symbols before that without an event. The restored pair can then make symbol errors after the post-restore check has passed.
+restore_mse                                        After a fast retrain on an unchanged channel some pairs come back above their MSE before the request, by up to 1.5 dB on the 10 m link at 5G and 2.3 to 3.5 dB on three pairs of the 100 m link at 2.5G. Part of it is the cancellation lost in the round trip (restore_cancellation). The FFE also runs its second gear (2^-12 against the tracking 2^-13) for the 640 blocks of GEAR_FFE.DUR1 after a restore, which raises its gradient noise: a copy of the design with every loop at SHIFT_TRACK after a restore brought the 10 m link back within 0.14 dB PAIR_MSE and 0.51 dB slicer MSE on every pair in top_retrain_trained_10m_5g_s1. That gear is the register default, which we have not changed. The 100 m link at 2.5G is still converging when it captures, so its snapshot is older than the state before the request.
 =================================================  ===========================================================================

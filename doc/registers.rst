@@ -347,7 +347,10 @@ Gear schedules
 Each adaptive loop has one register at ``0x0040 + 4 * gear``, where ``gear`` is
 the ``gear_e`` code. A loop runs with step ``2^-SHIFT0`` for ``DUR0`` units of
 16 blocks, then with ``2^-SHIFT1`` for ``DUR1`` units, and with
-``2^-SHIFT_TRACK`` in DATA.
+``2^-SHIFT_TRACK`` in DATA. After a fast retrain every loop but the echo and
+NEXT cancellers runs ``SHIFT1`` again for the first ``DUR1`` units of DATA. The
+cancellers' ``SHIFT1`` is a step for the training error, so they stay at
+``SHIFT_TRACK`` (Sequencer, Gear schedules).
 
 .. list-table::
    :header-rows: 1

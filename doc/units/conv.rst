@@ -55,9 +55,10 @@ Any change of the offset removed in DATA is not seen by the canceller and
 stays in ``r``. We therefore slow the estimate down in DATA, and remove it in
 two parts there:
 
-* ``O`` is held at its value from the last symbol before DATA.
-* A fine offset ``F`` (``dc_fine_o``, s11.4) is zero outside DATA. In every
-  DATA symbol, with ``N = floor(A / 2^14 + 1/2)`` (the estimate in s11.4) and
+* ``O`` is held at its value from the last symbol before DATA, in DATA and
+  RESTORE.
+* A fine offset ``F`` (``dc_fine_o``, s11.4) is zero outside DATA and RESTORE.
+  In every DATA or RESTORE symbol, with ``N = floor(A / 2^14 + 1/2)`` (the estimate in s11.4) and
   ``d = N - 16 O - F``, ``F`` steps by +1 if ``d > 16`` and by -1 if
   ``d < -16``, and it saturates at 16 bits. The canceller sum subtracts ``F``
   from ``r``.
@@ -100,8 +101,17 @@ Otherwise the gain is held. ``agc_gain_o`` is the top 12 bits of ``G``, and
 the multiplier uses that value. The gain is 1.0 after reset.
 
 A pulse on ``load_i`` loads ``G`` with ``load_agc_gain_i`` (lower bits zero)
-and ``A`` with ``load_dc_i`` (lower bits zero) in any cycle. A load wins over
-an update in the same cycle.
+and ``A`` with ``load_dc_i`` (lower bits zero) in any cycle. It also sets the
+removed offset to the loaded value ``L`` (s11.4), ``O = floor(L / 16)`` and
+``F = L - 16 O``. A load wins over an update in the same cycle.
+
+The snapshot stores the removed offset ``16 O + F`` (``dc_removed_o``), not the
+estimate, and RESTORE keeps ``O`` and ``F`` as DATA does. The restored
+canceller then sees the offset it was trained with. When the restore formed
+``O`` afresh from the stored estimate and started ``F`` from zero, the removed
+offset moved by 0.25 to 0.75 LSB on three of four pairs across a fast retrain
+of ``top_retrain_trained_100m_2g5_s1``, an offset that the restored canceller
+never saw.
 
 Note that peaks of PAM16 with ISI run well above the mean magnitude, so the
 target must leave room below the s4.11 limit of 16.
@@ -155,9 +165,11 @@ Port                  Dir   Function
 ``dc_offset_o``       out   DC estimate, s11.4
 ``dc_fine_o``         out   fine offset ``F`` that the canceller sum removes from
                             ``r``, s11.4
+``dc_removed_o``      out   whole and fine offset removed, ``16 O + F``, s11.4,
+                            saturated
 ``load_i``            in    load of the snapshot state below
 ``load_agc_gain_i``   in    gains to load
-``load_dc_i``         in    DC offsets to load
+``load_dc_i``         in    removed DC offsets to load, s11.4
 ===================== ===== =============================================================
 
 Cost

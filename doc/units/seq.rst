@@ -149,10 +149,15 @@ AGC entry, and a loop that tracked on their first decisions ran to its
 frequency limit in ``top_link_slave_0ppm_s1``. The frequency from LISTEN is
 within about 1 ppm, so the phase hardly moves while it is held.
 
-From a capture boundary until ``snap_done_i``, in RESTORE, and in the cycle
-after a stop command, every adapt enable is low, ``ctl_o.freeze`` is all ones
-and a running timing loop (``TIM_ACQUIRE`` or ``TIM_TRACK``) is set to
-``TIM_HOLD_FREQ``.
+From a capture boundary until the cycle after ``snap_swept_i`` rises, in
+RESTORE, and in the cycle after a stop command, every adapt enable is low,
+``ctl_o.freeze`` is all ones and a running timing loop (``TIM_ACQUIRE`` or
+``TIM_TRACK``) is set to ``TIM_HOLD_FREQ``.
+
+Two more bits steer the canceller: ``con_hold`` holds the constraint launches
+ahead of a capture (Capture), and ``restore_paths`` gives the output and error
+transform paths to the restore streams until the load has passed (Refill and
+budget).
 
 The one-cycle pulses are set in the first cycle of the new state:
 
@@ -188,8 +193,24 @@ Each loop has a schedule ``cfg_i.gear[g]``. In every training state the
 schedule restarts at state entry: ``shift0`` for ``16 * dur0`` blocks, then
 ``shift1``. ECHO and NEXT end when ``16 * (dur0 + dur1)`` blocks of their own
 schedule have passed. In NEXT the echo loop runs at its ``shift1``. In DATA every
-loop runs at ``shift_track``, except after a restore, when ``shift1`` runs for
-the first ``16 * dur1`` blocks. The shifts appear in ``mu_echo``, ``mu_next``,
+loop runs at ``shift_track``, except after a restore, when every loop but the
+echo and NEXT cancellers runs ``shift1`` for the first ``16 * dur1`` blocks.
+
+The cancellers keep ``shift_track`` after a restore because their ``shift1`` is
+a step for the cancelled signal of ECHO and NEXT, with the partner silent. DATA
+adapts them on the slicer error, which reaches the update in s4.11 levels
+through the AGC and the FFE. One ADC LSB of residual echo there is
+``8 g |C|`` error LSB against 16 in training, with ``g`` the AGC gain (0.59 to
+0.82 on the 10 m link) and ``|C|`` the FFE gain of the bin (up to 2.2), so the
+same shift is 4 to 14 times larger, past the stable step of the delayed update
+(Coefficient update, Whole canceller). The slicer error also carries the
+partner's signal residue, far above the training error, as gradient noise. On
+the 10 m link the restored set was driven from 49 to 54 dB of agreement with
+the captured coefficients down to 26 to 30 dB within 20 blocks of DATA. The
+power normalization is not involved: the per-bin power estimates and the
+reciprocal table are refreshed in every sweep through the capture and the
+restore, because the TX FFTs run in every state and the precoder keeps
+precoding in RESTORE, so they hold the DATA values throughout. The shifts appear in ``mu_echo``, ``mu_next``,
 ``mu_ffe``, ``mu_dfe``, ``mu_agc``, ``tim_kp`` and ``tim_ki`` whether or not
 the loop adapts.
 
@@ -213,23 +234,44 @@ every ``capture_period`` blocks. It starts only at a healthy block end:
 * no capture running and the store not busy,
 * no post-restore check pending,
 * every pair's ``mse_i`` within ``capture_margin`` of ``mse_lt_i``,
-* no retrain request seen by that block end.
+* no retrain request seen by that block end,
+* the capture lead has run (below).
 
-A command waits for the next healthy block end. A periodic request that meets
-an unhealthy one is dropped until the next period. Every loop is frozen from
-the first cycle of the capture block (the capture boundary) until
-``snap_done_i``. ``snap_capture_o`` is high in the second cycle of that block,
-and only when no retrain request and no stop came in the boundary cycle. The
-store is started one cycle late so that such a request still finds the old
-snapshot valid. A cancelled capture lifts the freeze in the next cycle, and a
-command capture is not retried.
+Before a capture boundary the sequencer holds the constraint launches and FFE
+borrows of the update (``ctl_o.con_hold``) for a lead of ``CaptureLead5g`` (5)
+blocks at 5G and ``CaptureLead2g5`` (2) at 2.5G. The last forward job on the
+constraint FFT path then leaves it before the second capture stream of the
+boundary block's sweep arrives, and the store, which sees ``con_hold`` high
+when it is started, runs both capture streams from the first job block. A
+periodic capture starts its lead that many blocks before the period ends, so
+its boundary stays on the period. A command starts its lead at the block end
+that follows it, so a commanded capture starts at the sixth block end after
+the command at the earliest (third at 2.5G). The hold stays on through the
+boundary block and drops at its end, or at once when DATA is left.
 
-The sequencer takes the capture length from ``snap_done_i`` alone. The store
-issues one capture job per block, so a capture lasts one block per active
-partition plus about two: 58 blocks at 5G with all 56 partitions and 30 blocks
-at 2.5G with 28. Every loop is frozen for that long. A ``capture_period`` near
-or below that length keeps the loops frozen most of the time, so the period
-must be well above it (its reset value is 4,096 blocks).
+A command waits for the next healthy block end after its lead, and the hold
+stays on while it waits, so a link that stays unhealthy also launches no
+constraint. A periodic request that meets an unhealthy block end is dropped
+until the next period. A ``capture_period`` at or below the lead holds the
+launches for good.
+
+Every loop is frozen from the first cycle of the capture block (the capture
+boundary) until the store reports that every capture sweep has passed
+(``snap_swept_i``), which is the block after its last job block.
+``snap_capture_o`` is high in the second cycle of that block, and only when no
+retrain request and no stop came in the boundary cycle. The store is started
+one cycle late so that such a request still finds the old snapshot valid. A
+cancelled capture lifts the freeze in the next cycle, and a command capture is
+not retried.
+
+The store writes the last records and the header about three blocks after its
+last job block, and the capture counts as running until ``snap_done_i``. The
+loops adapt again in that tail, because the coefficients of the last partitions
+were already read by the last capture sweep. With every partition active and
+the lead run, the loops are frozen for 28 blocks at 5G and 14 at 2.5G, and
+``snap_done_i`` comes about 31 and 15 blocks after the boundary (snapshot store
+note). A ``capture_period`` near that length keeps the loops frozen most of the
+time, so the period must be well above it (its reset value is 4,096 blocks).
 
 Fast retrain
 ------------
@@ -245,7 +287,9 @@ applies:
    ``IRQ_RESTORE_REFUSED`` and a fallback, which samples the modes again and
    trains in the new ones.
 #. A capture is running: RESTORE without verify or load. The freeze stays on
-   until ``snap_done_i``, and DATA follows after the six refill blocks.
+   until ``snap_done_i``, and DATA follows after the six refill blocks. A
+   request in the capture's tail, after its last sweep, finds the loops
+   adapted for up to three blocks beyond the captured epoch.
 #. A snapshot is valid: RESTORE with ``snap_restore_o`` in its first cycle.
 #. Otherwise: fallback.
 
@@ -266,8 +310,13 @@ Refill and budget
 ~~~~~~~~~~~~~~~~~
 
 The store passes in the last cycle of a block, once the restored taps are
-merged, and the next block is the first one cancelled with them. Its first
-symbol with a full FFE window reaches the PCS after the receive pipeline:
+merged, and the next block is the first one cancelled with them. From that
+block on ``ctl_o.restore_paths`` is low, so the output IFFTs and error FFTs of
+the transform unit serve the canceller again and the refill blocks run the
+whole receive pipeline. It is high from the entry to a RESTORE that loads a
+snapshot, and never in one that skips the load or refuses for the modes. The
+first symbol of that block with a full FFE window reaches the PCS after the
+receive pipeline:
 
 ============================================== ========= ===========
 Step after ``snap_pass_i``                     5G cycles 2.5G cycles
@@ -297,16 +346,12 @@ request to DATA                            at most 1,344
 
 This leaves 192 cycles against the limit of 1,536. A request after a capture
 boundary reaches DATA within 448 cycles. The restore figure is the store's own
-(its testbench measures 895 cycles). The merge of the restore spectra into the
-coefficient RAM is not built in the update yet, so the chain from the pass to
-the first cancelled block has not run.
+(its testbench measures 895 cycles). In the link the whole chain is measured by
+the fast-retrain tests of the top-level bench (known issues, Trained-link
+tests).
 
-Note that ``mse_i`` is a 128-symbol average. When DATA is entered it still
-carries the errors of RESTORE, where the output transforms serve the restore
-and the equalizer slices uncancelled samples. We therefore expect the MSE jump
-check to freeze every pair on entry to DATA until ``mse_i`` has decayed below
-``mse_lt_i + mse_jump_margin`` and ``hold_blocks`` more block ends have
-passed. This follows from the unit notes and has not been run.
+Note that ``mse_i`` is a 128-symbol average. The six refill blocks are
+cancelled, so when DATA is entered it covers restored symbols only.
 
 Interrupt events
 ----------------
@@ -344,6 +389,7 @@ Port                        Dir   Function
 ``pcs_rx_precode_i``        in    PCS announcement of the partner's first precoded symbol
 ``pcs_retrain_i``           in    PCS retrain request
 ``snap_*_i``                in    snapshot store state and verdicts
+``snap_swept_i``            in    every capture sweep has passed
 ``snap_capture_o``          out   start a capture, second cycle of the block
 ``snap_restore_o``          out   start a verify and load
 ``snap_abort_o``            out   stop the running capture or restore

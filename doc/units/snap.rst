@@ -10,7 +10,9 @@ circuit serves both capture and verify.
 
 The store is driven by the sequencer (``capture_i``, ``restore_i``,
 ``abort_i``) and answers with ``done_o``, ``pass_o`` and ``refuse_o``, each a
-one-cycle pulse.
+one-cycle pulse. ``swept_o`` is a level from the block after the last capture
+job block until ``done_o``, and tells the sequencer that the loops may adapt
+again.
 
 Record layout
 -------------
@@ -66,7 +68,7 @@ Row       Bits         Field
 1         191:0        FFE taps 12 to 23
 2         127:0        FFE taps 24 to 31, bits 191:128 zero
 3         11:0         AGC gain
-3         27:12        DC offset
+3         27:12        DC offset removed at the capture (``16 O + F``, s11.4)
 3         43:28        long-term MSE latched at the capture boundary
 3         191:44       zero
 ========= ============ =================================================
@@ -133,8 +135,9 @@ and the join would come too early. The steps are:
    cycle of a block and holds through the next block. A job names one lane
    (``capture = 1``, ``pair``, ``part``) for the constraint IFFT path and,
    from the join on, a second one (``capture_fft = 1``, ``pair_fft``,
-   ``part_fft``) for the constraint FFT path. The join is the sixth job block
-   at 5G and the third at 2.5G (below).
+   ``part_fft``) for the constraint FFT path. The join is the first job block
+   when ``ctl_i.con_hold`` is high with ``capture_i``, and otherwise the sixth
+   job block at 5G and the third at 2.5G (below).
 #. Each capture IFFT result on ``cap_i`` (``tag.kind = XF_CAP_IFFT``) of a
    job of the running capture is written as the record named by its tag. A
    result counts as one of those when its lane is at or below the last lane
@@ -176,30 +179,45 @@ ends with ``done_o`` and ``valid_o`` stays low.
 The constraint FFT path is free for the second stream only once it has drained
 the last forward job launched before the boundary. The update launches no
 constraint and borrows no sweep for the FFE quadrants while it sees a capture
-job, and the sweep of the boundary block already has one, so the last forward
-job is a launch in the sweep before. Its transform starts 184 cycles after that
-launch and leaves the path 115 + 64 cycles later, at least 27 cycles before the
-second stream of the sixth job block (5G) or the third (2.5G) reaches the path
-in sweep cycle 12. With
-``n`` active partitions and the join after ``j`` job blocks, the capture takes
+job, and the sweep of the boundary block already has one. Without a lead the
+last forward job is therefore a launch in the sweep before. Its transform
+starts 184 cycles after that launch and leaves the path 115 + 64 cycles later,
+at least 27 cycles before the second stream of the sixth job block (5G) or the
+third (2.5G) reaches the path in sweep cycle 12. The sequencer normally holds
+the launches for five blocks at 5G and two at 2.5G before the boundary
+(``ctl_i.con_hold``), which moves the last forward job back by the same number
+of sweeps, so the second stream can join in the boundary block's own sweep.
+The store trusts the bit and does not check the lead, which the sequencer
+asserts. With ``n`` active partitions and the join after ``j`` job blocks
+(``j = 0`` after a lead), the capture takes
 ``min(n, j) + ceil((n - min(n, j)) / 2)`` job blocks.
 
-===== ======= ========== ======= ====== ===============================
-Rate  Records Job blocks Cycles  Blocks Test
-===== ======= ========== ======= ====== ===============================
-5G    56      31         2,170   33.9   ``canceller_snap_full_5g_s3``
-5G    48      27         1,914   29.9   ``canceller_snap_5g_s1``
-5G    28      17         1,274   19.9   ``canceller_snap_one_5g_s4``
-2.5G  28      15         2,049   16.0   ``canceller_snap_2g5_s2``
-===== ======= ========== ======= ====== ===============================
+``swept_o`` rises in the first cycle of the block after the last job block.
+The last capture sweep started in cycle 55 of that job block and took its
+update decisions at its first slot, so a sweep that adapts again starts in
+cycle 55 of the next block, after the last capture read.
 
-The canceller chain bench raises ``capture_i`` in the first cycle of the
-boundary block, and the cycles run from there to ``done_o``. In the link,
-``top_snap_window_busy_s1`` measured 2,172 cycles from the boundary to the
-interrupt for a full 5G capture. The plan's 28
-blocks at 5G assumed that the constraint FFT path joins one block after the
-boundary. With the measured path latency it joins five blocks later, and the
-last records leave the transform unit about three blocks after their jobs.
+===== ==== ======= ========== ============= ============= ====================================
+Rate  Lead Records Job blocks Frozen        To ``done_o`` Test
+===== ==== ======= ========== ============= ============= ====================================
+5G    5    56      28         1,792 (28.0)  1,985 (31.0)  ``canceller_snap_lead_full_5g_s5``
+2.5G  2    28      14         1,792 (14.0)  1,921 (15.0)  ``canceller_snap_lead_2g5_s6``
+5G    none 56      31         1,984 (31.0)  2,170 (33.9)  ``canceller_snap_full_5g_s3``
+5G    none 48      27         1,728 (27.0)  1,914 (29.9)  ``canceller_snap_5g_s1``
+5G    none 28      17         1,088 (17.0)  1,274 (19.9)  ``canceller_snap_one_5g_s4``
+2.5G  none 28      15         1,920 (15.0)  2,049 (16.0)  ``canceller_snap_2g5_s2``
+===== ==== ======= ========== ============= ============= ====================================
+
+Times are in cycles (blocks) from the boundary. The canceller chain bench
+raises ``capture_i`` in the first cycle of the boundary block, counts to
+``swept_o`` (frozen) and to ``done_o``, and checks the first against the job
+blocks exactly. The runs without a lead start the capture with constraints in
+flight and keep the late join in test. In the link, ``top_snap_window_busy_s1``
+measured 1,987 cycles (31.0 blocks) from the boundary to the interrupt for a
+full 5G capture after its lead. The plan's 28 blocks at 5G are met by the
+freeze. The store itself stays busy, and the snapshot window refuses access,
+for about three more blocks, because the last records leave the transform unit
+about three blocks after their sweep.
 
 Verify
 ------

@@ -35,7 +35,7 @@ Port               Dir   Function
 ``con_i``          in    constraint and FFE tap results from the transform unit
 ``ctl_i``          in    ``state``, ``echo_parts``, ``rate``, ``echo_adapt``,
                          ``next_adapt``, ``mu_echo``, ``mu_next``, ``freeze``,
-                         ``err_src``, ``pipe_restart``
+                         ``err_src``, ``pipe_restart``, ``con_hold``
 ``snap_job_i``     in    capture jobs (suppress the constraint launch and the borrow),
                          restore group
 ``cap_o``          out   first partition being captured, slot order
@@ -126,7 +126,8 @@ One partition per block is constrained, in round robin over lane index
 ``14p + j`` among the partitions that adapt. The candidate for a block is
 searched during the previous one. It is launched at the first slot if it still
 adapts and is not in flight, no restart is pending, ``snap_job_i.capture``
-is low and the sweep is not borrowed for the FFE quadrants (below). Otherwise no partition is launched and the search resumes from the
+and ``ctl_i.con_hold`` are low and the sweep is not borrowed for the FFE
+quadrants (below). Otherwise no partition is launched and the search resumes from the
 same candidate.
 
 * Launch scale: while the candidate is read in the sweep before its launch,
@@ -182,7 +183,8 @@ the same words and leaves on ``cap_fft_o`` 7 cycles later (cycle 12), for the
 constraint FFT path. The odd offset puts the kept points of the two inverse
 transforms into alternate cycles, and 7 cycles let the store write the first
 record before the second is complete. No constraint is launched and no sweep is
-borrowed for the FFE quadrants while a capture job is seen, so ``cap_o`` and
+borrowed for the FFE quadrants while a capture job is seen or while the
+sequencer holds the launches ahead of a capture (``ctl_i.con_hold``), so ``cap_o`` and
 ``con_o`` never overlap, and the constraint FFT path runs no forward job from
 the sweep after the first capture sweep on. The job is held for the whole
 block, so the lanes that follow it are found in two registered steps before
@@ -406,8 +408,9 @@ slot.
   next pair in round robin. Each pair is refreshed every 64 blocks, which is
   10.2 us at 5G and 20.5 us at 2.5G.
 
-A sweep with a capture job is never borrowed, because the second capture
-stream needs the constraint FFT path free of forward jobs. A pending pair waits
+A sweep with a capture job or with ``ctl_i.con_hold`` high is never borrowed,
+because the second capture stream needs the constraint FFT path free of
+forward jobs. A pending pair waits
 for the end of the capture, and a periodic refresh that falls in a capture is
 skipped until the next period. A borrowed sweep launches no constraint,
 exactly as a capture sweep, and the round robin resumes from the same

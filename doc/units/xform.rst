@@ -19,7 +19,10 @@ by assertions.
 Slot table
 ----------
 
-The table is fixed, and RESTORE (``ctl_i.state``) selects its second column.
+The table is fixed, and ``ctl_i.restore_paths`` selects its second column. The
+sequencer raises it on entry to a RESTORE that loads a snapshot and drops it in
+the block after the load has passed, so the refill blocks that follow are
+cancelled and equalized as in DATA.
 
 ====== ======================================= =====================================
 Path   Training and data                       Restore
@@ -36,8 +39,9 @@ Path   Training and data                       Restore
        second capture IFFT (``cap_fft_i``)
 ====== ======================================= =====================================
 
-In RESTORE the output spectra and error blocks, which keep coming, are dropped
-at the path inputs, and a restore stream outside RESTORE is an assertion. A job
+While the restore column is selected the output spectra and error blocks, which
+keep coming, are dropped at the path inputs, and a restore stream outside it is
+an assertion. A job
 cut by the change of state leaves a damaged block, which no unit uses because
 nothing adapts in RESTORE. The change of direction on paths 4..7 needs those
 paths idle for two frames, which the verify pass of the snapshot store gives at
@@ -46,9 +50,14 @@ be valid in the same cycle, nor ``cap_fft_i`` with the turnaround or ``ffe_i``.
 Path 13 changes direction for a capture, so ``cap_fft_i`` may start only once
 its last forward job has left the path (115 + 64 cycles after that job's first
 point), and a forward job only once the capture has left (117 + 64 cycles).
-The path's assertions check both. After RESTORE each output spectrum and error block
-joins its path at its next ``first``, so the tail of a block cut by the change
-of state is dropped.
+The path's assertions check both. When the restore column is left, each output
+spectrum and error block joins its path at its next ``first``, so the tail of a
+block cut by the change is dropped.
+
+The paths must be given back at the pass. Held for the whole of RESTORE, the
+six refill blocks included, they left the first blocks of DATA uncancelled, and
+every pair made 129 to 163 symbol errors from the first DATA symbol in
+``top_parts_10m_5g_s1``.
 
 Ports
 -----
