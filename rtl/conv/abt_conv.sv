@@ -27,7 +27,7 @@ module abt_conv
     output logic      [NUM_PAIRS-1:0][AGC_W-1:0] agc_gain_o,
     output logic      [NUM_PAIRS-1:0][ DC_W-1:0] dc_offset_o,
     output logic      [NUM_PAIRS-1:0][  R_W-1:0] dc_fine_o,
-    output logic      [NUM_PAIRS-1:0][ DC_W-1:0] dc_removed_o,  // whole and fine offset, s11.4
+    output logic      [NUM_PAIRS-1:0][ DC_W-1:0] dc_removed_o,     // whole and fine offset, s11.4
     input  logic                                 load_i,
     input  logic      [NUM_PAIRS-1:0][AGC_W-1:0] load_agc_gain_i,
     input  logic      [NUM_PAIRS-1:0][ DC_W-1:0] load_dc_i

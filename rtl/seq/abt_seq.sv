@@ -47,7 +47,7 @@ module abt_seq
   // of the boundary block's sweep needs it, so the store runs both streams from the start.
   localparam int unsigned CaptureLead5g = 5;
   localparam int unsigned CaptureLead2g5 = 2;
-  localparam int unsigned CaptureLeadW = 3;
+  localparam int unsigned HoldW = 3;
   localparam int unsigned CountW = 16;
   localparam int unsigned LeadW = $clog2(PRECODE_LEAD + 1);
 
@@ -108,8 +108,8 @@ module abt_seq
   logic                       capture_healthy;
   logic                       capture_lead_q;  // constraint launches held for a capture
   logic                       capture_lead_d;
-  logic       [CaptureLeadW-1:0] lead_blocks_q;  // held blocks completed, saturating
-  logic       [CaptureLeadW-1:0] lead_length;
+  logic       [    HoldW-1:0] lead_blocks_q;  // held blocks completed, saturating
+  logic       [    HoldW-1:0] lead_length;
   logic                       lead_done;
   logic                       auto_soon;
   logic       [   CountW-1:0] period_blocks_q;
@@ -542,8 +542,7 @@ module abt_seq
   // Launches stop for the lead before a capture boundary. A periodic capture starts its lead so
   // that the boundary stays on the period, and a command starts its lead when it is taken and
   // then waits for a healthy block end. The hold stays on through the boundary block.
-  assign lead_length = (modes_q.rate == RATE_5G) ? CaptureLeadW'(CaptureLead5g) :
-      CaptureLeadW'(CaptureLead2g5);
+  assign lead_length = (modes_q.rate == RATE_5G) ? HoldW'(CaptureLead5g) : HoldW'(CaptureLead2g5);
   assign lead_done = capture_lead_q && (({1'b0, lead_blocks_q} + 1'b1) >= {1'b0, lead_length});
   // The periodic request is taken at the block end after the one that completes the period.
   assign auto_soon = cfg_i.capture_auto && (cfg_i.capture_period != '0) &&
@@ -637,7 +636,7 @@ module abt_seq
       .echo_parts_i (modes_d.echo_parts),
       .blocks_i     (state_blocks_d),
       .reconverge_i (reconverge),
-      .restore_load_i(restore_load),
+      .loading_i    (restore_load),
       .frozen_i     ((capturing_next && !capture_swept_q && !snap_swept_i) || stop_now),
       .con_hold_i   (capture_lead_d),
       .pair_freeze_i(pair_freeze),
@@ -712,7 +711,10 @@ module abt_seq
   `ABT_ASSERT_IMPLY(silent_states_silent,
                     (state_q == ST_IDLE) || (state_q == ST_LISTEN) || (state_q == ST_SILENT),
                     ctl_q.tx_silent)
-  `ABT_ASSERT_IMPLY(capture_after_lead, snap_capture_q, ctl_q.con_hold)
+  // The store joins both capture streams at once when it sees con_hold, so a capture must
+  // follow a full lead.
+  `ABT_ASSERT_IMPLY(capture_after_lead, snap_capture_q,
+                    ctl_q.con_hold && (lead_blocks_q >= lead_length))
   `ABT_ASSERT_IMPLY(
       frozen_while_capturing, capturing_q && !capture_swept_q,
       !(ctl_q.echo_adapt || ctl_q.next_adapt || ctl_q.ffe_adapt || ctl_q.dfe_adapt || ctl_q.agc_adapt || ctl_q.dc_adapt))

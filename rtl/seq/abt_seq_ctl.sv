@@ -13,7 +13,7 @@ module abt_seq_ctl
     input  logic       [          3:0] echo_parts_i,
     input  logic       [   BlockW-1:0] blocks_i,       // blocks since entry
     input  logic                       reconverge_i,   // DATA entered from RESTORE
-    input  logic                       restore_load_i, // restore load not yet passed
+    input  logic                       loading_i,      // restore load not yet passed
     input  logic                       frozen_i,       // capture running or stop
     input  logic                       con_hold_i,     // no constraint launch ahead of a capture
     input  logic       [NUM_PAIRS-1:0] pair_freeze_i,
@@ -51,8 +51,12 @@ module abt_seq_ctl
 
     for (int gear = 0; gear < NUM_GEARS; gear++) begin
       logic [4:0] shift;
-      shift = gear_shift(gear_i[gear], blocks_i, state_i == ST_DATA,
-                         reconverge_i && !(gear_e'(gear) inside {GEAR_ECHO, GEAR_NEXT}));
+      shift = gear_shift(
+        gear_i[gear],
+        blocks_i,
+        state_i == ST_DATA,
+        reconverge_i && !(gear_e'(gear) inside {GEAR_ECHO, GEAR_NEXT})
+      );
       unique case (gear_e'(gear))
         GEAR_ECHO: ctl_o.mu_echo = shift;
         GEAR_NEXT: ctl_o.mu_next = shift;
@@ -145,7 +149,7 @@ module abt_seq_ctl
       end
     end
     ctl_o.freeze = frozen_all ? '1 : pair_freeze_i;
-    ctl_o.restore_paths = restore_load_i;
+    ctl_o.restore_paths = loading_i;
     ctl_o.con_hold = con_hold_i;
 
     // Entry pulses
