@@ -91,10 +91,14 @@ run that covers it. Where that test does not exist yet, the row says so.
        Capture takes the constraint FFT path once the last constraint
        launched before the boundary has left it, five job blocks after the
        IFFT path at 5G and two at 2.5G, and no constraint or FFE job is
-       started on it during a capture.
+       started on it during a capture. The sequencer holds the launches for
+       that many blocks before a boundary, and after such a lead the path
+       joins in the first job block.
      - ``canceller_update_s1`` (merge by tag, both capture streams),
        ``canceller_snap_5g_s1``, ``canceller_snap_full_5g_s3``,
        ``canceller_snap_2g5_s2`` (capture with a constraint in flight),
+       ``canceller_snap_lead_full_5g_s5``, ``canceller_snap_lead_2g5_s6``
+       (capture after the lead), ``seq_s1`` (lead before every capture),
        ``top_snap_window_busy_s1``, ``snap_5g_s1`` to ``snap_random_s4``
        (results of an aborted capture in flight at a restart)
    * - R7
