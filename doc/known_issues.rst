@@ -42,7 +42,7 @@ dfe_self_lock                 In the model's decision-directed training on the 1
 top_parts_10m_5g_s1           On the 10 m channel at 5G with ECHO_PARTS 7 the link reaches DATA, and the snapshot holds exactly the active records. In the simulator pair 3 reaches 50.2 dB in DATA, where the echo beyond 448 taps alone allows 53.6 dB in that window (echo_parts_10m), and pair 1 makes 23 symbol errors at 31.7 dB slicer SNR, as pair 1 of the 10 m link does in top_model_short_5g_s1. The restore reaches DATA in 1,272 cycles with no symbol error in the first 4,096 symbols and 51.1, 52.0, 50.2 and 47.4 dB of cancellation (restore_cancellation), but pairs 0 and 1 come back 1.5 and 1.1 dB above their MSE before it (restore_mse) and pair 1 makes 20 symbol errors later. Not rerun under Verilator since the restore fixes.
 top_parts_10m_2g5_s2          On the 10 m channel at 2.5G with ECHO_PARTS 7 (all four 2.5G partitions) pairs 1 and 2 make 1 and 13 symbol errors in DATA at 33.1 and 32.1 dB slicer SNR in the simulator (slicer_error_wander). The restore reaches DATA in 2,266 cycles with no symbol error in the first 4,096 symbols, but cancellation falls from 55.0, 55.6, 54.2 and 55.8 dB in DATA to 51.7, 53.0, 51.9 and 52.5 dB (restore_cancellation), pairs 0 and 1 come back 1.3 and 1.1 dB above their MSE before it (restore_mse), and pairs 1 and 3 make one symbol error each later. Not rerun under Verilator since the restore fixes.
 top_parts_2g5_below_s4        Two partitions at 2.5G (ECHO_PARTS 4), below what the cable needs, so the 50 dB target is not checked (echo_parts_10m). In the simulator cancellation in DATA is 54.4, 50.5, 50.5 and 41.6 dB against 58.8, 51.9, 51.9 and 41.7 dB that the echo beyond 128 taps allows in that window, with no symbol error. After the restore it is 50.0, 47.4, 48.9 and 40.3 dB (restore_cancellation), pair 3, whose MSE is set by the uncancelled echo, comes back 4.5 dB above its MSE before the request, and pair 1 makes one symbol error in the first 4,096 symbols. Not rerun under Verilator since the restore fixes.
-restore_cancellation          Two causes are fixed: the output and error transform paths stayed with the restore through the refill blocks, so DATA began uncancelled and every pair made 129 to 163 symbol errors from the first DATA symbol, and the cancellers ran the training step of their second gear on the slicer error after a restore, which drove the restored set away (sequencer note, Gear schedules). What is left is the loss of the snapshot round trip: cancellation after a restore is 1 to 3.3 dB below that in DATA before it (top_parts_*), and the tracking step of 2^-18 does not win it back within 4,096 symbols. We expect the restore FFT's output to be the limit. A restored word has an LSB of 2^(w-8-s) coefficient LSB (update note), 8 bits below the spectral peak for a record without a normalizing shift, and on the 10 m link the restored coefficients matched the captured ones only to 48.9 to 53.8 dB. A finer restore output has not been tried.
+restore_cancellation          Two causes are fixed: the output and error transform paths stayed with the restore through the refill blocks, so DATA began uncancelled and every pair made 129 to 163 symbol errors from the first DATA symbol, and the cancellers ran the training step of their second gear on the slicer error after a restore, which drove the restored set away (sequencer note, Gear schedules). What is left is the loss of the snapshot round trip: cancellation after a restore is 1 to 3.3 dB below that in DATA before it (top_parts_*), and the tracking step of 2^-18 does not win it back within 4,096 symbols. We expect the restore FFT's output to be the limit. A restored word has an LSB of 2^(w-8-s) coefficient LSB (update note), 8 bits below the spectral peak for a record without a normalizing shift, and on the 10 m link the restored coefficients matched the captured ones only to 48.9 to 53.8 dB. A numpy estimate of the round trip (a one-off script, not in the suite) gives 45 to 47 dB of agreement for a partition with a leading impulse (s of 0 or 1) and 61 dB for a smooth tail, and 53 to 55 dB for the first two with two more bits at the restore output. A finer restore output has not been built.
 echo_parts_10m                The echo of the 10 m channel files does not end with the cable. The slow undershoot of the hybrid leakage fills the whole span, so the echo beyond 7, 6 and 5 partitions lies only 52.6, 47.4 and 44.7 dB under pair 3's echo and NEXT at 5G, and beyond 3 of 4 partitions 44.6 dB at 2.5G (white TX, whole response). ECHO_PARTS 7 is the fewest counts that leaves every pair above 50 dB before adaptation, and at 2.5G it still gives all four partitions, so no reduced 2.5G count can meet the target on this channel.
 inactive_partitions           No port shows the coefficients of an inactive partition. The partition tests see them only through the snapshot, whose inactive records must keep what was written before, and through cancellation that must stay within 2 dB of what the echo beyond the active taps allows in the same window. That bound is below the floor of the active partitions, and so catches an inactive partition that adapts, only for pair 3 at 2.5G with two partitions (top_parts_2g5_below_s4).
 model_link_wide_input         With the equalizer input widened to +-64 levels, the model times out in EQ on the 100 m channel at 5G as in model_link_specified (pair 1 near -12.5 dB MSE). The test passed while the model kept EQ at a fixed 960 blocks and had no MSE jump freeze.
