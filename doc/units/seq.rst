@@ -200,9 +200,9 @@ The cancellers keep ``shift_track`` after a restore because their ``shift1`` is
 a step for the cancelled signal of ECHO and NEXT, with the partner silent. DATA
 adapts them on the slicer error, which reaches the update in s4.11 levels
 through the AGC and the FFE. One ADC LSB of residual echo there is
-``8 g |C|`` error LSB against 16 in training, with ``g`` the AGC gain (0.59 to
-0.82 on the 10 m link) and ``|C|`` the FFE gain of the bin (up to 2.2), so the
-same shift is 4 to 14 times larger, past the stable step of the delayed update
+``128 g |C|`` error LSB against 16 in training, with ``g`` the AGC gain (0.59
+to 0.82 on the 10 m link) and ``|C|`` the FFE gain of the bin (up to 2.2), so
+the same shift is 4.7 to 14 times larger, past the stable step of the delayed update
 (Coefficient update, Whole canceller). The slicer error also carries the
 partner's signal residue, far above the training error, as gradient noise. On
 the 10 m link the restored set was driven from 49 to 54 dB of agreement with
