@@ -116,6 +116,7 @@ module abt_top
   logic                               snap_busy;
   logic                               snap_valid;
   logic                               snap_done;
+  logic                               snap_swept;
   logic                               snap_pass;
   logic                               snap_refuse;
   logic [NUM_PAIRS-1:0][MSE_W-1:0]    snap_mse_ref;
@@ -134,6 +135,7 @@ module abt_top
   logic [NUM_PAIRS-1:0][AGC_W-1:0]    agc_gain;
   logic [NUM_PAIRS-1:0][DC_W-1:0]     dc_offset;
   logic [NUM_PAIRS-1:0][R_W-1:0]      dc_fine;
+  logic [NUM_PAIRS-1:0][DC_W-1:0]     dc_removed;
   logic                               conv_load;
   logic [NUM_PAIRS-1:0][AGC_W-1:0]    agc_load_gain;
   logic [NUM_PAIRS-1:0][DC_W-1:0]     dc_load_value;
@@ -191,6 +193,7 @@ module abt_top
     .snap_busy_i     (snap_busy),
     .snap_valid_i    (snap_valid),
     .snap_done_i     (snap_done),
+    .snap_swept_i    (snap_swept),
     .snap_pass_i     (snap_pass),
     .snap_refuse_i   (snap_refuse),
     .snap_mse_ref_i  (snap_mse_ref),
@@ -225,6 +228,7 @@ module abt_top
     .agc_gain_o      (agc_gain),
     .dc_offset_o     (dc_offset),
     .dc_fine_o       (dc_fine),
+    .dc_removed_o    (dc_removed),
     .load_i          (conv_load),
     .load_agc_gain_i (agc_load_gain),
     .load_dc_i       (dc_load_value)
@@ -411,6 +415,7 @@ module abt_top
     .busy_o          (snap_busy),
     .valid_o         (snap_valid),
     .done_o          (snap_done),
+    .swept_o         (snap_swept),
     .pass_o          (snap_pass),
     .refuse_o        (snap_refuse),
     .mse_ref_o       (snap_mse_ref),
@@ -427,7 +432,7 @@ module abt_top
     .ffe_taps_i      (ffe_taps),
     .freq_i          (tim_freq),
     .agc_gain_i      (agc_gain),
-    .dc_offset_i     (dc_offset),
+    .dc_offset_i     (dc_removed),
     .mse_lt_i        (mse_lt),
     .ffe_load_o      (ffe_load),
     .ffe_load_taps_o (ffe_load_taps),

@@ -23,8 +23,17 @@ package abt_top_corner_tests_pkg;
   localparam int RECOVERY_SYMBOLS = 4096;  // MSE back within 1 dB after this
   localparam real RECOVERY_DB = 1.0;
   localparam int CLEAN_SYMBOLS = 8192;  // error-free window after a recovery
+  // Blocks of held constraint launches between a capture command and the earliest boundary
+  localparam int CAPTURE_LEAD_5G = 5;
+  localparam int CAPTURE_LEAD_2G5 = 2;
 
   int block_cycles = 64;
+
+  // First boundary at which a capture commanded in the block from command_block can start
+  function automatic longint capture_boundary(longint command_block);
+    return command_block + (1 + ((block_cycles == 64) ? CAPTURE_LEAD_5G : CAPTURE_LEAD_2G5))
+        * block_cycles;
+  endfunction
   bit full_training;  // reset gears and EQ threshold instead of the short schedule
   bit defaults;  // every register at reset but the rate, full training
 
@@ -815,6 +824,9 @@ package abt_top_corner_tests_pkg;
     window_t     rx_earlier;
     window_t     rx_before;
     window_t     rx_after;
+    window_t     rx_entry;
+    longint      entry_strobe;
+    logic [31:0] gain;
     defaults = 1;
     full_training = 1;
     channel = link_channel();
@@ -840,9 +852,11 @@ package abt_top_corner_tests_pkg;
     if (!ok) return;
     entry = env.state_since;
     latency = entry - request;
+    entry_strobe = env.sink.count;
     while (env.cycles < entry + (RECOVERY_SYMBOLS - 1024) * cycles_per_symbol) begin
       @(negedge env.line_vif.clk);
     end
+    rx_entry = rx_window(env, entry_strobe, env.sink.count);
     measure_mse(env, 1024, reg_after, rx_after);
     irq_expect(env, irq_bit(IRQ_RESTORE_DONE), irq_bit(IRQ_RESTORE_REFUSED) | irq_bit(IRQ_FALLBACK),
                "fast retrain");
@@ -863,6 +877,12 @@ package abt_top_corner_tests_pkg;
                db10(rx_earlier.mse[p]), db10(rx_before.mse[p]), db10(rx_after.mse[p]),
                rx_change[p], rx_before.errors[p], rx_after.errors[p]);
     end
+    $display("symbol errors on the RX strobes from the first DATA cycle to the window after: %s in %s",
+             pair_counts(rx_entry.errors), pair_counts(rx_entry.symbols));
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      env.read(REG_PAIR + 16'(16 * p + 12), gain);
+      $display("pair %0d AGC gain 0x%03h", p, gain[11:0]);
+    end
     if (!slow) begin
       check(latency <= RESTORE_LIMIT, $sformatf(
             "fast retrain took %0d cycles to DATA, limit %0d", latency, RESTORE_LIMIT));
@@ -878,6 +898,14 @@ package abt_top_corner_tests_pkg;
             "pair %0d: slicer MSE %0.2f dB above its value before the retrain after %0d symbols",
             p,
             rx_change[p],
+            RECOVERY_SYMBOLS
+            ));
+    end
+    foreach (rx_entry.errors[p]) begin
+      check(rx_entry.errors[p] == 0 && rx_after.errors[p] == 0, $sformatf(
+            "pair %0d: %0d symbol errors in the %0d symbols after the restore",
+            p,
+            rx_entry.errors[p] + rx_after.errors[p],
             RECOVERY_SYMBOLS
             ));
     end
@@ -1158,12 +1186,12 @@ package abt_top_corner_tests_pkg;
       epoch_here(env, epoch_block, epoch);
       command_in_block(env, CMD_CAPTURE, command_block, ok);
       if (!ok) return;
-      boundary = command_block + block_cycles;
+      boundary = capture_boundary(command_block);
       request = boundary + offset;
       env.retrain_cycle = request;
       note($sformatf("rate changed, capture boundary in cycle %0d, request in cycle %0d", boundary,
                      request));
-      wait_entry(env, ST_RESTORE, restores, 3 * block_cycles, ok);
+      wait_entry(env, ST_RESTORE, restores, request - env.cycles + 3 * block_cycles, ok);
       if (!ok) return;
       latency = env.state_since;
       wait_fallback(env, 4 * block_cycles, ok);
@@ -1196,7 +1224,7 @@ package abt_top_corner_tests_pkg;
     epoch_here(env, epoch_block, epoch);
     command_in_block(env, CMD_CAPTURE, command_block, ok);
     if (!ok) return;
-    boundary = command_block + block_cycles;
+    boundary = capture_boundary(command_block);
     boundary_epoch = epoch_of(boundary, epoch_block, epoch);
     restores = env.entries[ST_RESTORE];
     datas = env.entries[ST_DATA];
@@ -1208,7 +1236,7 @@ package abt_top_corner_tests_pkg;
          boundary_epoch,
          request
          ));
-    wait_entry(env, ST_RESTORE, restores, 3 * block_cycles, ok);
+    wait_entry(env, ST_RESTORE, restores, request - env.cycles + 3 * block_cycles, ok);
     if (ok) wait_entry(env, ST_DATA, datas, 4 * RESTORE_LIMIT, ok);
     if (!ok) return;
     entry = env.state_since;
@@ -1361,7 +1389,7 @@ package abt_top_corner_tests_pkg;
       epoch_here(env, epoch_block, block_epoch);
       command_in_block(env, CMD_CAPTURE, command_block, ok);
       if (!ok) return;
-      boundary = command_block + block_cycles;
+      boundary = capture_boundary(command_block);
       if (pass == 1) begin
         while (env.cycles < boundary + 4) @(negedge env.line_vif.clk);
         busy_accesses(env, 16, boundary + 40 * block_cycles, ST_DATA, done);

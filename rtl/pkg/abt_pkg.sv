@@ -277,6 +277,8 @@ package abt_pkg;
     logic                  pipe_restart;
     logic                  thp_disarm;
     logic                  dfe_export;
+    logic                  restore_paths;  // restore streams own the output and error paths
+    logic                  con_hold;  // no constraint launch or FFE borrow, capture ahead
   } ctl_t;
 
   // SNAPSHOT JOBS

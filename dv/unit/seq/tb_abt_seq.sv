@@ -21,7 +21,7 @@ module tb_abt_seq;
   logic [NUM_PAIRS-1:0] clip;
   logic [NUM_PAIRS-1:0][MSE_W-1:0] mse, mse_lt, mse_ref;
   logic freq_lock, thp_armed, thp_precoding, rx_precode, rx_strobe, pcs_retrain;
-  logic snap_busy, snap_valid, snap_done, snap_pass, snap_refuse;
+  logic snap_busy, snap_valid, snap_done, snap_swept, snap_pass, snap_refuse;
   logic snap_capture, snap_restore, snap_abort;
   timebase_t                timebase;
   ctl_t                     ctl;
@@ -45,6 +45,7 @@ module tb_abt_seq;
       .snap_busy_i     (snap_busy),
       .snap_valid_i    (snap_valid),
       .snap_done_i     (snap_done),
+      .snap_swept_i    (snap_swept),
       .snap_pass_i     (snap_pass),
       .snap_refuse_i   (snap_refuse),
       .snap_mse_ref_i  (mse_ref),
@@ -92,6 +93,13 @@ module tb_abt_seq;
     return (lanes + 2) * block_cycles() + 40;
   endfunction
 
+  // The model ends its capture sweeps this many blocks before the last record lands.
+  localparam int SweptTailBlocks = 3;
+
+  function automatic int capture_lead();
+    return (ctl.rate == RATE_5G) ? 5 : 2;
+  endfunction
+
   int restore_cycles = StorePassCycles;
   bit refuse_next = 1'b0;
   int store_timer = 0;
@@ -110,6 +118,7 @@ module tb_abt_seq;
       store_capturing = 1'b0;
       store_restoring = 1'b0;
       snap_busy <= 1'b0;
+      snap_swept <= 1'b0;
     end else begin
       if (snap_abort) begin
         aborts++;
@@ -143,6 +152,7 @@ module tb_abt_seq;
         store_timer     = refuse_next ? 200 : restore_cycles - 2;
       end
       snap_busy <= store_capturing || store_restoring;
+      snap_swept <= store_capturing && (store_timer <= SweptTailBlocks * block_cycles());
     end
   end
 
@@ -159,6 +169,21 @@ module tb_abt_seq;
   bit         stop_prev = 1'b0;
 
   always @(posedge clk) stop_prev <= cmd.stop && (state != ST_IDLE) && !stop_prev;
+
+  // The control word follows the store's end of sweeps one cycle late.
+  bit swept_prev = 1'b0;
+  always @(posedge clk) swept_prev <= snap_swept;
+
+  // Every capture starts after the lead of held constraint launches, counted at block starts
+  // up to and including the boundary block.
+  int hold_run = 0;
+  always @(negedge clk) begin
+    if (rst_n && timebase.blk_start) hold_run = ctl.con_hold ? hold_run + 1 : 0;
+    if (rst_n && snap_capture) begin
+      check(ctl.con_hold && hold_run >= capture_lead() + 1, $sformatf(
+            "capture after %0d held blocks, lead %0d", hold_run, capture_lead()));
+    end
+  end
 
   // The loops freeze in a capture boundary cycle before the store is started in
   // the next one. The monitor accepts such a freeze at a block start and checks
@@ -185,7 +210,10 @@ module tb_abt_seq;
   function automatic logic [4:0] expected_shift(gear_e gear, int blocks);
     gear_t schedule = cfg.gear[gear];
     if (state == ST_DATA) begin
-      if (came_from_restore && blocks < 16 * schedule.dur1) return schedule.shift1;
+      // The cancellers adapt on the slicer error in DATA and skip the re-convergence gear.
+      if (came_from_restore && !(gear inside {GEAR_ECHO, GEAR_NEXT}) &&
+          blocks < 16 * schedule.dur1)
+        return schedule.shift1;
       return schedule.shift_track;
     end
     if (state == ST_NEXT && gear == GEAR_ECHO) return schedule.shift1;
@@ -195,7 +223,7 @@ module tb_abt_seq;
   // Control word of the state table, outside captures
   task automatic check_ctl(bit entry);
     bit slave = ctl.role == ROLE_SLAVE;
-    bit frozen = ((store_capturing || snap_capture || snap_done) && !snap_abort) ||
+    bit frozen = ((store_capturing || snap_capture || snap_done) && !swept_prev && !snap_abort) ||
         (state == ST_RESTORE) || stop_prev;
     int blocks = blocks_in_state();
     ctl_t expect_ctl = '0;
@@ -263,6 +291,20 @@ module tb_abt_seq;
     check(ctl.rate == timebase.rate, "ctl rate and time base rate");
   endtask
 
+  // The restore streams own their transform paths from RESTORE entry to the block end of the pass.
+  bit paths_expected = 1'b0;
+  bit pass_in_block = 1'b0;
+
+  task automatic check_restore_paths(bit entry);
+    if (state != ST_RESTORE) paths_expected = 1'b0;
+    else if (entry) paths_expected = snap_restore;
+    else if (timebase.blk_start && pass_in_block) paths_expected = 1'b0;
+    if (timebase.blk_start) pass_in_block = 1'b0;
+    if (snap_pass) pass_in_block = 1'b1;
+    check(ctl.restore_paths == paths_expected, $sformatf(
+          "restore_paths %0b, expected %0b", ctl.restore_paths, paths_expected));
+  endtask
+
   bit timebase_started;
 
   always @(posedge clk or negedge rst_n) begin
@@ -291,6 +333,7 @@ module tb_abt_seq;
         end
       end
       if (monitor_ctl) check_ctl(entry);
+      check_restore_paths(entry);
       check(timebase.blk_start == (timebase.cycle == 0), "blk_start");
       // The time base parks with the symbol enable low until its first edge after reset.
       if (timebase_started) begin
@@ -484,8 +527,12 @@ module tb_abt_seq;
     pulse("capture");
     expect_stay(ST_DATA, cfg.hold_blocks, "capture during hold");
     check(captures == 0, "capture started during a hold");
-    wait_blocks(2);
-    check(captures == 1, "capture after the hold");
+    check(ctl.con_hold, "constraint launches not held for a commanded capture");
+    wait_blocks(capture_lead() - cfg.hold_blocks);
+    check(captures == 0, "capture started before its lead");
+    wait_blocks(1);
+    repeat (2) @(negedge clk);
+    check(captures == 1, "capture after the hold and the lead");
     check(store_capturing, "capture running");
     wait_state(ST_DATA, 1, "capture");
     while (store_capturing) @(negedge clk);
@@ -503,6 +550,19 @@ module tb_abt_seq;
     wait_blocks(12);
     check(captures == 2, "periodic capture at a healthy boundary");
     cfg.capture_auto = 1'b0;
+    while (store_capturing) @(negedge clk);
+
+    // A command that meets unhealthy block ends long after its lead starts at the first
+    // healthy one, with the launches held meanwhile
+    mse[1] = 16'd550;
+    pulse("capture");
+    wait_blocks(12);
+    check(captures == 2, "commanded capture with MSE away from its long-term value");
+    check(ctl.con_hold, "launches not held while a command waits");
+    mse[1] = 16'd200;
+    wait_blocks(1);
+    repeat (2) @(negedge clk);
+    check(captures == 3, "commanded capture at the first healthy block end after a long wait");
     while (store_capturing) @(negedge clk);
   endtask
 
@@ -570,6 +630,7 @@ module tb_abt_seq;
     while (store_capturing) @(negedge clk);
     wait_blocks(1);
     pulse("capture");
+    wait_blocks(capture_lead());
     wait_block_last();
     cmd.retrain = 1'b1;
     @(negedge clk);
@@ -587,7 +648,7 @@ module tb_abt_seq;
     check(snap_valid, "no valid snapshot before the boundary-cycle request");
     wait_blocks(1);
     pulse("capture");
-    wait_blocks(1);
+    wait_blocks(capture_lead() + 1);
     check(ctl.freeze == '1 && !ctl.echo_adapt, "loops not frozen in the capture boundary cycle");
     pcs_retrain = 1'b1;
     @(negedge clk);
@@ -911,7 +972,8 @@ module tb_abt_seq;
     test_stop_at_state_end();
     train(ROLE_MASTER, RATE_5G);
     pulse("capture");
-    wait_blocks(2);
+    while (!snap_capture) @(negedge clk);
+    @(negedge clk);
     while (store_capturing) @(negedge clk);
     test_restore(RATE_5G);
     test_capture_boundary();
@@ -931,7 +993,8 @@ module tb_abt_seq;
     thp_precoding = 1'b0;
     train(ROLE_MASTER, RATE_5G);
     pulse("capture");
-    wait_blocks(2);
+    while (!snap_capture) @(negedge clk);
+    @(negedge clk);
     while (store_capturing) @(negedge clk);
     test_retrain_during_check();
 
@@ -940,7 +1003,8 @@ module tb_abt_seq;
     thp_precoding = 1'b0;
     train(ROLE_SLAVE, RATE_5G);
     pulse("capture");
-    wait_blocks(2);
+    while (!snap_capture) @(negedge clk);
+    @(negedge clk);
     while (store_capturing) @(negedge clk);
     test_restore(RATE_5G);
     test_mse_jump();
