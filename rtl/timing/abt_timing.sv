@@ -33,8 +33,11 @@ module abt_timing
   localparam int unsigned WindowW = $clog2(LockWindow);
   localparam int unsigned LockWindows = 8;  // quiet windows in a row for lock
   localparam int unsigned QuietW = $clog2(LockWindows + 1);
-  localparam int unsigned SettleSymbols = 8192;  // proportional path alone in TIM_ACQUIRE
+  localparam int unsigned SettleSymbols = 8192;  // proportional path alone
   localparam int unsigned SettleW = $clog2(SettleSymbols + 1);
+  localparam int unsigned EstimateShift = 12;  // 4096 symbols in the frequency estimate
+  localparam int unsigned EstimateW = FREQ_W + 1 + EstimateShift + 1;
+  localparam logic [4:0] AcquireBoost = 5'd1;  // proportional shift less this while acquiring
 
   localparam logic signed [ScaledW-1:0] StepMax = ScaledW'(2 ** (FREQ_W - 1) - 1);
   localparam logic signed [ScaledW-1:0] StepMin = -ScaledW'(2 ** (FREQ_W - 1) - 1);
@@ -46,12 +49,14 @@ module abt_timing
   logic freq_adapt;
   logic prop_on;
   logic settled;
+  logic acquire;
 
   // In TIM_HOLD_FREQ the partner is silent, so the detector sees only noise.
   // The phase then advances at the held frequency alone.
   assign loop_on    = (ctl_i.tim_mode != TIM_OFF);
   assign prop_on    = (ctl_i.tim_mode inside {TIM_ACQUIRE, TIM_TRACK}) && !ctl_i.freeze[0];
   assign freq_adapt = prop_on && settled;
+  assign acquire    = (ctl_i.tim_mode == TIM_ACQUIRE) && !settled;
 
   // PHASE FIRST
   // Whenever the detector comes back on, the proportional path runs alone
@@ -72,6 +77,21 @@ module abt_timing
       settle_q <= settle_q + 1'b1;
     end
   end
+
+  // FREQUENCY ESTIMATE
+  // An acquisition pulls in over the first half of the phase-first period.
+  // Over the second half the phase holds still against the partner, so the
+  // mean proportional step is the remaining frequency error. It is added to
+  // the frequency as the integrator joins, which then starts near the offset
+  // instead of winding up on a phase error of 0.05 UI or more per 100 ppm.
+  logic estimating;
+  logic estimate_load;
+  logic signed [EstimateW-1:0] estimate_q;
+  logic signed [EstimateW-1:0] estimate_mean;
+
+  assign estimating    = acquire && prop_on && settle_q[EstimateShift];
+  assign estimate_load = estimating && timebase_i.sym_en && (&settle_q[EstimateShift-1:0]);
+  assign estimate_mean = estimate_q >>> EstimateShift;
 
   // DETECTOR INPUTS
   logic signed [SampleW-1:0] sample_q;
@@ -150,11 +170,19 @@ module abt_timing
     end
   end
 
+  // The proportional gain is doubled in the phase-first period of an
+  // acquisition, which halves the phase error of an offset while the
+  // frequency is held. Doubling it again leaves 17 degrees of margin at 5G.
+  logic [4:0] kp_shift;
+
+  assign kp_shift = !acquire ? ctl_i.tim_kp
+      : (ctl_i.tim_kp > AcquireBoost) ? ctl_i.tim_kp - AcquireBoost : '0;
+
   always_ff @(posedge clk_i) begin
     if (prod_valid_q) begin
-      ted_prop_q <= (TedW + 1)'(cross_now_q) - (TedW + 1)'(cross_prev_q) + half_step(ctl_i.tim_kp);
+      ted_prop_q <= (TedW + 1)'(cross_now_q) - (TedW + 1)'(cross_prev_q) + half_step(kp_shift);
       ted_integ_q <= (TedW + 1)'(cross_now_q) - (TedW + 1)'(cross_prev_q) + half_step(ctl_i.tim_ki);
-      kp_q <= ctl_i.tim_kp;
+      kp_q <= kp_shift;
       ki_q <= ctl_i.tim_ki;
     end
   end
@@ -200,21 +228,37 @@ module abt_timing
   assign prop_step  = rate_2g5 ? ((FREQ_W + 1)'(prop_q) <<< 1) : (FREQ_W + 1)'(prop_q);
   assign integ_step = rate_2g5 ? ((FREQ_W + 1)'(integ_q) <<< 1) : (FREQ_W + 1)'(integ_q);
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      estimate_q <= '0;
+    end else if (!estimating || estimate_load) begin
+      estimate_q <= '0;
+    end else if (step_valid_q) begin
+      estimate_q <= estimate_q + EstimateW'(prop_step);
+    end
+  end
+
   // FREQUENCY INTEGRATOR
   logic signed [FREQ_W-1:0] freq_q;
   logic signed [FREQ_W+1:0] freq_sum;
+  logic signed [EstimateW-1:0] freq_estimate;
   logic clip;
 
   assign clip = step_valid_q && freq_adapt && !freq_load_i
       && (freq_sum > FreqMax || freq_sum < FreqMin);
 
   assign freq_sum = (FREQ_W + 2)'(freq_q) + (FREQ_W + 2)'(integ_step);
+  assign freq_estimate = EstimateW'(freq_q) + estimate_mean;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       freq_q <= '0;
     end else if (freq_load_i) begin
       freq_q <= freq_load_value_i;
+    end else if (estimate_load) begin
+      if (freq_estimate > EstimateW'(FreqMax)) freq_q <= FreqMax[FREQ_W-1:0];
+      else if (freq_estimate < EstimateW'(FreqMin)) freq_q <= FreqMin[FREQ_W-1:0];
+      else freq_q <= freq_estimate[FREQ_W-1:0];
     end else if (step_valid_q && freq_adapt) begin
       if (freq_sum > FreqMax) freq_q <= FreqMax[FREQ_W-1:0];
       else if (freq_sum < FreqMin) freq_q <= FreqMin[FREQ_W-1:0];
@@ -332,5 +376,7 @@ module abt_timing
                                                                                            freq_q))
   `ABT_ASSERT_IMPLY(a_off_no_lock, !loop_on && !$past(loop_on), !lock_o)
   `ABT_ASSERT_NEXT(a_lock_after_quiet_run, !lock_o && !window_end, !lock_o)
+  `ABT_ASSERT_IMPLY(a_estimate_in_acquire, estimate_load,
+                    (ctl_i.tim_mode == TIM_ACQUIRE) && !settled)
 
 endmodule

@@ -23,6 +23,8 @@ module tb_abt_timing;
   localparam real MaxHoldDrift = 0.01;
   localparam real FreqToleranceppm = 2.0;
   localparam real LockToleranceppm = 2.0;  // frequency error allowed when lock rises
+  localparam int EstimateSymbols = 8192 + 64;  // the estimate is loaded after 8192 symbols
+  localparam real EstimateToleranceppm = 10.0;
   localparam real NoiseRms = 0.3;  // sample noise in symbol units
 
   // Default gears of the timing loop, overridden by plusargs of the same names
@@ -203,6 +205,18 @@ module tb_abt_timing;
     end
   end
 
+  // The frequency estimate of the acquisition, just after the integrator joins
+  bit estimate_seen = 1'b0;
+  logic signed [FREQ_W-1:0] estimate_freq;
+
+  always @(posedge clk) begin
+    if (ctl.tim_mode == TIM_ACQUIRE && !estimate_seen && symbol - acquire_start == EstimateSymbols)
+    begin
+      estimate_seen <= 1'b1;
+      estimate_freq <= freq;
+    end
+  end
+
   // WATCHDOG
   initial begin
     void'($value$plusargs("acquire_symbols=%d", acquire_symbols));
@@ -287,6 +301,24 @@ module tb_abt_timing;
     if (lock !== 1'b1) begin
       $error("no frequency lock after acquisition");
       errors++;
+    end
+
+    // The estimate at the end of the phase-first period. A proportional shift
+    // above 10 leaves a 200 ppm offset 0.4 UI or more from the zero while the
+    // frequency is held, so the phase slips and the ring tests skip the check.
+    if (acquire_kp > 10) begin
+      $display("estimate: not checked with acquire_kp %0d", acquire_kp);
+    end else if (!estimate_seen) begin
+      $error("acquisition ended before the frequency estimate");
+      errors++;
+    end else begin
+      $display("estimate: freq %0d, %.3f ppm off", estimate_freq,
+               (real'(estimate_freq) - freq_expect) / freq_per_ppm);
+      if (real'(estimate_freq) - freq_expect > EstimateToleranceppm * freq_per_ppm ||
+          real'(estimate_freq) - freq_expect < -EstimateToleranceppm * freq_per_ppm) begin
+        $error("frequency estimate %0d, offset %0.0f", estimate_freq, freq_expect);
+        errors++;
+      end
     end
 
     // Lock must not rise on a pass of the frequency through the offset
