@@ -133,7 +133,7 @@ AGC                yes                                      hold freq      cance
 ECHO                                  yes                   hold freq      cancelled
 NEXT                                  yes  yes              hold freq      cancelled
 SILENT   yes                                                off            cancelled
-TIMING                   first                  yes   yes   hold, track    cancelled
+TIMING                   first                  yes   yes   hold freq      cancelled
 EQ                                              yes   yes   track          cancelled
 EXCHANGE                                        yes   yes   track          cancelled
 DATA               yes                yes  yes  yes         track          slicer
@@ -143,11 +143,15 @@ RESTORE                                                     hold freq      slice
 "first" means the first ``agc_blocks`` blocks of the state. A master's
 ``tim_mode`` is always ``TIM_OFF``.
 
-In TIMING a slave holds its frequency (``TIM_HOLD_FREQ``) for the first
-``4 * agc_blocks`` blocks and tracks after that. The FFE and DFE restart on
-AGC entry, and a loop that tracked on their first decisions ran to its
-frequency limit in ``top_link_slave_0ppm_s1``. The frequency from LISTEN is
-within about 1 ppm, so the phase hardly moves while it is held.
+In TIMING a slave holds its frequency (``TIM_HOLD_FREQ``) for the whole
+state and tracks from EQ on. The FFE and DFE restart on AGC entry, and at 5G
+pair A's decisions need up to about 40,000 symbols to settle (receive
+equalizer note, Start-up), longer than the TIMING schedule. A loop that
+tracked on them from block 128 of TIMING ran to its frequency limit in
+``top_link_slave_m100_s2``. The frequency from LISTEN is within about 1 ppm,
+so the phase moves by less than 0.03 UI over the state. TIMING still ends on
+the schedule and ``freq_lock_i``, which holds its LISTEN value while the
+frequency is held.
 
 From a capture boundary until ``snap_done_i``, in RESTORE, and in the cycle
 after a stop command, every adapt enable is low, ``ctl_o.freeze`` is all ones

@@ -98,10 +98,12 @@ module abt_seq_ctl
         ctl_o.agc_adapt = blocks_i < BlockW'(agc_blocks_i);
         ctl_o.ffe_adapt = 1'b1;
         ctl_o.dfe_adapt = 1'b1;
-        // The equalizer restarts here, so the loop keeps its LISTEN frequency
-        // for four AGC lengths before its decisions are trusted.
+        // The equalizer restarts on AGC entry, and at 5G pair A's decisions
+        // take longer than this state to settle. A loop that tracked on them
+        // ran its frequency to the limit, so the slave keeps its LISTEN
+        // frequency here and trims its phase from EQ on.
         if (slave) begin
-          ctl_o.tim_mode = (blocks_i < (BlockW'(agc_blocks_i) << 2)) ? TIM_HOLD_FREQ : TIM_TRACK;
+          ctl_o.tim_mode = TIM_HOLD_FREQ;
         end
       end
       ST_EQ, ST_EXCHANGE: begin
