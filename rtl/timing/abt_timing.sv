@@ -38,6 +38,12 @@ module abt_timing
   localparam int unsigned EstimateShift = 12;  // 4096 symbols in the frequency estimate
   localparam int unsigned EstimateW = FREQ_W + 1 + EstimateShift + 1;
   localparam logic [4:0] AcquireBoost = 5'd1;  // proportional shift less this while acquiring
+  localparam int unsigned SearchW = 2;
+  localparam logic signed [FREQ_W-1:0] SearchStep = FREQ_W'(107374);  // 100 ppm
+  localparam int unsigned LimitWindows = 4;  // lock windows near the limit before a restart
+  // 15/16 of the range, 458 ppm at 5G and 229 ppm at 2.5G
+  localparam logic signed [FREQ_W-1:0] RunawayFreq = FREQ_W'(15 * 2 ** (FREQ_W - 5));
+  localparam int unsigned LimitW = $clog2(LimitWindows);
 
   localparam logic signed [ScaledW-1:0] StepMax = ScaledW'(2 ** (FREQ_W - 1) - 1);
   localparam logic signed [ScaledW-1:0] StepMin = -ScaledW'(2 ** (FREQ_W - 1) - 1);
@@ -50,6 +56,8 @@ module abt_timing
   logic prop_on;
   logic settled;
   logic acquire;
+  logic runaway;  // the acquisition restarts from the next search candidate
+  logic signed [FREQ_W-1:0] search_next;
 
   // In TIM_HOLD_FREQ the partner is silent, so the detector sees only noise.
   // The phase then advances at the held frequency alone.
@@ -71,7 +79,7 @@ module abt_timing
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       settle_q <= '0;
-    end else if (!prop_on) begin
+    end else if (!prop_on || runaway) begin
       settle_q <= '0;
     end else if (timebase_i.sym_en && !settled) begin
       settle_q <= settle_q + 1'b1;
@@ -255,6 +263,8 @@ module abt_timing
       freq_q <= '0;
     end else if (freq_load_i) begin
       freq_q <= freq_load_value_i;
+    end else if (runaway) begin
+      freq_q <= search_next;
     end else if (estimate_load) begin
       if (freq_estimate > EstimateW'(FreqMax)) freq_q <= FreqMax[FREQ_W-1:0];
       else if (freq_estimate < EstimateW'(FreqMin)) freq_q <= FreqMin[FREQ_W-1:0];
@@ -333,7 +343,7 @@ module abt_timing
       window_q   <= '0;
       freq_ref_q <= '0;
       quiet_q    <= '0;
-    end else if (!loop_on) begin
+    end else if (!loop_on || runaway) begin
       window_q   <= '0;
       freq_ref_q <= freq_q;
       quiet_q    <= '0;
@@ -363,6 +373,47 @@ module abt_timing
   end
 
   assign lock_o = (quiet_q == QuietW'(LockWindows));
+
+  // FREQUENCY SEARCH
+  // At 5G pair A's decisions take tens of thousands of symbols to settle in
+  // LISTEN, and until then the detector pulls towards a late sample. An
+  // offset that moves the phase late (partner fast) then runs the frequency
+  // to its limit, while one that moves it early is held. An acquisition
+  // whose frequency ends LimitWindows lock windows in a row beyond 15/16 of
+  // its range is restarted from the next candidate: a partner 100 ppm fast,
+  // a partner 100 ppm slow, the nominal frequency, and so on. The restart
+  // clears the lock run and begins a new phase-first period. A ringing loop
+  // passes that level for a shorter time and is left alone. At 2.5G the
+  // decisions settle within a few thousand symbols, inside the phase-first
+  // period, and an offset of 200 ppm is close to the range, so the search
+  // runs at 5G only.
+  logic [SearchW-1:0] search_q;
+  logic [LimitW-1:0] limit_windows_q;
+  logic near_limit;
+
+  assign near_limit = (freq_q >= RunawayFreq) || (freq_q <= -RunawayFreq);
+  assign runaway = window_end && near_limit && (ctl_i.tim_mode == TIM_ACQUIRE) && !freq_load_i
+      && !rate_2g5 && (limit_windows_q == LimitW'(LimitWindows - 1));
+
+  always_comb begin
+    unique case (search_q)
+      SearchW'(0): search_next = -SearchStep;
+      SearchW'(1): search_next = SearchStep;
+      default:     search_next = '0;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      search_q        <= '0;
+      limit_windows_q <= '0;
+    end else if (ctl_i.tim_mode != TIM_ACQUIRE || runaway) begin
+      search_q        <= (runaway && search_q != SearchW'(2)) ? search_q + 1'b1 : '0;
+      limit_windows_q <= '0;
+    end else if (window_end) begin
+      limit_windows_q <= near_limit ? limit_windows_q + 1'b1 : '0;
+    end
+  end
 
   // UNUSED
   logic unused;

@@ -197,8 +197,10 @@ module tb_abt_timing;
   bit lock_seen = 1'b0;
   logic signed [FREQ_W-1:0] lock_freq;
 
+  bit acquiring = 1'b0;
+
   always @(posedge clk) begin
-    if (lock && !lock_seen && ctl.tim_mode == TIM_ACQUIRE) begin
+    if (lock && !lock_seen && acquiring) begin
       lock_seen   <= 1'b1;
       lock_symbol <= symbol - acquire_start;
       lock_freq   <= freq;
@@ -215,6 +217,21 @@ module tb_abt_timing;
       estimate_seen <= 1'b1;
       estimate_freq <= freq;
     end
+  end
+
+  // Restarts of the frequency search, each a jump onto a candidate: a partner
+  // 100 ppm fast, 100 ppm slow, then the nominal frequency
+  int search_loads[$];
+  logic signed [FREQ_W-1:0] freq_last = '0;
+
+  function automatic bit search_candidate(logic signed [FREQ_W-1:0] value);
+    return value == -107374 || value == 107374 || value == 0;
+  endfunction
+
+  always @(posedge clk) begin
+    freq_last <= freq;
+    if (acquiring && search_candidate(freq) && (freq - freq_last > 50000 || freq_last - freq > 50000))
+      search_loads.push_back(int'(freq));
   end
 
   // WATCHDOG
@@ -272,13 +289,43 @@ module tb_abt_timing;
       errors++;
     end
 
-    // Acquisition
+    // Acquisition. The search of TIM_ACQUIRE would restart a loop at its
+    // frequency limit, so the limit case runs with the same lock detect in
+    // TIM_TRACK.
     acquire_start = symbol;
-    ctl.tim_mode  = TIM_ACQUIRE;
+    acquiring     = 1'b1;
+    ctl.tim_mode  = $test$plusargs("unstable") ? TIM_TRACK : TIM_ACQUIRE;
     run_symbols(acquire_symbols, mean, rms);
+    acquiring = 1'b0;
     $display(
         "acquire: freq %0d (expected %0.0f), lock %b after %0d symbols, error mean %.4f rms %.4f UI",
         freq, freq_expect, lock, lock_symbol, mean, rms);
+
+    // An offset beyond the loop's range runs the frequency away from each
+    // candidate of the search in turn, and lock never rises. The search runs
+    // at 5G only.
+    if ($test$plusargs("search")) begin
+      int step;
+      step = 107374;
+      $display("search: %0d candidate loads %p", search_loads.size(), search_loads);
+      if (search_loads.size() < 3) begin
+        $error("%0d search restarts, at least 3 expected", search_loads.size());
+        errors++;
+      end else if (search_loads[0] != -step || search_loads[1] != step || search_loads[2] != 0) begin
+        $error("search candidates %0d %0d %0d, expected %0d %0d 0", search_loads[0],
+               search_loads[1], search_loads[2], -step, step);
+        errors++;
+      end
+      if (lock_seen || lock) begin
+        $error("lock rose during the search");
+        errors++;
+      end
+      $display("%0d errors", errors);
+      if (errors == 0) $display("TEST PASSED");
+      else $display("TEST FAILED");
+      if (errors != 0) $fatal(1);
+      $finish;
+    end
 
     // An offset beyond the loop's range holds the frequency at its limit,
     // where it is still but must not be taken for lock
