@@ -46,14 +46,14 @@ detector output reaches the phase accumulator six cycles after its
 Modes
 -----
 
-================= ========================================= ============= ============
-``tim_mode``      Phase                                     Frequency     Lock detect
-================= ========================================= ============= ============
-``TIM_OFF``       held at ``cfg_i.phase_code``              held          cleared
-``TIM_ACQUIRE``   frequency and proportional step           integrates    runs
-``TIM_HOLD_FREQ`` frequency only                            held          held
-``TIM_TRACK``     frequency and proportional step           integrates    runs
-================= ========================================= ============= ============
+================= ========================================= ============================ ============
+``tim_mode``      Phase                                     Frequency                    Lock detect
+================= ========================================= ============================ ============
+``TIM_OFF``       held at ``cfg_i.phase_code``              held                         cleared
+``TIM_ACQUIRE``   frequency and proportional step           estimate, integrates, search runs
+``TIM_HOLD_FREQ`` frequency only                            held                         held
+``TIM_TRACK``     frequency and proportional step           integrates                   runs
+================= ========================================= ============================ ============
 
 In ``TIM_OFF`` the accumulator is loaded with ``cfg_i.phase_code``, so the loop
 starts from the programmed code. In ``TIM_HOLD_FREQ`` the partner is silent,
@@ -78,6 +78,42 @@ about a fifth of a symbol past the peak, so the late side of the S-curve is
 narrow. An integrator that winds up on the first phase error, while the
 equalizer is still converging, drives the phase across it, and the loop slips
 on to its frequency limit (``top_link_slave_0ppm_s1`` before this change).
+
+Acquisition
+-----------
+
+``TIM_ACQUIRE`` adds three steps to the loop, all aimed at a partner whose
+offset moves the phase towards the late side of the detector.
+
+* The proportional shift is ``kp - 1`` during the phase-first period, so the
+  held frequency leaves half the phase error. At 100 ppm that is about
+  0.05 UI instead of 0.1 UI. A shift of ``kp - 2`` would leave 17 degrees of
+  phase margin at 5G (Gains).
+* Over the second half of the phase-first period (symbols 4,096 to 8,191) the
+  proportional steps are summed. The phase holds still against the partner
+  there, so their mean is the remaining frequency error, and it is added to
+  the frequency as the integrator joins. The integrator then starts within a
+  few ppm of the offset. The estimate is only right when the period holds the
+  phase. With the ring gears below (``kp`` 12) a 200 ppm offset slips, and
+  the estimate is far off.
+* At 5G, an acquisition whose frequency ends four lock windows in a row
+  beyond 15/16 of its range (458 ppm) restarts from the next candidate of a
+  search: -107,374 LSB (partner 100 ppm fast), then +107,374 (100 ppm slow),
+  then 0, and so on. The restart loads the candidate, begins a new
+  phase-first period and clears the lock run.
+
+The search is there for the start-up of pair A's equalizer. At 5G the
+equalizer needs up to about 40,000 symbols before its decisions are right
+(receive equalizer note, Start-up), and until then the detector leans towards
+a late sample. A slow partner moves the phase early, against that lean, and
+the loop holds it while the equalizer converges. A fast partner moves the
+phase late, the decisions slip, and the frequency runs to its limit. Without
+the search ``top_link_slave_p100_s1`` did so from the start of LISTEN, and so
+did the same test with the offset set to +50, -200 and -250 ppm by plusarg.
+From the right candidate the offset left is a few ppm, and the acquisition
+goes on as at 0 ppm. At 2.5G the decisions settle within about 3,300 symbols,
+inside the phase-first period, and a ringing loop at 200 ppm reaches 15/16
+of the 2.5G range, so the search runs at 5G only.
 
 Lock detect
 -----------
@@ -105,6 +141,7 @@ while it trains its cancellers.
 
 Windows count symbols (cycles with ``timebase_i.sym_en``) in ``TIM_ACQUIRE``
 and ``TIM_TRACK`` with ``ctl_i.freeze[0]`` low, after the phase-first period.
+A restart of the search clears the run and lock.
 The detector is cleared in
 ``TIM_OFF`` and held in ``TIM_HOLD_FREQ`` and while pair A is frozen.
 
@@ -113,8 +150,11 @@ Gains
 
 For PAM2 at +-9 and a raised-cosine pulse with roll-off 0.5 the detector gain
 ``Kd`` is 15.9 LSB of ``t`` per code of phase error at 5G. On the 100 m cable
-the training detector sees a main cursor of about 0.9 level per unit symbol,
-whose slope gives ``Kd`` near 10. Per symbol the
+at 5G the training detector sees a main cursor of about 1.36 level per unit
+symbol (the mean of ``y(n) d(n)`` in LISTEN of ``top_link_slave_0ppm_s1`` is
+about 110 squared levels, read with a probe that is not part of the
+testbench), and the slope of that pulse at the detector zero gives ``Kd``
+near 15, close to the figure the margins below use. Per symbol the
 proportional gain is then ``Kd * 2^(-4 - kp)``, about ``2^-kp``, and the
 integral gain about ``2^-ki``. Larger pulse slopes raise the detector gain in
 proportion.
@@ -146,19 +186,23 @@ of 1.0. The bandwidth is the -3 dB frequency of the closed loop.
 =================== ==== ==== ============ ===== ===== ============ ======= ==============
 Gear                kp   ki   5G crossover 5G PM 5G GM 5G bandwidth 2.5G PM 2.5G bandwidth
 =================== ==== ==== ============ ===== ===== ============ ======= ==============
+Acquisition, first  9    none 124 kHz      54    7.9                67
 Acquisition         10   22   64 kHz       58    13.6  117 kHz      65      48 kHz
 Tracking, training  11   24   32 kHz       67    19.8  46 kHz       70      21 kHz
 Tracking, DATA      12   26   16 kHz       72    25.9  21 kHz       73      10 kHz
 =================== ==== ==== ============ ===== ===== ============ ======= ==============
 
 Phase margins (PM) are in degrees and gain margins (GM) in dB, computed with
-``Kd`` of 15.9. The former
+``Kd`` of 15.9. "Acquisition, first" is the phase-first period of
+``TIM_ACQUIRE`` with the proportional path alone at ``kp - 1``, which has a
+gain margin of 12.0 dB at 2.5G. With ``kp - 2`` (shift 8) the 5G margins
+would be 17 degrees and 1.9 dB. The former
 acquisition gear (kp 9, ki 21) was chosen for a delay of 220 symbols. At 323
 symbols it keeps 47 degrees and 7.7 dB, so we moved every gear down by one
 step.
 
 The gears map onto ``GEAR_TKP`` and ``GEAR_TKI`` as ``shift0``, ``shift1`` and
-``shift_track``. At 200 ppm the testbench reaches lock within 37,888 symbols,
+``shift_track``. At 200 ppm the testbench reaches lock within 35,840 symbols,
 because the phase-first period comes first and the frequency must then hold
 for eight windows. The acquisition gear
 (``dur0`` of 16 is 16,384 symbols) can therefore end before lock, and lock then
@@ -198,55 +242,72 @@ unwraps the code as the front-end model does and takes 1024 codes per symbol
 at 5G and 2048 at 2.5G. The bench
 acquires for 80,000 symbols, tracks for 20,000 with each tracking gear, then
 holds with noise only at the input, freezes pair A and loads a frequency. It
-checks lock after acquisition, a frequency term within 2 ppm of the offset in
-the cycle in which lock rises, a tracking error within 0.02 UI rms and 0.01 UI
-mean, and a frequency term within 2 ppm of the offset after each tracking
-gear. Plusargs override the gears and the acquisition length.
+checks lock after acquisition, a frequency term within 10 ppm of the offset
+64 symbols after the phase-first period (the estimate), a frequency term
+within 2 ppm of the offset in the cycle in which lock rises, a tracking error
+within 0.02 UI rms and 0.01 UI mean, and a frequency term within 2 ppm of the
+offset after each tracking gear. Plusargs override the gears and the
+acquisition length.
 
 The two ring tests acquire with kp 12 and ki 22, which leaves 18 degrees of
 phase margin at 5G and a closed-loop peak of 10 dB, for 120,000 symbols. The
 frequency then rings around the offset for tens of thousands of symbols. With
 the former window-to-window detector, lock rose 3.4 ppm (5G) and 4.1 ppm
-(2.5G) from the offset and both tests failed.
+(2.5G) from the offset and both tests failed. Their phase-first period at
+``kp`` 11 leaves a 200 ppm offset about 0.4 UI from the zero, so the phase
+slips and the estimate is not checked there.
 
-============================= ==== ======== ========== ============ ============ ==============
-Test                          Rate Offset   Lock after Frequency    Frequency    Tracking error
-                                            (symbols)  error at     error, DATA  rms, DATA
-                                                       lock
-============================= ==== ======== ========== ============ ============ ==============
-``timing_200ppm_s1``          5G   +200 ppm 37,888     -0.05 ppm    0.01 ppm     0.0004 UI
-``timing_m200ppm_s2``         5G   -200 ppm 35,840     0.10 ppm     -0.05 ppm    0.0004 UI
-``timing_0ppm_s3``            5G   0        16,384     0.38 ppm     0.03 ppm     0.0005 UI
-``timing_2g5_200ppm_s4``      2.5G +200 ppm 30,720     -0.16 ppm    -0.04 ppm    0.0005 UI
-``timing_2g5_m200ppm_s5``     2.5G -200 ppm 36,864     0.04 ppm     0.02 ppm     0.0002 UI
-``timing_2g5_0ppm_s6``        2.5G 0        16,384     -0.13 ppm    0.02 ppm     0.0005 UI
-``timing_ring_m200ppm_s1``    5G   -200 ppm 102,400    0.18 ppm     -0.04 ppm    0.0005 UI
-``timing_2g5_ring_200ppm_s1`` 2.5G +200 ppm 72,704     -0.34 ppm    -0.04 ppm    0.0004 UI
-============================= ==== ======== ========== ============ ============ ==============
+``timing_limit_s1`` runs 600 ppm, past the range, in ``TIM_TRACK`` and checks
+that the frequency rests at its limit without lock. ``timing_search_s1`` runs
+the same offset in ``TIM_ACQUIRE`` for 150,000 symbols and checks that the
+search loads its candidates in order (at least three restarts) and that lock
+never rises.
 
-All eight pass in the simulator (``make test``). Lock now comes later than
-with the integrator on from the start, because the phase-first period adds
-8,192 symbols. Note that these benches feed a symmetric pulse with ideal
-decisions, so they cannot show the decision slip described above.
+============================= ==== ======== ========== ========= ============ ============ ==============
+Test                          Rate Offset   Lock after Estimate  Frequency    Frequency    Tracking error
+                                            (symbols)  error     error at     error, DATA  rms, DATA
+                                                                 lock
+============================= ==== ======== ========== ========= ============ ============ ==============
+``timing_200ppm_s1``          5G   +200 ppm 31,744     2.70 ppm  0.21 ppm     0.01 ppm     0.0004 UI
+``timing_m200ppm_s2``         5G   -200 ppm 30,720     -3.15 ppm -0.15 ppm    -0.05 ppm    0.0004 UI
+``timing_0ppm_s3``            5G   0        16,384     0.54 ppm  0.36 ppm     0.03 ppm     0.0005 UI
+``timing_2g5_200ppm_s4``      2.5G +200 ppm 35,840     2.35 ppm  -0.13 ppm    -0.04 ppm    0.0005 UI
+``timing_2g5_m200ppm_s5``     2.5G -200 ppm 31,744     -2.11 ppm 0.14 ppm     0.02 ppm     0.0002 UI
+``timing_2g5_0ppm_s6``        2.5G 0        16,384     -0.57 ppm -0.19 ppm    0.02 ppm     0.0005 UI
+``timing_ring_m200ppm_s1``    5G   -200 ppm 81,920     not       -0.42 ppm    -0.04 ppm    0.0005 UI
+``timing_2g5_ring_200ppm_s1`` 2.5G +200 ppm 79,872     not       0.47 ppm     -0.04 ppm    0.0004 UI
+============================= ==== ======== ========== ========= ============ ============ ==============
 
-In the link on the 100 m cable at 5G (``make test``, the simulator) the slave
-reaches these results:
+All ten timing tests pass in the simulator (``make test``). Under Verilator
+(the bench built and run by hand with the options of ``make coverage``, less
+coverage) nine pass, and ``timing_ring_m200ppm_s1`` fails as before (known
+issues). Lock comes 4,000 to 6,000 symbols earlier than with the former
+phase-first period alone at 200 ppm, because the integrator starts near the
+offset. Note that these benches feed a symmetric pulse with ideal decisions,
+so they cannot show the decision slip described above, and the search only
+acts at an offset past the range.
 
-============================== ======== ============== ============ =============== ===================
-Test                           Offset   Lock in LISTEN End of NEXT  TIMING, ppm     Run ends
-============================== ======== ============== ============ =============== ===================
-``top_link_slave_0ppm_s1``     0        1.0 ppm off    50.6-53.2 dB -4.5 to 3.7     TIMING times out
-``top_link_slave_0ppm_s3``     0        -0.4 ppm off   49.9-53.5 dB -4.3 to 2.8     EQ times out
-``top_link_slave_m100_s2``     -100 ppm -0.5 ppm off   51.0-52.9 dB -109.5 to -95.3 EQ times out
-``top_link_slave_p100_s1``     +100 ppm none           not reached  not reached     LISTEN times out
-``top_link_slave_2g5_p100_s4`` +100 ppm -0.8 ppm off   55.0-56.5 dB 98.1 to 101.2   DATA, pair C errors
-============================== ======== ============== ============ =============== ===================
+In the link on the 100 m cable (``make test``, the simulator) the slave
+reaches these results. Lock gives the frequency error when lock was read,
+NEXT the cancellation at the end of NEXT per pair, and TIMING the offset the
+loop holds there.
 
-At +100 ppm the proportional path alone cannot hold the phase on the narrow
-late side of the S-curve, the decisions slip, and the loop runs to its limit
-in LISTEN. Before lock was kept from rising at the limit, the run went on to
-51.9 to 53.4 dB at the end of NEXT. In TIMING the frequency wanders by about 4 ppm around the offset,
-so lock is held in only some windows. The TIMING column gives the tracked
-offset. The 5G runs that reach EQ leave it with pair MSEs of -30 to
--0.3 dB, and we have not separated that from the master's EQ start-up
-problem. These faults stay open (see the known issues).
+============================== ==== ======== ======================== ============ =========== ===============================
+Test                           Rate Offset   Lock in LISTEN           End of NEXT  TIMING      EQ, short-term MSE at its end
+============================== ==== ======== ======================== ============ =========== ===============================
+``top_link_slave_p100_s1``     5G   +100 ppm -0.9 ppm, 262,400 sym.   50.9-53.9 dB 99.2 ppm    -9.4 -6.2 -10.8 -10.3 dB
+``top_link_slave_m100_s2``     5G   -100 ppm -0.5 ppm, 57,344 sym.    52.4-53.3 dB -99.9 ppm   -5.5 -19.6 -7.9 -8.3 dB
+``top_link_slave_0ppm_s1``     5G   0        0.3 ppm, 70,976 sym.     50.7-53.5 dB 0.3 ppm     -7.5 -8.7 -9.6 -19.3 dB
+``top_link_slave_0ppm_s3``     5G   0        0.5 ppm, 99,456 sym.     50.0-53.0 dB 0.3 ppm     -8.4 -0.4 -11.5 -6.8 dB
+``top_link_slave_2g5_p100_s4`` 2.5G +100 ppm 0.5 ppm, 44,992 sym.     55.3-56.4 dB 99.8 ppm    -16.1 -14.2 -14.6 -14.6 dB
+============================== ==== ======== ======================== ============ =========== ===============================
+
+Every 5G run now locks in LISTEN and reaches 50 dB at the end of NEXT on
+every pair, and TIMING ends on its schedule with lock held. At +100 ppm the
+search loads the right candidate after about 42,000 symbols and the loop holds
+99 to 101 ppm from about 53,000 symbols on, but the frequency moves by more
+than 1 ppm within eight windows often enough that lock comes late. Every 5G
+run then times out in EQ. The 2.5G run reaches DATA, where pairs 0, 2 and 3
+make no symbol error at 32.9 to 33.2 dB, and pair 1, which left EQ with a
+long-term MSE of -7.8 dB, makes 21,717 errors. These faults stay open (see
+the known issues).
