@@ -72,16 +72,19 @@ run that covers it. Where that test does not exist yet, the row says so.
        42 dB.
      - high
      - The slave locks frequency in LISTEN while the master trains and holds
-       its frequency term while it trains its own cancellers. In training the
-       detector takes pair A's main-tap input ahead of the FFE, each
-       acquisition starts on the proportional path alone, and the DC
-       estimate restarts on AGC entry.
-     - ``timing_200ppm_s1``, ``timing_m200ppm_s2`` and ``timing_limit_s1``
-       (no lock at the frequency limit). After lock in LISTEN,
-       ``top_link_slave_m100_s2`` and ``top_link_slave_0ppm_s1`` reach 50 dB
-       at the end of NEXT on every pair and ``top_link_slave_0ppm_s3`` misses
-       by 0.1 dB on one pair. ``top_link_slave_p100_s1`` does not lock. All
-       five slave runs fail, see the known issues
+       its frequency term while it trains its own cancellers and through
+       TIMING. In training the detector takes pair A's main-tap input ahead
+       of the FFE. Each acquisition starts on the proportional path alone at
+       twice the gain, loads a frequency estimate as the integrator joins,
+       and at 5G restarts from the next of three candidate frequencies when
+       its frequency runs to the limit. The DC estimate restarts on AGC
+       entry.
+     - ``timing_200ppm_s1``, ``timing_m200ppm_s2``, ``timing_limit_s1`` (no
+       lock at the frequency limit) and ``timing_search_s1``. After lock in
+       LISTEN, the four 5G slave runs at +100, -100 and 0 ppm reach 50 dB at
+       the end of NEXT on every pair, and ``top_link_slave_2g5_p100_s4``
+       55.3 dB. All five slave runs still fail after NEXT, see the known
+       issues
    * - R6
      - At a capture boundary the capture took the constraint FFT path with a
        constraint in flight, and the fixed merge wrote captured taps of one
