@@ -318,7 +318,7 @@ Sequencer states
    * - 6
      - TIMING
      - PCS symbols
-     - AGC gain, timing (slave), FFE, DFE
+     - AGC gain, FFE, DFE (slave: timing frequency held from LISTEN)
      - lock or block count
    * - 7
      - EQ
