@@ -33,8 +33,17 @@ module abt_timing
   localparam int unsigned WindowW = $clog2(LockWindow);
   localparam int unsigned LockWindows = 8;  // quiet windows in a row for lock
   localparam int unsigned QuietW = $clog2(LockWindows + 1);
-  localparam int unsigned SettleSymbols = 8192;  // proportional path alone in TIM_ACQUIRE
+  localparam int unsigned SettleSymbols = 8192;  // proportional path alone
   localparam int unsigned SettleW = $clog2(SettleSymbols + 1);
+  localparam int unsigned EstimateShift = 12;  // 4096 symbols in the frequency estimate
+  localparam int unsigned EstimateW = FREQ_W + 1 + EstimateShift + 1;
+  localparam logic [4:0] AcquireBoost = 5'd1;  // proportional shift less this while acquiring
+  localparam int unsigned SearchW = 2;
+  localparam logic signed [FREQ_W-1:0] SearchStep = FREQ_W'(107374);  // 100 ppm
+  localparam int unsigned LimitWindows = 4;  // lock windows near the limit before a restart
+  // 15/16 of the range, 458 ppm at 5G and 229 ppm at 2.5G
+  localparam logic signed [FREQ_W-1:0] RunawayFreq = FREQ_W'(15 * 2 ** (FREQ_W - 5));
+  localparam int unsigned LimitW = $clog2(LimitWindows);
 
   localparam logic signed [ScaledW-1:0] StepMax = ScaledW'(2 ** (FREQ_W - 1) - 1);
   localparam logic signed [ScaledW-1:0] StepMin = -ScaledW'(2 ** (FREQ_W - 1) - 1);
@@ -46,12 +55,16 @@ module abt_timing
   logic freq_adapt;
   logic prop_on;
   logic settled;
+  logic acquire;
+  logic runaway;  // the acquisition restarts from the next search candidate
+  logic signed [FREQ_W-1:0] search_next;
 
   // In TIM_HOLD_FREQ the partner is silent, so the detector sees only noise.
   // The phase then advances at the held frequency alone.
   assign loop_on    = (ctl_i.tim_mode != TIM_OFF);
   assign prop_on    = (ctl_i.tim_mode inside {TIM_ACQUIRE, TIM_TRACK}) && !ctl_i.freeze[0];
   assign freq_adapt = prop_on && settled;
+  assign acquire    = (ctl_i.tim_mode == TIM_ACQUIRE) && !settled;
 
   // PHASE FIRST
   // Whenever the detector comes back on, the proportional path runs alone
@@ -66,12 +79,27 @@ module abt_timing
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       settle_q <= '0;
-    end else if (!prop_on) begin
+    end else if (!prop_on || runaway) begin
       settle_q <= '0;
     end else if (timebase_i.sym_en && !settled) begin
       settle_q <= settle_q + 1'b1;
     end
   end
+
+  // FREQUENCY ESTIMATE
+  // An acquisition pulls in over the first half of the phase-first period.
+  // Over the second half the phase holds still against the partner, so the
+  // mean proportional step is the remaining frequency error. It is added to
+  // the frequency as the integrator joins, which then starts near the offset
+  // instead of winding up on a phase error of 0.05 UI or more per 100 ppm.
+  logic estimating;
+  logic estimate_load;
+  logic signed [EstimateW-1:0] estimate_q;
+  logic signed [EstimateW-1:0] estimate_mean;
+
+  assign estimating    = acquire && prop_on && settle_q[EstimateShift];
+  assign estimate_load = estimating && timebase_i.sym_en && (&settle_q[EstimateShift-1:0]);
+  assign estimate_mean = estimate_q >>> EstimateShift;
 
   // DETECTOR INPUTS
   logic signed [SampleW-1:0] sample_q;
@@ -150,11 +178,19 @@ module abt_timing
     end
   end
 
+  // The proportional gain is doubled in the phase-first period of an
+  // acquisition, which halves the phase error of an offset while the
+  // frequency is held. Doubling it again leaves 17 degrees of margin at 5G.
+  logic [4:0] kp_shift;
+
+  assign kp_shift = !acquire ? ctl_i.tim_kp
+      : (ctl_i.tim_kp > AcquireBoost) ? ctl_i.tim_kp - AcquireBoost : '0;
+
   always_ff @(posedge clk_i) begin
     if (prod_valid_q) begin
-      ted_prop_q <= (TedW + 1)'(cross_now_q) - (TedW + 1)'(cross_prev_q) + half_step(ctl_i.tim_kp);
+      ted_prop_q <= (TedW + 1)'(cross_now_q) - (TedW + 1)'(cross_prev_q) + half_step(kp_shift);
       ted_integ_q <= (TedW + 1)'(cross_now_q) - (TedW + 1)'(cross_prev_q) + half_step(ctl_i.tim_ki);
-      kp_q <= ctl_i.tim_kp;
+      kp_q <= kp_shift;
       ki_q <= ctl_i.tim_ki;
     end
   end
@@ -200,21 +236,39 @@ module abt_timing
   assign prop_step  = rate_2g5 ? ((FREQ_W + 1)'(prop_q) <<< 1) : (FREQ_W + 1)'(prop_q);
   assign integ_step = rate_2g5 ? ((FREQ_W + 1)'(integ_q) <<< 1) : (FREQ_W + 1)'(integ_q);
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      estimate_q <= '0;
+    end else if (!estimating || estimate_load) begin
+      estimate_q <= '0;
+    end else if (step_valid_q) begin
+      estimate_q <= estimate_q + EstimateW'(prop_step);
+    end
+  end
+
   // FREQUENCY INTEGRATOR
   logic signed [FREQ_W-1:0] freq_q;
   logic signed [FREQ_W+1:0] freq_sum;
+  logic signed [EstimateW-1:0] freq_estimate;
   logic clip;
 
   assign clip = step_valid_q && freq_adapt && !freq_load_i
       && (freq_sum > FreqMax || freq_sum < FreqMin);
 
   assign freq_sum = (FREQ_W + 2)'(freq_q) + (FREQ_W + 2)'(integ_step);
+  assign freq_estimate = EstimateW'(freq_q) + estimate_mean;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       freq_q <= '0;
     end else if (freq_load_i) begin
       freq_q <= freq_load_value_i;
+    end else if (runaway) begin
+      freq_q <= search_next;
+    end else if (estimate_load) begin
+      if (freq_estimate > EstimateW'(FreqMax)) freq_q <= FreqMax[FREQ_W-1:0];
+      else if (freq_estimate < EstimateW'(FreqMin)) freq_q <= FreqMin[FREQ_W-1:0];
+      else freq_q <= freq_estimate[FREQ_W-1:0];
     end else if (step_valid_q && freq_adapt) begin
       if (freq_sum > FreqMax) freq_q <= FreqMax[FREQ_W-1:0];
       else if (freq_sum < FreqMin) freq_q <= FreqMin[FREQ_W-1:0];
@@ -289,7 +343,7 @@ module abt_timing
       window_q   <= '0;
       freq_ref_q <= '0;
       quiet_q    <= '0;
-    end else if (!loop_on) begin
+    end else if (!loop_on || runaway) begin
       window_q   <= '0;
       freq_ref_q <= freq_q;
       quiet_q    <= '0;
@@ -320,6 +374,47 @@ module abt_timing
 
   assign lock_o = (quiet_q == QuietW'(LockWindows));
 
+  // FREQUENCY SEARCH
+  // At 5G pair A's decisions take tens of thousands of symbols to settle in
+  // LISTEN, and until then the detector pulls towards a late sample. An
+  // offset that moves the phase late (partner fast) then runs the frequency
+  // to its limit, while one that moves it early is held. An acquisition
+  // whose frequency ends LimitWindows lock windows in a row beyond 15/16 of
+  // its range is restarted from the next candidate: a partner 100 ppm fast,
+  // a partner 100 ppm slow, the nominal frequency, and so on. The restart
+  // clears the lock run and begins a new phase-first period. A ringing loop
+  // passes that level for a shorter time and is left alone. At 2.5G the
+  // decisions settle within a few thousand symbols, inside the phase-first
+  // period, and an offset of 200 ppm is close to the range, so the search
+  // runs at 5G only.
+  logic [SearchW-1:0] search_q;
+  logic [LimitW-1:0] limit_windows_q;
+  logic near_limit;
+
+  assign near_limit = (freq_q >= RunawayFreq) || (freq_q <= -RunawayFreq);
+  assign runaway = window_end && near_limit && (ctl_i.tim_mode == TIM_ACQUIRE) && !freq_load_i
+      && !rate_2g5 && (limit_windows_q == LimitW'(LimitWindows - 1));
+
+  always_comb begin
+    unique case (search_q)
+      SearchW'(0): search_next = -SearchStep;
+      SearchW'(1): search_next = SearchStep;
+      default:     search_next = '0;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      search_q        <= '0;
+      limit_windows_q <= '0;
+    end else if (ctl_i.tim_mode != TIM_ACQUIRE || runaway) begin
+      search_q        <= (runaway && search_q != SearchW'(2)) ? search_q + 1'b1 : '0;
+      limit_windows_q <= '0;
+    end else if (window_end) begin
+      limit_windows_q <= near_limit ? limit_windows_q + 1'b1 : '0;
+    end
+  end
+
   // UNUSED
   logic unused;
   assign unused = ^{timebase_i, ctl_i, cfg_i};
@@ -332,5 +427,7 @@ module abt_timing
                                                                                            freq_q))
   `ABT_ASSERT_IMPLY(a_off_no_lock, !loop_on && !$past(loop_on), !lock_o)
   `ABT_ASSERT_NEXT(a_lock_after_quiet_run, !lock_o && !window_end, !lock_o)
+  `ABT_ASSERT_IMPLY(a_estimate_in_acquire, estimate_load,
+                    (ctl_i.tim_mode == TIM_ACQUIRE) && !settled)
 
 endmodule
