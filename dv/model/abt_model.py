@@ -142,6 +142,8 @@ class ReceiveChain:
         self.echo_parts = echo_parts
         self.canceller_args = canceller_args
         self.canceller = abt_canceller.SpectralCanceller(rate, echo_parts, **canceller_args)
+        # chain block in which the canceller's own block count started
+        self.canceller_start = 0
         if ffe_main is not None:
             adaptation = dataclasses.replace(adaptation, main=ffe_main)
         self.eq = abt_rxeq.Equalizer(adaptation, ffe_limit=ffe_limit)
@@ -267,6 +269,7 @@ class ReceiveChain:
     def _pipe_restart(self):
         self.eq.restart()
         self.canceller = abt_canceller.SpectralCanceller(self.rate, self.echo_parts, **self.canceller_args)
+        self.canceller_start = self.block
 
     def process_block(self, adc, dac, state, data_mode, reference=None):
         """One block: adc and dac are (4, 64), data_mode is (4, 64) booleans.
@@ -286,7 +289,7 @@ class ReceiveChain:
         est = self.canceller.estimate(dac)
         r = x - est
         if state in (ST_ECHO, ST_NEXT):
-            self.canceller.push_error(self.block, r)
+            self.canceller.push_error(self.block - self.canceller_start, r)
 
         # agc on the mean magnitude of the equalizer input
         if self.agc_adapt:
@@ -320,7 +323,7 @@ class ReceiveChain:
         if state == ST_DATA and self.block >= 1 and self.states[-2] == ST_DATA:
             joined = np.concatenate([self.err[-2], err], axis=1)
             aligned = joined[:, self.main : self.main + BLOCK] * SLICER_ERR_SCALE
-            self.canceller.push_error(self.block - 1, aligned)
+            self.canceller.push_error(self.block - 1 - self.canceller_start, aligned)
 
         self.state_prev = state
         self.state_blocks += 1
