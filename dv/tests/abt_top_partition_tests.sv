@@ -12,15 +12,36 @@ package abt_top_partition_tests_pkg;
   localparam int RECOVERY_SYMBOLS = 4096;  // MSE back within 1 dB after a restore
   localparam real MIN_CANCEL_DB = 50.0;
   localparam real MSE_RECOVERY_DB = 1.0;
+  localparam int CODE_COPY = 512;  // symbols between copies of the plant's DAC history
 
   // A pair cannot cancel the echo that lies beyond its active taps. The bound
   // is rebuilt on the measured window itself, and the slack covers the
   // correlation of the other residual with that echo over one window.
   localparam real BOUND_SLACK_DB = 2.0;
 
+  // An inactive partition adds nothing to the estimate, so the echo and NEXT
+  // left after cancellation must still hold the plant's own taps at its lags.
+  // The fit over FIT_WINDOW symbols has a noise that the lags past the span of
+  // the canceller show. A fit may miss the plant by twice that noise plus a
+  // quarter of the plant's energy at those lags, so an inactive partition that
+  // holds more than half of the taps it would learn fails.
+  localparam int FIT_WINDOW = 4096;
+  localparam real FIT_NOISE_FACTOR = 2.0;
+  localparam real FIT_TAIL_SHARE = 0.25;
+
   typedef logic [203:0] row_t;
 
+  // Residual fit of one pair over the lags of its inactive partitions
+  typedef struct {
+    int  lags;
+    real miss;   // sum of (fit - plant tap)^2
+    real tail;   // sum of plant tap^2
+    real noise;  // sum of (fit - plant tap)^2 past the span, scaled to the same lags
+    real total;  // echo and NEXT energy of the pair
+  } fit_t;
+
   int block_cycles = 64;
+  int tx_codes[NUM_PAIRS][longint];  // DAC codes by local sample index
 
   function automatic bit known(string name);
     case (name)
@@ -54,6 +75,19 @@ package abt_top_partition_tests_pkg;
     return NUM_PAIRS * (active_echo(slow, echo_parts) + (slow ? 3 : 6)) + NUM_PAIRS;
   endfunction
 
+  // Lags that the echo partitions span, all of them active or not
+  function automatic int echo_span(bit slow);
+    return BLOCK_LEN * (slow ? NUM_ECHO_PARTS / 2 : NUM_ECHO_PARTS);
+  endfunction
+
+  // PLANT RESPONSES
+  function automatic real plant_tap(abt_channel ch, int pair, int source, int k);
+    int s;
+    if (source == pair) return (k < ch.echo_taps) ? real'(ch.echo[pair][k]) / 65536.0 : 0.0;
+    s = (source < pair) ? source : source - 1;
+    return (k < ch.next_taps) ? real'(ch.next[pair][s][k]) / 65536.0 : 0.0;
+  endfunction
+
   // Cancellation that the active echo taps can reach at most, from the plant's
   // responses and a white TX signal.
   function automatic real truncation_bound_db(abt_channel ch, int pair, int taps_kept);
@@ -75,6 +109,34 @@ package abt_top_partition_tests_pkg;
     end
     if (tail == 0.0) return 999.0;
     return db10(total / tail);
+  endfunction
+
+  // A count suits the cable when the echo beyond its active taps leaves every
+  // pair above the cancellation target. Only such a count is held to it.
+  function automatic bit suits_cable(abt_env env, bit slow, int echo_parts);
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      if (truncation_bound_db(
+              env.channel, p, BLOCK_LEN * active_echo(slow, echo_parts)
+          ) < MIN_CANCEL_DB)
+        return 0;
+    end
+    return 1;
+  endfunction
+
+  function automatic void report_bounds(abt_env env, bit slow, int echo_parts);
+    real bound[NUM_PAIRS];
+    foreach (bound[p])
+    bound[p] = truncation_bound_db(env.channel, p, BLOCK_LEN * active_echo(slow, echo_parts));
+    note($sformatf(
+         "echo beyond %0d active partitions limits cancellation to %0.1f %0.1f %0.1f %0.1f dB",
+         active_echo(
+             slow, echo_parts
+         ),
+         bound[0],
+         bound[1],
+         bound[2],
+         bound[3]
+         ));
   endfunction
 
   // SNAPSHOT WINDOW
@@ -287,8 +349,7 @@ package abt_top_partition_tests_pkg;
 
   // EXCHANGE: the partner takes the exported taps, the pairs are deskewed from
   // the PAM2 decisions and both directions switch to precoding.
-  task automatic exchange(input abt_env env, output bit ok);
-    int            dfe            [NUM_PAIRS] [THP_TAPS];
+  task automatic exchange(input abt_env env, ref int dfe[NUM_PAIRS][THP_TAPS], output bit ok);
     int            lags           [NUM_PAIRS];
     int            max_lag;
     logic   [31:0] deskew;
@@ -331,47 +392,80 @@ package abt_top_partition_tests_pkg;
     end
   endtask
 
-  // DATA run with the symbol check on, and cancellation at its end. The
-  // plant's DAC history is copied twice on the way, so that the echo left
-  // beyond the active taps can be rebuilt over the measurement window.
+  // DAC CODES
+  // The plant keeps only the last DAC_HIST codes, so a test copies them as it
+  // goes wherever a window needs more.
+  task automatic copy_codes(abt_env env);
+    longint newest;
+    newest = env.plant.local_count - 1;
+    for (longint n = newest - DAC_HIST + 1; n <= newest; n++) begin
+      if (n < 0) continue;
+      for (int p = 0; p < NUM_PAIRS; p++) tx_codes[p][n] = env.plant.dac_hist[p][n%DAC_HIST];
+    end
+  endtask
+
+  task automatic symbols_copying(abt_env env, longint count);
+    longint target;
+    target = env.frontend.count + count;
+    while (env.frontend.count < target) begin
+      if (target - env.frontend.count > CODE_COPY) env.symbols(CODE_COPY);
+      else env.symbols(target - env.frontend.count);
+      copy_codes(env);
+    end
+  endtask
+
+  function automatic void forget_codes();
+    foreach (tx_codes[p]) tx_codes[p].delete();
+  endfunction
+
+  // MEASUREMENT WINDOWS
+  // DATA run with the symbol check on, then the measurements at its end.
   task automatic data_run(input abt_env env, input bit slow, input int echo_parts,
                           input longint count, ref real cancel[NUM_PAIRS], ref real snr[NUM_PAIRS],
-                          ref real bound[NUM_PAIRS]);
-    int     codes [NUM_PAIRS][longint];
-    longint ended;
-    env.symbols(count / 2);
+                          ref real bound[NUM_PAIRS], ref fit_t fit[NUM_PAIRS],
+                          ref longint snr_lines[2]);
+    forget_codes();
+    symbols_copying(env, count / 2);
     env.sink.snr_on = 1;
-    env.symbols(count - count / 2 - DAC_HIST / 2);
-    copy_codes(env, codes);
-    env.symbols(DAC_HIST / 2);
-    copy_codes(env, codes);
+    snr_lines[0] = abt_top_tests_pkg::dump_line(env);
+    symbols_copying(env, count - count / 2);
     env.sink.snr_on = 0;
+    snr_lines[1] = abt_top_tests_pkg::dump_line(env);
+    measure_window(env, slow, echo_parts, "in DATA", cancel, bound, fit);
+    foreach (snr[p]) snr[p] = env.sink.snr_db(p);
+  endtask
+
+  // Cancellation over the 1,024 symbols before now, the bound that the echo
+  // beyond the active taps sets in the same window, and the residual fit at
+  // the inactive lags over the FIT_WINDOW symbols before now.
+  task automatic measure_window(input abt_env env, input bit slow, input int echo_parts,
+                                input string where, ref real cancel[NUM_PAIRS],
+                                ref real bound[NUM_PAIRS], ref fit_t fit[NUM_PAIRS]);
+    longint ended;
+    int     lag;
     ended = env.frontend.count;
     env.symbols(1100);
     foreach (cancel[p]) cancel[p] = -999.0;
     foreach (bound[p]) bound[p] = -999.0;
-    if (env.frontend.save_window(ended, 1024, 1023)) begin
-      abt_top_tests_pkg::measure_saved(env, "in DATA", cancel);
-      window_bound(env, codes, ended, 1024, BLOCK_LEN * active_echo(slow, echo_parts), bound);
+    foreach (fit[p]) fit[p] = '{default: 0};
+    if (!env.frontend.save_window(ended, 1024, 1023)) return;
+    abt_top_tests_pkg::measure_saved(env, where, cancel);
+    window_bound(env, ended, 1024, BLOCK_LEN * active_echo(slow, echo_parts), bound);
+    lag = env.frontend.find_lag(ended, 1024, 1023);
+    if (lag < 0) begin
+      fail($sformatf("no lag of the cancelled signal found %s", where));
+      return;
     end
-    foreach (snr[p]) snr[p] = env.sink.snr_db(p);
-  endtask
-
-  task automatic copy_codes(input abt_env env, ref int codes[NUM_PAIRS][longint]);
-    longint newest;
-    newest = env.plant.local_count - 1;
-    for (longint n = newest - DAC_HIST + 1; n <= newest; n++) begin
-      for (int p = 0; p < NUM_PAIRS; p++) codes[p][n] = env.plant.dac_hist[p][n%DAC_HIST];
-    end
+    residual_fit(env, slow, echo_parts, ended, lag, fit);
+    report_fit(where, fit);
   endtask
 
   // Highest cancellation that the window allows with the echo taps from
   // taps_kept on left in the signal. The measurement removes the window mean,
   // and so does this. The rebuilt echo and NEXT must match the plant's record
   // sample for sample, which proves the copy aligned.
-  task automatic window_bound(input abt_env env, ref int codes[NUM_PAIRS][longint],
-                              input longint ended, input int window, input int taps_kept,
-                              ref real bound[NUM_PAIRS]);
+  task automatic window_bound(input abt_env env, input longint ended, input int window,
+                              input int taps_kept, ref real bound[NUM_PAIRS]);
     abt_channel ch;
     real        tail       [];
     real        power;
@@ -393,17 +487,17 @@ package abt_top_partition_tests_pkg;
         full = 0;
         part = 0;
         for (int k = 0; k < ch.echo_taps; k++) begin
-          if (!codes[p].exists(n - k)) begin
+          if (!tx_codes[p].exists(n - k)) begin
             fail($sformatf("DAC code %0d of pair %0d was not copied", n - k, p));
             return;
           end
-          full += longint'(ch.echo[p][k]) * codes[p][n-k];
-          if (k >= taps_kept) part += longint'(ch.echo[p][k]) * codes[p][n-k];
+          full += longint'(ch.echo[p][k]) * tx_codes[p][n-k];
+          if (k >= taps_kept) part += longint'(ch.echo[p][k]) * tx_codes[p][n-k];
         end
         for (int s = 0; s < NUM_PAIRS - 1; s++) begin
           source = (s < p) ? s : s + 1;
           for (int k = 0; k < ch.next_taps; k++)
-          full += longint'(ch.next[p][s][k]) * codes[source][n-k];
+          full += longint'(ch.next[p][s][k]) * tx_codes[source][n-k];
         end
         if (real'(full) / 65536.0 != env.frontend.crosstalk_log[p][n%RECORD_LEN]) mismatches++;
         tail[i] = real'(part) / 65536.0;
@@ -425,6 +519,168 @@ package abt_top_partition_tests_pkg;
          bound[3]
          ));
   endtask
+
+  // INACTIVE PARTITIONS SEEN IN THE RESIDUAL
+  // Tap at lag k of the residual echo and NEXT on one TX pair's codes. TX codes
+  // in DATA are precoded and close to white, so a correlation does.
+  function automatic real fit_lag(ref real residual[], ref int codes[], input int reach,
+                                  input int k);
+    real correlation;
+    real power;
+    int  x;
+    correlation = 0.0;
+    power = 0.0;
+    for (int i = 0; i < residual.size(); i++) begin
+      x = codes[i+reach-k];
+      correlation += residual[i] * real'(x);
+      power += real'(x * x);
+    end
+    return (power == 0.0) ? 0.0 : correlation / power;
+  endfunction
+
+  // Sum of (fit - plant tap)^2, and of plant tap^2, over lags [first, last).
+  function automatic void fit_span(
+      input abt_channel ch, input int pair, input int source, ref real residual[], ref int codes[],
+      input int reach, input int first, input int last, output real miss, output real tail);
+    real tap;
+    real error;
+    miss = 0.0;
+    tail = 0.0;
+    for (int k = first; k < last; k++) begin
+      tap   = plant_tap(ch, pair, source, k);
+      error = fit_lag(residual, codes, reach, k) - tap;
+      miss += error * error;
+      tail += tap * tap;
+    end
+  endfunction
+
+  // The residual is the cancelled signal less the plant's through signal and
+  // noise, so it holds only what the canceller leaves of the echo and NEXT.
+  // Echo lags from the active taps to the span are inactive at either rate,
+  // and at 2.5G so are NEXT lags 64 to 127 of every other pair. The next
+  // BLOCK_LEN lags past each span give the noise of the fit.
+  task automatic residual_fit(input abt_env env, input bit slow, input int echo_parts,
+                              input longint ended, input int lag, ref fit_t fit[NUM_PAIRS]);
+    abt_channel ch;
+    real        residual[];
+    int         codes   [NUM_PAIRS][];
+    longint     first;
+    longint     oldest;
+    longint     n;
+    int         reach;
+    int         kept;
+    int         span;
+    real        mean;
+    real        miss;
+    real        tail;
+    real        tap;
+    ch = env.channel;
+    span = echo_span(slow);
+    kept = BLOCK_LEN * active_echo(slow, echo_parts);
+    reach = span + BLOCK_LEN;
+    first = ended - FIT_WINDOW;
+    oldest = first - reach;
+    if (!env.frontend.in_records(first, ended + lag)) begin
+      fail("residual fit window is outside the records");
+      return;
+    end
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      codes[p] = new[FIT_WINDOW + reach];
+      for (int i = 0; i < FIT_WINDOW + reach; i++) begin
+        n = oldest + i;
+        if (!tx_codes[p].exists(n)) begin
+          fail($sformatf("DAC code %0d of pair %0d was not copied for the residual fit", n, p));
+          return;
+        end
+        codes[p][i] = tx_codes[p][n];
+      end
+    end
+    residual = new[FIT_WINDOW];
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      mean = 0.0;
+      for (int i = 0; i < FIT_WINDOW; i++) begin
+        n = first + i;
+        residual[i] = env.frontend.cancelled_log[p][(n+lag)%RECORD_LEN]
+            - env.frontend.rest_log[p][n%RECORD_LEN];
+        mean += residual[i] / real'(FIT_WINDOW);
+      end
+      foreach (residual[i]) residual[i] -= mean;
+
+      fit[p] = '{default: 0};
+      for (int source = 0; source < NUM_PAIRS; source++) begin
+        for (int k = 0; k < reach; k++) begin
+          tap = plant_tap(ch, p, source, k);
+          fit[p].total += tap * tap;
+        end
+      end
+      if (kept < span) begin
+        fit_span(ch, p, p, residual, codes[p], reach, kept, span, miss, tail);
+        fit[p].lags += span - kept;
+        fit[p].miss += miss;
+        fit[p].tail += tail;
+        fit_span(ch, p, p, residual, codes[p], reach, span, span + BLOCK_LEN, miss, tail);
+        fit[p].noise += miss * real'(span - kept) / real'(BLOCK_LEN);
+      end
+      if (slow) begin
+        for (int source = 0; source < NUM_PAIRS; source++) begin
+          if (source == p) continue;
+          fit_span(ch, p, source, residual, codes[source], reach, BLOCK_LEN, 2 * BLOCK_LEN, miss,
+                   tail);
+          fit[p].lags += BLOCK_LEN;
+          fit[p].miss += miss;
+          fit[p].tail += tail;
+          fit_span(ch, p, source, residual, codes[source], reach, 2 * BLOCK_LEN, 3 * BLOCK_LEN,
+                   miss, tail);
+          fit[p].noise += miss;
+        end
+      end
+    end
+  endtask
+
+  function automatic void report_fit(string where, fit_t fit[NUM_PAIRS]);
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      if (fit[p].lags == 0) begin
+        note($sformatf("pair %0d: no inactive lag to fit %s", p, where));
+        continue;
+      end
+      note($sformatf(
+           "pair %0d %s, %0d inactive lags: fit misses the plant by %0.1f dB, plant taps %0.1f dB, fit noise %0.1f dB, of the echo and NEXT",
+           p,
+           where,
+           fit[p].lags,
+           db10(
+               fit[p].miss / fit[p].total
+           ),
+           db10(
+               fit[p].tail / fit[p].total
+           ),
+           db10(
+               fit[p].noise / fit[p].total
+           )
+           ));
+    end
+  endfunction
+
+  function automatic void check_fit(string where, fit_t fit[NUM_PAIRS]);
+    real allowed;
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      if (fit[p].lags == 0) continue;
+      allowed = FIT_NOISE_FACTOR * fit[p].noise + FIT_TAIL_SHARE * fit[p].tail;
+      if (fit[p].total == 0.0 || fit[p].miss > allowed) begin
+        fail($sformatf(
+             "pair %0d: residual %s misses the plant at the inactive lags by %0.1f dB, allowed %0.1f dB",
+             p,
+             where,
+             db10(
+                 fit[p].miss / fit[p].total
+             ),
+             db10(
+                 allowed / fit[p].total
+             )
+             ));
+      end
+    end
+  endfunction
 
   task automatic check_cancellation(string where, real cancel[NUM_PAIRS], real bound[NUM_PAIRS],
                                     bit check_target);
@@ -450,76 +706,200 @@ package abt_top_partition_tests_pkg;
     end
   endtask
 
-  function automatic void report_bounds(abt_env env, bit slow, int echo_parts);
-    real bound[NUM_PAIRS];
-    foreach (bound[p])
-    bound[p] = truncation_bound_db(env.channel, p, BLOCK_LEN * active_echo(slow, echo_parts));
-    note($sformatf(
-         "echo beyond %0d active partitions limits cancellation to %0.1f %0.1f %0.1f %0.1f dB",
-         active_echo(
-             slow, echo_parts
-         ),
-         bound[0],
-         bound[1],
-         bound[2],
-         bound[3]
-         ));
+  // MODEL OF THE SAME ALGORITHM
+  // One dump line per converter strobe from the first block out of IDLE, as
+  // the link tests write it.
+  task automatic open_dump(input abt_env env, output int fd);
+    string dump;
+    void'($system({"mkdir -p ", env.out_dir}));
+    dump = {env.out_dir, "/link_dump.txt"};
+    fd   = $fopen(dump, "w");
+    if (fd == 0) begin
+      fail({"cannot write ", dump});
+      return;
+    end
+    $fwrite(fd, "# state adc0..3 dac0..3 soft0..3 code0..3 cursor0..3\n");
+    env.frontend.dump_fd = fd;
+    env.frontend.dump_armed = 1;
+  endtask
+
+  // The link tests' settings file carries the reset count of echo partitions.
+  task automatic set_meta_parts(input string path, input int echo_parts, output bit ok);
+    string text;
+    string key;
+    int    at;
+    int    fd;
+    key  = "\"echo_parts\": 8,";
+    text = read_text(path);
+    at   = find_text(text, key);
+    ok   = at > 0 && find_text(text, key, at + 1) < 0;
+    if (!ok) begin
+      fail({"no single echo_parts entry in ", path});
+      return;
+    end
+    text = {
+      text.substr(0, at - 1),
+      $sformatf("\"echo_parts\": %0d,", echo_parts),
+      text.substr(at + key.len(), text.len() - 1)
+    };
+    fd = $fopen(path, "w");
+    ok = fd != 0;
+    if (!ok) begin
+      fail({"cannot write ", path});
+      return;
+    end
+    $fwrite(fd, "%s", text);
+    $fclose(fd);
+  endtask
+
+  // Replays the dump through the model, started from the block's state at the
+  // capture, with the programmed partitions, and compares every pair's slicer
+  // SNR over the testbench's own window.
+  task automatic compare_model(
+      input abt_env env, input bit slow, input int echo_parts, input int dfe[NUM_PAIRS][THP_TAPS],
+      input abt_top_tests_pkg::model_state_t entry, input longint snr_lines[2],
+      ref real model_snr[NUM_PAIRS], output bit ok);
+    abt_top_tests_pkg::link_config_t        cfg;
+    logic                            [31:0] gears      [NUM_GEARS];
+    logic                            [31:0] agc_target;
+    logic                            [31:0] limit;
+    logic                            [31:0] value;
+    real                                    values     [        $];
+    string                                  meta;
+    string                                  report;
+    foreach (model_snr[p]) model_snr[p] = -999.0;
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      env.read(REG_PAIR + 16'(16 * p + 12), value);
+      if (value[AGC_W-1:0] != AGC_W'(entry.agc[p])) begin
+        fail($sformatf(
+             "pair %0d: AGC gain 0x%03h in the register, 0x%03h in the snapshot",
+             p,
+             value[AGC_W-1:0],
+             entry.agc[p]
+             ));
+      end
+    end
+    cfg.rate = slow ? "2g5" : "5g";
+    cfg.channel = "short10m";
+    cfg.slave = 0;
+    for (int g = 0; g < NUM_GEARS; g++) env.read(REG_GEAR + 16'(4 * g), gears[g]);
+    env.read(REG_AGC, agc_target);
+    env.read(REG_LIMIT, limit);
+    meta = {env.out_dir, "/link_meta.json"};
+    abt_top_tests_pkg::write_meta(env, cfg, gears, agc_target[11:0], limit[23:16], dfe, entry,
+                                  snr_lines);
+    set_meta_parts(meta, echo_parts, ok);
+    if (!ok) return;
+    report = env.run_model({env.out_dir, "/link_dump.txt"}, meta);
+    ok = json_reals(report, "model_snr_db", values) && values.size() == NUM_PAIRS;
+    if (!ok) begin
+      fail("model report has no model_snr_db");
+      return;
+    end
+    foreach (model_snr[p]) model_snr[p] = values[p];
+  endtask
+
+  function automatic void check_model(abt_env env, string where, real model_snr[NUM_PAIRS]);
+    real rtl;
+    $display("  slicer SNR %s, block / model / difference:", where);
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      rtl = env.sink.snr_db(p);
+      $display("    pair %0d  %6.2f / %6.2f / %5.2f dB", p, rtl, model_snr[p], rtl - model_snr[p]);
+      if (rtl < model_snr[p] - abt_top_tests_pkg::MODEL_SNR_TOLERANCE_DB
+          || rtl > model_snr[p] + abt_top_tests_pkg::MODEL_SNR_TOLERANCE_DB) begin
+        fail($sformatf(
+             "pair %0d: slicer SNR %0.2f dB %s, model %0.2f dB, more than %0.1f dB apart",
+             p,
+             rtl,
+             where,
+             model_snr[p],
+             abt_top_tests_pkg::MODEL_SNR_TOLERANCE_DB
+             ));
+      end
+    end
   endfunction
 
   // LINK, CAPTURE AND FAST RETRAIN WITH FEWER PARTITIONS
   task automatic parts_link(abt_env env);
-    logic        [31:0] saved          [int]       [ROW_WORDS];
-    logic        [31:0] value;
-    real                cancel_next    [NUM_PAIRS];
-    real                cancel_data    [NUM_PAIRS];
-    real                bound          [NUM_PAIRS];
-    real                snr            [NUM_PAIRS];
-    real                mse_before     [NUM_PAIRS];
-    real                mse_after      [NUM_PAIRS];
-    longint             errors_before  [NUM_PAIRS];
-    longint             checked_before [NUM_PAIRS];
-    longint             errors_early   [NUM_PAIRS];
-    real                cancel_restored[NUM_PAIRS];
-    longint             ended;
-    longint             total;
-    int                 first_error;
-    int                 last_error;
-    longint             data_symbols;
-    longint             request;
-    longint             latency;
-    int unsigned        restores;
-    int unsigned        datas;
-    int                 echo_parts;
-    bit                 slow;
-    bit                 below_cable;
-    bit                 ok;
+    logic                            [31:0] saved          [int]       [ROW_WORDS];
+    logic                            [31:0] value;
+    int                                     dfe            [NUM_PAIRS] [ THP_TAPS];
+    real                                    cancel_next    [NUM_PAIRS];
+    real                                    cancel_data    [NUM_PAIRS];
+    real                                    bound          [NUM_PAIRS];
+    real                                    snr            [NUM_PAIRS];
+    real                                    model_snr      [NUM_PAIRS];
+    fit_t                                   fit            [NUM_PAIRS];
+    real                                    mse_before     [NUM_PAIRS];
+    real                                    mse_after      [NUM_PAIRS];
+    longint                                 errors_before  [NUM_PAIRS];
+    longint                                 checked_before [NUM_PAIRS];
+    longint                                 errors_early   [NUM_PAIRS];
+    real                                    cancel_restored[NUM_PAIRS];
+    real                                    cancel_later   [NUM_PAIRS];
+    real                                    bound_later    [NUM_PAIRS];
+    fit_t                                   fit_later      [NUM_PAIRS];
+    abt_top_tests_pkg::model_state_t        entry;
+    longint                                 snr_lines      [        2];
+    longint                                 ended;
+    longint                                 total;
+    int                                     first_error;
+    int                                     last_error;
+    longint                                 data_symbols;
+    longint                                 request;
+    longint                                 latency;
+    int unsigned                            restores;
+    int unsigned                            datas;
+    int                                     echo_parts;
+    int                                     fd;
+    bit                                     slow;
+    bit                                     suits;
+    bit                                     have_entry;
+    bit                                     ok;
     watchdog_limit = longint'(arg_int("watchdog", 3_000_000));
     slow = arg_string("rate", "5g") != "5g";
-
-    // A count below what the cable needs cannot meet the cancellation target,
-    // so such a run checks the measured figure against the truncation bound only.
-    below_cable = arg_int("below_cable", 0) != 0;
     echo_parts = arg_int("parts", 7);
     data_symbols = longint'(arg_int("data_symbols", 12000));
     prepare(env, slow, echo_parts, ok);
     if (!ok) return;
     report_bounds(env, slow, echo_parts);
+
+    // A count below what the cable needs cannot meet the cancellation target,
+    // so such a run checks the measured figure against the truncation bound
+    // only. The test list names such runs, and the plant must agree.
+    suits = suits_cable(env, slow, echo_parts);
+    check(suits == (arg_int("below_cable", 0) == 0), $sformatf(
+          "ECHO_PARTS %0d %s the cable by the plant's responses, the test list says otherwise",
+          echo_parts,
+          suits ? "suits" : "does not suit"
+          ));
     save_inactive(env, slow, echo_parts, saved);
+    open_dump(env, fd);
 
     // TRAINING TO DATA
     env.command(CMD_START);
     train(env, slow, cancel_next, ok);
-    if (ok) exchange(env, ok);
-    if (!ok) return;
+    if (ok) exchange(env, dfe, ok);
+    if (!ok) begin
+      abt_top_tests_pkg::finish_dump(env, fd);
+      return;
+    end
     env.read_expect(REG_STATUS, 32'h0000_0009 | (32'(echo_parts) << 8) | (32'(slow) << 4),
                     32'h0000_0F3F, "STATUS in DATA");
+
+    // the block's state for the model, from a capture as DATA is entered
+    abt_top_tests_pkg::capture_state(env, entry, have_entry);
+    if (have_entry) check_snapshot(env, slow, echo_parts, saved, ok);
     env.symbols(16 * BLOCK_LEN);
     check(env.line_vif.rx_valid === 1'b1, "pcs_rx_valid_o low 16 blocks into DATA");
 
     // DATA
-    data_run(env, slow, echo_parts, data_symbols, cancel_data, snr, bound);
-    check(env.line_vif.link_state == ST_DATA, "link left DATA during the data run");
-    check_cancellation("in DATA", cancel_data, bound, !below_cable);
+    data_run(env, slow, echo_parts, data_symbols, cancel_data, snr, bound, fit, snr_lines);
+    abt_top_tests_pkg::finish_dump(env, fd);
+    check(env.line_vif.link_state == ST_DATA, $sformatf(
+          "link left DATA during the data run, state %0d", env.line_vif.link_state));
+    check_cancellation("in DATA", cancel_data, bound, suits);
+    check_fit("in DATA", fit);
     foreach (errors_before[p]) begin
       errors_before[p]  = env.sink.errors[p];
       checked_before[p] = env.sink.checked[p];
@@ -531,11 +911,17 @@ package abt_top_partition_tests_pkg;
       if (env.sink.errors[p] != 0)
         fail($sformatf("pair %0d: %0d symbol errors in DATA", p, env.sink.errors[p]));
     end
+    foreach (model_snr[p]) model_snr[p] = -999.0;
+    if (have_entry) compare_model(env, slow, echo_parts, dfe, entry, snr_lines, model_snr, ok);
 
     // CAPTURE
     capture(env, ok);
     if (ok) check_snapshot(env, slow, echo_parts, saved, ok);
-    if (!ok) return;
+    if (!ok) begin
+      print_link_results(env, slow, echo_parts, cancel_next, cancel_data, bound, snr, model_snr,
+                         errors_before, checked_before);
+      return;
+    end
 
     // FAST RETRAIN
     env.symbols(8 * BLOCK_LEN);
@@ -547,7 +933,11 @@ package abt_top_partition_tests_pkg;
     env.retrain_cycle = request;
     abt_top_corner_tests_pkg::wait_entry(env, ST_RESTORE, restores, 3 * block_cycles, ok);
     if (ok) abt_top_corner_tests_pkg::wait_entry(env, ST_DATA, datas, 8 * RESTORE_LIMIT, ok);
-    if (!ok) return;
+    if (!ok) begin
+      print_link_results(env, slow, echo_parts, cancel_next, cancel_data, bound, snr, model_snr,
+                         errors_before, checked_before);
+      return;
+    end
     latency = env.state_since - request;
     if (!slow)
       check(latency <= RESTORE_LIMIT, $sformatf(
@@ -572,7 +962,7 @@ package abt_top_partition_tests_pkg;
     env.symbols(1100);
     foreach (cancel_restored[p]) cancel_restored[p] = -999.0;
     if (env.frontend.save_window(ended, 1024, 1023))
-      abt_top_tests_pkg::measure_saved(env, "after the restore", cancel_restored);
+      abt_top_tests_pkg::measure_saved(env, "4,096 symbols after the restore", cancel_restored);
     for (int p = 0; p < NUM_PAIRS; p++) begin
       if (db10(mse_after[p] / mse_before[p]) > MSE_RECOVERY_DB) begin
         fail($sformatf(
@@ -588,10 +978,20 @@ package abt_top_partition_tests_pkg;
       end
     end
 
+    // The restore loads zeros into the inactive lanes, and the link must be
+    // back at its cancellation.
+    forget_codes();
+    symbols_copying(env, FIT_WINDOW + echo_span(slow) + 2 * BLOCK_LEN);
+    measure_window(env, slow, echo_parts, "after the restore", cancel_later, bound_later,
+                   fit_later);
+    check_cancellation("after the restore", cancel_later, bound_later, suits);
+    check_fit("after the restore", fit_later);
+
     // the post-restore check passes and the link keeps its count
     env.symbols(140 * BLOCK_LEN);
     env.read(REG_IRQ_STATUS, value);
-    check(value[IRQ_RESTORE_DONE], "no RESTORE_DONE after the retrain");
+    check(value[IRQ_RESTORE_DONE], $sformatf(
+          "IRQ_STATUS 0x%03h, no RESTORE_DONE after the retrain", value[NUM_IRQ-1:0]));
     check(!value[IRQ_RESTORE_REFUSED] && !value[IRQ_FALLBACK] && !value[IRQ_MSE_CHECK_FAIL],
           $sformatf("IRQ_STATUS 0x%03h after the restore", value[NUM_IRQ-1:0]));
     env.read_expect(REG_STATUS, 32'h0000_0009 | (32'(echo_parts) << 8) | (32'(slow) << 4),
@@ -607,6 +1007,29 @@ package abt_top_partition_tests_pkg;
              ));
     end
 
+    print_link_results(env, slow, echo_parts, cancel_next, cancel_data, bound, snr, model_snr,
+                       errors_before, checked_before);
+    $display("  request to DATA:                 %0d cycles", latency);
+    $display(
+        "  symbol errors after the restore: %0d %0d %0d %0d, of them %0d %0d %0d %0d in the first 4,096 symbols",
+        env.sink.errors[0] - errors_before[0], env.sink.errors[1] - errors_before[1],
+        env.sink.errors[2] - errors_before[2], env.sink.errors[3] - errors_before[3],
+        errors_early[0], errors_early[1], errors_early[2], errors_early[3]);
+    $display("  symbols after DATA entry with errors: %0d to %0d", first_error, last_error);
+    $display("  cancellation 4,096 symbols after the restore: %0.1f %0.1f %0.1f %0.1f dB",
+             cancel_restored[0], cancel_restored[1], cancel_restored[2], cancel_restored[3]);
+    $display("  cancellation after the restore:  %0.1f %0.1f %0.1f %0.1f dB", cancel_later[0],
+             cancel_later[1], cancel_later[2], cancel_later[3]);
+    $display(
+        "  MSE before and 4,096 symbols after the restore: %0.1f/%0.1f %0.1f/%0.1f %0.1f/%0.1f %0.1f/%0.1f dB",
+        db10(mse_before[0]), db10(mse_after[0]), db10(mse_before[1]), db10(mse_after[1]), db10(
+        mse_before[2]), db10(mse_after[2]), db10(mse_before[3]), db10(mse_after[3]));
+  endtask
+
+  task automatic print_link_results(
+      abt_env env, bit slow, int echo_parts, real cancel_next[NUM_PAIRS],
+      real cancel_data[NUM_PAIRS], real bound[NUM_PAIRS], real snr[NUM_PAIRS],
+      real model_snr[NUM_PAIRS], longint errors[NUM_PAIRS], longint checked[NUM_PAIRS]);
     $display("RESULTS of parts_link, %s, ECHO_PARTS %0d (%0d active partitions)",
              slow ? "2.5G" : "5G", echo_parts, active_echo(slow, echo_parts));
     $display("  cancellation at the end of NEXT: %0.1f %0.1f %0.1f %0.1f dB", cancel_next[0],
@@ -617,60 +1040,82 @@ package abt_top_partition_tests_pkg;
              bound[2], bound[3]);
     $display("  slicer SNR in DATA:              %0.1f %0.1f %0.1f %0.1f dB", snr[0], snr[1],
              snr[2], snr[3]);
-    $display("  symbol errors in DATA:           %0d %0d %0d %0d of %0d", errors_before[0],
-             errors_before[1], errors_before[2], errors_before[3], checked_before[0]);
-    $display("  request to DATA:                 %0d cycles", latency);
-    $display(
-        "  symbol errors after the restore: %0d %0d %0d %0d, of them %0d %0d %0d %0d in the first 4,096 symbols",
-        env.sink.errors[0] - errors_before[0], env.sink.errors[1] - errors_before[1],
-        env.sink.errors[2] - errors_before[2], env.sink.errors[3] - errors_before[3],
-        errors_early[0], errors_early[1], errors_early[2], errors_early[3]);
-    $display("  symbols after DATA entry with errors: %0d to %0d", first_error, last_error);
-    $display("  cancellation after the restore:  %0.1f %0.1f %0.1f %0.1f dB", cancel_restored[0],
-             cancel_restored[1], cancel_restored[2], cancel_restored[3]);
-    $display(
-        "  MSE before and 4,096 symbols after the restore: %0.1f/%0.1f %0.1f/%0.1f %0.1f/%0.1f %0.1f/%0.1f dB",
-        db10(mse_before[0]), db10(mse_after[0]), db10(mse_before[1]), db10(mse_after[1]), db10(
-        mse_before[2]), db10(mse_after[2]), db10(mse_before[3]), db10(mse_after[3]));
+    $display("  symbol errors in DATA:           %0d %0d %0d %0d of %0d", errors[0], errors[1],
+             errors[2], errors[3], checked[0]);
+    check_model(env, "in DATA", model_snr);
   endtask
 
   // PARTITION COUNT CHANGED BEFORE A FAST RETRAIN
   task automatic parts_change(abt_env env);
-    logic        [31:0] saved         [int]       [ROW_WORDS];
-    logic        [31:0] value;
-    real                cancel        [NUM_PAIRS];
-    real                snr           [NUM_PAIRS];
-    real                bound         [NUM_PAIRS];
-    longint             restore_entry;
-    longint             request;
-    int unsigned        restores;
-    int unsigned        datas;
-    int                 old_parts;
-    int                 new_parts;
-    bit                 ok;
+    logic                            [31:0] saved         [int]       [ROW_WORDS];
+    logic                            [31:0] value;
+    int                                     dfe           [NUM_PAIRS] [ THP_TAPS];
+    real                                    cancel        [NUM_PAIRS];
+    real                                    snr           [NUM_PAIRS];
+    real                                    bound         [NUM_PAIRS];
+    real                                    model_snr     [NUM_PAIRS];
+    fit_t                                   fit           [NUM_PAIRS];
+    longint                                 errors_before [NUM_PAIRS];
+    longint                                 checked_before[NUM_PAIRS];
+    abt_top_tests_pkg::model_state_t        entry;
+    longint                                 snr_lines     [        2];
+    longint                                 restore_entry;
+    longint                                 request;
+    int unsigned                            restores;
+    int unsigned                            datas;
+    int                                     old_parts;
+    int                                     new_parts;
+    int                                     fd;
+    bit                                     slow;
+    bit                                     suits_old;
+    bit                                     suits_new;
+    bit                                     have_entry;
+    bit                                     ok;
     watchdog_limit = longint'(arg_int("watchdog", 3_000_000));
+    slow = arg_string("rate", "5g") != "5g";
     old_parts = arg_int("parts", 7);
     new_parts = arg_int("new_parts", 5);
-    prepare(env, 1'b0, old_parts, ok);
+    prepare(env, slow, old_parts, ok);
     if (!ok) return;
-    save_inactive(env, 1'b0, old_parts, saved);
+    suits_old = suits_cable(env, slow, old_parts);
+    suits_new = suits_cable(env, slow, new_parts);
+    note($sformatf(
+         "ECHO_PARTS %0d %s the cable, %0d %s it",
+         old_parts,
+         suits_old ? "suits" : "does not suit",
+         new_parts,
+         suits_new ? "suits" : "does not suit"
+         ));
+    save_inactive(env, slow, old_parts, saved);
+    open_dump(env, fd);
     env.command(CMD_START);
-    train(env, 1'b0, cancel, ok);
-    if (ok) exchange(env, ok);
-    if (!ok) return;
+    train(env, slow, cancel, ok);
+    if (ok) exchange(env, dfe, ok);
+    if (!ok) begin
+      abt_top_tests_pkg::finish_dump(env, fd);
+      return;
+    end
     env.symbols(16 * BLOCK_LEN);
     capture(env, ok);
-    if (ok) check_snapshot(env, 1'b0, old_parts, saved, ok);
-    if (!ok) return;
+    if (ok) check_snapshot(env, slow, old_parts, saved, ok);
+    if (!ok) begin
+      abt_top_tests_pkg::finish_dump(env, fd);
+      return;
+    end
+    foreach (errors_before[p]) begin
+      if (env.sink.errors[p] != 0)
+        fail($sformatf("pair %0d: %0d symbol errors in DATA in the old count", p, env.sink.errors[p]
+             ));
+    end
 
     // the records that the new count leaves out keep the first capture
-    save_inactive(env, 1'b0, new_parts, saved);
+    save_inactive(env, slow, new_parts, saved);
 
     // the write waits for the next request
-    env.write(REG_MODE, 32'(new_parts) << 8);
+    env.write(REG_MODE, (32'(new_parts) << 8) | 32'(slow));
     env.symbols(8 * BLOCK_LEN);
-    env.read_expect(REG_STATUS, 32'h0000_0009 | (32'(old_parts) << 8), 32'h0000_0F3F,
-                    "STATUS after MODE.ECHO_PARTS was written in DATA");
+    env.read_expect(REG_STATUS, 32'h0000_0009 | (32'(old_parts) << 8) | (32'(slow) << 4),
+                    32'h0000_0F3F, "STATUS after MODE.ECHO_PARTS was written in DATA");
     env.write(REG_IRQ_STATUS, 32'h7FF);
 
     // one block in RESTORE, refused, then full training in the new count
@@ -679,10 +1124,14 @@ package abt_top_partition_tests_pkg;
     request = env.cycles + 8 + longint'($urandom_range(block_cycles - 1));
     env.retrain_cycle = request;
     abt_top_corner_tests_pkg::wait_entry(env, ST_RESTORE, restores, 3 * block_cycles, ok);
-    if (!ok) return;
-    restore_entry = env.state_since;
-    abt_top_corner_tests_pkg::wait_fallback(env, 40 * block_cycles, ok);
-    if (!ok) return;
+    if (ok) begin
+      restore_entry = env.state_since;
+      abt_top_corner_tests_pkg::wait_fallback(env, 40 * block_cycles, ok);
+    end
+    if (!ok) begin
+      abt_top_tests_pkg::finish_dump(env, fd);
+      return;
+    end
     check(env.state_since - restore_entry == block_cycles, $sformatf(
           "%0d cycles in RESTORE with a changed partition count, one block expected",
           env.state_since - restore_entry
@@ -696,29 +1145,60 @@ package abt_top_partition_tests_pkg;
           "IRQ_STATUS 0x%03h, no RESTORE_DONE or DATA_UP expected", value[NUM_IRQ-1:0]));
     note($sformatf("refused %0d cycles after the request", env.state_since - request));
 
+    // the relink, with the precode switch of its own exchange for the model
     abt_top_corner_tests_pkg::quiet_partner(env);
     env.sink.check_from = -1;
     env.write(REG_DESKEW, '0);
     env.symbols(8 * BLOCK_LEN);
-    env.command(CMD_PROCEED);
-    train(env, 1'b0, cancel, ok);
-    if (ok) exchange(env, ok);
-    if (!ok) return;
-    env.read_expect(REG_STATUS, 32'h0000_0009 | (32'(new_parts) << 8), 32'h0000_0F3F,
-                    "STATUS in DATA after training in the new count");
-    data_run(env, 1'b0, new_parts, 8000, cancel, snr, bound);
-    check_cancellation("in DATA after the change", cancel, bound, 1'b0);
-    for (int p = 0; p < NUM_PAIRS; p++) begin
-      if (env.sink.errors[p] != 0)
-        fail($sformatf("pair %0d: %0d symbol errors", p, env.sink.errors[p]));
+    for (int p = 0; p < NUM_PAIRS; p++) env.frontend.precode_row[p] = -1;
+    foreach (errors_before[p]) begin
+      errors_before[p]  = env.sink.errors[p];
+      checked_before[p] = env.sink.checked[p];
     end
+    env.command(CMD_PROCEED);
+    train(env, slow, cancel, ok);
+    if (ok) exchange(env, dfe, ok);
+    if (!ok) begin
+      abt_top_tests_pkg::finish_dump(env, fd);
+      return;
+    end
+    env.read_expect(REG_STATUS, 32'h0000_0009 | (32'(new_parts) << 8) | (32'(slow) << 4),
+                    32'h0000_0F3F, "STATUS in DATA after training in the new count");
+    abt_top_tests_pkg::capture_state(env, entry, have_entry);
+    env.symbols(16 * BLOCK_LEN);
+    data_run(env, slow, new_parts, 8000, cancel, snr, bound, fit, snr_lines);
+    abt_top_tests_pkg::finish_dump(env, fd);
+    check_cancellation("in DATA after the change", cancel, bound, suits_new);
+    check_fit("in DATA after the change", fit);
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      if (env.sink.checked[p] - checked_before[p] < 8000)
+        fail($sformatf(
+             "pair %0d: %0d data symbols checked in the new count, 8000 expected",
+             p,
+             env.sink.checked[p] - checked_before[p]
+             ));
+      if (env.sink.errors[p] != errors_before[p])
+        fail(
+            $sformatf(
+            "pair %0d: %0d symbol errors in the new count", p, env.sink.errors[p] - errors_before[p]
+            ));
+    end
+    foreach (model_snr[p]) model_snr[p] = -999.0;
+    if (have_entry) compare_model(env, slow, new_parts, dfe, entry, snr_lines, model_snr, ok);
     capture(env, ok);
-    if (ok) check_snapshot(env, 1'b0, new_parts, saved, ok);
-    $display("RESULTS of parts_change, ECHO_PARTS %0d to %0d", old_parts, new_parts);
+    if (ok) check_snapshot(env, slow, new_parts, saved, ok);
+    $display("RESULTS of parts_change, %s, ECHO_PARTS %0d to %0d", slow ? "2.5G" : "5G", old_parts,
+             new_parts);
     $display("  cancellation in DATA in the new count: %0.1f %0.1f %0.1f %0.1f dB", cancel[0],
              cancel[1], cancel[2], cancel[3]);
     $display("  bound from the inactive echo:          %0.1f %0.1f %0.1f %0.1f dB", bound[0],
              bound[1], bound[2], bound[3]);
+    $display("  symbol errors in the old count:        %0d %0d %0d %0d", errors_before[0],
+             errors_before[1], errors_before[2], errors_before[3]);
+    $display("  symbol errors in the new count:        %0d %0d %0d %0d",
+             env.sink.errors[0] - errors_before[0], env.sink.errors[1] - errors_before[1],
+             env.sink.errors[2] - errors_before[2], env.sink.errors[3] - errors_before[3]);
+    check_model(env, "in DATA in the new count", model_snr);
   endtask
 
 endpackage
