@@ -23,7 +23,7 @@ top_link_slave_p100_s1        The timing loop runs to its limit in LISTEN and ne
 top_link_slave_m100_s2        Frequency lock comes 0.5 ppm from the offset after 95,232 symbols of LISTEN, and cancellation at the end of NEXT is 51.0 to 52.9 dB. In TIMING the tracked offset stays between -109.5 and -95.3 ppm. EQ then times out with MSE -2.5, -5.4, -6.0 and -30.0 dB, which we have not separated from the EQ start-up fault of top_link_master_5g_s1.
 top_link_slave_0ppm_s1        Frequency lock comes 1.0 ppm from the offset after 17,152 symbols of LISTEN, and cancellation at the end of NEXT is 50.6 to 53.2 dB. In TIMING the tracked offset wanders between -4.5 and 3.7 ppm, lock is held in 17 of 240 samples but not when the state's schedule ends, and TIMING times out (slave_timing).
 top_link_slave_0ppm_s3        Frequency lock comes 0.4 ppm from the offset after 112,704 symbols of LISTEN. Cancellation at the end of NEXT is 51.5, 49.9, 53.5 and 52.6 dB, so pair B misses 50 dB by 0.1 dB with a DC estimate of -1.75 LSB held (dc_estimate_spread). TIMING tracks -4.3 to 2.8 ppm, and EQ times out with MSE -3.1, -0.4, -6.5 and -5.6 dB.
-top_link_slave_2g5_p100_s4    At 2.5G the slave locks 0.8 ppm from the offset, reaches 55.0 to 56.5 dB at the end of NEXT, tracks 98.1 to 101.2 ppm in TIMING and reaches DATA. Pair A (the timing pair) makes no symbol error at 33.5 dB slicer SNR and pairs B and D none, but pair C makes 5,159 errors at 24.1 dB from the first DATA symbols, and the link falls back to LISTEN after 16,448 symbols of DATA. The cause on pair C is not found. The model SNR reads 24.1 dB on every pair. The canceller sum's estimate_in_time assertion fires once after the rate change, as in top_link_master_2g5_s1.
+top_link_slave_2g5_p100_s4    At 2.5G the slave locks 0.8 ppm from the offset, reaches 55.0 to 56.5 dB at the end of NEXT, tracks 98.1 to 101.2 ppm in TIMING and reaches DATA. Pair A (the timing pair) makes no symbol error at 33.5 dB slicer SNR and pairs B and D none, but pair C makes 5,159 errors at 24.1 dB from the first DATA symbols, and the link falls back to LISTEN after 16,448 symbols of DATA. The cause on pair C is not found. In the current run the erring pair is pair 1 (19,121 errors at 23.0 dB), and the model, started from the captured state, gives 32.89, 24.08, 33.66 and 33.27 dB against the block's 32.90, 22.99, 33.66 and 33.34 dB, so the model loses that pair too. The 24.1 dB on every pair seen before came from the model, which dropped every canceller error after its restart at AGC entry. The canceller sum's estimate_in_time assertion fires once after the rate change, as in top_link_master_2g5_s1.
 dc_estimate_spread            Both roles form the DC estimate in AGC on the local echo, whose low frequencies leave a spread of about 1 LSB (up to 1.75 LSB seen), and ECHO and NEXT hold it in the canceller error (about 2 dB at 1.75 LSB). Trimming the estimate on the mean of the cancelled signal in ECHO and NEXT removed the spread in the slave runs but cost top_link_master_5g_s1 1.7 and 2.8 dB on two pairs, so it was not kept (converter note, DC removal).
 slave_timing                  Found and fixed in the link: the training detector sat behind the FFE and DFE, where it has no slope; the integrator wound up on the first phase error and the decisions then slipped; TIMING tracked on an equalizer that had just restarted; the 2.5G steps were half size once the code moved to clk_i cycles (timing note). Open: at +100 ppm the loop still slips in LISTEN, because the Mueller-Muller zero of the 100 m pulse lies about 0.2 symbol past its peak and the decisions slip about 0.5 symbol past it. Moving the zero with a share of y(n) a(n) or a weight of 3/4 on the postcursor product biased the loop while the decisions were still wrong, and doubling the detector gain made the 0 and -100 ppm runs fail. In TIMING the frequency wanders by about 4 ppm. Under Verilator only top_link_slave_0ppm_s1 was repeated, before the lock test at the frequency limit: it locks 0.6 ppm from the offset, reaches 52.0, 49.7, 53.6 and 51.5 dB at the end of NEXT (1.75 LSB of DC held on pair B, dc_estimate_spread), tracks -5.7 to 4.3 ppm in TIMING and times out in EQ.
 timing_ring_m200ppm_s1        Passes in the simulator but fails under Verilator, whose noise differs: lock rises after 87,040 symbols and falls again before the end of acquisition with the ring gear (18 degrees of phase margin). It failed the same way before the changes to the loop (lock rose after 75,776 symbols and fell).
@@ -39,12 +39,17 @@ capture_length                A full 5G capture ends 2,170 cycles (33.9 blocks) 
 top_model_short_5g_s1         Passes under the simulator. Under Verilator, which draws other noise, pair 1 of the 10 m link at 5G ends at 32.3 dB slicer SNR (the model gives 32.25 dB on the same samples) and makes one symbol error in DATA, 747 symbols after the partner's first precoded symbol (code 15 for 0, at the edge of the modulo). Its cancellation in DATA is 51.9 to 52.4 dB per pair against 50.9 to 52.7 dB at the end of NEXT. This entry gave 30.0 dB and 7 symbol errors before the DC change of the converter interface, and that RTL was not run again under Verilator.
 agc_gear                      The AGC adapts only in its first gear (2^-6), because LIMIT.AGC_BLOCKS (32) equals the first gear's length of GEAR_AGC, so its final gain is one sample of a noisy loop. Replaying top_link_master_2g5_s1, the model's gain over TIMING has a standard deviation of 53 to 84 codes around 435 to 463, and the block ended at 311, 292, 253 and 502. A slave's pair A, whose main tap is pinned, takes that error into its main cursor.
 dfe_self_lock                 In the model's decision-directed training on the 100 m channel at 5G with the main tap at 14 and seed 1, pair 2 ended EQ with every FFE tap at zero and a DFE that reproduces its own decisions, at -58 dB MSE (-96 dB with the first gear held through EQ). Such a pair passes the EQ exit check while it ignores the partner. Seen in two of thirteen runs on that channel (main taps 10, 12 and 14, seeds 1 to 4). In the equalizer study, with a DFE step of 2^-8 from the blind start (GEAR_DFE SHIFT0 of 8), three of the four pairs of the floating-point equalizer at 5G locked onto their own decisions, with an error below -200 dB and so below the EQ exit threshold. Nothing in the design detects such a lock. The register defaults (2^-11) did not lock on the same input (receive equalizer note, Adaptation schemes against the EQ state).
-top_parts_10m_5g_s1           On the 10 m channel at 5G with ECHO_PARTS 7 the link reaches DATA, and the snapshot holds exactly the active records. In the simulator pair 3 reaches 49.0 dB in DATA, where the echo beyond 448 taps alone allows 53.6 dB in that window (echo_parts_10m), and pair 1 makes 15 symbol errors at 31.9 dB slicer SNR, as pair 1 of the 10 m link does in top_model_short_5g_s1. Under Verilator every pair reaches 50.7 to 52.7 dB with no symbol error. Both enter DATA 1,249 cycles after the retrain request and then fail as in restore_cancellation.
-top_parts_10m_2g5_s2          On the 10 m channel at 2.5G with ECHO_PARTS 7 (all four 2.5G partitions) one pair drops from about 55 dB at the end of NEXT to 45 dB in DATA, with the DATA-mode drop of top_link_master_2g5_s1 (pair 3 and 4 symbol errors on pair 2 in the simulator, pair 2 and 33 symbol errors on pair 1 under Verilator). The fast retrain takes 2,200 to 2,230 cycles to DATA and fails as in restore_cancellation.
-top_parts_2g5_below_s4        Two partitions at 2.5G (ECHO_PARTS 4), below what the cable needs, so the 50 dB target is not checked (echo_parts_10m). In the simulator cancellation in DATA is 54.2, 50.5, 50.4 and 41.7 dB against 58.8, 51.9, 51.9 and 41.7 dB that the echo beyond 128 taps allows in that window, with no symbol error. Under Verilator it is 52.1, 48.1, 42.9 and 38.3 dB against 55.2, 50.9, 48.9 and 38.8 dB, and pair 2 makes 7 symbol errors at 29.8 dB. Both fail on the fast retrain (restore_cancellation).
+top_parts_10m_5g_s1           On the 10 m channel at 5G with ECHO_PARTS 7 the link reaches DATA with 52.6, 53.5, 52.1 and 50.5 dB in the simulator, the snapshot holds exactly the active records, and the inactive lags hold the plant's taps. Pair 1 makes 23 symbol errors at 33.1 dB slicer SNR, as pair 1 of the 10 m link does in top_model_short_5g_s1 (slicer_error_wander). The block and the model agree within 0.19 dB. The restore enters DATA 1,226 cycles after the request and then fails as in restore_cancellation: 134 to 2,904 symbol errors per pair, cancellation 20.1 to 24.3 dB some 10,000 symbols after it, and the MSE of pairs 1 to 3 3.0 to 9.4 dB worse. There the residual at the inactive lags and past the span is 35 to 45 dB under the echo and NEXT, and pair 2's fit misses by 1.3 dB more than allowed. About 310 blocks after the restore STATUS shows the link in RESTORE again, with every pair frozen.
+top_parts_10m_2g5_s2          On the 10 m channel at 2.5G with ECHO_PARTS 7 (all four 2.5G partitions) DATA reaches 54.3 to 55.7 dB in the simulator, but pairs 1 and 2 make 1 and 13 symbol errors at 31.8 and 33.1 dB (slicer_error_wander). The block and the model agree within 0.11 dB. The fast retrain takes 2,223 cycles to DATA and fails as in restore_cancellation, with cancellation 18.7 to 29.9 dB after it.
+top_parts_2g5_below_s4        Two partitions at 2.5G (ECHO_PARTS 4), below what the cable needs, so the 50 dB target is not checked (echo_parts_10m). In the simulator cancellation in DATA is 54.7, 50.6, 48.4 and 39.6 dB against 60.3, 52.5, 48.7 and 40.1 dB that the echo beyond 128 taps allows in that window, with no symbol error, the inactive lags hold the plant's taps, and the block and the model agree within 0.30 dB. The fast retrain fails as in restore_cancellation (89 to 112 symbol errors per pair).
+top_parts_change_5g_s3        The change from ECHO_PARTS 7 to 5 is refused after one block in RESTORE and the link trains again in the new count, with 52.7, 53.4, 50.7 and 45.1 dB in DATA (5 partitions do not suit the cable), the model within 0.21 dB and a clean snapshot. Pair 1 makes one symbol error in the new count at 35.8 dB (slicer_error_wander). The run passed before the model's capture at DATA entry was added to it, which moves the random stream.
+top_parts_change_up_5g_s5     The change from ECHO_PARTS 5 to 7 is refused and trained as specified, with no symbol error and the model within 0.14 dB, but pair 3 reaches 49.7 dB in DATA in the new count against the 50 dB target, where the echo beyond 448 taps allows 54.0 dB in that window. With 8 partitions the same pair reaches 52.6 dB (top_model_short_5g_s1), and the two limits add to about 50.2 dB, so 7 partitions leave pair 3 without margin (echo_parts_10m).
+top_parts_change_2g5_s6       At 2.5G the change from ECHO_PARTS 4 to 7 is refused and trained as specified, with 55.0 to 55.5 dB in DATA in the new count, no symbol error there and the model within 0.11 dB. Pair 2 makes one symbol error in DATA in the old count of two partitions, which is below what the cable needs.
 restore_cancellation          After a fast retrain of the 10 m link with register defaults, the restore loads its set and DATA is entered in time, but every pair then makes symbol errors with pcs_rx_valid_o high from the first DATA symbol on (129 to 2,098 per pair in top_parts_10m_5g_s1 in the simulator), and cancellation 4,096 symbols later is 20 to 26 dB, where DATA had 50 to 53 dB before the request. The restore itself now writes every pair's coefficients within 48.9 to 53.8 dB of those at the capture (41.5 to 42.4 dB before the records were normalized), and over DATA symbols 288 to 800 after the restore cancellation is 47.5, 39.6, 50.1 and 46.4 dB. About 12 blocks into DATA the coefficients start to drift, and 8 blocks later they match the captured set only to 26 to 30 dB, so the update that resumes after the restore drives them away. A copy of the design whose loops run at shift_track instead of shift1 after a restore keeps them within 48.8 to 54.4 dB and reaches 50.6, 51.5, 51.0 and 47.7 dB after the restore, with the MSE of pairs 0 and 3 still 3.5 and 3.8 dB above its value before the request and the same 129 to 163 symbol errors per pair. The symbol errors start before that drift, so their cause lies outside the canceller coefficients. The FFE taps, AGC gains and DC offsets at DATA entry equal those at the capture, and the frequency term is zero on this master link. Seen in the simulator and under Verilator, with 7 and 8 echo partitions at 5G and with 2 and 4 at 2.5G. The retrain corner tests open the MSE thresholds and check neither symbol errors nor cancellation after a restore.
 echo_parts_10m                The echo of the 10 m channel files does not end with the cable. The slow undershoot of the hybrid leakage fills the whole span, so the echo beyond 7, 6 and 5 partitions lies only 52.6, 47.4 and 44.7 dB under pair 3's echo and NEXT at 5G, and beyond 3 of 4 partitions 44.6 dB at 2.5G (white TX, whole response). ECHO_PARTS 7 is the fewest counts that leaves every pair above 50 dB before adaptation, and at 2.5G it still gives all four partitions, so no reduced 2.5G count can meet the target on this channel.
-inactive_partitions           No port shows the coefficients of an inactive partition. The partition tests see them only through the snapshot, whose inactive records must keep what was written before, and through cancellation that must stay within 2 dB of what the echo beyond the active taps allows in the same window. That bound is below the floor of the active partitions, and so catches an inactive partition that adapts, only for pair 3 at 2.5G with two partitions (top_parts_2g5_below_s4).
+inactive_partitions           No port shows the coefficients of an inactive partition. The partition tests see them in the residual echo and NEXT, fitted on each TX pair's codes over 4,096 symbols, whose taps at the inactive lags must equal the plant's. The fit fails an inactive partition that holds more than half of its taps only where the plant's taps there stand above the fit noise, which on the 10 m link at 5G holds for pairs 1 to 3 but not for pair 0 (tail 69.4 dB, noise 71.6 dB under the echo and NEXT). Treating one active partition as inactive, on a copy of the bench, fails every pair, by 0.5 to 4.1 dB, where the cancellation bound of 2 dB slack does not fail. The model comparison cannot see the count either: the same run replayed with 8 partitions instead of 7 moved the model's SNR by at most 0.02 dB. After a restore that fails as in restore_cancellation the fit noise rises to 36 to 45 dB under the echo and NEXT.
+top_precode_skew_s1           The block and the model differ by 0.51 dB on pair 2 (34.05 against 33.54 dB), and by -0.24, 0.07 and 0.09 dB on the others. The 5G precode phase tests, on the same channel with the same skews, give 0.42 to 0.47 dB on pair 2, so the block beats the model there by almost the whole tolerance. The cause is not found. The test passed before the comparison was added to it.
+model_comparison_scope        The block and model comparison runs in every link test that reaches DATA but these. The 2.5G precode phase tests do not take it, because its capture freezes every loop about 140 symbols into DATA and pair 1 of c0 and c1 then makes 5 symbol errors during the freeze, where those runs pass without it. top_deskew_50ns_s1 does not take it, because top_model_short_5g_s1 is the same run with it. The trained-link and corner tests do not take it, because their package has no dump and capture for the model yet.
 model_link_wide_input         With the equalizer input widened to +-64 levels, the model times out in EQ on the 100 m channel at 5G as in model_link_specified (pair 1 near -12.5 dB MSE). The test passed while the model kept EQ at a fixed 960 blocks and had no MSE jump freeze.
 top_precode_phase_2g5_c0_s1   Passes under the simulator. Under Verilator pair 0 decides the symbols 58 and 59 strobes after the precode switch wrong, each one code below the sent one, at 33.8 dB (slicer_error_wander). No phase test, under either simulator, has an error less than 8 strobes from the switch.
 top_precode_phase_2g5_c1_s1   Passes under the simulator. Under Verilator pair 0 errs 25 strobes and pair 1 52 and 57 strobes after the precode switch, one code off each (slicer_error_wander).
