@@ -451,6 +451,14 @@ link test but the deskew and precode skew tests, if any figure is under 50 dB. `
 run of the model in port framing with its state at DATA entry and gets each
 pair's SNR within 0.1 dB of the run itself.
 
+The comparison runs in every top-level link test that reaches DATA, but for
+the exceptions in the known issues (model_comparison_scope). The partition
+tests give the programmed echo partitions in the JSON file, and the count
+change tests replay the whole run, across the refused restore and the new
+training. The chain restarts its canceller on entry to LISTEN and AGC, as the
+block restarts its pipeline there, so a slave's replay and a replay across a
+fallback train their cancellers on the last training alone.
+
 Results
 -------
 
@@ -494,9 +502,9 @@ Slicer SNR against the block
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The link tests compare the block's slicer SNR with the model replayed from the
-block's captured state, as described above. The RTL has its FFE main tap at 6,
-and the testbench passes that value to the model. Each cell gives the block's
-SNR, the model's SNR and their difference, in dB.
+block's captured state, as described above. The testbench passes the FFE main
+tap of the equalizer package to the model. Each cell gives the block's SNR, the
+model's SNR and their difference, in dB, from runs in the simulator.
 
 .. list-table::
    :header-rows: 1
@@ -512,14 +520,77 @@ SNR, the model's SNR and their difference, in dB.
      - 32.83, 32.82, +0.01
      - 33.92, 33.92, -0.00
    * - ``top_model_short_5g_s1``, 10 m, 5G
-     - 34.07, 33.97, +0.10
-     - 33.04, 32.97, +0.07
-     - 37.54, 37.47, +0.07
-     - 36.76, 37.04, -0.28
+     - 33.96, 33.60, +0.36
+     - 34.12, 33.84, +0.28
+     - 34.70, 34.40, +0.30
+     - 34.73, 34.66, +0.07
+   * - ``top_precode_skew_s1``, 10 m, 5G
+     - 35.54, 35.78, -0.24
+     - 31.79, 31.72, +0.07
+     - 34.05, 33.54, +0.51
+     - 37.33, 37.24, +0.09
+   * - ``top_precode_phase_5g_c0_s1``, 10 m, 5G
+     - 33.23, 33.16, +0.07
+     - 35.97, 36.07, -0.10
+     - 34.23, 33.76, +0.47
+     - 37.03, 36.89, +0.14
+   * - ``top_precode_phase_5g_c1_s1``, 10 m, 5G
+     - 33.23, 33.16, +0.07
+     - 35.94, 36.05, -0.11
+     - 34.20, 33.75, +0.45
+     - 37.05, 36.89, +0.16
+   * - ``top_precode_phase_5g_c2_s1``, 10 m, 5G
+     - 32.61, 32.86, -0.25
+     - 36.12, 36.10, +0.02
+     - 34.11, 33.67, +0.44
+     - 37.14, 37.23, -0.09
+   * - ``top_precode_phase_5g_c3_s1``, 10 m, 5G
+     - 32.60, 32.86, -0.26
+     - 35.98, 36.00, -0.02
+     - 34.09, 33.67, +0.42
+     - 37.16, 37.22, -0.06
+   * - ``top_link_slave_2g5_p100_s4``, 100 m, 2.5G, slave
+     - 32.90, 32.89, +0.01
+     - 22.99, 24.08, -1.09
+     - 33.66, 33.66, -0.00
+     - 33.34, 33.27, +0.07
+   * - ``top_parts_10m_5g_s1``, 10 m, 5G, 7 partitions
+     - 36.44, 36.33, +0.11
+     - 33.07, 33.08, -0.01
+     - 36.29, 36.24, +0.05
+     - 35.08, 34.89, +0.19
+   * - ``top_parts_10m_2g5_s2``, 10 m, 2.5G, 4 partitions
+     - 32.53, 32.42, +0.11
+     - 31.76, 31.79, -0.03
+     - 33.12, 33.15, -0.03
+     - 33.22, 33.24, -0.02
+   * - ``top_parts_2g5_below_s4``, 10 m, 2.5G, 2 partitions
+     - 33.26, 32.96, +0.30
+     - 33.86, 33.82, +0.04
+     - 34.44, 34.41, +0.03
+     - 32.94, 33.00, -0.06
+   * - ``top_parts_change_5g_s3``, 10 m, 5G, 7 to 5 partitions
+     - 33.89, 33.68, +0.21
+     - 35.82, 35.67, +0.15
+     - 34.23, 34.05, +0.18
+     - 34.68, 34.70, -0.02
+   * - ``top_parts_change_up_5g_s5``, 10 m, 5G, 5 to 7 partitions
+     - 35.77, 35.86, -0.09
+     - 38.12, 38.09, +0.03
+     - 33.83, 33.82, +0.01
+     - 35.58, 35.44, +0.14
+   * - ``top_parts_change_2g5_s6``, 10 m, 2.5G, 2 to 4 partitions
+     - 31.76, 31.65, +0.11
+     - 33.56, 33.54, +0.02
+     - 36.66, 36.55, +0.11
+     - 32.86, 32.79, +0.07
 
-Under the simulator every pair is within the 0.5 dB of the requirement. The
-100 m link at 5G does
-not reach DATA yet, so it has no figures. ``top_link_master_2g5_s1`` fails on
+Under the simulator every pair is within the 0.5 dB of the requirement but
+two. Pair 2 of ``top_precode_skew_s1`` is 0.51 dB apart, and on the same
+channel and skews the 5G precode phase tests leave that pair 0.42 to 0.47 dB
+apart, with the block ahead. Pair 1 of the slave at 2.5G no longer follows the
+partner in either (see the known issues). The 100 m link at 5G does not reach
+DATA yet, so it has no figures. ``top_link_master_2g5_s1`` fails on
 its symbol errors (see the known issues). The model makes its largest slicer
 errors in the same short bursts as the block on pairs 1 and 3, so those errors
 come from the algorithm on this channel and not from a difference between the
