@@ -45,6 +45,7 @@ top_parts_2g5_below_s4        Two partitions at 2.5G (ECHO_PARTS 4), below what 
 top_parts_change_5g_s3        The change from ECHO_PARTS 7 to 5 is refused after one block in RESTORE and the link trains again in the new count, with 52.7, 53.4, 50.7 and 45.1 dB in DATA (5 partitions do not suit the cable), the model within 0.21 dB and a clean snapshot. Pair 1 makes one symbol error in the new count at 35.8 dB (slicer_error_wander). The run passed before the model's capture at DATA entry was added to it, which moves the random stream.
 top_parts_change_up_5g_s5     The change from ECHO_PARTS 5 to 7 is refused and trained as specified, with no symbol error and the model within 0.14 dB, but pair 3 reaches 49.7 dB in DATA in the new count against the 50 dB target, where the echo beyond 448 taps allows 54.0 dB in that window. With 8 partitions the same pair reaches 52.6 dB (top_model_short_5g_s1), and the two limits add to about 50.2 dB, so 7 partitions leave pair 3 without margin (echo_parts_10m).
 top_parts_change_2g5_s6       At 2.5G the change from ECHO_PARTS 4 to 7 is refused and trained as specified, with 55.0 to 55.5 dB in DATA in the new count, no symbol error there and the model within 0.11 dB. Pair 2 makes one symbol error in DATA in the old count of two partitions, which is below what the cable needs.
+top_parts_change_cap_5g_s7    A request with ECHO_PARTS changed from 7 to 8, placed once a capture runs, is refused after one block in RESTORE with no CAPTURE_DONE and STATUS.SNAP_VALID clear, and the link trains in 8 partitions with 51.8 to 53.0 dB in DATA and no symbol error. It fails because pair 3's slicer SNR is 33.99 dB against the model's 33.44 dB, 0.55 dB apart, with the block ahead as on the other 10 m links at 5G (top_precode_skew_s1).
 restore_cancellation          After a fast retrain of the 10 m link with register defaults, the restore loads its set and DATA is entered in time, but every pair then makes symbol errors with pcs_rx_valid_o high from the first DATA symbol on (129 to 2,098 per pair in top_parts_10m_5g_s1 in the simulator), and cancellation 4,096 symbols later is 20 to 26 dB, where DATA had 50 to 53 dB before the request. The restore itself now writes every pair's coefficients within 48.9 to 53.8 dB of those at the capture (41.5 to 42.4 dB before the records were normalized), and over DATA symbols 288 to 800 after the restore cancellation is 47.5, 39.6, 50.1 and 46.4 dB. About 12 blocks into DATA the coefficients start to drift, and 8 blocks later they match the captured set only to 26 to 30 dB, so the update that resumes after the restore drives them away. A copy of the design whose loops run at shift_track instead of shift1 after a restore keeps them within 48.8 to 54.4 dB and reaches 50.6, 51.5, 51.0 and 47.7 dB after the restore, with the MSE of pairs 0 and 3 still 3.5 and 3.8 dB above its value before the request and the same 129 to 163 symbol errors per pair. The symbol errors start before that drift, so their cause lies outside the canceller coefficients. The FFE taps, AGC gains and DC offsets at DATA entry equal those at the capture, and the frequency term is zero on this master link. Seen in the simulator and under Verilator, with 7 and 8 echo partitions at 5G and with 2 and 4 at 2.5G. The retrain corner tests open the MSE thresholds and check neither symbol errors nor cancellation after a restore.
 echo_parts_10m                The echo of the 10 m channel files does not end with the cable. The slow undershoot of the hybrid leakage fills the whole span, so the echo beyond 7, 6 and 5 partitions lies only 52.6, 47.4 and 44.7 dB under pair 3's echo and NEXT at 5G, and beyond 3 of 4 partitions 44.6 dB at 2.5G (white TX, whole response). ECHO_PARTS 7 is the fewest counts that leaves every pair above 50 dB before adaptation, and at 2.5G it still gives all four partitions, so no reduced 2.5G count can meet the target on this channel.
 inactive_partitions           No port shows the coefficients of an inactive partition. The partition tests see them in the residual echo and NEXT, fitted on each TX pair's codes over 4,096 symbols, whose taps at the inactive lags must equal the plant's. The fit fails an inactive partition that holds more than half of its taps only where the plant's taps there stand above the fit noise, which on the 10 m link at 5G holds for pairs 1 to 3 but not for pair 0 (tail 69.4 dB, noise 71.6 dB under the echo and NEXT). Treating one active partition as inactive, on a copy of the bench, fails every pair, by 0.5 to 4.1 dB, where the cancellation bound of 2 dB slack does not fail. The model comparison cannot see the count either: the same run replayed with 8 partitions instead of 7 moved the model's SNR by at most 0.02 dB. After a restore that fails as in restore_cancellation the fit noise rises to 36 to 45 dB under the echo and NEXT.

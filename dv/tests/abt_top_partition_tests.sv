@@ -315,6 +315,22 @@ package abt_top_partition_tests_pkg;
                     "STATUS.SNAP_VALID after a capture");
   endtask
 
+  // Capture on command, returning once it runs, so that a request placed
+  // now comes after its boundary.
+  task automatic start_capture(input abt_env env, output bit ok);
+    logic   [31:0] value;
+    longint        limit;
+    env.write(REG_IRQ_STATUS, 32'h1 << IRQ_CAPTURE_DONE);
+    env.command(CMD_CAPTURE);
+    limit = env.cycles + 120 * block_cycles;
+    ok = 0;
+    while (!ok && env.cycles < limit) begin
+      env.status(value);
+      ok = value[STATUS_SNAP_BUSY];
+    end
+    if (!ok) fail("no capture started within 120 blocks of the capture command");
+  endtask
+
   // LINK BRING-UP
   // Register defaults except MODE, on the 10 m cable.
   task automatic prepare(input abt_env env, input bit slow, input int echo_parts, output bit ok);
@@ -1046,6 +1062,7 @@ package abt_top_partition_tests_pkg;
   endtask
 
   // PARTITION COUNT CHANGED BEFORE A FAST RETRAIN
+  // With +after_capture the request follows the boundary of a running capture.
   task automatic parts_change(abt_env env);
     logic                            [31:0] saved         [int]       [ROW_WORDS];
     logic                            [31:0] value;
@@ -1070,9 +1087,12 @@ package abt_top_partition_tests_pkg;
     bit                                     suits_old;
     bit                                     suits_new;
     bit                                     have_entry;
+    bit                                     after_capture;
+    bit                                     busy;
     bit                                     ok;
     watchdog_limit = longint'(arg_int("watchdog", 3_000_000));
     slow = arg_string("rate", "5g") != "5g";
+    after_capture = arg_int("after_capture", 0) != 0;
     old_parts = arg_int("parts", 7);
     new_parts = arg_int("new_parts", 5);
     prepare(env, slow, old_parts, ok);
@@ -1122,6 +1142,14 @@ package abt_top_partition_tests_pkg;
     restores = env.entries[ST_RESTORE];
     datas = env.entries[ST_DATA];
     request = env.cycles + 8 + longint'($urandom_range(block_cycles - 1));
+    if (after_capture) begin
+      start_capture(env, ok);
+      if (!ok) begin
+        abt_top_tests_pkg::finish_dump(env, fd);
+        return;
+      end
+      request = env.cycles + 8;
+    end
     env.retrain_cycle = request;
     abt_top_corner_tests_pkg::wait_entry(env, ST_RESTORE, restores, 3 * block_cycles, ok);
     if (ok) begin
@@ -1144,6 +1172,20 @@ package abt_top_partition_tests_pkg;
     check(!value[IRQ_RESTORE_DONE] && !value[IRQ_DATA_UP], $sformatf(
           "IRQ_STATUS 0x%03h, no RESTORE_DONE or DATA_UP expected", value[NUM_IRQ-1:0]));
     note($sformatf("refused %0d cycles after the request", env.state_since - request));
+
+    // The capture is aborted and leaves no valid snapshot. Rows that it wrote
+    // for the old count are its own, so the inactive rows are taken again.
+    if (after_capture) begin
+      check(!value[IRQ_CAPTURE_DONE], $sformatf(
+            "IRQ_STATUS 0x%03h, no CAPTURE_DONE expected after the aborted capture",
+            value[NUM_IRQ-1:0]
+            ));
+      abt_top_corner_tests_pkg::block_cycles = block_cycles;
+      abt_top_corner_tests_pkg::wait_store_idle(env, 80, busy);
+      env.read_expect(REG_STATUS, '0, 32'h1 << STATUS_SNAP_VALID,
+                      "STATUS.SNAP_VALID after the aborted capture");
+      save_inactive(env, slow, new_parts, saved);
+    end
 
     // the relink, with the precode switch of its own exchange for the model
     abt_top_corner_tests_pkg::quiet_partner(env);
