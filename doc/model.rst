@@ -515,10 +515,15 @@ model's SNR and their difference, in dB, from runs in the simulator.
      - Pair 2
      - Pair 3
    * - ``top_link_master_2g5_s1``, 100 m, 2.5G
-     - 33.64, 33.62, +0.02
-     - 31.62, 31.61, +0.01
-     - 32.83, 32.82, +0.01
-     - 33.92, 33.92, -0.00
+     - 35.87, 35.81, +0.06
+     - 31.66, 31.65, +0.01
+     - 35.22, 35.06, +0.16
+     - 32.70, 32.55, +0.15
+   * - ``top_link_master_short_s2``, 10 m, 5G
+     - 36.62, 36.19, +0.43
+     - 33.17, 33.13, +0.04
+     - 34.58, 34.55, +0.03
+     - 36.96, 36.94, +0.02
    * - ``top_model_short_5g_s1``, 10 m, 5G
      - 33.96, 33.60, +0.36
      - 34.12, 33.84, +0.28
@@ -584,11 +589,19 @@ model's SNR and their difference, in dB, from runs in the simulator.
      - 33.56, 33.54, +0.02
      - 36.66, 36.55, +0.11
      - 32.86, 32.79, +0.07
+   * - ``top_parts_change_cap_5g_s7``, 10 m, 5G, 7 to 8 partitions
+     - 34.67, 34.64, +0.03
+     - 33.99, 33.64, +0.35
+     - 36.04, 35.99, +0.05
+     - 33.99, 33.44, +0.55
 
 Under the simulator every pair is within the 0.5 dB of the requirement but
-two. Pair 2 of ``top_precode_skew_s1`` is 0.51 dB apart, and on the same
+three. Pair 2 of ``top_precode_skew_s1`` is 0.51 dB apart, and on the same
 channel and skews the 5G precode phase tests leave that pair 0.42 to 0.47 dB
-apart, with the block ahead. Pair 1 of the slave at 2.5G no longer follows the
+apart, with the block ahead. Pair 3 of ``top_parts_change_cap_5g_s7`` is 0.55 dB
+apart, the block again ahead. On the 10 m channel at 5G the block is ahead of
+the model on 33 of the 44 pairs in the table, by up to 0.55 dB, and behind by
+at most 0.26 dB, so the model loses a little there that we have not traced. Pair 1 of the slave at 2.5G no longer follows the
 partner in either (see the known issues). The 100 m link at 5G does not reach
 DATA yet, so it has no figures. ``top_link_master_2g5_s1`` fails on
 its symbol errors (see the known issues). The model makes its largest slicer
