@@ -19,7 +19,8 @@ rxeq_ref100m_2g5_s5           Passes in the simulator but fails under Verilator 
 rxeq_short10m_5g_s6           Passes in the simulator (mean -0.41 dB against the reference) but fails under Verilator, where the bench draws another vector seed and so trains on other noise and symbols. There pair 1 ends 1.80 dB below (better than) its floating-point reference, outside the 1.5 dB window, and the reference makes its last wrong decision at symbol 1,078. The hardware also came out 1.8 to 2.8 dB below the reference on the long 10 m runs of the receive equalizer note, and the cause of that gap is not found.
 top_link_master_5g_s1         On the 100 m channel at 5G the link reaches 52.0 to 53.4 dB of cancellation at the end of NEXT but does not leave EQ with the FFE main tap at 10. In the last read of EQ (4,096 blocks) the short-term MSE is -13.3, -8.6, -16.0 and -15.9 dB and the long-term MSE -14.2, -10.8, -13.1 and -13.6 dB, so pair 1 (sampled beside a 0.5 precursor) misses the -14.1 dB threshold, and pairs 2 and 3 miss it on the long-term average. Pair 1's LMS is held back by a mode of the joint FFE and DFE weights with a time constant of about 3 million symbols, and no step schedule, prefilter, decision delay, gradient weighting, decoupling of the FFE from the DFE or fractional-delay stage ahead of the FFE that we studied gives pair 1 margin below the threshold within the state even in a linear bound (receive equalizer note, Start-up limit on the 100 m channel, Adaptation schemes against the EQ state and Fractional-delay stage). Cancellation and symbol errors in DATA are therefore not measured at 5G.
 top_link_master_short_s2      Passes under the simulator since EQ waits for the long-term MSE (EQ now ends with pair 1 at -14.1 dB long-term, and pair 1 reaches 33.95 dB in DATA with no symbol error). Before that, EQ ended in its first block with pair 1 at -14.4 dB short-term and -9.0 dB long-term, and pair 1 made one symbol error 42 symbols after the partner's first precoded symbol. Not run under Verilator since the change.
-top_precode_skew_s1           Fails under the simulator since EQ waits for the long-term MSE. Every pair's slicer SNR rose (38.1, 33.4, 34.9 and 38.9 dB against 35.3, 32.3, 34.4 and 37.2 dB with the earlier exit in its first blocks), but pair 1 of the 10 m link makes one symbol error about 10,000 symbols into DATA, one code off, where the earlier run made none. At 33 dB pair 1 errs now and then (top_deskew_50ns_s1, slicer_error_wander). Not run under Verilator since the change.
+top_precode_skew_s1           Fails under the simulator since EQ waits for the long-term MSE. Every pair's slicer SNR rose (38.1, 33.4, 34.9 and 38.9 dB against 35.3, 32.3, 34.4 and 37.2 dB with the earlier exit in its first blocks), but pair 1 of the 10 m link makes one symbol error about 10,000 symbols into DATA, one code off, where the earlier run made none. At 33 dB pair 1 errs now and then (top_deskew_50ns_s1, slicer_error_wander). Not run under Verilator since the change. Its model comparison: the block and the model differ by 0.51 dB on pair 2 (34.05 against 33.54 dB), and by -0.24, 0.07 and 0.09 dB on the others. The 5G precode phase tests, on the same channel with the same skews, give 0.42 to 0.47 dB on pair 2, so the block beats the model there by almost the whole tolerance. The cause is not found. The test passed before the comparison was added to it.
+model_comparison_scope        The block and model comparison runs in every link test that reaches DATA but these. The 2.5G precode phase tests do not take it, because its capture freezes every loop about 140 symbols into DATA and pair 1 of c0 and c1 then makes 5 symbol errors during the freeze, where those runs pass without it. top_deskew_50ns_s1 does not take it, because top_model_short_5g_s1 is the same run with it. The trained-link and corner tests do not take it, because their package has no dump and capture for the model yet.
 top_link_master_2g5_s1        On the 100 m channel at 2.5G the link leaves EQ after about 2,300 blocks, when the long-term MSE of pair 1 reaches the threshold (last read in EQ -16.4, -14.0, -16.9 and -15.1 dB long-term), and reaches DATA with 55.3 to 55.9 dB at the end of NEXT and 55.4 to 56.8 dB in DATA. Pair 1 makes three symbol errors in DATA at 33.7 dB slicer SNR (35.7, 33.7, 36.1 and 34.5 dB per pair, 0.02 to 0.19 dB from the model), one 37 symbols after the partner's first precoded symbol and two in a row about 18,700 symbols later, one of them across the wrap (code 15 for 0), as in slicer_error_wander. With the earlier exit on the short-term MSE alone, EQ ended after about 380 blocks and pair 1 made five errors at 32.9 dB (under Verilator pair 0 made 3 and pair 1 26, at 34.2 and 30.2 dB). The trained FFE and the exported precoder taps leave post-cursor ISI beyond the 24 precoder taps, and at 2.5G the equalizer converges only to about the exit threshold within EQ (receive equalizer note, Adaptation schemes against the EQ state).
 top_link_slave_p100_s1        The frequency search (timing note, Acquisition) loads the +100 ppm candidate after about 42,000 symbols of LISTEN, and the loop then holds 99 to 101 ppm, but lock needs eight 1024-symbol windows within 1 ppm of the run's start and comes only after 262,400 symbols, at the testbench's limit, 0.9 ppm from the offset (slave_timing). Cancellation at the end of NEXT is 50.9, 52.4, 53.9 and 53.0 dB and TIMING holds 99.2 ppm. EQ times out with short-term MSE -9.4, -6.2, -10.8 and -10.3 dB (slave_eq_tracking, and the EQ start-up fault of top_link_master_5g_s1).
 top_link_slave_m100_s2        Frequency lock comes 0.5 ppm from the offset after 57,344 symbols of LISTEN, cancellation at the end of NEXT is 52.4 to 53.3 dB and TIMING holds -99.9 ppm. EQ times out with short-term MSE -5.5, -19.6, -7.9 and -8.3 dB (slave_eq_tracking, and the EQ start-up fault of top_link_master_5g_s1).
@@ -45,9 +46,13 @@ dfe_self_lock                 In the model's decision-directed training on the 1
 top_parts_10m_5g_s1           On the 10 m channel at 5G with ECHO_PARTS 7 the link reaches DATA, and the snapshot holds exactly the active records. In the simulator pair 3 reaches 50.2 dB in DATA, where the echo beyond 448 taps alone allows 53.6 dB in that window (echo_parts_10m), and pair 1 makes 23 symbol errors at 31.7 dB slicer SNR, as pair 1 of the 10 m link does in top_model_short_5g_s1. The restore reaches DATA in 1,272 cycles with no symbol error in the first 4,096 symbols and 51.1, 52.0, 50.2 and 47.4 dB of cancellation (restore_cancellation), but pairs 0 and 1 come back 1.5 and 1.1 dB above their MSE before it (restore_mse) and pair 1 makes 20 symbol errors later. Not rerun under Verilator since the restore fixes.
 top_parts_10m_2g5_s2          On the 10 m channel at 2.5G with ECHO_PARTS 7 (all four 2.5G partitions) pairs 1 and 2 make 1 and 13 symbol errors in DATA at 33.1 and 32.1 dB slicer SNR in the simulator (slicer_error_wander). The restore reaches DATA in 2,266 cycles with no symbol error in the first 4,096 symbols, but cancellation falls from 55.0, 55.6, 54.2 and 55.8 dB in DATA to 51.7, 53.0, 51.9 and 52.5 dB (restore_cancellation), pairs 0 and 1 come back 1.3 and 1.1 dB above their MSE before it (restore_mse), and pairs 1 and 3 make one symbol error each later. Not rerun under Verilator since the restore fixes.
 top_parts_2g5_below_s4        Two partitions at 2.5G (ECHO_PARTS 4), below what the cable needs, so the 50 dB target is not checked (echo_parts_10m). In the simulator cancellation in DATA is 54.4, 50.5, 50.5 and 41.6 dB against 58.8, 51.9, 51.9 and 41.7 dB that the echo beyond 128 taps allows in that window, with no symbol error. After the restore it is 50.0, 47.4, 48.9 and 40.3 dB (restore_cancellation), pair 3, whose MSE is set by the uncancelled echo, comes back 4.5 dB above its MSE before the request, and pair 1 makes one symbol error in the first 4,096 symbols. Not rerun under Verilator since the restore fixes.
+top_parts_change_5g_s3        The change from ECHO_PARTS 7 to 5 is refused after one block in RESTORE and the link trains again in the new count, with 52.7, 53.4, 50.7 and 45.1 dB in DATA (5 partitions do not suit the cable), the model within 0.21 dB and a clean snapshot. Pair 1 makes one symbol error in the new count at 35.8 dB (slicer_error_wander). The run passed before the model's capture at DATA entry was added to it, which moves the random stream.
+top_parts_change_up_5g_s5     The change from ECHO_PARTS 5 to 7 is refused and trained as specified, with no symbol error and the model within 0.14 dB, but pair 3 reaches 49.7 dB in DATA in the new count against the 50 dB target, where the echo beyond 448 taps allows 54.0 dB in that window. With 8 partitions the same pair reaches 52.6 dB (top_model_short_5g_s1), and the two limits add to about 50.2 dB, so 7 partitions leave pair 3 without margin (echo_parts_10m).
+top_parts_change_2g5_s6       At 2.5G the change from ECHO_PARTS 4 to 7 is refused and trained as specified, with 55.0 to 55.5 dB in DATA in the new count, no symbol error there and the model within 0.11 dB. Pair 2 makes one symbol error in DATA in the old count of two partitions, which is below what the cable needs.
+top_parts_change_cap_5g_s7    A request with ECHO_PARTS changed from 7 to 8, placed once a capture runs, is refused after one block in RESTORE with no CAPTURE_DONE and STATUS.SNAP_VALID clear, and the link trains in 8 partitions with 51.8 to 53.0 dB in DATA and no symbol error. It fails because pair 3's slicer SNR is 33.99 dB against the model's 33.44 dB, 0.55 dB apart, with the block ahead as on the other 10 m links at 5G (top_precode_skew_s1).
 restore_cancellation          Two causes are fixed: the output and error transform paths stayed with the restore through the refill blocks, so DATA began uncancelled and every pair made 129 to 163 symbol errors from the first DATA symbol, and the cancellers ran the training step of their second gear on the slicer error after a restore, which drove the restored set away (sequencer note, Gear schedules). What is left is the loss of the snapshot round trip: cancellation after a restore is 1 to 3.3 dB below that in DATA before it (top_parts_*), and the tracking step of 2^-18 does not win it back within 4,096 symbols. We expect the restore FFT's output to be the limit. A restored word has an LSB of 2^(w-8-s) coefficient LSB (update note), 8 bits below the spectral peak for a record without a normalizing shift, and on the 10 m link the restored coefficients matched the captured ones only to 48.9 to 53.8 dB. A numpy estimate of the round trip (a one-off script, not in the suite) gives 45 to 47 dB of agreement for a partition with a leading impulse (s of 0 or 1) and 61 dB for a smooth tail, and 53 to 55 dB for the first two with two more bits at the restore output. A finer restore output has not been built.
 echo_parts_10m                The echo of the 10 m channel files does not end with the cable. The slow undershoot of the hybrid leakage fills the whole span, so the echo beyond 7, 6 and 5 partitions lies only 52.6, 47.4 and 44.7 dB under pair 3's echo and NEXT at 5G, and beyond 3 of 4 partitions 44.6 dB at 2.5G (white TX, whole response). ECHO_PARTS 7 is the fewest counts that leaves every pair above 50 dB before adaptation, and at 2.5G it still gives all four partitions, so no reduced 2.5G count can meet the target on this channel.
-inactive_partitions           No port shows the coefficients of an inactive partition. The partition tests see them only through the snapshot, whose inactive records must keep what was written before, and through cancellation that must stay within 2 dB of what the echo beyond the active taps allows in the same window. That bound is below the floor of the active partitions, and so catches an inactive partition that adapts, only for pair 3 at 2.5G with two partitions (top_parts_2g5_below_s4).
+inactive_partitions           No port shows the coefficients of an inactive partition. The partition tests see them in the residual echo and NEXT, fitted on each TX pair's codes over 4,096 symbols, whose taps at the inactive lags must equal the plant's. The fit fails an inactive partition that holds more than half of its taps only where the plant's taps there stand above the fit noise, which on the 10 m link at 5G holds for pairs 1 to 3 but not for pair 0 (tail 69.4 dB, noise 71.6 dB under the echo and NEXT). Treating one active partition as inactive, on a copy of the bench, fails every pair, by 0.5 to 4.1 dB, where the cancellation bound of 2 dB slack does not fail. The model comparison cannot see the count either: the same run replayed with 8 partitions instead of 7 moved the model's SNR by at most 0.02 dB. After a restore that fails as in restore_cancellation the fit noise rises to 36 to 45 dB under the echo and NEXT.
 model_link_wide_input         With the equalizer input widened to +-64 levels, the model times out in EQ on the 100 m channel at 5G as in model_link_specified (pair 1 at -12.5 dB short-term and -11.0 dB long-term MSE). The test passed while the model kept EQ at a fixed 960 blocks and had no MSE jump freeze.
 top_precode_phase_2g5_c0_s1   Fails under the simulator since EQ waits for the long-term MSE: pair 1 decides the symbol 37 strobes after the precode switch wrong (code 10 for 11) at 34.3 dB, the first error of top_link_master_2g5_s1. Before the change it passed there, and under Verilator pair 0 erred 58 and 59 strobes after the switch at 33.8 dB (slicer_error_wander); not run under Verilator since. No phase test, under either simulator, had an error less than 8 strobes from the switch before the change.
 top_precode_phase_2g5_c1_s1   Passes under the simulator. Under Verilator, before EQ waited for the long-term MSE, pair 0 erred 25 strobes and pair 1 52 and 57 strobes after the precode switch, one code off each (slicer_error_wander). Not run under Verilator since the change.
