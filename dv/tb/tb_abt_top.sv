@@ -1,4 +1,11 @@
 // Top-level testbench of abt_top, one test per run chosen by +TEST=.
+
+// Each file list builds the bench with one test package, whose run task
+// dispatches on the test name.
+`ifndef ABT_TOP_TESTS
+`define ABT_TOP_TESTS abt_top_tests_pkg
+`endif
+
 module tb_abt_top;
   import abt_pkg::*;
   import abt_tb_pkg::*;
@@ -120,10 +127,7 @@ module tb_abt_top;
     );
     env = new(apb_if, line_if, clk_period, pclk_period);
     $display("test %s, pclk_i period %0.2f ns", test_name, pclk_period);
-    if (abt_top_corner_tests_pkg::known(test_name)) abt_top_corner_tests_pkg::run(env, test_name);
-    else if (abt_top_partition_tests_pkg::known(test_name))
-      abt_top_partition_tests_pkg::run(env, test_name);
-    else abt_top_tests_pkg::run(env, test_name);
+    `ABT_TOP_TESTS::run(env, test_name);
     finish_test();
   end
 

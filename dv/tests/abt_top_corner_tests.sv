@@ -28,32 +28,58 @@ package abt_top_corner_tests_pkg;
   bit full_training;  // reset gears and EQ threshold instead of the short schedule
   bit defaults;  // every register at reset but the rate, full training
 
-  function automatic bit known(string name);
-    case (name)
-      "retrain_rate_down", "retrain_rate_up", "retrain_capture", "snap_corrupt",
-          "snap_window_busy", "clip_burst", "cable_swap", "restore_recheck", "thp_commit_race",
-          "retrain_trained", "mse_jump":
-      return 1;
-      default: return 0;
-    endcase
-  endfunction
-
+  // Every test runs in a process of its own, which Verilator compiles as a coroutine of its own.
+  // In a single coroutine the helpers inlined into every test made one C++ function of over
+  // 150,000 lines, whose compile did not finish within half an hour.
   task automatic run(abt_env env, string name);
     defaults = arg_int("defaults", 0) != 0;
     full_training = defaults;
     case (name)
-      "retrain_rate_down": retrain_rate(env, 1'b0);
-      "retrain_rate_up":   retrain_rate(env, 1'b1);
-      "retrain_capture":   retrain_capture(env);
-      "snap_corrupt":      snap_corrupt(env);
-      "snap_window_busy":  snap_window_busy(env);
-      "clip_burst":        clip_burst(env);
-      "cable_swap":        cable_swap(env);
-      "restore_recheck":   restore_recheck(env);
-      "thp_commit_race":   thp_commit_race(env);
-      "retrain_trained":   retrain_trained(env);
-      "mse_jump":          mse_jump(env);
-      default:             fail({"unknown test ", name});
+      "retrain_rate_down":
+      fork
+        retrain_rate(env, 1'b0);
+      join
+      "retrain_rate_up":
+      fork
+        retrain_rate(env, 1'b1);
+      join
+      "retrain_capture":
+      fork
+        retrain_capture(env);
+      join
+      "snap_corrupt":
+      fork
+        snap_corrupt(env);
+      join
+      "snap_window_busy":
+      fork
+        snap_window_busy(env);
+      join
+      "clip_burst":
+      fork
+        clip_burst(env);
+      join
+      "cable_swap":
+      fork
+        cable_swap(env);
+      join
+      "restore_recheck":
+      fork
+        restore_recheck(env);
+      join
+      "thp_commit_race":
+      fork
+        thp_commit_race(env);
+      join
+      "retrain_trained":
+      fork
+        retrain_trained(env);
+      join
+      "mse_jump":
+      fork
+        mse_jump(env);
+      join
+      default: fail({"unknown test ", name});
     endcase
   endtask
 

@@ -22,18 +22,20 @@ package abt_top_partition_tests_pkg;
 
   int block_cycles = 64;
 
-  function automatic bit known(string name);
-    case (name)
-      "parts_link", "parts_change": return 1;
-      default: return 0;
-    endcase
-  endfunction
-
+  // Every test runs in a process of its own, which Verilator compiles as a coroutine of its own.
+  // In a single coroutine the helpers inlined into every test made one C++ function of over
+  // 150,000 lines, whose compile did not finish within half an hour.
   task automatic run(abt_env env, string name);
     case (name)
-      "parts_link":   parts_link(env);
-      "parts_change": parts_change(env);
-      default:        fail({"unknown test ", name});
+      "parts_link":
+      fork
+        parts_link(env);
+      join
+      "parts_change":
+      fork
+        parts_change(env);
+      join
+      default: fail({"unknown test ", name});
     endcase
   endtask
 

@@ -37,16 +37,34 @@ package abt_top_tests_pkg;
   localparam real MODEL_SNR_TOLERANCE_DB = 0.5;  // per-pair slicer SNR against the model
   localparam real DATA_CANCEL_MARGIN_DB = 1.0;  // DATA cancellation below the end of NEXT
 
+  // Every test runs in a process of its own, which Verilator compiles as a coroutine of its own.
+  // In a single coroutine the helpers inlined into every test made one C++ function of over
+  // 150,000 lines, whose compile did not finish within half an hour.
   task automatic run(abt_env env, string name);
     link_config_t cfg;
     case (name)
-      "reg_smoke":   reg_smoke(env);
-      "reset_clk":   reset_clk(env);
-      "reset_apb":   reset_apb(env);
-      "random_init": random_init(env);
+      "reg_smoke":
+      fork
+        reg_smoke(env);
+      join
+      "reset_clk":
+      fork
+        reset_clk(env);
+      join
+      "reset_apb":
+      fork
+        reset_apb(env);
+      join
+      "random_init":
+      fork
+        random_init(env);
+      join
       default: begin
-        if (link_preset(name, cfg)) link(env, name, cfg);
-        else fail({"unknown test ", name});
+        if (!link_preset(name, cfg)) fail({"unknown test ", name});
+        else
+          fork
+            link(env, name, cfg);
+          join
       end
     endcase
   endtask
