@@ -169,7 +169,7 @@ def run_test(test, bench, out_dir, random_init):
     data_path = out_dir / "data" / f"{test['name']}.raw.dat"
     log_path = out_dir / "logs" / f"{test['name']}.log"
     command = [str(out_dir / "obj" / bench["name"] / "sim"), f"+verilator+seed+{test['seed']}",
-               f"+verilator+coverage+file+{data_path}"]
+               f"+verilator+coverage+file+{data_path}", f"+test_seed={test['seed']}"]
     for arg in test["plusargs"]:
         if arg.partition(":")[0] == "@random_init":
             # Verilator randomizes every variable without an initializer, not only the module's.

@@ -69,6 +69,9 @@ def command_for(test, sim_template, workdir, sim_options):
     words = []
     for word in shlex.split(sim_template):
         if word == "{plusargs}":
+            # The benches seed their own generators from this, so that every simulator draws
+            # the same streams.
+            words.append(f"+test_seed={test['seed']}")
             for arg in test["plusargs"]:
                 # @name stands for a simulator option set kept with the simulator command
                 # @name:module passes a module name to the set, abt_top by default

@@ -1,6 +1,7 @@
 // Top-level bench parts: APB driver, cable plant, converters, link partner and PCS.
 package abt_tb_pkg;
   import abt_pkg::*;
+  import abt_rand_pkg::*;
 
   // REGISTER MAP
   localparam logic [15:0] REG_ID = 16'h0000;
@@ -131,12 +132,18 @@ package abt_tb_pkg;
     return 10.0 * $log10(ratio);
   endfunction
 
-  function automatic real uniform_open();
-    return (real'($urandom) + 1.0) / 4294967297.0;
+  // RANDOM STREAMS
+  // Every process that draws has a stream of its own, so the order in which a simulator runs
+  // processes that wake together changes no draw.
+  abt_rand test_draws = new("test");  // test sequences
+  abt_rand noise_draws = new("noise");  // receiver noise, kept across channel changes
+
+  function automatic int unsigned rand32();
+    return test_draws.next32();
   endfunction
 
-  function automatic real gaussian();
-    return $sqrt(-2.0 * $ln(uniform_open())) * $cos(2.0 * 3.141592653589793 * uniform_open());
+  function automatic int unsigned rand_range(int unsigned high, int unsigned low = 0);
+    return test_draws.range(high, low);
   endfunction
 
   // PLUSARGS
@@ -248,9 +255,11 @@ package abt_tb_pkg;
     realtime last_done;
     realtime last_setup;
     bit check_latency;
+    abt_rand draws;
 
     function new(virtual abt_apb_if vif, realtime pclk_period, realtime clk_period);
       this.vif = vif;
+      draws = new("apb");
       this.pclk_period = pclk_period;
       this.clk_period = clk_period;
       max_gap = 4;
@@ -271,8 +280,8 @@ package abt_tb_pkg;
     endfunction
 
     function int draw_gap();
-      if ($urandom_range(99) < back_to_back_percent) return 0;
-      return $urandom_range(max_gap, 1);
+      if (draws.range(99) < back_to_back_percent) return 0;
+      return draws.range(max_gap, 1);
     endfunction
 
     // One transfer. gap is the number of idle cycles before it, -1 draws one.
@@ -292,9 +301,9 @@ package abt_tb_pkg;
       vif.penable <= 1'b0;
       vif.pwrite <= write;
       vif.paddr <= addr;
-      vif.pwdata <= write ? wdata : 32'($urandom);
+      vif.pwdata <= write ? wdata : draws.next32();
       vif.pstrb <= write ? strb : 4'b0000;
-      vif.pprot <= 3'($urandom);
+      vif.pprot <= 3'(draws.next32());
       last_setup = $realtime;
       resets = vif.resets;
       @(posedge vif.pclk);
@@ -573,8 +582,10 @@ package abt_tb_pkg;
     int history[NUM_PAIRS][THP_TAPS];  // sent codes, newest first
     byte code_log[NUM_PAIRS][SYMBOL_LOG];
     partner_mode_e kind_log[SYMBOL_LOG];
+    abt_rand draws;
 
     function new();
+      draws = new("partner");
       mode = PARTNER_SILENT;
       data_from = -1;
       foreach (taps[p, k]) taps[p][k] = 0;
@@ -592,11 +603,11 @@ package abt_tb_pkg;
       for (int p = 0; p < NUM_PAIRS; p++) begin
         case (kind)
           PARTNER_TRAIN: begin
-            code  = $urandom_range(1) ? int'(TRAIN_CODE_HI) : int'(TRAIN_CODE_LO);
+            code  = draws.range(1) ? int'(TRAIN_CODE_HI) : int'(TRAIN_CODE_LO);
             value = 32 * level_of(code);
           end
           PARTNER_DATA: begin
-            code = $urandom_range(15);
+            code = draws.range(15);
             sum  = 0;
             for (int k = 0; k < THP_TAPS; k++) sum += longint'(taps[p][k]) * history[p][k];
             feedback = (sum + 512) >>> 10;
@@ -635,9 +646,11 @@ package abt_tb_pkg;
     bit advance;
     byte code_log[NUM_PAIRS][SYMBOL_LOG];
     bit flag_log[SYMBOL_LOG];
+    abt_rand draws;
 
     function new(virtual abt_line_if vif);
       this.vif = vif;
+      draws = new("pcs_source");
       switch_at = -1;
       stop_at = -1;
       vif.tx_level = '0;
@@ -648,8 +661,8 @@ package abt_tb_pkg;
       bit data;
       data = switch_at >= 0 && count >= switch_at && (stop_at < 0 || count < stop_at);
       for (int p = 0; p < NUM_PAIRS; p++) begin
-        if (data) vif.tx_level[p] = PAM_W'($urandom_range(15));
-        else vif.tx_level[p] = $urandom_range(1) ? TRAIN_CODE_HI : TRAIN_CODE_LO;
+        if (data) vif.tx_level[p] = PAM_W'(draws.range(15));
+        else vif.tx_level[p] = draws.range(1) ? TRAIN_CODE_HI : TRAIN_CODE_LO;
       end
       vif.tx_precode = data;
     endfunction
@@ -1096,7 +1109,7 @@ package abt_tb_pkg;
         x = position - real'(plant.ch.delay[p]) - plant.extra_delay[p];
         xtalk = plant.crosstalk(p);
         voltage = xtalk + plant.through(p, x);
-        if (noise_on) voltage += plant.noise_rms * gaussian();
+        if (noise_on) voltage += plant.noise_rms * noise_draws.gaussian();
         value = longint'($floor(voltage + 0.5));
         if (value > 2047) value = 2047;
         if (value < -2048) value = -2048;

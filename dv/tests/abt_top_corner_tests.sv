@@ -421,7 +421,7 @@ package abt_top_corner_tests_pkg;
                                   output int epoch);
     capture(env, slow, ok, epoch);
     if (ok || defaults) return;
-    epoch = $urandom_range(16'hFFFF);
+    epoch = rand_range(16'hFFFF);
     write_snapshot(env, slow, epoch);
     ok = 1;
   endtask
@@ -665,7 +665,7 @@ package abt_top_corner_tests_pkg;
 
   // Drives pcs_retrain_i for one cycle at a random block phase.
   function automatic longint retrain_soon(abt_env env);
-    env.retrain_cycle = env.cycles + 8 + longint'($urandom_range(block_cycles - 1));
+    env.retrain_cycle = env.cycles + 8 + longint'(rand_range(block_cycles - 1));
     return env.retrain_cycle;
   endfunction
 
@@ -946,7 +946,7 @@ package abt_top_corner_tests_pkg;
     hold_blocks  = int'(freeze[7:0]);
     limit_blocks = int'(freeze[31:16]);
     env.symbols(16 * BLOCK_LEN);
-    pair = $urandom_range(NUM_PAIRS - 1);
+    pair = rand_range(NUM_PAIRS - 1);
     irq_clear(env);
     restores = env.entries[ST_RESTORE];
     datas = env.entries[ST_DATA];
@@ -1308,10 +1308,10 @@ package abt_top_corner_tests_pkg;
     if (!ok) return;
 
     // one bit of one record, written back through the window
-    do record = $urandom_range(NUM_RECORDS - 1); while (!record_active(slow, record));
-    row = 4 * record + $urandom_range(3);
-    word = $urandom_range(6);
-    bit_index = (word == 6) ? $urandom_range(11) : $urandom_range(31);
+    do record = rand_range(NUM_RECORDS - 1); while (!record_active(slow, record));
+    row = 4 * record + rand_range(3);
+    word = rand_range(6);
+    bit_index = (word == 6) ? rand_range(11) : rand_range(31);
     env.read(snap_addr(row, word), value);
     flipped = value ^ (32'h1 << bit_index);
     env.write(snap_addr(row, word), flipped);
@@ -1339,14 +1339,24 @@ package abt_top_corner_tests_pkg;
   // SNAPSHOT WINDOW DURING CAPTURE AND RESTORE
   task automatic busy_accesses(input abt_env env, input int count, input longint deadline,
                                input seq_state_e state, output int done);
+    int          row;
+    int          word;
+    logic [31:0] data;
     done = 0;
     for (int i = 0; i < count; i++) begin
       if (env.cycles + 80 > deadline) return;
-      case ($urandom_range(
-          3
-      ))
-        0: env.expect_error(1'b0, snap_addr($urandom_range(255), $urandom_range(7)));
-        1: env.expect_error(1'b1, snap_addr(SPARE_ROW, $urandom_range(6)), $urandom);
+      case (rand_range(3))
+        // one draw a statement, since simulators may take arguments in any order
+        0: begin
+          row  = rand_range(255);
+          word = rand_range(7);
+          env.expect_error(1'b0, snap_addr(row, word));
+        end
+        1: begin
+          word = rand_range(6);
+          data = rand32();
+          env.expect_error(1'b1, snap_addr(SPARE_ROW, word), data);
+        end
         2: env.expect_error(1'b1, snap_addr(HEADER_ROW, 2), '0);
         default: env.expect_error(1'b0, snap_addr(HEADER_ROW, 2));
       endcase
@@ -1376,7 +1386,7 @@ package abt_top_corner_tests_pkg;
     setup(env, "short10m", 1'b0, 16'hFFFF, ok);
     if (!ok) return;
     foreach (spare[w]) begin
-      spare[w] = (w == 6) ? 32'($urandom_range(12'hFFF)) : $urandom;
+      spare[w] = (w == 6) ? 32'(rand_range(12'hFFF)) : rand32();
       env.write(snap_addr(SPARE_ROW, w), spare[w]);
     end
     env.write(REG_IRQ_ENABLE, irq_bit(IRQ_CAPTURE_DONE));
@@ -1424,7 +1434,7 @@ package abt_top_corner_tests_pkg;
 
     // restore with the window in use while the store verifies and loads
     read_header(env, 1'b0, valid, epoch);
-    if (!valid) write_snapshot(env, 1'b0, $urandom_range(16'hFFFF));
+    if (!valid) write_snapshot(env, 1'b0, rand_range(16'hFFFF));
     env.write(REG_IRQ_ENABLE, IRQ_ALL);
     irq_clear(env);
     restores = env.entries[ST_RESTORE];
@@ -1512,14 +1522,14 @@ package abt_top_corner_tests_pkg;
     jump_blocks  = defaults ? 12 : 0;
     capture_or_write(env, slow, ok, epoch);
     if (!ok) return;
-    pair = $urandom_range(NUM_PAIRS - 1);
+    pair = rand_range(NUM_PAIRS - 1);
     read_pair_state(env, pair, taps_before, gain_before);
     irq_clear(env);
     restores = env.entries[ST_RESTORE];
     datas = env.entries[ST_DATA];
 
     // short burst: the pair freezes for the hold time and the link stays up
-    env.frontend.override_value[pair] = $urandom_range(1) ? 2047 : -2048;
+    env.frontend.override_value[pair] = rand_range(1) ? 2047 : -2048;
     env.frontend.override_on[pair] = 1'b1;
     first = env.cycles;
     while (env.cycles < first + SHORT_BLOCKS * block_cycles) poll_status(env, polls);
@@ -1795,7 +1805,7 @@ package abt_top_corner_tests_pkg;
   endfunction
 
   task automatic new_set(ref int taps[NUM_PAIRS][THP_TAPS]);
-    foreach (taps[p, k]) taps[p][k] = $urandom_range(4000) - 2000;
+    foreach (taps[p, k]) taps[p][k] = rand_range(4000) - 2000;
   endtask
 
   task automatic thp_commit_race(abt_env env);
@@ -1861,11 +1871,11 @@ package abt_top_corner_tests_pkg;
       if (at_first) begin
         env.source.stop_at = env.source.count;
         env.symbols(2 * BLOCK_LEN);
-        first_precoded = env.source.count + 120 + $urandom_range(BLOCK_LEN - 1);
+        first_precoded = env.source.count + 120 + rand_range(BLOCK_LEN - 1);
         if (i == 1) first_precoded += 300;
         env.source.switch_at = first_precoded;
         env.source.stop_at = first_precoded + 3 * BLOCK_LEN;
-        target = (i == 1) ? env.source.count : first_precoded - 35 + $urandom_range(70);
+        target = (i == 1) ? env.source.count : first_precoded - 35 + rand_range(70);
       end else begin
         if (env.source.switch_at < 0 || env.source.stop_at >= 0) begin
           env.source.switch_at = env.source.count + 8;
@@ -1873,7 +1883,7 @@ package abt_top_corner_tests_pkg;
           env.symbols(32);
         end
         target = next_start(env.source.count + 40, (start_phase < 0) ? echo_phase : start_phase);
-        target += longint'($urandom_range(70)) - 35;
+        target += longint'(rand_range(70)) - 35;
       end
       while (env.source.count < target) @(negedge env.line_vif.clk);
       k0 = env.source.count;

@@ -545,7 +545,7 @@ package abt_top_partition_tests_pkg;
     env.write(REG_IRQ_STATUS, 32'h7FF);
     restores = env.entries[ST_RESTORE];
     datas = env.entries[ST_DATA];
-    request = env.cycles + 8 + longint'($urandom_range(block_cycles - 1));
+    request = env.cycles + 8 + longint'(rand_range(block_cycles - 1));
     env.retrain_cycle = request;
     abt_top_corner_tests_pkg::wait_entry(env, ST_RESTORE, restores, 3 * block_cycles, ok);
     if (ok) abt_top_corner_tests_pkg::wait_entry(env, ST_DATA, datas, 8 * RESTORE_LIMIT, ok);
@@ -678,7 +678,7 @@ package abt_top_partition_tests_pkg;
     // one block in RESTORE, refused, then full training in the new count
     restores = env.entries[ST_RESTORE];
     datas = env.entries[ST_DATA];
-    request = env.cycles + 8 + longint'($urandom_range(block_cycles - 1));
+    request = env.cycles + 8 + longint'(rand_range(block_cycles - 1));
     env.retrain_cycle = request;
     abt_top_corner_tests_pkg::wait_entry(env, ST_RESTORE, restores, 3 * block_cycles, ok);
     if (!ok) return;

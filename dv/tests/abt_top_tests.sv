@@ -145,13 +145,13 @@ package abt_top_tests_pkg;
     foreach (regs[i]) model.push_back(regs[i].reset);
     for (int pass = 0; pass < passes; pass++) begin
       foreach (regs[i]) begin
-        data = $urandom;
-        if (regs[i].addr == REG_MODE && $urandom_range(3) != 0)
-          data[11:8] = 4'($urandom_range(8, 1));
-        strb = (pass < 2) ? 4'hF : 4'($urandom);
+        data = rand32();
+        if (regs[i].addr == REG_MODE && rand_range(3) != 0)
+          data[11:8] = 4'(rand_range(8, 1));
+        strb = (pass < 2) ? 4'hF : 4'(rand32());
         if (pass == 2 && i == 0) strb = 4'h0;
         write_model(env, regs, model, i, data, strb);
-        if ($urandom_range(1))
+        if (rand_range(1))
           env.read_expect(regs[i].addr, model[i], '1, {regs[i].name, " read back"});
       end
       foreach (regs[i]) env.read_expect(regs[i].addr, model[i], '1, {regs[i].name, " read back"});
@@ -170,10 +170,10 @@ package abt_top_tests_pkg;
     logic [15:0] raw14;
     foreach (coef[p, k]) coef[p][k] = 0;
     repeat (60) begin
-      pair  = $urandom_range(NUM_PAIRS - 1);
-      tap   = $urandom_range(THP_TAPS - 1);
-      data  = $urandom;
-      strb  = 4'($urandom);
+      pair  = rand_range(NUM_PAIRS - 1);
+      tap   = rand_range(THP_TAPS - 1);
+      data  = rand32();
+      strb  = 4'(rand32());
       raw14 = 16'(coef[pair][tap]);
       if (strb[0]) raw14[7:0] = data[7:0];
       if (strb[1]) raw14[13:8] = data[13:8];
@@ -246,7 +246,7 @@ package abt_top_tests_pkg;
     };
     foreach (unmapped[i]) begin
       env.expect_error(1'b0, unmapped[i]);
-      env.expect_error(1'b1, unmapped[i], $urandom);
+      env.expect_error(1'b1, unmapped[i], rand32());
     end
 
     // partition counts outside 1..8
@@ -269,7 +269,7 @@ package abt_top_tests_pkg;
     env.expect_error(1'b1, row_base, 32'h1234_5678, 4'b0111);
     env.expect_error(1'b1, row_base, 32'h1234_5678, 4'b1000);
     foreach (words[w]) begin
-      words[w] = $urandom;
+      words[w] = rand32();
       env.write(row_base + 16'(4 * w), words[w]);
     end
     foreach (words[w]) begin
@@ -357,15 +357,13 @@ package abt_top_tests_pkg;
     end
     env.apb.back_to_back_percent = 50;
     repeat (count) begin
-      i = $urandom_range(regs.size() - 1);
-      case ($urandom_range(
-          3
-      ))
+      i = rand_range(regs.size() - 1);
+      case (rand_range(3))
         0: env.read_expect(REG_ID, ID_VALUE, '1, "ID in random traffic");
         1: begin
-          data = $urandom;
-          if (regs[i].addr == REG_MODE) data[11:8] = 4'($urandom_range(8, 1));
-          write_model(env, regs, model, i, data, 4'($urandom));
+          data = rand32();
+          if (regs[i].addr == REG_MODE) data[11:8] = 4'(rand_range(8, 1));
+          write_model(env, regs, model, i, data, 4'(rand32()));
         end
         default: env.read_expect(regs[i].addr, model[i], '1, {regs[i].name, " in random traffic"});
       endcase
@@ -403,14 +401,14 @@ package abt_top_tests_pkg;
       env.write(REG_MODE, 32'h0000_0800);
       env.command(CMD_START);
       env.wait_state(ST_AGC, 4 * 64, reached);
-      env.symbols($urandom_range(200, 20));
+      env.symbols(rand_range(200, 20));
 
       // a write caught by the reset
       fork
         env.raw(1'b1, REG_LIMIT, 32'h00AB_CDEF, 4'hF, rdata, resp, 0);
         begin
           env.wait_bus(1'b0);
-          #(real'($urandom_range(1000)) / 1000.0 * 2.0 * env.pclk_period);
+          #(real'(rand_range(1000)) / 1000.0 * 2.0 * env.pclk_period);
           pulse_clk_reset(env, lengths[i], rise);
         end
       join
@@ -429,14 +427,14 @@ package abt_top_tests_pkg;
             env.expect_error(1'b0, REG_ID);
           end
         join
-        #(real'($urandom_range(1000)) / 1000.0 * env.clk_period);
+        #(real'(rand_range(1000)) / 1000.0 * env.clk_period);
         env.line_vif.rst_n = 1'b1;
       end
       #(20.0 * env.pclk_period);
 
       // the same reset with the bus idle, then an access in the first cycle after it
       @(posedge env.apb_vif.pclk);
-      #(real'($urandom_range(1000)) / 1000.0 * env.pclk_period);
+      #(real'(rand_range(1000)) / 1000.0 * env.pclk_period);
       pulse_clk_reset(env, lengths[i], rise);
       first_access_after_clk_reset(env, rise, i % 2 == 1);
 
@@ -529,7 +527,7 @@ package abt_top_tests_pkg;
 
     foreach (lengths[i]) begin
       note($sformatf("reset of pclk_i for %0.2f ns", lengths[i]));
-      value = 32'h0010_0000 | 32'($urandom_range(16'hFFFF));
+      value = 32'h0010_0000 | 32'(rand_range(16'hFFFF));
 
       // A write is launched in its setup cycle only once the previous access
       // has retired, so the bus rests for longer than the retirement first.
@@ -540,7 +538,7 @@ package abt_top_tests_pkg;
         env.raw(1'b1, REG_LIMIT, value, 4'hF, rdata, resp, 0);
         begin
           env.wait_bus(1'b1);
-          #(real'($urandom_range(800)) / 1000.0 * env.pclk_period);
+          #(real'(rand_range(800)) / 1000.0 * env.pclk_period);
           env.apb_vif.presetn = 1'b0;
           env.apb.idle_bus();
           #(lengths[i]);
@@ -556,7 +554,7 @@ package abt_top_tests_pkg;
       end
 
       // bus idle during the reset, then a write in the first cycle after it
-      #(real'($urandom_range(1000)) / 1000.0 * env.pclk_period);
+      #(real'(rand_range(1000)) / 1000.0 * env.pclk_period);
       env.apb_vif.presetn = 1'b0;
       #(lengths[i]);
       env.apb_vif.presetn = 1'b1;
@@ -730,7 +728,7 @@ package abt_top_tests_pkg;
     if (!env.use_channel(cfg.channel, cfg.rate)) return;
     if (cfg.slave) begin
       env.frontend.partner_period = 1.0 / (1.0 + cfg.ppm * 1.0e-6);
-      env.frontend.partner_phase  = real'($urandom_range(999)) / 1000.0;
+      env.frontend.partner_phase  = real'(rand_range(999)) / 1000.0;
     end else begin
       env.frontend.partner_phase = arg_real("theta", 0.0);
     end

@@ -11,4 +11,5 @@ rtl/rxeq/abt_rxeq_dfe.sv
 rtl/rxeq/abt_rxeq_mse.sv
 rtl/rxeq/abt_rxeq.sv
 rtl/deskew/abt_deskew.sv
+dv/tb/abt_rand_pkg.sv
 dv/unit/rxeq/tb_abt_rxeq.sv

@@ -291,7 +291,7 @@ module tb_abt_rxeq;
       plant_args = $sformatf(" --symbols %0d", plant_symbols);
     if ($value$plusargs("gear2=%d", plant_gear2))
       plant_args = {plant_args, $sformatf(" --gear2 %0d", plant_gear2)};
-    vec_seed = $urandom_range(1, 1000);
+    vec_seed = int'(abt_rand_pkg::test_seed());
     $display("vector seed %0d", vec_seed);
     rc = $system(
         $sformatf(

@@ -2,6 +2,7 @@
 module tb_abt_timing;
 
   import abt_pkg::*;
+  import abt_rand_pkg::*;
 
   // Cycles from a phase code to the detector input of the sample it sets: one
   // slot in the front end, then the converter input (2 slots), the canceller
@@ -103,7 +104,8 @@ module tb_abt_timing;
   int code_line[MaxDelayCycles];
   real symbols[2*IsiSpan+1];
   bit silent = 1'b0;
-  int noise_seed = 7;
+  abt_rand symbol_draws = new("symbols");
+  abt_rand noise_draws = new("noise");
   event symbol_done;
 
   function automatic real pulse(real t);
@@ -133,16 +135,16 @@ module tb_abt_timing;
         real delta;
         y = 0.0;
         for (int i = 2 * IsiSpan; i > 0; i--) symbols[i] = symbols[i-1];
-        symbols[0] = ($urandom_range(0, 1) == 1) ? Level : -Level;
+        symbols[0] = (symbol_draws.range(1) == 1) ? Level : -Level;
         delta =
             wrap_ui(real'(code_line[delay_cycles-1]) / codes_per_symbol - PhaseStart
                     - ppm * real'(symbol));
         // symbols[IsiSpan] is the symbol being sampled, higher indices are older
         for (int k = -IsiSpan; k <= IsiSpan; k++) y += symbols[IsiSpan+k] * pulse(real'(k) + delta);
-        y += NoiseRms * real'($dist_normal(noise_seed, 0, 1000)) / 1000.0;
+        y += NoiseRms * noise_draws.gaussian();
         timing_error <= delta;
         // A silent partner leaves noise, and the equalizer still slices it
-        if (silent) y = 3.0 * NoiseRms * real'($dist_normal(noise_seed, 0, 1000)) / 1000.0;
+        if (silent) y = 3.0 * NoiseRms * noise_draws.gaussian();
         ted_sample   <= (SOFT_W + 3)'($rtoi(y * 128.0));
         ted_decision <= (y >= 0.0) ? (PAM_W + 2)'(9) : -(PAM_W + 2)'(9);
         ted_valid    <= 1'b1;
