@@ -88,6 +88,19 @@ module tb_abt_top;
     end
   end
 
+  // TWO-STATE START
+  // An asynchronous clear acts on its level, so a flop behind a synchronized reset that is low
+  // holds zero. A two-state random start can still leave such a reset low with its flops at
+  // one, and no falling edge ever reaches them. Both synchronized resets of the APB side get at
+  // time zero the falling edge that a start from X gives, before any clock edge.
+  initial begin
+    force dut.u_regs.apb_rst_n = 1'b1;
+    force dut.u_regs.core_rst_apb_n = 1'b1;
+    #0.5;
+    release dut.u_regs.apb_rst_n;
+    release dut.u_regs.core_rst_apb_n;
+  end
+
   // APB RESET
   apb_quiet_in_reset :
   assert property (@(posedge pclk) !apb_if.presetn |-> !apb_if.pready)
