@@ -301,15 +301,18 @@ def main():
     known = run_tests.known_issues(args.known)
 
     # BUILD, THEN RUN EACH BENCH'S TESTS AS SOON AS IT IS BUILT
-    # Work is started longest first, a test weighing its timeout and a build the sum of its
-    # tests' timeouts, so the long top-level tests do not wait behind small builds.
+    # Work is started longest first, a test weighing its timeout and a build the sum of the
+    # timeouts of the tests it will run, so the long top-level tests do not wait behind small
+    # builds. The census runs no test and is needed only for the report, so it takes a slot
+    # that nothing else is waiting for.
     build_failures = {}
     results = {}
-    ready = [(sum(test["timeout"] for test in bench["tests"]), "build", bench)
+
+    def runs(test):
+        return not (args.skip_known and test["name"] in known)
+
+    ready = [(sum(test["timeout"] for test in bench["tests"] if runs(test)), "build", bench)
              for bench in benches.values()]
-    # The census is as large as the top-level bench and gates the report, so it starts early.
-    ready = [(max(item[0] for item in ready) if item[2]["name"] == CENSUS else item[0],
-              item[1], item[2]) for item in ready]
     running = {}
     slots = JobServer(out_dir / "jobserver", max(1, args.jobs))
     start = time.monotonic()
@@ -350,7 +353,7 @@ def main():
                     if bench["name"] == CENSUS:
                         ready.append((BUILD_TIMEOUT, "census", bench))
                     ready += [(test["timeout"], "test", (test, bench)) for test in bench["tests"]
-                              if not (args.skip_known and test["name"] in known)]
+                              if runs(test)]
                     continue
                 test, reason, elapsed = future.result()
                 results[test["name"]] = reason
