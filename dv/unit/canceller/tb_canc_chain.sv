@@ -543,12 +543,16 @@ module tb_canc_chain;
     end
   endtask
 
+  // The loops of the capture check and the sweep comparison are kept as loops under Verilator.
+  // Unrolled, they made one C++ function of over 370,000 lines, which took longer to compile
+  // than any other part of the coverage run.
   task automatic check_capture();
     int fd;
     int worst;
     int lanes_checked;
     worst = 0;
     lanes_checked = 0;
+    /*verilator unroll_disable*/
     for (int lane = 0; lane < Lanes; lane++) begin
       int exp_got;
       int exp_want;
@@ -560,6 +564,7 @@ module tb_canc_chain;
         $display("capture lane %0d: exponent %0d, model %0d", lane, exp_got, exp_want);
         errors++;
       end
+      /*verilator unroll_disable*/
       for (int t = 0; t < SnapTaps; t++) begin
         int got;
         int want;
@@ -577,6 +582,7 @@ module tb_canc_chain;
     end
     $display("capture: %0d records, worst tap difference %0d LSB (limit 1)", lanes_checked, worst);
     fd = $fopen({dir, "/captured.hex"}, "w");
+    /*verilator unroll_disable*/
     for (int lane = 0; lane < Lanes; lane++) begin
       $fdisplay(fd, "%0194h", captured[lane]);
     end
@@ -598,6 +604,7 @@ module tb_canc_chain;
       sum_sq = 0.0;
       worst  = 0.0;
       unit   = scaled ? 2.0 ** (lane_width[lane] - 8) : 1.0;
+      /*verilator unroll_disable*/
       for (int slot = 0; slot < NUM_SLOTS; slot++) begin
         for (int part = 0; part < 2; part++) begin
           int  got;
