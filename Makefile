@@ -101,7 +101,8 @@ coverage:
 	$(PYTHON) dv/run_coverage.py --list dv/tests.list --known doc/known_issues.rst \
 		--out $(BUILD)/coverage --jobs $(JOBS) --verilator-options '$(COVERAGE_VERILATOR)' \
 		--random-init '$(COVERAGE_RANDOM_INIT)' --census $(SIM_F) $(TOP) \
-		--census-options '$(COVERAGE_CENSUS)' --exclude rtl/common/models \
+		--census-options '$(COVERAGE_CENSUS)' \
+		--exclude 'rtl/common/models=behavioural models of the memory macros, which stand in for the macros in simulation' \
 		--minimum $(COVERAGE_MIN) $(if $(COVERAGE_ALL),,--skip-known) $(if $(TESTS),--only $(TESTS))
 
 clean:

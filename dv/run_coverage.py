@@ -204,6 +204,26 @@ def run_census(bench, out_dir):
 
 # REPORT
 
+def block_exclusions(rtl_root):
+    """Every coverage pragma in the RTL, with the comment above it as its reason."""
+    rows = []
+    for path in sorted(rtl_root.rglob("*.sv*")):
+        lines = path.read_text(errors="replace").splitlines()
+        for number, line in enumerate(lines, 1):
+            if "verilator coverage_off" not in line and "verilator coverage_block_off" not in line:
+                continue
+            reason = []
+            for above in reversed(lines[max(0, number - 9):number - 1]):
+                text = above.strip().rstrip("\\").strip()
+                if not text.startswith("//"):
+                    if reason:
+                        break
+                    continue
+                reason.insert(0, text.lstrip("/").strip())
+            rows.append([f"{path}:{number}", " ".join(reason) or "no comment above the pragma"])
+    return rows
+
+
 def percent(hit, total):
     return f"{100.0 * hit / total:.2f}" if total else "-"
 
@@ -264,8 +284,8 @@ def main():
                         help="run no test that the known issues list, since only passing tests "
                              "count; their benches are still built")
     parser.add_argument("--rtl", default="rtl")
-    parser.add_argument("--exclude", action="append", default=[],
-                        help="folder under the RTL whose files are not counted")
+    parser.add_argument("--exclude", action="append", default=[], metavar="FOLDER=REASON",
+                        help="folder under the RTL whose files are not counted, and why")
     parser.add_argument("--minimum", type=float, required=True,
                         help="least line and branch coverage in percent")
     args = parser.parse_args()
@@ -278,7 +298,10 @@ def main():
     options = shlex.split(args.verilator_options)
     random_init = shlex.split(args.random_init)
     rtl_root = Path(os.path.normpath(args.rtl))
-    excluded = [Path(os.path.normpath(folder)) for folder in args.exclude]
+    exclusions = [item.partition("=") for item in args.exclude]
+    if any(not reason.strip() for _, _, reason in exclusions):
+        raise SystemExit("every --exclude needs a reason: FOLDER=REASON")
+    excluded = [Path(os.path.normpath(folder)) for folder, _, _ in exclusions]
 
     # TESTS AND BENCHES
     tests = [test for test in run_tests.parse_list(args.list) if test["kind"] == "sim"]
@@ -415,6 +438,10 @@ def main():
     rows.append(["total", total[0], total[1], percent(total[0], total[1]),
                  total[2], total[3], percent(total[2], total[3])])
     report = ["Verilator line and branch points of the RTL", ""] + table(header, rows)
+    report += ["", "Exclusions", ""]
+    report += table(["excluded", "reason"],
+                    [[folder, reason.strip()] for folder, _, reason in exclusions]
+                    + block_exclusions(rtl_root))
     file_rows = [[path, row[0], row[1], percent(row[0], row[1]), row[2], row[3],
                   percent(row[2], row[3])] for path, row in sorted(files.items())]
     report += ["", "Per file", ""] + table(["file"] + header[1:], file_rows)

@@ -26,7 +26,8 @@
 // Antecedent implies consequent one cycle later
 `ifdef VERILATOR
 // Under Verilator disable iff is sampled at the clock edge only, so a reset pulse between two
-// edges would not stop an attempt in flight. The flag marks a reset since the last edge.
+// edges would not stop an attempt in flight. The flag marks a reset since the last edge. It
+// belongs to the assertion, not to the design, so its lines are not counted as coverage.
 `define ABT_ASSERT_NEXT(name, ante, cons, clk = clk_i, rst_n = rst_ni) \
   logic name``_reset_q; \
   always_ff @(posedge clk or negedge rst_n) begin \
