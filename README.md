@@ -54,8 +54,21 @@ make lint test elab mutants
 
 CI runs `make lint test elab mutants` (see `.ci/run`, which also installs SciPy and pytest
 when they are missing). `coverage`, `formal`, `synth` and `pnr` run outside CI for now, and
-their state is given in the known issues: two proofs do not decide, and the coverage run takes
-about 20 minutes, most of it the build of the top-level bench under Verilator.
+their state is given in the known issues: two proofs do not decide. `make coverage JOBS=4` took
+18 minutes on 8 cores that other runs kept at a load average of 17 to 33, with 33 slot-minutes
+of Verilator builds and 21 of tests.
+
+The top-level bench `dv/tb/tb_abt_top.sv` is built once per test package, each file list
+carrying one package: `dv/tb/tb_abt_top.f` the link, reset and register tests,
+`tb_abt_top_corner.f` the fast-retrain and snapshot corner cases and `tb_abt_top_partition.f`
+the partition tests. A test is added as a task of its package, a case of that package's `run`
+task and a line of `dv/tests.list` that names the package's file list. `run` forks each test,
+so that Verilator compiles every test as a coroutine of its own and the build stays small.
+
+The top-level, timing and equalizer benches draw their random values from `abt_rand_pkg`
+streams seeded by `+test_seed`, which both runners take from the seed column of the test list,
+so the simulator and Verilator run the same stimulus there. The other unit benches still use
+`$urandom` (known issue bench_streams).
 
 The tool that runs each step, and its version, is listed in [tools/README.rst](tools/README.rst).
 Failing tests that are accepted for now are listed in
@@ -82,7 +95,7 @@ Failing tests that are accepted for now are listed in
 | fast retrain to DATA at 5G, 100 m link | 1,536 cycles | not measured, the link does not leave EQ | `make test` (`top_retrain_trained_100m_5g_s1`) |
 | MSE after fast retrain, within 4,096 symbols | within 1 dB | missed: pairs 0 to 3 come back 2.2, 9.9, 2.4 and 1.2 dB worse on the 10 m link at 5G, because the update's after-restore gear moves the restored coefficients away (known issue restore_cancellation) | `make test` (`top_retrain_trained_10m_5g_s1`) |
 | snapshot capture at 5G, 56 partitions, boundary to done | none (28 blocks planned) | 2,172 cycles (33.9 blocks) | `make test` (`top_snap_window_busy_s1`) |
-| line and branch coverage of the RTL | at least 90 % | 96.45 % of lines, 96.13 % of branches, before the last merges of this landing | `make coverage` |
+| line and branch coverage of the RTL | at least 90 % | 96.64 % of lines (920 of 952), 95.85 % of branches (1,179 of 1,230), every cover point hit | `make coverage` |
 
 Slicer SNR of the block and of the model, started from the block's captured state and fed the
 same converter samples (`make test`):
