@@ -651,23 +651,26 @@ on the slicer before the sample correction.
 ======================= ========= ==== ==== ====== ================= =================
 Test                    Plant     Rate Seed Result Largest pair diff Largest mean diff
 ======================= ========= ==== ==== ====== ================= =================
-``rxeq_5g_s1``          synthetic 5G   1    pass   -0.84 dB          0.21 dB
-``rxeq_5g_s2``          synthetic 5G   2    pass   -0.68 dB          -0.42 dB
-``rxeq_2g5_s3``         synthetic 2.5G 3    pass   0.62 dB           0.24 dB
-``rxeq_ref100m_5g_s4``  100 m     5G   4    fail   7.75 dB           1.97 dB
-``rxeq_ref100m_2g5_s5`` 100 m     2.5G 5    pass   0.63 dB           0.20 dB
-``rxeq_short10m_5g_s6`` 10 m      5G   6    pass   -0.92 dB          -0.41 dB
+``rxeq_5g_s1``          synthetic 5G   1    pass   0.56 dB           -0.20 dB
+``rxeq_5g_s2``          synthetic 5G   2    pass   0.52 dB           0.29 dB
+``rxeq_2g5_s3``         synthetic 2.5G 3    pass   -0.74 dB          -0.22 dB
+``rxeq_ref100m_5g_s4``  100 m     5G   4    pass   -0.82 dB          0.16 dB
+``rxeq_ref100m_2g5_s5`` 100 m     2.5G 5    fail   -1.60 dB          -0.22 dB
+``rxeq_short10m_5g_s6`` 10 m      5G   6    pass   -0.50 dB          -0.34 dB
 ``rxeq_ted_s1``         none           1    pass
 ======================= ========= ==== ==== ====== ================= =================
 
 The differences are MSE of the hardware against the reference, over the
 measurements of each test (training, data and long-term, or training and
-long-term on a plant), negative where the hardware is lower. In
-``rxeq_ref100m_5g_s4`` pair 2, whose two largest cursors are nearly equal, did
-not converge in the hardware (9,910 wrong decisions), while the reference made
-its last wrong decision at symbol 10,049. The same test on seeds 1, 2, 3 and 5
-made no wrong decision, and seeds 1 and 5 missed the MSE tolerance on pair 3
-by up to 0.7 dB. On this channel the FFE is still converging at the end of the
+long-term on a plant), negative where the hardware is lower. The vector seed is
+the test seed, so both simulators train on the same vectors (``make test``).
+In ``rxeq_ref100m_2g5_s5`` pair 1 ends 1.60 dB below the reference, outside the
+1.5 dB window. Before the vector seed followed the test seed, the simulator drew
+another vector seed for ``rxeq_ref100m_5g_s4``, and there pair 2, whose two
+largest cursors are nearly equal, did not converge in the hardware (9,910 wrong
+decisions), while the reference made its last wrong decision at symbol 10,049.
+With those draws seeds 1, 2, 3 and 5 made no wrong decision, and seeds 1 and 5
+missed the MSE tolerance on pair 3 by up to 0.7 dB. On this channel the FFE is still converging at the end of the
 test, and the reference itself moves by up to 3.2 dB per pair when its LMS
 start is shifted by a few symbols. The 10 m plant test runs at 5G only.
 
