@@ -38,16 +38,19 @@ module abt_ram_1p_check #(
   int               cycle;
   int               checks;
 
+  abt_rand_pkg::abt_rand draws;  // one stream for each checked size
+
   function automatic logic [WIDTH-1:0] random_word();
     logic [WIDTH-1:0] word;
     for (int i = 0; i < WIDTH; i += 32) begin
-      word = (word << 32) | WIDTH'($urandom());
+      word = (word << 32) | WIDTH'(draws.next32());
     end
     return word;
   endfunction
 
   // STIMULUS
   initial begin
+    draws = new($sformatf("ram_1p_%0dx%0d", DEPTH, WIDTH));
     errors_o = 0;
     done_o = 1'b0;
     rst_n = 1'b0;
@@ -66,9 +69,9 @@ module abt_ram_1p_check #(
         addr = AddrWidth'(cycle - 3);
         wdata = random_word();
       end else begin
-        en = ($urandom_range(99) < 80);
-        we = ($urandom_range(99) < 40);
-        addr = AddrWidth'($urandom_range(DEPTH - 1));
+        en = (draws.range(99) < 80);
+        we = (draws.range(99) < 40);
+        addr = AddrWidth'(draws.range(DEPTH - 1));
         wdata = random_word();
       end
     end

@@ -42,21 +42,24 @@ module abt_ram_1r1w_check #(
   int               checks;
   int               collision_checks;
 
+  abt_rand_pkg::abt_rand draws;  // one stream for each checked size
+
   function automatic logic [WIDTH-1:0] random_word();
     logic [WIDTH-1:0] word;
     for (int i = 0; i < WIDTH; i += 32) begin
-      word = (word << 32) | WIDTH'($urandom());
+      word = (word << 32) | WIDTH'(draws.next32());
     end
     return word;
   endfunction
 
   function automatic logic [AddrWidth-1:0] random_address();
-    return AddrWidth'($urandom_range(DEPTH - 1));
+    return AddrWidth'(draws.range(DEPTH - 1));
   endfunction
 
   // STIMULUS
   // Inputs change on the falling edge. A reset pulse in mid-run must leave the array intact.
   initial begin
+    draws = new($sformatf("ram_1r1w_%0dx%0d", DEPTH, WIDTH));
     errors_o = 0;
     done_o = 1'b0;
     rst_n = 1'b0;
@@ -77,10 +80,10 @@ module abt_ram_1r1w_check #(
         wr_addr = AddrWidth'(cycle - 3);
         wr_data = random_word();
       end else begin
-        rd_en   = ($urandom_range(99) < 70);
-        wr_en   = ($urandom_range(99) < 60);
+        rd_en   = (draws.range(99) < 70);
+        wr_en   = (draws.range(99) < 60);
         rd_addr = random_address();
-        wr_addr = ($urandom_range(99) < 30) ? rd_addr : random_address();
+        wr_addr = (draws.range(99) < 30) ? rd_addr : random_address();
         wr_data = random_word();
       end
     end

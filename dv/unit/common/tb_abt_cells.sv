@@ -131,7 +131,10 @@ module tb_abt_cells;
 
   // STIMULUS
   // The enable changes while the clock is high as well as low, so a glitch would show.
+  abt_rand_pkg::abt_rand draws;
+
   initial begin
+    draws = new("cells");
     rst_n = 1'b0;
     sync_d = '0;
     gate_en = 1'b0;
@@ -142,16 +145,16 @@ module tb_abt_cells;
     #3.1ns rst_n = 1'b1;
     for (int cycle = 0; cycle < Cycles; cycle++) begin
       @(posedge clk);
-      #0.3ns sync_d = Width'($urandom());
-      gate_en = $urandom_range(1);
-      gate_test_en = ($urandom_range(9) == 0);
+      #0.3ns sync_d = Width'(draws.next32());
+      gate_en = draws.range(1);
+      gate_test_en = (draws.range(9) == 0);
       #0.5ns;
-      if ($urandom_range(3) == 0) begin
-        gate_en = $urandom_range(1);
+      if (draws.range(3) == 0) begin
+        gate_en = draws.range(1);
       end
-      if ($urandom_range(99) == 0) begin
-        #($urandom_range(900) * 1ps) rst_n = 1'b0;
-        #($urandom_range(5000) * 1ps) rst_n = 1'b1;
+      if (draws.range(99) == 0) begin
+        #(draws.range(900) * 1ps) rst_n = 1'b0;
+        #(draws.range(5000) * 1ps) rst_n = 1'b1;
       end
     end
     @(negedge clk);

@@ -161,8 +161,12 @@ module tb_abt_conv;
   endfunction
 
   // DRIVER
+  abt_rand_pkg::abt_rand drive_draws = new("driver");
+  abt_rand_pkg::abt_rand scenario_draws = new("scenario");
+
   always @(negedge clk) begin
     int value;
+    int r_whole;
 
     tb_cycle = tb_cycle + 1;
     if (tb_cycle >= tb_len) begin
@@ -189,25 +193,26 @@ module tb_abt_conv;
     ctl.tx_silent = silent_knob;
     ctl.freeze = freeze_knob;
     ctl.mu_agc = 5'(mu_knob);
-    ctl.pipe_restart = (int'($urandom_range(999)) < restart_permille);
+    ctl.pipe_restart = (int'(drive_draws.range(999)) < restart_permille);
 
     for (int p = 0; p < NUM_PAIRS; p++) begin
-      if (int'($urandom_range(999)) < rail_permille) begin
-        value = $urandom_range(1) ? 2047 : -2048;
+      if (int'(drive_draws.range(999)) < rail_permille) begin
+        value = drive_draws.range(1) ? 2047 : -2048;
       end else begin
-        value = dc_offset_knob[p] + int'($urandom_range(2 * adc_amplitude)) - adc_amplitude;
+        value = dc_offset_knob[p] + int'(drive_draws.range(2 * adc_amplitude)) - adc_amplitude;
         value = int'(clamp(value, -2048, 2047));
       end
       adc[p] = ADC_W'(value);
-      r[p] = R_W'((int'($urandom_range(2 * r_amplitude)) - r_amplitude) * (1 << R_FRAC) +
-                  int'($urandom_range((1 << R_FRAC) - 1)));
-      tx_v[p] = DAC_W'($urandom);
-      load_gain[p] = AGC_W'($urandom);
-      load_dc[p] = DC_W'($urandom);
+      // two statements, since a simulator may take the operands in either order
+      r_whole = int'(drive_draws.range(2 * r_amplitude)) - r_amplitude;
+      r[p] = R_W'(r_whole * (1 << R_FRAC) + int'(drive_draws.range((1 << R_FRAC) - 1)));
+      tx_v[p] = DAC_W'(drive_draws.next32());
+      load_gain[p] = AGC_W'(drive_draws.next32());
+      load_dc[p] = DC_W'(drive_draws.next32());
     end
-    r_valid = timebase.sym_en && (int'($urandom_range(999)) < r_valid_permille);
-    tx_valid = timebase.sym_en && ($urandom_range(15) != 0);
-    load = (int'($urandom_range(999)) < load_permille);
+    r_valid = timebase.sym_en && (int'(drive_draws.range(999)) < r_valid_permille);
+    tx_valid = timebase.sym_en && (drive_draws.range(15) != 0);
+    load = (int'(drive_draws.range(999)) < load_permille);
   end
 
   // MODEL AND CHECKER
@@ -374,7 +379,7 @@ module tb_abt_conv;
     cycles(4 * BLOCK_LEN);
 
     // DC removal converges on a per-pair offset
-    for (int p = 0; p < NUM_PAIRS; p++) dc_offset_knob[p] = int'($urandom_range(400)) - 200;
+    for (int p = 0; p < NUM_PAIRS; p++) dc_offset_knob[p] = int'(scenario_draws.range(400)) - 200;
     dc_adapt_knob = 1'b1;
     cycles((rate == RATE_5G) ? 40000 : 80000);
     check_dc_converged();
@@ -412,7 +417,7 @@ module tb_abt_conv;
 
     // AGC converges to the target, except on a frozen pair
     cfg.agc_target = AGC_W'(5 << 8);
-    r_amplitude = 150 + int'($urandom_range(400));
+    r_amplitude = 150 + int'(scenario_draws.range(400));
     mu_knob = 9;
     freeze_knob = 4'b0100;
     held = gain;

@@ -5,4 +5,5 @@ rtl/common/models/abt_regfile_model.sv
 rtl/common/models/fakeregfile_64x64.sv
 rtl/common/models/fakeregfile_128x64.sv
 rtl/deskew/abt_deskew.sv
+dv/tb/abt_rand_pkg.sv
 dv/unit/deskew/tb_abt_deskew.sv

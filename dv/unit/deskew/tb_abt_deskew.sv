@@ -136,11 +136,14 @@ module tb_abt_deskew;
 
   // STIMULUS
   // Symbols change at the negative edge of a slot, and valid_i drops now and then.
+  abt_rand_pkg::abt_rand symbol_draws = new("symbols");
+  abt_rand_pkg::abt_rand delay_draws = new("delays");
+
   always @(negedge clk) begin
-    valid_in = slot && rst_n && ($urandom_range(7) != 0);
+    valid_in = slot && rst_n && (symbol_draws.range(7) != 0);
     for (int p = 0; p < NUM_PAIRS; p++) begin
-      soft_in[p] = SOFT_W'($urandom);
-      code_in[p] = PAM_W'($urandom);
+      soft_in[p] = SOFT_W'(symbol_draws.next32());
+      code_in[p] = PAM_W'(symbol_draws.next32());
     end
   end
 
@@ -171,9 +174,9 @@ module tb_abt_deskew;
     ctl       = '0;
     ctl.state = ST_DATA;
     for (int p = 0; p < NUM_PAIRS; p++) begin
-      cfg.deskew_delay[p] = 5'($urandom_range(Depth - 1, 1));
+      cfg.deskew_delay[p] = 5'(delay_draws.range(Depth - 1, 1));
     end
-    cfg.deskew_delay[$urandom_range(NUM_PAIRS-1)] = 5'(Depth - 1);
+    cfg.deskew_delay[delay_draws.range(NUM_PAIRS-1)] = 5'(Depth - 1);
     $display("rate %s, delays %0d %0d %0d %0d", rate_2g5 ? "2.5G" : "5G", cfg.deskew_delay[0],
              cfg.deskew_delay[1], cfg.deskew_delay[2], cfg.deskew_delay[3]);
 

@@ -56,6 +56,9 @@ module tb_abt_ecsum;
   );
 
   // STIMULUS
+  abt_rand_pkg::abt_rand block_draws = new("blocks");  // inputs and estimates, drawn up front
+  abt_rand_pkg::abt_rand error_draws = new("slicer_errors");  // driver, every cycle
+
   bit rate_2g5;
   int est_shift;  // estimate arrival against the nominal time, in cycles
   int block_cycles;
@@ -126,7 +129,7 @@ module tb_abt_ecsum;
       end
 
       slicer_err_valid <= (c % step == 0);
-      for (int p = 0; p < NUM_PAIRS; p++) slicer_err[p] <= ERR_W'($urandom);
+      for (int p = 0; p < NUM_PAIRS; p++) slicer_err[p] <= ERR_W'(error_draws.next32());
 
       // Estimate of block n, in the transform unit's order: point bitrev6(q) at even q.
       echo_est <= '0;
@@ -246,7 +249,6 @@ module tb_abt_ecsum;
     int seed;
     rst_n <= 1'b0;  // an edge at time zero, so every asynchronous reset sees it
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
-    void'($urandom(seed));
     rate_2g5 = $test$plusargs("RATE_2G5");
     if (!$value$plusargs("EST_SHIFT=%d", est_shift)) est_shift = 0;
     step = rate_2g5 ? 2 : 1;
@@ -255,13 +257,13 @@ module tb_abt_ecsum;
     for (int n = 0; n < Blocks; n++) begin
       has_est[n] = (n % 5 != 3);
       for (int p = 0; p < NUM_PAIRS; p++) begin
-        est_exp[n][p] = $urandom_range(18) - 12;
+        est_exp[n][p] = block_draws.range(18) - 12;
         for (int i = 0; i < BLOCK_LEN; i++) begin
-          rx_val[n][p][i] = (n == 2) ? ((i % 2 == 0) ? 2047 : -2048) : $urandom_range(4095) - 2048;
+          rx_val[n][p][i] = (n == 2) ? ((i % 2 == 0) ? 2047 : -2048) : block_draws.range(4095) - 2048;
         end
         for (int m = 0; m < BLOCK_LEN / 2; m++) begin
-          est_re[n][p][m] = $urandom_range(65535) - 32768;
-          est_im[n][p][m] = $urandom_range(65535) - 32768;
+          est_re[n][p][m] = block_draws.range(65535) - 32768;
+          est_im[n][p][m] = block_draws.range(65535) - 32768;
         end
       end
     end
@@ -269,8 +271,8 @@ module tb_abt_ecsum;
     // DC fine offsets, mostly small and sometimes at the extremes
     for (int k = 0; k < FineSpans; k++) begin
       for (int p = 0; p < NUM_PAIRS; p++) begin
-        fine_val[k][p] = (k % 7 == 5) ? int'($urandom_range(65535)) - 32768 :
-            int'($urandom_range(64)) - 32;
+        fine_val[k][p] = (k % 7 == 5) ? int'(block_draws.range(65535)) - 32768 :
+            int'(block_draws.range(64)) - 32;
       end
     end
 

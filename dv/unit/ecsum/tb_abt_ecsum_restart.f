@@ -7,4 +7,5 @@ rtl/common/models/fakeregfile_128x64.sv
 rtl/xform/abt_xform_tables_pkg.sv
 rtl/xform/abt_xform_pkg.sv
 rtl/ecsum/abt_ecsum.sv
+dv/tb/abt_rand_pkg.sv
 dv/unit/ecsum/tb_abt_ecsum_restart.sv

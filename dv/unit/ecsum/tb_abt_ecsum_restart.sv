@@ -90,6 +90,9 @@ module tb_abt_ecsum_restart;
   endfunction
 
   // STIMULUS
+  abt_rand_pkg::abt_rand block_draws = new("blocks");  // inputs and estimates, drawn up front
+  abt_rand_pkg::abt_rand error_draws = new("slicer_errors");  // driver, every cycle
+
   int rx_val[MaxBlocks][NUM_PAIRS][BLOCK_LEN];
   bit has_est[MaxBlocks];
   int est_exp[MaxBlocks][NUM_PAIRS];
@@ -229,7 +232,7 @@ module tb_abt_ecsum_restart;
       rx_valid           <= (c % step_of(n) == 0);
       for (int p = 0; p < NUM_PAIRS; p++) rx[p] <= RX_W'(rx_val[n][p][c/step_of(n)]);
       slicer_err_valid <= (c % step_of(n) == 0);
-      for (int p = 0; p < NUM_PAIRS; p++) slicer_err[p] <= ERR_W'($urandom);
+      for (int p = 0; p < NUM_PAIRS; p++) slicer_err[p] <= ERR_W'(error_draws.next32());
 
       echo_est <= '0;
       e = est_block_at[cycle];
@@ -370,7 +373,6 @@ module tb_abt_ecsum_restart;
     rst_n <= 1'b0;  // an edge at time zero, so every asynchronous reset sees it
     schedule_errors = 0;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
-    void'($urandom(seed));
     slow  = $test$plusargs("RATE_2G5");
     sweep = $test$plusargs("PHASES");
     if (!$value$plusargs("RATE_FLIPS=%d", flips)) flips = 0;
@@ -419,13 +421,13 @@ module tb_abt_ecsum_restart;
     for (int n = 0; n < blocks; n++) begin
       has_est[n] = (n % 5 != 3);
       for (int p = 0; p < NUM_PAIRS; p++) begin
-        est_exp[n][p] = $urandom_range(18) - 12;
+        est_exp[n][p] = block_draws.range(18) - 12;
         for (int i = 0; i < BLOCK_LEN; i++) begin
-          rx_val[n][p][i] = (n == 2) ? ((i % 2 == 0) ? 2047 : -2048) : $urandom_range(4095) - 2048;
+          rx_val[n][p][i] = (n == 2) ? ((i % 2 == 0) ? 2047 : -2048) : block_draws.range(4095) - 2048;
         end
         for (int m = 0; m < BLOCK_LEN / 2; m++) begin
-          est_re[n][p][m] = $urandom_range(65535) - 32768;
-          est_im[n][p][m] = $urandom_range(65535) - 32768;
+          est_re[n][p][m] = block_draws.range(65535) - 32768;
+          est_im[n][p][m] = block_draws.range(65535) - 32768;
         end
       end
     end

@@ -110,13 +110,21 @@ module tb_abt_regs;
   realtime tp = 10.0;
   realtime tc = 2.5;
 
+  // One stream for each process that draws, so the order in which a simulator wakes them
+  // changes no draw
+  abt_rand_pkg::abt_rand pclk_draws = new("pclk_phase");
+  abt_rand_pkg::abt_rand clk_draws = new("clk_phase");
+  abt_rand_pkg::abt_rand snap_draws = new("snap_store");
+  abt_rand_pkg::abt_rand apb_draws = new("apb");
+  abt_rand_pkg::abt_rand test_draws = new("test");
+
   initial begin
-    #($urandom_range(0, 999) * 0.01);
+    #(pclk_draws.range(999) * 0.01);
     forever #(tp / 2) pclk = !pclk;
   end
 
   initial begin
-    #($urandom_range(0, 999) * 0.003);
+    #(clk_draws.range(999) * 0.003);
     forever #(tc / 2) clk = !clk;
   end
 
@@ -408,11 +416,11 @@ module tb_abt_regs;
     if (!presetn || apb_resets != resets) return;
     psel    = 1'b1;
     penable = 1'b0;
-    paddr   = a.addr | 16'($urandom_range(0, 3));
+    paddr   = a.addr | 16'(apb_draws.range(3));
     pwrite  = a.write;
     pwdata  = a.wdata;
     pstrb   = a.write ? a.strb : 4'h0;
-    pprot   = 3'($urandom);
+    pprot   = 3'(apb_draws.next32());
     forever begin
       @(posedge pclk or negedge presetn);
       if (presetn && penable && pready) begin
@@ -451,28 +459,28 @@ module tb_abt_regs;
 
   task automatic randomize_inputs();
     @(negedge clk);
-    status.state          = seq_state_e'($urandom_range(0, 10));
-    status.epoch          = 16'($urandom);
-    status.rate           = rate_e'($urandom_range(0, 1));
-    status.role           = role_e'($urandom_range(0, 1));
-    status.echo_parts     = 4'($urandom);
-    status.link_up        = 1'($urandom);
-    status.snap_valid     = 1'($urandom);
-    status.snap_busy      = 1'($urandom);
-    status.thp_precoding  = 1'($urandom);
-    status.thp_swap_epoch = 16'($urandom);
-    status.freq_lock      = 1'($urandom);
-    status.freq           = FREQ_W'($urandom);
-    status.phase          = PHASE_W'($urandom);
-    status.freeze         = 4'($urandom);
-    status.modulo_active  = 4'($urandom);
+    status.state          = seq_state_e'(test_draws.range(10));
+    status.epoch          = 16'(test_draws.next32());
+    status.rate           = rate_e'(test_draws.range(1));
+    status.role           = role_e'(test_draws.range(1));
+    status.echo_parts     = 4'(test_draws.next32());
+    status.link_up        = 1'(test_draws.next32());
+    status.snap_valid     = 1'(test_draws.next32());
+    status.snap_busy      = 1'(test_draws.next32());
+    status.thp_precoding  = 1'(test_draws.next32());
+    status.thp_swap_epoch = 16'(test_draws.next32());
+    status.freq_lock      = 1'(test_draws.next32());
+    status.freq           = FREQ_W'(test_draws.next32());
+    status.phase          = PHASE_W'(test_draws.next32());
+    status.freeze         = 4'(test_draws.next32());
+    status.modulo_active  = 4'(test_draws.next32());
     for (int p = 0; p < NUM_PAIRS; p++) begin
-      status.agc_gain[p] = AGC_W'($urandom);
-      mse[p]             = MSE_W'($urandom);
-      mse_lt[p]          = MSE_W'($urandom);
-      dc_offset[p]       = DC_W'($urandom);
+      status.agc_gain[p] = AGC_W'(test_draws.next32());
+      mse[p]             = MSE_W'(test_draws.next32());
+      mse_lt[p]          = MSE_W'(test_draws.next32());
+      dc_offset[p]       = DC_W'(test_draws.next32());
       for (int k = 0; k < DFE_TAPS; k++) begin
-        dfe_taps[p][k] = THP_COEF_W'($urandom);
+        dfe_taps[p][k] = THP_COEF_W'(test_draws.next32());
       end
     end
   endtask
@@ -482,7 +490,7 @@ module tb_abt_regs;
     forever begin
       @(posedge clk);
       if (rst_n && snap_req && !snap_ack) begin
-        automatic int delay = $urandom_range(0, SnapMaxDelay);
+        automatic int delay = snap_draws.range(SnapMaxDelay);
         automatic bit aborted = 1'b0;
         for (int i = 0; i < delay; i++) begin
           @(posedge clk);
@@ -625,17 +633,27 @@ module tb_abt_regs;
   endtask
 
   // STIMULUS
+  // base + first_stride * [0, first_high] + second_stride * [second_low, second_high], drawn in
+  // that order, since a simulator may take the operands of one expression in either order
+  function automatic logic [15:0] grid_address(logic [15:0] base, int first_stride,
+                                               int first_high, int second_stride, int second_low,
+                                               int second_high);
+    int first;
+    int second;
+    first  = test_draws.range(first_high);
+    second = test_draws.range(second_high, second_low);
+    return base + 16'(first_stride * first + second_stride * second);
+  endfunction
+
   function automatic logic [15:0] random_address();
-    int pick = $urandom_range(0, 99);
-    if (pick < 30) return RwRegs[$urandom_range(0, NumRw-1)].addr;
-    if (pick < 38) return AddrThp + 16'(128 * $urandom_range(0, 3) + 4 * $urandom_range(0, 23));
-    if (pick < 43) return AddrDfe + 16'(128 * $urandom_range(0, 3) + 4 * $urandom_range(0, 23));
-    if (pick < 53) return AddrSnap + 16'(4 * $urandom_range(0, 15) + 64 * $urandom_range(0, 127));
-    if (pick < 60) return AddrPair + 16'(4 * $urandom_range(0, 15));
+    int pick = test_draws.range(99);
+    if (pick < 30) return RwRegs[test_draws.range(NumRw-1)].addr;
+    if (pick < 38) return grid_address(AddrThp, 128, 3, 4, 0, 23);
+    if (pick < 43) return grid_address(AddrDfe, 128, 3, 4, 0, 23);
+    if (pick < 53) return grid_address(AddrSnap, 4, 15, 64, 0, 127);
+    if (pick < 60) return AddrPair + 16'(4 * test_draws.range(15));
     if (pick < 72) begin
-      case ($urandom_range(
-          0, 9
-      ))
+      case (test_draws.range(9))
         0: return AddrId;
         1: return AddrVersion;
         2: return AddrCmd;
@@ -648,48 +666,44 @@ module tb_abt_regs;
         default: return AddrIrqEnable;
       endcase
     end
-    case ($urandom_range(
-        0, 7
-    ))
+    case (test_draws.range(7))
       0: return 16'h0008;
       1: return 16'h001C;
-      2: return 16'h005C + 16'(4 * $urandom_range(0, 8));
-      3: return 16'h009C + 16'(4 * $urandom_range(0, 8));
-      4: return 16'h0100 + 16'(4 * $urandom_range(0, 191));
-      5: return AddrThp + 16'(128 * $urandom_range(0, 7) + 4 * $urandom_range(24, 31));
-      6: return 16'h0800 + 16'(4 * $urandom_range(0, 6143));
-      default: return 16'h4000 + 16'(4 * $urandom_range(0, 12287));
+      2: return 16'h005C + 16'(4 * test_draws.range(8));
+      3: return 16'h009C + 16'(4 * test_draws.range(8));
+      4: return 16'h0100 + 16'(4 * test_draws.range(191));
+      5: return grid_address(AddrThp, 128, 7, 4, 24, 31);
+      6: return 16'h0800 + 16'(4 * test_draws.range(6143));
+      default: return 16'h4000 + 16'(4 * test_draws.range(12287));
     endcase
   endfunction
 
   function automatic access_t random_access();
     access_t a;
     a.addr  = random_address();
-    a.write = $urandom_range(0, 1);
-    a.wdata = $urandom;
-    a.strb  = ($urandom_range(0, 3) == 0) ? 4'($urandom) : 4'hF;
-    if (a.addr == AddrMode && $urandom_range(0, 3) != 0) begin
-      a.wdata[11:8] = 4'($urandom_range(1, 8));
+    a.write = test_draws.range(1);
+    a.wdata = test_draws.next32();
+    a.strb  = (test_draws.range(3) == 0) ? 4'(test_draws.next32()) : 4'hF;
+    if (a.addr == AddrMode && test_draws.range(3) != 0) begin
+      a.wdata[11:8] = 4'(test_draws.range(8, 1));
     end
-    if (a.addr == AddrCmd && $urandom_range(0, 1) == 0) a.wdata = 32'(1 << $urandom_range(0, 5));
+    if (a.addr == AddrCmd && test_draws.range(1) == 0) a.wdata = 32'(1 << test_draws.range(5));
     return a;
   endfunction
 
   // Random traffic with waits, back-to-back runs and changes of the inputs between accesses.
   task automatic random_traffic(int count);
     for (int n = 0; n < count; n++) begin
-      case ($urandom_range(
-          0, 19
-      ))
+      case (test_draws.range(19))
         0: randomize_inputs();
-        1: fire_events(11'($urandom));
+        1: fire_events(11'(test_draws.next32()));
         2: begin
           @(negedge clk);
           status.thp_armed = !status.thp_armed;
         end
-        3: snap_busy_mode = $urandom_range(0, 3) == 0;
+        3: snap_busy_mode = test_draws.range(3) == 0;
         4: begin
-          logic [10:0] level = 11'($urandom);
+          logic [10:0] level = 11'(test_draws.next32());
           access_t a = '{AddrIrqRaw, 1'b0, 32'd0, 4'h0};
           @(negedge clk);
           irq_event = level;
@@ -700,8 +714,8 @@ module tb_abt_regs;
         end
         default: ;
       endcase
-      if ($urandom_range(0, 2) == 0) begin
-        repeat ($urandom_range(1, 4)) @(posedge pclk);
+      if (test_draws.range(2) == 0) begin
+        repeat (test_draws.range(4, 1)) @(posedge pclk);
       end
       checked_access(random_access());
       if (n % 16 == 15) check_quiet("random traffic");
@@ -739,9 +753,9 @@ module tb_abt_regs;
   task automatic mode_limits();
     logic [3:0] parts[8] = '{4'd0, 4'd9, 4'd15, 4'd1, 4'd8, 4'd0, 4'd5, 4'd12};
     for (int i = 0; i < 8; i++) begin
-      checked_access('{AddrMode, 1'b1, 32'($urandom) & ~32'hF00 | (32'(parts[i]) << 8), 4'hF});
+      checked_access('{AddrMode, 1'b1, 32'(test_draws.next32()) & ~32'hF00 | (32'(parts[i]) << 8), 4'hF});
       checked_access('{AddrMode, 1'b1, 32'(parts[i]) << 8, 4'b0010});
-      checked_access('{AddrMode, 1'b1, 32'($urandom), 4'b0001});
+      checked_access('{AddrMode, 1'b1, 32'(test_draws.next32()), 4'b0001});
       checked_access('{AddrMode, 1'b0, 32'd0, 4'h0});
     end
     check_quiet("mode limits");
@@ -780,14 +794,14 @@ module tb_abt_regs;
     if (core) begin
       case (choice)
         0: return tc;
-        1: return tc * $urandom_range(10, 90) / 100.0;
-        default: return tp * $urandom_range(2, 5) + tc;
+        1: return tc * test_draws.range(90, 10) / 100.0;
+        default: return tp * test_draws.range(5, 2) + tc;
       endcase
     end
     case (choice)
       0: return tp;
-      1: return tp * $urandom_range(10, 90) / 100.0;
-      default: return tp * $urandom_range(2, 5);
+      1: return tp * test_draws.range(90, 10) / 100.0;
+      default: return tp * test_draws.range(5, 2);
     endcase
   endfunction
 
@@ -798,7 +812,7 @@ module tb_abt_regs;
     bit done, err, hit, victim_done;
     logic [31:0] rdata;
     realtime start_time, release_time;
-    int target = $urandom_range(0, 3);
+    int target = test_draws.range(3);
     int index, sub;
     logic [31:0] old_value, new_value;
     int cmd_before[6];
@@ -809,8 +823,8 @@ module tb_abt_regs;
     // Victim write and its possible outcomes
     case (target)
       0: begin
-        index = $urandom_range(1, NumRw - 1);
-        victim = '{RwRegs[index].addr, 1'b1, $urandom, 4'hF};
+        index = test_draws.range(NumRw - 1, 1);
+        victim = '{RwRegs[index].addr, 1'b1, test_draws.next32(), 4'hF};
         old_value = rw_value[index];
         new_value = victim.wdata & RwRegs[index].mask;
       end
@@ -822,15 +836,15 @@ module tb_abt_regs;
       2: begin
         @(negedge clk);
         status.thp_armed = 1'b0;
-        index = $urandom_range(0, 3);
-        sub = $urandom_range(0, 23);
-        victim = '{AddrThp + 16'(128 * index + 4 * sub), 1'b1, $urandom, 4'hF};
+        index = test_draws.range(3);
+        sub = test_draws.range(23);
+        victim = '{AddrThp + 16'(128 * index + 4 * sub), 1'b1, test_draws.next32(), 4'hF};
         old_value = sext(32'(thp_model[index][sub]), 14);
         new_value = sext(victim.wdata, 14);
       end
       default: begin
         fire_events(11'h7FF);
-        victim = '{AddrIrqStatus, 1'b1, 32'(11'($urandom) | 11'h001), 4'hF};
+        victim = '{AddrIrqStatus, 1'b1, 32'(11'(test_draws.next32()) | 11'h001), 4'hF};
         old_value = 32'(irq_status_model);
         new_value = 32'(irq_status_model & ~victim.wdata[10:0]);
       end
@@ -844,8 +858,8 @@ module tb_abt_regs;
     // Victim and reset race
     if (phase == PH_IDLE) begin
       done = 1'b0;
-      repeat ($urandom_range(0, 3)) @(posedge pclk);
-      #($urandom_range(0, 99) * tp / 100.0);
+      repeat (test_draws.range(3)) @(posedge pclk);
+      #(test_draws.range(99) * tp / 100.0);
       hit = 1'b1;
       pulse_reset(core, reset_length(core, length_choice));
     end else begin
@@ -865,7 +879,7 @@ module tb_abt_regs;
           fork
             begin
               wait_phase(trial_phase);
-              #($urandom_range(0, 99) * (tp < tc ? tp : tc) / 100.0);
+              #(test_draws.range(99) * (tp < tc ? tp : tc) / 100.0);
               trial_hit = 1'b1;
               pulse_reset(trial_core, reset_length(trial_core, trial_length));
             end
@@ -980,7 +994,7 @@ module tb_abt_regs;
 
   // An access whose setup cycle is the first cycle after each reset.
   task automatic first_cycle_after_reset(bit core);
-    access_t a = '{AddrDeskew, 1'b1, $urandom, 4'hF};
+    access_t a = '{AddrDeskew, 1'b1, test_draws.next32(), 4'hF};
     access_t probe = '{AddrDeskew, 1'b0, 32'd0, 4'h0};
     bit done, err;
     logic [31:0] rdata;
@@ -1005,8 +1019,10 @@ module tb_abt_regs;
   task automatic new_clocks();
     realtime ratios [9] = '{0.25, 0.4, 0.77, 1.0, 1.31, 2.9, 5.3, 11.7, 24.0};
     realtime periods[4] = '{2.5, 2.5, 3.3, 5.0};
-    tc = periods[$urandom_range(0, 3)];
-    tp = tc * ratios[$urandom_range(0, 8)] * (1.0 + $urandom_range(0, 50) / 1000.0);
+    realtime ratio;
+    tc = periods[test_draws.range(3)];
+    ratio = ratios[test_draws.range(8)];
+    tp = tc * ratio * (1.0 + test_draws.range(50) / 1000.0);
     if (tp < 0.8) tp = 0.8;
     $display("epoch clocks: Tc %0.3f ns, Tp %0.3f ns", tc, tp);
   endtask
@@ -1019,7 +1035,7 @@ module tb_abt_regs;
     randomize_inputs();
     #(20 * tp);
     presetn = 1'b1;
-    #($urandom_range(0, 99) * 0.1);
+    #(test_draws.range(99) * 0.1);
     rst_n = 1'b1;
     core_release_time = $realtime;
     #(8 * tp + 4 * tc);

@@ -3,4 +3,5 @@ rtl/pkg/abt_pkg.sv
 rtl/common/abt_clk_gate.sv
 rtl/rxeq/abt_rxeq_pkg.sv
 rtl/rxeq/abt_rxeq_dfe.sv
+dv/tb/abt_rand_pkg.sv
 dv/unit/rxeq/tb_abt_rxeq_ted.sv

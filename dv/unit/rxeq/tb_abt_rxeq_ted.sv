@@ -74,16 +74,19 @@ module tb_abt_rxeq_ted;
   int clipped_seen = 0;
   int compared = 0;
 
+  abt_rand_pkg::abt_rand draws = new("ffe_outputs");
+
+  // One draw a statement, since a simulator may take the operands of an expression in any order
   function automatic int draw();
-    int kind = $urandom_range(0, 9);
-    if (kind == 0) return $urandom_range(0, 2 ** FFE_Y_W - 1) - 2 ** (FFE_Y_W - 1);
-    if (kind == 1)
-      return (($urandom_range(
-          0, 1
-      ) != 0) ? 1 : -1) * (31 * LevelUnit + $urandom_range(
-          0, 2 * LevelUnit
-      ) - LevelUnit);
-    return $urandom_range(0, 200 * LevelUnit) - 100 * LevelUnit;
+    int kind;
+    int sign;
+    kind = draws.range(9);
+    if (kind == 0) return draws.range(2 ** FFE_Y_W - 1) - 2 ** (FFE_Y_W - 1);
+    if (kind == 1) begin
+      sign = (draws.range(1) != 0) ? 1 : -1;
+      return sign * (31 * LevelUnit + draws.range(2 * LevelUnit) - LevelUnit);
+    end
+    return draws.range(200 * LevelUnit) - 100 * LevelUnit;
   endfunction
 
   initial begin

@@ -8,4 +8,5 @@ rtl/snap/abt_snap_capture.sv
 rtl/snap/abt_snap_verify.sv
 rtl/snap/abt_snap_load.sv
 rtl/snap/abt_snap.sv
+dv/tb/abt_rand_pkg.sv
 dv/unit/snap/tb_abt_snap.sv

@@ -216,21 +216,25 @@ module tb_abt_snap;
     return row;
   endfunction
 
+  // Only the test sequence draws. A statement draws at most once where a simulator may take
+  // its operands or arguments in any order.
+  abt_rand_pkg::abt_rand draws = new("test");
+
   function automatic void randomize_model(rate_e rate, role_e role, int parts);
     m_rate  = rate;
     m_role  = role;
     m_parts = parts;
-    m_epoch = $urandom_range(0, 65535);
-    m_freq  = $urandom_range(0, (1 << FREQ_W) - 1);
+    m_epoch = draws.range(0, 65535);
+    m_freq  = draws.range(0, (1 << FREQ_W) - 1);
     for (int lane = 0; lane < Lanes; lane++) begin
-      m_exp[lane] = $urandom_range(0, 12);
-      for (int tap = 0; tap < 64; tap++) m_taps[lane][tap] = $urandom_range(0, 4095);
+      m_exp[lane] = draws.range(0, 12);
+      for (int tap = 0; tap < 64; tap++) m_taps[lane][tap] = draws.range(0, 4095);
     end
     for (int pair = 0; pair < NUM_PAIRS; pair++) begin
-      for (int tap = 0; tap < FFE_TAPS; tap++) m_ffe[pair][tap] = $urandom_range(0, 65535);
-      m_agc[pair] = $urandom_range(0, 4095);
-      m_dc[pair]  = $urandom_range(0, 65535);
-      m_mse[pair] = $urandom_range(0, 65535);
+      for (int tap = 0; tap < FFE_TAPS; tap++) m_ffe[pair][tap] = draws.range(0, 65535);
+      m_agc[pair] = draws.range(0, 4095);
+      m_dc[pair]  = draws.range(0, 65535);
+      m_mse[pair] = draws.range(0, 65535);
     end
   endfunction
 
@@ -299,8 +303,10 @@ module tb_abt_snap;
         write_record(lane, m_epoch);
       end else begin
         for (int row = 0; row < 4; row++) begin
+          logic [31:0] noise[8];
+          foreach (noise[word]) noise[word] = draws.next32();
           write_row(4 * lane + row, {
-                    $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
+                    noise[0], noise[1], noise[2], noise[3], noise[4], noise[5], noise[6], noise[7]
                     });
         end
       end
@@ -548,7 +554,7 @@ module tb_abt_snap;
 
   function automatic int random_active_lane();
     int lane;
-    do lane = $urandom_range(0, Lanes - 1); while (!lane_active(m_rate, m_parts, lane));
+    do lane = draws.range(0, Lanes - 1); while (!lane_active(m_rate, m_parts, lane));
     return lane;
   endfunction
 
@@ -566,7 +572,7 @@ module tb_abt_snap;
     logic [31:0] read_data;
     bit error;
     for (int word = 0; word < 7; word++) begin
-      data[word] = $urandom;
+      data[word] = draws.next32();
       write_word(8 * 250 + word, data[word]);
     end
     write_word(8 * 250 + 7, 32'hFFFF_FFFF);
@@ -598,22 +604,25 @@ module tb_abt_snap;
 
   task automatic test_refusals();
     int   lane;
+    int   row;
     row_t header;
 
     // Corrupted record through the window
     lane = random_active_lane();
-    flip_bit(4 * lane + $urandom_range(0, 3), $urandom_range(0, 191));
+    row = 4 * lane + draws.range(3);
+    flip_bit(row, draws.range(191));
     expect_restore(1'b0, "corrupted canceller record");
     write_record(lane, m_epoch);
     expect_restore(1'b1, "record repaired");
 
-    flip_bit(PairRowBase + 4 * $urandom_range(0, 3) + 3, $urandom_range(192, 203));
+    row = PairRowBase + 4 * draws.range(3) + 3;
+    flip_bit(row, draws.range(203, 192));
     expect_restore(1'b0, "corrupted pair record trailer");
     for (int pair = 0; pair < NUM_PAIRS; pair++) write_record(Lanes + pair, m_epoch);
 
     // Record of another epoch with a correct CRC
     lane = random_active_lane();
-    write_record(lane, m_epoch ^ (1 << $urandom_range(0, 15)));
+    write_record(lane, m_epoch ^ (1 << draws.range(0, 15)));
     expect_restore(1'b0, "record from another epoch");
     write_record(lane, m_epoch);
 
@@ -648,7 +657,7 @@ module tb_abt_snap;
     // Rows of inactive lanes are not part of the set
     for (lane = 0; lane < Lanes; lane++) begin
       if (!lane_active(m_rate, m_parts, lane)) begin
-        flip_bit(4 * lane, $urandom_range(0, 203));
+        flip_bit(4 * lane, draws.range(0, 203));
         break;
       end
     end
@@ -691,12 +700,12 @@ module tb_abt_snap;
   task automatic new_capture_data();
     for (int lane = 0; lane < Lanes; lane++) begin
       // Half the lanes have small words, as a trained link gives for smooth partitions
-      int narrow = $urandom_range(0, 1) ? $urandom_range(1, 15) : 0;
-      cap_exp[lane] = $urandom_range(0, 22) - 11;
+      int narrow = draws.range(0, 1) ? draws.range(1, 15) : 0;
+      cap_exp[lane] = draws.range(0, 22) - 11;
       for (int point = 0; point < 64; point++) begin
-        cap_re[lane][point] = $signed(16'($urandom)) >>> narrow;
-        cap_im[lane][point] = $signed(16'($urandom)) >>> narrow;
-        if ((narrow == 0) && ($urandom_range(0, 9) == 0)) cap_re[lane][point] = 32767;
+        cap_re[lane][point] = $signed(16'(draws.next32())) >>> narrow;
+        cap_im[lane][point] = $signed(16'(draws.next32())) >>> narrow;
+        if ((narrow == 0) && (draws.range(0, 9) == 0)) cap_re[lane][point] = 32767;
       end
     end
   endtask
@@ -874,9 +883,9 @@ module tb_abt_snap;
     dc_live   = '0;
     mse_lt    = '0;
 
-    rate      = ($urandom_range(0, 1) == 0) ? RATE_5G : RATE_2G5;
-    role      = ($urandom_range(0, 1) == 0) ? ROLE_MASTER : ROLE_SLAVE;
-    parts     = $urandom_range(1, 8);
+    rate      = (draws.range(0, 1) == 0) ? RATE_5G : RATE_2G5;
+    role      = (draws.range(0, 1) == 0) ? ROLE_MASTER : ROLE_SLAVE;
+    parts     = draws.range(1, 8);
     if ($test$plusargs("rate_5g")) rate = RATE_5G;
     if ($test$plusargs("rate_2g5")) rate = RATE_2G5;
     if ($value$plusargs("parts=%d", parts)) begin

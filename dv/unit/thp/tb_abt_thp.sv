@@ -153,16 +153,20 @@ module tb_abt_thp;
   endfunction
 
   // COEFFICIENT SETS
-  function automatic void random_set(output coef_set_t set);
+  // The driver and the test sequence each draw from a stream of their own.
+  abt_rand_pkg::abt_rand drive_draws = new("driver");
+  abt_rand_pkg::abt_rand test_draws = new("test");
+
+  function automatic void random_set(input abt_rand_pkg::abt_rand draws, output coef_set_t set);
     for (int p = 0; p < NUM_PAIRS; p++) begin
       for (int k = 0; k < THP_TAPS; k++) begin
         if (integer_sets) begin
-          set[p][k] = ((k < 6) && ($urandom_range(2) != 0)) ?
-              (int'($urandom_range(2)) - 1) * (1 << THP_COEF_FRAC) : 0;
+          set[p][k] = ((k < 6) && (draws.range(2) != 0)) ?
+              (int'(draws.range(2)) - 1) * (1 << THP_COEF_FRAC) : 0;
         end else if (full_range_sets) begin
-          set[p][k] = int'($urandom_range(2 * CoefMax + 1)) - CoefMax - 1;
+          set[p][k] = int'(draws.range(2 * CoefMax + 1)) - CoefMax - 1;
         end else begin
-          set[p][k] = (int'($urandom_range(2 * 1024)) - 1024) >>> (k / 4);
+          set[p][k] = (int'(draws.range(2 * 1024)) - 1024) >>> (k / 4);
         end
       end
     end
@@ -224,14 +228,14 @@ module tb_abt_thp;
     // Control
     ctl = '0;
     ctl.tx_silent = silent_knob;
-    ctl.thp_disarm = force_disarm || (int'($urandom_range(999)) < disarm_permille);
+    ctl.thp_disarm = force_disarm || (int'(drive_draws.range(999)) < disarm_permille);
     force_disarm = 1'b0;
-    commit = force_commit || first_after_reset || (int'($urandom_range(999)) < commit_permille);
+    commit = force_commit || first_after_reset || (int'(drive_draws.range(999)) < commit_permille);
     force_commit = 1'b0;
 
     // Register model: a shadow write lands only after a cycle with armed_o low
-    if (!shadow_req && (int'($urandom_range(999)) < shadow_permille)) begin
-      random_set(shadow_next);
+    if (!shadow_req && (int'(drive_draws.range(999)) < shadow_permille)) begin
+      random_set(drive_draws, shadow_next);
       shadow_req = 1'b1;
     end
     if (shadow_req && !armed_prev) begin
@@ -242,9 +246,9 @@ module tb_abt_thp;
     // Levels: garbage between symbol enables must be ignored
     if (!sym_now) begin
       for (int p = 0; p < NUM_PAIRS; p++) begin
-        level[p] = PAM_W'($urandom);
+        level[p] = PAM_W'(drive_draws.next32());
       end
-      precode = 1'($urandom);
+      precode = 1'(drive_draws.next32());
     end else if (engineer_step == 2) begin
       engineered_second(engineer_target);
       engineer_step   = 0;
@@ -267,17 +271,17 @@ module tb_abt_thp;
     longint sum;
     longint target;
     int     x;
-    if (int'($urandom_range(999)) >= hunt_permille || !precode_knob) begin
-      return int'($urandom_range(15));
+    if (int'(drive_draws.range(999)) >= hunt_permille || !precode_knob) begin
+      return int'(drive_draws.range(15));
     end
     sum = feedback(m_set_id, pair, m_hist[pair]);
     if (sum % (longint'(1) <<< SumFrac) != 0) begin
-      return int'($urandom_range(15));
+      return int'(drive_draws.range(15));
     end
     target = sum >>> SumFrac;
     x = (target < 0) ? int'(target) + 16 : int'(target) - 16;
     if ((x < -15) || (x > 15) || (x % 2 == 0)) begin
-      return int'($urandom_range(15));
+      return int'(drive_draws.range(15));
     end
     return (x + 15) / 2;
   endfunction
@@ -290,7 +294,7 @@ module tb_abt_thp;
     int        sign;
     for (int p = 0; p < NUM_PAIRS; p++) begin
       for (int k = 0; k < THP_TAPS; k++) begin
-        set[p][k] = int'($urandom_range(32)) - 16;
+        set[p][k] = int'(drive_draws.range(32)) - 16;
       end
     end
     x_next = (target > 0) ? 15 : -15;
@@ -570,7 +574,7 @@ module tb_abt_thp;
   endtask
 
   task automatic new_shadow();
-    random_set(shadow_next);
+    random_set(test_draws, shadow_next);
     shadow_req = 1'b1;
     wait_swap_idle();
     cycles(2);
@@ -706,12 +710,12 @@ module tb_abt_thp;
     silent_knob = 1'b0;
     for (int i = 0; i < 6; i++) begin
       precode_knob = 1'b0;
-      cycles(int'($urandom_range(40)) + 1);
+      cycles(int'(test_draws.range(40)) + 1);
       precode_knob = 1'b1;
       commit_permille = 20;
       shadow_permille = 50;
       disarm_permille = 5;
-      cycles(int'($urandom_range(200)) + 1);
+      cycles(int'(test_draws.range(200)) + 1);
     end
     commit_permille = 0;
     shadow_permille = 0;
@@ -720,8 +724,8 @@ module tb_abt_thp;
     // Reset in mid-traffic, then a commit in the first cycle after it
     commit_permille = 5;
     shadow_permille = 30;
-    cycles(int'($urandom_range(300)) + 100);
-    reset_cycles = int'($urandom_range(3)) + 1;
+    cycles(int'(test_draws.range(300)) + 100);
+    reset_cycles = int'(test_draws.range(3)) + 1;
     resets_in_traffic++;
     commit_permille = 0;
     shadow_permille = 0;
@@ -750,7 +754,7 @@ module tb_abt_thp;
     hits_neg = '{0, 0};
     commit_on_odd = 1'b0;
     model_reset();
-    random_set(shadow_next);
+    random_set(test_draws, shadow_next);
     shadow = pack_set(shadow_next);
     reset_cycles = 4;
     cycles(8);

@@ -65,10 +65,10 @@ the partition tests. A test is added as a task of its package, a case of that pa
 task and a line of `dv/tests.list` that names the package's file list. `run` forks each test,
 so that Verilator compiles every test as a coroutine of its own and the build stays small.
 
-The top-level, timing and equalizer benches draw their random values from `abt_rand_pkg`
-streams seeded by `+test_seed`, which both runners take from the seed column of the test list,
-so the simulator and Verilator run the same stimulus there. The other unit benches still use
-`$urandom` (known issue bench_streams).
+Every bench draws its random values from `abt_rand_pkg` streams seeded by `+test_seed`, which
+both runners take from the seed column of the test list, so the simulator and Verilator run the
+same stimulus. Each process that draws has a stream of its own, and a statement draws at most
+once where a simulator may evaluate operands or arguments in any order.
 
 The tool that runs each step, and its version, is listed in [tools/README.rst](tools/README.rst).
 Failing tests that are accepted for now are listed in
