@@ -326,8 +326,8 @@ def main():
     # BUILD, THEN RUN EACH BENCH'S TESTS AS SOON AS IT IS BUILT
     # Work is started longest first, a test weighing its timeout and a build the sum of the
     # timeouts of the tests it will run, so the long top-level tests do not wait behind small
-    # builds. The census runs no test and is needed only for the report, so it takes a slot
-    # that nothing else is waiting for.
+    # builds. The census runs no test and is needed only for the report, so it weighs as a
+    # short test: after the builds and long tests, but not left alone at the end of the run.
     build_failures = {}
     results = {}
 
@@ -336,6 +336,9 @@ def main():
 
     ready = [(sum(test["timeout"] for test in bench["tests"] if runs(test)), "build", bench)
              for bench in benches.values()]
+    ready = [(min((test["timeout"] for test in tests), default=0) if item[2]["name"] == CENSUS
+              else item[0],
+              item[1], item[2]) for item in ready]
     running = {}
     slots = JobServer(out_dir / "jobserver", max(1, args.jobs))
     start = time.monotonic()
