@@ -84,16 +84,16 @@ Failing tests that are accepted for now are listed in
 | multipliers in filter bank and update | 280 | 264 | `make synth` |
 | SRAM macros | 320 kbit | 318.5 kbit | `make synth` |
 | worst setup slack, 400 MHz, slow corner | no negative slack | 84.7 ps, met | `make synth` |
-| combined echo and NEXT cancellation, 100 m, 5G, end of NEXT | at least 50 dB | 51.7 to 53.2 dB per pair | `make test` (`top_link_master_5g_s1`) |
-| combined echo and NEXT cancellation, 100 m, 2.5G, end of NEXT | at least 50 dB | 55.3 to 55.9 dB per pair | `make test` (`top_link_master_2g5_s1`) |
-| combined echo and NEXT cancellation in DATA, 100 m, 2.5G | at least 50 dB | 55.9 to 56.2 dB per pair, the lower of two windows, with 8 symbol errors on pair 1 | `make test` (`top_link_master_2g5_s1`) |
-| combined echo and NEXT cancellation in DATA, 100 m, 5G | at least 50 dB | not measured, the link does not leave EQ (pair 1 at -12.0 dB against -14.1 dB) | `make test` (`top_link_master_5g_s1`) |
-| combined echo and NEXT cancellation in DATA, 10 m, 5G | none | 52.0 to 52.9 dB per pair, no symbol error | `make test` (`top_deskew_50ns_s1`) |
-| slicer SNR against the double-precision model, 100 m, 2.5G | within 0.5 dB | 0.01 to 0.16 dB apart (table below) | `make test` (`top_link_master_2g5_s1`) |
-| slicer SNR against the double-precision model, 10 m, 5G | within 0.5 dB | 0.07 to 0.36 dB apart (table below) | `make test` (`top_model_short_5g_s1`) |
-| fast retrain to DATA at 5G, 10 m link | 1,536 cycles | 1,217 cycles (full restore), 447 (request after a capture boundary), 1,261 on a link trained with the register defaults | `make test` (`top_retrain_capture_before_s1`, `_after_s3`, `top_retrain_trained_10m_5g_s1`) |
+| combined echo and NEXT cancellation, 100 m, 5G, end of NEXT | at least 50 dB | 48.3 to 53.3 dB per pair, missed on pair 1 | `make test` (`top_link_master_5g_s1`) |
+| combined echo and NEXT cancellation, 100 m, 2.5G, end of NEXT | at least 50 dB | 53.9 to 56.2 dB per pair | `make test` (`top_link_master_2g5_s1`) |
+| combined echo and NEXT cancellation in DATA, 100 m, 2.5G | at least 50 dB | 53.8 to 56.3 dB per pair, the lower of two windows, with 16,636 symbol errors on pair 0 and one on pair 2 | `make test` (`top_link_master_2g5_s1`) |
+| combined echo and NEXT cancellation in DATA, 100 m, 5G | at least 50 dB | not measured, the link does not leave EQ (pair 1 at -7.2 dB against -14.1 dB) | `make test` (`top_link_master_5g_s1`) |
+| combined echo and NEXT cancellation in DATA, 10 m, 5G | none | 51.9 to 53.2 dB per pair, no symbol error | `make test` (`top_deskew_50ns_s1`) |
+| slicer SNR against the double-precision model, 100 m, 2.5G | within 0.5 dB | 0.01 to 0.19 dB apart on pairs 1 to 3, missed on pair 0 by 1.12 dB (table below) | `make test` (`top_link_master_2g5_s1`) |
+| slicer SNR against the double-precision model, 10 m, 5G | within 0.5 dB | 0.05 to 0.23 dB apart (table below) | `make test` (`top_model_short_5g_s1`) |
+| fast retrain to DATA at 5G, 10 m link | 1,536 cycles | 1,217 cycles (full restore), 447 (request after a capture boundary), 1,222 on a link trained with the register defaults | `make test` (`top_retrain_capture_before_s1`, `_after_s3`, `top_retrain_trained_10m_5g_s1`) |
 | fast retrain to DATA at 5G, 100 m link | 1,536 cycles | not measured, the link does not leave EQ | `make test` (`top_retrain_trained_100m_5g_s1`) |
-| MSE after fast retrain, within 4,096 symbols | within 1 dB | missed: pairs 0 to 3 come back 2.2, 9.9, 2.4 and 1.2 dB worse on the 10 m link at 5G, because the update's after-restore gear moves the restored coefficients away (known issue restore_cancellation) | `make test` (`top_retrain_trained_10m_5g_s1`) |
+| MSE after fast retrain, within 4,096 symbols | within 1 dB | missed: pairs 0 to 3 come back 0.2, 6.4, 3.8 and 4.9 dB worse on the 10 m link at 5G, because the update's after-restore gear moves the restored coefficients away (known issue restore_cancellation) | `make test` (`top_retrain_trained_10m_5g_s1`) |
 | snapshot capture at 5G, 56 partitions, boundary to done | none (28 blocks planned) | 2,172 cycles (33.9 blocks) | `make test` (`top_snap_window_busy_s1`) |
 | line and branch coverage of the RTL | at least 90 % | 96.64 % of lines (920 of 952), 95.85 % of branches (1,179 of 1,230), every cover point hit | `make coverage` |
 
@@ -102,8 +102,12 @@ same converter samples (`make test`):
 
 | link | pair 0 | pair 1 | pair 2 | pair 3 |
 |---|---|---|---|---|
-| 100 m, 2.5G, block / model (dB) | 35.87 / 35.81 | 31.66 / 31.65 | 35.22 / 35.06 | 32.70 / 32.55 |
-| 10 m, 5G, block / model (dB) | 33.96 / 33.60 | 34.12 / 33.84 | 34.70 / 34.40 | 34.73 / 34.66 |
+| 100 m, 2.5G, block / model (dB) | 22.93 / 24.05 | 33.41 / 33.40 | 34.27 / 34.08 | 35.29 / 35.24 |
+| 10 m, 5G, block / model (dB) | 35.38 / 35.15 | 36.84 / 36.74 | 34.44 / 34.49 | 34.62 / 34.45 |
+
+The benches draw their noise and symbols from their own streams, and the figures above depend
+on that draw. On the simulator's earlier streams the 100 m link at 5G ended NEXT at 51.7 to
+53.2 dB, and the 2.5G link made five symbol errors on pair 1 (known issue link_draw_margin).
 
 The 5G master on the 100 m channel stays in EQ because the LMS start-up of the FFE and training
 DFE is too slow for the pair sampled beside a 0.5 precursor. The study in the receive
