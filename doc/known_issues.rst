@@ -9,14 +9,13 @@ fixed.
 ============================  ==========================================================================
 Test or target                Reason
 ============================  ==========================================================================
-coverage                      Every bench built under Verilator on the tree before the last merges of this landing, where the passing tests reached 96.45% of the RTL's line points (843 of 874) and 96.13% of its branch points (1,094 of 1,138) and every cover point but cover_access_after_wait_low was hit; that point has since been rewritten to the first access after CORE_WAIT_LOW and is hit in regs_s1 and regs_s2 under Verilator. On the final tree make coverage fails: the top-level bench, which now carries the trained-link, precode-phase and partition tests, did not finish its Verilator build within the runner's 30-minute limit on a machine loaded with other runs, so no top-level test ran under Verilator there and the totals were not measured. Splitting the top bench's test dispatch is the remedy we expect to need.
 model_dd_training             Trained on its own decisions with the specified equalizer (main tap 10) and gears, the model times out in EQ on the 100 m channel at 5G after 4,096 blocks, because pair 1 (the pair with the 0.5 precursor) ends at -12.6 dB short-term and -11.3 dB long-term MSE against the -14.1 dB exit threshold. The 10 m link passes. The 2.5G link passes but leaves EQ at block 4,002, 94 blocks before the limit, since the exit waits for the long-term MSE as well.
 model_link_specified          Trained on known levels with the specified equalizer (main tap 10), formats and gears, the model times out in EQ on the 100 m channel at 5G after 4,096 blocks with pair 1 at -12.3 dB short-term and -10.6 dB long-term MSE against the -14.1 dB exit threshold, and at -12.5 and -11.0 dB with the input range widened. The 10 m link passes. The 2.5G link passes but leaves EQ at block 4,014, 82 blocks before the limit.
 snap_capture_crc              Passes only under the assumption that no capture starts in the cycle of the previous capture's done_o. Such a start is accepted, but the capture engine's CRC select flop gives done_o priority over the start, so the CRC circuit serves the verify engine for that whole capture and every stored CRC is wrong (the restore then refuses the set). The fault is in the RTL and is left to its owner. The simulation assertion crc_owner_a, bound in snap_props_5g_s1 and snap_props_random_s4, checks the select, but neither test starts a capture in that cycle.
 snap_capture                  The proofs give the two capture streams one after the other, while the transform unit interleaves their kept points in alternate cycles, so the second record buffer and the interleaving are checked in simulation only (snap_props_5g_s1, snap_props_random_s4 and the top-level retrain tests).
 rxeq_ref100m_5g_s4            In blind training on the 100 m channel at 5G pair 2, whose two largest cursors are nearly equal, does not converge on this seed (9,910 wrong decisions) while the reference does. Seeds 1, 2, 3 and 5 make no wrong decision, and seeds 1 and 5 miss the MSE tolerance on pair 3 by up to 0.7 dB. The FFE is still converging at the end of the test.
-rxeq_ref100m_2g5_s5           Passes in the simulator but fails under Verilator (make coverage), where the bench draws another vector seed: pair 1 ends outside the 1.5 dB window around its floating-point reference. Seen first with the FFE main tap at 10, and the cause is not found.
-rxeq_short10m_5g_s6           Passes in the simulator (mean -0.41 dB against the reference) but fails under Verilator, where the bench draws another vector seed and so trains on other noise and symbols. There pair 1 ends 1.80 dB below (better than) its floating-point reference, outside the 1.5 dB window, and the reference makes its last wrong decision at symbol 1,078. The hardware also came out 1.8 to 2.8 dB below the reference on the long 10 m runs of the receive equalizer note, and the cause of that gap is not found.
+rxeq_ref100m_2g5_s5           Fails in the simulator and under Verilator alike, which now train on the same vectors (the vector seed is the test seed): pair 1's MSE over training ends 1.60 dB below (better than) its floating-point reference, outside the 1.5 dB window. Under Verilator test seeds 1 and 5 fail on this channel (pair 1 2.09 and 1.60 dB below) and seeds 2, 3, 4, 6, 7 and 8 pass (rxeq_reference_gap).
+rxeq_reference_gap            The equalizer bench checks each pair's MSE within 1.5 dB of its floating-point reference, and pair 1 (the pair with precursor ISI) often comes out better than the reference by more than that. rxeq_short10m_5g_s6 passes in both simulators with pair 1 0.40 dB below, but under Verilator test seeds 2 to 5 of the same run fail with pair 1 1.50 to 2.26 dB below and seeds 1, 6, 7 and 8 pass, so the outcome depends on the draw. The long 10 m runs of the receive equalizer note came out 1.8 to 2.8 dB below as well. The cause of the gap is not found.
 top_link_master_5g_s1         On the 100 m channel at 5G the link reaches 52.0 to 53.4 dB of cancellation at the end of NEXT but does not leave EQ with the FFE main tap at 10. In the last read of EQ (4,096 blocks) the short-term MSE is -13.3, -8.6, -16.0 and -15.9 dB and the long-term MSE -14.2, -10.8, -13.1 and -13.6 dB, so pair 1 (sampled beside a 0.5 precursor) misses the -14.1 dB threshold, and pairs 2 and 3 miss it on the long-term average. Pair 1's LMS is held back by a mode of the joint FFE and DFE weights with a time constant of about 3 million symbols, and no step schedule, prefilter, decision delay, gradient weighting, decoupling of the FFE from the DFE or fractional-delay stage ahead of the FFE that we studied gives pair 1 margin below the threshold within the state even in a linear bound (receive equalizer note, Start-up limit on the 100 m channel, Adaptation schemes against the EQ state and Fractional-delay stage). Cancellation and symbol errors in DATA are therefore not measured at 5G.
 top_link_master_short_s2      Passes under the simulator since EQ waits for the long-term MSE (EQ now ends with pair 1 at -14.1 dB long-term, and pair 1 reaches 33.95 dB in DATA with no symbol error). Before that, EQ ended in its first block with pair 1 at -14.4 dB short-term and -9.0 dB long-term, and pair 1 made one symbol error 42 symbols after the partner's first precoded symbol. Not run under Verilator since the change.
 top_precode_skew_s1           Fails under the simulator since EQ waits for the long-term MSE. Every pair's slicer SNR rose (38.1, 33.4, 34.9 and 38.9 dB against 35.3, 32.3, 34.4 and 37.2 dB with the earlier exit in its first blocks), but pair 1 of the 10 m link makes one symbol error about 10,000 symbols into DATA, one code off, where the earlier run made none. At 33 dB pair 1 errs now and then (top_deskew_50ns_s1, slicer_error_wander). Not run under Verilator since the change. Its model comparison: the block and the model differ by 0.51 dB on pair 2 (34.05 against 33.54 dB), and by -0.24, 0.07 and 0.09 dB on the others. The 5G precode phase tests, on the same channel with the same skews, give 0.42 to 0.47 dB on pair 2, so the block beats the model there by almost the whole tolerance. The cause is not found. The test passed before the comparison was added to it.
@@ -29,10 +28,11 @@ top_link_slave_0ppm_s3        Frequency lock comes 0.5 ppm from the offset after
 top_link_slave_2g5_p100_s4    The slave locks 0.5 ppm from the offset after 44,992 symbols of LISTEN, reaches 55.3 to 56.4 dB at the end of NEXT, holds 99.8 ppm in TIMING and reaches DATA, where pairs 0, 2 and 3 make no symbol error at 32.9 to 33.2 dB slicer SNR and 54.8 to 56.3 dB of cancellation. Pair 1 makes 21,717 errors at 20.7 dB from the first DATA symbols. It left EQ with a short-term MSE of -14.2 dB just under the threshold but a long-term MSE of -7.8 dB, where the other pairs had -12.2 dB, so its exported taps and FFE are far from trained: the EQ exit of top_link_master_2g5_s1, worse here. Holding the timing loop in EQ (a copy of the sequencer, not kept) gave the same exit block and the same errors, so the timing loop is not the cause. The model SNR reads 24.0 to 24.1 dB on every pair with every pair frozen over the whole SNR window, so the model's replay of a slave is not usable, and we have not looked into it. The canceller sum's estimate_in_time assertion fires once after the rate change, as in top_link_master_2g5_s1.
 dc_estimate_spread            Both roles form the DC estimate in AGC on the local echo, whose low frequencies leave a spread of about 1 LSB (up to 1.75 LSB seen), and ECHO and NEXT hold it in the canceller error (about 2 dB at 1.75 LSB). Trimming the estimate on the mean of the cancelled signal in ECHO and NEXT removed the spread in the slave runs but cost top_link_master_5g_s1 1.7 and 2.8 dB on two pairs, so it was not kept (converter note, DC removal).
 slave_timing                  Found and fixed in the link: the training detector sat behind the FFE and DFE, where it has no slope; the integrator wound up on the first phase error and the decisions then slipped; the 2.5G steps were half size once the code moved to clk_i cycles; at 5G pair A's decisions need up to about 40,000 symbols in LISTEN, until then the detector leans towards a late sample, so a fast partner ran the frequency to its limit (now a search over three candidates, and a frequency estimate with twice the proportional gain in the phase-first period); TIMING tracked on the equalizer restarted at AGC entry and ran to the limit (now held through TIMING) (timing note). Open: the frequency wanders by 1 to 3 ppm around the offset with the training gears, which we put down to the ISI of the 100 m pulse in the detector sample (not verified), so lock within 1 ppm for eight windows can take most of LISTEN (262,400 symbols in top_link_slave_p100_s1 against 57,344 at -100 ppm). The search acts only once the frequency has sat near its limit for four windows. Before it was added, offsets of +50, -200 and -250 ppm (one seed each, 5G, set by plusarg) also ran away in LISTEN.
+timing_ring_margin            timing_ring_m200ppm_s1 passes, and both simulators print the same acquisition figures. With the ring gear (18 degrees of phase margin) lock rises 83,968 to 111,616 symbols into the 120,000 of acquisition on test seeds 1 to 12 under Verilator, all passing. On Verilator's own streams, before the bench drew from abt_rand_pkg, lock rose after 87,040 symbols and fell again before the end of acquisition, so the outcome can still turn on the noise draw.
+deskew_margin                 top_deskew_50ns_s1 passes with the same log in both simulators, with slicer SNR 34.4 to 36.0 dB and no symbol error. On seeds 2 to 4 in the simulator it passes as well, but pair 1 ends at 30.7 to 34.8 dB, where bursts of errors one code off begin (slicer_error_wander), so the test is marginal on that pair.
+link_draw_margin              Since the benches draw from abt_rand_pkg instead of the simulator's $urandom, top_link_master_5g_s1 ends NEXT at 50.8, 48.3, 53.3 and 53.1 dB, where the earlier draw gave 51.7 to 53.2 dB, so pair 1 misses the 50 dB target on this draw, and top_link_master_2g5_s1 makes 16,636 symbol errors on pair 0 at 22.9 dB slicer SNR (1.1 dB below the model), where the earlier draw gave five on pair 1. Both tests failed before. The 100 m cancellation at 5G and these error counts therefore depend on the draw, and the cause is not found. The other lines of these tables still give the figures of the earlier draw, and top_link_master_short_s2, top_model_short_5g_s1, top_precode_phase_5g_c2_s1 and rxeq_ref100m_5g_s4 pass in both simulators on the new one.
 slave_eq_tracking             At 5G every slave run leaves EQ with MSEs far above the master's, pair A worst. On copies of the sequencer (not kept), holding the slave's frequency in EQ gave short-term MSEs of -14.0, -8.7, -13.3 and -23.7 dB at the end of EQ in top_link_slave_0ppm_s1 and -10.7, -18.9, -13.8 and -12.5 dB in top_link_slave_m100_s2, but pair A fell to -0.4 dB in top_link_slave_p100_s1, whose frequency, held 0.9 ppm off, moves the phase by about 0.2 UI over the state. Tracking in EQ with the DATA gear (kp 12, ki 26) gave -7.6, -13.5, -10.0 and -19.4 dB, and -7.1, -19.5, -10.0 and -9.8 dB. So the loop's tracking in EQ costs pair A 5 dB or more, and the cause is not found. The timing in EQ was left as it is, because EQ is being reworked for top_link_master_5g_s1.
 timing_ring_m200ppm_s1        Passes in the simulator but fails under Verilator, whose noise differs: lock rises after 78,848 symbols and falls again before the end of acquisition with the ring gear (18 degrees of phase margin). It failed the same way before the frequency estimate (lock rose after 87,040 symbols and fell) and before the earlier changes to the loop (75,776).
-top_deskew_50ns_s1            Passes in the simulator but fails under Verilator (make coverage), where pair 1 makes 4 symbol errors in DATA on the 10 m channel. Its slicer SNR there is 31 to 33 dB in both simulators (seeds 1 to 4), low enough that errors come and go with the random stream, the limit of top_precode_skew_s1. Verilator seed 3 fails too, and top_precode_skew_s1 passes under Verilator.
-top_random_init_s3            Passes in the simulator but fails under Verilator (make coverage), with pready_o high at the first pclk_i edge while presetn_i is low. When the random start leaves the output of the APB reset synchronizer low, the flops it clears see no falling edge and keep their random values until that edge, although the hardware clears them at once. The simulator fails the same way with seeds 4 and 7.
 synth                         make synth meets 400 MHz (worst setup slack 84.7 ps, the update's capture stream) only with synthesis built for 85 % of the period and a fan-out limit of 16. At the default aim the same RTL missed by 25 to 40 ps in the single-cycle multipliers of the transform unit, filter bank and update, which cannot be split further without changing the canceller latency.
 pnr                           Layout runs unit by unit with port delays in place of the neighbours. The routed netlists are not yet proved equal to the RTL, and the gate-level test from an unknown start has not been run. Only u_timing and u_snap were laid out again after the timing changes and the new synthesis settings. The layout rows of the other units, among them the changed u_xform, u_fbank, u_update and u_rxeq, come from the earlier RTL and settings.
 plant_through_tail            The through responses of the channel files stop at 256 taps (128 at 2.5G) and drop the transformer's slow undershoot, whose sum is -4.3 times the main cursor at 5G. The plant's far-end path therefore passes DC, and the baseline wander of the full response (-18.7 dB of the main cursor at 5G, -20.4 dB at 2.5G) never reaches the design. Fractional sampling phases are the band-limited interpolation of symbol-spaced taps, with no excess bandwidth.

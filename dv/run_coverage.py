@@ -169,7 +169,7 @@ def run_test(test, bench, out_dir, random_init):
     data_path = out_dir / "data" / f"{test['name']}.raw.dat"
     log_path = out_dir / "logs" / f"{test['name']}.log"
     command = [str(out_dir / "obj" / bench["name"] / "sim"), f"+verilator+seed+{test['seed']}",
-               f"+verilator+coverage+file+{data_path}"]
+               f"+verilator+coverage+file+{data_path}", f"+test_seed={test['seed']}"]
     for arg in test["plusargs"]:
         if arg.partition(":")[0] == "@random_init":
             # Verilator randomizes every variable without an initializer, not only the module's.
@@ -203,6 +203,26 @@ def run_census(bench, out_dir):
 
 
 # REPORT
+
+def block_exclusions(rtl_root):
+    """Every coverage pragma in the RTL, with the comment above it as its reason."""
+    rows = []
+    for path in sorted(rtl_root.rglob("*.sv*")):
+        lines = path.read_text(errors="replace").splitlines()
+        for number, line in enumerate(lines, 1):
+            if "verilator coverage_off" not in line and "verilator coverage_block_off" not in line:
+                continue
+            reason = []
+            for above in reversed(lines[max(0, number - 9):number - 1]):
+                text = above.strip().rstrip("\\").strip()
+                if not text.startswith("//"):
+                    if reason:
+                        break
+                    continue
+                reason.insert(0, text.lstrip("/").strip())
+            rows.append([f"{path}:{number}", " ".join(reason) or "no comment above the pragma"])
+    return rows
+
 
 def percent(hit, total):
     return f"{100.0 * hit / total:.2f}" if total else "-"
@@ -264,8 +284,8 @@ def main():
                         help="run no test that the known issues list, since only passing tests "
                              "count; their benches are still built")
     parser.add_argument("--rtl", default="rtl")
-    parser.add_argument("--exclude", action="append", default=[],
-                        help="folder under the RTL whose files are not counted")
+    parser.add_argument("--exclude", action="append", default=[], metavar="FOLDER=REASON",
+                        help="folder under the RTL whose files are not counted, and why")
     parser.add_argument("--minimum", type=float, required=True,
                         help="least line and branch coverage in percent")
     args = parser.parse_args()
@@ -278,7 +298,10 @@ def main():
     options = shlex.split(args.verilator_options)
     random_init = shlex.split(args.random_init)
     rtl_root = Path(os.path.normpath(args.rtl))
-    excluded = [Path(os.path.normpath(folder)) for folder in args.exclude]
+    exclusions = [item.partition("=") for item in args.exclude]
+    if any(not reason.strip() for _, _, reason in exclusions):
+        raise SystemExit("every --exclude needs a reason: FOLDER=REASON")
+    excluded = [Path(os.path.normpath(folder)) for folder, _, _ in exclusions]
 
     # TESTS AND BENCHES
     tests = [test for test in run_tests.parse_list(args.list) if test["kind"] == "sim"]
@@ -301,14 +324,20 @@ def main():
     known = run_tests.known_issues(args.known)
 
     # BUILD, THEN RUN EACH BENCH'S TESTS AS SOON AS IT IS BUILT
-    # Work is started longest first, a test weighing its timeout and a build the sum of its
-    # tests' timeouts, so the long top-level tests do not wait behind small builds.
+    # Work is started longest first, a test weighing its timeout and a build the sum of the
+    # timeouts of the tests it will run, so the long top-level tests do not wait behind small
+    # builds. The census runs no test and is needed only for the report, so it weighs as a
+    # short test: after the builds and long tests, but not left alone at the end of the run.
     build_failures = {}
     results = {}
-    ready = [(sum(test["timeout"] for test in bench["tests"]), "build", bench)
+
+    def runs(test):
+        return not (args.skip_known and test["name"] in known)
+
+    ready = [(sum(test["timeout"] for test in bench["tests"] if runs(test)), "build", bench)
              for bench in benches.values()]
-    # The census is as large as the top-level bench and gates the report, so it starts early.
-    ready = [(max(item[0] for item in ready) if item[2]["name"] == CENSUS else item[0],
+    ready = [(min((test["timeout"] for test in tests), default=0) if item[2]["name"] == CENSUS
+              else item[0],
               item[1], item[2]) for item in ready]
     running = {}
     slots = JobServer(out_dir / "jobserver", max(1, args.jobs))
@@ -350,7 +379,7 @@ def main():
                     if bench["name"] == CENSUS:
                         ready.append((BUILD_TIMEOUT, "census", bench))
                     ready += [(test["timeout"], "test", (test, bench)) for test in bench["tests"]
-                              if not (args.skip_known and test["name"] in known)]
+                              if runs(test)]
                     continue
                 test, reason, elapsed = future.result()
                 results[test["name"]] = reason
@@ -412,6 +441,10 @@ def main():
     rows.append(["total", total[0], total[1], percent(total[0], total[1]),
                  total[2], total[3], percent(total[2], total[3])])
     report = ["Verilator line and branch points of the RTL", ""] + table(header, rows)
+    report += ["", "Exclusions", ""]
+    report += table(["excluded", "reason"],
+                    [[folder, reason.strip()] for folder, _, reason in exclusions]
+                    + block_exclusions(rtl_root))
     file_rows = [[path, row[0], row[1], percent(row[0], row[1]), row[2], row[3],
                   percent(row[2], row[3])] for path, row in sorted(files.items())]
     report += ["", "Per file", ""] + table(["file"] + header[1:], file_rows)

@@ -1,4 +1,11 @@
 // Top-level testbench of abt_top, one test per run chosen by +TEST=.
+
+// Each file list builds the bench with one test package, whose run task
+// dispatches on the test name.
+`ifndef ABT_TOP_TESTS
+`define ABT_TOP_TESTS abt_top_tests_pkg
+`endif
+
 module tb_abt_top;
   import abt_pkg::*;
   import abt_tb_pkg::*;
@@ -81,6 +88,19 @@ module tb_abt_top;
     end
   end
 
+  // TWO-STATE START
+  // An asynchronous clear acts on its level, so a flop behind a synchronized reset that is low
+  // holds zero. A two-state random start can still leave such a reset low with its flops at
+  // one, and no falling edge ever reaches them. Both synchronized resets of the APB side get at
+  // time zero the falling edge that a start from X gives, before any clock edge.
+  initial begin
+    force dut.u_regs.apb_rst_n = 1'b1;
+    force dut.u_regs.core_rst_apb_n = 1'b1;
+    #0.5;
+    release dut.u_regs.apb_rst_n;
+    release dut.u_regs.core_rst_apb_n;
+  end
+
   // APB RESET
   apb_quiet_in_reset :
   assert property (@(posedge pclk) !apb_if.presetn |-> !apb_if.pready)
@@ -120,10 +140,7 @@ module tb_abt_top;
     );
     env = new(apb_if, line_if, clk_period, pclk_period);
     $display("test %s, pclk_i period %0.2f ns", test_name, pclk_period);
-    if (abt_top_corner_tests_pkg::known(test_name)) abt_top_corner_tests_pkg::run(env, test_name);
-    else if (abt_top_partition_tests_pkg::known(test_name))
-      abt_top_partition_tests_pkg::run(env, test_name);
-    else abt_top_tests_pkg::run(env, test_name);
+    `ABT_TOP_TESTS::run(env, test_name);
     finish_test();
   end
 

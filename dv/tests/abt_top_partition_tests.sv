@@ -43,18 +43,20 @@ package abt_top_partition_tests_pkg;
   int block_cycles = 64;
   int tx_codes[NUM_PAIRS][longint];  // DAC codes by local sample index
 
-  function automatic bit known(string name);
-    case (name)
-      "parts_link", "parts_change": return 1;
-      default: return 0;
-    endcase
-  endfunction
-
+  // Every test runs in a process of its own, which Verilator compiles as a coroutine of its own.
+  // In a single coroutine the helpers inlined into every test made one C++ function of over
+  // 150,000 lines, whose compile did not finish within half an hour.
   task automatic run(abt_env env, string name);
     case (name)
-      "parts_link":   parts_link(env);
-      "parts_change": parts_change(env);
-      default:        fail({"unknown test ", name});
+      "parts_link":
+      fork
+        parts_link(env);
+      join
+      "parts_change":
+      fork
+        parts_change(env);
+      join
+      default: fail({"unknown test ", name});
     endcase
   endtask
 
@@ -945,7 +947,7 @@ package abt_top_partition_tests_pkg;
     env.write(REG_IRQ_STATUS, 32'h7FF);
     restores = env.entries[ST_RESTORE];
     datas = env.entries[ST_DATA];
-    request = env.cycles + 8 + longint'($urandom_range(block_cycles - 1));
+    request = env.cycles + 8 + longint'(rand_range(block_cycles - 1));
     env.retrain_cycle = request;
     abt_top_corner_tests_pkg::wait_entry(env, ST_RESTORE, restores, 3 * block_cycles, ok);
     if (ok) abt_top_corner_tests_pkg::wait_entry(env, ST_DATA, datas, 8 * RESTORE_LIMIT, ok);
@@ -1141,7 +1143,7 @@ package abt_top_partition_tests_pkg;
     // one block in RESTORE, refused, then full training in the new count
     restores = env.entries[ST_RESTORE];
     datas = env.entries[ST_DATA];
-    request = env.cycles + 8 + longint'($urandom_range(block_cycles - 1));
+    request = env.cycles + 8 + longint'(rand_range(block_cycles - 1));
     if (after_capture) begin
       start_capture(env, ok);
       if (!ok) begin

@@ -55,8 +55,20 @@ make lint test elab formal mutants
 CI runs `make lint test elab formal mutants` (see `.ci/run`, which also installs SciPy and
 pytest when they are missing, and fails when a tool that the targets need is missing).
 `coverage`, `synth` and `pnr` run outside CI for now, and their state is given in the known
-issues: the coverage run takes about 20 minutes, most of it the build of the top-level bench
-under Verilator.
+issues. `make coverage JOBS=4` took 18 minutes on 8 cores that other runs kept at a load
+average of 17 to 33, with 33 slot-minutes of Verilator builds and 21 of tests.
+
+The top-level bench `dv/tb/tb_abt_top.sv` is built once per test package, each file list
+carrying one package: `dv/tb/tb_abt_top.f` the link, reset and register tests,
+`tb_abt_top_corner.f` the fast-retrain and snapshot corner cases and `tb_abt_top_partition.f`
+the partition tests. A test is added as a task of its package, a case of that package's `run`
+task and a line of `dv/tests.list` that names the package's file list. `run` forks each test,
+so that Verilator compiles every test as a coroutine of its own and the build stays small.
+
+Every bench draws its random values from `abt_rand_pkg` streams seeded by `+test_seed`, which
+both runners take from the seed column of the test list, so the simulator and Verilator run the
+same stimulus. Each process that draws has a stream of its own, and a statement draws at most
+once where a simulator may evaluate operands or arguments in any order.
 
 The tool that runs each step, and its version, is listed in [tools/README.rst](tools/README.rst).
 Failing tests that are accepted for now are listed in
@@ -72,27 +84,31 @@ Failing tests that are accepted for now are listed in
 | multipliers in filter bank and update | 280 | 264 | `make synth` |
 | SRAM macros | 320 kbit | 318.5 kbit | `make synth` |
 | worst setup slack, 400 MHz, slow corner | no negative slack | 84.7 ps, met | `make synth` |
-| combined echo and NEXT cancellation, 100 m, 5G, end of NEXT | at least 50 dB | 51.7 to 53.2 dB per pair | `make test` (`top_link_master_5g_s1`) |
-| combined echo and NEXT cancellation, 100 m, 2.5G, end of NEXT | at least 50 dB | 55.3 to 55.9 dB per pair | `make test` (`top_link_master_2g5_s1`) |
-| combined echo and NEXT cancellation in DATA, 100 m, 2.5G | at least 50 dB | 55.4 to 56.2 dB per pair, the lower of two windows, with 3 symbol errors on pair 1 | `make test` (`top_link_master_2g5_s1`) |
-| combined echo and NEXT cancellation in DATA, 100 m, 5G | at least 50 dB | not measured, the link does not leave EQ (pair 1 at -10.8 dB long-term against -14.1 dB) | `make test` (`top_link_master_5g_s1`) |
-| combined echo and NEXT cancellation in DATA, 10 m, 5G | none | 52.0 to 52.9 dB per pair, no symbol error | `make test` (`top_deskew_50ns_s1`) |
-| slicer SNR against the double-precision model, 100 m, 2.5G | within 0.5 dB | 0.02 to 0.19 dB apart (table below) | `make test` (`top_link_master_2g5_s1`) |
-| slicer SNR against the double-precision model, 10 m, 5G | within 0.5 dB | 0.03 to 0.26 dB apart (table below) | `make test` (`top_model_short_5g_s1`) |
+| combined echo and NEXT cancellation, 100 m, 5G, end of NEXT | at least 50 dB | 48.3 to 53.3 dB per pair, missed on pair 1 | `make test` (`top_link_master_5g_s1`) |
+| combined echo and NEXT cancellation, 100 m, 2.5G, end of NEXT | at least 50 dB | 53.9 to 56.2 dB per pair | `make test` (`top_link_master_2g5_s1`) |
+| combined echo and NEXT cancellation in DATA, 100 m, 2.5G | at least 50 dB | 53.8 to 56.3 dB per pair, the lower of two windows, with 16,636 symbol errors on pair 0 and one on pair 2 | `make test` (`top_link_master_2g5_s1`) |
+| combined echo and NEXT cancellation in DATA, 100 m, 5G | at least 50 dB | not measured, the link does not leave EQ (pair 1 at -7.2 dB against -14.1 dB) | `make test` (`top_link_master_5g_s1`) |
+| combined echo and NEXT cancellation in DATA, 10 m, 5G | none | 51.9 to 53.2 dB per pair, no symbol error | `make test` (`top_deskew_50ns_s1`) |
+| slicer SNR against the double-precision model, 100 m, 2.5G | within 0.5 dB | 0.01 to 0.19 dB apart on pairs 1 to 3, missed on pair 0 by 1.12 dB (table below) | `make test` (`top_link_master_2g5_s1`) |
+| slicer SNR against the double-precision model, 10 m, 5G | within 0.5 dB | 0.05 to 0.23 dB apart (table below) | `make test` (`top_model_short_5g_s1`) |
 | fast retrain to DATA at 5G, 10 m link | 1,536 cycles | 1,217 cycles (full restore), 447 (request after a capture boundary), 1,261 on a link trained with the register defaults, no symbol error from the first DATA cycle | `make test` (`top_retrain_capture_before_s1`, `_after_s3`, `top_retrain_trained_10m_5g_s1`) |
 | fast retrain to DATA at 5G, 100 m link | 1,536 cycles | not measured, the link does not leave EQ | `make test` (`top_retrain_trained_100m_5g_s1`) |
 | MSE after fast retrain, within 4,096 symbols | within 1 dB | missed by 0.22 dB: pairs 0 to 3 come back 0.07, 1.22, -0.02 and 0.75 dB worse on the 10 m link at 5G, and 3.15, 2.31, -1.47 and 3.45 dB on the 100 m link at 2.5G (known issues restore_mse, restore_cancellation) | `make test` (`top_retrain_trained_10m_5g_s1`, `top_retrain_trained_100m_2g5_s1`) |
 | snapshot capture at 5G, 56 partitions, loops frozen | none (28 blocks planned) | 1,792 cycles (28.0 blocks) | `make test` (`canceller_snap_lead_full_5g_s5`) |
 | snapshot capture at 5G, 56 partitions, boundary to done | none | 1,985 cycles (31.0 blocks), 1,987 in the link | `make test` (`canceller_snap_lead_full_5g_s5`, `top_snap_window_busy_s1`) |
-| line and branch coverage of the RTL | at least 90 % | 96.45 % of lines, 96.13 % of branches, before the last merges of this landing | `make coverage` |
+| line and branch coverage of the RTL | at least 90 % | 96.64 % of lines (920 of 952), 95.85 % of branches (1,179 of 1,230), every cover point hit | `make coverage` |
 
 Slicer SNR of the block and of the model, started from the block's captured state and fed the
 same converter samples (`make test`):
 
 | link | pair 0 | pair 1 | pair 2 | pair 3 |
 |---|---|---|---|---|
-| 100 m, 2.5G, block / model (dB) | 35.74 / 35.59 | 33.73 / 33.68 | 36.12 / 35.93 | 34.50 / 34.48 |
-| 10 m, 5G, block / model (dB) | 37.81 / 37.85 | 33.90 / 33.82 | 35.14 / 34.88 | 37.23 / 37.26 |
+| 100 m, 2.5G, block / model (dB) | 22.93 / 24.05 | 33.41 / 33.40 | 34.27 / 34.08 | 35.29 / 35.24 |
+| 10 m, 5G, block / model (dB) | 35.38 / 35.15 | 36.84 / 36.74 | 34.44 / 34.49 | 34.62 / 34.45 |
+
+The benches draw their noise and symbols from their own streams, and the figures above depend
+on that draw. On the simulator's earlier streams the 100 m link at 5G ended NEXT at 51.7 to
+53.2 dB, and the 2.5G link made five symbol errors on pair 1 (known issue link_draw_margin).
 
 The 5G master on the 100 m channel stays in EQ because the LMS start-up of the FFE and training
 DFE is too slow for the pair sampled beside a 0.5 precursor. The study in the receive
