@@ -55,8 +55,8 @@ make lint test elab mutants
 CI runs `make lint test elab mutants` (see `.ci/run`, which also installs SciPy and pytest
 when they are missing). `coverage`, `formal`, `synth` and `pnr` run outside CI for now, and
 their state is given in the known issues: two proofs do not decide. `make coverage JOBS=4` took
-18 minutes on 8 cores that other runs kept at a load average of 17 to 33, with 33 slot-minutes
-of Verilator builds and 21 of tests.
+12 minutes on 8 cores that other runs kept at a load average of 15 to 17, with 24 slot-minutes
+of Verilator builds and 15 of tests.
 
 The top-level bench `dv/tb/tb_abt_top.sv` is built once per test package, each file list
 carrying one package: `dv/tb/tb_abt_top.f` the link, reset and register tests,
