@@ -218,6 +218,8 @@ class ReceiveChain:
                 self.dfe_exported = True
             if state in BEFORE_EQ:
                 self.dfe_exported = False
+            if state == ST_EQ and self.eq.start_unit is not None:
+                self.eq.start_unit.reset()
             if state == ST_DATA:
                 self.ffe_data_entry = self.eq.ffe.copy()
         self.state_now = state
@@ -255,6 +257,7 @@ class ReceiveChain:
         eq.held = eq_frozen
         eq.adapt_ffe = (state in PARTNER_TRAINS + (ST_DATA,) or listening) and not eq_frozen
         eq.adapt_dfe = (state in (ST_TIMING, ST_EQ) or listening) and not self.dfe_exported and not eq_frozen
+        eq.start_enable = state == ST_EQ and not eq_frozen
         eq.mu_ffe = 2.0 ** -self._shift("ffe")
         eq.mu_dfe = 2.0 ** -self._shift("dfe")
         # a running timing loop pins pair A's main tap
@@ -429,7 +432,7 @@ def simulate_link(
         if state != ST_EQ:
             continue
         eq_blocks += 1
-        leaving = eq_threshold is not None and np.all(chain.eq.mse < eq_threshold)
+        leaving = eq_threshold is not None and np.all(chain.eq.mse < eq_threshold) and chain.eq.start_done
         still_eq = m * BLOCK < len(states) and states[m * BLOCK] == ST_EQ
         if leaving and still_eq:
             # the rest of the schedule follows this block end

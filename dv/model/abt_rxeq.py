@@ -39,9 +39,114 @@ class Adaptation:
     ffe_delay: int = FFE_LMS_DELAY
     dfe_delay: int = DFE_LMS_DELAY
     err_clip: float = 2.0
+    start: "Start | None" = None
+
+
+@dataclass(frozen=True)
+class Start:
+    """Least-squares start of the FFE and DFE in EQ, from a channel identified on the decisions.
+
+    Each pass identifies G(l) = E[u(n) s(n-l)] for l = -pre_lags..post_lags,
+    with u the FFE input in levels and s the sign of the training decision of
+    output n, by LMS on the signs with step 2^-id_shift over window symbols.
+    The noise is the mean square residual over the second half of the window.
+    The FFE of the MMSE-DFE of that channel is then solved by iterations of
+    conjugate gradients and loaded with the DFE taps that follow from it.
+    """
+
+    passes: int = 2
+    window: int = 16384
+    pre_lags: int = FFE_TAPS - 1
+    post_lags: int = 256
+    id_shift: int = 10
+    iterations: int = 32
 
 
 SPECIFIED = Adaptation()
+LS_START = Adaptation(start=Start())
+
+
+def identify_lags(start):
+    return np.arange(-start.pre_lags, start.post_lags + 1)
+
+
+def solve_start(g, noise, lags, iterations):
+    """FFE taps (per level of input) and DFE taps (symbol units) of the MMSE-DFE of channel g.
+
+    The product with A = H_f H_f^T + noise I uses the autocorrelation of g
+    for H H^T, less the DFE columns, so no matrix is needed.
+    """
+    table = dict(zip(lags.tolist(), g))
+    tap = lambda l: table.get(int(l), 0.0)
+    auto = np.array([float(np.dot(g[k:], g[: len(g) - k])) for k in range(FFE_TAPS)])
+    lag_index = np.abs(np.subtract.outer(np.arange(FFE_TAPS), np.arange(FFE_TAPS)))
+    cols = np.arange(1, DFE_TAPS + 1)
+    h_dfe = np.array([[tap(i - k) for i in cols] for k in range(FFE_TAPS)])
+    target = TRAIN_LEVEL * np.array([tap(-k) for k in range(FFE_TAPS)])
+
+    def product(p):
+        return auto[lag_index] @ p - h_dfe @ (h_dfe.T @ p) + noise * p
+
+    x = np.zeros(FFE_TAPS)
+    r = target.copy()
+    p = r.copy()
+    rr = float(r @ r)
+    for _ in range(iterations):
+        ap = product(p)
+        alpha = rr / float(p @ ap)
+        x += alpha * p
+        r -= alpha * ap
+        rr_new = float(r @ r)
+        if rr_new == 0.0:
+            break
+        p = r + (rr_new / rr) * p
+        rr = rr_new
+    dfe = (x @ h_dfe) / TRAIN_LEVEL
+    return x, dfe
+
+
+class StartUnit:
+    """Channel identification and solve of every pair, run while the start is enabled."""
+
+    def __init__(self, start):
+        self.start = start
+        self.lags = identify_lags(start)
+        self.span = len(self.lags)
+        self.reset()
+
+    def reset(self):
+        self.g = np.zeros((NUM_PAIRS, self.span))
+        self.signs = np.zeros((NUM_PAIRS, self.span))  # s(n - j), newest first
+        self.line = np.zeros((NUM_PAIRS, self.start.pre_lags + 1))  # u(n - j), newest first
+        self.count = 0
+        self.square = np.zeros(NUM_PAIRS)
+        self.passes_done = 0
+
+    @property
+    def done(self):
+        return self.passes_done >= self.start.passes
+
+    def push(self, u, s):
+        """One symbol: FFE input u and decision sign s of every pair. Returns the solved taps at a window end."""
+        self.line = np.concatenate([u[:, None], self.line[:, :-1]], axis=1)
+        self.signs = np.concatenate([s[:, None], self.signs[:, :-1]], axis=1)
+        if self.done:
+            return None
+        # residual of output n - pre_lags, whose later decisions are now known
+        e = self.line[:, -1] - np.einsum("pl,pl->p", self.g, self.signs)
+        if self.count >= self.start.window // 2:
+            self.square += e * e
+        self.g += 2.0**-self.start.id_shift * e[:, None] * self.signs
+        self.count += 1
+        if self.count < self.start.window:
+            return None
+        noise = self.square / (self.start.window - self.start.window // 2)
+        taps = [solve_start(self.g[p], noise[p], self.lags, self.start.iterations) for p in range(NUM_PAIRS)]
+        self.g[:] = 0.0
+        self.square[:] = 0.0
+        self.count = 0
+        self.passes_done += 1
+        return taps
 
 
 def wrap16(value):
@@ -90,6 +195,8 @@ class Equalizer:
         self.hold = np.zeros(NUM_PAIRS, dtype=int)
         self.frozen_symbols = np.zeros(NUM_PAIRS, dtype=int)
         self.held = False  # every pair frozen, as during a capture
+        self.start_unit = None if adaptation.start is None else StartUnit(adaptation.start)
+        self.start_enable = False
         self.restart()
 
     def restart(self):
@@ -104,6 +211,13 @@ class Equalizer:
         self.mse_lt = np.zeros(NUM_PAIRS)
         self.frozen = np.zeros(NUM_PAIRS, dtype=bool)
         self.hold = np.zeros(NUM_PAIRS, dtype=int)
+        if self.start_unit is not None:
+            self.start_unit.reset()
+
+    @property
+    def start_done(self):
+        """No start is specified, or every pass of it has loaded its taps."""
+        return self.start_unit is None or self.start_unit.done
 
     def load_ffe(self, taps):
         self.ffe = np.array(taps, dtype=float)
@@ -172,6 +286,17 @@ class Equalizer:
 
             self.past = np.concatenate([d_n[:, None], self.past[:, :-1]], axis=1)
             soft[:, n], dec[:, n], err[:, n] = s_n, d_n, e_n
+
+            # least-squares start; a pinned pair keeps its own taps
+            if self.start_enable and self.start_unit is not None:
+                taps = self.start_unit.push(FFE_GAIN * window[:, 0], np.sign(d_n))
+                if taps is not None:
+                    for p, (ffe, dfe) in enumerate(taps):
+                        if not self.pinned[p]:
+                            self.ffe[p] = np.clip(ffe, -self.ffe_limit, self.ffe_limit)
+                            self.dfe[p] = np.clip(dfe, -DFE_LIMIT, DFE_LIMIT)
+                            self.ffe_pending[:, p] = 0.0
+                            self.dfe_pending[:, p] = 0.0
 
             # short- and long-term MSE of the clipped error, the long-term one
             # held while the pair is frozen, and the jump that freezes a pair
