@@ -528,10 +528,188 @@ Least-squares start, sample covariance   Pair 0   Pair 1   Pair 2   Pair 3
 2.5G, 1,024 vectors 132 symbols apart    -24.0 dB -22.7 dB -24.1 dB -24.0 dB
 ======================================== ======== ======== ======== ========
 
-We did not change the RTL or the register defaults, because no scheme that
+We did not change the register defaults, because no gradient scheme that
 fits the present equalizer won at both rates. The least-squares start wins
-in floating point, but it needs a solver and a statistics path that we have
-not designed.
+in floating point, and a start that needs no covariance is designed in the
+next section.
+
+Least-squares start
+-------------------
+
+The start replaces both filters once per pass with the MMSE-DFE of the
+channel that the pair sees, and LMS then goes on from there. Because the
+training symbols are white PAM2, the channel is all that the normal
+equation needs. We take it from the pair's own decisions, so no reference
+sequence is needed.
+
+Let ``u(n)`` be the FFE input in levels (``4 x(n)``) and ``s(n)`` the sign of
+the training decision made on output ``n``. Each pass runs two steps:
+
+* Channel identification. An FIR on the decision signs learns
+  ``G(l) = E[u(n) s(n-l)]`` for ``l = -31 .. 256`` (288 lags), with
+  ``e = u(n) - sum_l G(l) s(n-l)`` and ``G(l) += 2^-10 e s(n-l)``. The
+  regressor is a vector of signs, so the update is a sign change and a
+  shift, and every mode of this loop has the same rate. The noise power is
+  the mean of ``e^2`` over the second half of the window (16,384 symbols).
+* Solve. With ``T`` the 32 x 32 Toeplitz matrix of the autocorrelation
+  ``R(k) = sum_l G(l) G(l+k)`` and ``H_d[k][i] = G(i-k)`` for the DFE span
+  ``i = 1 .. 24``, the FFE solves
+  ``(T - H_d H_d^T + noise I) c = 9 [G(0), G(-1), .., G(-31)]``
+  by 32 to 48 iterations of conjugate gradients, whose product is formed
+  from ``R`` and ``H_d`` and never from a stored matrix. The DFE taps follow
+  as ``b_i = sum_k c_k G(i-k) / 9``. Both are loaded and the delayed LMS
+  updates in flight are dropped.
+
+The reference model runs two passes from the first symbol of EQ, all pairs
+together, so the taps are loaded after 16,384 and 32,768 symbols of EQ (EQ
+blocks 256 and 512). EQ can be left only after the last load. The first pass
+works on decisions that still contain errors on the slow pairs, and the
+second pass, on the decisions of the first start, reaches the optimum. A
+pinned pair (pair A of a slave) keeps its own taps.
+
+Three choices decide whether the start beats LMS:
+
+* Identification, not correlation. The plain cross-correlation over the
+  window carries the other lags' ISI as its error, which is 45 dB above the
+  noise at 5G. Its start ended between -9.2 and +1.2 dB on the four pairs
+  even over 57,344 symbols. Identification subtracts the ISI that it has already
+  learned, so its error falls to the noise.
+* The noise from the residual. The input power less the power of ``G``
+  looks cheaper, but the noise lies 45 dB under the input power, and the
+  scatter of a 16,384-symbol power estimate is larger than the noise. With
+  that noise the 5G start left the pairs between -2.6 and -17.0 dB after
+  the second pass.
+* Lags to 256. The through response of the 100 m channel at 5G has a long
+  low-frequency tail. Over 16,384 symbols the least-squares residual of
+  pair 0 was -5.8 dB with lags to 128, -15.7 dB to 200 and -20.6 dB to 256
+  (squared levels),
+  and the tail beyond the identified lags acts as white noise in the solve,
+  which it is not.
+
+``dv/unit/rxeq/ls_start_study.py`` trains the floating-point equalizer of
+the bench with the register defaults through TIMING on the 100 m channel,
+identifies from the decisions of the first EQ symbols, and scores each
+start on 8,192 later symbols against the decisions (seed 1, 5G):
+
+==================================================== ======== ======== ======== ========
+100 m, 5G, start scored on later symbols             Pair 0   Pair 1   Pair 2   Pair 3
+==================================================== ======== ======== ======== ========
+optimum on the scored symbols                        -18.4 dB -15.8 dB -18.8 dB -18.6 dB
+correlation, 16,384 symbols, lags to 256             -5.5 dB  2.4 dB   -6.3 dB  2.6 dB
+correlation, 57,344 symbols, lags to 256             -9.2 dB  -8.4 dB  1.2 dB   -3.5 dB
+identification 2^-10, 16,384 symbols, lags to 128    -13.9 dB -10.7 dB -13.6 dB -11.4 dB
+identification 2^-10, 16,384 symbols, lags to 192    -17.8 dB -14.9 dB -18.0 dB -17.9 dB
+identification 2^-10, 16,384 symbols, lags to 256    -18.3 dB -15.6 dB -18.6 dB -18.4 dB
+identification 2^-10, 8,192 symbols, lags to 256     -17.5 dB -15.2 dB -17.8 dB -18.0 dB
+identification 2^-9, 8,192 symbols, lags to 256      -18.4 dB -15.5 dB -18.5 dB -18.3 dB
+identification 2^-11, 24,576 symbols, lags to 256    -18.5 dB -15.7 dB -18.6 dB -18.5 dB
+==================================================== ======== ======== ======== ========
+
+Those rows solve in floating point with 32 iterations. The scored symbols
+follow the longest window of a run, so the optimum moves by up to 0.2 dB
+between rows. The solver's
+vectors were then held in block floating point (one exponent per vector,
+also for ``G`` and the two quotients), with 16,384 symbols at 2^-10 and lags
+to 256:
+
+=========================== ======== ======== ======== ========
+Mantissa, iterations        Pair 0   Pair 1   Pair 2   Pair 3
+=========================== ======== ======== ======== ========
+floating point, 24 or more  -18.3 dB -15.6 dB -18.6 dB -18.4 dB
+20 bits, 24                 -18.2 dB -13.0 dB -18.5 dB -18.4 dB
+16 bits, 32                 -18.3 dB -15.4 dB -18.5 dB -18.4 dB
+18 bits, 32                 -18.3 dB -15.4 dB -18.5 dB -18.4 dB
+14 bits, 48                 4.6 dB   -8.3 dB  0.5 dB   -16.2 dB
+16 bits, 48                 -17.3 dB -15.1 dB -17.4 dB -17.7 dB
+18 bits, 48                 -18.3 dB -15.6 dB -18.6 dB -18.4 dB
+=========================== ======== ======== ======== ========
+
+We take 18 bits and 48 iterations. ``G`` kept to 12 fraction bits in the
+identification gave -18.2, -15.6, -18.5 and -18.3 dB with that solver.
+
+With ``--float`` the script follows the decision-directed equalizer of the
+bench through TIMING and all of EQ with the register defaults and two passes
+of 16,384 symbols. The MSE is over 2,048 symbols (squared levels). The
+exit in this script is the first EQ block end with every short-term MSE
+under -14.1 dB and does not wait for the start, so it falls on a dip
+before the loads (eq_exit_dip).
+
+=============================================== ======== ======== ======== ========
+Decision directed, seed 1                       Pair 0   Pair 1   Pair 2   Pair 3
+=============================================== ======== ======== ======== ========
+100 m, 5G, after the first load                 -16.0 dB -10.5 dB -14.0 dB -14.8 dB
+100 m, 5G, after the second load                -17.1 dB -14.3 dB -17.6 dB -17.2 dB
+100 m, 5G, end of EQ                            -17.4 dB -14.4 dB -16.9 dB -17.5 dB
+100 m, 5G, end of EQ, loops stopped after load  -18.2 dB -15.6 dB -18.3 dB -18.5 dB
+100 m, 5G, end of EQ, 2^-13 after load, 18 bits -18.0 dB -15.1 dB -17.7 dB -18.0 dB
+100 m, 2.5G, after the second load              -23.6 dB -22.3 dB -23.5 dB -23.7 dB
+100 m, 2.5G, end of EQ                          -23.5 dB -22.4 dB -23.5 dB -23.3 dB
+10 m, 5G, after the second load                 -35.2 dB -29.3 dB -34.4 dB -34.9 dB
+10 m, 5G, end of EQ                             -35.1 dB -29.1 dB -33.9 dB -34.9 dB
+=============================================== ======== ======== ======== ========
+
+After the start the LMS of the register defaults (2^-12 in the second gear)
+costs pair 1 at 5G about 1.2 dB of gradient noise against loops that stop,
+which leaves it 0.3 dB under the exit threshold at the end of EQ. The
+tracking step (2^-13) after the load keeps most of it.
+
+In the whole receive chain of the reference model (``model_link_ls_start``,
+decision directed, register defaults, seed 3) the start gives the figures
+below. The MSE is over the last 128 symbols of EQ. DATA runs 256 blocks
+(16,384 symbols), and the slicer SNR and the symbol errors are taken over
+its second half, the cancellation over its last 16 blocks.
+
+=========== ========= ================================ ================ ================ =============
+Link        EQ blocks MSE at EQ exit                   Slicer SNR       Cancellation     Symbol errors
+=========== ========= ================================ ================ ================ =============
+100 m, 5G   512       -18.8, -16.0, -17.9, -18.0 dB    35.2 to 38.6 dB  55.1 to 55.9 dB  0 of 4 x 8,192
+100 m, 2.5G 512       -25.1, -23.3, -24.5, -23.4 dB    42.8 to 44.3 dB  58.1 to 58.9 dB  0 of 4 x 8,192
+10 m, 5G    512       -36.7, -30.2, -33.9, -35.0 dB    48.8 to 53.6 dB  53.0 to 54.8 dB  0 of 4 x 8,192
+=========== ========= ================================ ================ ================ =============
+
+Pair 1 has the lowest slicer SNR on every link (35.2, 42.8 and 48.8 dB).
+Without the start the model times out in EQ at 5G (``model_link_specified``
+and ``model_dd_training``), and at 2.5G ``model_link_specified`` reaches
+31.0 to 35.5 dB.
+
+The same links trained on the known levels (aided) gave the same figures at
+5G, because the second pass reloads every tap from decisions that are then
+all right. With 8,192 symbols at 2^-9 per pass the 100 m links left EQ after
+263 blocks at 5G and 256 at 2.5G with zero symbol errors and pair 1 at 35.2
+and 42.6 dB.
+
+Hardware plan
+~~~~~~~~~~~~~
+
+The start is not built in RTL. The plan below is sized on paper, and no
+synthesis was run for it.
+
+* Identification of one pair at a time, so that the 288 lags of ``G`` are
+  held once (288 x 17 bits, 4,896 flops), with a 288-bit history of decision
+  signs and a 32-sample delay of ``u``. At 5G the residual is a sum of 288
+  signed terms every cycle (a carry-save tree of about 4,600 full adders,
+  pipelined over four stages), and every tap takes its update in the same
+  symbol (288 adders of 17 bits). A decimated update would slow the loop
+  by the same factor and lengthen the window to match.
+* One square of ``e`` for the noise (12 x 12 bits).
+* A solver with 8 multipliers of 18 x 18 bits and the vectors ``c``, ``r``,
+  ``p`` and the product (4 x 32 x 18 bits), ``R`` (32 x 24 bits) and
+  ``H_d^T p`` (24 x 18 bits), about 3,600 flops. One CG iteration is about
+  2,600 products (Toeplitz 1,024, DFE span 2 x 768, three scalar products
+  and three updates of 32), so 325 cycles, and a solve of 48 iterations
+  with ``R`` (9,216 products) takes about 17,000 cycles. The two quotients
+  per iteration come from a sequential divider of one bit per cycle.
+* Loads of one pair's FFE and DFE through a per-pair form of ``ffe_load_i``
+  and a new DFE load.
+
+That adds 9 multipliers (582 to 591 of 600, the filter bank and update stay
+at 264) and about 9,200 flops, and no SRAM. The serial schedule takes one
+window per pair and overlaps each solve with the next pair's window. At 5G
+a pass of 16,384-symbol windows then takes about 1,300 blocks, two passes
+about 2,600 of the 4,096 EQ blocks (about 2,100 with 8,192-symbol windows at
+2^-9). The model does not follow that serial schedule yet, so the pairs
+that start last are not covered by the figures above. The sequencer must
+hold the EQ exit until the last load.
 
 MSE
 ---
@@ -698,9 +876,9 @@ Open points
 
 * On the 100 m channel at 5G pair 1 does not reach the EQ exit threshold of
   -14.1 dB within the EQ state, and no gradient scheme that we studied gives
-  it margin (see Adaptation schemes against the EQ state). A least-squares
-  start of both filters from the sample covariance after TIMING reaches the
-  optimum in floating point and is the next candidate.
+  it margin (see Adaptation schemes against the EQ state). The least-squares
+  start reaches DATA with zero symbol errors in the reference model, but it
+  is not built in RTL (see Least-squares start).
 * At 2.5G the EQ exit comes at the first block end at which the short-term
   MSE of every pair is under the threshold, before the loops have converged,
   and the exported taps are then fixed for DATA.
