@@ -145,6 +145,8 @@ class ReceiveChain:
         if ffe_main is not None:
             adaptation = dataclasses.replace(adaptation, main=ffe_main)
         self.eq = abt_rxeq.Equalizer(adaptation, ffe_limit=ffe_limit)
+        if self.eq.start_unit is not None:
+            self.eq.start_unit.cycles_per_symbol = 1 if rate == "5g" else 2
         self.eq_limit = eq_limit
         self.main = adaptation.main
         self.mse_jump = mse_jump

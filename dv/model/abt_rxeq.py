@@ -52,14 +52,18 @@ class Start:
     The noise is the mean square residual over the second half of the window.
     The FFE of the MMSE-DFE of that channel is then solved by iterations of
     conjugate gradients and loaded with the DFE taps that follow from it.
+    With serial set the pairs take their windows in turn and share one
+    solver that needs solve_cycles per pair.
     """
 
     passes: int = 2
-    window: int = 16384
+    window: int = 8192
     pre_lags: int = FFE_TAPS - 1
     post_lags: int = 256
-    id_shift: int = 10
+    id_shift: int = 9
     iterations: int = 32
+    serial: bool = True
+    solve_cycles: int = 20480  # one pair: 48 iterations and the autocorrelation on 8 multipliers
 
 
 SPECIFIED = Adaptation()
@@ -106,12 +110,20 @@ def solve_start(g, noise, lags, iterations):
 
 
 class StartUnit:
-    """Channel identification and solve of every pair, run while the start is enabled."""
+    """Channel identification and solve, run while the start is enabled.
+
+    In the serial schedule one pair is identified at a time, in pair order,
+    and the next window opens as soon as one closes. The single solver takes
+    solve_cycles per pair, in window order, and the taps of a pair are
+    loaded when its solve ends. Otherwise every pair is identified and
+    loaded together.
+    """
 
     def __init__(self, start):
         self.start = start
         self.lags = identify_lags(start)
         self.span = len(self.lags)
+        self.cycles_per_symbol = 1
         self.reset()
 
     def reset(self):
@@ -120,33 +132,55 @@ class StartUnit:
         self.line = np.zeros((NUM_PAIRS, self.start.pre_lags + 1))  # u(n - j), newest first
         self.count = 0
         self.square = np.zeros(NUM_PAIRS)
-        self.passes_done = 0
+        self.windows_done = 0
+        self.loads_done = 0
+        self.symbol = 0
+        self.solver_free = 0
+        self.pending = []  # (symbol of the load, pair, ffe, dfe)
+        self.load_symbols = []
+
+    @property
+    def windows(self):
+        return self.start.passes * (NUM_PAIRS if self.start.serial else 1)
 
     @property
     def done(self):
-        return self.passes_done >= self.start.passes
+        return self.loads_done >= self.windows
 
     def push(self, u, s):
-        """One symbol: FFE input u and decision sign s of every pair. Returns the solved taps at a window end."""
+        """One symbol: FFE input u and decision sign s of every pair. Returns the loads due, (pair, ffe, dfe)."""
         self.line = np.concatenate([u[:, None], self.line[:, :-1]], axis=1)
         self.signs = np.concatenate([s[:, None], self.signs[:, :-1]], axis=1)
-        if self.done:
-            return None
+        self.symbol += 1
+        if self.windows_done < self.windows:
+            self._identify()
+        due = [load for load in self.pending if load[0] <= self.symbol]
+        self.pending = [load for load in self.pending if load[0] > self.symbol]
+        self.loads_done += len(due) if self.start.serial else min(len(due), 1)
+        self.load_symbols += [self.symbol] * len(due)
+        return [(pair, ffe, dfe) for _, pair, ffe, dfe in due]
+
+    def _identify(self):
+        pairs = [self.windows_done % NUM_PAIRS] if self.start.serial else list(range(NUM_PAIRS))
         # residual of output n - pre_lags, whose later decisions are now known
-        e = self.line[:, -1] - np.einsum("pl,pl->p", self.g, self.signs)
+        e = self.line[pairs, -1] - np.einsum("pl,pl->p", self.g[pairs], self.signs[pairs])
         if self.count >= self.start.window // 2:
-            self.square += e * e
-        self.g += 2.0**-self.start.id_shift * e[:, None] * self.signs
+            self.square[pairs] += e * e
+        self.g[pairs] += 2.0**-self.start.id_shift * e[:, None] * self.signs[pairs]
         self.count += 1
         if self.count < self.start.window:
-            return None
+            return
         noise = self.square / (self.start.window - self.start.window // 2)
-        taps = [solve_start(self.g[p], noise[p], self.lags, self.start.iterations) for p in range(NUM_PAIRS)]
-        self.g[:] = 0.0
-        self.square[:] = 0.0
+        solve_symbols = -(-self.start.solve_cycles // self.cycles_per_symbol)
+        for p in pairs:
+            ffe, dfe = solve_start(self.g[p], noise[p], self.lags, self.start.iterations)
+            begin = max(self.symbol, self.solver_free) if self.start.serial else self.symbol
+            self.solver_free = begin + solve_symbols
+            self.pending.append((self.solver_free if self.start.serial else self.symbol, p, ffe, dfe))
+        self.g[pairs] = 0.0
+        self.square[pairs] = 0.0
         self.count = 0
-        self.passes_done += 1
-        return taps
+        self.windows_done += 1
 
 
 def wrap16(value):
@@ -289,14 +323,12 @@ class Equalizer:
 
             # least-squares start; a pinned pair keeps its own taps
             if self.start_enable and self.start_unit is not None:
-                taps = self.start_unit.push(FFE_GAIN * window[:, 0], np.sign(d_n))
-                if taps is not None:
-                    for p, (ffe, dfe) in enumerate(taps):
-                        if not self.pinned[p]:
-                            self.ffe[p] = np.clip(ffe, -self.ffe_limit, self.ffe_limit)
-                            self.dfe[p] = np.clip(dfe, -DFE_LIMIT, DFE_LIMIT)
-                            self.ffe_pending[:, p] = 0.0
-                            self.dfe_pending[:, p] = 0.0
+                for p, ffe, dfe in self.start_unit.push(FFE_GAIN * window[:, 0], np.sign(d_n)):
+                    if not self.pinned[p]:
+                        self.ffe[p] = np.clip(ffe, -self.ffe_limit, self.ffe_limit)
+                        self.dfe[p] = np.clip(dfe, -DFE_LIMIT, DFE_LIMIT)
+                        self.ffe_pending[:, p] = 0.0
+                        self.dfe_pending[:, p] = 0.0
 
             # short- and long-term MSE of the clipped error, the long-term one
             # held while the pair is frozen, and the jump that freezes a pair
