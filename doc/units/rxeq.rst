@@ -547,10 +547,10 @@ the training decision made on output ``n``. Each pass runs two steps:
 
 * Channel identification. An FIR on the decision signs learns
   ``G(l) = E[u(n) s(n-l)]`` for ``l = -31 .. 256`` (288 lags), with
-  ``e = u(n) - sum_l G(l) s(n-l)`` and ``G(l) += 2^-10 e s(n-l)``. The
+  ``e = u(n) - sum_l G(l) s(n-l)`` and ``G(l) += 2^-9 e s(n-l)``. The
   regressor is a vector of signs, so the update is a sign change and a
   shift, and every mode of this loop has the same rate. The noise power is
-  the mean of ``e^2`` over the second half of the window (16,384 symbols).
+  the mean of ``e^2`` over the second half of the window.
 * Solve. With ``T`` the 32 x 32 Toeplitz matrix of the autocorrelation
   ``R(k) = sum_l G(l) G(l+k)`` and ``H_d[k][i] = G(i-k)`` for the DFE span
   ``i = 1 .. 24``, the FFE solves
@@ -560,12 +560,14 @@ the training decision made on output ``n``. Each pass runs two steps:
   as ``b_i = sum_k c_k G(i-k) / 9``. Both are loaded and the delayed LMS
   updates in flight are dropped.
 
-The reference model runs two passes from the first symbol of EQ, all pairs
-together, so the taps are loaded after 16,384 and 32,768 symbols of EQ (EQ
-blocks 256 and 512). EQ can be left only after the last load. The first pass
-works on decisions that still contain errors on the slow pairs, and the
-second pass, on the decisions of the first start, reaches the optimum. A
-pinned pair (pair A of a slave) keeps its own taps.
+The reference model runs two passes from the first symbol of EQ with
+windows of 8,192 symbols at 2^-9. The pairs take their windows in turn
+(pair 0 to 3, then again), and the next window opens as soon as one closes.
+One solver serves them in window order and needs 20,480 cycles per pair, so
+a pair's taps are loaded when its solve ends. EQ can be left only after the
+eighth load. The first pass works on decisions that still contain errors on
+the slow pairs, and the second pass, on the decisions of the first start,
+reaches the optimum. A pinned pair (pair A of a slave) keeps its own taps.
 
 Three choices decide whether the start beats LMS:
 
@@ -655,61 +657,82 @@ tracking step (2^-13) after the load keeps most of it.
 
 In the whole receive chain of the reference model (``model_link_ls_start``,
 decision directed, register defaults, seed 3) the start gives the figures
-below. The MSE is over the last 128 symbols of EQ. DATA runs 256 blocks
-(16,384 symbols), and the slicer SNR and the symbol errors are taken over
-its second half, the cancellation over its last 16 blocks.
+below. The MSE is the mean over the last 128 symbols of EQ, which end at
+the block of the eighth load, so pair 3 is mostly shown before its second
+start. DATA runs 256 blocks (16,384 symbols), and the slicer SNR and the
+symbol errors are taken over its second half, the cancellation over its
+last 16 blocks.
 
 =========== ========= ================================ ================ ================ =============
 Link        EQ blocks MSE at EQ exit                   Slicer SNR       Cancellation     Symbol errors
 =========== ========= ================================ ================ ================ =============
-100 m, 5G   512       -18.8, -16.0, -17.9, -18.0 dB    35.2 to 38.6 dB  55.1 to 55.9 dB  0 of 4 x 8,192
-100 m, 2.5G 512       -25.1, -23.3, -24.5, -23.4 dB    42.8 to 44.3 dB  58.1 to 58.9 dB  0 of 4 x 8,192
-10 m, 5G    512       -36.7, -30.2, -33.9, -35.0 dB    48.8 to 53.6 dB  53.0 to 54.8 dB  0 of 4 x 8,192
+100 m, 5G   2,688     -19.1, -15.1, -18.5, -17.6 dB    35.2 to 38.4 dB  54.9 to 56.2 dB  0 of 4 x 8,192
+100 m, 2.5G 1,408     -24.5, -24.1, -23.4, -23.8 dB    42.6 to 43.9 dB  58.4 to 59.6 dB  0 of 4 x 8,192
+10 m, 5G    2,688     -35.3, -28.2, -34.7, -34.6 dB    48.7 to 53.5 dB  52.6 to 54.8 dB  0 of 4 x 8,192
 =========== ========= ================================ ================ ================ =============
 
-Pair 1 has the lowest slicer SNR on every link (35.2, 42.8 and 48.8 dB).
+Pair 1 has the lowest slicer SNR on every link (35.2, 42.6 and 48.7 dB).
 Without the start the model times out in EQ at 5G (``model_link_specified``
 and ``model_dd_training``), and at 2.5G ``model_link_specified`` reaches
-31.0 to 35.5 dB.
+31.0 to 35.5 dB. We ran one seed of each link only.
 
-The same links trained on the known levels (aided) gave the same figures at
-5G, because the second pass reloads every tap from decisions that are then
-all right. With 8,192 symbols at 2^-9 per pass the 100 m links left EQ after
-263 blocks at 5G and 256 at 2.5G with zero symbol errors and pair 1 at 35.2
-and 42.6 dB.
+Two other schedules were run on the same links:
+
+* Every pair identified and loaded together, 16,384 symbols at 2^-10: EQ
+  was left after 512 blocks with zero symbol errors, at 35.2 to 38.6 dB
+  (5G), 42.8 to 44.3 dB (2.5G) and 48.8 to 53.6 dB (10 m). Trained on the
+  known levels (aided), the 5G link gave the same figures, because the
+  second pass reloads every tap from decisions that are then all right.
+* The serial schedule with 16,384 symbols at 2^-10: the 2.5G and 10 m
+  links made no symbol error, but at 5G pair 3 made 5 errors in one burst
+  in DATA block 203 at 37.4 dB, where the largest mean of the slicer error
+  over a block was 0.12 levels (0.09 with the chosen windows). That is the
+  wander of slicer_error_wander, and one seed cannot tell whether the
+  chosen windows only avoided it by chance.
 
 Hardware plan
 ~~~~~~~~~~~~~
 
-The start is not built in RTL. The plan below is sized on paper, and no
-synthesis was run for it.
+The start is not built in RTL. The plan below is sized on paper, apart from
+one scratch synthesis of the identification.
 
 * Identification of one pair at a time, so that the 288 lags of ``G`` are
-  held once (288 x 17 bits, 4,896 flops), with a 288-bit history of decision
-  signs and a 32-sample delay of ``u``. At 5G the residual is a sum of 288
-  signed terms every cycle (a carry-save tree of about 4,600 full adders,
-  pipelined over four stages), and every tap takes its update in the same
-  symbol (288 adders of 17 bits). A decimated update would slow the loop
-  by the same factor and lengthen the window to match.
+  held once (288 x 17 bits), with a 291-bit history of decision signs and a
+  32-sample delay of ``u``. At 5G the residual is a sum of 288 signed terms
+  every cycle, pipelined over three stages, and every tap takes its update
+  in the same symbol (288 adders of 17 bits), three symbols late. A
+  decimated update would slow the loop by the same factor and lengthen the
+  window to match.
 * One square of ``e`` for the noise (12 x 12 bits).
 * A solver with 8 multipliers of 18 x 18 bits and the vectors ``c``, ``r``,
   ``p`` and the product (4 x 32 x 18 bits), ``R`` (32 x 24 bits) and
   ``H_d^T p`` (24 x 18 bits), about 3,600 flops. One CG iteration is about
   2,600 products (Toeplitz 1,024, DFE span 2 x 768, three scalar products
-  and three updates of 32), so 325 cycles, and a solve of 48 iterations
-  with ``R`` (9,216 products) takes about 17,000 cycles. The two quotients
-  per iteration come from a sequential divider of one bit per cycle.
+  and three updates of 32), so 325 cycles, and 48 iterations with ``R``
+  (9,216 products) take about 17,000 cycles. The two quotients of an
+  iteration come from a sequential divider of one bit per cycle, and with
+  it and the pipeline fill we take 20,480 cycles per pair, as the model
+  does.
 * Loads of one pair's FFE and DFE through a per-pair form of ``ffe_load_i``
-  and a new DFE load.
+  and a new DFE load, and a done flag that the sequencer waits for before
+  it leaves EQ.
 
 That adds 9 multipliers (582 to 591 of 600, the filter bank and update stay
-at 264) and about 9,200 flops, and no SRAM. The serial schedule takes one
-window per pair and overlaps each solve with the next pair's window. At 5G
-a pass of 16,384-symbol windows then takes about 1,300 blocks, two passes
-about 2,600 of the 4,096 EQ blocks (about 2,100 with 8,192-symbol windows at
-2^-9). The model does not follow that serial schedule yet, so the pairs
-that start last are not covered by the figures above. The sequencer must
-hold the EQ exit until the last load.
+at 264) and no SRAM. A scratch copy of the identification datapath of one
+pair (288 taps, the residual sum, the updates, the noise square and a read
+port, not in the repository) was synthesized alone at 400 MHz on the slow
+corner. It came to 7,850 um2 with 6,358 flip-flops, about half of
+``u_rxeq`` (16,804 um2) and 5.4 % of the cell area of the design, and it
+missed the clock by 1.75 ns, because its first sum stage chained eight
+adds. A carry-save tree will meet the clock with some more flip-flops. With
+the solver, of which we have no synthesis, the start would add roughly 8 %
+to the cell area of the design.
+
+With the solver taking 20,480 cycles and the windows 8,192 symbols, the
+solver sets the pace at 5G, and the last load comes 172,032 symbols into EQ
+(2,688 of its 4,096 blocks). At 2.5G the windows set it, and the last load
+comes after 90,112 symbols (1,408 blocks). Sixteen solver multipliers (598
+of 600) would bring the 5G figure near that of 2.5G.
 
 MSE
 ---
