@@ -32,6 +32,20 @@ package abt_rxeq_pkg;
   localparam int unsigned DESKEW_LATENCY = 2;  // cycles from deskew input to the common strobe
   localparam int unsigned STROBE_LAG = DESKEW_LATENCY + 1;  // cycles from output advance to strobe
 
+  // START: CHANNEL IDENTIFICATION
+  // Lags -31 to 256 of the FFE input against the decisions, because the 100 m channel's
+  // through response keeps a low-frequency tail to 256 symbols.
+  localparam int unsigned ID_PRE = 31;  // lags ahead of the decided symbol
+  localparam int unsigned ID_LAGS = 288;
+  localparam int unsigned ID_INDEX_W = 9;
+  localparam int unsigned ID_TAP_W = 20;  // s3.16 in the units of eq_i
+  localparam int unsigned ID_TAP_FRAC = 16;
+  localparam int unsigned ID_SUM_TAP_W = 15;  // s3.11 into the residual sum
+  localparam int unsigned ID_STEP_SHIFT = 9;
+  localparam int unsigned ID_WINDOW = 8192;  // symbols, the noise from the second half
+  localparam int unsigned ID_DELAY = 3;  // advances from a symbol to its residual
+  localparam int unsigned ID_NOISE_W = 35;  // sum of 4096 squares of s0.11
+
   // MSE
   localparam int unsigned MSE_SHIFT = 7;  // short-term average over 128 symbols
   localparam int unsigned MSE_LT_SHIFT = 13;  // long-term average over 8192 symbols
