@@ -262,6 +262,10 @@ class ReceiveChain:
         eq.start_enable = state == ST_EQ and not eq_frozen
         eq.mu_ffe = 2.0 ** -self._shift("ffe")
         eq.mu_dfe = 2.0 ** -self._shift("dfe")
+        start = self.eq.adaptation.start
+        if start is not None and start.track_after:
+            eq.mu_ffe_started = 2.0 ** -self.gears["ffe"][4]
+            eq.mu_dfe_started = 2.0 ** -self.gears["dfe"][4]
         # a running timing loop pins pair A's main tap
         eq.pinned[0] = slave and state not in (ST_IDLE, ST_SILENT)
         # in DATA a jump of the MSE over its long-term value freezes the pair

@@ -53,7 +53,9 @@ class Start:
     The FFE of the MMSE-DFE of that channel is then solved by iterations of
     conjugate gradients and loaded with the DFE taps that follow from it.
     With serial set the pairs take their windows in turn and share one
-    solver that needs solve_cycles per pair.
+    solver that needs solve_cycles per pair. With track_after set the loops
+    of a pair take the tracking steps of DATA once its last pass has loaded,
+    because the gradient noise of the EQ gears costs pair 1 at 5G over 1 dB.
     """
 
     passes: int = 2
@@ -63,6 +65,7 @@ class Start:
     id_shift: int = 9
     iterations: int = 32
     serial: bool = True
+    track_after: bool = True  # a pair's loops run at the tracking steps after its last load
     solve_cycles: int = 20480  # one pair: 48 iterations and the autocorrelation on 8 multipliers
 
 
@@ -138,6 +141,12 @@ class StartUnit:
         self.solver_free = 0
         self.pending = []  # (symbol of the load, pair, ffe, dfe)
         self.load_symbols = []
+        self.loads_of = np.zeros(NUM_PAIRS, dtype=int)
+
+    @property
+    def final(self):
+        """Pairs whose last pass has loaded."""
+        return self.loads_of >= self.start.passes
 
     @property
     def windows(self):
@@ -158,6 +167,8 @@ class StartUnit:
         self.pending = [load for load in self.pending if load[0] > self.symbol]
         self.loads_done += len(due) if self.start.serial else min(len(due), 1)
         self.load_symbols += [self.symbol] * len(due)
+        for _, pair, _, _ in due:
+            self.loads_of[pair] += 1
         return [(pair, ffe, dfe) for _, pair, ffe, dfe in due]
 
     def _identify(self):
@@ -219,6 +230,9 @@ class Equalizer:
         self.count = 0
         self.mu_ffe = 0.0
         self.mu_dfe = 0.0
+        # steps of a pair whose last start has loaded, or None to keep the gears
+        self.mu_ffe_started = None
+        self.mu_dfe_started = None
         self.adapt_ffe = False
         self.adapt_dfe = False
         self.pinned = np.zeros(NUM_PAIRS, dtype=bool)  # main tap held at 1.0
@@ -247,6 +261,11 @@ class Equalizer:
         self.hold = np.zeros(NUM_PAIRS, dtype=int)
         if self.start_unit is not None:
             self.start_unit.reset()
+
+    def _started_step(self, mu, started):
+        if started is None or self.start_unit is None:
+            return np.full(NUM_PAIRS, mu)
+        return np.where(self.start_unit.final, started, mu)
 
     @property
     def start_done(self):
@@ -307,14 +326,16 @@ class Equalizer:
                 first = self.ffe_per_phase * phase
                 taps = slice(first, first + self.ffe_per_phase)
                 clip = self.adaptation.err_clip
-                step = -self.mu_ffe * (np.clip(e_n, -clip, clip) * running)[:, None] * window[:, taps]
+                mu = self._started_step(self.mu_ffe, self.mu_ffe_started)
+                step = -mu[:, None] * (np.clip(e_n, -clip, clip) * running)[:, None] * window[:, taps]
                 if first <= self.main < first + self.ffe_per_phase:
                     step[:, self.main - first] *= free_main
                 self.ffe_pending[slot_f][:, taps] = step
             if self.adapt_dfe:
                 first = self.dfe_per_phase * phase
                 taps = slice(first, first + self.dfe_per_phase)
-                step = self.mu_dfe * (e_n * ~mode * running)[:, None] * np.sign(self.past[:, taps])
+                mu = self._started_step(self.mu_dfe, self.mu_dfe_started)
+                step = mu[:, None] * (e_n * ~mode * running)[:, None] * np.sign(self.past[:, taps])
                 self.dfe_pending[slot_d][:, taps] = step
             self.count += 1
 
