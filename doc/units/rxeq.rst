@@ -567,7 +567,11 @@ One solver serves them in window order and needs 20,480 cycles per pair, so
 a pair's taps are loaded when its solve ends. EQ can be left only after the
 eighth load. The first pass works on decisions that still contain errors on
 the slow pairs, and the second pass, on the decisions of the first start,
-reaches the optimum. A pinned pair (pair A of a slave) keeps its own taps.
+reaches the optimum. Once its second taps are loaded, a pair's FFE and DFE
+run at the tracking steps of DATA (``SHIFT_TRACK`` of their gear registers)
+for the rest of EQ, because the gradient noise of the EQ gears costs pair 1
+at 5G more than 1 dB (see below). A pinned pair (pair A of a slave) keeps
+its own taps and gears.
 
 Three choices decide whether the start beats LMS:
 
@@ -666,44 +670,87 @@ last 16 blocks.
 =========== ========= ================================ ================ ================ =============
 Link        EQ blocks MSE at EQ exit                   Slicer SNR       Cancellation     Symbol errors
 =========== ========= ================================ ================ ================ =============
-100 m, 5G   2,688     -19.1, -15.1, -18.5, -17.6 dB    35.2 to 38.4 dB  54.9 to 56.2 dB  0 of 4 x 8,192
-100 m, 2.5G 1,408     -24.5, -24.1, -23.4, -23.8 dB    42.6 to 43.9 dB  58.4 to 59.6 dB  0 of 4 x 8,192
-10 m, 5G    2,688     -35.3, -28.2, -34.7, -34.6 dB    48.7 to 53.5 dB  52.6 to 54.8 dB  0 of 4 x 8,192
+100 m, 5G   2,688     -19.3, -15.5, -18.6, -17.6 dB    35.1 to 38.4 dB  54.9 to 55.8 dB  0 of 4 x 8,192
+100 m, 2.5G 1,408     -24.8, -24.4, -23.8, -23.8 dB    42.6 to 44.0 dB  58.2 to 59.5 dB  0 of 4 x 8,192
+10 m, 5G    2,688     -35.5, -28.5, -34.8, -34.6 dB    48.7 to 53.6 dB  52.9 to 54.9 dB  0 of 4 x 8,192
 =========== ========= ================================ ================ ================ =============
 
-Pair 1 has the lowest slicer SNR on every link (35.2, 42.6 and 48.7 dB).
+Pair 1 has the lowest slicer SNR on every link (35.1, 42.6 and 48.7 dB).
 Without the start the model times out in EQ at 5G (``model_link_specified``
 and ``model_dd_training``), and at 2.5G ``model_link_specified`` reaches
-31.0 to 35.5 dB. We ran one seed of each link only.
+31.0 to 35.5 dB.
 
-Two other schedules were run on the same links:
+Other seeds and schedules, on the 100 m channel:
 
-* Every pair identified and loaded together, 16,384 symbols at 2^-10: EQ
-  was left after 512 blocks with zero symbol errors, at 35.2 to 38.6 dB
-  (5G), 42.8 to 44.3 dB (2.5G) and 48.8 to 53.6 dB (10 m). Trained on the
-  known levels (aided), the 5G link gave the same figures, because the
-  second pass reloads every tap from decisions that are then all right.
-* The serial schedule with 16,384 symbols at 2^-10: the 2.5G and 10 m
-  links made no symbol error, but at 5G pair 3 made 5 errors in one burst
-  in DATA block 203 at 37.4 dB, where the largest mean of the slicer error
-  over a block was 0.12 levels (0.09 with the chosen windows). That is the
-  wander of slicer_error_wander, and one seed cannot tell whether the
-  chosen windows only avoided it by chance.
+* Seed 1 at 5G reached DATA after 2,879 EQ blocks with no symbol error, but
+  pair 2 ran at 32.6 dB. Seed 2 at 2.5G reached DATA after 1,408 blocks at
+  42.9 to 44.2 dB with no symbol error.
+* Seed 2 at 5G timed out in EQ with pair 1 at -2.1 dB. Its LMS had not
+  converged when its first window opened (-0.3 dB over the first 60,000
+  symbols of EQ), so the first start changed nothing. The LMS then fell by
+  itself to -31.8 dB, far under the optimum of -15.8 dB, which only a DFE
+  that reproduces its own past decisions can give, and the second start,
+  identified on those decisions, left the pair at -0.4 dB. The start needs
+  decisions that follow the partner, and nothing in the block can tell
+  those from self-made ones yet.
+* Every pair identified and loaded together, 16,384 symbols at 2^-10 and no
+  change of steps after the load (seed 3): EQ was left after 512 blocks
+  with zero symbol errors, at 35.2 to 38.6 dB (5G), 42.8 to 44.3 dB (2.5G)
+  and 48.8 to 53.6 dB (10 m). Trained on the known levels (aided), the 5G
+  link gave the same figures, because the second pass reloads every tap
+  from decisions that are then all right.
+* The serial schedule with 16,384 symbols at 2^-10 and no change of steps
+  (seed 3): the 2.5G and 10 m links made no symbol error, but at 5G pair 3
+  made 5 errors in one burst in DATA block 203 at 37.4 dB, where the
+  largest mean of the slicer error over a block was 0.12 levels (0.09 with
+  8,192-symbol windows). That is the wander of slicer_error_wander, and one
+  seed cannot tell whether the shorter windows avoided it only by chance.
 
 Hardware plan
 ~~~~~~~~~~~~~
 
-The start is not built in RTL. The plan below is sized on paper, apart from
-one scratch synthesis of the identification.
+Only the channel identification is built (``abt_rxeq_ident``), and it is
+not yet connected to ``abt_rxeq``. The solver, the loads, the pair select
+and the sequencer's wait are planned below and sized on paper.
 
-* Identification of one pair at a time, so that the 288 lags of ``G`` are
-  held once (288 x 17 bits), with a 291-bit history of decision signs and a
-  32-sample delay of ``u``. At 5G the residual is a sum of 288 signed terms
-  every cycle, pipelined over three stages, and every tap takes its update
-  in the same symbol (288 adders of 17 bits), three symbols late. A
-  decimated update would slow the loop by the same factor and lengthen the
-  window to match.
-* One square of ``e`` for the noise (12 x 12 bits).
+``abt_rxeq_ident`` identifies one pair. Every advance takes the pair's FFE
+input and the sign of its training decision for the same output, and the
+residual of the output ``ID_PRE`` (31) advances back is formed over three
+pipeline stages (groups of 8, then 6, then the last 6 with the input). Each
+tap then takes ``+-(e >>> 4)`` with the sign that its sum used, three
+advances later. A clear starts a window of ``ID_WINDOW`` (8,192) advances,
+and the squares of the residual over its second half are summed for the
+noise. The taps and the noise hold from the end of the window until the
+next clear.
+
+================ ===== ===============================================================
+Port             Dir   Function
+================ ===== ===============================================================
+``clear_i``      in    zero the taps, the residual pipeline and the noise, start a window
+``valid_i``      in    one advance of the selected pair
+``x_i``          in    FFE input of that pair, s4.11 as ``eq_i``
+``negative_i``   in    the training decision of the same output was -9
+``index_i``      in    tap to read, lag ``index_i - 31``
+``tap_o``        out   ``G`` at that lag, s3.16 in the units of ``eq_i``
+``noise_o``      out   sum of 4,096 squared residuals, u13.22 in the units of ``eq_i``
+``done_o``       out   the window is over (also after reset)
+================ ===== ===============================================================
+
+The taps carry 16 fraction bits because with 14 the start of pair 3 on the
+10 m channel came out 1.4 dB worse than with floating-point taps. The
+residual sum takes their top 15 bits (s3.11).
+
+Synthesized alone at 400 MHz on the slow corner, ``abt_rxeq_ident`` came to
+10,160 um2 with 7,417 flip-flops, 60 % of ``u_rxeq`` (16,804 um2) and
+7.0 % of the cell area of the design, with its one multiplier (the square).
+It misses the clock by 1.0 ns in the first residual stage, from the sign
+history through the complement and three adders of 18 bits. That stage
+needs a second register level, with ``ID_DELAY`` going to 4, which adds
+flip-flops. The tap read port (a 288-way select of 20 bits) is in that
+area and would give way to a rotating read in the solver's order.
+
+The rest of the plan:
+
 * A solver with 8 multipliers of 18 x 18 bits and the vectors ``c``, ``r``,
   ``p`` and the product (4 x 32 x 18 bits), ``R`` (32 x 24 bits) and
   ``H_d^T p`` (24 x 18 bits), about 3,600 flops. One CG iteration is about
@@ -713,26 +760,44 @@ one scratch synthesis of the identification.
   iteration come from a sequential divider of one bit per cycle, and with
   it and the pipeline fill we take 20,480 cycles per pair, as the model
   does.
-* Loads of one pair's FFE and DFE through a per-pair form of ``ffe_load_i``
-  and a new DFE load, and a done flag that the sequencer waits for before
-  it leaves EQ.
+* A pair select in front of the identification, loads of one pair's FFE
+  and DFE through a per-pair form of ``ffe_load_i`` and a new DFE load, the
+  tracking steps for a pair after its last load, and a done flag that the
+  sequencer waits for before it leaves EQ.
 
 That adds 9 multipliers (582 to 591 of 600, the filter bank and update stay
-at 264) and no SRAM. A scratch copy of the identification datapath of one
-pair (288 taps, the residual sum, the updates, the noise square and a read
-port, not in the repository) was synthesized alone at 400 MHz on the slow
-corner. It came to 7,850 um2 with 6,358 flip-flops, about half of
-``u_rxeq`` (16,804 um2) and 5.4 % of the cell area of the design, and it
-missed the clock by 1.75 ns, because its first sum stage chained eight
-adds. A carry-save tree will meet the clock with some more flip-flops. With
-the solver, of which we have no synthesis, the start would add roughly 8 %
-to the cell area of the design.
+at 264) and no SRAM. With the solver, of which we have no synthesis, the
+start would add roughly 9 to 10 % to the cell area of the design.
 
 With the solver taking 20,480 cycles and the windows 8,192 symbols, the
 solver sets the pace at 5G, and the last load comes 172,032 symbols into EQ
 (2,688 of its 4,096 blocks). At 2.5G the windows set it, and the last load
 comes after 90,112 symbols (1,408 blocks). Sixteen solver multipliers (598
 of 600) would bring the 5G figure near that of 2.5G.
+
+``rxeq_ident_5g_s1``, ``rxeq_ident_2g5_s2`` and ``rxeq_ident_10m_s3`` drive
+the identification with the FFE input and decisions of the floating-point
+equalizer of the bench, trained with the register defaults through TIMING
+on the 100 m channel (pair 1) at both rates and on the 10 m channel at 5G
+(pair 3). ``gen_ident_vectors.py`` computes the taps and the noise bit for
+bit, and the bench compares every tap and the noise after the window, and
+again after a reset in the middle of a second window, where all must be
+zero and ``done_o`` set. The script also solves the start from the
+fixed-point taps and from the model's floating-point identification of the
+same window and fails when the first is more than 0.3 dB worse on the next
+8,192 symbols. The three tests pass in the simulator and under Verilator:
+
+====================== ========================== ===========================
+Test                   Start from the fixed point Start from floating point
+====================== ========================== ===========================
+``rxeq_ident_5g_s1``   -15.48 dB                  -15.49 dB
+``rxeq_ident_2g5_s2``  -22.71 dB                  -22.75 dB
+``rxeq_ident_10m_s3``  -34.76 dB                  -34.94 dB
+====================== ========================== ===========================
+
+Copies of the module with the update sign taken one advance early, or with
+the noise summed over the whole window, failed ``rxeq_ident_5g_s1`` (289
+and 1 mismatches).
 
 MSE
 ---
@@ -793,6 +858,8 @@ Multipliers
 
 The FFE has 32 multipliers of 14 x 14 bits per pair (128), its LMS 4 of
 12 x 12 per pair (16), and the MSE one 12 x 12 square per pair (4). The
+channel identification of the start (``abt_rxeq_ident``), which is not yet
+connected, has one 12 x 12 square. The
 detector products of pair A are 15 x 6 and do not count.
 
 Verification
@@ -900,8 +967,10 @@ Open points
 * On the 100 m channel at 5G pair 1 does not reach the EQ exit threshold of
   -14.1 dB within the EQ state, and no gradient scheme that we studied gives
   it margin (see Adaptation schemes against the EQ state). The least-squares
-  start reaches DATA with zero symbol errors in the reference model, but it
-  is not built in RTL (see Least-squares start).
+  start reaches DATA with zero symbol errors in the reference model on seed
+  3, but only its channel identification is built in RTL, and that misses
+  the clock (see Least-squares start). The start fails on a pair whose
+  decisions do not follow the partner when its window opens.
 * At 2.5G the EQ exit comes at the first block end at which the short-term
   MSE of every pair is under the threshold, before the loops have converged,
   and the exported taps are then fixed for DATA.
