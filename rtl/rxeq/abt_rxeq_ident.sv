@@ -18,17 +18,13 @@ module abt_rxeq_ident
   `include "abt_assert.svh"
 
   // FORMATS
-  localparam int unsigned CountQuad = ID_LAGS / 4;
-  localparam int unsigned QuadW = ID_SUM_TAP_W + 2;
-  localparam int unsigned Group1 = 8;  // taps of a group with one correction
+  localparam int unsigned Group1 = 8;  // taps summed in the first stage
   localparam int unsigned Count1 = ID_LAGS / Group1;
   localparam int unsigned Group2 = 6;
   localparam int unsigned Count2 = Count1 / Group2;
-  localparam int unsigned CountPart = Count2 / 2;
-  localparam int unsigned Sum1W = ID_SUM_TAP_W + 4;
+  localparam int unsigned Sum1W = ID_SUM_TAP_W + 3;
   localparam int unsigned Sum2W = Sum1W + 3;
-  localparam int unsigned PartW = Sum2W + 1;
-  localparam int unsigned Sum3W = PartW + 2;
+  localparam int unsigned Sum3W = Sum2W + 3;
   localparam int unsigned ErrMagW = EQ_FRAC + 1;  // s0.11, larger residuals clip in the square
   localparam int unsigned SquareW = 2 * ErrMagW;
   localparam int unsigned CountW = $clog2(ID_WINDOW + 1);
@@ -41,9 +37,9 @@ module abt_rxeq_ident
   localparam logic signed [EQ_W-1:0] MagMax = EQ_W'(2 ** (ErrMagW - 1) - 1);
   localparam logic signed [EQ_W-1:0] MagMin = -EQ_W'(2 ** (ErrMagW - 1) - 1);
 
-  // The last stage of the residual adds exactly three pairs, five stages after the taps.
-  if (CountPart != 3 || ID_DELAY != 5) begin : g_stage_check
-    $error("abt_rxeq_ident: the residual tree expects three pairs and five stages");
+  // The last stage of the residual adds exactly six group sums.
+  if (Count2 != 6) begin : g_stage_check
+    $error("abt_rxeq_ident: the residual tree expects six second-stage sums");
   end
 
   // HISTORIES
@@ -90,42 +86,41 @@ module abt_rxeq_ident
   end
 
   // RESIDUAL
-  // Five stages of at most two adder levels: sums of four terms, groups of eight with their
-  // complement corrections, groups of six, pairs of those, and the input less their sum.
   logic signed [ID_TAP_W-1:0] tap_q[ID_LAGS];
-  logic signed [ID_SUM_TAP_W-1:0] term[ID_LAGS];
-  logic signed [QuadW-1:0] quad[CountQuad];
-  logic [3:0] ones[Count1];
-  logic signed [Sum1W-1:0] sum1[Count1];
-  logic signed [Sum2W-1:0] pair3[Count2][Group2/2];
-  logic signed [Sum2W-1:0] sum2[Count2];
-  logic signed [PartW-1:0] part[CountPart];
-  logic signed [Sum3W:0] err_wide;
-
-  logic signed [QuadW-1:0] quad_q[CountQuad];
-  logic [3:0] ones_q[Count1];
   logic signed [Sum1W-1:0] sum1_q[Count1];
   logic signed [Sum2W-1:0] sum2_q[Count2];
-  logic signed [PartW-1:0] part_q[CountPart];
-  logic signed [EQ_W-1:0] x_q[ID_DELAY-1];
+  logic signed [EQ_W-1:0] x1_q;
+  logic signed [EQ_W-1:0] x2_q;
   logic signed [EQ_W-1:0] err_q;
+  logic signed [Sum1W-1:0] sum1[Count1];
+  logic signed [Sum2W-1:0] sum2[Count2];
+  logic signed [Sum3W:0] err_wide;
 
-  // A negated tap is its complement plus one, and the ones of a group join its sum a stage
-  // later.
+  // Taps enter the sum in the input format. A negated tap is its complement plus one, and
+  // the ones of a group are added with its last pair so that every stage is a balanced tree.
+  logic signed [ID_SUM_TAP_W-1:0] term[ID_LAGS];
+  logic signed [Sum1W-1:0] pair1[Count1][Group1/2];
+  logic signed [Sum1W-1:0] pair2[Count1][Group1/4];
+  logic [3:0] ones[Count1];
+  logic signed [Sum2W-1:0] pair3[Count2][Group2/2];
+  logic signed [Sum3W:0] total;
+
   always_comb begin
     for (int j = 0; j < ID_LAGS; j++) begin
       term[j] = $signed(tap_q[j][ID_TAP_W-1-:ID_SUM_TAP_W]) ^ {ID_SUM_TAP_W{hist[j]}};
-    end
-    for (int q = 0; q < CountQuad; q++) begin
-      quad[q] = (QuadW'(term[4*q]) + QuadW'(term[4*q+1])) +
-          (QuadW'(term[4*q+2]) + QuadW'(term[4*q+3]));
     end
     for (int i = 0; i < Count1; i++) begin
       ones[i] = '0;
       for (int j = 0; j < Group1; j++) begin
         ones[i] = ones[i] + 4'(hist[i*Group1+j]);
       end
-      sum1[i] = Sum1W'(quad_q[2*i]) + Sum1W'(quad_q[2*i+1]) + Sum1W'(ones_q[i]);
+      for (int j = 0; j < Group1 / 2; j++) begin
+        pair1[i][j] = Sum1W'(term[i*Group1+2*j]) + Sum1W'(term[i*Group1+2*j+1]);
+      end
+      for (int j = 0; j < Group1 / 4; j++) begin
+        pair2[i][j] = pair1[i][2*j] + pair1[i][2*j+1];
+      end
+      sum1[i] = pair2[i][0] + pair2[i][1] + Sum1W'(ones[i]);
     end
     for (int i = 0; i < Count2; i++) begin
       for (int j = 0; j < Group2 / 2; j++) begin
@@ -133,40 +128,30 @@ module abt_rxeq_ident
       end
       sum2[i] = pair3[i][0] + pair3[i][1] + pair3[i][2];
     end
-    for (int k = 0; k < CountPart; k++) begin
-      part[k] = PartW'(sum2_q[2*k]) + PartW'(sum2_q[2*k+1]);
-    end
-    err_wide = (Sum3W + 1)'(x_q[ID_DELAY-2]) - (Sum3W + 1)'(part_q[0]) - (Sum3W + 1)'(part_q[1]) -
-        (Sum3W + 1)'(part_q[2]);
+    total = ((Sum3W + 1)'(sum2_q[0]) + (Sum3W + 1)'(sum2_q[1])) +
+        ((Sum3W + 1)'(sum2_q[2]) + (Sum3W + 1)'(sum2_q[3])) +
+        ((Sum3W + 1)'(sum2_q[4]) + (Sum3W + 1)'(sum2_q[5]));
+    err_wide = (Sum3W + 1)'(x2_q) - total;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      quad_q <= '{default: '0};
-      ones_q <= '{default: '0};
       sum1_q <= '{default: '0};
       sum2_q <= '{default: '0};
-      part_q <= '{default: '0};
-      x_q    <= '{default: '0};
+      x1_q   <= '0;
+      x2_q   <= '0;
       err_q  <= '0;
     end else if (clear_i) begin
-      quad_q <= '{default: '0};
-      ones_q <= '{default: '0};
       sum1_q <= '{default: '0};
       sum2_q <= '{default: '0};
-      part_q <= '{default: '0};
-      x_q    <= '{default: '0};
+      x1_q   <= '0;
+      x2_q   <= '0;
       err_q  <= '0;
     end else if (valid_i) begin
-      quad_q <= quad;
-      ones_q <= ones;
       sum1_q <= sum1;
       sum2_q <= sum2;
-      part_q <= part;
-      x_q[0] <= line_q[ID_PRE-1];
-      for (int k = 1; k < ID_DELAY - 1; k++) begin
-        x_q[k] <= x_q[k-1];
-      end
+      x1_q   <= line_q[ID_PRE-1];
+      x2_q   <= x1_q;
       if (err_wide > ErrMax) err_q <= ErrMax[EQ_W-1:0];
       else if (err_wide < ErrMin) err_q <= ErrMin[EQ_W-1:0];
       else err_q <= err_wide[EQ_W-1:0];

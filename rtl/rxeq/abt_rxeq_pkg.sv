@@ -43,7 +43,7 @@ package abt_rxeq_pkg;
   localparam int unsigned ID_SUM_TAP_W = 15;  // s3.11 into the residual sum
   localparam int unsigned ID_STEP_SHIFT = 9;
   localparam int unsigned ID_WINDOW = 8192;  // symbols, the noise from the second half
-  localparam int unsigned ID_DELAY = 5;  // advances from a symbol to its residual
+  localparam int unsigned ID_DELAY = 3;  // advances from a symbol to its residual
   localparam int unsigned ID_NOISE_W = 35;  // sum of 4096 squares of s0.11
 
   // MSE

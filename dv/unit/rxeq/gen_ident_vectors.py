@@ -15,7 +15,7 @@ import abt_rxeq  # noqa: E402
 # FORMATS OF THE IDENTIFICATION
 LAGS = 288
 PRE = 31
-DELAY = 5
+DELAY = 3
 TAP_W = 20
 TAP_FRAC = 16
 SUM_SHIFT = 5  # tap bits below the input format
@@ -62,34 +62,24 @@ def mirror(x_raw, negative):
         sign_q = np.concatenate([[negative[n]], sign_q[:-1]])
         line_q = np.concatenate([[x_raw[n]], line_q[:-1]])
     taps = np.zeros(LAGS, dtype=np.int64)
-    quad = np.zeros(LAGS // 4, dtype=np.int64)
-    ones = np.zeros(LAGS // 8, dtype=np.int64)
     sum1 = np.zeros(LAGS // 8, dtype=np.int64)
     sum2 = np.zeros(LAGS // 48, dtype=np.int64)
-    part = np.zeros(LAGS // 96, dtype=np.int64)
-    x_q = np.zeros(DELAY - 1, dtype=np.int64)
-    err = 0
+    x1 = x2 = err = 0
     noise = 0
     for k in range(WINDOW):
         n = PRIME + k
         hist = np.concatenate([[negative[n]], sign_q])
-        # a negated term is the complement of the tap, one less than its negative
-        top = taps >> SUM_SHIFT
-        term = np.where(hist[:LAGS] == 1, -top - 1, top)
-        new_quad = term.reshape(-1, 4).sum(axis=1)
-        new_ones = hist[:LAGS].reshape(-1, 8).sum(axis=1)
-        new_sum1 = quad.reshape(-1, 2).sum(axis=1) + ones
+        signs = 1 - 2 * hist
+        new_sum1 = (signs[:LAGS] * (taps >> SUM_SHIFT)).reshape(-1, 8).sum(axis=1)
         new_sum2 = sum1.reshape(-1, 6).sum(axis=1)
-        new_part = sum2.reshape(-1, 2).sum(axis=1)
-        new_err = int(np.clip(x_q[-1] - part.sum(), -EQ_MAX - 1, EQ_MAX))
+        new_err = int(np.clip(x2 - sum2.sum(), -EQ_MAX - 1, EQ_MAX))
         step = err >> STEP_SHIFT
-        taps = taps + (1 - 2 * hist[DELAY : DELAY + LAGS]) * step
+        taps = taps + signs[DELAY : DELAY + LAGS] * step
         assert np.all(np.abs(taps) < 2 ** (TAP_W - 1)), "tap beyond s3.16"
         if k >= WINDOW // 2:
             mag = int(np.clip(err, -MAG_MAX, MAG_MAX))
             noise += mag * mag
-        quad, ones, sum1, sum2, part, err = new_quad, new_ones, new_sum1, new_sum2, new_part, new_err
-        x_q = np.concatenate([[line_q[PRE - 1]], x_q[:-1]])
+        sum1, sum2, x2, x1, err = new_sum1, new_sum2, x1, int(line_q[PRE - 1]), new_err
         sign_q = hist[:-1]
         line_q = np.concatenate([[x_raw[n]], line_q[:-1]])
     return taps, noise
