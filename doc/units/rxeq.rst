@@ -716,8 +716,9 @@ and the sequencer's wait are planned below and sized on paper.
 ``abt_rxeq_ident`` identifies one pair. Every advance takes the pair's FFE
 input and the sign of its training decision for the same output, and the
 residual of the output ``ID_PRE`` (31) advances back is formed over three
-pipeline stages (groups of 8, then 6, then the last 6 with the input). Each
-tap then takes ``+-(e >>> 4)`` with the sign that its sum used, three
+pipeline stages (groups of eight taps with the corrections of their negated
+terms, then groups of six, then the last six with the input). Each tap then
+takes ``+-(e >>> 4)`` with the sign that its sum used, ``ID_DELAY`` (3)
 advances later. A clear starts a window of ``ID_WINDOW`` (8,192) advances,
 and the squares of the residual over its second half are summed for the
 noise. The taps and the noise hold from the end of the window until the
@@ -740,14 +741,13 @@ The taps carry 16 fraction bits because with 14 the start of pair 3 on the
 10 m channel came out 1.4 dB worse than with floating-point taps. The
 residual sum takes their top 15 bits (s3.11).
 
-Synthesized alone at 400 MHz on the slow corner, ``abt_rxeq_ident`` came to
-10,160 um2 with 7,417 flip-flops, 60 % of ``u_rxeq`` (16,804 um2) and
-7.0 % of the cell area of the design, with its one multiplier (the square).
-It misses the clock by 1.0 ns in the first residual stage, from the sign
-history through the complement and three adders of 18 bits. That stage
-needs a second register level, with ``ID_DELAY`` going to 4, which adds
-flip-flops. The tap read port (a 288-way select of 20 bits) is in that
-area and would give way to a rotating read in the solver's order.
+Synthesized alone with the design's constraints at 400 MHz on the slow
+corner, ``abt_rxeq_ident`` came to 8,001 um2 with 7,417 flip-flops and met
+the clock by 366 ps (from ``negative_i`` into the first residual stage). That
+is 48 % of ``u_rxeq`` (16,804 um2) and 5.5 % of the cell area of the design,
+with its one multiplier (the square). The tap read port (a 288-way select of
+20 bits) is in that area and would give way to a rotating read in the
+solver's order.
 
 The rest of the plan:
 
@@ -767,7 +767,7 @@ The rest of the plan:
 
 That adds 9 multipliers (582 to 591 of 600, the filter bank and update stay
 at 264) and no SRAM. With the solver, of which we have no synthesis, the
-start would add roughly 9 to 10 % to the cell area of the design.
+start would add roughly 8 % to the cell area of the design.
 
 With the solver taking 20,480 cycles and the windows 8,192 symbols, the
 solver sets the pace at 5G, and the last load comes 172,032 symbols into EQ
@@ -968,8 +968,8 @@ Open points
   -14.1 dB within the EQ state, and no gradient scheme that we studied gives
   it margin (see Adaptation schemes against the EQ state). The least-squares
   start reaches DATA with zero symbol errors in the reference model on seed
-  3, but only its channel identification is built in RTL, and that misses
-  the clock (see Least-squares start). The start fails on a pair whose
+  3, but only its channel identification is built in RTL (see
+  Least-squares start). The start fails on a pair whose
   decisions do not follow the partner when its window opens.
 * At 2.5G the EQ exit comes at the first block end at which the short-term
   MSE of every pair is under the threshold, before the loops have converged,
