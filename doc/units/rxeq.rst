@@ -630,7 +630,9 @@ floating point, 24 or more  -18.3 dB -15.6 dB -18.6 dB -18.4 dB
 18 bits, 48                 -18.3 dB -15.6 dB -18.6 dB -18.4 dB
 =========================== ======== ======== ======== ========
 
-We take 18 bits and 48 iterations. ``G`` kept to 12 fraction bits in the
+We take 18 bits and 48 iterations. With the chosen windows (8,192 symbols
+at 2^-9) that solver gave -18.2, -15.5, -18.3 and -18.1 dB, against
+-18.5, -15.7, -18.7 and -18.4 dB for the optimum on the same symbols. ``G`` kept to 12 fraction bits in the
 identification gave -18.2, -15.6, -18.5 and -18.3 dB with that solver.
 
 With ``--float`` the script follows the decision-directed equalizer of the
