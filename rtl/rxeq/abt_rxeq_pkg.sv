@@ -50,4 +50,40 @@ package abt_rxeq_pkg;
   localparam int unsigned MSE_SHIFT = 7;  // short-term average over 128 symbols
   localparam int unsigned MSE_LT_SHIFT = 13;  // long-term average over 8192 symbols
 
+  // START: SOLVER
+  localparam int unsigned SOLVE_ITERATIONS = 48;
+  localparam int unsigned SOLVE_LANES = 8;  // shared multipliers
+  localparam int unsigned SOLVE_W = 22;  // vector mantissas, one exponent per vector
+  localparam int unsigned SOLVE_R_W = 24;  // autocorrelation mantissas
+  localparam int unsigned SOLVE_ACC_W = 56;  // products before normalization
+  localparam int unsigned SOLVE_EXP_W = 14;
+  // The identified lags -31 to 24 are kept for the target and the DFE span.
+  localparam int unsigned SOLVE_SPAN = FFE_TAPS + DFE_TAPS;
+
+  typedef enum logic [4:0] {
+    SolveIdle,
+    SolvePeak,  // block exponent of the identified taps
+    SolveAuto,  // autocorrelation
+    SolveNoise,
+    SolveNormAuto,
+    SolveInit,
+    SolveDotStart,
+    SolveDfeSpan,  // DFE span times p
+    SolveNormSpan,
+    SolveProduct,  // A p
+    SolveNormProduct,
+    SolveDotCurve,  // p . A p
+    SolveAlpha,
+    SolveUpdateX,
+    SolveNormX,
+    SolveUpdateR,
+    SolveNormR,
+    SolveDotResidual,
+    SolveBeta,
+    SolveUpdateP,
+    SolveNormP,
+    SolveDfe,
+    SolveOut
+  } solve_state_e;
+
 endpackage
