@@ -1,0 +1,5 @@
++incdir+rtl/include
+rtl/pkg/abt_pkg.sv
+rtl/rxeq/abt_rxeq_pkg.sv
+rtl/rxeq/abt_rxeq_solve.sv
+dv/unit/rxeq/tb_abt_rxeq_solve.sv

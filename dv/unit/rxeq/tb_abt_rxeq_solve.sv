@@ -1,0 +1,170 @@
+// Testbench of the conjugate-gradient solver of the equalizer start on identified channels.
+module tb_abt_rxeq_solve;
+
+  import abt_pkg::*;
+  import abt_rxeq_pkg::*;
+
+  localparam int MaxCycles = 40000;
+
+  // CLOCK AND RESET
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  int unsigned cycle = 0;
+
+  always #1.25ns clk = !clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > 4 * MaxCycles) begin
+      $display("watchdog expired at cycle %0d", cycle);
+      $display("TEST FAILED");
+      $fatal(1);
+    end
+  end
+
+  // DESIGN
+  logic start = 1'b0;
+  logic [ID_NOISE_W-1:0] noise = '0;
+  logic [ID_INDEX_W-1:0] index;
+  logic signed [ID_TAP_W-1:0] tap;
+  logic busy;
+  logic done;
+  logic signed [FFE_COEF_W-1:0] ffe[FFE_TAPS];
+  logic signed [THP_COEF_W-1:0] dfe[DFE_TAPS];
+
+  abt_rxeq_solve u_dut (
+      .clk_i  (clk),
+      .rst_ni (rst_n),
+      .start_i(start),
+      .noise_i(noise),
+      .index_o(index),
+      .tap_i  (tap),
+      .busy_o (busy),
+      .done_o (done),
+      .ffe_o  (ffe),
+      .dfe_o  (dfe)
+  );
+
+  // IDENTIFIED TAPS
+  // The read is combinational, as the tap select of the identification is.
+  logic [ID_NOISE_W-1:0] in_mem[ID_LAGS+1];
+
+  assign tap = (index < ID_INDEX_W'(ID_LAGS)) ? ID_TAP_W'(in_mem[index]) : 'x;
+
+  // RUNS
+  int errors = 0;
+  logic signed [FFE_COEF_W-1:0] ffe_first[FFE_TAPS];
+  logic signed [THP_COEF_W-1:0] dfe_first[DFE_TAPS];
+
+  task automatic run_solve(output int cycles);
+    @(negedge clk);
+    start = 1'b1;
+    @(negedge clk);
+    start  = 1'b0;
+    cycles = 1;
+    while (!done) begin
+      @(negedge clk);
+      cycles++;
+      if (cycles > MaxCycles) begin
+        $display("no result after %0d cycles", cycles);
+        errors++;
+        return;
+      end
+    end
+  endtask
+
+  initial begin
+    int rc;
+    int fd;
+    int cycles;
+    string vec_dir;
+    string channel;
+    string args;
+    int vec_seed;
+    int pair;
+    bit rate_2g5;
+
+    rate_2g5 = $test$plusargs("rate2g5");
+    if (!$value$plusargs("vecdir=%s", vec_dir)) vec_dir = "build/rxeq/solve";
+    if (!$value$plusargs("channel=%s", channel)) channel = "ref100m";
+    if (!$value$plusargs("vecseed=%d", vec_seed)) vec_seed = 1;
+    if (!$value$plusargs("pair=%d", pair)) pair = 1;
+    args = $sformatf(
+        "%s --seed %0d --rate %s --channel %s --pair %0d",
+        vec_dir,
+        vec_seed,
+        rate_2g5 ? "2g5" : "5g",
+        channel,
+        pair
+    );
+    rc = $system({"python3 dv/unit/rxeq/gen_solve_vectors.py gen ", args});
+    if (rc != 0) begin
+      $display("vector generation failed with %0d", rc);
+      $display("TEST FAILED");
+      $fatal(1);
+    end
+    $readmemh({vec_dir, "/solve_in.hex"}, in_mem);
+    noise = in_mem[ID_LAGS];
+
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+    if (busy !== 1'b0 || done !== 1'b0) begin
+      $display("busy or done set after reset");
+      errors++;
+    end
+
+    // first solve, scored against the model
+    run_solve(cycles);
+    $display("solve took %0d cycles", cycles);
+    fd = $fopen({vec_dir, "/solve_out.hex"}, "w");
+    for (int i = 0; i < FFE_TAPS; i++) begin
+      $fdisplay(fd, "%04x", ffe[i]);
+      ffe_first[i] = ffe[i];
+    end
+    for (int i = 0; i < DFE_TAPS; i++) begin
+      $fdisplay(fd, "%04x", dfe[i]);
+      dfe_first[i] = dfe[i];
+    end
+    $fclose(fd);
+    rc = $system({"python3 dv/unit/rxeq/gen_solve_vectors.py check ", args});
+    if (rc != 0) begin
+      $display("the solver's taps fail the model check");
+      errors++;
+    end
+
+    // reset in the middle of a second solve, then a third must repeat the first
+    @(negedge clk);
+    start = 1'b1;
+    @(negedge clk);
+    start = 1'b0;
+    repeat (cycles / 2) @(negedge clk);
+    rst_n = 1'b0;
+    @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+    if (busy !== 1'b0) begin
+      $display("busy set after the reset");
+      errors++;
+    end
+    run_solve(cycles);
+    for (int i = 0; i < FFE_TAPS; i++) begin
+      if (ffe[i] !== ffe_first[i]) begin
+        $display("FFE tap %0d is %0d after the reset, %0d before", i, ffe[i], ffe_first[i]);
+        errors++;
+      end
+    end
+    for (int i = 0; i < DFE_TAPS; i++) begin
+      if (dfe[i] !== dfe_first[i]) begin
+        $display("DFE tap %0d is %0d after the reset, %0d before", i, dfe[i], dfe_first[i]);
+        errors++;
+      end
+    end
+
+    $display("%s, pair %0d, %0d mismatches", rate_2g5 ? "2.5G" : "5G", pair, errors);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule
