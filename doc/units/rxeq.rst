@@ -711,9 +711,10 @@ Other seeds and schedules, on the 100 m channel:
 Hardware plan
 ~~~~~~~~~~~~~
 
-Only the channel identification is built (``abt_rxeq_ident``), and it is
-not yet connected to ``abt_rxeq``. The solver, the loads, the pair select
-and the sequencer's wait are planned below and sized on paper.
+The channel identification (``abt_rxeq_ident``) and the solver
+(``abt_rxeq_solve``) are built and tested on their own, but neither is
+connected to ``abt_rxeq`` yet. The pair select, the loads and the
+sequencer's wait are planned below and sized on paper.
 
 ``abt_rxeq_ident`` identifies one pair. Every advance takes the pair's FFE
 input and the sign of its training decision for the same output, and the
@@ -751,32 +752,6 @@ with its one multiplier (the square). The tap read port (a 288-way select of
 20 bits) is in that area and would give way to a rotating read in the
 solver's order.
 
-The rest of the plan:
-
-* A solver with 8 multipliers of 18 x 18 bits and the vectors ``c``, ``r``,
-  ``p`` and the product (4 x 32 x 18 bits), ``R`` (32 x 24 bits) and
-  ``H_d^T p`` (24 x 18 bits), about 3,600 flops. One CG iteration is about
-  2,600 products (Toeplitz 1,024, DFE span 2 x 768, three scalar products
-  and three updates of 32), so 325 cycles, and 48 iterations with ``R``
-  (9,216 products) take about 17,000 cycles. The two quotients of an
-  iteration come from a sequential divider of one bit per cycle, and with
-  it and the pipeline fill we take 20,480 cycles per pair, as the model
-  does.
-* A pair select in front of the identification, loads of one pair's FFE
-  and DFE through a per-pair form of ``ffe_load_i`` and a new DFE load, the
-  tracking steps for a pair after its last load, and a done flag that the
-  sequencer waits for before it leaves EQ.
-
-That adds 9 multipliers (582 to 591 of 600, the filter bank and update stay
-at 264) and no SRAM. With the solver, of which we have no synthesis, the
-start would add roughly 8 % to the cell area of the design.
-
-With the solver taking 20,480 cycles and the windows 8,192 symbols, the
-solver sets the pace at 5G, and the last load comes 172,032 symbols into EQ
-(2,688 of its 4,096 blocks). At 2.5G the windows set it, and the last load
-comes after 90,112 symbols (1,408 blocks). Sixteen solver multipliers (598
-of 600) would bring the 5G figure near that of 2.5G.
-
 ``rxeq_ident_5g_s1``, ``rxeq_ident_2g5_s2`` and ``rxeq_ident_10m_s3`` drive
 the identification with the FFE input and decisions of the floating-point
 equalizer of the bench, trained with the register defaults through TIMING
@@ -800,6 +775,124 @@ Test                   Start from the fixed point Start from floating point
 Copies of the module with the update sign taken one advance early, or with
 the noise summed over the whole window, failed ``rxeq_ident_5g_s1`` (289
 and 1 mismatches).
+
+Solver
+^^^^^^
+
+``abt_rxeq_solve`` solves one pair at a time. A start pulse takes the noise,
+and the solver then reads the 288 identified taps twice through ``index_o``,
+first for their block exponent and then, one tap every four cycles, for the
+autocorrelation ``R(0..31)`` and the 56 lags -31 to 24 that the target and
+the DFE span need. The noise is added to ``R(0)``, and ``r`` and ``p`` start
+from ``[G(0), G(-1), .., G(-31)]``. Every iteration then runs these steps on
+the eight lanes:
+
+* ``q = H_d^T p`` (24 sums of 32 products),
+* ``A p = T p - H_d q`` (32 sums of 32 and 24 products, aligned by the
+  exponents),
+* ``p . A p``, ``alpha``, ``x += alpha p``, ``r -= alpha A p``, ``r . r``,
+  ``beta`` and ``p = r + beta p``.
+
+Each vector holds 22-bit mantissas with one exponent, ``R`` holds 24 bits,
+and sums and elementwise results are formed in 56 bits and then rounded to
+the vector's new exponent, eight entries a cycle. The two quotients come
+from a restoring divider of one bit a cycle on the normalized mantissas.
+After the last iteration the DFE taps ``b_i = sum_k x_k G(i-k)`` are formed
+on the lanes, and the FFE taps ``9/4 x`` (the target is 9 and ``G`` is in
+the units of ``eq_i``) and the DFE taps are rounded and saturated into the
+formats of the tap registers, one a cycle.
+
+==================== ===== ==============================================================
+Port                 Dir   Function
+==================== ===== ==============================================================
+``start_i``          in    start a solve, taken only while ``busy_o`` is low
+``noise_i``          in    ``noise_o`` of the identification, taken with ``start_i``
+``index_o``          out   identified tap to read, as ``index_i`` of the identification
+``tap_i``            in    the tap at ``index_o`` in the same cycle
+``busy_o``           out   a solve is running
+``done_o``           out   one-cycle pulse, ``ffe_o`` and ``dfe_o`` hold the new taps
+``ffe_o``            out   32 FFE taps, s1.14 per level of input
+``dfe_o``            out   24 DFE taps, s3.10 in symbol units
+==================== ===== ==============================================================
+
+A solve takes 22,892 cycles, of which the autocorrelation takes about 1,450.
+That is more than the 20,480 cycles that the model's serial schedule assumes,
+because the elementwise steps, the normalizations and the quotients add about
+95 cycles to the 330 of the products in every iteration.
+
+We first built the vectors with 18-bit mantissas, as the model's block
+floating point had them. The 100 m channel at both rates met the bench's
+tolerance, but the 10 m channel ended 2.8 dB worse than the floating-point
+solve, because its noise is 35 dB under the signal and the residual no
+longer falls below the rounding of 18 bits. With 20 bits all three tests
+passed, and we took 22 bits for margin. Truncation in place of rounding cost
+pair 1 of the 100 m channel at 5G 0.3 dB with 18 bits.
+
+Synthesized alone with the design's constraints at 400 MHz on the slow
+corner, ``abt_rxeq_solve`` came to 11,315 um2 with 11,641 flip-flops and met
+the clock by 277 ps (into the lane products). Its eight 24 x 22 multipliers
+are the only multipliers. The 56-bit result array and the four 56-bit lane
+stages hold about 3,600 of the flip-flops and are the first place to look
+for area.
+
+``rxeq_solve_5g_s1``, ``rxeq_solve_2g5_s2`` and ``rxeq_solve_10m_s3`` take
+the channels, seeds and pairs of the identification tests.
+``gen_solve_vectors.py`` identifies the pair bit for bit as
+``gen_ident_vectors.py`` does and gives the taps to the solver. After the
+solve it scores the solver's taps on the next 8,192 symbols, as the
+identification bench does, against the model's floating-point solve of the
+same taps (48 iterations) rounded to the same formats, and fails when the
+solver is more than 0.3 dB worse. The model's 18-bit solver came within
+0.1 dB of floating point on the 100 m channel, and the identification is
+allowed the same 0.3 dB against its own model. A reset in the middle of a
+second solve must then leave a third solve equal to the first, tap for tap.
+The three tests pass in the simulator and under Verilator with the same
+figures:
+
+===================== =========== ========================= =========== ============
+Test                  Solver taps Floating point in formats Unrounded   Largest step
+===================== =========== ========================= =========== ============
+``rxeq_solve_5g_s1``  -15.43 dB   -15.41 dB                 -15.48 dB   0.011
+``rxeq_solve_2g5_s2`` -22.59 dB   -22.49 dB                 -22.71 dB   0.016
+``rxeq_solve_10m_s3`` -33.09 dB   -32.77 dB                 -34.76 dB   0.033
+===================== =========== ========================= =========== ============
+
+The last column is the largest difference of a solver tap from the rounded
+floating-point tap. The formats of the tap registers alone cost the 10 m
+channel 2.0 dB against unrounded taps (4.2 dB with truncation), mostly in
+the 2^-10 steps of the DFE taps against decisions of 9.
+
+Copies of the module with the sign of the DFE-span term in ``A p`` flipped,
+or with the divider's remainder left unshifted on a zero bit, failed
+``rxeq_solve_5g_s1`` at 1.9 and 5.4 dB.
+
+Connection
+^^^^^^^^^^
+
+The rest of the plan:
+
+* A pair select in front of the identification, one solver for the four
+  pairs in window order, loads of one pair's FFE and DFE through a per-pair
+  form of ``ffe_load_i`` and a new DFE load that drop the delayed LMS
+  updates in flight, the tracking steps for a pair after its last load, and
+  a done flag that the sequencer waits for before it leaves EQ.
+* The model's serial schedule takes 22,892 cycles per solve, as the RTL
+  does, once the two are connected.
+
+The start adds 9 multipliers (582 to 591 of 600, the filter bank and update
+stay at 264) and no SRAM. The identification and the solver together come
+to 19,316 um2, 115 % of ``u_rxeq`` (16,804 um2) and about 13 % of the cell
+area of the design.
+
+The model's figures above assume 20,480 cycles per solve. There the solver
+sets the pace at 5G, and the last load comes 172,032 symbols into EQ (2,688
+of its 4,096 blocks). At 2.5G the windows set it, and the last load comes
+after 90,112 symbols (1,408 blocks). With the 22,892 cycles of the RTL the
+solver sets the pace at both rates, and the last load moves to 191,328
+symbols (2,990 blocks) at 5G and 99,760 symbols (1,559 blocks) at 2.5G.
+Sixteen solver multipliers (598 of 600) would bring the 5G figure near
+that of 2.5G.
+
 
 MSE
 ---
