@@ -10,9 +10,10 @@ module abt_rxeq_solve
     output logic        [ID_INDEX_W-1:0] index_o,
     input  logic signed [  ID_TAP_W-1:0] tap_i,
     output logic                         busy_o,
+    output logic                         reading_o,
     output logic                         done_o,
-    output logic signed [FFE_COEF_W-1:0] ffe_o  [FFE_TAPS],
-    output logic signed [THP_COEF_W-1:0] dfe_o  [DFE_TAPS]
+    output logic signed [FFE_COEF_W-1:0] ffe_o    [FFE_TAPS],
+    output logic signed [THP_COEF_W-1:0] dfe_o    [DFE_TAPS]
 );
 
   `include "abt_assert.svh"
@@ -742,10 +743,12 @@ module abt_rxeq_solve
 
   // OUTPUTS
   assign index_o = slot;
-  assign busy_o  = state_q != SolveIdle;
+  assign busy_o = state_q != SolveIdle;
+  // The identified taps may change once the solver has read them.
+  assign reading_o = state_q inside {SolvePeak, SolveAuto};
 
   // ASSERTIONS
-  `ABT_ASSERT_KNOWN(a_busy_known, busy_o)
+  `ABT_ASSERT_KNOWN(a_busy_known, {busy_o, reading_o})
   `ABT_ASSERT_KNOWN(a_done_known, done_o)
   `ABT_ASSERT_IMPLY(a_start_when_idle, start_i, !busy_o)
   `ABT_ASSERT_IMPLY(a_positive_squares, state_q == SolveDotStart && finish, acc_q >= 0)

@@ -28,28 +28,31 @@ module tb_abt_rxeq_solve;
   logic [ID_INDEX_W-1:0] index;
   logic signed [ID_TAP_W-1:0] tap;
   logic busy;
+  logic reading;
   logic done;
   logic signed [FFE_COEF_W-1:0] ffe[FFE_TAPS];
   logic signed [THP_COEF_W-1:0] dfe[DFE_TAPS];
 
   abt_rxeq_solve u_dut (
-      .clk_i  (clk),
-      .rst_ni (rst_n),
+      .clk_i(clk),
+      .rst_ni(rst_n),
       .start_i(start),
       .noise_i(noise),
       .index_o(index),
-      .tap_i  (tap),
-      .busy_o (busy),
-      .done_o (done),
-      .ffe_o  (ffe),
-      .dfe_o  (dfe)
+      .tap_i(tap),
+      .busy_o(busy),
+      .reading_o(reading),
+      .done_o(done),
+      .ffe_o(ffe),
+      .dfe_o(dfe)
   );
 
   // IDENTIFIED TAPS
-  // The read is combinational, as the tap select of the identification is.
+  // The read is combinational, as the tap select of the identification is. Outside reading_o
+  // the taps are unknown, because the identification may start its next window then.
   logic [ID_NOISE_W-1:0] in_mem[ID_LAGS+1];
 
-  assign tap = (index < ID_INDEX_W'(ID_LAGS)) ? ID_TAP_W'(in_mem[index]) : 'x;
+  assign tap = (reading && index < ID_INDEX_W'(ID_LAGS)) ? ID_TAP_W'(in_mem[index]) : 'x;
 
   // RUNS
   int errors = 0;
