@@ -60,6 +60,12 @@ package abt_rxeq_pkg;
   // The identified lags -31 to 24 are kept for the target and the DFE span.
   localparam int unsigned SOLVE_SPAN = FFE_TAPS + DFE_TAPS;
 
+  // START: SCHEDULE
+  localparam int unsigned START_PASSES = 2;
+  // Advances of a newly selected pair before its window opens, so that the identification's
+  // history of ID_LAGS + ID_DELAY decisions holds that pair alone.
+  localparam int unsigned START_PRIME = 320;
+
   typedef enum logic [4:0] {
     SolveIdle,
     SolvePeak,  // block exponent of the identified taps
