@@ -1,0 +1,7 @@
++incdir+rtl/include
+rtl/pkg/abt_pkg.sv
+rtl/rxeq/abt_rxeq_pkg.sv
+rtl/rxeq/abt_rxeq_ident.sv
+rtl/rxeq/abt_rxeq_solve.sv
+rtl/rxeq/abt_rxeq_start.sv
+dv/unit/rxeq/tb_abt_rxeq_start.sv
