@@ -53,7 +53,10 @@ class Start:
     The FFE of the MMSE-DFE of that channel is then solved by iterations of
     conjugate gradients and loaded with the DFE taps that follow from it.
     With serial set the pairs take their windows in turn and share one
-    solver that needs solve_cycles per pair. With track_after set the loops
+    solver that needs solve_cycles per pair. The identification holds its
+    taps until the solver has read them (read_cycles after the solve
+    starts), and the next pair's history fills for prime symbols from that
+    start, so the next window opens only after both. With track_after set the loops
     of a pair take the tracking steps of DATA once its last pass has loaded,
     because the gradient noise of the EQ gears costs pair 1 at 5G over 1 dB.
     """
@@ -63,10 +66,12 @@ class Start:
     pre_lags: int = FFE_TAPS - 1
     post_lags: int = 256
     id_shift: int = 9
-    iterations: int = 32
+    iterations: int = 48
     serial: bool = True
     track_after: bool = True  # a pair's loops run at the tracking steps after its last load
-    solve_cycles: int = 20480  # one pair: 48 iterations and the autocorrelation on 8 multipliers
+    solve_cycles: int = 22892  # one pair: 48 iterations and the autocorrelation on 8 multipliers
+    read_cycles: int = 1453  # the solver's two reads of the identified taps
+    prime: int = 320  # symbols of a newly selected pair before its window
 
 
 SPECIFIED = Adaptation()
@@ -142,6 +147,7 @@ class StartUnit:
         self.pending = []  # (symbol of the load, pair, ffe, dfe)
         self.load_symbols = []
         self.loads_of = np.zeros(NUM_PAIRS, dtype=int)
+        self.open_at = self.start.prime if self.start.serial else 0
 
     @property
     def final(self):
@@ -161,7 +167,7 @@ class StartUnit:
         self.line = np.concatenate([u[:, None], self.line[:, :-1]], axis=1)
         self.signs = np.concatenate([s[:, None], self.signs[:, :-1]], axis=1)
         self.symbol += 1
-        if self.windows_done < self.windows:
+        if self.windows_done < self.windows and self.symbol > self.open_at:
             self._identify()
         due = [load for load in self.pending if load[0] <= self.symbol]
         self.pending = [load for load in self.pending if load[0] > self.symbol]
@@ -187,6 +193,9 @@ class StartUnit:
             ffe, dfe = solve_start(self.g[p], noise[p], self.lags, self.start.iterations)
             begin = max(self.symbol, self.solver_free) if self.start.serial else self.symbol
             self.solver_free = begin + solve_symbols
+            if self.start.serial:
+                read_symbols = -(-self.start.read_cycles // self.cycles_per_symbol)
+                self.open_at = begin + max(read_symbols, self.start.prime)
             self.pending.append((self.solver_free if self.start.serial else self.symbol, p, ffe, dfe))
         self.g[pairs] = 0.0
         self.square[pairs] = 0.0
