@@ -12,7 +12,7 @@ Test or target                Reason
 coverage                      Every bench built under Verilator on the tree before the last merges of this landing, where the passing tests reached 96.45% of the RTL's line points (843 of 874) and 96.13% of its branch points (1,094 of 1,138) and every cover point but cover_access_after_wait_low was hit; that point has since been rewritten to the first access after CORE_WAIT_LOW and is hit in regs_s1 and regs_s2 under Verilator. On the final tree make coverage fails: the top-level bench, which now carries the trained-link, precode-phase and partition tests, did not finish its Verilator build within the runner's 30-minute limit on a machine loaded with other runs, so no top-level test ran under Verilator there and the totals were not measured. Splitting the top bench's test dispatch is the remedy we expect to need.
 formal                        Two proofs do not decide, so the target fails. The induction step of thp_model (depth 2), which ties each precoder code to its feedback sums, is still open after 200 s. Its model and back-to-back link run as assertions in thp_props_s1 and thp_props_s2, which pass, and their arithmetic is proved by thp_algebra. The bounded proof snap_capture_crc (depth 40) does not get past step 28 in 240 s, and the same CRC check passes in snap_props_5g_s1 and snap_props_random_s4. The bound of snap_capture (depth 80) reaches no canceller record and no write of the mark.
 model_dd_training             Trained on its own decisions with the specified equalizer (main tap 10) and gears, the model times out in EQ on the 100 m channel at 5G after 4,096 blocks, because pair 1 (the pair with the 0.5 precursor) stays near -12.6 dB MSE against the -14.1 dB exit threshold. The 2.5G and 10 m links pass.
-ls_start_rtl                  The least-squares start of the FFE and DFE (receive equalizer note, Least-squares start) is in the reference model, where model_link_ls_start reaches DATA with zero symbol errors on the 100 m channel at both rates and on the 10 m channel at 5G (seed 3), but in RTL only its channel identification (abt_rxeq_ident) and its solver (abt_rxeq_solve) are built, each tested on its own (rxeq_ident_*, rxeq_solve_*), and neither is connected. The pair select, the FFE and DFE loads, the tracking steps after the last load and the sequencer's wait are not built, so the RTL and the specified equalizer of the model still train by LMS alone, and the top-level link has not run with the start. The RTL solver takes 22,892 cycles per pair where the model's serial schedule assumes 20,480, which moves the last load at 5G from EQ block 2,688 to 2,990 and at 2.5G from 1,408 to 1,559 once the model follows it, and top_link_master_5g_s1, top_link_master_2g5_s1, model_link_specified and model_dd_training keep their entries. On seed 2 at 5G the model's start fails on pair 1, whose blind LMS had not converged before its first window and then settled on its own decisions (EQ timeout at -2.1 dB). With windows of 16,384 symbols instead of 8,192, pair 3 of the 5G link made 5 symbol errors in one burst at 37.4 dB (slicer_error_wander).
+ls_start_rtl                  The least-squares start of the FFE and DFE (receive equalizer note, Least-squares start) is in the reference model, where model_link_ls_start reaches DATA with zero symbol errors on the 100 m channel at both rates and on the 10 m channel at 5G (seed 3), but in RTL its identification, solver and four-pair schedule (abt_rxeq_ident, abt_rxeq_solve, abt_rxeq_start) are built and tested on their own (rxeq_ident_*, rxeq_solve_*, rxeq_start_*), and the start is not instantiated in abt_rxeq. The FFE and DFE loads, the tracking steps after the last load and the sequencer's wait are not built, so the RTL and the specified equalizer of the model still train by LMS alone, and the top-level link has not run with the start. The model's start follows the RTL schedule (22,892 cycles per solve, last load at EQ block 2,995 at 5G and 1,564 at 2.5G), and top_link_master_5g_s1, top_link_master_2g5_s1, model_link_specified and model_dd_training keep their entries. On seed 2 at 5G the model's start fails on pair 1, whose blind LMS had not converged before its first window and then settled on its own decisions (EQ timeout at -2.1 dB). With windows of 16,384 symbols instead of 8,192, pair 3 of the 5G link made 5 symbol errors in one burst at 37.4 dB (slicer_error_wander).
 model_link_specified          Trained on known levels with the specified equalizer (main tap 10), formats and gears, the model times out in EQ on the 100 m channel at 5G after 4,096 blocks with pair 1 near -12.3 dB MSE against the -14.1 dB exit threshold, and near -12.5 dB with the input range widened. The 2.5G and 10 m links pass.
 rxeq_ref100m_5g_s4            In blind training on the 100 m channel at 5G pair 2, whose two largest cursors are nearly equal, does not converge on this seed (9,910 wrong decisions) while the reference does. Seeds 1, 2, 3 and 5 make no wrong decision, and seeds 1 and 5 miss the MSE tolerance on pair 3 by up to 0.7 dB. The FFE is still converging at the end of the test.
 rxeq_ref100m_2g5_s5           Passes in the simulator but fails under Verilator (make coverage), where the bench draws another vector seed: pair 1 ends outside the 1.5 dB window around its floating-point reference. Seen first with the FFE main tap at 10, and the cause is not found.

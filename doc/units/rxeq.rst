@@ -555,17 +555,18 @@ the training decision made on output ``n``. Each pass runs two steps:
   ``R(k) = sum_l G(l) G(l+k)`` and ``H_d[k][i] = G(i-k)`` for the DFE span
   ``i = 1 .. 24``, the FFE solves
   ``(T - H_d H_d^T + noise I) c = 9 [G(0), G(-1), .., G(-31)]``
-  by 32 to 48 iterations of conjugate gradients, whose product is formed
+  by 48 iterations of conjugate gradients, whose product is formed
   from ``R`` and ``H_d`` and never from a stored matrix. The DFE taps follow
   as ``b_i = sum_k c_k G(i-k) / 9``. Both are loaded and the delayed LMS
   updates in flight are dropped.
 
 The reference model runs two passes from the first symbol of EQ with
 windows of 8,192 symbols at 2^-9. The pairs take their windows in turn
-(pair 0 to 3, then again), and the next window opens as soon as one closes.
-One solver serves them in window order and needs 20,480 cycles per pair, so
-a pair's taps are loaded when its solve ends. EQ can be left only after the
-eighth load. The first pass works on decisions that still contain errors on
+(pair 0 to 3, then again). One solver serves them in window order and
+needs 22,892 cycles per pair, and a pair's taps are loaded when its solve
+ends. The identification holds its taps until the solver has read them, so
+the next window opens only after that read and after 320 symbols of the next
+pair's history. EQ can be left only after the eighth load. The first pass works on decisions that still contain errors on
 the slow pairs, and the second pass, on the decisions of the first start,
 reaches the optimum. Once its second taps are loaded, a pair's FFE and DFE
 run at the tracking steps of DATA (``SHIFT_TRACK`` of their gear registers)
@@ -672,12 +673,17 @@ last 16 blocks.
 =========== ========= ================================ ================ ================ =============
 Link        EQ blocks MSE at EQ exit                   Slicer SNR       Cancellation     Symbol errors
 =========== ========= ================================ ================ ================ =============
-100 m, 5G   2,688     -19.3, -15.5, -18.6, -17.6 dB    35.1 to 38.4 dB  54.9 to 55.8 dB  0 of 4 x 8,192
-100 m, 2.5G 1,408     -24.8, -24.4, -23.8, -23.8 dB    42.6 to 44.0 dB  58.2 to 59.5 dB  0 of 4 x 8,192
-10 m, 5G    2,688     -35.5, -28.5, -34.8, -34.6 dB    48.7 to 53.6 dB  52.9 to 54.9 dB  0 of 4 x 8,192
+100 m, 5G   2,995     -19.2, -16.4, -18.6, -18.9 dB    35.2 to 38.6 dB  55.0 to 56.1 dB  0 of 4 x 8,192
+100 m, 2.5G 1,564     -24.4, -23.3, -25.3, -24.9 dB    42.7 to 44.1 dB  58.5 to 59.2 dB  0 of 4 x 8,192
+10 m, 5G    2,995     -35.1, -29.3, -33.5, -35.0 dB    48.7 to 53.7 dB  53.0 to 54.5 dB  0 of 4 x 8,192
 =========== ========= ================================ ================ ================ =============
 
-Pair 1 has the lowest slicer SNR on every link (35.1, 42.6 and 48.7 dB).
+These figures were taken with the schedule of the RTL (22,892 cycles per
+solve, 48 iterations, the next window after the solver's read). With 20,480
+cycles, 32 iterations and windows back to back the same runs left EQ after
+2,688 blocks at 5G and 1,408 at 2.5G, with slicer SNRs of 35.1 to 38.4 dB
+(5G), 42.6 to 44.0 dB (2.5G) and 48.7 to 53.6 dB (10 m) and no symbol error.
+Pair 1 has the lowest slicer SNR on every link (35.2, 42.7 and 48.7 dB).
 Without the start the model times out in EQ at 5G (``model_link_specified``
 and ``model_dd_training``), and at 2.5G ``model_link_specified`` reaches
 31.0 to 35.5 dB.
@@ -711,10 +717,11 @@ Other seeds and schedules, on the 100 m channel:
 Hardware plan
 ~~~~~~~~~~~~~
 
-The channel identification (``abt_rxeq_ident``) and the solver
-(``abt_rxeq_solve``) are built and tested on their own, but neither is
-connected to ``abt_rxeq`` yet. The pair select, the loads and the
-sequencer's wait are planned below and sized on paper.
+The channel identification (``abt_rxeq_ident``), the solver
+(``abt_rxeq_solve``) and the schedule that shares them among the pairs
+(``abt_rxeq_start``) are built and tested on their own, but the start is
+not yet instantiated in ``abt_rxeq``. The loads into the FFE and DFE, the
+tracking steps and the sequencer's wait are planned below.
 
 ``abt_rxeq_ident`` identifies one pair. Every advance takes the pair's FFE
 input and the sign of its training decision for the same output, and the
@@ -816,8 +823,7 @@ Port                 Dir   Function
 ==================== ===== ==============================================================
 
 A solve takes 22,892 cycles, of which the autocorrelation takes about 1,450.
-That is more than the 20,480 cycles that the model's serial schedule assumes,
-because the elementwise steps, the normalizations and the quotients add about
+That is more than the 20,480 cycles that we first planned, because the elementwise steps, the normalizations and the quotients add about
 95 cycles to the 330 of the products in every iteration.
 
 We first built the vectors with 18-bit mantissas, as the model's block
@@ -866,32 +872,96 @@ Copies of the module with the sign of the DFE-span term in ``A p`` flipped,
 or with the divider's remainder left unshifted on a zero bit, failed
 ``rxeq_solve_5g_s1`` at 1.9 and 5.4 dB.
 
+Schedule
+^^^^^^^^
+
+``abt_rxeq_start`` holds one identification and one solver. Window ``w``
+(0 to 7) identifies pair ``w mod 4``, so every pair gets two passes in pair
+order. The solver starts on a window as soon as the window has closed and
+the solver is free. At that start the pair select moves to the next pair,
+whose history then fills for ``START_PRIME`` (320) advances, and the next
+window opens once that is done and the solver has read the identified
+taps (``reading_o`` low, 1,453 cycles after its start). The identification
+holds its taps until then, so no copy of them is needed. A load is a
+one-cycle pulse on the pair's bit of ``load_o`` while ``ffe_o`` and
+``dfe_o`` hold its taps, and they hold them until the next solve ends.
+
+================ ===== ===============================================================
+Port             Dir   Function
+================ ===== ===============================================================
+``run_i``        in    the start runs while high and starts again from window 0 when it rises
+``adv_i``        in    one advance of every pair
+``x_i``          in    FFE input of each pair, s4.11 as ``eq_i``
+``negative_i``   in    the training decision of the same output was -9, per pair
+``load_o``       out   one-cycle pulse per pair, load ``ffe_o`` and ``dfe_o`` now
+``ffe_o``        out   32 FFE taps, s1.14
+``dfe_o``        out   24 DFE taps, s3.10
+``final_o``      out   per pair, its last load has been given
+``done_o``       out   all eight loads have been given
+================ ===== ===============================================================
+
+Because the solver is slower than a window at both rates, it sets the pace,
+and the last load comes 8 solves after the first window closes. The model
+waits for the solver's read and the history in the same way.
+
+``rxeq_start_5g_s1`` and ``rxeq_start_2g5_s2`` drive all four pairs with the
+FFE inputs and decisions of the floating-point equalizer of the bench,
+trained with the register defaults through TIMING on the 100 m channel.
+The bench logs the first advance of every window and every load, and
+``gen_start_vectors.py`` checks that the windows come in pair order 0 to 3
+twice and each load goes to the pair of its window, identifies each window
+bit for bit and scores each load as the solver bench does (0.3 dB against
+the model's solve). The bench also checks ``final_o`` after every load,
+``done_o`` at the end and that both clear when ``run_i`` falls.
+
+================== =========== ================== ======================
+Test               Last load   Loads, solver taps Floating point, formats
+================== =========== ================== ======================
+rxeq_start_5g_s1   191,651 adv -18.09, -15.50,    -18.01, -15.51,
+                               -18.42, -18.16,    -18.35, -18.00,
+                               -18.09, -15.36,    -18.11, -15.40,
+                               -18.47, -18.29 dB  -18.48, -18.28 dB
+rxeq_start_2g5_s2  100,081 adv -23.75, -22.50,    -23.75, -22.51,
+                               -23.64, -23.89,    -23.62, -23.82,
+                               -23.67, -22.65,    -23.62, -22.60,
+                               -23.62, -23.68 dB  -23.69, -23.74 dB
+================== =========== ================== ======================
+
+The loads are listed in window order (pairs 0 to 3, then again). A copy of
+the module that identified each window on the FFE input of the pair in the
+solver, and marked a pair final one load early, failed
+``rxeq_start_2g5_s2`` on seven loads (18.2 to 20.1 dB) and on four checks of
+``final_o``.
+
 Connection
 ^^^^^^^^^^
 
 The rest of the plan:
 
-* A pair select in front of the identification, one solver for the four
-  pairs in window order, loads of one pair's FFE and DFE through a per-pair
-  form of ``ffe_load_i`` and a new DFE load that drop the delayed LMS
-  updates in flight, the tracking steps for a pair after its last load, and
-  a done flag that the sequencer waits for before it leaves EQ.
-* The model's serial schedule takes 22,892 cycles per solve, as the RTL
-  does, once the two are connected.
+* ``abt_rxeq`` feeds the start with each pair's FFE input delayed to the
+  decision of the same output and with the training decisions, and runs it
+  in EQ.
+* A load of a pair's FFE and DFE through a per-pair form of ``ffe_load_i``
+  and a new DFE load, both of which drop the delayed LMS updates in flight.
+  A pinned pair (pair A of a slave) takes no load.
+* The tracking steps for a pair once ``final_o`` is set, and the sequencer
+  leaves EQ only after ``done_o``.
 
 The start adds 9 multipliers (582 to 591 of 600, the filter bank and update
-stay at 264) and no SRAM. The identification and the solver together come
-to 19,316 um2, 115 % of ``u_rxeq`` (16,804 um2) and about 13 % of the cell
-area of the design.
+stay at 264) and no SRAM. Synthesized alone with the design's constraints
+at 400 MHz on the slow corner, ``abt_rxeq_start`` (identification, solver
+and schedule) came to 19,725 um2 with 19,089 flip-flops and met the clock by
+271 ps. That is 117 % of ``u_rxeq`` (16,804 um2) and about 13.5 % of the cell
+area of the design. The lanes' selects from the 56 stored lags make about
+11 % of its gates and would shrink with a rotating read.
 
-The model's figures above assume 20,480 cycles per solve. There the solver
-sets the pace at 5G, and the last load comes 172,032 symbols into EQ (2,688
-of its 4,096 blocks). At 2.5G the windows set it, and the last load comes
-after 90,112 symbols (1,408 blocks). With the 22,892 cycles of the RTL the
-solver sets the pace at both rates, and the last load moves to 191,328
-symbols (2,990 blocks) at 5G and 99,760 symbols (1,559 blocks) at 2.5G.
-Sixteen solver multipliers (598 of 600) would bring the 5G figure near
-that of 2.5G.
+With the RTL's 22,892 cycles and the wait for the solver's read the last
+load comes after 191,651 symbols (2,995 of the 4,096 EQ blocks) at 5G and
+100,081 symbols (1,564 blocks) at 2.5G. The other seeds and schedules listed
+under Least-squares start were run with 20,480 cycles per solve and windows
+back to back, where the last load came after 2,688 blocks at 5G and 1,408
+at 2.5G. Sixteen solver multipliers (598 of 600) would bring the 5G
+figure near that of 2.5G.
 
 
 MSE
