@@ -938,12 +938,17 @@ Connection
 
 The rest of the plan:
 
-* ``abt_rxeq`` feeds the start with each pair's FFE input delayed to the
-  decision of the same output and with the training decisions, and runs it
-  in EQ.
+* ``abt_rxeq`` feeds the start with each pair's FFE input and training
+  decisions, and runs it in EQ. The input must be delayed so that it meets
+  the decision of the output whose newest sample it is (``STAGE_DEC``
+  advances), as ``u(n)`` and ``s(n)`` meet in the model. One advance too
+  many or too few shifts ``G`` by one lag and the solved FFE by one tap.
 * A load of a pair's FFE and DFE through a per-pair form of ``ffe_load_i``
   and a new DFE load, both of which drop the delayed LMS updates in flight.
-  A pinned pair (pair A of a slave) takes no load.
+  The outputs still in the pipeline were formed with the old taps, so the
+  pair's LMS must also stay off for the LMS delays after the load (10
+  advances for the FFE and 6 for the DFE). A pinned pair (pair A of a
+  slave) takes no load.
 * The tracking steps for a pair once ``final_o`` is set, and the sequencer
   leaves EQ only after ``done_o``.
 
