@@ -533,10 +533,446 @@ Least-squares start, sample covariance   Pair 0   Pair 1   Pair 2   Pair 3
 2.5G, 1,024 vectors 132 symbols apart    -24.0 dB -22.7 dB -24.1 dB -24.0 dB
 ======================================== ======== ======== ======== ========
 
-We did not change the RTL or the register defaults, because no scheme that
+We did not change the register defaults, because no gradient scheme that
 fits the present equalizer won at both rates. The least-squares start wins
-in floating point, but it needs a solver and a statistics path that we have
-not designed.
+in floating point, and a start that needs no covariance is designed in the
+next section.
+
+Least-squares start
+-------------------
+
+The start replaces both filters once per pass with the MMSE-DFE of the
+channel that the pair sees, and LMS then goes on from there. Because the
+training symbols are white PAM2, the channel is all that the normal
+equation needs. We take it from the pair's own decisions, so no reference
+sequence is needed.
+
+Let ``u(n)`` be the FFE input in levels (``4 x(n)``) and ``s(n)`` the sign of
+the training decision made on output ``n``. Each pass runs two steps:
+
+* Channel identification. An FIR on the decision signs learns
+  ``G(l) = E[u(n) s(n-l)]`` for ``l = -31 .. 256`` (288 lags), with
+  ``e = u(n) - sum_l G(l) s(n-l)`` and ``G(l) += 2^-9 e s(n-l)``. The
+  regressor is a vector of signs, so the update is a sign change and a
+  shift, and every mode of this loop has the same rate. The noise power is
+  the mean of ``e^2`` over the second half of the window.
+* Solve. With ``T`` the 32 x 32 Toeplitz matrix of the autocorrelation
+  ``R(k) = sum_l G(l) G(l+k)`` and ``H_d[k][i] = G(i-k)`` for the DFE span
+  ``i = 1 .. 24``, the FFE solves
+  ``(T - H_d H_d^T + noise I) c = 9 [G(0), G(-1), .., G(-31)]``
+  by 48 iterations of conjugate gradients, whose product is formed
+  from ``R`` and ``H_d`` and never from a stored matrix. The DFE taps follow
+  as ``b_i = sum_k c_k G(i-k) / 9``. Both are loaded and the delayed LMS
+  updates in flight are dropped.
+
+The reference model runs two passes from the first symbol of EQ with
+windows of 8,192 symbols at 2^-9. The pairs take their windows in turn
+(pair 0 to 3, then again). One solver serves them in window order and
+needs 22,892 cycles per pair, and a pair's taps are loaded when its solve
+ends. The identification holds its taps until the solver has read them, so
+the next window opens only after that read and after 320 symbols of the next
+pair's history. EQ can be left only after the eighth load. The first pass works on decisions that still contain errors on
+the slow pairs, and the second pass, on the decisions of the first start,
+reaches the optimum. Once its second taps are loaded, a pair's FFE and DFE
+run at the tracking steps of DATA (``SHIFT_TRACK`` of their gear registers)
+for the rest of EQ, because the gradient noise of the EQ gears costs pair 1
+at 5G more than 1 dB (see below). A pinned pair (pair A of a slave) keeps
+its own taps and gears.
+
+Three choices decide whether the start beats LMS:
+
+* Identification, not correlation. The plain cross-correlation over the
+  window carries the other lags' ISI as its error, which is 45 dB above the
+  noise at 5G. Its start ended between -9.2 and +1.2 dB on the four pairs
+  even over 57,344 symbols. Identification subtracts the ISI that it has already
+  learned, so its error falls to the noise.
+* The noise from the residual. The input power less the power of ``G``
+  looks cheaper, but the noise lies 45 dB under the input power, and the
+  scatter of a 16,384-symbol power estimate is larger than the noise. With
+  that noise the 5G start left the pairs between -2.6 and -17.0 dB after
+  the second pass.
+* Lags to 256. The through response of the 100 m channel at 5G has a long
+  low-frequency tail. Over 16,384 symbols the least-squares residual of
+  pair 0 was -5.8 dB with lags to 128, -15.7 dB to 200 and -20.6 dB to 256
+  (squared levels),
+  and the tail beyond the identified lags acts as white noise in the solve,
+  which it is not.
+
+``dv/unit/rxeq/ls_start_study.py`` trains the floating-point equalizer of
+the bench with the register defaults through TIMING on the 100 m channel,
+identifies from the decisions of the first EQ symbols, and scores each
+start on 8,192 later symbols against the decisions (seed 1, 5G):
+
+==================================================== ======== ======== ======== ========
+100 m, 5G, start scored on later symbols             Pair 0   Pair 1   Pair 2   Pair 3
+==================================================== ======== ======== ======== ========
+optimum on the scored symbols                        -18.4 dB -15.8 dB -18.8 dB -18.6 dB
+correlation, 16,384 symbols, lags to 256             -5.5 dB  2.4 dB   -6.3 dB  2.6 dB
+correlation, 57,344 symbols, lags to 256             -9.2 dB  -8.4 dB  1.2 dB   -3.5 dB
+identification 2^-10, 16,384 symbols, lags to 128    -13.9 dB -10.7 dB -13.6 dB -11.4 dB
+identification 2^-10, 16,384 symbols, lags to 192    -17.8 dB -14.9 dB -18.0 dB -17.9 dB
+identification 2^-10, 16,384 symbols, lags to 256    -18.3 dB -15.6 dB -18.6 dB -18.4 dB
+identification 2^-10, 8,192 symbols, lags to 256     -17.5 dB -15.2 dB -17.8 dB -18.0 dB
+identification 2^-9, 8,192 symbols, lags to 256      -18.4 dB -15.5 dB -18.5 dB -18.3 dB
+identification 2^-11, 24,576 symbols, lags to 256    -18.5 dB -15.7 dB -18.6 dB -18.5 dB
+==================================================== ======== ======== ======== ========
+
+Those rows solve in floating point with 32 iterations. The scored symbols
+follow the longest window of a run, so the optimum moves by up to 0.2 dB
+between rows. The solver's
+vectors were then held in block floating point (one exponent per vector,
+also for ``G`` and the two quotients), with 16,384 symbols at 2^-10 and lags
+to 256:
+
+=========================== ======== ======== ======== ========
+Mantissa, iterations        Pair 0   Pair 1   Pair 2   Pair 3
+=========================== ======== ======== ======== ========
+floating point, 24 or more  -18.3 dB -15.6 dB -18.6 dB -18.4 dB
+20 bits, 24                 -18.2 dB -13.0 dB -18.5 dB -18.4 dB
+16 bits, 32                 -18.3 dB -15.4 dB -18.5 dB -18.4 dB
+18 bits, 32                 -18.3 dB -15.4 dB -18.5 dB -18.4 dB
+14 bits, 48                 4.6 dB   -8.3 dB  0.5 dB   -16.2 dB
+16 bits, 48                 -17.3 dB -15.1 dB -17.4 dB -17.7 dB
+18 bits, 48                 -18.3 dB -15.6 dB -18.6 dB -18.4 dB
+=========================== ======== ======== ======== ========
+
+We take 18 bits and 48 iterations. With the chosen windows (8,192 symbols
+at 2^-9) that solver gave -18.2, -15.5, -18.3 and -18.1 dB, against
+-18.5, -15.7, -18.7 and -18.4 dB for the optimum on the same symbols. ``G`` kept to 12 fraction bits in the
+identification gave -18.2, -15.6, -18.5 and -18.3 dB with that solver.
+
+With ``--float`` the script follows the decision-directed equalizer of the
+bench through TIMING and all of EQ with the register defaults and two passes
+of 16,384 symbols. The MSE is over 2,048 symbols (squared levels). The
+exit in this script is the first EQ block end with every short-term MSE
+under -14.1 dB and does not wait for the start, so it falls on a dip
+before the loads (eq_exit_dip).
+
+=============================================== ======== ======== ======== ========
+Decision directed, seed 1                       Pair 0   Pair 1   Pair 2   Pair 3
+=============================================== ======== ======== ======== ========
+100 m, 5G, after the first load                 -16.0 dB -10.5 dB -14.0 dB -14.8 dB
+100 m, 5G, after the second load                -17.1 dB -14.3 dB -17.6 dB -17.2 dB
+100 m, 5G, end of EQ                            -17.4 dB -14.4 dB -16.9 dB -17.5 dB
+100 m, 5G, end of EQ, loops stopped after load  -18.2 dB -15.6 dB -18.3 dB -18.5 dB
+100 m, 5G, end of EQ, 2^-13 after load, 18 bits -18.0 dB -15.1 dB -17.7 dB -18.0 dB
+100 m, 2.5G, after the second load              -23.6 dB -22.3 dB -23.5 dB -23.7 dB
+100 m, 2.5G, end of EQ                          -23.5 dB -22.4 dB -23.5 dB -23.3 dB
+10 m, 5G, after the second load                 -35.2 dB -29.3 dB -34.4 dB -34.9 dB
+10 m, 5G, end of EQ                             -35.1 dB -29.1 dB -33.9 dB -34.9 dB
+=============================================== ======== ======== ======== ========
+
+After the start the LMS of the register defaults (2^-12 in the second gear)
+costs pair 1 at 5G about 1.2 dB of gradient noise against loops that stop,
+which leaves it 0.3 dB under the exit threshold at the end of EQ. The
+tracking step (2^-13) after the load keeps most of it.
+
+In the whole receive chain of the reference model (``model_link_ls_start``,
+decision directed, register defaults, seed 3) the start gives the figures
+below. The MSE is the mean over the last 128 symbols of EQ, which end at
+the block of the eighth load, so pair 3 is mostly shown before its second
+start. DATA runs 256 blocks (16,384 symbols), and the slicer SNR and the
+symbol errors are taken over its second half, the cancellation over its
+last 16 blocks.
+
+=========== ========= ================================ ================ ================ =============
+Link        EQ blocks MSE at EQ exit                   Slicer SNR       Cancellation     Symbol errors
+=========== ========= ================================ ================ ================ =============
+100 m, 5G   2,995     -19.2, -16.4, -18.6, -18.9 dB    35.2 to 38.6 dB  55.0 to 56.1 dB  0 of 4 x 8,192
+100 m, 2.5G 1,564     -24.4, -23.3, -25.3, -24.9 dB    42.7 to 44.1 dB  58.5 to 59.2 dB  0 of 4 x 8,192
+10 m, 5G    2,995     -35.1, -29.3, -33.5, -35.0 dB    48.7 to 53.7 dB  53.0 to 54.5 dB  0 of 4 x 8,192
+=========== ========= ================================ ================ ================ =============
+
+These figures were taken with the schedule of the RTL (22,892 cycles per
+solve, 48 iterations, the next window after the solver's read). With 20,480
+cycles, 32 iterations and windows back to back the same runs left EQ after
+2,688 blocks at 5G and 1,408 at 2.5G, with slicer SNRs of 35.1 to 38.4 dB
+(5G), 42.6 to 44.0 dB (2.5G) and 48.7 to 53.6 dB (10 m) and no symbol error.
+Pair 1 has the lowest slicer SNR on every link (35.2, 42.7 and 48.7 dB).
+Without the start the model times out in EQ at 5G (``model_link_specified``
+and ``model_dd_training``), and at 2.5G ``model_link_specified`` reaches
+31.0 to 35.5 dB.
+
+Other seeds and schedules, on the 100 m channel:
+
+* Seed 1 at 5G reached DATA after 2,879 EQ blocks with no symbol error, but
+  pair 2 ran at 32.6 dB. Seed 2 at 2.5G reached DATA after 1,408 blocks at
+  42.9 to 44.2 dB with no symbol error.
+* Seed 2 at 5G timed out in EQ with pair 1 at -2.1 dB. Its LMS had not
+  converged when its first window opened (-0.3 dB over the first 60,000
+  symbols of EQ), so the first start changed nothing. The LMS then fell by
+  itself to -31.8 dB, far under the optimum of -15.8 dB, which only a DFE
+  that reproduces its own past decisions can give, and the second start,
+  identified on those decisions, left the pair at -0.4 dB. The start needs
+  decisions that follow the partner, and nothing in the block can tell
+  those from self-made ones yet.
+* Every pair identified and loaded together, 16,384 symbols at 2^-10 and no
+  change of steps after the load (seed 3): EQ was left after 512 blocks
+  with zero symbol errors, at 35.2 to 38.6 dB (5G), 42.8 to 44.3 dB (2.5G)
+  and 48.8 to 53.6 dB (10 m). Trained on the known levels (aided), the 5G
+  link gave the same figures, because the second pass reloads every tap
+  from decisions that are then all right.
+* The serial schedule with 16,384 symbols at 2^-10 and no change of steps
+  (seed 3): the 2.5G and 10 m links made no symbol error, but at 5G pair 3
+  made 5 errors in one burst in DATA block 203 at 37.4 dB, where the
+  largest mean of the slicer error over a block was 0.12 levels (0.09 with
+  8,192-symbol windows). That is the wander of slicer_error_wander, and one
+  seed cannot tell whether the shorter windows avoided it only by chance.
+
+Hardware plan
+~~~~~~~~~~~~~
+
+The channel identification (``abt_rxeq_ident``), the solver
+(``abt_rxeq_solve``) and the schedule that shares them among the pairs
+(``abt_rxeq_start``) are built and tested on their own, but the start is
+not yet instantiated in ``abt_rxeq``. The loads into the FFE and DFE, the
+tracking steps and the sequencer's wait are planned below.
+
+``abt_rxeq_ident`` identifies one pair. Every advance takes the pair's FFE
+input and the sign of its training decision for the same output, and the
+residual of the output ``ID_PRE`` (31) advances back is formed over three
+pipeline stages (groups of eight taps with the corrections of their negated
+terms, then groups of six, then the last six with the input). Each tap then
+takes ``+-(e >>> 4)`` with the sign that its sum used, ``ID_DELAY`` (3)
+advances later. A clear starts a window of ``ID_WINDOW`` (8,192) advances,
+and the squares of the residual over its second half are summed for the
+noise. The taps and the noise hold from the end of the window until the
+next clear.
+
+================ ===== ===============================================================
+Port             Dir   Function
+================ ===== ===============================================================
+``clear_i``      in    zero the taps, the residual pipeline and the noise, start a window
+``valid_i``      in    one advance of the selected pair
+``x_i``          in    FFE input of that pair, s4.11 as ``eq_i``
+``negative_i``   in    the training decision of the same output was -9
+``index_i``      in    tap to read, lag ``index_i - 31``
+``tap_o``        out   ``G`` at that lag, s3.16 in the units of ``eq_i``
+``noise_o``      out   sum of 4,096 squared residuals, u13.22 in the units of ``eq_i``
+``done_o``       out   the window is over (also after reset)
+================ ===== ===============================================================
+
+The taps carry 16 fraction bits because with 14 the start of pair 3 on the
+10 m channel came out 1.4 dB worse than with floating-point taps. The
+residual sum takes their top 15 bits (s3.11).
+
+Synthesized alone with the design's constraints at 400 MHz on the slow
+corner, ``abt_rxeq_ident`` came to 8,001 um2 with 7,417 flip-flops and met
+the clock by 366 ps (from ``negative_i`` into the first residual stage). That
+is 48 % of ``u_rxeq`` (16,804 um2) and 5.5 % of the cell area of the design,
+with its one multiplier (the square). The tap read port (a 288-way select of
+20 bits) is in that area and would give way to a rotating read in the
+solver's order.
+
+``rxeq_ident_5g_s1``, ``rxeq_ident_2g5_s2`` and ``rxeq_ident_10m_s3`` drive
+the identification with the FFE input and decisions of the floating-point
+equalizer of the bench, trained with the register defaults through TIMING
+on the 100 m channel (pair 1) at both rates and on the 10 m channel at 5G
+(pair 3). ``gen_ident_vectors.py`` computes the taps and the noise bit for
+bit, and the bench compares every tap and the noise after the window, and
+again after a reset in the middle of a second window, where all must be
+zero and ``done_o`` set. The script also solves the start from the
+fixed-point taps and from the model's floating-point identification of the
+same window and fails when the first is more than 0.3 dB worse on the next
+8,192 symbols. The three tests pass in the simulator and under Verilator:
+
+====================== ========================== ===========================
+Test                   Start from the fixed point Start from floating point
+====================== ========================== ===========================
+``rxeq_ident_5g_s1``   -15.48 dB                  -15.49 dB
+``rxeq_ident_2g5_s2``  -22.71 dB                  -22.75 dB
+``rxeq_ident_10m_s3``  -34.76 dB                  -34.94 dB
+====================== ========================== ===========================
+
+Copies of the module with the update sign taken one advance early, or with
+the noise summed over the whole window, failed ``rxeq_ident_5g_s1`` (289
+and 1 mismatches).
+
+Solver
+^^^^^^
+
+``abt_rxeq_solve`` solves one pair at a time. A start pulse takes the noise,
+and the solver then reads the 288 identified taps twice through ``index_o``,
+first for their block exponent and then, one tap every four cycles, for the
+autocorrelation ``R(0..31)`` and the 56 lags -31 to 24 that the target and
+the DFE span need. The noise is added to ``R(0)``, and ``r`` and ``p`` start
+from ``[G(0), G(-1), .., G(-31)]``. Every iteration then runs these steps on
+the eight lanes:
+
+* ``q = H_d^T p`` (24 sums of 32 products),
+* ``A p = T p - H_d q`` (32 sums of 32 and 24 products, aligned by the
+  exponents),
+* ``p . A p``, ``alpha``, ``x += alpha p``, ``r -= alpha A p``, ``r . r``,
+  ``beta`` and ``p = r + beta p``.
+
+Each vector holds 22-bit mantissas with one exponent, ``R`` holds 24 bits,
+and sums and elementwise results are formed in 56 bits and then rounded to
+the vector's new exponent, eight entries a cycle. The two quotients come
+from a restoring divider of one bit a cycle on the normalized mantissas.
+After the last iteration the DFE taps ``b_i = sum_k x_k G(i-k)`` are formed
+on the lanes, and the FFE taps ``9/4 x`` (the target is 9 and ``G`` is in
+the units of ``eq_i``) and the DFE taps are rounded and saturated into the
+formats of the tap registers, one a cycle.
+
+==================== ===== ==============================================================
+Port                 Dir   Function
+==================== ===== ==============================================================
+``start_i``          in    start a solve, taken only while ``busy_o`` is low
+``noise_i``          in    ``noise_o`` of the identification, taken with ``start_i``
+``index_o``          out   identified tap to read, as ``index_i`` of the identification
+``tap_i``            in    the tap at ``index_o`` in the same cycle
+``busy_o``           out   a solve is running
+``done_o``           out   one-cycle pulse, ``ffe_o`` and ``dfe_o`` hold the new taps
+``ffe_o``            out   32 FFE taps, s1.14 per level of input
+``dfe_o``            out   24 DFE taps, s3.10 in symbol units
+==================== ===== ==============================================================
+
+A solve takes 22,892 cycles, of which the autocorrelation takes about 1,450.
+That is more than the 20,480 cycles that we first planned, because the elementwise steps, the normalizations and the quotients add about
+95 cycles to the 330 of the products in every iteration.
+
+We first built the vectors with 18-bit mantissas, as the model's block
+floating point had them. The 100 m channel at both rates met the bench's
+tolerance, but the 10 m channel ended 2.8 dB worse than the floating-point
+solve, because its noise is 35 dB under the signal and the residual no
+longer falls below the rounding of 18 bits. With 20 bits all three tests
+passed, and we took 22 bits for margin. Truncation in place of rounding cost
+pair 1 of the 100 m channel at 5G 0.3 dB with 18 bits.
+
+Synthesized alone with the design's constraints at 400 MHz on the slow
+corner, ``abt_rxeq_solve`` came to 11,315 um2 with 11,641 flip-flops and met
+the clock by 277 ps (into the lane products). Its eight 24 x 22 multipliers
+are the only multipliers. The 56-bit result array and the four 56-bit lane
+stages hold about 3,600 of the flip-flops and are the first place to look
+for area.
+
+``rxeq_solve_5g_s1``, ``rxeq_solve_2g5_s2`` and ``rxeq_solve_10m_s3`` take
+the channels, seeds and pairs of the identification tests.
+``gen_solve_vectors.py`` identifies the pair bit for bit as
+``gen_ident_vectors.py`` does and gives the taps to the solver. After the
+solve it scores the solver's taps on the next 8,192 symbols, as the
+identification bench does, against the model's floating-point solve of the
+same taps (48 iterations) rounded to the same formats, and fails when the
+solver is more than 0.3 dB worse. The model's 18-bit solver came within
+0.1 dB of floating point on the 100 m channel, and the identification is
+allowed the same 0.3 dB against its own model. A reset in the middle of a
+second solve must then leave a third solve equal to the first, tap for tap.
+The three tests pass in the simulator and under Verilator with the same
+figures:
+
+===================== =========== ========================= =========== ============
+Test                  Solver taps Floating point in formats Unrounded   Largest step
+===================== =========== ========================= =========== ============
+``rxeq_solve_5g_s1``  -15.43 dB   -15.41 dB                 -15.48 dB   0.011
+``rxeq_solve_2g5_s2`` -22.59 dB   -22.49 dB                 -22.71 dB   0.016
+``rxeq_solve_10m_s3`` -33.09 dB   -32.77 dB                 -34.76 dB   0.033
+===================== =========== ========================= =========== ============
+
+The last column is the largest difference of a solver tap from the rounded
+floating-point tap. The formats of the tap registers alone cost the 10 m
+channel 2.0 dB against unrounded taps (4.2 dB with truncation), mostly in
+the 2^-10 steps of the DFE taps against decisions of 9.
+
+Copies of the module with the sign of the DFE-span term in ``A p`` flipped,
+or with the divider's remainder left unshifted on a zero bit, failed
+``rxeq_solve_5g_s1`` at 1.9 and 5.4 dB.
+
+Schedule
+^^^^^^^^
+
+``abt_rxeq_start`` holds one identification and one solver. Window ``w``
+(0 to 7) identifies pair ``w mod 4``, so every pair gets two passes in pair
+order. The solver starts on a window as soon as the window has closed and
+the solver is free. At that start the pair select moves to the next pair,
+whose history then fills for ``START_PRIME`` (320) advances, and the next
+window opens once that is done and the solver has read the identified
+taps (``reading_o`` low, 1,453 cycles after its start). The identification
+holds its taps until then, so no copy of them is needed. A load is a
+one-cycle pulse on the pair's bit of ``load_o`` while ``ffe_o`` and
+``dfe_o`` hold its taps, and they hold them until the next solve ends.
+
+================ ===== ===============================================================
+Port             Dir   Function
+================ ===== ===============================================================
+``run_i``        in    the start runs while high and starts again from window 0 when it rises
+``adv_i``        in    one advance of every pair
+``x_i``          in    FFE input of each pair, s4.11 as ``eq_i``
+``negative_i``   in    the training decision of the same output was -9, per pair
+``load_o``       out   one-cycle pulse per pair, load ``ffe_o`` and ``dfe_o`` now
+``ffe_o``        out   32 FFE taps, s1.14
+``dfe_o``        out   24 DFE taps, s3.10
+``final_o``      out   per pair, its last load has been given
+``done_o``       out   all eight loads have been given
+================ ===== ===============================================================
+
+Because the solver is slower than a window at both rates, it sets the pace,
+and the last load comes 8 solves after the first window closes. The model
+waits for the solver's read and the history in the same way.
+
+``rxeq_start_5g_s1`` and ``rxeq_start_2g5_s2`` drive all four pairs with the
+FFE inputs and decisions of the floating-point equalizer of the bench,
+trained with the register defaults through TIMING on the 100 m channel.
+The bench logs the first advance of every window and every load, and
+``gen_start_vectors.py`` checks that the windows come in pair order 0 to 3
+twice and each load goes to the pair of its window, identifies each window
+bit for bit and scores each load as the solver bench does (0.3 dB against
+the model's solve). The bench also checks ``final_o`` after every load,
+``done_o`` at the end and that both clear when ``run_i`` falls.
+
+================== =========== ================== ======================
+Test               Last load   Loads, solver taps Floating point, formats
+================== =========== ================== ======================
+rxeq_start_5g_s1   191,651 adv -18.09, -15.50,    -18.01, -15.51,
+                               -18.42, -18.16,    -18.35, -18.00,
+                               -18.09, -15.36,    -18.11, -15.40,
+                               -18.47, -18.29 dB  -18.48, -18.28 dB
+rxeq_start_2g5_s2  100,081 adv -23.75, -22.50,    -23.75, -22.51,
+                               -23.64, -23.89,    -23.62, -23.82,
+                               -23.67, -22.65,    -23.62, -22.60,
+                               -23.62, -23.68 dB  -23.69, -23.74 dB
+================== =========== ================== ======================
+
+The loads are listed in window order (pairs 0 to 3, then again). A copy of
+the module that identified each window on the FFE input of the pair in the
+solver, and marked a pair final one load early, failed
+``rxeq_start_2g5_s2`` on seven loads (18.2 to 20.1 dB) and on four checks of
+``final_o``.
+
+Connection
+^^^^^^^^^^
+
+The rest of the plan:
+
+* ``abt_rxeq`` feeds the start with each pair's FFE input and training
+  decisions, and runs it in EQ. The input must be delayed so that it meets
+  the decision of the output whose newest sample it is (``STAGE_DEC``
+  advances), as ``u(n)`` and ``s(n)`` meet in the model. One advance too
+  many or too few shifts ``G`` by one lag and the solved FFE by one tap.
+* A load of a pair's FFE and DFE through a per-pair form of ``ffe_load_i``
+  and a new DFE load, both of which drop the delayed LMS updates in flight.
+  The outputs still in the pipeline were formed with the old taps, so the
+  pair's LMS must also stay off for the LMS delays after the load (10
+  advances for the FFE and 6 for the DFE). A pinned pair (pair A of a
+  slave) takes no load.
+* The tracking steps for a pair once ``final_o`` is set, and the sequencer
+  leaves EQ only after ``done_o``.
+
+The start adds 9 multipliers (582 to 591 of 600, the filter bank and update
+stay at 264) and no SRAM. Synthesized alone with the design's constraints
+at 400 MHz on the slow corner, ``abt_rxeq_start`` (identification, solver
+and schedule) came to 19,725 um2 with 19,089 flip-flops and met the clock by
+271 ps. That is 117 % of ``u_rxeq`` (16,804 um2) and about 13.5 % of the cell
+area of the design. The lanes' selects from the 56 stored lags make about
+11 % of its gates and would shrink with a rotating read.
+
+With the RTL's 22,892 cycles and the wait for the solver's read the last
+load comes after 191,651 symbols (2,995 of the 4,096 EQ blocks) at 5G and
+100,081 symbols (1,564 blocks) at 2.5G. The other seeds and schedules listed
+under Least-squares start were run with 20,480 cycles per solve and windows
+back to back, where the last load came after 2,688 blocks at 5G and 1,408
+at 2.5G. Sixteen solver multipliers (598 of 600) would bring the 5G
+figure near that of 2.5G.
+
 
 Fractional-delay stage
 ----------------------
@@ -677,6 +1113,8 @@ Multipliers
 
 The FFE has 32 multipliers of 14 x 14 bits per pair (128), its LMS 4 of
 12 x 12 per pair (16), and the MSE one 12 x 12 square per pair (4). The
+channel identification of the start (``abt_rxeq_ident``), which is not yet
+connected, has one 12 x 12 square. The
 detector products of pair A are 15 x 6 and do not count.
 
 Verification
@@ -787,9 +1225,12 @@ Open points
 * On the 100 m channel at 5G pair 1 does not reach the EQ exit threshold of
   -14.1 dB within the EQ state, and neither a gradient scheme that we studied
   nor a fractional-delay stage gives it margin (see Adaptation schemes
-  against the EQ state and Fractional-delay stage). A least-squares
-  start of both filters from the sample covariance after TIMING reaches the
-  optimum in floating point and is the next candidate.
+  against the EQ state and Fractional-delay stage). The least-squares start
+  reaches DATA with zero symbol errors in the reference model on seed 3. Its
+  identification, solver and four-pair schedule are built in RTL with benches
+  of their own but are not yet connected to the equalizer (see Least-squares
+  start). The start fails on a pair whose decisions do not follow the partner
+  when its window opens.
 * At 2.5G on the 100 m channel the long-term MSE of the slowest pair reaches
   the EQ exit threshold late in EQ or not at all. The link leaves EQ after
   about 2,300 blocks in ``top_link_master_2g5_s1``, the model links after

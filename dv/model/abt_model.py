@@ -147,6 +147,8 @@ class ReceiveChain:
         if ffe_main is not None:
             adaptation = dataclasses.replace(adaptation, main=ffe_main)
         self.eq = abt_rxeq.Equalizer(adaptation, ffe_limit=ffe_limit)
+        if self.eq.start_unit is not None:
+            self.eq.start_unit.cycles_per_symbol = 1 if rate == "5g" else 2
         self.eq_limit = eq_limit
         self.main = adaptation.main
         self.mse_jump = mse_jump
@@ -220,6 +222,8 @@ class ReceiveChain:
                 self.dfe_exported = True
             if state in BEFORE_EQ:
                 self.dfe_exported = False
+            if state == ST_EQ and self.eq.start_unit is not None:
+                self.eq.start_unit.reset()
             if state == ST_DATA:
                 self.ffe_data_entry = self.eq.ffe.copy()
         self.state_now = state
@@ -257,8 +261,13 @@ class ReceiveChain:
         eq.held = eq_frozen
         eq.adapt_ffe = (state in PARTNER_TRAINS + (ST_DATA,) or listening) and not eq_frozen
         eq.adapt_dfe = (state in (ST_TIMING, ST_EQ) or listening) and not self.dfe_exported and not eq_frozen
+        eq.start_enable = state == ST_EQ and not eq_frozen
         eq.mu_ffe = 2.0 ** -self._shift("ffe")
         eq.mu_dfe = 2.0 ** -self._shift("dfe")
+        start = self.eq.adaptation.start
+        if start is not None and start.track_after:
+            eq.mu_ffe_started = 2.0 ** -self.gears["ffe"][4]
+            eq.mu_dfe_started = 2.0 ** -self.gears["dfe"][4]
         # a running timing loop pins pair A's main tap
         eq.pinned[0] = slave and state not in (ST_IDLE, ST_SILENT)
         # in DATA a jump of the MSE over its long-term value freezes the pair
@@ -434,6 +443,7 @@ def simulate_link(
         eq_blocks += 1
         leaving = eq_threshold is not None and bool(
             np.all(chain.eq.mse < eq_threshold) and np.all(chain.eq.mse_lt < eq_threshold)
+            and chain.eq.start_done
         )
         still_eq = m * BLOCK < len(states) and states[m * BLOCK] == ST_EQ
         if leaving and still_eq:

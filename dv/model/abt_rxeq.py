@@ -39,9 +39,168 @@ class Adaptation:
     ffe_delay: int = FFE_LMS_DELAY
     dfe_delay: int = DFE_LMS_DELAY
     err_clip: float = 2.0
+    start: "Start | None" = None
+
+
+@dataclass(frozen=True)
+class Start:
+    """Least-squares start of the FFE and DFE in EQ, from a channel identified on the decisions.
+
+    Each pass identifies G(l) = E[u(n) s(n-l)] for l = -pre_lags..post_lags,
+    with u the FFE input in levels and s the sign of the training decision of
+    output n, by LMS on the signs with step 2^-id_shift over window symbols.
+    The noise is the mean square residual over the second half of the window.
+    The FFE of the MMSE-DFE of that channel is then solved by iterations of
+    conjugate gradients and loaded with the DFE taps that follow from it.
+    With serial set the pairs take their windows in turn and share one
+    solver that needs solve_cycles per pair. The identification holds its
+    taps until the solver has read them (read_cycles after the solve
+    starts), and the next pair's history fills for prime symbols from that
+    start, so the next window opens only after both. With track_after set the loops
+    of a pair take the tracking steps of DATA once its last pass has loaded,
+    because the gradient noise of the EQ gears costs pair 1 at 5G over 1 dB.
+    """
+
+    passes: int = 2
+    window: int = 8192
+    pre_lags: int = FFE_TAPS - 1
+    post_lags: int = 256
+    id_shift: int = 9
+    iterations: int = 48
+    serial: bool = True
+    track_after: bool = True  # a pair's loops run at the tracking steps after its last load
+    solve_cycles: int = 22892  # one pair: 48 iterations and the autocorrelation on 8 multipliers
+    read_cycles: int = 1453  # the solver's two reads of the identified taps
+    prime: int = 320  # symbols of a newly selected pair before its window
 
 
 SPECIFIED = Adaptation()
+LS_START = Adaptation(start=Start())
+
+
+def identify_lags(start):
+    return np.arange(-start.pre_lags, start.post_lags + 1)
+
+
+def solve_start(g, noise, lags, iterations):
+    """FFE taps (per level of input) and DFE taps (symbol units) of the MMSE-DFE of channel g.
+
+    The product with A = H_f H_f^T + noise I uses the autocorrelation of g
+    for H H^T, less the DFE columns, so no matrix is needed.
+    """
+    table = dict(zip(lags.tolist(), g))
+    tap = lambda l: table.get(int(l), 0.0)
+    auto = np.array([float(np.dot(g[k:], g[: len(g) - k])) for k in range(FFE_TAPS)])
+    lag_index = np.abs(np.subtract.outer(np.arange(FFE_TAPS), np.arange(FFE_TAPS)))
+    cols = np.arange(1, DFE_TAPS + 1)
+    h_dfe = np.array([[tap(i - k) for i in cols] for k in range(FFE_TAPS)])
+    target = TRAIN_LEVEL * np.array([tap(-k) for k in range(FFE_TAPS)])
+
+    def product(p):
+        return auto[lag_index] @ p - h_dfe @ (h_dfe.T @ p) + noise * p
+
+    x = np.zeros(FFE_TAPS)
+    r = target.copy()
+    p = r.copy()
+    rr = float(r @ r)
+    for _ in range(iterations):
+        ap = product(p)
+        alpha = rr / float(p @ ap)
+        x += alpha * p
+        r -= alpha * ap
+        rr_new = float(r @ r)
+        if rr_new == 0.0:
+            break
+        p = r + (rr_new / rr) * p
+        rr = rr_new
+    dfe = (x @ h_dfe) / TRAIN_LEVEL
+    return x, dfe
+
+
+class StartUnit:
+    """Channel identification and solve, run while the start is enabled.
+
+    In the serial schedule one pair is identified at a time, in pair order,
+    and the next window opens as soon as one closes. The single solver takes
+    solve_cycles per pair, in window order, and the taps of a pair are
+    loaded when its solve ends. Otherwise every pair is identified and
+    loaded together.
+    """
+
+    def __init__(self, start):
+        self.start = start
+        self.lags = identify_lags(start)
+        self.span = len(self.lags)
+        self.cycles_per_symbol = 1
+        self.reset()
+
+    def reset(self):
+        self.g = np.zeros((NUM_PAIRS, self.span))
+        self.signs = np.zeros((NUM_PAIRS, self.span))  # s(n - j), newest first
+        self.line = np.zeros((NUM_PAIRS, self.start.pre_lags + 1))  # u(n - j), newest first
+        self.count = 0
+        self.square = np.zeros(NUM_PAIRS)
+        self.windows_done = 0
+        self.loads_done = 0
+        self.symbol = 0
+        self.solver_free = 0
+        self.pending = []  # (symbol of the load, pair, ffe, dfe)
+        self.load_symbols = []
+        self.loads_of = np.zeros(NUM_PAIRS, dtype=int)
+        self.open_at = self.start.prime if self.start.serial else 0
+
+    @property
+    def final(self):
+        """Pairs whose last pass has loaded."""
+        return self.loads_of >= self.start.passes
+
+    @property
+    def windows(self):
+        return self.start.passes * (NUM_PAIRS if self.start.serial else 1)
+
+    @property
+    def done(self):
+        return self.loads_done >= self.windows
+
+    def push(self, u, s):
+        """One symbol: FFE input u and decision sign s of every pair. Returns the loads due, (pair, ffe, dfe)."""
+        self.line = np.concatenate([u[:, None], self.line[:, :-1]], axis=1)
+        self.signs = np.concatenate([s[:, None], self.signs[:, :-1]], axis=1)
+        self.symbol += 1
+        if self.windows_done < self.windows and self.symbol > self.open_at:
+            self._identify()
+        due = [load for load in self.pending if load[0] <= self.symbol]
+        self.pending = [load for load in self.pending if load[0] > self.symbol]
+        self.loads_done += len(due) if self.start.serial else min(len(due), 1)
+        self.load_symbols += [self.symbol] * len(due)
+        for _, pair, _, _ in due:
+            self.loads_of[pair] += 1
+        return [(pair, ffe, dfe) for _, pair, ffe, dfe in due]
+
+    def _identify(self):
+        pairs = [self.windows_done % NUM_PAIRS] if self.start.serial else list(range(NUM_PAIRS))
+        # residual of output n - pre_lags, whose later decisions are now known
+        e = self.line[pairs, -1] - np.einsum("pl,pl->p", self.g[pairs], self.signs[pairs])
+        if self.count >= self.start.window // 2:
+            self.square[pairs] += e * e
+        self.g[pairs] += 2.0**-self.start.id_shift * e[:, None] * self.signs[pairs]
+        self.count += 1
+        if self.count < self.start.window:
+            return
+        noise = self.square / (self.start.window - self.start.window // 2)
+        solve_symbols = -(-self.start.solve_cycles // self.cycles_per_symbol)
+        for p in pairs:
+            ffe, dfe = solve_start(self.g[p], noise[p], self.lags, self.start.iterations)
+            begin = max(self.symbol, self.solver_free) if self.start.serial else self.symbol
+            self.solver_free = begin + solve_symbols
+            if self.start.serial:
+                read_symbols = -(-self.start.read_cycles // self.cycles_per_symbol)
+                self.open_at = begin + max(read_symbols, self.start.prime)
+            self.pending.append((self.solver_free if self.start.serial else self.symbol, p, ffe, dfe))
+        self.g[pairs] = 0.0
+        self.square[pairs] = 0.0
+        self.count = 0
+        self.windows_done += 1
 
 
 def wrap16(value):
@@ -80,6 +239,9 @@ class Equalizer:
         self.count = 0
         self.mu_ffe = 0.0
         self.mu_dfe = 0.0
+        # steps of a pair whose last start has loaded, or None to keep the gears
+        self.mu_ffe_started = None
+        self.mu_dfe_started = None
         self.adapt_ffe = False
         self.adapt_dfe = False
         self.pinned = np.zeros(NUM_PAIRS, dtype=bool)  # main tap held at 1.0
@@ -90,6 +252,8 @@ class Equalizer:
         self.hold = np.zeros(NUM_PAIRS, dtype=int)
         self.frozen_symbols = np.zeros(NUM_PAIRS, dtype=int)
         self.held = False  # every pair frozen, as during a capture
+        self.start_unit = None if adaptation.start is None else StartUnit(adaptation.start)
+        self.start_enable = False
         self.restart()
 
     def restart(self):
@@ -104,6 +268,18 @@ class Equalizer:
         self.mse_lt = np.zeros(NUM_PAIRS)
         self.frozen = np.zeros(NUM_PAIRS, dtype=bool)
         self.hold = np.zeros(NUM_PAIRS, dtype=int)
+        if self.start_unit is not None:
+            self.start_unit.reset()
+
+    def _started_step(self, mu, started):
+        if started is None or self.start_unit is None:
+            return np.full(NUM_PAIRS, mu)
+        return np.where(self.start_unit.final, started, mu)
+
+    @property
+    def start_done(self):
+        """No start is specified, or every pass of it has loaded its taps."""
+        return self.start_unit is None or self.start_unit.done
 
     def load_ffe(self, taps):
         self.ffe = np.array(taps, dtype=float)
@@ -159,19 +335,30 @@ class Equalizer:
                 first = self.ffe_per_phase * phase
                 taps = slice(first, first + self.ffe_per_phase)
                 clip = self.adaptation.err_clip
-                step = -self.mu_ffe * (np.clip(e_n, -clip, clip) * running)[:, None] * window[:, taps]
+                mu = self._started_step(self.mu_ffe, self.mu_ffe_started)
+                step = -mu[:, None] * (np.clip(e_n, -clip, clip) * running)[:, None] * window[:, taps]
                 if first <= self.main < first + self.ffe_per_phase:
                     step[:, self.main - first] *= free_main
                 self.ffe_pending[slot_f][:, taps] = step
             if self.adapt_dfe:
                 first = self.dfe_per_phase * phase
                 taps = slice(first, first + self.dfe_per_phase)
-                step = self.mu_dfe * (e_n * ~mode * running)[:, None] * np.sign(self.past[:, taps])
+                mu = self._started_step(self.mu_dfe, self.mu_dfe_started)
+                step = mu[:, None] * (e_n * ~mode * running)[:, None] * np.sign(self.past[:, taps])
                 self.dfe_pending[slot_d][:, taps] = step
             self.count += 1
 
             self.past = np.concatenate([d_n[:, None], self.past[:, :-1]], axis=1)
             soft[:, n], dec[:, n], err[:, n] = s_n, d_n, e_n
+
+            # least-squares start; a pinned pair keeps its own taps
+            if self.start_enable and self.start_unit is not None:
+                for p, ffe, dfe in self.start_unit.push(FFE_GAIN * window[:, 0], np.sign(d_n)):
+                    if not self.pinned[p]:
+                        self.ffe[p] = np.clip(ffe, -self.ffe_limit, self.ffe_limit)
+                        self.dfe[p] = np.clip(dfe, -DFE_LIMIT, DFE_LIMIT)
+                        self.ffe_pending[:, p] = 0.0
+                        self.dfe_pending[:, p] = 0.0
 
             # short- and long-term MSE of the clipped error, the long-term one
             # held while the pair is frozen, and the jump that freezes a pair

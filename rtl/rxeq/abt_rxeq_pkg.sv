@@ -32,8 +32,64 @@ package abt_rxeq_pkg;
   localparam int unsigned DESKEW_LATENCY = 2;  // cycles from deskew input to the common strobe
   localparam int unsigned STROBE_LAG = DESKEW_LATENCY + 1;  // cycles from output advance to strobe
 
+  // START: CHANNEL IDENTIFICATION
+  // Lags -31 to 256 of the FFE input against the decisions, because the 100 m channel's
+  // through response keeps a low-frequency tail to 256 symbols.
+  localparam int unsigned ID_PRE = 31;  // lags ahead of the decided symbol
+  localparam int unsigned ID_LAGS = 288;
+  localparam int unsigned ID_INDEX_W = 9;
+  localparam int unsigned ID_TAP_W = 20;  // s3.16 in the units of eq_i
+  localparam int unsigned ID_TAP_FRAC = 16;
+  localparam int unsigned ID_SUM_TAP_W = 15;  // s3.11 into the residual sum
+  localparam int unsigned ID_STEP_SHIFT = 9;
+  localparam int unsigned ID_WINDOW = 8192;  // symbols, the noise from the second half
+  localparam int unsigned ID_DELAY = 3;  // advances from a symbol to its residual
+  localparam int unsigned ID_NOISE_W = 35;  // sum of 4096 squares of s0.11
+
   // MSE
   localparam int unsigned MSE_SHIFT = 7;  // short-term average over 128 symbols
   localparam int unsigned MSE_LT_SHIFT = 13;  // long-term average over 8192 symbols
+
+  // START: SOLVER
+  localparam int unsigned SOLVE_ITERATIONS = 48;
+  localparam int unsigned SOLVE_LANES = 8;  // shared multipliers
+  localparam int unsigned SOLVE_W = 22;  // vector mantissas, one exponent per vector
+  localparam int unsigned SOLVE_R_W = 24;  // autocorrelation mantissas
+  localparam int unsigned SOLVE_ACC_W = 56;  // products before normalization
+  localparam int unsigned SOLVE_EXP_W = 14;
+  // The identified lags -31 to 24 are kept for the target and the DFE span.
+  localparam int unsigned SOLVE_SPAN = FFE_TAPS + DFE_TAPS;
+
+  // START: SCHEDULE
+  localparam int unsigned START_PASSES = 2;
+  // Advances of a newly selected pair before its window opens, so that the identification's
+  // history of ID_LAGS + ID_DELAY decisions holds that pair alone.
+  localparam int unsigned START_PRIME = 320;
+
+  typedef enum logic [4:0] {
+    SolveIdle,
+    SolvePeak,  // block exponent of the identified taps
+    SolveAuto,  // autocorrelation
+    SolveNoise,
+    SolveNormAuto,
+    SolveInit,
+    SolveDotStart,
+    SolveDfeSpan,  // DFE span times p
+    SolveNormSpan,
+    SolveProduct,  // A p
+    SolveNormProduct,
+    SolveDotCurve,  // p . A p
+    SolveAlpha,
+    SolveUpdateX,
+    SolveNormX,
+    SolveUpdateR,
+    SolveNormR,
+    SolveDotResidual,
+    SolveBeta,
+    SolveUpdateP,
+    SolveNormP,
+    SolveDfe,
+    SolveOut
+  } solve_state_e;
 
 endpackage
