@@ -39,13 +39,13 @@ capture_length                A full 5G capture ends 2,170 cycles (33.9 blocks) 
 top_model_short_5g_s1         Passes under the simulator. Under Verilator, which draws other noise, pair 1 of the 10 m link at 5G ends at 32.3 dB slicer SNR (the model gives 32.25 dB on the same samples) and makes one symbol error in DATA, 747 symbols after the partner's first precoded symbol (code 15 for 0, at the edge of the modulo). Its cancellation in DATA is 51.9 to 52.4 dB per pair against 50.9 to 52.7 dB at the end of NEXT. This entry gave 30.0 dB and 7 symbol errors before the DC change of the converter interface, and that RTL was not run again under Verilator.
 agc_gear                      The AGC adapts only in its first gear (2^-6), because LIMIT.AGC_BLOCKS (32) equals the first gear's length of GEAR_AGC, so its final gain is one sample of a noisy loop. Replaying top_link_master_2g5_s1, the model's gain over TIMING has a standard deviation of 53 to 84 codes around 435 to 463, and the block ended at 311, 292, 253 and 502. A slave's pair A, whose main tap is pinned, takes that error into its main cursor.
 dfe_self_lock                 In the model's decision-directed training on the 100 m channel at 5G with the main tap at 14 and seed 1, pair 2 ended EQ with every FFE tap at zero and a DFE that reproduces its own decisions, at -58 dB MSE (-96 dB with the first gear held through EQ). Such a pair passes the EQ exit check while it ignores the partner. Seen in two of thirteen runs on that channel (main taps 10, 12 and 14, seeds 1 to 4). In the equalizer study, with a DFE step of 2^-8 from the blind start (GEAR_DFE SHIFT0 of 8), three of the four pairs of the floating-point equalizer at 5G locked onto their own decisions, with an error below -200 dB and so below the EQ exit threshold. Nothing in the design detects such a lock. The register defaults (2^-11) did not lock on the same input (receive equalizer note, Adaptation schemes against the EQ state).
-top_parts_10m_5g_s1           On the 10 m channel at 5G with ECHO_PARTS 7 the link reaches DATA with 52.6, 53.5, 52.1 and 50.5 dB in the simulator, the snapshot holds exactly the active records, and the inactive lags hold the plant's taps. Pair 1 makes 23 symbol errors at 33.1 dB slicer SNR, as pair 1 of the 10 m link does in top_model_short_5g_s1 (slicer_error_wander). The block and the model agree within 0.19 dB. The restore enters DATA 1,226 cycles after the request and then fails as in restore_cancellation: 134 to 2,904 symbol errors per pair, cancellation 20.1 to 24.3 dB some 10,000 symbols after it, and the MSE of pairs 1 to 3 3.0 to 9.4 dB worse. There the residual at the inactive lags and past the span is 35 to 45 dB under the echo and NEXT, and pair 2's fit misses by 1.3 dB more than allowed. About 310 blocks after the restore STATUS shows the link in RESTORE again, with every pair frozen.
-top_parts_10m_2g5_s2          On the 10 m channel at 2.5G with ECHO_PARTS 7 (all four 2.5G partitions) DATA reaches 54.3 to 55.7 dB in the simulator, but pairs 1 and 2 make 1 and 13 symbol errors at 31.8 and 33.1 dB (slicer_error_wander). The block and the model agree within 0.11 dB. The fast retrain takes 2,223 cycles to DATA and fails as in restore_cancellation, with cancellation 18.7 to 29.9 dB after it.
-top_parts_2g5_below_s4        Two partitions at 2.5G (ECHO_PARTS 4), below what the cable needs, so the 50 dB target is not checked (echo_parts_10m). In the simulator cancellation in DATA is 54.7, 50.6, 48.4 and 39.6 dB against 60.3, 52.5, 48.7 and 40.1 dB that the echo beyond 128 taps allows in that window, with no symbol error, the inactive lags hold the plant's taps, and the block and the model agree within 0.30 dB. The fast retrain fails as in restore_cancellation (89 to 112 symbol errors per pair).
-top_parts_change_5g_s3        The change from ECHO_PARTS 7 to 5 is refused after one block in RESTORE and the link trains again in the new count, with 52.7, 53.4, 50.7 and 45.1 dB in DATA (5 partitions do not suit the cable), the model within 0.21 dB and a clean snapshot. Pair 1 makes one symbol error in the new count at 35.8 dB (slicer_error_wander). The run passed before the model's capture at DATA entry was added to it, which moves the random stream.
-top_parts_change_up_5g_s5     The change from ECHO_PARTS 5 to 7 is refused and trained as specified, with no symbol error and the model within 0.14 dB, but pair 3 reaches 49.7 dB in DATA in the new count against the 50 dB target, where the echo beyond 448 taps allows 54.0 dB in that window. With 8 partitions the same pair reaches 52.6 dB (top_model_short_5g_s1), and the two limits add to about 50.2 dB, so 7 partitions leave pair 3 without margin (echo_parts_10m).
-top_parts_change_2g5_s6       At 2.5G the change from ECHO_PARTS 4 to 7 is refused and trained as specified, with 55.0 to 55.5 dB in DATA in the new count, no symbol error there and the model within 0.11 dB. Pair 2 makes one symbol error in DATA in the old count of two partitions, which is below what the cable needs.
-top_parts_change_cap_5g_s7    A request with ECHO_PARTS changed from 7 to 8, placed once a capture runs, is refused after one block in RESTORE with no CAPTURE_DONE and STATUS.SNAP_VALID clear, and the link trains in 8 partitions with 51.8 to 53.0 dB in DATA and no symbol error. It fails because pair 3's slicer SNR is 33.99 dB against the model's 33.44 dB, 0.55 dB apart, with the block ahead as on the other 10 m links at 5G (top_precode_skew_s1).
+top_parts_10m_5g_s1           On the 10 m channel at 5G with ECHO_PARTS 7 the link reaches DATA with 52.6, 53.5, 52.1 and 50.5 dB in the simulator, the snapshot holds exactly the active records, and the inactive lags hold the plant's taps. Pair 1 makes 23 symbol errors at 33.1 dB slicer SNR, as pair 1 of the 10 m link does in top_model_short_5g_s1 (slicer_error_wander). The block and the model agree within 0.19 dB. The restore enters DATA 1,226 cycles after the request and then fails as in restore_cancellation: 134 to 2,904 symbol errors per pair, cancellation 20.1 to 24.3 dB some 10,000 symbols after it, and the MSE of pairs 1 to 3 3.0 to 9.4 dB worse. There the residual at the inactive lags and past the span is 35 to 45 dB under the echo and NEXT, and pair 2's fit misses by 1.3 dB more than allowed. About 310 blocks after the restore STATUS shows the link in RESTORE again, with every pair frozen. Under Verilator (19 minutes at -O0, past the test's 600 s) pair 3 reaches only 49.3 dB in DATA, no pair errs, the model agrees within 0.30 dB, and the restore (1,253 cycles) fails the same way.
+top_parts_10m_2g5_s2          On the 10 m channel at 2.5G with ECHO_PARTS 7 (all four 2.5G partitions) DATA reaches 54.3 to 55.7 dB in the simulator, but pairs 1 and 2 make 1 and 13 symbol errors at 31.8 and 33.1 dB (slicer_error_wander). The block and the model agree within 0.11 dB. The fast retrain takes 2,223 cycles to DATA and fails as in restore_cancellation, with cancellation 18.7 to 29.9 dB after it. Under Verilator DATA has 54.8 to 56.1 dB and no symbol error, the model agrees within 0.11 dB, and the restore (2,245 cycles) fails the same way.
+top_parts_2g5_below_s4        Two partitions at 2.5G (ECHO_PARTS 4), below what the cable needs, so the 50 dB target is not checked (echo_parts_10m). In the simulator cancellation in DATA is 54.7, 50.6, 48.4 and 39.6 dB against 60.3, 52.5, 48.7 and 40.1 dB that the echo beyond 128 taps allows in that window, with no symbol error, the inactive lags hold the plant's taps, and the block and the model agree within 0.30 dB. The fast retrain fails as in restore_cancellation (89 to 112 symbol errors per pair). Under Verilator cancellation in DATA is 52.3, 49.8, 50.8 and 39.4 dB against 55.2, 51.2, 52.7 and 40.1 dB, pairs 1 and 2 make 1 and 89 symbol errors (29.8 dB on pair 2), the model agrees within 0.05 dB, and after the restore (2,202 cycles) the post-restore MSE check fails and the link falls back to LISTEN (IRQ_STATUS 0x40d).
+top_parts_change_5g_s3        The change from ECHO_PARTS 7 to 5 is refused after one block in RESTORE and the link trains again in the new count, with 52.7, 53.4, 50.7 and 45.1 dB in DATA (5 partitions do not suit the cable), the model within 0.21 dB and a clean snapshot. Pair 1 makes one symbol error in the new count at 35.8 dB (slicer_error_wander). The run passed before the model's capture at DATA entry was added to it, which moves the random stream. It passes under Verilator, with the model within 0.37 dB, but takes 24 minutes there at -O0, past its 600 s.
+top_parts_change_up_5g_s5     The change from ECHO_PARTS 5 to 7 is refused and trained as specified, with no symbol error and the model within 0.14 dB, but pair 3 reaches 49.7 dB in DATA in the new count against the 50 dB target, where the echo beyond 448 taps allows 54.0 dB in that window. With 8 partitions the same pair reaches 52.6 dB (top_model_short_5g_s1), and the two limits add to about 50.2 dB, so 7 partitions leave pair 3 without margin (echo_parts_10m). Under Verilator pair 3 reaches 50.0 dB, pair 1 makes 62 symbol errors in the new count at 30.1 dB, and its slicer SNR is 0.73 dB above the model's 29.4 dB.
+top_parts_change_2g5_s6       At 2.5G the change from ECHO_PARTS 4 to 7 is refused and trained as specified, with 55.0 to 55.5 dB in DATA in the new count, no symbol error there and the model within 0.11 dB. Pair 2 makes one symbol error in DATA in the old count of two partitions, which is below what the cable needs. Under Verilator pair 2 makes 4 symbol errors in the old count and pairs 1 and 3 make 2 and 1 in the new count, at 32.2 and 34.0 dB, with 55.0 to 55.9 dB in DATA and the model within 0.19 dB.
+top_parts_change_cap_5g_s7    A request with ECHO_PARTS changed from 7 to 8, placed once a capture runs, is refused after one block in RESTORE with no CAPTURE_DONE and STATUS.SNAP_VALID clear, and the link trains in 8 partitions with 51.8 to 53.0 dB in DATA and no symbol error. It fails because pair 3's slicer SNR is 33.99 dB against the model's 33.44 dB, 0.55 dB apart, with the block ahead as on the other 10 m links at 5G (top_precode_skew_s1). It passes under Verilator, with the model within 0.12 dB.
 restore_cancellation          After a fast retrain of the 10 m link with register defaults, the restore loads its set and DATA is entered in time, but every pair then makes symbol errors with pcs_rx_valid_o high from the first DATA symbol on (129 to 2,098 per pair in top_parts_10m_5g_s1 in the simulator), and cancellation 4,096 symbols later is 20 to 26 dB, where DATA had 50 to 53 dB before the request. The restore itself now writes every pair's coefficients within 48.9 to 53.8 dB of those at the capture (41.5 to 42.4 dB before the records were normalized), and over DATA symbols 288 to 800 after the restore cancellation is 47.5, 39.6, 50.1 and 46.4 dB. About 12 blocks into DATA the coefficients start to drift, and 8 blocks later they match the captured set only to 26 to 30 dB, so the update that resumes after the restore drives them away. A copy of the design whose loops run at shift_track instead of shift1 after a restore keeps them within 48.8 to 54.4 dB and reaches 50.6, 51.5, 51.0 and 47.7 dB after the restore, with the MSE of pairs 0 and 3 still 3.5 and 3.8 dB above its value before the request and the same 129 to 163 symbol errors per pair. The symbol errors start before that drift, so their cause lies outside the canceller coefficients. The FFE taps, AGC gains and DC offsets at DATA entry equal those at the capture, and the frequency term is zero on this master link. Seen in the simulator and under Verilator, with 7 and 8 echo partitions at 5G and with 2 and 4 at 2.5G. The retrain corner tests open the MSE thresholds and check neither symbol errors nor cancellation after a restore.
 echo_parts_10m                The echo of the 10 m channel files does not end with the cable. The slow undershoot of the hybrid leakage fills the whole span, so the echo beyond 7, 6 and 5 partitions lies only 52.6, 47.4 and 44.7 dB under pair 3's echo and NEXT at 5G, and beyond 3 of 4 partitions 44.6 dB at 2.5G (white TX, whole response). ECHO_PARTS 7 is the fewest counts that leaves every pair above 50 dB before adaptation, and at 2.5G it still gives all four partitions, so no reduced 2.5G count can meet the target on this channel.
 inactive_partitions           No port shows the coefficients of an inactive partition. The partition tests see them in the residual echo and NEXT, fitted on each TX pair's codes over 4,096 symbols, whose taps at the inactive lags must equal the plant's. The fit fails an inactive partition that holds more than half of its taps only where the plant's taps there stand above the fit noise, which on the 10 m link at 5G holds for pairs 1 to 3 but not for pair 0 (tail 69.4 dB, noise 71.6 dB under the echo and NEXT). Treating one active partition as inactive, on a copy of the bench, fails every pair, by 0.5 to 4.1 dB, where the cancellation bound of 2 dB slack does not fail. The model comparison cannot see the count either: the same run replayed with 8 partitions instead of 7 moved the model's SNR by at most 0.02 dB. After a restore that fails as in restore_cancellation the fit noise rises to 36 to 45 dB under the echo and NEXT.

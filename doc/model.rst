@@ -624,6 +624,16 @@ differences (block minus model):
   -0.42 dB. The test fails
   there on 7 symbol errors of pair 1, at 30.0 dB in the block and 30.1 dB in
   the model.
+* the partition tests, from a Verilator build of the top-level bench at -O0
+  run by hand, because the ``make coverage`` build did not finish in its
+  30 minutes: ``top_parts_10m_5g_s1`` +0.09, +0.08, +0.30, -0.03 dB,
+  ``top_parts_10m_2g5_s2`` +0.11, +0.06, +0.09, +0.03 dB,
+  ``top_parts_2g5_below_s4`` -0.02, -0.02, +0.03, +0.05 dB,
+  ``top_parts_change_5g_s3`` +0.37, -0.02, +0.08, +0.05 dB,
+  ``top_parts_change_up_5g_s5`` +0.34, +0.73, +0.23, +0.19 dB, so pair 1
+  fails the comparison at 30.1 dB with 62 symbol errors,
+  ``top_parts_change_2g5_s6`` +0.12, +0.06, +0.01, +0.19 dB and
+  ``top_parts_change_cap_5g_s7`` +0.10, -0.08, +0.12, 0.00 dB.
 
 Pair 1 of the 2.5G link is the unstable one. In an earlier Verilator run, with
 the same training and fewer register reads in DATA, it came out 0.43 dB below
