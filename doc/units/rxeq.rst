@@ -789,9 +789,9 @@ Open points
   optimum in floating point and is the next candidate.
 * At 2.5G on the 100 m channel the long-term MSE of the slowest pair reaches
   the EQ exit threshold late in EQ or not at all. The link leaves EQ after
-  about 2,300 blocks in ``top_link_master_2g5_s1``, the model links after
-  about 4,000 of 4,096, and the trained-link tests and the floating-point
-  study time out. A fractional-delay stage ahead of the FFE gives no pair
+  about 2,300 blocks in ``top_link_master_2g5_s1`` (3,400 under Verilator),
+  the model links after about 4,000 of 4,096, and the trained-link tests and
+  the floating-point study time out. A fractional-delay stage ahead of the FFE gives no pair
   margin (see Fractional-delay stage).
 * On the 100 m channel at 5G the slowest pair of 32 made its last wrong
   decision at symbol 37,491 of 40,000, and half the pairs had not reached

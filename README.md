@@ -73,7 +73,7 @@ Failing tests that are accepted for now are listed in
 | worst setup slack, 400 MHz, slow corner | no negative slack | 84.7 ps, met | `make synth` |
 | combined echo and NEXT cancellation, 100 m, 5G, end of NEXT | at least 50 dB | 51.7 to 53.2 dB per pair | `make test` (`top_link_master_5g_s1`) |
 | combined echo and NEXT cancellation, 100 m, 2.5G, end of NEXT | at least 50 dB | 55.3 to 55.9 dB per pair | `make test` (`top_link_master_2g5_s1`) |
-| combined echo and NEXT cancellation in DATA, 100 m, 2.5G | at least 50 dB | 55.4 to 56.2 dB per pair, the lower of two windows, with 3 symbol errors on pair 1 | `make test` (`top_link_master_2g5_s1`) |
+| combined echo and NEXT cancellation in DATA, 100 m, 2.5G | at least 50 dB | 55.4 to 56.2 dB per pair, the lower of two windows, with 3 symbol errors on pair 1 (52.5 to 56.3 dB and no symbol error under Verilator) | `make test` (`top_link_master_2g5_s1`) |
 | combined echo and NEXT cancellation in DATA, 100 m, 5G | at least 50 dB | not measured, the link does not leave EQ (pair 1 at -10.8 dB long-term against -14.1 dB) | `make test` (`top_link_master_5g_s1`) |
 | combined echo and NEXT cancellation in DATA, 10 m, 5G | none | 52.0 to 52.9 dB per pair, no symbol error | `make test` (`top_deskew_50ns_s1`) |
 | slicer SNR against the double-precision model, 100 m, 2.5G | within 0.5 dB | 0.02 to 0.19 dB apart (table below) | `make test` (`top_link_master_2g5_s1`) |
