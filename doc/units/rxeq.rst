@@ -333,11 +333,11 @@ bound.
 100 m, 5G                 FFE   DFE   Pair 0   Pair 1   Pair 2   Pair 3   Largest mode
                           step  step  262,000  262,000  262,000  262,000  rate
 ========================= ===== ===== ======== ======== ======== ======== ============
-optimum                                -18.5 dB -15.8 dB -18.7 dB -18.6 dB
-register defaults         2^-11 2^-11  -15.4 dB -11.7 dB -15.6 dB -15.4 dB x1.0
-larger DFE step           2^-11 2^-8   -16.6 dB -13.1 dB -16.8 dB -16.6 dB x1.1
-best pair of steps found  2^-10 2^-6   -17.4 dB -13.7 dB -17.5 dB -17.4 dB x2.4
-prefilter 0.875           2^-7  2^-5   -17.0 dB -14.4 dB -17.5 dB -17.0 dB x1.8
+optimum                               -18.5 dB -15.8 dB -18.7 dB -18.6 dB
+register defaults         2^-11 2^-11 -15.4 dB -11.7 dB -15.6 dB -15.4 dB x1.0
+larger DFE step           2^-11 2^-8  -16.6 dB -13.1 dB -16.8 dB -16.6 dB x1.1
+best pair of steps found  2^-10 2^-6  -17.4 dB -13.7 dB -17.5 dB -17.4 dB x2.4
+prefilter 0.875           2^-7  2^-5  -17.0 dB -14.4 dB -17.5 dB -17.0 dB x1.8
 ========================= ===== ===== ======== ======== ======== ======== ============
 
 The defaults row uses 2^-11 throughout, so it is faster than the second gear
