@@ -47,7 +47,6 @@ echo_parts_10m                The echo of the 10 m channel files does not end wi
 inactive_partitions           No port shows the coefficients of an inactive partition. The partition tests see them only through the snapshot, whose inactive records must keep what was written before, and through cancellation that must stay within 2 dB of what the echo beyond the active taps allows in the same window. That bound is below the floor of the active partitions, and so catches an inactive partition that adapts, only for pair 3 at 2.5G with two partitions (top_parts_2g5_below_s4).
 model_link_wide_input         With the equalizer input widened to +-64 levels, the model times out in EQ on the 100 m channel at 5G as in model_link_specified (pair 1 at -12.5 dB short-term and -11.0 dB long-term MSE). The test passed while the model kept EQ at a fixed 960 blocks and had no MSE jump freeze.
 top_precode_phase_2g5_c0_s1   Fails under the simulator since EQ waits for the long-term MSE: pair 1 decides the symbol 37 strobes after the precode switch wrong (code 10 for 11) at 34.3 dB, the first error of top_link_master_2g5_s1. Before the change it passed there, and under Verilator pair 0 erred 58 and 59 strobes after the switch at 33.8 dB (slicer_error_wander); not run under Verilator since. No phase test, under either simulator, had an error less than 8 strobes from the switch before the change.
-top_precode_phase_2g5_c1_s1   Passes under the simulator. Under Verilator, before EQ waited for the long-term MSE, pair 0 erred 25 strobes and pair 1 52 and 57 strobes after the precode switch, one code off each (slicer_error_wander). Not run under Verilator since the change.
 top_precode_phase_2g5_c2_s1   Passed under Verilator before EQ waited for the long-term MSE (not run there since). Under the simulator pair 1 makes 10 wrong decisions within 64 strobes of the precode switch, the first 12 strobes after it, and 27 symbol errors in DATA at 34.2 dB. Before the change it erred 50 and 51 strobes after the switch (13 in DATA), in a slow excursion of the slicer error of about +0.5 levels that began in EXCHANGE (slicer_error_wander). Copies of the design with the switch one advance late at 5G or early at 2.5G fail at the switch symbol itself.
 top_precode_phase_2g5_c3_s1   Passed under Verilator before EQ waited for the long-term MSE (not run there since). Under the simulator, with the switch 21 strobes later than in top_precode_phase_2g5_c2_s1, pair 1 errs at the switch symbol and the next (one code below each), makes 25 wrong decisions within 64 strobes of the switch and then 1,496 errors in DATA at 23.8 dB, so its decisions stop following the partner (data_pair_failure). Before the change it made 8 errors within 64 strobes and 100 in DATA at 32.2 dB.
 slicer_error_wander           In DATA the slicer error is dominated by a slow component. Its mean over 128 symbols carries 35 to 42 % of its power on the 100 m channel at 2.5G and 43 to 75 % on the 10 m channel at 5G (top_link_master_2g5_s1, top_model_short_5g_s1), and excursions of about 0.5 levels over some 64 symbols give the bursts of errors one code off in those tests and the precode phase tests. A least-squares fit of the error on the partner's precoded symbols, rebuilt from the decisions and the exported taps of the recorded runs (a one-off script, not in the suite), explains 68 to 83 % of its power on the 100 m channel and 86 to 88 % on the 10 m channel by the symbols 25 to 300 back, and 1 to 7 % by the 24 symbols that the precoder covers. Pair 1 of the 10 m link, which has precursor ISI, reaches 87 % only with the 8 symbols ahead included. The wander is therefore post-cursor ISI beyond the precoder's span that the trained FFE leaves (top_link_master_2g5_s1).
