@@ -17,11 +17,11 @@ snap_capture                  The proofs give the two capture streams one after 
 rxeq_ref100m_5g_s4            In blind training on the 100 m channel at 5G pair 2, whose two largest cursors are nearly equal, does not converge on this seed (9,910 wrong decisions) while the reference does. Seeds 1, 2, 3 and 5 make no wrong decision, and seeds 1 and 5 miss the MSE tolerance on pair 3 by up to 0.7 dB. The FFE is still converging at the end of the test.
 rxeq_ref100m_2g5_s5           Fails in the simulator and under Verilator alike, which now train on the same vectors (the vector seed is the test seed): pair 1's MSE over training ends 1.60 dB below (better than) its floating-point reference, outside the 1.5 dB window. Under Verilator test seeds 1 and 5 fail on this channel (pair 1 2.09 and 1.60 dB below) and seeds 2, 3, 4, 6, 7 and 8 pass (rxeq_reference_gap).
 rxeq_reference_gap            The equalizer bench checks each pair's MSE within 1.5 dB of its floating-point reference, and pair 1 (the pair with precursor ISI) often comes out better than the reference by more than that. rxeq_short10m_5g_s6 passes in both simulators with pair 1 0.40 dB below, but under Verilator test seeds 2 to 5 of the same run fail with pair 1 1.50 to 2.26 dB below and seeds 1, 6, 7 and 8 pass, so the outcome depends on the draw. The long 10 m runs of the receive equalizer note came out 1.8 to 2.8 dB below as well. The cause of the gap is not found.
-top_link_master_5g_s1         On the 100 m channel at 5G the link reaches 52.0 to 53.4 dB of cancellation at the end of NEXT but does not leave EQ with the FFE main tap at 10. In the last read of EQ (4,096 blocks) the short-term MSE is -13.3, -8.6, -16.0 and -15.9 dB and the long-term MSE -14.2, -10.8, -13.1 and -13.6 dB, so pair 1 (sampled beside a 0.5 precursor) misses the -14.1 dB threshold, and pairs 2 and 3 miss it on the long-term average. Pair 1's LMS is held back by a mode of the joint FFE and DFE weights with a time constant of about 3 million symbols, and no step schedule, prefilter, decision delay, gradient weighting, decoupling of the FFE from the DFE or fractional-delay stage ahead of the FFE that we studied gives pair 1 margin below the threshold within the state even in a linear bound (receive equalizer note, Start-up limit on the 100 m channel, Adaptation schemes against the EQ state and Fractional-delay stage). Cancellation and symbol errors in DATA are therefore not measured at 5G.
-top_link_master_short_s2      Passes under the simulator since EQ waits for the long-term MSE (EQ now ends with pair 1 at -14.1 dB long-term, and pair 1 reaches 33.95 dB in DATA with no symbol error). Before that, EQ ended in its first block with pair 1 at -14.4 dB short-term and -9.0 dB long-term, and pair 1 made one symbol error 42 symbols after the partner's first precoded symbol. Not run under Verilator since the change.
+top_link_master_5g_s1         On the 100 m channel at 5G the link reaches 52.0 to 53.4 dB of cancellation at the end of NEXT but does not leave EQ with the FFE main tap at 10. In the last read of EQ (4,096 blocks) the short-term MSE is -13.3, -8.6, -16.0 and -15.9 dB and the long-term MSE -14.2, -10.8, -13.1 and -13.6 dB, so pair 1 (sampled beside a 0.5 precursor) misses the -14.1 dB threshold, and pairs 2 and 3 miss it on the long-term average. Under Verilator the same run ends at -14.0, -11.6, -13.2 and -10.8 dB short-term and -15.0, -11.2, -14.1 and -9.7 dB long-term. Pair 1's LMS is held back by a mode of the joint FFE and DFE weights with a time constant of about 3 million symbols, and no step schedule, prefilter, decision delay, gradient weighting, decoupling of the FFE from the DFE or fractional-delay stage ahead of the FFE that we studied gives pair 1 margin below the threshold within the state even in a linear bound (receive equalizer note, Start-up limit on the 100 m channel, Adaptation schemes against the EQ state and Fractional-delay stage). Cancellation and symbol errors in DATA are therefore not measured at 5G.
+top_link_master_short_s2      Passes under the simulator since EQ waits for the long-term MSE (EQ now ends with pair 1 at -14.1 dB long-term, and pair 1 reaches 33.95 dB in DATA with no symbol error). Before that, EQ ended in its first block with pair 1 at -14.4 dB short-term and -9.0 dB long-term, and pair 1 made one symbol error 42 symbols after the partner's first precoded symbol. Under Verilator no pair makes a symbol error (36.5, 37.3, 35.8 and 34.5 dB), but pair 3 is 0.57 dB above the model's 33.88 dB, outside the 0.5 dB of the requirement. The cause of that gap is not found.
 top_precode_skew_s1           Fails under the simulator since EQ waits for the long-term MSE. Every pair's slicer SNR rose (38.1, 33.4, 34.9 and 38.9 dB against 35.3, 32.3, 34.4 and 37.2 dB with the earlier exit in its first blocks), but pair 1 of the 10 m link makes one symbol error about 10,000 symbols into DATA, one code off, where the earlier run made none. At 33 dB pair 1 errs now and then (top_deskew_50ns_s1, slicer_error_wander). Not run under Verilator since the change. Its model comparison: the block and the model differ by 0.51 dB on pair 2 (34.05 against 33.54 dB), and by -0.24, 0.07 and 0.09 dB on the others. The 5G precode phase tests, on the same channel with the same skews, give 0.42 to 0.47 dB on pair 2, so the block beats the model there by almost the whole tolerance. The cause is not found. The test passed before the comparison was added to it.
 model_comparison_scope        The block and model comparison runs in every link test that reaches DATA but these. The 2.5G precode phase tests do not take it, because its capture freezes every loop about 140 symbols into DATA and pair 1 of c0 and c1 then makes 5 symbol errors during the freeze, where those runs pass without it. top_deskew_50ns_s1 does not take it, because top_model_short_5g_s1 is the same run with it. The trained-link and corner tests do not take it, because their package has no dump and capture for the model yet.
-top_link_master_2g5_s1        On the 100 m channel at 2.5G the link leaves EQ after about 2,300 blocks, when the long-term MSE of pair 1 reaches the threshold (last read in EQ -16.4, -14.0, -16.9 and -15.1 dB long-term), and reaches DATA with 55.3 to 55.9 dB at the end of NEXT and 55.4 to 56.8 dB in DATA. Pair 1 makes three symbol errors in DATA at 33.7 dB slicer SNR (35.7, 33.7, 36.1 and 34.5 dB per pair, 0.02 to 0.19 dB from the model), one 37 symbols after the partner's first precoded symbol and two in a row about 18,700 symbols later, one of them across the wrap (code 15 for 0), as in slicer_error_wander. With the earlier exit on the short-term MSE alone, EQ ended after about 380 blocks and pair 1 made five errors at 32.9 dB (under Verilator pair 0 made 3 and pair 1 26, at 34.2 and 30.2 dB). The trained FFE and the exported precoder taps leave post-cursor ISI beyond the 24 precoder taps, and at 2.5G the equalizer converges only to about the exit threshold within EQ (receive equalizer note, Adaptation schemes against the EQ state).
+top_link_master_2g5_s1        On the 100 m channel at 2.5G the link now leaves EQ only when the long-term MSE of every pair is under the threshold, and passes under Verilator: EQ ends after about 3,400 blocks (last read -16.6, -14.0, -16.5 and -16.6 dB long-term), cancellation is 53.1 to 56.1 dB at the end of NEXT and 52.5 to 56.3 dB in DATA (the lower of two windows), the slicer SNR 36.9, 33.3, 35.4 and 36.2 dB (0.06 to 0.25 dB from the model) and no pair makes a symbol error. In the simulator EQ ends after about 2,300 blocks (-16.4, -14.0, -16.9 and -15.1 dB long-term), cancellation is 55.3 to 55.9 dB at the end of NEXT and 55.4 to 56.2 dB in DATA, and pair 1 makes three symbol errors at 33.7 dB slicer SNR (35.7, 33.7, 36.1 and 34.5 dB, 0.02 to 0.19 dB from the model), one 37 symbols after the partner's first precoded symbol and two in a row about 18,700 symbols later, one of them across the wrap (code 15 for 0), as in slicer_error_wander. With the earlier exit on the short-term MSE alone, EQ ended after about 380 blocks and pair 1 made five errors at 32.9 dB (under Verilator pair 0 made 3 and pair 1 26, at 34.2 and 30.2 dB). The trained FFE and the exported precoder taps leave post-cursor ISI beyond the 24 precoder taps, and at 2.5G the equalizer converges only to about the exit threshold within EQ (receive equalizer note, Adaptation schemes against the EQ state), so the outcome still depends on the random streams.
 top_link_slave_p100_s1        The frequency search (timing note, Acquisition) loads the +100 ppm candidate after about 42,000 symbols of LISTEN, and the loop then holds 99 to 101 ppm, but lock needs eight 1024-symbol windows within 1 ppm of the run's start and comes only after 262,400 symbols, at the testbench's limit, 0.9 ppm from the offset (slave_timing). Cancellation at the end of NEXT is 50.9, 52.4, 53.9 and 53.0 dB and TIMING holds 99.2 ppm. EQ times out with short-term MSE -9.4, -6.2, -10.8 and -10.3 dB (slave_eq_tracking, and the EQ start-up fault of top_link_master_5g_s1).
 top_link_slave_m100_s2        Frequency lock comes 0.5 ppm from the offset after 57,344 symbols of LISTEN, cancellation at the end of NEXT is 52.4 to 53.3 dB and TIMING holds -99.9 ppm. EQ times out with short-term MSE -5.5, -19.6, -7.9 and -8.3 dB (slave_eq_tracking, and the EQ start-up fault of top_link_master_5g_s1).
 top_link_slave_0ppm_s1        Frequency lock comes 0.3 ppm from the offset after 70,976 symbols of LISTEN, cancellation at the end of NEXT is 50.7 to 53.5 dB and TIMING holds 0.3 ppm. EQ times out with short-term MSE -7.5, -8.7, -9.6 and -19.3 dB (slave_eq_tracking, and the EQ start-up fault of top_link_master_5g_s1).
@@ -41,7 +41,6 @@ adc_offset                    The ADC model has no offset, so no top-level test 
 data_tracking_gain            In DATA the canceller adapts each bin at the tracking step times the FFE's gain in that bin, so bins where that gain is small track slowly and a bin with zero gain not at all. With taps -0.6, 1, -0.6 and step shift 3 the bins below the zero crossing rose only from 19.6 to 29.2 dB in 1,000 blocks (canceller_chain_data_dc_5g_s5). The 100 m link in DATA has not been measured with the rotation, because the 5G link does not reach DATA.
 data_tracking_step            With the reset value of SHIFT_TRACK (18) the canceller tracking in DATA changes nothing that the link tests measure. On copies of the RTL, stopping the canceller updates in DATA moved the DATA cancellation of top_deskew_50ns_s1 by at most 0.3 dB. Written through the gear registers, a tracking shift of 12 took that test from 51.4 to 52.3 dB at the end of NEXT to 39.6 to 45.1 dB in DATA, and 10 to 27.2 to 35.2 dB, as the gradient noise of the slicer error would. At shift 12 a slicer error taken one symbol late gave within 0.9 dB of the same figures, so these runs cannot show that the slicer error is aligned to its block.
 capture_length                After its lead a full 5G capture freezes the loops for 28.0 blocks (1,792 cycles, canceller_snap_lead_full_5g_s5), as planned, but the store stays busy and the snapshot window refuses access until the header write 31.0 blocks after the boundary (1,985 cycles, 1,987 in top_snap_window_busy_s1), because the last records leave the transform unit about three blocks after their sweep. The lead holds the gradient constraint for five blocks before every boundary and delays a commanded capture by five blocks. A capture started without the lead, with constraints in flight, freezes the loops for 31 blocks and ends after 33.9 (canceller_snap_full_5g_s3).
-top_model_short_5g_s1         Passes under the simulator. Under Verilator, which draws other noise, pair 1 of the 10 m link at 5G ends at 32.3 dB slicer SNR (the model gives 32.25 dB on the same samples) and makes one symbol error in DATA, 747 symbols after the partner's first precoded symbol (code 15 for 0, at the edge of the modulo). Its cancellation in DATA is 51.9 to 52.4 dB per pair against 50.9 to 52.7 dB at the end of NEXT. This entry gave 30.0 dB and 7 symbol errors before the DC change of the converter interface, and that RTL was not run again under Verilator.
 agc_gear                      The AGC adapts only in its first gear (2^-6), because LIMIT.AGC_BLOCKS (32) equals the first gear's length of GEAR_AGC, so its final gain is one sample of a noisy loop. Replaying top_link_master_2g5_s1, the model's gain over TIMING has a standard deviation of 53 to 84 codes around 435 to 463, and the block ended at 311, 292, 253 and 502. A slave's pair A, whose main tap is pinned, takes that error into its main cursor.
 dfe_self_lock                 In the model's decision-directed training on the 100 m channel at 5G with the main tap at 14 and seed 1, pair 2 ended EQ with every FFE tap at zero and a DFE that reproduces its own decisions, at -58 dB MSE (-96 dB with the first gear held through EQ). Such a pair passes the EQ exit check while it ignores the partner. Seen in two of thirteen runs on that channel (main taps 10, 12 and 14, seeds 1 to 4). In the equalizer study, with a DFE step of 2^-8 from the blind start (GEAR_DFE SHIFT0 of 8), three of the four pairs of the floating-point equalizer at 5G locked onto their own decisions, with an error below -200 dB and so below the EQ exit threshold. Nothing in the design detects such a lock. The register defaults (2^-11) did not lock on the same input (receive equalizer note, Adaptation schemes against the EQ state).
 top_parts_10m_5g_s1           On the 10 m channel at 5G with ECHO_PARTS 7 the link reaches DATA with 52.6, 53.5, 52.1 and 50.5 dB in the simulator, the snapshot holds exactly the active records, and the inactive lags hold the plant's taps. Pair 1 makes 23 symbol errors at 33.1 dB slicer SNR, as pair 1 of the 10 m link does in top_model_short_5g_s1 (slicer_error_wander). The block and the model agree within 0.19 dB. The restore enters DATA 1,226 cycles after the request and then fails as in restore_cancellation: 134 to 2,904 symbol errors per pair, cancellation 20.1 to 24.3 dB some 10,000 symbols after it, and the MSE of pairs 1 to 3 3.0 to 9.4 dB worse. There the residual at the inactive lags and past the span is 35 to 45 dB under the echo and NEXT, and pair 2's fit misses by 1.3 dB more than allowed. About 310 blocks after the restore STATUS shows the link in RESTORE again, with every pair frozen. Under Verilator (19 minutes at -O0, past the test's 600 s) pair 3 reaches only 49.3 dB in DATA, no pair errs, the model agrees within 0.30 dB, and the restore (1,253 cycles) fails the same way.
@@ -56,10 +55,8 @@ echo_parts_10m                The echo of the 10 m channel files does not end wi
 inactive_partitions           No port shows the coefficients of an inactive partition. The partition tests see them in the residual echo and NEXT, fitted on each TX pair's codes over 4,096 symbols, whose taps at the inactive lags must equal the plant's. The fit fails an inactive partition that holds more than half of its taps only where the plant's taps there stand above the fit noise, which on the 10 m link at 5G holds for pairs 1 to 3 but not for pair 0 (tail 69.4 dB, noise 71.6 dB under the echo and NEXT). Treating one active partition as inactive, on a copy of the bench, fails every pair, by 0.5 to 4.1 dB, where the cancellation bound of 2 dB slack does not fail. The model comparison cannot see the count either: the same run replayed with 8 partitions instead of 7 moved the model's SNR by at most 0.02 dB. After a restore that fails as in restore_cancellation the fit noise rises to 36 to 45 dB under the echo and NEXT.
 model_link_wide_input         With the equalizer input widened to +-64 levels, the model times out in EQ on the 100 m channel at 5G as in model_link_specified (pair 1 at -12.5 dB short-term and -11.0 dB long-term MSE). The test passed while the model kept EQ at a fixed 960 blocks and had no MSE jump freeze.
 top_precode_phase_2g5_c0_s1   Fails under the simulator since EQ waits for the long-term MSE: pair 1 decides the symbol 37 strobes after the precode switch wrong (code 10 for 11) at 34.3 dB, the first error of top_link_master_2g5_s1. Before the change it passed there, and under Verilator pair 0 erred 58 and 59 strobes after the switch at 33.8 dB (slicer_error_wander); not run under Verilator since. No phase test, under either simulator, had an error less than 8 strobes from the switch before the change.
-top_precode_phase_2g5_c1_s1   Passes under the simulator. Under Verilator, before EQ waited for the long-term MSE, pair 0 erred 25 strobes and pair 1 52 and 57 strobes after the precode switch, one code off each (slicer_error_wander). Not run under Verilator since the change.
 top_precode_phase_2g5_c2_s1   Passed under Verilator before EQ waited for the long-term MSE (not run there since). Under the simulator pair 1 makes 10 wrong decisions within 64 strobes of the precode switch, the first 12 strobes after it, and 27 symbol errors in DATA at 34.2 dB. Before the change it erred 50 and 51 strobes after the switch (13 in DATA), in a slow excursion of the slicer error of about +0.5 levels that began in EXCHANGE (slicer_error_wander). Copies of the design with the switch one advance late at 5G or early at 2.5G fail at the switch symbol itself.
 top_precode_phase_2g5_c3_s1   Passed under Verilator before EQ waited for the long-term MSE (not run there since). Under the simulator, with the switch 21 strobes later than in top_precode_phase_2g5_c2_s1, pair 1 errs at the switch symbol and the next (one code below each), makes 25 wrong decisions within 64 strobes of the switch and then 1,496 errors in DATA at 23.8 dB, so its decisions stop following the partner (data_pair_failure). Before the change it made 8 errors within 64 strobes and 100 in DATA at 32.2 dB.
-top_precode_phase_5g_c2_s1    Passes under the simulator. Under Verilator, before EQ waited for the long-term MSE, pair 1 of the 10 m link erred 8 and 36 strobes after the precode switch, one code below the sent one each, at 33.2 dB (slicer_error_wander). Not run under Verilator since the change.
 slicer_error_wander           In DATA the slicer error is dominated by a slow component. Its mean over 128 symbols carries 35 to 42 % of its power on the 100 m channel at 2.5G and 43 to 75 % on the 10 m channel at 5G (top_link_master_2g5_s1, top_model_short_5g_s1), and excursions of about 0.5 levels over some 64 symbols give the bursts of errors one code off in those tests and the precode phase tests. A least-squares fit of the error on the partner's precoded symbols, rebuilt from the decisions and the exported taps of the recorded runs (a one-off script, not in the suite), explains 68 to 83 % of its power on the 100 m channel and 86 to 88 % on the 10 m channel by the symbols 25 to 300 back, and 1 to 7 % by the 24 symbols that the precoder covers. Pair 1 of the 10 m link, which has precursor ISI, reaches 87 % only with the 8 symbols ahead included. The wander is therefore post-cursor ISI beyond the precoder's span that the trained FFE leaves (top_link_master_2g5_s1).
 ============================  ==========================================================================
 

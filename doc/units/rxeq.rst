@@ -333,11 +333,11 @@ bound.
 100 m, 5G                 FFE   DFE   Pair 0   Pair 1   Pair 2   Pair 3   Largest mode
                           step  step  262,000  262,000  262,000  262,000  rate
 ========================= ===== ===== ======== ======== ======== ======== ============
-optimum                                -18.5 dB -15.8 dB -18.7 dB -18.6 dB
-register defaults         2^-11 2^-11  -15.4 dB -11.7 dB -15.6 dB -15.4 dB x1.0
-larger DFE step           2^-11 2^-8   -16.6 dB -13.1 dB -16.8 dB -16.6 dB x1.1
-best pair of steps found  2^-10 2^-6   -17.4 dB -13.7 dB -17.5 dB -17.4 dB x2.4
-prefilter 0.875           2^-7  2^-5   -17.0 dB -14.4 dB -17.5 dB -17.0 dB x1.8
+optimum                               -18.5 dB -15.8 dB -18.7 dB -18.6 dB
+register defaults         2^-11 2^-11 -15.4 dB -11.7 dB -15.6 dB -15.4 dB x1.0
+larger DFE step           2^-11 2^-8  -16.6 dB -13.1 dB -16.8 dB -16.6 dB x1.1
+best pair of steps found  2^-10 2^-6  -17.4 dB -13.7 dB -17.5 dB -17.4 dB x2.4
+prefilter 0.875           2^-7  2^-5  -17.0 dB -14.4 dB -17.5 dB -17.0 dB x1.8
 ========================= ===== ===== ======== ======== ======== ======== ============
 
 The defaults row uses 2^-11 throughout, so it is faster than the second gear
@@ -1233,9 +1233,9 @@ Open points
   when its window opens.
 * At 2.5G on the 100 m channel the long-term MSE of the slowest pair reaches
   the EQ exit threshold late in EQ or not at all. The link leaves EQ after
-  about 2,300 blocks in ``top_link_master_2g5_s1``, the model links after
-  about 4,000 of 4,096, and the trained-link tests and the floating-point
-  study time out. A fractional-delay stage ahead of the FFE gives no pair
+  about 2,300 blocks in ``top_link_master_2g5_s1`` (3,400 under Verilator),
+  the model links after about 4,000 of 4,096, and the trained-link tests and
+  the floating-point study time out. A fractional-delay stage ahead of the FFE gives no pair
   margin (see Fractional-delay stage).
 * On the 100 m channel at 5G the slowest pair of 32 made its last wrong
   decision at symbol 37,491 of 40,000, and half the pairs had not reached
