@@ -311,3 +311,13 @@ run then times out in EQ. The 2.5G run reaches DATA, where pairs 0, 2 and 3
 make no symbol error at 32.9 to 33.2 dB, and pair 1, which left EQ with a
 long-term MSE of -7.8 dB, makes 21,717 errors. These faults stay open (see
 the known issues).
+
+Under Verilator (the top bench built by hand at -O0 without coverage, run
+with the seeds and plusargs of the test list) ``top_link_slave_p100_s1``
+locks 1.3 ppm from the offset after 92,608 symbols, reaches 52.0 to 53.7 dB
+at the end of NEXT and holds 100.2 ppm in TIMING.
+``top_link_slave_2g5_p100_s4`` locks 0.1 ppm off after 44,288 symbols,
+reaches 54.9 to 56.2 dB at the end of NEXT and DATA, where pair 0 makes 10
+symbol errors and pair 1 one. ``top_link_slave_m100_s2`` ends LISTEN with its
+frequency 0.4 ppm from the offset but without lock, because the frequency
+moves by more than the 1 ppm band within eight windows.
