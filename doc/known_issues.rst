@@ -21,11 +21,11 @@ top_link_master_short_s2      EQ ends in its first block, when pair 1's short-te
 top_link_master_2g5_s1        On the 100 m channel at 2.5G the link reaches DATA with 54.6 to 56.6 dB at the end of NEXT, but pair 1 makes five symbol errors in DATA at 32.9 dB slicer SNR (under Verilator pair 0 makes 3 and pair 1 26, at 34.2 and 30.2 dB). No gear change, DC or AGC step, capture, tracking update or restart comes before them, and holding the DC estimate or the canceller tracking in DATA leaves the same five errors. The trained FFE and the exported precoder taps leave post-cursor ISI beyond the 24 precoder taps that alone limits the pairs to 32.4 to 34.1 dB, where the joint optimum of the same 32 FFE and 24 feedback taps reaches about 44 dB, so the equalizer training stops far from that optimum. EQ ends at the first block end at which every pair's short-term MSE is under the threshold, and the exported taps are then fixed. In the floating-point equalizer with the register defaults that came at EQ block 383 with pair 1 at -10.4 dB over the last 2,048 symbols, so faster loops alone move the exit and not the MSE at it (receive equalizer note, Adaptation schemes against the EQ state).
 top_link_slave_p100_s1        The frequency search (timing note, Acquisition) loads the +100 ppm candidate after about 42,000 symbols of LISTEN, and the loop then holds 99 to 101 ppm, but lock needs eight 1024-symbol windows within 1 ppm of the run's start and comes only after 262,400 symbols, at the testbench's limit, 0.9 ppm from the offset (slave_timing). Cancellation at the end of NEXT is 50.9, 52.4, 53.9 and 53.0 dB and TIMING holds 99.2 ppm. EQ times out with short-term MSE -9.4, -6.2, -10.8 and -10.3 dB (slave_eq_tracking, and the EQ start-up fault of top_link_master_5g_s1). Under Verilator (the top bench built without coverage at -O0) lock comes 1.3 ppm from the offset after 92,608 symbols, cancellation at the end of NEXT is 52.0 to 53.7 dB, TIMING holds 100.2 ppm and EQ times out with short-term MSE -8.6, -0.5, -9.7 and -7.8 dB.
 top_link_slave_m100_s2        Frequency lock comes 0.5 ppm from the offset after 57,344 symbols of LISTEN, cancellation at the end of NEXT is 52.4 to 53.3 dB and TIMING holds -99.9 ppm. EQ times out with short-term MSE -5.5, -19.6, -7.9 and -8.3 dB (slave_eq_tracking, and the EQ start-up fault of top_link_master_5g_s1). Under Verilator the frequency term ends LISTEN 0.4 ppm from the offset (107,813 LSB) but lock never rises within the testbench's 262,400 symbols, so the test fails there (slave_timing).
-top_link_slave_0ppm_s1        Frequency lock comes 0.3 ppm from the offset after 70,976 symbols of LISTEN, cancellation at the end of NEXT is 50.7 to 53.5 dB and TIMING holds 0.3 ppm. EQ times out with short-term MSE -7.5, -8.7, -9.6 and -19.3 dB (slave_eq_tracking, and the EQ start-up fault of top_link_master_5g_s1). Under Verilator lock comes 1.6 ppm from the offset after 170,112 symbols and cancellation at the end of NEXT is 51.4 to 53.4 dB.
-top_link_slave_0ppm_s3        Frequency lock comes 0.5 ppm from the offset after 99,456 symbols of LISTEN, cancellation at the end of NEXT is 51.5, 52.3, 50.0 and 53.0 dB and TIMING holds 0.3 ppm. EQ times out with short-term MSE -8.4, -0.4, -11.5 and -6.8 dB (slave_eq_tracking, and the EQ start-up fault of top_link_master_5g_s1).
+top_link_slave_0ppm_s1        Frequency lock comes 0.3 ppm from the offset after 70,976 symbols of LISTEN, cancellation at the end of NEXT is 50.7 to 53.5 dB and TIMING holds 0.3 ppm. EQ times out with short-term MSE -7.5, -8.7, -9.6 and -19.3 dB (slave_eq_tracking, and the EQ start-up fault of top_link_master_5g_s1). Under Verilator lock comes 1.6 ppm from the offset after 170,112 symbols, cancellation at the end of NEXT is 51.4 to 53.4 dB, TIMING holds 1.1 ppm and EQ times out with short-term MSE -7.2, -6.0, -9.9 and -7.5 dB.
+top_link_slave_0ppm_s3        Frequency lock comes 0.5 ppm from the offset after 99,456 symbols of LISTEN, cancellation at the end of NEXT is 51.5, 52.3, 50.0 and 53.0 dB and TIMING holds 0.3 ppm. EQ times out with short-term MSE -8.4, -0.4, -11.5 and -6.8 dB (slave_eq_tracking, and the EQ start-up fault of top_link_master_5g_s1). Under Verilator lock rises after 229,312 symbols with the frequency term at 74,917 LSB, 69.8 ppm from the offset: a false lock, reached after the frequency search had restarted the acquisition from a candidate (slave_timing). The rest of that run was not looked at.
 top_link_slave_2g5_p100_s4    The slave locks 0.5 ppm from the offset after 44,992 symbols of LISTEN, reaches 55.3 to 56.4 dB at the end of NEXT, holds 99.8 ppm in TIMING and reaches DATA, where pairs 0, 2 and 3 make no symbol error at 32.9 to 33.2 dB slicer SNR and 54.8 to 56.3 dB of cancellation. Pair 1 makes 21,717 errors at 20.7 dB from the first DATA symbols. It left EQ with a short-term MSE of -14.2 dB just under the threshold but a long-term MSE of -7.8 dB, where the other pairs had -12.2 dB, so its exported taps and FFE are far from trained: the EQ exit of top_link_master_2g5_s1, worse here. Holding the timing loop in EQ (a copy of the sequencer, not kept) gave the same exit block and the same errors, so the timing loop is not the cause. The model SNR reads 24.0 to 24.1 dB on every pair with every pair frozen over the whole SNR window, so the model's replay of a slave is not usable, and we have not looked into it. The canceller sum's estimate_in_time assertion fires once after the rate change, as in top_link_master_2g5_s1. Under Verilator lock comes 0.1 ppm from the offset after 44,288 symbols, cancellation is 54.9 to 56.2 dB at the end of NEXT and 55.2 to 56.6 dB in DATA, TIMING holds 100.1 ppm, and in DATA pair 0 makes 10 symbol errors at 30.3 dB and pair 1 one at 33.3 dB (pairs 2 and 3 none, 33.4 and 32.2 dB). There pair 1 left EQ with a long-term MSE of -13.0 dB and pair 0 with -10.9 dB.
 dc_estimate_spread            Both roles form the DC estimate in AGC on the local echo, whose low frequencies leave a spread of about 1 LSB (up to 1.75 LSB seen), and ECHO and NEXT hold it in the canceller error (about 2 dB at 1.75 LSB). Trimming the estimate on the mean of the cancelled signal in ECHO and NEXT removed the spread in the slave runs but cost top_link_master_5g_s1 1.7 and 2.8 dB on two pairs, so it was not kept (converter note, DC removal).
-slave_timing                  Found and fixed in the link: the training detector sat behind the FFE and DFE, where it has no slope; the integrator wound up on the first phase error and the decisions then slipped; the 2.5G steps were half size once the code moved to clk_i cycles; at 5G pair A's decisions need up to about 40,000 symbols in LISTEN, until then the detector leans towards a late sample, so a fast partner ran the frequency to its limit (now a search over three candidates, and a frequency estimate with twice the proportional gain in the phase-first period); TIMING tracked on the equalizer restarted at AGC entry and ran to the limit (now held through TIMING) (timing note). Open: the frequency wanders by 1 to 3 ppm around the offset with the training gears, which we put down to the ISI of the 100 m pulse in the detector sample (not verified), so lock within 1 ppm for eight windows can take most of LISTEN (262,400 symbols in top_link_slave_p100_s1 against 57,344 at -100 ppm), and under Verilator top_link_slave_m100_s2 does not lock within LISTEN with its frequency 0.4 ppm from the offset. The search acts only once the frequency has sat near its limit for four windows. Before it was added, offsets of +50, -200 and -250 ppm (one seed each, 5G, set by plusarg) also ran away in LISTEN.
+slave_timing                  Found and fixed in the link: the training detector sat behind the FFE and DFE, where it has no slope; the integrator wound up on the first phase error and the decisions then slipped; the 2.5G steps were half size once the code moved to clk_i cycles; at 5G pair A's decisions need up to about 40,000 symbols in LISTEN, until then the detector leans towards a late sample, so a fast partner ran the frequency to its limit (now a search over three candidates, and a frequency estimate with twice the proportional gain in the phase-first period); TIMING tracked on the equalizer restarted at AGC entry and ran to the limit (now held through TIMING) (timing note). Open: the frequency wanders by 1 to 3 ppm around the offset with the training gears, which we put down to the ISI of the 100 m pulse in the detector sample (not verified), so lock within 1 ppm for eight windows can take most of LISTEN (262,400 symbols in top_link_slave_p100_s1 against 57,344 at -100 ppm), and under Verilator top_link_slave_m100_s2 does not lock within LISTEN with its frequency 0.4 ppm from the offset. The search acts only once the frequency has sat near its limit for four windows. Before it was added, offsets of +50, -200 and -250 ppm (one seed each, 5G, set by plusarg) also ran away in LISTEN. The search can also lead to a false lock: under Verilator top_link_slave_0ppm_s3 locked 69.8 ppm from a partner at 0 ppm, where the decision-directed loop holds a wrong frequency with the phase slipping. The lock detect looks at the frequency alone and does not see that the phase runs, so a lock test on the phase (for example the mean detector output or pair A's MSE over the lock windows) is still needed.
 slave_eq_tracking             At 5G every slave run leaves EQ with MSEs far above the master's, pair A worst. On copies of the sequencer (not kept), holding the slave's frequency in EQ gave short-term MSEs of -14.0, -8.7, -13.3 and -23.7 dB at the end of EQ in top_link_slave_0ppm_s1 and -10.7, -18.9, -13.8 and -12.5 dB in top_link_slave_m100_s2, but pair A fell to -0.4 dB in top_link_slave_p100_s1, whose frequency, held 0.9 ppm off, moves the phase by about 0.2 UI over the state. Tracking in EQ with the DATA gear (kp 12, ki 26) gave -7.6, -13.5, -10.0 and -19.4 dB, and -7.1, -19.5, -10.0 and -9.8 dB. So the loop's tracking in EQ costs pair A 5 dB or more, and the cause is not found. The timing in EQ was left as it is, because EQ is being reworked for top_link_master_5g_s1.
 timing_ring_m200ppm_s1        Passes in the simulator but fails under Verilator, whose noise differs: lock rises after 78,848 symbols and falls again before the end of acquisition with the ring gear (18 degrees of phase margin). It failed the same way before the frequency estimate (lock rose after 87,040 symbols and fell) and before the earlier changes to the loop (75,776).
 top_deskew_50ns_s1            Passes in the simulator but fails under Verilator (make coverage), where pair 1 makes 4 symbol errors in DATA on the 10 m channel. Its slicer SNR there is 31 to 33 dB in both simulators (seeds 1 to 4), low enough that errors come and go with the random stream, the limit of top_precode_skew_s1. Verilator seed 3 fails too, and top_precode_skew_s1 passes under Verilator.

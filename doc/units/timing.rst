@@ -321,3 +321,9 @@ reaches 54.9 to 56.2 dB at the end of NEXT and DATA, where pair 0 makes 10
 symbol errors and pair 1 one. ``top_link_slave_m100_s2`` ends LISTEN with its
 frequency 0.4 ppm from the offset but without lock, because the frequency
 moves by more than the 1 ppm band within eight windows.
+``top_link_slave_0ppm_s1`` locks 1.6 ppm off after 170,112 symbols and reaches
+51.4 to 53.4 dB at the end of NEXT. ``top_link_slave_0ppm_s3`` locks after
+229,312 symbols 69.8 ppm from a partner at 0 ppm, a false lock after the
+search had restarted the acquisition, which the lock detect cannot tell from
+a true one because it looks at the frequency alone (known issues,
+slave_timing).
