@@ -22,13 +22,13 @@ top_link_master_short_s2      Passes under the simulator since EQ waits for the 
 top_precode_skew_s1           Fails under the simulator since EQ waits for the long-term MSE. Every pair's slicer SNR rose (38.1, 33.4, 34.9 and 38.9 dB against 35.3, 32.3, 34.4 and 37.2 dB with the earlier exit in its first blocks), but pair 1 of the 10 m link makes one symbol error about 10,000 symbols into DATA, one code off, where the earlier run made none. At 33 dB pair 1 errs now and then (top_deskew_50ns_s1, slicer_error_wander). Not run under Verilator since the change. Its model comparison: the block and the model differ by 0.51 dB on pair 2 (34.05 against 33.54 dB), and by -0.24, 0.07 and 0.09 dB on the others. The 5G precode phase tests, on the same channel with the same skews, give 0.42 to 0.47 dB on pair 2, so the block beats the model there by almost the whole tolerance. The cause is not found. The test passed before the comparison was added to it.
 model_comparison_scope        The block and model comparison runs in every link test that reaches DATA but these. The 2.5G precode phase tests do not take it, because its capture freezes every loop about 140 symbols into DATA and pair 1 of c0 and c1 then makes 5 symbol errors during the freeze, where those runs pass without it. top_deskew_50ns_s1 does not take it, because top_model_short_5g_s1 is the same run with it. The trained-link and corner tests do not take it, because their package has no dump and capture for the model yet.
 top_link_master_2g5_s1        On the 100 m channel at 2.5G the link now leaves EQ only when the long-term MSE of every pair is under the threshold, and passes under Verilator: EQ ends after about 3,400 blocks (last read -16.6, -14.0, -16.5 and -16.6 dB long-term), cancellation is 53.1 to 56.1 dB at the end of NEXT and 52.5 to 56.3 dB in DATA (the lower of two windows), the slicer SNR 36.9, 33.3, 35.4 and 36.2 dB (0.06 to 0.25 dB from the model) and no pair makes a symbol error. In the simulator EQ ends after about 2,300 blocks (-16.4, -14.0, -16.9 and -15.1 dB long-term), cancellation is 55.3 to 55.9 dB at the end of NEXT and 55.4 to 56.2 dB in DATA, and pair 1 makes three symbol errors at 33.7 dB slicer SNR (35.7, 33.7, 36.1 and 34.5 dB, 0.02 to 0.19 dB from the model), one 37 symbols after the partner's first precoded symbol and two in a row about 18,700 symbols later, one of them across the wrap (code 15 for 0), as in slicer_error_wander. With the earlier exit on the short-term MSE alone, EQ ended after about 380 blocks and pair 1 made five errors at 32.9 dB (under Verilator pair 0 made 3 and pair 1 26, at 34.2 and 30.2 dB). The trained FFE and the exported precoder taps leave post-cursor ISI beyond the 24 precoder taps, and at 2.5G the equalizer converges only to about the exit threshold within EQ (receive equalizer note, Adaptation schemes against the EQ state), so the outcome still depends on the random streams.
-top_link_slave_p100_s1        The frequency search (timing note, Acquisition) loads the +100 ppm candidate after about 42,000 symbols of LISTEN, and the loop then holds 99 to 101 ppm, but lock needs eight 1024-symbol windows within 1 ppm of the run's start and comes only after 262,400 symbols, at the testbench's limit, 0.9 ppm from the offset (slave_timing). Cancellation at the end of NEXT is 50.9, 52.4, 53.9 and 53.0 dB and TIMING holds 99.2 ppm. EQ times out with short-term MSE -9.4, -6.2, -10.8 and -10.3 dB (slave_eq_tracking, and the EQ start-up fault of top_link_master_5g_s1).
-top_link_slave_m100_s2        Frequency lock comes 0.5 ppm from the offset after 57,344 symbols of LISTEN, cancellation at the end of NEXT is 52.4 to 53.3 dB and TIMING holds -99.9 ppm. EQ times out with short-term MSE -5.5, -19.6, -7.9 and -8.3 dB (slave_eq_tracking, and the EQ start-up fault of top_link_master_5g_s1).
-top_link_slave_0ppm_s1        Frequency lock comes 0.3 ppm from the offset after 70,976 symbols of LISTEN, cancellation at the end of NEXT is 50.7 to 53.5 dB and TIMING holds 0.3 ppm. EQ times out with short-term MSE -7.5, -8.7, -9.6 and -19.3 dB (slave_eq_tracking, and the EQ start-up fault of top_link_master_5g_s1).
-top_link_slave_0ppm_s3        Frequency lock comes 0.5 ppm from the offset after 99,456 symbols of LISTEN, cancellation at the end of NEXT is 51.5, 52.3, 50.0 and 53.0 dB and TIMING holds 0.3 ppm. EQ times out with short-term MSE -8.4, -0.4, -11.5 and -6.8 dB (slave_eq_tracking, and the EQ start-up fault of top_link_master_5g_s1).
-top_link_slave_2g5_p100_s4    The slave locks 0.5 ppm from the offset after 44,992 symbols of LISTEN, reaches 55.3 to 56.4 dB at the end of NEXT, holds 99.8 ppm in TIMING and reaches DATA, where pairs 0, 2 and 3 make no symbol error at 32.9 to 33.2 dB slicer SNR and 54.8 to 56.3 dB of cancellation. Pair 1 makes 21,717 errors at 20.7 dB from the first DATA symbols. It left EQ with a short-term MSE of -14.2 dB just under the threshold but a long-term MSE of -7.8 dB, where the other pairs had -12.2 dB, so its exported taps and FFE are far from trained: the EQ exit of top_link_master_2g5_s1, worse here. Holding the timing loop in EQ (a copy of the sequencer, not kept) gave the same exit block and the same errors, so the timing loop is not the cause. The model SNR reads 24.0 to 24.1 dB on every pair with every pair frozen over the whole SNR window, so the model's replay of a slave is not usable, and we have not looked into it. The canceller sum's estimate_in_time assertion fires once after the rate change, as in top_link_master_2g5_s1.
+top_link_slave_p100_s1        The frequency search (timing note, Acquisition) loads the +100 ppm candidate after about 42,000 symbols of LISTEN, and the loop then holds 99 to 101 ppm, but lock needs eight 1024-symbol windows within 1 ppm of the run's start and comes only after 262,400 symbols, at the testbench's limit, 0.9 ppm from the offset (slave_timing). Cancellation at the end of NEXT is 50.9, 52.4, 53.9 and 53.0 dB and TIMING holds 99.2 ppm. EQ times out with short-term MSE -9.4, -6.2, -10.8 and -10.3 dB (slave_eq_tracking, and the EQ start-up fault of top_link_master_5g_s1). Under Verilator (the top bench built without coverage at -O0) lock comes 1.3 ppm from the offset after 92,608 symbols, cancellation at the end of NEXT is 52.0 to 53.7 dB, TIMING holds 100.2 ppm and EQ times out with short-term MSE -8.6, -0.5, -9.7 and -7.8 dB.
+top_link_slave_m100_s2        Frequency lock comes 0.5 ppm from the offset after 57,344 symbols of LISTEN, cancellation at the end of NEXT is 52.4 to 53.3 dB and TIMING holds -99.9 ppm. EQ times out with short-term MSE -5.5, -19.6, -7.9 and -8.3 dB (slave_eq_tracking, and the EQ start-up fault of top_link_master_5g_s1). Under Verilator the frequency term ends LISTEN 0.4 ppm from the offset (107,813 LSB) but lock never rises within the testbench's 262,400 symbols, so the test fails there (slave_timing).
+top_link_slave_0ppm_s1        Frequency lock comes 0.3 ppm from the offset after 70,976 symbols of LISTEN, cancellation at the end of NEXT is 50.7 to 53.5 dB and TIMING holds 0.3 ppm. EQ times out with short-term MSE -7.5, -8.7, -9.6 and -19.3 dB (slave_eq_tracking, and the EQ start-up fault of top_link_master_5g_s1). Under Verilator lock comes 1.6 ppm from the offset after 170,112 symbols, cancellation at the end of NEXT is 51.4 to 53.4 dB, TIMING holds 1.1 ppm and EQ times out with short-term MSE -7.2, -6.0, -9.9 and -7.5 dB.
+top_link_slave_0ppm_s3        Frequency lock comes 0.5 ppm from the offset after 99,456 symbols of LISTEN, cancellation at the end of NEXT is 51.5, 52.3, 50.0 and 53.0 dB and TIMING holds 0.3 ppm. EQ times out with short-term MSE -8.4, -0.4, -11.5 and -6.8 dB (slave_eq_tracking, and the EQ start-up fault of top_link_master_5g_s1). Under Verilator lock rises after 229,312 symbols with the frequency term at 74,917 LSB, 69.8 ppm from the offset: a false lock, reached after the frequency search had restarted the acquisition from a candidate (slave_timing). The rest of that run was not looked at.
+top_link_slave_2g5_p100_s4    The slave locks 0.5 ppm from the offset after 44,992 symbols of LISTEN, reaches 55.3 to 56.4 dB at the end of NEXT, holds 99.8 ppm in TIMING and reaches DATA, where pairs 0, 2 and 3 make no symbol error at 32.9 to 33.2 dB slicer SNR and 54.8 to 56.3 dB of cancellation. Pair 1 makes 21,717 errors at 20.7 dB from the first DATA symbols. It left EQ with a short-term MSE of -14.2 dB just under the threshold but a long-term MSE of -7.8 dB, where the other pairs had -12.2 dB, so its exported taps and FFE are far from trained: the EQ exit of top_link_master_2g5_s1, worse here. Holding the timing loop in EQ (a copy of the sequencer, not kept) gave the same exit block and the same errors, so the timing loop is not the cause. The model SNR reads 24.0 to 24.1 dB on every pair with every pair frozen over the whole SNR window, so the model's replay of a slave is not usable, and we have not looked into it. The canceller sum's estimate_in_time assertion fires once after the rate change, as in top_link_master_2g5_s1. Under Verilator lock comes 0.1 ppm from the offset after 44,288 symbols, cancellation is 54.9 to 56.2 dB at the end of NEXT and 55.2 to 56.6 dB in DATA, TIMING holds 100.1 ppm, and in DATA pair 0 makes 10 symbol errors at 30.3 dB and pair 1 one at 33.3 dB (pairs 2 and 3 none, 33.4 and 32.2 dB). There pair 1 left EQ with a long-term MSE of -13.0 dB and pair 0 with -10.9 dB.
 dc_estimate_spread            Both roles form the DC estimate in AGC on the local echo, whose low frequencies leave a spread of about 1 LSB (up to 1.75 LSB seen), and ECHO and NEXT hold it in the canceller error (about 2 dB at 1.75 LSB). Trimming the estimate on the mean of the cancelled signal in ECHO and NEXT removed the spread in the slave runs but cost top_link_master_5g_s1 1.7 and 2.8 dB on two pairs, so it was not kept (converter note, DC removal).
-slave_timing                  Found and fixed in the link: the training detector sat behind the FFE and DFE, where it has no slope; the integrator wound up on the first phase error and the decisions then slipped; the 2.5G steps were half size once the code moved to clk_i cycles; at 5G pair A's decisions need up to about 40,000 symbols in LISTEN, until then the detector leans towards a late sample, so a fast partner ran the frequency to its limit (now a search over three candidates, and a frequency estimate with twice the proportional gain in the phase-first period); TIMING tracked on the equalizer restarted at AGC entry and ran to the limit (now held through TIMING) (timing note). Open: the frequency wanders by 1 to 3 ppm around the offset with the training gears, which we put down to the ISI of the 100 m pulse in the detector sample (not verified), so lock within 1 ppm for eight windows can take most of LISTEN (262,400 symbols in top_link_slave_p100_s1 against 57,344 at -100 ppm). The search acts only once the frequency has sat near its limit for four windows. Before it was added, offsets of +50, -200 and -250 ppm (one seed each, 5G, set by plusarg) also ran away in LISTEN.
+slave_timing                  Found and fixed in the link: the training detector sat behind the FFE and DFE, where it has no slope; the integrator wound up on the first phase error and the decisions then slipped; the 2.5G steps were half size once the code moved to clk_i cycles; at 5G pair A's decisions need up to about 40,000 symbols in LISTEN, until then the detector leans towards a late sample, so a fast partner ran the frequency to its limit (now a search over three candidates, and a frequency estimate with twice the proportional gain in the phase-first period); TIMING tracked on the equalizer restarted at AGC entry and ran to the limit (now held through TIMING) (timing note). Open: the frequency wanders by 1 to 3 ppm around the offset with the training gears, which we put down to the ISI of the 100 m pulse in the detector sample (not verified), so lock within 1 ppm for eight windows can take most of LISTEN (262,400 symbols in top_link_slave_p100_s1 against 57,344 at -100 ppm), and under Verilator top_link_slave_m100_s2 does not lock within LISTEN with its frequency 0.4 ppm from the offset. The search acts only once the frequency has sat near its limit for four windows. Before it was added, offsets of +50, -200 and -250 ppm (one seed each, 5G, set by plusarg) also ran away in LISTEN. The search can also lead to a false lock: under Verilator top_link_slave_0ppm_s3 locked 69.8 ppm from a partner at 0 ppm, where the decision-directed loop holds a wrong frequency with the phase slipping. The lock detect looks at the frequency alone and does not see that the phase runs, so a lock test on the phase (for example the mean detector output or pair A's MSE over the lock windows) is still needed.
 timing_ring_margin            timing_ring_m200ppm_s1 passes, and both simulators print the same acquisition figures. With the ring gear (18 degrees of phase margin) lock rises 83,968 to 111,616 symbols into the 120,000 of acquisition on test seeds 1 to 12 under Verilator, all passing. On Verilator's own streams, before the bench drew from abt_rand_pkg, lock rose after 87,040 symbols and fell again before the end of acquisition, so the outcome can still turn on the noise draw.
 deskew_margin                 top_deskew_50ns_s1 passes with the same log in both simulators, with slicer SNR 34.4 to 36.0 dB and no symbol error. On seeds 2 to 4 in the simulator it passes as well, but pair 1 ends at 30.7 to 34.8 dB, where bursts of errors one code off begin (slicer_error_wander), so the test is marginal on that pair.
 link_draw_margin              Since the benches draw from abt_rand_pkg instead of the simulator's $urandom, top_link_master_5g_s1 ends NEXT at 50.8, 48.3, 53.3 and 53.1 dB, where the earlier draw gave 51.7 to 53.2 dB, so pair 1 misses the 50 dB target on this draw, and top_link_master_2g5_s1 makes 16,636 symbol errors on pair 0 at 22.9 dB slicer SNR (1.1 dB below the model), where the earlier draw gave five on pair 1. Both tests failed before. The 100 m cancellation at 5G and these error counts therefore depend on the draw, and the cause is not found. The other lines of these tables still give the figures of the earlier draw, and top_link_master_short_s2, top_model_short_5g_s1, top_precode_phase_5g_c2_s1 and rxeq_ref100m_5g_s4 pass in both simulators on the new one.
