@@ -641,12 +641,8 @@ module abt_snap_cap_props
     endcase
   end
 
-  // The sequencer is taken not to request a capture in the cycle of done_o. The
-  // engine would then keep the CRC given to the verify engine for the whole capture
-  // (known issue snap_crc_owner).
   always_comb begin
     if (rst_ni) begin
-      assume (!(start && done_o));
       assert (crc_track_ok);
       assert (crc_ok);
     end

@@ -549,14 +549,17 @@ module abt_snap_capture
   end
 
   // The CRC select is a flop of its own to keep the state decode off the verify
-  // CRC path. It falls one cycle after the state returns to idle.
+  // CRC path. It falls one cycle after the state returns to idle, unless a new
+  // capture starts in that cycle.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       crc_owner_o <= 1'b0;
-    end else if (abort_i || done_o) begin
+    end else if (abort_i) begin
       crc_owner_o <= 1'b0;
     end else if (start_i && (state_q == CapIdle)) begin
       crc_owner_o <= 1'b1;
+    end else if (done_o) begin
+      crc_owner_o <= 1'b0;
     end
   end
 
