@@ -233,8 +233,7 @@ rows written and the holding registers of rows 2 and 3. It needs the live FFE,
 AGC and DC state held while the capture runs, as the sequencer holds it.
 Without that rule the prover finds a pair record whose CRC differs from its
 rows, because the CRC pass and the write pass read the live state at different
-times. It also assumes that no capture starts in the cycle of the previous
-capture's ``done_o`` (see Findings).
+times.
 
 Findings
 --------
@@ -251,8 +250,9 @@ Findings
   accepted, but the engine's CRC select flop gives ``done_o`` priority over the
   start, so the CRC circuit follows the verify engine for that whole capture and
   every stored CRC is wrong. The restore then refuses the set. We found it while
-  writing the invariants of ``snap_capture_crc``, which assumes that no capture
-  starts in that cycle, and it is listed as a known issue.
+  writing the invariants of ``snap_capture_crc``. The select now gives the start
+  priority over ``done_o``, and the proof covers that cycle without an
+  assumption.
 * The verify engine reads partition 0 of every pair even when no echo
   partition is active. An echo partition count of 0 or above 8 is outside the
   documented range, and the registers should keep it there.

@@ -12,7 +12,6 @@ Test or target                Reason
 model_dd_training             Trained on its own decisions with the specified equalizer (main tap 10) and gears, the model times out in EQ on the 100 m channel at 5G after 4,096 blocks, because pair 1 (the pair with the 0.5 precursor) ends at -12.6 dB short-term and -11.3 dB long-term MSE against the -14.1 dB exit threshold. The 10 m link passes. The 2.5G link passes but leaves EQ at block 4,002, 94 blocks before the limit, since the exit waits for the long-term MSE as well.
 ls_start_rtl                  The least-squares start of the FFE and DFE (receive equalizer note, Least-squares start) is in the reference model, where model_link_ls_start reaches DATA with zero symbol errors on the 100 m channel at both rates and on the 10 m channel at 5G (seed 3), but in RTL its identification, solver and four-pair schedule (abt_rxeq_ident, abt_rxeq_solve, abt_rxeq_start) are built and tested on their own (rxeq_ident_*, rxeq_solve_*, rxeq_start_*), and the start is not instantiated in abt_rxeq. The FFE and DFE loads, the tracking steps after the last load and the sequencer's wait are not built, so the RTL and the specified equalizer of the model still train by LMS alone, and the top-level link has not run with the start. The model's start follows the RTL schedule (22,892 cycles per solve, last load at EQ block 2,995 at 5G and 1,564 at 2.5G), and top_link_master_5g_s1, top_link_master_2g5_s1, model_link_specified and model_dd_training keep their entries. On seed 2 at 5G the model's start fails on pair 1, whose blind LMS had not converged before its first window and then settled on its own decisions (EQ timeout at -2.1 dB). With windows of 16,384 symbols instead of 8,192, pair 3 of the 5G link made 5 symbol errors in one burst at 37.4 dB (slicer_error_wander).
 model_link_specified          Trained on known levels with the specified equalizer (main tap 10), formats and gears, the model times out in EQ on the 100 m channel at 5G after 4,096 blocks with pair 1 at -12.3 dB short-term and -10.6 dB long-term MSE against the -14.1 dB exit threshold, and at -12.5 and -11.0 dB with the input range widened. The 10 m link passes. The 2.5G link passes but leaves EQ at block 4,014, 82 blocks before the limit.
-snap_capture_crc              Passes only under the assumption that no capture starts in the cycle of the previous capture's done_o. Such a start is accepted, but the capture engine's CRC select flop gives done_o priority over the start, so the CRC circuit serves the verify engine for that whole capture and every stored CRC is wrong (the restore then refuses the set). The fault is in the RTL and is left to its owner. The simulation assertion crc_owner_a, bound in snap_props_5g_s1 and snap_props_random_s4, checks the select, but neither test starts a capture in that cycle.
 snap_capture                  The proofs give the two capture streams one after the other, while the transform unit interleaves their kept points in alternate cycles, so the second record buffer and the interleaving are checked in simulation only (snap_props_5g_s1, snap_props_random_s4 and the top-level retrain tests).
 rxeq_ref100m_5g_s4            In blind training on the 100 m channel at 5G pair 2, whose two largest cursors are nearly equal, does not converge on this seed (9,910 wrong decisions) while the reference does. Seeds 1, 2, 3 and 5 make no wrong decision, and seeds 1 and 5 miss the MSE tolerance on pair 3 by up to 0.7 dB. The FFE is still converging at the end of the test.
 rxeq_ref100m_2g5_s5           Fails in the simulator and under Verilator alike, which now train on the same vectors (the vector seed is the test seed): pair 1's MSE over training ends 1.60 dB below (better than) its floating-point reference, outside the 1.5 dB window. Under Verilator test seeds 1 and 5 fail on this channel (pair 1 2.09 and 1.60 dB below) and seeds 2, 3, 4, 6, 7 and 8 pass (rxeq_reference_gap).
