@@ -340,10 +340,6 @@ Port                         Dir   Function
 Open points
 -----------
 
-* At 2.5G this unit takes ``ceil(echo_parts / 2)`` echo partitions and the
-  filter bank and update take ``min(echo_parts, 4)``. They agree only for
-  ``echo_parts`` of 1, 7 or 8. A lane that the update holds active and this unit
-  does not is restored as zero.
 * Restore streams 0 to 3 use the output IFFT paths and 4 to 7 the error FFT
   paths of the transform unit, so the filter bank and the error path must be
   idle in RESTORE.
