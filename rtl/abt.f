@@ -56,6 +56,9 @@ rtl/ecsum/abt_ecsum.sv
 rtl/rxeq/abt_rxeq_ffe.sv
 rtl/rxeq/abt_rxeq_dfe.sv
 rtl/rxeq/abt_rxeq_mse.sv
+rtl/rxeq/abt_rxeq_ident.sv
+rtl/rxeq/abt_rxeq_solve.sv
+rtl/rxeq/abt_rxeq_start.sv
 rtl/rxeq/abt_rxeq.sv
 
 // timing

@@ -80,6 +80,7 @@ module abt_top
   logic [NUM_PAIRS-1:0]               modulo_active;
   logic [NUM_PAIRS-1:0][MSE_W-1:0]    mse;
   logic [NUM_PAIRS-1:0][MSE_W-1:0]    mse_lt;
+  logic                               eq_start_done;
   logic [NUM_PAIRS-1:0][DFE_TAPS-1:0][THP_COEF_W-1:0] dfe_taps;
   logic signed [SOFT_W+2:0]           ted_sample;
   logic signed [PAM_W+1:0]            ted_decision;
@@ -184,6 +185,7 @@ module abt_top
     .clip_i          (clip),
     .mse_i           (mse),
     .mse_lt_i        (mse_lt),
+    .eq_start_done_i (eq_start_done),
     .freq_lock_i     (freq_lock),
     .thp_armed_i     (thp_armed),
     .thp_precoding_i (thp_precoding),
@@ -366,7 +368,8 @@ module abt_top
     .dfe_taps_o      (dfe_taps),
     .ffe_taps_o      (ffe_taps),
     .ffe_load_i      (ffe_load),
-    .ffe_load_taps_i (ffe_load_taps)
+    .ffe_load_taps_i (ffe_load_taps),
+    .start_done_o    (eq_start_done)
   );
 
   // TIMING RECOVERY

@@ -26,7 +26,8 @@ module abt_rxeq
     output logic        [NUM_PAIRS-1:0][DFE_TAPS-1:0][THP_COEF_W-1:0] dfe_taps_o,
     output logic        [NUM_PAIRS-1:0][FFE_TAPS-1:0][FFE_COEF_W-1:0] ffe_taps_o,
     input  logic                                                      ffe_load_i,
-    input  logic        [NUM_PAIRS-1:0][FFE_TAPS-1:0][FFE_COEF_W-1:0] ffe_load_taps_i
+    input  logic        [NUM_PAIRS-1:0][FFE_TAPS-1:0][FFE_COEF_W-1:0] ffe_load_taps_i,
+    output logic                                                      start_done_o
 );
 
   `include "abt_assert.svh"
@@ -117,6 +118,72 @@ module abt_rxeq
     end
   end
 
+  // START INPUT ALIGNMENT
+  // The start must see each input sample with the decision of the output whose newest sample it
+  // is. That decision is registered STAGE_DEC advances after the sample enters the FFE, and one
+  // advance more or less would shift the identified channel by one lag.
+  logic [NUM_PAIRS-1:0][EQ_W-1:0] start_x_q[STAGE_DEC+1];
+
+  always_ff @(posedge clk_i) begin
+    if (adv) begin
+      start_x_q[0] <= eq_i;
+      for (int i = 1; i <= STAGE_DEC; i++) begin
+        start_x_q[i] <= start_x_q[i-1];
+      end
+    end
+  end
+
+  // LEAST-SQUARES START
+  localparam int unsigned FfeHoldW = $clog2(START_FFE_HOLD + 1);
+  localparam int unsigned DfeHoldW = $clog2(START_DFE_HOLD + 1);
+
+  logic start_run;
+  logic [NUM_PAIRS-1:0] start_negative;
+  logic [NUM_PAIRS-1:0] start_load;
+  logic [NUM_PAIRS-1:0] start_final;
+  logic start_done;
+  logic signed [FFE_COEF_W-1:0] start_ffe[FFE_TAPS];
+  logic signed [THP_COEF_W-1:0] start_dfe[DFE_TAPS];
+  logic [FFE_TAPS-1:0][FFE_COEF_W-1:0] start_ffe_taps;
+  logic [DFE_TAPS-1:0][THP_COEF_W-1:0] start_dfe_taps;
+  logic [NUM_PAIRS-1:0] tracking_q;  // last start of the pair loaded, tracking steps until DATA
+
+  assign start_run = (ctl_i.state == ST_EQ);
+
+  abt_rxeq_start u_start (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .run_i     (start_run),
+      .adv_i     (adv && primed),
+      .x_i       (start_x_q[STAGE_DEC]),
+      .negative_i(start_negative),
+      .load_o    (start_load),
+      .ffe_o     (start_ffe),
+      .dfe_o     (start_dfe),
+      .final_o   (start_final),
+      .done_o    (start_done)
+  );
+
+  for (genvar k = 0; k < FFE_TAPS; k++) begin : g_start_ffe
+    assign start_ffe_taps[k] = start_ffe[k];
+  end
+
+  for (genvar k = 0; k < DFE_TAPS; k++) begin : g_start_dfe
+    assign start_dfe_taps[k] = start_dfe[k];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tracking_q <= '0;
+    end else if (init_taps || early_state) begin
+      tracking_q <= '0;
+    end else if (start_run) begin
+      tracking_q <= start_final;
+    end
+  end
+
+  assign start_done_o = start_done;
+
   // PAIRS
   logic signed [NUM_PAIRS-1:0][FFE_Y_W-1:0] ffe_y;
   logic signed [NUM_PAIRS-1:0][FFE_X_W-1:0] ffe_main;
@@ -130,14 +197,52 @@ module abt_rxeq
     logic ffe_adapt;
     logic dfe_adapt;
     logic pin_main;
-
-    assign ffe_adapt = ctl_i.ffe_adapt && !ctl_i.freeze[p] && primed;
-    assign dfe_adapt = (ctl_i.dfe_adapt || startup) && !ctl_i.freeze[p] && primed
-        && !modulo_active_o[p] && !export_hold_q;
+    logic load;
+    logic ffe_load;
+    logic [FFE_TAPS-1:0][FFE_COEF_W-1:0] ffe_load_taps;
+    logic tracking;
+    logic [4:0] mu_ffe;
+    logic [4:0] mu_dfe;
+    logic [FfeHoldW-1:0] ffe_hold_q;
+    logic [DfeHoldW-1:0] dfe_hold_q;
+    logic decision;
 
     // Pair A keeps its main tap while the timing loop runs, so the loop and
-    // the FFE cannot trade phase between them.
+    // the FFE cannot trade phase between them. Such a pair keeps its own taps
+    // and takes no start.
     assign pin_main = (p == 0) && (ctl_i.tim_mode != TIM_OFF);
+
+    assign load = start_load[p] && !pin_main && !init_taps;
+    assign ffe_load = ffe_load_i || load;
+    assign ffe_load_taps = load ? start_ffe_taps : ffe_load_taps_i[p];
+    assign start_negative[p] = !decision;
+
+    // LMS HOLD AFTER A START
+    // The outputs still in the pipeline were formed with the old taps, so
+    // each loop stays off for its LMS delay after a load.
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        ffe_hold_q <= '0;
+        dfe_hold_q <= '0;
+      end else if (load) begin
+        ffe_hold_q <= FfeHoldW'(START_FFE_HOLD);
+        dfe_hold_q <= DfeHoldW'(START_DFE_HOLD);
+      end else if (adv) begin
+        if (ffe_hold_q != '0) ffe_hold_q <= ffe_hold_q - 1'b1;
+        if (dfe_hold_q != '0) dfe_hold_q <= dfe_hold_q - 1'b1;
+      end
+    end
+
+    // Once its last start has loaded, a pair runs the tracking steps of DATA
+    // for the rest of training, because the gradient noise of the EQ gears
+    // costs the slowest pair more than the start gains.
+    assign tracking = tracking_q[p] && !pin_main && (ctl_i.state inside {ST_EQ, ST_EXCHANGE});
+    assign mu_ffe = tracking ? cfg_i.gear[GEAR_FFE].shift_track : ctl_i.mu_ffe;
+    assign mu_dfe = tracking ? cfg_i.gear[GEAR_DFE].shift_track : ctl_i.mu_dfe;
+
+    assign ffe_adapt = ctl_i.ffe_adapt && !ctl_i.freeze[p] && primed && (ffe_hold_q == '0);
+    assign dfe_adapt = (ctl_i.dfe_adapt || startup) && !ctl_i.freeze[p] && primed
+        && !modulo_active_o[p] && !export_hold_q && (dfe_hold_q == '0);
 
     abt_rxeq_ffe u_ffe (
         .clk_i      (clk_i),
@@ -147,11 +252,11 @@ module abt_rxeq
         .y_o        (ffe_y[p]),
         .main_o     (ffe_main[p]),
         .init_i     (init_taps),
-        .load_i     (ffe_load_i),
-        .load_taps_i(ffe_load_taps_i[p]),
+        .load_i     (ffe_load),
+        .load_taps_i(ffe_load_taps),
         .adapt_i    (ffe_adapt),
         .pin_main_i (pin_main),
-        .mu_i       (ctl_i.mu_ffe),
+        .mu_i       (mu_ffe),
         .err_i      (slicer_err_o[p]),
         .taps_o     (ffe_taps_o[p])
     );
@@ -163,8 +268,10 @@ module abt_rxeq
         .primed_i      (primed),
         .y_i           (ffe_y[p]),
         .init_i        (init_taps),
+        .load_i        (load),
+        .load_taps_i   (start_dfe_taps),
         .adapt_i       (dfe_adapt),
-        .mu_i          (ctl_i.mu_dfe),
+        .mu_i          (mu_dfe),
         .mod_fire_i    (fire[p]),
         .mod_clear_i   (train_state),
         .mod_active_o  (modulo_active_o[p]),
@@ -173,6 +280,7 @@ module abt_rxeq
         .err_o         (slicer_err_o[p]),
         .ted_sample_o  (ted_sample[p]),
         .ted_decision_o(ted_decision[p]),
+        .decision_o    (decision),
         .taps_o        (dfe_taps[p])
     );
 
@@ -248,6 +356,8 @@ module abt_rxeq
   `ABT_ASSERT_IMPLY(a_modulo_sticky, |($past(modulo_active_o) & ~modulo_active_o),
                     $past(train_state))
   `ABT_ASSERT_NEXT(a_export_holds_taps, export_hold_q && !init_taps, $stable(dfe_taps_o))
+  `ABT_ASSERT_IMPLY(a_start_only_in_eq, |start_load, start_run)
+  `ABT_ASSERT_IMPLY(a_no_start_with_restore, |start_load, !ffe_load_i)
   `ABT_COVER(c_precode_fire, |fire)
   `ABT_COVER(c_startup_dfe, startup && primed && ctl_i.dfe_adapt == 1'b0)
 

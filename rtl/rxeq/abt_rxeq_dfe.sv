@@ -9,6 +9,8 @@ module abt_rxeq_dfe
     input  logic                                       primed_i,
     input  logic signed [ FFE_Y_W-1:0]                 y_i,
     input  logic                                       init_i,
+    input  logic                                       load_i,
+    input  logic        [DFE_TAPS-1:0][THP_COEF_W-1:0] load_taps_i,
     input  logic                                       adapt_i,
     input  logic        [         4:0]                 mu_i,
     input  logic                                       mod_fire_i,
@@ -19,6 +21,7 @@ module abt_rxeq_dfe
     output logic signed [   ERR_W-1:0]                 err_o,
     output logic signed [  SOFT_W+2:0]                 ted_sample_o,
     output logic signed [   PAM_W+1:0]                 ted_decision_o,
+    output logic                                       decision_o,
     output logic        [DFE_TAPS-1:0][THP_COEF_W-1:0] taps_o
 );
 
@@ -164,6 +167,8 @@ module abt_rxeq_dfe
     z_q <= z_sel;
   end
 
+  assign decision_o = dec_q;
+
   // SLICERS
   logic signed [EQ_W-1:0] wrapped;
   logic [PAM_W-1:0] code_pam16;
@@ -270,7 +275,8 @@ module abt_rxeq_dfe
     logic clk_group;
     logic group_en;
 
-    assign group_en = init_i || (adv_i && step_valid_q && adapt_i && (step_phase_q == PhaseW'(g)));
+    assign group_en = init_i || load_i
+        || (adv_i && step_valid_q && adapt_i && (step_phase_q == PhaseW'(g)));
 
     abt_clk_gate u_group_gate (
         .clk_i    (clk_i),
@@ -294,6 +300,8 @@ module abt_rxeq_dfe
           tap_q <= '0;
         end else if (init_i) begin
           tap_q <= '0;
+        end else if (load_i) begin
+          tap_q <= {load_taps_i[K], {AccExtra{1'b0}}};
         end else if (upd > AccMax) begin
           tap_q <= AccMax[DFE_ACC_W-1:0];
         end else if (upd < AccMin) begin
@@ -309,6 +317,7 @@ module abt_rxeq_dfe
   `ABT_STATIC_ASSERT(DFE_TAPS % LMS_PHASES == 0, "DFE taps must split evenly over the LMS phases")
   `ABT_ASSERT_KNOWN(a_taps_known, taps_o)
   `ABT_ASSERT_KNOWN(a_mode_known, mod_q)
+  `ABT_ASSERT_ONEHOT0(a_one_tap_source, {init_i, load_i})
   `ABT_ASSERT_IMPLY(a_modulo_error_bounded, sym_mod_q && !$isunknown(z_q),
                     (err >= -(ERR_W'(1) <<< EQ_FRAC)) && (err <= (ERR_W'(1) <<< EQ_FRAC)))
 

@@ -65,6 +65,9 @@ package abt_rxeq_pkg;
   // Advances of a newly selected pair before its window opens, so that the identification's
   // history of ID_LAGS + ID_DELAY decisions holds that pair alone.
   localparam int unsigned START_PRIME = 320;
+  // Advances after a load in which the LMS stays off, the delay from an error to its update
+  localparam int unsigned START_FFE_HOLD = 10;
+  localparam int unsigned START_DFE_HOLD = 6;
 
   typedef enum logic [4:0] {
     SolveIdle,

@@ -11,6 +11,7 @@ module abt_seq
     input  logic       [NUM_PAIRS-1:0]            clip_i,
     input  logic       [NUM_PAIRS-1:0][MSE_W-1:0] mse_i,
     input  logic       [NUM_PAIRS-1:0][MSE_W-1:0] mse_lt_i,
+    input  logic                                  eq_start_done_i,
     input  logic                                  freq_lock_i,
     input  logic                                  thp_armed_i,
     input  logic                                  thp_precoding_i,
@@ -389,7 +390,8 @@ module abt_seq
         end
 
         ST_EQ: begin
-          normal_exit = eq_converged;
+          // the equalizer start has given its last load, and every MSE is under the threshold
+          normal_exit = eq_start_done_i && eq_converged;
           if (normal_exit) begin
             state_d = ST_EXCHANGE;
           end
@@ -703,6 +705,8 @@ module abt_seq
   `ABT_ASSERT_NEXT(stop_one_cycle, stop_q, !stop_q)
   `ABT_ASSERT(ctl_state_matches, ctl_q.state == state_q)
   `ABT_ASSERT_IMPLY(eq_exit_converged, (state_q == ST_EQ) && (state_d == ST_EXCHANGE), eq_converged)
+  `ABT_ASSERT_IMPLY(eq_exit_started, (state_q == ST_EQ) && (state_d == ST_EXCHANGE),
+                    eq_start_done_i)
   `ABT_ASSERT_IMPLY(capture_arm_at_start, capture_arm_q, (state_q == ST_DATA) && timebase.blk_start)
   `ABT_ASSERT_IMPLY(capture_after_start, snap_capture_q,
                     (state_q == ST_DATA) && (timebase.cycle == CYCLE_W'(1)))

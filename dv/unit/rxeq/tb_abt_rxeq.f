@@ -9,6 +9,9 @@ rtl/rxeq/abt_rxeq_pkg.sv
 rtl/rxeq/abt_rxeq_ffe.sv
 rtl/rxeq/abt_rxeq_dfe.sv
 rtl/rxeq/abt_rxeq_mse.sv
+rtl/rxeq/abt_rxeq_ident.sv
+rtl/rxeq/abt_rxeq_solve.sv
+rtl/rxeq/abt_rxeq_start.sv
 rtl/rxeq/abt_rxeq.sv
 rtl/deskew/abt_deskew.sv
 dv/tb/abt_rand_pkg.sv

@@ -97,6 +97,7 @@ module tb_abt_rxeq;
   logic [NUM_PAIRS-1:0][DFE_TAPS-1:0][THP_COEF_W-1:0] dfe_taps;
   logic [NUM_PAIRS-1:0][FFE_TAPS-1:0][FFE_COEF_W-1:0] ffe_taps;
   logic ffe_load = 1'b0;
+  logic start_done;
   logic [NUM_PAIRS-1:0][FFE_TAPS-1:0][FFE_COEF_W-1:0] ffe_load_taps = '0;
   logic [NUM_PAIRS-1:0][SOFT_W-1:0] rx_soft;
   logic [NUM_PAIRS-1:0][PAM_W-1:0] rx_code;
@@ -128,7 +129,8 @@ module tb_abt_rxeq;
       .dfe_taps_o        (dfe_taps),
       .ffe_taps_o        (ffe_taps),
       .ffe_load_i        (ffe_load),
-      .ffe_load_taps_i   (ffe_load_taps)
+      .ffe_load_taps_i   (ffe_load_taps),
+      .start_done_o      (start_done)
   );
 
   abt_deskew u_deskew (

@@ -20,6 +20,7 @@ module tb_abt_seq;
   cmd_t                 cmd;
   logic [NUM_PAIRS-1:0] clip;
   logic [NUM_PAIRS-1:0][MSE_W-1:0] mse, mse_lt, mse_ref;
+  logic start_done = 1'b0;
   logic freq_lock, thp_armed, thp_precoding, rx_precode, rx_strobe, pcs_retrain;
   logic snap_busy, snap_valid, snap_done, snap_swept, snap_pass, snap_refuse;
   logic snap_capture, snap_restore, snap_abort;
@@ -36,6 +37,7 @@ module tb_abt_seq;
       .clip_i          (clip),
       .mse_i           (mse),
       .mse_lt_i        (mse_lt),
+      .eq_start_done_i (start_done),
       .freq_lock_i     (freq_lock),
       .thp_armed_i     (thp_armed),
       .thp_precoding_i (thp_precoding),
@@ -406,6 +408,7 @@ module tb_abt_seq;
     cfg.role = role;
     cfg.rate = rate;
     freq_lock = 1'b0;
+    start_done = 1'b0;
     mse = {NUM_PAIRS{16'd3000}};
     mse_lt = {NUM_PAIRS{16'd3000}};
     pulse("start");
@@ -457,7 +460,9 @@ module tb_abt_seq;
     expect_stay(ST_EQ, 2, "MSE of pair 1 at threshold");
     mse[1] = cfg.mse_eq_threshold - 1'b1;
     mse_lt[3] = cfg.mse_eq_threshold - 1'b1;
-    wait_state(ST_EXCHANGE, 2, "MSE below threshold");
+    expect_stay(ST_EQ, 2, "MSE below threshold before the equalizer start's last load");
+    start_done = 1'b1;
+    wait_state(ST_EXCHANGE, 2, "MSE below threshold after the last load");
     mse = {NUM_PAIRS{16'd200}};
     mse_lt = {NUM_PAIRS{16'd200}};
 
