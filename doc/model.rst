@@ -134,7 +134,12 @@ PAM2 decision of ``z``.
 The main tap, the number of LMS phases, the two update delays and the error
 clip are the fields of ``abt_rxeq.Adaptation``, so that another start-up or
 LMS schedule can be run against the specified one. ``abt_rxeq.SPECIFIED``
-holds the values above, and every model test uses it unless it says otherwise.
+holds the values above with the least-squares start of the receive equalizer
+note (``abt_rxeq.Start``), which runs in EQ, replaces a pair's FFE and DFE
+taps at each of its loads and drops the LMS updates in flight. Once its last
+start has loaded, a pair that is not pinned takes the tracking steps of DATA.
+Every model test uses ``SPECIFIED`` unless it says otherwise, and
+``abt_rxeq.LMS_ONLY`` trains by LMS alone.
 
 The loops run as the control word of the sequencer note gives them:
 

@@ -74,8 +74,9 @@ class Start:
     prime: int = 320  # symbols of a newly selected pair before its window
 
 
-SPECIFIED = Adaptation()
-LS_START = Adaptation(start=Start())
+SPECIFIED = Adaptation(start=Start())
+LS_START = SPECIFIED
+LMS_ONLY = Adaptation()  # no start, the equalizer trains by LMS alone
 
 
 def identify_lags(start):
@@ -274,7 +275,8 @@ class Equalizer:
     def _started_step(self, mu, started):
         if started is None or self.start_unit is None:
             return np.full(NUM_PAIRS, mu)
-        return np.where(self.start_unit.final, started, mu)
+        # a pinned pair takes no start and keeps its gears
+        return np.where(self.start_unit.final & ~self.pinned, started, mu)
 
     @property
     def start_done(self):
