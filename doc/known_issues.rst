@@ -9,30 +9,25 @@ fixed.
 ============================  ==========================================================================
 Test or target                Reason
 ============================  ==========================================================================
-model_dd_training             Trained on its own decisions with the specified equalizer (main tap 10) and gears, the model times out in EQ on the 100 m channel at 5G after 4,096 blocks, because pair 1 (the pair with the 0.5 precursor) ends at -12.6 dB short-term and -11.3 dB long-term MSE against the -14.1 dB exit threshold. The 10 m link passes. The 2.5G link passes but leaves EQ at block 4,002, 94 blocks before the limit, since the exit waits for the long-term MSE as well.
-ls_start_rtl                  The least-squares start of the FFE and DFE (receive equalizer note, Least-squares start) is in the reference model, where model_link_ls_start reaches DATA with zero symbol errors on the 100 m channel at both rates and on the 10 m channel at 5G (seed 3), but in RTL its identification, solver and four-pair schedule (abt_rxeq_ident, abt_rxeq_solve, abt_rxeq_start) are built and tested on their own (rxeq_ident_*, rxeq_solve_*, rxeq_start_*), and the start is not instantiated in abt_rxeq. The FFE and DFE loads, the tracking steps after the last load and the sequencer's wait are not built, so the RTL and the specified equalizer of the model still train by LMS alone, and the top-level link has not run with the start. The model's start follows the RTL schedule (22,892 cycles per solve, last load at EQ block 2,995 at 5G and 1,564 at 2.5G), and top_link_master_5g_s1, top_link_master_2g5_s1, model_link_specified and model_dd_training keep their entries. On seed 2 at 5G the model's start fails on pair 1, whose blind LMS had not converged before its first window and then settled on its own decisions (EQ timeout at -2.1 dB). With windows of 16,384 symbols instead of 8,192, pair 3 of the 5G link made 5 symbol errors in one burst at 37.4 dB (slicer_error_wander).
-model_link_specified          Trained on known levels with the specified equalizer (main tap 10), formats and gears, the model times out in EQ on the 100 m channel at 5G after 4,096 blocks with pair 1 at -12.3 dB short-term and -10.6 dB long-term MSE against the -14.1 dB exit threshold, and at -12.5 and -11.0 dB with the input range widened. The 10 m link passes. The 2.5G link passes but leaves EQ at block 4,014, 82 blocks before the limit.
 snap_capture_crc              Passes only under the assumption that no capture starts in the cycle of the previous capture's done_o. Such a start is accepted, but the capture engine's CRC select flop gives done_o priority over the start, so the CRC circuit serves the verify engine for that whole capture and every stored CRC is wrong (the restore then refuses the set). The fault is in the RTL and is left to its owner. The simulation assertion crc_owner_a, bound in snap_props_5g_s1 and snap_props_random_s4, checks the select, but neither test starts a capture in that cycle.
 snap_capture                  The proofs give the two capture streams one after the other, while the transform unit interleaves their kept points in alternate cycles, so the second record buffer and the interleaving are checked in simulation only (snap_props_5g_s1, snap_props_random_s4 and the top-level retrain tests).
-rxeq_ref100m_5g_s4            In blind training on the 100 m channel at 5G pair 2, whose two largest cursors are nearly equal, does not converge on this seed (9,910 wrong decisions) while the reference does. Seeds 1, 2, 3 and 5 make no wrong decision, and seeds 1 and 5 miss the MSE tolerance on pair 3 by up to 0.7 dB. The FFE is still converging at the end of the test.
 rxeq_ref100m_2g5_s5           Fails in the simulator and under Verilator alike, which now train on the same vectors (the vector seed is the test seed): pair 1's MSE over training ends 1.60 dB below (better than) its floating-point reference, outside the 1.5 dB window. Under Verilator test seeds 1 and 5 fail on this channel (pair 1 2.09 and 1.60 dB below) and seeds 2, 3, 4, 6, 7 and 8 pass (rxeq_reference_gap).
 rxeq_reference_gap            The equalizer bench checks each pair's MSE within 1.5 dB of its floating-point reference, and pair 1 (the pair with precursor ISI) often comes out better than the reference by more than that. rxeq_short10m_5g_s6 passes in both simulators with pair 1 0.40 dB below, but under Verilator test seeds 2 to 5 of the same run fail with pair 1 1.50 to 2.26 dB below and seeds 1, 6, 7 and 8 pass, so the outcome depends on the draw. The long 10 m runs of the receive equalizer note came out 1.8 to 2.8 dB below as well. The cause of the gap is not found.
-top_link_master_5g_s1         On the 100 m channel at 5G the link reaches 52.0 to 53.4 dB of cancellation at the end of NEXT but does not leave EQ with the FFE main tap at 10. In the last read of EQ (4,096 blocks) the short-term MSE is -13.3, -8.6, -16.0 and -15.9 dB and the long-term MSE -14.2, -10.8, -13.1 and -13.6 dB, so pair 1 (sampled beside a 0.5 precursor) misses the -14.1 dB threshold, and pairs 2 and 3 miss it on the long-term average. Pair 1's LMS is held back by a mode of the joint FFE and DFE weights with a time constant of about 3 million symbols, and no step schedule, prefilter, decision delay, gradient weighting, decoupling of the FFE from the DFE or fractional-delay stage ahead of the FFE that we studied gives pair 1 margin below the threshold within the state even in a linear bound (receive equalizer note, Start-up limit on the 100 m channel, Adaptation schemes against the EQ state and Fractional-delay stage). Cancellation and symbol errors in DATA are therefore not measured at 5G.
-top_link_master_short_s2      Passes under the simulator since EQ waits for the long-term MSE (EQ now ends with pair 1 at -14.1 dB long-term, and pair 1 reaches 33.95 dB in DATA with no symbol error). Before that, EQ ended in its first block with pair 1 at -14.4 dB short-term and -9.0 dB long-term, and pair 1 made one symbol error 42 symbols after the partner's first precoded symbol. Not run under Verilator since the change.
-top_precode_skew_s1           Fails under the simulator since EQ waits for the long-term MSE. Every pair's slicer SNR rose (38.1, 33.4, 34.9 and 38.9 dB against 35.3, 32.3, 34.4 and 37.2 dB with the earlier exit in its first blocks), but pair 1 of the 10 m link makes one symbol error about 10,000 symbols into DATA, one code off, where the earlier run made none. At 33 dB pair 1 errs now and then (top_deskew_50ns_s1, slicer_error_wander). Not run under Verilator since the change. Its model comparison: the block and the model differ by 0.51 dB on pair 2 (34.05 against 33.54 dB), and by -0.24, 0.07 and 0.09 dB on the others. The 5G precode phase tests, on the same channel with the same skews, give 0.42 to 0.47 dB on pair 2, so the block beats the model there by almost the whole tolerance. The cause is not found. The test passed before the comparison was added to it.
+top_link_master_5g_s1         With the least-squares start connected the link on the 100 m channel at 5G leaves EQ after 3,159 blocks (short-term and long-term MSE -18.5/-18.7, -15.3/-14.1, -19.7/-18.8 and -18.3/-18.4 dB) and reaches DATA with 53.5 to 53.8 dB of cancellation on pairs 0, 2 and 3 and no symbol error there, at 37.9 to 38.2 dB slicer SNR. Pair 1 fails: it ends NEXT at 48.3 dB of cancellation against the 50 dB target (link_draw_margin), reaches 51.6 dB in DATA and only 33.05 dB of slicer SNR (the model 32.98 dB on the same run), and makes 37 symbol errors, 5 of them in a row 236 symbols after the partner's first precoded symbol. The model's own link on seed 3 gives pair 1 35.2 dB and no error, so the start alone does not give pair 1 margin on every draw.
+top_precode_skew_s1           Fails under the simulator since the equalizer start was connected, on the model comparison alone: slicer SNRs rose to 51.1, 47.5, 51.0 and 51.9 dB (from 38.1, 33.4, 34.9 and 38.9 dB) with no symbol error, but the block is 0.61 and 0.60 dB below the model on pairs 0 and 3 (51.10 against 51.71 dB and 51.93 against 52.53 dB), against the 0.5 dB tolerance, and 0.22 and 0.48 dB below on pairs 1 and 2. top_model_short_5g_s1, on the same channel, passes with the block 0.31 to 0.48 dB below the model. The cause of the gap is not found. Not run under Verilator since the change.
 model_comparison_scope        The block and model comparison runs in every link test that reaches DATA but these. The 2.5G precode phase tests do not take it, because its capture freezes every loop about 140 symbols into DATA and pair 1 of c0 and c1 then makes 5 symbol errors during the freeze, where those runs pass without it. top_deskew_50ns_s1 does not take it, because top_model_short_5g_s1 is the same run with it. The trained-link and corner tests do not take it, because their package has no dump and capture for the model yet.
-top_link_master_2g5_s1        On the 100 m channel at 2.5G the link leaves EQ after about 2,300 blocks, when the long-term MSE of pair 1 reaches the threshold (last read in EQ -16.4, -14.0, -16.9 and -15.1 dB long-term), and reaches DATA with 55.3 to 55.9 dB at the end of NEXT and 55.4 to 56.8 dB in DATA. Pair 1 makes three symbol errors in DATA at 33.7 dB slicer SNR (35.7, 33.7, 36.1 and 34.5 dB per pair, 0.02 to 0.19 dB from the model), one 37 symbols after the partner's first precoded symbol and two in a row about 18,700 symbols later, one of them across the wrap (code 15 for 0), as in slicer_error_wander. With the earlier exit on the short-term MSE alone, EQ ended after about 380 blocks and pair 1 made five errors at 32.9 dB (under Verilator pair 0 made 3 and pair 1 26, at 34.2 and 30.2 dB). The trained FFE and the exported precoder taps leave post-cursor ISI beyond the 24 precoder taps, and at 2.5G the equalizer converges only to about the exit threshold within EQ (receive equalizer note, Adaptation schemes against the EQ state).
-top_link_slave_p100_s1        The frequency search (timing note, Acquisition) loads the +100 ppm candidate after about 42,000 symbols of LISTEN, and the loop then holds 99 to 101 ppm, but lock needs eight 1024-symbol windows within 1 ppm of the run's start and comes only after 262,400 symbols, at the testbench's limit, 0.9 ppm from the offset (slave_timing). Cancellation at the end of NEXT is 50.9, 52.4, 53.9 and 53.0 dB and TIMING holds 99.2 ppm. EQ times out with short-term MSE -9.4, -6.2, -10.8 and -10.3 dB (slave_eq_tracking, and the EQ start-up fault of top_link_master_5g_s1).
-top_link_slave_m100_s2        Frequency lock comes 0.5 ppm from the offset after 57,344 symbols of LISTEN, cancellation at the end of NEXT is 52.4 to 53.3 dB and TIMING holds -99.9 ppm. EQ times out with short-term MSE -5.5, -19.6, -7.9 and -8.3 dB (slave_eq_tracking, and the EQ start-up fault of top_link_master_5g_s1).
-top_link_slave_0ppm_s1        Frequency lock comes 0.3 ppm from the offset after 70,976 symbols of LISTEN, cancellation at the end of NEXT is 50.7 to 53.5 dB and TIMING holds 0.3 ppm. EQ times out with short-term MSE -7.5, -8.7, -9.6 and -19.3 dB (slave_eq_tracking, and the EQ start-up fault of top_link_master_5g_s1).
-top_link_slave_0ppm_s3        Frequency lock comes 0.5 ppm from the offset after 99,456 symbols of LISTEN, cancellation at the end of NEXT is 51.5, 52.3, 50.0 and 53.0 dB and TIMING holds 0.3 ppm. EQ times out with short-term MSE -8.4, -0.4, -11.5 and -6.8 dB (slave_eq_tracking, and the EQ start-up fault of top_link_master_5g_s1).
-top_link_slave_2g5_p100_s4    The slave locks 0.5 ppm from the offset after 44,992 symbols of LISTEN, reaches 55.3 to 56.4 dB at the end of NEXT, holds 99.8 ppm in TIMING and reaches DATA, where pairs 0, 2 and 3 make no symbol error at 32.9 to 33.2 dB slicer SNR and 54.8 to 56.3 dB of cancellation. Pair 1 makes 21,717 errors at 20.7 dB from the first DATA symbols. It left EQ with a short-term MSE of -14.2 dB just under the threshold but a long-term MSE of -7.8 dB, where the other pairs had -12.2 dB, so its exported taps and FFE are far from trained: the EQ exit of top_link_master_2g5_s1, worse here. Holding the timing loop in EQ (a copy of the sequencer, not kept) gave the same exit block and the same errors, so the timing loop is not the cause. The model SNR reads 24.0 to 24.1 dB on every pair with every pair frozen over the whole SNR window, so the model's replay of a slave is not usable, and we have not looked into it. The canceller sum's estimate_in_time assertion fires once after the rate change, as in top_link_master_2g5_s1.
+top_link_master_2g5_s1        With the least-squares start connected the link on the 100 m channel at 2.5G leaves EQ after 1,564 blocks (short-term and long-term MSE -23.5/-23.3, -21.9/-22.8, -24.2/-23.9 and -18.3/-23.2 dB) and reaches DATA at 41.8 to 43.5 dB slicer SNR (the model within 0.11 dB) with 54.1 to 56.8 dB of cancellation. Pair 0 makes one symbol error, one code off (code 2 for 1), 2,101 symbols after the partner's first precoded symbol at 42.3 dB, where errors are not expected. The cause is not found.
+top_link_slave_p100_s1        The frequency search (timing note, Acquisition) loads the +100 ppm candidate after about 42,000 symbols of LISTEN, and the loop then holds 99 to 101 ppm, but lock needs eight 1024-symbol windows within 1 ppm of the run's start and comes only after 262,400 symbols, at the testbench's limit, 0.9 ppm from the offset (slave_timing). Cancellation at the end of NEXT is 50.9, 52.4, 53.9 and 53.0 dB and TIMING holds 99.2 ppm. EQ times out with short-term MSE -9.4, -6.2, -10.8 and -10.3 dB (slave_eq_tracking, and the EQ start-up fault of top_link_master_5g_s1). Not run since the equalizer start was connected.
+top_link_slave_m100_s2        Frequency lock comes 0.5 ppm from the offset after 57,344 symbols of LISTEN, cancellation at the end of NEXT is 52.4 to 53.3 dB and TIMING holds -99.9 ppm. EQ times out with short-term MSE -5.5, -19.6, -7.9 and -8.3 dB (slave_eq_tracking, and the EQ start-up fault of top_link_master_5g_s1). Not run since the equalizer start was connected.
+top_link_slave_0ppm_s1        Frequency lock comes 0.3 ppm from the offset after 70,976 symbols of LISTEN, cancellation at the end of NEXT is 50.7 to 53.5 dB and TIMING holds 0.3 ppm. EQ times out with short-term MSE -7.5, -8.7, -9.6 and -19.3 dB (slave_eq_tracking, and the EQ start-up fault of top_link_master_5g_s1). Not run since the equalizer start was connected.
+top_link_slave_0ppm_s3        Frequency lock comes 0.5 ppm from the offset after 99,456 symbols of LISTEN, cancellation at the end of NEXT is 51.5, 52.3, 50.0 and 53.0 dB and TIMING holds 0.3 ppm. EQ times out with short-term MSE -8.4, -0.4, -11.5 and -6.8 dB (slave_eq_tracking, and the EQ start-up fault of top_link_master_5g_s1). Not run since the equalizer start was connected.
+top_link_slave_2g5_p100_s4    The slave locks 0.5 ppm from the offset after 44,992 symbols of LISTEN, reaches 55.3 to 56.4 dB at the end of NEXT, holds 99.8 ppm in TIMING and reaches DATA, where pairs 0, 2 and 3 make no symbol error at 32.9 to 33.2 dB slicer SNR and 54.8 to 56.3 dB of cancellation. Pair 1 makes 21,717 errors at 20.7 dB from the first DATA symbols. It left EQ with a short-term MSE of -14.2 dB just under the threshold but a long-term MSE of -7.8 dB, where the other pairs had -12.2 dB, so its exported taps and FFE are far from trained: the EQ exit of top_link_master_2g5_s1, worse here. Holding the timing loop in EQ (a copy of the sequencer, not kept) gave the same exit block and the same errors, so the timing loop is not the cause. The model SNR reads 24.0 to 24.1 dB on every pair with every pair frozen over the whole SNR window, so the model's replay of a slave is not usable, and we have not looked into it. The canceller sum's estimate_in_time assertion fires once after the rate change, as in top_link_master_2g5_s1. Not run since the equalizer start was connected.
 dc_estimate_spread            Both roles form the DC estimate in AGC on the local echo, whose low frequencies leave a spread of about 1 LSB (up to 1.75 LSB seen), and ECHO and NEXT hold it in the canceller error (about 2 dB at 1.75 LSB). Trimming the estimate on the mean of the cancelled signal in ECHO and NEXT removed the spread in the slave runs but cost top_link_master_5g_s1 1.7 and 2.8 dB on two pairs, so it was not kept (converter note, DC removal).
 slave_timing                  Found and fixed in the link: the training detector sat behind the FFE and DFE, where it has no slope; the integrator wound up on the first phase error and the decisions then slipped; the 2.5G steps were half size once the code moved to clk_i cycles; at 5G pair A's decisions need up to about 40,000 symbols in LISTEN, until then the detector leans towards a late sample, so a fast partner ran the frequency to its limit (now a search over three candidates, and a frequency estimate with twice the proportional gain in the phase-first period); TIMING tracked on the equalizer restarted at AGC entry and ran to the limit (now held through TIMING) (timing note). Open: the frequency wanders by 1 to 3 ppm around the offset with the training gears, which we put down to the ISI of the 100 m pulse in the detector sample (not verified), so lock within 1 ppm for eight windows can take most of LISTEN (262,400 symbols in top_link_slave_p100_s1 against 57,344 at -100 ppm). The search acts only once the frequency has sat near its limit for four windows. Before it was added, offsets of +50, -200 and -250 ppm (one seed each, 5G, set by plusarg) also ran away in LISTEN.
 timing_ring_margin            timing_ring_m200ppm_s1 passes, and both simulators print the same acquisition figures. With the ring gear (18 degrees of phase margin) lock rises 83,968 to 111,616 symbols into the 120,000 of acquisition on test seeds 1 to 12 under Verilator, all passing. On Verilator's own streams, before the bench drew from abt_rand_pkg, lock rose after 87,040 symbols and fell again before the end of acquisition, so the outcome can still turn on the noise draw.
-deskew_margin                 top_deskew_50ns_s1 passes with the same log in both simulators, with slicer SNR 34.4 to 36.0 dB and no symbol error. On seeds 2 to 4 in the simulator it passes as well, but pair 1 ends at 30.7 to 34.8 dB, where bursts of errors one code off begin (slicer_error_wander), so the test is marginal on that pair.
-link_draw_margin              Since the benches draw from abt_rand_pkg instead of the simulator's $urandom, top_link_master_5g_s1 ends NEXT at 50.8, 48.3, 53.3 and 53.1 dB, where the earlier draw gave 51.7 to 53.2 dB, so pair 1 misses the 50 dB target on this draw, and top_link_master_2g5_s1 makes 16,636 symbol errors on pair 0 at 22.9 dB slicer SNR (1.1 dB below the model), where the earlier draw gave five on pair 1. Both tests failed before. The 100 m cancellation at 5G and these error counts therefore depend on the draw, and the cause is not found. The other lines of these tables still give the figures of the earlier draw, and top_link_master_short_s2, top_model_short_5g_s1, top_precode_phase_5g_c2_s1 and rxeq_ref100m_5g_s4 pass in both simulators on the new one.
-slave_eq_tracking             At 5G every slave run leaves EQ with MSEs far above the master's, pair A worst. On copies of the sequencer (not kept), holding the slave's frequency in EQ gave short-term MSEs of -14.0, -8.7, -13.3 and -23.7 dB at the end of EQ in top_link_slave_0ppm_s1 and -10.7, -18.9, -13.8 and -12.5 dB in top_link_slave_m100_s2, but pair A fell to -0.4 dB in top_link_slave_p100_s1, whose frequency, held 0.9 ppm off, moves the phase by about 0.2 UI over the state. Tracking in EQ with the DATA gear (kp 12, ki 26) gave -7.6, -13.5, -10.0 and -19.4 dB, and -7.1, -19.5, -10.0 and -9.8 dB. So the loop's tracking in EQ costs pair A 5 dB or more, and the cause is not found. The timing in EQ was left as it is, because EQ is being reworked for top_link_master_5g_s1.
+deskew_margin                 top_deskew_50ns_s1 passes with slicer SNR 47.7 to 51.6 dB and no symbol error since the equalizer start was connected (34.4 to 36.0 dB before). Before the start, seeds 2 to 4 in the simulator passed with pair 1 at 30.7 to 34.8 dB, where bursts of errors one code off begin (slicer_error_wander). Those seeds and Verilator have not been run with the start.
+link_draw_margin              Since the benches draw from abt_rand_pkg instead of the simulator's $urandom, top_link_master_5g_s1 ends NEXT at 50.8, 48.3, 53.3 and 53.1 dB, where the earlier draw gave 51.7 to 53.2 dB, so pair 1 misses the 50 dB target on this draw, and top_link_master_2g5_s1 made 16,636 symbol errors on pair 0 at 22.9 dB slicer SNR (1.1 dB below the model) before the equalizer start was connected, where the earlier draw gave five on pair 1. Both tests failed before. The 100 m cancellation at 5G and these error counts therefore depend on the draw, and the cause is not found. The other lines of these tables still give the figures of the earlier draw, and top_link_master_short_s2, top_model_short_5g_s1, top_precode_phase_5g_c2_s1 and rxeq_ref100m_5g_s4 pass in both simulators on the new one.
+slave_eq_tracking             At 5G every slave run leaves EQ with MSEs far above the master's, pair A worst. On copies of the sequencer (not kept), holding the slave's frequency in EQ gave short-term MSEs of -14.0, -8.7, -13.3 and -23.7 dB at the end of EQ in top_link_slave_0ppm_s1 and -10.7, -18.9, -13.8 and -12.5 dB in top_link_slave_m100_s2, but pair A fell to -0.4 dB in top_link_slave_p100_s1, whose frequency, held 0.9 ppm off, moves the phase by about 0.2 UI over the state. Tracking in EQ with the DATA gear (kp 12, ki 26) gave -7.6, -13.5, -10.0 and -19.4 dB, and -7.1, -19.5, -10.0 and -9.8 dB. So the loop's tracking in EQ costs pair A 5 dB or more, and the cause is not found. The timing in EQ was left as it is, because EQ is being reworked for top_link_master_5g_s1. Not run since the equalizer start was connected.
 timing_ring_m200ppm_s1        Passes in the simulator but fails under Verilator, whose noise differs: lock rises after 78,848 symbols and falls again before the end of acquisition with the ring gear (18 degrees of phase margin). It failed the same way before the frequency estimate (lock rose after 87,040 symbols and fell) and before the earlier changes to the loop (75,776).
 synth                         make synth meets 400 MHz (worst setup slack 84.7 ps, the update's capture stream) only with synthesis built for 85 % of the period and a fan-out limit of 16. At the default aim the same RTL missed by 25 to 40 ps in the single-cycle multipliers of the transform unit, filter bank and update, which cannot be split further without changing the canceller latency.
 pnr                           Layout runs unit by unit with port delays in place of the neighbours. The routed netlists are not yet proved equal to the RTL, and the gate-level test from an unknown start has not been run. Only u_timing and u_snap were laid out again after the timing changes and the new synthesis settings. The layout rows of the other units, among them the changed u_xform, u_fbank, u_update and u_rxeq, come from the earlier RTL and settings.
@@ -41,7 +36,7 @@ adc_offset                    The ADC model has no offset, so no top-level test 
 data_tracking_gain            In DATA the canceller adapts each bin at the tracking step times the FFE's gain in that bin, so bins where that gain is small track slowly and a bin with zero gain not at all. With taps -0.6, 1, -0.6 and step shift 3 the bins below the zero crossing rose only from 19.6 to 29.2 dB in 1,000 blocks (canceller_chain_data_dc_5g_s5). The 100 m link in DATA has not been measured with the rotation, because the 5G link does not reach DATA.
 data_tracking_step            With the reset value of SHIFT_TRACK (18) the canceller tracking in DATA changes nothing that the link tests measure. On copies of the RTL, stopping the canceller updates in DATA moved the DATA cancellation of top_deskew_50ns_s1 by at most 0.3 dB. Written through the gear registers, a tracking shift of 12 took that test from 51.4 to 52.3 dB at the end of NEXT to 39.6 to 45.1 dB in DATA, and 10 to 27.2 to 35.2 dB, as the gradient noise of the slicer error would. At shift 12 a slicer error taken one symbol late gave within 0.9 dB of the same figures, so these runs cannot show that the slicer error is aligned to its block.
 capture_length                After its lead a full 5G capture freezes the loops for 28.0 blocks (1,792 cycles, canceller_snap_lead_full_5g_s5), as planned, but the store stays busy and the snapshot window refuses access until the header write 31.0 blocks after the boundary (1,985 cycles, 1,987 in top_snap_window_busy_s1), because the last records leave the transform unit about three blocks after their sweep. The lead holds the gradient constraint for five blocks before every boundary and delays a commanded capture by five blocks. A capture started without the lead, with constraints in flight, freezes the loops for 31 blocks and ends after 33.9 (canceller_snap_full_5g_s3).
-top_model_short_5g_s1         Passes under the simulator. Under Verilator, which draws other noise, pair 1 of the 10 m link at 5G ends at 32.3 dB slicer SNR (the model gives 32.25 dB on the same samples) and makes one symbol error in DATA, 747 symbols after the partner's first precoded symbol (code 15 for 0, at the edge of the modulo). Its cancellation in DATA is 51.9 to 52.4 dB per pair against 50.9 to 52.7 dB at the end of NEXT. This entry gave 30.0 dB and 7 symbol errors before the DC change of the converter interface, and that RTL was not run again under Verilator.
+top_model_short_5g_s1         Passes under the simulator. Under Verilator, which draws other noise, pair 1 of the 10 m link at 5G ends at 32.3 dB slicer SNR (the model gives 32.25 dB on the same samples) and makes one symbol error in DATA, 747 symbols after the partner's first precoded symbol (code 15 for 0, at the edge of the modulo). Its cancellation in DATA is 51.9 to 52.4 dB per pair against 50.9 to 52.7 dB at the end of NEXT. This entry gave 30.0 dB and 7 symbol errors before the DC change of the converter interface, and that RTL was not run again under Verilator. In the simulator pair 1 reaches 47.3 dB since the equalizer start was connected, and Verilator has not been run with it.
 agc_gear                      The AGC adapts only in its first gear (2^-6), because LIMIT.AGC_BLOCKS (32) equals the first gear's length of GEAR_AGC, so its final gain is one sample of a noisy loop. Replaying top_link_master_2g5_s1, the model's gain over TIMING has a standard deviation of 53 to 84 codes around 435 to 463, and the block ended at 311, 292, 253 and 502. A slave's pair A, whose main tap is pinned, takes that error into its main cursor.
 dfe_self_lock                 In the model's decision-directed training on the 100 m channel at 5G with the main tap at 14 and seed 1, pair 2 ended EQ with every FFE tap at zero and a DFE that reproduces its own decisions, at -58 dB MSE (-96 dB with the first gear held through EQ). Such a pair passes the EQ exit check while it ignores the partner. Seen in two of thirteen runs on that channel (main taps 10, 12 and 14, seeds 1 to 4). In the equalizer study, with a DFE step of 2^-8 from the blind start (GEAR_DFE SHIFT0 of 8), three of the four pairs of the floating-point equalizer at 5G locked onto their own decisions, with an error below -200 dB and so below the EQ exit threshold. Nothing in the design detects such a lock. The register defaults (2^-11) did not lock on the same input (receive equalizer note, Adaptation schemes against the EQ state).
 top_parts_10m_5g_s1           On the 10 m channel at 5G with ECHO_PARTS 7 the link reaches DATA with 52.6, 53.5, 52.1 and 50.5 dB in the simulator, the snapshot holds exactly the active records, and the inactive lags hold the plant's taps. Pair 1 makes 23 symbol errors at 33.1 dB slicer SNR, as pair 1 of the 10 m link does in top_model_short_5g_s1 (slicer_error_wander). The block and the model agree within 0.19 dB. The restore enters DATA 1,226 cycles after the request and then fails as in restore_cancellation: 134 to 2,904 symbol errors per pair, cancellation 20.1 to 24.3 dB some 10,000 symbols after it, and the MSE of pairs 1 to 3 3.0 to 9.4 dB worse. There the residual at the inactive lags and past the span is 35 to 45 dB under the echo and NEXT, and pair 2's fit misses by 1.3 dB more than allowed. About 310 blocks after the restore STATUS shows the link in RESTORE again, with every pair frozen. Under Verilator (19 minutes at -O0, past the test's 600 s) pair 3 reaches only 49.3 dB in DATA, no pair errs, the model agrees within 0.30 dB, and the restore (1,253 cycles) fails the same way.
@@ -54,7 +49,6 @@ top_parts_change_cap_5g_s7    A request with ECHO_PARTS changed from 7 to 8, pla
 restore_cancellation          Two causes are fixed: the output and error transform paths stayed with the restore through the refill blocks, so DATA began uncancelled and every pair made 129 to 163 symbol errors from the first DATA symbol, and the cancellers ran the training step of their second gear on the slicer error after a restore, which drove the restored set away (sequencer note, Gear schedules). What is left is the loss of the snapshot round trip: cancellation after a restore is 1 to 3.3 dB below that in DATA before it (top_parts_*), and the tracking step of 2^-18 does not win it back within 4,096 symbols. We expect the restore FFT's output to be the limit. A restored word has an LSB of 2^(w-8-s) coefficient LSB (update note), 8 bits below the spectral peak for a record without a normalizing shift, and on the 10 m link the restored coefficients matched the captured ones only to 48.9 to 53.8 dB. A numpy estimate of the round trip (a one-off script, not in the suite) gives 45 to 47 dB of agreement for a partition with a leading impulse (s of 0 or 1) and 61 dB for a smooth tail, and 53 to 55 dB for the first two with two more bits at the restore output. A finer restore output has not been built.
 echo_parts_10m                The echo of the 10 m channel files does not end with the cable. The slow undershoot of the hybrid leakage fills the whole span, so the echo beyond 7, 6 and 5 partitions lies only 52.6, 47.4 and 44.7 dB under pair 3's echo and NEXT at 5G, and beyond 3 of 4 partitions 44.6 dB at 2.5G (white TX, whole response). ECHO_PARTS 7 is the fewest counts that leaves every pair above 50 dB before adaptation, and at 2.5G it still gives all four partitions, so no reduced 2.5G count can meet the target on this channel.
 inactive_partitions           No port shows the coefficients of an inactive partition. The partition tests see them in the residual echo and NEXT, fitted on each TX pair's codes over 4,096 symbols, whose taps at the inactive lags must equal the plant's. The fit fails an inactive partition that holds more than half of its taps only where the plant's taps there stand above the fit noise, which on the 10 m link at 5G holds for pairs 1 to 3 but not for pair 0 (tail 69.4 dB, noise 71.6 dB under the echo and NEXT). Treating one active partition as inactive, on a copy of the bench, fails every pair, by 0.5 to 4.1 dB, where the cancellation bound of 2 dB slack does not fail. The model comparison cannot see the count either: the same run replayed with 8 partitions instead of 7 moved the model's SNR by at most 0.02 dB. After a restore that fails as in restore_cancellation the fit noise rises to 36 to 45 dB under the echo and NEXT.
-model_link_wide_input         With the equalizer input widened to +-64 levels, the model times out in EQ on the 100 m channel at 5G as in model_link_specified (pair 1 at -12.5 dB short-term and -11.0 dB long-term MSE). The test passed while the model kept EQ at a fixed 960 blocks and had no MSE jump freeze.
 top_precode_phase_2g5_c0_s1   Fails under the simulator since EQ waits for the long-term MSE: pair 1 decides the symbol 37 strobes after the precode switch wrong (code 10 for 11) at 34.3 dB, the first error of top_link_master_2g5_s1. Before the change it passed there, and under Verilator pair 0 erred 58 and 59 strobes after the switch at 33.8 dB (slicer_error_wander); not run under Verilator since. No phase test, under either simulator, had an error less than 8 strobes from the switch before the change.
 top_precode_phase_2g5_c1_s1   Passes under the simulator. Under Verilator, before EQ waited for the long-term MSE, pair 0 erred 25 strobes and pair 1 52 and 57 strobes after the precode switch, one code off each (slicer_error_wander). Not run under Verilator since the change.
 top_precode_phase_2g5_c2_s1   Passed under Verilator before EQ waited for the long-term MSE (not run there since). Under the simulator pair 1 makes 10 wrong decisions within 64 strobes of the precode switch, the first 12 strobes after it, and 27 symbol errors in DATA at 34.2 dB. Before the change it erred 50 and 51 strobes after the switch (13 in DATA), in a slow excursion of the slicer error of about +0.5 levels that began in EXCHANGE (slicer_error_wander). Copies of the design with the switch one advance late at 5G or early at 2.5G fail at the switch symbol itself.
@@ -67,17 +61,17 @@ Trained-link tests
 ------------------
 
 These tests train with every register at its reset value except the rate, so they check signal
-quality as well as ordering. The 100 m channel at 5G does not leave EQ yet, so they run on the
-10 m channel at 5G and the 100 m channel at 2.5G, where the seed-1 runs fail before their corner
-case because EQ times out (top_retrain_trained_100m_2g5_s1).
+quality as well as ordering. They run on the 10 m channel at 5G and the 100 m channel at 2.5G,
+because the 100 m channel at 5G did not leave EQ when they were written. Of them only
+top_retrain_trained_10m_5g_s1 has been run since the equalizer start was connected.
 
 =================================================  ===========================================================================
 Test or target                                     Reason
 =================================================  ===========================================================================
-top_retrain_trained_100m_5g_s1                     The target case. The 100 m link at 5G does not leave EQ (top_link_master_5g_s1), so no retrain is measured there. At the end of EQ the short-term MSE is -8.3, -10.7, -14.1 and -14.5 dB and the long-term MSE -10.5, -9.4, -13.6 and -12.3 dB.
-top_retrain_trained_10m_5g_s1                      The restore reaches DATA in 1,261 cycles (limit 1,536) with no symbol error from the first DATA cycle on. Over symbols 3,072 to 4,095 after the first DATA cycle the PAIR_MSE of pairs 0 to 3 is 0.07, 1.22, -0.02 and 0.75 dB above the 4,096 symbols before the request (slicer MSE -0.09, 0.57, 0.66 and 0.72 dB), so pair 1 misses the 1 dB by 0.22 dB (restore_mse). Without an event the two windows before the request differ by up to 0.8 dB. Under Verilator it has not been run since the restore fixes.
+top_retrain_trained_100m_5g_s1                     The target case. When it was last run, before the equalizer start was connected, the 100 m link at 5G did not leave EQ (short-term MSE -8.3, -10.7, -14.1 and -14.5 dB and long-term MSE -10.5, -9.4, -13.6 and -12.3 dB at the end of EQ), so no retrain was measured there. top_link_master_5g_s1 now reaches DATA, and this test has not been run since.
+top_retrain_trained_10m_5g_s1                      The restore reaches DATA in 1,223 cycles (limit 1,536) with no symbol error from the first DATA cycle on. Over the 4,096 symbols after the restore the PAIR_MSE of pairs 0 to 3 is -0.18, 1.09, 0.41 and 0.84 dB above the 4,096 symbols before the request (slicer MSE 0.16, 1.16, 0.23 and 0.64 dB), so pair 1 misses the 1 dB by 0.09 dB (restore_mse). Without an event the two windows before the request differ by up to 0.56 dB. These are the figures since the equalizer start was connected (1.22 dB on pair 1 before). Under Verilator it has not been run since the restore fixes.
 top_retrain_trained_100m_2g5_s1                    The link now stays in DATA and captures. The restore reaches DATA in 2,248 cycles, pair 0 makes 7 symbol errors in the first 4,096 symbols, and pairs 0, 1 and 3 come back 3.15, 2.31 and 3.45 dB above their PAIR_MSE before the request while pair 2 comes back 1.47 dB below (restore_mse). After the restore window pairs 0 to 2 make 5, 41 and 20 symbol errors in 8,192, with pair 1 at -7.0 dB. Under Verilator it has not been run since the restore fixes.
-top_cable_swap_trained_10m_5g_s1                   The swap to the 100 m cable is caught (MSE check fails, fallback to LISTEN, no second restore), but the relink on the 100 m cable at 5G does not leave EQ (top_link_master_5g_s1). The relink waits out EQ, so the run takes about 6 minutes under Verilator.
+top_cable_swap_trained_10m_5g_s1                   The swap to the 100 m cable is caught (MSE check fails, fallback to LISTEN, no second restore), but the relink on the 100 m cable at 5G did not leave EQ (top_link_master_5g_s1). The relink waits out EQ, so the run takes about 6 minutes under Verilator. Not run since the equalizer start was connected.
 top_cable_swap_trained_100m_2g5_s1                 Passes in the simulator since the capture lead moved the capture: the link stays in DATA, the swap is caught and the relink reaches DATA. Before that the link left DATA before the capture (freeze_lockup). Not run under Verilator since.
 top_clip_burst_trained_10m_5g_s1                   Passes in the simulator since the restore fixes and the capture lead. Before that other pairs froze on their own in 58 STATUS reads (data_mse_swing), the link left DATA 250 blocks into the long burst instead of 256, and the capture after the bursts found no healthy boundary in 120 blocks. Under Verilator the clipped pair 0 also made 4 symbol errors in the 8,192 symbols from 512 after the short burst; not run there since.
 top_clip_burst_trained_100m_2g5_s1                 Since EQ waits for the long-term MSE, the 100 m link at 2.5G of the trained-link tests does not leave EQ: after 4,096 blocks pair 1 reads -11.4 dB short-term and -12.8 dB long-term, and the link falls back to LISTEN before DATA. Before the change it left DATA 250 blocks after training (freeze_lockup). The burst is not reached.

@@ -167,7 +167,8 @@ Taps are written in this order of priority:
    Reset does the same.
 2. ``ffe_load_i`` loads all 128 FFE taps from ``ffe_load_taps_i`` in one
    cycle, with the accumulator bits below s1.14 cleared. It is taken in any
-   cycle, advance or not.
+   cycle, advance or not. A load of the least-squares start writes the FFE
+   and DFE taps of one pair in the same way (see Connection).
 3. LMS.
 
 ``ctl_i.dfe_export`` stops the DFE LMS of every pair until the state returns
@@ -689,9 +690,11 @@ cycles, 32 iterations and windows back to back the same runs left EQ after
 2,688 blocks at 5G and 1,408 at 2.5G, with slicer SNRs of 35.1 to 38.4 dB
 (5G), 42.6 to 44.0 dB (2.5G) and 48.7 to 53.6 dB (10 m) and no symbol error.
 Pair 1 has the lowest slicer SNR on every link (35.2, 42.7 and 48.7 dB).
-Without the start the model times out in EQ at 5G (``model_link_specified``
-and ``model_dd_training``), and at 2.5G ``model_link_specified`` reaches
-31.0 to 35.5 dB.
+Without the start the model timed out in EQ at 5G (``model_link_specified``
+and ``model_dd_training``), and at 2.5G ``model_link_specified`` reached
+31.0 to 35.5 dB. The start is now the model's specified equalizer
+(``abt_rxeq.SPECIFIED``), and ``abt_rxeq.LMS_ONLY`` keeps the LMS alone for
+studies.
 
 Other seeds and schedules, on the 100 m channel:
 
@@ -719,14 +722,13 @@ Other seeds and schedules, on the 100 m channel:
   8,192-symbol windows). That is the wander of slicer_error_wander, and one
   seed cannot tell whether the shorter windows avoided it only by chance.
 
-Hardware plan
-~~~~~~~~~~~~~
+Hardware
+~~~~~~~~
 
 The channel identification (``abt_rxeq_ident``), the solver
 (``abt_rxeq_solve``) and the schedule that shares them among the pairs
-(``abt_rxeq_start``) are built and tested on their own, but the start is
-not yet instantiated in ``abt_rxeq``. The loads into the FFE and DFE, the
-tracking steps and the sequencer's wait are planned below.
+(``abt_rxeq_start``) are tested on their own, and one instance of the
+schedule serves the four pairs in ``abt_rxeq`` (see Connection).
 
 ``abt_rxeq_ident`` identifies one pair. Every advance takes the pair's FFE
 input and the sign of its training decision for the same output, and the
@@ -941,21 +943,77 @@ solver, and marked a pair final one load early, failed
 Connection
 ^^^^^^^^^^
 
-The rest of the plan:
+``abt_rxeq`` runs the start while the state is EQ and restarts it from
+window 0 on every entry. Its connections are these:
 
-* ``abt_rxeq`` feeds the start with each pair's FFE input and training
-  decisions, and runs it in EQ. The input must be delayed so that it meets
-  the decision of the output whose newest sample it is (``STAGE_DEC``
-  advances), as ``u(n)`` and ``s(n)`` meet in the model. One advance too
-  many or too few shifts ``G`` by one lag and the solved FFE by one tap.
-* A load of a pair's FFE and DFE through a per-pair form of ``ffe_load_i``
-  and a new DFE load, both of which drop the delayed LMS updates in flight.
-  The outputs still in the pipeline were formed with the old taps, so the
-  pair's LMS must also stay off for the LMS delays after the load (10
-  advances for the FFE and 6 for the DFE). A pinned pair (pair A of a
-  slave) takes no load.
-* The tracking steps for a pair once ``final_o`` is set, and the sequencer
-  leaves EQ only after ``done_o``.
+* The input of each pair is ``eq_i`` delayed by ``STAGE_DEC`` (6) advances
+  in a line of its own, so that it meets the training decision of the output
+  whose newest sample it is (``dec_q`` of the DFE, ``decision_o``). This is
+  how ``u(n)`` and ``s(n)`` meet in the model. One advance more or less
+  shifts ``G`` by one lag and the solved FFE by one tap. The line keeps all
+  16 bits of ``eq_i`` because the FFE's own line holds only the top 14.
+* A load of pair ``p`` writes its 32 FFE taps through the FFE's
+  ``load_i`` (shared with the snapshot restore, which never runs in EQ) and
+  its 24 DFE taps through a new ``load_i`` of the DFE, with the accumulator
+  bits below the tap formats cleared. The outputs still in the pipeline were
+  formed with the old taps, so the FFE LMS of the pair stays off for
+  ``START_FFE_HOLD`` (10) advances and the DFE LMS for ``START_DFE_HOLD``
+  (6) after the load. Holding ``adapt_i`` low also drops the updates in
+  flight.
+* Once ``final_o`` of a pair is set, its FFE and DFE take
+  ``shift_track`` of ``GEAR_FFE`` and ``GEAR_DFE`` in place of the gears of
+  the control word, for the rest of EQ and in EXCHANGE. The flag clears in
+  the states before EQ.
+* A pinned pair (pair A while the timing loop runs, that is, a slave) takes
+  no load and keeps its gears. Its windows are still identified and solved,
+  so the schedule and the last load do not move.
+* ``start_done_o`` (``done_o`` of the start) goes to the sequencer, which
+  leaves EQ only at a block end where it is high and every MSE is under
+  ``mse_eq_threshold``.
+
+The model does the same. Its start pushes each symbol after the output that
+used it, and a load drops the pending LMS updates. Its LMS has no pipeline,
+so it needs no hold.
+
+No unit bench of the equalizer runs long enough for a load (the first comes
+about 31,000 symbols into EQ and goes to pair A, which the blind-training
+mode pins), so the loads, the hold and the tracking steps are checked only
+by the top-level link tests and the model comparison in them. A load raises
+the short-term MSE of its pair for a short time, probably because the
+outputs in the pipeline mix the old and new taps. On the 10 m links at 5G
+the last load (pair 3) left that pair at -14.5 to -15.6 dB short-term at the
+EQ exit, against -26.9 to -27.7 dB long-term.
+
+Both 100 m master links now reach DATA with the register defaults
+(``top_link_master_5g_s1`` and ``top_link_master_2g5_s1``, seed 1, in the
+simulator). The MSE is the sequencer's reading at the last EQ block end
+(short-term, long-term). The slicer SNR, the model's SNR on the same
+recorded run and the symbol errors are over the bench's DATA window, and
+the cancellation is at the end of DATA.
+
+=========== ========= ========================================== ================ ================ ==========================
+Link        EQ blocks MSE at EQ exit                             Slicer SNR       Cancellation     Symbol errors
+=========== ========= ========================================== ================ ================ ==========================
+100 m, 5G   3,159     -18.5/-18.7, -15.3/-14.1, -19.7/-18.8,     37.94, 33.05,    53.5, 51.6,      37 on pair 1 of 4 x 27,229
+                      -18.3/-18.4 dB                             38.18, 38.05 dB  53.8, 53.8 dB
+100 m, 2.5G 1,564     -23.5/-23.3, -21.9/-22.8, -24.2/-23.9,     42.33, 41.82,    56.2, 54.1,      1 on pair 0 of 4 x 24,693
+                      -18.3/-23.2 dB                             43.54, 43.34 dB  56.8, 56.0 dB
+=========== ========= ========================================== ================ ================ ==========================
+
+The model's replay of the same runs, which now runs the start, gives
+slicer SNRs within 0.14 dB of the block on every pair at both rates
+(38.07, 32.98, 38.30 and 38.19 dB at 5G, 42.38, 41.84, 43.63 and 43.45 dB
+at 2.5G). Both tests still fail. At 5G pair 1 makes 5 errors in a row 236
+symbols after the partner's first precoded symbol and 32 more in DATA that
+the bench does not list, at 33.1 dB, and it ended NEXT at 48.3 dB of
+cancellation, under the 50 dB target (link_draw_margin). At 2.5G pair 0
+makes one error, one code off, 2,101 symbols after the partner's first
+precoded symbol at 42.3 dB. At 2.5G EQ ends after 1,564 blocks, the block
+of the last load in the model, where LMS alone had needed about 2,300. At
+5G the exit comes 164 blocks after the last load of the schedule bench
+(block 2,995), with pair 1's long-term MSE at -14.1 dB, just under the
+threshold. We have not traced the load in this run, so that pair 1 held
+the exit is likely but not checked.
 
 The start adds 9 multipliers (582 to 591 of 600, the filter bank and update
 stay at 264) and no SRAM. Synthesized alone with the design's constraints
@@ -1102,6 +1160,7 @@ Port                      Dir   Function
 ``dfe_taps_o``            out   DFE taps in s3.10, ``[pair][k-1]`` is ``b_k``
 ``ffe_taps_o``            out   FFE taps in s1.14, ``[pair][k]`` is ``c_k``
 ``ffe_load_i``            in    load ``ffe_load_taps_i`` into every FFE
+``start_done_o``          out   the least-squares start has given its last load in this EQ
 ``timebase_i``            in    ``blk_start`` (deskew delays), ``rate``
 ``ctl_i``                 in    ``state``, ``ffe_adapt``, ``dfe_adapt``, ``mu_ffe``, ``mu_dfe``,
                                 ``freeze``, ``tim_mode``, ``dfe_export``, ``pipe_restart``
@@ -1113,8 +1172,8 @@ Multipliers
 
 The FFE has 32 multipliers of 14 x 14 bits per pair (128), its LMS 4 of
 12 x 12 per pair (16), and the MSE one 12 x 12 square per pair (4). The
-channel identification of the start (``abt_rxeq_ident``), which is not yet
-connected, has one 12 x 12 square. The
+channel identification of the start (``abt_rxeq_ident``) has one
+12 x 12 square, and the solver has eight 24 x 22 multipliers. The
 detector products of pair A are 15 x 6 and do not count.
 
 Verification
@@ -1226,11 +1285,10 @@ Open points
   -14.1 dB within the EQ state, and neither a gradient scheme that we studied
   nor a fractional-delay stage gives it margin (see Adaptation schemes
   against the EQ state and Fractional-delay stage). The least-squares start
-  reaches DATA with zero symbol errors in the reference model on seed 3. Its
-  identification, solver and four-pair schedule are built in RTL with benches
-  of their own but are not yet connected to the equalizer (see Least-squares
-  start). The start fails on a pair whose decisions do not follow the partner
-  when its window opens.
+  reaches DATA with zero symbol errors in the reference model on seed 3, and
+  in RTL it takes the 5G link to DATA on seed 1, where pair 1 reaches only
+  33.1 dB and makes 37 symbol errors (see Connection). The start fails on a
+  pair whose decisions do not follow the partner when its window opens.
 * At 2.5G on the 100 m channel the long-term MSE of the slowest pair reaches
   the EQ exit threshold late in EQ or not at all. The link leaves EQ after
   about 2,300 blocks in ``top_link_master_2g5_s1``, the model links after

@@ -53,13 +53,27 @@ NEXT         the NEXT gear schedule has ended                                   
 SILENT       ``cmd.proceed`` was seen                                              TIMING
 TIMING       ``agc_blocks`` blocks and the ``GEAR_TKP`` schedule have passed and,  EQ
              for a slave, ``freq_lock_i`` is high
-EQ           ``mse_i`` and ``mse_lt_i`` of every pair are below                    EXCHANGE
-             ``mse_eq_threshold``
+EQ           ``eq_start_done_i`` is high, and ``mse_i`` and ``mse_lt_i`` of every   EXCHANGE
+             pair are below ``mse_eq_threshold``
 EXCHANGE     the partner taps are committed, ``thp_precoding_i`` has been high,    DATA
              and ``PRECODE_LEAD`` symbols have passed since the announcement
 DATA         a retrain request was seen (see below)                                RESTORE, LISTEN
 RESTORE      the load passed and six refill blocks have passed                     DATA
 ============ ===================================================================== ===============
+
+EQ is left only after the equalizer's least-squares start has given its
+last load (``eq_start_done_i``, receive equalizer note, Least-squares
+start). The start loads the FFE and DFE of each pair twice and ends with
+the eighth load, after about 2,995 blocks at 5G and 1,564 at 2.5G. An MSE
+that is under the threshold before then does not end EQ, because the later
+loads can still raise it. The EQ limit of 4,096 blocks leaves about 1,100
+blocks at 5G for the MSE to settle after the last load.
+
+A load raises the short-term MSE of its pair for a short time. On the 10 m
+links at 5G the last load, of pair 3, left its short-term MSE at -14.5 to
+-15.6 dB at the block end that left EQ, while its long-term MSE read -26.9
+to -27.7 dB. Those links still left EQ in that block, but a larger step
+would hold the exit until the short-term MSE has settled.
 
 The EQ exit waits for the long-term MSE as well, because the 128-symbol
 ``mse_i`` of a pair still far from convergence dips under the threshold for a
@@ -398,6 +412,7 @@ Port                        Dir   Function
 ``cfg_i``, ``cmd_i``        in    configuration and command pulses
 ``clip_i``                  in    ADC clip per pair
 ``mse_i``, ``mse_lt_i``     in    short-term and long-term MSE per pair
+``eq_start_done_i``         in    the equalizer start has given its last load
 ``freq_lock_i``             in    timing loop frequency lock
 ``thp_armed_i``             in    precoder holds an armed tap set
 ``thp_precoding_i``         in    precoder is precoding
@@ -436,8 +451,8 @@ master and a slave at 5G from IDLE to DATA and checks:
   after the one taken all ignored,
 * the EQ exit: no exit while every short-term MSE is under the threshold and
   the long-term MSE is above it, nor while one pair's long-term or short-term
-  MSE equals the threshold, and EXCHANGE within two blocks once both are
-  under it,
+  MSE equals the threshold, nor while both are under it but
+  ``eq_start_done_i`` is low, and EXCHANGE within two blocks once it rises,
 * a capture held back by a hold, a periodic capture skipped at an unhealthy
   boundary, and adaptation frozen through every capture,
 * fast retrain by ``pcs_retrain_i`` and ``cmd.retrain`` at three block phases
