@@ -19,7 +19,7 @@ model_comparison_scope        The block and model comparison runs in every link 
 top_link_master_2g5_s1        With the least-squares start connected the link on the 100 m channel at 2.5G leaves EQ after 1,564 blocks (short-term and long-term MSE -23.5/-23.3, -21.9/-22.8, -24.2/-23.9 and -18.3/-23.2 dB) and reaches DATA at 41.8 to 43.5 dB slicer SNR (the model within 0.11 dB) with 54.1 to 56.8 dB of cancellation. Pair 0 makes one symbol error, one code off (code 2 for 1), 2,101 symbols after the partner's first precoded symbol at 42.3 dB, where errors are not expected. Its slicer error in DATA (rms about 0.07 levels) has three isolated one-symbol spikes of -0.98, -0.66 and -0.58 levels, the first being the error, with a mean under 0.02 levels over the 256 symbols before it, so it is not the slow wander of slicer_error_wander. The cause is not found.
 top_link_slave_p100_s1        The frequency search (timing note, Acquisition) loads the +100 ppm candidate after about 42,000 symbols of LISTEN, and the loop then holds 99 to 101 ppm, but lock needs eight 1024-symbol windows within 1 ppm of the run's start and comes only after 262,400 symbols, at the testbench's limit, 0.9 ppm from the offset (slave_timing). Cancellation at the end of NEXT is 50.9, 52.4, 53.9 and 53.0 dB and TIMING holds 99.2 ppm. EQ times out with short-term MSE -9.4, -6.2, -10.8 and -10.3 dB (slave_eq_tracking, and the EQ start-up fault of top_link_master_5g_s1). Not run since the equalizer start was connected.
 top_link_slave_m100_s2        Frequency lock comes 0.5 ppm from the offset after 57,344 symbols of LISTEN, cancellation at the end of NEXT is 52.4 to 53.3 dB and TIMING holds -99.9 ppm. EQ times out with short-term MSE -5.5, -19.6, -7.9 and -8.3 dB (slave_eq_tracking, and the EQ start-up fault of top_link_master_5g_s1). Not run since the equalizer start was connected.
-top_link_slave_0ppm_s1        Frequency lock comes 0.3 ppm from the offset after 70,976 symbols of LISTEN, cancellation at the end of NEXT is 50.7 to 53.5 dB and TIMING holds 0.3 ppm. EQ times out with short-term MSE -7.5, -8.7, -9.6 and -19.3 dB (slave_eq_tracking, and the EQ start-up fault of top_link_master_5g_s1). Not run since the equalizer start was connected.
+top_link_slave_0ppm_s1        With the equalizer start connected, frequency lock comes 0.9 ppm from the offset after at most 117,632 symbols of LISTEN, cancellation at the end of NEXT is 51.3 to 53.4 dB and TIMING holds 1.6 ppm. EQ still times out, with short-term and long-term MSE -9.8/-9.1, -13.0/-13.1, -16.0/-15.3 and -5.0/-4.4 dB. Pair A is pinned and takes no load, and pair 3 read between -0.9 and -5.1 dB short-term in the first half of EQ, so its windows saw decisions that do not follow the partner, as on seed 2 of the model's 5G link (receive equalizer note, Least-squares start, and slave_eq_tracking). Before the start, frequency lock came after 70,976 symbols and EQ timed out at -7.5, -8.7, -9.6 and -19.3 dB.
 top_link_slave_0ppm_s3        Frequency lock comes 0.5 ppm from the offset after 99,456 symbols of LISTEN, cancellation at the end of NEXT is 51.5, 52.3, 50.0 and 53.0 dB and TIMING holds 0.3 ppm. EQ times out with short-term MSE -8.4, -0.4, -11.5 and -6.8 dB (slave_eq_tracking, and the EQ start-up fault of top_link_master_5g_s1). Not run since the equalizer start was connected.
 top_link_slave_2g5_p100_s4    The slave locks 0.5 ppm from the offset after 44,992 symbols of LISTEN, reaches 55.3 to 56.4 dB at the end of NEXT, holds 99.8 ppm in TIMING and reaches DATA, where pairs 0, 2 and 3 make no symbol error at 32.9 to 33.2 dB slicer SNR and 54.8 to 56.3 dB of cancellation. Pair 1 makes 21,717 errors at 20.7 dB from the first DATA symbols. It left EQ with a short-term MSE of -14.2 dB just under the threshold but a long-term MSE of -7.8 dB, where the other pairs had -12.2 dB, so its exported taps and FFE are far from trained: the EQ exit of top_link_master_2g5_s1, worse here. Holding the timing loop in EQ (a copy of the sequencer, not kept) gave the same exit block and the same errors, so the timing loop is not the cause. The model SNR reads 24.0 to 24.1 dB on every pair with every pair frozen over the whole SNR window, so the model's replay of a slave is not usable, and we have not looked into it. The canceller sum's estimate_in_time assertion fires once after the rate change, as in top_link_master_2g5_s1. Not run since the equalizer start was connected.
 dc_estimate_spread            Both roles form the DC estimate in AGC on the local echo, whose low frequencies leave a spread of about 1 LSB (up to 1.75 LSB seen), and ECHO and NEXT hold it in the canceller error (about 2 dB at 1.75 LSB). Trimming the estimate on the mean of the cancelled signal in ECHO and NEXT removed the spread in the slave runs but cost top_link_master_5g_s1 1.7 and 2.8 dB on two pairs, so it was not kept (converter note, DC removal).
@@ -68,7 +68,7 @@ top_retrain_trained_10m_5g_s1 has been run since the equalizer start was connect
 =================================================  ===========================================================================
 Test or target                                     Reason
 =================================================  ===========================================================================
-top_retrain_trained_100m_5g_s1                     The target case. When it was last run, before the equalizer start was connected, the 100 m link at 5G did not leave EQ (short-term MSE -8.3, -10.7, -14.1 and -14.5 dB and long-term MSE -10.5, -9.4, -13.6 and -12.3 dB at the end of EQ), so no retrain was measured there. top_link_master_5g_s1 now reaches DATA, and this test has not been run since.
+top_retrain_trained_100m_5g_s1                     The target case. With the equalizer start connected the link leaves EQ (short-term and long-term MSE -17.9/-18.1, -15.4/-15.8, -18.0/-18.4 and -15.3/-17.8 dB), captures in DATA, and the restore reaches DATA in 1,223 cycles (limit 1,536) with no symbol error in the first 3,071 symbols. Over the 4,096 symbols after the restore the PAIR_MSE of pairs 0 to 3 is 2.44, 0.77, 1.83 and 1.28 dB above the 4,096 symbols before the request (slicer MSE 2.33, 0.86, 1.89 and 1.26 dB), so three pairs miss the 1 dB (restore_mse), and after the restore window pair 0 makes 475 symbol errors in 8,192 at -10.2 dB slicer MSE. Before the start was connected the link did not leave EQ.
 top_retrain_trained_10m_5g_s1                      The restore reaches DATA in 1,223 cycles (limit 1,536) with no symbol error from the first DATA cycle on. Over the 4,096 symbols after the restore the PAIR_MSE of pairs 0 to 3 is -0.18, 1.09, 0.41 and 0.84 dB above the 4,096 symbols before the request (slicer MSE 0.16, 1.16, 0.23 and 0.64 dB), so pair 1 misses the 1 dB by 0.09 dB (restore_mse). Without an event the two windows before the request differ by up to 0.56 dB. These are the figures since the equalizer start was connected (1.22 dB on pair 1 before). Under Verilator it has not been run since the restore fixes.
 top_retrain_trained_100m_2g5_s1                    The link now stays in DATA and captures. The restore reaches DATA in 2,248 cycles, pair 0 makes 7 symbol errors in the first 4,096 symbols, and pairs 0, 1 and 3 come back 3.15, 2.31 and 3.45 dB above their PAIR_MSE before the request while pair 2 comes back 1.47 dB below (restore_mse). After the restore window pairs 0 to 2 make 5, 41 and 20 symbol errors in 8,192, with pair 1 at -7.0 dB. Under Verilator it has not been run since the restore fixes.
 top_cable_swap_trained_10m_5g_s1                   The swap to the 100 m cable is caught (MSE check fails, fallback to LISTEN, no second restore), but the relink on the 100 m cable at 5G did not leave EQ (top_link_master_5g_s1). The relink waits out EQ, so the run takes about 6 minutes under Verilator. Not run since the equalizer start was connected.
