@@ -13,10 +13,10 @@ snap_capture_crc              Passes only under the assumption that no capture s
 snap_capture                  The proofs give the two capture streams one after the other, while the transform unit interleaves their kept points in alternate cycles, so the second record buffer and the interleaving are checked in simulation only (snap_props_5g_s1, snap_props_random_s4 and the top-level retrain tests).
 rxeq_ref100m_2g5_s5           Fails in the simulator and under Verilator alike, which now train on the same vectors (the vector seed is the test seed): pair 1's MSE over training ends 1.60 dB below (better than) its floating-point reference, outside the 1.5 dB window. Under Verilator test seeds 1 and 5 fail on this channel (pair 1 2.09 and 1.60 dB below) and seeds 2, 3, 4, 6, 7 and 8 pass (rxeq_reference_gap).
 rxeq_reference_gap            The equalizer bench checks each pair's MSE within 1.5 dB of its floating-point reference, and pair 1 (the pair with precursor ISI) often comes out better than the reference by more than that. rxeq_short10m_5g_s6 passes in both simulators with pair 1 0.40 dB below, but under Verilator test seeds 2 to 5 of the same run fail with pair 1 1.50 to 2.26 dB below and seeds 1, 6, 7 and 8 pass, so the outcome depends on the draw. The long 10 m runs of the receive equalizer note came out 1.8 to 2.8 dB below as well. The cause of the gap is not found.
-top_link_master_5g_s1         With the least-squares start connected the link on the 100 m channel at 5G leaves EQ after 3,159 blocks (short-term and long-term MSE -18.5/-18.7, -15.3/-14.1, -19.7/-18.8 and -18.3/-18.4 dB) and reaches DATA with 53.5 to 53.8 dB of cancellation on pairs 0, 2 and 3 and no symbol error there, at 37.9 to 38.2 dB slicer SNR. Pair 1 fails: it ends NEXT at 48.3 dB of cancellation against the 50 dB target (link_draw_margin), reaches 51.6 dB in DATA and only 33.05 dB of slicer SNR (the model 32.98 dB on the same run), and makes 37 symbol errors, 5 of them in a row 236 symbols after the partner's first precoded symbol. The model's own link on seed 3 gives pair 1 35.2 dB and no error, so the start alone does not give pair 1 margin on every draw.
+top_link_master_5g_s1         With the least-squares start connected the link on the 100 m channel at 5G leaves EQ after 3,159 blocks (short-term and long-term MSE -18.5/-18.7, -15.3/-14.1, -19.7/-18.8 and -18.3/-18.4 dB) and reaches DATA with 53.5 to 53.8 dB of cancellation on pairs 0, 2 and 3 and no symbol error there, at 37.9 to 38.2 dB slicer SNR. Pair 1 fails: it ends NEXT at 48.3 dB of cancellation against the 50 dB target (link_draw_margin), reaches 51.6 dB in DATA and only 33.05 dB of slicer SNR (the model 32.98 dB on the same run), and makes 37 symbol errors, 5 of them in a row 236 symbols after the partner's first precoded symbol. The model's own link on seed 3 gives pair 1 35.2 dB and no error, so the start alone does not give pair 1 margin on every draw. Run by hand with test seeds 2 and 3 (not in the list), the link left EQ after 2,997 and 2,995 blocks, reached 50.9 to 54.1 dB of cancellation at the end of NEXT and in DATA and 34.7 to 38.3 dB of slicer SNR (the model within 0.23 dB), and still made symbol errors, in bursts of one to four symbols: 23 on pair 0 and 2 on pair 2 at 36.8 and 37.2 dB (seed 2), 9 on pair 0 and 11 on pair 3 at 36.8 and 37.1 dB (seed 3). The model's replay of the seed-2 samples has 12, 4 and 3 slicer errors of more than 0.9 levels on pairs 0, 2 and 3, so the bursts come with the signal and not from the block.
 top_precode_skew_s1           Fails under the simulator since the equalizer start was connected, on the model comparison alone: slicer SNRs rose to 51.1, 47.5, 51.0 and 51.9 dB (from 38.1, 33.4, 34.9 and 38.9 dB) with no symbol error, but the block is 0.61 and 0.60 dB below the model on pairs 0 and 3 (51.10 against 51.71 dB and 51.93 against 52.53 dB), against the 0.5 dB tolerance, and 0.22 and 0.48 dB below on pairs 1 and 2. top_model_short_5g_s1, on the same channel, passes with the block 0.31 to 0.48 dB below the model. The cause of the gap is not found. Not run under Verilator since the change.
 model_comparison_scope        The block and model comparison runs in every link test that reaches DATA but these. The 2.5G precode phase tests do not take it, because its capture freezes every loop about 140 symbols into DATA and pair 1 of c0 and c1 then makes 5 symbol errors during the freeze, where those runs pass without it. top_deskew_50ns_s1 does not take it, because top_model_short_5g_s1 is the same run with it. The trained-link and corner tests do not take it, because their package has no dump and capture for the model yet.
-top_link_master_2g5_s1        With the least-squares start connected the link on the 100 m channel at 2.5G leaves EQ after 1,564 blocks (short-term and long-term MSE -23.5/-23.3, -21.9/-22.8, -24.2/-23.9 and -18.3/-23.2 dB) and reaches DATA at 41.8 to 43.5 dB slicer SNR (the model within 0.11 dB) with 54.1 to 56.8 dB of cancellation. Pair 0 makes one symbol error, one code off (code 2 for 1), 2,101 symbols after the partner's first precoded symbol at 42.3 dB, where errors are not expected. Its slicer error in DATA (rms about 0.07 levels) has three isolated one-symbol spikes of -0.98, -0.66 and -0.58 levels, the first being the error, with a mean under 0.02 levels over the 256 symbols before it, so it is not the slow wander of slicer_error_wander. The cause is not found.
+top_link_master_2g5_s1        With the least-squares start connected the link on the 100 m channel at 2.5G leaves EQ after 1,564 blocks (short-term and long-term MSE -23.5/-23.3, -21.9/-22.8, -24.2/-23.9 and -18.3/-23.2 dB) and reaches DATA at 41.8 to 43.5 dB slicer SNR (the model within 0.11 dB) with 54.1 to 56.8 dB of cancellation. Pair 0 makes one symbol error, one code off (code 2 for 1), 2,101 symbols after the partner's first precoded symbol at 42.3 dB, where errors are not expected. Its slicer error in DATA (rms about 0.07 levels) has three isolated one-symbol spikes of -0.98, -0.66 and -0.58 levels, the first being the error, with a mean under 0.02 levels over the 256 symbols before it, so it is not the slow wander of slicer_error_wander. The model's replay of the same samples has 6 slicer errors of more than 0.9 levels on pair 0 and none on the others, so the spikes come with the signal and not from the block. The cause is not found.
 top_link_slave_p100_s1        The frequency search (timing note, Acquisition) loads the +100 ppm candidate after about 42,000 symbols of LISTEN, and the loop then holds 99 to 101 ppm, but lock needs eight 1024-symbol windows within 1 ppm of the run's start and comes only after 262,400 symbols, at the testbench's limit, 0.9 ppm from the offset (slave_timing). Cancellation at the end of NEXT is 50.9, 52.4, 53.9 and 53.0 dB and TIMING holds 99.2 ppm. EQ times out with short-term MSE -9.4, -6.2, -10.8 and -10.3 dB (slave_eq_tracking, and the EQ start-up fault of top_link_master_5g_s1). Not run since the equalizer start was connected.
 top_link_slave_m100_s2        Frequency lock comes 0.5 ppm from the offset after 57,344 symbols of LISTEN, cancellation at the end of NEXT is 52.4 to 53.3 dB and TIMING holds -99.9 ppm. EQ times out with short-term MSE -5.5, -19.6, -7.9 and -8.3 dB (slave_eq_tracking, and the EQ start-up fault of top_link_master_5g_s1). Not run since the equalizer start was connected.
 top_link_slave_0ppm_s1        With the equalizer start connected, frequency lock comes 0.9 ppm from the offset after at most 117,632 symbols of LISTEN, cancellation at the end of NEXT is 51.3 to 53.4 dB and TIMING holds 1.6 ppm. EQ still times out, with short-term and long-term MSE -9.8/-9.1, -13.0/-13.1, -16.0/-15.3 and -5.0/-4.4 dB. Pair A is pinned and takes no load, and pair 3 read between -0.9 and -5.1 dB short-term in the first half of EQ, so its windows saw decisions that do not follow the partner, as on seed 2 of the model's 5G link (receive equalizer note, Least-squares start, and slave_eq_tracking). Before the start, frequency lock came after 70,976 symbols and EQ timed out at -7.5, -8.7, -9.6 and -19.3 dB.

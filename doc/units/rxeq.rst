@@ -1015,6 +1015,13 @@ of the last load in the model, where LMS alone had needed about 2,300. At
 threshold. We have not traced the load in this run, so that pair 1 held
 the exit is likely but not checked.
 
+The 5G link was also run by hand with test seeds 2 and 3. It left EQ after
+2,997 and 2,995 blocks and reached 34.7 to 38.3 dB of slicer SNR with at
+least 50.9 dB of cancellation, but made 25 and 20 symbol errors, in bursts
+of one to four symbols on the pairs at 36.8 to 37.2 dB. The model's replay
+of the same samples shows slicer errors near one level on those pairs as
+well (known issues, top_link_master_5g_s1).
+
 The start adds 9 multipliers (582 to 591 of 600, the filter bank and update
 stay at 264) and no SRAM. Synthesized alone with the design's constraints
 at 400 MHz on the slow corner, ``abt_rxeq_start`` (identification, solver
