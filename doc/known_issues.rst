@@ -63,7 +63,8 @@ Trained-link tests
 These tests train with every register at its reset value except the rate, so they check signal
 quality as well as ordering. They run on the 10 m channel at 5G and the 100 m channel at 2.5G,
 because the 100 m channel at 5G did not leave EQ when they were written. Of them only
-top_retrain_trained_10m_5g_s1 has been run since the equalizer start was connected.
+top_retrain_trained_10m_5g_s1 and top_retrain_trained_100m_5g_s1 have been run since the
+equalizer start was connected.
 
 =================================================  ===========================================================================
 Test or target                                     Reason
