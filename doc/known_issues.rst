@@ -9,18 +9,13 @@ fixed.
 ============================  ==========================================================================
 Test or target                Reason
 ============================  ==========================================================================
-model_dd_training             Trained on its own decisions with the specified equalizer (main tap 10) and gears, the model times out in EQ on the 100 m channel at 5G after 4,096 blocks, because pair 1 (the pair with the 0.5 precursor) ends at -12.6 dB short-term and -11.3 dB long-term MSE against the -14.1 dB exit threshold. The 10 m link passes. The 2.5G link passes but leaves EQ at block 4,002, 94 blocks before the limit, since the exit waits for the long-term MSE as well.
-ls_start_rtl                  The least-squares start of the FFE and DFE (receive equalizer note, Least-squares start) is in the reference model, where model_link_ls_start reaches DATA with zero symbol errors on the 100 m channel at both rates and on the 10 m channel at 5G (seed 3), but in RTL its identification, solver and four-pair schedule (abt_rxeq_ident, abt_rxeq_solve, abt_rxeq_start) are built and tested on their own (rxeq_ident_*, rxeq_solve_*, rxeq_start_*), and the start is not instantiated in abt_rxeq. The FFE and DFE loads, the tracking steps after the last load and the sequencer's wait are not built, so the RTL and the specified equalizer of the model still train by LMS alone, and the top-level link has not run with the start. The model's start follows the RTL schedule (22,892 cycles per solve, last load at EQ block 2,995 at 5G and 1,564 at 2.5G), and top_link_master_5g_s1, top_link_master_2g5_s1, model_link_specified and model_dd_training keep their entries. On seed 2 at 5G the model's start fails on pair 1, whose blind LMS had not converged before its first window and then settled on its own decisions (EQ timeout at -2.1 dB). With windows of 16,384 symbols instead of 8,192, pair 3 of the 5G link made 5 symbol errors in one burst at 37.4 dB (slicer_error_wander).
-model_link_specified          Trained on known levels with the specified equalizer (main tap 10), formats and gears, the model times out in EQ on the 100 m channel at 5G after 4,096 blocks with pair 1 at -12.3 dB short-term and -10.6 dB long-term MSE against the -14.1 dB exit threshold, and at -12.5 and -11.0 dB with the input range widened. The 10 m link passes. The 2.5G link passes but leaves EQ at block 4,014, 82 blocks before the limit.
 snap_capture                  The proofs give the two capture streams one after the other, while the transform unit interleaves their kept points in alternate cycles, so the second record buffer and the interleaving are checked in simulation only (snap_props_5g_s1, snap_props_random_s4 and the top-level retrain tests).
-rxeq_ref100m_5g_s4            In blind training on the 100 m channel at 5G pair 2, whose two largest cursors are nearly equal, does not converge on this seed (9,910 wrong decisions) while the reference does. Seeds 1, 2, 3 and 5 make no wrong decision, and seeds 1 and 5 miss the MSE tolerance on pair 3 by up to 0.7 dB. The FFE is still converging at the end of the test.
 rxeq_ref100m_2g5_s5           Fails in the simulator and under Verilator alike, which now train on the same vectors (the vector seed is the test seed): pair 1's MSE over training ends 1.60 dB below (better than) its floating-point reference, outside the 1.5 dB window. Under Verilator test seeds 1 and 5 fail on this channel (pair 1 2.09 and 1.60 dB below) and seeds 2, 3, 4, 6, 7 and 8 pass (rxeq_reference_gap).
 rxeq_reference_gap            The equalizer bench checks each pair's MSE within 1.5 dB of its floating-point reference, and pair 1 (the pair with precursor ISI) often comes out better than the reference by more than that. rxeq_short10m_5g_s6 passes in both simulators with pair 1 0.40 dB below, but under Verilator test seeds 2 to 5 of the same run fail with pair 1 1.50 to 2.26 dB below and seeds 1, 6, 7 and 8 pass, so the outcome depends on the draw. The long 10 m runs of the receive equalizer note came out 1.8 to 2.8 dB below as well. The cause of the gap is not found.
-top_link_master_5g_s1         On the 100 m channel at 5G the link reaches 52.0 to 53.4 dB of cancellation at the end of NEXT but does not leave EQ with the FFE main tap at 10. In the last read of EQ (4,096 blocks) the short-term MSE is -13.3, -8.6, -16.0 and -15.9 dB and the long-term MSE -14.2, -10.8, -13.1 and -13.6 dB, so pair 1 (sampled beside a 0.5 precursor) misses the -14.1 dB threshold, and pairs 2 and 3 miss it on the long-term average. Under Verilator the same run ends at -14.0, -11.6, -13.2 and -10.8 dB short-term and -15.0, -11.2, -14.1 and -9.7 dB long-term. Pair 1's LMS is held back by a mode of the joint FFE and DFE weights with a time constant of about 3 million symbols, and no step schedule, prefilter, decision delay, gradient weighting, decoupling of the FFE from the DFE or fractional-delay stage ahead of the FFE that we studied gives pair 1 margin below the threshold within the state even in a linear bound (receive equalizer note, Start-up limit on the 100 m channel, Adaptation schemes against the EQ state and Fractional-delay stage). Cancellation and symbol errors in DATA are therefore not measured at 5G.
-top_link_master_short_s2      Passes under the simulator since EQ waits for the long-term MSE (EQ now ends with pair 1 at -14.1 dB long-term, and pair 1 reaches 33.95 dB in DATA with no symbol error). Before that, EQ ended in its first block with pair 1 at -14.4 dB short-term and -9.0 dB long-term, and pair 1 made one symbol error 42 symbols after the partner's first precoded symbol. Under Verilator no pair makes a symbol error (36.5, 37.3, 35.8 and 34.5 dB), but pair 3 is 0.57 dB above the model's 33.88 dB, outside the 0.5 dB of the requirement. The cause of that gap is not found.
-top_precode_skew_s1           Fails under the simulator since EQ waits for the long-term MSE. Every pair's slicer SNR rose (38.1, 33.4, 34.9 and 38.9 dB against 35.3, 32.3, 34.4 and 37.2 dB with the earlier exit in its first blocks), but pair 1 of the 10 m link makes one symbol error about 10,000 symbols into DATA, one code off, where the earlier run made none. At 33 dB pair 1 errs now and then (top_deskew_50ns_s1, slicer_error_wander). Not run under Verilator since the change. Its model comparison: the block and the model differ by 0.51 dB on pair 2 (34.05 against 33.54 dB), and by -0.24, 0.07 and 0.09 dB on the others. The 5G precode phase tests, on the same channel with the same skews, give 0.42 to 0.47 dB on pair 2, so the block beats the model there by almost the whole tolerance. The cause is not found. The test passed before the comparison was added to it.
+top_link_master_5g_s1         With the least-squares start connected the link on the 100 m channel at 5G leaves EQ after 3,159 blocks (short-term and long-term MSE -18.5/-18.7, -15.3/-14.1, -19.7/-18.8 and -18.3/-18.4 dB) and reaches DATA with 53.5 to 53.8 dB of cancellation on pairs 0, 2 and 3 and no symbol error there, at 37.9 to 38.2 dB slicer SNR. Pair 1 fails: it ends NEXT at 48.3 dB of cancellation against the 50 dB target (link_draw_margin), reaches 51.6 dB in DATA and only 33.05 dB of slicer SNR (the model 32.98 dB on the same run), and makes 37 symbol errors, 5 of them in a row 236 symbols after the partner's first precoded symbol. The model's own link on seed 3 gives pair 1 35.2 dB and no error, so the start alone does not give pair 1 margin on every draw. Run by hand with test seeds 2 and 3 (not in the list), the link left EQ after 2,997 and 2,995 blocks, reached 50.9 to 54.1 dB of cancellation at the end of NEXT and in DATA and 34.7 to 38.3 dB of slicer SNR (the model within 0.23 dB), and still made symbol errors, in bursts of one to four symbols: 23 on pair 0 and 2 on pair 2 at 36.8 and 37.2 dB (seed 2), 9 on pair 0 and 11 on pair 3 at 36.8 and 37.1 dB (seed 3). The model's replay of the seed-2 samples has 12, 4 and 3 slicer errors of more than 0.9 levels on pairs 0, 2 and 3, so the bursts come with the signal and not from the block.
+top_precode_skew_s1           Fails under the simulator since the equalizer start was connected, on the model comparison alone: slicer SNRs rose to 51.1, 47.5, 51.0 and 51.9 dB (from 38.1, 33.4, 34.9 and 38.9 dB) with no symbol error, but the block is 0.61 and 0.60 dB below the model on pairs 0 and 3 (51.10 against 51.71 dB and 51.93 against 52.53 dB), against the 0.5 dB tolerance, and 0.22 and 0.48 dB below on pairs 1 and 2. top_model_short_5g_s1, on the same channel, passes with the block 0.31 to 0.48 dB below the model. The cause of the gap is not found. Not run under Verilator since the change.
 model_comparison_scope        The block and model comparison runs in every link test that reaches DATA but these. The 2.5G precode phase tests do not take it, because its capture freezes every loop about 140 symbols into DATA and pair 1 of c0 and c1 then makes 5 symbol errors during the freeze, where those runs pass without it. top_deskew_50ns_s1 does not take it, because top_model_short_5g_s1 is the same run with it. The trained-link and corner tests do not take it, because their package has no dump and capture for the model yet.
-top_link_master_2g5_s1        On the 100 m channel at 2.5G the link now leaves EQ only when the long-term MSE of every pair is under the threshold, and passes under Verilator: EQ ends after about 3,400 blocks (last read -16.6, -14.0, -16.5 and -16.6 dB long-term), cancellation is 53.1 to 56.1 dB at the end of NEXT and 52.5 to 56.3 dB in DATA (the lower of two windows), the slicer SNR 36.9, 33.3, 35.4 and 36.2 dB (0.06 to 0.25 dB from the model) and no pair makes a symbol error. In the simulator EQ ends after about 2,300 blocks (-16.4, -14.0, -16.9 and -15.1 dB long-term), cancellation is 55.3 to 55.9 dB at the end of NEXT and 55.4 to 56.2 dB in DATA, and pair 1 makes three symbol errors at 33.7 dB slicer SNR (35.7, 33.7, 36.1 and 34.5 dB, 0.02 to 0.19 dB from the model), one 37 symbols after the partner's first precoded symbol and two in a row about 18,700 symbols later, one of them across the wrap (code 15 for 0), as in slicer_error_wander. With the earlier exit on the short-term MSE alone, EQ ended after about 380 blocks and pair 1 made five errors at 32.9 dB (under Verilator pair 0 made 3 and pair 1 26, at 34.2 and 30.2 dB). The trained FFE and the exported precoder taps leave post-cursor ISI beyond the 24 precoder taps, and at 2.5G the equalizer converges only to about the exit threshold within EQ (receive equalizer note, Adaptation schemes against the EQ state), so the outcome still depends on the random streams.
+top_link_master_2g5_s1        With the least-squares start connected the link on the 100 m channel at 2.5G leaves EQ after 1,564 blocks (short-term and long-term MSE -23.5/-23.3, -21.9/-22.8, -24.2/-23.9 and -18.3/-23.2 dB) and reaches DATA at 41.8 to 43.5 dB slicer SNR (the model within 0.11 dB) with 54.1 to 56.8 dB of cancellation. Pair 0 makes one symbol error, one code off (code 2 for 1), 2,101 symbols after the partner's first precoded symbol at 42.3 dB, where errors are not expected. Its slicer error in DATA (rms about 0.07 levels) has three isolated one-symbol spikes of -0.98, -0.66 and -0.58 levels, the first being the error, with a mean under 0.02 levels over the 256 symbols before it, so it is not the slow wander of slicer_error_wander. The model's replay of the same samples has 6 slicer errors of more than 0.9 levels on pair 0 and none on the others, so the spikes come with the signal and not from the block. The cause is not found.
 top_link_slave_p100_s1        The frequency search (timing note, Acquisition) loads the +100 ppm candidate after about 42,000 symbols of LISTEN, and the loop then holds 99 to 101 ppm, but lock needs eight 1024-symbol windows within 1 ppm of the run's start and comes only after 262,400 symbols, at the testbench's limit, 0.9 ppm from the offset (slave_timing). Cancellation at the end of NEXT is 50.9, 52.4, 53.9 and 53.0 dB and TIMING holds 99.2 ppm. EQ times out with short-term MSE -9.4, -6.2, -10.8 and -10.3 dB (slave_eq_tracking, and the EQ start-up fault of top_link_master_5g_s1). Under Verilator (the top bench built without coverage at -O0) lock comes 1.3 ppm from the offset after 92,608 symbols, cancellation at the end of NEXT is 52.0 to 53.7 dB, TIMING holds 100.2 ppm and EQ times out with short-term MSE -8.6, -0.5, -9.7 and -7.8 dB.
 top_link_slave_m100_s2        Frequency lock comes 0.5 ppm from the offset after 57,344 symbols of LISTEN, cancellation at the end of NEXT is 52.4 to 53.3 dB and TIMING holds -99.9 ppm. EQ times out with short-term MSE -5.5, -19.6, -7.9 and -8.3 dB (slave_eq_tracking, and the EQ start-up fault of top_link_master_5g_s1). Under Verilator the frequency term ends LISTEN 0.4 ppm from the offset (107,813 LSB) but lock never rises within the testbench's 262,400 symbols, so the test fails there (slave_timing).
 top_link_slave_0ppm_s1        Frequency lock comes 0.3 ppm from the offset after 70,976 symbols of LISTEN, cancellation at the end of NEXT is 50.7 to 53.5 dB and TIMING holds 0.3 ppm. EQ times out with short-term MSE -7.5, -8.7, -9.6 and -19.3 dB (slave_eq_tracking, and the EQ start-up fault of top_link_master_5g_s1). Under Verilator lock comes 1.6 ppm from the offset after 170,112 symbols, cancellation at the end of NEXT is 51.4 to 53.4 dB, TIMING holds 1.1 ppm and EQ times out with short-term MSE -7.2, -6.0, -9.9 and -7.5 dB.
@@ -29,9 +24,9 @@ top_link_slave_2g5_p100_s4    The slave locks 0.5 ppm from the offset after 44,9
 dc_estimate_spread            Both roles form the DC estimate in AGC on the local echo, whose low frequencies leave a spread of about 1 LSB (up to 1.75 LSB seen), and ECHO and NEXT hold it in the canceller error (about 2 dB at 1.75 LSB). Trimming the estimate on the mean of the cancelled signal in ECHO and NEXT removed the spread in the slave runs but cost top_link_master_5g_s1 1.7 and 2.8 dB on two pairs, so it was not kept (converter note, DC removal).
 slave_timing                  Found and fixed in the link: the training detector sat behind the FFE and DFE, where it has no slope; the integrator wound up on the first phase error and the decisions then slipped; the 2.5G steps were half size once the code moved to clk_i cycles; at 5G pair A's decisions need up to about 40,000 symbols in LISTEN, until then the detector leans towards a late sample, so a fast partner ran the frequency to its limit (now a search over three candidates, and a frequency estimate with twice the proportional gain in the phase-first period); TIMING tracked on the equalizer restarted at AGC entry and ran to the limit (now held through TIMING) (timing note). Open: the frequency wanders by 1 to 3 ppm around the offset with the training gears, which we put down to the ISI of the 100 m pulse in the detector sample (not verified), so lock within 1 ppm for eight windows can take most of LISTEN (262,400 symbols in top_link_slave_p100_s1 against 57,344 at -100 ppm), and under Verilator top_link_slave_m100_s2 does not lock within LISTEN with its frequency 0.4 ppm from the offset. The search acts only once the frequency has sat near its limit for four windows. Before it was added, offsets of +50, -200 and -250 ppm (one seed each, 5G, set by plusarg) also ran away in LISTEN. The search can also lead to a false lock: under Verilator top_link_slave_0ppm_s3 locked 69.8 ppm from a partner at 0 ppm, where the decision-directed loop holds a wrong frequency with the phase slipping. The lock detect looks at the frequency alone and does not see that the phase runs, so a lock test on the phase (for example the mean detector output or pair A's MSE over the lock windows) is still needed.
 timing_ring_margin            timing_ring_m200ppm_s1 passes, and both simulators print the same acquisition figures. With the ring gear (18 degrees of phase margin) lock rises 83,968 to 111,616 symbols into the 120,000 of acquisition on test seeds 1 to 12 under Verilator, all passing. On Verilator's own streams, before the bench drew from abt_rand_pkg, lock rose after 87,040 symbols and fell again before the end of acquisition, so the outcome can still turn on the noise draw.
-deskew_margin                 top_deskew_50ns_s1 passes with the same log in both simulators, with slicer SNR 34.4 to 36.0 dB and no symbol error. On seeds 2 to 4 in the simulator it passes as well, but pair 1 ends at 30.7 to 34.8 dB, where bursts of errors one code off begin (slicer_error_wander), so the test is marginal on that pair.
-link_draw_margin              Since the benches draw from abt_rand_pkg instead of the simulator's $urandom, top_link_master_5g_s1 ends NEXT at 50.8, 48.3, 53.3 and 53.1 dB, where the earlier draw gave 51.7 to 53.2 dB, so pair 1 misses the 50 dB target on this draw, and top_link_master_2g5_s1 makes 16,636 symbol errors on pair 0 at 22.9 dB slicer SNR (1.1 dB below the model), where the earlier draw gave five on pair 1. Both tests failed before. The 100 m cancellation at 5G and these error counts therefore depend on the draw, and the cause is not found. The other lines of these tables still give the figures of the earlier draw, and top_link_master_short_s2, top_model_short_5g_s1, top_precode_phase_5g_c2_s1 and rxeq_ref100m_5g_s4 pass in both simulators on the new one.
-slave_eq_tracking             At 5G every slave run leaves EQ with MSEs far above the master's, pair A worst. On copies of the sequencer (not kept), holding the slave's frequency in EQ gave short-term MSEs of -14.0, -8.7, -13.3 and -23.7 dB at the end of EQ in top_link_slave_0ppm_s1 and -10.7, -18.9, -13.8 and -12.5 dB in top_link_slave_m100_s2, but pair A fell to -0.4 dB in top_link_slave_p100_s1, whose frequency, held 0.9 ppm off, moves the phase by about 0.2 UI over the state. Tracking in EQ with the DATA gear (kp 12, ki 26) gave -7.6, -13.5, -10.0 and -19.4 dB, and -7.1, -19.5, -10.0 and -9.8 dB. So the loop's tracking in EQ costs pair A 5 dB or more, and the cause is not found. The timing in EQ was left as it is, because EQ is being reworked for top_link_master_5g_s1.
+deskew_margin                 top_deskew_50ns_s1 passes with slicer SNR 47.7 to 51.6 dB and no symbol error since the equalizer start was connected (34.4 to 36.0 dB before). Before the start, seeds 2 to 4 in the simulator passed with pair 1 at 30.7 to 34.8 dB, where bursts of errors one code off begin (slicer_error_wander). Those seeds and Verilator have not been run with the start.
+link_draw_margin              Since the benches draw from abt_rand_pkg instead of the simulator's $urandom, top_link_master_5g_s1 ends NEXT at 50.8, 48.3, 53.3 and 53.1 dB, where the earlier draw gave 51.7 to 53.2 dB, so pair 1 misses the 50 dB target on this draw, and top_link_master_2g5_s1 made 16,636 symbol errors on pair 0 at 22.9 dB slicer SNR (1.1 dB below the model) before the equalizer start was connected, where the earlier draw gave five on pair 1. Both tests failed before. The 100 m cancellation at 5G and these error counts therefore depend on the draw, and the cause is not found. The other lines of these tables still give the figures of the earlier draw, and top_link_master_short_s2, top_model_short_5g_s1, top_precode_phase_5g_c2_s1 and rxeq_ref100m_5g_s4 pass in both simulators on the new one.
+slave_eq_tracking             At 5G every slave run leaves EQ with MSEs far above the master's, pair A worst. On copies of the sequencer (not kept), holding the slave's frequency in EQ gave short-term MSEs of -14.0, -8.7, -13.3 and -23.7 dB at the end of EQ in top_link_slave_0ppm_s1 and -10.7, -18.9, -13.8 and -12.5 dB in top_link_slave_m100_s2, but pair A fell to -0.4 dB in top_link_slave_p100_s1, whose frequency, held 0.9 ppm off, moves the phase by about 0.2 UI over the state. Tracking in EQ with the DATA gear (kp 12, ki 26) gave -7.6, -13.5, -10.0 and -19.4 dB, and -7.1, -19.5, -10.0 and -9.8 dB. So the loop's tracking in EQ costs pair A 5 dB or more, and the cause is not found. The timing in EQ was left as it is, because EQ is being reworked for top_link_master_5g_s1. Not run since the equalizer start was connected.
 timing_ring_m200ppm_s1        Passes in the simulator but fails under Verilator, whose noise differs: lock rises after 78,848 symbols and falls again before the end of acquisition with the ring gear (18 degrees of phase margin). It failed the same way before the frequency estimate (lock rose after 87,040 symbols and fell) and before the earlier changes to the loop (75,776).
 synth                         make synth meets 400 MHz (worst setup slack 84.7 ps, the update's capture stream) only with synthesis built for 85 % of the period and a fan-out limit of 16. At the default aim the same RTL missed by 25 to 40 ps in the single-cycle multipliers of the transform unit, filter bank and update, which cannot be split further without changing the canceller latency.
 pnr                           Layout runs unit by unit with port delays in place of the neighbours. The routed netlists are not yet proved equal to the RTL, and the gate-level test from an unknown start has not been run. Only u_timing and u_snap were laid out again after the timing changes and the new synthesis settings. The layout rows of the other units, among them the changed u_xform, u_fbank, u_update and u_rxeq, come from the earlier RTL and settings.
@@ -52,7 +47,6 @@ top_parts_change_cap_5g_s7    A request with ECHO_PARTS changed from 7 to 8, pla
 restore_cancellation          Two causes are fixed: the output and error transform paths stayed with the restore through the refill blocks, so DATA began uncancelled and every pair made 129 to 163 symbol errors from the first DATA symbol, and the cancellers ran the training step of their second gear on the slicer error after a restore, which drove the restored set away (sequencer note, Gear schedules). What is left is the loss of the snapshot round trip: cancellation after a restore is 1 to 3.3 dB below that in DATA before it (top_parts_*), and the tracking step of 2^-18 does not win it back within 4,096 symbols. We expect the restore FFT's output to be the limit. A restored word has an LSB of 2^(w-8-s) coefficient LSB (update note), 8 bits below the spectral peak for a record without a normalizing shift, and on the 10 m link the restored coefficients matched the captured ones only to 48.9 to 53.8 dB. A numpy estimate of the round trip (a one-off script, not in the suite) gives 45 to 47 dB of agreement for a partition with a leading impulse (s of 0 or 1) and 61 dB for a smooth tail, and 53 to 55 dB for the first two with two more bits at the restore output. A finer restore output has not been built.
 echo_parts_10m                The echo of the 10 m channel files does not end with the cable. The slow undershoot of the hybrid leakage fills the whole span, so the echo beyond 7, 6 and 5 partitions lies only 52.6, 47.4 and 44.7 dB under pair 3's echo and NEXT at 5G, and beyond 3 of 4 partitions 44.6 dB at 2.5G (white TX, whole response). ECHO_PARTS 7 is the fewest counts that leaves every pair above 50 dB before adaptation, and at 2.5G it still gives all four partitions, so no reduced 2.5G count can meet the target on this channel.
 inactive_partitions           No port shows the coefficients of an inactive partition. The partition tests see them in the residual echo and NEXT, fitted on each TX pair's codes over 4,096 symbols, whose taps at the inactive lags must equal the plant's. The fit fails an inactive partition that holds more than half of its taps only where the plant's taps there stand above the fit noise, which on the 10 m link at 5G holds for pairs 1 to 3 but not for pair 0 (tail 69.4 dB, noise 71.6 dB under the echo and NEXT). Treating one active partition as inactive, on a copy of the bench, fails every pair, by 0.5 to 4.1 dB, where the cancellation bound of 2 dB slack does not fail. The model comparison cannot see the count either: the same run replayed with 8 partitions instead of 7 moved the model's SNR by at most 0.02 dB. After a restore that fails as in restore_cancellation the fit noise rises to 36 to 45 dB under the echo and NEXT.
-model_link_wide_input         With the equalizer input widened to +-64 levels, the model times out in EQ on the 100 m channel at 5G as in model_link_specified (pair 1 at -12.5 dB short-term and -11.0 dB long-term MSE). The test passed while the model kept EQ at a fixed 960 blocks and had no MSE jump freeze.
 top_precode_phase_2g5_c0_s1   Fails under the simulator since EQ waits for the long-term MSE: pair 1 decides the symbol 37 strobes after the precode switch wrong (code 10 for 11) at 34.3 dB, the first error of top_link_master_2g5_s1. Before the change it passed there, and under Verilator pair 0 erred 58 and 59 strobes after the switch at 33.8 dB (slicer_error_wander); not run under Verilator since. No phase test, under either simulator, had an error less than 8 strobes from the switch before the change.
 top_precode_phase_2g5_c2_s1   Passed under Verilator before EQ waited for the long-term MSE (not run there since). Under the simulator pair 1 makes 10 wrong decisions within 64 strobes of the precode switch, the first 12 strobes after it, and 27 symbol errors in DATA at 34.2 dB. Before the change it erred 50 and 51 strobes after the switch (13 in DATA), in a slow excursion of the slicer error of about +0.5 levels that began in EXCHANGE (slicer_error_wander). Copies of the design with the switch one advance late at 5G or early at 2.5G fail at the switch symbol itself.
 top_precode_phase_2g5_c3_s1   Passed under Verilator before EQ waited for the long-term MSE (not run there since). Under the simulator, with the switch 21 strobes later than in top_precode_phase_2g5_c2_s1, pair 1 errs at the switch symbol and the next (one code below each), makes 25 wrong decisions within 64 strobes of the switch and then 1,496 errors in DATA at 23.8 dB, so its decisions stop following the partner (data_pair_failure). Before the change it made 8 errors within 64 strobes and 100 in DATA at 32.2 dB.
@@ -70,10 +64,10 @@ case because EQ times out (top_retrain_trained_100m_2g5_s1).
 =================================================  ===========================================================================
 Test or target                                     Reason
 =================================================  ===========================================================================
-top_retrain_trained_100m_5g_s1                     The target case. The 100 m link at 5G does not leave EQ (top_link_master_5g_s1), so no retrain is measured there. At the end of EQ the short-term MSE is -8.3, -10.7, -14.1 and -14.5 dB and the long-term MSE -10.5, -9.4, -13.6 and -12.3 dB.
-top_retrain_trained_10m_5g_s1                      The restore reaches DATA in 1,261 cycles (limit 1,536) with no symbol error from the first DATA cycle on. Over symbols 3,072 to 4,095 after the first DATA cycle the PAIR_MSE of pairs 0 to 3 is 0.07, 1.22, -0.02 and 0.75 dB above the 4,096 symbols before the request (slicer MSE -0.09, 0.57, 0.66 and 0.72 dB), so pair 1 misses the 1 dB by 0.22 dB (restore_mse). Without an event the two windows before the request differ by up to 0.8 dB. Under Verilator it has not been run since the restore fixes.
+top_retrain_trained_100m_5g_s1                     The target case. With the equalizer start connected the link leaves EQ (short-term and long-term MSE -17.9/-18.1, -15.4/-15.8, -18.0/-18.4 and -15.3/-17.8 dB), captures in DATA, and the restore reaches DATA in 1,223 cycles (limit 1,536) with no symbol error in the first 3,071 symbols. Over the 4,096 symbols after the restore the PAIR_MSE of pairs 0 to 3 is 2.44, 0.77, 1.83 and 1.28 dB above the 4,096 symbols before the request (slicer MSE 2.33, 0.86, 1.89 and 1.26 dB), so three pairs miss the 1 dB (restore_mse), and after the restore window pair 0 makes 475 symbol errors in 8,192 at -10.2 dB slicer MSE. Before the start was connected the link did not leave EQ.
+top_retrain_trained_10m_5g_s1                      The restore reaches DATA in 1,223 cycles (limit 1,536) with no symbol error from the first DATA cycle on. Over the 4,096 symbols after the restore the PAIR_MSE of pairs 0 to 3 is -0.18, 1.09, 0.41 and 0.84 dB above the 4,096 symbols before the request (slicer MSE 0.16, 1.16, 0.23 and 0.64 dB), so pair 1 misses the 1 dB by 0.09 dB (restore_mse). Without an event the two windows before the request differ by up to 0.56 dB. These are the figures since the equalizer start was connected (1.22 dB on pair 1 before). Under Verilator it has not been run since the restore fixes.
 top_retrain_trained_100m_2g5_s1                    The link now stays in DATA and captures. The restore reaches DATA in 2,248 cycles, pair 0 makes 7 symbol errors in the first 4,096 symbols, and pairs 0, 1 and 3 come back 3.15, 2.31 and 3.45 dB above their PAIR_MSE before the request while pair 2 comes back 1.47 dB below (restore_mse). After the restore window pairs 0 to 2 make 5, 41 and 20 symbol errors in 8,192, with pair 1 at -7.0 dB. Under Verilator it has not been run since the restore fixes.
-top_cable_swap_trained_10m_5g_s1                   The swap to the 100 m cable is caught (MSE check fails, fallback to LISTEN, no second restore), but the relink on the 100 m cable at 5G does not leave EQ (top_link_master_5g_s1). The relink waits out EQ, so the run takes about 6 minutes under Verilator.
+top_cable_swap_trained_10m_5g_s1                   The swap to the 100 m cable is caught (MSE check fails, fallback to LISTEN, no second restore), but the relink on the 100 m cable at 5G did not leave EQ (top_link_master_5g_s1). The relink waits out EQ, so the run takes about 6 minutes under Verilator. Not run since the equalizer start was connected.
 top_cable_swap_trained_100m_2g5_s1                 Passes in the simulator since the capture lead moved the capture: the link stays in DATA, the swap is caught and the relink reaches DATA. Before that the link left DATA before the capture (freeze_lockup). Not run under Verilator since.
 top_clip_burst_trained_10m_5g_s1                   Passes in the simulator since the restore fixes and the capture lead. Before that other pairs froze on their own in 58 STATUS reads (data_mse_swing), the link left DATA 250 blocks into the long burst instead of 256, and the capture after the bursts found no healthy boundary in 120 blocks. Under Verilator the clipped pair 0 also made 4 symbol errors in the 8,192 symbols from 512 after the short burst; not run there since.
 top_clip_burst_trained_100m_2g5_s1                 Since EQ waits for the long-term MSE, the 100 m link at 2.5G of the trained-link tests does not leave EQ: after 4,096 blocks pair 1 reads -11.4 dB short-term and -12.8 dB long-term, and the link falls back to LISTEN before DATA. Before the change it left DATA 250 blocks after training (freeze_lockup). The burst is not reached.
