@@ -58,7 +58,12 @@ read_sdc $::env(SDC)
 # clock. The SDC and the reported slacks keep the full period.
 set_layout_estimate -figures {aim 0.85}
 
-synthesize
+# The inner stages guide the equivalence checker and leave the netlist as it is.
+set options {}
+if {[info exists ::env(STAGES)] && $::env(STAGES) ne ""} {
+  lappend options -stages $::env(STAGES)
+}
+synthesize {*}$options
 report_results
 
 # NETLIST AND CELLS
