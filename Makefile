@@ -31,7 +31,7 @@ DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF*
 
 include tools/flow.mk
 
-.PHONY: lint test elab synth pnr coverage formal mutants clean
+.PHONY: lint test elab synth pnr eq coverage formal mutants clean
 
 lint:
 	verilator --lint-only -Wall --top-module $(TOP) lint/verilator.vlt \
@@ -68,12 +68,31 @@ pnr: $(PNR_UNITS:%=pnr-%)
 pnr-%: TOP = abt_$*
 pnr-%: SYNTH_DIR = $(PNR_DIR)/$*/synth
 pnr-%: UNITS =
+pnr-%: STAGES = $(SYNTH_DIR)/stages
 pnr-%:
+	rm -rf $(SYNTH_DIR)
 	mkdir -p $(SYNTH_DIR)
 	$(SYNTH) > $(SYNTH_DIR)/synth.log 2>&1
 	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 		DESIGN_NAME=$(TOP) DESIGN_NICKNAME=$(TOP) WORK_HOME=$(CURDIR)/$(PNR_DIR)/$* \
 		OPENROAD_EXE=$(PNR) SYNTH_NETLIST_FILES=$(CURDIR)/$(SYNTH_DIR)/$(TOP).v NUM_CORES=$(THREADS)
+
+# Each routed netlist of make pnr is proved equal to the RTL of its unit. The stages that the
+# unit's synthesis wrote guide the search.
+eq: $(PNR_UNITS:%=eq-%)
+
+eq-%: TOP = abt_$*
+eq-%: EQ_DIR = $(PNR_DIR)/$*/eq
+eq-%:
+	test -f $(PNR_DIR)/$*/results/asap7/$(TOP)/base/6_final.v
+	test -f $(PNR_DIR)/$*/synth/stages/ladder.txt
+	rm -rf $(EQ_DIR)
+	mkdir -p $(EQ_DIR)/in
+	cp $(PNR_DIR)/$*/results/asap7/$(TOP)/base/6_final.v $(EQ_DIR)/in/net.v
+	cp -r $(PNR_DIR)/$*/synth/stages $(EQ_DIR)/in/stages
+	$(EQ_REF) > $(EQ_DIR)/ref.log 2>&1
+	$(EQ_JOB)
+	($(EQ)) > $(EQ_DIR)/eq.out 2>&1; status=$$?; tail -n 1 $(EQ_DIR)/eq.out; exit $$status
 
 formal:
 	$(PYTHON) formal/run_formal.py --out $(BUILD)/formal
