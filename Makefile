@@ -60,7 +60,9 @@ synth:
 	cat $(SYNTH_DIR)/area.rpt $(SYNTH_DIR)/timing.rpt
 
 # The whole design is far past the 40,000 cells that one layout run takes, so each unit is
-# synthesized alone and laid out from the same settings and constraints.
+# synthesized alone and laid out from the same settings and constraints. A unit fails on any
+# router DRC or antenna fault, negative setup or hold slack at either corner, or a missing
+# figure, and its row for the README is written to check.txt.
 PNR_UNITS ?= $(UNITS)
 
 pnr: $(PNR_UNITS:%=pnr-%)
@@ -76,6 +78,9 @@ pnr-%:
 	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 		DESIGN_NAME=$(TOP) DESIGN_NICKNAME=$(TOP) WORK_HOME=$(CURDIR)/$(PNR_DIR)/$* \
 		OPENROAD_EXE=$(PNR) SYNTH_NETLIST_FILES=$(CURDIR)/$(SYNTH_DIR)/$(TOP).v NUM_CORES=$(THREADS)
+	$(PYTHON) syn/pnr_check.py --unit $* --logs $(PNR_DIR)/$*/logs/asap7/$(TOP)/base \
+		--reports $(PNR_DIR)/$*/reports/asap7/$(TOP)/base > $(PNR_DIR)/$*/check.txt; \
+		status=$$?; cat $(PNR_DIR)/$*/check.txt; exit $$status
 
 # Each routed netlist of make pnr is proved equal to the RTL of its unit. The stages that the
 # unit's synthesis wrote guide the search.
