@@ -34,8 +34,9 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 # the last repair.
 export HOLD_SLACK_MARGIN = 10
 # The filter bank's register-file clock pins sit about 250 ps ahead of its registers in the clock
-# tree, and detailed routing took 14 ps of hold back on one read path at the slow corner.
+# tree, and detailed routing took 14 ps of hold back on one read path at the slow corner. With
+# 20 ps the added hold buffers crowded global routing between the register files past its limit.
 ifeq ($(DESIGN_NAME),abt_fbank)
-export HOLD_SLACK_MARGIN = 20
+export HOLD_SLACK_MARGIN = 15
 endif
 export POST_CTS_TCL = $(ABT_ROOT)/syn/post_cts.tcl
