@@ -33,10 +33,11 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 # Hold is repaired with 10 ps in hand, because detailed routing can take a few ps back after
 # the last repair.
 export HOLD_SLACK_MARGIN = 10
-# The filter bank's register-file clock pins sit about 250 ps ahead of its registers in the clock
-# tree, and detailed routing took 14 ps of hold back on one read path at the slow corner. With
+# Detailed routing took more than 10 ps back in two units. The filter bank's register-file clock
+# pins sit about 250 ps ahead of its registers in the clock tree, and one read path lost 14 ps at
+# the slow corner. The snapshot store lost 11 ps on a register to res_o at the fast corner. With
 # 20 ps the added hold buffers crowded global routing between the register files past its limit.
-ifeq ($(DESIGN_NAME),abt_fbank)
+ifneq ($(filter abt_fbank abt_snap,$(DESIGN_NAME)),)
 export HOLD_SLACK_MARGIN = 15
 endif
 export POST_CTS_TCL = $(ABT_ROOT)/syn/post_cts.tcl
