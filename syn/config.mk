@@ -15,6 +15,11 @@ export ADDITIONAL_LIBS = $(foreach macro,$(ABT_MACROS),$(PLATFORM_DIR)/lib/NLDM/
 # With 2 um the router left spacing faults and shorts at the pin edge of a register file.
 export MACRO_PLACE_HALO = 4 4
 export GDS_ALLOW_EMPTY = fake.*
+# The placer set two of the canceller sum's register files 4.9 um apart with the pins of one
+# facing the gap, and the router left shorts and spacing faults on M4 along those pins.
+ifeq ($(DESIGN_NAME),abt_ecsum)
+export MACRO_PLACE_HALO = 8 8
+endif
 
 # CORNERS
 export CORNER = WC
