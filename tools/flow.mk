@@ -44,7 +44,7 @@ EQ_JOB = clocks=$(EQ_CLOCKS); printf '%s\n' \
 	"  - ['in/net.v', 'in/ref.v.boxes']" \
 	"verilog_design1_top: '$(TOP)'" \
 	"verilog_design2_top: '$(TOP)'" \
-	"liberty_files: [$$(printf "'%s'," $(CELL_LIBS) | sed 's/,$$//')]" \
+	"liberty_files: [$$(printf "'%s'," $(CELL_LIBS) $(MACRO_LIBS) | sed 's/,$$//')]" \
 	"mode: replace" \
 	"golden_x: free" \
 	"coarse_cells: true" \
@@ -54,6 +54,6 @@ EQ_JOB = clocks=$(EQ_CLOCKS); printf '%s\n' \
 	"budget_wall_s: $(EQ_BUDGET)" \
 	"report_json: 'report.json'" \
 	"log_file: 'eq.log'" \
-	$$(case $$clocks in *,*) echo "control_rule: off";; esac) > $(EQ_DIR)/job.yaml
+	"$$(case $$clocks in *,*) echo "control_rule: off";; esac)" > $(EQ_DIR)/job.yaml
 EQ_BUDGET ?= 3600
 EQ = cd $$(realpath $(EQ_DIR)) && eqcheck --config job.yaml
