@@ -15,11 +15,6 @@ export ADDITIONAL_LIBS = $(foreach macro,$(ABT_MACROS),$(PLATFORM_DIR)/lib/NLDM/
 # With 2 um the router left spacing faults and shorts at the pin edge of a register file.
 export MACRO_PLACE_HALO = 4 4
 export GDS_ALLOW_EMPTY = fake.*
-# The placer set two of the canceller sum's register files 4.9 um apart with the pins of one
-# facing the gap, and the router left shorts and spacing faults on M4 along those pins.
-ifeq ($(DESIGN_NAME),abt_ecsum)
-export MACRO_PLACE_HALO = 8 8
-endif
 
 # CORNERS
 export CORNER = WC
@@ -33,6 +28,12 @@ export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY = 0.55
 # The register file's ports outnumber the pin slots on every second track of its die.
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+# The router left shorts and spacing faults on M4 along the pins of the canceller sum's register
+# file at the right edge of its die, with a halo of 4 um and of 8 um, until the die grew.
+ifeq ($(DESIGN_NAME),abt_ecsum)
+export MACRO_PLACE_HALO = 8 8
+export CORE_UTILIZATION = 30
+endif
 
 # TIMING REPAIR
 # Hold is repaired with 10 ps in hand, because detailed routing can take a few ps back after
@@ -40,9 +41,13 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 export HOLD_SLACK_MARGIN = 10
 # Detailed routing took more than 10 ps back in two units. The filter bank's register-file clock
 # pins sit about 250 ps ahead of its registers in the clock tree, and one read path lost 14 ps at
-# the slow corner. The snapshot store lost 11 ps on a register to res_o at the fast corner. With
-# 20 ps the added hold buffers crowded global routing between the register files past its limit.
-ifneq ($(filter abt_fbank abt_snap,$(DESIGN_NAME)),)
+# the slow corner, and with 20 ps the added hold buffers crowded global routing between the
+# register files past its limit. The snapshot store lost 11 ps on a register to res_o at the fast
+# corner, and was still 0.3 ps short with 15 ps.
+ifeq ($(DESIGN_NAME),abt_fbank)
 export HOLD_SLACK_MARGIN = 15
+endif
+ifeq ($(DESIGN_NAME),abt_snap)
+export HOLD_SLACK_MARGIN = 20
 endif
 export POST_CTS_TCL = $(ABT_ROOT)/syn/post_cts.tcl
