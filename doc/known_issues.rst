@@ -30,7 +30,7 @@ timing_ring_m200ppm_s1        Passes in the simulator but fails under Verilator,
 top_deskew_50ns_s1            Passes in the simulator but fails under Verilator (make coverage), where pair 1 makes 4 symbol errors in DATA on the 10 m channel. Its slicer SNR there is 31 to 33 dB in both simulators (seeds 1 to 4), low enough that errors come and go with the random stream, the limit of top_precode_skew_s1. Verilator seed 3 fails too, and top_precode_skew_s1 passes under Verilator.
 top_random_init_s3            Passes in the simulator but fails under Verilator (make coverage), with pready_o high at the first pclk_i edge while presetn_i is low. When the random start leaves the output of the APB reset synchronizer low, the flops it clears see no falling edge and keep their random values until that edge, although the hardware clears them at once. The simulator fails the same way with seeds 4 and 7.
 synth                         make synth meets 400 MHz (worst setup slack 84.7 ps, the update's capture stream) only with synthesis built for 85 % of the period and a fan-out limit of 16. At the default aim the same RTL missed by 25 to 40 ps in the single-cycle multipliers of the transform unit, filter bank and update, which cannot be split further without changing the canceller latency.
-pnr                           Layout runs unit by unit with port delays in place of the neighbours. The routed netlists are not yet proved equal to the RTL, and the gate-level test from an unknown start has not been run. Only u_timing and u_snap were laid out again after the timing changes and the new synthesis settings. The layout rows of the other units, among them the changed u_xform, u_fbank, u_update and u_rxeq, come from the earlier RTL and settings.
+pnr                           Layout runs unit by unit with port delays in place of the neighbours. Every unit was laid out from the RTL of commit 58be066 and passes, but other branches are changing the RTL of u_rxeq, u_update, u_snap, u_xform, u_timing and u_seq, so their rows go stale when that lands. Hold slack after routing is thin in u_fbank (0.4 ps) and u_xform (2.3 ps), because detailed routing takes up to 14 ps back after the last hold repair and the flow repairs nothing after it. make eq proves every routed netlist equal to its RTL but that of u_ecsum, where the proof ended with no answer (no relation between the registers was found, with the reset left unnamed), and the proof of u_regs leaves its clock crossings unchecked. The gate-level test from an unknown start has not been run.
 plant_through_tail            The through responses of the channel files stop at 256 taps (128 at 2.5G) and drop the transformer's slow undershoot, whose sum is -4.3 times the main cursor at 5G. The plant's far-end path therefore passes DC, and the baseline wander of the full response (-18.7 dB of the main cursor at 5G, -20.4 dB at 2.5G) never reaches the design. Fractional sampling phases are the band-limited interpolation of symbol-spaced taps, with no excess bandwidth.
 adc_offset                    The ADC model has no offset, so no top-level test checks that DC removal settles before ECHO. With a time constant of 4,096 symbols, the 32 AGC blocks would remove only about 40 % of a real offset.
 data_tracking_gain            In DATA the canceller adapts each bin at the tracking step times the FFE's gain in that bin, so bins where that gain is small track slowly and a bin with zero gain not at all. With taps -0.6, 1, -0.6 and step shift 3 the bins below the zero crossing rose only from 19.6 to 29.2 dB in 1,000 blocks (canceller_chain_data_dc_5g_s5). The 100 m link in DATA has not been measured with the rotation, because the 5G link does not reach DATA.

@@ -48,12 +48,13 @@ make lint test elab mutants
 | `elab` | elaboration checks for latches, loops, undriven and multiply driven nets |
 | `synth` | synthesis at 400 MHz, slow corner, each unit kept apart, with the area, multiplier, SRAM and slack report in `build/synth/area.rpt` and the worst path of each unit in `build/synth/paths.rpt` |
 | `pnr` | layout of each unit on its own through OpenROAD-flow-scripts, in `build/pnr/<unit>/` (`PNR_UNITS` picks the units) |
+| `eq` | each routed netlist of `make pnr` proved equal to the RTL of its unit, in `build/pnr/<unit>/eq/` |
 | `coverage` | every bench of the test list under Verilator, line, branch and cover-point counts per unit in `build/coverage/`; fails below 90 %, on a missed cover point or when a bench cannot run; tests in the known issues are skipped unless `COVERAGE_ALL=1` |
 | `formal` | SymbiYosys proofs of the precoder swap, bypass and model and of the snapshot capture, verify, load and ownership rules, in `formal/` |
 | `mutants` | the committed table of deliberate one-line faults (`dv/mutants/mutants.csv`), each applied to a copy of the design and run against its test |
 
 CI runs `make lint test elab mutants` (see `.ci/run`, which also installs SciPy and pytest
-when they are missing). `coverage`, `formal`, `synth` and `pnr` run outside CI for now, and
+when they are missing). `coverage`, `formal`, `synth`, `pnr` and `eq` run outside CI for now, and
 their state is given in the known issues: two proofs do not decide, and the coverage run takes
 about 20 minutes, most of it the build of the top-level bench under Verilator.
 
@@ -137,32 +138,45 @@ take, so `make pnr` synthesizes each unit on its own and lays it out from the sa
 `syn/config.mk` and `syn/abt_top.sdc`. The SDC gives every unit port 30 % of the period as
 input or output delay in place of the neighbouring units. A unit without `pclk_i` gets a
 virtual APB clock. Slacks are the worst of the slow (WC) and fast (BC) corners after routing.
+A unit fails on any router DRC or antenna fault, negative setup or hold slack, or a figure that
+is missing from the flow's reports, and `syn/pnr_check.py` writes its row to
+`build/pnr/<unit>/check.txt`.
 
-| unit | cells after layout | worst setup slack (ps) | worst hold slack (ps) | router DRC | result |
-|---|---|---|---|---|---|
-| `u_seq` | 4,171 | 450.9 | 9.7 | 0 | passes |
-| `u_timing` | 2,897 | 553.7 | 9.1 | 0 | passes |
-| `u_conv` | 7,952 | 99.9 | 7.7 | 0 | passes |
-| `u_deskew` | 11,246 | 1,267.2 | 10.0 | 0 | passes |
-| `u_regs` | 24,441 | 969.6 | 6.5 | 0 | passes |
-| `u_thp` | 39,294 | 395.8 | 8.0 | 0 | passes |
-| `u_snap` (6 macros) | 52,615 | 989.0 | 0.9 | 0 | passes |
-| `u_rxeq` | 150,968 | 67.4 | 1.6 | 0 | passes |
-| `u_ecsum` (3 macros) | 41,967 | 736.1 | 8.8 | 0 | passes |
-| `u_update` (2 macros) | 211,405 | 10.1 | 7.3 | 0 | passes |
-| `u_fbank` (56 macros) | 247,486 | 197.5 | 5.0 | 0 | passes |
-| `u_xform` | 465,072 | 202.5 | 7.7 | 0 | passes |
+Every row below was laid out with `make pnr-<unit> THREADS=3` from the RTL of commit 58be066.
+Other branches are changing the RTL of several units, so a row holds only for that RTL.
 
-Every unit passes: every net is routed, with no router DRC or antenna fault and no negative
-setup or hold slack at either corner. Hold is repaired a second time after the clock tree
-(`syn/post_cts.tcl`) because the first repair stops at its buffer limit in every unit. Timing
-repair buffers take 11 to 44 % of the standard-cell area after layout (12,342 um² of the
-60,001 um² of `u_xform`). The routed netlists have not been checked for equivalence yet.
+| unit | cells after layout | worst setup slack (ps) | worst hold slack (ps) | router DRC | result | worst setup path |
+|---|---|---|---|---|---|---|
+| `u_xform` | 482,499 | 460.7 | 2.3 | 0 | passes | rotation sum of FFT path 0 (`u_rot2.pre_diff_q` to `u_rot2.data_o`) |
+| `u_fbank` (58 macros) | 264,508 | 241.2 | 0.4 | 0 | passes | port `tx_spec_i` to port `sweep_o`, with no register between |
+| `u_update` (2 macros) | 240,351 | 193.5 | 8.6 | 0 | passes | port `sweep_i` to the capture stream word (`u_snap.cap_q`) |
+| `u_rxeq` | 152,876 | 252.9 | 7.4 | 0 | passes | FFE tap update of pair 3 (`u_ffe.step_q` to `tap_q`) |
+| `u_snap` (6 macros) | 67,370 | 853.3 | 5.3 | 0 | passes | capture drain to the verify CRC (`u_capture.drain_q` to `u_verify.crc_q`) |
+| `u_ecsum` (3 macros) | 46,603 | 571.8 | 9.2 | 0 | passes | port `dc_fine_i` to the residual (`r_q`) |
+| `u_thp` | 42,364 | 514.2 | 9.2 | 0 | passes | precoder group sum (`v_hist_q` to `group_sum_q`) |
+| `u_regs` | 23,419 | 1,009.4 | 8.4 | 0 | passes | port `status_i` to the read data (`resp_rdata_q`) |
+| `u_deskew` | 12,055 | 1,105.2 | 9.6 | 0 | passes | FIFO write flag to port `soft_o` (`written_q`) |
+| `u_conv` | 9,639 | 325.9 | 9.2 | 0 | passes | fine DC offset (`dc_acc_q` to `dc_fine_q`) |
+| `u_seq` | 4,541 | 559.7 | 9.8 | 0 | passes | port `mse_i` to the control word (`ctl_q`) |
+| `u_timing` | 3,105 | 430.4 | 9.7 | 0 | passes | port `timebase_i` to the integrator clip flag (`clipped_q`) |
 
-The rows of `u_timing` and `u_snap` come from layouts with the current synthesis settings
-(85 % aim, fan-out limit), before the last changes of this landing to their RTL. The other rows
-come from the RTL and settings before timing closure, and no layout has placed the two delay
-line macros that the 5G update delay of 6 adds to the filter bank (58 macros now). That includes `u_xform`, `u_fbank`, `u_update` and `u_rxeq`, whose RTL
-changed and which were not laid out again. The hold slack of `u_snap` (0.9 ps at the fast
-corner, a register to the `res_o` port) is thin, because routing took back most of the 10 ps
-margin of the hold repair.
+Every net is routed in these units, with no router DRC or antenna fault. Hold is repaired a
+second time after the clock tree (`syn/post_cts.tcl`), because the first repair stops at its
+buffer limit in every unit but `u_rxeq` and `u_timing`. Timing repair buffers take 14 to 43 %
+of the standard-cell area after layout.
+
+Hold is repaired with 10 ps in hand, with 15 ps in `u_fbank` and with 20 ps in `u_snap`. The
+filter bank's register-file clock pins sit about 250 ps ahead of its registers in the clock
+tree, so its read paths need long hold chains. With 10 ps routing took 14 ps back on one read path
+(-4.2 ps at the slow corner), and with 20 ps the added buffers crowded global routing between
+the register files past its limit. Its hold slack of 0.4 ps at 15 ps is thin. The snapshot
+store lost 11 ps on a register to the `res_o` port at the fast corner. `u_ecsum` is laid out on
+a die for 30 % utilization with an 8 um macro halo, because at 40 % the router left shorts and
+spacing faults on M4 along the pins of a register file at the edge of the die.
+
+`make eq` proves each routed netlist equal to the RTL of its unit with the equivalence
+checker, guided by the stages of the unit's own synthesis (the job is described in
+[tools/README.rst](tools/README.rst)). Registers are matched freely, not one to one, and the
+macros are compared at their pins. The proof passed for every unit but `u_ecsum`, whose run
+ended with no answer because no relation between the registers was found. The proof of
+`u_regs` does not check its clock crossings.
