@@ -208,6 +208,12 @@ and when it accepts a retrain request, never in between.
      - ``ROLE``
      - 0
      - 0 is master, 1 is loop-timed slave (``role_e``)
+   * - 2
+     - ``LMS_ONLY``
+     - 0
+     - 1 trains the FFE and DFE in EQ by LMS alone, without the least-squares
+       start, so EQ can end as soon as the MSE condition holds. The tests that
+       shorten the gears to check control and ordering set it.
    * - 11:8
      - ``ECHO_PARTS``
      - 8

@@ -14,6 +14,8 @@
 #define ABT_MODE_RATE_MASK         0x00000001u
 #define ABT_MODE_ROLE_SHIFT        1u
 #define ABT_MODE_ROLE_MASK         0x00000002u
+#define ABT_MODE_LMS_ONLY_SHIFT    2u
+#define ABT_MODE_LMS_ONLY_MASK     0x00000004u
 #define ABT_MODE_ECHO_PARTS_SHIFT  8u
 #define ABT_MODE_ECHO_PARTS_MASK   0x00000F00u
 #define ABT_MODE_RATE_5G           0u

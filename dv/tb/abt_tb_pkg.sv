@@ -57,7 +57,7 @@ package abt_tb_pkg;
 
   function automatic void rw_registers(ref reg_desc_t regs[$]);
     regs.delete();
-    regs.push_back('{REG_MODE, 32'h0000_0800, 32'h0000_0F03, "MODE"});
+    regs.push_back('{REG_MODE, 32'h0000_0800, 32'h0000_0F07, "MODE"});
     regs.push_back('{REG_CAPTURE, 32'h0001_1000, 32'h0001_FFFF, "CAPTURE"});
     regs.push_back('{REG_LIMIT, 32'h0020_1000, 32'h00FF_FFFF, "LIMIT"});
     regs.push_back('{REG_MSE_THRESH, 32'h3000_0A00, 32'hFFFF_FFFF, "MSE_THRESH"});

@@ -37,6 +37,11 @@ package abt_top_corner_tests_pkg;
   bit full_training;  // reset gears and EQ threshold instead of the short schedule
   bit defaults;  // every register at reset but the rate, full training
 
+  // MODE with the partition count at reset, and LMS alone in EQ where the gears are shortened
+  function automatic logic [31:0] mode_word();
+    return 32'h0000_0800 | (defaults ? 32'h0 : 32'h0000_0004);
+  endfunction
+
   // Every test runs in a process of its own, which Verilator compiles as a coroutine of its own.
   // In a single coroutine the helpers inlined into every test made one C++ function of over
   // 150,000 lines, whose compile did not finish within half an hour.
@@ -478,7 +483,7 @@ package abt_top_corner_tests_pkg;
     reg_desc_t        regs  [$];
     logic      [31:0] value;
     if (defaults) begin
-      env.write(REG_MODE, 32'h0000_0800 | 32'(slow));
+      env.write(REG_MODE, mode_word() | 32'(slow));
       env.write(REG_IRQ_ENABLE, IRQ_ALL);
       return;
     end
@@ -486,7 +491,7 @@ package abt_top_corner_tests_pkg;
     foreach (regs[i]) begin
       value = regs[i].reset;
       case (regs[i].addr)
-        REG_MODE: value = 32'h0000_0800 | 32'(slow);
+        REG_MODE: value = mode_word() | 32'(slow);
         REG_CAPTURE: value[16] = 1'b0;
         REG_LIMIT: if (!full_training) value[23:16] = 8'd8;
         REG_MSE_THRESH: value = {16'hFFFF, full_training ? value[15:0] : 16'hFFFF};
@@ -1091,7 +1096,7 @@ package abt_top_corner_tests_pkg;
     first_change = env.change_cycle.size() - 1;
 
     // the new rate is written in DATA and nothing changes before the request
-    env.write(REG_MODE, 32'h0000_0800 | 32'(to_slow));
+    env.write(REG_MODE, mode_word() | 32'(to_slow));
     env.symbols(8 * BLOCK_LEN);
     env.read_expect(REG_STATUS, 32'h9 | (32'(from_slow) << 4), 32'h1F,
                     "STATUS after MODE.RATE was written in DATA");
@@ -1206,7 +1211,7 @@ package abt_top_corner_tests_pkg;
 
     // with +new_rate the other rate is written first, which the request samples
     if (arg_int("new_rate", 0) != 0) begin
-      env.write(REG_MODE, 32'h0000_0800 | 32'(!slow));
+      env.write(REG_MODE, mode_word() | 32'(!slow));
       restores = env.entries[ST_RESTORE];
       datas = env.entries[ST_DATA];
       epoch_here(env, epoch_block, epoch);
@@ -1868,7 +1873,7 @@ package abt_top_corner_tests_pkg;
     env.reset_both();
 
     // a long ECHO state with the partner silent, no block limit
-    env.write(REG_MODE, 32'h0000_0800 | 32'(slow));
+    env.write(REG_MODE, mode_word() | 32'(slow));
     env.write(REG_LIMIT, 32'h0008_0000);
     env.write(REG_GEAR, 32'hFFFF_3126);
     env.command(CMD_START);

@@ -223,6 +223,7 @@ package abt_pkg;
     rate_e                              rate;
     role_e                              role;
     logic [3:0]                         echo_parts;  // active echo partitions at 5G, 1..8
+    logic                               lms_only;  // no least-squares start in EQ
     gear_t [NUM_GEARS-1:0]              gear;
     logic [15:0]                        limit_blocks;  // per training state
     logic [7:0]                         agc_blocks;

@@ -112,6 +112,7 @@ module abt_regs_file
       TGT_MODE:
       image = put(word_t'(cfg.rate), MODE_RATE_LSB, MODE_RATE_WIDTH) |
           put(word_t'(cfg.role), MODE_ROLE_LSB, MODE_ROLE_WIDTH) |
+          put(word_t'(cfg.lms_only), MODE_LMS_ONLY_LSB, MODE_LMS_ONLY_WIDTH) |
           put(word_t'(cfg.echo_parts), MODE_ECHO_PARTS_LSB, MODE_ECHO_PARTS_WIDTH);
       TGT_CAPTURE:
       image = put(word_t'(cfg.capture_period), CAPTURE_PERIOD_LSB, CAPTURE_PERIOD_WIDTH) |
@@ -162,6 +163,7 @@ module abt_regs_file
       TGT_MODE: begin
         cfg.rate       = rate_e'(get(image, MODE_RATE_LSB, MODE_RATE_WIDTH));
         cfg.role       = role_e'(get(image, MODE_ROLE_LSB, MODE_ROLE_WIDTH));
+        cfg.lms_only   = 1'(get(image, MODE_LMS_ONLY_LSB, MODE_LMS_ONLY_WIDTH));
         cfg.echo_parts = 4'(get(image, MODE_ECHO_PARTS_LSB, MODE_ECHO_PARTS_WIDTH));
       end
       TGT_CAPTURE: begin

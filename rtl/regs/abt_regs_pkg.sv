@@ -18,6 +18,8 @@ package abt_regs_pkg;
   localparam int unsigned MODE_RATE_WIDTH = 1;
   localparam int unsigned MODE_ROLE_LSB = 1;
   localparam int unsigned MODE_ROLE_WIDTH = 1;
+  localparam int unsigned MODE_LMS_ONLY_LSB = 2;
+  localparam int unsigned MODE_LMS_ONLY_WIDTH = 1;
   localparam int unsigned MODE_ECHO_PARTS_LSB = 8;
   localparam int unsigned MODE_ECHO_PARTS_WIDTH = 4;
   localparam int unsigned MODE_RATE_5G = 0;

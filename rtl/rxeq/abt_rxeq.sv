@@ -148,7 +148,7 @@ module abt_rxeq
   logic [DFE_TAPS-1:0][THP_COEF_W-1:0] start_dfe_taps;
   logic [NUM_PAIRS-1:0] tracking_q;  // last start of the pair loaded, tracking steps until DATA
 
-  assign start_run = (ctl_i.state == ST_EQ);
+  assign start_run = (ctl_i.state == ST_EQ) && !cfg_i.lms_only;
 
   abt_rxeq_start u_start (
       .clk_i     (clk_i),

@@ -391,7 +391,7 @@ module abt_seq
 
         ST_EQ: begin
           // the equalizer start has given its last load, and every MSE is under the threshold
-          normal_exit = eq_start_done_i && eq_converged;
+          normal_exit = (eq_start_done_i || cfg_i.lms_only) && eq_converged;
           if (normal_exit) begin
             state_d = ST_EXCHANGE;
           end
@@ -706,7 +706,7 @@ module abt_seq
   `ABT_ASSERT(ctl_state_matches, ctl_q.state == state_q)
   `ABT_ASSERT_IMPLY(eq_exit_converged, (state_q == ST_EQ) && (state_d == ST_EXCHANGE), eq_converged)
   `ABT_ASSERT_IMPLY(eq_exit_started, (state_q == ST_EQ) && (state_d == ST_EXCHANGE),
-                    eq_start_done_i)
+                    eq_start_done_i || cfg_i.lms_only)
   `ABT_ASSERT_IMPLY(capture_arm_at_start, capture_arm_q, (state_q == ST_DATA) && timebase.blk_start)
   `ABT_ASSERT_IMPLY(capture_after_start, snap_capture_q,
                     (state_q == ST_DATA) && (timebase.cycle == CYCLE_W'(1)))

@@ -47,7 +47,7 @@ module tb_abt_regs;
   } rw_reg_t;
 
   localparam rw_reg_t RwRegs[NumRw] = '{
-      '{AddrMode, 32'h0000_0800, 32'h0000_0F03},
+      '{AddrMode, 32'h0000_0800, 32'h0000_0F07},
       '{AddrCapture, 32'h0001_1000, 32'h0001_FFFF},
       '{AddrLimit, 32'h0020_1000, 32'h00FF_FFFF},
       '{AddrMseThresh, 32'h3000_0A00, 32'hFFFF_FFFF},
@@ -561,7 +561,7 @@ module tb_abt_regs;
            rw_value[NumRw-1][10:0]
            ));
     end
-    if ({cfg.echo_parts, 6'd0, cfg.role, cfg.rate} !== rw_value[0][11:0])
+    if ({cfg.echo_parts, 5'd0, cfg.lms_only, cfg.role, cfg.rate} !== rw_value[0][11:0])
       fail({where, ": cfg mode"});
     if ({cfg.capture_auto, cfg.capture_period} !== rw_value[1][16:0])
       fail({where, ": cfg capture"});
