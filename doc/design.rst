@@ -44,7 +44,8 @@ Units
      - receive alignment, subtraction of the estimate, error block assembly
    * - Receive equalizer
      - ``abt_rxeq``
-     - FFE with LMS, training DFE, receiver modulo, PAM16 slicer, MSE
+     - FFE with LMS, training DFE, least-squares start of both in EQ, receiver modulo,
+       PAM16 slicer, MSE
    * - Timing recovery
      - ``abt_timing``
      - Mueller-Muller detector, second-order loop, phase code
@@ -83,8 +84,10 @@ the gear schedule and the per-pair freeze.
 * RX. The converter interface removes DC and flags clipping. The canceller sum
   delays the samples to meet their estimate and subtracts it, giving the
   cancelled signal ``r``. The AGC gain is applied to ``r``, and the equalizer
-  runs the FFE, DFE or modulo slicer on the result. Deskew lines the four pairs
-  up for the PCS.
+  runs the FFE, DFE or modulo slicer on the result. In EQ one shared start
+  unit identifies each pair's channel from its PAM2 decisions, solves for the
+  least-squares FFE and DFE by conjugate gradients, and loads both, twice per
+  pair, and LMS goes on from there. Deskew lines the four pairs up for the PCS.
 * Update. The error block (``r`` in training, the slicer error in data) goes
   through the error FFTs. In data each bin is first turned back by the FFE's
   phase in that bin, rounded to a quadrant, which the update takes from FFE
@@ -122,8 +125,10 @@ wider.
      - 144
    * - AGC 4, MSE 4
      - 8
+   * - equalizer start (channel identification 1, solver 8)
+     - 9
    * - total (requirement 600, filter bank and update 280)
-     - 582
+     - 591
 
 .. list-table::
    :header-rows: 1

@@ -1111,8 +1111,8 @@ Two rules were scored on the expected cursors of the filtered response:
 The decision-directed equalizer has stayed 1 to 5 dB above this bound, so
 a bound above the threshold leaves no margin to find there, and the
 floating-point runs were not repeated with the stage. The
-stage gives pair 1 no margin and was not built. The 5G link on the 100 m
-channel therefore still does not leave EQ (``top_link_master_5g_s1``).
+stage gives pair 1 no margin and was not built. The least-squares start
+below is what takes the 5G link on the 100 m channel out of EQ.
 
 MSE
 ---

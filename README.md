@@ -79,43 +79,46 @@ Failing tests that are accepted for now are listed in
 
 | figure | requirement | measured | measured by |
 |---|---|---|---|
-| cell area, macros included | none | 145,337 um² | `make synth` |
-| flip-flops | none | 162,651 | `make synth` |
-| multipliers of 8 bits or wider | 600 | 582 | `make synth` |
+| cell area, macros included | none | 165,805 um² | `make synth` |
+| flip-flops | none | 182,266 | `make synth` |
+| multipliers of 8 bits or wider | 600 | 591 | `make synth` |
 | multipliers in filter bank and update | 280 | 264 | `make synth` |
 | SRAM macros | 320 kbit | 318.5 kbit | `make synth` |
-| worst setup slack, 400 MHz, slow corner | no negative slack | 84.7 ps, met | `make synth` |
-| combined echo and NEXT cancellation, 100 m, 5G, end of NEXT | at least 50 dB | 48.3 to 53.3 dB per pair, missed on pair 1 | `make test` (`top_link_master_5g_s1`) |
-| combined echo and NEXT cancellation, 100 m, 2.5G, end of NEXT | at least 50 dB | 53.9 to 56.2 dB per pair | `make test` (`top_link_master_2g5_s1`) |
-| combined echo and NEXT cancellation in DATA, 100 m, 2.5G | at least 50 dB | 53.8 to 56.3 dB per pair, the lower of two windows, with 16,636 symbol errors on pair 0 and one on pair 2 | `make test` (`top_link_master_2g5_s1`) |
-| combined echo and NEXT cancellation in DATA, 100 m, 5G | at least 50 dB | not measured, the link does not leave EQ (pair 1 at -7.2 dB against -14.1 dB) | `make test` (`top_link_master_5g_s1`) |
-| combined echo and NEXT cancellation in DATA, 10 m, 5G | none | 51.9 to 53.2 dB per pair, no symbol error | `make test` (`top_deskew_50ns_s1`) |
-| slicer SNR against the double-precision model, 100 m, 2.5G | within 0.5 dB | 0.01 to 0.19 dB apart on pairs 1 to 3, missed on pair 0 by 1.12 dB (table below) | `make test` (`top_link_master_2g5_s1`) |
-| slicer SNR against the double-precision model, 10 m, 5G | within 0.5 dB | 0.05 to 0.23 dB apart (table below) | `make test` (`top_model_short_5g_s1`) |
-| fast retrain to DATA at 5G, 10 m link | 1,536 cycles | 1,217 cycles (full restore), 447 (request after a capture boundary), 1,261 on a link trained with the register defaults, no symbol error from the first DATA cycle | `make test` (`top_retrain_capture_before_s1`, `_after_s3`, `top_retrain_trained_10m_5g_s1`) |
-| fast retrain to DATA at 5G, 100 m link | 1,536 cycles | not measured, the link does not leave EQ | `make test` (`top_retrain_trained_100m_5g_s1`) |
-| MSE after fast retrain, within 4,096 symbols | within 1 dB | missed by 0.22 dB: pairs 0 to 3 come back 0.07, 1.22, -0.02 and 0.75 dB worse on the 10 m link at 5G, and 3.15, 2.31, -1.47 and 3.45 dB on the 100 m link at 2.5G (known issues restore_mse, restore_cancellation) | `make test` (`top_retrain_trained_10m_5g_s1`, `top_retrain_trained_100m_2g5_s1`) |
+| worst setup slack, 400 MHz, slow corner | no negative slack | 53.2 ps, met | `make synth` |
+| combined echo and NEXT cancellation, 100 m, 5G, end of NEXT | at least 50 dB | 50.8, 48.3, 53.3 and 53.1 dB, missed on pair 1 | `make test` (`top_link_master_5g_s1`) |
+| combined echo and NEXT cancellation, 100 m, 2.5G, end of NEXT | at least 50 dB | 55.0, 53.9, 56.2 and 55.4 dB | `make test` (`top_link_master_2g5_s1`) |
+| combined echo and NEXT cancellation in DATA, 100 m, 5G | at least 50 dB | 52.6, 50.1, 53.8 and 53.7 dB, the lower of two windows, with 37 symbol errors on pair 1 | `make test` (`top_link_master_5g_s1`) |
+| combined echo and NEXT cancellation in DATA, 100 m, 2.5G | at least 50 dB | 55.7, 53.1, 56.8 and 56.0 dB, the lower of two windows, with one symbol error on pair 0 | `make test` (`top_link_master_2g5_s1`) |
+| combined echo and NEXT cancellation in DATA, 10 m, 5G | none | 51.9 to 52.9 dB per pair, no symbol error | `make test` (`top_deskew_50ns_s1`) |
+| slicer SNR against the double-precision model, 100 m, 5G | within 0.5 dB | 0.07 to 0.14 dB apart (table below) | `make test` (`top_link_master_5g_s1`) |
+| slicer SNR against the double-precision model, 100 m, 2.5G | within 0.5 dB | 0.02 to 0.11 dB apart (table below) | `make test` (`top_link_master_2g5_s1`) |
+| slicer SNR against the double-precision model, 10 m, 5G | within 0.5 dB | 0.31 to 0.48 dB apart (table below), and up to 0.93 dB in other 10 m runs (known issue model_high_snr) | `make test` (`top_model_short_5g_s1`) |
+| fast retrain to DATA at 5G | 1,536 cycles | 1,223 cycles on the 100 m and 10 m links trained with the register defaults, 1,217 (full restore) and 447 (request after a capture boundary) in the control tests | `make test` (`top_retrain_trained_100m_5g_s1`, `top_retrain_trained_10m_5g_s1`, `top_retrain_capture_before_s1`, `_after_s3`) |
+| fast retrain to DATA at 2.5G, 100 m link | none | 2,262 cycles | `make test` (`top_retrain_trained_100m_2g5_s1`) |
+| MSE after fast retrain, within 4,096 symbols | within 1 dB | missed: PAIR_MSE of pairs 0 to 3 comes back 2.44, 0.77, 1.83 and 1.28 dB worse on the 100 m link at 5G, -0.18, 1.09, 0.41 and 0.84 dB on the 10 m link at 5G, and 0.76, 2.40, 0.95 and 0.93 dB on the 100 m link at 2.5G (known issue restore_mse) | `make test` (`top_retrain_trained_100m_5g_s1`, `top_retrain_trained_10m_5g_s1`, `top_retrain_trained_100m_2g5_s1`) |
 | snapshot capture at 5G, 56 partitions, loops frozen | none (28 blocks planned) | 1,792 cycles (28.0 blocks) | `make test` (`canceller_snap_lead_full_5g_s5`) |
 | snapshot capture at 5G, 56 partitions, boundary to done | none | 1,985 cycles (31.0 blocks), 1,987 in the link | `make test` (`canceller_snap_lead_full_5g_s5`, `top_snap_window_busy_s1`) |
-| line and branch coverage of the RTL | at least 90 % | 96.64 % of lines (920 of 952), 95.85 % of branches (1,179 of 1,230), every cover point hit | `make coverage` |
+| line and branch coverage of the RTL | at least 90 % | 96.64 % of lines (920 of 952), 95.85 % of branches (1,179 of 1,230), every cover point hit, on the tree before the least-squares start, the restore fixes and the slave changes were merged | `make coverage` |
 
 Slicer SNR of the block and of the model, started from the block's captured state and fed the
 same converter samples (`make test`):
 
 | link | pair 0 | pair 1 | pair 2 | pair 3 |
 |---|---|---|---|---|
-| 100 m, 2.5G, block / model (dB) | 22.93 / 24.05 | 33.41 / 33.40 | 34.27 / 34.08 | 35.29 / 35.24 |
-| 10 m, 5G, block / model (dB) | 35.38 / 35.15 | 36.84 / 36.74 | 34.44 / 34.49 | 34.62 / 34.45 |
+| 100 m, 5G, block / model (dB) | 37.94 / 38.07 | 33.05 / 32.98 | 38.18 / 38.30 | 38.05 / 38.19 |
+| 100 m, 2.5G, block / model (dB) | 42.33 / 42.38 | 41.82 / 41.84 | 43.54 / 43.63 | 43.34 / 43.45 |
+| 10 m, 5G, block / model (dB) | 51.37 / 51.68 | 47.32 / 47.65 | 51.33 / 51.68 | 51.78 / 52.26 |
 
 The benches draw their noise and symbols from their own streams, and the figures above depend
 on that draw. On the simulator's earlier streams the 100 m link at 5G ended NEXT at 51.7 to
-53.2 dB, and the 2.5G link made five symbol errors on pair 1 (known issue link_draw_margin).
+53.2 dB (known issue link_draw_margin).
 
-The 5G master on the 100 m channel stays in EQ because the LMS start-up of the FFE and training
-DFE is too slow for the pair sampled beside a 0.5 precursor. The study in the receive
-equalizer note (Adaptation schemes against the EQ state, Fractional-delay stage) finds no
-gradient scheme and no fractional-delay stage ahead of the FFE that gives that pair margin
-within the EQ state, and a least-squares start of both filters is the candidate. The slave and the fast-retrain figures are in the known issues.
+The FFE and training DFE start in EQ from a least-squares solution computed from each pair's
+identified channel (receive equalizer note, Least-squares start), which takes the 100 m link at
+5G out of EQ and lifts the 2.5G link from about 33 to 42 to 44 dB slicer SNR. It costs 9
+multipliers and about 20,000 um² of cell area, most of it the identification's 288 taps per pair
+and the solver's vectors in flops. The slave and the remaining fast-retrain shortfalls are in
+the known issues.
 
 The slacks come from the synthesis timing report, which takes ideal clocks, wire loads by
 fan-out and only the buffers that synthesis builds itself. Synthesis sizes each path to just
@@ -131,18 +134,18 @@ into each unit is written to `build/synth/paths.rpt`.
 
 | unit | area (um²) | share | flip-flops | multipliers | worst setup slack (ps) | worst path |
 |---|---|---|---|---|---|---|
-| `u_xform` | 47,769 | 32.9 % | 82,547 | 70 | 133.3 | twiddle multiplier of a path (to `u_twiddle.a_term_q`) |
-| `u_fbank` | 37,601 | 25.9 % | 20,885 | 168 | 108.9 | MAC lane multiplier (to `prod2_q`) |
-| `u_update` | 21,911 | 15.1 % | 21,447 | 96 | 84.7 | capture stream word (to `u_snap.cap_q`) |
-| `u_rxeq` | 16,804 | 11.6 % | 14,370 | 148 | 104.0 | FFE product pair sum (to `sum1_q`) |
-| `u_snap` | 8,064 | 5.5 % | 8,928 | 0 | 388.7 | verify CRC (to `u_verify.crc_q`) |
-| `u_thp` | 4,559 | 3.1 % | 2,718 | 96 | 204.9 | precoder group sum (to `group_sum_q`) |
-| `u_ecsum` | 4,433 | 3.1 % | 6,332 | 0 | 255.4 | estimate scaling (to `est_scaled_q`) |
-| `u_regs` | 1,452 | 1.0 % | 1,981 | 0 | 704.3 | read data select (to `resp_rdata_q`) |
-| `u_deskew` | 1,178 | 0.8 % | 2,157 | 0 | 1,409.9 | FIFO read (to `rd_data_q`) |
-| `u_conv` | 873 | 0.6 % | 687 | 4 | 224.2 | AGC loop (to `gain_acc_q`) |
-| `u_seq` | 337 | 0.2 % | 286 | 0 | 255.9 | control word (to `ctl_q`) |
-| `u_timing` | 311 | 0.2 % | 313 | 0 | 398.4 | phase accumulator (to `phase_q`) |
+| `u_xform` | 47,663 | 28.7 % | 82,547 | 70 | 109.3 | twiddle multiplier of a path (to `u_twiddle.a_term_q`) |
+| `u_fbank` | 37,571 | 22.7 % | 20,885 | 168 | 69.5 | block exponent maximum (to `max_exp_q`) |
+| `u_rxeq` | 36,886 | 22.2 % | 33,939 | 157 | 104.0 | equalizer start solver residual (to `u_start.u_solve.rr_q`) |
+| `u_update` | 22,333 | 13.5 % | 21,447 | 96 | 189.0 | capture stream word (to `u_snap.res_coef_q`) |
+| `u_snap` | 8,076 | 4.9 % | 8,929 | 0 | 475.8 | capture CRC (to `u_capture.crc_q`) |
+| `u_thp` | 4,564 | 2.8 % | 2,718 | 96 | 53.2 | precoder group sum (to `group_sum_q`) |
+| `u_ecsum` | 4,432 | 2.7 % | 6,332 | 0 | 309.7 | estimate scaling (to `est_scaled_q`) |
+| `u_regs` | 1,460 | 0.9 % | 1,982 | 0 | 737.1 | read data select (to `resp_rdata_q`) |
+| `u_deskew` | 1,181 | 0.7 % | 2,157 | 0 | 1,399.9 | FIFO read (to `rd_data_q`) |
+| `u_conv` | 884 | 0.5 % | 687 | 4 | 75.0 | AGC loop (to `gain_acc_q`) |
+| `u_seq` | 352 | 0.2 % | 292 | 0 | 270.3 | control word (to `ctl_q`) |
+| `u_timing` | 350 | 0.2 % | 351 | 0 | 311.6 | frequency reference (to `freq_ref_q`) |
 
 The multiplier count comes from the word-level design that `syn/multipliers.tcl` writes. A
 product counts when both operands are run-time signals of 8 bits or more, so the timing
