@@ -163,15 +163,18 @@ A unit fails on any router DRC or antenna fault, negative setup or hold slack, o
 is missing from the flow's reports, and `syn/pnr_check.py` writes its row to
 `build/pnr/<unit>/check.txt`.
 
-Every row below was laid out with `make pnr-<unit> THREADS=3` from the RTL of commit 58be066.
-Other branches are changing the RTL of several units, so a row holds only for that RTL.
+The `u_rxeq` row was laid out with `make pnr-rxeq THREADS=2` from the RTL of commit f56c4cc,
+with the equalizer start. Every other row was laid out with `make pnr-<unit> THREADS=3` from the
+RTL of commit 58be066. Since then the RTL of `u_conv`, `u_regs`, `u_seq`, `u_snap`, `u_timing`,
+`u_update` and `u_xform` and the shared package have changed, and those units have not been
+laid out again.
 
 | unit | cells after layout | worst setup slack (ps) | worst hold slack (ps) | router DRC | result | worst setup path |
 |---|---|---|---|---|---|---|
 | `u_xform` | 482,499 | 460.7 | 2.3 | 0 | passes | rotation sum of FFT path 0 (`u_rot2.pre_diff_q` to `u_rot2.data_o`) |
 | `u_fbank` (58 macros) | 264,508 | 241.2 | 0.4 | 0 | passes | port `tx_spec_i` to port `sweep_o`, with no register between |
 | `u_update` (2 macros) | 240,351 | 193.5 | 8.6 | 0 | passes | port `sweep_i` to the capture stream word (`u_snap.cap_q`) |
-| `u_rxeq` | 152,876 | 252.9 | 7.4 | 0 | passes | FFE tap update of pair 3 (`u_ffe.step_q` to `tap_q`) |
+| `u_rxeq` | 340,602 | 228.6 | 8.1 | 0 | passes | FFE tap update of pair 1 (`u_ffe.step_q` to `tap_q`) |
 | `u_snap` (6 macros) | 67,370 | 853.3 | 5.3 | 0 | passes | capture drain to the verify CRC (`u_capture.drain_q` to `u_verify.crc_q`) |
 | `u_ecsum` (3 macros) | 46,603 | 571.8 | 9.2 | 0 | passes | port `dc_fine_i` to the residual (`r_q`) |
 | `u_thp` | 42,364 | 514.2 | 9.2 | 0 | passes | precoder group sum (`v_hist_q` to `group_sum_q`) |
