@@ -56,8 +56,8 @@ make lint test elab formal mutants
 CI runs `make lint test elab formal mutants` (see `.ci/run`, which also installs SciPy and
 pytest when they are missing, and fails when a tool that the targets need is missing).
 `coverage`, `synth`, `pnr` and `eq` run outside CI for now, and their state is given in the known
-issues. `make coverage JOBS=4` took 12 minutes on 8 cores that other runs kept at a load
-average of 15 to 17, with 24 slot-minutes of Verilator builds and 15 of tests.
+issues. `make coverage JOBS=4` passes on this tree and took 26 minutes beside a layout run, with
+22 slot-minutes of Verilator builds and tests, so it has not yet been added to CI.
 
 The top-level bench `dv/tb/tb_abt_top.sv` is built once per test package, each file list
 carrying one package: `dv/tb/tb_abt_top.f` the link, reset and register tests,
@@ -98,7 +98,7 @@ Failing tests that are accepted for now are listed in
 | MSE after fast retrain, within 4,096 symbols | within 1 dB | missed: PAIR_MSE of pairs 0 to 3 comes back 2.44, 0.77, 1.83 and 1.28 dB worse on the 100 m link at 5G, -0.18, 1.09, 0.41 and 0.84 dB on the 10 m link at 5G, and 0.76, 2.40, 0.95 and 0.93 dB on the 100 m link at 2.5G (known issue restore_mse) | `make test` (`top_retrain_trained_100m_5g_s1`, `top_retrain_trained_10m_5g_s1`, `top_retrain_trained_100m_2g5_s1`) |
 | snapshot capture at 5G, 56 partitions, loops frozen | none (28 blocks planned) | 1,792 cycles (28.0 blocks) | `make test` (`canceller_snap_lead_full_5g_s5`) |
 | snapshot capture at 5G, 56 partitions, boundary to done | none | 1,985 cycles (31.0 blocks), 1,987 in the link | `make test` (`canceller_snap_lead_full_5g_s5`, `top_snap_window_busy_s1`) |
-| line and branch coverage of the RTL | at least 90 % | 96.64 % of lines (920 of 952), 95.85 % of branches (1,179 of 1,230), every cover point hit, on the tree before the least-squares start, the restore fixes and the slave changes were merged | `make coverage` |
+| line and branch coverage of the RTL | at least 90 % | 96.29 % of lines (1,091 of 1,133), 95.96 % of branches (1,330 of 1,386), every cover point hit, 128 tests under Verilator with none failing | `make coverage` |
 
 Slicer SNR of the block and of the model, started from the block's captured state and fed the
 same converter samples (`make test`):
