@@ -258,6 +258,12 @@ module abt_timing
   assign freq_sum = (FREQ_W + 2)'(freq_q) + (FREQ_W + 2)'(integ_step);
   assign freq_estimate = EstimateW'(freq_q) + estimate_mean;
 
+  function automatic logic signed [FREQ_W-1:0] freq_limit(logic signed [EstimateW-1:0] value);
+    if (value > EstimateW'(FreqMax)) return FreqMax[FREQ_W-1:0];
+    if (value < EstimateW'(FreqMin)) return FreqMin[FREQ_W-1:0];
+    return value[FREQ_W-1:0];
+  endfunction
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       freq_q <= '0;
@@ -266,13 +272,9 @@ module abt_timing
     end else if (runaway) begin
       freq_q <= search_next;
     end else if (estimate_load) begin
-      if (freq_estimate > EstimateW'(FreqMax)) freq_q <= FreqMax[FREQ_W-1:0];
-      else if (freq_estimate < EstimateW'(FreqMin)) freq_q <= FreqMin[FREQ_W-1:0];
-      else freq_q <= freq_estimate[FREQ_W-1:0];
+      freq_q <= freq_limit(freq_estimate);
     end else if (step_valid_q && freq_adapt) begin
-      if (freq_sum > FreqMax) freq_q <= FreqMax[FREQ_W-1:0];
-      else if (freq_sum < FreqMin) freq_q <= FreqMin[FREQ_W-1:0];
-      else freq_q <= freq_sum[FREQ_W-1:0];
+      freq_q <= freq_limit(EstimateW'(freq_sum));
     end
   end
 
