@@ -30,9 +30,11 @@ DFE_W = 14
 TOLERANCE_DB = 0.3
 
 
-def signed(value, width):
-    value &= (1 << width) - 1
-    return value - (1 << width) if value >> (width - 1) else value
+def taps_from_words(words):
+    """FFE and DFE taps from the solver's output words, FFE first."""
+    ffe = np.array([ref.signed(w & ((1 << FFE_W) - 1), FFE_W) for w in words[: ref.FFE_TAPS]])
+    dfe = np.array([ref.signed(w & ((1 << DFE_W) - 1), DFE_W) for w in words[ref.FFE_TAPS :]])
+    return ffe / 2**FFE_FRAC, dfe / 2**DFE_FRAC
 
 
 def generate(args):
@@ -60,8 +62,7 @@ def mse_db(score, ffe, dfe):
 def check(args):
     score = np.load(args.out / "solve_score.npz")
     words = [int(w, 16) for w in (args.out / "solve_out.hex").read_text().split()]
-    ffe = np.array([signed(w, FFE_W) for w in words[: ref.FFE_TAPS]]) / 2**FFE_FRAC
-    dfe = np.array([signed(w, DFE_W) for w in words[ref.FFE_TAPS :]]) / 2**DFE_FRAC
+    ffe, dfe = taps_from_words(words)
     if len(dfe) != ref.DFE_TAPS:
         print(f"expected {ref.FFE_TAPS + ref.DFE_TAPS} taps, read {len(words)}")
         return 1

@@ -73,8 +73,7 @@ def check(args, x, line, past, dec):
     for k, ((pair, first), load) in enumerate(zip(windows, loads)):
         load_pair = int(load[1])
         words = [int(w, 16) for w in load[3:]]
-        ffe = np.array([solve.signed(w, solve.FFE_W) for w in words[: ref.FFE_TAPS]]) / 2**solve.FFE_FRAC
-        dfe = np.array([solve.signed(w, solve.DFE_W) for w in words[ref.FFE_TAPS :]]) / 2**solve.DFE_FRAC
+        ffe, dfe = solve.taps_from_words(words)
         begin = first - ident.PRIME
         x_raw = np.round(x[pair, begin:] * 2**ref.EQ_FRAC).astype(np.int64)
         negative = (dec[pair, begin:] < 0).astype(np.int64)
