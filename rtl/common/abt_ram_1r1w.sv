@@ -4,6 +4,7 @@
 module abt_ram_1r1w #(
     parameter int unsigned DEPTH = 64,
     parameter int unsigned WIDTH = 32,
+    parameter bit GATED = 1'b0,  // flop array: one clock gate per word instead of write enables
     localparam int unsigned AddrWidth = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic                 clk_i,
@@ -28,10 +29,37 @@ module abt_ram_1r1w #(
     logic [WIDTH-1:0] mem_q[DEPTH];
     logic [WIDTH-1:0] rd_data_q;
 
-    always_ff @(posedge clk_i) begin
-      if (wr_en_i) begin
-        mem_q[wr_addr_i] <= wr_data_i;
+    if (GATED) begin : g_gated
+
+      // WORD CLOCKS
+      // ASAP7 has no flop with an enable, so a write enable costs a multiplexer on every
+      // bit. A gated word clock costs one cell per word.
+      for (genvar word = 0; word < DEPTH; word++) begin : g_word
+        logic             clk_word;
+        logic [WIDTH-1:0] word_q;
+
+        abt_clk_gate u_gate (
+            .clk_i    (clk_i),
+            .en_i     (wr_en_i && (wr_addr_i == AddrWidth'(word))),
+            .test_en_i(1'b0),
+            .clk_o    (clk_word)
+        );
+
+        always_ff @(posedge clk_word) begin
+          word_q <= wr_data_i;
+        end
+
+        assign mem_q[word] = word_q;
       end
+
+    end else begin : g_enabled
+
+      always_ff @(posedge clk_i) begin
+        if (wr_en_i) begin
+          mem_q[wr_addr_i] <= wr_data_i;
+        end
+      end
+
     end
 
     always_ff @(posedge clk_i) begin

@@ -135,7 +135,8 @@ module abt_xform_conbuf
 
   abt_ram_1r1w #(
       .DEPTH(2 * Words),
-      .WIDTH(WordW)
+      .WIDTH(WordW),
+      .GATED(1'b1)
   ) u_store (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),

@@ -169,7 +169,8 @@ module abt_xform_errstage
   for (genvar pair = 0; pair < NUM_PAIRS; pair++) begin : g_pair
     abt_ram_1r1w #(
         .DEPTH(Words),
-        .WIDTH(WordW)
+        .WIDTH(WordW),
+        .GATED(1'b1)
     ) u_store (
         .clk_i    (clk_i),
         .rst_ni   (rst_ni),

@@ -82,7 +82,8 @@ module abt_xform_path
 
   abt_ram_1r1w #(
       .DEPTH(BUFFER_DEPTH),
-      .WIDTH(BufW)
+      .WIDTH(BufW),
+      .GATED(1'b1)
   ) u_buffer (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),

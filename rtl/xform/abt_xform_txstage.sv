@@ -111,7 +111,8 @@ module abt_xform_txstage
   for (genvar pair = 0; pair < NUM_PAIRS; pair++) begin : g_pair
     abt_ram_1r1w #(
         .DEPTH(2 * Words),
-        .WIDTH(WordW)
+        .WIDTH(WordW),
+        .GATED(1'b1)
     ) u_window (
         .clk_i    (clk_i),
         .rst_ni   (rst_ni),

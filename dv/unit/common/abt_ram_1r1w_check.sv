@@ -3,6 +3,7 @@ module abt_ram_1r1w_check #(
     parameter int unsigned DEPTH = 64,
     parameter int unsigned WIDTH = 32,
     parameter int unsigned CYCLES = 4000,
+    parameter bit GATED = 1'b0,
     localparam int unsigned AddrWidth = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic clk_i,
@@ -20,7 +21,8 @@ module abt_ram_1r1w_check #(
 
   abt_ram_1r1w #(
       .DEPTH(DEPTH),
-      .WIDTH(WIDTH)
+      .WIDTH(WIDTH),
+      .GATED(GATED)
   ) u_dut (
       .clk_i    (clk_i),
       .rst_ni   (rst_n),

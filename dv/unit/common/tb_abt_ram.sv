@@ -1,7 +1,7 @@
 // Testbench of the RAM wrappers in flop and macro configurations.
 module tb_abt_ram;
 
-  localparam int Configs = 10;
+  localparam int Configs = 11;
   localparam int TimeoutCycles = 20000;
 
   logic clk = 1'b0;
@@ -66,6 +66,15 @@ module tb_abt_ram;
       .clk_i(clk),
       .done_o(done[9]),
       .errors_o(errors[9])
+  );
+  abt_ram_1r1w_check #(
+      .DEPTH(33),
+      .WIDTH(38),
+      .GATED(1'b1)
+  ) u_1r1w_gated (
+      .clk_i(clk),
+      .done_o(done[10]),
+      .errors_o(errors[10])
   );
   abt_ram_1p_check #(
       .DEPTH(32),

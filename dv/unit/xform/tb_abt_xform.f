@@ -1,6 +1,7 @@
 +incdir+rtl/include
 rtl/pkg/abt_pkg.sv
 rtl/common/abt_ram_1r1w.sv
+rtl/common/abt_clk_gate.sv
 rtl/xform/abt_xform_tables_pkg.sv
 rtl/xform/abt_xform_pkg.sv
 rtl/xform/abt_xform_bf.sv
