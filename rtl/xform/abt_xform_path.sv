@@ -16,10 +16,11 @@ module abt_xform_path
     output xf_stream_t out_o
 );
 
-  localparam int unsigned Jobs = 4;  // descriptors in flight, two are needed
+  localparam int unsigned Jobs = 2;  // descriptors in flight
+  localparam int unsigned PtrW = $clog2(Jobs);
   localparam int unsigned CountW = $clog2(INV_LATENCY + 1);
 
-  `ABT_STATIC_ASSERT((FWD_LATENCY < 2 * NUM_SLOTS) && (INV_LATENCY < 2 * NUM_SLOTS),
+  `ABT_STATIC_ASSERT((FWD_LATENCY < Jobs * NUM_SLOTS) && (INV_LATENCY < Jobs * NUM_SLOTS),
                      "path latency exceeds the descriptor ring")
 
   function automatic logic [5:0] bitrev6(logic [5:0] value);
@@ -228,8 +229,8 @@ module abt_xform_path
   desc_t                    out_desc_q;
   logic        [  Jobs-1:0] pending_q;
   logic        [CountW-1:0] count_q    [Jobs];
-  logic        [       1:0] push_ptr_q;
-  logic        [       1:0] pop_ptr_q;
+  logic        [  PtrW-1:0] push_ptr_q;
+  logic        [  PtrW-1:0] pop_ptr_q;
   logic                     fire;
   desc_t                    in_desc;
   logic signed [XF_EXP_W:0] exp_sum;
@@ -272,13 +273,13 @@ module abt_xform_path
       end
       if (fire) begin
         pending_q[pop_ptr_q] <= 1'b0;
-        pop_ptr_q            <= pop_ptr_q + 2'd1;
+        pop_ptr_q            <= pop_ptr_q + PtrW'(1);
       end
       if (start) begin
         pending_q[push_ptr_q] <= 1'b1;
         count_q[push_ptr_q]   <= CountW'((inverse ? INV_LATENCY : FWD_LATENCY) - 3);
         desc_q[push_ptr_q]    <= in_desc;
-        push_ptr_q            <= push_ptr_q + 2'd1;
+        push_ptr_q            <= push_ptr_q + PtrW'(1);
       end
       if (flush_i) begin
         pending_q  <= '0;
