@@ -340,6 +340,68 @@ module abt_fbank
 
   assign coef_rd_o = coef_ram_rd;
 
+  // SPECTRUM OPERANDS
+  // A spectrum feeds its own echo lane and, at delays 0 and 1, the NEXT lanes of the other
+  // pairs, so its pre-adder and operand registers are kept once and clocked while any of
+  // those lanes is active.
+  typedef logic [NUM_LANES-1:0] lane_mask_t;
+
+  function automatic lane_mask_t spectrum_users(int unsigned source, int unsigned delay);
+    lane_mask_t users;
+    users = '0;
+    for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+      for (int part = 0; part < NUM_PARTS; part++) begin
+        if (part_source(pair, part) == source && part_delay(part) == delay) begin
+          users[pair*NUM_PARTS+part] = 1'b1;
+        end
+      end
+    end
+    return users;
+  endfunction
+
+  logic signed [SPEC_W:0] spec_sum_q[NUM_PAIRS][MacTaps];
+  logic signed [SPEC_W-1:0] spec_im_q[NUM_PAIRS][MacTaps];
+  logic signed [SPEC_W-1:0] spec_re_q[NUM_PAIRS][MacTaps];
+
+  for (genvar source = 0; source < NUM_PAIRS; source++) begin : g_source
+    for (genvar delay = 0; delay < MacTaps; delay++) begin : g_delay
+      localparam lane_mask_t Users = spectrum_users(source, delay);
+
+      spec_cplx_t               spec;
+      logic                     clk_spec;
+      logic signed [  SPEC_W:0] sum_q;
+      logic signed [SPEC_W-1:0] im_q;
+      logic signed [SPEC_W-1:0] re_q;
+
+      assign spec = mac_spec_q[StageMac][source][delay];
+
+      abt_clk_gate u_gate (
+          .clk_i    (clk_i),
+          .en_i     (stage_q[StageMac].valid && ((lane_active_mac_q & Users) != '0)),
+          .test_en_i(1'b0),
+          .clk_o    (clk_spec)
+      );
+
+      // Slot 0 carries the real bins 0 and 64, so the lanes form Wr*Xr and Wi*Xi there
+      // instead of a complex product.
+      always_ff @(posedge clk_spec) begin
+        if (stage_q[StageMac].slot == '0) begin
+          sum_q <= (SPEC_W + 1)'(spec.re);
+          im_q  <= spec.re;
+          re_q  <= spec.im;
+        end else begin
+          sum_q <= (SPEC_W + 1)'(spec.re) + (SPEC_W + 1)'(spec.im);
+          im_q  <= spec.im;
+          re_q  <= spec.re;
+        end
+      end
+
+      assign spec_sum_q[source][delay] = sum_q;
+      assign spec_im_q[source][delay]  = im_q;
+      assign spec_re_q[source][delay]  = re_q;
+    end
+  end
+
   // MAC LANES
   logic signed [NUM_PAIRS-1:0][NUM_PARTS-1:0][AlignW-1:0] aligned_re_q;
   logic signed [NUM_PAIRS-1:0][NUM_PARTS-1:0][AlignW-1:0] aligned_im_q;
@@ -350,13 +412,10 @@ module abt_fbank
       localparam int unsigned Source = part_source(pair, part);
       localparam int unsigned Delay = part_delay(part);
 
-      spec_cplx_t               spec;
       coef_cplx_t               coef;
+      logic                     clk_lane;
       logic signed [COEF_W-1:0] coef_re_q;
-      logic signed [  SPEC_W:0] spec_sum_q;
-      logic signed [SPEC_W-1:0] spec_im_q;
       logic signed [  COEF_W:0] coef_sum_q;
-      logic signed [SPEC_W-1:0] spec_re_q;
       logic signed [  COEF_W:0] coef_diff_q;
       logic signed [ ProdW-2:0] prod1_q;
       logic signed [ ProdW-2:0] prod2_q;
@@ -364,38 +423,35 @@ module abt_fbank
       logic signed [ ProdW-1:0] prod_re;
       logic signed [ ProdW-1:0] prod_im;
 
-      assign spec = mac_spec_q[StageMac][Source][Delay];
       assign coef = coef_ram_rd[Lane];
 
-      // Pre-adders. Slot 0 carries the real bins 0 and 64, so the lane forms Wr*Xr and
-      // Wi*Xi there instead of a complex product. The first product is then zero, the second
-      // is -Wr*Xr and the third Wi*Xi, so the post-adders need no select. Inactive lanes hold
-      // their operands.
-      always_ff @(posedge clk_i) begin
-        if (lane_active_mac_q[Lane] && stage_q[StageMac].valid) begin
-          if (stage_q[StageMac].slot == '0) begin
-            coef_re_q   <= '0;
-            spec_sum_q  <= (SPEC_W + 1)'(spec.re);
-            spec_im_q   <= spec.re;
-            coef_sum_q  <= -(COEF_W + 1)'(coef.re);
-            spec_re_q   <= spec.im;
-            coef_diff_q <= (COEF_W + 1)'(coef.im);
-          end else begin
-            coef_re_q   <= coef.re;
-            spec_sum_q  <= (SPEC_W + 1)'(spec.re) + (SPEC_W + 1)'(spec.im);
-            spec_im_q   <= spec.im;
-            coef_sum_q  <= (COEF_W + 1)'(coef.re) + (COEF_W + 1)'(coef.im);
-            spec_re_q   <= spec.re;
-            coef_diff_q <= (COEF_W + 1)'(coef.im) - (COEF_W + 1)'(coef.re);
-          end
+      // Coefficient pre-adders. In slot 0 the first product is zero, the second -Wr*Xr and
+      // the third Wi*Xi, so the post-adders need no select. An inactive lane holds its
+      // operands.
+      abt_clk_gate u_gate (
+          .clk_i    (clk_i),
+          .en_i     (stage_q[StageMac].valid && lane_active_mac_q[Lane]),
+          .test_en_i(1'b0),
+          .clk_o    (clk_lane)
+      );
+
+      always_ff @(posedge clk_lane) begin
+        if (stage_q[StageMac].slot == '0) begin
+          coef_re_q   <= '0;
+          coef_sum_q  <= -(COEF_W + 1)'(coef.re);
+          coef_diff_q <= (COEF_W + 1)'(coef.im);
+        end else begin
+          coef_re_q   <= coef.re;
+          coef_sum_q  <= (COEF_W + 1)'(coef.re) + (COEF_W + 1)'(coef.im);
+          coef_diff_q <= (COEF_W + 1)'(coef.im) - (COEF_W + 1)'(coef.re);
         end
       end
 
       // Three multipliers
       always_ff @(posedge clk_i) begin
-        prod1_q <= (ProdW - 1)'(coef_re_q * spec_sum_q);
-        prod2_q <= (ProdW - 1)'(spec_im_q * coef_sum_q);
-        prod3_q <= (ProdW - 1)'(spec_re_q * coef_diff_q);
+        prod1_q <= (ProdW - 1)'(coef_re_q * spec_sum_q[Source][Delay]);
+        prod2_q <= (ProdW - 1)'(spec_im_q[Source][Delay] * coef_sum_q);
+        prod3_q <= (ProdW - 1)'(spec_re_q[Source][Delay] * coef_diff_q);
       end
 
       // Post-adders and alignment
