@@ -27,6 +27,7 @@ module abt_fbank
   localparam int unsigned ProdW = COEF_W + SPEC_W + 2;
   localparam int unsigned ProdDrop = 8;  // LSBs dropped before alignment
   localparam int unsigned AlignW = ProdW - ProdDrop;
+  localparam int unsigned HighW = AlignW - 1;  // one product above the dropped bits
   localparam int unsigned AlignMaxW = 5;
   localparam int unsigned BaseW = XF_EXP_W + 2;
 
@@ -417,11 +418,16 @@ module abt_fbank
       logic signed [COEF_W-1:0] coef_re_q;
       logic signed [  COEF_W:0] coef_sum_q;
       logic signed [  COEF_W:0] coef_diff_q;
-      logic signed [ ProdW-2:0] prod1_q;
-      logic signed [ ProdW-2:0] prod2_q;
-      logic signed [ ProdW-2:0] prod3_q;
-      logic signed [ ProdW-1:0] prod_re;
-      logic signed [ ProdW-1:0] prod_im;
+      logic signed [ ProdW-2:0] prod1;
+      logic signed [ ProdW-2:0] prod2;
+      logic signed [ ProdW-2:0] prod3;
+      logic signed [ HighW-1:0] high1_q;
+      logic signed [ HighW-1:0] high2_q;
+      logic signed [ HighW-1:0] high3_q;
+      logic                     borrow_re_q;
+      logic                     carry_im_q;
+      logic signed [AlignW-1:0] prod_re;
+      logic signed [AlignW-1:0] prod_im;
 
       assign coef = coef_ram_rd[Lane];
 
@@ -448,20 +454,28 @@ module abt_fbank
       end
 
       // Three multipliers
+      // Only the carries of the dropped low bytes are kept, because the post-adders drop
+      // them anyway.
+      assign prod1 = (ProdW - 1)'(coef_re_q * spec_sum_q[Source][Delay]);
+      assign prod2 = (ProdW - 1)'(spec_im_q[Source][Delay] * coef_sum_q);
+      assign prod3 = (ProdW - 1)'(spec_re_q[Source][Delay] * coef_diff_q);
+
       always_ff @(posedge clk_i) begin
-        prod1_q <= (ProdW - 1)'(coef_re_q * spec_sum_q[Source][Delay]);
-        prod2_q <= (ProdW - 1)'(spec_im_q[Source][Delay] * coef_sum_q);
-        prod3_q <= (ProdW - 1)'(spec_re_q[Source][Delay] * coef_diff_q);
+        high1_q     <= prod1[ProdW-2:ProdDrop];
+        high2_q     <= prod2[ProdW-2:ProdDrop];
+        high3_q     <= prod3[ProdW-2:ProdDrop];
+        borrow_re_q <= prod1[ProdDrop-1:0] < prod2[ProdDrop-1:0];
+        carry_im_q  <= ({1'b0, prod1[ProdDrop-1:0]} + {1'b0, prod3[ProdDrop-1:0]}) >= 2 ** ProdDrop;
       end
 
       // Post-adders and alignment
-      assign prod_re = ProdW'(prod1_q) - ProdW'(prod2_q);
-      assign prod_im = ProdW'(prod1_q) + ProdW'(prod3_q);
+      assign prod_re = AlignW'(high1_q) - AlignW'(high2_q) - AlignW'(borrow_re_q);
+      assign prod_im = AlignW'(high1_q) + AlignW'(high3_q) + AlignW'(carry_im_q);
 
       always_ff @(posedge clk_i) begin
         if (lane_active_align_q[Lane]) begin
-          aligned_re_q[pair][part] <= AlignW'(prod_re >>> ProdDrop) >>> align_q[Lane];
-          aligned_im_q[pair][part] <= AlignW'(prod_im >>> ProdDrop) >>> align_q[Lane];
+          aligned_re_q[pair][part] <= prod_re >>> align_q[Lane];
+          aligned_im_q[pair][part] <= prod_im >>> align_q[Lane];
         end else begin
           aligned_re_q[pair][part] <= '0;
           aligned_im_q[pair][part] <= '0;
