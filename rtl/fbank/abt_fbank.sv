@@ -360,9 +360,9 @@ module abt_fbank
     return users;
   endfunction
 
-  logic signed [SPEC_W:0] spec_sum_q[NUM_PAIRS][MacTaps];
-  logic signed [SPEC_W-1:0] spec_im_q[NUM_PAIRS][MacTaps];
-  logic signed [SPEC_W-1:0] spec_re_q[NUM_PAIRS][MacTaps];
+  logic signed [  SPEC_W:0] spec_sum_q[NUM_PAIRS][MacTaps];
+  logic signed [SPEC_W-1:0] spec_im_q [NUM_PAIRS][MacTaps];
+  logic signed [SPEC_W-1:0] spec_re_q [NUM_PAIRS][MacTaps];
 
   for (genvar source = 0; source < NUM_PAIRS; source++) begin : g_source
     for (genvar delay = 0; delay < MacTaps; delay++) begin : g_delay

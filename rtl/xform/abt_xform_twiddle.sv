@@ -16,7 +16,6 @@ module abt_xform_twiddle
 
   localparam int unsigned SumW = CORE_W + 1;
   localparam int unsigned ProdW = SumW + TW_W;
-  localparam logic signed [ProdW-1:0] Half = ProdW'(1) <<< (TW_FRAC - 1);
 
   // STAGE 1: TABLE AND PRE-ADD
   // (a + jb)(c + js): re = c(a + b) - b(c + s), im = c(a + b) + a(s - c)
@@ -38,27 +37,42 @@ module abt_xform_twiddle
   end
 
   // STAGE 2: PRODUCTS
-  logic signed [ProdW-1:0] common_q;
-  logic signed [ProdW-1:0] b_term_q;
-  logic signed [ProdW-1:0] a_term_q;
-  logic        [      5:0] pos2_q;
+  // Only the product bits that reach the output are kept, with the carry of the rounded
+  // low parts, which is 0 to 2. The real part takes it less one.
+  localparam int unsigned LowW = TW_FRAC + 2;
+  localparam logic [LowW-1:0] LowHalf = LowW'(1) << (TW_FRAC - 1);
+  localparam logic [LowW-1:0] LowBias = LowW'(1) << TW_FRAC;
+
+  logic signed [ ProdW-1:0] common;
+  logic signed [ ProdW-1:0] b_term;
+  logic signed [ ProdW-1:0] a_term;
+  logic        [  LowW-1:0] low_re;
+  logic        [  LowW-1:0] low_im;
+  logic signed [CORE_W-1:0] common_q;
+  logic signed [CORE_W-1:0] b_term_q;
+  logic signed [CORE_W-1:0] a_term_q;
+  logic        [       1:0] carry_re_q;
+  logic        [       1:0] carry_im_q;
+  logic        [       5:0] pos2_q;
+
+  assign common = ProdW'(c_q) * ProdW'(a_plus_b_q);
+  assign b_term = ProdW'(c_plus_s_q) * ProdW'(b_q);
+  assign a_term = ProdW'(s_minus_c_q) * ProdW'(a_q);
+  assign low_re = LowW'(common[TW_FRAC-1:0]) + LowBias - LowW'(b_term[TW_FRAC-1:0]) + LowHalf;
+  assign low_im = LowW'(common[TW_FRAC-1:0]) + LowW'(a_term[TW_FRAC-1:0]) + LowHalf;
 
   always_ff @(posedge clk_i) begin
-    common_q <= ProdW'(c_q) * ProdW'(a_plus_b_q);
-    b_term_q <= ProdW'(c_plus_s_q) * ProdW'(b_q);
-    a_term_q <= ProdW'(s_minus_c_q) * ProdW'(a_q);
+    common_q   <= common[TW_FRAC+:CORE_W];
+    b_term_q   <= b_term[TW_FRAC+:CORE_W];
+    a_term_q   <= a_term[TW_FRAC+:CORE_W];
+    carry_re_q <= low_re[TW_FRAC+:2];
+    carry_im_q <= low_im[TW_FRAC+:2];
   end
 
-  // STAGE 3: COMBINE AND ROUND
-  logic signed [ProdW-1:0] re_full;
-  logic signed [ProdW-1:0] im_full;
-
-  assign re_full = (common_q - b_term_q + Half) >>> TW_FRAC;
-  assign im_full = (common_q + a_term_q + Half) >>> TW_FRAC;
-
+  // STAGE 3: COMBINE
   always_ff @(posedge clk_i) begin
-    data_o.re <= re_full[CORE_W-1:0];
-    data_o.im <= im_full[CORE_W-1:0];
+    data_o.re <= common_q - b_term_q + CORE_W'(carry_re_q) - CORE_W'(1);
+    data_o.im <= common_q + a_term_q + CORE_W'(carry_im_q);
   end
 
   // POSITION
@@ -78,6 +92,7 @@ module abt_xform_twiddle
   `ABT_ASSERT_KNOWN(pos_known, pos_o)
 
   logic unused_high;
-  assign unused_high = ^{re_full[ProdW-1:CORE_W], im_full[ProdW-1:CORE_W]};
+  assign unused_high = ^{common[ProdW-1:TW_FRAC+CORE_W], b_term[ProdW-1:TW_FRAC+CORE_W],
+                         a_term[ProdW-1:TW_FRAC+CORE_W], low_re[TW_FRAC-1:0], low_im[TW_FRAC-1:0]};
 
 endmodule
