@@ -2,6 +2,7 @@
 module abt_rxeq_solve
   import abt_pkg::*;
   import abt_rxeq_pkg::*;
+  import abt_rxeq_solve_pkg::*;
 (
     input  logic                         clk_i,
     input  logic                         rst_ni,
@@ -19,135 +20,39 @@ module abt_rxeq_solve
   `include "abt_assert.svh"
 
   // FORMATS
-  localparam int Lanes = SOLVE_LANES;
-  localparam int Groups = FFE_TAPS / Lanes;
-  localparam int SpanGroups = DFE_TAPS / Lanes;
   localparam int W = SOLVE_W;
   localparam int RW = SOLVE_R_W;
   localparam int AW = SOLVE_ACC_W;
   localparam int EW = SOLVE_EXP_W;
-  localparam int ProdW = RW + W;
-  localparam int HalfW = ProdW + 2;
-  localparam int unsigned PipeDepth = 4;  // cycles from the last issue to a result in wide_q
   localparam int unsigned StepW = 9;
   localparam int unsigned IterW = $clog2(SOLVE_ITERATIONS + 1);
   localparam int QuoBits = W - 1;
   localparam int RemW = W + 1;
-  localparam int signed ProdTop = 2 * W - 2;  // top magnitude bit of a scalar times a vector
-  localparam int signed Headroom = 46;  // elementwise results sit this far under their top bit
-  localparam logic signed [EW-1:0] ZeroExp = -EW'(2 ** (EW - 3));
-  localparam logic signed [EW-1:0] NoiseExp = -EW'(2 * EQ_FRAC + 12);  // sum of 4,096 squares
-  localparam logic signed [EW-1:0] TapExp = -EW'(ID_TAP_FRAC);
-  localparam logic signed [EW-1:0] FfeFrac = EW'(FFE_COEF_W - 2);
-  localparam logic signed [EW-1:0] DfeFrac = EW'(THP_COEF_W - 4);
+  localparam exp_t ZeroExp = -EW'(2 ** (EW - 3));
+  localparam exp_t NoiseExp = -EW'(2 * EQ_FRAC + 12);  // sum of 4,096 squares
+  localparam exp_t TapExp = -EW'(ID_TAP_FRAC);
+  localparam exp_t FfeFrac = EW'(FFE_COEF_W - 2);
+  localparam exp_t DfeFrac = EW'(THP_COEF_W - 4);
 
-  `ABT_STATIC_ASSERT(FFE_TAPS % Lanes == 0 && DFE_TAPS % Lanes == 0,
+  `ABT_STATIC_ASSERT(FFE_TAPS % LANES == 0 && DFE_TAPS % LANES == 0,
                      "abt_rxeq_solve: the tap counts must fill the lanes")
-
-  typedef enum logic [1:0] {
-    OpNone,
-    OpDot,   // lane products summed into one result
-    OpElem,  // one result per lane, scalar times vector plus vector
-    OpAccum  // one product per lane added to its result
-  } op_kind_e;
-
-  typedef struct packed {
-    op_kind_e kind;
-    logic [2:0] group;
-    logic [4:0] dest;
-    logic first;
-    logic last;
-    logic write;  // a dot result goes to wide_q[dest]
-    logic negate;
-    logic signed [EW-1:0] shift;  // of the products
-    logic signed [EW-1:0] shift_add;  // of the elementwise addend
-  } op_t;
-
-  // HELPERS
-  // v times 2^amount, with right shifts arithmetic and shifts past the width clamped
-  function automatic logic signed [AW-1:0] scale(input logic signed [AW-1:0] v,
-                                                 input logic signed [EW-1:0] amount);
-    localparam logic signed [EW-1:0] Width = EW'(AW);
-    if (amount >= Width) begin
-      scale = '0;
-    end else if (amount >= 0) begin
-      scale = v <<< amount;
-    end else if (-amount >= Width) begin
-      scale = v >>> (AW - 1);
-    end else begin
-      scale = v >>> (-amount);
-    end
-  endfunction
-
-  // v times 2^-amount, rounded to nearest and held within `width` bits. The rounding matters,
-  // because truncated 18-bit vectors cost pair 1 of the 100 m channel 0.3 dB.
-  function automatic logic signed [AW-1:0] normalize(input logic signed [AW-1:0] v,
-                                                     input logic signed [EW-1:0] amount,
-                                                     input logic signed [EW-1:0] width);
-    logic signed [AW-1:0] half;
-    logic signed [AW-1:0] high;
-    high = (AW'(1) <<< (width - EW'(1))) - AW'(1);
-    if (amount <= 0) begin
-      normalize = scale(v, -amount);
-    end else begin
-      half = scale(v, EW'(1) - amount) + AW'(1);
-      normalize = half >>> 1;
-      if (normalize > high) normalize = high;
-    end
-  endfunction
-
-  function automatic logic [AW-1:0] magnitude(input logic signed [AW-1:0] v);
-    magnitude = v[AW-1] ? ~v : v;
-  endfunction
-
-  function automatic logic signed [EW-1:0] lead(input logic [AW-1:0] bits);
-    lead = '0;
-    for (int i = 0; i < AW; i++) begin
-      if (bits[i]) lead = EW'(i);
-    end
-  endfunction
-
-  // v times 2^amount, rounded to nearest and saturated to `width` bits
-  localparam int unsigned ConvW = AW + FFE_COEF_W;
-
-  function automatic logic signed [AW-1:0] convert(input logic signed [AW-1:0] v,
-                                                   input logic signed [EW-1:0] amount,
-                                                   input logic signed [EW-1:0] width);
-    logic signed [ConvW-1:0] wide;
-    logic signed [ConvW-1:0] high;
-    logic signed [ConvW-1:0] low;
-    high = (ConvW'(1) <<< (width - EW'(1))) - ConvW'(1);
-    low  = -high - ConvW'(1);
-    if (amount < 0) begin
-      wide = ConvW'(scale(scale(v, amount + EW'(1)) + AW'(1), -EW'(1)));
-    end else if (amount == 0) begin
-      wide = ConvW'(v);
-    end else if (amount > width) begin
-      wide = ConvW'(v) <<< width;
-    end else begin
-      wide = ConvW'(v) <<< amount;
-    end
-    if (wide > high) convert = AW'(high);
-    else if (wide < low) convert = AW'(low);
-    else convert = AW'(wide);
-  endfunction
 
   // STATE
   solve_state_e state_q;
   logic sweep_q;
   logic [StepW-1:0] out_q;
-  logic [2:0] group_q;
+  logic [GROUP_W-1:0] group_q;
   logic [2:0] drain_q;
   logic [IterW-1:0] iter_q;
 
   // VECTORS AND SCALARS
   logic signed [W-1:0] span_q[SOLVE_SPAN];  // G at lags -31 to 24
-  logic signed [W-1:0] window_q[FFE_TAPS];  // G(l - k) in the autocorrelation
   logic signed [RW-1:0] auto_q[FFE_TAPS];  // R(k) with the noise on R(0)
   logic signed [W-1:0] x_q[FFE_TAPS];
   logic signed [W-1:0] r_q[FFE_TAPS];
   logic signed [W-1:0] p_q[FFE_TAPS];
-  logic signed [W-1:0] ap_q[FFE_TAPS];  // A p, or the DFE span times p in its first 24
+  // A p, the DFE span times p in its first 24, or G(l - k) in the autocorrelation
+  logic signed [W-1:0] ap_q[FFE_TAPS];
   logic signed [AW-1:0] wide_q[FFE_TAPS];  // results before normalization
   logic [AW-1:0] bits_q;  // OR of the magnitudes written to wide_q
   logic signed [AW-1:0] acc_q;
@@ -175,13 +80,13 @@ module abt_rxeq_solve
 
   // PHASE SIZES
   logic [StepW-1:0] outs;
-  logic [2:0] groups;
+  logic [GROUP_W-1:0] groups;
   logic [2:0] drain;
   logic is_op_phase;
 
   always_comb begin
     outs = StepW'(1);
-    groups = 3'(Groups);
+    groups = GROUP_W'(GROUPS);
     drain = '0;
     is_op_phase = 1'b0;
     unique case (state_q)
@@ -199,13 +104,13 @@ module abt_rxeq_solve
       end
       SolveProduct: begin
         outs = StepW'(FFE_TAPS);
-        groups = 3'(Groups + SpanGroups);
+        groups = GROUP_W'(GROUPS + SPAN_GROUPS);
         is_op_phase = 1'b1;
       end
       SolveDotStart, SolveDotCurve, SolveDotResidual, SolveUpdateX, SolveUpdateR, SolveUpdateP: begin
         is_op_phase = 1'b1;
       end
-      SolveNormSpan: groups = 3'(SpanGroups);
+      SolveNormSpan: groups = GROUP_W'(SPAN_GROUPS);
       SolveAlpha, SolveBeta: begin
         outs   = StepW'(QuoBits);
         groups = 3'd1;
@@ -217,7 +122,7 @@ module abt_rxeq_solve
       SolveNoise, SolveInit: groups = 3'd1;
       default: ;
     endcase
-    if (is_op_phase) drain = 3'(PipeDepth);
+    if (is_op_phase) drain = 3'(PIPE_DEPTH);
   end
 
   logic finish;
@@ -226,11 +131,11 @@ module abt_rxeq_solve
 
   // ISSUE
   // Units of the elementwise updates: the larger of product and addend sets the top bit.
-  logic signed [EW-1:0] elem_exp_prod;
-  logic signed [EW-1:0] elem_exp_add;
-  logic signed [EW-1:0] elem_top;
-  logic signed [EW-1:0] elem_units;
-  logic signed [EW-1:0] span_shift;
+  exp_t elem_exp_prod;
+  exp_t elem_exp_add;
+  exp_t elem_top;
+  exp_t elem_units;
+  exp_t span_shift;
 
   always_comb begin
     unique case (state_q)
@@ -247,210 +152,86 @@ module abt_rxeq_solve
         elem_exp_add  = exp_r_q;
       end
     endcase
-    if (elem_exp_prod + EW'(ProdTop) > elem_exp_add + EW'(W - 1)) begin
-      elem_top = elem_exp_prod + EW'(ProdTop);
+    if (elem_exp_prod + EW'(PROD_TOP) > elem_exp_add + EW'(W - 1)) begin
+      elem_top = elem_exp_prod + EW'(PROD_TOP);
     end else begin
       elem_top = elem_exp_add + EW'(W - 1);
     end
-    elem_units = elem_top - EW'(Headroom);
+    elem_units = elem_top - EW'(ELEM_HEADROOM);
     span_shift = (exp_g_q + exp_span_q) - (exp_auto_q + exp_p_q);
   end
 
   op_t issue;
-  logic signed [RW-1:0] opa[Lanes];
-  logic signed [W-1:0] opb[Lanes];
-  logic signed [W-1:0] addend[Lanes];
-  logic [4:0] k[Lanes];
-  logic [5:0] span_index[Lanes];
-  logic [4:0] lag_index[Lanes];
-  logic [4:0] dfe_index[Lanes];
-  logic [5:0] span_reach[Lanes];
-  logic [5:0] span_read[Lanes];
-  logic [4:0] dest;
-  logic [2:0] span_group;
-
-  assign dest = out_q[4:0];
-  assign span_group = group_q - 3'(Groups);
+  logic signed [RW-1:0] opa[LANES];
+  logic signed [W-1:0] opb[LANES];
+  logic signed [W-1:0] addend[LANES];
+  logic [DEST_W-1:0] k[LANES];
 
   always_comb begin
-    issue = '0;
-    issue.group = group_q;
-    issue.dest = dest;
-    issue.first = group_q == '0;
-    issue.last = group_q == groups - 1'b1;
-    for (int j = 0; j < Lanes; j++) begin
-      k[j] = 5'(group_q[1:0] * Lanes + j);
-      span_index[j] = 6'(dest) - 6'(k[j]) + 6'd32;
-      lag_index[j] = (dest > k[j]) ? dest - k[j] : k[j] - dest;
-      dfe_index[j] = 5'(span_group) * 5'(Lanes) + 5'(j);
-      // G(o + 1 - k) in the span product, G(i - o) in A p. Lags past the span cannot occur,
-      // and the index is held in range so that the read is defined.
-      span_reach[j] = (state_q == SolveProduct) ? 6'(dfe_index[j]) + 6'd32 - 6'(dest) :
-          span_index[j];
-      span_read[j] = (span_reach[j] < 6'(SOLVE_SPAN)) ? span_reach[j] : '0;
-      opa[j] = '0;
-      opb[j] = '0;
-      addend[j] = '0;
-    end
-
-    if (sweep_q) begin
-      unique case (state_q)
-        SolveAuto: begin
-          issue.kind = (out_q != '0) ? OpAccum : OpNone;
-          for (int j = 0; j < Lanes; j++) begin
-            opa[j] = RW'(window_q[0]);
-            opb[j] = window_q[k[j]];
-          end
-        end
-        SolveDotStart, SolveDotResidual: begin
-          issue.kind = OpDot;
-          for (int j = 0; j < Lanes; j++) begin
-            opa[j] = RW'(r_q[k[j]]);
-            opb[j] = r_q[k[j]];
-          end
-        end
-        SolveDotCurve: begin
-          issue.kind = OpDot;
-          for (int j = 0; j < Lanes; j++) begin
-            opa[j] = RW'(p_q[k[j]]);
-            opb[j] = ap_q[k[j]];
-          end
-        end
-        SolveDfeSpan, SolveDfe: begin
-          issue.kind  = OpDot;
-          issue.write = 1'b1;
-          for (int j = 0; j < Lanes; j++) begin
-            opa[j] = RW'(span_q[span_read[j]]);
-            opb[j] = (state_q == SolveDfe) ? x_q[k[j]] : p_q[k[j]];
-          end
-        end
-        SolveProduct: begin
-          issue.kind  = OpDot;
-          issue.write = 1'b1;
-          if (group_q >= 3'(Groups)) begin
-            // DFE span: G(i - o) times the span product of DFE tap i
-            issue.negate = 1'b1;
-            issue.shift  = span_shift;
-            for (int j = 0; j < Lanes; j++) begin
-              opa[j] = RW'(span_q[span_read[j]]);
-              opb[j] = ap_q[dfe_index[j]];
-            end
-          end else begin
-            for (int j = 0; j < Lanes; j++) begin
-              opa[j] = auto_q[lag_index[j]];
-              opb[j] = p_q[k[j]];
-            end
-          end
-        end
-        SolveUpdateX, SolveUpdateR, SolveUpdateP: begin
-          issue.kind = OpElem;
-          issue.shift = elem_exp_prod - elem_units;
-          issue.shift_add = elem_exp_add - elem_units;
-          issue.negate = state_q == SolveUpdateR;
-          for (int j = 0; j < Lanes; j++) begin
-            unique case (state_q)
-              SolveUpdateX: begin
-                opa[j] = RW'({1'b0, alpha_q});
-                opb[j] = p_q[k[j]];
-                addend[j] = x_q[k[j]];
-              end
-              SolveUpdateR: begin
-                opa[j] = RW'({1'b0, alpha_q});
-                opb[j] = ap_q[k[j]];
-                addend[j] = r_q[k[j]];
-              end
-              default: begin
-                opa[j] = RW'({1'b0, beta_q});
-                opb[j] = p_q[k[j]];
-                addend[j] = r_q[k[j]];
-              end
-            endcase
-          end
-        end
-        default: ;
-      endcase
+    for (int j = 0; j < LANES; j++) begin
+      k[j] = DEST_W'(group_q[1:0] * LANES + j);
     end
   end
+
+  abt_rxeq_solve_operands u_operands (
+      .state_i         (state_q),
+      .sweep_i         (sweep_q),
+      .dest_i          (out_q[DEST_W-1:0]),
+      .dest_zero_i     (out_q == '0),
+      .group_i         (group_q),
+      .last_i          (group_q == groups - 1'b1),
+      .span_i          (span_q),
+      .auto_i          (auto_q),
+      .x_i             (x_q),
+      .r_i             (r_q),
+      .p_i             (p_q),
+      .ap_i            (ap_q),
+      .alpha_i         (alpha_q),
+      .beta_i          (beta_q),
+      .elem_shift_i    (elem_exp_prod - elem_units),
+      .elem_shift_add_i(elem_exp_add - elem_units),
+      .span_shift_i    (span_shift),
+      .issue_o         (issue),
+      .opa_o           (opa),
+      .opb_o           (opb),
+      .addend_o        (addend)
+  );
 
   // LANES
-  op_t meta1_q;
-  op_t meta2_q;
-  op_t meta3_q;
-  // The shifts are spent by the last stage.
+  // The shifts are spent in the lanes.
   /* verilator lint_off UNUSEDSIGNAL */
-  op_t meta4_q;
+  op_t meta4;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic signed [RW-1:0] opa_q[Lanes];
-  logic signed [W-1:0] opb_q[Lanes];
-  logic signed [W-1:0] addend1_q[Lanes];
-  logic signed [ProdW-1:0] prod_q[Lanes];
-  logic signed [AW-1:0] addend2_q[Lanes];
-  logic signed [AW-1:0] lane3_q[Lanes];
-  logic signed [AW-1:0] addend3_q[Lanes];
-  logic signed [HalfW-1:0] half_q[2];
-  logic signed [AW-1:0] lane4_q[Lanes];
-  logic signed [AW-1:0] sum4_q;
+  logic signed [AW-1:0] lane4[LANES];
+  logic signed [AW-1:0] sum4;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      meta1_q <= '0;
-      meta2_q <= '0;
-      meta3_q <= '0;
-      meta4_q <= '0;
-    end else begin
-      meta1_q <= issue;
-      meta2_q <= meta1_q;
-      meta3_q <= meta2_q;
-      meta4_q <= meta3_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int j = 0; j < Lanes; j++) begin
-      // operands
-      opa_q[j] <= opa[j];
-      opb_q[j] <= opb[j];
-      addend1_q[j] <= addend[j];
-
-      // products
-      prod_q[j] <= opa_q[j] * opb_q[j];
-      addend2_q[j] <= scale(AW'(addend1_q[j]), meta1_q.shift_add);
-
-      // elementwise terms
-      lane3_q[j] <= scale(AW'(prod_q[j]), meta2_q.shift);
-      addend3_q[j] <= addend2_q[j];
-    end
-    for (int h = 0; h < 2; h++) begin
-      half_q[h] <= (HalfW'(prod_q[4*h]) + HalfW'(prod_q[4*h+1])) +
-          (HalfW'(prod_q[4*h+2]) + HalfW'(prod_q[4*h+3]));
-    end
-
-    // sums
-    sum4_q <= meta3_q.negate ? -scale(
-        AW'(half_q[0]) + AW'(half_q[1]), meta3_q.shift
-    ) : scale(
-        AW'(half_q[0]) + AW'(half_q[1]), meta3_q.shift
-    );
-    for (int j = 0; j < Lanes; j++) begin
-      if (meta3_q.kind == OpElem) begin
-        lane4_q[j] <= meta3_q.negate ? addend3_q[j] - lane3_q[j] : addend3_q[j] + lane3_q[j];
-      end else begin
-        lane4_q[j] <= lane3_q[j];
-      end
-    end
-  end
+  abt_rxeq_solve_lanes u_lanes (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .issue_i (issue),
+      .opa_i   (opa),
+      .opb_i   (opb),
+      .addend_i(addend),
+      .op_o    (meta4),
+      .lane_o  (lane4),
+      .sum_o   (sum4)
+  );
 
   logic signed [AW-1:0] acc_next;
   logic [AW-1:0] lane_bits;
+  logic [DEST_W-1:0] result[LANES];
 
   always_comb begin
+    for (int j = 0; j < LANES; j++) begin
+      result[j] = DEST_W'(meta4.group[1:0] * LANES + j);
+    end
     lane_bits = '0;
-    for (int j = 0; j < Lanes; j++) begin
-      lane_bits = lane_bits | magnitude(lane4_q[j]);
+    for (int j = 0; j < LANES; j++) begin
+      lane_bits = lane_bits | magnitude(lane4[j]);
     end
   end
 
-  assign acc_next = (meta4_q.first ? '0 : acc_q) + sum4_q;
+  assign acc_next = (meta4.first ? '0 : acc_q) + sum4;
 
   // CONTROL AND RESULTS
   logic [ID_INDEX_W-1:0] slot;
@@ -586,38 +367,37 @@ module abt_rxeq_solve
     end
 
     // lane results
-    if (meta4_q.kind == OpDot) begin
+    if (meta4.kind == OpDot) begin
       acc_q <= acc_next;
-      if (meta4_q.last && meta4_q.write) begin
-        wide_q[meta4_q.dest] <= acc_next;
+      if (meta4.last && meta4.write) begin
+        wide_q[meta4.dest] <= acc_next;
         bits_q <= bits_q | magnitude(acc_next);
       end
     end
-    for (int j = 0; j < Lanes; j++) begin
-      if (meta4_q.kind == OpAccum) begin
-        wide_q[5'(meta4_q.group[1:0]*Lanes+j)] <= wide_q[5'(meta4_q.group[1:0]*Lanes+j)] +
-            lane4_q[j];
-      end else if (meta4_q.kind == OpElem) begin
-        wide_q[5'(meta4_q.group[1:0]*Lanes+j)] <= lane4_q[j];
+    for (int j = 0; j < LANES; j++) begin
+      if (meta4.kind == OpAccum) begin
+        wide_q[result[j]] <= wide_q[result[j]] + lane4[j];
+      end else if (meta4.kind == OpElem) begin
+        wide_q[result[j]] <= lane4[j];
       end
     end
-    if (meta4_q.kind == OpElem) begin
+    if (meta4.kind == OpElem) begin
       bits_q <= bits_q | lane_bits;
     end
 
     // autocorrelation window, one identified tap per four cycles
-    if (state_q == SolveAuto && sweep_q && group_q == 3'(Groups - 1) &&
+    if (state_q == SolveAuto && sweep_q && group_q == GROUP_W'(GROUPS - 1) &&
         out_q < StepW'(ID_LAGS)) begin
-      window_q[0] <= tap_norm;
+      ap_q[0] <= tap_norm;
       for (int i = 1; i < FFE_TAPS; i++) begin
-        window_q[i] <= window_q[i-1];
+        ap_q[i] <= ap_q[i-1];
       end
       if (out_q < StepW'(SOLVE_SPAN)) span_q[out_q[5:0]] <= tap_norm;
     end
 
     // normalization of wide_q into a vector, eight entries a cycle
     if (sweep_q) begin
-      for (int j = 0; j < Lanes; j++) begin
+      for (int j = 0; j < LANES; j++) begin
         unique case (state_q)
           SolveNormAuto: auto_q[k[j]] <= RW'(normalize(wide_q[k[j]], norm_shift, EW'(RW)));
           SolveNormSpan, SolveNormProduct:
@@ -658,9 +438,9 @@ module abt_rxeq_solve
     if (finish) begin
       unique case (state_q)
         SolvePeak: begin
-          exp_g_q  <= TapExp + lead(bits_q) + EW'(2 - W);
-          wide_q   <= '{default: '0};
-          window_q <= '{default: '0};
+          exp_g_q <= TapExp + lead(bits_q) + EW'(2 - W);
+          wide_q  <= '{default: '0};
+          ap_q    <= '{default: '0};
         end
         SolveAuto: exp_wide_q <= 2 * exp_g_q;
         SolveNoise: begin

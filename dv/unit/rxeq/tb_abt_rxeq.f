@@ -10,6 +10,9 @@ rtl/rxeq/abt_rxeq_ffe.sv
 rtl/rxeq/abt_rxeq_dfe.sv
 rtl/rxeq/abt_rxeq_mse.sv
 rtl/rxeq/abt_rxeq_ident.sv
+rtl/rxeq/abt_rxeq_solve_pkg.sv
+rtl/rxeq/abt_rxeq_solve_operands.sv
+rtl/rxeq/abt_rxeq_solve_lanes.sv
 rtl/rxeq/abt_rxeq_solve.sv
 rtl/rxeq/abt_rxeq_start.sv
 rtl/rxeq/abt_rxeq.sv

@@ -1,5 +1,8 @@
 +incdir+rtl/include
 rtl/pkg/abt_pkg.sv
 rtl/rxeq/abt_rxeq_pkg.sv
+rtl/rxeq/abt_rxeq_solve_pkg.sv
+rtl/rxeq/abt_rxeq_solve_operands.sv
+rtl/rxeq/abt_rxeq_solve_lanes.sv
 rtl/rxeq/abt_rxeq_solve.sv
 dv/unit/rxeq/tb_abt_rxeq_solve.sv

@@ -2,6 +2,9 @@
 rtl/pkg/abt_pkg.sv
 rtl/rxeq/abt_rxeq_pkg.sv
 rtl/rxeq/abt_rxeq_ident.sv
+rtl/rxeq/abt_rxeq_solve_pkg.sv
+rtl/rxeq/abt_rxeq_solve_operands.sv
+rtl/rxeq/abt_rxeq_solve_lanes.sv
 rtl/rxeq/abt_rxeq_solve.sv
 rtl/rxeq/abt_rxeq_start.sv
 dv/unit/rxeq/tb_abt_rxeq_start.sv
