@@ -142,8 +142,6 @@ module abt_rxeq
   logic [NUM_PAIRS-1:0] start_load;
   logic [NUM_PAIRS-1:0] start_final;
   logic start_done;
-  logic signed [FFE_COEF_W-1:0] start_ffe[FFE_TAPS];
-  logic signed [THP_COEF_W-1:0] start_dfe[DFE_TAPS];
   logic [FFE_TAPS-1:0][FFE_COEF_W-1:0] start_ffe_taps;
   logic [DFE_TAPS-1:0][THP_COEF_W-1:0] start_dfe_taps;
   logic [NUM_PAIRS-1:0] tracking_q;  // last start of the pair loaded, tracking steps until DATA
@@ -158,19 +156,11 @@ module abt_rxeq
       .x_i       (start_x_q[STAGE_DEC]),
       .negative_i(start_negative),
       .load_o    (start_load),
-      .ffe_o     (start_ffe),
-      .dfe_o     (start_dfe),
+      .ffe_o     (start_ffe_taps),
+      .dfe_o     (start_dfe_taps),
       .final_o   (start_final),
       .done_o    (start_done)
   );
-
-  for (genvar k = 0; k < FFE_TAPS; k++) begin : g_start_ffe
-    assign start_ffe_taps[k] = start_ffe[k];
-  end
-
-  for (genvar k = 0; k < DFE_TAPS; k++) begin : g_start_dfe
-    assign start_dfe_taps[k] = start_dfe[k];
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -3,17 +3,17 @@ module abt_rxeq_start
   import abt_pkg::*;
   import abt_rxeq_pkg::*;
 (
-    input  logic                                   clk_i,
-    input  logic                                   rst_ni,
-    input  logic                                   run_i,
-    input  logic                                   adv_i,
-    input  logic signed [ NUM_PAIRS-1:0][EQ_W-1:0] x_i,
-    input  logic        [ NUM_PAIRS-1:0]           negative_i,
-    output logic        [ NUM_PAIRS-1:0]           load_o,
-    output logic signed [FFE_COEF_W-1:0]           ffe_o     [FFE_TAPS],
-    output logic signed [THP_COEF_W-1:0]           dfe_o     [DFE_TAPS],
-    output logic        [ NUM_PAIRS-1:0]           final_o,
-    output logic                                   done_o
+    input  logic                                        clk_i,
+    input  logic                                        rst_ni,
+    input  logic                                        run_i,
+    input  logic                                        adv_i,
+    input  logic signed [NUM_PAIRS-1:0][      EQ_W-1:0] x_i,
+    input  logic        [NUM_PAIRS-1:0]                 negative_i,
+    output logic        [NUM_PAIRS-1:0]                 load_o,
+    output logic        [ FFE_TAPS-1:0][FFE_COEF_W-1:0] ffe_o,
+    output logic        [ DFE_TAPS-1:0][THP_COEF_W-1:0] dfe_o,
+    output logic        [NUM_PAIRS-1:0]                 final_o,
+    output logic                                        done_o
 );
 
   `include "abt_assert.svh"
@@ -112,6 +112,9 @@ module abt_rxeq_start
   );
 
   // SOLVER
+  logic signed [FFE_COEF_W-1:0] solve_ffe[FFE_TAPS];
+  logic signed [THP_COEF_W-1:0] solve_dfe[DFE_TAPS];
+
   abt_rxeq_solve u_solve (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
@@ -122,9 +125,17 @@ module abt_rxeq_start
       .busy_o   (solve_busy),
       .reading_o(solve_reading),
       .done_o   (solve_done),
-      .ffe_o    (ffe_o),
-      .dfe_o    (dfe_o)
+      .ffe_o    (solve_ffe),
+      .dfe_o    (solve_dfe)
   );
+
+  for (genvar k = 0; k < FFE_TAPS; k++) begin : g_ffe
+    assign ffe_o[k] = solve_ffe[k];
+  end
+
+  for (genvar k = 0; k < DFE_TAPS; k++) begin : g_dfe
+    assign dfe_o[k] = solve_dfe[k];
+  end
 
   // OUTPUTS
   assign load_o  = load_q;
