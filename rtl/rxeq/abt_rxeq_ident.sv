@@ -134,14 +134,10 @@ module abt_rxeq_ident
     err_wide = (Sum3W + 1)'(x2_q) - total;
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sum1_q <= '{default: '0};
-      sum2_q <= '{default: '0};
-      x1_q   <= '0;
-      x2_q   <= '0;
-      err_q  <= '0;
-    end else if (clear_i) begin
+  // The residual pipeline and the taps need no reset, because a window always starts with a
+  // clear and nothing reads them before it.
+  always_ff @(posedge clk_i) begin
+    if (clear_i) begin
       sum1_q <= '{default: '0};
       sum2_q <= '{default: '0};
       x1_q   <= '0;
@@ -165,10 +161,8 @@ module abt_rxeq_ident
 
   assign step = ID_TAP_W'(err_q >>> StepShift);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tap_q <= '{default: '0};
-    end else if (clear_i) begin
+  always_ff @(posedge clk_i) begin
+    if (clear_i) begin
       tap_q <= '{default: '0};
     end else if (valid_i && active) begin
       for (int j = 0; j < ID_LAGS; j++) begin
@@ -202,7 +196,18 @@ module abt_rxeq_ident
   end
 
   // OUTPUTS
-  assign tap_o   = tap_q[index_i];
+  // The taps read as zero from reset until the first clear.
+  logic zero_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      zero_q <= 1'b1;
+    end else if (clear_i) begin
+      zero_q <= 1'b0;
+    end
+  end
+
+  assign tap_o   = zero_q ? '0 : tap_q[index_i];
   assign noise_o = noise_q;
   assign done_o  = !active;
 
@@ -210,5 +215,6 @@ module abt_rxeq_ident
   `ABT_ASSERT_KNOWN(a_done_known, done_o)
   `ABT_ASSERT_KNOWN(a_noise_known, noise_o)
   `ABT_ASSERT_IMPLY(a_read_in_range, done_o, index_i < ID_INDEX_W'(ID_LAGS))
+  `ABT_ASSERT_IMPLY(a_cleared_when_active, active, !zero_q)
 
 endmodule
