@@ -250,6 +250,15 @@ module abt_rxeq_solve
   logic signed [EW-1:0] quo_exp;
   logic quo_ok;
 
+  // One normalizer per lane serves every vector.
+  logic signed [AW-1:0] norm[LANES];
+
+  always_comb begin
+    for (int j = 0; j < LANES; j++) begin
+      norm[j] = normalize(wide_q[k[j]], norm_shift, EW'((state_q == SolveNormAuto) ? RW : W));
+    end
+  end
+
   assign slot = (out_q >= StepW'(ID_LAGS)) ? ID_INDEX_W'(ID_LAGS - 1) : ID_INDEX_W'(out_q);
   // Normalization keeps the largest magnitude just under the sign bit of the target width.
   assign norm_shift = lead(bits_q) + EW'(2) - EW'((state_q == SolveNormAuto) ? RW : W);
@@ -399,12 +408,11 @@ module abt_rxeq_solve
     if (sweep_q) begin
       for (int j = 0; j < LANES; j++) begin
         unique case (state_q)
-          SolveNormAuto: auto_q[k[j]] <= RW'(normalize(wide_q[k[j]], norm_shift, EW'(RW)));
-          SolveNormSpan, SolveNormProduct:
-          ap_q[k[j]] <= W'(normalize(wide_q[k[j]], norm_shift, EW'(W)));
-          SolveNormX: x_q[k[j]] <= W'(normalize(wide_q[k[j]], norm_shift, EW'(W)));
-          SolveNormR: r_q[k[j]] <= W'(normalize(wide_q[k[j]], norm_shift, EW'(W)));
-          SolveNormP: p_q[k[j]] <= W'(normalize(wide_q[k[j]], norm_shift, EW'(W)));
+          SolveNormAuto: auto_q[k[j]] <= RW'(norm[j]);
+          SolveNormSpan, SolveNormProduct: ap_q[k[j]] <= W'(norm[j]);
+          SolveNormX: x_q[k[j]] <= W'(norm[j]);
+          SolveNormR: r_q[k[j]] <= W'(norm[j]);
+          SolveNormP: p_q[k[j]] <= W'(norm[j]);
           default: ;
         endcase
       end

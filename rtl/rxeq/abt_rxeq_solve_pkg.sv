@@ -73,15 +73,19 @@ package abt_rxeq_solve_pkg;
   endfunction
 
   // v times 2^-amount, rounded to nearest and held within `width` bits. The rounding matters,
-  // because truncated 18-bit vectors cost pair 1 of the 100 m channel 0.3 dB.
+  // because truncated 18-bit vectors cost pair 1 of the 100 m channel 0.3 dB. A left and a
+  // right shift are written apart, because the general shift of scale() would build both
+  // directions twice.
   function automatic wide_t normalize(input wide_t v, input exp_t amount, input exp_t width);
-    wide_t half;
+    localparam exp_t Width = exp_t'(SOLVE_ACC_W);
     wide_t high;
+    wide_t half;
     high = (wide_t'(1) <<< (width - exp_t'(1))) - wide_t'(1);
     if (amount <= 0) begin
-      normalize = scale(v, -amount);
+      normalize = (-amount >= Width) ? '0 : v <<< (-amount);
     end else begin
-      half = scale(v, exp_t'(1) - amount) + wide_t'(1);
+      half = ((amount - exp_t'(1) >= Width) ? v >>> (SOLVE_ACC_W - 1) : v >>> (amount - exp_t'(1)))
+          + wide_t'(1);
       normalize = half >>> 1;
       if (normalize > high) normalize = high;
     end
