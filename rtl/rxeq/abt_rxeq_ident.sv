@@ -157,17 +157,19 @@ module abt_rxeq_ident
   // TAP UPDATE
   // The residual of an advance is ready ID_DELAY advances later, so each tap takes it with
   // the sign that the tree used then.
+  // Each tap adds the step or its negative, formed once, so that a tap has one adder.
   logic signed [ID_TAP_W-1:0] step;
+  logic signed [ID_TAP_W-1:0] step_neg;
 
   assign step = ID_TAP_W'(err_q >>> StepShift);
+  assign step_neg = -step;
 
   always_ff @(posedge clk_i) begin
     if (clear_i) begin
       tap_q <= '{default: '0};
     end else if (valid_i && active) begin
       for (int j = 0; j < ID_LAGS; j++) begin
-        if (hist[j+ID_DELAY]) tap_q[j] <= tap_q[j] - step;
-        else tap_q[j] <= tap_q[j] + step;
+        tap_q[j] <= tap_q[j] + (hist[j+ID_DELAY] ? step_neg : step);
       end
     end
   end
