@@ -250,12 +250,18 @@ module abt_rxeq_solve
   logic signed [EW-1:0] quo_exp;
   logic quo_ok;
 
-  // One normalizer per lane serves every vector.
+  // One read of the wide results per lane serves the autocorrelation sums and the
+  // normalizer, and one normalizer per lane serves every vector. The autocorrelation adds
+  // 288 products of 22-bit words, each at most 2^42 in magnitude, so its sums fit AUTO_W bits.
+  logic signed [AW-1:0] entry[LANES];
+  logic signed [AUTO_W-1:0] auto_sum[LANES];
   logic signed [AW-1:0] norm[LANES];
 
   always_comb begin
     for (int j = 0; j < LANES; j++) begin
-      norm[j] = normalize(wide_q[k[j]], norm_shift, EW'((state_q == SolveNormAuto) ? RW : W));
+      entry[j] = wide_q[(state_q==SolveAuto)?result[j] : k[j]];
+      auto_sum[j] = AUTO_W'(entry[j]) + AUTO_W'(lane4[j]);
+      norm[j] = normalize(entry[j], norm_shift, EW'((state_q == SolveNormAuto) ? RW : W));
     end
   end
 
@@ -385,7 +391,7 @@ module abt_rxeq_solve
     end
     for (int j = 0; j < LANES; j++) begin
       if (meta4.kind == OpAccum) begin
-        wide_q[result[j]] <= wide_q[result[j]] + lane4[j];
+        wide_q[result[j]] <= AW'(auto_sum[j]);
       end else if (meta4.kind == OpElem) begin
         wide_q[result[j]] <= lane4[j];
       end

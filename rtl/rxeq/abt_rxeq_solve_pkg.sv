@@ -13,6 +13,7 @@ package abt_rxeq_solve_pkg;
   // accumulated autocorrelation product fit 48 bits.
   localparam int LANE_W = 48;
   localparam int signed ELEM_HEADROOM = 46;
+  localparam int AUTO_W = 52;  // autocorrelation sums
   localparam int signed PROD_TOP = 2 * SOLVE_W - 2;  // top magnitude bit of a scalar times a vector
   localparam int unsigned PIPE_DEPTH = 4;  // cycles from the last issue to a lane result
   localparam int GROUP_W = 3;
