@@ -244,6 +244,7 @@ module abt_rxeq_solve
   logic signed [AW-1:0] noise_wide;
   logic signed [AW-1:0] out_value;
   logic signed [EW-1:0] out_amount;
+  logic signed [AW-1:0] converted;
   logic [RemW-1:0] den;
   logic [RemW-1:0] rem_q;
   logic [W-2:0] quo_q;
@@ -285,6 +286,10 @@ module abt_rxeq_solve
       out_amount = exp_wide_q + DfeFrac;
     end
   end
+
+  assign converted = convert(
+      out_value, out_amount, EW'((out_q < StepW'(FFE_TAPS)) ? FFE_COEF_W : THP_COEF_W)
+  );
 
   always_comb begin
     if (state_q == SolveAlpha) begin
@@ -435,13 +440,12 @@ module abt_rxeq_solve
       end
     end
 
-    // output conversion, one tap a cycle
+    // output conversion in place, one tap a cycle
     if (state_q == SolveOut && sweep_q) begin
       if (out_q < StepW'(FFE_TAPS)) begin
-        ffe_o[out_q[4:0]] <= FFE_COEF_W'(convert(out_value, out_amount, EW'(FFE_COEF_W)));
+        x_q[out_q[4:0]] <= W'(converted);
       end else begin
-        dfe_o[5'(out_q-StepW'(FFE_TAPS))] <=
-            THP_COEF_W'(convert(out_value, out_amount, EW'(THP_COEF_W)));
+        wide_q[DEST_W'(out_q-StepW'(FFE_TAPS))] <= converted;
       end
     end
 
@@ -536,6 +540,17 @@ module abt_rxeq_solve
   end
 
   // OUTPUTS
+  // The taps are converted in place, in the FFE solution and the DFE results, and stay there
+  // until the next solve has taken the block exponent of its identified taps.
+  always_comb begin
+    for (int i = 0; i < FFE_TAPS; i++) begin
+      ffe_o[i] = FFE_COEF_W'(x_q[i]);
+    end
+    for (int i = 0; i < DFE_TAPS; i++) begin
+      dfe_o[i] = THP_COEF_W'(wide_q[i]);
+    end
+  end
+
   assign index_o = slot;
   assign busy_o = state_q != SolveIdle;
   // The identified taps may change once the solver has read them.
