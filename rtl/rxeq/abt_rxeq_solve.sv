@@ -200,21 +200,23 @@ module abt_rxeq_solve
   // LANES
   // The shifts are spent in the lanes.
   /* verilator lint_off UNUSEDSIGNAL */
-  op_t meta4;
+  op_t lane_op;
+  op_t sum_op;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic signed [AW-1:0] lane4[LANES];
-  logic signed [AW-1:0] sum4;
+  logic signed [AW-1:0] lane[LANES];
+  logic signed [AW-1:0] sum;
 
   abt_rxeq_solve_lanes u_lanes (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .issue_i (issue),
-      .opa_i   (opa),
-      .opb_i   (opb),
-      .addend_i(addend),
-      .op_o    (meta4),
-      .lane_o  (lane4),
-      .sum_o   (sum4)
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .issue_i  (issue),
+      .opa_i    (opa),
+      .opb_i    (opb),
+      .addend_i (addend),
+      .lane_op_o(lane_op),
+      .lane_o   (lane),
+      .sum_op_o (sum_op),
+      .sum_o    (sum)
   );
 
   logic signed [AW-1:0] acc_next;
@@ -223,15 +225,15 @@ module abt_rxeq_solve
 
   always_comb begin
     for (int j = 0; j < LANES; j++) begin
-      result[j] = DEST_W'(meta4.group[1:0] * LANES + j);
+      result[j] = DEST_W'(lane_op.group[1:0] * LANES + j);
     end
     lane_bits = '0;
     for (int j = 0; j < LANES; j++) begin
-      lane_bits = lane_bits | magnitude(lane4[j]);
+      lane_bits = lane_bits | magnitude(lane[j]);
     end
   end
 
-  assign acc_next = (meta4.first ? '0 : acc_q) + sum4;
+  assign acc_next = (sum_op.first ? '0 : acc_q) + sum;
 
   // CONTROL AND RESULTS
   logic [ID_INDEX_W-1:0] slot;
@@ -261,7 +263,7 @@ module abt_rxeq_solve
   always_comb begin
     for (int j = 0; j < LANES; j++) begin
       entry[j] = wide_q[(state_q==SolveAuto)?result[j] : k[j]];
-      auto_sum[j] = AUTO_W'(entry[j]) + AUTO_W'(lane4[j]);
+      auto_sum[j] = AUTO_W'(entry[j]) + AUTO_W'(lane[j]);
       norm[j] = normalize(entry[j], norm_shift, EW'((state_q == SolveNormAuto) ? RW : W));
     end
   end
@@ -387,21 +389,21 @@ module abt_rxeq_solve
     end
 
     // lane results
-    if (meta4.kind == OpDot) begin
+    if (sum_op.kind == OpDot) begin
       acc_q <= acc_next;
-      if (meta4.last && meta4.write) begin
-        wide_q[meta4.dest] <= acc_next;
+      if (sum_op.last && sum_op.write) begin
+        wide_q[sum_op.dest] <= acc_next;
         bits_q <= bits_q | magnitude(acc_next);
       end
     end
     for (int j = 0; j < LANES; j++) begin
-      if (meta4.kind == OpAccum) begin
+      if (lane_op.kind == OpAccum) begin
         wide_q[result[j]] <= AW'(auto_sum[j]);
-      end else if (meta4.kind == OpElem) begin
-        wide_q[result[j]] <= lane4[j];
+      end else if (lane_op.kind == OpElem) begin
+        wide_q[result[j]] <= lane[j];
       end
     end
-    if (meta4.kind == OpElem) begin
+    if (lane_op.kind == OpElem) begin
       bits_q <= bits_q | lane_bits;
     end
 

@@ -7,11 +7,12 @@ module abt_rxeq_solve_lanes
     input  logic                          clk_i,
     input  logic                          rst_ni,
     input  op_t                           issue_i,
-    input  logic signed [  SOLVE_R_W-1:0] opa_i   [LANES],
-    input  logic signed [    SOLVE_W-1:0] opb_i   [LANES],
-    input  logic signed [    SOLVE_W-1:0] addend_i[LANES],
-    output op_t                           op_o,
-    output logic signed [SOLVE_ACC_W-1:0] lane_o  [LANES],
+    input  logic signed [  SOLVE_R_W-1:0] opa_i    [LANES],
+    input  logic signed [    SOLVE_W-1:0] opb_i    [LANES],
+    input  logic signed [    SOLVE_W-1:0] addend_i [LANES],
+    output op_t                           lane_op_o,
+    output logic signed [SOLVE_ACC_W-1:0] lane_o   [LANES],
+    output op_t                           sum_op_o,
     output logic signed [SOLVE_ACC_W-1:0] sum_o
 );
 
@@ -40,18 +41,26 @@ module abt_rxeq_solve_lanes
   end
 
   // DATA
-  // The addend is scaled in the third stage beside the product, so it travels at its own width.
+  // A lane result takes its scaling and its sum in one stage, a cycle ahead of the dot sum,
+  // which needs two. The drain of an operation phase still waits for the dot sum.
   logic signed [SOLVE_R_W-1:0] opa_q[LANES];
   logic signed [SOLVE_W-1:0] opb_q[LANES];
   logic signed [SOLVE_W-1:0] addend1_q[LANES];
   logic signed [PROD_W-1:0] prod_q[LANES];
   logic signed [SOLVE_W-1:0] addend2_q[LANES];
-  logic signed [LANE_W-1:0] lane3_q[LANES];
-  logic signed [LANE_W-1:0] addend3_q[LANES];
   logic signed [HalfW-1:0] half_q[2];
-  logic signed [LANE_W-1:0] lane4_q[LANES];
+  logic signed [LANE_W-1:0] lane3_q[LANES];
   logic signed [SOLVE_ACC_W-1:0] sum4_q;
+  logic signed [LANE_W-1:0] product[LANES];
+  logic signed [LANE_W-1:0] addend[LANES];
   logic signed [SOLVE_ACC_W-1:0] sum3;
+
+  always_comb begin
+    for (int j = 0; j < LANES; j++) begin
+      product[j] = scale_lane(LANE_W'(prod_q[j]), meta2_q.shift);
+      addend[j]  = scale_lane(LANE_W'(addend2_q[j]), meta2_q.shift_add);
+    end
+  end
 
   assign sum3 = scale(SOLVE_ACC_W'(half_q[0]) + SOLVE_ACC_W'(half_q[1]), meta3_q.shift);
 
@@ -66,37 +75,34 @@ module abt_rxeq_solve_lanes
       prod_q[j] <= opa_q[j] * opb_q[j];
       addend2_q[j] <= addend1_q[j];
 
-      // elementwise terms
-      lane3_q[j] <= scale_lane(LANE_W'(prod_q[j]), meta2_q.shift);
-      addend3_q[j] <= scale_lane(LANE_W'(addend2_q[j]), meta2_q.shift_add);
+      // lane results
+      if (meta2_q.kind == OpElem) begin
+        lane3_q[j] <= meta2_q.negate ? addend[j] - product[j] : addend[j] + product[j];
+      end else begin
+        lane3_q[j] <= product[j];
+      end
     end
+
+    // dot sums
     for (int h = 0; h < 2; h++) begin
       half_q[h] <= (HalfW'(prod_q[4*h]) + HalfW'(prod_q[4*h+1])) +
           (HalfW'(prod_q[4*h+2]) + HalfW'(prod_q[4*h+3]));
     end
-
-    // sums
     sum4_q <= meta3_q.negate ? -sum3 : sum3;
-    for (int j = 0; j < LANES; j++) begin
-      if (meta3_q.kind == OpElem) begin
-        lane4_q[j] <= meta3_q.negate ? addend3_q[j] - lane3_q[j] : addend3_q[j] + lane3_q[j];
-      end else begin
-        lane4_q[j] <= lane3_q[j];
-      end
-    end
   end
 
   // OUTPUTS
-  assign op_o  = meta4_q;
-  assign sum_o = sum4_q;
+  assign lane_op_o = meta3_q;
+  assign sum_op_o  = meta4_q;
+  assign sum_o     = sum4_q;
 
   always_comb begin
     for (int j = 0; j < LANES; j++) begin
-      lane_o[j] = SOLVE_ACC_W'(lane4_q[j]);
+      lane_o[j] = SOLVE_ACC_W'(lane3_q[j]);
     end
   end
 
   // ASSERTIONS
-  `ABT_ASSERT_KNOWN(a_op_known, meta4_q.kind)
+  `ABT_ASSERT_KNOWN(a_op_known, {meta3_q.kind, meta4_q.kind})
 
 endmodule

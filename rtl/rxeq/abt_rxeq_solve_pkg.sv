@@ -15,7 +15,7 @@ package abt_rxeq_solve_pkg;
   localparam int signed ELEM_HEADROOM = 46;
   localparam int AUTO_W = 52;  // autocorrelation sums
   localparam int signed PROD_TOP = 2 * SOLVE_W - 2;  // top magnitude bit of a scalar times a vector
-  localparam int unsigned PIPE_DEPTH = 4;  // cycles from the last issue to a lane result
+  localparam int unsigned PIPE_DEPTH = 4;  // cycles from the last issue to its dot sum
   localparam int GROUP_W = 3;
   localparam int DEST_W = 5;
   localparam int BASE_W = 6;  // first lag of the eight that the lanes read
