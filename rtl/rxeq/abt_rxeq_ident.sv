@@ -42,6 +42,54 @@ module abt_rxeq_ident
     $error("abt_rxeq_ident: the residual tree expects six second-stage sums");
   end
 
+  // WINDOW
+  logic [CountW-1:0] count_q;
+  logic active;
+  logic second_half;
+  logic update;  // an advance inside the window
+
+  assign active = count_q < CountW'(ID_WINDOW);
+  assign update = valid_i && active;
+  assign second_half = count_q >= CountW'(ID_WINDOW / 2);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_q <= CountW'(ID_WINDOW);
+    end else if (clear_i) begin
+      count_q <= '0;
+    end else if (update) begin
+      count_q <= count_q + 1'b1;
+    end
+  end
+
+  // CLOCK GATES
+  // The histories, the residual pipeline and the taps each take a gated clock on their own
+  // enable in place of a hold select on every flop.
+  logic clk_history;
+  logic clk_residual;
+  logic clk_taps;
+
+  abt_clk_gate u_history_gate (
+      .clk_i    (clk_i),
+      .en_i     (valid_i),
+      .test_en_i(1'b0),
+      .clk_o    (clk_history)
+  );
+
+  abt_clk_gate u_residual_gate (
+      .clk_i    (clk_i),
+      .en_i     (clear_i || valid_i),
+      .test_en_i(1'b0),
+      .clk_o    (clk_residual)
+  );
+
+  abt_clk_gate u_taps_gate (
+      .clk_i    (clk_i),
+      .en_i     (clear_i || update),
+      .test_en_i(1'b0),
+      .clk_o    (clk_taps)
+  );
+
   // HISTORIES
   // Sign j of hist is the decision of the advance j back, so that tap j meets lag j - ID_PRE.
   logic [HistW-2:0] sign_q;
@@ -50,38 +98,18 @@ module abt_rxeq_ident
 
   assign hist = {sign_q, negative_i};
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge clk_history or negedge rst_ni) begin
     if (!rst_ni) begin
       sign_q <= '0;
-    end else if (valid_i) begin
+    end else begin
       sign_q <= hist[HistW-2:0];
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (valid_i) begin
-      line_q[0] <= x_i;
-      for (int k = 1; k < ID_PRE; k++) begin
-        line_q[k] <= line_q[k-1];
-      end
-    end
-  end
-
-  // WINDOW
-  logic [CountW-1:0] count_q;
-  logic active;
-  logic second_half;
-
-  assign active = count_q < CountW'(ID_WINDOW);
-  assign second_half = count_q >= CountW'(ID_WINDOW / 2);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      count_q <= CountW'(ID_WINDOW);
-    end else if (clear_i) begin
-      count_q <= '0;
-    end else if (valid_i && active) begin
-      count_q <= count_q + 1'b1;
+  always_ff @(posedge clk_history) begin
+    line_q[0] <= x_i;
+    for (int k = 1; k < ID_PRE; k++) begin
+      line_q[k] <= line_q[k-1];
     end
   end
 
@@ -136,14 +164,14 @@ module abt_rxeq_ident
 
   // The residual pipeline and the taps need no reset, because a window always starts with a
   // clear and nothing reads them before it.
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge clk_residual) begin
     if (clear_i) begin
       sum1_q <= '{default: '0};
       sum2_q <= '{default: '0};
       x1_q   <= '0;
       x2_q   <= '0;
       err_q  <= '0;
-    end else if (valid_i) begin
+    end else begin
       sum1_q <= sum1;
       sum2_q <= sum2;
       x1_q   <= line_q[ID_PRE-1];
@@ -156,18 +184,18 @@ module abt_rxeq_ident
 
   // TAP UPDATE
   // The residual of an advance is ready ID_DELAY advances later, so each tap takes it with
-  // the sign that the tree used then.
-  // Each tap adds the step or its negative, formed once, so that a tap has one adder.
+  // the sign that the tree used then. The step and its negative are formed once, so that a
+  // tap has one adder.
   logic signed [ID_TAP_W-1:0] step;
   logic signed [ID_TAP_W-1:0] step_neg;
 
   assign step = ID_TAP_W'(err_q >>> StepShift);
   assign step_neg = -step;
 
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge clk_taps) begin
     if (clear_i) begin
       tap_q <= '{default: '0};
-    end else if (valid_i && active) begin
+    end else begin
       for (int j = 0; j < ID_LAGS; j++) begin
         tap_q[j] <= tap_q[j] + (hist[j+ID_DELAY] ? step_neg : step);
       end
@@ -192,7 +220,7 @@ module abt_rxeq_ident
       noise_q <= '0;
     end else if (clear_i) begin
       noise_q <= '0;
-    end else if (valid_i && active && second_half) begin
+    end else if (update && second_half) begin
       noise_q <= noise_q + ID_NOISE_W'(square);
     end
   end

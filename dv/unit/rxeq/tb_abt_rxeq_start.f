@@ -1,5 +1,6 @@
 +incdir+rtl/include
 rtl/pkg/abt_pkg.sv
+rtl/common/abt_clk_gate.sv
 rtl/rxeq/abt_rxeq_pkg.sv
 rtl/rxeq/abt_rxeq_ident.sv
 rtl/rxeq/abt_rxeq_solve_pkg.sv
