@@ -3,6 +3,7 @@ module tb_abt_rxeq_ident;
 
   import abt_pkg::*;
   import abt_rxeq_pkg::*;
+  import abt_rxeq_vectors_pkg::*;
 
   localparam int Prime = 320;  // advances before the clear, as in gen_ident_vectors.py
   localparam int Inputs = Prime + ID_WINDOW;
@@ -89,34 +90,14 @@ module tb_abt_rxeq_ident;
   endtask
 
   initial begin
-    int rc;
-    string vec_dir;
-    string channel;
-    int vec_seed;
-    int pair;
+    vector_options_t options;
 
-    rate_2g5 = $test$plusargs("rate2g5");
-    if (!$value$plusargs("vecdir=%s", vec_dir)) vec_dir = "build/rxeq/ident";
-    if (!$value$plusargs("channel=%s", channel)) channel = "ref100m";
-    if (!$value$plusargs("vecseed=%d", vec_seed)) vec_seed = 1;
-    if (!$value$plusargs("pair=%d", pair)) pair = 1;
-    rc = $system(
-        $sformatf(
-            "python3 dv/unit/rxeq/gen_ident_vectors.py %s --seed %0d --rate %s --channel %s --pair %0d",
-            vec_dir,
-            vec_seed,
-            rate_2g5 ? "2g5" : "5g",
-            channel,
-            pair
-        )
-    );
-    if (rc != 0) begin
-      $display("vector generation or its model check failed with %0d", rc);
-      $display("TEST FAILED");
-      $fatal(1);
-    end
-    $readmemh({vec_dir, "/ident_in.hex"}, in_mem);
-    $readmemh({vec_dir, "/ident_ref.hex"}, ref_mem);
+    options  = read_options("build/rxeq/ident");
+    rate_2g5 = options.rate_2g5;
+    generate_vectors("gen_ident_vectors.py", "", script_args(options, 1'b1),
+                     "vector generation or its model check");
+    $readmemh({options.dir, "/ident_in.hex"}, in_mem);
+    $readmemh({options.dir, "/ident_ref.hex"}, ref_mem);
 
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
@@ -166,7 +147,7 @@ module tb_abt_rxeq_ident;
     check_taps("after reset", 1'b1);
 
     $display("%s, pair %0d, %0d taps compared twice, %0d mismatches", rate_2g5 ? "2.5G" : "5G",
-             pair, ID_LAGS, errors);
+             options.pair, ID_LAGS, errors);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;

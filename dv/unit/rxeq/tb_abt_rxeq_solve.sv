@@ -3,6 +3,7 @@ module tb_abt_rxeq_solve;
 
   import abt_pkg::*;
   import abt_rxeq_pkg::*;
+  import abt_rxeq_vectors_pkg::*;
 
   localparam int MaxCycles = 40000;
 
@@ -77,36 +78,15 @@ module tb_abt_rxeq_solve;
   endtask
 
   initial begin
-    int rc;
     int fd;
     int cycles;
-    string vec_dir;
-    string channel;
     string args;
-    int vec_seed;
-    int pair;
-    bit rate_2g5;
+    vector_options_t options;
 
-    rate_2g5 = $test$plusargs("rate2g5");
-    if (!$value$plusargs("vecdir=%s", vec_dir)) vec_dir = "build/rxeq/solve";
-    if (!$value$plusargs("channel=%s", channel)) channel = "ref100m";
-    if (!$value$plusargs("vecseed=%d", vec_seed)) vec_seed = 1;
-    if (!$value$plusargs("pair=%d", pair)) pair = 1;
-    args = $sformatf(
-        "%s --seed %0d --rate %s --channel %s --pair %0d",
-        vec_dir,
-        vec_seed,
-        rate_2g5 ? "2g5" : "5g",
-        channel,
-        pair
-    );
-    rc = $system({"python3 dv/unit/rxeq/gen_solve_vectors.py gen ", args});
-    if (rc != 0) begin
-      $display("vector generation failed with %0d", rc);
-      $display("TEST FAILED");
-      $fatal(1);
-    end
-    $readmemh({vec_dir, "/solve_in.hex"}, in_mem);
+    options = read_options("build/rxeq/solve");
+    args = script_args(options, 1'b1);
+    generate_vectors("gen_solve_vectors.py", "gen", args, "vector generation");
+    $readmemh({options.dir, "/solve_in.hex"}, in_mem);
     noise = in_mem[ID_LAGS];
 
     repeat (4) @(negedge clk);
@@ -120,7 +100,7 @@ module tb_abt_rxeq_solve;
     // first solve, scored against the model
     run_solve(cycles);
     $display("solve took %0d cycles", cycles);
-    fd = $fopen({vec_dir, "/solve_out.hex"}, "w");
+    fd = $fopen({options.dir, "/solve_out.hex"}, "w");
     for (int i = 0; i < FFE_TAPS; i++) begin
       $fdisplay(fd, "%04x", ffe[i]);
       ffe_first[i] = ffe[i];
@@ -130,8 +110,7 @@ module tb_abt_rxeq_solve;
       dfe_first[i] = dfe[i];
     end
     $fclose(fd);
-    rc = $system({"python3 dv/unit/rxeq/gen_solve_vectors.py check ", args});
-    if (rc != 0) begin
+    if (run_script("gen_solve_vectors.py", "check", args) != 0) begin
       $display("the solver's taps fail the model check");
       errors++;
     end
@@ -164,7 +143,8 @@ module tb_abt_rxeq_solve;
       end
     end
 
-    $display("%s, pair %0d, %0d mismatches", rate_2g5 ? "2.5G" : "5G", pair, errors);
+    $display("%s, pair %0d, %0d mismatches", options.rate_2g5 ? "2.5G" : "5G", options.pair,
+             errors);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;

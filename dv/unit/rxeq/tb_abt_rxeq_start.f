@@ -1,4 +1,5 @@
 +incdir+rtl/include
+dv/unit/rxeq/abt_rxeq_vectors_pkg.sv
 rtl/pkg/abt_pkg.sv
 rtl/rxeq/abt_rxeq_pkg.sv
 rtl/rxeq/abt_rxeq_ident.sv

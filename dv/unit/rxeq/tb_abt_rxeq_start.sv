@@ -3,6 +3,7 @@ module tb_abt_rxeq_start;
 
   import abt_pkg::*;
   import abt_rxeq_pkg::*;
+  import abt_rxeq_vectors_pkg::*;
 
   localparam int MaxAdvances = 200000;
 
@@ -85,26 +86,15 @@ module tb_abt_rxeq_start;
   end
 
   initial begin
-    int rc;
-    string vec_dir;
-    string channel;
     string args;
-    int vec_seed;
+    vector_options_t options;
 
-    rate_2g5 = $test$plusargs("rate2g5");
-    if (!$value$plusargs("vecdir=%s", vec_dir)) vec_dir = "build/rxeq/start";
-    if (!$value$plusargs("channel=%s", channel)) channel = "ref100m";
-    if (!$value$plusargs("vecseed=%d", vec_seed)) vec_seed = 1;
-    args = $sformatf("%s --seed %0d --rate %s --channel %s", vec_dir, vec_seed,
-                     rate_2g5 ? "2g5" : "5g", channel);
-    rc = $system({"python3 dv/unit/rxeq/gen_start_vectors.py gen ", args});
-    if (rc != 0) begin
-      $display("vector generation failed with %0d", rc);
-      $display("TEST FAILED");
-      $fatal(1);
-    end
-    $readmemh({vec_dir, "/start_in.hex"}, in_mem);
-    log_fd   = $fopen({vec_dir, "/start_log.txt"}, "w");
+    options  = read_options("build/rxeq/start");
+    rate_2g5 = options.rate_2g5;
+    args     = script_args(options, 1'b0);
+    generate_vectors("gen_start_vectors.py", "gen", args, "vector generation");
+    $readmemh({options.dir, "/start_in.hex"}, in_mem);
+    log_fd   = $fopen({options.dir, "/start_log.txt"}, "w");
     advances = 0;
 
     repeat (4) @(negedge clk);
@@ -126,8 +116,7 @@ module tb_abt_rxeq_start;
       errors++;
     end
 
-    rc = $system({"python3 dv/unit/rxeq/gen_start_vectors.py check ", args});
-    if (rc != 0) begin
+    if (run_script("gen_start_vectors.py", "check", args) != 0) begin
       $display("the loads fail the model check");
       errors++;
     end
