@@ -13,6 +13,7 @@ package abt_top_partition_tests_pkg;
   localparam real MIN_CANCEL_DB = 50.0;
   localparam real MSE_RECOVERY_DB = 1.0;
   localparam int CODE_COPY = 512;  // symbols between copies of the plant's DAC history
+  localparam longint NO_SYMBOLS[NUM_PAIRS] = '{default: 0};  // counts at the start of a link
 
   // A pair cannot cancel the echo that lies beyond its active taps. The bound
   // is rebuilt on the measured window itself, and the slack covers the
@@ -296,13 +297,18 @@ package abt_top_partition_tests_pkg;
     ok = ok && bad_active == 0 && bad_inactive == 0;
   endtask
 
+  // Capture command, with the cycle by which the capture must have run
+  task automatic command_capture(input abt_env env, output longint limit);
+    env.write(REG_IRQ_STATUS, 32'h1 << IRQ_CAPTURE_DONE);
+    env.command(CMD_CAPTURE);
+    limit = env.cycles + 120 * block_cycles;
+  endtask
+
   // Capture on command, waiting for its interrupt.
   task automatic capture(input abt_env env, output bit ok);
     logic   [31:0] value;
     longint        limit;
-    env.write(REG_IRQ_STATUS, 32'h1 << IRQ_CAPTURE_DONE);
-    env.command(CMD_CAPTURE);
-    limit = env.cycles + 120 * block_cycles;
+    command_capture(env, limit);
     ok = 0;
     while (env.cycles < limit && !ok) begin
       env.symbols(BLOCK_LEN);
@@ -322,9 +328,7 @@ package abt_top_partition_tests_pkg;
   task automatic start_capture(input abt_env env, output bit ok);
     logic   [31:0] value;
     longint        limit;
-    env.write(REG_IRQ_STATUS, 32'h1 << IRQ_CAPTURE_DONE);
-    env.command(CMD_CAPTURE);
-    limit = env.cycles + 120 * block_cycles;
+    command_capture(env, limit);
     ok = 0;
     while (!ok && env.cycles < limit) begin
       env.status(value);
@@ -396,6 +400,48 @@ package abt_top_partition_tests_pkg;
          "RX lags %0d %0d %0d %0d, DESKEW 0x%08h", lags[0], lags[1], lags[2], lags[3], deskew));
     env.wait_state(ST_DATA, 4100 * block_cycles, ok);
   endtask
+
+  // From a start or proceed command to DATA. A failed bring-up closes the dump.
+  task automatic train_to_data(input abt_env env, input bit slow, input int command,
+                               ref real cancel[NUM_PAIRS], ref int dfe[NUM_PAIRS][THP_TAPS],
+                               input int fd, output bit ok);
+    env.command(command);
+    train(env, slow, cancel, ok);
+    if (ok) exchange(env, dfe, ok);
+    if (!ok) abt_top_tests_pkg::finish_dump(env, fd);
+  endtask
+
+  // STATUS of a link that runs with echo_parts partitions, whatever its snapshot
+  task automatic expect_link_status(abt_env env, bit slow, int echo_parts, string what);
+    env.read_expect(REG_STATUS, 32'h0000_0009 | (32'(echo_parts) << 8) | (32'(slow) << 4),
+                    32'h0000_0F3F, what);
+  endtask
+
+  // Fast retrain request at cycle request, waiting for RESTORE.
+  task automatic request_retrain(input abt_env env, input longint request,
+                                 input int unsigned restores, output bit ok);
+    env.retrain_cycle = request;
+    abt_top_corner_tests_pkg::wait_entry(env, ST_RESTORE, restores, 3 * block_cycles, ok);
+  endtask
+
+  // Symbols checked and symbol errors of every pair since the counts given
+  function automatic void check_symbols(abt_env env, string where,
+                                        longint checked_before[NUM_PAIRS],
+                                        longint errors_before[NUM_PAIRS], longint min_checked);
+    foreach (errors_before[p]) begin
+      if (env.sink.checked[p] - checked_before[p] < min_checked)
+        fail($sformatf(
+             "pair %0d: %0d data symbols checked %s, %0d expected",
+             p,
+             env.sink.checked[p] - checked_before[p],
+             where,
+             min_checked
+             ));
+      if (env.sink.errors[p] != errors_before[p])
+        fail($sformatf(
+             "pair %0d: %0d symbol errors %s", p, env.sink.errors[p] - errors_before[p], where));
+    end
+  endfunction
 
   // Short-term MSE of every pair, the mean of eight reads one block apart.
   task automatic mean_mse(input abt_env env, output real mse[NUM_PAIRS]);
@@ -895,15 +941,9 @@ package abt_top_partition_tests_pkg;
     open_dump(env, fd);
 
     // TRAINING TO DATA
-    env.command(CMD_START);
-    train(env, slow, cancel_next, ok);
-    if (ok) exchange(env, dfe, ok);
-    if (!ok) begin
-      abt_top_tests_pkg::finish_dump(env, fd);
-      return;
-    end
-    env.read_expect(REG_STATUS, 32'h0000_0009 | (32'(echo_parts) << 8) | (32'(slow) << 4),
-                    32'h0000_0F3F, "STATUS in DATA");
+    train_to_data(env, slow, CMD_START, cancel_next, dfe, fd, ok);
+    if (!ok) return;
+    expect_link_status(env, slow, echo_parts, "STATUS in DATA");
 
     // the block's state for the model, from a capture as DATA is entered
     abt_top_tests_pkg::capture_state(env, entry, have_entry);
@@ -918,16 +958,10 @@ package abt_top_partition_tests_pkg;
           "link left DATA during the data run, state %0d", env.line_vif.link_state));
     check_cancellation("in DATA", cancel_data, bound, suits);
     check_fit("in DATA", fit);
+    check_symbols(env, "in DATA", NO_SYMBOLS, NO_SYMBOLS, data_symbols);
     foreach (errors_before[p]) begin
       errors_before[p]  = env.sink.errors[p];
       checked_before[p] = env.sink.checked[p];
-      if (env.sink.checked[p] < data_symbols)
-        fail(
-            $sformatf(
-            "pair %0d: %0d data symbols checked, %0d expected", p, env.sink.checked[p], data_symbols
-            ));
-      if (env.sink.errors[p] != 0)
-        fail($sformatf("pair %0d: %0d symbol errors in DATA", p, env.sink.errors[p]));
     end
     foreach (model_snr[p]) model_snr[p] = -999.0;
     if (have_entry) compare_model(env, slow, echo_parts, dfe, entry, snr_lines, model_snr, ok);
@@ -948,8 +982,7 @@ package abt_top_partition_tests_pkg;
     restores = env.entries[ST_RESTORE];
     datas = env.entries[ST_DATA];
     request = env.cycles + 8 + longint'(rand_range(block_cycles - 1));
-    env.retrain_cycle = request;
-    abt_top_corner_tests_pkg::wait_entry(env, ST_RESTORE, restores, 3 * block_cycles, ok);
+    request_retrain(env, request, restores, ok);
     if (ok) abt_top_corner_tests_pkg::wait_entry(env, ST_DATA, datas, 8 * RESTORE_LIMIT, ok);
     if (!ok) begin
       print_link_results(env, slow, echo_parts, cancel_next, cancel_data, bound, snr, model_snr,
@@ -1012,18 +1045,8 @@ package abt_top_partition_tests_pkg;
           "IRQ_STATUS 0x%03h, no RESTORE_DONE after the retrain", value[NUM_IRQ-1:0]));
     check(!value[IRQ_RESTORE_REFUSED] && !value[IRQ_FALLBACK] && !value[IRQ_MSE_CHECK_FAIL],
           $sformatf("IRQ_STATUS 0x%03h after the restore", value[NUM_IRQ-1:0]));
-    env.read_expect(REG_STATUS, 32'h0000_0009 | (32'(echo_parts) << 8) | (32'(slow) << 4),
-                    32'h0000_0F3F, "STATUS after the restore");
-    foreach (errors_before[p]) begin
-      if (env.sink.checked[p] <= checked_before[p])
-        fail($sformatf("pair %0d: no data symbol checked after the restore", p));
-      if (env.sink.errors[p] != errors_before[p])
-        fail($sformatf(
-             "pair %0d: %0d symbol errors after the restore",
-             p,
-             env.sink.errors[p] - errors_before[p]
-             ));
-    end
+    expect_link_status(env, slow, echo_parts, "STATUS after the restore");
+    check_symbols(env, "after the restore", checked_before, errors_before, 1);
 
     print_link_results(env, slow, echo_parts, cancel_next, cancel_data, bound, snr, model_snr,
                        errors_before, checked_before);
@@ -1110,13 +1133,8 @@ package abt_top_partition_tests_pkg;
          ));
     save_inactive(env, slow, old_parts, saved);
     open_dump(env, fd);
-    env.command(CMD_START);
-    train(env, slow, cancel, ok);
-    if (ok) exchange(env, dfe, ok);
-    if (!ok) begin
-      abt_top_tests_pkg::finish_dump(env, fd);
-      return;
-    end
+    train_to_data(env, slow, CMD_START, cancel, dfe, fd, ok);
+    if (!ok) return;
     env.symbols(16 * BLOCK_LEN);
     capture(env, ok);
     if (ok) check_snapshot(env, slow, old_parts, saved, ok);
@@ -1124,11 +1142,7 @@ package abt_top_partition_tests_pkg;
       abt_top_tests_pkg::finish_dump(env, fd);
       return;
     end
-    foreach (errors_before[p]) begin
-      if (env.sink.errors[p] != 0)
-        fail($sformatf("pair %0d: %0d symbol errors in DATA in the old count", p, env.sink.errors[p]
-             ));
-    end
+    check_symbols(env, "in DATA in the old count", NO_SYMBOLS, NO_SYMBOLS, 0);
 
     // the records that the new count leaves out keep the first capture
     save_inactive(env, slow, new_parts, saved);
@@ -1136,8 +1150,7 @@ package abt_top_partition_tests_pkg;
     // the write waits for the next request
     env.write(REG_MODE, (32'(new_parts) << 8) | 32'(slow));
     env.symbols(8 * BLOCK_LEN);
-    env.read_expect(REG_STATUS, 32'h0000_0009 | (32'(old_parts) << 8) | (32'(slow) << 4),
-                    32'h0000_0F3F, "STATUS after MODE.ECHO_PARTS was written in DATA");
+    expect_link_status(env, slow, old_parts, "STATUS after MODE.ECHO_PARTS was written in DATA");
     env.write(REG_IRQ_STATUS, 32'h7FF);
 
     // one block in RESTORE, refused, then full training in the new count
@@ -1152,8 +1165,7 @@ package abt_top_partition_tests_pkg;
       end
       request = env.cycles + 8;
     end
-    env.retrain_cycle = request;
-    abt_top_corner_tests_pkg::wait_entry(env, ST_RESTORE, restores, 3 * block_cycles, ok);
+    request_retrain(env, request, restores, ok);
     if (ok) begin
       restore_entry = env.state_since;
       abt_top_corner_tests_pkg::wait_fallback(env, 40 * block_cycles, ok);
@@ -1199,34 +1211,16 @@ package abt_top_partition_tests_pkg;
       errors_before[p]  = env.sink.errors[p];
       checked_before[p] = env.sink.checked[p];
     end
-    env.command(CMD_PROCEED);
-    train(env, slow, cancel, ok);
-    if (ok) exchange(env, dfe, ok);
-    if (!ok) begin
-      abt_top_tests_pkg::finish_dump(env, fd);
-      return;
-    end
-    env.read_expect(REG_STATUS, 32'h0000_0009 | (32'(new_parts) << 8) | (32'(slow) << 4),
-                    32'h0000_0F3F, "STATUS in DATA after training in the new count");
+    train_to_data(env, slow, CMD_PROCEED, cancel, dfe, fd, ok);
+    if (!ok) return;
+    expect_link_status(env, slow, new_parts, "STATUS in DATA after training in the new count");
     abt_top_tests_pkg::capture_state(env, entry, have_entry);
     env.symbols(16 * BLOCK_LEN);
     data_run(env, slow, new_parts, 8000, cancel, snr, bound, fit, snr_lines);
     abt_top_tests_pkg::finish_dump(env, fd);
     check_cancellation("in DATA after the change", cancel, bound, suits_new);
     check_fit("in DATA after the change", fit);
-    for (int p = 0; p < NUM_PAIRS; p++) begin
-      if (env.sink.checked[p] - checked_before[p] < 8000)
-        fail($sformatf(
-             "pair %0d: %0d data symbols checked in the new count, 8000 expected",
-             p,
-             env.sink.checked[p] - checked_before[p]
-             ));
-      if (env.sink.errors[p] != errors_before[p])
-        fail(
-            $sformatf(
-            "pair %0d: %0d symbol errors in the new count", p, env.sink.errors[p] - errors_before[p]
-            ));
-    end
+    check_symbols(env, "in the new count", checked_before, errors_before, 8000);
     foreach (model_snr[p]) model_snr[p] = -999.0;
     if (have_entry) compare_model(env, slow, new_parts, dfe, entry, snr_lines, model_snr, ok);
     capture(env, ok);
