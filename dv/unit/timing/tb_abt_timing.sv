@@ -172,6 +172,12 @@ module tb_abt_timing;
     rms  = $sqrt(sum_sq / count);
   endtask
 
+  // Frequency term further than tolerance_ppm from the expected value
+  function automatic bit freq_off(real value, real wanted, real tolerance_ppm);
+    return value - wanted > tolerance_ppm * freq_per_ppm ||
+        value - wanted < -tolerance_ppm * freq_per_ppm;
+  endfunction
+
   task automatic track(int kp, int ki, string name, real freq_expect);
     real mean;
     real rms;
@@ -187,7 +193,7 @@ module tb_abt_timing;
       $error("%s: tracking error too large", name);
       errors++;
     end
-    if (freq_error > FreqToleranceppm * freq_per_ppm || freq_error < -FreqToleranceppm * freq_per_ppm) begin
+    if (freq_off($itor(freq), freq_expect, FreqToleranceppm)) begin
       $error("%s: frequency term %0d is not the offset %0.0f", name, freq, freq_expect);
       errors++;
     end
@@ -235,6 +241,22 @@ module tb_abt_timing;
     if (acquiring && search_candidate(freq) && (freq - freq_last > 50000 || freq_last - freq > 50000))
       search_loads.push_back(int'(freq));
   end
+
+  // TEST END
+  task automatic check_no_lock(string what);
+    if (lock_seen || lock) begin
+      $error("lock rose %s", what);
+      errors++;
+    end
+  endtask
+
+  task automatic finish_test();
+    $display("%0d errors", errors);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    if (errors != 0) $fatal(1);
+    $finish;
+  endtask
 
   // WATCHDOG
   initial begin
@@ -318,15 +340,8 @@ module tb_abt_timing;
                search_loads[1], search_loads[2], -step, step);
         errors++;
       end
-      if (lock_seen || lock) begin
-        $error("lock rose during the search");
-        errors++;
-      end
-      $display("%0d errors", errors);
-      if (errors == 0) $display("TEST PASSED");
-      else $display("TEST FAILED");
-      if (errors != 0) $fatal(1);
-      $finish;
+      check_no_lock("during the search");
+      finish_test();
     end
 
     // An offset beyond the loop's range holds the frequency at its limit,
@@ -336,15 +351,8 @@ module tb_abt_timing;
         $error("frequency term %0d is not near its limit", freq);
         errors++;
       end
-      if (lock_seen || lock) begin
-        $error("lock rose with the frequency at its limit");
-        errors++;
-      end
-      $display("%0d errors", errors);
-      if (errors == 0) $display("TEST PASSED");
-      else $display("TEST FAILED");
-      if (errors != 0) $fatal(1);
-      $finish;
+      check_no_lock("with the frequency at its limit");
+      finish_test();
     end
 
     if (lock !== 1'b1) begin
@@ -363,8 +371,7 @@ module tb_abt_timing;
     end else begin
       $display("estimate: freq %0d, %.3f ppm off", estimate_freq,
                (real'(estimate_freq) - freq_expect) / freq_per_ppm);
-      if (real'(estimate_freq) - freq_expect > EstimateToleranceppm * freq_per_ppm ||
-          real'(estimate_freq) - freq_expect < -EstimateToleranceppm * freq_per_ppm) begin
+      if (freq_off(real'(estimate_freq), freq_expect, EstimateToleranceppm)) begin
         $error("frequency estimate %0d, offset %0.0f", estimate_freq, freq_expect);
         errors++;
       end
@@ -374,8 +381,7 @@ module tb_abt_timing;
     if (lock_seen) begin
       $display("lock: freq %0d at the rise, %.3f ppm off", lock_freq,
                (real'(lock_freq) - freq_expect) / freq_per_ppm);
-      if (real'(lock_freq) - freq_expect > LockToleranceppm * freq_per_ppm ||
-          real'(lock_freq) - freq_expect < -LockToleranceppm * freq_per_ppm) begin
+      if (freq_off(real'(lock_freq), freq_expect, LockToleranceppm)) begin
         $error("lock rose with the frequency term %0d, offset %0.0f", lock_freq, freq_expect);
         errors++;
       end
@@ -431,11 +437,7 @@ module tb_abt_timing;
       errors++;
     end
 
-    $display("%0d errors", errors);
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED");
-    if (errors != 0) $fatal(1);
-    $finish;
+    finish_test();
   end
 
 endmodule
