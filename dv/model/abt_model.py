@@ -275,6 +275,20 @@ class ReceiveChain:
         canc.frozen_rx = eq.frozen.copy()
         self.equalizing = state in PARTNER_TRAINS + (ST_DATA, ST_RESTORE) or listening
 
+    def _agc_output(self, r, gain):
+        """Equalizer input: r times the gain over 64, saturated to the s4.11 range.
+
+        With the input format on, r is rounded to s11.4, the gain truncated to
+        its u3.9 code, and the product rounded half up to s4.11, as in the
+        converter note.
+        """
+        if not self.eq.formats.input:
+            return np.clip(r * gain / AGC_UNIT, -self.eq_limit, self.eq_limit)
+        r_code = np.floor(r * (1 << DC_FRAC) + 0.5)
+        gain_code = np.floor(gain * AGC_CODE_ONE)
+        top = self.eq_limit - 2.0**-abt_rxeq.EQ_FRAC
+        return np.clip(np.floor((r_code * gain_code + 128) / 256) / (1 << abt_rxeq.EQ_FRAC), -self.eq_limit, top)
+
     def _pipe_restart(self):
         self.eq.restart()
         self.canceller = abt_canceller.SpectralCanceller(self.rate, self.echo_parts, **self.canceller_args)
@@ -304,11 +318,11 @@ class ReceiveChain:
         if self.agc_adapt:
             eq_in = np.zeros_like(r)
             for j in range(BLOCK):
-                eq_in[:, j] = np.clip(r[:, j] * self.agc / AGC_UNIT, -self.eq_limit, self.eq_limit)
+                eq_in[:, j] = self._agc_output(r[:, j], self.agc)
                 step = (self.agc_target - np.abs(eq_in[:, j])) * self.mu_agc
                 self.agc = np.clip(self.agc + step, 0.0, AGC_MAX)
         else:
-            eq_in = np.clip(r * self.agc[:, None] / AGC_UNIT, -self.eq_limit, self.eq_limit)
+            eq_in = self._agc_output(r, self.agc[:, None])
 
         soft = np.zeros((NUM_PAIRS, BLOCK))
         dec = np.zeros((NUM_PAIRS, BLOCK))
@@ -356,7 +370,8 @@ class ReceiveChain:
         return 10 * np.log10(np.sum(comp**2, axis=1) / np.sum((comp - est) ** 2, axis=1))
 
     def snr_db(self, blocks):
-        err = np.concatenate([self.err[m] for m in blocks], axis=1)
+        # from the soft value, as the testbench measures the block
+        err = np.concatenate([self.soft[m] - self.dec[m] for m in blocks], axis=1)
         data = np.concatenate([self.data[m] for m in blocks], axis=1)
         out = np.zeros(NUM_PAIRS)
         for p in range(NUM_PAIRS):

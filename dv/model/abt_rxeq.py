@@ -18,10 +18,61 @@ PAM16_POWER = 85.0  # mean square of the levels -15..15
 MSE_SHIFT = 7  # short-term MSE, about 128 symbols
 MSE_LT_SHIFT = 13  # long-term MSE, about 8192 symbols
 
+# FIXED-POINT FORMATS (receive equalizer note, Formats), fraction bits
+EQ_FRAC = 11  # eq_i, s4.11
+LINE_FRAC = 9  # FFE delay line, top 14 bits of eq_i
+LMS_SAMPLE_FRAC = 7  # FFE LMS sample, s4.7
+FFE_ACC_FRAC = 26  # FFE tap accumulator, s1.26
+FFE_PORT_FRAC = 14  # ffe_taps_o and loads, s1.14
+FFE_FILTER_FRAC = 12  # taps in the filter, top 14 bits of s1.14
+DFE_ACC_FRAC = 20  # DFE tap accumulator, s3.20
+DFE_PORT_FRAC = 10  # dfe_taps_o, the filter and loads, s3.10
+OUT_FRAC = 11  # y and z, s7.11
+ERR_LMS_FRAC = 10  # FFE LMS error, s1.10
+SOFT_FRAC = 7  # soft_o, s4.7
+
 # An error reaches the FFE output 10 symbols and the DFE output 6 symbols after its own.
 FFE_LMS_DELAY = 10
 DFE_LMS_DELAY = 6
 LMS_PHASES = 8  # every tap is updated once in 8 symbols
+
+
+def floor_to(value, frac):
+    """Rounds down to a multiple of 2^-frac (truncation of the lower bits)."""
+    return np.floor(np.asarray(value) * 2.0**frac) / 2.0**frac
+
+
+def round_to(value, frac):
+    """Rounds half up to a multiple of 2^-frac."""
+    return np.floor(np.asarray(value) * 2.0**frac + 0.5) / 2.0**frac
+
+
+@dataclass(frozen=True)
+class Formats:
+    """Quantizations of the receive equalizer and converter notes, one switch each.
+
+    input: eq_i rounded to s4.11 from r in s11.4 and the u3.9 gain, the filter
+    taking its top 14 bits. taps: FFE accumulators in s1.26, the filter using
+    the top 14 bits of s1.14. output: y and z rounded to s7.11, the slicer
+    error saturated to s4.11. dfe: DFE
+    accumulators in s3.20, the filter and export using s3.10. lms: FFE error
+    in s1.10, sample in s4.7, both steps shifted with rounding down into the
+    accumulators. soft: soft_o rounded to s4.7, and the slicer SNR measured on
+    it as the testbench does. start: the least-squares loads rounded to s1.14
+    and s3.10.
+    """
+
+    input: bool = True
+    taps: bool = True
+    output: bool = True
+    dfe: bool = True
+    lms: bool = True
+    soft: bool = True
+    start: bool = True
+
+
+SPECIFIED_FORMATS = Formats()
+EXACT = Formats(False, False, False, False, False, False, False)
 
 
 @dataclass(frozen=True)
@@ -31,7 +82,8 @@ class Adaptation:
     main is the tap set to 1.0 at restart. In phase n mod phases the FFE updates
     FFE_TAPS / phases taps and the DFE DFE_TAPS / phases taps. An update reaches
     the output ffe_delay (dfe_delay) symbols after the symbol whose error it
-    uses. The FFE error is clipped to +-err_clip.
+    uses. The FFE error is clipped to +-err_clip. formats switches the
+    fixed-point formats of the notes, all on in the specified equalizer.
     """
 
     main: int = FFE_MAIN
@@ -40,6 +92,7 @@ class Adaptation:
     dfe_delay: int = DFE_LMS_DELAY
     err_clip: float = 2.0
     start: "Start | None" = None
+    formats: Formats = SPECIFIED_FORMATS
 
 
 @dataclass(frozen=True)
@@ -236,6 +289,10 @@ class Equalizer:
         self.ffe_per_phase = FFE_TAPS // adaptation.phases
         self.dfe_per_phase = DFE_TAPS // adaptation.phases
         self.ffe_limit = ffe_limit
+        self.formats = adaptation.formats
+        # accumulator ranges, the top code excluded where the accumulator is fixed point
+        self.ffe_top = ffe_limit - (2.0**-FFE_ACC_FRAC if self.formats.taps else 0.0)
+        self.dfe_top = DFE_LIMIT - (2.0**-DFE_ACC_FRAC if self.formats.dfe else 0.0)
         self.history = np.zeros((NUM_PAIRS, FFE_TAPS - 1))  # oldest first
         self.count = 0
         self.mu_ffe = 0.0
@@ -287,6 +344,43 @@ class Equalizer:
         self.ffe = np.array(taps, dtype=float)
         self.ffe_pending[:] = 0.0
 
+    def _load_start(self, pair, ffe, dfe):
+        """A least-squares load, rounded into the tap formats, with the LMS updates in flight dropped."""
+        if self.formats.start:
+            ffe = round_to(ffe, FFE_PORT_FRAC)
+            dfe = round_to(dfe, DFE_PORT_FRAC)
+        self.ffe[pair] = np.clip(ffe, -self.ffe_limit, self.ffe_top)
+        self.dfe[pair] = np.clip(dfe, -DFE_LIMIT, self.dfe_top)
+        self.ffe_pending[:, pair] = 0.0
+        self.dfe_pending[:, pair] = 0.0
+
+    def filter_taps(self):
+        """FFE taps as the filter uses them."""
+        return floor_to(self.ffe, FFE_FILTER_FRAC) if self.formats.taps else self.ffe
+
+    def dfe_taps(self):
+        """DFE taps as the filter uses them and dfe_taps_o shows them."""
+        return floor_to(self.dfe, DFE_PORT_FRAC) if self.formats.dfe else self.dfe
+
+    def _ffe_step(self, mu, err, samples):
+        """Decimated FFE LMS step of the taps whose samples are given."""
+        if not self.formats.lms:
+            return -mu[:, None] * err[:, None] * samples
+        shift = np.rint(-np.log2(mu)).astype(int)
+        err_code = np.clip(np.floor(err * 2.0**ERR_LMS_FRAC), -(2 << ERR_LMS_FRAC), (2 << ERR_LMS_FRAC) - 1)
+        sample_code = np.floor(samples * 2.0**LMS_SAMPLE_FRAC)
+        product = err_code[:, None] * sample_code
+        scale = 2.0 ** (FFE_ACC_FRAC - ERR_LMS_FRAC - LMS_SAMPLE_FRAC - shift)
+        return -np.floor(product * scale[:, None]) * 2.0**-FFE_ACC_FRAC
+
+    def _dfe_step(self, mu, err, signs):
+        if not self.formats.lms:
+            return mu[:, None] * err[:, None] * signs
+        shift = np.rint(-np.log2(mu)).astype(int)
+        err_code = np.floor(err * 2.0**OUT_FRAC)
+        scale = 2.0 ** (DFE_ACC_FRAC - OUT_FRAC - shift)
+        return np.floor(err_code[:, None] * signs * scale[:, None]) * 2.0**-DFE_ACC_FRAC
+
     def block(self, samples, data_mode, reference=None):
         """Equalizes (4, n) samples symbol by symbol. Returns soft, decisions, errors.
 
@@ -307,29 +401,38 @@ class Equalizer:
         alpha = 2.0**-MSE_SHIFT
         alpha_lt = 2.0**-MSE_LT_SHIFT
 
+        fmt = self.formats
         for n in range(count):
             running = ~self.frozen & (not self.held)
             # delayed lms updates land
             slot_f = self.count % self.adaptation.ffe_delay
             slot_d = self.count % self.adaptation.dfe_delay
             self.ffe += self.ffe_pending[slot_f]
-            np.clip(self.ffe, -self.ffe_limit, self.ffe_limit, out=self.ffe)
+            np.clip(self.ffe, -self.ffe_limit, self.ffe_top, out=self.ffe)
             self.ffe_pending[slot_f] = 0.0
             self.dfe += self.dfe_pending[slot_d]
-            np.clip(self.dfe, -DFE_LIMIT, DFE_LIMIT, out=self.dfe)
+            np.clip(self.dfe, -DFE_LIMIT, self.dfe_top, out=self.dfe)
             self.dfe_pending[slot_d] = 0.0
 
             window = xbuf[:, n : n + FFE_TAPS][:, ::-1]  # x(n-k)
-            y = np.clip(FFE_GAIN * np.einsum("ij,ij->i", self.ffe, window), -OUT_LIMIT, OUT_LIMIT)
+            line = floor_to(window, LINE_FRAC) if fmt.input else window
+            y = FFE_GAIN * np.einsum("ij,ij->i", self.filter_taps(), line)
+            if fmt.output:
+                y = round_to(y, OUT_FRAC)
+            y = np.clip(y, -OUT_LIMIT, OUT_LIMIT - (2.0**-OUT_FRAC if fmt.output else 0.0))
             mode = data_mode[:, n]
 
             # slicers
-            z = np.clip(y - np.einsum("ij,ij->i", self.dfe, self.past), -OUT_LIMIT, OUT_LIMIT)
+            z = y - np.einsum("ij,ij->i", self.dfe_taps(), self.past)
+            z = np.clip(z, -OUT_LIMIT, OUT_LIMIT - (2.0**-OUT_FRAC if fmt.output else 0.0))
             wrapped = wrap16(y)
             pam2 = np.where(aided[:, n], reference[:, n], slice_pam2(z))
-            s_n = np.where(mode, wrapped, wrap16(z))
+            w_n = np.where(mode, wrapped, wrap16(z))
+            s_n = wrap16(round_to(w_n, SOFT_FRAC)) if fmt.soft else w_n
             d_n = np.where(mode, slice_pam16(wrapped), pam2)
             e_n = np.where(mode, wrapped, z) - d_n
+            if fmt.output:
+                e_n = np.clip(e_n, -EQ_LIMIT, EQ_LIMIT - 2.0**-OUT_FRAC)  # slicer_err_o, s4.11
 
             # decimated lms
             phase = self.count % self.adaptation.phases
@@ -338,7 +441,8 @@ class Equalizer:
                 taps = slice(first, first + self.ffe_per_phase)
                 clip = self.adaptation.err_clip
                 mu = self._started_step(self.mu_ffe, self.mu_ffe_started)
-                step = -mu[:, None] * (np.clip(e_n, -clip, clip) * running)[:, None] * window[:, taps]
+                lms_err = np.clip(e_n, -clip, clip) * running
+                step = self._ffe_step(mu, lms_err, window[:, taps])
                 if first <= self.main < first + self.ffe_per_phase:
                     step[:, self.main - first] *= free_main
                 self.ffe_pending[slot_f][:, taps] = step
@@ -346,7 +450,7 @@ class Equalizer:
                 first = self.dfe_per_phase * phase
                 taps = slice(first, first + self.dfe_per_phase)
                 mu = self._started_step(self.mu_dfe, self.mu_dfe_started)
-                step = mu[:, None] * (e_n * ~mode * running)[:, None] * np.sign(self.past[:, taps])
+                step = self._dfe_step(mu, e_n * ~mode * running, np.sign(self.past[:, taps]))
                 self.dfe_pending[slot_d][:, taps] = step
             self.count += 1
 
@@ -357,10 +461,7 @@ class Equalizer:
             if self.start_enable and self.start_unit is not None:
                 for p, ffe, dfe in self.start_unit.push(FFE_GAIN * window[:, 0], np.sign(d_n)):
                     if not self.pinned[p]:
-                        self.ffe[p] = np.clip(ffe, -self.ffe_limit, self.ffe_limit)
-                        self.dfe[p] = np.clip(dfe, -DFE_LIMIT, DFE_LIMIT)
-                        self.ffe_pending[:, p] = 0.0
-                        self.dfe_pending[:, p] = 0.0
+                        self._load_start(p, ffe, dfe)
 
             # short- and long-term MSE of the clipped error, the long-term one
             # held while the pair is frozen, and the jump that freezes a pair
@@ -387,7 +488,7 @@ class Equalizer:
 
     def exported_taps(self):
         """DFE taps in symbol units, the partner's precoder coefficients."""
-        return self.dfe.copy()
+        return self.dfe_taps().copy()
 
 
 def snr_db(err, power=PAM16_POWER):
