@@ -34,6 +34,8 @@ PLANT_TRAIN = {"5g": 40000, "2g5": 24000}
 AGC_TARGET = {("ref100m", "5g"): 13.0, ("ref100m", "2g5"): 10.5, ("short10m", "5g"): 9.0,
               ("short10m", "2g5"): 9.0}
 PLANT_MU = (11, 11)  # FFE and DFE step shifts
+PRIME_ADVANCES = 64  # no LMS or MSE until the pipeline has primed after reset
+ALIGN_PASSES = 3  # plant trainings tried until the decision delays hold
 PLANT_GEAR2 = 12  # both step shifts from the --gear2 symbol on
 OUTPUT_MARGIN = 64  # symbols
 
@@ -59,19 +61,43 @@ EXPORT_TOLERANCE = 0.03  # symbol units
 EQ_FRAC = 11
 THP_COEF_FRAC = 10
 
+# FORMATS OF THE EQUALIZER NOTE, fraction bits
+LINE_FRAC = 9  # delay line, top 14 bits of the s4.11 input
+LMS_SAMPLE_FRAC = 7
+FFE_ACC_FRAC = 26
+FFE_FILTER_FRAC = 12  # top 14 bits of the s1.14 tap
+DFE_ACC_FRAC = 20
+DFE_FILTER_FRAC = 10
+OUT_FRAC = 11
+ERR_LMS_FRAC = 10
+MSE_FRAC = 16
+FFE_LIMIT = 2.0
+DFE_LIMIT = 8.0
+OUT_LIMIT = 128.0
+
 
 def wrap32(v):
     """Two's-complement wrap into [-16, 16)."""
     return (v + 16.0) % 32.0 - 16.0
 
 
+def floor_to(value, frac):
+    return np.floor(np.asarray(value) * 2.0**frac) / 2.0**frac
+
+
 class Equalizer:
-    """Floating-point FFE and DFE of every pair with the LMS schedule and slicers of the hardware.
+    """FFE and DFE of every pair with the LMS schedule and slicers of the hardware.
 
     Samples are FFE input values, a quarter of the level. Pinned pairs keep the main tap.
+    With fixed set the filter, the LMS steps, the tap accumulators and the MSE take the
+    formats of the equalizer note, otherwise everything is in floating point.
     """
 
-    def __init__(self, pairs, mu_ffe=MU_FFE_SHIFT, mu_dfe=MU_DFE_SHIFT, pinned=(), gain=FFE_GAIN):
+    def __init__(self, pairs, mu_ffe=MU_FFE_SHIFT, mu_dfe=MU_DFE_SHIFT, pinned=(), gain=FFE_GAIN, fixed=False, prime=0):
+        self.fixed = fixed
+        self.prime = prime  # first steps without LMS or MSE
+        self.mse_acc = np.zeros(pairs)
+        self.mse_lt_acc = np.zeros(pairs)
         self.c = np.zeros((pairs, FFE_TAPS))
         self.c[:, FFE_MAIN] = 1.0
         self.b = np.zeros((pairs, DFE_TAPS))
@@ -87,22 +113,41 @@ class Equalizer:
         self.pending = []  # updates on their way through the pipeline: (due, taps, slice, step)
 
     def step(self, x, modulo, dfe_on=True, cma=False):
+        fixed = self.fixed
         for due, coef, taps, delta in [u for u in self.pending if u[0] == self.n]:
             coef[:, taps] += delta
+            if fixed:
+                limit, frac = (FFE_LIMIT, FFE_ACC_FRAC) if coef is self.c else (DFE_LIMIT, DFE_ACC_FRAC)
+                np.clip(coef, -limit, limit - 2.0**-frac, out=coef)
         self.pending = [u for u in self.pending if u[0] > self.n]
         self.x_hist = np.roll(self.x_hist, 1, axis=1)
         self.x_hist[:, 0] = x
-        y = self.gain * np.einsum("ij,ij->i", self.c, self.x_hist)
+        if fixed:
+            taps_used = floor_to(self.c, FFE_FILTER_FRAC)
+            y = self.gain * np.einsum("ij,ij->i", taps_used, floor_to(self.x_hist, LINE_FRAC))
+            y = np.clip(floor_to(y + 2.0 ** -(OUT_FRAC + 1), OUT_FRAC), -OUT_LIMIT, OUT_LIMIT - 2.0**-OUT_FRAC)
+            b_used = floor_to(self.b, DFE_FILTER_FRAC)
+        else:
+            y = self.gain * np.einsum("ij,ij->i", self.c, self.x_hist)
+            b_used = self.b
         if modulo:
             w = wrap32(y)
             code = np.floor((w + 16.0) / 2.0).astype(int)
             err = w - (2 * code - 15)
             a = np.where(y >= 0, TRAIN_LEVEL, -TRAIN_LEVEL)
         else:
-            z = y - np.einsum("ij,ij->i", self.b, self.a_hist)
+            z = y - np.einsum("ij,ij->i", b_used, self.a_hist)
+            if fixed:
+                z = np.clip(z, -OUT_LIMIT, OUT_LIMIT - 2.0**-OUT_FRAC)
             a = np.where(z >= 0, TRAIN_LEVEL, -TRAIN_LEVEL)
             code = np.where(a > 0, 12, 3)
-            err = np.clip(z - a, -ERR_LIMIT, ERR_LIMIT)
+            err = np.clip(z - a, -ERR_LIMIT, ERR_LIMIT - (2.0**-OUT_FRAC if fixed else 0.0))
+
+        if self.n < self.prime:
+            self.a_hist = np.roll(self.a_hist, 1, axis=1)
+            self.a_hist[:, 0] = a
+            self.n += 1
+            return code, err
 
         phase = self.n % LMS_PHASES
         lanes = FFE_TAPS // LMS_PHASES
@@ -111,21 +156,40 @@ class Equalizer:
             e_clip = np.clip(y * (y * y - TRAIN_LEVEL**2) / 128.0, -LMS_ERR_CLIP, LMS_ERR_CLIP)
         else:
             e_clip = np.clip(err, -LMS_ERR_CLIP, LMS_ERR_CLIP)
-        step = 2.0**-self.mu_ffe * e_clip[:, None] * self.x_hist[:, taps]
+        if fixed:
+            # error in s1.10 and sample in s4.7, the step shifted down into s1.26
+            err_code = np.clip(np.floor(e_clip * 2.0**ERR_LMS_FRAC), -(2 << ERR_LMS_FRAC), (2 << ERR_LMS_FRAC) - 1)
+            product = err_code[:, None] * np.floor(self.x_hist[:, taps] * 2.0**LMS_SAMPLE_FRAC)
+            scale = 2.0 ** (FFE_ACC_FRAC - ERR_LMS_FRAC - LMS_SAMPLE_FRAC - self.mu_ffe)
+            step = np.floor(product * scale) * 2.0**-FFE_ACC_FRAC
+        else:
+            step = 2.0**-self.mu_ffe * e_clip[:, None] * self.x_hist[:, taps]
         if phase * lanes <= FFE_MAIN < (phase + 1) * lanes:
             step[:, FFE_MAIN - phase * lanes] *= self.free_main
         self.pending.append((self.n + FFE_UPDATE_DELAY, self.c, taps, -step))
         if dfe_on and not modulo:
             lanes = DFE_TAPS // LMS_PHASES
             taps = slice(phase * lanes, (phase + 1) * lanes)
-            delta = 2.0**-self.mu_dfe * err[:, None] * np.sign(self.a_hist[:, taps])
+            if fixed:
+                product = np.floor(err * 2.0**OUT_FRAC)[:, None] * np.sign(self.a_hist[:, taps])
+                delta = np.floor(product * 2.0 ** (DFE_ACC_FRAC - OUT_FRAC - self.mu_dfe)) * 2.0**-DFE_ACC_FRAC
+            else:
+                delta = 2.0**-self.mu_dfe * err[:, None] * np.sign(self.a_hist[:, taps])
             self.pending.append((self.n + DFE_UPDATE_DELAY, self.b, taps, delta))
         self.a_hist = np.roll(self.a_hist, 1, axis=1)
         self.a_hist[:, 0] = a
 
-        sq = np.minimum(err * err, 1.0)
-        self.mse += (sq - self.mse) * 2.0**-MSE_SHIFT
-        self.mse_lt += (sq - self.mse_lt) * 2.0**-MSE_LT_SHIFT
+        if fixed:
+            # squares truncated to u0.16, accumulators in whole LSBs
+            sq = np.floor(np.minimum(err * err, 1.0 - 2.0**-MSE_FRAC) * 2.0**MSE_FRAC)
+            self.mse_acc += sq - np.floor(self.mse_acc / 2.0**MSE_SHIFT)
+            self.mse_lt_acc += sq - np.floor(self.mse_lt_acc / 2.0**MSE_LT_SHIFT)
+            self.mse = np.floor(self.mse_acc / 2.0**MSE_SHIFT) * 2.0**-MSE_FRAC
+            self.mse_lt = np.floor(self.mse_lt_acc / 2.0**MSE_LT_SHIFT) * 2.0**-MSE_FRAC
+        else:
+            sq = np.minimum(err * err, 1.0)
+            self.mse += (sq - self.mse) * 2.0**-MSE_SHIFT
+            self.mse_lt += (sq - self.mse_lt) * 2.0**-MSE_LT_SHIFT
         self.n += 1
         return code, err
 
@@ -252,24 +316,41 @@ def plant_input(plant, rng, count, residual_db=RESIDUAL_DB):
     return x, codes[:, settle:], gain
 
 
-def train_plant(x, mu, pinned, gear2=None):
+def train_plant(x, mu, pinned, gear2=None, starts=None):
     """Reference training on the plant, FFE and DFE from the first symbol as in TIMING and EQ.
 
-    gear2 is (symbol, shift): both steps change to 2^-shift from that input symbol on.
+    gear2 is (symbol, shift): both steps change to 2^-shift from that symbol on. Without
+    starts every pair starts at sample 0 and adapts at once. With starts, pair p starts
+    at sample starts[p] as the hardware does after reset: no LMS and no MSE for the first
+    PRIME_ADVANCES symbols, LMS phases counted from its own first symbol, and gear2 counted
+    from there too. Outputs before a pair's start are zero.
     """
     pairs, count = x.shape
-    eq = Equalizer(pairs, mu[0], mu[1], pinned)
     codes = np.zeros((pairs, count), dtype=int)
     errs = np.zeros((pairs, count))
     mse = np.zeros((pairs, count))
     mse_lt = np.zeros((pairs, count))
-    for n in range(count):
-        if gear2 and n == gear2[0]:
-            eq.mu_ffe = eq.mu_dfe = gear2[1]
-        codes[:, n], errs[:, n] = eq.step(x[:, n], False)
-        mse[:, n] = eq.mse
-        mse_lt[:, n] = eq.mse_lt
-    return codes, errs, mse, mse_lt, eq
+    groups = [(list(range(pairs)), 0)] if starts is None else [([p], starts[p]) for p in range(pairs)]
+    for rows, start in groups:
+        eq = Equalizer(len(rows), mu[0], mu[1], [i for i, p in enumerate(rows) if p in pinned], fixed=True,
+                       prime=0 if starts is None else PRIME_ADVANCES)
+        for n in range(count - start):
+            if gear2 and n == gear2[0]:
+                eq.mu_ffe = eq.mu_dfe = gear2[1]
+            codes[rows, start + n], errs[rows, start + n] = eq.step(x[rows, start + n], False)
+            mse[rows, start + n] = eq.mse
+            mse_lt[rows, start + n] = eq.mse_lt
+    return codes, errs, mse, mse_lt
+
+
+def decision_delays(plant, dec, codes, count, pre):
+    """Delay from each pair's symbols to its decisions, from the decisions at the end of training."""
+    delays = []
+    for p in range(NUM_PAIRS):
+        candidates = range(FFE_MAIN + plant.cursor[p] - 2, FFE_MAIN + plant.cursor[p] + 3)
+        tail = lambda d: np.sum(dec[p, count + pre - WINDOW :] != codes[p, count + pre - WINDOW - d : count + pre - d])
+        delays.append(min(candidates, key=tail))
+    return delays
 
 
 def plant_vectors(args, out, rng):
@@ -277,24 +358,37 @@ def plant_vectors(args, out, rng):
     plant = Plant(args.channel, args.rate)
     count = args.symbols or PLANT_TRAIN[args.rate]
     pre = max(SKEW) + FFE_TAPS
-    gear2 = (args.gear2 + pre, PLANT_GEAR2) if args.gear2 else None
+    gear2 = (args.gear2, PLANT_GEAR2) if args.gear2 else None
     x, codes, _ = plant_input(plant, rng, count + pre)
-    dec, _, mse, mse_lt, _ = train_plant(x, PLANT_MU, pinned=(0,), gear2=gear2)
 
     # Symbol j of pair p is decided on sample j + delay. A pair whose first two
     # cursors are nearly equal may settle one symbol either side of its peak,
-    # so the delay is taken from the decisions at the end of training.
+    # so the delay is taken from the decisions at the end of training. The
+    # hardware input of pair p starts at sample pre - SKEW[p] + delay - base, so
+    # the reference is trained again from there until the delays hold.
     failures = 0
+    dec, _, _, _ = train_plant(x, PLANT_MU, pinned=(0,), gear2=(gear2[0] + pre, gear2[1]) if gear2 else None)
+    delays = decision_delays(plant, dec, codes, count, pre)
+    for attempt in range(ALIGN_PASSES):
+        base = min(delays)
+        starts = [pre - SKEW[p] + delays[p] - base for p in range(NUM_PAIRS)]
+        dec, _, mse, mse_lt = train_plant(x, PLANT_MU, pinned=(0,), gear2=gear2, starts=starts)
+        aligned = decision_delays(plant, dec, codes, count, pre)
+        if aligned == delays:
+            break
+        if attempt == ALIGN_PASSES - 1:
+            print(f"reference decision delays do not settle: {delays} give {aligned}")
+            failures += 1
+        else:
+            delays = aligned
+
     first_clean = 0
-    delays = []
     for p in range(NUM_PAIRS):
-        candidates = range(FFE_MAIN + plant.cursor[p] - 2, FFE_MAIN + plant.cursor[p] + 3)
-        tail = lambda d: np.sum(dec[p, count + pre - WINDOW :] != codes[p, count + pre - WINDOW - d : count + pre - d])
-        delay = min(candidates, key=tail)
-        wrong = np.nonzero(dec[p, delay:] != codes[p, : count + pre - delay])[0]
+        delay = delays[p]
+        first = starts[p] + PRIME_ADVANCES
+        wrong = first - delay + np.nonzero(dec[p, first:] != codes[p, first - delay : count + pre - delay])[0]
         last_wrong = int(wrong[-1]) - pre if len(wrong) else -pre
         first_clean = max(first_clean, last_wrong + 1)
-        delays.append(delay)
         print(f"pair {p}: decision delay {delay}, {len(wrong)} wrong decisions, last at symbol {last_wrong}")
     # The symbol at which decisions settle moves by thousands of symbols when
     # the LMS start moves by a few, so the bench checks the second half alone.
@@ -305,11 +399,7 @@ def plant_vectors(args, out, rng):
 
     # Every pair's input is advanced by its extra delay, so that the pair
     # offsets follow the arrival skews alone.
-    base = min(delays)
-    x_out = []
-    for p in range(NUM_PAIRS):
-        start = pre - SKEW[p] + delays[p] - base
-        x_out.append(np.concatenate([x[p][start:], np.zeros(start)]))
+    x_out = [np.concatenate([x[p][starts[p] :], np.zeros(starts[p])]) for p in range(NUM_PAIRS)]
     write_input_plain(out, x_out, count)
     with open(out / "rxeq_codes.hex", "w") as f:
         for n in range(count):
@@ -389,7 +479,7 @@ def main():
     report = []
     for p, (train_codes, data_codes, noise) in enumerate(pairs):
         # Training, then the reference precodes with its own taps
-        eq = Equalizer(1)
+        eq = Equalizer(1, fixed=True)
         x_train = received(p, train_codes, data_codes, noise, np.zeros(DFE_TAPS))
         mse_trace = np.zeros(n_total + pre)
         for j in range(n_first):
