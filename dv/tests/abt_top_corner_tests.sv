@@ -36,6 +36,7 @@ package abt_top_corner_tests_pkg;
   endfunction
   bit full_training;  // reset gears and EQ threshold instead of the short schedule
   bit defaults;  // every register at reset but the rate, full training
+  bit model_dump;  // the next setup dumps the converter samples for the model
 
   // MODE with the partition count at reset, and LMS alone in EQ where the gears are shortened
   function automatic logic [31:0] mode_word();
@@ -671,6 +672,7 @@ package abt_top_corner_tests_pkg;
     if (defaults) watchdog_limit = longint'(arg_int("watchdog", 20_000_000));
     env.start();
     env.reset_both();
+    if (model_dump) open_dump(env);
     fast_settings(env, slow, restore_margin);
     clear_record_ids(env);
     train(env, ok);
@@ -831,6 +833,58 @@ package abt_top_corner_tests_pkg;
     clean_window(env, {where, ", after the restore window"});
   endtask
 
+  // MODEL OF THE SAME ALGORITHM
+  // The dump and the settings file are those of the link tests, from the first
+  // block out of IDLE to the end of the SNR window.
+  task automatic open_dump(abt_env env);
+    string dump;
+    void'($system({"mkdir -p ", env.out_dir}));
+    dump = {env.out_dir, "/link_dump.txt"};
+    env.frontend.dump_fd = $fopen(dump, "w");
+    if (env.frontend.dump_fd == 0) begin
+      fail({"cannot write ", dump});
+      return;
+    end
+    $fwrite(env.frontend.dump_fd, "# state adc0..3 dac0..3 soft0..3 code0..3 cursor0..3\n");
+    env.frontend.dump_armed = 1;
+  endtask
+
+  // Replays the dump from the block's state at the capture and compares each
+  // pair's slicer SNR over the window of the dump lines given.
+  task automatic compare_model(input abt_env env, input string channel, input bit slow,
+                               input int dfe[NUM_PAIRS][THP_TAPS],
+                               input abt_top_tests_pkg::model_state_t entry,
+                               input longint snr_lines[2], input real rtl_snr[NUM_PAIRS]);
+    abt_top_tests_pkg::link_config_t        cfg;
+    logic                            [31:0] gears     [NUM_GEARS];
+    logic                            [31:0] agc_target;
+    logic                            [31:0] limit;
+    real                                    model_snr [        $];
+    string                                  report;
+    cfg.rate = rate_name(slow);
+    cfg.channel = channel;
+    cfg.slave = 0;
+    for (int g = 0; g < NUM_GEARS; g++) env.read(REG_GEAR + 16'(4 * g), gears[g]);
+    env.read(REG_AGC, agc_target);
+    env.read(REG_LIMIT, limit);
+    abt_top_tests_pkg::write_meta(env, cfg, gears, agc_target[11:0], limit[23:16], dfe, entry,
+                                  snr_lines);
+    report = env.run_model({env.out_dir, "/link_dump.txt"}, {env.out_dir, "/link_meta.json"});
+    if (!json_reals(report, "model_snr_db", model_snr) || model_snr.size() != NUM_PAIRS) begin
+      fail("model report has no model_snr_db");
+      return;
+    end
+    $display("slicer SNR before the request, block / model / difference:");
+    foreach (rtl_snr[p]) begin
+      $display("  pair %0d  %6.2f / %6.2f / %5.2f dB", p, rtl_snr[p], model_snr[p],
+               rtl_snr[p] - model_snr[p]);
+      check(rtl_snr[p] >= model_snr[p] - abt_top_tests_pkg::MODEL_SNR_TOLERANCE_DB
+            && rtl_snr[p] <= model_snr[p] + abt_top_tests_pkg::MODEL_SNR_TOLERANCE_DB,
+            $sformatf("pair %0d: slicer SNR %0.2f dB, model %0.2f dB, more than %0.1f dB apart",
+                      p, rtl_snr[p], model_snr[p], abt_top_tests_pkg::MODEL_SNR_TOLERANCE_DB));
+    end
+  endtask
+
   // FAST RETRAIN OF A TRAINED LINK
   // The link trains with the register defaults and captures on command, and
   // pcs_retrain_i then restores it on the unchanged channel. The MSE before
@@ -858,20 +912,42 @@ package abt_top_corner_tests_pkg;
     window_t     rx_entry;
     longint      entry_strobe;
     logic [31:0] gain;
+    abt_top_tests_pkg::model_state_t model_entry;
+    int          dfe        [NUM_PAIRS][THP_TAPS];
+    longint      snr_lines  [2];
+    real         rtl_snr    [NUM_PAIRS];
+    bit          valid;
     defaults = 1;
     full_training = 1;
+    model_dump = 1;
     channel = link_channel();
     slow = link_slow();
     setup(env, channel, slow, 16'hFFFF, ok);
-    if (!ok) return;
+    model_dump = 0;
+    if (!ok) begin
+      abt_top_tests_pkg::finish_dump(env, env.frontend.dump_fd);
+      return;
+    end
     cycles_per_symbol = block_cycles / BLOCK_LEN;
-    capture(env, slow, ok, epoch);
-    if (!ok) return;
+
+    // capture with the state that the model starts from
+    abt_top_tests_pkg::capture_state(env, model_entry, ok);
+    if (ok) begin
+      read_header(env, slow, valid, epoch);
+      check(valid, "snapshot header has no mark after a capture");
+      env.read_dfe(dfe);
+    end else begin
+      abt_top_tests_pkg::finish_dump(env, env.frontend.dump_fd);
+      return;
+    end
     env.symbols(16 * BLOCK_LEN);
 
     // two windows before the event, the earlier one only to show the drift without it
     measure_mse(env, RECOVERY_SYMBOLS, reg_earlier, rx_earlier);
+    snr_lines[0] = abt_top_tests_pkg::dump_line(env);
     measure_mse(env, RECOVERY_SYMBOLS, reg_before, rx_before);
+    snr_lines[1] = abt_top_tests_pkg::dump_line(env);
+    abt_top_tests_pkg::finish_dump(env, env.frontend.dump_fd);
 
     // request at a random block phase
     irq_clear(env);
@@ -941,6 +1017,10 @@ package abt_top_corner_tests_pkg;
             ));
     end
     check_recovered(env, entry, "fast retrain");
+
+    // the block's DATA before the request against the model
+    foreach (rtl_snr[p]) rtl_snr[p] = db10(85.0 / rx_before.mse[p]);
+    compare_model(env, channel, slow, dfe, model_entry, snr_lines, rtl_snr);
   endtask
 
   // MSE JUMP IN DATA
