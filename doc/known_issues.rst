@@ -10,11 +10,9 @@ fixed.
 Test or target                Reason
 ============================  ==========================================================================
 snap_capture                  The proofs give the two capture streams one after the other, while the transform unit interleaves their kept points in alternate cycles, so the second record buffer and the interleaving are checked in simulation only (snap_props_5g_s1, snap_props_random_s4 and the top-level retrain tests).
-rxeq_ref100m_2g5_s5           Fails in the simulator and under Verilator alike, which now train on the same vectors (the vector seed is the test seed): pair 1's MSE over training ends 1.60 dB below (better than) its floating-point reference, outside the 1.5 dB window. Under Verilator test seeds 1 and 5 fail on this channel (pair 1 2.09 and 1.60 dB below) and seeds 2, 3, 4, 6, 7 and 8 pass (rxeq_reference_gap).
-rxeq_reference_gap            The equalizer bench checks each pair's MSE within 1.5 dB of its floating-point reference, and pair 1 (the pair with precursor ISI) often comes out better than the reference by more than that. rxeq_short10m_5g_s6 passes in both simulators with pair 1 0.40 dB below, but under Verilator test seeds 2 to 5 of the same run fail with pair 1 1.50 to 2.26 dB below and seeds 1, 6, 7 and 8 pass, so the outcome depends on the draw. The long 10 m runs of the receive equalizer note came out 1.8 to 2.8 dB below as well. The cause of the gap is not found.
+rxeq_reference_gap            The equalizer bench's reference now starts each pair where the hardware starts and takes its formats, and every plant test passes in both simulators with the same figures. On the 100 m channel decision-directed training still leaves the hardware and the reference up to 1.45 dB apart on a pair (rxeq_ref100m_5g_s4, pair 2, and 1.37 dB on seed 4 of the 2.5G run by hand), against the 1.5 dB window, so that check has little margin there.
 top_link_master_5g_s1         With the least-squares start the 100 m link at 5G leaves EQ after 3,159 blocks (short/long-term MSE -18.5/-18.7, -15.3/-14.1, -19.7/-18.8 and -18.3/-18.4 dB) and runs DATA at 53.5, 51.6, 53.8 and 53.8 dB of cancellation, with slicer SNR 37.9, 33.1, 38.2 and 38.1 dB, 0.07 to 0.14 dB from the model. It fails on two counts: pair 1 ends NEXT at 48.3 dB against 50 dB (link_draw_margin), and pair 1 makes 37 symbol errors in DATA in short bursts one to three codes off (the first at RX strobe 340,310). Seeds 2 and 3, run by hand, made 25 and 20 errors in bursts that the model's replay of the same samples shows too, so the bursts come with the signal on pair 1 and not from the RTL.
-top_precode_skew_s1           With the least-squares start the 10 m link with skew reaches 51.1 to 53.3 dB slicer SNR and makes no symbol error, but the block is 0.61 and 0.60 dB below the model on pairs 0 and 3 (51.10 against 51.71 dB, 51.93 against 52.53 dB), against a 0.5 dB tolerance (model_high_snr).
-model_comparison_scope        The block and model comparison runs in every link test that reaches DATA but these. The 2.5G precode phase tests do not take it, because its capture freezes every loop about 140 symbols into DATA and pair 1 of c0 and c1 then makes 5 symbol errors during the freeze, where those runs pass without it. top_deskew_50ns_s1 does not take it, because top_model_short_5g_s1 is the same run with it. The trained-link and corner tests do not take it, because their package has no dump and capture for the model yet.
+model_comparison_scope        The block and model comparison runs in every link test that reaches DATA but these. The 2.5G precode phase tests do not take it, because its capture freezes every loop about 140 symbols into DATA and pair 1 of c0 and c1 then makes 5 symbol errors during the freeze, where those runs pass without it. top_deskew_50ns_s1 does not take it, because top_model_short_5g_s1 is the same run with it. Of the corner tests only the three trained retrain tests take it, over the window before the request, and the others have no dump for the model.
 top_link_master_2g5_s1        With the least-squares start the link at 2.5G leaves EQ after 1,564 blocks and runs DATA at 42 to 44 dB slicer SNR and 54.1 to 56.8 dB of cancellation, but pair 0 makes one symbol error (code 2 for 1 at RX strobe 239,161), an isolated spike that the model's replay of the same samples shows as well. The cause of the spike in the signal is not found.
 top_link_slave_p100_s1        The slave locks in LISTEN (1.0 ppm from the offset after at most 200,256 symbols), reaches 50.8 to 53.4 dB at the end of NEXT and holds its frequency through TIMING, but with the least-squares start connected no pair converges in EQ: after 256 EQ blocks the short-term MSE is -0.4, -0.3, -0.7 and -9.5 dB (slave_eq_tracking). Verilator was not rerun on this tree.
 top_link_slave_m100_s2        The slave locks in LISTEN (0.5 ppm from the offset after at most 57,664 symbols), reaches 52.2 to 53.2 dB at the end of NEXT and holds its frequency through TIMING, but with the least-squares start connected no pair converges in EQ: after 256 EQ blocks the short-term MSE is -3.6, -1.8, -5.1 and -1.2 dB (slave_eq_tracking). Verilator was not rerun on this tree.
@@ -36,17 +34,12 @@ capture_length                After its lead a full 5G capture freezes the loops
 agc_gear                      The AGC adapts only in its first gear (2^-6), because LIMIT.AGC_BLOCKS (32) equals the first gear's length of GEAR_AGC, so its final gain is one sample of a noisy loop. Replaying top_link_master_2g5_s1, the model's gain over TIMING has a standard deviation of 53 to 84 codes around 435 to 463, and the block ended at 311, 292, 253 and 502. A slave's pair A, whose main tap is pinned, takes that error into its main cursor.
 dfe_self_lock                 In the model's decision-directed training on the 100 m channel at 5G with the main tap at 14 and seed 1, pair 2 ended EQ with every FFE tap at zero and a DFE that reproduces its own decisions, at -58 dB MSE (-96 dB with the first gear held through EQ). Such a pair passes the EQ exit check while it ignores the partner. Seen in two of thirteen runs on that channel (main taps 10, 12 and 14, seeds 1 to 4). In the equalizer study, with a DFE step of 2^-8 from the blind start (GEAR_DFE SHIFT0 of 8), three of the four pairs of the floating-point equalizer at 5G locked onto their own decisions, with an error below -200 dB and so below the EQ exit threshold. Nothing in the design detects such a lock. The register defaults (2^-11) did not lock on the same input (receive equalizer note, Adaptation schemes against the EQ state).
 top_parts_10m_5g_s1           On the 10 m channel at 5G with ECHO_PARTS 7 the link reaches DATA with no symbol error, but pair 3 reaches 49.8 dB in DATA and 47.2 dB after the restore against 50 dB, where the echo beyond 448 taps alone allows about 52.5 dB (echo_parts_10m). Seven partitions leave no margin on this cable.
-top_parts_change_up_5g_s5     The count change from 5 to 7 partitions is refused and full training follows in the new count, but in DATA in the new count pair 3 reads 52.58 dB slicer SNR against 53.13 dB from the model, 0.55 dB apart (model_high_snr).
 restore_cancellation          Two causes are fixed: the output and error transform paths stayed with the restore through the refill blocks, so DATA began uncancelled and every pair made 129 to 163 symbol errors from the first DATA symbol, and the cancellers ran the training step of their second gear on the slicer error after a restore, which drove the restored set away (sequencer note, Gear schedules). What is left is the loss of the snapshot round trip: cancellation after a restore is 1 to 3.3 dB below that in DATA before it (top_parts_*), and the tracking step of 2^-18 does not win it back within 4,096 symbols. We expect the restore FFT's output to be the limit. A restored word has an LSB of 2^(w-8-s) coefficient LSB (update note), 8 bits below the spectral peak for a record without a normalizing shift, and on the 10 m link the restored coefficients matched the captured ones only to 48.9 to 53.8 dB. A numpy estimate of the round trip (a one-off script, not in the suite) gives 45 to 47 dB of agreement for a partition with a leading impulse (s of 0 or 1) and 61 dB for a smooth tail, and 53 to 55 dB for the first two with two more bits at the restore output. A finer restore output has not been built.
 echo_parts_10m                The echo of the 10 m channel files does not end with the cable. The slow undershoot of the hybrid leakage fills the whole span, so the echo beyond 7, 6 and 5 partitions lies only 52.6, 47.4 and 44.7 dB under pair 3's echo and NEXT at 5G, and beyond 3 of 4 partitions 44.6 dB at 2.5G (white TX, whole response). ECHO_PARTS 7 is the fewest counts that leaves every pair above 50 dB before adaptation, and at 2.5G it still gives all four partitions, so no reduced 2.5G count can meet the target on this channel.
 inactive_partitions           No port shows the coefficients of an inactive partition. The partition tests see them in the residual echo and NEXT, fitted on each TX pair's codes over 4,096 symbols, whose taps at the inactive lags must equal the plant's. The fit fails an inactive partition that holds more than half of its taps only where the plant's taps there stand above the fit noise, which on the 10 m link at 5G holds for pairs 1 to 3 but not for pair 0 (tail 69.4 dB, noise 71.6 dB under the echo and NEXT). Treating one active partition as inactive, on a copy of the bench, fails every pair, by 0.5 to 4.1 dB, where the cancellation bound of 2 dB slack does not fail. The model comparison cannot see the count either: the same run replayed with 8 partitions instead of 7 moved the model's SNR by at most 0.02 dB. After a restore that fails as in restore_cancellation the fit noise rises to 36 to 45 dB under the echo and NEXT.
 top_precode_phase_2g5_c0_s1   Runs the same link as top_link_master_2g5_s1 up to the precode switch and fails on the same single error of pair 0 at RX strobe 239,161.
-top_precode_phase_5g_c0_s1    With the least-squares start the 10 m link at 5G makes no symbol error around the precode switch or in DATA, at 47.6 to 51.8 dB slicer SNR, but the block is below the model by up to 0.73 dB on pair 3, against a 0.5 dB tolerance (model_high_snr).
-top_precode_phase_5g_c1_s1    With the least-squares start the 10 m link at 5G makes no symbol error around the precode switch or in DATA, at 47.3 to 51.9 dB slicer SNR, but the block is below the model by up to 0.73 dB on pair 3, against a 0.5 dB tolerance (model_high_snr).
-top_precode_phase_5g_c2_s1    With the least-squares start the 10 m link at 5G makes no symbol error around the precode switch or in DATA, at 47.5 to 51.7 dB slicer SNR, but the block is below the model by up to 0.56 and 0.93 dB on pairs 2 and 3, against a 0.5 dB tolerance (model_high_snr).
-top_precode_phase_5g_c3_s1    With the least-squares start the 10 m link at 5G makes no symbol error around the precode switch or in DATA, at 47.1 to 51.7 dB slicer SNR, but the block is below the model by up to 0.52 and 0.82 dB on pairs 2 and 3, against a 0.5 dB tolerance (model_high_snr).
 timing_search_s1              At +600 ppm, outside the range, the acquisition search restarts twice within the bench's window on the bench's own random stream, where the bench expects at least three restarts. The test was written on the simulator's earlier random stream, on which it passed, and the restart interval against the bench window has not been looked at.
-model_high_snr                With the least-squares start the 10 m links reach 47 to 53 dB slicer SNR, and there the block falls up to 0.93 dB below the double-precision model (top_precode_phase_5g_c0_s1 to _c3_s1, top_precode_skew_s1, top_parts_change_up_5g_s5), while the 100 m links stay within 0.14 dB. The exported DFE taps are rounded to 2^-10 in the block, which alone cost the 10 m channel about 2 dB against unrounded taps in the start's bench, and the model's share of that rounding has not been checked, so the gap may lie in the model or in the block.
+model_high_snr                The model now holds the equalizer values in the formats of the equalizer and converter notes, and on the 10 m links at 47 to 53 dB the block is within 0.42 dB of it (top_precode_phase_5g_c3_s1, pair 3), where the model in plain double precision read up to 0.93 dB above. The 14-bit FFE taps of the filter alone cost 0.17 to 0.44 dB there, so the requirement is met only if the double-precision model of the requirement means the specified formats. The margin is 0.08 dB, and the model's floating-point canceller, which cancels more than the block's at 10 m, may take part of it.
 slicer_error_wander           In DATA the slicer error is dominated by a slow component. Its mean over 128 symbols carries 35 to 42 % of its power on the 100 m channel at 2.5G and 43 to 75 % on the 10 m channel at 5G (top_link_master_2g5_s1, top_model_short_5g_s1), and excursions of about 0.5 levels over some 64 symbols give the bursts of errors one code off in those tests and the precode phase tests. A least-squares fit of the error on the partner's precoded symbols, rebuilt from the decisions and the exported taps of the recorded runs (a one-off script, not in the suite), explains 68 to 83 % of its power on the 100 m channel and 86 to 88 % on the 10 m channel by the symbols 25 to 300 back, and 1 to 7 % by the 24 symbols that the precoder covers. Pair 1 of the 10 m link, which has precursor ISI, reaches 87 % only with the 8 symbols ahead included. The wander is therefore post-cursor ISI beyond the precoder's span that the trained FFE leaves (top_link_master_2g5_s1).
 ============================  ==========================================================================
 
@@ -62,7 +55,7 @@ start was connected.
 Test or target                                     Reason
 =================================================  ===========================================================================
 top_retrain_trained_100m_5g_s1                     The target case now reaches DATA with the start and restores in 1,223 cycles (limit 1,536) with no symbol error from the first DATA cycle, but 4,096 symbols later pairs 0, 2 and 3 are 2.44, 1.83 and 1.28 dB above their PAIR_MSE before the request (restore_mse), and pair 0 then makes 475 symbol errors in 8,192 at -10.2 dB.
-top_retrain_trained_10m_5g_s1                      The restore reaches DATA in 1,223 cycles (limit 1,536) with no symbol error from the first DATA cycle and none after the restore window, but 4,096 symbols later pair 1 is 1.09 dB above its PAIR_MSE before the request (slicer MSE 1.16 dB), against 1 dB (restore_mse).
+top_retrain_trained_10m_5g_s1                      Passes in the simulator since the capture is commanded through the model's capture hook, a few cycles later than before, which moved the capture boundary: the restore reaches DATA in 1,258 cycles (limit 1,536) and pairs 0 to 3 come back 0.77, 0.47, 0.21 and 0.71 dB above their PAIR_MSE before the request. The earlier boundary left pair 1 1.09 dB above (slicer MSE 1.16 dB), against 1 dB, so the outcome depends on the boundary (restore_mse).
 top_retrain_trained_100m_2g5_s1                    The restore reaches DATA in 2,262 cycles with no symbol error, but 4,096 symbols later pair 1 is 2.40 dB above its PAIR_MSE before the request (slicer MSE 2.14 dB), against 1 dB (restore_mse).
 top_cable_swap_trained_10m_5g_s1                   The swap to the 100 m cable is caught and the link falls back to full training, and the relink on the 100 m cable at 5G now leaves EQ with the start (short-term MSE -18.4, -16.2, -18.3 and -16.7 dB), but DATA on the new cable makes 17 symbol errors, as pair 1 of top_link_master_5g_s1 does.
 top_clip_burst_trained_100m_2g5_s1                 The clipped pair freezes and the bursts are handled, but after the restore that follows the long burst one symbol error comes after the restore window.

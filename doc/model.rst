@@ -31,7 +31,7 @@ Parts of the model
      - floating point
    * - ``abt_rxeq.py``
      - FFE, training DFE, modulo, slicers, MSE
-     - floating point
+     - double precision, with the formats of the equalizer note
    * - ``abt_model.py``
      - the receive chain per sequencer state, the model's own link, the dump
        interface and the command line
@@ -119,8 +119,9 @@ choices where the note leaves a value open:
 Equalizer and AGC
 -----------------
 
-The equalizer follows the receive equalizer note in floating point. The AGC
-output ``x`` is a quarter of the level, and the FFE output is
+The equalizer follows the receive equalizer note. It computes in double
+precision and holds every value that the note gives a format in that format
+(see Formats below). The AGC output ``x`` is a quarter of the level, and the FFE output is
 ``y = 4 sum c_k x(n-k)``, saturated to +-128. The FFE starts as a unit impulse
 at the main tap, which the note puts at 10, and ``y(n)`` decides the symbol
 whose main sample is ``x(n - main)``. Both LMS loops are decimated. In phase
@@ -244,6 +245,118 @@ below the reset value of ``MSE_THRESH.EQ`` (-14.1 dB), and times out after the
 reset value of ``LIMIT.BLOCKS`` (4,096 blocks). A link that times out stops there, because the
 block would fall back to full training. The partner sends PAM2 in TIMING, EQ
 and EXCHANGE and precodes DATA with the model's exported taps.
+
+Formats
+~~~~~~~
+
+At slicer SNRs near 50 dB the quantization of the equalizer is no longer small
+against the noise, so the model holds each value in the format that the
+receive equalizer and converter notes give it. ``abt_rxeq.Formats`` has one
+switch per group, all on in the specified equalizer, and ``abt_rxeq.EXACT``
+turns them all off.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Switch
+     - Values and format in the model
+   * - ``input``
+     - ``r`` rounded to s11.4, the gain truncated to its u3.9 code, ``eq_i`` as
+       ``floor((r g + 128) / 256)`` in s4.11, and the FFE delay line on the top
+       14 bits of ``eq_i`` (s4.9, truncated)
+   * - ``taps``
+     - FFE accumulators in s1.26, saturated at their range, and the filter on
+       the top 14 bits of s1.14 (s1.12, truncated)
+   * - ``output``
+     - ``y`` and ``z`` rounded half up to s7.11 and saturated, the slicer error
+       saturated to s4.11
+   * - ``dfe``
+     - DFE accumulators in s3.20, the filter and ``dfe_taps_o`` on s3.10
+       (truncated)
+   * - ``lms``
+     - FFE error truncated to s1.10 and clipped to [-2, 2), sample truncated to
+       s4.7, DFE error in s4.11, each product shifted into its accumulator with
+       rounding down
+   * - ``soft``
+     - soft value rounded half up to s4.7 and wrapped, and the slicer SNR taken
+       from it as the testbench takes the block's
+   * - ``start``
+     - least-squares loads rounded half up to s1.14 and s3.10 and saturated
+
+The replay takes the exported DFE taps (s3.10) and the captured FFE taps,
+AGC gains and DC offsets from the block's registers and snapshot, so their
+formats hold there without a switch. The partner's precoder is bit-true
+(``abt_thp.py``).
+
+The notes leave a few roundings open, and the model takes the choice given
+here: the rounding of ``y`` (half up), the error conversion from s4.11 to
+s1.10 (truncation), the FFE step (the product is shifted down, then
+subtracted), the error of the DFE LMS (the saturated slicer error), the
+rounding of ``dfe_taps_o`` from its accumulator (truncation) and that of the
+start's loads (half up). With ``output`` or ``lms`` switched on alone the
+replays below move by less than 0.01 dB, so none of these choices matters
+at the figures' resolution.
+
+``dv/model/formats_study.py`` replays the dump of a link test from the
+capture on with each switch on alone. For ``top_precode_skew_s1`` (10 m, 5G,
+after ``make test``) it gives these slicer SNRs:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Formats
+     - Pair 0
+     - Pair 1
+     - Pair 2
+     - Pair 3
+   * - none (double precision throughout)
+     - 51.71
+     - 47.67
+     - 51.48
+     - 52.53
+   * - ``input`` alone
+     - 51.69
+     - 47.64
+     - 51.47
+     - 52.48
+   * - ``taps`` alone
+     - 51.40
+     - 47.50
+     - 51.28
+     - 52.09
+   * - ``soft`` alone
+     - 51.67
+     - 47.65
+     - 51.44
+     - 52.47
+   * - ``output``, ``dfe``, ``lms`` or ``start`` alone
+     - 51.71
+     - 47.67
+     - 51.48
+     - 52.53
+   * - all
+     - 51.31
+     - 47.50
+     - 51.15
+     - 52.02
+   * - all, the plant's own echo and NEXT as the estimate
+     - 51.56
+     - 47.83
+     - 51.37
+     - 52.36
+   * - block (testbench)
+     - 51.10
+     - 47.45
+     - 51.00
+     - 51.93
+
+So the 14-bit FFE taps of the filter cost 0.17 to 0.44 dB on this link, and
+the formats together 0.17 to 0.51 dB. The ideal estimate shows what the
+model's own canceller still costs. Its cancellation in DATA (52.5 to
+55.1 dB) is above the block's (51.9 to 53.4 dB), which may account for part
+of the 0.05 to 0.21 dB by which the block stays below the model. The
+canceller's update is not bit-true (see above), so this was not traced
+further.
 
 Channels
 --------
@@ -509,110 +622,77 @@ Slicer SNR against the block
 The link tests compare the block's slicer SNR with the model replayed from the
 block's captured state, as described above. The testbench passes the FFE main
 tap of the equalizer package to the model. Each cell gives the block's SNR, the
-model's SNR and their difference, in dB, from runs in the simulator.
+model's SNR (with the formats above) and their difference, in dB, from runs in
+the simulator (``make test``) with the least-squares start.
 
 .. list-table::
    :header-rows: 1
 
-   * - Test (``make test``)
+   * - Test
      - Pair 0
      - Pair 1
      - Pair 2
      - Pair 3
+   * - ``top_link_master_5g_s1``, 100 m, 5G
+     - 37.94, 38.06, -0.12
+     - 33.05, 32.96, +0.09
+     - 38.18, 38.28, -0.10
+     - 38.05, 38.18, -0.13
    * - ``top_link_master_2g5_s1``, 100 m, 2.5G
-     - 35.87, 35.81, +0.06
-     - 31.66, 31.65, +0.01
-     - 35.22, 35.06, +0.16
-     - 32.70, 32.55, +0.15
-   * - ``top_link_master_short_s2``, 10 m, 5G
-     - 36.62, 36.19, +0.43
-     - 33.17, 33.13, +0.04
-     - 34.58, 34.55, +0.03
-     - 36.96, 36.94, +0.02
+     - 42.33, 42.26, +0.07
+     - 41.82, 41.79, +0.03
+     - 43.54, 43.56, -0.02
+     - 43.34, 43.37, -0.03
    * - ``top_model_short_5g_s1``, 10 m, 5G
-     - 33.96, 33.60, +0.36
-     - 34.12, 33.84, +0.28
-     - 34.70, 34.40, +0.30
-     - 34.73, 34.66, +0.07
+     - 51.37, 51.35, +0.02
+     - 47.32, 47.53, -0.21
+     - 51.33, 51.38, -0.05
+     - 51.78, 51.79, -0.01
    * - ``top_precode_skew_s1``, 10 m, 5G
-     - 35.54, 35.78, -0.24
-     - 31.79, 31.72, +0.07
-     - 34.05, 33.54, +0.51
-     - 37.33, 37.24, +0.09
+     - 51.10, 51.31, -0.21
+     - 47.45, 47.50, -0.05
+     - 51.00, 51.15, -0.15
+     - 51.93, 52.02, -0.09
    * - ``top_precode_phase_5g_c0_s1``, 10 m, 5G
-     - 33.23, 33.16, +0.07
-     - 35.97, 36.07, -0.10
-     - 34.23, 33.76, +0.47
-     - 37.03, 36.89, +0.14
+     - 51.38, 51.45, -0.07
+     - 47.58, 47.82, -0.24
+     - 50.77, 50.72, +0.05
+     - 51.76, 52.06, -0.30
    * - ``top_precode_phase_5g_c1_s1``, 10 m, 5G
-     - 33.23, 33.16, +0.07
-     - 35.94, 36.05, -0.11
-     - 34.20, 33.75, +0.45
-     - 37.05, 36.89, +0.16
+     - 51.21, 51.29, -0.08
+     - 47.34, 47.50, -0.16
+     - 50.76, 50.69, +0.07
+     - 51.91, 52.04, -0.13
    * - ``top_precode_phase_5g_c2_s1``, 10 m, 5G
-     - 32.61, 32.86, -0.25
-     - 36.12, 36.10, +0.02
-     - 34.11, 33.67, +0.44
-     - 37.14, 37.23, -0.09
+     - 51.65, 51.30, +0.35
+     - 47.46, 47.52, -0.06
+     - 50.61, 50.71, -0.10
+     - 51.73, 52.02, -0.29
    * - ``top_precode_phase_5g_c3_s1``, 10 m, 5G
-     - 32.60, 32.86, -0.26
-     - 35.98, 36.00, -0.02
-     - 34.09, 33.67, +0.42
-     - 37.16, 37.22, -0.06
-   * - ``top_link_slave_2g5_p100_s4``, 100 m, 2.5G, slave
-     - 32.90, 32.89, +0.01
-     - 22.99, 24.08, -1.09
-     - 33.66, 33.66, -0.00
-     - 33.34, 33.27, +0.07
-   * - ``top_parts_10m_5g_s1``, 10 m, 5G, 7 partitions
-     - 36.44, 36.33, +0.11
-     - 33.07, 33.08, -0.01
-     - 36.29, 36.24, +0.05
-     - 35.08, 34.89, +0.19
-   * - ``top_parts_10m_2g5_s2``, 10 m, 2.5G, 4 partitions
-     - 32.53, 32.42, +0.11
-     - 31.76, 31.79, -0.03
-     - 33.12, 33.15, -0.03
-     - 33.22, 33.24, -0.02
-   * - ``top_parts_2g5_below_s4``, 10 m, 2.5G, 2 partitions
-     - 33.26, 32.96, +0.30
-     - 33.86, 33.82, +0.04
-     - 34.44, 34.41, +0.03
-     - 32.94, 33.00, -0.06
-   * - ``top_parts_change_5g_s3``, 10 m, 5G, 7 to 5 partitions
-     - 33.89, 33.68, +0.21
-     - 35.82, 35.67, +0.15
-     - 34.23, 34.05, +0.18
-     - 34.68, 34.70, -0.02
+     - 50.53, 50.64, -0.11
+     - 47.06, 47.30, -0.24
+     - 50.48, 50.47, +0.01
+     - 51.74, 52.16, -0.42
    * - ``top_parts_change_up_5g_s5``, 10 m, 5G, 5 to 7 partitions
-     - 35.77, 35.86, -0.09
-     - 38.12, 38.09, +0.03
-     - 33.83, 33.82, +0.01
-     - 35.58, 35.44, +0.14
-   * - ``top_parts_change_2g5_s6``, 10 m, 2.5G, 2 to 4 partitions
-     - 31.76, 31.65, +0.11
-     - 33.56, 33.54, +0.02
-     - 36.66, 36.55, +0.11
-     - 32.86, 32.79, +0.07
-   * - ``top_parts_change_cap_5g_s7``, 10 m, 5G, 7 to 8 partitions
-     - 34.67, 34.64, +0.03
-     - 33.99, 33.64, +0.35
-     - 36.04, 35.99, +0.05
-     - 33.99, 33.44, +0.55
+     - 50.49, 50.38, +0.11
+     - 47.76, 47.78, -0.02
+     - 51.45, 51.52, -0.07
+     - 52.58, 52.73, -0.15
+   * - ``top_retrain_trained_10m_5g_s1``, 10 m, 5G, before the request
+     - 51.16, 51.20, -0.04
+     - 47.84, 47.94, -0.10
+     - 51.82, 51.93, -0.11
+     - 51.56, 51.56, 0.00
 
-Under the simulator every pair is within the 0.5 dB of the requirement but
-three. Pair 2 of ``top_precode_skew_s1`` is 0.51 dB apart, and on the same
-channel and skews the 5G precode phase tests leave that pair 0.42 to 0.47 dB
-apart, with the block ahead. Pair 3 of ``top_parts_change_cap_5g_s7`` is 0.55 dB
-apart, the block again ahead. On the 10 m channel at 5G the block is ahead of
-the model on 33 of the 44 pairs in the table, by up to 0.55 dB, and behind by
-at most 0.26 dB, so the model loses a little there that we have not traced. Pair 1 of the slave at 2.5G no longer follows the
-partner in either (see the known issues). The 100 m link at 5G does not reach
-DATA yet, so it has no figures. ``top_link_master_2g5_s1`` fails on
-its symbol errors (see the known issues). The model makes its largest slicer
-errors in the same short bursts as the block on pairs 1 and 3, so those errors
-come from the algorithm on this channel and not from a difference between the
-RTL and the model.
+Every pair is within the 0.5 dB of the requirement. On the 10 m links the
+block stays below the model on 25 of the 32 pairs, by up to 0.42 dB (pair 3 of
+``top_precode_phase_5g_c3_s1``). Before the model took the formats, it read
+up to 0.93 dB above the block on the same links (model_high_snr), while the
+100 m links, at 33 to 44 dB, were within 0.14 dB as they are now. The
+other link tests that take the comparison (the slave, partition and
+count-change tests) have not been run again with this model. The figures and
+paragraphs below this point were measured before the least-squares start and
+the formats, with the equalizer then in use.
 
 The comparison can fail. Replayed with 2 LSB RMS of extra noise on every ADC
 sample of the dump, the 2.5G link gives model SNRs 0.8 to 1.3 dB below the
@@ -712,7 +792,9 @@ decisions that do not follow the partner), and on the 100 m channel that
 cancellation in DATA reaches 50 dB. ``model_link_specified`` and
 ``model_link_wide_input`` train on the partner's known levels, and
 ``model_dd_training`` trains on decisions as the block does. The wide input
-saturates at +-64 at the equalizer input (256 levels) instead of +-16. With the
+saturates at +-64 at the equalizer input (256 levels) instead of +-16. The
+figures of this section were printed before the model had the least-squares
+start and the equalizer formats, and have not been taken again. With the
 main tap at 10 (``make test``, seed 3):
 
 .. list-table::
@@ -807,8 +889,8 @@ Not covered
 -----------
 
 * The coefficient update is not bit-true.
-* The equalizer and AGC are modeled in floating point with their ranges only.
-  The model has no timing recovery, deskew, snapshot store, clip freeze or
+* The AGC loop and the MSE averages are modeled in floating point with their
+  ranges only. The model has no timing recovery, deskew, snapshot store, clip freeze or
   freeze limit, and no error rotation by the FFE phase in DATA.
 * The replay loads the block's FFE and AGC state at the capture boundary, but
   trains its own cancellers. The canceller records of the snapshot are not

@@ -1194,8 +1194,8 @@ In the synthetic mode each pair has its own six-tap ISI channel
 (main cursor about 0.65), noise of 0.04 level units and its own arrival skew
 (3, 0, 11 and 7 symbols). The partner sends 8000 PAM2 symbols and then 3000
 PAM16 symbols precoded with the DFE taps that the hardware exported. The
-script's floating-point equalizer runs the same algorithm on the same
-channels. The bench checks:
+script's equalizer runs the same algorithm on the same channels, with the
+filter, LMS and MSE in the formats of this note. The bench checks:
 
 * every decision from symbol 1000 on, against the transmitted codes, across
   the precode switch of all four pairs,
@@ -1217,9 +1217,14 @@ rounding. The AGC gain is fixed at the target of the Start-up table, and the
 arrival skews are as above. The bench drives the control word of TIMING (FFE
 only) for 3,072 symbols and then EQ, with ``mu_ffe = 11``, ``mu_dfe = 11`` and
 ``tim_mode`` at ``TIM_TRACK``, so pair A keeps its main tap. There is no data
-section. The script runs the same training in floating point, including the
+section. The script runs the same training in the same formats, including the
 pipeline delay of the LMS updates (an error reaches the FFE output 10 symbols
-and the DFE output 6 symbols after its own). The symbol at which decisions
+and the DFE output 6 symbols after its own). Each pair of the script starts
+at the sample that the hardware takes in its first advance, runs no LMS and
+no MSE for the 64 advances of priming, and counts its LMS phases from that
+first advance. The hardware input of a pair is cut at its decision delay,
+which the script finds from its own decisions, so it trains again until the
+delays hold (at most three times). The symbol at which decisions
 settle moves by thousands of symbols when the LMS start moves by a few, so the
 bench checks every decision of the second half of training, and from 256
 symbols after the reference's last wrong decision if that is later. It also
@@ -1240,12 +1245,12 @@ on the slicer before the sample correction.
 ======================= ========= ==== ==== ====== ================= =================
 Test                    Plant     Rate Seed Result Largest pair diff Largest mean diff
 ======================= ========= ==== ==== ====== ================= =================
-``rxeq_5g_s1``          synthetic 5G   1    pass   0.56 dB           -0.20 dB
-``rxeq_5g_s2``          synthetic 5G   2    pass   0.52 dB           0.29 dB
-``rxeq_2g5_s3``         synthetic 2.5G 3    pass   -0.74 dB          -0.22 dB
-``rxeq_ref100m_5g_s4``  100 m     5G   4    pass   -0.82 dB          0.16 dB
-``rxeq_ref100m_2g5_s5`` 100 m     2.5G 5    fail   -1.60 dB          -0.22 dB
-``rxeq_short10m_5g_s6`` 10 m      5G   6    pass   -0.50 dB          -0.34 dB
+``rxeq_5g_s1``          synthetic 5G   1    pass   0.53 dB           -0.22 dB
+``rxeq_5g_s2``          synthetic 5G   2    pass   0.51 dB           0.07 dB
+``rxeq_2g5_s3``         synthetic 2.5G 3    pass   -0.73 dB          -0.27 dB
+``rxeq_ref100m_5g_s4``  100 m     5G   4    pass   1.45 dB           0.36 dB
+``rxeq_ref100m_2g5_s5`` 100 m     2.5G 5    pass   -0.35 dB          -0.08 dB
+``rxeq_short10m_5g_s6`` 10 m      5G   6    pass   0.44 dB           -0.06 dB
 ``rxeq_ted_s1``         none           1    pass
 ======================= ========= ==== ==== ====== ================= =================
 
@@ -1253,8 +1258,22 @@ The differences are MSE of the hardware against the reference, over the
 measurements of each test (training, data and long-term, or training and
 long-term on a plant), negative where the hardware is lower. The vector seed is
 the test seed, so both simulators train on the same vectors (``make test``).
-In ``rxeq_ref100m_2g5_s5`` pair 1 ends 1.60 dB below the reference, outside the
-1.5 dB window. Before the vector seed followed the test seed, the simulator drew
+
+Before the plant-mode reference started where the hardware starts and took
+its formats, it adapted every pair from its first sample, about 100 symbols
+ahead of the hardware and on other LMS phases, in floating point. Pair 1 then
+ended 1.60 dB below its reference in ``rxeq_ref100m_2g5_s5``, outside the
+1.5 dB window, and 1.5 to 2.3 dB below in ``rxeq_short10m_5g_s6`` under
+Verilator on other seeds. With the start aligned that pair is 0.29 dB below
+in ``rxeq_ref100m_2g5_s5`` and 0.44 dB above in ``rxeq_short10m_5g_s6``, and
+the formats alone had moved it by 0.09 and 0.21 dB. Pair 2 of
+``rxeq_ref100m_5g_s4``, whose two largest cursors are nearly equal, now ends
+1.45 dB above its reference, close to the window, so the decision-directed
+training on the 100 m channel still leaves the two apart by up to that much.
+We also ran the 10 m run and the 100 m run at 2.5G by hand on seeds 1 to 8 in
+the simulator. All passed, with the largest pair difference 0.60 dB on the
+10 m channel and 1.37 dB on the 100 m channel (seed 4).
+Before the vector seed followed the test seed, the simulator drew
 another vector seed for ``rxeq_ref100m_5g_s4``, and there pair 2, whose two
 largest cursors are nearly equal, did not converge in the hardware (9,910 wrong
 decisions), while the reference made its last wrong decision at symbol 10,049.
@@ -1278,8 +1297,10 @@ Run, 5G                          Pair 0   Pair 1   Pair 2   Pair 3
 The long runs use ``+symbols=256000 +gear2=20480``, which is the EQ state of
 the register defaults. On the 100 m channel they met every check. On the
 10 m channel every decision was right, but the hardware was 1.8 to 2.8 dB
-below the reference on every pair, so the run failed the MSE tolerance. The
-cause of that difference is not found.
+below the reference on every pair, so the run failed the MSE tolerance. Those
+runs were made before the reference started where the hardware starts, and
+over 256,000 symbols the hardware's least-squares start loads pairs 1 to 3,
+which the script does not model. They have not been repeated.
 
 Synthesized alone with the timing and deskew units at 400 MHz on the slow
 corner, ``abt_rxeq`` met the clock by 27 ps with an estimated area of about

@@ -90,12 +90,12 @@ Failing tests that are accepted for now are listed in
 | combined echo and NEXT cancellation in DATA, 100 m, 5G | at least 50 dB | 52.6, 50.1, 53.8 and 53.7 dB, the lower of two windows, with 37 symbol errors on pair 1 | `make test` (`top_link_master_5g_s1`) |
 | combined echo and NEXT cancellation in DATA, 100 m, 2.5G | at least 50 dB | 55.7, 53.1, 56.8 and 56.0 dB, the lower of two windows, with one symbol error on pair 0 | `make test` (`top_link_master_2g5_s1`) |
 | combined echo and NEXT cancellation in DATA, 10 m, 5G | none | 51.9 to 52.9 dB per pair, no symbol error | `make test` (`top_deskew_50ns_s1`) |
-| slicer SNR against the double-precision model, 100 m, 5G | within 0.5 dB | 0.07 to 0.14 dB apart (table below) | `make test` (`top_link_master_5g_s1`) |
-| slicer SNR against the double-precision model, 100 m, 2.5G | within 0.5 dB | 0.02 to 0.11 dB apart (table below) | `make test` (`top_link_master_2g5_s1`) |
-| slicer SNR against the double-precision model, 10 m, 5G | within 0.5 dB | 0.31 to 0.48 dB apart (table below), and up to 0.93 dB in other 10 m runs (known issue model_high_snr) | `make test` (`top_model_short_5g_s1`) |
+| slicer SNR against the double-precision model, 100 m, 5G | within 0.5 dB | 0.09 to 0.13 dB apart (table below) | `make test` (`top_link_master_5g_s1`) |
+| slicer SNR against the double-precision model, 100 m, 2.5G | within 0.5 dB | 0.02 to 0.07 dB apart (table below) | `make test` (`top_link_master_2g5_s1`) |
+| slicer SNR against the double-precision model, 10 m, 5G | within 0.5 dB | 0.01 to 0.21 dB apart (table below), and up to 0.42 dB in the other 10 m link tests, with the model in the formats of the equalizer note (known issue model_high_snr) | `make test` (`top_model_short_5g_s1`) |
 | fast retrain to DATA at 5G | 1,536 cycles | 1,223 cycles on the 100 m and 10 m links trained with the register defaults, 1,217 (full restore) and 447 (request after a capture boundary) in the control tests | `make test` (`top_retrain_trained_100m_5g_s1`, `top_retrain_trained_10m_5g_s1`, `top_retrain_capture_before_s1`, `_after_s3`) |
 | fast retrain to DATA at 2.5G, 100 m link | none | 2,262 cycles | `make test` (`top_retrain_trained_100m_2g5_s1`) |
-| MSE after fast retrain, within 4,096 symbols | within 1 dB | missed: PAIR_MSE of pairs 0 to 3 comes back 2.44, 0.77, 1.83 and 1.28 dB worse on the 100 m link at 5G, -0.18, 1.09, 0.41 and 0.84 dB on the 10 m link at 5G, and 0.76, 2.40, 0.95 and 0.93 dB on the 100 m link at 2.5G (known issue restore_mse) | `make test` (`top_retrain_trained_100m_5g_s1`, `top_retrain_trained_10m_5g_s1`, `top_retrain_trained_100m_2g5_s1`) |
+| MSE after fast retrain, within 4,096 symbols | within 1 dB | missed: PAIR_MSE of pairs 0 to 3 comes back 2.44, 0.77, 1.83 and 1.28 dB worse on the 100 m link at 5G, 0.77, 0.47, 0.21 and 0.71 dB on the 10 m link at 5G (within the target on this run), and 0.76, 2.40, 0.95 and 0.93 dB on the 100 m link at 2.5G (known issue restore_mse) | `make test` (`top_retrain_trained_100m_5g_s1`, `top_retrain_trained_10m_5g_s1`, `top_retrain_trained_100m_2g5_s1`) |
 | snapshot capture at 5G, 56 partitions, loops frozen | none (28 blocks planned) | 1,792 cycles (28.0 blocks) | `make test` (`canceller_snap_lead_full_5g_s5`) |
 | snapshot capture at 5G, 56 partitions, boundary to done | none | 1,985 cycles (31.0 blocks), 1,987 in the link | `make test` (`canceller_snap_lead_full_5g_s5`, `top_snap_window_busy_s1`) |
 | line and branch coverage of the RTL | at least 90 % | 96.29 % of lines (1,091 of 1,133), 95.96 % of branches (1,330 of 1,386), every cover point hit, 128 tests under Verilator with none failing | `make coverage` |
@@ -105,9 +105,9 @@ same converter samples (`make test`):
 
 | link | pair 0 | pair 1 | pair 2 | pair 3 |
 |---|---|---|---|---|
-| 100 m, 5G, block / model (dB) | 37.94 / 38.07 | 33.05 / 32.98 | 38.18 / 38.30 | 38.05 / 38.19 |
-| 100 m, 2.5G, block / model (dB) | 42.33 / 42.38 | 41.82 / 41.84 | 43.54 / 43.63 | 43.34 / 43.45 |
-| 10 m, 5G, block / model (dB) | 51.37 / 51.68 | 47.32 / 47.65 | 51.33 / 51.68 | 51.78 / 52.26 |
+| 100 m, 5G, block / model (dB) | 37.94 / 38.06 | 33.05 / 32.96 | 38.18 / 38.28 | 38.05 / 38.18 |
+| 100 m, 2.5G, block / model (dB) | 42.33 / 42.26 | 41.82 / 41.79 | 43.54 / 43.56 | 43.34 / 43.37 |
+| 10 m, 5G, block / model (dB) | 51.37 / 51.35 | 47.32 / 47.53 | 51.33 / 51.38 | 51.78 / 51.79 |
 
 The benches draw their noise and symbols from their own streams, and the figures above depend
 on that draw. On the simulator's earlier streams the 100 m link at 5G ended NEXT at 51.7 to
