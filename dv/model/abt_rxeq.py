@@ -51,15 +51,14 @@ def round_to(value, frac):
 class Formats:
     """Quantizations of the receive equalizer and converter notes, one switch each.
 
-    input: eq_i rounded to s4.11 from r in s11.4 and the u3.9 gain, the filter
-    taking its top 14 bits. taps: FFE accumulators in s1.26, the filter using
-    the top 14 bits of s1.14. output: y and z rounded to s7.11, the slicer
-    error saturated to s4.11. dfe: DFE
-    accumulators in s3.20, the filter and export using s3.10. lms: FFE error
-    in s1.10, sample in s4.7, both steps shifted with rounding down into the
-    accumulators. soft: soft_o rounded to s4.7, and the slicer SNR measured on
-    it as the testbench does. start: the least-squares loads rounded to s1.14
-    and s3.10.
+    input: eq_i rounded to s4.11 from r in s11.4 and the u3.9 gain, the
+    filter taking its top 14 bits. taps: FFE accumulators in s1.26, the
+    filter using the top 14 bits of s1.14. output: y and z rounded to s7.11,
+    the slicer error saturated to s4.11. dfe: DFE accumulators in s3.20, the
+    filter and export using s3.10. lms: FFE error in s1.10, sample in s4.7,
+    both steps shifted with rounding down into the accumulators. soft: soft_o
+    rounded to s4.7, and the slicer SNR measured on it as the testbench does.
+    start: the least-squares loads rounded to s1.14 and s3.10.
     """
 
     input: bool = True
