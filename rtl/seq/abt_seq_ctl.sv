@@ -22,16 +22,24 @@ module abt_seq_ctl
     output ctl_t                       ctl_o
 );
 
-  // Training states run shift0 then shift1. DATA runs shift_track, after a
-  // restore preceded by shift1 for dur1 blocks. The cancellers are left out of
-  // that, because their shift1 is a step on the cancelled signal of training and
-  // DATA adapts them on the slicer error.
-  function automatic logic [4:0] gear_shift(gear_t gear, logic [BlockW-1:0] blocks, logic data,
+  // A restored set is a tracked set, so after a restore every loop runs one
+  // binary step coarser than shift_track for the first ReconvergeBlocks blocks of
+  // DATA and then tracks. The training gears are not used there, because the cancellers'
+  // steps are for the training error and the equalizer's shift1 leaves gradient
+  // noise for far longer than the recovery window.
+  localparam int unsigned ReconvergeBlocks = 16;
+
+  function automatic logic [4:0] gear_shift(logic [4:0] shift0, logic [4:0] shift1,
+                                            logic [4:0] shift_track, logic [7:0] dur0,
+                                            logic [BlockW-1:0] blocks, logic data,
                                             logic reconverge);
     if (data) begin
-      return (reconverge && (blocks < (BlockW'(gear.dur1) << 4))) ? gear.shift1 : gear.shift_track;
+      if (reconverge && (blocks < BlockW'(ReconvergeBlocks)) && (shift_track != '0)) begin
+        return shift_track - 5'd1;
+      end
+      return shift_track;
     end
-    return (blocks < (BlockW'(gear.dur0) << 4)) ? gear.shift0 : gear.shift1;
+    return (blocks < (BlockW'(dur0) << 4)) ? shift0 : shift1;
   endfunction
 
   always_comb begin
@@ -52,10 +60,13 @@ module abt_seq_ctl
     for (int gear = 0; gear < NUM_GEARS; gear++) begin
       logic [4:0] shift;
       shift = gear_shift(
-        gear_i[gear],
+        gear_i[gear].shift0,
+        gear_i[gear].shift1,
+        gear_i[gear].shift_track,
+        gear_i[gear].dur0,
         blocks_i,
         state_i == ST_DATA,
-        reconverge_i && !(gear_e'(gear) inside {GEAR_ECHO, GEAR_NEXT})
+        reconverge_i
       );
       unique case (gear_e'(gear))
         GEAR_ECHO: ctl_o.mu_echo = shift;

@@ -212,10 +212,9 @@ module tb_abt_seq;
   function automatic logic [4:0] expected_shift(gear_e gear, int blocks);
     gear_t schedule = cfg.gear[gear];
     if (state == ST_DATA) begin
-      // The cancellers adapt on the slicer error in DATA and skip the re-convergence gear.
-      if (came_from_restore && !(gear inside {GEAR_ECHO, GEAR_NEXT}) &&
-          blocks < 16 * schedule.dur1)
-        return schedule.shift1;
+      // Re-convergence gear: twice the tracking step for 16 blocks after a restore
+      if (came_from_restore && blocks < 16 && schedule.shift_track != 0)
+        return schedule.shift_track - 5'd1;
       return schedule.shift_track;
     end
     if (state == ST_NEXT && gear == GEAR_ECHO) return schedule.shift1;
@@ -915,6 +914,7 @@ module tb_abt_seq;
       cfg.gear[gear].dur0        = 8'd1;
       cfg.gear[gear].dur1        = (gear == GEAR_TKP) ? 8'd0 : 8'd1;
     end
+    cfg.gear[GEAR_AGC].shift_track = 5'd0;  // no coarser step than 2^0
     cfg.echo_parts       = 4'd8;
     cfg.limit_blocks     = 16'd300;
     cfg.agc_blocks       = 8'd4;
