@@ -285,6 +285,7 @@ module tb_canc_chain;
   logic grabbing = 1'b0;
   logic grab_done = 1'b0;
   coef_word_t grab_mem[NUM_SLOTS];
+  coef_word_t held_mem[NUM_SLOTS];  // coefficients held through the capture
 
   always @(posedge clk) begin
     if (update_wr_valid) begin
@@ -638,6 +639,50 @@ module tb_canc_chain;
              rms_worst, max_lsb, rms_lsb, scaled ? "LSB of the restore FFT" : "coefficient LSB");
   endtask
 
+  // Power of the reference over that of the difference, per active lane in dB. The lowest
+  // lane and the mean over lanes are printed, and the lowest is returned.
+  task automatic agreement(input string what, ref coef_word_t got[NUM_SLOTS],
+                           ref coef_word_t reference[NUM_SLOTS], output real lowest);
+    real total;
+    int  lanes;
+    int  low_lane;
+    lowest = 1000.0;
+    total = 0.0;
+    lanes = 0;
+    low_lane = -1;
+    /*verilator unroll_disable*/
+    for (int lane = 0; lane < Lanes; lane++) begin
+      real signal;
+      real noise;
+      real db;
+      if (!lane_active[lane]) continue;
+      signal = 0.0;
+      noise  = 0.0;
+      /*verilator unroll_disable*/
+      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+        real want_re;
+        real want_im;
+        real diff_re;
+        real diff_im;
+        want_re = real'(reference[slot][lane].re);
+        want_im = real'(reference[slot][lane].im);
+        diff_re = real'(got[slot][lane].re) - want_re;
+        diff_im = real'(got[slot][lane].im) - want_im;
+        signal += want_re * want_re + want_im * want_im;
+        noise  += diff_re * diff_re + diff_im * diff_im;
+      end
+      db = (noise > 0.0) ? 10.0 * $log10(signal / noise) : 200.0;
+      total += db;
+      lanes++;
+      if (db < lowest) begin
+        lowest   = db;
+        low_lane = lane;
+      end
+    end
+    $display("agreement, %s: lowest %0.1f dB (lane %0d), mean %0.1f dB over %0d lanes", what,
+             lowest, low_lane, total / real'(lanes), lanes);
+  endtask
+
   // Capture jobs by block, counted where the store changes its job
   int cap_job_blocks = 0;
   int cap_pair_blocks = 0;
@@ -676,6 +721,9 @@ module tb_canc_chain;
   endtask
 
   task automatic snap_sequence();
+    real low_round;
+    real low_taps;
+    real low_fft;
     int waited;
     int rc;
     int records = 0;
@@ -769,6 +817,7 @@ module tb_canc_chain;
     grab_sweep("after capture");
     compare_sweep("coefficients after capture", coef_mem, real'(R6Tolerance), real'(R6Tolerance),
                   1'b0);
+    held_mem = grab_mem;
 
     read_records();
     check_capture();
@@ -813,6 +862,13 @@ module tb_canc_chain;
     grab_sweep("after restore");
     compare_sweep("restore against the model", restore_expect_mem, 6.0, 1.5, 1'b1);
     compare_sweep("round trip", coef_mem, 12.0, 2.0, 1'b1);
+
+    // Where the round trip loses: the stored taps, or the restore FFT's output step
+    agreement("restored against held", grab_mem, held_mem, low_round);
+    agreement("exact transform of the stored taps against held", restore_expect_mem, held_mem,
+              low_taps);
+    agreement("restored against the exact transform of the stored taps", grab_mem,
+              restore_expect_mem, low_fft);
   endtask
 
   // FFE QUADRANTS
