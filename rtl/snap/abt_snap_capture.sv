@@ -63,7 +63,13 @@ module abt_snap_capture
 
   localparam int unsigned SignW = XF_W - 1;
   localparam int unsigned ShiftW = $clog2(XF_W);
-  localparam int signed StoredExpMin = -12;  // the restore takes 4 off and the FFT adds 7
+  localparam int signed StoredExpMin = -12;  // the restore takes 4 off and the FFT adds 5
+  localparam int unsigned MagW = XF_W + 1;  // |re| + |im| of one point
+  localparam int unsigned SumW = MagW + $clog2(TAPS_PER_PART / 2);
+  // The restore FFT keeps two fraction bits, so its output is at most a 32nd of the magnitude
+  // sum of its input words. A record whose shifted words sum to less than 2^19 is therefore
+  // restored a bit clear of saturation.
+  localparam int unsigned SumLimitW = 19;
 
   typedef logic [RECORD_ROWS-1:0][TAPS_PER_ROW*XF_W-1:0] record_t;
 
@@ -102,12 +108,15 @@ module abt_snap_capture
   logic       [       ID_W-1:0]               point_lane_q;
   logic       [     2*XF_W-1:0]               point_words_q;
   logic       [      SignW-1:0]               point_changes;
+  logic       [       MagW-1:0]               point_mag_q;
   logic       [   XF_EXP_W-1:0]               point_exp_q;
   record_t    [    Buffers-1:0]               record_q;
   logic       [    Buffers-1:0][    ID_W-1:0] record_lane_q;
   logic       [    Buffers-1:0][XF_EXP_W-1:0] record_exp_q;
   logic       [    Buffers-1:0][   SignW-1:0] record_changes_q;  // sign changes of the words
+  logic       [    Buffers-1:0][   SumW-1:0]  record_sum_q;  // magnitude sum of the words
   logic       [      SignW-1:0]               last_changes;
+  logic       [       SumW-1:0]               last_sum;
   logic       [     ShiftW-1:0]               last_shift;
   logic       [    Buffers-1:0]               filling_q;
   logic       [    Buffers-1:0]               point_hit;
@@ -228,6 +237,28 @@ module abt_snap_capture
     end
   endfunction
 
+  function automatic logic [MagW-1:0] magnitude(logic signed [XF_W-1:0] value);
+    logic signed [XF_W:0] wide;
+    wide = {value[XF_W-1], value};
+    return MagW'(value[XF_W-1] ? -wide : wide);
+  endfunction
+
+  // Largest left shift, up to XF_W - 1, that keeps a magnitude sum under 2^SumLimitW
+  function automatic logic [ShiftW-1:0] sum_shift(logic [SumW-1:0] sum);
+    sum_shift = ShiftW'(XF_W - 1);
+    for (int bit_index = 0; bit_index < SumW; bit_index++) begin
+      if (sum[bit_index]) begin
+        if (bit_index >= int'(SumLimitW) - 1) begin
+          sum_shift = '0;
+        end else if (int'(SumLimitW) - 1 - bit_index < int'(XF_W) - 1) begin
+          sum_shift = ShiftW'(int'(SumLimitW) - 1 - bit_index);
+        end else begin
+          sum_shift = ShiftW'(XF_W - 1);
+        end
+      end
+    end
+  endfunction
+
   // Tap conversion: normalized transform word to 12 bits, rounded and saturated
   function automatic logic [SNAP_TAP_W-1:0] to_tap(logic signed [XF_W-1:0] value,
                                                    logic [ShiftW-1:0] shift);
@@ -249,6 +280,7 @@ module abt_snap_capture
       point_idx_q   <= '0;
       point_lane_q  <= '0;
       point_words_q <= '0;
+      point_mag_q   <= '0;
       point_exp_q   <= '0;
     end else begin
       point_valid_q <= (state_q == CapCancel) && !abort_i && result_match &&
@@ -256,6 +288,7 @@ module abt_snap_capture
       point_idx_q <= cap_i.idx;
       point_lane_q <= result_lane;
       point_words_q <= {cap_i.data.im, cap_i.data.re};
+      point_mag_q <= magnitude(cap_i.data.re) + magnitude(cap_i.data.im);
       point_exp_q <= XF_EXP_W'(cap_i.exp + XF_EXP_W'(4));
     end
   end
@@ -281,18 +314,23 @@ module abt_snap_capture
   // Record normalization
   // Smooth partitions of a trained link have time-domain peaks 5 to 7 bits below the spectral
   // peak that scales the capture stream, so every record is shifted to its own widest word
-  // before the 12-bit rounding. The shift is limited so the restore exponent stays in range.
+  // before the 12-bit rounding. The shift is limited so the restore exponent stays in range
+  // and the restore FFT output stays clear of saturation.
   assign point_changes = sign_changes(
       point_words_q[XF_W-1:0]
   ) | sign_changes(
       point_words_q[2*XF_W-1:XF_W]
   );
   assign last_changes = point_changes | record_changes_q[point_buffer];
+  assign last_sum = record_sum_q[point_buffer] + SumW'(point_mag_q);
 
   always_comb begin
     logic signed [XF_EXP_W:0] headroom;
     headroom = (XF_EXP_W + 1)'($signed(record_exp_q[point_buffer])) - (XF_EXP_W + 1)'(StoredExpMin);
     last_shift = shift_of(last_changes);
+    if (sum_shift(last_sum) < last_shift) begin
+      last_shift = sum_shift(last_sum);
+    end
     if (headroom < 0) begin
       last_shift = '0;
     end else if (headroom < $signed((XF_EXP_W + 1)'(last_shift))) begin
@@ -328,6 +366,7 @@ module abt_snap_capture
       record_lane_q    <= '0;
       record_exp_q     <= '0;
       record_changes_q <= '0;
+      record_sum_q     <= '0;
       filling_q        <= '0;
       hold2_q          <= '0;
       hold3_q          <= '0;
@@ -341,10 +380,12 @@ module abt_snap_capture
         record_q[point_buffer][point_idx_q[4:3]][int'(point_idx_q[2:0])*2*XF_W+:2*XF_W]
             <= point_words_q;
         record_changes_q[point_buffer] <= last_changes;
+        record_sum_q[point_buffer]     <= last_sum;
         if (point_idx_q == '0) begin
           record_lane_q[point_buffer]    <= point_lane_q;
           record_exp_q[point_buffer]     <= point_exp_q;
           record_changes_q[point_buffer] <= point_changes;
+          record_sum_q[point_buffer]     <= SumW'(point_mag_q);
           filling_q[point_buffer]        <= 1'b1;
         end
         if (point_last) begin

@@ -50,6 +50,7 @@ _RXEQ_PKG = HERE.parents[2] / "rtl" / "rxeq" / "abt_rxeq_pkg.sv"
 FFE_MAIN = int(re.search(r"FFE_MAIN\s*=\s*(\d+)", _RXEQ_PKG.read_text()).group(1))
 TAP_W = 12
 CAP_WIDTH_OFFSET = 28  # tap = h * 2^(28 - w), w the peak width of the captured coefficients
+SUM_LIMIT_W = 19  # a record's shifted words sum to less than 2^19 in magnitude
 
 
 def slot_bins():
@@ -230,7 +231,8 @@ def snap_echo_parts(rate, parts=None):
 
 
 def snap_taps(rng, active):
-    """Random responses of 64 taps whose coefficient peaks sit clear of a width boundary."""
+    """Random responses of 64 taps whose coefficient peaks, and the peak and magnitude sum of
+    whose capture words, sit clear of a width boundary."""
     taps = np.zeros((cm.PAIRS, cm.PARTS, SNAP_TAPS))
     widths = np.zeros(cm.LANES, dtype=int)
     for lane in range(cm.LANES):
@@ -249,7 +251,9 @@ def snap_taps(rng, active):
             words = h * 2.0 ** (CAP_WIDTH_OFFSET + 4 - high)
             words_low = signed_width(np.round(words * 0.97))
             words_high = signed_width(np.round(words * 1.03))
-            if low == high and words_low == words_high:
+            sum_low = int(np.sum(np.abs(np.round(words * 0.97)))).bit_length()
+            sum_high = int(np.sum(np.abs(np.round(words * 1.03)))).bit_length()
+            if low == high and words_low == words_high and sum_low == sum_high:
                 taps[lane // cm.PARTS, lane % cm.PARTS] = h
                 widths[lane] = high
                 break
@@ -259,15 +263,16 @@ def snap_taps(rng, active):
 def capture_taps(held, widths, active):
     """12-bit taps and record exponents the capture must store, half-up rounding.
 
-    A record is shifted left by the most that keeps its 16-bit words in range, with its
-    exponent w - 12 - shift held at -12 or above."""
+    A record is shifted left by the most that keeps its 16-bit words in range and their
+    magnitude sum under 2^19, with its exponent w - 12 - shift held at -12 or above."""
     expect = np.zeros((cm.LANES, SNAP_TAPS), dtype=np.int64)
     exps = np.zeros(cm.LANES, dtype=int)
     for lane in range(cm.LANES):
         if active[lane]:
             value = held[lane // cm.PARTS, lane % cm.PARTS, :SNAP_TAPS]
             words = np.round(value * 2.0 ** (CAP_WIDTH_OFFSET + 4 - widths[lane]))
-            shift = min(16 - signed_width(words), widths[lane])
+            total = int(np.sum(np.abs(words)))
+            shift = min(16 - signed_width(words), widths[lane], max(0, SUM_LIMIT_W - total.bit_length()))
             scaled = np.floor(value * 2.0 ** (CAP_WIDTH_OFFSET - widths[lane] + shift) + 0.5)
             expect[lane] = np.clip(scaled, -(1 << (TAP_W - 1)), (1 << (TAP_W - 1)) - 1)
             exps[lane] = widths[lane] - 12 - shift

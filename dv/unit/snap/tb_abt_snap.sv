@@ -411,12 +411,18 @@ module tb_abt_snap;
     end
   end
 
-  // Largest shift that keeps every word of the record's first 32 points in 16 bits, with the
-  // stored exponent at -12 or above
+  // Largest shift that keeps every word of the record's first 32 points in 16 bits and the
+  // magnitude sum of those words under 2^19, with the stored exponent at -12 or above
   function automatic int record_shift(int lane, int exponent);
     int shift = 0;
     bit fits = 1'b1;
+    longint sum = 0;
+    for (int point = 0; point < 32; point++) begin
+      sum += (cap_re[lane][point] < 0) ? -cap_re[lane][point] : cap_re[lane][point];
+      sum += (cap_im[lane][point] < 0) ? -cap_im[lane][point] : cap_im[lane][point];
+    end
     while (fits && (shift < 15) && (exponent - shift > -12)) begin
+      if (sum * (longint'(1) << (shift + 1)) >= (longint'(1) << 19)) fits = 1'b0;
       for (int point = 0; point < 32; point++) begin
         int doubled_re = cap_re[lane][point] * (1 << (shift + 1));
         int doubled_im = cap_im[lane][point] * (1 << (shift + 1));
