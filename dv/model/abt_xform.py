@@ -257,20 +257,22 @@ def core_int(re, im):
     return out_re, out_im
 
 
-def forward_int(re, im, exp):
+def forward_int(re, im, exp, fine=False):
     """Forward job: 64 input points (re = x[2m], im = x[2m+1]) to 64 slots.
 
-    Returns slot-order data (re, im) and the output exponent.
+    Returns slot-order data (re, im) and the output exponent. fine keeps the two fraction
+    bits with the exponent two lower, as the restore FFTs do.
     """
+    shift = 2 if fine else 4
     zr, zi = core_int(np.asarray(re, dtype=np.int64) << INTERNAL_FRAC, np.asarray(im, dtype=np.int64) << INTERNAL_FRAC)
     out_re = np.zeros(zr.shape, dtype=np.int64)
     out_im = np.zeros(zi.shape, dtype=np.int64)
 
     # period 0
-    out_re[..., 0] = _sat(_round(2 * (zr[..., 0] + zi[..., 0]), 4))
-    out_im[..., 0] = _sat(_round(2 * (zr[..., 0] - zi[..., 0]), 4))
-    out_re[..., 1] = _sat(_round(2 * zr[..., 32], 4))
-    out_im[..., 1] = _sat(_round(-2 * zi[..., 32], 4))
+    out_re[..., 0] = _sat(_round(2 * (zr[..., 0] + zi[..., 0]), shift))
+    out_im[..., 0] = _sat(_round(2 * (zr[..., 0] - zi[..., 0]), shift))
+    out_re[..., 1] = _sat(_round(2 * zr[..., 32], shift))
+    out_im[..., 1] = _sat(_round(-2 * zi[..., 32], shift))
 
     # periods 1..31, bins k and 64 - k
     for j in range(1, 32):
@@ -280,11 +282,11 @@ def forward_int(re, im, exp):
         big_br, big_bi = ar - br, ai + bi
         tr = _round(SPLIT_RE[k] * big_br - SPLIT_IM[k] * big_bi, TWIDDLE_FRAC)
         ti = _round(SPLIT_RE[k] * big_bi + SPLIT_IM[k] * big_br, TWIDDLE_FRAC)
-        out_re[..., 2 * j] = _sat(_round(big_ar + tr, 4))
-        out_im[..., 2 * j] = _sat(_round(big_ai + ti, 4))
-        out_re[..., 2 * j + 1] = _sat(_round(big_ar - tr, 4))
-        out_im[..., 2 * j + 1] = _sat(_round(-(big_ai - ti), 4))
-    return out_re, out_im, np.asarray(exp) + 7
+        out_re[..., 2 * j] = _sat(_round(big_ar + tr, shift))
+        out_im[..., 2 * j] = _sat(_round(big_ai + ti, shift))
+        out_re[..., 2 * j + 1] = _sat(_round(big_ar - tr, shift))
+        out_im[..., 2 * j + 1] = _sat(_round(-(big_ai - ti), shift))
+    return out_re, out_im, np.asarray(exp) + (5 if fine else 7)
 
 
 def inverse_int(re, im, exp, flip=False, fine=False):

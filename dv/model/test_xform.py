@@ -101,6 +101,29 @@ def test_bit_true_forward_within_the_precision_of_the_note():
     assert worst <= 5 and rms <= 1
 
 
+def test_bit_true_fine_forward_of_a_restore_record():
+    """Restore input: 64 taps at 12 bits shifted left by 4, then 64 zeros, with the magnitude
+    sum under 2^19 that the capture keeps. The fine output must not saturate and must gain
+    on the coarse one against numpy."""
+    rng = np.random.default_rng(54)
+    taps = np.zeros((200, 128), dtype=np.int64)
+    taps[:, :64] = rng.integers(-2048, 2048, size=(200, 64))
+    taps[:100, 1:64] //= 64  # a leading impulse and a small tail
+    scale = np.sum(np.abs(taps) * 16, axis=-1, keepdims=True)
+    taps = np.where(scale >= 1 << 19, taps * ((1 << 19) - 1) // scale, taps)
+    x = taps * 16
+    re, im, exp = xf.forward_int(x[:, 0::2], x[:, 1::2], 0, fine=True)
+    assert exp == 5
+    assert np.max(np.abs(re)) < 1 << 14 and np.max(np.abs(im)) < 1 << 14
+    err = (re + 1j * im) - numpy_forward(x, 0, 5)
+    coarse_re, coarse_im, _ = xf.forward_int(x[:, 0::2], x[:, 1::2], 0)
+    coarse = 4 * (coarse_re + 1j * coarse_im) - numpy_forward(x, 0, 5)
+    rms = np.sqrt(np.mean(np.abs(err) ** 2) / 2)
+    rms_coarse = np.sqrt(np.mean(np.abs(coarse) ** 2) / 2)
+    print(f"fine forward: rms {rms:.2f} LSB, coarse {rms_coarse:.2f} LSB of the fine output")
+    assert rms <= 1 and rms < rms_coarse / 2
+
+
 @pytest.mark.parametrize("flip", [False, True])
 def test_bit_true_inverse_within_the_precision_of_the_note(flip):
     rng = np.random.default_rng(52)

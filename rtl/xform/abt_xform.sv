@@ -199,10 +199,14 @@ module abt_xform
     end
 
     // The output IFFTs keep the core's fraction bits, because the estimate is far below the
-    // full scale of its spectrum and would otherwise lose two bits of resolution.
+    // full scale of its spectrum and would otherwise lose two bits of resolution. The restore
+    // FFTs keep them as well, because a record with a leading impulse has a flat spectrum 7
+    // bits below its input. The capture limits each record's sum of tap magnitudes so that
+    // these outputs cannot saturate.
     path_fine = '0;
     for (int pair = 0; pair < NUM_PAIRS; pair++) begin
-      path_fine[PathOut+pair] = !restore_mode;
+      path_fine[PathOut+pair] = 1'b1;
+      path_fine[PathErr+pair] = restore_mode;
     end
 
     path_in[PathConIfft]      = cap_i.valid ? cap_i : con_i;

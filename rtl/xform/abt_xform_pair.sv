@@ -10,6 +10,7 @@ module abt_xform_pair
     input  logic                    rst_ni,
     input  logic                    inverse_i,  // path direction, constant while busy
     input  logic                    flip_i,     // negate odd bins of the current inverse job
+    input  logic                    fine_i,     // forward result keeps two more bits
     input  logic       [SLOT_W-1:0] pidx_i,     // 2j for the first element of period j
     input  core_cplx_t              elem_i,
     output logic       [SLOT_W-1:0] slot_o,     // 2j + 1 for the second result
@@ -23,6 +24,8 @@ module abt_xform_pair
   localparam logic signed [ProdW-1:0] ProdHalf = ProdW'(1) <<< (TW_FRAC - 1);
   localparam int unsigned OutShift = 2 + CORE_FRAC;  // the 1/4 of the split formula
   localparam logic signed [SumW-1:0] OutHalf = SumW'(1) <<< (OutShift - 1);
+  localparam int unsigned FineShift = OutShift - CORE_FRAC;
+  localparam logic signed [SumW-1:0] FineHalf = SumW'(1) <<< (FineShift - 1);
   localparam logic signed [XF_W-1:0] OutMax = {1'b0, {(XF_W - 1) {1'b1}}};
   localparam logic signed [XF_W-1:0] OutMin = {1'b1, {(XF_W - 1) {1'b0}}};
 
@@ -186,7 +189,11 @@ module abt_xform_pair
 
   function automatic logic signed [XF_W-1:0] to_output(logic signed [SumW-1:0] value);
     logic signed [SumW-1:0] scaled;
-    scaled = (value + OutHalf) >>> OutShift;
+    if (fine_i) begin
+      scaled = (value + FineHalf) >>> FineShift;
+    end else begin
+      scaled = (value + OutHalf) >>> OutShift;
+    end
     if (scaled > SumW'(OutMax)) begin
       return OutMax;
     end

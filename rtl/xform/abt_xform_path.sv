@@ -12,7 +12,7 @@ module abt_xform_path
     input  xf_stream_t in_i,
     input  logic       inverse_i,  // with in_i.first: the job is an inverse transform
     input  logic       flip_i,     // with in_i.first: multiply the inverse input by (-1)^k
-    input  logic       fine_i,     // with in_i.first: the inverse output keeps two more bits
+    input  logic       fine_i,     // with in_i.first: the output keeps two more bits
     output xf_stream_t out_o
 );
 
@@ -46,6 +46,7 @@ module abt_xform_path
   logic       inverse;
   logic       flip;
   logic       fine;
+  logic       out_fine;  // fine flag of the job being converted at the output
 
   assign start_next = in_i.valid && in_i.first;
   assign start = in_q.valid && in_q.first;
@@ -61,7 +62,7 @@ module abt_xform_path
       if (start_next) begin
         inverse <= inverse_i;
         flip    <= flip_i;
-        fine    <= fine_i && inverse_i;
+        fine    <= fine_i;
       end
     end
   end
@@ -156,6 +157,7 @@ module abt_xform_path
       .rst_ni   (rst_ni),
       .inverse_i(inverse),
       .flip_i   (flip),
+      .fine_i   (out_fine),
       .pidx_i   (pair_idx),
       .elem_i   (pair_elem),
       .slot_o   (pair_slot),
@@ -196,7 +198,6 @@ module abt_xform_path
 
   xf_cplx_t       time_data_q;
   logic     [5:0] time_pos_q;
-  logic           out_fine;
 
   always_ff @(posedge clk_i) begin
     if (out_fine) begin
@@ -237,7 +238,7 @@ module abt_xform_path
 
   always_comb begin
     if (!inverse) begin
-      exp_step = (XF_EXP_W + 1)'(FWD_EXP_STEP);
+      exp_step = (XF_EXP_W + 1)'(fine ? FWD_EXP_STEP - CORE_FRAC : FWD_EXP_STEP);
     end else if (fine) begin
       exp_step = (XF_EXP_W + 1)'(INV_EXP_STEP - CORE_FRAC);
     end else begin

@@ -869,6 +869,11 @@ module tb_canc_chain;
               low_taps);
     agreement("restored against the exact transform of the stored taps", grab_mem,
               restore_expect_mem, low_fft);
+    if (low_fft < low_taps) begin
+      $display("round trip: the restore transform loses more than the 12-bit taps (%0.1f dB, %0.1f dB)",
+               low_fft, low_taps);
+      errors++;
+    end
   endtask
 
   // FFE QUADRANTS

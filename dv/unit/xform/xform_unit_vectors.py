@@ -66,6 +66,14 @@ def time_points(slots, exp_in, flip, fine=False):
     return points, exp_out
 
 
+def restore_expect(samples, exp_in):
+    """Restore FFT output, which keeps two more bits, clipped to the 16-bit stream."""
+    values, exp_out = forward_expect(samples, exp_in)
+    values = (np.clip(values.real * 4, -FULL - 1, FULL)
+              + 1j * np.clip(values.imag * 4, -FULL - 1, FULL))
+    return values, exp_out - 2
+
+
 class Plan:
     def __init__(self, seed):
         self.rng = np.random.default_rng(seed)
@@ -185,7 +193,7 @@ class Plan:
                     samples = np.zeros(128, dtype=np.int64)
                     samples[0:64:2] = points.real
                     samples[1:64:2] = points.imag
-                    values, exp_out = forward_expect(samples, exp_in)
+                    values, exp_out = restore_expect(samples, exp_in)
                     self.record(PORT_RES, stream, tag_epoch, KIND_RES, exp_out, values)
                 entry["res"] = res
             self.stim.append(entry)
