@@ -353,10 +353,12 @@ Gear schedules
 Each adaptive loop has one register at ``0x0040 + 4 * gear``, where ``gear`` is
 the ``gear_e`` code. A loop runs with step ``2^-SHIFT0`` for ``DUR0`` units of
 16 blocks, then with ``2^-SHIFT1`` for ``DUR1`` units, and with
-``2^-SHIFT_TRACK`` in DATA. After a fast retrain every loop but the echo and
-NEXT cancellers runs ``SHIFT1`` again for the first ``DUR1`` units of DATA. The
-cancellers' ``SHIFT1`` is a step for the training error, so they stay at
-``SHIFT_TRACK`` (Sequencer, Gear schedules).
+``2^-SHIFT_TRACK`` in DATA. After a fast retrain every loop runs a fixed
+re-convergence gear of ``2^-(SHIFT_TRACK - 1)`` for the first 16 blocks of
+DATA, and ``2^-SHIFT_TRACK`` after them. The training gears are not used
+there, because the cancellers' ``SHIFT1`` is a step for the training error and
+the equalizer's ``SHIFT1`` leaves gradient noise well past the 4,096 symbols
+of the recovery (Sequencer, Gear schedules).
 
 .. list-table::
    :header-rows: 1

@@ -222,26 +222,56 @@ Each loop has a schedule ``cfg_i.gear[g]``. In every training state the
 schedule restarts at state entry: ``shift0`` for ``16 * dur0`` blocks, then
 ``shift1``. ECHO and NEXT end when ``16 * (dur0 + dur1)`` blocks of their own
 schedule have passed. In NEXT the echo loop runs at its ``shift1``. In DATA every
-loop runs at ``shift_track``, except after a restore, when every loop but the
-echo and NEXT cancellers runs ``shift1`` for the first ``16 * dur1`` blocks.
+loop runs at ``shift_track``.
 
-The cancellers keep ``shift_track`` after a restore because their ``shift1`` is
-a step for the cancelled signal of ECHO and NEXT, with the partner silent. DATA
-adapts them on the slicer error, which reaches the update in s4.11 levels
-through the AGC and the FFE. One ADC LSB of residual echo there is
-``128 g |C|`` error LSB against 16 in training, with ``g`` the AGC gain (0.59
-to 0.82 on the 10 m link) and ``|C|`` the FFE gain of the bin (up to 2.2), so
-the same shift is 4.7 to 14 times larger, past the stable step of the delayed update
-(Coefficient update, Whole canceller). The slicer error also carries the
-partner's signal residue, far above the training error, as gradient noise. On
-the 10 m link the restored set was driven from 49 to 54 dB of agreement with
-the captured coefficients down to 26 to 30 dB within 20 blocks of DATA. The
-power normalization is not involved: the per-bin power estimates and the
-reciprocal table are refreshed in every sweep through the capture and the
-restore, because the TX FFTs run in every state and the precoder keeps
-precoding in RESTORE, so they hold the DATA values throughout. The shifts appear in ``mu_echo``, ``mu_next``,
-``mu_ffe``, ``mu_dfe``, ``mu_agc``, ``tim_kp`` and ``tim_ki`` whether or not
-the loop adapts.
+After a restore a short re-convergence gear runs first. For the first 16 blocks
+of DATA every loop, the echo and NEXT cancellers included, runs at
+``shift_track - 1``, twice its tracking step, and a loop whose ``shift_track``
+is 0 stays at 0. The rule is fixed, and no register sets it.
+
+The restored set is a tracked set, so the gear only has to take up what the
+round trip through the snapshot lost, and it must not add gradient noise that
+outlasts the 4,096 symbols in which the MSE has to return. We chose it for
+these reasons:
+
+* The training gears do not fit. The cancellers' ``shift1`` is a step for the
+  cancelled signal of ECHO and NEXT, with the partner silent. DATA adapts them
+  on the slicer error, which reaches the update in s4.11 levels through the
+  AGC and the FFE. One ADC LSB of residual echo there is ``128 g |C|`` error
+  LSB against 16 in training, with ``g`` the AGC gain (0.59 to 0.82 on the
+  10 m link) and ``|C|`` the FFE gain of the bin (up to 2.2), so the same shift
+  is 4.7 to 14 times larger, past the stable step of the delayed update
+  (Coefficient update, Whole canceller). On the 10 m link that step drove the
+  restored set from 49 to 54 dB of agreement with the captured coefficients
+  down to 26 to 30 dB within 20 blocks of DATA.
+* The equalizer's ``shift1`` (2^-12 against the tracking 2^-13) ran for the
+  640 blocks of ``GEAR_FFE.DUR1``, and its gradient noise held the MSE of the
+  10 m link up to 1.1 dB and of the 100 m links up to 2.4 dB above its value
+  before the request. With every loop at ``shift_track`` after the restore
+  the 10 m link came back within 0.14 dB.
+* One binary step above tracking for 1,024 symbols lets the cancellers win
+  back part of the round-trip loss at a step that is still far inside the
+  stable range, and the extra gradient noise of the equalizer decays within
+  the recovery window.
+
+The figures of the trained retrain tests with this gear are in the known
+issues (Trained-link tests) and the README.
+
+Those tests compare the MSE after the restore with the 4,096 symbols before
+the request, not with the snapshot, which is older. On the 100 m link at 2.5G
+the capture comes 400 blocks into DATA, while pair 3 still converges. There
+the long-term MSE latched at the boundary read -24.19, -22.22, -24.03 and
+-23.80 dB and the 4,096 symbols before the request -24.08, -22.09, -24.14 and
+-24.10 dB (``top_retrain_trained_100m_2g5_s1``), so the age of the snapshot
+accounts for 0.3 dB on pair 3 and less than the drift between two such
+windows (up to 0.58 dB) on the others. The restore, not the capture schedule,
+was what missed the bound. The power normalization is not
+involved: the per-bin power estimates and the reciprocal table are refreshed
+in every sweep through the capture and the restore, because the TX FFTs run in
+every state and the precoder keeps precoding in RESTORE, so they hold the DATA
+values throughout. The shifts appear in ``mu_echo``, ``mu_next``, ``mu_ffe``,
+``mu_dfe``, ``mu_agc``, ``tim_kp`` and ``tim_ki`` whether or not the loop
+adapts.
 
 Freeze
 ------
