@@ -152,8 +152,9 @@ and the join would come too early. The steps are:
    ``2*idx + 1`` (``im``). Points from 32 up are ignored. The record is
    normalized before it is rounded. Its shift ``s`` is the largest value up
    to 15 for which every one of its 64 words times ``2^s`` still fits in 16
-   bits, limited so that the record exponent ``cap_i.exp + 4 - s`` is -12 or
-   above (the restore takes 4 off and the FFT adds 7). Each word is shifted
+   bits and the magnitude sum of those 64 words times ``2^s`` stays under
+   2^19, limited so that the record exponent ``cap_i.exp + 4 - s`` is -12 or
+   above (the restore takes 4 off and the FFT adds 5). Each word is shifted
    left by ``s``, rounded half up to 12 bits and saturated,
    ``(x * 2^s + 8) >> 4``. The transform
    unit delivers the points in bit-reversed order, so a record is collected
@@ -170,6 +171,14 @@ and the join would come too early. The steps are:
    or a NEXT partition) has its time-domain peak 5 to 7 bits below that, so
    without the shift its taps kept only 5 to 7 bits, and on the 10 m link a
    restored set matched the captured coefficients only to about 42 dB.
+
+   The sum limit protects the restore. The restore FFT keeps two fraction
+   bits (transform unit note, Restore), so its output can reach a 32nd of
+   the magnitude sum of its input words, which are the taps shifted left by
+   4. Under 2^19 the output stays below 2^14 and never saturates. Only a
+   record whose magnitude sum is more than 16 times its largest word, a flat
+   part of the echo tail or of a NEXT response, is shifted less than before,
+   by two bits at most.
 #. When every active record has arrived, the header is written with the mark,
    ``done_o`` pulses and ``valid_o`` rises.
 

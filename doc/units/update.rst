@@ -225,9 +225,10 @@ A group whose stream leaves the store in block cycle 7 of block ``b`` at 5G (71
 at 2.5G) is therefore written by the sweep that starts in block cycle 55 of
 block ``b + 1``, slot ``k`` in block cycle ``60 + k``.
 
-Note that a restored word has an LSB of ``2^(w - 8 - s)`` coefficient LSB, with
-``s`` the record's normalizing shift, because the restore FFT scales its
-output by 1/128 and the taps fill only half its input.
+Note that a restored word has an LSB of ``2^(w - 10 - s)`` coefficient LSB,
+with ``s`` the record's normalizing shift, because the restore FFT scales its
+output by 1/128 and keeps two fraction bits, and the taps fill only half its
+input.
 
 Coefficient write
 -----------------
@@ -660,10 +661,16 @@ the gain passes through zero, hardly adapt at all.
 * After the capture every coefficient must be within 4,096 LSB of the loaded
   value (R6).
 * A pipeline restart must give a sweep of zero words.
-* A restore of the captured set must write, within 6 LSB of the restore FFT
-  output (``2^(w - 8 - s)`` coefficient LSB) and 1.5 LSB rms per partition, the
-  coefficients that ``numpy.fft`` gives for the stored taps, and within 12 LSB
-  and 2 LSB rms of the loaded coefficients (round trip).
+* A restore of the captured set must write, within 6 LSB of ``2^(w - 8 - s)``
+  coefficient LSB (four output LSB of the restore FFT) and 1.5 LSB rms per
+  partition, the coefficients that ``numpy.fft`` gives for the stored taps,
+  and within 12 LSB and 2 LSB rms of the loaded coefficients (round trip).
+* The restored set must agree with the exact transform of the stored taps at
+  least as well as that transform agrees with the coefficients held through
+  the capture, in the lowest partition. Agreement is the power of the
+  reference over that of the difference, over the 64 words of a partition.
+  This fails when the restore FFT's output step, not the 12-bit taps, limits
+  the round trip.
 
 Every constraint launched before the capture boundary must also have been
 merged when the capture ends. A capture exponent one too high, restored words
@@ -674,11 +681,31 @@ written into the neighbouring lane, and a load phase one cycle early each made
 Test                           Records Taps  Capture    R6 change    Restore      Round trip
                                              (cycles)   (coef LSB)   worst, rms   worst, rms
 ============================== ======= ===== ========== ============ ============ ============
-``canceller_snap_5g_s1``       48      1     1,914      32           0.75, 0.39   3.91, 0.56
-``canceller_snap_full_5g_s3``  56      1     2,170      16           0.75, 0.34   4.00, 0.56
-``canceller_snap_one_5g_s4``   28      1     1,274      32           1.00, 0.36   3.59, 0.56
-``canceller_snap_2g5_s2``      28      1     2,049      2            0.75, 0.36   3.75, 0.56
+``canceller_snap_5g_s1``       48      1     1,914      32           0.50, 0.30   3.66, 0.47
+``canceller_snap_full_5g_s3``  56      1     2,170      32           0.50, 0.27   3.75, 0.49
+``canceller_snap_one_5g_s4``   28      1     1,274      32           1.00, 0.32   3.50, 0.49
+``canceller_snap_2g5_s2``      28      1     2,049      32           0.50, 0.28   3.50, 0.49
 ============================== ======= ===== ========== ============ ============ ============
+
+The agreement of the lowest partition, from the same runs (``make test``):
+
+============================== ============ ============== ===============
+Test                           Round trip   Stored taps    Restore FFT
+                               (dB)         (dB)           (dB)
+============================== ============ ============== ===============
+``canceller_snap_5g_s1``       53.3         54.1           61.2
+``canceller_snap_full_5g_s3``  51.7         52.1           61.8
+``canceller_snap_one_5g_s4``   52.7         53.1           57.7
+``canceller_snap_2g5_s2``      52.6         52.7           60.0
+============================== ============ ============== ===============
+
+The round trip is the restored set against the held coefficients, the stored
+taps column is the exact transform of the stored taps against them, and the
+restore FFT column is the restored set against that exact transform. A copy
+of the RTL with the earlier restore output, without the two fraction bits,
+gave 50.9, 54.1 and 53.1 dB in ``canceller_snap_5g_s1`` on the same stimulus,
+so the output step was then the larger loss in the lowest partition. The mean over partitions went from 54.6
+to 56.6 dB for the round trip.
 
 ``canceller_snap_one_5g_s4`` has one echo partition per pair. Its second
 stream joins with the sixth of its 17 job blocks, as in the full runs. The

@@ -97,7 +97,8 @@ A stream carries the value ``data * 2^exp``. All transforms use these
 definitions, with ``x`` the 128 real samples and ``X`` the 65 bins.
 
 * Forward transforms give the unnormalized DFT, ``X[k] = sum x[n] W^(nk)`` with
-  ``W = exp(-2 pi j / 128)``. The output exponent is the input exponent plus 7.
+  ``W = exp(-2 pi j / 128)``. The output exponent is the input exponent plus 7,
+  except for the restore FFTs, whose fine output has the input exponent plus 5.
 * Inverse transforms give the normalized inverse,
   ``x[n] = (1/128) sum X[k] W^(-nk)`` over all 128 bins of the Hermitian
   spectrum. The output exponent is the input exponent plus 1, except for the
@@ -212,13 +213,20 @@ The merge uses its conjugate. All twiddles are s1.14, 16 bits.
 ``sat(v.im) + j sat(v.re)`` instead, keeping the two fraction bits, with the
 exponent two lower. The echo estimate is far below the full scale of its
 spectrum, because the filter bank normalizes the spectrum's peak bin, so the
-fine output rarely comes near saturation. The path takes the choice with its
+fine output rarely comes near saturation. The restore FFTs (paths 4..11 while
+``ctl_i.restore_paths`` is high) keep the two fraction bits of the split in the
+same way. A stored record with a leading impulse has a flat spectrum 7 bits
+below its input, and with the plain output the restore step was the larger
+loss of the snapshot round trip in the canceller bench (coefficient update
+note, Verification). The path takes the choice with its
 first input point (``fine_i``) and keeps it with the job, so a fine job and a
 plain one can follow each other on a path.
 
 A forward transform of real input never saturates except at +32768, and a plain
 inverse never saturates. A fine inverse saturates when a time point exceeds a
-quarter of the 16-bit range in plain units.
+quarter of the 16-bit range in plain units, and a fine forward when a bin does.
+The snapshot store limits the magnitude sum of every record so that a restore
+FFT stays below half of that (snapshot store note, Capture).
 
 Staging
 -------
@@ -299,8 +307,8 @@ capture result.
 
 **Restore.** ``res_i[s]`` carries 32 points (taps 0..63) on consecutive cycles,
 ``idx`` 0..31, ``first`` on 0 and ``last`` on 31. The unit appends 32 zero
-points and ``res_o[s]`` is the forward transform with exponent plus 7 and the
-tag of ``res_i[s]``.
+points and ``res_o[s]`` is the fine forward transform with exponent plus 5 and
+the tag of ``res_i[s]``.
 
 Pipeline restart
 ----------------
