@@ -35,9 +35,9 @@ data_tracking_step            With the reset value of SHIFT_TRACK (18) the cance
 capture_length                After its lead a full 5G capture freezes the loops for 28.0 blocks (1,792 cycles, canceller_snap_lead_full_5g_s5), as planned, but the store stays busy and the snapshot window refuses access until the header write 31.0 blocks after the boundary (1,985 cycles, 1,987 in top_snap_window_busy_s1), because the last records leave the transform unit about three blocks after their sweep. The lead holds the gradient constraint for five blocks before every boundary and delays a commanded capture by five blocks. A capture started without the lead, with constraints in flight, freezes the loops for 31 blocks and ends after 33.9 (canceller_snap_full_5g_s3).
 agc_gear                      The AGC adapts only in its first gear (2^-6), because LIMIT.AGC_BLOCKS (32) equals the first gear's length of GEAR_AGC, so its final gain is one sample of a noisy loop. Replaying top_link_master_2g5_s1, the model's gain over TIMING has a standard deviation of 53 to 84 codes around 435 to 463, and the block ended at 311, 292, 253 and 502. A slave's pair A, whose main tap is pinned, takes that error into its main cursor.
 dfe_self_lock                 In the model's decision-directed training on the 100 m channel at 5G with the main tap at 14 and seed 1, pair 2 ended EQ with every FFE tap at zero and a DFE that reproduces its own decisions, at -58 dB MSE (-96 dB with the first gear held through EQ). Such a pair passes the EQ exit check while it ignores the partner. Seen in two of thirteen runs on that channel (main taps 10, 12 and 14, seeds 1 to 4). In the equalizer study, with a DFE step of 2^-8 from the blind start (GEAR_DFE SHIFT0 of 8), three of the four pairs of the floating-point equalizer at 5G locked onto their own decisions, with an error below -200 dB and so below the EQ exit threshold. Nothing in the design detects such a lock. The register defaults (2^-11) did not lock on the same input (receive equalizer note, Adaptation schemes against the EQ state).
-top_parts_10m_5g_s1           On the 10 m channel at 5G with ECHO_PARTS 7 the link reaches DATA with no symbol error, but pair 3 reaches 49.8 dB in DATA and 47.2 dB after the restore against 50 dB, where the echo beyond 448 taps alone allows about 52.5 dB (echo_parts_10m). Seven partitions leave no margin on this cable.
+top_parts_10m_5g_s1           On the 10 m channel at 5G with ECHO_PARTS 7 the link reaches DATA with no symbol error, but pair 3 reaches 49.8 dB in DATA and 47.9 dB after the restore against 50 dB, where the echo beyond 448 taps alone allows about 52.5 dB (echo_parts_10m). Seven partitions leave no margin on this cable.
 top_parts_change_up_5g_s5     The count change from 5 to 7 partitions is refused and full training follows in the new count, but in DATA in the new count pair 3 reads 52.58 dB slicer SNR against 53.13 dB from the model, 0.55 dB apart (model_high_snr).
-restore_cancellation          Two causes are fixed: the output and error transform paths stayed with the restore through the refill blocks, so DATA began uncancelled and every pair made 129 to 163 symbol errors from the first DATA symbol, and the cancellers ran the training step of their second gear on the slicer error after a restore, which drove the restored set away (sequencer note, Gear schedules). What is left is the loss of the snapshot round trip: cancellation after a restore is 1 to 3.3 dB below that in DATA before it (top_parts_*), and the tracking step of 2^-18 does not win it back within 4,096 symbols. We expect the restore FFT's output to be the limit. A restored word has an LSB of 2^(w-8-s) coefficient LSB (update note), 8 bits below the spectral peak for a record without a normalizing shift, and on the 10 m link the restored coefficients matched the captured ones only to 48.9 to 53.8 dB. A numpy estimate of the round trip (a one-off script, not in the suite) gives 45 to 47 dB of agreement for a partition with a leading impulse (s of 0 or 1) and 61 dB for a smooth tail, and 53 to 55 dB for the first two with two more bits at the restore output. A finer restore output has not been built.
+restore_cancellation          The snapshot round trip still costs cancellation. On the 10 m channel with ECHO_PARTS 7 it is 0.0 to 1.9 dB below that in DATA before the restore at 5G and 1.5 to 3.3 dB at 2.5G (top_parts_10m_5g_s1, top_parts_10m_2g5_s2). The canceller bench showed the restore FFT's output step as the larger loss in the lowest partition (53.1 dB of agreement against 54.1 dB for the 12-bit taps, canceller_snap_5g_s1), so the restore FFT now keeps two more bits (61.2 dB there), which raised the cancellation after the restore by 0.2 to 1.7 dB per pair in those two tests. What is left is the 12-bit taps themselves (51.7 to 54.1 dB of agreement in the lowest partition of canceller_snap_*), which the requirements fix, and the re-convergence gear of 1,024 symbols wins back only part of it.
 echo_parts_10m                The echo of the 10 m channel files does not end with the cable. The slow undershoot of the hybrid leakage fills the whole span, so the echo beyond 7, 6 and 5 partitions lies only 52.6, 47.4 and 44.7 dB under pair 3's echo and NEXT at 5G, and beyond 3 of 4 partitions 44.6 dB at 2.5G (white TX, whole response). ECHO_PARTS 7 is the fewest counts that leaves every pair above 50 dB before adaptation, and at 2.5G it still gives all four partitions, so no reduced 2.5G count can meet the target on this channel.
 inactive_partitions           No port shows the coefficients of an inactive partition. The partition tests see them in the residual echo and NEXT, fitted on each TX pair's codes over 4,096 symbols, whose taps at the inactive lags must equal the plant's. The fit fails an inactive partition that holds more than half of its taps only where the plant's taps there stand above the fit noise, which on the 10 m link at 5G holds for pairs 1 to 3 but not for pair 0 (tail 69.4 dB, noise 71.6 dB under the echo and NEXT). Treating one active partition as inactive, on a copy of the bench, fails every pair, by 0.5 to 4.1 dB, where the cancellation bound of 2 dB slack does not fail. The model comparison cannot see the count either: the same run replayed with 8 partitions instead of 7 moved the model's SNR by at most 0.02 dB. After a restore that fails as in restore_cancellation the fit noise rises to 36 to 45 dB under the echo and NEXT.
 top_precode_phase_2g5_c0_s1   Runs the same link as top_link_master_2g5_s1 up to the precode switch and fails on the same single error of pair 0 at RX strobe 239,161.
@@ -61,13 +61,10 @@ start was connected.
 =================================================  ===========================================================================
 Test or target                                     Reason
 =================================================  ===========================================================================
-top_retrain_trained_100m_5g_s1                     The target case now reaches DATA with the start and restores in 1,223 cycles (limit 1,536) with no symbol error from the first DATA cycle, but 4,096 symbols later pairs 0, 2 and 3 are 2.44, 1.83 and 1.28 dB above their PAIR_MSE before the request (restore_mse), and pair 0 then makes 475 symbol errors in 8,192 at -10.2 dB.
-top_retrain_trained_10m_5g_s1                      The restore reaches DATA in 1,223 cycles (limit 1,536) with no symbol error from the first DATA cycle and none after the restore window, but 4,096 symbols later pair 1 is 1.09 dB above its PAIR_MSE before the request (slicer MSE 1.16 dB), against 1 dB (restore_mse).
-top_retrain_trained_100m_2g5_s1                    The restore reaches DATA in 2,262 cycles with no symbol error, but 4,096 symbols later pair 1 is 2.40 dB above its PAIR_MSE before the request (slicer MSE 2.14 dB), against 1 dB (restore_mse).
+top_retrain_trained_100m_5g_s1                     The restore reaches DATA in 1,223 cycles (limit 1,536) and every pair's PAIR_MSE is back within 0.54 dB after 4,096 symbols, but pair 0 makes one symbol error in the 8,192 symbols after the restore window, at a slicer MSE of -17.5 dB against -17.9 dB before the request. The error is at the modulo edge (level -15 sent, a slicer error of 1.13 levels), 4,653 symbols into the window. The cause is not found.
 top_cable_swap_trained_10m_5g_s1                   The swap to the 100 m cable is caught and the link falls back to full training, and the relink on the 100 m cable at 5G now leaves EQ with the start (short-term MSE -18.4, -16.2, -18.3 and -16.7 dB), but DATA on the new cable makes 17 symbol errors, as pair 1 of top_link_master_5g_s1 does.
 top_clip_burst_trained_100m_2g5_s1                 The clipped pair freezes and the bursts are handled, but after the restore that follows the long burst one symbol error comes after the restore window.
 freeze_lockup                                      The long-term MSE holds while its pair is frozen (receive equalizer note, MSE), and the jump check compares the short-term MSE with it, so a pair whose MSE settles more than MSE_THRESH.JUMP above the held value never thaws, and the freeze limit then raises a retrain. On the 100 m channel at 2.5G (seeds 1 and 3) pair 0 froze on entry to DATA with its long-term MSE held at 0x1888 and 0x1D4E while its MSE stayed at 0x2944 to 0x4BFF, and after 256 blocks the link fell back to LISTEN, with no snapshot to restore. Those pairs had left EQ on a dip of their short-term MSE. EQ now also waits for the long-term MSE, so a pair enters DATA with a long-term MSE under 0x0A00 and freezes on a jump only above 0x3A00 (-6.4 dB), which a pair that still follows the partner should not reach (data_mse_swing saw up to 0x2D75). The seed-1 runs now time out in EQ instead. The mechanism itself is unchanged, and in the probe of data_pair_failure the link again left DATA after 16,448 symbols, the length of the freeze limit.
 data_pair_failure                                  On seed 2 on the 100 m channel at 2.5G a pair that left EQ with both MSE averages under the threshold (long-term -14.1 dB) stopped following the partner in DATA. In top_retrain_capture_trained_at_100m_2g5_s2 pair 0 read 0x5F6A (-4.3 dB) 50 blocks into DATA. In a probe of top_link_master_2g5 on seed 2 (not in the list) EQ ended after about 3,150 blocks, pair 1 erred from 56 symbols after the partner's first precoded symbol, made 8,448 errors in 16,448 DATA symbols, and the link fell back to LISTEN after them (pair 2, which failed there with the earlier exit, made none). top_precode_phase_2g5_c3_s1 shows the same on pair 1 from the switch symbol. The cause is not found.
 data_mse_swing                                     With no disturbance, the short-term MSE of a 10 m link at 5G in DATA moved between 0x021B and 0x0C7D on pair 0 and between 0x0691 and 0x2D75 on pair 1 in consecutive reads 50 blocks apart, far beyond the 12 % scatter that the MSE_THRESH.JUMP default assumes. Some pair was frozen by the jump check in 7 of 8 such reads, so other pairs freeze during a clip or jump on one pair and most capture boundaries are unhealthy. The cause is not found.
-restore_mse                                        After a fast retrain on an unchanged channel some pairs come back above their MSE before the request, by up to 1.5 dB on the 10 m link at 5G and 2.3 to 3.5 dB on three pairs of the 100 m link at 2.5G. Part of it is the cancellation lost in the round trip (restore_cancellation). The FFE also runs its second gear (2^-12 against the tracking 2^-13) for the 640 blocks of GEAR_FFE.DUR1 after a restore, which raises its gradient noise: a copy of the design with every loop at SHIFT_TRACK after a restore brought the 10 m link back within 0.14 dB PAIR_MSE and 0.51 dB slicer MSE on every pair in top_retrain_trained_10m_5g_s1. That gear is the register default, which we have not changed. The 100 m link at 2.5G is still converging when it captures, so its snapshot is older than the state before the request.
 =================================================  ===========================================================================
