@@ -61,7 +61,7 @@ start was connected.
 =================================================  ===========================================================================
 Test or target                                     Reason
 =================================================  ===========================================================================
-top_retrain_trained_100m_5g_s1                     The restore reaches DATA in 1,223 cycles (limit 1,536) and every pair's PAIR_MSE is back within 0.54 dB after 4,096 symbols, but pair 0 makes one symbol error in the 8,192 symbols after the restore window, at a slicer MSE of -17.5 dB against -17.9 dB before the request. The error is at the modulo edge (level -15 sent, a slicer error of 1.13 levels), 4,653 symbols into the window. The cause is not found.
+top_retrain_trained_100m_5g_s1                     The restore reaches DATA in 1,223 cycles (limit 1,536) and every pair's PAIR_MSE is back within 0.54 dB after 4,096 symbols, but pair 0 makes one symbol error in the 8,192 symbols after the restore window, at a slicer MSE of -17.5 dB against -17.9 dB before the request. The error is at the modulo edge (level -15 sent, a slicer error of 1.13 levels), 4,653 symbols into the window. It is the link's own error rate on pair 0 rather than the restore: a copy of the test that waits another 32,768 symbols before the request (not in the suite) saw pair 0 make a burst of four symbol errors 1,617 symbols into one 4,096-symbol window before any request, at a slicer MSE of -17.4 to -18.1 dB in those windows, and none in the window after its restore.
 top_cable_swap_trained_10m_5g_s1                   The swap to the 100 m cable is caught and the link falls back to full training, and the relink on the 100 m cable at 5G now leaves EQ with the start (short-term MSE -18.4, -16.2, -18.3 and -16.7 dB), but DATA on the new cable makes 17 symbol errors, as pair 1 of top_link_master_5g_s1 does.
 top_clip_burst_trained_100m_2g5_s1                 The clipped pair freezes and the bursts are handled, but after the restore that follows the long burst one symbol error comes after the restore window.
 freeze_lockup                                      The long-term MSE holds while its pair is frozen (receive equalizer note, MSE), and the jump check compares the short-term MSE with it, so a pair whose MSE settles more than MSE_THRESH.JUMP above the held value never thaws, and the freeze limit then raises a retrain. On the 100 m channel at 2.5G (seeds 1 and 3) pair 0 froze on entry to DATA with its long-term MSE held at 0x1888 and 0x1D4E while its MSE stayed at 0x2944 to 0x4BFF, and after 256 blocks the link fell back to LISTEN, with no snapshot to restore. Those pairs had left EQ on a dip of their short-term MSE. EQ now also waits for the long-term MSE, so a pair enters DATA with a long-term MSE under 0x0A00 and freezes on a jump only above 0x3A00 (-6.4 dB), which a pair that still follows the partner should not reach (data_mse_swing saw up to 0x2D75). The seed-1 runs now time out in EQ instead. The mechanism itself is unchanged, and in the probe of data_pair_failure the link again left DATA after 16,448 symbols, the length of the freeze limit.
