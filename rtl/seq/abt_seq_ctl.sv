@@ -29,10 +29,9 @@ module abt_seq_ctl
   // noise for far longer than the recovery window.
   localparam int unsigned ReconvergeBlocks = 16;
 
-  function automatic logic [4:0] gear_shift(logic [4:0] shift0, logic [4:0] shift1,
-                                            logic [4:0] shift_track, logic [7:0] dur0,
-                                            logic [BlockW-1:0] blocks, logic data,
-                                            logic reconverge);
+  function automatic logic [4:0] gear_shift(
+      logic [4:0] shift0, logic [4:0] shift1, logic [4:0] shift_track, logic [7:0] dur0,
+      logic [BlockW-1:0] blocks, logic data, logic reconverge);
     if (data) begin
       if (reconverge && (blocks < BlockW'(ReconvergeBlocks)) && (shift_track != '0)) begin
         return shift_track - 5'd1;

@@ -114,7 +114,7 @@ module abt_snap_capture
   logic       [    Buffers-1:0][    ID_W-1:0] record_lane_q;
   logic       [    Buffers-1:0][XF_EXP_W-1:0] record_exp_q;
   logic       [    Buffers-1:0][   SignW-1:0] record_changes_q;  // sign changes of the words
-  logic       [    Buffers-1:0][   SumW-1:0]  record_sum_q;  // magnitude sum of the words
+  logic       [    Buffers-1:0][    SumW-1:0] record_sum_q;  // magnitude sum of the words
   logic       [      SignW-1:0]               last_changes;
   logic       [       SumW-1:0]               last_sum;
   logic       [     ShiftW-1:0]               last_shift;
@@ -380,7 +380,7 @@ module abt_snap_capture
         record_q[point_buffer][point_idx_q[4:3]][int'(point_idx_q[2:0])*2*XF_W+:2*XF_W]
             <= point_words_q;
         record_changes_q[point_buffer] <= last_changes;
-        record_sum_q[point_buffer]     <= last_sum;
+        record_sum_q[point_buffer] <= last_sum;
         if (point_idx_q == '0) begin
           record_lane_q[point_buffer]    <= point_lane_q;
           record_exp_q[point_buffer]     <= point_exp_q;
