@@ -709,9 +709,9 @@ to 56.6 dB for the round trip.
 
 ``canceller_snap_one_5g_s4`` has one echo partition per pair. Its second
 stream joins with the sixth of its 17 job blocks, as in the full runs. The
-four tests and the four update bench tests also passed under Verilator 5.052,
-with the same capture lengths, before the records were normalized, and they
-have not been run there since.
+six snapshot tests of this bench and ``canceller_restore_s1`` also pass under
+Verilator 5.052 (``make coverage``) with the same figures. The four update
+bench tests were last run there before the records were normalized.
 
 Six faults were put into copies of the RTL under ``build/`` and each was run
 once against one test in the simulator, and every one failed it:
