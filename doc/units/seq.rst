@@ -495,6 +495,8 @@ master and a slave at 5G from IDLE to DATA and checks:
 * retrain requests in the verify, load and refill phases of a restore and in
   its last cycle (DATA after exactly 20 blocks, no second restore, no
   fallback),
+* the re-convergence gear in the first 16 blocks of DATA after every restore,
+  with a tracking shift of zero on ``GEAR_AGC``,
 * ``cmd.start`` and ``cmd.proceed`` in DATA, and ``cmd.proceed`` in the last
   cycle of NEXT, all without effect,
 * stops in LISTEN, AGC, DATA, RESTORE and during a capture, at several block
@@ -517,8 +519,9 @@ master and a slave at 5G from IDLE to DATA and checks:
   every capture start a command taken in DATA since the last capture or
   ``capture_auto`` set.
 
-It runs as ``seq_s1`` and passes. Nine one-line faults in the stop, command
-and AGC logic were each caught by it.
+It runs as ``seq_s1`` and passes in the simulator and under Verilator 5.052.
+Nine one-line faults in the stop, command and AGC logic were each caught by
+it, and so was a copy of the RTL without the re-convergence gear.
 
 Synthesis of the unit alone at 2.5 ns on the slow corner, with 30% of the
 period as input and output delay (the synthesis step of ``make pnr-seq``),

@@ -371,8 +371,9 @@ runs:
   no effect,
 * a capture from random capture IFFT streams and live state, read back row by
   row against the expected records, and restored. Half the lanes carry words
-  narrowed by 1 to 15 bits, so the normalization and its exponent limit are
-  checked. The bench answers each job
+  narrowed by 1 to 15 bits, so the normalization, its sum limit and its
+  exponent limit are checked. A copy of the RTL without the sum limit failed
+  ``snap_5g_s1`` and ``snap_random_s4``. The bench answers each job
   one block later as the transform unit would, with the two streams
   interleaved in bit-reversed order, and checks that every active lane got one
   job and that the number of blocks with two jobs follows the join,

@@ -418,14 +418,19 @@ Test                          Blocks checked       Worst error  RMS error
 ``xform_path_s1``             65 jobs              1.07 LSB     0.32 LSB
 ``xform_path_reset_s2``       63 jobs, 2 lost      1.09 LSB     0.31 LSB
 ``xform_path_flush_s4``       63 jobs, 2 lost      1.07 LSB     0.31 LSB
-``xform_unit_s1``             232 output blocks    0.97 LSB     0.28 LSB
-``xform_unit_s2``             232 output blocks    0.94 LSB     0.28 LSB
-``xform_unit_2g5_s3``         232 output blocks    0.99 LSB     0.27 LSB
+``xform_unit_s1``             232 output blocks    1.88 LSB     0.29 LSB
+``xform_unit_s2``             232 output blocks    1.84 LSB     0.29 LSB
+``xform_unit_2g5_s3``         232 output blocks    2.13 LSB     0.30 LSB
 ============================= ==================== ============ ==============
 
-All six pass in the simulator. ``xform_unit_s1`` and ``xform_unit_2g5_s3``
-also pass under Verilator 5.052 with the same figures. The path bench was last
-run there before the fine output was added.
+All six pass in the simulator. The restore outputs are compared in the LSB of
+their fine format, four to a plain LSB, which gives the unit bench its larger
+worst errors (0.97, 0.94 and 0.99 LSB while the restore output was plain). The
+three unit bench tests also pass under Verilator 5.052 (``make coverage``).
+The path bench runs its jobs with ``fine_i`` low, so the fine forward output is
+checked in the unit bench only, and the path bench was last run under
+Verilator before the fine output was added. A copy of the RTL with the restore
+output plain failed ``xform_unit_s1``.
 ``xform_path_bittrue_s1`` runs the path bench on the vectors of the reference
 model in ``dv/model`` with a limit of 0 LSB, and its 33 jobs match bit for bit.
 Timing was checked by synthesis at 2.5 ns on the ASAP7 slow corner, with the
