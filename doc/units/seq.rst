@@ -245,17 +245,19 @@ these reasons:
   restored set from 49 to 54 dB of agreement with the captured coefficients
   down to 26 to 30 dB within 20 blocks of DATA.
 * The equalizer's ``shift1`` (2^-12 against the tracking 2^-13) ran for the
-  640 blocks of ``GEAR_FFE.DUR1``, and its gradient noise held the MSE of the
-  10 m link up to 1.1 dB and of the 100 m links up to 2.4 dB above its value
-  before the request. With every loop at ``shift_track`` after the restore
-  the 10 m link came back within 0.14 dB.
-* One binary step above tracking for 1,024 symbols lets the cancellers win
-  back part of the round-trip loss at a step that is still far inside the
-  stable range, and the extra gradient noise of the equalizer decays within
-  the recovery window.
+  640 blocks of ``GEAR_FFE.DUR1``. With it the 10 m link came back up to
+  1.1 dB and the 100 m links up to 2.4 dB above their MSE before the request,
+  and a copy of the design with every loop at ``shift_track`` after the
+  restore brought the 10 m link within 0.14 dB.
+* One binary step above tracking for 1,024 symbols is far inside the stable
+  range of every loop and ends well inside the recovery window. We did not
+  compare it with a gear of zero length on the 100 m links.
 
-The figures of the trained retrain tests with this gear are in the known
-issues (Trained-link tests) and the README.
+With this gear and the earlier restore transform output, PAIR_MSE came back
+at most 0.74 dB above its value before the request on the 100 m link at 5G,
+0.58 dB on the 10 m link and 0.54 dB on the 100 m link at 2.5G
+(``top_retrain_trained_*``). The figures with the finer restore output are in
+the README.
 
 Those tests compare the MSE after the restore with the 4,096 symbols before
 the request, not with the snapshot, which is older. On the 100 m link at 2.5G
@@ -265,8 +267,10 @@ the long-term MSE latched at the boundary read -24.19, -22.22, -24.03 and
 -24.10 dB (``top_retrain_trained_100m_2g5_s1``), so the age of the snapshot
 accounts for 0.3 dB on pair 3 and less than the drift between two such
 windows (up to 0.58 dB) on the others. The restore, not the capture schedule,
-was what missed the bound. The power normalization is not
-involved: the per-bin power estimates and the reciprocal table are refreshed
+was what missed the bound.
+
+The power normalization is not involved in the cancellers' step after a
+restore: the per-bin power estimates and the reciprocal table are refreshed
 in every sweep through the capture and the restore, because the TX FFTs run in
 every state and the precoder keeps precoding in RESTORE, so they hold the DATA
 values throughout. The shifts appear in ``mu_echo``, ``mu_next``, ``mu_ffe``,
