@@ -226,7 +226,7 @@ A forward transform of real input never saturates except at +32768, and a plain
 inverse never saturates. A fine inverse saturates when a time point exceeds a
 quarter of the 16-bit range in plain units, and a fine forward when a bin does.
 The snapshot store limits the magnitude sum of every record so that a restore
-FFT stays below half of that (snapshot store note, Capture).
+FFT output stays below half of the 16-bit range (snapshot store note, Capture).
 
 Staging
 -------
