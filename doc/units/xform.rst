@@ -97,7 +97,8 @@ A stream carries the value ``data * 2^exp``. All transforms use these
 definitions, with ``x`` the 128 real samples and ``X`` the 65 bins.
 
 * Forward transforms give the unnormalized DFT, ``X[k] = sum x[n] W^(nk)`` with
-  ``W = exp(-2 pi j / 128)``. The output exponent is the input exponent plus 7.
+  ``W = exp(-2 pi j / 128)``. The output exponent is the input exponent plus 7,
+  except for the restore FFTs, whose fine output has the input exponent plus 5.
 * Inverse transforms give the normalized inverse,
   ``x[n] = (1/128) sum X[k] W^(-nk)`` over all 128 bins of the Hermitian
   spectrum. The output exponent is the input exponent plus 1, except for the
@@ -212,13 +213,20 @@ The merge uses its conjugate. All twiddles are s1.14, 16 bits.
 ``sat(v.im) + j sat(v.re)`` instead, keeping the two fraction bits, with the
 exponent two lower. The echo estimate is far below the full scale of its
 spectrum, because the filter bank normalizes the spectrum's peak bin, so the
-fine output rarely comes near saturation. The path takes the choice with its
+fine output rarely comes near saturation. The restore FFTs (paths 4..11 while
+``ctl_i.restore_paths`` is high) keep the two fraction bits of the split in the
+same way. A stored record with a leading impulse has a flat spectrum 7 bits
+below its input, and with the plain output the restore step was the larger
+loss of the snapshot round trip in the canceller bench (coefficient update
+note, Verification). The path takes the choice with its
 first input point (``fine_i``) and keeps it with the job, so a fine job and a
 plain one can follow each other on a path.
 
 A forward transform of real input never saturates except at +32768, and a plain
 inverse never saturates. A fine inverse saturates when a time point exceeds a
-quarter of the 16-bit range in plain units.
+quarter of the 16-bit range in plain units, and a fine forward when a bin does.
+The snapshot store limits the magnitude sum of every record so that a restore
+FFT output stays below half of the 16-bit range (snapshot store note, Capture).
 
 Staging
 -------
@@ -299,8 +307,8 @@ capture result.
 
 **Restore.** ``res_i[s]`` carries 32 points (taps 0..63) on consecutive cycles,
 ``idx`` 0..31, ``first`` on 0 and ``last`` on 31. The unit appends 32 zero
-points and ``res_o[s]`` is the forward transform with exponent plus 7 and the
-tag of ``res_i[s]``.
+points and ``res_o[s]`` is the fine forward transform with exponent plus 5 and
+the tag of ``res_i[s]``.
 
 Pipeline restart
 ----------------
@@ -410,14 +418,19 @@ Test                          Blocks checked       Worst error  RMS error
 ``xform_path_s1``             65 jobs              1.07 LSB     0.32 LSB
 ``xform_path_reset_s2``       63 jobs, 2 lost      1.09 LSB     0.31 LSB
 ``xform_path_flush_s4``       63 jobs, 2 lost      1.07 LSB     0.31 LSB
-``xform_unit_s1``             232 output blocks    0.97 LSB     0.28 LSB
-``xform_unit_s2``             232 output blocks    0.94 LSB     0.28 LSB
-``xform_unit_2g5_s3``         232 output blocks    0.99 LSB     0.27 LSB
+``xform_unit_s1``             232 output blocks    1.88 LSB     0.29 LSB
+``xform_unit_s2``             232 output blocks    1.84 LSB     0.29 LSB
+``xform_unit_2g5_s3``         232 output blocks    2.13 LSB     0.30 LSB
 ============================= ==================== ============ ==============
 
-All six pass in the simulator. ``xform_unit_s1`` and ``xform_unit_2g5_s3``
-also pass under Verilator 5.052 with the same figures. The path bench was last
-run there before the fine output was added.
+All six pass in the simulator. The restore outputs are compared in the LSB of
+their fine format, four to a plain LSB, which gives the unit bench its larger
+worst errors (0.97, 0.94 and 0.99 LSB while the restore output was plain). The
+three unit bench tests also pass under Verilator 5.052 (``make coverage``).
+The path bench runs its jobs with ``fine_i`` low, so the fine forward output is
+checked in the unit bench only, and the path bench was last run under
+Verilator before the fine output was added. A copy of the RTL with the restore
+output plain failed ``xform_unit_s1``.
 ``xform_path_bittrue_s1`` runs the path bench on the vectors of the reference
 model in ``dv/model`` with a limit of 0 LSB, and its 33 jobs match bit for bit.
 Timing was checked by synthesis at 2.5 ns on the ASAP7 slow corner, with the
