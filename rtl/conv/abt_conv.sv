@@ -39,11 +39,15 @@ module abt_conv
   localparam int unsigned DC_ACC_W = ADC_W + DC_ACC_FRAC;
   localparam int unsigned DC_SHIFT = 12;  // time constant of 4096 symbols
   localparam int unsigned DC_SHIFT_DATA = 16;  // 65536 symbols in DATA
+  localparam int unsigned DC_SHIFT_TRIM = 12;  // 4096 symbols on r in ECHO and NEXT
+  localparam int unsigned TRIM_W = DC_ACC_W + 1;
   localparam int unsigned DIFF_W = ADC_W + 2;
   localparam int unsigned FINE_W = DC_W + 3;
   localparam logic signed [FINE_W-1:0] DC_FINE_BAND = 16;  // one ADC LSB in s11.4
   localparam logic signed [R_W-1:0] R_MAX = {1'b0, {(R_W - 1) {1'b1}}};
   localparam logic signed [R_W-1:0] R_MIN = {1'b1, {(R_W - 1) {1'b0}}};
+  localparam logic signed [DC_ACC_W-1:0] DC_ACC_MAX = {1'b0, {(DC_ACC_W - 1) {1'b1}}};
+  localparam logic signed [DC_ACC_W-1:0] DC_ACC_MIN = {1'b1, {(DC_ACC_W - 1) {1'b0}}};
 
   // AGC FORMATS
   localparam int unsigned AGC_FRAC = 9;  // u3.9
@@ -60,11 +64,12 @@ module abt_conv
   localparam logic [GAIN_ACC_W-1:0] GAIN_RESET = GAIN_ACC_W'(1) << GAIN_ACC_FRAC;  // 1.0
 
   `ABT_STATIC_ASSERT(
-      (EQ_SHIFT > 0) && (DC_ACC_FRAC >= DC_SHIFT_DATA) && (DC_SHIFT_DATA > DC_SHIFT) && (DC_ACC_FRAC > DC_FRAC) && (STEP_W > GAIN_ACC_W),
+      (EQ_SHIFT > 0) && (DC_ACC_FRAC >= DC_SHIFT_DATA) && (DC_SHIFT_DATA > DC_SHIFT) && (DC_ACC_FRAC > DC_FRAC) && (STEP_W > GAIN_ACC_W) && (DC_ACC_FRAC >= R_FRAC + DC_SHIFT_TRIM),
       "converter formats are inconsistent")
 
   logic sym_en;
   logic dc_slow;
+  logic dc_trim;
   logic dc_hold;
   logic dc_restart;
 
@@ -73,9 +78,10 @@ module abt_conv
   // long cable, that average wanders by several LSB, and ECHO would hold it.
   assign sym_en        = timebase_i.sym_en;
   assign dc_slow       = (ctl_i.state == ST_DATA);
-  // The removed offset is kept through RESTORE, where a load sets it to the captured one, so
-  // that the restored canceller sees the offset it was trained with.
-  assign dc_hold       = dc_slow || (ctl_i.state == ST_RESTORE);
+  assign dc_trim       = (ctl_i.state == ST_ECHO) || (ctl_i.state == ST_NEXT);
+  // The whole-LSB offset is fixed from ECHO on, so the cancellers train and run on one
+  // offset. RESTORE keeps it too, where a load sets it to the captured one.
+  assign dc_hold       = !(ctl_i.state inside {ST_IDLE, ST_LISTEN, ST_AGC});
   assign dc_restart    = ctl_i.pipe_restart && (ctl_i.state == ST_AGC);
   assign conv_strobe_o = sym_en;
   assign rx_valid_o    = sym_en;
@@ -108,6 +114,10 @@ module abt_conv
     logic signed [  DC_ACC_W-1:0] dc_acc_d;
     logic signed [  DC_ACC_W-1:0] dc_leak;
     logic signed [  DC_ACC_W-1:0] dc_in;
+    logic signed [    TRIM_W-1:0] dc_trim_in;
+    logic signed [    TRIM_W-1:0] dc_trim_sum;
+    logic signed [  DC_ACC_W-1:0] dc_trim_d;
+    logic signed [    FINE_W-1:0] dc_band;
     logic signed [    DIFF_W-1:0] dc_round;
     logic signed [    DIFF_W-1:0] dc_applied_q;  // whole-LSB offset removed from rx
     logic signed [      DC_W-1:0] dc_nearest;
@@ -126,6 +136,7 @@ module abt_conv
     logic signed [GAIN_SUM_W-1:0] gain_sum;
     logic        [     DAC_W-1:0] dac_q;
     logic                         agc_enable;
+    logic                         trim_enable;
 
     // ADC sample and rail detection
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -147,6 +158,16 @@ module abt_conv
                              : (DC_ACC_W'(adc_q) <<< (DC_ACC_FRAC - DC_SHIFT));
     assign dc_acc_d = dc_acc_q - dc_leak + dc_in;
 
+    // Trim on the cancelled signal in ECHO and NEXT. The estimate formed in AGC on the local
+    // echo is off by up to about 3 LSB, and that offset would stay in the canceller error.
+    // Once the echo is cancelled the mean of r is the offset left over, so the estimate
+    // integrates r. The loop closes through the fine offset within a few cycles.
+    assign dc_trim_in = TRIM_W'($signed(r_i[p])) <<< (DC_ACC_FRAC - R_FRAC - DC_SHIFT_TRIM);
+    assign dc_trim_sum = TRIM_W'(dc_acc_q) + dc_trim_in;
+    assign trim_enable = dc_trim && r_valid_i && !ctl_i.freeze[p];
+    assign dc_trim_d = (dc_trim_sum > TRIM_W'(DC_ACC_MAX)) ? DC_ACC_MAX :
+        (dc_trim_sum < TRIM_W'(DC_ACC_MIN)) ? DC_ACC_MIN : DC_ACC_W'(dc_trim_sum);
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         dc_acc_q <= '0;
@@ -154,6 +175,8 @@ module abt_conv
         dc_acc_q <= DC_ACC_W'($signed(load_dc_i[p])) <<< (DC_ACC_FRAC - DC_FRAC);
       end else if (dc_restart) begin
         dc_acc_q <= '0;
+      end else if (sym_en && trim_enable) begin
+        dc_acc_q <= dc_trim_d;
       end else if (sym_en && ctl_i.dc_adapt) begin
         dc_acc_q <= dc_acc_d;
       end
@@ -163,9 +186,11 @@ module abt_conv
     assign dc_round = DIFF_W'((dc_acc_q + DC_ACC_W'(1 << (DC_ACC_FRAC - 1))) >>> DC_ACC_FRAC);
 
     // A whole-LSB step of the offset removed from rx lands in r, where the canceller never
-    // sees it, and so does the wander of the estimate. In DATA the whole-LSB offset is held
-    // at its value on entry. The canceller sum removes a fine offset from r, which steps by
-    // 1/16 LSB towards the rest of the estimate only while that lies more than one LSB away.
+    // sees it, and so does the wander of the estimate. From ECHO on the whole-LSB offset is
+    // held at its value on entry. The canceller sum removes a fine offset from r, which steps
+    // by 1/16 LSB towards the rest of the estimate. In ECHO and NEXT it follows the trimmed
+    // estimate closely, and after NEXT it moves only while the estimate lies more than one
+    // LSB away.
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         dc_applied_q <= '0;
@@ -179,6 +204,7 @@ module abt_conv
     assign dc_nearest = DC_W'((dc_acc_q + DC_ACC_W'(1 << (DC_ACC_FRAC - DC_FRAC - 1)))
                               >>> (DC_ACC_FRAC - DC_FRAC));
     assign dc_fine = FINE_W'(dc_nearest) - (FINE_W'(dc_applied_q) <<< DC_FRAC) - FINE_W'(dc_fine_q);
+    assign dc_band = dc_trim ? '0 : DC_FINE_BAND;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -188,9 +214,9 @@ module abt_conv
       end else if (sym_en) begin
         if (!dc_hold) begin
           dc_fine_q <= '0;
-        end else if ((dc_fine > DC_FINE_BAND) && (dc_fine_q != R_MAX)) begin
+        end else if ((dc_fine > dc_band) && (dc_fine_q != R_MAX)) begin
           dc_fine_q <= dc_fine_q + R_W'(1);
-        end else if ((dc_fine < -DC_FINE_BAND) && (dc_fine_q != R_MIN)) begin
+        end else if ((dc_fine < -dc_band) && (dc_fine_q != R_MIN)) begin
           dc_fine_q <= dc_fine_q - R_W'(1);
         end
       end
@@ -314,7 +340,7 @@ module abt_conv
     logic        [      DC_W-1:0] load_dc_seen_q;
 
     always_ff @(posedge clk_i) begin
-      dc_may_change_q   <= load_i || dc_restart || (sym_en && ctl_i.dc_adapt);
+      dc_may_change_q   <= load_i || dc_restart || (sym_en && (ctl_i.dc_adapt || trim_enable));
       gain_may_change_q <= load_i || (sym_en && agc_enable);
       load_seen_q       <= load_i;
       dc_acc_seen_q     <= dc_acc_q;

@@ -8,6 +8,8 @@ module tb_abt_conv;
   localparam int DcAccFrac = 18;
   localparam int DcShift = 12;
   localparam int DcShiftData = 16;
+  localparam int DcShiftTrim = 12;
+  localparam longint DcAccMax = (longint'(1) <<< (ADC_W + DcAccFrac - 1)) - 1;
   localparam int GainExtra = 12;
   localparam int GainAccFrac = 9 + GainExtra;
   localparam longint GainAccMax = (longint'(1) <<< (AGC_W + GainExtra)) - 1;
@@ -76,6 +78,7 @@ module tb_abt_conv;
   int                         rail_permille = 0;
   int                         r_amplitude = 200;  // in ADC LSB
   int                         r_valid_permille = 1000;
+  logic                       r_residual_knob = 1'b0;  // r is the offset left over, plus noise
   logic                       dc_adapt_knob = 1'b0;
   seq_state_e                 state_knob = ST_IDLE;
   logic                       agc_adapt_knob = 1'b0;
@@ -117,6 +120,7 @@ module tb_abt_conv;
   int                         fine_seen = 0;
   int                         fine_held = 0;
   int                         applied_held = 0;
+  int                         trim_moves = 0;
 
   function automatic void fail(input string msg);
     errors++;
@@ -208,6 +212,12 @@ module tb_abt_conv;
       // two statements, since a simulator may take the operands in either order
       r_whole = int'(drive_draws.range(2 * r_amplitude)) - r_amplitude;
       r[p] = R_W'(r_whole * (1 << R_FRAC) + int'(drive_draws.range((1 << R_FRAC) - 1)));
+      // the residual of a cancelled signal: the offset less what is removed, and noise with
+      // its mean of 15/32 LSB taken out
+      if (r_residual_knob) begin
+        r[p] = R_W'(clamp(longint'($signed(r[p])) + 16 * dc_offset_knob[p]
+                          - longint'($signed(dc_removed[p])) - 8, -32768, 32767));
+      end
       tx_v[p] = DAC_W'(drive_draws.next32());
       load_gain[p] = AGC_W'(drive_draws.next32());
       load_dc[p] = DC_W'(drive_draws.next32());
@@ -229,7 +239,9 @@ module tb_abt_conv;
     longint magnitude;
     longint step;
     int     shift;
+    int     band;
     logic   agc_on;
+    logic   trim_on;
 
     if (!rst_n) begin
       model_reset();
@@ -281,6 +293,8 @@ module tb_abt_conv;
         old_gain = m_gain_acc[p];
         old_dc   = m_dc_acc[p];
         agc_on   = ctl.agc_adapt && !ctl.freeze[p];
+        trim_on  = (ctl.state inside {ST_ECHO, ST_NEXT}) && r_valid && !ctl.freeze[p];
+        band     = (ctl.state inside {ST_ECHO, ST_NEXT}) ? 0 : 16;
         if (load) begin
           m_gain_acc[p] = longint'(load_gain[p]) <<< GainExtra;
           m_dc_acc[p]   = longint'($signed(load_dc[p])) <<< (DcAccFrac - DcFrac);
@@ -294,15 +308,16 @@ module tb_abt_conv;
           dc_round = floor_div(old_dc + (1 << (DcAccFrac - 1)), longint'(1) <<< DcAccFrac);
           dc_nearest = floor_div(old_dc + (1 << (DcAccFrac - DcFrac - 1)),
                                  longint'(1) <<< (DcAccFrac - DcFrac));
-          // The removed offset is held in DATA and RESTORE, and a load sets it (below).
+          // The whole-LSB offset is held from ECHO on, and a load sets it (below).
           if (load) begin
-            diff = longint'(m_adc[p]) - ((ctl.state inside {ST_DATA, ST_RESTORE}) ?
-                                         m_dc_applied[p] : dc_round);
-          end else if (ctl.state == ST_RESTORE) begin
+            diff = longint'(m_adc[p]) - ((ctl.state inside {ST_IDLE, ST_LISTEN, ST_AGC}) ?
+                                         dc_round : m_dc_applied[p]);
+          end else if (ctl.state != ST_DATA && !(ctl.state inside {ST_IDLE, ST_LISTEN, ST_AGC}))
+          begin
             diff = longint'(m_adc[p]) - m_dc_applied[p];
             dc_rest = dc_nearest - 16 * m_dc_applied[p] - m_dc_fine[p];
-            if (dc_rest > 16 && m_dc_fine[p] < 32767) m_dc_fine[p]++;
-            else if (dc_rest < -16 && m_dc_fine[p] > -32768) m_dc_fine[p]--;
+            if (dc_rest > band && m_dc_fine[p] < 32767) m_dc_fine[p]++;
+            else if (dc_rest < -band && m_dc_fine[p] > -32768) m_dc_fine[p]--;
           end else if (ctl.state == ST_DATA) begin
             diff = longint'(m_adc[p]) - m_dc_applied[p];
             // the fine offset steps by one towards the rest of the estimate outside a band
@@ -320,7 +335,12 @@ module tb_abt_conv;
           m_rx[p] = int'(clamp(diff, -2048, 2047));
           saturations += int'(diff != m_rx[p]);
           m_clip[p] = m_rail[p];
-          if (!load && !(ctl.pipe_restart && ctl.state == ST_AGC) && ctl.dc_adapt) begin
+          if (!load && !(ctl.pipe_restart && ctl.state == ST_AGC) && trim_on) begin
+            m_dc_acc[p] = clamp(old_dc + longint'($signed(r[p])) *
+                                (longint'(1) <<< (DcAccFrac - R_FRAC - DcShiftTrim)),
+                                -DcAccMax - 1, DcAccMax);
+            trim_moves += int'(m_dc_acc[p] != old_dc);
+          end else if (!load && !(ctl.pipe_restart && ctl.state == ST_AGC) && ctl.dc_adapt) begin
             shift = (ctl.state == ST_DATA) ? DcShiftData : DcShift;
             m_dc_acc[p] = old_dc - floor_div(old_dc, longint'(1) <<< shift) +
                 longint'(m_adc[p]) * (longint'(1) <<< (DcAccFrac - shift));
@@ -447,8 +467,45 @@ module tb_abt_conv;
     end
     cycles((rate == RATE_5G) ? 40000 : 80000);
     check_dc_converged();
-    state_knob = ST_IDLE;
+
+    // ECHO and NEXT trim the estimate on the residual of r, which brings the removed offset
+    // to the true one at fine resolution. A frozen pair holds its estimate.
+    state_knob = ST_ECHO;
     dc_adapt_knob = 1'b0;
+    r_residual_knob = 1'b1;
+    r_amplitude = 4;
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      dc_offset_knob[p] += int'(scenario_draws.range(6)) - 3;
+    end
+    freeze_knob = 4'b0010;
+    cycles(2000);
+    freeze_knob = '0;
+    cycles((rate == RATE_5G) ? 40000 : 80000);
+    state_knob = ST_NEXT;
+    cycles(1000);
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      if (($signed(dc_removed[p]) - 16 * dc_offset_knob[p] > 4)
+          || (16 * dc_offset_knob[p] - $signed(dc_removed[p]) > 4)) begin
+        fail($sformatf("pair %0d removes %0d/16 LSB after the trim, offset %0d LSB", p,
+                       $signed(dc_removed[p]), dc_offset_knob[p]));
+      end
+      start_dc[p] = int'($signed(dc_removed[p]));
+    end
+
+    // after NEXT the removed offset holds
+    state_knob = ST_SILENT;
+    cycles(1000);
+    state_knob = ST_TIMING;
+    cycles(1000);
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      if (int'($signed(dc_removed[p])) != start_dc[p]) begin
+        fail($sformatf("pair %0d: removed offset moved from %0d to %0d after NEXT", p,
+                       start_dc[p], $signed(dc_removed[p])));
+      end
+    end
+    r_residual_knob = 1'b0;
+    r_amplitude = 200;
+    state_knob = ST_IDLE;
 
     // AGC converges to the target, except on a frozen pair
     cfg.agc_target = AGC_W'(5 << 8);
@@ -530,8 +587,10 @@ module tb_abt_conv;
     $display(
         "DATA: %0d symbols with a fine offset, %0d held inside the band, %0d with the rounded estimate moved",
         fine_seen, fine_held, applied_held);
+    $display("ECHO and NEXT: %0d trim steps of the estimate", trim_moves);
     if (clips_seen == 0 || saturations == 0 || eq_saturations == 0 || loads_seen == 0
-        || gain_moves == 0 || gain_clamps == 0 || fine_seen == 0 || fine_held == 0 || applied_held == 0) begin
+        || gain_moves == 0 || gain_clamps == 0 || fine_seen == 0 || fine_held == 0 || applied_held == 0
+        || trim_moves == 0) begin
       fail("coverage hole");
     end
     if (errors == 0) begin
