@@ -1183,10 +1183,11 @@ package abt_top_tests_pkg;
     if (!env.tx_check.align()) fail("TX path: DAC codes do not follow the bypassed PCS symbols");
     env.wait_state(ST_ECHO, state_cycles, ok);
 
-    // The plant has no offset, so the estimate held through ECHO and NEXT is its error.
+    // The plant has no offset, so the DC estimate is its own error. ECHO and NEXT trim the
+    // estimate formed in AGC, and after NEXT it must lie within 1/4 LSB of zero.
     for (int p = 0; p < NUM_PAIRS; p++) env.read(REG_PAIR + 16'(16 * p + 8), dc[p]);
     note($sformatf(
-         "DC estimate held in ECHO: %0.2f %0.2f %0.2f %0.2f ADC LSB",
+         "DC estimate on entry to ECHO: %0.2f %0.2f %0.2f %0.2f ADC LSB",
          real'($signed(dc[0])) / 16.0,
          real'($signed(dc[1])) / 16.0,
          real'($signed(dc[2])) / 16.0,
@@ -1204,7 +1205,22 @@ package abt_top_tests_pkg;
     end
     note($sformatf("link state %s", after.name()));
     if (after == ST_TIMING) env.partner.mode = PARTNER_TRAIN;
-    env.symbols(1100);
+
+    // the reads take part of the 1100 symbols before the window is saved
+    for (int p = 0; p < NUM_PAIRS; p++) env.read(REG_PAIR + 16'(16 * p + 8), dc[p]);
+    note($sformatf(
+         "DC estimate after NEXT: %0.2f %0.2f %0.2f %0.2f ADC LSB",
+         real'($signed(dc[0])) / 16.0,
+         real'($signed(dc[1])) / 16.0,
+         real'($signed(dc[2])) / 16.0,
+         real'($signed(dc[3])) / 16.0
+         ));
+    foreach (dc[p]) begin
+      if ($signed(dc[p]) > 4 || $signed(dc[p]) < -4)
+        fail($sformatf("pair %0d: DC estimate %0.2f LSB after NEXT, the plant has no offset", p,
+                       real'($signed(dc[p])) / 16.0));
+    end
+    if (env.frontend.count < ended + 1100) env.symbols(ended + 1100 - env.frontend.count);
     ok = env.frontend.save_window(ended - 64, 1024, 1023);
   endtask
 
