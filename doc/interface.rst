@@ -303,12 +303,12 @@ Sequencer states
    * - 3
      - ECHO
      - PCS symbols, partner silent
-     - echo cancellers
+     - echo cancellers, DC trim
      - gear schedule ends
    * - 4
      - NEXT
      - PCS symbols, partner silent
-     - echo and NEXT cancellers
+     - echo and NEXT cancellers, DC trim
      - gear schedule ends (master to SILENT, slave to TIMING)
    * - 5
      - SILENT (master)

@@ -30,9 +30,10 @@ bits of ``A`` (s11.4, rounded down). The receive sample is
 
 ``rx = sat12(a - O)``
 
-with ``O = floor(A / 2^18 + 1/2)`` in every state but DATA, using ``A``
-before the update that takes ``a``. With ``dc_adapt`` low the estimate is
-held. A pulse on ``ctl_i.pipe_restart`` in AGC (the entry to AGC)
+with ``O = floor(A / 2^18 + 1/2)`` in IDLE, LISTEN and AGC, using ``A``
+before the update that takes ``a``. In every later state ``O`` is held at its
+value from the last symbol of AGC. With ``dc_adapt`` low the estimate is
+held, except for the trim of ECHO and NEXT below. A pulse on ``ctl_i.pipe_restart`` in AGC (the entry to AGC)
 clears ``A``, so training forms the estimate anew in AGC. A sample at either rail (code -2048 or +2047) sets ``clip_o`` for that
 pair, aligned with the ``rx_o`` sample it belongs to.
 
@@ -46,25 +47,54 @@ estimates at ECHO entry are -1.0 to -0.06 LSB and cancellation is 51.9 to
 53.4 dB (``make test``). A master sees no change, because its estimate is
 still zero on AGC entry.
 
-We also tried trimming the estimate on the mean of the cancelled signal in
-ECHO and NEXT, which would settle a real offset there. It fixed the slaves as
-well but cost a master 1.7 and 2.8 dB on two pairs (50.7 and 50.1 dB against
-52.4 and 52.9 dB), so we did not keep it.
+Trim in ECHO and NEXT
+~~~~~~~~~~~~~~~~~~~~~
 
-Any change of the offset removed in DATA is not seen by the canceller and
-stays in ``r``. We therefore slow the estimate down in DATA, and remove it in
-two parts there:
+The estimate formed in AGC is still poor. The local echo is on the line, and
+its low frequencies make the 2,048-symbol average wander. The echo of pairs 0
+and 1 of the 100 m channel at 5G has a DC gain of 0.35 and 0.40, and
+``top_link_master_5g_s1`` entered ECHO with estimates of -0.75, -2.75, 0.19
+and -0.44 LSB on a plant without offset. Rounded to whole LSBs, that left 1
+and 3 LSB of offset in the canceller error of pairs 0 and 1 through ECHO and
+NEXT, and they ended NEXT at 50.8 and 48.3 dB against 53.3 and 53.1 dB on
+pairs 2 and 3. A copy of the design with the estimate forced to zero gave
+52.4, 53.3, 53.1 and 53.1 dB.
 
-* ``O`` is held at its value from the last symbol before DATA, in DATA and
-  RESTORE.
-* A fine offset ``F`` (``dc_fine_o``, s11.4) is zero outside DATA and RESTORE.
-  In every DATA or RESTORE symbol, with ``N = floor(A / 2^14 + 1/2)`` (the estimate in s11.4) and
-  ``d = N - 16 O - F``, ``F`` steps by +1 if ``d > 16`` and by -1 if
-  ``d < -16``, and it saturates at 16 bits. The canceller sum subtracts ``F``
-  from ``r``.
+ECHO and NEXT therefore trim the estimate on the cancelled signal, whose mean
+is the offset left over once the echo is cancelled. In every slot of ECHO or
+NEXT with ``r_valid_i`` high and the pair's bit of ``ctl_i.freeze`` low,
 
-So ``r`` follows an offset drift in steps of 1/16 LSB, and ignores the wander
-of the estimate while it stays within one LSB of the offset removed.
+``A' = sat30(A + r * 2^(18 - 4 - 12))``
+
+with ``r`` in s11.4, which integrates ``r`` with a time constant of 4096
+symbols. The trim takes the place of ``dc_adapt`` there. ``O`` is held, and the
+fine offset ``F`` below follows the estimate to 1/16 LSB, so the cancelled
+signal never steps by a whole LSB during training. The loop closes through
+``F`` and the canceller sum within a few cycles, far inside its time constant.
+Early in ECHO the uncancelled echo makes the estimate wander by a few LSB, and
+it settles as the echo is cancelled. A real ADC offset, of which AGC removes
+only about 40 %, is settled here as well.
+
+Held offset and fine offset
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Any change of the offset removed after training is not seen by the canceller
+and stays in ``r``. From ECHO on we therefore hold the whole-LSB part and
+remove the rest as a fine offset:
+
+* ``O`` is held at its value from the last symbol of AGC in every state but
+  IDLE, LISTEN and AGC.
+* A fine offset ``F`` (``dc_fine_o``, s11.4) is zero in IDLE, LISTEN and AGC.
+  In every symbol of the other states, with ``N = floor(A / 2^14 + 1/2)``
+  (the estimate in s11.4) and ``d = N - 16 O - F``, ``F`` steps by +1 if
+  ``d > b`` and by -1 if ``d < -b``, and it saturates at 16 bits. The band
+  ``b`` is 0 in ECHO and NEXT and 16 (one LSB) in every other state. The
+  canceller sum subtracts ``F`` from ``r``.
+
+So the offset removed at the end of NEXT is kept through the states that
+follow, and in DATA ``r`` follows an offset drift in steps of 1/16 LSB and
+ignores the wander of the estimate while it stays within one LSB of the
+offset removed. In DATA the estimate adapts on ``a`` again, at ``k = 16``.
 
 With a time constant of 4096 symbols in DATA on the 10 m channel at 5G, the
 combined cancellation measured in DATA fell from 47 dB at the end of NEXT to
@@ -178,9 +208,13 @@ Cost
 The unit has four multipliers (16 x 13, one per pair) and about 560
 flip-flops. Synthesis of the unit alone at the slow corner meets 2.5 ns, with
 the gain product from ``r_i`` as the longest path. The held offset and the
-fine offset of DATA add about 120 flip-flops and a one-cycle loop of a
-19-bit three-input add, a compare and a 16-bit increment per pair. The unit
-has not been synthesized again since.
+fine offset add about 120 flip-flops and a one-cycle loop of a 19-bit
+three-input add, a compare and a 16-bit increment per pair. The trim adds no
+flip-flop but puts a 31-bit add of ``r_i`` with saturation beside the leaky
+integrator in the estimate's one-cycle loop. With it, synthesis of the unit
+alone (the commands of ``make pnr-conv``) gave 935 um² and 687 flip-flops, a
+worst setup slack of 216 ps on the gain product and 257 ps into the estimate
+(``dc_acc_q``).
 
 Verification
 ------------
@@ -200,28 +234,46 @@ holds ``O`` and steps ``F`` in DATA as above, and the bench fails unless some
 DATA symbols have a nonzero ``F``, some hold ``F`` inside the band, and some
 have ``O`` apart from the rounded estimate.
 
+The converter bench also runs ECHO and NEXT with ``r`` formed as the offset
+left over (the bench's offset less ``dc_removed_o``) plus zero-mean noise of
+about 2.3 LSB rms, after the estimate of AGC has settled within 8 LSB and the
+offset has moved by up to 3 LSB. The removed offset must then lie within 1/4
+LSB of the offset, and it must not move in the SILENT and TIMING states that
+follow. One pair is frozen for the first 2,000 cycles of the trim, and the
+bench fails unless the trim moved the estimate. A copy of the unit with the
+sign of the trim inverted fails ``conv_s1``.
+
 The link tests measure the cancellation against the plant's own echo and NEXT
 at the end of NEXT and in DATA (reference model note, section Feeding the model
-from the testbench). With the DC removal above, the lower of the two DATA figures per pair
-was, in the simulator:
+from the testbench). The plant has no offset, and every link that trains its
+cancellers fails unless the estimate lies within 1/4 LSB of zero after NEXT.
+With the trim the estimate read after NEXT was -0.12 to -0.06 LSB on the 10 m
+links. With the trim, in the simulator (``make test``):
 
-============================== ========================= =========================
-Test                           End of NEXT (dB)          DATA, lower figure (dB)
-============================== ========================= =========================
-``top_deskew_50ns_s1``         51.6, 51.9, 51.3, 52.5    52.2, 52.7, 52.1, 52.9
-``top_model_short_5g_s1``      51.6, 51.9, 51.3, 52.5    52.1, 52.9, 51.7, 52.7
-``top_link_master_short_s2``   50.5, 52.0, 52.0, 51.9    51.5, 53.4, 52.1, 52.8
-``top_link_master_2g5_s1``     55.9, 56.1, 55.9, 55.3    56.2, 55.5, 56.1, 55.0
-============================== ========================= =========================
+=============================== ========================= =========================
+Test                            End of NEXT (dB)          DATA, lower figure (dB)
+=============================== ========================= =========================
+``top_link_master_5g_s1``       52.4, 53.1, 53.3, 53.4    54.1, 53.9, 53.9, 53.5
+``top_link_master_2g5_s1``      56.1, 55.9, 56.0, 55.5    57.0, 55.4, 56.6, 55.8
+``top_link_master_short_s2``    50.8, 52.0, 51.3, 52.2    51.7, 52.6, 51.9, 53.2
+``top_deskew_50ns_s1``          50.6, 52.5, 51.1, 52.3    52.0, 52.7, 51.7, 52.6
+``top_model_short_5g_s1``       50.6, 52.5, 51.1, 52.3    52.0, 52.8, 52.0, 52.6
+``top_parts_10m_5g_s1``         51.6, 52.4, 51.1, 50.3    52.3, 53.6, 51.6, 50.3
+=============================== ========================= =========================
 
-Under Verilator (built by ``make coverage``), which draws other noise,
-``top_deskew_50ns_s1`` gave 52.4, 52.7, 52.1 and 52.7 dB against 50.9, 51.5,
-51.7 and 52.7 dB at the end of NEXT, ``top_model_short_5g_s1`` 51.9, 52.4, 52.1
-and 52.4 dB, and ``top_link_master_2g5_s1`` 56.4, 53.4, 56.3 and 55.0 dB against
-56.1, 53.1, 55.9 and 55.4 dB. ``conv_s1`` and ``conv_s2`` pass there too.
+Under Verilator (``make coverage`` with ``COVERAGE_ALL=1``) the 100 m links
+end NEXT with the same figures, and in DATA gave 54.1, 54.1, 53.9 and 53.5 dB
+(5G) and 56.9, 55.8, 56.3 and 55.8 dB (2.5G). ``conv_s1`` and ``conv_s2``
+pass there too.
 
-On copies of the earlier RTL with the DC estimate held in DATA,
-``top_deskew_50ns_s1`` gave 52.2, 52.7, 52.1 and 52.9 dB at the end of DATA
-and ``top_link_master_2g5_s1`` 56.2, 55.8, 56.0 and 54.9 dB as its lower
-figure. Pair 3 at 2.5G therefore stays 0.3 to 0.4 dB under its end of NEXT
-with or without the DC path.
+Before the trim the 100 m links ended NEXT at 50.8, 48.3, 53.3 and 53.1 dB
+(5G) and 55.0, 53.9, 56.2 and 55.4 dB (2.5G), with estimates of -0.75, -2.75,
+0.19 and -0.44 LSB and -0.62, -2.00, 0.25 and -0.19 LSB on entry to ECHO. The
+10 m links entered ECHO within 0.31 LSB of zero and change little.
+
+The gain of the AGC sets the range of the equalizer input. In
+``top_link_master_5g_s1`` pair 1 ended at a gain of 663 (1.29), against 337 to
+412 on the other pairs, and the peaks of its precoded DATA signal reach about
+20 levels, past the s4.11 limit. Its symbol errors in DATA follow the saturated
+samples, and at 2.5G the single error of pair 0 (gain 597) does as well (known
+issues ``top_link_master_5g_s1`` and ``agc_gear``).

@@ -85,14 +85,14 @@ Failing tests that are accepted for now are listed in
 | multipliers in filter bank and update | 280 | 264 | `make synth` |
 | SRAM macros | 320 kbit | 318.5 kbit | `make synth` |
 | worst setup slack, 400 MHz, slow corner | no negative slack | 53.2 ps, met | `make synth` |
-| combined echo and NEXT cancellation, 100 m, 5G, end of NEXT | at least 50 dB | 50.8, 48.3, 53.3 and 53.1 dB, missed on pair 1 | `make test` (`top_link_master_5g_s1`) |
-| combined echo and NEXT cancellation, 100 m, 2.5G, end of NEXT | at least 50 dB | 55.0, 53.9, 56.2 and 55.4 dB | `make test` (`top_link_master_2g5_s1`) |
-| combined echo and NEXT cancellation in DATA, 100 m, 5G | at least 50 dB | 52.6, 50.1, 53.8 and 53.7 dB, the lower of two windows, with 37 symbol errors on pair 1 | `make test` (`top_link_master_5g_s1`) |
-| combined echo and NEXT cancellation in DATA, 100 m, 2.5G | at least 50 dB | 55.7, 53.1, 56.8 and 56.0 dB, the lower of two windows, with one symbol error on pair 0 | `make test` (`top_link_master_2g5_s1`) |
-| combined echo and NEXT cancellation in DATA, 10 m, 5G | none | 51.9 to 52.9 dB per pair, no symbol error | `make test` (`top_deskew_50ns_s1`) |
-| slicer SNR against the double-precision model, 100 m, 5G | within 0.5 dB | 0.07 to 0.14 dB apart (table below) | `make test` (`top_link_master_5g_s1`) |
-| slicer SNR against the double-precision model, 100 m, 2.5G | within 0.5 dB | 0.02 to 0.11 dB apart (table below) | `make test` (`top_link_master_2g5_s1`) |
-| slicer SNR against the double-precision model, 10 m, 5G | within 0.5 dB | 0.31 to 0.48 dB apart (table below), and up to 0.93 dB in other 10 m runs (known issue model_high_snr) | `make test` (`top_model_short_5g_s1`) |
+| combined echo and NEXT cancellation, 100 m, 5G, end of NEXT | at least 50 dB | 52.4, 53.1, 53.3 and 53.4 dB | `make test` (`top_link_master_5g_s1`) |
+| combined echo and NEXT cancellation, 100 m, 2.5G, end of NEXT | at least 50 dB | 56.1, 55.9, 56.0 and 55.5 dB | `make test` (`top_link_master_2g5_s1`) |
+| combined echo and NEXT cancellation in DATA, 100 m, 5G | at least 50 dB | 54.1, 53.9, 53.9 and 53.5 dB, the lower of two windows, with 68 symbol errors on pair 1 (known issue top_link_master_5g_s1) | `make test` (`top_link_master_5g_s1`) |
+| combined echo and NEXT cancellation in DATA, 100 m, 2.5G | at least 50 dB | 57.0, 55.4, 56.6 and 55.8 dB, the lower of two windows, with one symbol error on pair 0 | `make test` (`top_link_master_2g5_s1`) |
+| combined echo and NEXT cancellation in DATA, 10 m, 5G | none | 51.7 to 52.7 dB per pair, no symbol error | `make test` (`top_deskew_50ns_s1`) |
+| slicer SNR against the double-precision model, 100 m, 5G | within 0.5 dB | 0.05 to 0.24 dB apart (table below) | `make test` (`top_link_master_5g_s1`) |
+| slicer SNR against the double-precision model, 100 m, 2.5G | within 0.5 dB | 0.03 to 0.14 dB apart (table below) | `make test` (`top_link_master_2g5_s1`) |
+| slicer SNR against the double-precision model, 10 m, 5G | within 0.5 dB | 0.23 to 0.49 dB apart (table below), and up to 0.93 dB in other 10 m runs (known issue model_high_snr) | `make test` (`top_model_short_5g_s1`) |
 | fast retrain to DATA at 5G | 1,536 cycles | 1,223 cycles on the 100 m and 10 m links trained with the register defaults, 1,217 (full restore) and 447 (request after a capture boundary) in the control tests | `make test` (`top_retrain_trained_100m_5g_s1`, `top_retrain_trained_10m_5g_s1`, `top_retrain_capture_before_s1`, `_after_s3`) |
 | fast retrain to DATA at 2.5G, 100 m link | none | 2,262 cycles | `make test` (`top_retrain_trained_100m_2g5_s1`) |
 | MSE after fast retrain, within 4,096 symbols | within 1 dB | missed: PAIR_MSE of pairs 0 to 3 comes back 2.44, 0.77, 1.83 and 1.28 dB worse on the 100 m link at 5G, -0.18, 1.09, 0.41 and 0.84 dB on the 10 m link at 5G, and 0.76, 2.40, 0.95 and 0.93 dB on the 100 m link at 2.5G (known issue restore_mse) | `make test` (`top_retrain_trained_100m_5g_s1`, `top_retrain_trained_10m_5g_s1`, `top_retrain_trained_100m_2g5_s1`) |
@@ -105,13 +105,16 @@ same converter samples (`make test`):
 
 | link | pair 0 | pair 1 | pair 2 | pair 3 |
 |---|---|---|---|---|
-| 100 m, 5G, block / model (dB) | 37.94 / 38.07 | 33.05 / 32.98 | 38.18 / 38.30 | 38.05 / 38.19 |
-| 100 m, 2.5G, block / model (dB) | 42.33 / 42.38 | 41.82 / 41.84 | 43.54 / 43.63 | 43.34 / 43.45 |
-| 10 m, 5G, block / model (dB) | 51.37 / 51.68 | 47.32 / 47.65 | 51.33 / 51.68 | 51.78 / 52.26 |
+| 100 m, 5G, block / model (dB) | 37.96 / 38.09 | 34.14 / 34.09 | 38.07 / 38.22 | 37.80 / 38.04 |
+| 100 m, 2.5G, block / model (dB) | 42.37 / 42.43 | 42.32 / 42.35 | 43.52 / 43.58 | 43.18 / 43.32 |
+| 10 m, 5G, block / model (dB) | 50.90 / 51.39 | 47.41 / 47.64 | 51.33 / 51.78 | 51.68 / 52.12 |
 
 The benches draw their noise and symbols from their own streams, and the figures above depend
-on that draw. On the simulator's earlier streams the 100 m link at 5G ended NEXT at 51.7 to
-53.2 dB (known issue link_draw_margin).
+on that draw. ECHO and NEXT trim the DC estimate of AGC on the cancelled signal (converter note,
+Trim in ECHO and NEXT). Without the trim the estimate's error, up to 2.75 LSB on this draw, held
+pair 1 of the 100 m link at 5G at 48.3 dB at the end of NEXT. The symbol errors that remain at
+100 m follow saturated samples of the equalizer input on the pair with the highest AGC gain
+(known issue agc_gear).
 
 The FFE and training DFE start in EQ from a least-squares solution computed from each pair's
 identified channel (receive equalizer note, Least-squares start), which takes the 100 m link at
