@@ -12,10 +12,10 @@ Test or target                Reason
 snap_capture                  The proofs give the two capture streams one after the other, while the transform unit interleaves their kept points in alternate cycles, so the second record buffer and the interleaving are checked in simulation only (snap_props_5g_s1, snap_props_random_s4 and the top-level retrain tests).
 rxeq_ref100m_2g5_s5           Fails in the simulator and under Verilator alike, which now train on the same vectors (the vector seed is the test seed): pair 1's MSE over training ends 1.60 dB below (better than) its floating-point reference, outside the 1.5 dB window. Under Verilator test seeds 1 and 5 fail on this channel (pair 1 2.09 and 1.60 dB below) and seeds 2, 3, 4, 6, 7 and 8 pass (rxeq_reference_gap).
 rxeq_reference_gap            The equalizer bench checks each pair's MSE within 1.5 dB of its floating-point reference, and pair 1 (the pair with precursor ISI) often comes out better than the reference by more than that. rxeq_short10m_5g_s6 passes in both simulators with pair 1 0.40 dB below, but under Verilator test seeds 2 to 5 of the same run fail with pair 1 1.50 to 2.26 dB below and seeds 1, 6, 7 and 8 pass, so the outcome depends on the draw. The long 10 m runs of the receive equalizer note came out 1.8 to 2.8 dB below as well. The cause of the gap is not found.
-top_link_master_5g_s1         With the DC trim of ECHO and NEXT the 100 m link at 5G ends NEXT at 52.4, 53.1, 53.3 and 53.4 dB and runs DATA at 54.1, 53.9, 53.9 and 53.5 dB (the lower of two windows), with slicer SNR 38.0, 34.1, 38.1 and 37.8 dB, within 0.24 dB of the model. It fails on 68 symbol errors of pair 1 in DATA, in bursts one to three codes off (the first at RX strobe 334,101), which the model's replay shows too. They come from the equalizer input: pair 1's AGC gain ended at 663, against 337 to 412 on the other pairs and 511 in the model (agc_gear), and the peaks of the precoded signal then reach 20 levels, over the s4.11 limit of 16. Rebuilt from the dump (ADC samples less the plant's echo and NEXT, times the gain), pair 1's equalizer input passes 16 levels in 26 samples of DATA, and 79 of the 114 soft values more than 0.6 level from their decision lie within 36 symbols after such a sample, in windows that cover 2.1 % of DATA. Pairs 0, 2 and 3 peak at 9 to 12 levels and make no error.
+top_link_master_5g_s1         With the DC trim of ECHO and NEXT the 100 m link at 5G ends NEXT at 52.4, 53.1, 53.3 and 53.4 dB and runs DATA at 54.1, 54.1, 53.9 and 53.5 dB (the lower of two windows), with slicer SNR 37.9, 34.2, 38.1 and 37.8 dB, within 0.19 dB of the model, and the simulator and Verilator give the same figures. It fails on 12 symbol errors of pair 1 in DATA, in bursts one to three codes off (the first at RX strobe 337,148), which the model's replay shows too. They come from the equalizer input: pair 1's AGC gain ended at 663, against 337 to 412 on the other pairs and 511 in the model (agc_gear), and the peaks of the precoded signal then pass the s4.11 limit of 16 levels. Rebuilt from the dump (ADC samples less the plant's echo and NEXT, times the gain), pair 1's equalizer input passes 16 levels in 9 samples of DATA (peak 16.9), and 15 of the 16 soft values more than 0.75 level from their decision lie within 5 symbols of such a sample, after the latency to the soft value. Pairs 0, 2 and 3 peak at 9 to 12 levels and make no error. An earlier run of the same RTL, whose DATA began a few cycles later, made 68 errors with peaks of 20 levels.
 top_precode_skew_s1           With the least-squares start the 10 m link with skew reaches 51.1 to 53.3 dB slicer SNR and makes no symbol error, but the block is 0.61 and 0.60 dB below the model on pairs 0 and 3 (51.10 against 51.71 dB, 51.93 against 52.53 dB), against a 0.5 dB tolerance (model_high_snr).
 model_comparison_scope        The block and model comparison runs in every link test that reaches DATA but these. The 2.5G precode phase tests do not take it, because its capture freezes every loop about 140 symbols into DATA and pair 1 of c0 and c1 then makes 5 symbol errors during the freeze, where those runs pass without it. top_deskew_50ns_s1 does not take it, because top_model_short_5g_s1 is the same run with it. The trained-link and corner tests do not take it, because their package has no dump and capture for the model yet.
-top_link_master_2g5_s1        With the DC trim of ECHO and NEXT the link at 2.5G ends NEXT at 56.1, 55.9, 56.0 and 55.5 dB and runs DATA at 57.0, 55.4, 56.6 and 55.8 dB, with slicer SNR 42.4, 42.3, 43.5 and 43.2 dB, but pair 0 makes one symbol error (code 8 for 9 at RX strobe 245,920), which the model's replay shows as well. Pair 0 has the highest AGC gain (597, against 406 to 438 and 470 in the model), and its equalizer input, rebuilt as for top_link_master_5g_s1, passes 16 levels in five samples, three of them about 210 symbols (the latency to the soft value) before the error. No other pair passes 12.7 levels (agc_gear).
+top_link_master_2g5_s1        With the DC trim of ECHO and NEXT the link at 2.5G ends NEXT at 56.1, 55.9, 56.0 and 55.5 dB and runs DATA at 56.9, 55.8, 56.3 and 55.8 dB, with slicer SNR 42.3, 42.3, 43.5 and 43.2 dB, in the simulator and under Verilator alike, but pair 0 makes one symbol error (code 8 for 9 at RX strobe 245,920), which the model's replay shows as well. Pair 0 has the highest AGC gain (597, against 406 to 438 and 470 in the model), and its equalizer input, rebuilt as for top_link_master_5g_s1, passes 16 levels in five samples, three of them about 210 symbols (the latency to the soft value) before the error. No other pair passes 12.7 levels (agc_gear).
 top_link_slave_p100_s1        The slave locks in LISTEN (1.0 ppm from the offset after at most 200,256 symbols), reaches 50.8 to 53.4 dB at the end of NEXT and holds its frequency through TIMING, but with the least-squares start connected no pair converges in EQ: after 256 EQ blocks the short-term MSE is -0.4, -0.3, -0.7 and -9.5 dB (slave_eq_tracking). Verilator was not rerun on this tree.
 top_link_slave_m100_s2        The slave locks in LISTEN (0.5 ppm from the offset after at most 57,664 symbols), reaches 52.2 to 53.2 dB at the end of NEXT and holds its frequency through TIMING, but with the least-squares start connected no pair converges in EQ: after 256 EQ blocks the short-term MSE is -3.6, -1.8, -5.1 and -1.2 dB (slave_eq_tracking). Verilator was not rerun on this tree.
 top_link_slave_0ppm_s1        The slave locks in LISTEN (0.9 ppm from the offset after at most 117,632 symbols), reaches 51.3 to 53.4 dB at the end of NEXT and holds its frequency through TIMING, but with the least-squares start connected no pair converges in EQ: after 256 EQ blocks the short-term MSE is -2.6, -0.4, -2.1 and -0.9 dB (slave_eq_tracking). Verilator was not rerun on this tree.

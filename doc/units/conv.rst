@@ -253,18 +253,16 @@ links. With the trim, in the simulator (``make test``):
 =============================== ========================= =========================
 Test                            End of NEXT (dB)          DATA, lower figure (dB)
 =============================== ========================= =========================
-``top_link_master_5g_s1``       52.4, 53.1, 53.3, 53.4    54.1, 53.9, 53.9, 53.5
-``top_link_master_2g5_s1``      56.1, 55.9, 56.0, 55.5    57.0, 55.4, 56.6, 55.8
+``top_link_master_5g_s1``       52.4, 53.1, 53.3, 53.4    54.1, 54.1, 53.9, 53.5
+``top_link_master_2g5_s1``      56.1, 55.9, 56.0, 55.5    56.9, 55.8, 56.3, 55.8
 ``top_link_master_short_s2``    50.8, 52.0, 51.3, 52.2    51.7, 52.6, 51.9, 53.2
 ``top_deskew_50ns_s1``          50.6, 52.5, 51.1, 52.3    52.0, 52.7, 51.7, 52.6
 ``top_model_short_5g_s1``       50.6, 52.5, 51.1, 52.3    52.0, 52.8, 52.0, 52.6
 ``top_parts_10m_5g_s1``         51.6, 52.4, 51.1, 50.3    52.3, 53.6, 51.6, 50.3
 =============================== ========================= =========================
 
-Under Verilator (``make coverage`` with ``COVERAGE_ALL=1``) the 100 m links
-end NEXT with the same figures, and in DATA gave 54.1, 54.1, 53.9 and 53.5 dB
-(5G) and 56.9, 55.8, 56.3 and 55.8 dB (2.5G). ``conv_s1`` and ``conv_s2``
-pass there too.
+Under Verilator (``make coverage`` with ``COVERAGE_ALL=1``) both 100 m links
+gave the same figures, and ``conv_s1`` and ``conv_s2`` pass there too.
 
 Before the trim the 100 m links ended NEXT at 50.8, 48.3, 53.3 and 53.1 dB
 (5G) and 55.0, 53.9, 56.2 and 55.4 dB (2.5G), with estimates of -0.75, -2.75,
@@ -273,7 +271,7 @@ Before the trim the 100 m links ended NEXT at 50.8, 48.3, 53.3 and 53.1 dB
 
 The gain of the AGC sets the range of the equalizer input. In
 ``top_link_master_5g_s1`` pair 1 ended at a gain of 663 (1.29), against 337 to
-412 on the other pairs, and the peaks of its precoded DATA signal reach about
-20 levels, past the s4.11 limit. Its symbol errors in DATA follow the saturated
+412 on the other pairs, and the peaks of its precoded DATA signal pass the
+s4.11 limit of 16 levels. Its symbol errors in DATA follow the saturated
 samples, and at 2.5G the single error of pair 0 (gain 597) does as well (known
 issues ``top_link_master_5g_s1`` and ``agc_gear``).

@@ -87,11 +87,11 @@ Failing tests that are accepted for now are listed in
 | worst setup slack, 400 MHz, slow corner | no negative slack | 53.2 ps, met | `make synth` |
 | combined echo and NEXT cancellation, 100 m, 5G, end of NEXT | at least 50 dB | 52.4, 53.1, 53.3 and 53.4 dB | `make test` (`top_link_master_5g_s1`) |
 | combined echo and NEXT cancellation, 100 m, 2.5G, end of NEXT | at least 50 dB | 56.1, 55.9, 56.0 and 55.5 dB | `make test` (`top_link_master_2g5_s1`) |
-| combined echo and NEXT cancellation in DATA, 100 m, 5G | at least 50 dB | 54.1, 53.9, 53.9 and 53.5 dB, the lower of two windows, with 68 symbol errors on pair 1 (known issue top_link_master_5g_s1) | `make test` (`top_link_master_5g_s1`) |
-| combined echo and NEXT cancellation in DATA, 100 m, 2.5G | at least 50 dB | 57.0, 55.4, 56.6 and 55.8 dB, the lower of two windows, with one symbol error on pair 0 | `make test` (`top_link_master_2g5_s1`) |
+| combined echo and NEXT cancellation in DATA, 100 m, 5G | at least 50 dB | 54.1, 54.1, 53.9 and 53.5 dB, the lower of two windows, with 12 symbol errors on pair 1 (known issue top_link_master_5g_s1) | `make test` (`top_link_master_5g_s1`) |
+| combined echo and NEXT cancellation in DATA, 100 m, 2.5G | at least 50 dB | 56.9, 55.8, 56.3 and 55.8 dB, the lower of two windows, with one symbol error on pair 0 | `make test` (`top_link_master_2g5_s1`) |
 | combined echo and NEXT cancellation in DATA, 10 m, 5G | none | 51.7 to 52.7 dB per pair, no symbol error | `make test` (`top_deskew_50ns_s1`) |
-| slicer SNR against the double-precision model, 100 m, 5G | within 0.5 dB | 0.05 to 0.24 dB apart (table below) | `make test` (`top_link_master_5g_s1`) |
-| slicer SNR against the double-precision model, 100 m, 2.5G | within 0.5 dB | 0.03 to 0.14 dB apart (table below) | `make test` (`top_link_master_2g5_s1`) |
+| slicer SNR against the double-precision model, 100 m, 5G | within 0.5 dB | 0.04 to 0.19 dB apart (table below) | `make test` (`top_link_master_5g_s1`) |
+| slicer SNR against the double-precision model, 100 m, 2.5G | within 0.5 dB | 0.08 to 0.14 dB apart (table below) | `make test` (`top_link_master_2g5_s1`) |
 | slicer SNR against the double-precision model, 10 m, 5G | within 0.5 dB | 0.23 to 0.49 dB apart (table below), and up to 0.93 dB in other 10 m runs (known issue model_high_snr) | `make test` (`top_model_short_5g_s1`) |
 | fast retrain to DATA at 5G | 1,536 cycles | 1,223 cycles on the 100 m and 10 m links trained with the register defaults, 1,217 (full restore) and 447 (request after a capture boundary) in the control tests | `make test` (`top_retrain_trained_100m_5g_s1`, `top_retrain_trained_10m_5g_s1`, `top_retrain_capture_before_s1`, `_after_s3`) |
 | fast retrain to DATA at 2.5G, 100 m link | none | 2,262 cycles | `make test` (`top_retrain_trained_100m_2g5_s1`) |
@@ -105,8 +105,8 @@ same converter samples (`make test`):
 
 | link | pair 0 | pair 1 | pair 2 | pair 3 |
 |---|---|---|---|---|
-| 100 m, 5G, block / model (dB) | 37.96 / 38.09 | 34.14 / 34.09 | 38.07 / 38.22 | 37.80 / 38.04 |
-| 100 m, 2.5G, block / model (dB) | 42.37 / 42.43 | 42.32 / 42.35 | 43.52 / 43.58 | 43.18 / 43.32 |
+| 100 m, 5G, block / model (dB) | 37.94 / 38.09 | 34.18 / 34.14 | 38.06 / 38.22 | 37.84 / 38.03 |
+| 100 m, 2.5G, block / model (dB) | 42.33 / 42.41 | 42.32 / 42.41 | 43.49 / 43.58 | 43.17 / 43.31 |
 | 10 m, 5G, block / model (dB) | 50.90 / 51.39 | 47.41 / 47.64 | 51.33 / 51.78 | 51.68 / 52.12 |
 
 The benches draw their noise and symbols from their own streams, and the figures above depend
