@@ -13,7 +13,6 @@ snap_capture                  The proofs give the two capture streams one after 
 rxeq_ref100m_2g5_s5           Fails in the simulator and under Verilator alike, which now train on the same vectors (the vector seed is the test seed): pair 1's MSE over training ends 1.60 dB below (better than) its floating-point reference, outside the 1.5 dB window. Under Verilator test seeds 1 and 5 fail on this channel (pair 1 2.09 and 1.60 dB below) and seeds 2, 3, 4, 6, 7 and 8 pass (rxeq_reference_gap).
 rxeq_reference_gap            The equalizer bench checks each pair's MSE within 1.5 dB of its floating-point reference, and pair 1 (the pair with precursor ISI) often comes out better than the reference by more than that. rxeq_short10m_5g_s6 passes in both simulators with pair 1 0.40 dB below, but under Verilator test seeds 2 to 5 of the same run fail with pair 1 1.50 to 2.26 dB below and seeds 1, 6, 7 and 8 pass, so the outcome depends on the draw. The long 10 m runs of the receive equalizer note came out 1.8 to 2.8 dB below as well. The cause of the gap is not found.
 top_link_master_5g_s1         With the DC trim of ECHO and NEXT the 100 m link at 5G ends NEXT at 52.4, 53.1, 53.3 and 53.4 dB and runs DATA at 54.1, 54.1, 53.9 and 53.5 dB (the lower of two windows), with slicer SNR 37.9, 34.2, 38.1 and 37.8 dB, within 0.19 dB of the model, and the simulator and Verilator give the same figures. It fails on 12 symbol errors of pair 1 in DATA, in bursts one to three codes off (the first at RX strobe 337,148), which the model's replay shows too. They come from the equalizer input: pair 1's AGC gain ended at 663, against 337 to 412 on the other pairs and 511 in the model (agc_gear), and the peaks of the precoded signal then pass the s4.11 limit of 16 levels. Rebuilt from the dump (ADC samples less the plant's echo and NEXT, times the gain), pair 1's equalizer input passes 16 levels in 9 samples of DATA (peak 16.9), and 15 of the 16 soft values more than 0.75 level from their decision lie within 5 symbols of such a sample, after the latency to the soft value. Pairs 0, 2 and 3 peak at 9 to 12 levels and make no error. An earlier run of the same RTL, whose DATA began a few cycles later, made 68 errors with peaks of 20 levels.
-top_precode_skew_s1           With the least-squares start the 10 m link with skew reaches 51.1 to 53.3 dB slicer SNR and makes no symbol error, but the block is 0.61 and 0.60 dB below the model on pairs 0 and 3 (51.10 against 51.71 dB, 51.93 against 52.53 dB), against a 0.5 dB tolerance (model_high_snr).
 model_comparison_scope        The block and model comparison runs in every link test that reaches DATA but these. The 2.5G precode phase tests do not take it, because its capture freezes every loop about 140 symbols into DATA and pair 1 of c0 and c1 then makes 5 symbol errors during the freeze, where those runs pass without it. top_deskew_50ns_s1 does not take it, because top_model_short_5g_s1 is the same run with it. The trained-link and corner tests do not take it, because their package has no dump and capture for the model yet.
 top_link_master_2g5_s1        With the DC trim of ECHO and NEXT the link at 2.5G ends NEXT at 56.1, 55.9, 56.0 and 55.5 dB and runs DATA at 56.9, 55.8, 56.3 and 55.8 dB, with slicer SNR 42.3, 42.3, 43.5 and 43.2 dB, in the simulator and under Verilator alike, but pair 0 makes one symbol error (code 8 for 9 at RX strobe 245,920), which the model's replay shows as well. Pair 0 has the highest AGC gain (597, against 406 to 438 and 470 in the model), and its equalizer input, rebuilt as for top_link_master_5g_s1, passes 16 levels in five samples, three of them about 210 symbols (the latency to the soft value) before the error. No other pair passes 12.7 levels (agc_gear).
 top_link_slave_p100_s1        The slave locks in LISTEN (1.0 ppm from the offset after at most 200,256 symbols), reaches 50.8 to 53.4 dB at the end of NEXT and holds its frequency through TIMING, but with the least-squares start connected no pair converges in EQ: after 256 EQ blocks the short-term MSE is -0.4, -0.3, -0.7 and -9.5 dB (slave_eq_tracking). Verilator was not rerun on this tree.
@@ -40,13 +39,12 @@ top_parts_change_up_5g_s5     The count change from 5 to 7 partitions is refused
 restore_cancellation          Two causes are fixed: the output and error transform paths stayed with the restore through the refill blocks, so DATA began uncancelled and every pair made 129 to 163 symbol errors from the first DATA symbol, and the cancellers ran the training step of their second gear on the slicer error after a restore, which drove the restored set away (sequencer note, Gear schedules). What is left is the loss of the snapshot round trip: cancellation after a restore is 1 to 3.3 dB below that in DATA before it (top_parts_*), and the tracking step of 2^-18 does not win it back within 4,096 symbols. We expect the restore FFT's output to be the limit. A restored word has an LSB of 2^(w-8-s) coefficient LSB (update note), 8 bits below the spectral peak for a record without a normalizing shift, and on the 10 m link the restored coefficients matched the captured ones only to 48.9 to 53.8 dB. A numpy estimate of the round trip (a one-off script, not in the suite) gives 45 to 47 dB of agreement for a partition with a leading impulse (s of 0 or 1) and 61 dB for a smooth tail, and 53 to 55 dB for the first two with two more bits at the restore output. A finer restore output has not been built.
 echo_parts_10m                The echo of the 10 m channel files does not end with the cable. The slow undershoot of the hybrid leakage fills the whole span, so the echo beyond 7, 6 and 5 partitions lies only 52.6, 47.4 and 44.7 dB under pair 3's echo and NEXT at 5G, and beyond 3 of 4 partitions 44.6 dB at 2.5G (white TX, whole response). ECHO_PARTS 7 is the fewest counts that leaves every pair above 50 dB before adaptation, and at 2.5G it still gives all four partitions, so no reduced 2.5G count can meet the target on this channel.
 inactive_partitions           No port shows the coefficients of an inactive partition. The partition tests see them in the residual echo and NEXT, fitted on each TX pair's codes over 4,096 symbols, whose taps at the inactive lags must equal the plant's. The fit fails an inactive partition that holds more than half of its taps only where the plant's taps there stand above the fit noise, which on the 10 m link at 5G holds for pairs 1 to 3 but not for pair 0 (tail 69.4 dB, noise 71.6 dB under the echo and NEXT). Treating one active partition as inactive, on a copy of the bench, fails every pair, by 0.5 to 4.1 dB, where the cancellation bound of 2 dB slack does not fail. The model comparison cannot see the count either: the same run replayed with 8 partitions instead of 7 moved the model's SNR by at most 0.02 dB. After a restore that fails as in restore_cancellation the fit noise rises to 36 to 45 dB under the echo and NEXT.
-top_precode_phase_2g5_c0_s1   Runs the same link as top_link_master_2g5_s1 up to the precode switch and fails on the same single error of pair 0 at RX strobe 239,161.
-top_precode_phase_5g_c0_s1    With the least-squares start the 10 m link at 5G makes no symbol error around the precode switch or in DATA, at 47.6 to 51.8 dB slicer SNR, but the block is below the model by up to 0.73 dB on pair 3, against a 0.5 dB tolerance (model_high_snr).
-top_precode_phase_5g_c1_s1    With the least-squares start the 10 m link at 5G makes no symbol error around the precode switch or in DATA, at 47.3 to 51.9 dB slicer SNR, but the block is below the model by up to 0.73 dB on pair 3, against a 0.5 dB tolerance (model_high_snr).
-top_precode_phase_5g_c2_s1    With the least-squares start the 10 m link at 5G makes no symbol error around the precode switch or in DATA, at 47.5 to 51.7 dB slicer SNR, but the block is below the model by up to 0.56 and 0.93 dB on pairs 2 and 3, against a 0.5 dB tolerance (model_high_snr).
-top_precode_phase_5g_c3_s1    With the least-squares start the 10 m link at 5G makes no symbol error around the precode switch or in DATA, at 47.1 to 51.7 dB slicer SNR, but the block is below the model by up to 0.52 and 0.82 dB on pairs 2 and 3, against a 0.5 dB tolerance (model_high_snr).
+top_precode_phase_5g_c0_s1    With the least-squares start the 10 m link at 5G makes no symbol error around the precode switch or in DATA, but the block is below the model by up to 0.73 dB on pair 3, against a 0.5 dB tolerance (model_high_snr). With the DC trim of ECHO and NEXT it is pair 2, 51.44 against 52.03 dB.
+top_precode_phase_5g_c1_s1    With the least-squares start the 10 m link at 5G makes no symbol error around the precode switch or in DATA, at 47.3 to 51.9 dB slicer SNR, but the block is below the model by up to 0.73 dB on pair 3, against a 0.5 dB tolerance (model_high_snr). With the DC trim of ECHO and NEXT the gap is 0.52, 0.73 and 0.69 dB on pairs 1 to 3.
+top_precode_phase_5g_c2_s1    With the least-squares start the 10 m link at 5G makes no symbol error around the precode switch or in DATA, at 47.5 to 51.7 dB slicer SNR, but the block is below the model by up to 0.56 and 0.93 dB on pairs 2 and 3, against a 0.5 dB tolerance (model_high_snr). With the DC trim of ECHO and NEXT the gap is 0.65, 0.81 and 0.52 dB on pairs 1 to 3.
+top_precode_phase_5g_c3_s1    With the least-squares start the 10 m link at 5G makes no symbol error around the precode switch or in DATA, at 47.1 to 51.7 dB slicer SNR, but the block is below the model by up to 0.52 and 0.82 dB on pairs 2 and 3, against a 0.5 dB tolerance (model_high_snr). With the DC trim of ECHO and NEXT the gap is 0.64 and 0.56 dB on pairs 0 and 3.
 timing_search_s1              At +600 ppm, outside the range, the acquisition search restarts twice within the bench's window on the bench's own random stream, where the bench expects at least three restarts. The test was written on the simulator's earlier random stream, on which it passed, and the restart interval against the bench window has not been looked at.
-model_high_snr                With the least-squares start the 10 m links reach 47 to 53 dB slicer SNR, and there the block falls up to 0.93 dB below the double-precision model (top_precode_phase_5g_c0_s1 to _c3_s1, top_precode_skew_s1, top_parts_change_up_5g_s5), while the 100 m links stay within 0.14 dB. The exported DFE taps are rounded to 2^-10 in the block, which alone cost the 10 m channel about 2 dB against unrounded taps in the start's bench, and the model's share of that rounding has not been checked, so the gap may lie in the model or in the block.
+model_high_snr                With the least-squares start the 10 m links reach 47 to 53 dB slicer SNR, and there the block falls up to 0.93 dB below the double-precision model (top_precode_phase_5g_c0_s1 to _c3_s1, top_parts_change_up_5g_s5, and top_precode_skew_s1 before the DC trim of ECHO and NEXT, which now passes 0.31 to 0.47 dB below the model), while the 100 m links stay within 0.14 dB. The exported DFE taps are rounded to 2^-10 in the block, which alone cost the 10 m channel about 2 dB against unrounded taps in the start's bench, and the model's share of that rounding has not been checked, so the gap may lie in the model or in the block.
 slicer_error_wander           In DATA the slicer error is dominated by a slow component. Its mean over 128 symbols carries 35 to 42 % of its power on the 100 m channel at 2.5G and 43 to 75 % on the 10 m channel at 5G (top_link_master_2g5_s1, top_model_short_5g_s1), and excursions of about 0.5 levels over some 64 symbols give the bursts of errors one code off in those tests and the precode phase tests. A least-squares fit of the error on the partner's precoded symbols, rebuilt from the decisions and the exported taps of the recorded runs (a one-off script, not in the suite), explains 68 to 83 % of its power on the 100 m channel and 86 to 88 % on the 10 m channel by the symbols 25 to 300 back, and 1 to 7 % by the 24 symbols that the precoder covers. Pair 1 of the 10 m link, which has precursor ISI, reaches 87 % only with the 8 symbols ahead included. The wander is therefore post-cursor ISI beyond the precoder's span that the trained FFE leaves (top_link_master_2g5_s1).
 ============================  ==========================================================================
 
@@ -61,10 +59,10 @@ start was connected.
 =================================================  ===========================================================================
 Test or target                                     Reason
 =================================================  ===========================================================================
-top_retrain_trained_100m_5g_s1                     The target case now reaches DATA with the start and restores in 1,223 cycles (limit 1,536) with no symbol error from the first DATA cycle, but 4,096 symbols later pairs 0, 2 and 3 are 2.44, 1.83 and 1.28 dB above their PAIR_MSE before the request (restore_mse), and pair 0 then makes 475 symbol errors in 8,192 at -10.2 dB.
-top_retrain_trained_10m_5g_s1                      The restore reaches DATA in 1,223 cycles (limit 1,536) with no symbol error from the first DATA cycle and none after the restore window, but 4,096 symbols later pair 1 is 1.09 dB above its PAIR_MSE before the request (slicer MSE 1.16 dB), against 1 dB (restore_mse).
-top_retrain_trained_100m_2g5_s1                    The restore reaches DATA in 2,262 cycles with no symbol error, but 4,096 symbols later pair 1 is 2.40 dB above its PAIR_MSE before the request (slicer MSE 2.14 dB), against 1 dB (restore_mse).
-top_cable_swap_trained_10m_5g_s1                   The swap to the 100 m cable is caught and the link falls back to full training, and the relink on the 100 m cable at 5G now leaves EQ with the start (short-term MSE -18.4, -16.2, -18.3 and -16.7 dB), but DATA on the new cable makes 17 symbol errors, as pair 1 of top_link_master_5g_s1 does.
+top_retrain_trained_100m_5g_s1                     The target case reaches DATA with the start and restores in 1,223 cycles (limit 1,536) with no symbol error from the first DATA cycle, but 4,096 symbols later PAIR_MSE is 1.84, 1.07, 1.35 and 1.42 dB above its value before the request (restore_mse), and pair 0 then makes 3 symbol errors in 8,192 at -15.6 dB slicer MSE (475 at -10.2 dB before the DC trim of ECHO and NEXT).
+top_retrain_trained_10m_5g_s1                      The restore reaches DATA in 1,223 cycles (limit 1,536) with no symbol error from the first DATA cycle and none after the restore window, but 4,096 symbols later pairs 0 and 3 are 1.03 and 1.06 dB above their PAIR_MSE before the request, against 1 dB (restore_mse).
+top_retrain_trained_100m_2g5_s1                    The restore reaches DATA in 2,262 cycles with no symbol error, but 4,096 symbols later pair 1 is 2.40 dB above its PAIR_MSE before the request (slicer MSE 2.14 dB), against 1 dB (restore_mse). With the DC trim of ECHO and NEXT pairs 1 and 2 are 1.73 and 1.15 dB above (slicer MSE of pair 1 2.23 dB).
+top_cable_swap_trained_10m_5g_s1                   The swap to the 100 m cable is caught and the link falls back to full training, and the relink on the 100 m cable at 5G now leaves EQ with the start (short-term MSE -18.4, -16.2, -18.3 and -16.7 dB), but DATA on the new cable makes 17 symbol errors, as pair 1 of top_link_master_5g_s1 does. With the DC trim of ECHO and NEXT the relink makes 69, which have not been traced.
 top_clip_burst_trained_100m_2g5_s1                 The clipped pair freezes and the bursts are handled, but after the restore that follows the long burst one symbol error comes after the restore window.
 freeze_lockup                                      The long-term MSE holds while its pair is frozen (receive equalizer note, MSE), and the jump check compares the short-term MSE with it, so a pair whose MSE settles more than MSE_THRESH.JUMP above the held value never thaws, and the freeze limit then raises a retrain. On the 100 m channel at 2.5G (seeds 1 and 3) pair 0 froze on entry to DATA with its long-term MSE held at 0x1888 and 0x1D4E while its MSE stayed at 0x2944 to 0x4BFF, and after 256 blocks the link fell back to LISTEN, with no snapshot to restore. Those pairs had left EQ on a dip of their short-term MSE. EQ now also waits for the long-term MSE, so a pair enters DATA with a long-term MSE under 0x0A00 and freezes on a jump only above 0x3A00 (-6.4 dB), which a pair that still follows the partner should not reach (data_mse_swing saw up to 0x2D75). The seed-1 runs now time out in EQ instead. The mechanism itself is unchanged, and in the probe of data_pair_failure the link again left DATA after 16,448 symbols, the length of the freeze limit.
 data_pair_failure                                  On seed 2 on the 100 m channel at 2.5G a pair that left EQ with both MSE averages under the threshold (long-term -14.1 dB) stopped following the partner in DATA. In top_retrain_capture_trained_at_100m_2g5_s2 pair 0 read 0x5F6A (-4.3 dB) 50 blocks into DATA. In a probe of top_link_master_2g5 on seed 2 (not in the list) EQ ended after about 3,150 blocks, pair 1 erred from 56 symbols after the partner's first precoded symbol, made 8,448 errors in 16,448 DATA symbols, and the link fell back to LISTEN after them (pair 2, which failed there with the earlier exit, made none). top_precode_phase_2g5_c3_s1 shows the same on pair 1 from the switch symbol. The cause is not found.
