@@ -45,7 +45,6 @@ top_precode_phase_5g_c0_s1    With the least-squares start the 10 m link at 5G m
 top_precode_phase_5g_c1_s1    With the least-squares start the 10 m link at 5G makes no symbol error around the precode switch or in DATA, at 47.3 to 51.9 dB slicer SNR, but the block is below the model by up to 0.73 dB on pair 3, against a 0.5 dB tolerance (model_high_snr).
 top_precode_phase_5g_c2_s1    With the least-squares start the 10 m link at 5G makes no symbol error around the precode switch or in DATA, at 47.5 to 51.7 dB slicer SNR, but the block is below the model by up to 0.56 and 0.93 dB on pairs 2 and 3, against a 0.5 dB tolerance (model_high_snr).
 top_precode_phase_5g_c3_s1    With the least-squares start the 10 m link at 5G makes no symbol error around the precode switch or in DATA, at 47.1 to 51.7 dB slicer SNR, but the block is below the model by up to 0.52 and 0.82 dB on pairs 2 and 3, against a 0.5 dB tolerance (model_high_snr).
-timing_search_s1              At +600 ppm, outside the range, the acquisition search restarts twice within the bench's window on the bench's own random stream, where the bench expects at least three restarts. The test was written on the simulator's earlier random stream, on which it passed, and the restart interval against the bench window has not been looked at.
 model_high_snr                With the least-squares start the 10 m links reach 47 to 53 dB slicer SNR, and there the block falls up to 0.93 dB below the double-precision model (top_precode_phase_5g_c0_s1 to _c3_s1, top_precode_skew_s1, top_parts_change_up_5g_s5), while the 100 m links stay within 0.14 dB. The exported DFE taps are rounded to 2^-10 in the block, which alone cost the 10 m channel about 2 dB against unrounded taps in the start's bench, and the model's share of that rounding has not been checked, so the gap may lie in the model or in the block.
 slicer_error_wander           In DATA the slicer error is dominated by a slow component. Its mean over 128 symbols carries 35 to 42 % of its power on the 100 m channel at 2.5G and 43 to 75 % on the 10 m channel at 5G (top_link_master_2g5_s1, top_model_short_5g_s1), and excursions of about 0.5 levels over some 64 symbols give the bursts of errors one code off in those tests and the precode phase tests. A least-squares fit of the error on the partner's precoded symbols, rebuilt from the decisions and the exported taps of the recorded runs (a one-off script, not in the suite), explains 68 to 83 % of its power on the 100 m channel and 86 to 88 % on the 10 m channel by the symbols 25 to 300 back, and 1 to 7 % by the 24 symbols that the precoder covers. Pair 1 of the 10 m link, which has precursor ISI, reaches 87 % only with the 8 symbols ahead included. The wander is therefore post-cursor ISI beyond the precoder's span that the trained FFE leaves (top_link_master_2g5_s1).
 ============================  ==========================================================================

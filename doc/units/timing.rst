@@ -259,9 +259,20 @@ slips and the estimate is not checked there.
 
 ``timing_limit_s1`` runs 600 ppm, past the range, in ``TIM_TRACK`` and checks
 that the frequency rests at its limit without lock. ``timing_search_s1`` runs
-the same offset in ``TIM_ACQUIRE`` for 150,000 symbols and checks that the
-search loads its candidates in order (at least three restarts) and that lock
-never rises.
+the same offset in ``TIM_ACQUIRE`` until the third restart, for at most
+600,000 symbols. It checks that the search loads its candidates in order,
+that the frequency lay beyond 15/16 of its range at each of the four window
+ends before a restart, that restarts are at least 12,288 symbols apart (the
+phase-first period and four windows), and that lock never rises.
+
+The loop equations set no time for the frequency to run away from a
+candidate. With the slipping phase at 600 ppm it is a pull-in of the
+integrator, and on test seeds 1 to 6 the three restarts came after 29,696 to
+37,888, 96,256 to 147,456 and 116,736 to 167,936 symbols, the slowest from
+the candidate furthest from the offset. The test first stopped after
+150,000 symbols, a length taken from the simulator's earlier random stream,
+and on the bench's own stream it saw only two restarts. A copy of the unit
+that restarts after three windows fails the test on every restart.
 
 ============================= ==== ======== ========== ========= ============ ============ ==============
 Test                          Rate Offset   Lock after Estimate  Frequency    Frequency    Tracking error

@@ -222,18 +222,61 @@ module tb_abt_timing;
   end
 
   // Restarts of the frequency search, each a jump onto a candidate: a partner
-  // 100 ppm fast, 100 ppm slow, then the nominal frequency
+  // 100 ppm fast, 100 ppm slow, then the nominal frequency. The frequency of
+  // every symbol is kept for the last SearchHistory symbols, so that the
+  // window ends ahead of a restart can be checked.
+  localparam int SearchHistory = 8192;
+  localparam int SearchWindow = 1024;  // symbols per lock window
+  localparam int SearchWindows = 4;  // window ends beyond the level before a restart
+  localparam int SearchSettle = 8192;  // phase-first period ahead of the first window
+  // 15/16 of the range, less 1 ppm for the cycle at which the bench samples
+  localparam int RunawayLevel = 15 * 2 ** (FREQ_W - 5) - 1074;
+
   int search_loads[$];
+  longint search_symbols[$];
+  int search_faults = 0;
   logic signed [FREQ_W-1:0] freq_last = '0;
+  logic signed [FREQ_W-1:0] freq_history[SearchHistory];
 
   function automatic bit search_candidate(logic signed [FREQ_W-1:0] value);
     return value == -107374 || value == 107374 || value == 0;
   endfunction
 
+  function automatic bit beyond_level(logic signed [FREQ_W-1:0] value);
+    return int'(value) >= RunawayLevel || int'(value) <= -RunawayLevel;
+  endfunction
+
   always @(posedge clk) begin
     freq_last <= freq;
+    if (timebase.sym_en) freq_history[symbol%SearchHistory] <= freq;
     if (acquiring && search_candidate(freq) && (freq - freq_last > 50000 || freq_last - freq > 50000))
+    begin
+      longint at;
+      longint since;
+      at = symbol - acquire_start;
+      since = search_symbols.size() == 0 ? at : at - search_symbols[search_symbols.size()-1];
+      $display("search restart onto %0d after %0d symbols", freq, at);
       search_loads.push_back(int'(freq));
+      search_symbols.push_back(at);
+
+      // a new phase-first period and four windows must pass between restarts
+      if (since < SearchSettle + SearchWindows * SearchWindow) begin
+        $error("restart %0d symbols after the last one, at least %0d expected", since,
+               SearchSettle + SearchWindows * SearchWindow);
+        search_faults++;
+      end
+
+      // the frequency before the restart and at the three window ends ahead
+      for (int w = 0; w < SearchWindows; w++) begin
+        logic signed [FREQ_W-1:0] ended;
+        ended = freq_history[(symbol-1-longint'(w*SearchWindow))%SearchHistory];
+        if (!beyond_level(ended)) begin
+          $error("restart with the frequency at %0d %0d windows before it, inside 15/16 of the range",
+                 ended, w);
+          search_faults++;
+        end
+      end
+    end
   end
 
   // WATCHDOG
@@ -297,7 +340,19 @@ module tb_abt_timing;
     acquire_start = symbol;
     acquiring     = 1'b1;
     ctl.tim_mode  = $test$plusargs("unstable") ? TIM_TRACK : TIM_ACQUIRE;
-    run_symbols(acquire_symbols, mean, rms);
+    if ($test$plusargs("search")) begin
+      // The loop specification sets no time for the frequency to run away
+      // from a candidate, so the search runs until the third restart, within
+      // acquire_symbols.
+      int acquired;
+      acquired = 0;
+      while (acquired < acquire_symbols && search_loads.size() < 3) begin
+        run_symbols(SearchWindow, mean, rms);
+        acquired += SearchWindow;
+      end
+    end else begin
+      run_symbols(acquire_symbols, mean, rms);
+    end
     acquiring = 1'b0;
     $display(
         "acquire: freq %0d (expected %0.0f), lock %b after %0d symbols, error mean %.4f rms %.4f UI",
@@ -322,6 +377,7 @@ module tb_abt_timing;
         $error("lock rose during the search");
         errors++;
       end
+      errors += search_faults;
       $display("%0d errors", errors);
       if (errors == 0) $display("TEST PASSED");
       else $display("TEST FAILED");
