@@ -124,6 +124,8 @@ module abt_seq
   logic       [   CountW-1:0] check_blocks_q;
   logic                       check_pass;
   logic                       eq_converged;  // both MSE averages of every pair under the threshold
+  logic                       pair_a_trusted_q;  // a slave tracks its timing in EQ and EXCHANGE
+  logic                       pair_a_trusted_d;
   logic                       from_restore_q;
   logic                       abort;
   logic                       restore_start;
@@ -612,6 +614,29 @@ module abt_seq
     end
   end
 
+  // SLAVE TRACKING IN EQ
+  // The equalizer restarts on AGC entry, and pair A's decisions are still wrong early in EQ.
+  // A loop that tracked on them ran its frequency to the limit, and then no pair converged, so
+  // a slave holds its frequency in EQ until both MSE averages of pair A are under the EQ
+  // threshold at a block end. It tracks from the next block until it leaves EXCHANGE.
+  always_comb begin
+    pair_a_trusted_d = pair_a_trusted_q;
+    if (!(state_d inside {ST_EQ, ST_EXCHANGE})) begin
+      pair_a_trusted_d = 1'b0;
+    end else if (block_last && (state_q == ST_EQ) && (mse_i[0] < cfg_i.mse_eq_threshold) &&
+                 (mse_lt_i[0] < cfg_i.mse_eq_threshold)) begin
+      pair_a_trusted_d = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pair_a_trusted_q <= 1'b0;
+    end else begin
+      pair_a_trusted_q <= pair_a_trusted_d;
+    end
+  end
+
   // A restore without verify and load, or one refused for its modes, runs no store job.
   assign restore_running = (state_q == ST_RESTORE) && !skip_load_q && !mode_refuse_q;
 
@@ -643,6 +668,7 @@ module abt_seq
       .pair_freeze_i(pair_freeze),
       .gear_i       (cfg_i.gear),
       .agc_blocks_i (cfg_i.agc_blocks),
+      .track_eq_i   (pair_a_trusted_d),
       .ctl_o        (ctl_d)
   );
 
@@ -723,6 +749,9 @@ module abt_seq
       frozen_while_capturing, capturing_q && !capture_swept_q,
       !(ctl_q.echo_adapt || ctl_q.next_adapt || ctl_q.ffe_adapt || ctl_q.dfe_adapt || ctl_q.agc_adapt || ctl_q.dc_adapt))
   `ABT_ASSERT_IMPLY(master_timing_off, ctl_q.role == ROLE_MASTER, ctl_q.tim_mode == TIM_OFF)
+  `ABT_ASSERT_IMPLY(eq_tracks_when_trusted,
+                    (ctl_q.state inside {ST_EQ, ST_EXCHANGE}) && (ctl_q.tim_mode == TIM_TRACK),
+                    pair_a_trusted_q)
   `ABT_ASSERT(rate_follows_modes, timebase.rate == ctl_q.rate)
   `ABT_COVER(cover_restore_skip, restore_skip)
   `ABT_COVER(cover_stop_in_restore, stop_now && (state_q == ST_RESTORE))

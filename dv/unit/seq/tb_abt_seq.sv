@@ -222,6 +222,19 @@ module tb_abt_seq;
     return (blocks < 16 * schedule.dur0) ? schedule.shift0 : schedule.shift1;
   endfunction
 
+  // A slave tracks its timing in EQ and EXCHANGE from the block after a block end in EQ at
+  // which both MSE averages of pair A were under the EQ threshold.
+  bit eq_track = 1'b0;
+
+  always @(posedge clk) begin
+    if (!(state inside {ST_EQ, ST_EXCHANGE})) begin
+      eq_track <= 1'b0;
+    end else if ((state == ST_EQ) && (timebase.cycle == ((timebase.rate == RATE_5G) ? 63 : 127))
+                 && (mse[0] < cfg.mse_eq_threshold) && (mse_lt[0] < cfg.mse_eq_threshold)) begin
+      eq_track <= 1'b1;
+    end
+  end
+
   // Control word of the state table, outside captures
   task automatic check_ctl(bit entry);
     bit slave = ctl.role == ROLE_SLAVE;
@@ -244,6 +257,7 @@ module tb_abt_seq;
     else if (state == ST_LISTEN) expect_ctl.tim_mode = TIM_ACQUIRE;
     else if (state inside {ST_AGC, ST_ECHO, ST_NEXT, ST_TIMING, ST_RESTORE})
       expect_ctl.tim_mode = TIM_HOLD_FREQ;
+    else if (state inside {ST_EQ, ST_EXCHANGE} && !eq_track) expect_ctl.tim_mode = TIM_HOLD_FREQ;
     else expect_ctl.tim_mode = TIM_TRACK;
     boundary_freeze = !frozen && !entry && (state == ST_DATA) && (timebase.cycle == 0) &&
         (ctl.freeze == '1) && !ctl.echo_adapt;
