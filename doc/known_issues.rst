@@ -39,7 +39,6 @@ top_parts_10m_2g5_s2          With the DC trim of ECHO and NEXT the 10 m link at
 restore_cancellation          The snapshot round trip still costs cancellation. On the 10 m channel with ECHO_PARTS 7 it is 0.0 to 1.9 dB below that in DATA before the restore at 5G and 1.5 to 3.3 dB at 2.5G (top_parts_10m_5g_s1, top_parts_10m_2g5_s2). The canceller bench showed the restore FFT's output step as the larger loss in the lowest partition (53.1 dB of agreement against 54.1 dB for the 12-bit taps, canceller_snap_5g_s1), so the restore FFT now keeps two more bits (61.2 dB there), which raised the cancellation after the restore by 0.2 to 1.7 dB per pair in those two tests. What is left is the 12-bit taps themselves (51.7 to 54.1 dB of agreement in the lowest partition of canceller_snap_*), which the requirements fix, and the re-convergence gear of 1,024 symbols wins back only part of it.
 echo_parts_10m                The echo of the 10 m channel files does not end with the cable. The slow undershoot of the hybrid leakage fills the whole span, so the echo beyond 7, 6 and 5 partitions lies only 52.6, 47.4 and 44.7 dB under pair 3's echo and NEXT at 5G, and beyond 3 of 4 partitions 44.6 dB at 2.5G (white TX, whole response). ECHO_PARTS 7 is the fewest counts that leaves every pair above 50 dB before adaptation, and at 2.5G it still gives all four partitions, so no reduced 2.5G count can meet the target on this channel.
 inactive_partitions           No port shows the coefficients of an inactive partition. The partition tests see them in the residual echo and NEXT, fitted on each TX pair's codes over 4,096 symbols, whose taps at the inactive lags must equal the plant's. The fit fails an inactive partition that holds more than half of its taps only where the plant's taps there stand above the fit noise, which on the 10 m link at 5G holds for pairs 1 to 3 but not for pair 0 (tail 69.4 dB, noise 71.6 dB under the echo and NEXT). Treating one active partition as inactive, on a copy of the bench, fails every pair, by 0.5 to 4.1 dB, where the cancellation bound of 2 dB slack does not fail. The model comparison cannot see the count either: the same run replayed with 8 partitions instead of 7 moved the model's SNR by at most 0.02 dB. After a restore that fails as in restore_cancellation the fit noise rises to 36 to 45 dB under the echo and NEXT.
-timing_search_s1              At +600 ppm, outside the range, the acquisition search restarts twice within the bench's window on the bench's own random stream, where the bench expects at least three restarts. The test was written on the simulator's earlier random stream, on which it passed, and the restart interval against the bench window has not been looked at.
 model_high_snr                The model now holds the equalizer values in the formats of the equalizer and converter notes, and on the 10 m links at 47 to 53 dB the block is within 0.42 dB of it (top_precode_phase_5g_c3_s1, pair 3), where the model in plain double precision read up to 0.93 dB above. The 14-bit FFE taps of the filter alone cost 0.17 to 0.44 dB there, so the requirement is met only if the double-precision model of the requirement means the specified formats. The margin is 0.08 dB, and the model's floating-point canceller, which cancels more than the block's at 10 m, may take part of it.
 slicer_error_wander           In DATA the slicer error is dominated by a slow component. Its mean over 128 symbols carries 35 to 42 % of its power on the 100 m channel at 2.5G and 43 to 75 % on the 10 m channel at 5G (top_link_master_2g5_s1, top_model_short_5g_s1), and excursions of about 0.5 levels over some 64 symbols give the bursts of errors one code off in those tests and the precode phase tests. A least-squares fit of the error on the partner's precoded symbols, rebuilt from the decisions and the exported taps of the recorded runs (a one-off script, not in the suite), explains 68 to 83 % of its power on the 100 m channel and 86 to 88 % on the 10 m channel by the symbols 25 to 300 back, and 1 to 7 % by the 24 symbols that the precoder covers. Pair 1 of the 10 m link, which has precursor ISI, reaches 87 % only with the 8 symbols ahead included. The wander is therefore post-cursor ISI beyond the precoder's span that the trained FFE leaves (top_link_master_2g5_s1).
 ============================  ==========================================================================
