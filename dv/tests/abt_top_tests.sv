@@ -19,6 +19,7 @@ package abt_top_tests_pkg;
     int     precode_offset;  // symbols added to the partner's first precoded symbol
     int     switch_window;   // strobes checked on each side of the precode switch
     bit     switch_only;     // data-mode symbol errors away from the switch are only reported
+    int     data_windows;    // cancellation windows spread over DATA, the end window included
   } link_config_t;
 
   // Block state at a capture boundary, read back through the snapshot window
@@ -619,8 +620,14 @@ package abt_top_tests_pkg;
     cfg.precode_offset = 0;
     cfg.switch_window = 0;
     cfg.switch_only = 0;
+    cfg.data_windows = 2;
     case (name)
       "link_master_5g": ;
+      "link_master_5g_long": begin
+        cfg.data_symbols = 200_000;
+        cfg.data_windows = 16;
+        cfg.compare_model = 0;
+      end
       "link_master_2g5": cfg.rate = "2g5";
       "link_master_5g_short": cfg.channel = "short10m";
       "link_slave_5g_p100": begin
@@ -710,6 +717,8 @@ package abt_top_tests_pkg;
     model_state_t        entry;
     longint              snr_lines      [        2];
     real                 frozen         [NUM_PAIRS];
+    real                 window_share   [NUM_PAIRS];
+    int                  windows;
     real                 model_frozen   [        $];
     bit                  ok;
     bit                  have_entry;
@@ -723,6 +732,7 @@ package abt_top_tests_pkg;
     foreach (cancel_next[p]) cancel_next[p] = -999.0;
     foreach (cancel_data[p]) cancel_data[p] = -999.0;
     foreach (cancel_midway[p]) cancel_midway[p] = -999.0;
+    foreach (frozen[p]) frozen[p] = 0.0;
 
     // PLANT AND CLOCKS
     if (!env.use_channel(cfg.channel, cfg.rate)) return;
@@ -866,12 +876,40 @@ package abt_top_tests_pkg;
     for (int p = 0; p < NUM_PAIRS; p++) env.read(REG_PAIR + 16'(16 * p + 12), agc_gain[p]);
 
     // DATA
-    env.symbols(cfg.data_symbols / 2);
-    if (env.frontend.save_window(env.frontend.count - 1100, 1024, 1023))
-      measure_saved(env, "midway through DATA", cancel_midway);
-    env.sink.snr_on = 1;
-    snr_lines[0] = env.frontend.count - env.frontend.dump_start;
-    symbols_with_freeze(env, cfg.data_symbols - cfg.data_symbols / 2, frozen);
+    // The windows before the end one are spread evenly over the run, half of
+    // them before the SNR window opens, and the lowest of all counts.
+    windows = (cfg.data_windows < 2) ? 1 : cfg.data_windows / 2;
+    for (int w = 0; w < 2 * windows - 1; w++) begin
+      real window_cancel[NUM_PAIRS];
+      longint chunk;
+      chunk = (w < windows) ? cfg.data_symbols / 2 / windows :
+          (cfg.data_symbols - cfg.data_symbols / 2) / windows;
+      if (w == windows) begin
+        env.sink.snr_on = 1;
+        snr_lines[0] = env.frontend.count - env.frontend.dump_start;
+      end
+      if (w < windows) env.symbols(chunk);
+      else begin
+        symbols_with_freeze(env, chunk, window_share);
+        foreach (frozen[p]) frozen[p] += window_share[p] / real'(windows);
+      end
+      foreach (window_cancel[p]) window_cancel[p] = -999.0;
+      if (env.frontend.save_window(env.frontend.count - 1100, 1024, 1023)) begin
+        measure_saved(env, (windows == 1) ? "midway through DATA" :
+                      $sformatf("in DATA window %0d of %0d", w + 1, 2 * windows), window_cancel);
+      end
+      foreach (window_cancel[p]) begin
+        if (w == 0 || window_cancel[p] < cancel_midway[p]) cancel_midway[p] = window_cancel[p];
+      end
+    end
+    if (windows == 1) begin
+      env.sink.snr_on = 1;
+      snr_lines[0] = env.frontend.count - env.frontend.dump_start;
+    end
+    symbols_with_freeze(env, cfg.data_symbols - cfg.data_symbols / 2
+                        - (windows - 1) * ((cfg.data_symbols - cfg.data_symbols / 2) / windows),
+                        window_share);
+    foreach (frozen[p]) frozen[p] += window_share[p] / real'(windows);
     env.sink.snr_on = 0;
     snr_lines[1] = env.frontend.count - env.frontend.dump_start;
     ended = env.frontend.count;
@@ -881,7 +919,7 @@ package abt_top_tests_pkg;
     if (env.frontend.save_window(ended, 1024, 1023)) measure_saved(env, "in DATA", cancel_data);
     finish_dump(env, fd);
 
-    // The lower of the two DATA figures counts, against the target and against the end of NEXT.
+    // The lowest DATA window counts, against the target and against the end of NEXT.
     foreach (cancel_data[p]) begin
       if (cancel_midway[p] < cancel_data[p]) cancel_data[p] = cancel_midway[p];
     end

@@ -88,6 +88,7 @@ Failing tests that are accepted for now are listed in
 | combined echo and NEXT cancellation, 100 m, 5G, end of NEXT | at least 50 dB | 50.8, 48.3, 53.3 and 53.1 dB, missed on pair 1 | `make test` (`top_link_master_5g_s1`) |
 | combined echo and NEXT cancellation, 100 m, 2.5G, end of NEXT | at least 50 dB | 55.0, 53.9, 56.2 and 55.4 dB | `make test` (`top_link_master_2g5_s1`) |
 | combined echo and NEXT cancellation in DATA, 100 m, 5G | at least 50 dB | 52.6, 50.1, 53.8 and 53.7 dB, the lower of two windows, with 37 symbol errors on pair 1 | `make test` (`top_link_master_5g_s1`) |
+| combined echo and NEXT cancellation over 200,000 DATA symbols, 100 m, 5G | at least 50 dB | lowest of 16 windows 51.5, 49.4, 53.7 and 52.6 dB, missed on pair 1, with 381 symbol errors on pair 1 | `make test` (`top_link_master_5g_long_s1`) |
 | combined echo and NEXT cancellation in DATA, 100 m, 2.5G | at least 50 dB | 55.7, 53.1, 56.8 and 56.0 dB, the lower of two windows, with one symbol error on pair 0 | `make test` (`top_link_master_2g5_s1`) |
 | combined echo and NEXT cancellation in DATA, 10 m, 5G | none | 51.9 to 52.9 dB per pair, no symbol error | `make test` (`top_deskew_50ns_s1`) |
 | slicer SNR against the double-precision model, 100 m, 5G | within 0.5 dB | 0.07 to 0.14 dB apart (table below) | `make test` (`top_link_master_5g_s1`) |
