@@ -88,6 +88,7 @@ Failing tests that are accepted for now are listed in
 | combined echo and NEXT cancellation, 100 m, 5G, end of NEXT | at least 50 dB | 52.4, 53.1, 53.3 and 53.4 dB | `make test` (`top_link_master_5g_s1`) |
 | combined echo and NEXT cancellation, 100 m, 2.5G, end of NEXT | at least 50 dB | 56.1, 55.9, 56.0 and 55.5 dB | `make test` (`top_link_master_2g5_s1`) |
 | combined echo and NEXT cancellation in DATA, 100 m, 5G | at least 50 dB | 54.1, 54.1, 53.9 and 53.5 dB, the lower of two windows, with 12 symbol errors on pair 1 (known issue top_link_master_5g_s1) | `make test` (`top_link_master_5g_s1`) |
+| combined echo and NEXT cancellation over 200,000 DATA symbols, 100 m, 5G | at least 50 dB | lowest of 16 windows 51.5, 49.4, 53.7 and 52.6 dB, missed on pair 1, with 381 symbol errors on pair 1 | `make test` (`top_link_master_5g_long_s1`) |
 | combined echo and NEXT cancellation in DATA, 100 m, 2.5G | at least 50 dB | 56.9, 55.8, 56.3 and 55.8 dB, the lower of two windows, with one symbol error on pair 0 | `make test` (`top_link_master_2g5_s1`) |
 | combined echo and NEXT cancellation in DATA, 10 m, 5G | none | 51.7 to 52.7 dB per pair, no symbol error | `make test` (`top_deskew_50ns_s1`) |
 | slicer SNR against the double-precision model, 100 m, 5G | within 0.5 dB | 0.09 to 0.13 dB apart (table below) | `make test` (`top_link_master_5g_s1`) |
