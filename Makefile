@@ -65,6 +65,10 @@ synth:
 # figure, and its row for the README is written to check.txt.
 PNR_UNITS ?= $(UNITS)
 
+# Commit of the RTL that a layout or a proof was made from, marked when rtl/ or the SDC has
+# changes that are not committed
+RTL_COMMIT = echo "$$(git rev-parse --short=7 HEAD)$$(git status --porcelain -- rtl $(SDC) | grep -q . && echo ' with uncommitted changes')"
+
 pnr: $(PNR_UNITS:%=pnr-%)
 
 pnr-%: TOP = abt_$*
@@ -74,6 +78,7 @@ pnr-%: STAGES = $(SYNTH_DIR)/stages
 pnr-%:
 	rm -rf $(SYNTH_DIR)
 	mkdir -p $(SYNTH_DIR)
+	$(RTL_COMMIT) > $(PNR_DIR)/$*/rtl_commit.txt
 	$(SYNTH) > $(SYNTH_DIR)/synth.log 2>&1
 	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 		DESIGN_NAME=$(TOP) DESIGN_NICKNAME=$(TOP) WORK_HOME=$(CURDIR)/$(PNR_DIR)/$* \
@@ -82,8 +87,9 @@ pnr-%:
 		--reports $(PNR_DIR)/$*/reports/asap7/$(TOP)/base > $(PNR_DIR)/$*/check.txt; \
 		status=$$?; cat $(PNR_DIR)/$*/check.txt; exit $$status
 
-# Each routed netlist of make pnr is proved equal to the RTL of its unit. The stages that the
-# unit's synthesis wrote guide the search.
+# Each routed netlist of make pnr is proved equal to the RTL of its unit in this tree, which may
+# be newer than the RTL it was laid out from. Both commits are written to compared.txt. The
+# stages that the unit's synthesis wrote guide the search.
 eq: $(PNR_UNITS:%=eq-%)
 
 eq-%: TOP = abt_$*
@@ -91,8 +97,14 @@ eq-%: EQ_DIR = $(PNR_DIR)/$*/eq
 eq-%:
 	test -f $(PNR_DIR)/$*/results/asap7/$(TOP)/base/6_final.v
 	test -f $(PNR_DIR)/$*/synth/stages/ladder.txt
+	test -s $(PNR_DIR)/$*/rtl_commit.txt
 	rm -rf $(EQ_DIR)
 	mkdir -p $(EQ_DIR)/in
+	laid=$$(cat $(PNR_DIR)/$*/rtl_commit.txt); \
+		printf 'netlist laid out from the RTL of %s\nreference from the RTL of %s\n' \
+		"$$laid" "$$($(RTL_COMMIT))" > $(EQ_DIR)/compared.txt; \
+		git diff --stat $${laid%% *} -- rtl | tail -n 1 >> $(EQ_DIR)/compared.txt
+	cat $(EQ_DIR)/compared.txt
 	cp $(PNR_DIR)/$*/results/asap7/$(TOP)/base/6_final.v $(EQ_DIR)/in/net.v
 	cp -r $(PNR_DIR)/$*/synth/stages $(EQ_DIR)/in/stages
 	$(EQ_REF) > $(EQ_DIR)/ref.log 2>&1
