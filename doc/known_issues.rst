@@ -11,8 +11,6 @@ Test or target                Reason
 ============================  ==========================================================================
 snap_capture                  The proofs give the two capture streams one after the other, while the transform unit interleaves their kept points in alternate cycles, so the second record buffer and the interleaving are checked in simulation only (snap_props_5g_s1, snap_props_random_s4 and the top-level retrain tests).
 rxeq_reference_gap            The equalizer bench's reference now starts each pair where the hardware starts and takes its formats, and every plant test passes in both simulators with the same figures. On the 100 m channel decision-directed training still leaves the hardware and the reference up to 1.45 dB apart on a pair (rxeq_ref100m_5g_s4, pair 2, and 1.37 dB on seed 4 of the 2.5G run by hand), against the 1.5 dB window, so that check has little margin there.
-rxeq_start_5g_s1              The start now drives packed tap ports, and the bench still declares ffe and dfe as unpacked arrays, which cannot connect to them, so the bench does not compile. With those two declarations made packed (``logic [FFE_TAPS-1:0][FFE_COEF_W-1:0] ffe`` and ``logic [DFE_TAPS-1:0][THP_COEF_W-1:0] dfe``) it passes in the simulator with a log equal to that before the change.
-rxeq_start_2g5_s2             Fails to compile for the same reason as rxeq_start_5g_s1, and passes with the same two declarations changed, with an unchanged log.
 top_link_master_5g_s1         With the DC trim of ECHO and NEXT the 100 m link at 5G ends NEXT at 52.4, 53.1, 53.3 and 53.4 dB and runs DATA at 54.1, 54.1, 53.9 and 53.5 dB (the lower of two windows), with slicer SNR 37.9, 34.2, 38.1 and 37.8 dB, within 0.19 dB of the model, and the simulator and Verilator give the same figures. It fails on 12 symbol errors of pair 1 in DATA, in bursts one to three codes off (the first at RX strobe 337,148), which the model's replay shows too. They come from the equalizer input: pair 1's AGC gain ended at 663, against 337 to 412 on the other pairs and 511 in the model (agc_gear), and the peaks of the precoded signal then pass the s4.11 limit of 16 levels. Rebuilt from the dump (ADC samples less the plant's echo and NEXT, times the gain), pair 1's equalizer input passes 16 levels in 9 samples of DATA (peak 16.9), and 15 of the 16 soft values more than 0.75 level from their decision lie within 5 symbols of such a sample, after the latency to the soft value. Pairs 0, 2 and 3 peak at 9 to 12 levels and make no error. An earlier run of the same RTL, whose DATA began a few cycles later, made 68 errors with peaks of 20 levels.
 top_link_master_5g_long_s1    The 100 m link at 5G run for 200,000 DATA symbols with the cancellation measured in 16 windows spread over DATA. Pairs 0, 2 and 3 stay at 51.5 to 54.4 dB in every window, but pair 1 ends NEXT at 48.3 dB and moves between 49.4 and 51.1 dB in DATA (lowest window 49.4 dB against 50 dB), and makes 381 symbol errors at 32.1 dB slicer SNR, in the bursts of top_link_master_5g_s1.
 model_comparison_scope        The block and model comparison runs in every link test that reaches DATA but these. The 2.5G precode phase tests do not take it, because its capture freezes every loop about 140 symbols into DATA and pair 1 of c0 and c1 then makes 5 symbol errors during the freeze, where those runs pass without it. top_deskew_50ns_s1 does not take it, because top_model_short_5g_s1 is the same run with it. Of the corner tests only the three trained retrain tests take it, over the window before the request, and the others have no dump for the model.

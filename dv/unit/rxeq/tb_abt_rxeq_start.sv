@@ -9,7 +9,7 @@ module tb_abt_rxeq_start;
 
   // CLOCK AND RESET
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;  // falls at time zero, so every asynchronous reset sees an edge
 
   always #1.25ns clk = !clk;
 
@@ -19,8 +19,8 @@ module tb_abt_rxeq_start;
   logic signed [NUM_PAIRS-1:0][EQ_W-1:0] x = '0;
   logic [NUM_PAIRS-1:0] negative = '0;
   logic [NUM_PAIRS-1:0] load;
-  logic signed [FFE_COEF_W-1:0] ffe[FFE_TAPS];
-  logic signed [THP_COEF_W-1:0] dfe[DFE_TAPS];
+  logic [FFE_TAPS-1:0][FFE_COEF_W-1:0] ffe;
+  logic [DFE_TAPS-1:0][THP_COEF_W-1:0] dfe;
   logic [NUM_PAIRS-1:0] final_pairs;
   logic done;
 
@@ -89,6 +89,7 @@ module tb_abt_rxeq_start;
     string args;
     vector_options_t options;
 
+    rst_n = 1'b0;
     options  = read_options("build/rxeq/start");
     rate_2g5 = options.rate_2g5;
     args     = script_args(options, 1'b0);
