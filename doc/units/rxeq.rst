@@ -739,7 +739,10 @@ takes ``+-(e >>> 4)`` with the sign that its sum used, ``ID_DELAY`` (3)
 advances later. A clear starts a window of ``ID_WINDOW`` (8,192) advances,
 and the squares of the residual over its second half are summed for the
 noise. The taps and the noise hold from the end of the window until the
-next clear.
+next clear. The taps and the residual pipeline have no reset, because a
+clear starts every window, and a flag set by reset makes ``tap_o`` read zero
+until that clear. The histories, the residual pipeline and the taps are
+clocked through gates on their own enables.
 
 ================ ===== ===============================================================
 Port             Dir   Function
@@ -749,7 +752,7 @@ Port             Dir   Function
 ``x_i``          in    FFE input of that pair, s4.11 as ``eq_i``
 ``negative_i``   in    the training decision of the same output was -9
 ``index_i``      in    tap to read, lag ``index_i - 31``
-``tap_o``        out   ``G`` at that lag, s3.16 in the units of ``eq_i``
+``tap_o``        out   ``G`` at that lag, s3.16 in the units of ``eq_i``, zero from reset to a clear
 ``noise_o``      out   sum of 4,096 squared residuals, u13.22 in the units of ``eq_i``
 ``done_o``       out   the window is over (also after reset)
 ================ ===== ===============================================================
@@ -758,13 +761,15 @@ The taps carry 16 fraction bits because with 14 the start of pair 3 on the
 10 m channel came out 1.4 dB worse than with floating-point taps. The
 residual sum takes their top 15 bits (s3.11).
 
-Synthesized alone with the design's constraints at 400 MHz on the slow
-corner, ``abt_rxeq_ident`` came to 8,001 um2 with 7,417 flip-flops and met
-the clock by 366 ps (from ``negative_i`` into the first residual stage). That
-is 48 % of ``u_rxeq`` (16,804 um2) and 5.5 % of the cell area of the design,
-with its one multiplier (the square). The tap read port (a 288-way select of
-20 bits) is in that area and would give way to a rotating read in the
-solver's order.
+Synthesized within ``abt_rxeq_start`` (see Schedule), the identification
+came to 6,915 um2 with 7,418 flip-flops and one multiplier (the square). Its
+worst path meets the clock by 181 ps, from ``negative_i`` into the first
+residual stage, where the constraints give the port 30 % of the period. The
+clock gates took about 440 um2 of hold selects away, and dropping the reset
+of the taps and the residual pipeline took 575 um2 off the flip-flops. The
+tap read port (a 288-way select of 20 bits) is in that area and would give
+way to a rotating read in the solver's order, which needs a change of the
+port.
 
 ``rxeq_ident_5g_s1``, ``rxeq_ident_2g5_s2`` and ``rxeq_ident_10m_s3`` drive
 the identification with the FFE input and decisions of the floating-point
@@ -807,14 +812,16 @@ the eight lanes:
 * ``p . A p``, ``alpha``, ``x += alpha p``, ``r -= alpha A p``, ``r . r``,
   ``beta`` and ``p = r + beta p``.
 
-Each vector holds 22-bit mantissas with one exponent, ``R`` holds 24 bits,
-and sums and elementwise results are formed in 56 bits and then rounded to
-the vector's new exponent, eight entries a cycle. The two quotients come
+Each vector holds 22-bit mantissas with one exponent and ``R`` holds 24 bits.
+Dot sums are formed in 56 bits, autocorrelation sums in 52 and elementwise
+results in 48, and all are then rounded to the vector's new exponent, eight
+entries a cycle. The two quotients come
 from a restoring divider of one bit a cycle on the normalized mantissas.
 After the last iteration the DFE taps ``b_i = sum_k x_k G(i-k)`` are formed
 on the lanes, and the FFE taps ``9/4 x`` (the target is 9 and ``G`` is in
 the units of ``eq_i``) and the DFE taps are rounded and saturated into the
-formats of the tap registers, one a cycle.
+formats of the tap registers, one a cycle, in place in ``x`` and in the
+DFE results.
 
 ==================== ===== ==============================================================
 Port                 Dir   Function
@@ -824,14 +831,16 @@ Port                 Dir   Function
 ``index_o``          out   identified tap to read, as ``index_i`` of the identification
 ``tap_i``            in    the tap at ``index_o`` in the same cycle
 ``busy_o``           out   a solve is running
-``done_o``           out   one-cycle pulse, ``ffe_o`` and ``dfe_o`` hold the new taps
+``done_o``           out   one-cycle pulse, ``ffe_o`` and ``dfe_o`` show the new taps
 ``ffe_o``            out   32 FFE taps, s1.14 per level of input
 ``dfe_o``            out   24 DFE taps, s3.10 in symbol units
 ==================== ===== ==============================================================
 
 A solve takes 22,892 cycles, of which the autocorrelation takes about 1,450.
 That is more than the 20,480 cycles that we first planned, because the elementwise steps, the normalizations and the quotients add about
-95 cycles to the 330 of the products in every iteration.
+95 cycles to the 330 of the products in every iteration. The taps stay on
+``ffe_o`` and ``dfe_o`` until the next solve has taken the block exponent of
+its identified taps, about 290 cycles after its start.
 
 We first built the vectors with 18-bit mantissas, as the model's block
 floating point had them. The 100 m channel at both rates met the bench's
@@ -841,12 +850,37 @@ longer falls below the rounding of 18 bits. With 20 bits all three tests
 passed, and we took 22 bits for margin. Truncation in place of rounding cost
 pair 1 of the 100 m channel at 5G 0.3 dB with 18 bits.
 
-Synthesized alone with the design's constraints at 400 MHz on the slow
-corner, ``abt_rxeq_solve`` came to 11,315 um2 with 11,641 flip-flops and met
-the clock by 277 ps (into the lane products). Its eight 24 x 22 multipliers
-are the only multipliers. The 56-bit result array and the four 56-bit lane
-stages hold about 3,600 of the flip-flops and are the first place to look
-for area.
+The solver is split along its data path. ``abt_rxeq_solve_operands``
+selects the operands of the eight lanes, ``abt_rxeq_solve_lanes`` holds the
+lanes, and ``abt_rxeq_solve`` holds the control, the vectors, the
+normalizers, the divider and the output conversion. The package
+``abt_rxeq_solve_pkg`` holds the lane operation and the word helpers. The
+choices below keep its area down. With them the taps of the three solver
+tests, the loads of the two start tests and the figures of
+``top_link_master_5g_s1`` came out bit for bit as before:
+
+* Every read of ``R`` or ``G`` takes eight consecutive lags, so one shifter
+  over the 56 stored lags, or over ``R`` mirrored to lags -31 to 31, serves
+  all lanes in place of a 56-way and a 32-way select per lane.
+* The autocorrelation window is held in ``A p``, which is free until the
+  first span product.
+* An elementwise term is scaled to at most 46 bits (a product of a 21-bit
+  quotient and a 22-bit mantissa under 2^42, shifted left by at most 4, or a
+  mantissa shifted left by at most 25), so a lane result fits 48 bits. The
+  288 autocorrelation products of 22-bit words are each at most 2^42, so
+  their sums fit 52 bits. The dot sums keep 56 bits, because the DFE span
+  term is shifted by the difference of two exponents, which has no bound.
+* A lane result is scaled and summed in one stage after the products, a
+  cycle ahead of the dot sums. The drains still wait for the dot sums.
+* One normalizer per lane serves every vector, and the autocorrelation sums
+  read the wide results through its select.
+* The taps are converted in place, so the solver has no output registers.
+
+Synthesized within ``abt_rxeq_start``, the solver came to 9,189 um2 with
+8,869 flip-flops. Its eight 24 x 22 multipliers are the only multipliers,
+and the lane products meet the clock by 302 ps. Clock gates on the vectors
+were tried as well and saved nothing, because synthesis folds the hold
+select into the write select of each vector flip-flop.
 
 ``rxeq_solve_5g_s1``, ``rxeq_solve_2g5_s2`` and ``rxeq_solve_10m_s3`` take
 the channels, seeds and pairs of the identification tests.
@@ -891,7 +925,9 @@ window opens once that is done and the solver has read the identified
 taps (``reading_o`` low, 1,453 cycles after its start). The identification
 holds its taps until then, so no copy of them is needed. A load is a
 one-cycle pulse on the pair's bit of ``load_o`` while ``ffe_o`` and
-``dfe_o`` hold its taps, and they hold them until the next solve ends.
+``dfe_o`` hold its taps. The load comes the cycle after the solver's
+``done_o``, and the taps stay until the next solve has taken the block
+exponent of its identified taps, some 290 cycles later.
 
 ================ ===== ===============================================================
 Port             Dir   Function
@@ -901,8 +937,8 @@ Port             Dir   Function
 ``x_i``          in    FFE input of each pair, s4.11 as ``eq_i``
 ``negative_i``   in    the training decision of the same output was -9, per pair
 ``load_o``       out   one-cycle pulse per pair, load ``ffe_o`` and ``dfe_o`` now
-``ffe_o``        out   32 FFE taps, s1.14
-``dfe_o``        out   24 DFE taps, s3.10
+``ffe_o``        out   32 FFE taps, s1.14, packed
+``dfe_o``        out   24 DFE taps, s3.10, packed
 ``final_o``      out   per pair, its last load has been given
 ``done_o``       out   all eight loads have been given
 ================ ===== ===============================================================
@@ -1023,12 +1059,15 @@ of the same samples shows slicer errors near one level on those pairs as
 well (known issues, top_link_master_5g_s1).
 
 The start adds 9 multipliers (582 to 591 of 600, the filter bank and update
-stay at 264) and no SRAM. Synthesized alone with the design's constraints
-at 400 MHz on the slow corner, ``abt_rxeq_start`` (identification, solver
-and schedule) came to 19,725 um2 with 19,089 flip-flops and met the clock by
-271 ps. That is 117 % of ``u_rxeq`` (16,804 um2) and about 13.5 % of the cell
-area of the design. The lanes' selects from the 56 stored lags make about
-11 % of its gates and would shrink with a rotating read.
+stay at 264) and no SRAM. Synthesized alone by the script of ``make synth``
+with ``abt_rxeq_start`` as the top (the design's constraints, 400 MHz, slow
+corner), the start (identification, solver and schedule) came to 16,129 um2
+with 16,318 flip-flops and met the clock by 181 ps, where the same run on
+the RTL before the cuts above gave 19,130 um2 and 19,089 flip-flops. In
+``make synth`` the start holds the same 16,318 flip-flops, and ``u_rxeq``
+came to 33,525 um2 with 31,168 flip-flops, against 36,890 um2 and 33,939 in
+a run of the same day on the RTL before the cuts. The start is therefore
+about 10 % of the cell area of the design.
 
 With the RTL's 22,892 cycles and the wait for the solver's read the last
 load comes after 191,651 symbols (2,995 of the 4,096 EQ blocks) at 5G and
