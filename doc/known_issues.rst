@@ -12,8 +12,8 @@ Test or target                Reason
 snap_capture                  The proofs give the two capture streams one after the other, while the transform unit interleaves their kept points in alternate cycles, so the second record buffer and the interleaving are checked in simulation only (snap_props_5g_s1, snap_props_random_s4 and the top-level retrain tests).
 rxeq_ref100m_2g5_s5           Fails in the simulator and under Verilator alike, which now train on the same vectors (the vector seed is the test seed): pair 1's MSE over training ends 1.60 dB below (better than) its floating-point reference, outside the 1.5 dB window. Under Verilator test seeds 1 and 5 fail on this channel (pair 1 2.09 and 1.60 dB below) and seeds 2, 3, 4, 6, 7 and 8 pass (rxeq_reference_gap).
 rxeq_reference_gap            The equalizer bench checks each pair's MSE within 1.5 dB of its floating-point reference, and pair 1 (the pair with precursor ISI) often comes out better than the reference by more than that. rxeq_short10m_5g_s6 passes in both simulators with pair 1 0.40 dB below, but under Verilator test seeds 2 to 5 of the same run fail with pair 1 1.50 to 2.26 dB below and seeds 1, 6, 7 and 8 pass, so the outcome depends on the draw. The long 10 m runs of the receive equalizer note came out 1.8 to 2.8 dB below as well. The cause of the gap is not found.
-rxeq_start_5g_s1              The start now drives packed tap ports, and the bench still declares ffe and dfe as unpacked arrays, which cannot connect to them, so the bench does not compile. With those two declarations made packed (``logic [FFE_TAPS-1:0][FFE_COEF_W-1:0] ffe`` and ``logic [DFE_TAPS-1:0][THP_COEF_W-1:0] dfe``) it passes in the simulator with a log equal to that before the change.
-rxeq_start_2g5_s2             Fails to compile for the same reason as rxeq_start_5g_s1, and passes with the same two declarations changed, with an unchanged log.
+rxeq_start_5g_s1              The bench needs two changes that its body does not have yet. The start drives packed tap ports, which the bench's unpacked ffe and dfe cannot connect to, so the bench does not compile; they must be declared ``logic [FFE_TAPS-1:0][FFE_COEF_W-1:0] ffe`` and ``logic [DFE_TAPS-1:0][THP_COEF_W-1:0] dfe``. Its reset must also fall at time zero, as in tb_abt_rxeq, because the identification's clock gates take their enables from the start's registers, and the gates' check on a known enable fails at the first clock edge while those registers wait for the reset. With both changes the test passes in the simulator, and with the declarations alone under Verilator, each time with a log equal to that before the area cuts.
+rxeq_start_2g5_s2             Fails for the same reasons as rxeq_start_5g_s1, and passes in the same way, with an unchanged log.
 top_link_master_5g_s1         With the least-squares start the 100 m link at 5G leaves EQ after 3,159 blocks (short/long-term MSE -18.5/-18.7, -15.3/-14.1, -19.7/-18.8 and -18.3/-18.4 dB) and runs DATA at 53.5, 51.6, 53.8 and 53.8 dB of cancellation, with slicer SNR 37.9, 33.1, 38.2 and 38.1 dB, 0.07 to 0.14 dB from the model. It fails on two counts: pair 1 ends NEXT at 48.3 dB against 50 dB (link_draw_margin), and pair 1 makes 37 symbol errors in DATA in short bursts one to three codes off (the first at RX strobe 340,310). Seeds 2 and 3, run by hand, made 25 and 20 errors in bursts that the model's replay of the same samples shows too, so the bursts come with the signal on pair 1 and not from the RTL.
 top_precode_skew_s1           With the least-squares start the 10 m link with skew reaches 51.1 to 53.3 dB slicer SNR and makes no symbol error, but the block is 0.61 and 0.60 dB below the model on pairs 0 and 3 (51.10 against 51.71 dB, 51.93 against 52.53 dB), against a 0.5 dB tolerance (model_high_snr).
 model_comparison_scope        The block and model comparison runs in every link test that reaches DATA but these. The 2.5G precode phase tests do not take it, because its capture freezes every loop about 140 symbols into DATA and pair 1 of c0 and c1 then makes 5 symbol errors during the freeze, where those runs pass without it. top_deskew_50ns_s1 does not take it, because top_model_short_5g_s1 is the same run with it. The trained-link and corner tests do not take it, because their package has no dump and capture for the model yet.
