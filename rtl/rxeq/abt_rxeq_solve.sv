@@ -563,5 +563,9 @@ module abt_rxeq_solve
   `ABT_ASSERT_KNOWN(a_done_known, done_o)
   `ABT_ASSERT_IMPLY(a_start_when_idle, start_i, !busy_o)
   `ABT_ASSERT_IMPLY(a_positive_squares, state_q == SolveDotStart && finish, acc_q >= 0)
+  for (genvar j = 0; j < LANES; j++) begin : g_auto_check
+    `ABT_ASSERT_IMPLY(a_auto_in_range, lane_op.kind == OpAccum,
+                      AW'(auto_sum[j]) == entry[j] + lane[j])
+  end
 
 endmodule

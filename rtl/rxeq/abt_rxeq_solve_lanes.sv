@@ -103,6 +103,13 @@ module abt_rxeq_solve_lanes
   end
 
   // ASSERTIONS
+  // The units of an elementwise update keep both of its terms within the lane width.
+  logic elem_in_range;
+
+  assign elem_in_range = meta2_q.shift <= exp_t'(ELEM_HEADROOM - PROD_TOP) &&
+      meta2_q.shift_add <= exp_t'(ELEM_HEADROOM - SOLVE_W + 1);
+
   `ABT_ASSERT_KNOWN(a_op_known, {meta3_q.kind, meta4_q.kind})
+  `ABT_ASSERT_IMPLY(a_elem_in_range, meta2_q.kind == OpElem, elem_in_range)
 
 endmodule
