@@ -870,6 +870,7 @@ tests, the loads of the two start tests and the figures of
   288 autocorrelation products of 22-bit words are each at most 2^42, so
   their sums fit 52 bits. The dot sums keep 56 bits, because the DFE span
   term is shifted by the difference of two exponents, which has no bound.
+  Assertions check both bounds in simulation.
 * A lane result is scaled and summed in one stage after the products, a
   cycle ahead of the dot sums. The drains still wait for the dot sums.
 * One normalizer per lane serves every vector, and the autocorrelation sums
