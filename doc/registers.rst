@@ -84,7 +84,7 @@ Register summary
    * - 0x0020
      - ``LIMIT``
      - RW
-     - 0x0020_1000
+     - 0x0040_1000
      - training state limit, AGC length
    * - 0x0024
      - ``MSE_THRESH``
@@ -284,8 +284,8 @@ finds when it next tests the condition.
    * - ``LIMIT``
      - 23:16
      - ``AGC_BLOCKS``
-     - 32
-     - length of the AGC state
+     - 64
+     - length of the AGC state, and of the AGC's adaptation in LISTEN and TIMING
    * - ``MSE_THRESH``
      - 15:0
      - ``EQ``
@@ -479,6 +479,12 @@ on it. We chose each one as follows.
 * ``TIMING.LOCK_THRESHOLD`` is 1024 LSB, about 1 ppm per 1024-symbol window.
   With 256 or less, the noise of the acquisition gear makes the lock fall
   again.
+* ``LIMIT.AGC_BLOCKS`` is 64, the length of both ``GEAR_AGC`` gears (16 x 2
+  blocks each). With 32 the AGC stopped at the end of its first gear of 2^-6,
+  so its gain was one sample of a noisy loop. On the 100 m channel the pair
+  with the highest gain then saturated the s4.11 equalizer input, and pair 1
+  of ``top_link_master_5g_s1`` and pair 0 of ``top_link_master_2g5_s1`` made
+  their symbol errors after saturated samples.
 * ``AGC.TARGET`` is 0x340 (3.25 levels), the value that puts the main tap of a
   slave's pair A at 1.0 on the 100 m channel at 5G. Other cables need their own
   value (Receive equalizer, Start-up). A master adapts every main tap and needs

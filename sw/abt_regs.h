@@ -49,7 +49,7 @@
 
 /* TRAINING LIMITS */
 #define ABT_LIMIT_ADDR              0x0020u
-#define ABT_LIMIT_RESET             0x00201000u
+#define ABT_LIMIT_RESET             0x00401000u
 #define ABT_LIMIT_BLOCKS_SHIFT      0u
 #define ABT_LIMIT_BLOCKS_MASK       0x0000FFFFu
 #define ABT_LIMIT_AGC_BLOCKS_SHIFT  16u

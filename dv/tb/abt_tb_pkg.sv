@@ -59,7 +59,7 @@ package abt_tb_pkg;
     regs.delete();
     regs.push_back('{REG_MODE, 32'h0000_0800, 32'h0000_0F07, "MODE"});
     regs.push_back('{REG_CAPTURE, 32'h0001_1000, 32'h0001_FFFF, "CAPTURE"});
-    regs.push_back('{REG_LIMIT, 32'h0020_1000, 32'h00FF_FFFF, "LIMIT"});
+    regs.push_back('{REG_LIMIT, 32'h0040_1000, 32'h00FF_FFFF, "LIMIT"});
     regs.push_back('{REG_MSE_THRESH, 32'h3000_0A00, 32'hFFFF_FFFF, "MSE_THRESH"});
     regs.push_back('{REG_MSE_MARGIN, 32'h0280_0400, 32'hFFFF_FFFF, "MSE_MARGIN"});
     regs.push_back('{REG_RESTORE, 32'h0000_0080, 32'h0000_FFFF, "RESTORE"});

@@ -451,7 +451,7 @@ package abt_top_tests_pkg;
     env.write(REG_MODE, 32'h0000_0800);
     env.command(CMD_START);
     env.wait_state(ST_AGC, 4 * 64, reached);
-    env.wait_state(ST_ECHO, 40 * 64, reached);
+    env.wait_state(ST_ECHO, 72 * 64, reached);
   endtask
 
   task automatic pulse_clk_reset(abt_env env, realtime length, output realtime rise);
@@ -599,7 +599,7 @@ package abt_top_tests_pkg;
     env.write(REG_MODE, 32'h0000_0800);
     env.command(CMD_START);
     env.wait_state(ST_AGC, 4 * 64, reached);
-    env.wait_state(ST_ECHO, 40 * 64, reached);
+    env.wait_state(ST_ECHO, 72 * 64, reached);
   endtask
 
   // LINK TESTS

@@ -52,7 +52,7 @@ package abt_regs_pkg;
 
   // TRAINING LIMITS
   localparam logic [15:0] LIMIT_ADDR = 16'h0020;
-  localparam logic [31:0] LIMIT_RESET = 32'h0020_1000;
+  localparam logic [31:0] LIMIT_RESET = 32'h0040_1000;
   localparam int unsigned LIMIT_BLOCKS_LSB = 0;
   localparam int unsigned LIMIT_BLOCKS_WIDTH = 16;
   localparam int unsigned LIMIT_AGC_BLOCKS_LSB = 16;

@@ -49,7 +49,7 @@ module tb_abt_regs;
   localparam rw_reg_t RwRegs[NumRw] = '{
       '{AddrMode, 32'h0000_0800, 32'h0000_0F07},
       '{AddrCapture, 32'h0001_1000, 32'h0001_FFFF},
-      '{AddrLimit, 32'h0020_1000, 32'h00FF_FFFF},
+      '{AddrLimit, 32'h0040_1000, 32'h00FF_FFFF},
       '{AddrMseThresh, 32'h3000_0A00, 32'hFFFF_FFFF},
       '{AddrMseMargin, 32'h0280_0400, 32'hFFFF_FFFF},
       '{AddrRestore, 32'h0000_0080, 32'h0000_FFFF},
