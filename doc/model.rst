@@ -161,6 +161,11 @@ The loops run as the control word of the sequencer note gives them:
      -
      -
      -
+   * - ECHO, NEXT
+     - trim on ``r``
+     -
+     -
+     -
    * - TIMING
      -
      - first ``agc_blocks`` blocks
@@ -183,7 +188,9 @@ The loops run as the control word of the sequencer note gives them:
      - no (modulo mode)
 
 The DC estimate has a time constant of 4,096 symbols while it is acquired and
-65,536 symbols in DATA, as in the converter note. Entry to LISTEN or AGC resets
+65,536 symbols in DATA, as in the converter note. In ECHO and NEXT it
+integrates the cancelled signal of each block with the same time constant, as
+the converter's trim does, and the model removes it unrounded. Entry to LISTEN or AGC resets
 the FFE to the unit impulse and the DFE and MSE to zero.
 
 The MSE averages follow the equalizer note symbol by symbol (``e`` clipped to

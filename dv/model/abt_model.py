@@ -299,6 +299,9 @@ class ReceiveChain:
         r = x - est
         if state in (ST_ECHO, ST_NEXT):
             self.canceller.push_error(self.block - self.canceller_start, r)
+            # the DC estimate integrates the cancelled signal (converter note, Trim in ECHO and NEXT)
+            trimmed = ~self.canceller.frozen_rx
+            self.dc[trimmed] += r[trimmed].sum(axis=1) / DC_TIME
 
         # agc on the mean magnitude of the equalizer input
         if self.agc_adapt:
