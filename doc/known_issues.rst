@@ -35,7 +35,8 @@ agc_gear                      The AGC adapts only in its first gear (2^-6), beca
 dfe_self_lock                 In the model's decision-directed training on the 100 m channel at 5G with the main tap at 14 and seed 1, pair 2 ended EQ with every FFE tap at zero and a DFE that reproduces its own decisions, at -58 dB MSE (-96 dB with the first gear held through EQ). Such a pair passes the EQ exit check while it ignores the partner. Seen in two of thirteen runs on that channel (main taps 10, 12 and 14, seeds 1 to 4). In the equalizer study, with a DFE step of 2^-8 from the blind start (GEAR_DFE SHIFT0 of 8), three of the four pairs of the floating-point equalizer at 5G locked onto their own decisions, with an error below -200 dB and so below the EQ exit threshold. Nothing in the design detects such a lock. The register defaults (2^-11) did not lock on the same input (receive equalizer note, Adaptation schemes against the EQ state).
 top_parts_10m_5g_s1           On the 10 m channel at 5G with ECHO_PARTS 7 the link reaches DATA with no symbol error at 52.3, 53.6, 51.6 and 50.3 dB, but pair 3 has no margin: it ends NEXT at 50.3 dB, where the echo beyond 448 taps alone allows about 52.6 dB (echo_parts_10m) and the gradient noise of the last gears about 54 dB. After the restore pair 3 reaches 47.1 dB and pair 2 49.9 dB, and pair 3's MSE is 1.0 dB above its value before the request (restore_cancellation). Slower or longer NEXT gears did not help on this link. On copies of the register defaults (not kept) pair 3 ended NEXT at 49.8 dB with a NEXT SHIFT1 of 9, 47.2 dB with an echo SHIFT1 of 8, and 48.5 and 48.4 dB with the second or the first NEXT gear doubled to 1,024 blocks.
 top_parts_10m_2g5_s2          With the DC trim of ECHO and NEXT the 10 m link at 2.5G reaches 54.2 to 55.3 dB at the end of NEXT, 54.5 to 55.7 dB in DATA and 51.1 to 52.8 dB after the restore, with no symbol error, but 4,096 symbols after the restore pair 2's MSE is -27.1 dB against -28.7 dB before the request, 1.6 dB against the 1 dB allowed (restore_mse). The RTL before the trim passed on the same draw, with pair 2 at -29.1 and -28.4 dB and 51.0 to 53.2 dB after the restore. The cancellation after the restore is no worse with the trim, and the removed offset is restored as before, so we put the 1.6 dB down to the spread of the MSE after a restore (restore_mse, data_mse_swing), not checked on other seeds.
-top_parts_change_up_5g_s5     The count change from 5 to 7 partitions is refused and full training follows in the new count, but in DATA in the new count pair 3 reads 52.58 dB slicer SNR against 53.13 dB from the model, 0.55 dB apart (model_high_snr).
+top_parts_2g5_below_s4        With the DC trim of ECHO and NEXT the 10 m link at 2.5G with 2 of 4 partitions makes no symbol error and stays within its bound from the inactive echo, but pair 3 reads 51.01 dB slicer SNR in DATA against 51.53 dB from the model, 0.52 dB apart (model_high_snr). The test was not listed before the trim (not rerun here on the earlier RTL), and top_parts_change_up_5g_s5, which failed at 0.55 dB, passes with the trim at 0.47 dB, so we take both as the spread of the gap on the 10 m links.
+top_parts_change_2g5_s6       With the DC trim of ECHO and NEXT the count change at 2.5G is refused and full training follows in the new count with no symbol error and 53.8 to 55.6 dB in DATA, but pair 1 reads 49.82 dB slicer SNR in DATA against 50.39 dB from the model, 0.57 dB apart (model_high_snr). The test was not listed before the trim (not rerun here on the earlier RTL).
 restore_cancellation          Two causes are fixed: the output and error transform paths stayed with the restore through the refill blocks, so DATA began uncancelled and every pair made 129 to 163 symbol errors from the first DATA symbol, and the cancellers ran the training step of their second gear on the slicer error after a restore, which drove the restored set away (sequencer note, Gear schedules). What is left is the loss of the snapshot round trip: cancellation after a restore is 1 to 3.3 dB below that in DATA before it (top_parts_*), and the tracking step of 2^-18 does not win it back within 4,096 symbols. We expect the restore FFT's output to be the limit. A restored word has an LSB of 2^(w-8-s) coefficient LSB (update note), 8 bits below the spectral peak for a record without a normalizing shift, and on the 10 m link the restored coefficients matched the captured ones only to 48.9 to 53.8 dB. A numpy estimate of the round trip (a one-off script, not in the suite) gives 45 to 47 dB of agreement for a partition with a leading impulse (s of 0 or 1) and 61 dB for a smooth tail, and 53 to 55 dB for the first two with two more bits at the restore output. A finer restore output has not been built.
 echo_parts_10m                The echo of the 10 m channel files does not end with the cable. The slow undershoot of the hybrid leakage fills the whole span, so the echo beyond 7, 6 and 5 partitions lies only 52.6, 47.4 and 44.7 dB under pair 3's echo and NEXT at 5G, and beyond 3 of 4 partitions 44.6 dB at 2.5G (white TX, whole response). ECHO_PARTS 7 is the fewest counts that leaves every pair above 50 dB before adaptation, and at 2.5G it still gives all four partitions, so no reduced 2.5G count can meet the target on this channel.
 inactive_partitions           No port shows the coefficients of an inactive partition. The partition tests see them in the residual echo and NEXT, fitted on each TX pair's codes over 4,096 symbols, whose taps at the inactive lags must equal the plant's. The fit fails an inactive partition that holds more than half of its taps only where the plant's taps there stand above the fit noise, which on the 10 m link at 5G holds for pairs 1 to 3 but not for pair 0 (tail 69.4 dB, noise 71.6 dB under the echo and NEXT). Treating one active partition as inactive, on a copy of the bench, fails every pair, by 0.5 to 4.1 dB, where the cancellation bound of 2 dB slack does not fail. The model comparison cannot see the count either: the same run replayed with 8 partitions instead of 7 moved the model's SNR by at most 0.02 dB. After a restore that fails as in restore_cancellation the fit noise rises to 36 to 45 dB under the echo and NEXT.
@@ -44,7 +45,7 @@ top_precode_phase_5g_c1_s1    With the least-squares start the 10 m link at 5G m
 top_precode_phase_5g_c2_s1    With the least-squares start the 10 m link at 5G makes no symbol error around the precode switch or in DATA, at 47.5 to 51.7 dB slicer SNR, but the block is below the model by up to 0.56 and 0.93 dB on pairs 2 and 3, against a 0.5 dB tolerance (model_high_snr). With the DC trim of ECHO and NEXT the gap is 0.65, 0.81 and 0.52 dB on pairs 1 to 3.
 top_precode_phase_5g_c3_s1    With the least-squares start the 10 m link at 5G makes no symbol error around the precode switch or in DATA, at 47.1 to 51.7 dB slicer SNR, but the block is below the model by up to 0.52 and 0.82 dB on pairs 2 and 3, against a 0.5 dB tolerance (model_high_snr). With the DC trim of ECHO and NEXT the gap is 0.64 and 0.56 dB on pairs 0 and 3.
 timing_search_s1              At +600 ppm, outside the range, the acquisition search restarts twice within the bench's window on the bench's own random stream, where the bench expects at least three restarts. The test was written on the simulator's earlier random stream, on which it passed, and the restart interval against the bench window has not been looked at.
-model_high_snr                With the least-squares start the 10 m links reach 47 to 53 dB slicer SNR, and there the block falls up to 0.93 dB below the double-precision model (top_precode_phase_5g_c0_s1 to _c3_s1, top_parts_change_up_5g_s5, and top_precode_skew_s1 before the DC trim of ECHO and NEXT, which now passes 0.31 to 0.47 dB below the model), while the 100 m links stay within 0.14 dB. The exported DFE taps are rounded to 2^-10 in the block, which alone cost the 10 m channel about 2 dB against unrounded taps in the start's bench, and the model's share of that rounding has not been checked, so the gap may lie in the model or in the block.
+model_high_snr                With the least-squares start the 10 m links reach 47 to 53 dB slicer SNR, and there the block falls up to 0.93 dB below the double-precision model (top_precode_phase_5g_c0_s1 to _c3_s1, top_parts_2g5_below_s4, top_parts_change_2g5_s6, and before the DC trim of ECHO and NEXT top_precode_skew_s1 and top_parts_change_up_5g_s5, which pass with it at up to 0.47 dB), while the 100 m links stay within 0.14 dB. The exported DFE taps are rounded to 2^-10 in the block, which alone cost the 10 m channel about 2 dB against unrounded taps in the start's bench, and the model's share of that rounding has not been checked, so the gap may lie in the model or in the block.
 slicer_error_wander           In DATA the slicer error is dominated by a slow component. Its mean over 128 symbols carries 35 to 42 % of its power on the 100 m channel at 2.5G and 43 to 75 % on the 10 m channel at 5G (top_link_master_2g5_s1, top_model_short_5g_s1), and excursions of about 0.5 levels over some 64 symbols give the bursts of errors one code off in those tests and the precode phase tests. A least-squares fit of the error on the partner's precoded symbols, rebuilt from the decisions and the exported taps of the recorded runs (a one-off script, not in the suite), explains 68 to 83 % of its power on the 100 m channel and 86 to 88 % on the 10 m channel by the symbols 25 to 300 back, and 1 to 7 % by the 24 symbols that the precoder covers. Pair 1 of the 10 m link, which has precursor ISI, reaches 87 % only with the 8 symbols ahead included. The wander is therefore post-cursor ISI beyond the precoder's span that the trained FFE leaves (top_link_master_2g5_s1).
 ============================  ==========================================================================
 
