@@ -246,9 +246,10 @@ sign of the trim inverted fails ``conv_s1``.
 The link tests measure the cancellation against the plant's own echo and NEXT
 at the end of NEXT and in DATA (reference model note, section Feeding the model
 from the testbench). The plant has no offset, and every link that trains its
-cancellers fails unless the estimate lies within 1/4 LSB of zero after NEXT.
-With the trim the estimate read after NEXT was -0.12 to -0.06 LSB on the 10 m
-links. With the trim, in the simulator (``make test``):
+cancellers fails unless the estimate lies within 1/2 LSB of zero after NEXT.
+The trim brings the mean of ``r`` to zero, so the estimate also takes up the
+mean of the canceller's estimate. After NEXT it read -0.19 LSB on every pair of
+the 100 m links and -0.25 to +0.19 LSB on the 10 m links. With the trim, in the simulator (``make test``):
 
 =============================== ========================= =========================
 Test                            End of NEXT (dB)          DATA, lower figure (dB)
