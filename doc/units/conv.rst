@@ -173,34 +173,34 @@ high in cycles with ``sym_en`` (asserted).
 Ports
 -----
 
-===================== ===== =============================================================
-Port                  Dir   Function
-===================== ===== =============================================================
-``timebase_i``        in    ``sym_en`` is used
-``ctl_i``             in    ``state``, ``pipe_restart``, ``dc_adapt``,
-                            ``agc_adapt``, ``freeze``, ``mu_agc``, ``tx_silent``
-``cfg_i``             in    ``agc_target`` is used
-``adc_data_i``        in    ADC codes, taken in cycles with ``conv_strobe_o``
-``rx_o``              out   DC-removed samples, 12 bits in ADC LSB
-``rx_valid_o``        out   equal to ``sym_en``
-``clip_o``            out   the sample on ``rx_o`` was at a rail
-``r_i``, ``r_valid_i`` in   cancelled signal, s11.4
-``eq_o``              out   equalizer input, s4.11
-``eq_valid_o``        out   ``eq_o`` carries a sample
-``tx_v_i``,           in    precoder output and its valid
+======================= ===== =============================================================
+Port                    Dir   Function
+======================= ===== =============================================================
+``timebase_i``          in    ``sym_en`` is used
+``ctl_i``               in    ``state``, ``pipe_restart``, ``dc_adapt``,
+                              ``agc_adapt``, ``freeze``, ``mu_agc``, ``tx_silent``
+``cfg_i``               in    ``agc_target`` is used
+``adc_data_i``          in    ADC codes, taken in cycles with ``conv_strobe_o``
+``rx_o``                out   DC-removed samples, 12 bits in ADC LSB
+``rx_valid_o``          out   equal to ``sym_en``
+``clip_o``              out   the sample on ``rx_o`` was at a rail
+``r_i``, ``r_valid_i``  in    cancelled signal, s11.4
+``eq_o``                out   equalizer input, s4.11
+``eq_valid_o``          out   ``eq_o`` carries a sample
+``tx_v_i``,             in    precoder output and its valid
 ``tx_valid_i``
-``dac_data_o``        out   DAC codes, s4.5, valid in cycles with ``conv_strobe_o``
-``conv_strobe_o``     out   equal to ``sym_en``
-``agc_gain_o``        out   gain in use, u3.9
-``dc_offset_o``       out   DC estimate, s11.4
-``dc_fine_o``         out   fine offset ``F`` that the canceller sum removes from
-                            ``r``, s11.4
-``dc_removed_o``      out   whole and fine offset removed, ``16 O + F``, s11.4,
-                            saturated
-``load_i``            in    load of the snapshot state below
-``load_agc_gain_i``   in    gains to load
-``load_dc_i``         in    removed DC offsets to load, s11.4
-===================== ===== =============================================================
+``dac_data_o``          out   DAC codes, s4.5, valid in cycles with ``conv_strobe_o``
+``conv_strobe_o``       out   equal to ``sym_en``
+``agc_gain_o``          out   gain in use, u3.9
+``dc_offset_o``         out   DC estimate, s11.4
+``dc_fine_o``           out   fine offset ``F`` that the canceller sum removes from
+                              ``r``, s11.4
+``dc_removed_o``        out   whole and fine offset removed, ``16 O + F``, s11.4,
+                              saturated
+``load_i``              in    load of the snapshot state below
+``load_agc_gain_i``     in    gains to load
+``load_dc_i``           in    removed DC offsets to load, s11.4
+======================= ===== =============================================================
 
 Cost
 ----
