@@ -262,6 +262,10 @@ Test                            End of NEXT (dB)          DATA, lower figure (dB
 ``top_parts_10m_5g_s1``         51.6, 52.4, 51.1, 50.3    52.3, 53.6, 51.6, 50.3
 =============================== ========================= =========================
 
+The slave of ``top_link_slave_0ppm_s1`` entered ECHO with estimates of 0.38,
+-1.19, 0.00 and -0.12 LSB and ended NEXT at 52.8, 53.1, 53.2 and 53.5 dB, where
+the known issue list gave 51.3 to 53.4 dB before the trim.
+
 Under Verilator (``make coverage`` with ``COVERAGE_ALL=1``) both 100 m links
 gave the same figures, and ``conv_s1`` and ``conv_s2`` pass there too.
 

@@ -90,7 +90,7 @@ Failing tests that are accepted for now are listed in
 | combined echo and NEXT cancellation in DATA, 100 m, 5G | at least 50 dB | 54.1, 54.1, 53.9 and 53.5 dB, the lower of two windows, with 12 symbol errors on pair 1 (known issue top_link_master_5g_s1) | `make test` (`top_link_master_5g_s1`) |
 | combined echo and NEXT cancellation in DATA, 100 m, 2.5G | at least 50 dB | 56.9, 55.8, 56.3 and 55.8 dB, the lower of two windows, with one symbol error on pair 0 | `make test` (`top_link_master_2g5_s1`) |
 | combined echo and NEXT cancellation in DATA, 10 m, 5G | none | 51.7 to 52.7 dB per pair, no symbol error | `make test` (`top_deskew_50ns_s1`) |
-| slicer SNR against the double-precision model, 100 m, 5G | within 0.5 dB | 0.04 to 0.19 dB apart (table below) | `make test` (`top_link_master_5g_s1`) |
+| slicer SNR against the double-precision model, 100 m, 5G | within 0.5 dB | 0.09 to 0.20 dB apart (table below) | `make test` (`top_link_master_5g_s1`) |
 | slicer SNR against the double-precision model, 100 m, 2.5G | within 0.5 dB | 0.08 to 0.14 dB apart (table below) | `make test` (`top_link_master_2g5_s1`) |
 | slicer SNR against the double-precision model, 10 m, 5G | within 0.5 dB | 0.23 to 0.49 dB apart (table below), and up to 0.93 dB in other 10 m runs (known issue model_high_snr) | `make test` (`top_model_short_5g_s1`) |
 | fast retrain to DATA at 5G | 1,536 cycles | 1,223 cycles on the 100 m and 10 m links trained with the register defaults, 1,217 (full restore) and 447 (request after a capture boundary) in the control tests | `make test` (`top_retrain_trained_100m_5g_s1`, `top_retrain_trained_10m_5g_s1`, `top_retrain_capture_before_s1`, `_after_s3`) |
@@ -105,7 +105,7 @@ same converter samples (`make test`):
 
 | link | pair 0 | pair 1 | pair 2 | pair 3 |
 |---|---|---|---|---|
-| 100 m, 5G, block / model (dB) | 37.94 / 38.09 | 34.18 / 34.14 | 38.06 / 38.22 | 37.84 / 38.03 |
+| 100 m, 5G, block / model (dB) | 37.94 / 38.09 | 34.18 / 34.27 | 38.06 / 38.22 | 37.84 / 38.04 |
 | 100 m, 2.5G, block / model (dB) | 42.33 / 42.41 | 42.32 / 42.41 | 43.49 / 43.58 | 43.17 / 43.31 |
 | 10 m, 5G, block / model (dB) | 50.90 / 51.39 | 47.41 / 47.64 | 51.33 / 51.78 | 51.68 / 52.12 |
 
