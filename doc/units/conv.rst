@@ -266,8 +266,9 @@ The slave of ``top_link_slave_0ppm_s1`` entered ECHO with estimates of 0.38,
 -1.19, 0.00 and -0.12 LSB and ended NEXT at 52.8, 53.1, 53.2 and 53.5 dB, where
 the known issue list gave 51.3 to 53.4 dB before the trim.
 
-Under Verilator (``make coverage`` with ``COVERAGE_ALL=1``) both 100 m links
-gave the same figures, and ``conv_s1`` and ``conv_s2`` pass there too.
+Under Verilator (``make coverage`` with ``COVERAGE_ALL=1``) both 100 m links,
+``top_link_master_short_s2`` and ``top_parts_10m_5g_s1`` gave the same figures,
+and ``conv_s1`` and ``conv_s2`` pass there too.
 
 Before the trim the 100 m links ended NEXT at 50.8, 48.3, 53.3 and 53.1 dB
 (5G) and 55.0, 53.9, 56.2 and 55.4 dB (2.5G), with estimates of -0.75, -2.75,
