@@ -31,7 +31,7 @@ adc_offset                    The ADC model has no offset, so no top-level test 
 data_tracking_gain            In DATA the canceller adapts each bin at the tracking step times the FFE's gain in that bin, so bins where that gain is small track slowly and a bin with zero gain not at all. With taps -0.6, 1, -0.6 and step shift 3 the bins below the zero crossing rose only from 19.6 to 29.2 dB in 1,000 blocks (canceller_chain_data_dc_5g_s5). The 100 m link in DATA has not been measured with the rotation, because the 5G link does not reach DATA.
 data_tracking_step            With the reset value of SHIFT_TRACK (18) the canceller tracking in DATA changes nothing that the link tests measure. On copies of the RTL, stopping the canceller updates in DATA moved the DATA cancellation of top_deskew_50ns_s1 by at most 0.3 dB. Written through the gear registers, a tracking shift of 12 took that test from 51.4 to 52.3 dB at the end of NEXT to 39.6 to 45.1 dB in DATA, and 10 to 27.2 to 35.2 dB, as the gradient noise of the slicer error would. At shift 12 a slicer error taken one symbol late gave within 0.9 dB of the same figures, so these runs cannot show that the slicer error is aligned to its block.
 capture_length                After its lead a full 5G capture freezes the loops for 28.0 blocks (1,792 cycles, canceller_snap_lead_full_5g_s5), as planned, but the store stays busy and the snapshot window refuses access until the header write 31.0 blocks after the boundary (1,985 cycles, 1,987 in top_snap_window_busy_s1), because the last records leave the transform unit about three blocks after their sweep. The lead holds the gradient constraint for five blocks before every boundary and delays a commanded capture by five blocks. A capture started without the lead, with constraints in flight, freezes the loops for 31 blocks and ends after 33.9 (canceller_snap_full_5g_s3).
-agc_gear                      The AGC adapts only in its first gear (2^-6), because LIMIT.AGC_BLOCKS (32) equals the first gear's length of GEAR_AGC, so its final gain is one sample of a noisy loop. Replaying top_link_master_2g5_s1, the model's gain over TIMING has a standard deviation of 53 to 84 codes around 435 to 463, and the block ended at 311, 292, 253 and 502. A slave's pair A, whose main tap is pinned, takes that error into its main cursor. The pair with the highest gain then sets the range of the equalizer input, whose s4.11 format saturates at 16 levels: pair 1 of top_link_master_5g_s1 (663 against 511 in the model) and pair 0 of top_link_master_2g5_s1 (597 against 470) make their symbol errors after saturated samples.
+agc_gear                      The AGC adapts only in its first gear (2^-6), because LIMIT.AGC_BLOCKS (32) equals the first gear's length of GEAR_AGC, so its final gain is one sample of a noisy loop. Replaying top_link_master_2g5_s1, the model's gain over TIMING has a standard deviation of 53 to 84 codes around 435 to 463, and the block ended at 311, 292, 253 and 502. A slave's pair A, whose main tap is pinned, takes that error into its main cursor. The pair with the highest gain then sets the range of the equalizer input, whose s4.11 format saturates at 16 levels: pair 1 of top_link_master_5g_s1 (663 against 511 in the model) and pair 0 of top_link_master_2g5_s1 (597 against 470) make their symbol errors after saturated samples. On a copy of the RTL with LIMIT.AGC_BLOCKS at 64 (not kept), so that TIMING also runs the second AGC gear of 2^-8 and AGC lasts 64 blocks, top_link_master_5g_s1 passed with gains of 481, 587, 488 and 611, no saturated equalizer input in DATA and no symbol error (52.7 to 53.3 dB at the end of NEXT, 53.2 to 54.2 dB in DATA), and top_link_master_2g5_s1 passed with no symbol error (two saturated samples on pair 1). Neither the rest of the suite nor Verilator was run with that value, and the default is unchanged.
 dfe_self_lock                 In the model's decision-directed training on the 100 m channel at 5G with the main tap at 14 and seed 1, pair 2 ended EQ with every FFE tap at zero and a DFE that reproduces its own decisions, at -58 dB MSE (-96 dB with the first gear held through EQ). Such a pair passes the EQ exit check while it ignores the partner. Seen in two of thirteen runs on that channel (main taps 10, 12 and 14, seeds 1 to 4). In the equalizer study, with a DFE step of 2^-8 from the blind start (GEAR_DFE SHIFT0 of 8), three of the four pairs of the floating-point equalizer at 5G locked onto their own decisions, with an error below -200 dB and so below the EQ exit threshold. Nothing in the design detects such a lock. The register defaults (2^-11) did not lock on the same input (receive equalizer note, Adaptation schemes against the EQ state).
 top_parts_10m_5g_s1           On the 10 m channel at 5G with ECHO_PARTS 7 the link reaches DATA with no symbol error at 52.3, 53.6, 51.6 and 50.3 dB, but pair 3 has no margin: it ends NEXT at 50.3 dB, where the echo beyond 448 taps alone allows about 52.6 dB (echo_parts_10m) and the gradient noise of the last gears about 54 dB. After the restore pair 3 reaches 47.1 dB and pair 2 49.9 dB, and pair 3's MSE is 1.0 dB above its value before the request (restore_cancellation). Slower or longer NEXT gears did not help on this link. On copies of the register defaults (not kept) pair 3 ended NEXT at 49.8 dB with a NEXT SHIFT1 of 9, 47.2 dB with an echo SHIFT1 of 8, and 48.5 and 48.4 dB with the second or the first NEXT gear doubled to 1,024 blocks.
 top_parts_10m_2g5_s2          With the DC trim of ECHO and NEXT the 10 m link at 2.5G reaches 54.2 to 55.3 dB at the end of NEXT, 54.5 to 55.7 dB in DATA and 51.1 to 52.8 dB after the restore, with no symbol error, but 4,096 symbols after the restore pair 2's MSE is -27.1 dB against -28.7 dB before the request, 1.6 dB against the 1 dB allowed (restore_mse). The RTL before the trim passed on the same draw, with pair 2 at -29.1 and -28.4 dB and 51.0 to 53.2 dB after the restore. The cancellation after the restore is no worse with the trim, and the removed offset is restored as before, so we put the 1.6 dB down to the spread of the MSE after a restore (restore_mse, data_mse_swing), not checked on other seeds.
