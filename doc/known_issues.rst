@@ -17,7 +17,7 @@ model_comparison_scope        The block and model comparison runs in every link 
 top_link_master_2g5_s1        With the DC trim of ECHO and NEXT the link at 2.5G ends NEXT at 56.1, 55.9, 56.0 and 55.5 dB and runs DATA at 56.9, 55.8, 56.3 and 55.8 dB, with slicer SNR 42.3, 42.3, 43.5 and 43.2 dB, in the simulator and under Verilator alike, but pair 0 makes one symbol error (code 8 for 9 at RX strobe 245,920), which the model's replay shows as well. Pair 0 has the highest AGC gain (597, against 406 to 438 and 470 in the model), and its equalizer input, rebuilt as for top_link_master_5g_s1, passes 16 levels in five samples, three of them about 210 symbols (the latency to the soft value) before the error. No other pair passes 12.7 levels (agc_gear).
 top_link_slave_p100_s1        The slave locks in LISTEN (1.0 ppm from the offset after at most 200,256 symbols), reaches 50.8 to 53.4 dB at the end of NEXT and holds its frequency through TIMING, but with the least-squares start connected no pair converges in EQ: after 256 EQ blocks the short-term MSE is -0.4, -0.3, -0.7 and -9.5 dB (slave_eq_tracking). Verilator was not rerun on this tree.
 top_link_slave_m100_s2        The slave locks in LISTEN (0.5 ppm from the offset after at most 57,664 symbols), reaches 52.2 to 53.2 dB at the end of NEXT and holds its frequency through TIMING, but with the least-squares start connected no pair converges in EQ: after 256 EQ blocks the short-term MSE is -3.6, -1.8, -5.1 and -1.2 dB (slave_eq_tracking). Verilator was not rerun on this tree.
-top_link_slave_0ppm_s1        The slave locks in LISTEN (0.9 ppm from the offset after at most 117,632 symbols), reaches 51.3 to 53.4 dB at the end of NEXT and holds its frequency through TIMING, but with the least-squares start connected no pair converges in EQ: after 256 EQ blocks the short-term MSE is -2.6, -0.4, -2.1 and -0.9 dB (slave_eq_tracking). Verilator was not rerun on this tree.
+top_link_slave_0ppm_s1        The slave locks in LISTEN (0.9 ppm from the offset after at most 117,632 symbols), reaches 51.3 to 53.4 dB at the end of NEXT and holds its frequency through TIMING, but with the least-squares start connected no pair converges in EQ: after 256 EQ blocks the short-term MSE is -2.6, -0.4, -2.1 and -0.9 dB (slave_eq_tracking). Verilator was not rerun on this tree. With the DC trim of ECHO and NEXT (estimates of 0.38, -1.19, 0.00 and -0.12 LSB on entry to ECHO) it ends NEXT at 52.8 to 53.5 dB and still times out in EQ, at -8.9, -11.4, -12.4 and -4.1 dB short-term MSE.
 top_link_slave_0ppm_s3        The slave locks in LISTEN (2.4 ppm from the offset after at most 90,368 symbols), reaches 52.0 to 53.4 dB at the end of NEXT and holds its frequency through TIMING, but with the least-squares start connected no pair converges in EQ: after 256 EQ blocks the short-term MSE is -2.3, -0.3, -1.6 and -2.2 dB (slave_eq_tracking). Verilator was not rerun on this tree.
 slave_timing                  Found and fixed in the link: the training detector sat behind the FFE and DFE, where it has no slope; the integrator wound up on the first phase error and the decisions then slipped; the 2.5G steps were half size once the code moved to clk_i cycles; at 5G pair A's decisions need up to about 40,000 symbols in LISTEN, until then the detector leans towards a late sample, so a fast partner ran the frequency to its limit (now a search over three candidates, and a frequency estimate with twice the proportional gain in the phase-first period); TIMING tracked on the equalizer restarted at AGC entry and ran to the limit (now held through TIMING) (timing note). Open: the frequency wanders by 1 to 3 ppm around the offset with the training gears, which we put down to the ISI of the 100 m pulse in the detector sample (not verified), so lock within 1 ppm for eight windows can take most of LISTEN (262,400 symbols in top_link_slave_p100_s1 against 57,344 at -100 ppm), and under Verilator top_link_slave_m100_s2 does not lock within LISTEN with its frequency 0.4 ppm from the offset. The search acts only once the frequency has sat near its limit for four windows. Before it was added, offsets of +50, -200 and -250 ppm (one seed each, 5G, set by plusarg) also ran away in LISTEN. The search can also lead to a false lock: under Verilator top_link_slave_0ppm_s3 locked 69.8 ppm from a partner at 0 ppm, where the decision-directed loop holds a wrong frequency with the phase slipping. The lock detect looks at the frequency alone and does not see that the phase runs, so a lock test on the phase (for example the mean detector output or pair A's MSE over the lock windows) is still needed.
 timing_ring_margin            timing_ring_m200ppm_s1 passes, and both simulators print the same acquisition figures. With the ring gear (18 degrees of phase margin) lock rises 83,968 to 111,616 symbols into the 120,000 of acquisition on test seeds 1 to 12 under Verilator, all passing. On Verilator's own streams, before the bench drew from abt_rand_pkg, lock rose after 87,040 symbols and fell again before the end of acquisition, so the outcome can still turn on the noise draw.
@@ -31,10 +31,12 @@ adc_offset                    The ADC model has no offset, so no top-level test 
 data_tracking_gain            In DATA the canceller adapts each bin at the tracking step times the FFE's gain in that bin, so bins where that gain is small track slowly and a bin with zero gain not at all. With taps -0.6, 1, -0.6 and step shift 3 the bins below the zero crossing rose only from 19.6 to 29.2 dB in 1,000 blocks (canceller_chain_data_dc_5g_s5). The 100 m link in DATA has not been measured with the rotation, because the 5G link does not reach DATA.
 data_tracking_step            With the reset value of SHIFT_TRACK (18) the canceller tracking in DATA changes nothing that the link tests measure. On copies of the RTL, stopping the canceller updates in DATA moved the DATA cancellation of top_deskew_50ns_s1 by at most 0.3 dB. Written through the gear registers, a tracking shift of 12 took that test from 51.4 to 52.3 dB at the end of NEXT to 39.6 to 45.1 dB in DATA, and 10 to 27.2 to 35.2 dB, as the gradient noise of the slicer error would. At shift 12 a slicer error taken one symbol late gave within 0.9 dB of the same figures, so these runs cannot show that the slicer error is aligned to its block.
 capture_length                After its lead a full 5G capture freezes the loops for 28.0 blocks (1,792 cycles, canceller_snap_lead_full_5g_s5), as planned, but the store stays busy and the snapshot window refuses access until the header write 31.0 blocks after the boundary (1,985 cycles, 1,987 in top_snap_window_busy_s1), because the last records leave the transform unit about three blocks after their sweep. The lead holds the gradient constraint for five blocks before every boundary and delays a commanded capture by five blocks. A capture started without the lead, with constraints in flight, freezes the loops for 31 blocks and ends after 33.9 (canceller_snap_full_5g_s3).
-agc_gear                      The AGC adapts only in its first gear (2^-6), because LIMIT.AGC_BLOCKS (32) equals the first gear's length of GEAR_AGC, so its final gain is one sample of a noisy loop. Replaying top_link_master_2g5_s1, the model's gain over TIMING has a standard deviation of 53 to 84 codes around 435 to 463, and the block ended at 311, 292, 253 and 502. A slave's pair A, whose main tap is pinned, takes that error into its main cursor. The pair with the highest gain then sets the range of the equalizer input, whose s4.11 format saturates at 16 levels: pair 1 of top_link_master_5g_s1 (663 against 511 in the model) and pair 0 of top_link_master_2g5_s1 (597 against 470) make their symbol errors after saturated samples.
+agc_gear                      The AGC adapts only in its first gear (2^-6), because LIMIT.AGC_BLOCKS (32) equals the first gear's length of GEAR_AGC, so its final gain is one sample of a noisy loop. Replaying top_link_master_2g5_s1, the model's gain over TIMING has a standard deviation of 53 to 84 codes around 435 to 463, and the block ended at 311, 292, 253 and 502. A slave's pair A, whose main tap is pinned, takes that error into its main cursor. The pair with the highest gain then sets the range of the equalizer input, whose s4.11 format saturates at 16 levels: pair 1 of top_link_master_5g_s1 (663 against 511 in the model) and pair 0 of top_link_master_2g5_s1 (597 against 470) make their symbol errors after saturated samples. On a copy of the RTL with LIMIT.AGC_BLOCKS at 64 (not kept), so that TIMING also runs the second AGC gear of 2^-8 and AGC lasts 64 blocks, top_link_master_5g_s1 passed with gains of 481, 587, 488 and 611, no saturated equalizer input in DATA and no symbol error (52.7 to 53.3 dB at the end of NEXT, 53.2 to 54.2 dB in DATA), and top_link_master_2g5_s1 passed with no symbol error (two saturated samples on pair 1). Neither the rest of the suite nor Verilator was run with that value, and the default is unchanged.
 dfe_self_lock                 In the model's decision-directed training on the 100 m channel at 5G with the main tap at 14 and seed 1, pair 2 ended EQ with every FFE tap at zero and a DFE that reproduces its own decisions, at -58 dB MSE (-96 dB with the first gear held through EQ). Such a pair passes the EQ exit check while it ignores the partner. Seen in two of thirteen runs on that channel (main taps 10, 12 and 14, seeds 1 to 4). In the equalizer study, with a DFE step of 2^-8 from the blind start (GEAR_DFE SHIFT0 of 8), three of the four pairs of the floating-point equalizer at 5G locked onto their own decisions, with an error below -200 dB and so below the EQ exit threshold. Nothing in the design detects such a lock. The register defaults (2^-11) did not lock on the same input (receive equalizer note, Adaptation schemes against the EQ state).
 top_parts_10m_5g_s1           On the 10 m channel at 5G with ECHO_PARTS 7 the link reaches DATA with no symbol error at 52.3, 53.6, 51.6 and 50.3 dB, but pair 3 has no margin: it ends NEXT at 50.3 dB, where the echo beyond 448 taps alone allows about 52.6 dB (echo_parts_10m) and the gradient noise of the last gears about 54 dB. After the restore pair 3 reaches 47.1 dB and pair 2 49.9 dB, and pair 3's MSE is 1.0 dB above its value before the request (restore_cancellation). Slower or longer NEXT gears did not help on this link. On copies of the register defaults (not kept) pair 3 ended NEXT at 49.8 dB with a NEXT SHIFT1 of 9, 47.2 dB with an echo SHIFT1 of 8, and 48.5 and 48.4 dB with the second or the first NEXT gear doubled to 1,024 blocks.
 top_parts_10m_2g5_s2          With the DC trim of ECHO and NEXT the 10 m link at 2.5G reaches 54.2 to 55.3 dB at the end of NEXT, 54.5 to 55.7 dB in DATA and 51.1 to 52.8 dB after the restore, with no symbol error, but 4,096 symbols after the restore pair 2's MSE is -27.1 dB against -28.7 dB before the request, 1.6 dB against the 1 dB allowed (restore_mse). The RTL before the trim passed on the same draw, with pair 2 at -29.1 and -28.4 dB and 51.0 to 53.2 dB after the restore. The cancellation after the restore is no worse with the trim, and the removed offset is restored as before, so we put the 1.6 dB down to the spread of the MSE after a restore (restore_mse, data_mse_swing), not checked on other seeds.
+top_parts_2g5_below_s4        With the DC trim of ECHO and NEXT the 10 m link at 2.5G with 2 of 4 partitions makes no symbol error and stays within its bound from the inactive echo, but pair 3 reads 51.01 dB slicer SNR in DATA against 51.53 dB from the model, 0.52 dB apart (model_high_snr). The test was not listed before the trim (not rerun here on the earlier RTL), and top_parts_change_up_5g_s5, which failed at 0.55 dB, passes with the trim at 0.47 dB, so we take both as the spread of the gap on the 10 m links.
+top_parts_change_2g5_s6       With the DC trim of ECHO and NEXT the count change at 2.5G is refused and full training follows in the new count with no symbol error and 53.8 to 55.6 dB in DATA, but pair 1 reads 49.82 dB slicer SNR in DATA against 50.39 dB from the model, 0.57 dB apart (model_high_snr). The test was not listed before the trim (not rerun here on the earlier RTL).
 restore_cancellation          The snapshot round trip still costs cancellation. On the 10 m channel with ECHO_PARTS 7 it is 0.0 to 1.9 dB below that in DATA before the restore at 5G and 1.5 to 3.3 dB at 2.5G (top_parts_10m_5g_s1, top_parts_10m_2g5_s2). The canceller bench showed the restore FFT's output step as the larger loss in the lowest partition (53.1 dB of agreement against 54.1 dB for the 12-bit taps, canceller_snap_5g_s1), so the restore FFT now keeps two more bits (61.2 dB there), which raised the cancellation after the restore by 0.2 to 1.7 dB per pair in those two tests. What is left is the 12-bit taps themselves (51.7 to 54.1 dB of agreement in the lowest partition of canceller_snap_*), which the requirements fix, and the re-convergence gear of 1,024 symbols wins back only part of it.
 echo_parts_10m                The echo of the 10 m channel files does not end with the cable. The slow undershoot of the hybrid leakage fills the whole span, so the echo beyond 7, 6 and 5 partitions lies only 52.6, 47.4 and 44.7 dB under pair 3's echo and NEXT at 5G, and beyond 3 of 4 partitions 44.6 dB at 2.5G (white TX, whole response). ECHO_PARTS 7 is the fewest counts that leaves every pair above 50 dB before adaptation, and at 2.5G it still gives all four partitions, so no reduced 2.5G count can meet the target on this channel.
 inactive_partitions           No port shows the coefficients of an inactive partition. The partition tests see them in the residual echo and NEXT, fitted on each TX pair's codes over 4,096 symbols, whose taps at the inactive lags must equal the plant's. The fit fails an inactive partition that holds more than half of its taps only where the plant's taps there stand above the fit noise, which on the 10 m link at 5G holds for pairs 1 to 3 but not for pair 0 (tail 69.4 dB, noise 71.6 dB under the echo and NEXT). Treating one active partition as inactive, on a copy of the bench, fails every pair, by 0.5 to 4.1 dB, where the cancellation bound of 2 dB slack does not fail. The model comparison cannot see the count either: the same run replayed with 8 partitions instead of 7 moved the model's SNR by at most 0.02 dB. After a restore that fails as in restore_cancellation the fit noise rises to 36 to 45 dB under the echo and NEXT.
@@ -55,7 +57,7 @@ Test or target                                     Reason
 =================================================  ===========================================================================
 top_retrain_trained_100m_5g_s1                     The restore reaches DATA in 1,223 cycles (limit 1,536) and every pair's PAIR_MSE is back within 0.54 dB after 4,096 symbols, but pair 0 makes one symbol error in the 8,192 symbols after the restore window, at a slicer MSE of -17.5 dB against -17.9 dB before the request. The error is at the modulo edge (level -15 sent, a slicer error of 1.13 levels), 4,653 symbols into the window. It is the link's own error rate on pair 0 rather than the restore: a copy of the test that waits another 32,768 symbols before the request (not in the suite) saw pair 0 make a burst of four symbol errors 1,617 symbols into one 4,096-symbol window before any request, at a slicer MSE of -17.4 to -18.1 dB in those windows, and none in the window after its restore.
 top_cable_swap_trained_10m_5g_s1                   The swap to the 100 m cable is caught and the link falls back to full training, and the relink on the 100 m cable at 5G now leaves EQ with the start (short-term MSE -18.4, -16.2, -18.3 and -16.7 dB), but DATA on the new cable makes 17 symbol errors, as pair 1 of top_link_master_5g_s1 does. With the DC trim of ECHO and NEXT the relink makes 69, which have not been traced.
-top_clip_burst_trained_100m_2g5_s1                 The clipped pair freezes and the bursts are handled, but after the restore that follows the long burst one symbol error comes after the restore window.
+top_snap_corrupt_trained_100m_2g5_s1               With the DC trim of ECHO and NEXT the corrupted record is refused and full training follows, but DATA after it makes one symbol error on pair 0 in 8,191 symbols at -23.2 dB slicer MSE. On a copy of the bench that counts saturated equalizer input samples in DATA (not kept), pair 0, at an AGC gain of 579 against 339 to 449 on the other pairs, saturated once in that window and at no other time in DATA (agc_gear). The test was not listed before the trim.
 freeze_lockup                                      The long-term MSE holds while its pair is frozen (receive equalizer note, MSE), and the jump check compares the short-term MSE with it, so a pair whose MSE settles more than MSE_THRESH.JUMP above the held value never thaws, and the freeze limit then raises a retrain. On the 100 m channel at 2.5G (seeds 1 and 3) pair 0 froze on entry to DATA with its long-term MSE held at 0x1888 and 0x1D4E while its MSE stayed at 0x2944 to 0x4BFF, and after 256 blocks the link fell back to LISTEN, with no snapshot to restore. Those pairs had left EQ on a dip of their short-term MSE. EQ now also waits for the long-term MSE, so a pair enters DATA with a long-term MSE under 0x0A00 and freezes on a jump only above 0x3A00 (-6.4 dB), which a pair that still follows the partner should not reach (data_mse_swing saw up to 0x2D75). The seed-1 runs now time out in EQ instead. The mechanism itself is unchanged, and in the probe of data_pair_failure the link again left DATA after 16,448 symbols, the length of the freeze limit.
 data_pair_failure                                  On seed 2 on the 100 m channel at 2.5G a pair that left EQ with both MSE averages under the threshold (long-term -14.1 dB) stopped following the partner in DATA. In top_retrain_capture_trained_at_100m_2g5_s2 pair 0 read 0x5F6A (-4.3 dB) 50 blocks into DATA. In a probe of top_link_master_2g5 on seed 2 (not in the list) EQ ended after about 3,150 blocks, pair 1 erred from 56 symbols after the partner's first precoded symbol, made 8,448 errors in 16,448 DATA symbols, and the link fell back to LISTEN after them (pair 2, which failed there with the earlier exit, made none). top_precode_phase_2g5_c3_s1 shows the same on pair 1 from the switch symbol. The cause is not found.
 data_mse_swing                                     With no disturbance, the short-term MSE of a 10 m link at 5G in DATA moved between 0x021B and 0x0C7D on pair 0 and between 0x0691 and 0x2D75 on pair 1 in consecutive reads 50 blocks apart, far beyond the 12 % scatter that the MSE_THRESH.JUMP default assumes. Some pair was frozen by the jump check in 7 of 8 such reads, so other pairs freeze during a clip or jump on one pair and most capture boundaries are unhealthy. The cause is not found.

@@ -173,34 +173,34 @@ high in cycles with ``sym_en`` (asserted).
 Ports
 -----
 
-===================== ===== =============================================================
-Port                  Dir   Function
-===================== ===== =============================================================
-``timebase_i``        in    ``sym_en`` is used
-``ctl_i``             in    ``state``, ``pipe_restart``, ``dc_adapt``,
-                            ``agc_adapt``, ``freeze``, ``mu_agc``, ``tx_silent``
-``cfg_i``             in    ``agc_target`` is used
-``adc_data_i``        in    ADC codes, taken in cycles with ``conv_strobe_o``
-``rx_o``              out   DC-removed samples, 12 bits in ADC LSB
-``rx_valid_o``        out   equal to ``sym_en``
-``clip_o``            out   the sample on ``rx_o`` was at a rail
-``r_i``, ``r_valid_i`` in   cancelled signal, s11.4
-``eq_o``              out   equalizer input, s4.11
-``eq_valid_o``        out   ``eq_o`` carries a sample
-``tx_v_i``,           in    precoder output and its valid
+======================= ===== =============================================================
+Port                    Dir   Function
+======================= ===== =============================================================
+``timebase_i``          in    ``sym_en`` is used
+``ctl_i``               in    ``state``, ``pipe_restart``, ``dc_adapt``,
+                              ``agc_adapt``, ``freeze``, ``mu_agc``, ``tx_silent``
+``cfg_i``               in    ``agc_target`` is used
+``adc_data_i``          in    ADC codes, taken in cycles with ``conv_strobe_o``
+``rx_o``                out   DC-removed samples, 12 bits in ADC LSB
+``rx_valid_o``          out   equal to ``sym_en``
+``clip_o``              out   the sample on ``rx_o`` was at a rail
+``r_i``, ``r_valid_i``  in    cancelled signal, s11.4
+``eq_o``                out   equalizer input, s4.11
+``eq_valid_o``          out   ``eq_o`` carries a sample
+``tx_v_i``,             in    precoder output and its valid
 ``tx_valid_i``
-``dac_data_o``        out   DAC codes, s4.5, valid in cycles with ``conv_strobe_o``
-``conv_strobe_o``     out   equal to ``sym_en``
-``agc_gain_o``        out   gain in use, u3.9
-``dc_offset_o``       out   DC estimate, s11.4
-``dc_fine_o``         out   fine offset ``F`` that the canceller sum removes from
-                            ``r``, s11.4
-``dc_removed_o``      out   whole and fine offset removed, ``16 O + F``, s11.4,
-                            saturated
-``load_i``            in    load of the snapshot state below
-``load_agc_gain_i``   in    gains to load
-``load_dc_i``         in    removed DC offsets to load, s11.4
-===================== ===== =============================================================
+``dac_data_o``          out   DAC codes, s4.5, valid in cycles with ``conv_strobe_o``
+``conv_strobe_o``       out   equal to ``sym_en``
+``agc_gain_o``          out   gain in use, u3.9
+``dc_offset_o``         out   DC estimate, s11.4
+``dc_fine_o``           out   fine offset ``F`` that the canceller sum removes from
+                              ``r``, s11.4
+``dc_removed_o``        out   whole and fine offset removed, ``16 O + F``, s11.4,
+                              saturated
+``load_i``              in    load of the snapshot state below
+``load_agc_gain_i``     in    gains to load
+``load_dc_i``           in    removed DC offsets to load, s11.4
+======================= ===== =============================================================
 
 Cost
 ----
@@ -246,9 +246,10 @@ sign of the trim inverted fails ``conv_s1``.
 The link tests measure the cancellation against the plant's own echo and NEXT
 at the end of NEXT and in DATA (reference model note, section Feeding the model
 from the testbench). The plant has no offset, and every link that trains its
-cancellers fails unless the estimate lies within 1/4 LSB of zero after NEXT.
-With the trim the estimate read after NEXT was -0.12 to -0.06 LSB on the 10 m
-links. With the trim, in the simulator (``make test``):
+cancellers fails unless the estimate lies within 1/2 LSB of zero after NEXT.
+The trim brings the mean of ``r`` to zero, so the estimate also takes up the
+mean of the canceller's estimate. After NEXT it read -0.19 LSB on every pair of
+the 100 m links and -0.25 to +0.19 LSB on the 10 m links. With the trim, in the simulator (``make test``):
 
 =============================== ========================= =========================
 Test                            End of NEXT (dB)          DATA, lower figure (dB)
@@ -261,8 +262,13 @@ Test                            End of NEXT (dB)          DATA, lower figure (dB
 ``top_parts_10m_5g_s1``         51.6, 52.4, 51.1, 50.3    52.3, 53.6, 51.6, 50.3
 =============================== ========================= =========================
 
-Under Verilator (``make coverage`` with ``COVERAGE_ALL=1``) both 100 m links
-gave the same figures, and ``conv_s1`` and ``conv_s2`` pass there too.
+The slave of ``top_link_slave_0ppm_s1`` entered ECHO with estimates of 0.38,
+-1.19, 0.00 and -0.12 LSB and ended NEXT at 52.8, 53.1, 53.2 and 53.5 dB, where
+the known issue list gave 51.3 to 53.4 dB before the trim.
+
+Under Verilator (``make coverage`` with ``COVERAGE_ALL=1``) both 100 m links,
+``top_link_master_short_s2`` and ``top_parts_10m_5g_s1`` gave the same figures,
+and ``conv_s1`` and ``conv_s2`` pass there too.
 
 Before the trim the 100 m links ended NEXT at 50.8, 48.3, 53.3 and 53.1 dB
 (5G) and 55.0, 53.9, 56.2 and 55.4 dB (2.5G), with estimates of -0.75, -2.75,
