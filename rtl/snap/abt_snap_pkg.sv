@@ -72,16 +72,12 @@ package abt_snap_pkg;
   endfunction
 
   // ACTIVE PARTITIONS
-  // At 2.5G each echo partition spans twice the time, so ceil(n/2) of them cover
-  // the span of n partitions at 5G, and only the delay-0 NEXT partitions run.
-  function automatic logic [3:0] echo_active(rate_e rate, logic [3:0] echo_parts);
-    return (rate == RATE_5G) ? echo_parts : 4'((echo_parts + 4'd1) >> 1);
-  endfunction
-
+  // Echo partitions follow the canceller's count, and at 2.5G only the delay-0 NEXT
+  // partitions run.
   function automatic logic part_active(rate_e rate, logic [3:0] echo_parts,
                                        logic [PART_W-1:0] part);
     if (part < PART_W'(PART_NEXT_BASE)) begin
-      return part < PART_W'(echo_active(rate, echo_parts));
+      return part < PART_W'(abt_canc_pkg::active_echo_parts(rate, echo_parts));
     end
     return (rate == RATE_5G) || !part[0];
   endfunction
@@ -91,7 +87,7 @@ package abt_snap_pkg;
                                                 logic [PART_W-1:0] part);
     logic [PART_W:0] next;
     if (part < PART_W'(PART_NEXT_BASE)) begin
-      next = ((part + 1'b1) < PART_W'(echo_active(rate, echo_parts))) ?
+      next = ((part + 1'b1) < PART_W'(abt_canc_pkg::active_echo_parts(rate, echo_parts))) ?
           {1'b0, part + 1'b1} : (PART_W + 1)'(PART_NEXT_BASE);
     end else begin
       next = {1'b0, part} + ((rate == RATE_5G) ? 5'd1 : 5'd2);
@@ -104,7 +100,8 @@ package abt_snap_pkg;
 
   function automatic logic [ID_W-1:0] record_count(rate_e rate, logic [3:0] echo_parts);
     logic [ID_W-1:0] per_pair;
-    per_pair = ID_W'(echo_active(rate, echo_parts)) + ((rate == RATE_5G) ? ID_W'(6) : ID_W'(3));
+    per_pair = ID_W'(abt_canc_pkg::active_echo_parts(rate, echo_parts)) +
+        ((rate == RATE_5G) ? ID_W'(6) : ID_W'(3));
     return (per_pair << 2) + ID_W'(NUM_PAIRS);
   endfunction
 

@@ -2,6 +2,7 @@
 rtl/pkg/abt_pkg.sv
 rtl/common/abt_ram_1p.sv
 rtl/common/models/fakeram7_256x34.sv
+rtl/fbank/abt_canc_pkg.sv
 rtl/snap/abt_snap_pkg.sv
 rtl/snap/abt_snap_crc.sv
 rtl/snap/abt_snap_capture.sv
