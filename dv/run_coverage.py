@@ -256,6 +256,29 @@ def verilator_summary(data_path, annotate_dir, log_path):
     return totals
 
 
+def time_report(times, wall, jobs):
+    """Seconds spent per bench, the bench that finished last first."""
+    benches = defaultdict(lambda: {"build": 0.0, "tests": 0, "test": 0.0, "longest": 0.0,
+                                   "done": 0.0})
+    for kind, _, bench, started, seconds in times:
+        row = benches[bench]
+        row["done"] = max(row["done"], started + seconds)
+        if kind == "build":
+            row["build"] = seconds
+        else:
+            row["tests"] += 1
+            row["test"] += seconds
+            row["longest"] = max(row["longest"], seconds)
+    rows = [[name, f"{row['build']:.0f}", row["tests"], f"{row['test']:.0f}",
+             f"{row['longest']:.0f}", f"{row['done']:.0f}"]
+            for name, row in sorted(benches.items(), key=lambda item: -item[1]["done"])]
+    building = sum(row["build"] for row in benches.values())
+    testing = sum(row["test"] for row in benches.values())
+    lines = [f"{wall:.0f} s of wall time on {jobs} slot(s), {building:.0f} s of builds and "
+             f"{testing:.0f} s of tests in all, each build and test in times.tsv", ""]
+    return lines + table(["bench", "build s", "tests", "tests s", "longest s", "done at s"], rows)
+
+
 def table(header, rows):
     widths = [max(len(str(row[i])) for row in [header] + rows) for i in range(len(header))]
     rule = "  ".join("=" * width for width in widths)
@@ -330,6 +353,7 @@ def main():
     # short test: after the builds and long tests, but not left alone at the end of the run.
     build_failures = {}
     results = {}
+    times = []  # (kind, name, bench, start, seconds), offsets from the start of the run
 
     def runs(test):
         return not (args.skip_known and test["name"] in known)
@@ -356,7 +380,7 @@ def main():
                     future = pool.submit(run_census, item, out_dir)
                 else:
                     future = pool.submit(run_test, item[0], item[1], out_dir, random_init)
-                running[future] = (kind, token)
+                running[future] = (kind, token, time.monotonic() - start)
             if ready and not running:
                 # A make killed at its timeout keeps the slots it held, so add one back.
                 slots.give(b"+")
@@ -366,10 +390,11 @@ def main():
                 running, timeout=0.2 if ready else None,
                 return_when=concurrent.futures.FIRST_COMPLETED)
             for future in done:
-                kind, token = running.pop(future)
+                kind, token, started = running.pop(future)
                 slots.give(token)
                 if kind == "build":
                     bench, reason, elapsed = future.result()
+                    times.append(("build", bench["name"], bench["name"], started, elapsed))
                     if reason:
                         build_failures[bench["name"]] = reason
                         print(f"FAIL  build {bench['name']}  {reason}  log "
@@ -383,6 +408,9 @@ def main():
                     continue
                 test, reason, elapsed = future.result()
                 results[test["name"]] = reason
+                if kind == "test":
+                    times.append(("test", test["name"], Path(test["files"]).stem, started,
+                                  elapsed))
                 if reason is None:
                     print(f"PASS  {test['name']}  ({elapsed:.1f} s)", flush=True)
                 else:
@@ -392,6 +420,11 @@ def main():
 
     slots.close()
     elapsed_all = time.monotonic() - start
+    with open(out_dir / "times.tsv", "w") as out:
+        out.write("kind\tname\tbench\tstart\tseconds\n")
+        for row in sorted(times, key=lambda row: row[3]):
+            out.write("\t".join(str(round(v, 1)) if isinstance(v, float) else v for v in row)
+                      + "\n")
 
     # NORMALIZE AND MERGE
     # Only passing tests count, because a failed test has not shown that what it reached works.
@@ -463,6 +496,7 @@ def main():
         test_rows.append([CENSUS, "ran" if results.get(CENSUS, "not run") is None
                           else results.get(CENSUS, "not run")])
     report += table(["test", "result"], test_rows)
+    report += ["", "Times", ""] + time_report(times, elapsed_all, max(1, args.jobs))
 
     # VERDICT
     line_percent = 100.0 * total[0] / total[1] if total[1] else 0.0
@@ -489,7 +523,8 @@ def main():
     summary = (f"line {line_percent:.2f}% ({total[0]}/{total[1]}), "
                f"branch {branch_percent:.2f}% ({total[2]}/{total[3]}), "
                f"{len(problems)} problem(s), builds and tests {elapsed_all:.0f} s "
-               f"on {max(1, args.jobs)} slot(s)")
+               f"on {max(1, args.jobs)} slot(s), merge and report "
+               f"{time.monotonic() - start - elapsed_all:.0f} s")
     (out_dir / "summary.txt").write_text(summary + "\n")
     print("\n".join(report))
     print(summary)

@@ -38,7 +38,7 @@ equalizes, slices and deskews the four pairs for the PCS.
 The CI test command is:
 
 ```
-make lint test elab formal mutants
+make lint test elab formal mutants coverage
 ```
 
 | target | what it does |
@@ -49,15 +49,14 @@ make lint test elab formal mutants
 | `synth` | synthesis at 400 MHz, slow corner, each unit kept apart, with the area, multiplier, SRAM and slack report in `build/synth/area.rpt` and the worst path of each unit in `build/synth/paths.rpt` |
 | `pnr` | layout of each unit on its own through OpenROAD-flow-scripts, in `build/pnr/<unit>/` (`PNR_UNITS` picks the units) |
 | `eq` | each routed netlist of `make pnr` proved equal to the RTL of its unit, in `build/pnr/<unit>/eq/` |
-| `coverage` | every bench of the test list under Verilator, line, branch and cover-point counts per unit in `build/coverage/`; fails below 90 %, on a missed cover point or when a bench cannot run; tests in the known issues are skipped unless `COVERAGE_ALL=1` |
+| `coverage` | every bench of the test list under Verilator, line, branch and cover-point counts per unit in `build/coverage/`; fails below 90 %, on a missed cover point or when a bench cannot run; tests in the known issues are skipped unless `COVERAGE_ALL=1`; the report ends with the time of each build and test |
 | `formal` | SymbiYosys proofs of the precoder swap, bypass, algebra and pipeline model and of the snapshot capture, capture CRC, verify, load and ownership rules, in `formal/`; fails on any proof that does not pass (see `doc/formal.rst`) |
 | `mutants` | the committed table of deliberate one-line faults (`dv/mutants/mutants.csv`), each applied to a copy of the design and run against its test |
 
-CI runs `make lint test elab formal mutants` (see `.ci/run`, which also installs SciPy and
-pytest when they are missing, and fails when a tool that the targets need is missing).
-`coverage`, `synth`, `pnr` and `eq` run outside CI for now, and their state is given in the known
-issues. `make coverage JOBS=4` passes on this tree and took 26 minutes beside a layout run, with
-22 slot-minutes of Verilator builds and tests, so it has not yet been added to CI.
+CI runs these six targets one after the other (see `.ci/run`, which also installs SciPy and
+pytest when they are missing, fails when a tool that the targets need is missing, and prints the
+time of each target). `synth`, `pnr` and `eq` run outside CI, and their state is given in the
+known issues.
 
 The top-level bench `dv/tb/tb_abt_top.sv` is built once per test package, each file list
 carrying one package: `dv/tb/tb_abt_top.f` the link, reset and register tests,
