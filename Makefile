@@ -129,6 +129,7 @@ COVERAGE_RANDOM_INIT := +verilator+rand+reset+2
 coverage:
 	$(PYTHON) dv/run_coverage.py --list dv/tests.list --known doc/known_issues.rst \
 		--out $(BUILD)/coverage --jobs $(JOBS) --verilator-options '$(COVERAGE_VERILATOR)' \
+		--times $(BUILD)/test/times.tsv \
 		--random-init '$(COVERAGE_RANDOM_INIT)' --census $(SIM_F) $(TOP) \
 		--census-options '$(COVERAGE_CENSUS)' \
 		--exclude 'rtl/common/models=behavioural models of the memory macros, which stand in for the macros in simulation' \

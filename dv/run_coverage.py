@@ -295,6 +295,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count(),
                         help="slots shared by the tests and the compile jobs of the builds")
     parser.add_argument("--only", nargs="*", help="names of the tests to run")
+    parser.add_argument("--times", help="seconds of each test in the simulator, from its runner")
     parser.add_argument("--verilator-options", required=True,
                         help="options of every bench build")
     parser.add_argument("--random-init", required=True,
@@ -347,10 +348,17 @@ def main():
     known = run_tests.known_issues(args.known)
 
     # BUILD, THEN RUN EACH BENCH'S TESTS AS SOON AS IT IS BUILT
-    # Work is started longest first, a test weighing its timeout and a build the sum of the
-    # timeouts of the tests it will run, so the long top-level tests do not wait behind small
-    # builds. The census runs no test and is needed only for the report, so it weighs as a
-    # short test: after the builds and long tests, but not left alone at the end of the run.
+    # Work is started longest first, a build weighing the sum of the timeouts of the tests it
+    # will run, so the long top-level tests do not wait behind small builds. A test weighs its
+    # time in the simulator where the simulator's runner recorded one, else its timeout. Many
+    # top-level tests share one timeout, and started in list order a long one was left to run
+    # alone at the end. The census runs no test and is needed only for the report, so it weighs
+    # as a short test: after the builds and long tests, but not left alone at the end of the run.
+    simulator_times = run_tests.read_times(args.times) if args.times else {}
+
+    def weight(test):
+        return simulator_times.get(test["name"], test["timeout"])
+
     build_failures = {}
     results = {}
     times = []  # (kind, name, bench, start, seconds), offsets from the start of the run
@@ -403,7 +411,7 @@ def main():
                     print(f"BUILT {bench['name']}  ({elapsed:.1f} s)", flush=True)
                     if bench["name"] == CENSUS:
                         ready.append((BUILD_TIMEOUT, "census", bench))
-                    ready += [(test["timeout"], "test", (test, bench)) for test in bench["tests"]
+                    ready += [(weight(test), "test", (test, bench)) for test in bench["tests"]
                               if runs(test)]
                     continue
                 test, reason, elapsed = future.result()

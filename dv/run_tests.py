@@ -109,6 +109,16 @@ def verdict(test, returncode, log):
     return None
 
 
+def read_times(path):
+    """Seconds of each test in the times file of an earlier run, empty where there is none."""
+    times = {}
+    if Path(path).is_file():
+        for line in Path(path).read_text().splitlines()[1:]:
+            name, seconds = line.split("\t")
+            times[name] = float(seconds)
+    return times
+
+
 def drop_cache(workdir):
     """Remove a test's compiled simulation image: about 60 MB a test, never read again."""
     shutil.rmtree(Path(workdir) / "cache", ignore_errors=True)
@@ -168,11 +178,14 @@ def main():
     out_dir = Path(args.out)
     out_dir.mkdir(parents=True, exist_ok=True)
 
+    # The coverage run orders its tests by these times.
+    times = read_times(out_dir / "times.tsv")
     passed = failed = known_failed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         futures = [pool.submit(run_one, test, args.sim, out_dir, sim_options) for test in tests]
         for future in concurrent.futures.as_completed(futures):
             test, reason, elapsed = future.result()
+            times[test["name"]] = elapsed
             if reason is None:
                 passed += 1
                 print(f"PASS  {test['name']}  ({elapsed:.1f} s)", flush=True)
@@ -186,6 +199,8 @@ def main():
 
     if known_failed:
         print(f"{known_failed} failing test(s) are listed as known issues")
+    (out_dir / "times.tsv").write_text("name\tseconds\n" + "".join(
+        f"{name}\t{seconds:.1f}\n" for name, seconds in sorted(times.items())))
     summary = f"{passed} passed, {failed + known_failed} failed"
     (out_dir / "summary.txt").write_text(summary + "\n")
     print(summary)
