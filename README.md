@@ -58,6 +58,27 @@ pytest when they are missing, fails when a tool that the targets need is missing
 time of each target). `synth`, `pnr` and `eq` run outside CI, and their state is given in the
 known issues.
 
+The whole `.ci/run` passed on commit 1e78e00 in 48 minutes on 8 cores, while other work kept the
+machine at a load average of about 35, so these times are well above those of a quiet machine.
+The five targets before coverage had taken 550 s there.
+
+| target | seconds |
+|---|---|
+| `lint` | 18 |
+| `test` | 1,030 |
+| `elab` | 2 |
+| `formal` | 249 |
+| `mutants` | 26 |
+| `coverage` | 1,553 |
+
+The coverage run is bound by its total work, 3,190 s of builds and 7,223 s of tests over 8
+slots, more than by any one build and its tests. Each top-level package takes one build of the
+whole design (617 s for the corner cases, 386 s for the partitions and 314 s for the link tests)
+and most of the test time (3,397, 1,920 and 1,290 s). Most unit benches build in 20 to 155 s and
+run their tests in a few seconds. The tests of a bench start longest first by their times in
+the simulator, which `make test` leaves in `build/test/times.tsv`, and the end of the coverage
+report gives the seconds of every bench.
+
 The top-level bench `dv/tb/tb_abt_top.sv` is built once per test package, each file list
 carrying one package: `dv/tb/tb_abt_top.f` the link, reset and register tests,
 `tb_abt_top_corner.f` the fast-retrain and snapshot corner cases and `tb_abt_top_partition.f`
@@ -97,7 +118,7 @@ Failing tests that are accepted for now are listed in
 | MSE after fast retrain, within 4,096 symbols | within 1 dB | missed: PAIR_MSE of pairs 0 to 3 comes back 2.44, 0.77, 1.83 and 1.28 dB worse on the 100 m link at 5G, -0.18, 1.09, 0.41 and 0.84 dB on the 10 m link at 5G, and 0.76, 2.40, 0.95 and 0.93 dB on the 100 m link at 2.5G (known issue restore_mse) | `make test` (`top_retrain_trained_100m_5g_s1`, `top_retrain_trained_10m_5g_s1`, `top_retrain_trained_100m_2g5_s1`) |
 | snapshot capture at 5G, 56 partitions, loops frozen | none (28 blocks planned) | 1,792 cycles (28.0 blocks) | `make test` (`canceller_snap_lead_full_5g_s5`) |
 | snapshot capture at 5G, 56 partitions, boundary to done | none | 1,985 cycles (31.0 blocks), 1,987 in the link | `make test` (`canceller_snap_lead_full_5g_s5`, `top_snap_window_busy_s1`) |
-| line and branch coverage of the RTL | at least 90 % | 96.29 % of lines (1,091 of 1,133), 95.96 % of branches (1,330 of 1,386), every cover point hit, 128 tests under Verilator with none failing | `make coverage` |
+| line and branch coverage of the RTL | at least 90 % | 96.54 % of lines (1,089 of 1,128), 95.83 % of branches (1,332 of 1,390), every cover point hit, 127 tests under Verilator with none failing and the 21 of the known issues skipped | `make coverage` |
 
 Slicer SNR of the block and of the model, started from the block's captured state and fed the
 same converter samples (`make test`):
