@@ -256,6 +256,29 @@ def verilator_summary(data_path, annotate_dir, log_path):
     return totals
 
 
+def time_report(times, wall, jobs):
+    """Seconds spent per bench, the bench that finished last first."""
+    benches = defaultdict(lambda: {"build": 0.0, "tests": 0, "test": 0.0, "longest": 0.0,
+                                   "done": 0.0})
+    for kind, _, bench, started, seconds in times:
+        row = benches[bench]
+        row["done"] = max(row["done"], started + seconds)
+        if kind == "build":
+            row["build"] = seconds
+        else:
+            row["tests"] += 1
+            row["test"] += seconds
+            row["longest"] = max(row["longest"], seconds)
+    rows = [[name, f"{row['build']:.0f}", row["tests"], f"{row['test']:.0f}",
+             f"{row['longest']:.0f}", f"{row['done']:.0f}"]
+            for name, row in sorted(benches.items(), key=lambda item: -item[1]["done"])]
+    building = sum(row["build"] for row in benches.values())
+    testing = sum(row["test"] for row in benches.values())
+    lines = [f"{wall:.0f} s of wall time on {jobs} slot(s), {building:.0f} s of builds and "
+             f"{testing:.0f} s of tests in all, each build and test in times.tsv", ""]
+    return lines + table(["bench", "build s", "tests", "tests s", "longest s", "done at s"], rows)
+
+
 def table(header, rows):
     widths = [max(len(str(row[i])) for row in [header] + rows) for i in range(len(header))]
     rule = "  ".join("=" * width for width in widths)
@@ -272,6 +295,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count(),
                         help="slots shared by the tests and the compile jobs of the builds")
     parser.add_argument("--only", nargs="*", help="names of the tests to run")
+    parser.add_argument("--times", help="seconds of each test in the simulator, from its runner")
     parser.add_argument("--verilator-options", required=True,
                         help="options of every bench build")
     parser.add_argument("--random-init", required=True,
@@ -324,12 +348,20 @@ def main():
     known = run_tests.known_issues(args.known)
 
     # BUILD, THEN RUN EACH BENCH'S TESTS AS SOON AS IT IS BUILT
-    # Work is started longest first, a test weighing its timeout and a build the sum of the
-    # timeouts of the tests it will run, so the long top-level tests do not wait behind small
-    # builds. The census runs no test and is needed only for the report, so it weighs as a
-    # short test: after the builds and long tests, but not left alone at the end of the run.
+    # Work is started longest first, a build weighing the sum of the timeouts of the tests it
+    # will run, so the long top-level tests do not wait behind small builds. A test weighs its
+    # time in the simulator where the simulator's runner recorded one, else its timeout. Many
+    # top-level tests share one timeout, and started in list order a long one was left to run
+    # alone at the end. The census runs no test and is needed only for the report, so it weighs
+    # as a short test: after the builds and long tests, but not left alone at the end of the run.
+    simulator_times = run_tests.read_times(args.times) if args.times else {}
+
+    def weight(test):
+        return simulator_times.get(test["name"], test["timeout"])
+
     build_failures = {}
     results = {}
+    times = []  # (kind, name, bench, start, seconds), offsets from the start of the run
 
     def runs(test):
         return not (args.skip_known and test["name"] in known)
@@ -356,7 +388,7 @@ def main():
                     future = pool.submit(run_census, item, out_dir)
                 else:
                     future = pool.submit(run_test, item[0], item[1], out_dir, random_init)
-                running[future] = (kind, token)
+                running[future] = (kind, token, time.monotonic() - start)
             if ready and not running:
                 # A make killed at its timeout keeps the slots it held, so add one back.
                 slots.give(b"+")
@@ -366,10 +398,11 @@ def main():
                 running, timeout=0.2 if ready else None,
                 return_when=concurrent.futures.FIRST_COMPLETED)
             for future in done:
-                kind, token = running.pop(future)
+                kind, token, started = running.pop(future)
                 slots.give(token)
                 if kind == "build":
                     bench, reason, elapsed = future.result()
+                    times.append(("build", bench["name"], bench["name"], started, elapsed))
                     if reason:
                         build_failures[bench["name"]] = reason
                         print(f"FAIL  build {bench['name']}  {reason}  log "
@@ -378,11 +411,14 @@ def main():
                     print(f"BUILT {bench['name']}  ({elapsed:.1f} s)", flush=True)
                     if bench["name"] == CENSUS:
                         ready.append((BUILD_TIMEOUT, "census", bench))
-                    ready += [(test["timeout"], "test", (test, bench)) for test in bench["tests"]
+                    ready += [(weight(test), "test", (test, bench)) for test in bench["tests"]
                               if runs(test)]
                     continue
                 test, reason, elapsed = future.result()
                 results[test["name"]] = reason
+                if kind == "test":
+                    times.append(("test", test["name"], Path(test["files"]).stem, started,
+                                  elapsed))
                 if reason is None:
                     print(f"PASS  {test['name']}  ({elapsed:.1f} s)", flush=True)
                 else:
@@ -392,6 +428,11 @@ def main():
 
     slots.close()
     elapsed_all = time.monotonic() - start
+    with open(out_dir / "times.tsv", "w") as out:
+        out.write("kind\tname\tbench\tstart\tseconds\n")
+        for row in sorted(times, key=lambda row: row[3]):
+            out.write("\t".join(str(round(v, 1)) if isinstance(v, float) else v for v in row)
+                      + "\n")
 
     # NORMALIZE AND MERGE
     # Only passing tests count, because a failed test has not shown that what it reached works.
@@ -463,6 +504,7 @@ def main():
         test_rows.append([CENSUS, "ran" if results.get(CENSUS, "not run") is None
                           else results.get(CENSUS, "not run")])
     report += table(["test", "result"], test_rows)
+    report += ["", "Times", ""] + time_report(times, elapsed_all, max(1, args.jobs))
 
     # VERDICT
     line_percent = 100.0 * total[0] / total[1] if total[1] else 0.0
@@ -489,7 +531,8 @@ def main():
     summary = (f"line {line_percent:.2f}% ({total[0]}/{total[1]}), "
                f"branch {branch_percent:.2f}% ({total[2]}/{total[3]}), "
                f"{len(problems)} problem(s), builds and tests {elapsed_all:.0f} s "
-               f"on {max(1, args.jobs)} slot(s)")
+               f"on {max(1, args.jobs)} slot(s), merge and report "
+               f"{time.monotonic() - start - elapsed_all:.0f} s")
     (out_dir / "summary.txt").write_text(summary + "\n")
     print("\n".join(report))
     print(summary)

@@ -38,7 +38,7 @@ equalizes, slices and deskews the four pairs for the PCS.
 The CI test command is:
 
 ```
-make lint test elab formal mutants
+make lint test elab formal mutants coverage
 ```
 
 | target | what it does |
@@ -49,15 +49,35 @@ make lint test elab formal mutants
 | `synth` | synthesis at 400 MHz, slow corner, each unit kept apart, with the area, multiplier, SRAM and slack report in `build/synth/area.rpt` and the worst path of each unit in `build/synth/paths.rpt` |
 | `pnr` | layout of each unit on its own through OpenROAD-flow-scripts, in `build/pnr/<unit>/` (`PNR_UNITS` picks the units) |
 | `eq` | each routed netlist of `make pnr` proved equal to the RTL of its unit, in `build/pnr/<unit>/eq/` |
-| `coverage` | every bench of the test list under Verilator, line, branch and cover-point counts per unit in `build/coverage/`; fails below 90 %, on a missed cover point or when a bench cannot run; tests in the known issues are skipped unless `COVERAGE_ALL=1` |
+| `coverage` | every bench of the test list under Verilator, line, branch and cover-point counts per unit in `build/coverage/`; fails below 90 %, on a missed cover point or when a bench cannot run; tests in the known issues are skipped unless `COVERAGE_ALL=1`; the report ends with the time of each build and test |
 | `formal` | SymbiYosys proofs of the precoder swap, bypass, algebra and pipeline model and of the snapshot capture, capture CRC, verify, load and ownership rules, in `formal/`; fails on any proof that does not pass (see `doc/formal.rst`) |
 | `mutants` | the committed table of deliberate one-line faults (`dv/mutants/mutants.csv`), each applied to a copy of the design and run against its test |
 
-CI runs `make lint test elab formal mutants` (see `.ci/run`, which also installs SciPy and
-pytest when they are missing, and fails when a tool that the targets need is missing).
-`coverage`, `synth`, `pnr` and `eq` run outside CI for now, and their state is given in the known
-issues. `make coverage JOBS=4` passes on this tree and took 26 minutes beside a layout run, with
-22 slot-minutes of Verilator builds and tests, so it has not yet been added to CI.
+CI runs these six targets one after the other (see `.ci/run`, which also installs SciPy and
+pytest when they are missing, fails when a tool that the targets need is missing, and prints the
+time of each target). `synth`, `pnr` and `eq` run outside CI, and their state is given in the
+known issues.
+
+The whole `.ci/run` passed on commit 1e78e00 in 48 minutes on 8 cores, while other work kept the
+machine at a load average of about 35, so these times are well above those of a quiet machine.
+The five targets before coverage had taken 550 s there.
+
+| target | seconds |
+|---|---|
+| `lint` | 18 |
+| `test` | 1,030 |
+| `elab` | 2 |
+| `formal` | 249 |
+| `mutants` | 26 |
+| `coverage` | 1,553 |
+
+The coverage run is bound by its total work, 3,190 s of builds and 7,223 s of tests over 8
+slots, more than by any one build and its tests. Each top-level package takes one build of the
+whole design (617 s for the corner cases, 386 s for the partitions and 314 s for the link tests)
+and most of the test time (3,397, 1,920 and 1,290 s). Most unit benches build in 20 to 155 s and
+run their tests in a few seconds. The tests of a bench start longest first by their times in
+the simulator, which `make test` leaves in `build/test/times.tsv`, and the end of the coverage
+report gives the seconds of every bench.
 
 The top-level bench `dv/tb/tb_abt_top.sv` is built once per test package, each file list
 carrying one package: `dv/tb/tb_abt_top.f` the link, reset and register tests,
@@ -100,7 +120,7 @@ Failing tests that are accepted for now are listed in
 | snapshot round trip, agreement of the lowest partition | none | 51.7 to 53.3 dB, limited by the 12-bit taps (52.1 to 54.1 dB) and no longer by the restore transform (57.7 to 61.8 dB) | `make test` (`canceller_snap_5g_s1`, `_2g5_s2`, `_full_5g_s3`, `_one_5g_s4`) |
 | snapshot capture at 5G, 56 partitions, loops frozen | none (28 blocks planned) | 1,792 cycles (28.0 blocks) | `make test` (`canceller_snap_lead_full_5g_s5`) |
 | snapshot capture at 5G, 56 partitions, boundary to done | none | 1,985 cycles (31.0 blocks), 1,987 in the link | `make test` (`canceller_snap_lead_full_5g_s5`, `top_snap_window_busy_s1`) |
-| line and branch coverage of the RTL | at least 90 % | 96.29 % of lines (1,091 of 1,133), 95.96 % of branches (1,330 of 1,386), every cover point hit, 128 tests under Verilator with none failing | `make coverage` |
+| line and branch coverage of the RTL | at least 90 % | 96.54 % of lines (1,089 of 1,128), 95.83 % of branches (1,332 of 1,390), every cover point hit, 127 tests under Verilator with none failing and the 21 of the known issues skipped | `make coverage` |
 
 Slicer SNR of the block and of the model, started from the block's captured state and fed the
 same converter samples (`make test`):
