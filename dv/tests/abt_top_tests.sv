@@ -59,6 +59,10 @@ package abt_top_tests_pkg;
       fork
         random_init(env);
       join
+      "x_init":
+      fork
+        x_init(env);
+      join
       default: begin
         if (!link_preset(name, cfg)) fail({"unknown test ", name});
         else
@@ -570,27 +574,34 @@ package abt_top_tests_pkg;
 
   // RANDOM INITIAL STATE
   task automatic random_init(abt_env env);
-    bit reached;
     watchdog_limit = 600_000;
     if (!start_outputs_known) begin
       fail(
           "the DUT outputs were unknown before reset, so it did not start from a random two-state value");
     end
+    leave_first_reset(env);
+  endtask
+
+  // UNKNOWN INITIAL STATE
+  // For a four-state run of the netlist, whose flops and macros all start at X.
+  task automatic x_init(abt_env env);
+    watchdog_limit = 600_000;
+    if (start_outputs_known) begin
+      fail("the DUT outputs were known before reset, so it did not start from unknown values");
+    end
+    leave_first_reset(env);
+  endtask
+
+  task automatic leave_first_reset(abt_env env);
+    string unknown;
+    bit reached;
     env.start();
     env.reset_both();
     env.clk_cycles(2);
-    check(!$isunknown(
-          {
-            env.line_vif.link_state,
-            env.line_vif.conv_strobe,
-            env.line_vif.tx_strobe,
-            env.line_vif.rx_strobe,
-            env.line_vif.rx_valid,
-            env.line_vif.irq,
-            env.line_vif.dac_data,
-            env.line_vif.phase_code
-          }
-          ), "control outputs unknown after reset");
+    unknown = unknown_outputs(env, 1'b1);
+    check(unknown == "", {"control outputs unknown after reset:", unknown});
+    unknown = unknown_outputs(env, 1'b0);
+    if (unknown != "") note({"data outputs unknown after reset:", unknown});
     check(env.line_vif.link_state == ST_IDLE, "link not idle after reset");
     check(env.line_vif.irq === 1'b0, "irq_o high after reset");
     identification(env);
@@ -600,6 +611,29 @@ package abt_top_tests_pkg;
     env.wait_state(ST_AGC, 4 * 64, reached);
     env.wait_state(ST_ECHO, 40 * 64, reached);
   endtask
+
+  // Names of the control outputs, or of the data outputs, that hold an X or Z.
+  function automatic string unknown_outputs(abt_env env, bit control);
+    string names;
+    names = "";
+    if (control) begin
+      if ($isunknown(env.line_vif.link_state)) names = {names, " link_state_o"};
+      if ($isunknown(env.line_vif.conv_strobe)) names = {names, " conv_strobe_o"};
+      if ($isunknown(env.line_vif.tx_strobe)) names = {names, " pcs_tx_strobe_o"};
+      if ($isunknown(env.line_vif.rx_strobe)) names = {names, " pcs_rx_strobe_o"};
+      if ($isunknown(env.line_vif.rx_valid)) names = {names, " pcs_rx_valid_o"};
+      if ($isunknown(env.line_vif.irq)) names = {names, " irq_o"};
+      if ($isunknown(env.line_vif.dac_data)) names = {names, " dac_data_o"};
+      if ($isunknown(env.line_vif.phase_code)) names = {names, " phase_code_o"};
+      if ($isunknown(env.apb_vif.pready)) names = {names, " pready_o"};
+      if ($isunknown(env.apb_vif.pslverr)) names = {names, " pslverr_o"};
+    end else begin
+      if ($isunknown(env.line_vif.rx_soft)) names = {names, " pcs_rx_soft_o"};
+      if ($isunknown(env.line_vif.rx_code)) names = {names, " pcs_rx_code_o"};
+      if ($isunknown(env.apb_vif.prdata)) names = {names, " prdata_o"};
+    end
+    return names;
+  endfunction
 
   // LINK TESTS
   function automatic bit link_preset(string name, output link_config_t cfg);
