@@ -31,7 +31,7 @@ DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF*
 
 include tools/flow.mk
 
-.PHONY: lint test elab synth pnr eq coverage formal mutants clean
+.PHONY: lint test elab synth gls pnr eq coverage formal mutants clean
 
 lint:
 	verilator --lint-only -Wall --top-module $(TOP) lint/verilator.vlt \
@@ -58,6 +58,22 @@ synth:
 		> $(SYNTH_DIR)/area.tmp
 	mv $(SYNTH_DIR)/area.tmp $(SYNTH_DIR)/area.rpt
 	cat $(SYNTH_DIR)/area.rpt $(SYNTH_DIR)/timing.rpt
+
+# The synthesized netlist of the whole design runs in the top-level bench from unknown values,
+# with the kit's RVT cell models and the macro models of rtl/common/models. The netlist of an
+# earlier make synth is taken as it is. Any test of the list in GLS_TESTS can be run.
+GLS_DIR := $(BUILD)/gls
+GLS_CELLS := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GLS_TESTS ?= gls_x_init_s1
+
+gls:
+	test -f $(SYNTH_DIR)/$(TOP).v || $(MAKE) synth
+	mkdir -p $(GLS_DIR)
+	printf '%s\n' -f dv/tb/tb_abt_top_gls.f $(SYNTH_DIR)/$(TOP).v \
+		$(addprefix -v ,$(sort $(wildcard $(GLS_CELLS)/*_RVT_*.v)) $(GLS_CELLS)/empty.v) \
+		> $(GLS_DIR)/tb_abt_top.f
+	$(PYTHON) dv/run_tests.py --list dv/gls.list --known doc/known_issues.rst \
+		--out $(GLS_DIR) --jobs 1 --sim '$(GLS_SIM)' --only $(GLS_TESTS)
 
 # The whole design is far past the 40,000 cells that one layout run takes, so each unit is
 # synthesized alone and laid out from the same settings and constraints. A unit fails on any

@@ -64,11 +64,18 @@ module tb_abt_top;
       .link_state_o    (line_if.link_state)
   );
 
+`ifndef ABT_GATE_LEVEL
   // The cancelled signal is the only internal net the bench reads, for the
   // cancellation figure.
   assign line_if.cancelled = dut.cancelled;
   assign line_if.cancelled_valid = dut.cancelled_valid;
+`else
+  // The flat netlist keeps no such net, so only the reset and register tests run on it.
+  assign line_if.cancelled = 'x;
+  assign line_if.cancelled_valid = 1'b0;
+`endif
 
+`ifndef ABT_GATE_LEVEL
   // EQ EXIT
   // The MSE of every pair when EQ ends, read from the equalizer because a
   // fallback restarts the averages before a register read could reach them.
@@ -100,6 +107,7 @@ module tb_abt_top;
     release dut.u_regs.apb_rst_n;
     release dut.u_regs.core_rst_apb_n;
   end
+`endif
 
   // APB RESET
   apb_quiet_in_reset :
@@ -124,6 +132,12 @@ module tb_abt_top;
   initial begin
     clk_count = 0;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "reg_smoke";
+`ifdef ABT_GATE_LEVEL
+    if (!(test_name inside {"x_init", "reg_smoke", "reset_apb", "reset_clk"})) begin
+      fail({"test ", test_name, " reads internal nets and does not run on the netlist"});
+      finish_test();
+    end
+`endif
 
     // outputs before the first reset, known only when the design starts in two states
     line_if.rst_n  = 1'b1;
