@@ -10,6 +10,11 @@ SIM = poppy sim -f {filelist} --top {top} --seed {seed} --timescale 1ns/1ps \
 # list. The runner fills in {seed} and {module}.
 SIM_RANDOM_INIT = --two-state=random:{seed} --two-state-module {module}
 
+# GATE-LEVEL SIMULATION
+# The kit's cell models run without their specify blocks, so every cell acts at once and the
+# flops start at X.
+GLS_SIM = $(SIM) -nospecify
+
 # ELABORATION CHECKS
 # Chip rules refuse undriven and multiply driven nets and loops, and --no-latches refuses
 # every latch outside the clock-gate wrapper.
