@@ -65,6 +65,7 @@ synth:
 GLS_DIR := $(BUILD)/gls
 GLS_CELLS := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GLS_TESTS ?= gls_x_init_s1
+GLS_JOBS ?= 1
 
 gls:
 	test -f $(SYNTH_DIR)/$(TOP).v || $(MAKE) synth
@@ -73,7 +74,7 @@ gls:
 		$(addprefix -v ,$(sort $(wildcard $(GLS_CELLS)/*_RVT_*.v)) $(GLS_CELLS)/empty.v) \
 		> $(GLS_DIR)/tb_abt_top.f
 	$(PYTHON) dv/run_tests.py --list dv/gls.list --known doc/known_issues.rst \
-		--out $(GLS_DIR) --jobs 1 --sim '$(GLS_SIM)' --only $(GLS_TESTS)
+		--out $(GLS_DIR) --jobs $(GLS_JOBS) --sim '$(GLS_SIM)' --only $(GLS_TESTS)
 
 # The whole design is far past the 40,000 cells that one layout run takes, so each unit is
 # synthesized alone and laid out from the same settings and constraints. A unit fails on any

@@ -47,6 +47,7 @@ make lint test elab formal mutants
 | `test` | every test in `dv/tests.list`, logs in `build/test/` |
 | `elab` | elaboration checks for latches, loops, undriven and multiply driven nets |
 | `synth` | synthesis at 400 MHz, slow corner, each unit kept apart, with the area, multiplier, SRAM and slack report in `build/synth/area.rpt` and the worst path of each unit in `build/synth/paths.rpt` |
+| `gls` | the netlist of `make synth` in the top-level bench, started from unknown values with the kit's cell models and the macro models, running the tests of `dv/gls.list` named in `GLS_TESTS` (`gls_x_init_s1` by default), logs in `build/gls/` |
 | `pnr` | layout of each unit on its own through OpenROAD-flow-scripts, in `build/pnr/<unit>/` (`PNR_UNITS` picks the units) |
 | `eq` | each routed netlist of `make pnr` proved equal to the RTL of its unit, in `build/pnr/<unit>/eq/` |
 | `coverage` | every bench of the test list under Verilator, line, branch and cover-point counts per unit in `build/coverage/`; fails below 90 %, on a missed cover point or when a bench cannot run; tests in the known issues are skipped unless `COVERAGE_ALL=1` |
@@ -55,7 +56,7 @@ make lint test elab formal mutants
 
 CI runs `make lint test elab formal mutants` (see `.ci/run`, which also installs SciPy and
 pytest when they are missing, and fails when a tool that the targets need is missing).
-`coverage`, `synth`, `pnr` and `eq` run outside CI for now, and their state is given in the known
+`coverage`, `synth`, `gls`, `pnr` and `eq` run outside CI for now, and their state is given in the known
 issues. `make coverage JOBS=4` passes on this tree and took 26 minutes beside a layout run, with
 22 slot-minutes of Verilator builds and tests, so it has not yet been added to CI.
 
