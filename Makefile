@@ -61,7 +61,7 @@ synth:
 
 # The synthesized netlist of the whole design runs in the top-level bench from unknown values,
 # with the kit's RVT cell models and the macro models of rtl/common/models. The netlist of an
-# earlier make synth is taken as it is. Any test of the list in GLS_TESTS can be run.
+# earlier make synth is taken as it is. GLS_TESTS picks tests of dv/gls.list.
 GLS_DIR := $(BUILD)/gls
 GLS_CELLS := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GLS_TESTS ?= gls_x_init_s1
