@@ -47,6 +47,7 @@ make lint test elab formal mutants coverage
 | `test` | every test in `dv/tests.list`, logs in `build/test/` |
 | `elab` | elaboration checks for latches, loops, undriven and multiply driven nets |
 | `synth` | synthesis at 400 MHz, slow corner, each unit kept apart, with the area, multiplier, SRAM and slack report in `build/synth/area.rpt` and the worst path of each unit in `build/synth/paths.rpt` |
+| `gls` | the netlist of `make synth` in the top-level bench, started from unknown values with the kit's cell models and the macro models, running the tests of `dv/gls.list` named in `GLS_TESTS` (`gls_x_init_s1` by default), logs in `build/gls/` |
 | `pnr` | layout of each unit on its own through OpenROAD-flow-scripts, in `build/pnr/<unit>/` (`PNR_UNITS` picks the units) |
 | `eq` | each routed netlist of `make pnr` proved equal to the RTL of its unit, in `build/pnr/<unit>/eq/` |
 | `coverage` | every bench of the test list under Verilator, line, branch and cover-point counts per unit in `build/coverage/`; fails below 90 %, on a missed cover point or when a bench cannot run; tests in the known issues are skipped unless `COVERAGE_ALL=1`; the report ends with the time of each build and test |
@@ -55,7 +56,7 @@ make lint test elab formal mutants coverage
 
 CI runs these six targets one after the other (see `.ci/run`, which also installs SciPy and
 pytest when they are missing, fails when a tool that the targets need is missing, and prints the
-time of each target). `synth`, `pnr` and `eq` run outside CI, and their state is given in the
+time of each target). `synth`, `gls`, `pnr` and `eq` run outside CI, and their state is given in the
 known issues.
 
 The whole `.ci/run` passed on commit 1e78e00 in 48 minutes on 8 cores, while other work kept the
