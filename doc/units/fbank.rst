@@ -139,6 +139,26 @@ the previous block is still in the sum register when the next shift is chosen,
 and its sums are taken into the peak directly. The adder trees and the output
 rounding of each pair sit in ``abt_fbank_out``.
 
+Operands and products
+---------------------
+
+The 56 lanes read only 32 distinct spectra, the eight delays of each TX pair,
+because a NEXT lane at delay 0 or 1 multiplies the same spectrum as the echo
+lane of its source pair at that delay. The spectrum pre-adder and its three
+operand registers are therefore kept once per spectrum and feed every lane that
+uses it. Their clock runs in a sweep slot when at least one of those lanes is
+active. The coefficient operands of a lane have a clock of their own that runs
+only while the lane is active. ASAP7 has no flop with an enable, so one clock
+gate replaces a multiplexer on each of the 43 spectrum or 61 coefficient
+operand bits.
+
+The post-adders drop the low 8 bits of the 36-bit sums, so the product
+registers keep the upper 27 bits of each product and one carry per sum from the
+bytes below: ``floor((P1 - P2) / 2^8)`` is ``H1 - H2`` less one where the low
+byte of ``P1`` is below that of ``P2``, and ``floor((P1 + P3) / 2^8)`` is
+``H1 + H3`` plus the carry of the two low bytes. The aligned terms are the same
+as those of the full products.
+
 The slot control of this pipeline (valid, ``first``, ``last``, slot and epoch
 per cycle) is the sweep of the canceller. Stages 0 to 4 leave on ``sweep_o``,
 stage 0 combinationally from ``tx_spec_i``, and the update takes every step of

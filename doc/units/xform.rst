@@ -188,6 +188,9 @@ emits it in bit-reversed order, and the pairing buffer is the only reordering.
 The buffer has 33 words of 38 bits. Every bin has a fixed address in each
 direction, chosen by the generator so that bins sharing an address are never
 live at the same time, even with a new job in every frame.
+The buffer is written in every cycle, so each of its words has a gated clock
+instead of a write enable on every bit. The TX window, the error store and the
+constraint tap store are built the same way (``GATED`` of ``abt_ram_1r1w``).
 
 **Forward output (split).** With ``Zc`` the core output, the period of bins
 ``k`` and ``64 - k`` reads ``a = Zc[k]`` and ``b = Zc[64-k]``. With
@@ -410,23 +413,27 @@ Test                          Blocks checked       Worst error  RMS error
 ``xform_path_s1``             65 jobs              1.07 LSB     0.32 LSB
 ``xform_path_reset_s2``       63 jobs, 2 lost      1.09 LSB     0.31 LSB
 ``xform_path_flush_s4``       63 jobs, 2 lost      1.07 LSB     0.31 LSB
-``xform_unit_s1``             232 output blocks    0.97 LSB     0.28 LSB
-``xform_unit_s2``             232 output blocks    0.94 LSB     0.28 LSB
-``xform_unit_2g5_s3``         232 output blocks    0.99 LSB     0.27 LSB
+``xform_unit_s1``             232 output blocks    0.94 LSB     0.28 LSB
+``xform_unit_s2``             232 output blocks    0.99 LSB     0.27 LSB
+``xform_unit_2g5_s3``         232 output blocks    0.97 LSB     0.28 LSB
 ============================= ==================== ============ ==============
 
-All six pass in the simulator. ``xform_unit_s1`` and ``xform_unit_2g5_s3``
-also pass under Verilator 5.052 with the same figures. The path bench was last
-run there before the fine output was added.
+All six pass in the simulator and under Verilator 5.052 with the same figures.
 ``xform_path_bittrue_s1`` runs the path bench on the vectors of the reference
 model in ``dv/model`` with a limit of 0 LSB, and its 33 jobs match bit for bit.
-Timing was checked by synthesis at 2.5 ns on the ASAP7 slow corner, with the
-clock met after area recovery in both runs. The figures below predate the fine
-output.
+``make synth`` builds the unit at 2.5 ns on the ASAP7 slow corner with the rest
+of the design. The figures below are from that run, with the twiddle
+multiplier of a path as the worst path.
 
-================== ========= =========== ==============
-Synthesized        Cells     Registers   Area (um^2)
-================== ========= =========== ==============
-one path           19,700    5,170       2,944
-whole unit         306,700   82,000      46,084
-================== ========= =========== ==============
+================== =========== ============== ================
+Synthesized        Registers   Area (um^2)    Setup slack (ps)
+================== =========== ============== ================
+whole unit         81,394      42,221         66.2
+================== =========== ============== ================
+
+Most of the registers hold data that the algorithm needs at this word width.
+The delay lines of the 14 cores hold the 63 words of a 64-point single-path
+delay feedback pipeline (33,516 bits), the pairing buffers 33 words each
+(17,252 bits), and the TX window, error store and constraint taps 11,264 bits.
+The other 19,362 are pipeline registers of the cores, the split and
+merge stages and the per-path control.
