@@ -187,8 +187,8 @@ m31    equivalent  ``equiv.py`` PASS         a write past the end of an
   this block and was still running after 1,200 s in one run and after 19
   minutes in another, so the row is waived and not listed as equivalent.
 * m31, drawn later, runs the reset loop of the transform path's job descriptors
-  to ``i <= Jobs``, so it also writes index 4 of ``count_q`` and ``desc_q``,
-  whose last index is 3. ``equiv.py m31 --blackbox abt_xform_core --blackbox
+  to ``i <= Jobs``, so it also writes index 2 of ``count_q`` and ``desc_q``,
+  whose last index is 1. ``equiv.py m31 --blackbox abt_xform_core --blackbox
   abt_xform_pair --blackbox abt_ram_1r1w`` proves the path equal to the product
   in 5 s. The same call on m29, a real fault of the same module, fails. Without
   the black boxes eqy had proved 2,009 of 9,160 partitions of the FFT core after

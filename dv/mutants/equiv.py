@@ -9,6 +9,9 @@ import sys
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
+# The clock-gate wrapper instantiates the ASAP7 cell when read for synthesis, and its port list
+# stands in for the Liberty cell.
+CELL_MODELS = [ROOT / "rtl" / "common" / "models" / "ICGx1_ASAP7_75t_R.sv"]
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 import run  # noqa: E402
 
@@ -22,7 +25,7 @@ def sources(file_list):
             includes.append(str(ROOT / line[len("+incdir+"):]))
         elif line:
             files.append(str(ROOT / line))
-    return includes, files
+    return includes, files + [str(path) for path in CELL_MODELS]
 
 
 def top_of(row):
