@@ -46,11 +46,16 @@ module abt_xform_rot8
   assign pre_sum  = PairW'(turned.re) + PairW'(turned.im);
   assign pre_diff = PairW'(turned.im) - PairW'(turned.re);
 
-  core_cplx_t              turned_q;
-  logic signed [PairW-1:0] pre_sum_q;
-  logic signed [PairW-1:0] pre_diff_q;
+  // A point that takes W8 needs only its sum and difference, and any other point only its
+  // turned value, so the two share one register.
+  localparam int unsigned HoldW = 2 * PairW;
+
+  logic        [HoldW-1:0] hold_q;
   logic                    by_w8_q;
   logic        [      5:0] pos_q;
+  core_cplx_t              held_turned;
+  logic signed [PairW-1:0] held_sum;
+  logic signed [PairW-1:0] held_diff;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -63,10 +68,12 @@ module abt_xform_rot8
   end
 
   always_ff @(posedge clk_i) begin
-    turned_q   <= turned;
-    pre_sum_q  <= pre_sum;
-    pre_diff_q <= pre_diff;
+    hold_q <= by_w8 ? {pre_sum, pre_diff} : HoldW'(turned);
   end
+
+  assign held_turned = core_cplx_t'(hold_q[$bits(core_cplx_t)-1:0]);
+  assign held_sum = hold_q[HoldW-1-:PairW];
+  assign held_diff = hold_q[PairW-1:0];
 
   // STAGE 2: SCALE BY 1/sqrt(2)
   // 46341 = 2^15 + 2^13 + 2^12 + 2^10 + 2^8 + 2^2 + 2^0
@@ -83,11 +90,11 @@ module abt_xform_rot8
   logic signed [ProdW-1:0] scaled_im;
   core_cplx_t              result;
 
-  assign scaled_re = (times_inv_sqrt2(pre_sum_q) + Half) >>> INV_SQRT2_FRAC;
-  assign scaled_im = (times_inv_sqrt2(pre_diff_q) + Half) >>> INV_SQRT2_FRAC;
+  assign scaled_re = (times_inv_sqrt2(held_sum) + Half) >>> INV_SQRT2_FRAC;
+  assign scaled_im = (times_inv_sqrt2(held_diff) + Half) >>> INV_SQRT2_FRAC;
 
   always_comb begin
-    result = turned_q;
+    result = held_turned;
     if (by_w8_q) begin
       result.re = scaled_re[CORE_W-1:0];
       result.im = scaled_im[CORE_W-1:0];
