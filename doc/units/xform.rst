@@ -422,18 +422,18 @@ All six pass in the simulator and under Verilator 5.052 with the same figures.
 ``xform_path_bittrue_s1`` runs the path bench on the vectors of the reference
 model in ``dv/model`` with a limit of 0 LSB, and its 33 jobs match bit for bit.
 ``make synth`` builds the unit at 2.5 ns on the ASAP7 slow corner with the rest
-of the design. The figures below are from that run, with the twiddle
-multiplier of a path as the worst path.
+of the design. The figures below are from that run, with the merge sum of a
+path as the worst path.
 
 ================== =========== ============== ================
 Synthesized        Registers   Area (um^2)    Setup slack (ps)
 ================== =========== ============== ================
-whole unit         81,394      42,221         66.2
+whole unit         80,358      42,072         180.5
 ================== =========== ============== ================
 
 Most of the registers hold data that the algorithm needs at this word width.
 The delay lines of the 14 cores hold the 63 words of a 64-point single-path
 delay feedback pipeline (33,516 bits), the pairing buffers 33 words each
 (17,252 bits), and the TX window, error store and constraint taps 11,264 bits.
-The other 19,362 are pipeline registers of the cores, the split and
+The other 18,326 are pipeline registers of the cores, the split and
 merge stages and the per-path control.

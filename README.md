@@ -79,12 +79,12 @@ Failing tests that are accepted for now are listed in
 
 | figure | requirement | measured | measured by |
 |---|---|---|---|
-| cell area, macros included | none | 158,844 um² | `make synth` |
-| flip-flops | none | 179,489 | `make synth` |
+| cell area, macros included | none | 158,834 um² | `make synth` |
+| flip-flops | none | 178,453 | `make synth` |
 | multipliers of 8 bits or wider | 600 | 591 | `make synth` |
 | multipliers in filter bank and update | 280 | 264 | `make synth` |
 | SRAM macros | 320 kbit | 318.5 kbit | `make synth` |
-| worst setup slack, 400 MHz, slow corner | no negative slack | 8.9 ps, met | `make synth` |
+| worst setup slack, 400 MHz, slow corner | no negative slack | 176.8 ps, met | `make synth` |
 | combined echo and NEXT cancellation, 100 m, 5G, end of NEXT | at least 50 dB | 50.8, 48.3, 53.3 and 53.1 dB, missed on pair 1 | `make test` (`top_link_master_5g_s1`) |
 | combined echo and NEXT cancellation, 100 m, 2.5G, end of NEXT | at least 50 dB | 55.0, 53.9, 56.2 and 55.4 dB | `make test` (`top_link_master_2g5_s1`) |
 | combined echo and NEXT cancellation in DATA, 100 m, 5G | at least 50 dB | 52.6, 50.1, 53.8 and 53.7 dB, the lower of two windows, with 37 symbol errors on pair 1 | `make test` (`top_link_master_5g_s1`) |
@@ -134,18 +134,18 @@ into each unit is written to `build/synth/paths.rpt`.
 
 | unit | area (um²) | share | flip-flops | multipliers | worst setup slack (ps) | worst path |
 |---|---|---|---|---|---|---|
-| `u_xform` | 42,221 | 26.6 % | 81,394 | 70 | 66.2 | twiddle multiplier of a path (to `u_twiddle.a_term_q`) |
-| `u_rxeq` | 36,845 | 23.2 % | 33,939 | 157 | 8.9 | equalizer start solver residual (to `u_start.u_solve.rr_q`) |
-| `u_fbank` | 36,245 | 22.8 % | 19,261 | 168 | 84.1 | lane product (to `high2_q`) |
-| `u_update` | 22,245 | 14.0 % | 21,447 | 96 | 170.8 | lane product (to `prod3_q`) |
-| `u_snap` | 8,058 | 5.1 % | 8,929 | 0 | 387.7 | capture CRC (to `u_capture.crc_q`) |
-| `u_thp` | 4,556 | 2.9 % | 2,718 | 96 | 203.1 | precoder group sum (to `group_sum_q`) |
-| `u_ecsum` | 4,428 | 2.8 % | 6,332 | 0 | 399.7 | estimate scaling (to `est_scaled_q`) |
-| `u_regs` | 1,454 | 0.9 % | 1,982 | 0 | 797.7 | read data select (to `resp_rdata_q`) |
-| `u_deskew` | 1,179 | 0.7 % | 2,157 | 0 | 1,424.0 | FIFO read (to `rd_data_q`) |
-| `u_conv` | 878 | 0.6 % | 687 | 4 | 219.0 | AGC product (to `product_q`) |
-| `u_timing` | 349 | 0.2 % | 351 | 0 | 384.1 | frequency reference (to `freq_ref_q`) |
-| `u_seq` | 342 | 0.2 % | 292 | 0 | 308.2 | control word (to `ctl_q`) |
+| `u_xform` | 42,072 | 26.5 % | 80,358 | 70 | 180.5 | merge sum of a path (`inverse` to `u_pair.a_re_q`) |
+| `u_rxeq` | 36,926 | 23.2 % | 33,939 | 157 | 180.2 | equalizer start solver (to `u_start.u_solve.r_q`) |
+| `u_fbank` | 36,275 | 22.8 % | 19,261 | 168 | 176.8 | block exponent maximum (to `max_exp_q`) |
+| `u_update` | 22,287 | 14.0 % | 21,447 | 96 | 185.4 | capture stream word (to `u_snap.res_coef_q`) |
+| `u_snap` | 8,059 | 5.1 % | 8,929 | 0 | 580.9 | verify CRC (to `u_verify.crc_q`) |
+| `u_thp` | 4,551 | 2.9 % | 2,718 | 96 | 282.8 | precoder group sum (to `group_sum_q`) |
+| `u_ecsum` | 4,420 | 2.8 % | 6,332 | 0 | 378.3 | estimate scaling (to `est_scaled_q`) |
+| `u_regs` | 1,455 | 0.9 % | 1,982 | 0 | 765.8 | read data select (to `resp_rdata_q`) |
+| `u_deskew` | 1,178 | 0.7 % | 2,157 | 0 | 1,418.2 | FIFO read (to `rd_data_q`) |
+| `u_conv` | 881 | 0.6 % | 687 | 4 | 295.7 | fine DC offset (to `dc_fine_q`) |
+| `u_timing` | 348 | 0.2 % | 351 | 0 | 415.0 | frequency reference (to `freq_ref_q`) |
+| `u_seq` | 343 | 0.2 % | 292 | 0 | 321.3 | control word (to `ctl_q`) |
 
 The multiplier count comes from the word-level design that `syn/multipliers.tcl` writes. A
 product counts when both operands are run-time signals of 8 bits or more, so the timing
