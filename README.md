@@ -164,14 +164,15 @@ is missing from the flow's reports, and `syn/pnr_check.py` writes its row to
 `build/pnr/<unit>/check.txt`.
 
 The `u_rxeq` row was laid out with `make pnr-rxeq THREADS=2` from the RTL of commit f56c4cc,
-with the equalizer start. Every other row was laid out with `make pnr-<unit> THREADS=3` from the
-RTL of commit 58be066. Since then the RTL of `u_conv`, `u_fbank`, `u_regs`, `u_seq`, `u_snap`,
-`u_timing`, `u_update` and `u_xform` and the shared package have changed, and those units have not been
-laid out again.
+with the equalizer start, and the `u_xform` row with `make pnr-xform THREADS=2` from the RTL of
+commit b77dcae, with the gated word clocks. Every other row was laid out with
+`make pnr-<unit> THREADS=3` from the RTL of commit 58be066. Since then the RTL of `u_conv`,
+`u_fbank`, `u_regs`, `u_seq`, `u_snap`, `u_timing` and `u_update` and the shared package have
+changed, and those units have not been laid out again.
 
 | unit | cells after layout | worst setup slack (ps) | worst hold slack (ps) | router DRC | result | worst setup path |
 |---|---|---|---|---|---|---|
-| `u_xform` | 482,499 | 460.7 | 2.3 | 0 | passes | rotation sum of FFT path 0 (`u_rot2.pre_diff_q` to `u_rot2.data_o`) |
+| `u_xform` | 381,811 | 443.7 | 5.3 | 0 | passes | port `ctl_i` to the direction of path 4 (`inverse`) |
 | `u_fbank` (58 macros) | 264,508 | 241.2 | 0.4 | 0 | passes | port `tx_spec_i` to port `sweep_o`, with no register between |
 | `u_update` (2 macros) | 240,351 | 193.5 | 8.6 | 0 | passes | port `sweep_i` to the capture stream word (`u_snap.cap_q`) |
 | `u_rxeq` | 340,602 | 228.6 | 8.1 | 0 | passes | FFE tap update of pair 1 (`u_ffe.step_q` to `tap_q`) |
