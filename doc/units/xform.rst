@@ -189,6 +189,9 @@ emits it in bit-reversed order, and the pairing buffer is the only reordering.
 The buffer has 33 words of 38 bits. Every bin has a fixed address in each
 direction, chosen by the generator so that bins sharing an address are never
 live at the same time, even with a new job in every frame.
+The buffer is written in every cycle, so each of its words has a gated clock
+instead of a write enable on every bit. The TX window, the error store and the
+constraint tap store are built the same way (``GATED`` of ``abt_ram_1r1w``).
 
 **Forward output (split).** With ``Zc`` the core output, the period of bins
 ``k`` and ``64 - k`` reads ``a = Zc[k]`` and ``b = Zc[64-k]``. With
@@ -433,13 +436,19 @@ Verilator before the fine output was added. A copy of the RTL with the restore
 output plain failed ``xform_unit_s1``.
 ``xform_path_bittrue_s1`` runs the path bench on the vectors of the reference
 model in ``dv/model`` with a limit of 0 LSB, and its 33 jobs match bit for bit.
-Timing was checked by synthesis at 2.5 ns on the ASAP7 slow corner, with the
-clock met after area recovery in both runs. The figures below predate the fine
-output.
+``make synth`` builds the unit at 2.5 ns on the ASAP7 slow corner with the rest
+of the design. The figures below are from that run, with the merge sum of a
+path as the worst path.
 
-================== ========= =========== ==============
-Synthesized        Cells     Registers   Area (um^2)
-================== ========= =========== ==============
-one path           19,700    5,170       2,944
-whole unit         306,700   82,000      46,084
-================== ========= =========== ==============
+================== =========== ============== ================
+Synthesized        Registers   Area (um^2)    Setup slack (ps)
+================== =========== ============== ================
+whole unit         80,358      42,072         180.5
+================== =========== ============== ================
+
+Most of the registers hold data that the algorithm needs at this word width.
+The delay lines of the 14 cores hold the 63 words of a 64-point single-path
+delay feedback pipeline (33,516 bits), the pairing buffers 33 words each
+(17,252 bits), and the TX window, error store and constraint taps 11,264 bits.
+The other 18,326 are pipeline registers of the cores, the split and
+merge stages and the per-path control.
