@@ -48,6 +48,10 @@ module abt_seq
   // of the boundary block's sweep needs it, so the store runs both streams from the start.
   localparam int unsigned CaptureLead5g = 5;
   localparam int unsigned CaptureLead2g5 = 2;
+  // A slave tracks its timing in EQ once both MSE averages of pair A are under a quarter of a
+  // squared level (-6 dB). The averages clip the error at one level, so most of pair A's
+  // errors are then far inside the PAM2 decision distance.
+  localparam logic [MSE_W-1:0] TrustMse = MSE_W'(16'h4000);
   localparam int unsigned HoldW = 3;
   localparam int unsigned CountW = 16;
   localparam int unsigned LeadW = $clog2(PRECODE_LEAD + 1);
@@ -615,16 +619,16 @@ module abt_seq
   end
 
   // SLAVE TRACKING IN EQ
-  // The equalizer restarts on AGC entry, and pair A's decisions are still wrong early in EQ.
-  // A loop that tracked on them ran its frequency to the limit, and then no pair converged, so
-  // a slave holds its frequency in EQ until both MSE averages of pair A are under the EQ
-  // threshold at a block end. It tracks from the next block until it leaves EXCHANGE.
+  // The equalizer restarts on AGC entry, and at 5G pair A's decisions can still be wrong early
+  // in EQ. A loop that tracked on them ran its frequency to the limit, and then no pair
+  // converged, so a slave holds its frequency in EQ until both MSE averages of pair A are under
+  // TrustMse at a block end. It tracks from the next block until it leaves EXCHANGE.
   always_comb begin
     pair_a_trusted_d = pair_a_trusted_q;
     if (!(state_d inside {ST_EQ, ST_EXCHANGE})) begin
       pair_a_trusted_d = 1'b0;
-    end else if (block_last && (state_q == ST_EQ) && (mse_i[0] < cfg_i.mse_eq_threshold) &&
-                 (mse_lt_i[0] < cfg_i.mse_eq_threshold)) begin
+    end else if (block_last && (state_q == ST_EQ) && (mse_i[0] < TrustMse) &&
+                 (mse_lt_i[0] < TrustMse)) begin
       pair_a_trusted_d = 1'b1;
     end
   end
