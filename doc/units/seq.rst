@@ -159,8 +159,8 @@ ECHO                                  yes                   hold freq      cance
 NEXT                                  yes  yes              hold freq      cancelled
 SILENT   yes                                                off            cancelled
 TIMING                   first                  yes   yes   hold freq      cancelled
-EQ                                              yes   yes   hold, track    cancelled
-EXCHANGE                                        yes   yes   hold, track    cancelled
+EQ                                              yes   yes   track          cancelled
+EXCHANGE                                        yes   yes   track          cancelled
 DATA               yes                yes  yes  yes         track          slicer
 RESTORE                                                     hold freq      slicer
 ======== ========= ===== ============ ==== ==== ===== ===== ============== =========
@@ -169,7 +169,7 @@ RESTORE                                                     hold freq      slice
 ``tim_mode`` is always ``TIM_OFF``.
 
 In TIMING a slave holds its frequency (``TIM_HOLD_FREQ``) for the whole
-state. The FFE and DFE restart on AGC entry, and at 5G
+state and tracks from EQ on. The FFE and DFE restart on AGC entry, and at 5G
 pair A's decisions need up to about 40,000 symbols to settle (receive
 equalizer note, Start-up), longer than the TIMING schedule. A loop that
 tracked on them from block 128 of TIMING ran to its frequency limit in
@@ -177,25 +177,6 @@ tracked on them from block 128 of TIMING ran to its frequency limit in
 so the phase moves by less than 0.03 UI over the state. TIMING still ends on
 the schedule and ``freq_lock_i``, which holds its LISTEN value while the
 frequency is held.
-
-In EQ a slave goes on holding its frequency until pair A's decisions can be
-trusted. At the first EQ block end at which both ``mse_i[0]`` and
-``mse_lt_i[0]`` are under 0x4000 (-6 dB), ``tim_mode`` becomes ``TIM_TRACK``
-from the next block, and it stays so through EXCHANGE. Pair A's equalizer
-restarts on AGC entry like the others, and at 5G its decisions in early EQ
-were wrong on up to a quarter of the symbols in ``top_link_slave_p100_s1``. A
-loop that tracked on them from the first EQ block ran its frequency to the
-limit within 600 blocks, and the sampling phase then slipped by more than a
-symbol every 2,000 symbols, so that no pair converged.
-
-The averages clip the error at one level, so under -6 dB most of pair A's
-errors lie far inside the PAM2 decision distance of 9 levels. At 2.5G pair A
-is there at the first EQ block end. We first took ``mse_eq_threshold``
-(-14.1 dB), which held the 2.5G slave's loop for about 700 EQ blocks. It then
-pulled the phase back by the drift of the held frequency after the last
-equalizer loads, and pair 0 of ``top_link_slave_2g5_p100_s4`` made 1, 5 and 3
-symbol errors in DATA on test seeds 4 to 6, where the loop that tracked from
-the first block made 0, 0 and 1.
 
 From a capture boundary until the cycle after ``snap_swept_i`` rises, in
 RESTORE, and in the cycle after a stop command, every adapt enable is low,
@@ -468,11 +449,6 @@ master and a slave at 5G from IDLE to DATA and checks:
   with an announcement in EQ, one off the RX strobe at 2.5G (the bench runs
   that strobe in the phase opposite to ``sym_en``) and a repeat 300 cycles
   after the one taken all ignored,
-* a slave's timing held in EQ while pair A's MSE averages are above 0x4000,
-  also with its short-term MSE at 0x4000 and its long-term MSE under it, and
-  tracking from the block after a block end at which both are under it
-  (copies of the sequencer that track from the first EQ block, never track,
-  or take an MSE equal to 0x4000 fail here),
 * the EQ exit: no exit while every short-term MSE is under the threshold and
   the long-term MSE is above it, nor while one pair's long-term or short-term
   MSE equals the threshold, nor while both are under it but

@@ -48,10 +48,6 @@ module abt_seq
   // of the boundary block's sweep needs it, so the store runs both streams from the start.
   localparam int unsigned CaptureLead5g = 5;
   localparam int unsigned CaptureLead2g5 = 2;
-  // A slave tracks its timing in EQ once both MSE averages of pair A are under a quarter of a
-  // squared level (-6 dB). The averages clip the error at one level, so most of pair A's
-  // errors are then far inside the PAM2 decision distance.
-  localparam logic [MSE_W-1:0] TrustMse = MSE_W'(16'h4000);
   localparam int unsigned HoldW = 3;
   localparam int unsigned CountW = 16;
   localparam int unsigned LeadW = $clog2(PRECODE_LEAD + 1);
@@ -128,8 +124,6 @@ module abt_seq
   logic       [   CountW-1:0] check_blocks_q;
   logic                       check_pass;
   logic                       eq_converged;  // both MSE averages of every pair under the threshold
-  logic                       pair_a_trusted_q;  // a slave tracks its timing in EQ and EXCHANGE
-  logic                       pair_a_trusted_d;
   logic                       from_restore_q;
   logic                       abort;
   logic                       restore_start;
@@ -618,29 +612,6 @@ module abt_seq
     end
   end
 
-  // SLAVE TRACKING IN EQ
-  // The equalizer restarts on AGC entry, and at 5G pair A's decisions can still be wrong early
-  // in EQ. A loop that tracked on them ran its frequency to the limit, and then no pair
-  // converged, so a slave holds its frequency in EQ until both MSE averages of pair A are under
-  // TrustMse at a block end. It tracks from the next block until it leaves EXCHANGE.
-  always_comb begin
-    pair_a_trusted_d = pair_a_trusted_q;
-    if (!(state_d inside {ST_EQ, ST_EXCHANGE})) begin
-      pair_a_trusted_d = 1'b0;
-    end else if (block_last && (state_q == ST_EQ) && (mse_i[0] < TrustMse) &&
-                 (mse_lt_i[0] < TrustMse)) begin
-      pair_a_trusted_d = 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pair_a_trusted_q <= 1'b0;
-    end else begin
-      pair_a_trusted_q <= pair_a_trusted_d;
-    end
-  end
-
   // A restore without verify and load, or one refused for its modes, runs no store job.
   assign restore_running = (state_q == ST_RESTORE) && !skip_load_q && !mode_refuse_q;
 
@@ -672,7 +643,6 @@ module abt_seq
       .pair_freeze_i(pair_freeze),
       .gear_i       (cfg_i.gear),
       .agc_blocks_i (cfg_i.agc_blocks),
-      .track_eq_i   (pair_a_trusted_d),
       .ctl_o        (ctl_d)
   );
 
@@ -753,9 +723,6 @@ module abt_seq
       frozen_while_capturing, capturing_q && !capture_swept_q,
       !(ctl_q.echo_adapt || ctl_q.next_adapt || ctl_q.ffe_adapt || ctl_q.dfe_adapt || ctl_q.agc_adapt || ctl_q.dc_adapt))
   `ABT_ASSERT_IMPLY(master_timing_off, ctl_q.role == ROLE_MASTER, ctl_q.tim_mode == TIM_OFF)
-  `ABT_ASSERT_IMPLY(eq_tracks_when_trusted,
-                    (ctl_q.state inside {ST_EQ, ST_EXCHANGE}) && (ctl_q.tim_mode == TIM_TRACK),
-                    pair_a_trusted_q)
   `ABT_ASSERT(rate_follows_modes, timebase.rate == ctl_q.rate)
   `ABT_COVER(cover_restore_skip, restore_skip)
   `ABT_COVER(cover_stop_in_restore, stop_now && (state_q == ST_RESTORE))

@@ -19,7 +19,6 @@ module abt_seq_ctl
     input  logic       [NUM_PAIRS-1:0] pair_freeze_i,
     input  gear_t      [NUM_GEARS-1:0] gear_i,
     input  logic       [          7:0] agc_blocks_i,
-    input  logic                       track_eq_i,     // slave timing tracks in EQ and EXCHANGE
     output ctl_t                       ctl_o
 );
 
@@ -119,9 +118,7 @@ module abt_seq_ctl
       ST_EQ, ST_EXCHANGE: begin
         ctl_o.ffe_adapt = 1'b1;
         ctl_o.dfe_adapt = 1'b1;
-        if (slave) begin
-          ctl_o.tim_mode = track_eq_i ? TIM_TRACK : TIM_HOLD_FREQ;
-        end
+        ctl_o.tim_mode  = slave ? TIM_TRACK : TIM_OFF;
       end
       ST_DATA: begin
         ctl_o.dc_adapt   = 1'b1;

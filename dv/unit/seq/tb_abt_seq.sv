@@ -222,20 +222,6 @@ module tb_abt_seq;
     return (blocks < 16 * schedule.dur0) ? schedule.shift0 : schedule.shift1;
   endfunction
 
-  // A slave tracks its timing in EQ and EXCHANGE from the block after a block end in EQ at
-  // which both MSE averages of pair A were under -6 dB.
-  localparam logic [15:0] TrustMse = 16'h4000;
-  bit eq_track = 1'b0;
-
-  always @(posedge clk) begin
-    if (!(state inside {ST_EQ, ST_EXCHANGE})) begin
-      eq_track <= 1'b0;
-    end else if ((state == ST_EQ) && (timebase.cycle == ((timebase.rate == RATE_5G) ? 63 : 127))
-                 && (mse[0] < TrustMse) && (mse_lt[0] < TrustMse)) begin
-      eq_track <= 1'b1;
-    end
-  end
-
   // Control word of the state table, outside captures
   task automatic check_ctl(bit entry);
     bit slave = ctl.role == ROLE_SLAVE;
@@ -258,7 +244,6 @@ module tb_abt_seq;
     else if (state == ST_LISTEN) expect_ctl.tim_mode = TIM_ACQUIRE;
     else if (state inside {ST_AGC, ST_ECHO, ST_NEXT, ST_TIMING, ST_RESTORE})
       expect_ctl.tim_mode = TIM_HOLD_FREQ;
-    else if (state inside {ST_EQ, ST_EXCHANGE} && !eq_track) expect_ctl.tim_mode = TIM_HOLD_FREQ;
     else expect_ctl.tim_mode = TIM_TRACK;
     boundary_freeze = !frozen && !entry && (state == ST_DATA) && (timebase.cycle == 0) &&
         (ctl.freeze == '1) && !ctl.echo_adapt;
@@ -460,15 +445,9 @@ module tb_abt_seq;
       pulse("proceed");
     end
     wait_state(ST_TIMING, 40, "NEXT schedule or proceed");
-    // pair A's decisions not yet trusted, then its short-term MSE alone at the level
-    mse[0] = TrustMse + 16'h1000;
-    mse_lt[0] = TrustMse + 16'h1000;
     wait_state(ST_EQ, 40, "timing");
     announce(1'b1);
     expect_stay(ST_EQ, 2, "MSE above threshold");
-    mse[0] = TrustMse;
-    mse_lt[0] = TrustMse - 1'b1;
-    expect_stay(ST_EQ, 2, "MSE above threshold, pair A at the trust level");
 
     // EQ waits for both averages of every pair, and the threshold itself is not below it
     mse = {NUM_PAIRS{16'd200}};
