@@ -64,6 +64,9 @@ frequency. While ``ctl_i.freeze[0]`` is high the loop behaves as in
 ``freq_load_i`` loads ``freq_load_value_i`` into the frequency in any mode and
 wins over the integrator. The phase carries on from its live value.
 
+``TIM_TRACK`` entered from ``TIM_HOLD_FREQ`` runs under the tracking guard
+below.
+
 Phase first
 -----------
 
@@ -144,6 +147,33 @@ and ``TIM_TRACK`` with ``ctl_i.freeze[0]`` low, after the phase-first period.
 A restart of the search clears the run and lock.
 The detector is cleared in
 ``TIM_OFF`` and held in ``TIM_HOLD_FREQ`` and while pair A is frozen.
+
+Tracking guard
+--------------
+
+A slave resumes tracking from a held frequency in two places: in EQ, from
+the value held since LISTEN, and in DATA after a restore or a capture, from
+the stored or frozen one. Both are within a few ppm of the partner. In the
+first cycle of ``TIM_TRACK`` after ``TIM_HOLD_FREQ`` the unit keeps the
+frequency as the guard value, and a ``freq_load_i`` while tracking replaces
+it. From then on, in every cycle of ``TIM_TRACK`` in which the frequency lies
+more than 10,737 LSB (10 ppm at 5G, 21,474 LSB at 2.5G) from the guard value,
+the frequency is set back to the guard value, the phase-first period starts
+again and the lock run is cleared, as after a search restart. The guard ends
+when the mode leaves ``TIM_TRACK``. A ``TIM_TRACK`` entered from another mode
+is not guarded.
+
+The guard is there for the start of EQ at 5G. The equalizer restarts on AGC
+entry, and in ``top_link_slave_p100_s1`` pair A's decisions were still wrong
+on 24 % of the symbols in the first 8,192 EQ symbols. The loop tracked on
+them, its frequency ran to the limit within 600 blocks and stayed there, and
+the phase slipped by 152 UI over EQ, so that no pair converged. With the
+guard the frequency cannot leave the band, and once pair A's decisions are
+right the loop tracks as before. The proportional path is not bounded, so
+while the decisions are wrong the phase can still move, by about 6 UI over
+the first 65,000 EQ symbols of that run. A loop that tracks on right
+decisions stays within about 3 ppm of its held value (known issues,
+slave_timing), far inside the band.
 
 Gains
 -----
@@ -257,6 +287,15 @@ the former window-to-window detector, lock rose 3.4 ppm (5G) and 4.1 ppm
 ``kp`` 11 leaves a 200 ppm offset about 0.4 UI from the zero, so the phase
 slips and the estimate is not checked there.
 
+``timing_guard_s1`` (5G, +100 ppm) and ``timing_2g5_guard_s2`` (2.5G,
+-100 ppm) acquire, hold for 1,000 symbols while the partner moves by another
+50 ppm, and track for 50,000 symbols with the training gear. They check that
+the frequency never lies further from the value it resumed from than the
+guard and one integrator step (64 LSB), and that it is set back to that value
+at least once. Both runs were set back five times and reached at most
+10,752 and 21,498 LSB. A copy of the unit without the guard followed the
+partner to 53,697 and 106,760 LSB and failed both.
+
 ``timing_limit_s1`` runs 600 ppm, past the range, in ``TIM_TRACK`` and checks
 that the frequency rests at its limit without lock. ``timing_search_s1`` runs
 the same offset in ``TIM_ACQUIRE`` until the third restart, for at most
@@ -289,10 +328,8 @@ Test                          Rate Offset   Lock after Estimate  Frequency    Fr
 ``timing_2g5_ring_200ppm_s1`` 2.5G +200 ppm 79,872     not       0.47 ppm     -0.04 ppm    0.0004 UI
 ============================= ==== ======== ========== ========= ============ ============ ==============
 
-All ten timing tests pass in the simulator (``make test``). Under Verilator
-(the bench built and run by hand with the options of ``make coverage``, less
-coverage) nine pass, and ``timing_ring_m200ppm_s1`` fails as before (known
-issues). Lock comes 4,000 to 6,000 symbols earlier than with the former
+All twelve timing tests pass in the simulator (``make test``) and under
+Verilator (``make coverage``). Lock comes 4,000 to 6,000 symbols earlier than with the former
 phase-first period alone at 200 ppm, because the integrator starts near the
 offset. Note that these benches feed a symmetric pulse with ideal decisions,
 so they cannot show the decision slip described above, and the search only
@@ -300,41 +337,69 @@ acts at an offset past the range.
 
 In the link on the 100 m cable (``make test``, the simulator) the slave
 reaches these results. Lock gives the frequency error when lock was read,
-NEXT the cancellation at the end of NEXT per pair, and TIMING the offset the
-loop holds there.
+NEXT the cancellation at the end of NEXT per pair, TIMING the offset the loop
+holds there, and EQ the short-term and long-term MSE of each pair at the end
+of EQ.
 
-============================== ==== ======== ======================== ============ =========== ===============================
-Test                           Rate Offset   Lock in LISTEN           End of NEXT  TIMING      EQ, short-term MSE at its end
-============================== ==== ======== ======================== ============ =========== ===============================
-``top_link_slave_p100_s1``     5G   +100 ppm -0.9 ppm, 262,400 sym.   50.9-53.9 dB 99.2 ppm    -9.4 -6.2 -10.8 -10.3 dB
-``top_link_slave_m100_s2``     5G   -100 ppm -0.5 ppm, 57,344 sym.    52.4-53.3 dB -99.9 ppm   -5.5 -19.6 -7.9 -8.3 dB
-``top_link_slave_0ppm_s1``     5G   0        0.3 ppm, 70,976 sym.     50.7-53.5 dB 0.3 ppm     -7.5 -8.7 -9.6 -19.3 dB
-``top_link_slave_0ppm_s3``     5G   0        0.5 ppm, 99,456 sym.     50.0-53.0 dB 0.3 ppm     -8.4 -0.4 -11.5 -6.8 dB
-``top_link_slave_2g5_p100_s4`` 2.5G +100 ppm 0.5 ppm, 44,992 sym.     55.3-56.4 dB 99.8 ppm    -16.1 -14.2 -14.6 -14.6 dB
-============================== ==== ======== ======================== ============ =========== ===============================
+============================== ==== ======== ====================== ============ ========== ==============================
+Test                           Rate Offset   Lock in LISTEN         End of NEXT  TIMING     EQ at its end (dB)
+============================== ==== ======== ====================== ============ ========== ==============================
+``top_link_slave_p100_s1``     5G   +100 ppm -1.0 ppm, 200,256 sym. 50.8-53.4 dB 98.0 ppm   -5.7/-5.3 -0.3/-0.3
+                                                                                            -13.5/-14.1 -42.7/-38.4
+``top_link_slave_m100_s2``     5G   -100 ppm 0.5 ppm, 57,664 sym.   52.2-53.2 dB -99.4 ppm  -9.5/-9.3 -13.0/-12.0
+                                                                                            -15.5/-14.0 -15.8/-13.6
+``top_link_slave_0ppm_s1``     5G   0        0.9 ppm, 117,632 sym.  51.3-53.4 dB 1.6 ppm    -9.8/-9.1 -13.0/-13.1
+                                                                                            -16.0/-15.3 -5.0/-4.4
+``top_link_slave_0ppm_s3``     5G   0        2.4 ppm, 90,368 sym.   52.0-53.4 dB 2.4 ppm    -9.9/-8.7 -13.3/-12.7
+                                                                                            -16.7/-14.9 -15.9/-14.5
+``top_link_slave_2g5_p100_s4`` 2.5G +100 ppm 0.3 ppm, 42,496 sym.   50.5-56.3 dB 100.3 ppm  -16.8/-15.6 -22.5/-20.8
+                                                                                            -22.5/-21.9 -20.8/-21.2
+============================== ==== ======== ====================== ============ ========== ==============================
 
-Every 5G run now locks in LISTEN and reaches 50 dB at the end of NEXT on
-every pair, and TIMING ends on its schedule with lock held. At +100 ppm the
-search loads the right candidate after about 42,000 symbols and the loop holds
-99 to 101 ppm from about 53,000 symbols on, but the frequency moves by more
-than 1 ppm within eight windows often enough that lock comes late. Every 5G
-run then times out in EQ. The 2.5G run reaches DATA, where pairs 0, 2 and 3
-make no symbol error at 32.9 to 33.2 dB, and pair 1, which left EQ with a
-long-term MSE of -7.8 dB, makes 21,717 errors. These faults stay open (see
-the known issues).
+Every run locks in LISTEN and reaches 50 dB at the end of NEXT on every pair,
+and TIMING ends on its schedule with lock held. The 2.5G run reaches DATA
+with no symbol error, at 54.6 to 56.7 dB of cancellation and 32.87, 36.27,
+38.96 and 38.86 dB slicer SNR, 32.98, 36.28, 39.03 and 38.80 dB in the model.
+Every 5G run times out in EQ.
 
-Under Verilator (the top bench built by hand at -O0 without coverage, run
-with the seeds and plusargs of the test list) ``top_link_slave_p100_s1``
-locks 1.3 ppm from the offset after 92,608 symbols, reaches 52.0 to 53.7 dB
-at the end of NEXT and holds 100.2 ppm in TIMING.
-``top_link_slave_2g5_p100_s4`` locks 0.1 ppm off after 44,288 symbols,
-reaches 54.9 to 56.2 dB at the end of NEXT and DATA, where pair 0 makes 10
-symbol errors and pair 1 one. ``top_link_slave_m100_s2`` ends LISTEN with its
-frequency 0.4 ppm from the offset but without lock, because the frequency
-moves by more than the 1 ppm band within eight windows.
-``top_link_slave_0ppm_s1`` locks 1.6 ppm off after 170,112 symbols and reaches
-51.4 to 53.4 dB at the end of NEXT. ``top_link_slave_0ppm_s3`` locks after
-229,312 symbols 69.8 ppm from a partner at 0 ppm, a false lock after the
-search had restarted the acquisition, which the lock detect cannot tell from
-a true one because it looks at the frequency alone (known issues,
+Without the tracking guard, ``top_link_slave_p100_s1`` ended EQ at -0.4,
+-0.3, -0.8 and -37.8 dB long-term, and the equalizer start identified every
+window on decisions that were 5 to 49 % wrong, where the master's were all
+right. With it the windows of pairs 0 and 2 after the first see no wrong
+decision. The guard acted once early in EQ in ``top_link_slave_0ppm_s3``,
+whose pair 1 ended at -12.7 dB instead of -1.7 dB, and not at all in
+``top_link_slave_m100_s2`` and ``top_link_slave_0ppm_s1``, which end EQ
+exactly as without it. Three faults outside this unit remain.
+
+* The sampling phase. The loop locks pair A at the Mueller-Muller zero, which
+  on the 100 m channel at 5G lies 0.37 to 0.40 UI after the phase that the
+  master tests sample at (partner phase 0). At that phase the equalizer does
+  not train pair 1 even in a master. We ran ``top_link_master_5g_s1`` with
+  the partner's phase moved by the ``theta`` plusarg (not in the test list),
+  and EQ ended only at 0 and -0.12 UI. At +0.16, +0.28 and +0.38 UI pair 1
+  stayed at -0.3 dB with 31 to 42 % of its decisions wrong from TIMING on, at
+  -0.25 UI pair 2 did, and at +0.60 UI pair 1 reached only -13.6 dB. In the
+  slave runs pair 1, and in some of them pair 3, ends at -0.3 dB or follows
+  its own decisions, half of them wrong, at -12 to -40 dB (known issues,
+  dfe_self_lock).
+* Pair A takes no least-squares start while it is pinned, and its LMS alone
+  ends EQ at -5.3 to -9.3 dB at 5G. On a copy of the design whose phase was
+  stepped back to the master's phase at the end of LISTEN, every decision of
+  every pair was right from early EQ, pairs 1 to 3 reached -14.5 to
+  -17.2 dB, and pair A stayed at -2.7 dB.
+* The guard bounds the frequency but not the proportional path, so while pair
+  A's decisions are wrong the phase still moves, by about 6 UI over the first
+  65,000 EQ symbols of ``top_link_slave_p100_s1``.
+
+The 2.5G slave's pair 0 is the weakest pair of that link too (32.9 dB, where
+the master's reaches 42.3 dB), and on test seeds 5 and 6, run by hand on the
+tree before the guard, it made 0 and 1 symbol errors.
+
+Under Verilator the slave runs were last taken on an earlier tree (the top
+bench built by hand at -O0 without coverage). ``top_link_slave_p100_s1``
+locked 1.3 ppm from the offset after 92,608 symbols and
+``top_link_slave_2g5_p100_s4`` reached DATA with 10 symbol errors on pair 0
+and one on pair 1. ``top_link_slave_m100_s2`` did not lock within LISTEN, and
+``top_link_slave_0ppm_s3`` locked 69.8 ppm from a partner at 0 ppm, a false
+lock after the search had restarted the acquisition (known issues,
 slave_timing).

@@ -44,6 +44,7 @@ module abt_timing
   // 15/16 of the range, 458 ppm at 5G and 229 ppm at 2.5G
   localparam logic signed [FREQ_W-1:0] RunawayFreq = FREQ_W'(15 * 2 ** (FREQ_W - 5));
   localparam int unsigned LimitW = $clog2(LimitWindows);
+  localparam logic signed [FREQ_W:0] GuardFreq = (FREQ_W + 1)'(10737);  // 10 ppm at 5G
 
   localparam logic signed [ScaledW-1:0] StepMax = ScaledW'(2 ** (FREQ_W - 1) - 1);
   localparam logic signed [ScaledW-1:0] StepMin = -ScaledW'(2 ** (FREQ_W - 1) - 1);
@@ -51,6 +52,8 @@ module abt_timing
   localparam logic signed [FREQ_W+1:0] FreqMin = -(FREQ_W + 2)'(2 ** (FREQ_W - 1) - 1);
 
   // MODE
+  logic guard_trip;  // tracking left the frequency it resumed from, which is reloaded
+  logic signed [FREQ_W-1:0] guard_freq_q;  // frequency from which tracking resumed
   logic loop_on;
   logic freq_adapt;
   logic prop_on;
@@ -79,7 +82,7 @@ module abt_timing
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       settle_q <= '0;
-    end else if (!prop_on || runaway) begin
+    end else if (!prop_on || runaway || guard_trip) begin
       settle_q <= '0;
     end else if (timebase_i.sym_en && !settled) begin
       settle_q <= settle_q + 1'b1;
@@ -271,6 +274,8 @@ module abt_timing
       freq_q <= freq_load_value_i;
     end else if (runaway) begin
       freq_q <= search_next;
+    end else if (guard_trip) begin
+      freq_q <= guard_freq_q;
     end else if (estimate_load) begin
       freq_q <= freq_limit(freq_estimate);
     end else if (step_valid_q && freq_adapt) begin
@@ -313,6 +318,38 @@ module abt_timing
     end
   end
 
+  // TRACKING GUARD
+  // Tracking resumes from a held frequency within a few ppm of the partner: in EQ the one held
+  // since LISTEN, in DATA the stored or frozen one. At 5G pair A's decisions can still be wrong
+  // early in EQ, and a loop that tracked on them ran its frequency to the limit and left no pair
+  // converged. A frequency more than GuardFreq from the resumed value is therefore taken back
+  // to it, and the phase-first period starts again.
+  logic guarded_q;
+  logic signed [FREQ_W:0] guard_drift;
+  logic guard_mode_q;  // the mode of the last cycle was TIM_HOLD_FREQ
+
+  assign guard_drift = (FREQ_W + 1)'(freq_q) - (FREQ_W + 1)'(guard_freq_q);
+  assign guard_trip = guarded_q && (ctl_i.tim_mode == TIM_TRACK) && !freq_load_i &&
+      ((guard_drift > (GuardFreq <<< rate_2g5)) || (guard_drift < -(GuardFreq <<< rate_2g5)));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      guard_mode_q <= 1'b0;
+      guarded_q    <= 1'b0;
+      guard_freq_q <= '0;
+    end else begin
+      guard_mode_q <= (ctl_i.tim_mode == TIM_HOLD_FREQ);
+      if (ctl_i.tim_mode != TIM_TRACK) begin
+        guarded_q <= 1'b0;
+      end else if (guard_mode_q) begin
+        guarded_q    <= 1'b1;
+        guard_freq_q <= freq_q;
+      end else if (freq_load_i) begin
+        guard_freq_q <= freq_load_value_i;
+      end
+    end
+  end
+
   // LOCK DETECT
   // Each window end compares the frequency with the value at the start of the
   // current quiet run, not with the previous window. A ringing loop is nearly
@@ -345,7 +382,7 @@ module abt_timing
       window_q   <= '0;
       freq_ref_q <= '0;
       quiet_q    <= '0;
-    end else if (!loop_on || runaway) begin
+    end else if (!loop_on || runaway || guard_trip) begin
       window_q   <= '0;
       freq_ref_q <= freq_q;
       quiet_q    <= '0;
@@ -429,6 +466,7 @@ module abt_timing
                                                                                            freq_q))
   `ABT_ASSERT_IMPLY(a_off_no_lock, !loop_on && !$past(loop_on), !lock_o)
   `ABT_ASSERT_NEXT(a_lock_after_quiet_run, !lock_o && !window_end, !lock_o)
+  `ABT_ASSERT_NEXT(a_guard_restores, guard_trip, freq_q == $past(guard_freq_q))
   `ABT_ASSERT_IMPLY(a_estimate_in_acquire, estimate_load,
                     (ctl_i.tim_mode == TIM_ACQUIRE) && !settled)
 

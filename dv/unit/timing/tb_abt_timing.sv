@@ -27,6 +27,7 @@ module tb_abt_timing;
   localparam int EstimateSymbols = 8192 + 64;  // the estimate is loaded after 8192 symbols
   localparam real EstimateToleranceppm = 10.0;
   localparam real NoiseRms = 0.3;  // sample noise in symbol units
+  localparam int GuardSymbols = 50000;  // tracking after the partner moved during a hold
 
   // Default gears of the timing loop, overridden by plusargs of the same names
   int   acquire_symbols = 80000;
@@ -378,6 +379,54 @@ module tb_abt_timing;
         errors++;
       end
       errors += search_faults;
+      $display("%0d errors", errors);
+      if (errors == 0) $display("TEST PASSED");
+      else $display("TEST FAILED");
+      if (errors != 0) $fatal(1);
+      $finish;
+    end
+
+    // Tracking that resumes from a hold keeps within 10 ppm of the frequency it resumed from.
+    // The partner moves by 50 ppm during the hold, so the loop leaves that band and is taken
+    // back to the resumed frequency, again and again, instead of following it.
+    if ($test$plusargs("guard")) begin
+      logic signed [FREQ_W-1:0] resumed;
+      real guard_lsb;
+      real widest;
+      int returns;
+      bit away;
+      ctl.tim_mode = TIM_HOLD_FREQ;
+      run_symbols(1000, mean, rms);
+      resumed = freq;
+      ppm = ppm + 50.0e-6;
+      ctl.tim_mode = TIM_TRACK;
+      ctl.tim_kp = 5'(track_kp);
+      ctl.tim_ki = 5'(track_ki);
+      guard_lsb = 10.0 * 1073.74 * (rate_2g5 ? 2.0 : 1.0);
+      widest = 0.0;
+      returns = 0;
+      away = 1'b0;
+      repeat (GuardSymbols * (rate_2g5 ? 2 : 1)) begin
+        @(negedge clk);
+        if (real'(freq) - real'(resumed) > widest) widest = real'(freq) - real'(resumed);
+        if (real'(resumed) - real'(freq) > widest) widest = real'(resumed) - real'(freq);
+        if (freq != resumed) away = 1'b1;
+        else if (away) begin
+          returns++;
+          away = 1'b0;
+        end
+      end
+      $display("guard: resumed at %0d, widest departure %0.0f LSB, %0d returns", resumed, widest,
+               returns);
+      if (widest > guard_lsb + 64.0) begin
+        $error("tracking left the resumed frequency by %0.0f LSB, the guard is %0.0f", widest,
+               guard_lsb);
+        errors++;
+      end
+      if (returns == 0) begin
+        $error("tracking was never taken back to the resumed frequency");
+        errors++;
+      end
       $display("%0d errors", errors);
       if (errors == 0) $display("TEST PASSED");
       else $display("TEST FAILED");
