@@ -80,12 +80,13 @@ run that covers it. Where that test does not exist yet, the row says so.
        its frequency runs to the limit. The DC estimate restarts on AGC
        entry.
      - ``timing_200ppm_s1``, ``timing_m200ppm_s2``, ``timing_limit_s1`` (no
-       lock at the frequency limit) and ``timing_search_s1``. In the
-       simulator the four 5G slave runs at +100, -100 and 0 ppm lock in
-       LISTEN and reach 50 dB at the end of NEXT on every pair, and
-       ``top_link_slave_2g5_p100_s4`` 55.3 dB. Under Verilator the -100 ppm
-       run does not lock and one 0 ppm run locks falsely. All five slave
-       runs still fail after NEXT, see the known issues
+       lock at the frequency limit), ``timing_search_s1`` and
+       ``timing_guard_s1``. In the simulator the four 5G slave runs at +100,
+       -100 and 0 ppm lock in LISTEN and reach 50 dB at the end of NEXT on
+       every pair, and ``top_link_slave_2g5_p100_s4`` 50.5 dB and DATA.
+       Under Verilator, on an earlier tree, the -100 ppm run did not lock
+       and one 0 ppm run locked falsely. The four 5G slave runs fail in EQ,
+       see the known issues
    * - R6
      - At a capture boundary the capture took the constraint FFT path with a
        constraint in flight, and the fixed merge wrote captured taps of one

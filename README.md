@@ -90,6 +90,8 @@ Failing tests that are accepted for now are listed in
 | combined echo and NEXT cancellation in DATA, 100 m, 5G | at least 50 dB | 52.6, 50.1, 53.8 and 53.7 dB, the lower of two windows, with 37 symbol errors on pair 1 | `make test` (`top_link_master_5g_s1`) |
 | combined echo and NEXT cancellation in DATA, 100 m, 2.5G | at least 50 dB | 55.7, 53.1, 56.8 and 56.0 dB, the lower of two windows, with one symbol error on pair 0 | `make test` (`top_link_master_2g5_s1`) |
 | combined echo and NEXT cancellation in DATA, 10 m, 5G | none | 51.9 to 52.9 dB per pair, no symbol error | `make test` (`top_deskew_50ns_s1`) |
+| combined echo and NEXT cancellation of a slave, 100 m, 5G, end of NEXT | at least 50 dB | 50.8 to 53.4 dB at +100 ppm, 52.2 to 53.2 dB at -100 ppm, 51.3 to 53.4 and 52.0 to 53.4 dB at 0 ppm; no 5G slave leaves EQ (known issues) | `make test` (`top_link_slave_p100_s1`, `_m100_s2`, `_0ppm_s1`, `_0ppm_s3`) |
+| combined echo and NEXT cancellation of a slave in DATA, 100 m, 2.5G, +100 ppm | at least 50 dB | 54.7, 55.1, 56.7 and 54.6 dB, the lower of two windows, no symbol error, slicer SNR 32.87, 36.27, 38.96 and 38.86 dB against 32.98, 36.28, 39.03 and 38.80 dB in the model | `make test` (`top_link_slave_2g5_p100_s4`) |
 | slicer SNR against the double-precision model, 100 m, 5G | within 0.5 dB | 0.07 to 0.14 dB apart (table below) | `make test` (`top_link_master_5g_s1`) |
 | slicer SNR against the double-precision model, 100 m, 2.5G | within 0.5 dB | 0.02 to 0.11 dB apart (table below) | `make test` (`top_link_master_2g5_s1`) |
 | slicer SNR against the double-precision model, 10 m, 5G | within 0.5 dB | 0.31 to 0.48 dB apart (table below), and up to 0.93 dB in other 10 m runs (known issue model_high_snr) | `make test` (`top_model_short_5g_s1`) |
