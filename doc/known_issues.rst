@@ -16,7 +16,7 @@ top_link_master_5g_s1         With the least-squares start the 100 m link at 5G 
 top_precode_skew_s1           With the least-squares start the 10 m link with skew reaches 51.1 to 53.3 dB slicer SNR and makes no symbol error, but the block is 0.61 and 0.60 dB below the model on pairs 0 and 3 (51.10 against 51.71 dB, 51.93 against 52.53 dB), against a 0.5 dB tolerance (model_high_snr).
 model_comparison_scope        The block and model comparison runs in every link test that reaches DATA but these. The 2.5G precode phase tests do not take it, because its capture freezes every loop about 140 symbols into DATA and pair 1 of c0 and c1 then makes 5 symbol errors during the freeze, where those runs pass without it. top_deskew_50ns_s1 does not take it, because top_model_short_5g_s1 is the same run with it. The trained-link and corner tests do not take it, because their package has no dump and capture for the model yet.
 top_link_master_2g5_s1        With the least-squares start the link at 2.5G leaves EQ after 1,564 blocks and runs DATA at 42 to 44 dB slicer SNR and 54.1 to 56.8 dB of cancellation, but pair 0 makes one symbol error (code 2 for 1 at RX strobe 239,161), an isolated spike that the model's replay of the same samples shows as well. The cause of the spike in the signal is not found.
-top_link_slave_p100_s1        The slave locks in LISTEN (1.0 ppm from the offset after 200,256 symbols), reaches 50.8 to 53.4 dB at the end of NEXT and holds 98.0 ppm through TIMING. In EQ the tracking guard keeps the frequency from its limit while pair A's decisions are wrong, but EQ times out at -5.3, -0.3, -14.1 and -38.4 dB long-term: pair A takes no least-squares start, and pairs 1 and 3 follow their own decisions (34 to 51 % wrong in the start's windows) at the Mueller-Muller phase (slave_eq_tracking). Verilator was not rerun on this tree.
+top_link_slave_p100_s1        The slave locks in LISTEN (1.0 ppm from the offset after 200,256 symbols), reaches 50.8 to 53.4 dB at the end of NEXT and holds 98.0 ppm through TIMING. In EQ the tracking guard keeps the frequency from its limit while pair A's decisions are wrong, but EQ times out at -5.3, -0.3, -14.1 and -38.4 dB long-term: pair A takes no least-squares start, and pairs 1 and 3 follow their own decisions (34 to 51 % wrong in the start's windows) at the Mueller-Muller phase (slave_eq_tracking). Under Verilator the run gives the same figures.
 top_link_slave_m100_s2        The slave locks in LISTEN (0.5 ppm from the offset after 57,664 symbols), reaches 52.2 to 53.2 dB at the end of NEXT and holds -99.4 ppm through TIMING, but EQ times out at -9.3, -12.0, -14.0 and -13.6 dB long-term: pair 1 follows its own decisions (49 % wrong) and pinned pair A takes no start (slave_eq_tracking). Verilator was not rerun on this tree.
 top_link_slave_0ppm_s1        The slave locks in LISTEN (0.9 ppm from the offset after 117,632 symbols), reaches 51.3 to 53.4 dB at the end of NEXT and holds 1.6 ppm through TIMING, but EQ times out at -9.1, -13.1, -15.3 and -4.4 dB long-term (slave_eq_tracking). Verilator was not rerun on this tree.
 top_link_slave_0ppm_s3        The slave locks in LISTEN (2.4 ppm from the offset after 90,368 symbols), reaches 52.0 to 53.4 dB at the end of NEXT and holds 2.4 ppm through TIMING, but EQ times out at -8.7, -12.7, -14.9 and -14.5 dB long-term (pair 1 was at -1.7 dB before the tracking guard, which acted once early in EQ) (slave_eq_tracking). Verilator was not rerun on this tree.

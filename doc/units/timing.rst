@@ -395,11 +395,13 @@ The 2.5G slave's pair 0 is the weakest pair of that link too (32.9 dB, where
 the master's reaches 42.3 dB), and on test seeds 5 and 6, run by hand on the
 tree before the guard, it made 0 and 1 symbol errors.
 
-Under Verilator the slave runs were last taken on an earlier tree (the top
-bench built by hand at -O0 without coverage). ``top_link_slave_p100_s1``
-locked 1.3 ppm from the offset after 92,608 symbols and
-``top_link_slave_2g5_p100_s4`` reached DATA with 10 symbol errors on pair 0
-and one on pair 1. ``top_link_slave_m100_s2`` did not lock within LISTEN, and
+Under Verilator (``make coverage`` for ``top_link_slave_2g5_p100_s4``, and
+``top_link_slave_p100_s1`` run by hand on the same build)
+``top_link_slave_p100_s1`` gives the figures of the table, and
+``top_link_slave_2g5_p100_s4`` passes with no symbol error at 32.81, 36.29,
+38.85 and 39.11 dB slicer SNR, 32.90, 36.30, 38.74 and 38.93 dB in the model.
+The other three 5G runs were last taken under Verilator on an earlier tree,
+where ``top_link_slave_m100_s2`` did not lock within LISTEN and
 ``top_link_slave_0ppm_s3`` locked 69.8 ppm from a partner at 0 ppm, a false
 lock after the search had restarted the acquisition (known issues,
 slave_timing).
