@@ -17,15 +17,15 @@ top_precode_skew_s1           With the least-squares start the 10 m link with sk
 model_comparison_scope        The block and model comparison runs in every link test that reaches DATA but these. The 2.5G precode phase tests do not take it, because its capture freezes every loop about 140 symbols into DATA and pair 1 of c0 and c1 then makes 5 symbol errors during the freeze, where those runs pass without it. top_deskew_50ns_s1 does not take it, because top_model_short_5g_s1 is the same run with it. The trained-link and corner tests do not take it, because their package has no dump and capture for the model yet.
 top_link_master_2g5_s1        With the least-squares start the link at 2.5G leaves EQ after 1,564 blocks and runs DATA at 42 to 44 dB slicer SNR and 54.1 to 56.8 dB of cancellation, but pair 0 makes one symbol error (code 2 for 1 at RX strobe 239,161), an isolated spike that the model's replay of the same samples shows as well. The cause of the spike in the signal is not found.
 top_link_slave_p100_s1        The slave locks in LISTEN (1.0 ppm from the offset after 200,256 symbols), reaches 50.8 to 53.4 dB at the end of NEXT and holds 98.0 ppm through TIMING. In EQ the tracking guard keeps the frequency from its limit while pair A's decisions are wrong, but EQ times out at -5.3, -0.3, -14.1 and -38.4 dB long-term: pair A takes no least-squares start, and pairs 1 and 3 follow their own decisions (34 to 51 % wrong in the start's windows) at the Mueller-Muller phase (slave_eq_tracking). Under Verilator the run gives the same figures.
-top_link_slave_m100_s2        The slave locks in LISTEN (0.5 ppm from the offset after 57,664 symbols), reaches 52.2 to 53.2 dB at the end of NEXT and holds -99.4 ppm through TIMING, but EQ times out at -9.3, -12.0, -14.0 and -13.6 dB long-term: pair 1 follows its own decisions (49 % wrong) and pinned pair A takes no start (slave_eq_tracking). Verilator was not rerun on this tree.
-top_link_slave_0ppm_s1        The slave locks in LISTEN (0.9 ppm from the offset after 117,632 symbols), reaches 51.3 to 53.4 dB at the end of NEXT and holds 1.6 ppm through TIMING, but EQ times out at -9.1, -13.1, -15.3 and -4.4 dB long-term (slave_eq_tracking). Verilator was not rerun on this tree.
-top_link_slave_0ppm_s3        The slave locks in LISTEN (2.4 ppm from the offset after 90,368 symbols), reaches 52.0 to 53.4 dB at the end of NEXT and holds 2.4 ppm through TIMING, but EQ times out at -8.7, -12.7, -14.9 and -14.5 dB long-term (pair 1 was at -1.7 dB before the tracking guard, which acted once early in EQ) (slave_eq_tracking). Verilator was not rerun on this tree.
+top_link_slave_m100_s2        The slave locks in LISTEN (0.5 ppm from the offset after 57,664 symbols), reaches 52.2 to 53.2 dB at the end of NEXT and holds -99.4 ppm through TIMING, but EQ times out at -9.3, -12.0, -14.0 and -13.6 dB long-term: pair 1 follows its own decisions (49 % wrong) and pinned pair A takes no start (slave_eq_tracking). Under Verilator the run gives the same figures.
+top_link_slave_0ppm_s1        The slave locks in LISTEN (0.9 ppm from the offset after 117,632 symbols), reaches 51.3 to 53.4 dB at the end of NEXT and holds 1.6 ppm through TIMING, but EQ times out at -9.1, -13.1, -15.3 and -4.4 dB long-term, with every decision right after 65,000 EQ symbols (slave_eq_tracking). Under Verilator the run gives the same figures.
+top_link_slave_0ppm_s3        The slave locks in LISTEN (2.4 ppm from the offset after 90,368 symbols), reaches 52.0 to 53.4 dB at the end of NEXT and holds 2.4 ppm through TIMING, but EQ times out at -8.7, -12.7, -14.9 and -14.5 dB long-term, with every decision right after 65,000 EQ symbols (pair 1 was at -1.7 dB before the tracking guard, which acted once early in EQ) (slave_eq_tracking). Under Verilator the run gives the same figures.
 dc_estimate_spread            Both roles form the DC estimate in AGC on the local echo, whose low frequencies leave a spread of about 1 LSB (up to 1.75 LSB seen), and ECHO and NEXT hold it in the canceller error (about 2 dB at 1.75 LSB). Trimming the estimate on the mean of the cancelled signal in ECHO and NEXT removed the spread in the slave runs but cost top_link_master_5g_s1 1.7 and 2.8 dB on two pairs, so it was not kept (converter note, DC removal).
-slave_timing                  Found and fixed in the link: the training detector sat behind the FFE and DFE, where it has no slope; the integrator wound up on the first phase error and the decisions then slipped; the 2.5G steps were half size once the code moved to clk_i cycles; at 5G pair A's decisions need up to about 40,000 symbols in LISTEN, until then the detector leans towards a late sample, so a fast partner ran the frequency to its limit (now a search over three candidates, and a frequency estimate with twice the proportional gain in the phase-first period); TIMING tracked on the equalizer restarted at AGC entry and ran to the limit (now held through TIMING) (timing note). Open: the frequency wanders by 1 to 3 ppm around the offset with the training gears, which we put down to the ISI of the 100 m pulse in the detector sample (not verified), so lock within 1 ppm for eight windows can take most of LISTEN (262,400 symbols in top_link_slave_p100_s1 against 57,344 at -100 ppm), and under Verilator top_link_slave_m100_s2 does not lock within LISTEN with its frequency 0.4 ppm from the offset. The search acts only once the frequency has sat near its limit for four windows. Before it was added, offsets of +50, -200 and -250 ppm (one seed each, 5G, set by plusarg) also ran away in LISTEN. The search can also lead to a false lock: under Verilator top_link_slave_0ppm_s3 locked 69.8 ppm from a partner at 0 ppm, where the decision-directed loop holds a wrong frequency with the phase slipping. The lock detect looks at the frequency alone and does not see that the phase runs, so a lock test on the phase (for example the mean detector output or pair A's MSE over the lock windows) is still needed. A frequency taken as the mean of the phase advance over windows of 8,192 symbols and loaded when LISTEN ends (tried, not kept) held 100.0 ppm in top_link_slave_p100_s1 but 4.9 ppm in top_link_slave_0ppm_s3, where the integrator held 2.4 ppm, because the loop's phase moved against the partner over the windows.
+slave_timing                  Found and fixed in the link: the training detector sat behind the FFE and DFE, where it has no slope; the integrator wound up on the first phase error and the decisions then slipped; the 2.5G steps were half size once the code moved to clk_i cycles; at 5G pair A's decisions need up to about 40,000 symbols in LISTEN, until then the detector leans towards a late sample, so a fast partner ran the frequency to its limit (now a search over three candidates, and a frequency estimate with twice the proportional gain in the phase-first period); TIMING tracked on the equalizer restarted at AGC entry and ran to the limit (now held through TIMING) (timing note). Open: the frequency wanders by 1 to 3 ppm around the offset with the training gears, which we put down to the ISI of the 100 m pulse in the detector sample (not verified), so lock within 1 ppm for eight windows can take most of LISTEN (262,400 symbols in top_link_slave_p100_s1 against 57,344 at -100 ppm), and under Verilator top_link_slave_m100_s2 does not lock within LISTEN with its frequency 0.4 ppm from the offset. The search acts only once the frequency has sat near its limit for four windows. Before it was added, offsets of +50, -200 and -250 ppm (one seed each, 5G, set by plusarg) also ran away in LISTEN. The search can also lead to a false lock: under Verilator top_link_slave_0ppm_s3 locked 69.8 ppm from a partner at 0 ppm, where the decision-directed loop holds a wrong frequency with the phase slipping. The lock detect looks at the frequency alone and does not see that the phase runs, so a lock test on the phase (for example the mean detector output or pair A's MSE over the lock windows) is still needed. A frequency taken as the mean of the phase advance over windows of 8,192 symbols and loaded when LISTEN ends (tried, not kept) held 100.0 ppm in top_link_slave_p100_s1 but 4.9 ppm in top_link_slave_0ppm_s3, where the integrator held 2.4 ppm, because the loop's phase moved against the partner over the windows. On the tree of the tracking guard all five slave runs give the simulator's figures under Verilator, lock included, so those two Verilator outcomes were not seen there.
 timing_ring_margin            timing_ring_m200ppm_s1 passes, and both simulators print the same acquisition figures. With the ring gear (18 degrees of phase margin) lock rises 83,968 to 111,616 symbols into the 120,000 of acquisition on test seeds 1 to 12 under Verilator, all passing. On Verilator's own streams, before the bench drew from abt_rand_pkg, lock rose after 87,040 symbols and fell again before the end of acquisition, so the outcome can still turn on the noise draw.
 deskew_margin                 top_deskew_50ns_s1 passes with slicer SNR 47.7 to 51.6 dB and no symbol error since the equalizer start was connected (34.4 to 36.0 dB before). Before the start, seeds 2 to 4 in the simulator passed with pair 1 at 30.7 to 34.8 dB, where bursts of errors one code off begin (slicer_error_wander). Those seeds and Verilator have not been run with the start.
 link_draw_margin              Since the benches draw from abt_rand_pkg instead of the simulator's $urandom, top_link_master_5g_s1 ends NEXT at 50.8, 48.3, 53.3 and 53.1 dB, where the earlier draw gave 51.7 to 53.2 dB, so pair 1 misses the 50 dB target on this draw, and top_link_master_2g5_s1 made 16,636 symbol errors on pair 0 at 22.9 dB slicer SNR (1.1 dB below the model) before the equalizer start was connected, where the earlier draw gave five on pair 1. Both tests failed before. The 100 m cancellation at 5G and these error counts therefore depend on the draw, and the cause is not found. The other lines of these tables still give the figures of the earlier draw, and top_link_master_short_s2, top_model_short_5g_s1, top_precode_phase_5g_c2_s1 and rxeq_ref100m_5g_s4 pass in both simulators on the new one.
-slave_eq_tracking             Found and fixed: at the start of EQ in top_link_slave_p100_s1 pair A's decisions were 24 % wrong after the equalizer's restart on AGC entry, the loop tracked on them and its frequency ran to the limit within 600 blocks and stayed there, the phase slipped by 152 UI over EQ, and the start identified every window on decisions 5 to 49 % wrong (the master's were all right); a tracking guard now sets the frequency back to its held value whenever it strays 10 ppm from it (timing note, Tracking guard). A hold of the loop in EQ until pair A's MSE fell under a level was tried first and given up, because it kept the frequency error of LISTEN through EQ (top_link_slave_0ppm_s3, 2.4 ppm off, then ended EQ at -3.7 to -7.4 dB). Open, and outside the timing loop: (1) the loop locks pair A at the Mueller-Muller zero, 0.37 to 0.40 UI after the phase of the master tests on the 100 m channel at 5G, and there the equalizer does not train pair 1 even in a master: top_link_master_5g_s1 with the partner's phase moved by the theta plusarg left EQ only at 0 and -0.12 UI, while at +0.16, +0.28 and +0.38 UI pair 1 (at -0.25 UI pair 2) stayed at -0.3 dB with 31 to 42 % wrong decisions from TIMING on, and at +0.60 UI pair 1 reached -13.6 dB; in the slave runs pair 1, and in some pair 3, ends at -0.3 dB or follows its own decisions at -12 to -40 dB (dfe_self_lock), which the EQ exit cannot tell from convergence; (2) a pinned pair A takes no least-squares start, and its LMS alone ends EQ at -5.3 to -9.3 dB at 5G: on a copy whose phase was stepped back by 0.38 UI at the end of LISTEN, every decision of every pair was right from early EQ, pairs 1 to 3 reached -14.5 to -17.2 dB and pair A stayed at -2.7 dB, and copies that also unpinned pair A while the loop holds, and tracked around the detector's mean at the phase where pair A converged, brought pair A to -15.5 dB in top_link_slave_m100_s2 but let it lock onto its own decisions at -37 dB in top_link_slave_p100_s1; (3) while pair A's decisions are wrong the guard bounds the frequency but not the proportional path, and the phase still moved by about 6 UI over the first 65,000 EQ symbols of top_link_slave_p100_s1. The 2.5G slave's pair 0 (pinned, no start) runs at 32.9 dB against the master's 42.3 dB, and on test seeds 5 and 6, run by hand on the tree before the guard, it made 0 and 1 symbol errors.
+slave_eq_tracking             Found and fixed: at the start of EQ in top_link_slave_p100_s1 pair A's decisions were 24 % wrong after the equalizer's restart on AGC entry, the loop tracked on them and its frequency ran to the limit within 600 blocks and stayed there, the phase slipped by 152 UI over EQ, and the start identified every window on decisions 5 to 49 % wrong (the master's were all right); a tracking guard now sets the frequency back to its held value whenever it strays 10 ppm from it (timing note, Tracking guard). A hold of the loop in EQ until pair A's MSE fell under a level was tried first and given up, because it kept the frequency error of LISTEN through EQ (top_link_slave_0ppm_s3, 2.4 ppm off, then ended EQ at -3.7 to -7.4 dB). Open, and outside the timing loop: (1) the loop locks pair A at the Mueller-Muller zero, 0.37 to 0.40 UI after the phase of the master tests on the 100 m channel at 5G, and there the equalizer does not train pair 1 even in a master: top_link_master_5g_s1 with the partner's phase moved by the theta plusarg left EQ only at 0 and -0.12 UI, while at +0.16, +0.28 and +0.38 UI pair 1 (at -0.25 UI pair 2) stayed at -0.3 dB with 31 to 42 % wrong decisions from TIMING on, and at +0.60 UI pair 1 reached -13.6 dB; in the slave runs pair 1 ends at -0.3 dB (top_link_slave_p100_s1) or follows its own decisions, half of them wrong, at -12 dB (top_link_slave_m100_s2, dfe_self_lock, which the EQ exit cannot tell from convergence), pair 3 of top_link_slave_p100_s1 does so at -38 dB, and in the 0 ppm runs every decision is right after 65,000 EQ symbols but pair 1 ends at -13.1 and -12.7 dB, above the threshold; (2) a pinned pair A takes no least-squares start, and its LMS alone ends EQ at -5.3 to -9.3 dB at 5G: on a copy whose phase was stepped back by 0.38 UI at the end of LISTEN, every decision of every pair was right from early EQ, pairs 1 to 3 reached -14.5 to -17.2 dB and pair A stayed at -2.7 dB, and copies that also unpinned pair A while the loop holds, and tracked around the detector's mean at the phase where pair A converged, brought pair A to -15.5 dB in top_link_slave_m100_s2 but let it lock onto its own decisions at -37 dB in top_link_slave_p100_s1; (3) while pair A's decisions are wrong the guard bounds the frequency but not the proportional path, and the phase still moved by about 6 UI over the first 65,000 EQ symbols of top_link_slave_p100_s1. The 2.5G slave's pair 0 (pinned, no start) runs at 32.9 dB against the master's 42.3 dB, and on test seeds 5 and 6, run by hand on the tree before the guard, it made 0 and 1 symbol errors.
 synth                         make synth meets 400 MHz (worst setup slack 53.2 ps, the precoder group sum) only with synthesis built for 85 % of the period and a fan-out limit of 16. At the default aim the same RTL missed by 25 to 40 ps in the single-cycle multipliers of the transform unit, filter bank and update, which cannot be split further without changing the canceller latency.
 pnr                           Layout runs unit by unit with port delays in place of the neighbours. Every unit was laid out from the RTL of commit 58be066 and passes, and u_rxeq again from f56c4cc with the equalizer start (340,602 cells, 228.6 ps setup and 8.1 ps hold slack, no router DRC or antenna fault), whose equivalence with make eq was not run. The RTL of u_conv, u_regs, u_seq, u_snap, u_timing, u_update and u_xform and the shared package changed after 58be066, and those units were not laid out again. Hold slack after routing is thin in u_fbank (0.4 ps) and u_xform (2.3 ps), because detailed routing takes up to 14 ps back after the last hold repair and the flow repairs nothing after it. make eq proves every routed netlist equal to its RTL but that of u_ecsum, where the proof ended with no answer (no relation between the registers was found, with the reset left unnamed), and the proof of u_regs leaves its clock crossings unchecked. The gate-level test from an unknown start has not been run.
 plant_through_tail            The through responses of the channel files stop at 256 taps (128 at 2.5G) and drop the transformer's slow undershoot, whose sum is -4.3 times the main cursor at 5G. The plant's far-end path therefore passes DC, and the baseline wander of the full response (-18.7 dB of the main cursor at 5G, -20.4 dB at 2.5G) never reaches the design. Fractional sampling phases are the band-limited interpolation of symbol-spaced taps, with no excess bandwidth.

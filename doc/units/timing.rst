@@ -378,10 +378,13 @@ exactly as without it. Three faults outside this unit remain.
   the partner's phase moved by the ``theta`` plusarg (not in the test list),
   and EQ ended only at 0 and -0.12 UI. At +0.16, +0.28 and +0.38 UI pair 1
   stayed at -0.3 dB with 31 to 42 % of its decisions wrong from TIMING on, at
-  -0.25 UI pair 2 did, and at +0.60 UI pair 1 reached only -13.6 dB. In the
-  slave runs pair 1, and in some of them pair 3, ends at -0.3 dB or follows
-  its own decisions, half of them wrong, at -12 to -40 dB (known issues,
-  dfe_self_lock).
+  -0.25 UI pair 2 did, and at +0.60 UI pair 1 reached only -13.6 dB. In
+  ``top_link_slave_p100_s1`` pair 1 ends at -0.3 dB and pair 3 follows its
+  own decisions at -38 dB, and in ``top_link_slave_m100_s2`` pair 1 follows
+  its own at -12 dB, half of them wrong (known issues, dfe_self_lock). In
+  the two 0 ppm runs every decision of every pair is right after 65,000 EQ
+  symbols, but pair 1 ends at -13.1 and -12.7 dB, above the EQ threshold of
+  -14.1 dB.
 * Pair A takes no least-squares start while it is pinned, and its LMS alone
   ends EQ at -5.3 to -9.3 dB at 5G. On a copy of the design whose phase was
   stepped back to the master's phase at the end of LISTEN, every decision of
@@ -396,12 +399,9 @@ the master's reaches 42.3 dB), and on test seeds 5 and 6, run by hand on the
 tree before the guard, it made 0 and 1 symbol errors.
 
 Under Verilator (``make coverage`` for ``top_link_slave_2g5_p100_s4``, and
-``top_link_slave_p100_s1`` run by hand on the same build)
-``top_link_slave_p100_s1`` gives the figures of the table, and
-``top_link_slave_2g5_p100_s4`` passes with no symbol error at 32.81, 36.29,
-38.85 and 39.11 dB slicer SNR, 32.90, 36.30, 38.74 and 38.93 dB in the model.
-The other three 5G runs were last taken under Verilator on an earlier tree,
-where ``top_link_slave_m100_s2`` did not lock within LISTEN and
-``top_link_slave_0ppm_s3`` locked 69.8 ppm from a partner at 0 ppm, a false
-lock after the search had restarted the acquisition (known issues,
-slave_timing).
+the four 5G runs by hand on the same build) every 5G run gives the figures
+of the table, and ``top_link_slave_2g5_p100_s4`` passes with no symbol error
+at 32.81, 36.29, 38.85 and 39.11 dB slicer SNR, 32.90, 36.30, 38.74 and
+38.93 dB in the model. On earlier trees ``top_link_slave_m100_s2`` did not
+lock within LISTEN under Verilator and ``top_link_slave_0ppm_s3`` locked
+falsely (known issues, slave_timing).
