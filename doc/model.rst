@@ -683,14 +683,28 @@ the simulator (``make test``) with the least-squares start.
      - 47.84, 47.94, -0.10
      - 51.82, 51.93, -0.11
      - 51.56, 51.56, 0.00
+   * - ``top_retrain_trained_100m_5g_s1``, 100 m, 5G, before the request
+     - 37.21, 37.34, -0.13
+     - 34.96, 35.06, -0.10
+     - 37.55, 37.72, -0.17
+     - 37.49, 37.67, -0.18
+   * - ``top_retrain_trained_100m_2g5_s1``, 100 m, 2.5G, before the request
+     - 43.47, 43.43, +0.04
+     - 41.72, 41.71, +0.01
+     - 43.09, 43.08, +0.01
+     - 43.14, 43.12, +0.02
 
 Every pair is within the 0.5 dB of the requirement. On the 10 m links the
 block stays below the model on 25 of the 32 pairs, by up to 0.42 dB (pair 3 of
 ``top_precode_phase_5g_c3_s1``). Before the model took the formats, it read
 up to 0.93 dB above the block on the same links (model_high_snr), while the
-100 m links, at 33 to 44 dB, were within 0.14 dB as they are now. The
+100 m links, at 33 to 44 dB, were within 0.14 dB. They are now within
+0.18 dB. The
 other link tests that take the comparison (the slave, partition and
-count-change tests) have not been run again with this model. The figures and
+count-change tests) have not been run again with this model. Under Verilator
+(``make coverage``) ``top_retrain_trained_10m_5g_s1`` gives the same figures
+to the last digit, and the other tests of the table were not run there with
+this model. The figures and
 paragraphs below this point were measured before the least-squares start and
 the formats, with the equalizer then in use.
 

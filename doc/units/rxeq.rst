@@ -1000,10 +1000,10 @@ Link        EQ blocks MSE at EQ exit                             Slicer SNR     
                       -18.3/-23.2 dB                             43.54, 43.34 dB  56.8, 56.0 dB
 =========== ========= ========================================== ================ ================ ==========================
 
-The model's replay of the same runs, which now runs the start, gives
-slicer SNRs within 0.14 dB of the block on every pair at both rates
-(38.07, 32.98, 38.30 and 38.19 dB at 5G, 42.38, 41.84, 43.63 and 43.45 dB
-at 2.5G). Both tests still fail. At 5G pair 1 makes 5 errors in a row 236
+The model's replay of the same runs, which now runs the start and the
+formats of this note, gives slicer SNRs within 0.13 dB of the block on every
+pair at both rates (38.06, 32.96, 38.28 and 38.18 dB at 5G, 42.26, 41.79,
+43.56 and 43.37 dB at 2.5G). Both tests still fail. At 5G pair 1 makes 5 errors in a row 236
 symbols after the partner's first precoded symbol and 32 more in DATA that
 the bench does not list, at 33.1 dB, and it ended NEXT at 48.3 dB of
 cancellation, under the 50 dB target (link_draw_margin). At 2.5G pair 0
