@@ -294,8 +294,9 @@ s1.10 (truncation), the FFE step (the product is shifted down, then
 subtracted), the error of the DFE LMS (the saturated slicer error), the
 rounding of ``dfe_taps_o`` from its accumulator (truncation) and that of the
 start's loads (half up). With ``output`` or ``lms`` switched on alone the
-replays below move by less than 0.01 dB, so none of these choices matters
-at the figures' resolution.
+replays of ``top_precode_skew_s1`` and ``top_precode_phase_5g_c3_s1`` move by
+at most 0.01 dB, so none of these choices matters at the figures'
+resolution.
 
 ``dv/model/formats_study.py`` replays the dump of a link test from the
 capture on with each switch on alone. For ``top_precode_skew_s1`` (10 m, 5G,
@@ -356,7 +357,9 @@ model's own canceller still costs. Its cancellation in DATA (52.5 to
 55.1 dB) is above the block's (51.9 to 53.4 dB), which may account for part
 of the 0.05 to 0.21 dB by which the block stays below the model. The
 canceller's update is not bit-true (see above), so this was not traced
-further.
+further. On ``top_precode_phase_5g_c3_s1``, whose pair 3 has the largest gap
+(0.42 dB), the formats take that pair from 52.56 to 52.16 dB, the ideal
+estimate brings it back to 52.47 dB, and the block reads 51.74 dB.
 
 Channels
 --------
@@ -702,7 +705,7 @@ up to 0.93 dB above the block on the same links (model_high_snr), while the
 0.18 dB. The
 other link tests that take the comparison (the slave, partition and
 count-change tests) have not been run again with this model. Under Verilator
-(``make coverage``) ``top_retrain_trained_10m_5g_s1`` gives the same figures
+(the ``make coverage`` build) ``top_retrain_trained_10m_5g_s1`` gives the same figures
 to the last digit, and the other tests of the table were not run there with
 this model. The figures and
 paragraphs below this point were measured before the least-squares start and
