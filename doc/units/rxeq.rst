@@ -1257,7 +1257,8 @@ Test                    Plant     Rate Seed Result Largest pair diff Largest mea
 The differences are MSE of the hardware against the reference, over the
 measurements of each test (training, data and long-term, or training and
 long-term on a plant), negative where the hardware is lower. The vector seed is
-the test seed, so both simulators train on the same vectors (``make test``).
+the test seed, so both simulators train on the same vectors (``make test``),
+and the six tests above gave the same figures under Verilator.
 
 Before the plant-mode reference started where the hardware starts and took
 its formats, it adapted every pair from its first sample, about 100 symbols
