@@ -684,6 +684,12 @@ Link        EQ blocks MSE at EQ exit                   Slicer SNR       Cancella
 10 m, 5G    2,995     -35.1, -29.3, -33.5, -35.0 dB    48.7 to 53.7 dB  53.0 to 54.5 dB  0 of 4 x 8,192
 =========== ========= ================================ ================ ================ =============
 
+With the formats of this note in the model, the same runs left EQ after the
+same 2,995, 1,564 and 2,995 blocks and gave slicer SNRs of 34.9 to 38.4 dB
+(100 m, 5G), 42.5 to 44.0 dB (100 m, 2.5G) and 48.3 to 53.2 dB (10 m),
+cancellation of 54.6 to 55.9, 58.3 to 59.0 and 52.7 to 54.5 dB, and no symbol
+error. The table was not taken again.
+
 These figures were taken with the schedule of the RTL (22,892 cycles per
 solve, 48 iterations, the next window after the solver's read). With 20,480
 cycles, 32 iterations and windows back to back the same runs left EQ after
