@@ -681,6 +681,46 @@ the simulator (``make test``) with the least-squares start.
      - 47.76, 47.78, -0.02
      - 51.45, 51.52, -0.07
      - 52.58, 52.73, -0.15
+   * - ``top_link_master_short_s2``, 10 m, 5G
+     - 50.79, 51.00, -0.21
+     - 47.65, 47.72, -0.07
+     - 51.05, 51.11, -0.06
+     - 49.79, 49.80, -0.01
+   * - ``top_link_slave_2g5_p100_s4``, 100 m, 2.5G, slave
+     - 32.81, 32.93, -0.12
+     - 36.29, 36.29, 0.00
+     - 38.85, 38.69, +0.16
+     - 39.11, 38.89, +0.22
+   * - ``top_parts_10m_5g_s1``, 10 m, 5G, 7 partitions
+     - 51.68, 51.64, +0.04
+     - 47.26, 47.39, -0.13
+     - 51.07, 51.13, -0.06
+     - 50.38, 50.44, -0.06
+   * - ``top_parts_10m_2g5_s2``, 10 m, 2.5G, 4 partitions
+     - 51.99, 52.14, -0.15
+     - 50.44, 50.36, +0.08
+     - 48.20, 48.19, +0.01
+     - 50.61, 50.70, -0.09
+   * - ``top_parts_2g5_below_s4``, 10 m, 2.5G, 2 partitions
+     - 51.78, 51.73, +0.05
+     - 50.84, 50.83, +0.01
+     - 48.23, 48.29, -0.06
+     - 50.82, 50.96, -0.14
+   * - ``top_parts_change_5g_s3``, 10 m, 5G, 7 to 5 partitions
+     - 51.39, 51.34, +0.05
+     - 47.49, 47.55, -0.06
+     - 51.97, 52.01, -0.04
+     - 51.52, 51.53, -0.01
+   * - ``top_parts_change_2g5_s6``, 10 m, 2.5G, 2 to 4 partitions
+     - 51.35, 51.38, -0.03
+     - 49.86, 50.03, -0.17
+     - 48.79, 48.78, +0.01
+     - 51.93, 51.81, +0.12
+   * - ``top_parts_change_cap_5g_s7``, 10 m, 5G, 7 to 8 partitions
+     - 50.28, 50.42, -0.14
+     - 47.66, 47.81, -0.15
+     - 51.28, 51.31, -0.03
+     - 52.03, 52.08, -0.05
    * - ``top_retrain_trained_10m_5g_s1``, 10 m, 5G, before the request
      - 51.16, 51.20, -0.04
      - 47.84, 47.94, -0.10
@@ -698,18 +738,17 @@ the simulator (``make test``) with the least-squares start.
      - 43.14, 43.12, +0.02
 
 Every pair is within the 0.5 dB of the requirement. On the 10 m links the
-block stays below the model on 25 of the 32 pairs, by up to 0.42 dB (pair 3 of
-``top_precode_phase_5g_c3_s1``). Before the model took the formats, it read
+block stays below the model on 45 of the 60 pairs, by up to 0.42 dB (pair 3 of
+``top_precode_phase_5g_c3_s1``), and is above it by at most 0.35 dB. Before the model took the formats, it read
 up to 0.93 dB above the block on the same links (model_high_snr), while the
 100 m links, at 33 to 44 dB, were within 0.14 dB. They are now within
-0.18 dB. The
-other link tests that take the comparison (the slave, partition and
-count-change tests) have not been run again with this model. Under Verilator
-(the ``make coverage`` build) ``top_retrain_trained_10m_5g_s1`` gives the same figures
-to the last digit, and the other tests of the table were not run there with
-this model. The figures and
-paragraphs below this point were measured before the least-squares start and
-the formats, with the equalizer then in use.
+0.22 dB. The 5G slave tests do not reach DATA (see the known issues), so they
+take no comparison. ``top_parts_10m_5g_s1`` fails on its cancellation, not on
+the comparison. Under Verilator (the ``make coverage`` build)
+``top_retrain_trained_10m_5g_s1`` gives the same figures to the last digit,
+and the other tests of the table were not run there with this model. The
+figures and paragraphs below this point were measured before the
+least-squares start and the formats, with the equalizer then in use.
 
 The comparison can fail. Replayed with 2 LSB RMS of extra noise on every ADC
 sample of the dump, the 2.5G link gives model SNRs 0.8 to 1.3 dB below the
