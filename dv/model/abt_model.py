@@ -561,7 +561,7 @@ def rtl_snr_db(soft, code, valid):
     return np.array([abt_rxeq.snr_db(err[p][valid[p]]) for p in range(NUM_PAIRS)])
 
 
-def chain_from_meta(meta):
+def chain_from_meta(meta, formats=abt_rxeq.SPECIFIED_FORMATS):
     gears = {name: tuple(value) for name, value in meta.get("gears", {}).items()}
     agc_target = meta.get("agc_target")
     if agc_target is None:
@@ -571,6 +571,7 @@ def chain_from_meta(meta):
         meta.get("echo_parts"),
         gears,
         ffe_main=meta.get("ffe_main"),
+        adaptation=dataclasses.replace(abt_rxeq.SPECIFIED, formats=formats),
         agc_code=meta.get("agc_gain_code"),
         agc_target=agc_target,
         agc_blocks=meta.get("agc_blocks", AGC_BLOCKS),
@@ -602,11 +603,9 @@ def snr_blocks(chain, meta, ports):
     return window, (first, last)
 
 
-def run_dump(dump_path, meta_path):
-    with open(meta_path) as fh:
-        meta = json.load(fh)
-    dump = load_dump(dump_path)
-    chain = chain_from_meta(meta)
+def replay_dump(dump, meta, formats):
+    """The chain run over the dump with the given equalizer formats, and its framing."""
+    chain = chain_from_meta(meta, formats)
     ports = meta.get("framing", "ports") == "ports"
     cursor = dump.get("cursor") if meta.get("aided", False) else None
     if ports:
@@ -624,6 +623,20 @@ def run_dump(dump_path, meta_path):
     if cursor is not None:
         reference = training_reference(cursor[:, :total].astype(float), chain.main)
     chain.run(adc[:, :total], dac[:, :total], states, data_mode, reference)
+    return chain, ports, dac, total, states
+
+
+def run_dump(dump_path, meta_path):
+    """Report of the double-precision model on the dump, with the formats model's SNR beside it.
+
+    Every key but model_formats_* comes from the double-precision run, the
+    equalizer without the formats of the notes (abt_rxeq.EXACT).
+    """
+    with open(meta_path) as fh:
+        meta = json.load(fh)
+    dump = load_dump(dump_path)
+    chain, ports, dac, total, states = replay_dump(dump, meta, abt_rxeq.EXACT)
+    specified, _, _, _, _ = replay_dump(dump, meta, abt_rxeq.SPECIFIED_FORMATS)
 
     report = {}
     window, lines = snr_blocks(chain, meta, ports)
@@ -632,6 +645,11 @@ def run_dump(dump_path, meta_path):
         report["model_snr_blocks"] = [window[0], window[-1] + 1]
         frozen = np.array([chain.frozen_log[m] for m in window])
         report["model_frozen_fraction"] = frozen.mean(axis=0).round(3).tolist()
+    formats_window, _ = snr_blocks(specified, meta, ports)
+    if formats_window:
+        report["model_formats_snr_db"] = specified.snr_db(formats_window).round(2).tolist()
+        frozen = np.array([specified.frozen_log[m] for m in formats_window])
+        report["model_formats_frozen_fraction"] = frozen.mean(axis=0).round(3).tolist()
     if "soft" in dump and window:
         valid = np.zeros((NUM_PAIRS, total), dtype=bool)
         valid[:, lines[0] : lines[1]] = True

@@ -41,9 +41,13 @@ def test_dump_replay_reproduces_the_run(link, tmp_path):
     report = model.run_dump(str(dump), str(meta))
     print(json.dumps(report))
 
+    # the run is in the specified formats, and the double-precision column sits
+    # within the requirement's 0.5 dB of it on the reference channel
     window = second_half(chain.blocks_in(model.ST_DATA))
-    assert np.allclose(report["model_snr_db"], chain.snr_db(window), atol=0.01)
-    assert np.allclose(report["rtl_snr_db"], report["model_snr_db"], atol=0.1)
+    assert np.allclose(report["model_formats_snr_db"], chain.snr_db(window), atol=0.01)
+    assert np.allclose(report["rtl_snr_db"], report["model_formats_snr_db"], atol=0.1)
+    assert len(report["model_snr_db"]) == model.NUM_PAIRS
+    assert np.allclose(report["model_snr_db"], report["model_formats_snr_db"], atol=0.5)
     assert np.allclose(report["cancellation_data_db"], chain.cancellation_db(link["xtalk"], chain.blocks_in(model.ST_DATA)[-16:]), atol=0.01)
 
 
@@ -91,6 +95,7 @@ def test_replay_of_port_samples(link, tmp_path):
     print(json.dumps(report))
 
     window = second_half(chain.blocks_in(model.ST_DATA))
+    assert np.allclose(report["model_formats_snr_db"], chain.snr_db(window), atol=0.5)
     assert np.allclose(report["model_snr_db"], chain.snr_db(window), atol=0.5)
     data = chain.blocks_in(model.ST_DATA)[-16:]
     own = chain.cancellation_db(link["xtalk"], data)
