@@ -860,6 +860,7 @@ package abt_top_corner_tests_pkg;
     logic                            [31:0] agc_target;
     logic                            [31:0] limit;
     real                                    model_snr [        $];
+    real                                    formats_snr [      $];
     string                                  report;
     cfg.rate = rate_name(slow);
     cfg.channel = channel;
@@ -870,18 +871,16 @@ package abt_top_corner_tests_pkg;
     abt_top_tests_pkg::write_meta(env, cfg, gears, agc_target[11:0], limit[23:16], dfe, entry,
                                   snr_lines);
     report = env.run_model({env.out_dir, "/link_dump.txt"}, {env.out_dir, "/link_meta.json"});
-    if (!json_reals(report, "model_snr_db", model_snr) || model_snr.size() != NUM_PAIRS) begin
-      fail("model report has no model_snr_db");
-      return;
-    end
-    $display("slicer SNR before the request, block / model / difference:");
+    if (!abt_top_tests_pkg::read_model_columns(report, model_snr, formats_snr)) return;
+    $display("slicer SNR before the request, checked on the %s column",
+             abt_top_tests_pkg::checked_column(channel));
+    $display("  block / double-precision model / formats model / difference:");
     foreach (rtl_snr[p]) begin
-      $display("  pair %0d  %6.2f / %6.2f / %5.2f dB", p, rtl_snr[p], model_snr[p],
-               rtl_snr[p] - model_snr[p]);
-      check(rtl_snr[p] >= model_snr[p] - abt_top_tests_pkg::MODEL_SNR_TOLERANCE_DB
-            && rtl_snr[p] <= model_snr[p] + abt_top_tests_pkg::MODEL_SNR_TOLERANCE_DB,
-            $sformatf("pair %0d: slicer SNR %0.2f dB, model %0.2f dB, more than %0.1f dB apart",
-                      p, rtl_snr[p], model_snr[p], abt_top_tests_pkg::MODEL_SNR_TOLERANCE_DB));
+      $display("  pair %0d  %6.2f / %6.2f / %6.2f / %5.2f dB", p, rtl_snr[p], model_snr[p],
+               formats_snr[p],
+               rtl_snr[p] - abt_top_tests_pkg::checked_model(channel, model_snr[p], formats_snr[p]));
+      abt_top_tests_pkg::check_model_pair(channel, " before the request", p, rtl_snr[p],
+                                          model_snr[p], formats_snr[p]);
     end
   endtask
 

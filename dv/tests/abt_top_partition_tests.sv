@@ -12,6 +12,7 @@ package abt_top_partition_tests_pkg;
   localparam int RECOVERY_SYMBOLS = 4096;  // MSE back within 1 dB after a restore
   localparam real MIN_CANCEL_DB = 50.0;
   localparam real MSE_RECOVERY_DB = 1.0;
+  localparam string MODEL_CHANNEL = "short10m";  // channel of every partition link
   localparam int CODE_COPY = 512;  // symbols between copies of the plant's DAC history
 
   // A pair cannot cancel the echo that lies beyond its active taps. The bound
@@ -776,16 +777,18 @@ package abt_top_partition_tests_pkg;
   task automatic compare_model(
       input abt_env env, input bit slow, input int echo_parts, input int dfe[NUM_PAIRS][THP_TAPS],
       input abt_top_tests_pkg::model_state_t entry, input longint snr_lines[2],
-      ref real model_snr[NUM_PAIRS], output bit ok);
+      ref real model_snr[NUM_PAIRS], ref real formats_snr[NUM_PAIRS], output bit ok);
     abt_top_tests_pkg::link_config_t        cfg;
     logic                            [31:0] gears      [NUM_GEARS];
     logic                            [31:0] agc_target;
     logic                            [31:0] limit;
     logic                            [31:0] value;
     real                                    values     [        $];
+    real                                    formats    [        $];
     string                                  meta;
     string                                  report;
     foreach (model_snr[p]) model_snr[p] = -999.0;
+    foreach (formats_snr[p]) formats_snr[p] = -999.0;
     for (int p = 0; p < NUM_PAIRS; p++) begin
       env.read(REG_PAIR + 16'(16 * p + 12), value);
       if (value[AGC_W-1:0] != AGC_W'(entry.agc[p])) begin
@@ -798,7 +801,7 @@ package abt_top_partition_tests_pkg;
       end
     end
     cfg.rate = slow ? "2g5" : "5g";
-    cfg.channel = "short10m";
+    cfg.channel = MODEL_CHANNEL;
     cfg.slave = 0;
     for (int g = 0; g < NUM_GEARS; g++) env.read(REG_GEAR + 16'(4 * g), gears[g]);
     env.read(REG_AGC, agc_target);
@@ -809,31 +812,25 @@ package abt_top_partition_tests_pkg;
     set_meta_parts(meta, echo_parts, ok);
     if (!ok) return;
     report = env.run_model({env.out_dir, "/link_dump.txt"}, meta);
-    ok = json_reals(report, "model_snr_db", values) && values.size() == NUM_PAIRS;
-    if (!ok) begin
-      fail("model report has no model_snr_db");
-      return;
-    end
+    ok = abt_top_tests_pkg::read_model_columns(report, values, formats);
+    if (!ok) return;
     foreach (model_snr[p]) model_snr[p] = values[p];
+    foreach (formats_snr[p]) formats_snr[p] = formats[p];
   endtask
 
-  function automatic void check_model(abt_env env, string where, real model_snr[NUM_PAIRS]);
+  function automatic void check_model(abt_env env, string where, real model_snr[NUM_PAIRS],
+                                      real formats_snr[NUM_PAIRS]);
     real rtl;
-    $display("  slicer SNR %s, block / model / difference:", where);
+    $display("  slicer SNR %s, checked on the %s column", where,
+             abt_top_tests_pkg::checked_column(MODEL_CHANNEL));
+    $display("    block / double-precision model / formats model / difference:");
     for (int p = 0; p < NUM_PAIRS; p++) begin
       rtl = env.sink.snr_db(p);
-      $display("    pair %0d  %6.2f / %6.2f / %5.2f dB", p, rtl, model_snr[p], rtl - model_snr[p]);
-      if (rtl < model_snr[p] - abt_top_tests_pkg::MODEL_SNR_TOLERANCE_DB
-          || rtl > model_snr[p] + abt_top_tests_pkg::MODEL_SNR_TOLERANCE_DB) begin
-        fail($sformatf(
-             "pair %0d: slicer SNR %0.2f dB %s, model %0.2f dB, more than %0.1f dB apart",
-             p,
-             rtl,
-             where,
-             model_snr[p],
-             abt_top_tests_pkg::MODEL_SNR_TOLERANCE_DB
-             ));
-      end
+      $display("    pair %0d  %6.2f / %6.2f / %6.2f / %5.2f dB", p, rtl, model_snr[p],
+               formats_snr[p],
+               rtl - abt_top_tests_pkg::checked_model(MODEL_CHANNEL, model_snr[p], formats_snr[p]));
+      abt_top_tests_pkg::check_model_pair(MODEL_CHANNEL, {" ", where}, p, rtl, model_snr[p],
+                                          formats_snr[p]);
     end
   endfunction
 
@@ -847,6 +844,7 @@ package abt_top_partition_tests_pkg;
     real                                    bound          [NUM_PAIRS];
     real                                    snr            [NUM_PAIRS];
     real                                    model_snr      [NUM_PAIRS];
+    real                                    formats_snr    [NUM_PAIRS];
     fit_t                                   fit            [NUM_PAIRS];
     real                                    mse_before     [NUM_PAIRS];
     real                                    mse_after      [NUM_PAIRS];
@@ -930,14 +928,16 @@ package abt_top_partition_tests_pkg;
         fail($sformatf("pair %0d: %0d symbol errors in DATA", p, env.sink.errors[p]));
     end
     foreach (model_snr[p]) model_snr[p] = -999.0;
-    if (have_entry) compare_model(env, slow, echo_parts, dfe, entry, snr_lines, model_snr, ok);
+    foreach (formats_snr[p]) formats_snr[p] = -999.0;
+    if (have_entry)
+      compare_model(env, slow, echo_parts, dfe, entry, snr_lines, model_snr, formats_snr, ok);
 
     // CAPTURE
     capture(env, ok);
     if (ok) check_snapshot(env, slow, echo_parts, saved, ok);
     if (!ok) begin
       print_link_results(env, slow, echo_parts, cancel_next, cancel_data, bound, snr, model_snr,
-                         errors_before, checked_before);
+                         formats_snr, errors_before, checked_before);
       return;
     end
 
@@ -953,7 +953,7 @@ package abt_top_partition_tests_pkg;
     if (ok) abt_top_corner_tests_pkg::wait_entry(env, ST_DATA, datas, 8 * RESTORE_LIMIT, ok);
     if (!ok) begin
       print_link_results(env, slow, echo_parts, cancel_next, cancel_data, bound, snr, model_snr,
-                         errors_before, checked_before);
+                         formats_snr, errors_before, checked_before);
       return;
     end
     latency = env.state_since - request;
@@ -1026,7 +1026,7 @@ package abt_top_partition_tests_pkg;
     end
 
     print_link_results(env, slow, echo_parts, cancel_next, cancel_data, bound, snr, model_snr,
-                       errors_before, checked_before);
+                       formats_snr, errors_before, checked_before);
     $display("  request to DATA:                 %0d cycles", latency);
     $display(
         "  symbol errors after the restore: %0d %0d %0d %0d, of them %0d %0d %0d %0d in the first 4,096 symbols",
@@ -1047,7 +1047,8 @@ package abt_top_partition_tests_pkg;
   task automatic print_link_results(
       abt_env env, bit slow, int echo_parts, real cancel_next[NUM_PAIRS],
       real cancel_data[NUM_PAIRS], real bound[NUM_PAIRS], real snr[NUM_PAIRS],
-      real model_snr[NUM_PAIRS], longint errors[NUM_PAIRS], longint checked[NUM_PAIRS]);
+      real model_snr[NUM_PAIRS], real formats_snr[NUM_PAIRS], longint errors[NUM_PAIRS],
+      longint checked[NUM_PAIRS]);
     $display("RESULTS of parts_link, %s, ECHO_PARTS %0d (%0d active partitions)",
              slow ? "2.5G" : "5G", echo_parts, active_echo(slow, echo_parts));
     $display("  cancellation at the end of NEXT: %0.1f %0.1f %0.1f %0.1f dB", cancel_next[0],
@@ -1060,7 +1061,7 @@ package abt_top_partition_tests_pkg;
              snr[2], snr[3]);
     $display("  symbol errors in DATA:           %0d %0d %0d %0d of %0d", errors[0], errors[1],
              errors[2], errors[3], checked[0]);
-    check_model(env, "in DATA", model_snr);
+    check_model(env, "in DATA", model_snr, formats_snr);
   endtask
 
   // PARTITION COUNT CHANGED BEFORE A FAST RETRAIN
@@ -1073,6 +1074,7 @@ package abt_top_partition_tests_pkg;
     real                                    snr           [NUM_PAIRS];
     real                                    bound         [NUM_PAIRS];
     real                                    model_snr     [NUM_PAIRS];
+    real                                    formats_snr   [NUM_PAIRS];
     fit_t                                   fit           [NUM_PAIRS];
     longint                                 errors_before [NUM_PAIRS];
     longint                                 checked_before[NUM_PAIRS];
@@ -1228,7 +1230,9 @@ package abt_top_partition_tests_pkg;
             ));
     end
     foreach (model_snr[p]) model_snr[p] = -999.0;
-    if (have_entry) compare_model(env, slow, new_parts, dfe, entry, snr_lines, model_snr, ok);
+    foreach (formats_snr[p]) formats_snr[p] = -999.0;
+    if (have_entry)
+      compare_model(env, slow, new_parts, dfe, entry, snr_lines, model_snr, formats_snr, ok);
     capture(env, ok);
     if (ok) check_snapshot(env, slow, new_parts, saved, ok);
     $display("RESULTS of parts_change, %s, ECHO_PARTS %0d to %0d", slow ? "2.5G" : "5G", old_parts,
@@ -1242,7 +1246,7 @@ package abt_top_partition_tests_pkg;
     $display("  symbol errors in the new count:        %0d %0d %0d %0d",
              env.sink.errors[0] - errors_before[0], env.sink.errors[1] - errors_before[1],
              env.sink.errors[2] - errors_before[2], env.sink.errors[3] - errors_before[3]);
-    check_model(env, "in DATA in the new count", model_snr);
+    check_model(env, "in DATA in the new count", model_snr, formats_snr);
   endtask
 
 endpackage

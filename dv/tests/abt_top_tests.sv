@@ -35,6 +35,7 @@ package abt_top_tests_pkg;
   localparam int SNAP_PAIR_RECORD = 56;
   localparam int SNAP_FFE_PER_ROW = 12;
   localparam real MODEL_SNR_TOLERANCE_DB = 0.5;  // per-pair slicer SNR against the model
+  localparam string REQUIREMENT_CHANNEL = "ref100m";  // channel of the model requirement
   localparam real DATA_CANCEL_MARGIN_DB = 1.0;  // DATA cancellation below the end of NEXT
 
   // Every test runs in a process of its own, which Verilator compiles as a coroutine of its own.
@@ -694,6 +695,7 @@ package abt_top_tests_pkg;
     real                 cancel_data    [NUM_PAIRS];
     real                 cancel_midway  [NUM_PAIRS];
     real                 model_snr      [        $];
+    real                 formats_snr    [        $];
     int                  lags           [NUM_PAIRS];
     int                  deskewed       [NUM_PAIRS];
     int                  max_lag;
@@ -974,10 +976,7 @@ package abt_top_tests_pkg;
       end
       write_meta(env, cfg, gears, agc_target[11:0], limit[23:16], dfe, entry, snr_lines);
       report = env.run_model(dump, {env.out_dir, "/link_meta.json"});
-      if (!json_reals(report, "model_snr_db", model_snr) || model_snr.size() != NUM_PAIRS) begin
-        fail("model report has no model_snr_db");
-        model_snr.delete();
-      end
+      void'(read_model_columns(report, model_snr, formats_snr));
       if (json_reals(
               report, "model_frozen_fraction", model_frozen
           ) && model_frozen.size() == NUM_PAIRS) begin
@@ -994,7 +993,7 @@ package abt_top_tests_pkg;
              ));
       end
     end
-    print_results(env, name, cfg, cancel_next, cancel_data, model_snr);
+    print_results(env, name, cfg, cancel_next, cancel_data, model_snr, formats_snr);
   endtask
 
   // Master: the partner listens while the block trains its cancellers, then
@@ -1398,33 +1397,82 @@ package abt_top_tests_pkg;
     $fclose(fd);
   endtask
 
+  // MODEL COLUMNS
+  // The model reports two slicer SNRs per pair: the double-precision model,
+  // which is the requirement's reference, and the same run in the equalizer's
+  // formats. On the 100 m reference channel the block is held to the first.
+  // Elsewhere it is held to the second as a consistency check of the
+  // implementation, and the double-precision figure is only printed.
+  function automatic bit checks_double(string channel);
+    return channel == REQUIREMENT_CHANNEL;
+  endfunction
+
+  function automatic string checked_column(string channel);
+    return checks_double(channel) ? "double-precision (requirement)" : "formats (consistency)";
+  endfunction
+
+  function automatic bit read_model_columns(string report, ref real double_snr[$],
+                                            ref real formats_snr[$]);
+    bit ok;
+    ok = 1;
+    if (!json_reals(report, "model_snr_db", double_snr) || double_snr.size() != NUM_PAIRS) begin
+      fail("model report has no model_snr_db");
+      ok = 0;
+    end
+    if (!json_reals(
+            report, "model_formats_snr_db", formats_snr
+        ) || formats_snr.size() != NUM_PAIRS) begin
+      fail("model report has no model_formats_snr_db");
+      ok = 0;
+    end
+    if (!ok) begin
+      double_snr.delete();
+      formats_snr.delete();
+    end
+    return ok;
+  endfunction
+
+  function automatic real checked_model(string channel, real double_snr, real formats_snr);
+    return checks_double(channel) ? double_snr : formats_snr;
+  endfunction
+
+  // Fails the pair if the block is more than the tolerance from the checked column.
+  function automatic void check_model_pair(string channel, string where, int pair, real rtl,
+                                           real double_snr, real formats_snr);
+    real reference;
+    reference = checked_model(channel, double_snr, formats_snr);
+    if (rtl < reference - MODEL_SNR_TOLERANCE_DB || rtl > reference + MODEL_SNR_TOLERANCE_DB) begin
+      fail($sformatf(
+           "pair %0d: slicer SNR %0.2f dB%s, %s model %0.2f dB, more than %0.1f dB apart",
+           pair,
+           rtl,
+           where,
+           checked_column(channel),
+           reference,
+           MODEL_SNR_TOLERANCE_DB
+           ));
+    end
+  endfunction
+
   task automatic print_results(abt_env env, string name, link_config_t cfg,
                                real cancel_next[NUM_PAIRS], real cancel_data[NUM_PAIRS],
-                               real model_snr[$]);
+                               real double_snr[$], real formats_snr[$]);
     real rtl;
-    $display("RESULTS of %s (make test), %s at %s as %s", name, cfg.channel, cfg.rate,
-             cfg.slave ? "slave" : "master");
+    $display("RESULTS of %s (make test), %s at %s as %s, model check on the %s column", name,
+             cfg.channel, cfg.rate, cfg.slave ? "slave" : "master", checked_column(cfg.channel));
     $display(
-        "pair  cancel NEXT dB  cancel DATA dB  slicer SNR dB  model SNR dB  difference dB  symbols  errors");
+        "pair  cancel NEXT dB  cancel DATA dB  slicer SNR dB  model double dB  model formats dB  difference dB  symbols  errors");
     for (int p = 0; p < NUM_PAIRS; p++) begin
       rtl = env.sink.snr_db(p);
-      if (model_snr.size() == NUM_PAIRS) begin
-        $display("%4d  %14.2f  %14.2f  %13.2f  %12.2f  %13.2f  %7d  %6d", p, cancel_next[p],
-                 cancel_data[p], rtl, model_snr[p], rtl - model_snr[p], env.sink.checked[p],
-                 env.sink.errors[p]);
-        if (rtl < model_snr[p] - MODEL_SNR_TOLERANCE_DB
-            || rtl > model_snr[p] + MODEL_SNR_TOLERANCE_DB) begin
-          fail($sformatf(
-               "pair %0d: slicer SNR %0.2f dB, model %0.2f dB, more than %0.1f dB apart",
-               p,
-               rtl,
-               model_snr[p],
-               MODEL_SNR_TOLERANCE_DB
-               ));
-        end
+      if (double_snr.size() == NUM_PAIRS && formats_snr.size() == NUM_PAIRS) begin
+        $display("%4d  %14.2f  %14.2f  %13.2f  %15.2f  %16.2f  %13.2f  %7d  %6d", p,
+                 cancel_next[p], cancel_data[p], rtl, double_snr[p], formats_snr[p],
+                 rtl - checked_model(cfg.channel, double_snr[p], formats_snr[p]),
+                 env.sink.checked[p], env.sink.errors[p]);
+        check_model_pair(cfg.channel, "", p, rtl, double_snr[p], formats_snr[p]);
       end else begin
-        $display("%4d  %14.2f  %14.2f  %13.2f  %12s  %13s  %7d  %6d", p, cancel_next[p],
-                 cancel_data[p], rtl, "-", "-", env.sink.checked[p], env.sink.errors[p]);
+        $display("%4d  %14.2f  %14.2f  %13.2f  %15s  %16s  %13s  %7d  %6d", p, cancel_next[p],
+                 cancel_data[p], rtl, "-", "-", "-", env.sink.checked[p], env.sink.errors[p]);
       end
     end
     $display("TX symbols checked: %0d bypassed, %0d precoded, %0d silent, %0d wrong",
