@@ -31,7 +31,7 @@ Parts of the model
      - floating point
    * - ``abt_rxeq.py``
      - FFE, training DFE, modulo, slicers, MSE
-     - double precision, with the formats of the equalizer note
+     - double precision, or in the formats of the equalizer note
    * - ``abt_model.py``
      - the receive chain per sequencer state, the model's own link, the dump
        interface and the command line
@@ -253,7 +253,10 @@ At slicer SNRs near 50 dB the quantization of the equalizer is no longer small
 against the noise, so the model holds each value in the format that the
 receive equalizer and converter notes give it. ``abt_rxeq.Formats`` has one
 switch per group, all on in the specified equalizer, and ``abt_rxeq.EXACT``
-turns them all off.
+turns them all off. The dump replay runs the chain twice, once with
+``EXACT`` (the double-precision model, which is the reference of the
+requirement) and once with ``SPECIFIED_FORMATS`` (the formats model, a
+consistency check of the implementation).
 
 .. list-table::
    :header-rows: 1
@@ -547,8 +550,10 @@ that the block's equalizer is working on at the boundary (canceller sum, AGC
 and FFE latency of the unit notes). The cancellers are the model's own,
 trained on the same samples.
 
-The report gives, per pair, the model's slicer SNR and, with soft values in the
-dump, the block's own slicer SNR from the dump. With ``snr_lines`` both cover
+The report gives, per pair, the slicer SNR of the double-precision model
+(``model_snr_db``) and of the formats model (``model_formats_snr_db``) and,
+with soft values in the dump, the block's own slicer SNR from the dump. Every
+other key comes from the double-precision run. With ``snr_lines`` both cover
 the testbench's SNR window, the model's moved back by the receive latency of
 the unit notes. Without it both cover the second half of DATA. Slicer SNR is 85
 (the mean square of the PAM16 levels) over the mean squared slicer error. With
@@ -563,14 +568,22 @@ The link tests pass the programmed gears, AGC target and length, role, the main
 tap of the equalizer package, the exported taps, the captured state and the SNR
 window. They check that the AGC gains of the snapshot equal the ``PAIR_AGC_GAIN``
 registers, and that each pair's slicer SNR, as the testbench measures it, lies
-within 0.5 dB of the model's on either side. Independently of the model, the
+within 0.5 dB of the model's on either side. On the 100 m reference channel
+the check is made against the double-precision column, which is the
+requirement. On the other channels it is made against the formats column as
+a consistency check, because at 10 m the formats alone cost up to 0.5 dB
+(see Formats). Every test prints both columns and names the column it
+checked in its results. Independently of the model, the
 testbench measures each pair's cancellation as the power of the plant's own
 echo and NEXT over what the cancelled signal leaves of it, in windows of 1,024
 symbols at the end of NEXT, midway through DATA and at its end. A pair fails if
 the lower DATA figure is more than 1.0 dB under its end of NEXT, and, in every
 link test but the deskew and precode skew tests, if any figure is under 50 dB. ``test_dump_replay.py`` replays a
 run of the model in port framing with its state at DATA entry and gets each
-pair's SNR within 0.1 dB of the run itself.
+pair's SNR within 0.1 dB of the run itself. That run holds the specified
+formats, so the formats column is the one compared with it, and the
+double-precision column must lie within 0.5 dB of the formats column on that
+100 m link at 2.5G.
 
 The comparison runs in every top-level link test that reaches DATA, but for
 the exceptions in the known issues (model_comparison_scope). The partition
@@ -624,9 +637,11 @@ Slicer SNR against the block
 
 The link tests compare the block's slicer SNR with the model replayed from the
 block's captured state, as described above. The testbench passes the FFE main
-tap of the equalizer package to the model. Each cell gives the block's SNR, the
-model's SNR (with the formats above) and their difference, in dB, from runs in
-the simulator (``make test``) with the least-squares start.
+tap of the equalizer package to the model. Each cell gives the block's SNR,
+the double-precision model's, the formats model's and the block's difference
+from the column that the test checks (the double-precision one at 100 m, the
+formats one at 10 m), in dB, from runs in the simulator (``make test``) with
+the least-squares start.
 
 .. list-table::
    :header-rows: 1
@@ -637,117 +652,121 @@ the simulator (``make test``) with the least-squares start.
      - Pair 2
      - Pair 3
    * - ``top_link_master_5g_s1``, 100 m, 5G
-     - 37.94, 38.06, -0.12
-     - 33.05, 32.96, +0.09
-     - 38.18, 38.28, -0.10
-     - 38.05, 38.18, -0.13
+     - 37.94, 38.07, 38.06, -0.13
+     - 33.05, 32.98, 32.96, +0.07
+     - 38.18, 38.30, 38.28, -0.12
+     - 38.05, 38.19, 38.18, -0.14
    * - ``top_link_master_2g5_s1``, 100 m, 2.5G
-     - 42.33, 42.26, +0.07
-     - 41.82, 41.79, +0.03
-     - 43.54, 43.56, -0.02
-     - 43.34, 43.37, -0.03
+     - 42.33, 42.38, 42.26, -0.05
+     - 41.82, 41.84, 41.79, -0.02
+     - 43.54, 43.63, 43.56, -0.09
+     - 43.34, 43.45, 43.37, -0.11
    * - ``top_model_short_5g_s1``, 10 m, 5G
-     - 51.37, 51.35, +0.02
-     - 47.32, 47.53, -0.21
-     - 51.33, 51.38, -0.05
-     - 51.78, 51.79, -0.01
+     - 51.37, 51.68, 51.35, +0.02
+     - 47.32, 47.65, 47.53, -0.21
+     - 51.33, 51.68, 51.38, -0.05
+     - 51.78, 52.26, 51.79, -0.01
    * - ``top_precode_skew_s1``, 10 m, 5G
-     - 51.10, 51.31, -0.21
-     - 47.45, 47.50, -0.05
-     - 51.00, 51.15, -0.15
-     - 51.93, 52.02, -0.09
+     - 51.10, 51.71, 51.31, -0.21
+     - 47.45, 47.67, 47.50, -0.05
+     - 51.00, 51.48, 51.15, -0.15
+     - 51.93, 52.53, 52.02, -0.09
    * - ``top_precode_phase_5g_c0_s1``, 10 m, 5G
-     - 51.38, 51.45, -0.07
-     - 47.58, 47.82, -0.24
-     - 50.77, 50.72, +0.05
-     - 51.76, 52.06, -0.30
+     - 51.38, 51.75, 51.45, -0.07
+     - 47.58, 47.99, 47.82, -0.24
+     - 50.77, 51.06, 50.72, +0.05
+     - 51.76, 52.49, 52.06, -0.30
    * - ``top_precode_phase_5g_c1_s1``, 10 m, 5G
-     - 51.21, 51.29, -0.08
-     - 47.34, 47.50, -0.16
-     - 50.76, 50.69, +0.07
-     - 51.91, 52.04, -0.13
+     - 51.21, 51.65, 51.29, -0.08
+     - 47.34, 47.59, 47.50, -0.16
+     - 50.76, 51.17, 50.69, +0.07
+     - 51.91, 52.64, 52.04, -0.13
    * - ``top_precode_phase_5g_c2_s1``, 10 m, 5G
-     - 51.65, 51.30, +0.35
-     - 47.46, 47.52, -0.06
-     - 50.61, 50.71, -0.10
-     - 51.73, 52.02, -0.29
+     - 51.65, 51.89, 51.30, +0.35
+     - 47.46, 47.80, 47.52, -0.06
+     - 50.61, 51.17, 50.71, -0.10
+     - 51.73, 52.66, 52.02, -0.29
    * - ``top_precode_phase_5g_c3_s1``, 10 m, 5G
-     - 50.53, 50.64, -0.11
-     - 47.06, 47.30, -0.24
-     - 50.48, 50.47, +0.01
-     - 51.74, 52.16, -0.42
+     - 50.53, 50.77, 50.64, -0.11
+     - 47.06, 47.37, 47.30, -0.24
+     - 50.48, 51.00, 50.47, +0.01
+     - 51.74, 52.56, 52.16, -0.42
    * - ``top_parts_change_up_5g_s5``, 10 m, 5G, 5 to 7 partitions
-     - 50.49, 50.38, +0.11
-     - 47.76, 47.78, -0.02
-     - 51.45, 51.52, -0.07
-     - 52.58, 52.73, -0.15
+     - 50.49, 50.69, 50.38, +0.11
+     - 47.76, 47.96, 47.78, -0.02
+     - 51.45, 51.81, 51.52, -0.07
+     - 52.58, 53.13, 52.73, -0.15
    * - ``top_link_master_short_s2``, 10 m, 5G
-     - 50.79, 51.00, -0.21
-     - 47.65, 47.72, -0.07
-     - 51.05, 51.11, -0.06
-     - 49.79, 49.80, -0.01
+     - 50.79, 51.20, 51.00, -0.21
+     - 47.65, 47.84, 47.72, -0.07
+     - 51.05, 51.45, 51.11, -0.06
+     - 49.79, 50.04, 49.80, -0.01
    * - ``top_link_slave_2g5_p100_s4``, 100 m, 2.5G, slave
-     - 32.81, 32.93, -0.12
-     - 36.29, 36.29, 0.00
-     - 38.85, 38.69, +0.16
-     - 39.11, 38.89, +0.22
+     - 32.81, 32.94, 32.93, -0.13
+     - 36.29, 36.30, 36.29, -0.01
+     - 38.85, 38.71, 38.69, +0.14
+     - 39.11, 38.92, 38.89, +0.19
    * - ``top_parts_10m_5g_s1``, 10 m, 5G, 7 partitions
-     - 51.68, 51.64, +0.04
-     - 47.26, 47.39, -0.13
-     - 51.07, 51.13, -0.06
-     - 50.38, 50.44, -0.06
+     - 51.68, 51.97, 51.64, +0.04
+     - 47.26, 47.47, 47.39, -0.13
+     - 51.07, 51.50, 51.13, -0.06
+     - 50.38, 50.68, 50.44, -0.06
    * - ``top_parts_10m_2g5_s2``, 10 m, 2.5G, 4 partitions
-     - 51.99, 52.14, -0.15
-     - 50.44, 50.36, +0.08
-     - 48.20, 48.19, +0.01
-     - 50.61, 50.70, -0.09
+     - 51.99, 52.42, 52.14, -0.15
+     - 50.44, 50.77, 50.36, +0.08
+     - 48.20, 48.45, 48.19, +0.01
+     - 50.61, 50.96, 50.70, -0.09
    * - ``top_parts_2g5_below_s4``, 10 m, 2.5G, 2 partitions
-     - 51.78, 51.73, +0.05
-     - 50.84, 50.83, +0.01
-     - 48.23, 48.29, -0.06
-     - 50.82, 50.96, -0.14
+     - 51.78, 52.15, 51.73, +0.05
+     - 50.84, 51.13, 50.83, +0.01
+     - 48.23, 48.40, 48.29, -0.06
+     - 50.82, 51.31, 50.96, -0.14
    * - ``top_parts_change_5g_s3``, 10 m, 5G, 7 to 5 partitions
-     - 51.39, 51.34, +0.05
-     - 47.49, 47.55, -0.06
-     - 51.97, 52.01, -0.04
-     - 51.52, 51.53, -0.01
+     - 51.39, 51.69, 51.34, +0.05
+     - 47.49, 47.71, 47.55, -0.06
+     - 51.97, 52.39, 52.01, -0.04
+     - 51.52, 51.89, 51.53, -0.01
    * - ``top_parts_change_2g5_s6``, 10 m, 2.5G, 2 to 4 partitions
-     - 51.35, 51.38, -0.03
-     - 49.86, 50.03, -0.17
-     - 48.79, 48.78, +0.01
-     - 51.93, 51.81, +0.12
+     - 51.35, 51.67, 51.38, -0.03
+     - 49.86, 50.33, 50.03, -0.17
+     - 48.79, 49.04, 48.78, +0.01
+     - 51.93, 52.20, 51.81, +0.12
    * - ``top_parts_change_cap_5g_s7``, 10 m, 5G, 7 to 8 partitions
-     - 50.28, 50.42, -0.14
-     - 47.66, 47.81, -0.15
-     - 51.28, 51.31, -0.03
-     - 52.03, 52.08, -0.05
+     - 50.28, 50.62, 50.42, -0.14
+     - 47.66, 47.96, 47.81, -0.15
+     - 51.28, 51.69, 51.31, -0.03
+     - 52.03, 52.46, 52.08, -0.05
    * - ``top_retrain_trained_10m_5g_s1``, 10 m, 5G, before the request
-     - 51.16, 51.20, -0.04
-     - 47.84, 47.94, -0.10
-     - 51.82, 51.93, -0.11
-     - 51.56, 51.56, 0.00
+     - 51.16, 51.50, 51.20, -0.04
+     - 47.84, 48.09, 47.94, -0.10
+     - 51.82, 52.31, 51.93, -0.11
+     - 51.56, 51.80, 51.56, 0.00
    * - ``top_retrain_trained_100m_5g_s1``, 100 m, 5G, before the request
-     - 37.21, 37.34, -0.13
-     - 34.96, 35.06, -0.10
-     - 37.55, 37.72, -0.17
-     - 37.49, 37.67, -0.18
+     - 37.21, 37.36, 37.34, -0.15
+     - 34.96, 35.08, 35.06, -0.12
+     - 37.55, 37.70, 37.72, -0.15
+     - 37.49, 37.70, 37.67, -0.21
    * - ``top_retrain_trained_100m_2g5_s1``, 100 m, 2.5G, before the request
-     - 43.47, 43.43, +0.04
-     - 41.72, 41.71, +0.01
-     - 43.09, 43.08, +0.01
-     - 43.14, 43.12, +0.02
+     - 43.47, 43.45, 43.43, +0.02
+     - 41.72, 41.78, 41.71, -0.06
+     - 43.09, 43.20, 43.08, -0.11
+     - 43.14, 43.19, 43.12, -0.05
 
-Every pair is within the 0.5 dB of the requirement. On the 10 m links the
-block stays below the model on 45 of the 60 pairs, by up to 0.42 dB (pair 3 of
-``top_precode_phase_5g_c3_s1``), and is above it by at most 0.35 dB. Before the model took the formats, it read
-up to 0.93 dB above the block on the same links (model_high_snr), while the
-100 m links, at 33 to 44 dB, were within 0.14 dB. They are now within
-0.22 dB. The 5G slave tests do not reach DATA (see the known issues), so they
-take no comparison. ``top_parts_10m_5g_s1`` fails on its cancellation, not on
-the comparison. Under Verilator (the ``make coverage`` build)
-``top_retrain_trained_10m_5g_s1`` gives the same figures to the last digit,
-and the other tests of the table were not run there with this model. The
-figures and paragraphs below this point were measured before the
+On the 100 m links every pair is within 0.21 dB of the double-precision model,
+which is the requirement, and within 0.22 dB of the formats model. On the 10 m
+links every pair is within 0.42 dB of the formats model, which these tests
+check. The block is below it on 45 of the 60 pairs, by up to 0.42 dB (pair 3
+of ``top_precode_phase_5g_c3_s1``), and above it by at most 0.35 dB. Against
+the double-precision model the 10 m links are 0.17 to 0.93 dB below (pair 3 of
+``top_precode_phase_5g_c2_s1``), and 9 of the 60 pairs are more than 0.5 dB
+below. The formats account for most of that (see Formats and the known issue
+model_high_snr), and the 10 m channel is not the requirement's. The 5G slave
+tests do not reach DATA (see the known issues), so they take no comparison.
+``top_parts_10m_5g_s1`` fails on its cancellation, not on the comparison.
+Under Verilator (the ``make coverage`` build) ``top_link_master_5g_s1`` and
+``top_model_short_5g_s1`` give the same figures in both columns to the last
+digit, and the other tests of the table were not run there with this report.
+The figures and paragraphs below this point were measured before the
 least-squares start and the formats, with the equalizer then in use.
 
 The comparison can fail. Replayed with 2 LSB RMS of extra noise on every ADC

@@ -90,9 +90,9 @@ Failing tests that are accepted for now are listed in
 | combined echo and NEXT cancellation in DATA, 100 m, 5G | at least 50 dB | 52.6, 50.1, 53.8 and 53.7 dB, the lower of two windows, with 37 symbol errors on pair 1 | `make test` (`top_link_master_5g_s1`) |
 | combined echo and NEXT cancellation in DATA, 100 m, 2.5G | at least 50 dB | 55.7, 53.1, 56.8 and 56.0 dB, the lower of two windows, with one symbol error on pair 0 | `make test` (`top_link_master_2g5_s1`) |
 | combined echo and NEXT cancellation in DATA, 10 m, 5G | none | 51.9 to 52.9 dB per pair, no symbol error | `make test` (`top_deskew_50ns_s1`) |
-| slicer SNR against the double-precision model, 100 m, 5G | within 0.5 dB | 0.09 to 0.13 dB apart (table below) | `make test` (`top_link_master_5g_s1`) |
-| slicer SNR against the double-precision model, 100 m, 2.5G | within 0.5 dB | 0.02 to 0.07 dB apart (table below) | `make test` (`top_link_master_2g5_s1`) |
-| slicer SNR against the double-precision model, 10 m, 5G | within 0.5 dB | 0.01 to 0.21 dB apart (table below), and up to 0.42 dB in the other 10 m link tests, with the model in the formats of the equalizer note (known issue model_high_snr) | `make test` (`top_model_short_5g_s1`) |
+| slicer SNR against the double-precision model, 100 m, 5G | within 0.5 dB | 0.07 to 0.14 dB apart, and 0.09 to 0.13 dB from the formats model (table below) | `make test` (`top_link_master_5g_s1`) |
+| slicer SNR against the double-precision model, 100 m, 2.5G | within 0.5 dB | 0.02 to 0.11 dB apart, and 0.02 to 0.07 dB from the formats model (table below) | `make test` (`top_link_master_2g5_s1`) |
+| slicer SNR against the model, 10 m, 5G | none, the requirement names the 100 m channel (the test holds the formats model within 0.5 dB) | 0.01 to 0.21 dB from the formats model, and 0.31 to 0.48 dB below the double-precision model (table below). In the other 10 m link tests up to 0.42 dB from the formats model and up to 0.93 dB below the double-precision model (known issue model_high_snr) | `make test` (`top_model_short_5g_s1`) |
 | fast retrain to DATA at 5G | 1,536 cycles | 1,258 cycles on the 100 m and 10 m links trained with the register defaults, 1,217 (full restore) and 447 (request after a capture boundary) in the control tests | `make test` (`top_retrain_trained_100m_5g_s1`, `top_retrain_trained_10m_5g_s1`, `top_retrain_capture_before_s1`, `_after_s3`) |
 | fast retrain to DATA at 2.5G, 100 m link | none | 2,191 cycles | `make test` (`top_retrain_trained_100m_2g5_s1`) |
 | MSE after fast retrain, within 4,096 symbols | within 1 dB | missed: PAIR_MSE of pairs 0 to 3 comes back 2.33, 1.14, 1.71 and 0.45 dB worse on the 100 m link at 5G (and pair 0 then makes 1,703 symbol errors in 8,192), 0.77, 0.47, 0.21 and 0.71 dB on the 10 m link at 5G (within the target on this run), and 0.31, 1.45, -0.15 and 0.80 dB on the 100 m link at 2.5G (known issue restore_mse) | `make test` (`top_retrain_trained_100m_5g_s1`, `top_retrain_trained_10m_5g_s1`, `top_retrain_trained_100m_2g5_s1`) |
@@ -100,14 +100,16 @@ Failing tests that are accepted for now are listed in
 | snapshot capture at 5G, 56 partitions, boundary to done | none | 1,985 cycles (31.0 blocks), 1,987 in the link | `make test` (`canceller_snap_lead_full_5g_s5`, `top_snap_window_busy_s1`) |
 | line and branch coverage of the RTL | at least 90 % | 96.29 % of lines (1,091 of 1,133), 95.96 % of branches (1,330 of 1,386), every cover point hit, 128 tests under Verilator with none failing | `make coverage` |
 
-Slicer SNR of the block and of the model, started from the block's captured state and fed the
-same converter samples (`make test`):
+Slicer SNR of the block, of the double-precision model and of the model in the equalizer's
+formats, both started from the block's captured state and fed the same converter samples
+(`make test`). The requirement's figure is the double-precision column on the 100 m links, which
+the link tests there check. On the 10 m link the test checks the formats column.
 
 | link | pair 0 | pair 1 | pair 2 | pair 3 |
 |---|---|---|---|---|
-| 100 m, 5G, block / model (dB) | 37.94 / 38.06 | 33.05 / 32.96 | 38.18 / 38.28 | 38.05 / 38.18 |
-| 100 m, 2.5G, block / model (dB) | 42.33 / 42.26 | 41.82 / 41.79 | 43.54 / 43.56 | 43.34 / 43.37 |
-| 10 m, 5G, block / model (dB) | 51.37 / 51.35 | 47.32 / 47.53 | 51.33 / 51.38 | 51.78 / 51.79 |
+| 100 m, 5G, block / double / formats (dB) | 37.94 / 38.07 / 38.06 | 33.05 / 32.98 / 32.96 | 38.18 / 38.30 / 38.28 | 38.05 / 38.19 / 38.18 |
+| 100 m, 2.5G, block / double / formats (dB) | 42.33 / 42.38 / 42.26 | 41.82 / 41.84 / 41.79 | 43.54 / 43.63 / 43.56 | 43.34 / 43.45 / 43.37 |
+| 10 m, 5G, block / double / formats (dB) | 51.37 / 51.68 / 51.35 | 47.32 / 47.65 / 47.53 | 51.33 / 51.68 / 51.38 | 51.78 / 52.26 / 51.79 |
 
 The benches draw their noise and symbols from their own streams, and the figures above depend
 on that draw. On the simulator's earlier streams the 100 m link at 5G ended NEXT at 51.7 to
