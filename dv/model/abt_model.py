@@ -694,7 +694,8 @@ def main(argv=None):
         report = {
             "cancellation_next_db": chain.cancellation_db(xtalk, chain.blocks_in(ST_NEXT)[-16:]).round(2).tolist(),
             "cancellation_data_db": chain.cancellation_db(xtalk, data_blocks[-16:]).round(2).tolist(),
-            "model_snr_db": chain.snr_db(data_blocks[len(data_blocks) // 2 :]).round(2).tolist(),
+            # the model's own link runs in the specified formats
+            "model_formats_snr_db": chain.snr_db(data_blocks[len(data_blocks) // 2 :]).round(2).tolist(),
         }
     json.dump(report, sys.stdout, indent=1)
     print()
