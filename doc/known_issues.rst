@@ -13,7 +13,7 @@ snap_capture                  The proofs give the two capture streams one after 
 rxeq_reference_gap            The equalizer bench's reference now starts each pair where the hardware starts and takes its formats, and every plant test passes in both simulators with the same figures. On the 100 m channel decision-directed training still leaves the hardware and the reference up to 1.45 dB apart on a pair (rxeq_ref100m_5g_s4, pair 2, and 1.37 dB on seed 4 of the 2.5G run by hand), against the 1.5 dB window, so that check has little margin there.
 top_link_master_5g_s1         With the DC trim of ECHO and NEXT the 100 m link at 5G ends NEXT at 52.4, 53.1, 53.3 and 53.4 dB and runs DATA at 54.1, 54.1, 53.9 and 53.5 dB (the lower of two windows), with slicer SNR 37.9, 34.2, 38.1 and 37.8 dB, within 0.19 dB of the model, and the simulator and Verilator give the same figures. It fails on 12 symbol errors of pair 1 in DATA, in bursts one to three codes off (the first at RX strobe 337,148), which the model's replay shows too. They come from the equalizer input: pair 1's AGC gain ended at 663, against 337 to 412 on the other pairs and 511 in the model (agc_gear), and the peaks of the precoded signal then pass the s4.11 limit of 16 levels. Rebuilt from the dump (ADC samples less the plant's echo and NEXT, times the gain), pair 1's equalizer input passes 16 levels in 9 samples of DATA (peak 16.9), and 15 of the 16 soft values more than 0.75 level from their decision lie within 5 symbols of such a sample, after the latency to the soft value. Pairs 0, 2 and 3 peak at 9 to 12 levels and make no error. An earlier run of the same RTL, whose DATA began a few cycles later, made 68 errors with peaks of 20 levels.
 top_link_master_5g_long_s1    The 100 m link at 5G run for 200,000 DATA symbols with the cancellation measured in 16 windows spread over DATA. Pairs 0, 2 and 3 stay at 51.5 to 54.4 dB in every window, but pair 1 ends NEXT at 48.3 dB and moves between 49.4 and 51.1 dB in DATA (lowest window 49.4 dB against 50 dB), and makes 381 symbol errors at 32.1 dB slicer SNR, in the bursts of top_link_master_5g_s1.
-model_comparison_scope        The block and model comparison runs in every link test that reaches DATA but these. The 2.5G precode phase tests do not take it, because its capture freezes every loop about 140 symbols into DATA and pair 1 of c0 and c1 then makes 5 symbol errors during the freeze, where those runs pass without it. top_deskew_50ns_s1 does not take it, because top_model_short_5g_s1 is the same run with it. Of the corner tests only the three trained retrain tests take it, over the window before the request, and the others have no dump for the model.
+model_comparison_scope        The block and model comparison runs in every link test that reaches DATA but these. The 2.5G precode phase tests do not take it, because its capture freezes every loop about 140 symbols into DATA and pair 1 of c0 and c1 then makes 5 symbol errors during the freeze, where those runs pass without it. top_deskew_50ns_s1 does not take it, because top_model_short_5g_s1 is the same run with it. Of the corner tests only the three trained retrain tests take it, over the window before the request (within 0.21 dB of the column each one checks), and the others have no dump for the model.
 top_link_master_2g5_s1        With the DC trim of ECHO and NEXT the link at 2.5G ends NEXT at 56.1, 55.9, 56.0 and 55.5 dB and runs DATA at 56.9, 55.8, 56.3 and 55.8 dB, with slicer SNR 42.3, 42.3, 43.5 and 43.2 dB, in the simulator and under Verilator alike, but pair 0 makes one symbol error (code 8 for 9 at RX strobe 245,920), which the model's replay shows as well. Pair 0 has the highest AGC gain (597, against 406 to 438 and 470 in the model), and its equalizer input, rebuilt as for top_link_master_5g_s1, passes 16 levels in five samples, three of them about 210 symbols (the latency to the soft value) before the error. No other pair passes 12.7 levels (agc_gear).
 top_link_slave_p100_s1        The slave locks in LISTEN (1.0 ppm from the offset after 200,256 symbols), reaches 50.8 to 53.4 dB at the end of NEXT and holds 98.0 ppm through TIMING. In EQ the tracking guard keeps the frequency from its limit while pair A's decisions are wrong, but EQ times out at -5.3, -0.3, -14.1 and -38.4 dB long-term: pair A takes no least-squares start, and pairs 1 and 3 follow their own decisions (34 to 51 % wrong in the start's windows) at the Mueller-Muller phase (slave_eq_tracking). Under Verilator the run gives the same figures.
 top_link_slave_m100_s2        The slave locks in LISTEN (0.5 ppm from the offset after 57,664 symbols), reaches 52.2 to 53.2 dB at the end of NEXT and holds -99.4 ppm through TIMING, but EQ times out at -9.3, -12.0, -14.0 and -13.6 dB long-term: pair 1 follows its own decisions (49 % wrong) and pinned pair A takes no start (slave_eq_tracking). Under Verilator the run gives the same figures.
@@ -41,7 +41,7 @@ top_parts_change_2g5_s6       With the DC trim of ECHO and NEXT the count change
 restore_cancellation          The snapshot round trip still costs cancellation. On the 10 m channel with ECHO_PARTS 7 it is 0.0 to 1.9 dB below that in DATA before the restore at 5G and 1.5 to 3.3 dB at 2.5G (top_parts_10m_5g_s1, top_parts_10m_2g5_s2). The canceller bench showed the restore FFT's output step as the larger loss in the lowest partition (53.1 dB of agreement against 54.1 dB for the 12-bit taps, canceller_snap_5g_s1), so the restore FFT now keeps two more bits (61.2 dB there), which raised the cancellation after the restore by 0.2 to 1.7 dB per pair in those two tests. What is left is the 12-bit taps themselves (51.7 to 54.1 dB of agreement in the lowest partition of canceller_snap_*), which the requirements fix, and the re-convergence gear of 1,024 symbols wins back only part of it.
 echo_parts_10m                The echo of the 10 m channel files does not end with the cable. The slow undershoot of the hybrid leakage fills the whole span, so the echo beyond 7, 6 and 5 partitions lies only 52.6, 47.4 and 44.7 dB under pair 3's echo and NEXT at 5G, and beyond 3 of 4 partitions 44.6 dB at 2.5G (white TX, whole response). ECHO_PARTS 7 is the fewest counts that leaves every pair above 50 dB before adaptation, and at 2.5G it still gives all four partitions, so no reduced 2.5G count can meet the target on this channel.
 inactive_partitions           No port shows the coefficients of an inactive partition. The partition tests see them in the residual echo and NEXT, fitted on each TX pair's codes over 4,096 symbols, whose taps at the inactive lags must equal the plant's. The fit fails an inactive partition that holds more than half of its taps only where the plant's taps there stand above the fit noise, which on the 10 m link at 5G holds for pairs 1 to 3 but not for pair 0 (tail 69.4 dB, noise 71.6 dB under the echo and NEXT). Treating one active partition as inactive, on a copy of the bench, fails every pair, by 0.5 to 4.1 dB, where the cancellation bound of 2 dB slack does not fail. The model comparison cannot see the count either: the same run replayed with 8 partitions instead of 7 moved the model's SNR by at most 0.02 dB. After a restore that fails as in restore_cancellation the fit noise rises to 36 to 45 dB under the echo and NEXT.
-model_high_snr                The model now holds the equalizer values in the formats of the equalizer and converter notes, and on the 10 m links at 47 to 53 dB the block is within 0.42 dB of it (top_precode_phase_5g_c3_s1, pair 3), where the model in plain double precision read up to 0.93 dB above. The 14-bit FFE taps of the filter alone cost 0.17 to 0.44 dB there, so the requirement is met only if the double-precision model of the requirement means the specified formats. The margin is 0.08 dB, and the model's floating-point canceller, which cancels more than the block's at 10 m, may take part of it.
+model_high_snr                The requirement's reference is the double-precision model on the 100 m reference channel, and there every pair of the link tests is within 0.21 dB of it (top_link_master_5g_s1, top_link_master_2g5_s1, top_link_slave_2g5_p100_s4, top_retrain_trained_100m_5g_s1 and _2g5_s1). On the 10 m links at 47 to 53 dB the block is up to 0.93 dB below the double-precision model (pair 3 of top_precode_phase_5g_c2_s1, and 9 of the 60 pairs of the 10 m link tests are more than 0.5 dB below), which is outside the requirement's channel, and these tests hold it within 0.5 dB of the model in the formats of the equalizer and converter notes instead, where it is within 0.42 dB. The cause of the gap is found: those formats, mostly the 14-bit FFE taps of the filter, cost 0.17 to 0.44 dB on these links and 0.17 to 0.51 dB all together (dv/model/formats_study.py on top_precode_skew_s1), and the rest is the block's own distance from the formats model. The margin of the formats check is 0.08 dB.
 slicer_error_wander           In DATA the slicer error is dominated by a slow component. Its mean over 128 symbols carries 35 to 42 % of its power on the 100 m channel at 2.5G and 43 to 75 % on the 10 m channel at 5G (top_link_master_2g5_s1, top_model_short_5g_s1), and excursions of about 0.5 levels over some 64 symbols give the bursts of errors one code off in those tests and the precode phase tests. A least-squares fit of the error on the partner's precoded symbols, rebuilt from the decisions and the exported taps of the recorded runs (a one-off script, not in the suite), explains 68 to 83 % of its power on the 100 m channel and 86 to 88 % on the 10 m channel by the symbols 25 to 300 back, and 1 to 7 % by the 24 symbols that the precoder covers. Pair 1 of the 10 m link, which has precursor ISI, reaches 87 % only with the 8 symbols ahead included. The wander is therefore post-cursor ISI beyond the precoder's span that the trained FFE leaves (top_link_master_2g5_s1).
 ============================  ==========================================================================
 
@@ -56,7 +56,7 @@ start was connected.
 =================================================  ===========================================================================
 Test or target                                     Reason
 =================================================  ===========================================================================
-top_retrain_trained_100m_5g_s1                     The restore reaches DATA in 1,223 cycles (limit 1,536) and every pair's PAIR_MSE is back within 0.54 dB after 4,096 symbols, but pair 0 makes one symbol error in the 8,192 symbols after the restore window, at a slicer MSE of -17.5 dB against -17.9 dB before the request. The error is at the modulo edge (level -15 sent, a slicer error of 1.13 levels), 4,653 symbols into the window. It is the link's own error rate on pair 0 rather than the restore: a copy of the test that waits another 32,768 symbols before the request (not in the suite) saw pair 0 make a burst of four symbol errors 1,617 symbols into one 4,096-symbol window before any request, at a slicer MSE of -17.4 to -18.1 dB in those windows, and none in the window after its restore.
+top_retrain_trained_100m_5g_s1                     The restore reaches DATA in 1,257 cycles (limit 1,536) with no symbol error from the first DATA cycle, and PAIR_MSE is back within 0.24 dB of its value before the request on every pair (0.02, 0.24, -0.64 and 0.24 dB), but pair 2 makes 11 symbol errors in the 8,192 symbols after the restore window at -17.3 dB slicer MSE. The same pair made 7 in the 4,096 symbols before the request, so the errors are the link's own bursts on this channel (top_link_master_5g_long_s1) and not the restore.
 top_cable_swap_trained_10m_5g_s1                   The swap to the 100 m cable is caught and the link falls back to full training, and the relink on the 100 m cable at 5G now leaves EQ with the start (short-term MSE -18.4, -16.2, -18.3 and -16.7 dB), but DATA on the new cable makes 17 symbol errors, as pair 1 of top_link_master_5g_s1 does. With the DC trim of ECHO and NEXT the relink makes 69, which have not been traced.
 top_snap_corrupt_trained_100m_2g5_s1               With the DC trim of ECHO and NEXT the corrupted record is refused and full training follows, but DATA after it makes one symbol error on pair 0 in 8,191 symbols at -23.2 dB slicer MSE. On a copy of the bench that counts saturated equalizer input samples in DATA (not kept), pair 0, at an AGC gain of 579 against 339 to 449 on the other pairs, saturated once in that window and at no other time in DATA (agc_gear). The test was not listed before the trim.
 freeze_lockup                                      The long-term MSE holds while its pair is frozen (receive equalizer note, MSE), and the jump check compares the short-term MSE with it, so a pair whose MSE settles more than MSE_THRESH.JUMP above the held value never thaws, and the freeze limit then raises a retrain. On the 100 m channel at 2.5G (seeds 1 and 3) pair 0 froze on entry to DATA with its long-term MSE held at 0x1888 and 0x1D4E while its MSE stayed at 0x2944 to 0x4BFF, and after 256 blocks the link fell back to LISTEN, with no snapshot to restore. Those pairs had left EQ on a dip of their short-term MSE. EQ now also waits for the long-term MSE, so a pair enters DATA with a long-term MSE under 0x0A00 and freezes on a jump only above 0x3A00 (-6.4 dB), which a pair that still follows the partner should not reach (data_mse_swing saw up to 0x2D75). The seed-1 runs now time out in EQ instead. The mechanism itself is unchanged, and in the probe of data_pair_failure the link again left DATA after 16,448 symbols, the length of the freeze limit.

@@ -684,6 +684,12 @@ Link        EQ blocks MSE at EQ exit                   Slicer SNR       Cancella
 10 m, 5G    2,995     -35.1, -29.3, -33.5, -35.0 dB    48.7 to 53.7 dB  53.0 to 54.5 dB  0 of 4 x 8,192
 =========== ========= ================================ ================ ================ =============
 
+With the formats of this note in the model, the same runs left EQ after the
+same 2,995, 1,564 and 2,995 blocks and gave slicer SNRs of 34.9 to 38.4 dB
+(100 m, 5G), 42.5 to 44.0 dB (100 m, 2.5G) and 48.3 to 53.2 dB (10 m),
+cancellation of 54.6 to 55.9, 58.3 to 59.0 and 52.7 to 54.5 dB, and no symbol
+error. The table was not taken again.
+
 These figures were taken with the schedule of the RTL (22,892 cycles per
 solve, 48 iterations, the next window after the solver's read). With 20,480
 cycles, 32 iterations and windows back to back the same runs left EQ after
@@ -1037,10 +1043,10 @@ Link        EQ blocks MSE at EQ exit                             Slicer SNR     
                       -18.3/-23.2 dB                             43.54, 43.34 dB  56.8, 56.0 dB
 =========== ========= ========================================== ================ ================ ==========================
 
-The model's replay of the same runs, which now runs the start, gives
-slicer SNRs within 0.14 dB of the block on every pair at both rates
-(38.07, 32.98, 38.30 and 38.19 dB at 5G, 42.38, 41.84, 43.63 and 43.45 dB
-at 2.5G). Both tests still fail. At 5G pair 1 makes 5 errors in a row 236
+The model's replay of the same runs, which now runs the start and the
+formats of this note, gives slicer SNRs within 0.13 dB of the block on every
+pair at both rates (38.06, 32.96, 38.28 and 38.18 dB at 5G, 42.26, 41.79,
+43.56 and 43.37 dB at 2.5G). Both tests still fail. At 5G pair 1 makes 5 errors in a row 236
 symbols after the partner's first precoded symbol and 32 more in DATA that
 the bench does not list, at 33.1 dB, and it ended NEXT at 48.3 dB of
 cancellation, under the 50 dB target (link_draw_margin). At 2.5G pair 0
@@ -1297,7 +1303,8 @@ Test                    Plant     Rate Seed Result Largest pair diff Largest mea
 The differences are MSE of the hardware against the reference, over the
 measurements of each test (training, data and long-term, or training and
 long-term on a plant), negative where the hardware is lower. The vector seed is
-the test seed, so both simulators train on the same vectors (``make test``).
+the test seed, so both simulators train on the same vectors (``make test``),
+and the six tests above gave the same figures under Verilator.
 
 Before the plant-mode reference started where the hardware starts and took
 its formats, it adapted every pair from its first sample, about 100 symbols

@@ -112,9 +112,9 @@ Failing tests that are accepted for now are listed in
 | combined echo and NEXT cancellation over 200,000 DATA symbols, 100 m, 5G | at least 50 dB | lowest of 16 windows 51.5, 49.4, 53.7 and 52.6 dB, missed on pair 1, with 381 symbol errors on pair 1 | `make test` (`top_link_master_5g_long_s1`) |
 | combined echo and NEXT cancellation in DATA, 100 m, 2.5G | at least 50 dB | 56.9, 55.8, 56.3 and 55.8 dB, the lower of two windows, with one symbol error on pair 0 | `make test` (`top_link_master_2g5_s1`) |
 | combined echo and NEXT cancellation in DATA, 10 m, 5G | none | 51.7 to 52.7 dB per pair, no symbol error | `make test` (`top_deskew_50ns_s1`) |
-| slicer SNR against the double-precision model, 100 m, 5G | within 0.5 dB | 0.09 to 0.13 dB apart (table below) | `make test` (`top_link_master_5g_s1`) |
-| slicer SNR against the double-precision model, 100 m, 2.5G | within 0.5 dB | 0.02 to 0.07 dB apart (table below) | `make test` (`top_link_master_2g5_s1`) |
-| slicer SNR against the double-precision model, 10 m, 5G | within 0.5 dB | 0.01 to 0.21 dB apart (table below), and up to 0.42 dB in the other 10 m link tests, with the model in the formats of the equalizer note (known issue model_high_snr) | `make test` (`top_model_short_5g_s1`) |
+| slicer SNR against the double-precision model, 100 m, 5G | within 0.5 dB | 0.07 to 0.14 dB apart, and 0.09 to 0.13 dB from the formats model (table below) | `make test` (`top_link_master_5g_s1`) |
+| slicer SNR against the double-precision model, 100 m, 2.5G | within 0.5 dB | 0.02 to 0.11 dB apart, and 0.02 to 0.07 dB from the formats model (table below) | `make test` (`top_link_master_2g5_s1`) |
+| slicer SNR against the model, 10 m, 5G | none, the requirement names the 100 m channel (the test holds the formats model within 0.5 dB) | 0.01 to 0.21 dB from the formats model, and 0.31 to 0.48 dB below the double-precision model (table below). In the other 10 m link tests up to 0.42 dB from the formats model and up to 0.93 dB below the double-precision model (known issue model_high_snr) | `make test` (`top_model_short_5g_s1`) |
 | combined echo and NEXT cancellation of a slave, 100 m, 5G, end of NEXT | at least 50 dB | 50.8 to 53.4 dB at +100 ppm, 52.2 to 53.2 dB at -100 ppm, 51.3 to 53.4 and 52.0 to 53.4 dB at 0 ppm; no 5G slave leaves EQ (known issues) | `make test` (`top_link_slave_p100_s1`, `_m100_s2`, `_0ppm_s1`, `_0ppm_s3`) |
 | combined echo and NEXT cancellation of a slave in DATA, 100 m, 2.5G, +100 ppm | at least 50 dB | 54.7, 55.1, 56.7 and 54.6 dB, the lower of two windows, no symbol error, slicer SNR 32.87, 36.27, 38.96 and 38.86 dB against 32.98, 36.28, 39.03 and 38.80 dB in the model | `make test` (`top_link_slave_2g5_p100_s4`) |
 | fast retrain to DATA at 5G | 1,536 cycles | 1,223 cycles on the 100 m and 10 m links trained with the register defaults, 1,217 (full restore) and 447 (request after a capture boundary) in the control tests | `make test` (`top_retrain_trained_100m_5g_s1`, `top_retrain_trained_10m_5g_s1`, `top_retrain_capture_before_s1`, `_after_s3`) |
@@ -125,8 +125,10 @@ Failing tests that are accepted for now are listed in
 | snapshot capture at 5G, 56 partitions, boundary to done | none | 1,985 cycles (31.0 blocks), 1,987 in the link | `make test` (`canceller_snap_lead_full_5g_s5`, `top_snap_window_busy_s1`) |
 | line and branch coverage of the RTL | at least 90 % | 96.54 % of lines (1,089 of 1,128), 95.83 % of branches (1,332 of 1,390), every cover point hit, 127 tests under Verilator with none failing and the 21 of the known issues skipped | `make coverage` |
 
-Slicer SNR of the block and of the model, started from the block's captured state and fed the
-same converter samples (`make test`):
+Slicer SNR of the block, of the double-precision model and of the model in the equalizer's
+formats, both started from the block's captured state and fed the same converter samples
+(`make test`). The requirement's figure is the double-precision column on the 100 m links, which
+the link tests there check. On the 10 m link the test checks the formats column.
 
 | link | pair 0 | pair 1 | pair 2 | pair 3 |
 |---|---|---|---|---|
