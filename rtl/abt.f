@@ -70,6 +70,7 @@ rtl/deskew/abt_deskew.sv
 // snap
 rtl/snap/abt_snap_pkg.sv
 rtl/snap/abt_snap_crc.sv
+rtl/snap/abt_snap_jobs.sv
 rtl/snap/abt_snap_capture.sv
 rtl/snap/abt_snap_verify.sv
 rtl/snap/abt_snap_load.sv

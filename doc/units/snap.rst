@@ -112,6 +112,9 @@ The active set follows ``rate`` and ``echo_parts`` (1 to 8). With
 Capture
 -------
 
+The capture engine is ``abt_snap_capture``. Its job issue and the match of
+results to issued jobs sit in ``abt_snap_jobs``, one level below.
+
 A capture starts on ``capture_i`` and takes ``ctl_i.rate``, ``role`` and
 ``echo_parts``, ``timebase_i.epoch`` and ``mse_lt_i`` in that cycle. The
 sequencer freezes every loop from the first cycle of the capture block (the

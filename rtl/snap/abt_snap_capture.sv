@@ -39,15 +39,7 @@ module abt_snap_capture
   // Cycles between the boundary and the first read of the frozen FFE, AGC, DC
   // and frequency state, so that updates already in flight have landed.
   localparam int unsigned SettleCycles = 16;
-  // Blocks after the last capture job before missing records end the capture.
-  localparam int unsigned TailBlocks = 8;
   localparam int unsigned PointIdxW = SLOT_W;
-  // Job blocks before the second capture stream joins, unless the capture starts quiet. The
-  // constraint FFT path must first drain the last constraint launched before the boundary, 27
-  // cycles ahead of the join at both rates.
-  localparam int unsigned JoinBlocks5g = 5;
-  localparam int unsigned JoinBlocks2g5 = 2;
-  localparam int unsigned JoinW = 3;
   localparam int unsigned Buffers = 2;  // records collected at once, one per capture stream
 
   typedef enum logic [2:0] {
@@ -73,81 +65,73 @@ module abt_snap_capture
 
   typedef logic [RECORD_ROWS-1:0][TAPS_PER_ROW*XF_W-1:0] record_t;
 
-  cap_state_e                                 state_q;
-  rate_e                                      rate_q;
-  role_e                                      role_q;
-  logic       [            3:0]               parts_q;
-  logic       [    EPOCH_W-1:0]               epoch_q;
-  logic       [     FREQ_W-1:0]               freq_q;
-  logic       [            4:0]               settle_q;
-  logic       [     PAIR_W-1:0]               pair_q;
-  logic       [            2:0]               step_q;
-  logic       [            1:0]               fetch_row;
-  logic       [            1:0]               stage_row;
-  logic       [  PAYLOAD_W-1:0]               pair_payload;
-  logic       [  PAYLOAD_W-1:0]               pair_payload_q;
-  logic       [           15:0]               crc_q;
-  logic       [  NUM_LANES-1:0]               active_mask;
-  logic       [  NUM_LANES-1:0]               received_q;
-  logic       [  NUM_PAIRS-1:0][   MSE_W-1:0] mse_ref_q;
+  cap_state_e                               state_q;
+  rate_e                                    rate_q;
+  role_e                                    role_q;
+  logic       [          3:0]               parts_q;
+  logic       [  EPOCH_W-1:0]               epoch_q;
+  logic       [   FREQ_W-1:0]               freq_q;
+  logic       [          4:0]               settle_q;
+  logic       [   PAIR_W-1:0]               pair_q;
+  logic       [          2:0]               step_q;
+  logic       [          1:0]               fetch_row;
+  logic       [          1:0]               stage_row;
+  logic       [PAYLOAD_W-1:0]               pair_payload;
+  logic       [PAYLOAD_W-1:0]               pair_payload_q;
+  logic       [         15:0]               crc_q;
+  logic       [NUM_LANES-1:0]               active_mask;
+  logic       [NUM_LANES-1:0]               received_q;
+  logic       [NUM_PAIRS-1:0][   MSE_W-1:0] mse_ref_q;
 
   // JOB ISSUE
-  logic       [     PAIR_W-1:0]               job_pair_q;
-  logic       [     PART_W-1:0]               job_part_q;
-  logic                                       jobs_left_q;
-  logic                                       quiet_q;
-  logic       [            3:0]               tail_q;
-  logic       [      JoinW-1:0]               join_q;
-  logic       [      JoinW-1:0]               join_blocks;
-  logic                                       job_issue;
-  snap_job_t                                  job_q;
+  logic                                     jobs_left;
+  logic                                     quiet_q;
+  logic                                     tail_done;
+  snap_job_t                                job;
 
   // RECORD ASSEMBLY
-  logic                                       point_valid_q;
-  logic       [  PointIdxW-1:0]               point_idx_q;
-  logic       [       ID_W-1:0]               point_lane_q;
-  logic       [     2*XF_W-1:0]               point_words_q;
-  logic       [      SignW-1:0]               point_changes;
-  logic       [       MagW-1:0]               point_mag_q;
-  logic       [   XF_EXP_W-1:0]               point_exp_q;
-  record_t    [    Buffers-1:0]               record_q;
-  logic       [    Buffers-1:0][    ID_W-1:0] record_lane_q;
-  logic       [    Buffers-1:0][XF_EXP_W-1:0] record_exp_q;
-  logic       [    Buffers-1:0][   SignW-1:0] record_changes_q;  // sign changes of the words
-  logic       [    Buffers-1:0][    SumW-1:0] record_sum_q;  // magnitude sum of the words
-  logic       [      SignW-1:0]               last_changes;
-  logic       [       SumW-1:0]               last_sum;
-  logic       [     ShiftW-1:0]               last_shift;
-  logic       [    Buffers-1:0]               filling_q;
-  logic       [    Buffers-1:0]               point_hit;
-  logic                                       point_buffer;
-  logic                                       point_last;
-  logic                                       drain_buffer_q;
-  logic       [  PAYLOAD_W-1:0]               assembly_row;
-  logic       [            2:0]               drain_q;  // row 0..3 plus one being written
-  logic       [       ID_W-1:0]               drain_lane_q;
-  logic       [   XF_EXP_W-1:0]               drain_exp_q;
-  logic       [     ShiftW-1:0]               drain_shift_q;
-  logic       [  PAYLOAD_W-1:0]               hold2_q;
-  logic       [  PAYLOAD_W-1:0]               hold3_q;
-  logic       [            1:0]               flush_q;  // rows 2 and 3 still to write
-  logic                                       row_done;
-  logic       [            1:0]               row_index;
+  logic                                     point_valid_q;
+  logic       [PointIdxW-1:0]               point_idx_q;
+  logic       [     ID_W-1:0]               point_lane_q;
+  logic       [   2*XF_W-1:0]               point_words_q;
+  logic       [    SignW-1:0]               point_changes;
+  logic       [     MagW-1:0]               point_mag_q;
+  logic       [ XF_EXP_W-1:0]               point_exp_q;
+  record_t    [  Buffers-1:0]               record_q;
+  logic       [  Buffers-1:0][    ID_W-1:0] record_lane_q;
+  logic       [  Buffers-1:0][XF_EXP_W-1:0] record_exp_q;
+  logic       [  Buffers-1:0][   SignW-1:0] record_changes_q;  // sign changes of the words
+  logic       [  Buffers-1:0][    SumW-1:0] record_sum_q;  // magnitude sum of the words
+  logic       [    SignW-1:0]               last_changes;
+  logic       [     SumW-1:0]               last_sum;
+  logic       [   ShiftW-1:0]               last_shift;
+  logic       [  Buffers-1:0]               filling_q;
+  logic       [  Buffers-1:0]               point_hit;
+  logic                                     point_buffer;
+  logic                                     point_last;
+  logic                                     drain_buffer_q;
+  logic       [PAYLOAD_W-1:0]               assembly_row;
+  logic       [          2:0]               drain_q;  // row 0..3 plus one being written
+  logic       [     ID_W-1:0]               drain_lane_q;
+  logic       [ XF_EXP_W-1:0]               drain_exp_q;
+  logic       [   ShiftW-1:0]               drain_shift_q;
+  logic       [PAYLOAD_W-1:0]               hold2_q;
+  logic       [PAYLOAD_W-1:0]               hold3_q;
+  logic       [          1:0]               flush_q;  // rows 2 and 3 still to write
+  logic                                     row_done;
+  logic       [          1:0]               row_index;
 
-  row_t                                       pair_row;
-  row_t                                       header_row;
-  row_t                                       cancel_row;
-  trailer_t                                   pair_trailer;
-  trailer_t                                   cancel_trailer;
-  logic                                       all_received;
-  logic                                       unused_marks;
+  row_t                                     pair_row;
+  row_t                                     header_row;
+  row_t                                     cancel_row;
+  trailer_t                                 pair_trailer;
+  trailer_t                                 cancel_trailer;
+  logic                                     all_received;
+  logic                                     unused_marks;
 
   // RESULT MATCH
-  logic       [TAG_EPOCH_W-1:0]               blocks_q;  // since the boundary, saturating
-  logic       [       ID_W-1:0]               issued_last_q;  // highest lane issued
-  logic       [TAG_EPOCH_W-1:0]               result_age;
-  logic       [       ID_W-1:0]               result_lane;
-  logic                                       result_match;
+  logic       [     ID_W-1:0]               result_lane;
+  logic                                     result_match;
 
   // ACTIVE SET
 
@@ -210,16 +194,6 @@ module abt_snap_capture
       header_row[HDR_CRC_LSB+:16] = crc_q;
     end
   end
-
-  // RESULT MATCH
-
-  // A result is taken only for a job of this capture. Jobs go out in lane order, and each
-  // carries the epoch of the block that holds it, so a result left over from an aborted
-  // capture names a block before this boundary or a lane not issued yet.
-  assign result_lane = lane_of(cap_i.tag.pair, cap_i.tag.part);
-  assign result_age = TAG_EPOCH_W'(epoch_i) - cap_i.tag.epoch;
-  assign result_match = cap_i.valid && (cap_i.tag.kind == XF_CAP_IFFT) &&
-      (result_age <= blocks_q) && (result_lane <= issued_last_q);
 
   // CANCELLER RECORDS
 
@@ -563,8 +537,7 @@ module abt_snap_capture
 
             if ((flush_q == '0) && (drain_q == '0) && !point_valid_q && all_received) begin
               state_q <= CapHeaderCrc;
-            end else if (!jobs_left_q && (tail_q == 4'(TailBlocks)) && (flush_q == '0) &&
-                         (drain_q == '0)) begin
+            end else if (!jobs_left && tail_done && (flush_q == '0) && (drain_q == '0)) begin
               state_q <= CapIdle;
               done_o  <= 1'b1;
             end
@@ -604,97 +577,35 @@ module abt_snap_capture
     end
   end
 
-  // CAPTURE JOBS
-
-  typedef struct packed {
-    logic              last;  // no active lane follows
-    logic [PAIR_W-1:0] pair;
-    logic [PART_W-1:0] part;
-  } job_lane_t;
-
-  job_lane_t second_lane;
-  job_lane_t third_lane;
-
-  // Jobs go out in lane order over the active partitions. The first is set in the cycle after
-  // capture_i and holds to the end of the boundary block, so the sweep that starts in that
-  // block already captures. Each later job is set in the last cycle of a block and holds for
-  // the whole next block. From the join on, a job names a second lane for the constraint FFT
-  // path.
-  function automatic job_lane_t lane_after(rate_e rate, logic [3:0] parts, logic [PAIR_W-1:0] pair,
-                                           logic [PART_W-1:0] part);
-    logic      [PART_W:0] next;
-    job_lane_t            after;
-    next       = part_next(rate, parts, part);
-    after.part = next[PART_W-1:0];
-    after.pair = next[PART_W] ? pair + 1'b1 : pair;
-    after.last = next[PART_W] && (pair == PAIR_W'(NUM_PAIRS - 1));
-    return after;
-  endfunction
-
-  assign join_blocks = (rate_q == RATE_5G) ? JoinW'(JoinBlocks5g) : JoinW'(JoinBlocks2g5);
-  assign job_issue   = (state_q == CapClear) || block_last_i;
-  assign second_lane = lane_after(rate_q, parts_q, job_pair_q, job_part_q);
-  assign third_lane  = lane_after(rate_q, parts_q, second_lane.pair, second_lane.part);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      job_q         <= '0;
-      job_pair_q    <= '0;
-      job_part_q    <= '0;
-      jobs_left_q   <= 1'b0;
-      tail_q        <= '0;
-      join_q        <= '0;
-      blocks_q      <= '0;
-      issued_last_q <= '0;
-    end else if (abort_i || (state_q == CapIdle)) begin
-      job_q         <= '0;
-      job_pair_q    <= '0;
-      job_part_q    <= '0;
-      jobs_left_q   <= 1'b1;
-      tail_q        <= '0;
-      join_q        <= '0;
-      blocks_q      <= '0;
-      issued_last_q <= '0;
-    end else if (job_issue) begin
-      job_q <= '0;
-      if (block_last_i && (blocks_q != '1)) begin
-        blocks_q <= blocks_q + 1'b1;
-      end
-      if (jobs_left_q) begin
-        job_q.capture <= 1'b1;
-        job_q.pair    <= job_pair_q;
-        job_q.part    <= job_part_q;
-        job_q.epoch   <= TAG_EPOCH_W'((state_q == CapClear) ? epoch_i : epoch_i + 1'b1);
-        if (((join_q == join_blocks) || quiet_q) && !second_lane.last) begin
-          job_q.capture_fft <= 1'b1;
-          job_q.pair_fft    <= second_lane.pair;
-          job_q.part_fft    <= second_lane.part;
-          job_pair_q        <= third_lane.pair;
-          job_part_q        <= third_lane.part;
-          jobs_left_q       <= !third_lane.last;
-          issued_last_q     <= lane_of(second_lane.pair, second_lane.part);
-        end else begin
-          job_pair_q    <= second_lane.pair;
-          job_part_q    <= second_lane.part;
-          jobs_left_q   <= !second_lane.last;
-          issued_last_q <= lane_of(job_pair_q, job_part_q);
-        end
-        if (join_q != join_blocks) begin
-          join_q <= join_q + 1'b1;
-        end
-      end else if (block_last_i && (state_q == CapCancel) && (tail_q != 4'(TailBlocks))) begin
-        tail_q <= tail_q + 1'b1;
-      end
-    end
-  end
+  // CAPTURE JOBS AND RESULT MATCH
+  abt_snap_jobs u_jobs (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .epoch_i       (epoch_i),
+      .block_last_i  (block_last_i),
+      .abort_i       (abort_i),
+      .idle_i        (state_q == CapIdle),
+      .clear_i       (state_q == CapClear),
+      .cancel_i      (state_q == CapCancel),
+      .rate_i        (rate_q),
+      .parts_i       (parts_q),
+      .quiet_i       (quiet_q),
+      .cap_valid_i   (cap_i.valid),
+      .cap_tag_i     (cap_i.tag),
+      .result_match_o(result_match),
+      .result_lane_o (result_lane),
+      .jobs_left_o   (jobs_left),
+      .tail_done_o   (tail_done),
+      .job_o         (job)
+  );
 
   // Points are placed by idx, so the stream marks are not needed
   assign unused_marks = cap_i.first ^ cap_i.last;
 
   assign busy_o       = state_q != CapIdle;
-  assign swept_o      = busy_o && !jobs_left_q && !job_q.capture;
+  assign swept_o      = busy_o && !jobs_left && !job.capture;
   assign mse_ref_o    = mse_ref_q;
-  assign job_o        = job_q;
+  assign job_o        = job;
 
   // ASSERTIONS
 
@@ -704,7 +615,6 @@ module abt_snap_capture
   `ABT_ASSERT_IMPLY(record_buffer_free, point_valid_q && (point_idx_q == '0), !(&filling_q))
   `ABT_ASSERT_IMPLY(record_drain_free, point_last && (state_q == CapCancel),
                     (drain_q == '0) && ((flush_q == '0) || (flush_q == 2'd3)))
-  `ABT_ASSERT_IMPLY(second_job_follows, job_q.capture_fft, job_q.capture)
   `ABT_ASSERT_IMPLY(exponent_in_range,
                     (state_q == CapCancel) && cap_i.valid && (cap_i.tag.kind == XF_CAP_IFFT),
                     $signed(cap_i.exp) <= $signed(XF_EXP_W'(11)))

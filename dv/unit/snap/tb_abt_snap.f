@@ -4,6 +4,7 @@ rtl/common/abt_ram_1p.sv
 rtl/common/models/fakeram7_256x34.sv
 rtl/snap/abt_snap_pkg.sv
 rtl/snap/abt_snap_crc.sv
+rtl/snap/abt_snap_jobs.sv
 rtl/snap/abt_snap_capture.sv
 rtl/snap/abt_snap_verify.sv
 rtl/snap/abt_snap_load.sv
