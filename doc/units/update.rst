@@ -7,7 +7,9 @@ It has no coefficient store of its own. It rides on the filter bank's sweep,
 takes each coefficient word as it is read, and returns the word to be written
 back in the next cycle with every change merged in. The normalizer
 (``abt_update_norm``) holds the TX power per bin, the reciprocal table and the
-scaled error buffer.
+scaled error buffer. The 28 gradient lanes sit in ``abt_update_grad``, and the
+constraint launch (peak measure, launch scale and the IFFT tap) in
+``abt_update_launch``.
 
 For the sweep of block ``n`` and partition ``j`` (source pair ``q``, delay
 ``d``) of receive pair ``p``, the update is

@@ -34,13 +34,7 @@ module abt_update
   localparam int unsigned Lanes = NUM_GRAD_LANES;
   localparam int unsigned LanesPerPair = GRAD_LANES_PER_PAIR;
   localparam int unsigned LaneW = $clog2(NUM_LANES);
-  localparam int unsigned GradProdW = SPEC_W + SERR_W + 1;
-  localparam int unsigned GradSumW = GradProdW + 2;
   localparam int unsigned DeltaW = COEF_W + 1;
-  localparam int unsigned ShiftW = 5;
-  localparam int signed ShiftBias = 6;  // scaled error and power formats folded into the step
-  localparam int unsigned ConDrop = COEF_W - XF_W;
-  localparam int signed ConExp = int'(ConDrop) - int'(COEF_FRAC);
   localparam int unsigned InFlight = 8;  // launch records, indexed by epoch
   localparam int unsigned InFlightW = $clog2(InFlight);
 
@@ -236,7 +230,7 @@ module abt_update
   // GRADIENT LANE SELECTION
   logic [Lanes-1:0] grad_second;
   logic [Lanes-1:0] grad_enable;
-  logic [Lanes-1:0][4:0] grad_mu;
+  logic [Lanes-1:0] grad_echo;
   logic err_matches;
   logic [TAG_EPOCH_W-1:0] delay_now;
 
@@ -247,11 +241,11 @@ module abt_update
   always_comb begin
     for (int pair = 0; pair < NUM_PAIRS; pair++) begin
       for (int lane = 0; lane < LanesPerPair; lane++) begin
-        int unsigned index;
-        int unsigned part_a;
-        int unsigned part_b;
-        logic        second;
-        index = pair * LanesPerPair + lane;
+        logic        [$clog2(Lanes)-1:0] index;
+        int unsigned                     part_a;
+        int unsigned                     part_b;
+        logic                            second;
+        index = ($clog2(Lanes))'(pair * LanesPerPair + lane);
         part_a = pair * NUM_PARTS + grad_lane_part(lane, 1'b0);
         part_b = pair * NUM_PARTS + grad_lane_part(lane, 1'b1);
         second = (adapting[part_a] && adapting[part_b]) ? slot_in.epoch[0] : adapting[part_b];
@@ -259,24 +253,26 @@ module abt_update
         grad_enable[index] = (second ? adapting[part_b] : adapting[part_a]) && err_matches &&
             !restart_now && !(second ? in_flight[part_b] : in_flight[part_a]) &&
             !(launch && launch_lane == LaneW'(second ? part_b : part_a));
-        grad_mu[index] = part_is_echo(grad_lane_part(lane, second)) ? ctl_i.mu_echo : ctl_i.mu_next;
+        grad_echo[index] = part_is_echo(grad_lane_part(lane, second));
       end
     end
   end
 
   // BLOCK CONTEXT AT THE GRADIENT STAGE
-  logic [      Lanes-1:0]      grad_second_q;
-  logic [      Lanes-1:0]      grad_enable_q;
-  logic [      Lanes-1:0][4:0] grad_mu_q;
-  exp_t [  NUM_PAIRS-1:0]      serr_exp_q;
-  logic [TAG_EPOCH_W-1:0]      serr_epoch_q;
-  logic                        clear_q;
-  logic [  NUM_LANES-1:0]      zero_q;
-  logic                        launch_q;
-  logic [      LaneW-1:0]      launch_lane_q;
-  logic [TAG_EPOCH_W-1:0]      block_epoch_q;
-  logic [TAG_EPOCH_W-1:0]      block_delay_q;
-  logic                        delay_short_q;
+  logic [      Lanes-1:0] grad_second_q;
+  logic [      Lanes-1:0] grad_enable_q;
+  logic [      Lanes-1:0] grad_echo_q;
+  logic [            4:0] mu_echo_q;
+  logic [            4:0] mu_next_q;
+  exp_t [  NUM_PAIRS-1:0] serr_exp_q;
+  logic [TAG_EPOCH_W-1:0] serr_epoch_q;
+  logic                   clear_q;
+  logic [  NUM_LANES-1:0] zero_q;
+  logic                   launch_q;
+  logic [      LaneW-1:0] launch_lane_q;
+  logic [TAG_EPOCH_W-1:0] block_epoch_q;
+  logic [TAG_EPOCH_W-1:0] block_delay_q;
+  logic                   delay_short_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -284,7 +280,9 @@ module abt_update
       delay_short_q <= 1'b0;
       grad_second_q <= '0;
       grad_enable_q <= '0;
-      grad_mu_q     <= '0;
+      grad_echo_q   <= '0;
+      mu_echo_q     <= '0;
+      mu_next_q     <= '0;
       serr_exp_q    <= '0;
       serr_epoch_q  <= '0;
       clear_q       <= 1'b0;
@@ -295,7 +293,9 @@ module abt_update
     end else if (slot_in.first) begin
       grad_second_q <= grad_second;
       grad_enable_q <= grad_enable;
-      grad_mu_q     <= grad_mu;
+      grad_echo_q   <= grad_echo;
+      mu_echo_q     <= ctl_i.mu_echo;
+      mu_next_q     <= ctl_i.mu_next;
       serr_exp_q    <= serr_exp;
       serr_epoch_q  <= serr_epoch;
       clear_q       <= restart_now;
@@ -328,159 +328,26 @@ module abt_update
     end
   end
 
-  // GRADIENT STEP SHIFTS
-  // shift = mu + 6 - eX - eE, taken with the exponents of the delayed spectrum and the error.
-  logic [Lanes-1:0][ShiftW-1:0] shift_next_q;
-  logic [Lanes-1:0][ShiftW-1:0] shift_q;
-
-  for (genvar pair = 0; pair < NUM_PAIRS; pair++) begin : g_shift
-    for (genvar lane = 0; lane < LanesPerPair; lane++) begin : g_lane
-      localparam int unsigned Index = pair * LanesPerPair + lane;
-      localparam int unsigned PartA = grad_lane_part(lane, 1'b0);
-      localparam int unsigned PartB = grad_lane_part(lane, 1'b1);
-
-      localparam int unsigned SourceA = part_source(pair, PartA);
-      localparam int unsigned SourceB = part_source(pair, PartB);
-      localparam int unsigned TapA5g = part_delay(PartA) + Delay5g;
-      localparam int unsigned TapA2g5 = part_delay(PartA) + Delay2g5;
-      localparam int unsigned TapB5g = part_delay(PartB) + Delay5g;
-      localparam int unsigned TapB2g5 = part_delay(PartB) + Delay2g5;
-
-      exp_t              spec_exp;
-      exp_t              exp_a;
-      exp_t              exp_b;
-      logic signed [8:0] shift;
-
-      assign exp_a = delay_short_q ? exp_t'(fdl_exp_i[SourceA][TapA2g5]) :
-          exp_t'(fdl_exp_i[SourceA][TapA5g]);
-      assign exp_b = delay_short_q ? exp_t'(fdl_exp_i[SourceB][TapB2g5]) :
-          exp_t'(fdl_exp_i[SourceB][TapB5g]);
-      assign spec_exp = grad_second_q[Index] ? exp_b : exp_a;
-      assign shift = 9'(grad_mu_q[Index]) + 9'(ShiftBias) - 9'(spec_exp) - 9'(serr_exp_q[pair]);
-
-      always_ff @(posedge clk_i or negedge rst_ni) begin
-        if (!rst_ni) begin
-          shift_next_q[Index] <= '0;
-        end else if (stage_q[StageGrad].first) begin
-          if (shift < 0) begin
-            shift_next_q[Index] <= '0;
-          end else if (shift > 9'((1 << ShiftW) - 1)) begin
-            shift_next_q[Index] <= '1;
-          end else begin
-            shift_next_q[Index] <= ShiftW'(shift);
-          end
-        end
-      end
-    end
-  end
-
-  // The rounding constant of each lane is decoded when its shift is taken, to keep the decode
-  // off the post-adder.
-  logic signed [Lanes-1:0][GradSumW-1:0] round_bias_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      shift_q      <= '0;
-      round_bias_q <= '0;
-    end else if (stage_q[StageGrad+1].first) begin
-      shift_q <= shift_next_q;
-      for (int index = 0; index < Lanes; index++) begin
-        round_bias_q[index] <= (shift_next_q[index] == '0) ? '0 :
-            GradSumW'(1) <<< (shift_next_q[index] - 1'b1);
-      end
-    end
-  end
-
   // GRADIENT LANES
-  logic signed [Lanes-1:0][1:0][DeltaW-1:0] delta_q;
+  logic signed [Lanes-1:0][1:0][DeltaW-1:0] grad_delta;
 
-  function automatic logic signed [DeltaW-1:0] delta_round(logic signed [GradSumW-1:0] value,
-                                                           logic [ShiftW-1:0] shift);
-    logic signed [GradSumW-1:0] shifted;
-    shifted = value >>> shift;
-    if (shifted > GradSumW'((1 <<< (DeltaW - 1)) - 1)) begin
-      return DeltaW'((1 <<< (DeltaW - 1)) - 1);
-    end
-    if (shifted < -GradSumW'(1 <<< (DeltaW - 1))) begin
-      return DeltaW'(1 <<< (DeltaW - 1));
-    end
-    return DeltaW'(shifted);
-  endfunction
-
-  for (genvar pair = 0; pair < NUM_PAIRS; pair++) begin : g_pair
-    for (genvar lane = 0; lane < LanesPerPair; lane++) begin : g_lane
-      localparam int unsigned Index = pair * LanesPerPair + lane;
-      localparam int unsigned PartA = grad_lane_part(lane, 1'b0);
-      localparam int unsigned PartB = grad_lane_part(lane, 1'b1);
-
-      spec_cplx_t                  spec;
-      serr_cplx_t                  err;
-      logic signed [   SERR_W-1:0] err_re_q;
-      logic signed [     SPEC_W:0] spec_diff_q;
-      logic signed [   SPEC_W-1:0] spec_im_q;
-      logic signed [     SERR_W:0] err_sum_q;
-      logic signed [   SPEC_W-1:0] spec_re_q;
-      logic signed [     SERR_W:0] err_diff_q;
-      logic signed [GradProdW-1:0] prod1_q;
-      logic signed [GradProdW-1:0] prod2_q;
-      logic signed [GradProdW-1:0] prod3_q;
-
-      localparam int unsigned SourceA = part_source(pair, PartA);
-      localparam int unsigned SourceB = part_source(pair, PartB);
-      localparam int unsigned TapA5g = part_delay(PartA) + Delay5g;
-      localparam int unsigned TapA2g5 = part_delay(PartA) + Delay2g5;
-      localparam int unsigned TapB5g = part_delay(PartB) + Delay5g;
-      localparam int unsigned TapB2g5 = part_delay(PartB) + Delay2g5;
-
-      spec_cplx_t spec_a;
-      spec_cplx_t spec_b;
-
-      assign spec_a = delay_short_q ? fdl_rd_i[SourceA][TapA2g5] : fdl_rd_i[SourceA][TapA5g];
-      assign spec_b = delay_short_q ? fdl_rd_i[SourceB][TapB2g5] : fdl_rd_i[SourceB][TapB5g];
-      assign spec = grad_second_q[Index] ? spec_b : spec_a;
-      assign err = serr[pair];
-
-      // conj(X) * E. Slot 0 holds the real bins 0 and 64 and takes Xr*Er and Xi*Ei. There the
-      // first product is zero and the other two carry Xr*Er and Xi*Ei, so the post-adders
-      // need no select.
-      always_ff @(posedge clk_i) begin
-        if (grad_enable_q[Index] && stage_q[StageGrad].valid) begin
-          if (stage_q[StageGrad].slot == '0) begin
-            err_re_q    <= '0;
-            spec_diff_q <= (SPEC_W + 1)'(spec.re);
-            spec_im_q   <= spec.re;
-            err_sum_q   <= (SERR_W + 1)'(err.re);
-            spec_re_q   <= spec.im;
-            err_diff_q  <= (SERR_W + 1)'(err.im);
-          end else begin
-            err_re_q    <= err.re;
-            spec_diff_q <= (SPEC_W + 1)'(spec.re) - (SPEC_W + 1)'(spec.im);
-            spec_im_q   <= spec.im;
-            err_sum_q   <= (SERR_W + 1)'(err.re) + (SERR_W + 1)'(err.im);
-            spec_re_q   <= spec.re;
-            err_diff_q  <= (SERR_W + 1)'(err.im) - (SERR_W + 1)'(err.re);
-          end
-        end
-      end
-
-      always_ff @(posedge clk_i) begin
-        prod1_q <= GradProdW'(err_re_q * spec_diff_q);
-        prod2_q <= GradProdW'(spec_im_q * err_sum_q);
-        prod3_q <= GradProdW'(spec_re_q * err_diff_q);
-      end
-
-      // The rounding constant joins the post-adder as a third operand.
-      always_ff @(posedge clk_i) begin
-        delta_q[Index][0] <= delta_round(
-            GradSumW'(prod1_q) + GradSumW'(prod2_q) + round_bias_q[Index], shift_q[Index]
-        );
-        delta_q[Index][1] <= delta_round(
-            GradSumW'(prod1_q) + GradSumW'(prod3_q) + round_bias_q[Index], shift_q[Index]
-        );
-      end
-
-    end
-  end
+  abt_update_grad u_grad (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .grad_stage_i (stage_q[StageGrad]),
+      .shift_first_i(stage_q[StageGrad+1].first),
+      .delay_short_i(delay_short_q),
+      .grad_second_i(grad_second_q),
+      .grad_enable_i(grad_enable_q),
+      .grad_echo_i  (grad_echo_q),
+      .mu_echo_i    (mu_echo_q),
+      .mu_next_i    (mu_next_q),
+      .serr_exp_i   (serr_exp_q),
+      .serr_i       (serr),
+      .fdl_rd_i     (fdl_rd_i),
+      .fdl_exp_i    (fdl_exp_i),
+      .delta_o      (grad_delta)
+  );
 
   // CONSTRAINT RESULTS
   // A result is taken only if its tag names a launch still in flight. It is merged into the
@@ -578,32 +445,6 @@ module abt_update
     merge_delta_q[1] <= correction(merge_rd.im, merge_q.exp);
   end
 
-  // CAPTURE AND RESTORE
-  logic       [      NUM_LANES-1:0] restore;
-  coef_cplx_t [NUM_RES_STREAMS-1:0] restore_coef;
-
-  abt_update_snap u_snap (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .snap_job_i    (snap_job_i),
-      .active_i      (active),
-      .restart_i     (restart_now),
-      .sweep_first_i (slot_in.first),
-      .res_valid_i   (stage_q[StageRestore].valid),
-      .res_first_i   (stage_q[StageRestore].first),
-      .res_slot_i    (stage_q[StageRestore].slot),
-      .tap_valid_i   (stage_q[StageWrite].valid),
-      .tap_first_i   (stage_q[StageWrite].first),
-      .tap_last_i    (stage_q[StageWrite].last),
-      .tap_slot_i    (stage_q[StageWrite].slot),
-      .coef_rd_i     (coef_rd_i),
-      .res_i         (res_i),
-      .cap_o         (cap_o),
-      .cap_fft_o     (cap_fft_o),
-      .restore_o     (restore),
-      .restore_coef_o(restore_coef)
-  );
-
   // WRITE CONTEXT
   logic [      Lanes-1:0] write_second_q;
   logic [      Lanes-1:0] write_apply_q;
@@ -644,6 +485,35 @@ module abt_update
     end
   end
 
+  // CAPTURE AND RESTORE
+  logic       [      NUM_LANES-1:0] restore;
+  coef_cplx_t [NUM_RES_STREAMS-1:0] restore_coef;
+  coef_cplx_t                       tap_coef;
+
+  abt_update_snap u_snap (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .snap_job_i    (snap_job_i),
+      .active_i      (active),
+      .restart_i     (restart_now),
+      .sweep_first_i (slot_in.first),
+      .res_valid_i   (stage_q[StageRestore].valid),
+      .res_first_i   (stage_q[StageRestore].first),
+      .res_slot_i    (stage_q[StageRestore].slot),
+      .tap_valid_i   (stage_q[StageWrite].valid),
+      .tap_first_i   (stage_q[StageWrite].first),
+      .tap_last_i    (stage_q[StageWrite].last),
+      .tap_slot_i    (stage_q[StageWrite].slot),
+      .coef_rd_i     (coef_rd_i),
+      .launch_lane_i (write_launch_lane_q),
+      .res_i         (res_i),
+      .cap_o         (cap_o),
+      .cap_fft_o     (cap_fft_o),
+      .restore_o     (restore),
+      .restore_coef_o(restore_coef),
+      .tap_coef_o    (tap_coef)
+  );
+
   // COEFFICIENT WRITE
   function automatic logic signed [COEF_W-1:0] coef_add(logic signed [COEF_W-1:0] coef,
                                                         logic signed [DeltaW-1:0] delta);
@@ -674,8 +544,8 @@ module abt_update
         lane_a = pair * NUM_PARTS + grad_lane_part(lane, 1'b0);
         lane_b = pair * NUM_PARTS + grad_lane_part(lane, 1'b1);
         chosen = write_second_q[index] ? coef_rd_i[lane_b] : coef_rd_i[lane_a];
-        delta_re = write_merge_q[index] ? merge_delta_q[0] : delta_q[index][0];
-        delta_im = write_merge_q[index] ? merge_delta_q[1] : delta_q[index][1];
+        delta_re = write_merge_q[index] ? merge_delta_q[0] : grad_delta[index][0];
+        delta_im = write_merge_q[index] ? merge_delta_q[1] : grad_delta[index][1];
         updated.re = coef_add(chosen.re, delta_re);
         updated.im = coef_add(chosen.im, delta_im);
 
@@ -718,136 +588,26 @@ module abt_update
     coef_wr_o <= coef_next;
   end
 
-  // CONSTRAINT LAUNCH WIDTH
-  // The constraint IFFT rounds at a fixed fraction of its input scale, and that rounding is
-  // left behind as the new tail of the partition. The launch is therefore scaled up by the peak
-  // of the words written for the candidate in the sweep before, with one bit spare.
-  localparam int unsigned ConShiftMax = ConDrop;
-  localparam int unsigned ConShiftW = $clog2(ConShiftMax + 1);
-
-  function automatic logic [COEF_W-2:0] magnitude_bits(logic signed [COEF_W-1:0] value);
-    return value[COEF_W-2:0] ^ {(COEF_W - 1) {value[COEF_W-1]}};
-  endfunction
-
-  // Largest k <= ConShiftMax that keeps the peak below 2^(XF_W - 2) after the launch rounding
-  function automatic logic [ConShiftW-1:0] con_shift_of(logic [COEF_W-2:0] bits);
-    con_shift_of = '0;
-    for (int k = 1; k <= int'(ConShiftMax); k++) begin
-      if ((bits >> (XF_W - 2 + ConDrop - k)) == '0) begin
-        con_shift_of = ConShiftW'(k);
-      end
-    end
-  endfunction
-
-  coef_cplx_t                 measure_coef;
-  logic       [    LaneW-1:0] measure_lane;
-  logic                       measure_first_q;
-  logic       [    LaneW-1:0] peak_lane_q;
-  logic       [   COEF_W-2:0] peak_bits_q;
-  logic       [   COEF_W-2:0] peak_bits_all;
-  logic                       peak_valid_q;
-  logic       [ConShiftW-1:0] con_shift_now;
-  logic       [ConShiftW-1:0] con_shift_q;
-
-  // The written word is measured, so a restore or merge in the measuring sweep is seen.
-  assign measure_lane = measure_first_q ? candidate_q : peak_lane_q;
-
-  assign measure_coef = lane_coef(coef_wr_o, measure_lane);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      measure_first_q <= 1'b0;
-      peak_lane_q     <= '0;
-      peak_bits_q     <= '0;
-      peak_valid_q    <= 1'b0;
-    end else begin
-      measure_first_q <= stage_q[StageWrite].valid && stage_q[StageWrite].first;
-      if (coef_wr_valid_o && measure_first_q) begin
-        peak_lane_q  <= candidate_q;
-        peak_valid_q <= candidate_valid_q;
-        peak_bits_q  <= magnitude_bits(measure_coef.re) | magnitude_bits(measure_coef.im);
-      end else if (coef_wr_valid_o) begin
-        peak_bits_q <= peak_bits_all;
-      end
-    end
-  end
-
-  // At 5G the last word of the measuring sweep is still being written when the launch starts,
-  // so it joins the peak here.
-  always_comb begin
-    peak_bits_all = peak_bits_q;
-    if (coef_wr_valid_o && !measure_first_q) begin
-      peak_bits_all = peak_bits_q | magnitude_bits(measure_coef.re) |
-          magnitude_bits(measure_coef.im);
-    end
-  end
-
-  always_comb begin
-    con_shift_now = con_shift_q;
-    if (stage_q[StageWrite].first) begin
-      con_shift_now = (peak_valid_q && peak_lane_q == write_launch_lane_q) ?
-          con_shift_of(peak_bits_all) : '0;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      con_shift_q <= '0;
-    end else if (stage_q[StageWrite].valid && stage_q[StageWrite].first) begin
-      con_shift_q <= con_shift_now;
-    end
-  end
-
-  // CONSTRAINT LAUNCH TAP
-  function automatic logic signed [XF_W-1:0] con_round(logic signed [COEF_W-1:0] value,
-                                                       logic [ConShiftW-1:0] shift);
-    logic signed [COEF_W:0] rounded;
-    int unsigned            drop;
-    drop = ConDrop - int'(shift);
-    rounded = (COEF_W + 1)'(value);
-    if (drop > 0) begin
-      rounded = (rounded + (COEF_W + 1)'(1 <<< (drop - 1))) >>> drop;
-    end
-    if (rounded > (COEF_W + 1)'((1 <<< (XF_W - 1)) - 1)) begin
-      return XF_W'((1 <<< (XF_W - 1)) - 1);
-    end
-    if (rounded < -(COEF_W + 1)'(1 <<< (XF_W - 1))) begin
-      return XF_W'(1 <<< (XF_W - 1));
-    end
-    return XF_W'(rounded);
-  endfunction
-
-  coef_cplx_t launch_coef;
-
-  assign launch_coef = lane_coef(coef_rd_i, write_launch_lane_q);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      con_o <= '0;
-    end else begin
-      con_o.valid <= write_launch_q && stage_q[StageWrite].valid;
-      con_o.first <= write_launch_q && stage_q[StageWrite].first;
-      con_o.last <= write_launch_q && stage_q[StageWrite].last;
-      con_o.idx <= stage_q[StageWrite].slot;
-      con_o.exp <= XF_EXP_W'(ConExp - int'(con_shift_now) + CON_EXP_BIAS);
-      con_o.tag <= '{
-          kind: XF_CON_IFFT,
-          pair: pair_of(write_launch_lane_q),
-          part: part_of(write_launch_lane_q),
-          epoch: write_epoch_q
-      };
-      if (write_launch_q && stage_q[StageWrite].valid) begin
-        con_o.data.re <= con_round(launch_coef.re, con_shift_now);
-        con_o.data.im <= con_round(launch_coef.im, con_shift_now);
-      end else begin
-        con_o.data <= '0;
-      end
-    end
-  end
+  // CONSTRAINT LAUNCH
+  abt_update_launch u_launch (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .tap_i            (stage_q[StageWrite]),
+      .launch_coef_i    (tap_coef),
+      .coef_wr_valid_i  (coef_wr_valid_o),
+      .coef_wr_i        (coef_wr_o),
+      .candidate_i      (candidate_q),
+      .candidate_valid_i(candidate_valid_q),
+      .launch_i         (write_launch_q),
+      .launch_lane_i    (write_launch_lane_q),
+      .launch_pair_i    (pair_of(write_launch_lane_q)),
+      .launch_part_i    (part_of(write_launch_lane_q)),
+      .launch_epoch_i   (write_epoch_q),
+      .con_o            (con_o)
+  );
 
   logic unused;
-  assign unused = ^{timebase_i, ctl_i, slot_in, fdl_exp_i, merge_q.entry,
-                    stage_q[StageWrite].epoch, tx_spec_i};
+  assign unused = ^{timebase_i, ctl_i, slot_in, fdl_exp_i, merge_q.entry, tx_spec_i};
 
   // ASSERTIONS
   `ABT_ASSERT_IMPLY(sweep_in_step, sweep_i[0].valid,
@@ -855,14 +615,11 @@ module abt_update
   `ABT_ASSERT_IMPLY(grad_uses_error_block, stage_q[StageGrad].first && (|grad_enable_q),
                     (block_epoch_q - serr_epoch_q) == block_delay_q)
   `ABT_ASSERT_IMPLY(launch_is_active, launch, active[launch_lane])
+  `ABT_ASSERT(launch_not_captured, !(con_o.valid && cap_o.valid))
   `ABT_ASSERT_IMPLY(con_result_not_overlapping, con_i.valid && con_i.first, !writing_q)
   `ABT_ASSERT_IMPLY(con_result_known, con_i.valid, !$isunknown(con_i))
   `ABT_ASSERT_IMPLY(coef_wr_known, coef_wr_valid_o, !$isunknown(coef_wr_o))
   `ABT_ASSERT_IMPLY(merge_lane_in_flight, merge_take, flight_q[armed_q.entry].valid)
-  `ABT_ASSERT_IMPLY(con_out_known, con_o.valid, !$isunknown(con_o))
-  `ABT_ASSERT_IMPLY(con_launch_in_range, write_launch_q && stage_q[StageWrite].valid,
-                    ((magnitude_bits(launch_coef.re) | magnitude_bits(launch_coef.im
-                    )) >> (XF_W - 2 + ConDrop - int'(con_shift_now))) == '0 || con_shift_now == '0)
   `ABT_COVER(con_result_dropped,
              con_i.valid && con_i.first && con_i.tag.kind == XF_CON_FFT && !accept)
   `ABT_COVER(con_merged, merge_take)

@@ -5,25 +5,27 @@ module abt_update_snap
   import abt_pkg::*;
   import abt_canc_pkg::*;
 (
-    input  logic                             clk_i,
-    input  logic                             rst_ni,
-    input  snap_job_t                        snap_job_i,
-    input  logic       [      NUM_LANES-1:0] active_i,
-    input  logic                             restart_i,
-    input  logic                             sweep_first_i,  // first TX slot of a sweep
-    input  logic                             res_valid_i,    // sweep slot at the restore stage
-    input  logic                             res_first_i,
-    input  logic       [         SLOT_W-1:0] res_slot_i,
-    input  logic                             tap_valid_i,    // sweep slot at the coefficient read
-    input  logic                             tap_first_i,
-    input  logic                             tap_last_i,
-    input  logic       [         SLOT_W-1:0] tap_slot_i,
-    input  coef_word_t                       coef_rd_i,
-    input  xf_stream_t [NUM_RES_STREAMS-1:0] res_i,
-    output xf_stream_t                       cap_o,
-    output xf_stream_t                       cap_fft_o,
-    output logic       [      NUM_LANES-1:0] restore_o,
-    output coef_cplx_t [NUM_RES_STREAMS-1:0] restore_coef_o
+    input logic clk_i,
+    input logic rst_ni,
+    input snap_job_t snap_job_i,
+    input logic [NUM_LANES-1:0] active_i,
+    input logic restart_i,
+    input logic sweep_first_i,  // first TX slot of a sweep
+    input logic res_valid_i,  // sweep slot at the restore stage
+    input logic res_first_i,
+    input logic [SLOT_W-1:0] res_slot_i,
+    input logic tap_valid_i,  // sweep slot at the coefficient read
+    input logic tap_first_i,
+    input logic tap_last_i,
+    input logic [SLOT_W-1:0] tap_slot_i,
+    input coef_word_t coef_rd_i,
+    input logic [$clog2(NUM_LANES)-1:0] launch_lane_i,  // constraint launch at the tap
+    input xf_stream_t [NUM_RES_STREAMS-1:0] res_i,
+    output xf_stream_t cap_o,
+    output xf_stream_t cap_fft_o,
+    output logic [NUM_LANES-1:0] restore_o,
+    output coef_cplx_t [NUM_RES_STREAMS-1:0] restore_coef_o,
+    output coef_cplx_t tap_coef_o  // stream 0 or the constraint launch
 );
 
   localparam int unsigned LaneW = $clog2(NUM_LANES);
@@ -261,9 +263,17 @@ module abt_update_snap
           cap_width[stream] = meas_done_width_q[unit];
         end
       end
-      cap_coef[stream] = lane_coef(coef_rd_i, cap_job[stream].lane);
     end
   end
+
+  // Stream 0 and the constraint launch both feed the constraint IFFT path and never share a
+  // sweep, because a capture job holds the launch off. One lane select therefore serves both.
+  logic [LaneW-1:0] tap_lane;
+
+  assign tap_lane = cap_job[0].valid ? cap_job[0].lane : launch_lane_i;
+  assign cap_coef[0] = lane_coef(coef_rd_i, tap_lane);
+  assign cap_coef[1] = lane_coef(coef_rd_i, cap_job[1].lane);
+  assign tap_coef_o = cap_coef[0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -367,7 +377,6 @@ module abt_update_snap
       res_live_q  <= '0;
       res_group_q <= '0;
       res_hit_q   <= '0;
-      res_coef_q  <= '0;
     end else begin
       if (restart_i) begin
         res_live_q <= '0;
@@ -380,9 +389,15 @@ module abt_update_snap
         live = (res_valid_i && res_first_i) ? res_take[stream] : res_live_q[stream];
         res_hit_q[stream] <= live && res_valid_i && res_i[stream].valid &&
             (res_i[stream].idx == res_slot_i) && !restart_i;
-        res_coef_q[stream].re <= res_scale(res_i[stream].data.re, res_i[stream].exp);
-        res_coef_q[stream].im <= res_scale(res_i[stream].data.im, res_i[stream].exp);
       end
+    end
+  end
+
+  // The scaled words are read only with res_hit_q, which is set in the same cycle.
+  always_ff @(posedge clk_i) begin
+    for (int stream = 0; stream < NUM_RES_STREAMS; stream++) begin
+      res_coef_q[stream].re <= res_scale(res_i[stream].data.re, res_i[stream].exp);
+      res_coef_q[stream].im <= res_scale(res_i[stream].data.im, res_i[stream].exp);
     end
   end
 

@@ -24,6 +24,8 @@ rtl/update/abt_recip_seed_pkg.sv
 rtl/update/abt_update_rot.sv
 rtl/update/abt_update_norm.sv
 rtl/update/abt_update_snap.sv
+rtl/update/abt_update_grad.sv
+rtl/update/abt_update_launch.sv
 rtl/update/abt_update.sv
 rtl/ecsum/abt_ecsum.sv
 rtl/common/abt_ram_1p.sv
