@@ -28,7 +28,7 @@ module abt_update_grad
   localparam int unsigned Lanes = NUM_GRAD_LANES;
   localparam int unsigned LanesPerPair = GRAD_LANES_PER_PAIR;
   localparam int unsigned GradProdW = SPEC_W + SERR_W + 1;
-  localparam int unsigned GradSumW = GradProdW + 2;
+  localparam int unsigned GradSumW = GradProdW + 1;  // sum of two products
   localparam int unsigned DeltaW = COEF_W + 1;
   localparam int unsigned ShiftW = 5;
   localparam int signed ShiftBias = 6;  // scaled error and power formats folded into the step

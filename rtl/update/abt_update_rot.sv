@@ -252,10 +252,10 @@ module abt_update_rot
   assign take = con_i.valid && (accept || writing_q);
   assign take_pair = accept ? con_i.tag.pair : write_pair_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      quad_q <= '0;
-    end else if (take) begin
+  // The quadrants of a pair are read only once quad_valid_q has followed a complete result, so
+  // they need no reset.
+  always_ff @(posedge clk_i) begin
+    if (take) begin
       if (con_i.idx == '0) begin
         quad_q[take_pair][0]      <= {con_i.data.re[XF_W-1], 1'b0};
         quad_q[take_pair][TopBin] <= {con_i.data.im[XF_W-1], 1'b0};
