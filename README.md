@@ -79,12 +79,12 @@ Failing tests that are accepted for now are listed in
 
 | figure | requirement | measured | measured by |
 |---|---|---|---|
-| cell area, macros included | none | 165,805 um² | `make synth` |
-| flip-flops | none | 182,266 | `make synth` |
+| cell area, macros included | none | 164,981 um² | `make synth` |
+| flip-flops | none | 181,412 | `make synth` |
 | multipliers of 8 bits or wider | 600 | 591 | `make synth` |
 | multipliers in filter bank and update | 280 | 264 | `make synth` |
 | SRAM macros | 320 kbit | 318.5 kbit | `make synth` |
-| worst setup slack, 400 MHz, slow corner | no negative slack | 53.2 ps, met | `make synth` |
+| worst setup slack, 400 MHz, slow corner | no negative slack | 62.9 ps, met | `make synth` |
 | combined echo and NEXT cancellation, 100 m, 5G, end of NEXT | at least 50 dB | 50.8, 48.3, 53.3 and 53.1 dB, missed on pair 1 | `make test` (`top_link_master_5g_s1`) |
 | combined echo and NEXT cancellation, 100 m, 2.5G, end of NEXT | at least 50 dB | 55.0, 53.9, 56.2 and 55.4 dB | `make test` (`top_link_master_2g5_s1`) |
 | combined echo and NEXT cancellation in DATA, 100 m, 5G | at least 50 dB | 52.6, 50.1, 53.8 and 53.7 dB, the lower of two windows, with 37 symbol errors on pair 1 | `make test` (`top_link_master_5g_s1`) |
@@ -135,18 +135,18 @@ into each unit is written to `build/synth/paths.rpt`.
 
 | unit | area (um²) | share | flip-flops | multipliers | worst setup slack (ps) | worst path |
 |---|---|---|---|---|---|---|
-| `u_xform` | 47,663 | 28.7 % | 82,547 | 70 | 109.3 | twiddle multiplier of a path (to `u_twiddle.a_term_q`) |
-| `u_fbank` | 37,571 | 22.7 % | 20,885 | 168 | 69.5 | block exponent maximum (to `max_exp_q`) |
-| `u_rxeq` | 36,886 | 22.2 % | 33,939 | 157 | 104.0 | equalizer start solver residual (to `u_start.u_solve.rr_q`) |
-| `u_update` | 22,333 | 13.5 % | 21,447 | 96 | 189.0 | capture stream word (to `u_snap.res_coef_q`) |
-| `u_snap` | 8,076 | 4.9 % | 8,929 | 0 | 475.8 | capture CRC (to `u_capture.crc_q`) |
-| `u_thp` | 4,564 | 2.8 % | 2,718 | 96 | 53.2 | precoder group sum (to `group_sum_q`) |
-| `u_ecsum` | 4,432 | 2.7 % | 6,332 | 0 | 309.7 | estimate scaling (to `est_scaled_q`) |
-| `u_regs` | 1,460 | 0.9 % | 1,982 | 0 | 737.1 | read data select (to `resp_rdata_q`) |
-| `u_deskew` | 1,181 | 0.7 % | 2,157 | 0 | 1,399.9 | FIFO read (to `rd_data_q`) |
-| `u_conv` | 884 | 0.5 % | 687 | 4 | 75.0 | AGC loop (to `gain_acc_q`) |
-| `u_seq` | 352 | 0.2 % | 292 | 0 | 270.3 | control word (to `ctl_q`) |
-| `u_timing` | 350 | 0.2 % | 351 | 0 | 311.6 | frequency reference (to `freq_ref_q`) |
+| `u_xform` | 47,876 | 29.0 % | 82,591 | 70 | 124.7 | twiddle multiplier of a path (to `u_twiddle.a_term_q`) |
+| `u_fbank` | 37,545 | 22.8 % | 20,885 | 168 | 62.9 | block exponent maximum (to `max_exp_q`) |
+| `u_rxeq` | 36,858 | 22.3 % | 33,939 | 157 | 87.6 | equalizer start solver autocorrelation (to `u_start.u_solve.auto_q`) |
+| `u_update` | 21,286 | 12.9 % | 20,488 | 96 | 203.8 | gradient step (to `u_grad.delta_q`) |
+| `u_snap` | 8,136 | 4.9 % | 8,990 | 0 | 209.2 | capture drain exponent (to `u_capture.drain_exp_q`) |
+| `u_thp` | 4,558 | 2.8 % | 2,718 | 96 | 258.8 | precoder group sum (to `group_sum_q`) |
+| `u_ecsum` | 4,436 | 2.7 % | 6,332 | 0 | 358.5 | estimate scaling (to `est_scaled_q`) |
+| `u_regs` | 1,458 | 0.9 % | 1,982 | 0 | 953.4 | read data select (to `resp_rdata_q`) |
+| `u_deskew` | 1,180 | 0.7 % | 2,157 | 0 | 1,453.0 | FIFO read (to `rd_data_q`) |
+| `u_conv` | 890 | 0.5 % | 687 | 4 | 177.7 | AGC gain product (to `product_q`) |
+| `u_seq` | 357 | 0.2 % | 292 | 0 | 305.7 | control word (to `ctl_q`) |
+| `u_timing` | 366 | 0.2 % | 351 | 0 | 352.7 | detector proportional term (to `ted_prop_q`) |
 
 The multiplier count comes from the word-level design that `syn/multipliers.tcl` writes. A
 product counts when both operands are run-time signals of 8 bits or more, so the timing
