@@ -47,6 +47,8 @@ rtl/update/abt_recip_seed_pkg.sv
 rtl/update/abt_update_rot.sv
 rtl/update/abt_update_norm.sv
 rtl/update/abt_update_snap.sv
+rtl/update/abt_update_grad.sv
+rtl/update/abt_update_launch.sv
 rtl/update/abt_update.sv
 
 // ecsum
@@ -73,6 +75,7 @@ rtl/deskew/abt_deskew.sv
 // snap
 rtl/snap/abt_snap_pkg.sv
 rtl/snap/abt_snap_crc.sv
+rtl/snap/abt_snap_jobs.sv
 rtl/snap/abt_snap_capture.sv
 rtl/snap/abt_snap_verify.sv
 rtl/snap/abt_snap_load.sv
