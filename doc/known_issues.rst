@@ -11,18 +11,17 @@ Test or target                Reason
 ============================  ==========================================================================
 snap_capture                  The proofs give the two capture streams one after the other, while the transform unit interleaves their kept points in alternate cycles, so the second record buffer and the interleaving are checked in simulation only (snap_props_5g_s1, snap_props_random_s4 and the top-level retrain tests).
 rxeq_reference_gap            The equalizer bench's reference now starts each pair where the hardware starts and takes its formats, and every plant test passes in both simulators with the same figures. On the 100 m channel decision-directed training still leaves the hardware and the reference up to 1.45 dB apart on a pair (rxeq_ref100m_5g_s4, pair 2, and 1.37 dB on seed 4 of the 2.5G run by hand), against the 1.5 dB window, so that check has little margin there.
-top_link_master_5g_s1         With the DC trim of ECHO and NEXT the 100 m link at 5G ends NEXT at 52.4, 53.1, 53.3 and 53.4 dB and runs DATA at 54.1, 54.1, 53.9 and 53.5 dB (the lower of two windows), with slicer SNR 37.9, 34.2, 38.1 and 37.8 dB, within 0.19 dB of the model, and the simulator and Verilator give the same figures. It fails on 12 symbol errors of pair 1 in DATA, in bursts one to three codes off (the first at RX strobe 337,148), which the model's replay shows too. They come from the equalizer input: pair 1's AGC gain ended at 663, against 337 to 412 on the other pairs and 511 in the model (agc_gear), and the peaks of the precoded signal then pass the s4.11 limit of 16 levels. Rebuilt from the dump (ADC samples less the plant's echo and NEXT, times the gain), pair 1's equalizer input passes 16 levels in 9 samples of DATA (peak 16.9), and 15 of the 16 soft values more than 0.75 level from their decision lie within 5 symbols of such a sample, after the latency to the soft value. Pairs 0, 2 and 3 peak at 9 to 12 levels and make no error. An earlier run of the same RTL, whose DATA began a few cycles later, made 68 errors with peaks of 20 levels.
-top_link_master_5g_long_s1    The 100 m link at 5G run for 200,000 DATA symbols with the cancellation measured in 16 windows spread over DATA. Pairs 0, 2 and 3 stay at 51.5 to 54.4 dB in every window, but pair 1 ends NEXT at 48.3 dB and moves between 49.4 and 51.1 dB in DATA (lowest window 49.4 dB against 50 dB), and makes 381 symbol errors at 32.1 dB slicer SNR, in the bursts of top_link_master_5g_s1.
+top_link_master_5g_long_s1    The 100 m link at 5G run for 200,000 DATA symbols, with the cancellation measured in 16 windows spread over DATA. Every window of every pair is at or above 51.9 dB (lowest 53.2, 53.8, 54.0 and 51.9 dB), but pairs 1 and 3 make 41 and 57 symbol errors, in bursts one or two codes off at 34.6 and 37.3 dB slicer SNR, where the 20,000-symbol run of top_link_master_5g_s1 makes none (slicer_error_wander).
 model_comparison_scope        The block and model comparison runs in every link test that reaches DATA but these. The 2.5G precode phase tests do not take it, because its capture freezes every loop about 140 symbols into DATA and pair 1 of c0 and c1 then makes 5 symbol errors during the freeze, where those runs pass without it. top_deskew_50ns_s1 does not take it, because top_model_short_5g_s1 is the same run with it. Of the corner tests only the three trained retrain tests take it, over the window before the request (within 0.21 dB of the column each one checks), and the others have no dump for the model.
-top_link_master_2g5_s1        With the DC trim of ECHO and NEXT the link at 2.5G ends NEXT at 56.1, 55.9, 56.0 and 55.5 dB and runs DATA at 56.9, 55.8, 56.3 and 55.8 dB, with slicer SNR 42.3, 42.3, 43.5 and 43.2 dB, in the simulator and under Verilator alike, but pair 0 makes one symbol error (code 8 for 9 at RX strobe 245,920), which the model's replay shows as well. Pair 0 has the highest AGC gain (597, against 406 to 438 and 470 in the model), and its equalizer input, rebuilt as for top_link_master_5g_s1, passes 16 levels in five samples, three of them about 210 symbols (the latency to the soft value) before the error. No other pair passes 12.7 levels (agc_gear).
 top_link_slave_p100_s1        The slave locks in LISTEN (1.0 ppm from the offset after 200,256 symbols), reaches 50.8 to 53.4 dB at the end of NEXT and holds 98.0 ppm through TIMING. In EQ the tracking guard keeps the frequency from its limit while pair A's decisions are wrong, but EQ times out at -5.3, -0.3, -14.1 and -38.4 dB long-term: pair A takes no least-squares start, and pairs 1 and 3 follow their own decisions (34 to 51 % wrong in the start's windows) at the Mueller-Muller phase (slave_eq_tracking). Under Verilator the run gives the same figures.
 top_link_slave_m100_s2        The slave locks in LISTEN (0.5 ppm from the offset after 57,664 symbols), reaches 52.2 to 53.2 dB at the end of NEXT and holds -99.4 ppm through TIMING, but EQ times out at -9.3, -12.0, -14.0 and -13.6 dB long-term: pair 1 follows its own decisions (49 % wrong) and pinned pair A takes no start (slave_eq_tracking). Under Verilator the run gives the same figures.
 top_link_slave_0ppm_s1        The slave locks in LISTEN (0.9 ppm from the offset after 117,632 symbols), reaches 51.3 to 53.4 dB at the end of NEXT and holds 1.6 ppm through TIMING, but EQ times out at -9.1, -13.1, -15.3 and -4.4 dB long-term, with every decision right after 65,000 EQ symbols (slave_eq_tracking). Under Verilator the run gives the same figures. With the DC trim of ECHO and NEXT (estimates of 0.38, -1.19, 0.00 and -0.12 LSB on entry to ECHO) it ends NEXT at 52.8 to 53.5 dB and still times out in EQ, at -8.9, -11.4, -12.4 and -4.1 dB short-term MSE.
 top_link_slave_0ppm_s3        The slave locks in LISTEN (2.4 ppm from the offset after 90,368 symbols), reaches 52.0 to 53.4 dB at the end of NEXT and holds 2.4 ppm through TIMING, but EQ times out at -8.7, -12.7, -14.9 and -14.5 dB long-term, with every decision right after 65,000 EQ symbols (pair 1 was at -1.7 dB before the tracking guard, which acted once early in EQ) (slave_eq_tracking). Under Verilator the run gives the same figures.
+top_link_slave_2g5_p100_s4    Passed on the branch of the timing loop's tracking guard, but on this tree pair 0 (pair A, 33.2 dB slicer SNR) and pair 3 make 7 and 13 symbol errors in DATA, at 56.0 to 57.3 dB of cancellation and within 0.15 dB of the model. With LIMIT.AGC_BLOCKS at 32 on a copy of this tree it made none but pair 1 was 0.62 dB below the model. Pair A of a slave reaches 31 to 33 dB where the master's pair 0 reaches 42 dB, because its pinned main tap keeps it out of the least-squares start (slave_eq_tracking), so this link has no margin.
 slave_timing                  Found and fixed in the link: the training detector sat behind the FFE and DFE, where it has no slope; the integrator wound up on the first phase error and the decisions then slipped; the 2.5G steps were half size once the code moved to clk_i cycles; at 5G pair A's decisions need up to about 40,000 symbols in LISTEN, until then the detector leans towards a late sample, so a fast partner ran the frequency to its limit (now a search over three candidates, and a frequency estimate with twice the proportional gain in the phase-first period); TIMING tracked on the equalizer restarted at AGC entry and ran to the limit (now held through TIMING) (timing note). Open: the frequency wanders by 1 to 3 ppm around the offset with the training gears, which we put down to the ISI of the 100 m pulse in the detector sample (not verified), so lock within 1 ppm for eight windows can take most of LISTEN (262,400 symbols in top_link_slave_p100_s1 against 57,344 at -100 ppm), and under Verilator top_link_slave_m100_s2 does not lock within LISTEN with its frequency 0.4 ppm from the offset. The search acts only once the frequency has sat near its limit for four windows. Before it was added, offsets of +50, -200 and -250 ppm (one seed each, 5G, set by plusarg) also ran away in LISTEN. The search can also lead to a false lock: under Verilator top_link_slave_0ppm_s3 locked 69.8 ppm from a partner at 0 ppm, where the decision-directed loop holds a wrong frequency with the phase slipping. The lock detect looks at the frequency alone and does not see that the phase runs, so a lock test on the phase (for example the mean detector output or pair A's MSE over the lock windows) is still needed. A frequency taken as the mean of the phase advance over windows of 8,192 symbols and loaded when LISTEN ends (tried, not kept) held 100.0 ppm in top_link_slave_p100_s1 but 4.9 ppm in top_link_slave_0ppm_s3, where the integrator held 2.4 ppm, because the loop's phase moved against the partner over the windows. On the tree of the tracking guard all five slave runs give the simulator's figures under Verilator, lock included, so those two Verilator outcomes were not seen there.
 timing_ring_margin            timing_ring_m200ppm_s1 passes, and both simulators print the same acquisition figures. With the ring gear (18 degrees of phase margin) lock rises 83,968 to 111,616 symbols into the 120,000 of acquisition on test seeds 1 to 12 under Verilator, all passing. On Verilator's own streams, before the bench drew from abt_rand_pkg, lock rose after 87,040 symbols and fell again before the end of acquisition, so the outcome can still turn on the noise draw.
 deskew_margin                 top_deskew_50ns_s1 passes with slicer SNR 47.7 to 51.6 dB and no symbol error since the equalizer start was connected (34.4 to 36.0 dB before). Before the start, seeds 2 to 4 in the simulator passed with pair 1 at 30.7 to 34.8 dB, where bursts of errors one code off begin (slicer_error_wander). Those seeds and Verilator have not been run with the start.
-link_draw_margin              Since the benches draw from abt_rand_pkg instead of the simulator's $urandom, top_link_master_2g5_s1 made 16,636 symbol errors on pair 0 at 22.9 dB slicer SNR (1.1 dB below the model) before the equalizer start was connected, where the earlier draw gave five on pair 1, so these error counts depend on the draw. The shortfall of pair 1 at the end of NEXT on the 100 m link at 5G (48.3 dB) on this draw came from the DC estimate of AGC, whose error depends on the draw as well, and the trim of ECHO and NEXT removed it (converter note, Trim in ECHO and NEXT). Some other lines of these tables still give the figures of the earlier draw.
+link_draw_margin              Since the benches draw from abt_rand_pkg instead of the simulator's $urandom, top_link_master_2g5_s1 made 16,636 symbol errors on pair 0 at 22.9 dB slicer SNR (1.1 dB below the model) before the equalizer start was connected, where the earlier draw gave five on pair 1, so these error counts depend on the draw. The shortfall of pair 1 at the end of NEXT on the 100 m link at 5G (48.3 dB) on this draw came from the DC estimate of AGC, whose error depends on the draw as well, and the trim of ECHO and NEXT removed it (converter note, Trim in ECHO and NEXT). The symbol errors that pair 1 at 5G and pair 0 at 2.5G then still made followed saturated equalizer input samples of the pair with the highest AGC gain, and ended when the AGC ran both of its gears (LIMIT.AGC_BLOCKS 64). Some other lines of these tables still give the figures of the earlier draw.
 slave_eq_tracking             Found and fixed: at the start of EQ in top_link_slave_p100_s1 pair A's decisions were 24 % wrong after the equalizer's restart on AGC entry, the loop tracked on them and its frequency ran to the limit within 600 blocks and stayed there, the phase slipped by 152 UI over EQ, and the start identified every window on decisions 5 to 49 % wrong (the master's were all right); a tracking guard now sets the frequency back to its held value whenever it strays 10 ppm from it (timing note, Tracking guard). A hold of the loop in EQ until pair A's MSE fell under a level was tried first and given up, because it kept the frequency error of LISTEN through EQ (top_link_slave_0ppm_s3, 2.4 ppm off, then ended EQ at -3.7 to -7.4 dB). Open, and outside the timing loop: (1) the loop locks pair A at the Mueller-Muller zero, 0.37 to 0.40 UI after the phase of the master tests on the 100 m channel at 5G, and there the equalizer does not train pair 1 even in a master: top_link_master_5g_s1 with the partner's phase moved by the theta plusarg left EQ only at 0 and -0.12 UI, while at +0.16, +0.28 and +0.38 UI pair 1 (at -0.25 UI pair 2) stayed at -0.3 dB with 31 to 42 % wrong decisions from TIMING on, and at +0.60 UI pair 1 reached -13.6 dB; in the slave runs pair 1 ends at -0.3 dB (top_link_slave_p100_s1) or follows its own decisions, half of them wrong, at -12 dB (top_link_slave_m100_s2, dfe_self_lock, which the EQ exit cannot tell from convergence), pair 3 of top_link_slave_p100_s1 does so at -38 dB, and in the 0 ppm runs every decision is right after 65,000 EQ symbols but pair 1 ends at -13.1 and -12.7 dB, above the threshold; (2) a pinned pair A takes no least-squares start, and its LMS alone ends EQ at -5.3 to -9.3 dB at 5G: on a copy whose phase was stepped back by 0.38 UI at the end of LISTEN, every decision of every pair was right from early EQ, pairs 1 to 3 reached -14.5 to -17.2 dB and pair A stayed at -2.7 dB, and copies that also unpinned pair A while the loop holds, and tracked around the detector's mean at the phase where pair A converged, brought pair A to -15.5 dB in top_link_slave_m100_s2 but let it lock onto its own decisions at -37 dB in top_link_slave_p100_s1; (3) while pair A's decisions are wrong the guard bounds the frequency but not the proportional path, and the phase still moved by about 6 UI over the first 65,000 EQ symbols of top_link_slave_p100_s1. The 2.5G slave's pair 0 (pinned, no start) runs at 32.9 dB against the master's 42.3 dB, and on test seeds 5 and 6, run by hand on the tree before the guard, it made 0 and 1 symbol errors.
 synth                         make synth meets 400 MHz (worst setup slack 176.8 ps, the filter bank's block exponent maximum) only with synthesis built for 85 % of the period and a fan-out limit of 16. The slack moves far between runs of nearly the same RTL: the run before the last change of the W8 rotation gave 8.9 ps (the equalizer start solver), and a run of the tree before the area cuts 7.6 ps (a filter bank product). At the default aim the same RTL missed by 25 to 40 ps in the single-cycle multipliers of the transform unit, filter bank and update, which cannot be split further without changing the canceller latency.
 pnr                           Layout runs unit by unit with port delays in place of the neighbours. Every unit was laid out from the RTL of commit 58be066 and passes, and u_rxeq again from f56c4cc with the equalizer start (340,602 cells, 228.6 ps setup and 8.1 ps hold slack, no router DRC or antenna fault), whose equivalence with make eq was not run, and u_xform again from b77dcae with its 910 gated word clocks (381,811 cells, 443.7 ps setup and 5.3 ps hold slack, no router DRC or antenna fault), whose routed netlist make eq proves equal to its RTL. The RTL of u_conv, u_fbank, u_regs, u_seq, u_snap, u_timing and u_update and the shared package changed after 58be066, and those units were not laid out again. u_fbank now has 88 gated operand clocks, which its last layout did not. Hold slack after routing is thin in u_fbank (0.4 ps) and u_xform (5.3 ps), because detailed routing takes up to 14 ps back after the last hold repair and the flow repairs nothing after it. make eq proves every routed netlist equal to its RTL but that of u_ecsum, where the proof ended with no answer (no relation between the registers was found, with the reset left unnamed), and the proof of u_regs leaves its clock crossings unchecked. The gate-level test from an unknown start has not been run.
@@ -32,12 +31,8 @@ adc_offset                    The ADC model has no offset, so no top-level test 
 data_tracking_gain            In DATA the canceller adapts each bin at the tracking step times the FFE's gain in that bin, so bins where that gain is small track slowly and a bin with zero gain not at all. With taps -0.6, 1, -0.6 and step shift 3 the bins below the zero crossing rose only from 19.6 to 29.2 dB in 1,000 blocks (canceller_chain_data_dc_5g_s5). The 100 m link in DATA has not been measured with the rotation, because the 5G link does not reach DATA.
 data_tracking_step            With the reset value of SHIFT_TRACK (18) the canceller tracking in DATA changes nothing that the link tests measure. On copies of the RTL, stopping the canceller updates in DATA moved the DATA cancellation of top_deskew_50ns_s1 by at most 0.3 dB. Written through the gear registers, a tracking shift of 12 took that test from 51.4 to 52.3 dB at the end of NEXT to 39.6 to 45.1 dB in DATA, and 10 to 27.2 to 35.2 dB, as the gradient noise of the slicer error would. At shift 12 a slicer error taken one symbol late gave within 0.9 dB of the same figures, so these runs cannot show that the slicer error is aligned to its block.
 capture_length                After its lead a full 5G capture freezes the loops for 28.0 blocks (1,792 cycles, canceller_snap_lead_full_5g_s5), as planned, but the store stays busy and the snapshot window refuses access until the header write 31.0 blocks after the boundary (1,985 cycles, 1,987 in top_snap_window_busy_s1), because the last records leave the transform unit about three blocks after their sweep. The lead holds the gradient constraint for five blocks before every boundary and delays a commanded capture by five blocks. A capture started without the lead, with constraints in flight, freezes the loops for 31 blocks and ends after 33.9 (canceller_snap_full_5g_s3).
-agc_gear                      The AGC adapts only in its first gear (2^-6), because LIMIT.AGC_BLOCKS (32) equals the first gear's length of GEAR_AGC, so its final gain is one sample of a noisy loop. Replaying top_link_master_2g5_s1, the model's gain over TIMING has a standard deviation of 53 to 84 codes around 435 to 463, and the block ended at 311, 292, 253 and 502. A slave's pair A, whose main tap is pinned, takes that error into its main cursor. The pair with the highest gain then sets the range of the equalizer input, whose s4.11 format saturates at 16 levels: pair 1 of top_link_master_5g_s1 (663 against 511 in the model) and pair 0 of top_link_master_2g5_s1 (597 against 470) make their symbol errors after saturated samples. On a copy of the RTL with LIMIT.AGC_BLOCKS at 64 (not kept), so that TIMING also runs the second AGC gear of 2^-8 and AGC lasts 64 blocks, top_link_master_5g_s1 passed with gains of 481, 587, 488 and 611, no saturated equalizer input in DATA and no symbol error (52.7 to 53.3 dB at the end of NEXT, 53.2 to 54.2 dB in DATA), and top_link_master_2g5_s1 passed with no symbol error (two saturated samples on pair 1). Neither the rest of the suite nor Verilator was run with that value, and the default is unchanged.
 dfe_self_lock                 In the model's decision-directed training on the 100 m channel at 5G with the main tap at 14 and seed 1, pair 2 ended EQ with every FFE tap at zero and a DFE that reproduces its own decisions, at -58 dB MSE (-96 dB with the first gear held through EQ). Such a pair passes the EQ exit check while it ignores the partner. Seen in two of thirteen runs on that channel (main taps 10, 12 and 14, seeds 1 to 4). In the equalizer study, with a DFE step of 2^-8 from the blind start (GEAR_DFE SHIFT0 of 8), three of the four pairs of the floating-point equalizer at 5G locked onto their own decisions, with an error below -200 dB and so below the EQ exit threshold. Nothing in the design detects such a lock. The register defaults (2^-11) did not lock on the same input (receive equalizer note, Adaptation schemes against the EQ state).
 top_parts_10m_5g_s1           On the 10 m channel at 5G with ECHO_PARTS 7 the link reaches DATA with no symbol error at 52.3, 53.6, 51.6 and 50.3 dB, but pair 3 has no margin: it ends NEXT at 50.3 dB, where the echo beyond 448 taps alone allows about 52.6 dB (echo_parts_10m) and the gradient noise of the last gears about 54 dB. After the restore pair 3 reaches 47.1 dB and pair 2 49.9 dB, and pair 3's MSE is 1.0 dB above its value before the request (restore_cancellation). Slower or longer NEXT gears did not help on this link. On copies of the register defaults (not kept) pair 3 ended NEXT at 49.8 dB with a NEXT SHIFT1 of 9, 47.2 dB with an echo SHIFT1 of 8, and 48.5 and 48.4 dB with the second or the first NEXT gear doubled to 1,024 blocks.
-top_parts_10m_2g5_s2          With the DC trim of ECHO and NEXT the 10 m link at 2.5G reaches 54.2 to 55.3 dB at the end of NEXT, 54.5 to 55.7 dB in DATA and 51.1 to 52.8 dB after the restore, with no symbol error, but 4,096 symbols after the restore pair 2's MSE is -27.1 dB against -28.7 dB before the request, 1.6 dB against the 1 dB allowed (restore_mse). The RTL before the trim passed on the same draw, with pair 2 at -29.1 and -28.4 dB and 51.0 to 53.2 dB after the restore. The cancellation after the restore is no worse with the trim, and the removed offset is restored as before, so we put the 1.6 dB down to the spread of the MSE after a restore (restore_mse, data_mse_swing), not checked on other seeds.
-top_parts_2g5_below_s4        With the DC trim of ECHO and NEXT the 10 m link at 2.5G with 2 of 4 partitions makes no symbol error and stays within its bound from the inactive echo, but pair 3 reads 51.01 dB slicer SNR in DATA against 51.53 dB from the model, 0.52 dB apart (model_high_snr). The test was not listed before the trim (not rerun here on the earlier RTL), and top_parts_change_up_5g_s5, which failed at 0.55 dB, passes with the trim at 0.47 dB, so we take both as the spread of the gap on the 10 m links.
-top_parts_change_2g5_s6       With the DC trim of ECHO and NEXT the count change at 2.5G is refused and full training follows in the new count with no symbol error and 53.8 to 55.6 dB in DATA, but pair 1 reads 49.82 dB slicer SNR in DATA against 50.39 dB from the model, 0.57 dB apart (model_high_snr). The test was not listed before the trim (not rerun here on the earlier RTL).
 restore_cancellation          The snapshot round trip still costs cancellation. On the 10 m channel with ECHO_PARTS 7 it is 0.0 to 1.9 dB below that in DATA before the restore at 5G and 1.5 to 3.3 dB at 2.5G (top_parts_10m_5g_s1, top_parts_10m_2g5_s2). The canceller bench showed the restore FFT's output step as the larger loss in the lowest partition (53.1 dB of agreement against 54.1 dB for the 12-bit taps, canceller_snap_5g_s1), so the restore FFT now keeps two more bits (61.2 dB there), which raised the cancellation after the restore by 0.2 to 1.7 dB per pair in those two tests. What is left is the 12-bit taps themselves (51.7 to 54.1 dB of agreement in the lowest partition of canceller_snap_*), which the requirements fix, and the re-convergence gear of 1,024 symbols wins back only part of it.
 echo_parts_10m                The echo of the 10 m channel files does not end with the cable. The slow undershoot of the hybrid leakage fills the whole span, so the echo beyond 7, 6 and 5 partitions lies only 52.6, 47.4 and 44.7 dB under pair 3's echo and NEXT at 5G, and beyond 3 of 4 partitions 44.6 dB at 2.5G (white TX, whole response). ECHO_PARTS 7 is the fewest counts that leaves every pair above 50 dB before adaptation, and at 2.5G it still gives all four partitions, so no reduced 2.5G count can meet the target on this channel.
 inactive_partitions           No port shows the coefficients of an inactive partition. The partition tests see them in the residual echo and NEXT, fitted on each TX pair's codes over 4,096 symbols, whose taps at the inactive lags must equal the plant's. The fit fails an inactive partition that holds more than half of its taps only where the plant's taps there stand above the fit noise, which on the 10 m link at 5G holds for pairs 1 to 3 but not for pair 0 (tail 69.4 dB, noise 71.6 dB under the echo and NEXT). Treating one active partition as inactive, on a copy of the bench, fails every pair, by 0.5 to 4.1 dB, where the cancellation bound of 2 dB slack does not fail. The model comparison cannot see the count either: the same run replayed with 8 partitions instead of 7 moved the model's SNR by at most 0.02 dB. After a restore that fails as in restore_cancellation the fit noise rises to 36 to 45 dB under the echo and NEXT.
@@ -57,8 +52,7 @@ start was connected.
 Test or target                                     Reason
 =================================================  ===========================================================================
 top_retrain_trained_100m_5g_s1                     The restore reaches DATA in 1,257 cycles (limit 1,536) with no symbol error from the first DATA cycle, and PAIR_MSE is back within 0.24 dB of its value before the request on every pair (0.02, 0.24, -0.64 and 0.24 dB), but pair 2 makes 11 symbol errors in the 8,192 symbols after the restore window at -17.3 dB slicer MSE. The same pair made 7 in the 4,096 symbols before the request, so the errors are the link's own bursts on this channel (top_link_master_5g_long_s1) and not the restore.
-top_cable_swap_trained_10m_5g_s1                   The swap to the 100 m cable is caught and the link falls back to full training, and the relink on the 100 m cable at 5G now leaves EQ with the start (short-term MSE -18.4, -16.2, -18.3 and -16.7 dB), but DATA on the new cable makes 17 symbol errors, as pair 1 of top_link_master_5g_s1 does. With the DC trim of ECHO and NEXT the relink makes 69, which have not been traced.
-top_snap_corrupt_trained_100m_2g5_s1               With the DC trim of ECHO and NEXT the corrupted record is refused and full training follows, but DATA after it makes one symbol error on pair 0 in 8,191 symbols at -23.2 dB slicer MSE. On a copy of the bench that counts saturated equalizer input samples in DATA (not kept), pair 0, at an AGC gain of 579 against 339 to 449 on the other pairs, saturated once in that window and at no other time in DATA (agc_gear). The test was not listed before the trim.
+top_retrain_capture_trained_at_100m_2g5_s2         A retrain requested in the block of a capture boundary on the trained 100 m link at 2.5G reaches DATA in 2,304 cycles with no symbol error from the first DATA cycle, but pair 1 makes one symbol error in the 8,192 symbols after the restore window, at -20.7 dB slicer MSE against -24.0 to -24.3 dB on the other pairs. It passed before the AGC ran both of its gears, and the single error is of the kind of top_retrain_trained_100m_5g_s1 (the link's own bursts), which we have not confirmed on this pair.
 freeze_lockup                                      The long-term MSE holds while its pair is frozen (receive equalizer note, MSE), and the jump check compares the short-term MSE with it, so a pair whose MSE settles more than MSE_THRESH.JUMP above the held value never thaws, and the freeze limit then raises a retrain. On the 100 m channel at 2.5G (seeds 1 and 3) pair 0 froze on entry to DATA with its long-term MSE held at 0x1888 and 0x1D4E while its MSE stayed at 0x2944 to 0x4BFF, and after 256 blocks the link fell back to LISTEN, with no snapshot to restore. Those pairs had left EQ on a dip of their short-term MSE. EQ now also waits for the long-term MSE, so a pair enters DATA with a long-term MSE under 0x0A00 and freezes on a jump only above 0x3A00 (-6.4 dB), which a pair that still follows the partner should not reach (data_mse_swing saw up to 0x2D75). The seed-1 runs now time out in EQ instead. The mechanism itself is unchanged, and in the probe of data_pair_failure the link again left DATA after 16,448 symbols, the length of the freeze limit.
 data_pair_failure                                  On seed 2 on the 100 m channel at 2.5G a pair that left EQ with both MSE averages under the threshold (long-term -14.1 dB) stopped following the partner in DATA. In top_retrain_capture_trained_at_100m_2g5_s2 pair 0 read 0x5F6A (-4.3 dB) 50 blocks into DATA. In a probe of top_link_master_2g5 on seed 2 (not in the list) EQ ended after about 3,150 blocks, pair 1 erred from 56 symbols after the partner's first precoded symbol, made 8,448 errors in 16,448 DATA symbols, and the link fell back to LISTEN after them (pair 2, which failed there with the earlier exit, made none). top_precode_phase_2g5_c3_s1 shows the same on pair 1 from the switch symbol. The cause is not found.
 data_mse_swing                                     With no disturbance, the short-term MSE of a 10 m link at 5G in DATA moved between 0x021B and 0x0C7D on pair 0 and between 0x0691 and 0x2D75 on pair 1 in consecutive reads 50 blocks apart, far beyond the 12 % scatter that the MSE_THRESH.JUMP default assumes. Some pair was frozen by the jump check in 7 of 8 such reads, so other pairs freeze during a clip or jump on one pair and most capture boundaries are unhealthy. The cause is not found.
