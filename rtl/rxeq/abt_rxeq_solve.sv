@@ -244,6 +244,8 @@ module abt_rxeq_solve
   logic signed [W-1:0] tap_norm;
   logic signed [AW-1:0] auto_zero;
   logic signed [AW-1:0] noise_wide;
+  logic [StepW-1:0] ahead;
+  logic signed [AW-1:0] ahead_value;
   logic signed [AW-1:0] out_value;
   logic signed [EW-1:0] out_amount;
   logic signed [AW-1:0] converted;
@@ -278,13 +280,27 @@ module abt_rxeq_solve
   assign noise_wide = AW'({1'b0, noise_q});
   assign auto_zero = wide_q[0] + scale(noise_wide, NoiseExp - exp_wide_q);
 
+  // The output conversion reads its tap one cycle ahead, so that the read select and the
+  // conversion with its write-back take a cycle each. The tap read ahead is never the one
+  // written back in the same cycle.
+  always_comb begin
+    ahead = (state_q == SolveOut && sweep_q) ? out_q + 1'b1 : '0;
+    if (ahead < StepW'(FFE_TAPS)) begin
+      // 9/4 of x, the FFE taps per level for a target of 9
+      ahead_value = AW'(x_q[ahead[4:0]]) * AW'(9);
+    end else begin
+      ahead_value = wide_q[5'(ahead-StepW'(FFE_TAPS))];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    out_value <= ahead_value;
+  end
+
   always_comb begin
     if (out_q < StepW'(FFE_TAPS)) begin
-      // 9/4 of x, the FFE taps per level for a target of 9
-      out_value  = AW'(x_q[out_q[4:0]]) * AW'(9);
       out_amount = exp_x_q - EW'(2) + FfeFrac;
     end else begin
-      out_value  = wide_q[5'(out_q-StepW'(FFE_TAPS))];
       out_amount = exp_wide_q + DfeFrac;
     end
   end

@@ -106,20 +106,20 @@ Failing tests that are accepted for now are listed in
 | multipliers in filter bank and update | 280 | 264 | `make synth` |
 | SRAM macros | 320 kbit | 318.5 kbit | `make synth` |
 | worst setup slack, 400 MHz, slow corner | no negative slack | 176.7 ps, met | `make synth` |
-| combined echo and NEXT cancellation, 100 m, 5G, end of NEXT | at least 50 dB | 52.4, 53.1, 53.3 and 53.4 dB | `make test` (`top_link_master_5g_s1`) |
-| combined echo and NEXT cancellation, 100 m, 2.5G, end of NEXT | at least 50 dB | 56.1, 55.9, 56.0 and 55.5 dB | `make test` (`top_link_master_2g5_s1`) |
-| combined echo and NEXT cancellation in DATA, 100 m, 5G | at least 50 dB | 54.1, 54.1, 53.9 and 53.5 dB, the lower of two windows, with 12 symbol errors on pair 1 (known issue top_link_master_5g_s1) | `make test` (`top_link_master_5g_s1`) |
-| combined echo and NEXT cancellation over 200,000 DATA symbols, 100 m, 5G | at least 50 dB | lowest of 16 windows 51.5, 49.4, 53.7 and 52.6 dB, missed on pair 1, with 381 symbol errors on pair 1 | `make test` (`top_link_master_5g_long_s1`) |
-| combined echo and NEXT cancellation in DATA, 100 m, 2.5G | at least 50 dB | 56.9, 55.8, 56.3 and 55.8 dB, the lower of two windows, with one symbol error on pair 0 | `make test` (`top_link_master_2g5_s1`) |
-| combined echo and NEXT cancellation in DATA, 10 m, 5G | none | 51.7 to 52.7 dB per pair, no symbol error | `make test` (`top_deskew_50ns_s1`) |
-| slicer SNR against the double-precision model, 100 m, 5G | within 0.5 dB | 0.07 to 0.14 dB apart, and 0.09 to 0.13 dB from the formats model (table below) | `make test` (`top_link_master_5g_s1`) |
-| slicer SNR against the double-precision model, 100 m, 2.5G | within 0.5 dB | 0.02 to 0.11 dB apart, and 0.02 to 0.07 dB from the formats model (table below) | `make test` (`top_link_master_2g5_s1`) |
-| slicer SNR against the model, 10 m, 5G | none, the requirement names the 100 m channel (the test holds the formats model within 0.5 dB) | 0.01 to 0.21 dB from the formats model, and 0.31 to 0.48 dB below the double-precision model (table below). In the other 10 m link tests up to 0.42 dB from the formats model and up to 0.93 dB below the double-precision model (known issue model_high_snr) | `make test` (`top_model_short_5g_s1`) |
+| combined echo and NEXT cancellation, 100 m, 5G, end of NEXT | at least 50 dB | 52.7, 53.3, 53.3 and 53.0 dB | `make test` (`top_link_master_5g_s1`) |
+| combined echo and NEXT cancellation, 100 m, 2.5G, end of NEXT | at least 50 dB | 56.3, 56.0, 55.8 and 55.2 dB | `make test` (`top_link_master_2g5_s1`) |
+| combined echo and NEXT cancellation in DATA, 100 m, 5G | at least 50 dB | 53.2, 54.2, 54.0 and 53.6 dB, the lower of two windows, with no symbol error in 27,341 symbols | `make test` (`top_link_master_5g_s1`) |
+| combined echo and NEXT cancellation over 200,000 DATA symbols, 100 m, 5G | at least 50 dB | lowest of 16 windows 53.2, 53.8, 54.0 and 51.9 dB, with 41 and 57 symbol errors on pairs 1 and 3 (known issue top_link_master_5g_long_s1) | `make test` (`top_link_master_5g_long_s1`) |
+| combined echo and NEXT cancellation in DATA, 100 m, 2.5G | at least 50 dB | 56.7, 55.9, 56.6 and 55.8 dB, the lower of two windows, with no symbol error in 24,682 symbols | `make test` (`top_link_master_2g5_s1`) |
+| combined echo and NEXT cancellation in DATA, 10 m, 5G | none | 51.6 to 52.8 dB per pair, no symbol error | `make test` (`top_deskew_50ns_s1`) |
+| slicer SNR against the double-precision model, 100 m, 5G | within 0.5 dB | 0.08 to 0.26 dB below it, and 0.07 to 0.23 dB below the formats model (table below) | `make test` (`top_link_master_5g_s1`) |
+| slicer SNR against the double-precision model, 100 m, 2.5G | within 0.5 dB | 0.04 to 0.10 dB below it, and 0.02 to 0.05 dB from the formats model (table below) | `make test` (`top_link_master_2g5_s1`) |
+| slicer SNR against the model, 10 m, 5G | none, the requirement names the 100 m channel (the test holds the formats model within 0.5 dB) | 0.03 to 0.19 dB below the formats model, and 0.23 to 0.62 dB below the double-precision model (table below). In the other 10 m link tests up to 0.42 dB from the formats model and up to 0.93 dB below the double-precision model (known issue model_high_snr) | `make test` (`top_model_short_5g_s1`) |
 | combined echo and NEXT cancellation of a slave, 100 m, 5G, end of NEXT | at least 50 dB | 50.8 to 53.4 dB at +100 ppm, 52.2 to 53.2 dB at -100 ppm, 51.3 to 53.4 and 52.0 to 53.4 dB at 0 ppm; no 5G slave leaves EQ (known issues) | `make test` (`top_link_slave_p100_s1`, `_m100_s2`, `_0ppm_s1`, `_0ppm_s3`) |
-| combined echo and NEXT cancellation of a slave in DATA, 100 m, 2.5G, +100 ppm | at least 50 dB | 54.7, 55.1, 56.7 and 54.6 dB, the lower of two windows, no symbol error, slicer SNR 32.87, 36.27, 38.96 and 38.86 dB against 32.98, 36.28, 39.03 and 38.80 dB in the model | `make test` (`top_link_slave_2g5_p100_s4`) |
-| fast retrain to DATA at 5G | 1,536 cycles | 1,223 cycles on the 100 m and 10 m links trained with the register defaults, 1,217 (full restore) and 447 (request after a capture boundary) in the control tests | `make test` (`top_retrain_trained_100m_5g_s1`, `top_retrain_trained_10m_5g_s1`, `top_retrain_capture_before_s1`, `_after_s3`) |
-| fast retrain to DATA at 2.5G, 100 m link | none | 2,262 cycles | `make test` (`top_retrain_trained_100m_2g5_s1`) |
-| MSE after fast retrain, within 4,096 symbols | within 1 dB | met: PAIR_MSE of pairs 0 to 3 comes back 0.37, 0.24, 0.54 and -0.03 dB from its value before the request on the 100 m link at 5G, -0.60, 0.45, 0.05 and 0.31 dB on the 10 m link at 5G, and 0.28, 0.51, 0.19 and 0.07 dB on the 100 m link at 2.5G, and the slicer MSE within 0.50 dB, but pair 0 of the 100 m link at 5G then makes one symbol error after the restore window (known issue top_retrain_trained_100m_5g_s1) | `make test` (`top_retrain_trained_100m_5g_s1`, `top_retrain_trained_10m_5g_s1`, `top_retrain_trained_100m_2g5_s1`) |
+| combined echo and NEXT cancellation of a slave in DATA, 100 m, 2.5G, +100 ppm | at least 50 dB | 56.0, 55.9, 57.3 and 56.0 dB, the lower of two windows, with 7 and 13 symbol errors on pairs 0 and 3, slicer SNR 33.16, 40.81, 41.91 and 42.09 dB against 33.02, 40.96, 42.08 and 42.19 dB in the double-precision model (known issue top_link_slave_2g5_p100_s4) | `make test` (`top_link_slave_2g5_p100_s4`) |
+| fast retrain to DATA at 5G | 1,536 cycles | 1,257 cycles on the 100 m and 10 m links trained with the register defaults, 1,217 (full restore) and 447 (request after a capture boundary) in the control tests | `make test` (`top_retrain_trained_100m_5g_s1`, `top_retrain_trained_10m_5g_s1`, `top_retrain_capture_before_s1`, `_after_s3`) |
+| fast retrain to DATA at 2.5G, 100 m link | none | 2,190 cycles | `make test` (`top_retrain_trained_100m_2g5_s1`) |
+| MSE after fast retrain, within 4,096 symbols | within 1 dB | met: PAIR_MSE of pairs 0 to 3 comes back 0.02, 0.24, -0.64 and 0.24 dB from its value before the request on the 100 m link at 5G, 0.43, 0.16, -0.07 and 0.77 dB on the 10 m link at 5G, and -0.23, -0.36, 0.17 and 0.68 dB on the 100 m link at 2.5G; pair 2 of the 100 m link at 5G makes 11 symbol errors after the restore window and 7 before the request (known issue top_retrain_trained_100m_5g_s1) | `make test` (`top_retrain_trained_100m_5g_s1`, `top_retrain_trained_10m_5g_s1`, `top_retrain_trained_100m_2g5_s1`) |
 | snapshot round trip, agreement of the lowest partition | none | 51.7 to 53.3 dB, limited by the 12-bit taps (52.1 to 54.1 dB) and no longer by the restore transform (57.7 to 61.8 dB) | `make test` (`canceller_snap_5g_s1`, `_2g5_s2`, `_full_5g_s3`, `_one_5g_s4`) |
 | snapshot capture at 5G, 56 partitions, loops frozen | none (28 blocks planned) | 1,792 cycles (28.0 blocks) | `make test` (`canceller_snap_lead_full_5g_s5`) |
 | snapshot capture at 5G, 56 partitions, boundary to done | none | 1,985 cycles (31.0 blocks), 1,987 in the link | `make test` (`canceller_snap_lead_full_5g_s5`, `top_snap_window_busy_s1`) |
@@ -132,23 +132,25 @@ the link tests there check. On the 10 m link the test checks the formats column.
 
 | link | pair 0 | pair 1 | pair 2 | pair 3 |
 |---|---|---|---|---|
-| 100 m, 5G, block / model (dB) | 37.94 / 38.09 | 34.18 / 34.27 | 38.06 / 38.22 | 37.84 / 38.04 |
-| 100 m, 2.5G, block / model (dB) | 42.33 / 42.41 | 42.32 / 42.41 | 43.49 / 43.58 | 43.17 / 43.31 |
-| 10 m, 5G, block / model (dB) | 50.90 / 51.39 | 47.41 / 47.64 | 51.33 / 51.78 | 51.68 / 52.12 |
+| 100 m, 5G, block / double / formats (dB) | 37.76 / 37.88 / 37.87 | 34.59 / 34.74 / 34.73 | 38.02 / 38.10 / 38.08 | 37.45 / 37.71 / 37.68 |
+| 100 m, 2.5G, block / double / formats (dB) | 43.39 / 43.43 / 43.37 | 41.99 / 42.09 / 42.02 | 43.73 / 43.81 / 43.78 | 43.37 / 43.47 / 43.40 |
+| 10 m, 5G, block / double / formats (dB) | 51.62 / 51.92 / 51.65 | 46.79 / 47.02 / 46.84 | 50.14 / 50.53 / 50.33 | 52.08 / 52.70 / 52.18 |
 
 The benches draw their noise and symbols from their own streams, and the figures above depend
 on that draw. ECHO and NEXT trim the DC estimate of AGC on the cancelled signal (converter note,
 Trim in ECHO and NEXT). Without the trim the estimate's error, up to 2.75 LSB on this draw, held
-pair 1 of the 100 m link at 5G at 48.3 dB at the end of NEXT. The symbol errors that remain at
-100 m follow saturated samples of the equalizer input on the pair with the highest AGC gain
-(known issue agc_gear).
+pair 1 of the 100 m link at 5G at 48.3 dB at the end of NEXT. The AGC state lasts 64 blocks
+after reset, so that the AGC runs both of its gears. With 32 blocks its gain was one sample of
+the first gear's noisy loop, and the pair with the highest gain saturated the equalizer input and
+made the symbol errors that both 100 m master links showed. Over 200,000 DATA symbols at 5G
+pairs 1 and 3 still make bursts of errors (known issue top_link_master_5g_long_s1).
 
 The FFE and training DFE start in EQ from a least-squares solution computed from each pair's
 identified channel (receive equalizer note, Least-squares start), which takes the 100 m link at
 5G out of EQ and lifts the 2.5G link from about 33 to 42 to 44 dB slicer SNR. It costs 9
 multipliers and about 16,100 um² of cell area with 16,318 flip-flops, most of it the
-identification's 288 taps and residual tree and the solver's vectors and lanes. The slave and the remaining fast-retrain shortfalls are in
-the known issues.
+identification's 288 taps and residual tree and the solver's vectors and lanes. The 5G slave
+does not yet leave EQ (known issues).
 
 The slacks come from the synthesis timing report, which takes ideal clocks, wire loads by
 fan-out and only the buffers that synthesis builds itself. Synthesis sizes each path to just
