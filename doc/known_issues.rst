@@ -23,7 +23,7 @@ timing_ring_margin            timing_ring_m200ppm_s1 passes, and both simulators
 deskew_margin                 top_deskew_50ns_s1 passes with slicer SNR 47.7 to 51.6 dB and no symbol error since the equalizer start was connected (34.4 to 36.0 dB before). Before the start, seeds 2 to 4 in the simulator passed with pair 1 at 30.7 to 34.8 dB, where bursts of errors one code off begin (slicer_error_wander). Those seeds and Verilator have not been run with the start.
 link_draw_margin              Since the benches draw from abt_rand_pkg instead of the simulator's $urandom, top_link_master_2g5_s1 made 16,636 symbol errors on pair 0 at 22.9 dB slicer SNR (1.1 dB below the model) before the equalizer start was connected, where the earlier draw gave five on pair 1, so these error counts depend on the draw. The shortfall of pair 1 at the end of NEXT on the 100 m link at 5G (48.3 dB) on this draw came from the DC estimate of AGC, whose error depends on the draw as well, and the trim of ECHO and NEXT removed it (converter note, Trim in ECHO and NEXT). The symbol errors that pair 1 at 5G and pair 0 at 2.5G then still made followed saturated equalizer input samples of the pair with the highest AGC gain, and ended when the AGC ran both of its gears (LIMIT.AGC_BLOCKS 64). Some other lines of these tables still give the figures of the earlier draw.
 slave_eq_tracking             Found and fixed: at the start of EQ in top_link_slave_p100_s1 pair A's decisions were 24 % wrong after the equalizer's restart on AGC entry, the loop tracked on them and its frequency ran to the limit within 600 blocks and stayed there, the phase slipped by 152 UI over EQ, and the start identified every window on decisions 5 to 49 % wrong (the master's were all right); a tracking guard now sets the frequency back to its held value whenever it strays 10 ppm from it (timing note, Tracking guard). A hold of the loop in EQ until pair A's MSE fell under a level was tried first and given up, because it kept the frequency error of LISTEN through EQ (top_link_slave_0ppm_s3, 2.4 ppm off, then ended EQ at -3.7 to -7.4 dB). Open, and outside the timing loop: (1) the loop locks pair A at the Mueller-Muller zero, 0.37 to 0.40 UI after the phase of the master tests on the 100 m channel at 5G, and there the equalizer does not train pair 1 even in a master: top_link_master_5g_s1 with the partner's phase moved by the theta plusarg left EQ only at 0 and -0.12 UI, while at +0.16, +0.28 and +0.38 UI pair 1 (at -0.25 UI pair 2) stayed at -0.3 dB with 31 to 42 % wrong decisions from TIMING on, and at +0.60 UI pair 1 reached -13.6 dB; in the slave runs pair 1 ends at -0.3 dB (top_link_slave_p100_s1) or follows its own decisions, half of them wrong, at -12 dB (top_link_slave_m100_s2, dfe_self_lock, which the EQ exit cannot tell from convergence), pair 3 of top_link_slave_p100_s1 does so at -38 dB, and in the 0 ppm runs every decision is right after 65,000 EQ symbols but pair 1 ends at -13.1 and -12.7 dB, above the threshold; (2) a pinned pair A takes no least-squares start, and its LMS alone ends EQ at -5.3 to -9.3 dB at 5G: on a copy whose phase was stepped back by 0.38 UI at the end of LISTEN, every decision of every pair was right from early EQ, pairs 1 to 3 reached -14.5 to -17.2 dB and pair A stayed at -2.7 dB, and copies that also unpinned pair A while the loop holds, and tracked around the detector's mean at the phase where pair A converged, brought pair A to -15.5 dB in top_link_slave_m100_s2 but let it lock onto its own decisions at -37 dB in top_link_slave_p100_s1; (3) while pair A's decisions are wrong the guard bounds the frequency but not the proportional path, and the phase still moved by about 6 UI over the first 65,000 EQ symbols of top_link_slave_p100_s1. The 2.5G slave's pair 0 (pinned, no start) runs at 32.9 dB against the master's 42.3 dB, and on test seeds 5 and 6, run by hand on the tree before the guard, it made 0 and 1 symbol errors.
-synth                         make synth meets 400 MHz (worst setup slack 176.8 ps, the filter bank's block exponent maximum) only with synthesis built for 85 % of the period and a fan-out limit of 16. The slack moves far between runs of nearly the same RTL: the run before the last change of the W8 rotation gave 8.9 ps (the equalizer start solver), and a run of the tree before the area cuts 7.6 ps (a filter bank product). At the default aim the same RTL missed by 25 to 40 ps in the single-cycle multipliers of the transform unit, filter bank and update, which cannot be split further without changing the canceller latency.
+synth                         make synth meets 400 MHz (worst setup slack 19.9 ps, the capture record magnitude of the snapshot unit) only with synthesis built for 85 % of the period and a fan-out limit of 16. The slack moves far between runs of nearly the same RTL: the run before the solver's output read was split gave -12.2 ps in the equalizer start solver and 156.8 ps in the snapshot unit, and runs of the area branches gave 7.6 to 176.8 ps at other endpoints. At the default aim the same RTL missed by 25 to 40 ps in the single-cycle multipliers of the transform unit, filter bank and update, which cannot be split further without changing the canceller latency.
 pnr                           Layout runs unit by unit with port delays in place of the neighbours. Every unit was laid out from the RTL of commit 58be066 and passes, and u_rxeq again from f56c4cc with the equalizer start (340,602 cells, 228.6 ps setup and 8.1 ps hold slack, no router DRC or antenna fault), whose equivalence with make eq was not run, and u_xform again from b77dcae with its 910 gated word clocks (381,811 cells, 443.7 ps setup and 5.3 ps hold slack, no router DRC or antenna fault), whose routed netlist make eq proves equal to its RTL. The RTL of u_conv, u_fbank, u_regs, u_seq, u_snap, u_timing and u_update and the shared package changed after 58be066, and those units were not laid out again. u_fbank now has 88 gated operand clocks, which its last layout did not. Hold slack after routing is thin in u_fbank (0.4 ps) and u_xform (5.3 ps), because detailed routing takes up to 14 ps back after the last hold repair and the flow repairs nothing after it. make eq proves every routed netlist equal to its RTL but that of u_ecsum, where the proof ended with no answer (no relation between the registers was found, with the reset left unnamed), and the proof of u_regs leaves its clock crossings unchecked. The gate-level test from an unknown start has not been run.
 ci_time                       The CI run aims at half an hour. With coverage added, .ci/run passed in 48 minutes (coverage 1,553 s, test 1,030 s) on 8 cores that other work kept at a load average of about 35, and it has not been timed on a quiet machine. The order of the coverage tests by their times in the simulator came after that run and has not been timed in a whole run.
 plant_through_tail            The through responses of the channel files stop at 256 taps (128 at 2.5G) and drop the transformer's slow undershoot, whose sum is -4.3 times the main cursor at 5G. The plant's far-end path therefore passes DC, and the baseline wander of the full response (-18.7 dB of the main cursor at 5G, -20.4 dB at 2.5G) never reaches the design. Fractional sampling phases are the band-limited interpolation of symbol-spaced taps, with no excess bandwidth.
