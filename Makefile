@@ -88,8 +88,9 @@ pnr-%:
 		status=$$?; cat $(PNR_DIR)/$*/check.txt; exit $$status
 
 # Each routed netlist of make pnr is proved equal to the RTL of its unit in this tree, which may
-# be newer than the RTL it was laid out from. Both commits are written to compared.txt. The
-# stages that the unit's synthesis wrote guide the search.
+# be newer than the RTL it was laid out from. Both commits, and the RTL files that differ
+# between them, are written to compared.txt. The stages that the unit's synthesis wrote guide
+# the search.
 eq: $(PNR_UNITS:%=eq-%)
 
 eq-%: TOP = abt_$*
@@ -103,7 +104,7 @@ eq-%:
 	laid=$$(cat $(PNR_DIR)/$*/rtl_commit.txt); \
 		printf 'netlist laid out from the RTL of %s\nreference from the RTL of %s\n' \
 		"$$laid" "$$($(RTL_COMMIT))" > $(EQ_DIR)/compared.txt; \
-		git diff --stat $${laid%% *} -- rtl | tail -n 1 >> $(EQ_DIR)/compared.txt
+		git diff --name-only $${laid%% *} -- rtl >> $(EQ_DIR)/compared.txt
 	cat $(EQ_DIR)/compared.txt
 	cp $(PNR_DIR)/$*/results/asap7/$(TOP)/base/6_final.v $(EQ_DIR)/in/net.v
 	cp -r $(PNR_DIR)/$*/synth/stages $(EQ_DIR)/in/stages
