@@ -29,10 +29,13 @@ export PLACE_DENSITY = 0.55
 # The register file's ports outnumber the pin slots on every second track of its die.
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 # The router left shorts and spacing faults on M4 along the pins of the canceller sum's register
-# file at the right edge of its die, with a halo of 4 um and of 8 um, until the die grew.
+# files, with a halo of 4 um and of 8 um, until the die grew. On a later netlist the same die
+# failed again, where the macro placer had set two register files with their pin edges facing
+# one channel, so they are now placed by hand with their pins towards the core.
 ifeq ($(DESIGN_NAME),abt_ecsum)
 export MACRO_PLACE_HALO = 8 8
 export CORE_UTILIZATION = 30
+export MACRO_PLACEMENT_TCL = $(ABT_ROOT)/syn/ecsum_macros.tcl
 endif
 
 # TIMING REPAIR
