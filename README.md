@@ -164,32 +164,29 @@ is missing from the flow's reports, and `syn/pnr_check.py` writes its row to
 `build/pnr/<unit>/check.txt`.
 
 Each row names the commit whose RTL it was laid out from, with `make pnr-<unit> THREADS=2`
-unless noted. Rows of a55a4c4 were laid out on a branch whose RTL and SDC are those of that
-commit. The rows of 58be066 predate the equalizer start and the two fields that were added to
-the control word (`ctl_t`), so their port lists are no longer those of the RTL, and they were
-laid out with `THREADS=3`. The RTL of `u_fbank`, `u_thp`, `u_deskew` and `u_ecsum` has not
-otherwise changed since.
+unless noted. The rows of a55a4c4 were laid out on a branch whose RTL and SDC are those of that
+commit. The `u_fbank` row was laid out with `THREADS=3` from 58be066, before two fields were
+added to the control word (`ctl_t`), so its port list is no longer that of the RTL.
 
 | unit | RTL | cells after layout | worst setup slack (ps) | worst hold slack (ps) | router DRC | result | worst setup path |
 |---|---|---|---|---|---|---|---|
 | `u_xform` | a55a4c4 | 482,832 | 495.3 | 5.1 | 0 | passes | twiddle product of FFT path 9 (`u_pair.tw_re_q` to `u_pair.prod_a_q`) |
 | `u_fbank` (58 macros) | 58be066 | 264,508 | 241.2 | 0.4 | 0 | passes | port `tx_spec_i` to port `sweep_o`, with no register between |
 | `u_update` (2 macros) | a55a4c4 | 249,943 | 93.9 | 6.5 | 0 | passes | port `sweep_i` to the capture measurement width (`u_snap.meas_done_width_q`) |
-| `u_rxeq` | f56c4cc | 340,602 | 228.6 | 8.1 | 0 | passes | FFE tap update of pair 1 (`u_ffe.step_q` to `tap_q`) |
+| `u_rxeq` | a55a4c4 | 340,602 | 228.6 | 8.1 | 0 | passes | FFE tap update of pair 1 (`u_ffe.step_q` to `tap_q`) |
 | `u_snap` (6 macros) | a55a4c4 | 68,035 | 798.3 | 11.2 | 0 | passes | capture drain to the capture CRC (`u_capture.drain_q` to `u_capture.crc_q`) |
-| `u_ecsum` (3 macros) | 58be066 | 46,603 | 571.8 | 9.2 | 0 | passes | port `dc_fine_i` to the residual (`r_q`) |
-| `u_thp` | 58be066 | 42,364 | 514.2 | 9.2 | 0 | passes | precoder group sum (`v_hist_q` to `group_sum_q`) |
+| `u_ecsum` (3 macros) | a55a4c4 | 46,275 | 591.6 | 9.9 | 0 | passes | port `dc_fine_i` to the residual (`r_q`) |
+| `u_thp` | a55a4c4 | 40,549 | 542.5 | 8.0 | 0 | passes | precoder group sum (`v_hist_q` to `group_sum_q`) |
 | `u_regs` | a55a4c4 | 23,311 | 930.0 | 7.6 | 0 | passes | port `status_i` to the read data (`resp_rdata_q`) |
-| `u_deskew` | 58be066 | 12,055 | 1,105.2 | 9.6 | 0 | passes | FIFO write flag to port `soft_o` (`written_q`) |
+| `u_deskew` | a55a4c4 | 12,155 | 1,107.0 | 8.8 | 0 | passes | FIFO write flag to port `soft_o` (`written_q`) |
 | `u_conv` | a55a4c4 | 10,196 | 404.1 | 6.4 | 0 | passes | port `r_i` to the gain product of pair 2 (`gen_pair[2].product_q`) |
 | `u_seq` | a55a4c4 | 4,601 | 579.4 | 10.2 | 0 | passes | port `mse_i` to the control word (`ctl_q`) |
 | `u_timing` | a55a4c4 | 3,477 | 429.3 | 9.9 | 0 | passes | port `ctl_i` to the detector's proportional term (`ted_prop_q`) |
 
 Every net is routed in these units, with no router DRC or antenna fault. Hold is repaired a
 second time after the clock tree (`syn/post_cts.tcl`), because the first repair stops at its
-buffer limit in every unit but `u_rxeq` and `u_timing`. Timing repair cells take 12 to 42 % of
-the standard-cell area after layout in the rows of a55a4c4, and took 14 to 43 % in the earlier
-rows.
+buffer limit in every unit but `u_rxeq`, `u_thp` and `u_timing`. Timing repair cells take 12 to
+42 % of the standard-cell area after layout in the rows of a55a4c4.
 
 Hold is repaired with 10 ps in hand, with 15 ps in `u_fbank` and with 20 ps in `u_snap`. The
 filter bank's register-file clock pins sit about 250 ps ahead of its registers in the clock
@@ -198,7 +195,10 @@ tree, so its read paths need long hold chains. With 10 ps routing took 14 ps bac
 the register files past its limit. Its hold slack of 0.4 ps at 15 ps is thin. The snapshot
 store lost 11 ps on a register to the `res_o` port at the fast corner. `u_ecsum` is laid out on
 a die for 30 % utilization with an 8 um macro halo, because at 40 % the router left shorts and
-spacing faults on M4 along the pins of a register file at the edge of the die.
+spacing faults on M4 along the pins of a register file at the edge of the die. Its register files
+are placed by hand (`syn/ecsum_macros.tcl`), stacked on the left edge with their pins towards
+the core. On the RTL of a55a4c4 the macro placer had set two of them with their pin edges facing
+one channel, and the router left 277 faults on M4 along one of those edges.
 
 `make eq` proves each routed netlist equal to the RTL of its unit in the tree it runs in, with
 the equivalence checker, guided by the stages of the unit's own synthesis (the job is described
@@ -208,6 +208,7 @@ from, so a change that should leave a unit's logic as it is can be checked again
 existing layout. The target writes both commits, and the RTL files that differ between them,
 to `build/pnr/<unit>/eq/compared.txt`.
 
-The routed netlists of every row of a55a4c4 were proved equal to the RTL of a55a4c4. The proof
-of `u_regs` does not check its clock crossings. The proof of `u_ecsum` ends with no answer on
-the RTL of 58be066 and of a55a4c4 (known issue pnr).
+The routed netlists of `u_xform`, `u_update`, `u_snap`, `u_thp`, `u_regs`, `u_deskew`, `u_conv`,
+`u_seq` and `u_timing` were proved equal to the RTL of a55a4c4. The proof of `u_regs` does not
+check its clock crossings. The proof of `u_ecsum` ends with no answer, as it did on 58be066, and
+that of `u_rxeq` had not ended when these figures were recorded (known issue pnr).
