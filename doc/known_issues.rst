@@ -17,7 +17,7 @@ model_comparison_scope        The block and model comparison runs in every link 
 top_link_master_2g5_s1        With the DC trim of ECHO and NEXT the link at 2.5G ends NEXT at 56.1, 55.9, 56.0 and 55.5 dB and runs DATA at 56.9, 55.8, 56.3 and 55.8 dB, with slicer SNR 42.3, 42.3, 43.5 and 43.2 dB, in the simulator and under Verilator alike, but pair 0 makes one symbol error (code 8 for 9 at RX strobe 245,920), which the model's replay shows as well. Pair 0 has the highest AGC gain (597, against 406 to 438 and 470 in the model), and its equalizer input, rebuilt as for top_link_master_5g_s1, passes 16 levels in five samples, three of them about 210 symbols (the latency to the soft value) before the error. No other pair passes 12.7 levels (agc_gear).
 top_link_slave_p100_s1        The slave locks in LISTEN (1.0 ppm from the offset after 200,256 symbols), reaches 50.8 to 53.4 dB at the end of NEXT and holds 98.0 ppm through TIMING. In EQ the tracking guard keeps the frequency from its limit while pair A's decisions are wrong, but EQ times out at -5.3, -0.3, -14.1 and -38.4 dB long-term: pair A takes no least-squares start, and pairs 1 and 3 follow their own decisions (34 to 51 % wrong in the start's windows) at the Mueller-Muller phase (slave_eq_tracking). Under Verilator the run gives the same figures.
 top_link_slave_m100_s2        The slave locks in LISTEN (0.5 ppm from the offset after 57,664 symbols), reaches 52.2 to 53.2 dB at the end of NEXT and holds -99.4 ppm through TIMING, but EQ times out at -9.3, -12.0, -14.0 and -13.6 dB long-term: pair 1 follows its own decisions (49 % wrong) and pinned pair A takes no start (slave_eq_tracking). Under Verilator the run gives the same figures.
-top_link_slave_0ppm_s1        The slave locks in LISTEN (0.9 ppm from the offset after at most 117,632 symbols), reaches 51.3 to 53.4 dB at the end of NEXT and holds its frequency through TIMING, but with the least-squares start connected no pair converges in EQ: after 256 EQ blocks the short-term MSE is -2.6, -0.4, -2.1 and -0.9 dB (slave_eq_tracking). Verilator was not rerun on this tree. With the DC trim of ECHO and NEXT (estimates of 0.38, -1.19, 0.00 and -0.12 LSB on entry to ECHO) it ends NEXT at 52.8 to 53.5 dB and still times out in EQ, at -8.9, -11.4, -12.4 and -4.1 dB short-term MSE.
+top_link_slave_0ppm_s1        The slave locks in LISTEN (0.9 ppm from the offset after 117,632 symbols), reaches 51.3 to 53.4 dB at the end of NEXT and holds 1.6 ppm through TIMING, but EQ times out at -9.1, -13.1, -15.3 and -4.4 dB long-term, with every decision right after 65,000 EQ symbols (slave_eq_tracking). Under Verilator the run gives the same figures. With the DC trim of ECHO and NEXT (estimates of 0.38, -1.19, 0.00 and -0.12 LSB on entry to ECHO) it ends NEXT at 52.8 to 53.5 dB and still times out in EQ, at -8.9, -11.4, -12.4 and -4.1 dB short-term MSE.
 top_link_slave_0ppm_s3        The slave locks in LISTEN (2.4 ppm from the offset after 90,368 symbols), reaches 52.0 to 53.4 dB at the end of NEXT and holds 2.4 ppm through TIMING, but EQ times out at -8.7, -12.7, -14.9 and -14.5 dB long-term, with every decision right after 65,000 EQ symbols (pair 1 was at -1.7 dB before the tracking guard, which acted once early in EQ) (slave_eq_tracking). Under Verilator the run gives the same figures.
 slave_timing                  Found and fixed in the link: the training detector sat behind the FFE and DFE, where it has no slope; the integrator wound up on the first phase error and the decisions then slipped; the 2.5G steps were half size once the code moved to clk_i cycles; at 5G pair A's decisions need up to about 40,000 symbols in LISTEN, until then the detector leans towards a late sample, so a fast partner ran the frequency to its limit (now a search over three candidates, and a frequency estimate with twice the proportional gain in the phase-first period); TIMING tracked on the equalizer restarted at AGC entry and ran to the limit (now held through TIMING) (timing note). Open: the frequency wanders by 1 to 3 ppm around the offset with the training gears, which we put down to the ISI of the 100 m pulse in the detector sample (not verified), so lock within 1 ppm for eight windows can take most of LISTEN (262,400 symbols in top_link_slave_p100_s1 against 57,344 at -100 ppm), and under Verilator top_link_slave_m100_s2 does not lock within LISTEN with its frequency 0.4 ppm from the offset. The search acts only once the frequency has sat near its limit for four windows. Before it was added, offsets of +50, -200 and -250 ppm (one seed each, 5G, set by plusarg) also ran away in LISTEN. The search can also lead to a false lock: under Verilator top_link_slave_0ppm_s3 locked 69.8 ppm from a partner at 0 ppm, where the decision-directed loop holds a wrong frequency with the phase slipping. The lock detect looks at the frequency alone and does not see that the phase runs, so a lock test on the phase (for example the mean detector output or pair A's MSE over the lock windows) is still needed. A frequency taken as the mean of the phase advance over windows of 8,192 symbols and loaded when LISTEN ends (tried, not kept) held 100.0 ppm in top_link_slave_p100_s1 but 4.9 ppm in top_link_slave_0ppm_s3, where the integrator held 2.4 ppm, because the loop's phase moved against the partner over the windows. On the tree of the tracking guard all five slave runs give the simulator's figures under Verilator, lock included, so those two Verilator outcomes were not seen there.
 timing_ring_margin            timing_ring_m200ppm_s1 passes, and both simulators print the same acquisition figures. With the ring gear (18 degrees of phase margin) lock rises 83,968 to 111,616 symbols into the 120,000 of acquisition on test seeds 1 to 12 under Verilator, all passing. On Verilator's own streams, before the bench drew from abt_rand_pkg, lock rose after 87,040 symbols and fell again before the end of acquisition, so the outcome can still turn on the noise draw.
