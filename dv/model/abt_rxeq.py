@@ -8,6 +8,7 @@ NUM_PAIRS = 4
 FFE_TAPS = 32
 DFE_TAPS = 24
 FFE_MAIN = 10  # main-cursor tap of the receive equalizer note
+PINNED_MAIN = 1.0  # main tap of a pinned pair
 FFE_GAIN = 4.0  # the input is a quarter of the level
 TRAIN_LEVEL = 9.0  # PAM2 training levels are -9 and +9
 EQ_LIMIT = 16.0  # s4.11 input
@@ -122,6 +123,7 @@ class Start:
     serial: bool = True
     track_after: bool = True  # a pair's loops run at the tracking steps after its last load
     solve_cycles: int = 22892  # one pair: 48 iterations and the autocorrelation on 8 multipliers
+    pin_cycles: int = 443  # the first iteration of a solve with the main tap pinned
     read_cycles: int = 1453  # the solver's two reads of the identified taps
     prime: int = 320  # symbols of a newly selected pair before its window
 
@@ -135,11 +137,14 @@ def identify_lags(start):
     return np.arange(-start.pre_lags, start.post_lags + 1)
 
 
-def solve_start(g, noise, lags, iterations):
+def solve_start(g, noise, lags, iterations, pin=None, main=FFE_MAIN):
     """FFE taps (per level of input) and DFE taps (symbol units) of the MMSE-DFE of channel g.
 
     The product with A = H_f H_f^T + noise I uses the autocorrelation of g
-    for H H^T, less the DFE columns, so no matrix is needed.
+    for H H^T, less the DFE columns, so no matrix is needed. With pin given
+    the FFE tap main is held at that value and the others minimize the error
+    with it: the iterations run on the other taps, from the residual
+    b - A x of x holding the pin alone.
     """
     table = dict(zip(lags.tolist(), g))
     tap = lambda l: table.get(int(l), 0.0)
@@ -152,12 +157,17 @@ def solve_start(g, noise, lags, iterations):
     def product(p):
         return auto[lag_index] @ p - h_dfe @ (h_dfe.T @ p) + noise * p
 
+    free = np.ones(FFE_TAPS)
     x = np.zeros(FFE_TAPS)
     r = target.copy()
+    if pin is not None:
+        free[main] = 0.0
+        x[main] = pin
+        r = (target - product(x)) * free
     p = r.copy()
     rr = float(r @ r)
     for _ in range(iterations):
-        ap = product(p)
+        ap = product(p) * free
         alpha = rr / float(p @ ap)
         x += alpha * p
         r -= alpha * ap
@@ -185,6 +195,8 @@ class StartUnit:
         self.lags = identify_lags(start)
         self.span = len(self.lags)
         self.cycles_per_symbol = 1
+        self.pinned = np.zeros(NUM_PAIRS, dtype=bool)  # main taps held, read as each solve starts
+        self.main = FFE_MAIN
         self.reset()
 
     def reset(self):
@@ -241,9 +253,11 @@ class StartUnit:
         if self.count < self.start.window:
             return
         noise = self.square / (self.start.window - self.start.window // 2)
-        solve_symbols = -(-self.start.solve_cycles // self.cycles_per_symbol)
         for p in pairs:
-            ffe, dfe = solve_start(self.g[p], noise[p], self.lags, self.start.iterations)
+            pin = PINNED_MAIN if self.pinned[p] else None
+            ffe, dfe = solve_start(self.g[p], noise[p], self.lags, self.start.iterations, pin, self.main)
+            cycles = self.start.solve_cycles + (self.start.pin_cycles if self.pinned[p] else 0)
+            solve_symbols = -(-cycles // self.cycles_per_symbol)
             begin = max(self.symbol, self.solver_free) if self.start.serial else self.symbol
             self.solver_free = begin + solve_symbols
             if self.start.serial:
@@ -331,8 +345,7 @@ class Equalizer:
     def _started_step(self, mu, started):
         if started is None or self.start_unit is None:
             return np.full(NUM_PAIRS, mu)
-        # a pinned pair takes no start and keeps its gears
-        return np.where(self.start_unit.final & ~self.pinned, started, mu)
+        return np.where(self.start_unit.final, started, mu)
 
     @property
     def start_done(self):
@@ -456,11 +469,15 @@ class Equalizer:
             self.past = np.concatenate([d_n[:, None], self.past[:, :-1]], axis=1)
             soft[:, n], dec[:, n], err[:, n] = s_n, d_n, e_n
 
-            # least-squares start; a pinned pair keeps its own taps
+            # least-squares start; a pinned pair is solved around its main tap and keeps it
             if self.start_enable and self.start_unit is not None:
+                self.start_unit.pinned = self.pinned.copy()
+                self.start_unit.main = self.main
                 for p, ffe, dfe in self.start_unit.push(FFE_GAIN * window[:, 0], np.sign(d_n)):
-                    if not self.pinned[p]:
-                        self._load_start(p, ffe, dfe)
+                    if self.pinned[p]:
+                        ffe = ffe.copy()
+                        ffe[self.main] = self.ffe[p, self.main]
+                    self._load_start(p, ffe, dfe)
 
             # short- and long-term MSE of the clipped error, the long-term one
             # held while the pair is frozen, and the jump that freezes a pair

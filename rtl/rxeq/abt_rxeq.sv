@@ -139,6 +139,7 @@ module abt_rxeq
 
   logic start_run;
   logic [NUM_PAIRS-1:0] start_negative;
+  logic [NUM_PAIRS-1:0] start_pinned;
   logic [NUM_PAIRS-1:0] start_load;
   logic [NUM_PAIRS-1:0] start_final;
   logic start_done;
@@ -155,6 +156,7 @@ module abt_rxeq
       .adv_i     (adv && primed),
       .x_i       (start_x_q[STAGE_DEC]),
       .negative_i(start_negative),
+      .pinned_i  (start_pinned),
       .load_o    (start_load),
       .ffe_o     (start_ffe_taps),
       .dfe_o     (start_dfe_taps),
@@ -198,14 +200,19 @@ module abt_rxeq
     logic decision;
 
     // Pair A keeps its main tap while the timing loop runs, so the loop and
-    // the FFE cannot trade phase between them. Such a pair keeps its own taps
-    // and takes no start.
+    // the FFE cannot trade phase between them. Its start is solved with the
+    // main tap held, and the load writes back the live main tap.
     assign pin_main = (p == 0) && (ctl_i.tim_mode != TIM_OFF);
 
-    assign load = start_load[p] && !pin_main && !init_taps;
+    assign load = start_load[p] && !init_taps;
     assign ffe_load = ffe_load_i || load;
-    assign ffe_load_taps = load ? start_ffe_taps : ffe_load_taps_i[p];
     assign start_negative[p] = !decision;
+    assign start_pinned[p] = pin_main;
+
+    always_comb begin
+      ffe_load_taps = load ? start_ffe_taps : ffe_load_taps_i[p];
+      if (load && pin_main) ffe_load_taps[FFE_MAIN] = ffe_taps_o[p][FFE_MAIN];
+    end
 
     // LMS HOLD AFTER A START
     // The outputs still in the pipeline were formed with the old taps, so
@@ -226,7 +233,7 @@ module abt_rxeq
     // Once its last start has loaded, a pair runs the tracking steps of DATA
     // for the rest of training, because the gradient noise of the EQ gears
     // costs the slowest pair over 1 dB against the solved taps.
-    assign tracking = tracking_q[p] && !pin_main && (ctl_i.state inside {ST_EQ, ST_EXCHANGE});
+    assign tracking = tracking_q[p] && (ctl_i.state inside {ST_EQ, ST_EXCHANGE});
     assign mu_ffe = tracking ? cfg_i.gear[GEAR_FFE].shift_track : ctl_i.mu_ffe;
     assign mu_dfe = tracking ? cfg_i.gear[GEAR_DFE].shift_track : ctl_i.mu_dfe;
 

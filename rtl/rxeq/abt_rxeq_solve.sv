@@ -7,6 +7,7 @@ module abt_rxeq_solve
     input  logic                         clk_i,
     input  logic                         rst_ni,
     input  logic                         start_i,
+    input  logic                         pin_i,
     input  logic        [ID_NOISE_W-1:0] noise_i,
     output logic        [ID_INDEX_W-1:0] index_o,
     input  logic signed [  ID_TAP_W-1:0] tap_i,
@@ -33,6 +34,11 @@ module abt_rxeq_solve
   localparam exp_t TapExp = -EW'(ID_TAP_FRAC);
   localparam exp_t FfeFrac = EW'(FFE_COEF_W - 2);
   localparam exp_t DfeFrac = EW'(THP_COEF_W - 4);
+  // A pinned main tap of 1.0 is 4/9 in the solution, whose taps leave as 9/4 of x.
+  localparam logic signed [W-1:0] PinMantissa = W'((4 * 2 ** (W - 1) + 4) / 9);
+  localparam exp_t PinExp = -EW'(W - 1);
+  localparam logic [W-2:0] UnitMantissa = (W - 1)'(2 ** (W - 2));
+  localparam exp_t UnitExp = -EW'(W - 2);
 
   `ABT_STATIC_ASSERT(FFE_TAPS % LANES == 0 && DFE_TAPS % LANES == 0,
                      "abt_rxeq_solve: the tap counts must fill the lanes")
@@ -44,6 +50,17 @@ module abt_rxeq_solve
   logic [GROUP_W-1:0] group_q;
   logic [2:0] drain_q;
   logic [IterW-1:0] iter_q;
+  logic pin_q;  // the main tap is held, and one more iteration runs first
+  logic prelude;
+  logic last_iteration;
+
+  // PINNED MAIN TAP
+  // The solve keeps x at FFE_MAIN at its pin and solves for the other taps. The first
+  // iteration of a pinned solve takes p as the pin alone with alpha 1 and beta 0, so that
+  // x becomes the pin and r becomes b - A x with the main entry cleared. The main entry of
+  // every product A p is cleared from then on, which keeps r and p at zero there.
+  assign prelude = pin_q && iter_q == '0;
+  assign last_iteration = iter_q == IterW'(SOLVE_ITERATIONS - (pin_q ? 0 : 1));
 
   // VECTORS AND SCALARS
   logic signed [W-1:0] span_q[SOLVE_SPAN];  // G at lags -31 to 24
@@ -313,6 +330,7 @@ module abt_rxeq_solve
       group_q <= '0;
       drain_q <= '0;
       iter_q  <= '0;
+      pin_q   <= 1'b0;
       done_o  <= 1'b0;
       noise_q <= '0;
       tap_q   <= '0;
@@ -357,7 +375,7 @@ module abt_rxeq_solve
           SolveUpdateP: state_q <= SolveNormP;
           SolveNormP: begin
             iter_q  <= iter_q + 1'b1;
-            state_q <= (iter_q == IterW'(SOLVE_ITERATIONS - 1)) ? SolveDfe : SolveDfeSpan;
+            state_q <= last_iteration ? SolveDfe : SolveDfeSpan;
           end
           SolveDfe: state_q <= SolveOut;
           default: begin
@@ -376,6 +394,7 @@ module abt_rxeq_solve
         group_q <= '0;
         drain_q <= '0;
         iter_q  <= '0;
+        pin_q   <= pin_i;
         noise_q <= noise_i;
       end
     end
@@ -422,7 +441,8 @@ module abt_rxeq_solve
       for (int j = 0; j < LANES; j++) begin
         unique case (state_q)
           SolveNormAuto: auto_q[k[j]] <= RW'(norm[j]);
-          SolveNormSpan, SolveNormProduct: ap_q[k[j]] <= W'(norm[j]);
+          SolveNormSpan: ap_q[k[j]] <= W'(norm[j]);
+          SolveNormProduct: ap_q[k[j]] <= (pin_q && k[j] == DEST_W'(FFE_MAIN)) ? '0 : W'(norm[j]);
           SolveNormX: x_q[k[j]] <= W'(norm[j]);
           SolveNormR: r_q[k[j]] <= W'(norm[j]);
           SolveNormP: p_q[k[j]] <= W'(norm[j]);
@@ -470,12 +490,17 @@ module abt_rxeq_solve
         SolveNormAuto: exp_auto_q <= exp_wide_q + norm_shift;
         SolveInit: begin
           for (int i = 0; i < FFE_TAPS; i++) begin
-            r_q[i] <= span_q[ID_PRE-i];
-            p_q[i] <= span_q[ID_PRE-i];
+            if (pin_q) begin
+              r_q[i] <= (i == FFE_MAIN) ? '0 : span_q[ID_PRE-i];
+              p_q[i] <= (i == FFE_MAIN) ? PinMantissa : '0;
+            end else begin
+              r_q[i] <= span_q[ID_PRE-i];
+              p_q[i] <= span_q[ID_PRE-i];
+            end
             x_q[i] <= '0;
           end
           exp_r_q <= exp_g_q;
-          exp_p_q <= exp_g_q;
+          exp_p_q <= pin_q ? PinExp : exp_g_q;
           exp_x_q <= ZeroExp;
           exp_wide_q <= 2 * exp_g_q;
         end
@@ -503,8 +528,13 @@ module abt_rxeq_solve
           rem_q <= RemW'(rr_q);
         end
         SolveAlpha: begin
-          alpha_q <= quo_ok ? quo_q : '0;
-          exp_alpha_q <= quo_ok ? quo_exp : ZeroExp;
+          if (prelude) begin
+            alpha_q <= UnitMantissa;
+            exp_alpha_q <= UnitExp;
+          end else begin
+            alpha_q <= quo_ok ? quo_q : '0;
+            exp_alpha_q <= quo_ok ? quo_exp : ZeroExp;
+          end
           bits_q <= '0;
         end
         SolveUpdateX: exp_wide_q <= elem_units;
@@ -523,8 +553,8 @@ module abt_rxeq_solve
           rem_q <= RemW'(acc_mantissa);
         end
         SolveBeta: begin
-          beta_q <= quo_ok ? quo_q : '0;
-          exp_beta_q <= quo_ok ? quo_exp : ZeroExp;
+          beta_q <= (quo_ok && !prelude) ? quo_q : '0;
+          exp_beta_q <= (quo_ok && !prelude) ? quo_exp : ZeroExp;
           rr_q <= rr_new_q;
           exp_rr_q <= exp_rr_new_q;
           bits_q <= '0;
@@ -533,8 +563,7 @@ module abt_rxeq_solve
         SolveNormP: begin
           exp_p_q <= exp_wide_q + norm_shift;
           bits_q <= '0;
-          exp_wide_q <= (iter_q == IterW'(SOLVE_ITERATIONS - 1)) ? exp_g_q + exp_x_q :
-              exp_g_q + exp_wide_q + norm_shift;
+          exp_wide_q <= last_iteration ? exp_g_q + exp_x_q : exp_g_q + exp_wide_q + norm_shift;
         end
         default: ;
       endcase
@@ -562,6 +591,8 @@ module abt_rxeq_solve
   `ABT_ASSERT_KNOWN(a_busy_known, {busy_o, reading_o})
   `ABT_ASSERT_KNOWN(a_done_known, done_o)
   `ABT_ASSERT_IMPLY(a_start_when_idle, start_i, !busy_o)
+  `ABT_ASSERT_IMPLY(a_pinned_residual, pin_q && busy_o && !prelude,
+                    r_q[FFE_MAIN] == '0 && p_q[FFE_MAIN] == '0)
   `ABT_ASSERT_IMPLY(a_positive_squares, state_q == SolveDotStart && finish, acc_q >= 0)
   for (genvar j = 0; j < LANES; j++) begin : g_auto_check
     `ABT_ASSERT_IMPLY(a_auto_in_range, lane_op.kind == OpAccum,

@@ -4,7 +4,8 @@
 `gen` trains the floating-point equalizer of the bench through TIMING, identifies
 one pair bit for bit as abt_rxeq_ident does and writes the taps and the noise.
 `check` reads the FFE and DFE taps that the solver wrote and scores them on the
-next 8,192 symbols against the model's floating-point solve of the same taps.
+next 8,192 symbols against the model's floating-point solve of the same taps,
+with the main tap held at 1.0 where --pin is given.
 """
 
 import argparse
@@ -71,7 +72,8 @@ def check(args):
     level = ref.FFE_GAIN
     g = score["taps"] / 2**ident.TAP_FRAC * level
     noise = float(score["noise"]) / 2 ** (2 * ref.EQ_FRAC) / (ident.WINDOW // 2) * level**2
-    ffe_exact, dfe_exact = abt_rxeq.solve_start(g, noise, lags, ITERATIONS)
+    pin = abt_rxeq.PINNED_MAIN if args.pin else None
+    ffe_exact, dfe_exact = abt_rxeq.solve_start(g, noise, lags, ITERATIONS, pin)
     # The reference is held in the formats of the tap registers, as the solver's taps are.
     ffe_float = np.clip(np.round(ffe_exact * 2**FFE_FRAC), -(2 ** (FFE_W - 1)), 2 ** (FFE_W - 1) - 1) / 2**FFE_FRAC
     dfe_float = np.clip(np.round(dfe_exact * 2**DFE_FRAC), -(2 ** (DFE_W - 1)), 2 ** (DFE_W - 1) - 1) / 2**DFE_FRAC
@@ -96,6 +98,7 @@ def main():
     parser.add_argument("--rate", choices=["5g", "2g5"], default="5g")
     parser.add_argument("--channel", default="ref100m")
     parser.add_argument("--pair", type=int, default=1)
+    parser.add_argument("--pin", action="store_true", help="main tap held at 1.0")
     args = parser.parse_args()
     args.out.mkdir(parents=True, exist_ok=True)
     return generate(args) if args.step == "gen" else check(args)

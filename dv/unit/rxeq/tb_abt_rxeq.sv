@@ -324,6 +324,8 @@ module tb_abt_rxeq;
 
     ctl = '0;
     cfg = '0;
+    // The reference trains by LMS alone, and a pinned pair A now takes a start in EQ too.
+    cfg.lms_only = 1'b1;
     ctl.state    = ST_IDLE;
     ctl.tim_mode = TIM_OFF;
     repeat (10) @(negedge clk);

@@ -25,6 +25,7 @@ module tb_abt_rxeq_solve;
 
   // DESIGN
   logic start = 1'b0;
+  logic pin = 1'b0;
   logic [ID_NOISE_W-1:0] noise = '0;
   logic [ID_INDEX_W-1:0] index;
   logic signed [ID_TAP_W-1:0] tap;
@@ -38,6 +39,7 @@ module tb_abt_rxeq_solve;
       .clk_i(clk),
       .rst_ni(rst_n),
       .start_i(start),
+      .pin_i(pin),
       .noise_i(noise),
       .index_o(index),
       .tap_i(tap),
@@ -85,6 +87,8 @@ module tb_abt_rxeq_solve;
 
     options = read_options("build/rxeq/solve");
     args = script_args(options, 1'b1);
+    pin  = $test$plusargs("pin");
+    if (pin) args = {args, " --pin"};
     generate_vectors("gen_solve_vectors.py", "gen", args, "vector generation");
     $readmemh({options.dir, "/solve_in.hex"}, in_mem);
     noise = in_mem[ID_LAGS];
@@ -110,6 +114,11 @@ module tb_abt_rxeq_solve;
       dfe_first[i] = dfe[i];
     end
     $fclose(fd);
+    // The pin of 1.0 leaves the solver as 9/4 of a rounded 4/9.
+    if (pin && (ffe[FFE_MAIN] > 16385 || ffe[FFE_MAIN] < 16383)) begin
+      $display("pinned main tap is %0d, not 16384", ffe[FFE_MAIN]);
+      errors++;
+    end
     if (run_script("gen_solve_vectors.py", "check", args) != 0) begin
       $display("the solver's taps fail the model check");
       errors++;
@@ -143,8 +152,8 @@ module tb_abt_rxeq_solve;
       end
     end
 
-    $display("%s, pair %0d, %0d mismatches", options.rate_2g5 ? "2.5G" : "5G", options.pair,
-             errors);
+    $display("%s, pair %0d%s, %0d mismatches", options.rate_2g5 ? "2.5G" : "5G", options.pair,
+             pin ? ", main tap pinned" : "", errors);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;

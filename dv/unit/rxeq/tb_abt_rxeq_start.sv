@@ -31,6 +31,7 @@ module tb_abt_rxeq_start;
       .adv_i     (adv),
       .x_i       (x),
       .negative_i(negative),
+      .pinned_i('0),
       .load_o    (load),
       .ffe_o     (ffe),
       .dfe_o     (dfe),
