@@ -335,6 +335,13 @@ finds when it next tests the condition.
      - 0
      - phase code held in master mode, driven on ``phase_code_o``
    * - ``TIMING``
+     - 15:10
+     - ``TED_TARGET``
+     - 24
+     - signed target of the slave's training detector, in units of 256
+       detector LSBs (2 squared levels); the loop settles where the detector
+       mean equals it, and the data detector ignores it
+   * - ``TIMING``
      - 31:16
      - ``LOCK_THRESHOLD``
      - 1024

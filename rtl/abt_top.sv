@@ -382,6 +382,7 @@ module abt_top
     .ted_sample_i    (ted_sample),
     .ted_decision_i  (ted_decision),
     .ted_valid_i     (ted_valid),
+    .ted_train_i     (!modulo_active[0]),
     .phase_code_o    (phase_code_o),
     .freq_o          (tim_freq),
     .lock_o          (freq_lock),

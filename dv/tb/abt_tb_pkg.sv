@@ -65,7 +65,7 @@ package abt_tb_pkg;
     regs.push_back('{REG_RESTORE, 32'h0000_0080, 32'h0000_FFFF, "RESTORE"});
     regs.push_back('{REG_FREEZE, 32'h0100_0008, 32'hFFFF_00FF, "FREEZE"});
     regs.push_back('{REG_AGC, 32'h0000_0340, 32'h0000_0FFF, "AGC"});
-    regs.push_back('{REG_TIMING, 32'h0400_0000, 32'hFFFF_03FF, "TIMING"});
+    regs.push_back('{REG_TIMING, 32'h0400_6000, 32'hFFFF_FFFF, "TIMING"});
     regs.push_back('{REG_DESKEW, 32'h0000_0000, 32'h1F1F_1F1F, "DESKEW"});
     regs.push_back('{REG_GEAR + 16'h00, 32'h0818_48E6, 32'hFFFF_7FFF, "GEAR_ECHO"});
     regs.push_back('{REG_GEAR + 16'h04, 32'h2020_4906, 32'hFFFF_7FFF, "GEAR_NEXT"});

@@ -34,6 +34,7 @@ package abt_pkg;
   localparam int unsigned DAC_W = 10;  // s4.5
   localparam int unsigned DAC_FRAC = 5;
   localparam int unsigned PHASE_W = 10;
+  localparam int unsigned TED_TARGET_W = 6;  // timing detector target
   localparam int unsigned PAM_W = 4;  // level = 2*code - 15
   localparam int unsigned SOFT_W = 12;  // s4.7
   localparam int unsigned SOFT_FRAC = 7;
@@ -238,6 +239,7 @@ package abt_pkg;
     logic [15:0]                        capture_period;  // blocks
     logic [AGC_W-1:0]                   agc_target;
     logic [PHASE_W-1:0]                 phase_code;
+    logic signed [TED_TARGET_W-1:0]     ted_target;  // 2^8 detector LSBs
     logic [15:0]                        lock_threshold;
     logic [NUM_PAIRS-1:0][4:0]          deskew_delay;
   } cfg_t;

@@ -134,6 +134,7 @@ module abt_regs_file
       TGT_AGC: image = put(word_t'(cfg.agc_target), AGC_TARGET_LSB, AGC_TARGET_WIDTH);
       TGT_TIMING:
       image = put(word_t'(cfg.phase_code), TIMING_PHASE_CODE_LSB, TIMING_PHASE_CODE_WIDTH) |
+          put(word_t'($unsigned(cfg.ted_target)), TIMING_TED_TARGET_LSB, TIMING_TED_TARGET_WIDTH) |
           put(word_t'(cfg.lock_threshold), TIMING_LOCK_THRESHOLD_LSB, TIMING_LOCK_THRESHOLD_WIDTH);
       TGT_DESKEW:
       image = put(word_t'(cfg.deskew_delay[0]), DESKEW_PAIR0_LSB, DESKEW_PAIR0_WIDTH) |
@@ -190,6 +191,7 @@ module abt_regs_file
       TGT_AGC:     cfg.agc_target = AGC_W'(get(image, AGC_TARGET_LSB, AGC_TARGET_WIDTH));
       TGT_TIMING: begin
         cfg.phase_code = PHASE_W'(get(image, TIMING_PHASE_CODE_LSB, TIMING_PHASE_CODE_WIDTH));
+        cfg.ted_target = TED_TARGET_W'(get(image, TIMING_TED_TARGET_LSB, TIMING_TED_TARGET_WIDTH));
         cfg.lock_threshold =
             16'(get(image, TIMING_LOCK_THRESHOLD_LSB, TIMING_LOCK_THRESHOLD_WIDTH));
       end

@@ -93,9 +93,11 @@ package abt_regs_pkg;
   localparam int unsigned AGC_TARGET_WIDTH = 12;
 
   localparam logic [15:0] TIMING_ADDR = 16'h0038;
-  localparam logic [31:0] TIMING_RESET = 32'h0400_0000;
+  localparam logic [31:0] TIMING_RESET = 32'h0400_6000;
   localparam int unsigned TIMING_PHASE_CODE_LSB = 0;
   localparam int unsigned TIMING_PHASE_CODE_WIDTH = 10;
+  localparam int unsigned TIMING_TED_TARGET_LSB = 10;
+  localparam int unsigned TIMING_TED_TARGET_WIDTH = 6;
   localparam int unsigned TIMING_LOCK_THRESHOLD_LSB = 16;
   localparam int unsigned TIMING_LOCK_THRESHOLD_WIDTH = 16;
 

@@ -683,7 +683,7 @@ module abt_seq
   end
 
   // Fields read by other units only
-  assign unused_inputs = ^{cfg_i.agc_target, cfg_i.phase_code, cfg_i.lock_threshold,
+  assign unused_inputs = ^{cfg_i.agc_target, cfg_i.phase_code, cfg_i.ted_target, cfg_i.lock_threshold,
                            cfg_i.deskew_delay, cmd_i.thp_commit};
 
   assign timebase_o = timebase;

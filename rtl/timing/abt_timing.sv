@@ -10,6 +10,7 @@ module abt_timing
     input  logic signed [ SOFT_W+2:0] ted_sample_i,
     input  logic signed [  PAM_W+1:0] ted_decision_i,
     input  logic                      ted_valid_i,
+    input  logic                      ted_train_i,
     output logic        [PHASE_W-1:0] phase_code_o,
     output logic signed [ FREQ_W-1:0] freq_o,
     output logic                      lock_o,
@@ -25,6 +26,7 @@ module abt_timing
   localparam int unsigned ProdW = SampleW + DecW;
   localparam int unsigned TedW = ProdW + 1;
   localparam int unsigned GainBase = 16;  // detector output is scaled by 2^(16 - shift)
+  localparam int unsigned TargetShift = 8;  // detector LSBs per unit of cfg_i.ted_target
   localparam int unsigned ScaledW = TedW + GainBase;
   localparam int unsigned PhaseFrac = 20;  // phase and frequency LSB is 2^-20 of a code
   localparam int unsigned PhaseAccW = PHASE_W + PhaseFrac;
@@ -189,10 +191,21 @@ module abt_timing
   assign kp_shift = !acquire ? ctl_i.tim_kp
       : (ctl_i.tim_kp > AcquireBoost) ? ctl_i.tim_kp - AcquireBoost : '0;
 
+  // DETECTOR TARGET
+  // With the training detector the loop settles where the detector mean equals the target,
+  // not at its zero. On the 100 m cable the zero lies about 0.4 UI late, where the
+  // equalizer does not train every pair. The data detector sits behind the trained FFE
+  // and keeps its zero.
+  logic signed [TedW:0] ted_target;
+
+  assign ted_target = ted_train_i ? (TedW + 1)'(cfg_i.ted_target) <<< TargetShift : '0;
+
   always_ff @(posedge clk_i) begin
     if (prod_valid_q) begin
-      ted_prop_q <= (TedW + 1)'(cross_now_q) - (TedW + 1)'(cross_prev_q) + half_step(kp_shift);
-      ted_integ_q <= (TedW + 1)'(cross_now_q) - (TedW + 1)'(cross_prev_q) + half_step(ctl_i.tim_ki);
+      ted_prop_q <= (TedW + 1)'(cross_now_q) - (TedW + 1)'(cross_prev_q) - ted_target +
+          half_step(kp_shift);
+      ted_integ_q <= (TedW + 1)'(cross_now_q) - (TedW + 1)'(cross_prev_q) - ted_target +
+          half_step(ctl_i.tim_ki);
       kp_q <= kp_shift;
       ki_q <= ctl_i.tim_ki;
     end

@@ -55,7 +55,7 @@ module tb_abt_regs;
       '{AddrRestore, 32'h0000_0080, 32'h0000_FFFF},
       '{AddrFreeze, 32'h0100_0008, 32'hFFFF_00FF},
       '{AddrAgc, 32'h0000_0340, 32'h0000_0FFF},
-      '{AddrTiming, 32'h0400_0000, 32'hFFFF_03FF},
+      '{AddrTiming, 32'h0400_6000, 32'hFFFF_FFFF},
       '{AddrDeskew, 32'h0000_0000, 32'h1F1F_1F1F},
       '{AddrGear + 0, 32'h0818_48E6, 32'hFFFF_7FFF},
       '{AddrGear + 4, 32'h2020_4906, 32'hFFFF_7FFF},

@@ -58,6 +58,8 @@ module tb_abt_timing;
   logic signed [FREQ_W-1:0] freq;
   logic lock;
   logic freq_load = 1'b0;
+  logic ted_train = 1'b1;
+  real phase_expect = 0.0;  // UI, where the detector mean meets its target
   logic signed [FREQ_W-1:0] freq_load_value = '0;
 
   abt_timing u_timing (
@@ -69,6 +71,7 @@ module tb_abt_timing;
       .ted_sample_i     (ted_sample),
       .ted_decision_i   (ted_decision),
       .ted_valid_i      (ted_valid),
+      .ted_train_i      (ted_train),
       .phase_code_o     (phase_code),
       .freq_o           (freq),
       .lock_o           (lock),
@@ -173,6 +176,24 @@ module tb_abt_timing;
     rms  = $sqrt(sum_sq / count);
   endtask
 
+  // Mean detector output at a phase error, in detector LSBs, with every decision right
+  function automatic real detector_mean(real delta);
+    return 128.0 * 9.0 * Level * (pulse(1.0 + delta) - pulse(-1.0 + delta));
+  endfunction
+
+  // Phase error at which the detector mean equals the target, by bisection. The mean falls
+  // as the sample moves late.
+  function automatic real target_phase(real target);
+    real early = -0.45;
+    real late = 0.45;
+    for (int i = 0; i < 40; i++) begin
+      real middle = 0.5 * (early + late);
+      if (detector_mean(middle) > target) early = middle;
+      else late = middle;
+    end
+    return 0.5 * (early + late);
+  endfunction
+
   // Frequency term further than tolerance_ppm from the expected value
   function automatic bit freq_off(real value, real wanted, real tolerance_ppm);
     return value - wanted > tolerance_ppm * freq_per_ppm ||
@@ -190,6 +211,9 @@ module tb_abt_timing;
     freq_error = $itor(freq) - freq_expect;
     $display("%s: freq %0d (%.3f ppm off), error mean %.4f rms %.4f UI", name, freq,
              freq_error / freq_per_ppm, mean, rms);
+    mean -= phase_expect;
+    rms = $sqrt(rms * rms - 2.0 * phase_expect * (mean + phase_expect) +
+                phase_expect * phase_expect);
     if (rms > MaxTrackRms || mean > MaxTrackMean || mean < -MaxTrackMean) begin
       $error("%s: tracking error too large", name);
       errors++;
@@ -319,6 +343,7 @@ module tb_abt_timing;
     logic signed [FREQ_W-1:0] held;
     real hold_start;
     int threshold;
+    int target;
 
     if (!$value$plusargs("ppm=%f", ppm)) ppm = 200.0;
     rate_2g5 = $test$plusargs("rate2g5");
@@ -347,6 +372,12 @@ module tb_abt_timing;
     cfg.phase_code = 10'd300;
     cfg.lock_threshold = 16'd1024;  // about 1 ppm per window
     if ($value$plusargs("lock_threshold=%d", threshold)) cfg.lock_threshold = 16'(threshold);
+    if ($value$plusargs("ted_target=%d", target)) cfg.ted_target = TED_TARGET_W'(target);
+    // The data detector must ignore the target.
+    ted_train = !$test$plusargs("data_detector");
+    if (ted_train) phase_expect = target_phase(256.0 * real'(cfg.ted_target));
+    $display("detector target %0d, lock expected %.4f UI from the zero", cfg.ted_target,
+             phase_expect);
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
     repeat (20) @(negedge clk);
