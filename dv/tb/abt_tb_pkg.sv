@@ -1031,6 +1031,7 @@ package abt_tb_pkg;
     longint precode_row[NUM_PAIRS];
     longint cursor_symbol[NUM_PAIRS];  // partner symbol whose main cursor is in the last sample
     int clipped;
+    int phase_state;  // link state of the last sampling phase note
 
     function new(virtual abt_line_if vif, abt_cable_plant plant, abt_partner partner,
                  abt_tx_checker tx_check, abt_pcs_sink sink);
@@ -1044,6 +1045,7 @@ package abt_tb_pkg;
       cycles_per_symbol = 1;
       noise_on = 1;
       dump_start = -1;
+      phase_state = -1;
       foreach (precode_row[p]) precode_row[p] = -1;
       vif.adc_data = '0;
     endfunction
@@ -1099,6 +1101,12 @@ package abt_tb_pkg;
       // partner symbols up to this instant
       when = real'(count) + phase_ui;
       position = (when - partner_phase) / partner_period;
+      // 0 is the phase of the master tests, where each sample meets a partner symbol
+      if (int'(vif.link_state) != phase_state) begin
+        phase_state = int'(vif.link_state);
+        note($sformatf("sampling phase %0.3f UI against the partner's symbols",
+                       position - $floor(position + 0.5)));
+      end
       while (real'(plant.partner_count) <= position) begin
         partner.next(partner_codes);
         plant.push_partner(partner_codes);
