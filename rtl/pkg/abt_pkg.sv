@@ -115,11 +115,12 @@ package abt_pkg;
     XF_FFE_FFT  = 4'd8   // FFE taps on the constraint FFT path
   } xf_kind_e;
 
-  typedef enum logic [1:0] {
-    TIM_OFF       = 2'd0,  // phase code at its programmed value
-    TIM_ACQUIRE   = 2'd1,
-    TIM_HOLD_FREQ = 2'd2,  // frequency term held, phase tracks
-    TIM_TRACK     = 2'd3
+  typedef enum logic [2:0] {
+    TIM_OFF       = 3'd0,  // phase code at its programmed value
+    TIM_ACQUIRE   = 3'd1,
+    TIM_HOLD_FREQ = 3'd2,  // frequency term held, phase tracks
+    TIM_TRACK     = 3'd3,
+    TIM_PHASE     = 3'd4   // frequency term held, proportional path on
   } tim_mode_e;
 
   typedef enum logic {

@@ -120,9 +120,11 @@ module abt_seq_ctl
         // The equalizer restarts on AGC entry, and at 5G pair A's decisions
         // take longer than this state to settle. A loop that tracked on them
         // ran its frequency to the limit, so the slave keeps its LISTEN
-        // frequency here and trims its phase from EQ on.
+        // frequency here. Its phase has drifted on that frequency since
+        // LISTEN, by up to 0.3 UI, so the proportional path pulls it back
+        // before the equalizers of the other pairs train.
         if (slave) begin
-          ctl_o.tim_mode = TIM_HOLD_FREQ;
+          ctl_o.tim_mode = TIM_PHASE;
         end
       end
       ST_EQ, ST_EXCHANGE: begin

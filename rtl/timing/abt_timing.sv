@@ -67,8 +67,8 @@ module abt_timing
   // In TIM_HOLD_FREQ the partner is silent, so the detector sees only noise.
   // The phase then advances at the held frequency alone.
   assign loop_on    = (ctl_i.tim_mode != TIM_OFF);
-  assign prop_on    = (ctl_i.tim_mode inside {TIM_ACQUIRE, TIM_TRACK}) && !ctl_i.freeze[0];
-  assign freq_adapt = prop_on && settled;
+  assign prop_on = (ctl_i.tim_mode inside {TIM_ACQUIRE, TIM_TRACK, TIM_PHASE}) && !ctl_i.freeze[0];
+  assign freq_adapt = prop_on && settled && (ctl_i.tim_mode != TIM_PHASE);
   assign acquire    = (ctl_i.tim_mode == TIM_ACQUIRE) && !settled;
 
   // PHASE FIRST
@@ -339,7 +339,7 @@ module abt_timing
   // to it, and the phase-first period starts again.
   logic guarded_q;
   logic signed [FREQ_W:0] guard_drift;
-  logic guard_mode_q;  // the mode of the last cycle was TIM_HOLD_FREQ
+  logic guard_mode_q;  // the mode of the last cycle held the frequency
 
   assign guard_drift = (FREQ_W + 1)'(freq_q) - (FREQ_W + 1)'(guard_freq_q);
   assign guard_trip = guarded_q && (ctl_i.tim_mode == TIM_TRACK) && !freq_load_i &&
@@ -351,7 +351,7 @@ module abt_timing
       guarded_q    <= 1'b0;
       guard_freq_q <= '0;
     end else begin
-      guard_mode_q <= (ctl_i.tim_mode == TIM_HOLD_FREQ);
+      guard_mode_q <= (ctl_i.tim_mode inside {TIM_HOLD_FREQ, TIM_PHASE});
       if (ctl_i.tim_mode != TIM_TRACK) begin
         guarded_q <= 1'b0;
       end else if (guard_mode_q) begin
@@ -475,8 +475,8 @@ module abt_timing
   `ABT_ASSERT_KNOWN(a_outputs_known, {phase_code_o, freq_o, lock_o})
   `ABT_ASSERT_NEXT(a_off_holds_code, !loop_on, phase_code_o == $past(cfg_i.phase_code))
   `ABT_ASSERT_IMPLY(a_freq_in_range, 1'b1, freq_q != -(FREQ_W'(2 ** (FREQ_W - 1))))
-  `ABT_ASSERT_NEXT(a_hold_keeps_freq, ctl_i.tim_mode == TIM_HOLD_FREQ && !freq_load_i, $stable(
-                                                                                           freq_q))
+  `ABT_ASSERT_NEXT(a_hold_keeps_freq,
+                   ctl_i.tim_mode inside {TIM_HOLD_FREQ, TIM_PHASE} && !freq_load_i, $stable(freq_q))
   `ABT_ASSERT_IMPLY(a_off_no_lock, !loop_on && !$past(loop_on), !lock_o)
   `ABT_ASSERT_NEXT(a_lock_after_quiet_run, !lock_o && !window_end, !lock_o)
   `ABT_ASSERT_NEXT(a_guard_restores, guard_trip, freq_q == $past(guard_freq_q))

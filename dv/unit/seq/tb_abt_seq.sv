@@ -241,8 +241,9 @@ module tb_abt_seq;
     expect_ctl.err_src = (state inside {ST_DATA, ST_RESTORE}) ? ERR_SLICER : ERR_CANCELLED;
     if (!slave || state inside {ST_IDLE, ST_SILENT}) expect_ctl.tim_mode = TIM_OFF;
     else if (state == ST_LISTEN) expect_ctl.tim_mode = TIM_ACQUIRE;
-    else if (state inside {ST_AGC, ST_ECHO, ST_NEXT, ST_TIMING, ST_RESTORE})
+    else if (state inside {ST_AGC, ST_ECHO, ST_NEXT, ST_RESTORE})
       expect_ctl.tim_mode = TIM_HOLD_FREQ;
+    else if (state == ST_TIMING) expect_ctl.tim_mode = TIM_PHASE;
     else expect_ctl.tim_mode = TIM_TRACK;
     boundary_freeze = !frozen && !entry && (state == ST_DATA) && (timebase.cycle == 0) &&
         (ctl.freeze == '1) && !ctl.echo_adapt;
