@@ -158,7 +158,7 @@ AGC                yes                                      hold freq      cance
 ECHO                                  yes                   hold freq      cancelled
 NEXT                                  yes  yes              hold freq      cancelled
 SILENT   yes                                                off            cancelled
-TIMING                   first                  yes   yes   hold freq      cancelled
+TIMING                   first                  yes   yes   phase          cancelled
 EQ                                              yes   yes   track          cancelled
 EXCHANGE                                        yes   yes   track          cancelled
 DATA               yes                yes  yes  yes         track          slicer
@@ -168,15 +168,19 @@ RESTORE                                                     hold freq      slice
 "first" means the first ``agc_blocks`` blocks of the state. A master's
 ``tim_mode`` is always ``TIM_OFF``.
 
-In TIMING a slave holds its frequency (``TIM_HOLD_FREQ``) for the whole
-state and tracks from EQ on. The FFE and DFE restart on AGC entry, and at 5G
-pair A's decisions need up to about 40,000 symbols to settle (receive
-equalizer note, Start-up), longer than the TIMING schedule. A loop that
-tracked on them from block 128 of TIMING ran to its frequency limit in
-``top_link_slave_m100_s2``. The frequency from LISTEN is within about 1 ppm,
-so the phase moves by less than 0.03 UI over the state. TIMING still ends on
-the schedule and ``freq_lock_i``, which holds its LISTEN value while the
-frequency is held.
+In TIMING a slave holds its frequency and trims its phase with the
+proportional path alone (``TIM_PHASE``), and it tracks from EQ on. The FFE
+and DFE restart on AGC entry, and at 5G pair A's decisions need up to about
+40,000 symbols to settle (receive equalizer note, Start-up), longer than the
+TIMING schedule. A loop that tracked on them from block 128 of TIMING ran to
+its frequency limit in ``top_link_slave_m100_s2``, and with the tracking
+guard a full loop in TIMING still moved its frequency by 5 ppm and dropped
+lock, and pair 1 of ``top_link_slave_p100_s1`` did not train. The frequency
+from LISTEN is 0.5 to 2.4 ppm off, so the phase has moved by up to 0.3 UI
+since LISTEN when TIMING starts (``top_link_slave_p100_s1``), and pair 2 of
+that run locked onto its own decisions when the phase stayed there through
+TIMING. TIMING ends on the schedule and ``freq_lock_i``, which holds its
+LISTEN value while the frequency is held.
 
 From a capture boundary until the cycle after ``snap_swept_i`` rises, in
 RESTORE, and in the cycle after a stop command, every adapt enable is low,

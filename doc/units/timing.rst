@@ -20,8 +20,9 @@ Loop equations
 With ``y`` the detector sample (``ted_sample_i``, s7.7) and ``d`` the decision
 (``ted_decision_i``, an integer level) of consecutive symbols:
 
-* detector: ``t(n) = y(n) d(n-1) - y(n-1) d(n)``, in units of 2^-7 squared
-  levels,
+* detector: ``t(n) = y(n) d(n-1) - y(n-1) d(n) - round(T y(n) d(n) / 64)``,
+  in units of 2^-7 squared levels, with ``T`` the signed
+  ``cfg_i.ted_target`` while ``ted_train_i`` is high and 0 otherwise,
 * proportional step: ``p(n) = round(t(n) * 2^(16 - kp))``,
 * integrator step: ``i(n) = round(t(n) * 2^(16 - ki))``,
 * rate factor: ``r = 1`` at 5G and ``r = 2`` at 2.5G (``timebase_i.rate``),
@@ -53,6 +54,7 @@ Modes
 ``TIM_ACQUIRE``   frequency and proportional step           estimate, integrates, search runs
 ``TIM_HOLD_FREQ`` frequency only                            held                         held
 ``TIM_TRACK``     frequency and proportional step           integrates                   runs
+``TIM_PHASE``     frequency and proportional step           held                         held
 ================= ========================================= ============================ ============
 
 In ``TIM_OFF`` the accumulator is loaded with ``cfg_i.phase_code``, so the loop
@@ -64,13 +66,16 @@ frequency. While ``ctl_i.freeze[0]`` is high the loop behaves as in
 ``freq_load_i`` loads ``freq_load_value_i`` into the frequency in any mode and
 wins over the integrator. The phase carries on from its live value.
 
-``TIM_TRACK`` entered from ``TIM_HOLD_FREQ`` runs under the tracking guard
-below.
+``TIM_PHASE`` trims the phase on the held frequency. A slave uses it in
+TIMING, where the partner transmits again after the slave's own training.
+``TIM_TRACK`` entered from ``TIM_HOLD_FREQ`` or ``TIM_PHASE`` runs under the
+tracking guard below. A phase-first period that ran in ``TIM_PHASE`` is not
+repeated when ``TIM_TRACK`` follows.
 
 Phase first
 -----------
 
-Each time the detector comes on (``TIM_ACQUIRE`` or ``TIM_TRACK`` with
+Each time the detector comes on (``TIM_ACQUIRE``, ``TIM_TRACK`` or ``TIM_PHASE`` with
 ``ctl_i.freeze[0]`` low) the proportional path runs alone for 8,192 symbols,
 and only then does the integrator join. The frequency is held meanwhile.
 
@@ -175,6 +180,56 @@ the first 65,000 EQ symbols of that run. A loop that tracks on right
 decisions stays within about 3 ppm of its held value (known issues,
 slave_timing), far inside the band.
 
+Detector target
+---------------
+
+The plain Mueller-Muller detector settles where the first post-cursor and
+pre-cursor of pair A are equal. On the 100 m channel at 5G that point lies
+late, and the equalizers of the other pairs do not train there (see below).
+The target moves the lock point to where the detector mean equals
+``256 T``, which is the first post-cursor less the first pre-cursor, times
+the mean of ``y(n) d(n)`` and 2^7. The AGC holds the mean magnitude of the
+equalizer input, so a constant target stands for a fixed share of the main
+cursor. The top level sets ``ted_train_i`` while pair A's modulo is off, so
+the target applies with the training detector (the FFE input at the main
+tap) and not with the data detector, which sits behind the trained FFE and
+has its zero at the trained phase.
+
+We chose the reset value of ``TIMING.TED_TARGET`` from the through response
+of pair 0 of the 100 m channel at 5G, interpolated as the testbench does:
+
+* The Mueller-Muller zero lies 0.38 UI after the phase of the master tests,
+  which samples every symbol at its main cursor (pairs 0 and 3; pair 1 at
+  0.19 UI and pair 2 at -0.27 UI).
+* At the phase of the master tests the first post-cursor less the first
+  pre-cursor is 0.437 of the main cursor.
+* The mean of ``y(n) d(n)`` is about 110 squared levels at the AGC target
+  (Gains), and the mean magnitude that the AGC holds changes by less than
+  1 % across these phases.
+
+So the detector mean at the master's phase is 0.437 x 110 x 128, about
+6,190 LSB, or 24 units. One unit is about 0.015 UI. Other cables need their
+own value, as ``AGC.TARGET`` does.
+
+The lock point still moves with pair A's gain and with its wrong decisions,
+which shrink the detector mean but not the target. In the slave runs on the
+100 m channel the sampling phase against the partner's symbols, as the
+testbench notes it, was -0.03 to -0.08 UI at the end of LISTEN, and -0.005
+to -0.13 UI at the end of EQ. A target scaled by ``y(n) d(n)`` (28/64 of it)
+was tried and not kept. That product stays large while the decisions are
+wrong, because they follow the sample, so early in LISTEN the target pushed
+the phase early without a detector slope to hold it. ``top_link_slave_0ppm_s1``
+did not lock within LISTEN (31.8 ppm off), and ``top_link_slave_p100_s1``
+locked 36.5 ppm from the partner.
+
+A target away from the detector zero costs lock time. Away from its zero the
+detector output carries more data-dependent ISI, and the frequency wanders
+more. In the unit bench at +-100 ppm with a target of 8 (0.126 UI before
+the zero of its pulse) the phase settled within 0.004 UI of the target, but
+the frequency did not stay within the 1 ppm band for eight windows within
+the 80,000 acquisition symbols, and lock, reached once after 146,432 symbols
+in a longer run, fell again (known issues, timing_target).
+
 Gains
 -----
 
@@ -250,13 +305,14 @@ Port                  Dir   Function
 ===================== ===== ====================================================
 ``ted_sample_i``      in    pair A equalizer output, s7.7, with ``ted_valid_i``
 ``ted_decision_i``    in    pair A decision, integer level
+``ted_train_i``       in    the sample is the training detector's, so the target applies
 ``phase_code_o``      out   sampling phase, 1/1024 of a ``clk_i`` period per step
 ``freq_o``            out   frequency term, signed, 2^-20 code per symbol
 ``lock_o``            out   frequency lock
 ``freq_load_i``       in    load ``freq_load_value_i`` into the frequency
 ``timebase_i``        in    ``sym_en``
 ``ctl_i``             in    ``tim_mode``, ``tim_kp``, ``tim_ki``, ``freeze[0]``
-``cfg_i``             in    ``phase_code``, ``lock_threshold``
+``cfg_i``             in    ``phase_code``, ``ted_target``, ``lock_threshold``
 ``timebase_i.rate``   in    rate factor of the steps and the lock band
 ===================== ===== ====================================================
 
