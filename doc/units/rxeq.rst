@@ -577,8 +577,9 @@ the slow pairs, and the second pass, on the decisions of the first start,
 reaches the optimum. Once its second taps are loaded, a pair's FFE and DFE
 run at the tracking steps of DATA (``SHIFT_TRACK`` of their gear registers)
 for the rest of EQ, because the gradient noise of the EQ gears costs pair 1
-at 5G more than 1 dB (see below). A pinned pair (pair A of a slave) keeps
-its own taps and gears.
+at 5G more than 1 dB (see below). A pinned pair (pair A of a slave) is
+solved with its main tap held at 1.0 and takes the same steps (Pinned
+start, below).
 
 Three choices decide whether the start beats LMS:
 
@@ -812,6 +813,16 @@ the eight lanes:
 * ``p . A p``, ``alpha``, ``x += alpha p``, ``r -= alpha A p``, ``r . r``,
   ``beta`` and ``p = r + beta p``.
 
+With ``pin_i`` set at the start pulse the main tap ``x_10`` is held at
+4/9, which leaves as 1.0, and the others minimize the error with it. The
+solve then runs one iteration more, first. That iteration takes ``p`` as the
+pin alone, ``r`` as the target with its main entry cleared, ``alpha`` as 1
+and ``beta`` as 0, so that it leaves ``x`` at the pin and ``r`` at
+``b - A x`` without its main entry. From then on the main entry of every
+``A p`` is cleared, which keeps it at zero in ``r`` and ``p``, and an
+assertion checks that. The 48 iterations that follow are the normal ones on
+the 31 free taps.
+
 Each vector holds 22-bit mantissas with one exponent and ``R`` holds 24 bits.
 Dot sums are formed in 56 bits, autocorrelation sums in 52 and elementwise
 results in 48, and all are then rounded to the vector's new exponent, eight
@@ -827,6 +838,7 @@ DFE results.
 Port                 Dir   Function
 ==================== ===== ==============================================================
 ``start_i``          in    start a solve, taken only while ``busy_o`` is low
+``pin_i``            in    hold the main tap at 1.0, taken with ``start_i``
 ``noise_i``          in    ``noise_o`` of the identification, taken with ``start_i``
 ``index_o``          out   identified tap to read, as ``index_i`` of the identification
 ``tap_i``            in    the tap at ``index_o`` in the same cycle
@@ -904,6 +916,21 @@ Test                  Solver taps Floating point in formats Unrounded   Largest 
 ``rxeq_solve_2g5_s2`` -22.59 dB   -22.49 dB                 -22.71 dB   0.016
 ``rxeq_solve_10m_s3`` -33.09 dB   -32.77 dB                 -34.76 dB   0.033
 ===================== =========== ========================= =========== ============
+
+``rxeq_solve_pin_5g_s1`` and ``rxeq_solve_pin_2g5_s2`` solve pair 0 of the
+100 m channel with ``pin_i`` set, against the model's solve with the main
+tap held at 1.0, and also check that the main tap leaves within one LSB of
+1.0. They pass in the simulator:
+
+========================= =========== ========================= =========== ============
+Test                      Solver taps Floating point in formats Unrounded   Largest step
+========================= =========== ========================= =========== ============
+``rxeq_solve_pin_5g_s1``  -18.01 dB   -18.12 dB                 -18.14 dB   0.0031
+``rxeq_solve_pin_2g5_s2`` -23.82 dB   -23.87 dB                 -23.97 dB   0.0088
+========================= =========== ========================= =========== ============
+
+The unpinned solve of ``rxeq_solve_5g_s1`` gave the same taps and cycle
+count before and after the pin was added.
 
 The last column is the largest difference of a solver tap from the rounded
 floating-point tap. The formats of the tap registers alone cost the 10 m
@@ -1001,9 +1028,11 @@ window 0 on every entry. Its connections are these:
   ``shift_track`` of ``GEAR_FFE`` and ``GEAR_DFE`` in place of the gears of
   the control word, for the rest of EQ and in EXCHANGE. The flag clears in
   the states before EQ.
-* A pinned pair (pair A while the timing loop runs, that is, a slave) takes
-  no load and keeps its gears. Its windows are still identified and solved,
-  so the schedule and the last load do not move.
+* A pinned pair (pair A while the timing loop runs, that is, a slave) is
+  solved with ``pin_i`` set, and its load writes back the live main tap, so
+  the timing loop keeps its reference. It then takes the tracking steps as
+  the other pairs do. Its solve takes 443 cycles more (23,335 against
+  22,892), which the model's schedule adds.
 * ``start_done_o`` (``done_o`` of the start) goes to the sequencer, which
   leaves EQ only at a block end where it is high and every MSE is under
   ``mse_eq_threshold``.
@@ -1012,10 +1041,12 @@ The model does the same. Its start pushes each symbol after the output that
 used it, and a load drops the pending LMS updates. Its LMS has no pipeline,
 so it needs no hold.
 
-No unit bench of the equalizer runs long enough for a load (the first comes
-about 31,000 symbols into EQ and goes to pair A, which the blind-training
-mode pins), so the loads, the hold and the tracking steps are checked only
-by the top-level link tests and the model comparison in them. A load raises
+No unit bench of the equalizer runs long enough for a load of every pair,
+so the loads, the hold and the tracking steps are checked only by the
+top-level link tests and the model comparison in them. The blind-training
+runs of the equalizer bench set ``lms_only``, because their reference
+trains by LMS alone and the first load, about 31,000 symbols into EQ, goes
+to pinned pair A. A load raises
 the short-term MSE of its pair for a short time, probably because the
 outputs in the pipeline mix the old and new taps. On the 10 m links at 5G
 the last load (pair 3) left that pair at -14.5 to -15.6 dB short-term at the
