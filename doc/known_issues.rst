@@ -15,15 +15,16 @@ top_link_master_5g_s1         With the DC trim of ECHO and NEXT the 100 m link a
 top_link_master_5g_long_s1    The 100 m link at 5G run for 200,000 DATA symbols with the cancellation measured in 16 windows spread over DATA. Pairs 0, 2 and 3 stay at 51.5 to 54.4 dB in every window, but pair 1 ends NEXT at 48.3 dB and moves between 49.4 and 51.1 dB in DATA (lowest window 49.4 dB against 50 dB), and makes 381 symbol errors at 32.1 dB slicer SNR, in the bursts of top_link_master_5g_s1.
 model_comparison_scope        The block and model comparison runs in every link test that reaches DATA but these. The 2.5G precode phase tests do not take it, because its capture freezes every loop about 140 symbols into DATA and pair 1 of c0 and c1 then makes 5 symbol errors during the freeze, where those runs pass without it. top_deskew_50ns_s1 does not take it, because top_model_short_5g_s1 is the same run with it. Of the corner tests only the three trained retrain tests take it, over the window before the request, and the others have no dump for the model.
 top_link_master_2g5_s1        With the DC trim of ECHO and NEXT the link at 2.5G ends NEXT at 56.1, 55.9, 56.0 and 55.5 dB and runs DATA at 56.9, 55.8, 56.3 and 55.8 dB, with slicer SNR 42.3, 42.3, 43.5 and 43.2 dB, in the simulator and under Verilator alike, but pair 0 makes one symbol error (code 8 for 9 at RX strobe 245,920), which the model's replay shows as well. Pair 0 has the highest AGC gain (597, against 406 to 438 and 470 in the model), and its equalizer input, rebuilt as for top_link_master_5g_s1, passes 16 levels in five samples, three of them about 210 symbols (the latency to the soft value) before the error. No other pair passes 12.7 levels (agc_gear).
-top_link_slave_p100_s1        The slave locks in LISTEN (1.0 ppm from the offset after 200,256 symbols), reaches 50.8 to 53.4 dB at the end of NEXT and holds 98.0 ppm through TIMING. In EQ the tracking guard keeps the frequency from its limit while pair A's decisions are wrong, but EQ times out at -5.3, -0.3, -14.1 and -38.4 dB long-term: pair A takes no least-squares start, and pairs 1 and 3 follow their own decisions (34 to 51 % wrong in the start's windows) at the Mueller-Muller phase (slave_eq_tracking). Under Verilator the run gives the same figures.
-top_link_slave_m100_s2        The slave locks in LISTEN (0.5 ppm from the offset after 57,664 symbols), reaches 52.2 to 53.2 dB at the end of NEXT and holds -99.4 ppm through TIMING, but EQ times out at -9.3, -12.0, -14.0 and -13.6 dB long-term: pair 1 follows its own decisions (49 % wrong) and pinned pair A takes no start (slave_eq_tracking). Under Verilator the run gives the same figures.
-top_link_slave_0ppm_s1        The slave locks in LISTEN (0.9 ppm from the offset after 117,632 symbols), reaches 51.3 to 53.4 dB at the end of NEXT and holds 1.6 ppm through TIMING, but EQ times out at -9.1, -13.1, -15.3 and -4.4 dB long-term, with every decision right after 65,000 EQ symbols (slave_eq_tracking). Under Verilator the run gives the same figures. With the DC trim of ECHO and NEXT (estimates of 0.38, -1.19, 0.00 and -0.12 LSB on entry to ECHO) it ends NEXT at 52.8 to 53.5 dB and still times out in EQ, at -8.9, -11.4, -12.4 and -4.1 dB short-term MSE.
-top_link_slave_0ppm_s3        The slave locks in LISTEN (2.4 ppm from the offset after 90,368 symbols), reaches 52.0 to 53.4 dB at the end of NEXT and holds 2.4 ppm through TIMING, but EQ times out at -8.7, -12.7, -14.9 and -14.5 dB long-term, with every decision right after 65,000 EQ symbols (pair 1 was at -1.7 dB before the tracking guard, which acted once early in EQ) (slave_eq_tracking). Under Verilator the run gives the same figures.
+top_link_slave_p100_s1        The slave locks in LISTEN (0.5 ppm from the offset after 83,456 symbols), ends NEXT at 52.6 to 53.4 dB, leaves EQ at -16.2, -14.1, -16.6 and -15.8 dB long-term (pair A with its constrained start) and runs DATA at 53.3 to 53.9 dB of cancellation, with slicer SNR 36.79, 34.87, 37.38 and 37.44 dB against 36.91, 35.00, 37.52 and 37.54 dB in the model. It fails on 4 symbol errors of pair 2 in DATA, one of them in a burst of four soft values 0.7 to 0.9 level off at 37.4 dB SNR, with no ADC sample near its limit. Pair 2's AGC gain ended at 628 against 514 in the model, so we put the errors down to the equalizer input limit (agc_gear), which was not probed in this run. Not run under Verilator with this tree.
+top_link_slave_0ppm_s1        The slave locks in LISTEN (0.7 ppm from the offset after 27,136 symbols) and ends NEXT at 52.9 to 53.6 dB, but the testbench's PAM2 alignment check fails in EXCHANGE on pair 1, which left EQ at -14.7/-14.1 dB while 50 % of its decisions were wrong in every 8,192-symbol window of EQ, so it followed its own decisions from TIMING on (dfe_self_lock). The phase trim of TIMING moved the phase from -0.07 to -0.12 UI against the partner while pair A's restarted equalizer still made wrong decisions (timing note, Detector target). Pairs 0, 2 and 3 made no wrong decision in EQ. Not run under Verilator with this tree.
+top_link_slave_0ppm_s3        The slave locks in LISTEN (1.1 ppm from the offset after 36,416 symbols), leaves EQ at -14.1, -14.4, -17.1 and -16.8 dB long-term and runs DATA at 53.3 to 54.1 dB of cancellation, with slicer SNR 34.04, 33.58, 36.28 and 35.47 dB against 34.08, 33.70, 36.45 and 35.51 dB in the model, but pair 1 makes 8 symbol errors in one burst. A probe on a copy of the bench (not kept) saw pair 1's equalizer input at its s4.11 limit once in DATA, 79 ns before the first error (agc_gear). Not run under Verilator with this tree.
+top_link_slave_2g5_p100_s4    Pair 0 (pair A) makes 2 symbol errors in the first 200 symbols of DATA, where its slicer error is 0.42 level rms over 125 symbols and falls to 0.16 level within about 1,000 symbols. The other pairs show no such step. The cause is not known. The run ends DATA at 55.8 to 56.3 dB with slicer SNR 35.91, 42.02, 43.06 and 43.25 dB against 35.80, 42.10, 43.11 and 43.27 dB in the model. On the tree before the constrained start and the detector target the same test made 7 symbol errors on pair 0 and 13 on pair 3 (run by hand on an export of that tree), so it did not pass there either, and a copy that kept pair A on its EQ gears after its start made 145 errors on pair 0. Not run under Verilator with this tree.
 slave_timing                  Found and fixed in the link: the training detector sat behind the FFE and DFE, where it has no slope; the integrator wound up on the first phase error and the decisions then slipped; the 2.5G steps were half size once the code moved to clk_i cycles; at 5G pair A's decisions need up to about 40,000 symbols in LISTEN, until then the detector leans towards a late sample, so a fast partner ran the frequency to its limit (now a search over three candidates, and a frequency estimate with twice the proportional gain in the phase-first period); TIMING tracked on the equalizer restarted at AGC entry and ran to the limit (now held through TIMING) (timing note). Open: the frequency wanders by 1 to 3 ppm around the offset with the training gears, which we put down to the ISI of the 100 m pulse in the detector sample (not verified), so lock within 1 ppm for eight windows can take most of LISTEN (262,400 symbols in top_link_slave_p100_s1 against 57,344 at -100 ppm), and under Verilator top_link_slave_m100_s2 does not lock within LISTEN with its frequency 0.4 ppm from the offset. The search acts only once the frequency has sat near its limit for four windows. Before it was added, offsets of +50, -200 and -250 ppm (one seed each, 5G, set by plusarg) also ran away in LISTEN. The search can also lead to a false lock: under Verilator top_link_slave_0ppm_s3 locked 69.8 ppm from a partner at 0 ppm, where the decision-directed loop holds a wrong frequency with the phase slipping. The lock detect looks at the frequency alone and does not see that the phase runs, so a lock test on the phase (for example the mean detector output or pair A's MSE over the lock windows) is still needed. A frequency taken as the mean of the phase advance over windows of 8,192 symbols and loaded when LISTEN ends (tried, not kept) held 100.0 ppm in top_link_slave_p100_s1 but 4.9 ppm in top_link_slave_0ppm_s3, where the integrator held 2.4 ppm, because the loop's phase moved against the partner over the windows. On the tree of the tracking guard all five slave runs give the simulator's figures under Verilator, lock included, so those two Verilator outcomes were not seen there.
+timing_target                 timing_target_s1 (+100 ppm, 5G) and timing_2g5_target_s2 (-100 ppm, 2.5G) fail: with a detector target of 8 the loop settles within 0.004 UI of the phase that the bench solves from its pulse (0.126 UI before the detector zero), but lock does not rise within the 80,000 acquisition symbols. Away from its zero the detector carries more data-dependent ISI and the frequency wanders past the 1 ppm band. In a longer run at +100 ppm lock rose after 146,432 symbols and fell again, and with a target of 2 (0.031 UI) it rose after 27,648 symbols and held. timing_target_data_s3, whose data detector ignores the target, passes.
 timing_ring_margin            timing_ring_m200ppm_s1 passes, and both simulators print the same acquisition figures. With the ring gear (18 degrees of phase margin) lock rises 83,968 to 111,616 symbols into the 120,000 of acquisition on test seeds 1 to 12 under Verilator, all passing. On Verilator's own streams, before the bench drew from abt_rand_pkg, lock rose after 87,040 symbols and fell again before the end of acquisition, so the outcome can still turn on the noise draw.
 deskew_margin                 top_deskew_50ns_s1 passes with slicer SNR 47.7 to 51.6 dB and no symbol error since the equalizer start was connected (34.4 to 36.0 dB before). Before the start, seeds 2 to 4 in the simulator passed with pair 1 at 30.7 to 34.8 dB, where bursts of errors one code off begin (slicer_error_wander). Those seeds and Verilator have not been run with the start.
 link_draw_margin              Since the benches draw from abt_rand_pkg instead of the simulator's $urandom, top_link_master_2g5_s1 made 16,636 symbol errors on pair 0 at 22.9 dB slicer SNR (1.1 dB below the model) before the equalizer start was connected, where the earlier draw gave five on pair 1, so these error counts depend on the draw. The shortfall of pair 1 at the end of NEXT on the 100 m link at 5G (48.3 dB) on this draw came from the DC estimate of AGC, whose error depends on the draw as well, and the trim of ECHO and NEXT removed it (converter note, Trim in ECHO and NEXT). Some other lines of these tables still give the figures of the earlier draw.
-slave_eq_tracking             Found and fixed: at the start of EQ in top_link_slave_p100_s1 pair A's decisions were 24 % wrong after the equalizer's restart on AGC entry, the loop tracked on them and its frequency ran to the limit within 600 blocks and stayed there, the phase slipped by 152 UI over EQ, and the start identified every window on decisions 5 to 49 % wrong (the master's were all right); a tracking guard now sets the frequency back to its held value whenever it strays 10 ppm from it (timing note, Tracking guard). A hold of the loop in EQ until pair A's MSE fell under a level was tried first and given up, because it kept the frequency error of LISTEN through EQ (top_link_slave_0ppm_s3, 2.4 ppm off, then ended EQ at -3.7 to -7.4 dB). Open, and outside the timing loop: (1) the loop locks pair A at the Mueller-Muller zero, 0.37 to 0.40 UI after the phase of the master tests on the 100 m channel at 5G, and there the equalizer does not train pair 1 even in a master: top_link_master_5g_s1 with the partner's phase moved by the theta plusarg left EQ only at 0 and -0.12 UI, while at +0.16, +0.28 and +0.38 UI pair 1 (at -0.25 UI pair 2) stayed at -0.3 dB with 31 to 42 % wrong decisions from TIMING on, and at +0.60 UI pair 1 reached -13.6 dB; in the slave runs pair 1 ends at -0.3 dB (top_link_slave_p100_s1) or follows its own decisions, half of them wrong, at -12 dB (top_link_slave_m100_s2, dfe_self_lock, which the EQ exit cannot tell from convergence), pair 3 of top_link_slave_p100_s1 does so at -38 dB, and in the 0 ppm runs every decision is right after 65,000 EQ symbols but pair 1 ends at -13.1 and -12.7 dB, above the threshold; (2) a pinned pair A takes no least-squares start, and its LMS alone ends EQ at -5.3 to -9.3 dB at 5G: on a copy whose phase was stepped back by 0.38 UI at the end of LISTEN, every decision of every pair was right from early EQ, pairs 1 to 3 reached -14.5 to -17.2 dB and pair A stayed at -2.7 dB, and copies that also unpinned pair A while the loop holds, and tracked around the detector's mean at the phase where pair A converged, brought pair A to -15.5 dB in top_link_slave_m100_s2 but let it lock onto its own decisions at -37 dB in top_link_slave_p100_s1; (3) while pair A's decisions are wrong the guard bounds the frequency but not the proportional path, and the phase still moved by about 6 UI over the first 65,000 EQ symbols of top_link_slave_p100_s1. The 2.5G slave's pair 0 (pinned, no start) runs at 32.9 dB against the master's 42.3 dB, and on test seeds 5 and 6, run by hand on the tree before the guard, it made 0 and 1 symbol errors.
+slave_eq_tracking             Found and fixed: at the start of EQ in top_link_slave_p100_s1 pair A's decisions were 24 % wrong after the equalizer's restart on AGC entry, the loop tracked on them and its frequency ran to the limit within 600 blocks and stayed there, the phase slipped by 152 UI over EQ, and the start identified every window on decisions 5 to 49 % wrong (the master's were all right); a tracking guard now sets the frequency back to its held value whenever it strays 10 ppm from it (timing note, Tracking guard). A hold of the loop in EQ until pair A's MSE fell under a level was tried first and given up, because it kept the frequency error of LISTEN through EQ (top_link_slave_0ppm_s3, 2.4 ppm off, then ended EQ at -3.7 to -7.4 dB). Since then the loop locks pair A where the detector mean meets TIMING.TED_TARGET, near the phase of the master tests, TIMING trims the phase on the held frequency, and a pinned pair A takes a least-squares start solved around its main tap (timing note, Detector target; receive equalizer note, Least-squares start). With them top_link_slave_m100_s2 passes, and every 5G slave run leaves EQ, with pair A at -14.1 to -17.7 dB long-term. Open: while pair A's decisions are wrong the guard bounds the frequency but not the proportional path, and the detector target then pushes the phase early, which moved it from -0.07 to -0.12 UI in TIMING of top_link_slave_0ppm_s1. Before these changes the loop locked at the Mueller-Muller zero, 0.37 to 0.40 UI after the master's phase, where pair 1 of the master did not train (top_link_master_5g_s1 with the partner's phase moved by +0.16 to +0.38 UI), and pinned pair A's LMS alone ended EQ at -5.3 to -9.3 dB.
 synth                         make synth meets 400 MHz (worst setup slack 176.7 ps, a lane product of the update, where a run on the RTL before the equalizer start's area cuts gave 7.6 ps in a lane product of the filter bank) only with synthesis built for 85 % of the period and a fan-out limit of 16. At the default aim the same RTL missed by 25 to 40 ps in the single-cycle multipliers of the transform unit, filter bank and update, which cannot be split further without changing the canceller latency.
 pnr                           Layout runs unit by unit with port delays in place of the neighbours. Every unit was laid out from the RTL of commit 58be066 and passes, and u_rxeq again from f56c4cc with the equalizer start (340,602 cells, 228.6 ps setup and 8.1 ps hold slack, no router DRC or antenna fault), whose equivalence with make eq was not run. The RTL of u_conv, u_regs, u_seq, u_snap, u_timing, u_update and u_xform and the shared package changed after 58be066, and those units were not laid out again. Hold slack after routing is thin in u_fbank (0.4 ps) and u_xform (2.3 ps), because detailed routing takes up to 14 ps back after the last hold repair and the flow repairs nothing after it. make eq proves every routed netlist equal to its RTL but that of u_ecsum, where the proof ended with no answer (no relation between the registers was found, with the reset left unnamed), and the proof of u_regs leaves its clock crossings unchecked. make gls ran the netlist of make synth of this tree (1,030,404 cells with 69 macros) in the top-level bench from unknown values, and gls_x_init_s1, gls_reg_smoke_s1, gls_reset_apb_s1 and gls_reset_clk_s1 pass in the simulator in 50 s to 4 minutes each (compile included), with every control output known after reset and on every clk_i cycle outside it. The gate-level bench does not run under Verilator: with its memory held to 6 GB on the shared machine, Verilator ran out of memory 32 s into reading the netlist (no larger build was tried), and x_init refuses a two-state start in any case. The routed netlists have not been simulated.
 ci_time                       The CI run aims at half an hour. With coverage added, .ci/run passed in 48 minutes (coverage 1,553 s, test 1,030 s) on 8 cores that other work kept at a load average of about 35, and it has not been timed on a quiet machine. The order of the coverage tests by their times in the simulator came after that run and has not been timed in a whole run.
@@ -33,7 +34,7 @@ data_tracking_gain            In DATA the canceller adapts each bin at the track
 data_tracking_step            With the reset value of SHIFT_TRACK (18) the canceller tracking in DATA changes nothing that the link tests measure. On copies of the RTL, stopping the canceller updates in DATA moved the DATA cancellation of top_deskew_50ns_s1 by at most 0.3 dB. Written through the gear registers, a tracking shift of 12 took that test from 51.4 to 52.3 dB at the end of NEXT to 39.6 to 45.1 dB in DATA, and 10 to 27.2 to 35.2 dB, as the gradient noise of the slicer error would. At shift 12 a slicer error taken one symbol late gave within 0.9 dB of the same figures, so these runs cannot show that the slicer error is aligned to its block.
 capture_length                After its lead a full 5G capture freezes the loops for 28.0 blocks (1,792 cycles, canceller_snap_lead_full_5g_s5), as planned, but the store stays busy and the snapshot window refuses access until the header write 31.0 blocks after the boundary (1,985 cycles, 1,987 in top_snap_window_busy_s1), because the last records leave the transform unit about three blocks after their sweep. The lead holds the gradient constraint for five blocks before every boundary and delays a commanded capture by five blocks. A capture started without the lead, with constraints in flight, freezes the loops for 31 blocks and ends after 33.9 (canceller_snap_full_5g_s3).
 agc_gear                      The AGC adapts only in its first gear (2^-6), because LIMIT.AGC_BLOCKS (32) equals the first gear's length of GEAR_AGC, so its final gain is one sample of a noisy loop. Replaying top_link_master_2g5_s1, the model's gain over TIMING has a standard deviation of 53 to 84 codes around 435 to 463, and the block ended at 311, 292, 253 and 502. A slave's pair A, whose main tap is pinned, takes that error into its main cursor. The pair with the highest gain then sets the range of the equalizer input, whose s4.11 format saturates at 16 levels: pair 1 of top_link_master_5g_s1 (663 against 511 in the model) and pair 0 of top_link_master_2g5_s1 (597 against 470) make their symbol errors after saturated samples. On a copy of the RTL with LIMIT.AGC_BLOCKS at 64 (not kept), so that TIMING also runs the second AGC gear of 2^-8 and AGC lasts 64 blocks, top_link_master_5g_s1 passed with gains of 481, 587, 488 and 611, no saturated equalizer input in DATA and no symbol error (52.7 to 53.3 dB at the end of NEXT, 53.2 to 54.2 dB in DATA), and top_link_master_2g5_s1 passed with no symbol error (two saturated samples on pair 1). Neither the rest of the suite nor Verilator was run with that value, and the default is unchanged.
-dfe_self_lock                 In the model's decision-directed training on the 100 m channel at 5G with the main tap at 14 and seed 1, pair 2 ended EQ with every FFE tap at zero and a DFE that reproduces its own decisions, at -58 dB MSE (-96 dB with the first gear held through EQ). Such a pair passes the EQ exit check while it ignores the partner. Seen in two of thirteen runs on that channel (main taps 10, 12 and 14, seeds 1 to 4). In the equalizer study, with a DFE step of 2^-8 from the blind start (GEAR_DFE SHIFT0 of 8), three of the four pairs of the floating-point equalizer at 5G locked onto their own decisions, with an error below -200 dB and so below the EQ exit threshold. Nothing in the design detects such a lock. The register defaults (2^-11) did not lock on the same input (receive equalizer note, Adaptation schemes against the EQ state).
+dfe_self_lock                 In the model's decision-directed training on the 100 m channel at 5G with the main tap at 14 and seed 1, pair 2 ended EQ with every FFE tap at zero and a DFE that reproduces its own decisions, at -58 dB MSE (-96 dB with the first gear held through EQ). Such a pair passes the EQ exit check while it ignores the partner. Seen in two of thirteen runs on that channel (main taps 10, 12 and 14, seeds 1 to 4). In the equalizer study, with a DFE step of 2^-8 from the blind start (GEAR_DFE SHIFT0 of 8), three of the four pairs of the floating-point equalizer at 5G locked onto their own decisions, with an error below -200 dB and so below the EQ exit threshold. Nothing in the design detects such a lock. The register defaults (2^-11) did not lock on the same input (receive equalizer note, Adaptation schemes against the EQ state). In the link it is caught only later, by the testbench's PAM2 alignment check in EXCHANGE: pair 2 of top_link_slave_p100_s1 (with the detector target, before the phase trim of TIMING, when TIMING began 0.26 UI early) and pair 1 of top_link_slave_0ppm_s1 left EQ at -16.7 and -14.1 dB long-term with half of their decisions wrong in every EQ window.
 top_parts_10m_5g_s1           On the 10 m channel at 5G with ECHO_PARTS 7 the link reaches DATA with no symbol error at 52.3, 53.6, 51.6 and 50.3 dB, but pair 3 has no margin: it ends NEXT at 50.3 dB, where the echo beyond 448 taps alone allows about 52.6 dB (echo_parts_10m) and the gradient noise of the last gears about 54 dB. After the restore pair 3 reaches 47.1 dB and pair 2 49.9 dB, and pair 3's MSE is 1.0 dB above its value before the request (restore_cancellation). Slower or longer NEXT gears did not help on this link. On copies of the register defaults (not kept) pair 3 ended NEXT at 49.8 dB with a NEXT SHIFT1 of 9, 47.2 dB with an echo SHIFT1 of 8, and 48.5 and 48.4 dB with the second or the first NEXT gear doubled to 1,024 blocks.
 top_parts_10m_2g5_s2          With the DC trim of ECHO and NEXT the 10 m link at 2.5G reaches 54.2 to 55.3 dB at the end of NEXT, 54.5 to 55.7 dB in DATA and 51.1 to 52.8 dB after the restore, with no symbol error, but 4,096 symbols after the restore pair 2's MSE is -27.1 dB against -28.7 dB before the request, 1.6 dB against the 1 dB allowed (restore_mse). The RTL before the trim passed on the same draw, with pair 2 at -29.1 and -28.4 dB and 51.0 to 53.2 dB after the restore. The cancellation after the restore is no worse with the trim, and the removed offset is restored as before, so we put the 1.6 dB down to the spread of the MSE after a restore (restore_mse, data_mse_swing), not checked on other seeds.
 top_parts_2g5_below_s4        With the DC trim of ECHO and NEXT the 10 m link at 2.5G with 2 of 4 partitions makes no symbol error and stays within its bound from the inactive echo, but pair 3 reads 51.01 dB slicer SNR in DATA against 51.53 dB from the model, 0.52 dB apart (model_high_snr). The test was not listed before the trim (not rerun here on the earlier RTL), and top_parts_change_up_5g_s5, which failed at 0.55 dB, passes with the trim at 0.47 dB, so we take both as the spread of the gap on the 10 m links.

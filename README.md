@@ -115,8 +115,8 @@ Failing tests that are accepted for now are listed in
 | slicer SNR against the double-precision model, 100 m, 5G | within 0.5 dB | 0.09 to 0.13 dB apart (table below) | `make test` (`top_link_master_5g_s1`) |
 | slicer SNR against the double-precision model, 100 m, 2.5G | within 0.5 dB | 0.02 to 0.07 dB apart (table below) | `make test` (`top_link_master_2g5_s1`) |
 | slicer SNR against the double-precision model, 10 m, 5G | within 0.5 dB | 0.01 to 0.21 dB apart (table below), and up to 0.42 dB in the other 10 m link tests, with the model in the formats of the equalizer note (known issue model_high_snr) | `make test` (`top_model_short_5g_s1`) |
-| combined echo and NEXT cancellation of a slave, 100 m, 5G, end of NEXT | at least 50 dB | 50.8 to 53.4 dB at +100 ppm, 52.2 to 53.2 dB at -100 ppm, 51.3 to 53.4 and 52.0 to 53.4 dB at 0 ppm; no 5G slave leaves EQ (known issues) | `make test` (`top_link_slave_p100_s1`, `_m100_s2`, `_0ppm_s1`, `_0ppm_s3`) |
-| combined echo and NEXT cancellation of a slave in DATA, 100 m, 2.5G, +100 ppm | at least 50 dB | 54.7, 55.1, 56.7 and 54.6 dB, the lower of two windows, no symbol error, slicer SNR 32.87, 36.27, 38.96 and 38.86 dB against 32.98, 36.28, 39.03 and 38.80 dB in the model | `make test` (`top_link_slave_2g5_p100_s4`) |
+| combined echo and NEXT cancellation of a slave in DATA, 100 m, 5G | at least 50 dB | 53.3 to 54.2 dB at -100 ppm with no symbol error, slicer SNR 34.84, 34.24, 36.87 and 36.97 dB against 34.86, 34.27, 36.90 and 37.04 dB in the model; 53.3 to 53.9 dB at +100 ppm and 53.3 to 54.1 dB at 0 ppm (seed 3), which fail on 4 and 8 symbol errors; the 0 ppm run of seed 1 stops in EXCHANGE (known issues) | `make test` (`top_link_slave_m100_s2`, `_p100_s1`, `_0ppm_s3`, `_0ppm_s1`) |
+| combined echo and NEXT cancellation of a slave in DATA, 100 m, 2.5G, +100 ppm | at least 50 dB | 55.8 to 56.3 dB, slicer SNR 35.91, 42.02, 43.06 and 43.25 dB against 35.80, 42.10, 43.11 and 43.27 dB in the model; 2 symbol errors on pair 0 at the start of DATA (known issues) | `make test` (`top_link_slave_2g5_p100_s4`) |
 | fast retrain to DATA at 5G | 1,536 cycles | 1,223 cycles on the 100 m and 10 m links trained with the register defaults, 1,217 (full restore) and 447 (request after a capture boundary) in the control tests | `make test` (`top_retrain_trained_100m_5g_s1`, `top_retrain_trained_10m_5g_s1`, `top_retrain_capture_before_s1`, `_after_s3`) |
 | fast retrain to DATA at 2.5G, 100 m link | none | 2,262 cycles | `make test` (`top_retrain_trained_100m_2g5_s1`) |
 | MSE after fast retrain, within 4,096 symbols | within 1 dB | met: PAIR_MSE of pairs 0 to 3 comes back 0.37, 0.24, 0.54 and -0.03 dB from its value before the request on the 100 m link at 5G, -0.60, 0.45, 0.05 and 0.31 dB on the 10 m link at 5G, and 0.28, 0.51, 0.19 and 0.07 dB on the 100 m link at 2.5G, and the slicer MSE within 0.50 dB, but pair 0 of the 100 m link at 5G then makes one symbol error after the restore window (known issue top_retrain_trained_100m_5g_s1) | `make test` (`top_retrain_trained_100m_5g_s1`, `top_retrain_trained_10m_5g_s1`, `top_retrain_trained_100m_2g5_s1`) |
