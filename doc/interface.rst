@@ -29,7 +29,9 @@ from its own reference, shifted by ``phase_code_o`` in steps of 1/1024 of a
 ``clk_i``. The DAC and the ADC both run on ``clk_i``, and the local echo and
 NEXT responses therefore stay fixed in ``clk_i`` cycles whatever the code does.
 Only the partner's signal crosses the frequency offset, and it is sampled at
-the phase that the code selects. A wrap of the code is one whole ``clk_i``
+the phase that the code selects. In training a slave's timing loop moves the
+code until the mean of its Mueller-Muller detector on pair A equals
+``TIMING.TED_TARGET``, and in DATA until the mean is zero. A wrap of the code is one whole ``clk_i``
 period and drops or repeats no sample. In a master the code holds its
 programmed value, so ``clk_i`` keeps the frequency of the reference.
 
