@@ -324,7 +324,7 @@ module tb_abt_rxeq;
 
     ctl = '0;
     cfg = '0;
-    // The reference trains by LMS alone, and a pinned pair A now takes a start in EQ too.
+    // The reference trains by LMS alone, while the start would load pinned pair A in EQ.
     cfg.lms_only = 1'b1;
     ctl.state    = ST_IDLE;
     ctl.tim_mode = TIM_OFF;
