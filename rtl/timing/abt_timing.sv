@@ -65,9 +65,11 @@ module abt_timing
   logic signed [FREQ_W-1:0] search_next;
 
   // In TIM_HOLD_FREQ the partner is silent, so the detector sees only noise.
-  // The phase then advances at the held frequency alone.
+  // The phase then advances at the held frequency alone. TIM_PHASE runs the
+  // proportional path on the held frequency.
   assign loop_on    = (ctl_i.tim_mode != TIM_OFF);
-  assign prop_on = (ctl_i.tim_mode inside {TIM_ACQUIRE, TIM_TRACK, TIM_PHASE}) && !ctl_i.freeze[0];
+  assign prop_on    = (ctl_i.tim_mode inside {TIM_ACQUIRE, TIM_TRACK, TIM_PHASE})
+      && !ctl_i.freeze[0];
   assign freq_adapt = prop_on && settled && (ctl_i.tim_mode != TIM_PHASE);
   assign acquire    = (ctl_i.tim_mode == TIM_ACQUIRE) && !settled;
 
