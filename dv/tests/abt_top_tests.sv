@@ -1442,6 +1442,7 @@ package abt_top_tests_pkg;
                             int dfe[NUM_PAIRS][THP_TAPS], model_state_t entry,
                             longint snr_lines[2]);
     int    fd;
+    string role;
     string loops[5] = '{"echo", "next", "ffe", "dfe", "agc"};
     gear_e gear_of[5] = '{GEAR_ECHO, GEAR_NEXT, GEAR_FFE, GEAR_DFE, GEAR_AGC};
     int    g;
@@ -1452,8 +1453,11 @@ package abt_top_tests_pkg;
     end
     $fwrite(fd, "{\n \"rate\": \"%s\",\n \"channel\": \"%s\",\n \"echo_parts\": 8,\n", cfg.rate,
             cfg.channel);
-    $fwrite(fd, " \"role\": \"%s\",\n \"ffe_main\": %0d,\n", cfg.slave ? "slave" : "master",
-            abt_rxeq_pkg::FFE_MAIN);
+    // A conditional of two literals is a packed value padded with a leading NUL, and
+    // one simulator prints that NUL, so the role goes through a string variable.
+    if (cfg.slave) role = "slave";
+    else role = "master";
+    $fwrite(fd, " \"role\": \"%s\",\n \"ffe_main\": %0d,\n", role, abt_rxeq_pkg::FFE_MAIN);
     $fwrite(fd, " \"agc_target\": %0d,\n \"agc_blocks\": %0d,\n", agc_target, agc_blocks);
     $fwrite(fd, " \"gears\": {");
     foreach (loops[i]) begin
