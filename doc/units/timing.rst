@@ -214,8 +214,8 @@ own value, as ``AGC.TARGET`` does.
 The lock point still moves with pair A's gain and with its wrong decisions,
 which shrink the detector mean but not the target. In the slave runs on the
 100 m channel the sampling phase against the partner's symbols, as the
-testbench notes it, was -0.03 to -0.08 UI at the end of LISTEN, and -0.005
-to -0.13 UI at the end of EQ. A target scaled by ``y(n) d(n)`` (28/64 of it)
+testbench notes it, was -0.08 to +0.02 UI at the end of LISTEN at 5G, and
+-0.005 to -0.13 UI at the end of EQ. A target scaled by ``y(n) d(n)`` (28/64 of it)
 was tried and not kept. That product stays large while the decisions are
 wrong, because they follow the sample, so early in LISTEN the target pushed
 the phase early without a detector slope to hold it. ``top_link_slave_0ppm_s1``
@@ -392,72 +392,54 @@ so they cannot show the decision slip described above, and the search only
 acts at an offset past the range.
 
 In the link on the 100 m cable (``make test``, the simulator) the slave
-reaches these results. Lock gives the frequency error when lock was read,
-NEXT the cancellation at the end of NEXT per pair, TIMING the offset the loop
+reaches these results with the detector target at its reset value and the
+phase trim of TIMING. Lock gives the frequency error when lock was read, NEXT
+the cancellation at the end of NEXT per pair, TIMING the offset the loop
 holds there, and EQ the short-term and long-term MSE of each pair at the end
 of EQ.
 
 ============================== ==== ======== ====================== ============ ========== ==============================
 Test                           Rate Offset   Lock in LISTEN         End of NEXT  TIMING     EQ at its end (dB)
 ============================== ==== ======== ====================== ============ ========== ==============================
-``top_link_slave_p100_s1``     5G   +100 ppm -1.0 ppm, 200,256 sym. 50.8-53.4 dB 98.0 ppm   -5.7/-5.3 -0.3/-0.3
-                                                                                            -13.5/-14.1 -42.7/-38.4
-``top_link_slave_m100_s2``     5G   -100 ppm 0.5 ppm, 57,664 sym.   52.2-53.2 dB -99.4 ppm  -9.5/-9.3 -13.0/-12.0
-                                                                                            -15.5/-14.0 -15.8/-13.6
-``top_link_slave_0ppm_s1``     5G   0        0.9 ppm, 117,632 sym.  51.3-53.4 dB 1.6 ppm    -9.8/-9.1 -13.0/-13.1
-                                                                                            -16.0/-15.3 -5.0/-4.4
-``top_link_slave_0ppm_s3``     5G   0        2.4 ppm, 90,368 sym.   52.0-53.4 dB 2.4 ppm    -9.9/-8.7 -13.3/-12.7
-                                                                                            -16.7/-14.9 -15.9/-14.5
-``top_link_slave_2g5_p100_s4`` 2.5G +100 ppm 0.3 ppm, 42,496 sym.   50.5-56.3 dB 100.3 ppm  -16.8/-15.6 -22.5/-20.8
-                                                                                            -22.5/-21.9 -20.8/-21.2
+``top_link_slave_p100_s1``     5G   +100 ppm 0.5 ppm, 83,456 sym.   52.6-53.4 dB 102.2 ppm  -18.2/-16.2 -15.6/-14.1
+                                                                                            -18.2/-16.6 -18.5/-15.8
+``top_link_slave_m100_s2``     5G   -100 ppm 1.4 ppm, 35,584 sym.   52.7-53.5 dB -99.2 ppm  -18.0/-17.7 -14.9/-15.1
+                                                                                            -18.4/-17.9 -14.6/-17.0
+``top_link_slave_0ppm_s1``     5G   0        0.7 ppm, 27,136 sym.   52.9-53.6 dB 0.4 ppm    -17.2/-16.6 -14.7/-14.1
+                                                                                            -18.8/-17.7 -14.3/-16.9
+``top_link_slave_0ppm_s3``     5G   0        1.1 ppm, 36,416 sym.   52.6-53.4 dB 1.6 ppm    -15.2/-14.1 -14.9/-14.4
+                                                                                            -18.0/-17.1 -17.1/-16.8
+``top_link_slave_2g5_p100_s4`` 2.5G +100 ppm 1.2 ppm, 66,368 sym.   55.5-56.0 dB 102.2 ppm  -16.3/-14.3 -23.0/-20.9
+                                                                                            -23.7/-21.7 -14.5/-21.7
 ============================== ==== ======== ====================== ============ ========== ==============================
 
-Every run locks in LISTEN and reaches 50 dB at the end of NEXT on every pair,
-and TIMING ends on its schedule with lock held. The 2.5G run reaches DATA
-with no symbol error, at 54.6 to 56.7 dB of cancellation and 32.87, 36.27,
-38.96 and 38.86 dB slicer SNR, 32.98, 36.28, 39.03 and 38.80 dB in the model.
-Every 5G run times out in EQ.
+Every run locks in LISTEN, reaches 50 dB at the end of NEXT on every pair and
+leaves EQ. At 5G the sampling phase against the partner's symbols was
+-0.08 to +0.02 UI at the end of LISTEN, -0.26 to -0.07 UI at the start of
+TIMING after the drift on the held frequency, and -0.005 to -0.13 UI at the
+end of EQ. At 2.5G it was -0.06, -0.29 and -0.03 UI. ``top_link_slave_m100_s2`` passes with no symbol error, at 53.3 to
+54.2 dB of cancellation in DATA and 34.84, 34.24, 36.87 and 36.97 dB slicer
+SNR, 34.86, 34.27, 36.90 and 37.04 dB in the model. The others fail
+(known issues): ``top_link_slave_p100_s1`` and ``top_link_slave_0ppm_s3`` on
+symbol errors after saturated equalizer input samples, ``top_link_slave_0ppm_s1``
+in EXCHANGE on pair 1, which follows its own decisions, and
+``top_link_slave_2g5_p100_s4`` on two errors of pair 0 at the start of DATA.
 
-Without the tracking guard, ``top_link_slave_p100_s1`` ended EQ at -0.4,
--0.3, -0.8 and -37.8 dB long-term, and the equalizer start identified every
-window on decisions that were 5 to 49 % wrong, where the master's were all
-right. With it the windows of pairs 0 and 2 after the first see no wrong
-decision. The guard acted once early in EQ in ``top_link_slave_0ppm_s3``,
-whose pair 1 ended at -12.7 dB instead of -1.7 dB, and not at all in
-``top_link_slave_m100_s2`` and ``top_link_slave_0ppm_s1``, which end EQ
-exactly as without it. Three faults outside this unit remain.
+Before the detector target the loop locked pair A at the Mueller-Muller
+zero, 0.37 to 0.40 UI after the master's phase. At that phase the equalizer
+did not train pair 1 even in a master: ``top_link_master_5g_s1`` with the
+partner's phase moved by the ``theta`` plusarg (not in the test list) left
+EQ only at 0 and -0.12 UI, while at +0.16, +0.28 and +0.38 UI pair 1 stayed
+at -0.3 dB with 31 to 42 % of its decisions wrong from TIMING on. Every 5G
+slave run then timed out in EQ. With the target alone, TIMING began up to
+0.26 UI early after the drift on the held frequency, and pair 2 of
+``top_link_slave_p100_s1`` locked onto its own decisions there. A full loop
+in TIMING (``TIM_TRACK`` under the guard) moved the frequency by up to 8 ppm,
+dropped lock, left pair 1 of that run at -0.3 dB and gave
+``top_link_slave_m100_s2`` 12 symbol errors, so TIMING runs the
+proportional path alone.
 
-* The sampling phase. The loop locks pair A at the Mueller-Muller zero, which
-  on the 100 m channel at 5G lies 0.37 to 0.40 UI after the phase that the
-  master tests sample at (partner phase 0). At that phase the equalizer does
-  not train pair 1 even in a master. We ran ``top_link_master_5g_s1`` with
-  the partner's phase moved by the ``theta`` plusarg (not in the test list),
-  and EQ ended only at 0 and -0.12 UI. At +0.16, +0.28 and +0.38 UI pair 1
-  stayed at -0.3 dB with 31 to 42 % of its decisions wrong from TIMING on, at
-  -0.25 UI pair 2 did, and at +0.60 UI pair 1 reached only -13.6 dB. In
-  ``top_link_slave_p100_s1`` pair 1 ends at -0.3 dB and pair 3 follows its
-  own decisions at -38 dB, and in ``top_link_slave_m100_s2`` pair 1 follows
-  its own at -12 dB, half of them wrong (known issues, dfe_self_lock). In
-  the two 0 ppm runs every decision of every pair is right after 65,000 EQ
-  symbols, but pair 1 ends at -13.1 and -12.7 dB, above the EQ threshold of
-  -14.1 dB.
-* Pair A takes no least-squares start while it is pinned, and its LMS alone
-  ends EQ at -5.3 to -9.3 dB at 5G. On a copy of the design whose phase was
-  stepped back to the master's phase at the end of LISTEN, every decision of
-  every pair was right from early EQ, pairs 1 to 3 reached -14.5 to
-  -17.2 dB, and pair A stayed at -2.7 dB.
-* The guard bounds the frequency but not the proportional path, so while pair
-  A's decisions are wrong the phase still moves, by about 6 UI over the first
-  65,000 EQ symbols of ``top_link_slave_p100_s1``.
-
-The 2.5G slave's pair 0 is the weakest pair of that link too (32.9 dB, where
-the master's reaches 42.3 dB), and on test seeds 5 and 6, run by hand on the
-tree before the guard, it made 0 and 1 symbol errors.
-
-Under Verilator (``make coverage`` for ``top_link_slave_2g5_p100_s4``, and
-the four 5G runs by hand on the same build) every 5G run gives the figures
-of the table, and ``top_link_slave_2g5_p100_s4`` passes with no symbol error
-at 32.81, 36.29, 38.85 and 39.11 dB slicer SNR, 32.90, 36.30, 38.74 and
-38.93 dB in the model. On earlier trees ``top_link_slave_m100_s2`` did not
-lock within LISTEN under Verilator and ``top_link_slave_0ppm_s3`` locked
-falsely (known issues, slave_timing).
+The guard bounds the frequency but not the proportional path, so while pair
+A's decisions are wrong the phase still moves, and with the target it moves
+early. In TIMING of ``top_link_slave_0ppm_s1`` it went from -0.07 to
+-0.12 UI.
