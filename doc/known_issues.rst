@@ -15,10 +15,10 @@ top_link_master_5g_s1         With the DC trim of ECHO and NEXT the 100 m link a
 top_link_master_5g_long_s1    The 100 m link at 5G run for 200,000 DATA symbols with the cancellation measured in 16 windows spread over DATA. Pairs 0, 2 and 3 stay at 51.5 to 54.4 dB in every window, but pair 1 ends NEXT at 48.3 dB and moves between 49.4 and 51.1 dB in DATA (lowest window 49.4 dB against 50 dB), and makes 381 symbol errors at 32.1 dB slicer SNR, in the bursts of top_link_master_5g_s1.
 model_comparison_scope        The block and model comparison runs in every link test that reaches DATA but these. The 2.5G precode phase tests do not take it, because its capture freezes every loop about 140 symbols into DATA and pair 1 of c0 and c1 then makes 5 symbol errors during the freeze, where those runs pass without it. top_deskew_50ns_s1 does not take it, because top_model_short_5g_s1 is the same run with it. Of the corner tests only the three trained retrain tests take it, over the window before the request, and the others have no dump for the model.
 top_link_master_2g5_s1        With the DC trim of ECHO and NEXT the link at 2.5G ends NEXT at 56.1, 55.9, 56.0 and 55.5 dB and runs DATA at 56.9, 55.8, 56.3 and 55.8 dB, with slicer SNR 42.3, 42.3, 43.5 and 43.2 dB, in the simulator and under Verilator alike, but pair 0 makes one symbol error (code 8 for 9 at RX strobe 245,920), which the model's replay shows as well. Pair 0 has the highest AGC gain (597, against 406 to 438 and 470 in the model), and its equalizer input, rebuilt as for top_link_master_5g_s1, passes 16 levels in five samples, three of them about 210 symbols (the latency to the soft value) before the error. No other pair passes 12.7 levels (agc_gear).
-top_link_slave_p100_s1        The slave locks in LISTEN (0.5 ppm from the offset after 83,456 symbols), ends NEXT at 52.6 to 53.4 dB, leaves EQ at -16.2, -14.1, -16.6 and -15.8 dB long-term (pair A with its constrained start) and runs DATA at 53.3 to 53.9 dB of cancellation, with slicer SNR 36.79, 34.87, 37.38 and 37.44 dB against 36.91, 35.00, 37.52 and 37.54 dB in the model. It fails on 4 symbol errors of pair 2 in DATA, one of them in a burst of four soft values 0.7 to 0.9 level off at 37.4 dB SNR, with no ADC sample near its limit. Pair 2's AGC gain ended at 628 against 514 in the model, and a probe on a copy of the bench (not kept) found pair 2's equalizer input at its s4.11 limit 69 ns (28 symbols) before each of the four errors (agc_gear). Not run under Verilator with this tree.
-top_link_slave_0ppm_s1        The slave locks in LISTEN (0.7 ppm from the offset after 27,136 symbols) and ends NEXT at 52.9 to 53.6 dB, but the testbench's PAM2 alignment check fails in EXCHANGE on pair 1, which left EQ at -14.7/-14.1 dB while 50 % of its decisions were wrong in every 8,192-symbol window of EQ, so it followed its own decisions from TIMING on (dfe_self_lock). The phase trim of TIMING moved the phase from -0.07 to -0.12 UI against the partner while pair A's restarted equalizer still made wrong decisions (timing note, Detector target). Pairs 0, 2 and 3 made no wrong decision in EQ. Not run under Verilator with this tree.
-top_link_slave_0ppm_s3        The slave locks in LISTEN (1.1 ppm from the offset after 36,416 symbols), leaves EQ at -14.1, -14.4, -17.1 and -16.8 dB long-term and runs DATA at 53.3 to 54.1 dB of cancellation, with slicer SNR 34.04, 33.58, 36.28 and 35.47 dB against 34.08, 33.70, 36.45 and 35.51 dB in the model, but pair 1 makes 8 symbol errors in one burst. A probe on a copy of the bench (not kept) saw pair 1's equalizer input at its s4.11 limit once in DATA, 79 ns before the first error (agc_gear). Not run under Verilator with this tree.
-top_link_slave_2g5_p100_s4    Pair 0 (pair A) makes 2 symbol errors in the first 200 symbols of DATA, where its slicer error is 0.42 level rms over 125 symbols and falls to 0.16 level within about 1,000 symbols. The other pairs show no such step. The cause is not known. The run ends DATA at 55.8 to 56.3 dB with slicer SNR 35.91, 42.02, 43.06 and 43.25 dB against 35.80, 42.10, 43.11 and 43.27 dB in the model. On the tree before the constrained start and the detector target the same test made 7 symbol errors on pair 0 and 13 on pair 3 (run by hand on an export of that tree), so it did not pass there either, and a copy that kept pair A on its EQ gears after its start made 145 errors on pair 0. Not run under Verilator with this tree.
+top_link_slave_p100_s1        The slave locks in LISTEN (0.5 ppm from the offset after 83,456 symbols), ends NEXT at 52.6 to 53.4 dB, leaves EQ at -16.2, -14.1, -16.6 and -15.8 dB long-term (pair A with its constrained start) and runs DATA at 53.3 to 53.9 dB of cancellation, with slicer SNR 36.79, 34.87, 37.38 and 37.44 dB against 36.91, 35.00, 37.52 and 37.54 dB in the model. It fails on 4 symbol errors of pair 2 in DATA, one of them in a burst of four soft values 0.7 to 0.9 level off at 37.4 dB SNR, with no ADC sample near its limit. Pair 2's AGC gain ended at 628 against 514 in the model, and a probe on a copy of the bench (not kept) found pair 2's equalizer input at its s4.11 limit 69 ns (28 symbols) before each of the four errors (agc_gear). Under Verilator (make coverage) the run gives the same figures, the model's included.
+top_link_slave_0ppm_s1        The slave locks in LISTEN (0.7 ppm from the offset after 27,136 symbols) and ends NEXT at 52.9 to 53.6 dB, but the testbench's PAM2 alignment check fails in EXCHANGE on pair 1, which left EQ at -14.7/-14.1 dB while 50 % of its decisions were wrong in every 8,192-symbol window of EQ, so it followed its own decisions from TIMING on (dfe_self_lock). The phase trim of TIMING moved the phase from -0.07 to -0.12 UI against the partner while pair A's restarted equalizer still made wrong decisions (timing note, Detector target). Pairs 0, 2 and 3 made no wrong decision in EQ. Under Verilator (make coverage) the run gives the same figures, the model's included.
+top_link_slave_0ppm_s3        The slave locks in LISTEN (1.1 ppm from the offset after 36,416 symbols), leaves EQ at -14.1, -14.4, -17.1 and -16.8 dB long-term and runs DATA at 53.3 to 54.1 dB of cancellation, with slicer SNR 34.04, 33.58, 36.28 and 35.47 dB against 34.08, 33.70, 36.45 and 35.51 dB in the model, but pair 1 makes 8 symbol errors in one burst. A probe on a copy of the bench (not kept) saw pair 1's equalizer input at its s4.11 limit once in DATA, 79 ns before the first error (agc_gear). Under Verilator (make coverage) the run gives the same figures, the model's included.
+top_link_slave_2g5_p100_s4    Pair 0 (pair A) makes 2 symbol errors in the first 200 symbols of DATA, where its slicer error is 0.42 level rms over 125 symbols and falls to 0.16 level within about 1,000 symbols. The other pairs show no such step. The cause is not known. The run ends DATA at 55.8 to 56.3 dB with slicer SNR 35.91, 42.02, 43.06 and 43.25 dB against 35.80, 42.10, 43.11 and 43.27 dB in the model. On the tree before the constrained start and the detector target the same test made 7 symbol errors on pair 0 and 13 on pair 3 (run by hand on an export of that tree), so it did not pass there either, and a copy that kept pair A on its EQ gears after its start made 145 errors on pair 0. Under Verilator (make coverage) the run gives the same figures, the model's included.
 slave_timing                  Found and fixed in the link: the training detector sat behind the FFE and DFE, where it has no slope; the integrator wound up on the first phase error and the decisions then slipped; the 2.5G steps were half size once the code moved to clk_i cycles; at 5G pair A's decisions need up to about 40,000 symbols in LISTEN, until then the detector leans towards a late sample, so a fast partner ran the frequency to its limit (now a search over three candidates, and a frequency estimate with twice the proportional gain in the phase-first period); TIMING tracked on the equalizer restarted at AGC entry and ran to the limit (now held through TIMING) (timing note). Open: the frequency wanders by 1 to 3 ppm around the offset with the training gears, which we put down to the ISI of the 100 m pulse in the detector sample (not verified), so lock within 1 ppm for eight windows can take most of LISTEN (262,400 symbols in top_link_slave_p100_s1 against 57,344 at -100 ppm), and under Verilator top_link_slave_m100_s2 does not lock within LISTEN with its frequency 0.4 ppm from the offset. The search acts only once the frequency has sat near its limit for four windows. Before it was added, offsets of +50, -200 and -250 ppm (one seed each, 5G, set by plusarg) also ran away in LISTEN. The search can also lead to a false lock: under Verilator top_link_slave_0ppm_s3 locked 69.8 ppm from a partner at 0 ppm, where the decision-directed loop holds a wrong frequency with the phase slipping. The lock detect looks at the frequency alone and does not see that the phase runs, so a lock test on the phase (for example the mean detector output or pair A's MSE over the lock windows) is still needed. A frequency taken as the mean of the phase advance over windows of 8,192 symbols and loaded when LISTEN ends (tried, not kept) held 100.0 ppm in top_link_slave_p100_s1 but 4.9 ppm in top_link_slave_0ppm_s3, where the integrator held 2.4 ppm, because the loop's phase moved against the partner over the windows. On the tree of the tracking guard all five slave runs give the simulator's figures under Verilator, lock included, so those two Verilator outcomes were not seen there. With the detector target at its reset value of 24, lock came after 83,456, 35,584, 27,136 and 36,416 symbols (top_link_slave_p100_s1, _m100_s2, _0ppm_s1 and _0ppm_s3), 0.5 to 1.4 ppm from the offset, and the frequency held through TIMING was 0.4 to 2.2 ppm off, so the phase drifted by up to 0.3 UI between LISTEN and TIMING.
 timing_target                 timing_target_s1 (+100 ppm, 5G) and timing_2g5_target_s2 (-100 ppm, 2.5G) fail: with a detector target of 8 the loop settles within 0.004 UI of the phase that the bench solves from its pulse (0.126 UI before the detector zero), but lock does not rise within the 80,000 acquisition symbols. Away from its zero the detector carries more data-dependent ISI and the frequency wanders past the 1 ppm band. In a longer run at +100 ppm lock rose after 146,432 symbols and fell again, and with a target of 2 (0.031 UI) it rose after 27,648 symbols and held. timing_target_data_s3, whose data detector ignores the target, passes.
 timing_ring_margin            timing_ring_m200ppm_s1 passes, and both simulators print the same acquisition figures. With the ring gear (18 degrees of phase margin) lock rises 83,968 to 111,616 symbols into the 120,000 of acquisition on test seeds 1 to 12 under Verilator, all passing. On Verilator's own streams, before the bench drew from abt_rand_pkg, lock rose after 87,040 symbols and fell again before the end of acquisition, so the outcome can still turn on the noise draw.

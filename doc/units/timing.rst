@@ -439,6 +439,13 @@ dropped lock, left pair 1 of that run at -0.3 dB and gave
 ``top_link_slave_m100_s2`` 12 symbol errors, so TIMING runs the
 proportional path alone.
 
+Under Verilator (``make coverage`` with ``COVERAGE_ALL`` set) all five runs
+give the figures of the simulator, the model's included, and
+``top_link_slave_m100_s2`` passes. Until the testbench wrote the link's role
+through a string variable, the model read a Verilator run as a master's and
+left pair A unpinned, so pair 0 of ``top_link_slave_m100_s2`` failed there on
+the model's SNR (36.58 dB against 34.84 dB).
+
 The guard bounds the frequency but not the proportional path, so while pair
 A's decisions are wrong the phase still moves, and with the target it moves
 early. In TIMING of ``top_link_slave_0ppm_s1`` it went from -0.07 to
