@@ -20,7 +20,8 @@ top_link_slave_0ppm_s1        The slave locks in LISTEN (0.7 ppm from the offset
 top_link_slave_0ppm_s3        The slave locks in LISTEN (1.1 ppm from the offset after 36,416 symbols), leaves EQ at -14.1, -14.4, -17.1 and -16.8 dB long-term and runs DATA at 53.3 to 54.1 dB of cancellation, with slicer SNR 34.04, 33.58, 36.28 and 35.47 dB against 34.08, 33.70, 36.45 and 35.51 dB in the model, but pair 1 makes 8 symbol errors in one burst. A probe on a copy of the bench (not kept) saw pair 1's equalizer input at its s4.11 limit once in DATA, 79 ns before the first error (agc_gear). Under Verilator (make coverage) the run gives the same figures, the model's included.
 top_link_slave_2g5_p100_s4    Pair 0 (pair A) makes 2 symbol errors in the first 200 symbols of DATA, where its slicer error is 0.42 level rms over 125 symbols and falls to 0.16 level within about 1,000 symbols. The other pairs show no such step. The cause is not known. The run ends DATA at 55.8 to 56.3 dB with slicer SNR 35.91, 42.02, 43.06 and 43.25 dB against 35.80, 42.10, 43.11 and 43.27 dB in the model. On the tree before the constrained start and the detector target the same test made 7 symbol errors on pair 0 and 13 on pair 3 (run by hand on an export of that tree), so it did not pass there either, and a copy that kept pair A on its EQ gears after its start made 145 errors on pair 0. Under Verilator (make coverage) the run gives the same figures, the model's included.
 slave_timing                  Found and fixed in the link: the training detector sat behind the FFE and DFE, where it has no slope; the integrator wound up on the first phase error and the decisions then slipped; the 2.5G steps were half size once the code moved to clk_i cycles; at 5G pair A's decisions need up to about 40,000 symbols in LISTEN, until then the detector leans towards a late sample, so a fast partner ran the frequency to its limit (now a search over three candidates, and a frequency estimate with twice the proportional gain in the phase-first period); TIMING tracked on the equalizer restarted at AGC entry and ran to the limit (now held through TIMING) (timing note). Open: the frequency wanders by 1 to 3 ppm around the offset with the training gears, which we put down to the ISI of the 100 m pulse in the detector sample (not verified), so lock within 1 ppm for eight windows can take most of LISTEN (262,400 symbols in top_link_slave_p100_s1 against 57,344 at -100 ppm), and under Verilator top_link_slave_m100_s2 does not lock within LISTEN with its frequency 0.4 ppm from the offset. The search acts only once the frequency has sat near its limit for four windows. Before it was added, offsets of +50, -200 and -250 ppm (one seed each, 5G, set by plusarg) also ran away in LISTEN. The search can also lead to a false lock: under Verilator top_link_slave_0ppm_s3 locked 69.8 ppm from a partner at 0 ppm, where the decision-directed loop holds a wrong frequency with the phase slipping. The lock detect looks at the frequency alone and does not see that the phase runs, so a lock test on the phase (for example the mean detector output or pair A's MSE over the lock windows) is still needed. A frequency taken as the mean of the phase advance over windows of 8,192 symbols and loaded when LISTEN ends (tried, not kept) held 100.0 ppm in top_link_slave_p100_s1 but 4.9 ppm in top_link_slave_0ppm_s3, where the integrator held 2.4 ppm, because the loop's phase moved against the partner over the windows. On the tree of the tracking guard all five slave runs give the simulator's figures under Verilator, lock included, so those two Verilator outcomes were not seen there. With the detector target at its reset value of 24, lock came after 83,456, 35,584, 27,136 and 36,416 symbols (top_link_slave_p100_s1, _m100_s2, _0ppm_s1 and _0ppm_s3), 0.5 to 1.4 ppm from the offset, and the frequency held through TIMING was 0.4 to 2.2 ppm off, so the phase drifted by up to 0.3 UI between LISTEN and TIMING.
-timing_target                 timing_target_s1 (+100 ppm, 5G) and timing_2g5_target_s2 (-100 ppm, 2.5G) fail: with a detector target of 8 the loop settles within 0.004 UI of the phase that the bench solves from its pulse (0.126 UI before the detector zero), but lock does not rise within the 80,000 acquisition symbols. Away from its zero the detector carries more data-dependent ISI and the frequency wanders past the 1 ppm band. In a longer run at +100 ppm lock rose after 146,432 symbols and fell again, and with a target of 2 (0.031 UI) it rose after 27,648 symbols and held. timing_target_data_s3, whose data detector ignores the target, passes.
+timing_target_s1              With a detector target of 8 at +100 ppm (5G) the loop settles within 0.004 UI of the phase that the bench solves from its pulse (0.126 UI before the detector zero), but lock does not rise within the 80,000 acquisition symbols. Away from its zero the detector carries more data-dependent ISI and the frequency wanders past the 1 ppm band. In a longer run lock rose after 146,432 symbols and fell again, and with a target of 2 (0.031 UI) it rose after 27,648 symbols and held. timing_target_data_s3, whose data detector ignores the target, passes.
+timing_2g5_target_s2          As timing_target_s1, at 2.5G and -100 ppm: the phase settles within 0.003 UI of the target's phase, and lock does not rise within the acquisition.
 timing_ring_margin            timing_ring_m200ppm_s1 passes, and both simulators print the same acquisition figures. With the ring gear (18 degrees of phase margin) lock rises 83,968 to 111,616 symbols into the 120,000 of acquisition on test seeds 1 to 12 under Verilator, all passing. On Verilator's own streams, before the bench drew from abt_rand_pkg, lock rose after 87,040 symbols and fell again before the end of acquisition, so the outcome can still turn on the noise draw.
 deskew_margin                 top_deskew_50ns_s1 passes with slicer SNR 47.7 to 51.6 dB and no symbol error since the equalizer start was connected (34.4 to 36.0 dB before). Before the start, seeds 2 to 4 in the simulator passed with pair 1 at 30.7 to 34.8 dB, where bursts of errors one code off begin (slicer_error_wander). Those seeds and Verilator have not been run with the start.
 link_draw_margin              Since the benches draw from abt_rand_pkg instead of the simulator's $urandom, top_link_master_2g5_s1 made 16,636 symbol errors on pair 0 at 22.9 dB slicer SNR (1.1 dB below the model) before the equalizer start was connected, where the earlier draw gave five on pair 1, so these error counts depend on the draw. The shortfall of pair 1 at the end of NEXT on the 100 m link at 5G (48.3 dB) on this draw came from the DC estimate of AGC, whose error depends on the draw as well, and the trim of ECHO and NEXT removed it (converter note, Trim in ECHO and NEXT). Some other lines of these tables still give the figures of the earlier draw.

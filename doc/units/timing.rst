@@ -228,7 +228,7 @@ more. In the unit bench at +-100 ppm with a target of 8 (0.126 UI before
 the zero of its pulse) the phase settled within 0.004 UI of the target, but
 the frequency did not stay within the 1 ppm band for eight windows within
 the 80,000 acquisition symbols, and lock, reached once after 146,432 symbols
-in a longer run, fell again (known issues, timing_target).
+in a longer run, fell again (known issues, timing_target_s1).
 
 Gains
 -----
