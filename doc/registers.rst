@@ -486,6 +486,11 @@ on it. We chose each one as follows.
 * ``TIMING.LOCK_THRESHOLD`` is 1024 LSB, about 1 ppm per 1024-symbol window.
   With 256 or less, the noise of the acquisition gear makes the lock fall
   again.
+* ``TIMING.TED_TARGET`` is 24, which puts a slave's pair A on the 100 m
+  channel at 5G near the phase of the master tests, where the first
+  post-cursor less the first pre-cursor is 0.437 of the main cursor. At the
+  plain detector zero, 0.38 UI later, the equalizer does not train pair 1
+  (Timing recovery, Detector target). Other cables need their own value.
 * ``LIMIT.AGC_BLOCKS`` is 64, the length of both ``GEAR_AGC`` gears (16 x 2
   blocks each). With 32 the AGC stopped at the end of its first gear of 2^-6,
   so its gain was one sample of a noisy loop. On the 100 m channel the pair
