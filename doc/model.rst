@@ -137,8 +137,10 @@ clip are the fields of ``abt_rxeq.Adaptation``, so that another start-up or
 LMS schedule can be run against the specified one. ``abt_rxeq.SPECIFIED``
 holds the values above with the least-squares start of the receive equalizer
 note (``abt_rxeq.Start``), which runs in EQ, replaces a pair's FFE and DFE
-taps at each of its loads and drops the LMS updates in flight. Once its last
-start has loaded, a pair that is not pinned takes the tracking steps of DATA.
+taps at each of its loads and drops the LMS updates in flight. A pinned pair
+is solved with its main tap held at 1.0 and keeps its live main tap at the
+load. Once its last start has loaded, a pair takes the tracking steps of
+DATA.
 Every model test uses ``SPECIFIED`` unless it says otherwise, and
 ``abt_rxeq.LMS_ONLY`` trains by LMS alone.
 
