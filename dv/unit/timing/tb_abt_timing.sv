@@ -376,7 +376,7 @@ module tb_abt_timing;
     // The data detector must ignore the target.
     ted_train = !$test$plusargs("data_detector");
     if (ted_train) phase_expect = target_phase(256.0 * real'(cfg.ted_target));
-    $display("detector target %0d, lock expected %.4f UI from the zero", cfg.ted_target,
+    $display("detector target %0d, lock expected %.4f UI from the zero", int'(cfg.ted_target),
              phase_expect);
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
