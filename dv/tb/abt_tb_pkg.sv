@@ -65,7 +65,7 @@ package abt_tb_pkg;
     regs.push_back('{REG_RESTORE, 32'h0000_0080, 32'h0000_FFFF, "RESTORE"});
     regs.push_back('{REG_FREEZE, 32'h0100_0008, 32'hFFFF_00FF, "FREEZE"});
     regs.push_back('{REG_AGC, 32'h0000_0340, 32'h0000_0FFF, "AGC"});
-    regs.push_back('{REG_TIMING, 32'h0400_0000, 32'hFFFF_03FF, "TIMING"});
+    regs.push_back('{REG_TIMING, 32'h0400_6000, 32'hFFFF_FFFF, "TIMING"});
     regs.push_back('{REG_DESKEW, 32'h0000_0000, 32'h1F1F_1F1F, "DESKEW"});
     regs.push_back('{REG_GEAR + 16'h00, 32'h0818_48E6, 32'hFFFF_7FFF, "GEAR_ECHO"});
     regs.push_back('{REG_GEAR + 16'h04, 32'h2020_4906, 32'hFFFF_7FFF, "GEAR_NEXT"});
@@ -1031,6 +1031,7 @@ package abt_tb_pkg;
     longint precode_row[NUM_PAIRS];
     longint cursor_symbol[NUM_PAIRS];  // partner symbol whose main cursor is in the last sample
     int clipped;
+    int phase_state;  // link state of the last sampling phase note
 
     function new(virtual abt_line_if vif, abt_cable_plant plant, abt_partner partner,
                  abt_tx_checker tx_check, abt_pcs_sink sink);
@@ -1044,6 +1045,7 @@ package abt_tb_pkg;
       cycles_per_symbol = 1;
       noise_on = 1;
       dump_start = -1;
+      phase_state = -1;
       foreach (precode_row[p]) precode_row[p] = -1;
       vif.adc_data = '0;
     endfunction
@@ -1099,6 +1101,12 @@ package abt_tb_pkg;
       // partner symbols up to this instant
       when = real'(count) + phase_ui;
       position = (when - partner_phase) / partner_period;
+      // 0 is the phase of the master tests, where each sample meets a partner symbol
+      if (int'(vif.link_state) != phase_state) begin
+        phase_state = int'(vif.link_state);
+        note($sformatf("sampling phase %0.3f UI against the partner's symbols",
+                       position - $floor(position + 0.5)));
+      end
       while (real'(plant.partner_count) <= position) begin
         partner.next(partner_codes);
         plant.push_partner(partner_codes);

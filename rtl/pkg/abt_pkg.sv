@@ -34,6 +34,7 @@ package abt_pkg;
   localparam int unsigned DAC_W = 10;  // s4.5
   localparam int unsigned DAC_FRAC = 5;
   localparam int unsigned PHASE_W = 10;
+  localparam int unsigned TED_TARGET_W = 6;  // timing detector target
   localparam int unsigned PAM_W = 4;  // level = 2*code - 15
   localparam int unsigned SOFT_W = 12;  // s4.7
   localparam int unsigned SOFT_FRAC = 7;
@@ -114,11 +115,12 @@ package abt_pkg;
     XF_FFE_FFT  = 4'd8   // FFE taps on the constraint FFT path
   } xf_kind_e;
 
-  typedef enum logic [1:0] {
-    TIM_OFF       = 2'd0,  // phase code at its programmed value
-    TIM_ACQUIRE   = 2'd1,
-    TIM_HOLD_FREQ = 2'd2,  // frequency term held, phase tracks
-    TIM_TRACK     = 2'd3
+  typedef enum logic [2:0] {
+    TIM_OFF       = 3'd0,  // phase code at its programmed value
+    TIM_ACQUIRE   = 3'd1,
+    TIM_HOLD_FREQ = 3'd2,  // frequency term held, phase tracks
+    TIM_TRACK     = 3'd3,
+    TIM_PHASE     = 3'd4   // frequency term held, proportional path on
   } tim_mode_e;
 
   typedef enum logic {
@@ -238,6 +240,7 @@ package abt_pkg;
     logic [15:0]                        capture_period;  // blocks
     logic [AGC_W-1:0]                   agc_target;
     logic [PHASE_W-1:0]                 phase_code;
+    logic signed [TED_TARGET_W-1:0]     ted_target;  // 2^8 detector LSBs
     logic [15:0]                        lock_threshold;
     logic [NUM_PAIRS-1:0][4:0]          deskew_delay;
   } cfg_t;

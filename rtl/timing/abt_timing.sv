@@ -10,6 +10,7 @@ module abt_timing
     input  logic signed [ SOFT_W+2:0] ted_sample_i,
     input  logic signed [  PAM_W+1:0] ted_decision_i,
     input  logic                      ted_valid_i,
+    input  logic                      ted_train_i,
     output logic        [PHASE_W-1:0] phase_code_o,
     output logic signed [ FREQ_W-1:0] freq_o,
     output logic                      lock_o,
@@ -25,6 +26,7 @@ module abt_timing
   localparam int unsigned ProdW = SampleW + DecW;
   localparam int unsigned TedW = ProdW + 1;
   localparam int unsigned GainBase = 16;  // detector output is scaled by 2^(16 - shift)
+  localparam int unsigned TargetShift = 8;  // detector LSBs per unit of cfg_i.ted_target
   localparam int unsigned ScaledW = TedW + GainBase;
   localparam int unsigned PhaseFrac = 20;  // phase and frequency LSB is 2^-20 of a code
   localparam int unsigned PhaseAccW = PHASE_W + PhaseFrac;
@@ -63,10 +65,12 @@ module abt_timing
   logic signed [FREQ_W-1:0] search_next;
 
   // In TIM_HOLD_FREQ the partner is silent, so the detector sees only noise.
-  // The phase then advances at the held frequency alone.
+  // The phase then advances at the held frequency alone. TIM_PHASE runs the
+  // proportional path on the held frequency.
   assign loop_on    = (ctl_i.tim_mode != TIM_OFF);
-  assign prop_on    = (ctl_i.tim_mode inside {TIM_ACQUIRE, TIM_TRACK}) && !ctl_i.freeze[0];
-  assign freq_adapt = prop_on && settled;
+  assign prop_on    = (ctl_i.tim_mode inside {TIM_ACQUIRE, TIM_TRACK, TIM_PHASE})
+      && !ctl_i.freeze[0];
+  assign freq_adapt = prop_on && settled && (ctl_i.tim_mode != TIM_PHASE);
   assign acquire    = (ctl_i.tim_mode == TIM_ACQUIRE) && !settled;
 
   // PHASE FIRST
@@ -189,10 +193,21 @@ module abt_timing
   assign kp_shift = !acquire ? ctl_i.tim_kp
       : (ctl_i.tim_kp > AcquireBoost) ? ctl_i.tim_kp - AcquireBoost : '0;
 
+  // DETECTOR TARGET
+  // With the training detector the loop settles where the detector mean equals the target,
+  // not at its zero. On the 100 m cable the zero lies about 0.4 UI late, where the
+  // equalizer does not train every pair. The data detector sits behind the trained FFE
+  // and keeps its zero.
+  logic signed [TedW:0] ted_target;
+
+  assign ted_target = ted_train_i ? (TedW + 1)'(cfg_i.ted_target) <<< TargetShift : '0;
+
   always_ff @(posedge clk_i) begin
     if (prod_valid_q) begin
-      ted_prop_q <= (TedW + 1)'(cross_now_q) - (TedW + 1)'(cross_prev_q) + half_step(kp_shift);
-      ted_integ_q <= (TedW + 1)'(cross_now_q) - (TedW + 1)'(cross_prev_q) + half_step(ctl_i.tim_ki);
+      ted_prop_q <= (TedW + 1)'(cross_now_q) - (TedW + 1)'(cross_prev_q) - ted_target +
+          half_step(kp_shift);
+      ted_integ_q <= (TedW + 1)'(cross_now_q) - (TedW + 1)'(cross_prev_q) - ted_target +
+          half_step(ctl_i.tim_ki);
       kp_q <= kp_shift;
       ki_q <= ctl_i.tim_ki;
     end
@@ -326,7 +341,7 @@ module abt_timing
   // to it, and the phase-first period starts again.
   logic guarded_q;
   logic signed [FREQ_W:0] guard_drift;
-  logic guard_mode_q;  // the mode of the last cycle was TIM_HOLD_FREQ
+  logic guard_mode_q;  // the mode of the last cycle held the frequency
 
   assign guard_drift = (FREQ_W + 1)'(freq_q) - (FREQ_W + 1)'(guard_freq_q);
   assign guard_trip = guarded_q && (ctl_i.tim_mode == TIM_TRACK) && !freq_load_i &&
@@ -338,7 +353,7 @@ module abt_timing
       guarded_q    <= 1'b0;
       guard_freq_q <= '0;
     end else begin
-      guard_mode_q <= (ctl_i.tim_mode == TIM_HOLD_FREQ);
+      guard_mode_q <= (ctl_i.tim_mode inside {TIM_HOLD_FREQ, TIM_PHASE});
       if (ctl_i.tim_mode != TIM_TRACK) begin
         guarded_q <= 1'b0;
       end else if (guard_mode_q) begin
@@ -462,8 +477,8 @@ module abt_timing
   `ABT_ASSERT_KNOWN(a_outputs_known, {phase_code_o, freq_o, lock_o})
   `ABT_ASSERT_NEXT(a_off_holds_code, !loop_on, phase_code_o == $past(cfg_i.phase_code))
   `ABT_ASSERT_IMPLY(a_freq_in_range, 1'b1, freq_q != -(FREQ_W'(2 ** (FREQ_W - 1))))
-  `ABT_ASSERT_NEXT(a_hold_keeps_freq, ctl_i.tim_mode == TIM_HOLD_FREQ && !freq_load_i, $stable(
-                                                                                           freq_q))
+  `ABT_ASSERT_NEXT(a_hold_keeps_freq,
+                   ctl_i.tim_mode inside {TIM_HOLD_FREQ, TIM_PHASE} && !freq_load_i, $stable(freq_q))
   `ABT_ASSERT_IMPLY(a_off_no_lock, !loop_on && !$past(loop_on), !lock_o)
   `ABT_ASSERT_NEXT(a_lock_after_quiet_run, !lock_o && !window_end, !lock_o)
   `ABT_ASSERT_NEXT(a_guard_restores, guard_trip, freq_q == $past(guard_freq_q))
