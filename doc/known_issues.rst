@@ -25,7 +25,7 @@ link_draw_margin              Since the benches draw from abt_rand_pkg instead o
 slave_eq_tracking             Found and fixed: at the start of EQ in top_link_slave_p100_s1 pair A's decisions were 24 % wrong after the equalizer's restart on AGC entry, the loop tracked on them and its frequency ran to the limit within 600 blocks and stayed there, the phase slipped by 152 UI over EQ, and the start identified every window on decisions 5 to 49 % wrong (the master's were all right); a tracking guard now sets the frequency back to its held value whenever it strays 10 ppm from it (timing note, Tracking guard). A hold of the loop in EQ until pair A's MSE fell under a level was tried first and given up, because it kept the frequency error of LISTEN through EQ (top_link_slave_0ppm_s3, 2.4 ppm off, then ended EQ at -3.7 to -7.4 dB). Open, and outside the timing loop: (1) the loop locks pair A at the Mueller-Muller zero, 0.37 to 0.40 UI after the phase of the master tests on the 100 m channel at 5G, and there the equalizer does not train pair 1 even in a master: top_link_master_5g_s1 with the partner's phase moved by the theta plusarg left EQ only at 0 and -0.12 UI, while at +0.16, +0.28 and +0.38 UI pair 1 (at -0.25 UI pair 2) stayed at -0.3 dB with 31 to 42 % wrong decisions from TIMING on, and at +0.60 UI pair 1 reached -13.6 dB; in the slave runs pair 1 ends at -0.3 dB (top_link_slave_p100_s1) or follows its own decisions, half of them wrong, at -12 dB (top_link_slave_m100_s2, dfe_self_lock, which the EQ exit cannot tell from convergence), pair 3 of top_link_slave_p100_s1 does so at -38 dB, and in the 0 ppm runs every decision is right after 65,000 EQ symbols but pair 1 ends at -13.1 and -12.7 dB, above the threshold; (2) a pinned pair A takes no least-squares start, and its LMS alone ends EQ at -5.3 to -9.3 dB at 5G: on a copy whose phase was stepped back by 0.38 UI at the end of LISTEN, every decision of every pair was right from early EQ, pairs 1 to 3 reached -14.5 to -17.2 dB and pair A stayed at -2.7 dB, and copies that also unpinned pair A while the loop holds, and tracked around the detector's mean at the phase where pair A converged, brought pair A to -15.5 dB in top_link_slave_m100_s2 but let it lock onto its own decisions at -37 dB in top_link_slave_p100_s1; (3) while pair A's decisions are wrong the guard bounds the frequency but not the proportional path, and the phase still moved by about 6 UI over the first 65,000 EQ symbols of top_link_slave_p100_s1. The 2.5G slave's pair 0 (pinned, no start) runs at 32.9 dB against the master's 42.3 dB, and on test seeds 5 and 6, run by hand on the tree before the guard, it made 0 and 1 symbol errors.
 synth                         make synth meets 400 MHz (worst setup slack 19.9 ps, the capture record magnitude of the snapshot unit) only with synthesis built for 85 % of the period and a fan-out limit of 16. The slack moves far between runs of nearly the same RTL: the run before the solver's output read was split gave -12.2 ps in the equalizer start solver and 156.8 ps in the snapshot unit, and runs of the area branches gave 7.6 to 176.8 ps at other endpoints. At the default aim the same RTL missed by 25 to 40 ps in the single-cycle multipliers of the transform unit, filter bank and update, which cannot be split further without changing the canceller latency.
 pnr                           Layout runs unit by unit with port delays in place of the neighbours. Every unit but u_fbank was laid out from the RTL of a55a4c4 and passes, and make eq proved the routed netlists of u_xform, u_update, u_snap, u_thp, u_regs, u_deskew, u_conv, u_seq and u_timing equal to that RTL. u_fbank rests on its layout of 58be066, whose port list predates the two fields added to the control word, so the layout condition is not shown for its current RTL, and its hold slack after routing is thin (0.4 ps), because detailed routing takes up to 14 ps back after the last hold repair and the flow repairs nothing after it. The proof of u_ecsum gives no answer (no relation between the registers was found, on the routed netlists of 58be066 and a55a4c4, and with the reset named it ran out of its budget on the synthesized netlist), and the proof of u_rxeq had not ended. The proof of u_regs leaves its clock crossings unchecked. After a55a4c4 the RTL of every unit but u_ecsum, u_deskew and u_thp changed again in this tree (the DC trim, the AGC length, the re-convergence gear, the finer restore output, the area cuts and the module splits), so the layout condition is shown for those three units only. make gls ran the netlist of make synth of a55a4c4 (1,030,404 cells with 69 macros) in the top-level bench from unknown values, and gls_x_init_s1, gls_reg_smoke_s1, gls_reset_apb_s1 and gls_reset_clk_s1 pass in the simulator in 50 s to 4 minutes each (compile included), with every control output known after reset and on every clk_i cycle outside it; it has not been run on the netlist of this tree. The gate-level bench does not run under Verilator: with its memory held to 6 GB on the shared machine, Verilator ran out of memory 32 s into reading the netlist (no larger build was tried), and x_init refuses a two-state start in any case. The routed netlists have not been simulated.
-ci_time                       The CI run aims at half an hour. With coverage added, .ci/run passed in 48 minutes (coverage 1,553 s, test 1,030 s) on 8 cores that other work kept at a load average of about 35, and it has not been timed on a quiet machine. The order of the coverage tests by their times in the simulator came after that run and has not been timed in a whole run.
+ci_time                       The CI run aims at half an hour. With coverage added, .ci/run on a clean clone of 593e241 passed in 42 minutes (coverage 1,370 s, test 993 s) on 8 cores shared with layout and test runs of other work, and it has not been timed on a quiet machine.
 plant_through_tail            The through responses of the channel files stop at 256 taps (128 at 2.5G) and drop the transformer's slow undershoot, whose sum is -4.3 times the main cursor at 5G. The plant's far-end path therefore passes DC, and the baseline wander of the full response (-18.7 dB of the main cursor at 5G, -20.4 dB at 2.5G) never reaches the design. Fractional sampling phases are the band-limited interpolation of symbol-spaced taps, with no excess bandwidth.
 adc_offset                    The ADC model has no offset, so no top-level test checks that DC removal settles a real offset. With a time constant of 4,096 symbols the 32 AGC blocks remove only about 40 % of it, and the trim of ECHO and NEXT settles the rest (checked in conv_s1 and conv_s2), with that offset in the canceller error early in ECHO.
 data_tracking_gain            In DATA the canceller adapts each bin at the tracking step times the FFE's gain in that bin, so bins where that gain is small track slowly and a bin with zero gain not at all. With taps -0.6, 1, -0.6 and step shift 3 the bins below the zero crossing rose only from 19.6 to 29.2 dB in 1,000 blocks (canceller_chain_data_dc_5g_s5). The 100 m link in DATA has not been measured with the rotation, because the 5G link does not reach DATA.

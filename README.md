@@ -59,18 +59,18 @@ pytest when they are missing, fails when a tool that the targets need is missing
 time of each target). `synth`, `gls`, `pnr` and `eq` run outside CI, and their state is given in the
 known issues.
 
-The whole `.ci/run` passed on commit 1e78e00 in 48 minutes on 8 cores, while other work kept the
-machine at a load average of about 35, so these times are well above those of a quiet machine.
-The five targets before coverage had taken 550 s there.
+The whole `.ci/run` passed on a clean clone of commit 593e241 with an empty HOME in 42 minutes
+on 8 cores, while layout and test runs of other work shared the machine, so these times are above
+those of a quiet machine. The five targets before coverage had taken 550 s on the CI machine.
 
 | target | seconds |
 |---|---|
-| `lint` | 18 |
-| `test` | 1,030 |
-| `elab` | 2 |
-| `formal` | 249 |
-| `mutants` | 26 |
-| `coverage` | 1,553 |
+| `lint` | 13 |
+| `test` | 993 |
+| `elab` | 1 |
+| `formal` | 123 |
+| `mutants` | 19 |
+| `coverage` | 1,370 |
 
 The coverage run is bound by its total work, 3,190 s of builds and 7,223 s of tests over 8
 slots, more than by any one build and its tests. Each top-level package takes one build of the
@@ -123,7 +123,7 @@ Failing tests that are accepted for now are listed in
 | snapshot round trip, agreement of the lowest partition | none | 51.7 to 53.3 dB, limited by the 12-bit taps (52.1 to 54.1 dB) and no longer by the restore transform (57.7 to 61.8 dB) | `make test` (`canceller_snap_5g_s1`, `_2g5_s2`, `_full_5g_s3`, `_one_5g_s4`) |
 | snapshot capture at 5G, 56 partitions, loops frozen | none (28 blocks planned) | 1,792 cycles (28.0 blocks) | `make test` (`canceller_snap_lead_full_5g_s5`) |
 | snapshot capture at 5G, 56 partitions, boundary to done | none | 1,985 cycles (31.0 blocks), 1,987 in the link | `make test` (`canceller_snap_lead_full_5g_s5`, `top_snap_window_busy_s1`) |
-| line and branch coverage of the RTL | at least 90 % | 96.54 % of lines (1,089 of 1,128), 95.83 % of branches (1,332 of 1,390), every cover point hit, 127 tests under Verilator with none failing and the 21 of the known issues skipped | `make coverage` |
+| line and branch coverage of the RTL | at least 90 % | 97.13 % of lines (1,116 of 1,149), 95.58 % of branches (1,340 of 1,402), every cover point hit, the tests of the known issues skipped and none failing | `make coverage` |
 
 Slicer SNR of the block, of the double-precision model and of the model in the equalizer's
 formats, both started from the block's captured state and fed the same converter samples
