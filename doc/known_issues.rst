@@ -27,7 +27,7 @@ deskew_margin                 top_deskew_50ns_s1 passes with slicer SNR 47.7 to 
 link_draw_margin              Since the benches draw from abt_rand_pkg instead of the simulator's $urandom, top_link_master_5g_s1 ends NEXT at 50.8, 48.3, 53.3 and 53.1 dB, where the earlier draw gave 51.7 to 53.2 dB, so pair 1 misses the 50 dB target on this draw, and top_link_master_2g5_s1 made 16,636 symbol errors on pair 0 at 22.9 dB slicer SNR (1.1 dB below the model) before the equalizer start was connected, where the earlier draw gave five on pair 1. Both tests failed before. The 100 m cancellation at 5G and these error counts therefore depend on the draw, and the cause is not found. The other lines of these tables still give the figures of the earlier draw, and top_link_master_short_s2, top_model_short_5g_s1, top_precode_phase_5g_c2_s1 and rxeq_ref100m_5g_s4 pass in both simulators on the new one.
 slave_eq_tracking             At 5G every slave run leaves EQ with MSEs far above the master's, pair A worst. On copies of the sequencer (not kept), holding the slave's frequency in EQ gave short-term MSEs of -14.0, -8.7, -13.3 and -23.7 dB at the end of EQ in top_link_slave_0ppm_s1 and -10.7, -18.9, -13.8 and -12.5 dB in top_link_slave_m100_s2, but pair A fell to -0.4 dB in top_link_slave_p100_s1, whose frequency, held 0.9 ppm off, moves the phase by about 0.2 UI over the state. Tracking in EQ with the DATA gear (kp 12, ki 26) gave -7.6, -13.5, -10.0 and -19.4 dB, and -7.1, -19.5, -10.0 and -9.8 dB. So the loop's tracking in EQ costs pair A 5 dB or more, and the cause is not found. The timing in EQ was left as it is, because EQ is being reworked for top_link_master_5g_s1. Not run since the equalizer start was connected.
 synth                         make synth meets 400 MHz (worst setup slack 53.2 ps, the precoder group sum) only with synthesis built for 85 % of the period and a fan-out limit of 16. At the default aim the same RTL missed by 25 to 40 ps in the single-cycle multipliers of the transform unit, filter bank and update, which cannot be split further without changing the canceller latency.
-pnr                           Layout runs unit by unit with port delays in place of the neighbours. Every unit but u_fbank was laid out from the RTL of a55a4c4 and passes, and make eq proved the routed netlists of u_xform, u_update, u_snap, u_thp, u_regs, u_deskew, u_conv, u_seq and u_timing equal to that RTL. u_fbank rests on its layout of 58be066, whose port list predates the two fields added to the control word, so the layout condition is not shown for its current RTL, and its hold slack after routing is thin (0.4 ps), because detailed routing takes up to 14 ps back after the last hold repair and the flow repairs nothing after it. The proof of u_ecsum gives no answer (no relation between the registers was found, on the routed netlists of 58be066 and a55a4c4, and with the reset named it ran out of its budget on the synthesized netlist), and the proof of u_rxeq had not ended. The proof of u_regs leaves its clock crossings unchecked. The gate-level test from an unknown start has not been run.
+pnr                           Layout runs unit by unit with port delays in place of the neighbours. Every unit but u_fbank was laid out from the RTL of a55a4c4 and passes, and make eq proved each of those routed netlists but that of u_ecsum equal to that RTL. u_fbank rests on its layout of 58be066, whose port list predates the two fields added to the control word, so the layout condition is not shown for its current RTL, and its hold slack after routing is thin (0.4 ps), because detailed routing takes up to 14 ps back after the last hold repair and the flow repairs nothing after it. The proof of u_ecsum gives no answer (no relation between the registers was found, on the routed netlists of 58be066 and a55a4c4, and with the reset named it ran out of its budget on the synthesized netlist). The proof of u_regs leaves its clock crossings unchecked. The gate-level test from an unknown start has not been run.
 plant_through_tail            The through responses of the channel files stop at 256 taps (128 at 2.5G) and drop the transformer's slow undershoot, whose sum is -4.3 times the main cursor at 5G. The plant's far-end path therefore passes DC, and the baseline wander of the full response (-18.7 dB of the main cursor at 5G, -20.4 dB at 2.5G) never reaches the design. Fractional sampling phases are the band-limited interpolation of symbol-spaced taps, with no excess bandwidth.
 adc_offset                    The ADC model has no offset, so no top-level test checks that DC removal settles before ECHO. With a time constant of 4,096 symbols, the 32 AGC blocks would remove only about 40 % of a real offset.
 data_tracking_gain            In DATA the canceller adapts each bin at the tracking step times the FFE's gain in that bin, so bins where that gain is small track slowly and a bin with zero gain not at all. With taps -0.6, 1, -0.6 and step shift 3 the bins below the zero crossing rose only from 19.6 to 29.2 dB in 1,000 blocks (canceller_chain_data_dc_5g_s5). The 100 m link in DATA has not been measured with the rotation, because the 5G link does not reach DATA.

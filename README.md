@@ -208,7 +208,6 @@ from, so a change that should leave a unit's logic as it is can be checked again
 existing layout. The target writes both commits, and the RTL files that differ between them,
 to `build/pnr/<unit>/eq/compared.txt`.
 
-The routed netlists of `u_xform`, `u_update`, `u_snap`, `u_thp`, `u_regs`, `u_deskew`, `u_conv`,
-`u_seq` and `u_timing` were proved equal to the RTL of a55a4c4. The proof of `u_regs` does not
-check its clock crossings. The proof of `u_ecsum` ends with no answer, as it did on 58be066, and
-that of `u_rxeq` had not ended when these figures were recorded (known issue pnr).
+The routed netlists of every unit laid out from a55a4c4 but `u_ecsum` were proved equal to the
+RTL of a55a4c4. The proof of `u_regs` does not check its clock crossings. The proof of `u_ecsum`
+ends with no answer, as it did on 58be066 (known issue pnr).
