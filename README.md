@@ -115,8 +115,8 @@ Failing tests that are accepted for now are listed in
 | slicer SNR against the double-precision model, 100 m, 5G | within 0.5 dB | 0.08 to 0.26 dB below it, and 0.07 to 0.23 dB below the formats model (table below) | `make test` (`top_link_master_5g_s1`) |
 | slicer SNR against the double-precision model, 100 m, 2.5G | within 0.5 dB | 0.04 to 0.10 dB below it, and 0.02 to 0.05 dB from the formats model (table below) | `make test` (`top_link_master_2g5_s1`) |
 | slicer SNR against the model, 10 m, 5G | none, the requirement names the 100 m channel (the test holds the formats model within 0.5 dB) | 0.03 to 0.19 dB below the formats model, and 0.23 to 0.62 dB below the double-precision model (table below). In the other 10 m link tests up to 0.42 dB from the formats model and up to 0.93 dB below the double-precision model (known issue model_high_snr) | `make test` (`top_model_short_5g_s1`) |
-| combined echo and NEXT cancellation of a slave in DATA, 100 m, 5G | at least 50 dB | 53.3 to 54.2 dB at -100 ppm with no symbol error, slicer SNR 34.84, 34.24, 36.87 and 36.97 dB against 34.86, 34.27, 36.90 and 37.04 dB in the model; 53.3 to 53.9 dB at +100 ppm and 53.3 to 54.1 dB at 0 ppm (seed 3), which fail on 4 and 8 symbol errors; the 0 ppm run of seed 1 stops in EXCHANGE (known issues) | `make test` (`top_link_slave_m100_s2`, `_p100_s1`, `_0ppm_s3`, `_0ppm_s1`) |
-| combined echo and NEXT cancellation of a slave in DATA, 100 m, 2.5G, +100 ppm | at least 50 dB | 55.8 to 56.3 dB, slicer SNR 35.91, 42.02, 43.06 and 43.25 dB against 35.80, 42.10, 43.11 and 43.27 dB in the model; 2 symbol errors on pair 0 at the start of DATA (known issues) | `make test` (`top_link_slave_2g5_p100_s4`) |
+| combined echo and NEXT cancellation of a slave in DATA, 100 m, 5G | at least 50 dB | 53.3 to 54.2 dB at -100 ppm with no symbol error, slicer SNR 34.84, 34.24, 36.87 and 36.97 dB against 34.87, 34.28, 36.93 and 37.07 dB in the double-precision model; 53.3 to 53.9 dB at +100 ppm and 53.3 to 54.1 dB at 0 ppm (seed 3), which fail on 4 and 8 symbol errors; the 0 ppm run of seed 1 stops in EXCHANGE (known issues) | `make test` (`top_link_slave_m100_s2`, `_p100_s1`, `_0ppm_s3`, `_0ppm_s1`) |
+| combined echo and NEXT cancellation of a slave in DATA, 100 m, 2.5G, +100 ppm | at least 50 dB | 55.8 to 56.3 dB, slicer SNR 35.91, 42.02, 43.06 and 43.25 dB against 35.81, 42.14, 43.16 and 43.33 dB in the double-precision model; 2 symbol errors on pair 0 at the start of DATA (known issues) | `make test` (`top_link_slave_2g5_p100_s4`) |
 | fast retrain to DATA at 5G | 1,536 cycles | 1,257 cycles on the 100 m and 10 m links trained with the register defaults, 1,217 (full restore) and 447 (request after a capture boundary) in the control tests | `make test` (`top_retrain_trained_100m_5g_s1`, `top_retrain_trained_10m_5g_s1`, `top_retrain_capture_before_s1`, `_after_s3`) |
 | fast retrain to DATA at 2.5G, 100 m link | none | 2,190 cycles | `make test` (`top_retrain_trained_100m_2g5_s1`) |
 | MSE after fast retrain, within 4,096 symbols | within 1 dB | met: PAIR_MSE of pairs 0 to 3 comes back 0.02, 0.24, -0.64 and 0.24 dB from its value before the request on the 100 m link at 5G, 0.43, 0.16, -0.07 and 0.77 dB on the 10 m link at 5G, and -0.23, -0.36, 0.17 and 0.68 dB on the 100 m link at 2.5G; pair 2 of the 100 m link at 5G makes 11 symbol errors after the restore window and 7 before the request (known issue top_retrain_trained_100m_5g_s1) | `make test` (`top_retrain_trained_100m_5g_s1`, `top_retrain_trained_10m_5g_s1`, `top_retrain_trained_100m_2g5_s1`) |
@@ -149,8 +149,11 @@ The FFE and training DFE start in EQ from a least-squares solution computed from
 identified channel (receive equalizer note, Least-squares start), which takes the 100 m link at
 5G out of EQ and lifts the 2.5G link from about 33 to 42 to 44 dB slicer SNR. It costs 9
 multipliers and about 16,100 um² of cell area with 16,318 flip-flops, most of it the
-identification's 288 taps and residual tree and the solver's vectors and lanes. The 5G slave
-does not yet leave EQ (known issues).
+identification's 288 taps and residual tree and the solver's vectors and lanes. A slave's pair A
+takes the start too, with its main tap held at the loop's reference (receive equalizer note), and
+the slave's timing loop settles at a programmed detector target (TIMING.TED_TARGET) where the
+equalizer can train. The 5G slave at -100 ppm reaches DATA without a symbol error; the other slave
+runs still fail (known issues).
 
 The slacks come from the synthesis timing report, which takes ideal clocks, wire loads by
 fan-out and only the buffers that synthesis builds itself. Synthesis sizes each path to just
