@@ -36,50 +36,8 @@ module abt_update_grad
   typedef logic signed [XF_EXP_W-1:0] exp_t;
 
   // GRADIENT STEP SHIFTS
-  // shift = mu + 6 - eX - eE, taken with the exponents of the delayed spectrum and the error.
   logic [Lanes-1:0][ShiftW-1:0] shift_next_q;
   logic [Lanes-1:0][ShiftW-1:0] shift_q;
-
-  for (genvar pair = 0; pair < NUM_PAIRS; pair++) begin : g_shift
-    for (genvar lane = 0; lane < LanesPerPair; lane++) begin : g_lane
-      localparam int unsigned Index = pair * LanesPerPair + lane;
-      localparam int unsigned PartA = grad_lane_part(lane, 1'b0);
-      localparam int unsigned PartB = grad_lane_part(lane, 1'b1);
-
-      localparam int unsigned SourceA = part_source(pair, PartA);
-      localparam int unsigned SourceB = part_source(pair, PartB);
-      localparam int unsigned TapA5g = part_delay(PartA) + Delay5g;
-      localparam int unsigned TapA2g5 = part_delay(PartA) + Delay2g5;
-      localparam int unsigned TapB5g = part_delay(PartB) + Delay5g;
-      localparam int unsigned TapB2g5 = part_delay(PartB) + Delay2g5;
-
-      exp_t              spec_exp;
-      exp_t              exp_a;
-      exp_t              exp_b;
-      logic        [4:0] mu;
-      logic signed [8:0] shift;
-
-      assign exp_a = delay_short_i ? exp_t'(fdl_exp_i[SourceA][TapA2g5]) :
-          exp_t'(fdl_exp_i[SourceA][TapA5g]);
-      assign exp_b = delay_short_i ? exp_t'(fdl_exp_i[SourceB][TapB2g5]) :
-          exp_t'(fdl_exp_i[SourceB][TapB5g]);
-      assign spec_exp = grad_second_i[Index] ? exp_b : exp_a;
-      assign mu = grad_echo_i[Index] ? mu_echo_i : mu_next_i;
-      assign shift = 9'(mu) + 9'(ShiftBias) - 9'(spec_exp) - 9'(exp_t'(serr_exp_i[pair]));
-
-      always_ff @(posedge clk_i) begin
-        if (grad_stage_i.first) begin
-          if (shift < 0) begin
-            shift_next_q[Index] <= '0;
-          end else if (shift > 9'((1 << ShiftW) - 1)) begin
-            shift_next_q[Index] <= '1;
-          end else begin
-            shift_next_q[Index] <= ShiftW'(shift);
-          end
-        end
-      end
-    end
-  end
 
   always_ff @(posedge clk_i) begin
     if (shift_first_i) begin
@@ -139,6 +97,33 @@ module abt_update_grad
       assign spec_b = delay_short_i ? fdl_rd_i[SourceB][TapB2g5] : fdl_rd_i[SourceB][TapB5g];
       assign spec = grad_second_i[Index] ? spec_b : spec_a;
       assign err = serr_i[pair];
+
+      // shift = mu + 6 - eX - eE, taken with the exponents of the delayed spectrum and the error
+      exp_t              spec_exp;
+      exp_t              exp_a;
+      exp_t              exp_b;
+      logic        [4:0] mu;
+      logic signed [8:0] shift;
+
+      assign exp_a = delay_short_i ? exp_t'(fdl_exp_i[SourceA][TapA2g5]) :
+          exp_t'(fdl_exp_i[SourceA][TapA5g]);
+      assign exp_b = delay_short_i ? exp_t'(fdl_exp_i[SourceB][TapB2g5]) :
+          exp_t'(fdl_exp_i[SourceB][TapB5g]);
+      assign spec_exp = grad_second_i[Index] ? exp_b : exp_a;
+      assign mu = grad_echo_i[Index] ? mu_echo_i : mu_next_i;
+      assign shift = 9'(mu) + 9'(ShiftBias) - 9'(spec_exp) - 9'(exp_t'(serr_exp_i[pair]));
+
+      always_ff @(posedge clk_i) begin
+        if (grad_stage_i.first) begin
+          if (shift < 0) begin
+            shift_next_q[Index] <= '0;
+          end else if (shift > 9'((1 << ShiftW) - 1)) begin
+            shift_next_q[Index] <= '1;
+          end else begin
+            shift_next_q[Index] <= ShiftW'(shift);
+          end
+        end
+      end
 
       // conj(X) * E. Slot 0 holds the real bins 0 and 64 and takes Xr*Er and Xi*Ei. There the
       // first product is zero and the other two carry Xr*Er and Xi*Ei, so the post-adders
