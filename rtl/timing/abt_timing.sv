@@ -199,15 +199,15 @@ module abt_timing
   // equalizer does not train every pair. The data detector sits behind the trained FFE
   // and keeps its zero.
   logic signed [TedW:0] ted_target;
+  logic signed [TedW:0] ted_error;
 
   assign ted_target = ted_train_i ? (TedW + 1)'(cfg_i.ted_target) <<< TargetShift : '0;
+  assign ted_error = (TedW + 1)'(cross_now_q) - (TedW + 1)'(cross_prev_q) - ted_target;
 
   always_ff @(posedge clk_i) begin
     if (prod_valid_q) begin
-      ted_prop_q <= (TedW + 1)'(cross_now_q) - (TedW + 1)'(cross_prev_q) - ted_target +
-          half_step(kp_shift);
-      ted_integ_q <= (TedW + 1)'(cross_now_q) - (TedW + 1)'(cross_prev_q) - ted_target +
-          half_step(ctl_i.tim_ki);
+      ted_prop_q  <= ted_error + half_step(kp_shift);
+      ted_integ_q <= ted_error + half_step(ctl_i.tim_ki);
       kp_q <= kp_shift;
       ki_q <= ctl_i.tim_ki;
     end
