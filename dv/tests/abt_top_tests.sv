@@ -1245,6 +1245,19 @@ package abt_top_tests_pkg;
     if (!ok) fail($sformatf("TIMING was followed by state %0d, not EQ", env.line_vif.link_state));
   endtask
 
+  // The DC estimate of every pair, in s11.4 ADC LSB, printed with the point it was read at.
+  task automatic read_dc(input abt_env env, input string where, output logic [31:0] dc[NUM_PAIRS]);
+    for (int p = 0; p < NUM_PAIRS; p++) env.read(REG_PAIR + 16'(16 * p + 8), dc[p]);
+    note($sformatf(
+         "DC estimate %s: %0.2f %0.2f %0.2f %0.2f ADC LSB",
+         where,
+         real'($signed(dc[0])) / 16.0,
+         real'($signed(dc[1])) / 16.0,
+         real'($signed(dc[2])) / 16.0,
+         real'($signed(dc[3])) / 16.0
+         ));
+  endtask
+
   // AGC, ECHO and NEXT with the partner silent, and the cancellation at the end of NEXT.
   task automatic own_cancellers(input abt_env env, input longint state_cycles,
                                 input seq_state_e after, ref real cancel[NUM_PAIRS], output bit ok);
@@ -1257,14 +1270,7 @@ package abt_top_tests_pkg;
     // The plant has no offset, so the DC estimate is its own error. ECHO and NEXT trim the
     // estimate formed in AGC, and after NEXT it must lie within 1/2 LSB of zero. The trim
     // also takes up the mean of the canceller's estimate, -0.19 LSB on the 100 m links.
-    for (int p = 0; p < NUM_PAIRS; p++) env.read(REG_PAIR + 16'(16 * p + 8), dc[p]);
-    note($sformatf(
-         "DC estimate on entry to ECHO: %0.2f %0.2f %0.2f %0.2f ADC LSB",
-         real'($signed(dc[0])) / 16.0,
-         real'($signed(dc[1])) / 16.0,
-         real'($signed(dc[2])) / 16.0,
-         real'($signed(dc[3])) / 16.0
-         ));
+    read_dc(env, "on entry to ECHO", dc);
     if (ok) env.wait_state(ST_NEXT, state_cycles, ok);
     if (ok) env.wait_leave(ST_NEXT, state_cycles, ok);
     if (!ok) return;
@@ -1279,14 +1285,7 @@ package abt_top_tests_pkg;
     if (after == ST_TIMING) env.partner.mode = PARTNER_TRAIN;
 
     // the reads take part of the 1100 symbols before the window is saved
-    for (int p = 0; p < NUM_PAIRS; p++) env.read(REG_PAIR + 16'(16 * p + 8), dc[p]);
-    note($sformatf(
-         "DC estimate after NEXT: %0.2f %0.2f %0.2f %0.2f ADC LSB",
-         real'($signed(dc[0])) / 16.0,
-         real'($signed(dc[1])) / 16.0,
-         real'($signed(dc[2])) / 16.0,
-         real'($signed(dc[3])) / 16.0
-         ));
+    read_dc(env, "after NEXT", dc);
     foreach (dc[p]) begin
       if ($signed(dc[p]) > 8 || $signed(dc[p]) < -8)
         fail($sformatf("pair %0d: DC estimate %0.2f LSB after NEXT, the plant has no offset", p,
