@@ -37,13 +37,31 @@ module abt_xform_pair
   assign phase_odd = pidx_i[0];
   assign period = pidx_i[5:1];
 
+  // PHASE CLOCKS
+  // Every register below but the outputs loads on one phase of the period only. A half-rate
+  // gated clock per phase replaces the enable multiplexer on each of their bits.
+  logic clk_odd;
+  logic clk_even;
+
+  abt_clk_gate u_gate_odd (
+      .clk_i    (clk_i),
+      .en_i     (phase_odd),
+      .test_en_i(1'b0),
+      .clk_o    (clk_odd)
+  );
+
+  abt_clk_gate u_gate_even (
+      .clk_i    (clk_i),
+      .en_i     (!phase_odd),
+      .test_en_i(1'b0),
+      .clk_o    (clk_even)
+  );
+
   // FIRST ELEMENT
   core_cplx_t first_q;
 
-  always_ff @(posedge clk_i) begin
-    if (!phase_odd) begin
-      first_q <= elem_i;
-    end
+  always_ff @(posedge clk_even) begin
+    first_q <= elem_i;
   end
 
   // SUM AND DIFFERENCE
@@ -90,20 +108,18 @@ module abt_xform_pair
   logic signed [TW_W-1:0] tw_re_q;
   logic signed [TW_W-1:0] tw_im_q;
 
-  always_ff @(posedge clk_i) begin
-    if (phase_odd) begin
-      a_re_q <= a_re;
-      a_im_q <= a_im;
-      b_re_q <= b_re;
-      b_im_q <= b_im;
-    end
+  always_ff @(posedge clk_odd) begin
+    a_re_q <= a_re;
+    a_im_q <= a_im;
+    b_re_q <= b_re;
+    b_im_q <= b_im;
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge clk_odd or negedge rst_ni) begin
     if (!rst_ni) begin
       period_q <= '0;
       flip_q   <= 1'b0;
-    end else if (phase_odd) begin
+    end else begin
       period_q <= period;
       flip_q   <= flip_i && inverse_i && PAIR_FIRST_BIN[period][0];
     end
@@ -111,11 +127,9 @@ module abt_xform_pair
 
   // The twiddle of the period is looked up with the period register, so the
   // table stays off the multiplier path.
-  always_ff @(posedge clk_i) begin
-    if (phase_odd) begin
-      tw_re_q <= SPLIT_TW_RE[period];
-      tw_im_q <= SPLIT_TW_IM[period];
-    end
+  always_ff @(posedge clk_odd) begin
+    tw_re_q <= SPLIT_TW_RE[period];
+    tw_im_q <= SPLIT_TW_IM[period];
   end
 
   // PRODUCTS
@@ -145,23 +159,23 @@ module abt_xform_pair
   period_t               period_d_q;
   logic                  flip_d_q;
 
-  always_ff @(posedge clk_i) begin
-    if (phase_odd) begin
-      rot_re_q <= (period_q == '0) ? '0 : AbW'(rot_re_full >>> TW_FRAC);
-      a_re_d_q <= a_re_q;
-      a_im_d_q <= a_im_q;
-      b_re_d_q <= b_re_q;
-      b_im_d_q <= b_im_q;
-    end else begin
-      rot_im_q <= (period_d_q == '0) ? '0 : AbW'(rot_im_full >>> TW_FRAC);
-    end
+  always_ff @(posedge clk_odd) begin
+    rot_re_q <= (period_q == '0) ? '0 : AbW'(rot_re_full >>> TW_FRAC);
+    a_re_d_q <= a_re_q;
+    a_im_d_q <= a_im_q;
+    b_re_d_q <= b_re_q;
+    b_im_d_q <= b_im_q;
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge clk_even) begin
+    rot_im_q <= (period_d_q == '0) ? '0 : AbW'(rot_im_full >>> TW_FRAC);
+  end
+
+  always_ff @(posedge clk_odd or negedge rst_ni) begin
     if (!rst_ni) begin
       period_d_q <= '0;
       flip_d_q   <= 1'b0;
-    end else if (phase_odd) begin
+    end else begin
       period_d_q <= period_q;
       flip_d_q   <= flip_q;
     end
@@ -220,33 +234,43 @@ module abt_xform_pair
 
   always_ff @(posedge clk_i) begin
     if (phase_odd) begin
-      fwd_o.re     <= to_output(first_re);
-      fwd_o.im     <= to_output(first_im);
-      inv_o        <= to_core(first_re, first_im, flip_d_q);
-      second_fwd_q <= '{re: to_output(second_re), im: to_output(second_im)};
-      second_inv_q <= to_core(second_re, second_im, flip_d_q);
+      fwd_o.re <= to_output(first_re);
+      fwd_o.im <= to_output(first_im);
+      inv_o    <= to_core(first_re, first_im, flip_d_q);
     end else begin
       fwd_o <= second_fwd_q;
       inv_o <= second_inv_q;
     end
   end
 
+  always_ff @(posedge clk_odd) begin
+    second_fwd_q <= '{re: to_output(second_re), im: to_output(second_im)};
+    second_inv_q <= to_core(second_re, second_im, flip_d_q);
+  end
+
   period_t second_period_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      slot_o          <= '0;
-      second_period_q <= '0;
+      slot_o <= '0;
     end else if (phase_odd) begin
-      slot_o          <= {period_d_q, 1'b0};
-      second_period_q <= period_d_q;
+      slot_o <= {period_d_q, 1'b0};
     end else begin
       slot_o <= {second_period_q, 1'b1};
     end
   end
 
+  always_ff @(posedge clk_odd or negedge rst_ni) begin
+    if (!rst_ni) begin
+      second_period_q <= '0;
+    end else begin
+      second_period_q <= period_d_q;
+    end
+  end
+
   // ASSERTIONS
   `ABT_ASSERT_KNOWN(slot_known, slot_o)
+  `ABT_ASSERT_KNOWN(phase_known, phase_odd)
 
   logic unused_high;
   assign unused_high = ^{rot_re_full[TW_FRAC-1:0], rot_im_full[TW_FRAC-1:0]};
