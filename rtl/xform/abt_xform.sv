@@ -223,8 +223,11 @@ module abt_xform
   end
 
   // PATHS
+  // The TX paths run forward jobs only, on DAC codes placed TX_SHIFT bits up.
   for (genvar path = 0; path < NumPaths; path++) begin : g_path
-    abt_xform_path u_path (
+    abt_xform_path #(
+        .IN_ZERO_BITS((path < PathTx + NUM_PAIRS) ? TX_SHIFT : 0)
+    ) u_path (
         .clk_i    (clk_i),
         .rst_ni   (rst_ni),
         .flush_i  (flush),

@@ -6,7 +6,8 @@ module abt_xform_bf
   import abt_xform_pkg::*;
 #(
     parameter int unsigned DELAY = 32,
-    parameter bit          ROT_J = 1'b0  // -j on outputs with both stage position bits set
+    parameter bit ROT_J = 1'b0,  // -j on outputs with both stage position bits set
+    parameter int unsigned ZERO_BITS = 0  // low bits of the line and output that are always zero
 ) (
     input  logic             clk_i,
     input  logic             rst_ni,
@@ -22,15 +23,31 @@ module abt_xform_bf
   `ABT_STATIC_ASSERT((DELAY >= 1) && (DELAY <= 32) && ((1 << Bit) == DELAY),
                      "butterfly delay must be a power of two up to 32")
 
+  `ABT_STATIC_ASSERT(ZERO_BITS < CORE_W, "the delay line must keep at least one bit",
+                     gen_zero_bits_too_many)
+
   // DELAY LINE
-  core_cplx_t line_q[DELAY];
+  // With ZERO_BITS low zero bits on the input and one more below them, every word written to
+  // the line and every output of a job has ZERO_BITS low zero bits, so they are not stored.
+  localparam int unsigned LineW = CORE_W - ZERO_BITS;
+
+  typedef struct packed {
+    logic signed [LineW-1:0] re;
+    logic signed [LineW-1:0] im;
+  } line_word_t;
+
+  line_word_t line_q[DELAY];
+  line_word_t line_kept;
   core_cplx_t line_in;
   core_cplx_t line_out;
 
-  assign line_out = line_q[DELAY-1];
+  assign line_kept.re = LineW'(line_in.re >>> ZERO_BITS);
+  assign line_kept.im = LineW'(line_in.im >>> ZERO_BITS);
+  assign line_out.re  = CORE_W'(line_q[DELAY-1].re) <<< ZERO_BITS;
+  assign line_out.im  = CORE_W'(line_q[DELAY-1].im) <<< ZERO_BITS;
 
   always_ff @(posedge clk_i) begin
-    line_q[0] <= line_in;
+    line_q[0] <= line_kept;
     for (int i = 1; i < DELAY; i++) begin
       line_q[i] <= line_q[i-1];
     end
@@ -98,11 +115,20 @@ module abt_xform_bf
     end
   end
 
+  localparam logic signed [CORE_W-1:0] KeptMask = '1 <<< ZERO_BITS;
+
   always_ff @(posedge clk_i) begin
-    data_o <= rotated;
+    data_o.re <= rotated.re & KeptMask;
+    data_o.im <= rotated.im & KeptMask;
   end
 
   // ASSERTIONS
   `ABT_ASSERT_KNOWN(pos_known, pos_o)
+
+  if (ZERO_BITS > 0) begin : g_zero_assert
+    localparam logic [CORE_W-1:0] InputMask = ~('1 << (ZERO_BITS + 1));
+
+    `ABT_ASSERT(input_low_zero, ((data_i.re | data_i.im) & InputMask) == '0)
+  end
 
 endmodule

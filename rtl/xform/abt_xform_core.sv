@@ -4,7 +4,9 @@
 module abt_xform_core
   import abt_pkg::*;
   import abt_xform_pkg::*;
-(
+#(
+    parameter int unsigned IN_ZERO_BITS = 0  // low input bits that are always zero
+) (
     input  logic             clk_i,
     input  logic             rst_ni,
     input  logic       [5:0] pos_i,
@@ -33,9 +35,14 @@ module abt_xform_core
   core_cplx_t       data_bf5;
 
   // FIRST RADIX-8 GROUP
+  // The first butterfly halves its sums and differences, so its words keep one zero bit
+  // fewer than its input.
+  localparam int unsigned LineZeroBits = (IN_ZERO_BITS > 0) ? IN_ZERO_BITS - 1 : 0;
+
   abt_xform_bf #(
-      .DELAY(32),
-      .ROT_J(1'b0)
+      .DELAY    (32),
+      .ROT_J    (1'b0),
+      .ZERO_BITS(LineZeroBits)
   ) u_bf1 (
       .clk_i (clk_i),
       .rst_ni(rst_ni),

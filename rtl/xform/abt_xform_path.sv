@@ -5,7 +5,9 @@ module abt_xform_path
   import abt_pkg::*;
   import abt_xform_pkg::*;
   import abt_xform_tables_pkg::*;
-(
+#(
+    parameter int unsigned IN_ZERO_BITS = 0  // forward-only path: low data bits always zero
+) (
     input  logic       clk_i,
     input  logic       rst_ni,
     input  logic       flush_i,    // drop every job in flight (pipeline restart)
@@ -116,7 +118,11 @@ module abt_xform_path
     end
   end
 
-  abt_xform_core u_core (
+  localparam int unsigned CoreZeroBits = (IN_ZERO_BITS > 0) ? IN_ZERO_BITS + CORE_FRAC : 0;
+
+  abt_xform_core #(
+      .IN_ZERO_BITS(CoreZeroBits)
+  ) u_core (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
       .pos_i (core_pos_in),
@@ -345,5 +351,12 @@ module abt_xform_path
   `ABT_ASSERT_IMPLY(output_aligned, out_o.first, out_o.idx == '0)
   `ABT_ASSERT_IMPLY(output_known, out_o.valid, !$isunknown(out_o.data))
   `ABT_ASSERT_KNOWN(output_control_known, {out_o.valid, out_o.first, out_o.last})
+
+  if (IN_ZERO_BITS > 0) begin : g_zero_assert
+    localparam logic [XF_W-1:0] InputMask = ~('1 << IN_ZERO_BITS);
+
+    `ABT_ASSERT(input_low_zero, ((in_i.data.re | in_i.data.im) & InputMask) == '0)
+    `ABT_ASSERT_IMPLY(forward_only, start_next, !inverse_i)
+  end
 
 endmodule
