@@ -176,14 +176,58 @@ module abt_fbank
     end
   end
 
+  // BLOCK CLOCKS
+  // The exponent and alignment registers load once per sweep, at one stage of its first or
+  // last slot. A gated clock per stage replaces the enable multiplexer on each of their bits.
+  logic clk_fdl_last;
+  logic clk_fdl_first;
+  logic clk_align_next;
+  logic clk_mac_first;
+  logic clk_align_first;
+
+  abt_clk_gate u_gate_fdl_last (
+      .clk_i    (clk_i),
+      .en_i     (stage_q[StageFdl].last),
+      .test_en_i(1'b0),
+      .clk_o    (clk_fdl_last)
+  );
+
+  abt_clk_gate u_gate_fdl_first (
+      .clk_i    (clk_i),
+      .en_i     (stage_q[StageFdl].first),
+      .test_en_i(1'b0),
+      .clk_o    (clk_fdl_first)
+  );
+
+  abt_clk_gate u_gate_align_next (
+      .clk_i    (clk_i),
+      .en_i     (stage_q[StageFdl+1].first),
+      .test_en_i(1'b0),
+      .clk_o    (clk_align_next)
+  );
+
+  abt_clk_gate u_gate_mac_first (
+      .clk_i    (clk_i),
+      .en_i     (stage_q[StageMac-1].first),
+      .test_en_i(1'b0),
+      .clk_o    (clk_mac_first)
+  );
+
+  abt_clk_gate u_gate_align_first (
+      .clk_i    (clk_i),
+      .en_i     (stage_q[StageAlign-1].first),
+      .test_en_i(1'b0),
+      .clk_o    (clk_align_first)
+  );
+
   // DELAY LINE EXPONENTS
   exp_t [NUM_PAIRS-1:0][StoredTaps-1:0] stored_exp_q;
   exp_t [NUM_PAIRS-1:0][  FDL_TAPS-1:0] spec_exp;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge clk_fdl_last or negedge rst_ni) begin
     if (!rst_ni) begin
       stored_exp_q <= '0;
-    end else if (stage_q[StageFdl].last) begin
+    end else begin
       for (int pair = 0; pair < NUM_PAIRS; pair++) begin
         stored_exp_q[pair][0] <= tx_exp_q[pair];
         for (int delay = 1; delay < StoredTaps; delay++) begin
@@ -228,10 +272,10 @@ module abt_fbank
     return active[pair*NUM_PARTS+part] && (FillW'(part_delay(part)) <= fill);
   endfunction
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge clk_fdl_first or negedge rst_ni) begin
     if (!rst_ni) begin
       max_exp_q <= '0;
-    end else if (stage_q[StageFdl].first) begin
+    end else begin
       for (int pair = 0; pair < NUM_PAIRS; pair++) begin
         exp_t largest;
         logic found;
@@ -250,11 +294,11 @@ module abt_fbank
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge clk_align_next or negedge rst_ni) begin
     if (!rst_ni) begin
       align_next_q <= '0;
       base_next_q  <= '0;
-    end else if (stage_q[StageFdl+1].first) begin
+    end else begin
       for (int pair = 0; pair < NUM_PAIRS; pair++) begin
         base_next_q[pair] <= BaseW'(max_exp_q[pair]) + BaseW'(ProdDrop) - BaseW'(COEF_FRAC);
         for (int part = 0; part < NUM_PARTS; part++) begin
@@ -282,13 +326,8 @@ module abt_fbank
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      coef_swept_q        <= 1'b0;
-      coef_ok_read_q      <= 1'b0;
-      coef_ok_align_q     <= 1'b0;
-      lane_active_mac_q   <= '0;
-      lane_active_align_q <= '0;
-      align_q             <= '0;
-      base_align_q        <= '0;
+      coef_swept_q   <= 1'b0;
+      coef_ok_read_q <= 1'b0;
     end else begin
       if (stage_q[StageCoefRead].last) begin
         coef_swept_q <= 1'b1;
@@ -296,15 +335,28 @@ module abt_fbank
       if (stage_q[StageCoefRead].first) begin
         coef_ok_read_q <= coef_swept_q;
       end
-      if (stage_q[StageMac-1].first) begin
-        lane_active_mac_q <= lane_active_blk_q;
-      end
-      if (stage_q[StageAlign-1].first) begin
-        lane_active_align_q <= lane_active_mac_q;
-        align_q             <= align_next_q;
-        base_align_q        <= base_next_q;
-        coef_ok_align_q     <= coef_ok_read_q;
-      end
+    end
+  end
+
+  always_ff @(posedge clk_mac_first or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lane_active_mac_q <= '0;
+    end else begin
+      lane_active_mac_q <= lane_active_blk_q;
+    end
+  end
+
+  always_ff @(posedge clk_align_first or negedge rst_ni) begin
+    if (!rst_ni) begin
+      coef_ok_align_q     <= 1'b0;
+      lane_active_align_q <= '0;
+      align_q             <= '0;
+      base_align_q        <= '0;
+    end else begin
+      lane_active_align_q <= lane_active_mac_q;
+      align_q             <= align_next_q;
+      base_align_q        <= base_next_q;
+      coef_ok_align_q     <= coef_ok_read_q;
     end
   end
 
