@@ -223,10 +223,12 @@ module abt_xform
   end
 
   // PATHS
-  // The TX paths run forward jobs only, on DAC codes placed TX_SHIFT bits up.
+  // The TX paths run forward jobs only, on DAC codes placed TX_SHIFT bits up, and the
+  // constraint and capture IFFT path runs inverse jobs only.
   for (genvar path = 0; path < NumPaths; path++) begin : g_path
     abt_xform_path #(
-        .IN_ZERO_BITS((path < PathTx + NUM_PAIRS) ? TX_SHIFT : 0)
+        .IN_ZERO_BITS((path < PathTx + NUM_PAIRS) ? TX_SHIFT : 0),
+        .INVERSE_ONLY(path == PathConIfft)
     ) u_path (
         .clk_i    (clk_i),
         .rst_ni   (rst_ni),

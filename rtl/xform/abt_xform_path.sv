@@ -6,7 +6,8 @@ module abt_xform_path
   import abt_xform_pkg::*;
   import abt_xform_tables_pkg::*;
 #(
-    parameter int unsigned IN_ZERO_BITS = 0  // forward-only path: low data bits always zero
+    parameter int unsigned IN_ZERO_BITS = 0,  // forward-only path: low data bits always zero
+    parameter bit INVERSE_ONLY = 1'b0  // every job is an inverse transform
 ) (
     input  logic       clk_i,
     input  logic       rst_ni,
@@ -47,6 +48,7 @@ module abt_xform_path
   logic       start;
   logic [5:0] frame_pos;
   logic       inverse;
+  logic       inverse_job;
   logic       flip;
   logic       fine;
   logic       out_fine;  // fine flag of the job being converted at the output
@@ -56,19 +58,22 @@ module abt_xform_path
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      frame_pos <= '0;
-      inverse   <= 1'b0;
-      flip      <= 1'b0;
-      fine      <= 1'b0;
+      frame_pos   <= '0;
+      inverse_job <= 1'b0;
+      flip        <= 1'b0;
+      fine        <= 1'b0;
     end else begin
       frame_pos <= start_next ? '0 : frame_pos + 6'd1;
       if (start_next) begin
-        inverse <= inverse_i;
-        flip    <= flip_i;
-        fine    <= fine_i;
+        inverse_job <= inverse_i;
+        flip        <= flip_i;
+        fine        <= fine_i;
       end
     end
   end
+
+  // An inverse-only path holds its direction from reset, so none of the forward logic is built.
+  assign inverse = INVERSE_ONLY || inverse_job;
 
   // PAIRING BUFFER
   // Forward: the core writes its output here and the split reads bin pairs in slot order.
@@ -357,6 +362,10 @@ module abt_xform_path
 
     `ABT_ASSERT(input_low_zero, ((in_i.data.re | in_i.data.im) & InputMask) == '0)
     `ABT_ASSERT_IMPLY(forward_only, start_next, !inverse_i)
+  end
+
+  if (INVERSE_ONLY) begin : g_inverse_assert
+    `ABT_ASSERT_IMPLY(inverse_only, start_next, inverse_i)
   end
 
 endmodule
