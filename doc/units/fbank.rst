@@ -152,6 +152,12 @@ only while the lane is active. ASAP7 has no flop with an enable, so one clock
 gate replaces a multiplexer on each of the 43 spectrum or 61 coefficient
 operand bits.
 
+The delay-line exponents, the block maximum, the alignment shifts and the lane
+contexts (about 1,000 bits) load once per sweep, each group at one stage of the
+first or last slot. They run on five gated clocks, one per stage, for the same
+reason. Both RAMs of the unit are macros, so the gated flop array of
+``abt_ram_1r1w`` does not apply here.
+
 The post-adders drop the low 8 bits of the 36-bit sums, so the product
 registers keep the upper 27 bits of each product and one carry per sum from the
 bytes below: ``floor((P1 - P2) / 2^8)`` is ``H1 - H2`` less one where the low

@@ -59,6 +59,21 @@ six refill blocks included, they left the first blocks of DATA uncancelled, and
 every pair made 129 to 163 symbol errors from the first DATA symbol in
 ``top_parts_10m_5g_s1``.
 
+Path variants
+-------------
+
+Two parameters of ``abt_xform_path`` leave out logic that a path never uses.
+
+* The TX paths (``IN_ZERO_BITS`` of 6) take DAC codes placed six bits up in the
+  stream word, so every word of the first butterfly's delay line and output
+  has seven zero bits at the bottom. Those bits are not stored.
+* Path 12 (``INVERSE_ONLY``) runs inverse jobs only, so its direction is fixed
+  from reset and the split, the forward buffer addressing and the output select
+  are not built.
+
+Assertions check the zero input bits of the TX paths and the direction of every
+job on both kinds of path.
+
 Ports
 -----
 
@@ -192,6 +207,10 @@ live at the same time, even with a new job in every frame.
 The buffer is written in every cycle, so each of its words has a gated clock
 instead of a write enable on every bit. The TX window, the error store and the
 constraint tap store are built the same way (``GATED`` of ``abt_ram_1r1w``).
+The split and merge registers that load in one phase of a slot period only (the
+first element, the sums and differences, the twiddle, the rotated difference and
+the second result) run on two half-rate clocks from ``abt_clk_gate``, one per
+phase, instead of carrying an enable.
 
 **Forward output (split).** With ``Zc`` the core output, the period of bins
 ``k`` and ``64 - k`` reads ``a = Zc[k]`` and ``b = Zc[64-k]``. With
