@@ -243,6 +243,16 @@ stored limit of 32,764. Dropping two bits lowers the ceiling above to about
 57.7 dB. A TX block that saturates the stored word (a long run of one level)
 disturbs the estimate and the gradient only while it is in the delay line.
 
+Synthesis
+---------
+
+``make synth`` of commit aea4db1 gives the unit 36,193 um^2 with 19,261
+registers and 200.1 ps of setup slack, the worst path being a MAC product (to
+``high3_q``). The runs with the five sweep clocks gave 36,145 and 36,193 um^2,
+and three runs without them gave 36,188 to 36,458 um^2 with the unit's RTL
+unchanged, so the saving of about 180 um^2 is of the order of the spread
+between runs.
+
 Not built
 ---------
 

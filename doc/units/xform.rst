@@ -456,18 +456,21 @@ output plain failed ``xform_unit_s1``.
 ``xform_path_bittrue_s1`` runs the path bench on the vectors of the reference
 model in ``dv/model`` with a limit of 0 LSB, and its 33 jobs match bit for bit.
 ``make synth`` builds the unit at 2.5 ns on the ASAP7 slow corner with the rest
-of the design. The figures below are from that run, with the merge sum of a
-path as the worst path.
+of the design. The figures below are from that run on commit aea4db1, with the
+twiddle multiplier of a path as the worst path. The run on be2b180, before the
+phase clocks, the TX line cut and the inverse-only path, gave 42,286 um^2 and
+80,394 registers.
 
 ================== =========== ============== ================
 Synthesized        Registers   Area (um^2)    Setup slack (ps)
 ================== =========== ============== ================
-whole unit         80,358      42,072         180.5
+whole unit         78,556      40,809         217.3
 ================== =========== ============== ================
 
 Most of the registers hold data that the algorithm needs at this word width.
 The delay lines of the 14 cores hold the 63 words of a 64-point single-path
-delay feedback pipeline (33,516 bits), the pairing buffers 33 words each
-(17,252 bits), and the TX window, error store and constraint taps 11,264 bits.
-The other 18,326 are pipeline registers of the cores, the split and
-merge stages and the per-path control.
+delay feedback pipeline, less the seven zero bits of the TX paths' first line
+(31,724 bits), the pairing buffers 33 words each (17,252 bits), and the TX
+window, error store and constraint taps 11,264 bits. The other 18,316 are
+pipeline registers of the cores, the split and merge stages and the per-path
+control.

@@ -100,12 +100,12 @@ Failing tests that are accepted for now are listed in
 
 | figure | requirement | measured | measured by |
 |---|---|---|---|
-| cell area, macros included | none | 154,145 um² | `make synth` |
-| flip-flops | none | 174,898 | `make synth` |
+| cell area, macros included | none | 152,991 um² | `make synth` |
+| flip-flops | none | 173,068 | `make synth` |
 | multipliers of 8 bits or wider | 600 | 591 | `make synth` |
 | multipliers in filter bank and update | 280 | 264 | `make synth` |
 | SRAM macros | 320 kbit | 318.5 kbit | `make synth` |
-| worst setup slack, 400 MHz, slow corner | no negative slack | 19.9 ps, met | `make synth` |
+| worst setup slack, 400 MHz, slow corner | no negative slack | -6.0 ps, missed in the equalizer start solver (known issue synth) | `make synth` |
 | combined echo and NEXT cancellation, 100 m, 5G, end of NEXT | at least 50 dB | 52.7, 53.3, 53.3 and 53.0 dB | `make test` (`top_link_master_5g_s1`) |
 | combined echo and NEXT cancellation, 100 m, 2.5G, end of NEXT | at least 50 dB | 56.3, 56.0, 55.8 and 55.2 dB | `make test` (`top_link_master_2g5_s1`) |
 | combined echo and NEXT cancellation in DATA, 100 m, 5G | at least 50 dB | 53.2, 54.2, 54.0 and 53.6 dB, the lower of two windows, with no symbol error in 27,341 symbols | `make test` (`top_link_master_5g_s1`) |
@@ -167,20 +167,23 @@ into each unit is written to `build/synth/paths.rpt`.
 
 ### Synthesis by unit
 
+The figures of this table and of the synthesis rows above are from `make synth` of commit
+aea4db1, which gave the same figures in two runs.
+
 | unit | area (um²) | share | flip-flops | multipliers | worst setup slack (ps) | worst path |
 |---|---|---|---|---|---|---|
-| `u_xform` | 42,188 | 27.4 % | 80,394 | 70 | 201.1 | twiddle multiplier of a path (to `u_twiddle.common_q`) |
-| `u_fbank` | 36,288 | 23.5 % | 19,261 | 168 | 150.9 | block exponent maximum (to `max_exp_q`) |
-| `u_rxeq` | 33,152 | 21.5 % | 31,224 | 157 | 201.3 | FFE partial sum (to `u_ffe.sum1_q`) |
-| `u_update` | 21,125 | 13.7 % | 20,488 | 96 | 159.1 | constraint merge (to `merge_delta_q`) |
-| `u_snap` | 8,131 | 5.3 % | 8,990 | 0 | 19.9 | capture record magnitude (to `u_capture.point_mag_q`) |
-| `u_thp` | 4,546 | 2.9 % | 2,718 | 96 | 232.0 | precoder group sum (to `group_sum_q`) |
-| `u_ecsum` | 4,417 | 2.9 % | 6,332 | 0 | 468.3 | estimate scaling (to `est_scaled_q`) |
-| `u_regs` | 1,451 | 0.9 % | 1,982 | 0 | 653.7 | read data select (to `resp_rdata_q`) |
-| `u_deskew` | 1,181 | 0.8 % | 2,157 | 0 | 1,426.4 | FIFO read (to `rd_data_q`) |
-| `u_conv` | 910 | 0.6 % | 687 | 4 | 191.9 | AGC gain product (to `product_q`) |
-| `u_timing` | 369 | 0.2 % | 373 | 0 | 361.9 | frequency integrator (to `freq_q`) |
-| `u_seq` | 353 | 0.2 % | 292 | 0 | 354.9 | control word (to `ctl_q`) |
+| `u_xform` | 40,809 | 26.7 % | 78,556 | 70 | 217.3 | twiddle multiplier of a path (to `u_twiddle.common_q`) |
+| `u_fbank` | 36,193 | 23.7 % | 19,261 | 168 | 200.1 | MAC product (to `high3_q`) |
+| `u_rxeq` | 33,378 | 21.8 % | 31,225 | 157 | -6.0 | start solver (to `u_start.u_solve.rr_q`) |
+| `u_update` | 21,177 | 13.8 % | 20,488 | 96 | 21.8 | constraint merge (to `merge_delta_q`) |
+| `u_snap` | 8,117 | 5.3 % | 8,990 | 0 | 275.9 | capture drain exponent (to `u_capture.drain_exp_q`) |
+| `u_thp` | 4,555 | 3.0 % | 2,718 | 96 | 237.1 | precoder group sum (to `group_sum_q`) |
+| `u_ecsum` | 4,432 | 2.9 % | 6,332 | 0 | 313.6 | estimate scaling (to `est_scaled_q`) |
+| `u_regs` | 1,460 | 1.0 % | 1,988 | 0 | 778.9 | read data select (to `resp_rdata_q`) |
+| `u_deskew` | 1,178 | 0.8 % | 2,157 | 0 | 1,378.3 | FIFO read (to `rd_data_q`) |
+| `u_conv` | 925 | 0.6 % | 687 | 4 | 240.9 | AGC gain product (to `product_q`) |
+| `u_timing` | 372 | 0.2 % | 373 | 0 | 374.2 | lock quiet counter (to `quiet_q`) |
+| `u_seq` | 360 | 0.2 % | 293 | 0 | 299.7 | control word (to `ctl_q`) |
 
 The multiplier count comes from the word-level design that `syn/multipliers.tcl` writes. A
 product counts when both operands are run-time signals of 8 bits or more, so the timing
