@@ -73,6 +73,7 @@ module abt_rxeq_solve
   logic signed [AW-1:0] wide_q[FFE_TAPS];  // results before normalization
   logic [AW-1:0] bits_q;  // OR of the magnitudes written to wide_q
   logic signed [AW-1:0] acc_q;
+  logic signed [EW-1:0] acc_lead_q;  // leading bit of acc_q's magnitude
   logic signed [EW-1:0] exp_g_q;
   logic signed [EW-1:0] exp_auto_q;
   logic signed [EW-1:0] exp_x_q;
@@ -290,7 +291,7 @@ module abt_rxeq_solve
   assign slot = (out_q >= StepW'(ID_LAGS)) ? ID_INDEX_W'(ID_LAGS - 1) : ID_INDEX_W'(out_q);
   // Normalization keeps the largest magnitude just under the sign bit of the target width.
   assign norm_shift = lead(bits_q) + EW'(2) - EW'((state_q == SolveNormAuto) ? RW : W);
-  assign acc_shift = lead(magnitude(acc_q)) + EW'(2 - W);
+  assign acc_shift = acc_lead_q + EW'(2 - W);
   assign acc_mantissa = $unsigned((W - 1)'(normalize(acc_q, acc_shift, EW'(W))));
   assign tap_wide = AW'(tap_q);
   assign tap_norm = W'(normalize(tap_wide, exp_g_q - TapExp, EW'(W)));
@@ -424,8 +425,11 @@ module abt_rxeq_solve
     end
 
     // lane results
+    // The leading bit is found beside the sum rather than behind acc_q, which keeps the
+    // search out of the normalization of the dot product's result.
     if (sum_op.kind == OpDot) begin
       acc_q <= acc_next;
+      acc_lead_q <= lead(magnitude(acc_next));
       if (sum_op.last && sum_op.write) begin
         wide_q[sum_op.dest] <= acc_next;
         bits_q <= bits_q | magnitude(acc_next);
@@ -610,6 +614,9 @@ module abt_rxeq_solve
   `ABT_ASSERT_IMPLY(a_pinned_residual, pin_q && busy_o && !prelude,
                     r_q[FFE_MAIN] == '0 && p_q[FFE_MAIN] == '0)
   `ABT_ASSERT_IMPLY(a_positive_squares, state_q == SolveDotStart && finish, acc_q >= 0)
+  `ABT_ASSERT_IMPLY(a_acc_lead,
+                    finish && state_q inside {SolveDotStart, SolveDotCurve, SolveDotResidual},
+                    acc_lead_q == lead(magnitude(acc_q)))
   for (genvar j = 0; j < LANES; j++) begin : g_auto_check
     `ABT_ASSERT_IMPLY(a_auto_in_range, lane_op.kind == OpAccum,
                       AW'(auto_sum[j]) == entry[j] + lane[j])
