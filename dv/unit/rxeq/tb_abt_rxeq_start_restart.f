@@ -1,0 +1,12 @@
++incdir+rtl/include
+rtl/pkg/abt_pkg.sv
+rtl/common/abt_clk_gate.sv
+rtl/rxeq/abt_rxeq_pkg.sv
+rtl/rxeq/abt_rxeq_ident.sv
+rtl/rxeq/abt_rxeq_solve_pkg.sv
+rtl/rxeq/abt_rxeq_solve_operands.sv
+rtl/rxeq/abt_rxeq_solve_lanes.sv
+rtl/rxeq/abt_rxeq_solve.sv
+rtl/rxeq/abt_rxeq_start.sv
+dv/tb/abt_rand_pkg.sv
+dv/unit/rxeq/tb_abt_rxeq_start_restart.sv
