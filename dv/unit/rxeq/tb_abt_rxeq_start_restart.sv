@@ -47,15 +47,17 @@ module tb_abt_rxeq_start_restart;
   // STIMULUS
   // Each pair sees PAM2 training symbols through a short channel with noise, in
   // s4.11 units of the equalizer input (a quarter of a level). Advances run in
-  // every cycle, also while the start is stopped, as the equalizer's do.
+  // every cycle, also while the start is stopped, as the equalizer's do. With
+  // slow set they come in every second cycle, as at 2.5G.
   abt_rand symbol_draws = new("symbols");
   abt_rand noise_draws = new("noise");
   real previous[NUM_PAIRS];
   longint cycle = 0;
+  bit slow = 1'b0;
 
   always @(negedge clk) begin
     cycle++;
-    adv = rst_n;
+    adv = rst_n && (!slow || cycle[0]);
     for (int p = 0; p < NUM_PAIRS; p++) begin
       real sign;
       real value;
@@ -107,6 +109,8 @@ module tb_abt_rxeq_start_restart;
     // The state leaves EQ while the first solve runs, and enters it again later
     run = 1'b0;
     repeat (low_cycles) @(negedge clk);
+    // A new training may also change the rate
+    slow = $test$plusargs("slow_after");
     run = 1'b1;
     restart_cycle = cycle;
     $display("run low for %0d cycles, high again at cycle %0d", low_cycles, restart_cycle);
@@ -116,7 +120,7 @@ module tb_abt_rxeq_start_restart;
     // A restarted start identifies window 0 of the new run before its first
     // load, which is therefore a solve of pair 0 that begins no earlier than the
     // window's close.
-    earliest = restart_cycle + WindowAdvances + SolveCycles;
+    earliest = restart_cycle + (slow ? 2 : 1) * WindowAdvances + SolveCycles;
     if (loads_low != 0) begin
       $display("%0d loads while the start was not running", loads_low);
       errors++;
