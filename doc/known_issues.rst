@@ -28,7 +28,7 @@ synth                         make synth meets 400 MHz (worst setup slack 19.9 p
 pnr                           Layout runs unit by unit with port delays in place of the neighbours. Every unit but u_fbank was laid out from the RTL of a55a4c4 and passes, and make eq proved each of those routed netlists but that of u_ecsum equal to that RTL. u_fbank rests on its layout of 58be066, whose port list predates the two fields added to the control word, so the layout condition is not shown for its current RTL, and its hold slack after routing is thin (0.4 ps), because detailed routing takes up to 14 ps back after the last hold repair and the flow repairs nothing after it. The proof of u_ecsum gives no answer (no relation between the registers was found, on the routed netlists of 58be066 and a55a4c4, and with the reset named it ran out of its budget on the synthesized netlist). The proof of u_regs leaves its clock crossings unchecked. After a55a4c4 the RTL of every unit but u_ecsum, u_deskew and u_thp changed again in this tree (the DC trim, the AGC length, the re-convergence gear, the finer restore output, the area cuts and the module splits), so the layout condition is shown for those three units only. make gls ran the netlist of make synth of a55a4c4 (1,030,404 cells with 69 macros) in the top-level bench from unknown values, and gls_x_init_s1, gls_reg_smoke_s1, gls_reset_apb_s1 and gls_reset_clk_s1 pass in the simulator in 50 s to 4 minutes each (compile included), with every control output known after reset and on every clk_i cycle outside it; it has not been run on the netlist of this tree. The gate-level bench does not run under Verilator: with its memory held to 6 GB on the shared machine, Verilator ran out of memory 32 s into reading the netlist (no larger build was tried), and x_init refuses a two-state start in any case. The routed netlists have not been simulated.
 ci_time                       The CI run aims at half an hour. With coverage added, .ci/run on a clean clone of 593e241 passed in 42 minutes (coverage 1,370 s, test 993 s) on 8 cores shared with layout and test runs of other work, and it has not been timed on a quiet machine.
 plant_through_tail            The through responses of the channel files stop at 256 taps (128 at 2.5G) and drop the transformer's slow undershoot, whose sum is -4.3 times the main cursor at 5G. The plant's far-end path therefore passes DC, and the baseline wander of the full response (-18.7 dB of the main cursor at 5G, -20.4 dB at 2.5G) never reaches the design. Fractional sampling phases are the band-limited interpolation of symbol-spaced taps, with no excess bandwidth.
-adc_offset                    The ADC model has no offset, so no top-level test checks that DC removal settles a real offset. With a time constant of 4,096 symbols the 32 AGC blocks remove only about 40 % of it, and the trim of ECHO and NEXT settles the rest (checked in conv_s1 and conv_s2), with that offset in the canceller error early in ECHO.
+adc_offset                    The ADC model has no offset, so no top-level test checks that DC removal settles a real offset. With a time constant of 4,096 symbols the 64 AGC blocks (4,096 symbols) remove only about 63 % of it, and the trim of ECHO and NEXT settles the rest (checked in conv_s1 and conv_s2), with that offset in the canceller error early in ECHO.
 data_tracking_gain            In DATA the canceller adapts each bin at the tracking step times the FFE's gain in that bin, so bins where that gain is small track slowly and a bin with zero gain not at all. With taps -0.6, 1, -0.6 and step shift 3 the bins below the zero crossing rose only from 19.6 to 29.2 dB in 1,000 blocks (canceller_chain_data_dc_5g_s5). The 100 m link in DATA has not been measured with the rotation, because the 5G link does not reach DATA.
 data_tracking_step            With the reset value of SHIFT_TRACK (18) the canceller tracking in DATA changes nothing that the link tests measure. On copies of the RTL, stopping the canceller updates in DATA moved the DATA cancellation of top_deskew_50ns_s1 by at most 0.3 dB. Written through the gear registers, a tracking shift of 12 took that test from 51.4 to 52.3 dB at the end of NEXT to 39.6 to 45.1 dB in DATA, and 10 to 27.2 to 35.2 dB, as the gradient noise of the slicer error would. At shift 12 a slicer error taken one symbol late gave within 0.9 dB of the same figures, so these runs cannot show that the slicer error is aligned to its block.
 capture_length                After its lead a full 5G capture freezes the loops for 28.0 blocks (1,792 cycles, canceller_snap_lead_full_5g_s5), as planned, but the store stays busy and the snapshot window refuses access until the header write 31.0 blocks after the boundary (1,985 cycles, 1,987 in top_snap_window_busy_s1), because the last records leave the transform unit about three blocks after their sweep. The lead holds the gradient constraint for five blocks before every boundary and delays a commanded capture by five blocks. A capture started without the lead, with constraints in flight, freezes the loops for 31 blocks and ends after 33.9 (canceller_snap_full_5g_s3).
@@ -39,6 +39,11 @@ echo_parts_10m                The echo of the 10 m channel files does not end wi
 inactive_partitions           No port shows the coefficients of an inactive partition. The partition tests see them in the residual echo and NEXT, fitted on each TX pair's codes over 4,096 symbols, whose taps at the inactive lags must equal the plant's. The fit fails an inactive partition that holds more than half of its taps only where the plant's taps there stand above the fit noise, which on the 10 m link at 5G holds for pairs 1 to 3 but not for pair 0 (tail 69.4 dB, noise 71.6 dB under the echo and NEXT). Treating one active partition as inactive, on a copy of the bench, fails every pair, by 0.5 to 4.1 dB, where the cancellation bound of 2 dB slack does not fail. The model comparison cannot see the count either: the same run replayed with 8 partitions instead of 7 moved the model's SNR by at most 0.02 dB. After a restore that fails as in restore_cancellation the fit noise rises to 36 to 45 dB under the echo and NEXT.
 model_high_snr                The requirement's reference is the double-precision model on the 100 m reference channel, and there every pair of the link tests is within 0.21 dB of it (top_link_master_5g_s1, top_link_master_2g5_s1, top_link_slave_2g5_p100_s4, top_retrain_trained_100m_5g_s1 and _2g5_s1). On the 10 m links at 47 to 53 dB the block is up to 0.93 dB below the double-precision model (pair 3 of top_precode_phase_5g_c2_s1, and 9 of the 60 pairs of the 10 m link tests are more than 0.5 dB below), which is outside the requirement's channel, and these tests hold it within 0.5 dB of the model in the formats of the equalizer and converter notes instead, where it is within 0.42 dB. The cause of the gap is found: those formats, mostly the 14-bit FFE taps of the filter, cost 0.17 to 0.44 dB on these links and 0.17 to 0.51 dB all together (dv/model/formats_study.py on top_precode_skew_s1), and the rest is the block's own distance from the formats model. The margin of the formats check is 0.08 dB.
 slicer_error_wander           In DATA the slicer error is dominated by a slow component. Its mean over 128 symbols carries 35 to 42 % of its power on the 100 m channel at 2.5G and 43 to 75 % on the 10 m channel at 5G (top_link_master_2g5_s1, top_model_short_5g_s1), and excursions of about 0.5 levels over some 64 symbols give the bursts of errors one code off in those tests and the precode phase tests. A least-squares fit of the error on the partner's precoded symbols, rebuilt from the decisions and the exported taps of the recorded runs (a one-off script, not in the suite), explains 68 to 83 % of its power on the 100 m channel and 86 to 88 % on the 10 m channel by the symbols 25 to 300 back, and 1 to 7 % by the 24 symbols that the precoder covers. Pair 1 of the 10 m link, which has precursor ISI, reaches 87 % only with the 8 symbols ahead included. The wander is therefore post-cursor ISI beyond the precoder's span that the trained FFE leaves (top_link_master_2g5_s1).
+timing_drift_s4               A loop that resumes TIM_TRACK at +95 ppm is set back to that frequency whenever it strays 10 ppm from it, so when the partner then drifts to +80 ppm (inside the range of the requirement) the frequency term stays 14.9 ppm off, the phase 0.045 UI off its target, and lock stays low (design review R18). The guard lasts through EQ, EXCHANGE and DATA and is renewed only by a capture or a restore. With a drift of 5 ppm the same test passes. Both simulators give the same figures.
+rxeq_start_restart_s1         The equalizer start restarted during a solve (run_i low for 16 cycles in the middle of the first solve, as when EQ is left by a stop and entered again within one solve) takes the late result of that solve as the first load of the new run: it loads pair 0 12,880 cycles after the restart, before the new window 0 has been solved, counts it, and ends with done_o after eight counted loads while pair 3 has only one load (final_o 0111) (design review R20). Both simulators give the same figures.
+rxeq_start_restart_pair2_s3   As rxeq_start_restart_s1, with the run ended during the solve of window 2: the solution of pair 2 is loaded into pair 0 of the new run, 17,176 cycles after the restart.
+rxeq_start_restart_2g5_s4     As rxeq_start_restart_s1, with the advances of the new run at the 2.5G rate, as after a change of rate across the stop.
+freeze_latency                Found by reasoning, not tested: a freeze starts in the cycle after a clip at the ADC and lasts at least FREEZE.HOLD - 1 blocks, while the cancelled value of the clipped sample reaches the DC trim and the AGC 297 cycles later at 5G (355 at 2.5G). The default hold of 8 blocks covers that, but a hold below 6 blocks at 5G (4 at 2.5G) lets the trim take the clipped samples, and the register note gives no minimum (design review R22).
 ============================  ==========================================================================
 
 Trained-link tests
