@@ -7,6 +7,17 @@ the faults they could show. A second reading of the plan added cases R11 to
 R15. Each row gives the failing case, its severity, the fix, and the test or
 run that covers it. Where that test does not exist yet, the row says so.
 
+Rows R16 on review the changes made after that reading, from the
+specification alone: the detector target and ``TIM_PHASE``, the tracking
+guard, the frequency search and the LISTEN estimate, the equalizer's
+least-squares start and the pinned solve of pair A, the DC trim of ECHO and
+NEXT, the AGC over both gears, the re-convergence gear, the capture lead, and
+the restore transform's extra bits with the record's magnitude-sum limit.
+Every change has a row. Where the specification already answers the case, the
+severity is "none" and the row gives the test that covers it. The unit tests
+named in these rows were run in the simulator and under Verilator with the
+same figures.
+
 .. list-table::
    :header-rows: 1
    :widths: 5 35 8 32 20
@@ -80,12 +91,20 @@ run that covers it. Where that test does not exist yet, the row says so.
        its frequency runs to the limit. The DC estimate restarts on AGC
        entry.
      - ``timing_200ppm_s1``, ``timing_m200ppm_s2``, ``timing_limit_s1`` (no
-       lock at the frequency limit), ``timing_search_s1`` and
-       ``timing_guard_s1``. In the simulator the four 5G slave runs at +100,
-       -100 and 0 ppm lock in LISTEN and reach 50 dB at the end of NEXT on
-       every pair, and ``top_link_slave_2g5_p100_s4`` 50.5 dB and DATA.
-       Under Verilator, on an earlier tree, the -100 ppm run did not lock
-       and one 0 ppm run locked falsely. The four 5G slave runs fail in EQ,
+       lock at the frequency limit), ``timing_search_s1``,
+       ``timing_guard_s1`` and ``timing_2g5_guard_s2``. The five slave link
+       tests, run in the simulator on this tree, lock in LISTEN 0.5 to
+       1.4 ppm from the partner (``top_link_slave_p100_s1`` at +100 ppm
+       after 83,456 symbols, ``top_link_slave_m100_s2`` at -100 ppm after
+       35,584, ``top_link_slave_0ppm_s1`` and ``top_link_slave_0ppm_s3``
+       after 27,136 and 36,416, ``top_link_slave_2g5_p100_s4`` after 66,368)
+       and end NEXT at 52.6 to 53.6 dB on every pair at 5G and 55.5 to
+       56.0 dB at 2.5G. ``top_link_slave_m100_s2`` passes, at 53.3 to
+       54.2 dB in DATA with no symbol error. The other four fail after lock
+       and cancellation, on symbol errors in DATA (4 on pair 2 of
+       ``top_link_slave_p100_s1``, 8 on pair 1 of ``top_link_slave_0ppm_s3``,
+       2 on pair 0 of ``top_link_slave_2g5_p100_s4``) or, in
+       ``top_link_slave_0ppm_s1``, on pair 1's PAM2 alignment in EXCHANGE,
        see the known issues
    * - R6
      - At a capture boundary the capture took the constraint FFT path with a
@@ -197,3 +216,171 @@ run that covers it. Where that test does not exist yet, the row says so.
        ``top_retrain_capture_trained_rate_after_10m_5g_s3`` (rate written
        before the capture command, request one cycle before or after the
        boundary)
+   * - R16
+     - ``TIMING.TED_TARGET`` is written from 0 to 2 while a locked loop
+       tracks a partner at 0 ppm. The register takes effect in the next cycle,
+       and the loop must move to the phase where the detector mean meets the
+       new target.
+     - none
+     - The specification answers it (Timing recovery, Detector target, and
+       the register note). The loop settled at -0.0313 UI against the
+       -0.0314 UI solved from the bench's pulse, 0.13 ppm from the partner.
+     - ``timing_target_write_s3``; ``timing_target_s1`` and
+       ``timing_2g5_target_s2`` for lock at a target of 8, see the known
+       issues
+   * - R17
+     - A slave enters EQ from TIMING, so its ``TIM_TRACK`` follows
+       ``TIM_PHASE``. The timing note's mode list puts that entry under the
+       tracking guard, but its Tracking guard section takes the guard value
+       only after ``TIM_HOLD_FREQ`` and leaves a ``TIM_TRACK`` entered from
+       any other mode unguarded. The start of EQ, for which the guard was
+       added, has two readings.
+     - low
+     - The unit guards the entry from ``TIM_PHASE`` and does not repeat the
+       phase-first period there. The Tracking guard section must name
+       ``TIM_PHASE`` beside ``TIM_HOLD_FREQ``. Not changed here.
+     - ``timing_phase_track_s1`` and ``timing_2g5_phase_track_s2``
+       (frequency held through 16,384 symbols of ``TIM_PHASE``, the
+       integrator on in the first cycle of ``TIM_TRACK``, set back five and
+       six times after the partner moved 50 ppm, at most 10,751 and
+       21,486 LSB from the resumed value)
+   * - R18
+     - A slave resumes ``TIM_TRACK`` after a capture at +95 ppm, and the
+       partner then drifts to +80 ppm over 100,000 symbols and stays there,
+       inside the range of the requirement. The guard sets the frequency back
+       whenever it strays 10 ppm from the value held at the resume, so
+       80,000 symbols later the frequency term is still 14.9 ppm from the
+       partner, the phase sits 0.045 UI off its target and lock is low. The
+       guard lasts as long as ``TIM_TRACK``, from EQ through EXCHANGE and
+       DATA, and only a capture or a restore renews it. With
+       ``CAPTURE.AUTO`` clear, or while the boundaries stay unhealthy, it is
+       never renewed, and a restore renews it at the stored frequency, which
+       is older than the live one. A drift of 5 ppm passes the same test.
+     - medium
+     - Not fixed. End the guard once lock rises, or let the guard value
+       follow the frequency at every window end while locked, as the lock
+       reference does.
+     - ``timing_drift_s4``, which fails, see the known issues
+   * - R19
+     - Pair A is frozen by a clip from symbol 6,000 to 7,000 of an
+       acquisition at +100 ppm, inside the half of the phase-first period
+       that sums the frequency estimate. Separately, ``TIM_PHASE`` is asked
+       for while the search of ``TIM_ACQUIRE`` is running.
+     - none
+     - The specification answers both. The phase-first period starts again
+       when the detector comes back on, and the estimate is the mean over the
+       second half of the new period (0.83 ppm off, lock after). The search
+       runs only in ``TIM_ACQUIRE`` and a restart clears lock, which LISTEN
+       needs before it is left, so TIMING never starts during a search.
+     - ``timing_freeze_estimate_s1`` (frequency held for 8,192 symbols after
+       the freeze), ``timing_search_s1``, ``timing_phase_track_s1``
+       (frequency held in ``TIM_PHASE``)
+   * - R20
+     - EQ is left while the least-squares start solves window ``w`` (a stop
+       command) and entered again before that solve ends, 22,892 cycles
+       later. This takes shortened AGC, ECHO, NEXT and TIMING schedules,
+       because with the register defaults a master needs about 1,985 blocks
+       from IDLE back to EQ and a solve takes 358. The solver has no clear, and the start takes its
+       late result as a load of the new run: the taps of window ``w`` go to
+       pair 0 and count as one of the eight loads. With ``w`` = 2, pair 2's
+       solution was loaded into pair 0, and ``done_o`` rose after eight
+       counted loads with pair 3's second load missing (``final_o`` 0111),
+       so EQ can end on it. A change of rate across the stop meets the same
+       fault, because the rate changes only with a new training.
+     - medium
+     - Not fixed. Drop a solve that was started before ``run_i`` last rose
+       (a run tag with the solve, or a clear of the solver), and state it in
+       the receive equalizer note. A retrain request in EQ is dropped by the
+       sequencer (Commands), and no test sends one there.
+     - ``rxeq_start_restart_s1``, ``rxeq_start_restart_pair2_s3`` and
+       ``rxeq_start_restart_2g5_s4`` (new run at the 2.5G rate), which fail,
+       see the known issues; ``rxeq_start_restart_late_s2`` (run low
+       past the end of the solve: no load while low, then eight loads in
+       pair order) passes
+   * - R21
+     - A slave's pair A is solved with its main tap held while the timing
+       loop tracks on that pair. The pinned solve takes 443 cycles more than
+       the others.
+     - none
+     - The specification answers it. The load writes back the live main tap,
+       so the detector's reference does not step. With two pinned solves the
+       last load at 5G comes about 3,009 blocks into EQ, which leaves about
+       1,087 blocks of the 4,096-block limit.
+     - ``rxeq_solve_pin_5g_s1``, ``rxeq_solve_pin_2g5_s2`` (main tap within
+       one LSB of 1.0) and the slave link tests of R5
+   * - R22
+     - A clip on one pair during ECHO freezes that pair, and the DC trim must
+       skip the clipped samples. The freeze starts in the cycle after the clip
+       at the ADC, but the cancelled value of that sample reaches the trim
+       297 cycles later at 5G (355 at 2.5G), and a freeze lasts at least
+       ``FREEZE.HOLD`` - 1 blocks and a cycle. With a hold below 6 blocks at
+       5G (4 at 2.5G) the trim integrates the clipped samples.
+     - low
+     - The default hold of 8 blocks covers the delay, so the specification
+       answers the case with the register defaults. The register note gives
+       no minimum for ``FREEZE.HOLD``. It should give one, or the freeze of
+       the loops behind the canceller should be delayed by the canceller
+       latency. Not changed here.
+     - ``conv_s1``, ``conv_s2`` (trim with one pair frozen),
+       ``top_clip_burst_trained_10m_5g_s1`` and
+       ``top_clip_burst_trained_100m_2g5_s1`` (defaults); no test runs a
+       shorter hold, see the known issues
+   * - R23
+     - ``LIMIT.AGC_BLOCKS`` of 64 makes the AGC state 4,096 symbols long,
+       one time constant of the DC estimate, so the AGC state removes about
+       63 % of an ADC offset. The known issue on the ADC offset and the
+       converter note (Trim in ECHO and NEXT) still give the figures of
+       32 blocks, 40 % and a 2,048-symbol average. Separately,
+       ``AGC_BLOCKS`` and the ECHO and NEXT gear durations are written below
+       the blocks already spent in the running state.
+     - low
+     - The known issue now gives 64 blocks and 63 %. The converter note is
+       left to its owner. For the writes the specification answers the case:
+       the sequencer tests the value it finds at the next block end, so the
+       state ends there.
+     - ``conv_s1``, ``conv_s2`` (trim of the rest of the offset),
+       ``top_gear_write_5g_s1`` (AGC_BLOCKS 8 after 20 blocks of AGC,
+       ECHO and NEXT durations of 32 blocks after 100 blocks of each)
+   * - R24
+     - A capture is commanded right after a restore, once the post-restore
+       check has passed. Its boundary falls at the sixth block end, inside
+       the 16-block re-convergence gear, and the capture freezes every loop
+       for 28 blocks, past the end of the gear. A clip freezes one pair
+       inside the gear.
+     - none
+     - The specification answers both. The gear counts the first 16 blocks
+       of DATA whether or not a loop is frozen, and a freeze wins over every
+       adapt enable, so the captured set is one epoch. A capture can start
+       only once the MSE is back within ``MSE_MARGIN.RESTORE``.
+     - ``seq_s1`` (gear after every restore); no test puts a capture or a
+       clip inside the gear
+   * - R25
+     - A retrain request arrives during the five lead blocks of a capture.
+       Separately, a commanded capture meets unhealthy block ends after its
+       lead.
+     - none
+     - The specification answers both. The hold drops at once when DATA is
+       left, and a request up to the boundary cycle finds the old snapshot
+       valid. A command waits with the hold on, so the gradient constraint
+       and the quadrant refresh stay off until a healthy block end. A pair
+       whose MSE steps up without freezing keeps the boundaries unhealthy
+       only until its long-term MSE follows. A ``CAPTURE.PERIOD`` at or
+       below the lead holds the constraint for good, as the snapshot note
+       states.
+     - ``seq_s1`` (lead before every capture, requests before, at and after
+       the boundary), ``canceller_snap_lead_full_5g_s5``,
+       ``canceller_snap_lead_2g5_s6``, ``top_retrain_capture_before_s1``,
+       ``top_retrain_capture_at_s2`` and ``top_retrain_capture_after_s3``
+   * - R26
+     - We recomputed the restore bound. The store limits the magnitude sum of
+       a record's 64 words, before they are rounded to 12 bits, to under
+       2^19. Rounding adds up to 8 per word in the restore input, so the sum
+       can reach 2^19 + 511 and the fine output of the restore FFT
+       2^14 + 15, just over the half of the 16-bit range that the transform
+       note gives, but far from its saturation at 2^15.
+     - none
+     - No restore output can saturate. The transform note's bound should
+       read "about half". Not changed here.
+     - ``canceller_snap_5g_s1`` (61.2 dB agreement in the lowest
+       partition), ``canceller_snap_full_5g_s3``,
+       ``top_retrain_trained_100m_5g_s1``
