@@ -352,8 +352,12 @@ same figures.
        of DATA whether or not a loop is frozen, and a freeze wins over every
        adapt enable, so the captured set is one epoch. A capture can start
        only once the MSE is back within ``MSE_MARGIN.RESTORE``.
-     - ``seq_s1`` (gear after every restore); no test puts a capture or a
-       clip inside the gear
+     - ``top_capture_in_gear_100m_2g5_s1`` and
+       ``top_capture_in_gear_10m_5g_s1`` (register defaults, capture started
+       in DATA block 5 and 6, PAIR_MSE within 0.41 and 0.54 dB of its value
+       before the request after 4,096 symbols, no symbol error, valid
+       snapshot), ``seq_s1`` (gear after every restore); no test puts a clip
+       inside the gear
    * - R25
      - A retrain request arrives during the five lead blocks of a capture.
        Separately, a commanded capture meets unhealthy block ends after its
