@@ -252,10 +252,14 @@ same figures.
        80,000 symbols later the frequency term is still 14.9 ppm from the
        partner, the phase sits 0.045 UI off its target and lock is low. The
        guard lasts as long as ``TIM_TRACK``, from EQ through EXCHANGE and
-       DATA, and only a capture or a restore renews it. With
+       DATA, and only a capture or a restore renews it. With the reset
+       values a healthy periodic capture renews it every 4,096 blocks, so
+       the case needs 10 ppm of drift between renewals. With
        ``CAPTURE.AUTO`` clear, or while the boundaries stay unhealthy, it is
        never renewed, and a restore renews it at the stored frequency, which
-       is older than the live one. A drift of 5 ppm passes the same test.
+       is older than the live one. The bench drifts in 100,000 symbols, but
+       the guard does not depend on the rate of the drift. A drift of 5 ppm
+       passes the same test.
      - medium
      - Not fixed. End the guard once lock rises, or let the guard value
        follow the frequency at every window end while locked, as the lock
