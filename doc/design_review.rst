@@ -93,7 +93,8 @@ same figures.
      - ``timing_200ppm_s1``, ``timing_m200ppm_s2``, ``timing_limit_s1`` (no
        lock at the frequency limit), ``timing_search_s1``,
        ``timing_guard_s1`` and ``timing_2g5_guard_s2``. The five slave link
-       tests, run in the simulator on this tree, lock in LISTEN 0.5 to
+       tests, run on this tree in the simulator and under Verilator with the
+       same figures, lock in LISTEN 0.5 to
        1.4 ppm from the partner (``top_link_slave_p100_s1`` at +100 ppm
        after 83,456 symbols, ``top_link_slave_m100_s2`` at -100 ppm after
        35,584, ``top_link_slave_0ppm_s1`` and ``top_link_slave_0ppm_s3``
