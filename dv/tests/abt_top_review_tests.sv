@@ -33,8 +33,12 @@ package abt_top_review_tests_pkg;
     longint written;
     env.symbols(longint'(elapsed) * BLOCK_LEN);
     if (env.line_vif.link_state != state) begin
-      fail($sformatf("%s left after fewer than %0d blocks, state is %0d", state.name(), elapsed,
-                     env.line_vif.link_state));
+      fail($sformatf(
+           "%s left after fewer than %0d blocks, state is %0d",
+           state.name(),
+           elapsed,
+           env.line_vif.link_state
+           ));
       ok = 0;
       return;
     end
@@ -42,10 +46,15 @@ package abt_top_review_tests_pkg;
     written = env.cycles;
     env.wait_state(next, 2 * BLOCK_CYCLES, ok);
     if (ok) begin
-      note($sformatf("%s entered %0d cycles after the write of 0x%08h to 0x%04h", next.name(),
-                     env.cycles - written, value, addr));
+      note($sformatf(
+           "%s entered %0d cycles after the write of 0x%08h to 0x%04h",
+           next.name(),
+           env.cycles - written,
+           value,
+           addr
+           ));
     end else begin
-      fail($sformatf("%s did not end within two blocks of a write that shortened it", state.name()));
+      fail({state.name(), " did not end within two blocks of a write that shortened it"});
     end
   endtask
 
@@ -77,12 +86,12 @@ package abt_top_review_tests_pkg;
 
     // ECHO and NEXT schedules from 512 and 1,024 blocks to 32 after 100 blocks
     env.read(REG_GEAR + 16'(4 * GEAR_ECHO), value);
-    shorten(env, ST_ECHO, ST_NEXT, REG_GEAR + 16'(4 * GEAR_ECHO),
-            {SHORT_DURATIONS[31:16], value[15:0]}, ELAPSED_BLOCKS, ok);
+    value[31:16] = SHORT_DURATIONS[31:16];
+    shorten(env, ST_ECHO, ST_NEXT, REG_GEAR + 16'(4 * GEAR_ECHO), value, ELAPSED_BLOCKS, ok);
     if (!ok) return;
     env.read(REG_GEAR + 16'(4 * GEAR_NEXT), value);
-    shorten(env, ST_NEXT, ST_SILENT, REG_GEAR + 16'(4 * GEAR_NEXT),
-            {SHORT_DURATIONS[31:16], value[15:0]}, ELAPSED_BLOCKS, ok);
+    value[31:16] = SHORT_DURATIONS[31:16];
+    shorten(env, ST_NEXT, ST_SILENT, REG_GEAR + 16'(4 * GEAR_NEXT), value, ELAPSED_BLOCKS, ok);
   endtask
 
   // A capture commanded in the first block of DATA after a fast retrain. Its
@@ -91,23 +100,23 @@ package abt_top_review_tests_pkg;
   // request within 4,096 symbols, with no symbol error, and the capture must
   // leave a valid snapshot.
   task automatic capture_in_gear(abt_env env);
-    string       channel;
-    bit          slow;
-    bit          ok;
-    bit          valid;
-    int          epoch;
-    int          cycles_per_symbol;
-    int unsigned restores;
-    int unsigned datas;
-    longint      entry;
-    longint      busy_at;
-    longint      entry_strobe;
-    logic [31:0] value;
-    real         reg_before [NUM_PAIRS];
-    real         reg_after  [NUM_PAIRS];
-    window_t     rx_before;
-    window_t     rx_after;
-    window_t     rx_entry;
+    string              channel;
+    bit                 slow;
+    bit                 ok;
+    bit                 valid;
+    int                 epoch;
+    int                 cycles_per_symbol;
+    int unsigned        restores;
+    int unsigned        datas;
+    longint             entry;
+    longint             busy_at;
+    longint             entry_strobe;
+    logic        [31:0] value;
+    real                reg_before        [NUM_PAIRS];
+    real                reg_after         [NUM_PAIRS];
+    window_t            rx_before;
+    window_t            rx_after;
+    window_t            rx_entry;
     abt_top_corner_tests_pkg::defaults = 1;
     abt_top_corner_tests_pkg::full_training = 1;
     channel = arg_string("channel", "ref100m");
@@ -142,8 +151,10 @@ package abt_top_review_tests_pkg;
       fail("no capture started within 64 blocks of DATA");
       return;
     end
-    note($sformatf("capture started in DATA block %0d after the restore",
-                   (busy_at - entry) / abt_top_corner_tests_pkg::block_cycles));
+    note($sformatf(
+         "capture started in DATA block %0d after the restore",
+         (busy_at - entry) / abt_top_corner_tests_pkg::block_cycles
+         ));
     check(busy_at < entry + REGEAR_BLOCKS * abt_top_corner_tests_pkg::block_cycles,
           "the capture did not start inside the re-convergence gear, so the case was not reached");
 
@@ -165,14 +176,23 @@ package abt_top_review_tests_pkg;
                db10(reg_after[p]), reg_change, db10(rx_before.mse[p]), db10(rx_after.mse[p]),
                rx_change, rx_entry.errors[p] + rx_after.errors[p]);
       check(reg_change <= RECOVERY_DB, $sformatf(
-            "pair %0d: PAIR_MSE %0.2f dB above its value before the retrain after %0d symbols", p,
-            reg_change, RECOVERY_SYMBOLS));
+            "pair %0d: PAIR_MSE %0.2f dB above its value before the retrain after %0d symbols",
+            p,
+            reg_change,
+            RECOVERY_SYMBOLS
+            ));
       check(rx_change <= RECOVERY_DB, $sformatf(
-            "pair %0d: slicer MSE %0.2f dB above its value before the retrain after %0d symbols", p,
-            rx_change, RECOVERY_SYMBOLS));
+            "pair %0d: slicer MSE %0.2f dB above its value before the retrain after %0d symbols",
+            p,
+            rx_change,
+            RECOVERY_SYMBOLS
+            ));
       check(rx_entry.errors[p] == 0 && rx_after.errors[p] == 0, $sformatf(
-            "pair %0d: %0d symbol errors in the %0d symbols after the restore", p,
-            rx_entry.errors[p] + rx_after.errors[p], RECOVERY_SYMBOLS));
+            "pair %0d: %0d symbol errors in the %0d symbols after the restore",
+            p,
+            rx_entry.errors[p] + rx_after.errors[p],
+            RECOVERY_SYMBOLS
+            ));
     end
 
     // the capture in the gear gives a valid snapshot

@@ -84,7 +84,7 @@ module tb_abt_rxeq_start_restart;
       if (run && restart_cycle >= 0) restart_loads.push_back($clog2(load));
       if (run && restart_cycle >= 0 && first_load_cycle < 0) begin
         first_load_cycle = cycle;
-        first_load_pair = $clog2(load);
+        first_load_pair  = $clog2(load);
       end
     end
   end

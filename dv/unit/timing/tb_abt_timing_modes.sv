@@ -34,9 +34,9 @@ module tb_abt_timing_modes;
   // CLOCK AND RESET
   logic clk = 1'b0;
   logic rst_n = 1'b0;
-  int errors = 0;
-  bit rate_2g5 = 1'b0;
-  int delay_cycles = DelayCycles5G;
+  int   errors = 0;
+  bit   rate_2g5 = 1'b0;
+  int   delay_cycles = DelayCycles5G;
 
   always #1.25ns clk = !clk;
 
@@ -129,7 +129,8 @@ module tb_abt_timing_modes;
         for (int i = 2 * IsiSpan; i > 0; i--) symbols[i] = symbols[i-1];
         symbols[0] = (symbol_draws.range(1) == 1) ? Level : -Level;
         far_phase = far_phase + ppm;
-        delta = wrap_ui(real'(code_line[delay_cycles-1]) / codes_per_symbol - PhaseStart - far_phase);
+        delta =
+            wrap_ui(real'(code_line[delay_cycles-1]) / codes_per_symbol - PhaseStart - far_phase);
         for (int k = -IsiSpan; k <= IsiSpan; k++) y += symbols[IsiSpan+k] * pulse(real'(k) + delta);
         y += NoiseRms * noise_draws.gaussian();
         timing_error <= delta;
@@ -189,7 +190,7 @@ module tb_abt_timing_modes;
 
   // Acquisition with the default gears until lock, within the given symbols
   task automatic acquire(int limit);
-    int count = 0;
+    int  count = 0;
     real mean;
     set_mode(TIM_ACQUIRE, AcquireKp, AcquireKi);
     while (!lock && count < limit) begin
@@ -245,14 +246,17 @@ module tb_abt_timing_modes;
         away = 1'b0;
       end
     end
-    $display("track after phase: resumed at %0d, first move after %0d cycles, widest %0.0f LSB, %0d returns",
-             resumed, first_move, widest, returns);
+    $display(
+        "track after phase: resumed at %0d, first move after %0d cycles, widest %0.0f LSB, %0d returns",
+        resumed, first_move, widest, returns);
     if (first_move < 0 || first_move > 2048 * (rate_2g5 ? 2 : 1))
       fail("the integrator did not join at once, so the phase-first period was repeated");
     if (widest > guard_lsb + 64.0)
-      fail($sformatf("tracking left the resumed frequency by %0.0f LSB, the guard is %0.0f",
-                     widest, guard_lsb));
-    if (returns == 0) fail("tracking after TIM_PHASE was never taken back to the resumed frequency");
+      fail($sformatf(
+           "tracking left the resumed frequency by %0.0f LSB, the guard is %0.0f", widest, guard_lsb
+           ));
+    if (returns == 0)
+      fail("tracking after TIM_PHASE was never taken back to the resumed frequency");
   endtask
 
   // Pair A is frozen in the second half of the phase-first period of an
@@ -261,7 +265,7 @@ module tb_abt_timing_modes;
   task automatic freeze_in_estimate();
     real freq_expect = ppm * codes_per_symbol * 1048576.0;
     real mean;
-    int since_release = 0;
+    int  since_release = 0;
     set_mode(TIM_ACQUIRE, AcquireKp, AcquireKi);
     run_symbols(6000, mean);
     ctl.freeze[0] = 1'b1;
@@ -277,10 +281,13 @@ module tb_abt_timing_modes;
       end
     end
     run_symbols(72, mean);
-    $display("estimate after the freeze: freq %0d, %.2f ppm off", freq,
-             ppm_of(real'(freq) - freq_expect));
-    if (ppm_of(real'(freq) - freq_expect) > EstimateTolerancePpm ||
-        ppm_of(real'(freq) - freq_expect) < -EstimateTolerancePpm)
+    $display("estimate after the freeze: freq %0d, %.2f ppm off", freq, ppm_of(
+             real'(freq) - freq_expect));
+    if (ppm_of(
+            real'(freq) - freq_expect
+        ) > EstimateTolerancePpm || ppm_of(
+            real'(freq) - freq_expect
+        ) < -EstimateTolerancePpm)
       fail("frequency estimate after a freeze in the phase-first period is off");
     acquire(120000);
   endtask
@@ -291,21 +298,25 @@ module tb_abt_timing_modes;
     real freq_expect = ppm * codes_per_symbol * 1048576.0;
     real mean;
     real phase_target;
-    int target = 2;
+    int  target = 2;
     void'($value$plusargs("new_target=%d", target));
     acquire(120000);
     set_mode(TIM_TRACK, TrackKp, TrackKi);
     run_symbols(10000, mean);
     cfg.ted_target = TED_TARGET_W'(target);
-    phase_target = target_phase(256.0 * real'(target));
+    phase_target   = target_phase(256.0 * real'(target));
     run_symbols(30000, mean);
     run_symbols(20000, mean);
-    $display("target %0d written while tracking: phase mean %.4f UI, expected %.4f, freq %.2f ppm off",
-             target, mean, phase_target, ppm_of(real'(freq) - freq_expect));
+    $display(
+        "target %0d written while tracking: phase mean %.4f UI, expected %.4f, freq %.2f ppm off",
+        target, mean, phase_target, ppm_of(real'(freq) - freq_expect));
     if (mean - phase_target > MaxTrackMean || mean - phase_target < -MaxTrackMean)
       fail("the loop did not settle at the new target");
-    if (ppm_of(real'(freq) - freq_expect) > FreqTolerancePpm ||
-        ppm_of(real'(freq) - freq_expect) < -FreqTolerancePpm)
+    if (ppm_of(
+            real'(freq) - freq_expect
+        ) > FreqTolerancePpm || ppm_of(
+            real'(freq) - freq_expect
+        ) < -FreqTolerancePpm)
       fail("frequency term off after the target write");
   endtask
 
@@ -319,7 +330,7 @@ module tb_abt_timing_modes;
     real start_ppm = ppm;
     real drift_ppm = 15.0;
     real end_ppm;
-    int ramp = 100000;
+    int  ramp = 100000;
     void'($value$plusargs("drift_ppm=%f", drift_ppm));
     end_ppm = ppm - drift_ppm * 1.0e-6;
     acquire(120000);
@@ -337,8 +348,11 @@ module tb_abt_timing_modes;
     $display("drift from %.1f to %.1f ppm: freq %0d (%.2f ppm off), phase mean %.4f UI, lock %b",
              start_ppm * 1.0e6, end_ppm * 1.0e6, freq, ppm_of(real'(freq)) - end_ppm * 1.0e6, mean,
              lock);
-    if (ppm_of(real'(freq)) - end_ppm * 1.0e6 > FreqTolerancePpm ||
-        ppm_of(real'(freq)) - end_ppm * 1.0e6 < -FreqTolerancePpm)
+    if (ppm_of(
+            real'(freq)
+        ) - end_ppm * 1.0e6 > FreqTolerancePpm || ppm_of(
+            real'(freq)
+        ) - end_ppm * 1.0e6 < -FreqTolerancePpm)
       fail("the frequency term did not follow the partner's drift");
     if (mean > MaxTrackMean || mean < -MaxTrackMean) fail("phase off its target after the drift");
     if (!lock) fail("no lock after the drift");
