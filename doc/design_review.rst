@@ -14,9 +14,10 @@ least-squares start and the pinned solve of pair A, the DC trim of ECHO and
 NEXT, the AGC over both gears, the re-convergence gear, the capture lead, and
 the restore transform's extra bits with the record's magnitude-sum limit.
 Every change has a row. Where the specification already answers the case, the
-severity is "none" and the row gives the test that covers it. The unit tests
-named in these rows were run in the simulator and under Verilator with the
-same figures.
+severity is "none" and the row gives the test that covers it. The tests
+added with these rows were run in the simulator and under Verilator with the
+same figures. The older tests that the rows name were not run again for this
+review, except the slave link tests of R5.
 
 .. list-table::
    :header-rows: 1
