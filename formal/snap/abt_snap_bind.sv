@@ -91,6 +91,7 @@ bind abt_snap abt_snap_cap_props u_cap_props (
     .cap_hold2_i(u_capture.hold2_q),
     .cap_hold3_i(u_capture.hold3_q),
     .cap_drain_exp_i(u_capture.drain_exp_q),
+    .cap_drain_extra_i(u_capture.drain_extra_q),
     .cap_mse_ref_i(u_capture.mse_ref_q),
     .ffe_taps_i(ffe_taps_i),
     .agc_gain_i(agc_gain_i),

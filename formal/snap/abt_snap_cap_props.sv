@@ -56,6 +56,7 @@ module abt_snap_cap_props
     input logic       [  PAYLOAD_W-1:0]                               cap_hold2_i,
     input logic       [  PAYLOAD_W-1:0]                               cap_hold3_i,
     input logic       [   XF_EXP_W-1:0]                               cap_drain_exp_i,
+    input logic       [            4:0]                               cap_drain_extra_i,
     input logic       [  NUM_PAIRS-1:0][   MSE_W-1:0]                 cap_mse_ref_i,
     input logic       [  NUM_PAIRS-1:0][FFE_TAPS-1:0][FFE_COEF_W-1:0] ffe_taps_i,
     input logic       [  NUM_PAIRS-1:0][   AGC_W-1:0]                 agc_gain_i,
@@ -568,6 +569,9 @@ module abt_snap_cap_props
     cancel_trailer = '0;
     cancel_trailer.id = cap_drain_lane_i;
     cancel_trailer.exp = cap_drain_exp_i;
+    cancel_trailer.shift1 = cap_drain_extra_i[1:0];
+    cancel_trailer.shift2 = cap_drain_extra_i[3:2];
+    cancel_trailer.shift3 = cap_drain_extra_i[4];
     cancel_trailer.epoch = epoch_q;
     cancel_row2 = record_crc_mask({trailer_slice(cancel_trailer, 2'd2), cap_hold2_i}, 2'd2);
     cancel_row3 = record_crc_mask({trailer_slice(cancel_trailer, 2'd3), cap_hold3_i}, 2'd3);

@@ -64,74 +64,81 @@ module abt_snap_capture
   localparam int unsigned SumLimitW = 19;
 
   typedef logic [RECORD_ROWS-1:0][TAPS_PER_ROW*XF_W-1:0] record_t;
+  typedef logic [RECORD_ROWS-1:0][SignW-1:0] row_changes_t;
+  typedef logic [RECORD_ROWS-1:0][ShiftW-1:0] row_shift_t;
 
-  cap_state_e                               state_q;
-  rate_e                                    rate_q;
-  role_e                                    role_q;
-  logic       [          3:0]               parts_q;
-  logic       [  EPOCH_W-1:0]               epoch_q;
-  logic       [   FREQ_W-1:0]               freq_q;
-  logic       [          4:0]               settle_q;
-  logic       [   PAIR_W-1:0]               pair_q;
-  logic       [          2:0]               step_q;
-  logic       [          1:0]               fetch_row;
-  logic       [          1:0]               stage_row;
-  logic       [PAYLOAD_W-1:0]               pair_payload;
-  logic       [PAYLOAD_W-1:0]               pair_payload_q;
-  logic       [         15:0]               crc_q;
-  logic       [NUM_LANES-1:0]               active_mask;
-  logic       [NUM_LANES-1:0]               received_q;
-  logic       [NUM_PAIRS-1:0][   MSE_W-1:0] mse_ref_q;
+  cap_state_e state_q;
+  rate_e rate_q;
+  role_e role_q;
+  logic [3:0] parts_q;
+  logic [EPOCH_W-1:0] epoch_q;
+  logic [FREQ_W-1:0] freq_q;
+  logic [4:0] settle_q;
+  logic [PAIR_W-1:0] pair_q;
+  logic [2:0] step_q;
+  logic [1:0] fetch_row;
+  logic [1:0] stage_row;
+  logic [PAYLOAD_W-1:0] pair_payload;
+  logic [PAYLOAD_W-1:0] pair_payload_q;
+  logic [15:0] crc_q;
+  logic [NUM_LANES-1:0] active_mask;
+  logic [NUM_LANES-1:0] received_q;
+  logic [NUM_PAIRS-1:0][MSE_W-1:0] mse_ref_q;
 
   // JOB ISSUE
-  logic                                     jobs_left;
-  logic                                     quiet_q;
-  logic                                     tail_done;
-  snap_job_t                                job;
+  logic jobs_left;
+  logic quiet_q;
+  logic tail_done;
+  snap_job_t job;
 
   // RECORD ASSEMBLY
-  logic                                     point_valid_q;
-  logic       [PointIdxW-1:0]               point_idx_q;
-  logic       [     ID_W-1:0]               point_lane_q;
-  logic       [   2*XF_W-1:0]               point_words_q;
-  logic       [    SignW-1:0]               point_changes;
-  logic       [     MagW-1:0]               point_mag_q;
-  logic       [ XF_EXP_W-1:0]               point_exp_q;
-  record_t    [  Buffers-1:0]               record_q;
-  logic       [  Buffers-1:0][    ID_W-1:0] record_lane_q;
-  logic       [  Buffers-1:0][XF_EXP_W-1:0] record_exp_q;
-  logic       [  Buffers-1:0][   SignW-1:0] record_changes_q;  // sign changes of the words
-  logic       [  Buffers-1:0][    SumW-1:0] record_sum_q;  // magnitude sum of the words
-  logic       [    SignW-1:0]               last_changes;
-  logic       [     SumW-1:0]               last_sum;
-  logic       [   ShiftW-1:0]               last_shift;
-  logic       [  Buffers-1:0]               filling_q;
-  logic       [  Buffers-1:0]               point_hit;
-  logic                                     point_buffer;
-  logic                                     point_last;
-  logic                                     drain_buffer_q;
-  logic       [PAYLOAD_W-1:0]               assembly_row;
-  logic       [          2:0]               drain_q;  // row 0..3 plus one being written
-  logic       [     ID_W-1:0]               drain_lane_q;
-  logic       [ XF_EXP_W-1:0]               drain_exp_q;
-  logic       [   ShiftW-1:0]               drain_shift_q;
-  logic       [PAYLOAD_W-1:0]               hold2_q;
-  logic       [PAYLOAD_W-1:0]               hold3_q;
-  logic       [          1:0]               flush_q;  // rows 2 and 3 still to write
-  logic                                     row_done;
-  logic       [          1:0]               row_index;
+  logic point_valid_q;
+  logic [PointIdxW-1:0] point_idx_q;
+  logic [ID_W-1:0] point_lane_q;
+  logic [2*XF_W-1:0] point_words_q;
+  logic [MagW-1:0] point_mag_q;
+  logic [XF_EXP_W-1:0] point_exp_q;
+  record_t [Buffers-1:0] record_q;
+  logic [Buffers-1:0][ID_W-1:0] record_lane_q;
+  logic [Buffers-1:0][XF_EXP_W-1:0] record_exp_q;
+  row_changes_t [Buffers-1:0] record_changes_q;  // sign changes of each row
+  logic [Buffers-1:0][SumW-1:0] record_sum_q;  // magnitude sum of the words
+  logic [1:0] point_row;
+  logic [SignW-1:0] point_row_changes;
+  logic [SumW-1:0] point_sum;
+  logic [Buffers-1:0] filling_q;
+  logic [Buffers-1:0] point_hit;
+  logic point_buffer;
+  logic point_last;
+  logic setup_q;  // record shifts being chosen
+  logic [SignW-1:0] setup_changes;
+  logic [ShiftW-1:0] setup_shift;
+  row_shift_t setup_row_shift;
+  row_shifts_t setup_row_extra;
+  logic drain_buffer_q;
+  logic [PAYLOAD_W-1:0] assembly_row;
+  logic [2:0] drain_q;  // row 0..3 plus one being written
+  logic [ID_W-1:0] drain_lane_q;
+  logic [XF_EXP_W-1:0] drain_exp_q;
+  row_shift_t drain_shift_q;  // left shift of each row
+  logic [4:0] drain_extra_q;  // shifts of rows 3, 2 and 1 over the record's
+  logic [PAYLOAD_W-1:0] hold2_q;
+  logic [PAYLOAD_W-1:0] hold3_q;
+  logic [1:0] flush_q;  // rows 2 and 3 still to write
+  logic row_done;
+  logic [1:0] row_index;
 
-  row_t                                     pair_row;
-  row_t                                     header_row;
-  row_t                                     cancel_row;
-  trailer_t                                 pair_trailer;
-  trailer_t                                 cancel_trailer;
-  logic                                     all_received;
-  logic                                     unused_marks;
+  row_t pair_row;
+  row_t header_row;
+  row_t cancel_row;
+  trailer_t pair_trailer;
+  trailer_t cancel_trailer;
+  logic all_received;
+  logic unused_marks;
 
   // RESULT MATCH
-  logic       [     ID_W-1:0]               result_lane;
-  logic                                     result_match;
+  logic [ID_W-1:0] result_lane;
+  logic result_match;
 
   // ACTIVE SET
 
@@ -289,44 +296,64 @@ module abt_snap_capture
   // Smooth partitions of a trained link have time-domain peaks 5 to 7 bits below the spectral
   // peak that scales the capture stream, so every record is shifted to its own widest word
   // before the 12-bit rounding. The shift is limited so the restore exponent stays in range
-  // and the restore FFT output stays clear of saturation.
-  assign point_changes = sign_changes(
+  // and the restore FFT output stays clear of saturation. Rows narrower than the record are
+  // shifted further, within the row shift limits, because the taps of a decaying response lose
+  // most of their precision to the one exponent of the record.
+  assign point_row = point_idx_q[4:3];
+  assign point_row_changes = sign_changes(
       point_words_q[XF_W-1:0]
   ) | sign_changes(
       point_words_q[2*XF_W-1:XF_W]
   );
-  assign last_changes = point_changes | record_changes_q[point_buffer];
-  assign last_sum = record_sum_q[point_buffer] + SumW'(point_mag_q);
+  assign point_sum = ((point_idx_q == '0) ? '0 : record_sum_q[point_buffer]) + SumW'(point_mag_q);
 
+  // The shifts are chosen in the cycle after point 31 from the finished sums, which keeps the
+  // magnitude adder off this path.
   always_comb begin
     logic signed [XF_EXP_W:0] headroom;
-    headroom = (XF_EXP_W + 1)'($signed(record_exp_q[point_buffer])) - (XF_EXP_W + 1)'(StoredExpMin);
-    last_shift = shift_of(last_changes);
-    if (sum_shift(last_sum) < last_shift) begin
-      last_shift = sum_shift(last_sum);
+    setup_changes = '0;
+    for (int row = 0; row < RECORD_ROWS; row++) begin
+      setup_changes |= record_changes_q[drain_buffer_q][row];
+    end
+    headroom = (XF_EXP_W + 1)'($signed(record_exp_q[drain_buffer_q])) -
+        (XF_EXP_W + 1)'(StoredExpMin);
+    setup_shift = shift_of(setup_changes);
+    if (sum_shift(record_sum_q[drain_buffer_q]) < setup_shift) begin
+      setup_shift = sum_shift(record_sum_q[drain_buffer_q]);
     end
     if (headroom < 0) begin
-      last_shift = '0;
-    end else if (headroom < $signed((XF_EXP_W + 1)'(last_shift))) begin
-      last_shift = ShiftW'(headroom);
+      setup_shift = '0;
+    end else if (headroom < $signed((XF_EXP_W + 1)'(setup_shift))) begin
+      setup_shift = ShiftW'(headroom);
+    end
+
+    for (int row = 0; row < RECORD_ROWS; row++) begin
+      logic [ShiftW-1:0] spare;
+      spare = shift_of(record_changes_q[drain_buffer_q][row]) - setup_shift;
+      setup_row_extra[row] = (spare > ShiftW'(ROW_SHIFT_MAX[row])) ? ROW_SHIFT_MAX[row] :
+          ROW_SHIFT_W'(spare);
+      setup_row_shift[row] = setup_shift + ShiftW'(setup_row_extra[row]);
     end
   end
 
   always_comb begin
     for (int tap = 0; tap < TAPS_PER_ROW; tap++) begin
       assembly_row[tap*SNAP_TAP_W+:SNAP_TAP_W] =
-          to_tap(record_q[drain_buffer_q][row_index][tap*XF_W+:XF_W], drain_shift_q);
+          to_tap(record_q[drain_buffer_q][row_index][tap*XF_W+:XF_W], drain_shift_q[row_index]);
     end
   end
 
   always_comb begin
     logic [1:0] write_row;
-    cancel_trailer       = '0;
-    cancel_trailer.id    = drain_lane_q;
-    cancel_trailer.exp   = drain_exp_q;
-    cancel_trailer.epoch = epoch_q;
-    cancel_trailer.crc   = crc_q;
-    write_row            = (flush_q != '0) ? ((flush_q == 2'd2) ? 2'd2 : 2'd3) : row_index;
+    cancel_trailer        = '0;
+    cancel_trailer.id     = drain_lane_q;
+    cancel_trailer.exp    = drain_exp_q;
+    cancel_trailer.shift1 = drain_extra_q[1:0];
+    cancel_trailer.shift2 = drain_extra_q[3:2];
+    cancel_trailer.shift3 = drain_extra_q[4];
+    cancel_trailer.epoch  = epoch_q;
+    cancel_trailer.crc    = crc_q;
+    write_row             = (flush_q != '0) ? ((flush_q == 2'd2) ? 2'd2 : 2'd3) : row_index;
     unique case (write_row)
       2'd2:    cancel_row = {trailer_slice(cancel_trailer, 2'd2), hold2_q};
       2'd3:    cancel_row = {trailer_slice(cancel_trailer, 2'd3), hold3_q};
@@ -345,22 +372,25 @@ module abt_snap_capture
       hold2_q          <= '0;
       hold3_q          <= '0;
       drain_q          <= '0;
+      setup_q          <= 1'b0;
       drain_buffer_q   <= 1'b0;
       drain_lane_q     <= '0;
       drain_exp_q      <= '0;
       drain_shift_q    <= '0;
+      drain_extra_q    <= '0;
     end else begin
       if (point_valid_q) begin
-        record_q[point_buffer][point_idx_q[4:3]][int'(point_idx_q[2:0])*2*XF_W+:2*XF_W]
-            <= point_words_q;
-        record_changes_q[point_buffer] <= last_changes;
-        record_sum_q[point_buffer] <= last_sum;
+        record_q[point_buffer][point_row][int'(point_idx_q[2:0])*2*XF_W+:2*XF_W] <= point_words_q;
+        record_sum_q[point_buffer] <= point_sum;
         if (point_idx_q == '0) begin
-          record_lane_q[point_buffer]    <= point_lane_q;
-          record_exp_q[point_buffer]     <= point_exp_q;
-          record_changes_q[point_buffer] <= point_changes;
-          record_sum_q[point_buffer]     <= SumW'(point_mag_q);
-          filling_q[point_buffer]        <= 1'b1;
+          record_lane_q[point_buffer]               <= point_lane_q;
+          record_exp_q[point_buffer]                <= point_exp_q;
+          record_changes_q[point_buffer]            <= '0;
+          record_changes_q[point_buffer][point_row] <= point_row_changes;
+          filling_q[point_buffer]                   <= 1'b1;
+        end else begin
+          record_changes_q[point_buffer][point_row] <=
+              record_changes_q[point_buffer][point_row] | point_row_changes;
         end
         if (point_last) begin
           filling_q[point_buffer] <= 1'b0;
@@ -369,15 +399,20 @@ module abt_snap_capture
 
       if (abort_i || (state_q != CapCancel)) begin
         drain_q   <= '0;
+        setup_q   <= 1'b0;
         filling_q <= '0;
       end else if (drain_q != '0) begin
         drain_q <= (drain_q == 3'(RECORD_ROWS)) ? '0 : drain_q + 3'd1;
+      end else if (setup_q) begin
+        setup_q       <= 1'b0;
+        drain_q       <= 3'd1;
+        drain_exp_q   <= record_exp_q[drain_buffer_q] - XF_EXP_W'(setup_shift);
+        drain_shift_q <= setup_row_shift;
+        drain_extra_q <= {setup_row_extra[3][0], setup_row_extra[2], setup_row_extra[1]};
       end else if (point_last) begin
-        drain_q        <= 3'd1;
+        setup_q        <= 1'b1;
         drain_buffer_q <= point_buffer;
         drain_lane_q   <= record_lane_q[point_buffer];
-        drain_exp_q    <= record_exp_q[point_buffer] - XF_EXP_W'(last_shift);
-        drain_shift_q  <= last_shift;
       end
 
       if (row_done && (row_index == 2'd2)) begin
@@ -535,9 +570,11 @@ module abt_snap_capture
               received_q[drain_lane_q] <= 1'b1;
             end
 
-            if ((flush_q == '0) && (drain_q == '0) && !point_valid_q && all_received) begin
+            if ((flush_q == '0) && (drain_q == '0) && !setup_q && !point_valid_q &&
+                all_received) begin
               state_q <= CapHeaderCrc;
-            end else if (!jobs_left && tail_done && (flush_q == '0) && (drain_q == '0)) begin
+            end else if (!jobs_left && tail_done && (flush_q == '0) && (drain_q == '0) &&
+                         !setup_q) begin
               state_q <= CapIdle;
               done_o  <= 1'b1;
             end
@@ -614,7 +651,8 @@ module abt_snap_capture
   `ABT_ASSERT_IMPLY(record_rows_in_order, point_valid_q && (point_idx_q != '0), |point_hit)
   `ABT_ASSERT_IMPLY(record_buffer_free, point_valid_q && (point_idx_q == '0), !(&filling_q))
   `ABT_ASSERT_IMPLY(record_drain_free, point_last && (state_q == CapCancel),
-                    (drain_q == '0) && ((flush_q == '0) || (flush_q == 2'd3)))
+                    !setup_q && (drain_q == '0) && ((flush_q == '0) || (flush_q == 2'd3)))
+  `ABT_ASSERT_IMPLY(setup_before_drain, setup_q, (drain_q == '0) && !point_last)
   `ABT_ASSERT_IMPLY(exponent_in_range,
                     (state_q == CapCancel) && cap_i.valid && (cap_i.tag.kind == XF_CAP_IFFT),
                     $signed(cap_i.exp) <= $signed(XF_EXP_W'(11)))

@@ -64,17 +64,20 @@ module abt_snap_load
   logic [ID_W-1:0] read_lane;
   logic fill_valid_q;
   logic [StreamW-1:0] fill_stream_q;
-  logic fill_first_q;
+  logic [1:0] fill_row_q;
 
   // STREAM BUFFERS
   logic [NUM_RES_STREAMS-1:0][PAYLOAD_W-1:0] next_q;
   logic [NUM_RES_STREAMS-1:0][PAYLOAD_W-1:0] current_q;
   logic [NUM_RES_STREAMS-1:0][XF_EXP_W-1:0] next_exp_q;
   logic [NUM_RES_STREAMS-1:0][XF_EXP_W-1:0] stream_exp_q;
+  row_shifts_t [NUM_RES_STREAMS-1:0] next_extra_q;  // row shifts over the record's
+  row_shifts_t [NUM_RES_STREAMS-1:0] stream_extra_q;
   logic [NUM_RES_STREAMS-1:0] stream_active_q;
   xf_tag_t [NUM_RES_STREAMS-1:0] stream_tag_q;
   logic transfer;
   logic transfer_first;
+  logic transfer_second;
 
   // EMISSION
   logic emitting_q;
@@ -219,25 +222,30 @@ module abt_snap_load
     if (!rst_ni) begin
       fill_valid_q  <= 1'b0;
       fill_stream_q <= '0;
-      fill_first_q  <= 1'b0;
+      fill_row_q    <= '0;
     end else begin
       fill_valid_q  <= read_valid;
       fill_stream_q <= read_stream;
-      fill_first_q  <= read_row == 2'd0;
+      fill_row_q    <= read_row;
     end
   end
 
   // STREAM BUFFERS
 
-  // Every stream moves to its next row in the same load cycle (9, 17, 25 and 33).
+  // Every stream moves to its next row in the same load cycle (9, 17, 25 and 33). The row
+  // shifts sit in the side fields of rows 0 and 1, so they are taken at the second transfer,
+  // ahead of the first point of row 1.
   assign transfer = group_block_q && (load_cycle[2:0] == 3'd1) && (load_cycle >= CYCLE_W'(9)) &&
       (load_cycle <= CYCLE_W'(33));
   assign transfer_first = transfer && (load_cycle == CYCLE_W'(9));
+  assign transfer_second = transfer && (load_cycle == CYCLE_W'(17));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       next_q          <= '0;
       next_exp_q      <= '0;
+      next_extra_q    <= '0;
+      stream_extra_q  <= '0;
       current_q       <= '0;
       stream_exp_q    <= '0;
       stream_active_q <= '0;
@@ -245,8 +253,20 @@ module abt_snap_load
     end else begin
       if (fill_valid_q) begin
         next_q[fill_stream_q] <= ram_rdata_i[PAYLOAD_W-1:0];
-        if (fill_first_q) begin
+        if (fill_row_q == 2'd0) begin
           next_exp_q[fill_stream_q] <= ram_rdata_i[PAYLOAD_W+1+:XF_EXP_W];
+          next_extra_q[fill_stream_q][3] <= {1'b0, ram_rdata_i[PAYLOAD_W]};
+        end
+        if (fill_row_q == 2'd1) begin
+          next_extra_q[fill_stream_q][2] <= ram_rdata_i[ROW_W-1-:ROW_SHIFT_W];
+          next_extra_q[fill_stream_q][1] <= ram_rdata_i[ROW_W-1-ROW_SHIFT_W-:ROW_SHIFT_W];
+          next_extra_q[fill_stream_q][0] <= '0;
+        end
+      end
+
+      if (transfer_second) begin
+        for (int stream = 0; stream < NUM_RES_STREAMS; stream++) begin
+          stream_extra_q[stream] <= stream_active_q[stream] ? next_extra_q[stream] : '0;
         end
       end
 
@@ -298,9 +318,17 @@ module abt_snap_load
         emitting_q <= point_q != PointW'(LastPoint);
       end
 
+      // A row shifted beyond the record enters the transform that many bits lower, which the
+      // four spare bits below the tap hold exactly.
       for (int stream = 0; stream < NUM_RES_STREAMS; stream++) begin
         logic [2*SNAP_TAP_W-1:0] taps;
+        logic [ROW_SHIFT_W-1:0] extra;
+        logic signed [XF_W-1:0] word_re;
+        logic signed [XF_W-1:0] word_im;
         taps = current_q[stream][int'(point[2:0])*2*SNAP_TAP_W+:2*SNAP_TAP_W];
+        extra = (point[4:3] == 2'd0) ? '0 : stream_extra_q[stream][point[4:3]];
+        word_re = $signed({taps[SNAP_TAP_W-1:0], 4'h0}) >>> extra;
+        word_im = $signed({taps[2*SNAP_TAP_W-1:SNAP_TAP_W], 4'h0}) >>> extra;
         res_q[stream] <= '0;
         if (emit) begin
           res_q[stream].valid <= 1'b1;
@@ -310,17 +338,16 @@ module abt_snap_load
           res_q[stream].exp   <= stream_exp_q[stream];
           res_q[stream].tag   <= stream_tag_q[stream];
           if (stream_active_q[stream]) begin
-            res_q[stream].data.re <= {taps[SNAP_TAP_W-1:0], 4'h0};
-            res_q[stream].data.im <= {taps[2*SNAP_TAP_W-1:SNAP_TAP_W], 4'h0};
+            res_q[stream].data.re <= word_re;
+            res_q[stream].data.im <= word_im;
           end
         end
       end
     end
   end
 
-  // Row 0 carries the record id and a zero bit beside the exponent
-  assign unused_inputs = ^{timebase_i.sym_en, timebase_i.blk_start,
-                           ram_rdata_i[ROW_W-1-:ID_W], ram_rdata_i[PAYLOAD_W]};
+  // Row 0 carries the record id beside the exponent
+  assign unused_inputs = ^{timebase_i.sym_en, timebase_i.blk_start, ram_rdata_i[ROW_W-1-:ID_W]};
 
   assign busy_o = state_q != LoadIdle;
   assign job_o = job_q;

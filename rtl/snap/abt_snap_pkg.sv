@@ -41,14 +41,25 @@ package abt_snap_pkg;
   localparam logic [15:0] CRC_POLY = 16'h1021;
   localparam logic [15:0] CRC_INIT = 16'hFFFF;
 
+  // ROW SHIFTS
+  // Rows 1 to 3 of a canceller record may be scaled up beyond the record exponent. The five
+  // spare trailer bits give rows 1 and 2 up to 3 more bits and row 3 one more.
+  localparam int unsigned ROW_SHIFT_W = 2;
+
+  typedef logic [RECORD_ROWS-1:0][ROW_SHIFT_W-1:0] row_shifts_t;
+
+  localparam row_shifts_t ROW_SHIFT_MAX = {2'd1, 2'd3, 2'd3, 2'd0};  // row 3 down to row 0
+
   // The record trailer is 48 bits, 12 in the side field of each row:
-  // id[5:0], exp[4:0], 5 zero bits, epoch[15:0], crc[15:0].
+  // id[5:0], exp[4:0], row shifts[4:0], epoch[15:0], crc[15:0].
   typedef struct packed {
-    logic [ID_W-1:0]     id;
-    logic [XF_EXP_W-1:0] exp;
-    logic [4:0]          zero;
-    logic [EPOCH_W-1:0]  epoch;
-    logic [15:0]         crc;
+    logic [ID_W-1:0]        id;
+    logic [XF_EXP_W-1:0]    exp;
+    logic                   shift3;
+    logic [ROW_SHIFT_W-1:0] shift2;
+    logic [ROW_SHIFT_W-1:0] shift1;
+    logic [EPOCH_W-1:0]     epoch;
+    logic [15:0]            crc;
   } trailer_t;
 
   typedef logic [ROW_W-1:0] row_t;

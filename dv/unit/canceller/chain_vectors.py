@@ -51,6 +51,8 @@ FFE_MAIN = int(re.search(r"FFE_MAIN\s*=\s*(\d+)", _RXEQ_PKG.read_text()).group(1
 TAP_W = 12
 CAP_WIDTH_OFFSET = 28  # tap = h * 2^(28 - w), w the peak width of the captured coefficients
 SUM_LIMIT_W = 19  # a record's shifted words sum to less than 2^19 in magnitude
+ROW_TAPS = 16
+ROW_SHIFT_MAX = (0, 3, 3, 1)  # shift of each row beyond its record's
 
 
 def slot_bins():
@@ -230,9 +232,14 @@ def snap_echo_parts(rate, parts=None):
     return 6 if rate == "5g" else 8
 
 
+def row_widths(words):
+    return [signed_width(words[ROW_TAPS * row:ROW_TAPS * (row + 1)])
+            for row in range(len(ROW_SHIFT_MAX))]
+
+
 def snap_taps(rng, active):
     """Random responses of 64 taps whose coefficient peaks, and the peak and magnitude sum of
-    whose capture words, sit clear of a width boundary."""
+    whose capture words and the peak of each row, sit clear of a width boundary."""
     taps = np.zeros((cm.PAIRS, cm.PARTS, SNAP_TAPS))
     widths = np.zeros(cm.LANES, dtype=int)
     for lane in range(cm.LANES):
@@ -253,7 +260,10 @@ def snap_taps(rng, active):
             words_high = signed_width(np.round(words * 1.03))
             sum_low = int(np.sum(np.abs(np.round(words * 0.97)))).bit_length()
             sum_high = int(np.sum(np.abs(np.round(words * 1.03)))).bit_length()
-            if low == high and words_low == words_high and sum_low == sum_high:
+            rows_low = row_widths(np.round(words * 0.97))
+            rows_high = row_widths(np.round(words * 1.03))
+            if low == high and words_low == words_high and sum_low == sum_high and \
+                    rows_low == rows_high:
                 taps[lane // cm.PARTS, lane % cm.PARTS] = h
                 widths[lane] = high
                 break
@@ -261,26 +271,35 @@ def snap_taps(rng, active):
 
 
 def capture_taps(held, widths, active):
-    """12-bit taps and record exponents the capture must store, half-up rounding.
+    """12-bit taps, record exponents and row shifts the capture must store, half-up rounding.
 
     A record is shifted left by the most that keeps its 16-bit words in range and their
-    magnitude sum under 2^19, with its exponent w - 12 - shift held at -12 or above."""
+    magnitude sum under 2^19, with its exponent w - 12 - shift held at -12 or above. Each row
+    is shifted further by the most that keeps its own words in range, up to its row limit."""
     expect = np.zeros((cm.LANES, SNAP_TAPS), dtype=np.int64)
     exps = np.zeros(cm.LANES, dtype=int)
+    extras = np.zeros((cm.LANES, len(ROW_SHIFT_MAX)), dtype=int)
     for lane in range(cm.LANES):
         if active[lane]:
             value = held[lane // cm.PARTS, lane % cm.PARTS, :SNAP_TAPS]
             words = np.round(value * 2.0 ** (CAP_WIDTH_OFFSET + 4 - widths[lane]))
             total = int(np.sum(np.abs(words)))
             shift = min(16 - signed_width(words), widths[lane], max(0, SUM_LIMIT_W - total.bit_length()))
-            scaled = np.floor(value * 2.0 ** (CAP_WIDTH_OFFSET - widths[lane] + shift) + 0.5)
-            expect[lane] = np.clip(scaled, -(1 << (TAP_W - 1)), (1 << (TAP_W - 1)) - 1)
+            for row, width in enumerate(row_widths(words)):
+                extra = min(16 - width - shift, ROW_SHIFT_MAX[row])
+                taps = slice(ROW_TAPS * row, ROW_TAPS * (row + 1))
+                scaled = np.floor(value[taps] * 2.0 ** (CAP_WIDTH_OFFSET - widths[lane] + shift + extra) + 0.5)
+                expect[lane, taps] = np.clip(scaled, -(1 << (TAP_W - 1)), (1 << (TAP_W - 1)) - 1)
+                extras[lane, row] = extra
             exps[lane] = widths[lane] - 12 - shift
-    return expect, exps
+    return expect, exps, extras
 
 
-def record_line(exp, taps):
+def record_line(exp, extras, taps):
+    """Exponent byte, row shifts (two bits each, row 3 first) and the taps, last tap first."""
     word = int(exp) & 0xFF
+    for extra in extras[::-1]:
+        word = (word << 2) | int(extra)
     for tap in taps:
         word = (word << TAP_W) | (int(tap) & ((1 << TAP_W) - 1))
     return word
@@ -290,11 +309,12 @@ def snap_scenario(rate, blocks, rng, folder, parts=None):
     active = cm.active_lanes(rate == "2g5", snap_echo_parts(rate, parts))
     taps, widths = snap_taps(rng, active)
     coef, held = res.load_coefficients(taps)
-    expect, exps = capture_taps(held, widths, active)
+    expect, exps, extras = capture_taps(held, widths, active)
     stream = [[coef[lane][b] for b in slot_bins()] for lane in range(cm.LANES)]
     write_hex(folder / "coef.hex", [gv.coef_word(stream, slot) for slot in range(cm.SLOTS)], 560)
     write_hex(folder / "cap_expect.hex",
-              [record_line(exps[lane], expect[lane][::-1]) for lane in range(cm.LANES)], 194)
+              [record_line(exps[lane], extras[lane], expect[lane][::-1]) for lane in range(cm.LANES)],
+              196)
     length = blocks * 64
     zeros = np.zeros((cm.PAIRS, length), dtype=np.int64)
     return zeros, zeros, {"load_sweep": LOAD_SWEEP, "echo_parts": snap_echo_parts(rate, parts)}
@@ -305,12 +325,14 @@ def restore_model(source, folder):
     coef = [[(0, 0)] * cm.SLOTS for _ in range(cm.LANES)]
     for lane, line in enumerate(pathlib.Path(source).read_text().split()):
         word = int(line, 16)
-        exp = (word >> (SNAP_TAPS * TAP_W)) & 0xFF
+        exp = (word >> (SNAP_TAPS * TAP_W + 8)) & 0xFF
         exp = exp - 256 if exp >= 128 else exp
         taps = []
         for t in range(SNAP_TAPS):
             tap = (word >> (TAP_W * t)) & ((1 << TAP_W) - 1)
-            taps.append(tap - (1 << TAP_W) if tap >= (1 << (TAP_W - 1)) else tap)
+            extra = (word >> (SNAP_TAPS * TAP_W + 2 * (t // ROW_TAPS))) & 3
+            tap = tap - (1 << TAP_W) if tap >= (1 << (TAP_W - 1)) else tap
+            taps.append(tap * 2.0 ** -extra)
         h = np.array(taps, dtype=float) * 2.0 ** (exp - cm.CON_EXP_BIAS)
         spectrum = np.fft.rfft(np.concatenate([h, np.zeros(SNAP_TAPS)])) * 2**cm.COEF_FRAC
         re = np.clip(np.floor(spectrum.real + 0.5), -(1 << 19), (1 << 19) - 1).astype(int)

@@ -55,7 +55,8 @@ module tb_canc_chain;
   logic [47:0] rx_mem[MaxSymbols];
   logic [63:0] expect_mem[MaxSymbols];
   coef_word_t coef_mem[NUM_SLOTS];
-  logic [SnapTaps*SNAP_TAP_W+7:0] cap_expect_mem[Lanes];
+  // a record line: exponent byte, row shifts two bits each with row 3 highest, taps
+  logic [SnapTaps*SNAP_TAP_W+15:0] cap_expect_mem[Lanes];
   coef_word_t restore_expect_mem[NUM_SLOTS];
   logic [FFE_TAPS*FFE_COEF_W-1:0] ffe_mem[NUM_PAIRS];
   logic [3:0] quad_expect_mem[NUM_PAIRS*(NUM_SLOTS+1)];
@@ -495,7 +496,7 @@ module tb_canc_chain;
   // SNAPSHOT SEQUENCE
   // Load known coefficients, capture them while constraints are in flight, clear them with a
   // pipeline restart, and restore the snapshot.
-  logic [SnapTaps*SNAP_TAP_W+7:0] captured[Lanes];
+  logic [SnapTaps*SNAP_TAP_W+15:0] captured[Lanes];
   logic [Lanes-1:0] lane_active;
   int lane_width[Lanes];
 
@@ -531,6 +532,7 @@ module tb_canc_chain;
       logic [SnapTaps*SNAP_TAP_W-1:0] taps;
       logic [APB_DATA_W-1:0] data;
       logic [4:0] exp;
+      logic [7:0] extras;
       captured[lane] = '0;
       if (!lane_active[lane]) continue;
       for (int row = 0; row < 4; row++) begin
@@ -541,7 +543,11 @@ module tb_canc_chain;
       end
       window_read(4 * lane, 6, data);
       exp = data[5:1];
-      captured[lane] = {8'(signed'(exp)), taps};
+      extras = '0;
+      extras[6] = data[0];
+      window_read(4 * lane + 1, 6, data);
+      extras[5:2] = data[11:8];
+      captured[lane] = {8'(signed'(exp)), extras, taps};
     end
   endtask
 
@@ -552,28 +558,41 @@ module tb_canc_chain;
     int fd;
     int worst;
     int lanes_checked;
+    int extra_rows;
     worst = 0;
     lanes_checked = 0;
+    extra_rows = 0;
     /*verilator unroll_disable*/
     for (int lane = 0; lane < Lanes; lane++) begin
       int exp_got;
       int exp_want;
+      logic [7:0] extras_got;
+      logic [7:0] extras_want;
       if (!lane_active[lane]) continue;
-      exp_got = int'($signed(captured[lane][SnapTaps*SNAP_TAP_W+:8]));
-      exp_want = int'($signed(cap_expect_mem[lane][SnapTaps*SNAP_TAP_W+:8]));
+      exp_got = int'($signed(captured[lane][SnapTaps*SNAP_TAP_W+8+:8]));
+      exp_want = int'($signed(cap_expect_mem[lane][SnapTaps*SNAP_TAP_W+8+:8]));
+      extras_got = captured[lane][SnapTaps*SNAP_TAP_W+:8];
+      extras_want = cap_expect_mem[lane][SnapTaps*SNAP_TAP_W+:8];
+      if (extras_want != '0) extra_rows++;
       lane_width[lane] = exp_got + 12;
-      if (exp_got != exp_want) begin
-        $display("capture lane %0d: exponent %0d, model %0d", lane, exp_got, exp_want);
+      if (exp_got != exp_want || extras_got != extras_want) begin
+        $display("capture lane %0d: exponent %0d, row shifts %h, model %0d, %h", lane, exp_got,
+                 extras_got, exp_want, extras_want);
         errors++;
       end
       /*verilator unroll_disable*/
+      // The model takes the taps from the exact coefficients, not from the capture IFFT's
+      // words, so a tap may differ by one LSB of the record's scale, which is 2^extra LSB of a
+      // row shifted extra bits further.
       for (int t = 0; t < SnapTaps; t++) begin
         int got;
         int want;
+        int limit;
         got  = int'($signed(captured[lane][SNAP_TAP_W*t+:SNAP_TAP_W]));
         want = int'($signed(cap_expect_mem[lane][SNAP_TAP_W*t+:SNAP_TAP_W]));
-        if (magnitude(got - want) > worst) worst = magnitude(got - want);
-        if (magnitude(got - want) > 1) begin
+        limit = 1 << int'(extras_want[2*(t/16)+:2]);
+        if (magnitude(got - want) / limit > worst) worst = magnitude(got - want) / limit;
+        if (magnitude(got - want) > limit) begin
           if (errors < MaxReport) begin
             $display("capture lane %0d tap %0d: %0d, model %0d", lane, t, got, want);
           end
@@ -582,11 +601,16 @@ module tb_canc_chain;
       end
       lanes_checked++;
     end
-    $display("capture: %0d records, worst tap difference %0d LSB (limit 1)", lanes_checked, worst);
+    $display("capture: %0d records, %0d with rows shifted further, worst tap difference %0d LSB of the record (limit 1)",
+             lanes_checked, extra_rows, worst);
+    if (extra_rows == 0) begin
+      $display("capture: no record has a row shifted beyond the record");
+      errors++;
+    end
     fd = $fopen({dir, "/captured.hex"}, "w");
     /*verilator unroll_disable*/
     for (int lane = 0; lane < Lanes; lane++) begin
-      $fdisplay(fd, "%0194h", captured[lane]);
+      $fdisplay(fd, "%0196h", captured[lane]);
     end
     $fclose(fd);
   endtask

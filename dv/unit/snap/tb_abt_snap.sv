@@ -133,6 +133,7 @@ module tb_abt_snap;
   int    m_freq;
   int    m_taps  [    Lanes] [      64];
   int    m_exp   [    Lanes];
+  int    m_extra [    Lanes] [       4];  // row shift beyond the record exponent
   int    m_ffe   [NUM_PAIRS] [FFE_TAPS];
   int    m_agc   [NUM_PAIRS];
   int    m_dc    [NUM_PAIRS];
@@ -167,18 +168,24 @@ module tb_abt_snap;
     for (int index = RowBits - 1; index >= 0; index--) message.push_back(row[index]);
   endfunction
 
-  function automatic logic [47:0] trailer(int id, int exponent, int epoch, logic [15:0] crc);
-    return {6'(id), 5'(exponent), 5'b0, 16'(epoch), crc};
+  // Row shift limits of rows 0 to 3
+  localparam int RowShiftMax[4] = '{0, 3, 3, 1};
+
+  function automatic logic [47:0] trailer(int id, int exponent, int extra[4], int epoch,
+                                          logic [15:0] crc);
+    return {6'(id), 5'(exponent), 1'(extra[3]), 2'(extra[2]), 2'(extra[1]), 16'(epoch), crc};
   endfunction
 
   // Rows of record id (lane 0..55 or pair record 56..59) with the given epoch
   function automatic void build_record(int id, int epoch, output row_t rows[4]);
     int exponent = 0;
+    int extra[4] = '{0, 0, 0, 0};
     logic [15:0] crc;
     bit message[$];
     for (int row = 0; row < 4; row++) rows[row] = '0;
     if (id < Lanes) begin
       exponent = m_exp[id];
+      extra = m_extra[id];
       for (int tap = 0; tap < 64; tap++) begin
         rows[tap/16][12*(tap%16)+:12] = 12'(m_taps[id][tap]);
       end
@@ -192,7 +199,7 @@ module tb_abt_snap;
       rows[3][43:28] = 16'(m_mse[pair]);
     end
     for (int row = 0; row < 4; row++) begin
-      logic [47:0] side = trailer(id, exponent, epoch, 16'h0000);
+      logic [47:0] side = trailer(id, exponent, extra, epoch, 16'h0000);
       rows[row][203:192] = side[47-12*row-:12];
       append_row(message, rows[row]);
     end
@@ -228,6 +235,7 @@ module tb_abt_snap;
     m_freq  = draws.range(0, (1 << FREQ_W) - 1);
     for (int lane = 0; lane < Lanes; lane++) begin
       m_exp[lane] = draws.range(0, 12);
+      for (int row = 0; row < 4; row++) m_extra[lane][row] = draws.range(0, RowShiftMax[row]);
       for (int tap = 0; tap < 64; tap++) m_taps[lane][tap] = draws.range(0, 4095);
     end
     for (int pair = 0; pair < NUM_PAIRS; pair++) begin
@@ -436,6 +444,24 @@ module tb_abt_snap;
     return shift;
   endfunction
 
+  // Further shift of one row, up to its limit, that keeps the row's words in 16 bits
+  function automatic int row_shift(int lane, int row, int shift);
+    int extra = 0;
+    bit fits = 1'b1;
+    while (fits && (extra < RowShiftMax[row]) && (shift + extra < 15)) begin
+      for (int point = 8 * row; point < 8 * row + 8; point++) begin
+        int doubled_re = cap_re[lane][point] * (1 << (shift + extra + 1));
+        int doubled_im = cap_im[lane][point] * (1 << (shift + extra + 1));
+        if ((doubled_re > 32767) || (doubled_re < -32768) || (doubled_im > 32767) ||
+            (doubled_im < -32768)) begin
+          fits = 1'b0;
+        end
+      end
+      if (fits) extra++;
+    end
+    return extra;
+  endfunction
+
   function automatic int to_tap(int value);
     int rounded = (value + 8) >>> 4;
     if (rounded > 2047) return 2047;
@@ -458,8 +484,14 @@ module tb_abt_snap;
           automatic bit active = lane_active(m_rate, m_parts, lane);
           logic signed [XF_W-1:0] expect_re, expect_im;
           logic signed [XF_EXP_W-1:0] expect_exp;
-          expect_re  = active ? XF_W'(m_taps[lane][2*point] << 4) : '0;
-          expect_im  = active ? XF_W'(m_taps[lane][2*point+1] << 4) : '0;
+          expect_re  = '0;
+          expect_im  = '0;
+          if (active) begin
+            expect_re = XF_W'(m_taps[lane][2*point] << 4);
+            expect_im = XF_W'(m_taps[lane][2*point+1] << 4);
+            expect_re = expect_re >>> m_extra[lane][point/8];
+            expect_im = expect_im >>> m_extra[lane][point/8];
+          end
           expect_exp = active ? XF_EXP_W'(m_exp[lane] - 4) : '0;
           check(res[stream].tag.kind == XF_RES_FFT, "restore stream tag kind");
           check(res[stream].valid == res[0].valid && res[stream].idx == res[0].idx,
@@ -705,12 +737,15 @@ module tb_abt_snap;
   // Canceller taps of the next capture
   task automatic new_capture_data();
     for (int lane = 0; lane < Lanes; lane++) begin
-      // Half the lanes have small words, as a trained link gives for smooth partitions
+      // Half the lanes have small words, as a trained link gives for smooth partitions, and the
+      // later rows of most records decay by up to 5 bits more
       int narrow = draws.range(0, 1) ? draws.range(1, 15) : 0;
+      int decay = draws.range(0, 5);
       cap_exp[lane] = draws.range(0, 22) - 11;
       for (int point = 0; point < 64; point++) begin
-        cap_re[lane][point] = $signed(16'(draws.next32())) >>> narrow;
-        cap_im[lane][point] = $signed(16'(draws.next32())) >>> narrow;
+        int row_narrow = (point < 8 || point >= 32) ? narrow : narrow + decay * (point / 8) / 3;
+        cap_re[lane][point] = $signed(16'(draws.next32())) >>> row_narrow;
+        cap_im[lane][point] = $signed(16'(draws.next32())) >>> row_narrow;
         if ((narrow == 0) && (draws.range(0, 9) == 0)) cap_re[lane][point] = 32767;
       end
     end
@@ -721,6 +756,8 @@ module tb_abt_snap;
   // results of the aborted capture arrive during the new one, two of them in its canceller phase.
   task automatic test_capture(bit abort_first = 1'b0);
     int epoch;
+    int shifted_rows;
+    int limited_rows;
     int waited = 0;
     rate_e rate = m_rate;
     role_e role = m_role;
@@ -781,6 +818,8 @@ module tb_abt_snap;
 
     // Expected set
     m_epoch = epoch;
+    shifted_rows = 0;
+    limited_rows = 0;
     for (int lane = 0; lane < Lanes; lane++) begin
       bit active = lane_active(rate, parts, lane);
       int shift;
@@ -788,11 +827,21 @@ module tb_abt_snap;
             "lane %0d got %0d capture jobs", lane, cap_jobs[lane]));
       shift = record_shift(lane, cap_exp[lane] + 4);
       m_exp[lane] = cap_exp[lane] + 4 - shift;
+      for (int row = 0; row < 4; row++) begin
+        m_extra[lane][row] = row_shift(lane, row, shift);
+        if (active && m_extra[lane][row] != 0) shifted_rows++;
+        if (active && row != 0 && m_extra[lane][row] == RowShiftMax[row]) limited_rows++;
+      end
       for (int point = 0; point < 32; point++) begin
-        m_taps[lane][2*point]   = to_tap(cap_re[lane][point] * (1 << shift)) & 12'hFFF;
-        m_taps[lane][2*point+1] = to_tap(cap_im[lane][point] * (1 << shift)) & 12'hFFF;
+        int row_total = shift + m_extra[lane][point/8];
+        m_taps[lane][2*point]   = to_tap(cap_re[lane][point] * (1 << row_total)) & 12'hFFF;
+        m_taps[lane][2*point+1] = to_tap(cap_im[lane][point] * (1 << row_total)) & 12'hFFF;
       end
     end
+
+    $display("capture: %0d rows shifted beyond their record, %0d of them at the row limit",
+             shifted_rows, limited_rows);
+    check(shifted_rows != 0 && limited_rows != 0, "no row shifted beyond its record, or none to its limit");
 
     for (int id = 0; id < Lanes + NUM_PAIRS; id++) begin
       if (id >= Lanes || lane_active(rate, parts, id)) begin
