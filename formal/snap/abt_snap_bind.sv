@@ -72,6 +72,7 @@ bind abt_snap abt_snap_cap_props u_cap_props (
     .cap_parts_i(u_capture.parts_q),
     .cap_received_i(u_capture.received_q),
     .cap_drain_i(u_capture.drain_q),
+    .cap_setup_i(u_capture.setup_q),
     .cap_flush_i(u_capture.flush_q),
     .cap_drain_lane_i(u_capture.drain_lane_q),
     .cap_point_valid_i(u_capture.point_valid_q),

@@ -37,6 +37,7 @@ module abt_snap_cap_props
     input logic       [            3:0]                               cap_parts_i,
     input logic       [  NUM_LANES-1:0]                               cap_received_i,
     input logic       [            2:0]                               cap_drain_i,
+    input logic                                                       cap_setup_i,
     input logic       [            1:0]                               cap_flush_i,
     input logic       [       ID_W-1:0]                               cap_drain_lane_i,
     input logic                                                       cap_point_valid_i,
@@ -131,19 +132,21 @@ module abt_snap_cap_props
   assign has_mark  = ram_wdata_i[HDR_MARK_LSB+:16] == VALID_MARK;
   assign needed    = required(rate_q, parts_q);
 
-  // Record rows: in order, of the set, with the id and the boundary's epoch
+  // Record rows: in order, of the set, with the id and the boundary's epoch. Pair records
+  // carry no exponent and no row shifts.
   logic row_ok;
 
   always_comb begin
     row_ok = (write_id < ID_W'(NUM_RECORDS)) && needed[write_id] && cleared_q && !marked_q;
     if (write_row == 2'd0) begin
-      row_ok &= !in_record_q && (side[SIDE_W-1-:ID_W] == write_id) && !side[0] &&
-                ((write_id < ID_W'(NUM_LANES)) || (side[5:1] == '0));
+      row_ok &= !in_record_q && (side[SIDE_W-1-:ID_W] == write_id) &&
+                ((write_id < ID_W'(NUM_LANES)) || (side[5:0] == '0));
     end else begin
       row_ok &= in_record_q && (write_id == record_q) && (write_row == next_row_q);
     end
     if (write_row == 2'd1) begin
-      row_ok &= (side[11:8] == '0) && (side[7:0] == epoch_q[15:8]);
+      row_ok &= ((write_id < ID_W'(NUM_LANES)) || (side[11:8] == '0)) &&
+                (side[7:0] == epoch_q[15:8]);
     end
     if (write_row == 2'd2) begin
       row_ok &= side[11:4] == epoch_q[7:0];
@@ -415,8 +418,11 @@ module abt_snap_cap_props
       CAP_CANCEL: begin
         record_ok = (written_q[NUM_LANES+:NUM_PAIRS] == '1) && (cap_drain_i <= 3'd4) &&
                     (cap_flush_i != 2'd1) && ((cap_flush_i == '0) || (cap_drain_i == '0));
-        if ((cap_drain_i != '0) || (cap_flush_i != '0)) begin
+        if ((cap_drain_i != '0) || (cap_flush_i != '0) || cap_setup_i) begin
           record_ok &= (cap_drain_lane_i < ID_W'(NUM_LANES)) && active[cap_drain_lane_i];
+        end
+        if (cap_setup_i) begin
+          record_ok &= (cap_drain_i == '0) && (cap_flush_i == '0);
         end
         if (cap_flush_i == 2'd3) begin
           record_ok &= in_record_q && (record_q == cap_drain_lane_i) && (next_row_q == 2'd3);
@@ -434,9 +440,10 @@ module abt_snap_cap_props
       default: begin
       end
     endcase
-    // A drain started in the cycle that ends the capture stays one cycle in idle.
+    // A drain or shift choice started in the cycle that ends the capture stays one cycle in
+    // idle.
     if (cap_state_i != CAP_CANCEL) begin
-      record_ok &= (cap_flush_i == '0) && (!busy || (cap_drain_i == '0));
+      record_ok &= (cap_flush_i == '0) && (!busy || ((cap_drain_i == '0) && !cap_setup_i));
     end
     if (cap_state_i inside {CAP_CLEAR, CAP_SETTLE, CAP_PAIR_CRC, CAP_PAIR_WRITE}) begin
       record_ok &= !cap_point_valid_i && (cap_filling_i == '0);
@@ -487,11 +494,15 @@ module abt_snap_cap_props
       end else begin
         stream_ok &= (cap_filling_i == 2'b01) && (cap_record_lane_i == stream_lane);
       end
+      // The shift choice delays the drain by one cycle behind the next record.
+      if (cap_setup_i) begin
+        stream_ok &= !stream_q;
+      end
       if (cap_drain_i != '0) begin
-        stream_ok &= !stream_q || (point_q < SLOT_W'(cap_drain_i));
+        stream_ok &= !stream_q || (point_q <= SLOT_W'(cap_drain_i));
       end
       if (cap_flush_i != '0) begin
-        stream_ok &= !stream_q || (point_q <= SLOT_W'(cap_flush_i) + 6'd2);
+        stream_ok &= !stream_q || (point_q <= SLOT_W'(cap_flush_i) + 6'd3);
       end
     end
   end

@@ -121,6 +121,7 @@ module abt_snap_capture
   logic [ID_W-1:0] drain_lane_q;
   logic [XF_EXP_W-1:0] drain_exp_q;
   row_shift_t drain_shift_q;  // left shift of each row
+  logic [2*XF_W-1:0] row2_head_q;  // first point of row 2
   logic [4:0] drain_extra_q;  // shifts of rows 3, 2 and 1 over the record's
   logic [PAYLOAD_W-1:0] hold2_q;
   logic [PAYLOAD_W-1:0] hold3_q;
@@ -336,10 +337,18 @@ module abt_snap_capture
     end
   end
 
+  // Point 16 of the next record of the same stream may overwrite the head of row 2 before the
+  // drain, one cycle later for the shift choice, reads it. The head is kept aside in the setup
+  // cycle.
   always_comb begin
+    logic [TAPS_PER_ROW*XF_W-1:0] words;
+    words = record_q[drain_buffer_q][row_index];
+    if (row_index == 2'd2) begin
+      words[2*XF_W-1:0] = row2_head_q;
+    end
     for (int tap = 0; tap < TAPS_PER_ROW; tap++) begin
       assembly_row[tap*SNAP_TAP_W+:SNAP_TAP_W] =
-          to_tap(record_q[drain_buffer_q][row_index][tap*XF_W+:XF_W], drain_shift_q[row_index]);
+          to_tap(words[tap*XF_W+:XF_W], drain_shift_q[row_index]);
     end
   end
 
@@ -378,6 +387,7 @@ module abt_snap_capture
       drain_exp_q      <= '0;
       drain_shift_q    <= '0;
       drain_extra_q    <= '0;
+      row2_head_q      <= '0;
     end else begin
       if (point_valid_q) begin
         record_q[point_buffer][point_row][int'(point_idx_q[2:0])*2*XF_W+:2*XF_W] <= point_words_q;
@@ -405,6 +415,7 @@ module abt_snap_capture
         drain_q <= (drain_q == 3'(RECORD_ROWS)) ? '0 : drain_q + 3'd1;
       end else if (setup_q) begin
         setup_q       <= 1'b0;
+        row2_head_q   <= record_q[drain_buffer_q][2][2*XF_W-1:0];
         drain_q       <= 3'd1;
         drain_exp_q   <= record_exp_q[drain_buffer_q] - XF_EXP_W'(setup_shift);
         drain_shift_q <= setup_row_shift;
