@@ -96,7 +96,6 @@ module abt_snap_capture
   logic [PointIdxW-1:0] point_idx_q;
   logic [ID_W-1:0] point_lane_q;
   logic [2*XF_W-1:0] point_words_q;
-  logic [MagW-1:0] point_mag_q;
   logic [XF_EXP_W-1:0] point_exp_q;
   record_t [Buffers-1:0] record_q;
   logic [Buffers-1:0][ID_W-1:0] record_lane_q;
@@ -219,12 +218,6 @@ module abt_snap_capture
     end
   endfunction
 
-  function automatic logic [MagW-1:0] magnitude(logic signed [XF_W-1:0] value);
-    logic signed [XF_W:0] wide;
-    wide = {value[XF_W-1], value};
-    return MagW'(value[XF_W-1] ? -wide : wide);
-  endfunction
-
   // Largest left shift, up to XF_W - 1, that keeps a magnitude sum under 2^SumLimitW
   function automatic logic [ShiftW-1:0] sum_shift(logic [SumW-1:0] sum);
     sum_shift = ShiftW'(XF_W - 1);
@@ -262,7 +255,6 @@ module abt_snap_capture
       point_idx_q   <= '0;
       point_lane_q  <= '0;
       point_words_q <= '0;
-      point_mag_q   <= '0;
       point_exp_q   <= '0;
     end else begin
       point_valid_q <= (state_q == CapCancel) && !abort_i && result_match &&
@@ -270,7 +262,6 @@ module abt_snap_capture
       point_idx_q <= cap_i.idx;
       point_lane_q <= result_lane;
       point_words_q <= {cap_i.data.im, cap_i.data.re};
-      point_mag_q <= magnitude(cap_i.data.re) + magnitude(cap_i.data.im);
       point_exp_q <= XF_EXP_W'(cap_i.exp + XF_EXP_W'(4));
     end
   end
@@ -306,7 +297,18 @@ module abt_snap_capture
   ) | sign_changes(
       point_words_q[2*XF_W-1:XF_W]
   );
-  assign point_sum = ((point_idx_q == '0) ? '0 : record_sum_q[point_buffer]) + SumW'(point_mag_q);
+  // The magnitudes are added as one's complements with the two signs as carries, so the adder
+  // stays off the path from the transform unit.
+  always_comb begin
+    logic [1:0] negative;
+    logic [SignW-1:0] ones_re;
+    logic [SignW-1:0] ones_im;
+    negative = {point_words_q[2*XF_W-1], point_words_q[XF_W-1]};
+    ones_re = point_words_q[SignW-1:0] ^ {SignW{negative[0]}};
+    ones_im = point_words_q[XF_W+:SignW] ^ {SignW{negative[1]}};
+    point_sum = ((point_idx_q == '0) ? '0 : record_sum_q[point_buffer]) + SumW'(ones_re) +
+        SumW'(ones_im) + SumW'(negative[0]) + SumW'(negative[1]);
+  end
 
   // The shifts are chosen in the cycle after point 31 from the finished sums, which keeps the
   // magnitude adder off this path.
