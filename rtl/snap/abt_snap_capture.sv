@@ -297,6 +297,7 @@ module abt_snap_capture
   ) | sign_changes(
       point_words_q[2*XF_W-1:XF_W]
   );
+
   // The magnitudes are added as one's complements with the two signs as carries, so the adder
   // stays off the path from the transform unit.
   always_comb begin
@@ -310,8 +311,8 @@ module abt_snap_capture
         SumW'(ones_im) + SumW'(negative[0]) + SumW'(negative[1]);
   end
 
-  // The shifts are chosen in the cycle after point 31 from the finished sums, which keeps the
-  // magnitude adder off this path.
+  // The shifts are chosen in the cycle after point 31 from the finished sum, which keeps the
+  // sum's adder off this path.
   always_comb begin
     logic signed [XF_EXP_W:0] headroom;
     setup_changes = '0;
