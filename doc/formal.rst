@@ -60,22 +60,22 @@ Proof                  Unit   Property                                          
                               written, and the header's that of the header row                (depth 2)
 ====================== ====== =============================================================== ============
 
-``make formal`` on this tree proved all nine in 3 min 23 s of wall time, with
-four proofs at a time on a shared 8-core machine whose load was about 17. The
-times below are each proof's own, from the same run.
+``make formal FORMAL_JOBS=2`` on this tree proved all nine in 3 min 5 s of wall
+time, with two proofs at a time on a shared 8-core machine. The times below are
+each proof's own, from the same run.
 
 ====================== ======
 Proof                  Time
 ====================== ======
-``thp_swap``           66 s
-``thp_bypass``         7 s
-``thp_algebra``        9 s
-``thp_model``          119 s
-``snap_verify``        96 s
-``snap_load``          65 s
-``snap_owner``         38 s
-``snap_capture``       47 s
-``snap_capture_crc``   204 s
+``thp_swap``           25 s
+``thp_bypass``         5 s
+``thp_algebra``        4 s
+``thp_model``          60 s
+``snap_verify``        29 s
+``snap_load``          40 s
+``snap_owner``         30 s
+``snap_capture``       27 s
+``snap_capture_crc``   120 s
 ====================== ======
 
 THP precoder
@@ -183,7 +183,8 @@ written since.
 * The first capture write is the header without the mark, and there is one.
 * Every record row written is of a record in the needed set, its rows come in
   order 0 to 3 with none of another record between them, row 0 carries the
-  record id, and rows 1 and 2 carry the boundary's epoch.
+  record id, rows 1 and 2 carry the boundary's epoch, and a pair record has no
+  exponent and no row shifts.
 * The header with the mark is written only after every needed record was
   written whole in this capture, with the boundary's epoch and the captured
   rate, role, partition count and record count. Nothing is written after it.
@@ -215,8 +216,9 @@ second record buffer and the interleaving are checked only in simulation.
 
 The invariants that make the induction close tie the checker to the capture
 engine: its state, pair and step, the latched epoch and modes, the received
-set against the records written, the drain and flush stages against the record
-being written, the job lanes and the highest lane issued, the blocks since the
+set against the records written, the shift choice, drain and flush stages
+against the record being written, the job lanes and the highest lane issued,
+the blocks since the
 boundary, and the point pipeline and record buffer against the environment's
 stream. They also keep the verify and load engines idle.
 

@@ -369,7 +369,7 @@ has read its last partition, which is ``ceil(n / 2)`` blocks with ``n`` active
 partitions, and the capture ends about three blocks later with the
 capture-done interrupt. The snapshot window refuses every access until then.
 A full capture at 5G (56 partitions) freezes the link for 1,792 cycles (28
-blocks) and ends 1,987 cycles (31 blocks) after the boundary, and one at 2.5G
+blocks) and ends 1,988 cycles (31 blocks) after the boundary, and one at 2.5G
 (28 partitions) freezes it for 14 blocks and ends after about 15.
 
 A retrain request (``pcs_retrain_i`` or the retrain command) in DATA samples

@@ -42,13 +42,16 @@ Trailer bits    Field   Meaning
 =============== ======= ==========================================================
 47:42           id      record id, checked against the record's place
 41:37           exp     tap exponent (canceller records), zero in pair records
-36:32           zero
+36              shift3  further shift of row 3, 0 or 1, zero in pair records
+35:34           shift2  further shift of row 2, 0 to 3, zero in pair records
+33:32           shift1  further shift of row 1, 0 to 3, zero in pair records
 31:16           epoch   block epoch of the capture boundary
 15:0            crc     CRC of the record
 =============== ======= ==========================================================
 
-So row 0 carries ``id`` and ``exp``, row 1 ``epoch[15:8]``, row 2
-``epoch[7:0]`` and ``crc[15:12]``, and row 3 ``crc[11:0]``.
+So row 0 carries ``id``, ``exp`` and ``shift3``, row 1 ``shift2``, ``shift1``
+and ``epoch[15:8]``, row 2 ``epoch[7:0]`` and ``crc[15:12]``, and row 3
+``crc[11:0]``.
 
 Canceller records
 ~~~~~~~~~~~~~~~~~
@@ -56,7 +59,8 @@ Canceller records
 A canceller record holds the first 64 real time-domain taps of a partition at
 12 bits. Tap ``t`` is in row ``t / 16``, bits ``12*(t mod 16) + 11`` down to
 ``12*(t mod 16)``, as a two's-complement number. The tap value is
-``tap * 2^exp`` in the units of the capture IFFT's output word at exponent 0.
+``tap * 2^(exp - shift_r)`` in the units of the capture IFFT's output word at
+exponent 0, where ``r = t / 16`` is the tap's row and ``shift_0`` is zero.
 
 Pair records
 ~~~~~~~~~~~~
@@ -157,17 +161,24 @@ and the join would come too early. The steps are:
    to 15 for which every one of its 64 words times ``2^s`` still fits in 16
    bits and the magnitude sum of those 64 words times ``2^s`` stays under
    2^19, limited so that the record exponent ``cap_i.exp + 4 - s`` is -12 or
-   above (the restore takes 4 off and the FFT adds 5). Each word is shifted
-   left by ``s``, rounded half up to 12 bits and saturated,
-   ``(x * 2^s + 8) >> 4``. The transform
+   above (the restore takes 4 off and the FFT adds 5). Row ``r`` is then
+   shifted further by ``shift_r``, the largest value up to its row limit (3
+   for rows 1 and 2, 1 for row 3, 0 for row 0) for which its 16 words times
+   ``2^(s + shift_r)`` still fit in 16 bits. Each word is shifted left by
+   ``s + shift_r``, rounded half up to 12 bits and saturated,
+   ``(x * 2^(s + shift_r) + 8) >> 4``. The transform
    unit delivers the points in bit-reversed order, so a record is collected
-   whole and, after point 31, its rows are written in order, rows 2 and 3 once
-   the CRC is known. Two records are collected at once, one per stream. The
+   whole. In the cycle after point 31 the shifts are chosen from the record's
+   finished magnitude sum and the sign changes of each row, and from the next
+   cycle on its rows are written in order, rows 2 and 3 once the CRC is known.
+   Two records are collected at once, one per stream. The
    second stream runs 7 cycles behind the first, and its points arrive in the
    cycles between those of the first. Point 0 of a record claims the buffer
    that is not filling, and the later points follow their lane. The first
    record's rows are written before the second is complete, and the next
-   record of a stream may start two cycles after its point 31.
+   record of a stream may start two cycles after its point 31. Its point 16
+   can then reach the head of row 2 before the drain reads that row, so the
+   first point of row 2 is copied aside in the cycle of the shift choice.
 
    We normalize because the capture stream is scaled to the peak of the
    partition's spectrum. A smooth partition of a trained link (the echo tail
@@ -181,7 +192,18 @@ and the join would come too early. The steps are:
    4. Under 2^19 the output stays below 2^14 and never saturates. Only a
    record whose magnitude sum is more than 16 times its largest word, a flat
    part of the echo tail or of a NEXT response, is shifted less than before,
-   by two bits at most.
+   by two bits at most. The row shifts leave the input words of the restore
+   FFT as they were, only finer, so the limit still holds.
+
+   The row shifts are there because the trained responses decay inside a
+   partition. With one exponent per record, the taps after the peak of the
+   echo's first partition carried the rounding step of the peak, and that
+   partition set the round trip of every pair (Round-trip loss, below). The
+   five spare trailer bits allow 3 more bits for rows 1 and 2 and one for row 3.
+
+   The magnitudes are summed as one's complements of the registered words with
+   their two signs as carries, so no adder sits on the path from the transform
+   unit into the store.
 #. When every active record has arrived, the header is written with the mark,
    ``done_o`` pulses and ``valid_o`` rises.
 
@@ -212,12 +234,12 @@ cycle 55 of the next block, after the last capture read.
 ===== ==== ======= ========== ============= ============= ====================================
 Rate  Lead Records Job blocks Frozen        To ``done_o`` Test
 ===== ==== ======= ========== ============= ============= ====================================
-5G    5    56      28         1,792 (28.0)  1,985 (31.0)  ``canceller_snap_lead_full_5g_s5``
-2.5G  2    28      14         1,792 (14.0)  1,921 (15.0)  ``canceller_snap_lead_2g5_s6``
-5G    none 56      31         1,984 (31.0)  2,170 (33.9)  ``canceller_snap_full_5g_s3``
-5G    none 48      27         1,728 (27.0)  1,914 (29.9)  ``canceller_snap_5g_s1``
-5G    none 28      17         1,088 (17.0)  1,274 (19.9)  ``canceller_snap_one_5g_s4``
-2.5G  none 28      15         1,920 (15.0)  2,049 (16.0)  ``canceller_snap_2g5_s2``
+5G    5    56      28         1,792 (28.0)  1,986 (31.0)  ``canceller_snap_lead_full_5g_s5``
+2.5G  2    28      14         1,792 (14.0)  1,922 (15.0)  ``canceller_snap_lead_2g5_s6``
+5G    none 56      31         1,984 (31.0)  2,171 (33.9)  ``canceller_snap_full_5g_s3``
+5G    none 48      27         1,728 (27.0)  1,915 (29.9)  ``canceller_snap_5g_s1``
+5G    none 28      17         1,088 (17.0)  1,275 (19.9)  ``canceller_snap_one_5g_s4``
+2.5G  none 28      15         1,920 (15.0)  2,050 (16.0)  ``canceller_snap_2g5_s2``
 ===== ==== ======= ========== ============= ============= ====================================
 
 Times are in cycles (blocks) from the boundary. The canceller chain bench
@@ -225,7 +247,7 @@ raises ``capture_i`` in the first cycle of the boundary block, counts to
 ``swept_o`` (frozen) and to ``done_o``, and checks the first against the job
 blocks exactly. The runs without a lead start the capture with constraints in
 flight and keep the late join in test. In the link, ``top_snap_window_busy_s1``
-measured 1,987 cycles (31.0 blocks) from the boundary to the interrupt for a
+measured 1,988 cycles (31.1 blocks) from the boundary to the interrupt for a
 full 5G capture after its lead. The plan's 28 blocks at 5G are met by the
 freeze. The store itself stays busy, and the snapshot window refuses access,
 for about three more blocks, because the last records leave the transform unit
@@ -269,13 +291,17 @@ Field of ``res_o[s]``     Value
                           (block cycle 7 at 5G, 71 at 2.5G)
 ``idx``, ``first``,       point ``m`` 0 to 31, ``first`` at 0, ``last`` at 31
 ``last``
-``data.re``, ``data.im``  taps ``2m`` and ``2m+1`` shifted left by 4, zero for
-                          inactive lanes
+``data.re``, ``data.im``  taps ``2m`` and ``2m+1`` shifted left by 4 and then
+                          right by the row's ``shift_r`` (arithmetic, exact
+                          because ``shift_r`` is at most 3), zero for inactive
+                          lanes
 ``exp``                   stored exponent minus 4, zero for inactive lanes
 ``tag``                   ``XF_RES_FFT``, the lane's pair and partition, job epoch
 ========================= ==========================================================
 
 The transform unit appends the zero half (points 32 to 63) after ``last``.
+The row shifts of a stream are read with rows 0 and 1 and take effect from
+point 8, the first point of row 1.
 
 During a load block ``job_o`` has ``restore = 1`` and names the first lane of
 the group. With the appended zero half the transform input is busy for 64
@@ -376,7 +402,13 @@ runs:
   row against the expected records, and restored. Half the lanes carry words
   narrowed by 1 to 15 bits, so the normalization, its sum limit and its
   exponent limit are checked. A copy of the RTL without the sum limit failed
-  ``snap_5g_s1`` and ``snap_random_s4``. The bench answers each job
+  ``snap_5g_s1`` and ``snap_random_s4``. Rows 1 to 3 of most records are
+  narrowed by up to 5 bits more, and the bench fails unless some rows are
+  shifted beyond their record and some reach their row limit (24 to 112 rows
+  per capture in the four tests, 13 to 60 of them at the limit). A copy
+  without the sign carries of the magnitude sum failed all four ``snap_*``
+  tests, and a copy of the load that applied only the shift of row 2 failed
+  ``snap_5g_s1`` and ``canceller_snap_5g_s1``. The bench answers each job
   one block later as the transform unit would, with the two streams
   interleaved in bit-reversed order, and checks that every active lane got one
   job and that the number of blocks with two jobs follows the join,
@@ -393,18 +425,84 @@ runs:
   copy with either check alone passes.
 
 The test list runs it at 5G and 2.5G with random and full partition sets
-(``snap_*``). All four pass. The bench also builds and passes under Verilator.
+(``snap_*``). All four pass in the simulator and under Verilator (``make
+coverage``).
+
+The canceller chain bench (``canceller_snap_*``) captures random decaying
+responses, reads the records back through the window and compares their
+exponents and row shifts exactly, and their taps within one LSB of the record
+(``2^shift_r`` LSB of a shifted row), with the taps that
+``dv/unit/canceller/chain_vectors.py`` computes from the exact coefficients.
+The capture IFFT's rounding is not modelled, which the tolerance covers. The
+restored coefficients are compared with the exact transform of the records
+read back. Five of the six tests pass in both simulators. In
+``canceller_snap_lead_full_5g_s5`` the bench's check that the restore step
+loses less than the stored taps fails (known issue
+canceller_snap_lead_full_5g_s5).
 
 Synthesis
 ---------
 
-Synthesis of the unit alone at 2.5 ns on the slow corner gives 26,121 cells,
-6,986 of them flops, 6,634 um2 with the six macros, and meets the clock by
-45 ps on the layout estimate. The unit has no multipliers. Most of the flops
-are the restore stream buffers (two rows per stream, 3,072 bits) and the FFE
-load register (2,048 bits), which the single ``ffe_load_o`` strobe needs.
-These figures predate the second capture stream. Its record buffer, lane,
-exponent and fill flags add about 785 flops by count. The record buffers now
-hold the 16-bit words until the drain normalizes them, which adds 512 flops,
-and the drain has 16 shifters ahead of the CRC. The unit has not been
-synthesized since.
+In ``make synth`` of the whole design the unit has 8,339 um2 of cells with its
+six macros and 9,242 flops, and its worst path has 284.8 ps of slack. That path
+runs from ``u_capture.drain_q`` through the row select, the row shift and
+rounding of the drain and the shared CRC into ``u_verify.crc_q``. The
+capture's record magnitude register (``point_mag_q``), the end of the design's
+worst path at 19.9 ps before, is gone. In a run between the two changes, with
+the shift choice in its own cycle but the magnitude adder still in place, that
+path ended 332.7 ps clear with about 1 ns of its delay in the transform unit's
+capture output. The unit has no multipliers. Most of its flops are the record
+buffers of the two capture streams, the restore stream buffers (two rows per
+stream, 3,072 bits) and the FFE load register (2,048 bits).
+
+Round-trip loss
+---------------
+
+``dv/unit/canceller/snap_round_trip_study.py`` takes the channel's echo and
+NEXT responses as the coefficient RAM holds them, captures every active
+partition, restores it through the bit-true restore FFT and merges it as the
+update does. It prints the error of the restored coefficients per pair, path
+and partition in dB under the pair's whole echo and NEXT, which is the
+cancellation that the round trip alone would leave. The capture IFFT is taken
+as exact. On the 10 m channel at 5G with 7 echo partitions it gives:
+
+==== ============ ====== ======= ========= ======= ===========
+Pair One exponent Stored Without Peak at   Row     Rows scaled
+     per record   taps   sum     full      shifts  to their own
+                  only   limit   scale             peaks
+==== ============ ====== ======= ========= ======= ===========
+0    57.8         58.8   57.8    59.6      60.6    64.7
+1    59.9         60.6   59.6    59.2      62.4    67.0
+2    58.7         59.6   58.0    59.9      60.7    63.5
+3    52.6         53.5   49.1    61.0      56.6    59.9
+==== ============ ====== ======= ========= ======= ===========
+
+* The first echo partition, which holds the hybrid's main response, is nearly
+  all of the loss on every pair. Every NEXT partition stays above 80 dB and
+  every later echo partition above 99 dB.
+* The restore FFT's output step costs about 1 dB (stored taps only, restored
+  exactly).
+* The sum limit costs nothing here. Without it the restore FFT saturates on
+  the flat tail partitions, and pair 3 falls to 49.1 dB.
+* The power-of-two exponent is the largest loss left. On pair 3 the peak of
+  the first partition lands just above 1,024, so its taps use one bit less
+  than they could, 8.5 dB against a full-scale peak.
+* The row shifts win 2.5 to 4.0 dB here, 0.7 to 2.3 dB on the 100 m channel
+  at 5G and 1.4 to 3.0 dB on the 10 m channel at 2.5G.
+
+In ``top_parts_10m_5g_s1`` the cancellation in DATA was 52.4, 53.4, 52.2 and
+48.7 dB before the request (pair 3 under its bound of 51.3 dB from the
+inactive echo in that window). With one exponent per record the link reached
+51.2, 52.7, 51.2 and 47.9 dB over the first 4,096 symbols after the restore
+and 51.7, 52.8, 51.3 and 48.5 dB in the later window. With the row shifts it
+reaches 52.2, 53.1, 51.6 and 49.0 dB, then 52.7, 53.1, 51.6 and 50.0 dB. The
+re-convergence gear wins back up to 1.0 dB between the two windows. In
+``top_parts_10m_2g5_s2`` (55.1, 56.1, 54.4 and 55.4 dB in DATA) the later
+window after the restore went from 53.0, 54.2, 53.1 and 54.5 dB to 53.6, 55.2,
+53.6 and 54.9 dB. The
+snapshot was taken eight blocks before the request with every loop frozen
+during the capture, and the test does not separate its age from the rest. In
+``canceller_snap_5g_s1`` the lowest lane's agreement of restored and held
+coefficients rose from 53.3 to 55.5 dB and the mean from 56.6 to 59.2 dB, on
+tap sets that differ because the bench now also draws its responses clear of
+row width boundaries.

@@ -120,9 +120,9 @@ Failing tests that are accepted for now are listed in
 | fast retrain to DATA at 5G | 1,536 cycles | 1,257 cycles on the 100 m and 10 m links trained with the register defaults, 1,217 (full restore) and 447 (request after a capture boundary) in the control tests | `make test` (`top_retrain_trained_100m_5g_s1`, `top_retrain_trained_10m_5g_s1`, `top_retrain_capture_before_s1`, `_after_s3`) |
 | fast retrain to DATA at 2.5G, 100 m link | none | 2,190 cycles | `make test` (`top_retrain_trained_100m_2g5_s1`) |
 | MSE after fast retrain, within 4,096 symbols | within 1 dB | met: PAIR_MSE of pairs 0 to 3 comes back 0.02, 0.24, -0.64 and 0.24 dB from its value before the request on the 100 m link at 5G, 0.43, 0.16, -0.07 and 0.77 dB on the 10 m link at 5G, and -0.23, -0.36, 0.17 and 0.68 dB on the 100 m link at 2.5G; pair 2 of the 100 m link at 5G makes 11 symbol errors after the restore window and 7 before the request (known issue top_retrain_trained_100m_5g_s1) | `make test` (`top_retrain_trained_100m_5g_s1`, `top_retrain_trained_10m_5g_s1`, `top_retrain_trained_100m_2g5_s1`) |
-| snapshot round trip, agreement of the lowest partition | none | 51.7 to 53.3 dB, limited by the 12-bit taps (52.1 to 54.1 dB) and no longer by the restore transform (57.7 to 61.8 dB) | `make test` (`canceller_snap_5g_s1`, `_2g5_s2`, `_full_5g_s3`, `_one_5g_s4`) |
+| snapshot round trip, agreement of the lowest partition | none | 55.2 to 56.3 dB with the row shifts, the stored taps 56.4 to 58.0 dB and the restore transform 57.1 to 62.5 dB | `make test` (`canceller_snap_5g_s1`, `_2g5_s2`, `_full_5g_s3`, `_one_5g_s4`) |
 | snapshot capture at 5G, 56 partitions, loops frozen | none (28 blocks planned) | 1,792 cycles (28.0 blocks) | `make test` (`canceller_snap_lead_full_5g_s5`) |
-| snapshot capture at 5G, 56 partitions, boundary to done | none | 1,985 cycles (31.0 blocks), 1,987 in the link | `make test` (`canceller_snap_lead_full_5g_s5`, `top_snap_window_busy_s1`) |
+| snapshot capture at 5G, 56 partitions, boundary to done | none | 1,986 cycles (31.0 blocks), 1,988 in the link | `make test` (`canceller_snap_lead_full_5g_s5`, `top_snap_window_busy_s1`) |
 | line and branch coverage of the RTL | at least 90 % | 97.13 % of lines (1,116 of 1,149), 95.58 % of branches (1,340 of 1,402), every cover point hit, the tests of the known issues skipped and none failing | `make coverage` |
 
 Slicer SNR of the block, of the double-precision model and of the model in the equalizer's
