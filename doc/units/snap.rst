@@ -176,9 +176,11 @@ and the join would come too early. The steps are:
    cycles between those of the first. Point 0 of a record claims the buffer
    that is not filling, and the later points follow their lane. The first
    record's rows are written before the second is complete, and the next
-   record of a stream may start two cycles after its point 31. Its point 16
-   can then reach the head of row 2 before the drain reads that row, so the
-   first point of row 2 is copied aside in the cycle of the shift choice.
+   record of a stream may start two cycles after its point 31. Where a stream
+   brings a point in every cycle, as the capture proofs allow, the next
+   record's point 16 can reach the head of row 2 before the drain reads that
+   row, so the first point of row 2 is copied aside in the cycle of the shift
+   choice.
 
    We normalize because the capture stream is scaled to the peak of the
    partition's spectrum. A smooth partition of a trained link (the echo tail
@@ -485,8 +487,9 @@ Pair One exponent Stored Without Peak at   Row     Rows scaled
 * The sum limit costs nothing here. Without it the restore FFT saturates on
   the flat tail partitions, and pair 3 falls to 49.1 dB.
 * The power-of-two exponent is the largest loss left. On pair 3 the peak of
-  the first partition lands just above 1,024, so its taps use one bit less
-  than they could, 8.5 dB against a full-scale peak.
+  the first partition lands just above 1,024, so its taps use little more
+  than half of their range, and a full-scale peak would give 8.5 dB more.
+  The trailer has no spare bit left for a finer exponent step.
 * The row shifts win 2.5 to 4.0 dB here, 0.7 to 2.3 dB on the 100 m channel
   at 5G and 1.4 to 3.0 dB on the 10 m channel at 2.5G.
 
@@ -496,12 +499,12 @@ inactive echo in that window). With one exponent per record the link reached
 51.2, 52.7, 51.2 and 47.9 dB over the first 4,096 symbols after the restore
 and 51.7, 52.8, 51.3 and 48.5 dB in the later window. With the row shifts it
 reaches 52.2, 53.1, 51.6 and 49.0 dB, then 52.7, 53.1, 51.6 and 50.0 dB. The
-re-convergence gear wins back up to 1.0 dB between the two windows. In
+cancellation rises by up to 1.0 dB between the two windows, while the
+re-convergence gear and then the tracking step adapt. In
 ``top_parts_10m_2g5_s2`` (55.1, 56.1, 54.4 and 55.4 dB in DATA) the later
 window after the restore went from 53.0, 54.2, 53.1 and 54.5 dB to 53.6, 55.2,
-53.6 and 54.9 dB. The
-snapshot was taken eight blocks before the request with every loop frozen
-during the capture, and the test does not separate its age from the rest. In
+53.6 and 54.9 dB. The snapshot was taken eight blocks before the request,
+and the test does not separate its age from the rest. In
 ``canceller_snap_5g_s1`` the lowest lane's agreement of restored and held
 coefficients rose from 53.3 to 55.5 dB and the mean from 56.6 to 59.2 dB, on
 tap sets that differ because the bench now also draws its responses clear of
