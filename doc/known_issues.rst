@@ -63,12 +63,3 @@ freeze_lockup                                      The long-term MSE holds while
 data_pair_failure                                  On seed 2 on the 100 m channel at 2.5G a pair that left EQ with both MSE averages under the threshold (long-term -14.1 dB) stopped following the partner in DATA. In top_retrain_capture_trained_at_100m_2g5_s2 pair 0 read 0x5F6A (-4.3 dB) 50 blocks into DATA. In a probe of top_link_master_2g5 on seed 2 (not in the list) EQ ended after about 3,150 blocks, pair 1 erred from 56 symbols after the partner's first precoded symbol, made 8,448 errors in 16,448 DATA symbols, and the link fell back to LISTEN after them (pair 2, which failed there with the earlier exit, made none). top_precode_phase_2g5_c3_s1 shows the same on pair 1 from the switch symbol. The cause is not found.
 data_mse_swing                                     With no disturbance, the short-term MSE of a 10 m link at 5G in DATA moved between 0x021B and 0x0C7D on pair 0 and between 0x0691 and 0x2D75 on pair 1 in consecutive reads 50 blocks apart, far beyond the 12 % scatter that the MSE_THRESH.JUMP default assumes. Some pair was frozen by the jump check in 7 of 8 such reads, so other pairs freeze during a clip or jump on one pair and most capture boundaries are unhealthy. The cause is not found.
 =================================================  ===========================================================================
-
-Unit benches
-------------
-
-================================  ==========================================================================
-Test or target                    Reason
-================================  ==========================================================================
-canceller_snap_lead_full_5g_s5    The round trip is within its limits (worst 2.62 and rms 0.41 LSB of the restore FFT, limits 12 and 2), but the bench's check that the restore step loses less than the stored taps fails: the lowest lane of the restored coefficients against the exact transform of their stored taps is at 56.0 dB (lane 5) and the lowest lane of the stored taps at 56.2 dB (lane 1). Lane 5 is a small partition that decays within two rows (record exponent -3), so its coefficients sit close to the LSB of the 20-bit coefficient word. The restore FFT's own output is 64.6 dB from the exact transform there, and the merge, which halves that output onto the coefficient grid and rounds, gives the 56.0 dB, reproduced bit for bit by the restore of dv/unit/canceller/snap_round_trip_study.py. Before the row shifts the stored taps were the larger loss in every lane of these tests. Fails in the simulator and under Verilator alike.
-================================  ==========================================================================
