@@ -58,6 +58,7 @@ rtl/ecsum/abt_ecsum.sv
 rtl/rxeq/abt_rxeq_ffe.sv
 rtl/rxeq/abt_rxeq_dfe.sv
 rtl/rxeq/abt_rxeq_mse.sv
+rtl/rxeq/abt_rxeq_lock.sv
 rtl/rxeq/abt_rxeq_ident.sv
 rtl/rxeq/abt_rxeq_solve_pkg.sv
 rtl/rxeq/abt_rxeq_solve_operands.sv

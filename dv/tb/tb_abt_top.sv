@@ -95,6 +95,35 @@ module tb_abt_top;
     end
   end
 
+  // LOCK DETECTOR
+  // Every restart of a pair that follows its own decisions, and the last window of each pair at
+  // the end of EQ.
+  real lock_corr_last[NUM_PAIRS];
+
+  for (genvar p = 0; p < NUM_PAIRS; p++) begin : g_lock_log
+    always @(posedge clk) begin
+      if (dut.u_rxeq.lock_corr_valid[p]) begin
+        lock_corr_last[p] = real'(dut.u_rxeq.lock_corr[p]) / 16.0;
+      end
+      if (dut.u_rxeq.restart[p]) begin
+        $display("%0.1f ns: EQ: pair %0d restarted, correlation %0.2f levels, MSE %0.1f dB", $realtime,
+                 p, real'(dut.u_rxeq.lock_corr[p]) / 16.0,
+                 10.0 * $log10((real'(dut.mse[p]) + 0.5) / 65536.0));
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (dut.u_rxeq.start_inverted) begin
+      $display("%0.1f ns: EQ: start of pair %0d loaded with its FFE negated", $realtime,
+               $clog2(dut.u_rxeq.start_load));
+    end
+    if (last_state == ST_EQ && line_if.link_state != ST_EQ) begin
+      $display("%0.1f ns: lock detector at the end of EQ, correlation in levels (restart under 4.50): %0.2f %0.2f %0.2f %0.2f",
+               $realtime, lock_corr_last[0], lock_corr_last[1], lock_corr_last[2], lock_corr_last[3]);
+    end
+  end
+
   // TWO-STATE START
   // An asynchronous clear acts on its level, so a flop behind a synchronized reset that is low
   // holds zero. A two-state random start can still leave such a reset low with its flops at

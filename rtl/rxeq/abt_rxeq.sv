@@ -140,8 +140,10 @@ module abt_rxeq
   logic start_run;
   logic [NUM_PAIRS-1:0] start_negative;
   logic [NUM_PAIRS-1:0] start_pinned;
+  logic [NUM_PAIRS-1:0] restart;  // the pair made its own decisions over a lock window
   logic [NUM_PAIRS-1:0] start_load;
   logic [NUM_PAIRS-1:0] start_final;
+  logic start_inverted;  // the load turns a pair with inverted decisions
   logic start_done;
   logic [FFE_TAPS-1:0][FFE_COEF_W-1:0] start_ffe_taps;
   logic [DFE_TAPS-1:0][THP_COEF_W-1:0] start_dfe_taps;
@@ -157,10 +159,12 @@ module abt_rxeq
       .x_i       (start_x_q[STAGE_DEC]),
       .negative_i(start_negative),
       .pinned_i  (start_pinned),
+      .restart_i (restart),
       .load_o    (start_load),
       .ffe_o     (start_ffe_taps),
       .dfe_o     (start_dfe_taps),
       .final_o   (start_final),
+      .inverted_o(start_inverted),
       .done_o    (start_done)
   );
 
@@ -170,7 +174,7 @@ module abt_rxeq
     end else if (init_taps || early_state) begin
       tracking_q <= '0;
     end else if (start_run) begin
-      tracking_q <= start_final;
+      tracking_q <= start_final & ~restart;
     end
   end
 
@@ -182,8 +186,15 @@ module abt_rxeq
   logic signed [NUM_PAIRS-1:0][SOFT_W+2:0] ted_sample;
   logic signed [NUM_PAIRS-1:0][PAM_W+1:0] ted_decision;
   logic [NUM_PAIRS-1:0][DFE_TAPS-1:0][THP_COEF_W-1:0] dfe_taps;
+  logic signed [NUM_PAIRS-1:0][LOCK_Y_W-1:0] lock_corr;
+  logic [NUM_PAIRS-1:0] lock_corr_valid;
   logic export_hold_q;
   logic sym_valid_q;
+  logic lock_run;
+
+  // The detector runs in EQ, where the EXCHANGE check would otherwise be the first to see a pair
+  // that follows its own decisions.
+  assign lock_run = (ctl_i.state == ST_EQ) && primed;
 
   for (genvar p = 0; p < NUM_PAIRS; p++) begin : g_pair
     logic ffe_adapt;
@@ -191,6 +202,7 @@ module abt_rxeq
     logic pin_main;
     logic load;
     logic ffe_load;
+    logic init_pair;
     logic [FFE_TAPS-1:0][FFE_COEF_W-1:0] ffe_load_taps;
     logic tracking;
     logic [4:0] mu_ffe;
@@ -204,7 +216,10 @@ module abt_rxeq
     // main tap held, and the load writes back the live main tap.
     assign pin_main = (p == 0) && (ctl_i.tim_mode != TIM_OFF);
 
-    assign load = start_load[p] && !init_taps;
+    // A pair that follows its own decisions starts again from the unit impulse, with its start
+    // owed in full, because its own decisions would identify nothing but the DFE loop.
+    assign init_pair = init_taps || restart[p];
+    assign load = start_load[p] && !init_pair;
     assign ffe_load = ffe_load_i || load;
     assign start_negative[p] = !decision;
     assign start_pinned[p] = pin_main;
@@ -221,7 +236,7 @@ module abt_rxeq
       if (!rst_ni) begin
         ffe_hold_q <= '0;
         dfe_hold_q <= '0;
-      end else if (load) begin
+      end else if (load || restart[p]) begin
         ffe_hold_q <= FfeHoldW'(START_FFE_HOLD);
         dfe_hold_q <= DfeHoldW'(START_DFE_HOLD);
       end else if (adv) begin
@@ -248,7 +263,7 @@ module abt_rxeq
         .x_i        (eq_i[p]),
         .y_o        (ffe_y[p]),
         .main_o     (ffe_main[p]),
-        .init_i     (init_taps),
+        .init_i     (init_pair),
         .load_i     (ffe_load),
         .load_taps_i(ffe_load_taps),
         .adapt_i    (ffe_adapt),
@@ -264,7 +279,7 @@ module abt_rxeq
         .adv_i         (adv),
         .primed_i      (primed),
         .y_i           (ffe_y[p]),
-        .init_i        (init_taps),
+        .init_i        (init_pair),
         .load_i        (load),
         .load_taps_i   (start_dfe_taps),
         .adapt_i       (dfe_adapt),
@@ -279,6 +294,19 @@ module abt_rxeq
         .ted_decision_o(ted_decision[p]),
         .decision_o    (decision),
         .taps_o        (dfe_taps[p])
+    );
+
+    abt_rxeq_lock u_lock (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .run_i       (lock_run),
+        .adv_i       (adv),
+        .y_i         (ffe_y[p]),
+        .decision_i  (decision),
+        .mse_i       (mse_o[p]),
+        .corr_o      (lock_corr[p]),
+        .corr_valid_o(lock_corr_valid[p]),
+        .lock_o      (restart[p])
     );
 
     abt_rxeq_mse u_mse (
@@ -343,7 +371,7 @@ module abt_rxeq
   // Only pair A feeds the timing loop, and the structs are shared by every unit.
   logic unused;
   assign unused = ^{timebase_i, ctl_i, cfg_i, ted_sample[NUM_PAIRS-1:1], ted_decision[NUM_PAIRS-1:1],
-      ffe_main[NUM_PAIRS-1:1]};
+      ffe_main[NUM_PAIRS-1:1], lock_corr, lock_corr_valid, start_inverted};
 
   // ASSERTIONS
   `ABT_ASSERT_KNOWN(a_valid_known, {sym_valid_o, modulo_active_o, armed_q})
@@ -355,6 +383,9 @@ module abt_rxeq
   `ABT_ASSERT_NEXT(a_export_holds_taps, export_hold_q && !init_taps, $stable(dfe_taps_o))
   `ABT_ASSERT_IMPLY(a_start_only_in_eq, |start_load, start_run)
   `ABT_ASSERT_IMPLY(a_no_start_with_restore, |start_load, !ffe_load_i)
+  `ABT_ASSERT_IMPLY(a_restart_only_in_eq, |restart, ctl_i.state == ST_EQ)
+  `ABT_ASSERT_IMPLY(a_no_restart_with_restore, |restart, !ffe_load_i)
+  `ABT_COVER(c_restart, |restart)
   `ABT_COVER(c_precode_fire, |fire)
   `ABT_COVER(c_startup_dfe, startup && primed && ctl_i.dfe_adapt == 1'b0)
 

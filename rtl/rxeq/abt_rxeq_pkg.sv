@@ -50,6 +50,15 @@ package abt_rxeq_pkg;
   localparam int unsigned MSE_SHIFT = 7;  // short-term average over 128 symbols
   localparam int unsigned MSE_LT_SHIFT = 13;  // long-term average over 8192 symbols
 
+  // LOCK DETECTOR
+  // A window of 8,192 decisions whose mean of y a is under half the training level while the
+  // short-term MSE is under -6 dB belongs to a pair that makes its own decisions.
+  localparam int unsigned LOCK_WINDOW_SHIFT = 13;
+  localparam int unsigned LOCK_Y_FRAC = 4;
+  localparam int unsigned LOCK_Y_W = FFE_Y_W - FFE_Y_FRAC + LOCK_Y_FRAC;  // s7.4 mean of y a
+  localparam int LOCK_CORR_MIN = 72;  // 4.5 levels
+  localparam logic [MSE_W-1:0] LOCK_MSE_MAX = MSE_W'(16'h4000);
+
   // START: SOLVER
   localparam int unsigned SOLVE_ITERATIONS = 48;
   localparam int unsigned SOLVE_LANES = 8;  // shared multipliers

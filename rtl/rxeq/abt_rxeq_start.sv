@@ -10,33 +10,39 @@ module abt_rxeq_start
     input  logic signed [NUM_PAIRS-1:0][      EQ_W-1:0] x_i,
     input  logic        [NUM_PAIRS-1:0]                 negative_i,
     input  logic        [NUM_PAIRS-1:0]                 pinned_i,
+    input  logic        [NUM_PAIRS-1:0]                 restart_i,
     output logic        [NUM_PAIRS-1:0]                 load_o,
     output logic        [ FFE_TAPS-1:0][FFE_COEF_W-1:0] ffe_o,
     output logic        [ DFE_TAPS-1:0][THP_COEF_W-1:0] dfe_o,
     output logic        [NUM_PAIRS-1:0]                 final_o,
+    output logic                                        inverted_o,
     output logic                                        done_o
 );
 
   `include "abt_assert.svh"
 
-  localparam int unsigned Windows = START_PASSES * NUM_PAIRS;
-  localparam int unsigned WindowW = $clog2(Windows + 1);
+  localparam int unsigned PassW = $clog2(START_PASSES + 1);
   localparam int unsigned PrimeW = $clog2(START_PRIME + 1);
 
   // SCHEDULE
-  // Window w identifies pair w mod 4. The pair select moves on once the solver has taken the
-  // previous window, and the history of the new pair fills for START_PRIME advances before its
-  // window opens. A window opens only after the solver has read the previous taps.
+  // Every pair is owed START_PASSES windows, taken in turn (pair 0 to 3, then again). The select
+  // moves to the next pair that is still owed a window once the solver has taken the previous
+  // one, and the history of the new pair fills for START_PRIME advances before its window opens.
+  // A window opens only after the solver has read the previous taps. A restart of a pair owes it
+  // every pass again and drops its window and its solve in flight.
   logic run_q;
-  logic [WindowW-1:0] window_q;  // window being identified or waiting for the solver
-  logic [WindowW-1:0] solving_q;  // window in the solver
-  logic [WindowW-1:0] loads_q;
+  logic [1:0] pair_q;  // pair being identified or waiting for the solver
+  logic [1:0] solving_q;  // pair in the solver
+  logic [NUM_PAIRS-1:0][PassW-1:0] owed_q;  // windows still to open
   logic [PrimeW-1:0] prime_q;
-  logic open_q;  // the window of window_q has been opened
+  logic open_q;  // the window of pair_q has been opened
+  logic busy_q;  // a window is in the solver
+  logic void_q;  // the solve in flight belongs to a restarted pair
   logic [NUM_PAIRS-1:0] final_q;
   logic [NUM_PAIRS-1:0] load_q;
   logic [1:0] pair;
-  logic [1:0] solving_pair;
+  logic [1:0] next_pair;
+  logic next_owed;
   logic clear;
   logic start_solve;
   logic id_done;
@@ -47,52 +53,97 @@ module abt_rxeq_start
   logic solve_reading;
   logic solve_done;
   logic begin_run;
+  logic idle;
 
-  assign pair = window_q[1:0];
-  assign solving_pair = solving_q[1:0];
+  assign pair = pair_q;
   assign begin_run = run_i && !run_q;
-  assign clear = run_q && !open_q && window_q < WindowW'(Windows) &&
+  assign idle = owed_q == '0;
+  assign clear = run_q && !open_q && owed_q[pair_q] != '0 &&
       prime_q == PrimeW'(START_PRIME) && !solve_reading;
   assign start_solve = run_q && open_q && id_done && !solve_busy;
+
+  // next pair owed a window after the one the solver takes
+  logic [1:0] candidate;
+
+  always_comb begin
+    next_pair = pair_q;
+    next_owed = 1'b0;
+    candidate = pair_q;
+    for (int step = NUM_PAIRS; step >= 1; step--) begin
+      candidate = pair_q + 2'(step);
+      if ((candidate == pair_q) ? (owed_q[candidate] > PassW'(1)) : (owed_q[candidate] != '0)) begin
+        next_pair = candidate;
+        next_owed = 1'b1;
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       run_q     <= 1'b0;
-      window_q  <= '0;
+      pair_q    <= '0;
       solving_q <= '0;
-      loads_q   <= '0;
+      owed_q    <= '0;
       prime_q   <= '0;
       open_q    <= 1'b0;
+      busy_q    <= 1'b0;
+      void_q    <= 1'b0;
       final_q   <= '0;
       load_q    <= '0;
     end else begin
       run_q  <= run_i;
       load_q <= '0;
       if (begin_run || !run_i) begin
-        window_q  <= '0;
-        solving_q <= '0;
-        loads_q   <= '0;
-        prime_q   <= '0;
-        open_q    <= 1'b0;
-        final_q   <= '0;
+        pair_q  <= '0;
+        owed_q  <= {NUM_PAIRS{PassW'(START_PASSES)}};
+        prime_q <= '0;
+        open_q  <= 1'b0;
+        busy_q  <= 1'b0;
+        void_q  <= 1'b0;
+        final_q <= '0;
       end else begin
         // history of the selected pair
         if (adv_i && prime_q != PrimeW'(START_PRIME)) prime_q <= prime_q + 1'b1;
 
         if (clear) open_q <= 1'b1;
 
-        // The solver takes the window, and the select moves to the next pair.
-        if (start_solve) begin
-          solving_q <= window_q;
-          window_q  <= window_q + 1'b1;
-          open_q    <= 1'b0;
-          prime_q   <= '0;
+        // A new solve can start in the cycle of the last one's done.
+        if (solve_done) begin
+          busy_q <= 1'b0;
+          if (!void_q && !restart_i[solving_q]) begin
+            load_q[solving_q] <= 1'b1;
+            if (owed_q[solving_q] == '0) final_q[solving_q] <= 1'b1;
+          end
         end
 
-        if (solve_done) begin
-          load_q[solving_pair] <= 1'b1;
-          loads_q <= loads_q + 1'b1;
-          if (solving_q >= WindowW'(Windows - NUM_PAIRS)) final_q[solving_pair] <= 1'b1;
+        // The solver takes the window, and the select moves to the next pair owed one.
+        if (start_solve) begin
+          solving_q      <= pair_q;
+          owed_q[pair_q] <= owed_q[pair_q] - 1'b1;
+          busy_q         <= 1'b1;
+          void_q         <= 1'b0;
+          open_q         <= 1'b0;
+          prime_q        <= '0;
+          if (next_owed) pair_q <= next_pair;
+        end
+
+        // restart
+        for (int p = 0; p < NUM_PAIRS; p++) begin
+          if (restart_i[p]) begin
+            owed_q[p]  <= PassW'(START_PASSES);
+            final_q[p] <= 1'b0;
+            if (start_solve ? (pair_q == 2'(p)) : (busy_q && solving_q == 2'(p))) void_q <= 1'b1;
+            if (pair_q == 2'(p) && !start_solve) begin
+              open_q  <= 1'b0;
+              prime_q <= '0;
+            end
+          end
+        end
+        if (idle && !open_q && |restart_i && !start_solve) begin
+          for (int p = NUM_PAIRS - 1; p >= 0; p--) begin
+            if (restart_i[p]) pair_q <= 2'(p);
+          end
+          prime_q <= '0;
         end
       end
     end
@@ -131,9 +182,46 @@ module abt_rxeq_start
       .dfe_o    (solve_dfe)
   );
 
-  for (genvar k = 0; k < FFE_TAPS; k++) begin : g_ffe
-    assign ffe_o[k] = solve_ffe[k];
+  // POLARITY
+  // A pair whose decisions are the partner's symbols inverted identifies a negative main cursor
+  // and solves the FFE negated with the right DFE. The largest identified tap gives the sign,
+  // and the FFE of such a pair is loaded negated, which turns its decisions the right way up.
+  // A pinned pair keeps its main tap, so it is never turned.
+  localparam logic signed [FFE_COEF_W-1:0] CoefMax = FFE_COEF_W'(2 ** (FFE_COEF_W - 1) - 1);
+  localparam logic signed [FFE_COEF_W-1:0] CoefMin = -FFE_COEF_W'(2 ** (FFE_COEF_W - 1));
+
+  logic signed [ID_TAP_W-1:0] peak_q;  // identified tap of the largest magnitude
+  logic pinned_q;
+  logic negate_q;
+  logic larger;
+
+  assign larger = (tap[ID_TAP_W-1] ? -tap : tap) > (peak_q[ID_TAP_W-1] ? -peak_q : peak_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      peak_q   <= '0;
+      pinned_q <= 1'b0;
+      negate_q <= 1'b0;
+    end else begin
+      if (start_solve) begin
+        peak_q   <= '0;
+        pinned_q <= pinned_i[pair_q];
+      end else if (solve_reading && larger) begin
+        peak_q <= tap;
+      end
+      if (solve_done) negate_q <= peak_q[ID_TAP_W-1] && !pinned_q;
+    end
   end
+
+  for (genvar k = 0; k < FFE_TAPS; k++) begin : g_ffe
+    always_comb begin
+      if (!negate_q) ffe_o[k] = solve_ffe[k];
+      else if (solve_ffe[k] == CoefMin) ffe_o[k] = CoefMax;
+      else ffe_o[k] = -solve_ffe[k];
+    end
+  end
+
+  assign inverted_o = negate_q && |load_q;
 
   for (genvar k = 0; k < DFE_TAPS; k++) begin : g_dfe
     assign dfe_o[k] = solve_dfe[k];
@@ -142,12 +230,13 @@ module abt_rxeq_start
   // OUTPUTS
   assign load_o  = load_q;
   assign final_o = final_q;
-  assign done_o  = run_q && loads_q == WindowW'(Windows);
+  assign done_o  = run_q && idle && !open_q && !busy_q;
 
   // ASSERTIONS
   `ABT_ASSERT_KNOWN(a_control_known, {load_o, final_o, done_o})
   `ABT_ASSERT_ONEHOT0(a_one_load, load_o)
   `ABT_ASSERT_IMPLY(a_clear_after_read, clear, !solve_reading)
-  `ABT_ASSERT_IMPLY(a_loads_counted, run_q, loads_q <= WindowW'(Windows))
+  `ABT_ASSERT_IMPLY(a_owed_bounded, run_q, owed_q[pair_q] <= PassW'(START_PASSES))
+  `ABT_ASSERT_IMPLY(a_solver_tracked, solve_done, busy_q)
 
 endmodule

@@ -9,6 +9,7 @@ rtl/rxeq/abt_rxeq_pkg.sv
 rtl/rxeq/abt_rxeq_ffe.sv
 rtl/rxeq/abt_rxeq_dfe.sv
 rtl/rxeq/abt_rxeq_mse.sv
+rtl/rxeq/abt_rxeq_lock.sv
 rtl/rxeq/abt_rxeq_ident.sv
 rtl/rxeq/abt_rxeq_solve_pkg.sv
 rtl/rxeq/abt_rxeq_solve_operands.sv

@@ -31,11 +31,13 @@ module tb_abt_rxeq_start;
       .adv_i     (adv),
       .x_i       (x),
       .negative_i(negative),
-      .pinned_i('0),
+      .pinned_i  ('0),
+      .restart_i ('0),
       .load_o    (load),
       .ffe_o     (ffe),
       .dfe_o     (dfe),
       .final_o   (final_pairs),
+      .inverted_o(),
       .done_o    (done)
   );
 

@@ -1,0 +1,264 @@
+// Testbench of the lock detector behind a training DFE, on a trained channel and on a forced lock.
+module tb_abt_rxeq_lock;
+
+  import abt_pkg::*;
+  import abt_rxeq_pkg::*;
+
+  localparam int Window = 2 ** LOCK_WINDOW_SHIFT;
+  localparam int Windows = 6;
+  localparam int Warmup = 2048;  // advances before the detector runs
+  localparam int DropAt = Warmup + 2 * Window + 1000;  // run low for a few cycles here
+  localparam int Advances = Warmup + Windows * Window + 64;
+  localparam int YLag = 3;  // advances from taking y_i to the detector taking it
+  localparam int DecLag = 2;  // advances from taking y_i to its decision on decision_o
+  localparam int LevelUnit = 2 ** FFE_Y_FRAC;
+  localparam int CoefUnit = 2 ** THP_COEF_FRAC;
+  localparam int YDrop = FFE_Y_FRAC - LOCK_Y_FRAC;
+
+  // CLOCK AND RESET
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  int unsigned cycle = 0;
+
+  always #1.25ns clk = !clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > 4 * Advances + 1000) begin
+      $display("watchdog expired at cycle %0d", cycle);
+      $display("TEST FAILED");
+      $fatal(1);
+    end
+  end
+
+  // DESIGN
+  // The DFE, MSE and detector of one pair, connected as in the equalizer.
+  logic adv = 1'b0;
+  logic primed = 1'b0;
+  logic init = 1'b1;
+  logic load = 1'b0;
+  logic adapt = 1'b0;
+  logic run = 1'b0;
+  logic valid_q = 1'b0;
+  logic signed [FFE_Y_W-1:0] y = '0;
+  logic [DFE_TAPS-1:0][THP_COEF_W-1:0] load_taps = '0;
+  logic [DFE_TAPS-1:0][THP_COEF_W-1:0] taps;
+  logic signed [ERR_W-1:0] err;
+  logic decision;
+  logic [MSE_W-1:0] mse;
+  logic [MSE_W-1:0] mse_lt;
+  logic signed [LOCK_Y_W-1:0] corr;
+  logic corr_valid;
+  logic lock;
+
+  abt_rxeq_dfe u_dfe (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .adv_i         (adv),
+      .primed_i      (primed),
+      .y_i           (y),
+      .init_i        (init),
+      .load_i        (load),
+      .load_taps_i   (load_taps),
+      .adapt_i       (adapt),
+      .mu_i          (5'd11),
+      .mod_fire_i    (1'b0),
+      .mod_clear_i   (1'b1),
+      .mod_active_o  (),
+      .soft_o        (),
+      .code_o        (),
+      .err_o         (err),
+      .ted_sample_o  (),
+      .ted_decision_o(),
+      .decision_o    (decision),
+      .taps_o        (taps)
+  );
+
+  always_ff @(posedge clk) valid_q <= adv && primed;
+
+  abt_rxeq_mse u_mse (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .valid_i  (valid_q),
+      .clear_i  (1'b0),
+      .err_i    (err),
+      .hold_lt_i(1'b0),
+      .mse_o    (mse),
+      .mse_lt_o (mse_lt)
+  );
+
+  abt_rxeq_lock u_dut (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .run_i       (run),
+      .adv_i       (adv),
+      .y_i         (y),
+      .decision_i  (decision),
+      .mse_i       (mse),
+      .corr_o      (corr),
+      .corr_valid_o(corr_valid),
+      .lock_o      (lock)
+  );
+
+  // STIMULUS
+  // Trained: the partner's PAM2 through post-cursors that the DFE taps cancel, as behind a
+  // converged FFE. Forced: a line with noise alone behind an FFE that has collapsed, and a DFE
+  // whose last tap repeats the decision 24 symbols back, so the pair sees a random-looking
+  // PAM2 sequence that it makes itself at a low MSE.
+  localparam real Cursor[5] = '{1.0, 0.45, 0.2, -0.1, 0.05};
+
+  abt_rand_pkg::abt_rand symbols = new("partner");
+  abt_rand_pkg::abt_rand noise = new("noise");
+
+  bit forced;
+  bit slow;
+  int errors = 0;
+  int sent[$];  // partner level of each advance, trained mode
+  int y_log[$];  // y_i of each advance
+  int dec_log[$];  // decision_o after each advance
+  int lock_seen = 0;
+  int windows_seen = 0;
+  int wrong = 0;
+  real noise_rms;
+
+  function automatic int y_of(int n);
+    real value;
+    value = noise.gaussian() * noise_rms;
+    if (!forced) begin
+      for (int k = 0; k < 5; k++) begin
+        if (n - k >= 0) value += Cursor[k] * real'(sent[n-k]);
+      end
+    end
+    return int'($floor(value * LevelUnit + 0.5));
+  endfunction
+
+  // REFERENCE WINDOW
+  // The bench pairs each y with the decision of its own symbol from its own records and forms
+  // the window mean in the detector's format.
+  longint ref_sum = 0;
+  int ref_count = 0;
+  int ref_mean = 0;
+  bit ref_lock = 0;
+  bit ref_ready = 0;
+
+  task automatic advance(input int n);
+    y   = FFE_Y_W'(y_of(n));
+    adv = 1'b1;
+    @(posedge clk);
+    #0.1ns;
+    y_log.push_back(int'(y));
+    dec_log.push_back(decision ? 9 : -9);
+  endtask
+
+  initial begin
+    int n;
+    forced = $test$plusargs("forced");
+    slow = $test$plusargs("rate2g5");
+    noise_rms = forced ? 0.3 : 0.05;
+
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+    init = 1'b0;
+    load = 1'b1;
+    for (int k = 0; k < DFE_TAPS; k++) begin
+      real tap;
+      tap = forced ? ((k == DFE_TAPS - 1) ? -1.0 : 0.0) : ((k < 4) ? Cursor[k+1] : 0.0);
+      load_taps[k] = THP_COEF_W'(int'(tap * CoefUnit));
+    end
+    @(negedge clk);
+    load = 1'b0;
+
+    for (n = 0; n < Advances; n++) begin
+      int level;
+      level = (symbols.range(1) != 0) ? 9 : -9;
+      sent.push_back(level);
+      primed = (n >= 64);
+      adapt  = (n >= 128);
+      run    = (n >= Warmup) && !(n >= DropAt && n < DropAt + 8);
+      @(negedge clk);
+      if (slow) begin
+        adv = 1'b0;
+        @(negedge clk);
+      end
+      advance(n);
+      @(negedge clk);
+      adv = 1'b0;
+    end
+    adv = 1'b0;
+    repeat (8) @(negedge clk);
+
+    $display("%0d windows, %0d lock pulses, %0d wrong decisions", windows_seen, lock_seen, wrong);
+    if (forced && lock_seen == 0) begin
+      $error("forced lock was not detected");
+      errors++;
+    end
+    if (!forced && lock_seen != 0) begin
+      $error("lock reported on a trained channel");
+      errors++;
+    end
+    if (windows_seen != Windows - 1) begin
+      $error("%0d windows ended, expected %0d", windows_seen, Windows - 1);
+      errors++;
+    end
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    if (errors != 0) $fatal(1);
+    $finish;
+  end
+
+  // CHECKS
+  // At every advance edge with run high the detector takes the y of YLag advances back with
+  // that symbol's decision. The reference uses the partner's level in trained mode.
+  always @(posedge clk) begin
+    if (rst_n && adv) begin
+      int index;
+      index = y_log.size() - YLag;
+      if (!run) begin
+        ref_sum   = 0;
+        ref_count = 0;
+      end else if (index >= 0) begin
+        int level;
+        level = forced ? dec_log[index+DecLag] : sent[index];
+        if (!forced && dec_log[index+DecLag] != sent[index] && index > Warmup / 2) wrong++;
+        ref_sum += (level > 0) ? longint'(y_log[index] >>> YDrop) : -longint'(y_log[index] >>> YDrop);
+        ref_count++;
+        if (ref_count == Window) begin
+          ref_mean  = int'(ref_sum >>> LOCK_WINDOW_SHIFT);
+          ref_lock  = (ref_mean < LOCK_CORR_MIN) && (mse < LOCK_MSE_MAX);
+          ref_ready = 1;
+          ref_sum   = 0;
+          ref_count = 0;
+        end
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    if (rst_n && lock) lock_seen++;
+    if (rst_n && corr_valid) begin
+      windows_seen++;
+      $display("window %0d: mean of y a %0.2f levels (reference %0.2f), MSE %0.1f dB, lock %0b",
+               windows_seen, real'(corr) / 16.0, real'(ref_mean) / 16.0,
+               10.0 * $log10((real'(mse) + 0.5) / 65536.0), lock);
+      if (!ref_ready || int'(corr) != ref_mean || lock != ref_lock) begin
+        $error("window %0d: mean %0d lock %0b, reference %0d lock %0b", windows_seen, corr, lock,
+               ref_mean, ref_lock);
+        errors++;
+      end
+      if (!forced && corr < LOCK_Y_W'(8 * 16)) begin
+        $error("trained window mean %0.2f levels, under 8", real'(corr) / 16.0);
+        errors++;
+      end
+      if (forced && (corr > LOCK_Y_W'(16) || corr < -LOCK_Y_W'(16))) begin
+        $error("forced window mean %0.2f levels, beyond one level", real'(corr) / 16.0);
+        errors++;
+      end
+      ref_ready = 0;
+    end else if (rst_n && lock) begin
+      $error("lock outside a window end");
+      errors++;
+    end
+  end
+
+endmodule

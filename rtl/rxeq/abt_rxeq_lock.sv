@@ -1,0 +1,89 @@
+// Detector of a training pair whose decisions no longer follow its input.
+module abt_rxeq_lock
+  import abt_pkg::*;
+  import abt_rxeq_pkg::*;
+(
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    input  logic                       run_i,
+    input  logic                       adv_i,
+    input  logic signed [ FFE_Y_W-1:0] y_i,
+    input  logic                       decision_i,
+    input  logic        [   MSE_W-1:0] mse_i,
+    output logic signed [LOCK_Y_W-1:0] corr_o,
+    output logic                       corr_valid_o,
+    output logic                       lock_o
+);
+
+  `include "abt_assert.svh"
+
+  localparam int unsigned YDrop = FFE_Y_FRAC - LOCK_Y_FRAC;
+  localparam int unsigned SumW = LOCK_Y_W + LOCK_WINDOW_SHIFT;
+  localparam int unsigned CountW = LOCK_WINDOW_SHIFT;
+
+  // FFE OUTPUT OF THE DECIDED SYMBOL
+  // The decision is registered STAGE_DEC advances after its sample and the FFE
+  // output three advances earlier, so the output waits three advances.
+  localparam int unsigned YDelay = STAGE_DEC - 3;
+
+  logic signed [LOCK_Y_W-1:0] y_line_q[YDelay];
+
+  always_ff @(posedge clk_i) begin
+    if (adv_i) begin
+      y_line_q[0] <= LOCK_Y_W'(y_i >>> YDrop);
+      for (int i = 1; i < YDelay; i++) begin
+        y_line_q[i] <= y_line_q[i-1];
+      end
+    end
+  end
+
+  // CORRELATION WITH THE DECISION
+  // A pair that follows the partner has E[y a] near 9 levels whatever the
+  // channel, because the feedback of past decisions does not correlate with
+  // a white training symbol. A pair that makes its own decisions has no such
+  // term, so its mean falls towards zero while its MSE can still be low.
+  logic signed [LOCK_Y_W-1:0] term;
+  logic signed [    SumW-1:0] sum;
+  logic signed [    SumW-1:0] sum_q;
+  logic signed [LOCK_Y_W-1:0] mean;
+  logic        [  CountW-1:0] count_q;
+  logic                       window_end;
+
+  assign term       = decision_i ? y_line_q[YDelay-1] : -y_line_q[YDelay-1];
+  assign sum        = sum_q + SumW'(term);
+  assign mean       = LOCK_Y_W'(sum >>> LOCK_WINDOW_SHIFT);
+  assign window_end = adv_i && (count_q == '1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_q      <= '0;
+      sum_q        <= '0;
+      corr_o       <= '0;
+      corr_valid_o <= 1'b0;
+      lock_o       <= 1'b0;
+    end else begin
+      corr_valid_o <= 1'b0;
+      lock_o       <= 1'b0;
+      if (!run_i) begin
+        count_q <= '0;
+        sum_q   <= '0;
+      end else if (adv_i) begin
+        count_q <= count_q + 1'b1;
+        sum_q   <= window_end ? '0 : sum;
+        if (window_end) begin
+          corr_o       <= mean;
+          corr_valid_o <= 1'b1;
+          lock_o       <= (mean < LOCK_Y_W'(LOCK_CORR_MIN)) && (mse_i < LOCK_MSE_MAX);
+        end
+      end
+    end
+  end
+
+  // ASSERTIONS
+  `ABT_STATIC_ASSERT(YDelay >= 1, "decision is not behind the FFE output", g_delay_failed)
+  `ABT_ASSERT_KNOWN(a_control_known, {count_q, corr_valid_o, lock_o})
+  `ABT_ASSERT_IMPLY(a_lock_at_window_end, lock_o, corr_valid_o)
+  `ABT_ASSERT_IMPLY(a_lock_below_threshold, lock_o, corr_o < LOCK_Y_W'(LOCK_CORR_MIN))
+  `ABT_COVER(c_lock, lock_o)
+
+endmodule
