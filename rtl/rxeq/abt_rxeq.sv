@@ -144,6 +144,7 @@ module abt_rxeq
   logic [NUM_PAIRS-1:0] start_load;
   logic [NUM_PAIRS-1:0] start_final;
   logic start_inverted;  // the load turns a pair with inverted decisions
+  logic [NUM_PAIRS-1:0] start_settled;
   logic start_done;
   logic [FFE_TAPS-1:0][FFE_COEF_W-1:0] start_ffe_taps;
   logic [DFE_TAPS-1:0][THP_COEF_W-1:0] start_dfe_taps;
@@ -160,6 +161,7 @@ module abt_rxeq
       .negative_i(start_negative),
       .pinned_i  (start_pinned),
       .restart_i (restart),
+      .settled_i (start_settled),
       .load_o    (start_load),
       .ffe_o     (start_ffe_taps),
       .dfe_o     (start_dfe_taps),
@@ -223,6 +225,7 @@ module abt_rxeq
     assign ffe_load = ffe_load_i || load;
     assign start_negative[p] = !decision;
     assign start_pinned[p] = pin_main;
+    assign start_settled[p] = mse_o[p] < LOCK_MSE_MAX;
 
     always_comb begin
       ffe_load_taps = load ? start_ffe_taps : ffe_load_taps_i[p];

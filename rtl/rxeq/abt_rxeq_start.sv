@@ -11,6 +11,7 @@ module abt_rxeq_start
     input  logic        [NUM_PAIRS-1:0]                 negative_i,
     input  logic        [NUM_PAIRS-1:0]                 pinned_i,
     input  logic        [NUM_PAIRS-1:0]                 restart_i,
+    input  logic        [NUM_PAIRS-1:0]                 settled_i,
     output logic        [NUM_PAIRS-1:0]                 load_o,
     output logic        [ FFE_TAPS-1:0][FFE_COEF_W-1:0] ffe_o,
     output logic        [ DFE_TAPS-1:0][THP_COEF_W-1:0] dfe_o,
@@ -186,7 +187,9 @@ module abt_rxeq_start
   // A pair whose decisions are the partner's symbols inverted identifies a negative main cursor
   // and solves the FFE negated with the right DFE. The largest identified tap gives the sign,
   // and the FFE of such a pair is loaded negated, which turns its decisions the right way up.
-  // A pinned pair keeps its main tap, so it is never turned.
+  // A pinned pair keeps its main tap, so it is never turned. Only a pair that has settled is
+  // turned, because the first pass of a slow pair identifies on decisions that are partly wrong
+  // and a negated start from them left pair 1 of a 5G slave link untrained.
   localparam logic signed [FFE_COEF_W-1:0] CoefMax = FFE_COEF_W'(2 ** (FFE_COEF_W - 1) - 1);
   localparam logic signed [FFE_COEF_W-1:0] CoefMin = -FFE_COEF_W'(2 ** (FFE_COEF_W - 1));
 
@@ -209,7 +212,7 @@ module abt_rxeq_start
       end else if (solve_reading && larger) begin
         peak_q <= tap;
       end
-      if (solve_done) negate_q <= peak_q[ID_TAP_W-1] && !pinned_q;
+      if (solve_done) negate_q <= peak_q[ID_TAP_W-1] && !pinned_q && settled_i[solving_q];
     end
   end
 

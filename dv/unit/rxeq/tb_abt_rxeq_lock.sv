@@ -17,7 +17,7 @@ module tb_abt_rxeq_lock;
 
   // CLOCK AND RESET
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
   int unsigned cycle = 0;
 
   always #1.25ns clk = !clk;
@@ -156,6 +156,9 @@ module tb_abt_rxeq_lock;
     slow = $test$plusargs("rate2g5");
     noise_rms = forced ? 0.3 : 0.05;
 
+    // The reset falls after time zero, so every asynchronous clear sees its edge.
+    #1ns;
+    rst_n = 1'b0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     @(negedge clk);
