@@ -114,9 +114,11 @@ module tb_abt_top;
   end
 
   always @(posedge clk) begin
-    if (dut.u_rxeq.start_inverted) begin
-      $display("%0.1f ns: EQ: start of pair %0d loaded with its FFE negated", $realtime,
-               $clog2(dut.u_rxeq.start_load));
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      if (dut.u_rxeq.invert[p]) begin
+        $display("%0.1f ns: EQ: pair %0d settled with inverted decisions, FFE negated, MSE %0.1f dB",
+                 $realtime, p, 10.0 * $log10((real'(dut.mse[p]) + 0.5) / 65536.0));
+      end
     end
     if (last_state == ST_EQ && line_if.link_state != ST_EQ) begin
       $display("%0.1f ns: lock detector at the end of EQ, correlation in levels (restart under 4.50): %0.2f %0.2f %0.2f %0.2f",

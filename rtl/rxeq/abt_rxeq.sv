@@ -141,10 +141,9 @@ module abt_rxeq
   logic [NUM_PAIRS-1:0] start_negative;
   logic [NUM_PAIRS-1:0] start_pinned;
   logic [NUM_PAIRS-1:0] restart;  // the pair made its own decisions over a lock window
+  logic [NUM_PAIRS-1:0] invert;  // the pair settled with inverted decisions
   logic [NUM_PAIRS-1:0] start_load;
   logic [NUM_PAIRS-1:0] start_final;
-  logic start_inverted;  // the load turns a pair with inverted decisions
-  logic [NUM_PAIRS-1:0] start_settled;
   logic start_done;
   logic [FFE_TAPS-1:0][FFE_COEF_W-1:0] start_ffe_taps;
   logic [DFE_TAPS-1:0][THP_COEF_W-1:0] start_dfe_taps;
@@ -161,12 +160,10 @@ module abt_rxeq
       .negative_i(start_negative),
       .pinned_i  (start_pinned),
       .restart_i (restart),
-      .settled_i (start_settled),
       .load_o    (start_load),
       .ffe_o     (start_ffe_taps),
       .dfe_o     (start_dfe_taps),
       .final_o   (start_final),
-      .inverted_o(start_inverted),
       .done_o    (start_done)
   );
 
@@ -205,6 +202,7 @@ module abt_rxeq
     logic load;
     logic ffe_load;
     logic init_pair;
+    logic turn;
     logic [FFE_TAPS-1:0][FFE_COEF_W-1:0] ffe_load_taps;
     logic tracking;
     logic [4:0] mu_ffe;
@@ -222,13 +220,22 @@ module abt_rxeq
     // owed in full, because its own decisions would identify nothing but the DFE loop.
     assign init_pair = init_taps || restart[p];
     assign load = start_load[p] && !init_pair;
-    assign ffe_load = ffe_load_i || load;
+
+    // A pair with inverted decisions takes its own FFE taps negated, which turns its decisions.
+    // Its DFE taps are already right, because they were learned on the inverted decisions.
+    assign turn = invert[p] && !load && !ffe_load_i;
+    assign ffe_load = ffe_load_i || load || turn;
     assign start_negative[p] = !decision;
     assign start_pinned[p] = pin_main;
-    assign start_settled[p] = mse_o[p] < LOCK_MSE_MAX;
 
     always_comb begin
       ffe_load_taps = load ? start_ffe_taps : ffe_load_taps_i[p];
+      if (turn) begin
+        for (int k = 0; k < FFE_TAPS; k++) begin
+          ffe_load_taps[k] = (ffe_taps_o[p][k] == {1'b1, {(FFE_COEF_W - 1) {1'b0}}})
+              ? {1'b0, {(FFE_COEF_W - 1) {1'b1}}} : -ffe_taps_o[p][k];
+        end
+      end
       if (load && pin_main) ffe_load_taps[FFE_MAIN] = ffe_taps_o[p][FFE_MAIN];
     end
 
@@ -239,7 +246,7 @@ module abt_rxeq
       if (!rst_ni) begin
         ffe_hold_q <= '0;
         dfe_hold_q <= '0;
-      end else if (load || restart[p]) begin
+      end else if (load || restart[p] || turn) begin
         ffe_hold_q <= FfeHoldW'(START_FFE_HOLD);
         dfe_hold_q <= DfeHoldW'(START_DFE_HOLD);
       end else if (adv) begin
@@ -307,9 +314,12 @@ module abt_rxeq
         .y_i         (ffe_y[p]),
         .decision_i  (decision),
         .mse_i       (mse_o[p]),
+        .taps_i      (ffe_taps_o[p]),
+        .pinned_i    (pin_main),
         .corr_o      (lock_corr[p]),
         .corr_valid_o(lock_corr_valid[p]),
-        .lock_o      (restart[p])
+        .lock_o      (restart[p]),
+        .invert_o    (invert[p])
     );
 
     abt_rxeq_mse u_mse (
@@ -374,7 +384,7 @@ module abt_rxeq
   // Only pair A feeds the timing loop, and the structs are shared by every unit.
   logic unused;
   assign unused = ^{timebase_i, ctl_i, cfg_i, ted_sample[NUM_PAIRS-1:1], ted_decision[NUM_PAIRS-1:1],
-      ffe_main[NUM_PAIRS-1:1], lock_corr, lock_corr_valid, start_inverted};
+      ffe_main[NUM_PAIRS-1:1], lock_corr, lock_corr_valid};
 
   // ASSERTIONS
   `ABT_ASSERT_KNOWN(a_valid_known, {sym_valid_o, modulo_active_o, armed_q})

@@ -1,4 +1,4 @@
-// Detector of a training pair whose decisions no longer follow its input.
+// Detector of a training pair whose decisions no longer follow its input or are inverted.
 module abt_rxeq_lock
   import abt_pkg::*;
   import abt_rxeq_pkg::*;
@@ -10,9 +10,12 @@ module abt_rxeq_lock
     input  logic signed [ FFE_Y_W-1:0] y_i,
     input  logic                       decision_i,
     input  logic        [   MSE_W-1:0] mse_i,
+    input  logic        [FFE_TAPS-1:0][FFE_COEF_W-1:0] taps_i,
+    input  logic                       pinned_i,
     output logic signed [LOCK_Y_W-1:0] corr_o,
     output logic                       corr_valid_o,
-    output logic                       lock_o
+    output logic                       lock_o,
+    output logic                       invert_o
 );
 
   `include "abt_assert.svh"
@@ -79,11 +82,53 @@ module abt_rxeq_lock
     end
   end
 
+  // POLARITY
+  // The cables do not invert a pair, so the FFE tap of the largest magnitude is positive on a
+  // pair that decides the partner's symbols. One tap is compared per advance, and a settled pair
+  // whose largest tap over the window is negative has converged with inverted decisions. A
+  // pinned pair keeps its main tap at 1.0 and is never turned.
+  localparam int unsigned IndexW = $clog2(FFE_TAPS);
+
+  logic signed [FFE_COEF_W-1:0] tap;
+  logic signed [FFE_COEF_W-1:0] peak_q;
+  logic        [  FFE_COEF_W:0] tap_size;
+  logic        [  FFE_COEF_W:0] peak_size;
+  logic                         negative;
+
+  assign tap       = taps_i[count_q[IndexW-1:0]];
+  assign tap_size  = tap[FFE_COEF_W-1] ? -(FFE_COEF_W + 1)'(tap) : (FFE_COEF_W + 1)'(tap);
+  assign peak_size = peak_q[FFE_COEF_W-1] ? -(FFE_COEF_W + 1)'(peak_q) : (FFE_COEF_W + 1)'(peak_q);
+  assign negative  = (tap_size > peak_size) ? tap[FFE_COEF_W-1] : peak_q[FFE_COEF_W-1];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      peak_q   <= '0;
+      invert_o <= 1'b0;
+    end else begin
+      invert_o <= 1'b0;
+      if (!run_i) begin
+        peak_q <= '0;
+      end else if (adv_i) begin
+        if (window_end) begin
+          peak_q   <= '0;
+          invert_o <= negative && !pinned_i && (mean >= LOCK_Y_W'(LOCK_CORR_MIN))
+              && (mse_i < LOCK_MSE_MAX);
+        end else if (tap_size > peak_size) begin
+          peak_q <= tap;
+        end
+      end
+    end
+  end
+
   // ASSERTIONS
   `ABT_STATIC_ASSERT(YDelay >= 1, "decision is not behind the FFE output", g_delay_failed)
   `ABT_ASSERT_KNOWN(a_control_known, {count_q, corr_valid_o, lock_o})
   `ABT_ASSERT_IMPLY(a_lock_at_window_end, lock_o, corr_valid_o)
   `ABT_ASSERT_IMPLY(a_lock_below_threshold, lock_o, corr_o < LOCK_Y_W'(LOCK_CORR_MIN))
+  `ABT_ASSERT_IMPLY(a_one_action, lock_o, !invert_o)
+  `ABT_STATIC_ASSERT(FFE_TAPS == 2 ** IndexW && LOCK_WINDOW_SHIFT > IndexW,
+                     "a window does not scan every tap", g_scan_failed)
   `ABT_COVER(c_lock, lock_o)
+  `ABT_COVER(c_invert, invert_o)
 
 endmodule

@@ -11,12 +11,10 @@ module abt_rxeq_start
     input  logic        [NUM_PAIRS-1:0]                 negative_i,
     input  logic        [NUM_PAIRS-1:0]                 pinned_i,
     input  logic        [NUM_PAIRS-1:0]                 restart_i,
-    input  logic        [NUM_PAIRS-1:0]                 settled_i,
     output logic        [NUM_PAIRS-1:0]                 load_o,
     output logic        [ FFE_TAPS-1:0][FFE_COEF_W-1:0] ffe_o,
     output logic        [ DFE_TAPS-1:0][THP_COEF_W-1:0] dfe_o,
     output logic        [NUM_PAIRS-1:0]                 final_o,
-    output logic                                        inverted_o,
     output logic                                        done_o
 );
 
@@ -183,48 +181,9 @@ module abt_rxeq_start
       .dfe_o    (solve_dfe)
   );
 
-  // POLARITY
-  // A pair whose decisions are the partner's symbols inverted identifies a negative main cursor
-  // and solves the FFE negated with the right DFE. The largest identified tap gives the sign,
-  // and the FFE of such a pair is loaded negated, which turns its decisions the right way up.
-  // A pinned pair keeps its main tap, so it is never turned. Only a pair that has settled is
-  // turned, because the first pass of a slow pair identifies on decisions that are partly wrong
-  // and a negated start from them left pair 1 of a 5G slave link untrained.
-  localparam logic signed [FFE_COEF_W-1:0] CoefMax = FFE_COEF_W'(2 ** (FFE_COEF_W - 1) - 1);
-  localparam logic signed [FFE_COEF_W-1:0] CoefMin = -FFE_COEF_W'(2 ** (FFE_COEF_W - 1));
-
-  logic signed [ID_TAP_W-1:0] peak_q;  // identified tap of the largest magnitude
-  logic pinned_q;
-  logic negate_q;
-  logic larger;
-
-  assign larger = (tap[ID_TAP_W-1] ? -tap : tap) > (peak_q[ID_TAP_W-1] ? -peak_q : peak_q);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      peak_q   <= '0;
-      pinned_q <= 1'b0;
-      negate_q <= 1'b0;
-    end else begin
-      if (start_solve) begin
-        peak_q   <= '0;
-        pinned_q <= pinned_i[pair_q];
-      end else if (solve_reading && larger) begin
-        peak_q <= tap;
-      end
-      if (solve_done) negate_q <= peak_q[ID_TAP_W-1] && !pinned_q && settled_i[solving_q];
-    end
-  end
-
   for (genvar k = 0; k < FFE_TAPS; k++) begin : g_ffe
-    always_comb begin
-      if (!negate_q) ffe_o[k] = solve_ffe[k];
-      else if (solve_ffe[k] == CoefMin) ffe_o[k] = CoefMax;
-      else ffe_o[k] = -solve_ffe[k];
-    end
+    assign ffe_o[k] = solve_ffe[k];
   end
-
-  assign inverted_o = negate_q && |load_q;
 
   for (genvar k = 0; k < DFE_TAPS; k++) begin : g_dfe
     assign dfe_o[k] = solve_dfe[k];

@@ -1,4 +1,4 @@
-// Testbench of the lock detector behind a training DFE, on a trained channel and on a forced lock.
+// Testbench of the lock detector behind a training DFE, on a trained channel, a forced lock and inverted decisions.
 module tb_abt_rxeq_lock;
 
   import abt_pkg::*;
@@ -50,6 +50,8 @@ module tb_abt_rxeq_lock;
   logic signed [LOCK_Y_W-1:0] corr;
   logic corr_valid;
   logic lock;
+  logic invert;
+  logic [FFE_TAPS-1:0][FFE_COEF_W-1:0] ffe_taps = '0;
 
   abt_rxeq_dfe u_dfe (
       .clk_i         (clk),
@@ -95,22 +97,28 @@ module tb_abt_rxeq_lock;
       .y_i         (y),
       .decision_i  (decision),
       .mse_i       (mse),
+      .taps_i      (ffe_taps),
+      .pinned_i    (1'b0),
       .corr_o      (corr),
       .corr_valid_o(corr_valid),
-      .lock_o      (lock)
+      .lock_o      (lock),
+      .invert_o    (invert)
   );
 
   // STIMULUS
   // Trained: the partner's PAM2 through post-cursors that the DFE taps cancel, as behind a
   // converged FFE. Forced: a line with noise alone behind an FFE that has collapsed, and a DFE
   // whose last tap repeats the decision 24 symbols back, so the pair sees a random-looking
-  // PAM2 sequence that it makes itself at a low MSE.
+  // PAM2 sequence that it makes itself at a low MSE. Inverted: the trained channel with the
+  // line and the FFE taps negated, so every decision is the partner's symbol inverted.
   localparam real Cursor[5] = '{1.0, 0.45, 0.2, -0.1, 0.05};
 
   abt_rand_pkg::abt_rand symbols = new("partner");
   abt_rand_pkg::abt_rand noise = new("noise");
 
   bit forced;
+  bit inverted;
+  int invert_seen = 0;
   bit slow;
   int errors = 0;
   int sent[$];  // partner level of each advance, trained mode
@@ -126,7 +134,7 @@ module tb_abt_rxeq_lock;
     value = noise.gaussian() * noise_rms;
     if (!forced) begin
       for (int k = 0; k < 5; k++) begin
-        if (n - k >= 0) value += Cursor[k] * real'(sent[n-k]);
+        if (n - k >= 0) value += (inverted ? -Cursor[k] : Cursor[k]) * real'(sent[n-k]);
       end
     end
     return int'($floor(value * LevelUnit + 0.5));
@@ -139,6 +147,7 @@ module tb_abt_rxeq_lock;
   int ref_count = 0;
   int ref_mean = 0;
   bit ref_lock = 0;
+  bit ref_invert = 0;
   bit ref_ready = 0;
 
   task automatic advance(input int n);
@@ -153,6 +162,10 @@ module tb_abt_rxeq_lock;
   initial begin
     int n;
     forced = $test$plusargs("forced");
+    inverted = $test$plusargs("inverted");
+    // main tap and one post-cursor tap of the FFE, s1.14
+    ffe_taps[FFE_MAIN] = FFE_COEF_W'(inverted ? -14746 : 14746);
+    ffe_taps[FFE_MAIN+1] = FFE_COEF_W'(inverted ? 3277 : -3277);
     slow = $test$plusargs("rate2g5");
     noise_rms = forced ? 0.3 : 0.05;
 
@@ -191,9 +204,14 @@ module tb_abt_rxeq_lock;
     adv = 1'b0;
     repeat (8) @(negedge clk);
 
-    $display("%0d windows, %0d lock pulses, %0d wrong decisions", windows_seen, lock_seen, wrong);
+    $display("%0d windows, %0d lock pulses, %0d inversions, %0d wrong decisions", windows_seen,
+             lock_seen, invert_seen, wrong);
     if (forced && lock_seen == 0) begin
       $error("forced lock was not detected");
+      errors++;
+    end
+    if (inverted != (invert_seen == windows_seen) || (!inverted && invert_seen != 0)) begin
+      $error("%0d inversions reported in %0d windows", invert_seen, windows_seen);
       errors++;
     end
     if (!forced && lock_seen != 0) begin
@@ -222,13 +240,14 @@ module tb_abt_rxeq_lock;
         ref_count = 0;
       end else if (index >= 0) begin
         int level;
-        level = forced ? dec_log[index+DecLag] : sent[index];
-        if (!forced && dec_log[index+DecLag] != sent[index] && index > Warmup / 2) wrong++;
+        level = forced ? dec_log[index+DecLag] : (inverted ? -sent[index] : sent[index]);
+        if (!forced && dec_log[index+DecLag] != level && index > Warmup / 2) wrong++;
         ref_sum += (level > 0) ? longint'(y_log[index] >>> YDrop) : -longint'(y_log[index] >>> YDrop);
         ref_count++;
         if (ref_count == Window) begin
           ref_mean  = int'(ref_sum >>> LOCK_WINDOW_SHIFT);
           ref_lock  = (ref_mean < LOCK_CORR_MIN) && (mse < LOCK_MSE_MAX);
+          ref_invert = inverted && !ref_lock && (mse < LOCK_MSE_MAX);
           ref_ready = 1;
           ref_sum   = 0;
           ref_count = 0;
@@ -239,14 +258,15 @@ module tb_abt_rxeq_lock;
 
   always @(negedge clk) begin
     if (rst_n && lock) lock_seen++;
+    if (rst_n && invert) invert_seen++;
     if (rst_n && corr_valid) begin
       windows_seen++;
-      $display("window %0d: mean of y a %0.2f levels (reference %0.2f), MSE %0.1f dB, lock %0b",
+      $display("window %0d: mean of y a %0.2f levels (reference %0.2f), MSE %0.1f dB, lock %0b, invert %0b",
                windows_seen, real'(corr) / 16.0, real'(ref_mean) / 16.0,
-               10.0 * $log10((real'(mse) + 0.5) / 65536.0), lock);
-      if (!ref_ready || int'(corr) != ref_mean || lock != ref_lock) begin
-        $error("window %0d: mean %0d lock %0b, reference %0d lock %0b", windows_seen, corr, lock,
-               ref_mean, ref_lock);
+               10.0 * $log10((real'(mse) + 0.5) / 65536.0), lock, invert);
+      if (!ref_ready || int'(corr) != ref_mean || lock != ref_lock || invert != ref_invert) begin
+        $error("window %0d: mean %0d lock %0b invert %0b, reference %0d lock %0b invert %0b",
+               windows_seen, corr, lock, invert, ref_mean, ref_lock, ref_invert);
         errors++;
       end
       if (!forced && corr < LOCK_Y_W'(8 * 16)) begin
@@ -258,8 +278,8 @@ module tb_abt_rxeq_lock;
         errors++;
       end
       ref_ready = 0;
-    end else if (rst_n && lock) begin
-      $error("lock outside a window end");
+    end else if (rst_n && (lock || invert)) begin
+      $error("lock or inversion outside a window end");
       errors++;
     end
   end

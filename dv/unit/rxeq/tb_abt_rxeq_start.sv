@@ -33,12 +33,10 @@ module tb_abt_rxeq_start;
       .negative_i(negative),
       .pinned_i  ('0),
       .restart_i ('0),
-      .settled_i ('0),
       .load_o    (load),
       .ffe_o     (ffe),
       .dfe_o     (dfe),
       .final_o   (final_pairs),
-      .inverted_o(),
       .done_o    (done)
   );
 
