@@ -1213,64 +1213,72 @@ Pairs that do not follow the partner
 ------------------------------------
 
 A pair can reach a low MSE in EQ while its decisions are not the partner's
-symbols. Two such states are handled, both only in EQ.
+symbols. ``abt_rxeq_lock`` watches every pair for two such states, in
+windows of 8,192 decisions that start on entry to EQ, and acts at the end of
+a window only while the pair's ``mse_o`` is under 0x4000 (-6 dB).
 
 * Inverted decisions. The pair has converged with its FFE negated, so every
-  decision is the partner's symbol inverted. The MSE and the DFE taps are
-  those of a healthy pair, and the exported taps are right, but the PAM16
-  slicer would decide every level negated. Pair 1 of
-  ``top_link_slave_0ppm_s1`` did this from about EQ block 1,500 on, at the
-  decision delay of the other pairs less two symbols (correlation of -1.00
-  with the partner's symbols in every later window of the recorded run).
-* Own decisions. The FFE output carries nothing of the partner and the DFE
-  reproduces its past decisions, as in the model's decision-directed run of
-  dfe_self_lock (every FFE tap at zero).
+  decision is the partner's symbol inverted. Its MSE and DFE taps are those
+  of a healthy pair, because the DFE learned on the inverted decisions, but
+  the PAM16 slicer would negate every level. Pair 1 of
+  ``top_link_slave_0ppm_s1`` did this from about EQ block 1,500 on (a
+  correlation of -1.00 with the partner's symbols in every later window of
+  the recorded run, at a decision delay two symbols short of the other
+  pairs), and the EXCHANGE check was the first to see it.
+* Own decisions. The FFE output carries nothing of the decided symbol and
+  the DFE reproduces its past decisions, as in the model's decision-directed
+  run of dfe_self_lock, where every FFE tap went to zero.
 
-Polarity. Identification on inverted decisions gives ``-G``, and the solve
-then gives ``-c`` and the right DFE taps ``b`` (the DFE normal equation holds
-``G`` twice). The start takes the identified tap of the largest magnitude
-over the 288 lags while the solver reads them. When it is negative the
-pair's FFE is loaded negated (saturating), which turns its decisions the
-right way up, and the DFE is loaded as solved. A pinned pair keeps its main
-tap at 1.0 and is never turned. The cables of this project do not invert a
-pair, so a negative main cursor always means inverted decisions. A cable
-that swaps the wires of a pair would need the PCS to say so.
+Polarity. The cables of this project never invert a pair, so the FFE tap of
+the largest magnitude is positive on a pair that decides the partner's
+symbols. The detector compares one tap per advance and keeps the largest
+over the window. If it is negative, the pair's FFE is loaded with its own
+taps negated (saturating at the top code) through the load port, with the
+LMS hold of a load. The decisions turn the right way up in that advance,
+and the DFE keeps its taps, which are right for both polarities. A pinned
+pair keeps its main tap at 1.0 and is never turned. A cable that swaps the
+wires of a pair would need the PCS to say so.
 
-Own decisions. ``abt_rxeq_lock`` correlates each training decision with the
-FFE output of its own symbol, ``C = mean(y(n) a(n)) / 9`` in levels over
-windows of 8,192 decisions that start on entry to EQ. For a pair that
-follows the partner ``z`` is ``a`` plus a small error and the feedback of
-past decisions does not correlate with a white training symbol, so ``C`` is
-close to 9 levels on any channel. A pair whose FFE output does not carry
-the decided symbol has ``C`` near zero. At the end of a window with ``C``
-under 4.5 levels and ``mse_o`` under 0x4000 (-6 dB), the pair restarts:
+Own decisions. The detector correlates each training decision with the FFE
+output of its own symbol, ``C = mean(y(n) a(n)) / 9`` in levels (``y`` to
+s7.4, window mean truncated). For a pair that follows the partner ``z`` is
+``a`` plus a small error, and the feedback of past decisions does not
+correlate with a white training symbol, so ``C`` is close to 9 levels on
+any channel. If ``C`` is under 4.5 levels the pair restarts:
 
-* its FFE returns to the unit impulse at tap 10 and its DFE to zero, with the
-  LMS hold of a load,
-* its tracking steps end, and the start owes it ``START_PASSES`` windows
-  again. A window of that pair in identification is dropped and identified
+* its FFE returns to the unit impulse at tap 10 and its DFE to zero, with
+  the LMS hold of a load,
+* its tracking steps end and the start owes it ``START_PASSES`` windows
+  again. A window of that pair in identification is dropped and opened
   again after ``START_PRIME`` advances, and a solve of it in flight is not
   loaded. ``start_done_o`` stays low until the pair's new loads are given,
   so the sequencer cannot leave EQ in the meantime.
 
-An inverted pair keeps ``C`` near 9 levels, because its decisions are made
-from its own FFE output, so the correlation cannot see the polarity. It
-cannot see a pair that follows the partner at another decision delay
-either, which is harmless because the deskew unit takes any delay.
+A restart wins over a turn in the same window. ``C`` does not see an
+inverted pair, because its decisions are made from its own FFE output, and
+neither check sees a pair that follows the partner at another decision
+delay, which the deskew unit absorbs. No register shows either event. A
+sticky status bit per pair, set by a restart or a turn, would let software
+count them.
 
-No register shows either event. A status bit per pair, set by a restart or
-a negated load and cleared by reading, would let software count them.
+=========================== ========================================================
+Test                        Checks
+=========================== ========================================================
+``rxeq_lock_trained_s1``    DFE, MSE and detector at 5G on the partner's PAM2
+                            through five cursors, DFE loaded with the post-cursors,
+                            positive main FFE tap: no restart and no turn
+``rxeq_lock_forced_2g5_s2`` the same chain at 2.5G on a line of noise alone, DFE
+                            loaded to repeat the decision 24 symbols back: a
+                            restart at every window end
+``rxeq_lock_inverted_s3``   the trained channel with the line and the FFE taps
+                            negated: every decision inverted, a turn at every
+                            window end
+=========================== ========================================================
 
-================================ ====================================================
-Test                             Checks
-================================ ====================================================
-``rxeq_lock_trained_s1``         DFE, MSE and detector on the partner's PAM2 through
-                                 five cursors at 5G, window means against the bench's
-                                 own pairing of ``y`` and the sent symbol, no restart
-``rxeq_lock_forced_2g5_s2``      the same chain at 2.5G with a line of noise alone and
-                                 the DFE loaded to repeat the decision 24 symbols back,
-                                 a restart at every window end
-================================ ====================================================
+Each test checks every window mean against the bench's own pairing of ``y``
+with the sent symbol (or with the decision of the forced lock), and the
+decisions against the sent symbols. The detector stays on whatever the
+bench shows, so each window repeats the action.
 
 Timing
 ------

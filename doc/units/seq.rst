@@ -69,6 +69,13 @@ that is under the threshold before then does not end EQ, because the later
 loads can still raise it. The EQ limit of 4,096 blocks leaves about 1,100
 blocks at 5G for the MSE to settle after the last load.
 
+The equalizer restarts a pair in EQ that makes its own decisions, and the
+start then owes that pair both of its passes again, so ``eq_start_done_i``
+falls until they have loaded and the exit waits (receive equalizer note,
+Pairs that do not follow the partner). The sequencer itself is unchanged. A
+restart late in EQ can leave too few blocks for the new passes, and EQ then
+times out into the fallback, as a pair that never converges would.
+
 A load raises the short-term MSE of its pair for a short time. On the 10 m
 links at 5G the last load, of pair 3, left its short-term MSE at -14.5 to
 -15.6 dB at the block end that left EQ, while its long-term MSE read -26.9
