@@ -1465,9 +1465,10 @@ Open points
   reaches DATA with zero symbol errors in the reference model on seed 3, and
   in RTL it takes the 5G link to DATA on seed 1, where pair 1 reaches only
   33.1 dB and makes 37 symbol errors (see Connection). The start fails on a
-  pair whose decisions do not follow the partner when its window opens, as
-  pair 3 of ``top_link_slave_0ppm_s1`` does, and that run still times out
-  in EQ.
+  pair whose decisions do not follow the partner when its window opens.
+  Such a pair is now restarted or turned (see Pairs that do not follow the
+  partner), but a restart late in EQ may leave too few blocks for its new
+  passes.
 * At 2.5G on the 100 m channel the long-term MSE of the slowest pair reaches
   the EQ exit threshold late in EQ or not at all. The link leaves EQ after
   about 2,300 blocks in ``top_link_master_2g5_s1`` (3,400 under Verilator),

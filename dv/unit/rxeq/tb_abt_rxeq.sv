@@ -195,6 +195,22 @@ module tb_abt_rxeq;
     end
   end
 
+  // LOCK DETECTOR
+  // Every pair of these runs follows its partner, so the detector must neither restart nor turn
+  // one. The last window mean of each pair is printed at the end.
+  real lock_corr_last[NUM_PAIRS] = '{default: -99.0};
+
+  for (genvar p = 0; p < NUM_PAIRS; p++) begin : g_lock_check
+    always @(posedge clk) begin
+      if (u_rxeq.lock_corr_valid[p]) lock_corr_last[p] = real'(u_rxeq.lock_corr[p]) / 16.0;
+      if (u_rxeq.restart[p] || u_rxeq.invert[p]) begin
+        $error("pair %0d restarted or turned at cycle %0d, window mean %0.2f levels", p, cycle,
+               real'(u_rxeq.lock_corr[p]) / 16.0);
+        errors++;
+      end
+    end
+  end
+
   // PRECODE ANNOUNCEMENT
   int precode_strobe = -1;
 
@@ -348,6 +364,8 @@ module tb_abt_rxeq;
       train_and_precode();
     end
 
+    $display("last lock window mean of y a, levels: %0.2f %0.2f %0.2f %0.2f (-99 without a window)",
+             lock_corr_last[0], lock_corr_last[1], lock_corr_last[2], lock_corr_last[3]);
     $display("%0d errors", errors);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
