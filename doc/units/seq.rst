@@ -235,6 +235,21 @@ schedule restarts at state entry: ``shift0`` for ``16 * dur0`` blocks, then
 schedule have passed. In NEXT the echo loop runs at its ``shift1``. In DATA every
 loop runs at ``shift_track``.
 
+The timing loop runs at its ``shift_track`` (kp 12, ki 26 with the reset
+values) from EXCHANGE on. EXCHANGE lasts about 54 blocks, so a restarted
+schedule would run the acquisition gear (kp 10, ki 22) through all of it,
+while the DFE no longer adapts after the export. In
+``top_link_slave_2g5_p100_s4`` that gear moved the sampling phase by about
+0.013 UI over EXCHANGE (-0.033 to -0.020 UI against the partner), the
+slicer error of every pair rose by about half, and the data detector pulled
+the phase back by 0.01 UI in the first 500 symbols of DATA, where pair A
+(35.9 dB slicer SNR, the lowest of the four) made two symbol errors. With
+the tracking gear the phase moved by 0.007 UI in EXCHANGE, pair A's slicer
+error peaked at 0.26 level rms over 125 symbols at the switch against 0.40,
+and the run made no error. The phase still moves on the training
+detector's target in EXCHANGE, and the step at the switch is smaller, not
+gone (known issues, exchange_phase_step).
+
 After a restore a short re-convergence gear runs first. For the first 16 blocks
 of DATA every loop, the echo and NEXT cancellers included, runs at
 ``shift_track - 1``, twice its tracking step, and a loop whose ``shift_track``

@@ -83,6 +83,14 @@ module abt_seq_ctl
       ctl_o.mu_echo = gear_i[GEAR_ECHO].shift1;
     end
 
+    // The timing loop tracks with the gear of DATA from EXCHANGE on. EXCHANGE is shorter than the
+    // first gear, and with the DFE frozen since the export the phase noise of that gear reached
+    // the slicers of every pair of a 2.5G slave.
+    if (state_i == ST_EXCHANGE) begin
+      ctl_o.tim_kp = gear_i[GEAR_TKP].shift_track;
+      ctl_o.tim_ki = gear_i[GEAR_TKI].shift_track;
+    end
+
     unique case (state_i)
       ST_IDLE: begin
         ctl_o.tx_silent = 1'b1;

@@ -218,6 +218,7 @@ module tb_abt_seq;
       return schedule.shift_track;
     end
     if (state == ST_NEXT && gear == GEAR_ECHO) return schedule.shift1;
+    if (state == ST_EXCHANGE && gear inside {GEAR_TKP, GEAR_TKI}) return schedule.shift_track;
     return (blocks < 16 * schedule.dur0) ? schedule.shift0 : schedule.shift1;
   endfunction
 
