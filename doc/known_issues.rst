@@ -14,9 +14,9 @@ rxeq_reference_gap            The equalizer bench's reference now starts each pa
 top_link_master_5g_long_s1    The 100 m link at 5G run for 200,000 DATA symbols, with the cancellation measured in 16 windows spread over DATA. Every window of every pair is at or above 51.9 dB (lowest 53.2, 53.8, 54.0 and 51.9 dB), but pairs 1 and 3 make 41 and 57 symbol errors, in bursts one or two codes off at 34.6 and 37.3 dB slicer SNR, where the 20,000-symbol run of top_link_master_5g_s1 makes none (slicer_error_wander).
 model_comparison_scope        The block and model comparison runs in every link test that reaches DATA but these. The 2.5G precode phase tests do not take it, because its capture freezes every loop about 140 symbols into DATA and pair 1 of c0 and c1 then makes 5 symbol errors during the freeze, where those runs pass without it. top_deskew_50ns_s1 does not take it, because top_model_short_5g_s1 is the same run with it. Of the corner tests only the three trained retrain tests take it, over the window before the request (within 0.21 dB of the column each one checks), and the others have no dump for the model.
 top_link_slave_p100_s1        The slave locks in LISTEN (0.5 ppm from the offset after 83,456 symbols), ends NEXT at 52.6 to 53.4 dB, leaves EQ at -16.2, -14.1, -16.6 and -15.8 dB long-term (pair A with its constrained start) and runs DATA at 53.3 to 53.9 dB of cancellation, with slicer SNR 36.79, 34.87, 37.38 and 37.44 dB against 36.91, 35.00, 37.52 and 37.54 dB in the model. It fails on 4 symbol errors of pair 2 in DATA, one of them in a burst of four soft values 0.7 to 0.9 level off at 37.4 dB SNR, with no ADC sample near its limit. Pair 2's AGC gain ended at 628 against 514 in the model, and a probe on a copy of the bench (not kept) found pair 2's equalizer input at its s4.11 limit 69 ns (28 symbols) before each of the four errors (agc_gear). Under Verilator (make coverage) the run gives the same figures, the model's included.
-top_link_slave_0ppm_s1        The slave locks in LISTEN (0.7 ppm from the offset after 27,136 symbols) and ends NEXT at 52.9 to 53.6 dB, but the testbench's PAM2 alignment check fails in EXCHANGE on pair 1, which left EQ at -14.7/-14.1 dB while 50 % of its decisions were wrong in every 8,192-symbol window of EQ, so it followed its own decisions from TIMING on (dfe_self_lock). The phase trim of TIMING moved the phase from -0.07 to -0.12 UI against the partner while pair A's restarted equalizer still made wrong decisions (timing note, Detector target). Pairs 0, 2 and 3 made no wrong decision in EQ. Under Verilator (make coverage) the run gives the same figures, the model's included.
+top_link_slave_0ppm_s1        The slave locks in LISTEN (0.7 ppm from the offset after 27,136 symbols) and ends NEXT at 52.9 to 53.6 dB. Pair 1 was not following its own decisions, as this line said before: in the recorded run its decisions were the partner's symbols inverted (correlation -1.00 in every window from about EQ block 1,500 on, two symbols ahead of the other pairs). The equalizer's polarity check now negates its FFE at EQ block 1,900 (receive equalizer note, Pairs that do not follow the partner), every pair passes the PAM2 alignment check in EXCHANGE, and the link reaches DATA at 53.0 to 54.1 dB of cancellation with slicer SNR 36.33, 33.90, 37.52 and 36.97 dB against 36.49, 33.96, 37.66 and 37.14 dB in the model. It fails on one symbol error of pair 2 (one code off, about 24,000 symbols into DATA at 37.5 dB), which we have not traced. The phase trim of TIMING moved the phase from -0.07 to -0.12 UI against the partner while pair A's restarted equalizer still made wrong decisions (timing note, Detector target). Under Verilator (make coverage) the run was not repeated after these changes.
 top_link_slave_0ppm_s3        The slave locks in LISTEN (1.1 ppm from the offset after 36,416 symbols), leaves EQ at -14.1, -14.4, -17.1 and -16.8 dB long-term and runs DATA at 53.3 to 54.1 dB of cancellation, with slicer SNR 34.04, 33.58, 36.28 and 35.47 dB against 34.08, 33.70, 36.45 and 35.51 dB in the model, but pair 1 makes 8 symbol errors in one burst. A probe on a copy of the bench (not kept) saw pair 1's equalizer input at its s4.11 limit once in DATA, 79 ns before the first error (agc_gear). Under Verilator (make coverage) the run gives the same figures, the model's included.
-top_link_slave_2g5_p100_s4    Pair 0 (pair A) makes 2 symbol errors in the first 200 symbols of DATA, where its slicer error is 0.42 level rms over 125 symbols and falls to 0.16 level within about 1,000 symbols. The other pairs show no such step. The cause is not known. The run ends DATA at 55.8 to 56.3 dB with slicer SNR 35.91, 42.02, 43.06 and 43.25 dB against 35.80, 42.10, 43.11 and 43.27 dB in the model. On the tree before the constrained start and the detector target the same test made 7 symbol errors on pair 0 and 13 on pair 3 (run by hand on an export of that tree), so it did not pass there either, and a copy that kept pair A on its EQ gears after its start made 145 errors on pair 0. Under Verilator (make coverage) the run gives the same figures, the model's included.
+exchange_phase_step           In a 2.5G slave the sampling phase still moves in EXCHANGE, by 0.007 UI in top_link_slave_2g5_p100_s4 with the tracking gear of the timing loop there (0.013 UI with the acquisition gear before), and the data detector pulls it back in the first 500 symbols of DATA, where pair A's slicer error peaks at 0.26 level rms over 125 symbols against 0.15 to 0.19 on either side. That run now makes no symbol error, but pair A has the least margin of the four (35.7 dB slicer SNR, 35.7 dB in the model), so another seed may err there. The master at 2.5G shows no such step (top_link_master_2g5_s1, 0.06 level throughout). Why the phase drifts on the training detector's target in EXCHANGE is not known (sequencer note, Gear schedules).
 slave_timing                  Found and fixed in the link: the training detector sat behind the FFE and DFE, where it has no slope; the integrator wound up on the first phase error and the decisions then slipped; the 2.5G steps were half size once the code moved to clk_i cycles; at 5G pair A's decisions need up to about 40,000 symbols in LISTEN, until then the detector leans towards a late sample, so a fast partner ran the frequency to its limit (now a search over three candidates, and a frequency estimate with twice the proportional gain in the phase-first period); TIMING tracked on the equalizer restarted at AGC entry and ran to the limit (now held through TIMING) (timing note). Open: the frequency wanders by 1 to 3 ppm around the offset with the training gears, which we put down to the ISI of the 100 m pulse in the detector sample (not verified), so lock within 1 ppm for eight windows can take most of LISTEN (262,400 symbols in top_link_slave_p100_s1 against 57,344 at -100 ppm), and under Verilator top_link_slave_m100_s2 does not lock within LISTEN with its frequency 0.4 ppm from the offset. The search acts only once the frequency has sat near its limit for four windows. Before it was added, offsets of +50, -200 and -250 ppm (one seed each, 5G, set by plusarg) also ran away in LISTEN. The search can also lead to a false lock: under Verilator top_link_slave_0ppm_s3 locked 69.8 ppm from a partner at 0 ppm, where the decision-directed loop holds a wrong frequency with the phase slipping. The lock detect looks at the frequency alone and does not see that the phase runs, so a lock test on the phase (for example the mean detector output or pair A's MSE over the lock windows) is still needed. A frequency taken as the mean of the phase advance over windows of 8,192 symbols and loaded when LISTEN ends (tried, not kept) held 100.0 ppm in top_link_slave_p100_s1 but 4.9 ppm in top_link_slave_0ppm_s3, where the integrator held 2.4 ppm, because the loop's phase moved against the partner over the windows. On the tree of the tracking guard all five slave runs give the simulator's figures under Verilator, lock included, so those two Verilator outcomes were not seen there. With the detector target at its reset value of 24, lock came after 83,456, 35,584, 27,136 and 36,416 symbols (top_link_slave_p100_s1, _m100_s2, _0ppm_s1 and _0ppm_s3), 0.5 to 1.4 ppm from the offset, and the frequency held through TIMING was 0.4 to 2.2 ppm off, so the phase drifted by up to 0.3 UI between LISTEN and TIMING.
 timing_target_s1              With a detector target of 8 at +100 ppm (5G) the loop settles within 0.004 UI of the phase that the bench solves from its pulse (0.126 UI before the detector zero), but lock does not rise within the 80,000 acquisition symbols. Away from its zero the detector carries more data-dependent ISI and the frequency wanders past the 1 ppm band. In a longer run lock rose after 146,432 symbols and fell again, and with a target of 2 (0.031 UI) it rose after 27,648 symbols and held. timing_target_data_s3, whose data detector ignores the target, passes.
 timing_2g5_target_s2          As timing_target_s1, at 2.5G and -100 ppm: the phase settles within 0.003 UI of the target's phase, and lock does not rise within the acquisition.
@@ -32,7 +32,7 @@ adc_offset                    The ADC model has no offset, so no top-level test 
 data_tracking_gain            In DATA the canceller adapts each bin at the tracking step times the FFE's gain in that bin, so bins where that gain is small track slowly and a bin with zero gain not at all. With taps -0.6, 1, -0.6 and step shift 3 the bins below the zero crossing rose only from 19.6 to 29.2 dB in 1,000 blocks (canceller_chain_data_dc_5g_s5). The 100 m link in DATA has not been measured with the rotation, because the 5G link does not reach DATA.
 data_tracking_step            With the reset value of SHIFT_TRACK (18) the canceller tracking in DATA changes nothing that the link tests measure. On copies of the RTL, stopping the canceller updates in DATA moved the DATA cancellation of top_deskew_50ns_s1 by at most 0.3 dB. Written through the gear registers, a tracking shift of 12 took that test from 51.4 to 52.3 dB at the end of NEXT to 39.6 to 45.1 dB in DATA, and 10 to 27.2 to 35.2 dB, as the gradient noise of the slicer error would. At shift 12 a slicer error taken one symbol late gave within 0.9 dB of the same figures, so these runs cannot show that the slicer error is aligned to its block.
 capture_length                After its lead a full 5G capture freezes the loops for 28.0 blocks (1,792 cycles, canceller_snap_lead_full_5g_s5), as planned, but the store stays busy and the snapshot window refuses access until the header write 31.0 blocks after the boundary (1,985 cycles, 1,987 in top_snap_window_busy_s1), because the last records leave the transform unit about three blocks after their sweep. The lead holds the gradient constraint for five blocks before every boundary and delays a commanded capture by five blocks. A capture started without the lead, with constraints in flight, freezes the loops for 31 blocks and ends after 33.9 (canceller_snap_full_5g_s3).
-dfe_self_lock                 In the model's decision-directed training on the 100 m channel at 5G with the main tap at 14 and seed 1, pair 2 ended EQ with every FFE tap at zero and a DFE that reproduces its own decisions, at -58 dB MSE (-96 dB with the first gear held through EQ). Such a pair passes the EQ exit check while it ignores the partner. Seen in two of thirteen runs on that channel (main taps 10, 12 and 14, seeds 1 to 4). In the equalizer study, with a DFE step of 2^-8 from the blind start (GEAR_DFE SHIFT0 of 8), three of the four pairs of the floating-point equalizer at 5G locked onto their own decisions, with an error below -200 dB and so below the EQ exit threshold. Nothing in the design detects such a lock. The register defaults (2^-11) did not lock on the same input (receive equalizer note, Adaptation schemes against the EQ state). In the link it is caught only later, by the testbench's PAM2 alignment check in EXCHANGE: pair 2 of top_link_slave_p100_s1 (with the detector target, before the phase trim of TIMING, when TIMING began 0.26 UI early) and pair 1 of top_link_slave_0ppm_s1 left EQ at -16.7 and -14.1 dB long-term with half of their decisions wrong in every EQ window.
+dfe_self_lock                 In the model's decision-directed training on the 100 m channel at 5G with the main tap at 14 and seed 1, pair 2 ended EQ with every FFE tap at zero and a DFE that reproduces its own decisions, at -58 dB MSE (-96 dB with the first gear held through EQ). Seen in two of thirteen runs on that channel (main taps 10, 12 and 14, seeds 1 to 4), and in the equalizer study with a DFE step of 2^-8 from the blind start on three of four pairs at 5G. The block now restarts such a pair in EQ when the mean of y a over a window of 8,192 decisions falls under 4.5 levels at a short-term MSE under -6 dB (receive equalizer note, Pairs that do not follow the partner). Only the unit bench forces the lock (rxeq_lock_forced_2g5_s2). No link test has fired the restart (the correlation ended EQ at 8.38 to 9.31 levels on every pair of the link tests run), so the restart of a pair's start (owed passes, the dropped window, the solve in flight that is not loaded) and its EQ time at the top level are checked by no test. The reference model has neither the restart nor the polarity check, so a model run that locks or inverts a pair still goes on with it. Pair 1 of top_link_slave_0ppm_s1, listed here before, was inverted and not locked.
 top_parts_10m_5g_s1           On the 10 m channel at 5G with ECHO_PARTS 7 the link reaches DATA with no symbol error at 52.3, 53.6, 51.6 and 50.3 dB, but pair 3 has no margin: it ends NEXT at 50.3 dB, where the echo beyond 448 taps alone allows about 52.6 dB (echo_parts_10m) and the gradient noise of the last gears about 54 dB. After the restore pair 3 reaches 47.1 dB and pair 2 49.9 dB, and pair 3's MSE is 1.0 dB above its value before the request (restore_cancellation). Slower or longer NEXT gears did not help on this link. On copies of the register defaults (not kept) pair 3 ended NEXT at 49.8 dB with a NEXT SHIFT1 of 9, 47.2 dB with an echo SHIFT1 of 8, and 48.5 and 48.4 dB with the second or the first NEXT gear doubled to 1,024 blocks.
 restore_cancellation          The snapshot round trip still costs cancellation. On the 10 m channel with ECHO_PARTS 7 it is 0.0 to 1.9 dB below that in DATA before the restore at 5G and 1.5 to 3.3 dB at 2.5G (top_parts_10m_5g_s1, top_parts_10m_2g5_s2). The canceller bench showed the restore FFT's output step as the larger loss in the lowest partition (53.1 dB of agreement against 54.1 dB for the 12-bit taps, canceller_snap_5g_s1), so the restore FFT now keeps two more bits (61.2 dB there), which raised the cancellation after the restore by 0.2 to 1.7 dB per pair in those two tests. What is left is the 12-bit taps themselves (51.7 to 54.1 dB of agreement in the lowest partition of canceller_snap_*), which the requirements fix, and the re-convergence gear of 1,024 symbols wins back only part of it.
 echo_parts_10m                The echo of the 10 m channel files does not end with the cable. The slow undershoot of the hybrid leakage fills the whole span, so the echo beyond 7, 6 and 5 partitions lies only 52.6, 47.4 and 44.7 dB under pair 3's echo and NEXT at 5G, and beyond 3 of 4 partitions 44.6 dB at 2.5G (white TX, whole response). ECHO_PARTS 7 is the fewest counts that leaves every pair above 50 dB before adaptation, and at 2.5G it still gives all four partitions, so no reduced 2.5G count can meet the target on this channel.
