@@ -1254,7 +1254,10 @@ any channel. If ``C`` is under 4.5 levels the pair restarts:
   loaded. ``start_done_o`` stays low until the pair's new loads are given,
   so the sequencer cannot leave EQ in the meantime.
 
-A restart wins over a turn in the same window. ``C`` does not see an
+Both actions are taken in the cycle after the window end and only while
+the state is still EQ. In the cycle of a restart ``start_done_o`` is held
+low as well, so an EQ exit cannot meet it. A restart wins over a turn in
+the same window. ``C`` does not see an
 inverted pair, because its decisions are made from its own FFE output, and
 neither check sees a pair that follows the partner at another decision
 delay, which the deskew unit absorbs. No register shows either event. A

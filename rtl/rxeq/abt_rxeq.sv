@@ -177,7 +177,8 @@ module abt_rxeq
     end
   end
 
-  assign start_done_o = start_done;
+  // A restart owes the start new passes from the next cycle, so the exit is held in its own cycle.
+  assign start_done_o = start_done && !(|restart);
 
   // PAIRS
   logic signed [NUM_PAIRS-1:0][FFE_Y_W-1:0] ffe_y;

@@ -51,6 +51,7 @@ module abt_rxeq_lock
   logic signed [LOCK_Y_W-1:0] mean;
   logic        [  CountW-1:0] count_q;
   logic                       window_end;
+  logic                       lock_q;
 
   assign term       = decision_i ? y_line_q[YDelay-1] : -y_line_q[YDelay-1];
   assign sum        = sum_q + SumW'(term);
@@ -63,10 +64,10 @@ module abt_rxeq_lock
       sum_q        <= '0;
       corr_o       <= '0;
       corr_valid_o <= 1'b0;
-      lock_o       <= 1'b0;
+      lock_q       <= 1'b0;
     end else begin
       corr_valid_o <= 1'b0;
-      lock_o       <= 1'b0;
+      lock_q       <= 1'b0;
       if (!run_i) begin
         count_q <= '0;
         sum_q   <= '0;
@@ -76,7 +77,7 @@ module abt_rxeq_lock
         if (window_end) begin
           corr_o       <= mean;
           corr_valid_o <= 1'b1;
-          lock_o       <= (mean < LOCK_Y_W'(LOCK_CORR_MIN)) && (mse_i < LOCK_MSE_MAX);
+          lock_q       <= (mean < LOCK_Y_W'(LOCK_CORR_MIN)) && (mse_i < LOCK_MSE_MAX);
         end
       end
     end
@@ -94,6 +95,7 @@ module abt_rxeq_lock
   logic        [  FFE_COEF_W:0] tap_size;
   logic        [  FFE_COEF_W:0] peak_size;
   logic                         negative;
+  logic                         invert_q;
 
   assign tap       = taps_i[count_q[IndexW-1:0]];
   assign tap_size  = tap[FFE_COEF_W-1] ? -(FFE_COEF_W + 1)'(tap) : (FFE_COEF_W + 1)'(tap);
@@ -103,15 +105,15 @@ module abt_rxeq_lock
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       peak_q   <= '0;
-      invert_o <= 1'b0;
+      invert_q <= 1'b0;
     end else begin
-      invert_o <= 1'b0;
+      invert_q <= 1'b0;
       if (!run_i) begin
         peak_q <= '0;
       end else if (adv_i) begin
         if (window_end) begin
           peak_q   <= '0;
-          invert_o <= negative && !pinned_i && (mean >= LOCK_Y_W'(LOCK_CORR_MIN))
+          invert_q <= negative && !pinned_i && (mean >= LOCK_Y_W'(LOCK_CORR_MIN))
               && (mse_i < LOCK_MSE_MAX);
         end else if (tap_size > peak_size) begin
           peak_q <= tap;
@@ -119,6 +121,11 @@ module abt_rxeq_lock
       end
     end
   end
+
+  // OUTPUTS
+  // The actions are registered after the window end and dropped if the state has moved on.
+  assign lock_o   = lock_q && run_i;
+  assign invert_o = invert_q && run_i;
 
   // ASSERTIONS
   `ABT_STATIC_ASSERT(YDelay >= 1, "decision is not behind the FFE output", g_delay_failed)
