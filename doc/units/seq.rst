@@ -240,7 +240,7 @@ values) from EXCHANGE on. EXCHANGE lasts about 54 blocks, so a restarted
 schedule would run the acquisition gear (kp 10, ki 22) through all of it,
 while the DFE no longer adapts after the export. In
 ``top_link_slave_2g5_p100_s4`` that gear moved the sampling phase by about
-0.013 UI over EXCHANGE (-0.033 to -0.020 UI against the partner), the
+0.015 UI over EXCHANGE (-0.035 to -0.020 UI against the partner), the
 slicer error of every pair rose by about half, and the data detector pulled
 the phase back by 0.01 UI in the first 500 symbols of DATA, where pair A
 (35.9 dB slicer SNR, the lowest of the four) made two symbol errors. With
