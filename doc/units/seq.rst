@@ -236,7 +236,8 @@ schedule have passed. In NEXT the echo loop runs at its ``shift1``. In DATA ever
 loop runs at ``shift_track``.
 
 The timing loop runs at its ``shift_track`` (kp 12, ki 26 with the reset
-values) from EXCHANGE on. EXCHANGE lasts about 54 blocks, so a restarted
+values) from EXCHANGE on. EXCHANGE lasts 54 to 76 blocks in the slave link
+tests, so a restarted
 schedule would run the acquisition gear (kp 10, ki 22) through all of it,
 while the DFE no longer adapts after the export. In
 ``top_link_slave_2g5_p100_s4`` that gear moved the sampling phase by about
