@@ -237,9 +237,8 @@ loop runs at ``shift_track``.
 
 The timing loop runs at its ``shift_track`` (kp 12, ki 26 with the reset
 values) from EXCHANGE on. EXCHANGE lasts 54 to 76 blocks in the slave link
-tests, so a restarted
-schedule would run the acquisition gear (kp 10, ki 22) through all of it,
-while the DFE no longer adapts after the export. In
+tests, so a restarted schedule would run the acquisition gear (kp 10,
+ki 22) through all of it, while the DFE no longer adapts after the export. In
 ``top_link_slave_2g5_p100_s4`` that gear moved the sampling phase by about
 0.015 UI over EXCHANGE (-0.035 to -0.020 UI against the partner), the
 slicer error of every pair rose by about half, and the data detector pulled
