@@ -14,7 +14,7 @@ rxeq_reference_gap            The equalizer bench's reference now starts each pa
 top_link_master_5g_long_s1    The 100 m link at 5G run for 200,000 DATA symbols, with the cancellation measured in 16 windows spread over DATA. Every window of every pair is at or above 51.9 dB (lowest 53.2, 53.8, 54.0 and 51.9 dB), but pairs 1 and 3 make 41 and 57 symbol errors, in bursts one or two codes off at 34.6 and 37.3 dB slicer SNR, where the 20,000-symbol run of top_link_master_5g_s1 makes none (slicer_error_wander).
 model_comparison_scope        The block and model comparison runs in every link test that reaches DATA but these. The 2.5G precode phase tests do not take it, because its capture freezes every loop about 140 symbols into DATA and pair 1 of c0 and c1 then makes 5 symbol errors during the freeze, where those runs pass without it. top_deskew_50ns_s1 does not take it, because top_model_short_5g_s1 is the same run with it. Of the corner tests only the three trained retrain tests take it, over the window before the request (within 0.21 dB of the column each one checks), and the others have no dump for the model.
 top_link_slave_p100_s1        The slave locks in LISTEN (0.5 ppm from the offset after 83,456 symbols), ends NEXT at 52.6 to 53.4 dB, leaves EQ at -16.2, -14.1, -16.6 and -15.8 dB long-term (pair A with its constrained start) and runs DATA at 53.3 to 53.9 dB of cancellation, with slicer SNR 36.79, 34.87, 37.38 and 37.44 dB against 36.91, 35.00, 37.52 and 37.54 dB in the model. It fails on 4 symbol errors of pair 2 in DATA, one of them in a burst of four soft values 0.7 to 0.9 level off at 37.4 dB SNR, with no ADC sample near its limit. Pair 2's AGC gain ended at 628 against 514 in the model, and a probe on a copy of the bench (not kept) found pair 2's equalizer input at its s4.11 limit 69 ns (28 symbols) before each of the four errors (agc_gear). Under Verilator (make coverage) the run gives the same figures, the model's included.
-top_link_slave_0ppm_s1        The slave locks in LISTEN (0.7 ppm from the offset after 27,136 symbols) and ends NEXT at 52.9 to 53.6 dB. Pair 1 was not following its own decisions, as this line said before: in the recorded run its decisions were the partner's symbols inverted (correlation -1.00 in every window from about EQ block 1,500 on, two symbols ahead of the other pairs). The equalizer's polarity check now negates its FFE at EQ block 1,900 (receive equalizer note, Pairs that do not follow the partner), every pair passes the PAM2 alignment check in EXCHANGE, and the link reaches DATA at 53.0 to 54.1 dB of cancellation with slicer SNR 36.33, 33.90, 37.52 and 36.97 dB against 36.49, 33.96, 37.66 and 37.14 dB in the model. It fails on one symbol error of pair 2 (one code off, about 24,000 symbols into DATA at 37.5 dB), which we have not traced. The phase trim of TIMING moved the phase from -0.07 to -0.12 UI against the partner while pair A's restarted equalizer still made wrong decisions (timing note, Detector target). Under Verilator (make coverage) the run was not repeated after these changes.
+top_link_slave_0ppm_s1        The slave locks in LISTEN (0.7 ppm from the offset after 27,136 symbols) and ends NEXT at 52.9 to 53.6 dB. Pair 1 was not following its own decisions, as this line said before: in the recorded run its decisions were the partner's symbols inverted (correlation -1.00 in every window from about EQ block 1,500 on, two symbols ahead of the other pairs). The equalizer's polarity check now negates its FFE at EQ block 1,900 (receive equalizer note, Pairs that do not follow the partner), every pair passes the PAM2 alignment check in EXCHANGE, and the link reaches DATA at 53.0 to 54.1 dB of cancellation with slicer SNR 36.33, 33.90, 37.52 and 36.97 dB against 36.49, 33.96, 37.66 and 37.14 dB in the model. It fails on one symbol error of pair 2 (one code off, about 24,000 symbols into DATA at 37.5 dB), which we have not traced. The phase trim of TIMING moved the phase from -0.07 to -0.12 UI against the partner while pair A's restarted equalizer still made wrong decisions (timing note, Detector target). Under Verilator (make coverage) the run gives the same figures, the model's included.
 top_link_slave_0ppm_s3        The slave locks in LISTEN (1.1 ppm from the offset after 36,416 symbols), leaves EQ at -14.1, -14.4, -17.1 and -16.8 dB long-term and runs DATA at 53.3 to 54.1 dB of cancellation, with slicer SNR 34.04, 33.58, 36.28 and 35.47 dB against 34.08, 33.70, 36.45 and 35.51 dB in the model, but pair 1 makes 8 symbol errors in one burst. A probe on a copy of the bench (not kept) saw pair 1's equalizer input at its s4.11 limit once in DATA, 79 ns before the first error (agc_gear). Under Verilator (make coverage) the run gives the same figures, the model's included.
 exchange_phase_step           In a 2.5G slave the sampling phase still moves in EXCHANGE, by 0.007 UI in top_link_slave_2g5_p100_s4 with the tracking gear of the timing loop there (0.015 UI with the acquisition gear before), and the data detector pulls it back in the first 500 symbols of DATA, where pair A's slicer error peaks at 0.26 level rms over 125 symbols against 0.15 to 0.19 on either side. That run now makes no symbol error, but pair A has the least margin of the four (35.7 dB slicer SNR, 35.7 dB in the model), so another seed may err there. The master at 2.5G shows no such step (top_link_master_2g5_s1, 0.06 level throughout). Why the phase drifts on the training detector's target in EXCHANGE is not known (sequencer note, Gear schedules).
 slave_timing                  Found and fixed in the link: the training detector sat behind the FFE and DFE, where it has no slope; the integrator wound up on the first phase error and the decisions then slipped; the 2.5G steps were half size once the code moved to clk_i cycles; at 5G pair A's decisions need up to about 40,000 symbols in LISTEN, until then the detector leans towards a late sample, so a fast partner ran the frequency to its limit (now a search over three candidates, and a frequency estimate with twice the proportional gain in the phase-first period); TIMING tracked on the equalizer restarted at AGC entry and ran to the limit (now held through TIMING) (timing note). Open: the frequency wanders by 1 to 3 ppm around the offset with the training gears, which we put down to the ISI of the 100 m pulse in the detector sample (not verified), so lock within 1 ppm for eight windows can take most of LISTEN (262,400 symbols in top_link_slave_p100_s1 against 57,344 at -100 ppm), and under Verilator top_link_slave_m100_s2 does not lock within LISTEN with its frequency 0.4 ppm from the offset. The search acts only once the frequency has sat near its limit for four windows. Before it was added, offsets of +50, -200 and -250 ppm (one seed each, 5G, set by plusarg) also ran away in LISTEN. The search can also lead to a false lock: under Verilator top_link_slave_0ppm_s3 locked 69.8 ppm from a partner at 0 ppm, where the decision-directed loop holds a wrong frequency with the phase slipping. The lock detect looks at the frequency alone and does not see that the phase runs, so a lock test on the phase (for example the mean detector output or pair A's MSE over the lock windows) is still needed. A frequency taken as the mean of the phase advance over windows of 8,192 symbols and loaded when LISTEN ends (tried, not kept) held 100.0 ppm in top_link_slave_p100_s1 but 4.9 ppm in top_link_slave_0ppm_s3, where the integrator held 2.4 ppm, because the loop's phase moved against the partner over the windows. On the tree of the tracking guard all five slave runs give the simulator's figures under Verilator, lock included, so those two Verilator outcomes were not seen there. With the detector target at its reset value of 24, lock came after 83,456, 35,584, 27,136 and 36,416 symbols (top_link_slave_p100_s1, _m100_s2, _0ppm_s1 and _0ppm_s3), 0.5 to 1.4 ppm from the offset, and the frequency held through TIMING was 0.4 to 2.2 ppm off, so the phase drifted by up to 0.3 UI between LISTEN and TIMING.
