@@ -106,9 +106,9 @@ module tb_abt_top;
         lock_corr_last[p] = real'(dut.u_rxeq.lock_corr[p]) / 16.0;
       end
       if (dut.u_rxeq.restart[p]) begin
-        $display("%0.1f ns: EQ: pair %0d restarted, correlation %0.2f levels, MSE %0.1f dB", $realtime,
-                 p, real'(dut.u_rxeq.lock_corr[p]) / 16.0,
-                 10.0 * $log10((real'(dut.mse[p]) + 0.5) / 65536.0));
+        $display("%0.1f ns: EQ: pair %0d restarted, correlation %0.2f levels, MSE %0.1f dB",
+                 $realtime, p, real'(dut.u_rxeq.lock_corr[p]) / 16.0, 10.0 * $log10
+                 ((real'(dut.mse[p]) + 0.5) / 65536.0));
       end
     end
   end
@@ -116,13 +116,15 @@ module tb_abt_top;
   always @(posedge clk) begin
     for (int p = 0; p < NUM_PAIRS; p++) begin
       if (dut.u_rxeq.invert[p]) begin
-        $display("%0.1f ns: EQ: pair %0d settled with inverted decisions, FFE negated, MSE %0.1f dB",
-                 $realtime, p, 10.0 * $log10((real'(dut.mse[p]) + 0.5) / 65536.0));
+        $display(
+            "%0.1f ns: EQ: pair %0d settled with inverted decisions, FFE negated, MSE %0.1f dB",
+            $realtime, p, 10.0 * $log10((real'(dut.mse[p]) + 0.5) / 65536.0));
       end
     end
     if (last_state == ST_EQ && line_if.link_state != ST_EQ) begin
-      $display("%0.1f ns: lock detector at the end of EQ, correlation in levels (restart under 4.50): %0.2f %0.2f %0.2f %0.2f",
-               $realtime, lock_corr_last[0], lock_corr_last[1], lock_corr_last[2], lock_corr_last[3]);
+      $display(
+          "%0.1f ns: lock detector at the end of EQ, correlation in levels (restart under 4.50): %0.2f %0.2f %0.2f %0.2f",
+          $realtime, lock_corr_last[0], lock_corr_last[1], lock_corr_last[2], lock_corr_last[3]);
     end
   end
 

@@ -3,19 +3,19 @@ module abt_rxeq_lock
   import abt_pkg::*;
   import abt_rxeq_pkg::*;
 (
-    input  logic                       clk_i,
-    input  logic                       rst_ni,
-    input  logic                       run_i,
-    input  logic                       adv_i,
-    input  logic signed [ FFE_Y_W-1:0] y_i,
-    input  logic                       decision_i,
-    input  logic        [   MSE_W-1:0] mse_i,
+    input  logic                                       clk_i,
+    input  logic                                       rst_ni,
+    input  logic                                       run_i,
+    input  logic                                       adv_i,
+    input  logic signed [ FFE_Y_W-1:0]                 y_i,
+    input  logic                                       decision_i,
+    input  logic        [   MSE_W-1:0]                 mse_i,
     input  logic        [FFE_TAPS-1:0][FFE_COEF_W-1:0] taps_i,
-    input  logic                       pinned_i,
-    output logic signed [LOCK_Y_W-1:0] corr_o,
-    output logic                       corr_valid_o,
-    output logic                       lock_o,
-    output logic                       invert_o
+    input  logic                                       pinned_i,
+    output logic signed [LOCK_Y_W-1:0]                 corr_o,
+    output logic                                       corr_valid_o,
+    output logic                                       lock_o,
+    output logic                                       invert_o
 );
 
   `include "abt_assert.svh"
@@ -112,7 +112,7 @@ module abt_rxeq_lock
         peak_q <= '0;
       end else if (adv_i) begin
         if (window_end) begin
-          peak_q   <= '0;
+          peak_q <= '0;
           invert_q <= negative && !pinned_i && (mean >= LOCK_Y_W'(LOCK_CORR_MIN))
               && (mse_i < LOCK_MSE_MAX);
         end else if (tap_size > peak_size) begin

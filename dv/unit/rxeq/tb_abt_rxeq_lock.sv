@@ -245,11 +245,11 @@ module tb_abt_rxeq_lock;
         ref_sum += (level > 0) ? longint'(y_log[index] >>> YDrop) : -longint'(y_log[index] >>> YDrop);
         ref_count++;
         if (ref_count == Window) begin
-          ref_mean  = int'(ref_sum >>> LOCK_WINDOW_SHIFT);
-          ref_lock  = (ref_mean < LOCK_CORR_MIN) && (mse < LOCK_MSE_MAX);
+          ref_mean = int'(ref_sum >>> LOCK_WINDOW_SHIFT);
+          ref_lock = (ref_mean < LOCK_CORR_MIN) && (mse < LOCK_MSE_MAX);
           ref_invert = inverted && !ref_lock && (mse < LOCK_MSE_MAX);
           ref_ready = 1;
-          ref_sum   = 0;
+          ref_sum = 0;
           ref_count = 0;
         end
       end
@@ -261,9 +261,10 @@ module tb_abt_rxeq_lock;
     if (rst_n && invert) invert_seen++;
     if (rst_n && corr_valid) begin
       windows_seen++;
-      $display("window %0d: mean of y a %0.2f levels (reference %0.2f), MSE %0.1f dB, lock %0b, invert %0b",
-               windows_seen, real'(corr) / 16.0, real'(ref_mean) / 16.0,
-               10.0 * $log10((real'(mse) + 0.5) / 65536.0), lock, invert);
+      $display(
+          "window %0d: mean of y a %0.2f levels (reference %0.2f), MSE %0.1f dB, lock %0b, invert %0b",
+          windows_seen, real'(corr) / 16.0, real'(ref_mean) / 16.0, 10.0 * $log10
+          ((real'(mse) + 0.5) / 65536.0), lock, invert);
       if (!ref_ready || int'(corr) != ref_mean || lock != ref_lock || invert != ref_invert) begin
         $error("window %0d: mean %0d lock %0b invert %0b, reference %0d lock %0b invert %0b",
                windows_seen, corr, lock, invert, ref_mean, ref_lock, ref_invert);
