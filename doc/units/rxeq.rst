@@ -1209,6 +1209,80 @@ The sequencer leaves EQ only when both averages of every pair are under
 its mean on the 100 m channel, and a pair that left EQ on one of its dips
 carried unconverged taps into DATA (sequencer note, State changes).
 
+Pairs that do not follow the partner
+------------------------------------
+
+A pair can reach a low MSE in EQ while its decisions are not the partner's
+symbols. ``abt_rxeq_lock`` watches every pair for two such states, in
+windows of 8,192 decisions that start on entry to EQ, and acts at the end of
+a window only while the pair's ``mse_o`` is under 0x4000 (-6 dB).
+
+* Inverted decisions. The pair has converged with its FFE negated, so every
+  decision is the partner's symbol inverted. Its MSE and DFE taps are those
+  of a healthy pair, because the DFE learned on the inverted decisions, but
+  the PAM16 slicer would negate every level. Pair 1 of
+  ``top_link_slave_0ppm_s1`` did this from about EQ block 1,500 on (a
+  correlation of -1.00 with the partner's symbols in every later window of
+  the recorded run, at a decision delay two symbols short of the other
+  pairs), and the EXCHANGE check was the first to see it.
+* Own decisions. The FFE output carries nothing of the decided symbol and
+  the DFE reproduces its past decisions, as in the model's decision-directed
+  run of dfe_self_lock, where every FFE tap went to zero.
+
+Polarity. The cables of this project never invert a pair, so the FFE tap of
+the largest magnitude is positive on a pair that decides the partner's
+symbols. The detector compares one tap per advance and keeps the largest
+over the window. If it is negative, the pair's FFE is loaded with its own
+taps negated (saturating at the top code) through the load port, with the
+LMS hold of a load. The decisions turn the right way up in that advance,
+and the DFE keeps its taps, which are right for both polarities. A pinned
+pair keeps its main tap at 1.0 and is never turned. A cable that swaps the
+wires of a pair would need the PCS to say so.
+
+Own decisions. The detector correlates each training decision with the FFE
+output of its own symbol, ``C = mean(y(n) a(n)) / 9`` in levels (``y`` to
+s7.4, window mean truncated). For a pair that follows the partner ``z`` is
+``a`` plus a small error, and the feedback of past decisions does not
+correlate with a white training symbol, so ``C`` is close to 9 levels on
+any channel. If ``C`` is under 4.5 levels the pair restarts:
+
+* its FFE returns to the unit impulse at tap 10 and its DFE to zero, with
+  the LMS hold of a load,
+* its tracking steps end and the start owes it ``START_PASSES`` windows
+  again. A window of that pair in identification is dropped and opened
+  again after ``START_PRIME`` advances, and a solve of it in flight is not
+  loaded. ``start_done_o`` stays low until the pair's new loads are given,
+  so the sequencer cannot leave EQ in the meantime.
+
+Both actions are taken in the cycle after the window end and only while
+the state is still EQ. In the cycle of a restart ``start_done_o`` is held
+low as well, so an EQ exit cannot meet it. A restart wins over a turn in
+the same window. ``C`` does not see an
+inverted pair, because its decisions are made from its own FFE output, and
+neither check sees a pair that follows the partner at another decision
+delay, which the deskew unit absorbs. No register shows either event. A
+sticky status bit per pair, set by a restart or a turn, would let software
+count them.
+
+=========================== ========================================================
+Test                        Checks
+=========================== ========================================================
+``rxeq_lock_trained_s1``    DFE, MSE and detector at 5G on the partner's PAM2
+                            through five cursors, DFE loaded with the post-cursors,
+                            positive main FFE tap: no restart and no turn
+``rxeq_lock_forced_2g5_s2`` the same chain at 2.5G on a line of noise alone, DFE
+                            loaded to repeat the decision 24 symbols back: a
+                            restart at every window end
+``rxeq_lock_inverted_s3``   the trained channel with the line and the FFE taps
+                            negated: every decision inverted, a turn at every
+                            window end
+=========================== ========================================================
+
+Each test checks every window mean against the bench's own pairing of ``y``
+with the sent symbol (or with the decision of the forced lock), and the
+decisions against the sent symbols. The detector stays on whatever the
+bench shows, so each window repeats the action.
+
 Timing
 ------
 
@@ -1394,9 +1468,10 @@ Open points
   reaches DATA with zero symbol errors in the reference model on seed 3, and
   in RTL it takes the 5G link to DATA on seed 1, where pair 1 reaches only
   33.1 dB and makes 37 symbol errors (see Connection). The start fails on a
-  pair whose decisions do not follow the partner when its window opens, as
-  pair 3 of ``top_link_slave_0ppm_s1`` does, and that run still times out
-  in EQ.
+  pair whose decisions do not follow the partner when its window opens.
+  Such a pair is now restarted or turned (see Pairs that do not follow the
+  partner), but a restart late in EQ may leave too few blocks for its new
+  passes.
 * At 2.5G on the 100 m channel the long-term MSE of the slowest pair reaches
   the EQ exit threshold late in EQ or not at all. The link leaves EQ after
   about 2,300 blocks in ``top_link_master_2g5_s1`` (3,400 under Verilator),

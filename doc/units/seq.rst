@@ -69,6 +69,13 @@ that is under the threshold before then does not end EQ, because the later
 loads can still raise it. The EQ limit of 4,096 blocks leaves about 1,100
 blocks at 5G for the MSE to settle after the last load.
 
+The equalizer restarts a pair in EQ that makes its own decisions, and the
+start then owes that pair both of its passes again, so ``eq_start_done_i``
+falls until they have loaded and the exit waits (receive equalizer note,
+Pairs that do not follow the partner). The sequencer itself is unchanged. A
+restart late in EQ can leave too few blocks for the new passes, and EQ then
+times out into the fallback, as a pair that never converges would.
+
 A load raises the short-term MSE of its pair for a short time. On the 10 m
 links at 5G the last load, of pair 3, left its short-term MSE at -14.5 to
 -15.6 dB at the block end that left EQ, while its long-term MSE read -26.9
@@ -227,6 +234,21 @@ schedule restarts at state entry: ``shift0`` for ``16 * dur0`` blocks, then
 ``shift1``. ECHO and NEXT end when ``16 * (dur0 + dur1)`` blocks of their own
 schedule have passed. In NEXT the echo loop runs at its ``shift1``. In DATA every
 loop runs at ``shift_track``.
+
+The timing loop runs at its ``shift_track`` (kp 12, ki 26 with the reset
+values) from EXCHANGE on. EXCHANGE lasts 54 to 76 blocks in the slave link
+tests, so a restarted schedule would run the acquisition gear (kp 10,
+ki 22) through all of it, while the DFE no longer adapts after the export. In
+``top_link_slave_2g5_p100_s4`` that gear moved the sampling phase by about
+0.015 UI over EXCHANGE (-0.035 to -0.020 UI against the partner), the
+slicer error of every pair rose by about half, and the data detector pulled
+the phase back by 0.01 UI in the first 500 symbols of DATA, where pair A
+(35.9 dB slicer SNR, the lowest of the four) made two symbol errors. With
+the tracking gear the phase moved by 0.007 UI in EXCHANGE, pair A's slicer
+error peaked at 0.26 level rms over 125 symbols at the switch against 0.40,
+and the run made no error. The phase still moves on the training
+detector's target in EXCHANGE, and the step at the switch is smaller, not
+gone (known issues, exchange_phase_step).
 
 After a restore a short re-convergence gear runs first. For the first 16 blocks
 of DATA every loop, the echo and NEXT cancellers included, runs at
