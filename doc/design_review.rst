@@ -294,15 +294,14 @@ review, except the slave link tests of R5.
        so EQ can end on it. A change of rate across the stop meets the same
        fault, because the rate changes only with a new training.
      - medium
-     - Not fixed. Drop a solve that was started before ``run_i`` last rose
-       (a run tag with the solve, or a clear of the solver), and state it in
-       the receive equalizer note. A retrain request in EQ is dropped by the
-       sequencer (Commands), and no test sends one there.
+     - A solve that is still running when the run ends is marked void and
+       runs on without a load, and the new run's first solve waits for it.
+       A retrain request in EQ is dropped by the sequencer (Commands), and
+       no test sends one there.
      - ``rxeq_start_restart_s1``, ``rxeq_start_restart_pair2_s3`` and
-       ``rxeq_start_restart_2g5_s4`` (new run at the 2.5G rate), which fail,
-       see the known issues; ``rxeq_start_restart_late_s2`` (run low
-       past the end of the solve: no load while low, then eight loads in
-       pair order) passes
+       ``rxeq_start_restart_2g5_s4`` (new run at the 2.5G rate);
+       ``rxeq_start_restart_late_s2`` (run low past the end of the solve: no
+       load while low, then eight loads in pair order)
    * - R21
      - A slave's pair A is solved with its main tap held while the timing
        loop tracks on that pair. The pinned solve takes 443 cycles more than

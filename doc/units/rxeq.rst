@@ -1014,7 +1014,9 @@ Connection
 ^^^^^^^^^^
 
 ``abt_rxeq`` runs the start while the state is EQ and restarts it from
-window 0 on every entry. Its connections are these:
+window 0 on every entry. The solver has no clear, so a solve that is still
+running when EQ is left runs to its end and is dropped without a load, and
+the first solve of the next entry waits for it. Its connections are these:
 
 * The input of each pair is ``eq_i`` delayed by ``STAGE_DEC`` (6) advances
   in a line of its own, so that it meets the training decision of the output

@@ -97,9 +97,10 @@ module abt_rxeq_start
         owed_q  <= {NUM_PAIRS{PassW'(START_PASSES)}};
         prime_q <= '0;
         open_q  <= 1'b0;
-        busy_q  <= 1'b0;
-        void_q  <= 1'b0;
         final_q <= '0;
+        // The solver has no clear, so a solve of the run that ended runs on and is not loaded.
+        busy_q  <= solve_busy;
+        void_q  <= solve_busy;
       end else begin
         // history of the selected pair
         if (adv_i && prime_q != PrimeW'(START_PRIME)) prime_q <= prime_q + 1'b1;
