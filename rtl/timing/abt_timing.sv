@@ -366,51 +366,87 @@ module abt_timing
   end
 
   // LOCK DETECT
-  // Each window end compares the frequency with the value at the start of the
-  // current quiet run, not with the previous window. A ringing loop is nearly
-  // still at the peak of an overshoot, so window-to-window steps alone let lock
-  // rise there. Once locked, the reference follows every window end.
+  // Lock needs the phase to hold against the partner as well as a still frequency. The
+  // detector mean of a window stands for the phase error, so a window is quiet only while that
+  // mean lies within PhaseBand of the target. A slipping phase sweeps the S-curve and fails
+  // it, however still the frequency is. The frequency test takes the window mean of the
+  // frequency, because the integrator alone wanders by a ppm or more at the detector noise
+  // while the phase holds. The first window of a run is its reference, and seven more window
+  // means must follow within lock_threshold of it. A ringing loop is nearly still at the peak
+  // of an overshoot, so a window-to-window test would let lock rise there. Once locked, a
+  // window keeps the lock while its phase holds.
+  localparam logic [TedW+1:0] PhaseBand = (TedW + 2)'(1024);  // detector LSBs, about 0.06 UI
+  localparam int unsigned TedSumW = TedW + 2 + WindowW;
+  localparam int unsigned FreqSumW = FREQ_W + WindowW;
+
   logic [WindowW-1:0] window_q;
-  logic signed [FREQ_W-1:0] freq_ref_q;
   logic [QuietW-1:0] quiet_q;
+  logic signed [TedSumW-1:0] ted_sum_q;  // detector outputs of the window
+  logic signed [FreqSumW-1:0] freq_sum_q;  // frequency of every symbol of the window
+  logic signed [TedSumW-1:0] ted_sum;
+  logic signed [FreqSumW-1:0] freq_sum_next;
+  logic signed [FREQ_W-1:0] freq_mean;
+  logic signed [FREQ_W-1:0] freq_ref_q;  // window mean of the run's first window
   logic signed [FREQ_W:0] drift;
   logic [FREQ_W:0] drift_abs;
+  logic [TedSumW-1:0] ted_sum_abs;
   logic window_end;
+  logic window_steady;  // phase held, frequency off its limit and unclipped
   logic window_quiet;
   logic at_limit;
   logic clipped_q;  // the integrator clipped in this window
   logic measure;
 
-  assign measure      = freq_adapt;
-  assign window_end   = measure && timebase_i.sym_en && (window_q == WindowW'(LockWindow - 1));
-  assign drift        = (FREQ_W + 1)'(freq_q) - (FREQ_W + 1)'(freq_ref_q);
-  assign drift_abs    = drift[FREQ_W] ? -drift : drift;
+  assign measure = freq_adapt;
+  assign window_end = measure && timebase_i.sym_en && (window_q == WindowW'(LockWindow - 1));
+
+  // Detector outputs lag their symbols by a few cycles, so each window sums the outputs that
+  // arrive within it.
+  assign ted_sum = ted_sum_q + ((prod_valid_q && measure) ? TedSumW'(ted_error) : '0);
+  assign freq_sum_next = freq_sum_q + FreqSumW'(freq_q);
+  assign freq_mean = freq_sum_next[FreqSumW-1-:FREQ_W];
+
+  assign ted_sum_abs = ted_sum[TedSumW-1] ? -ted_sum : ted_sum;
+  assign at_limit = (freq_q == FreqMax[FREQ_W-1:0]) || (freq_q == FreqMin[FREQ_W-1:0]);
+  assign window_steady = !at_limit && !clipped_q
+      && (ted_sum_abs <= (TedSumW'(PhaseBand) << WindowW));
+
   // The threshold is doubled at 2.5G, where a ppm is twice the frequency LSBs.
-  // A frequency clipped at its limit is still, so a window in which the
-  // integrator clipped, or that ends at the limit, never counts.
-  assign at_limit     = (freq_q == FreqMax[FREQ_W-1:0]) || (freq_q == FreqMin[FREQ_W-1:0]);
-  assign window_quiet = !at_limit && !clipped_q
+  assign drift = (FREQ_W + 1)'(freq_mean) - (FREQ_W + 1)'(freq_ref_q);
+  assign drift_abs = drift[FREQ_W] ? -drift : drift;
+  assign window_quiet = window_steady && (quiet_q != '0)
       && (drift_abs <= ((FREQ_W + 1)'(cfg_i.lock_threshold) <<< rate_2g5));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       window_q   <= '0;
+      quiet_q    <= '0;
+      ted_sum_q  <= '0;
+      freq_sum_q <= '0;
       freq_ref_q <= '0;
-      quiet_q    <= '0;
-    end else if (!loop_on || runaway || guard_trip) begin
+    end else if (!loop_on || runaway || guard_trip || !measure) begin
       window_q   <= '0;
-      freq_ref_q <= freq_q;
-      quiet_q    <= '0;
-    end else if (measure && timebase_i.sym_en) begin
-      window_q <= window_q + 1'b1;
+      ted_sum_q  <= '0;
+      freq_sum_q <= '0;
+      if (!loop_on || runaway || guard_trip) begin
+        quiet_q <= '0;
+      end
+    end else begin
+      ted_sum_q <= ted_sum;
+      if (timebase_i.sym_en) begin
+        window_q   <= window_q + 1'b1;
+        freq_sum_q <= freq_sum_next;
+      end
       if (window_end) begin
-        if (!window_quiet) begin
-          freq_ref_q <= freq_q;
-          quiet_q    <= '0;
-        end else if (quiet_q != QuietW'(LockWindows)) begin
+        ted_sum_q  <= '0;
+        freq_sum_q <= '0;
+        if (lock_o) begin
+          quiet_q <= window_steady ? quiet_q : '0;
+        end else if (window_quiet) begin
           quiet_q <= quiet_q + 1'b1;
         end else begin
-          freq_ref_q <= freq_q;
+          freq_ref_q <= freq_mean;
+          quiet_q    <= window_steady ? QuietW'(1) : '0;
         end
       end
     end

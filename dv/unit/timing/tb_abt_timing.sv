@@ -28,6 +28,9 @@ module tb_abt_timing;
   localparam real EstimateToleranceppm = 10.0;
   localparam real NoiseRms = 0.3;  // sample noise in symbol units
   localparam int GuardSymbols = 50000;  // tracking after the partner moved during a hold
+  localparam real LockPhaseTolerance = 0.02;  // UI, mean error over the window before lock
+  localparam int LockPhaseWindow = 1024;
+  localparam real MinSlip = 1.0;  // UI the slip test must see
 
   // Default gears of the timing loop, overridden by plusargs of the same names
   int   acquire_symbols = 80000;
@@ -106,6 +109,7 @@ module tb_abt_timing;
   real codes_per_symbol = 1024.0;
   real freq_per_ppm = 1024.0 * 1048576.0 * 1.0e-6;
   real timing_error;
+  real phase_drift;  // timing error without the wrap, so a slip shows
   longint unsigned symbol = 0;
   int code_line[MaxDelayCycles];
   real symbols[2*IsiSpan+1];
@@ -149,6 +153,8 @@ module tb_abt_timing;
         for (int k = -IsiSpan; k <= IsiSpan; k++) y += symbols[IsiSpan+k] * pulse(real'(k) + delta);
         y += NoiseRms * noise_draws.gaussian();
         timing_error <= delta;
+        phase_drift <=
+            real'(code_line[delay_cycles-1]) / codes_per_symbol - PhaseStart - ppm * real'(symbol);
         // A silent partner leaves noise, and the equalizer still slices it
         if (silent) y = 3.0 * NoiseRms * noise_draws.gaussian();
         ted_sample   <= (SOFT_W + 3)'($rtoi(y * 128.0));
@@ -232,11 +238,22 @@ module tb_abt_timing;
 
   bit acquiring = 1'b0;
 
+  // Timing error over the last LockPhaseWindow symbols, kept so that the phase at the rise of
+  // lock can be checked against the one the bench solves from its pulse
+  real recent_errors[LockPhaseWindow];
+  real recent_sum = 0.0;
+  real lock_phase;
+
   always @(posedge clk) begin
+    if (timebase.sym_en && rst_n) begin
+      recent_sum = recent_sum - recent_errors[symbol%LockPhaseWindow] + timing_error;
+      recent_errors[symbol%LockPhaseWindow] = timing_error;
+    end
     if (lock && !lock_seen && acquiring) begin
       lock_seen   <= 1'b1;
       lock_symbol <= symbol - acquire_start;
       lock_freq   <= freq;
+      lock_phase  <= recent_sum / real'(LockPhaseWindow);
     end
   end
 
@@ -342,6 +359,7 @@ module tb_abt_timing;
     real freq_expect;
     logic signed [FREQ_W-1:0] held;
     real hold_start;
+    real slip_start;
     int threshold;
     int target;
 
@@ -392,8 +410,9 @@ module tb_abt_timing;
     // frequency limit, so the limit case runs with the same lock detect in
     // TIM_TRACK.
     acquire_start = symbol;
-    acquiring     = 1'b1;
-    ctl.tim_mode  = $test$plusargs("unstable") ? TIM_TRACK : TIM_ACQUIRE;
+    acquiring = 1'b1;
+    ctl.tim_mode = ($test$plusargs("unstable") || $test$plusargs("slip")) ? TIM_TRACK : TIM_ACQUIRE;
+    slip_start = phase_drift;
     if ($test$plusargs("search")) begin
       // The loop specification sets no time for the frequency to run away
       // from a candidate, so the search runs until the third restart, within
@@ -480,6 +499,22 @@ module tb_abt_timing;
       $finish;
     end
 
+    // A proportional path too weak for the offset, with an integrator too slow to move, leaves
+    // the frequency still while the phase slips through the detector's S-curve. Lock must not
+    // rise on the still frequency.
+    if ($test$plusargs("slip")) begin
+      real slipped;
+      slipped = phase_drift - slip_start;
+      $display("slip: phase moved %.2f UI against the partner, frequency %0d", slipped, freq);
+      if (slipped < MinSlip && slipped > -MinSlip) begin
+        $error("the phase moved %.2f UI, the test needs a slip of at least %.1f UI", slipped,
+               MinSlip);
+        errors++;
+      end
+      check_no_lock("with the phase slipping");
+      finish_test();
+    end
+
     // An offset beyond the loop's range holds the frequency at its limit,
     // where it is still but must not be taken for lock
     if ($test$plusargs("unstable")) begin
@@ -519,6 +554,13 @@ module tb_abt_timing;
                (real'(lock_freq) - freq_expect) / freq_per_ppm);
       if (freq_off(real'(lock_freq), freq_expect, LockToleranceppm)) begin
         $error("lock rose with the frequency term %0d, offset %0.0f", lock_freq, freq_expect);
+        errors++;
+      end
+      $display("lock: error mean %.4f UI over the %0d symbols before the rise, %.4f UI expected",
+               lock_phase, LockPhaseWindow, phase_expect);
+      if (lock_phase - phase_expect > LockPhaseTolerance ||
+          lock_phase - phase_expect < -LockPhaseTolerance) begin
+        $error("lock rose %.4f UI from the phase of the target", lock_phase - phase_expect);
         errors++;
       end
     end
