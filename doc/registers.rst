@@ -345,9 +345,10 @@ finds when it next tests the condition.
      - 31:16
      - ``LOCK_THRESHOLD``
      - 1024
-     - frequency lock threshold of the timing loop, in ``FREQ`` LSBs at 5G
-       (1024 is about 1 ppm); the loop doubles it at 2.5G, so it means the
-       same ppm at both rates
+     - frequency band of the timing loop's lock, in ``FREQ`` LSBs at 5G
+       (1024 is about 1 ppm): the mean frequency of each lock window must
+       stay this close to that of the run's first window; the loop doubles it
+       at 2.5G, so it means the same ppm at both rates
    * - ``DESKEW``
      - 4:0, 12:8, 20:16, 28:24
      - ``PAIR0`` to ``PAIR3``

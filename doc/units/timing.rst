@@ -20,9 +20,9 @@ Loop equations
 With ``y`` the detector sample (``ted_sample_i``, s7.7) and ``d`` the decision
 (``ted_decision_i``, an integer level) of consecutive symbols:
 
-* detector: ``t(n) = y(n) d(n-1) - y(n-1) d(n) - round(T y(n) d(n) / 64)``,
-  in units of 2^-7 squared levels, with ``T`` the signed
-  ``cfg_i.ted_target`` while ``ted_train_i`` is high and 0 otherwise,
+* detector: ``t(n) = y(n) d(n-1) - y(n-1) d(n) - 256 T``, in units of 2^-7
+  squared levels, with ``T`` the signed ``cfg_i.ted_target`` while
+  ``ted_train_i`` is high and 0 otherwise,
 * proportional step: ``p(n) = round(t(n) * 2^(16 - kp))``,
 * integrator step: ``i(n) = round(t(n) * 2^(16 - ki))``,
 * rate factor: ``r = 1`` at 5G and ``r = 2`` at 2.5G (``timebase_i.rate``),
@@ -126,32 +126,55 @@ of the 2.5G range, so the search runs at 5G only.
 Lock detect
 -----------
 
-The loop checks the frequency term at the end of every window of 1024
-symbols while the integrator runs. A quiet run starts with a reference value of the frequency, and each
-window end compares the frequency with that reference, not with the value one
-window earlier. ``lock_o`` rises at the end of the eighth window in a row in
-which the frequency stayed within ``cfg_i.lock_threshold`` LSB of the
-reference, so the frequency must stay in that band for 8,192 symbols. A
-window that ends with the frequency at either limit, or in which the
-integrator clipped, never counts as quiet, because a clipped integrator is
-still (``timing_limit_s1``). At 2.5G
-the band is twice ``cfg_i.lock_threshold``, so the register means the same
-ppm at both rates. A window
-that ends outside the band clears the run and lock, and makes the current
-frequency the new reference. While locked, the reference follows the frequency
-at every window end, so a slow drift of less than the threshold per window
-keeps the lock.
+Lock asks for two things: the phase holds against the partner, and the
+frequency is still. The loop measures both over windows of 1024 symbols while
+the integrator runs. For each window it sums the detector outputs ``t(n)``
+and the frequency term of every symbol, and takes their means.
 
-We compare with the start of the run because a ringing loop is nearly still
-at the peak of an overshoot. A window-to-window test sees two quiet windows
-there and declares lock several ppm from the offset, which a slave then keeps
-while it trains its cancellers.
+* The phase holds in a window when the mean of ``t(n)`` lies within 1,024 LSB
+  of zero. Because ``t(n)`` already has the target taken off, this is the
+  band around the lock point, on either side of the Mueller-Muller zero. With
+  ``Kd`` near 15.9 (Gains) it is about 0.06 UI.
+* A window that ends with the frequency at either limit, or in which the
+  integrator clipped, never counts, because a clipped integrator is still
+  (``timing_limit_s1``).
+* A run starts with a window in which the phase holds, and its frequency mean
+  becomes the reference. The next windows join the run while the phase holds
+  and their frequency mean stays within ``cfg_i.lock_threshold`` LSB of the
+  reference. At 2.5G the band is twice ``cfg_i.lock_threshold``, so the
+  register means the same ppm at both rates.
+* ``lock_o`` rises at the end of the eighth window of a run, so the phase and
+  the frequency must hold for 8,192 symbols. A window that fails starts a new
+  run with itself as the reference, or with no run if its phase did not hold.
+* While locked, a window keeps the lock as long as its phase holds and the
+  frequency is off its limits and did not clip. A window that fails clears
+  the lock.
+
+The phase test is what makes the lock sound. A decision-directed loop can
+hold a wrong frequency while its phase slips, and the frequency alone then
+looks quiet (known issues, slave_timing). A slipping phase sweeps the
+detector's S-curve, whose mean reaches several thousand LSB, so no run of
+eight windows passes. The band is wide against the noise of a window mean,
+which had a standard deviation of about 250 LSB in LISTEN of
+``top_link_slave_0ppm_s1`` at 5G (read with a probe that is not part of the
+testbench) and under 100 LSB in the unit bench.
+
+The frequency test takes window means because the integrator wanders while
+the phase holds. The proportional path carries the difference, so the
+frequency at a window end can be a ppm or more away from the partner in a
+loop that tracks well. With a target away from the detector zero the wander
+grows, and the former test on the frequency at each window end did not lock
+``timing_target_s1`` and ``timing_2g5_target_s2`` within acquisition. We keep
+the reference at the start of the run, not at the previous window, because a
+ringing loop is nearly still at the peak of an overshoot, and a
+window-to-window test lets lock rise there.
 
 Windows count symbols (cycles with ``timebase_i.sym_en``) in ``TIM_ACQUIRE``
 and ``TIM_TRACK`` with ``ctl_i.freeze[0]`` low, after the phase-first period.
-A restart of the search clears the run and lock.
-The detector is cleared in
-``TIM_OFF`` and held in ``TIM_HOLD_FREQ`` and while pair A is frozen.
+A window in progress is dropped when the loop leaves those modes, and the lock
+is held meanwhile. A restart of the search or a trip of the tracking guard
+clears the run and lock. The detector is cleared in ``TIM_OFF`` and held in
+``TIM_HOLD_FREQ`` and while pair A is frozen.
 
 Tracking guard
 --------------
@@ -179,6 +202,18 @@ while the decisions are wrong the phase can still move, by about 6 UI over
 the first 65,000 EQ symbols of that run. A loop that tracks on right
 decisions stays within about 3 ppm of its held value (known issues,
 slave_timing), far inside the band.
+
+The proportional path of ``TIM_PHASE`` is not bounded either, and in TIMING
+at 5G pair A's decisions are wrong from the start. The target then stands
+alone against a Mueller-Muller part that the wrong decisions shrink, so the
+phase runs early until the decisions improve. With a probe that unwraps the
+phase code (not part of the testbench), TIMING of ``top_link_slave_0ppm_s1``
+and ``top_link_slave_m100_s2`` moved the phase a whole symbol early, and
+``top_link_slave_p100_s1`` (on an earlier version of the lock detect) about
+0.6 UI. The testbench notes the phase modulo a symbol, so these runs show
+only the net shift (from -0.069 to -0.116 UI in the first). A bound on the
+sum of the proportional steps from the end of the hold was tried on a copy of
+the unit and not kept (known issues, slave_eq_tracking).
 
 Detector target
 ---------------
@@ -224,11 +259,10 @@ locked 36.5 ppm from the partner.
 
 A target away from the detector zero costs lock time. Away from its zero the
 detector output carries more data-dependent ISI, and the frequency wanders
-more. In the unit bench at +-100 ppm with a target of 8 (0.126 UI before
-the zero of its pulse) the phase settled within 0.004 UI of the target, but
-the frequency did not stay within the 1 ppm band for eight windows within
-the 80,000 acquisition symbols, and lock, reached once after 146,432 symbols
-in a longer run, fell again (known issues, timing_target_s1).
+more. In the unit bench at +-100 ppm with a target of 8 (0.126 UI before the
+zero of its pulse) the phase settles within 0.004 UI of the target, and lock
+rises after 56,320 symbols at 5G and 47,104 at 2.5G (``timing_target_s1``,
+``timing_2g5_target_s2``), against 16,384 to 33,792 at the zero.
 
 Gains
 -----
@@ -330,9 +364,13 @@ acquires for 80,000 symbols, tracks for 20,000 with each tracking gear, then
 holds with noise only at the input, freezes pair A and loads a frequency. It
 checks lock after acquisition, a frequency term within 10 ppm of the offset
 64 symbols after the phase-first period (the estimate), a frequency term
-within 2 ppm of the offset in the cycle in which lock rises, a tracking error
+within 2 ppm of the offset in the cycle in which lock rises, a mean timing
+error within 0.02 UI of the lock point over the 1,024 symbols before that
+cycle, a tracking error
 within 0.02 UI rms and 0.01 UI mean, and a frequency term within 2 ppm of the
-offset after each tracking gear. Plusargs override the gears and the
+offset after each tracking gear. The lock point is where the detector mean
+of the bench's own pulse, with every decision right, equals the target, found
+by bisection (0 without a target). Plusargs override the gears and the
 acquisition length.
 
 The two ring tests acquire with kp 12 and ki 22, which leaves 18 degrees of
@@ -352,6 +390,14 @@ at least once. Both runs were set back five times and reached at most
 10,752 and 21,498 LSB. A copy of the unit without the guard followed the
 partner to 53,697 and 106,760 LSB and failed both.
 
+``timing_slip_s1`` (5G, +70 ppm) and ``timing_2g5_slip_s2`` (2.5G, -70 ppm)
+track from the start with kp 14 and ki 31. The proportional path is then too
+weak to hold the offset, and the integrator steps round to zero, so the
+frequency stays exactly where it started while the phase slips. The tests
+check that the phase moved at least one symbol against the partner (4.05 and
+4.07 UI over 60,000 symbols) and that lock never rose. A copy of the unit
+with the former lock detect, on the frequency alone, raised lock in both.
+
 ``timing_limit_s1`` runs 600 ppm, past the range, in ``TIM_TRACK`` and checks
 that the frequency rests at its limit without lock. ``timing_search_s1`` runs
 the same offset in ``TIM_ACQUIRE`` until the third restart, for at most
@@ -369,24 +415,32 @@ the candidate furthest from the offset. The test first stopped after
 and on the bench's own stream it saw only two restarts. A copy of the unit
 that restarts after three windows fails the test on every restart.
 
-============================= ==== ======== ========== ========= ============ ============ ==============
-Test                          Rate Offset   Lock after Estimate  Frequency    Frequency    Tracking error
-                                            (symbols)  error     error at     error, DATA  rms, DATA
-                                                                 lock
-============================= ==== ======== ========== ========= ============ ============ ==============
-``timing_200ppm_s1``          5G   +200 ppm 31,744     2.70 ppm  0.21 ppm     0.01 ppm     0.0004 UI
-``timing_m200ppm_s2``         5G   -200 ppm 30,720     -3.15 ppm -0.15 ppm    -0.05 ppm    0.0004 UI
-``timing_0ppm_s3``            5G   0        16,384     0.54 ppm  0.36 ppm     0.03 ppm     0.0005 UI
-``timing_2g5_200ppm_s4``      2.5G +200 ppm 35,840     2.35 ppm  -0.13 ppm    -0.04 ppm    0.0005 UI
-``timing_2g5_m200ppm_s5``     2.5G -200 ppm 31,744     -2.11 ppm 0.14 ppm     0.02 ppm     0.0002 UI
-``timing_2g5_0ppm_s6``        2.5G 0        16,384     -0.57 ppm -0.19 ppm    0.02 ppm     0.0005 UI
-``timing_ring_m200ppm_s1``    5G   -200 ppm 81,920     not       -0.42 ppm    -0.04 ppm    0.0005 UI
-``timing_2g5_ring_200ppm_s1`` 2.5G +200 ppm 79,872     not       0.47 ppm     -0.04 ppm    0.0004 UI
-============================= ==== ======== ========== ========= ============ ============ ==============
+============================= ==== ======== ========== ========= ============ ========== ============ ==============
+Test                          Rate Offset   Lock after Estimate  Frequency    Timing     Frequency    Tracking error
+                                            (symbols)  error     error at     error at   error, DATA  rms, DATA
+                                                                 lock         lock (UI)
+============================= ==== ======== ========== ========= ============ ========== ============ ==============
+``timing_200ppm_s1``          5G   +200 ppm 26,624     4.05 ppm  0.49 ppm     0.0001     -0.06 ppm    0.0005 UI
+``timing_m200ppm_s2``         5G   -200 ppm 33,792     -0.91 ppm 0.23 ppm     0.0014     -0.01 ppm    0.0004 UI
+``timing_0ppm_s3``            5G   0        16,384     -0.58 ppm -0.34 ppm    -0.0015    -0.05 ppm    0.0004 UI
+``timing_2g5_200ppm_s4``      2.5G +200 ppm 31,744     2.97 ppm  0.30 ppm     0.0012     -0.03 ppm    0.0003 UI
+``timing_2g5_m200ppm_s5``     2.5G -200 ppm 29,696     0.41 ppm  0.28 ppm     0.0009     0.01 ppm     0.0006 UI
+``timing_2g5_0ppm_s6``        2.5G 0        16,384     0.05 ppm  -0.02 ppm    0.0004     -0.01 ppm    0.0005 UI
+``timing_ring_m200ppm_s1``    5G   -200 ppm 110,592    not       -0.08 ppm    0.0001     0.00 ppm     0.0004 UI
+``timing_2g5_ring_200ppm_s1`` 2.5G +200 ppm 69,632     not       0.77 ppm     -0.0007    0.00 ppm     0.0003 UI
+``timing_target_s1``          5G   +100 ppm 56,320     5.14 ppm  -0.44 ppm    -0.0033    0.00 ppm     0.1252 UI
+``timing_2g5_target_s2``      2.5G -100 ppm 47,104     -1.34 ppm 0.12 ppm     -0.0006    -0.04 ppm    0.1292 UI
+============================= ==== ======== ========== ========= ============ ========== ============ ==============
 
-All twelve timing tests pass in the simulator (``make test``) and under
-Verilator (``make coverage``). Lock comes 4,000 to 6,000 symbols earlier than with the former
-phase-first period alone at 200 ppm, because the integrator starts near the
+The timing error at lock is the mean over the 1,024 symbols before lock rose,
+less the lock point (-0.1264 UI for the two target tests). The tracking error
+is taken about the code's zero, so for the target tests it is mostly the lock
+point itself. Their mean tracking error lies 0.0012 and -0.0028 UI from the
+lock point.
+
+All seventeen timing tests pass in the simulator (``make test``). Lock comes
+4,000 to 6,000 symbols earlier than with the former phase-first period alone
+at 200 ppm, because the integrator starts near the
 offset. Note that these benches feed a symmetric pulse with ideal decisions,
 so they cannot show the decision slip described above, and the search only
 acts at an offset past the range.
@@ -401,29 +455,50 @@ of EQ.
 ============================== ==== ======== ====================== ============ ========== ==============================
 Test                           Rate Offset   Lock in LISTEN         End of NEXT  TIMING     EQ at its end (dB)
 ============================== ==== ======== ====================== ============ ========== ==============================
-``top_link_slave_p100_s1``     5G   +100 ppm 0.5 ppm, 83,456 sym.   52.6-53.4 dB 102.2 ppm  -18.2/-16.2 -15.6/-14.1
-                                                                                            -18.2/-16.6 -18.5/-15.8
-``top_link_slave_m100_s2``     5G   -100 ppm 1.4 ppm, 35,584 sym.   52.7-53.5 dB -99.2 ppm  -18.0/-17.7 -14.9/-15.1
-                                                                                            -18.4/-17.9 -14.6/-17.0
+``top_link_slave_p100_s1``     5G   +100 ppm 1.0 ppm, 57,856 sym.   53.0-53.5 dB 100.4 ppm  -16.4/-16.5 -14.9/-14.6
+                                                                                            -17.1/-17.1 -14.1/-15.1
+``top_link_slave_m100_s2``     5G   -100 ppm -1.0 ppm, 47,680 sym.  52.4-53.5 dB -100.2 ppm -16.0/-15.3 -14.9/-15.4
+                                                                                            -18.4/-17.8 -14.7/-17.1
 ``top_link_slave_0ppm_s1``     5G   0        0.7 ppm, 27,136 sym.   52.9-53.6 dB 0.4 ppm    -17.2/-16.6 -14.7/-14.1
                                                                                             -18.8/-17.7 -14.3/-16.9
 ``top_link_slave_0ppm_s3``     5G   0        1.1 ppm, 36,416 sym.   52.6-53.4 dB 1.6 ppm    -15.2/-14.1 -14.9/-14.4
                                                                                             -18.0/-17.1 -17.1/-16.8
-``top_link_slave_2g5_p100_s4`` 2.5G +100 ppm 1.2 ppm, 66,368 sym.   55.5-56.0 dB 102.2 ppm  -16.3/-14.3 -23.0/-20.9
-                                                                                            -23.7/-21.7 -14.5/-21.7
+``top_link_slave_2g5_p100_s4`` 2.5G +100 ppm 0.7 ppm, 65,472 sym.   55.5-56.2 dB 101.7 ppm  -15.4/-14.1 -22.3/-21.3
+                                                                                            -23.4/-22.2 -23.4/-22.2
 ============================== ==== ======== ====================== ============ ========== ==============================
 
+The sampling phase against the partner's symbols, as the testbench notes it
+(modulo a symbol), and the symbol errors in DATA were:
+
+============================== ========== ======== ========= ======== ======================
+Test                           End of     Start of End of    End of   Symbol errors
+                               LISTEN     TIMING   TIMING    EQ
+============================== ========== ======== ========= ======== ======================
+``top_link_slave_p100_s1``     -0.023 UI  -0.062   -0.065    -0.060   none
+``top_link_slave_m100_s2``     0.025 UI   0.045    -0.153    -0.156   none
+``top_link_slave_0ppm_s1``     -0.032 UI  -0.069   -0.116    -0.102   no DATA (EXCHANGE)
+``top_link_slave_0ppm_s3``     -0.084 UI  -0.245   -0.136    -0.130   8 on pair 1
+``top_link_slave_2g5_p100_s4`` -0.057 UI  -0.235   -0.051    -0.043   7 on pair 3
+============================== ========== ======== ========= ======== ======================
+
 Every run locks in LISTEN, reaches 50 dB at the end of NEXT on every pair and
-leaves EQ. At 5G the sampling phase against the partner's symbols was
--0.08 to +0.02 UI at the end of LISTEN, -0.26 to -0.07 UI at the start of
-TIMING after the drift on the held frequency, and -0.005 to -0.13 UI at the
-end of EQ. At 2.5G it was -0.06, -0.29 and -0.03 UI. ``top_link_slave_m100_s2`` passes with no symbol error, at 53.3 to
-54.2 dB of cancellation in DATA and 34.84, 34.24, 36.87 and 36.97 dB slicer
-SNR, 34.86, 34.27, 36.90 and 37.04 dB in the model. The others fail
-(known issues): ``top_link_slave_p100_s1`` and ``top_link_slave_0ppm_s3`` on
-symbol errors after saturated equalizer input samples, ``top_link_slave_0ppm_s1``
-in EXCHANGE on pair 1, which follows its own decisions, and
-``top_link_slave_2g5_p100_s4`` on two errors of pair 0 at the start of DATA.
+leaves EQ. ``top_link_slave_p100_s1`` passes with 53.3 to 54.4 dB of
+cancellation in DATA and 36.17, 34.36, 36.87 and 36.40 dB slicer SNR (36.25,
+34.44, 36.98 and 36.50 dB in the model). ``top_link_slave_m100_s2`` passes
+with 53.4 to 54.0 dB and 35.12, 34.66, 37.53 and 37.52 dB (35.22, 34.85,
+37.66 and 37.69 dB in the model). The others fail (known issues):
+``top_link_slave_0ppm_s3`` on a burst of symbol errors on pair 1,
+``top_link_slave_0ppm_s1`` in EXCHANGE on pair 1, which follows its own
+decisions, and ``top_link_slave_2g5_p100_s4`` on a burst of seven errors on
+pair 3, whose slicer SNR fell to 39.90 dB against 43.17 dB in the model. The
+0 ppm runs lock in the same symbol as before the phase test.
+``top_link_slave_m100_s2`` locks later than before (47,680 against 35,584
+symbols), ``top_link_slave_p100_s1`` earlier (57,856 against 83,456) and
+``top_link_slave_2g5_p100_s4`` at about the same time (65,472 against
+66,368). Before the phase test ``top_link_slave_p100_s1`` failed on four
+symbol errors of pair 2, and ``top_link_slave_2g5_p100_s4`` made two errors
+on pair 0 and none on pair 3, so these outcomes in DATA change with the
+lock time.
 
 Before the detector target the loop locked pair A at the Mueller-Muller
 zero, 0.37 to 0.40 UI after the master's phase. At that phase the equalizer
@@ -440,13 +515,9 @@ dropped lock, left pair 1 of that run at -0.3 dB and gave
 proportional path alone.
 
 Under Verilator (``make coverage`` with ``COVERAGE_ALL`` set) all five runs
-give the figures of the simulator, the model's included, and
-``top_link_slave_m100_s2`` passes. Until the testbench wrote the link's role
-through a string variable, the model read a Verilator run as a master's and
-left pair A unpinned, so pair 0 of ``top_link_slave_m100_s2`` failed there on
-the model's SNR (36.58 dB against 34.84 dB).
-
-The guard bounds the frequency but not the proportional path, so while pair
-A's decisions are wrong the phase still moves, and with the target it moves
-early. In TIMING of ``top_link_slave_0ppm_s1`` it went from -0.07 to
--0.12 UI.
+gave the figures of the simulator before the phase test of the lock detect,
+the model's included. The link runs have not been repeated under Verilator
+with it. Until the testbench wrote the link's role through a string variable,
+the model read a Verilator run as a master's and left pair A unpinned, so
+pair 0 of ``top_link_slave_m100_s2`` failed there on the model's SNR
+(36.58 dB against 34.84 dB).
