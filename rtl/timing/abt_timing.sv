@@ -517,6 +517,9 @@ module abt_timing
                    ctl_i.tim_mode inside {TIM_HOLD_FREQ, TIM_PHASE} && !freq_load_i, $stable(freq_q))
   `ABT_ASSERT_IMPLY(a_off_no_lock, !loop_on && !$past(loop_on), !lock_o)
   `ABT_ASSERT_NEXT(a_lock_after_quiet_run, !lock_o && !window_end, !lock_o)
+  `ABT_ASSERT_NEXT(a_lock_needs_phase, window_end && !window_steady, !lock_o)
+  `ABT_ASSERT_NEXT(a_lock_falls_at_window_end,
+                   lock_o && !window_end && loop_on && !runaway && !guard_trip, lock_o)
   `ABT_ASSERT_NEXT(a_guard_restores, guard_trip, freq_q == $past(guard_freq_q))
   `ABT_ASSERT_IMPLY(a_estimate_in_acquire, estimate_load,
                     (ctl_i.tim_mode == TIM_ACQUIRE) && !settled)
