@@ -438,9 +438,10 @@ is taken about the code's zero, so for the target tests it is mostly the lock
 point itself. Their mean tracking error lies 0.0012 and -0.0028 UI from the
 lock point.
 
-All seventeen timing tests pass in the simulator (``make test``). Lock comes
-4,000 to 6,000 symbols earlier than with the former phase-first period alone
-at 200 ppm, because the integrator starts near the
+All seventeen timing tests pass in the simulator (``make test``) and under
+Verilator (``make coverage``), which gives the same lock figures for the two
+target tests. Lock comes 4,000 to 6,000 symbols earlier than with the former
+phase-first period alone at 200 ppm, because the integrator starts near the
 offset. Note that these benches feed a symmetric pulse with ideal decisions,
 so they cannot show the decision slip described above, and the search only
 acts at an offset past the range.
