@@ -143,8 +143,9 @@ and the frequency term of every symbol, and takes their means.
   and their frequency mean stays within ``cfg_i.lock_threshold`` LSB of the
   reference. At 2.5G the band is twice ``cfg_i.lock_threshold``, so the
   register means the same ppm at both rates.
-* ``lock_o`` rises at the end of the eighth window of a run, so the phase and
-  the frequency must hold for 8,192 symbols. A window that fails starts a new
+* ``lock_o`` rises in the cycle after the end of the eighth window of a run,
+  where the window's sums are judged, so the phase and the frequency must
+  hold for 8,192 symbols. A window that fails starts a new
   run with itself as the reference, or with no run if its phase did not hold.
 * While locked, a window keeps the lock as long as its phase holds and the
   frequency is off its limits and did not clip. A window that fails clears
@@ -261,8 +262,8 @@ A target away from the detector zero costs lock time. Away from its zero the
 detector output carries more data-dependent ISI, and the frequency wanders
 more. In the unit bench at +-100 ppm with a target of 8 (0.126 UI before the
 zero of its pulse) the phase settles within 0.004 UI of the target, and lock
-rises after 56,320 symbols at 5G and 47,104 at 2.5G (``timing_target_s1``,
-``timing_2g5_target_s2``), against 16,384 to 33,792 at the zero.
+rises after 56,321 symbols at 5G and 47,104 at 2.5G (``timing_target_s1``,
+``timing_2g5_target_s2``), against 16,384 to 33,793 at the zero.
 
 Gains
 -----
@@ -342,7 +343,7 @@ Port                  Dir   Function
 ``ted_train_i``       in    the sample is the training detector's, so the target applies
 ``phase_code_o``      out   sampling phase, 1/1024 of a ``clk_i`` period per step
 ``freq_o``            out   frequency term, signed, 2^-20 code per symbol
-``lock_o``            out   frequency lock
+``lock_o``            out   lock, the phase held and the frequency still
 ``freq_load_i``       in    load ``freq_load_value_i`` into the frequency
 ``timebase_i``        in    ``sym_en``
 ``ctl_i``             in    ``tim_mode``, ``tim_kp``, ``tim_ki``, ``freeze[0]``
@@ -420,16 +421,16 @@ Test                          Rate Offset   Lock after Estimate  Frequency    Ti
                                             (symbols)  error     error at     error at   error, DATA  rms, DATA
                                                                  lock         lock (UI)
 ============================= ==== ======== ========== ========= ============ ========== ============ ==============
-``timing_200ppm_s1``          5G   +200 ppm 26,624     4.05 ppm  0.49 ppm     0.0001     -0.06 ppm    0.0005 UI
-``timing_m200ppm_s2``         5G   -200 ppm 33,792     -0.91 ppm 0.23 ppm     0.0014     -0.01 ppm    0.0004 UI
-``timing_0ppm_s3``            5G   0        16,384     -0.58 ppm -0.34 ppm    -0.0015    -0.05 ppm    0.0004 UI
-``timing_2g5_200ppm_s4``      2.5G +200 ppm 31,744     2.97 ppm  0.30 ppm     0.0012     -0.03 ppm    0.0003 UI
-``timing_2g5_m200ppm_s5``     2.5G -200 ppm 29,696     0.41 ppm  0.28 ppm     0.0009     0.01 ppm     0.0006 UI
+``timing_200ppm_s1``          5G   +200 ppm 26,625     4.05 ppm  0.48 ppm     0.0001     -0.06 ppm    0.0005 UI
+``timing_m200ppm_s2``         5G   -200 ppm 33,793     -0.91 ppm 0.24 ppm     0.0014     -0.01 ppm    0.0004 UI
+``timing_0ppm_s3``            5G   0        16,385     -0.58 ppm -0.35 ppm    -0.0015    -0.05 ppm    0.0004 UI
+``timing_2g5_200ppm_s4``      2.5G +200 ppm 31,744     2.97 ppm  0.29 ppm     0.0012     -0.03 ppm    0.0003 UI
+``timing_2g5_m200ppm_s5``     2.5G -200 ppm 29,696     0.41 ppm  0.26 ppm     0.0009     0.01 ppm     0.0006 UI
 ``timing_2g5_0ppm_s6``        2.5G 0        16,384     0.05 ppm  -0.02 ppm    0.0004     -0.01 ppm    0.0005 UI
-``timing_ring_m200ppm_s1``    5G   -200 ppm 110,592    not       -0.08 ppm    0.0001     0.00 ppm     0.0004 UI
+``timing_ring_m200ppm_s1``    5G   -200 ppm 110,593    not       -0.08 ppm    0.0001     0.00 ppm     0.0004 UI
 ``timing_2g5_ring_200ppm_s1`` 2.5G +200 ppm 69,632     not       0.77 ppm     -0.0007    0.00 ppm     0.0003 UI
-``timing_target_s1``          5G   +100 ppm 56,320     5.14 ppm  -0.44 ppm    -0.0033    0.00 ppm     0.1252 UI
-``timing_2g5_target_s2``      2.5G -100 ppm 47,104     -1.34 ppm 0.12 ppm     -0.0006    -0.04 ppm    0.1292 UI
+``timing_target_s1``          5G   +100 ppm 56,321     5.14 ppm  -0.44 ppm    -0.0033    0.00 ppm     0.1252 UI
+``timing_2g5_target_s2``      2.5G -100 ppm 47,104     -1.34 ppm 0.13 ppm     -0.0006    -0.04 ppm    0.1292 UI
 ============================= ==== ======== ========== ========= ============ ========== ============ ==============
 
 The timing error at lock is the mean over the 1,024 symbols before lock rose,

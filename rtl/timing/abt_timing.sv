@@ -385,7 +385,10 @@ module abt_timing
   logic signed [FreqSumW-1:0] freq_sum_q;  // frequency of every symbol of the window
   logic signed [TedSumW-1:0] ted_sum;
   logic signed [FreqSumW-1:0] freq_sum_next;
-  logic signed [FREQ_W-1:0] freq_mean;
+  logic signed [TedSumW-1:0] ted_total_q;  // sums of the window that just ended
+  logic signed [FREQ_W-1:0] freq_mean_q;
+  logic limit_end_q;  // that window ended at a limit or clipped
+  logic window_done_q;  // its sums are ready
   logic signed [FREQ_W-1:0] freq_ref_q;  // window mean of the run's first window
   logic signed [FREQ_W:0] drift;
   logic [FREQ_W:0] drift_abs;
@@ -404,15 +407,30 @@ module abt_timing
   // arrive within it.
   assign ted_sum = ted_sum_q + ((prod_valid_q && measure) ? TedSumW'(ted_error) : '0);
   assign freq_sum_next = freq_sum_q + FreqSumW'(freq_q);
-  assign freq_mean = freq_sum_next[FreqSumW-1-:FREQ_W];
-
-  assign ted_sum_abs = ted_sum[TedSumW-1] ? -ted_sum : ted_sum;
   assign at_limit = (freq_q == FreqMax[FREQ_W-1:0]) || (freq_q == FreqMin[FREQ_W-1:0]);
-  assign window_steady = !at_limit && !clipped_q
-      && (ted_sum_abs <= (TedSumW'(PhaseBand) << WindowW));
+
+  // The window's sums are registered at its end and judged in the next cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      window_done_q <= 1'b0;
+      ted_total_q   <= '0;
+      freq_mean_q   <= '0;
+      limit_end_q   <= 1'b0;
+    end else begin
+      window_done_q <= window_end && loop_on && !runaway && !guard_trip;
+      if (window_end) begin
+        ted_total_q <= ted_sum;
+        freq_mean_q <= freq_sum_next[FreqSumW-1-:FREQ_W];
+        limit_end_q <= at_limit || clipped_q;
+      end
+    end
+  end
+
+  assign ted_sum_abs = ted_total_q[TedSumW-1] ? -ted_total_q : ted_total_q;
+  assign window_steady = !limit_end_q && (ted_sum_abs <= (TedSumW'(PhaseBand) << WindowW));
 
   // The threshold is doubled at 2.5G, where a ppm is twice the frequency LSBs.
-  assign drift = (FREQ_W + 1)'(freq_mean) - (FREQ_W + 1)'(freq_ref_q);
+  assign drift = (FREQ_W + 1)'(freq_mean_q) - (FREQ_W + 1)'(freq_ref_q);
   assign drift_abs = drift[FREQ_W] ? -drift : drift;
   assign window_quiet = window_steady && (quiet_q != '0)
       && (drift_abs <= ((FREQ_W + 1)'(cfg_i.lock_threshold) <<< rate_2g5));
@@ -424,28 +442,30 @@ module abt_timing
       ted_sum_q  <= '0;
       freq_sum_q <= '0;
       freq_ref_q <= '0;
-    end else if (!loop_on || runaway || guard_trip || !measure) begin
+    end else if (!loop_on || runaway || guard_trip) begin
       window_q   <= '0;
       ted_sum_q  <= '0;
       freq_sum_q <= '0;
-      if (!loop_on || runaway || guard_trip) begin
-        quiet_q <= '0;
-      end
+      quiet_q    <= '0;
     end else begin
-      ted_sum_q <= ted_sum;
-      if (timebase_i.sym_en) begin
-        window_q   <= window_q + 1'b1;
-        freq_sum_q <= freq_sum_next;
-      end
-      if (window_end) begin
+      if (!measure || window_end) begin
+        window_q   <= '0;
         ted_sum_q  <= '0;
         freq_sum_q <= '0;
+      end else begin
+        ted_sum_q <= ted_sum;
+        if (timebase_i.sym_en) begin
+          window_q   <= window_q + 1'b1;
+          freq_sum_q <= freq_sum_next;
+        end
+      end
+      if (window_done_q) begin
         if (lock_o) begin
           quiet_q <= window_steady ? quiet_q : '0;
         end else if (window_quiet) begin
           quiet_q <= quiet_q + 1'b1;
         end else begin
-          freq_ref_q <= freq_mean;
+          freq_ref_q <= freq_mean_q;
           quiet_q    <= window_steady ? QuietW'(1) : '0;
         end
       end
@@ -516,10 +536,10 @@ module abt_timing
   `ABT_ASSERT_NEXT(a_hold_keeps_freq,
                    ctl_i.tim_mode inside {TIM_HOLD_FREQ, TIM_PHASE} && !freq_load_i, $stable(freq_q))
   `ABT_ASSERT_IMPLY(a_off_no_lock, !loop_on && !$past(loop_on), !lock_o)
-  `ABT_ASSERT_NEXT(a_lock_after_quiet_run, !lock_o && !window_end, !lock_o)
-  `ABT_ASSERT_NEXT(a_lock_needs_phase, window_end && !window_steady, !lock_o)
+  `ABT_ASSERT_NEXT(a_lock_after_quiet_run, !lock_o && !window_done_q, !lock_o)
+  `ABT_ASSERT_NEXT(a_lock_needs_phase, window_done_q && !window_steady, !lock_o)
   `ABT_ASSERT_NEXT(a_lock_falls_at_window_end,
-                   lock_o && !window_end && loop_on && !runaway && !guard_trip, lock_o)
+                   lock_o && !window_done_q && loop_on && !runaway && !guard_trip, lock_o)
   `ABT_ASSERT_NEXT(a_guard_restores, guard_trip, freq_q == $past(guard_freq_q))
   `ABT_ASSERT_IMPLY(a_estimate_in_acquire, estimate_load,
                     (ctl_i.tim_mode == TIM_ACQUIRE) && !settled)
