@@ -239,8 +239,8 @@ review, except the slave link tests of R5.
        added, has two readings.
      - low
      - The unit guards the entry from ``TIM_PHASE`` and does not repeat the
-       phase-first period there. The Tracking guard section must name
-       ``TIM_PHASE`` beside ``TIM_HOLD_FREQ``. Not changed here.
+       phase-first period there. The Tracking guard section now names
+       ``TIM_PHASE`` beside ``TIM_HOLD_FREQ``.
      - ``timing_phase_track_s1`` and ``timing_2g5_phase_track_s2``
        (frequency held through 16,384 symbols of ``TIM_PHASE``, the
        integrator on in the first cycle of ``TIM_TRACK``, set back five and
@@ -263,10 +263,11 @@ review, except the slave link tests of R5.
        the guard does not depend on the rate of the drift. A drift of 5 ppm
        passes the same test.
      - medium
-     - Not fixed. End the guard once lock rises, or let the guard value
-       follow the frequency at every window end while locked, as the lock
-       reference does.
-     - ``timing_drift_s4``, which fails, see the known issues
+     - While lock is high, the guard value takes the mean frequency of every
+       lock window whose phase held, so a locked loop carries the guard with
+       it. The loop now ends 0.05 ppm from +80 ppm with lock high.
+     - ``timing_drift_s4``; ``timing_guard_s1`` and ``timing_2g5_guard_s2``
+       (the guard still sets back a runaway)
    * - R19
      - Pair A is frozen by a clip from symbol 6,000 to 7,000 of an
        acquisition at +100 ppm, inside the half of the phase-first period

@@ -183,14 +183,16 @@ Tracking guard
 A slave resumes tracking from a held frequency in two places: in EQ, from
 the value held since LISTEN, and in DATA after a restore or a capture, from
 the stored or frozen one. Both are within a few ppm of the partner. In the
-first cycle of ``TIM_TRACK`` after ``TIM_HOLD_FREQ`` the unit keeps the
-frequency as the guard value, and a ``freq_load_i`` while tracking replaces
-it. From then on, in every cycle of ``TIM_TRACK`` in which the frequency lies
+first cycle of ``TIM_TRACK`` after ``TIM_HOLD_FREQ`` or ``TIM_PHASE`` the unit
+keeps the frequency as the guard value, and a ``freq_load_i`` while tracking
+replaces it. While lock is high, the mean frequency of every lock window whose
+phase held replaces it as well, so that a partner drifting within its range is
+followed (``timing_drift_s4``, +95 to +80 ppm). From then on, in every cycle of ``TIM_TRACK`` in which the frequency lies
 more than 10,737 LSB (10 ppm at 5G, 21,474 LSB at 2.5G) from the guard value,
 the frequency is set back to the guard value, the phase-first period starts
 again and the lock run is cleared, as after a search restart. The guard ends
-when the mode leaves ``TIM_TRACK``. A ``TIM_TRACK`` entered from another mode
-is not guarded.
+when the mode leaves ``TIM_TRACK``. A ``TIM_TRACK`` entered from any other
+mode is not guarded.
 
 The guard is there for the start of EQ at 5G. The equalizer restarts on AGC
 entry, and in ``top_link_slave_p100_s1`` pair A's decisions were still wrong

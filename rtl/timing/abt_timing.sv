@@ -342,6 +342,9 @@ module abt_timing
   logic guarded_q;
   logic signed [FREQ_W:0] guard_drift;
   logic guard_mode_q;  // the mode of the last cycle held the frequency
+  logic signed [FREQ_W-1:0] freq_mean_q;  // mean of the lock window that just ended
+  logic window_done_q;  // its sums are ready
+  logic window_steady;  // phase held, frequency off its limit and unclipped
 
   assign guard_drift = (FREQ_W + 1)'(freq_q) - (FREQ_W + 1)'(guard_freq_q);
   assign guard_trip = guarded_q && (ctl_i.tim_mode == TIM_TRACK) && !freq_load_i &&
@@ -361,6 +364,10 @@ module abt_timing
         guard_freq_q <= freq_q;
       end else if (freq_load_i) begin
         guard_freq_q <= freq_load_value_i;
+      end else if (lock_o && window_done_q && window_steady) begin
+        // A locked loop carries the guard value along, so that a partner drifting within its
+        // range is followed rather than held off 10 ppm away.
+        guard_freq_q <= freq_mean_q;
       end
     end
   end
@@ -386,15 +393,12 @@ module abt_timing
   logic signed [TedSumW-1:0] ted_sum;
   logic signed [FreqSumW-1:0] freq_sum_next;
   logic signed [TedSumW-1:0] ted_total_q;  // sums of the window that just ended
-  logic signed [FREQ_W-1:0] freq_mean_q;
   logic limit_end_q;  // that window ended at a limit or clipped
-  logic window_done_q;  // its sums are ready
   logic signed [FREQ_W-1:0] freq_ref_q;  // window mean of the run's first window
   logic signed [FREQ_W:0] drift;
   logic [FREQ_W:0] drift_abs;
   logic [TedSumW-1:0] ted_sum_abs;
   logic window_end;
-  logic window_steady;  // phase held, frequency off its limit and unclipped
   logic window_quiet;
   logic at_limit;
   logic clipped_q;  // the integrator clipped in this window
