@@ -75,6 +75,7 @@ AGC_MAX = 8.0
 AGC_TARGET_ONE = 256  # u4.8
 AGC_TARGET_RESET = 0x200
 AGC_BLOCKS = 64  # agc_blocks after reset
+AGC_AVERAGE_MAX_BLOCKS = 32
 MSE_ONE = 65536  # u0.16
 MSE_JUMP = 0x3000 / MSE_ONE  # MSE_THRESH.JUMP after reset
 HOLD_BLOCKS = 8  # FREEZE.HOLD after reset
@@ -114,6 +115,17 @@ def eq_lag_blocks(rate):
 def strobe_latency(rate, main):
     """Dump lines from the ADC line of a main sample to the RX strobe of its symbol."""
     return ADC_TO_RX + R_LATENCY[rate] + AGC_SLOTS + main + EQ_TO_SOFT + SOFT_TO_STROBE
+
+
+def agc_average_blocks(agc_blocks):
+    """Blocks at the end of the AGC window over which the held gain is averaged: the
+    largest power of two not above half the window, at most 32."""
+    blocks = 0
+    size = 1
+    while size <= min(agc_blocks // 2, AGC_AVERAGE_MAX_BLOCKS):
+        blocks = size
+        size *= 2
+    return blocks
 
 
 class ReceiveChain:
@@ -198,6 +210,8 @@ class ReceiveChain:
         self.data = []
         self.states = []
         self.agc_log = []
+        self.agc_sum = np.zeros(NUM_PAIRS)
+        self.agc_count = 0
         self.frozen_log = []  # pairs frozen by an MSE jump at the end of each block
 
     def _shift(self, name):
@@ -248,8 +262,18 @@ class ReceiveChain:
 
         self.dc_adapt = (state in (ST_AGC, ST_DATA) or listening) and not frozen
         self.dc_time = DC_TIME_DATA if state == ST_DATA else DC_TIME
-        self.agc_adapt = (state == ST_TIMING or listening) and self.state_blocks < self.agc_blocks and not self.agc_fixed
+        agc_window = (state == ST_TIMING or listening) and not self.agc_fixed
+        self.agc_adapt = agc_window and self.state_blocks < self.agc_blocks
         self.mu_agc = 2.0 ** -self._shift("agc")
+        # The gain held after the window is the mean of the gain over its last blocks
+        # (converter note, AGC).
+        average = agc_average_blocks(self.agc_blocks)
+        self.agc_average = self.agc_adapt and average > 0 and self.state_blocks >= self.agc_blocks - average
+        if agc_window and average > 0 and self.state_blocks == self.agc_blocks and self.agc_count > 0:
+            self.agc = self.agc_sum / self.agc_count
+        if not self.agc_average:
+            self.agc_sum = np.zeros(NUM_PAIRS)
+            self.agc_count = 0
 
         canc = self.canceller
         canc.adapt_echo = state in (ST_ECHO, ST_NEXT, ST_DATA) and not frozen
@@ -324,6 +348,9 @@ class ReceiveChain:
                 eq_in[:, j] = self._agc_output(r[:, j], self.agc)
                 step = (self.agc_target - np.abs(eq_in[:, j])) * self.mu_agc
                 self.agc = np.clip(self.agc + step, 0.0, AGC_MAX)
+                if self.agc_average:
+                    self.agc_sum += self.agc
+                    self.agc_count += 1
         else:
             eq_in = self._agc_output(r, self.agc[:, None])
 

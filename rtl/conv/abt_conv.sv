@@ -62,6 +62,10 @@ module abt_conv
   localparam int unsigned STEP_W = AGC_ERR_W + GAIN_ACC_FRAC - EQ_FRAC;
   localparam int unsigned GAIN_SUM_W = STEP_W + 1;
   localparam logic [GAIN_ACC_W-1:0] GAIN_RESET = GAIN_ACC_W'(1) << GAIN_ACC_FRAC;  // 1.0
+  localparam int unsigned AVG_COUNT_W = 12;  // up to 32 blocks of 64 symbols
+  localparam int unsigned AVG_SUM_W = AGC_W + AVG_COUNT_W - 1;
+  localparam int unsigned AVG_SHIFT_W = $clog2(AVG_COUNT_W);
+  localparam int unsigned AVG_WIDE_W = AVG_SUM_W + GAIN_EXTRA;
 
   `ABT_STATIC_ASSERT(
       (EQ_SHIFT > 0) && (DC_ACC_FRAC >= DC_SHIFT_DATA) && (DC_SHIFT_DATA > DC_SHIFT) && (DC_ACC_FRAC > DC_FRAC) && (STEP_W > GAIN_ACC_W) && (DC_ACC_FRAC >= R_FRAC + DC_SHIFT_TRIM),
@@ -105,6 +109,34 @@ module abt_conv
 
   assign eq_valid_o = eq_valid_q && sym_en;
 
+  // AGC AVERAGE
+  // The window is a power of two of symbols, so the mean of the gain is a shift by the
+  // count's one set bit.
+  logic [AVG_COUNT_W-1:0] average_count_q;
+  logic [AVG_SHIFT_W-1:0] average_shift;
+  logic                   average_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      average_count_q <= '0;
+    end else if (!ctl_i.agc_average) begin
+      average_count_q <= '0;
+    end else if (sym_en) begin
+      average_count_q <= average_count_q + AVG_COUNT_W'(1);
+    end
+  end
+
+  always_comb begin
+    average_shift = '0;
+    for (int b = 0; b < AVG_COUNT_W; b++) begin
+      if (average_count_q[b]) begin
+        average_shift = AVG_SHIFT_W'(b);
+      end
+    end
+  end
+
+  assign average_ready = ctl_i.agc_settle && (average_count_q != '0);
+
   // PER-PAIR PATHS
   for (genvar p = 0; p < NUM_PAIRS; p++) begin : gen_pair
 
@@ -137,6 +169,10 @@ module abt_conv
     logic        [     DAC_W-1:0] dac_q;
     logic                         agc_enable;
     logic                         trim_enable;
+    logic        [ AVG_SUM_W-1:0] average_sum_q;
+    logic        [AVG_WIDE_W-1:0] average_wide;
+    logic        [GAIN_ACC_W-1:0] average_gain;
+    logic                         settle;
 
     // ADC sample and rail detection
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -293,6 +329,22 @@ module abt_conv
       end
     end
 
+    // Gain average over the end of the AGC window
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        average_sum_q <= '0;
+      end else if (!ctl_i.agc_average) begin
+        average_sum_q <= '0;
+      end else if (sym_en) begin
+        average_sum_q <= average_sum_q + AVG_SUM_W'(gain_acc_q[GAIN_ACC_W-1-:AGC_W]);
+      end
+    end
+
+    assign average_wide = AVG_WIDE_W'(average_sum_q) << (AVG_SHIFT_W'(GAIN_EXTRA) - average_shift);
+    assign average_gain = (average_wide > AVG_WIDE_W'(2 ** GAIN_ACC_W - 1)) ? '1
+                                                                          : GAIN_ACC_W'(average_wide);
+    assign settle = average_ready && !ctl_i.freeze[p];
+
     // Gain update
     assign agc_enable = ctl_i.agc_adapt && !ctl_i.freeze[p];
     assign step = (STEP_W'(err_q) <<< (GAIN_ACC_FRAC - EQ_FRAC)) >>> ctl_i.mu_agc;
@@ -303,6 +355,8 @@ module abt_conv
         gain_acc_q <= GAIN_RESET;
       end else if (load_i) begin
         gain_acc_q <= {load_agc_gain_i[p], GAIN_EXTRA'(0)};
+      end else if (settle) begin
+        gain_acc_q <= average_gain;
       end else if (sym_en && err_valid_q && agc_enable) begin
         if (gain_sum < 0) begin
           gain_acc_q <= '0;
@@ -341,7 +395,7 @@ module abt_conv
 
     always_ff @(posedge clk_i) begin
       dc_may_change_q   <= load_i || dc_restart || (sym_en && (ctl_i.dc_adapt || trim_enable));
-      gain_may_change_q <= load_i || (sym_en && agc_enable);
+      gain_may_change_q <= load_i || settle || (sym_en && agc_enable);
       load_seen_q       <= load_i;
       dc_acc_seen_q     <= dc_acc_q;
       gain_acc_seen_q   <= gain_acc_q;
@@ -362,6 +416,12 @@ module abt_conv
 
   // ASSERTIONS
   `ABT_ASSERT_IMPLY(r_on_symbol_a, r_valid_i, sym_en)
+  `ABT_ASSERT_IMPLY(average_count_a, ctl_i.agc_average && sym_en, average_count_q != '1)
+  `ABT_ASSERT_IMPLY(average_whole_a, average_ready,
+                    (average_count_q & (average_count_q - AVG_COUNT_W'(1))) == '0)
+  `ABT_ASSERT_IMPLY(settle_after_window_a, ctl_i.agc_settle, !ctl_i.agc_adapt)
+  `ABT_ASSERT_IMPLY(average_in_window_a, ctl_i.agc_average, ctl_i.agc_adapt)
+  `ABT_COVER(settle_c, average_ready)
   `ABT_ASSERT_IMPLY(tx_on_symbol_a, tx_valid_i, sym_en)
   `ABT_ASSERT_KNOWN(rx_known_a, rx_o)
   `ABT_ASSERT_KNOWN(eq_known_a, eq_o)

@@ -29,6 +29,21 @@ module abt_seq_ctl
   // noise for far longer than the recovery window.
   localparam int unsigned ReconvergeBlocks = 16;
 
+  // The AGC holds the mean of its gain over the last blocks of its window, because the last
+  // gear alone leaves one draw of a noisy loop. The average spans a power of two of blocks
+  // in the second half of the window, after the loop has pulled in from silence or a clamp.
+  localparam int unsigned AgcAverageMaxBlocks = 32;
+
+  function automatic logic [5:0] agc_average_blocks(logic [7:0] agc_blocks);
+    if (agc_blocks >= 8'(2 * AgcAverageMaxBlocks)) return 6'(AgcAverageMaxBlocks);
+    if (agc_blocks >= 8'd32) return 6'd16;
+    if (agc_blocks >= 8'd16) return 6'd8;
+    if (agc_blocks >= 8'd8) return 6'd4;
+    if (agc_blocks >= 8'd4) return 6'd2;
+    if (agc_blocks >= 8'd2) return 6'd1;
+    return '0;
+  endfunction
+
   function automatic logic [4:0] gear_shift(
       logic [4:0] shift0, logic [4:0] shift1, logic [4:0] shift_track, logic [7:0] dur0,
       logic [BlockW-1:0] blocks, logic data, logic reconverge);
@@ -42,8 +57,10 @@ module abt_seq_ctl
   endfunction
 
   always_comb begin
-    logic frozen_all;
-    logic slave;
+    logic       frozen_all;
+    logic       slave;
+    logic       agc_window;
+    logic [5:0] average_blocks;
 
     frozen_all       = frozen_i || (state_i == ST_RESTORE);
     slave            = role_i == ROLE_SLAVE;
@@ -55,6 +72,7 @@ module abt_seq_ctl
     ctl_o.echo_parts = echo_parts_i;
     ctl_o.err_src    = ERR_CANCELLED;
     ctl_o.tim_mode   = TIM_OFF;
+    agc_window       = 1'b0;
 
     for (int gear = 0; gear < NUM_GEARS; gear++) begin
       logic [4:0] shift;
@@ -90,7 +108,7 @@ module abt_seq_ctl
       ST_LISTEN: begin
         ctl_o.tx_silent = 1'b1;
         if (slave) begin
-          ctl_o.agc_adapt = blocks_i < BlockW'(agc_blocks_i);
+          agc_window      = 1'b1;
           ctl_o.dc_adapt  = 1'b1;
           ctl_o.ffe_adapt = 1'b1;
           ctl_o.dfe_adapt = 1'b1;
@@ -114,7 +132,7 @@ module abt_seq_ctl
         ctl_o.tx_silent = 1'b1;
       end
       ST_TIMING: begin
-        ctl_o.agc_adapt = blocks_i < BlockW'(agc_blocks_i);
+        agc_window      = 1'b1;
         ctl_o.ffe_adapt = 1'b1;
         ctl_o.dfe_adapt = 1'b1;
         // The equalizer restarts on AGC entry, and at 5G pair A's decisions
@@ -149,15 +167,24 @@ module abt_seq_ctl
       end
     endcase
 
+    // AGC window and its average
+    average_blocks = agc_average_blocks(agc_blocks_i);
+    ctl_o.agc_adapt = agc_window && (blocks_i < BlockW'(agc_blocks_i));
+    ctl_o.agc_average = ctl_o.agc_adapt && (average_blocks != '0) &&
+        (blocks_i >= BlockW'(agc_blocks_i) - BlockW'(average_blocks));
+    ctl_o.agc_settle = agc_window && (average_blocks != '0) && (blocks_i == BlockW'(agc_blocks_i));
+
     // Every loop stays frozen from a capture boundary until the capture ends,
     // and in the cycle before a stop enters IDLE.
     if (frozen_all) begin
-      ctl_o.dc_adapt   = 1'b0;
-      ctl_o.agc_adapt  = 1'b0;
+      ctl_o.dc_adapt = 1'b0;
+      ctl_o.agc_adapt = 1'b0;
+      ctl_o.agc_average = 1'b0;
+      ctl_o.agc_settle = 1'b0;
       ctl_o.echo_adapt = 1'b0;
       ctl_o.next_adapt = 1'b0;
-      ctl_o.ffe_adapt  = 1'b0;
-      ctl_o.dfe_adapt  = 1'b0;
+      ctl_o.ffe_adapt = 1'b0;
+      ctl_o.dfe_adapt = 1'b0;
       if (ctl_o.tim_mode != TIM_OFF) begin
         ctl_o.tim_mode = TIM_HOLD_FREQ;
       end

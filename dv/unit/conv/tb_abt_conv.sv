@@ -82,6 +82,8 @@ module tb_abt_conv;
   logic                       dc_adapt_knob = 1'b0;
   seq_state_e                 state_knob = ST_IDLE;
   logic                       agc_adapt_knob = 1'b0;
+  logic                       agc_average_knob = 1'b0;
+  logic                       agc_settle_knob = 1'b0;
   logic                       silent_knob = 1'b0;
   logic       [NUM_PAIRS-1:0] freeze_knob = '0;
   int                         mu_knob = 10;
@@ -103,6 +105,8 @@ module tb_abt_conv;
   int                         m_eq                             [NUM_PAIRS];
   longint                     m_err                            [NUM_PAIRS];
   longint                     m_gain_acc                       [NUM_PAIRS];
+  longint                     m_average_sum                    [NUM_PAIRS];
+  longint                     m_average_count;
   int                         m_dac                            [NUM_PAIRS];
   logic                       m_product_valid;
   logic                       m_eq_valid;
@@ -121,6 +125,7 @@ module tb_abt_conv;
   int                         fine_held = 0;
   int                         applied_held = 0;
   int                         trim_moves = 0;
+  int                         settles = 0;
 
   function automatic void fail(input string msg);
     errors++;
@@ -159,8 +164,10 @@ module tb_abt_conv;
       m_eq[p] = 0;
       m_err[p] = 0;
       m_gain_acc[p] = longint'(1) <<< GainAccFrac;
+      m_average_sum[p] = 0;
       m_dac[p] = 0;
     end
+    m_average_count = 0;
     m_product_valid = 1'b0;
     m_eq_valid = 1'b0;
     m_err_valid = 1'b0;
@@ -196,6 +203,8 @@ module tb_abt_conv;
     ctl.state = state_knob;
     ctl.dc_adapt = dc_adapt_knob;
     ctl.agc_adapt = agc_adapt_knob;
+    ctl.agc_average = agc_average_knob;
+    ctl.agc_settle = agc_settle_knob;
     ctl.tx_silent = silent_knob;
     ctl.freeze = freeze_knob;
     ctl.mu_agc = 5'(mu_knob);
@@ -290,11 +299,25 @@ module tb_abt_conv;
       for (int p = 0; p < NUM_PAIRS; p++) begin
         longint old_gain;
         longint old_dc;
+        longint old_sum;
+        logic   settle;
         old_gain = m_gain_acc[p];
         old_dc   = m_dc_acc[p];
         agc_on   = ctl.agc_adapt && !ctl.freeze[p];
         trim_on  = (ctl.state inside {ST_ECHO, ST_NEXT}) && r_valid && !ctl.freeze[p];
         band     = (ctl.state inside {ST_ECHO, ST_NEXT}) ? 0 : 16;
+        // The held gain is the mean of the gain codes over the averaging window.
+        old_sum = m_average_sum[p];
+        settle = !load && ctl.agc_settle && (m_average_count != 0) && !ctl.freeze[p];
+        if (!ctl.agc_average) begin
+          m_average_sum[p] = 0;
+        end else if (timebase.sym_en) begin
+          m_average_sum[p] += longint'(gain_of(old_gain));
+        end
+        if (settle) begin
+          m_gain_acc[p] = (old_sum <<< GainExtra) / m_average_count;
+          settles++;
+        end
         if (load) begin
           m_gain_acc[p] = longint'(load_gain[p]) <<< GainExtra;
           m_dc_acc[p]   = longint'($signed(load_dc[p])) <<< (DcAccFrac - DcFrac);
@@ -348,7 +371,7 @@ module tb_abt_conv;
           m_adc[p]  = int'($signed(adc[p]));
           m_rail[p] = (m_adc[p] == 2047) || (m_adc[p] == -2048);
 
-          if (!load && m_err_valid && agc_on) begin
+          if (!load && !settle && m_err_valid && agc_on) begin
             step = floor_div(m_err[p] * (1 << (GainAccFrac - EQ_FRAC)), longint'(1) <<< ctl.mu_agc);
             m_gain_acc[p] = clamp(old_gain + step, 0, GainAccMax);
             gain_moves++;
@@ -366,6 +389,11 @@ module tb_abt_conv;
           m_dc_applied[p] = load_applied;
           m_dc_fine[p] = load_fine;
         end
+      end
+      if (!ctl.agc_average) begin
+        m_average_count = 0;
+      end else if (timebase.sym_en) begin
+        m_average_count++;
       end
       if (timebase.sym_en) begin
         m_err_valid = m_eq_valid;
@@ -414,6 +442,53 @@ module tb_abt_conv;
         fail($sformatf("AGC of pair %0d settled at mean %0d, target %0d", p, mean, target));
       end
     end
+  endtask
+
+  // The loop runs for 8 blocks at a fast step, then 2^k blocks of the window are averaged.
+  // The settled gain must lie within the range the gain took in the window, and the pair
+  // frozen at the settle keeps its gain.
+  task automatic check_agc_average(input int mu);
+    int blocks;
+    int low [NUM_PAIRS];
+    int high[NUM_PAIRS];
+    logic [NUM_PAIRS-1:0][AGC_W-1:0] held;
+    blocks = 1 << scenario_draws.range(5);
+    r_amplitude = 150 + int'(scenario_draws.range(400));
+    mu_knob = 6;
+    agc_adapt_knob = 1'b1;
+    cycles(8 * tb_len);
+    mu_knob = mu;
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      low[p]  = int'(gain[p]);
+      high[p] = int'(gain[p]);
+    end
+    agc_average_knob = 1'b1;
+    repeat (blocks * tb_len) begin
+      @(posedge clk);
+      for (int p = 0; p < NUM_PAIRS; p++) begin
+        if (int'(gain[p]) < low[p]) low[p] = int'(gain[p]);
+        if (int'(gain[p]) > high[p]) high[p] = int'(gain[p]);
+      end
+    end
+    agc_adapt_knob = 1'b0;
+    agc_average_knob = 1'b0;
+    agc_settle_knob = 1'b1;
+    freeze_knob = 4'b0010;
+    @(negedge clk);
+    held = gain;
+    cycles(tb_len);
+    agc_settle_knob = 1'b0;
+    freeze_knob = '0;
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      if (p == 1 && gain[p] != held[p]) begin
+        fail("gain of a pair frozen at the settle moved");
+      end else if (p != 1 && (int'(gain[p]) < low[p] || int'(gain[p]) > high[p])) begin
+        fail($sformatf("pair %0d settled at %0d, outside the window's range %0d to %0d", p,
+                       gain[p], low[p], high[p]));
+      end
+    end
+    $display("AGC average over %0d blocks: gains %0d %0d %0d %0d", blocks, gain[0], gain[1],
+             gain[2], gain[3]);
   endtask
 
   task automatic run_rate(input rate_e rate);
@@ -522,6 +597,9 @@ module tb_abt_conv;
     agc_adapt_knob = 1'b0;
     freeze_knob = '0;
 
+    // Gain averaged over the end of the window and held
+    check_agc_average(mu_knob);
+
     // Rails, saturation, gaps in r_valid_i, silence, loads and fast steps
     rail_permille = 30;
     adc_amplitude = 2047;
@@ -588,9 +666,10 @@ module tb_abt_conv;
         "DATA: %0d symbols with a fine offset, %0d held inside the band, %0d with the rounded estimate moved",
         fine_seen, fine_held, applied_held);
     $display("ECHO and NEXT: %0d trim steps of the estimate", trim_moves);
+    $display("AGC: %0d settles of the averaged gain", settles);
     if (clips_seen == 0 || saturations == 0 || eq_saturations == 0 || loads_seen == 0
         || gain_moves == 0 || gain_clamps == 0 || fine_seen == 0 || fine_held == 0 || applied_held == 0
-        || trim_moves == 0) begin
+        || trim_moves == 0 || settles == 0) begin
       fail("coverage hole");
     end
     if (errors == 0) begin

@@ -221,17 +221,29 @@ module tb_abt_seq;
     return (blocks < 16 * schedule.dur0) ? schedule.shift0 : schedule.shift1;
   endfunction
 
+  int agc_settles = 0;
+
   // Control word of the state table, outside captures
   task automatic check_ctl(bit entry);
     bit slave = ctl.role == ROLE_SLAVE;
     bit frozen = ((store_capturing || snap_capture || snap_done) && !swept_prev && !snap_abort) ||
         (state == ST_RESTORE) || stop_prev;
     int blocks = blocks_in_state();
+    int average_blocks;
     ctl_t expect_ctl = '0;
     expect_ctl.tx_silent = state inside {ST_IDLE, ST_LISTEN, ST_SILENT};
     expect_ctl.dc_adapt = (state == ST_LISTEN && slave) || state inside {ST_AGC, ST_DATA};
     expect_ctl.agc_adapt = (state == ST_TIMING || (state == ST_LISTEN && slave)) &&
         blocks < cfg.agc_blocks;
+    // the held gain is averaged over the last 2^k blocks, k as large as fits half the window
+    average_blocks = 0;
+    for (int size = 1; size <= 32 && 2 * size <= int'(cfg.agc_blocks); size *= 2) begin
+      average_blocks = size;
+    end
+    expect_ctl.agc_average = expect_ctl.agc_adapt && (average_blocks > 0) &&
+        (blocks >= int'(cfg.agc_blocks) - average_blocks);
+    expect_ctl.agc_settle = (state == ST_TIMING || (state == ST_LISTEN && slave)) &&
+        (average_blocks > 0) && (blocks == int'(cfg.agc_blocks));
     expect_ctl.echo_adapt = state inside {ST_ECHO, ST_NEXT, ST_DATA};
     expect_ctl.next_adapt = state inside {ST_NEXT, ST_DATA};
     expect_ctl.ffe_adapt  = (state == ST_LISTEN && slave) ||
@@ -251,6 +263,7 @@ module tb_abt_seq;
     if (frozen) begin
       {expect_ctl.dc_adapt, expect_ctl.agc_adapt, expect_ctl.echo_adapt, expect_ctl.next_adapt,
        expect_ctl.ffe_adapt, expect_ctl.dfe_adapt} = '0;
+      {expect_ctl.agc_average, expect_ctl.agc_settle} = '0;
       if (expect_ctl.tim_mode != TIM_OFF) expect_ctl.tim_mode = TIM_HOLD_FREQ;
     end
     expect_ctl.pipe_restart = entry && state inside {ST_LISTEN, ST_AGC};
@@ -278,6 +291,10 @@ module tb_abt_seq;
         },
         blocks
         ));
+    check({ctl.agc_average, ctl.agc_settle} == {expect_ctl.agc_average, expect_ctl.agc_settle},
+          $sformatf("AGC average %b and settle %b in block %0d", ctl.agc_average, ctl.agc_settle,
+                    blocks));
+    agc_settles += int'(ctl.agc_settle);
     check(ctl.err_src == expect_ctl.err_src, "error source");
     check(ctl.tim_mode == expect_ctl.tim_mode, $sformatf("tim_mode %s", ctl.tim_mode.name()));
     check(
@@ -1020,6 +1037,8 @@ module tb_abt_seq;
 
     repeat (10) @(negedge clk);
     $display("%0d captures, %0d restores, %0d aborts", captures, restores, aborts);
+    $display("%0d cycles with the AGC settle", agc_settles);
+    check(agc_settles > 0, "no AGC settle seen");
     $display("%0d errors", errors);
     if (errors == 0) begin
       $display("TEST PASSED");
