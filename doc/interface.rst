@@ -352,7 +352,9 @@ software gives once the partner is silent.
 
 The AGC gain sits after the cancellers. A slave adapts it at the start of
 LISTEN, where it hears the partner alone, and every role adapts it again at the
-start of TIMING, when both ends transmit. It is frozen at all other times.
+start of TIMING, when both ends transmit. At the end of each of these windows
+it takes the mean of its values over the window's last blocks. It is frozen at
+all other times.
 
 Snapshot and fast retrain
 -------------------------

@@ -11,18 +11,18 @@ Test or target                Reason
 ============================  ==========================================================================
 snap_capture                  The proofs give the two capture streams one after the other, while the transform unit interleaves their kept points in alternate cycles, so the second record buffer and the interleaving are checked in simulation only (snap_props_5g_s1, snap_props_random_s4 and the top-level retrain tests).
 rxeq_reference_gap            The equalizer bench's reference now starts each pair where the hardware starts and takes its formats, and every plant test passes in both simulators with the same figures. On the 100 m channel decision-directed training still leaves the hardware and the reference up to 1.45 dB apart on a pair (rxeq_ref100m_5g_s4, pair 2, and 1.37 dB on seed 4 of the 2.5G run by hand), against the 1.5 dB window, so that check has little margin there.
-top_link_master_5g_long_s1    The 100 m link at 5G run for 200,000 DATA symbols, with the cancellation measured in 16 windows spread over DATA. Every window of every pair is at or above 51.9 dB (lowest 53.2, 53.8, 54.0 and 51.9 dB), but pairs 1 and 3 make 41 and 57 symbol errors, in bursts one or two codes off at 34.6 and 37.3 dB slicer SNR, where the 20,000-symbol run of top_link_master_5g_s1 makes none (slicer_error_wander).
 model_comparison_scope        The block and model comparison runs in every link test that reaches DATA but these. The 2.5G precode phase tests do not take it, because its capture freezes every loop about 140 symbols into DATA and pair 1 of c0 and c1 then makes 5 symbol errors during the freeze, where those runs pass without it. top_deskew_50ns_s1 does not take it, because top_model_short_5g_s1 is the same run with it. Of the corner tests only the three trained retrain tests take it, over the window before the request (within 0.21 dB of the column each one checks), and the others have no dump for the model.
-top_link_slave_p100_s1        The slave locks in LISTEN (0.5 ppm from the offset after 83,456 symbols), ends NEXT at 52.6 to 53.4 dB, leaves EQ at -16.2, -14.1, -16.6 and -15.8 dB long-term (pair A with its constrained start) and runs DATA at 53.3 to 53.9 dB of cancellation, with slicer SNR 36.79, 34.87, 37.38 and 37.44 dB against 36.91, 35.00, 37.52 and 37.54 dB in the model. It fails on 4 symbol errors of pair 2 in DATA, one of them in a burst of four soft values 0.7 to 0.9 level off at 37.4 dB SNR, with no ADC sample near its limit. Pair 2's AGC gain ended at 628 against 514 in the model, and a probe on a copy of the bench (not kept) found pair 2's equalizer input at its s4.11 limit 69 ns (28 symbols) before each of the four errors (agc_gear). Under Verilator (make coverage) the run gives the same figures, the model's included.
 top_link_slave_0ppm_s1        The slave locks in LISTEN (0.7 ppm from the offset after 27,136 symbols) and ends NEXT at 52.9 to 53.6 dB, but the testbench's PAM2 alignment check fails in EXCHANGE on pair 1, which left EQ at -14.7/-14.1 dB while 50 % of its decisions were wrong in every 8,192-symbol window of EQ, so it followed its own decisions from TIMING on (dfe_self_lock). The phase trim of TIMING moved the phase from -0.07 to -0.12 UI against the partner while pair A's restarted equalizer still made wrong decisions (timing note, Detector target). Pairs 0, 2 and 3 made no wrong decision in EQ. Under Verilator (make coverage) the run gives the same figures, the model's included.
-top_link_slave_0ppm_s3        The slave locks in LISTEN (1.1 ppm from the offset after 36,416 symbols), leaves EQ at -14.1, -14.4, -17.1 and -16.8 dB long-term and runs DATA at 53.3 to 54.1 dB of cancellation, with slicer SNR 34.04, 33.58, 36.28 and 35.47 dB against 34.08, 33.70, 36.45 and 35.51 dB in the model, but pair 1 makes 8 symbol errors in one burst. A probe on a copy of the bench (not kept) saw pair 1's equalizer input at its s4.11 limit once in DATA, 79 ns before the first error (agc_gear). Under Verilator (make coverage) the run gives the same figures, the model's included.
+top_link_slave_m100_s2        Pair 1 locks onto its own decisions in EQ (dfe_self_lock): its MSE falls to -35 to -40 dB from EQ block 1024, it leaves EQ at -37.2/-29.2 dB and the testbench's PAM2 alignment check fails in EXCHANGE with 141 of 256 symbols. The run passed before the AGC held the mean of its gain. The gains on entry to EQ are 523, 514, 499 and 520 (533, 530, 475 and 514 before), and the slave now locks after 58,368 symbols of LISTEN, 0.5 ppm from the offset, where it locked after 35,584, because the LISTEN gain of pair A is 499 instead of 650. A copy of the design that averaged in TIMING only, with the lock of LISTEN unchanged, locked pair 1 onto its own decisions as well (gain 543 on entry to EQ), so the lock follows the draw of the equalizer's training and not a wrong gain. Not run under Verilator.
 top_link_slave_2g5_p100_s4    Pair 0 (pair A) makes 2 symbol errors in the first 200 symbols of DATA, where its slicer error is 0.42 level rms over 125 symbols and falls to 0.16 level within about 1,000 symbols. The other pairs show no such step. The cause is not known. The run ends DATA at 55.8 to 56.3 dB with slicer SNR 35.91, 42.02, 43.06 and 43.25 dB against 35.80, 42.10, 43.11 and 43.27 dB in the model. On the tree before the constrained start and the detector target the same test made 7 symbol errors on pair 0 and 13 on pair 3 (run by hand on an export of that tree), so it did not pass there either, and a copy that kept pair A on its EQ gears after its start made 145 errors on pair 0. Under Verilator (make coverage) the run gives the same figures, the model's included.
 slave_timing                  Found and fixed in the link: the training detector sat behind the FFE and DFE, where it has no slope; the integrator wound up on the first phase error and the decisions then slipped; the 2.5G steps were half size once the code moved to clk_i cycles; at 5G pair A's decisions need up to about 40,000 symbols in LISTEN, until then the detector leans towards a late sample, so a fast partner ran the frequency to its limit (now a search over three candidates, and a frequency estimate with twice the proportional gain in the phase-first period); TIMING tracked on the equalizer restarted at AGC entry and ran to the limit (now held through TIMING) (timing note). Open: the frequency wanders by 1 to 3 ppm around the offset with the training gears, which we put down to the ISI of the 100 m pulse in the detector sample (not verified), so lock within 1 ppm for eight windows can take most of LISTEN (262,400 symbols in top_link_slave_p100_s1 against 57,344 at -100 ppm), and under Verilator top_link_slave_m100_s2 does not lock within LISTEN with its frequency 0.4 ppm from the offset. The search acts only once the frequency has sat near its limit for four windows. Before it was added, offsets of +50, -200 and -250 ppm (one seed each, 5G, set by plusarg) also ran away in LISTEN. The search can also lead to a false lock: under Verilator top_link_slave_0ppm_s3 locked 69.8 ppm from a partner at 0 ppm, where the decision-directed loop holds a wrong frequency with the phase slipping. The lock detect looks at the frequency alone and does not see that the phase runs, so a lock test on the phase (for example the mean detector output or pair A's MSE over the lock windows) is still needed. A frequency taken as the mean of the phase advance over windows of 8,192 symbols and loaded when LISTEN ends (tried, not kept) held 100.0 ppm in top_link_slave_p100_s1 but 4.9 ppm in top_link_slave_0ppm_s3, where the integrator held 2.4 ppm, because the loop's phase moved against the partner over the windows. On the tree of the tracking guard all five slave runs give the simulator's figures under Verilator, lock included, so those two Verilator outcomes were not seen there. With the detector target at its reset value of 24, lock came after 83,456, 35,584, 27,136 and 36,416 symbols (top_link_slave_p100_s1, _m100_s2, _0ppm_s1 and _0ppm_s3), 0.5 to 1.4 ppm from the offset, and the frequency held through TIMING was 0.4 to 2.2 ppm off, so the phase drifted by up to 0.3 UI between LISTEN and TIMING.
 timing_target_s1              With a detector target of 8 at +100 ppm (5G) the loop settles within 0.004 UI of the phase that the bench solves from its pulse (0.126 UI before the detector zero), but lock does not rise within the 80,000 acquisition symbols. Away from its zero the detector carries more data-dependent ISI and the frequency wanders past the 1 ppm band. In a longer run lock rose after 146,432 symbols and fell again, and with a target of 2 (0.031 UI) it rose after 27,648 symbols and held. timing_target_data_s3, whose data detector ignores the target, passes.
 timing_2g5_target_s2          As timing_target_s1, at 2.5G and -100 ppm: the phase settles within 0.003 UI of the target's phase, and lock does not rise within the acquisition.
 timing_ring_margin            timing_ring_m200ppm_s1 passes, and both simulators print the same acquisition figures. With the ring gear (18 degrees of phase margin) lock rises 83,968 to 111,616 symbols into the 120,000 of acquisition on test seeds 1 to 12 under Verilator, all passing. On Verilator's own streams, before the bench drew from abt_rand_pkg, lock rose after 87,040 symbols and fell again before the end of acquisition, so the outcome can still turn on the noise draw.
 deskew_margin                 top_deskew_50ns_s1 passes with slicer SNR 47.7 to 51.6 dB and no symbol error since the equalizer start was connected (34.4 to 36.0 dB before). Before the start, seeds 2 to 4 in the simulator passed with pair 1 at 30.7 to 34.8 dB, where bursts of errors one code off begin (slicer_error_wander). Those seeds and Verilator have not been run with the start.
-link_draw_margin              Since the benches draw from abt_rand_pkg instead of the simulator's $urandom, top_link_master_2g5_s1 made 16,636 symbol errors on pair 0 at 22.9 dB slicer SNR (1.1 dB below the model) before the equalizer start was connected, where the earlier draw gave five on pair 1, so these error counts depend on the draw. The shortfall of pair 1 at the end of NEXT on the 100 m link at 5G (48.3 dB) on this draw came from the DC estimate of AGC, whose error depends on the draw as well, and the trim of ECHO and NEXT removed it (converter note, Trim in ECHO and NEXT). The symbol errors that pair 1 at 5G and pair 0 at 2.5G then still made followed saturated equalizer input samples of the pair with the highest AGC gain, and ended when the AGC ran both of its gears (LIMIT.AGC_BLOCKS 64). Some other lines of these tables still give the figures of the earlier draw.
+link_draw_margin              Since the benches draw from abt_rand_pkg instead of the simulator's $urandom, top_link_master_2g5_s1 made 16,636 symbol errors on pair 0 at 22.9 dB slicer SNR (1.1 dB below the model) before the equalizer start was connected, where the earlier draw gave five on pair 1, so these error counts depend on the draw. The shortfall of pair 1 at the end of NEXT on the 100 m link at 5G (48.3 dB) on this draw came from the DC estimate of AGC, whose error depends on the draw as well, and the trim of ECHO and NEXT removed it (converter note, Trim in ECHO and NEXT). The symbol errors that pair 1 at 5G and pair 0 at 2.5G then still made followed saturated equalizer input samples of the pair with the highest AGC gain, and ended when the AGC ran both of its gears (LIMIT.AGC_BLOCKS 64). The gain is now held at its mean over the second gear (converter note, Held gain). Some other lines of these tables still give the figures of the earlier draw.
+agc_headroom                  The AGC target (0x340) puts the s4.11 limit of the equalizer input at about four times the rms of the precoded DATA signal, and on the 100 m channel at 5G the largest DATA sample of 27,200 symbols lies 4 to 13 % under the limit at the gain of a long average (15.4 of 16 on pair 1 of top_link_slave_0ppm_s3). The held mean is 2.9 to 3.8 % rms from that gain (8 to 11 % at worst over 40 windows of a replay), so a pair can still saturate in DATA on another draw or a longer run (converter note, Equalizer input range). More room needs a lower AGC.TARGET reset value or a wider equalizer input, and the target also sets a slave's pinned pair A (slave_pair_a_gain).
+slave_pair_a_gain             A slave's pair A keeps its FFE main tap at 1.0, so the AGC gain alone sets the scale of its output, and its slicer SNR follows the gain. Pair 0 of top_link_slave_p100_s1 gave 31.96 dB at a gain of 485 (model 32.02 dB) and 36.79 dB at 589 before the gain was averaged, and pair 0 of top_link_slave_0ppm_s3 34.42 dB at 516 against 34.04 dB at 461. The block stays within 0.2 dB of the model, which pins the same tap, but the target that gives pair A its best SNR on a cable is not known.
 slave_eq_tracking             Found and fixed: at the start of EQ in top_link_slave_p100_s1 pair A's decisions were 24 % wrong after the equalizer's restart on AGC entry, the loop tracked on them and its frequency ran to the limit within 600 blocks and stayed there, the phase slipped by 152 UI over EQ, and the start identified every window on decisions 5 to 49 % wrong (the master's were all right); a tracking guard now sets the frequency back to its held value whenever it strays 10 ppm from it (timing note, Tracking guard). A hold of the loop in EQ until pair A's MSE fell under a level was tried first and given up, because it kept the frequency error of LISTEN through EQ (top_link_slave_0ppm_s3, 2.4 ppm off, then ended EQ at -3.7 to -7.4 dB). Since then the loop locks pair A where the detector mean meets TIMING.TED_TARGET, near the phase of the master tests, TIMING trims the phase on the held frequency, and a pinned pair A takes a least-squares start solved around its main tap (timing note, Detector target; receive equalizer note, Least-squares start). With them top_link_slave_m100_s2 passes, and every 5G slave run leaves EQ, with pair A at -14.1 to -17.7 dB long-term. Open: while pair A's decisions are wrong the guard bounds the frequency but not the proportional path, and the detector target then pushes the phase early, which moved it from -0.07 to -0.12 UI in TIMING of top_link_slave_0ppm_s1. Before these changes the loop locked at the Mueller-Muller zero, 0.37 to 0.40 UI after the master's phase, where pair 1 of the master did not train (top_link_master_5g_s1 with the partner's phase moved by +0.16 to +0.38 UI), and pinned pair A's LMS alone ended EQ at -5.3 to -9.3 dB.
 synth                         make synth meets 400 MHz (worst setup slack 19.9 ps, the capture record magnitude of the snapshot unit) only with synthesis built for 85 % of the period and a fan-out limit of 16. The slack moves far between runs of nearly the same RTL: the run before the solver's output read was split gave -12.2 ps in the equalizer start solver and 156.8 ps in the snapshot unit, and runs of the area branches gave 7.6 to 176.8 ps at other endpoints. At the default aim the same RTL missed by 25 to 40 ps in the single-cycle multipliers of the transform unit, filter bank and update, which cannot be split further without changing the canceller latency.
 pnr                           Layout runs unit by unit with port delays in place of the neighbours. Every unit but u_fbank was laid out from the RTL of a55a4c4 and passes, and make eq proved each of those routed netlists but that of u_ecsum equal to that RTL. u_fbank rests on its layout of 58be066, whose port list predates the two fields added to the control word, so the layout condition is not shown for its current RTL, and its hold slack after routing is thin (0.4 ps), because detailed routing takes up to 14 ps back after the last hold repair and the flow repairs nothing after it. The proof of u_ecsum gives no answer (no relation between the registers was found, on the routed netlists of 58be066 and a55a4c4, and with the reset named it ran out of its budget on the synthesized netlist). The proof of u_regs leaves its clock crossings unchecked. After a55a4c4 the RTL of every unit but u_ecsum, u_deskew and u_thp changed again in this tree (the DC trim, the AGC length, the re-convergence gear, the finer restore output, the area cuts and the module splits), so the layout condition is shown for those three units only. make gls ran the netlist of make synth of a55a4c4 (1,030,404 cells with 69 macros) in the top-level bench from unknown values, and gls_x_init_s1, gls_reg_smoke_s1, gls_reset_apb_s1 and gls_reset_clk_s1 pass in the simulator in 50 s to 4 minutes each (compile included), with every control output known after reset and on every clk_i cycle outside it; it has not been run on the netlist of this tree. The gate-level bench does not run under Verilator: with its memory held to 6 GB on the shared machine, Verilator ran out of memory 32 s into reading the netlist (no larger build was tried), and x_init refuses a two-state start in any case. The routed netlists have not been simulated.

@@ -210,7 +210,9 @@ timing loop, because it works on samples taken after the phase was chosen.
 
 The AGC follows the converter note. The equalizer input is ``r`` times the gain
 over 64, saturated to +-16 (s4.11). While the AGC adapts, each sample moves
-the gain by ``2^-mu_agc (target - |x|)``, and the gain stays in [0, 8). The
+the gain by ``2^-mu_agc (target - |x|)``, and the gain stays in [0, 8). At the
+end of the window the gain takes the mean of its values after each sample of
+the window's last blocks, as the converter note (Held gain) gives it. The
 target is the ``AGC.TARGET`` code in u4.8. For its own link the model takes
 the value that the receive equalizer note gives for the cable (0x340 at 100 m
 and 5G, 0x2A0 at 100 m and 2.5G, 0x240 at 10 m).

@@ -130,6 +130,43 @@ formed, only for samples that came with ``r_valid_i``, and only while
 Otherwise the gain is held. ``agc_gain_o`` is the top 12 bits of ``G``, and
 the multiplier uses that value. The gain is 1.0 after reset.
 
+Held gain
+~~~~~~~~~
+
+The gain that is held after an AGC window is the mean of the loop's gain over
+the last blocks of that window, not its last value. In every cycle with
+``sym_en`` and ``ctl_i.agc_average`` high, the unit adds the gain code
+(``agc_gain_o``) to a per-pair sum ``S`` and counts the cycle in ``n``. Both are
+cleared in every cycle with ``agc_average`` low. In a cycle with
+``ctl_i.agc_settle`` high and ``n`` nonzero, every pair whose bit of
+``ctl_i.freeze`` is low loads
+
+``G = S * 2^12 / n``
+
+so the sequencer must give a window whose length ``n`` is a power of two
+(asserted), and the divide is a shift. A load on ``load_i`` wins over the
+settle. The sequencer sets ``agc_average`` in the last ``W`` blocks of each
+AGC window (the first ``agc_blocks`` blocks of LISTEN in a slave and of
+TIMING), with ``W`` the largest power of two not above ``agc_blocks / 2`` and
+at most 32, and ``agc_settle`` in the block that follows the window. With the
+reset value of ``LIMIT.AGC_BLOCKS`` (64) the average spans the 32 blocks of the
+second ``GEAR_AGC`` gear. An ``agc_blocks`` below 2 gives no average and keeps
+the last gain.
+
+We average because the last gear leaves a noisy gain. At 2^-8 and a target of
+3.25 the loop has a time constant of about 80 symbols, while the mean
+magnitude of the partner's training signal on the 100 m channel wanders by
+4 to 5 % rms between windows of 1,024 symbols (3 % for 2,048 and 2 % for
+4,096). So the last gain was 10 to 12 % rms away from the gain of a long
+average, and 23 to 34 % at worst, in a replay of the AGC rule on the cancelled
+signal of ``top_link_slave_p100_s1`` over 40 windows of 4,096 symbols of EQ (a
+one-off script on the reference model, not in the suite). The mean over the
+second gear was 2.9 to 3.8 % rms away, 8 to 11 % at worst. The average starts
+in the second half of the window, because a slave's TIMING window begins while
+the partner's training signal is still on its way (about 800 symbols of the
+cancelled signal at 5G), and the gain runs into its clamp there before it pulls
+in.
+
 A pulse on ``load_i`` loads ``G`` with ``load_agc_gain_i`` (lower bits zero)
 and ``A`` with ``load_dc_i`` (lower bits zero) in any cycle. It also sets the
 removed offset to the loaded value ``L`` (s11.4), ``O = floor(L / 16)`` and
@@ -144,7 +181,10 @@ of ``top_retrain_trained_100m_2g5_s1``, an offset that the restored canceller
 never saw.
 
 Note that peaks of PAM16 with ISI run well above the mean magnitude, so the
-target must leave room below the s4.11 limit of 16.
+target must leave room below the s4.11 limit of 16. The precoded DATA signal
+has the mean magnitude of the PAM2 training levels (their power differs by
+0.2 dB), so the target of 3.25 puts its rms near 4.0 and the limit at about
+four times the rms (section Equalizer input range).
 
 DAC path
 --------
@@ -178,7 +218,8 @@ Port                    Dir   Function
 ======================= ===== =============================================================
 ``timebase_i``          in    ``sym_en`` is used
 ``ctl_i``               in    ``state``, ``pipe_restart``, ``dc_adapt``,
-                              ``agc_adapt``, ``freeze``, ``mu_agc``, ``tx_silent``
+                              ``agc_adapt``, ``agc_average``, ``agc_settle``,
+                              ``freeze``, ``mu_agc``, ``tx_silent``
 ``cfg_i``               in    ``agc_target`` is used
 ``adc_data_i``          in    ADC codes, taken in cycles with ``conv_strobe_o``
 ``rx_o``                out   DC-removed samples, 12 bits in ADC LSB
@@ -243,6 +284,16 @@ follow. One pair is frozen for the first 2,000 cycles of the trim, and the
 bench fails unless the trim moved the estimate. A copy of the unit with the
 sign of the trim inverted fails ``conv_s1``.
 
+The held gain is checked by the same model in every cycle. The bench runs the
+loop for 8 blocks at a step of 2^-6, averages over a random power of two of 1
+to 32 blocks and settles with one pair frozen. The frozen pair must keep its
+gain, and every other pair must settle inside the range its gain took in the
+window. The bench fails unless some settle took place. Copies of the unit with
+the average shifted by one more bit, or with the settle ignoring the freeze,
+fail ``conv_s1``. The sequencer bench (``seq_s1``) checks ``agc_average`` and
+``agc_settle`` against the state table in every cycle, and ``model_rxeq`` runs
+the rule again on the reference model's own cancelled signal.
+
 The link tests measure the cancellation against the plant's own echo and NEXT
 at the end of NEXT and in DATA (reference model note, section Feeding the model
 from the testbench). The plant has no offset, and every link that trains its
@@ -275,9 +326,48 @@ Before the trim the 100 m links ended NEXT at 50.8, 48.3, 53.3 and 53.1 dB
 0.19 and -0.44 LSB and -0.62, -2.00, 0.25 and -0.19 LSB on entry to ECHO. The
 10 m links entered ECHO within 0.31 LSB of zero and change little.
 
-The gain of the AGC sets the range of the equalizer input. In
-``top_link_master_5g_s1`` pair 1 ended at a gain of 663 (1.29), against 337 to
-412 on the other pairs, and the peaks of its precoded DATA signal pass the
-s4.11 limit of 16 levels. Its symbol errors in DATA follow the saturated
-samples, and at 2.5G the single error of pair 0 (gain 597) does as well (known
-issues ``top_link_master_5g_s1`` and ``agc_gear``).
+Equalizer input range
+~~~~~~~~~~~~~~~~~~~~~
+
+The gain of the AGC sets the range of the equalizer input. The precoded DATA
+signal and the PAM2 training signal have about the same mean magnitude at the
+equalizer input (the ratio of rms to mean magnitude is 1.22 to 1.25 for both on
+the 100 m channel), so the target of 3.25 puts the s4.11 limit of 16 at about
+four times the rms of the DATA signal. At the gain of a long average (513 to
+520 codes on every pair of the 100 m links at 5G), the largest DATA sample of
+the 27,200 DATA symbols was 13.3 to 15.4 (``top_link_slave_0ppm_s3``, pair 1
+the highest), so saturation begins about 4 to 13 % above that gain, less on
+longer runs.
+
+With the last gain of the loop held, the pair with the highest gain took its
+DATA signal past the limit. Pair 2 of ``top_link_slave_p100_s1`` ended at 628
+codes (model 513) and pair 1 of ``top_link_slave_0ppm_s3`` at 570, and their
+symbol errors followed saturated samples. In the 200,000 DATA symbols of
+``top_link_master_5g_long_s1`` pairs 1 and 3 (587 and 611 codes) saturated 13
+and 29 times and made 41 and 57 symbol errors, and each of the eleven errors
+that the bench reports came 40 to 70 ns after a saturated sample of its pair
+(a probe of the equalizer input on a copy of the bench, not kept).
+
+With the held mean, in the simulator (``make test``, with the lower DATA figure
+of the long run's 16 windows):
+
+=============================== ======================= ======================= ============= ===========================
+Test                            Gain, block (model)     Cancellation NEXT/DATA  Errors        Slicer SNR, block/model (dB)
+=============================== ======================= ======================= ============= ===========================
+``top_link_slave_p100_s1``      485 (508), 515 (521),   52.8/53.7, 52.9/54.1,   0, 0, 0, 0    32.0/32.0, 33.8/33.8,
+                                539 (536), 516 (533)    53.4/53.1, 52.6/52.7                  36.5/36.7, 36.5/36.6
+``top_link_slave_0ppm_s3``      516 (515), 514 (541),   52.6/53.6, 53.2/54.0,   0, 0, 0, 0    34.4/34.5, 34.8/34.8,
+                                524 (521), 510 (510)    53.5/53.7, 53.2/53.3                  37.5/37.7, 37.4/37.6
+``top_link_master_5g_s1``       526 (517), 536 (546),   52.7/52.7, 53.3/53.0,   0, 0, 0, 0    37.5/37.7, 34.9/35.0,
+                                528 (539), 494 (491)    53.3/53.9, 53.0/53.7                  37.7/37.8, 37.8/37.9
+``top_link_master_2g5_s1``      442 (432), 474 (483),   56.3/56.7, 56.0/55.2,   0, 0, 0, 0    43.4/43.5, 42.3/42.3,
+                                451 (449), 428 (433)    55.8/56.6, 55.2/55.7                  43.4/43.5, 43.4/43.5
+``top_link_master_5g_long_s1``  526, 536, 528, 494      52.7/53.1, 53.3/53.1,   0, 0, 0, 0    37.5, 34.7, 37.9, 37.8
+                                                        53.3/54.0, 53.0/52.5
+=============================== ======================= ======================= ============= ===========================
+
+The long run saturated no equalizer input sample (the same probe). The model's gain is its own
+AGC on the same samples, whose window starts about 300 symbols of the cancelled
+signal later than the block's. Note that a slave's pair A, whose main tap is
+pinned, takes the scale of its output from the gain, so its slicer SNR follows
+the gain (known issue ``slave_pair_a_gain``).

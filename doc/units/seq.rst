@@ -219,6 +219,13 @@ serves both. The value that puts pair A's main tap at 1.0 depends on the cable
 and is given in Receive equalizer, Start-up. The gain is held in DATA, where
 the PAM16 levels have a different mean magnitude.
 
+The gain that is held after each window is the mean of the gain over its last
+``W`` blocks, with ``W`` the largest power of two not above ``agc_blocks / 2``
+and at most 32. ``ctl_o.agc_average`` is set in those blocks and
+``ctl_o.agc_settle`` in the block that follows the window, and both are low
+wherever the adapt enables are forced low. The converter note (Held gain)
+gives the reason and the converter's side.
+
 Gear schedules
 ~~~~~~~~~~~~~~
 

@@ -132,3 +132,27 @@ def test_canceller_steps_in_register_terms():
     assert chain.canceller.mu_echo == 2.0**-14
     assert chain.canceller.delay == 5
     assert model.ReceiveChain("2g5").canceller.delay == 4
+
+
+@pytest.mark.parametrize("agc_blocks, average", [(64, 32), (40, 16), (5, 2), (1, 0)])
+def test_agc_holds_its_mean_over_the_window_end(agc_blocks, average):
+    rng = np.random.default_rng(agc_blocks)
+    chain = model.ReceiveChain("5g", agc_blocks=agc_blocks)
+    dac = np.zeros((4, 64), dtype=np.int64)
+    for _ in range(agc_blocks + 2):
+        adc = rng.integers(-300, 301, size=(4, 64))
+        chain.process_block(adc, dac, model.ST_TIMING, NO_DATA)
+
+    # the AGC rule of the converter note, run again on the logged cancelled signal
+    gain = np.ones(4)
+    gains = []
+    shift0, blocks0, shift1, _, _ = chain.gears["agc"]
+    for block in range(agc_blocks):
+        mu = 2.0 ** -(shift0 if block < blocks0 else shift1)
+        for j in range(64):
+            x = chain._agc_output(chain.r[block][:, j], gain)
+            gain = np.clip(gain + mu * (chain.agc_target - np.abs(x)), 0.0, model.AGC_MAX)
+            gains.append(gain.copy())
+    expected = np.mean(gains[len(gains) - 64 * average :], axis=0) if average else gain
+    assert np.allclose(chain.agc, expected)
+    assert np.allclose(chain.agc_log[-1], expected)
