@@ -346,7 +346,12 @@ symbol errors followed saturated samples. In the 200,000 DATA symbols of
 ``top_link_master_5g_long_s1`` pairs 1 and 3 (587 and 611 codes) saturated 13
 and 29 times and made 41 and 57 symbol errors, and each of the eleven errors
 that the bench reports came 40 to 70 ns after a saturated sample of its pair
-(a probe of the equalizer input on a copy of the bench, not kept).
+(a probe of the equalizer input on a copy of the bench, not kept). In
+``top_retrain_trained_100m_5g_s1`` pair 2 (617 codes) was the only pair that
+saturated in DATA outside the restore, on 6 samples before the request and a
+run of 4 after the restore window, and the only pair that made symbol errors
+(7 before the request and 11 after the window). That bench counts the errors
+but gives no times, so they were not matched one by one.
 
 With the held mean, in the simulator (``make test``, with the lower DATA figure
 of the long run's 16 windows):
@@ -366,7 +371,9 @@ Test                            Gain, block (model)     Cancellation NEXT/DATA  
                                                         53.3/54.0, 53.0/52.5
 =============================== ======================= ======================= ============= ===========================
 
-The long run saturated no equalizer input sample (the same probe). The model's gain is its own
+The long run saturated no equalizer input sample (the same probe), and
+``top_retrain_trained_100m_5g_s1`` (gains 534, 501, 537 and 508) made no symbol
+error before the request or after the restore. The model's gain is its own
 AGC on the same samples, whose window starts about 300 symbols of the cancelled
 signal later than the block's. Note that a slave's pair A, whose main tap is
 pinned, takes the scale of its output from the gain, so its slicer SNR follows
