@@ -12,9 +12,7 @@ Test or target                Reason
 snap_capture                  The proofs give the two capture streams one after the other, while the transform unit interleaves their kept points in alternate cycles, so the second record buffer and the interleaving are checked in simulation only (snap_props_5g_s1, snap_props_random_s4 and the top-level retrain tests).
 rxeq_reference_gap            The equalizer bench's reference now starts each pair where the hardware starts and takes its formats, and every plant test passes in both simulators with the same figures. On the 100 m channel decision-directed training still leaves the hardware and the reference up to 1.45 dB apart on a pair (rxeq_ref100m_5g_s4, pair 2, and 1.37 dB on seed 4 of the 2.5G run by hand), against the 1.5 dB window, so that check has little margin there.
 model_comparison_scope        The block and model comparison runs in every link test that reaches DATA but these. The 2.5G precode phase tests do not take it, because its capture freezes every loop about 140 symbols into DATA and pair 1 of c0 and c1 then makes 5 symbol errors during the freeze, where those runs pass without it. top_deskew_50ns_s1 does not take it, because top_model_short_5g_s1 is the same run with it. Of the corner tests only the three trained retrain tests take it, over the window before the request (within 0.21 dB of the column each one checks), and the others have no dump for the model.
-top_link_slave_0ppm_s1        The slave locks in LISTEN (0.7 ppm from the offset after 27,136 symbols) and ends NEXT at 52.9 to 53.6 dB, but the testbench's PAM2 alignment check fails in EXCHANGE on pair 1, which left EQ at -14.7/-14.1 dB while 50 % of its decisions were wrong in every 8,192-symbol window of EQ, so it followed its own decisions from TIMING on (dfe_self_lock). The phase trim of TIMING moved the phase from -0.07 to -0.12 UI against the partner while pair A's restarted equalizer still made wrong decisions (timing note, Detector target). Pairs 0, 2 and 3 made no wrong decision in EQ. Under Verilator (make coverage) the run gives the same figures, the model's included.
-top_link_slave_m100_s2        Pair 1 locks onto its own decisions in EQ (dfe_self_lock): its MSE falls to -35 to -40 dB from EQ block 1024, it leaves EQ at -37.2/-29.2 dB and the testbench's PAM2 alignment check fails in EXCHANGE with 141 of 256 symbols. The run passed before the AGC held the mean of its gain. The gains on entry to EQ are 523, 514, 499 and 520 (533, 530, 475 and 514 before), and the slave now locks after 58,368 symbols of LISTEN, 0.5 ppm from the offset, where it locked after 35,584, because the LISTEN gain of pair A is 499 instead of 650. A copy of the design that averaged in TIMING only, with the lock of LISTEN unchanged, locked pair 1 onto its own decisions as well (gain 543 on entry to EQ), so the lock follows the draw of the equalizer's training and not a wrong gain. Not run under Verilator.
-top_link_slave_2g5_p100_s4    Pair 0 (pair A) makes 2 symbol errors in the first 200 symbols of DATA, where its slicer error is 0.42 level rms over 125 symbols and falls to 0.16 level within about 1,000 symbols. The other pairs show no such step. The cause is not known. The run ends DATA at 55.8 to 56.3 dB with slicer SNR 35.91, 42.02, 43.06 and 43.25 dB against 35.80, 42.10, 43.11 and 43.27 dB in the model. On the tree before the constrained start and the detector target the same test made 7 symbol errors on pair 0 and 13 on pair 3 (run by hand on an export of that tree), so it did not pass there either, and a copy that kept pair A on its EQ gears after its start made 145 errors on pair 0. Under Verilator (make coverage) the run gives the same figures, the model's included.
+top_link_slave_m100_s2        Pair 1 locks onto its own decisions in EQ (dfe_self_lock): its MSE falls to -35 to -40 dB from EQ block 1024, it leaves EQ at -37.2/-29.2 dB and the testbench's PAM2 alignment check fails in EXCHANGE with 141 of 256 symbols. The run passed before the AGC held the mean of its gain. The gains on entry to EQ are 523, 514, 499 and 520 (533, 530, 475 and 514 before), and the slave now locks after 58,368 symbols of LISTEN, 0.5 ppm from the offset, where it locked after 35,584, because the LISTEN gain of pair A is 499 instead of 650. A copy of the design that averaged in TIMING only, with the lock of LISTEN unchanged, locked pair 1 onto its own decisions as well (gain 543 on entry to EQ), so the lock follows the draw of the equalizer's training and not a wrong gain. The other way round, top_link_slave_0ppm_s1, which stopped in EXCHANGE on such a lock of pair 1, now reaches DATA with no symbol error at 53.1 to 53.9 dB and slicer SNR 36.56, 34.50, 37.57 and 37.55 dB against 36.72, 34.55, 37.68 and 37.75 dB in the model. Not run under Verilator.
 slave_timing                  Found and fixed in the link: the training detector sat behind the FFE and DFE, where it has no slope; the integrator wound up on the first phase error and the decisions then slipped; the 2.5G steps were half size once the code moved to clk_i cycles; at 5G pair A's decisions need up to about 40,000 symbols in LISTEN, until then the detector leans towards a late sample, so a fast partner ran the frequency to its limit (now a search over three candidates, and a frequency estimate with twice the proportional gain in the phase-first period); TIMING tracked on the equalizer restarted at AGC entry and ran to the limit (now held through TIMING) (timing note). Open: the frequency wanders by 1 to 3 ppm around the offset with the training gears, which we put down to the ISI of the 100 m pulse in the detector sample (not verified), so lock within 1 ppm for eight windows can take most of LISTEN (262,400 symbols in top_link_slave_p100_s1 against 57,344 at -100 ppm), and under Verilator top_link_slave_m100_s2 does not lock within LISTEN with its frequency 0.4 ppm from the offset. The search acts only once the frequency has sat near its limit for four windows. Before it was added, offsets of +50, -200 and -250 ppm (one seed each, 5G, set by plusarg) also ran away in LISTEN. The search can also lead to a false lock: under Verilator top_link_slave_0ppm_s3 locked 69.8 ppm from a partner at 0 ppm, where the decision-directed loop holds a wrong frequency with the phase slipping. The lock detect looks at the frequency alone and does not see that the phase runs, so a lock test on the phase (for example the mean detector output or pair A's MSE over the lock windows) is still needed. A frequency taken as the mean of the phase advance over windows of 8,192 symbols and loaded when LISTEN ends (tried, not kept) held 100.0 ppm in top_link_slave_p100_s1 but 4.9 ppm in top_link_slave_0ppm_s3, where the integrator held 2.4 ppm, because the loop's phase moved against the partner over the windows. On the tree of the tracking guard all five slave runs give the simulator's figures under Verilator, lock included, so those two Verilator outcomes were not seen there. With the detector target at its reset value of 24, lock came after 83,456, 35,584, 27,136 and 36,416 symbols (top_link_slave_p100_s1, _m100_s2, _0ppm_s1 and _0ppm_s3), 0.5 to 1.4 ppm from the offset, and the frequency held through TIMING was 0.4 to 2.2 ppm off, so the phase drifted by up to 0.3 UI between LISTEN and TIMING.
 timing_target_s1              With a detector target of 8 at +100 ppm (5G) the loop settles within 0.004 UI of the phase that the bench solves from its pulse (0.126 UI before the detector zero), but lock does not rise within the 80,000 acquisition symbols. Away from its zero the detector carries more data-dependent ISI and the frequency wanders past the 1 ppm band. In a longer run lock rose after 146,432 symbols and fell again, and with a target of 2 (0.031 UI) it rose after 27,648 symbols and held. timing_target_data_s3, whose data detector ignores the target, passes.
 timing_2g5_target_s2          As timing_target_s1, at 2.5G and -100 ppm: the phase settles within 0.003 UI of the target's phase, and lock does not rise within the acquisition.

@@ -363,6 +363,10 @@ Test                            Gain, block (model)     Cancellation NEXT/DATA  
                                 539 (536), 516 (533)    53.4/53.1, 52.6/52.7                  36.5/36.7, 36.5/36.6
 ``top_link_slave_0ppm_s3``      516 (515), 514 (541),   52.6/53.6, 53.2/54.0,   0, 0, 0, 0    34.4/34.5, 34.8/34.8,
                                 524 (521), 510 (510)    53.5/53.7, 53.2/53.3                  37.5/37.7, 37.4/37.6
+``top_link_slave_0ppm_s1``      509 (509), 529 (536),   53.1/53.1, 53.6/53.9,   0, 0, 0, 0    36.6/36.7, 34.5/34.6,
+                                508 (519), 539 (519)    53.2/53.7, 52.9/53.5                  37.6/37.7, 37.6/37.8
+``top_link_slave_2g5_p100_s4``  426 (433), 460 (460),   55.8/56.3, 55.8/55.8,   0, 0, 0, 0    37.4/37.4, 42.1/42.2,
+                                448 (448), 430 (439)    56.0/56.3, 55.5/56.1                  43.2/43.3, 43.3/43.3
 ``top_link_master_5g_s1``       526 (517), 536 (546),   52.7/52.7, 53.3/53.0,   0, 0, 0, 0    37.5/37.7, 34.9/35.0,
                                 528 (539), 494 (491)    53.3/53.9, 53.0/53.7                  37.7/37.8, 37.8/37.9
 ``top_link_master_2g5_s1``      442 (432), 474 (483),   56.3/56.7, 56.0/55.2,   0, 0, 0, 0    43.4/43.5, 42.3/42.3,
@@ -371,6 +375,8 @@ Test                            Gain, block (model)     Cancellation NEXT/DATA  
                                                         53.3/54.0, 53.0/52.5
 =============================== ======================= ======================= ============= ===========================
 
+``top_link_slave_m100_s2`` stops in EXCHANGE on a pair locked onto its own
+decisions, with gains of 523, 514, 499 and 520 on entry to EQ (known issues).
 The long run saturated no equalizer input sample (the same probe), and
 ``top_retrain_trained_100m_5g_s1`` (gains 534, 501, 537 and 508) made no symbol
 error before the request or after the restore. The model's gain is its own

@@ -115,8 +115,8 @@ Failing tests that are accepted for now are listed in
 | slicer SNR against the double-precision model, 100 m, 5G | within 0.5 dB | 0.08 to 0.26 dB below it, and 0.07 to 0.23 dB below the formats model (table below) | `make test` (`top_link_master_5g_s1`) |
 | slicer SNR against the double-precision model, 100 m, 2.5G | within 0.5 dB | 0.04 to 0.10 dB below it, and 0.02 to 0.05 dB from the formats model (table below) | `make test` (`top_link_master_2g5_s1`) |
 | slicer SNR against the model, 10 m, 5G | none, the requirement names the 100 m channel (the test holds the formats model within 0.5 dB) | 0.03 to 0.19 dB below the formats model, and 0.23 to 0.62 dB below the double-precision model (table below). In the other 10 m link tests up to 0.42 dB from the formats model and up to 0.93 dB below the double-precision model (known issue model_high_snr) | `make test` (`top_model_short_5g_s1`) |
-| combined echo and NEXT cancellation of a slave in DATA, 100 m, 5G | at least 50 dB | 52.7 to 54.1 dB at +100 ppm with no symbol error, slicer SNR 31.96, 33.79, 36.53 and 36.50 dB against 32.02, 33.80, 36.69 and 36.63 dB in the double-precision model; 53.3 to 54.0 dB at 0 ppm (seed 3) with no symbol error; the -100 ppm run and the 0 ppm run of seed 1 stop in EXCHANGE (known issues) | `make test` (`top_link_slave_m100_s2`, `_p100_s1`, `_0ppm_s3`, `_0ppm_s1`) |
-| combined echo and NEXT cancellation of a slave in DATA, 100 m, 2.5G, +100 ppm | at least 50 dB | 55.8 to 56.3 dB, slicer SNR 35.91, 42.02, 43.06 and 43.25 dB against 35.81, 42.14, 43.16 and 43.33 dB in the double-precision model; 2 symbol errors on pair 0 at the start of DATA (known issues) | `make test` (`top_link_slave_2g5_p100_s4`) |
+| combined echo and NEXT cancellation of a slave in DATA, 100 m, 5G | at least 50 dB | 52.7 to 54.1 dB at +100 ppm with no symbol error, slicer SNR 31.96, 33.79, 36.53 and 36.50 dB against 32.02, 33.80, 36.69 and 36.63 dB in the double-precision model; 53.3 to 54.0 dB at 0 ppm (seed 3) and 53.1 to 53.9 dB (seed 1) with no symbol error; the -100 ppm run stops in EXCHANGE (known issue) | `make test` (`top_link_slave_m100_s2`, `_p100_s1`, `_0ppm_s3`, `_0ppm_s1`) |
+| combined echo and NEXT cancellation of a slave in DATA, 100 m, 2.5G, +100 ppm | at least 50 dB | 55.8 to 56.3 dB, slicer SNR 37.44, 42.10, 43.17 and 43.28 dB against 37.43, 42.22, 43.25 and 43.33 dB in the double-precision model, with no symbol error in 25,187 symbols | `make test` (`top_link_slave_2g5_p100_s4`) |
 | fast retrain to DATA at 5G | 1,536 cycles | 1,259 cycles on the 100 m link and 1,257 on the 10 m link, both trained with the register defaults, 1,217 (full restore) and 447 (request after a capture boundary) in the control tests | `make test` (`top_retrain_trained_100m_5g_s1`, `top_retrain_trained_10m_5g_s1`, `top_retrain_capture_before_s1`, `_after_s3`) |
 | fast retrain to DATA at 2.5G, 100 m link | none | 2,190 cycles | `make test` (`top_retrain_trained_100m_2g5_s1`) |
 | MSE after fast retrain, within 4,096 symbols | within 1 dB | met: PAIR_MSE of pairs 0 to 3 comes back -0.08, -0.31, -0.03 and -0.04 dB from its value before the request on the 100 m link at 5G, 0.37, 0.46, -0.23 and 0.30 dB on the 10 m link at 5G, and -0.23, -0.36, 0.17 and 0.68 dB on the 100 m link at 2.5G (not run again since the AGC holds its mean); no symbol error at 5G before the request or after the restore | `make test` (`top_retrain_trained_100m_5g_s1`, `top_retrain_trained_10m_5g_s1`, `top_retrain_trained_100m_2g5_s1`) |
@@ -154,8 +154,8 @@ multipliers and about 16,100 um² of cell area with 16,318 flip-flops, most of i
 identification's 288 taps and residual tree and the solver's vectors and lanes. A slave's pair A
 takes the start too, with its main tap held at the loop's reference (receive equalizer note), and
 the slave's timing loop settles at a programmed detector target (TIMING.TED_TARGET) where the
-equalizer can train. The 5G slaves at +100 ppm and at 0 ppm (seed 3) reach DATA without a symbol
-error; the other slave runs still fail (known issues).
+equalizer can train. The 5G slaves at +100 ppm and at 0 ppm (seeds 1 and 3) reach DATA without a
+symbol error; the other slave runs still fail (known issues).
 
 The slacks come from the synthesis timing report, which takes ideal clocks, wire loads by
 fan-out and only the buffers that synthesis builds itself. Synthesis sizes each path to just
