@@ -173,9 +173,11 @@ run that covers it. Where that test does not exist yet, the row says so.
        the partner's signal later saturated the 12-bit alignment buffer.
      - high
      - The AGC gain is applied to the cancelled signal and adapts at the start
-       of TIMING (and of LISTEN in a slave). The canceller's training error is
-       taken ahead of the gain.
-     - ``conv_s1``, ``conv_s2``, ``seq_s1`` (AGC windows)
+       of TIMING (and of LISTEN in a slave), and it holds the mean of its gain
+       over the end of each window. The canceller's training error is taken
+       ahead of the gain.
+     - ``conv_s1``, ``conv_s2``, ``seq_s1`` (AGC windows and held mean),
+       ``model_rxeq``
    * - R14
      - An exchange that timed out left the old partner taps armed, and the
        shadow refused the taps of the next training.

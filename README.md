@@ -119,7 +119,7 @@ Failing tests that are accepted for now are listed in
 | combined echo and NEXT cancellation of a slave in DATA, 100 m, 2.5G, +100 ppm | at least 50 dB | 55.8 to 56.3 dB, slicer SNR 37.44, 42.10, 43.17 and 43.28 dB against 37.43, 42.22, 43.25 and 43.33 dB in the double-precision model, with no symbol error in 25,187 symbols | `make test` (`top_link_slave_2g5_p100_s4`) |
 | fast retrain to DATA at 5G | 1,536 cycles | 1,259 cycles on the 100 m link and 1,257 on the 10 m link, both trained with the register defaults, 1,217 (full restore) and 447 (request after a capture boundary) in the control tests | `make test` (`top_retrain_trained_100m_5g_s1`, `top_retrain_trained_10m_5g_s1`, `top_retrain_capture_before_s1`, `_after_s3`) |
 | fast retrain to DATA at 2.5G, 100 m link | none | 2,190 cycles | `make test` (`top_retrain_trained_100m_2g5_s1`) |
-| MSE after fast retrain, within 4,096 symbols | within 1 dB | met: PAIR_MSE of pairs 0 to 3 comes back -0.08, -0.31, -0.03 and -0.04 dB from its value before the request on the 100 m link at 5G, 0.37, 0.46, -0.23 and 0.30 dB on the 10 m link at 5G, and -0.23, -0.36, 0.17 and 0.68 dB on the 100 m link at 2.5G (not run again since the AGC holds its mean); no symbol error at 5G before the request or after the restore | `make test` (`top_retrain_trained_100m_5g_s1`, `top_retrain_trained_10m_5g_s1`, `top_retrain_trained_100m_2g5_s1`) |
+| MSE after fast retrain, within 4,096 symbols | within 1 dB | met: PAIR_MSE of pairs 0 to 3 comes back -0.08, -0.31, -0.03 and -0.04 dB from its value before the request on the 100 m link at 5G, 0.37, 0.46, -0.23 and 0.30 dB on the 10 m link at 5G, and 0.08, 0.10, -0.56 and 0.32 dB on the 100 m link at 2.5G; no symbol error before the request or after the restore | `make test` (`top_retrain_trained_100m_5g_s1`, `top_retrain_trained_10m_5g_s1`, `top_retrain_trained_100m_2g5_s1`) |
 | snapshot round trip, agreement of the lowest partition | none | 51.7 to 53.3 dB, limited by the 12-bit taps (52.1 to 54.1 dB) and no longer by the restore transform (57.7 to 61.8 dB) | `make test` (`canceller_snap_5g_s1`, `_2g5_s2`, `_full_5g_s3`, `_one_5g_s4`) |
 | snapshot capture at 5G, 56 partitions, loops frozen | none (28 blocks planned) | 1,792 cycles (28.0 blocks) | `make test` (`canceller_snap_lead_full_5g_s5`) |
 | snapshot capture at 5G, 56 partitions, boundary to done | none | 1,985 cycles (31.0 blocks), 1,987 in the link | `make test` (`canceller_snap_lead_full_5g_s5`, `top_snap_window_busy_s1`) |
