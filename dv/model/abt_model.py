@@ -212,6 +212,7 @@ class ReceiveChain:
         self.agc_log = []
         self.agc_sum = np.zeros(NUM_PAIRS)
         self.agc_count = 0
+        self.agc_average = False
         self.frozen_log = []  # pairs frozen by an MSE jump at the end of each block
 
     def _shift(self, name):
@@ -268,9 +269,11 @@ class ReceiveChain:
         # The gain held after the window is the mean of the gain over its last blocks
         # (converter note, AGC).
         average = agc_average_blocks(self.agc_blocks)
+        was_averaging = self.agc_average
         self.agc_average = self.agc_adapt and average > 0 and self.state_blocks >= self.agc_blocks - average
-        if agc_window and average > 0 and self.state_blocks == self.agc_blocks and self.agc_count > 0:
-            self.agc = self.agc_sum / self.agc_count
+        count = self.agc_count
+        if was_averaging and not self.agc_average and count > 0 and count & (count - 1) == 0:
+            self.agc = self.agc_sum / count
         if not self.agc_average:
             self.agc_sum = np.zeros(NUM_PAIRS)
             self.agc_count = 0

@@ -110,19 +110,25 @@ module abt_conv
   assign eq_valid_o = eq_valid_q && sym_en;
 
   // AGC AVERAGE
-  // The window is a power of two of symbols, so the mean of the gain is a shift by the
-  // count's one set bit.
+  // The gain takes its mean in the cycle where agc_average falls. The mean is a shift by the
+  // count's one set bit, so a window cut short to a count that is not a power of two (a stop
+  // or a fallback) keeps the last gain instead.
   logic [AVG_COUNT_W-1:0] average_count_q;
   logic [AVG_SHIFT_W-1:0] average_shift;
+  logic                   average_seen_q;
   logic                   average_ready;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       average_count_q <= '0;
-    end else if (!ctl_i.agc_average) begin
-      average_count_q <= '0;
-    end else if (sym_en) begin
-      average_count_q <= average_count_q + AVG_COUNT_W'(1);
+      average_seen_q  <= 1'b0;
+    end else begin
+      average_seen_q <= ctl_i.agc_average;
+      if (!ctl_i.agc_average) begin
+        average_count_q <= '0;
+      end else if (sym_en) begin
+        average_count_q <= average_count_q + AVG_COUNT_W'(1);
+      end
     end
   end
 
@@ -135,7 +141,8 @@ module abt_conv
     end
   end
 
-  assign average_ready = ctl_i.agc_settle && (average_count_q != '0);
+  assign average_ready = average_seen_q && !ctl_i.agc_average && (average_count_q != '0) &&
+      ((average_count_q & (average_count_q - AVG_COUNT_W'(1))) == '0);
 
   // PER-PAIR PATHS
   for (genvar p = 0; p < NUM_PAIRS; p++) begin : gen_pair
@@ -417,9 +424,6 @@ module abt_conv
   // ASSERTIONS
   `ABT_ASSERT_IMPLY(r_on_symbol_a, r_valid_i, sym_en)
   `ABT_ASSERT_IMPLY(average_count_a, ctl_i.agc_average && sym_en, average_count_q != '1)
-  `ABT_ASSERT_IMPLY(average_whole_a, average_ready,
-                    (average_count_q & (average_count_q - AVG_COUNT_W'(1))) == '0)
-  `ABT_ASSERT_IMPLY(settle_after_window_a, ctl_i.agc_settle, !ctl_i.agc_adapt)
   `ABT_ASSERT_IMPLY(average_in_window_a, ctl_i.agc_average, ctl_i.agc_adapt)
   `ABT_COVER(settle_c, average_ready)
   `ABT_ASSERT_IMPLY(tx_on_symbol_a, tx_valid_i, sym_en)

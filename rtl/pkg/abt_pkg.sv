@@ -265,7 +265,6 @@ package abt_pkg;
     logic                  dc_adapt;
     logic                  agc_adapt;
     logic                  agc_average;  // gain sample joins the held average
-    logic                  agc_settle;  // gain takes the average
     logic                  echo_adapt;
     logic                  next_adapt;
     logic                  ffe_adapt;

@@ -31,7 +31,8 @@ module abt_seq_ctl
 
   // The AGC holds the mean of its gain over the last blocks of its window, because the last
   // gear alone leaves one draw of a noisy loop. The average spans a power of two of blocks
-  // in the second half of the window, after the loop has pulled in from silence or a clamp.
+  // in the second half of the window, after the loop has pulled in from silence or a clamp,
+  // and the converter takes it when agc_average falls.
   localparam int unsigned AgcAverageMaxBlocks = 32;
 
   function automatic logic [5:0] agc_average_blocks(logic [7:0] agc_blocks);
@@ -172,7 +173,6 @@ module abt_seq_ctl
     ctl_o.agc_adapt = agc_window && (blocks_i < BlockW'(agc_blocks_i));
     ctl_o.agc_average = ctl_o.agc_adapt && (average_blocks != '0) &&
         (blocks_i >= BlockW'(agc_blocks_i) - BlockW'(average_blocks));
-    ctl_o.agc_settle = agc_window && (average_blocks != '0) && (blocks_i == BlockW'(agc_blocks_i));
 
     // Every loop stays frozen from a capture boundary until the capture ends,
     // and in the cycle before a stop enters IDLE.
@@ -180,7 +180,6 @@ module abt_seq_ctl
       ctl_o.dc_adapt = 1'b0;
       ctl_o.agc_adapt = 1'b0;
       ctl_o.agc_average = 1'b0;
-      ctl_o.agc_settle = 1'b0;
       ctl_o.echo_adapt = 1'b0;
       ctl_o.next_adapt = 1'b0;
       ctl_o.ffe_adapt = 1'b0;

@@ -83,7 +83,6 @@ module tb_abt_conv;
   seq_state_e                 state_knob = ST_IDLE;
   logic                       agc_adapt_knob = 1'b0;
   logic                       agc_average_knob = 1'b0;
-  logic                       agc_settle_knob = 1'b0;
   logic                       silent_knob = 1'b0;
   logic       [NUM_PAIRS-1:0] freeze_knob = '0;
   int                         mu_knob = 10;
@@ -107,6 +106,7 @@ module tb_abt_conv;
   longint                     m_gain_acc                       [NUM_PAIRS];
   longint                     m_average_sum                    [NUM_PAIRS];
   longint                     m_average_count;
+  logic                       m_average_seen;
   int                         m_dac                            [NUM_PAIRS];
   logic                       m_product_valid;
   logic                       m_eq_valid;
@@ -168,6 +168,7 @@ module tb_abt_conv;
       m_dac[p] = 0;
     end
     m_average_count = 0;
+    m_average_seen = 1'b0;
     m_product_valid = 1'b0;
     m_eq_valid = 1'b0;
     m_err_valid = 1'b0;
@@ -204,7 +205,6 @@ module tb_abt_conv;
     ctl.dc_adapt = dc_adapt_knob;
     ctl.agc_adapt = agc_adapt_knob;
     ctl.agc_average = agc_average_knob;
-    ctl.agc_settle = agc_settle_knob;
     ctl.tx_silent = silent_knob;
     ctl.freeze = freeze_knob;
     ctl.mu_agc = 5'(mu_knob);
@@ -308,7 +308,9 @@ module tb_abt_conv;
         band     = (ctl.state inside {ST_ECHO, ST_NEXT}) ? 0 : 16;
         // The held gain is the mean of the gain codes over the averaging window.
         old_sum = m_average_sum[p];
-        settle = !load && ctl.agc_settle && (m_average_count != 0) && !ctl.freeze[p];
+        // taken as the window ends, and only over a power of two of symbols
+        settle = !load && m_average_seen && !ctl.agc_average && (m_average_count != 0) &&
+            ((m_average_count & (m_average_count - 1)) == 0) && !ctl.freeze[p];
         if (!ctl.agc_average) begin
           m_average_sum[p] = 0;
         end else if (timebase.sym_en) begin
@@ -390,6 +392,7 @@ module tb_abt_conv;
           m_dc_fine[p] = load_fine;
         end
       end
+      m_average_seen = ctl.agc_average;
       if (!ctl.agc_average) begin
         m_average_count = 0;
       end else if (timebase.sym_en) begin
@@ -446,7 +449,8 @@ module tb_abt_conv;
 
   // The loop runs for 8 blocks at a fast step, then 2^k blocks of the window are averaged.
   // The settled gain must lie within the range the gain took in the window, and the pair
-  // frozen at the settle keeps its gain.
+  // frozen at the settle keeps its gain. A window of three blocks is no power of two and
+  // must leave the last gain.
   task automatic check_agc_average(input int mu);
     int blocks;
     int low [NUM_PAIRS];
@@ -472,12 +476,10 @@ module tb_abt_conv;
     end
     agc_adapt_knob = 1'b0;
     agc_average_knob = 1'b0;
-    agc_settle_knob = 1'b1;
     freeze_knob = 4'b0010;
     @(negedge clk);
     held = gain;
     cycles(tb_len);
-    agc_settle_knob = 1'b0;
     freeze_knob = '0;
     for (int p = 0; p < NUM_PAIRS; p++) begin
       if (p == 1 && gain[p] != held[p]) begin
@@ -489,6 +491,18 @@ module tb_abt_conv;
     end
     $display("AGC average over %0d blocks: gains %0d %0d %0d %0d", blocks, gain[0], gain[1],
              gain[2], gain[3]);
+
+    agc_adapt_knob = 1'b1;
+    agc_average_knob = 1'b1;
+    cycles(3 * tb_len);
+    agc_adapt_knob = 1'b0;
+    agc_average_knob = 1'b0;
+    @(negedge clk);
+    held = gain;
+    cycles(tb_len);
+    if (gain != held) begin
+      fail("gain moved after a window of three blocks");
+    end
   endtask
 
   task automatic run_rate(input rate_e rate);

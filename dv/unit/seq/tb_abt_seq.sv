@@ -221,7 +221,7 @@ module tb_abt_seq;
     return (blocks < 16 * schedule.dur0) ? schedule.shift0 : schedule.shift1;
   endfunction
 
-  int agc_settles = 0;
+  int agc_averages = 0;
 
   // Control word of the state table, outside captures
   task automatic check_ctl(bit entry);
@@ -242,8 +242,6 @@ module tb_abt_seq;
     end
     expect_ctl.agc_average = expect_ctl.agc_adapt && (average_blocks > 0) &&
         (blocks >= int'(cfg.agc_blocks) - average_blocks);
-    expect_ctl.agc_settle = (state == ST_TIMING || (state == ST_LISTEN && slave)) &&
-        (average_blocks > 0) && (blocks == int'(cfg.agc_blocks));
     expect_ctl.echo_adapt = state inside {ST_ECHO, ST_NEXT, ST_DATA};
     expect_ctl.next_adapt = state inside {ST_NEXT, ST_DATA};
     expect_ctl.ffe_adapt  = (state == ST_LISTEN && slave) ||
@@ -263,7 +261,7 @@ module tb_abt_seq;
     if (frozen) begin
       {expect_ctl.dc_adapt, expect_ctl.agc_adapt, expect_ctl.echo_adapt, expect_ctl.next_adapt,
        expect_ctl.ffe_adapt, expect_ctl.dfe_adapt} = '0;
-      {expect_ctl.agc_average, expect_ctl.agc_settle} = '0;
+      expect_ctl.agc_average = 1'b0;
       if (expect_ctl.tim_mode != TIM_OFF) expect_ctl.tim_mode = TIM_HOLD_FREQ;
     end
     expect_ctl.pipe_restart = entry && state inside {ST_LISTEN, ST_AGC};
@@ -291,10 +289,9 @@ module tb_abt_seq;
         },
         blocks
         ));
-    check({ctl.agc_average, ctl.agc_settle} == {expect_ctl.agc_average, expect_ctl.agc_settle},
-          $sformatf("AGC average %b and settle %b in block %0d", ctl.agc_average, ctl.agc_settle,
-                    blocks));
-    agc_settles += int'(ctl.agc_settle);
+    check(ctl.agc_average == expect_ctl.agc_average,
+          $sformatf("AGC average %b in block %0d", ctl.agc_average, blocks));
+    agc_averages += int'(ctl.agc_average);
     check(ctl.err_src == expect_ctl.err_src, "error source");
     check(ctl.tim_mode == expect_ctl.tim_mode, $sformatf("tim_mode %s", ctl.tim_mode.name()));
     check(
@@ -1037,8 +1034,8 @@ module tb_abt_seq;
 
     repeat (10) @(negedge clk);
     $display("%0d captures, %0d restores, %0d aborts", captures, restores, aborts);
-    $display("%0d cycles with the AGC settle", agc_settles);
-    check(agc_settles > 0, "no AGC settle seen");
+    $display("%0d cycles of the AGC average", agc_averages);
+    check(agc_averages > 0, "no AGC average seen");
     $display("%0d errors", errors);
     if (errors == 0) begin
       $display("TEST PASSED");
