@@ -137,21 +137,22 @@ The gain that is held after an AGC window is the mean of the loop's gain over
 the last blocks of that window, not its last value. In every cycle with
 ``sym_en`` and ``ctl_i.agc_average`` high, the unit adds the gain code
 (``agc_gain_o``) to a per-pair sum ``S`` and counts the cycle in ``n``. Both are
-cleared in every cycle with ``agc_average`` low. In a cycle with
-``ctl_i.agc_settle`` high and ``n`` nonzero, every pair whose bit of
-``ctl_i.freeze`` is low loads
+cleared in every cycle with ``agc_average`` low. In the first cycle with
+``agc_average`` low after a cycle with it high, if ``n`` is a power of two,
+every pair whose bit of ``ctl_i.freeze`` is low loads
 
 ``G = S * 2^12 / n``
 
-so the sequencer must give a window whose length ``n`` is a power of two
-(asserted), and the divide is a shift. A load on ``load_i`` wins over the
-settle. The sequencer sets ``agc_average`` in the last ``W`` blocks of each
+and the divide is a shift. A window cut short to another count (a stop or a
+fallback in mid-window) keeps the last gain. A load on ``load_i`` wins over the
+average. The sequencer sets ``agc_average`` in the last ``W`` blocks of each
 AGC window (the first ``agc_blocks`` blocks of LISTEN in a slave and of
 TIMING), with ``W`` the largest power of two not above ``agc_blocks / 2`` and
-at most 32, and ``agc_settle`` in the block that follows the window. With the
-reset value of ``LIMIT.AGC_BLOCKS`` (64) the average spans the 32 blocks of the
-second ``GEAR_AGC`` gear. An ``agc_blocks`` below 2 gives no average and keeps
-the last gain.
+at most 32. With the reset value of ``LIMIT.AGC_BLOCKS`` (64) the average spans
+the 32 blocks of the second ``GEAR_AGC`` gear. An ``agc_blocks`` below 2 gives
+no average and keeps the last gain. The mean is taken as the window ends and
+not in the block after it, because TIMING may end with the window when the
+``GEAR_TKP`` schedule is no longer than ``agc_blocks``.
 
 We average because the last gear leaves a noisy gain. At 2^-8 and a target of
 3.25 the loop has a time constant of about 80 symbols, while the mean
@@ -218,8 +219,8 @@ Port                    Dir   Function
 ======================= ===== =============================================================
 ``timebase_i``          in    ``sym_en`` is used
 ``ctl_i``               in    ``state``, ``pipe_restart``, ``dc_adapt``,
-                              ``agc_adapt``, ``agc_average``, ``agc_settle``,
-                              ``freeze``, ``mu_agc``, ``tx_silent``
+                              ``agc_adapt``, ``agc_average``, ``freeze``,
+                              ``mu_agc``, ``tx_silent``
 ``cfg_i``               in    ``agc_target`` is used
 ``adc_data_i``          in    ADC codes, taken in cycles with ``conv_strobe_o``
 ``rx_o``                out   DC-removed samples, 12 bits in ADC LSB
@@ -288,11 +289,13 @@ The held gain is checked by the same model in every cycle. The bench runs the
 loop for 8 blocks at a step of 2^-6, averages over a random power of two of 1
 to 32 blocks and settles with one pair frozen. The frozen pair must keep its
 gain, and every other pair must settle inside the range its gain took in the
-window. The bench fails unless some settle took place. Copies of the unit with
-the average shifted by one more bit, or with the settle ignoring the freeze,
-fail ``conv_s1``. The sequencer bench (``seq_s1``) checks ``agc_average`` and
-``agc_settle`` against the state table in every cycle, and ``model_rxeq`` runs
-the rule again on the reference model's own cancelled signal.
+window. A window of three blocks must leave the last gain. The bench fails
+unless some average was taken. Copies of the unit with the average shifted by
+one more bit, with the average ignoring the freeze, or with the test for a
+power of two broken, fail ``conv_s1``. The
+sequencer bench (``seq_s1``) checks ``agc_average`` against the state table in
+every cycle, and ``model_rxeq`` runs the rule again on the reference model's
+own cancelled signal.
 
 The link tests measure the cancellation against the plant's own echo and NEXT
 at the end of NEXT and in DATA (reference model note, section Feeding the model

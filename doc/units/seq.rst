@@ -221,10 +221,9 @@ the PAM16 levels have a different mean magnitude.
 
 The gain that is held after each window is the mean of the gain over its last
 ``W`` blocks, with ``W`` the largest power of two not above ``agc_blocks / 2``
-and at most 32. ``ctl_o.agc_average`` is set in those blocks and
-``ctl_o.agc_settle`` in the block that follows the window, and both are low
-wherever the adapt enables are forced low. The converter note (Held gain)
-gives the reason and the converter's side.
+and at most 32. ``ctl_o.agc_average`` is set in those blocks, and it is low
+wherever the adapt enables are forced low. The converter takes the mean as the
+bit falls (converter note, Held gain).
 
 Gear schedules
 ~~~~~~~~~~~~~~
