@@ -258,6 +258,11 @@ alone (the commands of ``make pnr-conv``) gave 935 um² and 687 flip-flops, a
 worst setup slack of 216 ps on the gain product and 257 ps into the estimate
 (``dc_acc_q``).
 
+The held mean adds a 23-bit sum per pair, a shared 12-bit count and a shift of
+the sum into ``G``, 105 flip-flops in all. With it the synthesis step of
+``make pnr-conv`` alone (no layout) gave 1,078 um² and 792 flip-flops, a worst
+setup slack of 250 ps on the gain product and 256 ps into ``gain_acc_q``.
+
 Verification
 ------------
 
@@ -378,6 +383,9 @@ Test                            Gain, block (model)     Cancellation NEXT/DATA  
                                                         53.3/54.0, 53.0/52.5
 =============================== ======================= ======================= ============= ===========================
 
+Under Verilator (``make coverage``) the four slave runs of the table gave the
+same figures, the model's included, and ``conv_s1``, ``conv_s2`` and ``seq_s1``
+pass there too.
 ``top_link_slave_m100_s2`` stops in EXCHANGE on a pair locked onto its own
 decisions, with gains of 523, 514, 499 and 520 on entry to EQ (known issues).
 The long run saturated no equalizer input sample (the same probe), and
