@@ -165,8 +165,9 @@ one-off script on the reference model, not in the suite). The mean over the
 second gear was 2.9 to 3.8 % rms away, 8 to 11 % at worst. The average starts
 in the second half of the window, because a slave's TIMING window begins while
 the partner's training signal is still on its way (about 800 symbols of the
-cancelled signal at 5G), and the gain runs into its clamp there before it pulls
-in.
+cancelled signal at 5G in the link tests), and the gain climbs towards its
+clamp there before it pulls in (from 512 to about 2,100 codes in the first
+block of TIMING in the model).
 
 A pulse on ``load_i`` loads ``G`` with ``load_agc_gain_i`` (lower bits zero)
 and ``A`` with ``load_dc_i`` (lower bits zero) in any cycle. It also sets the
