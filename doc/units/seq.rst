@@ -226,6 +226,12 @@ serves both. The value that puts pair A's main tap at 1.0 depends on the cable
 and is given in Receive equalizer, Start-up. The gain is held in DATA, where
 the PAM16 levels have a different mean magnitude.
 
+The gain that is held after each window is the mean of the gain over its last
+``W`` blocks, with ``W`` the largest power of two not above ``agc_blocks / 2``
+and at most 32. ``ctl_o.agc_average`` is set in those blocks, and it is low
+wherever the adapt enables are forced low. The converter takes the mean as the
+bit falls (converter note, Held gain).
+
 Gear schedules
 ~~~~~~~~~~~~~~
 
