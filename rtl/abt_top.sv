@@ -45,6 +45,7 @@ module abt_top
   // CONTROL AND CONFIGURATION
   timebase_t                          timebase;
   ctl_t                               ctl;
+  logic                               agc_average;
   cfg_t                               cfg;
   cmd_t                               cmd;
   status_t                            status;
@@ -204,6 +205,7 @@ module abt_top
     .snap_abort_o    (snap_abort),
     .timebase_o      (timebase),
     .ctl_o           (ctl),
+    .agc_average_o   (agc_average),
     .irq_event_o     (seq_irq_event),
     .link_state_o    (link_state_o)
   );
@@ -214,6 +216,7 @@ module abt_top
     .rst_ni          (rst_ni),
     .timebase_i      (timebase),
     .ctl_i           (ctl),
+    .agc_average_i   (agc_average),
     .cfg_i           (cfg),
     .adc_data_i      (adc_data_i),
     .rx_o            (rx_sample),

@@ -135,7 +135,7 @@ Held gain
 
 The gain that is held after an AGC window is the mean of the loop's gain over
 the last blocks of that window, not its last value. In every cycle with
-``sym_en`` and ``ctl_i.agc_average`` high, the unit adds the gain code
+``sym_en`` and ``agc_average_i`` high, the unit adds the gain code
 (``agc_gain_o``) to a per-pair sum ``S`` and counts the cycle in ``n``. Both are
 cleared in every cycle with ``agc_average`` low. In the first cycle with
 ``agc_average`` low after a cycle with it high, if ``n`` is a power of two,
@@ -145,7 +145,7 @@ every pair whose bit of ``ctl_i.freeze`` is low loads
 
 and the divide is a shift. A window cut short to another count (a stop or a
 fallback in mid-window) keeps the last gain. A load on ``load_i`` wins over the
-average. The sequencer sets ``agc_average`` in the last ``W`` blocks of each
+average. The sequencer sets ``agc_average_i`` in the last ``W`` blocks of each
 AGC window (the first ``agc_blocks`` blocks of LISTEN in a slave and of
 TIMING), with ``W`` the largest power of two not above ``agc_blocks / 2`` and
 at most 32. With the reset value of ``LIMIT.AGC_BLOCKS`` (64) the average spans
@@ -220,8 +220,9 @@ Port                    Dir   Function
 ======================= ===== =============================================================
 ``timebase_i``          in    ``sym_en`` is used
 ``ctl_i``               in    ``state``, ``pipe_restart``, ``dc_adapt``,
-                              ``agc_adapt``, ``agc_average``, ``freeze``,
-                              ``mu_agc``, ``tx_silent``
+                              ``agc_adapt``, ``freeze``, ``mu_agc``,
+                              ``tx_silent``
+``agc_average_i``       in    the gain joins its held average (sequencer)
 ``cfg_i``               in    ``agc_target`` is used
 ``adc_data_i``          in    ADC codes, taken in cycles with ``conv_strobe_o``
 ``rx_o``                out   DC-removed samples, 12 bits in ADC LSB

@@ -228,8 +228,9 @@ the PAM16 levels have a different mean magnitude.
 
 The gain that is held after each window is the mean of the gain over its last
 ``W`` blocks, with ``W`` the largest power of two not above ``agc_blocks / 2``
-and at most 32. ``ctl_o.agc_average`` is set in those blocks, and it is low
-wherever the adapt enables are forced low. The converter takes the mean as the
+and at most 32. ``agc_average_o`` is set in those blocks, and it is low
+wherever the adapt enables are forced low. It is a port of its own, registered with
+``ctl_o``, because only the converter reads it. The converter takes the mean as the
 bit falls (converter note, Held gain).
 
 Gear schedules
@@ -491,6 +492,7 @@ Port                        Dir   Function
 ``snap_abort_o``            out   stop the running capture or restore
 ``timebase_o``              out   time base
 ``ctl_o``                   out   control word
+``agc_average_o``           out   the AGC gain joins its held average
 ``irq_event_o``             out   interrupt events
 ``link_state_o``            out   state, equal to ``ctl_o.state``
 =========================== ===== =====================================================

@@ -10,6 +10,7 @@ module abt_conv
     /* verilator lint_off UNUSEDSIGNAL */
     input  timebase_t                            timebase_i,
     input  ctl_t                                 ctl_i,
+    input  logic                                 agc_average_i,
     input  cfg_t                                 cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic      [NUM_PAIRS-1:0][ADC_W-1:0] adc_data_i,
@@ -123,8 +124,8 @@ module abt_conv
       average_count_q <= '0;
       average_seen_q  <= 1'b0;
     end else begin
-      average_seen_q <= ctl_i.agc_average;
-      if (!ctl_i.agc_average) begin
+      average_seen_q <= agc_average_i;
+      if (!agc_average_i) begin
         average_count_q <= '0;
       end else if (sym_en) begin
         average_count_q <= average_count_q + AVG_COUNT_W'(1);
@@ -141,7 +142,7 @@ module abt_conv
     end
   end
 
-  assign average_ready = average_seen_q && !ctl_i.agc_average && (average_count_q != '0) &&
+  assign average_ready = average_seen_q && !agc_average_i && (average_count_q != '0) &&
       ((average_count_q & (average_count_q - AVG_COUNT_W'(1))) == '0);
 
   // PER-PAIR PATHS
@@ -340,7 +341,7 @@ module abt_conv
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         average_sum_q <= '0;
-      end else if (!ctl_i.agc_average) begin
+      end else if (!agc_average_i) begin
         average_sum_q <= '0;
       end else if (sym_en) begin
         average_sum_q <= average_sum_q + AVG_SUM_W'(gain_acc_q[GAIN_ACC_W-1-:AGC_W]);
@@ -423,8 +424,8 @@ module abt_conv
 
   // ASSERTIONS
   `ABT_ASSERT_IMPLY(r_on_symbol_a, r_valid_i, sym_en)
-  `ABT_ASSERT_IMPLY(average_count_a, ctl_i.agc_average && sym_en, average_count_q != '1)
-  `ABT_ASSERT_IMPLY(average_in_window_a, ctl_i.agc_average, ctl_i.agc_adapt)
+  `ABT_ASSERT_IMPLY(average_count_a, agc_average_i && sym_en, average_count_q != '1)
+  `ABT_ASSERT_IMPLY(average_in_window_a, agc_average_i, ctl_i.agc_adapt)
   `ABT_COVER(settle_c, average_ready)
   `ABT_ASSERT_IMPLY(tx_on_symbol_a, tx_valid_i, sym_en)
   `ABT_ASSERT_KNOWN(rx_known_a, rx_o)

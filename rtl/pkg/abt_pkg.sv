@@ -264,7 +264,6 @@ package abt_pkg;
     logic                  tx_silent;
     logic                  dc_adapt;
     logic                  agc_adapt;
-    logic                  agc_average;  // gain sample joins the held average
     logic                  echo_adapt;
     logic                  next_adapt;
     logic                  ffe_adapt;

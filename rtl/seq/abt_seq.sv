@@ -30,6 +30,7 @@ module abt_seq
     output logic                                  snap_abort_o,
     output timebase_t                             timebase_o,
     output ctl_t                                  ctl_o,
+    output logic                                  agc_average_o,
     output logic       [  NUM_IRQ-1:0]            irq_event_o,
     output seq_state_e                            link_state_o
 );
@@ -143,6 +144,8 @@ module abt_seq
   logic                       freq_lock_q;
 
   ctl_t                       ctl_q;
+  logic                       agc_average_q;
+  logic                       agc_average_d;
   ctl_t                       ctl_d;
   logic                       capturing_next;
   logic                       reconverge;
@@ -643,7 +646,8 @@ module abt_seq
       .pair_freeze_i(pair_freeze),
       .gear_i       (cfg_i.gear),
       .agc_blocks_i (cfg_i.agc_blocks),
-      .ctl_o        (ctl_d)
+      .ctl_o        (ctl_d),
+      .agc_average_o(agc_average_d)
   );
 
   // INTERRUPT EVENTS
@@ -667,6 +671,7 @@ module abt_seq
     if (!rst_ni) begin
       ctl_q           <= '0;
       ctl_q.tx_silent <= 1'b1;
+      agc_average_q   <= 1'b0;
       irq_q           <= '0;
       freq_lock_q     <= 1'b0;
       snap_capture_q  <= 1'b0;
@@ -674,6 +679,7 @@ module abt_seq
       snap_abort_q    <= 1'b0;
     end else begin
       ctl_q          <= ctl_d;
+      agc_average_q  <= agc_average_d;
       irq_q          <= irq_d;
       freq_lock_q    <= freq_lock_i;
       snap_capture_q <= capture_arm_q && !capture_cancel;
@@ -688,6 +694,7 @@ module abt_seq
 
   assign timebase_o = timebase;
   assign ctl_o = ctl_q;
+  assign agc_average_o = agc_average_q;
   assign irq_event_o = irq_q;
   assign link_state_o = state_q;
   assign snap_capture_o = snap_capture_q;

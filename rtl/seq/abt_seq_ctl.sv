@@ -19,7 +19,8 @@ module abt_seq_ctl
     input  logic       [NUM_PAIRS-1:0] pair_freeze_i,
     input  gear_t      [NUM_GEARS-1:0] gear_i,
     input  logic       [          7:0] agc_blocks_i,
-    output ctl_t                       ctl_o
+    output ctl_t                       ctl_o,
+    output logic                       agc_average_o   // gain sample joins the held average
 );
 
   // A restored set is a tracked set, so after a restore every loop runs one
@@ -179,7 +180,7 @@ module abt_seq_ctl
     // AGC window and its average
     average_blocks = agc_average_blocks(agc_blocks_i);
     ctl_o.agc_adapt = agc_window && (blocks_i < BlockW'(agc_blocks_i));
-    ctl_o.agc_average = ctl_o.agc_adapt && (average_blocks != '0) &&
+    agc_average_o = ctl_o.agc_adapt && (average_blocks != '0) &&
         (blocks_i >= BlockW'(agc_blocks_i) - BlockW'(average_blocks));
 
     // Every loop stays frozen from a capture boundary until the capture ends,
@@ -187,7 +188,7 @@ module abt_seq_ctl
     if (frozen_all) begin
       ctl_o.dc_adapt = 1'b0;
       ctl_o.agc_adapt = 1'b0;
-      ctl_o.agc_average = 1'b0;
+      agc_average_o = 1'b0;
       ctl_o.echo_adapt = 1'b0;
       ctl_o.next_adapt = 1'b0;
       ctl_o.ffe_adapt = 1'b0;

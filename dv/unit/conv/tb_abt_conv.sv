@@ -23,6 +23,7 @@ module tb_abt_conv;
   // DUT
   timebase_t                            timebase;
   ctl_t                                 ctl;
+  logic                                 agc_average;
   cfg_t                                 cfg;
   logic      [NUM_PAIRS-1:0][ADC_W-1:0] adc;
   logic      [NUM_PAIRS-1:0][ RX_W-1:0] rx;
@@ -49,6 +50,7 @@ module tb_abt_conv;
       .rst_ni         (rst_n),
       .timebase_i     (timebase),
       .ctl_i          (ctl),
+      .agc_average_i  (agc_average),
       .cfg_i          (cfg),
       .adc_data_i     (adc),
       .rx_o           (rx),
@@ -204,7 +206,7 @@ module tb_abt_conv;
     ctl.state = state_knob;
     ctl.dc_adapt = dc_adapt_knob;
     ctl.agc_adapt = agc_adapt_knob;
-    ctl.agc_average = agc_average_knob;
+    agc_average = agc_average_knob;
     ctl.tx_silent = silent_knob;
     ctl.freeze = freeze_knob;
     ctl.mu_agc = 5'(mu_knob);
@@ -309,9 +311,9 @@ module tb_abt_conv;
         // The held gain is the mean of the gain codes over the averaging window.
         old_sum = m_average_sum[p];
         // taken as the window ends, and only over a power of two of symbols
-        settle = !load && m_average_seen && !ctl.agc_average && (m_average_count != 0) &&
+        settle = !load && m_average_seen && !agc_average && (m_average_count != 0) &&
             ((m_average_count & (m_average_count - 1)) == 0) && !ctl.freeze[p];
-        if (!ctl.agc_average) begin
+        if (!agc_average) begin
           m_average_sum[p] = 0;
         end else if (timebase.sym_en) begin
           m_average_sum[p] += longint'(gain_of(old_gain));
@@ -392,8 +394,8 @@ module tb_abt_conv;
           m_dc_fine[p] = load_fine;
         end
       end
-      m_average_seen = ctl.agc_average;
-      if (!ctl.agc_average) begin
+      m_average_seen = agc_average;
+      if (!agc_average) begin
         m_average_count = 0;
       end else if (timebase.sym_en) begin
         m_average_count++;

@@ -26,6 +26,7 @@ module tb_abt_seq;
   logic snap_capture, snap_restore, snap_abort;
   timebase_t                timebase;
   ctl_t                     ctl;
+  logic                     agc_average;
   logic       [NUM_IRQ-1:0] irq;
   seq_state_e               state;
 
@@ -56,6 +57,7 @@ module tb_abt_seq;
       .snap_abort_o    (snap_abort),
       .timebase_o      (timebase),
       .ctl_o           (ctl),
+      .agc_average_o   (agc_average),
       .irq_event_o     (irq),
       .link_state_o    (state)
   );
@@ -232,6 +234,7 @@ module tb_abt_seq;
     int blocks = blocks_in_state();
     int average_blocks;
     ctl_t expect_ctl = '0;
+    logic expect_agc_average = 1'b0;
     expect_ctl.tx_silent = state inside {ST_IDLE, ST_LISTEN, ST_SILENT};
     expect_ctl.dc_adapt = (state == ST_LISTEN && slave) || state inside {ST_AGC, ST_DATA};
     expect_ctl.agc_adapt = (state == ST_TIMING || (state == ST_LISTEN && slave)) &&
@@ -241,7 +244,7 @@ module tb_abt_seq;
     for (int size = 1; size <= 32 && 2 * size <= int'(cfg.agc_blocks); size *= 2) begin
       average_blocks = size;
     end
-    expect_ctl.agc_average = expect_ctl.agc_adapt && (average_blocks > 0) &&
+    expect_agc_average = expect_ctl.agc_adapt && (average_blocks > 0) &&
         (blocks >= int'(cfg.agc_blocks) - average_blocks);
     expect_ctl.echo_adapt = state inside {ST_ECHO, ST_NEXT, ST_DATA};
     expect_ctl.next_adapt = state inside {ST_NEXT, ST_DATA};
@@ -262,7 +265,7 @@ module tb_abt_seq;
     if (frozen) begin
       {expect_ctl.dc_adapt, expect_ctl.agc_adapt, expect_ctl.echo_adapt, expect_ctl.next_adapt,
        expect_ctl.ffe_adapt, expect_ctl.dfe_adapt} = '0;
-      expect_ctl.agc_average = 1'b0;
+      expect_agc_average = 1'b0;
       if (expect_ctl.tim_mode != TIM_OFF) expect_ctl.tim_mode = TIM_HOLD_FREQ;
     end
     expect_ctl.pipe_restart = entry && state inside {ST_LISTEN, ST_AGC};
@@ -290,9 +293,9 @@ module tb_abt_seq;
         },
         blocks
         ));
-    check(ctl.agc_average == expect_ctl.agc_average,
-          $sformatf("AGC average %b in block %0d", ctl.agc_average, blocks));
-    agc_averages += int'(ctl.agc_average);
+    check(agc_average == expect_agc_average,
+          $sformatf("AGC average %b in block %0d", agc_average, blocks));
+    agc_averages += int'(agc_average);
     check(ctl.err_src == expect_ctl.err_src, "error source");
     check(ctl.tim_mode == expect_ctl.tim_mode, $sformatf("tim_mode %s", ctl.tim_mode.name()));
     check(
