@@ -266,6 +266,7 @@ module abt_rxeq_solve
   logic signed [AW-1:0] ahead_value;
   logic signed [AW-1:0] out_value;
   logic signed [EW-1:0] out_amount;
+  logic out_ffe_q;  // the tap read ahead is an FFE tap
   logic signed [AW-1:0] converted;
   logic [RemW-1:0] den;
   logic [RemW-1:0] rem_q;
@@ -298,9 +299,9 @@ module abt_rxeq_solve
   assign noise_wide = AW'({1'b0, noise_q});
   assign auto_zero = wide_q[0] + scale(noise_wide, NoiseExp - exp_wide_q);
 
-  // The output conversion reads its tap one cycle ahead, so that the read select and the
-  // conversion with its write-back take a cycle each. The tap read ahead is never the one
-  // written back in the same cycle.
+  // The output conversion reads its tap, shift and width one cycle ahead, so that the read
+  // select and the conversion with its write-back take a cycle each. The tap read ahead is
+  // never the one written back in the same cycle, and the exponents hold through SolveOut.
   always_comb begin
     ahead = (state_q == SolveOut && sweep_q) ? out_q + 1'b1 : '0;
     if (ahead < StepW'(FFE_TAPS)) begin
@@ -313,19 +314,15 @@ module abt_rxeq_solve
 
   always_ff @(posedge clk_i) begin
     out_value <= ahead_value;
-  end
-
-  always_comb begin
-    if (out_q < StepW'(FFE_TAPS)) begin
-      out_amount = exp_x_q - EW'(2) + FfeFrac;
+    out_ffe_q <= ahead < StepW'(FFE_TAPS);
+    if (ahead < StepW'(FFE_TAPS)) begin
+      out_amount <= exp_x_q - EW'(2) + FfeFrac;
     end else begin
-      out_amount = exp_wide_q + DfeFrac;
+      out_amount <= exp_wide_q + DfeFrac;
     end
   end
 
-  assign converted = convert(
-      out_value, out_amount, EW'((out_q < StepW'(FFE_TAPS)) ? FFE_COEF_W : THP_COEF_W)
-  );
+  assign converted = convert(out_value, out_amount, EW'(out_ffe_q ? FFE_COEF_W : THP_COEF_W));
 
   always_comb begin
     if (state_q == SolveAlpha) begin
@@ -614,6 +611,8 @@ module abt_rxeq_solve
   `ABT_ASSERT_IMPLY(a_pinned_residual, pin_q && busy_o && !prelude,
                     r_q[FFE_MAIN] == '0 && p_q[FFE_MAIN] == '0)
   `ABT_ASSERT_IMPLY(a_positive_squares, state_q == SolveDotStart && finish, acc_q >= 0)
+  `ABT_ASSERT_IMPLY(a_out_exponents_held, state_q == SolveOut && sweep_q,
+                    $stable(exp_x_q) && $stable(exp_wide_q))
   `ABT_ASSERT_IMPLY(a_acc_lead,
                     finish && state_q inside {SolveDotStart, SolveDotCurve, SolveDotResidual},
                     acc_lead_q == lead(magnitude(acc_q)))
