@@ -94,20 +94,16 @@ review, except the slave link tests of R5.
      - ``timing_200ppm_s1``, ``timing_m200ppm_s2``, ``timing_limit_s1`` (no
        lock at the frequency limit), ``timing_search_s1``,
        ``timing_guard_s1`` and ``timing_2g5_guard_s2``. The five slave link
-       tests, run on this tree in the simulator and under Verilator with the
-       same figures, lock in LISTEN 0.5 to
-       1.4 ppm from the partner (``top_link_slave_p100_s1`` at +100 ppm
-       after 83,456 symbols, ``top_link_slave_m100_s2`` at -100 ppm after
-       35,584, ``top_link_slave_0ppm_s1`` and ``top_link_slave_0ppm_s3``
-       after 27,136 and 36,416, ``top_link_slave_2g5_p100_s4`` after 66,368)
-       and end NEXT at 52.6 to 53.6 dB on every pair at 5G and 55.5 to
-       56.0 dB at 2.5G. ``top_link_slave_m100_s2`` passes, at 53.3 to
-       54.2 dB in DATA with no symbol error. The other four fail after lock
-       and cancellation, on symbol errors in DATA (4 on pair 2 of
-       ``top_link_slave_p100_s1``, 8 on pair 1 of ``top_link_slave_0ppm_s3``,
-       2 on pair 0 of ``top_link_slave_2g5_p100_s4``) or, in
-       ``top_link_slave_0ppm_s1``, on pair 1's PAM2 alignment in EXCHANGE,
-       see the known issues
+       tests pass in the simulator (make test of the merged tree): they lock
+       in LISTEN 0.7 to 1.2 ppm from the partner (``top_link_slave_p100_s1``
+       at +100 ppm after 57,856 symbols, ``top_link_slave_m100_s2`` at
+       -100 ppm after 65,408, ``top_link_slave_0ppm_s1`` and
+       ``top_link_slave_0ppm_s3`` after 27,136 and 36,416,
+       ``top_link_slave_2g5_p100_s4`` after 65,472), end NEXT at 52.6 to
+       54.0 dB on every pair at 5G and 55.5 to 56.2 dB at 2.5G, and run
+       DATA at 52.8 to 54.4 dB (5G) and 55.9 to 56.4 dB (2.5G) with no
+       symbol error and slicer SNR within 0.24 dB of the double-precision
+       model
    * - R6
      - At a capture boundary the capture took the constraint FFT path with a
        constraint in flight, and the fixed merge wrote captured taps of one
