@@ -42,13 +42,13 @@ endif
 # Hold is repaired with 10 ps in hand, because detailed routing can take a few ps back after
 # the last repair.
 export HOLD_SLACK_MARGIN = 10
-# Detailed routing took more than 10 ps back in two units. The filter bank's register-file clock
-# pins sit about 250 ps ahead of its registers in the clock tree, and one read path lost 14 ps at
-# the slow corner, and with 20 ps the added hold buffers crowded global routing between the
-# register files past its limit. The snapshot store lost 11 ps on a register to res_o at the fast
-# corner, and was still 0.3 ps short with 15 ps.
+# Detailed routing took more than 10 ps back in two units. In the filter bank it took 12 ps back
+# between two of its registers at the fast corner. The snapshot store lost 11 ps on a register
+# to res_o at the fast corner, and was still 0.3 ps short with 15 ps.
 ifeq ($(DESIGN_NAME),abt_fbank)
-export HOLD_SLACK_MARGIN = 15
+export HOLD_SLACK_MARGIN = 20
+# Hold buffers on the register files' shared address nets broke the slew limit.
+export POST_GLOBAL_ROUTE_TCL = $(ABT_ROOT)/syn/post_grt.tcl
 endif
 ifeq ($(DESIGN_NAME),abt_snap)
 export HOLD_SLACK_MARGIN = 20
