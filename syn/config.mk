@@ -50,6 +50,10 @@ export HOLD_SLACK_MARGIN = 20
 # Hold buffers on the register files' shared address nets broke the slew limit.
 export POST_GLOBAL_ROUTE_TCL = $(ABT_ROOT)/syn/post_grt.tcl
 endif
+# With 10 ps the transform unit kept 1.7 ps, into a word of a TX window.
+ifeq ($(DESIGN_NAME),abt_xform)
+export HOLD_SLACK_MARGIN = 15
+endif
 ifeq ($(DESIGN_NAME),abt_snap)
 export HOLD_SLACK_MARGIN = 20
 endif
