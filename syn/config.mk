@@ -50,8 +50,9 @@ export HOLD_SLACK_MARGIN = 20
 # Hold buffers on the register files' shared address nets broke the slew limit.
 export POST_GLOBAL_ROUTE_TCL = $(ABT_ROOT)/syn/post_grt.tcl
 endif
-# With 10 ps the transform unit kept 1.7 ps, into a word of a TX window.
-ifeq ($(DESIGN_NAME),abt_xform)
+# With 10 ps the transform unit kept 1.7 ps, into a word of a TX window, and the receive
+# equalizer of 5e0c7f5 missed by 3.1 ps between two registers of a DFE delay line.
+ifneq ($(filter $(DESIGN_NAME),abt_xform abt_rxeq),)
 export HOLD_SLACK_MARGIN = 15
 endif
 ifeq ($(DESIGN_NAME),abt_snap)
