@@ -193,47 +193,58 @@ The whole design has about 876,000 cells, far past the 40,000 cells that one lay
 take, so `make pnr` synthesizes each unit on its own and lays it out from the same
 `syn/config.mk` and `syn/abt_top.sdc`. The SDC gives every unit port 30 % of the period as
 input or output delay in place of the neighbouring units. A unit without `pclk_i` gets a
-virtual APB clock. Slacks are the worst of the slow (WC) and fast (BC) corners after routing.
-A unit fails on any router DRC or antenna fault, negative setup or hold slack, or a figure that
-is missing from the flow's reports, and `syn/pnr_check.py` writes its row to
-`build/pnr/<unit>/check.txt`.
+virtual APB clock. Slacks are the worst of the slow (WC) and fast (BC) corners after routing,
+and hold slacks, like setup slacks, are taken after the SDC's 50 ps of clock uncertainty. A
+unit fails on any router DRC or antenna fault, negative setup or hold slack, slew or
+capacitance violation, or a figure that is missing from the flow's reports, and
+`syn/pnr_check.py` writes its row to `build/pnr/<unit>/check.txt`.
 
 Each row names the commit whose RTL it was laid out from, with `make pnr-<unit> THREADS=2`
-unless noted. The rows of a55a4c4 were laid out on a branch whose RTL and SDC are those of that
-commit. The `u_fbank` row was laid out with `THREADS=3` from 58be066, before two fields were
-added to the control word (`ctl_t`), so its port list is no longer that of the RTL. After a55a4c4 the RTL of every unit but `u_ecsum`, `u_deskew` and `u_thp` changed again (the DC trim, the AGC length, the re-convergence gear, the finer restore output, the area cuts and the module splits), so only those three rows show the layout condition for the RTL of this tree.
+and the layout settings of this tree. The rows of be2b180 were laid out in this tree, whose RTL
+is that of be2b180 (their `rtl_commit.txt` names the commit of this tree at the time). A unit
+whose RTL was changed after be2b180 was laid out in a checkout of the commit that carries its
+final RTL, with the Makefile, `tools/` and the layout settings of this tree copied in and the
+RTL and SDC of the commit left as they were, and was proved there. The layout time is the wall
+time of `make pnr-<unit>`, synthesis included, and the proof time that of `make eq-<unit>`, at
+two threads, or one for `u_ecsum`, `u_thp`, `u_regs` and `u_deskew`, on the shared machine,
+whose load average was 8 to 27 on its 8 cores during these runs.
 
-| unit | RTL | cells after layout | worst setup slack (ps) | worst hold slack (ps) | router DRC | result | worst setup path |
-|---|---|---|---|---|---|---|---|
-| `u_xform` | a55a4c4 | 482,832 | 495.3 | 5.1 | 0 | passes | twiddle product of FFT path 9 (`u_pair.tw_re_q` to `u_pair.prod_a_q`) |
-| `u_fbank` (58 macros) | 58be066 | 264,508 | 241.2 | 0.4 | 0 | passes | port `tx_spec_i` to port `sweep_o`, with no register between |
-| `u_update` (2 macros) | a55a4c4 | 249,943 | 93.9 | 6.5 | 0 | passes | port `sweep_i` to the capture measurement width (`u_snap.meas_done_width_q`) |
-| `u_rxeq` | a55a4c4 | 340,602 | 228.6 | 8.1 | 0 | passes | FFE tap update of pair 1 (`u_ffe.step_q` to `tap_q`) |
-| `u_snap` (6 macros) | a55a4c4 | 68,035 | 798.3 | 11.2 | 0 | passes | capture drain to the capture CRC (`u_capture.drain_q` to `u_capture.crc_q`) |
-| `u_ecsum` (3 macros) | a55a4c4 | 46,275 | 591.6 | 9.9 | 0 | passes | port `dc_fine_i` to the residual (`r_q`) |
-| `u_thp` | a55a4c4 | 40,549 | 542.5 | 8.0 | 0 | passes | precoder group sum (`v_hist_q` to `group_sum_q`) |
-| `u_regs` | a55a4c4 | 23,311 | 930.0 | 7.6 | 0 | passes | port `status_i` to the read data (`resp_rdata_q`) |
-| `u_deskew` | a55a4c4 | 12,155 | 1,107.0 | 8.8 | 0 | passes | FIFO write flag to port `soft_o` (`written_q`) |
-| `u_conv` | a55a4c4 | 10,196 | 404.1 | 6.4 | 0 | passes | port `r_i` to the gain product of pair 2 (`gen_pair[2].product_q`) |
-| `u_seq` | a55a4c4 | 4,601 | 579.4 | 10.2 | 0 | passes | port `mse_i` to the control word (`ctl_q`) |
-| `u_timing` | a55a4c4 | 3,477 | 429.3 | 9.9 | 0 | passes | port `ctl_i` to the detector's proportional term (`ted_prop_q`) |
+| unit | RTL | cells after layout | worst setup slack (ps) | worst hold slack (ps) | router DRC | result | layout (min) | proof (s) | worst setup path |
+|---|---|---|---|---|---|---|---|---|---|
+| `u_xform` | aea4db1 | 398,124 | 391.0 | 9.8 | 0 | passes | 9.8 | 166 | port `err_valid_i` to the error stage's block epoch (`u_errstage.block_epoch_q`) |
+| `u_fbank` (58 macros) | aea4db1 | 254,304 | 196.5 | 8.6 | 0 | passes | 18.6 | 139 | port `tx_spec_i` to port `sweep_o`, with no register between |
+| `u_update` (2 macros) | be2b180 | 231,220 | 219.0 | 7.1 | 0 | passes | 10.4 | 103 | port `sweep_i` to the constraint stream register of the launch (`u_launch.con_o`) |
+| `u_rxeq` | 5e0c7f5 | 319,181 | 199.7 | 11.7 | 0 | passes | 8.9 | 975 | FFE tap update of pair 2 (`u_ffe.step_q` to `tap_q`) |
+| `u_snap` (6 macros) | 5e0c7f5 | 71,375 | 563.6 | 16.7 | 0 | passes | 3.0 | 34 | port `win_req_i` to a register file of the store (`u_ram`) |
+| `u_ecsum` (3 macros) | be2b180 | 47,160 | 598.5 | 9.5 | 0 | passes | 2.6 | 43 | port `dc_fine_i` to the residual (`r_q`) |
+| `u_thp` | be2b180 | 40,424 | 522.4 | 7.0 | 0 | passes | 4.3 | 32 | precoder group sum (`v_hist_q` to `group_sum_q`) |
+| `u_regs` | be2b180 | 23,008 | 973.5 | 7.9 | 0 | passes | 1.2 | 13 | port `status_i` to the read data (`resp_rdata_q`) |
+| `u_deskew` | be2b180 | 11,869 | 1,105.9 | 8.1 | 0 | passes | 1.8 | 4 | FIFO write flag to port `soft_o` (`written_q`) |
+| `u_conv` | 9d436e3 | 11,803 | 327.8 | 9.5 | 0 | passes | 2.6 | 13 | port `r_i` to the gain product of pair 3 (`gen_pair[3].product_q`) |
+| `u_seq` | 9d436e3 | 4,686 | 555.8 | 9.8 | 0 | passes | 2.1 | 14 | port `cfg_i` to the AGC average flag (`agc_average_q`) |
+| `u_timing` | 9d436e3 | 4,437 | 484.9 | 9.4 | 0 | passes | 2.2 | 6 | port `timebase_i` to the frequency estimate (`estimate_q`) |
 
 Every net is routed in these units, with no router DRC or antenna fault. Hold is repaired a
 second time after the clock tree (`syn/post_cts.tcl`), because the first repair stops at its
-buffer limit in every unit but `u_rxeq`, `u_thp` and `u_timing`. Timing repair cells take 12 to
-42 % of the standard-cell area after layout in the rows of a55a4c4.
+buffer limit in every unit but `u_rxeq`, `u_thp` and `u_timing`.
 
-Hold is repaired with 10 ps in hand, with 15 ps in `u_fbank` and with 20 ps in `u_snap`. The
-filter bank's register-file clock pins sit about 250 ps ahead of its registers in the clock
-tree, so its read paths need long hold chains. With 10 ps routing took 14 ps back on one read path
-(-4.2 ps at the slow corner), and with 20 ps the added buffers crowded global routing between
-the register files past its limit. Its hold slack of 0.4 ps at 15 ps is thin. The snapshot
-store lost 11 ps on a register to the `res_o` port at the fast corner. `u_ecsum` is laid out on
-a die for 30 % utilization with an 8 um macro halo, because at 40 % the router left shorts and
-spacing faults on M4 along the pins of a register file at the edge of the die. Its register files
-are placed by hand (`syn/ecsum_macros.tcl`), stacked on the left edge with their pins towards
-the core. On the RTL of a55a4c4 the macro placer had set two of them with their pin edges facing
-one channel, and the router left 277 faults on M4 along one of those edges.
+Hold is repaired with 10 ps in hand, with 15 ps in `u_xform` and `u_rxeq` and with 20 ps in
+`u_fbank` and `u_snap`, because detailed routing takes a few ps back after the last repair and
+the flow repairs nothing after it. With 10 ps, `u_xform` of aea4db1 kept 1.7 ps into a word of
+a TX window, and `u_rxeq` of 5e0c7f5 missed by 3.1 ps between two registers of a DFE delay
+line. With 15 ps, routing took 12 ps back in `u_fbank` between two of its registers at the fast
+corner (3.1 ps left on the RTL of be2b180), and the snapshot store lost 11 ps on a register to
+the `res_o` port. On the RTL of be2b180 the hold repair after global
+routing also left six hold buffers in `u_fbank` past the slew limit, on address nets that a
+column of register files shares, so that unit repairs slew once more before detailed routing
+(`syn/post_grt.tcl`). On the RTL of aea4db1 that step found nothing to repair.
+
+`u_ecsum` is laid out on a die for 30 % utilization with an 8 um macro halo, because at 40 %
+the router left shorts and spacing faults on M4 along the pins of a register file at the edge
+of the die. Its register files are placed by hand (`syn/ecsum_macros.tcl`), stacked on the
+left edge with their pins towards the core. On the RTL of a55a4c4 the macro placer had set two
+of them with their pin edges facing one channel, and the router left 277 faults on M4 along
+one of those edges.
 
 `make eq` proves each routed netlist equal to the RTL of its unit in the tree it runs in, with
 the equivalence checker, guided by the stages of the unit's own synthesis (the job is described
@@ -243,6 +254,8 @@ from, so a change that should leave a unit's logic as it is can be checked again
 existing layout. The target writes both commits, and the RTL files that differ between them,
 to `build/pnr/<unit>/eq/compared.txt`.
 
-The routed netlists of every unit laid out from a55a4c4 but `u_ecsum` were proved equal to the
-RTL of a55a4c4. The proof of `u_regs` does not check its clock crossings. The proof of `u_ecsum`
-ends with no answer, as it did on 58be066 (known issue pnr).
+Every routed netlist in the table was proved equal to the RTL it was laid out from. The proof of `u_regs` does not check its clock crossings. The
+proof of `u_ecsum` takes an unknown value of the RTL as any value, because the unit reads its
+20-word error delay line with a 5-bit index and the RTL gives an unknown past its end. With the
+unknown taken as free no relation between the registers was found, and with the reset named
+the proof ran out of its budget.
