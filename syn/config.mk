@@ -42,20 +42,19 @@ endif
 # Hold is repaired with 10 ps in hand, because detailed routing can take a few ps back after
 # the last repair.
 export HOLD_SLACK_MARGIN = 10
-# Detailed routing took more than 10 ps back in two units. In the filter bank it took 12 ps back
-# between two of its registers at the fast corner. The snapshot store lost 11 ps on a register
-# to res_o at the fast corner, and was still 0.3 ps short with 15 ps.
-ifeq ($(DESIGN_NAME),abt_fbank)
-export HOLD_SLACK_MARGIN = 20
-# Hold buffers on the register files' shared address nets broke the slew limit.
-export POST_GLOBAL_ROUTE_TCL = $(ABT_ROOT)/syn/post_grt.tcl
-endif
-# With 10 ps the transform unit kept 1.7 ps, into a word of a TX window, and the receive
-# equalizer of 5e0c7f5 missed by 3.1 ps between two registers of a DFE delay line.
+# Detailed routing took more ps back in some units. With 10 ps the transform unit kept 1.7 ps,
+# into a word of a TX window, and the receive equalizer missed by 3.1 ps between two registers
+# of a DFE delay line.
 ifneq ($(filter $(DESIGN_NAME),abt_xform abt_rxeq),)
 export HOLD_SLACK_MARGIN = 15
 endif
-ifeq ($(DESIGN_NAME),abt_snap)
+# With 15 ps the filter bank kept 3.1 ps between two of its registers at the fast corner, and
+# the snapshot store was 0.3 ps short on a register to res_o.
+ifneq ($(filter $(DESIGN_NAME),abt_fbank abt_snap),)
 export HOLD_SLACK_MARGIN = 20
+endif
+# Hold buffers on the filter bank's shared register-file address nets broke the slew limit.
+ifeq ($(DESIGN_NAME),abt_fbank)
+export POST_GLOBAL_ROUTE_TCL = $(ABT_ROOT)/syn/post_grt.tcl
 endif
 export POST_CTS_TCL = $(ABT_ROOT)/syn/post_cts.tcl
