@@ -42,15 +42,19 @@ endif
 # Hold is repaired with 10 ps in hand, because detailed routing can take a few ps back after
 # the last repair.
 export HOLD_SLACK_MARGIN = 10
-# Detailed routing took more than 10 ps back in two units. The filter bank's register-file clock
-# pins sit about 250 ps ahead of its registers in the clock tree, and one read path lost 14 ps at
-# the slow corner, and with 20 ps the added hold buffers crowded global routing between the
-# register files past its limit. The snapshot store lost 11 ps on a register to res_o at the fast
-# corner, and was still 0.3 ps short with 15 ps.
-ifeq ($(DESIGN_NAME),abt_fbank)
+# Detailed routing took more ps back in some units. With 10 ps the transform unit kept 1.7 ps,
+# into a word of a TX window, and the receive equalizer missed by 3.1 ps between two registers
+# of a DFE delay line.
+ifneq ($(filter $(DESIGN_NAME),abt_xform abt_rxeq),)
 export HOLD_SLACK_MARGIN = 15
 endif
-ifeq ($(DESIGN_NAME),abt_snap)
+# With 15 ps the filter bank kept 3.1 ps between two of its registers at the fast corner, and
+# the snapshot store was 0.3 ps short on a register to res_o.
+ifneq ($(filter $(DESIGN_NAME),abt_fbank abt_snap),)
 export HOLD_SLACK_MARGIN = 20
+endif
+# Hold buffers on the filter bank's shared register-file address nets broke the slew limit.
+ifeq ($(DESIGN_NAME),abt_fbank)
+export POST_GLOBAL_ROUTE_TCL = $(ABT_ROOT)/syn/post_grt.tcl
 endif
 export POST_CTS_TCL = $(ABT_ROOT)/syn/post_cts.tcl
