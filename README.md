@@ -100,12 +100,12 @@ Failing tests that are accepted for now are listed in
 
 | figure | requirement | measured | measured by |
 |---|---|---|---|
-| cell area, macros included | none | 152,991 um² | `make synth` |
-| flip-flops | none | 173,068 | `make synth` |
+| cell area, macros included | none | 154,251 um² | `make synth` |
+| flip-flops | none | 173,898 | `make synth` |
 | multipliers of 8 bits or wider | 600 | 591 | `make synth` |
 | multipliers in filter bank and update | 280 | 264 | `make synth` |
 | SRAM macros | 320 kbit | 318.5 kbit | `make synth` |
-| worst setup slack, 400 MHz, slow corner | no negative slack | -6.0 ps, missed in the equalizer start solver (known issue synth) | `make synth` |
+| worst setup slack, 400 MHz, slow corner | no negative slack | 160.2 ps (filter bank MAC product) | `make synth` |
 | combined echo and NEXT cancellation, 100 m, 5G, end of NEXT | at least 50 dB | 52.7, 53.3, 53.3 and 53.0 dB | `make test` (`top_link_master_5g_s1`) |
 | combined echo and NEXT cancellation, 100 m, 2.5G, end of NEXT | at least 50 dB | 56.3, 56.0, 55.8 and 55.2 dB | `make test` (`top_link_master_2g5_s1`) |
 | combined echo and NEXT cancellation in DATA, 100 m, 5G | at least 50 dB | 52.7, 53.0, 53.9 and 53.7 dB, the lower of two windows, with no symbol error in 27,341 symbols | `make test` (`top_link_master_5g_s1`) |
@@ -115,8 +115,8 @@ Failing tests that are accepted for now are listed in
 | slicer SNR against the double-precision model, 100 m, 5G | within 0.5 dB | 0.08 to 0.26 dB below it, and 0.07 to 0.23 dB below the formats model (table below) | `make test` (`top_link_master_5g_s1`) |
 | slicer SNR against the double-precision model, 100 m, 2.5G | within 0.5 dB | 0.04 to 0.10 dB below it, and 0.02 to 0.05 dB from the formats model (table below) | `make test` (`top_link_master_2g5_s1`) |
 | slicer SNR against the model, 10 m, 5G | none, the requirement names the 100 m channel (the test holds the formats model within 0.5 dB) | 0.03 to 0.19 dB below the formats model, and 0.23 to 0.62 dB below the double-precision model (table below). In the other 10 m link tests up to 0.42 dB from the formats model and up to 0.93 dB below the double-precision model (known issue model_high_snr) | `make test` (`top_model_short_5g_s1`) |
-| combined echo and NEXT cancellation of a slave in DATA, 100 m, 5G | at least 50 dB | 52.7 to 54.1 dB at +100 ppm with no symbol error, slicer SNR 31.96, 33.79, 36.53 and 36.50 dB against 32.02, 33.80, 36.69 and 36.63 dB in the double-precision model; 53.3 to 54.0 dB at 0 ppm (seed 3) and 53.1 to 53.9 dB (seed 1) with no symbol error; the -100 ppm run stops in EXCHANGE (known issue) | `make test` (`top_link_slave_m100_s2`, `_p100_s1`, `_0ppm_s3`, `_0ppm_s1`) |
-| combined echo and NEXT cancellation of a slave in DATA, 100 m, 2.5G, +100 ppm | at least 50 dB | 55.8 to 56.3 dB, slicer SNR 37.44, 42.10, 43.17 and 43.28 dB against 37.43, 42.22, 43.25 and 43.33 dB in the double-precision model, with no symbol error in 25,187 symbols | `make test` (`top_link_slave_2g5_p100_s4`) |
+| combined echo and NEXT cancellation of a slave in DATA, 100 m, 5G | at least 50 dB | 53.2 to 54.4 dB at +100 ppm and 53.0 to 54.1 dB at -100 ppm, 52.8 to 54.0 dB and 53.3 to 54.0 dB at 0 ppm (seeds 1 and 3), each with no symbol error in about 27,200 symbols; slicer SNR 0.04 to 0.24 dB below the double-precision model on every pair (36.99, 35.06, 37.67 and 37.69 dB against 37.12, 35.21, 37.84 and 37.78 dB at +100 ppm) | `make test` (`top_link_slave_p100_s1`, `_m100_s2`, `_0ppm_s1`, `_0ppm_s3`) |
+| combined echo and NEXT cancellation of a slave in DATA, 100 m, 2.5G, +100 ppm | at least 50 dB | 55.9 to 56.4 dB, slicer SNR 37.37, 42.02, 43.45 and 43.08 dB against 37.30, 42.09, 43.45 and 43.24 dB in the double-precision model, with no symbol error in 24,735 symbols | `make test` (`top_link_slave_2g5_p100_s4`) |
 | fast retrain to DATA at 5G | 1,536 cycles | 1,259 cycles on the 100 m link and 1,257 on the 10 m link, both trained with the register defaults, 1,217 (full restore) and 447 (request after a capture boundary) in the control tests | `make test` (`top_retrain_trained_100m_5g_s1`, `top_retrain_trained_10m_5g_s1`, `top_retrain_capture_before_s1`, `_after_s3`) |
 | fast retrain to DATA at 2.5G, 100 m link | none | 2,190 cycles | `make test` (`top_retrain_trained_100m_2g5_s1`) |
 | MSE after fast retrain, within 4,096 symbols | within 1 dB | met: PAIR_MSE of pairs 0 to 3 comes back -0.08, -0.31, -0.03 and -0.04 dB from its value before the request on the 100 m link at 5G, 0.37, 0.46, -0.23 and 0.30 dB on the 10 m link at 5G, and 0.08, 0.10, -0.56 and 0.32 dB on the 100 m link at 2.5G; no symbol error before the request or after the restore | `make test` (`top_retrain_trained_100m_5g_s1`, `top_retrain_trained_10m_5g_s1`, `top_retrain_trained_100m_2g5_s1`) |
@@ -154,8 +154,10 @@ multipliers and about 16,100 um² of cell area with 16,318 flip-flops, most of i
 identification's 288 taps and residual tree and the solver's vectors and lanes. A slave's pair A
 takes the start too, with its main tap held at the loop's reference (receive equalizer note), and
 the slave's timing loop settles at a programmed detector target (TIMING.TED_TARGET) where the
-equalizer can train. The 5G slaves at +100 ppm and at 0 ppm (seeds 1 and 3) reach DATA without a
-symbol error; the other slave runs still fail (known issues).
+equalizer can train. A pair whose decisions stop following the partner in EQ is restarted, and
+one that has converged with its decisions inverted is turned (receive equalizer note, Pairs that
+do not follow the partner). Every slave run, at 5G at +100, -100 and 0 ppm and at 2.5G at
++100 ppm, reaches DATA without a symbol error.
 
 The slacks come from the synthesis timing report, which takes ideal clocks, wire loads by
 fan-out and only the buffers that synthesis builds itself. Synthesis sizes each path to just
@@ -170,22 +172,23 @@ into each unit is written to `build/synth/paths.rpt`.
 ### Synthesis by unit
 
 The figures of this table and of the synthesis rows above are from `make synth` of commit
-aea4db1, which gave the same figures in two runs.
+b99e09d. A run of 9d436e3, the same tree before the solver's output shift and width were
+registered, missed by 92.0 ps on that path with the same RTL elsewhere (known issue synth).
 
 | unit | area (um²) | share | flip-flops | multipliers | worst setup slack (ps) | worst path |
 |---|---|---|---|---|---|---|
-| `u_xform` | 40,809 | 26.7 % | 78,556 | 70 | 217.3 | twiddle multiplier of a path (to `u_twiddle.common_q`) |
-| `u_fbank` | 36,193 | 23.7 % | 19,261 | 168 | 200.1 | MAC product (to `high3_q`) |
-| `u_rxeq` | 33,378 | 21.8 % | 31,225 | 157 | -6.0 | start solver (to `u_start.u_solve.rr_q`) |
-| `u_update` | 21,177 | 13.8 % | 20,488 | 96 | 21.8 | constraint merge (to `merge_delta_q`) |
-| `u_snap` | 8,117 | 5.3 % | 8,990 | 0 | 275.9 | capture drain exponent (to `u_capture.drain_exp_q`) |
-| `u_thp` | 4,555 | 3.0 % | 2,718 | 96 | 237.1 | precoder group sum (to `group_sum_q`) |
-| `u_ecsum` | 4,432 | 2.9 % | 6,332 | 0 | 313.6 | estimate scaling (to `est_scaled_q`) |
-| `u_regs` | 1,460 | 1.0 % | 1,988 | 0 | 778.9 | read data select (to `resp_rdata_q`) |
-| `u_deskew` | 1,178 | 0.8 % | 2,157 | 0 | 1,378.3 | FIFO read (to `rd_data_q`) |
-| `u_conv` | 925 | 0.6 % | 687 | 4 | 240.9 | AGC gain product (to `product_q`) |
-| `u_timing` | 372 | 0.2 % | 373 | 0 | 374.2 | lock quiet counter (to `quiet_q`) |
-| `u_seq` | 360 | 0.2 % | 293 | 0 | 299.7 | control word (to `ctl_q`) |
+| `u_xform` | 40,777 | 26.4 % | 78,556 | 70 | 192.8 | twiddle product of a path (to `u_pair.prod_a_q`) |
+| `u_fbank` | 35,999 | 23.3 % | 19,261 | 168 | 160.2 | MAC product (to `high1_q`) |
+| `u_rxeq` | 34,415 | 22.3 % | 31,577 | 157 | 196.8 | FFE partial sum (to `u_ffe.sum1_q`) |
+| `u_update` | 21,172 | 13.7 % | 20,488 | 96 | 178.4 | error scaling (to `u_norm.serr_wr_q`) |
+| `u_snap` | 8,338 | 5.4 % | 9,242 | 0 | 376.6 | capture row shift (to `u_capture.drain_shift_q`) |
+| `u_thp` | 4,550 | 2.9 % | 2,718 | 96 | 242.7 | precoder group sum (to `group_sum_q`) |
+| `u_ecsum` | 4,428 | 2.9 % | 6,332 | 0 | 390.5 | estimate scaling (to `est_scaled_q`) |
+| `u_regs` | 1,462 | 0.9 % | 1,988 | 0 | 593.2 | read data select (to `resp_rdata_q`) |
+| `u_deskew` | 1,180 | 0.8 % | 2,157 | 0 | 1,374.5 | FIFO read (to `rd_data_q`) |
+| `u_conv` | 1,069 | 0.7 % | 792 | 4 | 324.5 | AGC gain product (to `product_q`) |
+| `u_timing` | 468 | 0.3 % | 493 | 0 | 282.4 | lock window sums (to `ted_total_q`) |
+| `u_seq` | 359 | 0.2 % | 294 | 0 | 334.8 | control word (to `ctl_q`) |
 
 The multiplier count comes from the word-level design that `syn/multipliers.tcl` writes. A
 product counts when both operands are run-time signals of 8 bits or more, so the timing
