@@ -19,6 +19,13 @@ added with these rows were run in the simulator and under Verilator with the
 same figures. The older tests that the rows name were not run again for this
 review, except the slave link tests of R5.
 
+Rows R27 to R31 review the changes made after R26 in the same way: the held
+AGC mean, the equalizer's own-decision and polarity checks with the start's
+restart and void solve, the timing lock on phase and the guard carried along
+while locked, the timing loop's tracking gear from EXCHANGE on, and the row
+shifts of the snapshot records. No test was run for these rows, and the
+tests they name were not run again.
+
 .. list-table::
    :header-rows: 1
    :widths: 5 35 8 32 20
@@ -392,3 +399,90 @@ review, except the slave link tests of R5.
      - ``canceller_snap_5g_s1`` (61.2 dB agreement in the lowest
        partition), ``canceller_snap_full_5g_s3``,
        ``top_retrain_trained_100m_5g_s1``
+   * - R27
+     - A clip in the last ``hold_blocks`` blocks of an AGC window keeps its
+       pair frozen in the cycle where ``agc_average`` falls, so that pair
+       keeps its last gain and not the mean. The converter note puts the last
+       gain up to 23 to 34 % from a long average, and saturation of the
+       equalizer input begins 4 to 13 % above that average (known issues,
+       agc_headroom), so DATA peaks of that pair can clip. A stop freezes
+       every pair in the falling cycle and keeps every last gain, as stated.
+       A fallback after a power of two of averaging blocks loads their mean,
+       which the next window adapts from.
+     - low
+     - Not fixed. Load the mean on a frozen pair as well, since its gain is
+       held and still summed during the freeze. ``conv_s1`` then needs the
+       frozen pair's check changed, because it requires the last gain.
+     - ``conv_s1`` (random window, frozen pair keeps its gain, a window of
+       three blocks keeps the last gain), ``seq_s1`` (``agc_average`` in
+       every cycle), ``model_rxeq``; no test puts a clip, stop or fallback
+       inside the averaging blocks
+   * - R28
+     - A turn leaves the start alone, unlike a restart. Take a pair whose
+       last identification window closed on inverted decisions (it went
+       inverted inside the detector's window, or its MSE was above 0x4000 at
+       that window end). Its solve of 22,892 cycles spans at least one
+       window end of 8,192 decisions at either rate, where the pair is
+       turned. The solve was formed from inverted decisions, so its FFE is
+       negated (``G`` and the right-hand side change sign, ``T`` and
+       ``H_d H_d^T`` do not), and the load undoes the turn while the DFE
+       still fits. If that is the eighth load, ``start_done`` rises and EQ
+       can be left at the next block end with every MSE low, up to 128
+       blocks before the next window end. The pair then decides inverted in
+       DATA. Also worked, and answered by the text: a restart during the
+       last solve near the EQ limit owes two windows and two solves (at
+       least about 850 blocks at 5G) and times out into the fallback; a
+       restart and a turn in one window (the restart wins); a restart in
+       the cycle of an exit (``start_done`` held low); EQ left during a
+       solve (void solve, R20).
+     - high
+     - Not fixed. On a turn, drop the pair's open window and void its solve
+       in flight as on a restart, or negate the FFE of a solve whose window
+       closed before the turn.
+     - ``rxeq_lock_trained_s1``, ``rxeq_lock_forced_2g5_s2`` and
+       ``rxeq_lock_inverted_s3`` (no start loads), ``rxeq_start_restart_s1``
+       to ``rxeq_start_restart_2g5_s4`` (void solve); no test turns or
+       restarts a pair while its window or solve is open, or near the EQ
+       limit
+   * - R29
+     - A phase that slips with the frequency at its limit never locks,
+       because a window that ends at a limit or in which the integrator
+       clipped never counts. With the guard carried along, a partner that steps by 10 ppm
+       while locked is followed as long as the frequency stays within
+       10,737 LSB of the mean of the last window whose phase held. A step
+       that the frequency crosses inside one window trips the guard, which
+       clears the lock, and the guard then stays at the old value, the state
+       of R18. The loop gains in the text do not show whether a 10 ppm step
+       does that.
+     - none
+     - The requirement gives an offset range and no frequency step, and a
+       crystal drifts slowly, so the guard band suffices.
+     - ``timing_limit_s1``, ``timing_slip_s1``, ``timing_2g5_slip_s2``,
+       ``timing_guard_s1``, ``timing_2g5_guard_s2``, ``timing_drift_s4``
+       (+95 to +80 ppm); no test steps the partner's frequency while locked
+   * - R30
+     - The timing loop runs ``shift_track`` from EXCHANGE on. At the EQ exit
+       only its step changes, and the integrator, the guard and the lock
+       windows carry on. A fallback goes to LISTEN, where every schedule
+       restarts. The phase still moves by 0.007 UI in EXCHANGE of a 2.5G
+       slave.
+     - none
+     - The specification answers it. The remaining step is listed (known
+       issues, exchange_phase_step).
+     - ``seq_s1`` (control word in every cycle),
+       ``top_link_slave_2g5_p100_s4`` (no symbol error),
+       ``top_link_slave_p100_s1``
+   * - R31
+     - A record whose rows are all zero takes the largest shift that 15 and
+       its exponent limit allow, every row takes its row limit, and every tap
+       stores and restores as zero. Only the exponent and the shifts differ,
+       and the CRC covers them. A row with a word that needs all 16 bits
+       keeps a shift of 0. The restore shifts left by 4 and right by at most
+       3, so it is exact, and its input words keep the sum bound of R26.
+       Pair records keep zero shifts.
+     - none
+     - The specification answers it.
+     - ``snap_5g_s1``, ``snap_2g5_s2``, ``snap_5g_full_s3`` and
+       ``snap_random_s4`` (rows narrowed, shifts beyond the record and at
+       the row limit), ``canceller_snap_5g_s1``, ``top_parts_10m_5g_s1``;
+       we did not find a test that stores an all-zero record
