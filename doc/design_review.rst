@@ -436,14 +436,17 @@ tests they name were not run again.
        the cycle of an exit (``start_done`` held low); EQ left during a
        solve (void solve, R20).
      - high
-     - Not fixed. On a turn, drop the pair's open window and void its solve
-       in flight as on a restart, or negate the FFE of a solve whose window
-       closed before the turn.
+     - A turn now restarts the pair's start as a restart does (its open
+       window dropped, its solve in flight void, both passes owed again),
+       but keeps the pair's taps. The EQ exit is held in the cycle of a
+       turn as in that of a restart.
      - ``rxeq_lock_trained_s1``, ``rxeq_lock_forced_2g5_s2`` and
        ``rxeq_lock_inverted_s3`` (no start loads), ``rxeq_start_restart_s1``
-       to ``rxeq_start_restart_2g5_s4`` (void solve); no test turns or
-       restarts a pair while its window or solve is open, or near the EQ
-       limit
+       to ``rxeq_start_restart_2g5_s4`` (void solve); the link tests run
+       on the change (``top_link_master_5g_s1``, ``_2g5_s1``,
+       ``top_link_slave_0ppm_s1``, ``_m100_s2``) gave the same figures as
+       without it, so none of them turned a pair; no test turns or restarts
+       a pair while its window or solve is open, or near the EQ limit
    * - R29
      - A phase that slips with the frequency at its limit never locks,
        because a window that ends at a limit or in which the integrator

@@ -18,6 +18,7 @@ timing_ring_margin            timing_ring_m200ppm_s1 passes, and both simulators
 deskew_margin                 top_deskew_50ns_s1 passes with slicer SNR 47.7 to 51.6 dB and no symbol error since the equalizer start was connected (34.4 to 36.0 dB before). Before the start, seeds 2 to 4 in the simulator passed with pair 1 at 30.7 to 34.8 dB, where bursts of errors one code off begin (slicer_error_wander). Those seeds and Verilator have not been run with the start.
 link_draw_margin              Since the benches draw from abt_rand_pkg instead of the simulator's $urandom, top_link_master_2g5_s1 made 16,636 symbol errors on pair 0 at 22.9 dB slicer SNR (1.1 dB below the model) before the equalizer start was connected, where the earlier draw gave five on pair 1, so these error counts depend on the draw. The shortfall of pair 1 at the end of NEXT on the 100 m link at 5G (48.3 dB) on this draw came from the DC estimate of AGC, whose error depends on the draw as well, and the trim of ECHO and NEXT removed it (converter note, Trim in ECHO and NEXT). The symbol errors that pair 1 at 5G and pair 0 at 2.5G then still made followed saturated equalizer input samples of the pair with the highest AGC gain, and ended when the AGC ran both of its gears (LIMIT.AGC_BLOCKS 64). The gain is now held at its mean over the second gear (converter note, Held gain). Some other lines of these tables still give the figures of the earlier draw.
 agc_headroom                  The AGC target (0x340) puts the s4.11 limit of the equalizer input at about four times the rms of the precoded DATA signal, and on the 100 m channel at 5G the largest DATA sample of 27,200 symbols lies 4 to 13 % under the limit at the gain of a long average (15.4 of 16 on pair 1 of top_link_slave_0ppm_s3). The held mean is 2.9 to 3.8 % rms from that gain (8 to 11 % at worst over 40 windows of a replay), so a pair can still saturate in DATA on another draw or a longer run (converter note, Equalizer input range). More room needs a lower AGC.TARGET reset value or a wider equalizer input, and the target also sets a slave's pinned pair A (slave_pair_a_gain).
+agc_average_freeze            Found in review, not tested (design review R27): a clip in the last FREEZE.HOLD blocks of an AGC window keeps its pair frozen in the cycle where the average is taken, so that pair keeps its last gain, which can lie 23 to 34 % from a long average, and its DATA peaks may then pass the equalizer input limit (agc_headroom). Loading the mean on a frozen pair as well would avoid it. No test puts a clip, stop or fallback inside the averaging blocks.
 slave_pair_a_gain             A slave's pair A keeps its FFE main tap at 1.0, so the AGC gain alone sets the scale of its output, and its slicer SNR follows the gain. Pair 0 of top_link_slave_p100_s1 gave 31.96 dB at a gain of 485 (model 32.02 dB) and 36.79 dB at 589 before the gain was averaged, and pair 0 of top_link_slave_0ppm_s3 34.42 dB at 516 against 34.04 dB at 461. The block stays within 0.2 dB of the model, which pins the same tap, but the target that gives pair A its best SNR on a cable is not known.
 slave_eq_tracking             Found and fixed: at the start of EQ in top_link_slave_p100_s1 pair A's decisions were 24 % wrong after the equalizer's restart on AGC entry, the loop tracked on them and its frequency ran to the limit within 600 blocks and stayed there, the phase slipped by 152 UI over EQ, and the start identified every window on decisions 5 to 49 % wrong (the master's were all right); a tracking guard now sets the frequency back to its held value whenever it strays 10 ppm from it (timing note, Tracking guard). A hold of the loop in EQ until pair A's MSE fell under a level was tried first and given up, because it kept the frequency error of LISTEN through EQ (top_link_slave_0ppm_s3, 2.4 ppm off, then ended EQ at -3.7 to -7.4 dB). Since then the loop locks pair A where the detector mean meets TIMING.TED_TARGET, near the phase of the master tests, TIMING trims the phase on the held frequency, and a pinned pair A takes a least-squares start solved around its main tap (timing note, Detector target; receive equalizer note, Least-squares start). With them top_link_slave_m100_s2 passes, and every 5G slave run leaves EQ, with pair A at -14.1 to -17.7 dB long-term. Open: while pair A's decisions are wrong the guard bounds the frequency but not the proportional path, and the detector target then pushes the phase early. A probe that unwraps the phase code (not kept) showed TIMING of top_link_slave_0ppm_s1 and top_link_slave_m100_s2 moving the phase a whole symbol early before it settled, which the testbench's phase note, taken modulo a symbol, shows only as -0.069 to -0.116 and 0.045 to -0.153 UI. A bound on the sum of the proportional steps from the end of the hold, while the training detector runs, was tried on a copy of the unit and not kept: with 1/8 UI and 3/8 UI the walk stopped at the bound and top_link_slave_0ppm_s1 passed with 3/8 UI, but top_link_slave_m100_s2 made one symbol error on pair 2 at 37.7 dB slicer SNR with either bound, and at 2.5G the 3/8 UI bound held the phase 0.4 UI early, where pair A never converged and top_link_slave_2g5_p100_s4 timed out in EQ. A bound parks the phase where the wrong decisions push it, so the push itself has to go, for example with a target that scales with the part of the detector that the wrong decisions shrink, or with the proportional path held until pair A's MSE shows right decisions. Before these changes the loop locked at the Mueller-Muller zero, 0.37 to 0.40 UI after the master's phase, where pair 1 of the master did not train (top_link_master_5g_s1 with the partner's phase moved by +0.16 to +0.38 UI), and pinned pair A's LMS alone ended EQ at -5.3 to -9.3 dB.
 synth                         make synth of b99e09d meets 400 MHz with 160.2 ps of setup slack (a MAC product of the filter bank), but only with synthesis built for 85 % of the period and a fan-out limit of 16, and the slack of a unit moves far between runs when the text of another unit changes. Today's runs gave -6.0 ps in the equalizer start solver (acc_q to rr_q) on aea4db1, +101.7 ps after that path's leading-bit search was registered beside the sum, and -92.0 ps on 9d436e3 in the solver's output conversion (out_q through the shift to wide_q), whose RTL had not changed, before its shift and width were registered with the tap read ahead. Both solver changes keep the result and the schedule. A path that has met once can therefore miss after an unrelated change, and the long combinational paths of the solver are the likeliest to. At the default aim the RTL missed by 25 to 40 ps in the single-cycle multipliers of the transform unit, filter bank and update, which cannot be split further without changing the canceller latency.

@@ -1237,8 +1237,11 @@ symbols. The detector compares one tap per advance and keeps the largest
 over the window. If it is negative, the pair's FFE is loaded with its own
 taps negated (saturating at the top code) through the load port, with the
 LMS hold of a load. The decisions turn the right way up in that advance,
-and the DFE keeps its taps, which are right for both polarities. A pinned
-pair keeps its main tap at 1.0 and is never turned. A cable that swaps the
+and the DFE keeps its taps, which are right for both polarities. The turn
+also restarts the pair's start (its open window is dropped, its solve in
+flight is void and both passes are owed again), because a window identified
+on the inverted decisions solves to a negated FFE, whose load would undo the
+turn. A pinned pair keeps its main tap at 1.0 and is never turned. A cable that swaps the
 wires of a pair would need the PCS to say so.
 
 Own decisions. The detector correlates each training decision with the FFE

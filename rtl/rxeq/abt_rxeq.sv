@@ -142,6 +142,7 @@ module abt_rxeq
   logic [NUM_PAIRS-1:0] start_pinned;
   logic [NUM_PAIRS-1:0] restart;  // the pair made its own decisions over a lock window
   logic [NUM_PAIRS-1:0] invert;  // the pair settled with inverted decisions
+  logic [NUM_PAIRS-1:0] start_restart;  // the pair's start is owed in full again
   logic [NUM_PAIRS-1:0] start_load;
   logic [NUM_PAIRS-1:0] start_final;
   logic start_done;
@@ -159,7 +160,7 @@ module abt_rxeq
       .x_i       (start_x_q[STAGE_DEC]),
       .negative_i(start_negative),
       .pinned_i  (start_pinned),
-      .restart_i (restart),
+      .restart_i (start_restart),
       .load_o    (start_load),
       .ffe_o     (start_ffe_taps),
       .dfe_o     (start_dfe_taps),
@@ -173,12 +174,16 @@ module abt_rxeq
     end else if (init_taps || early_state) begin
       tracking_q <= '0;
     end else if (start_run) begin
-      tracking_q <= start_final & ~restart;
+      tracking_q <= start_final & ~start_restart;
     end
   end
 
+  // A turn restarts the pair's start as well, because a window identified on the inverted
+  // decisions gives a negated FFE, whose load would undo the turn.
+  assign start_restart = restart | invert;
+
   // A restart owes the start new passes from the next cycle, so the exit is held in its own cycle.
-  assign start_done_o = start_done && !(|restart);
+  assign start_done_o = start_done && !(|start_restart);
 
   // PAIRS
   logic signed [NUM_PAIRS-1:0][FFE_Y_W-1:0] ffe_y;
