@@ -25,7 +25,7 @@ deskew_margin                 top_deskew_50ns_s1 passes with slicer SNR 47.7 to 
 link_draw_margin              Since the benches draw from abt_rand_pkg instead of the simulator's $urandom, top_link_master_2g5_s1 made 16,636 symbol errors on pair 0 at 22.9 dB slicer SNR (1.1 dB below the model) before the equalizer start was connected, where the earlier draw gave five on pair 1, so these error counts depend on the draw. The shortfall of pair 1 at the end of NEXT on the 100 m link at 5G (48.3 dB) on this draw came from the DC estimate of AGC, whose error depends on the draw as well, and the trim of ECHO and NEXT removed it (converter note, Trim in ECHO and NEXT). The symbol errors that pair 1 at 5G and pair 0 at 2.5G then still made followed saturated equalizer input samples of the pair with the highest AGC gain, and ended when the AGC ran both of its gears (LIMIT.AGC_BLOCKS 64). Some other lines of these tables still give the figures of the earlier draw.
 slave_eq_tracking             Found and fixed: at the start of EQ in top_link_slave_p100_s1 pair A's decisions were 24 % wrong after the equalizer's restart on AGC entry, the loop tracked on them and its frequency ran to the limit within 600 blocks and stayed there, the phase slipped by 152 UI over EQ, and the start identified every window on decisions 5 to 49 % wrong (the master's were all right); a tracking guard now sets the frequency back to its held value whenever it strays 10 ppm from it (timing note, Tracking guard). A hold of the loop in EQ until pair A's MSE fell under a level was tried first and given up, because it kept the frequency error of LISTEN through EQ (top_link_slave_0ppm_s3, 2.4 ppm off, then ended EQ at -3.7 to -7.4 dB). Since then the loop locks pair A where the detector mean meets TIMING.TED_TARGET, near the phase of the master tests, TIMING trims the phase on the held frequency, and a pinned pair A takes a least-squares start solved around its main tap (timing note, Detector target; receive equalizer note, Least-squares start). With them top_link_slave_m100_s2 passes, and every 5G slave run leaves EQ, with pair A at -14.1 to -17.7 dB long-term. Open: while pair A's decisions are wrong the guard bounds the frequency but not the proportional path, and the detector target then pushes the phase early, which moved it from -0.07 to -0.12 UI in TIMING of top_link_slave_0ppm_s1. Before these changes the loop locked at the Mueller-Muller zero, 0.37 to 0.40 UI after the master's phase, where pair 1 of the master did not train (top_link_master_5g_s1 with the partner's phase moved by +0.16 to +0.38 UI), and pinned pair A's LMS alone ended EQ at -5.3 to -9.3 dB.
 synth                         make synth meets 400 MHz (worst setup slack 19.9 ps, the capture record magnitude of the snapshot unit) only with synthesis built for 85 % of the period and a fan-out limit of 16. The slack moves far between runs of nearly the same RTL: the run before the solver's output read was split gave -12.2 ps in the equalizer start solver and 156.8 ps in the snapshot unit, and runs of the area branches gave 7.6 to 176.8 ps at other endpoints. At the default aim the same RTL missed by 25 to 40 ps in the single-cycle multipliers of the transform unit, filter bank and update, which cannot be split further without changing the canceller latency.
-pnr                           Layout runs unit by unit with port delays in place of the neighbours. Every unit passes on the RTL last queued for it (u_xform and u_fbank of aea4db1, u_rxeq and u_snap of 5e0c7f5, u_conv, u_seq and u_timing of 9d436e3, the others of be2b180), with no router DRC or antenna fault and 7 to 17 ps of hold slack after routing, and make eq proved each routed netlist equal to the RTL it was laid out from. Detailed routing takes up to 13 ps of hold slack back after the last hold repair and the flow repairs nothing after it, so hold is repaired with 15 or 20 ps in hand in u_xform, u_rxeq, u_fbank and u_snap. The proof of u_ecsum takes an unknown value of the RTL as any value, because the unit reads its 20-word error delay line with a 5-bit index and with unknowns taken as free no relation between the registers was found. The proof of u_regs leaves its clock crossings unchecked. make gls ran the netlist of make synth of a55a4c4 (1,030,404 cells with 69 macros) in the top-level bench from unknown values, and gls_x_init_s1, gls_reg_smoke_s1, gls_reset_apb_s1 and gls_reset_clk_s1 pass in the simulator in 50 s to 4 minutes each (compile included), with every control output known after reset and on every clk_i cycle outside it; it has not been run on the netlist of this tree. The gate-level bench does not run under Verilator: with its memory held to 6 GB on the shared machine, Verilator ran out of memory 32 s into reading the netlist (no larger build was tried), and x_init refuses a two-state start in any case. The routed netlists have not been simulated.
+pnr                           Layout runs unit by unit with port delays in place of the neighbours. Every unit was laid out from the commit that carries its final RTL (u_xform and u_fbank from aea4db1, u_snap from 5e0c7f5, u_conv, u_seq and u_timing from 9d436e3, u_rxeq from 3037af9, the others from be2b180) and passes, with no router DRC or antenna fault and 7 to 17 ps of hold slack after routing. make eq proved each routed netlist equal to the RTL it was laid out from and to the RTL of 3037af9 (u_xform to that of b99e09d, which is the same for that unit). Detailed routing takes up to 13 ps of hold slack back after the last hold repair and the flow repairs nothing after it, so hold is repaired with 15 or 20 ps in hand in u_xform, u_rxeq, u_fbank and u_snap. The proof of u_ecsum takes an unknown value of the RTL as any value, because the unit reads its 20-word error delay line with a 5-bit index and with unknowns taken as free no relation between the registers was found. The proof of u_regs leaves its clock crossings unchecked. make gls ran the netlist of make synth of a55a4c4 (1,030,404 cells with 69 macros) in the top-level bench from unknown values, and gls_x_init_s1, gls_reg_smoke_s1, gls_reset_apb_s1 and gls_reset_clk_s1 pass in the simulator in 50 s to 4 minutes each (compile included), with every control output known after reset and on every clk_i cycle outside it; it has not been run on the netlist of this tree. The gate-level bench does not run under Verilator: with its memory held to 6 GB on the shared machine, Verilator ran out of memory 32 s into reading the netlist (no larger build was tried), and x_init refuses a two-state start in any case. The routed netlists have not been simulated.
 ci_time                       The CI run aims at half an hour. With coverage added, .ci/run on a clean clone of 593e241 passed in 42 minutes (coverage 1,370 s, test 993 s) on 8 cores shared with layout and test runs of other work, and it has not been timed on a quiet machine.
 plant_through_tail            The through responses of the channel files stop at 256 taps (128 at 2.5G) and drop the transformer's slow undershoot, whose sum is -4.3 times the main cursor at 5G. The plant's far-end path therefore passes DC, and the baseline wander of the full response (-18.7 dB of the main cursor at 5G, -20.4 dB at 2.5G) never reaches the design. Fractional sampling phases are the band-limited interpolation of symbol-spaced taps, with no excess bandwidth.
 adc_offset                    The ADC model has no offset, so no top-level test checks that DC removal settles a real offset. With a time constant of 4,096 symbols the 32 AGC blocks remove only about 40 % of it, and the trim of ECHO and NEXT settles the rest (checked in conv_s1 and conv_s2), with that offset in the canceller error early in ECHO.

@@ -189,10 +189,10 @@ the RTL, unit by unit.
 
 ### Layout
 
-The whole design has about 876,000 cells, far past the 40,000 cells that one layout run may
-take, so `make pnr` synthesizes each unit on its own and lays it out from the same
-`syn/config.mk` and `syn/abt_top.sdc`. The SDC gives every unit port 30 % of the period as
-input or output delay in place of the neighbouring units. A unit without `pclk_i` gets a
+The whole design is far past the 40,000 cells that one layout run may take (its units have
+4,437 to 398,124 cells after layout), so `make pnr` synthesizes each unit on its own and lays
+it out from the same `syn/config.mk` and `syn/abt_top.sdc`. The SDC gives every unit port 30 %
+of the period as input or output delay in place of the neighbouring units. A unit without `pclk_i` gets a
 virtual APB clock. Slacks are the worst of the slow (WC) and fast (BC) corners after routing,
 and hold slacks, like setup slacks, are taken after the SDC's 50 ps of clock uncertainty. A
 unit fails on any router DRC or antenna fault, negative setup or hold slack, slew or
@@ -214,7 +214,7 @@ whose load average was 8 to 27 on its 8 cores during these runs.
 | `u_xform` | aea4db1 | 398,124 | 391.0 | 9.8 | 0 | passes | 9.8 | 166 | port `err_valid_i` to the error stage's block epoch (`u_errstage.block_epoch_q`) |
 | `u_fbank` (58 macros) | aea4db1 | 254,304 | 196.5 | 8.6 | 0 | passes | 18.6 | 139 | port `tx_spec_i` to port `sweep_o`, with no register between |
 | `u_update` (2 macros) | be2b180 | 231,220 | 219.0 | 7.1 | 0 | passes | 10.4 | 103 | port `sweep_i` to the constraint stream register of the launch (`u_launch.con_o`) |
-| `u_rxeq` | 5e0c7f5 | 319,181 | 199.7 | 11.7 | 0 | passes | 8.9 | 975 | FFE tap update of pair 2 (`u_ffe.step_q` to `tap_q`) |
+| `u_rxeq` | 3037af9 | 331,055 | 105.8 | 8.7 | 0 | passes | 21.0 | 946 | port `ctl_i` to an FFE tap of pair 3 (`u_ffe.tap_q`) |
 | `u_snap` (6 macros) | 5e0c7f5 | 71,375 | 563.6 | 16.7 | 0 | passes | 3.0 | 34 | port `win_req_i` to a register file of the store (`u_ram`) |
 | `u_ecsum` (3 macros) | be2b180 | 47,160 | 598.5 | 9.5 | 0 | passes | 2.6 | 43 | port `dc_fine_i` to the residual (`r_q`) |
 | `u_thp` | be2b180 | 40,424 | 522.4 | 7.0 | 0 | passes | 4.3 | 32 | precoder group sum (`v_hist_q` to `group_sum_q`) |
@@ -232,12 +232,14 @@ Hold is repaired with 10 ps in hand, with 15 ps in `u_xform` and `u_rxeq` and wi
 `u_fbank` and `u_snap`, because detailed routing takes a few ps back after the last repair and
 the flow repairs nothing after it. With 10 ps, `u_xform` of aea4db1 kept 1.7 ps into a word of
 a TX window, and `u_rxeq` of 5e0c7f5 missed by 3.1 ps between two registers of a DFE delay
-line. With 15 ps, routing took 12 ps back in `u_fbank` between two of its registers at the fast
-corner (3.1 ps left on the RTL of be2b180), and the snapshot store lost 11 ps on a register to
-the `res_o` port. On the RTL of be2b180 the hold repair after global
-routing also left six hold buffers in `u_fbank` past the slew limit, on address nets that a
-column of register files shares, so that unit repairs slew once more before detailed routing
-(`syn/post_grt.tcl`). On the RTL of aea4db1 that step found nothing to repair.
+line. With 15 ps, `u_fbank` of be2b180 kept 3.1 ps between two of its registers at the fast
+corner, and the snapshot store of an earlier RTL was 0.3 ps short on a register to the `res_o`
+port.
+
+On the RTL of be2b180 the hold repair after global routing left six hold buffers in `u_fbank`
+past the slew limit, on address nets that a column of register files shares. That unit
+therefore repairs slew once more before detailed routing (`syn/post_grt.tcl`). On the RTL of
+aea4db1 that step found nothing to repair.
 
 `u_ecsum` is laid out on a die for 30 % utilization with an 8 um macro halo, because at 40 %
 the router left shorts and spacing faults on M4 along the pins of a register file at the edge
@@ -254,8 +256,10 @@ from, so a change that should leave a unit's logic as it is can be checked again
 existing layout. The target writes both commits, and the RTL files that differ between them,
 to `build/pnr/<unit>/eq/compared.txt`.
 
-Every routed netlist in the table was proved equal to the RTL it was laid out from. The proof of `u_regs` does not check its clock crossings. The
-proof of `u_ecsum` takes an unknown value of the RTL as any value, because the unit reads its
-20-word error delay line with a 5-bit index and the RTL gives an unknown past its end. With the
-unknown taken as free no relation between the registers was found, and with the reset named
-the proof ran out of its budget.
+Every routed netlist in the table was proved equal to the RTL it was laid out from. Each was
+also proved against the RTL of 3037af9, the newest of these commits, except that of `u_xform`,
+which was proved against b99e09d, whose RTL of that unit is the same. The proof of `u_regs` does not check its clock crossings. The proof of `u_ecsum` takes an
+unknown value of the RTL as any value, because the unit reads its 20-word error delay line with
+a 5-bit index and the RTL gives an unknown past its end. With the unknown taken as free no
+relation between the registers was found, and with the reset named the proof ran out of its
+budget.
