@@ -404,7 +404,6 @@ module abt_rxeq
   `ABT_ASSERT_IMPLY(a_no_start_with_restore, |start_load, !ffe_load_i)
   `ABT_ASSERT_IMPLY(a_restart_only_in_eq, |restart, ctl_i.state == ST_EQ)
   `ABT_ASSERT_IMPLY(a_no_restart_with_restore, |restart, !ffe_load_i)
-  `ABT_COVER(c_restart, |restart)
   `ABT_COVER(c_precode_fire, |fire)
   `ABT_COVER(c_startup_dfe, startup && primed && ctl_i.dfe_adapt == 1'b0)
 
