@@ -123,7 +123,7 @@ Failing tests that are accepted for now are listed in
 | snapshot round trip, agreement of the lowest partition | none | 55.2 to 56.3 dB with the row shifts, the stored taps 56.4 to 58.0 dB and the restore transform 57.1 to 62.5 dB | `make test` (`canceller_snap_5g_s1`, `_2g5_s2`, `_full_5g_s3`, `_one_5g_s4`) |
 | snapshot capture at 5G, 56 partitions, loops frozen | none (28 blocks planned) | 1,792 cycles (28.0 blocks) | `make test` (`canceller_snap_lead_full_5g_s5`) |
 | snapshot capture at 5G, 56 partitions, boundary to done | none | 1,986 cycles (31.0 blocks), 1,988 in the link | `make test` (`canceller_snap_lead_full_5g_s5`, `top_snap_window_busy_s1`) |
-| line and branch coverage of the RTL | at least 90 % | 97.13 % of lines (1,116 of 1,149), 95.58 % of branches (1,340 of 1,402), every cover point hit, the tests of the known issues skipped and none failing | `make coverage` |
+| line and branch coverage of the RTL | at least 90 % | 96.86 % of lines (1,143 of 1,180), 94.75 % of branches (1,427 of 1,506), every cover point hit, the tests of the known issues skipped and none failing | `make coverage` |
 
 Slicer SNR of the block, of the double-precision model and of the model in the equalizer's
 formats, both started from the block's captured state and fed the same converter samples
