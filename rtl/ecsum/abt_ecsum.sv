@@ -395,9 +395,9 @@ module abt_ecsum
   assign r_valid_o = r_valid_q;
 
   // ERROR DELAY
-  // The training error waits SLICER_LAG samples, so that an error block leaves at the same
-  // time whichever source feeds it.
+  // The training error waits SLICER_LAG samples to leave in step with the slicer error.
   localparam int unsigned LagAddrW = $clog2(SLICER_LAG);
+  localparam int unsigned LagTop = 2 ** (LagAddrW - 1);  // first word with the top index bit
 
   typedef struct packed {
     logic                          first;
@@ -415,8 +415,8 @@ module abt_ecsum
   assign lag_in.first = r_first_q;
   assign lag_in.epoch = r_epoch_q;
   assign lag_in.r     = r_q;
-  // The line is exactly SLICER_LAG words, so a word is read in the cycle that overwrites it.
-  assign lag_rd       = lag_wr_q;
+  // A word is read as it is overwritten. An index past the line folds onto its last words.
+  assign lag_rd       = lag_wr_q[LagAddrW-1] ? (lag_wr_q & LagAddrW'(SLICER_LAG - 1)) : lag_wr_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -477,6 +477,9 @@ module abt_ecsum
   end
 
   // ASSERTIONS
+  `ABT_STATIC_ASSERT(((SLICER_LAG - LagTop) & (SLICER_LAG - LagTop - 1)) == 0,
+                     "lag line must end on a power of two past its top index bit",
+                     gen_lag_fold_check)
   `ABT_ASSERT_KNOWN(control_known, {r_valid_o, err_valid_o, err_first_o, replaying_q})
   `ABT_ASSERT_KNOWN(output_known, r_o)
   `ABT_ASSERT_KNOWN(error_known, err_o)
