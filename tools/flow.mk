@@ -40,10 +40,8 @@ PNR = /usr/local/bin/laypnr
 EQ_REF = gatesyn ref --top $(TOP) $(addprefix --lib ,$(CELL_LIBS) $(MACRO_LIBS)) \
 	--findings $(EQ_DIR)/in/findings.txt -o $(EQ_DIR)/in/ref.v -f $(RTL_F)
 
-# The canceller sum reads its 20-word error delay line and fill flags with a 5-bit index, and the
-# reference gives x past their ends. Its proof takes an x of the reference as any value, because
-# with golden_x: free it found no relation between the registers.
-EQ_GOLDEN_X = $(if $(filter abt_ecsum,$(TOP)),dont_care,free)
+# An x of the reference must be matched for every value it can take.
+EQ_GOLDEN_X = free
 
 # Every clock port of the unit is listed. With the APB clock beside clk_i the pulse and
 # crossing guard is off, so crossings are not checked here.
