@@ -225,7 +225,7 @@ whose load average was 8 to 27 on its 8 cores during these runs.
 | `u_update` (2 macros) | be2b180 | 231,220 | 219.0 | 7.1 | 0 | passes | 10.4 | 103 | port `sweep_i` to the constraint stream register of the launch (`u_launch.con_o`) |
 | `u_rxeq` | 3037af9 | 331,055 | 105.8 | 8.7 | 0 | passes | 21.0 | 946 | port `ctl_i` to an FFE tap of pair 3 (`u_ffe.tap_q`) |
 | `u_snap` (6 macros) | 5e0c7f5 | 71,375 | 563.6 | 16.7 | 0 | passes | 3.0 | 34 | port `win_req_i` to a register file of the store (`u_ram`) |
-| `u_ecsum` (3 macros) | be2b180 | 47,160 | 598.5 | 9.5 | 0 | passes | 2.6 | 43 | port `dc_fine_i` to the residual (`r_q`) |
+| `u_ecsum` (3 macros) | 059b35f | 45,739 | 590.6 | 9.7 | 0 | passes | 9.9 | 52 | port `dc_fine_i` to the residual (`r_q`) |
 | `u_thp` | be2b180 | 40,424 | 522.4 | 7.0 | 0 | passes | 4.3 | 32 | precoder group sum (`v_hist_q` to `group_sum_q`) |
 | `u_regs` | be2b180 | 23,008 | 973.5 | 7.9 | 0 | passes | 1.2 | 13 | port `status_i` to the read data (`resp_rdata_q`) |
 | `u_deskew` | be2b180 | 11,869 | 1,105.9 | 8.1 | 0 | passes | 1.8 | 4 | FIFO write flag to port `soft_o` (`written_q`) |
