@@ -12,7 +12,8 @@ testbench check the same statement.
 
 Every proof is run by ``make formal``, which prints one line per proof and fails
 on a failed, undecided, errored or timed-out proof. Each proof has 300 s unless
-it sets a limit of its own (``snap_capture_crc`` 660 s), which the runner
+it sets a limit of its own (``snap_capture_crc`` 660 s, ``snap_capture_meet``
+600 s), which the runner
 extends by 30 s for the prover to stop, and ``FORMAL_JOBS`` proofs (4 by
 default) run at a time. CI runs the target.
 
@@ -54,28 +55,39 @@ Proof                  Unit   Property                                          
 ``snap_owner``         Snap   Capture never runs beside verify or load, and capture and       PDR
                               restore never start together
 ``snap_capture``       Snap   Capture writes one set of one boundary, clears the mark         k-induction
-                              first, writes the mark last and only over a whole set, and      (depth 2)
-                              writes nothing after an abort
+                              first, writes the mark last and only over a whole set, writes   (depth 2)
+                              nothing after an abort, and writes the record of every stream
+                              it took whole, with both streams interleaved
 ``snap_capture_crc``   Snap   Each record's stored CRC equals the CRC of its rows as          k-induction
-                              written, and the header's that of the header row                (depth 2)
+                              written, and the header's that of the header row, with both     (depth 2)
+                              streams interleaved
+``snap_capture_meet``  Snap   The capture environment reaches a cycle in which both streams   cover
+                              run and every kept point of both was taken                      (depth 70)
 ====================== ====== =============================================================== ============
 
-``make formal FORMAL_JOBS=2`` on this tree proved all nine in 3 min 5 s of wall
-time, with two proofs at a time on a shared 8-core machine. The times below are
-each proof's own, from the same run.
+``snap_capture_meet`` is a reachability check, not a proof. It passes when the
+prover reaches the state within its depth, and fails otherwise.
+
+``make formal FORMAL_JOBS=2`` on this tree passed all ten (nine proofs and the
+cover) in 13 min 29 s of wall time, with two at a time on a shared 8-core
+machine whose load average was 42 to 55. The times below are each one's own,
+from the same run. The previous tree's nine proofs took 3 min 5 s at a lower
+load, with ``snap_capture`` in 27 s and ``snap_capture_crc`` in 120 s. At this
+load ``snap_capture_crc`` used 490 s of its 660 s.
 
 ====================== ======
 Proof                  Time
 ====================== ======
-``thp_swap``           25 s
-``thp_bypass``         5 s
-``thp_algebra``        4 s
-``thp_model``          60 s
-``snap_verify``        29 s
-``snap_load``          40 s
-``snap_owner``         30 s
-``snap_capture``       27 s
-``snap_capture_crc``   120 s
+``thp_swap``           111 s
+``thp_bypass``         12 s
+``thp_algebra``        8 s
+``thp_model``          223 s
+``snap_verify``        105 s
+``snap_load``          107 s
+``snap_owner``         69 s
+``snap_capture``       108 s
+``snap_capture_crc``   490 s
+``snap_capture_meet``  349 s
 ====================== ======
 
 THP precoder
@@ -196,6 +208,13 @@ written since.
   an engine runs.
 * Each record's stored CRC equals the CRC of its rows as written, and the
   header's CRC that of the header row (``capture_crc_a``).
+* The record of every capture stream whose 32 kept points were all taken is
+  written whole, its row 3 exactly 7 cycles after the stream's last cycle,
+  unless it was already written in this capture or the capture ended or was
+  aborted in between (``capture_record_a``). A point is taken when it names a
+  job of the running capture, with the epoch of a block since the boundary,
+  and comes after the pair records. This holds for both streams and so for both
+  record buffers.
 
 A whole capture takes thousands of cycles, so both capture proofs are
 inductive. Their environment, in the checker under ``SNAP_FV_CAPTURE``, adds
@@ -203,24 +222,47 @@ what the rest of the chip guarantees:
 
 * no restore starts (verify and load only read the RAM, and their ownership has
   its own proof),
-* capture results come as whole transforms, 64 points on consecutive cycles in
-  bit-reversed order with one tag, one transform at a time,
+* capture results come as the transform unit sends them (below),
 * a result names a job of the running capture (either capture stream), with the
   epoch of a block since the boundary,
 * no result arrives while the capture clears the header, settles or writes its
   pair records (the unit asserts this as ``records_after_pair_records``).
 
-The transform unit interleaves the kept points of the two capture streams in
-alternate cycles. The proofs give the streams one after the other, so the
-second record buffer and the interleaving are checked only in simulation.
+Each capture stream lasts 64 cycles and keeps a point in every second cycle,
+with ``idx`` the bit reverse of the cycle (0, 16, 8, ... 31) and one tag, and
+nothing in the cycles between, where the transform unit drops the points from
+32 up. The first stream (constraint IFFT path) starts in any cycle in which it
+is not running and no kept point of the second is due. The second (constraint
+FFT path) may start only 7 cycles after a first, as the update sends it, so
+the kept points of the two alternate. A first stream that starts while a
+second runs starts in one of the second's empty cycles, so its kept points
+fall in the second's empty cycles as well.
+Two streams in flight name different lanes, because each is the transform of
+its own job and a capture issues each lane once. These rules are one
+expression of the checker, ``shape_ok``, which the proofs assume and
+simulation asserts (``capture_stream_a``). The job and epoch rules are not
+asserted in simulation, because the unit testbench sends results of aborted
+captures on purpose.
+
+``snap_capture_meet`` checks that the environment lets the streams meet: from
+reset it reaches a cycle of the capture in which both streams are running and
+every kept point of both so far was taken. Bounded model checking reaches it
+first at step 67 after reset (depth 70). No shorter trace exists, because no
+point may come before the header clear, the 16 settle cycles and the four pair
+records are done, and the second stream starts 7 cycles after its first.
 
 The invariants that make the induction close tie the checker to the capture
 engine: its state, pair and step, the latched epoch and modes, the received
 set against the records written, the shift choice, drain and flush stages
 against the record being written, the job lanes and the highest lane issued,
-the blocks since the
-boundary, and the point pipeline and record buffer against the environment's
-stream. They also keep the verify and load engines idle.
+and the blocks since the boundary. For the streams they state that the first
+fills record buffer 0 and the second buffer 1, with the buffer's lane and fill
+flag, that the point pipeline holds the last kept point of the stream that
+sent it, and that each stream's drain follows its last cycle: the shift choice
+one cycle after, rows 0 to 3 read in the next four, rows 2 and 3 written in
+the two after. They also keep the verify and load engines idle, no stream
+running while the capture settles or writes its pair records, and the second
+stream 7 cycles behind its first.
 
 ``snap_capture`` proves every property except the CRC, with the CRC circuit
 replaced by a free value (``formal/snap/abt_snap_crc_fv.sv``), which the
@@ -266,13 +308,21 @@ The checkers are bound into the unit testbenches by the file lists in
 ``formal/thp`` and ``formal/snap``. The tests ``thp_props_s1``,
 ``thp_props_s2``, ``snap_props_5g_s1`` and ``snap_props_random_s4`` run every
 simulation property and pass in the simulator and under Verilator. The
-proof-only relations and environment of the capture checker are not compiled
-there.
+capture checker's stream tracking is compiled there too, for the stream shape
+(``capture_stream_a``) and the record property (``capture_record_a``), and
+under Verilator both benches reach its cover points of two streams meeting
+(``capture_streams_meet_c``) and of a second stream's record written
+(``capture_second_record_c``). The job rules of the environment and the
+invariants are compiled for the proofs only.
 
 The proofs were checked against planted faults on copies of the RTL. With tap 3
 multiplied by the code one symbol too old, ``thp_model`` fails its induction
 step. With a pair record written with the next epoch, and with the abort
 ignored by the capture engine, ``snap_capture`` fails its induction step. With
 row 2 of a canceller record held one row early, ``snap_capture_crc`` fails its
-induction step. The base cases of these proofs are too short to reach the
+induction step. With the drain taking the lane of buffer 0 for the record of
+either buffer, ``snap_capture`` fails its induction step and
+``snap_props_5g_s1`` fails ``capture_record_a``. With the second stream sent 9
+cycles after the first in a copy of the testbench, ``snap_props_5g_s1`` fails
+``capture_stream_a``. The base cases of these proofs are too short to reach the
 faults, so the failures are of the induction step alone.

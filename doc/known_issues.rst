@@ -9,7 +9,6 @@ fixed.
 ============================  ==========================================================================
 Test or target                Reason
 ============================  ==========================================================================
-snap_capture                  The proofs give the two capture streams one after the other, while the transform unit interleaves their kept points in alternate cycles, so the second record buffer and the interleaving are checked in simulation only (snap_props_5g_s1, snap_props_random_s4 and the top-level retrain tests).
 rxeq_reference_gap            The equalizer bench's reference now starts each pair where the hardware starts and takes its formats, and every plant test passes in both simulators with the same figures. On the 100 m channel decision-directed training still leaves the hardware and the reference up to 1.45 dB apart on a pair (rxeq_ref100m_5g_s4, pair 2, and 1.37 dB on seed 4 of the 2.5G run by hand), against the 1.5 dB window, so that check has little margin there.
 model_comparison_scope        The block and model comparison runs in every link test that reaches DATA but these. The 2.5G precode phase tests do not take it, because its capture freezes every loop about 140 symbols into DATA and pair 1 of c0 and c1 then makes 5 symbol errors during the freeze, where those runs pass without it. top_deskew_50ns_s1 does not take it, because top_model_short_5g_s1 is the same run with it. Of the corner tests only the three trained retrain tests take it, over the window before the request (within 0.21 dB of the column each one checks), and the others have no dump for the model.
 exchange_phase_step           In a 2.5G slave the sampling phase still moves in EXCHANGE, by 0.007 UI in top_link_slave_2g5_p100_s4 with the tracking gear of the timing loop there (0.015 UI with the acquisition gear before), and the data detector pulls it back in the first 500 symbols of DATA, where pair A's slicer error peaks at 0.26 level rms over 125 symbols against 0.15 to 0.19 on either side. That run now makes no symbol error, but pair A has the least margin of the four (35.7 dB slicer SNR, 35.7 dB in the model), so another seed may err there. The master at 2.5G shows no such step (top_link_master_2g5_s1, 0.06 level throughout). Why the phase drifts on the training detector's target in EXCHANGE is not known (sequencer note, Gear schedules).

@@ -44,7 +44,9 @@ module abt_snap_cap_props
     input logic       [     SLOT_W-1:0]                               cap_point_idx_i,
     input logic       [       ID_W-1:0]                               cap_point_lane_i,
     input logic       [            1:0]                               cap_filling_i,
-    input logic       [       ID_W-1:0]                               cap_record_lane_i,
+    input logic       [            1:0][    ID_W-1:0]                 cap_record_lane_i,
+    input logic                                                       cap_drain_buffer_i,
+    input logic       [            4:0]                               cap_settle_i,
     input logic       [     PAIR_W-1:0]                               cap_job_pair_i,
     input logic       [     PART_W-1:0]                               cap_job_part_i,
     input logic                                                       cap_jobs_left_i,
@@ -272,22 +274,16 @@ module abt_snap_cap_props
                     (!valid_o || valid_q || window_q || (done_q && marked_q)) &&
                     (!done_o || capturing_q) && (!window_write_i || !busy_o);
 
-`ifdef FORMAL
-
-`ifdef SNAP_FV_CAPTURE
-  // ENVIRONMENT OF THE CAPTURE PROOFS
-  // Capture results come as whole transforms: 64 points on consecutive cycles in
-  // bit-reversed order with one tag, only for jobs issued in the running capture,
-  // with the epoch of a block since its boundary, and never while the capture is
-  // still at its pair records (the unit asserts this as records_after_pair_records).
-  localparam logic [2:0] CAP_IDLE = 3'd0;
-  localparam logic [2:0] CAP_CLEAR = 3'd1;
-  localparam logic [2:0] CAP_SETTLE = 3'd2;
-  localparam logic [2:0] CAP_PAIR_CRC = 3'd3;
-  localparam logic [2:0] CAP_PAIR_WRITE = 3'd4;
-  localparam logic [2:0] CAP_CANCEL = 3'd5;
-  localparam logic [2:0] CAP_HEADER_CRC = 3'd6;
-  localparam logic [2:0] CAP_HEADER_WRITE = 3'd7;
+  // CAPTURE STREAMS
+  // The transform unit sends each capture result as a stream of 64 cycles that keeps a point in
+  // every second cycle, in bit-reversed order with one tag. The first stream (constraint IFFT
+  // path) starts in a cycle where no kept point of the second is due, and the second (constraint
+  // FFT path) starts 7 cycles after a first, so their kept points alternate. Two streams in
+  // flight name different jobs. The proofs assume this shape and simulation asserts it.
+  localparam int unsigned STREAMS = 2;
+  localparam logic [SLOT_W-1:0] SECOND_OFFSET = 6'd7;
+  localparam logic [SLOT_W-1:0] STREAM_END = 6'd63;
+  localparam logic [2:0] TAIL_END = 3'd7;  // cycles from a stream's end to its row 3 write
 
   function automatic logic [ID_W-1:0] lane_id(input logic [PAIR_W-1:0] pair,
                                               input logic [PART_W-1:0] part);
@@ -302,42 +298,78 @@ module abt_snap_cap_props
     return result;
   endfunction
 
-  logic                      block_last;
-  logic                      busy;
-  logic                      cap_point;
-  logic                      stream_q;
-  logic    [     SLOT_W-1:0] point_q;
-  xf_tag_t                   stream_tag_q;
-  logic    [     SLOT_W-1:0] point;
-  logic    [     SLOT_W-1:0] reversed;
-  logic    [  NUM_LANES-1:0] issued_q;
-  logic    [TAG_EPOCH_W-1:0] blocks_q;
-  logic    [TAG_EPOCH_W-1:0] age;
-  logic    [       ID_W-1:0] stream_lane;
+  logic                                  block_last;
+  logic                                  cap_busy;
+  logic                                  cap_point;
+  logic    [    STREAMS-1:0]             run_q;  // stream in flight
+  logic    [    STREAMS-1:0][SLOT_W-1:0] phase_q;  // cycle of the stream, 1 to 63
+  xf_tag_t [    STREAMS-1:0]             tag_q;
+  logic    [    STREAMS-1:0][       2:0] tail_q;  // cycles since the stream's last cycle
+  logic    [    STREAMS-1:0][  ID_W-1:0] tail_lane_q;
+  logic    [    STREAMS-1:0][  ID_W-1:0] lane;
+  logic    [    STREAMS-1:0]             due;  // a kept point of the stream is due
+  logic    [    STREAMS-1:0]             begin_stream;
+  logic                                  shape_ok;
+  logic    [  NUM_LANES-1:0]             issued_q;
+  logic    [TAG_EPOCH_W-1:0]             blocks_q;
+  logic    [TAG_EPOCH_W-1:0]             age;
+  logic    [       ID_W-1:0]             point_lane;
 
   assign block_last = timebase_i.cycle == ((timebase_i.rate == RATE_5G) ?
       CYCLE_W'(BLOCK_LEN - 1) : CYCLE_W'(2 * BLOCK_LEN - 1));
-  assign busy = cap_state_i != CAP_IDLE;
+  assign cap_busy = cap_state_i != '0;
   assign cap_point = cap_i.valid && (cap_i.tag.kind == XF_CAP_IFFT);
-  assign point = stream_q ? point_q : '0;
   assign age = TAG_EPOCH_W'(timebase_i.epoch) - cap_i.tag.epoch;
-  assign stream_lane = lane_id(stream_tag_q.pair, stream_tag_q.part);
+  assign point_lane = lane_id(cap_i.tag.pair, cap_i.tag.part);
 
-  assign reversed = reverse(point);
+  always_comb begin
+    for (int stream = 0; stream < STREAMS; stream++) begin
+      lane[stream] = lane_id(tag_q[stream].pair, tag_q[stream].part);
+      due[stream]  = run_q[stream] && !phase_q[stream][0];
+    end
+    begin_stream[0] = cap_point && !run_q[0] && !due[1];
+    begin_stream[1] = cap_point && run_q[0] && (phase_q[0] == SECOND_OFFSET) && !run_q[1];
+
+    shape_ok = 1'b1;
+    if (due[0]) begin
+      shape_ok = cap_point && (cap_i.tag == tag_q[0]) && (cap_i.idx == reverse(phase_q[0]));
+    end else if (due[1]) begin
+      shape_ok = cap_point && (cap_i.tag == tag_q[1]) && (cap_i.idx == reverse(phase_q[1]));
+    end else if (cap_point) begin
+      shape_ok = (begin_stream != '0) && (cap_i.idx == '0);
+    end
+    if (begin_stream[0] && run_q[1]) begin
+      shape_ok &= point_lane != lane[1];
+    end
+    if (begin_stream[1]) begin
+      shape_ok &= point_lane != lane[0];
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      stream_q     <= 1'b0;
-      point_q      <= '0;
-      stream_tag_q <= '0;
-      issued_q     <= '0;
-      blocks_q     <= '0;
+      run_q       <= '0;
+      phase_q     <= '0;
+      tag_q       <= '0;
+      tail_q      <= '0;
+      tail_lane_q <= '0;
+      issued_q    <= '0;
+      blocks_q    <= '0;
     end else begin
-      if (cap_point) begin
-        stream_q <= point != '1;
-        point_q  <= point + 1'b1;
-        if (!stream_q) begin
-          stream_tag_q <= cap_i.tag;
+      for (int stream = 0; stream < STREAMS; stream++) begin
+        if (begin_stream[stream]) begin
+          run_q[stream]   <= 1'b1;
+          phase_q[stream] <= 6'd1;
+          tag_q[stream]   <= cap_i.tag;
+        end else if (run_q[stream]) begin
+          phase_q[stream] <= phase_q[stream] + 1'b1;
+          run_q[stream]   <= phase_q[stream] != STREAM_END;
+        end
+        if (run_q[stream] && (phase_q[stream] == STREAM_END)) begin
+          tail_q[stream]      <= 3'd1;
+          tail_lane_q[stream] <= lane[stream];
+        end else if (tail_q[stream] != '0) begin
+          tail_q[stream] <= (tail_q[stream] == TAIL_END) ? '0 : tail_q[stream] + 1'b1;
         end
       end
       if (start) begin
@@ -350,22 +382,85 @@ module abt_snap_cap_props
         if (job_o.capture_fft) begin
           issued_q[lane_id(job_o.pair_fft, job_o.part_fft)] <= 1'b1;
         end
-        if (busy && !abort_i && block_last && (blocks_q != '1)) begin
+        if (cap_busy && !abort_i && block_last && (blocks_q != '1)) begin
           blocks_q <= blocks_q + 1'b1;
         end
       end
     end
   end
 
-  always_comb begin
-    if (stream_q) begin
-      assume (cap_point && (cap_i.tag == stream_tag_q));
+  // RECORDS OF WHOLE STREAMS
+  // A kept point is taken when it names a job of the running capture and comes after the pair
+  // records. The record of a stream whose every kept point was taken is written whole: its row
+  // 3 is written 7 cycles after the stream's last cycle, unless it was written before in this
+  // capture or the capture ended or was aborted in between.
+  logic               collecting;
+  logic               point_taken;
+  logic [STREAMS-1:0] taken_q;  // every kept point of the stream so far was taken
+  logic [STREAMS-1:0] owed_q;  // record of a whole stream still to be written
+  logic               kept_ok;
+
+  assign collecting = capturing_q && !abort_i && !done_o && (written_q[NUM_LANES+:NUM_PAIRS] == '1);
+  assign point_taken = collecting && (cap_i.tag.part < PART_W'(NUM_PARTS)) &&
+                       issued_q[point_lane] && (age <= blocks_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      taken_q <= '0;
+      owed_q  <= '0;
+    end else begin
+      for (int stream = 0; stream < STREAMS; stream++) begin
+        if (begin_stream[stream]) begin
+          taken_q[stream] <= point_taken;
+        end else if (due[stream]) begin
+          taken_q[stream] <= taken_q[stream] && point_taken;
+        end
+        if (start || abort_i || done_o) begin
+          owed_q[stream] <= 1'b0;
+        end else if (run_q[stream] && (phase_q[stream] == STREAM_END)) begin
+          owed_q[stream] <= taken_q[stream];
+        end else if (tail_q[stream] == TAIL_END) begin
+          owed_q[stream] <= 1'b0;
+        end
+      end
     end
+  end
+
+  always_comb begin
+    kept_ok = 1'b1;
+    for (int stream = 0; stream < STREAMS; stream++) begin
+      if (owed_q[stream] && (tail_q[stream] == TAIL_END)) begin
+        kept_ok &= written_q[tail_lane_q[stream]] ||
+            (capture_write && !is_header && (write_id == tail_lane_q[stream]) &&
+             (write_row == 2'd3));
+      end
+    end
+  end
+
+`ifdef FORMAL
+
+`ifdef SNAP_FV_CAPTURE
+  // ENVIRONMENT OF THE CAPTURE PROOFS
+  // Capture results have the shape above. Every kept point names a job issued in the running
+  // capture, with the epoch of a block since its boundary, and never comes while the capture
+  // is still at its pair records (the unit asserts this as records_after_pair_records).
+  localparam logic [2:0] CAP_IDLE = 3'd0;
+  localparam logic [2:0] CAP_CLEAR = 3'd1;
+  localparam logic [2:0] CAP_SETTLE = 3'd2;
+  localparam logic [2:0] CAP_PAIR_CRC = 3'd3;
+  localparam logic [2:0] CAP_PAIR_WRITE = 3'd4;
+  localparam logic [2:0] CAP_CANCEL = 3'd5;
+  localparam logic [2:0] CAP_HEADER_CRC = 3'd6;
+  localparam logic [2:0] CAP_HEADER_WRITE = 3'd7;
+
+  logic busy;
+
+  assign busy = cap_busy;
+
+  always_comb begin
+    assume (shape_ok);
     if (cap_point) begin
-      assume (cap_i.idx == reversed);
-      assume ((cap_i.tag.part < PART_W'(NUM_PARTS)) && issued_q[lane_id(
-          cap_i.tag.pair, cap_i.tag.part
-      )] && (age <= blocks_q));
+      assume ((cap_i.tag.part < PART_W'(NUM_PARTS)) && issued_q[point_lane] && (age <= blocks_q));
       assume (!(cap_state_i inside {CAP_CLEAR, CAP_SETTLE, CAP_PAIR_CRC, CAP_PAIR_WRITE}));
     end
   end
@@ -479,39 +574,121 @@ module abt_snap_cap_props
     end
   end
 
-  // One stream at a time fills buffer 0, and a record drains before the next ends.
+  // The streams as the environment sends them, and in the record buffers. The first stream
+  // fills buffer 0 and the second buffer 1. A record's drain follows its stream's last cycle:
+  // the shift choice, rows 0 to 3 read, then rows 2 and 3 written.
+  logic [STREAMS-1:0] tail_setup;
+  logic [STREAMS-1:0] tail_drain;
+  logic [STREAMS-1:0] tail_flush;
+
   always_comb begin
-    stream_ok = (stream_q == (point_q != '0));
-    if (cap_point_valid_i) begin
-      stream_ok &= stream_q && (cap_point_lane_i == stream_lane) &&
-          (cap_point_idx_i == reverse(SLOT_W'(point_q - 1'b1)));
+    for (int stream = 0; stream < STREAMS; stream++) begin
+      tail_setup[stream] = tail_q[stream] == 3'd1;
+      tail_drain[stream] = (tail_q[stream] >= 3'd2) && (tail_q[stream] <= 3'd5);
+      tail_flush[stream] = tail_q[stream] >= 3'd6;
     end
-    if (cap_state_i == CAP_CANCEL) begin
-      if (!stream_q) begin
-        stream_ok &= cap_filling_i == '0;
-      end else if (point_q == 6'd1) begin
-        stream_ok &= (cap_filling_i == '0) && cap_point_valid_i;
+  end
+
+  always_comb begin
+    stream_ok = 1'b1;
+    for (int stream = 0; stream < STREAMS; stream++) begin
+      stream_ok &= (run_q[stream] == (phase_q[stream] != '0)) && (tail_q[stream] <= TAIL_END);
+    end
+    // The second stream runs 7 cycles behind its first, and a later first keeps to the
+    // second's empty cycles.
+    if (run_q[1]) begin
+      if (phase_q[1] <= 6'd56) begin
+        stream_ok &= run_q[0] && (phase_q[0] == phase_q[1] + SECOND_OFFSET);
       end else begin
-        stream_ok &= (cap_filling_i == 2'b01) && (cap_record_lane_i == stream_lane);
+        stream_ok &= (tail_q[0] == 3'(phase_q[1] - 6'd56)) &&
+            (!run_q[0] || ((phase_q[0] <= phase_q[1] - 6'd57) && (phase_q[0][0] != phase_q[1][0])));
       end
-      // The shift choice delays the drain by one cycle behind the next record.
-      if (cap_setup_i) begin
-        stream_ok &= !stream_q;
+    end
+    if (run_q[0] && run_q[1]) begin
+      stream_ok &= lane[0] != lane[1];
+    end
+    if (tail_q[0] != '0) begin
+      stream_ok &= (tail_q[1] == '0) && (!run_q[0] || (phase_q[0] < 6'(tail_q[0])));
+    end
+    if (tail_q[1] != '0) begin
+      stream_ok &= !run_q[0] || (phase_q[0] <= 6'd6 + 6'(tail_q[1]));
+    end
+
+    // No stream runs while the capture settles or writes its pair records.
+    if (cap_state_i == CAP_SETTLE) begin
+      stream_ok &= (run_q == '0);
+      for (int stream = 0; stream < STREAMS; stream++) begin
+        stream_ok &= (tail_q[stream] == '0) || (5'(tail_q[stream]) + cap_settle_i >= 5'd16);
       end
-      if (cap_drain_i != '0) begin
-        stream_ok &= !stream_q || (point_q <= SLOT_W'(cap_drain_i));
+    end
+    if (cap_state_i inside {CAP_PAIR_CRC, CAP_PAIR_WRITE}) begin
+      stream_ok &= (run_q == '0) && (tail_q == '0);
+    end
+
+    // A stream's record is owed only while the capture collects or ends.
+    for (int stream = 0; stream < STREAMS; stream++) begin
+      if (run_q[stream] && taken_q[stream] && phase_q[stream][0]) begin
+        stream_ok &= (cap_state_i inside {CAP_CANCEL, CAP_HEADER_CRC, CAP_HEADER_WRITE}) || done_o;
       end
-      if (cap_flush_i != '0) begin
-        stream_ok &= !stream_q || (point_q <= SLOT_W'(cap_flush_i) + 6'd3);
+      if (owed_q[stream]) begin
+        stream_ok &= (tail_q[stream] != '0) && (tail_lane_q[stream] < ID_W'(NUM_LANES)) &&
+            issued_q[tail_lane_q[stream]] &&
+            ((cap_state_i inside {CAP_CANCEL, CAP_HEADER_CRC, CAP_HEADER_WRITE}) || done_o);
+      end
+    end
+
+    if (cap_state_i == CAP_CANCEL) begin
+      for (int stream = 0; stream < STREAMS; stream++) begin
+        if (run_q[stream]) begin
+          stream_ok &= (tag_q[stream].part < PART_W'(NUM_PARTS)) && issued_q[lane[stream]];
+        end
+        if (tail_q[stream] != '0) begin
+          stream_ok &= (tail_lane_q[stream] < ID_W'(NUM_LANES)) && issued_q[tail_lane_q[stream]];
+        end
+        stream_ok &= cap_filling_i[stream] == (run_q[stream] && (phase_q[stream] >= 6'd2));
+        if (run_q[stream] && (phase_q[stream] >= 6'd2)) begin
+          stream_ok &= cap_record_lane_i[stream] == lane[stream];
+        end
+        if (run_q[stream] && phase_q[stream][0]) begin
+          stream_ok &= cap_point_valid_i && (cap_point_lane_i == lane[stream]) &&
+              (cap_point_idx_i == reverse(phase_q[stream] - 1'b1));
+        end
+        if (tail_q[stream] != '0) begin
+          stream_ok &= (cap_drain_buffer_i == 1'(stream)) &&
+              (cap_drain_lane_i == tail_lane_q[stream]);
+        end
+      end
+      stream_ok &= cap_point_valid_i ==
+          ((run_q[0] && phase_q[0][0]) || (run_q[1] && phase_q[1][0]));
+      stream_ok &= (cap_setup_i == (tail_setup != '0)) &&
+          ((cap_drain_i != '0) == (tail_drain != '0)) &&
+          ((cap_flush_i != '0) == (tail_flush != '0));
+      for (int stream = 0; stream < STREAMS; stream++) begin
+        if (tail_drain[stream]) begin
+          stream_ok &= cap_drain_i == tail_q[stream] - 3'd1;
+        end
+        if (tail_flush[stream]) begin
+          stream_ok &= cap_flush_i == 2'(tail_q[stream] - 3'd4);
+        end
       end
     end
   end
+
+`ifdef SNAP_FV_COVER
+  // The two streams meet in the capture.
+  always_comb begin
+    if (rst_ni) begin
+      cover ((cap_state_i == CAP_CANCEL) && (run_q == 2'b11) && taken_q[0] && taken_q[1]);
+    end
+  end
+`endif
 
 `ifndef SNAP_FV_CAPTURE_CRC
   always_comb begin
     if (rst_ni) begin
       assert (write_ok);
       assert (valid_ok);
+      assert (kept_ok);
       assert (engine_ok);
       assert (record_ok);
       assert (lanes_ok);
@@ -669,9 +846,13 @@ module abt_snap_cap_props
   `ABT_ASSERT(capture_write_a, write_ok)
   `ABT_ASSERT(capture_valid_a, valid_ok)
   `ABT_ASSERT(capture_crc_a, crc_ok)
+  `ABT_ASSERT(capture_record_a, kept_ok)
+  `ABT_ASSERT(capture_stream_a, shape_ok)
   `ABT_ASSERT_NEXT(capture_clears_valid_a, start, !valid_o)
   `ABT_COVER(capture_marked_c, capture_write && is_header && has_mark)
   `ABT_COVER(capture_aborted_c, capturing_q && abort_i)
+  `ABT_COVER(capture_streams_meet_c, (run_q == 2'b11) && taken_q[0] && taken_q[1])
+  `ABT_COVER(capture_second_record_c, owed_q[1] && (tail_q[1] == TAIL_END))
 
 `endif
 
