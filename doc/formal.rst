@@ -259,8 +259,8 @@ and the blocks since the boundary. For the streams they state that the first
 fills record buffer 0 and the second buffer 1, with the buffer's lane and fill
 flag, that the point pipeline holds the last kept point of the stream that
 sent it, and that each stream's drain follows its last cycle: the shift choice
-one cycle after, rows 0 to 3 read in the next four, rows 2 and 3 written in
-the two after. They also keep the verify and load engines idle, no stream
+one cycle after, rows 0 to 3 read in the next four (rows 0 and 1 written as
+they are read), rows 2 and 3 written in the two after. They also keep the verify and load engines idle, no stream
 running while the capture settles or writes its pair records, and the second
 stream 7 cycles behind its first.
 

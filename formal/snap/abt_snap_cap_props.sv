@@ -576,7 +576,7 @@ module abt_snap_cap_props
 
   // The streams as the environment sends them, and in the record buffers. The first stream
   // fills buffer 0 and the second buffer 1. A record's drain follows its stream's last cycle:
-  // the shift choice, rows 0 to 3 read, then rows 2 and 3 written.
+  // the shift choice, rows 0 to 3 read (0 and 1 written), then rows 2 and 3 written.
   logic [STREAMS-1:0] tail_setup;
   logic [STREAMS-1:0] tail_drain;
   logic [STREAMS-1:0] tail_flush;
