@@ -113,7 +113,8 @@ module abt_conv
   // AGC AVERAGE
   // The gain takes its mean in the cycle where agc_average falls. The mean is a shift by the
   // count's one set bit, so a window cut short to a count that is not a power of two (a stop
-  // or a fallback) keeps the last gain instead.
+  // or a fallback) keeps the last gain instead. A frozen pair loads the mean as well, because
+  // a clip late in the window would otherwise leave it at one noisy sample of the loop.
   logic [AVG_COUNT_W-1:0] average_count_q;
   logic [AVG_SHIFT_W-1:0] average_shift;
   logic                   average_seen_q;
@@ -351,7 +352,7 @@ module abt_conv
     assign average_wide = AVG_WIDE_W'(average_sum_q) << (AVG_SHIFT_W'(GAIN_EXTRA) - average_shift);
     assign average_gain = (average_wide > AVG_WIDE_W'(2 ** GAIN_ACC_W - 1)) ? '1
                                                                           : GAIN_ACC_W'(average_wide);
-    assign settle = average_ready && !ctl_i.freeze[p];
+    assign settle = average_ready;
 
     // Gain update
     assign agc_enable = ctl_i.agc_adapt && !ctl_i.freeze[p];
@@ -419,6 +420,7 @@ module abt_conv
     `ABT_ASSERT_NEXT(dac_silent_a, sym_en && ctl_i.tx_silent, dac_data_o[p] == '0)
     `ABT_COVER(clip_c, clip_q)
     `ABT_COVER(gain_floor_c, agc_enable && (gain_acc_q == '0))
+    `ABT_COVER(frozen_settle_c, settle && ctl_i.freeze[p])
 
   end : gen_pair
 

@@ -128,6 +128,9 @@ module tb_abt_conv;
   int                         applied_held = 0;
   int                         trim_moves = 0;
   int                         settles = 0;
+  int                         frozen_settles = 0;
+  int                         cut_means = 0;  // windows cut short to a power of two
+  int                         cut_lasts = 0;  // windows cut short to another count
 
   function automatic void fail(input string msg);
     errors++;
@@ -310,9 +313,9 @@ module tb_abt_conv;
         band     = (ctl.state inside {ST_ECHO, ST_NEXT}) ? 0 : 16;
         // The held gain is the mean of the gain codes over the averaging window.
         old_sum = m_average_sum[p];
-        // taken as the window ends, and only over a power of two of symbols
+        // taken as the window ends, and only over a power of two of symbols, frozen or not
         settle = !load && m_average_seen && !agc_average && (m_average_count != 0) &&
-            ((m_average_count & (m_average_count - 1)) == 0) && !ctl.freeze[p];
+            ((m_average_count & (m_average_count - 1)) == 0);
         if (!agc_average) begin
           m_average_sum[p] = 0;
         end else if (timebase.sym_en) begin
@@ -321,6 +324,7 @@ module tb_abt_conv;
         if (settle) begin
           m_gain_acc[p] = (old_sum <<< GainExtra) / m_average_count;
           settles++;
+          frozen_settles += int'(ctl.freeze[p]);
         end
         if (load) begin
           m_gain_acc[p] = longint'(load_gain[p]) <<< GainExtra;
@@ -449,62 +453,86 @@ module tb_abt_conv;
     end
   endtask
 
-  // The loop runs for 8 blocks at a fast step, then 2^k blocks of the window are averaged.
-  // The settled gain must lie within the range the gain took in the window, and the pair
-  // frozen at the settle keeps its gain. A window of three blocks is no power of two and
-  // must leave the last gain.
+  // One averaging window of cut symbols with the loop adapting. The pairs of clip_pairs freeze
+  // from symbol clip_from of the window until a block after it, as a clip late in the window
+  // does, and a stop freezes every pair in the cycle where the window falls. The gain codes
+  // are summed here as the unit sees them, and each pair must then hold their mean if cut is
+  // a power of two and its last gain otherwise.
+  task automatic average_window(input string name, input int cut, input int clip_from,
+                                input logic [NUM_PAIRS-1:0] clip_pairs, input bit stop);
+    longint                          sum     [NUM_PAIRS];
+    int                              count;
+    int                              expected;
+    bit                              mean;
+    logic [NUM_PAIRS-1:0][AGC_W-1:0] last;
+    mean = (cut & (cut - 1)) == 0;
+    foreach (sum[p]) sum[p] = 0;
+    count = 0;
+    agc_adapt_knob = 1'b1;
+    agc_average_knob = 1'b1;
+    while (count < cut) begin
+      @(posedge clk);
+      if (agc_average && timebase.sym_en) begin
+        count++;
+        for (int p = 0; p < NUM_PAIRS; p++) sum[p] += longint'(gain[p]);
+        if (count == clip_from) freeze_knob = clip_pairs;
+      end
+    end
+    agc_adapt_knob = 1'b0;
+    agc_average_knob = 1'b0;
+    if (stop) freeze_knob = '1;
+    @(negedge clk);
+    last = gain;
+    cycles(2);
+    if (stop) freeze_knob = '0;
+    cycles(tb_len);
+    freeze_knob = '0;
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      expected = mean ? int'(sum[p] / count) : int'(last[p]);
+      if (int'(gain[p]) != expected) begin
+        fail($sformatf("%s of %0d symbols: pair %0d holds %0d, expected %0d (%s)", name, cut, p,
+                       gain[p], expected, mean ? "mean" : "last gain"));
+      end
+    end
+    if (clip_pairs == '0 || stop) begin
+      if (mean) cut_means++;
+      else cut_lasts++;
+    end
+    $display("AGC %s of %0d symbols: gains %0d %0d %0d %0d", name, cut, gain[0], gain[1], gain[2],
+             gain[3]);
+  endtask
+
+  // Symbols of a window cut short: a power of two of 64 to 1,024, or another count below 2,048
+  function automatic int cut_length(input bit power);
+    int length;
+    if (power) return BLOCK_LEN << scenario_draws.range(4);
+    do begin
+      length = BLOCK_LEN + 1 + int'(scenario_draws.range(30 * BLOCK_LEN));
+    end while ((length & (length - 1)) == 0);
+    return length;
+  endfunction
+
+  // The loop runs for 8 blocks at a fast step, then windows of the sequencer's cases follow:
+  // a full window of 2^k blocks with a clip on pair 1 in its last eight blocks, fallbacks and
+  // stops after a power of two of symbols and after another count.
   task automatic check_agc_average(input int mu);
     int blocks;
-    int low [NUM_PAIRS];
-    int high[NUM_PAIRS];
-    logic [NUM_PAIRS-1:0][AGC_W-1:0] held;
-    blocks = 1 << scenario_draws.range(5);
+    int clip_span;
     r_amplitude = 150 + int'(scenario_draws.range(400));
     mu_knob = 6;
     agc_adapt_knob = 1'b1;
     cycles(8 * tb_len);
     mu_knob = mu;
-    for (int p = 0; p < NUM_PAIRS; p++) begin
-      low[p]  = int'(gain[p]);
-      high[p] = int'(gain[p]);
-    end
-    agc_average_knob = 1'b1;
-    repeat (blocks * tb_len) begin
-      @(posedge clk);
-      for (int p = 0; p < NUM_PAIRS; p++) begin
-        if (int'(gain[p]) < low[p]) low[p] = int'(gain[p]);
-        if (int'(gain[p]) > high[p]) high[p] = int'(gain[p]);
-      end
-    end
-    agc_adapt_knob = 1'b0;
-    agc_average_knob = 1'b0;
-    freeze_knob = 4'b0010;
-    @(negedge clk);
-    held = gain;
-    cycles(tb_len);
-    freeze_knob = '0;
-    for (int p = 0; p < NUM_PAIRS; p++) begin
-      if (p == 1 && gain[p] != held[p]) begin
-        fail("gain of a pair frozen at the settle moved");
-      end else if (p != 1 && (int'(gain[p]) < low[p] || int'(gain[p]) > high[p])) begin
-        fail($sformatf("pair %0d settled at %0d, outside the window's range %0d to %0d", p,
-                       gain[p], low[p], high[p]));
-      end
-    end
-    $display("AGC average over %0d blocks: gains %0d %0d %0d %0d", blocks, gain[0], gain[1],
-             gain[2], gain[3]);
-
-    agc_adapt_knob = 1'b1;
-    agc_average_knob = 1'b1;
-    cycles(3 * tb_len);
-    agc_adapt_knob = 1'b0;
-    agc_average_knob = 1'b0;
-    @(negedge clk);
-    held = gain;
-    cycles(tb_len);
-    if (gain != held) begin
-      fail("gain moved after a window of three blocks");
-    end
+    blocks = 2 << scenario_draws.range(4);
+    clip_span = ((blocks > 8) ? 8 : blocks - 1) * BLOCK_LEN;
+    average_window("window with a clip", blocks * BLOCK_LEN,
+                   blocks * BLOCK_LEN - int'(scenario_draws.range(clip_span - 1)), 4'b0010, 1'b0);
+    average_window("fallback", cut_length(1'b1), 0, '0, 1'b0);
+    average_window("fallback", cut_length(1'b0), 0, '0, 1'b0);
+    average_window("stop", cut_length(1'b1), 0, '0, 1'b1);
+    average_window("stop", cut_length(1'b0), 0, '0, 1'b1);
+    average_window("stop with a clip", cut_length(1'b1), 1 + int'(scenario_draws.range(63)),
+                   4'b0100, 1'b1);
   endtask
 
   task automatic run_rate(input rate_e rate);
@@ -682,10 +710,13 @@ module tb_abt_conv;
         "DATA: %0d symbols with a fine offset, %0d held inside the band, %0d with the rounded estimate moved",
         fine_seen, fine_held, applied_held);
     $display("ECHO and NEXT: %0d trim steps of the estimate", trim_moves);
-    $display("AGC: %0d settles of the averaged gain", settles);
+    $display("AGC: %0d settles of the averaged gain, %0d of them frozen", settles, frozen_settles);
+    $display("AGC: windows cut short, %0d to a power of two and %0d to another count", cut_means,
+             cut_lasts);
     if (clips_seen == 0 || saturations == 0 || eq_saturations == 0 || loads_seen == 0
         || gain_moves == 0 || gain_clamps == 0 || fine_seen == 0 || fine_held == 0 || applied_held == 0
-        || trim_moves == 0 || settles == 0) begin
+        || trim_moves == 0 || settles == 0 || frozen_settles == 0 || cut_means == 0
+        || cut_lasts == 0) begin
       fail("coverage hole");
     end
     if (errors == 0) begin
