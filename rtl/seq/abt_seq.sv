@@ -279,6 +279,7 @@ module abt_seq
       .mse_lt_i      (mse_lt_i),
       .jump_margin_i (cfg_i.mse_jump_margin),
       .hold_blocks_i (cfg_i.hold_blocks),
+      .rate_i        (timebase.rate),
       .freeze_limit_i(cfg_i.freeze_limit),
       .freeze_o      (pair_freeze),
       .limit_hit_o   (freeze_limit_hit)

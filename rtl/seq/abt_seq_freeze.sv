@@ -15,10 +15,24 @@ module abt_seq_freeze
     input logic [NUM_PAIRS-1:0][MSE_W-1:0] mse_lt_i,
     input logic [MSE_W-1:0] jump_margin_i,
     input logic [7:0] hold_blocks_i,
+    input rate_e rate_i,
     input logic [15:0] freeze_limit_i,
     output logic [NUM_PAIRS-1:0] freeze_o,  // combinational, registered by the sequencer
     output logic limit_hit_o  // one cycle, first block past the limit
 );
+
+  // SHORTEST HOLD
+  // A clipped sample reaches the DC trim 297 cycles after its clip flag at 5G and the AGC
+  // update 3 cycles later (356 and 6 at 2.5G). A freeze lasts at least a cycle past hold - 1
+  // block ends, so shorter holds are raised to these, which let neither loop take the sample.
+  localparam logic [7:0] HoldMin5g = 8'd6;
+  localparam logic [7:0] HoldMin2g5 = 8'd4;
+
+  logic [7:0] hold_min;
+  logic [7:0] hold_length;
+
+  assign hold_min = (rate_i == RATE_5G) ? HoldMin5g : HoldMin2g5;
+  assign hold_length = (hold_blocks_i < hold_min) ? hold_min : hold_blocks_i;
 
   logic [NUM_PAIRS-1:0]       trigger;
   logic [NUM_PAIRS-1:0]       freeze;
@@ -43,7 +57,7 @@ module abt_seq_freeze
       if (!rst_ni) begin
         hold_q[pair] <= '0;
       end else if (trigger[pair]) begin
-        hold_q[pair] <= hold_blocks_i;
+        hold_q[pair] <= hold_length;
       end else if (block_last_i && (hold_q[pair] != '0)) begin
         hold_q[pair] <= hold_q[pair] - 1'b1;
       end

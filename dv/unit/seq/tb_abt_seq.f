@@ -4,4 +4,5 @@ rtl/seq/abt_seq_timebase.sv
 rtl/seq/abt_seq_freeze.sv
 rtl/seq/abt_seq_ctl.sv
 rtl/seq/abt_seq.sv
+dv/tb/abt_rand_pkg.sv
 dv/unit/seq/tb_abt_seq.sv

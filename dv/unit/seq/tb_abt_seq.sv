@@ -547,10 +547,10 @@ module tb_abt_seq;
     check(ctl.freeze[2] && !ctl.freeze[1], "clip freezes its own pair");
     clip[2] = 1'b0;
     pulse("capture");
-    expect_stay(ST_DATA, cfg.hold_blocks, "capture during hold");
+    expect_stay(ST_DATA, hold_length(), "capture during hold");
     check(captures == 0, "capture started during a hold");
     check(ctl.con_hold, "constraint launches not held for a commanded capture");
-    wait_blocks(capture_lead() - cfg.hold_blocks);
+    wait_blocks(capture_lead() - hold_length());
     check(captures == 0, "capture started before its lead");
     wait_blocks(1);
     repeat (2) @(negedge clk);
@@ -760,7 +760,7 @@ module tb_abt_seq;
     cfg.mse_jump_margin = JumpReset;
     mse_lt = {NUM_PAIRS{LongTerm}};
     mse = {NUM_PAIRS{LongTerm}};
-    wait_blocks(cfg.hold_blocks + 1);
+    wait_blocks(hold_length() + 1);
     check(ctl.freeze == '0, "freeze with every MSE at its long-term value");
 
     mse[3] = LongTerm + 16'h2C00;
@@ -772,7 +772,7 @@ module tb_abt_seq;
     @(negedge clk);
     check(ctl.freeze == 4'b1000, "no freeze of pair 3 with its MSE at a third");
     mse[3] = LongTerm;
-    wait_blocks(cfg.hold_blocks - 1);
+    wait_blocks(hold_length() - 1);
     check(ctl.freeze == 4'b1000, "pair 3 released before its hold ended");
     wait_blocks(2);
     check(ctl.freeze == '0, "pair 3 still frozen after its hold");
@@ -783,6 +783,78 @@ module tb_abt_seq;
     wait_blocks(1);
   endtask
 
+  // FREEZE HOLD
+  // FREEZE.HOLD below the rate's minimum holds for the minimum, 6 blocks at 5G and 4 at 2.5G.
+  localparam int HoldMin5g = 6;
+  localparam int HoldMin2g5 = 4;
+
+  // A clipped sample reaches the DC trim 297 cycles after its clip flag at 5G (356 at 2.5G, the
+  // canceller sum's rx to r) and the AGC update three symbols later, as the converter and
+  // canceller sum notes give them.
+  localparam int ClipReach5g = 297 + 3;
+  localparam int ClipReach2g5 = 356 + 6;
+
+  function automatic int hold_length();
+    int minimum;
+    minimum = (timebase.rate == RATE_5G) ? HoldMin5g : HoldMin2g5;
+    return (int'(cfg.hold_blocks) < minimum) ? minimum : int'(cfg.hold_blocks);
+  endfunction
+
+  int hold_clips = 0;
+  abt_rand_pkg::abt_rand hold_draws = new("hold");
+
+  // One clip cycle on a pair, in the cycle before the last of a block (the shortest freeze) or
+  // at a random phase. The freeze is followed cycle by cycle against the rule: frozen from the
+  // cycle after the clip until hold_length() block ends have passed, and it must outlast the
+  // time the clipped sample takes to reach the trim and the AGC.
+  task automatic hold_clip(input int pair, input bit shortest);
+    int last_cycle;
+    int hold;
+    int length;
+    bit expected;
+    last_cycle = (timebase.rate == RATE_5G) ? 63 : 127;
+    if (shortest) begin
+      do @(negedge clk); while (int'(timebase.cycle) != last_cycle - 1);
+    end else begin
+      repeat (1 + int'(hold_draws.range(last_cycle))) @(negedge clk);
+    end
+    clip[pair] = 1'b1;
+    hold = hold_length();
+    expected = 1'b1;
+    length = 0;
+    @(negedge clk);
+    clip[pair] = 1'b0;
+    while (expected || length < 3 * (last_cycle + 1)) begin
+      check(ctl.freeze[pair] == expected, $sformatf(
+            "pair %0d %s %0d cycles after a clip, FREEZE.HOLD %0d, %0d block ends to go",
+            pair, ctl.freeze[pair] ? "frozen" : "free", length, cfg.hold_blocks, hold));
+      check(ctl.freeze == (ctl.freeze & (4'b1 << pair)), "a clip froze another pair");
+      if (expected) length++;
+      expected = hold != 0;
+      if (int'(timebase.cycle) == last_cycle && hold != 0) hold--;
+      @(negedge clk);
+    end
+    check(length >= ((timebase.rate == RATE_5G) ? ClipReach5g : ClipReach2g5), $sformatf(
+          "a freeze of %0d cycles at FREEZE.HOLD %0d lets the trim or the AGC take the clip",
+          length, cfg.hold_blocks));
+    hold_clips++;
+  endtask
+
+  // Every value below the minimum, the minimum and two above it, in DATA
+  task automatic test_hold_minimum();
+    logic [7:0] written;
+    int minimum;
+    written = cfg.hold_blocks;
+    minimum = (timebase.rate == RATE_5G) ? HoldMin5g : HoldMin2g5;
+    for (int value = 0; value <= minimum + 2; value++) begin
+      cfg.hold_blocks = 8'(value);
+      hold_clip(int'(hold_draws.range(NUM_PAIRS - 1)), 1'b1);
+      hold_clip(int'(hold_draws.range(NUM_PAIRS - 1)), 1'b0);
+    end
+    check(state == ST_DATA, "hold clips left DATA");
+    cfg.hold_blocks = written;
+  endtask
+
   task automatic test_freeze_limit();
     int limits = irq_count[IRQ_FREEZE_LIMIT];
     clip[0] = 1'b1;
@@ -790,7 +862,7 @@ module tb_abt_seq;
     check(irq_count[IRQ_FREEZE_LIMIT] == limits + 1, "freeze-limit event");
     clip[0] = 1'b0;
     wait_state(ST_DATA, 40, "restore after a freeze limit");
-    wait_blocks(cfg.restore_window + cfg.hold_blocks + 1);
+    wait_blocks(cfg.restore_window + hold_length() + 1);
   endtask
 
   // Stop in the cycle after a block start plus phase, or at once for a
@@ -943,7 +1015,7 @@ module tb_abt_seq;
     cfg.restore_margin   = 16'd100;
     cfg.restore_window   = 16'd6;
     cfg.hold_blocks      = 8'd3;
-    cfg.freeze_limit     = 16'd5;
+    cfg.freeze_limit     = 16'd9;  // above the longest hold of test_hold_minimum
     cmd                  = '0;
     clip                 = '0;
     mse                  = '0;
@@ -969,6 +1041,7 @@ module tb_abt_seq;
 
     // Slave at 2.5G
     test_slave_training();
+    test_hold_minimum();
     test_capture();
     test_restore(RATE_2G5);
     test_capture_boundary();
@@ -994,6 +1067,7 @@ module tb_abt_seq;
     cfg.rate = RATE_5G;
     test_stop_at_state_end();
     train(ROLE_MASTER, RATE_5G);
+    test_hold_minimum();
     pulse("capture");
     while (!snap_capture) @(negedge clk);
     @(negedge clk);
@@ -1040,6 +1114,8 @@ module tb_abt_seq;
     $display("%0d captures, %0d restores, %0d aborts", captures, restores, aborts);
     $display("%0d cycles of the AGC average", agc_averages);
     check(agc_averages > 0, "no AGC average seen");
+    $display("%0d clips against the freeze hold", hold_clips);
+    check(hold_clips == 2 * (HoldMin5g + HoldMin2g5 + 6), "hold clips missing");
     $display("%0d errors", errors);
     if (errors == 0) begin
       $display("TEST PASSED");
