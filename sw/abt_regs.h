@@ -95,6 +95,13 @@
 #define ABT_TIMING_LOCK_THRESHOLD_SHIFT  16u
 #define ABT_TIMING_LOCK_THRESHOLD_MASK   0xFFFF0000u
 
+/* RECEIVE POLARITY */
+/* One bit per pair, pair 0 in bit 0, set where the PCS reports the pair inverted. */
+#define ABT_POLARITY_ADDR          0x001Cu
+#define ABT_POLARITY_RESET         0x00000000u
+#define ABT_POLARITY_INVERT_SHIFT  0u
+#define ABT_POLARITY_INVERT_MASK   0x0000000Fu
+
 /* DESKEW */
 #define ABT_DESKEW_ADDR         0x003Cu
 #define ABT_DESKEW_RESET        0x00000000u

@@ -243,6 +243,7 @@ package abt_pkg;
     logic signed [TED_TARGET_W-1:0]     ted_target;  // 2^8 detector LSBs
     logic [15:0]                        lock_threshold;
     logic [NUM_PAIRS-1:0][4:0]          deskew_delay;
+    logic [NUM_PAIRS-1:0]               rx_invert;  // the cable swaps the wires of the pair
   } cfg_t;
 
   // Single-cycle commands from software.

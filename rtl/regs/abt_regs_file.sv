@@ -65,6 +65,7 @@ module abt_regs_file
     TGT_AGC,
     TGT_TIMING,
     TGT_DESKEW,
+    TGT_POLARITY,
     TGT_GEAR,
     TGT_STATUS,
     TGT_EPOCH,
@@ -141,6 +142,7 @@ module abt_regs_file
           put(word_t'(cfg.deskew_delay[1]), DESKEW_PAIR1_LSB, DESKEW_PAIR1_WIDTH) |
           put(word_t'(cfg.deskew_delay[2]), DESKEW_PAIR2_LSB, DESKEW_PAIR2_WIDTH) |
           put(word_t'(cfg.deskew_delay[3]), DESKEW_PAIR3_LSB, DESKEW_PAIR3_WIDTH);
+      TGT_POLARITY: image = put(word_t'(cfg.rx_invert), POLARITY_INVERT_LSB, POLARITY_INVERT_WIDTH);
       TGT_GEAR: begin
         image = '0;
         for (int index = 0; index < NUM_GEARS; index++) begin
@@ -201,6 +203,8 @@ module abt_regs_file
         cfg.deskew_delay[2] = 5'(get(image, DESKEW_PAIR2_LSB, DESKEW_PAIR2_WIDTH));
         cfg.deskew_delay[3] = 5'(get(image, DESKEW_PAIR3_LSB, DESKEW_PAIR3_WIDTH));
       end
+      TGT_POLARITY:
+      cfg.rx_invert = NUM_PAIRS'(get(image, POLARITY_INVERT_LSB, POLARITY_INVERT_WIDTH));
       TGT_GEAR: begin
         for (int index = 0; index < NUM_GEARS; index++) begin
           if (gear == GearWidth'(index)) begin
@@ -231,6 +235,7 @@ module abt_regs_file
     cfg = rw_apply(cfg, TGT_AGC, '0, AGC_RESET);
     cfg = rw_apply(cfg, TGT_TIMING, '0, TIMING_RESET);
     cfg = rw_apply(cfg, TGT_DESKEW, '0, DESKEW_RESET);
+    cfg = rw_apply(cfg, TGT_POLARITY, '0, POLARITY_RESET);
     cfg = rw_apply(cfg, TGT_GEAR, GearWidth'(GEAR_ECHO), GEAR_ECHO_RESET);
     cfg = rw_apply(cfg, TGT_GEAR, GearWidth'(GEAR_NEXT), GEAR_NEXT_RESET);
     cfg = rw_apply(cfg, TGT_GEAR, GearWidth'(GEAR_FFE), GEAR_FFE_RESET);
@@ -322,6 +327,7 @@ module abt_regs_file
         AGC_ADDR:        target = TGT_AGC;
         TIMING_ADDR:     target = TGT_TIMING;
         DESKEW_ADDR:     target = TGT_DESKEW;
+        POLARITY_ADDR:   target = TGT_POLARITY;
         STATUS_ADDR:     target = TGT_STATUS;
         EPOCH_ADDR:      target = TGT_EPOCH;
         FREQ_ADDR:       target = TGT_FREQ;
@@ -409,8 +415,8 @@ module abt_regs_file
   always_comb begin
     unique case (target)
       TGT_MODE, TGT_CAPTURE, TGT_LIMIT, TGT_MSE_THRESH, TGT_MSE_MARGIN, TGT_RESTORE, TGT_FREEZE,
-          TGT_AGC, TGT_TIMING, TGT_DESKEW, TGT_GEAR, TGT_IRQ_ENABLE, TGT_THP_SHADOW, TGT_CMD,
-          TGT_IRQ_STATUS, TGT_SNAP:
+          TGT_AGC, TGT_TIMING, TGT_DESKEW, TGT_POLARITY, TGT_GEAR, TGT_IRQ_ENABLE,
+          TGT_THP_SHADOW, TGT_CMD, TGT_IRQ_STATUS, TGT_SNAP:
       writable = 1'b1;
       default: writable = 1'b0;
     endcase
@@ -444,7 +450,7 @@ module abt_regs_file
     if (do_write) begin
       unique case (target)
         TGT_MODE, TGT_CAPTURE, TGT_LIMIT, TGT_MSE_THRESH, TGT_MSE_MARGIN, TGT_RESTORE,
-            TGT_FREEZE, TGT_AGC, TGT_TIMING, TGT_DESKEW, TGT_GEAR:
+            TGT_FREEZE, TGT_AGC, TGT_TIMING, TGT_DESKEW, TGT_POLARITY, TGT_GEAR:
         cfg_d = rw_apply(cfg_q, target, gear_index, merged);
         TGT_IRQ_ENABLE: irq_enable_d = merged[NUM_IRQ-1:0];
         TGT_CMD: begin
@@ -565,6 +571,7 @@ module abt_regs_file
     match &= rw_image(CfgReset, TGT_AGC, '0) == AGC_RESET;
     match &= rw_image(CfgReset, TGT_TIMING, '0) == TIMING_RESET;
     match &= rw_image(CfgReset, TGT_DESKEW, '0) == DESKEW_RESET;
+    match &= rw_image(CfgReset, TGT_POLARITY, '0) == POLARITY_RESET;
     match &= rw_image(CfgReset, TGT_GEAR, GearWidth'(GEAR_ECHO)) == GEAR_ECHO_RESET;
     match &= rw_image(CfgReset, TGT_GEAR, GearWidth'(GEAR_NEXT)) == GEAR_NEXT_RESET;
     match &= rw_image(CfgReset, TGT_GEAR, GearWidth'(GEAR_FFE)) == GEAR_FFE_RESET;

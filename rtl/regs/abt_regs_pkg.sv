@@ -101,6 +101,12 @@ package abt_regs_pkg;
   localparam int unsigned TIMING_LOCK_THRESHOLD_LSB = 16;
   localparam int unsigned TIMING_LOCK_THRESHOLD_WIDTH = 16;
 
+  // RECEIVE POLARITY
+  localparam logic [15:0] POLARITY_ADDR = 16'h001C;
+  localparam logic [31:0] POLARITY_RESET = 32'h0000_0000;
+  localparam int unsigned POLARITY_INVERT_LSB = 0;
+  localparam int unsigned POLARITY_INVERT_WIDTH = 4;
+
   // DESKEW
   localparam logic [15:0] DESKEW_ADDR = 16'h003C;
   localparam logic [31:0] DESKEW_RESET = 32'h0000_0000;

@@ -322,6 +322,7 @@ module abt_rxeq
         .mse_i       (mse_o[p]),
         .taps_i      (ffe_taps_o[p]),
         .pinned_i    (pin_main),
+        .inverted_i  (cfg_i.rx_invert[p]),
         .corr_o      (lock_corr[p]),
         .corr_valid_o(lock_corr_valid[p]),
         .lock_o      (restart[p]),

@@ -12,6 +12,7 @@ module abt_rxeq_lock
     input  logic        [   MSE_W-1:0]                 mse_i,
     input  logic        [FFE_TAPS-1:0][FFE_COEF_W-1:0] taps_i,
     input  logic                                       pinned_i,
+    input  logic                                       inverted_i,  // the cable swaps the pair
     output logic signed [LOCK_Y_W-1:0]                 corr_o,
     output logic                                       corr_valid_o,
     output logic                                       lock_o,
@@ -84,10 +85,11 @@ module abt_rxeq_lock
   end
 
   // POLARITY
-  // The cables do not invert a pair, so the FFE tap of the largest magnitude is positive on a
-  // pair that decides the partner's symbols. One tap is compared per advance, and a settled pair
-  // whose largest tap over the window is negative has converged with inverted decisions. A
-  // pinned pair keeps its main tap at 1.0 and is never turned.
+  // The FFE tap of the largest magnitude is positive on a pair that decides the partner's
+  // symbols, and negative where the cable swaps the pair's wires and software says so. One tap
+  // is compared per advance, and a settled pair whose largest tap over the window has the other
+  // sign has converged with inverted decisions. A pinned pair keeps its main tap at 1.0 and is
+  // never turned.
   localparam int unsigned IndexW = $clog2(FFE_TAPS);
 
   logic signed [FFE_COEF_W-1:0] tap;
@@ -113,7 +115,7 @@ module abt_rxeq_lock
       end else if (adv_i) begin
         if (window_end) begin
           peak_q <= '0;
-          invert_q <= negative && !pinned_i && (mean >= LOCK_Y_W'(LOCK_CORR_MIN))
+          invert_q <= (negative != inverted_i) && !pinned_i && (mean >= LOCK_Y_W'(LOCK_CORR_MIN))
               && (mse_i < LOCK_MSE_MAX);
         end else if (tap_size > peak_size) begin
           peak_q <= tap;

@@ -26,6 +26,7 @@ module tb_abt_regs;
   localparam logic [15:0] AddrAgc = 16'h0034;
   localparam logic [15:0] AddrTiming = 16'h0038;
   localparam logic [15:0] AddrDeskew = 16'h003C;
+  localparam logic [15:0] AddrPolarity = 16'h001C;
   localparam logic [15:0] AddrGear = 16'h0040;
   localparam logic [15:0] AddrStatus = 16'h0080;
   localparam logic [15:0] AddrEpoch = 16'h0084;
@@ -38,7 +39,7 @@ module tb_abt_regs;
   localparam logic [15:0] AddrThp = 16'h0400;
   localparam logic [15:0] AddrDfe = 16'h0600;
   localparam logic [15:0] AddrSnap = 16'h2000;
-  localparam int NumRw = 18;
+  localparam int NumRw = 19;
 
   typedef struct packed {
     logic [15:0] addr;
@@ -64,6 +65,7 @@ module tb_abt_regs;
       '{AddrGear + 16, 32'h0810_316A, 32'hFFFF_7FFF},
       '{AddrGear + 20, 32'h0810_6B16, 32'hFFFF_7FFF},
       '{AddrGear + 24, 32'h0202_2906, 32'hFFFF_7FFF},
+      '{AddrPolarity, 32'h0000_0000, 32'h0000_000F},
       '{AddrIrqEnable, 32'h0000_0000, 32'h0000_07FF}
   };
 
@@ -591,6 +593,7 @@ module tb_abt_regs;
       };
       if (image !== rw_value[10+g]) fail($sformatf("%s: cfg gear %0d", where, g));
     end
+    if (cfg.rx_invert !== rw_value[17][3:0]) fail({where, ": cfg polarity"});
     foreach (thp_model[p, k]) begin
       if (thp_shadow[p][k] !== thp_model[p][k]) begin
         fail($sformatf("%s: THP shadow pair %0d tap %0d", where, p, k));
@@ -668,7 +671,7 @@ module tb_abt_regs;
     end
     case (test_draws.range(7))
       0: return 16'h0008;
-      1: return 16'h001C;
+      1: return 16'h000C;
       2: return 16'h005C + 16'(4 * test_draws.range(8));
       3: return 16'h009C + 16'(4 * test_draws.range(8));
       4: return 16'h0100 + 16'(4 * test_draws.range(191));

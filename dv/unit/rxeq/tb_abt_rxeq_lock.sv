@@ -51,6 +51,7 @@ module tb_abt_rxeq_lock;
   logic corr_valid;
   logic lock;
   logic invert;
+  bit cable;  // the cable swaps the pair, the detector's expected sign
   logic [FFE_TAPS-1:0][FFE_COEF_W-1:0] ffe_taps = '0;
 
   abt_rxeq_dfe u_dfe (
@@ -99,6 +100,7 @@ module tb_abt_rxeq_lock;
       .mse_i       (mse),
       .taps_i      (ffe_taps),
       .pinned_i    (1'b0),
+      .inverted_i  (cable),
       .corr_o      (corr),
       .corr_valid_o(corr_valid),
       .lock_o      (lock),
@@ -110,7 +112,9 @@ module tb_abt_rxeq_lock;
   // converged FFE. Forced: a line with noise alone behind an FFE that has collapsed, and a DFE
   // whose last tap repeats the decision 24 symbols back, so the pair sees a random-looking
   // PAM2 sequence that it makes itself at a low MSE. Inverted: the trained channel with the
-  // line and the FFE taps negated, so every decision is the partner's symbol inverted.
+  // line and the FFE taps negated, so every decision is the partner's symbol inverted. Cable:
+  // the cable swaps the pair and software says so, so the FFE taps of a pair that decides right
+  // are negated, and with inverted as well the line is negated behind positive taps.
   localparam real Cursor[5] = '{1.0, 0.45, 0.2, -0.1, 0.05};
 
   abt_rand_pkg::abt_rand symbols = new("partner");
@@ -163,9 +167,10 @@ module tb_abt_rxeq_lock;
     int n;
     forced = $test$plusargs("forced");
     inverted = $test$plusargs("inverted");
+    cable = $test$plusargs("cable");
     // main tap and one post-cursor tap of the FFE, s1.14
-    ffe_taps[FFE_MAIN] = FFE_COEF_W'(inverted ? -14746 : 14746);
-    ffe_taps[FFE_MAIN+1] = FFE_COEF_W'(inverted ? 3277 : -3277);
+    ffe_taps[FFE_MAIN] = FFE_COEF_W'((inverted != cable) ? -14746 : 14746);
+    ffe_taps[FFE_MAIN+1] = FFE_COEF_W'((inverted != cable) ? 3277 : -3277);
     slow = $test$plusargs("rate2g5");
     noise_rms = forced ? 0.3 : 0.05;
 
