@@ -75,6 +75,11 @@ interface abt_line_if (
   logic [NUM_PAIRS-1:0][   R_W-1:0] cancelled;
   logic                             cancelled_valid;
 
+  // probes of the AGC average and the freeze at the converter
+  logic [NUM_PAIRS-1:0][ AGC_W-1:0] agc_gain;
+  logic                             agc_average;
+  logic [NUM_PAIRS-1:0]             conv_freeze;
+
   // OUTPUTS IN RESET
   // Every strobe is low and the DAC is silent while rst_ni is low.
   reset_conv_strobe :

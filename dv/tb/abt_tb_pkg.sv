@@ -17,6 +17,7 @@ package abt_tb_pkg;
   localparam logic [15:0] REG_AGC = 16'h0034;
   localparam logic [15:0] REG_TIMING = 16'h0038;
   localparam logic [15:0] REG_DESKEW = 16'h003C;
+  localparam logic [15:0] REG_POLARITY = 16'h001C;
   localparam logic [15:0] REG_GEAR = 16'h0040;
   localparam logic [15:0] REG_STATUS = 16'h0080;
   localparam logic [15:0] REG_EPOCH = 16'h0084;
@@ -67,6 +68,7 @@ package abt_tb_pkg;
     regs.push_back('{REG_AGC, 32'h0000_0340, 32'h0000_0FFF, "AGC"});
     regs.push_back('{REG_TIMING, 32'h0400_6000, 32'hFFFF_FFFF, "TIMING"});
     regs.push_back('{REG_DESKEW, 32'h0000_0000, 32'h1F1F_1F1F, "DESKEW"});
+    regs.push_back('{REG_POLARITY, 32'h0000_0000, 32'h0000_000F, "POLARITY"});
     regs.push_back('{REG_GEAR + 16'h00, 32'h0818_48E6, 32'hFFFF_7FFF, "GEAR_ECHO"});
     regs.push_back('{REG_GEAR + 16'h04, 32'h2020_4906, 32'hFFFF_7FFF, "GEAR_NEXT"});
     regs.push_back('{REG_GEAR + 16'h08, 32'h2814_358B, 32'hFFFF_7FFF, "GEAR_FFE"});
@@ -488,6 +490,7 @@ package abt_tb_pkg;
     real through_out[NUM_PAIRS][THROUGH_HIST];
     longint partner_count;
     real extra_delay[NUM_PAIRS];  // symbols beyond the channel's own delay
+    bit invert[NUM_PAIRS];  // the cable swaps the pair's wires, which negates the partner's signal
     real noise_rms;
 
     function new(abt_channel ch);
@@ -1032,6 +1035,10 @@ package abt_tb_pkg;
     longint cursor_symbol[NUM_PAIRS];  // partner symbol whose main cursor is in the last sample
     int clipped;
     int phase_state;  // link state of the last sampling phase note
+    // converter freeze at each cancelled sample, and the overridden ADC samples, kept only
+    // once a test sizes the log
+    logic [NUM_PAIRS-1:0] freeze_log[];
+    longint override_index[NUM_PAIRS][$];
 
     function new(virtual abt_line_if vif, abt_cable_plant plant, abt_partner partner,
                  abt_tx_checker tx_check, abt_pcs_sink sink);
@@ -1059,6 +1066,7 @@ package abt_tb_pkg;
           cancelled_log[p][count%RECORD_LEN] = real'($signed(vif.cancelled[p])) /
               real'(1 << R_FRAC);
         end
+        if (freeze_log.size() > 0) freeze_log[count%freeze_log.size()] = vif.conv_freeze;
       end
       since_strobe++;
       if (vif.conv_strobe === 1'b1) begin
@@ -1116,12 +1124,15 @@ package abt_tb_pkg;
       for (int p = 0; p < NUM_PAIRS; p++) begin
         x = position - real'(plant.ch.delay[p]) - plant.extra_delay[p];
         xtalk = plant.crosstalk(p);
-        voltage = xtalk + plant.through(p, x);
+        voltage = plant.invert[p] ? xtalk - plant.through(p, x) : xtalk + plant.through(p, x);
         if (noise_on) voltage += plant.noise_rms * noise_draws.gaussian();
         value = longint'($floor(voltage + 0.5));
         if (value > 2047) value = 2047;
         if (value < -2048) value = -2048;
-        if (override_on[p]) value = override_value[p];
+        if (override_on[p]) begin
+          value = override_value[p];
+          if (freeze_log.size() > 0) override_index[p].push_back(count);
+        end
         if (value == 2047 || value == -2048) clipped++;
         adc[p] = int'(value);
         vif.adc_data[p] = ADC_W'(value);

@@ -65,14 +65,20 @@ module tb_abt_top;
   );
 
 `ifndef ABT_GATE_LEVEL
-  // The cancelled signal is the only internal net the bench reads, for the
-  // cancellation figure.
+  // The cancelled signal, for the cancellation figure, and the AGC and freeze at the
+  // converter, for the tests of the held gain and the freeze hold.
   assign line_if.cancelled = dut.cancelled;
   assign line_if.cancelled_valid = dut.cancelled_valid;
+  assign line_if.agc_gain = dut.u_conv.agc_gain_o;
+  assign line_if.agc_average = dut.u_conv.agc_average_i;
+  assign line_if.conv_freeze = dut.u_conv.ctl_i.freeze;
 `else
   // The flat netlist keeps no such net, so only the reset and register tests run on it.
   assign line_if.cancelled = 'x;
   assign line_if.cancelled_valid = 1'b0;
+  assign line_if.agc_gain = 'x;
+  assign line_if.agc_average = 1'b0;
+  assign line_if.conv_freeze = '0;
 `endif
 
 `ifndef ABT_GATE_LEVEL

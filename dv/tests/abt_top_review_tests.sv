@@ -1,4 +1,4 @@
-// Top-level tests of register writes during training and of a capture right after a restore.
+// Top-level tests of register writes during training, a capture right after a restore, the held AGC gain and the freeze hold.
 package abt_top_review_tests_pkg;
   import abt_pkg::*;
   import abt_tb_pkg::*;
@@ -19,6 +19,14 @@ package abt_top_review_tests_pkg;
       "capture_in_gear":
       fork
         capture_in_gear(env);
+      join
+      "agc_window":
+      fork
+        agc_window(env);
+      join
+      "freeze_hold":
+      fork
+        freeze_hold(env);
       join
       default: fail({"unknown test ", name});
     endcase
@@ -201,6 +209,267 @@ package abt_top_review_tests_pkg;
     read_header(env, slow, valid, epoch);
     check(valid, "snapshot header has no mark after the capture in the gear");
     check_recovered(env, entry, "capture in the gear");
+  endtask
+
+  // HELD AGC GAIN
+  // The bench sums the gain codes that the converter takes while agc_average is high. Where the
+  // average falls after a power of two of symbols every pair must hold their mean, frozen or
+  // not, and after any other count its last gain.
+  typedef struct {
+    int                   count;
+    bit                   mean;
+    logic [NUM_PAIRS-1:0] frozen;  // in the cycle where the mean is taken
+    int                   held[NUM_PAIRS];
+    int                   expected[NUM_PAIRS];
+  } window_end_t;
+
+  window_end_t window_ends[$];
+  bit window_watch;
+
+  task automatic watch_windows(abt_env env);
+    longint                          sum  [NUM_PAIRS];
+    int                              count;
+    bit                              was_on;
+    logic [NUM_PAIRS-1:0][AGC_W-1:0] last;
+    window_end_t                     w;
+    foreach (sum[p]) sum[p] = 0;
+    count  = 0;
+    was_on = 0;
+    while (window_watch) begin
+      @(negedge env.line_vif.clk);
+      if (env.line_vif.agc_average === 1'b1) begin
+        if (env.line_vif.conv_strobe === 1'b1) begin
+          count++;
+          for (int p = 0; p < NUM_PAIRS; p++) sum[p] += longint'(env.line_vif.agc_gain[p]);
+        end
+        was_on = 1;
+      end else if (was_on) begin
+        w.count  = count;
+        w.mean   = (count != 0) && ((count & (count - 1)) == 0);
+        w.frozen = env.line_vif.conv_freeze;
+        last     = env.line_vif.agc_gain;
+        @(negedge env.line_vif.clk);
+        for (int p = 0; p < NUM_PAIRS; p++) begin
+          w.held[p] = int'(env.line_vif.agc_gain[p]);
+          w.expected[p] = w.mean ? int'(sum[p] / longint'(count)) : int'(last[p]);
+          check(w.held[p] == w.expected[p], $sformatf(
+                "pair %0d holds gain %0d after an average of %0d symbols, expected %0d (%s)",
+                p,
+                w.held[p],
+                count,
+                w.expected[p],
+                w.mean ? "mean" : "last gain"
+                ));
+        end
+        $display("RESULTS of agc_window (make test): average of %0d symbols, frozen 0x%h, gains %0d %0d %0d %0d, %s %0d %0d %0d %0d",
+                 count, w.frozen, w.held[0], w.held[1], w.held[2], w.held[3],
+                 w.mean ? "means" : "last gains", w.expected[0], w.expected[1], w.expected[2],
+                 w.expected[3]);
+        window_ends.push_back(w);
+        foreach (sum[p]) sum[p] = 0;
+        count  = 0;
+        was_on = 0;
+      end
+    end
+  endtask
+
+  // One or two ADC samples of a pair at a rail
+  task automatic clip_once(abt_env env, int pair);
+    env.frontend.override_value[pair] = rand_range(1) ? 2047 : -2048;
+    env.frontend.override_on[pair] = 1'b1;
+    env.clk_cycles(abt_top_corner_tests_pkg::block_cycles / BLOCK_LEN);
+    env.frontend.override_on[pair] = 1'b0;
+  endtask
+
+  // From IDLE to the start of TIMING, the partner silent until SILENT
+  task automatic to_timing(input abt_env env, input logic [31:0] limit, output bit ok);
+    quiet_partner(env);
+    env.command(CMD_START);
+    wait_in(env, ST_SILENT, 2000 * abt_top_corner_tests_pkg::block_cycles, ok);
+    if (!ok) return;
+    if (limit != '0) env.write(REG_LIMIT, limit);
+    env.partner.mode = PARTNER_TRAIN;
+    env.symbols(16 * BLOCK_LEN);
+    env.command(CMD_PROCEED);
+    wait_in(env, ST_TIMING, 8 * abt_top_corner_tests_pkg::block_cycles, ok);
+  endtask
+
+  // Waits for the monitor to see the next window end.
+  task automatic next_window_end(input abt_env env, input int seen, output bit ok);
+    longint limit;
+    limit = env.cycles + 80 * abt_top_corner_tests_pkg::block_cycles;
+    while (window_ends.size() == seen && env.cycles < limit) @(negedge env.line_vif.clk);
+    ok = window_ends.size() > seen;
+    if (!ok) fail("no end of an AGC average within 80 blocks");
+  endtask
+
+  // A master at 5G on the 100 m channel. The AGC window of TIMING averages its last 32 blocks.
+  // A clip in its last blocks leaves the pair frozen as the mean is taken, a stop cuts a later
+  // window at a random cycle, and a timeout of TIMING after 48 blocks cuts one after 16.
+  task automatic agc_window(abt_env env);
+    localparam logic [31:0] SHORT_GEAR_ECHO = 32'h0101_48E6;  // 16 blocks per gear
+    localparam logic [31:0] SHORT_GEAR_NEXT = 32'h0101_4906;
+    localparam logic [31:0] TIMING_LIMIT = 32'h0040_0030;  // 48 blocks, AGC_BLOCKS 64
+    bit          ok;
+    int          pair;
+    int          seen;
+    longint      entry;
+    logic [31:0] value;
+    abt_top_corner_tests_pkg::block_cycles = BLOCK_CYCLES;
+    if (!env.use_channel("ref100m", "5g")) begin
+      fail("channel ref100m_5g not found");
+      return;
+    end
+    env.start();
+    env.reset_both();
+    env.write(REG_MODE, 32'h0000_0800);
+    window_ends.delete();
+    window_watch = 1;
+    fork
+      watch_windows(env);
+    join_none
+
+    // clip on one pair 57 to 62 blocks into TIMING, with the register defaults
+    to_timing(env, '0, ok);
+    if (!ok) return;
+    entry = env.state_since;
+    pair = rand_range(NUM_PAIRS - 1);
+    env.clk_cycles(int'(entry + (57 + rand_range(5)) * BLOCK_CYCLES + rand_range(BLOCK_CYCLES - 1)
+                       - env.cycles));
+    note($sformatf("pair %0d clips %0d cycles into TIMING", pair, env.cycles - entry));
+    clip_once(env, pair);
+    seen = window_ends.size();
+    next_window_end(env, seen, ok);
+    if (!ok) return;
+    check(window_ends[seen].count == 32 * BLOCK_LEN, $sformatf(
+          "the average of TIMING spans %0d symbols, 32 blocks expected", window_ends[seen].count));
+    check(window_ends[seen].frozen[pair], $sformatf(
+          "pair %0d was not frozen as the mean was taken, so the case was not reached", pair));
+
+    // stop in the averaging blocks of the next TIMING
+    env.command(CMD_STOP);
+    wait_in(env, ST_IDLE, 8 * BLOCK_CYCLES, ok);
+    if (!ok) return;
+    env.write(REG_GEAR + 16'(4 * GEAR_ECHO), SHORT_GEAR_ECHO);
+    env.write(REG_GEAR + 16'(4 * GEAR_NEXT), SHORT_GEAR_NEXT);
+    to_timing(env, '0, ok);
+    if (!ok) return;
+    entry = env.state_since;
+    env.clk_cycles(int'(entry + (32 + rand_range(31)) * BLOCK_CYCLES + rand_range(BLOCK_CYCLES - 1)
+                       - env.cycles));
+    note($sformatf("stop %0d cycles into TIMING", env.cycles - entry));
+    seen = window_ends.size();
+    env.command(CMD_STOP);
+    next_window_end(env, seen, ok);
+    if (!ok) return;
+    check(window_ends[seen].frozen == '1, "a pair not frozen as the stop cut the average");
+    check(window_ends[seen].count < 32 * BLOCK_LEN, "the stop did not cut the average short");
+    wait_in(env, ST_IDLE, 8 * BLOCK_CYCLES, ok);
+    if (!ok) return;
+
+    // fallback from TIMING at its block limit, 16 blocks into the average
+    to_timing(env, TIMING_LIMIT, ok);
+    if (!ok) return;
+    seen = window_ends.size();
+    irq_clear(env);
+    next_window_end(env, seen, ok);
+    if (!ok) return;
+    check(env.line_vif.link_state == ST_LISTEN, "TIMING did not fall back to LISTEN");
+    check(window_ends[seen].count == 16 * BLOCK_LEN, $sformatf(
+          "the fallback cut the average after %0d symbols, 16 blocks expected",
+          window_ends[seen].count));
+    irq_expect(env, irq_bit(IRQ_TIMEOUT) | irq_bit(IRQ_FALLBACK), '0, "timeout of TIMING");
+    window_watch = 0;
+    env.clk_cycles(2);
+  endtask
+
+  // FREEZE HOLD
+  // A master on the 100 m channel with FREEZE.HOLD as given (+hold) and every other register at
+  // reset. Single clips in ECHO, NEXT and the AGC window of TIMING must find their pair frozen
+  // at the converter from the cancelled sample of each clipped ADC sample until the AGC update
+  // three symbols later, so neither the DC trim nor the AGC takes it. The lag of the cancelled
+  // signal behind the ADC is measured by the bench in TIMING, with the partner on the line.
+  localparam int AGC_SYMBOLS = 3;  // r to the gain update, in symbols
+
+  task automatic freeze_hold(abt_env env);
+    bit          slow;
+    bit          ok;
+    int          hold;
+    int          lag;
+    int          clips;
+    int          margin;
+    int          run;
+    longint      stamp;
+    logic [31:0] value;
+    slow = slow_rate(arg_string("rate", "5g"));
+    hold = arg_int("hold", slow ? 4 : 6);
+    abt_top_corner_tests_pkg::block_cycles = slow ? 2 * BLOCK_LEN : BLOCK_LEN;
+    if (!env.use_channel("ref100m", rate_name(slow))) begin
+      fail({"channel ref100m_", rate_name(slow), " not found"});
+      return;
+    end
+    env.start();
+    env.reset_both();
+    env.write(REG_MODE, slow ? 32'h0000_0801 : 32'h0000_0800);
+    env.read(REG_FREEZE, value);
+    value[7:0] = 8'(hold);
+    env.write(REG_FREEZE, value);
+    env.read_expect(REG_FREEZE, value, '1, "FREEZE after a write of HOLD");
+    env.frontend.freeze_log = new[1 << 20];
+    quiet_partner(env);
+    env.command(CMD_START);
+
+    // four clips in ECHO and four in NEXT, 20 to 27 blocks apart
+    for (int state = 0; state < 2; state++) begin
+      wait_in(env, (state == 0) ? ST_ECHO : ST_NEXT, 1100 * abt_top_corner_tests_pkg::block_cycles,
+              ok);
+      if (!ok) return;
+      env.symbols(100 * BLOCK_LEN);
+      repeat (4) begin
+        clip_once(env, rand_range(NUM_PAIRS - 1));
+        env.symbols(20 * BLOCK_LEN + rand_range(7 * BLOCK_LEN));
+      end
+    end
+    wait_in(env, ST_SILENT, 1100 * abt_top_corner_tests_pkg::block_cycles, ok);
+    if (!ok) return;
+    env.partner.mode = PARTNER_TRAIN;
+    env.symbols(16 * BLOCK_LEN);
+    env.command(CMD_PROCEED);
+    wait_in(env, ST_TIMING, 8 * abt_top_corner_tests_pkg::block_cycles, ok);
+    if (!ok) return;
+
+    // three clips in the AGC window, then the lag
+    env.symbols(4 * BLOCK_LEN);
+    repeat (3) begin
+      clip_once(env, rand_range(NUM_PAIRS - 1));
+      env.symbols(16 * BLOCK_LEN + rand_range(BLOCK_LEN - 1));
+    end
+    env.symbols(20 * BLOCK_LEN);
+    lag = env.frontend.find_lag(env.frontend.count - 1100, 1024, 1023);
+    if (lag < 0) return;
+    note($sformatf("cancelled signal follows its ADC sample by %0d symbols", lag));
+
+    clips  = 0;
+    margin = 1 << 30;
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      foreach (env.frontend.override_index[p][i]) begin
+        stamp = env.frontend.override_index[p][i] + lag;
+        run = 0;
+        while (run < 4096 && env.frontend.freeze_log[(stamp+run)%(1<<20)][p]) run++;
+        check(run > AGC_SYMBOLS, $sformatf(
+              "pair %0d free %0d symbols after the cancelled sample of its clip at ADC sample %0d, FREEZE.HOLD %0d",
+              p,
+              run,
+              env.frontend.override_index[p][i],
+              hold
+              ));
+        if (run - AGC_SYMBOLS - 1 < margin) margin = run - AGC_SYMBOLS - 1;
+        clips++;
+      end
+    end
+    check(clips >= 11, $sformatf("only %0d clipped samples logged", clips));
+    $display("RESULTS of freeze_hold (make test): %s, FREEZE.HOLD %0d, %0d clipped samples, lag %0d symbols, the freeze outlasts the AGC update by %0d symbols at least",
+             rate_name(slow), hold, clips, lag, margin);
   endtask
 
 endpackage

@@ -227,7 +227,6 @@ package abt_top_tests_pkg;
     unmapped = '{
         16'h0008,
         16'h000C,
-        16'h001C,
         16'h005C,
         16'h0060,
         16'h007C,
@@ -761,6 +760,8 @@ package abt_top_tests_pkg;
     int                  fd;
     string               dump;
     string               report;
+    logic         [ 3:0] swapped;
+    logic         [ 3:0] polarity;
 
     block_cycles   = (cfg.rate == "5g") ? 64 : 128;
     state_cycles   = 4100 * block_cycles;
@@ -784,6 +785,12 @@ package abt_top_tests_pkg;
       end
     end
     env.plant.noise_rms *= arg_real("noise", 1.0);
+
+    // pairs whose wires the cable swaps, and the POLARITY word that software writes for them
+    swapped  = 4'(arg_int("swapped", 0));
+    polarity = 4'(arg_int("polarity", 0));
+    foreach (env.plant.invert[p]) env.plant.invert[p] = swapped[p];
+    if (swapped != '0) note($sformatf("cable swaps pairs 0x%h, POLARITY 0x%h", swapped, polarity));
     note($sformatf(
          "%s at %s as %s, partner %0.1f ppm, skew %0.1f %0.1f %0.1f %0.1f ns",
          cfg.channel,
@@ -813,6 +820,10 @@ package abt_top_tests_pkg;
     value[1] = cfg.slave;
     env.write(REG_MODE, value);
     env.write(REG_IRQ_ENABLE, 32'h7FF);
+    if (polarity != '0) begin
+      env.write(REG_POLARITY, 32'(polarity));
+      env.read_expect(REG_POLARITY, 32'(polarity), '1, "POLARITY");
+    end
     for (int g = 0; g < NUM_GEARS; g++) begin
       if ($value$plusargs($sformatf("gear%0d=%%h", g), value))
         env.write(REG_GEAR + 16'(4 * g), value);
@@ -844,6 +855,14 @@ package abt_top_tests_pkg;
     env.partner.taps = dfe;
     env.command(CMD_THP_COMMIT);
     env.read_expect(REG_STATUS, 32'h0000_8000, 32'h0000_8000, "STATUS.THP_ARMED after the commit");
+
+    // A swapped pair that POLARITY leaves out is turned by the polarity check and decides the
+    // partner's symbols inverted, so such a run ends here.
+    if ((swapped & ~polarity) != '0) begin
+      check_inverted(env, swapped & ~polarity);
+      finish_dump(env, fd);
+      return;
+    end
 
     // frame alignment and deskew
     if (!env.sink.align(256, 2047, lags)) begin
@@ -1066,6 +1085,42 @@ package abt_top_tests_pkg;
       end
     end
     print_results(env, name, cfg, cancel_next, cancel_data, model_snr, formats_snr);
+  endtask
+
+  // Best count of the last 256 PAM2 decisions of each pair that equal the partner's symbols, and
+  // that equal their negation, over the lags of the alignment. The pairs of inverted must decide
+  // every symbol inverted and the others every symbol right.
+  task automatic check_inverted(abt_env env, logic [3:0] inverted);
+    localparam int Window = 256;
+    int     right;
+    int     negated;
+    int     hits    [2];
+    int     code;
+    longint sent;
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      right   = 0;
+      negated = 0;
+      for (int l = 0; l <= 2047; l++) begin
+        hits = '{0, 0};
+        for (int i = 1; i <= Window; i++) begin
+          sent = env.sink.count - i - l;
+          if (env.partner.kind_of(sent) != PARTNER_TRAIN) continue;
+          code = int'(env.sink.code_log[p][(env.sink.count-i)%SYMBOL_LOG]);
+          if (code == env.partner.code_of(p, sent)) hits[0]++;
+          if (code == 15 - env.partner.code_of(p, sent)) hits[1]++;
+        end
+        if (hits[0] > right) right = hits[0];
+        if (hits[1] > negated) negated = hits[1];
+      end
+      $display("RESULTS of the polarity check: pair %0d decides %0d of %0d PAM2 symbols right and %0d inverted at its best lags",
+               p, right, Window, negated);
+      if (inverted[p]) begin
+        check(negated >= Window - 2, $sformatf(
+              "pair %0d, swapped by the cable and not marked in POLARITY, is not inverted", p));
+      end else begin
+        check(right >= Window - 2, $sformatf("pair %0d does not decide the partner's symbols", p));
+      end
+    end
   endtask
 
   // Master: the partner listens while the block trains its cancellers, then
