@@ -801,6 +801,7 @@ module tb_abt_seq;
   endfunction
 
   int hold_clips = 0;
+  int shortest_freeze[2] = '{1 << 30, 1 << 30};  // cycles at 5G and 2.5G
   abt_rand_pkg::abt_rand hold_draws = new("hold");
 
   // One clip cycle on a pair, in the cycle before the last of a block (the shortest freeze) or
@@ -834,6 +835,7 @@ module tb_abt_seq;
       if (int'(timebase.cycle) == last_cycle && hold != 0) hold--;
       @(negedge clk);
     end
+    if (length < shortest_freeze[timebase.rate]) shortest_freeze[timebase.rate] = length;
     check(length >= ((timebase.rate == RATE_5G) ? ClipReach5g : ClipReach2g5), $sformatf(
           "a freeze of %0d cycles at FREEZE.HOLD %0d lets the trim or the AGC take the clip",
           length, cfg.hold_blocks));
@@ -1114,7 +1116,8 @@ module tb_abt_seq;
     $display("%0d captures, %0d restores, %0d aborts", captures, restores, aborts);
     $display("%0d cycles of the AGC average", agc_averages);
     check(agc_averages > 0, "no AGC average seen");
-    $display("%0d clips against the freeze hold", hold_clips);
+    $display("%0d clips against the freeze hold, shortest freeze %0d cycles at 5G and %0d at 2.5G",
+             hold_clips, shortest_freeze[RATE_5G], shortest_freeze[RATE_2G5]);
     check(hold_clips == 2 * (HoldMin5g + HoldMin2g5 + 6), "hold clips missing");
     $display("%0d errors", errors);
     if (errors == 0) begin
