@@ -26,6 +26,10 @@ while locked, the timing loop's tracking gear from EXCHANGE on, and the row
 shifts of the snapshot records. No test was run for these rows, and the
 tests they name were not run again.
 
+Rows R22 and R27 were fixed after that, and their tests were run in the
+simulator (``make test``). Row R32 reviews the receive polarity register
+added with them.
+
 .. list-table::
    :header-rows: 1
    :widths: 5 35 8 32 20
@@ -327,15 +331,20 @@ tests they name were not run again.
        ``FREEZE.HOLD`` - 1 blocks and a cycle. With a hold below 6 blocks at
        5G (4 at 2.5G) the trim integrates the clipped samples.
      - low
-     - The default hold of 8 blocks covers the delay, so the specification
-       answers the case with the register defaults. The register note gives
-       no minimum for ``FREEZE.HOLD``. It should give one, or the freeze of
-       the loops behind the canceller should be delayed by the canceller
-       latency. Not changed here.
-     - ``conv_s1``, ``conv_s2`` (trim with one pair frozen),
-       ``top_clip_burst_trained_10m_5g_s1`` and
-       ``top_clip_burst_trained_100m_2g5_s1`` (defaults); no test runs a
-       shorter hold, see the known issues
+     - Fixed. The hold counter takes the larger of ``FREEZE.HOLD`` and the
+       rate's minimum, 6 blocks at 5G and 4 at 2.5G, whose shortest freezes
+       of 322 and 386 cycles outlast the 300 and 362 cycles from the clip
+       flag to the AGC update. A read returns the value written (register
+       note, Sequencer note, Freeze).
+     - ``seq_s1`` (every hold from 0 to two above the minimum at both rates,
+       each freeze followed cycle by cycle), ``top_freeze_hold_min_5g_s1``,
+       ``top_freeze_hold_short_5g_s2`` (hold 1),
+       ``top_freeze_hold_min_2g5_s1`` and ``top_freeze_hold_short_2g5_s2``
+       (hold 0): single clips in ECHO, NEXT and the AGC window of TIMING,
+       each clipped sample's pair frozen from its cancelled sample to the AGC
+       update at the lag that the bench measures, with 23 to 25 symbols to
+       spare at 5G and 14 to 16 at 2.5G. A copy of the sequencer without the minimum fails
+       ``top_freeze_hold_short_5g_s2`` and ``seq_s1``.
    * - R23
      - ``LIMIT.AGC_BLOCKS`` of 64 makes the AGC state 4,096 symbols long,
        one time constant of the DC estimate, so the AGC state removes about
@@ -410,13 +419,19 @@ tests they name were not run again.
        A fallback after a power of two of averaging blocks loads their mean,
        which the next window adapts from.
      - low
-     - Not fixed. Load the mean on a frozen pair as well, since its gain is
-       held and still summed during the freeze. ``conv_s1`` then needs the
-       frozen pair's check changed, because it requires the last gain.
-     - ``conv_s1`` (random window, frozen pair keeps its gain, a window of
-       three blocks keeps the last gain), ``seq_s1`` (``agc_average`` in
-       every cycle), ``model_rxeq``; no test puts a clip, stop or fallback
-       inside the averaging blocks
+     - Fixed. Every pair loads the mean, frozen or not, since a frozen
+       pair's gain is held and still summed. A stop or a fallback cut to a
+       power of two of symbols loads the mean, and one cut to another count
+       keeps the last gain (converter note, Held gain).
+     - ``conv_s1``, ``conv_s2`` (a clip in the last eight blocks of a full
+       window, fallbacks and stops after a power of two and after another
+       count, against the bench's own sums), ``top_agc_window_5g_s1`` (a
+       clip 57 to 62 blocks into TIMING with the register defaults, a stop
+       at a random cycle of the averaging blocks, a timeout of TIMING 16
+       blocks into them, each end against the bench's sums of the gain
+       codes), ``seq_s1``, ``model_rxeq``. With the earlier rule the clipped
+       pair of ``top_agc_window_5g_s1`` held 630 where the mean was 537 (a
+       copy of the converter, run by hand).
    * - R28
      - A turn leaves the start alone, unlike a restart. Take a pair whose
        last identification window closed on inverted decisions (it went
@@ -489,3 +504,21 @@ tests they name were not run again.
        ``snap_random_s4`` (rows narrowed, shifts beyond the record and at
        the row limit), ``canceller_snap_5g_s1``, ``top_parts_10m_5g_s1``;
        we did not find a test that stores an all-zero record
+   * - R32
+     - A cable swaps the wires of a pair, and software sets its bit of
+       ``POLARITY.INVERT`` when the PCS reports it. A master's pair, or a
+       slave's pairs B to D, then converge either way and are turned by the
+       polarity check if their decisions are inverted. A slave's pair A
+       keeps its main FFE tap pinned at 1.0, so on a swapped pair it can
+       only follow the partner with inverted decisions, and the check never
+       turns a pinned pair. Its decisions stay inverted in DATA whatever the
+       bit says. The timing detector takes the product of two decisions and
+       two samples, so it is not disturbed.
+     - medium
+     - Not fixed. The pinned tap could take the sign of the pair's bit,
+       which the start's pinned solve and the FFE would have to follow.
+       Listed in the known issues (``pinned_pair_polarity``).
+     - ``top_link_swapped_5g_s1`` (pair 1 of a master swapped, bit set: no
+       symbol error in DATA), ``top_link_swapped_clear_5g_s1`` (bit clear:
+       every decision of pair 1 inverted), ``rxeq_lock_cable_s4`` and
+       ``rxeq_lock_cable_inverted_s5``; no test swaps a slave's pair A

@@ -274,6 +274,15 @@ to DATA both count from the announcement taken.
 Deskew delays (0 to 31 symbols per pair) are set by software from the PCS's
 frame alignment. With all delays zero the PCS sees the raw pair streams.
 
+A cable can swap the two wires of a pair, which negates the partner's signal
+on that pair. The equalizer's polarity check expects the FFE tap of the largest
+magnitude to be positive, so such a pair would end EQ with every decision
+inverted. When the PCS reports a pair inverted, software sets that pair's bit
+of ``POLARITY.INVERT`` before EQ, and the check then expects a negative
+largest tap on it. The pair then decides the partner's symbols. A slave's
+pair A keeps its main FFE tap at 1.0 and is never turned, so the bit does not
+help it (known issue ``pinned_pair_polarity``).
+
 Sequencer states
 ----------------
 
@@ -353,8 +362,10 @@ software gives once the partner is silent.
 The AGC gain sits after the cancellers. A slave adapts it at the start of
 LISTEN, where it hears the partner alone, and every role adapts it again at the
 start of TIMING, when both ends transmit. At the end of each of these windows
-it takes the mean of its values over the window's last blocks. It is frozen at
-all other times.
+it takes the mean of its values over the window's last blocks, on a pair
+frozen by a clip as well. A window cut short by a stop or a fallback holds that
+mean after a power of two of symbols and the last gain after any other count.
+It is frozen at all other times.
 
 Snapshot and fast retrain
 -------------------------
@@ -449,7 +460,8 @@ Where two requests can meet on one resource, the outcome is as follows.
      - falls back to full training
    * - ADC clip or MSE jump on a pair
      - that pair's canceller, FFE, DFE and AGC adaptation stop for the hold
-       time; the timing loop holds its proportional input while pair A is
+       time (``FREEZE.HOLD``, at least 6 blocks at 5G and 4 at 2.5G); the
+       timing loop holds its proportional input while pair A is
        frozen; in DATA a freeze longer than the freeze limit raises a retrain
        request; in training states the freeze only delays convergence
    * - Start command outside IDLE, proceed command outside LISTEN or SILENT

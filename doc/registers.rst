@@ -81,6 +81,11 @@ Register summary
      - RW
      - 0x0001_1000
      - snapshot period and automatic capture
+   * - 0x001C
+     - ``POLARITY``
+     - RW
+     - 0
+     - pairs whose wires the cable swaps
    * - 0x0020
      - ``LIMIT``
      - RW
@@ -317,7 +322,9 @@ finds when it next tests the condition.
      - 7:0
      - ``HOLD``
      - 8
-     - blocks a pair stays frozen after its last clip or MSE jump
+     - blocks a pair stays frozen after its last clip or MSE jump. A value
+       below 6 at 5G or 4 at 2.5G holds for that minimum instead. A read
+       returns the value written.
    * - ``FREEZE``
      - 31:16
      - ``LIMIT``
@@ -354,6 +361,14 @@ finds when it next tests the condition.
      - ``PAIR0`` to ``PAIR3``
      - 0
      - deskew delay of each pair in symbols, 0 to 31
+   * - ``POLARITY``
+     - 3:0
+     - ``INVERT``
+     - 0
+     - one bit per pair, pair 0 in bit 0, set where the PCS reports the
+       pair inverted. The equalizer's polarity check then expects the
+       largest FFE tap of that pair to be negative. The check runs in EQ
+       only, so the bit must be written before EQ.
 
 Gear schedules
 ~~~~~~~~~~~~~~
@@ -541,7 +556,16 @@ on it. We chose each one as follows.
 * ``RESTORE.WINDOW`` is 128 blocks, twice the 4,096 symbols in which the MSE
   must recover, so that a restore that meets the requirement is not failed.
 * ``FREEZE.HOLD`` is 8 blocks, four time constants of the short-term MSE, so
-  the average has settled before adaptation resumes.
+  the average has settled before adaptation resumes. The minimum of 6 blocks
+  at 5G and 4 at 2.5G is the shortest hold whose freeze outlasts the 300
+  cycles (362 at 2.5G) that a clipped sample takes from its clip flag to the
+  AGC update, with the DC trim 3 cycles (6) earlier. A shorter freeze lets
+  both loops take the clipped sample (Sequencer, Freeze).
+* ``POLARITY.INVERT`` is zero. Software sets a pair's bit when the PCS
+  reports that the cable swaps the pair's wires. A swapped pair left at zero
+  ends EQ with inverted decisions, because the polarity check turns it if its
+  FFE converged negated and leaves it if its decisions did
+  (``top_link_swapped_clear_5g_s1``).
 * ``CAPTURE.PERIOD`` is 4,096 blocks. A capture freezes every loop for 34
   blocks at 5G, so the loops are frozen for 0.8 % of the time.
 

@@ -139,13 +139,23 @@ the last blocks of that window, not its last value. In every cycle with
 (``agc_gain_o``) to a per-pair sum ``S`` and counts the cycle in ``n``. Both are
 cleared in every cycle with ``agc_average`` low. In the first cycle with
 ``agc_average`` low after a cycle with it high, if ``n`` is a power of two,
-every pair whose bit of ``ctl_i.freeze`` is low loads
+every pair loads
 
 ``G = S * 2^12 / n``
 
-and the divide is a shift. A window cut short to another count (a stop or a
-fallback in mid-window) keeps the last gain. A load on ``load_i`` wins over the
-average. The sequencer sets ``agc_average_i`` in the last ``W`` blocks of each
+whether or not its bit of ``ctl_i.freeze`` is set, and the divide is a shift. A
+window cut short to another count (a stop or a fallback in mid-window) keeps
+the last gain. A load on ``load_i`` wins over the average.
+
+A frozen pair loads the mean as well. A clip in the last ``FREEZE.HOLD``
+blocks of a window leaves its pair frozen as the mean is taken, and that pair
+would otherwise keep its last gain, one sample of a noisy loop (below). Its gain
+is held during the freeze and still summed, so the mean covers the adapted and
+the held gains alike. A stop freezes every pair in the cycle where the average
+falls, and every pair then loads the mean if the count is a power of two and
+keeps its last gain otherwise. The next training adapts from either. A
+fallback cut at a power of two of symbols loads that mean, which the next
+window adapts from. The sequencer sets ``agc_average_i`` in the last ``W`` blocks of each
 AGC window (the first ``agc_blocks`` blocks of LISTEN in a slave and of
 TIMING), with ``W`` the largest power of two not above ``agc_blocks / 2`` and
 at most 32. With the reset value of ``LIMIT.AGC_BLOCKS`` (64) the average spans
@@ -293,13 +303,33 @@ bench fails unless the trim moved the estimate. A copy of the unit with the
 sign of the trim inverted fails ``conv_s1``.
 
 The held gain is checked by the same model in every cycle. The bench runs the
-loop for 8 blocks at a step of 2^-6, averages over a random power of two of 1
-to 32 blocks and settles with one pair frozen. The frozen pair must keep its
-gain, and every other pair must settle inside the range its gain took in the
-window. A window of three blocks must leave the last gain. The bench fails
-unless some average was taken. Copies of the unit with the average shifted by
-one more bit, with the average ignoring the freeze, or with the test for a
-power of two broken, fail ``conv_s1``. The
+loop for 8 blocks at a step of 2^-6 and then the cases of the sequencer, each
+with the loop adapting until the average falls:
+
+* a full window of 2 to 32 blocks with pair 1 frozen from a random symbol of
+  its last eight blocks until a block after the window, as a clip does,
+* fallbacks after a power of two of 64 to 1,024 symbols and after another
+  count of 65 to 1,984,
+* stops after such counts, with every pair frozen in the falling cycle, one of
+  them with pair 2 frozen from early in the window.
+
+The bench sums the gain codes that the unit takes itself, and every pair must
+then hold their mean after a power of two and its last gain after any other
+count. The bench fails unless some pair settled while frozen and some windows
+were cut to each kind of count. The unit of the earlier rule, which kept the
+last gain of a frozen pair, fails ``conv_s1`` (a copy run by hand). Copies of
+the unit with the average shifted by one more bit or with the test for a power
+of two broken failed the bench before these cases were added.
+
+``top_agc_window_5g_s1`` checks the same rule at the top level, on a master at
+5G on the 100 m channel. The bench sums the gain codes that the converter
+takes while ``agc_average`` is high and checks every pair after each window
+end. With the register defaults a pair clipped 57 to 62 blocks into TIMING
+was frozen as the mean of the 2,048 symbols was taken and held it (pair 2 of
+seed 1 at 537, where the earlier rule left 630 on a copy of the unit). A stop
+1,204 symbols into the average left every last gain, and a timeout of TIMING
+at 48 blocks (``LIMIT.BLOCKS``, with short ECHO and NEXT gears) loaded the
+mean of its 1,024 symbols. The
 sequencer bench (``seq_s1``) checks ``agc_average`` against the state table in
 every cycle, and ``model_rxeq`` runs the rule again on the reference model's
 own cancelled signal.

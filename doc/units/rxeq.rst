@@ -1231,10 +1231,12 @@ a window only while the pair's ``mse_o`` is under 0x4000 (-6 dB).
   the DFE reproduces its past decisions, as in the model's decision-directed
   run of dfe_self_lock, where every FFE tap went to zero.
 
-Polarity. The cables of this project never invert a pair, so the FFE tap of
-the largest magnitude is positive on a pair that decides the partner's
-symbols. The detector compares one tap per advance and keeps the largest
-over the window. If it is negative, the pair's FFE is loaded with its own
+Polarity. The FFE tap of the largest magnitude is positive on a pair that
+decides the partner's symbols, unless the cable swaps the pair's wires. The
+detector compares one tap per advance and keeps the largest over the window.
+Its expected sign is negative on a pair whose bit of ``cfg_i.rx_invert``
+(``POLARITY.INVERT``) is set and positive otherwise. If the largest tap has
+the other sign, the pair's FFE is loaded with its own
 taps negated (saturating at the top code) through the load port, with the
 LMS hold of a load. The decisions turn the right way up in that advance,
 and the DFE keeps its taps, which are right for both polarities. The turn
@@ -1242,7 +1244,16 @@ also restarts the pair's start (its open window is dropped, its solve in
 flight is void and both passes are owed again), because a window identified
 on the inverted decisions solves to a negated FFE, whose load would undo the
 turn. A pinned pair keeps its main tap at 1.0 and is never turned. A cable that swaps the
-wires of a pair would need the PCS to say so.
+wires of a pair leaves that pair with inverted decisions unless software sets
+its bit when the PCS reports it. With the bit set on the 100 m channel at 5G
+(``top_link_swapped_5g_s1``, pair 1 swapped) the pair converged inverted and
+was turned at the sixth window end, 768 blocks into EQ, the first at which its
+MSE was under 0x4000. The turn owed the start both passes again, and EQ lasted
+about 3,370 blocks against about 3,000 with the bit clear. The link reached
+DATA with no symbol error. With the bit clear
+(``top_link_swapped_clear_5g_s1``) the pair was never turned and ended EQ
+deciding every symbol inverted. A slave's pair A is pinned, so the bit cannot correct it
+(known issue ``pinned_pair_polarity``).
 
 Own decisions. The detector correlates each training decision with the FFE
 output of its own symbol, ``C = mean(y(n) a(n)) / 9`` in levels (``y`` to
@@ -1269,19 +1280,25 @@ delay, which the deskew unit absorbs. No register shows either event. A
 sticky status bit per pair, set by a restart or a turn, would let software
 count them.
 
-=========================== ========================================================
-Test                        Checks
-=========================== ========================================================
-``rxeq_lock_trained_s1``    DFE, MSE and detector at 5G on the partner's PAM2
-                            through five cursors, DFE loaded with the post-cursors,
-                            positive main FFE tap: no restart and no turn
-``rxeq_lock_forced_2g5_s2`` the same chain at 2.5G on a line of noise alone, DFE
-                            loaded to repeat the decision 24 symbols back: a
-                            restart at every window end
-``rxeq_lock_inverted_s3``   the trained channel with the line and the FFE taps
-                            negated: every decision inverted, a turn at every
-                            window end
-=========================== ========================================================
+=============================== ========================================================
+Test                            Checks
+=============================== ========================================================
+``rxeq_lock_trained_s1``        DFE, MSE and detector at 5G on the partner's PAM2
+                                through five cursors, DFE loaded with the post-cursors,
+                                positive main FFE tap: no restart and no turn
+``rxeq_lock_forced_2g5_s2``     the same chain at 2.5G on a line of noise alone, DFE
+                                loaded to repeat the decision 24 symbols back: a
+                                restart at every window end
+``rxeq_lock_inverted_s3``       the trained channel with the line and the FFE taps
+                                negated: every decision inverted, a turn at every
+                                window end
+``rxeq_lock_cable_s4``          the expected sign negative and the FFE taps negated
+                                behind the trained channel: every decision right, no
+                                turn
+``rxeq_lock_cable_inverted_s5`` the expected sign negative and the line negated behind
+                                positive FFE taps: every decision inverted, a turn at
+                                every window end
+=============================== ========================================================
 
 Each test checks every window mean against the bench's own pairing of ``y``
 with the sent symbol (or with the decision of the forced lock), and the

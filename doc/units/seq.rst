@@ -315,10 +315,33 @@ Freeze
 
 Freeze is per pair. A pair is frozen in the cycle after ``clip_i`` is high (in
 any state but IDLE) or after ``mse_i`` exceeds ``mse_lt_i + mse_jump_margin``
-(in DATA only), and stays frozen until ``hold_blocks`` block ends have passed
+(in DATA only), and stays frozen until ``H`` block ends have passed
 without a new trigger. In DATA a pair that has been frozen for
 ``freeze_limit`` block ends raises a retrain request and ``IRQ_FREEZE_LIMIT``
 once (``freeze_limit`` of zero disables this).
+
+``H`` is ``hold_blocks``, raised to 6 at 5G and 4 at 2.5G where it is smaller
+(``timebase.rate``), so the hold of a trigger is taken at the rate in use. The
+freeze must outlast the time that a clipped sample takes to reach the DC trim
+and the AGC, and a trigger just before a block end gives the shortest freeze,
+``H - 1`` blocks and two cycles at the converter. The shortest freeze at the
+minimum is the one that ``seq_s1`` measured, in cycles from the one after a
+clip flag of one cycle, and a hold one block shorter loses a block of it (at
+2.5G the converter holds the flag for both cycles of a symbol, which adds a
+cycle):
+
+================================================ ========= ===========
+Step after the clip flag                         5G cycles 2.5G cycles
+================================================ ========= ===========
+canceller sum, ``rx`` to ``r`` (DC trim)         297       356
+AGC update on that sample                        300       362
+shortest freeze at the minimum hold              322       386
+shortest freeze one block below the minimum      258       258
+================================================ ========= ===========
+
+A hold one block below the minimum would let the trim and the AGC take the
+clipped sample. The register keeps the value written, and the minimum applies
+only to the hold counter.
 
 Capture
 -------
@@ -550,6 +573,11 @@ master and a slave at 5G from IDLE to DATA and checks:
   freeze with a pair's MSE 0x2C00 over its long-term value of 0x0A00 (the
   largest rise seen on a healthy link), a freeze of that pair alone two cycles
   after its MSE reaches 0x5555, and its release after the hold,
+* single clip cycles in DATA at every ``hold_blocks`` from 0 to two above the
+  rate's minimum, at both rates, each just before a block end and at a random
+  phase: the pair's freeze followed cycle by cycle against the rule above, no
+  other pair frozen, and every freeze at least 300 cycles long at 5G and 362 at
+  2.5G,
 * a reset pulse of 0.9 ns between two clock edges in IDLE, after which the
   time base restarts at block 0 and a master trains to DATA again,
 * no capture in the first four blocks of that DATA, in which every pair is
