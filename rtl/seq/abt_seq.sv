@@ -691,7 +691,7 @@ module abt_seq
 
   // Fields read by other units only
   assign unused_inputs = ^{cfg_i.agc_target, cfg_i.phase_code, cfg_i.ted_target, cfg_i.lock_threshold,
-                           cfg_i.deskew_delay, cmd_i.thp_commit};
+                           cfg_i.deskew_delay, cfg_i.rx_invert, cmd_i.thp_commit};
 
   assign timebase_o = timebase;
   assign ctl_o = ctl_q;
