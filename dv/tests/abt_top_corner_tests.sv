@@ -1625,7 +1625,9 @@ package abt_top_corner_tests_pkg;
     if (!ok) return;
     if (!defaults) env.write(REG_FREEZE, {16'd16, 8'h00, 8'd4});
     env.read(REG_FREEZE, freeze);
+    // a hold below the rate's minimum holds for the minimum
     hold_blocks  = int'(freeze[7:0]);
+    if (hold_blocks < (slow ? 4 : 6)) hold_blocks = slow ? 4 : 6;
     limit_blocks = int'(freeze[31:16]);
 
     // With the jump check on, the clipped samples reach the slicer after the
