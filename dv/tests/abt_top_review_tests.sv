@@ -1,4 +1,4 @@
-// Top-level tests of register writes during training, a capture right after a restore, the held AGC gain and the freeze hold.
+// Top-level tests of the cases found in the design review.
 package abt_top_review_tests_pkg;
   import abt_pkg::*;
   import abt_tb_pkg::*;
