@@ -28,7 +28,10 @@ tests they name were not run again.
 
 Rows R22 and R27 were fixed after that, and their tests were run in the
 simulator (``make test``). Row R32 reviews the receive polarity register
-added with them.
+added with them. Under Verilator (``make coverage`` on a list of these tests)
+``conv_s1``, ``conv_s2``, ``seq_s1``, the lock and register benches,
+``top_agc_window_5g_s1``, ``top_freeze_hold_short_5g_s2`` and
+``top_link_swapped_5g_s1`` passed with the same figures.
 
 .. list-table::
    :header-rows: 1

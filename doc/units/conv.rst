@@ -329,7 +329,8 @@ was frozen as the mean of the 2,048 symbols was taken and held it (pair 2 of
 seed 1 at 537, where the earlier rule left 630 on a copy of the unit). A stop
 1,204 symbols into the average left every last gain, and a timeout of TIMING
 at 48 blocks (``LIMIT.BLOCKS``, with short ECHO and NEXT gears) loaded the
-mean of its 1,024 symbols. The
+mean of its 1,024 symbols. Under Verilator the test and ``conv_s1`` and
+``conv_s2`` gave the same gains. The
 sequencer bench (``seq_s1``) checks ``agc_average`` against the state table in
 every cycle, and ``model_rxeq`` runs the rule again on the reference model's
 own cancelled signal.

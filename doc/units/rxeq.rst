@@ -1250,7 +1250,8 @@ its bit when the PCS reports it. With the bit set on the 100 m channel at 5G
 was turned at the sixth window end, 768 blocks into EQ, the first at which its
 MSE was under 0x4000. The turn owed the start both passes again, and EQ lasted
 about 3,370 blocks against about 3,000 with the bit clear. The link reached
-DATA with no symbol error. With the bit clear
+DATA with no symbol error, with the same figures under Verilator. With the bit
+clear
 (``top_link_swapped_clear_5g_s1``) the pair was never turned and ended EQ
 deciding every symbol inverted. A slave's pair A is pinned, so the bit cannot correct it
 (known issue ``pinned_pair_polarity``).
