@@ -1304,7 +1304,9 @@ Test                            Checks
 Each test checks every window mean against the bench's own pairing of ``y``
 with the sent symbol (or with the decision of the forced lock), and the
 decisions against the sent symbols. The detector stays on whatever the
-bench shows, so each window repeats the action.
+bench shows, so each window repeats the action. A copy of the detector that
+ignores the expected sign fails ``rxeq_lock_cable_s4`` and
+``rxeq_lock_cable_inverted_s5`` (run by hand).
 
 Timing
 ------
