@@ -514,14 +514,17 @@ added with them. Under Verilator (``make coverage`` on a list of these tests)
        polarity check if their decisions are inverted. A slave's pair A
        keeps its main FFE tap pinned at 1.0, so on a swapped pair it can
        only follow the partner with inverted decisions, and the check never
-       turns a pinned pair. Its decisions stay inverted in DATA whatever the
-       bit says. The timing detector takes the product of two decisions and
-       two samples, so it is not disturbed.
+       turns a pinned pair. Its decisions stay inverted whatever the bit
+       says. The timing loop is not disturbed, because its detector takes
+       products of two samples and two decisions, and the slave reached
+       EXCHANGE in the test below.
      - medium
      - Not fixed. The pinned tap could take the sign of the pair's bit,
        which the start's pinned solve and the FFE would have to follow.
-       Listed in the known issues (``pinned_pair_polarity``).
+       Listed in the known issues (``top_link_swapped_slave_pair_a_5g_s1``).
      - ``top_link_swapped_5g_s1`` (pair 1 of a master swapped, bit set: no
        symbol error in DATA), ``top_link_swapped_clear_5g_s1`` (bit clear:
        every decision of pair 1 inverted), ``rxeq_lock_cable_s4`` and
-       ``rxeq_lock_cable_inverted_s5``; no test swaps a slave's pair A
+       ``rxeq_lock_cable_inverted_s5``;
+       ``top_link_swapped_slave_pair_a_5g_s1`` (pair 0 of a slave swapped,
+       bit set) fails as the row expects, at the PAM2 alignment in EXCHANGE

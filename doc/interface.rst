@@ -281,7 +281,7 @@ inverted. When the PCS reports a pair inverted, software sets that pair's bit
 of ``POLARITY.INVERT`` before EQ, and the check then expects a negative
 largest tap on it. The pair then decides the partner's symbols. A slave's
 pair A keeps its main FFE tap at 1.0 and is never turned, so the bit does not
-help it (known issue ``pinned_pair_polarity``).
+help it (known issue ``top_link_swapped_slave_pair_a_5g_s1``).
 
 Sequencer states
 ----------------

@@ -29,7 +29,6 @@ data_tracking_gain            In DATA the canceller adapts each bin at the track
 data_tracking_step            With the reset value of SHIFT_TRACK (18) the canceller tracking in DATA changes nothing that the link tests measure. On copies of the RTL, stopping the canceller updates in DATA moved the DATA cancellation of top_deskew_50ns_s1 by at most 0.3 dB. Written through the gear registers, a tracking shift of 12 took that test from 51.4 to 52.3 dB at the end of NEXT to 39.6 to 45.1 dB in DATA, and 10 to 27.2 to 35.2 dB, as the gradient noise of the slicer error would. At shift 12 a slicer error taken one symbol late gave within 0.9 dB of the same figures, so these runs cannot show that the slicer error is aligned to its block.
 capture_length                After its lead a full 5G capture freezes the loops for 28.0 blocks (1,792 cycles, canceller_snap_lead_full_5g_s5), as planned, but the store stays busy and the snapshot window refuses access until the header write 31.0 blocks after the boundary (1,986 cycles, 1,988 in top_snap_window_busy_s1), because the last records leave the transform unit about three blocks after their sweep. The lead holds the gradient constraint for five blocks before every boundary and delays a commanded capture by five blocks. A capture started without the lead, with constraints in flight, freezes the loops for 31 blocks and ends after 33.9 (canceller_snap_full_5g_s3).
 dfe_self_lock                 In the model's decision-directed training on the 100 m channel at 5G with the main tap at 14 and seed 1, pair 2 ended EQ with every FFE tap at zero and a DFE that reproduces its own decisions, at -58 dB MSE (-96 dB with the first gear held through EQ). Seen in two of thirteen runs on that channel (main taps 10, 12 and 14, seeds 1 to 4), and in the equalizer study with a DFE step of 2^-8 from the blind start on three of four pairs at 5G. The block now restarts such a pair in EQ when the mean of y a over a window of 8,192 decisions falls under 4.5 levels at a short-term MSE under -6 dB (receive equalizer note, Pairs that do not follow the partner). Only the unit bench forces the lock (rxeq_lock_forced_2g5_s2). No link test has fired the restart (the correlation ended EQ at 8.38 to 9.25 levels on every pair of the seven link tests run), so the restart of a pair's start (owed passes, the dropped window, the solve in flight that is not loaded) and its EQ time at the top level are checked by no test. The reference model has neither the restart nor the polarity check, so a model run that locks or inverts a pair still goes on with it. Pair 1 of top_link_slave_0ppm_s1, listed here before, was inverted and not locked. The restart's action inside the equalizer (the pair's taps back to the unit impulse, its start owed again, the EQ exit held in that cycle) has no test at all: the equalizer bench fails on any restart, the lock bench drives the detector alone (its cover point c_lock stands for the event), and the cover point that the equalizer had for it was taken out because no bench reaches it.
-pinned_pair_polarity          Found by reasoning, not tested: a slave's pair A keeps its main FFE tap pinned at 1.0 and the polarity check never turns a pinned pair, so on a cable that swaps pair A's wires that pair follows the partner with inverted decisions into DATA, and setting its bit of POLARITY.INVERT changes nothing (design review R32). A master's pairs and a slave's pairs B to D are corrected by the bit (top_link_swapped_5g_s1). No test swaps a slave's pair A.
 gate_level_register_map       The POLARITY register (0x001C), the freeze hold minimum and the held mean on a frozen pair came after the last make synth, make gls and make pnr, which were not run again. The netlist of b99e09d has 0x001C unmapped, so gls_reg_smoke_s1 and gls_reset_clk_s1, whose register lists now hold it, would fail on that netlist until synthesis is run again.
 top_parts_10m_5g_s1           On the 10 m channel at 5G with ECHO_PARTS 7 the link reaches DATA with no symbol error in 71,684 symbols, but pair 3 misses the target before any restore: it ends NEXT at 51.1, 52.4, 51.7 and 49.6 dB and measures 52.3, 53.5, 52.2 and 48.6 dB in DATA, where the echo beyond 448 taps allows pair 3 only 51.3 dB in that window (echo_parts_10m) and the gradient noise of the last gears about 54 dB. After the restore the pairs reach 52.1, 53.1, 51.5 and 49.1 dB over the first 4,096 symbols and 52.6, 52.9, 51.5 and 49.8 dB in the later window (where the tail allows 54.3 dB), with no symbol error and the MSE back within 0.4 dB (restore_cancellation), so pair 3 fails both checks by the channel's echo tail rather than by the snapshot. Slower or longer NEXT gears did not help on this link. On copies of the register defaults (not kept) pair 3 ended NEXT at 49.8 dB with a NEXT SHIFT1 of 9, 47.2 dB with an echo SHIFT1 of 8, and 48.5 and 48.4 dB with the second or the first NEXT gear doubled to 1,024 blocks. The figures are those of make test on the merged tree.
 restore_cancellation          The snapshot round trip still costs cancellation. Rows 1 to 3 of every canceller record now carry a shift of their own beyond the record exponent (snapshot store note, Round-trip loss), and on the 10 m channel with ECHO_PARTS 7 the link in the later window after the restore is 1.3 dB above (pair 3, whose window in DATA had a lower bound from the inactive echo) to 0.6 dB below its cancellation in DATA before the request at 5G (top_parts_10m_5g_s1), against 0.2 to 0.9 dB below with one exponent per record on the same tree, and 0.5 to 1.5 dB below at 2.5G (top_parts_10m_2g5_s2, 53.6 to 55.2 dB), against 0.9 to 2.1 dB below. The model study (dv/unit/canceller/snap_round_trip_study.py) puts what the round trip alone leaves on the 10 m channel at 5G at 60.6, 62.4, 60.7 and 56.6 dB under the echo and NEXT of pairs 0 to 3, nearly all of it in the first echo partition. The largest loss left is the power-of-two record exponent: pair 3's first partition peaks just above 1,024, and a full-scale peak would raise that pair to about 61 dB, but the trailer has no spare bit for a finer exponent step. The cancellation rises by up to 1.0 dB from the first 4,096 symbols after the restore to the later window, while the re-convergence gear of 1,024 symbols and then the tracking step adapt.
@@ -50,6 +49,7 @@ start was connected.
 =================================================  ===========================================================================
 Test or target                                     Reason
 =================================================  ===========================================================================
+top_link_swapped_slave_pair_a_5g_s1                A slave's pair A keeps its main FFE tap pinned at 1.0 and the polarity check never turns a pinned pair, so on a cable that swaps pair A's wires that pair follows the partner with inverted decisions whatever POLARITY.INVERT says (design review R32). With pair 0 swapped and its bit set, EQ ended with every MSE under -14.5 dB and the PAM2 alignment in EXCHANGE matched pair 0 on at most 155 of 256 symbols, as the inverted pair 1 of top_link_swapped_clear_5g_s1 did (156). A master's pairs and a slave's pairs B to D are corrected by the bit (top_link_swapped_5g_s1).
 top_cable_swap_trained_10m_5g_s1                   After the swap from the 10 m to the 100 m cable the restore's MSE check fails and the link falls back to full training as it must, but on the new cable EQ reaches its 4,096-block limit with pair 2 at -11.1/-9.9 dB (short/long term, the other pairs -15.7 to -18.3 dB, correlation 8.88 levels) and the link falls back again. The gains held after TIMING on the new cable were 545, 552, 533 and 506, as on a first training of that cable. Before the AGC held the mean of its gain the same seed passed, but seed 3 (run by hand) made 8 symbol errors in DATA on the new cable there and 4 with the mean, and seeds 2 and 4 pass with it, so full training after a cable swap on this channel is not yet robust. Not traced.
 top_mse_jump_trained_10m_5g_s1                     Pair 2's ADC held at mid-scale for 2 blocks raised its short-term MSE to 0x2CB2 only, under the jump level of 0x314A (long-term 0x014A plus MSE_THRESH.JUMP 0x3000), so the pair was not frozen. Before the AGC held the mean of its gain the same seed crossed the level, and seeds 2 to 4 (run by hand) pass with it. A complete loss of a pair's signal for 2 blocks thus lands within about 10 % of the jump threshold, and whether it freezes depends on the draw.
 freeze_lockup                                      The long-term MSE holds while its pair is frozen (receive equalizer note, MSE), and the jump check compares the short-term MSE with it, so a pair whose MSE settles more than MSE_THRESH.JUMP above the held value never thaws, and the freeze limit then raises a retrain. On the 100 m channel at 2.5G (seeds 1 and 3) pair 0 froze on entry to DATA with its long-term MSE held at 0x1888 and 0x1D4E while its MSE stayed at 0x2944 to 0x4BFF, and after 256 blocks the link fell back to LISTEN, with no snapshot to restore. Those pairs had left EQ on a dip of their short-term MSE. EQ now also waits for the long-term MSE, so a pair enters DATA with a long-term MSE under 0x0A00 and freezes on a jump only above 0x3A00 (-6.4 dB), which a pair that still follows the partner should not reach (data_mse_swing saw up to 0x2D75). The seed-1 runs now time out in EQ instead. The mechanism itself is unchanged, and in the probe of data_pair_failure the link again left DATA after 16,448 symbols, the length of the freeze limit.

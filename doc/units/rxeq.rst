@@ -1254,7 +1254,7 @@ DATA with no symbol error, with the same figures under Verilator. With the bit
 clear
 (``top_link_swapped_clear_5g_s1``) the pair was never turned and ended EQ
 deciding every symbol inverted. A slave's pair A is pinned, so the bit cannot correct it
-(known issue ``pinned_pair_polarity``).
+(known issue ``top_link_swapped_slave_pair_a_5g_s1``).
 
 Own decisions. The detector correlates each training decision with the FFE
 output of its own symbol, ``C = mean(y(n) a(n)) / 9`` in levels (``y`` to
