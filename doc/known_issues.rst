@@ -49,7 +49,7 @@ start was connected.
 =================================================  ===========================================================================
 Test or target                                     Reason
 =================================================  ===========================================================================
-top_link_swapped_slave_pair_a_5g_s1                A slave's pair A keeps its main FFE tap pinned at 1.0 and the polarity check never turns a pinned pair, so on a cable that swaps pair A's wires that pair follows the partner with inverted decisions whatever POLARITY.INVERT says (design review R32). With pair 0 swapped and its bit set, EQ ended with every MSE under -14.5 dB and the PAM2 alignment in EXCHANGE matched pair 0 on at most 155 of 256 symbols, as the inverted pair 1 of top_link_swapped_clear_5g_s1 did (156). A master's pairs and a slave's pairs B to D are corrected by the bit (top_link_swapped_5g_s1).
+top_link_swapped_slave_pair_a_5g_s1                A slave's pair A keeps its main FFE tap pinned at 1.0 and the polarity check never turns a pinned pair, so on a cable that swaps pair A's wires that pair follows the partner with inverted decisions whatever POLARITY.INVERT says (design review R32). With pair 0 swapped and its bit set, EQ ended with every MSE at -14.5 dB or lower and the PAM2 alignment in EXCHANGE matched pair 0 on at most 155 of 256 symbols, as the inverted pair 1 of top_link_swapped_clear_5g_s1 did (156). A master's pairs and a slave's pairs B to D are corrected by the bit (top_link_swapped_5g_s1).
 top_cable_swap_trained_10m_5g_s1                   After the swap from the 10 m to the 100 m cable the restore's MSE check fails and the link falls back to full training as it must, but on the new cable EQ reaches its 4,096-block limit with pair 2 at -11.1/-9.9 dB (short/long term, the other pairs -15.7 to -18.3 dB, correlation 8.88 levels) and the link falls back again. The gains held after TIMING on the new cable were 545, 552, 533 and 506, as on a first training of that cable. Before the AGC held the mean of its gain the same seed passed, but seed 3 (run by hand) made 8 symbol errors in DATA on the new cable there and 4 with the mean, and seeds 2 and 4 pass with it, so full training after a cable swap on this channel is not yet robust. Not traced.
 top_mse_jump_trained_10m_5g_s1                     Pair 2's ADC held at mid-scale for 2 blocks raised its short-term MSE to 0x2CB2 only, under the jump level of 0x314A (long-term 0x014A plus MSE_THRESH.JUMP 0x3000), so the pair was not frozen. Before the AGC held the mean of its gain the same seed crossed the level, and seeds 2 to 4 (run by hand) pass with it. A complete loss of a pair's signal for 2 blocks thus lands within about 10 % of the jump threshold, and whether it freezes depends on the draw.
 freeze_lockup                                      The long-term MSE holds while its pair is frozen (receive equalizer note, MSE), and the jump check compares the short-term MSE with it, so a pair whose MSE settles more than MSE_THRESH.JUMP above the held value never thaws, and the freeze limit then raises a retrain. On the 100 m channel at 2.5G (seeds 1 and 3) pair 0 froze on entry to DATA with its long-term MSE held at 0x1888 and 0x1D4E while its MSE stayed at 0x2944 to 0x4BFF, and after 256 blocks the link fell back to LISTEN, with no snapshot to restore. Those pairs had left EQ on a dip of their short-term MSE. EQ now also waits for the long-term MSE, so a pair enters DATA with a long-term MSE under 0x0A00 and freezes on a jump only above 0x3A00 (-6.4 dB), which a pair that still follows the partner should not reach (data_mse_swing saw up to 0x2D75). The seed-1 runs now time out in EQ instead. The mechanism itself is unchanged, and in the probe of data_pair_failure the link again left DATA after 16,448 symbols, the length of the freeze limit.
