@@ -155,7 +155,9 @@ the held gains alike. A stop freezes every pair in the cycle where the average
 falls, and every pair then loads the mean if the count is a power of two and
 keeps its last gain otherwise. The next training adapts from either. A
 fallback cut at a power of two of symbols loads that mean, which the next
-window adapts from. The sequencer sets ``agc_average_i`` in the last ``W`` blocks of each
+window adapts from.
+
+The sequencer sets ``agc_average_i`` in the last ``W`` blocks of each
 AGC window (the first ``agc_blocks`` blocks of LISTEN in a slave and of
 TIMING), with ``W`` the largest power of two not above ``agc_blocks / 2`` and
 at most 32. With the reset value of ``LIMIT.AGC_BLOCKS`` (64) the average spans
