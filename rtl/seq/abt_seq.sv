@@ -279,6 +279,7 @@ module abt_seq
       .mse_lt_i      (mse_lt_i),
       .jump_margin_i (cfg_i.mse_jump_margin),
       .hold_blocks_i (cfg_i.hold_blocks),
+      .rate_i        (timebase.rate),
       .freeze_limit_i(cfg_i.freeze_limit),
       .freeze_o      (pair_freeze),
       .limit_hit_o   (freeze_limit_hit)
@@ -690,7 +691,7 @@ module abt_seq
 
   // Fields read by other units only
   assign unused_inputs = ^{cfg_i.agc_target, cfg_i.phase_code, cfg_i.ted_target, cfg_i.lock_threshold,
-                           cfg_i.deskew_delay, cmd_i.thp_commit};
+                           cfg_i.deskew_delay, cfg_i.rx_invert, cmd_i.thp_commit};
 
   assign timebase_o = timebase;
   assign ctl_o = ctl_q;
