@@ -130,6 +130,22 @@ formed, only for samples that came with ``r_valid_i``, and only while
 Otherwise the gain is held. ``agc_gain_o`` is the top 12 bits of ``G``, and
 the multiplier uses that value. The gain is 1.0 after reset.
 
+Training starts the gain again at 1.0. A pulse on ``ctl_i.pipe_restart`` in
+LISTEN, or in AGC with ``ctl_i.role`` a master, loads ``G`` with 1.0. A
+slave's entry to AGC keeps the gain of its LISTEN window, which the next
+window in TIMING starts from. A load on ``load_i`` wins over the restart, and
+the restart wins over the average below.
+
+Without the restart a fallback trained the new cable from the gain held on
+the old one. After a swap from the 10 m to the 100 m cable
+(``top_cable_swap_trained_10m_5g_s1``) TIMING started from gains of 310, 482,
+343 and 310 instead of 512. The AGC window still ended at the gains of a
+first training, but pair 2's FFE had trained in TIMING on the rising input to
+a main tap of half its size with large precursor taps, and that pair never
+left EQ (-11.1 dB short-term MSE at the 4,096-block limit). With the restart
+pair 2 entered EQ at the MSE of a first training and the link passed on the
+same seed (``make test``).
+
 Held gain
 ~~~~~~~~~
 
@@ -273,12 +289,15 @@ slot-level model in the bench, at 5G and 2.5G. It covers DC convergence to a
 random per-pair offset (within 8 LSB, about four standard deviations of the
 estimate), the slow estimate in DATA (an offset step of 40 LSB must be followed
 by 6 to 16 LSB after 20,000 symbols), the restart on AGC entry (zero in the
-next cycle, then convergence again), AGC convergence to the target within 5% with one pair frozen (its
+next cycle, then convergence again), the gain restart (1.0 after the entry to
+LISTEN, kept over a slave's entry to AGC), AGC convergence to the target within 5% with one pair frozen (its
 gain must not move), rail samples, saturation of ``rx`` and ``eq``, gaps in
 ``r_valid_i``, fast gain steps that reach the clamps, random loads, silence and
 reset in mid-traffic. Seeds 1 and 2 pass, and six one-line faults in the
 freeze, rounding, rail, error sign, silence and DC enable logic were each
-caught. A DATA time constant of 2^14 symbols was caught as well. The model
+caught. A DATA time constant of 2^14 symbols was caught as well, and so were
+copies of the unit without the gain restart and with it on a slave's entry to
+AGC as well (``conv_s1``). The model
 holds ``O`` and steps ``F`` in DATA as above, and the bench fails unless some
 DATA symbols have a nonzero ``F``, some hold ``F`` inside the band, and some
 have ``O`` apart from the rounded estimate.

@@ -142,6 +142,15 @@ effect, and AGC is entered only on ``cmd.proceed``, once software knows the
 partner is silent. A master in LISTEN adapts nothing. A running capture or
 restore is stopped with ``snap_abort_o``.
 
+Training after a fallback must start from the state of a first training,
+because the cable may have changed. The ``pipe_restart`` pulses on entry to
+LISTEN and AGC clear the canceller taps and restart the FFE and DFE, the DC
+estimate and the long-term MSE, and the converter starts the AGC gain again
+at 1.0 on entry to LISTEN and on a master's entry to AGC (converter note,
+AGC). The snapshot, the deskew delays and the timing loop's frequency are
+kept. Software writes the deskew delays again, and a slave's LISTEN acquires
+its frequency anew.
+
 Modes
 -----
 

@@ -77,6 +77,8 @@ module abt_conv
   logic dc_trim;
   logic dc_hold;
   logic dc_restart;
+  logic master_agc;
+  logic gain_restart;
 
   // Training restarts the estimate on AGC entry, so a slave drops what it
   // averaged in LISTEN. The partner's signal has strong low frequencies on a
@@ -90,6 +92,12 @@ module abt_conv
   assign dc_restart    = ctl_i.pipe_restart && (ctl_i.state == ST_AGC);
   assign conv_strobe_o = sym_en;
   assign rx_valid_o    = sym_en;
+
+  // Training starts the gain from 1.0, on entry to LISTEN and on a master's entry to AGC, so a
+  // fallback does not train the new cable from the gain of the old one. A slave takes the gain
+  // of its LISTEN window into AGC.
+  assign master_agc    = (ctl_i.state == ST_AGC) && (ctl_i.role == ROLE_MASTER);
+  assign gain_restart  = ctl_i.pipe_restart && ((ctl_i.state == ST_LISTEN) || master_agc);
 
   // AGC VALID PIPELINE
   logic product_valid_q;
@@ -363,6 +371,8 @@ module abt_conv
         gain_acc_q <= GAIN_RESET;
       end else if (load_i) begin
         gain_acc_q <= {load_agc_gain_i[p], GAIN_EXTRA'(0)};
+      end else if (gain_restart) begin
+        gain_acc_q <= GAIN_RESET;
       end else if (settle) begin
         gain_acc_q <= average_gain;
       end else if (sym_en && err_valid_q && agc_enable) begin
@@ -403,7 +413,7 @@ module abt_conv
 
     always_ff @(posedge clk_i) begin
       dc_may_change_q   <= load_i || dc_restart || (sym_en && (ctl_i.dc_adapt || trim_enable));
-      gain_may_change_q <= load_i || settle || (sym_en && agc_enable);
+      gain_may_change_q <= load_i || gain_restart || settle || (sym_en && agc_enable);
       load_seen_q       <= load_i;
       dc_acc_seen_q     <= dc_acc_q;
       gain_acc_seen_q   <= gain_acc_q;

@@ -89,7 +89,8 @@ module tb_abt_conv;
   logic       [NUM_PAIRS-1:0] freeze_knob = '0;
   int                         mu_knob = 10;
   int                         load_permille = 0;
-  int                         restart_permille = 0;  // AGC entry pulses
+  int                         restart_permille = 0;  // entry pulses of LISTEN or AGC
+  role_e                      role_knob = ROLE_MASTER;
   int                         reset_cycles = 0;
   int                         tb_cycle = 0;
   int                         tb_len = BLOCK_LEN;
@@ -204,6 +205,7 @@ module tb_abt_conv;
 
     ctl = '0;
     ctl.state = state_knob;
+    ctl.role = role_knob;
     ctl.dc_adapt = dc_adapt_knob;
     ctl.agc_adapt = agc_adapt_knob;
     agc_average = agc_average_knob;
@@ -303,6 +305,7 @@ module tb_abt_conv;
         longint old_dc;
         longint old_sum;
         logic   settle;
+        logic   gain_restart;
         old_gain = m_gain_acc[p];
         old_dc   = m_dc_acc[p];
         agc_on   = ctl.agc_adapt && !ctl.freeze[p];
@@ -311,7 +314,10 @@ module tb_abt_conv;
         // The held gain is the mean of the gain codes over the averaging window.
         old_sum = m_average_sum[p];
         // taken as the window ends, and only over a power of two of symbols
-        settle = !load && m_average_seen && !agc_average && (m_average_count != 0) &&
+        // training starts from a gain of 1.0, except in a slave's AGC after its LISTEN window
+        gain_restart = !load && ctl.pipe_restart && ((ctl.state == ST_LISTEN) ||
+            ((ctl.state == ST_AGC) && (ctl.role == ROLE_MASTER)));
+        settle = !load && !gain_restart && m_average_seen && !agc_average && (m_average_count != 0) &&
             ((m_average_count & (m_average_count - 1)) == 0) && !ctl.freeze[p];
         if (!agc_average) begin
           m_average_sum[p] = 0;
@@ -322,6 +328,7 @@ module tb_abt_conv;
           m_gain_acc[p] = (old_sum <<< GainExtra) / m_average_count;
           settles++;
         end
+        if (gain_restart) m_gain_acc[p] = longint'(1) <<< GainAccFrac;
         if (load) begin
           m_gain_acc[p] = longint'(load_gain[p]) <<< GainExtra;
           m_dc_acc[p]   = longint'($signed(load_dc[p])) <<< (DcAccFrac - DcFrac);
@@ -375,7 +382,7 @@ module tb_abt_conv;
           m_adc[p]  = int'($signed(adc[p]));
           m_rail[p] = (m_adc[p] == 2047) || (m_adc[p] == -2048);
 
-          if (!load && !settle && m_err_valid && agc_on) begin
+          if (!load && !gain_restart && !settle && m_err_valid && agc_on) begin
             step = floor_div(m_err[p] * (1 << (GainAccFrac - EQ_FRAC)), longint'(1) <<< ctl.mu_agc);
             m_gain_acc[p] = clamp(old_gain + step, 0, GainAccMax);
             gain_moves++;
@@ -507,6 +514,33 @@ module tb_abt_conv;
     end
   endtask
 
+  task automatic pulse_restart(input seq_state_e state);
+    state_knob = state;
+    restart_permille = 1000;
+    cycles(1);
+    restart_permille = 0;
+    cycles(1);
+  endtask
+
+  task automatic check_gain_restart();
+    logic [NUM_PAIRS-1:0][AGC_W-1:0] held;
+    held = gain;
+    if (held == {NUM_PAIRS{AGC_W'(512)}}) begin
+      fail("every pair still at a gain of 1.0 before the restart checks");
+    end
+    role_knob = ROLE_SLAVE;
+    pulse_restart(ST_AGC);
+    if (gain != held) fail("a slave's AGC entry moved the gain");
+    pulse_restart(ST_LISTEN);
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      if (gain[p] != AGC_W'(512)) begin
+        fail($sformatf("gain of pair %0d is 0x%03h after the entry to LISTEN", p, gain[p]));
+      end
+    end
+    role_knob = ROLE_MASTER;
+    state_knob = ST_IDLE;
+  endtask
+
   task automatic run_rate(input rate_e rate);
     logic [NUM_PAIRS-1:0][AGC_W-1:0] held;
     int start_dc[NUM_PAIRS];
@@ -615,6 +649,10 @@ module tb_abt_conv;
 
     // Gain averaged over the end of the window and held
     check_agc_average(mu_knob);
+
+    // A slave's AGC entry keeps the gain of its LISTEN window, and the entry to LISTEN of
+    // either role starts again from 1.0
+    check_gain_restart();
 
     // Rails, saturation, gaps in r_valid_i, silence, loads and fast steps
     rail_permille = 30;
