@@ -147,9 +147,10 @@ because the cable may have changed. The ``pipe_restart`` pulses on entry to
 LISTEN and AGC clear the canceller taps and restart the FFE and DFE, the DC
 estimate and the long-term MSE, and the converter starts the AGC gain again
 at 1.0 on entry to LISTEN and on a master's entry to AGC (converter note,
-AGC). The snapshot, the deskew delays and the timing loop's frequency are
-kept. Software writes the deskew delays again, and a slave's LISTEN acquires
-its frequency anew.
+AGC). On entry to LISTEN a slave's timing loop clears its lock and acquires
+from a frequency of zero (timing note, Modes), so the lock of the old link
+cannot end the new LISTEN. The snapshot and the deskew delays are kept, and
+software writes the deskew delays again before training.
 
 Modes
 -----

@@ -66,6 +66,14 @@ frequency. While ``ctl_i.freeze[0]`` is high the loop behaves as in
 ``freq_load_i`` loads ``freq_load_value_i`` into the frequency in any mode and
 wins over the integrator. The phase carries on from its live value.
 
+On entry to LISTEN (``ctl_i.pipe_restart`` with ``ctl_i.state`` LISTEN) a
+slave acquires as after reset. The frequency is set to zero, the lock run
+and lock are cleared, the search starts again from its first candidate and a
+new phase-first period begins. A fallback reaches LISTEN with the lock and
+frequency of the old link, and the lock alone would otherwise end the new
+LISTEN at the first ``cmd.proceed``, before pair A's equalizer and the AGC
+have trained there. The phase carries on from its live value.
+
 ``TIM_PHASE`` trims the phase on the held frequency. A slave uses it in
 TIMING, where the partner transmits again after the slave's own training.
 ``TIM_TRACK`` entered from ``TIM_HOLD_FREQ`` or ``TIM_PHASE`` runs under the
@@ -173,8 +181,8 @@ window-to-window test lets lock rise there.
 Windows count symbols (cycles with ``timebase_i.sym_en``) in ``TIM_ACQUIRE``
 and ``TIM_TRACK`` with ``ctl_i.freeze[0]`` low, after the phase-first period.
 A window in progress is dropped when the loop leaves those modes, and the lock
-is held meanwhile. A restart of the search or a trip of the tracking guard
-clears the run and lock. The detector is cleared in ``TIM_OFF`` and held in
+is held meanwhile. A restart of the search, a trip of the tracking guard or
+the entry to LISTEN clears the run and lock. The detector is cleared in ``TIM_OFF`` and held in
 ``TIM_HOLD_FREQ`` and while pair A is frozen.
 
 Tracking guard
@@ -348,7 +356,8 @@ Port                  Dir   Function
 ``lock_o``            out   lock, the phase held and the frequency still
 ``freq_load_i``       in    load ``freq_load_value_i`` into the frequency
 ``timebase_i``        in    ``sym_en``
-``ctl_i``             in    ``tim_mode``, ``tim_kp``, ``tim_ki``, ``freeze[0]``
+``ctl_i``             in    ``tim_mode``, ``tim_kp``, ``tim_ki``, ``freeze[0]``,
+                            ``state`` and ``pipe_restart`` (entry to LISTEN)
 ``cfg_i``             in    ``phase_code``, ``ted_target``, ``lock_threshold``
 ``timebase_i.rate``   in    rate factor of the steps and the lock band
 ===================== ===== ====================================================
@@ -392,6 +401,16 @@ guard and one integrator step (64 LSB), and that it is set back to that value
 at least once. Both runs were set back five times and reached at most
 10,752 and 21,498 LSB. A copy of the unit without the guard followed the
 partner to 53,697 and 106,760 LSB and failed both.
+
+``timing_fallback_s5`` (5G, -100 ppm) and ``timing_2g5_fallback_s6`` (2.5G,
++100 ppm) run the mode bench through a fallback. The loop acquires, tracks
+for 5,000 symbols with the DATA gear, holds for 500 and then enters LISTEN.
+The tests check that lock is low and the frequency zero in the cycle after
+the entry, that both stay so through the new phase-first period, that the
+estimate lies within 10 ppm of the offset (-1.35 and +1.21 ppm off) and
+that lock rises again (after 19,456 and 18,432 symbols). A copy of the unit
+without the restart carried lock and a frequency of -107,169 LSB into LISTEN
+and failed.
 
 ``timing_slip_s1`` (5G, +70 ppm) and ``timing_2g5_slip_s2`` (2.5G, -70 ppm)
 track from the start with kp 14 and ki 31. The proportional path is then too

@@ -63,6 +63,12 @@ module abt_timing
   logic acquire;
   logic runaway;  // the acquisition restarts from the next search candidate
   logic signed [FREQ_W-1:0] search_next;
+  logic relisten;  // entry to LISTEN, where a slave acquires as after reset
+
+  // A fallback enters LISTEN with the frequency, lock and settled state of the old link. The
+  // partner or its cable may have changed, so the acquisition starts again from zero as after
+  // reset, and a stale lock cannot end the new LISTEN.
+  assign relisten = ctl_i.pipe_restart && (ctl_i.state == ST_LISTEN);
 
   // In TIM_HOLD_FREQ the partner is silent, so the detector sees only noise.
   // The phase then advances at the held frequency alone. TIM_PHASE runs the
@@ -86,7 +92,7 @@ module abt_timing
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       settle_q <= '0;
-    end else if (!prop_on || runaway || guard_trip) begin
+    end else if (!prop_on || runaway || guard_trip || relisten) begin
       settle_q <= '0;
     end else if (timebase_i.sym_en && !settled) begin
       settle_q <= settle_q + 1'b1;
@@ -287,6 +293,8 @@ module abt_timing
       freq_q <= '0;
     end else if (freq_load_i) begin
       freq_q <= freq_load_value_i;
+    end else if (relisten) begin
+      freq_q <= '0;
     end else if (runaway) begin
       freq_q <= search_next;
     end else if (guard_trip) begin
@@ -421,7 +429,7 @@ module abt_timing
       freq_mean_q   <= '0;
       limit_end_q   <= 1'b0;
     end else begin
-      window_done_q <= window_end && loop_on && !runaway && !guard_trip;
+      window_done_q <= window_end && loop_on && !runaway && !guard_trip && !relisten;
       if (window_end) begin
         ted_total_q <= ted_sum;
         freq_mean_q <= freq_sum_next[FreqSumW-1-:FREQ_W];
@@ -446,7 +454,7 @@ module abt_timing
       ted_sum_q  <= '0;
       freq_sum_q <= '0;
       freq_ref_q <= '0;
-    end else if (!loop_on || runaway || guard_trip) begin
+    end else if (!loop_on || runaway || guard_trip || relisten) begin
       window_q   <= '0;
       ted_sum_q  <= '0;
       freq_sum_q <= '0;
@@ -479,7 +487,7 @@ module abt_timing
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       clipped_q <= 1'b0;
-    end else if (!loop_on || window_end) begin
+    end else if (!loop_on || window_end || relisten) begin
       clipped_q <= 1'b0;
     end else if (clip) begin
       clipped_q <= 1'b1;
@@ -521,8 +529,8 @@ module abt_timing
     if (!rst_ni) begin
       search_q        <= '0;
       limit_windows_q <= '0;
-    end else if (ctl_i.tim_mode != TIM_ACQUIRE || runaway) begin
-      search_q        <= (runaway && search_q != SearchW'(2)) ? search_q + 1'b1 : '0;
+    end else if (ctl_i.tim_mode != TIM_ACQUIRE || runaway || relisten) begin
+      search_q        <= (runaway && !relisten && search_q != SearchW'(2)) ? search_q + 1'b1 : '0;
       limit_windows_q <= '0;
     end else if (window_end) begin
       limit_windows_q <= near_limit ? limit_windows_q + 1'b1 : '0;
@@ -543,8 +551,10 @@ module abt_timing
   `ABT_ASSERT_NEXT(a_lock_after_quiet_run, !lock_o && !window_done_q, !lock_o)
   `ABT_ASSERT_NEXT(a_lock_needs_phase, window_done_q && !window_steady, !lock_o)
   `ABT_ASSERT_NEXT(a_lock_falls_at_window_end,
-                   lock_o && !window_done_q && loop_on && !runaway && !guard_trip, lock_o)
+                   lock_o && !window_done_q && loop_on && !runaway && !guard_trip && !relisten,
+                   lock_o)
   `ABT_ASSERT_NEXT(a_guard_restores, guard_trip, freq_q == $past(guard_freq_q))
+  `ABT_ASSERT_NEXT(a_relisten_restarts, relisten && !freq_load_i, !lock_o && (freq_q == '0))
   `ABT_ASSERT_IMPLY(a_estimate_in_acquire, estimate_load,
                     (ctl_i.tim_mode == TIM_ACQUIRE) && !settled)
 

@@ -358,6 +358,45 @@ module tb_abt_timing_modes;
     if (!lock) fail("no lock after the drift");
   endtask
 
+  // A fallback from a locked link. The loop tracks, holds its frequency in RESTORE and then
+  // enters LISTEN, where it must acquire as after reset: lock low and the frequency at zero in
+  // the cycle after the entry, the frequency held through a new phase-first period, an estimate
+  // near the offset, and lock again.
+  task automatic fallback_to_listen();
+    real freq_expect = ppm * codes_per_symbol * 1048576.0;
+    real mean;
+    acquire(120000);
+    set_mode(TIM_TRACK, DataKp, DataKi);
+    run_symbols(5000, mean);
+    set_mode(TIM_HOLD_FREQ, DataKp, DataKi);
+    run_symbols(500, mean);
+    if (!lock) fail("lock lost before the fallback");
+
+    set_mode(TIM_ACQUIRE, AcquireKp, AcquireKi);
+    ctl.state = ST_LISTEN;
+    ctl.pipe_restart = 1'b1;
+    @(negedge clk);
+    ctl.pipe_restart = 1'b0;
+    @(negedge clk);
+    if (lock) fail("lock of the old link carried into LISTEN");
+    if (freq !== '0) fail($sformatf("frequency %0d carried into LISTEN", freq));
+
+    for (int i = 0; i < PhaseFirstSymbols - 8; i++) begin
+      run_symbols(1, mean);
+      if (freq !== '0 || lock) begin
+        fail($sformatf("frequency %0d or lock %b %0d symbols into LISTEN", freq, lock, i));
+        break;
+      end
+    end
+    run_symbols(72, mean);
+    $display("estimate after the fallback: freq %0d, %.2f ppm off", freq, ppm_of(
+             real'(freq) - freq_expect));
+    if (ppm_of(real'(freq) - freq_expect) > EstimateTolerancePpm ||
+        ppm_of(real'(freq) - freq_expect) < -EstimateTolerancePpm)
+      fail("frequency estimate after the fallback is off");
+    acquire(120000);
+  endtask
+
   // WATCHDOG
   initial begin
     #(600000 * 2 * 2.5ns);
@@ -392,6 +431,7 @@ module tb_abt_timing_modes;
       "freeze_estimate": freeze_in_estimate();
       "target_write": target_write();
       "drift": drift_in_data();
+      "fallback": fallback_to_listen();
       default: fail({"unknown scenario ", scenario});
     endcase
 
