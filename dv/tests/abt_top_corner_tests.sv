@@ -1795,6 +1795,12 @@ package abt_top_corner_tests_pkg;
     if (!ok) return;
     check_fallback_state(env);
 
+    // the new cable trains from an AGC gain of 1.0 (0x200 in u3.9), as a first training does
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      env.read_expect(REG_PAIR + 16'(16 * p + 12), 32'h200, '1,
+                      $sformatf("AGC gain of pair %0d after the fallback", p));
+    end
+
     // no second restore without a command
     env.symbols(32 * BLOCK_LEN);
     check(env.entries[ST_RESTORE] == restores + 1, "restore repeated after the failed MSE check");
