@@ -182,8 +182,8 @@ Windows count symbols (cycles with ``timebase_i.sym_en``) in ``TIM_ACQUIRE``
 and ``TIM_TRACK`` with ``ctl_i.freeze[0]`` low, after the phase-first period.
 A window in progress is dropped when the loop leaves those modes, and the lock
 is held meanwhile. A restart of the search, a trip of the tracking guard or
-the entry to LISTEN clears the run and lock. The detector is cleared in ``TIM_OFF`` and held in
-``TIM_HOLD_FREQ`` and while pair A is frozen.
+the entry to LISTEN clears the run and lock. The detector is cleared in
+``TIM_OFF`` and held in ``TIM_HOLD_FREQ`` and while pair A is frozen.
 
 Tracking guard
 --------------
@@ -402,8 +402,8 @@ at least once. Both runs were set back five times and reached at most
 10,752 and 21,498 LSB. A copy of the unit without the guard followed the
 partner to 53,697 and 106,760 LSB and failed both.
 
-``timing_fallback_s5`` (5G, -100 ppm) and ``timing_2g5_fallback_s6`` (2.5G,
-+100 ppm) run the mode bench through a fallback. The loop acquires, tracks
+``timing_fallback_s5`` (5G, -100 ppm) and ``timing_2g5_fallback_s6``
+(2.5G, +100 ppm) run the mode bench through a fallback. The loop acquires, tracks
 for 5,000 symbols with the DATA gear, holds for 500 and then enters LISTEN.
 The tests check that lock is low and the frequency zero in the cycle after
 the entry, that both stay so through the new phase-first period, that the
