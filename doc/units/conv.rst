@@ -297,7 +297,7 @@ reset in mid-traffic. Seeds 1 and 2 pass, and six one-line faults in the
 freeze, rounding, rail, error sign, silence and DC enable logic were each
 caught. A DATA time constant of 2^14 symbols was caught as well, and so were
 copies of the unit without the gain restart and with it on a slave's entry to
-AGC as well (``conv_s1``). The model
+AGC as well (``conv_s1``, which passes under Verilator as well). The model
 holds ``O`` and steps ``F`` in DATA as above, and the bench fails unless some
 DATA symbols have a nonzero ``F``, some hold ``F`` inside the band, and some
 have ``O`` apart from the rounded estimate.

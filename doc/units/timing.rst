@@ -410,7 +410,8 @@ the entry, that both stay so through the new phase-first period, that the
 estimate lies within 10 ppm of the offset (-1.35 and +1.21 ppm off) and
 that lock rises again (after 19,456 and 18,432 symbols). A copy of the unit
 without the restart carried lock and a frequency of -107,169 LSB into LISTEN
-and failed.
+and failed. Both tests give the same figures under Verilator (``make
+coverage``).
 
 ``timing_slip_s1`` (5G, +70 ppm) and ``timing_2g5_slip_s2`` (2.5G, -70 ppm)
 track from the start with kp 14 and ki 31. The proportional path is then too
