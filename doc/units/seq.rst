@@ -257,6 +257,24 @@ and the run made no error. The phase still moves on the training
 detector's target in EXCHANGE, and the step at the switch is smaller, not
 gone (known issues, exchange_phase_step).
 
+The FFE and DFE run at their ``shift_track`` in EXCHANGE as well. A restarted
+schedule put a converged FFE back on its first gear of 2^-11 just before the
+precode switch, with the DFE frozen by the export. On the RTL of ac3735f
+(before the equalizer start), a master on the 100 m channel at 2.5G on seed 2
+left EQ with pair 1 at 0.15 to 0.19 levels rms of slicer error. Within 176
+symbols of EXCHANGE it rose to 2.4 levels rms, and it stayed between 0.3 and
+2.7 (windows of 64 symbols) until the switch. The pair met the switch with
+wrong decisions, froze on its MSE jump on entry to DATA, made 8,448 symbol
+errors in 16,448 and the freeze limit ended DATA. Pair 2 rose to 1.6 levels
+rms in the same EXCHANGE and recovered. The reference model, run from the
+FFE and DFE taps of the EXCHANGE entry on the recorded equalizer input, rose
+to 2.3 (pair 1) and 2.0 (pair 2) levels rms at 2^-11, but stayed under 0.5 at
+2^-12 and under 0.32 at the tracking step of 2^-13. With the tracking step in
+EXCHANGE the same run made one symbol error in 22,203 on pair 1 at 34.9 dB
+and stayed in DATA. A pair whose last start has loaded already tracks in EQ
+and EXCHANGE (Receive equalizer, Least-squares start), so the rule changes
+the links trained with ``MODE.LMS_ONLY`` and leaves the others as they were.
+
 After a restore a short re-convergence gear runs first. For the first 16 blocks
 of DATA every loop, the echo and NEXT cancellers included, runs at
 ``shift_track - 1``, twice its tracking step, and a loop whose ``shift_track``

@@ -106,9 +106,14 @@ module abt_seq_ctl
     // The timing loop tracks with the gear of DATA from EXCHANGE on. EXCHANGE is shorter than the
     // first gear, and with the DFE frozen since the export the phase noise of that gear reached
     // the slicers of every pair of a 2.5G slave.
+    // The equalizer tracks there too. A restarted schedule put a converged FFE back on its first
+    // gear, whose excursions on the 100 m channel at 2.5G carried a pair into DATA with wrong
+    // PAM16 decisions.
     if (state_i == ST_EXCHANGE) begin
       ctl_o.tim_kp = gear_i[GEAR_TKP].shift_track;
       ctl_o.tim_ki = gear_i[GEAR_TKI].shift_track;
+      ctl_o.mu_ffe = gear_i[GEAR_FFE].shift_track;
+      ctl_o.mu_dfe = gear_i[GEAR_DFE].shift_track;
     end
 
     unique case (state_i)

@@ -220,7 +220,8 @@ module tb_abt_seq;
       return schedule.shift_track;
     end
     if (state == ST_NEXT && gear == GEAR_ECHO) return schedule.shift1;
-    if (state == ST_EXCHANGE && gear inside {GEAR_TKP, GEAR_TKI}) return schedule.shift_track;
+    if (state == ST_EXCHANGE && gear inside {GEAR_TKP, GEAR_TKI, GEAR_FFE, GEAR_DFE})
+      return schedule.shift_track;
     return (blocks < 16 * schedule.dur0) ? schedule.shift0 : schedule.shift1;
   endfunction
 
@@ -306,6 +307,7 @@ module tb_abt_seq;
     check(ctl.mu_echo == expected_shift(GEAR_ECHO, blocks), "mu_echo");
     check(ctl.mu_next == expected_shift(GEAR_NEXT, blocks), "mu_next");
     check(ctl.mu_ffe == expected_shift(GEAR_FFE, blocks), "mu_ffe");
+    check(ctl.mu_dfe == expected_shift(GEAR_DFE, blocks), "mu_dfe");
     check(ctl.tim_kp == expected_shift(GEAR_TKP, blocks), "tim_kp");
     check(ctl.rate == timebase.rate, "ctl rate and time base rate");
   endtask
