@@ -218,8 +218,8 @@ the value that the receive equalizer note gives for the cable (0x340 at 100 m
 and 5G, 0x2A0 at 100 m and 2.5G, 0x240 at 10 m).
 
 A step is ``2^-shift``. The schedule restarts at each state entry, the echo
-loop runs its second gear in NEXT, and every loop runs its tracking shift in
-DATA. The model's defaults are the register reset values:
+loop runs its second gear in NEXT, every loop runs its tracking shift in
+DATA, and the FFE and DFE run theirs from EXCHANGE on, as in the sequencer. The model's defaults are the register reset values:
 
 .. list-table::
    :header-rows: 1

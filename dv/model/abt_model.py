@@ -217,9 +217,12 @@ class ReceiveChain:
 
     def _shift(self, name):
         """Step shift of a loop: the schedule restarts at every state entry,
-        the echo loop runs its second gear in NEXT, and every loop tracks in DATA."""
+        the echo loop runs its second gear in NEXT, every loop tracks in DATA,
+        and the FFE and DFE track from EXCHANGE on."""
         shift0, blocks0, shift1, _, track = self.gears[name]
         if self.state_now == ST_DATA:
+            return track
+        if name in ("ffe", "dfe") and self.state_now == ST_EXCHANGE:
             return track
         if name == "echo" and self.state_now == ST_NEXT:
             return shift1
