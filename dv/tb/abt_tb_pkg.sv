@@ -573,6 +573,7 @@ package abt_tb_pkg;
   } partner_mode_e;
 
   localparam int SYMBOL_LOG = 16384;
+  localparam int FOLLOW_WINDOW = 512;  // data symbols per window of the sink's follow check
 
   class abt_partner;
     partner_mode_e mode;
@@ -819,6 +820,9 @@ package abt_tb_pkg;
     bit check_valid_only;
     longint checked[NUM_PAIRS];
     longint errors[NUM_PAIRS];
+    longint run_errors[NUM_PAIRS];    // errors in the open window of FOLLOW_WINDOW data symbols
+    longint worst_errors[NUM_PAIRS];  // most errors in one closed window
+    longint worst_end[NUM_PAIRS];     // strobe that closed that window, from switch_at
     longint training_checked;
     longint training_errors;
     bit snr_on;
@@ -934,6 +938,14 @@ package abt_tb_pkg;
         expected = partner.code_of(p, sent);
         got = int'(vif.rx_code[p]);
         checked[p]++;
+        if (got != expected) run_errors[p]++;
+        if (checked[p] % FOLLOW_WINDOW == 0) begin
+          if (run_errors[p] > worst_errors[p]) begin
+            worst_errors[p] = run_errors[p];
+            worst_end[p] = index - switch_at;
+          end
+          run_errors[p] = 0;
+        end
         if (got != expected) begin
           errors[p]++;
           if (errors[p] <= 5) begin
@@ -992,6 +1004,13 @@ package abt_tb_pkg;
         end
       end
       return found;
+    endfunction
+
+    // A pair whose decisions no longer follow the partner errs on about half of
+    // its symbols or more (15 of 16 when the two are unrelated), and a pair that
+    // follows it on a few bursts one code off at most.
+    function bit lost(int pair);
+      return worst_errors[pair] > FOLLOW_WINDOW / 4;
     endfunction
 
     function real snr_db(int pair);

@@ -773,11 +773,30 @@ package abt_top_corner_tests_pkg;
   // DATA on a freshly trained link, until the long-term MSE has settled. The
   // MSE and the freeze bits are logged on the way, and the link must stay up.
   task automatic settle(input abt_env env, output bit ok);
-    logic [31:0] value;
+    logic    [31:0] value;
+    window_t        rx;
+    longint         first;
+    ok = 1;
     for (int step = 0; step < SETTLE_BLOCKS / 50; step++) begin
+      first = env.sink.count;
       env.symbols(50 * BLOCK_LEN);
       env.status(value);
       report_mse(env, $sformatf("%0d blocks into DATA, FREEZE 0x%h", 50 * (step + 1), value[23:20]));
+
+      // a pair that no longer follows the partner errs on half its symbols or more
+      rx = rx_window(env, first, env.sink.count);
+      if (rx.errors[0] + rx.errors[1] + rx.errors[2] + rx.errors[3] != 0) begin
+        note($sformatf("symbol errors %s in %s symbols, slicer MSE %0.1f %0.1f %0.1f %0.1f dB",
+                       pair_counts(rx.errors), pair_counts(rx.symbols), db10(rx.mse[0]),
+                       db10(rx.mse[1]), db10(rx.mse[2]), db10(rx.mse[3])));
+      end
+      foreach (rx.errors[p]) begin
+        if (rx.errors[p] > rx.symbols[p] / 4) begin
+          fail($sformatf("pair %0d stopped following the partner %0d blocks into DATA: %0d of %0d symbols wrong",
+                         p, 50 * (step + 1), rx.errors[p], rx.symbols[p]));
+          ok = 0;
+        end
+      end
       if (value[3:0] != ST_DATA) begin
         fail($sformatf("trained link left DATA for state %0d while settling", value[3:0]));
         report_state(env);
@@ -785,7 +804,6 @@ package abt_top_corner_tests_pkg;
         return;
       end
     end
-    ok = 1;
   endtask
 
   function automatic string pair_counts(longint counts[NUM_PAIRS]);

@@ -811,6 +811,7 @@ package abt_top_tests_pkg;
     value = 32'h0000_0800;
     value[0] = (cfg.rate != "5g");
     value[1] = cfg.slave;
+    value[2] = arg_int("lms_only", 0) != 0;
     env.write(REG_MODE, value);
     env.write(REG_IRQ_ENABLE, 32'h7FF);
     for (int g = 0; g < NUM_GEARS; g++) begin
@@ -968,6 +969,15 @@ package abt_top_tests_pkg;
              p,
              env.sink.checked[p],
              cfg.data_symbols
+             ));
+      end
+      if (env.sink.lost(p)) begin
+        fail($sformatf(
+             "pair %0d stopped following the partner: %0d of %0d data symbols wrong in the window that ended %0d strobes after the precode switch",
+             p,
+             env.sink.worst_errors[p],
+             FOLLOW_WINDOW,
+             env.sink.worst_end[p]
              ));
       end
       if (env.sink.errors[p] != 0 && cfg.switch_only) begin
