@@ -820,9 +820,9 @@ package abt_tb_pkg;
     bit check_valid_only;
     longint checked[NUM_PAIRS];
     longint errors[NUM_PAIRS];
-    longint run_errors[NUM_PAIRS];    // errors in the open window of FOLLOW_WINDOW data symbols
+    longint run_errors[NUM_PAIRS];  // errors in the open window of FOLLOW_WINDOW data symbols
     longint worst_errors[NUM_PAIRS];  // most errors in one closed window
-    longint worst_end[NUM_PAIRS];     // strobe that closed that window, from switch_at
+    longint worst_end[NUM_PAIRS];  // strobe that closed that window, from switch_at
     longint training_checked;
     longint training_errors;
     bit snr_on;

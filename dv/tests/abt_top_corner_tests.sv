@@ -792,8 +792,13 @@ package abt_top_corner_tests_pkg;
       end
       foreach (rx.errors[p]) begin
         if (rx.errors[p] > rx.symbols[p] / 4) begin
-          fail($sformatf("pair %0d stopped following the partner %0d blocks into DATA: %0d of %0d symbols wrong",
-                         p, 50 * (step + 1), rx.errors[p], rx.symbols[p]));
+          fail($sformatf(
+               "pair %0d stopped following the partner %0d blocks into DATA: %0d of %0d symbols wrong",
+               p,
+               50 * (step + 1),
+               rx.errors[p],
+               rx.symbols[p]
+               ));
           ok = 0;
         end
       end
