@@ -553,7 +553,7 @@ master and a slave at 5G from IDLE to DATA and checks:
   fallback),
 * the re-convergence gear in the first 16 blocks of DATA after every restore,
   with a tracking shift of zero on ``GEAR_AGC``,
-* the FFE, DFE and timing gears at their ``shift_track`` in EXCHANGE (the
+* the FFE, DFE and timing kp gears at their ``shift_track`` in EXCHANGE (the
   bench fails on ``mu_ffe`` there against the sequencer before that rule),
 * ``cmd.start`` and ``cmd.proceed`` in DATA, and ``cmd.proceed`` in the last
   cycle of NEXT, all without effect,
