@@ -148,6 +148,7 @@ class ReceiveChain:
         hold_blocks=HOLD_BLOCKS,
         eq_limit=abt_rxeq.EQ_LIMIT,
         ffe_limit=abt_rxeq.FFE_LIMIT,
+        rx_polarity=None,
         **canceller_args,
     ):
         self.rate = rate
@@ -161,6 +162,10 @@ class ReceiveChain:
         self.eq = abt_rxeq.Equalizer(adaptation, ffe_limit=ffe_limit)
         if self.eq.start_unit is not None:
             self.eq.start_unit.cycles_per_symbol = 1 if rate == "5g" else 2
+        # expected sign of each pair's largest FFE tap, from the receive polarity (1 inverted)
+        if rx_polarity is not None:
+            inverted = np.asarray(rx_polarity, dtype=bool)
+            self.eq.expected_sign = np.where(inverted, abt_rxeq.POLARITY_INVERTED, abt_rxeq.POLARITY_NORMAL)
         self.eq_limit = eq_limit
         self.main = adaptation.main
         self.mse_jump = mse_jump
@@ -239,6 +244,8 @@ class ReceiveChain:
                 self.dfe_exported = False
             if state == ST_EQ and self.eq.start_unit is not None:
                 self.eq.start_unit.reset()
+            if state == ST_EQ:
+                self.eq.lock_reset()
             if state == ST_DATA:
                 self.ffe_data_entry = self.eq.ffe.copy()
         self.state_now = state
@@ -289,6 +296,7 @@ class ReceiveChain:
         eq.adapt_ffe = (state in PARTNER_TRAINS + (ST_DATA,) or listening) and not eq_frozen
         eq.adapt_dfe = (state in (ST_TIMING, ST_EQ) or listening) and not self.dfe_exported and not eq_frozen
         eq.start_enable = state == ST_EQ and not eq_frozen
+        eq.lock_enable = state == ST_EQ
         eq.mu_ffe = 2.0 ** -self._shift("ffe")
         eq.mu_dfe = 2.0 ** -self._shift("dfe")
         start = self.eq.adaptation.start
@@ -611,6 +619,7 @@ def chain_from_meta(meta, formats=abt_rxeq.SPECIFIED_FORMATS):
         role=meta.get("role", "master"),
         dfe_export=meta.get("dfe_export"),
         capture=meta.get("capture"),
+        rx_polarity=meta.get("rx_polarity"),
     )
 
 

@@ -19,6 +19,14 @@ PAM16_POWER = 85.0  # mean square of the levels -15..15
 MSE_SHIFT = 7  # short-term MSE, about 128 symbols
 MSE_LT_SHIFT = 13  # long-term MSE, about 8192 symbols
 
+# PAIRS THAT DO NOT FOLLOW THE PARTNER (receive equalizer note)
+LOCK_WINDOW = 8192  # decisions per detector window, from the entry to EQ
+LOCK_CORR_MIN = 4.5  # mean of y a / 9 in levels under which a pair restarts
+LOCK_MSE_MAX = 0.25  # short-term MSE (0x4000) under which the detector acts
+LOCK_Y_FRAC = 4  # y enters the correlation in s7.4
+POLARITY_NORMAL = 1  # expected sign of the FFE tap of the largest magnitude
+POLARITY_INVERTED = -1
+
 # FIXED-POINT FORMATS (receive equalizer note, Formats), fraction bits
 EQ_FRAC = 11  # eq_i, s4.11
 LINE_FRAC = 9  # FFE delay line, top 14 bits of eq_i
@@ -168,7 +176,11 @@ def solve_start(g, noise, lags, iterations, pin=None, main=FFE_MAIN):
     rr = float(r @ r)
     for _ in range(iterations):
         ap = product(p) * free
-        alpha = rr / float(p @ ap)
+        curvature = float(p @ ap)
+        if rr == 0.0 or curvature == 0.0:
+            # a dead line identifies no channel and solves to no taps beyond the pin
+            break
+        alpha = rr / curvature
         x += alpha * p
         r -= alpha * ap
         rr_new = float(r @ r)
@@ -213,6 +225,13 @@ class StartUnit:
         self.load_symbols = []
         self.loads_of = np.zeros(NUM_PAIRS, dtype=int)
         self.open_at = self.start.prime if self.start.serial else 0
+        # serial schedule: windows still owed to each pair, and the pair whose history fills
+        # or whose window is open (None once no pair owes one)
+        self.owed = np.full(NUM_PAIRS, self.start.passes)
+        self.selected = 0
+        self.restarts = []  # (symbol, pair, a solve of the pair was in flight)
+        self.load_pairs = []  # pair of each load, beside load_symbols
+        self.read_until = 0  # the identification holds its taps for the solver until then
 
     @property
     def final(self):
@@ -225,25 +244,56 @@ class StartUnit:
 
     @property
     def done(self):
+        if self.start.serial:
+            return self.selected is None and not self.pending
         return self.loads_done >= self.windows
+
+    def restart(self, pair):
+        """The pair owes every pass again: its open window is dropped and opened again
+        after the prime symbols, and its solve in flight is not loaded. The solver still
+        runs that solve to its end, so the next solve waits for it."""
+        if not self.start.serial:
+            raise NotImplementedError("a pair restart is specified for the serial schedule only")
+        void = any(load[1] == pair for load in self.pending)
+        self.restarts.append((self.symbol, pair, void))
+        self.owed[pair] = self.start.passes
+        self.loads_of[pair] = 0
+        self.pending = [load for load in self.pending if load[1] != pair]
+        if self.selected is None or self.selected == pair:
+            self.selected = pair
+            self.g[pair] = 0.0
+            self.square[pair] = 0.0
+            self.count = 0
+            self.open_at = max(self.symbol + self.start.prime, self.read_until)
+
+    def _next_owing(self, after):
+        for step in range(1, NUM_PAIRS + 1):
+            pair = (after + step) % NUM_PAIRS
+            if self.owed[pair] > 0:
+                return pair
+        return None
 
     def push(self, u, s):
         """One symbol: FFE input u and decision sign s of every pair. Returns the loads due, (pair, ffe, dfe)."""
         self.line = np.concatenate([u[:, None], self.line[:, :-1]], axis=1)
         self.signs = np.concatenate([s[:, None], self.signs[:, :-1]], axis=1)
         self.symbol += 1
-        if self.windows_done < self.windows and self.symbol > self.open_at:
+        if self.start.serial:
+            if self.selected is not None and self.symbol > self.open_at:
+                self._identify()
+        elif self.windows_done < self.windows and self.symbol > self.open_at:
             self._identify()
         due = [load for load in self.pending if load[0] <= self.symbol]
         self.pending = [load for load in self.pending if load[0] > self.symbol]
         self.loads_done += len(due) if self.start.serial else min(len(due), 1)
         self.load_symbols += [self.symbol] * len(due)
+        self.load_pairs += [pair for _, pair, _, _ in due]
         for _, pair, _, _ in due:
             self.loads_of[pair] += 1
         return [(pair, ffe, dfe) for _, pair, ffe, dfe in due]
 
     def _identify(self):
-        pairs = [self.windows_done % NUM_PAIRS] if self.start.serial else list(range(NUM_PAIRS))
+        pairs = [self.selected] if self.start.serial else list(range(NUM_PAIRS))
         # residual of output n - pre_lags, whose later decisions are now known
         e = self.line[pairs, -1] - np.einsum("pl,pl->p", self.g[pairs], self.signs[pairs])
         if self.count >= self.start.window // 2:
@@ -262,12 +312,16 @@ class StartUnit:
             self.solver_free = begin + solve_symbols
             if self.start.serial:
                 read_symbols = -(-self.start.read_cycles // self.cycles_per_symbol)
+                self.read_until = begin + read_symbols
                 self.open_at = begin + max(read_symbols, self.start.prime)
             self.pending.append((self.solver_free if self.start.serial else self.symbol, p, ffe, dfe))
         self.g[pairs] = 0.0
         self.square[pairs] = 0.0
         self.count = 0
         self.windows_done += 1
+        if self.start.serial:
+            self.owed[self.selected] -= 1
+            self.selected = self._next_owing(self.selected)
 
 
 def wrap16(value):
@@ -292,6 +346,12 @@ class Equalizer:
     the PAM2 decisions. In data the output is wrapped and sliced to PAM16. Both
     LMS loops are decimated: in phase g = n mod 8 the FFE updates taps 4g to
     4g+3 and the DFE taps b_(3g+1) to b_(3g+3).
+
+    With lock_enable set (EQ) a detector closes a window every LOCK_WINDOW
+    decisions. At a window end with the short-term MSE under LOCK_MSE_MAX, a
+    pair whose mean of y a / 9 is under LOCK_CORR_MIN restarts, and otherwise a
+    pair whose largest FFE tap has the sign opposite to expected_sign is turned.
+    Both owe the start every pass again.
     """
 
     def __init__(self, adaptation=SPECIFIED, ffe_limit=FFE_LIMIT):
@@ -325,7 +385,20 @@ class Equalizer:
         self.held = False  # every pair frozen, as during a capture
         self.start_unit = None if adaptation.start is None else StartUnit(adaptation.start)
         self.start_enable = False
+        # detector of pairs that do not follow the partner, run in EQ
+        self.lock_enable = False
+        self.expected_sign = np.full(NUM_PAIRS, POLARITY_NORMAL)
+        self.lock_events = []  # (symbol of the detector, pair, "restart" or "turn", mean of y a / 9)
+        self.lock_reset()
         self.restart()
+
+    def lock_reset(self):
+        """Entry to EQ: the first detector window starts."""
+        self.lock_count = 0
+        self.lock_symbol = 0
+        self.lock_sum = np.zeros(NUM_PAIRS)
+        self.lock_largest = np.zeros(NUM_PAIRS)
+        self.lock_means = []  # window means of y a / 9, one array per window
 
     def restart(self):
         """Reset or pipeline restart: unit impulse, zero DFE, MSE from zero."""
@@ -351,6 +424,56 @@ class Equalizer:
     def start_done(self):
         """No start is specified, or every pass of it has loaded its taps."""
         return self.start_unit is None or self.start_unit.done
+
+    def _lock_step(self, y, decision):
+        """One decision of the detector windows, and the action at a window end."""
+        y_code = floor_to(y, LOCK_Y_FRAC)
+        self.lock_sum += y_code * np.sign(decision)
+        index = self.lock_count % FFE_TAPS
+        taps = floor_to(self.ffe[:, index], FFE_PORT_FRAC) if self.formats.taps else self.ffe[:, index]
+        larger = np.abs(taps) > np.abs(self.lock_largest)
+        self.lock_largest = np.where(larger, taps, self.lock_largest)
+        self.lock_count += 1
+        self.lock_symbol += 1
+        if self.lock_count < LOCK_WINDOW:
+            return
+        mean = floor_to(self.lock_sum / LOCK_WINDOW, LOCK_Y_FRAC)
+        self.lock_means.append(mean)
+        acting = self.mse < LOCK_MSE_MAX
+        for p in range(NUM_PAIRS):
+            if not acting[p]:
+                continue
+            if mean[p] < LOCK_CORR_MIN:
+                self.lock_events.append((self.lock_symbol, p, "restart", float(mean[p])))
+                self._restart_pair(p)
+            elif not self.pinned[p] and self.lock_largest[p] * self.expected_sign[p] < 0:
+                self.lock_events.append((self.lock_symbol, p, "turn", float(mean[p])))
+                self._turn_pair(p)
+        self.lock_count = 0
+        self.lock_sum[:] = 0.0
+        self.lock_largest[:] = 0.0
+
+    def _restart_pair(self, pair):
+        """Unit impulse and zero DFE, with the LMS updates in flight dropped, and every pass owed again."""
+        self.ffe[pair] = 0.0
+        self.ffe[pair, self.main] = 1.0
+        self.dfe[pair] = 0.0
+        self.ffe_pending[:, pair] = 0.0
+        self.dfe_pending[:, pair] = 0.0
+        if self.start_unit is not None:
+            self.start_unit.restart(pair)
+
+    def _turn_pair(self, pair):
+        """FFE negated through the load port, saturating at the top code. The DFE keeps its taps."""
+        if self.formats.taps:
+            top = self.ffe_limit - 2.0**-FFE_PORT_FRAC
+            self.ffe[pair] = np.clip(-floor_to(self.ffe[pair], FFE_PORT_FRAC), -self.ffe_limit, top)
+        else:
+            self.ffe[pair] = np.clip(-self.ffe[pair], -self.ffe_limit, self.ffe_top)
+        self.ffe_pending[:, pair] = 0.0
+        self.dfe_pending[:, pair] = 0.0
+        if self.start_unit is not None:
+            self.start_unit.restart(pair)
 
     def load_ffe(self, taps):
         self.ffe = np.array(taps, dtype=float)
@@ -489,6 +612,10 @@ class Equalizer:
                 jump = self.mse > self.mse_lt + self.jump_margin
                 triggered |= jump
                 self.frozen |= jump
+
+            # the detector acts on the MSE that includes the window's last decision
+            if self.lock_enable:
+                self._lock_step(y, np.where(mode, 0.0, pam2))
 
         self.history = xbuf[:, -(FFE_TAPS - 1) :].copy()
 
