@@ -1,0 +1,472 @@
+// Testbench of the equalizer's restart of a pair that reproduces its own decisions, seen at the ports.
+module tb_abt_rxeq_restart;
+
+  import abt_pkg::*;
+
+  localparam int MaxSymbols = 320000;
+  localparam int MainTap = abt_rxeq_pkg::FFE_MAIN;
+  localparam int RefWords = 16;
+  localparam int DoneTolerance = 64;  // advances between the model's and the block's done
+  localparam int RestartTolerance = 32;  // advances between the model's and the block's restart
+  localparam int FfeStepLimit = 8;  // s1.14 LSB that a tracking pair may move in two cycles
+  localparam int DfeStepLimit = 2;  // s3.10 LSB
+  localparam int CheckFrom = 4000;  // first output whose decision is checked
+  localparam int OffsetLow = -64;
+  localparam int OffsetHigh = 64;
+  localparam int OffsetLen = 256;
+  localparam int CutMargin = 200;  // outputs before the cut that are still checked
+  localparam int RetrainLen = 1024;  // outputs after the input returns that are not checked
+
+  // CLOCK AND RESET
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  int unsigned cycle = 0;
+
+  always #1.25ns clk = !clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // REFERENCE DATA
+  logic [63:0] in_mem[MaxSymbols];
+  logic [15:0] code_mem[MaxSymbols];
+  logic [31:0] ref_mem[RefWords];
+  int errors = 0;
+  int n_symbols;
+  int eq_entry;  // input symbol of the entry to EQ
+  int cut_at;  // input symbols of the cut and the return of the pair's input
+  int back_at;
+  int model_done;  // advances of EQ to the model's last load, before and after the restart
+  int model_restart;
+  int model_done_again;
+  int pair;  // the pair whose input is cut
+  int loads_owed;
+
+  function automatic int ref_word(int index);
+    return int'(ref_mem[index]);
+  endfunction
+
+  // TIME BASE
+  timebase_t timebase;
+  ctl_t ctl;
+  cfg_t cfg;
+
+  initial timebase = '0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      timebase <= '0;
+    end else begin
+      timebase.cycle     <= (int'(timebase.cycle) == BLOCK_LEN - 1) ? '0 : timebase.cycle + 1'b1;
+      timebase.blk_start <= (int'(timebase.cycle) == BLOCK_LEN - 1);
+      timebase.sym_en    <= 1'b1;
+      timebase.rate      <= RATE_5G;
+      if (int'(timebase.cycle) == BLOCK_LEN - 1) timebase.epoch <= timebase.epoch + 1'b1;
+    end
+  end
+
+  // STIMULUS
+  int unsigned in_index = 0;
+  logic [NUM_PAIRS-1:0][EQ_W-1:0] eq_sample;
+  logic eq_valid;
+
+  assign eq_valid  = timebase.sym_en;
+  assign eq_sample = (in_index < n_symbols) ? in_mem[in_index] : '0;
+
+  always @(posedge clk) begin
+    if (rst_n && eq_valid) in_index <= in_index + 1;
+  end
+
+  // DESIGN
+  logic [NUM_PAIRS-1:0][SOFT_W-1:0] eq_soft;
+  logic [NUM_PAIRS-1:0][PAM_W-1:0] eq_code;
+  logic eq_sym_valid;
+  logic [NUM_PAIRS-1:0][ERR_W-1:0] slicer_err;
+  logic slicer_err_valid;
+  logic signed [SOFT_W+2:0] ted_sample;
+  logic signed [PAM_W+1:0] ted_decision;
+  logic ted_valid;
+  logic [NUM_PAIRS-1:0] modulo_active;
+  logic [NUM_PAIRS-1:0][MSE_W-1:0] mse;
+  logic [NUM_PAIRS-1:0][MSE_W-1:0] mse_lt;
+  logic [NUM_PAIRS-1:0][DFE_TAPS-1:0][THP_COEF_W-1:0] dfe_taps;
+  logic [NUM_PAIRS-1:0][FFE_TAPS-1:0][FFE_COEF_W-1:0] ffe_taps;
+  logic ffe_load = 1'b0;
+  logic [NUM_PAIRS-1:0][FFE_TAPS-1:0][FFE_COEF_W-1:0] ffe_load_taps = '0;
+  logic start_done;
+
+  abt_rxeq u_rxeq (
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .timebase_i        (timebase),
+      .ctl_i             (ctl),
+      .cfg_i             (cfg),
+      .eq_i              (eq_sample),
+      .eq_valid_i        (eq_valid),
+      .rx_precode_i      (1'b0),
+      .rx_strobe_i       (1'b0),
+      .soft_o            (eq_soft),
+      .code_o            (eq_code),
+      .sym_valid_o       (eq_sym_valid),
+      .slicer_err_o      (slicer_err),
+      .slicer_err_valid_o(slicer_err_valid),
+      .ted_sample_o      (ted_sample),
+      .ted_decision_o    (ted_decision),
+      .ted_valid_o       (ted_valid),
+      .modulo_active_o   (modulo_active),
+      .mse_o             (mse),
+      .mse_lt_o          (mse_lt),
+      .dfe_taps_o        (dfe_taps),
+      .ffe_taps_o        (ffe_taps),
+      .ffe_load_i        (ffe_load),
+      .ffe_load_taps_i   (ffe_load_taps),
+      .start_done_o      (start_done)
+  );
+
+  // TAP HELPERS
+  function automatic logic [FFE_TAPS-1:0][FFE_COEF_W-1:0] unit_impulse();
+    logic [FFE_TAPS-1:0][FFE_COEF_W-1:0] taps = '0;
+    taps[MainTap] = FFE_COEF_W'(1 << FFE_COEF_FRAC);
+    return taps;
+  endfunction
+
+  // A restarted pair shows the unit impulse and a zero DFE at once.
+  function automatic bit restarted_taps(int p);
+    return ffe_taps[p] == unit_impulse() && dfe_taps[p] == '0;
+  endfunction
+
+  // MONITORS
+  // Every advance of EQ is counted from the entry. A pair whose taps become the unit impulse
+  // and a zero DFE in EQ is logged as a restart, with the history of start_done_o around it.
+  bit in_eq = 1'b0;
+  int eq_advances = 0;
+  int unsigned out_count = 0;
+  logic [PAM_W-1:0] code_hist[NUM_PAIRS][MaxSymbols];
+  bit [NUM_PAIRS-1:0] restarted_q = '0;
+  int restart_count[NUM_PAIRS] = '{default: 0};
+  int restart_cycle[NUM_PAIRS];
+  int restart_advance[NUM_PAIRS];
+  logic [7:0] done_hist = '0;  // start_done_o of the last eight cycles, newest in bit 0
+  logic [7:0] done_at_restart;
+  int done_rises = 0;
+  int done_falls = 0;
+  int done_rise_advance[2] = '{-1, -1};
+  int done_fall_advance = -1;
+  logic [NUM_PAIRS-1:0][FFE_TAPS-1:0][FFE_COEF_W-1:0] ffe_q;
+  logic [NUM_PAIRS-1:0][FFE_TAPS-1:0][FFE_COEF_W-1:0] ffe_qq;
+  logic [NUM_PAIRS-1:0][DFE_TAPS-1:0][THP_COEF_W-1:0] dfe_q;
+  logic [NUM_PAIRS-1:0][DFE_TAPS-1:0][THP_COEF_W-1:0] dfe_qq;
+  int ffe_step_at_restart[NUM_PAIRS];
+  int dfe_step_at_restart[NUM_PAIRS];
+  int internal_restart_cycle = -1;
+
+  function automatic int largest_ffe_step(int p);
+    int largest = 0;
+    for (int k = 0; k < FFE_TAPS; k++) begin
+      int step = int'($signed(ffe_taps[p][k])) - int'($signed(ffe_qq[p][k]));
+      if (step < 0) step = -step;
+      if (step > largest) largest = step;
+    end
+    return largest;
+  endfunction
+
+  function automatic int largest_dfe_step(int p);
+    int largest = 0;
+    for (int k = 0; k < DFE_TAPS; k++) begin
+      int step = int'($signed(dfe_taps[p][k])) - int'($signed(dfe_qq[p][k]));
+      if (step < 0) step = -step;
+      if (step > largest) largest = step;
+    end
+    return largest;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (eq_sym_valid) begin
+        for (int p = 0; p < NUM_PAIRS; p++) code_hist[p][out_count] <= eq_code[p];
+        out_count <= out_count + 1;
+      end
+      if (in_eq) begin
+        for (int p = 0; p < NUM_PAIRS; p++) begin
+          if (restarted_taps(p) && !restarted_q[p]) begin
+            restart_count[p]++;
+            if (restart_count[p] == 1) begin
+              restart_cycle[p]   = cycle;
+              restart_advance[p] = eq_advances;
+              done_at_restart    = {done_hist[6:0], start_done};
+              for (int q = 0; q < NUM_PAIRS; q++) begin
+                ffe_step_at_restart[q] = largest_ffe_step(q);
+                dfe_step_at_restart[q] = largest_dfe_step(q);
+              end
+            end
+            $display("pair %0d restarted at cycle %0d, EQ advance %0d, start done %b (newest last)",
+                     p, cycle, eq_advances, {done_hist[6:0], start_done});
+          end
+        end
+        if (start_done && !done_hist[0]) begin
+          if (done_rises < 2) done_rise_advance[done_rises] = eq_advances;
+          done_rises++;
+          $display("start done rose at cycle %0d, EQ advance %0d", cycle, eq_advances);
+        end
+        if (!start_done && done_hist[0]) begin
+          done_fall_advance = eq_advances;
+          done_falls++;
+          $display("start done fell at cycle %0d, EQ advance %0d", cycle, eq_advances);
+        end
+        if (eq_valid) eq_advances <= eq_advances + 1;
+        // for the log only: the design's own restart strobe, against the cycle seen at the ports
+        if (u_rxeq.restart[pair] && internal_restart_cycle < 0) internal_restart_cycle = cycle;
+      end
+      for (int p = 0; p < NUM_PAIRS; p++) restarted_q[p] <= restarted_taps(p);
+      done_hist <= {done_hist[6:0], start_done};
+      ffe_q <= ffe_taps;
+      ffe_qq <= ffe_q;
+      dfe_q <= dfe_taps;
+      dfe_qq <= dfe_q;
+    end
+  end
+
+  // WATCHDOG
+  int unsigned cycle_limit = 0;
+
+  always @(posedge clk) begin
+    if (cycle_limit != 0 && cycle > cycle_limit) begin
+      $display("watchdog expired at cycle %0d", cycle);
+      $display("TEST FAILED");
+      $fatal(1);
+    end
+  end
+
+  // CHECKS
+  task automatic check(bit ok, string what);
+    if (!ok) begin
+      $error("%s", what);
+      errors++;
+    end
+  endtask
+
+  function automatic logic [PAM_W-1:0] sent_code(int p, int n);
+    return (n < 0) ? 'x : code_mem[n][PAM_W*p+:PAM_W];
+  endfunction
+
+  // The offset of each pair is found from its decisions, as a PCS would from its framing.
+  int offset[NUM_PAIRS];
+
+  task automatic find_offsets();
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      int found = OffsetLow - 1;
+      for (int r = OffsetLow; r < OffsetHigh; r++) begin
+        int miss = 0;
+        for (int k = CheckFrom; k < CheckFrom + OffsetLen; k++) begin
+          if (code_hist[p][k] !== sent_code(p, k - r)) miss++;
+        end
+        if (miss == 0) begin
+          check(found < OffsetLow, $sformatf("pair %0d matches at offsets %0d and %0d", p, found, r));
+          found = r;
+        end
+      end
+      check(found >= OffsetLow, $sformatf("pair %0d: decisions follow the partner at no offset", p));
+      offset[p] = (found >= OffsetLow) ? found : 0;
+    end
+    $display("decision offsets %0d %0d %0d %0d", offset[0], offset[1], offset[2], offset[3]);
+  endtask
+
+  task automatic check_decisions(int p, int first, int last);
+    int wrong = 0;
+    int first_wrong = -1;
+    for (int k = first; k < last; k++) begin
+      if (code_hist[p][k] !== sent_code(p, k - offset[p])) begin
+        if (first_wrong < 0) first_wrong = k;
+        wrong++;
+      end
+    end
+    $display("pair %0d: %0d wrong decisions in outputs %0d..%0d", p, wrong, first, last - 1);
+    check(wrong == 0, $sformatf("pair %0d: %0d wrong decisions from output %0d", p, wrong,
+                                first_wrong));
+  endtask
+
+  // MAIN SEQUENCE
+  string vec_dir;
+  string when;  // the restart follows the start's last load (done) or a solve is in flight (solve)
+  int load_latency;
+
+  initial begin
+    int rc;
+    int vec_seed;
+    int last_out;
+    int restart_cycle_expected;
+    int diff;
+    int last_rise;
+    rst_n = 1'b0;
+
+    if (!$value$plusargs("vecdir=%s", vec_dir)) vec_dir = "build/rxeq/restart";
+    if (!$value$plusargs("when=%s", when)) when = "done";
+    vec_seed = int'(abt_rand_pkg::test_seed());
+    rc = $system($sformatf("python3 dv/unit/rxeq/gen_restart_vectors.py %s --seed %0d --when %s",
+                           vec_dir, vec_seed, when));
+    if (rc != 0) begin
+      $display("vector generation failed with %0d", rc);
+      $display("TEST FAILED");
+      $fatal(1);
+    end
+    $readmemh({vec_dir, "/restart_in.hex"}, in_mem);
+    $readmemh({vec_dir, "/restart_codes.hex"}, code_mem);
+    $readmemh({vec_dir, "/restart_ref.hex"}, ref_mem);
+    n_symbols        = ref_word(0);
+    eq_entry         = ref_word(1);
+    cut_at           = ref_word(2);
+    back_at          = ref_word(3);
+    model_done       = ref_word(4);
+    model_restart    = ref_word(5);
+    model_done_again = ref_word(6);
+    pair             = ref_word(7);
+    loads_owed       = ref_word(11);
+    cycle_limit      = n_symbols + 4000;
+    $display("%0d symbols, vector seed %0d, pair %0d cut at %0d and back at %0d", n_symbols,
+             vec_seed, pair, cut_at, back_at);
+    $display("model: last load at EQ advance %0d, restart at %0d, %0d loads again by %0d",
+             model_done, model_restart, loads_owed, model_done_again);
+
+    ctl = '0;
+    cfg = '0;
+    cfg.rate = RATE_5G;
+    cfg.role = ROLE_MASTER;
+    cfg.gear[GEAR_FFE].shift_track = 5'(ref_word(9));
+    cfg.gear[GEAR_DFE].shift_track = 5'(ref_word(9));
+    ctl.state = ST_IDLE;
+    ctl.rate = RATE_5G;
+    ctl.tim_mode = TIM_OFF;
+    repeat (10) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (20) @(negedge clk);
+
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      check(ffe_taps[p] == unit_impulse() && dfe_taps[p] == '0,
+            $sformatf("pair %0d taps are not the unit impulse and a zero DFE after reset", p));
+    end
+
+    // Latency of the FFE load port, measured after priming with a load and a load back. IDLE
+    // holds the FFE at the unit impulse, so the loads are made in TIMING with every loop off.
+    wait (in_index >= 200);
+    @(negedge clk);
+    ctl.state = ST_TIMING;
+    ffe_load_taps = '0;
+    for (int p = 0; p < NUM_PAIRS; p++) ffe_load_taps[p][MainTap+1] = FFE_COEF_W'(1 << 12);
+    ffe_load = 1'b1;
+    @(negedge clk);
+    ffe_load = 1'b0;
+    load_latency = 1;
+    while (ffe_taps != ffe_load_taps && load_latency < 8) begin
+      @(negedge clk);
+      load_latency++;
+    end
+    check(ffe_taps == ffe_load_taps, "the FFE load port did not show the loaded taps");
+    for (int p = 0; p < NUM_PAIRS; p++) ffe_load_taps[p] = unit_impulse();
+    ffe_load = 1'b1;
+    @(negedge clk);
+    ffe_load = 1'b0;
+    repeat (load_latency) @(negedge clk);
+    check(ffe_taps == ffe_load_taps, "the FFE load port did not load the unit impulse back");
+    $display("FFE load port: taps shown %0d cycles after the load cycle", load_latency);
+    ctl.state = ST_IDLE;
+
+    // EQ with the gears of the model
+    wait (in_index >= eq_entry);
+    @(negedge clk);
+    ctl.state     = ST_EQ;
+    ctl.ffe_adapt = 1'b1;
+    ctl.dfe_adapt = 1'b1;
+    ctl.mu_ffe    = 5'(ref_word(8));
+    ctl.mu_dfe    = 5'(ref_word(8));
+    in_eq         = 1'b1;
+    $display("EQ entered at input symbol %0d", in_index);
+
+    wait (in_index >= n_symbols - 64);
+    @(negedge clk);
+    last_out = int'(out_count) - 8;
+
+    // RESTART AT THE PORTS
+    // Exactly one restart, of the pair whose input was cut, at the window end where the model
+    // restarted it. The FFE taps of a restart are written as a load writes them, so the restart
+    // cycle lies load_latency cycles ahead of the first cycle that shows them.
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      if (p != pair) begin
+        check(restart_count[p] == 0, $sformatf("pair %0d restarted %0d times", p, restart_count[p]));
+      end
+    end
+    check(restart_count[pair] == 1, $sformatf("pair %0d restarted %0d times, once expected", pair,
+                                              restart_count[pair]));
+    if (restart_count[pair] >= 1) begin
+      diff = restart_advance[pair] - model_restart;
+      $display("restart of pair %0d at EQ advance %0d, model %0d (%0d)", pair,
+               restart_advance[pair], model_restart, diff);
+      check(diff >= -RestartTolerance && diff <= RestartTolerance, $sformatf(
+            "restart %0d advances from the model's window end", diff));
+      restart_cycle_expected = restart_cycle[pair] - load_latency;
+      $display("design restart strobe at cycle %0d, restart cycle from the ports %0d",
+               internal_restart_cycle, restart_cycle_expected);
+      // done_at_restart holds start_done_o of the cycles up to the first one with the new taps
+      check(done_at_restart[load_latency] == 1'b0, $sformatf(
+            "start_done_o high in the restart cycle (last cycles %b, newest last)", done_at_restart));
+      check(done_at_restart[load_latency+1] == (model_done >= 0), $sformatf(
+            "start_done_o %0s before the restart window ended (last cycles %b)",
+            (model_done >= 0) ? "low" : "high", done_at_restart));
+      for (int p = 0; p < NUM_PAIRS; p++) begin
+        if (p != pair) begin
+          check(ffe_step_at_restart[p] <= FfeStepLimit && dfe_step_at_restart[p] <= DfeStepLimit,
+                $sformatf("pair %0d taps stepped by %0d and %0d LSB across the restart", p,
+                          ffe_step_at_restart[p], dfe_step_at_restart[p]));
+        end
+      end
+    end
+
+    // START OWED AGAIN
+    // Done rises after the eight loads, falls in the restart cycle and rises again only once the
+    // restarted pair has had its passes again.
+    // With a solve in flight at the restart, done rises once, after the owed passes.
+    if (model_done >= 0) begin
+      check(done_rises == 2 && done_falls == 1, $sformatf(
+            "start_done_o rose %0d and fell %0d times, 2 and 1 expected", done_rises, done_falls));
+      if (done_rise_advance[0] >= 0) begin
+        diff = done_rise_advance[0] - model_done;
+        $display("first done at EQ advance %0d, model %0d (%0d)", done_rise_advance[0],
+                 model_done, diff);
+        check(diff >= -DoneTolerance && diff <= DoneTolerance, $sformatf(
+              "first done %0d advances from the model", diff));
+      end
+    end else begin
+      check(done_rises == 1 && done_falls == 0, $sformatf(
+            "start_done_o rose %0d and fell %0d times, 1 and 0 expected", done_rises, done_falls));
+      check(done_rise_advance[0] > restart_advance[pair], "start_done_o rose before the restart");
+    end
+    if (done_rises >= 1) begin
+      last_rise = done_rise_advance[(done_rises > 1) ? 1 : 0];
+      diff = last_rise - model_done_again;
+      $display("done after the restart at EQ advance %0d, model %0d (%0d)", last_rise,
+               model_done_again, diff);
+      check(diff >= -DoneTolerance && diff <= DoneTolerance, $sformatf(
+            "done after the restart %0d advances from the model", diff));
+    end
+    check(start_done === 1'b1, "start_done_o low at the end");
+
+    // DECISIONS
+    // The other pairs follow the partner throughout. The cut pair follows it up to the cut and
+    // again once it has trained from the unit impulse.
+    find_offsets();
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      if (p == pair) begin
+        check_decisions(p, CheckFrom, cut_at - CutMargin - 64);
+        check_decisions(p, back_at + RetrainLen, last_out);
+      end else begin
+        check_decisions(p, CheckFrom, last_out);
+      end
+      $display("pair %0d: MSE %h, long-term %h at the end", p, mse[p], mse_lt[p]);
+    end
+
+    $display("%0d errors", errors);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    if (errors != 0) $fatal(1);
+    $finish;
+  end
+
+endmodule
