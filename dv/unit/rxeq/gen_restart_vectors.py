@@ -6,11 +6,14 @@ input of one pair is cut to zero for a while, so that its DFE learns to
 reproduce its own decisions, and it comes back shortly after the detector
 window end at which the model restarts that pair. With --when done the cut
 follows the last load of the least-squares start, and with --when solve the
-restart falls while the first solve of that pair is in flight. The script runs
+restart falls while the first solve of that pair is in flight. With --when turn
+no input is cut. The bench loads that pair's FFE negated on entry to EQ, so its
+decisions are the partner's inverted, and the model turns it at the first
+window end, while its window of the start is open. The script runs
 the model equalizer of dv/model over the whole stimulus and writes what it
-saw: EQ entry, cut and return of the input, the restart and the rises of the
-start's done. It fails if the model does not restart that pair exactly once,
-where the mode puts it.
+saw: EQ entry, cut and return of the input, the restart or turn and the rises
+of the start's done. It fails if the model does not restart or turn that pair
+exactly once, where the mode puts it.
 """
 
 import argparse
@@ -74,7 +77,7 @@ def main():
     parser.add_argument("out")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--pair", type=int, default=2)
-    parser.add_argument("--when", choices=["done", "solve"], default="done")
+    parser.add_argument("--when", choices=["done", "solve", "turn"], default="done")
     args = parser.parse_args()
     out = pathlib.Path(args.out)
     out.mkdir(parents=True, exist_ok=True)
@@ -101,11 +104,19 @@ def main():
     eq.start_enable = eq.lock_enable = True
     eq.start_unit.reset()
     eq.lock_reset()
+    if args.when == "turn":
+        taps = eq.ffe.copy()
+        taps[args.pair] = -taps[args.pair]
+        eq.load_ffe(taps)
 
     window = abt_rxeq.LOCK_WINDOW
     first_done = second_done = None
     cut = back = expected = None
     position = EQ_ENTRY
+    kind = "turn" if args.when == "turn" else "restart"
+    if args.when == "turn":
+        expected = window
+        cut = back = -1
     if args.when == "solve":
         begin, end = first_solve(abt_rxeq.Start(), args.pair)
         expected = (begin // window + 1) * window
@@ -134,8 +145,8 @@ def main():
     print(f"model: last load {first_done}, cut at input {cut}, back at {back}, events {events}, "
           f"loads again done at {second_done} (symbols of EQ)")
     print("window means:", [m.tolist() for m in eq.lock_means])
-    if [(s, p, kind) for s, p, kind, _ in events] != [(expected, args.pair, "restart")]:
-        sys.exit(f"the model did not restart pair {args.pair} once at EQ symbol {expected}: {events}")
+    if [(s, p, k) for s, p, k, _ in events] != [(expected, args.pair, kind)]:
+        sys.exit(f"the model did not {kind} pair {args.pair} once at EQ symbol {expected}: {events}")
     if eq.start_unit.restarts != [(expected, args.pair, args.when == "solve")]:
         sys.exit(f"the model start saw the restarts {eq.start_unit.restarts}")
     unit = eq.start_unit
@@ -160,7 +171,7 @@ def main():
     with open(out / "restart_codes.hex", "w") as fh:
         fh.writelines(f"{int(w):04x}\n" for w in sent_words)
     ref = [symbols, EQ_ENTRY, cut, back, -1 if first_done is None else first_done, expected, second_done,
-           args.pair, MU, MU_TRACK, window, len(loads_after), *SKEW]
+           args.pair, MU, MU_TRACK, window, len(loads_after), *SKEW, ["done", "solve", "turn"].index(args.when)]
     with open(out / "restart_ref.hex", "w") as fh:
         fh.writelines(f"{value & 0xFFFFFFFF:08x}\n" for value in ref)
     return 0

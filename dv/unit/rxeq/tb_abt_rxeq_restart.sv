@@ -1,11 +1,11 @@
-// Testbench of the equalizer's restart of a pair that reproduces its own decisions, seen at the ports.
+// Testbench of the equalizer's restart of a pair that reproduces its own decisions, and of its turn of an inverted pair, seen at the ports.
 module tb_abt_rxeq_restart;
 
   import abt_pkg::*;
 
   localparam int MaxSymbols = 320000;
   localparam int MainTap = abt_rxeq_pkg::FFE_MAIN;
-  localparam int RefWords = 16;
+  localparam int RefWords = 17;
   localparam int DoneTolerance = 64;  // advances between the model's and the block's done
   localparam int RestartTolerance = 32;  // advances between the model's and the block's restart
   localparam int FfeStepLimit = 8;  // s1.14 LSB that a tracking pair may move in two cycles
@@ -38,8 +38,9 @@ module tb_abt_rxeq_restart;
   int model_done;  // advances of EQ to the model's last load, before and after the restart
   int model_restart;
   int model_done_again;
-  int pair;  // the pair whose input is cut
+  int pair;  // the pair whose input is cut, or whose FFE is loaded negated
   int loads_owed;
+  bit turn_mode;
 
   function automatic int ref_word(int index);
     return int'(ref_mem[index]);
@@ -123,6 +124,12 @@ module tb_abt_rxeq_restart;
   );
 
   // TAP HELPERS
+  // Taps of the last two cycles
+  logic [NUM_PAIRS-1:0][FFE_TAPS-1:0][FFE_COEF_W-1:0] ffe_q;
+  logic [NUM_PAIRS-1:0][FFE_TAPS-1:0][FFE_COEF_W-1:0] ffe_qq;
+  logic [NUM_PAIRS-1:0][DFE_TAPS-1:0][THP_COEF_W-1:0] dfe_q;
+  logic [NUM_PAIRS-1:0][DFE_TAPS-1:0][THP_COEF_W-1:0] dfe_qq;
+
   function automatic logic [FFE_TAPS-1:0][FFE_COEF_W-1:0] unit_impulse();
     logic [FFE_TAPS-1:0][FFE_COEF_W-1:0] taps = '0;
     taps[MainTap] = FFE_COEF_W'(1 << FFE_COEF_FRAC);
@@ -132,6 +139,27 @@ module tb_abt_rxeq_restart;
   // A restarted pair shows the unit impulse and a zero DFE at once.
   function automatic bit restarted_taps(int p);
     return ffe_taps[p] == unit_impulse() && dfe_taps[p] == '0;
+  endfunction
+
+  // A turned pair's main tap goes from negative to positive from one cycle to the next.
+  function automatic bit turned_taps(int p);
+    return $signed(ffe_q[p][MainTap]) < 0 && $signed(ffe_taps[p][MainTap]) > 0;
+  endfunction
+
+  function automatic int negated(logic [FFE_COEF_W-1:0] tap);
+    int value = -int'($signed(tap));
+    return (value > (1 << (FFE_COEF_W - 1)) - 1) ? (1 << (FFE_COEF_W - 1)) - 1 : value;
+  endfunction
+
+  // Largest distance of a pair's taps from the negation of the last cycle's, in s1.14 LSB
+  function automatic int turn_distance(int p);
+    int largest = 0;
+    for (int k = 0; k < FFE_TAPS; k++) begin
+      int distance = int'($signed(ffe_taps[p][k])) - negated(ffe_q[p][k]);
+      if (distance < 0) distance = -distance;
+      if (distance > largest) largest = distance;
+    end
+    return largest;
   endfunction
 
   // MONITORS
@@ -151,13 +179,14 @@ module tb_abt_rxeq_restart;
   int done_falls = 0;
   int done_rise_advance[2] = '{-1, -1};
   int done_fall_advance = -1;
-  logic [NUM_PAIRS-1:0][FFE_TAPS-1:0][FFE_COEF_W-1:0] ffe_q;
-  logic [NUM_PAIRS-1:0][FFE_TAPS-1:0][FFE_COEF_W-1:0] ffe_qq;
-  logic [NUM_PAIRS-1:0][DFE_TAPS-1:0][THP_COEF_W-1:0] dfe_q;
-  logic [NUM_PAIRS-1:0][DFE_TAPS-1:0][THP_COEF_W-1:0] dfe_qq;
   int ffe_step_at_restart[NUM_PAIRS];
   int dfe_step_at_restart[NUM_PAIRS];
   int internal_restart_cycle = -1;
+  int turn_count[NUM_PAIRS] = '{default: 0};
+  int turn_advance;
+  int turn_distance_seen;
+  int turn_dfe_step;
+  logic [7:0] done_at_turn;
 
   function automatic int largest_ffe_step(int p);
     int largest = 0;
@@ -187,6 +216,17 @@ module tb_abt_rxeq_restart;
       end
       if (in_eq) begin
         for (int p = 0; p < NUM_PAIRS; p++) begin
+          if (turned_taps(p)) begin
+            turn_count[p]++;
+            if (turn_count[p] == 1) begin
+              turn_advance       = eq_advances;
+              turn_distance_seen = turn_distance(p);
+              turn_dfe_step      = largest_dfe_step(p);
+              done_at_turn       = {done_hist[6:0], start_done};
+            end
+            $display("pair %0d turned at cycle %0d, EQ advance %0d, start done %b (newest last)", p,
+                     cycle, eq_advances, {done_hist[6:0], start_done});
+          end
           if (restarted_taps(p) && !restarted_q[p]) begin
             restart_count[p]++;
             if (restart_count[p] == 1) begin
@@ -214,7 +254,8 @@ module tb_abt_rxeq_restart;
         end
         if (eq_valid) eq_advances <= eq_advances + 1;
         // for the log only: the design's own restart strobe, against the cycle seen at the ports
-        if (u_rxeq.restart[pair] && internal_restart_cycle < 0) internal_restart_cycle = cycle;
+        if ((u_rxeq.restart[pair] || u_rxeq.invert[pair]) && internal_restart_cycle < 0)
+          internal_restart_cycle = cycle;
       end
       for (int p = 0; p < NUM_PAIRS; p++) restarted_q[p] <= restarted_taps(p);
       done_hist <= {done_hist[6:0], start_done};
@@ -248,16 +289,21 @@ module tb_abt_rxeq_restart;
     return (n < 0) ? 'x : code_mem[n][PAM_W*p+:PAM_W];
   endfunction
 
+  // A pair that decides the partner's symbols inverted shows the code of the opposite level.
+  function automatic logic [PAM_W-1:0] decided_code(int p, int n, bit inverted);
+    return inverted ? PAM_W'(15) - sent_code(p, n) : sent_code(p, n);
+  endfunction
+
   // The offset of each pair is found from its decisions, as a PCS would from its framing.
   int offset[NUM_PAIRS];
 
-  task automatic find_offsets();
+  task automatic find_offsets(bit [NUM_PAIRS-1:0] inverted);
     for (int p = 0; p < NUM_PAIRS; p++) begin
       int found = OffsetLow - 1;
       for (int r = OffsetLow; r < OffsetHigh; r++) begin
         int miss = 0;
         for (int k = CheckFrom; k < CheckFrom + OffsetLen; k++) begin
-          if (code_hist[p][k] !== sent_code(p, k - r)) miss++;
+          if (code_hist[p][k] !== decided_code(p, k - r, inverted[p])) miss++;
         end
         if (miss == 0) begin
           check(found < OffsetLow, $sformatf("pair %0d matches at offsets %0d and %0d", p, found, r));
@@ -270,16 +316,17 @@ module tb_abt_rxeq_restart;
     $display("decision offsets %0d %0d %0d %0d", offset[0], offset[1], offset[2], offset[3]);
   endtask
 
-  task automatic check_decisions(int p, int first, int last);
+  task automatic check_decisions(int p, int first, int last, bit inverted = 1'b0);
     int wrong = 0;
     int first_wrong = -1;
     for (int k = first; k < last; k++) begin
-      if (code_hist[p][k] !== sent_code(p, k - offset[p])) begin
+      if (code_hist[p][k] !== decided_code(p, k - offset[p], inverted)) begin
         if (first_wrong < 0) first_wrong = k;
         wrong++;
       end
     end
-    $display("pair %0d: %0d wrong decisions in outputs %0d..%0d", p, wrong, first, last - 1);
+    $display("pair %0d: %0d wrong decisions in outputs %0d..%0d%0s", p, wrong, first, last - 1,
+             inverted ? ", inverted" : "");
     check(wrong == 0, $sformatf("pair %0d: %0d wrong decisions from output %0d", p, wrong,
                                 first_wrong));
   endtask
@@ -300,9 +347,11 @@ module tb_abt_rxeq_restart;
 
     if (!$value$plusargs("vecdir=%s", vec_dir)) vec_dir = "build/rxeq/restart";
     if (!$value$plusargs("when=%s", when)) when = "done";
+    if (!$value$plusargs("pair=%d", pair)) pair = 2;
     vec_seed = int'(abt_rand_pkg::test_seed());
-    rc = $system($sformatf("python3 dv/unit/rxeq/gen_restart_vectors.py %s --seed %0d --when %s",
-                           vec_dir, vec_seed, when));
+    rc = $system($sformatf(
+             "python3 dv/unit/rxeq/gen_restart_vectors.py %s --seed %0d --when %s --pair %0d",
+             vec_dir, vec_seed, when, pair));
     if (rc != 0) begin
       $display("vector generation failed with %0d", rc);
       $display("TEST FAILED");
@@ -320,6 +369,7 @@ module tb_abt_rxeq_restart;
     model_done_again = ref_word(6);
     pair             = ref_word(7);
     loads_owed       = ref_word(11);
+    turn_mode        = ref_word(16) == 2;
     cycle_limit      = n_symbols + 4000;
     $display("%0d symbols, vector seed %0d, pair %0d cut at %0d and back at %0d", n_symbols,
              vec_seed, pair, cut_at, back_at);
@@ -378,6 +428,13 @@ module tb_abt_rxeq_restart;
     ctl.mu_ffe    = 5'(ref_word(8));
     ctl.mu_dfe    = 5'(ref_word(8));
     in_eq         = 1'b1;
+    if (turn_mode) begin
+      for (int p = 0; p < NUM_PAIRS; p++) ffe_load_taps[p] = unit_impulse();
+      ffe_load_taps[pair][MainTap] = FFE_COEF_W'(-(1 << FFE_COEF_FRAC));
+      ffe_load = 1'b1;
+      @(negedge clk);
+      ffe_load = 1'b0;
+    end
     $display("EQ entered at input symbol %0d", in_index);
 
     wait (in_index >= n_symbols - 64);
@@ -389,13 +446,18 @@ module tb_abt_rxeq_restart;
     // restarted it. The FFE taps of a restart are written as a load writes them, so the restart
     // cycle lies load_latency cycles ahead of the first cycle that shows them.
     for (int p = 0; p < NUM_PAIRS; p++) begin
-      if (p != pair) begin
+      if (p != pair || turn_mode) begin
         check(restart_count[p] == 0, $sformatf("pair %0d restarted %0d times", p, restart_count[p]));
       end
+      if (p != pair || !turn_mode) begin
+        check(turn_count[p] == 0, $sformatf("pair %0d turned %0d times", p, turn_count[p]));
+      end
     end
-    check(restart_count[pair] == 1, $sformatf("pair %0d restarted %0d times, once expected", pair,
-                                              restart_count[pair]));
-    if (restart_count[pair] >= 1) begin
+    if (!turn_mode) begin
+      check(restart_count[pair] == 1, $sformatf("pair %0d restarted %0d times, once expected", pair,
+                                                restart_count[pair]));
+    end
+    if (!turn_mode && restart_count[pair] >= 1) begin
       diff = restart_advance[pair] - model_restart;
       $display("restart of pair %0d at EQ advance %0d, model %0d (%0d)", pair,
                restart_advance[pair], model_restart, diff);
@@ -419,6 +481,26 @@ module tb_abt_rxeq_restart;
       end
     end
 
+    // TURN AT THE PORTS
+    // Exactly one turn, at the first window end: the FFE negated, saturating at the top code,
+    // within the LMS steps of one cycle, and the DFE kept. The start is not yet done then.
+    if (turn_mode) begin
+      check(turn_count[pair] == 1, $sformatf("pair %0d turned %0d times, once expected", pair,
+                                             turn_count[pair]));
+      if (turn_count[pair] >= 1) begin
+        diff = turn_advance - model_restart;
+        $display("turn of pair %0d at EQ advance %0d, model %0d (%0d), design strobe at cycle %0d",
+                 pair, turn_advance, model_restart, diff, internal_restart_cycle);
+        check(diff >= -RestartTolerance && diff <= RestartTolerance, $sformatf(
+              "turn %0d advances from the model's window end", diff));
+        check(turn_distance_seen <= FfeStepLimit, $sformatf(
+              "turned FFE %0d LSB from the negated taps", turn_distance_seen));
+        check(turn_dfe_step <= DfeStepLimit, $sformatf(
+              "DFE stepped by %0d LSB across the turn", turn_dfe_step));
+        check(done_at_turn == '0, $sformatf("start_done_o high around the turn (%b)", done_at_turn));
+      end
+    end
+
     // START OWED AGAIN
     // Done rises after the eight loads, falls in the restart cycle and rises again only once the
     // restarted pair has had its passes again.
@@ -436,7 +518,7 @@ module tb_abt_rxeq_restart;
     end else begin
       check(done_rises == 1 && done_falls == 0, $sformatf(
             "start_done_o rose %0d and fell %0d times, 1 and 0 expected", done_rises, done_falls));
-      check(done_rise_advance[0] > restart_advance[pair], "start_done_o rose before the restart");
+      check(done_rise_advance[0] > model_restart, "start_done_o rose before the restart");
     end
     if (done_rises >= 1) begin
       last_rise = done_rise_advance[(done_rises > 1) ? 1 : 0];
@@ -450,10 +532,14 @@ module tb_abt_rxeq_restart;
 
     // DECISIONS
     // The other pairs follow the partner throughout. The cut pair follows it up to the cut and
-    // again once it has trained from the unit impulse.
-    find_offsets();
+    // again once it has trained from the unit impulse. The turned pair decides inverted up to
+    // the turn and the right way up from shortly after it.
+    find_offsets(turn_mode ? NUM_PAIRS'(1 << pair) : '0);
     for (int p = 0; p < NUM_PAIRS; p++) begin
-      if (p == pair) begin
+      if (p == pair && turn_mode) begin
+        check_decisions(p, CheckFrom, eq_entry + model_restart - CutMargin - 64, 1'b1);
+        check_decisions(p, eq_entry + model_restart + RetrainLen, last_out);
+      end else if (p == pair) begin
         check_decisions(p, CheckFrom, cut_at - CutMargin - 64);
         check_decisions(p, back_at + RetrainLen, last_out);
       end else begin
