@@ -75,6 +75,10 @@ interface abt_line_if (
   logic [NUM_PAIRS-1:0][   R_W-1:0] cancelled;
   logic                             cancelled_valid;
 
+  // probe of the equalizer input, the AGC output
+  logic [NUM_PAIRS-1:0][  EQ_W-1:0] eq;
+  logic                             eq_valid;
+
   // OUTPUTS IN RESET
   // Every strobe is low and the DAC is silent while rst_ni is low.
   reset_conv_strobe :

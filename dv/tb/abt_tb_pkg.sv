@@ -1031,6 +1031,9 @@ package abt_tb_pkg;
     longint precode_row[NUM_PAIRS];
     longint cursor_symbol[NUM_PAIRS];  // partner symbol whose main cursor is in the last sample
     int clipped;
+    bit eq_count_on;  // count equalizer input samples in DATA
+    longint eq_samples;
+    longint eq_saturated[NUM_PAIRS];  // equalizer input samples at either limit of s4.11
     int phase_state;  // link state of the last sampling phase note
 
     function new(virtual abt_line_if vif, abt_cable_plant plant, abt_partner partner,
@@ -1058,6 +1061,15 @@ package abt_tb_pkg;
         for (int p = 0; p < NUM_PAIRS; p++) begin
           cancelled_log[p][count%RECORD_LEN] = real'($signed(vif.cancelled[p])) /
               real'(1 << R_FRAC);
+        end
+      end
+      // equalizer input at its limits
+      if (eq_count_on && vif.eq_valid === 1'b1 && vif.link_state == ST_DATA) begin
+        eq_samples++;
+        for (int p = 0; p < NUM_PAIRS; p++) begin
+          if (vif.eq[p] == EQ_W'(2 ** (EQ_W - 1) - 1) || vif.eq[p] == EQ_W'(2 ** (EQ_W - 1))) begin
+            eq_saturated[p]++;
+          end
         end
       end
       since_strobe++;

@@ -69,10 +69,14 @@ module tb_abt_top;
   // cancellation figure.
   assign line_if.cancelled = dut.cancelled;
   assign line_if.cancelled_valid = dut.cancelled_valid;
+  assign line_if.eq = dut.eq_sample;
+  assign line_if.eq_valid = dut.eq_sample_valid;
 `else
   // The flat netlist keeps no such net, so only the reset and register tests run on it.
   assign line_if.cancelled = 'x;
   assign line_if.cancelled_valid = 1'b0;
+  assign line_if.eq = 'x;
+  assign line_if.eq_valid = 1'b0;
 `endif
 
 `ifndef ABT_GATE_LEVEL

@@ -902,6 +902,9 @@ package abt_top_tests_pkg;
       finish_dump(env, fd);
       return;
     end
+    env.frontend.eq_samples = 0;
+    foreach (env.frontend.eq_saturated[p]) env.frontend.eq_saturated[p] = 0;
+    env.frontend.eq_count_on = 1;
     env.read_expect(REG_IRQ_STATUS, 32'h1, 32'h1, "IRQ_STATUS.DATA_UP");
     check(env.line_vif.irq === 1'b1 && env.irq_monitor.rises > 0, "irq_o not raised by DATA_UP");
     env.read_expect(REG_STATUS, 32'h0F01_0009, 32'h0F01_000F, "STATUS in DATA");
@@ -949,6 +952,7 @@ package abt_top_tests_pkg;
     env.sink.snr_on = 0;
     snr_lines[1] = env.frontend.count - env.frontend.dump_start;
     ended = env.frontend.count;
+    env.frontend.eq_count_on = 0;
     if (env.line_vif.link_state != ST_DATA)
       fail($sformatf("link left DATA during the data phase, state %0d", env.line_vif.link_state));
     env.symbols(1100);
@@ -1026,6 +1030,26 @@ package abt_top_tests_pkg;
     end
     if (env.tx_check.mismatches != 0)
       fail($sformatf("%0d TX symbols wrong", env.tx_check.mismatches));
+
+    // The AGC output must stay inside the s4.11 range of the equalizer input in DATA.
+    note($sformatf(
+         "equalizer input samples at the s4.11 limits in %0d DATA symbols: %0d %0d %0d %0d",
+         env.frontend.eq_samples,
+         env.frontend.eq_saturated[0],
+         env.frontend.eq_saturated[1],
+         env.frontend.eq_saturated[2],
+         env.frontend.eq_saturated[3]
+         ));
+    if (env.frontend.eq_samples < cfg.data_symbols) begin
+      fail($sformatf("%0d equalizer input samples counted in DATA, at least %0d expected",
+                     env.frontend.eq_samples, cfg.data_symbols));
+    end
+    foreach (env.frontend.eq_saturated[p]) begin
+      if (env.frontend.eq_saturated[p] != 0) begin
+        fail($sformatf("pair %0d: %0d equalizer input samples saturated in DATA", p,
+                       env.frontend.eq_saturated[p]));
+      end
+    end
     if (cfg.check_switch && env.sink.training_errors != 0) begin
       fail($sformatf(
            "%0d PAM2 decisions wrong just before the precode switch", env.sink.training_errors));
