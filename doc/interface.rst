@@ -271,11 +271,6 @@ without the strobe, or after the first one in EXCHANGE is ignored and not kept,
 so the PCS must announce in EXCHANGE. The slicer switch and the earliest entry
 to DATA both count from the announcement taken.
 
-From the first precoded symbol on, each pair also subtracts a slow
-decision-directed estimate of its baseline ahead of the modulo, whose step is
-``WANDER.SHIFT``. It is held while the pair is frozen and cleared whenever the
-pair leaves modulo mode.
-
 Deskew delays (0 to 31 symbols per pair) are set by software from the PCS's
 frame alignment. With all delays zero the PCS sees the raw pair streams.
 

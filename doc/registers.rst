@@ -126,11 +126,6 @@ Register summary
      - RW
      - see below
      - step-size schedules, one per loop
-   * - 0x005C
-     - ``WANDER``
-     - RW
-     - 0x0000_0005
-     - baseline-wander loop step
    * - 0x0080
      - ``STATUS``
      - RO
@@ -359,13 +354,6 @@ finds when it next tests the condition.
      - ``PAIR0`` to ``PAIR3``
      - 0
      - deskew delay of each pair in symbols, 0 to 31
-   * - ``WANDER``
-     - 3:0
-     - ``SHIFT``
-     - 5
-     - step ``2^-SHIFT`` of the equalizer's baseline-wander loop in DATA, the
-       same for every pair; 0 turns the loop off (Receive equalizer, Baseline
-       wander)
 
 Gear schedules
 ~~~~~~~~~~~~~~
@@ -515,9 +503,6 @@ on it. We chose each one as follows.
   value (Receive equalizer, Start-up). A master adapts every main tap and needs
   the target only for the input range. With 0x200 the main taps of a master ran
   into their limit of 2.0.
-* ``WANDER.SHIFT`` is 5, a time constant of about 32 symbols, well inside the
-  128-symbol MSE average that the slow component of the slicer error moves
-  (Receive equalizer, Baseline wander).
 * ``MSE_THRESH.EQ`` is 0x0A00 (0.039 squared levels, -14.1 dB). At that MSE
   the PAM16 slicer, whose decision distance is one level, errs on about 5e-7
   of the symbols with Gaussian noise.

@@ -34,9 +34,8 @@ tap 1 is speculative: both candidates ``y - 9b_1 - ...`` and ``y + 9b_1 - ...``
 are registered, and the previous decision selects one. The loop through the
 decision is therefore a 2:1 mux and a sign bit.
 
-In data mode the DFE is bypassed, ``z = y - W`` with the baseline estimate
-``W`` of Baseline wander, and the output is wrapped to [-16, 16) by dropping
-the bits above the s4.11 sign. The DFE keeps running in
+In data mode the DFE is bypassed, ``z = y``, and the output is wrapped to
+[-16, 16) by dropping the bits above the s4.11 sign. The DFE keeps running in
 the background, and its result is not used.
 
 ==== ================================================================
@@ -47,7 +46,7 @@ Adv  Work (stage count from the advance that takes ``x(n)``)
 2    16 partial sums to 4
 3    4 partial sums to ``y(n)``, rounded to s7.11 and saturated
 4    ``y - 9b_1`` and ``y + 9b_1`` (first-tap candidates)
-5    tap 2 and the transposed sum of taps 3..24 subtracted, or ``W`` in modulo mode, saturated
+5    tap 2 and the transposed sum of taps 3..24 subtracted, saturated
 6    decision: candidate chosen by ``a(n-1)``, or ``y`` in modulo mode
 7    soft value, code, slicer error, detector outputs registered
 ==== ================================================================
@@ -69,7 +68,6 @@ DFE tap accumulator     s3.20     10 bits below the port format for LMS
 ``ted_sample_o``        s7.7      training: pair A's main-tap input, data: ``z`` rounded half up, saturating, moved with a clipped decision
 ``ted_decision_o``      s5.0      integer level, saturating at -31 and +31
 ``mse_o``, ``mse_lt_o`` u0.16     squared level units
-``W``                   s1.26     baseline estimate, saturating, s1.11 subtracted
 ======================= ========= =====================================================
 
 Slicers
@@ -178,73 +176,6 @@ to one before EQ (IDLE, LISTEN, AGC, ECHO, NEXT, SILENT or TIMING).
 ``dfe_taps_o`` always shows the taps that the DFE uses, so from the export on
 it holds the exported set, which the partner then uses as its precoder. The
 FFE keeps adapting and settles on that target.
-
-Baseline wander
----------------
-
-The through responses carry the slow undershoot of the transformer
-high-pass far beyond the 24 taps of the precoder. The trained FFE removes most
-of it, but what it leaves sits at low frequencies, where it shows in DATA as a
-slow component of the slicer error. In modulo mode each pair therefore
-subtracts a decision-directed estimate ``W`` of that component from ``y``
-ahead of the receiver modulo:
-
-``w(n) = wrap16(y(n) - W)``
-
-and the code, soft value, slicer error and detector outputs are formed from
-``w`` as in Slicers. ``W`` is a saturating accumulator in s1.26 per pair. In
-the advance after the slicer error ``e(n)`` of a modulo decision is
-registered (the advance in which LMS uses it), with the pair's bit of
-``ctl_i.freeze`` low,
-
-``W' = sat(W + (e(n) >>> k))``
-
-with ``k = cfg_i.wander_shift`` (``WANDER.SHIFT``). ``e`` is the s4.11 slicer
-error, which lies within [-1, 1) in modulo mode, so every shift from 1 to 15
-is exact in s1.26. The subtraction takes ``W`` truncated to s1.11 in stage 5,
-where the DFE sum is subtracted in training. The error of symbol ``n``
-reaches ``w`` of symbol ``n + 4``.
-
-* ``W`` holds while the pair is frozen, as the LMS loops do.
-* ``W`` is zero while ``modulo_active_o[p]`` is low, so a fallback to
-  training clears it, and it is cleared by reset, by ``ctl_i.pipe_restart``
-  and by a restart of the pair (see Pairs that do not follow the partner).
-* With ``k = 0`` the loop is off and ``W`` stays zero.
-* ``W`` is not stored in the snapshot. RESTORE keeps it, because every pair is
-  frozen there, and it follows again from DATA on.
-
-The slicer error seen by the FFE LMS, the MSE, the canceller update and the
-timing detector is the error after the subtraction. The loop costs each pair
-a 28-bit accumulator with its adder and a multiplexer in front of the
-stage-5 subtractor, and no multiplier. A loop of step ``2^-k``
-has a time constant of about ``2^k`` symbols. The reset value of 5
-(32 symbols) follows a faster component than the 128-symbol MSE average while
-adding little noise of its own.
-
-Measured on 1ab80ab without the loop (``make test``, DATA after its first
-4,096 symbols, slicer error from the soft values of the dump), the mean of the
-slicer error over 128 symbols carries this share of its power, against 0.8 %
-for white noise:
-
-=================================== ============================ =================
-Test                                Share, pairs 0 to 3          Largest mean
-=================================== ============================ =================
-``top_link_master_5g_s1``           3.4, 2.6, 3.2, 2.7 %         0.084 levels
-``top_link_master_5g_long_s1``      3.1, 2.5, 3.2, 2.5 %         0.102 levels
-``top_link_master_2g5_s1``          1.0, 0.9, 0.8, 0.8 %         0.021 levels
-``top_model_short_5g_s1``           18.6, 5.4, 6.5, 2.3 %        0.034 levels
-=================================== ============================ =================
-
-The means follow a Gaussian of their own power (kurtosis 2.4 to 3.6, largest
-4.7 deviations in the long run, over windows 16 symbols apart). On the 10 m channel at 5G
-the error spectrum of pair 0 lies 25 to 57 times above its mean below 1/256 of
-the symbol rate. The FFE exported by that run leaves a through response whose
-taps beyond 24 symbols hold -57 dB of the main cursor and sum to +0.019 of it,
-which gives that low-frequency excess. Stopping the FFE, the canceller update
-or the DC estimate in DATA on copies of the design moved the share of pair 0
-by at most one point (21.0 % without a stop, 22.0, 20.9 and 21.0 % with, on
-``top_model_short_5g_s1`` lengthened to 40,000 DATA symbols without the model
-run). A master runs neither the AGC nor the timing loop in DATA.
 
 Start-up
 --------
@@ -1396,7 +1327,7 @@ Port                      Dir   Function
 ``timebase_i``            in    ``blk_start`` (deskew delays), ``rate``
 ``ctl_i``                 in    ``state``, ``ffe_adapt``, ``dfe_adapt``, ``mu_ffe``, ``mu_dfe``,
                                 ``freeze``, ``tim_mode``, ``dfe_export``, ``pipe_restart``
-``cfg_i``                 in    ``deskew_delay``, ``wander_shift``
+``cfg_i``                 in    ``deskew_delay``
 ========================= ===== ==============================================================
 
 Multipliers
