@@ -67,7 +67,7 @@ module abt_top
   logic [NUM_PAIRS-1:0]               clip;
   logic [NUM_PAIRS-1:0][R_W-1:0]      cancelled;
   logic                               cancelled_valid;
-  logic [NUM_PAIRS-1:0][EQ_W-1:0]     eq_sample;
+  logic [NUM_PAIRS-1:0][EQ_IN_W-1:0]  eq_sample;
   logic                               eq_sample_valid;
   logic [NUM_PAIRS-1:0][ERR_W-1:0]    slicer_err;
   logic                               slicer_err_valid;

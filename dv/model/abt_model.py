@@ -303,10 +303,10 @@ class ReceiveChain:
         self.equalizing = state in PARTNER_TRAINS + (ST_DATA, ST_RESTORE) or listening
 
     def _agc_output(self, r, gain):
-        """Equalizer input: r times the gain over 64, saturated to the s4.11 range.
+        """Equalizer input: r times the gain over 64, saturated to the s5.11 range.
 
         With the input format on, r is rounded to s11.4, the gain truncated to
-        its u3.9 code, and the product rounded half up to s4.11, as in the
+        its u3.9 code, and the product rounded half up to s5.11, as in the
         converter note.
         """
         if not self.eq.formats.input:

@@ -11,7 +11,9 @@ FFE_MAIN = 10  # main-cursor tap of the receive equalizer note
 PINNED_MAIN = 1.0  # main tap of a pinned pair
 FFE_GAIN = 4.0  # the input is a quarter of the level
 TRAIN_LEVEL = 9.0  # PAM2 training levels are -9 and +9
-EQ_LIMIT = 16.0  # s4.11 input
+EQ_LIMIT = 32.0  # s5.11 input
+ERR_LIMIT = 16.0  # s4.11 slicer error
+START_LIMIT = 16.0  # s4.11 start input
 FFE_LIMIT = 2.0  # s1.14 taps
 DFE_LIMIT = 8.0  # s3.10 taps
 OUT_LIMIT = 128.0  # s7.11 y and z
@@ -20,9 +22,9 @@ MSE_SHIFT = 7  # short-term MSE, about 128 symbols
 MSE_LT_SHIFT = 13  # long-term MSE, about 8192 symbols
 
 # FIXED-POINT FORMATS (receive equalizer note, Formats), fraction bits
-EQ_FRAC = 11  # eq_i, s4.11
-LINE_FRAC = 9  # FFE delay line, top 14 bits of eq_i
-LMS_SAMPLE_FRAC = 7  # FFE LMS sample, s4.7
+EQ_FRAC = 11  # eq_i, s5.11
+LINE_FRAC = 9  # FFE delay line, top 15 bits of eq_i
+LMS_SAMPLE_FRAC = 7  # FFE LMS sample, s5.7
 FFE_ACC_FRAC = 26  # FFE tap accumulator, s1.26
 FFE_PORT_FRAC = 14  # ffe_taps_o and loads, s1.14
 FFE_FILTER_FRAC = 12  # taps in the filter, top 14 bits of s1.14
@@ -52,11 +54,12 @@ def round_to(value, frac):
 class Formats:
     """Quantizations of the receive equalizer and converter notes, one switch each.
 
-    input: eq_i rounded to s4.11 from r in s11.4 and the u3.9 gain, the
-    filter taking its top 14 bits. taps: FFE accumulators in s1.26, the
-    filter using the top 14 bits of s1.14. output: y and z rounded to s7.11,
+    input: eq_i rounded to s5.11 from r in s11.4 and the u3.9 gain, the
+    filter taking its top 15 bits and the start saturating it to s4.11.
+    taps: FFE accumulators in s1.26, the filter using the top 14 bits of
+    s1.14. output: y and z rounded to s7.11,
     the slicer error saturated to s4.11. dfe: DFE accumulators in s3.20, the
-    filter and export using s3.10. lms: FFE error in s1.10, sample in s4.7,
+    filter and export using s3.10. lms: FFE error in s1.10, sample in s5.7,
     both steps shifted with rounding down into the accumulators. soft: soft_o
     rounded to s4.7, and the slicer SNR measured on it as the testbench does.
     start: the least-squares loads rounded to s1.14 and s3.10.
@@ -444,7 +447,7 @@ class Equalizer:
             d_n = np.where(mode, slice_pam16(wrapped), pam2)
             e_n = np.where(mode, wrapped, z) - d_n
             if fmt.output:
-                e_n = np.clip(e_n, -EQ_LIMIT, EQ_LIMIT - 2.0**-OUT_FRAC)  # slicer_err_o, s4.11
+                e_n = np.clip(e_n, -ERR_LIMIT, ERR_LIMIT - 2.0**-OUT_FRAC)  # slicer_err_o, s4.11
 
             # decimated lms
             phase = self.count % self.adaptation.phases
@@ -473,7 +476,10 @@ class Equalizer:
             if self.start_enable and self.start_unit is not None:
                 self.start_unit.pinned = self.pinned.copy()
                 self.start_unit.main = self.main
-                for p, ffe, dfe in self.start_unit.push(FFE_GAIN * window[:, 0], np.sign(d_n)):
+                start_x = window[:, 0]
+                if fmt.input:
+                    start_x = np.clip(start_x, -START_LIMIT, START_LIMIT - 2.0**-EQ_FRAC)
+                for p, ffe, dfe in self.start_unit.push(FFE_GAIN * start_x, np.sign(d_n)):
                     if self.pinned[p]:
                         ffe = ffe.copy()
                         ffe[self.main] = self.ffe[p, self.main]

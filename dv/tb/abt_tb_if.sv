@@ -76,7 +76,7 @@ interface abt_line_if (
   logic                             cancelled_valid;
 
   // probe of the equalizer input, the AGC output
-  logic [NUM_PAIRS-1:0][  EQ_W-1:0] eq;
+  logic [NUM_PAIRS-1:0][EQ_IN_W-1:0] eq;
   logic                             eq_valid;
 
   // OUTPUTS IN RESET

@@ -1033,7 +1033,8 @@ package abt_tb_pkg;
     int clipped;
     bit eq_count_on;  // count equalizer input samples in DATA
     longint eq_samples;
-    longint eq_saturated[NUM_PAIRS];  // equalizer input samples at either limit of s4.11
+    longint eq_saturated[NUM_PAIRS];  // equalizer input samples at either limit of s5.11
+    longint eq_beyond_s4[NUM_PAIRS];  // samples at or beyond the s4.11 limits
     int phase_state;  // link state of the last sampling phase note
 
     function new(virtual abt_line_if vif, abt_cable_plant plant, abt_partner partner,
@@ -1067,8 +1068,12 @@ package abt_tb_pkg;
       if (eq_count_on && vif.eq_valid === 1'b1 && vif.link_state == ST_DATA) begin
         eq_samples++;
         for (int p = 0; p < NUM_PAIRS; p++) begin
-          if (vif.eq[p] == EQ_W'(2 ** (EQ_W - 1) - 1) || vif.eq[p] == EQ_W'(2 ** (EQ_W - 1))) begin
+          if (vif.eq[p] == EQ_IN_W'(2 ** (EQ_IN_W - 1) - 1)
+              || vif.eq[p] == EQ_IN_W'(2 ** (EQ_IN_W - 1))) begin
             eq_saturated[p]++;
+          end
+          if ($signed(vif.eq[p]) >= 2 ** (EQ_W - 1) || $signed(vif.eq[p]) < -(2 ** (EQ_W - 1))) begin
+            eq_beyond_s4[p]++;
           end
         end
       end

@@ -904,6 +904,7 @@ package abt_top_tests_pkg;
     end
     env.frontend.eq_samples = 0;
     foreach (env.frontend.eq_saturated[p]) env.frontend.eq_saturated[p] = 0;
+    foreach (env.frontend.eq_beyond_s4[p]) env.frontend.eq_beyond_s4[p] = 0;
     env.frontend.eq_count_on = 1;
     env.read_expect(REG_IRQ_STATUS, 32'h1, 32'h1, "IRQ_STATUS.DATA_UP");
     check(env.line_vif.irq === 1'b1 && env.irq_monitor.rises > 0, "irq_o not raised by DATA_UP");
@@ -1031,15 +1032,18 @@ package abt_top_tests_pkg;
     if (env.tx_check.mismatches != 0)
       fail($sformatf("%0d TX symbols wrong", env.tx_check.mismatches));
 
-    // The AGC output must stay inside the s4.11 range of the equalizer input in DATA.
+    // The AGC output must stay inside the s5.11 range of the equalizer input in DATA.
     note($sformatf(
-         "equalizer input samples at the s4.11 limits in %0d DATA symbols: %0d %0d %0d %0d",
+         "equalizer input samples at the s5.11 limits in %0d DATA symbols: %0d %0d %0d %0d",
          env.frontend.eq_samples,
          env.frontend.eq_saturated[0],
          env.frontend.eq_saturated[1],
          env.frontend.eq_saturated[2],
          env.frontend.eq_saturated[3]
          ));
+    note($sformatf("equalizer input samples at or beyond +-16 in DATA: %0d %0d %0d %0d",
+                   env.frontend.eq_beyond_s4[0], env.frontend.eq_beyond_s4[1],
+                   env.frontend.eq_beyond_s4[2], env.frontend.eq_beyond_s4[3]));
     if (env.frontend.eq_samples < cfg.data_symbols) begin
       fail($sformatf("%0d equalizer input samples counted in DATA, at least %0d expected",
                      env.frontend.eq_samples, cfg.data_symbols));

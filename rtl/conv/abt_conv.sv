@@ -19,7 +19,7 @@ module abt_conv
     output logic      [NUM_PAIRS-1:0]            clip_o,
     input  logic      [NUM_PAIRS-1:0][  R_W-1:0] r_i,
     input  logic                                 r_valid_i,
-    output logic      [NUM_PAIRS-1:0][ EQ_W-1:0] eq_o,
+    output logic      [NUM_PAIRS-1:0][EQ_IN_W-1:0] eq_o,
     output logic                                 eq_valid_o,
     input  logic      [NUM_PAIRS-1:0][DAC_W-1:0] tx_v_i,
     input  logic                                 tx_valid_i,
@@ -168,7 +168,7 @@ module abt_conv
     logic                         clip_q;
     logic signed [ PRODUCT_W-1:0] product_q;
     logic signed [ PRODUCT_W-1:0] product_rounded;
-    logic signed [      EQ_W-1:0] eq_q;
+    logic signed [   EQ_IN_W-1:0] eq_q;
     logic signed [ AGC_ERR_W-1:0] err_q;
     logic signed [ AGC_ERR_W-1:0] err_d;
     logic        [GAIN_ACC_W-1:0] gain_acc_q;
@@ -305,19 +305,19 @@ module abt_conv
       end
     end
 
-    // Round half up and saturate to s4.11
+    // Round half up and saturate to s5.11
     assign product_rounded = (product_q + PRODUCT_W'(1 << (EQ_SHIFT - 1))) >>> EQ_SHIFT;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         eq_q <= '0;
       end else if (sym_en) begin
-        if (product_rounded > PRODUCT_W'(2 ** (EQ_W - 1) - 1)) begin
-          eq_q <= {1'b0, {(EQ_W - 1) {1'b1}}};
-        end else if (product_rounded < -PRODUCT_W'(2 ** (EQ_W - 1))) begin
-          eq_q <= {1'b1, {(EQ_W - 1) {1'b0}}};
+        if (product_rounded > PRODUCT_W'(2 ** (EQ_IN_W - 1) - 1)) begin
+          eq_q <= {1'b0, {(EQ_IN_W - 1) {1'b1}}};
+        end else if (product_rounded < -PRODUCT_W'(2 ** (EQ_IN_W - 1))) begin
+          eq_q <= {1'b1, {(EQ_IN_W - 1) {1'b0}}};
         end else begin
-          eq_q <= EQ_W'(product_rounded);
+          eq_q <= EQ_IN_W'(product_rounded);
         end
       end
     end
@@ -325,7 +325,7 @@ module abt_conv
     assign eq_o[p] = eq_q;
 
     // Magnitude error against the target, in eq units
-    assign err_d = eq_q[EQ_W-1]
+    assign err_d = eq_q[EQ_IN_W-1]
                  ? AGC_ERR_W'({cfg_i.agc_target, (EQ_FRAC - TARGET_FRAC)'(0)}) + AGC_ERR_W'(eq_q)
                  : AGC_ERR_W'({cfg_i.agc_target, (EQ_FRAC - TARGET_FRAC)'(0)}) - AGC_ERR_W'(eq_q);
 

@@ -55,7 +55,8 @@ package abt_pkg;
   localparam int unsigned RX_W = 12;  // DC-removed ADC sample, ADC LSB units
   localparam int unsigned R_W = 16;  // cancelled signal s11.4 in ADC LSB units
   localparam int unsigned R_FRAC = 4;
-  localparam int unsigned EQ_W = 16;  // AGC output s4.11
+  localparam int unsigned EQ_IN_W = 17;  // AGC output and FFE input s5.11
+  localparam int unsigned EQ_W = 16;  // s4.11 modulo range, slicer error and start input
   localparam int unsigned EQ_FRAC = 11;
   localparam int unsigned ERR_W = 16;  // error sample into the error FFT
   localparam int unsigned MSE_W = 16;  // u0.16 in squared symbol units

@@ -8,7 +8,7 @@ module abt_rxeq
     input  timebase_t                                                 timebase_i,
     input  ctl_t                                                      ctl_i,
     input  cfg_t                                                      cfg_i,
-    input  logic        [NUM_PAIRS-1:0][    EQ_W-1:0]                 eq_i,
+    input  logic        [NUM_PAIRS-1:0][ EQ_IN_W-1:0]                 eq_i,
     input  logic                                                      eq_valid_i,
     input  logic                                                      rx_precode_i,
     input  logic                                                      rx_strobe_i,
@@ -120,13 +120,13 @@ module abt_rxeq
 
   // START INPUT ALIGNMENT
   // The start must see each input sample with the decision of the output whose newest sample it
-  // is. That decision is registered STAGE_DEC advances after the sample enters the FFE, and one
-  // advance more or less would shift the identified channel by one lag.
+  // is, STAGE_DEC advances after the sample enters the FFE. The training signal it takes passes
+  // s4.11 far more rarely than 10^-12 per symbol, so only the FFE carries the wider input.
   logic [NUM_PAIRS-1:0][EQ_W-1:0] start_x_q[STAGE_DEC+1];
 
   always_ff @(posedge clk_i) begin
     if (adv) begin
-      start_x_q[0] <= eq_i;
+      for (int p = 0; p < NUM_PAIRS; p++) start_x_q[0][p] <= start_sample(eq_i[p]);
       for (int i = 1; i <= STAGE_DEC; i++) begin
         start_x_q[i] <= start_x_q[i-1];
       end
@@ -345,7 +345,7 @@ module abt_rxeq
   // FFE. The FFE zeroes the precursor and the DFE the postcursor of its own
   // output, so a detector behind them has no slope at any phase and the loop
   // drifts with the taps. The pulse ahead of the FFE fixes the phase.
-  localparam int unsigned MainFrac = FFE_X_W - (EQ_W - EQ_FRAC);
+  localparam int unsigned MainFrac = FFE_X_W - (EQ_IN_W - EQ_FRAC);
   localparam int unsigned TedShift = SOFT_FRAC + FFE_GAIN_SHIFT - MainFrac;
 
   logic signed [SOFT_W+2:0] ted_main;

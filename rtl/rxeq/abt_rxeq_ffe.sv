@@ -8,7 +8,7 @@ module abt_rxeq_ffe
     input  logic                                       clk_i,
     input  logic                                       rst_ni,
     input  logic                                       adv_i,
-    input  logic signed [    EQ_W-1:0]                 x_i,
+    input  logic signed [ EQ_IN_W-1:0]                 x_i,
     output logic signed [ FFE_Y_W-1:0]                 y_o,
     output logic signed [ FFE_X_W-1:0]                 main_o,
     input  logic                                       init_i,
@@ -27,19 +27,19 @@ module abt_rxeq_ffe
   localparam int unsigned LineLen = FFE_TAPS + LMS_OFFSET;
   localparam int unsigned AccExtra = FFE_ACC_W - FFE_COEF_W;
   localparam int unsigned AccFrac = FFE_COEF_FRAC + AccExtra;
-  localparam int unsigned XFrac = FFE_X_W - (EQ_W - EQ_FRAC);
+  localparam int unsigned XFrac = FFE_X_W - (EQ_IN_W - EQ_FRAC);
   localparam int unsigned CFrac = FFE_C_W - (FFE_COEF_W - FFE_COEF_FRAC);
   localparam int unsigned ProdW = FFE_X_W + FFE_C_W;
   localparam int unsigned TermFrac = 14;
   localparam int unsigned ProdDrop = XFrac + CFrac - TermFrac;
   localparam int unsigned PairW = ProdW + 1;
-  localparam int unsigned Sum1W = PairW - ProdDrop;  // s7.14
+  localparam int unsigned Sum1W = PairW - ProdDrop;  // s8.14
   localparam int unsigned Sum2W = Sum1W + 2;
   localparam int unsigned SumW = Sum2W + 2;
   localparam int unsigned YDrop = TermFrac - FFE_Y_FRAC - FFE_GAIN_SHIFT;
   localparam int unsigned RoundW = SumW - YDrop;
   localparam int unsigned ErrLmsW = 12;  // s1.10
-  localparam int unsigned XLmsW = 12;  // s4.7
+  localparam int unsigned XLmsW = 13;  // s5.7
   localparam int unsigned GradW = ErrLmsW + XLmsW;
   localparam int unsigned GradFrac = 10 + 7;
   localparam int unsigned StepW = GradW + AccFrac - GradFrac;
@@ -72,7 +72,7 @@ module abt_rxeq_ffe
   logic signed [FFE_X_W-1:0] line_q[LineLen];  // top bits of the sample
 
   always_ff @(posedge clk_pipe) begin
-    line_q[0] <= x_i[EQ_W-1-:FFE_X_W];
+    line_q[0] <= x_i[EQ_IN_W-1-:FFE_X_W];
     for (int i = 1; i < LineLen; i++) begin
       line_q[i] <= line_q[i-1];
     end
@@ -249,7 +249,7 @@ module abt_rxeq_ffe
 
   // UNUSED
   logic unused;
-  assign unused = ^x_i[EQ_W-FFE_X_W-1:0];
+  assign unused = ^x_i[EQ_IN_W-FFE_X_W-1:0];
 
   // ASSERTIONS
   `ABT_STATIC_ASSERT((FFE_TAPS % LMS_PHASES == 0) && (FFE_MAIN < FFE_TAPS),

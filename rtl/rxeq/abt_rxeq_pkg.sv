@@ -10,10 +10,10 @@ package abt_rxeq_pkg;
   localparam int unsigned FFE_Y_W = 19;  // FFE output s7.11 in symbol units
   localparam int unsigned FFE_Y_FRAC = 11;
   localparam int unsigned FFE_ACC_W = FFE_COEF_W + 12;  // s1.26 LMS accumulator
-  localparam int unsigned FFE_X_W = 14;  // s4.9 sample into the filter multipliers
+  localparam int unsigned FFE_X_W = 15;  // s5.9 sample into the filter multipliers
   localparam int unsigned FFE_C_W = 14;  // s1.12 tap into the filter multipliers
-  // The filter sum is scaled by 4, so eq_i carries a quarter of the level and the
-  // long-cable signal (peaks near 60 levels) fits its s4.11 range.
+  // The filter sum is scaled by 4, so eq_i carries a quarter of the level. The precoded
+  // signal of the 100 m cable can peak near 31 in eq_i units at the held gain, beyond s4.11.
   localparam int unsigned FFE_GAIN_SHIFT = 2;
 
   // DFE
@@ -33,6 +33,12 @@ package abt_rxeq_pkg;
   localparam int unsigned STROBE_LAG = DESKEW_LATENCY + 1;  // cycles from output advance to strobe
 
   // START: CHANNEL IDENTIFICATION
+  // The start's input saturates from the s5.11 equalizer input to s4.11.
+  function automatic logic [EQ_W-1:0] start_sample(logic [EQ_IN_W-1:0] x);
+    if (x[EQ_IN_W-1] == x[EQ_W-1]) return x[EQ_W-1:0];
+    return x[EQ_IN_W-1] ? {1'b1, {(EQ_W - 1) {1'b0}}} : {1'b0, {(EQ_W - 1) {1'b1}}};
+  endfunction
+
   // Lags -31 to 256 of the FFE input against the decisions, because the 100 m channel's
   // through response keeps a low-frequency tail to 256 symbols.
   localparam int unsigned ID_PRE = 31;  // lags ahead of the decided symbol

@@ -31,7 +31,7 @@ module tb_abt_conv;
   logic      [NUM_PAIRS-1:0]            clip;
   logic      [NUM_PAIRS-1:0][  R_W-1:0] r;
   logic                                 r_valid;
-  logic      [NUM_PAIRS-1:0][ EQ_W-1:0] eq;
+  logic      [NUM_PAIRS-1:0][EQ_IN_W-1:0] eq;
   logic                                 eq_valid;
   logic      [NUM_PAIRS-1:0][DAC_W-1:0] tx_v;
   logic                                 tx_valid;
@@ -123,6 +123,7 @@ module tb_abt_conv;
   int                         gain_moves = 0;
   int                         gain_clamps = 0;
   int                         eq_saturations = 0;
+  int                         eq_beyond_s4 = 0;  // unsaturated eq samples outside s4.11
   int                         fine_seen = 0;
   int                         fine_held = 0;
   int                         applied_held = 0;
@@ -384,8 +385,9 @@ module tb_abt_conv;
           magnitude = (m_eq[p] < 0) ? -m_eq[p] : m_eq[p];
           m_err[p]  = longint'(cfg.agc_target) * (1 << (EQ_FRAC - 8)) - magnitude;
           rounded   = floor_div(m_product[p] + (1 << (EqShift - 1)), 1 << EqShift);
-          m_eq[p]   = int'(clamp(rounded, -32768, 32767));
+          m_eq[p]   = int'(clamp(rounded, -65536, 65535));
           eq_saturations += int'(rounded != m_eq[p]);
+          eq_beyond_s4 += int'((rounded == m_eq[p]) && (rounded > 32767 || rounded < -32768));
           m_product[p] = longint'($signed(r[p])) * longint'(gain_of(old_gain));
           m_dac[p] = (tx_valid && !ctl.tx_silent) ? int'($signed(tx_v[p])) : 0;
         end
@@ -677,14 +679,16 @@ module tb_abt_conv;
   task automatic finish_test();
     $display("cycles checked %0d, clips %0d, rx saturations %0d, eq saturations %0d, loads %0d",
              checks, clips_seen, saturations, eq_saturations, loads_seen);
+    $display("eq samples beyond s4.11 and inside s5.11: %0d", eq_beyond_s4);
     $display("gain updates %0d, of which clamped %0d", gain_moves, gain_clamps);
     $display(
         "DATA: %0d symbols with a fine offset, %0d held inside the band, %0d with the rounded estimate moved",
         fine_seen, fine_held, applied_held);
     $display("ECHO and NEXT: %0d trim steps of the estimate", trim_moves);
     $display("AGC: %0d settles of the averaged gain", settles);
-    if (clips_seen == 0 || saturations == 0 || eq_saturations == 0 || loads_seen == 0
-        || gain_moves == 0 || gain_clamps == 0 || fine_seen == 0 || fine_held == 0 || applied_held == 0
+    if (clips_seen == 0 || saturations == 0 || eq_saturations == 0 || eq_beyond_s4 == 0
+        || loads_seen == 0 || gain_moves == 0 || gain_clamps == 0 || fine_seen == 0 || fine_held == 0
+        || applied_held == 0
         || trim_moves == 0 || settles == 0) begin
       fail("coverage hole");
     end

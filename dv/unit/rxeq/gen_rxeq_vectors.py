@@ -59,10 +59,12 @@ EXPORT_TOLERANCE = 0.03  # symbol units
 
 # FIXED-POINT INTERFACES
 EQ_FRAC = 11
+EQ_IN_W = 17  # s5.11 equalizer input
+EQ_CODE_LIMIT = 1 << (EQ_IN_W - 1)
 THP_COEF_FRAC = 10
 
 # FORMATS OF THE EQUALIZER NOTE, fraction bits
-LINE_FRAC = 9  # delay line, top 14 bits of the s4.11 input
+LINE_FRAC = 9  # delay line, top 15 bits of the s5.11 input
 LMS_SAMPLE_FRAC = 7
 FFE_ACC_FRAC = 26
 FFE_FILTER_FRAC = 12  # top 14 bits of the s1.14 tap
@@ -228,8 +230,8 @@ def received(p, train_codes, data_codes, noise, b):
 
 
 def quantize_input(x):
-    """FFE input in s4.11, saturating as the AGC does."""
-    return np.clip(np.round(x * 2**EQ_FRAC), -32768, 32767) / 2**EQ_FRAC
+    """FFE input in s5.11, saturating as the AGC does."""
+    return np.clip(np.round(x * 2**EQ_FRAC), -EQ_CODE_LIMIT, EQ_CODE_LIMIT - 1) / 2**EQ_FRAC
 
 
 def signed(value, bits):
@@ -244,9 +246,9 @@ def write_input(out, x_all, pre):
             word = 0
             for p in range(NUM_PAIRS):
                 j = m - SKEW[p] + pre
-                v = int(np.clip(np.round(x_all[p][j] * 2**EQ_FRAC), -32768, 32767)) if m >= SKEW[p] else 0
-                word |= (v & 0xFFFF) << (16 * p)
-            f.write(f"{word:016x}\n")
+                v = int(np.clip(np.round(x_all[p][j] * 2**EQ_FRAC), -EQ_CODE_LIMIT, EQ_CODE_LIMIT - 1)) if m >= SKEW[p] else 0
+                word |= (v & (2 * EQ_CODE_LIMIT - 1)) << (EQ_IN_W * p)
+            f.write(f"{word:017x}\n")
 
 
 def check_export(taps_file):
@@ -436,9 +438,9 @@ def write_input_plain(out, x_all, count):
         for m in range(count):
             word = 0
             for p in range(NUM_PAIRS):
-                v = int(np.clip(np.round(x_all[p][m] * 2**EQ_FRAC), -32768, 32767))
-                word |= (v & 0xFFFF) << (16 * p)
-            f.write(f"{word:016x}\n")
+                v = int(np.clip(np.round(x_all[p][m] * 2**EQ_FRAC), -EQ_CODE_LIMIT, EQ_CODE_LIMIT - 1))
+                word |= (v & (2 * EQ_CODE_LIMIT - 1)) << (EQ_IN_W * p)
+            f.write(f"{word:017x}\n")
 
 
 def main():

@@ -28,7 +28,7 @@ module tb_abt_rxeq;
   always @(posedge clk) cycle <= cycle + 1;
 
   // REFERENCE DATA
-  logic [63:0] in_mem[MaxSymbols];
+  logic [NUM_PAIRS*EQ_IN_W-1:0] in_mem[MaxSymbols];
   logic [15:0] code_mem[MaxSymbols];
   logic [31:0] ref_mem[RefWords];
   int n_symbols;
@@ -72,7 +72,7 @@ module tb_abt_rxeq;
 
   // STIMULUS
   int unsigned in_index = 0;
-  logic [NUM_PAIRS-1:0][EQ_W-1:0] eq_sample;
+  logic [NUM_PAIRS-1:0][EQ_IN_W-1:0] eq_sample;
   logic eq_valid;
 
   assign eq_valid  = timebase.sym_en;
