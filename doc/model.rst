@@ -209,7 +209,7 @@ but IDLE and SILENT, because its timing loop is running. The model has no
 timing loop, because it works on samples taken after the phase was chosen.
 
 The AGC follows the converter note. The equalizer input is ``r`` times the gain
-over 64, saturated to +-16 (s4.11). While the AGC adapts, each sample moves
+over 64, saturated to +-32 (s5.11). While the AGC adapts, each sample moves
 the gain by ``2^-mu_agc (target - |x|)``, and the gain stays in [0, 8). At the
 end of the window the gain takes the mean of its values after each sample of
 the window's last blocks, as the converter note (Held gain) gives it. The
@@ -276,8 +276,9 @@ consistency check of the implementation).
      - Values and format in the model
    * - ``input``
      - ``r`` rounded to s11.4, the gain truncated to its u3.9 code, ``eq_i`` as
-       ``floor((r g + 128) / 256)`` in s4.11, and the FFE delay line on the top
-       14 bits of ``eq_i`` (s4.9, truncated)
+       ``floor((r g + 128) / 256)`` in s5.11, the FFE delay line on the top
+       15 bits of ``eq_i`` (s5.9, truncated), and the start's input saturated
+       to s4.11
    * - ``taps``
      - FFE accumulators in s1.26, saturated at their range, and the filter on
        the top 14 bits of s1.14 (s1.12, truncated)
@@ -289,7 +290,7 @@ consistency check of the implementation).
        (truncated)
    * - ``lms``
      - FFE error truncated to s1.10 and clipped to [-2, 2), sample truncated to
-       s4.7, DFE error in s4.11, each product shifted into its accumulator with
+       s5.7, DFE error in s4.11, each product shifted into its accumulator with
        rounding down
    * - ``soft``
      - soft value rounded half up to s4.7 and wrapped, and the slicer SNR taken

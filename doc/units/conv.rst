@@ -115,7 +115,7 @@ AGC
 ``eq`` is ``r`` (s11.4) times the gain ``g`` (``agc_gain_o``, u3.9) divided by
 64, so one symbol unit at the equalizer is ``64 / g`` ADC LSB:
 
-``eq = sat16(floor((r * g + 128) / 256))`` in s4.11.
+``eq = sat17(floor((r * g + 128) / 256))`` in s5.11.
 
 The gain adapts on the mean magnitude of ``eq``. ``cfg_i.agc_target`` is that
 target in u4.8 symbol units. In units of 2^-11, the error of each ``eq`` sample
@@ -183,10 +183,10 @@ of ``top_retrain_trained_100m_2g5_s1``, an offset that the restored canceller
 never saw.
 
 Note that peaks of PAM16 with ISI run well above the mean magnitude, so the
-target must leave room below the s4.11 limit of 16. The precoded DATA signal
+target must leave room below the s5.11 limit of 32. The precoded DATA signal
 has the mean magnitude of the PAM2 training levels (their power differs by
 0.2 dB), so the target of 3.25 puts its rms near 4.0 and the limit at about
-four times the rms (section Equalizer input range).
+eight times the rms (section Equalizer input range).
 
 DAC path
 --------
@@ -229,7 +229,7 @@ Port                    Dir   Function
 ``rx_valid_o``          out   equal to ``sym_en``
 ``clip_o``              out   the sample on ``rx_o`` was at a rail
 ``r_i``, ``r_valid_i``  in    cancelled signal, s11.4
-``eq_o``                out   equalizer input, s4.11
+``eq_o``                out   equalizer input, s5.11
 ``eq_valid_o``          out   ``eq_o`` carries a sample
 ``tx_v_i``,             in    precoder output and its valid
 ``tx_valid_i``
@@ -264,6 +264,15 @@ The held mean adds a 23-bit sum per pair, a shared 12-bit count and a shift of
 the sum into ``G``, 105 flip-flops in all. With it the synthesis step of
 ``make pnr-conv`` alone (no layout) gave 1,078 um² and 792 flip-flops, a worst
 setup slack of 250 ps on the gain product and 256 ps into ``gain_acc_q``.
+
+The s5.11 output adds one flip-flop per pair and moves the saturation of the
+gain product by one bit. The magnitude error of the AGC was already 17 bits,
+which holds ``8 * target - |eq|`` down to -32, and its top bit is now used.
+Synthesized alone by the script of ``make synth``, the unit came to 1,089 um²
+and 800 flip-flops with 252.5 ps of setup slack, against 1,080 um² and 792
+flip-flops with the s4.11 output. In ``make synth`` of the whole design
+``u_conv`` came to 1,071 um² and 800 flip-flops (1,063 um² and 792 for commit
+3037af9).
 
 Verification
 ------------
@@ -339,15 +348,88 @@ Before the trim the 100 m links ended NEXT at 50.8, 48.3, 53.3 and 53.1 dB
 Equalizer input range
 ~~~~~~~~~~~~~~~~~~~~~
 
-The gain of the AGC sets the range of the equalizer input. The precoded DATA
-signal and the PAM2 training signal have about the same mean magnitude at the
+The equalizer input is s5.11 and saturates at +-32. The precoded DATA signal
+and the PAM2 training signal have about the same mean magnitude at the
 equalizer input (the ratio of rms to mean magnitude is 1.22 to 1.25 for both on
-the 100 m channel), so the target of 3.25 puts the s4.11 limit of 16 at about
-four times the rms of the DATA signal. At the gain of a long average (513 to
-520 codes on every pair of the 100 m links at 5G), the largest DATA sample of
-the 27,200 DATA symbols was 13.3 to 15.4 (``top_link_slave_0ppm_s3``, pair 1
-the highest), so saturation begins about 4 to 13 % above that gain, less on
-longer runs.
+the 100 m channel), so the target of 3.25 puts the limit at about eight times
+the rms of the DATA signal.
+
+We size the range from a bound on the DATA sample at the held gain. The sample
+is the through response applied to precoded values of at most 16 levels, plus
+the echo and NEXT that the cancellers leave, the offset inside the band of the
+fine offset, the rounding and the noise. Its magnitude stays under
+
+``16 sum|h| + E + 1.5 g + 7.13 sigma``
+
+with ``h`` the through response and ``sigma`` the noise rms in equalizer units
+at gain ``g`` (equalizer units per ADC LSB), ``E`` the largest sum of
+magnitudes of the echo and NEXT left at the 50 dB cancellation target (the
+square root of taps times energy), and 1.5 LSB for the DC band and the
+rounding. The gain is the one at which the mean magnitude of the partner's
+PAM2 training signal meets the reset target of 3.25, raised by 11 % for the
+spread of the held mean (section Held gain). The saturation rate comes from
+the exact distribution of the through term for independent precoded values,
+uniform over the DAC codes, with the noise added. ``dv/model/eq_range_study.py``
+gives each pair (``--limit 16`` for the last two columns, ``--margin 0`` for the
+gain without the margin), and the table gives the range over the four pairs,
+with the rate at which a limit of 16 would be passed for comparison.
+
+============== ========= =============== ============= ====================== ======================
+Channel, rate  Gain      Bound, held     10^-12 level  Beyond 16, gain        Beyond 16, held
+               (codes)   gain (+-32)     held gain     (per symbol)           gain (per symbol)
+============== ========= =============== ============= ====================== ======================
+100 m, 5G      511-515   31.10-31.37     21.9-22.1     2.2e-6 to 3.4e-6       6.2e-5 to 8.1e-5
+100 m, 2.5G    430-458   21.51-22.89     17.1-18.3     under 1e-10            3.6e-9 to 7.8e-7
+10 m, 5G       310-481   8.99-13.95      7.4-11.4      none (bound under 16)  none
+10 m, 2.5G     309-480   8.65-13.04      7.4-11.1      none (bound under 16)  none
+============== ========= =============== ============= ====================== ======================
+
+The bound stays under 32 on every pair of both reference channels at both
+rates, so no DATA sample can saturate at a held gain within 11 % of the long
+average. The margin is smallest on pair 1 of the 100 m channel at 5G (31.37).
+A pair that keeps its last gain instead of the mean, up to 34 % high
+(known issue ``agc_average_freeze``), has a bound of 37.5 to 37.9 there, but
+its 10^-12 level is 26.4 to 26.7, so saturation stays rarer than 10^-12 per
+symbol. With s4.11 the 100 m channel at 5G would saturate 2e-6 to 3e-6 of
+the samples at the expected gain. The DATA signal of
+``top_link_master_5g_long_s1`` on the s4.11 input, rebuilt from its dump at
+the gains of the table below (``eq_range_study.py --dump``), peaked at 14.8 to
+15.7 on the four pairs, with 3e-5 to 1.3e-4 of the samples at 14 or more and
+none at 16 in 202,313 symbols.
+
+The training signal has a bound of at most 17.2 (9 levels times ``sum|h|`` at
+the held gain), and it passes 16 with a probability under 10^-15 per symbol, so
+the equalizer's start takes its input saturated to s4.11 (receive equalizer
+note). Only the FFE's delay line carries the wider range.
+
+The link tests count the equalizer input samples at either limit in DATA and
+fail on any, and they print the samples at or beyond 16 beside them. With the
+s5.11 input, in the simulator (``make test``):
+
+================================ ============ =============== ====================
+Test                             DATA symbols At +-32, pairs  At or beyond +-16,
+                                              0 to 3          pairs 0 to 3
+================================ ============ =============== ====================
+``top_link_master_5g_long_s1``   201,212      0, 0, 0, 0      0, 0, 0, 0
+``top_link_master_5g_s1``        26,196       0, 0, 0, 0      0, 0, 0, 0
+``top_link_master_2g5_s1``       23,559       0, 0, 0, 0      0, 0, 0, 0
+``top_model_short_5g_s1``        14,135       0, 0, 0, 0      0, 0, 0, 0
+``top_link_slave_p100_s1``       26,166       0, 0, 0, 0      0, 0, 0, 1
+``top_link_slave_2g5_p100_s4``   23,564       0, 0, 0, 0      0, 0, 0, 0
+================================ ============ =============== ====================
+
+The master runs give the same cancellation, slicer SNR, model columns and
+symbol errors as on the s4.11 input, to the hundredth of a dB. The slave runs
+take another path. A slave's AGC and its timing detector, which takes pair A's
+main sample ahead of the FFE, work on the partner's signal in LISTEN and
+TIMING while the gain is still far from its held value, and their samples now
+pass 16 there without saturating. ``top_link_slave_p100_s1`` locked as before
+but held gains of 507, 494, 519 and 533 codes (506, 494, 519 and 532 before),
+and ``top_link_slave_2g5_p100_s4`` locked its frequency in LISTEN after 19,584
+symbols instead of 65,472 and tracked 99.9 ppm in TIMING instead of 101.7 ppm.
+From there the per-pair figures moved as on another draw, the slicer SNR by
+-0.34 to +0.22 dB and -0.15 to +0.44 dB, and every pair stays within 0.20 dB
+of the model with no symbol error.
 
 With the last gain of the loop held, the pair with the highest gain took its
 DATA signal past the limit. Pair 2 of ``top_link_slave_p100_s1`` ended at 628

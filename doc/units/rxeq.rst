@@ -13,10 +13,10 @@ Datapath
 --------
 
 The FFE computes ``y(n) = 4 sum_(k=0..31) c_k x(n-k)`` on the AGC output.
-The input ``x`` is a quarter of the level, so a signal of up to 64 levels fits
-the s4.11 range of ``eq_i``. On the 100 m reference channel the training signal
-reaches 50 levels and precoded data more, and with ``x`` in whole levels about
-15 % of the samples clipped at 16. The main cursor is tap 10 (``FFE_MAIN``):
+The input ``x`` is a quarter of the level, so a signal of up to 128 levels fits
+the s5.11 range of ``eq_i``. On the 100 m reference channel at 5G the precoded
+data can peak near 31 in ``eq_i`` units at the held gain, beyond the 16 of
+s4.11 (converter note, Equalizer input range). The main cursor is tap 10 (``FFE_MAIN``):
 after initialization ``c_10 = 1.0`` and every other tap is zero, so ``y(n)``
 decides the symbol whose main sample is ``x(n-10)``. Ten taps reach ahead of
 the main cursor (see Main tap position). Two products and their
@@ -41,7 +41,7 @@ the background, and its result is not used.
 ==== ================================================================
 Adv  Work (stage count from the advance that takes ``x(n)``)
 ==== ================================================================
-0    ``x(n)`` into the delay line (top 14 bits, s4.9)
+0    ``x(n)`` into the delay line (top 15 bits, s5.9)
 1    products of 2 taps summed, 16 partial sums
 2    16 partial sums to 4
 3    4 partial sums to ``y(n)``, rounded to s7.11 and saturated
@@ -57,7 +57,7 @@ Formats
 ======================= ========= =====================================================
 Quantity                Format    Notes
 ======================= ========= =====================================================
-``eq_i``                s4.11     a quarter of the level, the top 14 bits (s4.9) enter the filter
+``eq_i``                s5.11     a quarter of the level, the top 15 bits (s5.9) enter the filter
 FFE tap                 s1.14     ``ffe_taps_o``, the filter uses the top 14 bits (s1.12)
 FFE tap accumulator     s1.26     12 bits below the port format for LMS
 ``y``, ``z``            s7.11     saturating
@@ -145,7 +145,7 @@ symbols at both rates. The error of symbol ``n`` is used one advance after it
 is registered, with the samples and decisions of that same symbol.
 
 * FFE: ``c_k -= 2^-mu_ffe * e * x(n-k)``, with ``e`` clipped to [-2, 2)
-  (s1.10) and ``x`` truncated to s4.7, in both training and data. Because
+  (s1.10) and ``x`` truncated to s5.7, in both training and data. Because
   ``x`` is a quarter of the level, the step in level terms is
   ``2^-(mu_ffe+2)``.
 * DFE: ``b_k += 2^-mu_dfe * e * sign(a(n-k))``, in training only, with
@@ -726,8 +726,9 @@ Other seeds and schedules, on the 100 m channel:
   (seed 3): the 2.5G and 10 m links made no symbol error, but at 5G pair 3
   made 5 errors in one burst in DATA block 203 at 37.4 dB, where the
   largest mean of the slicer error over a block was 0.12 levels (0.09 with
-  8,192-symbol windows). That is the wander of slicer_error_wander, and one
-  seed cannot tell whether the shorter windows avoided it only by chance.
+  8,192-symbol windows). That is the slow slicer error of the section of
+  that name, and one seed cannot tell whether the shorter windows avoided it
+  only by chance.
 
 Hardware
 ~~~~~~~~
@@ -756,7 +757,7 @@ Port             Dir   Function
 ================ ===== ===============================================================
 ``clear_i``      in    zero the taps, the residual pipeline and the noise, start a window
 ``valid_i``      in    one advance of the selected pair
-``x_i``          in    FFE input of that pair, s4.11 as ``eq_i``
+``x_i``          in    FFE input of that pair, ``eq_i`` saturated to s4.11
 ``negative_i``   in    the training decision of the same output was -9
 ``index_i``      in    tap to read, lag ``index_i - 31``
 ``tap_o``        out   ``G`` at that lag, s3.16 in the units of ``eq_i``, zero from reset to a clear
@@ -968,7 +969,7 @@ Port             Dir   Function
 ================ ===== ===============================================================
 ``run_i``        in    the start runs while high and starts again from window 0 when it rises
 ``adv_i``        in    one advance of every pair
-``x_i``          in    FFE input of each pair, s4.11 as ``eq_i``
+``x_i``          in    FFE input of each pair, ``eq_i`` saturated to s4.11
 ``negative_i``   in    the training decision of the same output was -9, per pair
 ``load_o``       out   one-cycle pulse per pair, load ``ffe_o`` and ``dfe_o`` now
 ``ffe_o``        out   32 FFE taps, s1.14, packed
@@ -1022,8 +1023,13 @@ the first solve of the next entry waits for it. Its connections are these:
   in a line of its own, so that it meets the training decision of the output
   whose newest sample it is (``dec_q`` of the DFE, ``decision_o``). This is
   how ``u(n)`` and ``s(n)`` meet in the model. One advance more or less
-  shifts ``G`` by one lag and the solved FFE by one tap. The line keeps all
-  16 bits of ``eq_i`` because the FFE's own line holds only the top 14.
+  shifts ``G`` by one lag and the solved FFE by one tap. The line takes
+  ``eq_i`` saturated to s4.11 (16 bits), because the FFE's own line holds
+  only the top 15 bits of s5.11. The training signal passes 16 with a
+  probability under 10^-15 per symbol on the reference channels at the held
+  gain (the through sum of magnitudes times 9 levels is at most 17.2), so the
+  saturation costs the start nothing and keeps its line and identification
+  in s4.11.
 * A load of pair ``p`` writes its 32 FFE taps through the FFE's
   ``load_i`` (shared with the snapshot restore, which never runs in EQ) and
   its 24 DFE taps through a new ``load_i`` of the DFE, with the accumulator
@@ -1127,9 +1133,9 @@ four-tap Lagrange interpolator with one symbol of bulk delay, its
 coefficients rounded to 2^-6 so that each is a sum of at most three shifts
 (``-1/16, 13/16, 9/32, -1/32`` for a quarter symbol, ``-1/16, 9/16, 9/16,
 -1/16`` for a half), selectable per pair among delays of 0, 1/4, 1/2 and 3/4
-symbol. On the s4.9 line that the FFE takes, the quarter and three-quarter
-phases need seven shifted terms and the half phase six, the sum fits s5.15
-(21 bits) before it is rounded back, and the stage holds three 14-bit samples
+symbol. On the s5.9 line that the FFE takes, the quarter and three-quarter
+phases need seven shifted terms and the half phase six, the sum fits s6.15
+(22 bits) before it is rounded back, and the stage holds three 15-bit samples
 and adds one symbol of latency per pair. The cancellers are trained before
 TIMING and sit ahead of it, so the stage would not disturb them, and the
 phase would have to be fixed in TIMING before the FFE converges.
@@ -1210,6 +1216,48 @@ The sequencer leaves EQ only when both averages of every pair are under
 ``MSE_THRESH.EQ``. The short-term average alone scatters by several dB around
 its mean on the 100 m channel, and a pair that left EQ on one of its dips
 carried unconverged taps into DATA (sequencer note, State changes).
+
+Slow slicer error
+-----------------
+
+In DATA the slicer error keeps a small slow part. We measure it as the share
+of the error power that lies in its mean over 128 symbols, which is about
+0.8 % for white noise (``dv/model/slow_error_study.py`` on the dump of each
+test, second half of DATA, with the error taken from the soft values and
+codes):
+
+=============================== ========== =========================== ============ ==========
+Test                            DATA       Share, pairs 0 to 3         Largest mean Kurtosis
+                                symbols                                (levels)
+=============================== ========== =========================== ============ ==========
+``top_link_master_5g_s1``       13,649     3.5, 2.3, 3.1, 2.8 %        0.067        2.4 to 2.9
+``top_link_master_5g_long_s1``  101,157    3.2, 2.6, 3.2, 2.5 %        0.090        2.7 to 2.9
+``top_link_master_2g5_s1``      12,330     1.1, 1.1, 0.8, 1.0 %        0.020        2.5 to 3.5
+``top_model_short_5g_s1``       7,618      19.2, 5.5, 7.5, 2.7 %       0.026        2.4 to 2.8
+``top_link_slave_p100_s1``      13,634     3.1, 1.7, 3.3, 2.4 %        0.069        2.6 to 3.2
+``top_link_slave_2g5_p100_s4``  12,333     0.3, 1.0, 1.0, 0.8 %        0.021        2.9 to 4.7
+=============================== ========== =========================== ============ ==========
+
+The means are close to Gaussian (kurtosis 2.4 to 4.7 over 60 to 790 means,
+against 3), their largest value is 0.090 levels, and no test makes a symbol
+error. The bursts of errors one code off and the excursions of about 0.5
+levels over some 64 symbols, which carried 35 to 75 % of the error power
+before the least-squares start, are gone.
+
+What is left is the through response's tail beyond the FFE's reach. On the
+10 m channel at 5G the FFE exported by ``top_model_short_5g_s1`` leaves a
+through response whose taps beyond 24 symbols hold -57 dB of the main cursor
+and sum to +0.019 of it, which lifts the error spectrum of pair 0 at the
+lowest frequencies. The partner's levels and precoded values are white.
+Stopping the FFE, the canceller update or the DC estimate in DATA on copies
+of the design moved the share of pair 0 on that link by at most one point.
+
+A decision-directed baseline-wander loop ahead of the receiver modulo was
+specified against this residual and is not built. A synthetic estimate put
+its gain at about 1 dB of slicer SNR on pair 0 of the 10 m link at 5G and at
+most 0.25 dB on the 100 m channel. The model has not replayed a link with the
+loop. The model would carry the same loop, so the comparison with the
+requirement's model would not change.
 
 Pairs that do not follow the partner
 ------------------------------------
@@ -1333,11 +1381,25 @@ Port                      Dir   Function
 Multipliers
 -----------
 
-The FFE has 32 multipliers of 14 x 14 bits per pair (128), its LMS 4 of
-12 x 12 per pair (16), and the MSE one 12 x 12 square per pair (4). The
+The FFE has 32 multipliers of 15 x 14 bits per pair (128), its LMS 4 of
+12 x 13 per pair (16), and the MSE one 12 x 12 square per pair (4). The
 channel identification of the start (``abt_rxeq_ident``) has one
 12 x 12 square, and the solver has eight 24 x 22 multipliers. The
 detector products of pair A are 15 x 6 and do not count.
+
+The s5.11 input (converter note, Equalizer input range) widens only the FFE.
+Each pair's delay line of 39 samples, the 16 pair sums and 4 partial sums of
+the filter, and the 4 LMS samples, gradients and steps each gain one bit, 71
+flip-flops a pair and 284 in all, and the filter and LMS multipliers grow by
+one bit of the sample. The start keeps its s4.11 line and identification.
+Synthesized alone by the script of ``make synth`` at 400 MHz on the slow
+corner, one ``abt_rxeq_ffe`` came to 3,157 um2 with 2,240 flip-flops and
+65.5 ps of setup slack (into ``grad_q``), against 2,984 um2, 2,170 flip-flops
+and 85.5 ps with the s4.11 input, so the four pairs add about 690 um2 and 280
+flip-flops. In ``make synth`` of the whole design ``u_rxeq`` came to 34,909 um2
+with 31,857 flip-flops, against 34,363 um2 and 31,577 flip-flops for commit
+3037af9, and its worst path is still the start solver's normalization
+(149.8 ps).
 
 Verification
 ------------
