@@ -420,16 +420,19 @@ Test                             DATA symbols At +-32, pairs  At or beyond +-16,
 
 The master runs give the same cancellation, slicer SNR, model columns and
 symbol errors as on the s4.11 input, to the hundredth of a dB. The slave runs
-take another path. A slave's AGC and its timing detector, which takes pair A's
-main sample ahead of the FFE, work on the partner's signal in LISTEN and
-TIMING while the gain is still far from its held value, and their samples now
-pass 16 there without saturating. ``top_link_slave_p100_s1`` locked as before
+take another path. A slave's AGC, its timing detector, which takes pair A's
+main sample ahead of the FFE, and its FFE work on the partner's signal in
+LISTEN, TIMING and early EQ while the gain is still far from its held value,
+and their samples now pass 16 there without saturating. ``top_link_slave_p100_s1`` locked as before
 but held gains of 507, 494, 519 and 533 codes (506, 494, 519 and 532 before),
 and ``top_link_slave_2g5_p100_s4`` locked its frequency in LISTEN after 19,584
 symbols instead of 65,472 and tracked 99.9 ppm in TIMING instead of 101.7 ppm.
 From there the per-pair figures moved as on another draw, the slicer SNR by
 -0.34 to +0.22 dB and -0.15 to +0.44 dB, and every pair stays within 0.20 dB
-of the model with no symbol error.
+of the model with no symbol error. On a copy of the design with the AGC error
+and the detector sample saturated at s4.11, ``top_link_slave_p100_s1`` held
+the earlier gains and came within 0.07 dB of its earlier slicer SNR on every
+pair, the FFE alone still seeing the wider samples.
 
 With the last gain of the loop held, the pair with the highest gain took its
 DATA signal past the limit. Pair 2 of ``top_link_slave_p100_s1`` ended at 628
