@@ -1053,6 +1053,10 @@ package abt_tb_pkg;
     longint precode_row[NUM_PAIRS];
     longint cursor_symbol[NUM_PAIRS];  // partner symbol whose main cursor is in the last sample
     int clipped;
+    bit eq_count_on;  // count equalizer input samples in DATA
+    longint eq_samples;
+    longint eq_saturated[NUM_PAIRS];  // equalizer input samples at either limit of s5.11
+    longint eq_beyond_s4[NUM_PAIRS];  // samples at or beyond the s4.11 limits
     int phase_state;  // link state of the last sampling phase note
     // converter freeze at each cancelled sample, and the overridden ADC samples, kept only
     // once a test sizes the log
@@ -1086,6 +1090,19 @@ package abt_tb_pkg;
               real'(1 << R_FRAC);
         end
         if (freeze_log.size() > 0) freeze_log[count%freeze_log.size()] = vif.conv_freeze;
+      end
+      // equalizer input at its limits
+      if (eq_count_on && vif.eq_valid === 1'b1 && vif.link_state == ST_DATA) begin
+        eq_samples++;
+        for (int p = 0; p < NUM_PAIRS; p++) begin
+          if (vif.eq[p] == EQ_IN_W'(2 ** (EQ_IN_W - 1) - 1)
+              || vif.eq[p] == EQ_IN_W'(2 ** (EQ_IN_W - 1))) begin
+            eq_saturated[p]++;
+          end
+          if ($signed(vif.eq[p]) >= 2 ** (EQ_W - 1) || $signed(vif.eq[p]) < -(2 ** (EQ_W - 1))) begin
+            eq_beyond_s4[p]++;
+          end
+        end
       end
       since_strobe++;
       if (vif.conv_strobe === 1'b1) begin

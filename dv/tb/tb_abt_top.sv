@@ -72,6 +72,8 @@ module tb_abt_top;
   assign line_if.agc_gain = dut.u_conv.agc_gain_o;
   assign line_if.agc_average = dut.u_conv.agc_average_i;
   assign line_if.conv_freeze = dut.u_conv.ctl_i.freeze;
+  assign line_if.eq = dut.eq_sample;
+  assign line_if.eq_valid = dut.eq_sample_valid;
 `else
   // The flat netlist keeps no such net, so only the reset and register tests run on it.
   assign line_if.cancelled = 'x;
@@ -79,6 +81,8 @@ module tb_abt_top;
   assign line_if.agc_gain = 'x;
   assign line_if.agc_average = 1'b0;
   assign line_if.conv_freeze = '0;
+  assign line_if.eq = 'x;
+  assign line_if.eq_valid = 1'b0;
 `endif
 
 `ifndef ABT_GATE_LEVEL
