@@ -423,16 +423,17 @@ added with them. Under Verilator (``make coverage`` on a list of these tests)
        which the next window adapts from.
      - low
      - Fixed. Every pair loads the mean, frozen or not, since a frozen
-       pair's gain is held and still summed. A stop or a fallback cut to a
-       power of two of symbols loads the mean, and one cut to another count
-       keeps the last gain (converter note, Held gain).
+       pair's gain is held and still summed. A stop cut to a power of two
+       of symbols loads the mean, and one cut to another count keeps the
+       last gain (converter note, Held gain). A fallback enters LISTEN, where
+       the gain starts again from 1.0.
      - ``conv_s1``, ``conv_s2`` (a clip in the last eight blocks of a full
        window, fallbacks and stops after a power of two and after another
        count, against the bench's own sums), ``top_agc_window_5g_s1`` (a
        clip 57 to 62 blocks into TIMING with the register defaults, a stop
        at a random cycle of the averaging blocks, a timeout of TIMING 16
        blocks into them, each end against the bench's sums of the gain
-       codes), ``seq_s1``, ``model_rxeq``. With the earlier rule the clipped
+       codes or, after the timeout, a gain of 1.0), ``seq_s1``, ``model_rxeq``. With the earlier rule the clipped
        pair of ``top_agc_window_5g_s1`` held 630 where the mean was 537 (a
        copy of the converter, run by hand).
    * - R28

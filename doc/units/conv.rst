@@ -170,8 +170,9 @@ is held during the freeze and still summed, so the mean covers the adapted and
 the held gains alike. A stop freezes every pair in the cycle where the average
 falls, and every pair then loads the mean if the count is a power of two and
 keeps its last gain otherwise. The next training adapts from either. A
-fallback cut at a power of two of symbols loads that mean, which the next
-window adapts from.
+fallback ends the window as it enters LISTEN, where the gain starts again
+from 1.0 (see the restart below), so a fallback keeps neither the mean nor
+the last gain.
 
 The sequencer sets ``agc_average_i`` in the last ``W`` blocks of each
 AGC window (the first ``agc_blocks`` blocks of LISTEN in a slave and of

@@ -224,6 +224,7 @@ package abt_top_review_tests_pkg;
   } window_end_t;
 
   window_end_t window_ends[$];
+  localparam int GAIN_ONE = 512;  // AGC gain code of 1.0
   bit window_watch;
 
   task automatic watch_windows(abt_env env);
@@ -232,6 +233,7 @@ package abt_top_review_tests_pkg;
     bit                              was_on;
     logic [NUM_PAIRS-1:0][AGC_W-1:0] last;
     window_end_t                     w;
+    bit                              restart;
     foreach (sum[p]) sum[p] = 0;
     count  = 0;
     was_on = 0;
@@ -249,21 +251,24 @@ package abt_top_review_tests_pkg;
         w.frozen = env.line_vif.conv_freeze;
         last     = env.line_vif.agc_gain;
         @(negedge env.line_vif.clk);
+        // a fallback enters LISTEN, where training starts again from a gain of 1.0
+        restart = env.line_vif.link_state == ST_LISTEN;
         for (int p = 0; p < NUM_PAIRS; p++) begin
           w.held[p] = int'(env.line_vif.agc_gain[p]);
-          w.expected[p] = w.mean ? int'(sum[p] / longint'(count)) : int'(last[p]);
+          w.expected[p] = restart ? GAIN_ONE : w.mean ? int'(sum[p] / longint'(count)) :
+              int'(last[p]);
           check(w.held[p] == w.expected[p], $sformatf(
                 "pair %0d holds gain %0d after an average of %0d symbols, expected %0d (%s)",
                 p,
                 w.held[p],
                 count,
                 w.expected[p],
-                w.mean ? "mean" : "last gain"
+                restart ? "restart" : w.mean ? "mean" : "last gain"
                 ));
         end
         $display("RESULTS of agc_window (make test): average of %0d symbols, frozen 0x%h, gains %0d %0d %0d %0d, %s %0d %0d %0d %0d",
                  count, w.frozen, w.held[0], w.held[1], w.held[2], w.held[3],
-                 w.mean ? "means" : "last gains", w.expected[0], w.expected[1], w.expected[2],
+                 restart ? "restarts" : w.mean ? "means" : "last gains", w.expected[0], w.expected[1], w.expected[2],
                  w.expected[3]);
         window_ends.push_back(w);
         foreach (sum[p]) sum[p] = 0;
