@@ -67,11 +67,17 @@ module tb_abt_rxeq_restart;
 
   // STIMULUS
   int unsigned in_index = 0;
-  logic [NUM_PAIRS-1:0][EQ_W-1:0] eq_sample;
+  logic [NUM_PAIRS-1:0][EQ_IN_W-1:0] eq_sample;
   logic eq_valid;
 
-  assign eq_valid  = timebase.sym_en;
-  assign eq_sample = (in_index < n_symbols) ? in_mem[in_index] : '0;
+  // The stimulus stays within s4.11, so the file keeps 16 bits a pair and each is sign-extended
+  // to the equalizer input.
+  assign eq_valid = timebase.sym_en;
+  always_comb begin
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      eq_sample[p] = (in_index < n_symbols) ? EQ_IN_W'($signed(in_mem[in_index][16*p+:16])) : '0;
+    end
+  end
 
   always @(posedge clk) begin
     if (rst_n && eq_valid) in_index <= in_index + 1;
