@@ -230,7 +230,7 @@ module abt_rxeq
     // A pair with inverted decisions takes its own FFE taps negated, which turns its decisions.
     // Its DFE taps are already right, because they were learned on the inverted decisions.
     assign turn = invert[p] && !load && !ffe_load_i;
-    assign ffe_load = ffe_load_i || load || turn;
+    assign ffe_load = (ffe_load_i || load || turn) && !init_pair;
     assign start_negative[p] = !decision;
     assign start_pinned[p] = pin_main;
 
@@ -405,6 +405,7 @@ module abt_rxeq
   `ABT_ASSERT_IMPLY(a_no_start_with_restore, |start_load, !ffe_load_i)
   `ABT_ASSERT_IMPLY(a_restart_only_in_eq, |restart, ctl_i.state == ST_EQ)
   `ABT_ASSERT_IMPLY(a_no_restart_with_restore, |restart, !ffe_load_i)
+  `ABT_COVER(c_restart, |restart)
   `ABT_COVER(c_precode_fire, |fire)
   `ABT_COVER(c_startup_dfe, startup && primed && ctl_i.dfe_adapt == 1'b0)
 
