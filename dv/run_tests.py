@@ -12,6 +12,7 @@ import sys
 import time
 from pathlib import Path
 
+ROOT = Path(__file__).resolve().parents[1]
 DEFAULT_TIMEOUT = 600
 PASS_LINE = re.compile(r"^TEST PASSED\b", re.MULTILINE)
 FAIL_LINE = re.compile(r"^TEST FAILED\b", re.MULTILINE)
@@ -119,14 +120,40 @@ def read_times(path):
     return times
 
 
+def make_root(dest, copied=()):
+    """Folder that one simulation runs in: the tree by links, with a build/ of its own.
+
+    Benches write generated vectors and model dumps to fixed paths under build/, so two runs
+    that share build/ tear each other's files. Folders named in copied are real copies, and
+    dv is a tree of real folders with linked files, because the transform bench starts its
+    generator in dv/unit/xform and reaches build/ through ../../.., which must stay inside
+    dest."""
+    dest = Path(dest)
+    if dest.exists():
+        shutil.rmtree(dest)
+    dest.mkdir(parents=True)
+    for entry in sorted(ROOT.iterdir()):
+        if entry.name in ("build", ".git"):
+            continue
+        if entry.name in copied:
+            shutil.copytree(entry, dest / entry.name,
+                            ignore=shutil.ignore_patterns("__pycache__"))
+        elif entry.name == "dv":
+            shutil.copytree(entry, dest / entry.name, copy_function=os.symlink,
+                            ignore=shutil.ignore_patterns("__pycache__"))
+        else:
+            (dest / entry.name).symlink_to(entry)
+    (dest / "build").mkdir()
+    return dest
+
+
 def drop_cache(workdir):
     """Remove a test's compiled simulation image: about 60 MB a test, never read again."""
     shutil.rmtree(Path(workdir) / "cache", ignore_errors=True)
 
 
-def run_one(test, sim_template, out_dir, sim_options):
-    workdir = out_dir / test["name"]
-    workdir.mkdir(parents=True, exist_ok=True)
+def run_one(test, sim_template, out_dir, sim_options, timeout_scale):
+    workdir = (out_dir / test["name"]).resolve()
     log_path = out_dir / f"{test['name']}.log"
     missing = []
     if test["kind"] == "sim":
@@ -137,15 +164,22 @@ def run_one(test, sim_template, out_dir, sim_options):
         log_path.write_text(f"missing {' '.join(missing)}\n")
         return test, f"missing {' '.join(missing)}", 0.0
 
+    # Python tests write nothing under build/ and run in the tree itself.
+    if test["kind"] == "sim":
+        make_root(workdir)
+        cwd = workdir
+    else:
+        workdir.mkdir(parents=True, exist_ok=True)
+        cwd = ROOT
     command = command_for(test, sim_template, workdir, sim_options)
     start = time.monotonic()
     with open(log_path, "w") as log:
-        log.write("$ " + shlex.join(command) + "\n")
+        log.write(f"$ cd {cwd} && " + shlex.join(command) + "\n")
         log.flush()
-        process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT,
+        process = subprocess.Popen(command, cwd=cwd, stdout=log, stderr=subprocess.STDOUT,
                                    stdin=subprocess.DEVNULL, start_new_session=True)
         try:
-            returncode = process.wait(timeout=test["timeout"])
+            returncode = process.wait(timeout=test["timeout"] * timeout_scale)
         except subprocess.TimeoutExpired:
             os.killpg(process.pid, 9)
             process.wait()
@@ -165,6 +199,8 @@ def main():
     parser.add_argument("--only", nargs="*", help="names of the tests to run")
     parser.add_argument("--sim-option", action="append", default=[], metavar="NAME=OPTIONS",
                         help="simulator options that a test list entry names as @NAME")
+    parser.add_argument("--timeout-scale", type=float, default=1.0,
+                        help="factor on the timeout column of the list")
     args = parser.parse_args()
 
     tests = parse_list(args.list)
@@ -182,7 +218,8 @@ def main():
     times = read_times(out_dir / "times.tsv")
     passed = failed = known_failed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = [pool.submit(run_one, test, args.sim, out_dir, sim_options) for test in tests]
+        futures = [pool.submit(run_one, test, args.sim, out_dir, sim_options,
+                               args.timeout_scale) for test in tests]
         for future in concurrent.futures.as_completed(futures):
             test, reason, elapsed = future.result()
             times[test["name"]] = elapsed

@@ -5,7 +5,6 @@ import argparse
 import concurrent.futures
 import csv
 import os
-import shutil
 import subprocess
 import sys
 import time
@@ -33,14 +32,8 @@ def read_list(path):
 
 
 def make_copy(dest):
-    if dest.exists():
-        shutil.rmtree(dest)
-    dest.mkdir(parents=True)
-    for name in COPIED:
-        if (ROOT / name).exists():
-            shutil.copytree(ROOT / name, dest / name, ignore=shutil.ignore_patterns("__pycache__"))
-    # Benches read generated vectors from build/ by relative path.
-    (dest / "build").symlink_to(ROOT / "build")
+    # Each copy has a build/ of its own, because the benches write their vectors there.
+    run_tests.make_root(dest, copied=COPIED)
 
 
 def apply(dest, row):
@@ -57,7 +50,7 @@ def apply(dest, row):
     return True
 
 
-def simulate(dest, test, sim, sim_options):
+def simulate(dest, test, sim, sim_options, timeout_scale):
     """Verdict of run_tests (None for a pass), whether the bench ran to its end line, and seconds."""
     workdir = dest / "sim" / test["name"]
     workdir.mkdir(parents=True, exist_ok=True)
@@ -68,7 +61,7 @@ def simulate(dest, test, sim, sim_options):
         process = subprocess.Popen(command, cwd=dest, stdout=log, stderr=subprocess.STDOUT,
                                    stdin=subprocess.DEVNULL, start_new_session=True)
         try:
-            returncode = process.wait(timeout=test["timeout"])
+            returncode = process.wait(timeout=test["timeout"] * timeout_scale)
         except subprocess.TimeoutExpired:
             os.killpg(process.pid, 9)
             process.wait()
@@ -79,12 +72,12 @@ def simulate(dest, test, sim, sim_options):
     return run_tests.verdict(test, returncode, text), ended, time.monotonic() - start
 
 
-def run_mutant(row, test, sim, sim_options, out):
+def run_mutant(row, test, sim, sim_options, out, timeout_scale):
     dest = out / row["id"]
     make_copy(dest)
     if not apply(dest, row):
         return row, "line gone", ""
-    reason, ended, seconds = simulate(dest, test, sim, sim_options)
+    reason, ended, seconds = simulate(dest, test, sim, sim_options, timeout_scale)
     if reason == "timeout":
         return row, "timeout", f"{seconds:.0f} s"
     if reason is None:
@@ -106,6 +99,8 @@ def main():
     parser.add_argument("--sim-option", action="append", default=[],
                         help="NAME=OPTIONS for a test list's @NAME, as for the test runner")
     parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--timeout-scale", type=float, default=1.0,
+                        help="factor on the timeout column of the list")
     parser.add_argument("--ids", nargs="*", help="run only these rows, enabled or not")
     args = parser.parse_args()
 
@@ -146,7 +141,8 @@ def main():
     make_copy(base)
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         for name, (reason, _, seconds) in zip(names, pool.map(
-                lambda name: simulate(base, tests[name], args.sim, sim_options), names)):
+                lambda name: simulate(base, tests[name], args.sim, sim_options,
+                                     args.timeout_scale), names)):
             baseline[name] = reason
             state = "passes" if reason is None else f"FAILS ({reason})"
             print(f"baseline  {name}  {state}  ({seconds:.0f} s)", flush=True)
@@ -156,7 +152,8 @@ def main():
             runnable.remove(row)
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = [pool.submit(run_mutant, row, tests[row["test"]], args.sim, sim_options, out) for row in runnable]
+        futures = [pool.submit(run_mutant, row, tests[row["test"]], args.sim, sim_options, out,
+                               args.timeout_scale) for row in runnable]
         for future in concurrent.futures.as_completed(futures):
             row, state, detail = future.result()
             results.append((row, state, detail))
