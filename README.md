@@ -111,7 +111,7 @@ Failing tests that are accepted for now are listed in
 | combined echo and NEXT cancellation in DATA, 100 m, 5G | at least 50 dB | 52.7, 53.0, 53.9 and 53.7 dB, the lower of two windows, with no symbol error in 27,341 symbols | `make test` (`top_link_master_5g_s1`) |
 | combined echo and NEXT cancellation over 200,000 DATA symbols, 100 m, 5G | at least 50 dB | lowest of 16 windows 53.1, 53.1, 54.0 and 52.5 dB, with no symbol error in 202,311 symbols | `make test` (`top_link_master_5g_long_s1`) |
 | combined echo and NEXT cancellation in DATA, 100 m, 2.5G | at least 50 dB | 56.7, 55.2, 56.6 and 55.7 dB, the lower of two windows, with no symbol error in 24,682 symbols | `make test` (`top_link_master_2g5_s1`) |
-| combined echo and NEXT cancellation in DATA, 10 m, 5G | none | 51.6 to 52.8 dB per pair, no symbol error | `make test` (`top_deskew_50ns_s1`) |
+| combined echo and NEXT cancellation in DATA, 10 m, 5G | none | 51.6 to 52.7 dB per pair, no symbol error in 15,291 symbols | `make test` (`top_model_short_5g_s1`) |
 | slicer SNR against the double-precision model, 100 m, 5G | within 0.5 dB | 0.08 to 0.26 dB below it, and 0.07 to 0.23 dB below the formats model (table below) | `make test` (`top_link_master_5g_s1`) |
 | slicer SNR against the double-precision model, 100 m, 2.5G | within 0.5 dB | 0.04 to 0.10 dB below it, and 0.02 to 0.05 dB from the formats model (table below) | `make test` (`top_link_master_2g5_s1`) |
 | slicer SNR against the model, 10 m, 5G | none, the requirement names the 100 m channel (the test holds the formats model within 0.5 dB) | 0.03 to 0.19 dB below the formats model, and 0.23 to 0.62 dB below the double-precision model (table below). In the other 10 m link tests up to 0.42 dB from the formats model and up to 0.93 dB below the double-precision model (known issue model_high_snr) | `make test` (`top_model_short_5g_s1`) |
