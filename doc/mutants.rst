@@ -77,8 +77,12 @@ Running
 ``make mutants MUTANTS="m03 m07"`` runs the named rows whatever their unit.
 The runner first runs each needed test on an unchanged copy, then for each row
 copies ``rtl``, ``dv`` and ``sw`` to ``build/mutants/<id>/``, applies the row and
-runs its test with the simulator command and test list of ``make test``. Two
-runs go at a time.
+runs its test with the simulator command and test list of ``make test``. Every
+copy has an empty ``build/`` of its own, because the benches write their vectors
+and model files there at run time. The copies once shared the tree's ``build/``,
+and the six transform rows, which all run ``xform_unit_s1``, then wrote and read
+one stimulus file at once, so m31 stopped on a torn file. ``JOBS`` runs go at a
+time, with the wall-clock limits of ``make test``.
 
 ==================  =============================================================
 Verdict             Meaning
@@ -154,9 +158,8 @@ in its place from the control lines alone with ``draw.py --count 1 --kind contro
 Survivors of the committed table
 --------------------------------
 
-``make mutants`` killed 25 of the 30 rows. We resolved the five survivors as
-follows. Each new check fails with its row applied to a copy and passes on the
-product.
+``make mutants`` kills 26 of the 30 rows (m22 and m25 by the tests of their
+survivors rows). The four survivors are resolved as follows.
 
 =====  ==========  ========================  ==================================
 Row    Verdict     Test or proof             Reason
@@ -169,7 +172,9 @@ m03    waived      none                      ``coef_ok_align_q`` is reloaded
                                              reset value is never seen
 m05    waived      none                      ``GEAR_ECHO`` is 0, so ``4 *`` and
                                              ``5 *`` give the same constant
-m08    test        ``seq_s1``                new capture request check
+m08    equivalent  ``equiv.py`` PASS         the capture request flag is
+                                             recomputed at every block end in
+                                             DATA before a capture lead ends
 m22    test        ``canceller_restore_s1``  new restore scenario
 m25    test        ``canceller_restore_s1``  new restore scenario
 m31    equivalent  ``equiv.py`` PASS         a write past the end of an
@@ -193,12 +198,14 @@ m31    equivalent  ``equiv.py`` PASS         a write past the end of an
   in 5 s. The same call on m29, a real fault of the same module, fails. Without
   the black boxes eqy had proved 2,009 of 9,160 partitions of the FFT core after
   30 minutes.
-* m08 sets ``capture_auto_q`` after every state change, so a capture starts at
-  the first healthy block end in DATA. Every entry to DATA in ``seq_s1`` was
-  followed at once by a hold, a command or a retrain, which hid it. The bench
-  now waits four healthy blocks in DATA after its last training with no
-  request and expects no capture, and a monitor requires a command taken in
-  DATA or ``capture_auto`` at every capture start.
+* m08 sets ``capture_auto_q`` after every state change. Before the capture lead
+  a capture started at the first healthy block end in DATA, and ``seq_s1`` got
+  a check for it (a wait of four healthy blocks in DATA with no request, and a
+  monitor that requires a command or ``capture_auto`` at every capture start).
+  Since the lead a capture starts only at a block end with the launches held
+  for the whole lead, and the flag that the fault sets is recomputed at every
+  block end in DATA before any lead ends, so the flag is never used.
+  ``equiv.py m08`` gives ``PASS``.
 * m22 takes the magnitude bits of the launch scale from bit 18 instead of the
   sign, which differs only for words of ``2^18`` or more. The update scenarios
   never gave a candidate whose every word lay in the range where the fault
