@@ -31,17 +31,36 @@ DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF*
 
 include tools/flow.mk
 
-.PHONY: lint test elab synth gls pnr eq coverage formal mutants clean
+.PHONY: lint test regress elab synth gls pnr eq coverage formal mutants clean
 
 lint:
 	verilator --lint-only -Wall --top-module $(TOP) lint/verilator.vlt \
 		-f $(RTL_F) $(addprefix -v ,$(MODELS))
 	slang --top $(TOP) -Werror -f lint/slang.f -f $(RTL_F) $(addprefix -v ,$(MODELS))
 
+# The timeout column of a test list bounds a run in the simulator on a quiet machine. It only
+# catches a hung simulator, because every bench ends on a cycle watchdog of its own, so the
+# runners stretch it by these factors to leave room for a fully loaded machine, and for
+# Verilator with coverage counters, which runs several times slower than the simulator.
+TIMEOUT_SCALE := 4
+COVERAGE_TIMEOUT_SCALE := 12
+# Seconds of each test in an earlier make test, which order the runs of a clean tree
+TEST_TIMES := dv/test_times.tsv
+
 test:
 	$(PYTHON) dv/run_tests.py --list dv/tests.list --known doc/known_issues.rst \
-		--out $(BUILD)/test --jobs $(JOBS) --sim '$(SIM)' \
-		--sim-option 'random_init=$(SIM_RANDOM_INIT)' $(if $(TESTS),--only $(TESTS))
+		--out $(BUILD)/test --jobs $(JOBS) --sim '$(SIM)' --timeout-scale $(TIMEOUT_SCALE) \
+		--times $(TEST_TIMES) --sim-option 'random_init=$(SIM_RANDOM_INIT)' \
+		$(if $(TESTS),--only $(TESTS))
+
+# Link tests of dv/regress.list on seeds 1 to 6, outside CI
+REGRESS_JOBS ?= 3
+
+regress:
+	$(PYTHON) dv/run_tests.py --list dv/regress.list --known doc/known_issues.rst \
+		--out $(BUILD)/regress --jobs $(REGRESS_JOBS) --sim '$(SIM)' \
+		--timeout-scale $(TIMEOUT_SCALE) --sim-option 'random_init=$(SIM_RANDOM_INIT)' \
+		$(if $(TESTS),--only $(TESTS))
 
 elab:
 	$(ELAB)
@@ -137,7 +156,8 @@ formal:
 mutants:
 	$(PYTHON) dv/mutants/run.py --table dv/mutants/mutants.csv --enabled dv/mutants/enabled.list \
 		--list dv/tests.list --out $(BUILD)/mutants --jobs $(JOBS) --sim '$(SIM)' \
-		--sim-option 'random_init=$(SIM_RANDOM_INIT)' $(if $(MUTANTS),--ids $(MUTANTS))
+		--timeout-scale $(TIMEOUT_SCALE) --sim-option 'random_init=$(SIM_RANDOM_INIT)' \
+		$(if $(MUTANTS),--ids $(MUTANTS))
 
 # Every simulation bench of the test list is built once under Verilator with line, branch and
 # cover-point counters, and its tests run from that build. The census builds abt_top alone and
@@ -155,14 +175,18 @@ COVERAGE_VERILATOR := --binary --timing --assert --coverage-line --coverage-user
 	-MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1
 COVERAGE_CENSUS := -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
 COVERAGE_RANDOM_INIT := +verilator+rand+reset+2
+# One build of the top-level bench runs the tests of every top-level package.
+COVERAGE_SHARED := dv/tb/tb_abt_top_all.f=dv/tb/tb_abt_top.f,dv/tb/tb_abt_top_corner.f,$\
+	dv/tb/tb_abt_top_partition.f,dv/tb/tb_abt_top_review.f
 
 coverage:
 	$(PYTHON) dv/run_coverage.py --list dv/tests.list --known doc/known_issues.rst \
 		--out $(BUILD)/coverage --jobs $(JOBS) --verilator-options '$(COVERAGE_VERILATOR)' \
-		--times $(BUILD)/test/times.tsv \
+		--times $(TEST_TIMES) --times $(BUILD)/test/times.tsv \
 		--random-init '$(COVERAGE_RANDOM_INIT)' --census $(SIM_F) $(TOP) \
-		--census-options '$(COVERAGE_CENSUS)' \
+		--census-options '$(COVERAGE_CENSUS)' --shared-build '$(COVERAGE_SHARED)' \
 		--exclude 'rtl/common/models=behavioural models of the memory macros, which stand in for the macros in simulation' \
+		--timeout-scale $(COVERAGE_TIMEOUT_SCALE) \
 		--minimum $(COVERAGE_MIN) $(if $(COVERAGE_ALL),,--skip-known) $(if $(TESTS),--only $(TESTS))
 
 clean:

@@ -88,12 +88,13 @@ def unit_of(path, rtl_root, excluded):
 
 # BUILD AND RUN
 
-def run_logged(command, log_path, timeout, env=None):
+def run_logged(command, log_path, timeout, env=None, cwd=None):
     with open(log_path, "w") as log:
-        log.write("$ " + shlex.join(command) + "\n")
+        log.write(f"$ cd {cwd} && " * (cwd is not None) + shlex.join(command) + "\n")
         log.flush()
         process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT,
-                                   stdin=subprocess.DEVNULL, start_new_session=True, env=env)
+                                   stdin=subprocess.DEVNULL, start_new_session=True, env=env,
+                                   cwd=cwd)
         try:
             return process.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
@@ -155,19 +156,11 @@ def build(bench, options, out_dir, env):
     return bench, None, elapsed
 
 
-def relocate(plusarg, work_dir):
-    """Point an output folder under build/ into the coverage run's own folder, so that the
-    coverage run and make test never share one."""
-    if "=" in plusarg:
-        name, value = plusarg.split("=", 1)
-        if value.startswith("build/"):
-            return f"{name}={work_dir}/{value[len('build/'):]}"
-    return plusarg
-
-
-def run_test(test, bench, out_dir, random_init):
+def run_test(test, bench, out_dir, random_init, timeout_scale):
+    out_dir = out_dir.resolve()
     data_path = out_dir / "data" / f"{test['name']}.raw.dat"
     log_path = out_dir / "logs" / f"{test['name']}.log"
+    root = run_tests.make_root(out_dir / "work" / test["name"])
     command = [str(out_dir / "obj" / bench["name"] / "sim"), f"+verilator+seed+{test['seed']}",
                f"+verilator+coverage+file+{data_path}", f"+test_seed={test['seed']}"]
     for arg in test["plusargs"]:
@@ -177,9 +170,9 @@ def run_test(test, bench, out_dir, random_init):
         elif arg.startswith("@"):
             return test, f"no Verilator equivalent of {arg}", 0.0
         else:
-            command.append(relocate(arg, out_dir / "work"))
+            command.append(arg)
     start = time.monotonic()
-    returncode = run_logged(command, log_path, test["timeout"])
+    returncode = run_logged(command, log_path, test["timeout"] * timeout_scale, cwd=root)
     elapsed = time.monotonic() - start
     log = log_path.read_text(errors="replace")
     reason = run_tests.verdict(test, returncode, log)
@@ -295,7 +288,9 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count(),
                         help="slots shared by the tests and the compile jobs of the builds")
     parser.add_argument("--only", nargs="*", help="names of the tests to run")
-    parser.add_argument("--times", help="seconds of each test in the simulator, from its runner")
+    parser.add_argument("--times", action="append", default=[],
+                        help="seconds of each test in the simulator, from its runner; a later "
+                             "file overrides an earlier one")
     parser.add_argument("--verilator-options", required=True,
                         help="options of every bench build")
     parser.add_argument("--random-init", required=True,
@@ -307,6 +302,11 @@ def main():
     parser.add_argument("--skip-known", action="store_true",
                         help="run no test that the known issues list, since only passing tests "
                              "count; their benches are still built")
+    parser.add_argument("--shared-build", action="append", default=[], metavar="LIST=LISTS",
+                        help="file list of one bench that runs the tests of the "
+                             "comma-separated file lists")
+    parser.add_argument("--timeout-scale", type=float, default=1.0,
+                        help="factor on the timeout column of the list")
     parser.add_argument("--rtl", default="rtl")
     parser.add_argument("--exclude", action="append", default=[], metavar="FOLDER=REASON",
                         help="folder under the RTL whose files are not counted, and why")
@@ -334,14 +334,21 @@ def main():
         if unknown:
             raise SystemExit(f"unknown or non-simulation tests: {' '.join(sorted(unknown))}")
         tests = [test for test in tests if test["name"] in args.only]
+    shared = {}
+    for item in args.shared_build:
+        files, _, parts = item.partition("=")
+        shared.update((os.path.normpath(part), files) for part in parts.split(","))
     benches = {}
+    bench_of = {}
     for test in tests:
-        name = Path(test["files"]).stem
-        bench = benches.setdefault(name, {"name": name, "files": test["files"],
+        files = shared.get(os.path.normpath(test["files"]), test["files"])
+        name = Path(files).stem
+        bench = benches.setdefault(name, {"name": name, "files": files,
                                           "top": test["top"], "extra": [], "tests": []})
-        if (bench["files"], bench["top"]) != (test["files"], test["top"]):
+        if (bench["files"], bench["top"]) != (files, test["top"]):
             raise SystemExit(f"{test['name']}: bench {name} is built with two tops")
         bench["tests"].append(test)
+        bench_of[test["name"]] = name
     if args.census:
         benches[CENSUS] = {"name": CENSUS, "files": args.census[0], "top": args.census[1],
                            "extra": shlex.split(args.census_options), "tests": []}
@@ -354,7 +361,15 @@ def main():
     # top-level tests share one timeout, and started in list order a long one was left to run
     # alone at the end. The census runs no test and is needed only for the report, so it weighs
     # as a short test: after the builds and long tests, but not left alone at the end of the run.
-    simulator_times = run_tests.read_times(args.times) if args.times else {}
+    # In CI the simulator's run goes on beside this one, so its times are read again whenever a
+    # build ends.
+    simulator_times = {}
+
+    def read_simulator_times():
+        for path in args.times:
+            simulator_times.update(run_tests.read_times(path))
+
+    read_simulator_times()
 
     def weight(test):
         return simulator_times.get(test["name"], test["timeout"])
@@ -387,7 +402,8 @@ def main():
                 elif kind == "census":
                     future = pool.submit(run_census, item, out_dir)
                 else:
-                    future = pool.submit(run_test, item[0], item[1], out_dir, random_init)
+                    future = pool.submit(run_test, item[0], item[1], out_dir, random_init,
+                                         args.timeout_scale)
                 running[future] = (kind, token, time.monotonic() - start)
             if ready and not running:
                 # A make killed at its timeout keeps the slots it held, so add one back.
@@ -409,6 +425,7 @@ def main():
                               f"{out_dir / 'logs' / ('build_' + bench['name'] + '.log')}", flush=True)
                         continue
                     print(f"BUILT {bench['name']}  ({elapsed:.1f} s)", flush=True)
+                    read_simulator_times()
                     if bench["name"] == CENSUS:
                         ready.append((BUILD_TIMEOUT, "census", bench))
                     ready += [(weight(test), "test", (test, bench)) for test in bench["tests"]
@@ -417,7 +434,7 @@ def main():
                 test, reason, elapsed = future.result()
                 results[test["name"]] = reason
                 if kind == "test":
-                    times.append(("test", test["name"], Path(test["files"]).stem, started,
+                    times.append(("test", test["name"], bench_of[test["name"]], started,
                                   elapsed))
                 if reason is None:
                     print(f"PASS  {test['name']}  ({elapsed:.1f} s)", flush=True)

@@ -114,7 +114,9 @@ def read_times(path):
     """Seconds of each test in the times file of an earlier run, empty where there is none."""
     times = {}
     if Path(path).is_file():
-        for line in Path(path).read_text().splitlines()[1:]:
+        lines = [line for line in Path(path).read_text().splitlines()
+                 if line.strip() and not line.startswith("#")]
+        for line in lines[1:]:
             name, seconds = line.split("\t")
             times[name] = float(seconds)
     return times
@@ -201,6 +203,8 @@ def main():
                         help="simulator options that a test list entry names as @NAME")
     parser.add_argument("--timeout-scale", type=float, default=1.0,
                         help="factor on the timeout column of the list")
+    parser.add_argument("--times", help="seconds of each test in an earlier run, which order "
+                                        "the tests where this folder has none of its own")
     args = parser.parse_args()
 
     tests = parse_list(args.list)
@@ -214,8 +218,12 @@ def main():
     out_dir = Path(args.out)
     out_dir.mkdir(parents=True, exist_ok=True)
 
-    # The coverage run orders its tests by these times.
+    # Tests start longest first, by the times of the last run in this folder, else by those of
+    # the committed file, so that a long test does not run alone at the end. The coverage run
+    # orders its tests by these times as well.
     times = read_times(out_dir / "times.tsv")
+    order = dict(read_times(args.times) if args.times else {}, **times)
+    tests.sort(key=lambda test: -order.get(test["name"], test["timeout"]))
     passed = failed = known_failed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         futures = [pool.submit(run_one, test, args.sim, out_dir, sim_options,
@@ -236,8 +244,10 @@ def main():
 
     if known_failed:
         print(f"{known_failed} failing test(s) are listed as known issues")
-    (out_dir / "times.tsv").write_text("name\tseconds\n" + "".join(
+    # Written whole and then renamed, because a coverage run beside this one may read it.
+    (out_dir / "times.tmp").write_text("name\tseconds\n" + "".join(
         f"{name}\t{seconds:.1f}\n" for name, seconds in sorted(times.items())))
+    (out_dir / "times.tmp").replace(out_dir / "times.tsv")
     summary = f"{passed} passed, {failed + known_failed} failed"
     (out_dir / "summary.txt").write_text(summary + "\n")
     print(summary)
