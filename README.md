@@ -45,6 +45,7 @@ make lint test elab formal mutants coverage
 |---|---|
 | `lint` | Verilator `-Wall` and slang on `rtl/abt.f`, waivers in `lint/` |
 | `test` | every test in `dv/tests.list`, logs in `build/test/` |
+| `regress` | the link tests of `dv/regress.list` on seeds 1 to 6, three at a time (`REGRESS_JOBS`), logs in `build/regress/`; outside CI |
 | `elab` | elaboration checks for latches, loops, undriven and multiply driven nets |
 | `synth` | synthesis at 400 MHz, slow corner, each unit kept apart, with the area, multiplier, SRAM and slack report in `build/synth/area.rpt` and the worst path of each unit in `build/synth/paths.rpt` |
 | `gls` | the netlist of `make synth` in the top-level bench, started from unknown values with the kit's cell models and the macro models, running the tests of `dv/gls.list` named in `GLS_TESTS` (`gls_x_init_s1` by default), logs in `build/gls/` |
@@ -54,43 +55,111 @@ make lint test elab formal mutants coverage
 | `formal` | SymbiYosys proofs of the precoder swap, bypass, algebra and pipeline model and of the snapshot capture, capture CRC, verify, load and ownership rules, in `formal/`; fails on any proof that does not pass (see `doc/formal.rst`) |
 | `mutants` | the committed table of deliberate one-line faults (`dv/mutants/mutants.csv`), each applied to a copy of the design and run against its test |
 
-CI runs these six targets one after the other (see `.ci/run`, which also installs SciPy and
-pytest when they are missing, fails when a tool that the targets need is missing, and prints the
-time of each target). `synth`, `gls`, `pnr` and `eq` run outside CI, and their state is given in the
-known issues.
+`.ci/run` starts `make coverage` first and runs it in the background, because its Verilator
+builds need nothing from the other targets. Beside it, `lint`, `elab`, `test`, `formal` and
+`mutants` run one after the other. The script also installs SciPy and pytest when they are
+missing, fails when a tool that the targets need is missing, and prints the time of each target
+and the load of the machine at the end. `synth`, `gls`, `pnr` and `eq` run outside CI, and their
+state is given in the known issues.
 
-The whole `.ci/run` passed on a clean clone of commit 593e241 with an empty HOME in 42 minutes
-on 8 cores, while layout and test runs of other work shared the machine, so these times are above
-those of a quiet machine. The five targets before coverage had taken 550 s on the CI machine.
+### Run folders
+
+Every simulation runs in a folder of its own: `build/test/<test>/` for `make test`,
+`build/regress/<test>/`, `build/coverage/work/<test>/` and the copy `build/mutants/<id>/`. The
+folder links to the tree and has an empty `build/` of its own. Benches write their vectors, model
+dumps and reports to fixed paths under `build/` at run time (`+out=build/test/...`,
+`+vecdir=build/rxeq/...`, the transform and canceller vectors), and these paths are taken inside
+the run's folder, so two runs never share a generated file, whichever target started them. `dv/`
+is linked file by file, because the transform bench reaches `build/` from `dv/unit/xform`
+through `../../..`. The mutant copies hold real copies of `rtl`, `dv` and `sw`. Python tests run
+in the tree and write only to pytest's own temporary folders.
+
+### Wall-clock limits
+
+A test ends on its own cycle watchdog, so its wall-clock limit only catches a hung simulator.
+The timeout column of the test list is sized for a run in the simulator on a quiet machine, and
+the runners stretch it so that a fully loaded machine does not reach it. Runs in the simulator
+(`test`, `regress` and `mutants`) get four times the column (`TIMEOUT_SCALE`) and runs under
+Verilator with coverage counters twelve times (`COVERAGE_TIMEOUT_SCALE`). In the CI run below,
+at a load of 36 to 72 on 8 cores, `top_parts_change_5g_s3` took 865 s in the simulator and
+1,385 s under Verilator against its column of 600 s, and in `make regress` the 100 m master
+link at 5G took 420 s where it takes about 115 s on a lighter load.
+
+### Order and coverage builds
+
+Both runners start the longest tests first, by the seconds of the last run in their folder or
+else by `dv/test_times.tsv`, which is a copy of `build/test/times.tsv` from a full `make test`
+and gives a clean tree the same order. The coverage run reads `build/test/times.tsv` again each
+time a build ends, since in CI `make test` is still running beside it.
+
+The coverage run builds the top-level bench once, from `dv/tb/tb_abt_top_all.f`, whose package
+hands each test name to the package that holds it, and runs the tests of all four top-level
+file lists from that build. Each unit bench and the census of `abt_top` take one build each.
+JOBS slots are shared by the tests and the compile jobs of every build.
+
+The whole `.ci/run` passed on a clean clone of commit 1efb65f with an empty HOME in 4,170 s on
+8 cores, which misses the aim of half an hour. The machine was shared with other work and a
+`make regress` run, and its one-minute load stood at 14 to 72, 47 on average, over the run (CI itself keeps about 16 processes busy). Coverage is counted from the
+start of the script, and the other targets ran beside it.
 
 | target | seconds |
 |---|---|
-| `lint` | 13 |
-| `test` | 993 |
-| `elab` | 1 |
-| `formal` | 123 |
-| `mutants` | 19 |
-| `coverage` | 1,370 |
+| `lint` | 23 |
+| `elab` | 4 |
+| `test` | 2,563 |
+| `formal` | 423 |
+| `mutants` | 53 |
+| `coverage` | 4,168 |
+| whole run | 4,170 |
 
-The coverage run is bound by its total work, 3,190 s of builds and 7,223 s of tests over 8
-slots, more than by any one build and its tests. Each top-level package takes one build of the
-whole design (617 s for the corner cases, 386 s for the partitions and 314 s for the link tests)
-and most of the test time (3,397, 1,920 and 1,290 s). Most unit benches build in 20 to 155 s and
-run their tests in a few seconds. The tests of a bench start longest first by their times in
-the simulator, which `make test` leaves in `build/test/times.tsv`, and the end of the coverage
-report gives the seconds of every bench.
+The coverage run is bound by the top-level bench, whose build took 1,518 s and whose 65 tests
+took 20,869 s of Verilator time over the 8 slots, against 5,095 s of builds and 22,425 s of
+tests in all. The unit benches build in 40 to 316 s and run their tests in a few seconds. The
+end of the coverage report gives the seconds of every bench.
 
-The top-level bench `dv/tb/tb_abt_top.sv` is built once per test package, each file list
-carrying one package: `dv/tb/tb_abt_top.f` the link, reset and register tests,
-`tb_abt_top_corner.f` the fast-retrain and snapshot corner cases and `tb_abt_top_partition.f`
-the partition tests. A test is added as a task of its package, a case of that package's `run`
-task and a line of `dv/tests.list` that names the package's file list. `run` forks each test,
-so that Verilator compiles every test as a coroutine of its own and the build stays small.
+The top-level bench `dv/tb/tb_abt_top.sv` is built once per test package in the simulator, each
+file list carrying one package: `dv/tb/tb_abt_top.f` the link, reset and register tests,
+`tb_abt_top_corner.f` the fast-retrain and snapshot corner cases, `tb_abt_top_partition.f`
+the partition tests and `tb_abt_top_review.f` the register writes during training. A test is
+added as a task of its package, a case of that package's `run` task, its name in the `run` task
+of `dv/tests/abt_top_all_tests.sv` and a line of `dv/tests.list` that names the package's file
+list. `run` forks each test, so that Verilator compiles every test as a coroutine of its own and
+the build stays small.
 
 Every bench draws its random values from `abt_rand_pkg` streams seeded by `+test_seed`, which
 both runners take from the seed column of the test list, so the simulator and Verilator run the
 same stimulus. Each process that draws has a stream of its own, and a statement draws at most
 once where a simulator may evaluate operands or arguments in any order.
+
+### Regression over seeds
+
+`make regress` runs `dv/regress.list`, which has the format of `dv/tests.list` and goes to the
+same runner through `--list`. It holds the 100 m master links at 5G and 2.5G, the 10 m master
+link at 5G, the 5G slaves at +100, -100 and 0 ppm, the 2.5G slave at +100 ppm, the three trained
+retrain tests, the two trained cable swaps and the trained MSE jump, each on seeds 1 to 6 and
+ordered seed by seed. The four 5G slave tests of the test list are three configurations, because
+the 0 ppm slave runs there on seeds 1 and 3. The table gives one run with three runs at a time,
+on the RTL and benches of 1ab80ab, which this branch leaves unchanged, on the loaded machine of
+the CI run above. A seed in the last column had not finished when the run was stopped, so it has
+no result.
+
+| test | passes | failing seeds | not run |
+|---|---|---|---|
+| `top_link_master_5g` | 5 of 5 | none | 6 |
+| `top_link_master_2g5` | 5 of 5 | none | 6 |
+| `top_link_master_short` | 5 of 5 | none | 6 |
+| `top_link_slave_p100` | 4 of 5 | 5 | 6 |
+| `top_link_slave_m100` | 4 of 5 | 5 | 6 |
+| `top_link_slave_0ppm` | 5 of 5 | none | 6 |
+| `top_link_slave_2g5_p100` | 5 of 5 | none | 6 |
+| `top_retrain_trained_100m_5g` | 5 of 5 | none | 6 |
+| `top_retrain_trained_10m_5g` | 5 of 5 | none | 6 |
+| `top_retrain_trained_100m_2g5` | 5 of 5 | none | 6 |
+| `top_cable_swap_trained_10m_5g` | 3 of 5 | 1, 3 | 6 |
+| `top_cable_swap_trained_100m_2g5` | 4 of 4 | none | 5, 6 |
+| `top_mse_jump_trained_10m_5g` | 3 of 4 | 1 | 5, 6 |
+
+The failing seeds are listed in the known issues.
 
 The tool that runs each step, and its version, is listed in [tools/README.rst](tools/README.rst).
 Failing tests that are accepted for now are listed in
