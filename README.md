@@ -81,7 +81,7 @@ The timeout column of the test list is sized for a run in the simulator on a qui
 the runners stretch it so that a fully loaded machine does not reach it. Runs in the simulator
 (`test`, `regress` and `mutants`) get four times the column (`TIMEOUT_SCALE`) and runs under
 Verilator with coverage counters twelve times (`COVERAGE_TIMEOUT_SCALE`). In the CI run below,
-at a load of 36 to 72 on 8 cores, `top_parts_change_5g_s3` took 865 s in the simulator and
+at a load of 14 to 72 on 8 cores, `top_parts_change_5g_s3` took 865 s in the simulator and
 1,385 s under Verilator against its column of 600 s, and in `make regress` the 100 m master
 link at 5G took 420 s where it takes about 115 s on a lighter load.
 
@@ -97,10 +97,13 @@ hands each test name to the package that holds it, and runs the tests of all fou
 file lists from that build. Each unit bench and the census of `abt_top` take one build each.
 JOBS slots are shared by the tests and the compile jobs of every build.
 
+### CI time
+
 The whole `.ci/run` passed on a clean clone of commit 1efb65f with an empty HOME in 4,170 s on
 8 cores, which misses the aim of half an hour. The machine was shared with other work and a
-`make regress` run, and its one-minute load stood at 14 to 72, 47 on average, over the run (CI itself keeps about 16 processes busy). Coverage is counted from the
-start of the script, and the other targets ran beside it.
+`make regress` run, and its one-minute load stood at 14 to 72, 47 on average, over the run (CI
+itself keeps about 16 processes busy). Coverage is counted from the start of the script, and the
+other targets ran beside it.
 
 | target | seconds |
 |---|---|
@@ -111,6 +114,11 @@ start of the script, and the other targets ran beside it.
 | `mutants` | 53 |
 | `coverage` | 4,168 |
 | whole run | 4,170 |
+
+In that run `make test` passed 187 tests and failed the 3 of the known issues, `make mutants`
+killed 26 of the 30 rows of its table and found the other four resolved in
+`dv/mutants/survivors.csv` (see `doc/mutants.rst`), and `make coverage` measured 96.86 % of lines
+(1,143 of 1,180) and 94.75 % of branches (1,427 of 1,506) with every cover point hit.
 
 The coverage run is bound by the top-level bench, whose build took 1,518 s and whose 65 tests
 took 20,869 s of Verilator time over the 8 slots, against 5,095 s of builds and 22,425 s of
