@@ -53,12 +53,13 @@ test:
 		--times $(TEST_TIMES) --sim-option 'random_init=$(SIM_RANDOM_INIT)' \
 		$(if $(TESTS),--only $(TESTS))
 
-# Link tests of dv/regress.list on seeds 1 to 6, outside CI
+# Link tests of dv/regress.list on seeds 1 to 6, outside CI. They start in list order, seed by
+# seed, so that a run cut short has every test on its first seeds.
 REGRESS_JOBS ?= 3
 
 regress:
 	$(PYTHON) dv/run_tests.py --list dv/regress.list --known doc/known_issues.rst \
-		--out $(BUILD)/regress --jobs $(REGRESS_JOBS) --sim '$(SIM)' \
+		--out $(BUILD)/regress --jobs $(REGRESS_JOBS) --sim '$(SIM)' --list-order \
 		--timeout-scale $(TIMEOUT_SCALE) --sim-option 'random_init=$(SIM_RANDOM_INIT)' \
 		$(if $(TESTS),--only $(TESTS))
 

@@ -205,6 +205,8 @@ def main():
                         help="factor on the timeout column of the list")
     parser.add_argument("--times", help="seconds of each test in an earlier run, which order "
                                         "the tests where this folder has none of its own")
+    parser.add_argument("--list-order", action="store_true",
+                        help="start the tests in the order of the list")
     args = parser.parse_args()
 
     tests = parse_list(args.list)
@@ -223,7 +225,8 @@ def main():
     # orders its tests by these times as well.
     times = read_times(out_dir / "times.tsv")
     order = dict(read_times(args.times) if args.times else {}, **times)
-    tests.sort(key=lambda test: -order.get(test["name"], test["timeout"]))
+    if not args.list_order:
+        tests.sort(key=lambda test: -order.get(test["name"], test["timeout"]))
     passed = failed = known_failed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         futures = [pool.submit(run_one, test, args.sim, out_dir, sim_options,
