@@ -89,7 +89,7 @@ link at 5G took 420 s where it takes about 115 s on a lighter load.
 
 Both runners start the longest tests first, by the seconds of the last run in their folder or
 else by `dv/test_times.tsv`, which is a copy of `build/test/times.tsv` from a full `make test`
-and gives a clean tree the same order. The coverage run reads `build/test/times.tsv` again each
+and gives a clean tree the same order. `make regress` keeps the order of its list instead. The coverage run reads `build/test/times.tsv` again each
 time a build ends, since in CI `make test` is still running beside it.
 
 The coverage run builds the top-level bench once, from `dv/tb/tb_abt_top_all.f`, whose package
