@@ -1196,15 +1196,28 @@ below is what takes the 5G link on the 100 m channel out of EQ.
 MSE
 ---
 
-Each pair keeps two exponential averages of ``e^2``, with ``e`` clipped to
+Each pair keeps three averages of ``e^2``, with ``e`` clipped to
 magnitudes below 1 and the square truncated to u0.16:
 
 * ``mse_o``: ``A += e^2 - A / 2^7`` and ``mse_o = A / 2^7`` (about 128 symbols),
 * ``mse_lt_o``: the same with ``2^13`` (about 8192 symbols). It holds while
   ``ctl_i.freeze[p]`` is high.
+* ``mse_block_o``: the plain mean of 64 consecutive squares, new after every
+  64th symbol counted from the last reset or ``ctl_i.pipe_restart``. It is
+  the sequencer's jump check (sequencer note, Freeze).
 
-Both start from zero at reset and on ``ctl_i.pipe_restart``, and include the
+All start from zero at reset and on ``ctl_i.pipe_restart``, and include the
 error of a symbol two cycles after its ``sym_valid_o``.
+
+The jump check takes the block mean rather than ``mse_o`` because it
+separates a lost pair from the scatter of a healthy one best. On pair 1 of
+``top_link_master_5g_long_s1`` (long-term MSE 0x0701 to 0x07BD) the highest
+value in 200,000 DATA symbols was 0x0BBF for ``mse_o`` and 0x1076 for the
+block mean, but a pair that loses its signal for two blocks lifts ``mse_o``
+only to about 0.63 of its random-decision value of 0x5555, while at least one
+of its block means reaches that value. An exponential average over 32
+symbols reached 0x118F on the same pair. The figures come from the soft
+values and decisions that the test records, recomputed offline.
 
 The sequencer leaves EQ only when both averages of every pair are under
 ``MSE_THRESH.EQ``. The short-term average alone scatters by several dB around

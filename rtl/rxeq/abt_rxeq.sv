@@ -23,6 +23,7 @@ module abt_rxeq
     output logic        [NUM_PAIRS-1:0]                               modulo_active_o,
     output logic        [NUM_PAIRS-1:0][   MSE_W-1:0]                 mse_o,
     output logic        [NUM_PAIRS-1:0][   MSE_W-1:0]                 mse_lt_o,
+    output logic        [NUM_PAIRS-1:0][   MSE_W-1:0]                 mse_block_o,
     output logic        [NUM_PAIRS-1:0][DFE_TAPS-1:0][THP_COEF_W-1:0] dfe_taps_o,
     output logic        [NUM_PAIRS-1:0][FFE_TAPS-1:0][FFE_COEF_W-1:0] ffe_taps_o,
     input  logic                                                      ffe_load_i,
@@ -329,14 +330,15 @@ module abt_rxeq
     );
 
     abt_rxeq_mse u_mse (
-        .clk_i    (clk_i),
-        .rst_ni   (rst_ni),
-        .valid_i  (sym_valid_q),
-        .clear_i  (ctl_i.pipe_restart),
-        .err_i    (slicer_err_o[p]),
-        .hold_lt_i(ctl_i.freeze[p]),
-        .mse_o    (mse_o[p]),
-        .mse_lt_o (mse_lt_o[p])
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .valid_i    (sym_valid_q),
+        .clear_i    (ctl_i.pipe_restart),
+        .err_i      (slicer_err_o[p]),
+        .hold_lt_i  (ctl_i.freeze[p]),
+        .mse_o      (mse_o[p]),
+        .mse_lt_o   (mse_lt_o[p]),
+        .mse_block_o(mse_block_o[p])
     );
   end
 

@@ -10,7 +10,8 @@ module abt_rxeq_mse
     input  logic signed [ERR_W-1:0] err_i,
     input  logic                    hold_lt_i,
     output logic        [MSE_W-1:0] mse_o,
-    output logic        [MSE_W-1:0] mse_lt_o
+    output logic        [MSE_W-1:0] mse_lt_o,
+    output logic        [MSE_W-1:0] mse_block_o
 );
 
   `include "abt_assert.svh"
@@ -20,6 +21,8 @@ module abt_rxeq_mse
   localparam int unsigned SquareW = 2 * MagW;  // u0.22 with a spare top bit
   localparam int unsigned AccW = MSE_W + MSE_SHIFT;
   localparam int unsigned AccLtW = MSE_W + MSE_LT_SHIFT;
+  localparam int unsigned BlockShift = $clog2(BLOCK_LEN);
+  localparam int unsigned SumW = MSE_W + BlockShift;
 
   localparam logic signed [ERR_W-1:0] MagMax = ERR_W'(2 ** (MagW - 1) - 1);
   localparam logic signed [ERR_W-1:0] MagMin = -ERR_W'(2 ** (MagW - 1) - 1);
@@ -72,7 +75,39 @@ module abt_rxeq_mse
   assign mse_o    = acc_q[AccW-1-:MSE_W];
   assign mse_lt_o = acc_lt_q[AccLtW-1-:MSE_W];
 
+  // BLOCK MEAN
+  // Plain mean of every 64 squares, counted from the last clear. A pair that
+  // loses its signal for two blocks fills at least one of these windows.
+  logic [BlockShift-1:0] count_q;
+  logic [      SumW-1:0] sum_q;
+  logic [      SumW-1:0] sum_next;
+  logic [     MSE_W-1:0] block_q;
+
+  assign sum_next = sum_q + SumW'(square_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_q <= '0;
+      sum_q   <= '0;
+      block_q <= '0;
+    end else if (clear_i) begin
+      count_q <= '0;
+      sum_q   <= '0;
+      block_q <= '0;
+    end else if (square_valid_q) begin
+      count_q <= count_q + 1'b1;
+      if (count_q == '1) begin
+        sum_q   <= '0;
+        block_q <= sum_next[SumW-1-:MSE_W];
+      end else begin
+        sum_q <= sum_next;
+      end
+    end
+  end
+
+  assign mse_block_o = block_q;
+
   // ASSERTIONS
-  `ABT_ASSERT_KNOWN(a_mse_known, {mse_o, mse_lt_o})
+  `ABT_ASSERT_KNOWN(a_mse_known, {mse_o, mse_lt_o, mse_block_o})
 
 endmodule

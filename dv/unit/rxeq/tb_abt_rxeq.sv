@@ -126,6 +126,7 @@ module tb_abt_rxeq;
       .modulo_active_o   (modulo_active),
       .mse_o             (mse),
       .mse_lt_o          (mse_lt),
+      .mse_block_o       (),
       .dfe_taps_o        (dfe_taps),
       .ffe_taps_o        (ffe_taps),
       .ffe_load_i        (ffe_load),

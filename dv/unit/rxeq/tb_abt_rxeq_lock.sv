@@ -47,6 +47,7 @@ module tb_abt_rxeq_lock;
   logic decision;
   logic [MSE_W-1:0] mse;
   logic [MSE_W-1:0] mse_lt;
+  logic [MSE_W-1:0] mse_block;
   logic signed [LOCK_Y_W-1:0] corr;
   logic corr_valid;
   logic lock;
@@ -86,7 +87,8 @@ module tb_abt_rxeq_lock;
       .err_i    (err),
       .hold_lt_i(1'b0),
       .mse_o    (mse),
-      .mse_lt_o (mse_lt)
+      .mse_lt_o (mse_lt),
+      .mse_block_o(mse_block)
   );
 
   abt_rxeq_lock u_dut (
@@ -222,6 +224,11 @@ module tb_abt_rxeq_lock;
       $error("%0d windows ended, expected %0d", windows_seen, Windows - 1);
       errors++;
     end
+    $display("%0d block MSE values checked", blocks_checked);
+    if (blocks_checked < 100) begin
+      $error("%0d block MSE values checked, expected at least 100", blocks_checked);
+      errors++;
+    end
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     if (errors != 0) $fatal(1);
@@ -252,6 +259,42 @@ module tb_abt_rxeq_lock;
           ref_sum = 0;
           ref_count = 0;
         end
+      end
+    end
+  end
+
+  // BLOCK MSE
+  // Every 64 errors the block MSE must equal the mean of their squares, each error clipped
+  // to just under one level and squared to u0.16 by dropping 6 bits, from the cycle after the
+  // square of the 64th error is registered.
+  longint block_sum = 0;
+  int block_count = 0;
+  int block_due = 0;
+  int blocks_checked = 0;
+  logic [MSE_W-1:0] block_expected;
+
+  always @(posedge clk) begin
+    if (rst_n && valid_q) begin
+      longint magnitude;
+      magnitude = (err > 2047) ? 2047 : ((err < -2047) ? 2047 : (err < 0 ? -err : err));
+      block_sum += (magnitude * magnitude) >> 6;
+      block_count++;
+      if (block_count == BLOCK_LEN) begin
+        block_expected = MSE_W'(block_sum / BLOCK_LEN);
+        block_due = 2;
+        block_sum = 0;
+        block_count = 0;
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    if (block_due > 0 && --block_due == 0) begin
+      blocks_checked++;
+      if (mse_block !== block_expected) begin
+        $error("block MSE 0x%04h, reference 0x%04h, block %0d", mse_block, block_expected,
+               blocks_checked);
+        errors++;
       end
     end
   end
