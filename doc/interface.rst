@@ -356,6 +356,83 @@ start of TIMING, when both ends transmit. At the end of each of these windows
 it takes the mean of its values over the window's last blocks. It is frozen at
 all other times.
 
+MSE and freeze
+--------------
+
+Every pair keeps three averages of its squared slicer error. The error is
+clipped to magnitudes below one level before it is squared, so a pair whose
+decisions are random reads about 1/3 (0x5555).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 45 35
+
+   * - Average
+     - Window
+     - Used for
+   * - short-term MSE (``PAIR_MSE``)
+     - exponential, ``A += e^2 - A / 128``, about 128 symbols
+     - EQ exit, capture health, post-restore check, thaw
+   * - long-term MSE (``PAIR_MSE_LT``)
+     - exponential over about 8,192 symbols, held while the pair is frozen
+     - EQ exit, capture health, jump level
+   * - block MSE
+     - plain mean of 64 consecutive symbols, new every 64 symbols
+     - jump check
+
+All three restart from zero on entry to AGC. A pair is frozen (its canceller,
+FFE, DFE and AGC adaptation stop) while one of these holds:
+
+* an ADC sample of the pair was clipped within the last ``FREEZE.HOLD``
+  blocks, in any state but IDLE,
+* in DATA, its block MSE exceeded its jump level within the last
+  ``FREEZE.HOLD`` blocks, where the jump level is the larger of
+  ``MSE_THRESH.RATIO`` times its long-term MSE and ``MSE_THRESH.FLOOR``,
+* in DATA, the pair was frozen by a jump and its short-term MSE has been at or
+  above ``MSE_THRESH.EQ`` within the last ``FREEZE.HOLD`` blocks.
+
+A pair that has lost its signal therefore freezes within two blocks, and
+thaws on its own once the event has passed and its short-term MSE has stayed
+under the EQ exit level for ``FREEZE.HOLD`` blocks, even when its MSE has
+settled at a new level over the jump level of its held long-term MSE. After such a thaw only a block MSE over
+both its jump level and ``MSE_THRESH.EQ`` freezes it again, until a block MSE
+is back under its jump level. A pair whose short-term MSE stays at or above
+the EQ exit level stays frozen, and in DATA a freeze of ``FREEZE.LIMIT``
+blocks raises a retrain request. Leaving DATA ends every jump freeze.
+
+With the register defaults no pair froze in undisturbed DATA of 200,000
+symbols on the 100 m channel at 5G and 120,000 symbols on the 10 m channel at
+5G and the 100 m channel at 2.5G, and a pair whose ADC was held at mid-scale
+for two blocks reached a block MSE at least 6 dB over its jump level.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 15 15 15
+
+   * - Test (``make test``)
+     - Highest healthy block MSE
+     - Jump level there
+     - Margin dB
+     - Block ends healthy
+   * - ``top_link_master_5g_long_s1``
+     - 0x1013 (pair 1)
+     - 0x13BB
+     - 0.89
+     - 3,143 of 3,143
+   * - ``top_link_master_10m_5g_long_s1``
+     - 0x00FD (pair 1)
+     - 0x1000
+     - 12.09
+     - 1,893 of 1,893
+   * - ``top_link_master_2g5_long_s1``
+     - 0x02BB (pair 1)
+     - 0x1000
+     - 7.68
+     - 1,892 of 1,892
+
+The margin is that of the pair closest to its jump level. "Block ends
+healthy" counts the block ends of DATA at which a capture would have started.
+
 Snapshot and fast retrain
 -------------------------
 
@@ -449,9 +526,11 @@ Where two requests can meet on one resource, the outcome is as follows.
      - falls back to full training
    * - ADC clip or MSE jump on a pair
      - that pair's canceller, FFE, DFE and AGC adaptation stop for the hold
-       time; the timing loop holds its proportional input while pair A is
-       frozen; in DATA a freeze longer than the freeze limit raises a retrain
-       request; in training states the freeze only delays convergence
+       time, and after a jump until its short-term MSE has stayed under the
+       EQ exit level for the hold time (MSE and freeze); the timing loop holds its
+       proportional input while pair A is frozen; in DATA a freeze longer than
+       the freeze limit raises a retrain request; in training states the
+       freeze only delays convergence
    * - Start command outside IDLE, proceed command outside LISTEN or SILENT
      - ignored
    * - ``pcs_rx_precode_i`` outside EXCHANGE, without ``pcs_rx_strobe_o``, or

@@ -89,8 +89,8 @@ Register summary
    * - 0x0024
      - ``MSE_THRESH``
      - RW
-     - 0x3000_0A00
-     - EQ exit threshold, freeze jump margin
+     - 0xB100_0A00
+     - EQ exit threshold, MSE jump level
    * - 0x0028
      - ``MSE_MARGIN``
      - RW
@@ -292,10 +292,15 @@ finds when it next tests the condition.
      - 0x0A00
      - EQ is left once both MSE averages of every pair are below this (u0.16)
    * - ``MSE_THRESH``
-     - 31:16
-     - ``JUMP``
-     - 0x3000
-     - a pair freezes when its MSE exceeds its long-term MSE by this
+     - 27:16
+     - ``FLOOR``
+     - 0x100
+     - least jump level, the top 12 bits of a u0.16 MSE (0x100 is 0x1000)
+   * - ``MSE_THRESH``
+     - 31:28
+     - ``RATIO``
+     - 0xB
+     - jump level over the long-term MSE, u2.2 (0xB is 2.75)
    * - ``MSE_MARGIN``
      - 15:0
      - ``CAPTURE``
@@ -506,23 +511,27 @@ on it. We chose each one as follows.
 * ``MSE_THRESH.EQ`` is 0x0A00 (0.039 squared levels, -14.1 dB). At that MSE
   the PAM16 slicer, whose decision distance is one level, errs on about 5e-7
   of the symbols with Gaussian noise.
-* ``MSE_THRESH.JUMP`` is 0x3000 (0.19 squared levels), about six deviations of
-  the short-term MSE of a healthy link in DATA. That MSE averages 128 symbols,
-  but the slicer error of our links is correlated over tens of symbols (by
-  about 0.5 at lag 25 on the 100 m channel at 2.5G, and by 0.3 to 0.7 at lag
-  64 on the 10 m channel at 5G), so the average scatters far more than white
-  noise would let it. We recomputed it from the soft values and decisions
-  that the testbench records in the DATA windows of ``top_link_master_2g5_s1``
-  and ``top_model_short_5g_s1``. Its standard deviation was 0.012 to 0.029
-  squared levels, and it rose at most 0.17 above its mean. With the earlier
-  margin of 0x0800, sized for white noise, those links were frozen for up to
-  0.55 of the SNR window, and a pair that was disturbed on entry to DATA
-  stayed frozen with its long-term MSE held, so its equalizer could not
-  recover. A pair whose decisions no longer follow the partner has an MSE
-  near 1/3 (0x5555) and still freezes from any long-term MSE below the EQ
-  threshold, about 130 symbols after the jump. A rise of the MSE by less than
-  the margin cannot be told from the scatter of a healthy link and does not
-  freeze.
+* ``MSE_THRESH.RATIO`` is 0xB (2.75) and ``MSE_THRESH.FLOOR`` 0x100, a floor
+  of 0x1000 (0.0625 squared levels, -12.0 dB). In DATA a pair freezes when
+  its block MSE, the mean over 64 symbols, exceeds the larger of the two
+  (interface specification, MSE and freeze). The values come from the
+  undisturbed DATA of ``top_link_master_5g_long_s1`` (100 m, 5G, 200,000
+  symbols), ``top_link_master_10m_5g_long_s1`` (10 m, 5G, 120,000 symbols) and
+  ``top_link_master_2g5_long_s1`` (100 m, 2.5G, 120,000 symbols), and from the
+  jump tests at 5G. The highest block MSE of a healthy pair was 0x1076 with a
+  long-term MSE of 0x0701 to 0x07BD (pair 1 of the 100 m link at 5G, 2.29
+  times its long-term MSE at most), 0x0AF7 on the other pairs of that link,
+  0x02C2 at 2.5G and 0x0116 on the 10 m link. A pair whose ADC was held at
+  mid-scale for two blocks reached a block MSE of 0x56A7 on the 100 m link
+  and 0x422D on the 10 m link (``top_mse_jump_trained_100m_5g_s1``,
+  ``top_mse_jump_trained_10m_5g_s1``). The floor must lie 6 dB under the
+  lower of these (0x108B), and over the healthy pairs that the ratio does not
+  cover. The ratio must lift pair 1 of the 100 m link over its scatter and
+  stay 6 dB under 0x56A7 at its highest long-term MSE (at most 2.77). These
+  bounds leave pair 1 of the 100 m link at 5G only 0.8 dB of margin in
+  undisturbed DATA, and 0.4 dB with a ratio of 2.5, so no value of these two
+  fields gives both 6 dB to an event and much room to the scatter on that
+  pair (known issues, jump_margin_100m).
 * ``MSE_MARGIN.CAPTURE`` is 0x0400. It was sized as three deviations of the
   short-term MSE at the EQ threshold with white noise. On trained links the
   rise of ``mse_i`` over ``mse_lt_i`` at the block ends of DATA has a

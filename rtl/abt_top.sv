@@ -81,6 +81,7 @@ module abt_top
   logic [NUM_PAIRS-1:0]               modulo_active;
   logic [NUM_PAIRS-1:0][MSE_W-1:0]    mse;
   logic [NUM_PAIRS-1:0][MSE_W-1:0]    mse_lt;
+  logic [NUM_PAIRS-1:0][MSE_W-1:0]    mse_block;
   logic                               eq_start_done;
   logic [NUM_PAIRS-1:0][DFE_TAPS-1:0][THP_COEF_W-1:0] dfe_taps;
   logic signed [SOFT_W+2:0]           ted_sample;
@@ -186,6 +187,7 @@ module abt_top
     .clip_i          (clip),
     .mse_i           (mse),
     .mse_lt_i        (mse_lt),
+    .mse_block_i     (mse_block),
     .eq_start_done_i (eq_start_done),
     .freq_lock_i     (freq_lock),
     .thp_armed_i     (thp_armed),
@@ -368,6 +370,7 @@ module abt_top
     .modulo_active_o (modulo_active),
     .mse_o           (mse),
     .mse_lt_o        (mse_lt),
+    .mse_block_o     (mse_block),
     .dfe_taps_o      (dfe_taps),
     .ffe_taps_o      (ffe_taps),
     .ffe_load_i      (ffe_load),

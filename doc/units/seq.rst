@@ -314,11 +314,44 @@ Freeze
 ------
 
 Freeze is per pair. A pair is frozen in the cycle after ``clip_i`` is high (in
-any state but IDLE) or after ``mse_i`` exceeds ``mse_lt_i + mse_jump_margin``
-(in DATA only), and stays frozen until ``hold_blocks`` block ends have passed
-without a new trigger. In DATA a pair that has been frozen for
-``freeze_limit`` block ends raises a retrain request and ``IRQ_FREEZE_LIMIT``
-once (``freeze_limit`` of zero disables this).
+any state but IDLE) or after a jump of its MSE (in DATA only), and stays
+frozen until ``hold_blocks`` block ends have passed without a new trigger. In
+DATA a pair that has been frozen for ``freeze_limit`` block ends raises a
+retrain request and ``IRQ_FREEZE_LIMIT`` once (``freeze_limit`` of zero
+disables this).
+
+The jump check compares the block MSE ``mse_block_i`` (the plain mean of the
+squared error over 64 symbols, receive equalizer note, MSE) with a level
+taken from the long-term MSE:
+
+``level = max(mse_jump_ratio * mse_lt_i, mse_jump_floor)``
+
+with the ratio in u2.2. The level is registered, and the check runs in every
+cycle, so a block MSE over it triggers for the 64 symbols that it stands.
+
+The long-term MSE holds while its pair is frozen. A pair whose MSE settles at
+a new level after the event would then stay over the level of its held
+long-term MSE, and before this rule such a pair never thawed until the freeze
+limit retrained the link (design review, R32). Two more
+rules set the thaw of a pair frozen by a jump:
+
+* Its hold restarts in every cycle in which its ``mse_i`` is at or above
+  ``mse_eq_threshold``, so it thaws only after a whole hold under that level.
+  Only such a pair reaches the freeze limit, so the link falls back only
+  while a pair cannot leave EQ again. A pair whose MSE hovers just over the
+  EQ exit level dips under it for a few symbols at a time, and a plain
+  comparison let such a pair thaw and freeze again without ever reaching the
+  limit (``top_mse_step_fallback_trained_10m_5g_s1``, MSE 0x0AC5 to 0x0FCB).
+* A jump disarms the pair until a block MSE is back at or under its level.
+  A disarmed pair thaws once the hold has run out and ``mse_i`` is under
+  ``mse_eq_threshold``, and only a block MSE over both its level and
+  ``mse_eq_threshold`` freezes it again. Its long-term MSE runs again after
+  the thaw and lifts the level until the pair is armed.
+
+Leaving DATA clears both rules. With the reset values the floor (0x1400)
+lies over ``mse_eq_threshold`` (0x0A00), so a pair that settles under the EQ
+exit level is armed again at once and the second rule matters only for a
+floor set under the EQ exit level.
 
 Capture
 -------
@@ -546,10 +579,15 @@ master and a slave at 5G from IDLE to DATA and checks:
   a rate change with and without a capture running (RESTORE for one block
   without a store job, then ``IRQ_RESTORE_REFUSED`` and a fallback at the new
   rate, the capture aborted), an ECHO timeout and a freeze limit,
-* the MSE jump with the reset value of ``mse_jump_margin`` (0x3000): no
-  freeze with a pair's MSE 0x2C00 over its long-term value of 0x0A00 (the
-  largest rise seen on a healthy link), a freeze of that pair alone two cycles
-  after its MSE reaches 0x5555, and its release after the hold,
+* the MSE jump with the reset values of ``MSE_THRESH``: no freeze at the
+  highest block MSE seen on a healthy link (0x1076 with a long-term MSE of
+  0x07BD) or with a block MSE equal to its ratio level, a freeze of that pair
+  alone two cycles after one LSB more or after a block MSE of 0x5555, its
+  release after the hold, a jumped pair held while ``mse_i`` is at the EQ exit
+  level and released a hold after it falls under, and, with a floor of
+  0x0400, a pair that settles between its level and the EQ exit level: it
+  thaws after the hold, is refrozen by a block MSE at the EQ exit level but not
+  one under it, and is armed again once its long-term MSE lifts the level,
 * a reset pulse of 0.9 ns between two clock edges in IDLE, after which the
   time base restarts at block 0 and a master trains to DATA again,
 * no capture in the first four blocks of that DATA, in which every pair is

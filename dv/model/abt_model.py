@@ -77,7 +77,7 @@ AGC_TARGET_RESET = 0x200
 AGC_BLOCKS = 64  # agc_blocks after reset
 AGC_AVERAGE_MAX_BLOCKS = 32
 MSE_ONE = 65536  # u0.16
-MSE_JUMP = 0x3000 / MSE_ONE  # MSE_THRESH.JUMP after reset
+MSE_JUMP = (0xB / 4, 0x1000 / MSE_ONE)  # MSE_THRESH.RATIO and FLOOR after reset
 HOLD_BLOCKS = 8  # FREEZE.HOLD after reset
 FFE_TAP_FRAC = 14  # s1.14
 
@@ -298,7 +298,7 @@ class ReceiveChain:
         # a running timing loop pins pair A's main tap
         eq.pinned[0] = slave and state not in (ST_IDLE, ST_SILENT)
         # in DATA a jump of the MSE over its long-term value freezes the pair
-        eq.jump_margin = self.mse_jump if state == ST_DATA else None
+        eq.jump_levels = (*self.mse_jump, MSE_THRESH_EQ) if state == ST_DATA else None
         canc.frozen_rx = eq.frozen.copy()
         self.equalizing = state in PARTNER_TRAINS + (ST_DATA, ST_RESTORE) or listening
 

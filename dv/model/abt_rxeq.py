@@ -316,10 +316,12 @@ class Equalizer:
         self.adapt_ffe = False
         self.adapt_dfe = False
         self.pinned = np.zeros(NUM_PAIRS, dtype=bool)  # main tap held at 1.0
-        # MSE jump freeze of the sequencer note, off unless a margin is set
-        self.jump_margin = None
+        # MSE jump freeze of the sequencer note, off unless (ratio, floor, EQ exit level) is set
+        self.jump_levels = None
         self.hold_blocks = 8
         self.frozen = np.zeros(NUM_PAIRS, dtype=bool)
+        self.jumped = np.zeros(NUM_PAIRS, dtype=bool)
+        self.armed = np.ones(NUM_PAIRS, dtype=bool)
         self.hold = np.zeros(NUM_PAIRS, dtype=int)
         self.frozen_symbols = np.zeros(NUM_PAIRS, dtype=int)
         self.held = False  # every pair frozen, as during a capture
@@ -410,6 +412,7 @@ class Equalizer:
         err = np.zeros((NUM_PAIRS, count))
         free_main = ~self.pinned
         triggered = np.zeros(NUM_PAIRS, dtype=bool)
+        square_sum = np.zeros(NUM_PAIRS)
         alpha = 2.0**-MSE_SHIFT
         alpha_lt = 2.0**-MSE_LT_SHIFT
 
@@ -480,21 +483,35 @@ class Equalizer:
                     self._load_start(p, ffe, dfe)
 
             # short- and long-term MSE of the clipped error, the long-term one
-            # held while the pair is frozen, and the jump that freezes a pair
+            # held while the pair is frozen
             square = np.minimum(e_n**2, 1.0)
+            square_sum += square
             self.mse += (square - self.mse) * alpha
             self.mse_lt = np.where(running, self.mse_lt + (square - self.mse_lt) * alpha_lt, self.mse_lt)
             self.frozen_symbols += self.frozen
-            if self.jump_margin is not None:
-                jump = self.mse > self.mse_lt + self.jump_margin
-                triggered |= jump
-                self.frozen |= jump
 
         self.history = xbuf[:, -(FFE_TAPS - 1) :].copy()
 
-        # a pair stays frozen until hold_blocks block ends pass without a jump
+        # jump of the block's mean square error over its level, and the thaw
+        above_exit = np.zeros(NUM_PAIRS, dtype=bool)
+        jump = np.zeros(NUM_PAIRS, dtype=bool)
+        if self.jump_levels is None or count == 0:
+            self.jumped[:] = False
+            self.armed[:] = True
+        else:
+            ratio, floor, exit_level = self.jump_levels
+            block_mse = square_sum / count
+            above = block_mse > np.maximum(ratio * self.mse_lt, floor)
+            jump = above & (self.armed | (block_mse >= exit_level))
+            self.armed = np.where(jump, False, self.armed | ~above)
+            triggered |= jump
+            above_exit = self.mse >= exit_level
+
+        # a pair stays frozen until hold_blocks block ends pass without a jump, and a jumped
+        # pair also while its MSE is at or above the EQ exit level
         self.hold = np.where(triggered, self.hold_blocks, np.maximum(self.hold - 1, 0))
-        self.frozen = self.hold > 0
+        self.jumped = (self.jumped | jump) & ((self.hold > 0) | above_exit)
+        self.frozen = (self.hold > 0) | (self.jumped & above_exit)
         return soft, dec, err
 
     def idle(self, samples):

@@ -59,6 +59,8 @@ package abt_pkg;
   localparam int unsigned EQ_FRAC = 11;
   localparam int unsigned ERR_W = 16;  // error sample into the error FFT
   localparam int unsigned MSE_W = 16;  // u0.16 in squared symbol units
+  localparam int unsigned JUMP_RATIO_W = 4;  // u2.2 jump level over the long-term MSE
+  localparam int unsigned JUMP_RATIO_FRAC = 2;
   localparam int unsigned AGC_W = 12;  // u3.9 gain
   localparam int unsigned DC_W = 16;  // s11.4 offset
   localparam int unsigned FREQ_W = 20;  // timing frequency term
@@ -230,7 +232,8 @@ package abt_pkg;
     logic [15:0]                        limit_blocks;  // per training state
     logic [7:0]                         agc_blocks;
     logic [MSE_W-1:0]                   mse_eq_threshold;
-    logic [MSE_W-1:0]                   mse_jump_margin;
+    logic [JUMP_RATIO_W-1:0]            mse_jump_ratio;
+    logic [MSE_W-1:0]                   mse_jump_floor;
     logic [MSE_W-1:0]                   capture_margin;
     logic [MSE_W-1:0]                   restore_margin;
     logic [15:0]                        restore_window;  // blocks

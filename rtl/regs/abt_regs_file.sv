@@ -47,6 +47,7 @@ module abt_regs_file
   localparam int unsigned RegionLsb = 9;  // THP shadow and DFE regions are 512 bytes each
   localparam int unsigned PairBlockLsb = 6;  // four pairs of 16 bytes
   localparam int unsigned GearBlockLsb = 5;  // eight words, seven used
+  localparam int unsigned FloorShift = MSE_W - MSE_THRESH_FLOOR_WIDTH;
 
   typedef logic [DataWidth-1:0] word_t;
 
@@ -121,8 +122,15 @@ module abt_regs_file
       image = put(word_t'(cfg.limit_blocks), LIMIT_BLOCKS_LSB, LIMIT_BLOCKS_WIDTH) |
           put(word_t'(cfg.agc_blocks), LIMIT_AGC_BLOCKS_LSB, LIMIT_AGC_BLOCKS_WIDTH);
       TGT_MSE_THRESH:
-      image = put(word_t'(cfg.mse_eq_threshold), MSE_THRESH_EQ_LSB, MSE_THRESH_EQ_WIDTH) |
-          put(word_t'(cfg.mse_jump_margin), MSE_THRESH_JUMP_LSB, MSE_THRESH_JUMP_WIDTH);
+      image = put(
+          word_t'(cfg.mse_eq_threshold), MSE_THRESH_EQ_LSB, MSE_THRESH_EQ_WIDTH
+      ) | put(
+          word_t'(cfg.mse_jump_floor[MSE_W-1:FloorShift]),
+          MSE_THRESH_FLOOR_LSB,
+          MSE_THRESH_FLOOR_WIDTH
+      ) | put(
+          word_t'(cfg.mse_jump_ratio), MSE_THRESH_RATIO_LSB, MSE_THRESH_RATIO_WIDTH
+      );
       TGT_MSE_MARGIN:
       image = put(word_t'(cfg.capture_margin), MSE_MARGIN_CAPTURE_LSB, MSE_MARGIN_CAPTURE_WIDTH) |
           put(word_t'(cfg.restore_margin), MSE_MARGIN_RESTORE_LSB, MSE_MARGIN_RESTORE_WIDTH);
@@ -177,7 +185,10 @@ module abt_regs_file
       end
       TGT_MSE_THRESH: begin
         cfg.mse_eq_threshold = MSE_W'(get(image, MSE_THRESH_EQ_LSB, MSE_THRESH_EQ_WIDTH));
-        cfg.mse_jump_margin  = MSE_W'(get(image, MSE_THRESH_JUMP_LSB, MSE_THRESH_JUMP_WIDTH));
+        cfg.mse_jump_floor = MSE_W'(get(image, MSE_THRESH_FLOOR_LSB, MSE_THRESH_FLOOR_WIDTH)) <<
+            FloorShift;
+        cfg.mse_jump_ratio =
+            JUMP_RATIO_W'(get(image, MSE_THRESH_RATIO_LSB, MSE_THRESH_RATIO_WIDTH));
       end
       TGT_MSE_MARGIN: begin
         cfg.capture_margin = MSE_W'(get(image, MSE_MARGIN_CAPTURE_LSB, MSE_MARGIN_CAPTURE_WIDTH));
@@ -593,7 +604,8 @@ module abt_regs_file
       FREQ_VALUE_LSB == 0 &&
       FREQ_VALUE_WIDTH == FREQ_W &&
       PAIR_DC_LSB == 0 &&
-      PAIR_DC_WIDTH == DC_W;
+      PAIR_DC_WIDTH == DC_W &&
+      MSE_THRESH_RATIO_WIDTH == JUMP_RATIO_W;
 
   localparam int unsigned IrqFieldBits =
       IRQ_DATA_UP_WIDTH + IRQ_TIMEOUT_WIDTH + IRQ_FALLBACK_WIDTH + IRQ_RESTORE_DONE_WIDTH +

@@ -60,11 +60,13 @@ package abt_regs_pkg;
 
   // MSE THRESHOLDS AND MARGINS
   localparam logic [15:0] MSE_THRESH_ADDR = 16'h0024;
-  localparam logic [31:0] MSE_THRESH_RESET = 32'h3000_0A00;
+  localparam logic [31:0] MSE_THRESH_RESET = 32'hB100_0A00;
   localparam int unsigned MSE_THRESH_EQ_LSB = 0;
   localparam int unsigned MSE_THRESH_EQ_WIDTH = 16;
-  localparam int unsigned MSE_THRESH_JUMP_LSB = 16;
-  localparam int unsigned MSE_THRESH_JUMP_WIDTH = 16;
+  localparam int unsigned MSE_THRESH_FLOOR_LSB = 16;  // top 12 bits of a u0.16 floor
+  localparam int unsigned MSE_THRESH_FLOOR_WIDTH = 12;
+  localparam int unsigned MSE_THRESH_RATIO_LSB = 28;
+  localparam int unsigned MSE_THRESH_RATIO_WIDTH = 4;
 
   localparam logic [15:0] MSE_MARGIN_ADDR = 16'h0028;
   localparam logic [31:0] MSE_MARGIN_RESET = 32'h0280_0400;

@@ -13,14 +13,21 @@ module abt_seq_freeze
     input logic [NUM_PAIRS-1:0] clip_i,
     input logic [NUM_PAIRS-1:0][MSE_W-1:0] mse_i,
     input logic [NUM_PAIRS-1:0][MSE_W-1:0] mse_lt_i,
-    input logic [MSE_W-1:0] jump_margin_i,
+    input logic [NUM_PAIRS-1:0][MSE_W-1:0] mse_block_i,
+    input logic [MSE_W-1:0] eq_threshold_i,
+    input logic [JUMP_RATIO_W-1:0] jump_ratio_i,
+    input logic [MSE_W-1:0] jump_floor_i,
     input logic [7:0] hold_blocks_i,
     input logic [15:0] freeze_limit_i,
     output logic [NUM_PAIRS-1:0] freeze_o,  // combinational, registered by the sequencer
     output logic limit_hit_o  // one cycle, first block past the limit
 );
 
+  localparam int unsigned ScaledW = MSE_W + JUMP_RATIO_W;
+  localparam int unsigned LevelW = ScaledW - JUMP_RATIO_FRAC;
+
   logic [NUM_PAIRS-1:0]       trigger;
+  logic [NUM_PAIRS-1:0]       reload;
   logic [NUM_PAIRS-1:0]       freeze;
   logic [NUM_PAIRS-1:0][ 7:0] hold_q;
   logic [NUM_PAIRS-1:0][15:0] frozen_blocks_q;
@@ -28,13 +35,64 @@ module abt_seq_freeze
   logic [NUM_PAIRS-1:0]       limit_hit;
 
   for (genvar pair = 0; pair < NUM_PAIRS; pair++) begin : g_pair
-    logic [MSE_W:0] jump_level;
-    logic           jump;
+    logic [LevelW-1:0] scaled;
+    logic [LevelW-1:0] level;
+    logic [LevelW-1:0] level_q;
+    logic              above_level;
+    logic              above_exit;
+    logic              counts;
+    logic              jump;
+    logic              jumped_q;
+    logic              armed_q;
 
-    assign jump_level = {1'b0, mse_lt_i[pair]} + {1'b0, jump_margin_i};
-    assign jump = jump_enable_i && ({1'b0, mse_i[pair]} > jump_level);
+    // JUMP LEVEL
+    // Registered, because the long-term MSE moves by at most one LSB a symbol.
+    assign scaled = LevelW'((ScaledW'(mse_lt_i[pair]) * ScaledW'(jump_ratio_i)) >> JUMP_RATIO_FRAC);
+    assign level = (scaled > LevelW'(jump_floor_i)) ? scaled : LevelW'(jump_floor_i);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        level_q <= '1;
+      end else begin
+        level_q <= level;
+      end
+    end
+
+    // JUMP AND THAW
+    // A pair whose MSE has settled above its level after a jump stays disarmed, so it thaws
+    // and adapts again. Until its long-term MSE has caught up, only a block above the EQ exit
+    // level as well counts as a jump.
+    assign above_level = LevelW'(mse_block_i[pair]) > level_q;
+    assign above_exit = mse_i[pair] >= eq_threshold_i;
+    assign counts = armed_q || (mse_block_i[pair] >= eq_threshold_i);
+    assign jump = jump_enable_i && above_level && counts;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        jumped_q <= 1'b0;
+        armed_q  <= 1'b1;
+      end else if (!jump_enable_i) begin
+        jumped_q <= 1'b0;
+        armed_q  <= 1'b1;
+      end else begin
+        if (jump) begin
+          jumped_q <= 1'b1;
+        end else if ((hold_q[pair] == '0) && !above_exit) begin
+          jumped_q <= 1'b0;
+        end
+        if (jump) begin
+          armed_q <= 1'b0;
+        end else if (!above_level) begin
+          armed_q <= 1'b1;
+        end
+      end
+    end
+
+    // A jumped pair thaws only after a whole hold under the EQ exit level, so a pair whose
+    // MSE hovers around that level stays frozen and reaches the freeze limit.
     assign trigger[pair] = (enable_i && clip_i[pair]) || jump;
-    assign freeze[pair] = trigger[pair] || (hold_q[pair] != '0);
+    assign reload[pair] = trigger[pair] || (jumped_q && above_exit);
+    assign freeze[pair] = reload[pair] || (hold_q[pair] != '0);
     assign limit_hit[pair] = limit_enable_i && (freeze_limit_i != '0) && freeze[pair] &&
         !limit_seen_q[pair] && (frozen_blocks_q[pair] >= freeze_limit_i);
 
@@ -42,7 +100,7 @@ module abt_seq_freeze
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         hold_q[pair] <= '0;
-      end else if (trigger[pair]) begin
+      end else if (reload[pair]) begin
         hold_q[pair] <= hold_blocks_i;
       end else if (block_last_i && (hold_q[pair] != '0)) begin
         hold_q[pair] <= hold_q[pair] - 1'b1;
@@ -66,6 +124,8 @@ module abt_seq_freeze
         end
       end
     end
+
+    `ABT_COVER(thaw_disarmed, jump_enable_i && jumped_q && !armed_q && !freeze[pair])
   end
 
   assign freeze_o = freeze;

@@ -50,7 +50,7 @@ module tb_abt_regs;
       '{AddrMode, 32'h0000_0800, 32'h0000_0F07},
       '{AddrCapture, 32'h0001_1000, 32'h0001_FFFF},
       '{AddrLimit, 32'h0040_1000, 32'h00FF_FFFF},
-      '{AddrMseThresh, 32'h3000_0A00, 32'hFFFF_FFFF},
+      '{AddrMseThresh, 32'hB100_0A00, 32'hFFFF_FFFF},
       '{AddrMseMargin, 32'h0280_0400, 32'hFFFF_FFFF},
       '{AddrRestore, 32'h0000_0080, 32'h0000_FFFF},
       '{AddrFreeze, 32'h0100_0008, 32'hFFFF_00FF},
@@ -566,7 +566,8 @@ module tb_abt_regs;
     if ({cfg.capture_auto, cfg.capture_period} !== rw_value[1][16:0])
       fail({where, ": cfg capture"});
     if ({cfg.agc_blocks, cfg.limit_blocks} !== rw_value[2][23:0]) fail({where, ": cfg limit"});
-    if ({cfg.mse_jump_margin, cfg.mse_eq_threshold} !== rw_value[3])
+    if ({cfg.mse_jump_ratio, cfg.mse_jump_floor[15:4], cfg.mse_eq_threshold} !== rw_value[3] ||
+        cfg.mse_jump_floor[3:0] !== 4'd0)
       fail({where, ": cfg thresholds"});
     if ({cfg.restore_margin, cfg.capture_margin} !== rw_value[4]) fail({where, ": cfg margins"});
     if (cfg.restore_window !== rw_value[5][15:0]) fail({where, ": cfg restore window"});

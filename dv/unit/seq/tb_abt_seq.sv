@@ -19,7 +19,7 @@ module tb_abt_seq;
   cfg_t                 cfg;
   cmd_t                 cmd;
   logic [NUM_PAIRS-1:0] clip;
-  logic [NUM_PAIRS-1:0][MSE_W-1:0] mse, mse_lt, mse_ref;
+  logic [NUM_PAIRS-1:0][MSE_W-1:0] mse, mse_lt, mse_block, mse_ref;
   logic start_done = 1'b0;
   logic freq_lock, thp_armed, thp_precoding, rx_precode, rx_strobe, pcs_retrain;
   logic snap_busy, snap_valid, snap_done, snap_swept, snap_pass, snap_refuse;
@@ -38,6 +38,7 @@ module tb_abt_seq;
       .clip_i          (clip),
       .mse_i           (mse),
       .mse_lt_i        (mse_lt),
+      .mse_block_i     (mse_block),
       .eq_start_done_i (start_done),
       .freq_lock_i     (freq_lock),
       .thp_armed_i     (thp_armed),
@@ -749,37 +750,105 @@ module tb_abt_seq;
     cfg.limit_blocks = 300;
   endtask
 
-  // MSE jump freeze with the reset value of MSE_THRESH.JUMP. A pair whose
-  // decisions no longer follow the partner, as after a cable swap, has an MSE
-  // near a third of a squared level and must freeze. The highest short-term MSE
-  // seen on a healthy 100 m or 10 m link, 0.17 over its long-term value, must not.
+  // MSE JUMP AND THAW
+  // With the reset values of MSE_THRESH the highest block MSE seen on a healthy link (0x1076,
+  // pair 1 of the 100 m link at 5G, long-term MSE 0x0701 to 0x07BD) stays under the level, and
+  // a pair that has lost the partner (a third of a squared level) freezes. The later cases use
+  // a floor under the EQ exit level, where a pair can settle between the two.
   task automatic test_mse_jump();
-    localparam logic [15:0] JumpReset = 16'h3000;
-    localparam logic [15:0] LongTerm = 16'h0A00;
-    logic [15:0] margin = cfg.mse_jump_margin;
-    cfg.mse_jump_margin = JumpReset;
-    mse_lt = {NUM_PAIRS{LongTerm}};
-    mse = {NUM_PAIRS{LongTerm}};
+    localparam logic [15:0] EqReset = 16'h0A00;
+    localparam logic [3:0] RatioReset = 4'hB;
+    localparam logic [15:0] FloorReset = 16'h1000;
+    localparam logic [15:0] Lost = 16'h5555;
+    cfg_t saved = cfg;
+    cfg.mse_eq_threshold = EqReset;
+    cfg.mse_jump_ratio = RatioReset;
+    cfg.mse_jump_floor = FloorReset;
+    cfg.freeze_limit = '0;
+    mse_lt = {NUM_PAIRS{16'h07BD}};
+    mse = {NUM_PAIRS{16'h07BD}};
+    mse_block = {NUM_PAIRS{16'h1076}};
     wait_blocks(cfg.hold_blocks + 1);
-    check(ctl.freeze == '0, "freeze with every MSE at its long-term value");
-
-    mse[3] = LongTerm + 16'h2C00;
-    wait_blocks(2);
-    check(ctl.freeze == '0, "freeze on a healthy excursion of the short-term MSE");
-
-    mse[3] = 16'h5555;
+    check(ctl.freeze == '0, "freeze on the highest healthy block MSE");
+    // the level is registered, so the long-term MSE changes first
+    mse_lt[2] = 16'h0900;
+    mse[2] = 16'h0900;
     @(negedge clk);
-    @(negedge clk);
-    check(ctl.freeze == 4'b1000, "no freeze of pair 3 with its MSE at a third");
-    mse[3] = LongTerm;
+    mse_block[2] = 16'h18C0;  // 2.75 times the long-term MSE, over the floor
+    wait_blocks(1);
+    check(ctl.freeze == '0, "freeze with the block MSE at its level");
+    mse_block[2] = 16'h18C1;
+    repeat (3) @(negedge clk);
+    check(ctl.freeze == 4'b0100, "no freeze of pair 2 just over its level");
+    mse_block[2] = 16'h0900;
+    wait_blocks(cfg.hold_blocks + 1);
+    check(ctl.freeze == '0, "pair 2 still frozen after its hold");
+
+    // lost signal, then back at the old level
+    mse_lt[3] = 16'h0300;
+    mse_block[3] = Lost;
+    mse[3] = 16'h3000;
+    repeat (3) @(negedge clk);
+    check(ctl.freeze == 4'b1000, "no freeze of pair 3 with its block MSE at a third");
+    mse_block[3] = 16'h0300;
+    mse[3] = 16'h0300;
     wait_blocks(cfg.hold_blocks - 1);
     check(ctl.freeze == 4'b1000, "pair 3 released before its hold ended");
     wait_blocks(2);
     check(ctl.freeze == '0, "pair 3 still frozen after its hold");
 
+    // a jumped pair stays frozen until its short-term MSE has been under the EQ exit level
+    // for a whole hold
+    mse_block[3] = Lost;
+    mse[3] = 16'h3000;
+    repeat (3) @(negedge clk);
+    mse_block[3] = 16'h0C00;
+    mse[3] = EqReset;
+    wait_blocks(cfg.hold_blocks + 1);
+    check(ctl.freeze == 4'b1000, "pair 3 thawed with its MSE at the EQ exit level");
+    mse[3] = EqReset - 1'b1;
+    mse_block[3] = 16'h0900;
+    wait_blocks(cfg.hold_blocks - 1);
+    check(ctl.freeze == 4'b1000, "pair 3 released before a hold under the EQ exit level");
+    wait_blocks(2);
+    check(ctl.freeze == '0, "pair 3 still frozen after a hold under the EQ exit level");
+
+    // settled between the level and the EQ exit: thaw, disarmed until the long-term MSE follows
+    cfg.mse_jump_floor = 16'h0400;
+    mse_lt[3] = 16'h0200;
+    mse[3] = 16'h0200;
+    mse_block[3] = 16'h0200;
+    wait_blocks(1);
+    mse_block[3] = Lost;
+    mse[3] = 16'h3000;
+    repeat (3) @(negedge clk);
+    check(ctl.freeze == 4'b1000, "no freeze of pair 3 with the floor under the EQ exit level");
+    mse_block[3] = 16'h0800;  // over the level of 0x0580
+    mse[3] = 16'h0800;
+    wait_blocks(cfg.hold_blocks + 2);
+    check(ctl.freeze == '0, "pair 3 locked in its freeze at a settled MSE under the EQ exit level");
+    mse_block[3] = EqReset - 1'b1;
+    wait_blocks(2);
+    check(ctl.freeze == '0, "disarmed pair 3 frozen under the EQ exit level");
+    mse_block[3] = EqReset;
+    repeat (3) @(negedge clk);
+    check(ctl.freeze == 4'b1000, "disarmed pair 3 not frozen at the EQ exit level");
+    mse_block[3] = 16'h0800;
+    wait_blocks(cfg.hold_blocks + 1);
+    check(ctl.freeze == '0, "pair 3 still frozen after its second hold");
+    mse_lt[3] = 16'h0400;  // level 0x0B00 over the settled MSE, so the pair is armed again
+    wait_blocks(1);
+    mse_block[3] = 16'h0B01;
+    repeat (3) @(negedge clk);
+    check(ctl.freeze == 4'b1000, "armed pair 3 not frozen over its level");
+    mse_block[3] = 16'h0800;
+    wait_blocks(cfg.hold_blocks + 1);
+    check(ctl.freeze == '0, "pair 3 still frozen after its last hold");
+
     mse = '0;
     mse_lt = '0;
-    cfg.mse_jump_margin = margin;
+    mse_block = '0;
+    cfg = saved;
     wait_blocks(1);
   endtask
 
@@ -938,7 +1007,8 @@ module tb_abt_seq;
     cfg.limit_blocks     = 16'd300;
     cfg.agc_blocks       = 8'd4;
     cfg.mse_eq_threshold = 16'd1000;
-    cfg.mse_jump_margin  = 16'd400;
+    cfg.mse_jump_ratio   = 4'hA;
+    cfg.mse_jump_floor   = 16'd400;
     cfg.capture_margin   = 16'd300;
     cfg.restore_margin   = 16'd100;
     cfg.restore_window   = 16'd6;
@@ -948,6 +1018,7 @@ module tb_abt_seq;
     clip                 = '0;
     mse                  = '0;
     mse_lt               = '0;
+    mse_block            = '0;
     mse_ref              = {NUM_PAIRS{16'd200}};
     freq_lock            = 1'b0;
     thp_armed            = 1'b0;
