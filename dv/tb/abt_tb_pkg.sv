@@ -60,7 +60,7 @@ package abt_tb_pkg;
     regs.push_back('{REG_MODE, 32'h0000_0800, 32'h0000_0F07, "MODE"});
     regs.push_back('{REG_CAPTURE, 32'h0001_1000, 32'h0001_FFFF, "CAPTURE"});
     regs.push_back('{REG_LIMIT, 32'h0040_1000, 32'h00FF_FFFF, "LIMIT"});
-    regs.push_back('{REG_MSE_THRESH, 32'h3000_0A00, 32'hFFFF_FFFF, "MSE_THRESH"});
+    regs.push_back('{REG_MSE_THRESH, 32'hB100_0A00, 32'hFFFF_FFFF, "MSE_THRESH"});
     regs.push_back('{REG_MSE_MARGIN, 32'h0280_0400, 32'hFFFF_FFFF, "MSE_MARGIN"});
     regs.push_back('{REG_RESTORE, 32'h0000_0080, 32'h0000_FFFF, "RESTORE"});
     regs.push_back('{REG_FREEZE, 32'h0100_0008, 32'hFFFF_00FF, "FREEZE"});
@@ -95,6 +95,38 @@ package abt_tb_pkg;
   int unsigned error_count;
   longint unsigned watchdog_limit = 64'd2_000_000;
   bit start_outputs_known;  // outputs were 0 or 1 before the first reset
+
+  // FREEZE MONITOR
+  // Filled by the top-level testbench from the sequencer while on is set and the link is in
+  // DATA: frozen cycles of each pair, block ends and how many of them were healthy capture
+  // boundaries, and the highest block MSE of each pair against its jump level.
+  typedef struct {
+    bit          on;
+    longint      cycles;
+    longint      frozen[NUM_PAIRS];
+    longint      block_ends;
+    longint      healthy_ends;
+    real         ratio_max[NUM_PAIRS];  // block MSE over jump level
+    int unsigned block_at_max[NUM_PAIRS];
+    int unsigned level_at_max[NUM_PAIRS];
+    int unsigned lt_at_max[NUM_PAIRS];
+  } freeze_monitor_t;
+
+  freeze_monitor_t freeze_monitor;
+
+  function automatic void freeze_monitor_start();
+    freeze_monitor.on = 1'b1;
+    freeze_monitor.cycles = 0;
+    freeze_monitor.block_ends = 0;
+    freeze_monitor.healthy_ends = 0;
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      freeze_monitor.frozen[p] = 0;
+      freeze_monitor.ratio_max[p] = 0.0;
+      freeze_monitor.block_at_max[p] = 0;
+      freeze_monitor.level_at_max[p] = 0;
+      freeze_monitor.lt_at_max[p] = 0;
+    end
+  endfunction
 
   function automatic void fail(string msg);
     error_count++;
@@ -1022,6 +1054,7 @@ package abt_tb_pkg;
     bit noise_on;
     bit override_on[NUM_PAIRS];
     int override_value[NUM_PAIRS];
+    real noise_gain[NUM_PAIRS];  // a step of the plant noise on one pair
     real crosstalk_log[NUM_PAIRS][RECORD_LEN];
     real rest_log[NUM_PAIRS][RECORD_LEN];
     real cancelled_log[NUM_PAIRS][RECORD_LEN];
@@ -1044,6 +1077,7 @@ package abt_tb_pkg;
       partner_phase = 0.0;
       cycles_per_symbol = 1;
       noise_on = 1;
+      foreach (noise_gain[p]) noise_gain[p] = 1.0;
       dump_start = -1;
       phase_state = -1;
       foreach (precode_row[p]) precode_row[p] = -1;
@@ -1117,7 +1151,7 @@ package abt_tb_pkg;
         x = position - real'(plant.ch.delay[p]) - plant.extra_delay[p];
         xtalk = plant.crosstalk(p);
         voltage = xtalk + plant.through(p, x);
-        if (noise_on) voltage += plant.noise_rms * noise_draws.gaussian();
+        if (noise_on) voltage += noise_gain[p] * plant.noise_rms * noise_draws.gaussian();
         value = longint'($floor(voltage + 0.5));
         if (value > 2047) value = 2047;
         if (value < -2048) value = -2048;

@@ -128,6 +128,33 @@ module tb_abt_top;
     end
   end
 
+  // FREEZE MONITOR
+  for (genvar p = 0; p < NUM_PAIRS; p++) begin : g_freeze_log
+    always @(posedge clk) begin
+      if (freeze_monitor.on && line_if.link_state == ST_DATA) begin
+        real ratio;
+        if (dut.u_seq.pair_freeze[p]) freeze_monitor.frozen[p]++;
+        ratio = real'(dut.mse_block[p]) / real'(dut.u_seq.u_freeze.g_pair[p].level_q);
+        if (ratio > freeze_monitor.ratio_max[p]) begin
+          freeze_monitor.ratio_max[p] = ratio;
+          freeze_monitor.block_at_max[p] = dut.mse_block[p];
+          freeze_monitor.level_at_max[p] = dut.u_seq.u_freeze.g_pair[p].level_q;
+          freeze_monitor.lt_at_max[p] = dut.mse_lt[p];
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (freeze_monitor.on && line_if.link_state == ST_DATA) begin
+      freeze_monitor.cycles++;
+      if (dut.u_seq.block_last) begin
+        freeze_monitor.block_ends++;
+        if (dut.u_seq.capture_healthy) freeze_monitor.healthy_ends++;
+      end
+    end
+  end
+
   // TWO-STATE START
   // An asynchronous clear acts on its level, so a flop behind a synchronized reset that is low
   // holds zero. A two-state random start can still leave such a reset low with its flops at

@@ -23,6 +23,7 @@ package abt_top_corner_tests_pkg;
   localparam int RECOVERY_SYMBOLS = 4096;  // MSE back within 1 dB after this
   localparam real RECOVERY_DB = 1.0;
   localparam int CLEAN_SYMBOLS = 8192;  // error-free window after a recovery
+  localparam real JUMP_MARGIN_DB = 6.0;  // a lost pair's block MSE over its jump level
   // Blocks of held constraint launches between a capture command and the earliest boundary
   localparam int CAPTURE_LEAD_5G = 5;
   localparam int CAPTURE_LEAD_2G5 = 2;
@@ -93,6 +94,10 @@ package abt_top_corner_tests_pkg;
       "mse_jump":
       fork
         mse_jump(env);
+      join
+      "mse_step":
+      fork
+        mse_step(env);
       join
       default: fail({"unknown test ", name});
     endcase
@@ -1064,6 +1069,7 @@ package abt_top_corner_tests_pkg;
     datas = env.entries[ST_DATA];
 
     // short jump: the pair freezes alone, for at least the hold time after it
+    freeze_monitor_start();
     env.frontend.override_value[pair] = 0;
     env.frontend.override_on[pair] = 1'b1;
     first = env.cycles;
@@ -1096,9 +1102,14 @@ package abt_top_corner_tests_pkg;
          frozen_first,
          frozen_last
          ));
+    freeze_monitor.on = 1'b0;
     $display("RESULTS of mse_jump (make test), %s at %s: pair %0d frozen %0d to %0d cycles after a %0d-block jump, hold %0d blocks",
              channel, rate_name(slow), pair, frozen_first - first, frozen_last - first,
              SHORT_BLOCKS, hold_blocks);
+    report_jump_levels();
+    check(10.0 * $log10(freeze_monitor.ratio_max[pair]) >= JUMP_MARGIN_DB, $sformatf(
+          "pair %0d: highest block MSE only %0.2f dB over its jump level, %0.1f dB needed", pair,
+          10.0 * $log10(freeze_monitor.ratio_max[pair]), JUMP_MARGIN_DB));
     check(others_frozen == 0, $sformatf(
           "other pairs frozen in %0d of %0d STATUS reads with only pair %0d disturbed",
           others_frozen,
@@ -1148,6 +1159,163 @@ package abt_top_corner_tests_pkg;
     irq_expect(env, irq_bit(IRQ_FREEZE_LIMIT) | irq_bit(IRQ_RESTORE_DONE), irq_bit(
                IRQ_RESTORE_REFUSED) | irq_bit(IRQ_FALLBACK) | irq_bit(IRQ_CLIP), "long MSE jump");
     check_recovered(env, env.state_since, "restore after the long MSE jump");
+  endtask
+
+  // The highest block MSE of every pair against its jump level since the monitor started.
+  function automatic void report_jump_levels();
+    $display("pair  highest block MSE  jump level  long-term MSE  over the level dB");
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      $display("%4d  %17s  %10s  %13s  %17.2f", p,
+               $sformatf("0x%04h", freeze_monitor.block_at_max[p]),
+               $sformatf("0x%04h", freeze_monitor.level_at_max[p]),
+               $sformatf("0x%04h", freeze_monitor.lt_at_max[p]),
+               10.0 * $log10(freeze_monitor.ratio_max[p]));
+    end
+  endfunction
+
+  // MSE JUMP WITH A NOISE STEP
+  // One pair's ADC is held at mid-scale for two blocks while the plant noise of that pair
+  // steps up by +noise_db for good. With +outcome=thaw its MSE settles under the EQ exit
+  // level, the pair must leave the freeze on its own and the link stay in DATA. With
+  // +outcome=fallback its MSE stays at or above that level, the pair stays frozen, the
+  // freeze limit raises a retrain, and the post-restore check falls back to training.
+  task automatic mse_step(abt_env env);
+    localparam int SHORT_BLOCKS = 2;
+    string              channel;
+    string              outcome;
+    bit                 slow;
+    bit                 ok;
+    int                 epoch;
+    int                 pair;
+    int                 hold_blocks;
+    int                 limit_blocks;
+    real                noise_db;
+    logic        [31:0] freeze;
+    logic        [31:0] thresholds;
+    logic        [31:0] mse;
+    logic        [15:0] eq_exit;
+    longint             first;
+    longint             last;
+    longint             thawed;
+    longint             frozen_from;
+    longint             left;
+    int unsigned        datas;
+    int unsigned        restores;
+    poll_t              polls        [$];
+    defaults = 1;
+    full_training = 1;
+    channel = link_channel();
+    slow = link_slow();
+    noise_db = arg_real("noise_db", 6.0);
+    outcome = arg_string("outcome", "thaw");
+    if (outcome != "thaw" && outcome != "fallback") begin
+      fail({"unknown outcome ", outcome});
+      return;
+    end
+    setup(env, channel, slow, 16'hFFFF, ok);
+    if (!ok) return;
+    capture(env, slow, ok, epoch);
+    if (!ok) return;
+    env.read(REG_FREEZE, freeze);
+    env.read(REG_MSE_THRESH, thresholds);
+    hold_blocks  = int'(freeze[7:0]);
+    limit_blocks = int'(freeze[31:16]);
+    eq_exit = thresholds[15:0];
+    env.symbols(16 * BLOCK_LEN);
+    pair = rand_range(NUM_PAIRS - 1);
+    irq_clear(env);
+    datas = env.entries[ST_DATA];
+    restores = env.entries[ST_RESTORE];
+
+    // the event, and the noise step that outlasts it
+    freeze_monitor_start();
+    env.frontend.override_value[pair] = 0;
+    env.frontend.override_on[pair] = 1'b1;
+    env.frontend.noise_gain[pair] = 10.0 ** (noise_db / 20.0);
+    first = env.cycles;
+    env.clk_cycles(SHORT_BLOCKS * block_cycles);
+    env.frontend.override_on[pair] = 1'b0;
+    last = env.cycles;
+    note($sformatf("pair %0d held at mid-scale from cycle %0d to %0d, its noise %0.1f dB up from %0d",
+                   pair, first, last, noise_db, first));
+
+    if (outcome == "thaw") begin
+      // thaws within the hold and the settling of the short-term MSE, and stays in DATA
+      thawed = -1;
+      while (env.cycles < last + (hold_blocks + 24) * block_cycles) begin
+        poll_status(env, polls);
+        if (thawed < 0 && polls.size() > 1 && !polls[polls.size()-1].status[20+pair] &&
+            polls[polls.size()-2].status[20+pair]) begin
+          thawed = polls[polls.size()-1].start;
+        end
+      end
+      freeze_monitor.on = 1'b0;
+      report_jump_levels();
+      check(freeze_monitor.frozen[pair] > 0, $sformatf("pair %0d never frozen", pair));
+      check(thawed >= 0 && !polls[polls.size()-1].status[20+pair], $sformatf(
+            "pair %0d still frozen %0d blocks after the event", pair, hold_blocks + 24));
+      env.read(REG_PAIR + 16'(16 * pair), mse);
+      $display("RESULTS of mse_step (make test), %s at %s: pair %0d with %0.1f dB more noise thawed %0d cycles after the event, MSE then 0x%04h (%0.1f dB), EQ exit level 0x%04h",
+               channel, rate_name(slow), pair, noise_db, thawed - last, mse[15:0],
+               10.0 * $log10((real'(mse[15:0]) + 0.5) / 65536.0), eq_exit);
+      check(mse[15:0] < eq_exit, $sformatf(
+            "pair %0d: MSE 0x%04h not under the EQ exit level after the step, the test needs a smaller one",
+            pair, mse[15:0]));
+      // past the freeze limit the link is still in DATA
+      while (env.cycles < last + (limit_blocks + 32) * block_cycles) begin
+        @(negedge env.line_vif.clk);
+        if (env.line_vif.link_state != ST_DATA) break;
+      end
+      check(env.line_vif.link_state == ST_DATA && env.entries[ST_DATA] == datas, $sformatf(
+            "link left DATA after a jump whose MSE settled under the EQ exit level, state %0d",
+            env.line_vif.link_state));
+      irq_expect(env, '0, irq_bit(IRQ_FREEZE_LIMIT) | irq_bit(IRQ_FALLBACK) | irq_bit(
+                 IRQ_RESTORE_DONE), "noise step under the EQ exit level");
+      env.read(REG_STATUS, freeze);
+      check(freeze[20+pair] == 1'b0, $sformatf("pair %0d frozen again at the end", pair));
+    end else begin
+      // frozen while its MSE stays high, then the freeze limit, the restore and the fallback
+      while (env.line_vif.link_state == ST_DATA &&
+             env.cycles < first + (limit_blocks + 32) * block_cycles) begin
+        poll_status(env, polls);
+        if (polls.size() % 64 == 0) begin
+          env.read(REG_PAIR + 16'(16 * pair), mse);
+          note($sformatf("pair %0d: MSE 0x%04h, STATUS.FREEZE 0x%h", pair, mse[15:0],
+                         polls[polls.size()-1].status[23:20]));
+        end
+      end
+      freeze_monitor.on = 1'b0;
+      report_jump_levels();
+      if (env.line_vif.link_state == ST_DATA) begin
+        fail($sformatf("link still in DATA %0d blocks into the noise step", limit_blocks + 32));
+        return;
+      end
+      left = env.state_since - first;
+      frozen_from = -1;
+      foreach (polls[i]) begin
+        if (polls[i].status[20+pair]) begin
+          if (frozen_from < 0) frozen_from = polls[i].start;
+        end else if (frozen_from >= 0 && polls[i].stop < env.state_since) begin
+          fail($sformatf("pair %0d thawed in cycle %0d with its MSE over the EQ exit level", pair,
+                         polls[i].start));
+          break;
+        end
+      end
+      check(frozen_from >= 0, $sformatf("pair %0d never frozen", pair));
+      $display("RESULTS of mse_step (make test), %s at %s: pair %0d with %0.1f dB more noise kept frozen, link left DATA for state %0d after %0d cycles, freeze limit %0d blocks",
+               channel, rate_name(slow), pair, noise_db, env.line_vif.link_state, left,
+               limit_blocks);
+      check(left >= (limit_blocks - 1) * block_cycles && left <= (limit_blocks + 12) * block_cycles,
+            $sformatf("link left DATA %0d cycles into the step, freeze limit %0d blocks", left,
+                      limit_blocks));
+      check(env.line_vif.link_state == ST_RESTORE, "the freeze limit did not lead to a restore");
+      wait_fallback(env, 8 * RESTORE_LIMIT + 256 * block_cycles, ok);
+      if (!ok) return;
+      check_fallback_state(env);
+      irq_expect(env, irq_bit(IRQ_FREEZE_LIMIT) | irq_bit(IRQ_MSE_CHECK_FAIL) | irq_bit(
+                 IRQ_FALLBACK), '0, "noise step over the EQ exit level");
+      check(env.entries[ST_RESTORE] == restores + 1, "more than one restore before the fallback");
+    end
   endtask
 
   // RATE CHANGE ACROSS A FAST RETRAIN

@@ -20,6 +20,7 @@ package abt_top_tests_pkg;
     int     switch_window;   // strobes checked on each side of the precode switch
     bit     switch_only;     // data-mode symbol errors away from the switch are only reported
     int     data_windows;    // cancellation windows spread over DATA, the end window included
+    bit     check_freeze;    // no pair frozen and every block end a healthy capture boundary
   } link_config_t;
 
   // Block state at a capture boundary, read back through the snapshot window
@@ -656,15 +657,31 @@ package abt_top_tests_pkg;
     cfg.switch_window = 0;
     cfg.switch_only = 0;
     cfg.data_windows = 2;
+    cfg.check_freeze = 0;
     case (name)
       "link_master_5g": ;
       "link_master_5g_long": begin
         cfg.data_symbols = 200_000;
         cfg.data_windows = 16;
         cfg.compare_model = 0;
+        cfg.check_freeze = 1;
       end
       "link_master_2g5": cfg.rate = "2g5";
+      "link_master_2g5_long": begin
+        cfg.rate = "2g5";
+        cfg.data_symbols = 120_000;
+        cfg.data_windows = 16;
+        cfg.compare_model = 0;
+        cfg.check_freeze = 1;
+      end
       "link_master_5g_short": cfg.channel = "short10m";
+      "link_master_5g_short_long": begin
+        cfg.channel = "short10m";
+        cfg.data_symbols = 120_000;
+        cfg.data_windows = 16;
+        cfg.compare_model = 0;
+        cfg.check_freeze = 1;
+      end
       "link_slave_5g_p100": begin
         cfg.slave = 1;
         cfg.ppm   = 100.0;
@@ -902,6 +919,7 @@ package abt_top_tests_pkg;
       finish_dump(env, fd);
       return;
     end
+    if (cfg.check_freeze) freeze_monitor_start();
     env.read_expect(REG_IRQ_STATUS, 32'h1, 32'h1, "IRQ_STATUS.DATA_UP");
     check(env.line_vif.irq === 1'b1 && env.irq_monitor.rises > 0, "irq_o not raised by DATA_UP");
     env.read_expect(REG_STATUS, 32'h0F01_0009, 32'h0F01_000F, "STATUS in DATA");
@@ -949,6 +967,7 @@ package abt_top_tests_pkg;
     env.sink.snr_on = 0;
     snr_lines[1] = env.frontend.count - env.frontend.dump_start;
     ended = env.frontend.count;
+    if (cfg.check_freeze) check_no_freeze(env);
     if (env.line_vif.link_state != ST_DATA)
       fail($sformatf("link left DATA during the data phase, state %0d", env.line_vif.link_state));
     env.symbols(1100);
@@ -1297,6 +1316,28 @@ package abt_top_tests_pkg;
 
   // Cancellation in the saved window, once the partner has been on the line
   // long enough to find the lag of the cancelled stream.
+  // Every pair unfrozen and every block end of DATA a healthy capture boundary since DATA
+  // began, with the highest block MSE of each pair against its jump level.
+  task automatic check_no_freeze(abt_env env);
+    freeze_monitor.on = 1'b0;
+    $display("RESULTS of the freeze monitor (make test): %0d cycles of DATA, %0d of %0d block ends healthy capture boundaries",
+             freeze_monitor.cycles, freeze_monitor.healthy_ends, freeze_monitor.block_ends);
+    $display("pair  frozen cycles  highest block MSE  jump level  long-term MSE  margin dB");
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      $display("%4d  %13d  %17s  %10s  %13s  %9.2f", p, freeze_monitor.frozen[p],
+               $sformatf("0x%04h", freeze_monitor.block_at_max[p]),
+               $sformatf("0x%04h", freeze_monitor.level_at_max[p]),
+               $sformatf("0x%04h", freeze_monitor.lt_at_max[p]),
+               -10.0 * $log10(freeze_monitor.ratio_max[p]));
+      check(freeze_monitor.frozen[p] == 0, $sformatf(
+            "pair %0d frozen for %0d cycles of undisturbed DATA", p, freeze_monitor.frozen[p]));
+    end
+    check(freeze_monitor.block_ends > 0 && freeze_monitor.cycles > 0, "no DATA block end seen");
+    check(freeze_monitor.healthy_ends == freeze_monitor.block_ends, $sformatf(
+          "%0d of %0d block ends of undisturbed DATA not healthy capture boundaries",
+          freeze_monitor.block_ends - freeze_monitor.healthy_ends, freeze_monitor.block_ends));
+  endtask
+
   task automatic measure_saved(input abt_env env, input string where, ref real cancel[NUM_PAIRS]);
     int lag;
     lag = env.frontend.find_lag(env.frontend.count - 1100, 1024, 1023);
