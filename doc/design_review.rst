@@ -26,6 +26,13 @@ while locked, the timing loop's tracking gear from EXCHANGE on, and the row
 shifts of the snapshot records. No test was run for these rows, and the
 tests they name were not run again.
 
+Rows R32 to R39 review the MSE jump check and the thaw of a frozen pair,
+which replace the comparison of the 128-symbol MSE with the held long-term
+MSE plus ``MSE_THRESH.JUMP``. R32 and R33 are the failures that led to the
+change, and R34 to R39 work the new check through a freeze, a restart, a
+restore and fast retrain, a rate change and the capture boundary. The tests
+they name were run in the simulator on the tree of the change.
+
 .. list-table::
    :header-rows: 1
    :widths: 5 35 8 32 20
@@ -489,3 +496,98 @@ tests they name were not run again.
        ``snap_random_s4`` (rows narrowed, shifts beyond the record and at
        the row limit), ``canceller_snap_5g_s1``, ``top_parts_10m_5g_s1``;
        we did not find a test that stores an all-zero record
+   * - R32
+     - A pair frozen by a jump whose MSE settles more than the margin over its
+       held long-term MSE never thaws, because the long-term MSE holds while
+       the pair is frozen, and the freeze limit then retrains the link. Seen
+       on the 100 m channel at 2.5G (seeds 1 and 3), where pair 0 froze on
+       entry to DATA and the link fell back to LISTEN after 256 blocks.
+     - high
+     - A jumped pair thaws once its short-term MSE has stayed under
+       ``MSE_THRESH.EQ`` for a whole hold, and a jump disarms the pair until
+       its block MSE is back under its level, so only a block MSE over both
+       the level and the EQ exit level freezes it again. A pair whose MSE
+       stays at or above the EQ exit level stays frozen and reaches the
+       freeze limit (sequencer note, Freeze).
+     - ``seq_s1`` (settled between the level and the EQ exit level, thaw,
+       refreeze and re-arm), ``top_mse_step_thaw_trained_10m_5g_s1`` (6 dB
+       noise step, thawed 892 cycles after the event, link kept in DATA),
+       ``top_mse_step_fallback_trained_10m_5g_s1`` (24 dB noise step, MSE
+       0x0A02 to 0x0E68, frozen until the freeze limit, restore, fallback)
+   * - R33
+     - The 128-symbol MSE of a healthy link scatters widely against its
+       long-term MSE. A 10 m link at 5G froze some pair in 7 of 8 reads with
+       the earlier margin, so other pairs were frozen during an event on one
+       pair and most capture boundaries were unhealthy, while a pair whose
+       ADC was held at mid-scale for two blocks reached only 0x2CB2 against
+       a level of 0x314A and did not freeze.
+     - high
+     - The check takes the plain mean of the squared error over 64 symbols
+       against ``max(MSE_THRESH.RATIO * long-term MSE, MSE_THRESH.FLOOR)``,
+       with a ratio of 2.75 and a floor of 0x1000 from the long DATA runs
+       below and the jump tests (register note, Reset values).
+     - ``top_link_master_5g_long_s1``, ``top_link_master_10m_5g_long_s1``,
+       ``top_link_master_2g5_long_s1`` (no pair frozen, every block end a
+       healthy boundary), ``top_mse_jump_trained_10m_5g_s1`` and
+       ``top_mse_jump_trained_100m_5g_s1`` (6.17 and 7.34 dB over the level),
+       ``rxeq_lock_trained_s1`` (block MSE against a bench reference). The
+       margin left on pair 1 of the 100 m link at 5G is small (known issues,
+       jump_margin_100m).
+   * - R34
+     - Freeze. A clip in DATA on a pair that a jump has already frozen
+       reloads the same hold, and a jump on a pair frozen by a clip sets the
+       jump state, so the later of the two ends the freeze. A jumped pair
+       whose MSE stays over the EQ exit level stays frozen past the hold.
+     - none
+     - The specification answers it.
+     - ``seq_s1``, ``top_clip_burst_trained_10m_5g_s1``,
+       ``top_mse_step_fallback_trained_10m_5g_s1``
+   * - R35
+     - Restart. ``pipe_restart`` clears the block mean and its symbol count
+       with the other averages, and the jump check runs only in DATA, so the
+       first block mean of DATA covers symbols of EXCHANGE, whose error is
+       that of the same decisions. Leaving DATA clears the jump state and
+       arms every pair.
+     - none
+     - The specification answers it.
+     - ``seq_s1``, ``top_link_master_*_long_s1`` (no freeze from the first
+       DATA cycle on)
+   * - R36
+     - Restore and fast retrain. A restore enters DATA with every pair
+       armed, and the block MSE of the refill can lie over the level. Such a
+       pair freezes for a hold, which delays the post-restore check by at
+       most that hold, and a pair still at or above the EQ exit level stays
+       frozen and the check or the freeze limit falls back, as before.
+     - none
+     - The specification answers it. A restore that leaves a pair frozen for
+       a hold has not been seen.
+     - ``top_retrain_trained_100m_5g_s1``, ``top_retrain_trained_10m_5g_s1``,
+       ``top_retrain_trained_100m_2g5_s1``, ``top_mse_jump_trained_*`` (long
+       jump, restore and clean window)
+   * - R37
+     - Rate change. The block mean counts symbols, so a block is 64 symbols
+       at either rate, and the level does not depend on the rate. A retrain
+       with a new rate leaves DATA, which clears the jump state.
+     - none
+     - The specification answers it.
+     - ``top_link_master_2g5_long_s1``, ``top_retrain_rate_down_trained_10m_s1``,
+       ``top_retrain_rate_up_trained_10m_s2``
+   * - R38
+     - Capture boundary health. A boundary is healthy only with no pair
+       frozen, so every false jump skips a capture. With the new defaults no
+       pair froze in the long runs, and the short-term MSE also stayed within
+       ``MSE_MARGIN.CAPTURE`` of its long-term value at every block end.
+     - none
+     - The specification answers it.
+     - ``top_link_master_5g_long_s1`` (3,143 of 3,143 block ends healthy),
+       ``top_link_master_10m_5g_long_s1`` (1,893 of 1,893),
+       ``top_link_master_2g5_long_s1`` (1,892 of 1,892),
+       ``top_capture_in_gear_*``
+   * - R39
+     - The jump level lies in the middle of a narrow window on pair 1 of the
+       100 m link at 5G. Its healthy block MSE came within 0.89 dB of the
+       level, and a lost pair lies about 6.2 dB over it, so no pair of
+       register values gives both sides much room there.
+     - medium
+     - Not fixed. Listed in the known issues (jump_margin_100m).
+     - ``top_link_master_5g_long_s1``, ``top_mse_jump_trained_100m_5g_s1``

@@ -391,19 +391,23 @@ FFE, DFE and AGC adaptation stop) while one of these holds:
 * in DATA, the pair was frozen by a jump and its short-term MSE has been at or
   above ``MSE_THRESH.EQ`` within the last ``FREEZE.HOLD`` blocks.
 
-A pair that has lost its signal therefore freezes within two blocks, and
+A pair that loses its signal freezes once the first block MSE that holds its
+lost symbols is complete, and the receive pipeline takes most of that time. It
 thaws on its own once the event has passed and its short-term MSE has stayed
 under the EQ exit level for ``FREEZE.HOLD`` blocks, even when its MSE has
-settled at a new level over the jump level of its held long-term MSE. After such a thaw only a block MSE over
-both its jump level and ``MSE_THRESH.EQ`` freezes it again, until a block MSE
-is back under its jump level. A pair whose short-term MSE stays at or above
-the EQ exit level stays frozen, and in DATA a freeze of ``FREEZE.LIMIT``
-blocks raises a retrain request. Leaving DATA ends every jump freeze.
+settled at a new level over the jump level of its held long-term MSE. After
+such a thaw only a block MSE over both its jump level and ``MSE_THRESH.EQ``
+freezes it again, until a block MSE is back under its jump level. A pair whose
+short-term MSE stays at or above the EQ exit level stays frozen, and in DATA
+a freeze of ``FREEZE.LIMIT`` blocks raises a retrain request. Leaving DATA
+ends every jump freeze.
 
 With the register defaults no pair froze in undisturbed DATA of 200,000
 symbols on the 100 m channel at 5G and 120,000 symbols on the 10 m channel at
-5G and the 100 m channel at 2.5G, and a pair whose ADC was held at mid-scale
-for two blocks reached a block MSE at least 6 dB over its jump level.
+5G and the 100 m channel at 2.5G. A pair whose ADC was held at mid-scale for
+two blocks froze and reached a block MSE 6.17 dB over its jump level on the
+10 m link at 5G, 7.34 dB on the 100 m link at 5G and 7.72 dB at 2.5G (pair 2,
+``top_mse_jump_trained_*``).
 
 .. list-table::
    :header-rows: 1

@@ -36,6 +36,7 @@ echo_parts_10m                The echo of the 10 m channel files does not end wi
 inactive_partitions           No port shows the coefficients of an inactive partition. The partition tests see them in the residual echo and NEXT, fitted on each TX pair's codes over 4,096 symbols, whose taps at the inactive lags must equal the plant's. The fit fails an inactive partition that holds more than half of its taps only where the plant's taps there stand above the fit noise, which on the 10 m link at 5G holds for pairs 1 to 3 but not for pair 0 (tail 69.4 dB, noise 71.6 dB under the echo and NEXT). Treating one active partition as inactive, on a copy of the bench, fails every pair, by 0.5 to 4.1 dB, where the cancellation bound of 2 dB slack does not fail. The model comparison cannot see the count either: the same run replayed with 8 partitions instead of 7 moved the model's SNR by at most 0.02 dB. After a restore that fails as in restore_cancellation the fit noise rises to 36 to 45 dB under the echo and NEXT.
 model_high_snr                The requirement's reference is the double-precision model on the 100 m reference channel, and there every pair of the link tests is within 0.21 dB of it (top_link_master_5g_s1, top_link_master_2g5_s1, top_link_slave_2g5_p100_s4, top_retrain_trained_100m_5g_s1 and _2g5_s1). On the 10 m links at 47 to 53 dB the block is up to 0.93 dB below the double-precision model (pair 3 of top_precode_phase_5g_c2_s1, and 9 of the 60 pairs of the 10 m link tests are more than 0.5 dB below), which is outside the requirement's channel, and these tests hold it within 0.5 dB of the model in the formats of the equalizer and converter notes instead, where it is within 0.42 dB. The cause of the gap is found: those formats, mostly the 14-bit FFE taps of the filter, cost 0.17 to 0.44 dB on these links and 0.17 to 0.51 dB all together (dv/model/formats_study.py on top_precode_skew_s1), and the rest is the block's own distance from the formats model. The margin of the formats check is 0.08 dB.
 slicer_error_wander           In DATA the slicer error is dominated by a slow component. Its mean over 128 symbols carries 35 to 42 % of its power on the 100 m channel at 2.5G and 43 to 75 % on the 10 m channel at 5G (top_link_master_2g5_s1, top_model_short_5g_s1), and excursions of about 0.5 levels over some 64 symbols give the bursts of errors one code off in those tests and the precode phase tests. A least-squares fit of the error on the partner's precoded symbols, rebuilt from the decisions and the exported taps of the recorded runs (a one-off script, not in the suite), explains 68 to 83 % of its power on the 100 m channel and 86 to 88 % on the 10 m channel by the symbols 25 to 300 back, and 1 to 7 % by the 24 symbols that the precoder covers. Pair 1 of the 10 m link, which has precursor ISI, reaches 87 % only with the 8 symbols ahead included. The wander is therefore post-cursor ISI beyond the precoder's span that the trained FFE leaves (top_link_master_2g5_s1).
+jump_margin_100m              The MSE jump check has little room on pair 1 of the 100 m link at 5G, whose long-term MSE (0x0701 to 0x07BD, -15.4 dB) lies 1.3 dB under the EQ exit level. In 200,000 undisturbed DATA symbols its block MSE came within 0.89 dB of its jump level (0x1013 against 0x13BB, top_link_master_5g_long_s1), while a pair that loses its signal reaches at most about 0x56A7 there, 6.2 dB over the level at that pair's highest long-term MSE. The two needs leave about 1.2 dB to share on that pair whatever the register values, so another draw or a longer run can freeze it for a hold without an event. On the 10 m link the lost pair's block MSE reached only 0x422D, 6.17 dB over the floor (top_mse_jump_trained_10m_5g_s1, pair 2), which bounds the floor from above. Only pair 2 of seed 1 was disturbed in the jump tests, and no other seed was run.
 freeze_latency                Found by reasoning, not tested: a freeze starts in the cycle after a clip at the ADC and lasts at least FREEZE.HOLD - 1 blocks, while the cancelled value of the clipped sample reaches the DC trim and the AGC 297 cycles later at 5G (355 at 2.5G). The default hold of 8 blocks covers that, but a hold below 6 blocks at 5G (4 at 2.5G) lets the trim take the clipped samples, and the register note gives no minimum (design review R22).
 ============================  ==========================================================================
 
@@ -51,8 +52,6 @@ start was connected.
 Test or target                                     Reason
 =================================================  ===========================================================================
 top_cable_swap_trained_10m_5g_s1                   After the swap from the 10 m to the 100 m cable the restore's MSE check fails and the link falls back to full training as it must, but on the new cable EQ reaches its 4,096-block limit with pair 2 at -11.1/-9.9 dB (short/long term, the other pairs -15.7 to -18.3 dB, correlation 8.88 levels) and the link falls back again. The gains held after TIMING on the new cable were 545, 552, 533 and 506, as on a first training of that cable. Before the AGC held the mean of its gain the same seed passed, but seed 3 (run by hand) made 8 symbol errors in DATA on the new cable there and 4 with the mean, and seeds 2 and 4 pass with it, so full training after a cable swap on this channel is not yet robust. Not traced.
-top_mse_jump_trained_10m_5g_s1                     Pair 2's ADC held at mid-scale for 2 blocks raised its short-term MSE to 0x2CB2 only, under the jump level of 0x314A (long-term 0x014A plus MSE_THRESH.JUMP 0x3000), so the pair was not frozen. Before the AGC held the mean of its gain the same seed crossed the level, and seeds 2 to 4 (run by hand) pass with it. A complete loss of a pair's signal for 2 blocks thus lands within about 10 % of the jump threshold, and whether it freezes depends on the draw.
-freeze_lockup                                      The long-term MSE holds while its pair is frozen (receive equalizer note, MSE), and the jump check compares the short-term MSE with it, so a pair whose MSE settles more than MSE_THRESH.JUMP above the held value never thaws, and the freeze limit then raises a retrain. On the 100 m channel at 2.5G (seeds 1 and 3) pair 0 froze on entry to DATA with its long-term MSE held at 0x1888 and 0x1D4E while its MSE stayed at 0x2944 to 0x4BFF, and after 256 blocks the link fell back to LISTEN, with no snapshot to restore. Those pairs had left EQ on a dip of their short-term MSE. EQ now also waits for the long-term MSE, so a pair enters DATA with a long-term MSE under 0x0A00 and freezes on a jump only above 0x3A00 (-6.4 dB), which a pair that still follows the partner should not reach (data_mse_swing saw up to 0x2D75). The seed-1 runs now time out in EQ instead. The mechanism itself is unchanged, and in the probe of data_pair_failure the link again left DATA after 16,448 symbols, the length of the freeze limit.
 data_pair_failure                                  On seed 2 on the 100 m channel at 2.5G a pair that left EQ with both MSE averages under the threshold (long-term -14.1 dB) stopped following the partner in DATA. In top_retrain_capture_trained_at_100m_2g5_s2 pair 0 read 0x5F6A (-4.3 dB) 50 blocks into DATA. In a probe of top_link_master_2g5 on seed 2 (not in the list) EQ ended after about 3,150 blocks, pair 1 erred from 56 symbols after the partner's first precoded symbol, made 8,448 errors in 16,448 DATA symbols, and the link fell back to LISTEN after them (pair 2, which failed there with the earlier exit, made none). top_precode_phase_2g5_c3_s1 shows the same on pair 1 from the switch symbol. The cause is not found.
-data_mse_swing                                     With no disturbance, the short-term MSE of a 10 m link at 5G in DATA moved between 0x021B and 0x0C7D on pair 0 and between 0x0691 and 0x2D75 on pair 1 in consecutive reads 50 blocks apart, far beyond the 12 % scatter that the MSE_THRESH.JUMP default assumes. Some pair was frozen by the jump check in 7 of 8 such reads, so other pairs freeze during a clip or jump on one pair and most capture boundaries are unhealthy. The cause is not found.
+data_mse_swing                                     With no disturbance, the short-term MSE of a 10 m link at 5G in DATA once moved between 0x021B and 0x0C7D on pair 0 and between 0x0691 and 0x2D75 on pair 1 in consecutive reads 50 blocks apart, and the jump check of that tree froze some pair in 7 of 8 such reads. On the tree of the block MSE jump check it is not seen: over 120,000 undisturbed DATA symbols of top_link_master_10m_5g_long_s1 the short-term MSE stayed under 0x00C8 and the block MSE under 0x0116 (long-term 0x0022 to 0x006B), and the reads of top_mse_jump_trained_10m_5g_s1 lie between 0x001E and 0x0073. The cause of the earlier swing was not traced, so the line stays until a run shows what removed it.
 =================================================  ===========================================================================

@@ -518,11 +518,16 @@ on it. We chose each one as follows.
   undisturbed DATA of ``top_link_master_5g_long_s1`` (100 m, 5G, 200,000
   symbols), ``top_link_master_10m_5g_long_s1`` (10 m, 5G, 120,000 symbols) and
   ``top_link_master_2g5_long_s1`` (100 m, 2.5G, 120,000 symbols), and from the
-  jump tests at 5G. The highest block MSE of a healthy pair was 0x1076 with a
-  long-term MSE of 0x0701 to 0x07BD (pair 1 of the 100 m link at 5G, 2.29
-  times its long-term MSE at most), 0x0AF7 on the other pairs of that link,
-  0x02C2 at 2.5G and 0x0116 on the 10 m link. A pair whose ADC was held at
-  mid-scale for two blocks reached a block MSE of 0x56A7 on the 100 m link
+  jump tests at 5G. Recomputed from the soft values and decisions that these
+  tests record (``dv/model/mse_jump_study.py``, the same figures before and
+  after the block MSE), with the window at every eighth symbol offset, the
+  highest block MSE of a healthy pair was 0x1076
+  with a long-term MSE of 0x0701 to 0x07BD (pair 1 of the 100 m link at 5G,
+  2.29 times its long-term MSE at most), 0x0AF7 on the other pairs of that
+  link, 0x02C2 at 2.5G and 0x0116 on the 10 m link. On the tree of the block
+  MSE the block's own windows reached 0x1013 on that pair (interface
+  specification, MSE and freeze). A pair whose ADC was held at mid-scale for
+  two blocks reached a block MSE of 0x56A7 on the 100 m link
   and 0x422D on the 10 m link (``top_mse_jump_trained_100m_5g_s1``,
   ``top_mse_jump_trained_10m_5g_s1``). The floor must lie 6 dB under the
   lower of these (0x108B), and over the healthy pairs that the ratio does not

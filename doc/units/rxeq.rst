@@ -1217,7 +1217,7 @@ block mean, but a pair that loses its signal for two blocks lifts ``mse_o``
 only to about 0.63 of its random-decision value of 0x5555, while at least one
 of its block means reaches that value. An exponential average over 32
 symbols reached 0x118F on the same pair. The figures come from the soft
-values and decisions that the test records, recomputed offline.
+values and decisions that the test records (``dv/model/mse_jump_study.py``).
 
 The sequencer leaves EQ only when both averages of every pair are under
 ``MSE_THRESH.EQ``. The short-term average alone scatters by several dB around
