@@ -1333,6 +1333,7 @@ Port                      Dir   Function
 ``ted_decision_o``        out   pair A decision for the timing detector
 ``modulo_active_o``       out   the pair slices precoded symbols
 ``mse_o``, ``mse_lt_o``   out   short- and long-term MSE of each pair
+``mse_block_o``           out   mean square error of each pair's last 64 symbols
 ``dfe_taps_o``            out   DFE taps in s3.10, ``[pair][k-1]`` is ``b_k``
 ``ffe_taps_o``            out   FFE taps in s1.14, ``[pair][k]`` is ``c_k``
 ``ffe_load_i``            in    load ``ffe_load_taps_i`` into every FFE

@@ -512,6 +512,7 @@ Port                        Dir   Function
 ``cfg_i``, ``cmd_i``        in    configuration and command pulses
 ``clip_i``                  in    ADC clip per pair
 ``mse_i``, ``mse_lt_i``     in    short-term and long-term MSE per pair
+``mse_block_i``             in    block MSE per pair, for the jump check
 ``eq_start_done_i``         in    the equalizer start has given its last load
 ``freq_lock_i``             in    timing loop frequency lock
 ``thp_armed_i``             in    precoder holds an armed tap set
