@@ -583,7 +583,7 @@ master and a slave at 5G from IDLE to DATA and checks:
 * the MSE jump with the reset values of ``MSE_THRESH``: no freeze at the
   highest block MSE seen on a healthy link (0x1076 with a long-term MSE of
   0x07BD) or with a block MSE equal to its ratio level, a freeze of that pair
-  alone two cycles after one LSB more or after a block MSE of 0x5555, its
+  alone within three cycles of one LSB more or of a block MSE of 0x5555, its
   release after the hold, a jumped pair held while ``mse_i`` is at the EQ exit
   level and released a hold after it falls under, and, with a floor of
   0x0400, a pair that settles between its level and the EQ exit level: it
