@@ -31,9 +31,9 @@ which replace the comparison of the 128-symbol MSE with the held long-term
 MSE plus ``MSE_THRESH.JUMP``. R32 and R33 are the failures that led to the
 change, and R34 to R39 work the new check through a freeze, a restart, a
 restore and fast retrain, a rate change and the capture boundary. The tests
-they name were run in the simulator on the tree of the change, and
+they name were run in the simulator on the tree of the change.
 ``seq_s1``, ``rxeq_lock_trained_s1`` and ``top_mse_jump_trained_10m_5g_s1``
-under Verilator as well, with the same figures.
+also passed under Verilator, the last with the simulator's figures.
 
 .. list-table::
    :header-rows: 1
