@@ -513,7 +513,7 @@ also passed under Verilator, the last with the simulator's figures.
        freeze limit (sequencer note, Freeze).
      - ``seq_s1`` (settled between the level and the EQ exit level, thaw,
        refreeze and re-arm), ``top_mse_step_thaw_trained_10m_5g_s1`` (6 dB
-       noise step, thawed 892 cycles after the event, link kept in DATA),
+       noise step, thawed 1,032 cycles after the event, link kept in DATA),
        ``top_mse_step_fallback_trained_10m_5g_s1`` (24 dB noise step, MSE
        0x0A02 to 0x0E68, frozen until the freeze limit, restore, fallback)
    * - R33
