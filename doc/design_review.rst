@@ -33,8 +33,9 @@ change, and R34 to R39 work the new check through a freeze, a restart, a
 restore and fast retrain, a rate change and the capture boundary. The tests
 they name were run in the simulator on the tree of the change.
 ``seq_s1``, ``rxeq_lock_trained_s1``, ``top_mse_jump_trained_10m_5g_s1``,
-``top_mse_jump_trained_100m_5g_s1`` and the two ``top_mse_step`` tests also
-passed under Verilator, the top-level ones with the simulator's figures.
+``top_mse_jump_trained_100m_5g_s1``, the two ``top_mse_step`` tests and the
+three long link tests also passed under Verilator, the top-level ones with
+the simulator's figures.
 
 .. list-table::
    :header-rows: 1
