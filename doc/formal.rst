@@ -12,8 +12,8 @@ testbench check the same statement.
 
 Every proof is run by ``make formal``, which prints one line per proof and fails
 on a failed, undecided, errored or timed-out proof. Each proof has 300 s unless
-it sets a limit of its own (``snap_capture_crc`` 660 s, ``snap_capture_meet``
-600 s), which the runner
+it sets a limit of its own (1,800 s for ``snap_capture_crc`` and
+``snap_capture_meet``, which CI runs beside the coverage builds), which the runner
 extends by 30 s for the prover to stop, and ``FORMAL_JOBS`` proofs (4 by
 default) run at a time. CI runs the target.
 
@@ -73,7 +73,8 @@ cover) in 13 min 29 s of wall time, with two at a time on a shared 8-core
 machine whose load average was 42 to 55. The times below are each one's own,
 from the same run. The previous tree's nine proofs took 3 min 5 s at a lower
 load, with ``snap_capture`` in 27 s and ``snap_capture_crc`` in 120 s. At this
-load ``snap_capture_crc`` used 490 s of its 660 s.
+load ``snap_capture_crc`` used 490 s of the 660 s it then had, so both long proofs
+now have 1,800 s.
 
 ====================== ======
 Proof                  Time

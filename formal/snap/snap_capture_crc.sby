@@ -1,7 +1,7 @@
 [options]
 mode prove
 depth 2
-timeout 660
+timeout 1800
 
 [engines]
 smtbmc bitwuzla

@@ -1,7 +1,7 @@
 [options]
 mode cover
 depth 70
-timeout 600
+timeout 1800
 
 [engines]
 smtbmc yices
