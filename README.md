@@ -341,10 +341,12 @@ from, so a change that should leave a unit's logic as it is can be checked again
 existing layout. The target writes both commits, and the RTL files that differ between them,
 to `build/pnr/<unit>/eq/compared.txt`.
 
-Every routed netlist in the table was proved equal to the RTL it was laid out from. Each was
-also proved against the RTL of 3037af9, the newest of these commits, except that of `u_xform`,
-which was proved against b99e09d, whose RTL of that unit is the same. The proof of `u_regs` does not check its clock crossings. The proof of `u_ecsum` takes an
-unknown value of the RTL as any value, because the unit reads its 20-word error delay line with
-a 5-bit index and the RTL gives an unknown past its end. With the unknown taken as free no
-relation between the registers was found, and with the reset named the proof ran out of its
-budget.
+Every routed netlist in the table was proved equal to the RTL it was laid out from. Each but
+`u_ecsum` was also proved against the RTL of 3037af9, the newest of those commits, and that of
+`u_xform` against b99e09d, whose RTL of that unit is the same. The proof of `u_regs` does not
+check its clock crossings. `u_ecsum` reads its error delay line with an index that now folds
+past the last word, so its netlist of 059b35f is proved with unknowns taken as free, as every
+other unit's. The RTL of `u_conv`, `u_seq`, `u_rxeq`, `u_regs` and `u_timing` has changed
+since their rows (the AGC restart and mean, the freeze hold minimum and block MSE jump check,
+the s5.11 equalizer input, the polarity register and the timing restart in LISTEN), and those
+units have not been laid out or proved again (known issue pnr).
