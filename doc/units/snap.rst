@@ -177,10 +177,10 @@ and the join would come too early. The steps are:
    that is not filling, and the later points follow their lane. The first
    record's rows are written before the second is complete, and the next
    record of a stream may start two cycles after its point 31. Where a stream
-   brings a point in every cycle, as the capture proofs allow, the next
-   record's point 16 can reach the head of row 2 before the drain reads that
-   row, so the first point of row 2 is copied aside in the cycle of the shift
-   choice.
+   brings a point in every cycle, which the transform unit never sends and the
+   capture proofs no longer allow, the next record's point 16 could reach the
+   head of row 2 before the drain reads that row, so the first point of row 2
+   is copied aside in the cycle of the shift choice.
 
    We normalize because the capture stream is scaled to the peak of the
    partition's spectrum. A smooth partition of a trained link (the echo tail
