@@ -334,7 +334,8 @@ finds when it next tests the condition.
      - 31:16
      - ``LIMIT``
      - 256
-     - freeze length in DATA that raises a retrain request
+     - freeze length in DATA that raises a retrain request, in blocks. A
+       value below the hold time makes a single clip raise it.
    * - ``AGC``
      - 11:0
      - ``TARGET``
@@ -381,7 +382,8 @@ Gear schedules
 Each adaptive loop has one register at ``0x0040 + 4 * gear``, where ``gear`` is
 the ``gear_e`` code. A loop runs with step ``2^-SHIFT0`` for ``DUR0`` units of
 16 blocks, then with ``2^-SHIFT1`` for ``DUR1`` units, and with
-``2^-SHIFT_TRACK`` in DATA. After a fast retrain every loop runs a fixed
+``2^-SHIFT_TRACK`` in DATA. The FFE, the DFE and the timing loop take their
+tracking step from EXCHANGE on (Sequencer, Gear schedules). After a fast retrain every loop runs a fixed
 re-convergence gear of ``2^-(SHIFT_TRACK - 1)`` for the first 16 blocks of
 DATA, and ``2^-SHIFT_TRACK`` after them. The training gears are not used
 there, because the cancellers' ``SHIFT1`` is a step for the training error and
@@ -564,7 +566,10 @@ on it. We chose each one as follows.
   captures are not rare, so we kept the value. A margin of 0x2000 would have
   passed all but one of those block ends. The figures come from a monitor
   bound into the sequencer on a copy of the testbench (seed 1, the
-  simulator), which is not part of ``make test``.
+  simulator), which is not part of ``make test``. On the tree of the block
+  MSE jump check every block end of DATA was healthy in the long undisturbed
+  runs (``top_link_master_5g_long_s1``, ``top_link_master_10m_5g_long_s1``
+  and ``top_link_master_2g5_long_s1``, whose freeze monitor checks it).
 * ``MSE_MARGIN.RESTORE`` is 0x0280, which is 1 dB at the EQ threshold, the
   bound that the requirements set on the MSE after a fast retrain.
 * ``RESTORE.WINDOW`` is 128 blocks, twice the 4,096 symbols in which the MSE
