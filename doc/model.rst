@@ -610,7 +610,15 @@ Results
 
 The model's tests are the ``model_*`` entries of ``dv/tests.list``, and
 ``dv/model/test_rxeq.py`` checks the equalizer formats, the LMS timing and the
-loop controls per state against the notes. The figures below were printed by
+loop controls per state against the notes. The equalizer also runs the checks
+of a pair that no longer follows the partner in EQ (receive equalizer note):
+the restart to the unit impulse with its start owed again, and the turn of a
+pair whose largest FFE tap has the wrong sign, with an expected sign per pair
+for ``POLARITY.INVERT``. ``dv/model/test_rxeq_lock.py`` (``model_rxeq_lock``)
+fires each one on a constructed pair and keeps a trained pair quiet, and
+``dv/unit/rxeq/gen_restart_vectors.py`` takes the model's restart and turn as
+the expected outcome of the equalizer bench's ``rxeq_restart_*`` and
+``rxeq_turn_open_window_s3`` tests. The figures below were printed by
 these tests (seed 3 for the links, seed 7 for the canceller).
 
 .. list-table::
