@@ -31,6 +31,9 @@ equalizes, slices and deskews the four pairs for the PCS.
 - Data-mode canceller error rotated by the FFE phase of each bin
 - Mueller-Muller timing recovery for a loop-timed slave, deskew of up to 31 symbols
 - Fast-retrain snapshot of about 48 kbit with a CRC on each record
+- Adaptation frozen per pair on ADC clipping or on a jump of its 64-symbol MSE over its
+  long-term level, with a thaw of its own once the event has passed
+- Receive polarity per pair for a cable that swaps the wires of a pair
 - APB4 register interface on its own clock
 
 ## Running
@@ -190,12 +193,12 @@ Failing tests that are accepted for now are listed in
 | combined echo and NEXT cancellation in DATA, 10 m, 5G | none | 51.6 to 52.7 dB per pair, no symbol error in 15,291 symbols | `make test` (`top_model_short_5g_s1`) |
 | slicer SNR against the double-precision model, 100 m, 5G | within 0.5 dB | 0.08 to 0.26 dB below it, and 0.07 to 0.23 dB below the formats model (table below) | `make test` (`top_link_master_5g_s1`) |
 | slicer SNR against the double-precision model, 100 m, 2.5G | within 0.5 dB | 0.04 to 0.10 dB below it, and 0.02 to 0.05 dB from the formats model (table below) | `make test` (`top_link_master_2g5_s1`) |
-| slicer SNR against the model, 10 m, 5G | none, the requirement names the 100 m channel (the test holds the formats model within 0.5 dB) | 0.03 to 0.19 dB below the formats model, and 0.23 to 0.62 dB below the double-precision model (table below). In the other 10 m link tests up to 0.42 dB from the formats model and up to 0.93 dB below the double-precision model (known issue model_high_snr) | `make test` (`top_model_short_5g_s1`) |
-| combined echo and NEXT cancellation of a slave in DATA, 100 m, 5G | at least 50 dB | 53.2 to 54.4 dB at +100 ppm and 53.0 to 54.1 dB at -100 ppm, 52.8 to 54.0 dB and 53.3 to 54.0 dB at 0 ppm (seeds 1 and 3), each with no symbol error in about 27,200 symbols; slicer SNR 0.04 to 0.24 dB below the double-precision model on every pair (36.99, 35.06, 37.67 and 37.69 dB against 37.12, 35.21, 37.84 and 37.78 dB at +100 ppm) | `make test` (`top_link_slave_p100_s1`, `_m100_s2`, `_0ppm_s1`, `_0ppm_s3`) |
-| combined echo and NEXT cancellation of a slave in DATA, 100 m, 2.5G, +100 ppm | at least 50 dB | 55.9 to 56.4 dB, slicer SNR 37.37, 42.02, 43.45 and 43.08 dB against 37.30, 42.09, 43.45 and 43.24 dB in the double-precision model, with no symbol error in 24,735 symbols | `make test` (`top_link_slave_2g5_p100_s4`) |
+| slicer SNR against the model, 10 m, 5G | none, the requirement names the 100 m channel (the test holds the formats model within 0.5 dB) | 0.05 to 0.07 dB below the formats model, and 0.21 to 0.44 dB below the double-precision model (table below). In the other 10 m link tests up to 0.42 dB from the formats model and up to 0.93 dB below the double-precision model (known issue model_high_snr) | `make test` (`top_model_short_5g_s1`) |
+| combined echo and NEXT cancellation of a slave in DATA, 100 m, 5G | at least 50 dB | 53.3 to 54.3 dB at +100 ppm and 52.8 to 54.2 dB at -100 ppm, 52.9 to 54.0 dB and 53.3 to 53.8 dB at 0 ppm (seeds 1 and 3), each with no symbol error in about 27,200 symbols; slicer SNR 0.05 to 0.18 dB below the double-precision model on every pair (37.38, 34.98, 37.75 and 37.56 dB against 37.53, 35.12, 37.92 and 37.74 dB at +100 ppm) | `make test` (`top_link_slave_p100_s1`, `_m100_s2`, `_0ppm_s1`, `_0ppm_s3`) |
+| combined echo and NEXT cancellation of a slave in DATA, 100 m, 2.5G, +100 ppm | at least 50 dB | 55.6 to 56.8 dB, slicer SNR 38.01, 42.00, 43.42 and 43.05 dB against 37.99, 42.21, 43.29 and 43.00 dB in the double-precision model, with no symbol error in 24,694 symbols | `make test` (`top_link_slave_2g5_p100_s4`) |
 | fast retrain to DATA at 5G | 1,536 cycles | 1,259 cycles on the 100 m link and 1,257 on the 10 m link, both trained with the register defaults, 1,217 (full restore) and 447 (request after a capture boundary) in the control tests | `make test` (`top_retrain_trained_100m_5g_s1`, `top_retrain_trained_10m_5g_s1`, `top_retrain_capture_before_s1`, `_after_s3`) |
 | fast retrain to DATA at 2.5G, 100 m link | none | 2,190 cycles | `make test` (`top_retrain_trained_100m_2g5_s1`) |
-| MSE after fast retrain, within 4,096 symbols | within 1 dB | met: PAIR_MSE of pairs 0 to 3 comes back -0.08, -0.31, -0.03 and -0.04 dB from its value before the request on the 100 m link at 5G, 0.37, 0.46, -0.23 and 0.30 dB on the 10 m link at 5G, and 0.08, 0.10, -0.56 and 0.32 dB on the 100 m link at 2.5G; no symbol error before the request or after the restore | `make test` (`top_retrain_trained_100m_5g_s1`, `top_retrain_trained_10m_5g_s1`, `top_retrain_trained_100m_2g5_s1`) |
+| MSE after fast retrain, within 4,096 symbols | within 1 dB | met: PAIR_MSE of pairs 0 to 3 comes back -0.01, -0.33, -0.10 and -0.10 dB from its value before the request on the 100 m link at 5G, 0.27, 0.34, -0.35 and 0.12 dB on the 10 m link at 5G, and -0.11, 0.11, -0.65 and 0.20 dB on the 100 m link at 2.5G; no symbol error before the request or after the restore | `make test` (`top_retrain_trained_100m_5g_s1`, `top_retrain_trained_10m_5g_s1`, `top_retrain_trained_100m_2g5_s1`) |
 | snapshot round trip, agreement of the lowest partition | none | 55.2 to 56.3 dB with the row shifts, the stored taps 56.4 to 58.0 dB and the restore transform 57.1 to 62.5 dB | `make test` (`canceller_snap_5g_s1`, `_2g5_s2`, `_full_5g_s3`, `_one_5g_s4`) |
 | snapshot capture at 5G, 56 partitions, loops frozen | none (28 blocks planned) | 1,792 cycles (28.0 blocks) | `make test` (`canceller_snap_lead_full_5g_s5`) |
 | snapshot capture at 5G, 56 partitions, boundary to done | none | 1,986 cycles (31.0 blocks), 1,988 in the link | `make test` (`canceller_snap_lead_full_5g_s5`, `top_snap_window_busy_s1`) |
@@ -210,7 +213,7 @@ the link tests there check. On the 10 m link the test checks the formats column.
 |---|---|---|---|---|
 | 100 m, 5G, block / double / formats (dB) | 37.47 / 37.66 / 37.64 | 34.94 / 34.98 / 34.97 | 37.72 / 37.83 / 37.79 | 37.78 / 37.94 / 37.93 |
 | 100 m, 2.5G, block / double / formats (dB) | 43.38 / 43.45 / 43.38 | 42.30 / 42.34 / 42.32 | 43.43 / 43.47 / 43.40 | 43.38 / 43.48 / 43.39 |
-| 10 m, 5G, block / double / formats (dB) | 51.62 / 51.92 / 51.65 | 46.79 / 47.02 / 46.84 | 50.14 / 50.53 / 50.33 | 52.08 / 52.70 / 52.18 |
+| 10 m, 5G, block / double / formats (dB) | 52.04 / 52.39 / 52.10 | 47.31 / 47.52 / 47.37 | 50.99 / 51.43 / 51.06 | 50.83 / 51.14 / 50.88 |
 
 The benches draw their noise and symbols from their own streams, and the figures above depend
 on that draw. ECHO and NEXT trim the DC estimate of AGC on the cancelled signal (converter note,
