@@ -224,34 +224,6 @@ and when it accepts a retrain request, never in between.
      - 8
      - active echo partitions at 5G, 1 to 8. Other values are refused.
 
-Echo partitions
-~~~~~~~~~~~~~~~
-
-``MODE.ECHO_PARTS`` is chosen from the echo that lies beyond the active span,
-because the canceller cannot reach it and it stays in the cancelled signal. We
-take the fewest partitions whose echo beyond the span lies more than 50 dB
-under the pair's echo and NEXT together, on the worst pair, with white TX and
-the whole response of the channel file. At 2.5G the filter bank keeps
-``ceil(ECHO_PARTS / 2)`` partitions of 64 symbols. The table gives that figure
-in dB for the two channels of the testbench, as computed from
-``dv/tests/cases/channels`` (pair in brackets).
-
-========================  ==========  ==========  ==========  ==========  ==========  ==========  ==========
-Channel and rate          1           2           3           4           5           6           7
-========================  ==========  ==========  ==========  ==========  ==========  ==========  ==========
-100 m, 5G                 24.2 (2)    24.2 (2)    24.2 (2)    25.4 (0)    25.4 (0)    25.4 (0)    46.5 (3)
-100 m, 2.5G               21.5 (2)    22.5 (0)    22.5 (0)    none left
-10 m, 5G                  38.9 (3)    39.9 (3)    41.2 (3)    42.8 (3)    44.7 (3)    47.4 (3)    52.6 (3)
-10 m, 2.5G                37.1 (3)    40.0 (3)    44.6 (3)    none left
-========================  ==========  ==========  ==========  ==========  ==========  ==========  ==========
-
-The columns count active partitions at the rate given (at 2.5G the fourth is
-the whole span). The 100 m cable needs every partition at both rates. On the
-10 m cable 7 partitions at 5G leave 52.6 dB, which the adaptation's own
-gradient noise then lowers (known issues, echo_parts_10m and
-top_parts_10m_5g_s1), and at 2.5G only the whole span leaves more than 50 dB.
-The hybrid's slow undershoot, not the cable, sets the tail on the short cable.
-
 ``CMD`` (0x0014, WO pulse).
 
 .. list-table::
@@ -282,6 +254,34 @@ The hybrid's slow undershoot, not the cable, sets the tail on the short cable.
 
 Several bits written together pulse together. What each command does in each
 state is given with the sequencer states above.
+
+Echo partitions
+~~~~~~~~~~~~~~~
+
+``MODE.ECHO_PARTS`` is chosen from the echo that lies beyond the active span,
+because the canceller cannot reach it and it stays in the cancelled signal. We
+take the fewest partitions whose echo beyond the span lies more than 50 dB
+under the pair's echo and NEXT together, on the worst pair, with white TX and
+the whole response of the channel file. At 2.5G the filter bank keeps
+``ceil(ECHO_PARTS / 2)`` partitions of 64 symbols. The table gives that figure
+in dB for the two channels of the testbench, as computed from
+``dv/tests/cases/channels`` (pair in brackets).
+
+========================  ==========  ==========  ==========  ==========  ==========  ==========  ==========
+Channel and rate          1           2           3           4           5           6           7
+========================  ==========  ==========  ==========  ==========  ==========  ==========  ==========
+100 m, 5G                 24.2 (2)    24.2 (2)    24.2 (2)    25.4 (0)    25.4 (0)    25.4 (0)    46.5 (3)
+100 m, 2.5G               21.5 (2)    22.5 (0)    22.5 (0)    none left
+10 m, 5G                  38.9 (3)    39.9 (3)    41.2 (3)    42.8 (3)    44.7 (3)    47.4 (3)    52.6 (3)
+10 m, 2.5G                37.1 (3)    40.0 (3)    44.6 (3)    none left
+========================  ==========  ==========  ==========  ==========  ==========  ==========  ==========
+
+The columns count active partitions at the rate given (at 2.5G the fourth is
+the whole span). The 100 m cable needs every partition at both rates. On the
+10 m cable 7 partitions at 5G leave 52.6 dB, which the adaptation's own
+gradient noise then lowers (known issues, echo_parts_10m and
+top_parts_10m_5g_s1), and at 2.5G only the whole span leaves more than 50 dB.
+The hybrid's slow undershoot, not the cable, sets the tail on the short cable.
 
 Training and adaptation
 ~~~~~~~~~~~~~~~~~~~~~~~
