@@ -234,6 +234,10 @@ class ReceiveChain:
         return shift0 if self.state_blocks < blocks0 else shift1
 
     def _controls(self, state):
+        # A running timing loop pins pair A's main tap. The pin is set ahead of the pipeline
+        # restart of LISTEN, which gives the pinned tap its sign.
+        slave = self.role == "slave"
+        self.eq.pinned[0] = slave and state not in (ST_IDLE, ST_SILENT)
         if state != self.state_prev:
             self.state_blocks = 0
             if state in (ST_LISTEN, ST_AGC):
@@ -252,7 +256,6 @@ class ReceiveChain:
             if state == ST_DATA:
                 self.ffe_data_entry = self.eq.ffe.copy()
         self.state_now = state
-        slave = self.role == "slave"
         listening = state == ST_LISTEN and slave
 
         # Every loop is frozen from a capture boundary until the capture is done.
@@ -306,8 +309,6 @@ class ReceiveChain:
         if start is not None and start.track_after:
             eq.mu_ffe_started = 2.0 ** -self.gears["ffe"][4]
             eq.mu_dfe_started = 2.0 ** -self.gears["dfe"][4]
-        # a running timing loop pins pair A's main tap
-        eq.pinned[0] = slave and state not in (ST_IDLE, ST_SILENT)
         # in DATA a jump of the MSE over its long-term value freezes the pair
         eq.jump_margin = self.mse_jump if state == ST_DATA else None
         canc.frozen_rx = eq.frozen.copy()

@@ -29,6 +29,11 @@ LOCK_Y_FRAC = 4  # y enters the correlation in s7.4
 POLARITY_NORMAL = 1  # expected sign of the FFE tap of the largest magnitude
 POLARITY_INVERTED = -1
 
+
+def pinned_main(expected_sign):
+    """Main tap of a pinned pair, which takes the expected sign of its receive polarity."""
+    return PINNED_MAIN * expected_sign
+
 # FIXED-POINT FORMATS (receive equalizer note, Formats), fraction bits
 EQ_FRAC = 11  # eq_i, s5.11
 LINE_FRAC = 9  # FFE delay line, top 15 bits of eq_i
@@ -211,6 +216,7 @@ class StartUnit:
         self.span = len(self.lags)
         self.cycles_per_symbol = 1
         self.pinned = np.zeros(NUM_PAIRS, dtype=bool)  # main taps held, read as each solve starts
+        self.pin_sign = np.full(NUM_PAIRS, POLARITY_NORMAL)  # sign of each held main tap
         self.main = FFE_MAIN
         self.reset()
 
@@ -307,7 +313,7 @@ class StartUnit:
             return
         noise = self.square / (self.start.window - self.start.window // 2)
         for p in pairs:
-            pin = PINNED_MAIN if self.pinned[p] else None
+            pin = pinned_main(self.pin_sign[p]) if self.pinned[p] else None
             ffe, dfe = solve_start(self.g[p], noise[p], self.lags, self.start.iterations, pin, self.main)
             cycles = self.start.solve_cycles + (self.start.pin_cycles if self.pinned[p] else 0)
             solve_symbols = -(-cycles // self.cycles_per_symbol)
@@ -378,7 +384,7 @@ class Equalizer:
         self.mu_dfe_started = None
         self.adapt_ffe = False
         self.adapt_dfe = False
-        self.pinned = np.zeros(NUM_PAIRS, dtype=bool)  # main tap held at 1.0
+        self.pinned = np.zeros(NUM_PAIRS, dtype=bool)  # main tap held at +-1.0
         # MSE jump freeze of the sequencer note, off unless a margin is set
         self.jump_margin = None
         self.hold_blocks = 8
@@ -403,10 +409,14 @@ class Equalizer:
         self.lock_largest = np.zeros(NUM_PAIRS)
         self.lock_means = []  # window means of y a / 9, one array per window
 
+    def main_start(self):
+        """Main tap after a restart: 1.0, or the pin with its sign on a pinned pair."""
+        return np.where(self.pinned, pinned_main(self.expected_sign), 1.0)
+
     def restart(self):
         """Reset or pipeline restart: unit impulse, zero DFE, MSE from zero."""
         self.ffe = np.zeros((NUM_PAIRS, FFE_TAPS))
-        self.ffe[:, self.main] = 1.0
+        self.ffe[:, self.main] = self.main_start()
         self.dfe = np.zeros((NUM_PAIRS, DFE_TAPS))
         self.past = np.zeros((NUM_PAIRS, DFE_TAPS))  # a(n-1) first
         self.ffe_pending = np.zeros((self.adaptation.ffe_delay, NUM_PAIRS, FFE_TAPS))
@@ -459,7 +469,7 @@ class Equalizer:
     def _restart_pair(self, pair):
         """Unit impulse and zero DFE, with the LMS updates in flight dropped, and every pass owed again."""
         self.ffe[pair] = 0.0
-        self.ffe[pair, self.main] = 1.0
+        self.ffe[pair, self.main] = self.main_start()[pair]
         self.dfe[pair] = 0.0
         self.ffe_pending[:, pair] = 0.0
         self.dfe_pending[:, pair] = 0.0
@@ -598,6 +608,7 @@ class Equalizer:
             # least-squares start; a pinned pair is solved around its main tap and keeps it
             if self.start_enable and self.start_unit is not None:
                 self.start_unit.pinned = self.pinned.copy()
+                self.start_unit.pin_sign = self.expected_sign.copy()
                 self.start_unit.main = self.main
                 start_x = window[:, 0]
                 if fmt.input:

@@ -64,6 +64,46 @@ def test_pinned_main_tap_holds():
     assert np.any(eq.ffe[0] != np.eye(rxeq.FFE_TAPS)[rxeq.FFE_MAIN])
 
 
+@pytest.mark.parametrize("role, polarity, main", [
+    ("slave", [1, 0, 0, 0], -1.0),
+    ("slave", [0, 0, 0, 0], 1.0),
+    ("master", [1, 0, 0, 0], 1.0),
+])
+def test_pinned_main_tap_takes_the_receive_polarity(role, polarity, main):
+    chain = model.ReceiveChain("5g", role=role, rx_polarity=polarity)
+    chain._controls(model.ST_IDLE)
+    chain.state_prev = model.ST_IDLE
+    assert np.all(chain.eq.ffe[:, rxeq.FFE_MAIN] == 1.0)
+
+    # the pin is on at the restart of LISTEN (AGC for a master)
+    first = model.ST_LISTEN if role == "slave" else model.ST_AGC
+    chain._controls(first)
+    chain.state_prev = first
+    assert chain.eq.ffe[0, rxeq.FFE_MAIN] == main
+    assert np.all(chain.eq.ffe[1:, rxeq.FFE_MAIN] == 1.0)
+
+    # LMS leaves the pin, and a restart of the pair in EQ returns to it
+    rng = np.random.default_rng(63)
+    chain.eq.adapt_ffe = True
+    chain.eq.mu_ffe = 2.0**-8
+    chain.eq.block(rng.normal(0, 2, (4, 640)), np.zeros((4, 640), dtype=bool))
+    if role == "slave":
+        assert chain.eq.ffe[0, rxeq.FFE_MAIN] == main
+    chain.eq.ffe[0] = 0.5
+    chain.eq._restart_pair(0)
+    assert chain.eq.ffe[0, rxeq.FFE_MAIN] == main
+
+
+def test_pinned_solve_takes_the_sign_of_the_pin():
+    lags = rxeq.identify_lags(rxeq.Start())
+    g = np.where(lags == 0, 2.0, 0.0) + np.where(lags == 1, 0.8, 0.0) + np.where(lags == -1, 0.3, 0.0)
+    ffe, dfe = rxeq.solve_start(g, 0.05, lags, 48, rxeq.pinned_main(rxeq.POLARITY_NORMAL))
+    ffe_neg, dfe_neg = rxeq.solve_start(-g, 0.05, lags, 48, rxeq.pinned_main(rxeq.POLARITY_INVERTED))
+    assert ffe[rxeq.FFE_MAIN] == 1.0 and ffe_neg[rxeq.FFE_MAIN] == -1.0
+    assert np.allclose(ffe_neg, -ffe)
+    assert np.allclose(dfe_neg, dfe)
+
+
 # control word of the sequencer note, per state: (dc, agc in its first blocks,
 # ffe, dfe, echo, next)
 SLAVE_CONTROLS = {

@@ -1537,6 +1537,8 @@ package abt_top_tests_pkg;
     string loops[5] = '{"echo", "next", "ffe", "dfe", "agc"};
     gear_e gear_of[5] = '{GEAR_ECHO, GEAR_NEXT, GEAR_FFE, GEAR_DFE, GEAR_AGC};
     int    g;
+    logic  [31:0] polarity;
+    env.read(REG_POLARITY, polarity);
     fd = $fopen({env.out_dir, "/link_meta.json"}, "w");
     if (fd == 0) begin
       fail("cannot write the model settings");
@@ -1550,6 +1552,8 @@ package abt_top_tests_pkg;
     else role = "master";
     $fwrite(fd, " \"role\": \"%s\",\n \"ffe_main\": %0d,\n", role, abt_rxeq_pkg::FFE_MAIN);
     $fwrite(fd, " \"agc_target\": %0d,\n \"agc_blocks\": %0d,\n", agc_target, agc_blocks);
+    $fwrite(fd, " \"rx_polarity\": [%0d, %0d, %0d, %0d],\n", polarity[0], polarity[1], polarity[2],
+            polarity[3]);
     $fwrite(fd, " \"gears\": {");
     foreach (loops[i]) begin
       g = int'(gear_of[i]);

@@ -140,6 +140,7 @@ module abt_rxeq
   logic start_run;
   logic [NUM_PAIRS-1:0] start_negative;
   logic [NUM_PAIRS-1:0] start_pinned;
+  logic [NUM_PAIRS-1:0] pin_negative;  // the pinned main tap is -1.0
   logic [NUM_PAIRS-1:0] restart;  // the pair made its own decisions over a lock window
   logic [NUM_PAIRS-1:0] invert;  // the pair settled with inverted decisions
   logic [NUM_PAIRS-1:0] start_restart;  // the pair's start is owed in full again
@@ -153,19 +154,20 @@ module abt_rxeq
   assign start_run = (ctl_i.state == ST_EQ) && !cfg_i.lms_only;
 
   abt_rxeq_start u_start (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .run_i     (start_run),
-      .adv_i     (adv && primed),
-      .x_i       (start_x_q[STAGE_DEC]),
-      .negative_i(start_negative),
-      .pinned_i  (start_pinned),
-      .restart_i (start_restart),
-      .load_o    (start_load),
-      .ffe_o     (start_ffe_taps),
-      .dfe_o     (start_dfe_taps),
-      .final_o   (start_final),
-      .done_o    (start_done)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .run_i         (start_run),
+      .adv_i         (adv && primed),
+      .x_i           (start_x_q[STAGE_DEC]),
+      .negative_i    (start_negative),
+      .pinned_i      (start_pinned),
+      .pin_negative_i(pin_negative),
+      .restart_i     (start_restart),
+      .load_o        (start_load),
+      .ffe_o         (start_ffe_taps),
+      .dfe_o         (start_dfe_taps),
+      .final_o       (start_final),
+      .done_o        (start_done)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -220,7 +222,11 @@ module abt_rxeq
     // Pair A keeps its main tap while the timing loop runs, so the loop and
     // the FFE cannot trade phase between them. Its start is solved with the
     // main tap held, and the load writes back the live main tap.
+    // The pin is -1.0 where the pair's bit of POLARITY.INVERT is set, because the polarity check
+    // never turns a pinned pair. The pin is on at the pipeline restart of LISTEN, so the tap
+    // takes that value there and at a restart in EQ.
     assign pin_main = (p == 0) && (ctl_i.tim_mode != TIM_OFF);
+    assign pin_negative[p] = pin_main && cfg_i.rx_invert[p];
 
     // A pair that follows its own decisions starts again from the unit impulse, with its start
     // owed in full, because its own decisions would identify nothing but the DFE loop.
@@ -273,20 +279,21 @@ module abt_rxeq
         && !modulo_active_o[p] && !export_hold_q && (dfe_hold_q == '0);
 
     abt_rxeq_ffe u_ffe (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .adv_i      (adv),
-        .x_i        (eq_i[p]),
-        .y_o        (ffe_y[p]),
-        .main_o     (ffe_main[p]),
-        .init_i     (init_pair),
-        .load_i     (ffe_load),
-        .load_taps_i(ffe_load_taps),
-        .adapt_i    (ffe_adapt),
-        .pin_main_i (pin_main),
-        .mu_i       (mu_ffe),
-        .err_i      (slicer_err_o[p]),
-        .taps_o     (ffe_taps_o[p])
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .adv_i         (adv),
+        .x_i           (eq_i[p]),
+        .y_o           (ffe_y[p]),
+        .main_o        (ffe_main[p]),
+        .init_i        (init_pair),
+        .load_i        (ffe_load),
+        .load_taps_i   (ffe_load_taps),
+        .adapt_i       (ffe_adapt),
+        .pin_main_i    (pin_main),
+        .pin_negative_i(pin_negative[p]),
+        .mu_i          (mu_ffe),
+        .err_i         (slicer_err_o[p]),
+        .taps_o        (ffe_taps_o[p])
     );
 
     abt_rxeq_dfe u_dfe (
@@ -349,9 +356,20 @@ module abt_rxeq
   localparam int unsigned MainFrac = FFE_X_W - (EQ_IN_W - EQ_FRAC);
   localparam int unsigned TedShift = SOFT_FRAC + FFE_GAIN_SHIFT - MainFrac;
 
+  logic signed [SOFT_W+2:0] ted_input;
   logic signed [SOFT_W+2:0] ted_main;
 
-  assign ted_main = (SOFT_W + 3)'($signed(ffe_main[0])) <<< TedShift;
+  assign ted_input = (SOFT_W + 3)'($signed(ffe_main[0])) <<< TedShift;
+
+  // Behind a pin of -1.0 the input has the sign opposite to the decisions, so the detector takes
+  // it negated, saturating at the top code.
+  always_comb begin
+    ted_main = ted_input;
+    if (pin_negative[0]) begin
+      ted_main = (ted_input == {1'b1, {(SOFT_W + 2) {1'b0}}}) ? {1'b0, {(SOFT_W + 2) {1'b1}}}
+          : -ted_input;
+    end
+  end
 
   `ABT_STATIC_ASSERT(SOFT_FRAC + FFE_GAIN_SHIFT >= MainFrac, "detector sample would lose bits",
                      g_ted_shift_failed)

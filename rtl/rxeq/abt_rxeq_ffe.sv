@@ -16,6 +16,7 @@ module abt_rxeq_ffe
     input  logic        [FFE_TAPS-1:0][FFE_COEF_W-1:0] load_taps_i,
     input  logic                                       adapt_i,
     input  logic                                       pin_main_i,
+    input  logic                                       pin_negative_i,  // the pin is -1.0
     input  logic        [         4:0]                 mu_i,
     input  logic signed [   ERR_W-1:0]                 err_i,
     output logic        [FFE_TAPS-1:0][FFE_COEF_W-1:0] taps_o
@@ -224,9 +225,13 @@ module abt_rxeq_ffe
       localparam logic signed [FFE_ACC_W-1:0] InitValue = (K == FFE_MAIN) ? AccUnit : '0;
 
       logic signed [FFE_ACC_W-1:0] tap_q;
+      logic signed [FFE_ACC_W-1:0] init_value;
       logic signed [UpdW-1:0] upd;
       logic hold;
 
+      // A main tap pinned on a pair whose cable swaps its wires starts at -1.0. The pin is off
+      // in reset, so the reset value stays the unit impulse.
+      assign init_value = (K == FFE_MAIN && pin_negative_i) ? -AccUnit : InitValue;
       assign acc_q[K] = tap_q;
       assign upd = UpdW'(tap_q) - UpdW'(step_q[i]);
       assign hold = pin_main_i && (K == FFE_MAIN);
@@ -235,7 +240,7 @@ module abt_rxeq_ffe
         if (!rst_ni) begin
           tap_q <= InitValue;
         end else if (init_i) begin
-          tap_q <= InitValue;
+          tap_q <= init_value;
         end else if (load_i) begin
           tap_q <= {load_taps_i[K], {AccExtra{1'b0}}};
         end else if (!hold) begin
@@ -259,5 +264,6 @@ module abt_rxeq_ffe
                      g_offset_failed)
   `ABT_ASSERT_ONEHOT0(a_one_tap_source, {init_i, load_i})
   `ABT_ASSERT_KNOWN(a_taps_known, taps_o)
+  `ABT_ASSERT_IMPLY(a_negative_pin_held, pin_negative_i, pin_main_i)
 
 endmodule

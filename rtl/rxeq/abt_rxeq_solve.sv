@@ -8,14 +8,15 @@ module abt_rxeq_solve
     input  logic                         rst_ni,
     input  logic                         start_i,
     input  logic                         pin_i,
+    input  logic                         pin_negative_i,
     input  logic        [ID_NOISE_W-1:0] noise_i,
     output logic        [ID_INDEX_W-1:0] index_o,
     input  logic signed [  ID_TAP_W-1:0] tap_i,
     output logic                         busy_o,
     output logic                         reading_o,
     output logic                         done_o,
-    output logic signed [FFE_COEF_W-1:0] ffe_o    [FFE_TAPS],
-    output logic signed [THP_COEF_W-1:0] dfe_o    [DFE_TAPS]
+    output logic signed [FFE_COEF_W-1:0] ffe_o         [FFE_TAPS],
+    output logic signed [THP_COEF_W-1:0] dfe_o         [DFE_TAPS]
 );
 
   `include "abt_assert.svh"
@@ -34,7 +35,8 @@ module abt_rxeq_solve
   localparam exp_t TapExp = -EW'(ID_TAP_FRAC);
   localparam exp_t FfeFrac = EW'(FFE_COEF_W - 2);
   localparam exp_t DfeFrac = EW'(THP_COEF_W - 4);
-  // A pinned main tap of 1.0 is 4/9 in the solution, whose taps leave as 9/4 of x.
+  // A pinned main tap of 1.0 is 4/9 in the solution, whose taps leave as 9/4 of x. A pin of -1.0
+  // takes the mantissa negated.
   localparam logic signed [W-1:0] PinMantissa = W'((4 * 2 ** (W - 1) + 4) / 9);
   localparam exp_t PinExp = -EW'(W - 1);
   localparam logic [W-2:0] UnitMantissa = (W - 1)'(2 ** (W - 2));
@@ -51,6 +53,7 @@ module abt_rxeq_solve
   logic [2:0] drain_q;
   logic [IterW-1:0] iter_q;
   logic pin_q;  // the main tap is held, and one more iteration runs first
+  logic minus_q;  // the held main tap is -1.0
   logic prelude;
   logic last_iteration;
 
@@ -345,6 +348,7 @@ module abt_rxeq_solve
       drain_q <= '0;
       iter_q  <= '0;
       pin_q   <= 1'b0;
+      minus_q <= 1'b0;
       done_o  <= 1'b0;
       noise_q <= '0;
       tap_q   <= '0;
@@ -409,6 +413,7 @@ module abt_rxeq_solve
         drain_q <= '0;
         iter_q  <= '0;
         pin_q   <= pin_i;
+        minus_q <= pin_i && pin_negative_i;
         noise_q <= noise_i;
       end
     end
@@ -509,7 +514,7 @@ module abt_rxeq_solve
           for (int i = 0; i < FFE_TAPS; i++) begin
             if (pin_q) begin
               r_q[i] <= (i == FFE_MAIN) ? '0 : span_q[ID_PRE-i];
-              p_q[i] <= (i == FFE_MAIN) ? PinMantissa : '0;
+              p_q[i] <= (i == FFE_MAIN) ? (minus_q ? -PinMantissa : PinMantissa) : '0;
             end else begin
               r_q[i] <= span_q[ID_PRE-i];
               p_q[i] <= span_q[ID_PRE-i];

@@ -10,6 +10,7 @@ module abt_rxeq_start
     input  logic signed [NUM_PAIRS-1:0][      EQ_W-1:0] x_i,
     input  logic        [NUM_PAIRS-1:0]                 negative_i,
     input  logic        [NUM_PAIRS-1:0]                 pinned_i,
+    input  logic        [NUM_PAIRS-1:0]                 pin_negative_i,
     input  logic        [NUM_PAIRS-1:0]                 restart_i,
     output logic        [NUM_PAIRS-1:0]                 load_o,
     output logic        [ FFE_TAPS-1:0][FFE_COEF_W-1:0] ffe_o,
@@ -168,18 +169,19 @@ module abt_rxeq_start
   logic signed [THP_COEF_W-1:0] solve_dfe[DFE_TAPS];
 
   abt_rxeq_solve u_solve (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .start_i  (start_solve),
-      .pin_i    (pinned_i[pair]),
-      .noise_i  (noise),
-      .index_o  (index),
-      .tap_i    (tap),
-      .busy_o   (solve_busy),
-      .reading_o(solve_reading),
-      .done_o   (solve_done),
-      .ffe_o    (solve_ffe),
-      .dfe_o    (solve_dfe)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .start_i       (start_solve),
+      .pin_i         (pinned_i[pair]),
+      .pin_negative_i(pin_negative_i[pair]),
+      .noise_i       (noise),
+      .index_o       (index),
+      .tap_i         (tap),
+      .busy_o        (solve_busy),
+      .reading_o     (solve_reading),
+      .done_o        (solve_done),
+      .ffe_o         (solve_ffe),
+      .dfe_o         (solve_dfe)
   );
 
   for (genvar k = 0; k < FFE_TAPS; k++) begin : g_ffe

@@ -5,7 +5,9 @@
 one pair bit for bit as abt_rxeq_ident does and writes the taps and the noise.
 `check` reads the FFE and DFE taps that the solver wrote and scores them on the
 next 8,192 symbols against the model's floating-point solve of the same taps,
-with the main tap held at 1.0 where --pin is given.
+with the main tap held at 1.0 where --pin is given. With --swapped the pair's input is
+negated, as a cable that swaps its wires does, the decisions still follow the partner and
+the pin is -1.0.
 """
 
 import argparse
@@ -42,7 +44,8 @@ def generate(args):
     plant = ref.Plant(args.channel, args.rate)
     x, line, past, dec = ident.train(plant, args.seed)
     p = args.pair
-    x_raw = np.round(x[p] * 2**ref.EQ_FRAC).astype(np.int64)
+    sign = -1 if args.swapped else 1
+    x_raw = sign * np.round(x[p] * 2**ref.EQ_FRAC).astype(np.int64)
     negative = (dec[p] < 0).astype(np.int64)
     taps, noise = ident.mirror(x_raw, negative)
     with open(args.out / "solve_in.hex", "w") as f:
@@ -51,7 +54,7 @@ def generate(args):
         f.write(f"{noise:09x}\n")
     test = slice(ident.PRIME + ident.WINDOW, ident.PRIME + ident.WINDOW + ident.SCORE)
     np.savez(args.out / "solve_score.npz", taps=taps, noise=noise,
-             line=line[p, test], past=past[p, test], dec=dec[p, test])
+             line=sign * line[p, test], past=past[p, test], dec=dec[p, test])
     return 0
 
 
@@ -72,7 +75,7 @@ def check(args):
     level = ref.FFE_GAIN
     g = score["taps"] / 2**ident.TAP_FRAC * level
     noise = float(score["noise"]) / 2 ** (2 * ref.EQ_FRAC) / (ident.WINDOW // 2) * level**2
-    pin = abt_rxeq.PINNED_MAIN if args.pin else None
+    pin = abt_rxeq.pinned_main(abt_rxeq.POLARITY_INVERTED if args.swapped else abt_rxeq.POLARITY_NORMAL) if args.pin else None
     ffe_exact, dfe_exact = abt_rxeq.solve_start(g, noise, lags, ITERATIONS, pin)
     # The reference is held in the formats of the tap registers, as the solver's taps are.
     ffe_float = np.clip(np.round(ffe_exact * 2**FFE_FRAC), -(2 ** (FFE_W - 1)), 2 ** (FFE_W - 1) - 1) / 2**FFE_FRAC
@@ -99,6 +102,7 @@ def main():
     parser.add_argument("--channel", default="ref100m")
     parser.add_argument("--pair", type=int, default=1)
     parser.add_argument("--pin", action="store_true", help="main tap held at 1.0")
+    parser.add_argument("--swapped", action="store_true", help="input negated, pin at -1.0")
     args = parser.parse_args()
     args.out.mkdir(parents=True, exist_ok=True)
     return generate(args) if args.step == "gen" else check(args)

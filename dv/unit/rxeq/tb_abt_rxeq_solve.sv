@@ -26,6 +26,7 @@ module tb_abt_rxeq_solve;
   // DESIGN
   logic start = 1'b0;
   logic pin = 1'b0;
+  logic swapped = 1'b0;  // the pair's wires swapped, with the pin at -1.0
   logic [ID_NOISE_W-1:0] noise = '0;
   logic [ID_INDEX_W-1:0] index;
   logic signed [ID_TAP_W-1:0] tap;
@@ -40,6 +41,7 @@ module tb_abt_rxeq_solve;
       .rst_ni(rst_n),
       .start_i(start),
       .pin_i(pin),
+      .pin_negative_i(swapped),
       .noise_i(noise),
       .index_o(index),
       .tap_i(tap),
@@ -88,7 +90,9 @@ module tb_abt_rxeq_solve;
     options = read_options("build/rxeq/solve");
     args = script_args(options, 1'b1);
     pin  = $test$plusargs("pin");
+    swapped = $test$plusargs("swapped");
     if (pin) args = {args, " --pin"};
+    if (swapped) args = {args, " --swapped"};
     generate_vectors("gen_solve_vectors.py", "gen", args, "vector generation");
     $readmemh({options.dir, "/solve_in.hex"}, in_mem);
     noise = in_mem[ID_LAGS];
@@ -115,8 +119,12 @@ module tb_abt_rxeq_solve;
     end
     $fclose(fd);
     // The pin of 1.0 leaves the solver as 9/4 of a rounded 4/9.
-    if (pin && (ffe[FFE_MAIN] > 16385 || ffe[FFE_MAIN] < 16383)) begin
+    if (pin && !swapped && (ffe[FFE_MAIN] > 16385 || ffe[FFE_MAIN] < 16383)) begin
       $display("pinned main tap is %0d, not 16384", ffe[FFE_MAIN]);
+      errors++;
+    end
+    if (pin && swapped && (ffe[FFE_MAIN] > -16383 || ffe[FFE_MAIN] < -16385)) begin
+      $display("pinned main tap is %0d, not -16384", ffe[FFE_MAIN]);
       errors++;
     end
     if (run_script("gen_solve_vectors.py", "check", args) != 0) begin
@@ -152,8 +160,8 @@ module tb_abt_rxeq_solve;
       end
     end
 
-    $display("%s, pair %0d%s, %0d mismatches", options.rate_2g5 ? "2.5G" : "5G", options.pair,
-             pin ? ", main tap pinned" : "", errors);
+    $display("%s, pair %0d%s%s, %0d mismatches", options.rate_2g5 ? "2.5G" : "5G", options.pair,
+             pin ? ", main tap pinned" : "", swapped ? ", wires swapped" : "", errors);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;

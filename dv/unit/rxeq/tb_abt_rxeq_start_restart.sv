@@ -37,6 +37,7 @@ module tb_abt_rxeq_start_restart;
       .x_i       (x),
       .negative_i(negative),
       .pinned_i  ('0),
+      .pin_negative_i('0),
       .restart_i ('0),
       .load_o    (load),
       .ffe_o     (ffe),
