@@ -1103,7 +1103,8 @@ package abt_top_tests_pkg;
                ));
         end
       end
-      write_meta(env, cfg, gears, agc_target[11:0], limit[23:16], dfe, entry, snr_lines);
+      write_meta(env, cfg, gears, agc_target[11:0], limit[23:16], dfe, entry, snr_lines,
+                 polarity);
       report = env.run_model(dump, {env.out_dir, "/link_meta.json"});
       void'(read_model_columns(report, model_snr, formats_snr));
       if (json_reals(
@@ -1527,18 +1528,18 @@ package abt_top_tests_pkg;
 
   // Model settings: rate, channel, partitions, gears, the first precoded sample
   // of each pair, the taps that the partner precodes with, the block's state
-  // at the capture boundary and the dump lines of the SNR window.
+  // at the capture boundary, the dump lines of the SNR window and the POLARITY
+  // word that the test wrote and read back. A read here would move the end of
+  // the run, and with it the symbol counts, so the word is passed in.
   task automatic write_meta(abt_env env, link_config_t cfg, logic [31:0] gears[NUM_GEARS],
                             logic [11:0] agc_target, logic [7:0] agc_blocks,
                             int dfe[NUM_PAIRS][THP_TAPS], model_state_t entry,
-                            longint snr_lines[2]);
+                            longint snr_lines[2], logic [3:0] polarity = '0);
     int    fd;
     string role;
     string loops[5] = '{"echo", "next", "ffe", "dfe", "agc"};
     gear_e gear_of[5] = '{GEAR_ECHO, GEAR_NEXT, GEAR_FFE, GEAR_DFE, GEAR_AGC};
     int    g;
-    logic  [31:0] polarity;
-    env.read(REG_POLARITY, polarity);
     fd = $fopen({env.out_dir, "/link_meta.json"}, "w");
     if (fd == 0) begin
       fail("cannot write the model settings");
