@@ -33,6 +33,12 @@ added with them. Under Verilator (``make coverage`` on a list of these tests)
 ``top_agc_window_5g_s1``, ``top_freeze_hold_short_5g_s2`` and
 ``top_link_swapped_5g_s1`` passed with the same figures.
 
+Row R32 was fixed after that. Its new tests passed in the simulator, and
+``rxeq_solve_pin_swapped_5g_s1``, ``rxeq_solve_pin_swapped_2g5_s2``,
+``top_link_swapped_slave_pair_a_5g_s1`` and
+``top_link_swapped_slave_pair_a_clear_5g_s1`` passed under Verilator with the
+same figures.
+
 .. list-table::
    :header-rows: 1
    :widths: 5 35 8 32 20
@@ -515,16 +521,26 @@ added with them. Under Verilator (``make coverage`` on a list of these tests)
        keeps its main FFE tap pinned at 1.0, so on a swapped pair it can
        only follow the partner with inverted decisions, and the check never
        turns a pinned pair. Its decisions stay inverted whatever the bit
-       says. The timing loop is not disturbed, because its detector takes
-       products of two samples and two decisions, and the slave reached
-       EXCHANGE in the test below.
+       says.
      - medium
-     - Not fixed. The pinned tap could take the sign of the pair's bit,
-       which the start's pinned solve and the FFE would have to follow.
-       Listed in the known issues (``top_link_swapped_slave_pair_a_5g_s1``).
-     - ``top_link_swapped_5g_s1`` (pair 1 of a master swapped, bit set: no
+     - Fixed. The pinned main tap takes the sign of the pair's bit, -1.0
+       where it is set. The pin is on from the restart at the entry to
+       LISTEN, so a slave's pair A starts there at -1.0, and a restart of
+       the pair in EQ returns to it. Reset and IDLE leave 1.0. The start
+       solves the other taps around a pin of -4/9 (``pin_negative_i`` of
+       the solver), and the training sample of the timing detector, pair A's
+       FFE input at the main tap, is negated, because behind a pin of -1.0
+       it has the sign opposite to the decisions. The timing loop itself
+       takes products of samples and decisions and was not changed. The
+       model pins the same sign, and the link sidecar gives it the
+       register's bits as ``rx_polarity``. Nothing changes for a clear bit.
+     - ``top_link_swapped_slave_pair_a_5g_s1`` (pair 0 of a slave swapped,
+       bit set, model on: no symbol error in DATA, pair 0 at 36.67 dB
+       against 36.75 dB in the model), ``top_link_swapped_slave_pair_a_clear_5g_s1``
+       (bit clear: every checked decision of pair 0 inverted),
+       ``rxeq_solve_pin_swapped_5g_s1`` and ``rxeq_solve_pin_swapped_2g5_s2``
+       (input negated, pin -1.0, against the model's solve), ``model_rxeq``;
+       ``top_link_swapped_5g_s1`` (pair 1 of a master swapped, bit set: no
        symbol error in DATA), ``top_link_swapped_clear_5g_s1`` (bit clear:
        every decision of pair 1 inverted), ``rxeq_lock_cable_s4`` and
-       ``rxeq_lock_cable_inverted_s5``;
-       ``top_link_swapped_slave_pair_a_5g_s1`` (pair 0 of a slave swapped,
-       bit set) fails as the row expects, at the PAM2 alignment in EXCHANGE
+       ``rxeq_lock_cable_inverted_s5``

@@ -280,8 +280,10 @@ magnitude to be positive, so such a pair would end EQ with every decision
 inverted. When the PCS reports a pair inverted, software sets that pair's bit
 of ``POLARITY.INVERT`` before EQ, and the check then expects a negative
 largest tap on it. The pair then decides the partner's symbols. A slave's
-pair A keeps its main FFE tap at 1.0 and is never turned, so the bit does not
-help it (known issue ``top_link_swapped_slave_pair_a_5g_s1``).
+pair A keeps its main FFE tap pinned and is never turned, so its bit sets the
+sign of the pin instead (-1.0 where it is set). The bit must then be written
+before training starts, because the slave's pair A takes its pin at the
+entry to LISTEN.
 
 Sequencer states
 ----------------

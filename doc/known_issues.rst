@@ -47,7 +47,6 @@ start was connected.
 =================================================  ===========================================================================
 Test or target                                     Reason
 =================================================  ===========================================================================
-top_link_swapped_slave_pair_a_5g_s1                A slave's pair A keeps its main FFE tap pinned at 1.0 and the polarity check never turns a pinned pair, so on a cable that swaps pair A's wires that pair follows the partner with inverted decisions whatever POLARITY.INVERT says (design review R32). With pair 0 swapped and its bit set, EQ ended with every MSE at -14.5 dB or lower and the PAM2 alignment in EXCHANGE matched pair 0 on at most 155 of 256 symbols, as the inverted pair 1 of top_link_swapped_clear_5g_s1 did (156). A master's pairs and a slave's pairs B to D are corrected by the bit (top_link_swapped_5g_s1).
 top_cable_swap_trained_10m_5g_s1                   Passes since the AGC gain restarts at 1.0 where training starts (converter note, AGC). Before, a fallback trained the new cable from the gains held on the 10 m cable (310, 482, 343 and 310 against 512), and pair 2's FFE trained in TIMING into a wrong solution, so EQ reached its 4,096-block limit with pair 2 at -11.1/-9.9 dB. A probe of the state at the start of every state (not kept) then found the new training as a first training starts: gains of 512, DC estimates of -3 LSB at TIMING entry, unit-impulse FFEs and zero DFEs at AGC entry, and the cancellation at the end of NEXT of a first training on that cable (44.8 to 45.0 dB on seed 6 and 44.6 to 45.1 dB for a first training on seed 5, by the probe's own measure over about 1,000 symbols). Full training after the swap is not yet robust over seeds. Run by hand at 5G, seeds 1, 2, 5 and 6 pass with no symbol error in the first 8,192 DATA symbols on the new cable (slicer MSE -15.4 to -18.7 dB). Seed 3 made 4 symbol errors on pair 3 there at -18.1 dB slicer MSE (not traced). On seed 4 pair 1 left TIMING with its decisions wrong (short-term MSE -0.3 dB), the polarity check turned it about 2,300 blocks into EQ, and it ended EQ at -12.1/-11.9 dB at the limit, so the link fell back again. A first training of the 100 m cable in the same bench (the test with +channel=ref100m, seeds 2 to 6, with a temporary report of the first 8,192 DATA symbols) made no error on those seeds (slicer MSE -15.3 to -18.7 dB), but its noise draw differs from the draw of the training after the swap, and we found no state that still differs. With the gain carried over, seeds 2 and 4 had passed and seed 3 had made 4 errors (recorded here before, not run again), so these outcomes turn on the draw of TIMING, where the equalizer trains from the unit impulse. At 2.5G top_cable_swap_trained_100m_2g5_s1 swaps the other way (100 m to 10 m) and passes (slicer MSE -29.4 to -31.3 dB on the new cable), and the swap from 10 m to 100 m at 2.5G, run by hand on seed 1, passes as well (-22.9 to -24.2 dB). The test now checks that every pair's gain reads 1.0 in LISTEN after the fallback, which a copy of the converter without the restart failed with gains of 0x136, 0x1E2, 0x157 and 0x136 (seed 1, without +defaults).
 top_mse_jump_trained_10m_5g_s1                     Pair 2's ADC held at mid-scale for 2 blocks raised its short-term MSE to 0x2CB2 only, under the jump level of 0x314A (long-term 0x014A plus MSE_THRESH.JUMP 0x3000), so the pair was not frozen. Before the AGC held the mean of its gain the same seed crossed the level, and seeds 2 to 4 (run by hand) pass with it. A complete loss of a pair's signal for 2 blocks thus lands within about 10 % of the jump threshold, and whether it freezes depends on the draw.
 freeze_lockup                                      The long-term MSE holds while its pair is frozen (receive equalizer note, MSE), and the jump check compares the short-term MSE with it, so a pair whose MSE settles more than MSE_THRESH.JUMP above the held value never thaws, and the freeze limit then raises a retrain. On the 100 m channel at 2.5G (seeds 1 and 3) pair 0 froze on entry to DATA with its long-term MSE held at 0x1888 and 0x1D4E while its MSE stayed at 0x2944 to 0x4BFF, and after 256 blocks the link fell back to LISTEN, with no snapshot to restore. Those pairs had left EQ on a dip of their short-term MSE. EQ now also waits for the long-term MSE, so a pair enters DATA with a long-term MSE under 0x0A00 and freezes on a jump only above 0x3A00 (-6.4 dB), which a pair that still follows the partner should not reach (data_mse_swing saw up to 0x2D75). The seed-1 runs now time out in EQ instead. The mechanism itself is unchanged, and in the probe of data_pair_failure the link again left DATA after 16,448 symbols, the length of the freeze limit.

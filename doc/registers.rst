@@ -368,7 +368,9 @@ finds when it next tests the condition.
      - one bit per pair, pair 0 in bit 0, set where the PCS reports the
        pair inverted. The equalizer's polarity check then expects the
        largest FFE tap of that pair to be negative. The check runs in EQ
-       only, so the bit must be written before EQ.
+       only, so the bit must be written before EQ. A slave's pair A pins
+       its main FFE tap at -1.0 where bit 0 is set, from the entry to
+       LISTEN, so for a slave bit 0 must be written before the start.
 
 Gear schedules
 ~~~~~~~~~~~~~~
@@ -565,7 +567,9 @@ on it. We chose each one as follows.
   reports that the cable swaps the pair's wires. A swapped pair left at zero
   ends EQ with inverted decisions, because the polarity check turns it if its
   FFE converged negated and leaves it if its decisions did
-  (``top_link_swapped_clear_5g_s1``).
+  (``top_link_swapped_clear_5g_s1``). A slave's pair A left at zero keeps
+  its pin at 1.0 and ends EQ inverted as well
+  (``top_link_swapped_slave_pair_a_clear_5g_s1``).
 * ``CAPTURE.PERIOD`` is 4,096 blocks. A capture freezes every loop for 34
   blocks at 5G, so the loops are frozen for 0.8 % of the time.
 

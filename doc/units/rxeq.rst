@@ -93,7 +93,10 @@ leaves with the decision of its own symbol). Behind the FFE and DFE the
 detector has no slope, because the FFE zeroes the precursor and the DFE the
 postcursor of ``z`` at any phase, and the loop drifted with the taps. The
 pulse ahead of the FFE ties the lock phase to the channel. The switch follows
-``modulo_active_o[0]``.
+``modulo_active_o[0]``. Where pair A's pin is -1.0 the input has the sign
+opposite to the decisions, so the training sample is negated (saturating at
+the top code), and the detector sees the same products as on a cable that
+does not swap the pair.
 
 Precode switch
 --------------
@@ -156,15 +159,18 @@ is registered, with the samples and decisions of that same symbol.
   modulo mode.
 * While ``ctl_i.tim_mode`` is not ``TIM_OFF``, pair A does not update its main
   tap, so the FFE cannot follow the timing loop by sliding its main cursor. The
-  tap stays at 1.0 after initialization, so in a slave the AGC sets pair A's
-  gain (see Start-up).
+  tap stays at its pin after initialization, so in a slave the AGC sets pair A's
+  gain (see Start-up). The pin is 1.0, or -1.0 where pair A's bit of
+  ``cfg_i.rx_invert`` is set (see Polarity).
 
 Taps are written in this order of priority:
 
 1. ``ctl_i.state == ST_IDLE`` and ``ctl_i.pipe_restart`` (entry to LISTEN or
    AGC) set the FFE to the unit impulse at tap 10 and the DFE to zero, so a
    fallback to full training starts from the same taps as the first training.
-   Reset does the same.
+   Reset does the same. Where the pin of pair A is -1.0, its main tap is set
+   to -1.0 instead. The pin is on from the restart of LISTEN in a slave, so
+   the slave's pair A takes the sign there, while reset and IDLE leave 1.0.
 2. ``ffe_load_i`` loads all 128 FFE taps from ``ffe_load_taps_i`` in one
    cycle, with the accumulator bits below s1.14 cleared. It is taken in any
    cycle, advance or not. A load of the least-squares start writes the FFE
@@ -578,8 +584,8 @@ reaches the optimum. Once its second taps are loaded, a pair's FFE and DFE
 run at the tracking steps of DATA (``SHIFT_TRACK`` of their gear registers)
 for the rest of EQ, because the gradient noise of the EQ gears costs pair 1
 at 5G more than 1 dB (see below). A pinned pair (pair A of a slave) is
-solved with its main tap held at 1.0 and takes the same steps (Pinned
-start, below).
+solved with its main tap held at its pin of 1.0 or -1.0 and takes the same
+steps (Pinned start, below).
 
 Three choices decide whether the start beats LMS:
 
@@ -821,7 +827,8 @@ the eight lanes:
   ``beta`` and ``p = r + beta p``.
 
 With ``pin_i`` set at the start pulse the main tap ``x_10`` is held at
-4/9, which leaves as 1.0, and the others minimize the error with it. The
+4/9, which leaves as 1.0, and the others minimize the error with it. With
+``pin_negative_i`` set as well the pin is -4/9, which leaves as -1.0. The
 solve then runs one iteration more, first. That iteration takes ``p`` as the
 pin alone, ``r`` as the target with its main entry cleared, ``alpha`` as 1
 and ``beta`` as 0, so that it leaves ``x`` at the pin and ``r`` at
@@ -846,6 +853,7 @@ Port                 Dir   Function
 ==================== ===== ==============================================================
 ``start_i``          in    start a solve, taken only while ``busy_o`` is low
 ``pin_i``            in    hold the main tap at 1.0, taken with ``start_i``
+``pin_negative_i``   in    with ``pin_i``, hold the main tap at -1.0 instead
 ``noise_i``          in    ``noise_o`` of the identification, taken with ``start_i``
 ``index_o``          out   identified tap to read, as ``index_i`` of the identification
 ``tap_i``            in    the tap at ``index_o`` in the same cycle
@@ -938,6 +946,21 @@ Test                      Solver taps Floating point in formats Unrounded   Larg
 
 The unpinned solve of ``rxeq_solve_5g_s1`` gave the same taps and cycle
 count before and after the pin was added.
+
+``rxeq_solve_pin_swapped_5g_s1`` and ``rxeq_solve_pin_swapped_2g5_s2``
+negate the pair's input ahead of the identification, as a cable that swaps
+the pair does, keep the decisions of the partner's symbols and set
+``pin_negative_i``. They check the main tap within one LSB of -1.0 and score
+the taps against the model's solve with a pin of -1.0. They passed in the
+simulator and under Verilator with the same figures, in the same 23,335
+cycles as a pin of 1.0:
+
+================================= =========== ========================= =========== ============
+Test                              Solver taps Floating point in formats Unrounded   Largest step
+================================= =========== ========================= =========== ============
+``rxeq_solve_pin_swapped_5g_s1``  -18.15 dB   -18.21 dB                 -18.16 dB   0.0025
+``rxeq_solve_pin_swapped_2g5_s2`` -23.72 dB   -23.84 dB                 -23.96 dB   0.0062
+================================= =========== ========================= =========== ============
 
 The last column is the largest difference of a solver tap from the rounded
 floating-point tap. The formats of the tap registers alone cost the 10 m
@@ -1043,7 +1066,8 @@ the first solve of the next entry waits for it. Its connections are these:
   the control word, for the rest of EQ and in EXCHANGE. The flag clears in
   the states before EQ.
 * A pinned pair (pair A while the timing loop runs, that is, a slave) is
-  solved with ``pin_i`` set, and its load writes back the live main tap, so
+  solved with ``pin_i`` set (and ``pin_negative_i`` where its pin is -1.0),
+  and its load writes back the live main tap, so
   the timing loop keeps its reference. It then takes the tracking steps as
   the other pairs do. Its solve takes 443 cycles more (23,335 against
   22,892), which the model's schedule adds.
@@ -1291,7 +1315,7 @@ and the DFE keeps its taps, which are right for both polarities. The turn
 also restarts the pair's start (its open window is dropped, its solve in
 flight is void and both passes are owed again), because a window identified
 on the inverted decisions solves to a negated FFE, whose load would undo the
-turn. A pinned pair keeps its main tap at 1.0 and is never turned. A cable that swaps the
+turn. A pinned pair is never turned, because a turn would negate its pin. A cable that swaps the
 wires of a pair leaves that pair with inverted decisions unless software sets
 its bit when the PCS reports it. With the bit set on the 100 m channel at 5G
 (``top_link_swapped_5g_s1``, pair 1 swapped) the pair converged inverted and
@@ -1301,8 +1325,27 @@ about 3,370 blocks against about 3,000 with the bit clear. The link reached
 DATA with no symbol error, with the same figures under Verilator. With the bit
 clear
 (``top_link_swapped_clear_5g_s1``) the pair was never turned and ended EQ
-deciding every symbol inverted. A slave's pair A is pinned, so the bit cannot correct it
-(known issue ``top_link_swapped_slave_pair_a_5g_s1``).
+deciding every symbol inverted.
+
+A slave's pair A is pinned, so its bit sets the sign of the pin instead. The
+main tap is pinned at -1.0 where the bit is set, the start solves the other
+taps around that pin, and the training sample of the timing detector is
+negated (Adaptation, Slicers and Least-squares start above). The pair then
+trains as on a cable that does not swap it, and its largest tap, the pin,
+has the expected sign. We ran pair 0 of a slave swapped on the 100 m channel
+at 5G, seed 1, in the simulator (``make test``). With its bit set
+(``top_link_swapped_slave_pair_a_5g_s1``) the link reached DATA with no
+symbol error, and pair 0 came within 0.2 dB of the same link on a cable
+that does not swap it. With the bit clear
+(``top_link_swapped_slave_pair_a_clear_5g_s1``) pair 0 decided all 256
+symbols of the check inverted, and the other pairs all 256 right.
+
+========================================= ====== ====== ====== ====== ============
+Slicer SNR in DATA, dB                    Pair 0 Pair 1 Pair 2 Pair 3 Model pair 0
+========================================= ====== ====== ====== ====== ============
+``top_link_slave_0ppm_s1``                36.85  34.85  37.80  37.31  36.90
+``top_link_swapped_slave_pair_a_5g_s1``   36.67  34.87  37.74  37.18  36.75
+========================================= ====== ====== ====== ====== ============
 
 Own decisions. The detector correlates each training decision with the FFE
 output of its own symbol, ``C = mean(y(n) a(n)) / 9`` in levels (``y`` to
@@ -1311,7 +1354,8 @@ s7.4, window mean truncated). For a pair that follows the partner ``z`` is
 correlate with a white training symbol, so ``C`` is close to 9 levels on
 any channel. If ``C`` is under 4.5 levels the pair restarts:
 
-* its FFE returns to the unit impulse at tap 10 and its DFE to zero, with
+* its FFE returns to the unit impulse at tap 10 (its pin of -1.0 there on
+  a pinned pair with its bit set) and its DFE to zero, with
   the LMS hold of a load,
 * its tracking steps end and the start owes it ``START_PASSES`` windows
   again. A window of that pair in identification is dropped and opened
