@@ -88,7 +88,7 @@ module abt_rxeq_lock
   // The FFE tap of the largest magnitude is positive on a pair that decides the partner's
   // symbols, and negative where the cable swaps the pair's wires and software says so. One tap
   // is compared per advance, and a settled pair whose largest tap over the window has the other
-  // sign has converged with inverted decisions. A pinned pair keeps its main tap at 1.0 and is
+  // sign has converged with inverted decisions. A pinned pair keeps its main tap at its pin and is
   // never turned.
   localparam int unsigned IndexW = $clog2(FFE_TAPS);
 
