@@ -34,6 +34,9 @@ echo_parts_10m                The echo of the 10 m channel files does not end wi
 inactive_partitions           No port shows the coefficients of an inactive partition. The partition tests see them in the residual echo and NEXT, fitted on each TX pair's codes over 4,096 symbols, whose taps at the inactive lags must equal the plant's. The fit fails an inactive partition that holds more than half of its taps only where the plant's taps there stand above the fit noise, which on the 10 m link at 5G holds for pairs 1 to 3 but not for pair 0 (tail 69.4 dB, noise 71.6 dB under the echo and NEXT). Treating one active partition as inactive, on a copy of the bench, fails every pair, by 0.5 to 4.1 dB, where the cancellation bound of 2 dB slack does not fail. The model comparison cannot see the count either: the same run replayed with 8 partitions instead of 7 moved the model's SNR by at most 0.02 dB. After a restore that fails as in restore_cancellation the fit noise rises to 36 to 45 dB under the echo and NEXT.
 model_high_snr                The requirement's reference is the double-precision model on the 100 m reference channel, and there every pair of the link tests is within 0.21 dB of it (top_link_master_5g_s1, top_link_master_2g5_s1, top_link_slave_2g5_p100_s4, top_retrain_trained_100m_5g_s1 and _2g5_s1). On the 10 m links at 47 to 53 dB the block is up to 0.93 dB below the double-precision model (pair 3 of top_precode_phase_5g_c2_s1, and 9 of the 60 pairs of the 10 m link tests are more than 0.5 dB below), which is outside the requirement's channel, and these tests hold it within 0.5 dB of the model in the formats of the equalizer and converter notes instead, where it is within 0.42 dB. The cause of the gap is found: those formats, mostly the 14-bit FFE taps of the filter, cost 0.17 to 0.44 dB on these links and 0.17 to 0.51 dB all together (dv/model/formats_study.py on top_precode_skew_s1), and the rest is the block's own distance from the formats model. The margin of the formats check is 0.08 dB.
 fallback_keeps_snapshot       Found by reasoning, not tested: a fallback leaves the snapshot valid, also after a failed post-restore check. After a cable swap the link trains again on the new cable, and a retrain request in DATA before its first capture (4,096 blocks with the reset value of CAPTURE.PERIOD) restores the old cable's snapshot once more, which fails the MSE check after RESTORE.WINDOW blocks of wrong decisions and falls back to full training again. top_cable_swap_trained_10m_5g_s1 sends no retrain on the new cable. Clearing the valid flag on a failed check would send such a request straight to the fallback.
+rxeq_restart_self_lock_s1     The restart bench fails in the simulator with the same errors at 1259850, before the signed pin of pair A, as after it. Every pair is turned by the polarity check hundreds of times in EQ instead of at most once (pair 0 946, pair 1 1,157 and pair 2 1,139 times in rxeq_restart_self_lock_s1), and the restart and start-done counts differ from the model's. The bench runs a master with POLARITY clear, so the pin does not act in it. Not traced, and not run under Verilator.
+rxeq_restart_solve_void_s2    The restart bench fails in the simulator with the same errors at 1259850, before the signed pin of pair A, as after it. Every pair is turned by the polarity check hundreds of times in EQ instead of at most once (pair 0 946, pair 1 1,157 and pair 2 1,139 times in rxeq_restart_self_lock_s1), and the restart and start-done counts differ from the model's. The bench runs a master with POLARITY clear, so the pin does not act in it. Not traced, and not run under Verilator.
+rxeq_turn_open_window_s3      The restart bench fails in the simulator with the same errors at 1259850, before the signed pin of pair A, as after it. Every pair is turned by the polarity check hundreds of times in EQ instead of at most once (pair 0 946, pair 1 1,157 and pair 2 1,139 times in rxeq_restart_self_lock_s1), and the restart and start-done counts differ from the model's. The bench runs a master with POLARITY clear, so the pin does not act in it. Not traced, and not run under Verilator.
 ============================  ==========================================================================
 
 Trained-link tests
