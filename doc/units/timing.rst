@@ -13,8 +13,8 @@ In training the detector sample is pair A's FFE input at the main tap, and in
 data mode it is the wrapped FFE output with the unwrapped decision (receive
 equalizer note). The equalizer negates the training sample where pair A's
 main tap is pinned at -1.0 (bit 0 of ``POLARITY.INVERT`` set), so the loop
-itself makes no assumption about pair A's sign. Behind the FFE and DFE the training detector had no slope,
-so the loop drifted with the taps.
+itself makes no assumption about pair A's sign. Behind the FFE and DFE the
+training detector had no slope, so the loop drifted with the taps.
 
 Loop equations
 --------------
