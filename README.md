@@ -102,31 +102,32 @@ JOBS slots are shared by the tests and the compile jobs of every build.
 
 ### CI time
 
-The whole `.ci/run` passed on a clean clone of commit 1efb65f with an empty HOME in 4,170 s on
-8 cores, which misses the aim of half an hour. The machine was shared with other work and a
-`make regress` run, and its one-minute load stood at 14 to 72, 47 on average, over the run (CI
+The whole `.ci/run` passed on a clean clone of commit 738a55b with an empty HOME in 2,970 s on
+8 cores, which misses the aim of half an hour. The machine was shared with a `make regress` run
+of four jobs and a synthesis run, and its one-minute load stood at 15 to 39 over the run (CI
 itself keeps about 16 processes busy). Coverage is counted from the start of the script, and the
-other targets ran beside it.
+other targets ran beside it. An earlier run of 1efb65f, at a load of 14 to 72, took 4,170 s.
 
 | target | seconds |
 |---|---|
-| `lint` | 23 |
-| `elab` | 4 |
-| `test` | 2,563 |
-| `formal` | 423 |
-| `mutants` | 53 |
-| `coverage` | 4,168 |
-| whole run | 4,170 |
+| `lint` | 9 |
+| `elab` | 1 |
+| `test` | 1,775 |
+| `formal` | 292 |
+| `mutants` | 36 |
+| `coverage` | 2,969 |
+| whole run | 2,970 |
 
-In that run `make test` passed 187 tests and failed the 3 of the known issues, `make mutants`
-killed 26 of the 30 rows of its table and found the other four resolved in
-`dv/mutants/survivors.csv` (see `doc/mutants.rst`), and `make coverage` measured 96.86 % of lines
-(1,143 of 1,180) and 94.75 % of branches (1,427 of 1,506) with every cover point hit.
+In that run `make test` passed 214 tests and failed the one of the known issues
+(`top_parts_10m_5g_s1`), `make formal` proved all 10 proofs, `make mutants` killed 26 of the 30
+rows of its table and found the other four resolved in `dv/mutants/survivors.csv` (see
+`doc/mutants.rst`), and `make coverage` measured 97.24 % of lines (1,164 of 1,197) and 95.56 %
+of branches (1,464 of 1,532) with every cover point hit.
 
-The coverage run is bound by the top-level bench, whose build took 1,518 s and whose 65 tests
-took 20,869 s of Verilator time over the 8 slots, against 5,095 s of builds and 22,425 s of
-tests in all. The unit benches build in 40 to 316 s and run their tests in a few seconds. The
-end of the coverage report gives the seconds of every bench.
+The coverage run is bound by the top-level bench, whose single build took 821 s and whose 81
+tests took 16,583 s of Verilator time over the 8 slots (the longest 961 s). The unit benches
+build in a few minutes and run their tests in seconds. The end of the coverage report gives the
+seconds of every bench.
 
 The top-level bench `dv/tb/tb_abt_top.sv` is built once per test package in the simulator, each
 file list carrying one package: `dv/tb/tb_abt_top.f` the link, reset and register tests,
