@@ -120,9 +120,9 @@ module abt_conv
 
   // AGC AVERAGE
   // The gain takes its mean in the cycle where agc_average falls. The mean is a shift by the
-  // count's one set bit, so a window cut short to a count that is not a power of two (a stop
-  // or a fallback) keeps the last gain instead. A frozen pair loads the mean as well, because
-  // a clip late in the window would otherwise leave it at one noisy sample of the loop.
+  // count's one set bit, so a window that a stop cuts short to a count that is not a power of
+  // two keeps the last gain instead, and a fallback restarts the gain. A frozen pair loads the
+  // mean as well, because a clip late in the window would otherwise leave it at one noisy sample.
   logic [AVG_COUNT_W-1:0] average_count_q;
   logic [AVG_SHIFT_W-1:0] average_shift;
   logic                   average_seen_q;
