@@ -150,25 +150,26 @@ same runner through `--list`. It holds the 100 m master links at 5G and 2.5G, th
 link at 5G, the 5G slaves at +100, -100 and 0 ppm, the 2.5G slave at +100 ppm, the three trained
 retrain tests, the two trained cable swaps and the trained MSE jump, each on seeds 1 to 6 and
 ordered seed by seed. The four 5G slave tests of the test list are three configurations, because
-the 0 ppm slave runs there on seeds 1 and 3. The table gives all 78 runs of `make regress` with
-three runs at a time, on the RTL and benches of 1ab80ab, which this branch leaves unchanged, on
-the loaded machine of the CI run above. 73 runs passed and 5 failed.
+the 0 ppm slave runs there on seeds 1 and 3. The table gives all 78 runs of `make regress` on the
+RTL and benches of 738a55b, the RTL of this tree, with four runs at a time beside the CI run and
+a synthesis run: 75 passed and 3 failed. The last column gives the run of 1ab80ab, before the
+changes of this tree, with three at a time, where 73 passed.
 
-| test | passes in `make regress` | failing seeds |
-|---|---|---|
-| `top_link_master_5g` | 6 of 6 | none |
-| `top_link_master_2g5` | 6 of 6 | none |
-| `top_link_master_short` | 6 of 6 | none |
-| `top_link_slave_p100` | 5 of 6 | 5 |
-| `top_link_slave_m100` | 5 of 6 | 5 |
-| `top_link_slave_0ppm` | 6 of 6 | none |
-| `top_link_slave_2g5_p100` | 6 of 6 | none |
-| `top_retrain_trained_100m_5g` | 6 of 6 | none |
-| `top_retrain_trained_10m_5g` | 6 of 6 | none |
-| `top_retrain_trained_100m_2g5` | 6 of 6 | none |
-| `top_cable_swap_trained_10m_5g` | 4 of 6 | 1, 3 |
-| `top_cable_swap_trained_100m_2g5` | 6 of 6 | none |
-| `top_mse_jump_trained_10m_5g` | 5 of 6 | 1 |
+| test | passes on 738a55b | failing seeds | passes on 1ab80ab |
+|---|---|---|---|
+| `top_link_master_5g` | 6 of 6 | none | 6 of 6 |
+| `top_link_master_2g5` | 6 of 6 | none | 6 of 6 |
+| `top_link_master_short` | 6 of 6 | none | 6 of 6 |
+| `top_link_slave_p100` | 6 of 6 | none | 5 of 6 |
+| `top_link_slave_m100` | 6 of 6 | none | 5 of 6 |
+| `top_link_slave_0ppm` | 5 of 6 | 6 | 6 of 6 |
+| `top_link_slave_2g5_p100` | 5 of 6 | 6 | 6 of 6 |
+| `top_retrain_trained_100m_5g` | 6 of 6 | none | 6 of 6 |
+| `top_retrain_trained_10m_5g` | 6 of 6 | none | 6 of 6 |
+| `top_retrain_trained_100m_2g5` | 5 of 6 | 2 | 6 of 6 |
+| `top_cable_swap_trained_10m_5g` | 6 of 6 | none | 4 of 6 |
+| `top_cable_swap_trained_100m_2g5` | 6 of 6 | none | 6 of 6 |
+| `top_mse_jump_trained_10m_5g` | 6 of 6 | none | 5 of 6 |
 
 The failing seeds are listed in the known issues.
 
