@@ -179,7 +179,8 @@ four pairs are packed with pair A in the least significant field (index 0).
      - in
      - 1
      - clk
-     - fast-retrain request from the PCS
+     - fast-retrain request from the PCS, a one-cycle pulse (a level still high
+       in DATA after a restore is a new request)
    * - ``link_state_o``
      - out
      - 4
@@ -238,7 +239,10 @@ flag. The PCS holds its outputs until a cycle with the strobe has passed.
 While the precode flag is low, the DAC code is the level itself in s4.5 (for
 example code 12 gives +9.0). The first symbol with the flag high is the first
 precoded symbol. In the states IDLE, LISTEN and SILENT the DAC codes are zero,
-whatever the PCS sends.
+whatever the PCS sends. The last code that can be non-zero is the one in the
+first cycle with ``conv_strobe_o`` at or after the cycle in which
+``link_state_o`` enters one of these states. The precoder runs on while TX is
+silent, and its feedback holds the codes that it computed, not the zeros sent.
 
 Partner coefficients are written into the THP shadow through the registers and
 armed by a commit. The armed set replaces the active set of all four pairs, 96
@@ -254,16 +258,23 @@ Receive path
 ``pcs_rx_strobe_o`` is the common strobe of the four deskewed pairs. It is
 high in every symbol slot from the end of reset (every cycle at 5G, every
 second cycle at 2.5G). Soft values and codes are valid in cycles with the
-strobe, and they are zero in slots that carry no received symbol yet. ``pcs_rx_valid_o`` is
-high only in DATA, from the first symbol after the pipeline refill on entry.
+strobe. Slots that carry no received symbol have code 0 and soft value 0. They
+follow reset, and they follow the restart of the receive pipeline on entry to
+LISTEN and AGC for about 40 strobes at 5G and 50 at 2.5G (link dumps of
+``top_link_master_5g_s1`` and ``top_link_slave_2g5_p100_s4``).
+``pcs_rx_valid_o`` rises two cycles after ``link_state_o`` enters DATA and
+falls two cycles after it leaves DATA.
 
 During training the hard decision is the PAM2 decision (code 3 or 12). The
 partner precodes from a symbol that the PCS announces. The PCS raises
 ``pcs_rx_precode_i`` for one cycle with ``pcs_rx_strobe_o``. Counting that
 strobe as 0, the output on strobe 512 (``PRECODE_LEAD``) is the first symbol
 that the partner sent precoded. From that symbol on, the soft value is the FFE
-output wrapped into [-16, 16), and the code is the PAM16 decision of it. Every
-pair switches on that same output strobe, whatever its deskew delay.
+output wrapped into [-16, 16), and the code is the PAM16 decision of the wrapped
+output before it is rounded to s4.7, so a soft value of -16.0 (0x800) can come
+with code 0 or 15. Before that symbol the soft value is the FFE output less the
+training DFE's feedback, wrapped and rounded in the same way. Every pair
+switches on that same output strobe, whatever its deskew delay.
 
 The block takes only the first announcement that comes with the strobe while
 ``link_state_o`` is EXCHANGE. An announcement in any other state, in a cycle
@@ -307,7 +318,8 @@ Sequencer states
      - LISTEN
      - silent
      - slave: DC, AGC, FFE, DFE, timing acquisition; master (after a fallback): nothing
-     - proceed command, given once the partner is silent
+     - proceed command, given once the partner is silent (a slave keeps it
+       until its timing loop reports ``FREQ_LOCK``, and only then enters AGC)
    * - 2
      - AGC
      - PCS symbols
@@ -332,7 +344,8 @@ Sequencer states
      - TIMING
      - PCS symbols
      - AGC gain, FFE, DFE (slave: timing frequency held from LISTEN)
-     - lock or block count
+     - ``LIMIT.AGC_BLOCKS`` blocks and the ``GEAR_TKP`` schedule have passed
+       and, in a slave, the timing loop reports lock
    * - 7
      - EQ
      - PCS symbols
@@ -414,7 +427,8 @@ settled at a new level over the jump level of its held long-term MSE. After
 such a thaw only a block MSE over both its jump level and ``MSE_THRESH.EQ``
 freezes it again, until a block MSE is back under its jump level. A pair whose
 short-term MSE stays at or above the EQ exit level stays frozen, and in DATA
-a freeze of ``FREEZE.LIMIT`` blocks raises a retrain request. Leaving DATA
+a pair that is still frozen after ``FREEZE.LIMIT`` block ends of one freeze
+raises a retrain request. Leaving DATA
 ends every jump freeze.
 
 With the register defaults no pair froze in undisturbed DATA of 200,000
@@ -459,6 +473,8 @@ In DATA a snapshot of the trained state is captured at a block boundary, on
 command or periodically. Only a healthy boundary is taken: no pair frozen or in
 hold, no retrain pending and every pair's MSE within the capture margin of its
 long-term value. Otherwise the capture waits for the next boundary that is due.
+A capture command outside DATA, or while a capture is pending or running, is
+dropped.
 Ahead of a capture boundary the block stops its gradient constraint for five
 blocks at 5G and two at 2.5G, so a commanded capture starts at the sixth block
 end after the command at the earliest (the third at 2.5G), and a periodic one
