@@ -119,7 +119,7 @@ Register summary
    * - 0x0038
      - ``TIMING``
      - RW
-     - 0x0400_0000
+     - 0x0400_6000
      - master phase code, lock threshold
    * - 0x003C
      - ``DESKEW``
@@ -303,7 +303,12 @@ finds when it next tests the condition.
      - 15:0
      - ``PERIOD``
      - 4096
-     - blocks between automatic captures in DATA
+     - blocks between automatic captures in DATA. 0 turns the automatic
+       capture off. Any other value must lie above the capture lead (5
+       blocks at 5G, 2 at 2.5G), because a period at or below it holds the
+       constraint launches for good, and well above the 28 blocks at 5G (14
+       at 2.5G) for which a full capture freezes the loops, because a period
+       near that length keeps them frozen most of the time.
    * - ``CAPTURE``
      - 16
      - ``AUTO``
@@ -338,14 +343,14 @@ finds when it next tests the condition.
      - 15:0
      - ``CAPTURE``
      - 0x0400
-     - a boundary is healthy when every MSE is within this of its long-term
-       value
+     - a boundary is healthy when every MSE is at most this above its
+       long-term value
    * - ``MSE_MARGIN``
      - 31:16
      - ``RESTORE``
      - 0x0280
-     - the post-restore check passes when every MSE is within this of the
-       stored MSE
+     - the post-restore check passes when every MSE is at most this above
+       the stored MSE
    * - ``RESTORE``
      - 15:0
      - ``WINDOW``
@@ -362,14 +367,18 @@ finds when it next tests the condition.
      - 31:16
      - ``LIMIT``
      - 256
-     - freeze length in DATA that raises a retrain request, in blocks. A
-       value below the hold time makes a single clip raise it.
+     - in DATA, a pair that is still frozen after this many block ends of
+       one freeze raises a retrain request. A value below the hold time
+       makes a single clip raise it, and a value equal to it does so for a
+       clip in the last cycle of a block.
    * - ``AGC``
      - 11:0
      - ``TARGET``
      - 0x340
-     - mean magnitude of the AGC output that the gain adapts to, u4.8 in units
-       of the equalizer input (a quarter of a level)
+     - mean magnitude of the AGC output that the gain adapts to, u4.8. The
+       equalizer input is a quarter of the level, so 1.0 is four levels at
+       the output of an FFE whose main tap is 1.0 (PAM2 of -9 and +9 levels
+       with no ISI reads 2.25, 0x240).
    * - ``TIMING``
      - 9:0
      - ``PHASE_CODE``
@@ -550,11 +559,14 @@ on it. We chose each one as follows.
   with the highest gain then saturated the s4.11 equalizer input, and pair 1
   of ``top_link_master_5g_s1`` and pair 0 of ``top_link_master_2g5_s1`` made
   their symbol errors after saturated samples.
-* ``AGC.TARGET`` is 0x340 (3.25 levels), the value that puts the main tap of a
-  slave's pair A at 1.0 on the 100 m channel at 5G. Other cables need their own
-  value (Receive equalizer, Start-up). A master adapts every main tap and needs
-  the target only for the input range. With 0x200 the main taps of a master ran
-  into their limit of 2.0.
+* ``AGC.TARGET`` is 0x340 (3.25 equalizer-input units, 13 levels), the value
+  that puts the main tap of a slave's pair A at 1.0 on the 100 m channel at 5G.
+  Other cables need their own value (Receive equalizer, Start-up). A master
+  adapts every main tap, but the target still sets the scale of the equalizer
+  input, and with it the effective FFE and DFE steps, which grow with its
+  square. The reset gears of ``GEAR_FFE`` and ``GEAR_DFE`` are sized for
+  targets of 0x240 to 0x440. With 0x200 the main taps of a master ran into
+  their limit of 2.0.
 * ``MSE_THRESH.EQ`` is 0x0A00 (0.039 squared levels, -14.1 dB). At that MSE
   the PAM16 slicer, whose decision distance is one level, errs on about 5e-7
   of the symbols with Gaussian noise.
@@ -617,8 +629,9 @@ on it. We chose each one as follows.
   (``top_link_swapped_clear_5g_s1``). A slave's pair A left at zero keeps
   its pin at 1.0 and ends EQ inverted as well
   (``top_link_swapped_slave_pair_a_clear_5g_s1``).
-* ``CAPTURE.PERIOD`` is 4,096 blocks. A capture freezes every loop for 34
-  blocks at 5G, so the loops are frozen for 0.8 % of the time.
+* ``CAPTURE.PERIOD`` is 4,096 blocks. A capture of every partition freezes
+  every loop for 28 blocks at 5G (snapshot store note, Capture), so the loops
+  are frozen for 0.7 % of the time.
 
 We measured the canceller gears in the top-level testbench with a master
 (``link_master_5g``, ``link_master_2g5`` and ``link_master_5g_short``). The
@@ -757,7 +770,8 @@ are single-cycle pulses, so it mainly shows level sources such as ``CLIP``.
      - a capture finished
    * - 6
      - ``FREEZE_LIMIT``
-     - a freeze outlasted ``FREEZE.LIMIT`` in DATA
+     - in DATA, a pair was still frozen after ``FREEZE.LIMIT`` block ends of
+       one freeze
    * - 7
      - ``THP_SWAP``
      - the armed THP set became active
