@@ -23,7 +23,8 @@ For symbol ``n`` of a pair, with PCS code ``c`` (level ``x = 2c - 15``), taps
   always in [-16, 16) and a sum of exactly +16 gives -16.
 * In bypass, ``v_n = 32 * x``.
 
-The feedback always uses the codes that were sent, bypass codes included. After
+The feedback uses the codes that the precoder computed, bypass codes included,
+and not the zeros that ``v_o`` carries while ``ctl_i.tx_silent`` is high. After
 reset the history and the active taps are zero.
 
 The hardware keeps every partial sum modulo 2^20 in units of 2^-15 (one period
