@@ -109,7 +109,9 @@ A command that the state does not use has no effect, now or later:
 * ``cmd.start`` outside IDLE,
 * ``cmd.proceed`` outside LISTEN and SILENT,
 * a retrain request outside DATA. In RESTORE the restore runs to its end, and a
-  request in the last cycle of RESTORE is not carried into DATA.
+  request in the last cycle of RESTORE is not carried into DATA,
+* ``cmd.capture`` outside DATA, or while a capture is pending or running (up
+  to ``snap_done_i``).
 
 ``cmd.stop`` in any state but IDLE wins over every other event. In the cycle
 after the command the sequencer aborts a running capture or restore
@@ -429,11 +431,11 @@ that follows it, so a commanded capture starts at the sixth block end after
 the command at the earliest (third at 2.5G). The hold stays on through the
 boundary block and drops at its end, or at once when DATA is left.
 
-A command waits for the next healthy block end after its lead, and the hold
-stays on while it waits, so a link that stays unhealthy also launches no
-constraint. A periodic request that meets an unhealthy block end is dropped
-until the next period. A ``capture_period`` at or below the lead holds the
-launches for good.
+A command that is taken waits for the next healthy block end after its lead,
+and the hold stays on while it waits, so a link that stays unhealthy also
+launches no constraint. A periodic request that meets an unhealthy block end
+is dropped until the next period. A ``capture_period`` at or below the lead
+holds the launches for good.
 
 Every loop is frozen from the first cycle of the capture block (the capture
 boundary) until the store reports that every capture sweep has passed
