@@ -345,6 +345,14 @@ A write of word 2 of the header row sets ``valid_o`` to whether bits 15:0 of
 the written word equal the mark. This lets software validate a set it has
 written back, or invalidate the stored one.
 
+A written canceller record is loaded without saturation when the magnitude
+sum of its 64 restore FFT input words (its taps shifted left by 4 and right by
+their row shift) stays under 2^19. The sum limit of the capture keeps every
+captured record under it (Capture), and a written record over it can saturate
+the restore FFT. A loaded record is not bit-exact. Its coefficients are the
+transform of its taps within the precision of the restore FFT (transform unit
+note, Precision).
+
 Abort
 -----
 
