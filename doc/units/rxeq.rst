@@ -221,8 +221,9 @@ Three settings decide whether the 100 m channel trains:
   A target of 2.25 on the 100 m channel at 5G leaves pair A's combined main
   cursor near 0.8, and in an earlier run of the study its MSE stayed above
   0 dB for over 100,000 symbols. A
-  master, and pairs B to D of a slave, adapt ``c_10`` and need the target only
-  for the input range.
+  master, and pairs B to D of a slave, adapt ``c_10``, but the target still
+  sets the scale of their input and with it their effective FFE and DFE steps
+  (register map, Reset values).
 
 ``dv/unit/rxeq/startup_study.py`` runs the reference equalizer on the committed
 channels with the partner's PAM2 through the cable, ADC noise from the channel
