@@ -17,7 +17,20 @@ The block has two clock domains.
   faster or slower.
 
 Each domain has its own active-low asynchronous reset (``rst_ni`` for ``clk_i``,
-``presetn_i`` for ``pclk_i``). Both are released synchronously inside the block.
+``presetn_i`` for ``pclk_i``). Both are asserted at once and released
+synchronously inside the block.
+
+``rst_ni`` is released through two flops on ``clk_i``. Counting the first
+rising edge of ``clk_i`` after ``rst_ni`` rises as edge 1, the domain leaves
+reset with edge 2 and makes its first step with edge 3. In the cycle that
+edge 3 begins, block 0 starts and ``pcs_tx_strobe_o`` and ``conv_strobe_o``
+are high for the first time, so the first TX symbol is taken in that cycle.
+A release inside the recovery or removal window of an edge may count that
+edge or the next, so these come with edge 3 or 4 from that edge. Until then
+every ``clk_i`` output keeps the value it has in reset (strobes and
+``pcs_rx_valid_o`` low, DAC codes zero, ``link_state_o`` IDLE) and every
+``clk_i`` input is ignored. The APB side refuses accesses for a while
+longer, as the Resets section gives.
 
 At 5G one symbol per pair is exchanged in every ``clk_i`` cycle. At 2.5G one
 symbol per pair is exchanged in every second cycle. Symbols are grouped into
@@ -585,7 +598,7 @@ in the first ``pclk_i`` cycle after ``presetn_i`` rises is served, and completes
 within 16 Tp + 10 Tc of its setup cycle (Tp is the ``pclk_i`` period and Tc the
 ``clk_i`` period). An access after ``rst_ni`` rises completes with
 ``pslverr_o`` until the release has crossed into the APB domain, which takes at
-most 8 Tp + 4 Tc, and is served after that. In normal operation a register
+most 8 Tp + 6 Tc, and is served after that. In normal operation a register
 access completes within 6 Tp + 4 Tc of its setup cycle. Every response with
 ``pslverr_o`` returns zero read data.
 

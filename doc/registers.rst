@@ -814,7 +814,7 @@ short. An access that overlaps ``rst_ni`` low completes with ``pslverr_o``,
 unless the ``clk_i`` domain executed it before the reset began, in which case
 it may complete normally and its effect is then undone by the reset. After
 ``rst_ni`` rises, accesses keep completing with ``pslverr_o`` for at most
-``8 Tp + 4 Tc``, and are served after that. A request held across the reset is
+``8 Tp + 6 Tc``, and are served after that. A request held across the reset is
 never executed afterwards.
 
 While ``presetn_i`` is low, ``pready_o`` is low and no access is taken. An

@@ -143,12 +143,23 @@ module abt_top
   logic [NUM_PAIRS-1:0][AGC_W-1:0]    agc_load_gain;
   logic [NUM_PAIRS-1:0][DC_W-1:0]     dc_load_value;
 
+  // CLK_I RESET
+  // Every unit of the clk_i domain takes rst_ni through this synchronizer, so the domain leaves
+  // reset on one clk_i edge wherever in the period the pin is released.
+  logic                               rst_n;  // rst_ni, released on clk_i
+
+  abt_rst_sync u_rst_sync (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .rst_no          (rst_n)
+  );
+
   // REGISTERS
   abt_regs u_regs (
     .pclk_i          (pclk_i),
     .presetn_i       (presetn_i),
     .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
+    .rst_ni          (rst_n),
     .paddr_i         (paddr_i),
     .psel_i          (psel_i),
     .penable_i       (penable_i),
@@ -181,7 +192,7 @@ module abt_top
   // SEQUENCER AND TIME BASE
   abt_seq u_seq (
     .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
+    .rst_ni          (rst_n),
     .cfg_i           (cfg),
     .cmd_i           (cmd),
     .clip_i          (clip),
@@ -215,7 +226,7 @@ module abt_top
   // CONVERTER INTERFACE
   abt_conv u_conv (
     .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
+    .rst_ni          (rst_n),
     .timebase_i      (timebase),
     .ctl_i           (ctl),
     .agc_average_i   (agc_average),
@@ -244,7 +255,7 @@ module abt_top
   // PRECODER
   abt_thp u_thp (
     .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
+    .rst_ni          (rst_n),
     .timebase_i      (timebase),
     .ctl_i           (ctl),
     .level_i         (pcs_tx_level_i),
@@ -262,7 +273,7 @@ module abt_top
   // TRANSFORM UNIT
   abt_xform u_xform (
     .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
+    .rst_ni          (rst_n),
     .timebase_i      (timebase),
     .ctl_i           (ctl),
     .snap_job_i      (snap_job),
@@ -289,7 +300,7 @@ module abt_top
   // FILTER BANK
   abt_fbank u_fbank (
     .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
+    .rst_ni          (rst_n),
     .timebase_i      (timebase),
     .ctl_i           (ctl),
     .tx_spec_i       (tx_spec),
@@ -306,7 +317,7 @@ module abt_top
   // COEFFICIENT UPDATE
   abt_update u_update (
     .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
+    .rst_ni          (rst_n),
     .timebase_i      (timebase),
     .ctl_i           (ctl),
     .snap_job_i      (snap_job),
@@ -331,7 +342,7 @@ module abt_top
   // CANCELLER SUM
   abt_ecsum u_ecsum (
     .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
+    .rst_ni          (rst_n),
     .timebase_i      (timebase),
     .ctl_i           (ctl),
     .rx_i            (rx_sample),
@@ -351,7 +362,7 @@ module abt_top
   // RECEIVE EQUALIZER
   abt_rxeq u_rxeq (
     .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
+    .rst_ni          (rst_n),
     .timebase_i      (timebase),
     .ctl_i           (ctl),
     .cfg_i           (cfg),
@@ -381,7 +392,7 @@ module abt_top
   // TIMING RECOVERY
   abt_timing u_timing (
     .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
+    .rst_ni          (rst_n),
     .timebase_i      (timebase),
     .ctl_i           (ctl),
     .cfg_i           (cfg),
@@ -399,7 +410,7 @@ module abt_top
   // DESKEW
   abt_deskew u_deskew (
     .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
+    .rst_ni          (rst_n),
     .timebase_i      (timebase),
     .ctl_i           (ctl),
     .cfg_i           (cfg),
@@ -415,7 +426,7 @@ module abt_top
   // SNAPSHOT STORE
   abt_snap u_snap (
     .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
+    .rst_ni          (rst_n),
     .timebase_i      (timebase),
     .ctl_i           (ctl),
     .cfg_i           (cfg),

@@ -33,6 +33,15 @@ if {[llength $apb_outputs] > 0} {
   set_output_delay -min [expr {-0.05 * $pclk_period}] -clock pclk_i $apb_outputs
 }
 
+# RESETS
+# rst_ni of the whole block is asynchronous and reaches only the synchronizer u_rst_sync, so it
+# is not timed. The synchronizer's output resets the clk_i domain, and its recovery and removal
+# are timed like any clk_i path. In a unit laid out on its own, rst_ni is that output and keeps
+# the clk_i port delays above.
+if {[llength [get_cells -quiet u_rst_sync]] > 0} {
+  set_false_path -from [get_ports rst_ni]
+}
+
 # DESIGN RULES
 # Synthesis leaves nets of high fan-out unbuffered unless a limit is set, and its timing reports
 # then charge the whole load to one cell (a register driving the write enables of 35 register

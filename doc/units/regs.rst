@@ -88,6 +88,13 @@ Each domain has its own asynchronous reset, and each is handled so that a
 reset of the other domain alone cannot leave the handshake in a state it does
 not expect.
 
+In the block, ``rst_ni`` of the unit is the ``clk_i`` reset after
+``u_rst_sync`` of ``abt_top``, so its release already falls just after a
+``clk_i`` edge, two edges after the release of the block's ``rst_ni``. The
+unit refuses accesses for at most ``8 Tp + 4 Tc`` after the release of its
+own ``rst_ni`` (checked by the unit bench), so the block refuses them for at
+most ``8 Tp + 6 Tc`` after the release of its pin.
+
 ``rst_ni`` reaches the APB side through ``u_core_rst_sync``, whose output falls
 at once and rises two ``pclk_i`` edges after the release. It clears ``req_q``
 and the two flops of ``u_live_sync``. ``core_live_q`` in the core rises only

@@ -84,6 +84,9 @@ interface abt_line_if (
   logic [NUM_PAIRS-1:0][EQ_IN_W-1:0] eq;
   logic                             eq_valid;
 
+  // probe of the time base, high in the first cycle of a block
+  logic                             block_start;
+
   // OUTPUTS IN RESET
   // Every strobe is low and the DAC is silent while rst_ni is low.
   reset_conv_strobe :

@@ -1504,8 +1504,8 @@ package abt_tb_pkg;
       #(0.37 * pclk_period);
       apb_vif.presetn = 1'b1;
 
-      // the release of rst_ni takes up to 8 Tp + 4 Tc to reach the APB side
-      #(10.0 * pclk_period + 4.0 * clk_period);
+      // the release of rst_ni takes up to 8 Tp + 6 Tc to reach the APB side
+      #(10.0 * pclk_period + 6.0 * clk_period);
       @(posedge apb_vif.pclk);
     endtask
 

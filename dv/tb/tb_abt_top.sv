@@ -74,6 +74,7 @@ module tb_abt_top;
   assign line_if.conv_freeze = dut.u_conv.ctl_i.freeze;
   assign line_if.eq = dut.eq_sample;
   assign line_if.eq_valid = dut.eq_sample_valid;
+  assign line_if.block_start = dut.timebase.blk_start;
 `else
   // The flat netlist keeps no such net, so only the reset and register tests run on it.
   assign line_if.cancelled = 'x;
@@ -83,6 +84,7 @@ module tb_abt_top;
   assign line_if.conv_freeze = '0;
   assign line_if.eq = 'x;
   assign line_if.eq_valid = 1'b0;
+  assign line_if.block_start = 1'bx;
 `endif
 
 `ifndef ABT_GATE_LEVEL
@@ -168,12 +170,15 @@ module tb_abt_top;
   // TWO-STATE START
   // An asynchronous clear acts on its level, so a flop behind a synchronized reset that is low
   // holds zero. A two-state random start can still leave such a reset low with its flops at
-  // one, and no falling edge ever reaches them. Both synchronized resets of the APB side get at
-  // time zero the falling edge that a start from X gives, before any clock edge.
+  // one, and no falling edge ever reaches them. The synchronized reset of the clk_i domain and
+  // both of the APB side get at time zero the falling edge that a start from X gives, before
+  // any clock edge.
   initial begin
+    force dut.rst_n = 1'b1;
     force dut.u_regs.apb_rst_n = 1'b1;
     force dut.u_regs.core_rst_apb_n = 1'b1;
     #0.5;
+    release dut.rst_n;
     release dut.u_regs.apb_rst_n;
     release dut.u_regs.core_rst_apb_n;
   end

@@ -58,6 +58,10 @@ package abt_top_tests_pkg;
       fork
         reset_apb(env);
       join
+      "reset_clk_release":
+      fork
+        reset_clk_release(env);
+      join
       "random_init":
       fork
         random_init(env);
@@ -474,7 +478,7 @@ package abt_top_tests_pkg;
     logic      [31:0] rdata;
     apb_resp_e        resp;
     int               tries;
-    bound = 8.0 * env.pclk_period + 4.0 * env.clk_period;
+    bound = 8.0 * env.pclk_period + 6.0 * env.clk_period;
     tries = 0;
     do begin
       if (write_first) env.raw(1'b1, REG_AGC, 32'h0000_0456, 4'hF, rdata, resp, 0);
@@ -503,6 +507,116 @@ package abt_top_tests_pkg;
          tries,
          first_setup - rise
          ));
+  endtask
+
+  // RELEASE OF RST_NI WITHIN THE CLK_I PERIOD
+  // rst_ni rises at points spread over the clk_i period, the last a picosecond before an edge.
+  // The first clk_i edge after the release is edge 1, and block 0 and the first TX strobe must
+  // come with edge RELEASE_EDGES, with every output at its reset value before it. A release
+  // on an edge may count that edge or not.
+  localparam int RELEASE_EDGES = 3;
+  localparam int RELEASE_WATCH_EDGES = 8;
+
+  task automatic reset_clk_release(abt_env env);
+    real fractions[$];
+    bit  reached;
+    watchdog_limit = 400_000;
+    env.start();
+    env.reset_both();
+    fractions = '{0.0, 0.002, 0.25, 0.5, 0.75, 0.9996};
+    foreach (fractions[i]) begin
+      repeat (2) begin
+        release_at(env, fractions[i], i % 2 == 1);
+        #(20.0 * env.pclk_period);
+      end
+    end
+
+    // the link still trains from the last release
+    env.write(REG_MODE, 32'h0000_0800);
+    env.command(CMD_START);
+    env.wait_state(ST_AGC, 4 * 64, reached);
+    check(reached, "no AGC after the last release of rst_ni");
+  endtask
+
+  task automatic release_at(abt_env env, real fraction, bit write_first);
+    realtime rise;
+    int      edges;
+    int      block_edge;
+    int      strobe_edge;
+    int      conv_edge;
+    string   where;
+
+    @(posedge env.line_vif.clk);
+    #(0.4 * env.clk_period);
+    env.line_vif.rst_n = 1'b0;
+    env.clk_cycles(3);
+
+    // The release on an edge is made in the time step of that edge, where the flops race it.
+    @(posedge env.line_vif.clk);
+    if (fraction > 0.0) begin
+      #(fraction * env.clk_period);
+      edges = 0;
+    end else begin
+      edges = 1;
+    end
+    env.line_vif.rst_n = 1'b1;
+    rise = $realtime;
+    where = $sformatf("release %0.4f of the period after an edge", fraction);
+
+    block_edge  = 0;
+    strobe_edge = 0;
+    conv_edge   = 0;
+    fork
+      first_access_after_clk_reset(env, rise, write_first);
+      begin
+        if (edges == 1) begin
+          @(negedge env.line_vif.clk);
+          release_outputs(env, edges, block_edge, strobe_edge, conv_edge, where);
+        end
+        while (edges < RELEASE_WATCH_EDGES) begin
+          @(posedge env.line_vif.clk);
+          edges++;
+          @(negedge env.line_vif.clk);
+          release_outputs(env, edges, block_edge, strobe_edge, conv_edge, where);
+        end
+      end
+    join
+
+    if (fraction > 0.0) begin
+      check(block_edge == RELEASE_EDGES, $sformatf(
+            "%s: block 0 started with edge %0d, not %0d", where, block_edge, RELEASE_EDGES));
+      check(strobe_edge == RELEASE_EDGES, $sformatf(
+            "%s: first pcs_tx_strobe_o with edge %0d, not %0d", where, strobe_edge, RELEASE_EDGES));
+      check(conv_edge == RELEASE_EDGES, $sformatf(
+            "%s: first conv_strobe_o with edge %0d, not %0d", where, conv_edge, RELEASE_EDGES));
+    end else begin
+      check(block_edge inside {RELEASE_EDGES, RELEASE_EDGES + 1}, $sformatf(
+            "%s: block 0 started with edge %0d, not %0d or %0d", where, block_edge,
+            RELEASE_EDGES, RELEASE_EDGES + 1));
+      check(strobe_edge == block_edge, $sformatf(
+            "%s: first pcs_tx_strobe_o with edge %0d, block 0 with edge %0d", where, strobe_edge,
+            block_edge));
+      check(conv_edge == block_edge, $sformatf(
+            "%s: first conv_strobe_o with edge %0d, block 0 with edge %0d", where, conv_edge,
+            block_edge));
+    end
+    note($sformatf("%s: block 0, TX and converter strobe with edges %0d, %0d and %0d", where,
+                   block_edge, strobe_edge, conv_edge));
+  endtask
+
+  // Outputs seen after the given edge. Until block 0 they must hold their reset values.
+  task automatic release_outputs(abt_env env, int edge_count, inout int block_edge,
+                                 inout int strobe_edge, inout int conv_edge, input string where);
+    if (block_edge == 0 && env.line_vif.block_start === 1'b1) block_edge = edge_count;
+    if (strobe_edge == 0 && env.line_vif.tx_strobe === 1'b1) strobe_edge = edge_count;
+    if (conv_edge == 0 && env.line_vif.conv_strobe === 1'b1) conv_edge = edge_count;
+    if (block_edge == 0) begin
+      check(env.line_vif.tx_strobe === 1'b0 && env.line_vif.conv_strobe === 1'b0 &&
+            env.line_vif.rx_strobe === 1'b0 && env.line_vif.rx_valid === 1'b0, $sformatf(
+            "%s: a strobe is high after edge %0d, before block 0", where, edge_count));
+      check(env.line_vif.dac_data === '0 && env.line_vif.link_state === ST_IDLE, $sformatf(
+            "%s: DAC or link state not at reset after edge %0d", where, edge_count));
+    end
   endtask
 
   // RESET OF THE APB DOMAIN
