@@ -23,8 +23,9 @@ Port               Dir   Function
 ``tx_spec_i``      in    four TX spectra, one slot per cycle, aligned across pairs
 ``ctl_i``          in    ``rate``, ``echo_parts`` and ``pipe_restart`` are used
 ``out_spec_o``     out   four output spectra to the output IFFTs
-``sweep_o``        out   sweep stages 0 to 4 (valid, ``first``, ``last``, slot,
-                         epoch), stage 1 being the FDL word on ``fdl_rd_o``
+``sweep_o``        out   sweep stages 1 to 4 (valid, ``first``, ``last``, slot,
+                         epoch) from registers, stage 1 being the FDL word on
+                         ``fdl_rd_o``
 ``fdl_rd_o``       out   spectra at delays 0 to 11 of all four TX pairs
 ``fdl_exp_o``      out   their block exponents, constant through a sweep
 ``coef_rd_o``      out   coefficient word of the slot in stage 1 of ``sweep_o``
@@ -166,10 +167,24 @@ byte of ``P1`` is below that of ``P2``, and ``floor((P1 + P3) / 2^8)`` is
 as those of the full products.
 
 The slot control of this pipeline (valid, ``first``, ``last``, slot and epoch
-per cycle) is the sweep of the canceller. Stages 0 to 4 leave on ``sweep_o``,
-stage 0 combinationally from ``tx_spec_i``, and the update takes every step of
-its own timing from them rather than keeping a copy, so both units join a TX
-stream at the same first slot.
+per cycle) is the sweep of the canceller. Stages 1 to 4 leave on ``sweep_o``,
+each from a register of the pipeline. Stage 0, the slot as it arrives, stays
+inside the unit. The update forms its own stage 0 from ``tx_spec_i``, which it
+receives as well, by the same rule (slots count from the first ``first`` after
+reset), and takes the later stages from ``sweep_o``. Both units therefore join
+a TX stream at the same first slot, and an assertion of the update checks each
+cycle that stage 1 of ``sweep_o`` is its own stage 0 of the cycle before.
+
+We keep stage 0 off the port so that no path runs through the unit. Passed on
+without a register, it would lie on the path from a register of the transform
+unit through the filter bank to the update's constraint launch
+(``u_launch.con_o``), which crosses three units, while the layout of each unit
+assumes 30 % of the period outside it on either side. Registering stage 0 in
+the filter bank instead would delay every step of the update by a cycle
+against the slot that it reads. Forming it in the update costs one flop and
+leaves the latency as it was, so the update delay ``D``, the sweep timing and
+the alignment of each gradient with its error block are unchanged, and the
+outputs are bit-exact (canceller benches).
 
 RAM use
 -------

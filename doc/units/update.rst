@@ -25,10 +25,12 @@ Ports
 ================== ===== ========================================================
 Port               Dir   Function
 ================== ===== ========================================================
-``tx_spec_i``      in    TX spectra, for the power estimate
+``tx_spec_i``      in    TX spectra, for the power estimate and stage 0 of the
+                         sweep
 ``err_spec_i``     in    error spectra of the four receive pairs
-``sweep_i``        in    sweep stages 0 to 4 of the filter bank, which time every
-                         step of the update
+``sweep_i``        in    sweep stages 1 to 4 of the filter bank, registered
+                         there, which with stage 0 time every step of the
+                         update
 ``fdl_rd_i``       in    FDL word, one cycle after the TX slot
 ``fdl_exp_i``      in    FDL exponents
 ``coef_rd_i``      in    coefficient word, four cycles after the TX slot

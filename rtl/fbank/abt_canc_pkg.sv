@@ -128,7 +128,7 @@ package abt_canc_pkg;
 
   // SWEEP PIPELINE
   // Stage 0 is the TX spectrum slot as it arrives and stage n the same slot n cycles later.
-  // The filter bank keeps the pipeline and the update reads its first stages.
+  // The filter bank keeps the pipeline and the update reads its registered stages 1 and up.
   localparam int unsigned SWEEP_STAGES = COEF_LAG + 1;
 
   typedef struct packed {
@@ -139,6 +139,6 @@ package abt_canc_pkg;
     logic [TAG_EPOCH_W-1:0] epoch;
   } sweep_stage_t;
 
-  typedef sweep_stage_t [SWEEP_STAGES:0] sweep_t;
+  typedef sweep_stage_t [SWEEP_STAGES:1] sweep_t;
 
 endpackage

@@ -249,10 +249,10 @@ module abt_fbank
   assign fdl_exp_o = spec_exp;
 
   // SWEEP TAPS TO THE UPDATE
+  // Only registered stages leave, so no path runs through the unit from tx_spec_i.
   assign fdl_rd_o  = fdl_word;
 
   always_comb begin
-    sweep_o[0] = slot_in;
     for (int stage = 1; stage <= SWEEP_STAGES; stage++) begin
       sweep_o[stage] = stage_q[stage];
     end

@@ -79,13 +79,32 @@ module abt_update
   endfunction
 
   // SLOT CONTROL
-  // The filter bank's sweep, registered there, so both units see the same slots.
+  // Stage 0 is formed here from tx_spec_i by the filter bank's rule, and the later stages are
+  // the filter bank's registers, so both units see the same slots without a path through it.
   sweep_stage_t                slot_in;
   sweep_stage_t [StageWrite:1] stage_q;
+  logic                        tx_synced_q;
+  logic                        tx_live;
 
   `ABT_STATIC_ASSERT(StageWrite <= SWEEP_STAGES, "update stages past the bank's sweep")
 
-  assign slot_in = sweep_i[0];
+  assign tx_live = tx_spec_i[0].valid && (tx_synced_q || tx_spec_i[0].first);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tx_synced_q <= 1'b0;
+    end else if (tx_spec_i[0].valid && tx_spec_i[0].first) begin
+      tx_synced_q <= 1'b1;
+    end
+  end
+
+  assign slot_in = '{
+          valid: tx_live,
+          first: tx_live && tx_spec_i[0].first,
+          last: tx_live && tx_spec_i[0].last,
+          slot: tx_spec_i[0].idx,
+          epoch: tx_spec_i[0].tag.epoch
+      };
   assign stage_q = sweep_i[StageWrite:1];
 
   // RESTART AND CLEAR
@@ -610,8 +629,7 @@ module abt_update
   assign unused = ^{timebase_i, ctl_i, slot_in, fdl_exp_i, merge_q.entry, tx_spec_i};
 
   // ASSERTIONS
-  `ABT_ASSERT_IMPLY(sweep_in_step, sweep_i[0].valid,
-                    tx_spec_i[0].valid && tx_spec_i[0].idx == sweep_i[0].slot)
+  `ABT_ASSERT_NEXT(sweep_in_step, 1'b1, sweep_i[1] == $past(slot_in))
   `ABT_ASSERT_IMPLY(grad_uses_error_block, stage_q[StageGrad].first && (|grad_enable_q),
                     (block_epoch_q - serr_epoch_q) == block_delay_q)
   `ABT_ASSERT_IMPLY(launch_is_active, launch, active[launch_lane])
