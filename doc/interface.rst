@@ -13,8 +13,9 @@ The block has two clock domains.
 
 * ``clk_i`` is the loop-timed symbol clock, 400 MHz. Every port except the APB
   port and ``irq_o`` belongs to it.
-* ``pclk_i`` is the APB clock. It is asynchronous to ``clk_i`` and may be
-  faster or slower.
+* ``pclk_i`` is the APB clock, at most 250 MHz. It is asynchronous to
+  ``clk_i`` and may be faster or slower. The crossing works at any ratio of
+  the two clocks, and the APB port is timed at 250 MHz.
 
 Each domain has its own active-low asynchronous reset (``rst_ni`` for ``clk_i``,
 ``presetn_i`` for ``pclk_i``). Both are asserted at once and released
@@ -201,6 +202,12 @@ four pairs are packed with pair A in the least significant field (index 0).
 
 Every output of the ``clk_i`` domain is driven from a register. Inputs are
 registered on entry.
+
+The constraints leave the logic outside the block 30 % of the period of a
+port's clock on its side of the port: 750 ps at ``clk_i`` and 1,200 ps at the
+highest ``pclk_i``. An input must hold for 125 ps after the edge, and an
+output changes no earlier than 125 ps after it, at either clock. ``rst_ni``
+and ``presetn_i`` may be asserted and released at any time.
 
 Number formats
 --------------

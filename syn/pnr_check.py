@@ -22,25 +22,36 @@ CHECKS = [
 ]
 
 
-def worst_max_path(report):
-    """Return slack, start, end and corner of the worst path of the final max report."""
-    text = report.read_text()
-    section = re.search(r"finish report_checks -path_delay max\n-+\n(.*?)\n=+\n", text, re.S)
+def final_paths(text, delay):
+    """Return the paths of the final report_checks section of one delay type, or None.
+
+    Each path is (slack, start, end, corner, check), where check is "recovery" or "removal"
+    for a path into an asynchronous control and "data" otherwise. A path whose start, end or
+    slack cannot be read is returned with a slack of None, so that the caller fails it.
+    """
+    section = re.search(rf"finish report_checks -path_delay {delay}\n-+\n(.*?)\n=+\n", text,
+                        re.S)
     if section is None:
         return None
-    worst = None
+    paths = []
     for path in re.split(r"\n(?=Startpoint: )", section.group(1)):
+        if not path.strip():
+            continue
         start = re.search(r"Startpoint: (\S+)", path)
         end = re.search(r"Endpoint: (\S+)", path)
         corner = re.search(r"Corner: (\S+)", path)
         slack = re.search(r"(-?[\d.]+)\s+slack \((?:MET|VIOLATED)\)", path)
-        if not (start and end and slack):
-            continue
-        row = (float(slack.group(1)), start.group(1), end.group(1),
-               corner.group(1) if corner else "-")
-        if worst is None or row[0] < worst[0]:
-            worst = row
-    return worst
+        check = re.search(r"\((recovery|removal) check against", path)
+        paths.append((float(slack.group(1)) if slack else None,
+                      start.group(1) if start else "-", end.group(1) if end else "-",
+                      corner.group(1) if corner else "-", check.group(1) if check else "data"))
+    return paths
+
+
+def worst_path(paths, check=None):
+    """Return the path of least slack, of one check kind if given."""
+    rows = [path for path in paths if path[0] is not None and check in (None, path[4])]
+    return min(rows, key=lambda path: path[0]) if rows else None
 
 
 def main():
@@ -71,9 +82,31 @@ def main():
         failures.append("cell counts not found")
         cells = macros = None
 
-    worst = worst_max_path(args.reports / "6_finish.rpt")
-    if worst is None:
-        failures.append("no max path in 6_finish.rpt")
+    # Every unit has registers with an asynchronous reset, so the final report must hold the
+    # worst recovery path among its max paths and the worst removal path among its min paths.
+    try:
+        text = (args.reports / "6_finish.rpt").read_text()
+    except OSError:
+        text = ""
+    max_paths = final_paths(text, "max")
+    min_paths = final_paths(text, "min")
+    worst = recovery = removal = None
+    if max_paths is None or min_paths is None:
+        failures.append("no max or min path section in 6_finish.rpt")
+    else:
+        for path in max_paths + min_paths:
+            if path[0] is None:
+                failures.append(f"unreadable path in 6_finish.rpt ending at {path[2]}")
+        worst = worst_path(max_paths)
+        recovery = worst_path(max_paths, "recovery")
+        removal = worst_path(min_paths, "removal")
+        if worst is None:
+            failures.append("no max path in 6_finish.rpt")
+        for name, path in (("recovery", recovery), ("removal", removal)):
+            if path is None:
+                failures.append(f"{name} slack: no {name} path in 6_finish.rpt")
+            elif path[0] < 0:
+                failures.append(f"{name} slack: {path[0]}")
 
     print(f"unit {args.unit}")
     print(f"cells {cells} macros {macros}")
@@ -83,6 +116,9 @@ def main():
           f"antenna {values.get('detailedroute__antenna__violating__nets')}")
     if worst:
         print(f"worst path {worst[0]:.2f} ps at {worst[3]}: {worst[1]} -> {worst[2]}")
+    for name, path in (("recovery", recovery), ("removal", removal)):
+        if path:
+            print(f"{name} {path[0]:.2f} ps at {path[3]}: {path[1]} -> {path[2]}")
     for failure in failures:
         print(f"FAIL {failure}")
     return 1 if failures else 0

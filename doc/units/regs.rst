@@ -157,10 +157,25 @@ Clock domain crossings
      - to ``pclk_i``
      - held by the handshake
 
-The clocks are declared asynchronous in the constraints, so the two held buses
-are not timed. They must still arrive within one ``clk_i`` period, and a
-``set_max_delay -datapath_only`` of that period on them is the natural
-constraint once the layout needs it.
+The held buses are timed in the constraints by a maximum delay without clock
+latencies (``set_max_delay -ignore_clock_latency``, the SDC form of a
+datapath-only bound) on every path between the two clocks, one period of the
+receiving clock in each direction:
+
+* The payload leaves with ``req_q``, and the register file takes it on the
+  third ``clk_i`` edge after ``req_q`` has reached ``u_req_sync``, so it has
+  two ``clk_i`` periods. The bound is 2,500 ps, and the other period is left
+  for the skew of the two clock trees.
+* The response loads with ``ack_q``, and ``prdata_q`` and ``pslverr_q`` take
+  it on the third ``pclk_i`` edge after ``ack_q`` has reached ``u_ack_sync``,
+  so it has two ``pclk_i`` periods. The bound is 4,000 ps, one period at the
+  highest APB clock of 250 MHz.
+
+The same bounds hold the synchronizer inputs and the ``clk_i`` reset into
+``u_core_rst_sync``. Hold and removal checks between the clocks are cut,
+because the synchronizers and the handshake make them safe at any phase. With
+the payload timed, the read path from ``addr_q`` through the decode and read
+mux into ``resp_rdata_q`` is the longest of the unit.
 
 Assertions
 ----------
@@ -187,7 +202,41 @@ Synthesis of ``abt_regs`` alone for ASAP7 at the slow corner gave 9,348 cells
 and about 1,426 square micrometres. Of the 1,981 flops, 1,344 hold the THP
 shadow. The read mux sets the longest path, with 380 ps to spare at 400 MHz by
 the estimate of synthesis. The unit has no multipliers and no memory macros.
-Place and route of the unit was not run.
+
+``make pnr-regs`` with the constraints of the Clock domain crossings section
+laid the unit out in 22,705 cells with no router DRC or antenna fault. Its
+figures after routing are given below, the worst of the slow and fast corners.
+The flow's report gives only the worst path under a maximum delay, so the last
+two rows were read from the routed database at the slow corner by hand.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Check
+     - Slack (ps)
+     - Worst path
+   * - setup
+     - 889.6
+     - port ``status_i`` to ``resp_rdata_q``
+   * - hold
+     - 8.0
+     -
+   * - recovery
+     - 1,520.3
+     - port ``rst_ni`` to a register of the THP shadow
+   * - removal
+     - 12.1
+     - ``u_core_rst_sync`` to ``u_live_sync``
+   * - payload, 2,500 ps bound
+     - 915.7
+     - ``addr_q`` through the read mux to ``resp_rdata_q``
+   * - response, 4,000 ps bound
+     - 3,774.7
+     - ``resp_rdata_q`` to ``prdata_q`` (slow corner)
+   * - clk_i reset into ``u_core_rst_sync``, 4,000 ps bound
+     - 3,146.1
+     - port ``rst_ni`` (slow corner)
 
 Verification
 ------------

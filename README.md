@@ -283,11 +283,17 @@ the RTL, unit by unit.
 The whole design is far past the 40,000 cells that one layout run may take (its units have
 4,437 to 398,124 cells after layout), so `make pnr` synthesizes each unit on its own and lays
 it out from the same `syn/config.mk` and `syn/abt_top.sdc`. The SDC gives every unit port 30 %
-of the period as input or output delay in place of the neighbouring units. A unit without `pclk_i` gets a
-virtual APB clock. Slacks are the worst of the slow (WC) and fast (BC) corners after routing,
+of the period as input or output delay in place of the neighbouring units, and 125 ps as the
+minimum delay. A unit without `pclk_i` gets a virtual APB clock. The APB ports are timed at
+the highest APB clock of the interface specification, 250 MHz. The `rst_ni` port of a unit
+carries the `clk_i` reset after the block's synchronizer, so its release is timed at every
+register as recovery and removal, while the block's own `rst_ni` and `presetn_i` are not timed.
+Paths between `clk_i` and `pclk_i`, which only `u_regs` has, are held to one period of the
+receiving clock without clock latencies (register unit note, Clock domain crossings).
+Slacks are the worst of the slow (WC) and fast (BC) corners after routing,
 and hold slacks, like setup slacks, are taken after the SDC's 50 ps of clock uncertainty. A
-unit fails on any router DRC or antenna fault, negative setup or hold slack, slew or
-capacitance violation, or a figure that is missing from the flow's reports, and
+unit fails on any router DRC or antenna fault, negative setup, hold, recovery or removal
+slack, slew or capacitance violation, or a figure that is missing from the flow's reports, and
 `syn/pnr_check.py` writes its row to `build/pnr/<unit>/check.txt`.
 
 Each row names the commit whose RTL it was laid out from, with `make pnr-<unit> THREADS=2`
