@@ -90,7 +90,7 @@ GLS_JOBS ?= 1
 gls:
 	test -f $(SYNTH_DIR)/$(TOP).v || $(MAKE) synth
 	mkdir -p $(GLS_DIR)
-	printf '%s\n' -f dv/tb/tb_abt_top_gls.f $(SYNTH_DIR)/$(TOP).v \
+	printf '%s\n' -f dv/tb/tb_abt_top_gls.f $(abspath $(SYNTH_DIR)/$(TOP).v) \
 		$(addprefix -v ,$(sort $(wildcard $(GLS_CELLS)/*_RVT_*.v)) $(GLS_CELLS)/empty.v) \
 		> $(GLS_DIR)/tb_abt_top.f
 	$(PYTHON) dv/run_tests.py --list dv/gls.list --known doc/known_issues.rst \

@@ -67,6 +67,11 @@ def known_issues(path):
 def command_for(test, sim_template, workdir, sim_options):
     if test["kind"] == "pytest":
         return [sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider", test["path"]]
+    # A file list that a target writes into the tree's build/ is out of reach of the run
+    # folder, whose build/ is its own, so it is named by its full path.
+    filelist = test["files"]
+    if Path(filelist).parts[:1] == ("build",):
+        filelist = str(ROOT / filelist)
     words = []
     for word in shlex.split(sim_template):
         if word == "{plusargs}":
@@ -86,7 +91,7 @@ def command_for(test, sim_template, workdir, sim_options):
                 else:
                     words.append(arg)
         else:
-            words.append(word.format(filelist=test["files"], top=test["top"], seed=test["seed"],
+            words.append(word.format(filelist=filelist, top=test["top"], seed=test["seed"],
                                      workdir=workdir))
     return words
 
