@@ -23,8 +23,8 @@ ELAB = gatesyn lint --top $(TOP) --rules chip --no-latches --blackbox $(CLOCK_GA
 
 # SYNTHESIS
 # The first Liberty file sets the time unit, so the macros' files, in ns, come last. The script
-# writes the netlist, units.tsv, timing.rpt and paths.rpt into SYNTH_DIR, and the inner stages
-# into STAGES where that is set.
+# writes the netlist, units.tsv, timing.rpt, paths.rpt and recovery.rpt into SYNTH_DIR, and the
+# inner stages into STAGES where that is set.
 SYNTH = TOP=$(TOP) RTL_F=$(RTL_F) SDC=$(SDC) OUT=$(SYNTH_DIR) THREADS=$(THREADS) STAGES=$(STAGES) \
 	UNITS='$(UNITS)' LIBS='$(CELL_LIBS) $(MACRO_LIBS)' DONT_USE='$(DONT_USE)' \
 	gatesyn tools/synth.tcl

@@ -129,3 +129,10 @@ report_checks -path_count 5 > $out/paths.rpt
 foreach unit $units {
   report_checks -to [get_cells u_$unit/*] >> $out/paths.rpt
 }
+
+# RECOVERY
+# The worst releases of an asynchronous set or clear, which the reports above leave out. Hold
+# is not timed here, so removal is left to layout.
+report_checks -to [get_pins -quiet -hierarchical */SETN */RESETN] -path_count 20 -format end \
+  > $out/recovery.rpt
+report_checks -to [get_pins -quiet -hierarchical */SETN */RESETN] >> $out/recovery.rpt
