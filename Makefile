@@ -68,7 +68,7 @@ elab:
 
 synth:
 	mkdir -p $(SYNTH_DIR)
-	rm -f $(addprefix $(SYNTH_DIR)/,$(TOP).v units.tsv timing.rpt paths.rpt words.json area.rpt)
+	rm -f $(addprefix $(SYNTH_DIR)/,$(TOP).v units.tsv timing.rpt paths.rpt recovery.rpt words.json area.rpt)
 	$(SYNTH) 2>&1 | tee $(SYNTH_DIR)/synth.log; test $${PIPESTATUS[0]} -eq 0
 	RTL_F=$(RTL_F) TOP=$(TOP) OUT=$(SYNTH_DIR)/words.json \
 		CELL_LIBS="$(MACRO_LIBS) $(filter %SEQ_RVT_SS_nldm_220123.lib,$(CELL_LIBS))" \

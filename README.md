@@ -50,7 +50,7 @@ make lint test elab formal mutants coverage
 | `test` | every test in `dv/tests.list`, logs in `build/test/` |
 | `regress` | the link tests of `dv/regress.list` on seeds 1 to 6, three at a time (`REGRESS_JOBS`), logs in `build/regress/`; outside CI |
 | `elab` | elaboration checks for latches, loops, undriven and multiply driven nets |
-| `synth` | synthesis at 400 MHz, slow corner, each unit kept apart, with the area, multiplier, SRAM and slack report in `build/synth/area.rpt` and the worst path of each unit in `build/synth/paths.rpt` |
+| `synth` | synthesis at 400 MHz, slow corner, each unit kept apart, with the area, multiplier, SRAM and slack report in `build/synth/area.rpt` and the worst path of each unit in `build/synth/paths.rpt`, the worst releases of an asynchronous reset in `build/synth/recovery.rpt` |
 | `gls` | the netlist of `make synth` in the top-level bench, started from unknown values with the kit's cell models and the macro models, running the tests of `dv/gls.list` named in `GLS_TESTS` (`gls_x_init_s1` by default), logs in `build/gls/` |
 | `pnr` | layout of each unit on its own through OpenROAD-flow-scripts, in `build/pnr/<unit>/` (`PNR_UNITS` picks the units) |
 | `eq` | each routed netlist of `make pnr` proved equal to the RTL of its unit, in `build/pnr/<unit>/eq/` |
