@@ -13,11 +13,25 @@ The block has two clock domains.
 
 * ``clk_i`` is the loop-timed symbol clock, 400 MHz. Every port except the APB
   port and ``irq_o`` belongs to it.
-* ``pclk_i`` is the APB clock. It is asynchronous to ``clk_i`` and may be
-  faster or slower.
+* ``pclk_i`` is the APB clock, at most 250 MHz. It is asynchronous to
+  ``clk_i`` and may be faster or slower. The crossing works at any ratio of
+  the two clocks, and the APB port is timed at 250 MHz.
 
 Each domain has its own active-low asynchronous reset (``rst_ni`` for ``clk_i``,
-``presetn_i`` for ``pclk_i``). Both are released synchronously inside the block.
+``presetn_i`` for ``pclk_i``). Both are asserted at once and released
+synchronously inside the block.
+
+``rst_ni`` is released through two flops on ``clk_i``. Counting the first
+rising edge of ``clk_i`` after ``rst_ni`` rises as edge 1, the domain leaves
+reset with edge 2 and makes its first step with edge 3. In the cycle that
+edge 3 begins, block 0 starts and ``pcs_tx_strobe_o`` and ``conv_strobe_o``
+are high for the first time, so the first TX symbol is taken in that cycle.
+A release inside the recovery or removal window of an edge may count that
+edge or the next, so these come with edge 3 or 4 from that edge. Until then
+every ``clk_i`` output keeps the value it has in reset (strobes and
+``pcs_rx_valid_o`` low, DAC codes zero, ``link_state_o`` IDLE) and every
+``clk_i`` input is ignored. The APB side refuses accesses for a while
+longer, as the Resets section gives.
 
 At 5G one symbol per pair is exchanged in every ``clk_i`` cycle. At 2.5G one
 symbol per pair is exchanged in every second cycle. Symbols are grouped into
@@ -189,6 +203,12 @@ four pairs are packed with pair A in the least significant field (index 0).
 
 Every output of the ``clk_i`` domain is driven from a register. Inputs are
 registered on entry.
+
+The constraints leave the logic outside the block 30 % of the period of a
+port's clock on its side of the port: 750 ps at ``clk_i`` and 1,200 ps at the
+highest ``pclk_i``. An input must hold for 125 ps after the edge, and an
+output changes no earlier than 125 ps after it, at either clock. ``rst_ni``
+and ``presetn_i`` may be asserted and released at any time.
 
 Number formats
 --------------
@@ -601,7 +621,7 @@ in the first ``pclk_i`` cycle after ``presetn_i`` rises is served, and completes
 within 16 Tp + 10 Tc of its setup cycle (Tp is the ``pclk_i`` period and Tc the
 ``clk_i`` period). An access after ``rst_ni`` rises completes with
 ``pslverr_o`` until the release has crossed into the APB domain, which takes at
-most 8 Tp + 4 Tc, and is served after that. In normal operation a register
+most 8 Tp + 6 Tc, and is served after that. In normal operation a register
 access completes within 6 Tp + 4 Tc of its setup cycle. Every response with
 ``pslverr_o`` returns zero read data.
 

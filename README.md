@@ -50,7 +50,7 @@ make lint test elab formal mutants coverage
 | `test` | every test in `dv/tests.list`, logs in `build/test/` |
 | `regress` | the link tests of `dv/regress.list` on seeds 1 to 6, three at a time (`REGRESS_JOBS`), logs in `build/regress/`; outside CI |
 | `elab` | elaboration checks for latches, loops, undriven and multiply driven nets |
-| `synth` | synthesis at 400 MHz, slow corner, each unit kept apart, with the area, multiplier, SRAM and slack report in `build/synth/area.rpt` and the worst path of each unit in `build/synth/paths.rpt` |
+| `synth` | synthesis at 400 MHz, slow corner, each unit kept apart, with the area, multiplier, SRAM and slack report in `build/synth/area.rpt` and the worst path of each unit in `build/synth/paths.rpt`, the worst releases of an asynchronous reset in `build/synth/recovery.rpt` |
 | `gls` | the netlist of `make synth` in the top-level bench, started from unknown values with the kit's cell models and the macro models, running the tests of `dv/gls.list` named in `GLS_TESTS` (`gls_x_init_s1` by default), logs in `build/gls/` |
 | `pnr` | layout of each unit on its own through OpenROAD-flow-scripts, in `build/pnr/<unit>/` (`PNR_UNITS` picks the units) |
 | `eq` | each routed netlist of `make pnr` proved equal to the RTL of its unit, in `build/pnr/<unit>/eq/` |
@@ -283,11 +283,17 @@ the RTL, unit by unit.
 The whole design is far past the 40,000 cells that one layout run may take (its units have
 4,437 to 398,124 cells after layout), so `make pnr` synthesizes each unit on its own and lays
 it out from the same `syn/config.mk` and `syn/abt_top.sdc`. The SDC gives every unit port 30 %
-of the period as input or output delay in place of the neighbouring units. A unit without `pclk_i` gets a
-virtual APB clock. Slacks are the worst of the slow (WC) and fast (BC) corners after routing,
+of the period as input or output delay in place of the neighbouring units, and 125 ps as the
+minimum delay. A unit without `pclk_i` gets a virtual APB clock. The APB ports are timed at
+the highest APB clock of the interface specification, 250 MHz. The `rst_ni` port of a unit
+carries the `clk_i` reset after the block's synchronizer, so its release is timed at every
+register as recovery and removal, while the block's own `rst_ni` and `presetn_i` are not timed.
+Paths between `clk_i` and `pclk_i`, which only `u_regs` has, are held to one period of the
+receiving clock without clock latencies (register unit note, Clock domain crossings).
+Slacks are the worst of the slow (WC) and fast (BC) corners after routing,
 and hold slacks, like setup slacks, are taken after the SDC's 50 ps of clock uncertainty. A
-unit fails on any router DRC or antenna fault, negative setup or hold slack, slew or
-capacitance violation, or a figure that is missing from the flow's reports, and
+unit fails on any router DRC or antenna fault, negative setup, hold, recovery or removal
+slack, slew or capacitance violation, or a figure that is missing from the flow's reports, and
 `syn/pnr_check.py` writes its row to `build/pnr/<unit>/check.txt`.
 
 Each row names the commit whose RTL it was laid out from, with `make pnr-<unit> THREADS=2`
