@@ -54,6 +54,7 @@ module abt_seq_freeze
     logic [LevelW-1:0] level_q;
     logic              above_level;
     logic              above_exit;
+    logic              caught_up;
     logic              counts;
     logic              jump;
     logic              jumped_q;
@@ -73,11 +74,12 @@ module abt_seq_freeze
     end
 
     // JUMP AND THAW
-    // A pair whose MSE has settled above its level after a jump stays disarmed, so it thaws
-    // and adapts again. Until its long-term MSE has caught up, only a block above the EQ exit
-    // level as well counts as a jump.
+    // The block MSEs of a pair that has settled at a new level scatter on both sides of a
+    // level taken from its held long-term MSE. The pair is therefore armed again only after
+    // its thaw, once its long-term MSE has caught up with its short-term MSE.
     assign above_level = LevelW'(mse_block_i[pair]) > level_q;
     assign above_exit = mse_i[pair] >= eq_threshold_i;
+    assign caught_up = mse_lt_i[pair] >= mse_i[pair];
     assign counts = armed_q || (mse_block_i[pair] >= eq_threshold_i);
     assign jump = jump_enable_i && above_level && counts;
 
@@ -96,7 +98,7 @@ module abt_seq_freeze
         end
         if (jump) begin
           armed_q <= 1'b0;
-        end else if (!above_level) begin
+        end else if (!jumped_q && caught_up) begin
           armed_q <= 1'b1;
         end
       end
@@ -139,7 +141,7 @@ module abt_seq_freeze
       end
     end
 
-    `ABT_COVER(thaw_disarmed, jump_enable_i && jumped_q && !armed_q && !freeze[pair])
+    `ABT_COVER(thaw_disarmed, jump_enable_i && !jumped_q && !armed_q && !freeze[pair])
   end
 
   assign freeze_o = freeze;

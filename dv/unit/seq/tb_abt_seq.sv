@@ -854,6 +854,94 @@ module tb_abt_seq;
     wait_blocks(1);
   endtask
 
+  // THAW AND RE-ARM AT A NEW LEVEL
+  // EQ exit 0x3000 over a floor of 0x1000. The pair loses its signal, then settles at 0x1300
+  // with its block MSEs on both sides of the level of its held long-term MSE. It must thaw a
+  // hold after its short-term MSE went under the EQ exit level and keep adapting while the
+  // long-term MSE catches up, and it is armed again once that MSE has reached the short-term
+  // MSE. The bench holds the long-term MSE while the pair is frozen, as the equalizer does.
+  task automatic test_jump_thaw();
+    localparam logic [15:0] EqExit = 16'h3000;
+    localparam logic [15:0] Lost = 16'h5555;
+    localparam logic [15:0] Settled = 16'h1300;
+    localparam int CatchUpBlocks = 40;
+    cfg_t saved = cfg;
+    int hold;
+    int thaw_blocks;
+    logic [15:0] lt;
+    cfg.mse_eq_threshold = EqExit;
+    cfg.mse_jump_ratio = 4'hB;
+    cfg.mse_jump_floor = 16'h1000;
+    cfg.hold_blocks = 8'd8;
+    cfg.freeze_limit = '0;
+    hold = hold_length();
+    mse_lt = {NUM_PAIRS{16'h0100}};
+    mse = {NUM_PAIRS{16'h0100}};
+    @(negedge clk);  // the level is registered
+    mse_block = {NUM_PAIRS{16'h0100}};
+    wait_blocks(hold + 1);
+    check(ctl.freeze == '0, "thaw test: a pair frozen before the event");
+
+    // two blocks without the partner
+    mse_block[1] = Lost;
+    mse[1] = 16'h5000;
+    repeat (3) @(negedge clk);
+    check(ctl.freeze == 4'b0010, "thaw test: pair 1 not frozen on the lost signal");
+    wait_blocks(2);
+
+    // settled at the new level, the block MSE alternating across the level 0x1000
+    mse[1] = Settled;
+    thaw_blocks = 0;
+    for (int block = 0; block < hold + 2 + CatchUpBlocks; block++) begin
+      mse_block[1] = block[0] ? 16'h0F00 : Settled;
+      wait_blocks(1);
+      if (ctl.freeze[1] && thaw_blocks == 0) begin
+        check(block < hold, $sformatf(
+              "thaw test: pair 1 still frozen %0d block starts after its MSE fell under the EQ exit level",
+              block + 1));
+      end else begin
+        thaw_blocks++;
+        check(!ctl.freeze[1], $sformatf(
+              "thaw test: pair 1 frozen again %0d blocks after its thaw, block MSE 0x%04h, long-term 0x%04h",
+              thaw_blocks, mse_block[1], mse_lt[1]));
+        // the long-term MSE climbs towards the settled MSE while the pair adapts
+        if (!ctl.freeze[1]) begin
+          lt = mse_lt[1] + 16'h0070;
+          mse_lt[1] = (lt < Settled) ? lt : Settled - 1'b1;
+        end
+      end
+      check(ctl.freeze == (ctl.freeze & 4'b0010), "thaw test: another pair frozen");
+    end
+    check(thaw_blocks >= CatchUpBlocks, $sformatf(
+          "thaw test: pair 1 free for only %0d blocks", thaw_blocks));
+
+    // disarmed while the long-term MSE is under the short-term MSE: a block over the level but
+    // under the EQ exit level does not freeze
+    mse[1] = 16'h0F00;
+    mse_lt[1] = 16'h0EFF;  // level 0x293D
+    mse_block[1] = 16'h0F00;
+    wait_blocks(1);
+    mse_block[1] = 16'h2941;
+    wait_blocks(2);
+    check(ctl.freeze == '0, "thaw test: pair 1 frozen while its long-term MSE catches up");
+    // caught up: armed again, and the same block MSE freezes it
+    mse_block[1] = 16'h0F00;
+    mse_lt[1] = 16'h0F00;  // level 0x2940
+    wait_blocks(1);
+    mse_block[1] = 16'h2941;
+    repeat (3) @(negedge clk);
+    check(ctl.freeze == 4'b0010, "thaw test: pair 1 not armed once its long-term MSE caught up");
+    mse_block[1] = 16'h0F00;
+    wait_blocks(hold + 1);
+    check(ctl.freeze == '0, "thaw test: pair 1 still frozen after its last hold");
+
+    mse = '0;
+    mse_lt = '0;
+    mse_block = '0;
+    cfg = saved;
+    wait_blocks(1);
+  endtask
+
   // FREEZE HOLD
   // FREEZE.HOLD below the rate's minimum holds for the minimum, 6 blocks at 5G and 4 at 2.5G.
   localparam int HoldMin5g = 6;
@@ -1180,6 +1268,7 @@ module tb_abt_seq;
     while (store_capturing) @(negedge clk);
     test_restore(RATE_5G);
     test_mse_jump();
+    test_jump_thaw();
     test_freeze_limit();
     test_stop_in_capture();
     test_short_reset();
