@@ -273,7 +273,7 @@ module abt_seq
       .rst_ni        (rst_ni),
       .block_last_i  (block_last),
       .enable_i      (state_q != ST_IDLE),
-      .jump_enable_i (state_q == ST_DATA),
+      .jump_enable_i ((state_q == ST_DATA) && !stop_q),
       .limit_enable_i(state_q == ST_DATA),
       .clip_i        (clip_i),
       .mse_i         (mse_i),

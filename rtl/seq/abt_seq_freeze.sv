@@ -41,9 +41,9 @@ module abt_seq_freeze
   localparam int unsigned LevelW = ScaledW - JUMP_RATIO_FRAC;
 
   logic [NUM_PAIRS-1:0]       trigger;
-  logic [NUM_PAIRS-1:0]       reload;
   logic [NUM_PAIRS-1:0]       freeze;
-  logic [NUM_PAIRS-1:0][ 7:0] hold_q;
+  logic [NUM_PAIRS-1:0][ 7:0] clip_hold_q;
+  logic [NUM_PAIRS-1:0][ 7:0] jump_hold_q;
   logic [NUM_PAIRS-1:0][15:0] frozen_blocks_q;
   logic [NUM_PAIRS-1:0]       limit_seen_q;
   logic [NUM_PAIRS-1:0]       limit_hit;
@@ -56,8 +56,10 @@ module abt_seq_freeze
     logic              above_exit;
     logic              caught_up;
     logic              counts;
+    logic              clip;
     logic              jump;
-    logic              jumped_q;
+    logic              jumped;
+    logic              jump_reload;
     logic              armed_q;
 
     // JUMP LEVEL
@@ -73,55 +75,62 @@ module abt_seq_freeze
       end
     end
 
-    // JUMP AND THAW
-    // The block MSEs of a pair that has settled at a new level scatter on both sides of a
-    // level taken from its held long-term MSE. The pair is therefore armed again only after
-    // its thaw, once its long-term MSE has caught up with its short-term MSE.
+    // JUMP CHECK
     assign above_level = LevelW'(mse_block_i[pair]) > level_q;
     assign above_exit = mse_i[pair] >= eq_threshold_i;
     assign caught_up = mse_lt_i[pair] >= mse_i[pair];
     assign counts = armed_q || (mse_block_i[pair] >= eq_threshold_i);
+    assign clip = enable_i && clip_i[pair];
     assign jump = jump_enable_i && above_level && counts;
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        jumped_q <= 1'b0;
-        armed_q  <= 1'b1;
-      end else if (!jump_enable_i) begin
-        jumped_q <= 1'b0;
-        armed_q  <= 1'b1;
-      end else begin
-        if (jump) begin
-          jumped_q <= 1'b1;
-        end else if ((hold_q[pair] == '0) && !above_exit) begin
-          jumped_q <= 1'b0;
-        end
-        if (jump) begin
-          armed_q <= 1'b0;
-        end else if (!jumped_q && caught_up) begin
-          armed_q <= 1'b1;
-        end
-      end
-    end
+    assign jumped = jump_enable_i && (jump_hold_q[pair] != '0);
 
     // A jumped pair thaws only after a whole hold under the EQ exit level, so a pair whose
     // MSE hovers around that level stays frozen and reaches the freeze limit.
-    assign trigger[pair] = (enable_i && clip_i[pair]) || jump;
-    assign reload[pair] = trigger[pair] || (jumped_q && above_exit);
-    assign freeze[pair] = reload[pair] || (hold_q[pair] != '0);
-    assign limit_hit[pair] = limit_enable_i && (freeze_limit_i != '0) && freeze[pair] &&
-        !limit_seen_q[pair] && (frozen_blocks_q[pair] >= freeze_limit_i);
+    assign jump_reload = jump || (jumped && above_exit);
 
-    // HOLD TIMER
+    // The block MSEs of a pair that has settled at a new level scatter on both sides of a
+    // level taken from its held long-term MSE. The pair is therefore armed again only after
+    // its thaw, once its long-term MSE has caught up with its short-term MSE.
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        hold_q[pair] <= '0;
-      end else if (reload[pair]) begin
-        hold_q[pair] <= hold_length;
-      end else if (block_last_i && (hold_q[pair] != '0)) begin
-        hold_q[pair] <= hold_q[pair] - 1'b1;
+        armed_q <= 1'b1;
+      end else if (!jump_enable_i) begin
+        armed_q <= 1'b1;
+      end else if (jump) begin
+        armed_q <= 1'b0;
+      end else if (!jumped && caught_up) begin
+        armed_q <= 1'b1;
       end
     end
+
+    // HOLD TIMERS
+    // Apart, so that the end of DATA clears a jump hold and leaves a clip hold running.
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        clip_hold_q[pair] <= '0;
+      end else if (clip) begin
+        clip_hold_q[pair] <= hold_length;
+      end else if (block_last_i && (clip_hold_q[pair] != '0)) begin
+        clip_hold_q[pair] <= clip_hold_q[pair] - 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        jump_hold_q[pair] <= '0;
+      end else if (!jump_enable_i) begin
+        jump_hold_q[pair] <= '0;
+      end else if (jump_reload) begin
+        jump_hold_q[pair] <= hold_length;
+      end else if (block_last_i && (jump_hold_q[pair] != '0)) begin
+        jump_hold_q[pair] <= jump_hold_q[pair] - 1'b1;
+      end
+    end
+
+    assign trigger[pair] = clip || jump;
+    assign freeze[pair] = clip || (clip_hold_q[pair] != '0) || jump_reload || jumped;
+    assign limit_hit[pair] = limit_enable_i && (freeze_limit_i != '0) && freeze[pair] &&
+        !limit_seen_q[pair] && (frozen_blocks_q[pair] >= freeze_limit_i);
 
     // FREEZE LENGTH
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -141,7 +150,8 @@ module abt_seq_freeze
       end
     end
 
-    `ABT_COVER(thaw_disarmed, jump_enable_i && !jumped_q && !armed_q && !freeze[pair])
+    `ABT_COVER(thaw_disarmed, jump_enable_i && !armed_q && !freeze[pair])
+    `ABT_COVER(rearm_after_thaw, jump_enable_i && !armed_q && !jumped && caught_up && !jump)
   end
 
   assign freeze_o = freeze;

@@ -942,6 +942,67 @@ module tb_abt_seq;
     wait_blocks(1);
   endtask
 
+  // STOP WHILE JUMP-FROZEN
+  // Pair 2 is frozen by a jump and pair 0 by a clip when the stop comes. IDLE shows no jump
+  // freeze from its first cycle, the clip hold runs on, and the next training starts with no
+  // jump freeze.
+  task automatic test_stop_jump_frozen();
+    cfg_t saved = cfg;
+    int hold;
+    cfg.mse_eq_threshold = 16'h0A00;
+    cfg.mse_jump_ratio = 4'hB;
+    cfg.mse_jump_floor = 16'h1000;
+    cfg.hold_blocks = 8'd8;
+    cfg.freeze_limit = '0;
+    hold = hold_length();
+    mse_lt = {NUM_PAIRS{16'h0200}};
+    mse = {NUM_PAIRS{16'h0200}};
+    @(negedge clk);  // the level is registered
+    mse_block = {NUM_PAIRS{16'h0200}};
+    wait_blocks(2);
+    mse_block[2] = 16'h5555;
+    mse[2] = 16'h5000;
+    wait_blocks(2);
+    mse_block[2] = 16'h0200;
+    mse[2] = 16'h0200;
+    clip[0] = 1'b1;
+    @(negedge clk);
+    clip[0] = 1'b0;
+    wait_blocks(1);
+    repeat (20) @(negedge clk);
+    check(ctl.freeze == 4'b0101, $sformatf("stop while frozen: FREEZE %b before the stop", ctl.freeze));
+    cmd.stop = 1'b1;
+    @(negedge clk);
+    cmd.stop = 1'b0;
+    @(negedge clk);
+    check(state == ST_IDLE, "stop while frozen: not IDLE two cycles after the stop");
+    check(ctl.freeze == 4'b0001, $sformatf(
+          "stop while frozen: FREEZE %b in the first cycle of IDLE", ctl.freeze));
+
+    // a start eight cycles after the stop, as in the issue's case: AGC begins with no jump freeze
+    cfg.role = ROLE_MASTER;
+    repeat (5) @(negedge clk);
+    cmd.start = 1'b1;
+    @(negedge clk);
+    cmd.start = 1'b0;
+    repeat ((hold + 1) * 64) begin
+      @(negedge clk);
+      check(!ctl.freeze[2], $sformatf("stop while frozen: pair 2 frozen in %s", state.name()));
+    end
+    check(state inside {ST_AGC, ST_ECHO}, "stop while frozen: training not started");
+    check(ctl.freeze == '0, "stop while frozen: the clip hold outlasted its hold");
+
+    cmd.stop = 1'b1;
+    @(negedge clk);
+    cmd.stop = 1'b0;
+    @(negedge clk);
+    check(state == ST_IDLE, "stop while frozen: second stop");
+    mse = '0;
+    mse_lt = '0;
+    mse_block = '0;
+    cfg = saved;
+  endtask
+
   // FREEZE HOLD
   // FREEZE.HOLD below the rate's minimum holds for the minimum, 6 blocks at 5G and 4 at 2.5G.
   localparam int HoldMin5g = 6;
@@ -1269,6 +1330,9 @@ module tb_abt_seq;
     test_restore(RATE_5G);
     test_mse_jump();
     test_jump_thaw();
+    test_stop_jump_frozen();
+    thp_precoding = 1'b0;
+    train(ROLE_SLAVE, RATE_5G);
     test_freeze_limit();
     test_stop_in_capture();
     test_short_reset();
