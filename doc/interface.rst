@@ -396,26 +396,33 @@ decisions are random reads about 1/3 (0x5555).
      - jump check
 
 All three restart from zero on entry to AGC. A pair is frozen (its canceller,
-FFE, DFE and AGC adaptation stop) while one of these holds:
+FFE, DFE and AGC adaptation stop) while it is in a clip hold or a jump hold.
+Each hold lasts until ``FREEZE.HOLD`` block ends (at least 6 at 5G and 4 at
+2.5G) have passed since it last started:
 
-* an ADC sample of the pair was clipped within the last ``FREEZE.HOLD``
-  blocks, in any state but IDLE,
-* in DATA, its block MSE exceeded its jump level within the last
-  ``FREEZE.HOLD`` blocks, where the jump level is the larger of
-  ``MSE_THRESH.RATIO`` times its long-term MSE and ``MSE_THRESH.FLOOR``,
-* in DATA, the pair was frozen by a jump and its short-term MSE has been at or
-  above ``MSE_THRESH.EQ`` within the last ``FREEZE.HOLD`` blocks.
+* a clip hold starts with every clipped ADC sample of the pair, in any state
+  but IDLE,
+* a jump hold starts in DATA with every jump, and again in every cycle of the
+  hold in which the short-term MSE is at or above ``MSE_THRESH.EQ``.
+
+A jump is a block MSE over the pair's jump level, the larger of
+``MSE_THRESH.RATIO`` times its long-term MSE and ``MSE_THRESH.FLOOR``. A jump
+disarms the pair, and while it is disarmed only a block MSE over both its jump
+level and ``MSE_THRESH.EQ`` is a jump. The pair is armed again in a cycle of
+DATA in which it is not in a jump hold and its long-term MSE is at or above
+its short-term MSE (``PAIR_MSE_LT`` at or above ``PAIR_MSE``), and on leaving
+DATA. Leaving DATA ends every jump hold, and a clip hold runs on. After a stop
+no pair shows a jump freeze from the first cycle in IDLE. After a fallback the
+first cycle in LISTEN still shows the freeze of the last cycle in DATA.
 
 A pair that loses its signal freezes once the first block MSE that holds its
 lost symbols is complete, and the receive pipeline takes most of that time. It
 thaws on its own once the event has passed and its short-term MSE has stayed
-under the EQ exit level for ``FREEZE.HOLD`` blocks, even when its MSE has
-settled at a new level over the jump level of its held long-term MSE. After
-such a thaw only a block MSE over both its jump level and ``MSE_THRESH.EQ``
-freezes it again, until a block MSE is back under its jump level. A pair whose
-short-term MSE stays at or above the EQ exit level stays frozen, and in DATA
-a freeze of ``FREEZE.LIMIT`` blocks raises a retrain request. Leaving DATA
-ends every jump freeze.
+under the EQ exit level for ``FREEZE.HOLD`` blocks, also when its MSE has
+settled at a new level over the jump level of its held long-term MSE. It then
+adapts at the new level while its long-term MSE catches up. A pair whose
+short-term MSE stays at or above the EQ exit level stays frozen, and in DATA a
+freeze of ``FREEZE.LIMIT`` blocks raises a retrain request.
 
 With the register defaults no pair froze in undisturbed DATA of 200,000
 symbols on the 100 m channel at 5G and 120,000 symbols on the 10 m channel at

@@ -343,7 +343,8 @@ Freeze
 
 Freeze is per pair. A pair is frozen in the cycle after ``clip_i`` is high (in
 any state but IDLE) or after a jump of its MSE (in DATA only), and stays
-frozen until ``H`` block ends have passed without a new trigger. In
+frozen until ``H`` block ends have passed without a new trigger. The clip and
+jump holds count apart, and the pair is frozen while either runs. In
 DATA a pair that has been frozen for ``freeze_limit`` block ends raises a
 retrain request and ``IRQ_FREEZE_LIMIT`` once (``freeze_limit`` of zero
 disables this).
@@ -363,23 +364,31 @@ long-term MSE, and before this rule such a pair never thawed until the freeze
 limit retrained the link (design review, R33). Two more
 rules set the thaw of a pair frozen by a jump:
 
-* Its hold restarts in every cycle in which its ``mse_i`` is at or above
+* Its jump hold restarts in every cycle in which its ``mse_i`` is at or above
   ``mse_eq_threshold``, so it thaws only after a whole hold under that level.
   Only such a pair reaches the freeze limit, so the link falls back only
   while a pair cannot leave EQ again. A pair whose MSE hovers just over the
   EQ exit level dips under it for a few symbols at a time, and a plain
   comparison let such a pair thaw and freeze again without ever reaching the
   limit (``top_mse_step_fallback_trained_10m_5g_s1``, MSE 0x0AC5 to 0x0FCB).
-* A jump disarms the pair until a block MSE is back at or under its level.
-  A disarmed pair thaws once the hold has run out and ``mse_i`` is under
-  ``mse_eq_threshold``, and only a block MSE over both its level and
-  ``mse_eq_threshold`` freezes it again. Its long-term MSE runs again after
-  the thaw and lifts the level until the pair is armed.
+* A jump disarms the pair, and only a block MSE over both its level and
+  ``mse_eq_threshold`` freezes a disarmed pair. The pair is armed again once
+  its jump hold has run out and ``mse_lt_i`` is at or above ``mse_i``. Its
+  long-term MSE runs again after the thaw and climbs from its held value
+  towards the new MSE, and until it has caught up the level stays under the
+  MSE of a pair that has settled higher, with its block MSEs on both sides of
+  it. A re-arm on the first block under the level would let the next one
+  over it freeze the pair again, over and over.
 
-Leaving DATA clears both rules. With the reset values the floor (0x1000)
-lies over ``mse_eq_threshold`` (0x0A00), so a pair that settles under the EQ
-exit level is armed again at once and the second rule matters only for a
-floor set under the EQ exit level.
+The jump check is off outside DATA and from the cycle after a stop command.
+While it is off the jump hold is cleared and masked and the pair is armed,
+and a clip hold runs on, so after a stop no pair shows a jump freeze from the
+first cycle in IDLE. A fallback leaves DATA at a block end, and the control
+word of the first cycle in LISTEN still carries the freeze of the last DATA
+cycle, beside its ``pipe_restart``. With the reset values the floor (0x1000)
+lies over ``mse_eq_threshold`` (0x0A00), so a disarmed pair freezes on the
+same blocks as an armed one, and the second rule matters only for a floor set
+under the EQ exit level.
 
 ``H`` is ``hold_blocks``, raised to 6 at 5G and 4 at 2.5G where it is smaller
 (``timebase.rate``), so the hold of a trigger is taken at the rate in use. The
@@ -642,6 +651,16 @@ master and a slave at 5G from IDLE to DATA and checks:
   0x0400, a pair that settles between its level and the EQ exit level: it
   thaws after the hold, is refrozen by a block MSE at the EQ exit level but not
   one under it, and is armed again once its long-term MSE lifts the level,
+* with ``MSE_THRESH`` 0xB1003000 (EQ exit 0x3000), a lost signal and then a
+  short-term MSE of 0x1300 with block MSEs alternating between 0x0F00 and
+  0x1300: the pair thaws a hold after its MSE fell under the EQ exit level and
+  stays free for 40 blocks while the bench lifts its long-term MSE (held while
+  frozen), a block MSE over the level and under the EQ exit level freezes it
+  not while ``mse_lt_i`` is one under ``mse_i`` but does once they are equal,
+* a stop with one pair frozen on a jump and one on a clip: FREEZE shows the
+  clip alone in the first cycle of IDLE, and with a start eight cycles after
+  the stop the jumped pair stays free through IDLE and AGC, while the clip
+  hold ends on time,
 * single clip cycles in DATA at every ``hold_blocks`` from 0 to two above the
   rate's minimum, at both rates, each just before a block end and at a random
   phase: the pair's freeze followed cycle by cycle against the rule above, no
