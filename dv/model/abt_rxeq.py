@@ -647,7 +647,6 @@ class Equalizer:
             block_mse = square_sum / count
             above = block_mse > np.maximum(ratio * self.mse_lt, floor)
             jump = above & (self.armed | (block_mse >= exit_level))
-            self.armed = np.where(jump, False, self.armed | ~above)
             triggered |= jump
             above_exit = self.mse >= exit_level
 
@@ -656,6 +655,10 @@ class Equalizer:
         self.hold = np.where(triggered, self.hold_blocks, np.maximum(self.hold - 1, 0))
         self.jumped = (self.jumped | jump) & ((self.hold > 0) | above_exit)
         self.frozen = (self.hold > 0) | (self.jumped & above_exit)
+
+        # armed again after the thaw, once the long-term MSE has caught up with the short-term one
+        if self.jump_levels is not None and count != 0:
+            self.armed = np.where(jump, False, self.armed | (~self.jumped & (self.mse_lt >= self.mse)))
         return soft, dec, err
 
     def idle(self, samples):
