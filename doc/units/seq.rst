@@ -678,9 +678,8 @@ Nine one-line faults in the stop, command and AGC logic were each caught by
 it, and so was a copy of the RTL without the re-convergence gear.
 
 Synthesis of the unit alone at 2.5 ns on the slow corner, with 30% of the
-period as input and output delay (the synthesis step of ``make pnr-seq``),
-gives 2,550 cells, 281 of them flops, 355 um2, and meets the clock on the
-layout estimate with 380 ps to spare. The EQ exit on both MSE averages added
-63 cells and 10 um2 to the 2,487 cells and 345 um2 of the same run before
-it. The longest path runs from ``mse_i`` into the control word register. The
-unit has no multipliers and no RAM.
+period as input and output delay (the synthesis step of ``make pnr-seq``, run
+alone), gives 3,832 cells, 397 of them flops, 516.5 um2, and meets the clock
+on the layout estimate with 278 ps to spare. The longest path runs from the jump
+ratio of ``cfg_i`` into the registered jump level. The unit has no
+multipliers and no RAM.
