@@ -564,13 +564,15 @@ the simulator's figures.
        entry to DATA and the link fell back to LISTEN after 256 blocks.
      - high
      - A jumped pair thaws once its short-term MSE has stayed under
-       ``MSE_THRESH.EQ`` for a whole hold, and a jump disarms the pair until
-       its block MSE is back under its level, so only a block MSE over both
-       the level and the EQ exit level freezes it again. A pair whose MSE
+       ``MSE_THRESH.EQ`` for a whole hold. A jump disarms the pair until it
+       has thawed and its long-term MSE has reached its short-term MSE, so
+       only a block MSE over both the level and the EQ exit level freezes it
+       again while its long-term MSE catches up. A pair whose MSE
        stays at or above the EQ exit level stays frozen and reaches the
        freeze limit (sequencer note, Freeze).
      - ``seq_s1`` (settled between the level and the EQ exit level, thaw,
-       refreeze and re-arm), ``top_mse_step_thaw_trained_10m_5g_s1`` (6 dB
+       refreeze and re-arm, and settled at 0x1300 with block MSEs across the
+       level under an EQ exit level of 0x3000), ``top_mse_step_thaw_trained_10m_5g_s1`` (6 dB
        noise step, thawed 1,032 cycles after the event, link kept in DATA),
        ``top_mse_step_fallback_trained_10m_5g_s1`` (24 dB noise step, MSE
        0x0A02 to 0x0E68, frozen until the freeze limit, restore, fallback)
@@ -594,10 +596,10 @@ the simulator's figures.
        margin left on pair 1 of the 100 m link at 5G is small (known issues,
        jump_margin_100m).
    * - R35
-     - Freeze. A clip in DATA on a pair that a jump has already frozen
-       reloads the same hold, and a jump on a pair frozen by a clip sets the
-       jump state, so the later of the two ends the freeze. A jumped pair
-       whose MSE stays over the EQ exit level stays frozen past the hold.
+     - Freeze. A clip and a jump each start a hold of their own, and the
+       pair is frozen while either runs, so the later of the two ends the
+       freeze. A jumped pair whose MSE stays over the EQ exit level stays
+       frozen past the hold.
      - none
      - The specification answers it.
      - ``seq_s1``, ``top_clip_burst_trained_10m_5g_s1``,
@@ -606,12 +608,12 @@ the simulator's figures.
      - Restart. ``pipe_restart`` clears the block mean and its symbol count
        with the other averages, and the jump check runs only in DATA, so the
        first block mean of DATA covers symbols of EXCHANGE, whose error is
-       that of the same decisions. Leaving DATA clears the jump state and
-       arms every pair.
+       that of the same decisions. Leaving DATA clears the jump hold and
+       arms every pair, and a clip hold runs on.
      - none
      - The specification answers it.
-     - ``seq_s1``, ``top_link_master_*_long_s1`` (no freeze from the first
-       DATA cycle on)
+     - ``seq_s1`` (a stop with one pair frozen on a jump and one on a clip),
+       ``top_link_master_*_long_s1`` (no freeze from the first DATA cycle on)
    * - R37
      - Restore and fast retrain. A restore enters DATA with every pair
        armed, and the block MSE of the refill can lie over the level. Such a
