@@ -9,6 +9,7 @@ package abt_top_corner_tests_pkg;
   localparam int PAIR_RECORD = 56;
   localparam int NUM_RECORDS = 60;
   localparam int RESTORE_LIMIT = 1536;  // cycles from request to DATA at 5G
+  localparam int RESTORE_LIMIT_2G5 = 1600;  // cycles from request to pcs_rx_valid_o at 2.5G
   localparam int SKIP_LIMIT = 448;  // the same after a capture boundary
   localparam logic [31:0] IRQ_ALL = 32'h0000_07FF;
   localparam longint BLOCK = BLOCK_LEN;  // signed copy for index arithmetic
@@ -39,9 +40,11 @@ package abt_top_corner_tests_pkg;
   bit defaults;  // every register at reset but the rate, full training
   bit model_dump;  // the next setup dumps the converter samples for the model
 
-  // MODE with the partition count at reset, and LMS alone in EQ where the gears are shortened
+  int echo_parts = NUM_ECHO_PARTS;  // MODE.ECHO_PARTS of the link and of its snapshot
+
+  // MODE with the partition count in use, and LMS alone in EQ where the gears are shortened
   function automatic logic [31:0] mode_word();
-    return 32'h0000_0800 | (defaults ? 32'h0 : 32'h0000_0004);
+    return (32'(echo_parts) << 8) | (defaults ? 32'h0 : 32'h0000_0004);
   endfunction
 
   // Every test runs in a process of its own, which Verilator compiles as a coroutine of its own.
@@ -98,6 +101,10 @@ package abt_top_corner_tests_pkg;
       "mse_step":
       fork
         mse_step(env);
+      join
+      "retrain_sweep":
+      fork
+        retrain_sweep(env);
       join
       default: fail({"unknown test ", name});
     endcase
@@ -225,6 +232,22 @@ package abt_top_corner_tests_pkg;
     report_state(env);
   endtask
 
+  // First cycle from now on with pcs_rx_valid_o high, -1 if none within max_cycles.
+  task automatic wait_valid(input abt_env env, input longint max_cycles, output longint at);
+    longint limit;
+    limit = env.cycles + max_cycles;
+    at = -1;
+    while (env.cycles < limit) begin
+      if (env.line_vif.rx_valid === 1'b1) begin
+        at = env.cycles;
+        return;
+      end
+      @(negedge env.line_vif.clk);
+    end
+    fail($sformatf("pcs_rx_valid_o still low after %0d cycles, state %0d", max_cycles,
+                   env.line_vif.link_state));
+  endtask
+
   // Waits for a later training state, and stops early on a fallback.
   task automatic wait_training(input abt_env env, input seq_state_e state,
                                input longint max_cycles, output bit ok);
@@ -306,7 +329,9 @@ package abt_top_corner_tests_pkg;
     if (valid) begin
       check(words[1][31] == slow, "snapshot header rate differs from the rate in use");
       check(words[1][30] == 1'b0, "snapshot header role is not master");
-      check(words[1][29:26] == 4'd8, "snapshot header echo partitions are not 8");
+      check(words[1][29:26] == 4'(echo_parts), $sformatf(
+            "snapshot header echo partitions %0d, MODE.ECHO_PARTS %0d", words[1][29:26],
+            echo_parts));
     end
   endtask
 
@@ -379,7 +404,7 @@ package abt_top_corner_tests_pkg;
     int part;
     if (id >= PAIR_RECORD) return 1;
     part = id % NUM_PARTS;
-    if (part < NUM_ECHO_PARTS) return part < (slow ? NUM_ECHO_PARTS / 2 : NUM_ECHO_PARTS);
+    if (part < NUM_ECHO_PARTS) return part < (slow ? (echo_parts + 1) / 2 : echo_parts);
     return !slow || (part - NUM_ECHO_PARTS) % 2 == 0;
   endfunction
 
@@ -388,7 +413,7 @@ package abt_top_corner_tests_pkg;
     env.write(snap_addr(row, 6), 32'(value[203:192]));
   endtask
 
-  // A complete set of zero taps, unit FFE main tap, for eight echo partitions,
+  // A complete set of zero taps, unit FFE main tap, for the echo partitions in use,
   // validated by the mark write. The header row goes last, mark word last.
   task automatic write_snapshot(abt_env env, bit slow, int epoch);
     row_t        rows    [$];
@@ -417,7 +442,7 @@ package abt_top_corner_tests_pkg;
     header = '0;
     header[31:16] = 16'(epoch);
     header[57:52] = 6'(records);
-    header[61:58] = 4'd8;
+    header[61:58] = 4'(echo_parts);
     header[63] = slow;
     header[79:64] = SNAP_MARK;
     rows.delete();
@@ -927,6 +952,8 @@ package abt_top_corner_tests_pkg;
     int unsigned datas;
     longint      request;
     longint      latency;
+    longint      valid_at;
+    longint      valid_latency;
     longint      entry;
     real         reg_earlier[NUM_PAIRS];
     real         reg_before [NUM_PAIRS];
@@ -987,6 +1014,8 @@ package abt_top_corner_tests_pkg;
     entry = env.state_since;
     latency = entry - request;
     entry_strobe = env.sink.count;
+    wait_valid(env, 8 * block_cycles, valid_at);
+    valid_latency = valid_at - request;
     while (env.cycles < entry + (RECOVERY_SYMBOLS - 1024) * cycles_per_symbol) begin
       @(negedge env.line_vif.clk);
     end
@@ -999,6 +1028,8 @@ package abt_top_corner_tests_pkg;
              channel, rate_name(slow));
     $display("request to DATA: %0d cycles%s", latency, slow ? "" : $sformatf(
              ", limit %0d", RESTORE_LIMIT));
+    $display("request to pcs_rx_valid_o: %0d cycles%s", valid_latency, slow ? $sformatf(
+             ", limit %0d", RESTORE_LIMIT_2G5) : "");
     $display("MSE in dB over 4,096 symbols ahead of the 4,096 before the request (earlier), over those");
     $display("4,096 (before), and over symbols 3,072 to 4,095 after the first DATA cycle (after)");
     $display(
@@ -1020,6 +1051,10 @@ package abt_top_corner_tests_pkg;
     if (!slow) begin
       check(latency <= RESTORE_LIMIT, $sformatf(
             "fast retrain took %0d cycles to DATA, limit %0d", latency, RESTORE_LIMIT));
+    end else begin
+      check(valid_at >= 0 && valid_latency <= RESTORE_LIMIT_2G5, $sformatf(
+            "fast retrain took %0d cycles to pcs_rx_valid_o, limit %0d", valid_latency,
+            RESTORE_LIMIT_2G5));
     end
     foreach (reg_change[p]) begin
       check(reg_change[p] <= RECOVERY_DB, $sformatf(
@@ -1463,6 +1498,7 @@ package abt_top_corner_tests_pkg;
     longint      boundary;
     longint      request;
     longint      latency;
+    longint      valid_at;
     int unsigned restores;
     int unsigned datas;
     bit          after;
@@ -1547,6 +1583,13 @@ package abt_top_corner_tests_pkg;
     if (!slow) begin
       check(latency <= RESTORE_LIMIT, $sformatf(
             "retrain took %0d cycles to DATA, limit %0d", latency, RESTORE_LIMIT));
+    end else begin
+      wait_valid(env, 8 * block_cycles, valid_at);
+      $display("RESULTS of retrain_capture: %0d cycles to pcs_rx_valid_o at 2g5, limit %0d",
+               valid_at - request, RESTORE_LIMIT_2G5);
+      check(valid_at >= 0 && valid_at - request <= RESTORE_LIMIT_2G5, $sformatf(
+            "retrain took %0d cycles to pcs_rx_valid_o, limit %0d", valid_at - request,
+            RESTORE_LIMIT_2G5));
     end
 
     // before or in the boundary cycle the old set is restored, after it the capture completes
@@ -2314,6 +2357,88 @@ package abt_top_corner_tests_pkg;
     env.symbols(6 * BLOCK_LEN);
     irq_expect(env, '0, irq_bit(IRQ_THP_SWAP), "precoding after the withdrawal");
     env.read_expect(REG_EPOCH, epoch_word, 32'hFFFF_0000, "EPOCH.THP_SWAP after the withdrawal");
+  endtask
+
+  // FAST RETRAIN OVER BLOCK PHASES AND ECHO PARTITIONS
+  // For each partition count the link trains on the control path and captures, and then
+  // pcs_retrain_i comes at eight phases spread over the block. Every restore must raise
+  // pcs_rx_valid_o within the limit of the rate. At 2.5G the counts give 1 to 4 active echo
+  // partitions.
+  task automatic retrain_sweep(abt_env env);
+    localparam int PHASES = 8;
+    localparam int NUM_COUNTS = 4;
+    int          counts       [NUM_COUNTS] = '{1, 3, 5, 8};
+    bit          slow;
+    bit          ok;
+    int          epoch;
+    int          limit;
+    int          offset;
+    int unsigned restores;
+    int unsigned datas;
+    longint      block_start;
+    longint      request;
+    longint      valid_at;
+    longint      latency;
+    longint      state_latency;
+    longint      worst;
+    int          worst_parts;
+    int          worst_offset;
+    watchdog_limit = 8_000_000;
+    slow = link_slow();
+    limit = slow ? RESTORE_LIMIT_2G5 : RESTORE_LIMIT;
+    worst = -1;
+    $display("RESULTS of retrain_sweep at %s, limit %0d cycles to pcs_rx_valid_o", rate_name(slow),
+             limit);
+    $display("ECHO_PARTS  request phase  cycles to DATA  cycles to pcs_rx_valid_o");
+    foreach (counts[c]) begin
+      echo_parts = counts[c];
+      if (c == 0) begin
+        setup(env, link_channel(), slow, 16'hFFFF, ok);
+      end else begin
+        env.command(CMD_STOP);
+        wait_in(env, ST_IDLE, 4 * block_cycles, ok);
+        if (!ok) return;
+        env.write(REG_MODE, mode_word() | 32'(slow));
+        train(env, ok);
+      end
+      if (!ok) return;
+      env.read_expect(REG_STATUS, 32'(echo_parts) << 8, 32'h0000_0F00,
+                      "STATUS.ECHO_PARTS in DATA");
+      capture_or_write(env, slow, ok, epoch);
+      if (!ok) return;
+
+      for (int k = 0; k < PHASES; k++) begin
+        // the post-restore check of the last restore passes at its first block end
+        env.clk_cycles(8 * block_cycles);
+        irq_clear(env);
+        restores = env.entries[ST_RESTORE];
+        datas = env.entries[ST_DATA];
+        block_start = env.cycles - phase(env) + 2 * block_cycles;
+        offset = k * block_cycles / PHASES + int'(rand_range(block_cycles / PHASES - 1));
+        request = block_start + offset;
+        env.retrain_cycle = request;
+        wait_entry(env, ST_RESTORE, restores, 4 * block_cycles, ok);
+        if (ok) wait_entry(env, ST_DATA, datas, 8 * RESTORE_LIMIT, ok);
+        if (!ok) return;
+        state_latency = env.state_since - request;
+        wait_valid(env, 8 * block_cycles, valid_at);
+        if (valid_at < 0) return;
+        latency = valid_at - request;
+        $display("%10d  %13d  %14d  %24d", echo_parts, offset, state_latency, latency);
+        check(latency <= limit, $sformatf(
+              "ECHO_PARTS %0d, request at block phase %0d: %0d cycles to pcs_rx_valid_o, limit %0d",
+              echo_parts, offset, latency, limit));
+        irq_expect(env, irq_bit(IRQ_RESTORE_DONE), irq_bit(IRQ_RESTORE_REFUSED) | irq_bit(
+                   IRQ_FALLBACK), $sformatf("restore at ECHO_PARTS %0d", echo_parts));
+        if (latency > worst) begin
+          worst = latency;
+          worst_parts = echo_parts;
+          worst_offset = offset;
+        end
+      end
+    end
+    $display("RESULTS of retrain_sweep: longest %0d cycles (ECHO_PARTS %0d, phase %0d), limit %0d",
+             worst, worst_parts, worst_offset, limit);
   endtask
 
 endpackage
