@@ -106,6 +106,10 @@ package abt_top_corner_tests_pkg;
       fork
         retrain_sweep(env);
       join
+      "restore_stop":
+      fork
+        restore_stop(env);
+      join
       default: fail({"unknown test ", name});
     endcase
   endtask
@@ -2439,6 +2443,97 @@ package abt_top_corner_tests_pkg;
     end
     $display("RESULTS of retrain_sweep: longest %0d cycles (ECHO_PARTS %0d, phase %0d), limit %0d",
              worst, worst_parts, worst_offset, limit);
+  endtask
+
+  // STOP DURING A RESTORE
+  // The link captures and takes a retrain request, and the stop command reaches the block
+  // while the restore loads its set, at +stops points spread from +stop_first to +stop_last
+  // cycles after the entry to RESTORE. Each stop must give IDLE with no assertion, and the next
+  // start must train to DATA again, without a symbol error where the link trains with the
+  // register defaults. After the last stop a capture and a restore must complete.
+  task automatic restore_stop(abt_env env);
+    bit          slow;
+    bit          ok;
+    int          epoch;
+    int          stops;
+    int          first_offset;
+    int          last_offset;
+    int          window_low;
+    int          window_high;
+    int          target;
+    int unsigned restores;
+    int unsigned datas;
+    longint      lead;
+    longint      entry;
+    longint      issued;
+    longint      executed;
+    watchdog_limit = defaults ? 40_000_000 : 8_000_000;
+    slow = link_slow();
+    echo_parts = arg_int("parts", NUM_ECHO_PARTS);
+    window_low = slow ? 210 : 350;
+    window_high = slow ? 1050 : 700;
+    first_offset = arg_int("stop_first", slow ? 230 : 360);
+    last_offset = arg_int("stop_last", slow ? 1030 : 680);
+    stops = arg_int("stops", 2);
+    lead = 10;
+    setup(env, link_channel(), slow, 16'hFFFF, ok);
+    if (!ok) return;
+    for (int i = 0; i <= stops; i++) begin
+      capture_or_write(env, slow, ok, epoch);
+      if (!ok) return;
+      irq_clear(env);
+      restores = env.entries[ST_RESTORE];
+      datas = env.entries[ST_DATA];
+      void'(retrain_soon(env));
+      wait_entry(env, ST_RESTORE, restores, 4 * block_cycles, ok);
+      if (!ok) return;
+      entry = env.state_since;
+
+      // the last restore runs to its end
+      if (i == stops) begin
+        wait_entry(env, ST_DATA, datas, 8 * RESTORE_LIMIT, ok);
+        if (!ok) return;
+        irq_expect(env, irq_bit(IRQ_RESTORE_DONE), irq_bit(IRQ_RESTORE_REFUSED) | irq_bit(
+                   IRQ_FALLBACK), "restore after the stops");
+        if (defaults) check_recovered(env, env.state_since, "restore after the stops");
+        else begin
+          env.symbols(16 * BLOCK_LEN);
+          check(env.line_vif.link_state == ST_DATA, "link left DATA after the restore");
+        end
+        break;
+      end
+
+      // the stop, placed by the command latency of the last one
+      target = (stops > 1) ? first_offset + i * (last_offset - first_offset) / (stops - 1) :
+          first_offset;
+      while (env.cycles < entry + target - lead) @(negedge env.line_vif.clk);
+      if (env.line_vif.link_state != ST_RESTORE) begin
+        fail($sformatf("RESTORE left before the stop, state %0d", env.line_vif.link_state));
+        return;
+      end
+      issued = env.cycles;
+      env.command(CMD_STOP);
+      if (env.line_vif.link_state != ST_IDLE) begin
+        fail($sformatf("state %0d when the stop command completed", env.line_vif.link_state));
+        return;
+      end
+      executed = env.state_since - 2;
+      lead = executed - issued;
+      $display("RESULTS of restore_stop at %s, ECHO_PARTS %0d: stop %0d reached the block %0d cycles after the entry to RESTORE",
+               rate_name(slow), echo_parts, i, executed - entry);
+      check(executed - entry >= window_low && executed - entry <= window_high, $sformatf(
+            "the stop reached the block %0d cycles into RESTORE, outside %0d to %0d",
+            executed - entry, window_low, window_high));
+      check(env.entries[ST_DATA] == datas, "DATA entered before the stop");
+      irq_expect(env, '0, irq_bit(IRQ_RESTORE_DONE), "stop during the restore");
+
+      // the transform paths settle in IDLE, then a full training
+      env.clk_cycles(8 * block_cycles);
+      check(env.line_vif.link_state == ST_IDLE, "link left IDLE without a command");
+      train(env, ok);
+      if (!ok) return;
+      if (defaults) clean_window(env, $sformatf("DATA after stop %0d", i));
+    end
   endtask
 
 endpackage
