@@ -62,4 +62,8 @@ top_restore_stop_trained_p2_10m_5g_s2              As top_restore_stop_trained_1
 top_restore_stop_trained_p1_10m_5g_s3              As top_restore_stop_trained_10m_5g_s1, with 1 echo partition and stops 401 and 620 cycles into RESTORE.
 top_restore_stop_trained_100m_2g5_s1               As top_restore_stop_trained_10m_5g_s1 at 2.5G on the 100 m channel, with 8 echo partitions and stops 229 and 1,029 cycles into RESTORE (direction_kept, job_in_phase and restore_slot_aligned).
 top_restore_stop_trained_p5_10m_2g5_s2             As top_restore_stop_trained_10m_5g_s1 at 2.5G on the 10 m channel, with ECHO_PARTS 5 (3 active echo partitions) and stops 503 and 802 cycles into RESTORE.
+top_jump_stop_trained_10m_5g_s1                    A pair frozen on an MSE jump (six blocks without the partner's signal) still reads frozen in STATUS.FREEZE in IDLE after a stop command, in the reads from 24 cycles after the command to about 400 cycles after it (17 of 37 reads in IDLE), because the hold that the jump loaded runs on. The interface specification ends every jump freeze on leaving DATA. The test fails until the hold of a jump ends with DATA.
+top_jump_stop_restart_trained_10m_5g_s2            As top_jump_stop_trained_10m_5g_s1, with a start command as soon as the stop has completed, so the jump freeze is carried into AGC (17 of 35 STATUS reads show the pair frozen, no ADC sample clipped).
+top_jump_stop_trained_100m_2g5_s1                  As top_jump_stop_trained_10m_5g_s1 at 2.5G on the 100 m channel: the pair reads frozen in 35 of 73 reads in IDLE, from 35 cycles after the stop command on.
+top_jump_stop_restart_trained_100m_2g5_s2          As top_jump_stop_restart_trained_10m_5g_s2 at 2.5G on the 100 m channel: the pair reads frozen in IDLE and in AGC in 35 of 72 reads.
 =================================================  ===========================================================================

@@ -1077,6 +1077,7 @@ package abt_tb_pkg;
     bit override_on[NUM_PAIRS];
     int override_value[NUM_PAIRS];
     real noise_gain[NUM_PAIRS];  // a step of the plant noise on one pair
+    bit through_off[NUM_PAIRS];  // the partner's signal cut from one pair
     real crosstalk_log[NUM_PAIRS][RECORD_LEN];
     real rest_log[NUM_PAIRS][RECORD_LEN];
     real cancelled_log[NUM_PAIRS][RECORD_LEN];
@@ -1194,7 +1195,8 @@ package abt_tb_pkg;
       for (int p = 0; p < NUM_PAIRS; p++) begin
         x = position - real'(plant.ch.delay[p]) - plant.extra_delay[p];
         xtalk = plant.crosstalk(p);
-        voltage = plant.invert[p] ? xtalk - plant.through(p, x) : xtalk + plant.through(p, x);
+        voltage = xtalk;
+        if (!through_off[p]) voltage += plant.invert[p] ? -plant.through(p, x) : plant.through(p, x);
         if (noise_on) voltage += noise_gain[p] * plant.noise_rms * noise_draws.gaussian();
         value = longint'($floor(voltage + 0.5));
         if (value > 2047) value = 2047;

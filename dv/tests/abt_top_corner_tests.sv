@@ -110,6 +110,10 @@ package abt_top_corner_tests_pkg;
       fork
         restore_stop(env);
       join
+      "jump_stop":
+      fork
+        jump_stop(env);
+      join
       default: fail({"unknown test ", name});
     endcase
   endtask
@@ -2533,6 +2537,101 @@ package abt_top_corner_tests_pkg;
       train(env, ok);
       if (!ok) return;
       if (defaults) clean_window(env, $sformatf("DATA after stop %0d", i));
+    end
+  endtask
+
+  // JUMP FREEZE AT A STOP
+  // One pair loses the partner's signal for six blocks and freezes on the jump, and a stop
+  // follows at once. Leaving DATA ends every jump freeze, so no STATUS read in IDLE may show a
+  // frozen pair. With +restart=1 a start follows the stop as soon as the bus allows, and no
+  // STATUS read in AGC may show the pair frozen while no ADC sample has clipped.
+  task automatic jump_stop(abt_env env);
+    localparam int LOST_BLOCKS = 6;
+    bit                 slow;
+    bit                 ok;
+    bit                 restart;
+    int                 pair;
+    int                 hold_blocks;
+    int                 idle_reads;
+    int                 agc_reads;
+    int                 frozen_reads;
+    logic        [31:0] freeze;
+    logic        [31:0] irq;
+    longint             first;
+    longint             stopped;
+    longint             started;
+    poll_t              polls        [$];
+    defaults = 1;
+    full_training = 1;
+    slow = link_slow();
+    restart = arg_int("restart", 0) != 0;
+    setup(env, link_channel(), slow, 16'hFFFF, ok);
+    if (!ok) return;
+    env.read(REG_FREEZE, freeze);
+    hold_blocks = int'(freeze[7:0]);
+    pair = rand_range(NUM_PAIRS - 1);
+    irq_clear(env);
+
+    // the jump
+    env.frontend.through_off[pair] = 1'b1;
+    first = env.cycles;
+    while (env.cycles < first + LOST_BLOCKS * block_cycles) poll_status(env, polls);
+    env.frontend.through_off[pair] = 1'b0;
+    env.status(freeze);
+    if (!freeze[20+pair] || freeze[3:0] != ST_DATA) begin
+      fail($sformatf("pair %0d not frozen in DATA after %0d blocks without the partner's signal, STATUS 0x%08h",
+                     pair, LOST_BLOCKS, freeze));
+      return;
+    end
+    note($sformatf("pair %0d without the partner's signal from cycle %0d to %0d, STATUS.FREEZE 0x%h",
+                   pair, first, env.cycles, freeze[23:20]));
+
+    // the stop, and with +restart the start right behind it
+    polls.delete();
+    stopped = env.cycles;
+    env.command(CMD_STOP);
+    started = -1;
+    if (restart) begin
+      quiet_partner(env);
+      env.command(CMD_START);
+      started = env.cycles;
+    end
+    while (env.cycles < stopped + (hold_blocks + 8) * block_cycles) poll_status(env, polls);
+    env.read(REG_IRQ_STATUS, irq);
+
+    idle_reads = 0;
+    agc_reads = 0;
+    frozen_reads = 0;
+    foreach (polls[i]) begin
+      if (polls[i].status[3:0] == ST_IDLE) begin
+        idle_reads++;
+        if (polls[i].status[23:20] != '0) begin
+          frozen_reads++;
+          if (frozen_reads <= 4)
+            fail($sformatf("STATUS.FREEZE 0x%h in IDLE, %0d cycles after the stop command",
+                           polls[i].status[23:20], polls[i].start - stopped));
+        end
+      end else if (polls[i].status[3:0] == ST_AGC) begin
+        agc_reads++;
+        if (polls[i].status[20+pair]) begin
+          frozen_reads++;
+          if (frozen_reads <= 4)
+            fail($sformatf("pair %0d frozen in AGC, %0d cycles after the start command", pair,
+                           polls[i].start - started));
+        end
+      end else begin
+        fail($sformatf("state %0d after the stop", polls[i].status[3:0]));
+      end
+    end
+    $display("RESULTS of jump_stop at %s, pair %0d, hold %0d blocks: %0d STATUS reads in IDLE and %0d in AGC, %0d with the pair frozen%s",
+             rate_name(slow), pair, hold_blocks, idle_reads, agc_reads, frozen_reads,
+             restart ? $sformatf(", start command done %0d cycles after the stop command",
+                                 started - stopped) : "");
+    if (restart) begin
+      check(agc_reads >= hold_blocks, $sformatf("only %0d STATUS reads in AGC", agc_reads));
+      check(!irq[IRQ_CLIP], "an ADC sample clipped after the start, so a freeze in AGC is not the jump's");
+    end else begin
+      check(idle_reads >= hold_blocks, $sformatf("only %0d STATUS reads in IDLE", idle_reads));
     end
   endtask
 
