@@ -66,4 +66,5 @@ top_jump_stop_trained_10m_5g_s1                    A pair frozen on an MSE jump 
 top_jump_stop_restart_trained_10m_5g_s2            As top_jump_stop_trained_10m_5g_s1, with a start command as soon as the stop has completed, so the jump freeze is carried into AGC (17 of 35 STATUS reads show the pair frozen, no ADC sample clipped).
 top_jump_stop_trained_100m_2g5_s1                  As top_jump_stop_trained_10m_5g_s1 at 2.5G on the 100 m channel: the pair reads frozen in 35 of 73 reads in IDLE, from 35 cycles after the stop command on.
 top_jump_stop_restart_trained_100m_2g5_s2          As top_jump_stop_restart_trained_10m_5g_s2 at 2.5G on the 100 m channel: the pair reads frozen in IDLE and in AGC in 35 of 72 reads.
+top_jump_thaw_trained_10m_5g_s1                    With MSE_THRESH 0xB1003000 and FREEZE 0x10000008, a pair that loses the partner's signal for two blocks and gets it back with 25.75 dB more plant noise settles at a PAIR_MSE of about 0x1300, under the EQ exit level of 0x3000 but over its held jump level of 0x1000. It freezes, then stays frozen in 70 of the 96 STATUS reads from FREEZE.HOLD + 2 blocks after its PAIR_MSE went under the EQ exit level to the end of the 100-block run, where the interface specification lets it thaw within FREEZE.HOLD blocks and adapt at the new level. The test fails until such a pair thaws.
 =================================================  ===========================================================================

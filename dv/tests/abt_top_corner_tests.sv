@@ -114,6 +114,10 @@ package abt_top_corner_tests_pkg;
       fork
         jump_stop(env);
       join
+      "jump_thaw":
+      fork
+        jump_thaw(env);
+      join
       default: fail({"unknown test ", name});
     endcase
   endtask
@@ -2633,6 +2637,124 @@ package abt_top_corner_tests_pkg;
     end else begin
       check(idle_reads >= hold_blocks, $sformatf("only %0d STATUS reads in IDLE", idle_reads));
     end
+  endtask
+
+  // THAW AT A NEW MSE LEVEL
+  // MSE_THRESH.EQ is raised to 0x3000 in DATA. One pair loses the partner's signal for two
+  // blocks and gets it back with +noise_db more plant noise, so that its PAIR_MSE settles under
+  // the EQ exit level but over the jump level of its held long-term MSE. The pair must freeze,
+  // thaw within the hold time of its PAIR_MSE going under the EQ exit level, stay thawed to the
+  // end of the run, and raise no retrain request.
+  task automatic jump_thaw(abt_env env);
+    localparam int LOST_BLOCKS = 2;
+    localparam int QUIET_BLOCKS = 20;
+    localparam int RUN_BLOCKS = 100;
+    localparam logic [31:0] THRESHOLDS = 32'hB100_3000;
+    localparam logic [31:0] FREEZE_WORD = 32'h1000_0008;
+    bit                 slow;
+    bit                 ok;
+    bit                 over;
+    int                 pair;
+    int                 hold_blocks;
+    int                 late_reads;
+    int                 late_frozen;
+    int                 settled_reads;
+    int unsigned        restores;
+    int unsigned        datas;
+    real                noise_db;
+    real                settled;
+    logic        [15:0] eq_exit;
+    logic        [15:0] floor;
+    logic        [31:0] mse;
+    logic        [31:0] status;
+    longint             first;
+    longint             last;
+    longint             under;
+    longint             thaw_by;
+    longint             frozen_first;
+    longint             thawed;
+    longint             mse_read;
+    defaults = 1;
+    full_training = 1;
+    slow = link_slow();
+    noise_db = arg_real("noise_db", 25.75);
+    setup(env, link_channel(), slow, 16'hFFFF, ok);
+    if (!ok) return;
+    env.write(REG_MSE_THRESH, THRESHOLDS);
+    env.write(REG_FREEZE, FREEZE_WORD);
+    hold_blocks = int'(FREEZE_WORD[7:0]);
+    eq_exit = THRESHOLDS[15:0];
+    floor = {THRESHOLDS[27:16], 4'h0};
+    env.symbols(QUIET_BLOCKS * BLOCK_LEN);
+    pair = rand_range(NUM_PAIRS - 1);
+    irq_clear(env);
+    restores = env.entries[ST_RESTORE];
+    datas = env.entries[ST_DATA];
+
+    // the event, and the noise step when the signal comes back
+    env.frontend.through_off[pair] = 1'b1;
+    first = env.cycles;
+    env.clk_cycles(LOST_BLOCKS * block_cycles);
+    env.frontend.through_off[pair] = 1'b0;
+    env.frontend.noise_gain[pair] = 10.0 ** (noise_db / 20.0);
+    last = env.cycles;
+    note($sformatf("pair %0d without the partner's signal from cycle %0d to %0d, then %0.2f dB more noise",
+                   pair, first, last, noise_db));
+
+    // PAIR_MSE and STATUS read in turn to the end of the run
+    over = 1'b0;
+    under = -1;
+    thaw_by = -1;
+    frozen_first = -1;
+    thawed = -1;
+    late_reads = 0;
+    late_frozen = 0;
+    settled = 0.0;
+    settled_reads = 0;
+    while (env.cycles < last + RUN_BLOCKS * block_cycles) begin
+      env.read(REG_PAIR + 16'(16 * pair), mse);
+      mse_read = env.cycles;
+      if (mse[15:0] >= eq_exit) over = 1'b1;
+      if (over && under < 0 && mse[15:0] < eq_exit) begin
+        under = mse_read;
+        thaw_by = under + (hold_blocks + 2) * block_cycles;
+        note($sformatf("pair %0d: PAIR_MSE 0x%04h under the EQ exit level %0d cycles after the event",
+                       pair, mse[15:0], under - last));
+      end
+      env.status(status);
+      if (status[3:0] != ST_DATA) break;
+      if (status[20+pair] && frozen_first < 0) frozen_first = env.cycles;
+      if (!status[20+pair] && frozen_first >= 0 && thawed < 0) thawed = env.cycles;
+      if (thaw_by >= 0 && mse_read >= thaw_by) begin
+        late_reads++;
+        settled += real'(mse[15:0]);
+        settled_reads++;
+        if (status[20+pair]) begin
+          late_frozen++;
+          if (late_frozen <= 4)
+            fail($sformatf("pair %0d frozen %0d cycles after its PAIR_MSE went under the EQ exit level, PAIR_MSE 0x%04h, hold %0d blocks",
+                           pair, env.cycles - under, mse[15:0], hold_blocks));
+        end
+      end
+    end
+    if (settled_reads > 0) settled /= real'(settled_reads);
+    $display("RESULTS of jump_thaw at %s, pair %0d, %0.2f dB more noise: frozen %0d, thawed %0d, PAIR_MSE under 0x%04h %0d cycles after the event, mean PAIR_MSE after that 0x%04h, frozen in %0d of %0d STATUS reads from %0d blocks after it",
+             rate_name(slow), pair, noise_db, frozen_first - last, thawed - last, eq_exit,
+             under - last, int'(settled), late_frozen, late_reads, hold_blocks + 2);
+    check(frozen_first >= 0, $sformatf("pair %0d never frozen by the event", pair));
+    check(over, $sformatf("PAIR_MSE of pair %0d never read at or above the EQ exit level", pair));
+    check(under >= 0, $sformatf("PAIR_MSE of pair %0d never back under the EQ exit level", pair));
+    check(late_reads >= RUN_BLOCKS / 2, $sformatf("only %0d STATUS reads after the thaw bound",
+                                                  late_reads));
+
+    // the case needs a level over the jump level of the held long-term MSE
+    check(settled > real'(floor) && settled < real'(eq_exit), $sformatf(
+          "mean PAIR_MSE 0x%04h of pair %0d is not between the jump floor 0x%04h and the EQ exit level, the noise step does not fit",
+          int'(settled), pair, floor));
+    check(env.line_vif.link_state == ST_DATA && env.entries[ST_DATA] == datas
+          && env.entries[ST_RESTORE] == restores, "the link left DATA");
+    irq_expect(env, '0, irq_bit(IRQ_FREEZE_LIMIT) | irq_bit(IRQ_FALLBACK) | irq_bit(
+               IRQ_RESTORE_DONE) | irq_bit(IRQ_CLIP), "thaw at a new MSE level");
   endtask
 
 endpackage
