@@ -118,6 +118,10 @@ package abt_top_corner_tests_pkg;
       fork
         jump_thaw(env);
       join
+      "snap_stale":
+      fork
+        snap_stale(env);
+      join
       default: fail({"unknown test ", name});
     endcase
   endtask
@@ -2755,6 +2759,128 @@ package abt_top_corner_tests_pkg;
           && env.entries[ST_RESTORE] == restores, "the link left DATA");
     irq_expect(env, '0, irq_bit(IRQ_FREEZE_LIMIT) | irq_bit(IRQ_FALLBACK) | irq_bit(
                IRQ_RESTORE_DONE) | irq_bit(IRQ_CLIP), "thaw at a new MSE level");
+  endtask
+
+  // SNAPSHOT OF AN EARLIER TRAINING
+  // The link captures and then trains again, after a stop and a start (+path=stop) or after a
+  // cable swap whose restore fails its MSE check (+path=fallback). About 20 blocks into the new
+  // DATA, before any capture of that training, a retrain request comes on pcs_retrain_i or as
+  // CMD.RETRAIN (+request=cmd). The restore must put back the running link or refuse and fall
+  // back: no decision may be wrong while pcs_rx_valid_o is high, and RESTORE_DONE may only come
+  // where the running training has captured a set of its own. A training invalidates the
+  // snapshot on entry to LISTEN or AGC, so STATUS.SNAP_VALID must read zero in the new
+  // training until it captures, and the request must then fall back without RESTORE.
+  task automatic snap_stale(abt_env env);
+    localparam int NEW_DATA_BLOCKS = 20;
+    string              channel;
+    string              path;
+    bit                 slow;
+    bit                 ok;
+    bit                 by_command;
+    bit                 captured_now;
+    bit                 loaded;
+    int                 epoch;
+    int unsigned        restores;
+    int unsigned        datas;
+    logic        [31:0] irq;
+    logic        [31:0] window;
+    longint             errors;
+    longint             checked;
+    longint             limit;
+    defaults = 1;
+    full_training = 1;
+    channel = link_channel();
+    slow = link_slow();
+    path = arg_string("path", "stop");
+    by_command = arg_string("request", "pin") == "cmd";
+    if (path != "stop" && path != "fallback") begin
+      fail({"unknown path ", path});
+      return;
+    end
+    setup(env, channel, slow, 16'hFFFF, ok);
+    if (!ok) return;
+    capture(env, slow, ok, epoch);
+    if (!ok) return;
+
+    // a new training, after a stop or after a failed post-restore check
+    if (path == "stop") begin
+      env.command(CMD_STOP);
+      wait_in(env, ST_IDLE, 4 * block_cycles, ok);
+      if (!ok) return;
+      env.read_expect(REG_STATUS, 32'h1 << STATUS_SNAP_VALID, 32'h1 << STATUS_SNAP_VALID,
+                      "STATUS.SNAP_VALID in IDLE after the stop");
+    end else begin
+      if (!env.swap_channel(other_channel(channel), rate_name(slow))) return;
+      env.symbols(16 * BLOCK_LEN);
+      irq_clear(env);
+      restores = env.entries[ST_RESTORE];
+      datas = env.entries[ST_DATA];
+      env.command(CMD_RETRAIN);
+      wait_entry(env, ST_RESTORE, restores, 4 * block_cycles, ok);
+      if (ok) wait_entry(env, ST_DATA, datas, 8 * RESTORE_LIMIT, ok);
+      if (!ok) return;
+      env.read(REG_RESTORE, window);
+      wait_fallback(env, (longint'(window[15:0]) + 8) * block_cycles, ok);
+      if (!ok) return;
+      irq_expect(env, irq_bit(IRQ_MSE_CHECK_FAIL) | irq_bit(IRQ_FALLBACK), '0,
+                 "restore onto the other cable");
+    end
+    irq_clear(env);
+    train(env, ok);
+    if (!ok) return;
+    env.symbols(NEW_DATA_BLOCKS * BLOCK_LEN);
+    env.read(REG_IRQ_STATUS, irq);
+    captured_now = irq[IRQ_CAPTURE_DONE];
+    report_mse(env, $sformatf("%0d blocks into the new DATA", NEW_DATA_BLOCKS));
+
+    // a training invalidates the snapshot on entry to LISTEN or AGC
+    if (!captured_now) begin
+      env.read_expect(REG_STATUS, '0, 32'h1 << STATUS_SNAP_VALID,
+                      "STATUS.SNAP_VALID in a new training before its first capture");
+    end
+
+    // the request, with every decision checked while pcs_rx_valid_o is high
+    irq_clear(env);
+    foreach (env.sink.errors[p]) begin
+      env.sink.errors[p]  = 0;
+      env.sink.checked[p] = 0;
+    end
+    env.sink.check_from = env.sink.count;
+    restores = env.entries[ST_RESTORE];
+    datas = env.entries[ST_DATA];
+    if (by_command) env.command(CMD_RETRAIN);
+    else void'(retrain_soon(env));
+    env.wait_leave(ST_DATA, 4 * block_cycles, ok);
+    if (ok && env.line_vif.link_state == ST_RESTORE) env.wait_leave(ST_RESTORE, 8 * RESTORE_LIMIT, ok);
+    loaded = env.line_vif.link_state == ST_DATA;
+    if (ok && loaded) begin
+      env.read(REG_RESTORE, window);
+      limit = env.cycles + (longint'(window[15:0]) + 8) * block_cycles;
+      while (env.cycles < limit && env.line_vif.link_state == ST_DATA) @(negedge env.line_vif.clk);
+    end
+    env.sink.check_from = -1;
+    env.read(REG_IRQ_STATUS, irq);
+    errors  = 0;
+    checked = 0;
+    foreach (env.sink.errors[p]) begin
+      errors += env.sink.errors[p];
+      checked += env.sink.checked[p];
+    end
+    $display("RESULTS of snap_stale (%s, request by %s) on %s at %s: %s, state %0d, IRQ_STATUS 0x%03h, capture in the new training %0d, %0d wrong of %0d decisions while pcs_rx_valid_o was high",
+             path, by_command ? "CMD.RETRAIN" : "pcs_retrain_i", env.channel.name, rate_name(slow),
+             loaded ? "restored" : "no restore", env.line_vif.link_state, irq[NUM_IRQ-1:0],
+             captured_now, errors, checked);
+    if (!ok) return;
+    check(errors == 0, $sformatf("%0d wrong decisions while pcs_rx_valid_o was high", errors));
+    if (irq[IRQ_RESTORE_DONE] && !captured_now)
+      fail("RESTORE_DONE with no capture in the running training: a set of the earlier training was loaded");
+    if (!loaded) begin
+      check(irq[IRQ_FALLBACK], "the request neither restored the link nor fell back to training");
+      check_fallback_state(env);
+    end
+    if (!captured_now) begin
+      check(env.entries[ST_RESTORE] == restores, "RESTORE entered with no valid snapshot");
+    end
   endtask
 
 endpackage
