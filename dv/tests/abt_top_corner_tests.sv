@@ -9,6 +9,7 @@ package abt_top_corner_tests_pkg;
   localparam int PAIR_RECORD = 56;
   localparam int NUM_RECORDS = 60;
   localparam int RESTORE_LIMIT = 1536;  // cycles from request to DATA at 5G
+  localparam int RESTORE_LIMIT_2G5 = 1600;  // cycles from request to pcs_rx_valid_o at 2.5G
   localparam int SKIP_LIMIT = 448;  // the same after a capture boundary
   localparam logic [31:0] IRQ_ALL = 32'h0000_07FF;
   localparam longint BLOCK = BLOCK_LEN;  // signed copy for index arithmetic
@@ -39,9 +40,11 @@ package abt_top_corner_tests_pkg;
   bit defaults;  // every register at reset but the rate, full training
   bit model_dump;  // the next setup dumps the converter samples for the model
 
-  // MODE with the partition count at reset, and LMS alone in EQ where the gears are shortened
+  int echo_parts = NUM_ECHO_PARTS;  // MODE.ECHO_PARTS of the link and of its snapshot
+
+  // MODE with the partition count in use, and LMS alone in EQ where the gears are shortened
   function automatic logic [31:0] mode_word();
-    return 32'h0000_0800 | (defaults ? 32'h0 : 32'h0000_0004);
+    return (32'(echo_parts) << 8) | (defaults ? 32'h0 : 32'h0000_0004);
   endfunction
 
   // Every test runs in a process of its own, which Verilator compiles as a coroutine of its own.
@@ -98,6 +101,26 @@ package abt_top_corner_tests_pkg;
       "mse_step":
       fork
         mse_step(env);
+      join
+      "retrain_sweep":
+      fork
+        retrain_sweep(env);
+      join
+      "restore_stop":
+      fork
+        restore_stop(env);
+      join
+      "jump_stop":
+      fork
+        jump_stop(env);
+      join
+      "jump_thaw":
+      fork
+        jump_thaw(env);
+      join
+      "snap_stale":
+      fork
+        snap_stale(env);
       join
       default: fail({"unknown test ", name});
     endcase
@@ -225,6 +248,22 @@ package abt_top_corner_tests_pkg;
     report_state(env);
   endtask
 
+  // First cycle from now on with pcs_rx_valid_o high, -1 if none within max_cycles.
+  task automatic wait_valid(input abt_env env, input longint max_cycles, output longint at);
+    longint limit;
+    limit = env.cycles + max_cycles;
+    at = -1;
+    while (env.cycles < limit) begin
+      if (env.line_vif.rx_valid === 1'b1) begin
+        at = env.cycles;
+        return;
+      end
+      @(negedge env.line_vif.clk);
+    end
+    fail($sformatf("pcs_rx_valid_o still low after %0d cycles, state %0d", max_cycles,
+                   env.line_vif.link_state));
+  endtask
+
   // Waits for a later training state, and stops early on a fallback.
   task automatic wait_training(input abt_env env, input seq_state_e state,
                                input longint max_cycles, output bit ok);
@@ -306,7 +345,9 @@ package abt_top_corner_tests_pkg;
     if (valid) begin
       check(words[1][31] == slow, "snapshot header rate differs from the rate in use");
       check(words[1][30] == 1'b0, "snapshot header role is not master");
-      check(words[1][29:26] == 4'd8, "snapshot header echo partitions are not 8");
+      check(words[1][29:26] == 4'(echo_parts), $sformatf(
+            "snapshot header echo partitions %0d, MODE.ECHO_PARTS %0d", words[1][29:26],
+            echo_parts));
     end
   endtask
 
@@ -379,7 +420,7 @@ package abt_top_corner_tests_pkg;
     int part;
     if (id >= PAIR_RECORD) return 1;
     part = id % NUM_PARTS;
-    if (part < NUM_ECHO_PARTS) return part < (slow ? NUM_ECHO_PARTS / 2 : NUM_ECHO_PARTS);
+    if (part < NUM_ECHO_PARTS) return part < (slow ? (echo_parts + 1) / 2 : echo_parts);
     return !slow || (part - NUM_ECHO_PARTS) % 2 == 0;
   endfunction
 
@@ -388,7 +429,7 @@ package abt_top_corner_tests_pkg;
     env.write(snap_addr(row, 6), 32'(value[203:192]));
   endtask
 
-  // A complete set of zero taps, unit FFE main tap, for eight echo partitions,
+  // A complete set of zero taps, unit FFE main tap, for the echo partitions in use,
   // validated by the mark write. The header row goes last, mark word last.
   task automatic write_snapshot(abt_env env, bit slow, int epoch);
     row_t        rows    [$];
@@ -417,7 +458,7 @@ package abt_top_corner_tests_pkg;
     header = '0;
     header[31:16] = 16'(epoch);
     header[57:52] = 6'(records);
-    header[61:58] = 4'd8;
+    header[61:58] = 4'(echo_parts);
     header[63] = slow;
     header[79:64] = SNAP_MARK;
     rows.delete();
@@ -927,6 +968,8 @@ package abt_top_corner_tests_pkg;
     int unsigned datas;
     longint      request;
     longint      latency;
+    longint      valid_at;
+    longint      valid_latency;
     longint      entry;
     real         reg_earlier[NUM_PAIRS];
     real         reg_before [NUM_PAIRS];
@@ -987,6 +1030,8 @@ package abt_top_corner_tests_pkg;
     entry = env.state_since;
     latency = entry - request;
     entry_strobe = env.sink.count;
+    wait_valid(env, 8 * block_cycles, valid_at);
+    valid_latency = valid_at - request;
     while (env.cycles < entry + (RECOVERY_SYMBOLS - 1024) * cycles_per_symbol) begin
       @(negedge env.line_vif.clk);
     end
@@ -999,6 +1044,8 @@ package abt_top_corner_tests_pkg;
              channel, rate_name(slow));
     $display("request to DATA: %0d cycles%s", latency, slow ? "" : $sformatf(
              ", limit %0d", RESTORE_LIMIT));
+    $display("request to pcs_rx_valid_o: %0d cycles%s", valid_latency, slow ? $sformatf(
+             ", limit %0d", RESTORE_LIMIT_2G5) : "");
     $display("MSE in dB over 4,096 symbols ahead of the 4,096 before the request (earlier), over those");
     $display("4,096 (before), and over symbols 3,072 to 4,095 after the first DATA cycle (after)");
     $display(
@@ -1020,6 +1067,10 @@ package abt_top_corner_tests_pkg;
     if (!slow) begin
       check(latency <= RESTORE_LIMIT, $sformatf(
             "fast retrain took %0d cycles to DATA, limit %0d", latency, RESTORE_LIMIT));
+    end else begin
+      check(valid_at >= 0 && valid_latency <= RESTORE_LIMIT_2G5, $sformatf(
+            "fast retrain took %0d cycles to pcs_rx_valid_o, limit %0d", valid_latency,
+            RESTORE_LIMIT_2G5));
     end
     foreach (reg_change[p]) begin
       check(reg_change[p] <= RECOVERY_DB, $sformatf(
@@ -1463,6 +1514,7 @@ package abt_top_corner_tests_pkg;
     longint      boundary;
     longint      request;
     longint      latency;
+    longint      valid_at;
     int unsigned restores;
     int unsigned datas;
     bit          after;
@@ -1547,6 +1599,13 @@ package abt_top_corner_tests_pkg;
     if (!slow) begin
       check(latency <= RESTORE_LIMIT, $sformatf(
             "retrain took %0d cycles to DATA, limit %0d", latency, RESTORE_LIMIT));
+    end else begin
+      wait_valid(env, 8 * block_cycles, valid_at);
+      $display("RESULTS of retrain_capture: %0d cycles to pcs_rx_valid_o at 2g5, limit %0d",
+               valid_at - request, RESTORE_LIMIT_2G5);
+      check(valid_at >= 0 && valid_at - request <= RESTORE_LIMIT_2G5, $sformatf(
+            "retrain took %0d cycles to pcs_rx_valid_o, limit %0d", valid_at - request,
+            RESTORE_LIMIT_2G5));
     end
 
     // before or in the boundary cycle the old set is restored, after it the capture completes
@@ -2314,6 +2373,514 @@ package abt_top_corner_tests_pkg;
     env.symbols(6 * BLOCK_LEN);
     irq_expect(env, '0, irq_bit(IRQ_THP_SWAP), "precoding after the withdrawal");
     env.read_expect(REG_EPOCH, epoch_word, 32'hFFFF_0000, "EPOCH.THP_SWAP after the withdrawal");
+  endtask
+
+  // FAST RETRAIN OVER BLOCK PHASES AND ECHO PARTITIONS
+  // For each partition count the link trains on the control path and captures, and then
+  // pcs_retrain_i comes at eight phases spread over the block. Every restore must raise
+  // pcs_rx_valid_o within the limit of the rate. At 2.5G the counts give 1 to 4 active echo
+  // partitions.
+  task automatic retrain_sweep(abt_env env);
+    localparam int PHASES = 8;
+    localparam int NUM_COUNTS = 4;
+    int          counts       [NUM_COUNTS] = '{1, 3, 5, 8};
+    bit          slow;
+    bit          ok;
+    int          epoch;
+    int          limit;
+    int          offset;
+    int unsigned restores;
+    int unsigned datas;
+    longint      block_start;
+    longint      request;
+    longint      valid_at;
+    longint      latency;
+    longint      state_latency;
+    longint      worst;
+    int          worst_parts;
+    int          worst_offset;
+    watchdog_limit = 8_000_000;
+    slow = link_slow();
+    limit = slow ? RESTORE_LIMIT_2G5 : RESTORE_LIMIT;
+    worst = -1;
+    $display("RESULTS of retrain_sweep at %s, limit %0d cycles to pcs_rx_valid_o", rate_name(slow),
+             limit);
+    $display("ECHO_PARTS  request phase  cycles to DATA  cycles to pcs_rx_valid_o");
+    foreach (counts[c]) begin
+      echo_parts = counts[c];
+      if (c == 0) begin
+        setup(env, link_channel(), slow, 16'hFFFF, ok);
+      end else begin
+        env.command(CMD_STOP);
+        wait_in(env, ST_IDLE, 4 * block_cycles, ok);
+        if (!ok) return;
+        env.write(REG_MODE, mode_word() | 32'(slow));
+        train(env, ok);
+      end
+      if (!ok) return;
+      env.read_expect(REG_STATUS, 32'(echo_parts) << 8, 32'h0000_0F00,
+                      "STATUS.ECHO_PARTS in DATA");
+      capture_or_write(env, slow, ok, epoch);
+      if (!ok) return;
+
+      for (int k = 0; k < PHASES; k++) begin
+        // the post-restore check of the last restore passes at its first block end
+        env.clk_cycles(8 * block_cycles);
+        irq_clear(env);
+        restores = env.entries[ST_RESTORE];
+        datas = env.entries[ST_DATA];
+        block_start = env.cycles - phase(env) + 2 * block_cycles;
+        offset = k * block_cycles / PHASES + int'(rand_range(block_cycles / PHASES - 1));
+        request = block_start + offset;
+        env.retrain_cycle = request;
+        wait_entry(env, ST_RESTORE, restores, 4 * block_cycles, ok);
+        if (ok) wait_entry(env, ST_DATA, datas, 8 * RESTORE_LIMIT, ok);
+        if (!ok) return;
+        state_latency = env.state_since - request;
+        wait_valid(env, 8 * block_cycles, valid_at);
+        if (valid_at < 0) return;
+        latency = valid_at - request;
+        $display("%10d  %13d  %14d  %24d", echo_parts, offset, state_latency, latency);
+        check(latency <= limit, $sformatf(
+              "ECHO_PARTS %0d, request at block phase %0d: %0d cycles to pcs_rx_valid_o, limit %0d",
+              echo_parts, offset, latency, limit));
+        irq_expect(env, irq_bit(IRQ_RESTORE_DONE), irq_bit(IRQ_RESTORE_REFUSED) | irq_bit(
+                   IRQ_FALLBACK), $sformatf("restore at ECHO_PARTS %0d", echo_parts));
+        if (latency > worst) begin
+          worst = latency;
+          worst_parts = echo_parts;
+          worst_offset = offset;
+        end
+      end
+    end
+    $display("RESULTS of retrain_sweep: longest %0d cycles (ECHO_PARTS %0d, phase %0d), limit %0d",
+             worst, worst_parts, worst_offset, limit);
+  endtask
+
+  // STOP DURING A RESTORE
+  // The link captures and takes a retrain request, and the stop command reaches the block
+  // while the restore loads its set, at +stops points spread from +stop_first to +stop_last
+  // cycles after the entry to RESTORE. Each stop must give IDLE with no assertion, and the next
+  // start must train to DATA again, without a symbol error where the link trains with the
+  // register defaults. After the last stop a capture and a restore must complete.
+  task automatic restore_stop(abt_env env);
+    bit          slow;
+    bit          ok;
+    int          epoch;
+    int          stops;
+    int          first_offset;
+    int          last_offset;
+    int          window_low;
+    int          window_high;
+    int          target;
+    int unsigned restores;
+    int unsigned datas;
+    longint      lead;
+    longint      entry;
+    longint      issued;
+    longint      executed;
+    watchdog_limit = defaults ? 40_000_000 : 8_000_000;
+    slow = link_slow();
+    echo_parts = arg_int("parts", NUM_ECHO_PARTS);
+    window_low = slow ? 210 : 350;
+    window_high = slow ? 1050 : 700;
+    first_offset = arg_int("stop_first", slow ? 230 : 360);
+    last_offset = arg_int("stop_last", slow ? 1030 : 680);
+    stops = arg_int("stops", 2);
+    lead = 10;
+    setup(env, link_channel(), slow, 16'hFFFF, ok);
+    if (!ok) return;
+    for (int i = 0; i <= stops; i++) begin
+      capture_or_write(env, slow, ok, epoch);
+      if (!ok) return;
+      irq_clear(env);
+      restores = env.entries[ST_RESTORE];
+      datas = env.entries[ST_DATA];
+      void'(retrain_soon(env));
+      wait_entry(env, ST_RESTORE, restores, 4 * block_cycles, ok);
+      if (!ok) return;
+      entry = env.state_since;
+
+      // the last restore runs to its end
+      if (i == stops) begin
+        wait_entry(env, ST_DATA, datas, 8 * RESTORE_LIMIT, ok);
+        if (!ok) return;
+        irq_expect(env, irq_bit(IRQ_RESTORE_DONE), irq_bit(IRQ_RESTORE_REFUSED) | irq_bit(
+                   IRQ_FALLBACK), "restore after the stops");
+        if (defaults) check_recovered(env, env.state_since, "restore after the stops");
+        else begin
+          env.symbols(16 * BLOCK_LEN);
+          check(env.line_vif.link_state == ST_DATA, "link left DATA after the restore");
+        end
+        break;
+      end
+
+      // the stop, placed by the command latency of the last one
+      target = (stops > 1) ? first_offset + i * (last_offset - first_offset) / (stops - 1) :
+          first_offset;
+      while (env.cycles < entry + target - lead) @(negedge env.line_vif.clk);
+      if (env.line_vif.link_state != ST_RESTORE) begin
+        fail($sformatf("RESTORE left before the stop, state %0d", env.line_vif.link_state));
+        return;
+      end
+      issued = env.cycles;
+      env.command(CMD_STOP);
+      if (env.line_vif.link_state != ST_IDLE) begin
+        fail($sformatf("state %0d when the stop command completed", env.line_vif.link_state));
+        return;
+      end
+      executed = env.state_since - 2;
+      lead = executed - issued;
+      $display("RESULTS of restore_stop at %s, ECHO_PARTS %0d: stop %0d reached the block %0d cycles after the entry to RESTORE",
+               rate_name(slow), echo_parts, i, executed - entry);
+      check(executed - entry >= window_low && executed - entry <= window_high, $sformatf(
+            "the stop reached the block %0d cycles into RESTORE, outside %0d to %0d",
+            executed - entry, window_low, window_high));
+      check(env.entries[ST_DATA] == datas, "DATA entered before the stop");
+      irq_expect(env, '0, irq_bit(IRQ_RESTORE_DONE), "stop during the restore");
+
+      // the transform paths settle in IDLE, then a full training
+      env.clk_cycles(8 * block_cycles);
+      check(env.line_vif.link_state == ST_IDLE, "link left IDLE without a command");
+      train(env, ok);
+      if (!ok) return;
+      if (defaults) clean_window(env, $sformatf("DATA after stop %0d", i));
+    end
+  endtask
+
+  // JUMP FREEZE AT A STOP
+  // One pair loses the partner's signal for six blocks and freezes on the jump, and a stop
+  // follows at once. Leaving DATA ends every jump freeze, so no STATUS read in IDLE may show a
+  // frozen pair. With +restart=1 a start follows the stop as soon as the bus allows, and no
+  // STATUS read in AGC may show the pair frozen while no ADC sample has clipped.
+  task automatic jump_stop(abt_env env);
+    localparam int LOST_BLOCKS = 6;
+    bit                 slow;
+    bit                 ok;
+    bit                 restart;
+    int                 pair;
+    int                 hold_blocks;
+    int                 idle_reads;
+    int                 agc_reads;
+    int                 frozen_reads;
+    logic        [31:0] freeze;
+    logic        [31:0] irq;
+    longint             first;
+    longint             stopped;
+    longint             started;
+    poll_t              polls        [$];
+    defaults = 1;
+    full_training = 1;
+    slow = link_slow();
+    restart = arg_int("restart", 0) != 0;
+    setup(env, link_channel(), slow, 16'hFFFF, ok);
+    if (!ok) return;
+    env.read(REG_FREEZE, freeze);
+    hold_blocks = int'(freeze[7:0]);
+    pair = rand_range(NUM_PAIRS - 1);
+    irq_clear(env);
+
+    // the jump
+    env.frontend.through_off[pair] = 1'b1;
+    first = env.cycles;
+    while (env.cycles < first + LOST_BLOCKS * block_cycles) poll_status(env, polls);
+    env.frontend.through_off[pair] = 1'b0;
+    env.status(freeze);
+    if (!freeze[20+pair] || freeze[3:0] != ST_DATA) begin
+      fail($sformatf("pair %0d not frozen in DATA after %0d blocks without the partner's signal, STATUS 0x%08h",
+                     pair, LOST_BLOCKS, freeze));
+      return;
+    end
+    note($sformatf("pair %0d without the partner's signal from cycle %0d to %0d, STATUS.FREEZE 0x%h",
+                   pair, first, env.cycles, freeze[23:20]));
+
+    // the stop, and with +restart the start right behind it
+    polls.delete();
+    stopped = env.cycles;
+    env.command(CMD_STOP);
+    started = -1;
+    if (restart) begin
+      quiet_partner(env);
+      env.command(CMD_START);
+      started = env.cycles;
+    end
+    while (env.cycles < stopped + (hold_blocks + 8) * block_cycles) poll_status(env, polls);
+    env.read(REG_IRQ_STATUS, irq);
+
+    idle_reads = 0;
+    agc_reads = 0;
+    frozen_reads = 0;
+    foreach (polls[i]) begin
+      if (polls[i].status[3:0] == ST_IDLE) begin
+        idle_reads++;
+        if (polls[i].status[23:20] != '0) begin
+          frozen_reads++;
+          if (frozen_reads <= 4)
+            fail($sformatf("STATUS.FREEZE 0x%h in IDLE, %0d cycles after the stop command",
+                           polls[i].status[23:20], polls[i].start - stopped));
+        end
+      end else if (polls[i].status[3:0] == ST_AGC) begin
+        agc_reads++;
+        if (polls[i].status[20+pair]) begin
+          frozen_reads++;
+          if (frozen_reads <= 4)
+            fail($sformatf("pair %0d frozen in AGC, %0d cycles after the start command", pair,
+                           polls[i].start - started));
+        end
+      end else begin
+        fail($sformatf("state %0d after the stop", polls[i].status[3:0]));
+      end
+    end
+    $display("RESULTS of jump_stop at %s, pair %0d, hold %0d blocks: %0d STATUS reads in IDLE and %0d in AGC, %0d with the pair frozen%s",
+             rate_name(slow), pair, hold_blocks, idle_reads, agc_reads, frozen_reads,
+             restart ? $sformatf(", start command done %0d cycles after the stop command",
+                                 started - stopped) : "");
+    if (restart) begin
+      check(agc_reads >= hold_blocks, $sformatf("only %0d STATUS reads in AGC", agc_reads));
+      check(!irq[IRQ_CLIP], "an ADC sample clipped after the start, so a freeze in AGC is not the jump's");
+    end else begin
+      check(idle_reads >= hold_blocks, $sformatf("only %0d STATUS reads in IDLE", idle_reads));
+    end
+  endtask
+
+  // THAW AT A NEW MSE LEVEL
+  // MSE_THRESH.EQ is raised to 0x3000 in DATA. One pair loses the partner's signal for two
+  // blocks and gets it back with +noise_db more plant noise, so that its PAIR_MSE settles under
+  // the EQ exit level but over the jump level of its held long-term MSE. The pair must freeze,
+  // thaw within the hold time of its PAIR_MSE going under the EQ exit level, stay thawed to the
+  // end of the run, and raise no retrain request.
+  task automatic jump_thaw(abt_env env);
+    localparam int LOST_BLOCKS = 2;
+    localparam int QUIET_BLOCKS = 20;
+    localparam int RUN_BLOCKS = 100;
+    localparam logic [31:0] THRESHOLDS = 32'hB100_3000;
+    localparam logic [31:0] FREEZE_WORD = 32'h1000_0008;
+    bit                 slow;
+    bit                 ok;
+    bit                 over;
+    int                 pair;
+    int                 hold_blocks;
+    int                 late_reads;
+    int                 late_frozen;
+    int                 settled_reads;
+    int unsigned        restores;
+    int unsigned        datas;
+    real                noise_db;
+    real                settled;
+    logic        [15:0] eq_exit;
+    logic        [15:0] floor;
+    logic        [31:0] mse;
+    logic        [31:0] status;
+    longint             first;
+    longint             last;
+    longint             under;
+    longint             thaw_by;
+    longint             frozen_first;
+    longint             thawed;
+    longint             mse_read;
+    defaults = 1;
+    full_training = 1;
+    slow = link_slow();
+    noise_db = arg_real("noise_db", 25.75);
+    setup(env, link_channel(), slow, 16'hFFFF, ok);
+    if (!ok) return;
+    env.write(REG_MSE_THRESH, THRESHOLDS);
+    env.write(REG_FREEZE, FREEZE_WORD);
+    hold_blocks = int'(FREEZE_WORD[7:0]);
+    eq_exit = THRESHOLDS[15:0];
+    floor = {THRESHOLDS[27:16], 4'h0};
+    env.symbols(QUIET_BLOCKS * BLOCK_LEN);
+    pair = rand_range(NUM_PAIRS - 1);
+    irq_clear(env);
+    restores = env.entries[ST_RESTORE];
+    datas = env.entries[ST_DATA];
+
+    // the event, and the noise step when the signal comes back
+    env.frontend.through_off[pair] = 1'b1;
+    first = env.cycles;
+    env.clk_cycles(LOST_BLOCKS * block_cycles);
+    env.frontend.through_off[pair] = 1'b0;
+    env.frontend.noise_gain[pair] = 10.0 ** (noise_db / 20.0);
+    last = env.cycles;
+    note($sformatf("pair %0d without the partner's signal from cycle %0d to %0d, then %0.2f dB more noise",
+                   pair, first, last, noise_db));
+
+    // PAIR_MSE and STATUS read in turn to the end of the run
+    over = 1'b0;
+    under = -1;
+    thaw_by = -1;
+    frozen_first = -1;
+    thawed = -1;
+    late_reads = 0;
+    late_frozen = 0;
+    settled = 0.0;
+    settled_reads = 0;
+    while (env.cycles < last + RUN_BLOCKS * block_cycles) begin
+      env.read(REG_PAIR + 16'(16 * pair), mse);
+      mse_read = env.cycles;
+      if (mse[15:0] >= eq_exit) over = 1'b1;
+      if (over && under < 0 && mse[15:0] < eq_exit) begin
+        under = mse_read;
+        thaw_by = under + (hold_blocks + 2) * block_cycles;
+        note($sformatf("pair %0d: PAIR_MSE 0x%04h under the EQ exit level %0d cycles after the event",
+                       pair, mse[15:0], under - last));
+      end
+      env.status(status);
+      if (status[3:0] != ST_DATA) break;
+      if (status[20+pair] && frozen_first < 0) frozen_first = env.cycles;
+      if (!status[20+pair] && frozen_first >= 0 && thawed < 0) thawed = env.cycles;
+      if (thaw_by >= 0 && mse_read >= thaw_by) begin
+        late_reads++;
+        settled += real'(mse[15:0]);
+        settled_reads++;
+        if (status[20+pair]) begin
+          late_frozen++;
+          if (late_frozen <= 4)
+            fail($sformatf("pair %0d frozen %0d cycles after its PAIR_MSE went under the EQ exit level, PAIR_MSE 0x%04h, hold %0d blocks",
+                           pair, env.cycles - under, mse[15:0], hold_blocks));
+        end
+      end
+    end
+    if (settled_reads > 0) settled /= real'(settled_reads);
+    $display("RESULTS of jump_thaw at %s, pair %0d, %0.2f dB more noise: frozen %0d, thawed %0d, PAIR_MSE under 0x%04h %0d cycles after the event, mean PAIR_MSE after that 0x%04h, frozen in %0d of %0d STATUS reads from %0d blocks after it",
+             rate_name(slow), pair, noise_db, frozen_first - last, thawed - last, eq_exit,
+             under - last, int'(settled), late_frozen, late_reads, hold_blocks + 2);
+    check(frozen_first >= 0, $sformatf("pair %0d never frozen by the event", pair));
+    check(over, $sformatf("PAIR_MSE of pair %0d never read at or above the EQ exit level", pair));
+    check(under >= 0, $sformatf("PAIR_MSE of pair %0d never back under the EQ exit level", pair));
+    check(late_reads >= RUN_BLOCKS / 2, $sformatf("only %0d STATUS reads after the thaw bound",
+                                                  late_reads));
+
+    // the case needs a level over the jump level of the held long-term MSE
+    check(settled > real'(floor) && settled < real'(eq_exit), $sformatf(
+          "mean PAIR_MSE 0x%04h of pair %0d is not between the jump floor 0x%04h and the EQ exit level, the noise step does not fit",
+          int'(settled), pair, floor));
+    check(env.line_vif.link_state == ST_DATA && env.entries[ST_DATA] == datas
+          && env.entries[ST_RESTORE] == restores, "the link left DATA");
+    irq_expect(env, '0, irq_bit(IRQ_FREEZE_LIMIT) | irq_bit(IRQ_FALLBACK) | irq_bit(
+               IRQ_RESTORE_DONE) | irq_bit(IRQ_CLIP), "thaw at a new MSE level");
+  endtask
+
+  // SNAPSHOT OF AN EARLIER TRAINING
+  // The link captures and then trains again, after a stop and a start (+path=stop) or after a
+  // cable swap whose restore fails its MSE check (+path=fallback). About 20 blocks into the new
+  // DATA, before any capture of that training, a retrain request comes on pcs_retrain_i or as
+  // CMD.RETRAIN (+request=cmd). The restore must put back the running link or refuse and fall
+  // back: no decision may be wrong while pcs_rx_valid_o is high, and RESTORE_DONE may only come
+  // where the running training has captured a set of its own. A training invalidates the
+  // snapshot on entry to LISTEN or AGC, so STATUS.SNAP_VALID must read zero in the new
+  // training until it captures, and the request must then fall back without RESTORE.
+  task automatic snap_stale(abt_env env);
+    localparam int NEW_DATA_BLOCKS = 20;
+    string              channel;
+    string              path;
+    bit                 slow;
+    bit                 ok;
+    bit                 by_command;
+    bit                 captured_now;
+    bit                 loaded;
+    int                 epoch;
+    int unsigned        restores;
+    int unsigned        datas;
+    logic        [31:0] irq;
+    logic        [31:0] window;
+    longint             errors;
+    longint             checked;
+    longint             limit;
+    defaults = 1;
+    full_training = 1;
+    channel = link_channel();
+    slow = link_slow();
+    path = arg_string("path", "stop");
+    by_command = arg_string("request", "pin") == "cmd";
+    if (path != "stop" && path != "fallback") begin
+      fail({"unknown path ", path});
+      return;
+    end
+    setup(env, channel, slow, 16'hFFFF, ok);
+    if (!ok) return;
+    capture(env, slow, ok, epoch);
+    if (!ok) return;
+
+    // a new training, after a stop or after a failed post-restore check
+    if (path == "stop") begin
+      env.command(CMD_STOP);
+      wait_in(env, ST_IDLE, 4 * block_cycles, ok);
+      if (!ok) return;
+      env.read_expect(REG_STATUS, 32'h1 << STATUS_SNAP_VALID, 32'h1 << STATUS_SNAP_VALID,
+                      "STATUS.SNAP_VALID in IDLE after the stop");
+    end else begin
+      if (!env.swap_channel(other_channel(channel), rate_name(slow))) return;
+      env.symbols(16 * BLOCK_LEN);
+      irq_clear(env);
+      restores = env.entries[ST_RESTORE];
+      datas = env.entries[ST_DATA];
+      env.command(CMD_RETRAIN);
+      wait_entry(env, ST_RESTORE, restores, 4 * block_cycles, ok);
+      if (ok) wait_entry(env, ST_DATA, datas, 8 * RESTORE_LIMIT, ok);
+      if (!ok) return;
+      env.read(REG_RESTORE, window);
+      wait_fallback(env, (longint'(window[15:0]) + 8) * block_cycles, ok);
+      if (!ok) return;
+      irq_expect(env, irq_bit(IRQ_MSE_CHECK_FAIL) | irq_bit(IRQ_FALLBACK), '0,
+                 "restore onto the other cable");
+    end
+    irq_clear(env);
+    train(env, ok);
+    if (!ok) return;
+    env.symbols(NEW_DATA_BLOCKS * BLOCK_LEN);
+    env.read(REG_IRQ_STATUS, irq);
+    captured_now = irq[IRQ_CAPTURE_DONE];
+    report_mse(env, $sformatf("%0d blocks into the new DATA", NEW_DATA_BLOCKS));
+
+    // a training invalidates the snapshot on entry to LISTEN or AGC
+    if (!captured_now) begin
+      env.read_expect(REG_STATUS, '0, 32'h1 << STATUS_SNAP_VALID,
+                      "STATUS.SNAP_VALID in a new training before its first capture");
+    end
+
+    // the request, with every decision checked while pcs_rx_valid_o is high
+    irq_clear(env);
+    foreach (env.sink.errors[p]) begin
+      env.sink.errors[p]  = 0;
+      env.sink.checked[p] = 0;
+    end
+    env.sink.check_from = env.sink.count;
+    restores = env.entries[ST_RESTORE];
+    datas = env.entries[ST_DATA];
+    if (by_command) env.command(CMD_RETRAIN);
+    else void'(retrain_soon(env));
+    env.wait_leave(ST_DATA, 4 * block_cycles, ok);
+    if (ok && env.line_vif.link_state == ST_RESTORE) env.wait_leave(ST_RESTORE, 8 * RESTORE_LIMIT, ok);
+    loaded = env.line_vif.link_state == ST_DATA;
+    if (ok && loaded) begin
+      env.read(REG_RESTORE, window);
+      limit = env.cycles + (longint'(window[15:0]) + 8) * block_cycles;
+      while (env.cycles < limit && env.line_vif.link_state == ST_DATA) @(negedge env.line_vif.clk);
+    end
+    env.sink.check_from = -1;
+    env.read(REG_IRQ_STATUS, irq);
+    errors  = 0;
+    checked = 0;
+    foreach (env.sink.errors[p]) begin
+      errors += env.sink.errors[p];
+      checked += env.sink.checked[p];
+    end
+    $display("RESULTS of snap_stale (%s, request by %s) on %s at %s: %s, state %0d, IRQ_STATUS 0x%03h, capture in the new training %0d, %0d wrong of %0d decisions while pcs_rx_valid_o was high",
+             path, by_command ? "CMD.RETRAIN" : "pcs_retrain_i", env.channel.name, rate_name(slow),
+             loaded ? "restored" : "no restore", env.line_vif.link_state, irq[NUM_IRQ-1:0],
+             captured_now, errors, checked);
+    if (!ok) return;
+    check(errors == 0, $sformatf("%0d wrong decisions while pcs_rx_valid_o was high", errors));
+    if (irq[IRQ_RESTORE_DONE] && !captured_now)
+      fail("RESTORE_DONE with no capture in the running training: a set of the earlier training was loaded");
+    if (!loaded) begin
+      check(irq[IRQ_FALLBACK], "the request neither restored the link nor fell back to training");
+      check_fallback_state(env);
+    end
+    if (!captured_now) begin
+      check(env.entries[ST_RESTORE] == restores, "RESTORE entered with no valid snapshot");
+    end
   endtask
 
 endpackage
