@@ -126,6 +126,11 @@ the old snapshot stays valid.
 
 The stop takes two cycles because the restore streams of the store must have
 stopped before the state leaves RESTORE, and ``snap_abort_o`` is registered.
+A stop or fallback that leaves RESTORE while ``ctl_o.restore_paths`` is high,
+that is before the load has passed, also sets ``ctl_o.restore_abort`` in the
+first cycle of the new state. The transform unit and the update then drop the
+restore jobs still in flight, which the output spectra and error blocks that
+return to paths 4 to 11 would otherwise meet out of phase.
 
 Timeouts and fallback
 ~~~~~~~~~~~~~~~~~~~~~
@@ -204,10 +209,11 @@ RESTORE, and in the cycle after a stop command, every adapt enable is low,
 ``ctl_o.freeze`` is all ones and a running timing loop (``TIM_ACQUIRE`` or
 ``TIM_TRACK``) is set to ``TIM_HOLD_FREQ``.
 
-Two more bits steer the canceller: ``con_hold`` holds the constraint launches
+Three more bits steer the canceller. ``con_hold`` holds the constraint launches
 ahead of a capture (Capture), and ``restore_paths`` gives the output and error
 transform paths to the restore streams until the load has passed (Refill and
-budget).
+budget). ``restore_abort`` is a pulse in the first cycle after a RESTORE left
+with ``restore_paths`` high (Commands).
 
 The one-cycle pulses are set in the first cycle of the new state:
 
@@ -629,6 +635,9 @@ master and a slave at 5G from IDLE to DATA and checks:
   silent and disarmed, the abort only with a capture or restore running, the
   snapshot kept otherwise, no fallback event, and a start in the cycle after
   the stop ignored,
+* ``restore_abort`` in every cycle: high exactly in a cycle outside RESTORE
+  that follows one with ``restore_paths`` high, which the stop during a load
+  and the refused restore give, and low after every pass,
 * a failed post-restore check, a retrain during the check, a refused restore,
   a rate change with and without a capture running (RESTORE for one block
   without a store job, then ``IRQ_RESTORE_REFUSED`` and a fallback at the new

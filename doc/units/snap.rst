@@ -350,8 +350,10 @@ Abort
 
 ``abort_i`` stops any engine at once. An aborted capture leaves ``valid_o`` low
 and the mark cleared, and a point that arrives in the cycle of the abort is
-dropped. An aborted restore gives no verdict and loads nothing
-directly, but canceller coefficients already merged stay in the coefficient RAM.
+dropped. An aborted restore gives no verdict, loads nothing directly and
+leaves ``valid_o`` as it was. Canceller coefficients already merged stay in the
+coefficient RAM, and the restore jobs still in the transform unit are dropped
+there and in the update with ``ctl.restore_abort`` (sequencer note, Commands).
 ``capture_i`` or ``restore_i`` together with ``abort_i`` starts nothing.
 
 Ports
@@ -414,8 +416,8 @@ runs:
   one block later as the transform unit would, with the two streams
   interleaved in bit-reversed order, and checks that every active lane got one
   job and that the number of blocks with two jobs follows the join,
-* capture with abort in one cycle, abort in mid-capture and mid-restore, and
-  the valid mark written through the window,
+* capture with abort in one cycle, abort in mid-capture and mid-restore (the
+  set stays valid), and the valid mark written through the window,
 * a capture aborted in its seventh job block at 5G (fourth at 2.5G) after the
   job of that block was taken, and a new capture of other taps at the next
   block start. Here the bench answers every job two blocks late, so the last

@@ -223,6 +223,10 @@ with ``d`` the stream data and ``e`` its exponent, and it replaces the
 coefficient in the cycle 5 write of the same sweep. The gradient and any
 constraint merge of that lane are overwritten.
 
+``ctl_i.restore_abort`` (a load stopped before its pass) drops both kept jobs
+and the streams in progress, so no restored word is written from that cycle
+on. Words merged before it stay.
+
 A group whose stream leaves the store in block cycle 7 of block ``b`` at 5G (71
 at 2.5G) is therefore written by the sweep that starts in block cycle 55 of
 block ``b + 1``, slot ``k`` in block cycle ``60 + k``.
@@ -714,6 +718,20 @@ stream joins with the sixth of its 17 job blocks, as in the full runs. The
 six snapshot tests of this bench and ``canceller_restore_s1`` also pass under
 Verilator 5.052 (``make coverage``) with the same figures. The four update
 bench tests were last run there before the records were normalized.
+
+``canceller_snap_abort_*`` add a restore that is stopped as the sequencer
+stops it, after the clearing sweep: the store's abort, then IDLE with
+``restore_paths`` low and ``restore_abort`` high in the next cycle. The stop
+comes 400 and 700 cycles after the request at 5G and 600 and 1,050 at 2.5G,
+all in the load, and 100 cycles after it in the verify pass
+(``canceller_snap_abort_verify_5g_s4``). Each test checks the phase its stop
+meets. Eight blocks in IDLE follow, in which no assertion may fire and no
+restored word may be written, then a pipeline restart whose sweep must write
+zeros, and the full restore of the other tests. The four stops in the load
+failed on the RTL before ``restore_abort`` (bench without that line), both on
+the transform paths' ``job_in_phase`` and ``direction_kept`` and on 42 to 74
+cycles of restored words written in IDLE, and pass with it in the simulator
+and under Verilator.
 
 Six faults were put into copies of the RTL under ``build/`` and each was run
 once against one test in the simulator, and every one failed it:

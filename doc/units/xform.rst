@@ -54,6 +54,13 @@ The path's assertions check both. When the restore column is left, each output
 spectrum and error block joins its path at its next ``first``, so the tail of a
 block cut by the change is dropped.
 
+A load stopped before its pass (a stop or a fallback in RESTORE) leaves
+restore jobs in paths 4..11 as the column is left. ``ctl_i.restore_abort``,
+which the sequencer raises in that cycle, flushes those eight paths and the
+zero-half padding, but only once a restore stream has entered them since the
+column was selected. A stop early in RESTORE, before the load, thus leaves
+the output and error jobs that started before RESTORE to finish.
+
 The paths must be given back at the pass. Held for the whole of RESTORE, the
 six refill blocks included, they left the first blocks of DATA uncancelled, and
 every pair made 129 to 163 symbol errors from the first DATA symbol in

@@ -122,6 +122,7 @@ module abt_seq
   logic                       mode_refuse_q;  // RESTORE entered with changed modes
   logic                       restore_running;
   logic                       restore_load;  // restore streams own their transform paths
+  logic                       load_abort;  // RESTORE left with the load unfinished
   logic                       check_pending_q;
   logic       [   CountW-1:0] check_blocks_q;
   logic                       check_pass;
@@ -631,6 +632,11 @@ module abt_seq
       (state_change ? restore_start : (restore_running && !refill_active_q &&
                                        !(block_last && pass_seen)));
 
+  // A stop or fallback that leaves RESTORE before the pass hands the paths back in the middle
+  // of the load, so the transform unit and the update must drop the restore jobs still in
+  // flight, which would otherwise meet the output and error blocks.
+  assign load_abort = ctl_q.restore_paths && (state_d != ST_RESTORE);
+
   assign capturing_next = (capturing_q || capture_start) && !snap_done_i && !abort &&
       !capture_cancel;
   assign reconverge = state_change ? (state_q == ST_RESTORE) : from_restore_q;
@@ -646,6 +652,7 @@ module abt_seq
       .blocks_i     (state_blocks_d),
       .reconverge_i (reconverge),
       .loading_i    (restore_load),
+      .load_abort_i (load_abort),
       .frozen_i     ((capturing_next && !capture_swept_q && !snap_swept_i) || stop_now),
       .con_hold_i   (capture_lead_d),
       .pair_freeze_i(pair_freeze),
@@ -736,6 +743,8 @@ module abt_seq
       !(ctl_q.echo_adapt || ctl_q.next_adapt || ctl_q.ffe_adapt || ctl_q.dfe_adapt || ctl_q.agc_adapt || ctl_q.dc_adapt))
   `ABT_ASSERT_IMPLY(master_timing_off, ctl_q.role == ROLE_MASTER, ctl_q.tim_mode == TIM_OFF)
   `ABT_ASSERT(rate_follows_modes, timebase.rate == ctl_q.rate)
+  `ABT_ASSERT_IMPLY(restore_abort_outside_restore, ctl_q.restore_abort,
+                    (ctl_q.state != ST_RESTORE) && !ctl_q.restore_paths)
   `ABT_COVER(cover_restore_skip, restore_skip)
   `ABT_COVER(cover_stop_in_restore, stop_now && (state_q == ST_RESTORE))
   `ABT_COVER(cover_capture_cancelled,

@@ -14,6 +14,7 @@ module abt_seq_ctl
     input  logic       [   BlockW-1:0] blocks_i,       // blocks since entry
     input  logic                       reconverge_i,   // DATA entered from RESTORE
     input  logic                       loading_i,      // restore load not yet passed
+    input  logic                       load_abort_i,   // RESTORE left before the load passed
     input  logic                       frozen_i,       // capture running or stop
     input  logic                       con_hold_i,     // no constraint launch ahead of a capture
     input  logic       [NUM_PAIRS-1:0] pair_freeze_i,
@@ -204,6 +205,7 @@ module abt_seq_ctl
     end
     ctl_o.freeze = frozen_all ? '1 : pair_freeze_i;
     ctl_o.restore_paths = loading_i;
+    ctl_o.restore_abort = load_abort_i;
     ctl_o.con_hold = con_hold_i;
 
     // Entry pulses

@@ -496,6 +496,7 @@ module abt_update
       .snap_job_i    (snap_job_i),
       .active_i      (active),
       .restart_i     (restart_now),
+      .abort_i       (ctl_i.restore_abort),
       .sweep_first_i (slot_in.first),
       .res_valid_i   (stage_q[StageRestore].valid),
       .res_first_i   (stage_q[StageRestore].first),

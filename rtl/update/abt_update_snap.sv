@@ -10,6 +10,7 @@ module abt_update_snap
     input snap_job_t snap_job_i,
     input logic [NUM_LANES-1:0] active_i,
     input logic restart_i,
+    input logic abort_i,  // restore load stopped, its jobs are dropped
     input logic sweep_first_i,  // first TX slot of a sweep
     input logic res_valid_i,  // sweep slot at the restore stage
     input logic res_first_i,
@@ -329,7 +330,7 @@ module abt_update_snap
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       res_job_q <= '0;
-    end else if (restart_i) begin
+    end else if (restart_i || abort_i) begin
       res_job_q <= '0;
     end else if (res_now.valid && (res_now != res_job_q[0])) begin
       res_job_q[1] <= res_job_q[0];
@@ -378,7 +379,7 @@ module abt_update_snap
       res_group_q <= '0;
       res_hit_q   <= '0;
     end else begin
-      if (restart_i) begin
+      if (restart_i || abort_i) begin
         res_live_q <= '0;
       end else if (res_valid_i && res_first_i) begin
         res_live_q  <= res_take;
@@ -388,7 +389,7 @@ module abt_update_snap
         logic live;
         live = (res_valid_i && res_first_i) ? res_take[stream] : res_live_q[stream];
         res_hit_q[stream] <= live && res_valid_i && res_i[stream].valid &&
-            (res_i[stream].idx == res_slot_i) && !restart_i;
+            (res_i[stream].idx == res_slot_i) && !restart_i && !abort_i;
       end
     end
   end

@@ -8,7 +8,7 @@ module abt_xform
     input  logic                                        clk_i,
     input  logic                                        rst_ni,
     input  timebase_t                                   timebase_i,
-    // Only restore_paths and pipe_restart are used.
+    // Only restore_paths, restore_abort and pipe_restart are used.
     /* verilator lint_off UNUSEDSIGNAL */
     input  ctl_t                                        ctl_i,
     input  snap_job_t                                   snap_job_i,
@@ -70,6 +70,32 @@ module abt_xform
   // spectra and error blocks, which keep coming, are dropped at their inputs.
   assign restore_mode = ctl_i.restore_paths;
 
+  // RESTORE ABORT
+  // A load stopped before its pass hands paths 4 to 11 back with restore jobs still in them,
+  // which a new output or error job would meet out of phase. restore_abort drops them, but only
+  // once a restore stream has entered, so that a stop early in RESTORE does not cut an output or
+  // error job started before it.
+  logic restore_fed_q;
+  logic res_entering;
+  logic res_flush;
+
+  always_comb begin
+    res_entering = 1'b0;
+    for (int s = 0; s < NUM_RES_STREAMS; s++) begin
+      res_entering |= res_i[s].valid;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      restore_fed_q <= 1'b0;
+    end else begin
+      restore_fed_q <= restore_mode && (restore_fed_q || res_entering);
+    end
+  end
+
+  assign res_flush = flush || (ctl_i.restore_abort && restore_fed_q);
+
   abt_xform_txstage u_txstage (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
@@ -105,7 +131,7 @@ module abt_xform
     if (!rst_ni) begin
       res_pad_q     <= '0;
       res_pad_idx_q <= '0;
-    end else if (flush) begin
+    end else if (res_flush) begin
       res_pad_q <= '0;
     end else begin
       for (int s = 0; s < NUM_RES_STREAMS; s++) begin
@@ -232,7 +258,7 @@ module abt_xform
     ) u_path (
         .clk_i    (clk_i),
         .rst_ni   (rst_ni),
-        .flush_i  (flush),
+        .flush_i  (((path >= PathOut) && (path < PathConIfft)) ? res_flush : flush),
         .in_i     (path_in[path]),
         .inverse_i(path_inverse[path]),
         .flip_i   (path_flip[path]),
@@ -290,6 +316,8 @@ module abt_xform
   `ABT_ASSERT_IMPLY(cap_streams_interleave, first_half(path_out[PathConIfft], XF_CAP_IFFT).valid,
                     !first_half(path_out[PathConFft], XF_CAP_IFFT).valid)
   `ABT_ASSERT_IMPLY(ffe_kind, ffe_i.valid, ffe_i.tag.kind == XF_FFE_FFT)
+  `ABT_ASSERT_IMPLY(restore_abort_after_paths, ctl_i.restore_abort, !restore_mode)
+  `ABT_COVER(cover_restore_jobs_dropped, ctl_i.restore_abort && restore_fed_q && !flush)
   for (genvar s = 0; s < NUM_RES_STREAMS; s++) begin : g_res_assert
     `ABT_ASSERT_IMPLY(restore_in_restore, res_i[s].valid, restore_mode)
     `ABT_ASSERT_IMPLY(restore_half_length, res_i[s].valid && res_i[s].first, !res_pad_q[s])

@@ -63,6 +63,8 @@ module tb_canc_chain;
   string ffe_shape;
   int snap_parts;
   int capture_lead;  // blocks of held constraint launches before the capture, 0 for none
+  int abort_at;  // cycles from a restore request to its stop, 0 for no aborted restore
+  string abort_phase;  // store phase that the stop must meet, load or verify
   int band_lo;
   int band_hi;
   int model_band_db_x100;
@@ -214,6 +216,7 @@ module tb_canc_chain;
   // SNAPSHOT STORE
   logic snap_capture = 1'b0;
   logic snap_restore = 1'b0;
+  logic snap_abort = 1'b0;
   logic snap_busy;
   logic snap_valid;
   logic snap_done;
@@ -233,7 +236,7 @@ module tb_canc_chain;
       .cfg_i            ('0),
       .capture_i        (snap_capture),
       .restore_i        (snap_restore),
-      .abort_i          (1'b0),
+      .abort_i          (snap_abort),
       .busy_o           (snap_busy),
       .valid_o          (snap_valid),
       .done_o           (snap_done),
@@ -744,6 +747,71 @@ module tb_canc_chain;
     limit      = (job_blocks - 1) * period + 55 + 12 + 117 + 62 + CaptureEndMargin;
   endtask
 
+  // A restore stopped while its set loads, as the sequencer stops it: the store's abort, and in
+  // the next cycle IDLE with the transform paths handed back. The idle blocks that follow must
+  // keep every assertion, and the next training starts with a pipeline restart.
+  task automatic aborted_restore(ref coef_word_t zero_mem[NUM_SLOTS]);
+    int waited;
+    int late_merges;
+    ctl.echo_adapt = 1'b0;
+    ctl.next_adapt = 1'b0;
+    wait_block_start();
+    ctl.state = ST_RESTORE;
+    ctl.restore_paths = 1'b1;
+    snap_restore = 1'b1;
+    @(negedge clk);
+    snap_restore = 1'b0;
+    waited = 1;
+    while (waited < abort_at) begin
+      @(negedge clk);
+      waited++;
+      if (snap_pass || snap_refuse) begin
+        $display("[%0d] restore ended %0d cycles in, before its stop at %0d", cycle, waited,
+                 abort_at);
+        errors++;
+      end
+    end
+    // The test names the phase that its stop falls in, so that a changed schedule cannot turn
+    // a stop in the load into one in the verify pass unnoticed.
+    $display("[%0d] restore stopped %0d cycles after its request, in its %s", cycle, abort_at,
+             u_snap.load_busy ? "load" : "verify pass");
+    if (u_snap.load_busy != (abort_phase == "load")) begin
+      $display("[%0d] the stop was meant for the %s", cycle, abort_phase);
+      errors++;
+    end
+    snap_abort = 1'b1;
+    ctl.freeze = '1;
+    @(negedge clk);
+    snap_abort = 1'b0;
+    ctl.state = ST_IDLE;
+    ctl.restore_paths = 1'b0;
+    ctl.restore_abort = 1'b1;
+    @(negedge clk);
+    ctl.restore_abort = 1'b0;
+    late_merges = 0;
+    repeat (8 * period) begin
+      @(negedge clk);
+      if (snap_pass || snap_refuse || snap_busy) begin
+        $display("[%0d] store still running after the abort", cycle);
+        errors++;
+        break;
+      end
+      if (u_update.restore != '0) late_merges++;
+    end
+    $display("[%0d] after the abort: %0d cycles with restore words merged", cycle, late_merges);
+    if (late_merges != 0) errors++;
+    ctl.freeze = '0;
+    ctl.state = ST_ECHO;
+    wait_block_start();
+    ctl.pipe_restart = 1'b1;
+    @(negedge clk);
+    ctl.pipe_restart = 1'b0;
+    grab_sweep("after the aborted restore");
+    compare_sweep("coefficients after the aborted restore and a restart", zero_mem, 0.0, 0.0,
+                  1'b0);
+    repeat (4 * period) @(negedge clk);
+  endtask
+
   task automatic snap_sequence();
     real low_round;
     real low_taps;
@@ -853,6 +921,7 @@ module tb_canc_chain;
     ctl.pipe_restart = 1'b0;
     grab_sweep("after restart");
     compare_sweep("coefficients after restart", zero_mem, 0.0, 0.0, 1'b0);
+    if (abort_at != 0) aborted_restore(zero_mem);
 
     // Restore
     ctl.echo_adapt = 1'b0;
@@ -1007,6 +1076,8 @@ module tb_canc_chain;
     if (!$value$plusargs("snap_parts=%d", snap_parts)) snap_parts = 0;
     capture_lead = 0;
     if ($test$plusargs("capture_lead")) capture_lead = rate_2g5 ? 2 : 5;
+    if (!$value$plusargs("abort_at=%d", abort_at)) abort_at = 0;
+    if (!$value$plusargs("abort_phase=%s", abort_phase)) abort_phase = "load";
     // A conditional of two string literals is padded to the longer one by some tools.
     rate_name = "5g";
     if (rate_2g5) rate_name = "2g5";

@@ -316,6 +316,8 @@ module tb_abt_seq;
   // The restore streams own their transform paths from RESTORE entry to the block end of the pass.
   bit paths_expected = 1'b0;
   bit pass_in_block = 1'b0;
+  bit paths_before = 1'b0;
+  int load_aborts = 0;
 
   task automatic check_restore_paths(bit entry);
     if (state != ST_RESTORE) paths_expected = 1'b0;
@@ -325,6 +327,12 @@ module tb_abt_seq;
     if (snap_pass) pass_in_block = 1'b1;
     check(ctl.restore_paths == paths_expected, $sformatf(
           "restore_paths %0b, expected %0b", ctl.restore_paths, paths_expected));
+    // Leaving RESTORE before the pass drops the restore jobs with a pulse in the first cycle
+    // of the new state.
+    check(ctl.restore_abort == (paths_before && (state != ST_RESTORE)), $sformatf(
+          "restore_abort %0b, restore paths %0b before", ctl.restore_abort, paths_before));
+    if (ctl.restore_abort) load_aborts++;
+    paths_before = ctl.restore_paths;
   endtask
 
   bit timebase_started;
@@ -637,11 +645,13 @@ module tb_abt_seq;
   task automatic test_refuse();
     int latency;
     int refused = irq_count[IRQ_RESTORE_REFUSED];
+    int load_aborts_before = load_aborts;
     refuse_next = 1'b1;
     pulse("pcs");
     wait_state(ST_RESTORE, 2, "retrain");
     wait_state(ST_LISTEN, 10, "refused restore");
     check(irq_count[IRQ_RESTORE_REFUSED] == refused + 1, "restore-refused event");
+    check(load_aborts == load_aborts_before + 1, "no restore abort on the fallback from RESTORE");
     refuse_next = 1'b0;
   endtask
 
@@ -947,6 +957,8 @@ module tb_abt_seq;
     bit         capturing;
     bit         restoring;
     int         aborts_before = aborts;
+    int         load_aborts_before = load_aborts;
+    bit         paths;
     int         fallbacks = irq_count[IRQ_FALLBACK];
     if (phase >= 0) begin
       wait_blocks(1);
@@ -956,6 +968,7 @@ module tb_abt_seq;
     valid_before = snap_valid;
     capturing    = store_capturing;
     restoring    = store_restoring;
+    paths        = ctl.restore_paths;
     cmd.stop     = 1'b1;
     @(negedge clk);
     cmd.stop  = 1'b0;
@@ -971,7 +984,11 @@ module tb_abt_seq;
     check(snap_valid == (valid_before && !capturing), $sformatf(
           "%s: snapshot valid %b", what, snap_valid));
     check(irq_count[IRQ_FALLBACK] == fallbacks, $sformatf("%s: fallback event", what));
+    check(ctl.restore_abort == paths, $sformatf(
+          "%s: restore_abort %0b with the restore paths %0b", what, ctl.restore_abort, paths));
     expect_stay(ST_IDLE, 2, what);
+    check(load_aborts == load_aborts_before + int'(paths), $sformatf(
+          "%s: %0d restore aborts on the control word", what, load_aborts - load_aborts_before));
   endtask
 
   // A stop in the last cycle of AGC wins over the move to ECHO

@@ -909,6 +909,7 @@ module tb_abt_snap;
       check(!pass && !ffe_load, "aborted restore loaded");
     end
     check(!busy, "busy after an aborted restore");
+    check(valid, "aborted restore left the set invalid");
 
     // The valid mark follows header writes
     write_row(HeaderRow, build_header(1'b0));
