@@ -170,8 +170,12 @@ the simulator's figures.
      - high
      - Capture only at a healthy boundary and store the long-term MSE. From a
        restore until its check passes, a retrain or freeze expiry falls back to
-       full training.
-     - ``top_restore_recheck_s1``, ``top_cable_swap_s1``; with the register
+       full training. Every training start (start command or fallback)
+       invalidates the snapshot, so a retrain on the new cable before its
+       first capture trains fully instead of restoring the old cable's set.
+     - ``snap_5g_s1`` to ``snap_random_s4`` (invalidation on the pipeline
+       restart), ``seq_s1`` (fallback without RESTORE in the new training),
+       ``top_restore_recheck_s1``, ``top_cable_swap_s1``; with the register
        defaults and a relink on the new cable
        ``top_cable_swap_trained_10m_5g_s1`` and
        ``top_cable_swap_trained_100m_2g5_s1``, which fail, see the known issues

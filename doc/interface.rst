@@ -484,6 +484,22 @@ to full training with the MSE-check interrupt. Until the check passes, a retrain
 request or an expired freeze limit also falls back, so restores never repeat in
 a loop.
 
+A snapshot is restored only in the training it was captured in. A new
+training may run on another cable, and it exports new DFE taps to the
+partner's precoder, so a set of an earlier training would not match the link.
+Every training starts on entry to LISTEN or AGC, either after the start
+command or after a fallback (a timeout, a refused restore, a failed
+post-restore check or a retrain request that cannot restore). The block
+invalidates the snapshot in the first cycle of that state, and
+``STATUS.SNAP_VALID`` reads zero from then on. The records stay readable
+through the window. A retrain request in the new training before its first
+capture therefore finds no valid snapshot, and the block falls back to full
+training with the fallback interrupt and without entering RESTORE. A stop
+keeps the snapshot valid in IDLE until the next start command. A set that
+software writes back through the window and validates with its mark is
+restored as written, so software must write back only a set of the running
+training.
+
 Snapshot records and window
 ---------------------------
 
@@ -538,7 +554,13 @@ Where two requests can meet on one resource, the outcome is as follows.
        and starts full training in the new mode
    * - Retrain request with a valid snapshot, rate, partitions or role changed
      - one block in RESTORE without reading the snapshot, then the
-       restore-refused and fallback interrupts and full training in the new mode
+       restore-refused and fallback interrupts and full training in the new
+       mode, which invalidates the snapshot
+   * - Start command in IDLE, or a fallback, with a valid snapshot
+     - the snapshot is invalidated in the first cycle of LISTEN or AGC, and
+       ``STATUS.SNAP_VALID`` clears; a retrain request before the first
+       capture of the new training falls back to full training without
+       entering RESTORE
    * - Retrain request during RESTORE
      - ignored; the restore runs to its end
    * - Retrain request after a restore, before its MSE check passes
@@ -559,8 +581,9 @@ Where two requests can meet on one resource, the outcome is as follows.
        block stays in EXCHANGE until an announcement on a strobe in EXCHANGE
    * - Stop command in any state
      - IDLE two cycles later, TX silent, any armed THP set withdrawn; a valid
-       snapshot stays valid, and a capture in progress is aborted and leaves no
-       valid snapshot
+       snapshot stays valid until the next start command, a capture in progress
+       is aborted and leaves no valid snapshot, and a restore in progress stops
+       at once and loads nothing more
 
 Resets
 ------

@@ -661,7 +661,8 @@ Status
      - ``pcs_rx_valid_o``
    * - 13
      - ``SNAP_VALID``
-     - a valid snapshot is stored
+     - a valid snapshot is stored; cleared when a training starts (entry to
+       LISTEN or AGC)
    * - 14
      - ``SNAP_BUSY``
      - a capture or restore is running

@@ -118,11 +118,11 @@ cycle after that, two cycles after the command. TX is silent and the armed
 precoder set is withdrawn from then on. Block-end decisions in either cycle
 are dropped, and so is any command pulse seen up to IDLE. The modes are kept.
 
-A stop keeps the snapshot. A valid snapshot stays valid, and a stop during a
-restore leaves it valid. The store clears the old snapshot when it starts a
-capture, so a stop during a capture aborts it and leaves no valid snapshot. A
-stop in the boundary cycle cancels the capture before the store starts it, and
-the old snapshot stays valid.
+A stop keeps the snapshot until the next training starts. A valid snapshot
+stays valid in IDLE, and a stop during a restore leaves it valid. The store
+clears the old snapshot when it starts a capture, so a stop during a capture
+aborts it and leaves no valid snapshot. A stop in the boundary cycle cancels
+the capture before the store starts it, and the old snapshot stays valid.
 
 The stop takes two cycles because the restore streams of the store must have
 stopped before the state leaves RESTORE, and ``snap_abort_o`` is registered.
@@ -154,8 +154,11 @@ estimate and the long-term MSE, and the converter starts the AGC gain again
 at 1.0 on entry to LISTEN and on a master's entry to AGC (converter note,
 AGC). On entry to LISTEN a slave's timing loop clears its lock and acquires
 from a frequency of zero (timing note, Modes), so the lock of the old link
-cannot end the new LISTEN. The snapshot and the deskew delays are kept, and
-software writes the deskew delays again before training.
+cannot end the new LISTEN. The deskew delays are kept, and software writes
+them again before training. The snapshot store invalidates the snapshot on
+``pipe_restart`` (snapshot store note, Validity), so a retrain request in the
+new training before its first capture falls back again (case 5 under Fast
+retrain).
 
 Modes
 -----
@@ -468,16 +471,20 @@ applies:
 
 #. A post-restore check is pending: fallback.
 #. ``cfg_i`` modes differ from the running ones: RESTORE without a store job.
-   A running capture is aborted and leaves no valid snapshot, and a valid
-   snapshot is kept. At the end of that block the restore is refused with
-   ``IRQ_RESTORE_REFUSED`` and a fallback, which samples the modes again and
-   trains in the new ones.
+   A running capture is aborted and leaves no valid snapshot. At the end of
+   that block the restore is refused with ``IRQ_RESTORE_REFUSED`` and a
+   fallback, which samples the modes again, trains in the new ones and so
+   invalidates a valid snapshot.
 #. A capture is running: RESTORE without verify or load. The freeze stays on
    until ``snap_done_i``, and DATA follows after the six refill blocks. A
    request in the capture's tail, after its last sweep, finds the loops
    adapted for up to three blocks beyond the captured epoch.
 #. A snapshot is valid: RESTORE with ``snap_restore_o`` in its first cycle.
 #. Otherwise: fallback.
+
+The store invalidates the snapshot on every entry to LISTEN or AGC, so case 4
+restores only a set captured in the running training, or one that software
+has written back and validated through the window.
 
 A request seen up to and including the boundary cycle counts as before the
 capture boundary. The capture is not started, the old snapshot stays valid and
@@ -638,6 +645,9 @@ master and a slave at 5G from IDLE to DATA and checks:
 * ``restore_abort`` in every cycle: high exactly in a cycle outside RESTORE
   that follows one with ``restore_paths`` high, which the stop during a load
   and the refused restore give, and low after every pass,
+* a retrain request in the DATA of a training started after a capture, which
+  falls back without entering RESTORE because the store model invalidates the
+  snapshot on every pipeline restart, as the store does,
 * a failed post-restore check, a retrain during the check, a refused restore,
   a rate change with and without a capture running (RESTORE for one block
   without a store job, then ``IRQ_RESTORE_REFUSED`` and a fallback at the new

@@ -345,6 +345,20 @@ A write of word 2 of the header row sets ``valid_o`` to whether bits 15:0 of
 the written word equal the mark. This lets software validate a set it has
 written back, or invalidate the stored one.
 
+Validity
+--------
+
+``valid_o`` rises when a capture completes or a window write validates the
+header. It falls when a capture starts, when a capture is aborted, and in the
+cycle after ``ctl_i.pipe_restart``. The sequencer raises that pulse on entry
+to LISTEN or AGC, where every training starts, after the start command or a
+fallback. A set belongs to the training it was captured in, because a new
+training may run on another cable and exports new DFE taps to the partner's
+precoder. An older set would give wrong decisions in DATA while
+``pcs_rx_valid_o`` is high. The pipeline restart wins over a window write of
+the mark in the same cycle. The rows themselves are left as they are, so the
+records stay readable, and a window write of the mark validates them again.
+
 Abort
 -----
 
@@ -418,6 +432,10 @@ runs:
   job and that the number of blocks with two jobs follows the join,
 * capture with abort in one cycle, abort in mid-capture and mid-restore (the
   set stays valid), and the valid mark written through the window,
+* a pipeline restart with ``ctl.state`` AGC after a captured set and with
+  LISTEN after a written set: ``valid_o`` low in the next cycle and two
+  blocks later, and the header row unchanged. The RTL before the validity
+  rule failed all four ``snap_*`` tests there,
 * a capture aborted in its seventh job block at 5G (fourth at 2.5G) after the
   job of that block was taken, and a new capture of other taps at the next
   block start. Here the bench answers every job two blocks late, so the last

@@ -134,7 +134,10 @@ module abt_snap
       valid_q   <= 1'b0;
       mse_ref_q <= '0;
     end else begin
-      if (capture_go || (abort_i && cap_busy)) begin
+      // A set belongs to the training it was captured in. Every training starts with a pipeline
+      // restart (LISTEN or AGC entry), and a new training trains another channel and exports
+      // new DFE taps to the partner's precoder, so the old set is invalid from then on.
+      if (ctl_i.pipe_restart || capture_go || (abort_i && cap_busy)) begin
         valid_q <= 1'b0;
       end else if (cap_done) begin
         valid_q <= cap_success;

@@ -158,6 +158,8 @@ module tb_abt_seq;
       end
       snap_busy <= store_capturing || store_restoring;
       snap_swept <= store_capturing && (store_timer <= SweptTailBlocks * block_cycles());
+      // A set is restored only in the training it was captured in
+      if (ctl.pipe_restart) snap_valid <= 1'b0;
     end
   end
 
@@ -652,6 +654,7 @@ module tb_abt_seq;
     wait_state(ST_LISTEN, 10, "refused restore");
     check(irq_count[IRQ_RESTORE_REFUSED] == refused + 1, "restore-refused event");
     check(load_aborts == load_aborts_before + 1, "no restore abort on the fallback from RESTORE");
+    check(!snap_valid, "snapshot still valid in the training after a refusal");
     refuse_next = 1'b0;
   endtask
 
@@ -745,7 +748,7 @@ module tb_abt_seq;
           "%0d aborts on a mode change", aborts - aborts_before));
     wait_state(ST_LISTEN, 2, "refusal of a restore with a new rate");
     check(timebase.rate == new_rate, "new rate on entry to LISTEN");
-    check(snap_valid == (valid_before && !with_capture), "snapshot after a mode change");
+    check(!snap_valid, "snapshot valid in the training after a mode change");
     check(irq_count[IRQ_RESTORE_REFUSED] == refused + 1, "restore-refused event on a mode change");
     check(irq_count[IRQ_FALLBACK] == fallbacks + 1, "fallback event on a mode change");
     check(irq_count[IRQ_RESTORE_DONE] == done, "restore-done event on a mode change");
@@ -1077,6 +1080,31 @@ module tb_abt_seq;
     check(captures == captures_before, "capture started without a request");
   endtask
 
+  task automatic capture_now();
+    pulse("capture");
+    while (!snap_capture) @(negedge clk);
+    @(negedge clk);
+    while (store_capturing) @(negedge clk);
+  endtask
+
+  // A training started after a capture leaves no snapshot to restore, so a retrain request
+  // before the first capture of the new training falls back without entering RESTORE.
+  task automatic test_retrain_in_new_training();
+    int restores_before = restores;
+    int restore_entries = 0;
+    int fallbacks = irq_count[IRQ_FALLBACK];
+    check(!snap_valid, "snapshot of the earlier training valid in the new one");
+    pulse("retrain");
+    repeat (2 * block_cycles() + 2) begin
+      @(negedge clk);
+      if (state == ST_RESTORE) restore_entries++;
+    end
+    check(state == ST_LISTEN, "retrain without a snapshot of this training did not fall back");
+    check(restore_entries == 0 && restores == restores_before,
+          "RESTORE entered without a snapshot of this training");
+    check(irq_count[IRQ_FALLBACK] == fallbacks + 1, "fallback event");
+  endtask
+
   task automatic test_ignored_commands();
     pulse("start");
     expect_stay(ST_DATA, 2, "start in DATA");
@@ -1146,6 +1174,7 @@ module tb_abt_seq;
     test_stop(5, 1'b1, "stop in AGC, start after it");
     thp_precoding = 1'b0;
     train(ROLE_SLAVE, RATE_2G5);
+    capture_now();
     test_mode_change(1'b0);
     test_stop(7, 1'b0, "stop in LISTEN after a mode change");
     thp_precoding = 1'b0;
@@ -1171,9 +1200,15 @@ module tb_abt_seq;
     test_stop(20, 1'b0, "stop in DATA");
     thp_precoding = 1'b0;
     train(ROLE_MASTER, RATE_5G);
+    test_retrain_in_new_training();
+    test_stop(3, 1'b0, "stop in LISTEN after a retrain without a snapshot");
+    thp_precoding = 1'b0;
+    train(ROLE_MASTER, RATE_5G);
+    capture_now();
     test_stop_in_restore();
     thp_precoding = 1'b0;
     train(ROLE_MASTER, RATE_5G);
+    capture_now();
     test_refuse();
     freq_lock = 1'b1;
     pulse("proceed");

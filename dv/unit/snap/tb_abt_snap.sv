@@ -862,6 +862,25 @@ module tb_abt_snap;
     end
   endtask
 
+  // A set is restored only in the training it was captured in. Training starts with a
+  // pipeline restart on entry to LISTEN or AGC, and the set is invalid from the next cycle on,
+  // while its rows stay as they were.
+  task automatic test_training_start(seq_state_e state);
+    row_t header;
+    check(valid, $sformatf("no valid set before the start of %s", state.name()));
+    wait_block_start();
+    ctl.state = state;
+    ctl.pipe_restart = 1'b1;
+    @(negedge clk);
+    ctl.pipe_restart = 1'b0;
+    check(!valid, $sformatf("set still valid after the pipeline restart of %s", state.name()));
+    repeat (2 * 128) @(negedge clk);
+    check(!valid, $sformatf("set valid again after the start of %s", state.name()));
+    read_row(HeaderRow, header);
+    check(header == build_header(1'b1), "header changed by the start of a training");
+    ctl.state = ST_IDLE;
+  endtask
+
   task automatic test_abort();
     logic [31:0] data;
     bit valid_before = valid;
@@ -967,6 +986,9 @@ module tb_abt_snap;
 
     test_capture();
     test_restore_valid("restore of a captured set");
+    test_training_start(ST_AGC);
+    write_set();
+    test_training_start(ST_LISTEN);
 
     test_abort();
     test_capture(1'b1);
