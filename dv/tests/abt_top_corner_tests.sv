@@ -114,6 +114,14 @@ package abt_top_corner_tests_pkg;
       fork
         jump_stop(env);
       join
+      "jump_thaw":
+      fork
+        jump_thaw(env);
+      join
+      "snap_stale":
+      fork
+        snap_stale(env);
+      join
       default: fail({"unknown test ", name});
     endcase
   endtask
@@ -2632,6 +2640,246 @@ package abt_top_corner_tests_pkg;
       check(!irq[IRQ_CLIP], "an ADC sample clipped after the start, so a freeze in AGC is not the jump's");
     end else begin
       check(idle_reads >= hold_blocks, $sformatf("only %0d STATUS reads in IDLE", idle_reads));
+    end
+  endtask
+
+  // THAW AT A NEW MSE LEVEL
+  // MSE_THRESH.EQ is raised to 0x3000 in DATA. One pair loses the partner's signal for two
+  // blocks and gets it back with +noise_db more plant noise, so that its PAIR_MSE settles under
+  // the EQ exit level but over the jump level of its held long-term MSE. The pair must freeze,
+  // thaw within the hold time of its PAIR_MSE going under the EQ exit level, stay thawed to the
+  // end of the run, and raise no retrain request.
+  task automatic jump_thaw(abt_env env);
+    localparam int LOST_BLOCKS = 2;
+    localparam int QUIET_BLOCKS = 20;
+    localparam int RUN_BLOCKS = 100;
+    localparam logic [31:0] THRESHOLDS = 32'hB100_3000;
+    localparam logic [31:0] FREEZE_WORD = 32'h1000_0008;
+    bit                 slow;
+    bit                 ok;
+    bit                 over;
+    int                 pair;
+    int                 hold_blocks;
+    int                 late_reads;
+    int                 late_frozen;
+    int                 settled_reads;
+    int unsigned        restores;
+    int unsigned        datas;
+    real                noise_db;
+    real                settled;
+    logic        [15:0] eq_exit;
+    logic        [15:0] floor;
+    logic        [31:0] mse;
+    logic        [31:0] status;
+    longint             first;
+    longint             last;
+    longint             under;
+    longint             thaw_by;
+    longint             frozen_first;
+    longint             thawed;
+    longint             mse_read;
+    defaults = 1;
+    full_training = 1;
+    slow = link_slow();
+    noise_db = arg_real("noise_db", 25.75);
+    setup(env, link_channel(), slow, 16'hFFFF, ok);
+    if (!ok) return;
+    env.write(REG_MSE_THRESH, THRESHOLDS);
+    env.write(REG_FREEZE, FREEZE_WORD);
+    hold_blocks = int'(FREEZE_WORD[7:0]);
+    eq_exit = THRESHOLDS[15:0];
+    floor = {THRESHOLDS[27:16], 4'h0};
+    env.symbols(QUIET_BLOCKS * BLOCK_LEN);
+    pair = rand_range(NUM_PAIRS - 1);
+    irq_clear(env);
+    restores = env.entries[ST_RESTORE];
+    datas = env.entries[ST_DATA];
+
+    // the event, and the noise step when the signal comes back
+    env.frontend.through_off[pair] = 1'b1;
+    first = env.cycles;
+    env.clk_cycles(LOST_BLOCKS * block_cycles);
+    env.frontend.through_off[pair] = 1'b0;
+    env.frontend.noise_gain[pair] = 10.0 ** (noise_db / 20.0);
+    last = env.cycles;
+    note($sformatf("pair %0d without the partner's signal from cycle %0d to %0d, then %0.2f dB more noise",
+                   pair, first, last, noise_db));
+
+    // PAIR_MSE and STATUS read in turn to the end of the run
+    over = 1'b0;
+    under = -1;
+    thaw_by = -1;
+    frozen_first = -1;
+    thawed = -1;
+    late_reads = 0;
+    late_frozen = 0;
+    settled = 0.0;
+    settled_reads = 0;
+    while (env.cycles < last + RUN_BLOCKS * block_cycles) begin
+      env.read(REG_PAIR + 16'(16 * pair), mse);
+      mse_read = env.cycles;
+      if (mse[15:0] >= eq_exit) over = 1'b1;
+      if (over && under < 0 && mse[15:0] < eq_exit) begin
+        under = mse_read;
+        thaw_by = under + (hold_blocks + 2) * block_cycles;
+        note($sformatf("pair %0d: PAIR_MSE 0x%04h under the EQ exit level %0d cycles after the event",
+                       pair, mse[15:0], under - last));
+      end
+      env.status(status);
+      if (status[3:0] != ST_DATA) break;
+      if (status[20+pair] && frozen_first < 0) frozen_first = env.cycles;
+      if (!status[20+pair] && frozen_first >= 0 && thawed < 0) thawed = env.cycles;
+      if (thaw_by >= 0 && mse_read >= thaw_by) begin
+        late_reads++;
+        settled += real'(mse[15:0]);
+        settled_reads++;
+        if (status[20+pair]) begin
+          late_frozen++;
+          if (late_frozen <= 4)
+            fail($sformatf("pair %0d frozen %0d cycles after its PAIR_MSE went under the EQ exit level, PAIR_MSE 0x%04h, hold %0d blocks",
+                           pair, env.cycles - under, mse[15:0], hold_blocks));
+        end
+      end
+    end
+    if (settled_reads > 0) settled /= real'(settled_reads);
+    $display("RESULTS of jump_thaw at %s, pair %0d, %0.2f dB more noise: frozen %0d, thawed %0d, PAIR_MSE under 0x%04h %0d cycles after the event, mean PAIR_MSE after that 0x%04h, frozen in %0d of %0d STATUS reads from %0d blocks after it",
+             rate_name(slow), pair, noise_db, frozen_first - last, thawed - last, eq_exit,
+             under - last, int'(settled), late_frozen, late_reads, hold_blocks + 2);
+    check(frozen_first >= 0, $sformatf("pair %0d never frozen by the event", pair));
+    check(over, $sformatf("PAIR_MSE of pair %0d never read at or above the EQ exit level", pair));
+    check(under >= 0, $sformatf("PAIR_MSE of pair %0d never back under the EQ exit level", pair));
+    check(late_reads >= RUN_BLOCKS / 2, $sformatf("only %0d STATUS reads after the thaw bound",
+                                                  late_reads));
+
+    // the case needs a level over the jump level of the held long-term MSE
+    check(settled > real'(floor) && settled < real'(eq_exit), $sformatf(
+          "mean PAIR_MSE 0x%04h of pair %0d is not between the jump floor 0x%04h and the EQ exit level, the noise step does not fit",
+          int'(settled), pair, floor));
+    check(env.line_vif.link_state == ST_DATA && env.entries[ST_DATA] == datas
+          && env.entries[ST_RESTORE] == restores, "the link left DATA");
+    irq_expect(env, '0, irq_bit(IRQ_FREEZE_LIMIT) | irq_bit(IRQ_FALLBACK) | irq_bit(
+               IRQ_RESTORE_DONE) | irq_bit(IRQ_CLIP), "thaw at a new MSE level");
+  endtask
+
+  // SNAPSHOT OF AN EARLIER TRAINING
+  // The link captures and then trains again, after a stop and a start (+path=stop) or after a
+  // cable swap whose restore fails its MSE check (+path=fallback). About 20 blocks into the new
+  // DATA, before any capture of that training, a retrain request comes on pcs_retrain_i or as
+  // CMD.RETRAIN (+request=cmd). The restore must put back the running link or refuse and fall
+  // back: no decision may be wrong while pcs_rx_valid_o is high, and RESTORE_DONE may only come
+  // where the running training has captured a set of its own. A training invalidates the
+  // snapshot on entry to LISTEN or AGC, so STATUS.SNAP_VALID must read zero in the new
+  // training until it captures, and the request must then fall back without RESTORE.
+  task automatic snap_stale(abt_env env);
+    localparam int NEW_DATA_BLOCKS = 20;
+    string              channel;
+    string              path;
+    bit                 slow;
+    bit                 ok;
+    bit                 by_command;
+    bit                 captured_now;
+    bit                 loaded;
+    int                 epoch;
+    int unsigned        restores;
+    int unsigned        datas;
+    logic        [31:0] irq;
+    logic        [31:0] window;
+    longint             errors;
+    longint             checked;
+    longint             limit;
+    defaults = 1;
+    full_training = 1;
+    channel = link_channel();
+    slow = link_slow();
+    path = arg_string("path", "stop");
+    by_command = arg_string("request", "pin") == "cmd";
+    if (path != "stop" && path != "fallback") begin
+      fail({"unknown path ", path});
+      return;
+    end
+    setup(env, channel, slow, 16'hFFFF, ok);
+    if (!ok) return;
+    capture(env, slow, ok, epoch);
+    if (!ok) return;
+
+    // a new training, after a stop or after a failed post-restore check
+    if (path == "stop") begin
+      env.command(CMD_STOP);
+      wait_in(env, ST_IDLE, 4 * block_cycles, ok);
+      if (!ok) return;
+      env.read_expect(REG_STATUS, 32'h1 << STATUS_SNAP_VALID, 32'h1 << STATUS_SNAP_VALID,
+                      "STATUS.SNAP_VALID in IDLE after the stop");
+    end else begin
+      if (!env.swap_channel(other_channel(channel), rate_name(slow))) return;
+      env.symbols(16 * BLOCK_LEN);
+      irq_clear(env);
+      restores = env.entries[ST_RESTORE];
+      datas = env.entries[ST_DATA];
+      env.command(CMD_RETRAIN);
+      wait_entry(env, ST_RESTORE, restores, 4 * block_cycles, ok);
+      if (ok) wait_entry(env, ST_DATA, datas, 8 * RESTORE_LIMIT, ok);
+      if (!ok) return;
+      env.read(REG_RESTORE, window);
+      wait_fallback(env, (longint'(window[15:0]) + 8) * block_cycles, ok);
+      if (!ok) return;
+      irq_expect(env, irq_bit(IRQ_MSE_CHECK_FAIL) | irq_bit(IRQ_FALLBACK), '0,
+                 "restore onto the other cable");
+    end
+    irq_clear(env);
+    train(env, ok);
+    if (!ok) return;
+    env.symbols(NEW_DATA_BLOCKS * BLOCK_LEN);
+    env.read(REG_IRQ_STATUS, irq);
+    captured_now = irq[IRQ_CAPTURE_DONE];
+    report_mse(env, $sformatf("%0d blocks into the new DATA", NEW_DATA_BLOCKS));
+
+    // a training invalidates the snapshot on entry to LISTEN or AGC
+    if (!captured_now) begin
+      env.read_expect(REG_STATUS, '0, 32'h1 << STATUS_SNAP_VALID,
+                      "STATUS.SNAP_VALID in a new training before its first capture");
+    end
+
+    // the request, with every decision checked while pcs_rx_valid_o is high
+    irq_clear(env);
+    foreach (env.sink.errors[p]) begin
+      env.sink.errors[p]  = 0;
+      env.sink.checked[p] = 0;
+    end
+    env.sink.check_from = env.sink.count;
+    restores = env.entries[ST_RESTORE];
+    datas = env.entries[ST_DATA];
+    if (by_command) env.command(CMD_RETRAIN);
+    else void'(retrain_soon(env));
+    env.wait_leave(ST_DATA, 4 * block_cycles, ok);
+    if (ok && env.line_vif.link_state == ST_RESTORE) env.wait_leave(ST_RESTORE, 8 * RESTORE_LIMIT, ok);
+    loaded = env.line_vif.link_state == ST_DATA;
+    if (ok && loaded) begin
+      env.read(REG_RESTORE, window);
+      limit = env.cycles + (longint'(window[15:0]) + 8) * block_cycles;
+      while (env.cycles < limit && env.line_vif.link_state == ST_DATA) @(negedge env.line_vif.clk);
+    end
+    env.sink.check_from = -1;
+    env.read(REG_IRQ_STATUS, irq);
+    errors  = 0;
+    checked = 0;
+    foreach (env.sink.errors[p]) begin
+      errors += env.sink.errors[p];
+      checked += env.sink.checked[p];
+    end
+    $display("RESULTS of snap_stale (%s, request by %s) on %s at %s: %s, state %0d, IRQ_STATUS 0x%03h, capture in the new training %0d, %0d wrong of %0d decisions while pcs_rx_valid_o was high",
+             path, by_command ? "CMD.RETRAIN" : "pcs_retrain_i", env.channel.name, rate_name(slow),
+             loaded ? "restored" : "no restore", env.line_vif.link_state, irq[NUM_IRQ-1:0],
+             captured_now, errors, checked);
+    if (!ok) return;
+    check(errors == 0, $sformatf("%0d wrong decisions while pcs_rx_valid_o was high", errors));
+    if (irq[IRQ_RESTORE_DONE] && !captured_now)
+      fail("RESTORE_DONE with no capture in the running training: a set of the earlier training was loaded");
+    if (!loaded) begin
+      check(irq[IRQ_FALLBACK], "the request neither restored the link nor fell back to training");
+      check_fallback_state(env);
+    end
+    if (!captured_now) begin
+      check(env.entries[ST_RESTORE] == restores, "RESTORE entered with no valid snapshot");
     end
   endtask
 
