@@ -490,8 +490,8 @@ partner's precoder, so a set of an earlier training would not match the link.
 Every training starts on entry to LISTEN or AGC, either after the start
 command or after a fallback (a timeout, a refused restore, a failed
 post-restore check or a retrain request that cannot restore). The block
-invalidates the snapshot in the first cycle of that state, and
-``STATUS.SNAP_VALID`` reads zero from then on. The records stay readable
+invalidates the snapshot on entry to that state, and ``STATUS.SNAP_VALID``
+reads zero from then on. The records stay readable
 through the window. A retrain request in the new training before its first
 capture therefore finds no valid snapshot, and the block falls back to full
 training with the fallback interrupt and without entering RESTORE. A stop
@@ -557,7 +557,7 @@ Where two requests can meet on one resource, the outcome is as follows.
        restore-refused and fallback interrupts and full training in the new
        mode, which invalidates the snapshot
    * - Start command in IDLE, or a fallback, with a valid snapshot
-     - the snapshot is invalidated in the first cycle of LISTEN or AGC, and
+     - the snapshot is invalidated on entry to LISTEN or AGC, and
        ``STATUS.SNAP_VALID`` clears; a retrain request before the first
        capture of the new training falls back to full training without
        entering RESTORE

@@ -287,7 +287,7 @@ package abt_pkg;
     logic                  thp_disarm;
     logic                  dfe_export;
     logic                  restore_paths;  // restore streams own the output and error paths
-    logic                  restore_abort;  // load stopped: restart the paths and merge it fed
+    logic                  restore_abort;  // restore load stopped before its pass
     logic                  con_hold;  // no constraint launch or FFE borrow, capture ahead
   } ctl_t;
 

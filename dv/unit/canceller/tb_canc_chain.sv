@@ -753,6 +753,7 @@ module tb_canc_chain;
   task automatic aborted_restore(ref coef_word_t zero_mem[NUM_SLOTS]);
     int waited;
     int late_merges;
+    string phase;
     ctl.echo_adapt = 1'b0;
     ctl.next_adapt = 1'b0;
     wait_block_start();
@@ -773,8 +774,10 @@ module tb_canc_chain;
     end
     // The test names the phase that its stop falls in, so that a changed schedule cannot turn
     // a stop in the load into one in the verify pass unnoticed.
+    phase = "verify pass";
+    if (u_snap.load_busy) phase = "load";
     $display("[%0d] restore stopped %0d cycles after its request, in its %s", cycle, abort_at,
-             u_snap.load_busy ? "load" : "verify pass");
+             phase);
     if (u_snap.load_busy != (abort_phase == "load")) begin
       $display("[%0d] the stop was meant for the %s", cycle, abort_phase);
       errors++;
