@@ -158,6 +158,8 @@ module tb_abt_seq;
       end
       snap_busy <= store_capturing || store_restoring;
       snap_swept <= store_capturing && (store_timer <= SweptTailBlocks * block_cycles());
+      // A set is restored only in the training it was captured in
+      if (ctl.pipe_restart) snap_valid <= 1'b0;
     end
   end
 
@@ -316,6 +318,8 @@ module tb_abt_seq;
   // The restore streams own their transform paths from RESTORE entry to the block end of the pass.
   bit paths_expected = 1'b0;
   bit pass_in_block = 1'b0;
+  bit paths_before = 1'b0;
+  int load_aborts = 0;
 
   task automatic check_restore_paths(bit entry);
     if (state != ST_RESTORE) paths_expected = 1'b0;
@@ -325,6 +329,12 @@ module tb_abt_seq;
     if (snap_pass) pass_in_block = 1'b1;
     check(ctl.restore_paths == paths_expected, $sformatf(
           "restore_paths %0b, expected %0b", ctl.restore_paths, paths_expected));
+    // Leaving RESTORE before the pass drops the restore jobs with a pulse in the first cycle
+    // of the new state.
+    check(ctl.restore_abort == (paths_before && (state != ST_RESTORE)), $sformatf(
+          "restore_abort %0b, restore paths %0b before", ctl.restore_abort, paths_before));
+    if (ctl.restore_abort) load_aborts++;
+    paths_before = ctl.restore_paths;
   endtask
 
   bit timebase_started;
@@ -637,11 +647,14 @@ module tb_abt_seq;
   task automatic test_refuse();
     int latency;
     int refused = irq_count[IRQ_RESTORE_REFUSED];
+    int load_aborts_before = load_aborts;
     refuse_next = 1'b1;
     pulse("pcs");
     wait_state(ST_RESTORE, 2, "retrain");
     wait_state(ST_LISTEN, 10, "refused restore");
     check(irq_count[IRQ_RESTORE_REFUSED] == refused + 1, "restore-refused event");
+    check(load_aborts == load_aborts_before + 1, "no restore abort on the fallback from RESTORE");
+    check(!snap_valid, "snapshot still valid in the training after a refusal");
     refuse_next = 1'b0;
   endtask
 
@@ -735,7 +748,7 @@ module tb_abt_seq;
           "%0d aborts on a mode change", aborts - aborts_before));
     wait_state(ST_LISTEN, 2, "refusal of a restore with a new rate");
     check(timebase.rate == new_rate, "new rate on entry to LISTEN");
-    check(snap_valid == (valid_before && !with_capture), "snapshot after a mode change");
+    check(!snap_valid, "snapshot valid in the training after a mode change");
     check(irq_count[IRQ_RESTORE_REFUSED] == refused + 1, "restore-refused event on a mode change");
     check(irq_count[IRQ_FALLBACK] == fallbacks + 1, "fallback event on a mode change");
     check(irq_count[IRQ_RESTORE_DONE] == done, "restore-done event on a mode change");
@@ -1096,6 +1109,8 @@ module tb_abt_seq;
     bit         capturing;
     bit         restoring;
     int         aborts_before = aborts;
+    int         load_aborts_before = load_aborts;
+    bit         paths;
     int         fallbacks = irq_count[IRQ_FALLBACK];
     if (phase >= 0) begin
       wait_blocks(1);
@@ -1105,6 +1120,7 @@ module tb_abt_seq;
     valid_before = snap_valid;
     capturing    = store_capturing;
     restoring    = store_restoring;
+    paths        = ctl.restore_paths;
     cmd.stop     = 1'b1;
     @(negedge clk);
     cmd.stop  = 1'b0;
@@ -1120,7 +1136,11 @@ module tb_abt_seq;
     check(snap_valid == (valid_before && !capturing), $sformatf(
           "%s: snapshot valid %b", what, snap_valid));
     check(irq_count[IRQ_FALLBACK] == fallbacks, $sformatf("%s: fallback event", what));
+    check(ctl.restore_abort == paths, $sformatf(
+          "%s: restore_abort %0b with the restore paths %0b", what, ctl.restore_abort, paths));
     expect_stay(ST_IDLE, 2, what);
+    check(load_aborts == load_aborts_before + int'(paths), $sformatf(
+          "%s: %0d restore aborts on the control word", what, load_aborts - load_aborts_before));
   endtask
 
   // A stop in the last cycle of AGC wins over the move to ECHO
@@ -1209,6 +1229,31 @@ module tb_abt_seq;
     check(captures == captures_before, "capture started without a request");
   endtask
 
+  task automatic capture_now();
+    pulse("capture");
+    while (!snap_capture) @(negedge clk);
+    @(negedge clk);
+    while (store_capturing) @(negedge clk);
+  endtask
+
+  // A training started after a capture leaves no snapshot to restore, so a retrain request
+  // before the first capture of the new training falls back without entering RESTORE.
+  task automatic test_retrain_in_new_training();
+    int restores_before = restores;
+    int restore_entries = 0;
+    int fallbacks = irq_count[IRQ_FALLBACK];
+    check(!snap_valid, "snapshot of the earlier training valid in the new one");
+    pulse("retrain");
+    repeat (2 * block_cycles() + 2) begin
+      @(negedge clk);
+      if (state == ST_RESTORE) restore_entries++;
+    end
+    check(state == ST_LISTEN, "retrain without a snapshot of this training did not fall back");
+    check(restore_entries == 0 && restores == restores_before,
+          "RESTORE entered without a snapshot of this training");
+    check(irq_count[IRQ_FALLBACK] == fallbacks + 1, "fallback event");
+  endtask
+
   task automatic test_ignored_commands();
     pulse("start");
     expect_stay(ST_DATA, 2, "start in DATA");
@@ -1278,6 +1323,7 @@ module tb_abt_seq;
     test_stop(5, 1'b1, "stop in AGC, start after it");
     thp_precoding = 1'b0;
     train(ROLE_SLAVE, RATE_2G5);
+    capture_now();
     test_mode_change(1'b0);
     test_stop(7, 1'b0, "stop in LISTEN after a mode change");
     thp_precoding = 1'b0;
@@ -1303,9 +1349,15 @@ module tb_abt_seq;
     test_stop(20, 1'b0, "stop in DATA");
     thp_precoding = 1'b0;
     train(ROLE_MASTER, RATE_5G);
+    test_retrain_in_new_training();
+    test_stop(3, 1'b0, "stop in LISTEN after a retrain without a snapshot");
+    thp_precoding = 1'b0;
+    train(ROLE_MASTER, RATE_5G);
+    capture_now();
     test_stop_in_restore();
     thp_precoding = 1'b0;
     train(ROLE_MASTER, RATE_5G);
+    capture_now();
     test_refuse();
     freq_lock = 1'b1;
     pulse("proceed");
