@@ -278,13 +278,33 @@ the cycle after the computed one is registered. A refusal is reported by
 Load
 ----
 
-After a pass, the load streams the taps to the restore FFTs, eight lanes per
-load block in seven load blocks. A load block starts in block cycle 60, so that
-the restore FFT output (115 cycles after the stream) reaches the update in block
-cycle 58, three cycles after the first TX slot of a sweep, at both rates.
-Cycles of the load are counted from that start (load cycles). Group ``g`` holds
-lanes ``8g`` to ``8g+7``, and lane ``8g+s`` goes on ``res_o[s]``. Inactive
-lanes are streamed as zeros so their coefficients are cleared.
+After a pass, the load streams the taps to the restore FFTs, up to eight lanes
+per load block. A load block starts in block cycle 60, so that the restore FFT
+output (115 cycles after the stream) reaches the update in block cycle 58,
+three cycles after the first TX slot of a sweep, at both rates. Cycles of the
+load are counted from that start (load cycles). Group ``g`` holds lanes ``8g``
+to ``8g+7``, and lane ``8g+s`` always goes on ``res_o[s]``, because the update
+takes stream ``s`` only for such a lane.
+
+The schedule depends on the rate:
+
+* At 5G every stream takes every group in turn, so load block ``g`` streams
+  group ``g`` in seven load blocks. Inactive lanes are streamed as zeros.
+* At 2.5G each stream takes only its active lanes, in group order, and a stream
+  with no lane left is idle. The load takes as many blocks as the busiest
+  stream has lanes. With ``n`` active echo partitions per pair that is four
+  load blocks for ``n`` of 1 or 2 (``echo_parts`` 1 to 4) and five for ``n``
+  of 3 or 4 (``echo_parts`` 5 to 8), where the seven groups hold 16 to 28
+  active lanes. The update writes zero to inactive partitions in every sweep,
+  so they need no stream.
+
+===== ============ ============ ======================================
+Rate  Active lanes Load blocks  Busiest streams
+===== ============ ============ ======================================
+5G    32 to 56     7            every stream, one lane per group
+2.5G  16 or 20     4            0, 2, 4 and 6 (4 lanes each)
+2.5G  24 or 28     5            0, 2, 4 and 6 (5 lanes each)
+===== ============ ============ ======================================
 
 ========================= ==========================================================
 Field of ``res_o[s]``     Value
@@ -305,19 +325,42 @@ The transform unit appends the zero half (points 32 to 63) after ``last``.
 The row shifts of a stream are read with rows 0 and 1 and take effect from
 point 8, the first point of row 1.
 
-During a load block ``job_o`` has ``restore = 1`` and names the first lane of
-the group. With the appended zero half the transform input is busy for 64
-cycles from the stream start, up to the next group's start. The update merges
-each group into the sweep that starts in the block after the stream (see the
-update note). ``pass_o`` pulses in the last cycle of the second block after the
-one in which the last load block ends, where the sequencer decides, four cycles
-after the last merged word is written at 5G. The FFE taps, AGC gains, DC
-offsets and frequency term are loaded in the same cycle (``ffe_load_o``,
-``conv_load_o``, ``freq_load_o``), and ``mse_ref_o`` takes the stored MSE.
+During a load block ``job_o`` has ``restore = 1``, names the lowest lane of
+the block and carries the epoch that tags its streams. With the appended zero
+half the transform input is busy for 64 cycles from the stream start, up to the
+next block's start. The update merges each load block into the sweep that
+starts in the block after the stream (see the update note). That sweep writes
+its last word in block cycle 123, which at 5G lies in the second block after
+the one in which the last load block ends, and at 2.5G in that block itself.
+``pass_o`` pulses in the last cycle of that block, where the sequencer decides,
+four cycles after the last merged word is written at both rates. The FFE taps,
+AGC gains, DC offsets and frequency term are loaded in the same cycle
+(``ffe_load_o``, ``conv_load_o``, ``freq_load_o``), and ``mse_ref_o`` takes the
+stored MSE.
 
-At 5G, ``restore_i`` in the first cycle of a block gives ``pass_o`` 831 cycles
-later, in the last cycle of the 13th block. This was measured in
-``canceller_snap_5g_s1``.
+The first load block starts in the first block cycle 60 after the verify pass.
+With ``restore_i`` in block cycle 0, the pass of a full set (245 cycles at 5G,
+133 at 2.5G) comes before block cycle 60 of the fourth block at 5G and of the
+second block at 2.5G, so the load starts there. At 5G a set of 40 active
+lanes or fewer (``echo_parts`` up to 4) passes a block earlier, and its
+restore takes 767 cycles.
+
+======================== ========== ============= ================================
+Step, ``restore_i`` in   5G, 44 to  2.5G, 24 or   2.5G, 16 or 20
+block cycle 0            56 lanes   28 lanes      lanes
+======================== ========== ============= ================================
+verify and wait          252        188           188
+load blocks              448 (7)    640 (5)       512 (4)
+tail to the block end    131        67            67
+``restore_i`` to pass    831        895           767
+======================== ========== ============= ================================
+
+The tail runs from the end of the last load block (block cycle 59) to the end
+of the block that merges it. The snapshot bench measured these figures in
+``snap_5g_full_s3``, ``snap_2g5_full_s5`` and ``snap_2g5_one_s6`` (767 cycles
+at 5G in ``snap_5g_s1``), and the
+canceller chain bench measured 831 cycles in ``canceller_snap_full_5g_s3`` and
+895 in ``canceller_snap_2g5_s2``.
 
 APB window
 ----------
@@ -393,7 +436,11 @@ runs:
 
 * window write and read back of all eight words of a row,
 * a full set written through the window, restored, with every restore stream
-  point, exponent, tag and direct load compared,
+  point, exponent, tag and direct load compared. The bench derives the load
+  schedule of the rate from this note and checks the load block of every lane,
+  the number of load blocks, that every loaded lane gets 32 points and every
+  other none, and at 2.5G that the pass comes within ``128 * (2 + blocks)``
+  cycles of ``restore_i``,
 * refusals for a flipped payload bit, a flipped pair record trailer bit, a
   record of another epoch with a correct CRC, a record in another lane's place,
   a bad header CRC, and another rate, role or partition count,
@@ -427,8 +474,8 @@ runs:
   copy with either check alone passes.
 
 The test list runs it at 5G and 2.5G with random and full partition sets
-(``snap_*``). All four pass in the simulator and under Verilator (``make
-coverage``).
+(``snap_*``), and at 2.5G with ``echo_parts`` 8 and 1 (``snap_2g5_full_s5``,
+``snap_2g5_one_s6``) for the five-block and four-block loads.
 
 The canceller chain bench (``canceller_snap_*``) captures random decaying
 responses, reads the records back through the window and compares their

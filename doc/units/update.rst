@@ -210,12 +210,14 @@ constraint streams. The transform unit adds 1 and the store adds 4 less its
 normalizing shift ``s`` (snapshot note), so a record holds ``w - 12 - s`` and
 its tap ``t`` has the value ``t * 2^(w - 28 - s)`` ADC LSB per DAC LSB.
 
-**Restore.** A restore job names the first lane of a group of eight. The two
-newest jobs are kept. Restore stream ``s`` may write only lane ``8g + s`` of a
-kept group ``g`` and must carry that job's epoch and ``XF_RES_FFT``. Its first
-slot must arrive in cycle 3 of the sweep (block cycle 58 at both rates, which
-the store's load phase gives), and each slot must match the sweep slot of that
-cycle. Otherwise the stream is dropped. The word of a taken slot is
+**Restore.** A restore job carries the epoch of its load block, and the two
+newest jobs are kept. Restore stream ``s`` may write only a lane ``8g + s``,
+of any group ``g``, and must carry the epoch of a kept job and ``XF_RES_FFT``.
+The streams of one sweep may name lanes of different groups, which the 2.5G
+load schedule uses (snapshot note, Load), and each stream's group is kept for
+the sweep. A stream's first slot must arrive in cycle 3 of the sweep (block
+cycle 58 at both rates, which the store's load phase gives), and each slot must
+match the sweep slot of that cycle. Otherwise the stream is dropped. The word of a taken slot is
 
 ``W = sat20(floor(d * 2^(e + 1) + 1/2))``
 
@@ -223,8 +225,8 @@ with ``d`` the stream data and ``e`` its exponent, and it replaces the
 coefficient in the cycle 5 write of the same sweep. The gradient and any
 constraint merge of that lane are overwritten.
 
-A group whose stream leaves the store in block cycle 7 of block ``b`` at 5G (71
-at 2.5G) is therefore written by the sweep that starts in block cycle 55 of
+A load block whose streams leave the store in block cycle 7 of block ``b`` at
+5G (71 at 2.5G) is therefore written by the sweep that starts in block cycle 55 of
 block ``b + 1``, slot ``k`` in block cycle ``60 + k``.
 
 Note that a restored word has an LSB of ``2^(w - 10 - s)`` coefficient LSB,

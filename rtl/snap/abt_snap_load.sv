@@ -23,11 +23,13 @@ module abt_snap_load
 );
 
   localparam int unsigned Groups = NUM_LANES / NUM_RES_STREAMS;
-  localparam int unsigned GroupW = $clog2(Groups);
+  localparam int unsigned GroupW = $clog2(Groups + 1);
   localparam int unsigned StreamW = $clog2(NUM_RES_STREAMS);
-  // Blocks from the one in which the last load block ends to the pass, for the restore FFTs
-  // and the merge into the sweep.
-  localparam int unsigned TailBlocks = 3;
+  // Blocks from the one in which the last load block ends to the pass, counting that one, for
+  // the restore FFTs and the merge into the sweep. At 2.5G the sweep that merges the last
+  // group ends in the block in which its load block ends.
+  localparam int unsigned TailBlocks5g = 3;
+  localparam int unsigned TailBlocks2g5 = 1;
   // Row k of stream s is read in load cycle 8k+s, and every stream holds row k from
   // load cycle 8k+10, so point 0 leaves in load cycle ResStart.
   localparam int unsigned ResStart = 11;
@@ -52,7 +54,12 @@ module abt_snap_load
   logic load_last;
   rate_e rate_q;
   logic [3:0] parts_q;
-  logic [GroupW-1:0] group_q;
+  logic [NUM_RES_STREAMS-1:0][GroupW-1:0] group_q;  // Groups when the stream has no lane left
+  logic [NUM_RES_STREAMS-1:0][GroupW-1:0] group_next;
+  logic [NUM_RES_STREAMS-1:0][GroupW-1:0] group_block;
+  logic last_block;
+  logic [ID_W-1:0] block_lane;
+  logic [1:0] tail_last;
   logic [1:0] tail_q;
   snap_job_t job_q;
   logic group_block_q;  // the running block streams a group
@@ -73,6 +80,7 @@ module abt_snap_load
   logic [NUM_RES_STREAMS-1:0][XF_EXP_W-1:0] stream_exp_q;
   row_shifts_t [NUM_RES_STREAMS-1:0] next_extra_q;  // row shifts over the record's
   row_shifts_t [NUM_RES_STREAMS-1:0] stream_extra_q;
+  logic [NUM_RES_STREAMS-1:0] stream_live_q;  // the stream has a lane in this load block
   logic [NUM_RES_STREAMS-1:0] stream_active_q;
   xf_tag_t [NUM_RES_STREAMS-1:0] stream_tag_q;
   logic transfer;
@@ -87,6 +95,10 @@ module abt_snap_load
 
   function automatic logic [ID_W-1:0] group_lane(logic [GroupW-1:0] group, int stream);
     return ID_W'(int'(group) * NUM_RES_STREAMS + stream);
+  endfunction
+
+  function automatic logic group_live(logic [GroupW-1:0] group);
+    return group < GroupW'(Groups);
   endfunction
 
   // LANE MAP
@@ -118,6 +130,30 @@ module abt_snap_load
     return part_active(rate, parts, LanePart[lane]);
   endfunction
 
+  // LOAD SCHEDULE
+  // Stream s loads lane 8g+s of group g. At 5G every stream takes every group in turn and
+  // streams zeros for an inactive lane. At 2.5G a stream takes only its active lanes, in group
+  // order, so the 28 lanes at most of the rate fit into as many blocks as the busiest stream
+  // needs (four or five).
+  function automatic logic lane_loaded(rate_e rate, logic [3:0] parts, logic [ID_W-1:0] lane);
+    return (rate == RATE_5G) || lane_active(rate, parts, lane);
+  endfunction
+
+  // First group from group on whose lane of the stream is loaded, or Groups.
+  function automatic logic [GroupW-1:0] group_from(rate_e rate, logic [3:0] parts, int stream,
+                                                   logic [GroupW-1:0] group);
+    logic [GroupW-1:0] found;
+    found = GroupW'(Groups);
+    for (int candidate = Groups - 1; candidate >= 0; candidate--) begin
+      if ((GroupW'(candidate) >= group) && lane_loaded(rate, parts, group_lane(
+              GroupW'(candidate), stream
+          ))) begin
+        found = GroupW'(candidate);
+      end
+    end
+    return found;
+  endfunction
+
   assign block_penultimate = timebase_i.cycle ==
       ((timebase_i.rate == RATE_5G) ? CYCLE_W'(BLOCK_LEN - 2) : CYCLE_W'(2 * BLOCK_LEN - 2));
 
@@ -132,9 +168,32 @@ module abt_snap_load
     end
   end
 
-  // GROUP SEQUENCE
+  // BLOCK SEQUENCE
 
-  // Group g holds lanes 8g to 8g+7, one lane per restore stream, one group per block.
+  always_comb begin
+    for (int stream = 0; stream < NUM_RES_STREAMS; stream++) begin
+      group_next[stream] = group_live(group_q[stream]) ? group_from(
+          rate_q, parts_q, stream, group_q[stream] + 1'b1) : GroupW'(Groups);
+      group_block[stream] = (state_q == LoadWait) ? group_q[stream] : group_next[stream];
+    end
+    last_block = (state_q == LoadGroups);
+    for (int stream = 0; stream < NUM_RES_STREAMS; stream++) begin
+      last_block &= !group_live(group_next[stream]);
+    end
+  end
+
+  // The job names the lowest lane of the block.
+  always_comb begin
+    block_lane = group_lane(GroupW'(Groups), 0);
+    for (int stream = NUM_RES_STREAMS - 1; stream >= 0; stream--) begin
+      if (group_lane(group_block[stream], stream) < block_lane) begin
+        block_lane = group_lane(group_block[stream], stream);
+      end
+    end
+  end
+
+  assign tail_last = (rate_q == RATE_5G) ? 2'(TailBlocks5g - 1) : 2'(TailBlocks2g5 - 1);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q       <= LoadIdle;
@@ -158,30 +217,26 @@ module abt_snap_load
               state_q <= LoadWait;
               rate_q  <= rate_i;
               parts_q <= echo_parts_i;
-              group_q <= '0;
+              for (int stream = 0; stream < NUM_RES_STREAMS; stream++) begin
+                group_q[stream] <= group_from(rate_i, echo_parts_i, stream, '0);
+              end
             end
           end
 
           LoadWait, LoadGroups: begin
             if (load_last) begin
-              logic [ID_W-1:0] first_lane;
-              logic            last_group;
-              last_group = (state_q == LoadGroups) && (group_q == GroupW'(Groups - 1));
-              first_lane = group_lane((state_q == LoadWait) ? group_q : group_q + 1'b1, 0);
               job_q         <= '0;
-              group_block_q <= !last_group;
-              if (last_group) begin
+              group_block_q <= !last_block;
+              if (last_block) begin
                 state_q <= LoadTail;
                 tail_q  <= '0;
               end else begin
                 state_q       <= LoadGroups;
                 job_q.restore <= 1'b1;
-                job_q.pair    <= LanePair[first_lane];
-                job_q.part    <= LanePart[first_lane];
+                job_q.pair    <= LanePair[block_lane];
+                job_q.part    <= LanePart[block_lane];
                 job_q.epoch   <= TAG_EPOCH_W'(timebase_i.epoch + 1'b1);
-                if (state_q == LoadGroups) begin
-                  group_q <= group_q + 1'b1;
-                end
+                group_q       <= group_block;
               end
             end
           end
@@ -192,7 +247,7 @@ module abt_snap_load
             if (block_last_i) begin
               tail_q <= tail_q + 1'b1;
             end
-            if (block_penultimate && (tail_q == 2'(TailBlocks - 1))) begin
+            if (block_penultimate && (tail_q == tail_last)) begin
               state_q <= LoadIdle;
               done_o  <= 1'b1;
             end
@@ -210,10 +265,9 @@ module abt_snap_load
 
   assign read_stream = load_cycle[StreamW-1:0];
   assign read_row = load_cycle[StreamW+:2];
-  assign read_lane = group_lane(group_q, int'(read_stream));
-  assign read_valid = group_block_q && (load_cycle < CYCLE_W'(ReadCycles)) && lane_active(
-      rate_q, parts_q, read_lane
-  ) && !abort_i;
+  assign read_lane = group_lane(group_q[read_stream], int'(read_stream));
+  assign read_valid = group_block_q && (load_cycle < CYCLE_W'(ReadCycles)) &&
+      group_live(group_q[read_stream]) && lane_active(rate_q, parts_q, read_lane) && !abort_i;
 
   assign ram_en_o = read_valid;
   assign ram_addr_o = {read_lane, read_row};
@@ -248,6 +302,7 @@ module abt_snap_load
       stream_extra_q  <= '0;
       current_q       <= '0;
       stream_exp_q    <= '0;
+      stream_live_q   <= '0;
       stream_active_q <= '0;
       stream_tag_q    <= '0;
     end else begin
@@ -277,9 +332,12 @@ module abt_snap_load
       if (transfer_first) begin
         for (int stream = 0; stream < NUM_RES_STREAMS; stream++) begin
           logic [ID_W-1:0] lane;
+          logic            live;
           logic            active;
-          lane   = group_lane(group_q, stream);
-          active = lane_active(rate_q, parts_q, lane);
+          lane   = group_lane(group_q[stream], stream);
+          live   = group_live(group_q[stream]);
+          active = live && lane_active(rate_q, parts_q, lane);
+          stream_live_q[stream]      <= live;
           stream_active_q[stream]    <= active;
           stream_exp_q[stream]       <= active ? XF_EXP_W'(next_exp_q[stream] - XF_EXP_W'(4)) : '0;
           stream_tag_q[stream].kind  <= XF_RES_FFT;
@@ -330,7 +388,7 @@ module abt_snap_load
         word_re = $signed({taps[SNAP_TAP_W-1:0], 4'h0}) >>> extra;
         word_im = $signed({taps[2*SNAP_TAP_W-1:SNAP_TAP_W], 4'h0}) >>> extra;
         res_q[stream] <= '0;
-        if (emit) begin
+        if (emit && stream_live_q[stream]) begin
           res_q[stream].valid <= 1'b1;
           res_q[stream].first <= point == '0;
           res_q[stream].last  <= point == PointW'(LastPoint);
@@ -358,8 +416,9 @@ module abt_snap_load
   `ABT_ASSERT_KNOWN(state_known, state_q)
   `ABT_ASSERT_IMPLY(done_in_last_cycle, done_o, block_last_i)
   `ABT_ASSERT_IMPLY(reads_in_group_blocks, ram_en_o, state_q == LoadGroups)
-  `ABT_ASSERT_IMPLY(streams_start_together, res_q[0].valid && res_q[0].first,
+  `ABT_ASSERT_IMPLY(streams_start_together, emitting_q && (point_q == PointW'(1)),
                     load_cycle == CYCLE_W'(ResStart))
+  `ABT_ASSERT_IMPLY(block_has_lane, group_block_q, |stream_live_q || (load_cycle < CYCLE_W'(10)))
   `ABT_ASSERT_IMPLY(group_fits_block, group_block_q,
                     load_cycle != CYCLE_W'(ResStart - 1) || !emitting_q)
 

@@ -309,22 +309,17 @@ module abt_update_snap
   assign cap_fft_o = cap_fft_q[CapFftDelay-1];
 
   // RESTORE JOBS
-  // The two newest restore jobs are kept, because a group's spectra arrive while the next
-  // group's job is already running.
+  // The two newest restore jobs are kept, because a block's spectra arrive while the next
+  // block's job is already running.
   typedef struct packed {
     logic                   valid;
-    logic [GroupW-1:0]      group;
     logic [TAG_EPOCH_W-1:0] epoch;
   } res_job_t;
 
   res_job_t [1:0] res_job_q;
   res_job_t       res_now;
 
-  assign res_now = '{
-          valid: snap_job_i.restore,
-          group: GroupW'(job_now[0].lane >> StreamW),
-          epoch: snap_job_i.epoch
-      };
+  assign res_now = '{valid: snap_job_i.restore, epoch: snap_job_i.epoch};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -338,18 +333,17 @@ module abt_update_snap
   end
 
   // RESTORE STREAMS
-  // A group's spectra must enter with the sweep's restore stage, slot for slot, and every
-  // stream must name its own lane of a group whose job was seen.
+  // A block's spectra must enter with the sweep's restore stage, slot for slot, and every
+  // stream must name one of its own lanes (8g + stream) and the epoch of a job that was seen.
+  // The streams of one block may name lanes of different groups.
   logic       [NUM_RES_STREAMS-1:0]             res_take;
   logic       [NUM_RES_STREAMS-1:0]             res_live_q;
-  logic       [         GroupW-1:0]             res_group_q;
-  logic       [         GroupW-1:0]             res_group;
+  logic       [NUM_RES_STREAMS-1:0][GroupW-1:0] res_group_q;
   logic       [NUM_RES_STREAMS-1:0]             res_hit_q;
   coef_cplx_t [NUM_RES_STREAMS-1:0]             res_coef_q;
   logic       [NUM_RES_STREAMS-1:0][GroupW-1:0] stream_group;
 
   always_comb begin
-    res_group = res_group_q;
     for (int stream = 0; stream < NUM_RES_STREAMS; stream++) begin
       logic [LaneW-1:0] lane;
       lane = lane_of(res_i[stream].tag.pair, res_i[stream].tag.part);
@@ -357,18 +351,8 @@ module abt_update_snap
       res_take[stream] = res_valid_i && res_first_i && res_i[stream].valid &&
           res_i[stream].first && (res_i[stream].tag.kind == XF_RES_FFT) &&
           (lane[StreamW-1:0] == StreamW'(stream)) && (lane < LaneW'(NUM_LANES)) && (
-          (res_job_q[0].valid && res_job_q[0].group == stream_group[stream] &&
-           res_job_q[0].epoch == res_i[stream].tag.epoch) ||
-          (res_job_q[1].valid && res_job_q[1].group == stream_group[stream] &&
-           res_job_q[1].epoch == res_i[stream].tag.epoch)) && !restart_i;
-    end
-    if (res_valid_i && res_first_i) begin
-      res_group = stream_group[0];
-      for (int stream = NUM_RES_STREAMS - 1; stream >= 0; stream--) begin
-        if (res_take[stream]) begin
-          res_group = stream_group[stream];
-        end
-      end
+          (res_job_q[0].valid && res_job_q[0].epoch == res_i[stream].tag.epoch) ||
+          (res_job_q[1].valid && res_job_q[1].epoch == res_i[stream].tag.epoch)) && !restart_i;
     end
   end
 
@@ -382,7 +366,7 @@ module abt_update_snap
         res_live_q <= '0;
       end else if (res_valid_i && res_first_i) begin
         res_live_q  <= res_take;
-        res_group_q <= res_group;
+        res_group_q <= stream_group;
       end
       for (int stream = 0; stream < NUM_RES_STREAMS; stream++) begin
         logic live;
@@ -404,7 +388,7 @@ module abt_update_snap
   always_comb begin
     restore_o = '0;
     for (int lane = 0; lane < NUM_LANES; lane++) begin
-      if (GroupW'(lane >> StreamW) == res_group_q) begin
+      if (GroupW'(lane >> StreamW) == res_group_q[lane%NUM_RES_STREAMS]) begin
         restore_o[lane] = res_hit_q[lane%NUM_RES_STREAMS];
       end
     end
@@ -429,7 +413,6 @@ module abt_update_snap
                       res_live_q[stream] && res_i[stream].valid && res_valid_i,
                       res_i[stream].idx == res_slot_i)
     `ABT_ASSERT_IMPLY(restore_coef_known, res_hit_q[stream], !$isunknown(res_coef_q[stream]))
-    `ABT_ASSERT_IMPLY(restore_one_group, res_take[stream], stream_group[stream] == res_group)
   end
 
 endmodule

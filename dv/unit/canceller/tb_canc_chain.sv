@@ -735,6 +735,28 @@ module tb_canc_chain;
   // for the last record and the header.
   localparam int CaptureEndMargin = 16;
 
+  // Cycles from a restore request in block cycle 0 to the pass, by the snapshot store note: the
+  // verify pass after 21 + 4 reads per record, the first load block in the next block cycle 60,
+  // seven load blocks at 5G, and at 2.5G as many as the busiest stream has active lanes of its
+  // own (lane % 8), then the pass at the end of the block whose sweep merges the last load
+  // block, two blocks after that block's end at 5G and in it at 2.5G.
+  function automatic int restore_pass_cycles();
+    int records = 0;
+    int per_stream[NUM_RES_STREAMS] = '{default: 0};
+    int load_blocks = 0;
+    int first_load = 60;
+    for (int lane = 0; lane < Lanes; lane++) begin
+      records += lane_active[lane];
+      per_stream[lane%NUM_RES_STREAMS] += lane_active[lane];
+    end
+    foreach (per_stream[stream]) begin
+      if (per_stream[stream] > load_blocks) load_blocks = per_stream[stream];
+    end
+    if (!rate_2g5) load_blocks = Lanes / NUM_RES_STREAMS;
+    while (first_load <= 21 + 4 * records) first_load += period;
+    return first_load + load_blocks * period - 60 + period - 1 + (rate_2g5 ? 0 : 2 * period);
+  endfunction
+
   task automatic capture_schedule(input int records, output int job_blocks, output int pairs,
                                   output int limit);
     int join_blocks = (capture_lead != 0) ? 0 : (rate_2g5 ? 2 : 5);
@@ -873,6 +895,11 @@ module tb_canc_chain;
       errors++;
     end
     $display("[%0d] restore passed after %0d cycles", cycle, waited + 1);
+    if (snap_pass && waited + 1 != restore_pass_cycles()) begin
+      $display("restore: pass after %0d cycles, the load schedule gives %0d", waited + 1,
+               restore_pass_cycles());
+      errors++;
+    end
     ctl.state = ST_DATA;
     ctl.restore_paths = 1'b0;
     command = $sformatf(

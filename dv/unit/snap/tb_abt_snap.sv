@@ -149,6 +149,30 @@ module tb_abt_snap;
     return (rate == RATE_5G) || ((part - 8) % 2 == 0);
   endfunction
 
+  // Load blocks of a restore and the block in which a lane is loaded. Stream s carries lanes
+  // 8g+s. At 5G it takes every group in turn, and at 2.5G only its active lanes in group order.
+  function automatic int lane_block(rate_e rate, int parts, int lane);
+    int block = 0;
+    for (int below = lane % NUM_RES_STREAMS; below < lane; below += NUM_RES_STREAMS) begin
+      if (rate == RATE_5G || lane_active(rate, parts, below)) block++;
+    end
+    return block;
+  endfunction
+
+  function automatic bit lane_loaded(rate_e rate, int parts, int lane);
+    return (rate == RATE_5G) || lane_active(rate, parts, lane);
+  endfunction
+
+  function automatic int load_blocks(rate_e rate, int parts);
+    int blocks = 0;
+    for (int lane = 0; lane < Lanes; lane++) begin
+      if (lane_loaded(rate, parts, lane) && lane_block(rate, parts, lane) + 1 > blocks) begin
+        blocks = lane_block(rate, parts, lane) + 1;
+      end
+    end
+    return blocks;
+  endfunction
+
   function automatic int record_count(rate_e rate, int parts);
     return 4 * (echo_active(rate, parts) + ((rate == RATE_5G) ? 6 : 3)) + 4;
   endfunction
@@ -473,10 +497,18 @@ module tb_abt_snap;
 
   bit res_check = 1'b0;
   int res_points[Lanes];
+  int res_block[Lanes];
   int res_first_cycle[$];
 
   always @(negedge clk) begin
     if (rst_n && res_check) begin
+      automatic int block_point = -1;
+      automatic bit block_first = 1'b0;
+      for (int stream = 0; stream < NUM_RES_STREAMS; stream++) begin
+        if (res[stream].valid && block_point < 0) block_point = res[stream].idx;
+        if (res[stream].valid && res[stream].first) block_first = 1'b1;
+      end
+      if (block_first) res_first_cycle.push_back(int'(timebase.cycle));
       for (int stream = 0; stream < NUM_RES_STREAMS; stream++) begin
         if (res[stream].valid) begin
           automatic int lane = res[stream].tag.pair * 14 + res[stream].tag.part;
@@ -494,8 +526,14 @@ module tb_abt_snap;
           end
           expect_exp = active ? XF_EXP_W'(m_exp[lane] - 4) : '0;
           check(res[stream].tag.kind == XF_RES_FFT, "restore stream tag kind");
-          check(res[stream].valid == res[0].valid && res[stream].idx == res[0].idx,
-                "restore streams not aligned");
+          check(res[stream].idx == block_point, "restore streams not aligned");
+          if (m_rate == RATE_5G) check(res[0].valid, "5G restore stream 0 idle");
+          if (point == 0) begin
+            res_block[lane] = res_first_cycle.size() - 1;
+            check(res_block[lane] == lane_block(m_rate, m_parts, lane), $sformatf(
+                  "lane %0d in load block %0d, expected %0d", lane, res_block[lane],
+                  lane_block(m_rate, m_parts, lane)));
+          end
           check(lane % NUM_RES_STREAMS == stream, $sformatf("lane %0d on stream %0d", lane, stream
                 ));
           check(res[stream].first == (point == 0) && res[stream].last == (point == 31),
@@ -514,7 +552,6 @@ module tb_abt_snap;
           res_points[lane]++;
         end
       end
-      if (res[0].valid && res[0].first) res_first_cycle.push_back(int'(timebase.cycle));
     end
   end
 
@@ -554,6 +591,13 @@ module tb_abt_snap;
       check(timebase.cycle == ((timebase.rate == RATE_5G) ? 63 : 127),
             "pass outside the last cycle of a block");
       if (timebase.rate == RATE_5G) check(latency <= 896, "restore slower than 896 cycles at 5G");
+      // At 2.5G the load starts in block cycle 60 of the block after the request and the pass
+      // comes at the end of the block in which the last load block ends.
+      if (timebase.rate == RATE_2G5) begin
+        check(latency <= 128 * (2 + load_blocks(m_rate, m_parts)), $sformatf(
+              "restore took %0d cycles for %0d load blocks at 2.5G", latency, load_blocks(
+              m_rate, m_parts)));
+      end
     end else begin
       check(!ffe_load && !freq_load && !conv_load, "direct loads with refuse");
     end
@@ -629,15 +673,18 @@ module tb_abt_snap;
     check(passed, $sformatf("%s: valid set refused", what));
     check_loads();
     for (int lane = 0; lane < Lanes; lane++) begin
-      check(res_points[lane] == 32, $sformatf(
+      check(res_points[lane] == (lane_loaded(m_rate, m_parts, lane) ? 32 : 0), $sformatf(
             "lane %0d got %0d restore points", lane, res_points[lane]));
     end
-    check(res_first_cycle.size() == Lanes / NUM_RES_STREAMS, "restore group count");
+    check(res_first_cycle.size() == load_blocks(m_rate, m_parts), $sformatf(
+          "%0d restore load blocks, expected %0d", res_first_cycle.size(), load_blocks(
+          m_rate, m_parts)));
     foreach (res_first_cycle[index]) begin
       check(res_first_cycle[index] == ((timebase.rate == RATE_5G) ? ResStart5g : ResStart2g5),
             "restore stream start cycle");
     end
-    $display("%s: pass after %0d cycles", what, latency);
+    $display("%s: pass after %0d cycles, %0d load blocks", what, latency,
+             res_first_cycle.size());
   endtask
 
   task automatic test_refusals();
