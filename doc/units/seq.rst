@@ -58,7 +58,7 @@ EQ           ``eq_start_done_i`` is high, and ``mse_i`` and ``mse_lt_i`` of ever
 EXCHANGE     the partner taps are committed, ``thp_precoding_i`` has been high,    DATA
              and ``PRECODE_LEAD`` symbols have passed since the announcement
 DATA         a retrain request was seen (see below)                                RESTORE, LISTEN
-RESTORE      the load passed and six refill blocks have passed                     DATA
+RESTORE      the load passed and the refill blocks have passed                     DATA
 ============ ===================================================================== ===============
 
 EQ is left only after the equalizer's least-squares start has given its
@@ -467,7 +467,7 @@ applies:
    ``IRQ_RESTORE_REFUSED`` and a fallback, which samples the modes again and
    trains in the new ones.
 #. A capture is running: RESTORE without verify or load. The freeze stays on
-   until ``snap_done_i``, and DATA follows after the six refill blocks. A
+   until ``snap_done_i``, and DATA follows after the refill blocks. A
    request in the capture's tail, after its last sweep, finds the loops
    adapted for up to three blocks beyond the captured epoch.
 #. A snapshot is valid: RESTORE with ``snap_restore_o`` in its first cycle.
@@ -478,8 +478,9 @@ capture boundary. The capture is not started, the old snapshot stays valid and
 case 4 applies. From the second cycle of the capture block on, case 3 applies.
 
 In RESTORE, ``snap_refuse_i`` gives ``IRQ_RESTORE_REFUSED`` and a fallback at
-the block end, as a mode change does. After ``snap_pass_i`` six blocks pass for the canceller and
-equalizer pipelines to refill, and DATA is entered with ``IRQ_RESTORE_DONE``.
+the block end, as a mode change does. After ``snap_pass_i`` the refill blocks (six at 5G, four
+at 2.5G) pass for the canceller and equalizer pipelines to refill, and DATA is entered with
+``IRQ_RESTORE_DONE``.
 
 After a restore the post-restore check runs at every block end in DATA. It
 passes when every pair's ``mse_i`` is within ``restore_margin`` of
@@ -510,28 +511,44 @@ deskew, 31 symbols and 2 cycles at most        33        64
 total                                          372       501
 ============================================== ========= ===========
 
-Five refill blocks end 321 cycles after the pass at 5G, which is too early.
-Six end after 385 cycles, 13 cycles after the last pipeline stage has refilled.
-At 2.5G six blocks take 769 cycles.
+The refill takes the fewest blocks that end after the pipeline has refilled.
+At 5G five blocks end 321 cycles after the pass, which is too early, and six
+end after 385 cycles, 13 cycles after the last stage. At 2.5G three blocks end
+after 385 cycles and four after 513, 12 cycles after the last stage. The count
+follows ``timebase_o.rate``.
 
-========================================== ======================================
-Step at 5G                                 Cycles
-========================================== ======================================
-request to the block end that acts on it   1 to 64
-``snap_restore_o`` to ``snap_pass_i``      895 (verify and wait 4 blocks, load 7,
-                                           tail 3)
-pass to DATA, six refill blocks            385
-request to DATA                            at most 1,344
-========================================== ======================================
+The fast retrain must reach DATA within 4 us of the request, which is 1,536
+cycles at 5G by the requirement's own figure and 1,600 cycles at 2.5G. The
+restore runs from ``snap_restore_o`` in the first cycle of RESTORE to
+``snap_pass_i`` as the snapshot store note (Load) gives it, and
+``pcs_rx_valid_o`` follows the DATA entry by two cycles (deskew note).
 
-This leaves 192 cycles against the limit of 1,536. A request after a capture
-boundary reaches DATA within 448 cycles. The restore figure is the store's own
-(its testbench measures 895 cycles). In the link the whole chain is measured by
-the fast-retrain tests of the top-level bench (known issues, Trained-link
-tests).
+========================================== ============= ==========================
+Step                                       5G cycles     2.5G cycles
+========================================== ============= ==========================
+request to the block end that acts on it   1 to 64       1 to 128
+``snap_restore_o`` to ``snap_pass_i``      831 (767)     895 (767)
+pass to DATA, refill blocks                385 (6)       513 (4)
+request to DATA                            at most 1,280 at most 1,536
+DATA to ``pcs_rx_valid_o``                 2             2
+request to ``pcs_rx_valid_o``              at most 1,282 at most 1,538
+limit                                      1,536         1,600
+========================================== ============= ==========================
 
-Note that ``mse_i`` is a 128-symbol average. The six refill blocks are
-cancelled, so when DATA is entered it covers restored symbols only.
+The restore figures in parentheses hold for ``echo_parts`` up to 4, and the
+others for every partition count. The request's block phase is the only other
+term, so the worst case is a request just after a block end. A request after a
+capture boundary skips the store and reaches DATA within 448 cycles at 5G and
+640 at 2.5G. The sequencer bench models the store with a pass 896 cycles after
+``snap_restore_o`` at both rates, the slowest of either. In the link the whole
+chain is measured by the fast-retrain tests of the top-level bench (known
+issues, Trained-link tests).
+
+Note that ``mse_i`` is a 128-symbol average at the equalizer output, which
+the first fully restored symbol reaches 339 cycles after the pass at 5G and
+437 at 2.5G (the table above less the deskew). At the first block end in DATA
+it therefore covers 110 restored symbols of its 128 at 5G and 102 at 2.5G, and
+from the second block end on restored symbols only.
 
 Interrupt events
 ----------------
@@ -592,7 +609,7 @@ pulse shorter than a cycle is never seen by ``disable iff``.
 
 ``dv/unit/seq/tb_abt_seq.sv`` checks the control word in every cycle against
 the table above, with a model of the snapshot store that answers like the
-real one (pass in the last cycle of the 14th block at 5G, capture done after
+real one (pass in the last cycle of the 14th block at 5G and of the 7th at 2.5G, capture done after
 one block per active partition plus two). It walks a slave at 2.5G and a
 master and a slave at 5G from IDLE to DATA and checks:
 
@@ -609,7 +626,9 @@ master and a slave at 5G from IDLE to DATA and checks:
 * a capture held back by a hold, a periodic capture skipped at an unhealthy
   boundary, and adaptation frozen through every capture,
 * fast retrain by ``pcs_retrain_i`` and ``cmd.retrain`` at three block phases
-  (worst 1,345 cycles at 5G as the testbench counts them, against 1,536),
+  at both rates (worst 1,345 cycles at 5G and 1,537 at 2.5G as the testbench
+  counts them, against 1,536 and 1,600), with DATA exactly the refill blocks
+  of the rate after the pass,
 * a request in the last cycle before a capture boundary and in the boundary
   cycle (restore, no capture, the loops frozen only in the boundary cycle, the
   snapshot kept), and in the cycle after it (no restore, DATA within seven

@@ -36,11 +36,10 @@ module abt_seq
     output seq_state_e                            link_state_o
 );
 
-  // Blocks between the end of a restore load and DATA. The first symbol
-  // cancelled with the restored taps reaches the PCS up to 372 cycles after
-  // the pass at 5G (canceller sum 297, AGC 2, FFE window 31, equalizer 8,
-  // deskew 33), so five blocks are not enough.
-  localparam int unsigned RefillBlocks = 6;
+  // Blocks between a restore pass and DATA, the fewest that outlast the first restored symbol's
+  // way to the PCS (372 cycles after the pass at 5G, 501 at 2.5G).
+  localparam int unsigned RefillBlocks5g = 6;
+  localparam int unsigned RefillBlocks2g5 = 4;
   // A restore that has not reached DATA after this many blocks is abandoned.
   // The snapshot store always answers well before, so only a broken transform
   // or update path can trigger it.
@@ -118,6 +117,7 @@ module abt_seq
   logic       [   CountW-1:0] period_blocks_q;
   logic                       refill_active_q;
   logic       [          3:0] refill_blocks_q;
+  logic       [          3:0] refill_last;
   logic                       skip_load_q;
   logic                       mode_refuse_q;  // RESTORE entered with changed modes
   logic                       restore_running;
@@ -442,7 +442,7 @@ module abt_seq
           if (mode_refuse_q || (refuse_seen && !refill_active_q)) begin
             refused  = 1'b1;
             fallback = 1'b1;
-          end else if (refill_active_q && (refill_blocks_q == 4'(RefillBlocks - 1))) begin
+          end else if (refill_active_q && (refill_blocks_q == refill_last)) begin
             state_d = ST_DATA;
           end
           normal_exit = refill_active_q || pass_seen;
@@ -622,6 +622,7 @@ module abt_seq
 
   // A restore without verify and load, or one refused for its modes, runs no store job.
   assign restore_running = (state_q == ST_RESTORE) && !skip_load_q && !mode_refuse_q;
+  assign refill_last = (timebase.rate == RATE_5G) ? 4'(RefillBlocks5g - 1) : 4'(RefillBlocks2g5 - 1);
 
   // CONTROL WORD
 

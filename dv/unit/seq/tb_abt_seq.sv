@@ -3,9 +3,16 @@ module tb_abt_seq;
   import abt_pkg::*;
 
   localparam int TimeoutCycles = 600000;
-  localparam int FastRetrainLimit = 1536;
-  localparam int StorePassCycles = 896;  // restore request to pass in the store at 5G
-  localparam int RefillBlocks = 6;
+  // The 4 us of the fast retrain are 1,536 cycles at 5G by the requirement's own figure and
+  // 1,600 cycles of 400 MHz at 2.5G.
+  localparam int FastRetrainLimit5g = 1536;
+  localparam int FastRetrainLimit2g5 = 1600;
+  // The store's slowest restore, request to pass: 14 blocks at 5G and 7 at 2.5G.
+  localparam int StorePassCycles = 896;
+  // The fewest blocks that outlast the receive pipeline after a pass (372 cycles at 5G and 501
+  // at 2.5G in the sequencer note).
+  localparam int RefillBlocks5g = 6;
+  localparam int RefillBlocks2g5 = 4;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -78,6 +85,10 @@ module tb_abt_seq;
 
   function automatic int block_cycles();
     return (timebase.rate == RATE_5G) ? 64 : 128;
+  endfunction
+
+  function automatic int refill_blocks();
+    return (timebase.rate == RATE_5G) ? RefillBlocks5g : RefillBlocks2g5;
   endfunction
 
   task automatic check(bit condition, string message);
@@ -316,13 +327,17 @@ module tb_abt_seq;
   // The restore streams own their transform paths from RESTORE entry to the block end of the pass.
   bit paths_expected = 1'b0;
   bit pass_in_block = 1'b0;
+  int pass_cycle = 0;
 
   task automatic check_restore_paths(bit entry);
     if (state != ST_RESTORE) paths_expected = 1'b0;
     else if (entry) paths_expected = snap_restore;
     else if (timebase.blk_start && pass_in_block) paths_expected = 1'b0;
     if (timebase.blk_start) pass_in_block = 1'b0;
-    if (snap_pass) pass_in_block = 1'b1;
+    if (snap_pass) begin
+      pass_in_block = 1'b1;
+      pass_cycle = cycles;
+    end
     check(ctl.restore_paths == paths_expected, $sformatf(
           "restore_paths %0b, expected %0b", ctl.restore_paths, paths_expected));
   endtask
@@ -527,6 +542,9 @@ module tb_abt_seq;
     wait_state(ST_RESTORE, 2, "retrain request");
     wait_state(ST_DATA, 40, "restore");
     latency = cycles - start;
+    check(cycles - pass_cycle == refill_blocks() * block_cycles() + 2, $sformatf(
+          "DATA %0d cycles after the pass, expected %0d refill blocks", cycles - pass_cycle,
+          refill_blocks()));
   endtask
 
   // TESTS
@@ -605,9 +623,8 @@ module tb_abt_seq;
       wait_blocks(cfg.restore_window);
     end
     $display("fast retrain at %s: worst %0d cycles from request to DATA", rate.name(), worst);
-    if (rate == RATE_5G) begin
-      check(worst <= FastRetrainLimit, $sformatf("fast retrain took %0d cycles", worst));
-    end
+    check(worst <= ((rate == RATE_5G) ? FastRetrainLimit5g : FastRetrainLimit2g5), $sformatf(
+          "fast retrain took %0d cycles at %s", worst, rate.name()));
   endtask
 
   task automatic test_check_failure();
@@ -698,10 +715,10 @@ module tb_abt_seq;
     @(negedge clk);
     pcs_retrain = 1'b0;
     wait_state(ST_RESTORE, 1, "retrain after the boundary");
-    wait_state(ST_DATA, RefillBlocks + 1, "skipped restore");
+    wait_state(ST_DATA, refill_blocks() + 1, "skipped restore");
     $display("retrain after a capture boundary: %0d cycles to DATA", cycles - start);
     check(restores == restores_before, "restore requested after a capture boundary");
-    check(cycles - start <= (RefillBlocks + 1) * ((timebase.rate == RATE_5G) ? 64 : 128) + 1,
+    check(cycles - start <= (refill_blocks() + 1) * block_cycles() + 1,
           "skipped restore too slow");
     check(store_capturing && ctl.freeze == '1 && !ctl.echo_adapt, "freeze kept until capture end");
     while (store_capturing) @(negedge clk);
