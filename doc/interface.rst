@@ -475,8 +475,10 @@ rate, echo partitions and role from the registers. With a valid snapshot whose
 header matches them, the block goes to RESTORE, checks every record and loads
 the set, then enters DATA. A restore either loads the whole set or refuses.
 A refusal raises the restore-refused interrupt and falls back to full training.
-Fast retrain at 5G reaches DATA within 1,536 cycles of the request when the
-snapshot is valid.
+When the snapshot is valid, fast retrain raises ``pcs_rx_valid_o`` within 4 us
+of the request, which is 1,536 cycles at 5G and 1,600 cycles at 2.5G. By the
+sequencer's budget it takes at most 1,282 cycles at 5G and 1,538 at 2.5G,
+whatever the block phase of the request and the number of echo partitions.
 
 After a restore the MSE must come within the restore margin of the MSE stored
 in the snapshot within the restore window. If it does not, the block falls back
