@@ -540,9 +540,11 @@ others for every partition count. The request's block phase is the only other
 term, so the worst case is a request just after a block end. A request after a
 capture boundary skips the store and reaches DATA within 448 cycles at 5G and
 640 at 2.5G. The sequencer bench models the store with a pass 896 cycles after
-``snap_restore_o`` at both rates, the slowest of either. In the link the whole
-chain is measured by the fast-retrain tests of the top-level bench (known
-issues, Trained-link tests).
+``snap_restore_o`` at both rates, the slowest of either. In the link,
+``top_retrain_sweep_2g5_s1`` measured 1,284 to 1,537 cycles from the request
+to ``pcs_rx_valid_o`` over eight block phases with ``echo_parts`` 1, 3, 5 and
+8 (1,284 to 1,402 with the four-block load), and ``top_retrain_sweep_5g_s2``
+1,159 to 1,279 cycles.
 
 Note that ``mse_i`` is a 128-symbol average at the equalizer output, which
 the first fully restored symbol reaches 339 cycles after the pass at 5G and
