@@ -139,15 +139,15 @@ module abt_snap_load
     return (rate == RATE_5G) || lane_active(rate, parts, lane);
   endfunction
 
-  // First group from group on whose lane of the stream is loaded, or Groups.
+  // Lowest group at or above group whose lane of the stream is loaded, else Groups
   function automatic logic [GroupW-1:0] group_from(rate_e rate, logic [3:0] parts, int stream,
                                                    logic [GroupW-1:0] group);
     logic [GroupW-1:0] found;
     found = GroupW'(Groups);
     for (int candidate = Groups - 1; candidate >= 0; candidate--) begin
-      if ((GroupW'(candidate) >= group) && lane_loaded(rate, parts, group_lane(
-              GroupW'(candidate), stream
-          ))) begin
+      if ((GroupW'(candidate) >= group) && lane_loaded(
+              rate, parts, group_lane(GroupW'(candidate), stream)
+          )) begin
         found = GroupW'(candidate);
       end
     end
@@ -172,8 +172,8 @@ module abt_snap_load
 
   always_comb begin
     for (int stream = 0; stream < NUM_RES_STREAMS; stream++) begin
-      group_next[stream] = group_live(group_q[stream]) ? group_from(
-          rate_q, parts_q, stream, group_q[stream] + 1'b1) : GroupW'(Groups);
+      group_next[stream] = group_live(group_q[stream]) ?
+          group_from(rate_q, parts_q, stream, group_q[stream] + 1'b1) : GroupW'(Groups);
       group_block[stream] = (state_q == LoadWait) ? group_q[stream] : group_next[stream];
     end
     last_block = (state_q == LoadGroups);
@@ -266,8 +266,11 @@ module abt_snap_load
   assign read_stream = load_cycle[StreamW-1:0];
   assign read_row = load_cycle[StreamW+:2];
   assign read_lane = group_lane(group_q[read_stream], int'(read_stream));
-  assign read_valid = group_block_q && (load_cycle < CYCLE_W'(ReadCycles)) &&
-      group_live(group_q[read_stream]) && lane_active(rate_q, parts_q, read_lane) && !abort_i;
+  assign read_valid = group_block_q && (load_cycle < CYCLE_W'(ReadCycles)) && group_live(
+      group_q[read_stream]
+  ) && lane_active(
+      rate_q, parts_q, read_lane
+  ) && !abort_i;
 
   assign ram_en_o = read_valid;
   assign ram_addr_o = {read_lane, read_row};
