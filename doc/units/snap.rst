@@ -301,7 +301,7 @@ The schedule depends on the rate:
 ===== ============ ============ ======================================
 Rate  Active lanes Load blocks  Busiest streams
 ===== ============ ============ ======================================
-5G    32 to 56     7            every stream, one lane per group
+5G    28 to 56     7            every stream, one lane per group
 2.5G  16 or 20     4            0, 2, 4 and 6 (4 lanes each)
 2.5G  24 or 28     5            0, 2, 4 and 6 (5 lanes each)
 ===== ============ ============ ======================================
@@ -338,12 +338,12 @@ AGC gains, DC offsets and frequency term are loaded in the same cycle
 (``ffe_load_o``, ``conv_load_o``, ``freq_load_o``), and ``mse_ref_o`` takes the
 stored MSE.
 
-The first load block starts in the first block cycle 60 after the verify pass.
-With ``restore_i`` in block cycle 0, the pass of a full set (245 cycles at 5G,
-133 at 2.5G) comes before block cycle 60 of the fourth block at 5G and of the
-second block at 2.5G, so the load starts there. At 5G a set of 40 active
-lanes or fewer (``echo_parts`` up to 4) passes a block earlier, and its
-restore takes 767 cycles.
+The first load block starts in the first block cycle 60 after the verify has
+passed. With ``restore_i`` in block cycle 0, the verify of a full set (245
+cycles at 5G, 133 at 2.5G) ends before block cycle 60 of the fourth block at
+5G and of the second block at 2.5G, so the load starts there. At 5G the
+verify of 40 active lanes or fewer (``echo_parts`` up to 4) ends a block
+earlier, and the restore takes 767 cycles.
 
 ======================== ========== ============= ================================
 Step, ``restore_i`` in   5G, 44 to  2.5G, 24 or   2.5G, 16 or 20
@@ -358,9 +358,10 @@ tail to the block end    131        67            67
 The tail runs from the end of the last load block (block cycle 59) to the end
 of the block that merges it. The snapshot bench measured these figures in
 ``snap_5g_full_s3``, ``snap_2g5_full_s5`` and ``snap_2g5_one_s6`` (767 cycles
-at 5G in ``snap_5g_s1``), and the
-canceller chain bench measured 831 cycles in ``canceller_snap_full_5g_s3`` and
-895 in ``canceller_snap_2g5_s2``.
+at 5G in ``snap_5g_s1``), and the canceller chain bench measured 831 cycles in
+``canceller_snap_full_5g_s3`` and 895 in ``canceller_snap_2g5_s2``. The chain
+bench fails a pass in any other cycle than this schedule gives, and the
+snapshot bench a later one.
 
 APB window
 ----------
