@@ -551,7 +551,10 @@ cancellation rises by up to 1.0 dB between the two windows, while the
 re-convergence gear and then the tracking step adapt. In
 ``top_parts_10m_2g5_s2`` (55.1, 56.1, 54.4 and 55.4 dB in DATA) the later
 window after the restore went from 53.0, 54.2, 53.1 and 54.5 dB to 53.6, 55.2,
-53.6 and 54.9 dB. The snapshot was taken eight blocks before the request,
+53.6 and 54.9 dB. With the 2.5G load and refill of Load (above) and of the
+sequencer note, the same test gives 55.1, 56.0, 54.4 and 55.3 dB in DATA and
+53.5, 55.3, 54.4 and 54.9 dB in the later window. The snapshot was taken eight
+blocks before the request,
 and the test does not separate its age from the rest. In
 ``canceller_snap_5g_s1`` the lowest lane's agreement of restored and held
 coefficients rose from 53.3 to 55.5 dB and the mean from 56.6 to 59.2 dB, on
