@@ -171,6 +171,8 @@ Taps are written in this order of priority:
    Reset does the same. Where the pin of pair A is -1.0, its main tap is set
    to -1.0 instead. The pin is on from the restart of LISTEN in a slave, so
    the slave's pair A takes the sign there, while reset and IDLE leave 1.0.
+   A slave's entry to AGC (``ctl_i.role`` is ``ROLE_SLAVE``) leaves every
+   pair's taps as LISTEN trained them (see Start-up).
 2. ``ffe_load_i`` loads all 128 FFE taps from ``ffe_load_taps_i`` in one
    cycle, with the accumulator bits below s1.14 cleared. It is taken in any
    cycle, advance or not. A load of the least-squares start writes the FFE
@@ -223,6 +225,25 @@ Three settings decide whether the 100 m channel trains:
   0 dB for over 100,000 symbols. A
   master, and pairs B to D of a slave, adapt ``c_10`` and need the target only
   for the input range.
+
+A slave trains its equalizers in LISTEN, on the partner's signal with its
+own transmitter silent, and keeps those taps over its entry to AGC. AGC, ECHO
+and NEXT do not adapt them, so TIMING starts from equalizers that already
+decide the partner's symbols, at a phase that the held frequency has moved
+by up to about 0.3 UI since LISTEN and that the timing loop then trims back
+(timing note, The phase trim of TIMING). The entry to LISTEN restarts every
+pair, so a fallback still trains from the unit impulse. While a slave
+restarted its taps on AGC entry as a master does, pair A decided wrongly
+through most of TIMING at 5G, the timing detector's target walked the phase
+by a whole symbol meanwhile, and the other pairs trained again from the unit
+impulse on that moving phase. In ``top_link_slave_0ppm_s6`` pair 1 lost its
+training in the walk and never followed the partner again, so EQ ran to its
+limit and the link fell back. ``rxeq_keep_listen_s1`` trains every pair on
+PAM2 through one post-cursor in a slave's LISTEN and checks that a slave's
+entry to AGC leaves all FFE and DFE taps as they were, that its entry to
+LISTEN and a master's entry to AGC restart every pair, and that every pair
+had left the restart taps before each entry. The unit before this change
+fails the first check on all four pairs.
 
 ``dv/unit/rxeq/startup_study.py`` runs the reference equalizer on the committed
 channels with the partner's PAM2 through the cable, ADC noise from the channel

@@ -60,8 +60,10 @@ module abt_rxeq
   logic train_state;
   logic early_state;  // before the equalizer phase, when an export is void
   logic init_taps;
+  logic listen_kept;  // a slave's entry to AGC, which the taps of LISTEN outlive
 
   assign init_taps   = (ctl_i.state == ST_IDLE) || ctl_i.pipe_restart;
+  assign listen_kept = ctl_i.pipe_restart && (ctl_i.state == ST_AGC) && (ctl_i.role == ROLE_SLAVE);
   assign train_state = !(ctl_i.state inside {ST_EXCHANGE, ST_DATA, ST_RESTORE});
   assign early_state = !(ctl_i.state inside {ST_EQ, ST_EXCHANGE, ST_DATA, ST_RESTORE});
 
@@ -231,7 +233,10 @@ module abt_rxeq
 
     // A pair that follows its own decisions starts again from the unit impulse, with its start
     // owed in full, because its own decisions would identify nothing but the DFE loop.
-    assign init_pair = init_taps || restart[p];
+    // A slave keeps the taps it trained in LISTEN over its entry to AGC, so that pair A decides
+    // the partner's symbols in TIMING, where the timing detector's target needs right decisions.
+    // The entry to LISTEN restarts every pair, so a fallback still starts afresh.
+    assign init_pair = (init_taps && !listen_kept) || restart[p];
     assign load = start_load[p] && !init_pair;
 
     // A pair with inverted decisions takes its own FFE taps negated, which turns its decisions.
