@@ -175,6 +175,8 @@ the simulator's figures.
        first capture trains fully instead of restoring the old cable's set.
      - ``snap_5g_s1`` to ``snap_random_s4`` (invalidation on the pipeline
        restart), ``seq_s1`` (fallback without RESTORE in the new training),
+       ``top_snap_stale_fallback_10m_5g_s1`` (retrain on the new cable after
+       the failed check, before its first capture), ``top_snap_stale_stop_*``,
        ``top_restore_recheck_s1``, ``top_cable_swap_s1``; with the register
        defaults and a relink on the new cable
        ``top_cable_swap_trained_10m_5g_s1`` and

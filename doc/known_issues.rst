@@ -57,17 +57,9 @@ data_pair_failure                                  Found and fixed in the sequen
 data_mse_swing                                     With no disturbance, the short-term MSE of a 10 m link at 5G in DATA once moved between 0x021B and 0x0C7D on pair 0 and between 0x0691 and 0x2D75 on pair 1 in consecutive reads 50 blocks apart, and the jump check of that tree froze some pair in 7 of 8 such reads. On the tree of the block MSE jump check it is not seen: over 120,000 undisturbed DATA symbols of top_link_master_10m_5g_long_s1 the short-term MSE stayed under 0x00C8 and the block MSE under 0x0116 (long-term 0x0022 to 0x006B), and the reads of top_mse_jump_trained_10m_5g_s1 lie between 0x001E and 0x0073. The cause of the earlier swing was not traced, so the line stays until a run shows what removed it. The slow slicer error that it followed has shrunk since the least-squares start of the equalizer (the 128-symbol mean carries 2.3 to 19 % of the error power on the 10 m link at 5G, against 43 to 75 % before; receive equalizer note, Slow slicer error), which is the likeliest cause, but no run of the old tree was repeated to show it.
 top_retrain_trained_100m_2g5_s1                    The fast retrain of the 100 m link at 2.5G raises pcs_rx_valid_o 2,192 cycles after the request (DATA after 2,190), against the requirement of 1,600 cycles (4 µs). Every other check of the test passes. It fails until the 2.5G restore meets that limit (top_retrain_sweep_2g5_s1).
 top_retrain_capture_trained_at_100m_2g5_s2         A request in the capture boundary cycle at 2.5G restores the old set and raises pcs_rx_valid_o 2,306 cycles after the request, against the requirement of 1,600 cycles (4 µs). It fails until the 2.5G restore meets that limit (top_retrain_sweep_2g5_s1).
-top_restore_stop_trained_10m_5g_s1                 A stop command that reaches the block while a restore loads its set (371 and 667 cycles after the entry to RESTORE at 5G, 8 echo partitions) fires direction_kept, job_in_phase, output_aligned and ring_not_full of the transform paths and restore_slot_aligned of the update after the entry to IDLE, on every stop. The block reaches IDLE, and every later training, capture and restore of the test is right, with no symbol error. The test fails until a stop ends the restore streams in every unit that they feed.
-top_restore_stop_trained_p2_10m_5g_s2              As top_restore_stop_trained_10m_5g_s1, with 2 echo partitions and stops 421 and 560 cycles into RESTORE.
-top_restore_stop_trained_p1_10m_5g_s3              As top_restore_stop_trained_10m_5g_s1, with 1 echo partition and stops 401 and 620 cycles into RESTORE.
-top_restore_stop_trained_100m_2g5_s1               As top_restore_stop_trained_10m_5g_s1 at 2.5G on the 100 m channel, with 8 echo partitions and stops 229 and 1,029 cycles into RESTORE (direction_kept, job_in_phase and restore_slot_aligned).
-top_restore_stop_trained_p5_10m_2g5_s2             As top_restore_stop_trained_10m_5g_s1 at 2.5G on the 10 m channel, with ECHO_PARTS 5 (3 active echo partitions) and stops 503 and 802 cycles into RESTORE.
 top_jump_stop_trained_10m_5g_s1                    A pair frozen on an MSE jump (six blocks without the partner's signal) still reads frozen in STATUS.FREEZE in IDLE after a stop command, in the reads from 24 cycles after the command to about 400 cycles after it (17 of 37 reads in IDLE), because the hold that the jump loaded runs on. The interface specification ends every jump freeze on leaving DATA. The test fails until the hold of a jump ends with DATA.
 top_jump_stop_restart_trained_10m_5g_s2            As top_jump_stop_trained_10m_5g_s1, with a start command as soon as the stop has completed, so the jump freeze is carried into AGC (17 of 35 STATUS reads show the pair frozen, no ADC sample clipped).
 top_jump_stop_trained_100m_2g5_s1                  As top_jump_stop_trained_10m_5g_s1 at 2.5G on the 100 m channel: the pair reads frozen in 35 of 73 reads in IDLE, from 35 cycles after the stop command on.
 top_jump_stop_restart_trained_100m_2g5_s2          As top_jump_stop_restart_trained_10m_5g_s2 at 2.5G on the 100 m channel: the pair reads frozen in IDLE and in AGC in 35 of 72 reads.
 top_jump_thaw_trained_10m_5g_s1                    With MSE_THRESH 0xB1003000 and FREEZE 0x10000008, a pair that loses the partner's signal for two blocks and gets it back with 25.75 dB more plant noise settles at a PAIR_MSE of about 0x1300, under the EQ exit level of 0x3000 but over its held jump level of 0x1000. It freezes, then stays frozen in 70 of the 96 STATUS reads from FREEZE.HOLD + 2 blocks after its PAIR_MSE went under the EQ exit level to the end of the 100-block run, where the interface specification lets it thaw within FREEZE.HOLD blocks and adapt at the new level. The test fails until such a pair thaws.
-top_snap_stale_stop_10m_5g_s1                      A snapshot survives a stop and the next full training, which exports new DFE taps to the partner, and STATUS.SNAP_VALID still reads one in the new training. A retrain request 20 blocks into the new DATA restores that set with RESTORE_DONE, and 18,869 of 33,152 decisions are wrong while pcs_rx_valid_o is high until the post-restore check falls back. The requirements let a restore only put back the trained link or refuse. The test fails until a training invalidates the snapshot.
-top_snap_stale_stop_100m_2g5_s2                    As top_snap_stale_stop_10m_5g_s1 at 2.5G on the 100 m channel, with CMD.RETRAIN: 2,359 of 32,936 decisions wrong while pcs_rx_valid_o is high.
-top_snap_stale_fallback_10m_5g_s1                  The case of fallback_keeps_snapshot: after a cable swap from 10 m to 100 m at 5G the restore fails its MSE check and falls back, the link trains on the new cable, and a retrain request 20 blocks into DATA restores the set of the 10 m cable again, with 30,414 of 33,188 decisions wrong while pcs_rx_valid_o is high. The test fails until a fallback invalidates the snapshot.
 =================================================  ===========================================================================

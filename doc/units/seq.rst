@@ -130,7 +130,10 @@ A stop or fallback that leaves RESTORE while ``ctl_o.restore_paths`` is high,
 that is before the load has passed, also sets ``ctl_o.restore_abort`` in the
 first cycle of the new state. The transform unit and the update then drop the
 restore jobs still in flight, which the output spectra and error blocks that
-return to paths 4 to 11 would otherwise meet out of phase.
+return to paths 4 to 11 would otherwise meet out of phase. The
+``top_restore_stop_trained_*`` tests stop trained links 371 to 667 cycles into
+RESTORE at 5G and 229 to 1,029 at 2.5G, twice each, and then train, capture
+and restore again with no symbol error.
 
 Timeouts and fallback
 ~~~~~~~~~~~~~~~~~~~~~

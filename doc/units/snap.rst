@@ -358,6 +358,9 @@ precoder. An older set would give wrong decisions in DATA while
 ``pcs_rx_valid_o`` is high. The pipeline restart wins over a window write of
 the mark in the same cycle. The rows themselves are left as they are, so the
 records stay readable, and a window write of the mark validates them again.
+In ``top_snap_stale_*`` a retrain request 20 blocks into the DATA of a
+training after a stop, or after a cable swap and its fallback, finds
+``STATUS.SNAP_VALID`` low and falls back without RESTORE.
 
 Abort
 -----
