@@ -661,7 +661,7 @@ Status
      - ``pcs_rx_valid_o``
    * - 13
      - ``SNAP_VALID``
-     - a valid snapshot is stored; cleared when a training starts (entry to
+     - a valid snapshot is stored, cleared when a training starts (entry to
        LISTEN or AGC)
    * - 14
      - ``SNAP_BUSY``
