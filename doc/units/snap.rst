@@ -325,8 +325,9 @@ The transform unit appends the zero half (points 32 to 63) after ``last``.
 The row shifts of a stream are read with rows 0 and 1 and take effect from
 point 8, the first point of row 1.
 
-During a load block ``job_o`` has ``restore = 1``, names the lowest lane of
-the block and carries the epoch that tags its streams. With the appended zero
+During a load block ``job_o`` has ``restore = 1``, names the lane of stream 0
+(which has a lane in every load block at both rates) and carries the epoch
+that tags its streams. With the appended zero
 half the transform input is busy for 64 cycles from the stream start, up to the
 next block's start. The update merges each load block into the sweep that
 starts in the block after the stream (see the update note). That sweep writes

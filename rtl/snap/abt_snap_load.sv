@@ -54,9 +54,9 @@ module abt_snap_load
   logic load_last;
   rate_e rate_q;
   logic [3:0] parts_q;
-  logic [NUM_RES_STREAMS-1:0][GroupW-1:0] group_q;  // Groups when the stream has no lane left
-  logic [NUM_RES_STREAMS-1:0][GroupW-1:0] group_next;
-  logic [NUM_RES_STREAMS-1:0][GroupW-1:0] group_block;
+  logic [NUM_RES_STREAMS-1:0][Groups-1:0] left_q;  // groups still to load, per stream
+  logic [NUM_RES_STREAMS-1:0][Groups-1:0] left_next;
+  logic [NUM_RES_STREAMS-1:0][GroupW-1:0] stream_group;  // Groups when the stream has no lane left
   logic last_block;
   logic [ID_W-1:0] block_lane;
   logic [1:0] tail_last;
@@ -101,6 +101,18 @@ module abt_snap_load
     return group < GroupW'(Groups);
   endfunction
 
+  // Lowest group of a mask, or Groups.
+  function automatic logic [GroupW-1:0] lowest_group(logic [Groups-1:0] groups);
+    logic [GroupW-1:0] found;
+    found = GroupW'(Groups);
+    for (int group = Groups - 1; group >= 0; group--) begin
+      if (groups[group]) begin
+        found = GroupW'(group);
+      end
+    end
+    return found;
+  endfunction
+
   // LANE MAP
   // Pair and partition of every lane number come from constant tables, so no divider is
   // built. Numbers past the last lane map to zero.
@@ -139,19 +151,12 @@ module abt_snap_load
     return (rate == RATE_5G) || lane_active(rate, parts, lane);
   endfunction
 
-  // Lowest group at or above group whose lane of the stream is loaded, else Groups
-  function automatic logic [GroupW-1:0] group_from(rate_e rate, logic [3:0] parts, int stream,
-                                                   logic [GroupW-1:0] group);
-    logic [GroupW-1:0] found;
-    found = GroupW'(Groups);
-    for (int candidate = Groups - 1; candidate >= 0; candidate--) begin
-      if ((GroupW'(candidate) >= group) && lane_loaded(
-              rate, parts, group_lane(GroupW'(candidate), stream)
-          )) begin
-        found = GroupW'(candidate);
-      end
+  function automatic logic [Groups-1:0] loaded_groups(rate_e rate, logic [3:0] parts, int stream);
+    logic [Groups-1:0] groups;
+    for (int group = 0; group < Groups; group++) begin
+      groups[group] = lane_loaded(rate, parts, group_lane(GroupW'(group), stream));
     end
-    return found;
+    return groups;
   endfunction
 
   assign block_penultimate = timebase_i.cycle ==
@@ -170,27 +175,18 @@ module abt_snap_load
 
   // BLOCK SEQUENCE
 
+  // A stream loads the lowest group it has left, which is cleared at the end of the block.
   always_comb begin
-    for (int stream = 0; stream < NUM_RES_STREAMS; stream++) begin
-      group_next[stream] = group_live(group_q[stream]) ?
-          group_from(rate_q, parts_q, stream, group_q[stream] + 1'b1) : GroupW'(Groups);
-      group_block[stream] = (state_q == LoadWait) ? group_q[stream] : group_next[stream];
-    end
     last_block = (state_q == LoadGroups);
     for (int stream = 0; stream < NUM_RES_STREAMS; stream++) begin
-      last_block &= !group_live(group_next[stream]);
+      stream_group[stream] = lowest_group(left_q[stream]);
+      left_next[stream] = left_q[stream] & (left_q[stream] - 1'b1);
+      last_block &= (left_next[stream] == '0);
     end
   end
 
-  // The job names the lowest lane of the block.
-  always_comb begin
-    block_lane = group_lane(GroupW'(Groups), 0);
-    for (int stream = NUM_RES_STREAMS - 1; stream >= 0; stream--) begin
-      if (group_lane(group_block[stream], stream) < block_lane) begin
-        block_lane = group_lane(group_block[stream], stream);
-      end
-    end
-  end
+  // The job names the lane of stream 0, which has a lane in every load block at both rates.
+  assign block_lane = group_lane(lowest_group((state_q == LoadWait) ? left_q[0] : left_next[0]), 0);
 
   assign tail_last = (rate_q == RATE_5G) ? 2'(TailBlocks5g - 1) : 2'(TailBlocks2g5 - 1);
 
@@ -199,7 +195,7 @@ module abt_snap_load
       state_q       <= LoadIdle;
       rate_q        <= RATE_5G;
       parts_q       <= '0;
-      group_q       <= '0;
+      left_q        <= '0;
       tail_q        <= '0;
       job_q         <= '0;
       group_block_q <= 1'b0;
@@ -218,7 +214,7 @@ module abt_snap_load
               rate_q  <= rate_i;
               parts_q <= echo_parts_i;
               for (int stream = 0; stream < NUM_RES_STREAMS; stream++) begin
-                group_q[stream] <= group_from(rate_i, echo_parts_i, stream, '0);
+                left_q[stream] <= loaded_groups(rate_i, echo_parts_i, stream);
               end
             end
           end
@@ -236,7 +232,9 @@ module abt_snap_load
                 job_q.pair    <= LanePair[block_lane];
                 job_q.part    <= LanePart[block_lane];
                 job_q.epoch   <= TAG_EPOCH_W'(timebase_i.epoch + 1'b1);
-                group_q       <= group_block;
+                if (state_q == LoadGroups) begin
+                  left_q <= left_next;
+                end
               end
             end
           end
@@ -265,9 +263,9 @@ module abt_snap_load
 
   assign read_stream = load_cycle[StreamW-1:0];
   assign read_row = load_cycle[StreamW+:2];
-  assign read_lane = group_lane(group_q[read_stream], int'(read_stream));
+  assign read_lane = group_lane(stream_group[read_stream], int'(read_stream));
   assign read_valid = group_block_q && (load_cycle < CYCLE_W'(ReadCycles)) && group_live(
-      group_q[read_stream]
+      stream_group[read_stream]
   ) && lane_active(
       rate_q, parts_q, read_lane
   ) && !abort_i;
@@ -337,8 +335,8 @@ module abt_snap_load
           logic [ID_W-1:0] lane;
           logic            live;
           logic            active;
-          lane   = group_lane(group_q[stream], stream);
-          live   = group_live(group_q[stream]);
+          lane   = group_lane(stream_group[stream], stream);
+          live   = group_live(stream_group[stream]);
           active = live && lane_active(rate_q, parts_q, lane);
           stream_live_q[stream]      <= live;
           stream_active_q[stream]    <= active;
