@@ -171,7 +171,9 @@ changes of this tree, with three at a time, where 73 passed.
 | `top_cable_swap_trained_100m_2g5` | 6 of 6 | none | 6 of 6 |
 | `top_mse_jump_trained_10m_5g` | 6 of 6 | none | 5 of 6 |
 
-The failing seeds are listed in the known issues.
+The failing seeds are listed in the known issues. With the present 2.5G restore schedule the
+2.5G retrain lines alone (`top_retrain_trained_100m_2g5`, seeds 1 to 6, two at a time) again
+passed 5 of 6, with seed 2 failing on pair 1's MSE.
 
 The tool that runs each step, and its version, is listed in [tools/README.rst](tools/README.rst).
 Failing tests that are accepted for now are listed in
