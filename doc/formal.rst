@@ -69,26 +69,32 @@ Proof                  Unit   Property                                          
 prover reaches the state within its depth, and fails otherwise.
 
 ``make formal FORMAL_JOBS=2`` on this tree passed all ten (nine proofs and the
-cover) in 13 min 29 s of wall time, with two at a time on a shared 8-core
-machine whose load average was 42 to 55. The times below are each one's own,
-from the same run. The previous tree's nine proofs took 3 min 5 s at a lower
-load, with ``snap_capture`` in 27 s and ``snap_capture_crc`` in 120 s. At this
-load ``snap_capture_crc`` used 490 s of the 660 s it then had, so both long proofs
-now have 1,800 s.
+cover) in about 14 min of wall time, with two at a time on a shared 8-core
+machine whose load average was about 38. The times below are each one's own,
+from the same run. An earlier tree's nine proofs took 3 min 5 s at a lower
+load, with ``snap_capture`` in 27 s and ``snap_capture_crc`` in 120 s. At a
+load of 42 to 55 ``snap_capture_crc`` used 490 s of the 660 s it then had, so
+both long proofs now have 1,800 s.
+
+The restore load's schedule weighs on ``snap_verify`` although that proof does
+not look at the load, because its script keeps the whole store. A form of the
+2.5G schedule that searched the lane tables for each stream's next group made
+it take 560 s at this load, beyond its 300 s, and the form with a mask of the
+groups left per stream takes 185 s.
 
 ====================== ======
 Proof                  Time
 ====================== ======
-``thp_swap``           111 s
-``thp_bypass``         12 s
-``thp_algebra``        8 s
-``thp_model``          223 s
-``snap_verify``        105 s
-``snap_load``          107 s
-``snap_owner``         69 s
-``snap_capture``       108 s
-``snap_capture_crc``   490 s
-``snap_capture_meet``  349 s
+``thp_swap``           107 s
+``thp_bypass``         18 s
+``thp_algebra``        12 s
+``thp_model``          212 s
+``snap_verify``        185 s
+``snap_load``          170 s
+``snap_owner``         84 s
+``snap_capture``       129 s
+``snap_capture_crc``   544 s
+``snap_capture_meet``  355 s
 ====================== ======
 
 THP precoder
