@@ -517,8 +517,9 @@ end after 385 cycles, 13 cycles after the last stage. At 2.5G three blocks end
 after 385 cycles and four after 513, 12 cycles after the last stage. The count
 follows ``timebase_o.rate``.
 
-The fast retrain must reach DATA within 4 us of the request, which is 1,536
-cycles at 5G by the requirement's own figure and 1,600 cycles at 2.5G. The
+The fast retrain must put the link back in service (``pcs_rx_valid_o``) within
+4 us of the request, which is 1,536 cycles at 5G by the requirement's own
+figure and 1,600 cycles at 2.5G. The
 restore runs from ``snap_restore_o`` in the first cycle of RESTORE to
 ``snap_pass_i`` as the snapshot store note (Load) gives it, and
 ``pcs_rx_valid_o`` follows the DATA entry by two cycles (deskew note).
@@ -611,9 +612,9 @@ pulse shorter than a cycle is never seen by ``disable iff``.
 
 ``dv/unit/seq/tb_abt_seq.sv`` checks the control word in every cycle against
 the table above, with a model of the snapshot store that answers like the
-real one (pass in the last cycle of the 14th block at 5G and of the 7th at 2.5G, capture done after
-one block per active partition plus two). It walks a slave at 2.5G and a
-master and a slave at 5G from IDLE to DATA and checks:
+real one (pass in the last cycle of the 14th block at 5G and of the 7th at
+2.5G, capture done after one block per active partition plus two). It walks a
+slave at 2.5G and a master and a slave at 5G from IDLE to DATA and checks:
 
 * the rate switch on entry to LISTEN, the AGC in the first ``agc_blocks``
   blocks of LISTEN and TIMING, proceed without lock, state lengths for AGC,
