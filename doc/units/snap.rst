@@ -477,7 +477,11 @@ runs:
 
 The test list runs it at 5G and 2.5G with random and full partition sets
 (``snap_*``), and at 2.5G with ``echo_parts`` 8 and 1 (``snap_2g5_full_s5``,
-``snap_2g5_one_s6``) for the five-block and four-block loads.
+``snap_2g5_one_s6``) for the five-block and four-block loads. All six pass in
+the simulator and under Verilator (``make coverage``). On the RTL before the
+2.5G load schedule the two new tests fail on the load block of a lane (lane 12
+in block 1 where the schedule gives block 0, and lane 9 likewise), and
+``canceller_snap_2g5_s2`` fails on its pass time.
 
 The canceller chain bench (``canceller_snap_*``) captures random decaying
 responses, reads the records back through the window and compares their
