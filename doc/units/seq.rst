@@ -677,6 +677,8 @@ slave at 2.5G and a master and a slave at 5G from IDLE to DATA and checks:
   ``capture_auto`` set.
 
 It runs as ``seq_s1`` and passes in the simulator and under Verilator 5.052.
+On the RTL with six refill blocks at 2.5G it fails on the refill check (DATA
+770 cycles after the pass).
 Nine one-line faults in the stop, command and AGC logic were each caught by
 it, and so was a copy of the RTL without the re-convergence gear.
 
