@@ -55,7 +55,7 @@ spectrum and error block joins its path at its next ``first``, so the tail of a
 block cut by the change is dropped.
 
 The paths must be given back at the pass. Held for the whole of RESTORE, the
-six refill blocks included, they left the first blocks of DATA uncancelled, and
+refill blocks included, they left the first blocks of DATA uncancelled, and
 every pair made 129 to 163 symbol errors from the first DATA symbol in
 ``top_parts_10m_5g_s1``.
 
