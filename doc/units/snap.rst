@@ -325,8 +325,9 @@ The transform unit appends the zero half (points 32 to 63) after ``last``.
 The row shifts of a stream are read with rows 0 and 1 and take effect from
 point 8, the first point of row 1.
 
-During a load block ``job_o`` has ``restore = 1``, names the lowest lane of
-the block and carries the epoch that tags its streams. With the appended zero
+During a load block ``job_o`` has ``restore = 1``, names the lane of stream 0
+(which has a lane in every load block at both rates) and carries the epoch
+that tags its streams. With the appended zero
 half the transform input is busy for 64 cycles from the stream start, up to the
 next block's start. The update merges each load block into the sweep that
 starts in the block after the stream (see the update note). That sweep writes
@@ -507,7 +508,11 @@ runs:
 
 The test list runs it at 5G and 2.5G with random and full partition sets
 (``snap_*``), and at 2.5G with ``echo_parts`` 8 and 1 (``snap_2g5_full_s5``,
-``snap_2g5_one_s6``) for the five-block and four-block loads.
+``snap_2g5_one_s6``) for the five-block and four-block loads. All six pass in
+the simulator and under Verilator (``make coverage``). On the RTL before the
+2.5G load schedule the two new tests fail on the load block of a lane (lane 12
+in block 1 where the schedule gives block 0, and lane 9 likewise), and
+``canceller_snap_2g5_s2`` fails on its pass time.
 
 The canceller chain bench (``canceller_snap_*``) captures random decaying
 responses, reads the records back through the window and compares their

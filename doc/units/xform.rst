@@ -62,7 +62,7 @@ column was selected. A stop early in RESTORE, before the load, thus leaves
 the output and error jobs that started before RESTORE to finish.
 
 The paths must be given back at the pass. Held for the whole of RESTORE, the
-six refill blocks included, they left the first blocks of DATA uncancelled, and
+refill blocks included, they left the first blocks of DATA uncancelled, and
 every pair made 129 to 163 symbol errors from the first DATA symbol in
 ``top_parts_10m_5g_s1``.
 
