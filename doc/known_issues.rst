@@ -36,6 +36,8 @@ model_high_snr                The requirement's reference is the double-precisio
 fallback_keeps_snapshot       Found by reasoning: a fallback leaves the snapshot valid, also after a failed post-restore check. After a cable swap the link trains again on the new cable, and a retrain request in DATA before its first capture (4,096 blocks with the reset value of CAPTURE.PERIOD) restores the old cable's snapshot once more, which fails the MSE check after RESTORE.WINDOW blocks of wrong decisions and falls back to full training again. top_cable_swap_trained_10m_5g_s1 sends no retrain on the new cable, and top_snap_stale_fallback_10m_5g_s1 now shows the case. Clearing the valid flag on a failed check would send such a request straight to the fallback.
 jump_margin_100m              The MSE jump check has little room on pair 1 of the 100 m link at 5G, whose long-term MSE (0x0701 to 0x07BD, -15.4 dB) lies 1.3 dB under the EQ exit level. In 200,000 undisturbed DATA symbols its block MSE came within 0.89 dB of its jump level (0x1013 against 0x13BB, top_link_master_5g_long_s1), while a pair that loses its signal reaches at most about 0x56A7 there, 6.2 dB over the level at that pair's highest long-term MSE. The two needs leave about 1.2 dB to share on that pair whatever the register values, so another draw or a longer run can freeze it for a hold without an event. On the 10 m link the lost pair's block MSE reached only 0x422D, 6.17 dB over the floor (top_mse_jump_trained_10m_5g_s1, pair 2), which bounds the floor from above. Only pair 2 of seed 1 was disturbed in the jump tests, and no other seed was run.
 top_retrain_sweep_2g5_s1      At 2.5G the fast retrain raises pcs_rx_valid_o 2,180 to 2,305 cycles after pcs_retrain_i over eight request phases of the block and 1 to 4 active echo partitions (ECHO_PARTS 1, 3, 5 and 8), against the requirement of 4 µs, 1,600 cycles at 400 MHz. The same sweep at 5G (top_retrain_sweep_5g_s2) stays within 1,279 cycles of the 1,536. The test fails until the 2.5G restore meets 1,600 cycles.
+top_parts_10m_2g5_s2          The restore of the 10 m link at 2.5G with ECHO_PARTS 7 raises pcs_rx_valid_o 2,210 cycles after the request, against the requirement of 1,600 cycles (4 µs). Every other check of the test passes. It fails until the 2.5G restore meets that limit (top_retrain_sweep_2g5_s1).
+top_parts_2g5_below_s4        As top_parts_10m_2g5_s2 with ECHO_PARTS 4: 2,290 cycles to pcs_rx_valid_o against 1,600.
 ============================  ==========================================================================
 
 Trained-link tests

@@ -9,6 +9,7 @@ package abt_top_partition_tests_pkg;
   localparam int NUM_RECORDS = 60;
   localparam int ROW_WORDS = 7;  // window words that carry row bits
   localparam int RESTORE_LIMIT = 1536;  // cycles from request to DATA at 5G
+  localparam int RESTORE_LIMIT_2G5 = 1600;  // cycles from request to pcs_rx_valid_o at 2.5G
   localparam int RECOVERY_SYMBOLS = 4096;  // MSE back within 1 dB after a restore
   localparam real MIN_CANCEL_DB = 50.0;
   localparam real MSE_RECOVERY_DB = 1.0;
@@ -910,6 +911,7 @@ package abt_top_partition_tests_pkg;
     longint                                 data_symbols;
     longint                                 request;
     longint                                 latency;
+    longint                                 valid_at;
     int unsigned                            restores;
     int unsigned                            datas;
     int                                     echo_parts;
@@ -993,6 +995,12 @@ package abt_top_partition_tests_pkg;
     if (!slow)
       check(latency <= RESTORE_LIMIT, $sformatf(
             "restore took %0d cycles from request to DATA, limit %0d", latency, RESTORE_LIMIT));
+    else begin
+      abt_top_corner_tests_pkg::wait_valid(env, 8 * block_cycles, valid_at);
+      check(valid_at >= 0 && valid_at - request <= RESTORE_LIMIT_2G5, $sformatf(
+            "restore took %0d cycles from request to pcs_rx_valid_o, limit %0d",
+            valid_at - request, RESTORE_LIMIT_2G5));
+    end
 
     // symbol by symbol, to place any errors after the refill
     first_error = -1;
@@ -1051,6 +1059,8 @@ package abt_top_partition_tests_pkg;
     print_link_results(env, slow, echo_parts, cancel_next, cancel_data, bound, snr, model_snr,
                        formats_snr, errors_before, checked_before);
     $display("  request to DATA:                 %0d cycles", latency);
+    if (slow) $display("  request to pcs_rx_valid_o:       %0d cycles, limit %0d", valid_at - request,
+                       RESTORE_LIMIT_2G5);
     $display(
         "  symbol errors after the restore: %0d %0d %0d %0d, of them %0d %0d %0d %0d in the first 4,096 symbols",
         env.sink.errors[0] - errors_before[0], env.sink.errors[1] - errors_before[1],
