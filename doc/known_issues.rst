@@ -64,11 +64,6 @@ top_restore_stop_trained_p2_10m_5g_s2              As top_restore_stop_trained_1
 top_restore_stop_trained_p1_10m_5g_s3              As top_restore_stop_trained_10m_5g_s1, with 1 echo partition and stops 401 and 620 cycles into RESTORE.
 top_restore_stop_trained_100m_2g5_s1               As top_restore_stop_trained_10m_5g_s1 at 2.5G on the 100 m channel, with 8 echo partitions and stops 229 and 1,029 cycles into RESTORE (direction_kept, job_in_phase and restore_slot_aligned).
 top_restore_stop_trained_p5_10m_2g5_s2             As top_restore_stop_trained_10m_5g_s1 at 2.5G on the 10 m channel, with ECHO_PARTS 5 (3 active echo partitions) and stops 503 and 802 cycles into RESTORE.
-top_jump_stop_trained_10m_5g_s1                    A pair frozen on an MSE jump (six blocks without the partner's signal) still reads frozen in STATUS.FREEZE in IDLE after a stop command, in the reads from 24 cycles after the command to about 400 cycles after it (17 of 37 reads in IDLE), because the hold that the jump loaded runs on. The interface specification ends every jump freeze on leaving DATA. The test fails until the hold of a jump ends with DATA.
-top_jump_stop_restart_trained_10m_5g_s2            As top_jump_stop_trained_10m_5g_s1, with a start command as soon as the stop has completed, so the jump freeze is carried into AGC (17 of 35 STATUS reads show the pair frozen, no ADC sample clipped).
-top_jump_stop_trained_100m_2g5_s1                  As top_jump_stop_trained_10m_5g_s1 at 2.5G on the 100 m channel: the pair reads frozen in 35 of 73 reads in IDLE, from 35 cycles after the stop command on.
-top_jump_stop_restart_trained_100m_2g5_s2          As top_jump_stop_restart_trained_10m_5g_s2 at 2.5G on the 100 m channel: the pair reads frozen in IDLE and in AGC in 35 of 72 reads.
-top_jump_thaw_trained_10m_5g_s1                    With MSE_THRESH 0xB1003000 and FREEZE 0x10000008, a pair that loses the partner's signal for two blocks and gets it back with 25.75 dB more plant noise settles at a PAIR_MSE of about 0x1300, under the EQ exit level of 0x3000 but over its held jump level of 0x1000. It freezes, then stays frozen in 70 of the 96 STATUS reads from FREEZE.HOLD + 2 blocks after its PAIR_MSE went under the EQ exit level to the end of the 100-block run, where the interface specification lets it thaw within FREEZE.HOLD blocks and adapt at the new level. The test fails until such a pair thaws.
 top_snap_stale_stop_10m_5g_s1                      A snapshot survives a stop and the next full training, which exports new DFE taps to the partner, and STATUS.SNAP_VALID still reads one in the new training. A retrain request 20 blocks into the new DATA restores that set with RESTORE_DONE, and 18,869 of 33,152 decisions are wrong while pcs_rx_valid_o is high until the post-restore check falls back. The requirements let a restore only put back the trained link or refuse. The test fails until a training invalidates the snapshot.
 top_snap_stale_stop_100m_2g5_s2                    As top_snap_stale_stop_10m_5g_s1 at 2.5G on the 100 m channel, with CMD.RETRAIN: 2,359 of 32,936 decisions wrong while pcs_rx_valid_o is high.
 top_snap_stale_fallback_10m_5g_s1                  The case of fallback_keeps_snapshot: after a cable swap from 10 m to 100 m at 5G the restore fails its MSE check and falls back, the link trains on the new cable, and a retrain request 20 blocks into DATA restores the set of the 10 m cable again, with 30,414 of 33,188 decisions wrong while pcs_rx_valid_o is high. The test fails until a fallback invalidates the snapshot.
