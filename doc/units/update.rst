@@ -39,9 +39,9 @@ Port               Dir   Function
 ``con_i``          in    constraint and FFE tap results from the transform unit
 ``ctl_i``          in    ``state``, ``echo_parts``, ``rate``, ``echo_adapt``,
                          ``next_adapt``, ``mu_echo``, ``mu_next``, ``freeze``,
-                         ``err_src``, ``pipe_restart``, ``con_hold``
+                         ``err_src``, ``pipe_restart``, ``con_hold``, ``restore_abort``
 ``snap_job_i``     in    capture jobs (suppress the constraint launch and the borrow),
-                         restore group
+                         restore jobs (their epoch)
 ``cap_o``          out   first partition being captured, slot order
 ``cap_fft_o``      out   second partition being captured, 7 cycles after ``cap_o``
 ``res_i``          in    restored spectra from the restore FFTs, slot order

@@ -44,8 +44,10 @@ keep coming, are dropped at the path inputs, and a restore stream outside it is
 an assertion. A job
 cut by the change of state leaves a damaged block, which no unit uses because
 nothing adapts in RESTORE. The change of direction on paths 4..7 needs those
-paths idle for two frames, which the verify pass of the snapshot store gives at
-the start and its three-block tail at the end. ``con_i`` and ``cap_i`` must not
+paths free of jobs in flight. The verify pass of the snapshot store gives that
+at the start. At the end the load schedule leaves more than the 179 cycles that
+a job stays in a path (115 + 64) between the last restore input and the first
+inverse job after the pass, at both rates. ``con_i`` and ``cap_i`` must not
 be valid in the same cycle, nor ``cap_fft_i`` with the turnaround or ``ffe_i``.
 Path 13 changes direction for a capture, so ``cap_fft_i`` may start only once
 its last forward job has left the path (115 + 64 cycles after that job's first
@@ -105,7 +107,7 @@ Port              Dir   Function
                         path order
 ``res_o``         out   restored coefficient spectra, slot order
 ``timebase_i``    in    ``blk_start``, ``cycle``, ``epoch`` and ``rate`` are used
-``ctl_i``         in    ``state`` and ``pipe_restart``
+``ctl_i``         in    ``pipe_restart``, ``restore_paths`` and ``restore_abort``
 ``snap_job_i``    in    not used
 ================= ===== ==============================================================
 
