@@ -50,6 +50,15 @@ they name were run in the simulator on the tree of the change.
 three long link tests also passed under Verilator, the top-level ones with
 the simulator's figures.
 
+Rows R41 to R51 review, from the specification alone, the separate clip and
+jump holds with the re-arm after a thaw, the snapshot cleared at every
+training start, the abort of a restore load, the packed 2.5G restore load
+with four refill blocks, the reset synchronizer of ``clk_i``, the APB clock
+and crossing bounds, and the sweep's stage 0 formed in the update. R41 to R45
+give the cases worked with no fault and the tests that cover them, R46 and R47
+are faults, and R48 to R51 are statements that two readers could build in
+different ways.
+
 .. list-table::
    :header-rows: 1
    :widths: 5 35 8 32 20
@@ -659,3 +668,133 @@ the simulator's figures.
      - medium
      - Not fixed. Listed in the known issues (jump_margin_100m).
      - ``top_link_master_5g_long_s1``, ``top_mse_jump_trained_100m_5g_s1``
+
+   * - R41
+     - Freeze. A clip hold and a jump hold run apart. A stop in DATA with one
+       pair frozen on a jump and one on a clip shows only the clip in the
+       first cycle of IDLE. A fallback, a retrain into RESTORE and back, a
+       rate-change refusal, the freeze limit after a restore and a clip in
+       the last cycle before a capture boundary were worked through.
+     - none
+     - The specification answers it.
+     - ``seq_s1`` (thaw at 0x1300 with block MSEs across the level, re-arm
+       when the long-term MSE reaches the short-term MSE, stop with a jump
+       and a clip), ``top_jump_thaw_trained_10m_5g_s1``,
+       ``top_jump_stop_trained_10m_5g_s1``,
+       ``top_jump_stop_restart_trained_10m_5g_s2``,
+       ``top_jump_stop_trained_100m_2g5_s1``,
+       ``top_jump_stop_restart_trained_100m_2g5_s2``
+   * - R42
+     - Snapshot validity. A retrain in the first cycle of LISTEN or AGC after
+       a fallback, or at the fallback's block end, and a capture running
+       when the restart of a fallback comes (abort and restart in one cycle
+       leave the snapshot invalid).
+     - none
+     - The specification answers it.
+     - ``snap_5g_s1`` to ``snap_random_s4`` (restart after a captured and a
+       written set), ``top_snap_stale_stop_10m_5g_s1``,
+       ``top_snap_stale_stop_100m_2g5_s2``,
+       ``top_snap_stale_fallback_10m_5g_s1``
+   * - R43
+     - Restore abort. A stop in the first cycle of RESTORE, in the verify
+       pass, in the last cycle of a load block at either rate, in the pass
+       cycle and in the refill, and the abort with a refusal or the RESTORE
+       timeout together with the pipeline restart.
+     - none
+     - The specification answers it.
+     - ``canceller_snap_abort_*`` (five stops in the load and the verify
+       pass), ``seq_s1`` (the abort pulse in every cycle),
+       ``top_restore_stop_trained_*`` (five links, two stops each)
+   * - R44
+     - The 2.5G fast retrain budget. For every ``ECHO_PARTS`` value the
+       packed load takes four blocks (16 or 20 active lanes) or five (24 or
+       28), so the pass comes at 767 or 895 cycles, and request to block end
+       (128), restore (895), refill (513) and the two cycles to
+       ``pcs_rx_valid_o`` sum to 1,538 against 1,600. At 5G the sum is
+       1,282 against 1,536.
+     - none
+     - The specification answers it.
+     - ``top_retrain_sweep_2g5_s1`` (1,284 to 1,537 cycles over 32
+       requests), ``top_retrain_sweep_5g_s2``, ``snap_2g5_full_s5``,
+       ``snap_2g5_one_s6``, ``seq_s1``
+   * - R45
+     - Resets and clocks. ``rst_ni`` alone or ``presetn_i`` alone during a
+       restore, an APB access refused for at most 8 ``pclk_i`` and 6
+       ``clk_i`` periods around a ``clk_i`` reset, the crossing bounds of
+       2,500 ps and 4,000 ps against two periods of the receiving clock, and
+       the release on the second or third ``clk_i`` edge against the time
+       base.
+     - none
+     - The specification answers it.
+     - ``top_reset_clk_release_s1``, ``top_reset_clk_release_fast_s2``,
+       ``top_reset_*``, ``make pnr-regs`` (recovery, removal and the crossing
+       bounds)
+   * - R46
+     - Refill start. By the update's latency table the sweep that starts 8
+       cycles before the pass at 5G (the pass block at 2.5G) reads only
+       restored words, so the first block cancelled with the restored taps
+       comes two blocks (5G) or one block (2.5G) before the one the
+       sequencer note names, and the first restored symbol would reach the
+       PCS 244 cycles after the pass at 5G and 373 at 2.5G instead of 372
+       and 501. If the sequencer note is right instead, the block MSEs that
+       end before DATA hold symbols with no echo estimate, and every pair
+       would jump in the first cycle of DATA, which no restore test has shown.
+       Either way the Refill and budget figures of the sequencer note and
+       the restored symbols of ``mse_i`` at DATA entry are not both right.
+     - medium
+     - Not fixed. The refill figures stand as measured (the fast-retrain
+       tests meet their limits), and the note's pipeline table is to be
+       restated from the sweep timing (known issues, refill_first_block).
+     - ``top_retrain_trained_*``, ``top_retrain_sweep_*``
+   * - R47
+     - The port tables of the transform unit and the update did not list
+       ``restore_paths`` and ``restore_abort``, and the update's restore job
+       was still a group, so a unit bench written from them would not drive
+       these inputs. The transform note also credited a load tail, which the
+       2.5G schedule no longer has, for the turn of paths 4..7.
+     - low
+     - Fixed in the transform unit and update notes.
+     - ``canceller_snap_abort_*``, ``xform_unit_s1``
+   * - R48
+     - The abort flushes paths 4..11 in the cycle the restore column is
+       left, and output spectra and error blocks join their path at its next
+       ``first``. Whether a ``first`` point that enters in the flush cycle
+       starts a job or is dropped is not stated. The abort tests stop at 400,
+       700, 600 and 1,050 cycles and miss those block cycles.
+     - low
+     - Not fixed. A stop placed so that the first cycle of IDLE meets the
+       output spectra's first slot (5G block cycle 2, 2.5G 66) and the error
+       block's (32 and 80) is to be added.
+     - none yet
+   * - R49
+     - The snapshot note says that an aborted restore gives no verdict and
+       loads nothing. Whether ``abort_i`` in the cycle of the pass masks
+       ``pass_o`` and the direct FFE, AGC, DC and frequency loads is not
+       stated, and a stop one cycle before the pass (830 cycles at 5G, 894 at
+       2.5G) puts the abort there.
+     - low
+     - Not fixed. Listed here until the note states the outcome and a test
+       covers it.
+     - none yet
+   * - R50
+     - The pipeline restart wins over a window write of the mark "in the
+       same cycle". The note does not say whether that is the cycle the
+       request is taken or the cycle of the RAM write, and the restart after
+       a start command comes at the next block end, so a mark written between
+       the start and that block end is undone without an error.
+     - low
+     - Not fixed (known issues, snapshot_write_back, for the written set).
+     - none yet
+   * - R51
+     - Other statements open to two readings: whether a freeze hold started
+       in RESTORE before a rate change counts the old rate's hold in the new
+       blocks; whether the fast-retrain bound of 1,282 and 1,538 cycles
+       counts from the pin or from the sequencer's registered input (one
+       cycle apart); whether the two resets may be asserted apart (the Resets
+       section says they may); whether ``irq_o`` belongs to ``clk_i`` (the
+       port table) or to neither clock (Clocks and domains); and whether the
+       update's stage 0 takes the TX slot that comes with
+       ``pipe_restart``.
+     - low
+     - Not fixed. Listed here until the specification gives one reading.
+     - none yet
