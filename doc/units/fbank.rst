@@ -97,6 +97,19 @@ where a fixed ``e_max - 1`` gave 2. The output IFFTs keep two more bits of
 the result (see the transform note), so the estimate reaches the canceller sum
 with an LSB of 1/8 to 1/2 ADC LSB.
 
+A saturated slot is not harmless in DATA. Its error spreads over the whole
+estimate block after the output IFFT, and the equalizer sees it as a burst of
+residual echo. In ``top_retrain_trained_100m_2g5_s2`` one block of pair 1
+saturated in one slot (shift 5) about 670 blocks after the first entry to DATA, the only
+saturation after training in that run. In a run of the same draw without the
+retrain request, pair 1's ``r`` carried 9.0 to 9.9 ADC LSB rms of residual
+over that block against 0.4 to 0.7 LSB rms before and after, and in both runs
+the MSE jump check froze the pair for a hold (known issues,
+fbank_output_saturation). One more spare bit is no cure, because the output
+step then limits the estimate: with a peak target of 14 in the reference model
+``canceller_resolution`` gave 54.5 to 55.6 dB at 5G and 53.9 to 54.7 dB at
+2.5G instead of the ceilings below (run by hand, not in the test list).
+
 Active partitions
 -----------------
 
