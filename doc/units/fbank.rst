@@ -108,7 +108,9 @@ the MSE jump check froze the pair for a hold (known issues,
 fbank_output_saturation). One more spare bit is no cure, because the output
 step then limits the estimate: with a peak target of 14 in the reference model
 ``canceller_resolution`` gave 54.5 to 55.6 dB at 5G and 53.9 to 54.7 dB at
-2.5G instead of the ceilings below (run by hand, not in the test list).
+2.5G instead of the ceilings below (run by hand, not in the test list). A
+copy of the RTL with that target saturated nothing after training on the same
+draw, and pair 1 did not freeze.
 
 Active partitions
 -----------------
