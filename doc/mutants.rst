@@ -155,11 +155,16 @@ the table before it was run. Row m34, on the verify issue of ``abt_snap_verify``
 in its place from the control lines alone with ``draw.py --count 1 --kind control --seed 67
 --append``, which keeps 15 control and 15 datapath rows.
 
+Row m25 negated the restart condition of the restore streams in the update. That line
+became ``if (restart_i || abort_i) begin`` when a stopped restore load got its abort, so the
+row left the table, and m35, on the swap epoch output of the precoder, was drawn in its place
+with ``draw.py --count 1 --kind control --seed 71 --append``.
+
 Survivors of the committed table
 --------------------------------
 
-``make mutants`` kills 26 of the 30 rows (m22 and m25 by the tests of their
-survivors rows). The four survivors are resolved as follows.
+``make mutants`` kills 26 of the 30 rows (m22 by the test of its survivors row). The four
+survivors are resolved as follows.
 
 =====  ==========  ========================  ==================================
 Row    Verdict     Test or proof             Reason
@@ -176,7 +181,6 @@ m08    equivalent  ``equiv.py`` PASS         the capture request flag is
                                              recomputed at every block end in
                                              DATA before a capture lead ends
 m22    test        ``canceller_restore_s1``  new restore scenario
-m25    test        ``canceller_restore_s1``  new restore scenario
 m31    equivalent  ``equiv.py`` PASS         a write past the end of an
                                              unpacked array has no effect
 =====  ==========  ========================  ==================================
@@ -211,10 +215,6 @@ m31    equivalent  ``equiv.py`` PASS         a write past the end of an
   never gave a candidate whose every word lay in the range where the fault
   lowers the peak. The restore scenario writes such words into the candidate
   group and checks ``con_o.exp`` of the launch after it.
-* m25 keeps a restore stream live only in its first slot. ``canceller_update_s1``
-  drives no restore streams, and the fault was caught only by
-  ``canceller_snap_5g_s1``, which its row does not name. The restore scenario
-  of the update bench checks every restored word against the model.
 
 Trial run
 ---------
