@@ -371,6 +371,11 @@ starts the gain from 1.0 on entry to LISTEN and on a master's entry to AGC, so
 a fallback does not carry the gain of the old cable. It is frozen at all other
 times.
 
+The FFE and DFE are held at the unit impulse and zero in IDLE, and they
+restart there on entry to LISTEN and on a master's entry to AGC. A slave keeps
+the taps that LISTEN trained over its entry to AGC, so that TIMING starts with
+pair A deciding the partner's symbols.
+
 MSE and freeze
 --------------
 

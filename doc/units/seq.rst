@@ -144,7 +144,8 @@ restore is stopped with ``snap_abort_o``.
 
 Training after a fallback must start from the state of a first training,
 because the cable may have changed. The ``pipe_restart`` pulses on entry to
-LISTEN and AGC clear the canceller taps and restart the FFE and DFE, the DC
+LISTEN and AGC clear the canceller taps and restart the FFE and DFE (except
+on a slave's entry to AGC, receive equalizer note, Start-up), the DC
 estimate and the long-term MSE, and the converter starts the AGC gain again
 at 1.0 on entry to LISTEN and on a master's entry to AGC (converter note,
 AGC). On entry to LISTEN a slave's timing loop clears its lock and acquires
@@ -186,10 +187,10 @@ RESTORE                                                     hold freq      slice
 ``tim_mode`` is always ``TIM_OFF``.
 
 In TIMING a slave holds its frequency and trims its phase with the
-proportional path alone (``TIM_PHASE``), and it tracks from EQ on. The FFE
-and DFE restart on AGC entry, and at 5G pair A's decisions need up to about
-40,000 symbols to settle (receive equalizer note, Start-up), longer than the
-TIMING schedule. A loop that tracked on them from block 128 of TIMING ran to
+proportional path alone (``TIM_PHASE``), and it tracks from EQ on. When the
+FFE and DFE of a slave still restarted on AGC entry, pair A's decisions
+needed up to about 40,000 symbols at 5G to settle again, longer than the
+TIMING schedule, and a loop that tracked on them from block 128 of TIMING ran to
 its frequency limit in ``top_link_slave_m100_s2``, and with the tracking
 guard a full loop in TIMING still moved its frequency by 5 ppm and dropped
 lock, and pair 1 of ``top_link_slave_p100_s1`` did not train. The frequency

@@ -204,29 +204,59 @@ again and the lock run is cleared, as after a search restart. The guard ends
 when the mode leaves ``TIM_TRACK``. A ``TIM_TRACK`` entered from any other
 mode is not guarded.
 
-The guard is there for the start of EQ at 5G. The equalizer restarts on AGC
-entry, and in ``top_link_slave_p100_s1`` pair A's decisions were still wrong
-on 24 % of the symbols in the first 8,192 EQ symbols. The loop tracked on
-them, its frequency ran to the limit within 600 blocks and stayed there, and
-the phase slipped by 152 UI over EQ, so that no pair converged. With the
-guard the frequency cannot leave the band, and once pair A's decisions are
-right the loop tracks as before. The proportional path is not bounded, so
-while the decisions are wrong the phase can still move, by about 6 UI over
-the first 65,000 EQ symbols of that run. A loop that tracks on right
-decisions stays within about 3 ppm of its held value (known issues,
-slave_timing), far inside the band.
+The guard was built for the start of EQ at 5G, when the equalizer still
+restarted on a slave's entry to AGC. In ``top_link_slave_p100_s1`` pair A's
+decisions were then wrong on 24 % of the symbols in the first 8,192 EQ
+symbols. The loop tracked on them, its frequency ran to the limit within 600
+blocks and stayed there, and the phase slipped by 152 UI over EQ, so that no
+pair converged. With the guard the frequency cannot leave the band. A loop
+that tracks on right decisions stays within about 3 ppm of its held value
+(known issues, slave_timing), far inside the band.
 
-The proportional path of ``TIM_PHASE`` is not bounded either, and in TIMING
-at 5G pair A's decisions are wrong from the start. The target then stands
-alone against a Mueller-Muller part that the wrong decisions shrink, so the
-phase runs early until the decisions improve. With a probe that unwraps the
-phase code (not part of the testbench), TIMING of ``top_link_slave_0ppm_s1``
-and ``top_link_slave_m100_s2`` moved the phase a whole symbol early, and
-``top_link_slave_p100_s1`` (on an earlier version of the lock detect) about
-0.6 UI. The testbench notes the phase modulo a symbol, so these runs show
-only the net shift (from -0.069 to -0.116 UI in the first). A bound on the
-sum of the proportional steps from the end of the hold was tried on a copy of
-the unit and not kept (known issues, slave_eq_tracking).
+The phase trim of TIMING
+------------------------
+
+A slave keeps the equalizer taps that LISTEN trained over its entry to AGC
+(receive equalizer note, Start-up), so in TIMING pair A decides the partner's
+symbols as soon as the partner's signal reaches the detector. ``TIM_PHASE``
+then pulls back the drift of the held frequency since LISTEN with a detector
+that has its slope. Until that signal arrives, the detector sees the silence
+of NEXT through the receive path, its Mueller-Muller part is zero and the
+target alone moves the phase early, by about 0.2 UI in the first 1,000
+symbols of TIMING at 5G. The proportional path takes this back with the
+drift.
+
+While the equalizer still restarted on AGC entry, pair A's decisions were
+wrong through most of TIMING at 5G, the target stood alone against a
+Mueller-Muller part that the wrong decisions shrink, and the phase walked a
+whole symbol early before it settled. A probe that unwraps the phase code
+(not part of the testbench) shows both on ``top_link_slave_0ppm_s6``:
+
+====================== =========== =========== =========== =============
+Equalizer on AGC entry Entry to    Lowest in   End of      Pair 1, first
+                       TIMING (UI) TIMING (UI) TIMING (UI) EQ block
+====================== =========== =========== =========== =============
+restarted              -0.43       -1.40       -1.39       -0.4 dB
+LISTEN taps kept       -0.43       -0.63       -0.39       -8.2 dB
+====================== =========== =========== =========== =============
+
+The probe read the phase every 1,024 symbols (256 in TIMING with the taps
+kept), in UI from an arbitrary origin, and it was -0.32 UI when lock rose in
+LISTEN. The testbench notes the phase modulo a symbol, so the walk showed
+there only as a net shift. Pair 1 is given at the first EQ block. With the restart it sat at
+-0.2 to -0.5 dB short-term MSE from the walk to the end of EQ, where the
+equalizer's restart of a pair does not act (receive equalizer note, Pairs
+that do not follow the partner).
+
+Pair A's short-term MSE is no gauge of its decisions in TIMING. In the run
+with the taps kept it stayed between -0.3 and -2.8 dB through TIMING, while
+the detector pulled the phase back to its target with the decisions right,
+and fell to -15 dB only once the least-squares start had loaded in EQ. A hold
+of the proportional path until that MSE falls under a level would therefore
+hold it through TIMING and leave the drift since LISTEN in place, which is
+what the trim is for. A bound on the sum of the proportional steps from the
+end of the hold, tried before, parked the phase where the wrong decisions
+pushed it (known issues, slave_eq_tracking).
 
 Detector target
 ---------------
@@ -471,60 +501,63 @@ offset. Note that these benches feed a symmetric pulse with ideal decisions,
 so they cannot show the decision slip described above, and the search only
 acts at an offset past the range.
 
-In the link on the 100 m cable (``make test``, the simulator) the slave
-reaches these results with the detector target at its reset value and the
-phase trim of TIMING. Lock gives the frequency error when lock was read, NEXT
-the cancellation at the end of NEXT per pair, TIMING the offset the loop
-holds there, and EQ the short-term and long-term MSE of each pair at the end
-of EQ.
+In the link on the 100 m cable the slave reaches these results with the
+detector target at its reset value, the LISTEN taps kept into TIMING and the
+phase trim of TIMING. The runs are those of ``make regress``, which run the
+five slave tests of the test list with the same seeds. Lock gives the
+frequency error when lock was read, NEXT the cancellation at the end of NEXT
+per pair, TIMING the offset the loop holds there, and EQ the short-term and
+long-term MSE of each pair at the end of EQ.
 
-============================== ==== ======== ====================== ============ ========== ==============================
-Test                           Rate Offset   Lock in LISTEN         End of NEXT  TIMING     EQ at its end (dB)
-============================== ==== ======== ====================== ============ ========== ==============================
-``top_link_slave_p100_s1``     5G   +100 ppm 1.0 ppm, 57,856 sym.   53.0-53.5 dB 100.4 ppm  -16.4/-16.5 -14.9/-14.6
-                                                                                            -17.1/-17.1 -14.1/-15.1
-``top_link_slave_m100_s2``     5G   -100 ppm -1.0 ppm, 47,680 sym.  52.4-53.5 dB -100.2 ppm -16.0/-15.3 -14.9/-15.4
-                                                                                            -18.4/-17.8 -14.7/-17.1
-``top_link_slave_0ppm_s1``     5G   0        0.7 ppm, 27,136 sym.   52.9-53.6 dB 0.4 ppm    -17.2/-16.6 -14.7/-14.1
-                                                                                            -18.8/-17.7 -14.3/-16.9
-``top_link_slave_0ppm_s3``     5G   0        1.1 ppm, 36,416 sym.   52.6-53.4 dB 1.6 ppm    -15.2/-14.1 -14.9/-14.4
-                                                                                            -18.0/-17.1 -17.1/-16.8
-``top_link_slave_2g5_p100_s4`` 2.5G +100 ppm 0.7 ppm, 65,472 sym.   55.5-56.2 dB 101.7 ppm  -15.4/-14.1 -22.3/-21.3
-                                                                                            -23.4/-22.2 -23.4/-22.2
-============================== ==== ======== ====================== ============ ========== ==============================
+============================== ==== ======== ===================== ============ ========= =======================
+Test                           Rate Offset   Lock in LISTEN        End of NEXT  TIMING    EQ at its end (dB)
+============================== ==== ======== ===================== ============ ========= =======================
+``top_link_slave_p100_s1``     5G   +100 ppm 1.1 ppm, 57,856 sym.  53.0-53.5 dB 100.5 ppm -16.0/-16.5 -14.3/-14.4
+                                                                                          -17.1/-17.2 -14.6/-15.2
+``top_link_slave_m100_s2``     5G   -100 ppm -1.2 ppm, 65,408 sym. 52.6-54.0 dB -98.9 ppm -17.0/-16.9 -14.8/-14.9
+                                                                                          -17.2/-17.3 -15.0/-16.7
+``top_link_slave_0ppm_s1``     5G   0        0.9 ppm, 27,136 sym.  52.9-53.6 dB 0.5 ppm   -17.7/-17.2 -15.7/-15.0
+                                                                                          -18.2/-17.8 -14.1/-16.2
+``top_link_slave_0ppm_s3``     5G   0        1.2 ppm, 36,416 sym.  52.6-53.4 dB 1.6 ppm   -16.4/-17.0 -14.8/-15.1
+                                                                                          -18.7/-17.8 -14.8/-16.9
+``top_link_slave_2g5_p100_s4`` 2.5G +100 ppm -0.5 ppm, 19,584 sym. 55.7-56.9 dB 100.0 ppm -16.9/-16.9 -21.4/-21.2
+                                                                                          -23.4/-22.1 -15.3/-21.3
+============================== ==== ======== ===================== ============ ========= =======================
 
 The sampling phase against the partner's symbols, as the testbench notes it
 (modulo a symbol), and the symbol errors in DATA were:
 
-============================== ========== ======== ========= ======== ======================
-Test                           End of     Start of End of    End of   Symbol errors
-                               LISTEN     TIMING   TIMING    EQ
-============================== ========== ======== ========= ======== ======================
-``top_link_slave_p100_s1``     -0.023 UI  -0.062   -0.065    -0.060   none
-``top_link_slave_m100_s2``     0.025 UI   0.045    -0.153    -0.156   none
-``top_link_slave_0ppm_s1``     -0.032 UI  -0.069   -0.116    -0.102   no DATA (EXCHANGE)
-``top_link_slave_0ppm_s3``     -0.084 UI  -0.245   -0.136    -0.130   8 on pair 1
-``top_link_slave_2g5_p100_s4`` -0.057 UI  -0.235   -0.051    -0.043   7 on pair 3
-============================== ========== ======== ========= ======== ======================
+============================== ========= ======== ====== ====== =============
+Test                           End of    Start of End of End of Symbol errors
+                               LISTEN    TIMING   TIMING EQ
+============================== ========= ======== ====== ====== =============
+``top_link_slave_p100_s1``     -0.050 UI -0.101   -0.073 -0.068 none
+``top_link_slave_m100_s2``     -0.096 UI -0.206   -0.093 -0.071 none
+``top_link_slave_0ppm_s1``     -0.065 UI -0.120   -0.087 -0.076 none
+``top_link_slave_0ppm_s3``     -0.076 UI -0.237   -0.076 -0.072 none
+``top_link_slave_2g5_p100_s4`` -0.050 UI -0.047   -0.080 -0.069 none
+============================== ========= ======== ====== ====== =============
 
-Every run locks in LISTEN, reaches 50 dB at the end of NEXT on every pair and
-leaves EQ. ``top_link_slave_p100_s1`` passes with 53.3 to 54.4 dB of
-cancellation in DATA and 36.17, 34.36, 36.87 and 36.40 dB slicer SNR (36.25,
-34.44, 36.98 and 36.50 dB in the model). ``top_link_slave_m100_s2`` passes
-with 53.4 to 54.0 dB and 35.12, 34.66, 37.53 and 37.52 dB (35.22, 34.85,
-37.66 and 37.69 dB in the model). The others fail (known issues):
-``top_link_slave_0ppm_s3`` on a burst of symbol errors on pair 1,
-``top_link_slave_0ppm_s1`` in EXCHANGE on pair 1, which follows its own
-decisions, and ``top_link_slave_2g5_p100_s4`` on a burst of seven errors on
-pair 3, whose slicer SNR fell to 39.90 dB against 43.17 dB in the model. The
-0 ppm runs lock in the same symbol as before the phase test.
-``top_link_slave_m100_s2`` locks later than before (47,680 against 35,584
-symbols), ``top_link_slave_p100_s1`` earlier (57,856 against 83,456) and
-``top_link_slave_2g5_p100_s4`` at about the same time (65,472 against
-66,368). Before the phase test ``top_link_slave_p100_s1`` failed on four
-symbol errors of pair 2, and ``top_link_slave_2g5_p100_s4`` made two errors
-on pair 0 and none on pair 3, so these outcomes in DATA change with the
-lock time.
+Every run locks in LISTEN, reaches 50 dB at the end of NEXT on every pair,
+leaves EQ and makes no symbol error in DATA, where the cancellation and the
+slicer SNR were:
+
+============================== ============ ======================= ===========================
+Test                           Cancellation Slicer SNR (dB)         Double-precision model (dB)
+                               in DATA      pairs 0 to 3            pairs 0 to 3
+============================== ============ ======================= ===========================
+``top_link_slave_p100_s1``     52.8-54.2 dB 37.06 34.91 37.79 37.52 37.20 35.04 37.99 37.64
+``top_link_slave_m100_s2``     53.0-53.7 dB 36.84 34.82 37.47 37.42 37.00 34.95 37.54 37.55
+``top_link_slave_0ppm_s1``     52.9-54.0 dB 36.36 34.89 37.60 37.34 36.52 34.93 37.70 37.59
+``top_link_slave_0ppm_s3``     53.2-53.7 dB 34.72 34.75 37.73 37.36 34.79 34.85 37.86 37.53
+``top_link_slave_2g5_p100_s4`` 55.4-56.9 dB 38.08 42.07 43.46 42.73 38.10 42.30 43.45 42.87
+============================== ============ ======================= ===========================
+
+At 5G the phase at the start of TIMING lies 0.05 to 0.16 UI earlier than at
+the end of LISTEN, because the held frequency is off by up to 1.2 ppm, and
+TIMING brings it back to within 0.03 UI of the end of LISTEN. Over seeds 1
+to 6 of ``make regress`` two 5G draws fail in EQ on pair 1 (known issues,
+top_link_slave_m100_s3).
 
 Before the detector target the loop locked pair A at the Mueller-Muller
 zero, 0.37 to 0.40 UI after the master's phase. At that phase the equalizer
