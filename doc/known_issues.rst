@@ -11,13 +11,13 @@ Test or target                Reason
 ============================  ==========================================================================
 rxeq_reference_gap            The equalizer bench's reference now starts each pair where the hardware starts and takes its formats, and every plant test passes in both simulators with the same figures. On the 100 m channel decision-directed training still leaves the hardware and the reference up to 1.45 dB apart on a pair (rxeq_ref100m_5g_s4, pair 2, and 1.37 dB on seed 4 of the 2.5G run by hand), against the 1.5 dB window, so that check has little margin there.
 model_comparison_scope        The block and model comparison runs in every link test that reaches DATA but these. The 2.5G precode phase tests do not take it, because its capture freezes every loop about 140 symbols into DATA and pair 1 of c0 and c1 then makes 5 symbol errors during the freeze, where those runs pass without it. The deskew test runs only as top_model_short_5g_s1, which takes it, because the run without it (top_deskew_50ns_s1) repeated the same stimulus and left the list. Of the corner tests only the three trained retrain tests take it, over the window before the request (within 0.21 dB of the column each one checks), and the others have no dump for the model.
-exchange_phase_step           In a 2.5G slave the sampling phase still moves in EXCHANGE, by 0.007 UI in top_link_slave_2g5_p100_s4 with the tracking gear of the timing loop there (0.015 UI with the acquisition gear before), and the data detector pulls it back in the first 500 symbols of DATA, where pair A's slicer error peaks at 0.26 level rms over 125 symbols against 0.15 to 0.19 on either side. That run now makes no symbol error, but pair A has the least margin of the four (35.7 dB slicer SNR, 35.7 dB in the model), so another seed may err there. With the s5.11 equalizer input that run takes another training path (converter note, Equalizer input range), and its phase moved by 0.004 UI in EXCHANGE with pair A at 37.81 dB (model 37.77 dB). The master at 2.5G shows no such step (top_link_master_2g5_s1, 0.06 level throughout). Why the phase drifts on the training detector's target in EXCHANGE is not known (sequencer note, Gear schedules).
-slave_timing                  Found and fixed in the link: the training detector sat behind the FFE and DFE, where it has no slope; the integrator wound up on the first phase error and the decisions then slipped; the 2.5G steps were half size once the code moved to clk_i cycles; at 5G pair A's decisions need up to about 40,000 symbols in LISTEN, until then the detector leans towards a late sample, so a fast partner ran the frequency to its limit (now a search over three candidates, and a frequency estimate with twice the proportional gain in the phase-first period); TIMING tracked on the equalizer restarted at AGC entry and ran to the limit (now held through TIMING) (timing note). Open: the frequency wanders by 1 to 3 ppm around the offset with the training gears, which we put down to the ISI of the 100 m pulse in the detector sample (not verified), so lock within 1 ppm for eight windows can take most of LISTEN (262,400 symbols in top_link_slave_p100_s1 against 57,344 at -100 ppm), and under Verilator top_link_slave_m100_s2 does not lock within LISTEN with its frequency 0.4 ppm from the offset. The search acts only once the frequency has sat near its limit for four windows. Before it was added, offsets of +50, -200 and -250 ppm (one seed each, 5G, set by plusarg) also ran away in LISTEN. The search can also lead to a false lock: under Verilator top_link_slave_0ppm_s3 locked 69.8 ppm from a partner at 0 ppm, where the decision-directed loop holds a wrong frequency with the phase slipping. The lock detect now also needs the mean detector output of every lock window within a band of the target, which a slipping phase cannot meet (timing_slip_s1, timing_2g5_slip_s2), but that false lock has not been run again under Verilator. A loop whose decisions do not follow the partner at all, with a target of zero, gives a detector mean of zero and would still pass the phase test (found by reasoning, not seen); pair A's MSE would catch it, but the timing unit does not see it. With the phase test top_link_slave_p100_s1 passed and top_link_slave_2g5_p100_s4 made seven errors on pair 3 instead of two on pair 0, which shows how these outcomes in DATA turn on the lock time (timing note, Verification). A frequency taken as the mean of the phase advance over windows of 8,192 symbols and loaded when LISTEN ends (tried, not kept) held 100.0 ppm in top_link_slave_p100_s1 but 4.9 ppm in top_link_slave_0ppm_s3, where the integrator held 2.4 ppm, because the loop's phase moved against the partner over the windows. On the tree of the tracking guard all five slave runs give the simulator's figures under Verilator, lock included, so those two Verilator outcomes were not seen there. With the detector target at its reset value of 24, lock came after 83,456, 35,584, 27,136 and 36,416 symbols (top_link_slave_p100_s1, _m100_s2, _0ppm_s1 and _0ppm_s3), 0.5 to 1.4 ppm from the offset, and the frequency held through TIMING was 0.4 to 2.2 ppm off, so the phase drifted by up to 0.3 UI between LISTEN and TIMING.
+exchange_phase_step           In a 2.5G slave the sampling phase moves in EXCHANGE, by 0.007 UI in top_link_slave_2g5_p100_s4 with the tracking gear of the timing loop there (0.015 UI with the acquisition gear before), and the data detector pulls it back in DATA, where pair A's slicer error peaked at 0.26 level rms over 125 symbols against 0.15 to 0.19 on either side in that run. Traced with a probe that unwraps the phase code against the partner (not kept) on top_link_slave_2g5_p100_s6, which gives the same phase to 0.0005 UI on 1ab80ab and on 738a55b: the phase moved by -0.008 UI over the 3,100 symbols of EXCHANGE, while over the last 80,000 symbols of EQ it wandered over 0.033 UI in reads 1,024 symbols apart, and over the 23,500 symbols of DATA the data detector took it to -0.329 UI against -0.327 UI at the entry to EXCHANGE. So EXCHANGE sets off no step of its own: the move is the wander of the training detector, whose sample carries the whole ISI of the channel, and DATA's detector behind the FFE has its own lock point and far less noise. Pair A has the least margin of the four pairs (slave_pair_a_gain), so a draw with a larger wander at the switch may still err. The run after the slave kept its LISTEN taps was not probed at 2.5G. The master at 2.5G shows no such move (top_link_master_2g5_s1, 0.06 level throughout).
+slave_timing                  Found and fixed in the link: the training detector sat behind the FFE and DFE, where it has no slope; the integrator wound up on the first phase error and the decisions then slipped; the 2.5G steps were half size once the code moved to clk_i cycles; at 5G pair A's decisions need up to about 40,000 symbols in LISTEN, until then the detector leans towards a late sample, so a fast partner ran the frequency to its limit (now a search over three candidates, and a frequency estimate with twice the proportional gain in the phase-first period); TIMING tracked on the equalizer restarted at AGC entry and ran to the limit (now held through TIMING, and a slave no longer restarts its equalizer there) (timing note). Open: the frequency wanders by 1 to 3 ppm around the offset with the training gears, which we put down to the ISI of the 100 m pulse in the detector sample (not verified), so lock within 1 ppm for eight windows can take most of LISTEN (262,400 symbols in top_link_slave_p100_s1 against 57,344 at -100 ppm), and under Verilator top_link_slave_m100_s2 does not lock within LISTEN with its frequency 0.4 ppm from the offset. The search acts only once the frequency has sat near its limit for four windows. Before it was added, offsets of +50, -200 and -250 ppm (one seed each, 5G, set by plusarg) also ran away in LISTEN. The search can also lead to a false lock: under Verilator top_link_slave_0ppm_s3 locked 69.8 ppm from a partner at 0 ppm, where the decision-directed loop holds a wrong frequency with the phase slipping. The lock detect now also needs the mean detector output of every lock window within a band of the target, which a slipping phase cannot meet (timing_slip_s1, timing_2g5_slip_s2), but that false lock has not been run again under Verilator. A loop whose decisions do not follow the partner at all, with a target of zero, gives a detector mean of zero and would still pass the phase test (found by reasoning, not seen); pair A's MSE would catch it, but the timing unit does not see it. With the phase test top_link_slave_p100_s1 passed and top_link_slave_2g5_p100_s4 made seven errors on pair 3 instead of two on pair 0, which shows how these outcomes in DATA turn on the lock time (timing note, Verification). A frequency taken as the mean of the phase advance over windows of 8,192 symbols and loaded when LISTEN ends (tried, not kept) held 100.0 ppm in top_link_slave_p100_s1 but 4.9 ppm in top_link_slave_0ppm_s3, where the integrator held 2.4 ppm, because the loop's phase moved against the partner over the windows. On the tree of the tracking guard all five slave runs give the simulator's figures under Verilator, lock included, so those two Verilator outcomes were not seen there. With the detector target at its reset value of 24, lock came after 83,456, 35,584, 27,136 and 36,416 symbols (top_link_slave_p100_s1, _m100_s2, _0ppm_s1 and _0ppm_s3), 0.5 to 1.4 ppm from the offset, and the frequency held through TIMING was 0.4 to 2.2 ppm off, so the phase drifted by up to 0.3 UI between LISTEN and TIMING.
 timing_ring_margin            timing_ring_m200ppm_s1 passes, and both simulators print the same acquisition figures. With the ring gear (18 degrees of phase margin) lock rises 83,968 to 111,616 symbols into the 120,000 of acquisition on test seeds 1 to 12 under Verilator, all passing. On Verilator's own streams, before the bench drew from abt_rand_pkg, lock rose after 87,040 symbols and fell again before the end of acquisition, so the outcome can still turn on the noise draw.
 deskew_margin                 top_deskew_50ns_s1 (now run only as top_model_short_5g_s1) passed with slicer SNR 47.7 to 51.6 dB and no symbol error since the equalizer start was connected (34.4 to 36.0 dB before). Before the start, seeds 2 to 4 in the simulator passed with pair 1 at 30.7 to 34.8 dB, where bursts of errors one code off began (receive equalizer note, Slow slicer error). Those seeds and Verilator have not been run with the start.
 link_draw_margin              Since the benches draw from abt_rand_pkg instead of the simulator's $urandom, top_link_master_2g5_s1 made 16,636 symbol errors on pair 0 at 22.9 dB slicer SNR (1.1 dB below the model) before the equalizer start was connected, where the earlier draw gave five on pair 1, so these error counts depend on the draw. The shortfall of pair 1 at the end of NEXT on the 100 m link at 5G (48.3 dB) on this draw came from the DC estimate of AGC, whose error depends on the draw as well, and the trim of ECHO and NEXT removed it (converter note, Trim in ECHO and NEXT). The symbol errors that pair 1 at 5G and pair 0 at 2.5G then still made followed saturated equalizer input samples of the pair with the highest AGC gain, and ended when the AGC ran both of its gears (LIMIT.AGC_BLOCKS 64). The gain is now held at its mean over the second gear (converter note, Held gain). Some other lines of these tables still give the figures of the earlier draw.
 slave_pair_a_gain             A slave's pair A keeps its FFE main tap at 1.0, so the AGC gain alone sets the scale of its output, and its slicer SNR follows the gain. Pair 0 of top_link_slave_p100_s1 gave 31.96 dB at a gain of 485 (model 32.02 dB) and 36.79 dB at 589 before the gain was averaged, and pair 0 of top_link_slave_0ppm_s3 34.42 dB at 516 against 34.04 dB at 461. The block stays within 0.2 dB of the model, which pins the same tap, but the target that gives pair A its best SNR on a cable is not known.
-slave_eq_tracking             Found and fixed: at the start of EQ in top_link_slave_p100_s1 pair A's decisions were 24 % wrong after the equalizer's restart on AGC entry, the loop tracked on them and its frequency ran to the limit within 600 blocks and stayed there, the phase slipped by 152 UI over EQ, and the start identified every window on decisions 5 to 49 % wrong (the master's were all right); a tracking guard now sets the frequency back to its held value whenever it strays 10 ppm from it (timing note, Tracking guard). A hold of the loop in EQ until pair A's MSE fell under a level was tried first and given up, because it kept the frequency error of LISTEN through EQ (top_link_slave_0ppm_s3, 2.4 ppm off, then ended EQ at -3.7 to -7.4 dB). Since then the loop locks pair A where the detector mean meets TIMING.TED_TARGET, near the phase of the master tests, TIMING trims the phase on the held frequency, and a pinned pair A takes a least-squares start solved around its main tap (timing note, Detector target; receive equalizer note, Least-squares start). With them top_link_slave_m100_s2 passes, and every 5G slave run leaves EQ, with pair A at -14.1 to -17.7 dB long-term. Open: while pair A's decisions are wrong the guard bounds the frequency but not the proportional path, and the detector target then pushes the phase early. A probe that unwraps the phase code (not kept) showed TIMING of top_link_slave_0ppm_s1 and top_link_slave_m100_s2 moving the phase a whole symbol early before it settled, which the testbench's phase note, taken modulo a symbol, shows only as -0.069 to -0.116 and 0.045 to -0.153 UI. A bound on the sum of the proportional steps from the end of the hold, while the training detector runs, was tried on a copy of the unit and not kept: with 1/8 UI and 3/8 UI the walk stopped at the bound and top_link_slave_0ppm_s1 passed with 3/8 UI, but top_link_slave_m100_s2 made one symbol error on pair 2 at 37.7 dB slicer SNR with either bound, and at 2.5G the 3/8 UI bound held the phase 0.4 UI early, where pair A never converged and top_link_slave_2g5_p100_s4 timed out in EQ. A bound parks the phase where the wrong decisions push it, so the push itself has to go, for example with a target that scales with the part of the detector that the wrong decisions shrink, or with the proportional path held until pair A's MSE shows right decisions. Before these changes the loop locked at the Mueller-Muller zero, 0.37 to 0.40 UI after the master's phase, where pair 1 of the master did not train (top_link_master_5g_s1 with the partner's phase moved by +0.16 to +0.38 UI), and pinned pair A's LMS alone ended EQ at -5.3 to -9.3 dB.
+slave_eq_tracking             Found and fixed: at the start of EQ in top_link_slave_p100_s1 pair A's decisions were 24 % wrong after the equalizer's restart on AGC entry, the loop tracked on them and its frequency ran to the limit within 600 blocks and stayed there, the phase slipped by 152 UI over EQ, and the start identified every window on decisions 5 to 49 % wrong (the master's were all right); a tracking guard now sets the frequency back to its held value whenever it strays 10 ppm from it (timing note, Tracking guard). The loop locks pair A where the detector mean meets TIMING.TED_TARGET, near the phase of the master tests, TIMING trims the phase on the held frequency, and a pinned pair A takes a least-squares start solved around its main tap (timing note, Detector target; receive equalizer note, Least-squares start). The push of the target in TIMING came from the same restart: at 5G pair A decided wrongly through most of TIMING, the target stood alone against a Mueller-Muller part that the wrong decisions shrink, and the phase walked a whole symbol early (-0.43 to -1.40 UI in TIMING of top_link_slave_0ppm_s6, read with a probe that unwraps the phase code, not kept). A slave now keeps its LISTEN taps over its entry to AGC (receive equalizer note, Start-up), and the same run went from -0.43 to -0.63 UI and back to -0.39 UI (timing note, The phase trim of TIMING). Tried and not kept: a hold of the loop in EQ until pair A's MSE fell under a level (it kept the frequency error of LISTEN through EQ, top_link_slave_0ppm_s3 2.4 ppm off, then ended EQ at -3.7 to -7.4 dB), and a bound on the sum of the proportional steps from the end of the hold (with 1/8 and 3/8 UI top_link_slave_m100_s2 made one symbol error on pair 2, and at 2.5G the 3/8 UI bound held the phase 0.4 UI early, where pair A never converged). A hold of the proportional path until pair A's MSE shows right decisions was not built, because with the taps kept pair A's short-term MSE stayed at -0.3 to -2.8 dB through TIMING while its decisions pulled the phase back, so the hold would have kept the drift since LISTEN through TIMING. Open: until the partner's signal reaches the detector at the start of TIMING the Mueller-Muller part is zero and the target alone moves the phase early, by about 0.2 UI in the first 1,000 symbols at 5G, which the trim takes back within about 6,000 symbols.
 synth                         make synth of 738a55b meets 400 MHz with 132.1 ps, of 3037af9 with 152.8 ps of setup slack (the equalizer start solver's normalization), and of b99e09d with 160.2 ps, but only with synthesis built for 85 % of the period and a fan-out limit of 16, and the slack of a unit moves far between runs when the text of another unit changes. Today's runs gave -6.0 ps in the equalizer start solver (acc_q to rr_q) on aea4db1, +101.7 ps after that path's leading-bit search was registered beside the sum, and -92.0 ps on 9d436e3 in the solver's output conversion (out_q through the shift to wide_q), whose RTL had not changed, before its shift and width were registered with the tap read ahead. Both solver changes keep the result and the schedule. A path that has met once can therefore miss after an unrelated change, and the long combinational paths of the solver are the likeliest to. At the default aim the RTL missed by 25 to 40 ps in the single-cycle multipliers of the transform unit, filter bank and update, which cannot be split further without changing the canceller latency. make synth of be12725, with the s5.11 equalizer input, met with 149.8 ps on the same solver path. On the merged tree the solver gave 84.4 ps (rem_q, from acc_lead_q) on 917a5b3 and 132.1 ps (wide_q) on 738a55b, whose solver RTL differs only by the pin sign.
 pnr                           Layout runs unit by unit with port delays in place of the neighbours. The RTL of u_conv, u_seq, u_rxeq, u_regs and u_timing (and the configuration word of the package) has changed since their layout and they were not laid out, proved or run at gate level again; u_ecsum was laid out again from 059b35f and proved with unknowns taken as free. Before these changes every unit had been laid out from the commit that carried its RTL (u_xform and u_fbank from aea4db1, u_snap from 5e0c7f5, u_conv, u_seq and u_timing from 9d436e3, u_rxeq from 3037af9, whose RTL differs from this tree's only by a cover statement, u_ecsum from 059b35f, the others from be2b180) and passes, with no router DRC or antenna fault and 7 to 17 ps of hold slack after routing. make eq proved each routed netlist equal to the RTL it was laid out from and to the RTL of 3037af9 (u_xform to that of b99e09d, which is the same for that unit, and u_ecsum only to the RTL of 059b35f, whose error delay line read differs from that of 3037af9). Detailed routing takes up to 13 ps of hold slack back after the last hold repair and the flow repairs nothing after it, so hold is repaired with 15 or 20 ps in hand in u_xform, u_rxeq, u_fbank and u_snap. u_ecsum folds the 5-bit read index of its 20-word error delay line onto the last four words past the end, so its RTL gives no unknown there, and its proof now takes unknowns of the reference as free like every other unit's (make eq-ecsum, 52 s at one thread). The reference tool still warns that the read can pass the end (SV-276), because it does not follow the fold. The proof of u_regs leaves its clock crossings unchecked. make gls ran the netlist of make synth of b99e09d (930,236 cells with 69 macros) in the top-level bench from unknown values, and gls_x_init_s1, gls_reg_smoke_s1, gls_reset_apb_s1 and gls_reset_clk_s1 pass in the simulator in 58 s to 253 s each (compile included), with every control output known after reset and on every clk_i cycle outside it. The last RTL change after it (a turn of an equalizer pair restarts its start) was not run at gate level. The gate-level bench does not run under Verilator: with its memory held to 6 GB on the shared machine, Verilator ran out of memory 32 s into reading the netlist (no larger build was tried), and x_init refuses a two-state start in any case. The routed netlists have not been simulated.
 ci_time                       The CI run aims at half an hour. .ci/run on a clean clone of 738a55b with an empty HOME passed in 2,970 s on 8 cores at a one-minute load of 15 to 39, beside a make regress run of four jobs and a synthesis run, with coverage running beside the other targets; coverage took the whole 2,970 s, bound by the top-level bench (an 821 s build and 16,583 s of Verilator tests over 8 slots). An earlier run of 1efb65f took 4,170 s at a load of 14 to 72. It has not been timed on a quiet machine.
@@ -35,6 +35,7 @@ inactive_partitions           No port shows the coefficients of an inactive part
 model_high_snr                The requirement's reference is the double-precision model on the 100 m reference channel, and there every pair of the link tests is within 0.21 dB of it (top_link_master_5g_s1, top_link_master_2g5_s1, top_link_slave_2g5_p100_s4, top_retrain_trained_100m_5g_s1 and _2g5_s1). On the 10 m links at 47 to 53 dB the block is up to 0.93 dB below the double-precision model (pair 3 of top_precode_phase_5g_c2_s1, and 9 of the 60 pairs of the 10 m link tests are more than 0.5 dB below), which is outside the requirement's channel, and these tests hold it within 0.5 dB of the model in the formats of the equalizer and converter notes instead, where it is within 0.42 dB. The cause of the gap is found: those formats, mostly the 14-bit FFE taps of the filter, cost 0.17 to 0.44 dB on these links and 0.17 to 0.51 dB all together (dv/model/formats_study.py on top_precode_skew_s1), and the rest is the block's own distance from the formats model. The margin of the formats check is 0.08 dB.
 fallback_keeps_snapshot       Found by reasoning, not tested: a fallback leaves the snapshot valid, also after a failed post-restore check. After a cable swap the link trains again on the new cable, and a retrain request in DATA before its first capture (4,096 blocks with the reset value of CAPTURE.PERIOD) restores the old cable's snapshot once more, which fails the MSE check after RESTORE.WINDOW blocks of wrong decisions and falls back to full training again. top_cable_swap_trained_10m_5g_s1 sends no retrain on the new cable. Clearing the valid flag on a failed check would send such a request straight to the fallback.
 jump_margin_100m              The MSE jump check has little room on pair 1 of the 100 m link at 5G, whose long-term MSE (0x0701 to 0x07BD, -15.4 dB) lies 1.3 dB under the EQ exit level. In 200,000 undisturbed DATA symbols its block MSE came within 0.89 dB of its jump level (0x1013 against 0x13BB, top_link_master_5g_long_s1), while a pair that loses its signal reaches at most about 0x56A7 there, 6.2 dB over the level at that pair's highest long-term MSE. The two needs leave about 1.2 dB to share on that pair whatever the register values, so another draw or a longer run can freeze it for a hold without an event. On the 10 m link the lost pair's block MSE reached only 0x422D, 6.17 dB over the floor (top_mse_jump_trained_10m_5g_s1, pair 2), which bounds the floor from above. Only pair 2 of seed 1 was disturbed in the jump tests, and no other seed was run.
+eq_restart_mse_gate           Found by probe, no test fails on it on this tree: the equalizer restarts a pair that follows its own decisions only while its MSE is under -6 dB (receive equalizer note, Pairs that do not follow the partner), so a pair that loses its training near 0 dB is never restarted and EQ runs to its limit. Pair 1 of top_link_slave_0ppm_s6 on 738a55b sat at -0.2 to -0.5 dB from TIMING to the end of EQ, with a correlation of 4.62 levels against the restart level of 4.5, so neither condition would have restarted it.
 ============================  ==========================================================================
 
 Trained-link tests
@@ -48,8 +49,9 @@ start was connected.
 =================================================  ===========================================================================
 Test or target                                     Reason
 =================================================  ===========================================================================
-top_link_slave_0ppm_s6                             In make regress on 738a55b the 5G slave at 0 ppm on seed 6 falls back from EQ instead of going to EXCHANGE, with pair 1 at -0.4 dB short-term and -0.3 dB long-term MSE (the other pairs -13.5 to -15.9 dB), so pair 1 does not follow the partner at all and neither the restart nor the polarity check recovered it within EQ. The same seed passed on 1ab80ab. Not traced: the changes between them that touch a slave are the s5.11 equalizer input, the timing restart on entry to LISTEN and the AGC restart.
-top_link_slave_2g5_p100_s6                         In make regress on 738a55b the 2.5G slave at +100 ppm on seed 6 reaches DATA with no symbol error, but pair 0 measures 55.3 dB of cancellation in DATA against 56.3 dB at the end of NEXT, more than the 1 dB drop that the link test allows (the 50 dB target is met). The same seed passed on 1ab80ab. Not traced.
+top_link_slave_m100_s3                             In make regress on this tree the 5G slave at -100 ppm on seed 3 falls back from EQ, with pair 1 at -3.8 dB short-term and -2.6 dB long-term MSE at the end (the other pairs -17.2 to -17.9 dB long-term), where 738a55b passed. Pair 1 entered EQ at -0.3 dB, so it came out of TIMING not following the partner, stayed between -0.2 and -1.8 dB short-term to EQ block 2,560 and had begun to follow it, at -3.1 dB by block 3,328 and a correlation of 8.69 levels at the end of EQ, when EQ reached its limit. top_link_slave_p100_s5 fails in the same way, and pair 1 of top_link_slave_p100_s4 also entered EQ at -0.4 dB but followed the partner in time and passed. Cause as far as found: pair 1, the slowest pair to train, now takes its LISTEN taps into TIMING, which trains them at a phase that has drifted since LISTEN (by 0.16 and 0.22 UI in the two failing draws, -0.062 to -0.219 UI and -0.089 to -0.307 UI) and that the silence at the start of TIMING moves early by about another 0.2 UI before the trim brings it back (timing note, The phase trim of TIMING), while the DFE adapts on that silence. Neither the length of LISTEN nor the drift separates the draws that fail from those that pass (top_link_slave_0ppm_s4 locked after 17,856 symbols and top_link_slave_m100_s4 drifted by 0.31 UI, and both passed), so the mechanism is not proven, and no run was probed. Both failing draws passed on 738a55b, where pair 1 trained in TIMING from the unit impulse. Two changes would act on it and were not built or run here: keeping the LISTEN taps for pair A alone, which on top_link_slave_0ppm_s6 (the only draw run that way) left pair 2 at -0.3 dB from TIMING on, and a detector target that vanishes with the detector's lag-0 product, which silence shrinks and right decisions do not.
+top_link_slave_p100_s5                             In make regress on this tree the 5G slave at +100 ppm on seed 5 falls back from EQ with pair 1 at -3.0 dB short-term and -3.2 dB long-term MSE at the end of EQ, after entering EQ at -0.3 dB, where 738a55b passed. The cause is the one of top_link_slave_m100_s3.
+slave_2g5_data_cancellation                        top_link_slave_2g5_p100_s6 failed in make regress on 738a55b with pair 0 at 55.3 dB of cancellation in DATA against 56.3 dB at the end of NEXT, more than the 1 dB drop that the link test allows (the 50 dB target is met). On this tree it passes, with pair 0 at 56.6 dB in both DATA windows, but pair 3 of the same draw reads 54.7 dB against 55.6 dB, 0.17 dB inside the limit. A probe that unwraps the phase code (not kept) gave the same phase to within 0.0005 UI and the same MSE of every pair to a few LSB on 1ab80ab, where the draw passed, and on 738a55b, through EQ, EXCHANGE and DATA, so the difference lies in the cancellers' tracking in DATA. Its 1,024-symbol windows then vary by up to 1.0 dB within a run (pair 0 at 56.3 and 55.3 dB on 738a55b, 56.7 and 56.9 dB on 1ab80ab), and pair A, whose slicer error drives its canceller's tracking, has the largest error of the four (slave_pair_a_gain). So the drop check has little margin on the 2.5G slave. No defect was found, and the spread over more windows was not measured.
 top_retrain_trained_100m_2g5_s2                    In make regress (dv/regress.list) the fast retrain of the 100 m link at 2.5G on seed 2 fails: pair 1 comes back 1.02 dB above its PAIR_MSE before the request (limit 1 dB) with one symbol error in the 4,096 symbols after the restore, where 1ab80ab gave 0.63 dB and no error and every other pair and every figure before the request are the same. On a copy of the RTL with the jump check switched off (jump_enable_i of abt_seq_freeze tied low) the run passes with main's 0.63 dB, so the block MSE jump check freezes pair 1 during the re-convergence after the restore, which slows it. Not fixed: the check could stay off during the re-convergence gear, or take its level from the restored long-term MSE with more room, which the review rows of the jump check did not work through for this case.
 top_cable_swap_trained_10m_5g_s1                   Passes since the AGC gain restarts at 1.0 where training starts (converter note, AGC). Before, a fallback trained the new cable from the gains held on the 10 m cable (310, 482, 343 and 310 against 512), and pair 2's FFE trained in TIMING into a wrong solution, so EQ reached its 4,096-block limit with pair 2 at -11.1/-9.9 dB. A probe of the state at the start of every state (not kept) then found the new training as a first training starts: gains of 512, DC estimates of -3 LSB at TIMING entry, unit-impulse FFEs and zero DFEs at AGC entry, and the cancellation at the end of NEXT of a first training on that cable (44.8 to 45.0 dB on seed 6 and 44.6 to 45.1 dB for a first training on seed 5, by the probe's own measure over about 1,000 symbols). Full training after the swap is not yet robust over seeds. Run by hand at 5G, seeds 1, 2, 5 and 6 pass with no symbol error in the first 8,192 DATA symbols on the new cable (slicer MSE -15.4 to -18.7 dB). Seed 3 made 4 symbol errors on pair 3 there at -18.1 dB slicer MSE (not traced). On seed 4 pair 1 left TIMING with its decisions wrong (short-term MSE -0.3 dB), the polarity check turned it about 2,300 blocks into EQ, and it ended EQ at -12.1/-11.9 dB at the limit, so the link fell back again. A first training of the 100 m cable in the same bench (the test with +channel=ref100m, seeds 2 to 6, with a temporary report of the first 8,192 DATA symbols) made no error on those seeds (slicer MSE -15.3 to -18.7 dB), but its noise draw differs from the draw of the training after the swap, and we found no state that still differs. With the gain carried over, seeds 2 and 4 had passed and seed 3 had made 4 errors (recorded here before, not run again), so these outcomes turn on the draw of TIMING, where the equalizer trains from the unit impulse. At 2.5G top_cable_swap_trained_100m_2g5_s1 swaps the other way (100 m to 10 m) and passes (slicer MSE -29.4 to -31.3 dB on the new cable), and the swap from 10 m to 100 m at 2.5G, run by hand on seed 1, passes as well (-22.9 to -24.2 dB). The test now checks that every pair's gain reads 1.0 in LISTEN after the fallback, which a copy of the converter without the restart failed with gains of 0x136, 0x1E2, 0x157 and 0x136 (seed 1, without +defaults). On the merged tree (738a55b) make regress passed seeds 1 to 6 of this swap, seeds 3 and 4 included, where 1ab80ab had failed seed 3 there. Which change of the merged tree turned those draws was not traced, so the outcome may still turn on the draw.
 data_pair_failure                                  Found and fixed in the sequencer: the gear schedule restarted on entry to EXCHANGE, so an FFE trained by LMS ran its first gear of 2^-11 again up to the precode switch with the DFE frozen by the export, and on the 100 m channel at 2.5G the excursions of that gear carried a converged pair into DATA with wrong decisions. The FFE and DFE now run at their tracking shift in EXCHANGE (sequencer note, Gear schedules). On the RTL of ac3735f, where the failure was seen, top_link_master_2g5 on seed 2 left EQ with pair 1 at 0.15 to 0.19 levels rms of slicer error, which rose to 2.4 within 176 symbols of EXCHANGE. The pair met the switch with wrong decisions, froze on its MSE jump on entry to DATA and never thawed (freeze_lockup), made 8,448 errors in 16,448 DATA symbols, and the freeze limit ended DATA. A replay of that EXCHANGE in the model, from the block's FFE and DFE taps at its entry on the recorded equalizer input, rose to 2.3 levels rms at 2^-11 and stayed under 0.32 at the tracking step of 2^-13. The other suspects were cleared on the same run: on pairs 0, 2 and 3 the FFE output less the partner's sent precoder output through 1 + B(z) with the exported taps stayed at 0.09 to 0.27 levels rms from the switch on, against 0.15 to 0.21 at the end of EQ, so the partner precoded with exactly the exported taps from the named symbol, the receiver modulo and slicer were right, and the AGC gain (held), the DC estimate and the timing loop (off in a master) did not move the equalizer output at DATA entry. With the fix that run made 0, 1, 0 and 0 symbol errors in 22,203 DATA symbols per pair at 35.3, 34.9, 34.2 and 36.5 dB and stayed in DATA, and top_retrain_capture_trained_at_100m_2g5_s2 read pair 0 at 0x0560 50 blocks into DATA instead of 0x5F6A (its restore then failed on that older RTL with 2,780 and 145 errors on pairs 0 and 1 after the restore window, which this tree does not show, not traced), and top_precode_phase_2g5_c3_s1 passed there with no wrong decision at the switch or in DATA, pair 1 at 34.9 dB instead of 1,496 errors at 23.8 dB. Since the equalizer start a pair whose last start has loaded already tracks in EQ and EXCHANGE, so on this tree the three tests named here pass with and without the fix, and the change acts on links trained with MODE.LMS_ONLY. A probe of top_link_master_2g5 on seed 2 on this tree with MODE.LMS_ONLY (+lms_only=1, not in the list) made no symbol error with or without the fix, within 0.1 dB of the model on every pair, but pair 0's cancellation in the first DATA window fell to 53.7 dB without the fix and 54.7 dB with it, against 56.2 dB at the end of NEXT, which the link test fails on (not traced). The link tests now fail a pair with more than 128 wrong decisions in any 512 consecutive DATA symbols, and the trained-link tests with the register defaults one with more than a quarter of its symbols wrong in any 50-block window while they settle, which on the RTL of ac3735f failed top_retrain_capture_trained_at_100m_2g5_s2 on pair 0 (1,347 of 3,323 wrong 50 blocks into DATA) and top_precode_phase_2g5_c3_s1 on pair 1 (217 of 512 wrong), beside the 25 wrong decisions at its switch. Figures on this tree (make test, pairs 0 to 3): top_link_master_2g5_s2 cancellation in DATA 56.5, 56.3, 56.8 and 55.6 dB, slicer SNR 43.34, 42.29, 43.33 and 43.42 dB against 43.34, 42.39, 43.35 and 43.42 dB in the model, no symbol error in 24,695 per pair, the same under Verilator (make coverage). top_precode_phase_2g5_c3_s1 cancellation in DATA 55.9, 55.9, 56.2 and 56.0 dB, slicer SNR 43.37, 42.35, 43.52 and 43.61 dB, no error in 4,256 per pair nor within 64 strobes of the switch. The test takes no model column, and run by hand with +model=1, which adds the capture at DATA entry, it gave 43.33, 41.61, 43.52 and 43.51 dB against 43.30, 41.76, 43.58 and 43.64 dB in the model, with no error. top_retrain_capture_trained_at_100m_2g5_s2 MSE 0x00F7, 0x015C, 0x0120 and 0x010D 400 blocks into DATA, no symbol error while settling nor in 8,191 symbols after the restore window, slicer MSE -24.0, -20.9, -24.1 and -24.2 dB there, the same under Verilator (this test measures neither cancellation nor the model).

@@ -137,6 +137,9 @@ module tb_abt_rxeq_keep;
     ctl.dfe_adapt    = adapt;
   endtask
 
+  logic signed [THP_COEF_W-1:0] dfe_first[2];  // first DFE taps of pairs 0 and 1, for the note
+  logic signed [FFE_COEF_W-1:0] ffe_next;
+
   // Trains every pair and checks that each one has left the restart taps, so that a kept and a
   // restarted pair differ at the ports. The LMS updates in flight land before the taps are read.
   task automatic train(input string where);
@@ -148,9 +151,11 @@ module tb_abt_rxeq_keep;
       check(ffe_taps[p] != unit_impulse() && dfe_taps[p][0] != '0, $sformatf(
             "pair %0d: taps still those of a restart after training in %s", p, where));
     end
+    dfe_first[0] = dfe_taps[0][0];
+    dfe_first[1] = dfe_taps[1][0];
+    ffe_next = ffe_taps[0][MainTap+1];
     $display("after %s: pair 0 DFE tap 0 %0d, FFE tap %0d %0d; pair 1 DFE tap 0 %0d", where,
-             $signed(dfe_taps[0][0]), MainTap + 1, $signed(ffe_taps[0][MainTap+1]),
-             $signed(dfe_taps[1][0]));
+             dfe_first[0], MainTap + 1, ffe_next, dfe_first[1]);
   endtask
 
   logic [NUM_PAIRS-1:0][FFE_TAPS-1:0][FFE_COEF_W-1:0] ffe_before;

@@ -150,26 +150,29 @@ same runner through `--list`. It holds the 100 m master links at 5G and 2.5G, th
 link at 5G, the 5G slaves at +100, -100 and 0 ppm, the 2.5G slave at +100 ppm, the three trained
 retrain tests, the two trained cable swaps and the trained MSE jump, each on seeds 1 to 6 and
 ordered seed by seed. The four 5G slave tests of the test list are three configurations, because
-the 0 ppm slave runs there on seeds 1 and 3. The table gives all 78 runs of `make regress` on the
-RTL and benches of 738a55b, the RTL of this tree, with four runs at a time beside the CI run and
-a synthesis run: 75 passed and 3 failed. The last column gives the run of 1ab80ab, before the
-changes of this tree, with three at a time, where 73 passed.
+the 0 ppm slave runs there on seeds 1 and 3. The table gives the 24 slave runs of this tree, where
+a slave keeps its LISTEN equalizer taps over its entry to AGC (the slave lines of
+`dv/regress.list` through the runner of `make regress`, three at a time beside other runs), and
+all 78 runs of `make regress` on the RTL and
+benches of 738a55b, with four runs at a time beside the CI run and a synthesis run, where 75
+passed. The last column gives the run of 1ab80ab with three at a time, where 73 passed. Of the
+other tests of the list only seed 1 of the 100 m master links was run on this tree.
 
-| test | passes on 738a55b | failing seeds | passes on 1ab80ab |
-|---|---|---|---|
-| `top_link_master_5g` | 6 of 6 | none | 6 of 6 |
-| `top_link_master_2g5` | 6 of 6 | none | 6 of 6 |
-| `top_link_master_short` | 6 of 6 | none | 6 of 6 |
-| `top_link_slave_p100` | 6 of 6 | none | 5 of 6 |
-| `top_link_slave_m100` | 6 of 6 | none | 5 of 6 |
-| `top_link_slave_0ppm` | 5 of 6 | 6 | 6 of 6 |
-| `top_link_slave_2g5_p100` | 5 of 6 | 6 | 6 of 6 |
-| `top_retrain_trained_100m_5g` | 6 of 6 | none | 6 of 6 |
-| `top_retrain_trained_10m_5g` | 6 of 6 | none | 6 of 6 |
-| `top_retrain_trained_100m_2g5` | 5 of 6 | 2 | 6 of 6 |
-| `top_cable_swap_trained_10m_5g` | 6 of 6 | none | 4 of 6 |
-| `top_cable_swap_trained_100m_2g5` | 6 of 6 | none | 6 of 6 |
-| `top_mse_jump_trained_10m_5g` | 6 of 6 | none | 5 of 6 |
+| test | passes on this tree | failing seeds on this tree | passes on 738a55b | failing seeds on 738a55b | passes on 1ab80ab |
+|---|---|---|---|---|---|
+| `top_link_master_5g` | seed 1 passes | | 6 of 6 | none | 6 of 6 |
+| `top_link_master_2g5` | seed 1 passes | | 6 of 6 | none | 6 of 6 |
+| `top_link_master_short` | not run | | 6 of 6 | none | 6 of 6 |
+| `top_link_slave_p100` | 5 of 6 | 5 | 6 of 6 | none | 5 of 6 |
+| `top_link_slave_m100` | 5 of 6 | 3 | 6 of 6 | none | 5 of 6 |
+| `top_link_slave_0ppm` | 6 of 6 | none | 5 of 6 | 6 | 6 of 6 |
+| `top_link_slave_2g5_p100` | 6 of 6 | none | 5 of 6 | 6 | 6 of 6 |
+| `top_retrain_trained_100m_5g` | not run | | 6 of 6 | none | 6 of 6 |
+| `top_retrain_trained_10m_5g` | not run | | 6 of 6 | none | 6 of 6 |
+| `top_retrain_trained_100m_2g5` | not run | | 5 of 6 | 2 | 6 of 6 |
+| `top_cable_swap_trained_10m_5g` | not run | | 6 of 6 | none | 4 of 6 |
+| `top_cable_swap_trained_100m_2g5` | not run | | 6 of 6 | none | 6 of 6 |
+| `top_mse_jump_trained_10m_5g` | not run | | 6 of 6 | none | 5 of 6 |
 
 The failing seeds are listed in the known issues.
 
@@ -196,8 +199,8 @@ Failing tests that are accepted for now are listed in
 | slicer SNR against the double-precision model, 100 m, 5G | within 0.5 dB | 0.08 to 0.26 dB below it, and 0.07 to 0.23 dB below the formats model (table below) | `make test` (`top_link_master_5g_s1`) |
 | slicer SNR against the double-precision model, 100 m, 2.5G | within 0.5 dB | 0.04 to 0.10 dB below it, and 0.02 to 0.05 dB from the formats model (table below) | `make test` (`top_link_master_2g5_s1`) |
 | slicer SNR against the model, 10 m, 5G | none, the requirement names the 100 m channel (the test holds the formats model within 0.5 dB) | 0.05 to 0.07 dB below the formats model, and 0.21 to 0.44 dB below the double-precision model (table below). In the other 10 m link tests up to 0.42 dB from the formats model and up to 0.93 dB below the double-precision model (known issue model_high_snr) | `make test` (`top_model_short_5g_s1`) |
-| combined echo and NEXT cancellation of a slave in DATA, 100 m, 5G | at least 50 dB | 53.3 to 54.3 dB at +100 ppm and 52.8 to 54.2 dB at -100 ppm, 52.9 to 54.0 dB and 53.3 to 53.8 dB at 0 ppm (seeds 1 and 3), each with no symbol error in about 27,200 symbols; slicer SNR 0.05 to 0.18 dB below the double-precision model on every pair (37.38, 34.98, 37.75 and 37.56 dB against 37.53, 35.12, 37.92 and 37.74 dB at +100 ppm) | `make test` (`top_link_slave_p100_s1`, `_m100_s2`, `_0ppm_s1`, `_0ppm_s3`) |
-| combined echo and NEXT cancellation of a slave in DATA, 100 m, 2.5G, +100 ppm | at least 50 dB | 55.6 to 56.8 dB, slicer SNR 38.01, 42.00, 43.42 and 43.05 dB against 37.99, 42.21, 43.29 and 43.00 dB in the double-precision model, with no symbol error in 24,694 symbols | `make test` (`top_link_slave_2g5_p100_s4`) |
+| combined echo and NEXT cancellation of a slave in DATA, 100 m, 5G | at least 50 dB | 52.8 to 54.2 dB at +100 ppm and 53.0 to 53.7 dB at -100 ppm, 52.9 to 54.0 dB and 53.2 to 53.7 dB at 0 ppm (seeds 1 and 3), each with no symbol error in about 27,200 symbols; slicer SNR 0.04 to 0.25 dB below the double-precision model on every pair (37.06, 34.91, 37.79 and 37.52 dB against 37.20, 35.04, 37.99 and 37.64 dB at +100 ppm) | `make regress` (`top_link_slave_p100_s1`, `_m100_s2`, `_0ppm_s1`, `_0ppm_s3`) |
+| combined echo and NEXT cancellation of a slave in DATA, 100 m, 2.5G, +100 ppm | at least 50 dB | 55.4 to 56.9 dB, slicer SNR 38.08, 42.07, 43.46 and 42.73 dB against 38.10, 42.30, 43.45 and 42.87 dB in the double-precision model, with no symbol error in 24,694 symbols | `make regress` (`top_link_slave_2g5_p100_s4`) |
 | fast retrain to DATA at 5G | 1,536 cycles | 1,259 cycles on the 100 m link and 1,257 on the 10 m link, both trained with the register defaults, 1,217 (full restore) and 447 (request after a capture boundary) in the control tests | `make test` (`top_retrain_trained_100m_5g_s1`, `top_retrain_trained_10m_5g_s1`, `top_retrain_capture_before_s1`, `_after_s3`) |
 | fast retrain to DATA at 2.5G, 100 m link | none | 2,190 cycles | `make test` (`top_retrain_trained_100m_2g5_s1`) |
 | MSE after fast retrain, within 4,096 symbols | within 1 dB | met: PAIR_MSE of pairs 0 to 3 comes back -0.01, -0.33, -0.10 and -0.10 dB from its value before the request on the 100 m link at 5G, 0.27, 0.34, -0.35 and 0.12 dB on the 10 m link at 5G, and -0.11, 0.11, -0.65 and 0.20 dB on the 100 m link at 2.5G; no symbol error before the request or after the restore | `make test` (`top_retrain_trained_100m_5g_s1`, `top_retrain_trained_10m_5g_s1`, `top_retrain_trained_100m_2g5_s1`) |
@@ -237,8 +240,11 @@ takes the start too, with its main tap held at the loop's reference (receive equ
 the slave's timing loop settles at a programmed detector target (TIMING.TED_TARGET) where the
 equalizer can train. A pair whose decisions stop following the partner in EQ is restarted, and
 one that has converged with its decisions inverted is turned (receive equalizer note, Pairs that
-do not follow the partner). Every slave run, at 5G at +100, -100 and 0 ppm and at 2.5G at
-+100 ppm, reaches DATA without a symbol error.
+do not follow the partner). A slave keeps the equalizer taps that LISTEN trained over its entry to
+AGC, so its timing loop trims the phase in TIMING with pair A deciding the partner's symbols
+(timing note, The phase trim of TIMING). Of the 24 slave draws of `make regress`, at 5G at +100,
+-100 and 0 ppm and at 2.5G at +100 ppm on seeds 1 to 6, 22 reach DATA without a symbol error,
+and two 5G draws fall back from EQ on pair 1 (known issues, top_link_slave_m100_s3).
 
 The slacks come from the synthesis timing report, which takes ideal clocks, wire loads by
 fan-out and only the buffers that synthesis builds itself. Synthesis sizes each path to just
