@@ -232,18 +232,21 @@ and NEXT do not adapt them, so TIMING starts from equalizers that already
 decide the partner's symbols, at a phase that the held frequency has moved
 by up to about 0.3 UI since LISTEN and that the timing loop then trims back
 (timing note, The phase trim of TIMING). The entry to LISTEN restarts every
-pair, so a fallback still trains from the unit impulse. While a slave
-restarted its taps on AGC entry as a master does, pair A decided wrongly
+pair, so a fallback still trains from the unit impulse. A slave that
+restarted its taps on AGC entry as a master does decided wrongly on pair A
 through most of TIMING at 5G, the timing detector's target walked the phase
 by a whole symbol meanwhile, and the other pairs trained again from the unit
-impulse on that moving phase. In ``top_link_slave_0ppm_s6`` pair 1 lost its
-training in the walk and never followed the partner again, so EQ ran to its
-limit and the link fell back. ``rxeq_keep_listen_s1`` trains every pair on
+impulse on that moving phase. In ``top_link_slave_0ppm_s6`` pair 1 then lost
+its training in the walk and never followed the partner again, so EQ ran to
+its limit and the link fell back. Pair 1 takes its LISTEN taps into TIMING
+as well, and in two 5G draws of ``make regress`` it came out of TIMING not
+following the partner (known issues, top_link_slave_m100_s3). ``rxeq_keep_listen_s1`` trains every pair on
 PAM2 through one post-cursor in a slave's LISTEN and checks that a slave's
 entry to AGC leaves all FFE and DFE taps as they were, that its entry to
 LISTEN and a master's entry to AGC restart every pair, and that every pair
-had left the restart taps before each entry. The unit before this change
-fails the first check on all four pairs.
+had left the restart taps before each entry. A copy of the unit that
+restarts a slave's taps on AGC entry fails the first check on all four pairs,
+and the test passes in the simulator and under Verilator with the same taps.
 
 ``dv/unit/rxeq/startup_study.py`` runs the reference equalizer on the committed
 channels with the partner's PAM2 through the cable, ADC noise from the channel
