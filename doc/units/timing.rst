@@ -573,12 +573,12 @@ dropped lock, left pair 1 of that run at -0.3 dB and gave
 ``top_link_slave_m100_s2`` 12 symbol errors, so TIMING runs the
 proportional path alone.
 
-Under Verilator (``make coverage`` with ``COVERAGE_ALL`` set)
-``top_link_slave_m100_s2``, ``top_link_slave_0ppm_s1`` and
-``top_link_slave_0ppm_s3`` give the figures of the simulator above, the model's included. ``top_link_slave_p100_s1`` and
-``top_link_slave_2g5_p100_s4`` gave them too, on the tree before the lock
-windows were judged a cycle after their end, which in the simulator changes
-none of these figures. Until the testbench wrote the link's role through a string variable,
-the model read a Verilator run as a master's and left pair A unpinned, so
-pair 0 of ``top_link_slave_m100_s2`` failed there on the model's SNR
-(36.58 dB against 34.84 dB).
+Under Verilator (the top-level bench built with the options of ``make coverage``
+less the coverage counters, and run with its random start)
+``top_link_slave_0ppm_s6`` gives the figures of the simulator on this tree,
+lock, phases, MSE, cancellation, slicer SNR and model included. The other
+slave runs of the tables above were not run under Verilator on this tree.
+Until the testbench wrote the link's role through a string variable, the
+model read a Verilator run as a master's and left pair A unpinned, so pair 0
+of ``top_link_slave_m100_s2`` failed there on the model's SNR (36.58 dB
+against 34.84 dB).
