@@ -49,7 +49,7 @@ start was connected.
 =================================================  ===========================================================================
 Test or target                                     Reason
 =================================================  ===========================================================================
-top_link_slave_m100_s3                             In make regress on this tree the 5G slave at -100 ppm on seed 3 falls back from EQ, with pair 1 at -3.8 dB short-term and -2.6 dB long-term MSE at the end (the other pairs -17.2 to -17.9 dB long-term), where 738a55b passed. Pair 1 entered EQ at -0.3 dB, stayed between -0.2 and -1.8 dB short-term to EQ block 2,560 and had begun to follow the partner, at -3.1 dB by block 3,328 and a correlation of 8.69 levels at the end of EQ, when EQ reached its limit. top_link_slave_p100_s5 fails in the same way. Cause, found with a probe of the equalizer MSE (not kept): LISTEN ends on the lock and the proceed command, and in this draw lock rose after about 24,000 symbols, when pair 1 had not trained at all (short-term MSE -0.5 dB, pair A -2.3 dB). A slave now takes those taps into TIMING, and pair 1 decided wrongly there from the first symbol (-0.2 to -0.3 dB through TIMING), where on 738a55b it trained from the unit impulse. Pair 1 of top_link_slave_p100_s4 also entered EQ at -0.4 dB but followed the partner in time and passed. A copy of the RTL that keeps the LISTEN taps for pair A alone and restarts pairs B to D on AGC entry passed both failing draws (top_link_slave_m100_s3 and top_link_slave_p100_s5, run with the probe) but left pair 2 of top_link_slave_0ppm_s6 at -0.3 dB from TIMING on, so it fails that draw, and it was not run over the other draws in time to be taken here.
+top_link_slave_m100_s3                             In make regress on this tree the 5G slave at -100 ppm on seed 3 falls back from EQ, with pair 1 at -3.8 dB short-term and -2.6 dB long-term MSE at the end (the other pairs -17.2 to -17.9 dB long-term), where 738a55b passed. Pair 1 entered EQ at -0.3 dB, stayed between -0.2 and -1.8 dB short-term to EQ block 2,560 and had begun to follow the partner, at -3.1 dB by block 3,328 and a correlation of 8.69 levels at the end of EQ, when EQ reached its limit. top_link_slave_p100_s5 fails in the same way. Cause, found with a probe of the equalizer MSE (not kept): LISTEN ends on the lock and the proceed command, and in this draw lock rose after about 24,000 symbols, when pair 1 had not trained at all (short-term MSE -0.5 dB, pair A -2.3 dB). A slave now takes those taps into TIMING, and pair 1 decided wrongly there from the first symbol (-0.2 to -0.3 dB through TIMING), where on 738a55b it trained from the unit impulse. Pair 1 of top_link_slave_p100_s4 also entered EQ at -0.4 dB but followed the partner in time and passed. A copy of the RTL that keeps the LISTEN taps for pair A alone and restarts pairs B to D on AGC entry passed both failing draws, but of the 13 slave draws run with it (with the probe) it failed three, top_link_slave_0ppm_s6, _p100_s2 and _p100_s3, each with pair 1 or pair 2 at -0.3 dB from TIMING on after training from the unit impulse there, so it was not taken. In all these failures a pair leaves TIMING at about -0.3 dB and the equalizer's restart does not act on it (eq_restart_mse_gate).
 top_link_slave_p100_s5                             In make regress on this tree the 5G slave at +100 ppm on seed 5 falls back from EQ with pair 1 at -3.0 dB short-term and -3.2 dB long-term MSE at the end of EQ, after entering EQ at -0.3 dB, where 738a55b passed. The cause is the one of top_link_slave_m100_s3.
 slave_2g5_data_cancellation                        top_link_slave_2g5_p100_s6 failed in make regress on 738a55b with pair 0 at 55.3 dB of cancellation in DATA against 56.3 dB at the end of NEXT, more than the 1 dB drop that the link test allows (the 50 dB target is met). On this tree it passes, with pair 0 at 56.6 dB in both DATA windows, but pair 3 of the same draw reads 54.7 dB against 55.6 dB, 0.17 dB inside the limit. A probe that unwraps the phase code (not kept) gave the same phase to within 0.0005 UI and the same MSE of every pair to a few LSB on 1ab80ab, where the draw passed, and on 738a55b, through EQ, EXCHANGE and DATA, so the difference lies in the cancellers' tracking in DATA. Its 1,024-symbol windows then vary by up to 1.0 dB within a run (pair 0 at 56.3 and 55.3 dB on 738a55b, 56.7 and 56.9 dB on 1ab80ab), and pair A, whose slicer error drives its canceller's tracking, has the largest error of the four (slave_pair_a_gain). So the drop check has little margin on the 2.5G slave. No defect was found, and the spread over more windows was not measured.
 top_retrain_trained_100m_2g5_s2                    In make regress (dv/regress.list) the fast retrain of the 100 m link at 2.5G on seed 2 fails: pair 1 comes back 1.02 dB above its PAIR_MSE before the request (limit 1 dB) with one symbol error in the 4,096 symbols after the restore, where 1ab80ab gave 0.63 dB and no error and every other pair and every figure before the request are the same. On a copy of the RTL with the jump check switched off (jump_enable_i of abt_seq_freeze tied low) the run passes with main's 0.63 dB, so the block MSE jump check freezes pair 1 during the re-convergence after the restore, which slows it. Not fixed: the check could stay off during the re-convergence gear, or take its level from the restored long-term MSE with more room, which the review rows of the jump check did not work through for this case.
