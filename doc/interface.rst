@@ -13,11 +13,25 @@ The block has two clock domains.
 
 * ``clk_i`` is the loop-timed symbol clock, 400 MHz. Every port except the APB
   port and ``irq_o`` belongs to it.
-* ``pclk_i`` is the APB clock. It is asynchronous to ``clk_i`` and may be
-  faster or slower.
+* ``pclk_i`` is the APB clock, at most 250 MHz. It is asynchronous to
+  ``clk_i`` and may be faster or slower. The crossing works at any ratio of
+  the two clocks, and the APB port is timed at 250 MHz.
 
 Each domain has its own active-low asynchronous reset (``rst_ni`` for ``clk_i``,
-``presetn_i`` for ``pclk_i``). Both are released synchronously inside the block.
+``presetn_i`` for ``pclk_i``). Both are asserted at once and released
+synchronously inside the block.
+
+``rst_ni`` is released through two flops on ``clk_i``. Counting the first
+rising edge of ``clk_i`` after ``rst_ni`` rises as edge 1, the domain leaves
+reset with edge 2 and makes its first step with edge 3. In the cycle that
+edge 3 begins, block 0 starts and ``pcs_tx_strobe_o`` and ``conv_strobe_o``
+are high for the first time, so the first TX symbol is taken in that cycle.
+A release inside the recovery or removal window of an edge may count that
+edge or the next, so these come with edge 3 or 4 from that edge. Until then
+every ``clk_i`` output keeps the value it has in reset (strobes and
+``pcs_rx_valid_o`` low, DAC codes zero, ``link_state_o`` IDLE) and every
+``clk_i`` input is ignored. The APB side refuses accesses for a while
+longer, as the Resets section gives.
 
 At 5G one symbol per pair is exchanged in every ``clk_i`` cycle. At 2.5G one
 symbol per pair is exchanged in every second cycle. Symbols are grouped into
@@ -179,7 +193,8 @@ four pairs are packed with pair A in the least significant field (index 0).
      - in
      - 1
      - clk
-     - fast-retrain request from the PCS
+     - fast-retrain request from the PCS, a one-cycle pulse (a level still high
+       in DATA after a restore is a new request)
    * - ``link_state_o``
      - out
      - 4
@@ -188,6 +203,12 @@ four pairs are packed with pair A in the least significant field (index 0).
 
 Every output of the ``clk_i`` domain is driven from a register. Inputs are
 registered on entry.
+
+The constraints leave the logic outside the block 30 % of the period of a
+port's clock on its side of the port: 750 ps at ``clk_i`` and 1,200 ps at the
+highest ``pclk_i``. An input must hold for 125 ps after the edge, and an
+output changes no earlier than 125 ps after it, at either clock. ``rst_ni``
+and ``presetn_i`` may be asserted and released at any time.
 
 Number formats
 --------------
@@ -238,7 +259,10 @@ flag. The PCS holds its outputs until a cycle with the strobe has passed.
 While the precode flag is low, the DAC code is the level itself in s4.5 (for
 example code 12 gives +9.0). The first symbol with the flag high is the first
 precoded symbol. In the states IDLE, LISTEN and SILENT the DAC codes are zero,
-whatever the PCS sends.
+whatever the PCS sends. The last code that can be non-zero is the one in the
+first cycle with ``conv_strobe_o`` at or after the cycle in which
+``link_state_o`` enters one of these states. The precoder runs on while TX is
+silent, and its feedback holds the codes that it computed, not the zeros sent.
 
 Partner coefficients are written into the THP shadow through the registers and
 armed by a commit. The armed set replaces the active set of all four pairs, 96
@@ -254,16 +278,23 @@ Receive path
 ``pcs_rx_strobe_o`` is the common strobe of the four deskewed pairs. It is
 high in every symbol slot from the end of reset (every cycle at 5G, every
 second cycle at 2.5G). Soft values and codes are valid in cycles with the
-strobe, and they are zero in slots that carry no received symbol yet. ``pcs_rx_valid_o`` is
-high only in DATA, from the first symbol after the pipeline refill on entry.
+strobe. Slots that carry no received symbol have code 0 and soft value 0. They
+follow reset, and they follow the restart of the receive pipeline on entry to
+LISTEN and AGC for about 40 strobes at 5G and 50 at 2.5G (link dumps of
+``top_link_master_5g_s1`` and ``top_link_slave_2g5_p100_s4``).
+``pcs_rx_valid_o`` rises two cycles after ``link_state_o`` enters DATA and
+falls two cycles after it leaves DATA.
 
 During training the hard decision is the PAM2 decision (code 3 or 12). The
 partner precodes from a symbol that the PCS announces. The PCS raises
 ``pcs_rx_precode_i`` for one cycle with ``pcs_rx_strobe_o``. Counting that
 strobe as 0, the output on strobe 512 (``PRECODE_LEAD``) is the first symbol
 that the partner sent precoded. From that symbol on, the soft value is the FFE
-output wrapped into [-16, 16), and the code is the PAM16 decision of it. Every
-pair switches on that same output strobe, whatever its deskew delay.
+output wrapped into [-16, 16), and the code is the PAM16 decision of the wrapped
+output before it is rounded to s4.7, so a soft value of -16.0 (0x800) can come
+with code 0 or 15. Before that symbol the soft value is the FFE output less the
+training DFE's feedback, wrapped and rounded in the same way. Every pair
+switches on that same output strobe, whatever its deskew delay.
 
 The block takes only the first announcement that comes with the strobe while
 ``link_state_o`` is EXCHANGE. An announcement in any other state, in a cycle
@@ -307,7 +338,8 @@ Sequencer states
      - LISTEN
      - silent
      - slave: DC, AGC, FFE, DFE, timing acquisition; master (after a fallback): nothing
-     - proceed command, given once the partner is silent
+     - proceed command, given once the partner is silent (a slave keeps it
+       until its timing loop reports ``FREQ_LOCK``, and only then enters AGC)
    * - 2
      - AGC
      - PCS symbols
@@ -332,7 +364,8 @@ Sequencer states
      - TIMING
      - PCS symbols
      - AGC gain, FFE, DFE (slave: timing frequency held from LISTEN)
-     - lock or block count
+     - ``LIMIT.AGC_BLOCKS`` blocks and the ``GEAR_TKP`` schedule have passed
+       and, in a slave, the timing loop reports lock
    * - 7
      - EQ
      - PCS symbols
@@ -401,26 +434,34 @@ decisions are random reads about 1/3 (0x5555).
      - jump check
 
 All three restart from zero on entry to AGC. A pair is frozen (its canceller,
-FFE, DFE and AGC adaptation stop) while one of these holds:
+FFE, DFE and AGC adaptation stop) while it is in a clip hold or a jump hold.
+Each hold lasts until ``FREEZE.HOLD`` block ends (at least 6 at 5G and 4 at
+2.5G) have passed since it last started:
 
-* an ADC sample of the pair was clipped within the last ``FREEZE.HOLD``
-  blocks, in any state but IDLE,
-* in DATA, its block MSE exceeded its jump level within the last
-  ``FREEZE.HOLD`` blocks, where the jump level is the larger of
-  ``MSE_THRESH.RATIO`` times its long-term MSE and ``MSE_THRESH.FLOOR``,
-* in DATA, the pair was frozen by a jump and its short-term MSE has been at or
-  above ``MSE_THRESH.EQ`` within the last ``FREEZE.HOLD`` blocks.
+* a clip hold starts with every clipped ADC sample of the pair, in any state
+  but IDLE,
+* a jump hold starts in DATA with every jump, and again in every cycle of the
+  hold in which the short-term MSE is at or above ``MSE_THRESH.EQ``.
+
+A jump is a block MSE over the pair's jump level, the larger of
+``MSE_THRESH.RATIO`` times its long-term MSE and ``MSE_THRESH.FLOOR``. A jump
+disarms the pair, and while it is disarmed only a block MSE over both its jump
+level and ``MSE_THRESH.EQ`` is a jump. The pair is armed again in a cycle of
+DATA in which it is not in a jump hold and its long-term MSE is at or above
+its short-term MSE (``PAIR_MSE_LT`` at or above ``PAIR_MSE``), and on leaving
+DATA. Leaving DATA ends every jump hold, and a clip hold runs on. After a stop
+no pair shows a jump freeze from the first cycle in IDLE. After a fallback the
+first cycle in LISTEN still shows the freeze of the last cycle in DATA.
 
 A pair that loses its signal freezes once the first block MSE that holds its
 lost symbols is complete, and the receive pipeline takes most of that time. It
 thaws on its own once the event has passed and its short-term MSE has stayed
-under the EQ exit level for ``FREEZE.HOLD`` blocks, even when its MSE has
-settled at a new level over the jump level of its held long-term MSE. After
-such a thaw only a block MSE over both its jump level and ``MSE_THRESH.EQ``
-freezes it again, until a block MSE is back under its jump level. A pair whose
-short-term MSE stays at or above the EQ exit level stays frozen, and in DATA
-a freeze of ``FREEZE.LIMIT`` blocks raises a retrain request. Leaving DATA
-ends every jump freeze.
+under the EQ exit level for ``FREEZE.HOLD`` blocks, also when its MSE has
+settled at a new level over the jump level of its held long-term MSE. It then
+adapts at the new level while its long-term MSE catches up. A pair whose
+short-term MSE stays at or above the EQ exit level stays frozen, and in DATA a
+pair that is still frozen after ``FREEZE.LIMIT`` block ends of one freeze
+raises a retrain request.
 
 With the register defaults no pair froze in undisturbed DATA of 200,000
 symbols on the 100 m channel at 5G and 120,000 symbols on the 10 m channel at
@@ -464,6 +505,8 @@ In DATA a snapshot of the trained state is captured at a block boundary, on
 command or periodically. Only a healthy boundary is taken: no pair frozen or in
 hold, no retrain pending and every pair's MSE within the capture margin of its
 long-term value. Otherwise the capture waits for the next boundary that is due.
+A capture command outside DATA, or while a capture is pending or running, is
+dropped.
 Ahead of a capture boundary the block stops its gradient constraint for five
 blocks at 5G and two at 2.5G, so a commanded capture starts at the sixth block
 end after the command at the earliest (the third at 2.5G), and a periodic one
@@ -480,14 +523,32 @@ rate, echo partitions and role from the registers. With a valid snapshot whose
 header matches them, the block goes to RESTORE, checks every record and loads
 the set, then enters DATA. A restore either loads the whole set or refuses.
 A refusal raises the restore-refused interrupt and falls back to full training.
-Fast retrain at 5G reaches DATA within 1,536 cycles of the request when the
-snapshot is valid.
+When the snapshot is valid, fast retrain raises ``pcs_rx_valid_o`` within 4 us
+of the request, which is 1,536 cycles at 5G and 1,600 cycles at 2.5G. By the
+sequencer's budget it takes at most 1,282 cycles at 5G and 1,538 at 2.5G,
+whatever the block phase of the request and the number of echo partitions.
 
 After a restore the MSE must come within the restore margin of the MSE stored
 in the snapshot within the restore window. If it does not, the block falls back
 to full training with the MSE-check interrupt. Until the check passes, a retrain
 request or an expired freeze limit also falls back, so restores never repeat in
 a loop.
+
+A snapshot is restored only in the training it was captured in. A new
+training may run on another cable, and it exports new DFE taps to the
+partner's precoder, so a set of an earlier training would not match the link.
+Every training starts on entry to LISTEN or AGC, either after the start
+command or after a fallback (a timeout, a refused restore, a failed
+post-restore check or a retrain request that cannot restore). The block
+invalidates the snapshot on entry to that state, and ``STATUS.SNAP_VALID``
+reads zero from then on. The records stay readable
+through the window. A retrain request in the new training before its first
+capture therefore finds no valid snapshot, and the block falls back to full
+training with the fallback interrupt and without entering RESTORE. A stop
+keeps the snapshot valid in IDLE until the next start command. A set that
+software writes back through the window and validates with its mark is
+restored as written, so software must write back only a set of the running
+training.
 
 Snapshot records and window
 ---------------------------
@@ -543,7 +604,13 @@ Where two requests can meet on one resource, the outcome is as follows.
        and starts full training in the new mode
    * - Retrain request with a valid snapshot, rate, partitions or role changed
      - one block in RESTORE without reading the snapshot, then the
-       restore-refused and fallback interrupts and full training in the new mode
+       restore-refused and fallback interrupts and full training in the new
+       mode, which invalidates the snapshot
+   * - Start command in IDLE, or a fallback, with a valid snapshot
+     - the snapshot is invalidated on entry to LISTEN or AGC, and
+       ``STATUS.SNAP_VALID`` clears; a retrain request before the first
+       capture of the new training falls back to full training without
+       entering RESTORE
    * - Retrain request during RESTORE
      - ignored; the restore runs to its end
    * - Retrain request after a restore, before its MSE check passes
@@ -564,8 +631,9 @@ Where two requests can meet on one resource, the outcome is as follows.
        block stays in EXCHANGE until an announcement on a strobe in EXCHANGE
    * - Stop command in any state
      - IDLE two cycles later, TX silent, any armed THP set withdrawn; a valid
-       snapshot stays valid, and a capture in progress is aborted and leaves no
-       valid snapshot
+       snapshot stays valid until the next start command, a capture in progress
+       is aborted and leaves no valid snapshot, and a restore in progress stops
+       at once and loads nothing more
 
 Resets
 ------
@@ -590,7 +658,7 @@ in the first ``pclk_i`` cycle after ``presetn_i`` rises is served, and completes
 within 16 Tp + 10 Tc of its setup cycle (Tp is the ``pclk_i`` period and Tc the
 ``clk_i`` period). An access after ``rst_ni`` rises completes with
 ``pslverr_o`` until the release has crossed into the APB domain, which takes at
-most 8 Tp + 4 Tc, and is served after that. In normal operation a register
+most 8 Tp + 6 Tc, and is served after that. In normal operation a register
 access completes within 6 Tp + 4 Tc of its setup cycle. Every response with
 ``pslverr_o`` returns zero read data.
 

@@ -19,7 +19,7 @@ link_draw_margin              Since the benches draw from abt_rand_pkg instead o
 slave_pair_a_gain             A slave's pair A keeps its FFE main tap at 1.0, so the AGC gain alone sets the scale of its output, and its slicer SNR follows the gain. Pair 0 of top_link_slave_p100_s1 gave 31.96 dB at a gain of 485 (model 32.02 dB) and 36.79 dB at 589 before the gain was averaged, and pair 0 of top_link_slave_0ppm_s3 34.42 dB at 516 against 34.04 dB at 461. The block stays within 0.2 dB of the model, which pins the same tap, but the target that gives pair A its best SNR on a cable is not known.
 slave_eq_tracking             Found and fixed: at the start of EQ in top_link_slave_p100_s1 pair A's decisions were 24 % wrong after the equalizer's restart on AGC entry, the loop tracked on them and its frequency ran to the limit within 600 blocks and stayed there, the phase slipped by 152 UI over EQ, and the start identified every window on decisions 5 to 49 % wrong (the master's were all right); a tracking guard now sets the frequency back to its held value whenever it strays 10 ppm from it (timing note, Tracking guard). The loop locks pair A where the detector mean meets TIMING.TED_TARGET, near the phase of the master tests, TIMING trims the phase on the held frequency, and a pinned pair A takes a least-squares start solved around its main tap (timing note, Detector target; receive equalizer note, Least-squares start). The push of the target in TIMING came from the same restart: at 5G pair A decided wrongly through most of TIMING, the target stood alone against a Mueller-Muller part that the wrong decisions shrink, and the phase walked a whole symbol early (-0.43 to -1.40 UI in TIMING of top_link_slave_0ppm_s6, read with a probe that unwraps the phase code, not kept). A slave now keeps its LISTEN taps over its entry to AGC (receive equalizer note, Start-up), and the same run went from -0.43 to -0.63 UI and back to -0.39 UI (timing note, The phase trim of TIMING). Tried and not kept: a hold of the loop in EQ until pair A's MSE fell under a level (it kept the frequency error of LISTEN through EQ, top_link_slave_0ppm_s3 2.4 ppm off, then ended EQ at -3.7 to -7.4 dB), and a bound on the sum of the proportional steps from the end of the hold (with 1/8 and 3/8 UI top_link_slave_m100_s2 made one symbol error on pair 2, and at 2.5G the 3/8 UI bound held the phase 0.4 UI early, where pair A never converged). A hold of the proportional path until pair A's MSE shows right decisions was not built, because with the taps kept pair A's short-term MSE stayed at -0.3 to -2.8 dB through TIMING while its decisions pulled the phase back, so the hold would have kept the drift since LISTEN through TIMING. Open: until the partner's signal reaches the detector at the start of TIMING the Mueller-Muller part is zero and the target alone moves the phase early, by about 0.2 UI in the first 1,000 symbols at 5G, which the trim takes back within about 6,000 symbols.
 synth                         make synth of 738a55b meets 400 MHz with 132.1 ps, of 3037af9 with 152.8 ps of setup slack (the equalizer start solver's normalization), and of b99e09d with 160.2 ps, but only with synthesis built for 85 % of the period and a fan-out limit of 16, and the slack of a unit moves far between runs when the text of another unit changes. Today's runs gave -6.0 ps in the equalizer start solver (acc_q to rr_q) on aea4db1, +101.7 ps after that path's leading-bit search was registered beside the sum, and -92.0 ps on 9d436e3 in the solver's output conversion (out_q through the shift to wide_q), whose RTL had not changed, before its shift and width were registered with the tap read ahead. Both solver changes keep the result and the schedule. A path that has met once can therefore miss after an unrelated change, and the long combinational paths of the solver are the likeliest to. At the default aim the RTL missed by 25 to 40 ps in the single-cycle multipliers of the transform unit, filter bank and update, which cannot be split further without changing the canceller latency. make synth of be12725, with the s5.11 equalizer input, met with 149.8 ps on the same solver path. On the merged tree the solver gave 84.4 ps (rem_q, from acc_lead_q) on 917a5b3 and 132.1 ps (wide_q) on 738a55b, whose solver RTL differs only by the pin sign.
-pnr                           Layout runs unit by unit with port delays in place of the neighbours. The RTL of u_conv, u_seq, u_rxeq, u_regs and u_timing (and the configuration word of the package) has changed since their layout and they were not laid out, proved or run at gate level again; u_ecsum was laid out again from 059b35f and proved with unknowns taken as free. Before these changes every unit had been laid out from the commit that carried its RTL (u_xform and u_fbank from aea4db1, u_snap from 5e0c7f5, u_conv, u_seq and u_timing from 9d436e3, u_rxeq from 3037af9, whose RTL differs from this tree's only by a cover statement, u_ecsum from 059b35f, the others from be2b180) and passes, with no router DRC or antenna fault and 7 to 17 ps of hold slack after routing. make eq proved each routed netlist equal to the RTL it was laid out from and to the RTL of 3037af9 (u_xform to that of b99e09d, which is the same for that unit, and u_ecsum only to the RTL of 059b35f, whose error delay line read differs from that of 3037af9). Detailed routing takes up to 13 ps of hold slack back after the last hold repair and the flow repairs nothing after it, so hold is repaired with 15 or 20 ps in hand in u_xform, u_rxeq, u_fbank and u_snap. u_ecsum folds the 5-bit read index of its 20-word error delay line onto the last four words past the end, so its RTL gives no unknown there, and its proof now takes unknowns of the reference as free like every other unit's (make eq-ecsum, 52 s at one thread). The reference tool still warns that the read can pass the end (SV-276), because it does not follow the fold. The proof of u_regs leaves its clock crossings unchecked. make gls ran the netlist of make synth of b99e09d (930,236 cells with 69 macros) in the top-level bench from unknown values, and gls_x_init_s1, gls_reg_smoke_s1, gls_reset_apb_s1 and gls_reset_clk_s1 pass in the simulator in 58 s to 253 s each (compile included), with every control output known after reset and on every clk_i cycle outside it. The last RTL change after it (a turn of an equalizer pair restarts its start) was not run at gate level. The gate-level bench does not run under Verilator: with its memory held to 6 GB on the shared machine, Verilator ran out of memory 32 s into reading the netlist (no larger build was tried), and x_init refuses a two-state start in any case. The routed netlists have not been simulated.
+pnr                           Layout runs unit by unit with port delays in place of the neighbours. The RTL of u_conv, u_seq, u_rxeq, u_regs and u_timing (and the configuration word of the package) has changed since their layout and they were not laid out, proved or run at gate level again; u_ecsum was laid out again from 059b35f and proved with unknowns taken as free. Before these changes every unit had been laid out from the commit that carried its RTL (u_xform and u_fbank from aea4db1, u_snap from 5e0c7f5, u_conv, u_seq and u_timing from 9d436e3, u_rxeq from 3037af9, whose RTL differs from this tree's only by a cover statement, u_ecsum from 059b35f, the others from be2b180) and passes, with no router DRC or antenna fault and 7 to 17 ps of hold slack after routing. make eq proved each routed netlist equal to the RTL it was laid out from and to the RTL of 3037af9 (u_xform to that of b99e09d, which is the same for that unit, and u_ecsum only to the RTL of 059b35f, whose error delay line read differs from that of 3037af9). Detailed routing takes up to 13 ps of hold slack back after the last hold repair and the flow repairs nothing after it, so hold is repaired with 15 or 20 ps in hand in u_xform, u_rxeq, u_fbank and u_snap. u_ecsum folds the 5-bit read index of its 20-word error delay line onto the last four words past the end, so its RTL gives no unknown there, and its proof now takes unknowns of the reference as free like every other unit's (make eq-ecsum, 52 s at one thread). The reference tool still warns that the read can pass the end (SV-276), because it does not follow the fold. The proof of u_regs leaves its clock crossings unchecked. make gls ran the netlist of make synth of b99e09d (930,236 cells with 69 macros) in the top-level bench from unknown values, and gls_x_init_s1, gls_reg_smoke_s1, gls_reset_apb_s1 and gls_reset_clk_s1 pass in the simulator in 58 s to 253 s each (compile included), with every control output known after reset and on every clk_i cycle outside it. On the netlist of make synth of this tree, with the clk_i reset synchronizer (928,802 cells), gls_x_init_s1, gls_reg_smoke_s1, gls_reset_apb_s1 and gls_reset_clk_s1 pass in the simulator in 153 s to 501 s each on the shared machine. The gate-level bench does not run under Verilator: with its memory held to 6 GB on the shared machine, Verilator ran out of memory 32 s into reading the netlist (no larger build was tried), and x_init refuses a two-state start in any case. The routed netlists have not been simulated.
 ci_time                       The CI run aims at half an hour. .ci/run on a clean clone of 738a55b with an empty HOME passed in 2,970 s on 8 cores at a one-minute load of 15 to 39, beside a make regress run of four jobs and a synthesis run, with coverage running beside the other targets; coverage took the whole 2,970 s, bound by the top-level bench (an 821 s build and 16,583 s of Verilator tests over 8 slots). An earlier run of 1efb65f took 4,170 s at a load of 14 to 72. It has not been timed on a quiet machine.
 plant_through_tail            The through responses of the channel files stop at 256 taps (128 at 2.5G) and drop the transformer's slow undershoot, whose sum is -4.3 times the main cursor at 5G. The plant's far-end path therefore passes DC, and the baseline wander of the full response (-18.7 dB of the main cursor at 5G, -20.4 dB at 2.5G) never reaches the design. Fractional sampling phases are the band-limited interpolation of symbol-spaced taps, with no excess bandwidth.
 adc_offset                    The ADC model has no offset, so no top-level test checks that DC removal settles a real offset. With a time constant of 4,096 symbols the 64 AGC blocks (4,096 symbols) remove only about 63 % of it, and the trim of ECHO and NEXT settles the rest (checked in conv_s1 and conv_s2), with that offset in the canceller error early in ECHO.
@@ -29,11 +29,12 @@ capture_length                After its lead a full 5G capture freezes the loops
 gate_level_register_map       The POLARITY register (0x001C), the freeze hold minimum and the held mean on a frozen pair came after the last make synth, make gls and make pnr, which were not run again. The netlist of b99e09d has 0x001C unmapped, so gls_reg_smoke_s1 and gls_reset_clk_s1, whose register lists now hold it, would fail on that netlist until synthesis is run again.
 dfe_self_lock                 In the model's decision-directed training on the 100 m channel at 5G with the main tap at 14 and seed 1, pair 2 ended EQ with every FFE tap at zero and a DFE that reproduces its own decisions, at -58 dB MSE (-96 dB with the first gear held through EQ). Seen in two of thirteen runs on that channel (main taps 10, 12 and 14, seeds 1 to 4), and in the equalizer study with a DFE step of 2^-8 from the blind start on three of four pairs at 5G. A run by hand of the present model with LMS alone on that channel (main tap 14, seed 1) did not lock, with every window mean between 8.69 and 9.06 levels, and timed out in EQ as LMS alone does. The block restarts such a pair in EQ when the mean of y a over a window of 8,192 decisions falls under 4.5 levels at a short-term MSE under -6 dB (receive equalizer note, Pairs that do not follow the partner). The reference model now has the restart and the polarity check as well, with an expected sign per pair for the receive polarity (model_rxeq_lock), so a model run restarts or turns such a pair instead of going on with it. rxeq_restart_self_lock_s1 and rxeq_restart_solve_void_s2 cut one pair's input in EQ, so that its DFE repeats its own decisions, after the start's last load and during the pair's first solve. At the ports the pair's taps return to the unit impulse and a zero DFE one advance after the model's window end, start_done_o is low from the restart cycle on and rises again within 3 advances of the model after two more loads of that pair (the solve in flight not loaded), and the other pairs keep their taps and decisions. rxeq_turn_open_window_s3 loads pair 0's FFE negated on entry to EQ and sees the turn at the first window end, with the DFE kept, the open window of the start dropped and the start done within 3 advances of the model. These tests reach the event that the equalizer's cover point of a restart stood for, which was taken out because no bench reached it. Still checked by no test: the restart and its EQ time at the top level (no link test has fired it, the correlation ended EQ at 8.38 to 9.25 levels on every pair of the seven link tests run), the restart at 2.5G, and the EQ exit held in the cycle of a turn, because start_done_o is low at the only turn tested. Pair 1 of top_link_slave_0ppm_s1, listed here before, was inverted and not locked.
 top_parts_10m_5g_s1           On the 10 m channel at 5G with ECHO_PARTS 7 the link reaches DATA with no symbol error in 71,684 symbols, but pair 3 misses the target before any restore: it ends NEXT at 51.1, 52.4, 51.7 and 49.6 dB and measures 52.3, 53.5, 52.2 and 48.6 dB in DATA, where the echo beyond 448 taps allows pair 3 only 51.3 dB in that window (echo_parts_10m) and the gradient noise of the last gears about 54 dB. After the restore the pairs reach 52.1, 53.1, 51.5 and 49.1 dB over the first 4,096 symbols and 52.6, 52.9, 51.5 and 49.8 dB in the later window (where the tail allows 54.3 dB), with no symbol error and the MSE back within 0.4 dB (restore_cancellation), so pair 3 fails both checks by the channel's echo tail rather than by the snapshot. Slower or longer NEXT gears did not help on this link. On copies of the register defaults (not kept) pair 3 ended NEXT at 49.8 dB with a NEXT SHIFT1 of 9, 47.2 dB with an echo SHIFT1 of 8, and 48.5 and 48.4 dB with the second or the first NEXT gear doubled to 1,024 blocks. The figures are those of make test on the merged tree.
-restore_cancellation          The snapshot round trip still costs cancellation. Rows 1 to 3 of every canceller record now carry a shift of their own beyond the record exponent (snapshot store note, Round-trip loss), and on the 10 m channel with ECHO_PARTS 7 the link in the later window after the restore is 1.3 dB above (pair 3, whose window in DATA had a lower bound from the inactive echo) to 0.6 dB below its cancellation in DATA before the request at 5G (top_parts_10m_5g_s1), against 0.2 to 0.9 dB below with one exponent per record on the same tree, and 0.5 to 1.5 dB below at 2.5G (top_parts_10m_2g5_s2, 53.6 to 55.2 dB), against 0.9 to 2.1 dB below. The model study (dv/unit/canceller/snap_round_trip_study.py) puts what the round trip alone leaves on the 10 m channel at 5G at 60.6, 62.4, 60.7 and 56.6 dB under the echo and NEXT of pairs 0 to 3, nearly all of it in the first echo partition. The largest loss left is the power-of-two record exponent: pair 3's first partition peaks just above 1,024, and a full-scale peak would raise that pair to about 61 dB, but the trailer has no spare bit for a finer exponent step. The cancellation rises by up to 1.0 dB from the first 4,096 symbols after the restore to the later window, while the re-convergence gear of 1,024 symbols and then the tracking step adapt.
+restore_cancellation          The snapshot round trip still costs cancellation. Rows 1 to 3 of every canceller record now carry a shift of their own beyond the record exponent (snapshot store note, Round-trip loss), and on the 10 m channel with ECHO_PARTS 7 the link in the later window after the restore is 1.3 dB above (pair 3, whose window in DATA had a lower bound from the inactive echo) to 0.6 dB below its cancellation in DATA before the request at 5G (top_parts_10m_5g_s1), against 0.2 to 0.9 dB below with one exponent per record on the same tree, and 0.0 to 1.6 dB below at 2.5G (top_parts_10m_2g5_s2, 53.5 to 55.3 dB, with the present 2.5G load and refill), against 0.9 to 2.1 dB below with one exponent per record. The model study (dv/unit/canceller/snap_round_trip_study.py) puts what the round trip alone leaves on the 10 m channel at 5G at 60.6, 62.4, 60.7 and 56.6 dB under the echo and NEXT of pairs 0 to 3, nearly all of it in the first echo partition. The largest loss left is the power-of-two record exponent: pair 3's first partition peaks just above 1,024, and a full-scale peak would raise that pair to about 61 dB, but the trailer has no spare bit for a finer exponent step. The cancellation rises by up to 1.0 dB from the first 4,096 symbols after the restore to the later window, while the re-convergence gear of 1,024 symbols and then the tracking step adapt.
 echo_parts_10m                The echo of the 10 m channel files does not end with the cable. The slow undershoot of the hybrid leakage fills the whole span, so the echo beyond 7, 6 and 5 partitions lies only 52.6, 47.4 and 44.7 dB under pair 3's echo and NEXT at 5G, and beyond 3 of 4 partitions 44.6 dB at 2.5G (white TX, whole response). ECHO_PARTS 7 is the fewest counts that leaves every pair above 50 dB before adaptation, and at 2.5G it still gives all four partitions, so no reduced 2.5G count can meet the target on this channel.
 inactive_partitions           No port shows the coefficients of an inactive partition. The partition tests see them in the residual echo and NEXT, fitted on each TX pair's codes over 4,096 symbols, whose taps at the inactive lags must equal the plant's. The fit fails an inactive partition that holds more than half of its taps only where the plant's taps there stand above the fit noise, which on the 10 m link at 5G holds for pairs 1 to 3 but not for pair 0 (tail 69.4 dB, noise 71.6 dB under the echo and NEXT). Treating one active partition as inactive, on a copy of the bench, fails every pair, by 0.5 to 4.1 dB, where the cancellation bound of 2 dB slack does not fail. The model comparison cannot see the count either: the same run replayed with 8 partitions instead of 7 moved the model's SNR by at most 0.02 dB. After a restore that fails as in restore_cancellation the fit noise rises to 36 to 45 dB under the echo and NEXT.
 model_high_snr                The requirement's reference is the double-precision model on the 100 m reference channel, and there every pair of the link tests is within 0.21 dB of it (top_link_master_5g_s1, top_link_master_2g5_s1, top_link_slave_2g5_p100_s4, top_retrain_trained_100m_5g_s1 and _2g5_s1). On the 10 m links at 47 to 53 dB the block is up to 0.93 dB below the double-precision model (pair 3 of top_precode_phase_5g_c2_s1, and 9 of the 60 pairs of the 10 m link tests are more than 0.5 dB below), which is outside the requirement's channel, and these tests hold it within 0.5 dB of the model in the formats of the equalizer and converter notes instead, where it is within 0.42 dB. The cause of the gap is found: those formats, mostly the 14-bit FFE taps of the filter, cost 0.17 to 0.44 dB on these links and 0.17 to 0.51 dB all together (dv/model/formats_study.py on top_precode_skew_s1), and the rest is the block's own distance from the formats model. The margin of the formats check is 0.08 dB.
-fallback_keeps_snapshot       Found by reasoning, not tested: a fallback leaves the snapshot valid, also after a failed post-restore check. After a cable swap the link trains again on the new cable, and a retrain request in DATA before its first capture (4,096 blocks with the reset value of CAPTURE.PERIOD) restores the old cable's snapshot once more, which fails the MSE check after RESTORE.WINDOW blocks of wrong decisions and falls back to full training again. top_cable_swap_trained_10m_5g_s1 sends no retrain on the new cable. Clearing the valid flag on a failed check would send such a request straight to the fallback.
+reset_tree_timing             The clk_i reset leaves the synchronizer u_rst_sync of abt_top from one flop and resets every register of the twelve units. The layout of each unit times its release from the unit's rst_ni port with 750 ps outside the unit (recovery and removal at every register), but the net from the synchronizer to the units' ports is timed only by make synth, with ideal clocks and wire loads and recovery alone, because the top is not laid out. Its 2,108.7 ps of recovery slack (build/synth/recovery.rpt) rests on one inverter driving 28,884 set pins, whose buffer tree synthesis leaves to layout, and synthesis times no removal at all. Likewise the path from the transform unit's output registers, through the few gates of first and idx on tx_spec_o, into the update's stage 0 and its constraint launch (u_launch.con_o) is timed in each of the two units against the 30 % port delays and not across them, as every other path between units is. Of the units, only u_regs has been laid out with the constraints of this tree (make pnr-regs).
+snapshot_write_back           Found by reasoning, not tested: a set that software writes back through the window and validates with its mark is restored in the training it is written in, whichever training it was captured in, because the block cannot tell where a set came from (interface specification, Snapshot and fast retrain). A set of an earlier training written back that way would give wrong decisions in DATA until the post-restore check fails after RESTORE.WINDOW blocks. Every other path by which a set could outlive its training ends at the invalidation on entry to LISTEN or AGC.
 jump_margin_100m              The MSE jump check has little room on pair 1 of the 100 m link at 5G, whose long-term MSE (0x0701 to 0x07BD, -15.4 dB) lies 1.3 dB under the EQ exit level. In 200,000 undisturbed DATA symbols its block MSE came within 0.89 dB of its jump level (0x1013 against 0x13BB, top_link_master_5g_long_s1), while a pair that loses its signal reaches at most about 0x56A7 there, 6.2 dB over the level at that pair's highest long-term MSE. The two needs leave about 1.2 dB to share on that pair whatever the register values, so another draw or a longer run can freeze it for a hold without an event. On the 10 m link the lost pair's block MSE reached only 0x422D, 6.17 dB over the floor (top_mse_jump_trained_10m_5g_s1, pair 2), which bounds the floor from above. Only pair 2 of seed 1 was disturbed in the jump tests, and no other seed was run.
 eq_restart_mse_gate           Found by probe, no test fails on it on this tree: the equalizer restarts a pair that follows its own decisions only while its MSE is under -6 dB (receive equalizer note, Pairs that do not follow the partner), so a pair that loses its training near 0 dB is never restarted and EQ runs to its limit. Pair 1 of top_link_slave_0ppm_s6 on 738a55b sat at -0.2 to -0.5 dB from TIMING to the end of EQ, with a correlation of 4.62 levels against the restart level of 4.5, so neither condition would have restarted it.
 ============================  ==========================================================================
@@ -52,8 +53,8 @@ Test or target                                     Reason
 top_link_slave_m100_s3                             In make regress on this tree the 5G slave at -100 ppm on seed 3 falls back from EQ, with pair 1 at -3.8 dB short-term and -2.6 dB long-term MSE at the end (the other pairs -17.2 to -17.9 dB long-term), where 738a55b passed. Pair 1 entered EQ at -0.3 dB, stayed between -0.2 and -1.8 dB short-term to EQ block 2,560 and had begun to follow the partner, at -3.1 dB by block 3,328 and a correlation of 8.69 levels at the end of EQ, when EQ reached its limit. top_link_slave_p100_s5 fails in the same way. Cause, found with a probe of the equalizer MSE (not kept): LISTEN ends on the lock and the proceed command, and in this draw lock rose after about 24,000 symbols, when pair 1 had not trained at all (short-term MSE -0.5 dB, pair A -2.3 dB). A slave now takes those taps into TIMING, and pair 1 decided wrongly there from the first symbol (-0.2 to -0.3 dB through TIMING), where on 738a55b it trained from the unit impulse. Pair 1 of top_link_slave_p100_s4 also entered EQ at -0.4 dB but followed the partner in time and passed. A copy of the RTL that keeps the LISTEN taps for pair A alone and restarts pairs B to D on AGC entry passed both failing draws, but of the 13 slave draws run with it (with the probe) it failed three, top_link_slave_0ppm_s6, _p100_s2 and _p100_s3, each with pair 1 or pair 2 at -0.3 dB from TIMING on after training from the unit impulse there, so it was not taken. In all these failures a pair leaves TIMING at about -0.3 dB and the equalizer's restart does not act on it (eq_restart_mse_gate).
 top_link_slave_p100_s5                             In make regress on this tree the 5G slave at +100 ppm on seed 5 falls back from EQ with pair 1 at -3.0 dB short-term and -3.2 dB long-term MSE at the end of EQ, after entering EQ at -0.3 dB, where 738a55b passed. The cause is the one of top_link_slave_m100_s3.
 slave_2g5_data_cancellation                        top_link_slave_2g5_p100_s6 failed in make regress on 738a55b with pair 0 at 55.3 dB of cancellation in DATA against 56.3 dB at the end of NEXT, more than the 1 dB drop that the link test allows (the 50 dB target is met). On this tree it passes, with pair 0 at 56.6 dB in both DATA windows, but pair 3 of the same draw reads 54.7 dB against 55.6 dB, 0.17 dB inside the limit. A probe that unwraps the phase code (not kept) gave the same phase to within 0.0005 UI and the same MSE of every pair to a few LSB on 1ab80ab, where the draw passed, and on 738a55b, through EQ, EXCHANGE and DATA, so the difference lies in the cancellers' tracking in DATA. Its 1,024-symbol windows then vary by up to 1.0 dB within a run (pair 0 at 56.3 and 55.3 dB on 738a55b, 56.7 and 56.9 dB on 1ab80ab), and pair A, whose slicer error drives its canceller's tracking, has the largest error of the four (slave_pair_a_gain). So the drop check has little margin on the 2.5G slave. No defect was found, and the spread over more windows was not measured.
-top_retrain_trained_100m_2g5_s2                    In make regress (dv/regress.list) the fast retrain of the 100 m link at 2.5G on seed 2 fails: pair 1 comes back 1.02 dB above its PAIR_MSE before the request (limit 1 dB) with one symbol error in the 4,096 symbols after the restore, where 1ab80ab gave 0.63 dB and no error and every other pair and every figure before the request are the same. On a copy of the RTL with the jump check switched off (jump_enable_i of abt_seq_freeze tied low) the run passes with main's 0.63 dB, so the block MSE jump check freezes pair 1 during the re-convergence after the restore, which slows it. Not fixed: the check could stay off during the re-convergence gear, or take its level from the restored long-term MSE with more room, which the review rows of the jump check did not work through for this case.
-top_cable_swap_trained_10m_5g_s1                   Passes since the AGC gain restarts at 1.0 where training starts (converter note, AGC). Before, a fallback trained the new cable from the gains held on the 10 m cable (310, 482, 343 and 310 against 512), and pair 2's FFE trained in TIMING into a wrong solution, so EQ reached its 4,096-block limit with pair 2 at -11.1/-9.9 dB. A probe of the state at the start of every state (not kept) then found the new training as a first training starts: gains of 512, DC estimates of -3 LSB at TIMING entry, unit-impulse FFEs and zero DFEs at AGC entry, and the cancellation at the end of NEXT of a first training on that cable (44.8 to 45.0 dB on seed 6 and 44.6 to 45.1 dB for a first training on seed 5, by the probe's own measure over about 1,000 symbols). Full training after the swap is not yet robust over seeds. Run by hand at 5G, seeds 1, 2, 5 and 6 pass with no symbol error in the first 8,192 DATA symbols on the new cable (slicer MSE -15.4 to -18.7 dB). Seed 3 made 4 symbol errors on pair 3 there at -18.1 dB slicer MSE (not traced). On seed 4 pair 1 left TIMING with its decisions wrong (short-term MSE -0.3 dB), the polarity check turned it about 2,300 blocks into EQ, and it ended EQ at -12.1/-11.9 dB at the limit, so the link fell back again. A first training of the 100 m cable in the same bench (the test with +channel=ref100m, seeds 2 to 6, with a temporary report of the first 8,192 DATA symbols) made no error on those seeds (slicer MSE -15.3 to -18.7 dB), but its noise draw differs from the draw of the training after the swap, and we found no state that still differs. With the gain carried over, seeds 2 and 4 had passed and seed 3 had made 4 errors (recorded here before, not run again), so these outcomes turn on the draw of TIMING, where the equalizer trains from the unit impulse. At 2.5G top_cable_swap_trained_100m_2g5_s1 swaps the other way (100 m to 10 m) and passes (slicer MSE -29.4 to -31.3 dB on the new cable), and the swap from 10 m to 100 m at 2.5G, run by hand on seed 1, passes as well (-22.9 to -24.2 dB). The test now checks that every pair's gain reads 1.0 in LISTEN after the fallback, which a copy of the converter without the restart failed with gains of 0x136, 0x1E2, 0x157 and 0x136 (seed 1, without +defaults). On the merged tree (738a55b) make regress passed seeds 1 to 6 of this swap, seeds 3 and 4 included, where 1ab80ab had failed seed 3 there. Which change of the merged tree turned those draws was not traced, so the outcome may still turn on the draw.
+top_retrain_trained_100m_2g5_s2                    In make regress (dv/regress.list) the fast retrain of the 100 m link at 2.5G on seed 2 fails: pair 1 comes back 1.36 dB above its PAIR_MSE before the request (slicer MSE 1.01 dB above, limit 1 dB for both) with no symbol error, in 1,459 cycles to pcs_rx_valid_o. Seeds 1 and 3 to 6 pass (1,419 to 1,508 cycles). With the earlier 2.5G restore (seven load blocks and six refill blocks) the same draw gave 1.02 dB and one symbol error, and 1ab80ab 0.63 dB and no error. On that earlier restore a probe of the jump check (not kept) showed every pair free through the 16 blocks of the re-convergence gear and up to block 31 of DATA, with block MSEs of pair 1 at 0x0110 to 0x0218 against the floor of 0x1000. In block 32 of DATA pair 1 alone met a transient, block MSEs of 0x31FC and 0x1E13 (0x1FA9 with the check off), 4.9 dB over its jump level, after which its block MSEs stayed up to 2 dB over their earlier values for about ten blocks. The same transient came with the jump check off, where the run passed with 0.63 dB, so the check froze the pair for 11 blocks as specified and that delayed the repair. Neither a check held off during the re-convergence gear nor a level taken afresh at the restore would change this draw, and a level over 0x31FC would leave a lost pair less than 6 dB (0x422D on the 10 m link), so the jump rule was not changed for it. The transient came as the gradient constraint reached pair 1's partitions for the first time after the restore (launches 24 to 32 blocks into DATA), and no such block MSE was seen in the first 60 blocks of the DATA before the request. Its cause was not traced further. Why the shorter refill adds 0.34 dB is not traced either. DATA now starts 76 cycles after the first fully restored symbol leaves the equalizer instead of 332 (sequencer note, Refill and budget), so the block MSE of the last refill block can hold about 26 symbols whose FFE window reaches samples from before the pass, and a pair whose block MSE lies over its level at DATA entry freezes for a hold (design review, R37). That this happens on this draw was not probed.
+swap_training_draws                                Passes since the AGC gain restarts at 1.0 where training starts (converter note, AGC). Before, a fallback trained the new cable from the gains held on the 10 m cable (310, 482, 343 and 310 against 512), and pair 2's FFE trained in TIMING into a wrong solution, so EQ reached its 4,096-block limit with pair 2 at -11.1/-9.9 dB. A probe of the state at the start of every state (not kept) then found the new training as a first training starts: gains of 512, DC estimates of -3 LSB at TIMING entry, unit-impulse FFEs and zero DFEs at AGC entry, and the cancellation at the end of NEXT of a first training on that cable (44.8 to 45.0 dB on seed 6 and 44.6 to 45.1 dB for a first training on seed 5, by the probe's own measure over about 1,000 symbols). Full training after the swap is not yet robust over seeds. Run by hand at 5G, seeds 1, 2, 5 and 6 pass with no symbol error in the first 8,192 DATA symbols on the new cable (slicer MSE -15.4 to -18.7 dB). Seed 3 made 4 symbol errors on pair 3 there at -18.1 dB slicer MSE (not traced). On seed 4 pair 1 left TIMING with its decisions wrong (short-term MSE -0.3 dB), the polarity check turned it about 2,300 blocks into EQ, and it ended EQ at -12.1/-11.9 dB at the limit, so the link fell back again. A first training of the 100 m cable in the same bench (the test with +channel=ref100m, seeds 2 to 6, with a temporary report of the first 8,192 DATA symbols) made no error on those seeds (slicer MSE -15.3 to -18.7 dB), but its noise draw differs from the draw of the training after the swap, and we found no state that still differs. With the gain carried over, seeds 2 and 4 had passed and seed 3 had made 4 errors (recorded here before, not run again), so these outcomes turn on the draw of TIMING, where the equalizer trains from the unit impulse. At 2.5G top_cable_swap_trained_100m_2g5_s1 swaps the other way (100 m to 10 m) and passes (slicer MSE -29.4 to -31.3 dB on the new cable), and the swap from 10 m to 100 m at 2.5G, run by hand on seed 1, passes as well (-22.9 to -24.2 dB). The test now checks that every pair's gain reads 1.0 in LISTEN after the fallback, which a copy of the converter without the restart failed with gains of 0x136, 0x1E2, 0x157 and 0x136 (seed 1, without +defaults). On the merged tree (738a55b) make regress passed seeds 1 to 6 of this swap, seeds 3 and 4 included, where 1ab80ab had failed seed 3 there. Which change of the merged tree turned those draws was not traced, so the outcome may still turn on the draw.
 data_pair_failure                                  Found and fixed in the sequencer: the gear schedule restarted on entry to EXCHANGE, so an FFE trained by LMS ran its first gear of 2^-11 again up to the precode switch with the DFE frozen by the export, and on the 100 m channel at 2.5G the excursions of that gear carried a converged pair into DATA with wrong decisions. The FFE and DFE now run at their tracking shift in EXCHANGE (sequencer note, Gear schedules). On the RTL of ac3735f, where the failure was seen, top_link_master_2g5 on seed 2 left EQ with pair 1 at 0.15 to 0.19 levels rms of slicer error, which rose to 2.4 within 176 symbols of EXCHANGE. The pair met the switch with wrong decisions, froze on its MSE jump on entry to DATA and never thawed (freeze_lockup), made 8,448 errors in 16,448 DATA symbols, and the freeze limit ended DATA. A replay of that EXCHANGE in the model, from the block's FFE and DFE taps at its entry on the recorded equalizer input, rose to 2.3 levels rms at 2^-11 and stayed under 0.32 at the tracking step of 2^-13. The other suspects were cleared on the same run: on pairs 0, 2 and 3 the FFE output less the partner's sent precoder output through 1 + B(z) with the exported taps stayed at 0.09 to 0.27 levels rms from the switch on, against 0.15 to 0.21 at the end of EQ, so the partner precoded with exactly the exported taps from the named symbol, the receiver modulo and slicer were right, and the AGC gain (held), the DC estimate and the timing loop (off in a master) did not move the equalizer output at DATA entry. With the fix that run made 0, 1, 0 and 0 symbol errors in 22,203 DATA symbols per pair at 35.3, 34.9, 34.2 and 36.5 dB and stayed in DATA, and top_retrain_capture_trained_at_100m_2g5_s2 read pair 0 at 0x0560 50 blocks into DATA instead of 0x5F6A (its restore then failed on that older RTL with 2,780 and 145 errors on pairs 0 and 1 after the restore window, which this tree does not show, not traced), and top_precode_phase_2g5_c3_s1 passed there with no wrong decision at the switch or in DATA, pair 1 at 34.9 dB instead of 1,496 errors at 23.8 dB. Since the equalizer start a pair whose last start has loaded already tracks in EQ and EXCHANGE, so on this tree the three tests named here pass with and without the fix, and the change acts on links trained with MODE.LMS_ONLY. A probe of top_link_master_2g5 on seed 2 on this tree with MODE.LMS_ONLY (+lms_only=1, not in the list) made no symbol error with or without the fix, within 0.1 dB of the model on every pair, but pair 0's cancellation in the first DATA window fell to 53.7 dB without the fix and 54.7 dB with it, against 56.2 dB at the end of NEXT, which the link test fails on (not traced). The link tests now fail a pair with more than 128 wrong decisions in any 512 consecutive DATA symbols, and the trained-link tests with the register defaults one with more than a quarter of its symbols wrong in any 50-block window while they settle, which on the RTL of ac3735f failed top_retrain_capture_trained_at_100m_2g5_s2 on pair 0 (1,347 of 3,323 wrong 50 blocks into DATA) and top_precode_phase_2g5_c3_s1 on pair 1 (217 of 512 wrong), beside the 25 wrong decisions at its switch. Figures on this tree (make test, pairs 0 to 3): top_link_master_2g5_s2 cancellation in DATA 56.5, 56.3, 56.8 and 55.6 dB, slicer SNR 43.34, 42.29, 43.33 and 43.42 dB against 43.34, 42.39, 43.35 and 43.42 dB in the model, no symbol error in 24,695 per pair, the same under Verilator (make coverage). top_precode_phase_2g5_c3_s1 cancellation in DATA 55.9, 55.9, 56.2 and 56.0 dB, slicer SNR 43.37, 42.35, 43.52 and 43.61 dB, no error in 4,256 per pair nor within 64 strobes of the switch. The test takes no model column, and run by hand with +model=1, which adds the capture at DATA entry, it gave 43.33, 41.61, 43.52 and 43.51 dB against 43.30, 41.76, 43.58 and 43.64 dB in the model, with no error. top_retrain_capture_trained_at_100m_2g5_s2 MSE 0x00F7, 0x015C, 0x0120 and 0x010D 400 blocks into DATA, no symbol error while settling nor in 8,191 symbols after the restore window, slicer MSE -24.0, -20.9, -24.1 and -24.2 dB there, the same under Verilator (this test measures neither cancellation nor the model).
 data_mse_swing                                     With no disturbance, the short-term MSE of a 10 m link at 5G in DATA once moved between 0x021B and 0x0C7D on pair 0 and between 0x0691 and 0x2D75 on pair 1 in consecutive reads 50 blocks apart, and the jump check of that tree froze some pair in 7 of 8 such reads. On the tree of the block MSE jump check it is not seen: over 120,000 undisturbed DATA symbols of top_link_master_10m_5g_long_s1 the short-term MSE stayed under 0x00C8 and the block MSE under 0x0116 (long-term 0x0022 to 0x006B), and the reads of top_mse_jump_trained_10m_5g_s1 lie between 0x001E and 0x0073. The cause of the earlier swing was not traced, so the line stays until a run shows what removed it. The slow slicer error that it followed has shrunk since the least-squares start of the equalizer (the 128-symbol mean carries 2.3 to 19 % of the error power on the 10 m link at 5G, against 43 to 75 % before; receive equalizer note, Slow slicer error), which is the likeliest cause, but no run of the old tree was repeated to show it.
 =================================================  ===========================================================================

@@ -58,7 +58,7 @@ EQ           ``eq_start_done_i`` is high, and ``mse_i`` and ``mse_lt_i`` of ever
 EXCHANGE     the partner taps are committed, ``thp_precoding_i`` has been high,    DATA
              and ``PRECODE_LEAD`` symbols have passed since the announcement
 DATA         a retrain request was seen (see below)                                RESTORE, LISTEN
-RESTORE      the load passed and six refill blocks have passed                     DATA
+RESTORE      the load passed and the refill blocks have passed                     DATA
 ============ ===================================================================== ===============
 
 EQ is left only after the equalizer's least-squares start has given its
@@ -109,7 +109,9 @@ A command that the state does not use has no effect, now or later:
 * ``cmd.start`` outside IDLE,
 * ``cmd.proceed`` outside LISTEN and SILENT,
 * a retrain request outside DATA. In RESTORE the restore runs to its end, and a
-  request in the last cycle of RESTORE is not carried into DATA.
+  request in the last cycle of RESTORE is not carried into DATA,
+* ``cmd.capture`` outside DATA, or while a capture is pending or running (up
+  to ``snap_done_i``).
 
 ``cmd.stop`` in any state but IDLE wins over every other event. In the cycle
 after the command the sequencer aborts a running capture or restore
@@ -118,14 +120,22 @@ cycle after that, two cycles after the command. TX is silent and the armed
 precoder set is withdrawn from then on. Block-end decisions in either cycle
 are dropped, and so is any command pulse seen up to IDLE. The modes are kept.
 
-A stop keeps the snapshot. A valid snapshot stays valid, and a stop during a
-restore leaves it valid. The store clears the old snapshot when it starts a
-capture, so a stop during a capture aborts it and leaves no valid snapshot. A
-stop in the boundary cycle cancels the capture before the store starts it, and
-the old snapshot stays valid.
+A stop keeps the snapshot until the next training starts. A valid snapshot
+stays valid in IDLE, and a stop during a restore leaves it valid. The store
+clears the old snapshot when it starts a capture, so a stop during a capture
+aborts it and leaves no valid snapshot. A stop in the boundary cycle cancels
+the capture before the store starts it, and the old snapshot stays valid.
 
 The stop takes two cycles because the restore streams of the store must have
 stopped before the state leaves RESTORE, and ``snap_abort_o`` is registered.
+A stop or fallback that leaves RESTORE while ``ctl_o.restore_paths`` is high,
+that is before the load has passed, also sets ``ctl_o.restore_abort`` in the
+first cycle of the new state. The transform unit and the update then drop the
+restore jobs still in flight, which the output spectra and error blocks that
+return to paths 4 to 11 would otherwise meet out of phase. The
+``top_restore_stop_trained_*`` tests stop trained links 371 to 667 cycles into
+RESTORE at 5G and 229 to 1,029 at 2.5G, twice each, and then train, capture
+and restore again with no symbol error.
 
 Timeouts and fallback
 ~~~~~~~~~~~~~~~~~~~~~
@@ -150,8 +160,11 @@ estimate and the long-term MSE, and the converter starts the AGC gain again
 at 1.0 on entry to LISTEN and on a master's entry to AGC (converter note,
 AGC). On entry to LISTEN a slave's timing loop clears its lock and acquires
 from a frequency of zero (timing note, Modes), so the lock of the old link
-cannot end the new LISTEN. The snapshot and the deskew delays are kept, and
-software writes the deskew delays again before training.
+cannot end the new LISTEN. The deskew delays are kept, and software writes
+them again before training. The snapshot store invalidates the snapshot on
+``pipe_restart`` (snapshot store note, Validity), so a retrain request in the
+new training before its first capture falls back again (case 5 under Fast
+retrain).
 
 Modes
 -----
@@ -205,10 +218,11 @@ RESTORE, and in the cycle after a stop command, every adapt enable is low,
 ``ctl_o.freeze`` is all ones and a running timing loop (``TIM_ACQUIRE`` or
 ``TIM_TRACK``) is set to ``TIM_HOLD_FREQ``.
 
-Two more bits steer the canceller: ``con_hold`` holds the constraint launches
+Three more bits steer the canceller. ``con_hold`` holds the constraint launches
 ahead of a capture (Capture), and ``restore_paths`` gives the output and error
 transform paths to the restore streams until the load has passed (Refill and
-budget).
+budget). ``restore_abort`` is a pulse in the first cycle after a RESTORE left
+with ``restore_paths`` high (Commands).
 
 The one-cycle pulses are set in the first cycle of the new state:
 
@@ -344,7 +358,8 @@ Freeze
 
 Freeze is per pair. A pair is frozen in the cycle after ``clip_i`` is high (in
 any state but IDLE) or after a jump of its MSE (in DATA only), and stays
-frozen until ``H`` block ends have passed without a new trigger. In
+frozen until ``H`` block ends have passed without a new trigger. The clip and
+jump holds count apart, and the pair is frozen while either runs. In
 DATA a pair that has been frozen for ``freeze_limit`` block ends raises a
 retrain request and ``IRQ_FREEZE_LIMIT`` once (``freeze_limit`` of zero
 disables this).
@@ -364,23 +379,31 @@ long-term MSE, and before this rule such a pair never thawed until the freeze
 limit retrained the link (design review, R33). Two more
 rules set the thaw of a pair frozen by a jump:
 
-* Its hold restarts in every cycle in which its ``mse_i`` is at or above
+* Its jump hold restarts in every cycle in which its ``mse_i`` is at or above
   ``mse_eq_threshold``, so it thaws only after a whole hold under that level.
   Only such a pair reaches the freeze limit, so the link falls back only
   while a pair cannot leave EQ again. A pair whose MSE hovers just over the
   EQ exit level dips under it for a few symbols at a time, and a plain
   comparison let such a pair thaw and freeze again without ever reaching the
   limit (``top_mse_step_fallback_trained_10m_5g_s1``, MSE 0x0AC5 to 0x0FCB).
-* A jump disarms the pair until a block MSE is back at or under its level.
-  A disarmed pair thaws once the hold has run out and ``mse_i`` is under
-  ``mse_eq_threshold``, and only a block MSE over both its level and
-  ``mse_eq_threshold`` freezes it again. Its long-term MSE runs again after
-  the thaw and lifts the level until the pair is armed.
+* A jump disarms the pair, and only a block MSE over both its level and
+  ``mse_eq_threshold`` freezes a disarmed pair. The pair is armed again once
+  its jump hold has run out and ``mse_lt_i`` is at or above ``mse_i``. Its
+  long-term MSE runs again after the thaw and climbs from its held value
+  towards the new MSE, and until it has caught up the level stays under the
+  MSE of a pair that has settled higher, with its block MSEs on both sides of
+  it. A re-arm on the first block under the level would let the next one
+  over it freeze the pair again, over and over.
 
-Leaving DATA clears both rules. With the reset values the floor (0x1000)
-lies over ``mse_eq_threshold`` (0x0A00), so a pair that settles under the EQ
-exit level is armed again at once and the second rule matters only for a
-floor set under the EQ exit level.
+The jump check is off outside DATA and from the cycle after a stop command.
+While it is off the jump hold is cleared and masked and the pair is armed,
+and a clip hold runs on, so after a stop no pair shows a jump freeze from the
+first cycle in IDLE. A fallback leaves DATA at a block end, and the control
+word of the first cycle in LISTEN still carries the freeze of the last DATA
+cycle, beside its ``pipe_restart``. With the reset values the floor (0x1000)
+lies over ``mse_eq_threshold`` (0x0A00), so a disarmed pair freezes on the
+same blocks as an armed one, and the second rule matters only for a floor set
+under the EQ exit level.
 
 ``H`` is ``hold_blocks``, raised to 6 at 5G and 4 at 2.5G where it is smaller
 (``timebase.rate``), so the hold of a trigger is taken at the rate in use. The
@@ -430,11 +453,11 @@ that follows it, so a commanded capture starts at the sixth block end after
 the command at the earliest (third at 2.5G). The hold stays on through the
 boundary block and drops at its end, or at once when DATA is left.
 
-A command waits for the next healthy block end after its lead, and the hold
-stays on while it waits, so a link that stays unhealthy also launches no
-constraint. A periodic request that meets an unhealthy block end is dropped
-until the next period. A ``capture_period`` at or below the lead holds the
-launches for good.
+A command that is taken waits for the next healthy block end after its lead,
+and the hold stays on while it waits, so a link that stays unhealthy also
+launches no constraint. A periodic request that meets an unhealthy block end
+is dropped until the next period. A ``capture_period`` at or below the lead
+holds the launches for good.
 
 Every loop is frozen from the first cycle of the capture block (the capture
 boundary) until the store reports that every capture sweep has passed
@@ -463,24 +486,29 @@ applies:
 
 #. A post-restore check is pending: fallback.
 #. ``cfg_i`` modes differ from the running ones: RESTORE without a store job.
-   A running capture is aborted and leaves no valid snapshot, and a valid
-   snapshot is kept. At the end of that block the restore is refused with
-   ``IRQ_RESTORE_REFUSED`` and a fallback, which samples the modes again and
-   trains in the new ones.
+   A running capture is aborted and leaves no valid snapshot. At the end of
+   that block the restore is refused with ``IRQ_RESTORE_REFUSED`` and a
+   fallback, which samples the modes again, trains in the new ones and so
+   invalidates a valid snapshot.
 #. A capture is running: RESTORE without verify or load. The freeze stays on
-   until ``snap_done_i``, and DATA follows after the six refill blocks. A
+   until ``snap_done_i``, and DATA follows after the refill blocks. A
    request in the capture's tail, after its last sweep, finds the loops
    adapted for up to three blocks beyond the captured epoch.
 #. A snapshot is valid: RESTORE with ``snap_restore_o`` in its first cycle.
 #. Otherwise: fallback.
+
+The store invalidates the snapshot on every entry to LISTEN or AGC, so case 4
+restores only a set captured in the running training, or one that software
+has written back and validated through the window.
 
 A request seen up to and including the boundary cycle counts as before the
 capture boundary. The capture is not started, the old snapshot stays valid and
 case 4 applies. From the second cycle of the capture block on, case 3 applies.
 
 In RESTORE, ``snap_refuse_i`` gives ``IRQ_RESTORE_REFUSED`` and a fallback at
-the block end, as a mode change does. After ``snap_pass_i`` six blocks pass for the canceller and
-equalizer pipelines to refill, and DATA is entered with ``IRQ_RESTORE_DONE``.
+the block end, as a mode change does. After ``snap_pass_i`` the refill blocks (six at 5G, four
+at 2.5G) pass for the canceller and equalizer pipelines to refill, and DATA is entered with
+``IRQ_RESTORE_DONE``.
 
 After a restore the post-restore check runs at every block end in DATA. It
 passes when every pair's ``mse_i`` is within ``restore_margin`` of
@@ -511,28 +539,47 @@ deskew, 31 symbols and 2 cycles at most        33        64
 total                                          372       501
 ============================================== ========= ===========
 
-Five refill blocks end 321 cycles after the pass at 5G, which is too early.
-Six end after 385 cycles, 13 cycles after the last pipeline stage has refilled.
-At 2.5G six blocks take 769 cycles.
+The refill takes the fewest blocks that end after the pipeline has refilled.
+At 5G five blocks end 321 cycles after the pass, which is too early, and six
+end after 385 cycles, 13 cycles after the last stage. At 2.5G three blocks end
+after 385 cycles and four after 513, 12 cycles after the last stage. The count
+follows ``timebase_o.rate``.
 
-========================================== ======================================
-Step at 5G                                 Cycles
-========================================== ======================================
-request to the block end that acts on it   1 to 64
-``snap_restore_o`` to ``snap_pass_i``      895 (verify and wait 4 blocks, load 7,
-                                           tail 3)
-pass to DATA, six refill blocks            385
-request to DATA                            at most 1,344
-========================================== ======================================
+The fast retrain must put the link back in service (``pcs_rx_valid_o``) within
+4 us of the request, which is 1,536 cycles at 5G by the requirement's own
+figure and 1,600 cycles at 2.5G. The
+restore runs from ``snap_restore_o`` in the first cycle of RESTORE to
+``snap_pass_i`` as the snapshot store note (Load) gives it, and
+``pcs_rx_valid_o`` follows the DATA entry by two cycles (deskew note).
 
-This leaves 192 cycles against the limit of 1,536. A request after a capture
-boundary reaches DATA within 448 cycles. The restore figure is the store's own
-(its testbench measures 895 cycles). In the link the whole chain is measured by
-the fast-retrain tests of the top-level bench (known issues, Trained-link
-tests).
+========================================== ============= ==========================
+Step                                       5G cycles     2.5G cycles
+========================================== ============= ==========================
+request to the block end that acts on it   1 to 64       1 to 128
+``snap_restore_o`` to ``snap_pass_i``      831 (767)     895 (767)
+pass to DATA, refill blocks                385 (6)       513 (4)
+request to DATA                            at most 1,280 at most 1,536
+DATA to ``pcs_rx_valid_o``                 2             2
+request to ``pcs_rx_valid_o``              at most 1,282 at most 1,538
+limit                                      1,536         1,600
+========================================== ============= ==========================
 
-Note that ``mse_i`` is a 128-symbol average. The six refill blocks are
-cancelled, so when DATA is entered it covers restored symbols only.
+The restore figures in parentheses hold for ``echo_parts`` up to 4, and the
+others for every partition count. The request's block phase is the only other
+term, so the worst case is a request just after a block end. A request after a
+capture boundary skips the store and reaches DATA within 448 cycles at 5G and
+640 at 2.5G. The sequencer bench models the store with a pass 896 cycles after
+``snap_restore_o`` at both rates, the slowest of either. In the link,
+``top_retrain_sweep_2g5_s1`` measured 1,284 to 1,537 cycles from the request
+to ``pcs_rx_valid_o`` over eight block phases with ``echo_parts`` 1, 3, 5 and
+8 (1,284 to 1,402 with the four-block load), and ``top_retrain_sweep_5g_s2``
+1,159 to 1,279 cycles.
+
+Note that ``mse_i`` is a 128-symbol average at the equalizer output, which
+the first fully restored symbol reaches 339 cycles after the pass at 5G and
+437 at 2.5G (the table above less the deskew). At the first block end in DATA
+it therefore covers 110 restored symbols of its 128 at 5G and 102 at 2.5G, and
+from the second block end on restored symbols only.
 
 Interrupt events
 ----------------
@@ -593,9 +640,9 @@ pulse shorter than a cycle is never seen by ``disable iff``.
 
 ``dv/unit/seq/tb_abt_seq.sv`` checks the control word in every cycle against
 the table above, with a model of the snapshot store that answers like the
-real one (pass in the last cycle of the 14th block at 5G, capture done after
-one block per active partition plus two). It walks a slave at 2.5G and a
-master and a slave at 5G from IDLE to DATA and checks:
+real one (pass in the last cycle of the 14th block at 5G and of the 7th at
+2.5G, capture done after one block per active partition plus two). It walks a
+slave at 2.5G and a master and a slave at 5G from IDLE to DATA and checks:
 
 * the rate switch on entry to LISTEN, the AGC in the first ``agc_blocks``
   blocks of LISTEN and TIMING, proceed without lock, state lengths for AGC,
@@ -610,7 +657,9 @@ master and a slave at 5G from IDLE to DATA and checks:
 * a capture held back by a hold, a periodic capture skipped at an unhealthy
   boundary, and adaptation frozen through every capture,
 * fast retrain by ``pcs_retrain_i`` and ``cmd.retrain`` at three block phases
-  (worst 1,345 cycles at 5G as the testbench counts them, against 1,536),
+  at both rates (worst 1,345 cycles at 5G and 1,537 at 2.5G as the testbench
+  counts them, against 1,536 and 1,600), with DATA exactly the refill blocks
+  of the rate after the pass,
 * a request in the last cycle before a capture boundary and in the boundary
   cycle (restore, no capture, the loops frozen only in the boundary cycle, the
   snapshot kept), and in the cycle after it (no restore, DATA within seven
@@ -630,6 +679,12 @@ master and a slave at 5G from IDLE to DATA and checks:
   silent and disarmed, the abort only with a capture or restore running, the
   snapshot kept otherwise, no fallback event, and a start in the cycle after
   the stop ignored,
+* ``restore_abort`` in every cycle: high exactly in a cycle outside RESTORE
+  that follows one with ``restore_paths`` high, which the stop during a load
+  and the refused restore give, and low after every pass,
+* a retrain request in the DATA of a training started after a capture, which
+  falls back without entering RESTORE because the store model invalidates the
+  snapshot on every pipeline restart, as the store does,
 * a failed post-restore check, a retrain during the check, a refused restore,
   a rate change with and without a capture running (RESTORE for one block
   without a store job, then ``IRQ_RESTORE_REFUSED`` and a fallback at the new
@@ -643,6 +698,16 @@ master and a slave at 5G from IDLE to DATA and checks:
   0x0400, a pair that settles between its level and the EQ exit level: it
   thaws after the hold, is refrozen by a block MSE at the EQ exit level but not
   one under it, and is armed again once its long-term MSE lifts the level,
+* with ``MSE_THRESH`` 0xB1003000 (EQ exit 0x3000), a lost signal and then a
+  short-term MSE of 0x1300 with block MSEs alternating between 0x0F00 and
+  0x1300: the pair thaws a hold after its MSE fell under the EQ exit level and
+  stays free for 40 blocks while the bench lifts its long-term MSE (held while
+  frozen), a block MSE over the level and under the EQ exit level freezes it
+  not while ``mse_lt_i`` is one under ``mse_i`` but does once they are equal,
+* a stop with one pair frozen on a jump and one on a clip: FREEZE shows the
+  clip alone in the first cycle of IDLE, and with a start eight cycles after
+  the stop the jumped pair stays free through IDLE and AGC, while the clip
+  hold ends on time,
 * single clip cycles in DATA at every ``hold_blocks`` from 0 to two above the
   rate's minimum, at both rates, each just before a block end and at a random
   phase: the pair's freeze followed cycle by cycle against the rule above, no
@@ -656,13 +721,14 @@ master and a slave at 5G from IDLE to DATA and checks:
   ``capture_auto`` set.
 
 It runs as ``seq_s1`` and passes in the simulator and under Verilator 5.052.
+On the RTL with six refill blocks at 2.5G it fails on the refill check (DATA
+770 cycles after the pass).
 Nine one-line faults in the stop, command and AGC logic were each caught by
 it, and so was a copy of the RTL without the re-convergence gear.
 
 Synthesis of the unit alone at 2.5 ns on the slow corner, with 30% of the
-period as input and output delay (the synthesis step of ``make pnr-seq``),
-gives 2,550 cells, 281 of them flops, 355 um2, and meets the clock on the
-layout estimate with 380 ps to spare. The EQ exit on both MSE averages added
-63 cells and 10 um2 to the 2,487 cells and 345 um2 of the same run before
-it. The longest path runs from ``mse_i`` into the control word register. The
-unit has no multipliers and no RAM.
+period as input and output delay (the synthesis step of ``make pnr-seq``, run
+alone), gives 3,832 cells, 397 of them flops, 516.5 um2, and meets the clock
+on the layout estimate with 278 ps to spare. The longest path runs from the jump
+ratio of ``cfg_i`` into the registered jump level. The unit has no
+multipliers and no RAM.

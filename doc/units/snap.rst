@@ -278,13 +278,33 @@ the cycle after the computed one is registered. A refusal is reported by
 Load
 ----
 
-After a pass, the load streams the taps to the restore FFTs, eight lanes per
-load block in seven load blocks. A load block starts in block cycle 60, so that
-the restore FFT output (115 cycles after the stream) reaches the update in block
-cycle 58, three cycles after the first TX slot of a sweep, at both rates.
-Cycles of the load are counted from that start (load cycles). Group ``g`` holds
-lanes ``8g`` to ``8g+7``, and lane ``8g+s`` goes on ``res_o[s]``. Inactive
-lanes are streamed as zeros so their coefficients are cleared.
+After a pass, the load streams the taps to the restore FFTs, up to eight lanes
+per load block. A load block starts in block cycle 60, so that the restore FFT
+output (115 cycles after the stream) reaches the update in block cycle 58,
+three cycles after the first TX slot of a sweep, at both rates. Cycles of the
+load are counted from that start (load cycles). Group ``g`` holds lanes ``8g``
+to ``8g+7``, and lane ``8g+s`` always goes on ``res_o[s]``, because the update
+takes stream ``s`` only for such a lane.
+
+The schedule depends on the rate:
+
+* At 5G every stream takes every group in turn, so load block ``g`` streams
+  group ``g`` in seven load blocks. Inactive lanes are streamed as zeros.
+* At 2.5G each stream takes only its active lanes, in group order, and a stream
+  with no lane left is idle. The load takes as many blocks as the busiest
+  stream has lanes. With ``n`` active echo partitions per pair that is four
+  load blocks for ``n`` of 1 or 2 (``echo_parts`` 1 to 4) and five for ``n``
+  of 3 or 4 (``echo_parts`` 5 to 8), where the seven groups hold 16 to 28
+  active lanes. The update writes zero to inactive partitions in every sweep,
+  so they need no stream.
+
+===== ============ ============ ======================================
+Rate  Active lanes Load blocks  Busiest streams
+===== ============ ============ ======================================
+5G    28 to 56     7            every stream, one lane per group
+2.5G  16 or 20     4            0, 2, 4 and 6 (4 lanes each)
+2.5G  24 or 28     5            0, 2, 4 and 6 (5 lanes each)
+===== ============ ============ ======================================
 
 ========================= ==========================================================
 Field of ``res_o[s]``     Value
@@ -305,19 +325,44 @@ The transform unit appends the zero half (points 32 to 63) after ``last``.
 The row shifts of a stream are read with rows 0 and 1 and take effect from
 point 8, the first point of row 1.
 
-During a load block ``job_o`` has ``restore = 1`` and names the first lane of
-the group. With the appended zero half the transform input is busy for 64
-cycles from the stream start, up to the next group's start. The update merges
-each group into the sweep that starts in the block after the stream (see the
-update note). ``pass_o`` pulses in the last cycle of the second block after the
-one in which the last load block ends, where the sequencer decides, four cycles
-after the last merged word is written at 5G. The FFE taps, AGC gains, DC
-offsets and frequency term are loaded in the same cycle (``ffe_load_o``,
-``conv_load_o``, ``freq_load_o``), and ``mse_ref_o`` takes the stored MSE.
+During a load block ``job_o`` has ``restore = 1``, names the lane of stream 0
+(which has a lane in every load block at both rates) and carries the epoch
+that tags its streams. With the appended zero
+half the transform input is busy for 64 cycles from the stream start, up to the
+next block's start. The update merges each load block into the sweep that
+starts in the block after the stream (see the update note). That sweep writes
+its last word in block cycle 123, which at 5G lies in the second block after
+the one in which the last load block ends, and at 2.5G in that block itself.
+``pass_o`` pulses in the last cycle of that block, where the sequencer decides,
+four cycles after the last merged word is written at both rates. The FFE taps,
+AGC gains, DC offsets and frequency term are loaded in the same cycle
+(``ffe_load_o``, ``conv_load_o``, ``freq_load_o``), and ``mse_ref_o`` takes the
+stored MSE.
 
-At 5G, ``restore_i`` in the first cycle of a block gives ``pass_o`` 831 cycles
-later, in the last cycle of the 13th block. This was measured in
-``canceller_snap_5g_s1``.
+The first load block starts in the first block cycle 60 after the verify has
+passed. With ``restore_i`` in block cycle 0, the verify of a full set (245
+cycles at 5G, 133 at 2.5G) ends before block cycle 60 of the fourth block at
+5G and of the second block at 2.5G, so the load starts there. At 5G the
+verify of 40 active lanes or fewer (``echo_parts`` up to 4) ends a block
+earlier, and the restore takes 767 cycles.
+
+======================== ========== ============= ================================
+Step, ``restore_i`` in   5G, 44 to  2.5G, 24 or   2.5G, 16 or 20
+block cycle 0            56 lanes   28 lanes      lanes
+======================== ========== ============= ================================
+verify and wait          252        188           188
+load blocks              448 (7)    640 (5)       512 (4)
+tail to the block end    131        67            67
+``restore_i`` to pass    831        895           767
+======================== ========== ============= ================================
+
+The tail runs from the end of the last load block (block cycle 59) to the end
+of the block that merges it. The snapshot bench measured these figures in
+``snap_5g_full_s3``, ``snap_2g5_full_s5`` and ``snap_2g5_one_s6`` (767 cycles
+at 5G in ``snap_5g_s1``), and the canceller chain bench measured 831 cycles in
+``canceller_snap_full_5g_s3`` and 895 in ``canceller_snap_2g5_s2``. The chain
+bench fails a pass in any other cycle than this schedule gives, and the
+snapshot bench a later one.
 
 APB window
 ----------
@@ -345,13 +390,40 @@ A write of word 2 of the header row sets ``valid_o`` to whether bits 15:0 of
 the written word equal the mark. This lets software validate a set it has
 written back, or invalidate the stored one.
 
+A written canceller record is loaded without saturation when the magnitude
+sum of its 64 restore FFT input words (its taps shifted left by 4 and right by
+their row shift) stays under 2^19. The sum limit of the capture keeps every
+captured record under it (Capture), and a written record over it can saturate
+the restore FFT. A loaded record is not bit-exact. Its coefficients are the
+transform of its taps within the precision of the restore FFT (transform unit
+note, Precision).
+
+Validity
+--------
+
+``valid_o`` rises when a capture completes or a window write validates the
+header. It falls when a capture starts, when a capture is aborted, and in the
+cycle after ``ctl_i.pipe_restart``. The sequencer raises that pulse on entry
+to LISTEN or AGC, where every training starts, after the start command or a
+fallback. A set belongs to the training it was captured in, because a new
+training may run on another cable and exports new DFE taps to the partner's
+precoder. An older set would give wrong decisions in DATA while
+``pcs_rx_valid_o`` is high. The pipeline restart wins over a window write of
+the mark in the same cycle. The rows themselves are left as they are, so the
+records stay readable, and a window write of the mark validates them again.
+In ``top_snap_stale_*`` a retrain request 20 blocks into the DATA of a
+training after a stop, or after a cable swap and its fallback, finds
+``STATUS.SNAP_VALID`` low and falls back without RESTORE.
+
 Abort
 -----
 
 ``abort_i`` stops any engine at once. An aborted capture leaves ``valid_o`` low
 and the mark cleared, and a point that arrives in the cycle of the abort is
-dropped. An aborted restore gives no verdict and loads nothing
-directly, but canceller coefficients already merged stay in the coefficient RAM.
+dropped. An aborted restore gives no verdict, loads nothing directly and
+leaves ``valid_o`` as it was. Canceller coefficients already merged stay in the
+coefficient RAM, and the restore jobs still in the transform unit are dropped
+there and in the update with ``ctl.restore_abort`` (sequencer note, Commands).
 ``capture_i`` or ``restore_i`` together with ``abort_i`` starts nothing.
 
 Ports
@@ -393,7 +465,11 @@ runs:
 
 * window write and read back of all eight words of a row,
 * a full set written through the window, restored, with every restore stream
-  point, exponent, tag and direct load compared,
+  point, exponent, tag and direct load compared. The bench derives the load
+  schedule of the rate from this note and checks the load block of every lane,
+  the number of load blocks, that every loaded lane gets 32 points and every
+  other none, and at 2.5G that the pass comes within ``128 * (2 + blocks)``
+  cycles of ``restore_i``,
 * refusals for a flipped payload bit, a flipped pair record trailer bit, a
   record of another epoch with a correct CRC, a record in another lane's place,
   a bad header CRC, and another rate, role or partition count,
@@ -414,8 +490,12 @@ runs:
   one block later as the transform unit would, with the two streams
   interleaved in bit-reversed order, and checks that every active lane got one
   job and that the number of blocks with two jobs follows the join,
-* capture with abort in one cycle, abort in mid-capture and mid-restore, and
-  the valid mark written through the window,
+* capture with abort in one cycle, abort in mid-capture and mid-restore (the
+  set stays valid), and the valid mark written through the window,
+* a pipeline restart with ``ctl.state`` AGC after a captured set and with
+  LISTEN after a written set: ``valid_o`` low in the next cycle and two
+  blocks later, and the header row unchanged. The RTL before the validity
+  rule failed all four ``snap_*`` tests there,
 * a capture aborted in its seventh job block at 5G (fourth at 2.5G) after the
   job of that block was taken, and a new capture of other taps at the next
   block start. Here the bench answers every job two blocks late, so the last
@@ -427,8 +507,12 @@ runs:
   copy with either check alone passes.
 
 The test list runs it at 5G and 2.5G with random and full partition sets
-(``snap_*``). All four pass in the simulator and under Verilator (``make
-coverage``).
+(``snap_*``), and at 2.5G with ``echo_parts`` 8 and 1 (``snap_2g5_full_s5``,
+``snap_2g5_one_s6``) for the five-block and four-block loads. All six pass in
+the simulator and under Verilator (``make coverage``). On the RTL before the
+2.5G load schedule the two new tests fail on the load block of a lane (lane 12
+in block 1 where the schedule gives block 0, and lane 9 likewise), and
+``canceller_snap_2g5_s2`` fails on its pass time.
 
 The canceller chain bench (``canceller_snap_*``) captures random decaying
 responses, reads the records back through the window and compares their
@@ -503,7 +587,10 @@ cancellation rises by up to 1.0 dB between the two windows, while the
 re-convergence gear and then the tracking step adapt. In
 ``top_parts_10m_2g5_s2`` (55.1, 56.1, 54.4 and 55.4 dB in DATA) the later
 window after the restore went from 53.0, 54.2, 53.1 and 54.5 dB to 53.6, 55.2,
-53.6 and 54.9 dB. The snapshot was taken eight blocks before the request,
+53.6 and 54.9 dB. With the 2.5G load and refill of Load (above) and of the
+sequencer note, the same test gives 55.1, 56.0, 54.4 and 55.3 dB in DATA and
+53.5, 55.3, 54.4 and 54.9 dB in the later window. The snapshot was taken eight
+blocks before the request,
 and the test does not separate its age from the rest. In
 ``canceller_snap_5g_s1`` the lowest lane's agreement of restored and held
 coefficients rose from 53.3 to 55.5 dB and the mean from 56.6 to 59.2 dB, on

@@ -25,10 +25,12 @@ Ports
 ================== ===== ========================================================
 Port               Dir   Function
 ================== ===== ========================================================
-``tx_spec_i``      in    TX spectra, for the power estimate
+``tx_spec_i``      in    TX spectra, for the power estimate and stage 0 of the
+                         sweep
 ``err_spec_i``     in    error spectra of the four receive pairs
-``sweep_i``        in    sweep stages 0 to 4 of the filter bank, which time every
-                         step of the update
+``sweep_i``        in    sweep stages 1 to 4 of the filter bank, registered
+                         there, which with stage 0 time every step of the
+                         update
 ``fdl_rd_i``       in    FDL word, one cycle after the TX slot
 ``fdl_exp_i``      in    FDL exponents
 ``coef_rd_i``      in    coefficient word, four cycles after the TX slot
@@ -210,12 +212,14 @@ constraint streams. The transform unit adds 1 and the store adds 4 less its
 normalizing shift ``s`` (snapshot note), so a record holds ``w - 12 - s`` and
 its tap ``t`` has the value ``t * 2^(w - 28 - s)`` ADC LSB per DAC LSB.
 
-**Restore.** A restore job names the first lane of a group of eight. The two
-newest jobs are kept. Restore stream ``s`` may write only lane ``8g + s`` of a
-kept group ``g`` and must carry that job's epoch and ``XF_RES_FFT``. Its first
-slot must arrive in cycle 3 of the sweep (block cycle 58 at both rates, which
-the store's load phase gives), and each slot must match the sweep slot of that
-cycle. Otherwise the stream is dropped. The word of a taken slot is
+**Restore.** A restore job carries the epoch of its load block, and the two
+newest jobs are kept. Restore stream ``s`` may write only a lane ``8g + s``,
+of any group ``g``, and must carry the epoch of a kept job and ``XF_RES_FFT``.
+The streams of one sweep may name lanes of different groups, which the 2.5G
+load schedule uses (snapshot note, Load), and each stream's group is kept for
+the sweep. A stream's first slot must arrive in cycle 3 of the sweep (block
+cycle 58 at both rates, which the store's load phase gives), and each slot must
+match the sweep slot of that cycle. Otherwise the stream is dropped. The word of a taken slot is
 
 ``W = sat20(floor(d * 2^(e + 1) + 1/2))``
 
@@ -223,9 +227,13 @@ with ``d`` the stream data and ``e`` its exponent, and it replaces the
 coefficient in the cycle 5 write of the same sweep. The gradient and any
 constraint merge of that lane are overwritten.
 
-A group whose stream leaves the store in block cycle 7 of block ``b`` at 5G (71
-at 2.5G) is therefore written by the sweep that starts in block cycle 55 of
+A load block whose streams leave the store in block cycle 7 of block ``b`` at
+5G (71 at 2.5G) is therefore written by the sweep that starts in block cycle 55 of
 block ``b + 1``, slot ``k`` in block cycle ``60 + k``.
+
+``ctl_i.restore_abort`` (a load stopped before its pass) drops both kept jobs
+and the streams in progress, so no restored word is written from that cycle
+on. Words merged before it stay.
 
 Note that a restored word has an LSB of ``2^(w - 10 - s)`` coefficient LSB,
 with ``s`` the record's normalizing shift, because the restore FFT scales its
@@ -714,6 +722,20 @@ stream joins with the sixth of its 17 job blocks, as in the full runs. The
 six snapshot tests of this bench and ``canceller_restore_s1`` also pass under
 Verilator 5.052 (``make coverage``) with the same figures. The four update
 bench tests were last run there before the records were normalized.
+
+``canceller_snap_abort_*`` add a restore that is stopped as the sequencer
+stops it, after the clearing sweep: the store's abort, then IDLE with
+``restore_paths`` low and ``restore_abort`` high in the next cycle. The stop
+comes 400 and 700 cycles after the request at 5G and 600 and 1,050 at 2.5G,
+all in the load, and 100 cycles after it in the verify pass
+(``canceller_snap_abort_verify_5g_s4``). Each test checks the phase its stop
+meets. Eight blocks in IDLE follow, in which no assertion may fire and no
+restored word may be written, then a pipeline restart whose sweep must write
+zeros, and the full restore of the other tests. The four stops in the load
+failed on the RTL before ``restore_abort`` (bench without that line), both on
+the transform paths' ``job_in_phase`` and ``direction_kept`` and on 42 to 74
+cycles of restored words written in IDLE, and pass with it in the simulator
+and under Verilator.
 
 Six faults were put into copies of the RTL under ``build/`` and each was run
 once against one test in the simulator, and every one failed it:

@@ -36,11 +36,10 @@ module abt_seq
     output seq_state_e                            link_state_o
 );
 
-  // Blocks between the end of a restore load and DATA. The first symbol
-  // cancelled with the restored taps reaches the PCS up to 372 cycles after
-  // the pass at 5G (canceller sum 297, AGC 2, FFE window 31, equalizer 8,
-  // deskew 33), so five blocks are not enough.
-  localparam int unsigned RefillBlocks = 6;
+  // Blocks between a restore pass and DATA, the fewest that outlast the first restored symbol's
+  // way to the PCS (372 cycles after the pass at 5G, 501 at 2.5G).
+  localparam int unsigned RefillBlocks5g = 6;
+  localparam int unsigned RefillBlocks2g5 = 4;
   // A restore that has not reached DATA after this many blocks is abandoned.
   // The snapshot store always answers well before, so only a broken transform
   // or update path can trigger it.
@@ -118,10 +117,12 @@ module abt_seq
   logic       [   CountW-1:0] period_blocks_q;
   logic                       refill_active_q;
   logic       [          3:0] refill_blocks_q;
+  logic       [          3:0] refill_last;
   logic                       skip_load_q;
   logic                       mode_refuse_q;  // RESTORE entered with changed modes
   logic                       restore_running;
   logic                       restore_load;  // restore streams own their transform paths
+  logic                       load_abort;  // RESTORE left with the load unfinished
   logic                       check_pending_q;
   logic       [   CountW-1:0] check_blocks_q;
   logic                       check_pass;
@@ -273,7 +274,7 @@ module abt_seq
       .rst_ni        (rst_ni),
       .block_last_i  (block_last),
       .enable_i      (state_q != ST_IDLE),
-      .jump_enable_i (state_q == ST_DATA),
+      .jump_enable_i ((state_q == ST_DATA) && !stop_q),
       .limit_enable_i(state_q == ST_DATA),
       .clip_i        (clip_i),
       .mse_i         (mse_i),
@@ -442,7 +443,7 @@ module abt_seq
           if (mode_refuse_q || (refuse_seen && !refill_active_q)) begin
             refused  = 1'b1;
             fallback = 1'b1;
-          end else if (refill_active_q && (refill_blocks_q == 4'(RefillBlocks - 1))) begin
+          end else if (refill_active_q && (refill_blocks_q == refill_last)) begin
             state_d = ST_DATA;
           end
           normal_exit = refill_active_q || pass_seen;
@@ -622,6 +623,7 @@ module abt_seq
 
   // A restore without verify and load, or one refused for its modes, runs no store job.
   assign restore_running = (state_q == ST_RESTORE) && !skip_load_q && !mode_refuse_q;
+  assign refill_last = (timebase.rate == RATE_5G) ? 4'(RefillBlocks5g - 1) : 4'(RefillBlocks2g5 - 1);
 
   // CONTROL WORD
 
@@ -630,6 +632,11 @@ module abt_seq
   assign restore_load = (state_d == ST_RESTORE) &&
       (state_change ? restore_start : (restore_running && !refill_active_q &&
                                        !(block_last && pass_seen)));
+
+  // A stop or fallback that leaves RESTORE before the pass hands the paths back in the middle
+  // of the load, so the transform unit and the update must drop the restore jobs still in
+  // flight, which would otherwise meet the output and error blocks.
+  assign load_abort = ctl_q.restore_paths && (state_d != ST_RESTORE);
 
   assign capturing_next = (capturing_q || capture_start) && !snap_done_i && !abort &&
       !capture_cancel;
@@ -646,6 +653,7 @@ module abt_seq
       .blocks_i     (state_blocks_d),
       .reconverge_i (reconverge),
       .loading_i    (restore_load),
+      .load_abort_i (load_abort),
       .frozen_i     ((capturing_next && !capture_swept_q && !snap_swept_i) || stop_now),
       .con_hold_i   (capture_lead_d),
       .pair_freeze_i(pair_freeze),
@@ -736,6 +744,8 @@ module abt_seq
       !(ctl_q.echo_adapt || ctl_q.next_adapt || ctl_q.ffe_adapt || ctl_q.dfe_adapt || ctl_q.agc_adapt || ctl_q.dc_adapt))
   `ABT_ASSERT_IMPLY(master_timing_off, ctl_q.role == ROLE_MASTER, ctl_q.tim_mode == TIM_OFF)
   `ABT_ASSERT(rate_follows_modes, timebase.rate == ctl_q.rate)
+  `ABT_ASSERT_IMPLY(restore_abort_outside_restore, ctl_q.restore_abort,
+                    (ctl_q.state != ST_RESTORE) && !ctl_q.restore_paths)
   `ABT_COVER(cover_restore_skip, restore_skip)
   `ABT_COVER(cover_stop_in_restore, stop_now && (state_q == ST_RESTORE))
   `ABT_COVER(cover_capture_cancelled,

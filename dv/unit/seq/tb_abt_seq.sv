@@ -3,9 +3,16 @@ module tb_abt_seq;
   import abt_pkg::*;
 
   localparam int TimeoutCycles = 600000;
-  localparam int FastRetrainLimit = 1536;
-  localparam int StorePassCycles = 896;  // restore request to pass in the store at 5G
-  localparam int RefillBlocks = 6;
+  // The 4 us of the fast retrain are 1,536 cycles at 5G by the requirement's own figure and
+  // 1,600 cycles of 400 MHz at 2.5G.
+  localparam int FastRetrainLimit5g = 1536;
+  localparam int FastRetrainLimit2g5 = 1600;
+  // The store's slowest restore, request to pass: 14 blocks at 5G and 7 at 2.5G.
+  localparam int StorePassCycles = 896;
+  // The fewest blocks that outlast the receive pipeline after a pass (372 cycles at 5G and 501
+  // at 2.5G in the sequencer note).
+  localparam int RefillBlocks5g = 6;
+  localparam int RefillBlocks2g5 = 4;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -78,6 +85,10 @@ module tb_abt_seq;
 
   function automatic int block_cycles();
     return (timebase.rate == RATE_5G) ? 64 : 128;
+  endfunction
+
+  function automatic int refill_blocks();
+    return (timebase.rate == RATE_5G) ? RefillBlocks5g : RefillBlocks2g5;
   endfunction
 
   task automatic check(bit condition, string message);
@@ -158,6 +169,8 @@ module tb_abt_seq;
       end
       snap_busy <= store_capturing || store_restoring;
       snap_swept <= store_capturing && (store_timer <= SweptTailBlocks * block_cycles());
+      // A set is restored only in the training it was captured in
+      if (ctl.pipe_restart) snap_valid <= 1'b0;
     end
   end
 
@@ -316,15 +329,27 @@ module tb_abt_seq;
   // The restore streams own their transform paths from RESTORE entry to the block end of the pass.
   bit paths_expected = 1'b0;
   bit pass_in_block = 1'b0;
+  bit paths_before = 1'b0;
+  int load_aborts = 0;
+  int pass_cycle = 0;
 
   task automatic check_restore_paths(bit entry);
     if (state != ST_RESTORE) paths_expected = 1'b0;
     else if (entry) paths_expected = snap_restore;
     else if (timebase.blk_start && pass_in_block) paths_expected = 1'b0;
     if (timebase.blk_start) pass_in_block = 1'b0;
-    if (snap_pass) pass_in_block = 1'b1;
+    if (snap_pass) begin
+      pass_in_block = 1'b1;
+      pass_cycle = cycles;
+    end
     check(ctl.restore_paths == paths_expected, $sformatf(
           "restore_paths %0b, expected %0b", ctl.restore_paths, paths_expected));
+    // Leaving RESTORE before the pass drops the restore jobs with a pulse in the first cycle
+    // of the new state.
+    check(ctl.restore_abort == (paths_before && (state != ST_RESTORE)), $sformatf(
+          "restore_abort %0b, restore paths %0b before", ctl.restore_abort, paths_before));
+    if (ctl.restore_abort) load_aborts++;
+    paths_before = ctl.restore_paths;
   endtask
 
   bit timebase_started;
@@ -527,6 +552,9 @@ module tb_abt_seq;
     wait_state(ST_RESTORE, 2, "retrain request");
     wait_state(ST_DATA, 40, "restore");
     latency = cycles - start;
+    check(cycles - pass_cycle == refill_blocks() * block_cycles() + 2, $sformatf(
+          "DATA %0d cycles after the pass, expected %0d refill blocks", cycles - pass_cycle,
+          refill_blocks()));
   endtask
 
   // TESTS
@@ -605,9 +633,8 @@ module tb_abt_seq;
       wait_blocks(cfg.restore_window);
     end
     $display("fast retrain at %s: worst %0d cycles from request to DATA", rate.name(), worst);
-    if (rate == RATE_5G) begin
-      check(worst <= FastRetrainLimit, $sformatf("fast retrain took %0d cycles", worst));
-    end
+    check(worst <= ((rate == RATE_5G) ? FastRetrainLimit5g : FastRetrainLimit2g5), $sformatf(
+          "fast retrain took %0d cycles at %s", worst, rate.name()));
   endtask
 
   task automatic test_check_failure();
@@ -637,11 +664,14 @@ module tb_abt_seq;
   task automatic test_refuse();
     int latency;
     int refused = irq_count[IRQ_RESTORE_REFUSED];
+    int load_aborts_before = load_aborts;
     refuse_next = 1'b1;
     pulse("pcs");
     wait_state(ST_RESTORE, 2, "retrain");
     wait_state(ST_LISTEN, 10, "refused restore");
     check(irq_count[IRQ_RESTORE_REFUSED] == refused + 1, "restore-refused event");
+    check(load_aborts == load_aborts_before + 1, "no restore abort on the fallback from RESTORE");
+    check(!snap_valid, "snapshot still valid in the training after a refusal");
     refuse_next = 1'b0;
   endtask
 
@@ -698,10 +728,10 @@ module tb_abt_seq;
     @(negedge clk);
     pcs_retrain = 1'b0;
     wait_state(ST_RESTORE, 1, "retrain after the boundary");
-    wait_state(ST_DATA, RefillBlocks + 1, "skipped restore");
+    wait_state(ST_DATA, refill_blocks() + 1, "skipped restore");
     $display("retrain after a capture boundary: %0d cycles to DATA", cycles - start);
     check(restores == restores_before, "restore requested after a capture boundary");
-    check(cycles - start <= (RefillBlocks + 1) * ((timebase.rate == RATE_5G) ? 64 : 128) + 1,
+    check(cycles - start <= (refill_blocks() + 1) * block_cycles() + 1,
           "skipped restore too slow");
     check(store_capturing && ctl.freeze == '1 && !ctl.echo_adapt, "freeze kept until capture end");
     while (store_capturing) @(negedge clk);
@@ -735,7 +765,7 @@ module tb_abt_seq;
           "%0d aborts on a mode change", aborts - aborts_before));
     wait_state(ST_LISTEN, 2, "refusal of a restore with a new rate");
     check(timebase.rate == new_rate, "new rate on entry to LISTEN");
-    check(snap_valid == (valid_before && !with_capture), "snapshot after a mode change");
+    check(!snap_valid, "snapshot valid in the training after a mode change");
     check(irq_count[IRQ_RESTORE_REFUSED] == refused + 1, "restore-refused event on a mode change");
     check(irq_count[IRQ_FALLBACK] == fallbacks + 1, "fallback event on a mode change");
     check(irq_count[IRQ_RESTORE_DONE] == done, "restore-done event on a mode change");
@@ -854,6 +884,155 @@ module tb_abt_seq;
     wait_blocks(1);
   endtask
 
+  // THAW AND RE-ARM AT A NEW LEVEL
+  // EQ exit 0x3000 over a floor of 0x1000. The pair loses its signal, then settles at 0x1300
+  // with its block MSEs on both sides of the level of its held long-term MSE. It must thaw a
+  // hold after its short-term MSE went under the EQ exit level and keep adapting while the
+  // long-term MSE catches up, and it is armed again once that MSE has reached the short-term
+  // MSE. The bench holds the long-term MSE while the pair is frozen, as the equalizer does.
+  task automatic test_jump_thaw();
+    localparam logic [15:0] EqExit = 16'h3000;
+    localparam logic [15:0] Lost = 16'h5555;
+    localparam logic [15:0] Settled = 16'h1300;
+    localparam int CatchUpBlocks = 40;
+    cfg_t saved = cfg;
+    int hold;
+    int thaw_blocks;
+    logic [15:0] lt;
+    cfg.mse_eq_threshold = EqExit;
+    cfg.mse_jump_ratio = 4'hB;
+    cfg.mse_jump_floor = 16'h1000;
+    cfg.hold_blocks = 8'd8;
+    cfg.freeze_limit = '0;
+    hold = hold_length();
+    mse_lt = {NUM_PAIRS{16'h0100}};
+    mse = {NUM_PAIRS{16'h0100}};
+    @(negedge clk);  // the level is registered
+    mse_block = {NUM_PAIRS{16'h0100}};
+    wait_blocks(hold + 1);
+    check(ctl.freeze == '0, "thaw test: a pair frozen before the event");
+
+    // two blocks without the partner
+    mse_block[1] = Lost;
+    mse[1] = 16'h5000;
+    repeat (3) @(negedge clk);
+    check(ctl.freeze == 4'b0010, "thaw test: pair 1 not frozen on the lost signal");
+    wait_blocks(2);
+
+    // settled at the new level, the block MSE alternating across the level 0x1000
+    mse[1] = Settled;
+    thaw_blocks = 0;
+    for (int block = 0; block < hold + 2 + CatchUpBlocks; block++) begin
+      mse_block[1] = block[0] ? 16'h0F00 : Settled;
+      wait_blocks(1);
+      if (ctl.freeze[1] && thaw_blocks == 0) begin
+        check(block < hold, $sformatf(
+              "thaw test: pair 1 still frozen %0d block starts after its MSE fell under the EQ exit level",
+              block + 1));
+      end else begin
+        thaw_blocks++;
+        check(!ctl.freeze[1], $sformatf(
+              "thaw test: pair 1 frozen again %0d blocks after its thaw, block MSE 0x%04h, long-term 0x%04h",
+              thaw_blocks, mse_block[1], mse_lt[1]));
+        // the long-term MSE climbs towards the settled MSE while the pair adapts
+        if (!ctl.freeze[1]) begin
+          lt = mse_lt[1] + 16'h0070;
+          mse_lt[1] = (lt < Settled) ? lt : Settled - 1'b1;
+        end
+      end
+      check(ctl.freeze == (ctl.freeze & 4'b0010), "thaw test: another pair frozen");
+    end
+    check(thaw_blocks >= CatchUpBlocks, $sformatf(
+          "thaw test: pair 1 free for only %0d blocks", thaw_blocks));
+
+    // disarmed while the long-term MSE is under the short-term MSE: a block over the level but
+    // under the EQ exit level does not freeze
+    mse[1] = 16'h0F00;
+    mse_lt[1] = 16'h0EFF;  // level 0x293D
+    mse_block[1] = 16'h0F00;
+    wait_blocks(1);
+    mse_block[1] = 16'h2941;
+    wait_blocks(2);
+    check(ctl.freeze == '0, "thaw test: pair 1 frozen while its long-term MSE catches up");
+    // caught up: armed again, and the same block MSE freezes it
+    mse_block[1] = 16'h0F00;
+    mse_lt[1] = 16'h0F00;  // level 0x2940
+    wait_blocks(1);
+    mse_block[1] = 16'h2941;
+    repeat (3) @(negedge clk);
+    check(ctl.freeze == 4'b0010, "thaw test: pair 1 not armed once its long-term MSE caught up");
+    mse_block[1] = 16'h0F00;
+    wait_blocks(hold + 1);
+    check(ctl.freeze == '0, "thaw test: pair 1 still frozen after its last hold");
+
+    mse = '0;
+    mse_lt = '0;
+    mse_block = '0;
+    cfg = saved;
+    wait_blocks(1);
+  endtask
+
+  // STOP WHILE JUMP-FROZEN
+  // Pair 2 is frozen by a jump and pair 0 by a clip when the stop comes. IDLE shows no jump
+  // freeze from its first cycle, the clip hold runs on, and the next training starts with no
+  // jump freeze.
+  task automatic test_stop_jump_frozen();
+    cfg_t saved = cfg;
+    int hold;
+    cfg.mse_eq_threshold = 16'h0A00;
+    cfg.mse_jump_ratio = 4'hB;
+    cfg.mse_jump_floor = 16'h1000;
+    cfg.hold_blocks = 8'd8;
+    cfg.freeze_limit = '0;
+    hold = hold_length();
+    mse_lt = {NUM_PAIRS{16'h0200}};
+    mse = {NUM_PAIRS{16'h0200}};
+    @(negedge clk);  // the level is registered
+    mse_block = {NUM_PAIRS{16'h0200}};
+    wait_blocks(2);
+    mse_block[2] = 16'h5555;
+    mse[2] = 16'h5000;
+    wait_blocks(2);
+    mse_block[2] = 16'h0200;
+    mse[2] = 16'h0200;
+    clip[0] = 1'b1;
+    @(negedge clk);
+    clip[0] = 1'b0;
+    wait_blocks(1);
+    repeat (20) @(negedge clk);
+    check(ctl.freeze == 4'b0101, $sformatf("stop while frozen: FREEZE %b before the stop", ctl.freeze));
+    cmd.stop = 1'b1;
+    @(negedge clk);
+    cmd.stop = 1'b0;
+    @(negedge clk);
+    check(state == ST_IDLE, "stop while frozen: not IDLE two cycles after the stop");
+    check(ctl.freeze == 4'b0001, $sformatf(
+          "stop while frozen: FREEZE %b in the first cycle of IDLE", ctl.freeze));
+
+    // a start eight cycles after the stop, as in the issue's case: AGC begins with no jump freeze
+    cfg.role = ROLE_MASTER;
+    repeat (5) @(negedge clk);
+    cmd.start = 1'b1;
+    @(negedge clk);
+    cmd.start = 1'b0;
+    repeat ((hold + 1) * 64) begin
+      @(negedge clk);
+      check(!ctl.freeze[2], $sformatf("stop while frozen: pair 2 frozen in %s", state.name()));
+    end
+    check(state inside {ST_AGC, ST_ECHO}, "stop while frozen: training not started");
+    check(ctl.freeze == '0, "stop while frozen: the clip hold outlasted its hold");
+
+    cmd.stop = 1'b1;
+    @(negedge clk);
+    cmd.stop = 1'b0;
+    @(negedge clk);
+    check(state == ST_IDLE, "stop while frozen: second stop");
+    mse = '0;
+    mse_lt = '0;
+    mse_block = '0;
+    cfg = saved;
+  endtask
+
   // FREEZE HOLD
   // FREEZE.HOLD below the rate's minimum holds for the minimum, 6 blocks at 5G and 4 at 2.5G.
   localparam int HoldMin5g = 6;
@@ -947,6 +1126,8 @@ module tb_abt_seq;
     bit         capturing;
     bit         restoring;
     int         aborts_before = aborts;
+    int         load_aborts_before = load_aborts;
+    bit         paths;
     int         fallbacks = irq_count[IRQ_FALLBACK];
     if (phase >= 0) begin
       wait_blocks(1);
@@ -956,6 +1137,7 @@ module tb_abt_seq;
     valid_before = snap_valid;
     capturing    = store_capturing;
     restoring    = store_restoring;
+    paths        = ctl.restore_paths;
     cmd.stop     = 1'b1;
     @(negedge clk);
     cmd.stop  = 1'b0;
@@ -971,7 +1153,11 @@ module tb_abt_seq;
     check(snap_valid == (valid_before && !capturing), $sformatf(
           "%s: snapshot valid %b", what, snap_valid));
     check(irq_count[IRQ_FALLBACK] == fallbacks, $sformatf("%s: fallback event", what));
+    check(ctl.restore_abort == paths, $sformatf(
+          "%s: restore_abort %0b with the restore paths %0b", what, ctl.restore_abort, paths));
     expect_stay(ST_IDLE, 2, what);
+    check(load_aborts == load_aborts_before + int'(paths), $sformatf(
+          "%s: %0d restore aborts on the control word", what, load_aborts - load_aborts_before));
   endtask
 
   // A stop in the last cycle of AGC wins over the move to ECHO
@@ -1060,6 +1246,31 @@ module tb_abt_seq;
     check(captures == captures_before, "capture started without a request");
   endtask
 
+  task automatic capture_now();
+    pulse("capture");
+    while (!snap_capture) @(negedge clk);
+    @(negedge clk);
+    while (store_capturing) @(negedge clk);
+  endtask
+
+  // A training started after a capture leaves no snapshot to restore, so a retrain request
+  // before the first capture of the new training falls back without entering RESTORE.
+  task automatic test_retrain_in_new_training();
+    int restores_before = restores;
+    int restore_entries = 0;
+    int fallbacks = irq_count[IRQ_FALLBACK];
+    check(!snap_valid, "snapshot of the earlier training valid in the new one");
+    pulse("retrain");
+    repeat (2 * block_cycles() + 2) begin
+      @(negedge clk);
+      if (state == ST_RESTORE) restore_entries++;
+    end
+    check(state == ST_LISTEN, "retrain without a snapshot of this training did not fall back");
+    check(restore_entries == 0 && restores == restores_before,
+          "RESTORE entered without a snapshot of this training");
+    check(irq_count[IRQ_FALLBACK] == fallbacks + 1, "fallback event");
+  endtask
+
   task automatic test_ignored_commands();
     pulse("start");
     expect_stay(ST_DATA, 2, "start in DATA");
@@ -1129,6 +1340,7 @@ module tb_abt_seq;
     test_stop(5, 1'b1, "stop in AGC, start after it");
     thp_precoding = 1'b0;
     train(ROLE_SLAVE, RATE_2G5);
+    capture_now();
     test_mode_change(1'b0);
     test_stop(7, 1'b0, "stop in LISTEN after a mode change");
     thp_precoding = 1'b0;
@@ -1154,9 +1366,15 @@ module tb_abt_seq;
     test_stop(20, 1'b0, "stop in DATA");
     thp_precoding = 1'b0;
     train(ROLE_MASTER, RATE_5G);
+    test_retrain_in_new_training();
+    test_stop(3, 1'b0, "stop in LISTEN after a retrain without a snapshot");
+    thp_precoding = 1'b0;
+    train(ROLE_MASTER, RATE_5G);
+    capture_now();
     test_stop_in_restore();
     thp_precoding = 1'b0;
     train(ROLE_MASTER, RATE_5G);
+    capture_now();
     test_refuse();
     freq_lock = 1'b1;
     pulse("proceed");
@@ -1180,6 +1398,10 @@ module tb_abt_seq;
     while (store_capturing) @(negedge clk);
     test_restore(RATE_5G);
     test_mse_jump();
+    test_jump_thaw();
+    test_stop_jump_frozen();
+    thp_precoding = 1'b0;
+    train(ROLE_SLAVE, RATE_5G);
     test_freeze_limit();
     test_stop_in_capture();
     test_short_reset();
