@@ -407,7 +407,12 @@ times.
 The FFE and DFE are held at the unit impulse and zero in IDLE, and they
 restart there on entry to LISTEN and on a master's entry to AGC. A slave keeps
 the taps that LISTEN trained over its entry to AGC, so that TIMING starts with
-pair A deciding the partner's symbols.
+pair A deciding the partner's symbols. On that entry a pair other than pair A
+whose short-term MSE is at or above 0xC000 (-1.25 dB) has not trained and
+restarts instead. In EQ a pair restarts as well when its short-term MSE is at
+or above 0xC000 at four ends in a row of the equalizer's 8,192-symbol
+detector windows (receive equalizer note, Pairs that do not follow the
+partner).
 
 MSE and freeze
 --------------

@@ -171,8 +171,9 @@ Taps are written in this order of priority:
    Reset does the same. Where the pin of pair A is -1.0, its main tap is set
    to -1.0 instead. The pin is on from the restart of LISTEN in a slave, so
    the slave's pair A takes the sign there, while reset and IDLE leave 1.0.
-   A slave's entry to AGC (``ctl_i.role`` is ``ROLE_SLAVE``) leaves every
-   pair's taps as LISTEN trained them (see Start-up).
+   A slave's entry to AGC (``ctl_i.role`` is ``ROLE_SLAVE``) leaves the taps
+   of pair A, and of every other pair whose ``mse_o`` is under 0xC000, as
+   LISTEN trained them, and restarts the rest (see Start-up).
 2. ``ffe_load_i`` loads all 128 FFE taps from ``ffe_load_taps_i`` in one
    cycle, with the accumulator bits below s1.14 cleared. It is taken in any
    cycle, advance or not. A load of the least-squares start writes the FFE
@@ -228,26 +229,36 @@ Three settings decide whether the 100 m channel trains:
   (register map, Reset values).
 
 A slave trains its equalizers in LISTEN, on the partner's signal with its
-own transmitter silent, and keeps those taps over its entry to AGC. AGC, ECHO
-and NEXT do not adapt them, so TIMING starts from equalizers that already
-decide the partner's symbols, at a phase that the held frequency has moved
-by up to about 0.3 UI since LISTEN and that the timing loop then trims back
-(timing note, The phase trim of TIMING). The entry to LISTEN restarts every
-pair, so a fallback still trains from the unit impulse. A slave that
-restarted its taps on AGC entry as a master does decided wrongly on pair A
-through most of TIMING at 5G, the timing detector's target walked the phase
-by a whole symbol meanwhile, and the other pairs trained again from the unit
-impulse on that moving phase. In ``top_link_slave_0ppm_s6`` pair 1 then lost
-its training in the walk and never followed the partner again, so EQ ran to
-its limit and the link fell back. Pair 1 takes its LISTEN taps into TIMING
-as well, and in two 5G draws of ``make regress`` it came out of TIMING not
-following the partner (known issues, top_link_slave_m100_s3). ``rxeq_keep_listen_s1`` trains every pair on
-PAM2 through one post-cursor in a slave's LISTEN and checks that a slave's
-entry to AGC leaves all FFE and DFE taps as they were, that its entry to
-LISTEN and a master's entry to AGC restart every pair, and that every pair
-had left the restart taps before each entry. A copy of the unit that
-restarts a slave's taps on AGC entry fails the first check on all four pairs,
-and the test passes in the simulator and under Verilator with the same taps.
+own transmitter silent, and keeps those taps over its entry to AGC on every
+pair that trained there. AGC, ECHO and NEXT do not adapt them, so TIMING
+starts from equalizers that already decide the partner's symbols, at a phase
+that the held frequency has moved by up to about 0.3 UI since LISTEN and
+that the timing loop then trims back (timing note, The phase trim of
+TIMING). A slave that restarted its taps on AGC entry as a master does
+decided wrongly on pair A through most of TIMING at 5G, and the timing
+detector's target walked the phase by a whole symbol meanwhile.
+
+LISTEN ends on the frequency lock, which can rise before every pair has
+trained. A pair whose short-term MSE (``mse_o``) is at or above 0xC000
+(-1.25 dB) at the entry to AGC has not trained, and it restarts there from
+the unit impulse instead, because its taps would carry wrong decisions into
+TIMING. The MSE is read in the cycle of the entry, before the restart clears
+it. Pair A is kept whatever its MSE, because it is pinned and its decisions
+drive the timing detector in TIMING. In ``make regress`` the trained pairs
+read -1.4 to -4.0 dB at the end of LISTEN and the untrained ones -0.3 to
+-0.7 dB. The entry to LISTEN restarts every pair, so a fallback still trains
+from the unit impulse.
+
+``rxeq_keep_listen_s1`` trains every pair on PAM2 through one post-cursor in
+a slave's LISTEN and checks that a slave's entry to AGC leaves all FFE and
+DFE taps as they were, that its entry to LISTEN and a master's entry to AGC
+restart every pair, and that every pair had left the restart taps before
+each entry. It then trains a slave's LISTEN again with pairs 0 and 2 on loud
+noise alone, checks that their MSE is at or above 0xC000 and that of pairs 1
+and 3 under it, and that the entry to AGC restarts pair 2 and keeps the
+taps of pairs 0, 1 and 3. The unit that kept every pair's taps fails it on
+pair 2, and one that restarts a slave's taps on AGC entry fails the first
+check on all four pairs.
 
 ``dv/unit/rxeq/startup_study.py`` runs the reference equalizer on the committed
 channels with the partner's PAM2 through the cable, ADC noise from the channel
@@ -1325,9 +1336,11 @@ Pairs that do not follow the partner
 ------------------------------------
 
 A pair can reach a low MSE in EQ while its decisions are not the partner's
-symbols. ``abt_rxeq_lock`` watches every pair for two such states, in
-windows of 8,192 decisions that start on entry to EQ, and acts at the end of
-a window only while the pair's ``mse_o`` is under 0x4000 (-6 dB).
+symbols, and a pair can also leave TIMING without following the partner at
+all. ``abt_rxeq_lock`` watches every pair for three such states, in windows
+of 8,192 decisions that start on entry to EQ. It acts on the first two at the
+end of a window only while the pair's ``mse_o`` is under 0x4000 (-6 dB), and
+on the third only while ``mse_o`` is at or above 0xC000 (-1.25 dB).
 
 * Inverted decisions. The pair has converged with its FFE negated, so every
   decision is the partner's symbol inverted. Its MSE and DFE taps are those
@@ -1340,6 +1353,11 @@ a window only while the pair's ``mse_o`` is under 0x4000 (-6 dB).
 * Own decisions. The FFE output carries nothing of the decided symbol and
   the DFE reproduces its past decisions, as in the model's decision-directed
   run of dfe_self_lock, where every FFE tap went to zero.
+* Untrained. The slicer error reaches a level on most symbols, so the
+  clipped MSE stays near 0 dB. Pair 1 of ``top_link_slave_m100_s3`` left
+  TIMING so and read -0.2 to -0.4 dB for over 2,000 blocks of EQ, with a
+  window mean of ``y a`` of 5.4 to 5.6 levels, so neither of the other checks
+  acted on it.
 
 Polarity. The FFE tap of the largest magnitude is positive on a pair that
 decides the partner's symbols, unless the cable swaps the pair's wires. The
@@ -1401,6 +1419,15 @@ any channel. If ``C`` is under 4.5 levels the pair restarts:
   loaded. ``start_done_o`` stays low until the pair's new loads are given,
   so the sequencer cannot leave EQ in the meantime.
 
+Untrained. A pair whose ``mse_o`` is at or above 0xC000 at four window ends
+in a row restarts in the same way, whatever its mean of ``y a``. The count
+starts on entry to EQ and again after each restart, so a restarted pair has
+four windows (32,768 symbols) to train before the next one. A pair that
+trains slowly can sit above -1.25 dB for a window or two after TIMING
+(pair 1 of ``top_link_slave_p100_s4`` read -0.4 and -0.9 dB at EQ blocks 0
+and 256 before it followed the partner), which is why one window end is not
+enough.
+
 Both actions are taken in the cycle after the window end and only while
 the state is still EQ. In the cycle of a restart ``start_done_o`` is held
 low as well, so an EQ exit cannot meet it. A restart wins over a turn in
@@ -1429,6 +1456,10 @@ Test                            Checks
 ``rxeq_lock_cable_inverted_s5`` the expected sign negative and the line negated behind
                                 positive FFE taps: every decision inverted, a turn at
                                 every window end
+``rxeq_lock_untrained_s6``      a line of noise alone at 8 levels rms behind a DFE that
+                                starts at zero: MSE near -0.3 dB and a window mean near
+                                5.8 levels, a restart at the fourth window end after
+                                the detector's run was cut and at every fourth after it
 =============================== ========================================================
 
 Each test checks every window mean against the bench's own pairing of ``y``
@@ -1436,7 +1467,8 @@ with the sent symbol (or with the decision of the forced lock), and the
 decisions against the sent symbols. The detector stays on whatever the
 bench shows, so each window repeats the action. A copy of the detector that
 ignores the expected sign fails ``rxeq_lock_cable_s4`` and
-``rxeq_lock_cable_inverted_s5`` (run by hand).
+``rxeq_lock_cable_inverted_s5`` (run by hand), and the detector without the
+untrained check fails ``rxeq_lock_untrained_s6`` at windows 6 and 10.
 
 Timing
 ------

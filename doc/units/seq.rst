@@ -155,7 +155,8 @@ restore is stopped with ``snap_abort_o``.
 Training after a fallback must start from the state of a first training,
 because the cable may have changed. The ``pipe_restart`` pulses on entry to
 LISTEN and AGC clear the canceller taps and restart the FFE and DFE (except
-on a slave's entry to AGC, receive equalizer note, Start-up), the DC
+the pairs that trained in LISTEN on a slave's entry to AGC, receive
+equalizer note, Start-up), the DC
 estimate and the long-term MSE, and the converter starts the AGC gain again
 at 1.0 on entry to LISTEN and on a master's entry to AGC (converter note,
 AGC). On entry to LISTEN a slave's timing loop clears its lock and acquires

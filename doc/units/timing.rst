@@ -244,9 +244,7 @@ The probe read the phase every 1,024 symbols (256 in TIMING with the taps
 kept), in UI from an arbitrary origin, and it was -0.32 UI when lock rose in
 LISTEN. The testbench notes the phase modulo a symbol, so the walk showed
 there only as a net shift. Pair 1 is given at the first EQ block. With the restart it sat at
--0.2 to -0.5 dB short-term MSE from the walk to the end of EQ, where the
-equalizer's restart of a pair does not act (receive equalizer note, Pairs
-that do not follow the partner).
+-0.2 to -0.5 dB short-term MSE from the walk to the end of EQ.
 
 Pair A's short-term MSE is no gauge of its decisions in TIMING. In the run
 with the taps kept it stayed between -0.3 and -2.8 dB through TIMING, while

@@ -241,7 +241,7 @@ class ReceiveChain:
         if state != self.state_prev:
             self.state_blocks = 0
             if state in (ST_LISTEN, ST_AGC):
-                self._pipe_restart()
+                self._pipe_restart(keep_trained=slave and state == ST_AGC)
             if state == ST_EXCHANGE:
                 if self.forced_export is not None:
                     self.eq.dfe = self.forced_export.copy()
@@ -328,8 +328,12 @@ class ReceiveChain:
         top = self.eq_limit - 2.0**-abt_rxeq.EQ_FRAC
         return np.clip(np.floor((r_code * gain_code + 128) / 256) / (1 << abt_rxeq.EQ_FRAC), -self.eq_limit, top)
 
-    def _pipe_restart(self):
-        self.eq.restart()
+    def _pipe_restart(self, keep_trained=False):
+        # A slave keeps the equalizer taps that LISTEN trained, on every pair that trained there.
+        if keep_trained:
+            self.eq.restart_untrained()
+        else:
+            self.eq.restart()
         self.canceller = abt_canceller.SpectralCanceller(self.rate, self.echo_parts, **self.canceller_args)
         self.canceller_start = self.block
 

@@ -25,6 +25,8 @@ MSE_LT_SHIFT = 13  # long-term MSE, about 8192 symbols
 LOCK_WINDOW = 8192  # decisions per detector window, from the entry to EQ
 LOCK_CORR_MIN = 4.5  # mean of y a / 9 in levels under which a pair restarts
 LOCK_MSE_MAX = 0.25  # short-term MSE (0x4000) under which the detector acts
+UNTRAINED_MSE_MIN = 0.75  # short-term MSE (0xC000) of decisions that do not follow the partner
+UNTRAINED_WINDOWS = 4  # window ends in a row at that MSE before a restart
 LOCK_Y_FRAC = 4  # y enters the correlation in s7.4
 POLARITY_NORMAL = 1  # expected sign of the FFE tap of the largest magnitude
 POLARITY_INVERTED = -1
@@ -360,7 +362,10 @@ class Equalizer:
     decisions. At a window end with the short-term MSE under LOCK_MSE_MAX, a
     pair whose mean of y a / 9 is under LOCK_CORR_MIN restarts, and otherwise a
     pair whose largest FFE tap has the sign opposite to expected_sign is turned.
-    Both owe the start every pass again.
+    A pair whose short-term MSE is at or above UNTRAINED_MSE_MIN at
+    UNTRAINED_WINDOWS window ends in a row, counted from the entry to EQ and
+    from its last restart, restarts whatever its mean. Each action owes the
+    start every pass again.
     """
 
     def __init__(self, adaptation=SPECIFIED, ffe_limit=FFE_LIMIT):
@@ -409,6 +414,7 @@ class Equalizer:
         self.lock_symbol = 0
         self.lock_sum = np.zeros(NUM_PAIRS)
         self.lock_largest = np.zeros(NUM_PAIRS)
+        self.lock_untrained = np.zeros(NUM_PAIRS, dtype=int)  # window ends in a row at UNTRAINED_MSE_MIN
         self.lock_means = []  # window means of y a / 9, one array per window
 
     def main_start(self):
@@ -429,6 +435,17 @@ class Equalizer:
         self.hold = np.zeros(NUM_PAIRS, dtype=int)
         if self.start_unit is not None:
             self.start_unit.reset()
+
+    def restart_untrained(self):
+        """A slave's entry to AGC: a pinned pair and a pair whose short-term MSE is under
+        UNTRAINED_MSE_MIN keep the taps of LISTEN, the others restart. Every MSE starts from zero."""
+        keep = self.pinned | (self.mse < UNTRAINED_MSE_MIN)
+        kept = (self.ffe.copy(), self.dfe.copy(), self.past.copy(), self.ffe_pending.copy(), self.dfe_pending.copy())
+        self.restart()
+        self.ffe[keep], self.dfe[keep], self.past[keep] = kept[0][keep], kept[1][keep], kept[2][keep]
+        self.ffe_pending[:, keep] = kept[3][:, keep]
+        self.dfe_pending[:, keep] = kept[4][:, keep]
+        return keep
 
     def _started_step(self, mu, started):
         if started is None or self.start_unit is None:
@@ -455,7 +472,14 @@ class Equalizer:
         mean = floor_to(self.lock_sum / LOCK_WINDOW, LOCK_Y_FRAC)
         self.lock_means.append(mean)
         acting = self.mse < LOCK_MSE_MAX
+        untrained = self.mse >= UNTRAINED_MSE_MIN
         for p in range(NUM_PAIRS):
+            if untrained[p] and self.lock_untrained[p] == UNTRAINED_WINDOWS - 1:
+                self.lock_events.append((self.lock_symbol, p, "restart", float(mean[p])))
+                self.lock_untrained[p] = 0
+                self._restart_pair(p)
+                continue
+            self.lock_untrained[p] = self.lock_untrained[p] + 1 if untrained[p] else 0
             if not acting[p]:
                 continue
             if mean[p] < LOCK_CORR_MIN:

@@ -284,3 +284,34 @@ def test_the_detector_runs_in_eq_only():
         assert not chain.eq.lock_enable
     chain._controls(model.ST_EQ)
     assert chain.eq.lock_enable
+
+
+def test_an_untrained_pair_is_restarted_after_four_windows():
+    # pair 1 sees loud noise alone, so its error reaches a level on most symbols
+    eq = equalizer()
+    x = partner_input(6, 9 * WINDOW)
+    x[1] = np.floor(np.random.default_rng(16).normal(0.0, 2.0, x.shape[1]) * 2048) / 2048
+    enter_eq(eq)
+    run(eq, x)
+
+    restarts = [(symbol, pair) for symbol, pair, action, _ in eq.lock_events if action == "restart"]
+    assert restarts == [(4 * WINDOW, 1), (8 * WINDOW, 1)]
+    # the window mean is beyond the own-decision level, so only the MSE can show the pair
+    assert all(means[1] >= rxeq.LOCK_CORR_MIN for means in eq.lock_means)
+    assert eq.mse[1] >= rxeq.UNTRAINED_MSE_MIN
+    assert all(action != "turn" for _, _, action, _ in eq.lock_events)
+
+
+def test_a_slave_keeps_only_the_pairs_that_trained_in_listen():
+    eq = equalizer()
+    eq.pinned[0] = True
+    eq.ffe[:, rxeq.FFE_MAIN + 1] = 0.1
+    eq.dfe[:, 0] = 0.2
+    eq.mse = np.array([0.9, 0.1, 0.9, 0.5])
+    kept = eq.restart_untrained()
+
+    assert kept.tolist() == [True, True, False, True]
+    for p in (0, 1, 3):
+        assert eq.ffe[p, rxeq.FFE_MAIN + 1] == 0.1 and eq.dfe[p, 0] == 0.2
+    assert np.array_equal(eq.ffe[2], UNIT) and np.all(eq.dfe[2] == 0.0)
+    assert np.all(eq.mse == 0.0)

@@ -107,6 +107,27 @@ module tb_abt_top;
     end
   end
 
+  // LISTEN EXIT
+  // The short-term MSE of every pair as a slave leaves LISTEN, and whether its taps were kept.
+  logic [NUM_PAIRS-1:0] listen_restart;
+
+  for (genvar p = 0; p < NUM_PAIRS; p++) begin : g_listen_log
+    assign listen_restart[p] = dut.u_rxeq.g_pair[p].init_pair;
+  end
+
+  always @(posedge clk) begin
+    if (dut.u_rxeq.listen_kept) begin
+      string text;
+      text = "MSE at the end of LISTEN in dB, taps kept or restarted:";
+      for (int p = 0; p < NUM_PAIRS; p++) begin
+        text = {text, $sformatf(" %0.1f %s",
+                                10.0 * $log10((real'(dut.mse[p]) + 0.5) / 65536.0),
+                                listen_restart[p] ? "restarted" : "kept")};
+      end
+      $display("%0.1f ns: %s", $realtime, text);
+    end
+  end
+
   // LOCK DETECTOR
   // Every restart of a pair that follows its own decisions, and the last window of each pair at
   // the end of EQ.

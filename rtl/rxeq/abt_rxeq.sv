@@ -213,6 +213,7 @@ module abt_rxeq
     logic load;
     logic ffe_load;
     logic init_pair;
+    logic keep;
     logic turn;
     logic [FFE_TAPS-1:0][FFE_COEF_W-1:0] ffe_load_taps;
     logic tracking;
@@ -235,8 +236,12 @@ module abt_rxeq
     // owed in full, because its own decisions would identify nothing but the DFE loop.
     // A slave keeps the taps it trained in LISTEN over its entry to AGC, so that pair A decides
     // the partner's symbols in TIMING, where the timing detector's target needs right decisions.
-    // The entry to LISTEN restarts every pair, so a fallback still starts afresh.
-    assign init_pair = (init_taps && !listen_kept) || restart[p];
+    // A pair that did not train in LISTEN restarts there instead, because its taps would carry
+    // wrong decisions into TIMING. The pinned pair A is always kept, because its restart leaves
+    // the detector without right decisions through most of TIMING at 5G. The MSE still holds
+    // its LISTEN average in this cycle and clears at its end.
+    assign keep = listen_kept && (pin_main || (mse_o[p] < UNTRAINED_MSE_MIN));
+    assign init_pair = (init_taps && !keep) || restart[p];
     assign load = start_load[p] && !init_pair;
 
     // A pair with inverted decisions takes its own FFE taps negated, which turns its decisions.

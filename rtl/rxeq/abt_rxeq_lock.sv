@@ -54,6 +54,19 @@ module abt_rxeq_lock
   logic                       window_end;
   logic                       lock_q;
 
+  // UNTRAINED PAIR
+  // A pair whose MSE stays at the level of decisions that do not follow the partner for
+  // UNTRAINED_WINDOWS window ends in a row restarts as well, whatever its mean. The count runs
+  // from the entry to EQ and from each restart, so a restarted pair has that long to train.
+  localparam int unsigned UntrainedW = $clog2(UNTRAINED_WINDOWS);
+
+  logic                  untrained;
+  logic                  stuck;
+  logic [UntrainedW-1:0] untrained_q;
+
+  assign untrained = mse_i >= UNTRAINED_MSE_MIN;
+  assign stuck     = untrained && (untrained_q == UntrainedW'(UNTRAINED_WINDOWS - 1));
+
   assign term       = decision_i ? y_line_q[YDelay-1] : -y_line_q[YDelay-1];
   assign sum        = sum_q + SumW'(term);
   assign mean       = LOCK_Y_W'(sum >>> LOCK_WINDOW_SHIFT);
@@ -66,19 +79,22 @@ module abt_rxeq_lock
       corr_o       <= '0;
       corr_valid_o <= 1'b0;
       lock_q       <= 1'b0;
+      untrained_q  <= '0;
     end else begin
       corr_valid_o <= 1'b0;
       lock_q       <= 1'b0;
       if (!run_i) begin
-        count_q <= '0;
-        sum_q   <= '0;
+        count_q     <= '0;
+        sum_q       <= '0;
+        untrained_q <= '0;
       end else if (adv_i) begin
         count_q <= count_q + 1'b1;
         sum_q   <= window_end ? '0 : sum;
         if (window_end) begin
           corr_o       <= mean;
           corr_valid_o <= 1'b1;
-          lock_q       <= (mean < LOCK_Y_W'(LOCK_CORR_MIN)) && (mse_i < LOCK_MSE_MAX);
+          lock_q       <= ((mean < LOCK_Y_W'(LOCK_CORR_MIN)) && (mse_i < LOCK_MSE_MAX)) || stuck;
+          untrained_q  <= (untrained && !stuck) ? untrained_q + 1'b1 : '0;
         end
       end
     end
@@ -133,11 +149,13 @@ module abt_rxeq_lock
   `ABT_STATIC_ASSERT(YDelay >= 1, "decision is not behind the FFE output", g_delay_failed)
   `ABT_ASSERT_KNOWN(a_control_known, {count_q, corr_valid_o, lock_o})
   `ABT_ASSERT_IMPLY(a_lock_at_window_end, lock_o, corr_valid_o)
-  `ABT_ASSERT_IMPLY(a_lock_below_threshold, lock_o, corr_o < LOCK_Y_W'(LOCK_CORR_MIN))
+  `ABT_ASSERT_IMPLY(a_lock_below_threshold, lock_o && (mse_i < UNTRAINED_MSE_MIN),
+                    corr_o < LOCK_Y_W'(LOCK_CORR_MIN))
   `ABT_ASSERT_IMPLY(a_one_action, lock_o, !invert_o)
   `ABT_STATIC_ASSERT(FFE_TAPS == 2 ** IndexW && LOCK_WINDOW_SHIFT > IndexW,
                      "a window does not scan every tap", g_scan_failed)
   `ABT_COVER(c_lock, lock_o)
+  `ABT_COVER(c_untrained, lock_o && (corr_o >= LOCK_Y_W'(LOCK_CORR_MIN)))
   `ABT_COVER(c_invert, invert_o)
 
 endmodule

@@ -58,12 +58,15 @@ package abt_rxeq_pkg;
 
   // LOCK DETECTOR
   // A window of 8,192 decisions whose mean of y a is under half the training level while the
-  // short-term MSE is under -6 dB belongs to a pair that makes its own decisions.
+  // short-term MSE is under -6 dB belongs to a pair that makes its own decisions. A short-term
+  // MSE at or above -1.25 dB is that of decisions which do not follow the partner at all.
   localparam int unsigned LOCK_WINDOW_SHIFT = 13;
   localparam int unsigned LOCK_Y_FRAC = 4;
   localparam int unsigned LOCK_Y_W = FFE_Y_W - FFE_Y_FRAC + LOCK_Y_FRAC;  // s7.4 mean of y a
   localparam int LOCK_CORR_MIN = 72;  // 4.5 levels
   localparam logic [MSE_W-1:0] LOCK_MSE_MAX = MSE_W'(16'h4000);
+  localparam logic [MSE_W-1:0] UNTRAINED_MSE_MIN = MSE_W'(16'hC000);
+  localparam int unsigned UNTRAINED_WINDOWS = 4;  // window ends in a row before a restart
 
   // START: SOLVER
   localparam int unsigned SOLVE_ITERATIONS = 48;

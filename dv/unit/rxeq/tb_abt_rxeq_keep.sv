@@ -8,6 +8,7 @@ module tb_abt_rxeq_keep;
   localparam int Level = 4608;  // 9 levels at the equalizer input, which carries a quarter
   localparam int Noise = 64;
   localparam int Settle = 8;  // cycles from a restart to the taps it sets
+  localparam logic [MSE_W-1:0] UntrainedMse = MSE_W'(16'hC000);  // -1.25 dB
 
   // CLOCK AND RESET
   logic clk = 1'b0;
@@ -46,10 +47,13 @@ module tb_abt_rxeq_keep;
 
   // STIMULUS
   // PAM2 through one post-cursor of half the main cursor on every pair, so the DFE learns a
-  // first tap and the FFE moves off the unit impulse.
+  // first tap and the FFE moves off the unit impulse. A pair marked silent gets loud noise
+  // alone, so it cannot train and its MSE stays near 0 dB.
+  localparam int LoudNoise = 8 * 512;  // 8 levels rms
   abt_rand_pkg::abt_rand draws = new("pair_symbols");
   logic [NUM_PAIRS-1:0][EQ_IN_W-1:0] eq_sample;
   int last_symbol[NUM_PAIRS];
+  bit [NUM_PAIRS-1:0] silent = '0;
 
   initial begin
     eq_sample = '0;
@@ -60,9 +64,12 @@ module tb_abt_rxeq_keep;
     for (int p = 0; p < NUM_PAIRS; p++) begin
       int symbol;
       int noise;
+      real loud;
       symbol = (draws.range(1) != 0) ? 1 : -1;
       noise  = int'(draws.range(2 * Noise)) - Noise;
-      eq_sample[p] <= EQ_IN_W'(Level * symbol + (Level / 2) * last_symbol[p] + noise);
+      loud   = draws.gaussian() * real'(LoudNoise);
+      if (silent[p]) eq_sample[p] <= EQ_IN_W'(int'(loud));
+      else eq_sample[p] <= EQ_IN_W'(Level * symbol + (Level / 2) * last_symbol[p] + noise);
       last_symbol[p] = symbol;
     end
   end
@@ -70,6 +77,7 @@ module tb_abt_rxeq_keep;
   // DESIGN
   logic [NUM_PAIRS-1:0][FFE_TAPS-1:0][FFE_COEF_W-1:0] ffe_taps;
   logic [NUM_PAIRS-1:0][DFE_TAPS-1:0][THP_COEF_W-1:0] dfe_taps;
+  logic [NUM_PAIRS-1:0][MSE_W-1:0] mse;
 
   abt_rxeq u_rxeq (
       .clk_i             (clk),
@@ -90,7 +98,7 @@ module tb_abt_rxeq_keep;
       .ted_decision_o    (),
       .ted_valid_o       (),
       .modulo_active_o   (),
-      .mse_o             (),
+      .mse_o             (mse),
       .mse_lt_o          (),
       .mse_block_o       (),
       .dfe_taps_o        (dfe_taps),
@@ -197,6 +205,31 @@ module tb_abt_rxeq_keep;
     for (int p = 0; p < NUM_PAIRS; p++) begin
       check(restarted(p), $sformatf("pair %0d: not restarted on a slave's entry to LISTEN", p));
     end
+
+    // A pair that did not train in LISTEN restarts on a slave's entry to AGC, except the pinned
+    // pair A. Pairs 0 and 2 get noise alone, and their MSE must show it before the entry.
+    silent = 4'b0101;
+    enter(ST_LISTEN, ROLE_SLAVE, TIM_ACQUIRE, 1'b1);
+    train("a slave's LISTEN with pairs 0 and 2 on noise");
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      $display("pair %0d: MSE 0x%04h before the entry to AGC", p, mse[p]);
+      check(silent[p] == (mse[p] >= UntrainedMse), $sformatf(
+            "pair %0d: MSE 0x%04h does not show whether the pair trained", p, mse[p]));
+    end
+    ffe_before = ffe_taps;
+    dfe_before = dfe_taps;
+    enter(ST_AGC, ROLE_SLAVE, TIM_HOLD_FREQ, 1'b0);
+    repeat (Settle) @(negedge clk);
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      if (silent[p] && p != 0) begin
+        check(restarted(p), $sformatf(
+              "pair %0d: untrained in LISTEN, not restarted on a slave's entry to AGC", p));
+      end else begin
+        check(ffe_taps[p] == ffe_before[p] && dfe_taps[p] == dfe_before[p], $sformatf(
+              "pair %0d: a slave's entry to AGC changed the taps of LISTEN", p));
+      end
+    end
+    silent = '0;
 
     // A master restarts every pair on entry to AGC.
     cfg.role = ROLE_MASTER;

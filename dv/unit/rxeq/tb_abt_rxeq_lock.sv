@@ -1,4 +1,4 @@
-// Testbench of the lock detector behind a training DFE, on a trained channel, a forced lock and inverted decisions.
+// Testbench of the lock detector behind a training DFE, on a trained channel, a forced lock, inverted decisions and an untrained pair.
 module tb_abt_rxeq_lock;
 
   import abt_pkg::*;
@@ -6,9 +6,9 @@ module tb_abt_rxeq_lock;
 
   localparam int Window = 2 ** LOCK_WINDOW_SHIFT;
   localparam int Windows = 6;
+  localparam int UntrainedRunWindows = 12;  // room for two restarts after the drop of run
   localparam int Warmup = 2048;  // advances before the detector runs
   localparam int DropAt = Warmup + 2 * Window + 1000;  // run low for a few cycles here
-  localparam int Advances = Warmup + Windows * Window + 64;
   localparam int YLag = 3;  // advances from taking y_i to the detector taking it
   localparam int DecLag = 2;  // advances from taking y_i to its decision on decision_o
   localparam int LevelUnit = 2 ** FFE_Y_FRAC;
@@ -24,7 +24,7 @@ module tb_abt_rxeq_lock;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (cycle > 4 * Advances + 1000) begin
+    if (cycle > 4 * (Warmup + UntrainedRunWindows * Window + 64) + 1000) begin
       $display("watchdog expired at cycle %0d", cycle);
       $display("TEST FAILED");
       $fatal(1);
@@ -114,7 +114,9 @@ module tb_abt_rxeq_lock;
   // converged FFE. Forced: a line with noise alone behind an FFE that has collapsed, and a DFE
   // whose last tap repeats the decision 24 symbols back, so the pair sees a random-looking
   // PAM2 sequence that it makes itself at a low MSE. Inverted: the trained channel with the
-  // line and the FFE taps negated, so every decision is the partner's symbol inverted. Cable:
+  // line and the FFE taps negated, so every decision is the partner's symbol inverted. Untrained:
+  // a line of loud noise alone behind a DFE that starts at zero, so the decisions follow nothing
+  // and the clipped error keeps the MSE near 0 dB. Cable:
   // the cable swaps the pair and software says so, so the FFE taps of a pair that decides right
   // are negated, and with inverted as well the line is negated behind positive taps.
   localparam real Cursor[5] = '{1.0, 0.45, 0.2, -0.1, 0.05};
@@ -123,7 +125,9 @@ module tb_abt_rxeq_lock;
   abt_rand_pkg::abt_rand noise = new("noise");
 
   bit forced;
+  bit untrained;
   bit inverted;
+  int windows_run;
   int invert_seen = 0;
   bit slow;
   int errors = 0;
@@ -138,7 +142,7 @@ module tb_abt_rxeq_lock;
   function automatic int y_of(int n);
     real value;
     value = noise.gaussian() * noise_rms;
-    if (!forced) begin
+    if (!forced && !untrained) begin
       for (int k = 0; k < 5; k++) begin
         if (n - k >= 0) value += (inverted ? -Cursor[k] : Cursor[k]) * real'(sent[n-k]);
       end
@@ -154,6 +158,7 @@ module tb_abt_rxeq_lock;
   int ref_mean = 0;
   bit ref_lock = 0;
   bit ref_invert = 0;
+  int ref_untrained = 0;  // window ends in a row at the MSE of an untrained pair
   bit ref_ready = 0;
 
   task automatic advance(input int n);
@@ -168,13 +173,15 @@ module tb_abt_rxeq_lock;
   initial begin
     int n;
     forced = $test$plusargs("forced");
+    untrained = $test$plusargs("untrained");
+    windows_run = untrained ? UntrainedRunWindows : Windows;
     inverted = $test$plusargs("inverted");
     cable = $test$plusargs("cable");
     // main tap and one post-cursor tap of the FFE, s1.14
     ffe_taps[FFE_MAIN] = FFE_COEF_W'((inverted != cable) ? -14746 : 14746);
     ffe_taps[FFE_MAIN+1] = FFE_COEF_W'((inverted != cable) ? 3277 : -3277);
     slow = $test$plusargs("rate2g5");
-    noise_rms = forced ? 0.3 : 0.05;
+    noise_rms = untrained ? 8.0 : (forced ? 0.3 : 0.05);
 
     // The reset falls after time zero, so every asynchronous clear sees its edge.
     #1ns;
@@ -192,7 +199,7 @@ module tb_abt_rxeq_lock;
     @(negedge clk);
     load = 1'b0;
 
-    for (n = 0; n < Advances; n++) begin
+    for (n = 0; n < Warmup + windows_run * Window + 64; n++) begin
       int level;
       level = (symbols.range(1) != 0) ? 9 : -9;
       sent.push_back(level);
@@ -217,16 +224,20 @@ module tb_abt_rxeq_lock;
       $error("forced lock was not detected");
       errors++;
     end
+    if (untrained && lock_seen != 2) begin
+      $error("%0d restarts of the untrained pair, expected 2", lock_seen);
+      errors++;
+    end
     if (inverted != (invert_seen == windows_seen) || (!inverted && invert_seen != 0)) begin
       $error("%0d inversions reported in %0d windows", invert_seen, windows_seen);
       errors++;
     end
-    if (!forced && lock_seen != 0) begin
+    if (!forced && !untrained && lock_seen != 0) begin
       $error("lock reported on a trained channel");
       errors++;
     end
-    if (windows_seen != Windows - 1) begin
-      $error("%0d windows ended, expected %0d", windows_seen, Windows - 1);
+    if (windows_seen != windows_run - 1) begin
+      $error("%0d windows ended, expected %0d", windows_seen, windows_run - 1);
       errors++;
     end
     $display("%0d block MSE values checked", blocks_checked);
@@ -248,17 +259,22 @@ module tb_abt_rxeq_lock;
       int index;
       index = y_log.size() - YLag;
       if (!run) begin
-        ref_sum   = 0;
-        ref_count = 0;
+        ref_sum       = 0;
+        ref_count     = 0;
+        ref_untrained = 0;
       end else if (index >= 0) begin
         int level;
-        level = forced ? dec_log[index+DecLag] : (inverted ? -sent[index] : sent[index]);
-        if (!forced && dec_log[index+DecLag] != level && index > Warmup / 2) wrong++;
+        bit stuck;
+        level = (forced || untrained) ? dec_log[index+DecLag]
+            : (inverted ? -sent[index] : sent[index]);
+        if (!forced && !untrained && dec_log[index+DecLag] != level && index > Warmup / 2) wrong++;
         ref_sum += (level > 0) ? longint'(y_log[index] >>> YDrop) : -longint'(y_log[index] >>> YDrop);
         ref_count++;
         if (ref_count == Window) begin
           ref_mean = int'(ref_sum >>> LOCK_WINDOW_SHIFT);
-          ref_lock = (ref_mean < LOCK_CORR_MIN) && (mse < LOCK_MSE_MAX);
+          stuck = (mse >= 16'hC000) && (ref_untrained == 3);
+          ref_untrained = (mse >= 16'hC000 && !stuck) ? ref_untrained + 1 : 0;
+          ref_lock = ((ref_mean < LOCK_CORR_MIN) && (mse < LOCK_MSE_MAX)) || stuck;
           ref_invert = inverted && !ref_lock && (mse < LOCK_MSE_MAX);
           ref_ready = 1;
           ref_sum = 0;
@@ -318,12 +334,17 @@ module tb_abt_rxeq_lock;
                windows_seen, corr, lock, invert, ref_mean, ref_lock, ref_invert);
         errors++;
       end
-      if (!forced && corr < LOCK_Y_W'(8 * 16)) begin
+      if (!forced && !untrained && corr < LOCK_Y_W'(8 * 16)) begin
         $error("trained window mean %0.2f levels, under 8", real'(corr) / 16.0);
         errors++;
       end
       if (forced && (corr > LOCK_Y_W'(16) || corr < -LOCK_Y_W'(16))) begin
         $error("forced window mean %0.2f levels, beyond one level", real'(corr) / 16.0);
+        errors++;
+      end
+      if (untrained && (corr < LOCK_Y_W'(LOCK_CORR_MIN) || mse < 16'hC000)) begin
+        $error("untrained window mean %0.2f levels, MSE 0x%04h, not beyond the own-decision check",
+               real'(corr) / 16.0, mse);
         errors++;
       end
       ref_ready = 0;
