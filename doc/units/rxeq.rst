@@ -244,10 +244,12 @@ trained. A pair whose short-term MSE (``mse_o``) is at or above 0xC000
 the unit impulse instead, because its taps would carry wrong decisions into
 TIMING. The MSE is read in the cycle of the entry, before the restart clears
 it. Pair A is kept whatever its MSE, because it is pinned and its decisions
-drive the timing detector in TIMING. In ``make regress`` the trained pairs
-read -1.4 to -4.0 dB at the end of LISTEN and the untrained ones -0.3 to
--0.7 dB. The entry to LISTEN restarts every pair, so a fallback still trains
-from the unit impulse.
+drive the timing detector in TIMING. Over the 24 slave draws of
+``make regress`` pairs 1 to 3 read -1.6 to -8.8 dB at the end of LISTEN
+where they had trained, and seven of them read -0.2 to -0.9 dB and were
+restarted, each of which trained again in TIMING or after a restart in EQ.
+The entry to LISTEN restarts every pair, so a fallback still trains from
+the unit impulse.
 
 ``rxeq_keep_listen_s1`` trains every pair on PAM2 through one post-cursor in
 a slave's LISTEN and checks that a slave's entry to AGC leaves all FFE and
@@ -258,7 +260,8 @@ noise alone, checks that their MSE is at or above 0xC000 and that of pairs 1
 and 3 under it, and that the entry to AGC restarts pair 2 and keeps the
 taps of pairs 0, 1 and 3. The unit that kept every pair's taps fails it on
 pair 2, and one that restarts a slave's taps on AGC entry fails the first
-check on all four pairs.
+check on all four pairs. The test passes in the simulator and under
+Verilator (``make coverage``) with the same taps and MSE values.
 
 ``dv/unit/rxeq/startup_study.py`` runs the reference equalizer on the committed
 channels with the partner's PAM2 through the cable, ADC noise from the channel
@@ -1354,10 +1357,11 @@ on the third only while ``mse_o`` is at or above 0xC000 (-1.25 dB).
   the DFE reproduces its past decisions, as in the model's decision-directed
   run of dfe_self_lock, where every FFE tap went to zero.
 * Untrained. The slicer error reaches a level on most symbols, so the
-  clipped MSE stays near 0 dB. Pair 1 of ``top_link_slave_m100_s3`` left
-  TIMING so and read -0.2 to -0.4 dB for over 2,000 blocks of EQ, with a
-  window mean of ``y a`` of 5.4 to 5.6 levels, so neither of the other checks
-  acted on it.
+  clipped MSE stays near 0 dB. Pair 1 of ``top_link_slave_m100_s3``,
+  restarted on AGC entry, left TIMING so and read -0.2 to -0.8 dB through
+  3,328 blocks of EQ without this check, with window means of ``y a`` of 5.4
+  and 5.6 levels where they were noted, so neither of the other checks acted
+  on it.
 
 Polarity. The FFE tap of the largest magnitude is positive on a pair that
 decides the partner's symbols, unless the cable swaps the pair's wires. The
@@ -1391,16 +1395,17 @@ trains as on a cable that does not swap it, and its largest tap, the pin,
 has the expected sign. We ran pair 0 of a slave swapped on the 100 m channel
 at 5G, seed 1, in the simulator (``make test``). With its bit set
 (``top_link_swapped_slave_pair_a_5g_s1``) the link reached DATA with no
-symbol error, and pair 0 came within 0.2 dB of the same link on a cable
-that does not swap it. With the bit clear
+symbol error, with pair 0 within 0.11 dB of its model. In that run pair 1
+had not trained when LISTEN ended and was restarted on AGC entry and again
+in EQ (Start-up above, Untrained below). With the bit clear
 (``top_link_swapped_slave_pair_a_clear_5g_s1``) pair 0 decided all 256
 symbols of the check inverted, and the other pairs all 256 right.
 
 ========================================= ====== ====== ====== ====== ============
 Slicer SNR in DATA, dB                    Pair 0 Pair 1 Pair 2 Pair 3 Model pair 0
 ========================================= ====== ====== ====== ====== ============
-``top_link_slave_0ppm_s1``                36.85  34.85  37.80  37.31  36.90
-``top_link_swapped_slave_pair_a_5g_s1``   36.67  34.87  37.74  37.18  36.75
+``top_link_slave_0ppm_s1``                36.76  34.89  37.88  37.56  36.99
+``top_link_swapped_slave_pair_a_5g_s1``   37.17  34.90  37.74  37.63  37.28
 ========================================= ====== ====== ====== ====== ============
 
 Own decisions. The detector correlates each training decision with the FFE
@@ -1423,10 +1428,10 @@ Untrained. A pair whose ``mse_o`` is at or above 0xC000 at four window ends
 in a row restarts in the same way, whatever its mean of ``y a``. The count
 starts on entry to EQ and again after each restart, so a restarted pair has
 four windows (32,768 symbols) to train before the next one. A pair that
-trains slowly can sit above -1.25 dB for a window or two after TIMING
-(pair 1 of ``top_link_slave_p100_s4`` read -0.4 and -0.9 dB at EQ blocks 0
-and 256 before it followed the partner), which is why one window end is not
-enough.
+trains slowly can sit near -1.25 dB for a few windows after TIMING (pair 1
+of ``top_link_slave_p100_s4``, restarted on AGC entry, read -0.3, -1.2 and
+-2.9 dB at EQ blocks 0, 256 and 512 before it followed the partner), which
+is why one window end is not enough.
 
 Both actions are taken in the cycle after the window end and only while
 the state is still EQ. In the cycle of a restart ``start_done_o`` is held
@@ -1468,7 +1473,9 @@ decisions against the sent symbols. The detector stays on whatever the
 bench shows, so each window repeats the action. A copy of the detector that
 ignores the expected sign fails ``rxeq_lock_cable_s4`` and
 ``rxeq_lock_cable_inverted_s5`` (run by hand), and the detector without the
-untrained check fails ``rxeq_lock_untrained_s6`` at windows 6 and 10.
+untrained check fails ``rxeq_lock_untrained_s6`` at windows 6 and 10. The
+six tests pass in the simulator and under Verilator (``make coverage``),
+which give the same window means.
 
 Timing
 ------

@@ -510,16 +510,16 @@ long-term MSE of each pair at the end of EQ.
 ============================== ==== ======== ===================== ============ ========= =======================
 Test                           Rate Offset   Lock in LISTEN        End of NEXT  TIMING    EQ at its end (dB)
 ============================== ==== ======== ===================== ============ ========= =======================
-``top_link_slave_p100_s1``     5G   +100 ppm 1.1 ppm, 57,856 sym.  53.0-53.5 dB 100.5 ppm -16.0/-16.5 -14.3/-14.4
-                                                                                          -17.1/-17.2 -14.6/-15.2
-``top_link_slave_m100_s2``     5G   -100 ppm -1.2 ppm, 65,408 sym. 52.6-54.0 dB -98.9 ppm -17.0/-16.9 -14.8/-14.9
-                                                                                          -17.2/-17.3 -15.0/-16.7
-``top_link_slave_0ppm_s1``     5G   0        0.9 ppm, 27,136 sym.  52.9-53.6 dB 0.5 ppm   -17.7/-17.2 -15.7/-15.0
-                                                                                          -18.2/-17.8 -14.1/-16.2
-``top_link_slave_0ppm_s3``     5G   0        1.2 ppm, 36,416 sym.  52.6-53.4 dB 1.6 ppm   -16.4/-17.0 -14.8/-15.1
-                                                                                          -18.7/-17.8 -14.8/-16.9
-``top_link_slave_2g5_p100_s4`` 2.5G +100 ppm -0.5 ppm, 19,584 sym. 55.7-56.9 dB 100.0 ppm -16.9/-16.9 -21.4/-21.2
-                                                                                          -23.4/-22.1 -15.3/-21.3
+``top_link_slave_p100_s1``     5G   +100 ppm 1.1 ppm, 57,856 sym.  53.0-53.5 dB 100.5 ppm -15.9/-16.5 -14.7/-14.5
+                                                                                          -17.4/-17.0 -14.3/-15.1
+``top_link_slave_m100_s2``     5G   -100 ppm -1.2 ppm, 65,408 sym. 52.6-54.0 dB -99.0 ppm -16.4/-16.4 -14.6/-14.7
+                                                                                          -16.6/-17.2 -14.9/-16.5
+``top_link_slave_0ppm_s1``     5G   0        0.9 ppm, 27,136 sym.  52.9-53.6 dB 0.5 ppm   -17.7/-17.2 -15.5/-15.0
+                                                                                          -18.6/-17.9 -14.8/-16.6
+``top_link_slave_0ppm_s3``     5G   0        1.2 ppm, 36,416 sym.  52.6-53.4 dB 1.5 ppm   -16.4/-17.1 -15.8/-15.2
+                                                                                          -17.5/-17.7 -15.2/-16.9
+``top_link_slave_2g5_p100_s4`` 2.5G +100 ppm -0.4 ppm, 19,584 sym. 55.7-56.9 dB 99.9 ppm  -15.3/-16.5 -21.6/-21.4
+                                                                                          -22.1/-22.0 -17.1/-21.6
 ============================== ==== ======== ===================== ============ ========= =======================
 
 The sampling phase against the partner's symbols, as the testbench notes it
@@ -529,11 +529,11 @@ The sampling phase against the partner's symbols, as the testbench notes it
 Test                           End of    Start of End of End of Symbol errors
                                LISTEN    TIMING   TIMING EQ
 ============================== ========= ======== ====== ====== =============
-``top_link_slave_p100_s1``     -0.050 UI -0.101   -0.073 -0.068 none
-``top_link_slave_m100_s2``     -0.096 UI -0.206   -0.093 -0.071 none
-``top_link_slave_0ppm_s1``     -0.065 UI -0.120   -0.087 -0.076 none
-``top_link_slave_0ppm_s3``     -0.076 UI -0.237   -0.076 -0.072 none
-``top_link_slave_2g5_p100_s4`` -0.050 UI -0.047   -0.080 -0.069 none
+``top_link_slave_p100_s1``     -0.050 UI -0.100   -0.070 -0.065 none
+``top_link_slave_m100_s2``     -0.095 UI -0.198   -0.091 -0.069 none
+``top_link_slave_0ppm_s1``     -0.065 UI -0.122   -0.087 -0.073 none
+``top_link_slave_0ppm_s3``     -0.075 UI -0.231   -0.076 -0.073 none
+``top_link_slave_2g5_p100_s4`` -0.049 UI -0.037   -0.079 -0.068 none
 ============================== ========= ======== ====== ====== =============
 
 Every run locks in LISTEN, reaches 50 dB at the end of NEXT on every pair,
@@ -544,18 +544,21 @@ slicer SNR were:
 Test                           Cancellation Slicer SNR (dB)         Double-precision model (dB)
                                in DATA      pairs 0 to 3            pairs 0 to 3
 ============================== ============ ======================= ===========================
-``top_link_slave_p100_s1``     52.8-54.2 dB 37.06 34.91 37.79 37.52 37.20 35.04 37.99 37.64
-``top_link_slave_m100_s2``     53.0-53.7 dB 36.84 34.82 37.47 37.42 37.00 34.95 37.54 37.55
-``top_link_slave_0ppm_s1``     52.9-54.0 dB 36.36 34.89 37.60 37.34 36.52 34.93 37.70 37.59
-``top_link_slave_0ppm_s3``     53.2-53.7 dB 34.72 34.75 37.73 37.36 34.79 34.85 37.86 37.53
-``top_link_slave_2g5_p100_s4`` 55.4-56.9 dB 38.08 42.07 43.46 42.73 38.10 42.30 43.45 42.87
+``top_link_slave_p100_s1``     53.2-54.3 dB 37.22 34.87 37.95 37.49 37.34 34.99 38.12 37.64
+``top_link_slave_m100_s2``     53.0-54.0 dB 36.95 34.65 37.53 37.43 37.07 34.76 37.67 37.53
+``top_link_slave_0ppm_s1``     53.1-54.0 dB 36.76 34.89 37.88 37.56 36.99 34.98 38.02 37.76
+``top_link_slave_0ppm_s3``     53.3-54.2 dB 34.74 34.61 37.64 37.24 34.81 34.73 37.82 37.43
+``top_link_slave_2g5_p100_s4`` 55.4-56.8 dB 37.61 42.11 43.30 42.96 37.61 42.16 43.42 43.06
 ============================== ============ ======================= ===========================
 
 At 5G the phase at the start of TIMING lies 0.05 to 0.16 UI earlier than at
 the end of LISTEN, because the held frequency is off by up to 1.2 ppm, and
 TIMING brings it back to within 0.03 UI of the end of LISTEN. Over seeds 1
-to 6 of ``make regress`` two 5G draws fail in EQ on pair 1 (known issues,
-top_link_slave_m100_s3).
+to 6 of ``make regress`` every slave draw reaches DATA without a symbol
+error. In seven of the 24 one pair had not trained when LISTEN ended and was
+restarted on AGC entry, pair 2 of ``top_link_slave_2g5_p100_s4`` among them,
+and in two of those the pair was restarted again in EQ (receive equalizer
+note, Start-up and Pairs that do not follow the partner).
 
 Before the detector target the loop locked pair A at the Mueller-Muller
 zero, 0.37 to 0.40 UI after the master's phase. At that phase the equalizer

@@ -151,8 +151,10 @@ link at 5G, the 5G slaves at +100, -100 and 0 ppm, the 2.5G slave at +100 ppm, t
 retrain tests, the two trained cable swaps and the trained MSE jump, each on seeds 1 to 6 and
 ordered seed by seed. The four 5G slave tests of the test list are three configurations, because
 the 0 ppm slave runs there on seeds 1 and 3. The table gives the 24 slave runs of this tree, where
-a slave keeps its LISTEN equalizer taps over its entry to AGC (the slave lines of
-`dv/regress.list` through the runner of `make regress`, three at a time beside other runs), and
+a slave keeps the LISTEN equalizer taps of the pairs that trained there over its entry to AGC and
+the equalizer restarts a pair that stays untrained in EQ (the slave lines of `dv/regress.list`
+through the runner of `make regress` in several calls, at most three runs at a time, beside other
+runs), and
 all 78 runs of `make regress` on the RTL and
 benches of 738a55b, with four runs at a time beside the CI run and a synthesis run, where 75
 passed. The last column gives the run of 1ab80ab with three at a time, where 73 passed. Of the
@@ -163,8 +165,8 @@ other tests of the list only seed 1 of the 100 m master links was run on this tr
 | `top_link_master_5g` | seed 1 passes | | 6 of 6 | none | 6 of 6 |
 | `top_link_master_2g5` | seed 1 passes | | 6 of 6 | none | 6 of 6 |
 | `top_link_master_short` | not run | | 6 of 6 | none | 6 of 6 |
-| `top_link_slave_p100` | 5 of 6 | 5 | 6 of 6 | none | 5 of 6 |
-| `top_link_slave_m100` | 5 of 6 | 3 | 6 of 6 | none | 5 of 6 |
+| `top_link_slave_p100` | 6 of 6 | none | 6 of 6 | none | 5 of 6 |
+| `top_link_slave_m100` | 6 of 6 | none | 6 of 6 | none | 5 of 6 |
 | `top_link_slave_0ppm` | 6 of 6 | none | 5 of 6 | 6 | 6 of 6 |
 | `top_link_slave_2g5_p100` | 6 of 6 | none | 5 of 6 | 6 | 6 of 6 |
 | `top_retrain_trained_100m_5g` | not run | | 6 of 6 | none | 6 of 6 |
@@ -201,8 +203,8 @@ Failing tests that are accepted for now are listed in
 | slicer SNR against the double-precision model, 100 m, 5G | within 0.5 dB | 0.08 to 0.26 dB below it, and 0.07 to 0.23 dB below the formats model (table below) | `make test` (`top_link_master_5g_s1`) |
 | slicer SNR against the double-precision model, 100 m, 2.5G | within 0.5 dB | 0.04 to 0.10 dB below it, and 0.02 to 0.05 dB from the formats model (table below) | `make test` (`top_link_master_2g5_s1`) |
 | slicer SNR against the model, 10 m, 5G | none, the requirement names the 100 m channel (the test holds the formats model within 0.5 dB) | 0.05 to 0.07 dB below the formats model, and 0.21 to 0.44 dB below the double-precision model (table below). In the other 10 m link tests up to 0.42 dB from the formats model and up to 0.93 dB below the double-precision model (known issue model_high_snr) | `make test` (`top_model_short_5g_s1`) |
-| combined echo and NEXT cancellation of a slave in DATA, 100 m, 5G | at least 50 dB | 52.8 to 54.2 dB at +100 ppm and 53.0 to 53.7 dB at -100 ppm, 52.9 to 54.0 dB and 53.2 to 53.7 dB at 0 ppm (seeds 1 and 3), each with no symbol error in about 27,200 symbols; slicer SNR 0.04 to 0.25 dB below the double-precision model on every pair (37.06, 34.91, 37.79 and 37.52 dB against 37.20, 35.04, 37.99 and 37.64 dB at +100 ppm) | `make regress` (`top_link_slave_p100_s1`, `_m100_s2`, `_0ppm_s1`, `_0ppm_s3`) |
-| combined echo and NEXT cancellation of a slave in DATA, 100 m, 2.5G, +100 ppm | at least 50 dB | 55.4 to 56.9 dB, slicer SNR 38.08, 42.07, 43.46 and 42.73 dB against 38.10, 42.30, 43.45 and 42.87 dB in the double-precision model, with no symbol error in 24,694 symbols | `make regress` (`top_link_slave_2g5_p100_s4`) |
+| combined echo and NEXT cancellation of a slave in DATA, 100 m, 5G | at least 50 dB | over seeds 1 to 6, 52.6 to 54.3 dB at +100 ppm, 52.7 to 54.2 dB at -100 ppm and 52.9 to 54.2 dB at 0 ppm, each with no symbol error in 27,173 to 27,380 symbols; slicer SNR from 0.25 dB below to 0.01 dB above the double-precision model on every pair (37.22, 34.87, 37.95 and 37.49 dB against 37.34, 34.99, 38.12 and 37.64 dB at +100 ppm on seed 1) | `make regress` (`top_link_slave_p100`, `_m100` and `_0ppm`, seeds 1 to 6) |
+| combined echo and NEXT cancellation of a slave in DATA, 100 m, 2.5G, +100 ppm | at least 50 dB | over seeds 1 to 6, 55.2 to 57.1 dB, each with no symbol error in 24,665 to 24,754 symbols; slicer SNR from 0.19 dB below to 0.15 dB above the double-precision model on every pair (37.61, 42.11, 43.30 and 42.96 dB against 37.61, 42.16, 43.42 and 43.06 dB on seed 4) | `make regress` (`top_link_slave_2g5_p100`, seeds 1 to 6) |
 | fast retrain to DATA at 5G | 1,536 cycles | 1,259 cycles on the 100 m link and 1,257 on the 10 m link, both trained with the register defaults, 1,217 (full restore) and 447 (request after a capture boundary) in the control tests, 1,159 to 1,279 cycles to `pcs_rx_valid_o` over 32 requests at eight block phases with ECHO_PARTS 1, 3, 5 and 8 | `make test` (`top_retrain_trained_100m_5g_s1`, `top_retrain_trained_10m_5g_s1`, `top_retrain_capture_before_s1`, `_after_s3`, `top_retrain_sweep_5g_s2`) |
 | fast retrain at 2.5G, request to `pcs_rx_valid_o` | 1,600 cycles (4 us) | 1,424 cycles on the 100 m link trained with the register defaults (DATA after 1,422), 1,284 to 1,537 cycles over 32 requests at eight block phases with ECHO_PARTS 1, 3, 5 and 8 on the 10 m link (at most 1,538 by the sequencer note's budget) | `make test` (`top_retrain_trained_100m_2g5_s1`, `top_retrain_sweep_2g5_s1`) |
 | MSE after fast retrain, within 4,096 symbols | within 1 dB | met: PAIR_MSE of pairs 0 to 3 comes back -0.01, -0.33, -0.10 and -0.10 dB from its value before the request on the 100 m link at 5G, 0.27, 0.34, -0.35 and 0.12 dB on the 10 m link at 5G, and 0.00, -0.06, -0.47 and -0.03 dB on the 100 m link at 2.5G; no symbol error before the request or after the restore | `make test` (`top_retrain_trained_100m_5g_s1`, `top_retrain_trained_10m_5g_s1`, `top_retrain_trained_100m_2g5_s1`) |
@@ -244,9 +246,13 @@ equalizer can train. A pair whose decisions stop following the partner in EQ is 
 one that has converged with its decisions inverted is turned (receive equalizer note, Pairs that
 do not follow the partner). A slave keeps the equalizer taps that LISTEN trained over its entry to
 AGC, so its timing loop trims the phase in TIMING with pair A deciding the partner's symbols
-(timing note, The phase trim of TIMING). Of the 24 slave draws of `make regress`, at 5G at +100,
--100 and 0 ppm and at 2.5G at +100 ppm on seeds 1 to 6, 22 reach DATA without a symbol error,
-and two 5G draws fall back from EQ on pair 1 (known issues, top_link_slave_m100_s3).
+(timing note, The phase trim of TIMING). LISTEN ends on the lock, which can come before every pair
+has trained, so a pair whose MSE shows that it has not trained restarts on that entry instead, and
+a pair that stays untrained for four detector windows of EQ restarts there (receive equalizer
+note, Start-up and Pairs that do not follow the partner). Of the 24 slave draws of
+`make regress`, at 5G at +100, -100 and 0 ppm and at 2.5G at +100 ppm on seeds 1 to 6, all 24
+reach DATA without a symbol error. In seven of them one pair was restarted on the entry to AGC,
+and in two of those again in EQ.
 
 The slacks come from the synthesis timing report, which takes ideal clocks, wire loads by
 fan-out and only the buffers that synthesis builds itself. Synthesis sizes each path to just
