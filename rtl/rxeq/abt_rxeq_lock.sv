@@ -62,6 +62,7 @@ module abt_rxeq_lock
 
   logic                  untrained;
   logic                  stuck;
+  logic                  stuck_q;  // the last restart was of an untrained pair, for the checks
   logic [UntrainedW-1:0] untrained_q;
 
   assign untrained = mse_i >= UNTRAINED_MSE_MIN;
@@ -79,10 +80,12 @@ module abt_rxeq_lock
       corr_o       <= '0;
       corr_valid_o <= 1'b0;
       lock_q       <= 1'b0;
+      stuck_q      <= 1'b0;
       untrained_q  <= '0;
     end else begin
       corr_valid_o <= 1'b0;
       lock_q       <= 1'b0;
+      stuck_q      <= 1'b0;
       if (!run_i) begin
         count_q     <= '0;
         sum_q       <= '0;
@@ -94,6 +97,7 @@ module abt_rxeq_lock
           corr_o       <= mean;
           corr_valid_o <= 1'b1;
           lock_q       <= ((mean < LOCK_Y_W'(LOCK_CORR_MIN)) && (mse_i < LOCK_MSE_MAX)) || stuck;
+          stuck_q      <= stuck;
           untrained_q  <= (untrained && !stuck) ? untrained_q + 1'b1 : '0;
         end
       end
@@ -149,13 +153,12 @@ module abt_rxeq_lock
   `ABT_STATIC_ASSERT(YDelay >= 1, "decision is not behind the FFE output", g_delay_failed)
   `ABT_ASSERT_KNOWN(a_control_known, {count_q, corr_valid_o, lock_o})
   `ABT_ASSERT_IMPLY(a_lock_at_window_end, lock_o, corr_valid_o)
-  `ABT_ASSERT_IMPLY(a_lock_below_threshold, lock_o && (mse_i < UNTRAINED_MSE_MIN),
-                    corr_o < LOCK_Y_W'(LOCK_CORR_MIN))
+  `ABT_ASSERT_IMPLY(a_lock_below_threshold, lock_o && !stuck_q, corr_o < LOCK_Y_W'(LOCK_CORR_MIN))
   `ABT_ASSERT_IMPLY(a_one_action, lock_o, !invert_o)
   `ABT_STATIC_ASSERT(FFE_TAPS == 2 ** IndexW && LOCK_WINDOW_SHIFT > IndexW,
                      "a window does not scan every tap", g_scan_failed)
   `ABT_COVER(c_lock, lock_o)
-  `ABT_COVER(c_untrained, lock_o && (corr_o >= LOCK_Y_W'(LOCK_CORR_MIN)))
+  `ABT_COVER(c_untrained, lock_o && stuck_q && (corr_o >= LOCK_Y_W'(LOCK_CORR_MIN)))
   `ABT_COVER(c_invert, invert_o)
 
 endmodule
