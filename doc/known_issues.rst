@@ -11,13 +11,13 @@ Test or target                Reason
 ============================  ==========================================================================
 rxeq_reference_gap            The equalizer bench's reference now starts each pair where the hardware starts and takes its formats, and every plant test passes in both simulators with the same figures. On the 100 m channel decision-directed training still leaves the hardware and the reference up to 1.45 dB apart on a pair (rxeq_ref100m_5g_s4, pair 2, and 1.37 dB on seed 4 of the 2.5G run by hand), against the 1.5 dB window, so that check has little margin there.
 model_comparison_scope        The block and model comparison runs in every link test that reaches DATA but these. The 2.5G precode phase tests do not take it, because its capture freezes every loop about 140 symbols into DATA and pair 1 of c0 and c1 then makes 5 symbol errors during the freeze, where those runs pass without it. The deskew test runs only as top_model_short_5g_s1, which takes it, because the run without it (top_deskew_50ns_s1) repeated the same stimulus and left the list. Of the corner tests only the three trained retrain tests take it, over the window before the request (within 0.21 dB of the column each one checks), and the others have no dump for the model.
-exchange_phase_step           In a 2.5G slave the sampling phase still moves in EXCHANGE, by 0.007 UI in top_link_slave_2g5_p100_s4 with the tracking gear of the timing loop there (0.015 UI with the acquisition gear before), and the data detector pulls it back in the first 500 symbols of DATA, where pair A's slicer error peaks at 0.26 level rms over 125 symbols against 0.15 to 0.19 on either side. That run now makes no symbol error, but pair A has the least margin of the four (35.7 dB slicer SNR, 35.7 dB in the model), so another seed may err there. With the s5.11 equalizer input that run takes another training path (converter note, Equalizer input range), and its phase moved by 0.004 UI in EXCHANGE with pair A at 37.81 dB (model 37.77 dB). The master at 2.5G shows no such step (top_link_master_2g5_s1, 0.06 level throughout). Why the phase drifts on the training detector's target in EXCHANGE is not known (sequencer note, Gear schedules).
-slave_timing                  Found and fixed in the link: the training detector sat behind the FFE and DFE, where it has no slope; the integrator wound up on the first phase error and the decisions then slipped; the 2.5G steps were half size once the code moved to clk_i cycles; at 5G pair A's decisions need up to about 40,000 symbols in LISTEN, until then the detector leans towards a late sample, so a fast partner ran the frequency to its limit (now a search over three candidates, and a frequency estimate with twice the proportional gain in the phase-first period); TIMING tracked on the equalizer restarted at AGC entry and ran to the limit (now held through TIMING) (timing note). Open: the frequency wanders by 1 to 3 ppm around the offset with the training gears, which we put down to the ISI of the 100 m pulse in the detector sample (not verified), so lock within 1 ppm for eight windows can take most of LISTEN (262,400 symbols in top_link_slave_p100_s1 against 57,344 at -100 ppm), and under Verilator top_link_slave_m100_s2 does not lock within LISTEN with its frequency 0.4 ppm from the offset. The search acts only once the frequency has sat near its limit for four windows. Before it was added, offsets of +50, -200 and -250 ppm (one seed each, 5G, set by plusarg) also ran away in LISTEN. The search can also lead to a false lock: under Verilator top_link_slave_0ppm_s3 locked 69.8 ppm from a partner at 0 ppm, where the decision-directed loop holds a wrong frequency with the phase slipping. The lock detect now also needs the mean detector output of every lock window within a band of the target, which a slipping phase cannot meet (timing_slip_s1, timing_2g5_slip_s2), but that false lock has not been run again under Verilator. A loop whose decisions do not follow the partner at all, with a target of zero, gives a detector mean of zero and would still pass the phase test (found by reasoning, not seen); pair A's MSE would catch it, but the timing unit does not see it. With the phase test top_link_slave_p100_s1 passed and top_link_slave_2g5_p100_s4 made seven errors on pair 3 instead of two on pair 0, which shows how these outcomes in DATA turn on the lock time (timing note, Verification). A frequency taken as the mean of the phase advance over windows of 8,192 symbols and loaded when LISTEN ends (tried, not kept) held 100.0 ppm in top_link_slave_p100_s1 but 4.9 ppm in top_link_slave_0ppm_s3, where the integrator held 2.4 ppm, because the loop's phase moved against the partner over the windows. On the tree of the tracking guard all five slave runs give the simulator's figures under Verilator, lock included, so those two Verilator outcomes were not seen there. With the detector target at its reset value of 24, lock came after 83,456, 35,584, 27,136 and 36,416 symbols (top_link_slave_p100_s1, _m100_s2, _0ppm_s1 and _0ppm_s3), 0.5 to 1.4 ppm from the offset, and the frequency held through TIMING was 0.4 to 2.2 ppm off, so the phase drifted by up to 0.3 UI between LISTEN and TIMING.
+exchange_phase_step           In a 2.5G slave the sampling phase moves in EXCHANGE, by 0.007 UI in top_link_slave_2g5_p100_s4 with the tracking gear of the timing loop there (0.015 UI with the acquisition gear before), and the data detector pulls it back in DATA, where pair A's slicer error peaked at 0.26 level rms over 125 symbols against 0.15 to 0.19 on either side in that run. Traced with a probe that unwraps the phase code against the partner (not kept) on top_link_slave_2g5_p100_s6, which gives the same phase to 0.0005 UI on 1ab80ab and on 738a55b: the phase moved by -0.008 UI over the 3,100 symbols of EXCHANGE, while over the last 80,000 symbols of EQ it wandered over 0.033 UI in reads 1,024 symbols apart, and over the 23,500 symbols of DATA the data detector took it to -0.329 UI against -0.327 UI at the entry to EXCHANGE. So EXCHANGE sets off no step of its own: the move is the wander of the training detector, whose sample carries the whole ISI of the channel, and DATA's detector behind the FFE has its own lock point and far less noise. Pair A has the least margin of the four pairs (slave_pair_a_gain), so a draw with a larger wander at the switch may still err. The run after the slave kept its LISTEN taps was not probed at 2.5G. The master at 2.5G shows no such move (top_link_master_2g5_s1, 0.06 level throughout).
+slave_timing                  Found and fixed in the link: the training detector sat behind the FFE and DFE, where it has no slope; the integrator wound up on the first phase error and the decisions then slipped; the 2.5G steps were half size once the code moved to clk_i cycles; at 5G pair A's decisions need up to about 40,000 symbols in LISTEN, until then the detector leans towards a late sample, so a fast partner ran the frequency to its limit (now a search over three candidates, and a frequency estimate with twice the proportional gain in the phase-first period); TIMING tracked on the equalizer restarted at AGC entry and ran to the limit (now held through TIMING, and a slave keeps there the equalizer taps of every pair that trained in LISTEN) (timing note). Open: the frequency wanders by 1 to 3 ppm around the offset with the training gears, which we put down to the ISI of the 100 m pulse in the detector sample (not verified), so lock within 1 ppm for eight windows can take most of LISTEN (262,400 symbols in top_link_slave_p100_s1 against 57,344 at -100 ppm), and under Verilator top_link_slave_m100_s2 does not lock within LISTEN with its frequency 0.4 ppm from the offset. The search acts only once the frequency has sat near its limit for four windows. Before it was added, offsets of +50, -200 and -250 ppm (one seed each, 5G, set by plusarg) also ran away in LISTEN. The search can also lead to a false lock: under Verilator top_link_slave_0ppm_s3 locked 69.8 ppm from a partner at 0 ppm, where the decision-directed loop holds a wrong frequency with the phase slipping. The lock detect now also needs the mean detector output of every lock window within a band of the target, which a slipping phase cannot meet (timing_slip_s1, timing_2g5_slip_s2), but that false lock has not been run again under Verilator. A loop whose decisions do not follow the partner at all, with a target of zero, gives a detector mean of zero and would still pass the phase test (found by reasoning, not seen); pair A's MSE would catch it, but the timing unit does not see it. With the phase test top_link_slave_p100_s1 passed and top_link_slave_2g5_p100_s4 made seven errors on pair 3 instead of two on pair 0, which shows how these outcomes in DATA turn on the lock time (timing note, Verification). A frequency taken as the mean of the phase advance over windows of 8,192 symbols and loaded when LISTEN ends (tried, not kept) held 100.0 ppm in top_link_slave_p100_s1 but 4.9 ppm in top_link_slave_0ppm_s3, where the integrator held 2.4 ppm, because the loop's phase moved against the partner over the windows. On the tree of the tracking guard all five slave runs give the simulator's figures under Verilator, lock included, so those two Verilator outcomes were not seen there. With the detector target at its reset value of 24, lock came after 83,456, 35,584, 27,136 and 36,416 symbols (top_link_slave_p100_s1, _m100_s2, _0ppm_s1 and _0ppm_s3), 0.5 to 1.4 ppm from the offset, and the frequency held through TIMING was 0.4 to 2.2 ppm off, so the phase drifted by up to 0.3 UI between LISTEN and TIMING.
 timing_ring_margin            timing_ring_m200ppm_s1 passes, and both simulators print the same acquisition figures. With the ring gear (18 degrees of phase margin) lock rises 83,968 to 111,616 symbols into the 120,000 of acquisition on test seeds 1 to 12 under Verilator, all passing. On Verilator's own streams, before the bench drew from abt_rand_pkg, lock rose after 87,040 symbols and fell again before the end of acquisition, so the outcome can still turn on the noise draw.
 deskew_margin                 top_deskew_50ns_s1 (now run only as top_model_short_5g_s1) passed with slicer SNR 47.7 to 51.6 dB and no symbol error since the equalizer start was connected (34.4 to 36.0 dB before). Before the start, seeds 2 to 4 in the simulator passed with pair 1 at 30.7 to 34.8 dB, where bursts of errors one code off began (receive equalizer note, Slow slicer error). Those seeds and Verilator have not been run with the start.
 link_draw_margin              Since the benches draw from abt_rand_pkg instead of the simulator's $urandom, top_link_master_2g5_s1 made 16,636 symbol errors on pair 0 at 22.9 dB slicer SNR (1.1 dB below the model) before the equalizer start was connected, where the earlier draw gave five on pair 1, so these error counts depend on the draw. The shortfall of pair 1 at the end of NEXT on the 100 m link at 5G (48.3 dB) on this draw came from the DC estimate of AGC, whose error depends on the draw as well, and the trim of ECHO and NEXT removed it (converter note, Trim in ECHO and NEXT). The symbol errors that pair 1 at 5G and pair 0 at 2.5G then still made followed saturated equalizer input samples of the pair with the highest AGC gain, and ended when the AGC ran both of its gears (LIMIT.AGC_BLOCKS 64). The gain is now held at its mean over the second gear (converter note, Held gain). Some other lines of these tables still give the figures of the earlier draw.
 slave_pair_a_gain             A slave's pair A keeps its FFE main tap at 1.0, so the AGC gain alone sets the scale of its output, and its slicer SNR follows the gain. Pair 0 of top_link_slave_p100_s1 gave 31.96 dB at a gain of 485 (model 32.02 dB) and 36.79 dB at 589 before the gain was averaged, and pair 0 of top_link_slave_0ppm_s3 34.42 dB at 516 against 34.04 dB at 461. The block stays within 0.2 dB of the model, which pins the same tap, but the target that gives pair A its best SNR on a cable is not known.
-slave_eq_tracking             Found and fixed: at the start of EQ in top_link_slave_p100_s1 pair A's decisions were 24 % wrong after the equalizer's restart on AGC entry, the loop tracked on them and its frequency ran to the limit within 600 blocks and stayed there, the phase slipped by 152 UI over EQ, and the start identified every window on decisions 5 to 49 % wrong (the master's were all right); a tracking guard now sets the frequency back to its held value whenever it strays 10 ppm from it (timing note, Tracking guard). A hold of the loop in EQ until pair A's MSE fell under a level was tried first and given up, because it kept the frequency error of LISTEN through EQ (top_link_slave_0ppm_s3, 2.4 ppm off, then ended EQ at -3.7 to -7.4 dB). Since then the loop locks pair A where the detector mean meets TIMING.TED_TARGET, near the phase of the master tests, TIMING trims the phase on the held frequency, and a pinned pair A takes a least-squares start solved around its main tap (timing note, Detector target; receive equalizer note, Least-squares start). With them top_link_slave_m100_s2 passes, and every 5G slave run leaves EQ, with pair A at -14.1 to -17.7 dB long-term. Open: while pair A's decisions are wrong the guard bounds the frequency but not the proportional path, and the detector target then pushes the phase early. A probe that unwraps the phase code (not kept) showed TIMING of top_link_slave_0ppm_s1 and top_link_slave_m100_s2 moving the phase a whole symbol early before it settled, which the testbench's phase note, taken modulo a symbol, shows only as -0.069 to -0.116 and 0.045 to -0.153 UI. A bound on the sum of the proportional steps from the end of the hold, while the training detector runs, was tried on a copy of the unit and not kept: with 1/8 UI and 3/8 UI the walk stopped at the bound and top_link_slave_0ppm_s1 passed with 3/8 UI, but top_link_slave_m100_s2 made one symbol error on pair 2 at 37.7 dB slicer SNR with either bound, and at 2.5G the 3/8 UI bound held the phase 0.4 UI early, where pair A never converged and top_link_slave_2g5_p100_s4 timed out in EQ. A bound parks the phase where the wrong decisions push it, so the push itself has to go, for example with a target that scales with the part of the detector that the wrong decisions shrink, or with the proportional path held until pair A's MSE shows right decisions. Before these changes the loop locked at the Mueller-Muller zero, 0.37 to 0.40 UI after the master's phase, where pair 1 of the master did not train (top_link_master_5g_s1 with the partner's phase moved by +0.16 to +0.38 UI), and pinned pair A's LMS alone ended EQ at -5.3 to -9.3 dB.
+slave_eq_tracking             Found and fixed: at the start of EQ in top_link_slave_p100_s1 pair A's decisions were 24 % wrong after the equalizer's restart on AGC entry, the loop tracked on them and its frequency ran to the limit within 600 blocks and stayed there, the phase slipped by 152 UI over EQ, and the start identified every window on decisions 5 to 49 % wrong (the master's were all right); a tracking guard now sets the frequency back to its held value whenever it strays 10 ppm from it (timing note, Tracking guard). The loop locks pair A where the detector mean meets TIMING.TED_TARGET, near the phase of the master tests, TIMING trims the phase on the held frequency, and a pinned pair A takes a least-squares start solved around its main tap (timing note, Detector target; receive equalizer note, Least-squares start). The push of the target in TIMING came from the same restart: at 5G pair A decided wrongly through most of TIMING, the target stood alone against a Mueller-Muller part that the wrong decisions shrink, and the phase walked a whole symbol early (-0.43 to -1.40 UI in TIMING of top_link_slave_0ppm_s6, read with a probe that unwraps the phase code, not kept). A slave now keeps its LISTEN taps over its entry to AGC (receive equalizer note, Start-up), and the same run went from -0.43 to -0.63 UI and back to -0.39 UI (timing note, The phase trim of TIMING). Tried and not kept: a hold of the loop in EQ until pair A's MSE fell under a level (it kept the frequency error of LISTEN through EQ, top_link_slave_0ppm_s3 2.4 ppm off, then ended EQ at -3.7 to -7.4 dB), and a bound on the sum of the proportional steps from the end of the hold (with 1/8 and 3/8 UI top_link_slave_m100_s2 made one symbol error on pair 2, and at 2.5G the 3/8 UI bound held the phase 0.4 UI early, where pair A never converged). A hold of the proportional path until pair A's MSE shows right decisions was not built, because with the taps kept pair A's short-term MSE stayed at -0.3 to -2.8 dB through TIMING while its decisions pulled the phase back, so the hold would have kept the drift since LISTEN through TIMING. Open: until the partner's signal reaches the detector at the start of TIMING the Mueller-Muller part is zero and the target alone moves the phase early, by about 0.2 UI in the first 1,000 symbols at 5G, which the trim takes back within about 6,000 symbols.
 synth                         make synth of 738a55b meets 400 MHz with 132.1 ps, of 3037af9 with 152.8 ps of setup slack (the equalizer start solver's normalization), and of b99e09d with 160.2 ps, but only with synthesis built for 85 % of the period and a fan-out limit of 16, and the slack of a unit moves far between runs when the text of another unit changes. Today's runs gave -6.0 ps in the equalizer start solver (acc_q to rr_q) on aea4db1, +101.7 ps after that path's leading-bit search was registered beside the sum, and -92.0 ps on 9d436e3 in the solver's output conversion (out_q through the shift to wide_q), whose RTL had not changed, before its shift and width were registered with the tap read ahead. Both solver changes keep the result and the schedule. A path that has met once can therefore miss after an unrelated change, and the long combinational paths of the solver are the likeliest to. At the default aim the RTL missed by 25 to 40 ps in the single-cycle multipliers of the transform unit, filter bank and update, which cannot be split further without changing the canceller latency. make synth of be12725, with the s5.11 equalizer input, met with 149.8 ps on the same solver path. On the merged tree the solver gave 84.4 ps (rem_q, from acc_lead_q) on 917a5b3 and 132.1 ps (wide_q) on 738a55b, whose solver RTL differs only by the pin sign.
 pnr                           Layout runs unit by unit with port delays in place of the neighbours. The RTL of u_conv, u_seq, u_rxeq, u_regs and u_timing (and the configuration word of the package) has changed since their layout and they were not laid out, proved or run at gate level again; u_ecsum was laid out again from 059b35f and proved with unknowns taken as free. Before these changes every unit had been laid out from the commit that carried its RTL (u_xform and u_fbank from aea4db1, u_snap from 5e0c7f5, u_conv, u_seq and u_timing from 9d436e3, u_rxeq from 3037af9, whose RTL differs from this tree's only by a cover statement, u_ecsum from 059b35f, the others from be2b180) and passes, with no router DRC or antenna fault and 7 to 17 ps of hold slack after routing. make eq proved each routed netlist equal to the RTL it was laid out from and to the RTL of 3037af9 (u_xform to that of b99e09d, which is the same for that unit, and u_ecsum only to the RTL of 059b35f, whose error delay line read differs from that of 3037af9). Detailed routing takes up to 13 ps of hold slack back after the last hold repair and the flow repairs nothing after it, so hold is repaired with 15 or 20 ps in hand in u_xform, u_rxeq, u_fbank and u_snap. u_ecsum folds the 5-bit read index of its 20-word error delay line onto the last four words past the end, so its RTL gives no unknown there, and its proof now takes unknowns of the reference as free like every other unit's (make eq-ecsum, 52 s at one thread). The reference tool still warns that the read can pass the end (SV-276), because it does not follow the fold. The proof of u_regs leaves its clock crossings unchecked. make gls ran the netlist of make synth of b99e09d (930,236 cells with 69 macros) in the top-level bench from unknown values, and gls_x_init_s1, gls_reg_smoke_s1, gls_reset_apb_s1 and gls_reset_clk_s1 pass in the simulator in 58 s to 253 s each (compile included), with every control output known after reset and on every clk_i cycle outside it. On the netlist of make synth of this tree, with the clk_i reset synchronizer (928,802 cells), gls_x_init_s1, gls_reg_smoke_s1, gls_reset_apb_s1 and gls_reset_clk_s1 pass in the simulator in 153 s to 501 s each on the shared machine. The gate-level bench does not run under Verilator: with its memory held to 6 GB on the shared machine, Verilator ran out of memory 32 s into reading the netlist (no larger build was tried), and x_init refuses a two-state start in any case. The routed netlists have not been simulated.
 ci_time                       The CI run aims at half an hour. .ci/run on a clean clone of 738a55b with an empty HOME passed in 2,970 s on 8 cores at a one-minute load of 15 to 39, beside a make regress run of four jobs and a synthesis run, with coverage running beside the other targets; coverage took the whole 2,970 s, bound by the top-level bench (an 821 s build and 16,583 s of Verilator tests over 8 slots). An earlier run of 1efb65f took 4,170 s at a load of 14 to 72. It has not been timed on a quiet machine.
@@ -37,6 +37,8 @@ reset_tree_timing             The clk_i reset leaves the synchronizer u_rst_sync
 snapshot_write_back           Found by reasoning, not tested: a set that software writes back through the window and validates with its mark is restored in the training it is written in, whichever training it was captured in, because the block cannot tell where a set came from (interface specification, Snapshot and fast retrain). A set of an earlier training written back that way would give wrong decisions in DATA until the post-restore check fails after RESTORE.WINDOW blocks. Every other path by which a set could outlive its training ends at the invalidation on entry to LISTEN or AGC.
 jump_margin_100m              The MSE jump check has little room on pair 1 of the 100 m link at 5G, whose long-term MSE (0x0701 to 0x07BD, -15.4 dB) lies 1.3 dB under the EQ exit level. In 200,000 undisturbed DATA symbols its block MSE came within 0.89 dB of its jump level (0x1013 against 0x13BB, top_link_master_5g_long_s1), while a pair that loses its signal reaches at most about 0x56A7 there, 6.2 dB over the level at that pair's highest long-term MSE. The two needs leave about 1.2 dB to share on that pair whatever the register values, so another draw or a longer run can freeze it for a hold without an event. On the 10 m link the lost pair's block MSE reached only 0x422D, 6.17 dB over the floor (top_mse_jump_trained_10m_5g_s1, pair 2), which bounds the floor from above. Only pair 2 of seed 1 was disturbed in the jump tests, and no other seed was run.
 refill_first_block            Found by a review of the specification, not by a test: the sequencer note's Refill and budget table takes the block after the pass as the first one cancelled with the restored taps, while the update's latency table makes the sweep that starts 8 cycles before the pass at 5G (the pass block at 2.5G) the first to read only restored words. The two cannot both hold, so the pipeline table, the refill margins (13 and 12 cycles) and the count of restored symbols in mse_i at DATA entry are not settled (design review, R46). The fast-retrain limits are met as measured by top_retrain_sweep_2g5_s1 and top_retrain_sweep_5g_s2.
+top_link_master_5g_long_s1    In make test on this tree the 200,000-symbol master link at 5G fails the freeze monitor: one of 3,143 block ends of undisturbed DATA (at 1,333,632 ns) is not a healthy capture boundary, though no pair froze, no symbol was wrong in 202,309 per pair and the lowest cancellation window read 52.3 dB (pair 3, window 15 of 16). The RTL of the tree before the equalizer restarted untrained pairs gives the same log line for line, and no pair is restarted in this run, so the equalizer restart is not the cause. Which condition of the healthy block end failed was not traced.
+untrained_restart_margin      Found by reasoning, not seen to fail: a slave keeps a pair's LISTEN taps over its entry to AGC only while its short-term MSE is under 0xC000 (-1.25 dB), and over the 24 slave draws of make regress pairs 1 to 3 read -1.6 dB at the highest where they had trained and -0.9 dB at the lowest where they were restarted, so the level has about 0.35 dB on either side, and a pair still training can fall on either side of it on the 128-symbol average and lose its LISTEN training to a restart. Pair A is kept whatever its MSE (-0.7 dB in top_link_slave_p100_s5), so an untrained pair A is left to TIMING and to the restart in EQ. The restart in EQ acts after four window ends at or above 0xC000 and gives the pair 32,768 symbols before the next, so a pair that is restarted late in EQ may not finish its start before the limit, and a slow pair that sits above -1.25 dB for four windows is restarted though it would have trained (pair 1 of top_link_slave_p100_s4 read -1.2 dB at EQ block 256 and followed the partner by block 512). No master draw was probed for pairs above -1.25 dB in EQ (receive equalizer note, Pairs that do not follow the partner).
 ============================  ==========================================================================
 
 Trained-link tests
@@ -50,8 +52,7 @@ start was connected.
 =================================================  ===========================================================================
 Test or target                                     Reason
 =================================================  ===========================================================================
-top_link_slave_0ppm_s6                             In make regress on 738a55b the 5G slave at 0 ppm on seed 6 falls back from EQ instead of going to EXCHANGE, with pair 1 at -0.4 dB short-term and -0.3 dB long-term MSE (the other pairs -13.5 to -15.9 dB), so pair 1 does not follow the partner at all and neither the restart nor the polarity check recovered it within EQ. The same seed passed on 1ab80ab. Not traced: the changes between them that touch a slave are the s5.11 equalizer input, the timing restart on entry to LISTEN and the AGC restart.
-top_link_slave_2g5_p100_s6                         In make regress on 738a55b the 2.5G slave at +100 ppm on seed 6 reaches DATA with no symbol error, but pair 0 measures 55.3 dB of cancellation in DATA against 56.3 dB at the end of NEXT, more than the 1 dB drop that the link test allows (the 50 dB target is met). The same seed passed on 1ab80ab. Not traced.
+slave_2g5_data_cancellation                        top_link_slave_2g5_p100_s6 failed in make regress on 738a55b with pair 0 at 55.3 dB of cancellation in DATA against 56.3 dB at the end of NEXT, more than the 1 dB drop that the link test allows (the 50 dB target is met). On this tree it passes, with pair 0 at 56.6 dB in both DATA windows, but pair 3 of the same draw reads 54.7 dB against 55.6 dB, 0.17 dB inside the limit. A probe that unwraps the phase code (not kept) gave the same phase to within 0.0005 UI and the same MSE of every pair to a few LSB on 1ab80ab, where the draw passed, and on 738a55b, through EQ, EXCHANGE and DATA, so the difference lies in the cancellers' tracking in DATA. Its 1,024-symbol windows then vary by up to 1.0 dB within a run (pair 0 at 56.3 and 55.3 dB on 738a55b, 56.7 and 56.9 dB on 1ab80ab), and pair A, whose slicer error drives its canceller's tracking, has the largest error of the four (slave_pair_a_gain). So the drop check has little margin on the 2.5G slave. No defect was found, and the spread over more windows was not measured.
 top_retrain_trained_100m_2g5_s2                    In make regress (dv/regress.list) the fast retrain of the 100 m link at 2.5G on seed 2 fails: pair 1 comes back 1.42 dB above its PAIR_MSE before the request (slicer MSE 1.08 dB above, limit 1 dB for both) with no symbol error, in 1,457 cycles to pcs_rx_valid_o. The excess does not come from the restore but from a saturated output block of the filter bank (fbank_output_saturation). 38 blocks into the DATA after the restore one slot of pair 1's output spectrum saturates (shift 5), pair 1's block MSEs read 0x3164 and 0x1DAB against 0x0100 to 0x0200 before, the jump check freezes it for 11 blocks as specified, and the window after the restore (DATA blocks 48 to 63) follows that freeze. A probe of the same draw with the request left out (a copy of the test, not kept) met the same event in the same epoch (4356, block MSEs 0x315F and 0x1DC0) with pair 1 frozen for the same 11 blocks, although the constraint launches of those blocks named other partitions than after the restore. In that run pair 1's ``r`` carried 9.0 to 9.9 ADC LSB rms of residual echo and NEXT in each 16 samples of the block, against 0.4 to 0.7 LSB rms before and after, with no ADC clip, and its slicer error stayed at 0.5 to 0.9 levels for about 62 symbols. The test therefore compares a window after an event of the draw with one before it, and the row stays until the saturation is dealt with. A probe copy of the RTL with a peak target of 14 in the filter bank's output (two spare bits, not a candidate for the product because of its resolution cost) saturated no output block after training on this draw, pair 1 read 0x011B in epoch 4356 and did not freeze, and the test passed with PAIR_MSE changes of -0.23, -0.40, 0.12 and -0.09 dB. Probes of the same draw (not kept) cleared the suspects named before: the first constraints of pair 1's partitions after the restore (launched 24 to 30 blocks into DATA) removed corrections 64 to 70 dB under their partition's power, as in the DATA before the request (55 to 70 dB under), so no large circular part builds up in the re-convergence gear, and no pair froze at DATA entry (block MSEs 0x00C5 to 0x013E at the first block end in DATA against the floor of 0x1000, design review R37). The jump rule and the constraint schedule are unchanged.
 fbank_output_saturation                            The filter bank predicts each block's output shift from the previous block with one spare bit, so a block whose output peak more than doubles saturates (filter bank note, Output exponent). In DATA such a block puts its saturation error over a whole estimate block and the equalizer sees a burst of residual echo. On the 100 m link at 2.5G on seed 2 one slot of pair 1 saturated about 670 blocks after the first entry to DATA and the MSE jump check froze the pair for 11 blocks, which fails top_retrain_trained_100m_2g5_s2 (a run of the same draw without the retrain request met the same residual and freeze in the same block). A second spare bit costs about 5 dB of the estimate's resolution ceiling in the reference model, so a fix needs another way to meet a sudden peak (not designed). How often a block saturates over seeds and link lengths was not measured beyond that run, where training saturated all four pairs in two blocks (one of them the first block of TIMING) and pair 2 in one slot of one block.
 swap_training_draws                                Passes since the AGC gain restarts at 1.0 where training starts (converter note, AGC). Before, a fallback trained the new cable from the gains held on the 10 m cable (310, 482, 343 and 310 against 512), and pair 2's FFE trained in TIMING into a wrong solution, so EQ reached its 4,096-block limit with pair 2 at -11.1/-9.9 dB. A probe of the state at the start of every state (not kept) then found the new training as a first training starts: gains of 512, DC estimates of -3 LSB at TIMING entry, unit-impulse FFEs and zero DFEs at AGC entry, and the cancellation at the end of NEXT of a first training on that cable (44.8 to 45.0 dB on seed 6 and 44.6 to 45.1 dB for a first training on seed 5, by the probe's own measure over about 1,000 symbols). Full training after the swap is not yet robust over seeds. Run by hand at 5G, seeds 1, 2, 5 and 6 pass with no symbol error in the first 8,192 DATA symbols on the new cable (slicer MSE -15.4 to -18.7 dB). Seed 3 made 4 symbol errors on pair 3 there at -18.1 dB slicer MSE (not traced). On seed 4 pair 1 left TIMING with its decisions wrong (short-term MSE -0.3 dB), the polarity check turned it about 2,300 blocks into EQ, and it ended EQ at -12.1/-11.9 dB at the limit, so the link fell back again. A first training of the 100 m cable in the same bench (the test with +channel=ref100m, seeds 2 to 6, with a temporary report of the first 8,192 DATA symbols) made no error on those seeds (slicer MSE -15.3 to -18.7 dB), but its noise draw differs from the draw of the training after the swap, and we found no state that still differs. With the gain carried over, seeds 2 and 4 had passed and seed 3 had made 4 errors (recorded here before, not run again), so these outcomes turn on the draw of TIMING, where the equalizer trains from the unit impulse. At 2.5G top_cable_swap_trained_100m_2g5_s1 swaps the other way (100 m to 10 m) and passes (slicer MSE -29.4 to -31.3 dB on the new cable), and the swap from 10 m to 100 m at 2.5G, run by hand on seed 1, passes as well (-22.9 to -24.2 dB). The test now checks that every pair's gain reads 1.0 in LISTEN after the fallback, which a copy of the converter without the restart failed with gains of 0x136, 0x1E2, 0x157 and 0x136 (seed 1, without +defaults). On the merged tree (738a55b) make regress passed seeds 1 to 6 of this swap, seeds 3 and 4 included, where 1ab80ab had failed seed 3 there. Which change of the merged tree turned those draws was not traced, so the outcome may still turn on the draw.

@@ -171,8 +171,9 @@ Taps are written in this order of priority:
    Reset does the same. Where the pin of pair A is -1.0, its main tap is set
    to -1.0 instead. The pin is on from the restart of LISTEN in a slave, so
    the slave's pair A takes the sign there, while reset and IDLE leave 1.0.
-   A slave's entry to AGC (``ctl_i.role`` is ``ROLE_SLAVE``) leaves every
-   pair's taps as LISTEN trained them (see Start-up).
+   A slave's entry to AGC (``ctl_i.role`` is ``ROLE_SLAVE``) leaves the taps
+   of pair A, and of every other pair whose ``mse_o`` is under 0xC000, as
+   LISTEN trained them, and restarts the rest (see Start-up).
 2. ``ffe_load_i`` loads all 128 FFE taps from ``ffe_load_taps_i`` in one
    cycle, with the accumulator bits below s1.14 cleared. It is taken in any
    cycle, advance or not. A load of the least-squares start writes the FFE
@@ -228,23 +229,39 @@ Three settings decide whether the 100 m channel trains:
   (register map, Reset values).
 
 A slave trains its equalizers in LISTEN, on the partner's signal with its
-own transmitter silent, and keeps those taps over its entry to AGC. AGC, ECHO
-and NEXT do not adapt them, so TIMING starts from equalizers that already
-decide the partner's symbols, at a phase that the held frequency has moved
-by up to about 0.3 UI since LISTEN and that the timing loop then trims back
-(timing note, The phase trim of TIMING). The entry to LISTEN restarts every
-pair, so a fallback still trains from the unit impulse. While a slave
-restarted its taps on AGC entry as a master does, pair A decided wrongly
-through most of TIMING at 5G, the timing detector's target walked the phase
-by a whole symbol meanwhile, and the other pairs trained again from the unit
-impulse on that moving phase. In ``top_link_slave_0ppm_s6`` pair 1 lost its
-training in the walk and never followed the partner again, so EQ ran to its
-limit and the link fell back. ``rxeq_keep_listen_s1`` trains every pair on
-PAM2 through one post-cursor in a slave's LISTEN and checks that a slave's
-entry to AGC leaves all FFE and DFE taps as they were, that its entry to
-LISTEN and a master's entry to AGC restart every pair, and that every pair
-had left the restart taps before each entry. The unit before this change
-fails the first check on all four pairs.
+own transmitter silent, and keeps those taps over its entry to AGC on every
+pair that trained there. AGC, ECHO and NEXT do not adapt them, so TIMING
+starts from equalizers that already decide the partner's symbols, at a phase
+that the held frequency has moved by up to about 0.3 UI since LISTEN and
+that the timing loop then trims back (timing note, The phase trim of
+TIMING). A slave that restarted its taps on AGC entry as a master does
+decided wrongly on pair A through most of TIMING at 5G, and the timing
+detector's target walked the phase by a whole symbol meanwhile.
+
+LISTEN ends on the frequency lock, which can rise before every pair has
+trained. A pair whose short-term MSE (``mse_o``) is at or above 0xC000
+(-1.25 dB) at the entry to AGC has not trained, and it restarts there from
+the unit impulse instead, because its taps would carry wrong decisions into
+TIMING. The MSE is read in the cycle of the entry, before the restart clears
+it. Pair A is kept whatever its MSE, because it is pinned and its decisions
+drive the timing detector in TIMING. Over the 24 slave draws of
+``make regress`` pairs 1 to 3 read -1.6 to -8.8 dB at the end of LISTEN
+where they had trained, and seven of them read -0.2 to -0.9 dB and were
+restarted, each of which trained again in TIMING or after a restart in EQ.
+The entry to LISTEN restarts every pair, so a fallback still trains from
+the unit impulse.
+
+``rxeq_keep_listen_s1`` trains every pair on PAM2 through one post-cursor in
+a slave's LISTEN and checks that a slave's entry to AGC leaves all FFE and
+DFE taps as they were, that its entry to LISTEN and a master's entry to AGC
+restart every pair, and that every pair had left the restart taps before
+each entry. It then trains a slave's LISTEN again with pairs 0 and 2 on loud
+noise alone, checks that their MSE is at or above 0xC000 and that of pairs 1
+and 3 under it, and that the entry to AGC restarts pair 2 and keeps the
+taps of pairs 0, 1 and 3. The unit that kept every pair's taps fails it on
+pair 2, and one that restarts a slave's taps on AGC entry fails the first
+check on all four pairs. The test passes in the simulator and under
+Verilator (``make coverage``) with the same taps and MSE values.
 
 ``dv/unit/rxeq/startup_study.py`` runs the reference equalizer on the committed
 channels with the partner's PAM2 through the cable, ADC noise from the channel
@@ -1322,9 +1339,11 @@ Pairs that do not follow the partner
 ------------------------------------
 
 A pair can reach a low MSE in EQ while its decisions are not the partner's
-symbols. ``abt_rxeq_lock`` watches every pair for two such states, in
-windows of 8,192 decisions that start on entry to EQ, and acts at the end of
-a window only while the pair's ``mse_o`` is under 0x4000 (-6 dB).
+symbols, and a pair can also leave TIMING without following the partner at
+all. ``abt_rxeq_lock`` watches every pair for three such states, in windows
+of 8,192 decisions that start on entry to EQ. It acts on the first two at the
+end of a window only while the pair's ``mse_o`` is under 0x4000 (-6 dB), and
+on the third only while ``mse_o`` is at or above 0xC000 (-1.25 dB).
 
 * Inverted decisions. The pair has converged with its FFE negated, so every
   decision is the partner's symbol inverted. Its MSE and DFE taps are those
@@ -1337,6 +1356,12 @@ a window only while the pair's ``mse_o`` is under 0x4000 (-6 dB).
 * Own decisions. The FFE output carries nothing of the decided symbol and
   the DFE reproduces its past decisions, as in the model's decision-directed
   run of dfe_self_lock, where every FFE tap went to zero.
+* Untrained. The slicer error reaches a level on most symbols, so the
+  clipped MSE stays near 0 dB. Pair 1 of ``top_link_slave_m100_s3``,
+  restarted on AGC entry, left TIMING so and read -0.2 to -0.8 dB through
+  3,328 blocks of EQ without this check, with window means of ``y a`` of 5.4
+  and 5.6 levels where they were noted, so neither of the other checks acted
+  on it.
 
 Polarity. The FFE tap of the largest magnitude is positive on a pair that
 decides the partner's symbols, unless the cable swaps the pair's wires. The
@@ -1370,16 +1395,17 @@ trains as on a cable that does not swap it, and its largest tap, the pin,
 has the expected sign. We ran pair 0 of a slave swapped on the 100 m channel
 at 5G, seed 1, in the simulator (``make test``). With its bit set
 (``top_link_swapped_slave_pair_a_5g_s1``) the link reached DATA with no
-symbol error, and pair 0 came within 0.2 dB of the same link on a cable
-that does not swap it. With the bit clear
+symbol error, with pair 0 within 0.11 dB of its model. In that run pair 1
+had not trained when LISTEN ended and was restarted on AGC entry and again
+in EQ (Start-up above, Untrained below). With the bit clear
 (``top_link_swapped_slave_pair_a_clear_5g_s1``) pair 0 decided all 256
 symbols of the check inverted, and the other pairs all 256 right.
 
 ========================================= ====== ====== ====== ====== ============
 Slicer SNR in DATA, dB                    Pair 0 Pair 1 Pair 2 Pair 3 Model pair 0
 ========================================= ====== ====== ====== ====== ============
-``top_link_slave_0ppm_s1``                36.85  34.85  37.80  37.31  36.90
-``top_link_swapped_slave_pair_a_5g_s1``   36.67  34.87  37.74  37.18  36.75
+``top_link_slave_0ppm_s1``                36.76  34.89  37.88  37.56  36.99
+``top_link_swapped_slave_pair_a_5g_s1``   37.17  34.90  37.74  37.63  37.28
 ========================================= ====== ====== ====== ====== ============
 
 Own decisions. The detector correlates each training decision with the FFE
@@ -1397,6 +1423,15 @@ any channel. If ``C`` is under 4.5 levels the pair restarts:
   again after ``START_PRIME`` advances, and a solve of it in flight is not
   loaded. ``start_done_o`` stays low until the pair's new loads are given,
   so the sequencer cannot leave EQ in the meantime.
+
+Untrained. A pair whose ``mse_o`` is at or above 0xC000 at four window ends
+in a row restarts in the same way, whatever its mean of ``y a``. The count
+starts on entry to EQ and again after each restart, so a restarted pair has
+four windows (32,768 symbols) to train before the next one. A pair that
+trains slowly can sit near -1.25 dB for a few windows after TIMING (pair 1
+of ``top_link_slave_p100_s4``, restarted on AGC entry, read -0.3, -1.2 and
+-2.9 dB at EQ blocks 0, 256 and 512 before it followed the partner), which
+is why one window end is not enough.
 
 Both actions are taken in the cycle after the window end and only while
 the state is still EQ. In the cycle of a restart ``start_done_o`` is held
@@ -1426,6 +1461,10 @@ Test                            Checks
 ``rxeq_lock_cable_inverted_s5`` the expected sign negative and the line negated behind
                                 positive FFE taps: every decision inverted, a turn at
                                 every window end
+``rxeq_lock_untrained_s6``      a line of noise alone at 8 levels rms behind a DFE that
+                                starts at zero: MSE near -0.3 dB and a window mean near
+                                5.8 levels, a restart at the fourth window end after
+                                the detector's run was cut and at every fourth after it
 =============================== ========================================================
 
 Each test checks every window mean against the bench's own pairing of ``y``
@@ -1433,7 +1472,10 @@ with the sent symbol (or with the decision of the forced lock), and the
 decisions against the sent symbols. The detector stays on whatever the
 bench shows, so each window repeats the action. A copy of the detector that
 ignores the expected sign fails ``rxeq_lock_cable_s4`` and
-``rxeq_lock_cable_inverted_s5`` (run by hand).
+``rxeq_lock_cable_inverted_s5`` (run by hand), and the detector without the
+untrained check fails ``rxeq_lock_untrained_s6`` at windows 6 and 10. The
+six tests pass in the simulator and under Verilator (``make coverage``),
+which give the same window means.
 
 Timing
 ------
