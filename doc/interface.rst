@@ -564,12 +564,12 @@ specification and are kept in the snapshot store note, from which they are
 included here.
 
 .. include:: units/snap.rst
-   :start-line: 14
-   :end-line: 100
+   :start-after: .. records start
+   :end-before: .. records end
 
 .. include:: units/snap.rst
-   :start-line: 206
-   :end-line: 232
+   :start-after: .. window start
+   :end-before: .. window end
 
 Ordering
 --------

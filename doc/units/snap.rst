@@ -14,6 +14,8 @@ one-cycle pulse. ``swept_o`` is a level from the block after the last capture
 job block until ``done_o``, and tells the sequencer that the loops may adapt
 again.
 
+.. records start
+
 Record layout
 -------------
 
@@ -112,6 +114,9 @@ The active set follows ``rate`` and ``echo_parts`` (1 to 8). With
 0 to n-1 (echo) are active. At 5G all six NEXT partitions are active, and at
 2.5G only the delay-0 ones (partitions 8, 10 and 12). The record count is
 ``4 * (n + 6) + 4`` at 5G and ``4 * (n + 3) + 4`` at 2.5G.
+
+
+.. records end
 
 Capture
 -------
@@ -364,6 +369,8 @@ at 5G in ``snap_5g_s1``), and the canceller chain bench measured 831 cycles in
 bench fails a pass in any other cycle than this schedule gives, and the
 snapshot bench a later one.
 
+.. window start
+
 APB window
 ----------
 
@@ -414,6 +421,9 @@ records stay readable, and a window write of the mark validates them again.
 In ``top_snap_stale_*`` a retrain request 20 blocks into the DATA of a
 training after a stop, or after a cable swap and its fallback, finds
 ``STATUS.SNAP_VALID`` low and falls back without RESTORE.
+
+
+.. window end
 
 Abort
 -----
