@@ -151,10 +151,9 @@ module abt_seq_ctl
         agc_window      = 1'b1;
         ctl_o.ffe_adapt = 1'b1;
         ctl_o.dfe_adapt = 1'b1;
-        // The equalizer restarts on AGC entry, and at 5G pair A's decisions
-        // take longer than this state to settle. A loop that tracked on them
-        // ran its frequency to the limit, so the slave keeps its LISTEN
-        // frequency here. Its phase has drifted on that frequency since
+        // Pair A's decisions can be wrong early in this state. A loop that
+        // tracked on them ran its frequency to the limit, so the slave keeps
+        // its LISTEN frequency here. Its phase has drifted on that frequency since
         // LISTEN, by up to 0.3 UI, so the proportional path pulls it back
         // before the equalizers of the other pairs train.
         if (slave) begin
