@@ -796,5 +796,7 @@ different ways.
        update's stage 0 takes the TX slot that comes with
        ``pipe_restart``.
      - low
-     - Not fixed. Listed here until the specification gives one reading.
+     - ``irq_o`` is a ``clk_i`` output, driven by a register of that domain
+       and timed as one (Clocks and domains now says so). The others are not
+       fixed and stay listed here until the specification gives one reading.
      - none yet

@@ -12,7 +12,8 @@ Clocks and domains
 The block has two clock domains.
 
 * ``clk_i`` is the loop-timed symbol clock, 400 MHz. Every port except the APB
-  port and ``irq_o`` belongs to it.
+  port belongs to it, ``irq_o`` included, which a register of the ``clk_i``
+  domain drives, so an interrupt controller on another clock synchronizes it.
 * ``pclk_i`` is the APB clock, at most 250 MHz. It is asynchronous to
   ``clk_i`` and may be faster or slower. The crossing works at any ratio of
   the two clocks, and the APB port is timed at 250 MHz.
