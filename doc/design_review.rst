@@ -652,11 +652,14 @@ different ways.
    * - R39
      - Capture boundary health. A boundary is healthy only with no pair
        frozen, so every false jump skips a capture. With the new defaults no
-       pair froze in the long runs, and the short-term MSE also stayed within
-       ``MSE_MARGIN.CAPTURE`` of its long-term value at every block end.
+       pair froze in the long runs, and the short-term MSE stayed within
+       ``MSE_MARGIN.CAPTURE`` of its long-term value at every block end but
+       one, where pair 1 of the 100 m link at 5G rose 0x0433 over it. That
+       block end only moves a capture to the next boundary.
      - none
-     - The specification answers it.
-     - ``top_link_master_5g_long_s1`` (3,143 of 3,143 block ends healthy),
+     - The specification answers it. The test that counts the block ends is
+       listed in the known issues.
+     - ``top_link_master_5g_long_s1`` (3,142 of 3,143 block ends healthy),
        ``top_link_master_10m_5g_long_s1`` (1,893 of 1,893),
        ``top_link_master_2g5_long_s1`` (1,892 of 1,892),
        ``top_capture_in_gear_*``

@@ -475,23 +475,26 @@ two blocks froze and reached a block MSE 6.17 dB over its jump level on the
      - Margin dB
      - Block ends healthy
    * - ``top_link_master_5g_long_s1``
-     - 0x1013 (pair 1)
-     - 0x13BB
-     - 0.89
-     - 3,143 of 3,143
+     - 0x0F6B (pair 1)
+     - 0x13AB
+     - 1.06
+     - 3,142 of 3,143
    * - ``top_link_master_10m_5g_long_s1``
-     - 0x00FD (pair 1)
+     - 0x00CF (pair 1)
      - 0x1000
-     - 12.09
+     - 12.96
      - 1,893 of 1,893
    * - ``top_link_master_2g5_long_s1``
-     - 0x02BB (pair 1)
+     - 0x0309 (pair 1)
      - 0x1000
-     - 7.68
+     - 7.22
      - 1,892 of 1,892
 
 The margin is that of the pair closest to its jump level. "Block ends
 healthy" counts the block ends of DATA at which a capture would have started.
+The one block end of the 100 m link at 5G that was not healthy had pair 1's
+short-term MSE 0x0433 over its long-term MSE, with no pair frozen (known
+issues, ``top_link_master_5g_long_s1``).
 
 Snapshot and fast retrain
 -------------------------

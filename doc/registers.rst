@@ -608,10 +608,14 @@ on it. We chose each one as follows.
   captures are not rare, so we kept the value. A margin of 0x2000 would have
   passed all but one of those block ends. The figures come from a monitor
   bound into the sequencer on a copy of the testbench (seed 1, the
-  simulator), which is not part of ``make test``. On the tree of the block
-  MSE jump check every block end of DATA was healthy in the long undisturbed
-  runs (``top_link_master_5g_long_s1``, ``top_link_master_10m_5g_long_s1``
-  and ``top_link_master_2g5_long_s1``, whose freeze monitor checks it).
+  simulator), which is not part of ``make test``. The long undisturbed runs
+  (``top_link_master_5g_long_s1``, ``top_link_master_10m_5g_long_s1`` and
+  ``top_link_master_2g5_long_s1``), whose freeze monitor checks every block
+  end of DATA, keep all of them healthy on the 10 m link at 5G and the 100 m
+  link at 2.5G. On the 100 m link at 5G pair 1's short-term MSE rose 0x0433
+  over its long-term MSE at one block end of 3,143, where its standard
+  deviation there is 0x00D5, so the margin is about five deviations on that
+  pair (known issues, ``top_link_master_5g_long_s1``).
 * ``MSE_MARGIN.RESTORE`` is 0x0280, which is 1 dB at the EQ threshold, the
   bound that the requirements set on the MSE after a fast retrain.
 * ``RESTORE.WINDOW`` is 128 blocks, twice the 4,096 symbols in which the MSE

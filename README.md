@@ -192,7 +192,7 @@ Failing tests that are accepted for now are listed in
 | combined echo and NEXT cancellation, 100 m, 5G, end of NEXT | at least 50 dB | 52.7, 53.3, 53.3 and 53.0 dB | `make test` (`top_link_master_5g_s1`) |
 | combined echo and NEXT cancellation, 100 m, 2.5G, end of NEXT | at least 50 dB | 56.3, 56.0, 55.8 and 55.2 dB | `make test` (`top_link_master_2g5_s1`) |
 | combined echo and NEXT cancellation in DATA, 100 m, 5G | at least 50 dB | 52.7, 53.0, 53.9 and 53.7 dB, the lower of two windows, with no symbol error in 27,341 symbols | `make test` (`top_link_master_5g_s1`) |
-| combined echo and NEXT cancellation over 200,000 DATA symbols, 100 m, 5G | at least 50 dB | lowest of 16 windows 53.1, 53.1, 54.0 and 52.5 dB, with no symbol error in 202,311 symbols | `make test` (`top_link_master_5g_long_s1`) |
+| combined echo and NEXT cancellation over 200,000 DATA symbols, 100 m, 5G | at least 50 dB | lowest of 16 windows 53.0, 53.3, 54.0 and 52.3 dB, with no symbol error in 202,309 symbols | `make test` (`top_link_master_5g_long_s1`) |
 | combined echo and NEXT cancellation in DATA, 100 m, 2.5G | at least 50 dB | 56.7, 55.2, 56.6 and 55.7 dB, the lower of two windows, with no symbol error in 24,682 symbols | `make test` (`top_link_master_2g5_s1`) |
 | combined echo and NEXT cancellation in DATA, 10 m, 5G | none | 51.6 to 52.7 dB per pair, no symbol error in 15,291 symbols | `make test` (`top_model_short_5g_s1`) |
 | slicer SNR against the double-precision model, 100 m, 5G | within 0.5 dB | 0.08 to 0.26 dB below it, and 0.07 to 0.23 dB below the formats model (table below) | `make test` (`top_link_master_5g_s1`) |
