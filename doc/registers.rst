@@ -613,9 +613,9 @@ on it. We chose each one as follows.
   ``top_link_master_2g5_long_s1``), whose freeze monitor checks every block
   end of DATA, keep all of them healthy on the 10 m link at 5G and the 100 m
   link at 2.5G. On the 100 m link at 5G pair 1's short-term MSE rose 0x0433
-  over its long-term MSE at one block end of 3,143, where its standard
-  deviation there is 0x00D5, so the margin is about five deviations on that
-  pair (known issues, ``top_link_master_5g_long_s1``).
+  over its long-term MSE at one block end of 3,143. That rise has a standard
+  deviation of 0x00D5 on this pair, so the margin is about five deviations
+  there (known issues, ``top_link_master_5g_long_s1``).
 * ``MSE_MARGIN.RESTORE`` is 0x0280, which is 1 dB at the EQ threshold, the
   bound that the requirements set on the MSE after a fast retrain.
 * ``RESTORE.WINDOW`` is 128 blocks, twice the 4,096 symbols in which the MSE
