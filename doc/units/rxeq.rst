@@ -1311,6 +1311,12 @@ lowest frequencies. The partner's levels and precoded values are white.
 Stopping the FFE, the canceller update or the DC estimate in DATA on copies
 of the design moved the share of pair 0 on that link by at most one point.
 
+The slow part also comes in bursts. On pair 1 of the 100 m link at 5G one
+swing of the 32-symbol mean from +0.13 to -0.12 levels raised the short-term
+MSE 0x0433 over the long-term MSE, past the capture margin, with the noise
+and the residual echo and NEXT at their usual power (known issues,
+``top_link_master_5g_long_s1``).
+
 A decision-directed baseline-wander loop ahead of the receiver modulo was
 specified against this residual and is not built. A synthetic estimate put
 its gain at about 1 dB of slicer SNR on pair 0 of the 10 m link at 5G and at
