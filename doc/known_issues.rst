@@ -37,7 +37,6 @@ reset_tree_timing             The clk_i reset leaves the synchronizer u_rst_sync
 snapshot_write_back           Found by reasoning, not tested: a set that software writes back through the window and validates with its mark is restored in the training it is written in, whichever training it was captured in, because the block cannot tell where a set came from (interface specification, Snapshot and fast retrain). A set of an earlier training written back that way would give wrong decisions in DATA until the post-restore check fails after RESTORE.WINDOW blocks. Every other path by which a set could outlive its training ends at the invalidation on entry to LISTEN or AGC.
 jump_margin_100m              The MSE jump check has little room on pair 1 of the 100 m link at 5G, whose long-term MSE (0x0701 to 0x07BD, -15.4 dB) lies 1.3 dB under the EQ exit level. In 200,000 undisturbed DATA symbols its block MSE came within 0.89 dB of its jump level on the tree before the merge (0x1013 against 0x13BB, top_link_master_5g_long_s1) and within 1.06 dB on the merged tree (0x0F6B against 0x13AB), while a pair that loses its signal reaches at most about 0x56A7 there, 6.2 dB over the level at that pair's highest long-term MSE. The two needs leave about 1.2 dB to share on that pair whatever the register values, so another draw or a longer run can freeze it for a hold without an event. On the 10 m link the lost pair's block MSE reached only 0x422D, 6.17 dB over the floor (top_mse_jump_trained_10m_5g_s1, pair 2), which bounds the floor from above. Only pair 2 of seed 1 was disturbed in the jump tests, and no other seed was run.
 refill_first_block            Found by a review of the specification, not by a test: the sequencer note's Refill and budget table takes the block after the pass as the first one cancelled with the restored taps, while the update's latency table makes the sweep that starts 8 cycles before the pass at 5G (the pass block at 2.5G) the first to read only restored words. The two cannot both hold, so the pipeline table, the refill margins (13 and 12 cycles) and the count of restored symbols in mse_i at DATA entry are not settled (design review, R46). The fast-retrain limits are met as measured by top_retrain_sweep_2g5_s1 and top_retrain_sweep_5g_s2.
-top_link_master_5g_long_s1    In make test on this tree the 200,000-symbol master link at 5G fails the freeze monitor: one of 3,143 block ends of undisturbed DATA (at 1,333,632 ns) is not a healthy capture boundary, though no pair froze, no symbol was wrong in 202,309 per pair and the lowest cancellation window read 52.3 dB (pair 3, window 15 of 16). The RTL of the tree before the equalizer restarted untrained pairs gives the same log line for line, and no pair is restarted in this run, so the equalizer restart is not the cause. Which condition of the healthy block end failed was not traced.
 untrained_restart_margin      Found by reasoning, not seen to fail: a slave keeps a pair's LISTEN taps over its entry to AGC only while its short-term MSE is under 0xC000 (-1.25 dB), and over the 24 slave draws of make regress pairs 1 to 3 read -1.6 dB at the highest where they had trained and -0.9 dB at the lowest where they were restarted, so the level has about 0.35 dB on either side, and a pair still training can fall on either side of it on the 128-symbol average and lose its LISTEN training to a restart. Pair A is kept whatever its MSE (-0.7 dB in top_link_slave_p100_s5), so an untrained pair A is left to TIMING and to the restart in EQ. The restart in EQ acts after four window ends at or above 0xC000 and gives the pair 32,768 symbols before the next, so a pair that is restarted late in EQ may not finish its start before the limit, and a slow pair that sits above -1.25 dB for four windows is restarted though it would have trained (pair 1 of top_link_slave_p100_s4 read -1.2 dB at EQ block 256 and followed the partner by block 512). No master draw was probed for pairs above -1.25 dB in EQ (receive equalizer note, Pairs that do not follow the partner).
 ============================  ==========================================================================
 
