@@ -188,12 +188,12 @@ Failing tests that are accepted for now are listed in
 
 | figure | requirement | measured | measured by |
 |---|---|---|---|
-| cell area, macros included | none | 155,228 um² | `make synth` |
-| flip-flops | none | 174,429 | `make synth` |
+| cell area, macros included | none | 154,573 um² | `make synth` |
+| flip-flops | none | 174,635 | `make synth` |
 | multipliers of 8 bits or wider | 600 | 591 | `make synth` |
 | multipliers in filter bank and update | 280 | 264 | `make synth` |
 | SRAM macros | 320 kbit | 318.5 kbit | `make synth` |
-| worst setup slack, 400 MHz, slow corner | no negative slack | 132.1 ps (equalizer start solver) | `make synth` |
+| worst setup slack, 400 MHz, slow corner | no negative slack | 123.4 ps (filter bank MAC product) | `make synth` |
 | combined echo and NEXT cancellation, 100 m, 5G, end of NEXT | at least 50 dB | 52.7, 53.3, 53.3 and 53.0 dB | `make test` (`top_link_master_5g_s1`) |
 | combined echo and NEXT cancellation, 100 m, 2.5G, end of NEXT | at least 50 dB | 56.3, 56.0, 55.8 and 55.2 dB | `make test` (`top_link_master_2g5_s1`) |
 | combined echo and NEXT cancellation in DATA, 100 m, 5G | at least 50 dB | 52.7, 53.0, 53.9 and 53.7 dB, the lower of two windows, with no symbol error in 27,341 symbols | `make test` (`top_link_master_5g_s1`) |
@@ -267,25 +267,27 @@ into each unit is written to `build/synth/paths.rpt`.
 ### Synthesis by unit
 
 The figures of this table and of the synthesis rows above are from `make synth` of commit
-738a55b, whose RTL is that of this tree. Against 3037af9 the cell area rose by 883 um² (0.6 %),
-most of it the receive equalizer's s5.11 input (about 690 um² and 280 flip-flops in the FFEs)
-and the sequencer's block MSE jump check. The slack moves between runs when another unit's text
-changes (known issue synth): the same tree before its last merge gave 84.4 ps in the solver.
+276f96d, whose RTL differs from this tree's only by a comment. Against 738a55b the cell area
+fell by 655 um² (0.4 %): the filter bank by 227 um² (its sweep's stage 0 is now formed in the
+update), the equalizer by 307, the transform unit by 150 and the update by 95, while the store
+grew by 107 (the packed 2.5G load) and the sequencer by 32 (the separate jump hold). The
+equalizer and the transform unit gained a little logic, so most of their change is the spread
+of synthesis from one run to the next (known issue synth).
 
 | unit | area (um²) | share | flip-flops | multipliers | worst setup slack (ps) | worst path |
 |---|---|---|---|---|---|---|
-| `u_xform` | 40,825 | 26.3 % | 78,556 | 70 | 201.9 | twiddle of a path (to `u_twiddle.common_q`) |
-| `u_fbank` | 36,145 | 23.3 % | 19,261 | 168 | 183.9 | MAC product (to `high3_q`) |
-| `u_rxeq` | 35,099 | 22.6 % | 32,016 | 157 | 132.1 | start solver normalization (to `u_start.u_solve.wide_q`) |
-| `u_update` | 21,160 | 13.6 % | 20,488 | 96 | 233.4 | gradient product (to `u_grad.prod1_q`) |
-| `u_snap` | 8,329 | 5.4 % | 9,242 | 0 | 384.7 | capture row shift (to `u_capture.drain_shift_q`) |
-| `u_thp` | 4,554 | 2.9 % | 2,718 | 96 | 274.9 | precoder group sum (to `group_sum_q`) |
-| `u_ecsum` | 4,421 | 2.8 % | 6,332 | 0 | 456.6 | estimate scaling (to `est_scaled_q`) |
-| `u_regs` | 1,460 | 0.9 % | 1,992 | 0 | 832.1 | read data select (to `resp_rdata_q`) |
-| `u_deskew` | 1,181 | 0.8 % | 2,157 | 0 | 1,422.1 | FIFO read (to `rd_data_q`) |
-| `u_conv` | 1,076 | 0.7 % | 800 | 4 | 277.5 | AGC gain product (to `product_q`) |
-| `u_seq` | 475 | 0.3 % | 374 | 0 | 372.0 | control word (to `ctl_q`) |
-| `u_timing` | 470 | 0.3 % | 493 | 0 | 379.7 | loop frequency (to `freq_q`) |
+| `u_xform` | 40,675 | 26.3 % | 78,557 | 70 | 126.4 | twiddle of a path (to `u_twiddle.b_term_q`) |
+| `u_fbank` | 35,918 | 23.2 % | 19,261 | 168 | 123.4 | MAC product (to `high3_q`) |
+| `u_rxeq` | 34,792 | 22.5 % | 32,024 | 157 | 151.2 | FFE tap sum (to `u_ffe.sum1_q`) |
+| `u_update` | 21,065 | 13.6 % | 20,500 | 96 | 151.6 | gradient product (to `u_grad.prod3_q`) |
+| `u_snap` | 8,436 | 5.5 % | 9,395 | 0 | 304.0 | capture row shift (to `u_capture.drain_shift_q`) |
+| `u_thp` | 4,548 | 2.9 % | 2,718 | 96 | 182.4 | precoder group sum (to `group_sum_q`) |
+| `u_ecsum` | 4,425 | 2.9 % | 6,332 | 0 | 329.4 | estimate scaling (to `est_scaled_q`) |
+| `u_regs` | 1,463 | 0.9 % | 1,992 | 0 | 496.6 | THP shadow write (to `u_file.thp_q`) |
+| `u_deskew` | 1,179 | 0.8 % | 2,157 | 0 | 1,400.7 | FIFO read (to `rd_data_q`) |
+| `u_conv` | 1,059 | 0.7 % | 800 | 4 | 165.1 | AGC gain product (to `product_q`) |
+| `u_seq` | 507 | 0.3 % | 404 | 0 | 299.3 | control word (to `ctl_q`) |
+| `u_timing` | 470 | 0.3 % | 493 | 0 | 301.2 | reference frequency (to `freq_ref_q`) |
 
 The multiplier count comes from the word-level design that `syn/multipliers.tcl` writes. A
 product counts when both operands are run-time signals of 8 bits or more, so the timing
