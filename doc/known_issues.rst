@@ -19,14 +19,13 @@ link_draw_margin              Since the benches draw from abt_rand_pkg instead o
 slave_pair_a_gain             A slave's pair A keeps its FFE main tap at 1.0, so the AGC gain alone sets the scale of its output, and its slicer SNR follows the gain. Pair 0 of top_link_slave_p100_s1 gave 31.96 dB at a gain of 485 (model 32.02 dB) and 36.79 dB at 589 before the gain was averaged, and pair 0 of top_link_slave_0ppm_s3 34.42 dB at 516 against 34.04 dB at 461. The block stays within 0.2 dB of the model, which pins the same tap, but the target that gives pair A its best SNR on a cable is not known.
 slave_eq_tracking             Found and fixed: at the start of EQ in top_link_slave_p100_s1 pair A's decisions were 24 % wrong after the equalizer's restart on AGC entry, the loop tracked on them and its frequency ran to the limit within 600 blocks and stayed there, the phase slipped by 152 UI over EQ, and the start identified every window on decisions 5 to 49 % wrong (the master's were all right); a tracking guard now sets the frequency back to its held value whenever it strays 10 ppm from it (timing note, Tracking guard). The loop locks pair A where the detector mean meets TIMING.TED_TARGET, near the phase of the master tests, TIMING trims the phase on the held frequency, and a pinned pair A takes a least-squares start solved around its main tap (timing note, Detector target; receive equalizer note, Least-squares start). The push of the target in TIMING came from the same restart: at 5G pair A decided wrongly through most of TIMING, the target stood alone against a Mueller-Muller part that the wrong decisions shrink, and the phase walked a whole symbol early (-0.43 to -1.40 UI in TIMING of top_link_slave_0ppm_s6, read with a probe that unwraps the phase code, not kept). A slave now keeps its LISTEN taps over its entry to AGC (receive equalizer note, Start-up), and the same run went from -0.43 to -0.63 UI and back to -0.39 UI (timing note, The phase trim of TIMING). Tried and not kept: a hold of the loop in EQ until pair A's MSE fell under a level (it kept the frequency error of LISTEN through EQ, top_link_slave_0ppm_s3 2.4 ppm off, then ended EQ at -3.7 to -7.4 dB), and a bound on the sum of the proportional steps from the end of the hold (with 1/8 and 3/8 UI top_link_slave_m100_s2 made one symbol error on pair 2, and at 2.5G the 3/8 UI bound held the phase 0.4 UI early, where pair A never converged). A hold of the proportional path until pair A's MSE shows right decisions was not built, because with the taps kept pair A's short-term MSE stayed at -0.3 to -2.8 dB through TIMING while its decisions pulled the phase back, so the hold would have kept the drift since LISTEN through TIMING. Open: until the partner's signal reaches the detector at the start of TIMING the Mueller-Muller part is zero and the target alone moves the phase early, by about 0.2 UI in the first 1,000 symbols at 5G, which the trim takes back within about 6,000 symbols.
 synth                         make synth of 276f96d meets 400 MHz with 123.4 ps (a MAC product of the filter bank), of 738a55b with 132.1 ps, of 3037af9 with 152.8 ps of setup slack (the equalizer start solver's normalization), and of b99e09d with 160.2 ps, but only with synthesis built for 85 % of the period and a fan-out limit of 16, and the slack of a unit moves far between runs when the text of another unit changes. Today's runs gave -6.0 ps in the equalizer start solver (acc_q to rr_q) on aea4db1, +101.7 ps after that path's leading-bit search was registered beside the sum, and -92.0 ps on 9d436e3 in the solver's output conversion (out_q through the shift to wide_q), whose RTL had not changed, before its shift and width were registered with the tap read ahead. Both solver changes keep the result and the schedule. A path that has met once can therefore miss after an unrelated change, and the long combinational paths of the solver are the likeliest to. At the default aim the RTL missed by 25 to 40 ps in the single-cycle multipliers of the transform unit, filter bank and update, which cannot be split further without changing the canceller latency. make synth of be12725, with the s5.11 equalizer input, met with 149.8 ps on the same solver path. On the merged tree the solver gave 84.4 ps (rem_q, from acc_lead_q) on 917a5b3 and 132.1 ps (wide_q) on 738a55b, whose solver RTL differs only by the pin sign.
-pnr                           Layout runs unit by unit with port delays in place of the neighbours. The RTL of u_conv, u_seq, u_rxeq, u_regs and u_timing (and the configuration word of the package) has changed since their layout and they were not laid out, proved or run at gate level again; u_ecsum was laid out again from 059b35f and proved with unknowns taken as free. Before these changes every unit had been laid out from the commit that carried its RTL (u_xform and u_fbank from aea4db1, u_snap from 5e0c7f5, u_conv, u_seq and u_timing from 9d436e3, u_rxeq from 3037af9, whose RTL differs from this tree's only by a cover statement, u_ecsum from 059b35f, the others from be2b180) and passes, with no router DRC or antenna fault and 7 to 17 ps of hold slack after routing. make eq proved each routed netlist equal to the RTL it was laid out from and to the RTL of 3037af9 (u_xform to that of b99e09d, which is the same for that unit, and u_ecsum only to the RTL of 059b35f, whose error delay line read differs from that of 3037af9). Detailed routing takes up to 13 ps of hold slack back after the last hold repair and the flow repairs nothing after it, so hold is repaired with 15 or 20 ps in hand in u_xform, u_rxeq, u_fbank and u_snap. u_ecsum folds the 5-bit read index of its 20-word error delay line onto the last four words past the end, so its RTL gives no unknown there, and its proof now takes unknowns of the reference as free like every other unit's (make eq-ecsum, 52 s at one thread). The reference tool still warns that the read can pass the end (SV-276), because it does not follow the fold. The proof of u_regs leaves its clock crossings unchecked. make gls ran the netlist of make synth of b99e09d (930,236 cells with 69 macros) in the top-level bench from unknown values, and gls_x_init_s1, gls_reg_smoke_s1, gls_reset_apb_s1 and gls_reset_clk_s1 pass in the simulator in 58 s to 253 s each (compile included), with every control output known after reset and on every clk_i cycle outside it. On the netlist of make synth of this tree, with the clk_i reset synchronizer (928,802 cells), gls_x_init_s1, gls_reg_smoke_s1, gls_reset_apb_s1 and gls_reset_clk_s1 pass in the simulator in 153 s to 501 s each on the shared machine. The gate-level bench does not run under Verilator: with its memory held to 6 GB on the shared machine, Verilator ran out of memory 32 s into reading the netlist (no larger build was tried), and x_init refuses a two-state start in any case. The routed netlists have not been simulated.
+pnr                           Layout runs unit by unit with port delays in place of the neighbours (README, Layout), so no run times a path between two units or the reset net from the synchronizer to the units (reset_tree_timing). Every unit was laid out on the way to this tree from RTL that differs from this tree's in no logic, and passes with no router DRC or antenna fault, 5.4 to 11.1 ps of hold slack and positive recovery and removal slack at both corners. u_update keeps only 27.1 ps of setup slack, from its sweep_i port (30 % of the period outside the unit) into the capture measure of its store interface, so a small change there can miss. make eq proved every routed netlist equal to the RTL of this tree, with unknowns of the reference taken as free, and the proof of u_regs leaves its clock crossings unchecked. The reference tool still warns that the error delay line read of u_ecsum and the tap read of the equalizer's identification (abt_rxeq_ident.sv) can pass the end of their arrays (SV-276). make gls ran the netlist of make synth of 276f96d (whose RTL differs from this tree's by a comment) from unknown values, and gls_x_init_s1, gls_reg_smoke_s1, gls_reset_apb_s1 and gls_reset_clk_s1 pass in the simulator (157 s to 453 s each, compile included, on the loaded machine), with every control output known after reset and on every clk_i cycle outside it. The gate-level bench does not run under Verilator: with its memory held to 6 GB on the shared machine, Verilator ran out of memory 32 s into reading the netlist (no larger build was tried), and x_init refuses a two-state start in any case. The routed netlists have not been simulated.
 ci_time                       The CI run aims at half an hour. .ci/run on a clean clone of 738a55b with an empty HOME passed in 2,970 s on 8 cores at a one-minute load of 15 to 39, beside a make regress run of four jobs and a synthesis run, with coverage running beside the other targets; coverage took the whole 2,970 s, bound by the top-level bench (an 821 s build and 16,583 s of Verilator tests over 8 slots). An earlier run of 1efb65f took 4,170 s at a load of 14 to 72. It has not been timed on a quiet machine.
 plant_through_tail            The through responses of the channel files stop at 256 taps (128 at 2.5G) and drop the transformer's slow undershoot, whose sum is -4.3 times the main cursor at 5G. The plant's far-end path therefore passes DC, and the baseline wander of the full response (-18.7 dB of the main cursor at 5G, -20.4 dB at 2.5G) never reaches the design. Fractional sampling phases are the band-limited interpolation of symbol-spaced taps, with no excess bandwidth.
 adc_offset                    The ADC model has no offset, so no top-level test checks that DC removal settles a real offset. With a time constant of 4,096 symbols the 64 AGC blocks (4,096 symbols) remove only about 63 % of it, and the trim of ECHO and NEXT settles the rest (checked in conv_s1 and conv_s2), with that offset in the canceller error early in ECHO.
 data_tracking_gain            In DATA the canceller adapts each bin at the tracking step times the FFE's gain in that bin, so bins where that gain is small track slowly and a bin with zero gain not at all. With taps -0.6, 1, -0.6 and step shift 3 the bins below the zero crossing rose only from 19.6 to 29.2 dB in 1,000 blocks (canceller_chain_data_dc_5g_s5). The 100 m link in DATA has not been measured with the rotation, because the 5G link does not reach DATA.
 data_tracking_step            With the reset value of SHIFT_TRACK (18) the canceller tracking in DATA changes nothing that the link tests measure. On copies of the RTL, stopping the canceller updates in DATA moved the DATA cancellation of top_deskew_50ns_s1 by at most 0.3 dB. Written through the gear registers, a tracking shift of 12 took that test from 51.4 to 52.3 dB at the end of NEXT to 39.6 to 45.1 dB in DATA, and 10 to 27.2 to 35.2 dB, as the gradient noise of the slicer error would. At shift 12 a slicer error taken one symbol late gave within 0.9 dB of the same figures, so these runs cannot show that the slicer error is aligned to its block.
 capture_length                After its lead a full 5G capture freezes the loops for 28.0 blocks (1,792 cycles, canceller_snap_lead_full_5g_s5), as planned, but the store stays busy and the snapshot window refuses access until the header write 31.0 blocks after the boundary (1,986 cycles, 1,988 in top_snap_window_busy_s1), because the last records leave the transform unit about three blocks after their sweep. The lead holds the gradient constraint for five blocks before every boundary and delays a commanded capture by five blocks. A capture started without the lead, with constraints in flight, freezes the loops for 31 blocks and ends after 33.9 (canceller_snap_full_5g_s3).
-gate_level_register_map       The POLARITY register (0x001C), the freeze hold minimum and the held mean on a frozen pair came after the last make synth, make gls and make pnr, which were not run again. The netlist of b99e09d has 0x001C unmapped, so gls_reg_smoke_s1 and gls_reset_clk_s1, whose register lists now hold it, would fail on that netlist until synthesis is run again.
 dfe_self_lock                 In the model's decision-directed training on the 100 m channel at 5G with the main tap at 14 and seed 1, pair 2 ended EQ with every FFE tap at zero and a DFE that reproduces its own decisions, at -58 dB MSE (-96 dB with the first gear held through EQ). Seen in two of thirteen runs on that channel (main taps 10, 12 and 14, seeds 1 to 4), and in the equalizer study with a DFE step of 2^-8 from the blind start on three of four pairs at 5G. A run by hand of the present model with LMS alone on that channel (main tap 14, seed 1) did not lock, with every window mean between 8.69 and 9.06 levels, and timed out in EQ as LMS alone does. The block restarts such a pair in EQ when the mean of y a over a window of 8,192 decisions falls under 4.5 levels at a short-term MSE under -6 dB (receive equalizer note, Pairs that do not follow the partner). The reference model now has the restart and the polarity check as well, with an expected sign per pair for the receive polarity (model_rxeq_lock), so a model run restarts or turns such a pair instead of going on with it. rxeq_restart_self_lock_s1 and rxeq_restart_solve_void_s2 cut one pair's input in EQ, so that its DFE repeats its own decisions, after the start's last load and during the pair's first solve. At the ports the pair's taps return to the unit impulse and a zero DFE one advance after the model's window end, start_done_o is low from the restart cycle on and rises again within 3 advances of the model after two more loads of that pair (the solve in flight not loaded), and the other pairs keep their taps and decisions. rxeq_turn_open_window_s3 loads pair 0's FFE negated on entry to EQ and sees the turn at the first window end, with the DFE kept, the open window of the start dropped and the start done within 3 advances of the model. These tests reach the event that the equalizer's cover point of a restart stood for, which was taken out because no bench reached it. Still checked by no test: the restart and its EQ time at the top level (no link test has fired it, the correlation ended EQ at 8.38 to 9.25 levels on every pair of the seven link tests run), the restart at 2.5G, and the EQ exit held in the cycle of a turn, because start_done_o is low at the only turn tested. Pair 1 of top_link_slave_0ppm_s1, listed here before, was inverted and not locked.
 top_parts_10m_5g_s1           On the 10 m channel at 5G with ECHO_PARTS 7 the link reaches DATA with no symbol error in 71,684 symbols, but pair 3 misses the target before any restore: it ends NEXT at 51.1, 52.4, 51.7 and 49.6 dB and measures 52.3, 53.5, 52.2 and 48.6 dB in DATA, where the echo beyond 448 taps allows pair 3 only 51.3 dB in that window (echo_parts_10m) and the gradient noise of the last gears about 54 dB. After the restore the pairs reach 52.1, 53.1, 51.5 and 49.1 dB over the first 4,096 symbols and 52.6, 52.9, 51.5 and 49.8 dB in the later window (where the tail allows 54.3 dB), with no symbol error and the MSE back within 0.4 dB (restore_cancellation), so pair 3 fails both checks by the channel's echo tail rather than by the snapshot. Slower or longer NEXT gears did not help on this link. On copies of the register defaults (not kept) pair 3 ended NEXT at 49.8 dB with a NEXT SHIFT1 of 9, 47.2 dB with an echo SHIFT1 of 8, and 48.5 and 48.4 dB with the second or the first NEXT gear doubled to 1,024 blocks. The figures are those of make test on the merged tree.
 restore_cancellation          The snapshot round trip still costs cancellation. Rows 1 to 3 of every canceller record now carry a shift of their own beyond the record exponent (snapshot store note, Round-trip loss), and on the 10 m channel with ECHO_PARTS 7 the link in the later window after the restore is 1.3 dB above (pair 3, whose window in DATA had a lower bound from the inactive echo) to 0.6 dB below its cancellation in DATA before the request at 5G (top_parts_10m_5g_s1), against 0.2 to 0.9 dB below with one exponent per record on the same tree, and 0.0 to 1.6 dB below at 2.5G (top_parts_10m_2g5_s2, 53.5 to 55.3 dB, with the present 2.5G load and refill), against 0.9 to 2.1 dB below with one exponent per record. The model study (dv/unit/canceller/snap_round_trip_study.py) puts what the round trip alone leaves on the 10 m channel at 5G at 60.6, 62.4, 60.7 and 56.6 dB under the echo and NEXT of pairs 0 to 3, nearly all of it in the first echo partition. The largest loss left is the power-of-two record exponent: pair 3's first partition peaks just above 1,024, and a full-scale peak would raise that pair to about 61 dB, but the trailer has no spare bit for a finer exponent step. The cancellation rises by up to 1.0 dB from the first 4,096 symbols after the restore to the later window, while the re-convergence gear of 1,024 symbols and then the tracking step adapt.

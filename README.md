@@ -297,7 +297,7 @@ the RTL, unit by unit.
 ### Layout
 
 The whole design is far past the 40,000 cells that one layout run may take (its units have
-4,437 to 398,124 cells after layout), so `make pnr` synthesizes each unit on its own and lays
+4,469 to 399,441 cells after layout), so `make pnr` synthesizes each unit on its own and lays
 it out from the same `syn/config.mk` and `syn/abt_top.sdc`. The SDC gives every unit port 30 %
 of the period as input or output delay in place of the neighbouring units, and 125 ps as the
 minimum delay. A unit without `pclk_i` gets a virtual APB clock. The APB ports are timed at
@@ -312,30 +312,31 @@ unit fails on any router DRC or antenna fault, negative setup, hold, recovery or
 slack, slew or capacitance violation, or a figure that is missing from the flow's reports, and
 `syn/pnr_check.py` writes its row to `build/pnr/<unit>/check.txt`.
 
-Each row names the commit whose RTL it was laid out from, with `make pnr-<unit> THREADS=2`
-and the layout settings of this tree. The rows of be2b180 were laid out in this tree, whose RTL
-is that of be2b180 (their `rtl_commit.txt` names the commit of this tree at the time). A unit
-whose RTL was changed after be2b180 was laid out in a checkout of the commit that carries its
-final RTL, with the Makefile, `tools/` and the layout settings of this tree copied in and the
-RTL and SDC of the commit left as they were, and was proved there. The layout time is the wall
-time of `make pnr-<unit>`, synthesis included, and the proof time that of `make eq-<unit>`, at
-two threads, or one for `u_ecsum`, `u_thp`, `u_regs` and `u_deskew`, on the shared machine,
-whose load average was 8 to 27 on its 8 cores during these runs.
+Each row names the commit whose RTL it was laid out from, with `make pnr-<unit>` and the
+layout settings of this tree, at three threads for `u_rxeq`, two for `u_xform`, `u_fbank`,
+`u_update`, `u_snap` and `u_ecsum`, and one for the others. Every row was laid out on the way to
+this tree, and no RTL line of a unit changed after its layout except a comment of the sequencer
+and two constants that the equalizer's package gained, which the update imports but does not
+use (`make eq` writes the files that differ to `compared.txt`). The layout time is the wall time of
+`make pnr-<unit>`, synthesis included, and the proof time that of `make eq-<unit>`, at two
+threads, or three for `u_rxeq` and one for `u_ecsum`, on the shared machine, whose load average
+was 9 to 67 on its 8 cores during these runs, with up to four layouts, a full `make test` and
+the `.ci/run` of this tree beside them.
 
-| unit | RTL | cells after layout | worst setup slack (ps) | worst hold slack (ps) | router DRC | result | layout (min) | proof (s) | worst setup path |
-|---|---|---|---|---|---|---|---|---|---|
-| `u_xform` | aea4db1 | 398,124 | 391.0 | 9.8 | 0 | passes | 9.8 | 166 | port `err_valid_i` to the error stage's block epoch (`u_errstage.block_epoch_q`) |
-| `u_fbank` (58 macros) | aea4db1 | 254,304 | 196.5 | 8.6 | 0 | passes | 18.6 | 139 | port `tx_spec_i` to port `sweep_o`, with no register between |
-| `u_update` (2 macros) | be2b180 | 231,220 | 219.0 | 7.1 | 0 | passes | 10.4 | 103 | port `sweep_i` to the constraint stream register of the launch (`u_launch.con_o`) |
-| `u_rxeq` | 3037af9 | 331,055 | 105.8 | 8.7 | 0 | passes | 21.0 | 946 | port `ctl_i` to an FFE tap of pair 3 (`u_ffe.tap_q`) |
-| `u_snap` (6 macros) | 5e0c7f5 | 71,375 | 563.6 | 16.7 | 0 | passes | 3.0 | 34 | port `win_req_i` to a register file of the store (`u_ram`) |
-| `u_ecsum` (3 macros) | 059b35f | 45,739 | 590.6 | 9.7 | 0 | passes | 9.9 | 52 | port `dc_fine_i` to the residual (`r_q`) |
-| `u_thp` | be2b180 | 40,424 | 522.4 | 7.0 | 0 | passes | 4.3 | 32 | precoder group sum (`v_hist_q` to `group_sum_q`) |
-| `u_regs` | be2b180 | 23,008 | 973.5 | 7.9 | 0 | passes | 1.2 | 13 | port `status_i` to the read data (`resp_rdata_q`) |
-| `u_deskew` | be2b180 | 11,869 | 1,105.9 | 8.1 | 0 | passes | 1.8 | 4 | FIFO write flag to port `soft_o` (`written_q`) |
-| `u_conv` | 9d436e3 | 11,803 | 327.8 | 9.5 | 0 | passes | 2.6 | 13 | port `r_i` to the gain product of pair 3 (`gen_pair[3].product_q`) |
-| `u_seq` | 9d436e3 | 4,686 | 555.8 | 9.8 | 0 | passes | 2.1 | 14 | port `cfg_i` to the AGC average flag (`agc_average_q`) |
-| `u_timing` | 9d436e3 | 4,437 | 484.9 | 9.4 | 0 | passes | 2.2 | 6 | port `timebase_i` to the frequency estimate (`estimate_q`) |
+| unit | RTL | cells after layout | worst setup slack (ps) | worst hold slack (ps) | recovery slack (ps) | removal slack (ps) | router DRC | result | layout (min) | proof (s) | worst setup path |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| `u_xform` | d240acf | 399,441 | 341.3 | 9.0 | 477.1 | 132.7 | 0 | passes | 48 | 645 | port `res_i` to the inverse flag of a path (`g_path[5].u_path.inverse_job`) |
+| `u_fbank` (58 macros) | 166d22c | 266,384 | 357.1 | 5.7 | 613.9 | 140.4 | 0 | passes | 40 | 721 | MAC product (`coef_re_q` to `high1_q`) |
+| `u_update` (2 macros) | d240acf | 259,840 | 27.1 | 6.0 | 700.3 | 76.8 | 0 | passes | 66 | 597 | port `sweep_i` to a width register of the capture measure (`u_snap.meas_done_width_q`) |
+| `u_rxeq` | 276f96d | 336,688 | 129.1 | 11.1 | 460.1 | 131.8 | 0 | passes | 50 | 1863 | FFE step to an FFE tap of pair 2 (`u_ffe.step_q` to `tap_q`) |
+| `u_snap` (6 macros) | ed15a4e | 71,922 | 790.4 | 5.4 | 998.4 | 50.1 | 0 | passes | 17 | 24 | port `abort_i` to a register file of the store (`u_ram`) |
+| `u_ecsum` (3 macros) | d94e9d0 | 48,037 | 583.7 | 8.7 | 1,488.4 | 83.1 | 0 | passes | 12 | 74 | port `dc_fine_i` to the residual (`r_q`) |
+| `u_thp` | e5e9380 | 40,537 | 491.4 | 6.1 | 1,082.9 | 65.0 | 0 | passes | 6 | 71 | precoder group sum (`v_hist_q` to `group_sum_q`) |
+| `u_regs` | e5e9380 | 22,705 | 889.6 | 8.0 | 1,520.3 | 12.1 | 0 | passes | 3 | 25 | port `status_i` to the read data (`resp_rdata_q`) |
+| `u_deskew` | e5e9380 | 12,239 | 1,139.2 | 9.8 | 1,542.6 | 57.3 | 0 | passes | 2 | 9 | FIFO write flag to port `soft_o` (`written_q`) |
+| `u_conv` | e5e9380 | 11,772 | 309.5 | 9.6 | 1,495.7 | 38.1 | 0 | passes | 2 | 18 | port `r_i` to the gain product of pair 2 (`gen_pair[2].product_q`) |
+| `u_seq` | 7912719 | 5,912 | 459.4 | 6.8 | 1,496.2 | 28.8 | 0 | passes | 7 | 16 | port `cfg_i` to the jump level of pair 2 (`u_freeze.g_pair[2].level_q`) |
+| `u_timing` | 7912719 | 4,469 | 358.3 | 9.0 | 1,575.3 | 62.4 | 0 | passes | 6 | 12 | port `timebase_i` to the frequency estimate (`estimate_q`) |
 
 Every net is routed in these units, with no router DRC or antenna fault. Hold is repaired a
 second time after the clock tree (`syn/post_cts.tcl`), because the first repair stops at its
@@ -369,12 +370,8 @@ from, so a change that should leave a unit's logic as it is can be checked again
 existing layout. The target writes both commits, and the RTL files that differ between them,
 to `build/pnr/<unit>/eq/compared.txt`.
 
-Every routed netlist in the table was proved equal to the RTL it was laid out from. Each but
-`u_ecsum` was also proved against the RTL of 3037af9, the newest of those commits, and that of
-`u_xform` against b99e09d, whose RTL of that unit is the same. The proof of `u_regs` does not
-check its clock crossings. `u_ecsum` reads its error delay line with an index that now folds
-past the last word, so its netlist of 059b35f is proved with unknowns taken as free, as every
-other unit's. The RTL of `u_conv`, `u_seq`, `u_rxeq`, `u_regs` and `u_timing` has changed
-since their rows (the AGC restart and mean, the freeze hold minimum and block MSE jump check,
-the s5.11 equalizer input, the polarity register and the timing restart in LISTEN), and those
-units have not been laid out or proved again (known issue pnr).
+Every routed netlist in the table was proved equal to the RTL of this tree (the sequencer
+against a tree whose `abt_seq_ctl.sv` differs by a comment), with unknowns of the reference
+taken as free. The proof of `u_regs` does not check its clock crossings. `u_update` keeps only
+27 ps of setup slack, on the path from its `sweep_i` port, which the SDC gives 30 % of the
+period outside the unit, into the capture measure of its store interface.
