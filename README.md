@@ -150,35 +150,31 @@ same runner through `--list`. It holds the 100 m master links at 5G and 2.5G, th
 link at 5G, the 5G slaves at +100, -100 and 0 ppm, the 2.5G slave at +100 ppm, the three trained
 retrain tests, the two trained cable swaps and the trained MSE jump, each on seeds 1 to 6 and
 ordered seed by seed. The four 5G slave tests of the test list are three configurations, because
-the 0 ppm slave runs there on seeds 1 and 3. The table gives the 24 slave runs of this tree, where
-a slave keeps the LISTEN equalizer taps of the pairs that trained there over its entry to AGC and
-the equalizer restarts a pair that stays untrained in EQ (the slave lines of `dv/regress.list`
-through the runner of `make regress` in several calls, at most three runs at a time, beside other
-runs), and
-all 78 runs of `make regress` on the RTL and
-benches of 738a55b, with four runs at a time beside the CI run and a synthesis run, where 75
-passed. The last column gives the run of 1ab80ab with three at a time, where 73 passed. Of the
-other tests of the list only seed 1 of the 100 m master links was run on this tree.
+the 0 ppm slave runs there on seeds 1 and 3. The table gives the 58 runs that `make regress`
+finished on the RTL of this tree, three at a time beside the `.ci/run` of this tree, before the
+run was stopped for time: every line on seeds 1 to 4, the masters and 5G slaves on seed 5 too.
+57 passed. The last columns give the other runs of these lines on today's branches, each on RTL
+whose logic is that of this tree for the units the line exercises as far as stated.
 
-| test | passes on this tree | failing seeds on this tree | passes on 738a55b | failing seeds on 738a55b | passes on 1ab80ab |
-|---|---|---|---|---|---|
-| `top_link_master_5g` | seed 1 passes | | 6 of 6 | none | 6 of 6 |
-| `top_link_master_2g5` | seed 1 passes | | 6 of 6 | none | 6 of 6 |
-| `top_link_master_short` | not run | | 6 of 6 | none | 6 of 6 |
-| `top_link_slave_p100` | 6 of 6 | none | 6 of 6 | none | 5 of 6 |
-| `top_link_slave_m100` | 6 of 6 | none | 6 of 6 | none | 5 of 6 |
-| `top_link_slave_0ppm` | 6 of 6 | none | 5 of 6 | 6 | 6 of 6 |
-| `top_link_slave_2g5_p100` | 6 of 6 | none | 5 of 6 | 6 | 6 of 6 |
-| `top_retrain_trained_100m_5g` | not run | | 6 of 6 | none | 6 of 6 |
-| `top_retrain_trained_10m_5g` | not run | | 6 of 6 | none | 6 of 6 |
-| `top_retrain_trained_100m_2g5` | not run | | 5 of 6 | 2 | 6 of 6 |
-| `top_cable_swap_trained_10m_5g` | not run | | 6 of 6 | none | 4 of 6 |
-| `top_cable_swap_trained_100m_2g5` | not run | | 6 of 6 | none | 6 of 6 |
-| `top_mse_jump_trained_10m_5g` | not run | | 6 of 6 | none | 5 of 6 |
+| test | passes on this tree | failing seeds | seeds not run | other runs |
+|---|---|---|---|---|
+| `top_link_master_5g` | 5 of 5 | none | 6 | |
+| `top_link_master_2g5` | 5 of 5 | none | 6 | |
+| `top_link_master_short` | 5 of 5 | none | 6 | |
+| `top_link_slave_p100` | 5 of 5 | none | 6 | 6 of 6 on the RTL of this tree (slave lines alone) |
+| `top_link_slave_m100` | 5 of 5 | none | 6 | 6 of 6, as above |
+| `top_link_slave_0ppm` | 5 of 5 | none | 6 | 6 of 6, as above |
+| `top_link_slave_2g5_p100` | 4 of 4 | none | 5, 6 | 6 of 6, as above |
+| `top_retrain_trained_100m_5g` | 4 of 4 | none | 5, 6 | 6 of 6 on 7912719, before the untrained-pair restart |
+| `top_retrain_trained_10m_5g` | 4 of 4 | none | 5, 6 | 6 of 6 on 7912719 |
+| `top_retrain_trained_100m_2g5` | 3 of 4 | 2 | 5, 6 | 5 of 6 on 7912719, seed 2 failing |
+| `top_cable_swap_trained_10m_5g` | 4 of 4 | none | 5, 6 | |
+| `top_cable_swap_trained_100m_2g5` | 4 of 4 | none | 5, 6 | |
+| `top_mse_jump_trained_10m_5g` | 4 of 4 | none | 5, 6 | 6 of 6 on 2abdbad, the freeze change alone |
 
-The failing seeds are listed in the known issues. With the present 2.5G restore schedule the
-2.5G retrain lines alone (`top_retrain_trained_100m_2g5`, seeds 1 to 6, two at a time) again
-passed 5 of 6, with seed 2 failing on pair 1's MSE.
+Seed 2 of the 2.5G retrain fails on a saturated output block of the filter bank in DATA, which
+meets that draw with or without the retrain (known issues, top_retrain_trained_100m_2g5_s2 and
+fbank_output_saturation).
 
 The tool that runs each step, and its version, is listed in [tools/README.rst](tools/README.rst).
 Failing tests that are accepted for now are listed in
