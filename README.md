@@ -102,30 +102,26 @@ JOBS slots are shared by the tests and the compile jobs of every build.
 
 ### CI time
 
-The whole `.ci/run` passed on a clean clone of commit 738a55b with an empty HOME in 2,970 s on
-8 cores, which misses the aim of half an hour. The machine was shared with a `make regress` run
-of four jobs and a synthesis run, and its one-minute load stood at 15 to 39 over the run (CI
-itself keeps about 16 processes busy). Coverage is counted from the start of the script, and the
-other targets ran beside it. An earlier run of 1efb65f, at a load of 14 to 72, took 4,170 s.
+`.ci/run` was started on a clean clone of commit c892a96, whose RTL and benches are those of
+this tree (only documents follow it), with an empty HOME on 8 cores, beside `make regress` with
+three jobs, at a one-minute load of 8 to 38. When this was written, after about 110 minutes,
+`lint` and `elab` had passed, `make test` had passed 239 tests and failed the two of the known
+issues (`top_parts_10m_5g_s1` and `top_link_master_5g_long_s1`), `make formal` had proved all 10
+proofs, and `make mutants` had killed 26 of the 30 rows of its table and found the other four
+resolved in `dv/mutants/survivors.csv` (see `doc/mutants.rst`). `make coverage` was still
+running the top-level tests under Verilator, with every bench built and no test failed, so its
+line, branch and cover-point figures and the time of each target are not given here (known
+issue ci_time). An earlier attempt on 7b4066f failed in `make coverage`, because a build of an
+attempt stopped just before it had left an invalid precompiled header in the same folder, and
+in `make mutants` on a row whose line a comment above had moved.
 
-| target | seconds |
-|---|---|
-| `lint` | 9 |
-| `elab` | 1 |
-| `test` | 1,775 |
-| `formal` | 292 |
-| `mutants` | 36 |
-| `coverage` | 2,969 |
-| whole run | 2,970 |
-
-In that run `make test` passed 214 tests and failed the one of the known issues
-(`top_parts_10m_5g_s1`), `make formal` proved all 10 proofs, `make mutants` killed 26 of the 30
-rows of its table and found the other four resolved in `dv/mutants/survivors.csv` (see
-`doc/mutants.rst`), and `make coverage` measured 97.24 % of lines (1,164 of 1,197) and 95.56 %
-of branches (1,464 of 1,532) with every cover point hit.
+The last complete run, of 738a55b, passed in 2,970 s (lint 9 s, elab 1 s, test 1,775 s, formal
+292 s, mutants 36 s, coverage 2,969 s beside the others) at a load of 15 to 39, with 97.24 % of
+lines (1,164 of 1,197) and 95.56 % of branches (1,464 of 1,532) and every cover point hit.
 
 The coverage run is bound by the top-level bench, whose single build took 821 s and whose 81
-tests took 16,583 s of Verilator time over the 8 slots (the longest 961 s). The unit benches
+tests took 16,583 s of Verilator time over the 8 slots (the longest 961 s) in the run of 738a55b.
+It now runs 98 top-level tests. The unit benches
 build in a few minutes and run their tests in seconds. The end of the coverage report gives the
 seconds of every bench.
 
