@@ -102,20 +102,31 @@ JOBS slots are shared by the tests and the compile jobs of every build.
 
 ### CI time
 
-`.ci/run` was started on a clean clone of commit c892a96, whose RTL and benches are those of
-this tree (only documents follow it), with an empty HOME on 8 cores, beside `make regress` with
-three jobs, at a one-minute load of 8 to 38. When this was written, after about 110 minutes,
-`lint` and `elab` had passed, `make test` had passed 239 tests and failed the two of the known
-issues (`top_parts_10m_5g_s1` and `top_link_master_5g_long_s1`), `make formal` had proved all 10
-proofs, and `make mutants` had killed 26 of the 30 rows of its table and found the other four
-resolved in `dv/mutants/survivors.csv` (see `doc/mutants.rst`). `make coverage` was still
-running the top-level tests under Verilator, with every bench built and no test failed, so its
-line, branch and cover-point figures and the time of each target are not given here (known
-issue ci_time). An earlier attempt on 7b4066f failed in `make coverage`, because a build of an
+The whole `.ci/run` passed on a clean clone of commit c892a96, whose RTL and benches are those
+of this tree (only documents follow it), with an empty HOME in 6,815 s on 8 cores, which misses
+the aim of half an hour by far. The machine was shared with `make regress` of three jobs for
+most of the run, at a one-minute load of 7 to 38.
+
+| target | seconds |
+|---|---|
+| `lint` | 69 |
+| `elab` | 6 |
+| `test` | 4,601 |
+| `formal` | 394 |
+| `mutants` | 70 |
+| `coverage` | 6,813 |
+| whole run | 6,815 |
+
+In that run `make test` passed 239 tests and failed the two of the known issues
+(`top_parts_10m_5g_s1` and `top_link_master_5g_long_s1`), `make formal` proved all 10 proofs,
+`make mutants` killed 26 of the 30 rows of its table and found the other four resolved in
+`dv/mutants/survivors.csv` (see `doc/mutants.rst`), and `make coverage` measured 97.36 % of
+lines (1,180 of 1,212) and 95.58 % of branches (1,472 of 1,540) with every cover point hit and
+no problem. An earlier attempt on 7b4066f failed in `make coverage`, because a build of an
 attempt stopped just before it had left an invalid precompiled header in the same folder, and
 in `make mutants` on a row whose line a comment above had moved.
 
-The last complete run, of 738a55b, passed in 2,970 s (lint 9 s, elab 1 s, test 1,775 s, formal
+The run of 738a55b passed in 2,970 s (lint 9 s, elab 1 s, test 1,775 s, formal
 292 s, mutants 36 s, coverage 2,969 s beside the others) at a load of 15 to 39, with 97.24 % of
 lines (1,164 of 1,197) and 95.56 % of branches (1,464 of 1,532) and every cover point hit.
 
@@ -203,7 +214,7 @@ Failing tests that are accepted for now are listed in
 | snapshot round trip, agreement of the lowest partition | none | 55.2 to 56.3 dB with the row shifts, the stored taps 56.4 to 58.0 dB and the restore transform 57.1 to 62.5 dB | `make test` (`canceller_snap_5g_s1`, `_2g5_s2`, `_full_5g_s3`, `_one_5g_s4`) |
 | snapshot capture at 5G, 56 partitions, loops frozen | none (28 blocks planned) | 1,792 cycles (28.0 blocks) | `make test` (`canceller_snap_lead_full_5g_s5`) |
 | snapshot capture at 5G, 56 partitions, boundary to done | none | 1,986 cycles (31.0 blocks), 1,988 in the link | `make test` (`canceller_snap_lead_full_5g_s5`, `top_snap_window_busy_s1`) |
-| line and branch coverage of the RTL | at least 90 % | 96.86 % of lines (1,143 of 1,180), 94.75 % of branches (1,427 of 1,506), every cover point hit, the tests of the known issues skipped and none failing | `make coverage` |
+| line and branch coverage of the RTL | at least 90 % | 97.36 % of lines (1,180 of 1,212), 95.58 % of branches (1,472 of 1,540), every cover point hit, the tests of the known issues skipped and none failing | `make coverage` |
 
 Slicer SNR of the block, of the double-precision model and of the model in the equalizer's
 formats, both started from the block's captured state and fed the same converter samples
