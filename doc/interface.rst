@@ -281,8 +281,10 @@ high in every symbol slot from the end of reset (every cycle at 5G, every
 second cycle at 2.5G). Soft values and codes are valid in cycles with the
 strobe. Slots that carry no received symbol have code 0 and soft value 0. They
 follow reset, and they follow the restart of the receive pipeline on entry to
-LISTEN and AGC for about 40 strobes at 5G and 50 at 2.5G (link dumps of
-``top_link_master_5g_s1`` and ``top_link_slave_2g5_p100_s4``).
+LISTEN and AGC: counting strobes from the first cycle in which
+``link_state_o`` shows LISTEN or AGC, a pair's last empty slot comes on strobe
+46 at 5G and 55 at 2.5G, plus that pair's ``DESKEW`` delay in symbols. A stop
+within those strobes lets them run on into IDLE.
 ``pcs_rx_valid_o`` rises two cycles after ``link_state_o`` enters DATA and
 falls two cycles after it leaves DATA.
 
@@ -532,8 +534,9 @@ rate, echo partitions and role from the registers. With a valid snapshot whose
 header matches them, the block goes to RESTORE, checks every record and loads
 the set, then enters DATA. A restore either loads the whole set or refuses.
 A refusal raises the restore-refused interrupt and falls back to full training.
-When the snapshot is valid, fast retrain raises ``pcs_rx_valid_o`` within 4 us
-of the request, which is 1,536 cycles at 5G and 1,600 cycles at 2.5G. By the
+When the snapshot is valid and the modes are unchanged, fast retrain raises
+``pcs_rx_valid_o`` within 1,536 cycles of the request at 5G and within 1,600
+cycles (4 us) at 2.5G. By the
 sequencer's budget it takes at most 1,282 cycles at 5G and 1,538 at 2.5G,
 whatever the block phase of the request and the number of echo partitions.
 
@@ -552,8 +555,10 @@ post-restore check or a retrain request that cannot restore). The block
 invalidates the snapshot on entry to that state, and ``STATUS.SNAP_VALID``
 reads zero from then on. The records stay readable
 through the window. A retrain request in the new training before its first
-capture therefore finds no valid snapshot, and the block falls back to full
-training with the fallback interrupt and without entering RESTORE. A stop
+capture with the modes unchanged therefore finds no valid snapshot, and the
+block falls back to full training with the fallback interrupt and without
+entering RESTORE; with rate, partitions or role changed it spends one block in
+RESTORE and is refused, valid snapshot or not (Ordering). A stop
 keeps the snapshot valid in IDLE until the next start command. A set that
 software writes back through the window and validates with its mark is
 restored as written, so software must write back only a set of the running
@@ -611,15 +616,16 @@ Where two requests can meet on one resource, the outcome is as follows.
      - the capture is aborted and the snapshot is left invalid; the block spends
        one block in RESTORE, raises the restore-refused and fallback interrupts
        and starts full training in the new mode
-   * - Retrain request with a valid snapshot, rate, partitions or role changed
+   * - Retrain request with rate, partitions or role changed, whether or not
+       a snapshot is valid
      - one block in RESTORE without reading the snapshot, then the
        restore-refused and fallback interrupts and full training in the new
        mode, which invalidates the snapshot
    * - Start command in IDLE, or a fallback, with a valid snapshot
      - the snapshot is invalidated on entry to LISTEN or AGC, and
-       ``STATUS.SNAP_VALID`` clears; a retrain request before the first
-       capture of the new training falls back to full training without
-       entering RESTORE
+       ``STATUS.SNAP_VALID`` clears; a retrain request with the modes
+       unchanged before the first capture of the new training falls back to
+       full training without entering RESTORE
    * - Retrain request during RESTORE
      - ignored; the restore runs to its end
    * - Retrain request after a restore, before its MSE check passes

@@ -165,7 +165,8 @@ cannot end the new LISTEN. The deskew delays are kept, and software writes
 them again before training. The snapshot store invalidates the snapshot on
 ``pipe_restart`` (snapshot store note, Validity), so a retrain request in the
 new training before its first capture falls back again (case 5 under Fast
-retrain).
+retrain), or, with the modes changed, is refused after one block in RESTORE
+(case 2).
 
 Modes
 -----
@@ -547,8 +548,8 @@ after 385 cycles and four after 513, 12 cycles after the last stage. The count
 follows ``timebase_o.rate``.
 
 The fast retrain must put the link back in service (``pcs_rx_valid_o``) within
-4 us of the request, which is 1,536 cycles at 5G by the requirement's own
-figure and 1,600 cycles at 2.5G. The
+1,536 cycles of the request at 5G, the requirement's own figure, and within
+1,600 cycles (4 us) at 2.5G. The
 restore runs from ``snap_restore_o`` in the first cycle of RESTORE to
 ``snap_pass_i`` as the snapshot store note (Load) gives it, and
 ``pcs_rx_valid_o`` follows the DATA entry by two cycles (deskew note).
