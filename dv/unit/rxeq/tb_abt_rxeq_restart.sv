@@ -1,11 +1,11 @@
-// Testbench of the equalizer's restart of a pair that reproduces its own decisions, and of its turn of an inverted pair, seen at the ports.
+// Testbench of the equalizer's restart of a pair that reproduces its own decisions or stays untrained, and of its turn of an inverted pair, seen at the ports.
 module tb_abt_rxeq_restart;
 
   import abt_pkg::*;
 
   localparam int MaxSymbols = 320000;
   localparam int MainTap = abt_rxeq_pkg::FFE_MAIN;
-  localparam int RefWords = 17;
+  localparam int RefWords = 19;
   localparam int DoneTolerance = 64;  // advances between the model's and the block's done
   localparam int RestartTolerance = 32;  // advances between the model's and the block's restart
   localparam int FfeStepLimit = 8;  // s1.14 LSB that a tracking pair may move in two cycles
@@ -37,10 +37,13 @@ module tb_abt_rxeq_restart;
   int back_at;
   int model_done;  // advances of EQ to the model's last load, before and after the restart
   int model_restart;
+  int model_restart_again;  // the second restart of an untrained pair, or -1
   int model_done_again;
   int pair;  // the pair whose input is cut, or whose FFE is loaded negated
   int loads_owed;
   bit turn_mode;
+  bit untrained_mode;  // the pair sees noise alone, and its input is cut in one window
+  int thaw_at;  // input symbol at which the untrained pair's freeze ends
 
   function automatic int ref_word(int index);
     return int'(ref_mem[index]);
@@ -179,6 +182,7 @@ module tb_abt_rxeq_restart;
   int restart_count[NUM_PAIRS] = '{default: 0};
   int restart_cycle[NUM_PAIRS];
   int restart_advance[NUM_PAIRS];
+  int restart_again_advance = -1;  // second restart of the selected pair
   logic [7:0] done_hist = '0;  // start_done_o of the last eight cycles, newest in bit 0
   logic [7:0] done_at_restart;
   int done_rises = 0;
@@ -244,6 +248,7 @@ module tb_abt_rxeq_restart;
                 dfe_step_at_restart[q] = largest_dfe_step(q);
               end
             end
+            if (restart_count[p] == 2 && p == pair) restart_again_advance = eq_advances;
             $display("pair %0d restarted at cycle %0d, EQ advance %0d, start done %b (newest last)",
                      p, cycle, eq_advances, {done_hist[6:0], start_done});
           end
@@ -269,6 +274,15 @@ module tb_abt_rxeq_restart;
       ffe_qq <= ffe_q;
       dfe_q <= dfe_taps;
       dfe_qq <= dfe_q;
+    end
+  end
+
+  // WINDOW LOG
+  // The selected pair's window means and MSE at the window ends, for the log only
+  always @(negedge clk) begin
+    if (rst_n && in_eq && u_rxeq.lock_corr_valid[pair]) begin
+      $display("pair %0d window end at EQ advance %0d: mean of y a %0.4f levels, MSE %04h", pair,
+               eq_advances, real'($signed(u_rxeq.lock_corr[pair])) / 16.0, mse[pair]);
     end
   end
 
@@ -306,6 +320,10 @@ module tb_abt_rxeq_restart;
   task automatic find_offsets(bit [NUM_PAIRS-1:0] inverted);
     for (int p = 0; p < NUM_PAIRS; p++) begin
       int found = OffsetLow - 1;
+      if (untrained_mode && p == pair) begin
+        offset[p] = 0;
+        continue;
+      end
       for (int r = OffsetLow; r < OffsetHigh; r++) begin
         int miss = 0;
         for (int k = CheckFrom; k < CheckFrom + OffsetLen; k++) begin
@@ -376,6 +394,9 @@ module tb_abt_rxeq_restart;
     pair             = ref_word(7);
     loads_owed       = ref_word(11);
     turn_mode        = ref_word(16) == 2;
+    untrained_mode   = ref_word(16) == 3;
+    model_restart_again = ref_word(17);
+    thaw_at          = ref_word(18);
     cycle_limit      = n_symbols + 4000;
     $display("%0d symbols, vector seed %0d, pair %0d cut at %0d and back at %0d", n_symbols,
              vec_seed, pair, cut_at, back_at);
@@ -443,14 +464,24 @@ module tb_abt_rxeq_restart;
     end
     $display("EQ entered at input symbol %0d", in_index);
 
+    // The untrained pair is frozen, as the model's is, until shortly after its input is cut.
+    if (untrained_mode) begin
+      ctl.freeze[pair] = 1'b1;
+      wait (in_index >= thaw_at);
+      @(negedge clk);
+      ctl.freeze[pair] = 1'b0;
+      $display("pair %0d thawed at input symbol %0d", pair, in_index);
+    end
+
     wait (in_index >= n_symbols - 64);
     @(negedge clk);
     last_out = int'(out_count) - 8;
 
     // RESTART AT THE PORTS
     // Exactly one restart, of the pair whose input was cut, at the window end where the model
-    // restarted it. The FFE taps of a restart are written as a load writes them, so the restart
-    // cycle lies load_latency cycles ahead of the first cycle that shows them.
+    // restarted it, or two of the untrained pair. The FFE taps of a restart are written as a
+    // load writes them, so the restart cycle lies load_latency cycles ahead of the first cycle
+    // that shows them.
     for (int p = 0; p < NUM_PAIRS; p++) begin
       if (p != pair || turn_mode) begin
         check(restart_count[p] == 0, $sformatf("pair %0d restarted %0d times", p, restart_count[p]));
@@ -459,7 +490,10 @@ module tb_abt_rxeq_restart;
         check(turn_count[p] == 0, $sformatf("pair %0d turned %0d times", p, turn_count[p]));
       end
     end
-    if (!turn_mode) begin
+    if (untrained_mode) begin
+      check(restart_count[pair] == 2, $sformatf("pair %0d restarted %0d times, twice expected", pair,
+                                                restart_count[pair]));
+    end else if (!turn_mode) begin
       check(restart_count[pair] == 1, $sformatf("pair %0d restarted %0d times, once expected", pair,
                                                 restart_count[pair]));
     end
@@ -487,6 +521,16 @@ module tb_abt_rxeq_restart;
       end
     end
 
+    // The untrained count starts again at the restart by the correlation rule, so the pair
+    // restarts once more where the model's count reaches its fourth untrained window end.
+    if (untrained_mode && restart_count[pair] >= 2) begin
+      diff = restart_again_advance - model_restart_again;
+      $display("second restart of pair %0d at EQ advance %0d, model %0d (%0d)", pair,
+               restart_again_advance, model_restart_again, diff);
+      check(diff >= -RestartTolerance && diff <= RestartTolerance, $sformatf(
+            "second restart %0d advances from the model's window end", diff));
+    end
+
     // TURN AT THE PORTS
     // Exactly one turn, at the first window end: the FFE negated, saturating at the top code,
     // within the LMS steps of one cycle, and the DFE kept. The start is not yet done then.
@@ -510,8 +554,12 @@ module tb_abt_rxeq_restart;
     // START OWED AGAIN
     // Done rises after the eight loads, falls in the restart cycle and rises again only once the
     // restarted pair has had its passes again.
-    // With a solve in flight at the restart, done rises once, after the owed passes.
-    if (model_done >= 0) begin
+    // With a solve in flight at the restart, done rises once, after the owed passes. The
+    // untrained pair is restarted before its passes are given, so done never rises.
+    if (untrained_mode) begin
+      check(done_rises == 0, $sformatf("start_done_o rose %0d times, never expected", done_rises));
+      check(start_done === 1'b0, "start_done_o high at the end");
+    end else if (model_done >= 0) begin
       check(done_rises == 2 && done_falls == 1, $sformatf(
             "start_done_o rose %0d and fell %0d times, 2 and 1 expected", done_rises, done_falls));
       if (done_rise_advance[0] >= 0) begin
@@ -526,7 +574,7 @@ module tb_abt_rxeq_restart;
             "start_done_o rose %0d and fell %0d times, 1 and 0 expected", done_rises, done_falls));
       check(done_rise_advance[0] > model_restart, "start_done_o rose before the restart");
     end
-    if (done_rises >= 1) begin
+    if (done_rises >= 1 && !untrained_mode) begin
       last_rise = done_rise_advance[(done_rises > 1) ? 1 : 0];
       diff = last_rise - model_done_again;
       $display("done after the restart at EQ advance %0d, model %0d (%0d)", last_rise,
@@ -534,17 +582,19 @@ module tb_abt_rxeq_restart;
       check(diff >= -DoneTolerance && diff <= DoneTolerance, $sformatf(
             "done after the restart %0d advances from the model", diff));
     end
-    check(start_done === 1'b1, "start_done_o low at the end");
+    if (!untrained_mode) check(start_done === 1'b1, "start_done_o low at the end");
 
     // DECISIONS
     // The other pairs follow the partner throughout. The cut pair follows it up to the cut and
     // again once it has trained from the unit impulse. The turned pair decides inverted up to
-    // the turn and the right way up from shortly after it.
+    // the turn and the right way up from shortly after it. The untrained pair follows nothing.
     find_offsets(turn_mode ? NUM_PAIRS'(1 << pair) : '0);
     for (int p = 0; p < NUM_PAIRS; p++) begin
       if (p == pair && turn_mode) begin
         check_decisions(p, CheckFrom, eq_entry + model_restart - CutMargin - 64, 1'b1);
         check_decisions(p, eq_entry + model_restart + RetrainLen, last_out);
+      end else if (p == pair && untrained_mode) begin
+        $display("pair %0d: noise alone, decisions not checked", p);
       end else if (p == pair) begin
         check_decisions(p, CheckFrom, cut_at - CutMargin - 64);
         check_decisions(p, back_at + RetrainLen, last_out);
