@@ -315,3 +315,26 @@ def test_a_slave_keeps_only_the_pairs_that_trained_in_listen():
         assert eq.ffe[p, rxeq.FFE_MAIN + 1] == 0.1 and eq.dfe[p, 0] == 0.2
     assert np.array_equal(eq.ffe[2], UNIT) and np.all(eq.dfe[2] == 0.0)
     assert np.all(eq.mse == 0.0)
+
+
+def test_a_restart_by_the_mean_starts_the_untrained_count_again():
+    # pair 1 sees loud noise, but its line is dead for most of window 3, whose end restarts it by
+    # the mean at a low MSE
+    eq = equalizer()
+    x = partner_input(7, 8 * WINDOW)
+    x[1] = np.floor(np.random.default_rng(17).normal(0.0, 2.0, x.shape[1]) * 2048) / 2048
+    x[1, 2 * WINDOW + 1024 : 3 * WINDOW + 64] = 0.0
+    enter_eq(eq)
+    counts = []
+    for start in range(0, x.shape[1], 64):
+        windows = len(eq.lock_means)
+        eq.block(x[:, start : start + 64], NO_DATA)
+        if len(eq.lock_means) > windows:
+            counts.append(int(eq.lock_untrained[1]))
+
+    restarts = [(symbol, pair, mean) for symbol, pair, action, mean in eq.lock_events if action == "restart"]
+    assert [(symbol, pair) for symbol, pair, _ in restarts] == [(3 * WINDOW, 1), (7 * WINDOW, 1)]
+    assert restarts[0][2] < rxeq.LOCK_CORR_MIN
+    # two untrained windows before the restart by the mean do not count towards the next one
+    assert counts == [1, 2, 0, 1, 2, 3, 0, 1]
+    assert all(action != "turn" for _, _, action, _ in eq.lock_events)
