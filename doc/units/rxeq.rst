@@ -1439,6 +1439,38 @@ of ``top_link_slave_p100_s4``, restarted on AGC entry, read -0.3, -1.2 and
 -2.9 dB at EQ blocks 0, 256 and 512 before it followed the partner), which
 is why one window end is not enough.
 
+The count of a pair is cleared in the block (``abt_rxeq_lock``) and in the
+model (``dv/model/abt_rxeq.py``) alike:
+
+* at the window end of a restart of an untrained pair,
+* at every window end where ``mse_o`` is under 0xC000. A restart by the mean
+  and a turn both need ``mse_o`` under 0x4000 at their window end, so the
+  count is zero after either, although neither action clears it itself,
+* when the state leaves EQ (``run_i`` low), so every count runs from the
+  entry to EQ. The model clears its counts on that entry.
+
+``rxeq_restart_untrained_between_s4`` places a restart by the mean between
+untrained windows. Pair 1 sees noise alone (2.0 rms in units of ``eq_i``)
+and is frozen from the entry to EQ, so ``mse_o`` reads 0xEA5B and 0xE3C1 at
+the first two window ends. Its input is cut 64 symbols into the third window
+and the freeze ends 256 symbols later. The DFE then starts from zero behind
+a dead line and locks onto constant decisions, and at the third window end
+``mse_o`` is 0x000A with a mean of zero, so the pair restarts by the mean.
+We froze the pair because a DFE that had adapted on the noise settled
+differently in the block and in the model (0x4D9A against 0.0 at that
+window end), and the block then did not act. The noise returns 64 symbols after
+the restart, the count runs 1, 2 and 3 at window ends 4 to 6, and the pair
+restarts again at window end 7. Both restarts come one advance after the
+model's window ends, the other pairs decide every symbol right and
+``start_done_o`` stays low, as in the model, because the noise pair never
+gets its passes. A count kept through the third window end would restart
+the pair at window end 5 instead. Mutant ``m36`` does that and fails the
+test there (EQ advance 40,961), and a model changed the same way fails
+``gen_restart_vectors.py``, whose expected restarts are those of this
+section. ``model_rxeq_lock`` makes the same check on the model alone. The
+test passes in the simulator (``make test``) and under Verilator (``make
+coverage``), which give the same window means and MSE.
+
 Both actions are taken in the cycle after the window end and only while
 the state is still EQ. In the cycle of a restart ``start_done_o`` is held
 low as well, so an EQ exit cannot meet it. A restart wins over a turn in
