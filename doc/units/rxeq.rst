@@ -810,6 +810,14 @@ Port             Dir   Function
 ``done_o``       out   the window is over (also after reset)
 ================ ===== ===============================================================
 
+``index_i`` must stay under 288 (``ID_LAGS``), because the read of a larger
+index is not defined, and the elaboration check (``make elab``) marks the
+read for that reason. The solver's read slot is clamped to 287, so no larger
+index reaches the port in operation, and ``a_read_in_range`` checks the index
+whenever ``done_o`` is high. We left the read unfolded, because a fold as in
+``abt_ecsum`` would add logic for indices that never occur, and the check
+still marked such a read when we tried it.
+
 The taps carry 16 fraction bits because with 14 the start of pair 3 on the
 10 m channel came out 1.4 dB worse than with floating-point taps. The
 residual sum takes their top 15 bits (s3.11).
