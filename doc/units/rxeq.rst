@@ -1472,8 +1472,9 @@ restarts again at window end 7. Both restarts come one advance after the
 model's window ends, the other pairs decide every symbol right and
 ``start_done_o`` stays low, as in the model, because the noise pair never
 gets its passes. A count kept through the third window end would restart
-the pair at window end 5 instead. Mutant ``m36`` does that and fails the
-test there (EQ advance 40,961), and a model changed the same way fails
+the pair at window end 5 instead. A copy of the RTL with that fault (a
+deliberate test bug, run by hand and not kept) fails the test there (EQ
+advance 40,961), and a model changed the same way fails
 ``gen_restart_vectors.py``, whose expected restarts are those of this
 section. ``model_rxeq_lock`` makes the same check on the model alone. The
 test passes in the simulator (``make test``) and under Verilator (``make
