@@ -50,8 +50,10 @@ The output IFFTs use the fine output, which keeps those two bits. The bank
 sweep is an independent implementation of the filter bank note, block-floating
 output included. Each TX spectrum is stored rounded half up by one bit and
 saturated to 14 bits at both ends, with its exponent raised by 1. Each pair's
-output shift is predicted from the width of its previous block's largest sum,
-and restarts at 8 after reset or a block sent as zero. At 2.5G the echo
+output shift is predicted from the width of its previous block's largest sum
+and from the slow level of its block peaks, and restarts at 8 after reset or a
+block sent as zero. ``dv/model/fbank_exp_study.py`` applies other shift rules
+to the same sums over long runs (filter bank note, Sudden peaks). At 2.5G the echo
 partitions below ``ceil(echo_parts / 2)`` and the NEXT partitions at delay 0
 are active, so both rates cover the same cable span.
 

@@ -76,41 +76,122 @@ Output exponent
 ---------------
 
 The output spectra are block floating. Each receive pair gets its own shift
-``s`` per block, predicted from the previous block of that pair, so that the
-previous block's largest sum would leave with one spare bit:
+``s`` per block. The shift is fixed when the block's first slot enters the sum,
+before any of its sums is known, so it is predicted from the blocks before it
+in two ways, and the larger shift is taken:
 
-* ``w`` is the width of the largest sum of the previous block, the smallest
-  ``w`` for which every real and imaginary sum ``v`` of its 64 slots satisfies
-  ``-2^(w-1) <= v < 2^(w-1)``. It is taken on the exact 32-bit sums, before
-  rounding and saturation.
-* ``s = min(max(w + b_prev - b - 15, 0), 16)``, where ``b = e_max - 9`` is the
-  sum LSB exponent of this block and ``b_prev`` that of the previous block.
-* After reset, and after a block whose output was forced to zero because the
-  coefficients were not yet written, the shift is 8. This gives ``e_max - 1``,
-  the exponent of a full-scale sum.
+* From the previous block, so that its largest sum would leave with one spare
+  bit. ``w`` is the width of the largest sum of the previous block, the
+  smallest ``w`` for which every real and imaginary sum ``v`` of its 64 slots
+  satisfies ``-2^(w-1) <= v < 2^(w-1)``. It is taken on the exact 32-bit sums,
+  before rounding and saturation. This gives ``s_peak = w + b_prev - b - 15``,
+  where ``b = e_max - 9`` is the sum LSB exponent of this block and ``b_prev``
+  that of the previous block.
+* From the level ``L``, a slow average of log2 of the block peaks, so that a
+  peak 1.25 bits (2.4 times) above the level still fits. This gives
+  ``s_level = floor(L + 1.25) - b - 14``.
 
-A block whose peak more than doubles over the previous one saturates, and the
-next block takes a larger exponent from the unsaturated sums. Blocks are
-counted in sweep order, so a pipeline restart does not reset the prediction.
-On the 100 m reference channel the output exponent settles between -2 and 0,
-where a fixed ``e_max - 1`` gave 2. The output IFFTs keep two more bits of
-the result (see the transform note), so the estimate reaches the canceller sum
-with an LSB of 1/8 to 1/2 ADC LSB.
+Then ``s = min(max(s_peak, s_level, 0), 16)``, where ``s_level`` is left out
+while the level is not set. After reset, and after a block whose output was
+forced to zero because the coefficients were not yet written, the shift is 8
+and the level is cleared. A shift of 8 gives ``e_max - 1``, the exponent of a
+full-scale sum. Blocks are counted in sweep order, so a pipeline restart does
+not reset the prediction.
+
+The level is kept in fixed point:
+
+* The peak ``P`` of a block is the largest of ``v`` (for ``v >= 0``) and
+  ``-v - 1`` (for ``v < 0``) over its 128 sums, so ``w`` is the bit length of
+  ``P`` plus 1.
+* Its log ``g``, in eighths of a bit, is ``8 (k + b) + m``, where ``k`` is the
+  position of the leading one of ``P`` and ``m`` the three bits below it, with
+  zeros below bit 0. ``P = 0`` gives ``g = 8 (b - 1)``.
+* ``L`` is held in units of 2^-7 bit. The first ``g`` after the level was
+  cleared sets ``L = 16 g``, and every later one adds
+  ``floor((16 g - L) / 16)``.
+* A block's ``g`` enters the level in the cycle after the next block starts,
+  so the shift of block ``n`` takes the peak of block ``n - 1`` into
+  ``s_peak`` and those up to block ``n - 2`` into the level.
+* ``s_level = floor((L + 160) / 128) - b - 14``.
+
+On the 100 m reference channel the output exponent settles between -1 and 0,
+where a fixed ``e_max - 1`` gave 2. The output IFFTs keep two more bits of the
+result (see the transform note), so the estimate reaches the canceller sum
+with an LSB of 1/4 to 1/2 ADC LSB.
+
+Sudden peaks
+------------
 
 A saturated slot is not harmless in DATA. Its error spreads over the whole
 estimate block after the output IFFT, and the equalizer sees it as a burst of
-residual echo. In ``top_retrain_trained_100m_2g5_s2`` one block of pair 1
-saturated in one slot (shift 5) about 670 blocks after the first entry to DATA, the only
-saturation after training in that run. In a run of the same draw without the
-retrain request, pair 1's ``r`` carried 9.0 to 9.9 ADC LSB rms of residual
-over that block against 0.4 to 0.7 LSB rms before and after, and in both runs
-the MSE jump check froze the pair for a hold (known issues,
-fbank_output_saturation). One more spare bit is no cure, because the output
-step then limits the estimate: with a peak target of 14 in the reference model
-``canceller_resolution`` gave 54.5 to 55.6 dB at 5G and 53.9 to 54.7 dB at
-2.5G instead of the ceilings below (run by hand, not in the test list). A
-copy of the RTL with that target saturated nothing after training on the same
-draw, and pair 1 did not freeze.
+residual echo. With ``s_peak`` alone, a block saturates when its peak grows
+by more than 2 to 4 times over the previous block, depending on where the
+previous peak lay in its width range.
+
+Such a block is no change of level. The output peak of a block is its largest
+bin, and the bins of a random TX block scatter in magnitude while the block's
+power hardly moves. With ``s_peak`` alone, one slot of pair 1 saturated in
+``top_retrain_trained_100m_2g5_s2`` (shift 5) about 670 blocks after the
+first entry to DATA. A probe of that run (a copy of the testbench, not kept)
+found the rms of pair 1's sums at 270,000 to 340,000 in that block and the
+ten before it. The block before had its peak at 1.9 times its rms (514,864),
+and the saturated block had one bin at 3.9 times its rms (1,162,349), carried
+entirely by partition E0, the newest TX spectrum. The saturated block put 9.0
+to 9.9 ADC LSB rms of residual into pair 1's ``r``, against 0.4 to 0.7 LSB
+rms before and after, and the MSE jump check froze the pair for 11 blocks.
+
+The level follows the typical peak, so one low block no longer lowers the next
+shift, while ``s_peak`` still follows a rising level within one block. We
+weighed these other ways:
+
+* A second spare bit on ``s_peak`` alone (a peak target of 14) also removes
+  the saturation, but costs about 5 dB of the estimate's ceiling.
+* The largest width of the last two blocks still saturates, and that of the
+  last four blocks costs about twice the ceiling of the level.
+* A second spare bit where the previous peak lies in the top eighth of its
+  width range, or for some blocks after a saturated one, leaves saturated
+  blocks.
+* The newest TX spectrum, which carries most of a sudden peak, enters the
+  sweep slot by slot with the sums, so its peak is known only after the shift
+  is fixed.
+* A sum that overflows cannot be rescaled later, because the output IFFT takes
+  one exponent per block with its first slot, and a wider output word would
+  widen the transform unit's inputs.
+
+``dv/model/fbank_exp_study.py`` runs the bit-true TX FFT and filter bank sums
+of the model with the channel's own responses as coefficients for 16,384
+blocks per pair, with TX like DATA (uniform codes over the 10-bit range) or
+like training (PAM2 at the training level), and applies each rule to the same
+sums. Its output is kept in ``dv/model/fbank_exp_study.txt``. The table gives
+the saturated blocks of the four pairs after the first 12 blocks, and the
+lowest ceiling of the four pairs.
+
+========= ==== ===== ============== ============== ============== ==============
+Channel   Rate TX    ``s_peak``     With the level Peak target 14 Last 4 widths
+                     alone
+========= ==== ===== ============== ============== ============== ==============
+100 m     5G   DATA  0, 59.8 dB     0, 59.8 dB     0, 54.7 dB     0, 58.4 dB
+100 m     2.5G DATA  5, 58.9 dB     0, 59.2 dB     0, 53.9 dB     0, 58.3 dB
+10 m      5G   DATA  4, 58.9 dB     0, 57.7 dB     0, 53.8 dB     0, 57.8 dB
+10 m      2.5G DATA  9, 56.5 dB     0, 57.4 dB     0, 53.2 dB     0, 57.4 dB
+100 m     5G   PAM2  0, 59.8 dB     0, 59.8 dB     0, 54.7 dB     0, 58.5 dB
+100 m     2.5G PAM2  6, 57.8 dB     0, 59.0 dB     0, 53.8 dB     0, 58.4 dB
+10 m      5G   PAM2  7, 58.0 dB     0, 57.5 dB     0, 53.7 dB     0, 57.7 dB
+10 m      2.5G PAM2  5, 57.3 dB     0, 57.1 dB     0, 53.1 dB     0, 57.2 dB
+========= ==== ===== ============== ============== ============== ==============
+
+In each run the peak grew by more than 2 times over the block before in 24 to
+70 of the 65,536 blocks of the four pairs, by at most 2.97 times, and never by
+more than 3 times. A saturation costs the whole run up to 2 dB of a pair's
+ceiling. The cost of the margin depends on where the level lies within its
+octave, so the study repeats the DATA runs for 4,096 blocks with the
+coefficients scaled by 2^(i/8), i = 0 to 7. Against ``s_peak`` alone, the
+level then lowers the ceiling by 0.35 to 0.47 dB on average over the scales
+and by 1.8 dB at worst, and saturates no block where ``s_peak`` alone
+saturated 24. The last four widths cost 0.89 to 1.12 dB on average. We took
+the margin of 1.25 bits from these runs. With 1.125 bits the long runs
+saturated 3 blocks and the scaled runs 1, and with 1.0 bit the long runs
+saturated 11.
 
 Active partitions
 -----------------
@@ -140,7 +221,8 @@ Cycle Work
 6     post-adders, alignment
 7-9   adder tree: 14 to 7, 7 to 3, 3 to 1 terms
 9     shift of the next block, when its first slot enters the sum
-10    peak of the block, rounding and saturation
+10    peak of the block, rounding and saturation, level takes the peak of
+      the block before
 11    slot on ``out_spec_o``
 ===== =================================================================
 
@@ -245,20 +327,24 @@ FDL word and its exponents, match the reference model
 is checked too. The vectors are written by ``dv/unit/canceller/gen_vectors.py``
 into ``dv/tests/cases/canceller/``. Across the four canceller scenarios the
 output exponents range from -5 to 9, and the outputs of the update scenarios
-include saturated blocks.
+include saturated blocks. In the filter bank vectors the level raises 18 of
+the 56 output shifts above ``s_peak``, which ``model_bank`` requires to be
+more than none, and ``model_bank`` also checks the level arithmetic on a short
+sequence worked by hand.
 
 ``canceller_resolution`` loads the 100 m reference channel's own echo and NEXT
 responses as coefficients and passes 120 blocks of random DAC codes through the
 bit-true TX FFT of the reference model, the filter bank model and the fine
 output IFFT (merge and output from the transform note, core from the reference
 model). It compares the estimate with the linear convolution of the codes with
-the taps that the coefficients hold, after 12 blocks of settling.
+the taps that the coefficients hold, after 12 blocks of settling. The
+figures below are those of ``make test``.
 
 ======== ================= ============== ========= ===============================
 Rate     Output exponent   Estimate rms   Error rms Ceiling per pair
 ======== ================= ============== ========= ===============================
-5G       -2 to 0           250.9 LSB      0.249 LSB 59.9, 60.5, 59.8, 60.0 dB
-2.5G     -2 to 0           209.3 LSB      0.222 LSB 59.8, 59.3, 59.6, 59.2 dB
+5G       -1 to 0           250.9 LSB      0.249 LSB 59.9, 60.5, 59.8, 60.0 dB
+2.5G     -1 to 0           209.3 LSB      0.224 LSB 59.6, 59.3, 59.5, 59.2 dB
 ======== ================= ============== ========= ===============================
 
 No output component saturated in these runs. The fixed exponent ``e_max - 1``

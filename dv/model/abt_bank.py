@@ -22,6 +22,10 @@ SUM_LSB = 9  # the sum has LSB 2^(e_max - 9)
 OUT_W = 16
 RESET_SHIFT = 8  # output shift after reset or a block forced to zero
 MAX_SHIFT = 16
+PEAK_TARGET = 15  # output width of the previous block's peak, one bit spare
+LEVEL_FRAC = 3  # mantissa bits of a block's log peak
+LEVEL_AVG = 4  # the level moves by 1/16 of each step
+LEVEL_MARGIN = 10  # eighths of a bit between the level and the output's half scale
 
 
 def saturate(value, width):
@@ -68,10 +72,7 @@ class Bank:
         self.coef_re = np.zeros((NUM_PAIRS, PARTS, SLOTS), dtype=np.int64)
         self.coef_im = np.zeros((NUM_PAIRS, PARTS, SLOTS), dtype=np.int64)
 
-        # output shift prediction per receive pair
-        self.width_prev = np.zeros(NUM_PAIRS, dtype=np.int64)
-        self.lsb_prev = np.zeros(NUM_PAIRS, dtype=np.int64)
-        self.shift_reset = np.ones(NUM_PAIRS, dtype=bool)
+        self.shift = [OutputShift() for _ in range(NUM_PAIRS)]
 
     def restart(self):
         self.held[:] = False
@@ -121,24 +122,77 @@ class Bank:
 
             # block-floating output, shift predicted from the previous block
             lsb = e_max - SUM_LSB
-            if self.shift_reset[pair]:
-                shift = RESET_SHIFT
-            else:
-                shift = int(np.clip(self.width_prev[pair] + self.lsb_prev[pair] - lsb - 15, 0, MAX_SHIFT))
+            shift = self.shift[pair].next(lsb)
             out_re[pair] = saturate(floor_shift(floor_shift(2 * acc_re, shift) + 1, 1), OUT_W)
             out_im[pair] = saturate(floor_shift(floor_shift(2 * acc_im, shift) + 1, 1), OUT_W)
             out_exp[pair] = lsb + shift
-            self.width_prev[pair] = max(width(acc_re), width(acc_im))
-            self.lsb_prev[pair] = lsb
-            self.shift_reset[pair] = forced_zero
+            if forced_zero:
+                self.shift[pair].clear()
+            else:
+                self.shift[pair].push(peak(np.concatenate([acc_re, acc_im])), lsb)
         if forced_zero:
             out_re[:], out_im[:] = 0, 0
         return out_re, out_im, out_exp
 
 
+def peak(values):
+    """Largest magnitude of a block's sums, v for v >= 0 and -v - 1 below."""
+    return max(int(v if v >= 0 else ~v) for v in values)
+
+
 def width(values):
     """Smallest w with -2^(w-1) <= v < 2^(w-1) for every value."""
-    return max(int(v if v >= 0 else ~v).bit_length() for v in values) + 1
+    return peak(values).bit_length() + 1
+
+
+def log_peak(magnitude, lsb):
+    """log2 of a peak in eighths of a bit, leading one and three bits below it, plus the LSB exponent.
+
+    A peak of 0 counts as 2^-1."""
+    lead = int(magnitude).bit_length() - 1
+    if lead < 0:
+        return (lsb - 1) << LEVEL_FRAC
+    mantissa = (int(magnitude) << LEVEL_FRAC >> lead) - (1 << LEVEL_FRAC)
+    return ((lead + lsb) << LEVEL_FRAC) + mantissa
+
+
+class OutputShift:
+    """Output shift of one receive pair, from the previous block's peak and a slow level.
+
+    margin None leaves the level out, which is the rule of the previous block alone."""
+
+    def __init__(self, margin=LEVEL_MARGIN):
+        self.margin = margin
+        self.clear()
+
+    def clear(self):
+        self.raised = False  # the level raised the last shift above the previous peak's
+        self.width = None  # width and LSB exponent of the previous block's peak
+        self.lsb = 0
+        self.pending = None  # log peak of the previous block, not yet in the level
+        self.level = None  # eighths of a bit, LEVEL_AVG more fraction bits
+
+    def next(self, lsb):
+        """Shift of a block whose sum LSB exponent is lsb."""
+        self.raised = False
+        if self.width is None:
+            return RESET_SHIFT
+        wanted = self.width + self.lsb - lsb - PEAK_TARGET
+        if self.level is not None and self.margin is not None:
+            margin = self.margin << LEVEL_AVG
+            from_level = ((self.level + margin) >> (LEVEL_FRAC + LEVEL_AVG)) - lsb - PEAK_TARGET + 1
+            self.raised = from_level > max(wanted, 0) and wanted < MAX_SHIFT
+            wanted = max(wanted, from_level)
+        return int(np.clip(wanted, 0, MAX_SHIFT))
+
+    def push(self, magnitude, lsb):
+        """Takes the peak of the block just summed. The level takes each peak one block later."""
+        if self.pending is not None:
+            step = self.pending << LEVEL_AVG
+            self.level = step if self.level is None else self.level + ((step - self.level) >> LEVEL_AVG)
+        self.pending = log_peak(magnitude, lsb)
+        self.width = int(magnitude).bit_length() + 1
+        self.lsb = lsb
 
 
 def value(re, im, exp):

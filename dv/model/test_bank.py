@@ -174,6 +174,7 @@ def test_canceller_bench_vectors_agree():
     sets = [coefficient_set("coef_a.hex"), coefficient_set("coef_b.hex")]
 
     model = bank.Bank()
+    raised = 0
     for b in range(blocks):
         if (ctl[b] >> 24) & 1:
             model.restart()
@@ -182,8 +183,12 @@ def test_canceller_bench_vectors_agree():
         re, im, exp = model.sweep(tx_re[b], tx_im[b], tx_exp[b], active, forced_zero=b == 0)
         assert np.array_equal(re, out_re[b]) and np.array_equal(im, out_im[b]), f"block {b}"
         assert np.array_equal(exp, out_exp[b]), f"block {b}"
+        raised += sum(shift.raised for shift in model.shift)
         # the set written back in this sweep is read by the next one
         model.coef_re[:], model.coef_im[:] = sets[0 if b < switch else 1]
+    # the vectors must reach the output shift's level term, not only the previous peak
+    print(f"{raised} of {blocks * 4} output shifts raised by the level")
+    assert raised > 0
 
 
 @pytest.mark.parametrize("scenario", ["update", "update_2g5", "reset"])
@@ -206,3 +211,23 @@ def test_canceller_launches_follow_active_set(scenario):
         assert -1 <= exp <= 3, f"block {block} exponent {exp}"
         count += 1
     assert count >= len(launches) // 2
+
+
+def test_output_shift_level():
+    # values worked by hand from the filter bank note, Output exponent
+    shift = bank.OutputShift()
+    assert shift.next(-7) == 8  # after reset
+    peak = 0x2C0000  # leading one at bit 21, then 011: log 8 * (21 - 7) + 3 = 115, width 23
+    shift.push(peak, -7)
+    assert shift.next(-7) == 8 and shift.level is None
+    shift.push(peak, -7)
+    assert shift.level == 16 * 115
+    assert shift.next(-7) == 8 and not shift.raised  # floor((1840 + 160) / 128) + 7 - 14
+    shift.push(1 << 20, -7)  # a low block, width 22
+    assert shift.level == 1840
+    assert shift.next(-7) == 8 and shift.raised  # the previous peak alone gives 7
+    shift.push(1 << 20, -7)
+    assert shift.level == 1840 + ((16 * 104 - 1840) >> 4) == 1829
+    assert shift.next(-5) == 6  # a larger sum LSB lowers both terms
+    shift.clear()
+    assert shift.next(-7) == 8 and shift.level is None

@@ -28,6 +28,12 @@ module abt_fbank_out
   localparam int unsigned WidthW = $clog2(SumW + 1);
   localparam int unsigned BaseW = XF_EXP_W + 2;
   localparam int unsigned CalcW = BaseW + 2;
+  localparam int unsigned MagW = SumW - 1;
+  localparam int unsigned LevelMant = 3;  // bits below the leading one in a block's log peak
+  localparam int unsigned LevelAvg = 4;  // the level moves by 2^-4 of each step
+  localparam int unsigned LevelMargin = 10;  // eighths of a bit from the level to half scale
+  localparam int unsigned LogW = CalcW + LevelMant;  // log peak in eighths of a bit
+  localparam int unsigned LevelW = LogW + LevelAvg;
   localparam int unsigned Level1 = (TERMS + 1) / 2;
 
   `ABT_STATIC_ASSERT(TERMS <= 16 && Level1 == 7, "adder tree is laid out for 13 or 14 terms")
@@ -96,17 +102,90 @@ module abt_fbank_out
     return width;
   endfunction
 
+  // Largest magnitude of the block, v or ~v as for the width. The three compares run side by
+  // side so that the path from the sum register holds one compare.
+  logic [MagW-1:0] mag_re;
+  logic [MagW-1:0] mag_im;
+  logic [MagW-1:0] peak_mag_q;
+  logic [MagW-1:0] peak_mag;
+
+  assign mag_re = sum_re_q[MagW-1:0] ^ {MagW{sum_re_q[SumW-1]}};
+  assign mag_im = sum_im_q[MagW-1:0] ^ {MagW{sum_im_q[SumW-1]}};
+
+  always_comb begin
+    logic re_over_peak;
+    logic im_over_peak;
+    logic re_over_im;
+    re_over_peak = mag_re > peak_mag_q;
+    im_over_peak = mag_im > peak_mag_q;
+    re_over_im = mag_re > mag_im;
+    peak_mag = peak_mag_q;
+    if (slot_i && data_ok_q) begin
+      if (re_over_peak && re_over_im) begin
+        peak_mag = mag_re;
+      end else if (im_over_peak && !re_over_im) begin
+        peak_mag = mag_im;
+      end
+    end
+  end
+
+  // SLOW LEVEL
+  // The level follows log2 of each block's peak and is folded in the cycle after the next
+  // block starts, so the shift of a block sees the level up to two blocks before it.
+  logic [MagW-1:0] last_mag_q;
+  logic signed [BaseW-1:0] last_base_q;
+  logic last_valid_q;
+  logic fold_q;
+  logic signed [LevelW-1:0] level_q;
+  logic level_valid_q;
+
+  function automatic logic signed [LogW-1:0] log_peak(logic [MagW-1:0] magnitude,
+                                                      logic signed [BaseW-1:0] base);
+    logic signed [CalcW-1:0] lead;
+    logic [LevelMant-1:0] mantissa;
+    lead = -CalcW'(1);
+    mantissa = '0;
+    for (int bit_index = 0; bit_index < MagW; bit_index++) begin
+      if (magnitude[bit_index]) begin
+        lead = CalcW'(bit_index);
+        mantissa = LevelMant'({magnitude, LevelMant'(0)} >> bit_index);
+      end
+    end
+    return ((LogW'(lead) + LogW'(base)) <<< LevelMant) + LogW'(mantissa);
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      level_q       <= '0;
+      level_valid_q <= 1'b0;
+    end else if (start_i && !peak_seen) begin
+      level_valid_q <= 1'b0;
+    end else if (fold_q && last_valid_q) begin
+      logic signed [LevelW-1:0] step;
+      step = LevelW'(log_peak(last_mag_q, last_base_q)) <<< LevelAvg;
+      level_q       <= level_valid_q ? level_q + ((step - level_q) >>> LevelAvg) : step;
+      level_valid_q <= 1'b1;
+    end
+  end
+
   // SHIFT PREDICTION
   // The shift of a block is chosen when its first slot enters the sum register, from the
-  // peak of the block before it. The previous block's last slot may still be in the sum
-  // register then, and its bits are taken directly.
+  // peak of the block before it and the slow level. The previous block's last slot may
+  // still be in the sum register then, and its bits are taken directly.
   logic        [ShiftW-1:0] shift_q;
   logic signed [ BaseW-1:0] base_q;
   logic        [ShiftW-1:0] shift_next;
 
   always_comb begin
     logic signed [CalcW-1:0] wanted;
+    logic signed [CalcW-1:0] from_level;
+    logic signed [LevelW-1:0] raised;
     wanted = CalcW'(peak_width(peak_bits)) + CalcW'(base_q) - CalcW'(base_i) - CalcW'(PeakTarget);
+    raised = level_q + LevelW'(LevelMargin << LevelAvg);
+    from_level = CalcW'(raised >>> (LevelMant + LevelAvg)) - CalcW'(base_i) - CalcW'(PeakTarget - 1);
+    if (level_valid_q && from_level > wanted) begin
+      wanted = from_level;
+    end
     if (!peak_seen) begin
       shift_next = ShiftW'(ShiftDefault);
     end else if (wanted < 0) begin
@@ -120,20 +199,33 @@ module abt_fbank_out
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      peak_bits_q <= '0;
-      peak_seen_q <= 1'b0;
-      shift_q     <= ShiftW'(ShiftDefault);
-      base_q      <= '0;
-      data_ok_q   <= 1'b0;
-    end else if (start_i) begin
-      peak_bits_q <= '0;
-      peak_seen_q <= 1'b0;
-      shift_q     <= shift_next;
-      base_q      <= base_i;
-      data_ok_q   <= data_ok_i;
+      peak_bits_q  <= '0;
+      peak_seen_q  <= 1'b0;
+      peak_mag_q   <= '0;
+      shift_q      <= ShiftW'(ShiftDefault);
+      base_q       <= '0;
+      data_ok_q    <= 1'b0;
+      last_mag_q   <= '0;
+      last_base_q  <= '0;
+      last_valid_q <= 1'b0;
+      fold_q       <= 1'b0;
     end else begin
-      peak_bits_q <= peak_bits;
-      peak_seen_q <= peak_seen;
+      fold_q <= start_i;
+      if (start_i) begin
+        peak_bits_q  <= '0;
+        peak_seen_q  <= 1'b0;
+        peak_mag_q   <= '0;
+        shift_q      <= shift_next;
+        base_q       <= base_i;
+        data_ok_q    <= data_ok_i;
+        last_mag_q   <= peak_mag;
+        last_base_q  <= base_q;
+        last_valid_q <= peak_seen;
+      end else begin
+        peak_bits_q <= peak_bits;
+        peak_seen_q <= peak_seen;
+        peak_mag_q  <= peak_mag;
+      end
     end
   end
 

@@ -41,6 +41,9 @@ PROD_DROP = 8
 OUT_SHIFT_DEFAULT = 8  # output shift after a block without data
 OUT_SHIFT_MAX = 16
 OUT_PEAK_TARGET = 15  # predicted peak width at the output, one bit below the 16-bit range
+OUT_LEVEL_MANT = 3  # bits below the leading one in a block's log peak
+OUT_LEVEL_AVG = 4  # the slow level moves by 2^-4 of each step
+OUT_LEVEL_MARGIN = 10  # 1.25 bits in eighths, from the level to the output's half scale
 POW_W = 18
 POW_SHIFT = 10
 POW_ALPHA = 3
@@ -75,6 +78,15 @@ def sum_width(value):
     """Bits of the smallest two's complement word that holds value."""
     value = int(value)
     return (value if value >= 0 else -value - 1).bit_length() + 1
+
+
+def log_eighths(magnitude, base):
+    """log2 of magnitude * 2^base in eighths of a bit, from the leading one and three bits below."""
+    magnitude = int(magnitude)
+    if magnitude == 0:
+        return 8 * (base - 1)
+    lead = magnitude.bit_length() - 1
+    return 8 * (lead + base) + (((magnitude << OUT_LEVEL_MANT) >> lead) & 7)
 
 
 def out_round(value, shift):
@@ -230,6 +242,8 @@ class Canceller:
         self.coef = None  # [lane][slot] (re, im), None until written
         self.coef_swept = False
         self.out_peak = [None] * PAIRS  # (width of the largest sum, sum LSB exponent)
+        self.out_last = [None] * PAIRS  # log peak of the last block, not yet in the level
+        self.out_level = [None] * PAIRS  # slow level in 2^-7 bit
         self.power = [[0] * BINS for _ in range(PAIRS)]
         self.pow_init = [False] * PAIRS
         self.recip = [None] * BINS
@@ -273,10 +287,15 @@ class Canceller:
                 shift = OUT_SHIFT_DEFAULT
             else:
                 width, previous = self.out_peak[pair]
-                shift = min(max(width + previous - base - OUT_PEAK_TARGET, 0), OUT_SHIFT_MAX)
+                wanted = width + previous - base - OUT_PEAK_TARGET
+                if self.out_level[pair] is not None:
+                    level = (self.out_level[pair] + (OUT_LEVEL_MARGIN << OUT_LEVEL_AVG)) >> 7
+                    wanted = max(wanted, level - base - OUT_PEAK_TARGET + 1)
+                shift = min(max(wanted, 0), OUT_SHIFT_MAX)
             assert not coef_ok or -16 <= base + shift < 16, "output exponent out of range"
             out_exp.append(wrap_exp(base + shift))
             peak = 1
+            top = 0
             for slot in range(SLOTS):
                 total = [0, 0]
                 for part in range(PARTS):
@@ -292,7 +311,18 @@ class Canceller:
                 for comp in range(2):
                     out[pair, slot, comp] = out_round(total[comp], shift)
                     peak = max(peak, sum_width(total[comp]))
-            self.out_peak[pair] = (peak, base) if coef_ok else None
+                    top = max(top, total[comp] if total[comp] >= 0 else -total[comp] - 1)
+            if coef_ok:
+                if self.out_last[pair] is not None:
+                    step = self.out_last[pair] << OUT_LEVEL_AVG
+                    level = self.out_level[pair]
+                    self.out_level[pair] = step if level is None else level + ((step - level) >> OUT_LEVEL_AVG)
+                self.out_last[pair] = log_eighths(top, base)
+                self.out_peak[pair] = (peak, base)
+            else:
+                self.out_peak[pair] = None
+                self.out_last[pair] = None
+                self.out_level[pair] = None
         return out, out_exp
 
     # UPDATE
