@@ -634,7 +634,8 @@ these tests (seed 3 for the links, seed 7 for the canceller).
    * - bank sweep against exact sums, steady exponents
      - at most 0.77 output LSB, no saturation, peak between 2^12 and 2^15
    * - bank sweep against the canceller bench's vectors
-     - bit exact, outputs and exponents
+     - bit exact, outputs and exponents, the level raising 18 of the 56
+       output shifts
    * - constraint launches of the canceller bench's update vectors
      - 61 launches, every partition active, exponents -1 to 3
    * - bit-true estimate path against direct convolution, with the channels'
@@ -642,7 +643,7 @@ these tests (seed 3 for the links, seed 7 for the canceller).
      - at most 1.17 ADC LSB at 100 m and 0.34 at 10 m (estimate LSB 1/4 and
        1/8 ADC LSB)
    * - cancellation that the estimate's arithmetic alone allows, 100 m
-     - 59.4 to 60.7 dB at 5G, 58.9 to 60.1 dB at 2.5G
+     - 59.4 to 60.7 dB at 5G, 58.9 to 59.9 dB at 2.5G
    * - floating-point cancellation after NEXT, ``ref100m_5g``
      - 53.7, 54.1, 54.3, 54.5 dB
    * - floating-point cancellation after NEXT, ``ref100m_2g5``
