@@ -103,23 +103,28 @@ module abt_fbank_out
   endfunction
 
   // Largest magnitude of the block, v or ~v as for the width. The three compares run side by
-  // side so that the path from the sum register holds one compare.
+  // side so that the path from the sum register holds one compare. The register keeps the
+  // previous block's peak into the cycle after the start, where the level takes it, and
+  // restarts from the first slot of the new block there.
   logic [MagW-1:0] mag_re;
   logic [MagW-1:0] mag_im;
   logic [MagW-1:0] peak_mag_q;
   logic [MagW-1:0] peak_mag;
+  logic [MagW-1:0] peak_held;
+  logic            fold_q;
 
   assign mag_re = sum_re_q[MagW-1:0] ^ {MagW{sum_re_q[SumW-1]}};
   assign mag_im = sum_im_q[MagW-1:0] ^ {MagW{sum_im_q[SumW-1]}};
+  assign peak_held = fold_q ? '0 : peak_mag_q;
 
   always_comb begin
     logic re_over_peak;
     logic im_over_peak;
     logic re_over_im;
-    re_over_peak = mag_re > peak_mag_q;
-    im_over_peak = mag_im > peak_mag_q;
+    re_over_peak = mag_re > peak_held;
+    im_over_peak = mag_im > peak_held;
     re_over_im = mag_re > mag_im;
-    peak_mag = peak_mag_q;
+    peak_mag = peak_held;
     if (slot_i && data_ok_q) begin
       if (re_over_peak && re_over_im) begin
         peak_mag = mag_re;
@@ -132,10 +137,8 @@ module abt_fbank_out
   // SLOW LEVEL
   // The level follows log2 of each block's peak and is folded in the cycle after the next
   // block starts, so the shift of a block sees the level up to two blocks before it.
-  logic [MagW-1:0] last_mag_q;
   logic signed [BaseW-1:0] last_base_q;
   logic last_valid_q;
-  logic fold_q;
   logic signed [LevelW-1:0] level_q;
   logic level_valid_q;
 
@@ -162,7 +165,7 @@ module abt_fbank_out
       level_valid_q <= 1'b0;
     end else if (fold_q && last_valid_q) begin
       logic signed [LevelW-1:0] step;
-      step = LevelW'(log_peak(last_mag_q, last_base_q)) <<< LevelAvg;
+      step = LevelW'(log_peak(peak_mag_q, last_base_q)) <<< LevelAvg;
       level_q       <= level_valid_q ? level_q + ((step - level_q) >>> LevelAvg) : step;
       level_valid_q <= 1'b1;
     end
@@ -205,7 +208,6 @@ module abt_fbank_out
       shift_q      <= ShiftW'(ShiftDefault);
       base_q       <= '0;
       data_ok_q    <= 1'b0;
-      last_mag_q   <= '0;
       last_base_q  <= '0;
       last_valid_q <= 1'b0;
       fold_q       <= 1'b0;
@@ -214,18 +216,16 @@ module abt_fbank_out
       if (start_i) begin
         peak_bits_q  <= '0;
         peak_seen_q  <= 1'b0;
-        peak_mag_q   <= '0;
         shift_q      <= shift_next;
         base_q       <= base_i;
         data_ok_q    <= data_ok_i;
-        last_mag_q   <= peak_mag;
         last_base_q  <= base_q;
         last_valid_q <= peak_seen;
       end else begin
         peak_bits_q <= peak_bits;
         peak_seen_q <= peak_seen;
-        peak_mag_q  <= peak_mag;
       end
+      peak_mag_q <= peak_mag;
     end
   end
 
