@@ -179,8 +179,10 @@ whose logic is that of this tree for the units the line exercises as far as stat
 | `top_cable_swap_trained_100m_2g5` | 4 of 4 | none | 5, 6 | |
 | `top_mse_jump_trained_10m_5g` | 4 of 4 | none | 5, 6 | 6 of 6 on 2abdbad, the freeze change alone |
 
-Seed 2 of the 2.5G retrain fails on a saturated output block of the filter bank in DATA, which
-meets that draw with or without the retrain (known issues, top_retrain_trained_100m_2g5_s2 and
+Seed 2 of the 2.5G retrain failed there on a saturated output block of the filter bank in DATA,
+which met that draw with or without the retrain. The filter bank's output shift now follows a
+slow level of the block peaks as well (filter bank note, Sudden peaks), and that seed passes when
+run alone from dv/regress.list. The table above was not run again (known issues,
 fbank_output_saturation).
 
 The tool that runs each step, and its version, is listed in [tools/README.rst](tools/README.rst).
