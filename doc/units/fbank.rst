@@ -95,7 +95,9 @@ Then ``s = min(max(s_peak, s_level, 0), 16)``, where ``s_level`` is left out
 while the level is not set. After reset, and after a block whose output was
 forced to zero because the coefficients were not yet written, the shift is 8
 and the level is cleared. A shift of 8 gives ``e_max - 1``, the exponent of a
-full-scale sum. Blocks are counted in sweep order, so a pipeline restart does
+full-scale sum. The sums of a forced block enter neither ``s_peak`` nor the
+level. Only the first sweep after reset is forced to zero (Reset and
+restart), and blocks are counted in sweep order, so a pipeline restart does
 not reset the prediction.
 
 The level is kept in fixed point:
@@ -105,7 +107,11 @@ The level is kept in fixed point:
   ``P`` plus 1.
 * Its log ``g``, in eighths of a bit, is ``8 (k + b) + m``, where ``k`` is the
   position of the leading one of ``P`` and ``m`` the three bits below it, with
-  zeros below bit 0. ``P = 0`` gives ``g = 8 (b - 1)``.
+  zeros below bit 0.
+* A block with ``P = 0`` gives no ``g`` and leaves the level as it is. While
+  the TX is silent (SILENT in a master) the sums fall to zero within the
+  delay line, so the first block after the silence still gets the level of
+  the blocks before it.
 * ``L`` is held in units of 2^-7 bit. The first ``g`` after the level was
   cleared sets ``L = 16 g``, and every later one adds
   ``floor((16 g - L) / 16)``.
@@ -141,7 +147,11 @@ to 9.9 ADC LSB rms of residual into pair 1's ``r``, against 0.4 to 0.7 LSB
 rms before and after, and the MSE jump check froze the pair for 11 blocks.
 
 The level follows the typical peak, so one low block no longer lowers the next
-shift, while ``s_peak`` still follows a rising level within one block. We
+shift, while ``s_peak`` still follows a rising level within one block. The
+rule is sized for TX of scrambled levels, as the PCS sends in training and
+DATA. A TX block whose spectrum stands on a few bins far above those of a
+random block, after quiet blocks, can still saturate a block, because the
+level follows it only by 1/16 of the step per block. We
 weighed these other ways:
 
 * A second spare bit on ``s_peak`` alone (a peak target of 14) also removes

@@ -146,12 +146,8 @@ def width(values):
 
 
 def log_peak(magnitude, lsb):
-    """log2 of a peak in eighths of a bit, leading one and three bits below it, plus the LSB exponent.
-
-    A peak of 0 counts as 2^-1."""
+    """log2 of a peak above 0 in eighths of a bit, leading one and three bits below it, plus the LSB exponent."""
     lead = int(magnitude).bit_length() - 1
-    if lead < 0:
-        return (lsb - 1) << LEVEL_FRAC
     mantissa = (int(magnitude) << LEVEL_FRAC >> lead) - (1 << LEVEL_FRAC)
     return ((lead + lsb) << LEVEL_FRAC) + mantissa
 
@@ -190,7 +186,7 @@ class OutputShift:
         if self.pending is not None:
             step = self.pending << LEVEL_AVG
             self.level = step if self.level is None else self.level + ((step - self.level) >> LEVEL_AVG)
-        self.pending = log_peak(magnitude, lsb)
+        self.pending = log_peak(magnitude, lsb) if magnitude else None  # a zero block holds the level
         self.width = int(magnitude).bit_length() + 1
         self.lsb = lsb
 

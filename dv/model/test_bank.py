@@ -229,5 +229,10 @@ def test_output_shift_level():
     shift.push(1 << 20, -7)
     assert shift.level == 1840 + ((16 * 104 - 1840) >> 4) == 1829
     assert shift.next(-5) == 6  # a larger sum LSB lowers both terms
+    shift.push(0, -7)  # a silent block: the low block before it still enters, then the level holds
+    assert shift.level == 1829 + ((16 * 104 - 1829) >> 4) == 1818
+    assert shift.next(-7) == 8  # the previous peak alone gives 0
+    shift.push(0, -7)
+    assert shift.level == 1818 and shift.next(-7) == 8
     shift.clear()
     assert shift.next(-7) == 8 and shift.level is None

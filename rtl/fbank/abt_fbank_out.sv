@@ -136,7 +136,9 @@ module abt_fbank_out
 
   // SLOW LEVEL
   // The level follows log2 of each block's peak and is folded in the cycle after the next
-  // block starts, so the shift of a block sees the level up to two blocks before it.
+  // block starts, so the shift of a block sees the level up to two blocks before it. A block
+  // whose sums are all zero leaves it as it is, so that the first block after a silent TX is
+  // sized by the level from before the silence.
   logic signed [BaseW-1:0] last_base_q;
   logic last_valid_q;
   logic signed [LevelW-1:0] level_q;
@@ -146,7 +148,7 @@ module abt_fbank_out
                                                       logic signed [BaseW-1:0] base);
     logic signed [CalcW-1:0] lead;
     logic [LevelMant-1:0] mantissa;
-    lead = -CalcW'(1);
+    lead = '0;
     mantissa = '0;
     for (int bit_index = 0; bit_index < MagW; bit_index++) begin
       if (magnitude[bit_index]) begin
@@ -163,7 +165,7 @@ module abt_fbank_out
       level_valid_q <= 1'b0;
     end else if (start_i && !peak_seen) begin
       level_valid_q <= 1'b0;
-    end else if (fold_q && last_valid_q) begin
+    end else if (fold_q && last_valid_q && peak_mag_q != '0) begin
       logic signed [LevelW-1:0] step;
       step = LevelW'(log_peak(peak_mag_q, last_base_q)) <<< LevelAvg;
       level_q       <= level_valid_q ? level_q + ((step - level_q) >>> LevelAvg) : step;

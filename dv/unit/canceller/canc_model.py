@@ -83,8 +83,6 @@ def sum_width(value):
 def log_eighths(magnitude, base):
     """log2 of magnitude * 2^base in eighths of a bit, from the leading one and three bits below."""
     magnitude = int(magnitude)
-    if magnitude == 0:
-        return 8 * (base - 1)
     lead = magnitude.bit_length() - 1
     return 8 * (lead + base) + (((magnitude << OUT_LEVEL_MANT) >> lead) & 7)
 
@@ -317,7 +315,7 @@ class Canceller:
                     step = self.out_last[pair] << OUT_LEVEL_AVG
                     level = self.out_level[pair]
                     self.out_level[pair] = step if level is None else level + ((step - level) >> OUT_LEVEL_AVG)
-                self.out_last[pair] = log_eighths(top, base)
+                self.out_last[pair] = log_eighths(top, base) if top > 0 else None
                 self.out_peak[pair] = (peak, base)
             else:
                 self.out_peak[pair] = None
