@@ -198,10 +198,49 @@ octave, so the study repeats the DATA runs for 4,096 blocks with the
 coefficients scaled by 2^(i/8), i = 0 to 7. Against ``s_peak`` alone, the
 level then lowers the ceiling by 0.35 to 0.47 dB on average over the scales
 and by 1.8 dB at worst, and saturates no block where ``s_peak`` alone
-saturated 24. The last four widths cost 0.89 to 1.12 dB on average. We took
-the margin of 1.25 bits from these runs. With 1.125 bits the long runs
-saturated 3 blocks and the scaled runs 1, and with 1.0 bit the long runs
-saturated 11.
+saturated 24. The last four widths cost 0.89 to 1.12 dB on average, a margin
+of 1.375 bits 0.71 to 0.83 dB (2.7 dB at worst), and one of 1.5 bits 1.16 to
+1.29 dB (3.6 dB at worst).
+
+The margin leaves a rate of saturated blocks that the runs above are too short
+to show. ``python3 dv/model/fbank_exp_study.py --rates 524288`` runs the DATA
+cases alone for 524,288 blocks each, in chunks of 16,384 with the
+coefficients scaled by 2^(i/8) in chunk ``i`` and the first 64 blocks of a
+chunk left out, 8,355,840 pair blocks in all. For each saturated block it
+gives the overshoot (the largest rounded output over 32,768) and the error
+that the saturation adds to the block's estimate, from the output IFFT of the
+clipped part. Its output is kept in ``dv/model/fbank_exp_rates.txt``. The
+rate per second assumes one pair sweeping 6.25 million blocks a second at 5G
+and 3.125 million at 2.5G.
+
+=================== ========= =============== ============== ========= =====================
+Rule                Saturated Per pair block  Per second and Largest   Added error, ADC LSB
+                    blocks                    pair, 5G, 2.5G overshoot rms, largest
+=================== ========= =============== ============== ========= =====================
+``s_peak`` alone    480       5.7e-5          359, 180       1.494     37.3
+margin 1.0 bit      88        1.1e-5          66, 33         1.233     22.2
+margin 1.125 bits   28        3.4e-6          21, 10         1.190     22.2
+margin 1.25 bits    4         4.8e-7          3.0, 1.5       1.054     9.7
+margin 1.375 bits   1         1.2e-7          0.75, 0.37     1.054     9.7
+margin 1.5 bits     0         below 3.6e-7    below 2.2, 1.1
+=================== ========= =============== ============== ========= =====================
+
+Each eighth of a bit of margin divides the rate by about 4, so 1.5 bits would
+leave some 3e-8 per pair block. Of the four blocks at 1.25 bits, three
+added 1.0 to 1.8 ADC LSB rms to their estimate block, against 0.25 ADC LSB rms
+of estimate error in a clean block, and one, on the 100 m channel at 2.5G,
+added 9.7. The saturated block of ``top_retrain_trained_100m_2g5_s2`` had an
+overshoot of 1.108 at shift 5, and from the RTL's sums of that block the
+study's computation gives 9.81 ADC LSB rms, against the 9.0 to 9.9 measured
+in ``r``. It raised the block MSE of that pair to 0x3164, so, scaled by the
+square of the error, about 5.4 ADC LSB rms over a block reaches the floor of
+the jump level (0x1000) there and freezes the pair for a hold. A saturation
+that the margin of 1.25 bits lets through is therefore mostly a small burst,
+but about one in four can freeze a pair, which at these rates is some 0.4 to
+0.8 freezes a second on each pair (from the one such block of these runs). We keep 1.25 bits because 1.5 bits would
+cost 2.3 dB of the lowest ceiling on the 100 m channel at 5G at the level of
+the resolution test (57.5 against 59.8 dB). The choice is open (known issues,
+fbank_output_saturation).
 
 Active partitions
 -----------------

@@ -9,6 +9,10 @@ to the same sums and gives the saturated output slots and blocks, and the ceilin
 estimate after the fine output IFFT against the convolution with the held taps.
 
   python3 dv/model/fbank_exp_study.py > dv/model/fbank_exp_study.txt
+  python3 dv/model/fbank_exp_study.py --rates 524288 > dv/model/fbank_exp_rates.txt
+
+The second form runs the DATA cases alone for longer, for the rate of saturated blocks that
+each margin leaves, with the overshoot and the error added to the estimate of each.
 """
 
 import argparse
@@ -43,7 +47,7 @@ def tx_codes(kind, blocks, rng):
     return rng.choice([-TRAIN_CODE, TRAIN_CODE], (4, blocks * 64))
 
 
-def run_sums(name, rate, kind, blocks, seed):
+def run_sums(name, rate, kind, blocks, seed, with_reference=True):
     """Exact 32-bit sums of every block, (4, blocks, 64) each, with the codes and reference."""
     channel = plant.Channel(name, rate)
     active = bank.active_set(rate, 8)
@@ -81,7 +85,7 @@ def run_sums(name, rate, kind, blocks, seed):
             sum_im[pair] += pi >> bank.PROD_DROP
 
     reference = np.zeros((4, blocks * 64))
-    for pair in range(4):
+    for pair in range(4 if with_reference else 0):
         for j in np.flatnonzero(active):
             src, d = bank.part_source(pair, j), bank.part_delay(j)
             full = np.concatenate([np.zeros(64 * d), held[pair, j, :64]])
@@ -170,9 +174,10 @@ RULES = {
     "level, margin 1.125": rule_level(9),
     "level, margin 1.25": rule_level(10),
     "level, margin 1.375": rule_level(11),
+    "level, margin 1.5": rule_level(12),
 }
 SWEEP_RULES = ["previous peak alone", "hold 2", "hold 4", "level, margin 1.125", "level, margin 1.25",
-               "level, margin 1.375"]
+               "level, margin 1.375", "level, margin 1.5"]
 
 
 # OUTPUT OF A RULE
@@ -229,12 +234,71 @@ def growth(sums):
     return [int(np.sum(ratio > r)) for r in (1.5, 2.0, 3.0, 4.0)], float(ratio.max())
 
 
+# RATE OF SATURATION
+RATE_MARGINS = [None, 8, 9, 10, 11, 12]  # eighths of a bit, None for the previous peak alone
+BLOCKS_PER_SECOND = {"5g": 400e6 / 64, "2g5": 200e6 / 64}
+CHUNK = 16384
+CHUNK_SETTLE = 64  # blocks of each chunk left out while the delay line and the level settle
+
+
+def saturation_error(sums, pair, block, shift):
+    """Overshoot of the peak over full scale and the rms error that saturation adds to the
+    block's estimate, in ADC LSB."""
+    out = []
+    for part in ("re", "im"):
+        rounded = ((2 * sums[part][pair, block]) >> shift) + 1 >> 1
+        out.append(rounded)
+    clipped = [np.clip(v, -32768, 32767) for v in out]
+    overshoot = max(np.abs(v).max() for v in out) / 32768.0
+    diff_re, diff_im = xf.bin_order_to_slots(out[0] - clipped[0], out[1] - clipped[1])
+    t_re, t_im, t_exp = xf.inverse_int(diff_re, diff_im, sums["base"] + shift, flip=True, fine=True)
+    samples = np.concatenate([t_re[:32], t_im[:32]]) * 2.0 ** t_exp
+    return overshoot, float(np.sqrt(np.mean(samples**2)))
+
+
+def rates(blocks, seed):
+    """Saturated blocks over long DATA runs, the coefficients scaled by 2^(i/8) in turn by chunk."""
+    print(f"Rates: DATA runs of {blocks} blocks per case in chunks of {CHUNK} with a fresh delay line, "
+          f"the first {CHUNK_SETTLE} blocks of each chunk left out, coefficients scaled by 2^(i/8) in chunk i mod 8")
+    for number, (name, rate) in enumerate([(n, r) for n in ("ref100m", "short10m") for r in ("5g", "2g5")]):
+        counted = 0
+        found = {margin: [] for margin in RATE_MARGINS}
+        for chunk in range(blocks // CHUNK):
+            base = run_sums(name, rate, "data", CHUNK, seed + 1000 * number + chunk, with_reference=False)
+            sums = scaled(base, 2.0 ** ((chunk % 8) / 8))
+            peak = np.maximum(magnitude(sums["re"]), magnitude(sums["im"])).max(axis=-1)
+            counted += 4 * (CHUNK - CHUNK_SETTLE)
+            for margin in RATE_MARGINS:
+                for pair in range(4):
+                    shift = rule_level(margin)(peak[pair], sums["base"])
+                    for block in range(CHUNK_SETTLE, CHUNK):
+                        if (((2 * int(peak[pair, block])) >> int(shift[block])) + 1) >> 1 > 32767:
+                            found[margin].append(saturation_error(sums, pair, block, int(shift[block])))
+        print(f"{name} {rate}: {counted} pair blocks, {BLOCKS_PER_SECOND[rate] / 1e6:.3f} M blocks per second per pair")
+        for margin in RATE_MARGINS:
+            label = "previous peak alone" if margin is None else f"level, margin {margin / 8:g}"
+            events = found[margin]
+            line = (f"  {label:22s} saturated blocks {len(events):4d}, {len(events) / counted:.2e} per pair block, "
+                    f"{len(events) / counted * BLOCKS_PER_SECOND[rate]:.3g} per second per pair")
+            if events:
+                over = np.array([e[0] for e in events])
+                error = np.array([e[1] for e in events])
+                line += (f", overshoot {over.min():.3f} to {over.max():.3f}, added error {np.median(error):.2f} "
+                         f"ADC LSB rms median, {error.max():.2f} largest")
+            print(line, flush=True)
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--blocks", type=int, default=16384)
     parser.add_argument("--sweep-blocks", type=int, default=4096)
     parser.add_argument("--seed", type=int, default=7)
+    parser.add_argument("--rates", type=int, default=0, help="blocks per case of the rate runs alone")
     args = parser.parse_args()
+    if args.rates:
+        print(f"Written by python3 dv/model/fbank_exp_study.py --rates {args.rates} --seed {args.seed}")
+        rates(args.rates, args.seed)
+        return
     cases = [(name, rate, kind) for kind in ("data", "train") for name in ("ref100m", "short10m")
              for rate in ("5g", "2g5")]
     print(f"Written by python3 dv/model/fbank_exp_study.py --blocks {args.blocks} --sweep-blocks {args.sweep_blocks} "
