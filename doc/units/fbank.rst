@@ -109,9 +109,10 @@ The level is kept in fixed point:
   position of the leading one of ``P`` and ``m`` the three bits below it, with
   zeros below bit 0.
 * A block with ``P = 0`` gives no ``g`` and leaves the level as it is. While
-  the TX is silent (SILENT in a master) the sums fall to zero within the
-  delay line, so the first block after the silence still gets the level of
-  the blocks before it.
+  the TX is silent (SILENT in a master) the sums fall to zero once the delay
+  line has emptied, so the first block after the silence gets the level of
+  the blocks before it, lowered only by the few blocks in which the delay
+  line empties.
 * ``L`` is held in units of 2^-7 bit. The first ``g`` after the level was
   cleared sets ``L = 16 g``, and every later one adds
   ``floor((16 g - L) / 16)``.
@@ -226,21 +227,21 @@ margin 1.5 bits     0         below 3.6e-7    below 2.2, 1.1
 =================== ========= =============== ============== ========= =====================
 
 Each eighth of a bit of margin divides the rate by about 4, so 1.5 bits would
-leave some 3e-8 per pair block. Of the four blocks at 1.25 bits, three
-added 1.0 to 1.8 ADC LSB rms to their estimate block, against 0.25 ADC LSB rms
-of estimate error in a clean block, and one, on the 100 m channel at 2.5G,
-added 9.7. The saturated block of ``top_retrain_trained_100m_2g5_s2`` had an
+leave some 3e-8 per pair block. Of the four blocks at 1.25 bits, three added
+0.8 to 1.8 ADC LSB rms to their estimate block, against 0.25 ADC LSB rms of
+estimate error in a clean block, and one, on the 100 m channel at 2.5G, added
+9.7. The saturated block of ``top_retrain_trained_100m_2g5_s2`` had an
 overshoot of 1.108 at shift 5, and from the RTL's sums of that block the
-study's computation gives 9.81 ADC LSB rms, against the 9.0 to 9.9 measured
-in ``r``. It raised the block MSE of that pair to 0x3164, so, scaled by the
+study's computation gives 9.81 ADC LSB rms, against the 9.0 to 9.9 measured in
+``r``. It raised the block MSE of that pair to 0x3164, so, scaled by the
 square of the error, about 5.4 ADC LSB rms over a block reaches the floor of
 the jump level (0x1000) there and freezes the pair for a hold. A saturation
 that the margin of 1.25 bits lets through is therefore mostly a small burst,
-but about one in four can freeze a pair, which at these rates is some 0.4 to
-0.8 freezes a second on each pair (from the one such block of these runs). We keep 1.25 bits because 1.5 bits would
-cost 2.3 dB of the lowest ceiling on the 100 m channel at 5G at the level of
-the resolution test (57.5 against 59.8 dB). The choice is open (known issues,
-fbank_output_saturation).
+but about one in four can freeze a pair, some 0.4 to 0.8 freezes a second on
+each pair at these rates (from the one such block of these runs). We keep
+1.25 bits because 1.5 bits would cost 2.3 dB of the lowest ceiling on the
+100 m channel at 5G at the level of the resolution test (57.5 against
+59.8 dB). The choice is open (known issues, fbank_output_saturation).
 
 Active partitions
 -----------------
