@@ -148,7 +148,15 @@ to 9.9 ADC LSB rms of residual into pair 1's ``r``, against 0.4 to 0.7 LSB
 rms before and after, and the MSE jump check froze the pair for 11 blocks.
 
 The level follows the typical peak, so one low block no longer lowers the next
-shift, while ``s_peak`` still follows a rising level within one block. The
+shift, while ``s_peak`` still follows a rising level within one block. A probe
+of ``top_link_master_5g_s1``, ``top_link_master_2g5_s1`` and
+``top_retrain_trained_100m_2g5_s2`` read the shift and the peak of every
+block of the RTL, and the model's rule fed with those peaks gave the RTL's
+shift in every block. No slot saturated in DATA in these runs. Over SILENT
+the level fell by 1.2 to 1.4 bits at 5G and 0.4 to 0.6 bits at 2.5G while the
+delay line emptied, and the first block of TIMING with TX reached 0.26 to 0.59
+of full scale, where with the level following zero blocks it saturated 85 to
+106 slots on every pair. The
 rule is sized for TX of scrambled levels, as the PCS sends in training and
 DATA. A TX block whose spectrum stands on a few bins far above those of a
 random block, after quiet blocks, can still saturate a block, because the
