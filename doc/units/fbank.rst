@@ -159,8 +159,9 @@ of full scale, where with the level following zero blocks it saturated 85 to
 106 slots on every pair. The
 rule is sized for TX of scrambled levels, as the PCS sends in training and
 DATA. A TX block whose spectrum stands on a few bins far above those of a
-random block, after quiet blocks, can still saturate a block, because the
-level follows it only by 1/16 of the step per block. We
+random block, such as a tone of some hundreds of DAC LSB, can still saturate a
+block, with or without quiet blocks before it, because the level follows it
+only by 1/16 of the step per block. We
 weighed these other ways:
 
 * A second spare bit on ``s_peak`` alone (a peak target of 14) also removes
@@ -246,7 +247,9 @@ square of the error, about 5.4 ADC LSB rms over a block reaches the floor of
 the jump level (0x1000) there and freezes the pair for a hold. A saturation
 that the margin of 1.25 bits lets through is therefore mostly a small burst,
 but about one in four can freeze a pair, some 0.4 to 0.8 freezes a second on
-each pair at these rates (from the one such block of these runs). We keep
+each pair at these rates (from the one such block of these runs). The one
+such block seen in the RTL, at 2.5G, made no symbol error, and whether one
+makes symbol errors at 5G was not measured. We keep
 1.25 bits because 1.5 bits would cost 2.3 dB of the lowest ceiling on the
 100 m channel at 5G at the level of the resolution test (57.5 against
 59.8 dB). The choice is open (known issues, fbank_output_saturation).

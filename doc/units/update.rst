@@ -246,8 +246,11 @@ Coefficient write
 For each partition the written value is, in order of precedence: zero in the
 first sweep after reset or restart and while the partition is inactive, the
 restored word, the merge, the gradient update, or the word as read. The zero
-sweep writes every word once, so nothing read from the RAM before it is used,
-and the filter bank forces its output to zero during it.
+sweep writes every word once, so nothing read from the RAM before it is used
+after it. The filter bank forces its output to zero only in the zero sweep
+after reset, where the RAM holds unknown words. In the zero sweep after a
+restart its output still comes from the words read there, which were written
+before the restart (filter bank note, Reset and restart).
 
 Sweep timing
 ------------
