@@ -59,6 +59,14 @@ give the cases worked with no fault and the tests that cover them, R46 and R47
 are faults, and R48 to R51 are statements that two readers could build in
 different ways.
 
+Rows R52 to R57 review, from the specification alone, the filter bank's
+output shift that takes a slow level of the block peaks beside the peak of
+the previous block (filter bank note, Output exponent and Sudden peaks). R52
+is a fault in the evidence for the margin of the level, R53 and R54 are
+sudden peaks that the rule does not meet, R55 is a statement that two readers
+could build in different ways, and R56 and R57 give the cases worked with no
+fault. No test was run for these rows.
+
 .. list-table::
    :header-rows: 1
    :widths: 5 35 8 32 20
@@ -803,3 +811,128 @@ different ways.
        and timed as one (Clocks and domains now says so). The others are not
        fixed and stay listed here until the specification gives one reading.
      - none yet
+   * - R52
+     - The margin of 1.25 bits is the smallest with no saturated block in
+       the study, 524,288 pair-blocks in all (8 runs of 16,384 blocks on
+       four pairs), which is 31 ms of link time per pair, half of it
+       training-like. With 1.125 bits the same runs saturated 3 blocks, and
+       with 1.0 bit 11, so the counts fall about 3.7 times for each eighth
+       of a bit. Continued to 1.25 bits, that fall gives about 0.8
+       saturated blocks in the study, one in about 650,000 pair-blocks, or
+       some five a second on each pair at 2.5G in the study's mix. None
+       observed bounds the rate only under 3 in 524,288 (95 %), 18 a second
+       on each pair at 2.5G and 36 at 5G. The one saturation seen in a
+       link put 9.0 to 9.9 ADC LSB rms into ``r`` and froze the pair for
+       11 blocks. The note says that the level saturates no block, which
+       the study cannot show for a link that runs for hours.
+     - medium
+     - Give the expected rate of saturated blocks in DATA, from runs long
+       enough to see some at 1.25 bits or from a tail fitted to the counts
+       at 1.0, 1.125 and 1.25 bits on each channel and rate. Then either
+       choose the margin for a stated rate, with its cost in ceiling, or
+       keep fbank_output_saturation open with that rate.
+     - none yet; ``top_retrain_trained_100m_2g5_s2`` covers the one draw
+       that saturated before
+   * - R53
+     - The rule assumes random TX, in which a sudden peak is one bin of a
+       random block, at most 2.97 times the block before in the study. The
+       level leaves 2.4 to 4.8 times of room over itself, depending on where
+       it lies in its octave, and ``s_peak`` 2 to 4 times over the block
+       before. A burst of PCS levels that holds the DAC codes near zero for
+       three blocks and then sends a tone of 448 DAC LSB on one bin per
+       pair, through the precoder, grows the peak by 5.45 to 6.74 times from
+       one block to the next in a bit-true study of that burst. Three low
+       blocks move the level down by at most 3/16 of their drop, so the tone
+       block fits only where its peak stays under 2.4 to 4.8 times the
+       level. The note gives no figure for such TX. With ``s_peak`` alone a
+       top-level run of that burst on the 100 m link at 5G took the
+       cancellation from 53.3 to 54.2 dB down to 14.5 to 24.8 dB, with 73
+       to 99 symbol errors per pair per burst.
+     - low
+     - Say which TX the rule is sized for (scrambled levels, as the PCS
+       sends in training and DATA), and that a TX block whose spectrum
+       peaks on one bin can still saturate one block. Run the burst on the
+       change and list it in the known issues if it still fails.
+     - none yet
+   * - R54
+     - A master's TX is silent in SILENT while the slave trains its
+       cancellers, so its sums fall to zero within 8 blocks and the level
+       falls towards ``g = 8 (b - 1)`` by 1/16 of the gap per block. After
+       some hundreds of blocks the first block of TIMING has ``s_peak`` 0
+       and ``s_level`` near 0. Its sums carry E0 and the delay-0 NEXT
+       partitions with trained coefficients, so every pair saturates. With
+       ``s_peak`` alone the 2.5G link showed this (known issues,
+       fbank_output_saturation, the first block of TIMING), and the level
+       does not change it. The saturated block falls in the AGC's window at
+       the start of TIMING. A wake from low-power idle, which is later work,
+       will meet the same.
+     - low
+     - Hold the level, and take the shift from it alone, while TX is silent
+       (IDLE, LISTEN and SILENT), so that the first block after silence
+       gets the level of the last blocks sent. Otherwise list the saturated
+       first block of TIMING in the known issues.
+     - none yet
+   * - R55
+     - Forced-zero blocks. By the Pipeline table the level takes the peak
+       of the block before in cycle 10 of a block, one cycle after that
+       block's shift is chosen. If the clear after a forced-zero block
+       comes with that shift, the forced block's own peak is then the first
+       ``g`` after the clear. After reset that peak comes from coefficients
+       that are not yet written (X in simulation), so ``L = 16 g`` starts
+       from them, and an X stays in ``L`` through IDLE until the next
+       forced-zero block, because ``L + floor((16 g - L) / 16)`` keeps it.
+       In silicon a random level decays by 1/16 of its gap per block. The
+       other reading leaves the forced block out. Separately, the note says
+       that a pipeline restart does not reset the prediction, while the
+       update note (Coefficient write) forces the bank's output to zero in
+       the first sweep after a restart as well, which by this rule sets the
+       shift to 8 and clears the level. The model's rule was changed
+       together with the RTL, so the bit-exact benches cannot tell which
+       reading the text means.
+     - low
+     - Say that the peak of a forced-zero block enters neither ``s_peak``
+       nor the level, and whether the zero sweep after a restart forces the
+       output (if it does, the sentence on the restart goes). Check the
+       model against the text.
+     - ``canceller_fbank_s1`` (restart before sweep 11, bit exact against
+       the model), ``model_bank``; no test starts from unwritten
+       coefficients with the level checked for X
+   * - R56
+     - Resets, restarts and modes. After reset the shift is 8 and the level
+       is set by the first ``g``. The echo partitions and the rate change
+       only at a training start, where the restart's zero sweep clears the
+       coefficients, and the level falls through the 64 blocks of AGC
+       before ECHO adapts. The TX FFT has the fixed exponent 1, so
+       ``e_max`` is 2 in every block with a stored spectrum and ``b`` does
+       not move. A restore merges words of the same training, whose sums
+       are of the same size, the sweep before the pass already reads
+       restored words, and ``s_peak`` follows within one block. A capture
+       changes no coefficient. The level can only raise the shift above
+       ``s_peak``, so training from zero coefficients saturates no more
+       than before. With back-to-back sweeps ``s_peak`` takes the last slot
+       of the block before directly, and the level takes it one block
+       later.
+     - none
+     - The specification answers them.
+     - ``canceller_fbank_s1``, ``canceller_update_s1``,
+       ``canceller_reset_s1``, ``canceller_2g5_s1``, ``model_bank``
+   * - R57
+     - Resolution and formats. On the 100 m channel the lowest ceiling of
+       the study stays at 59.8 dB at 5G and rises from 58.9 to 59.2 dB at
+       2.5G. On the 10 m link at 5G it falls from 58.9 to 57.7 dB, which
+       moves the 51.6 dB of cancellation of ``top_model_short_5g_s1`` by
+       about 0.25 dB. The worst octave position of the scaled runs (1.8 dB
+       off the ceiling) would take 52.7 dB on the 100 m link at 5G to about
+       52.3 dB, still over the 50 dB of the requirement. ``s_level`` reaches
+       at most 19 before the clamp at 16, and the output exponent stays in
+       -7 to 9. With an output exponent of -1 to 0 the fine output gives
+       the estimate an LSB of 1/4 to 1/2 ADC LSB. In fixed point the level
+       sits up to 15/128 bit under ``16 g``, and ``g`` up to about 0.2 bit
+       under ``log2 P`` (three mantissa bits read as linear, the rest
+       truncated), so the margin holds against ``L`` rather than the true
+       mean of the logs, which the bit-true study includes.
+     - none
+     - The specification answers them. The README's cancellation and
+       slicer SNR figures have not been measured again with the change.
+     - ``canceller_resolution``; ``top_link_master_5g_s1`` and
+       ``top_link_master_2g5_s1`` not run again on the change
