@@ -821,8 +821,8 @@ fault. No test was run for these rows.
        saturated blocks in the study, one in about 650,000 pair-blocks, or
        some five a second on each pair at 2.5G in the study's mix. None
        observed bounds the rate only under 3 in 524,288 (95 %), 18 a second
-       on each pair at 2.5G and 36 at 5G. The one saturation seen in a
-       link put 9.0 to 9.9 ADC LSB rms into ``r`` and froze the pair for
+       on each pair at 2.5G and 36 at 5G. The one saturation seen in
+       DATA put 9.0 to 9.9 ADC LSB rms into ``r`` and froze the pair for
        11 blocks. The note says that the level saturates no block, which
        the study cannot show for a link that runs for hours.
      - medium
