@@ -823,8 +823,8 @@ fault. No test was run for these rows.
        observed bounds the rate only under 3 in 524,288 (95 %), 18 a second
        on each pair at 2.5G and 36 at 5G. The one saturation seen in
        DATA put 9.0 to 9.9 ADC LSB rms into ``r`` and froze the pair for
-       11 blocks. The note says that the level saturates no block, which
-       the study cannot show for a link that runs for hours.
+       11 blocks. The note gives no rate of saturated blocks in DATA, and
+       a link runs for hours.
      - medium
      - Give the expected rate of saturated blocks in DATA, from runs long
        enough to see some at 1.25 bits or from a tail fitted to the counts
