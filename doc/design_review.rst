@@ -65,7 +65,8 @@ the previous block (filter bank note, Output exponent and Sudden peaks). R52
 is a fault in the evidence for the margin of the level, R53 and R54 are
 sudden peaks that the rule does not meet, R55 is a statement that two readers
 could build in different ways, and R56 and R57 give the cases worked with no
-fault. No test was run for these rows.
+fault. The note was then changed for R52 to R55, and those rows say what the
+changed text fixes. No test was run for these rows.
 
 .. list-table::
    :header-rows: 1
@@ -826,13 +827,19 @@ fault. No test was run for these rows.
        11 blocks. The note gives no rate of saturated blocks in DATA, and
        a link runs for hours.
      - medium
-     - Give the expected rate of saturated blocks in DATA, from runs long
-       enough to see some at 1.25 bits or from a tail fitted to the counts
-       at 1.0, 1.125 and 1.25 bits on each channel and rate. Then either
-       choose the margin for a stated rate, with its cost in ceiling, or
-       keep fbank_output_saturation open with that rate.
-     - none yet; ``top_retrain_trained_100m_2g5_s2`` covers the one draw
-       that saturated before
+     - Fixed in the text. The filter bank note (Sudden peaks) now gives the
+       rate from 8,355,840 pair-blocks of the model in DATA: 4 saturated
+       blocks at 1.25 bits (4.8e-7 per pair-block), 1 at 1.375 bits and
+       none at 1.5 bits, which costs 2.3 dB of the lowest ceiling on the
+       100 m channel at 5G. One of the four added 9.7 ADC LSB rms, enough to
+       freeze a pair, so the note puts the freezes at some 0.4 to 0.8 a
+       second on each pair. The margin is left open (known issues,
+       fbank_output_saturation). The note does not say whether such a block
+       also makes symbol errors at 5G, where pair 1 has less margin than
+       the pair of the 2.5G run.
+     - ``top_retrain_trained_100m_2g5_s2`` (the one draw that saturated
+       before, which the known issue gives as passing with the change; not
+       run for this review)
    * - R53
      - The rule assumes random TX, in which a sudden peak is one bin of a
        random block, at most 2.97 times the block before in the study. The
@@ -849,10 +856,11 @@ fault. No test was run for these rows.
        cancellation from 53.3 to 54.2 dB down to 14.5 to 24.8 dB, with 73
        to 99 symbol errors per pair per burst.
      - low
-     - Say which TX the rule is sized for (scrambled levels, as the PCS
-       sends in training and DATA), and that a TX block whose spectrum
-       peaks on one bin can still saturate one block. Run the burst on the
-       change and list it in the known issues if it still fails.
+     - Fixed in the text. The filter bank note now sizes the rule for
+       scrambled levels and says that a TX block whose spectrum stands on a
+       few bins after quiet blocks can still saturate a block, and
+       fbank_output_saturation says the same. The burst has not been run on
+       the change.
      - none yet
    * - R54
      - A master's TX is silent in SILENT while the slave trains its
@@ -867,11 +875,17 @@ fault. No test was run for these rows.
        the start of TIMING. A wake from low-power idle, which is later work,
        will meet the same.
      - low
-     - Hold the level, and take the shift from it alone, while TX is silent
-       (IDLE, LISTEN and SILENT), so that the first block after silence
-       gets the level of the last blocks sent. Otherwise list the saturated
-       first block of TIMING in the known issues.
-     - none yet
+     - Fixed. A block whose sums are all zero leaves the level as it is.
+       In three link runs the level fell by 1.2 to 1.4 bits at 5G and 0.4
+       to 0.6 bits at 2.5G over SILENT while the delay line emptied, and
+       the first block of TIMING reached 0.26 to 0.59 of full scale, where
+       it had saturated 85 to 106 slots on every pair (filter bank note,
+       Sudden peaks). No 10 m link was probed. After a fallback the level
+       is now held from the old training through the zero blocks of AGC,
+       which only coarsens the first small sums of ECHO.
+     - ``top_link_master_5g_s1``, ``top_link_master_2g5_s1`` and
+       ``top_retrain_trained_100m_2g5_s2`` with a probe that is not kept;
+       not run for this review
    * - R55
      - Forced-zero blocks. By the Pipeline table the level takes the peak
        of the block before in cycle 10 of a block, one cycle after that
@@ -890,10 +904,13 @@ fault. No test was run for these rows.
        together with the RTL, so the bit-exact benches cannot tell which
        reading the text means.
      - low
-     - Say that the peak of a forced-zero block enters neither ``s_peak``
-       nor the level, and whether the zero sweep after a restart forces the
-       output (if it does, the sentence on the restart goes). Check the
-       model against the text.
+     - Fixed in the filter bank note, not in the update note. The sums of a
+       forced block now enter neither prediction, and only the first sweep
+       after reset is forced to zero, so a restart does not reset the
+       prediction. The update note (Coefficient write) still says that the
+       filter bank forces its output to zero during the zero sweep, which
+       it places after reset or restart, so the two notes still give two
+       readings of the sweep after a restart.
      - ``canceller_fbank_s1`` (restart before sweep 11, bit exact against
        the model), ``model_bank``; no test starts from unwritten
        coefficients with the level checked for X
