@@ -834,9 +834,9 @@ changed text fixes. No test was run for these rows.
        100 m channel at 5G. One of the four added 9.7 ADC LSB rms, enough to
        freeze a pair, so the note puts the freezes at some 0.4 to 0.8 a
        second on each pair. The margin is left open (known issues,
-       fbank_output_saturation). The note does not say whether such a block
-       also makes symbol errors at 5G, where pair 1 has less margin than
-       the pair of the 2.5G run.
+       fbank_output_saturation). The one such block seen in the RTL, at
+       2.5G, made no symbol error, and the note says that symbol errors at
+       5G were not measured.
      - ``top_retrain_trained_100m_2g5_s2`` (the one draw that saturated
        before, which the known issue gives as passing with the change; not
        run for this review)
@@ -858,9 +858,9 @@ changed text fixes. No test was run for these rows.
      - low
      - Fixed in the text. The filter bank note now sizes the rule for
        scrambled levels and says that a TX block whose spectrum stands on a
-       few bins after quiet blocks can still saturate a block, and
-       fbank_output_saturation says the same. The burst has not been run on
-       the change.
+       few bins, such as a tone, can still saturate a block with or without
+       quiet blocks before it, and fbank_output_saturation says the same.
+       The burst has not been run on the change.
      - none yet
    * - R54
      - A master's TX is silent in SILENT while the slave trains its
@@ -904,13 +904,11 @@ changed text fixes. No test was run for these rows.
        together with the RTL, so the bit-exact benches cannot tell which
        reading the text means.
      - low
-     - Fixed in the filter bank note, not in the update note. The sums of a
-       forced block now enter neither prediction, and only the first sweep
-       after reset is forced to zero, so a restart does not reset the
-       prediction. The update note (Coefficient write) still says that the
-       filter bank forces its output to zero during the zero sweep, which
-       it places after reset or restart, so the two notes still give two
-       readings of the sweep after a restart.
+     - Fixed. The sums of a forced block enter neither prediction, and only
+       the zero sweep after reset is forced. The filter bank note and the
+       update note (Coefficient write) now both say that the output of the
+       zero sweep after a restart comes from the words written before the
+       restart, so a restart does not reset the prediction.
      - ``canceller_fbank_s1`` (restart before sweep 11, bit exact against
        the model), ``model_bank``; no test starts from unwritten
        coefficients with the level checked for X
