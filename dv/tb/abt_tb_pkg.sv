@@ -199,7 +199,8 @@ package abt_tb_pkg;
     return default_value;
   endfunction
 
-  // Comma-separated list of reals, such as +skew=0,12,31,50.
+  // List of reals separated by commas or colons, such as +skew=0,12,31,50. A test list splits
+  // its plusargs at commas, so its lines take colons.
   function automatic bit arg_reals(string name, ref real values[$]);
     string text;
     string token;
@@ -207,7 +208,7 @@ package abt_tb_pkg;
     if (!$value$plusargs({name, "=%s"}, text)) return 0;
     token = "";
     for (int i = 0; i <= text.len(); i++) begin
-      if (i == text.len() || text[i] == ",") begin
+      if (i == text.len() || text[i] == "," || text[i] == ":") begin
         values.push_back(token.atoreal());
         token = "";
       end else begin
@@ -674,6 +675,8 @@ package abt_tb_pkg;
   endclass
 
   // PCS TRANSMIT SOURCE
+  typedef class abt_tx_checker;
+
   class abt_pcs_source;
     virtual abt_line_if vif;
     longint count;  // symbols taken by the block
@@ -683,24 +686,72 @@ package abt_tb_pkg;
     byte code_log[NUM_PAIRS][SYMBOL_LOG];
     bit flag_log[SYMBOL_LOG];
     abt_rand draws;
+    // burst of DATA levels that steer each pair's DAC codes: near zero for quiet_symbols,
+    // then a tone of burst_bins[p] cycles per 128 symbols for tone_symbols
+    abt_tx_checker tx_check;
+    longint burst_at;  // first symbol of the burst, -1 none
+    int burst_quiet;
+    int burst_tone;
+    int burst_bins[NUM_PAIRS];
+    real burst_amplitude;  // DAC LSB
 
     function new(virtual abt_line_if vif);
       this.vif = vif;
       draws = new("pcs_source");
       switch_at = -1;
       stop_at = -1;
+      burst_at = -1;
       vif.tx_level = '0;
       vif.tx_precode = 1'b0;
     endfunction
 
     function void present();
       bit data;
-      data = switch_at >= 0 && count >= switch_at && (stop_at < 0 || count < stop_at);
+      bit burst;
+      data  = switch_at >= 0 && count >= switch_at && (stop_at < 0 || count < stop_at);
+      burst = data && burst_at >= 0 && count >= burst_at && count < burst_at + burst_quiet + burst_tone;
       for (int p = 0; p < NUM_PAIRS; p++) begin
-        if (data) vif.tx_level[p] = PAM_W'(draws.range(15));
+        if (burst) vif.tx_level[p] = PAM_W'(burst_code(p, count));
+        else if (data) vif.tx_level[p] = PAM_W'(draws.range(15));
         else vif.tx_level[p] = draws.range(1) ? TRAIN_CODE_HI : TRAIN_CODE_LO;
       end
       vif.tx_precode = data;
+    endfunction
+
+    // The code whose precoded DAC code lies nearest the burst's target. The precoder history
+    // is taken from the DAC codes seen so far and carried on through the symbols still in
+    // the TX pipeline with the precoder arithmetic of the THP note.
+    function int burst_code(int pair, longint index);
+      int     history[THP_TAPS];
+      longint known;
+      int     code;
+      int     best;
+      real    target;
+      real    phase;
+      known = tx_check.count - 1 - tx_check.lag;
+      if (!tx_check.aligned || known < index - 64) begin
+        fail("burst asked for before the DAC codes follow the PCS symbols");
+        return draws.range(15);
+      end
+      for (int k = 0; k < THP_TAPS; k++) begin
+        history[k] = tx_check.dac_log[pair][(known - THP_TAPS + 1 + k + tx_check.lag) % SYMBOL_LOG];
+      end
+      for (longint i = known + 1; i < index; i++) begin
+        code = tx_check.precode(pair, level_of(int'(code_log[pair][i%SYMBOL_LOG])), history);
+        for (int k = 0; k < THP_TAPS - 1; k++) history[k] = history[k+1];
+        history[THP_TAPS-1] = code;
+      end
+      phase = real'(index - burst_at - burst_quiet);
+      target = (phase < 0.0) ? 0.0 :
+          burst_amplitude * $cos(2.0 * 3.141592653589793 * real'(burst_bins[pair]) * phase / 128.0);
+      best = 0;
+      for (int c = 1; c < 16; c++) begin
+        if ((real'(tx_check.precode(pair, level_of(c), history)) - target) ** 2
+            < (real'(tx_check.precode(pair, level_of(best), history)) - target) ** 2) begin
+          best = c;
+        end
+      end
+      return best;
     endfunction
 
     // Called at every falling edge. The block takes the symbol at the next rising edge.
@@ -825,6 +876,14 @@ package abt_tb_pkg;
                  "precoded symbol decodes %0.3f levels off", real'(wrapped) / 32768.0));
         end
       end
+    endfunction
+
+    // DAC code of one precoded level, history oldest first
+    function int precode(int pair, int level, int history[THP_TAPS]);
+      longint sum;
+      sum = 0;
+      for (int k = 0; k < THP_TAPS; k++) sum += longint'(taps[pair][k]) * history[THP_TAPS-1-k];
+      return wrap10(32 * level - ((sum + 512) >>> 10));
     endfunction
 
     function void report(longint n, int pair, string what);
@@ -1096,6 +1155,16 @@ package abt_tb_pkg;
     // once a test sizes the log
     logic [NUM_PAIRS-1:0] freeze_log[];
     longint override_index[NUM_PAIRS][$];
+    // slow disturbance of one pair's receive signal, such as a baseline wander
+    int wander_pair;  // -1 none
+    string wander_kind;  // sine or lowpass
+    real wander_lsb;  // peak of the sine, rms of the low-pass noise, ADC LSB
+    real wander_period;  // symbols, of the sine or 2 pi times the low-pass time constant
+    longint wander_from;  // symbols into the first DATA
+    longint wander_start;  // local sample of its first value, -1 until DATA is seen
+    real wander_state;
+    real wander_last;
+    abt_rand wander_draws;
 
     function new(virtual abt_line_if vif, abt_cable_plant plant, abt_partner partner,
                  abt_tx_checker tx_check, abt_pcs_sink sink);
@@ -1113,6 +1182,57 @@ package abt_tb_pkg;
       phase_state = -1;
       foreach (precode_row[p]) precode_row[p] = -1;
       vif.adc_data = '0;
+      wander_draws = new("wander");
+      set_wander(arg_int("wander_pair", -1), arg_string("wander_kind", "sine"),
+                 arg_real("wander_lsb", 0.0), arg_real("wander_period", 1024.0),
+                 longint'(arg_int("wander_from", 0)));
+    endfunction
+
+    // WANDER
+    // A later call replaces the disturbance, which starts from symbol from of the first DATA,
+    // or at once when the link is in DATA already.
+    function void set_wander(int pair, string kind, real lsb, real period, longint from);
+      wander_pair = pair;
+      wander_kind = kind;
+      wander_lsb = lsb;
+      wander_period = period;
+      wander_from = from;
+      wander_start = -1;
+      wander_state = 0.0;
+      wander_last = 0.0;
+      if (pair < 0) return;
+      if (!(kind inside {"sine", "lowpass"}) || pair >= NUM_PAIRS || period < 2.0) begin
+        fail($sformatf("wander on pair %0d of kind %s with period %0.1f is not defined", pair, kind,
+                       period));
+        wander_pair = -1;
+        return;
+      end
+      if (vif.link_state == ST_DATA) wander_start = count + from;
+      note($sformatf("wander on pair %0d: %s of %0.2f ADC LSB, period %0.0f symbols, from symbol %0d of DATA",
+                     pair, kind, lsb, period, from));
+    endfunction
+
+    // The low-pass is one pole on white noise, scaled to the rms asked for, and starts from a
+    // draw of its own steady state so that it has no ramp.
+    function real wander(int pair);
+      real pole;
+      if (wander_pair != pair) return 0.0;
+      if (wander_start < 0) begin
+        if (vif.link_state != ST_DATA) return 0.0;
+        wander_start = count + wander_from;
+      end
+      if (count < wander_start) return 0.0;
+      if (wander_kind == "sine") begin
+        wander_last = wander_lsb * $sin(2.0 * 3.141592653589793 * real'(count - wander_start) /
+                                        wander_period);
+        return wander_last;
+      end
+      pole = 2.0 * 3.141592653589793 / wander_period;
+      if (count == wander_start) wander_state = wander_lsb * wander_draws.gaussian();
+      else wander_state += pole * (wander_lsb * $sqrt((2.0 - pole) / pole) * wander_draws.gaussian()
+                                   - wander_state);
+      wander_last = wander_state;
+      return wander_last;
     endfunction
 
     function void tick();
@@ -1198,6 +1318,7 @@ package abt_tb_pkg;
         voltage = xtalk;
         if (!through_off[p]) voltage += plant.invert[p] ? -plant.through(p, x) : plant.through(p, x);
         if (noise_on) voltage += noise_gain[p] * plant.noise_rms * noise_draws.gaussian();
+        voltage += wander(p);
         value = longint'($floor(voltage + 0.5));
         if (value > 2047) value = 2047;
         if (value < -2048) value = -2048;
@@ -1398,6 +1519,7 @@ package abt_tb_pkg;
       source = new(line_vif);
       sink = new(line_vif, partner);
       tx_check = new(source);
+      source.tx_check = tx_check;
       irq_monitor = new(line_vif);
     endfunction
 

@@ -9,7 +9,7 @@ package abt_top_all_tests_pkg;
       "retrain_rate_down", "retrain_rate_up", "retrain_capture", "snap_corrupt",
           "snap_window_busy", "clip_burst", "cable_swap", "restore_recheck", "thp_commit_race",
           "retrain_trained", "mse_jump", "mse_step", "retrain_sweep", "restore_stop", "jump_stop",
-          "jump_thaw", "snap_stale":
+          "jump_thaw", "snap_stale", "wander_lift", "tx_peak":
       abt_top_corner_tests_pkg::run(env, name);
       "parts_link", "parts_change": abt_top_partition_tests_pkg::run(env, name);
       "gear_write", "capture_in_gear", "agc_window", "freeze_hold":

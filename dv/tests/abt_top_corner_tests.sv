@@ -122,6 +122,14 @@ package abt_top_corner_tests_pkg;
       fork
         snap_stale(env);
       join
+      "wander_lift":
+      fork
+        wander_lift(env);
+      join
+      "tx_peak":
+      fork
+        tx_peak(env);
+      join
       default: fail({"unknown test ", name});
     endcase
   endtask
@@ -2881,6 +2889,306 @@ package abt_top_corner_tests_pkg;
     if (!captured_now) begin
       check(env.entries[ST_RESTORE] == restores, "RESTORE entered with no valid snapshot");
     end
+  endtask
+
+  // WANDER ON A TRAINED LINK
+  // Slicer MSE of every pair over windows of 4,096 symbols in DATA, without a wander on the
+  // plant and with a sine of each amplitude and period of the lists on one pair. Each wander
+  // runs 1,024 symbols before its window and is then taken off for 1,024 symbols.
+  localparam int WANDER_WINDOW = 4096;
+  localparam int WANDER_LEAD = 1024;
+
+  typedef struct {
+    real     lsb;
+    real     period;
+    window_t rx;
+  } wander_row_t;
+
+  function automatic real mean_db(real values[$]);
+    real sum;
+    sum = 0.0;
+    foreach (values[i]) sum += values[i];
+    return db10(sum / real'(values.size()));
+  endfunction
+
+  task automatic wander_window(input abt_env env, input int pair, input string kind,
+                               input real lsb, input real period, output window_t rx);
+    real reg_mse[NUM_PAIRS];
+    env.frontend.set_wander(lsb > 0.0 ? pair : -1, kind, lsb, period, 0);
+    env.symbols(WANDER_LEAD);
+    measure_mse(env, WANDER_WINDOW, reg_mse, rx);
+    env.frontend.set_wander(-1, kind, 0.0, period, 0);
+    env.symbols(WANDER_LEAD);
+  endtask
+
+  task automatic wander_lift(abt_env env);
+    string       channel;
+    string       kind;
+    bit          slow;
+    bit          ok;
+    int          pair;
+    int unsigned datas;
+    real         lsbs     [$];
+    real         periods  [$];
+    real         quiet    [NUM_PAIRS][$];
+    real         lift;
+    real         other;
+    real         best_gap;
+    window_t     rx;
+    wander_row_t rows     [$];
+    defaults = 1;
+    full_training = 1;
+    channel = arg_string("channel", "ref100m");
+    slow = link_slow();
+    pair = arg_int("lift_pair", 1);
+    kind = arg_string("lift_kind", "sine");
+    if (!arg_reals("lift_lsbs", lsbs)) lsbs = '{2.0, 4.0, 8.0};
+    if (!arg_reals("lift_periods", periods)) periods = '{256.0, 1024.0, 4096.0};
+    setup(env, channel, slow, 16'hFFFF, ok);
+    if (!ok) return;
+    datas = env.entries[ST_DATA];
+
+    // quiet windows at the start and the end, wander windows between them
+    wander_window(env, pair, kind, 0.0, 1.0, rx);
+    rows.push_back('{0.0, 0.0, rx});
+    foreach (lsbs[a]) begin
+      foreach (periods[t]) begin
+        wander_window(env, pair, kind, lsbs[a], periods[t], rx);
+        rows.push_back('{lsbs[a], periods[t], rx});
+      end
+    end
+    wander_window(env, pair, kind, 0.0, 1.0, rx);
+    rows.push_back('{0.0, 0.0, rx});
+    foreach (rows[i]) begin
+      if (rows[i].lsb == 0.0) foreach (quiet[p]) quiet[p].push_back(rows[i].rx.mse[p]);
+    end
+
+    $display("RESULTS of wander_lift (make test), %s at %s with the register defaults, %s wander on pair %0d",
+             channel, rate_name(slow), kind, pair);
+    $display("slicer MSE in dB over %0d symbols, each window %0d symbols after the wander started",
+             WANDER_WINDOW, WANDER_LEAD);
+    $display("  LSB  period  pair 0  pair 1  pair 2  pair 3  lift of pair %0d  symbol errors", pair);
+    best_gap = -999.0;
+    foreach (rows[i]) begin
+      lift = db10(rows[i].rx.mse[pair]) - mean_db(quiet[pair]);
+      other = -999.0;
+      for (int p = 0; p < NUM_PAIRS; p++) begin
+        if (p != pair && db10(rows[i].rx.mse[p]) - mean_db(quiet[p]) > other)
+          other = db10(rows[i].rx.mse[p]) - mean_db(quiet[p]);
+      end
+      if (rows[i].lsb == lsbs[lsbs.size()-1] && lift - other > best_gap) best_gap = lift - other;
+      $display("%5.1f  %6.0f  %6.2f  %6.2f  %6.2f  %6.2f  %14.2f  %s", rows[i].lsb,
+               rows[i].period, db10(rows[i].rx.mse[0]), db10(rows[i].rx.mse[1]),
+               db10(rows[i].rx.mse[2]), db10(rows[i].rx.mse[3]), lift,
+               pair_counts(rows[i].rx.errors));
+    end
+
+    // The wander must reach the slicer: at the largest amplitude the pair's MSE rises by more
+    // than that of any other pair in at least one window.
+    check(best_gap >= 0.5, $sformatf(
+          "pair %0d: slicer MSE with a %0.1f LSB wander at most %0.2f dB above the other pairs' change",
+          pair, lsbs[lsbs.size()-1], best_gap));
+    foreach (rows[i]) begin
+      if (rows[i].lsb == 0.0) begin
+        foreach (rows[i].rx.errors[p]) begin
+          check(rows[i].rx.errors[p] == 0, $sformatf(
+                "pair %0d: %0d symbol errors without a wander", p, rows[i].rx.errors[p]));
+        end
+      end
+    end
+    check(env.line_vif.link_state == ST_DATA && env.entries[ST_DATA] == datas,
+          "the link left DATA during the wander windows");
+  endtask
+
+  // SUDDEN TX PEAK IN DATA
+  // A burst of PCS levels that the reference model (dv/model/tx_peak_study.py) finds to make
+  // the spectrum peak of the echo estimate grow several times from one block to the next:
+  // DAC codes near zero for some blocks, then a tone at the bin where each pair's first echo
+  // partition is largest. Every burst starts at a random block phase. No pair may freeze,
+  // no symbol may be wrong, and the cancellation over a window that holds the burst's echo
+  // must stay within the DATA margin of the window before the bursts.
+  localparam int PEAK_BURSTS = 3;
+  localparam int PEAK_LEAD_BLOCKS = 24;  // DAC codes kept ahead of a burst for the replay
+  localparam int PEAK_TAIL_BLOCKS = 10;
+  localparam real PEAK_GROWTH_MIN = 2.0;
+
+  function automatic bit study_report(string report, string key, ref real values[$]);
+    if (report.len() == 0 || !json_reals(report, key, values)) begin
+      fail($sformatf("no %s in the report of tx_peak_study.py", key));
+      return 0;
+    end
+    return 1;
+  endfunction
+
+  function automatic string run_peak_study(abt_env env, string options, string name);
+    string report;
+    int    status;
+    report = {env.out_dir, "/", name};
+    status = $system($sformatf("%s dv/model/tx_peak_study.py %s --json > %s",
+                               arg_string("python", "python3"), options, report));
+    if (status != 0) begin
+      fail($sformatf("tx_peak_study.py %s failed with status %0d", options, status));
+      return "";
+    end
+    return read_text(report);
+  endfunction
+
+  function automatic bit dump_dac(abt_env env, longint first, longint last, string path);
+    int fd;
+    if (first < env.tx_check.count - SYMBOL_LOG + 8 || last > env.tx_check.count) begin
+      fail($sformatf("DAC codes %0d to %0d are not in the log", first, last));
+      return 0;
+    end
+    fd = $fopen(path, "w");
+    if (fd == 0) begin
+      fail({"cannot write ", path});
+      return 0;
+    end
+    $fwrite(fd, "# dac0..3\n");
+    for (longint n = first; n < last; n++) begin
+      $fwrite(fd, "%0d %0d %0d %0d\n", env.tx_check.dac_log[0][n%SYMBOL_LOG],
+              env.tx_check.dac_log[1][n%SYMBOL_LOG], env.tx_check.dac_log[2][n%SYMBOL_LOG],
+              env.tx_check.dac_log[3][n%SYMBOL_LOG]);
+    end
+    $fclose(fd);
+    return 1;
+  endfunction
+
+  task automatic tx_peak(abt_env env);
+    string          channel;
+    string          options;
+    string          report;
+    string          dump;
+    bit             slow;
+    bit             ok;
+    int             lag;
+    int             burst_len;
+    int unsigned    datas;
+    int             clipped;
+    longint         start;
+    longint         first_strobe;
+    longint         last;
+    real            values      [$];
+    real            ahead      [NUM_PAIRS];
+    real            during      [PEAK_BURSTS][NUM_PAIRS];
+    real            growth      [PEAK_BURSTS];
+    window_t        rx          [PEAK_BURSTS];
+    defaults = 1;
+    full_training = 1;
+    channel = arg_string("channel", "ref100m");
+    slow = link_slow();
+    options = $sformatf("--channel %s --rate %s", channel, rate_name(slow));
+
+    // stimulus from the model
+    void'($system({"mkdir -p ", env.out_dir}));
+    report = run_peak_study(env, options, "tx_peak_study.json");
+    if (!study_report(report, "bins", values) || values.size() != NUM_PAIRS) return;
+    foreach (env.source.burst_bins[p]) env.source.burst_bins[p] = int'(values[p]);
+    if (!study_report(report, "amplitude", values)) return;
+    env.source.burst_amplitude = values[0];
+    if (!study_report(report, "quiet_blocks", values)) return;
+    env.source.burst_quiet = int'(values[0]) * BLOCK_LEN;
+    if (!study_report(report, "tone_blocks", values)) return;
+    env.source.burst_tone = int'(values[0]) * BLOCK_LEN;
+    if (!study_report(report, "growth_min", values)) return;
+    note($sformatf("model: tone bins %0d %0d %0d %0d, %0d quiet and %0d tone symbols, peak growth at least %0.2f over every block phase",
+                   env.source.burst_bins[0], env.source.burst_bins[1], env.source.burst_bins[2],
+                   env.source.burst_bins[3], env.source.burst_quiet, env.source.burst_tone,
+                   values[0]));
+    check(values[0] > PEAK_GROWTH_MIN, $sformatf(
+          "the model's burst grows the estimate peak only %0.2f times", values[0]));
+    burst_len = env.source.burst_quiet + env.source.burst_tone;
+
+    setup(env, channel, slow, 16'hFFFF, ok);
+    if (!ok) return;
+    datas = env.entries[ST_DATA];
+    env.symbols(16 * BLOCK_LEN);
+
+    // cancellation before the bursts
+    env.symbols(2200);
+    last = env.frontend.count - 1100;
+    if (!env.frontend.save_window(last, 1024, 1023)) return;
+    lag = env.frontend.find_lag(last, 1024, 1023);
+    if (lag < 0) return;
+    env.frontend.cancellation(lag, ahead);
+    note($sformatf("cancellation before the bursts: %0.1f %0.1f %0.1f %0.1f dB, lag %0d", ahead[0],
+                   ahead[1], ahead[2], ahead[3], lag));
+
+    irq_clear(env);
+    freeze_monitor_start();
+    clipped = env.frontend.clipped;
+    for (int b = 0; b < PEAK_BURSTS; b++) begin
+      first_strobe = env.sink.count;
+      start = env.source.count + 256 + longint'(rand_range(BLOCK_LEN - 1));
+      env.source.burst_at = start;
+      while (env.source.count < start + burst_len) @(negedge env.line_vif.clk);
+      env.source.burst_at = -1;
+
+      // the burst's echo lies in the window of 1,024 samples from 104 before its DAC codes
+      last = start + env.tx_check.lag + burst_len + 600;
+      while (env.frontend.count < last + 1032 || env.tx_check.count < start + env.tx_check.lag
+             + (PEAK_TAIL_BLOCKS + 5) * BLOCK_LEN + burst_len) begin
+        @(negedge env.line_vif.clk);
+      end
+      if (!env.frontend.save_window(last, 1024, 1023)) return;
+      env.frontend.cancellation(lag, during[b]);
+      dump = $sformatf("%s/tx_peak_dac%0d.txt", env.out_dir, b);
+      if (!dump_dac(env, start + env.tx_check.lag - PEAK_LEAD_BLOCKS * BLOCK_LEN,
+                    start + env.tx_check.lag + burst_len + PEAK_TAIL_BLOCKS * BLOCK_LEN, dump))
+        return;
+      env.symbols(1024);
+      rx[b] = rx_window(env, first_strobe, env.sink.count);
+      note($sformatf("burst %0d from PCS symbol %0d, block phase %0d: cancellation %0.1f %0.1f %0.1f %0.1f dB, symbol errors %s",
+                     b, start, (start + env.tx_check.lag) % BLOCK_LEN, during[b][0], during[b][1],
+                     during[b][2], during[b][3], pair_counts(rx[b].errors)));
+      env.symbols(2048);
+    end
+    freeze_monitor.on = 1'b0;
+
+    // the bursts as they left the DAC, against the model
+    for (int b = 0; b < PEAK_BURSTS; b++) begin
+      growth[b] = -1.0;
+      report = run_peak_study(env, $sformatf("%s --dac %s/tx_peak_dac%0d.txt", options,
+                                             env.out_dir, b), $sformatf("tx_peak_replay%0d.json", b));
+      if (study_report(report, "growth_min", values)) growth[b] = values[0];
+    end
+
+    $display("RESULTS of tx_peak (make test), %s at %s with the register defaults", channel,
+             rate_name(slow));
+    $display("burst  peak growth (model, DAC codes seen)  cancellation dB per pair  symbol errors  frozen cycles");
+    $display("before  %32s  %5.1f %5.1f %5.1f %5.1f", "", ahead[0], ahead[1], ahead[2],
+             ahead[3]);
+    for (int b = 0; b < PEAK_BURSTS; b++) begin
+      $display("%6d  %32.2f  %5.1f %5.1f %5.1f %5.1f  %13s", b, growth[b], during[b][0],
+               during[b][1], during[b][2], during[b][3], pair_counts(rx[b].errors));
+    end
+    $display("frozen cycles per pair over the bursts: %0d %0d %0d %0d", freeze_monitor.frozen[0],
+             freeze_monitor.frozen[1], freeze_monitor.frozen[2], freeze_monitor.frozen[3]);
+    report_jump_levels();
+
+    for (int b = 0; b < PEAK_BURSTS; b++) begin
+      check(growth[b] > PEAK_GROWTH_MIN, $sformatf(
+            "burst %0d: the DAC codes grow the estimate peak only %0.2f times in the model", b,
+            growth[b]));
+      for (int p = 0; p < NUM_PAIRS; p++) begin
+        check(during[b][p] >= ahead[p] - abt_top_tests_pkg::DATA_CANCEL_MARGIN_DB, $sformatf(
+              "burst %0d, pair %0d: cancellation %0.1f dB, %0.1f dB before the bursts", b, p,
+              during[b][p], ahead[p]));
+        check(rx[b].errors[p] == 0, $sformatf("burst %0d, pair %0d: %0d symbol errors", b, p,
+                                              rx[b].errors[p]));
+      end
+    end
+    foreach (freeze_monitor.frozen[p]) begin
+      check(freeze_monitor.frozen[p] == 0, $sformatf(
+            "pair %0d frozen for %0d cycles over the bursts", p, freeze_monitor.frozen[p]));
+    end
+    check(env.frontend.clipped == clipped, $sformatf(
+          "%0d ADC samples clipped during the bursts, which the stimulus must not cause",
+          env.frontend.clipped - clipped));
+    irq_expect(env, '0, irq_bit(IRQ_CLIP) | irq_bit(IRQ_FREEZE_LIMIT) | irq_bit(IRQ_FALLBACK),
+               "TX peak bursts");
+    check(env.line_vif.link_state == ST_DATA && env.entries[ST_DATA] == datas,
+          "the link left DATA during the bursts");
   endtask
 
 endpackage
