@@ -156,7 +156,8 @@ once where a simulator may evaluate operands or arguments in any order.
 same runner through `--list`. It holds the 100 m master links at 5G and 2.5G, the 10 m master
 link at 5G, the 5G slaves at +100, -100 and 0 ppm, the 2.5G slave at +100 ppm, the three trained
 retrain tests, the two trained cable swaps and the trained MSE jump, each on seeds 1 to 6 and
-ordered seed by seed. The four 5G slave tests of the test list are three configurations, because
+ordered seed by seed. The three long runs of undisturbed DATA with the freeze monitor (100 m at
+5G and 2.5G, 10 m at 5G), whose seed 1 is in the test list, run there on seeds 2 and 3. The four 5G slave tests of the test list are three configurations, because
 the 0 ppm slave runs there on seeds 1 and 3. The table gives the 58 runs that `make regress`
 finished on the RTL of this tree, three at a time beside the `.ci/run` of this tree, before the
 run was stopped for time: every line on seeds 1 to 4, the masters and 5G slaves on seed 5 too.
