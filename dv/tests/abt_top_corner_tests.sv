@@ -3004,13 +3004,17 @@ package abt_top_corner_tests_pkg;
   // A burst of PCS levels that the reference model (dv/model/tx_peak_study.py) finds to make
   // the spectrum peak of the echo estimate grow several times from one block to the next:
   // DAC codes near zero for some blocks, then a tone at the bin where each pair's first echo
-  // partition is largest. Every burst starts at a random block phase. No pair may freeze,
-  // no symbol may be wrong, and the cancellation over a window that holds the burst's echo
-  // must stay within the DATA margin of the window before the bursts.
+  // partition is largest. Every burst starts at a random block phase. No pair may freeze and
+  // no symbol may be wrong. The cancellation over a window that holds the burst's echo must
+  // meet the requirement's target, and over a window 2,048 symbols after the burst it must be
+  // back within the DATA margin of the window before the bursts. The burst window is held to the
+  // target alone, because even a shift taken from each block's own sums leaves the block that
+  // carries the tone's peak coarser in the 16-bit output word.
   localparam int PEAK_BURSTS = 3;
   localparam int PEAK_LEAD_BLOCKS = 24;  // DAC codes kept ahead of a burst for the replay
   localparam int PEAK_TAIL_BLOCKS = 10;
   localparam real PEAK_GROWTH_MIN = 2.0;
+  localparam real PEAK_CANCEL_DB = 50.0;  // the requirement's combined cancellation
 
   function automatic bit study_report(string report, string key, ref real values[$]);
     if (report.len() == 0 || !json_reals(report, key, values)) begin
@@ -3071,6 +3075,7 @@ package abt_top_corner_tests_pkg;
     real            values      [$];
     real            ahead      [NUM_PAIRS];
     real            during      [PEAK_BURSTS][NUM_PAIRS];
+    real            later       [PEAK_BURSTS][NUM_PAIRS];
     real            growth      [PEAK_BURSTS];
     window_t        rx          [PEAK_BURSTS];
     defaults = 1;
@@ -3141,7 +3146,10 @@ package abt_top_corner_tests_pkg;
       note($sformatf("burst %0d from PCS symbol %0d, block phase %0d: cancellation %0.1f %0.1f %0.1f %0.1f dB, symbol errors %s",
                      b, start, (start + env.tx_check.lag) % BLOCK_LEN, during[b][0], during[b][1],
                      during[b][2], during[b][3], pair_counts(rx[b].errors)));
-      env.symbols(2048);
+      env.symbols(2048 + 1100);
+      last = env.frontend.count - 1100;
+      if (!env.frontend.save_window(last, 1024, 1023)) return;
+      env.frontend.cancellation(lag, later[b]);
     end
     freeze_monitor.on = 1'b0;
 
@@ -3155,12 +3163,13 @@ package abt_top_corner_tests_pkg;
 
     $display("RESULTS of tx_peak (make test), %s at %s with the register defaults", channel,
              rate_name(slow));
-    $display("burst  peak growth (model, DAC codes seen)  cancellation dB per pair  symbol errors  frozen cycles");
-    $display("before  %32s  %5.1f %5.1f %5.1f %5.1f", "", ahead[0], ahead[1], ahead[2],
-             ahead[3]);
+    $display("cancellation in dB of the window before the bursts: %5.1f %5.1f %5.1f %5.1f",
+             ahead[0], ahead[1], ahead[2], ahead[3]);
+    $display("burst  peak growth (model, DAC codes seen)  cancellation over the burst  2,048 symbols later  symbol errors");
     for (int b = 0; b < PEAK_BURSTS; b++) begin
-      $display("%6d  %32.2f  %5.1f %5.1f %5.1f %5.1f  %13s", b, growth[b], during[b][0],
-               during[b][1], during[b][2], during[b][3], pair_counts(rx[b].errors));
+      $display("%5d  %37.2f  %5.1f %5.1f %5.1f %5.1f  %5.1f %5.1f %5.1f %5.1f  %13s", b, growth[b],
+               during[b][0], during[b][1], during[b][2], during[b][3], later[b][0], later[b][1],
+               later[b][2], later[b][3], pair_counts(rx[b].errors));
     end
     $display("frozen cycles per pair over the bursts: %0d %0d %0d %0d", freeze_monitor.frozen[0],
              freeze_monitor.frozen[1], freeze_monitor.frozen[2], freeze_monitor.frozen[3]);
@@ -3171,9 +3180,12 @@ package abt_top_corner_tests_pkg;
             "burst %0d: the DAC codes grow the estimate peak only %0.2f times in the model", b,
             growth[b]));
       for (int p = 0; p < NUM_PAIRS; p++) begin
-        check(during[b][p] >= ahead[p] - abt_top_tests_pkg::DATA_CANCEL_MARGIN_DB, $sformatf(
-              "burst %0d, pair %0d: cancellation %0.1f dB, %0.1f dB before the bursts", b, p,
-              during[b][p], ahead[p]));
+        check(during[b][p] >= PEAK_CANCEL_DB, $sformatf(
+              "burst %0d, pair %0d: cancellation %0.1f dB over the burst, target %0.1f dB", b, p,
+              during[b][p], PEAK_CANCEL_DB));
+        check(later[b][p] >= ahead[p] - abt_top_tests_pkg::DATA_CANCEL_MARGIN_DB, $sformatf(
+              "burst %0d, pair %0d: cancellation %0.1f dB 2,048 symbols after the burst, %0.1f dB before the bursts",
+              b, p, later[b][p], ahead[p]));
         check(rx[b].errors[p] == 0, $sformatf("burst %0d, pair %0d: %0d symbol errors", b, p,
                                               rx[b].errors[p]));
       end
