@@ -53,8 +53,8 @@ Test or target                                     Reason
 slave_2g5_data_cancellation                        top_link_slave_2g5_p100_s6 failed in make regress on 738a55b with pair 0 at 55.3 dB of cancellation in DATA against 56.3 dB at the end of NEXT, more than the 1 dB drop that the link test allows (the 50 dB target is met). On this tree it passes, with pair 0 at 56.6 dB in both DATA windows, but pair 3 of the same draw reads 54.7 dB against 55.6 dB, 0.17 dB inside the limit. A probe that unwraps the phase code (not kept) gave the same phase to within 0.0005 UI and the same MSE of every pair to a few LSB on 1ab80ab, where the draw passed, and on 738a55b, through EQ, EXCHANGE and DATA, so the difference lies in the cancellers' tracking in DATA. Its 1,024-symbol windows then vary by up to 1.0 dB within a run (pair 0 at 56.3 and 55.3 dB on 738a55b, 56.7 and 56.9 dB on 1ab80ab), and pair A, whose slicer error drives its canceller's tracking, has the largest error of the four (slave_pair_a_gain). So the drop check has little margin on the 2.5G slave. No defect was found, and the spread over more windows was not measured.
 top_retrain_trained_100m_2g5_s2                    In make regress (dv/regress.list) the fast retrain of the 100 m link at 2.5G on seed 2 fails: pair 1 comes back 1.42 dB above its PAIR_MSE before the request (slicer MSE 1.08 dB above, limit 1 dB for both) with no symbol error, in 1,457 cycles to pcs_rx_valid_o. The excess does not come from the restore but from a saturated output block of the filter bank (fbank_output_saturation). 38 blocks into the DATA after the restore one slot of pair 1's output spectrum saturates (shift 5), pair 1's block MSEs read 0x3164 and 0x1DAB against 0x0100 to 0x0200 before, the jump check freezes it for 11 blocks as specified, and the window after the restore (DATA blocks 48 to 63) follows that freeze. A probe of the same draw with the request left out (a copy of the test, not kept) met the same event in the same epoch (4356, block MSEs 0x315F and 0x1DC0) with pair 1 frozen for the same 11 blocks, although the constraint launches of those blocks named other partitions than after the restore. In that run pair 1's ``r`` carried 9.0 to 9.9 ADC LSB rms of residual echo and NEXT in each 16 samples of the block, against 0.4 to 0.7 LSB rms before and after, with no ADC clip, and its slicer error stayed at 0.5 to 0.9 levels for about 62 symbols. The test therefore compares a window after an event of the draw with one before it, and the row stays until the saturation is dealt with. A probe copy of the RTL with a peak target of 14 in the filter bank's output (two spare bits, not a candidate for the product because of its resolution cost) saturated no output block after training on this draw, pair 1 read 0x011B in epoch 4356 and did not freeze, and the test passed with PAIR_MSE changes of -0.23, -0.40, 0.12 and -0.09 dB. Probes of the same draw (not kept) cleared the suspects named before: the first constraints of pair 1's partitions after the restore (launched 24 to 30 blocks into DATA) removed corrections 64 to 70 dB under their partition's power, as in the DATA before the request (55 to 70 dB under), so no large circular part builds up in the re-convergence gear, and no pair froze at DATA entry (block MSEs 0x00C5 to 0x013E at the first block end in DATA against the floor of 0x1000, design review R37). The jump rule and the constraint schedule are unchanged.
 top_link_master_5g_long_s1                         On the merged tree one of the 3,143 block ends of undisturbed DATA is not a healthy capture boundary, which the freeze monitor fails. No pair froze and no capture, restore check or snapshot job ran. At block end 1,978 (126,592 cycles into DATA) pair 1 read a PAIR_MSE of 0x0BA0 against a PAIR_MSE_LT of 0x076D, 0x0433 over it against the MSE_MARGIN.CAPTURE of 0x0400 (1.9 dB over its long-term MSE), while its block MSEs there (0x0A68 to 0x0DCB) stayed under its jump level of 0x1466. Probes of the run (copies of the testbench, not kept) cleared the filter bank and the canceller: no output slot of the filter bank saturated anywhere in DATA, and over every 128 samples around that end the residual echo and NEXT in pair 1's ``r`` stayed at 1.1 to 1.4 ADC LSB rms and the plant noise at 1.2 to 1.45 LSB rms. Pair 1's slicer error, taken from the soft values and decisions at the PCS port, rose from 0.167 level rms (median of the 128-symbol windows within 4,096 symbols) to 0.211 over the 128 symbols before that end. A fit of that error, symbol by symbol over 8,192 symbols, to the plant noise and to the residual echo and NEXT, each filtered by the pair's FFE taps, explains 51 % and 8 % of its power. Over the 128 symbols up to the end these two parts stood at 1.0 to 1.2 and 0.85 to 1.0 times their median power, while the remainder, the partner's signal left after equalization, stood at 2.0 to 2.8 times. 56 % of that remainder's power over the 256 symbols up to the end lay below 1/32 of the symbol rate (15 % in a typical window), and its 32-symbol mean swung from +0.13 to -0.12 levels, which is the slow slicer error of the through response's tail beyond the FFE's reach (receive equalizer note, Slow slicer error). Its 128-symbol mean stayed small because the swing changed sign within the window. With pair 1's FFE and DFE adaptation forced off from 1,024 symbols into DATA, the scatter of PAIR_MSE over PAIR_MSE_LT at the block ends fell from a standard deviation of 0x00D5 to 0x00B6 and the highest rise was 0x03DB at another block end, so the wander of the taps is not the cause. The margin is 4.8 such deviations on pair 1 (the other pairs scatter by 0x0060 to 0x0070), and pair 1 passed 0x0300 at six block ends. The same probe on the tree before the merge (a63ddaf), where the test passes, reached 0x03BA on pair 1 at the same block end, so the merge did not add the excursion but moved this draw over the margin (its clk_i reset synchronizer starts the link two cycles later). Seed 2 on the merged tree, run by hand, had 2 of 3,144 block ends unhealthy, both on pair 1 (up to 0x051B over its long-term MSE). The block follows the specification, since an unhealthy boundary only moves a capture to the next one due (interface specification, Snapshot and fast retrain), and the capture margin was already known to be thin on trained links (register note, Reset values). The baseline-wander loop that the receive equalizer note names against this residual is not built, and whether the capture margin should instead follow the long-term MSE or the test should accept such block ends is not decided, so neither the margin nor the check was changed.
-top_link_master_5g_long_s2                         Fails in the simulator for the reason of top_link_master_5g_long_s1: 2 of the 3,144 block ends of undisturbed DATA are not healthy capture boundaries. No pair froze, and pair 1's highest block MSE (0x104E) came within 0.99 dB of its jump level (0x147F, jump_margin_100m). Seed 3 passes with 3,144 of 3,144 healthy ends and pair 1 within 1.23 dB of its jump level. A copy of this tree whose filter bank also takes its output shift from a slow level of the block peaks (not in this tree) gave 4 unhealthy ends on seed 2, so these ends do not come from the filter bank's output saturation.
-top_link_master_2g5_long_s2                        Fails in the simulator: pair 1 froze for 1,311 cycles of undisturbed DATA (one jump hold, block MSE 0x32BF against its jump level of 0x1000), 12 of the 1,892 block ends were not healthy capture boundaries, and the cancellation of pair 2 fell to 54.9 dB in one DATA window and that of pair 3 to 53.4 dB in the end window, against 56.2 and 55.9 dB at the end of NEXT (1 dB allowed), with no symbol error. A copy of this tree whose filter bank also takes its output shift from a slow level of the block peaks (not in this tree) passes with 1,892 healthy ends and no freeze, so this draw most likely meets a saturated output block (fbank_output_saturation), which no probe has confirmed. Seed 3 passes.
+top_link_master_5g_long_s2                         Fails in make regress, and under Verilator with the same counts, for the reason of top_link_master_5g_long_s1: 2 of the 3,144 block ends of undisturbed DATA are not healthy capture boundaries. No pair froze, and pair 1's highest block MSE (0x104E) came within 0.99 dB of its jump level (0x147F, jump_margin_100m). Seed 3 passes with 3,144 of 3,144 healthy ends and pair 1 within 1.23 dB of its jump level. A copy of this tree whose filter bank also takes its output shift from a slow level of the block peaks (not in this tree) gave 4 unhealthy ends on seed 2, so these ends do not come from the filter bank's output saturation.
+top_link_master_2g5_long_s2                        Fails in make regress, and under Verilator with the same figures: pair 1 froze for 1,311 cycles of undisturbed DATA (one jump hold, block MSE 0x32BF against its jump level of 0x1000), 12 of the 1,892 block ends were not healthy capture boundaries, and the cancellation of pair 2 fell to 54.9 dB in one DATA window and that of pair 3 to 53.4 dB in the end window, against 56.2 and 55.9 dB at the end of NEXT (1 dB allowed), with no symbol error. A copy of this tree whose filter bank also takes its output shift from a slow level of the block peaks (not in this tree) passes with 1,892 healthy ends and no freeze, so this draw most likely meets a saturated output block (fbank_output_saturation), which no probe has confirmed. Seed 3 passes.
 fbank_output_saturation                            The filter bank predicts each block's output shift from the previous block with one spare bit, so a block whose output peak more than doubles saturates (filter bank note, Output exponent). In DATA such a block puts its saturation error over a whole estimate block and the equalizer sees a burst of residual echo. On the 100 m link at 2.5G on seed 2 one slot of pair 1 saturated about 670 blocks after the first entry to DATA and the MSE jump check froze the pair for 11 blocks, which fails top_retrain_trained_100m_2g5_s2 (a run of the same draw without the retrain request met the same residual and freeze in the same block). A second spare bit costs about 5 dB of the estimate's resolution ceiling in the reference model, so a fix needs another way to meet a sudden peak (not designed). How often a block saturates over seeds and link lengths was measured only in that run, where training saturated all four pairs in two blocks (one of them the first block of TIMING) and pair 2 in one slot of one block, and in probes of top_link_master_5g_long_s1 (100 m at 5G, 200,000 DATA symbols), where no output slot saturated in DATA on seeds 1 and 2 of the merged tree nor on seed 1 of the tree before the merge.
 top_tx_peak_100m_5g_s1                             Fails on this tree, as the filter bank note's Output exponent states for a block whose output peak more than doubles. Three bursts of PCS levels in DATA on the 100 m link at 5G, each three blocks that hold the DAC codes near zero and then two blocks of a tone at the bin where the pair's first echo partition is largest (bins 29, 38, 29 and 37), grow the spectrum peak of the echo estimate 5.86 to 7.80 times from one block to the next at every block phase in the reference model (dv/model/tx_peak_study.py on the DAC codes of the run). The cancellation over the 1,024 samples that hold a burst's echo fell from 53.3 to 54.2 dB before the bursts to 9.7 to 24.8 dB against the 50 dB target, every pair made 70 to 93 symbol errors in each burst, and the MSE jump check froze every pair for 2,437 to 12,954 cycles in all. 2,048 symbols after each burst the cancellation was back at 52.8 to 54.7 dB, 1.2 dB under the window before on pair 2 after the first burst. In the model the bank's output saturates at every phase and leaves up to 349 ADC LSB rms of error in the estimate block. A shift taken from each block's own sums (no rule of the design) saturates nothing, and over the burst window it leaves 0.32 to 0.54 ADC LSB rms of estimate error against 0.24 LSB rms before, which puts the estimate path's own limit there at 53.5 to 57.8 dB instead of about 60 dB (run by hand on the DAC codes of one burst at one block phase). That is why the test holds the burst window to the 50 dB target and only the later window to the 1 dB DATA margin.
 swap_training_draws                                Passes since the AGC gain restarts at 1.0 where training starts (converter note, AGC). Before, a fallback trained the new cable from the gains held on the 10 m cable (310, 482, 343 and 310 against 512), and pair 2's FFE trained in TIMING into a wrong solution, so EQ reached its 4,096-block limit with pair 2 at -11.1/-9.9 dB. A probe of the state at the start of every state (not kept) then found the new training as a first training starts: gains of 512, DC estimates of -3 LSB at TIMING entry, unit-impulse FFEs and zero DFEs at AGC entry, and the cancellation at the end of NEXT of a first training on that cable (44.8 to 45.0 dB on seed 6 and 44.6 to 45.1 dB for a first training on seed 5, by the probe's own measure over about 1,000 symbols). Full training after the swap is not yet robust over seeds. Run by hand at 5G, seeds 1, 2, 5 and 6 pass with no symbol error in the first 8,192 DATA symbols on the new cable (slicer MSE -15.4 to -18.7 dB). Seed 3 made 4 symbol errors on pair 3 there at -18.1 dB slicer MSE (not traced). On seed 4 pair 1 left TIMING with its decisions wrong (short-term MSE -0.3 dB), the polarity check turned it about 2,300 blocks into EQ, and it ended EQ at -12.1/-11.9 dB at the limit, so the link fell back again. A first training of the 100 m cable in the same bench (the test with +channel=ref100m, seeds 2 to 6, with a temporary report of the first 8,192 DATA symbols) made no error on those seeds (slicer MSE -15.3 to -18.7 dB), but its noise draw differs from the draw of the training after the swap, and we found no state that still differs. With the gain carried over, seeds 2 and 4 had passed and seed 3 had made 4 errors (recorded here before, not run again), so these outcomes turn on the draw of TIMING, where the equalizer trains from the unit impulse. At 2.5G top_cable_swap_trained_100m_2g5_s1 swaps the other way (100 m to 10 m) and passes (slicer MSE -29.4 to -31.3 dB on the new cable), and the swap from 10 m to 100 m at 2.5G, run by hand on seed 1, passes as well (-22.9 to -24.2 dB). The test now checks that every pair's gain reads 1.0 in LISTEN after the fallback, which a copy of the converter without the restart failed with gains of 0x136, 0x1E2, 0x157 and 0x136 (seed 1, without +defaults). On the merged tree (738a55b) make regress passed seeds 1 to 6 of this swap, seeds 3 and 4 included, where 1ab80ab had failed seed 3 there. Which change of the merged tree turned those draws was not traced, so the outcome may still turn on the draw.

@@ -184,6 +184,21 @@ Seed 2 of the 2.5G retrain fails on a saturated output block of the filter bank 
 meets that draw with or without the retrain (known issues, top_retrain_trained_100m_2g5_s2 and
 fbank_output_saturation).
 
+The long runs of undisturbed DATA were run by `make regress` on seeds 2 and 3 of this tree, and
+under Verilator with the same counts. A block end counts as healthy when it is a healthy capture
+boundary, and the margin is that of pair 1's highest block MSE under its jump level.
+
+| test | seed | DATA cycles | healthy block ends | frozen cycles | pair 1 margin | outcome |
+|---|---|---|---|---|---|---|
+| `top_link_master_5g_long` | 2 | 201,260 | 3,142 of 3,144 | none | 0.99 dB | fails |
+| `top_link_master_5g_long` | 3 | 201,226 | 3,144 of 3,144 | none | 1.23 dB | passes |
+| `top_link_master_10m_5g_long` | 2 | 121,249 | 1,894 of 1,894 | none | 12.68 dB | passes |
+| `top_link_master_10m_5g_long` | 3 | 121,245 | 1,894 of 1,894 | none | 12.76 dB | passes |
+| `top_link_master_2g5_long` | 2 | 242,232 | 1,880 of 1,892 | 1,311 on pair 1 | -5.01 dB | fails |
+| `top_link_master_2g5_long` | 3 | 242,226 | 1,892 of 1,892 | none | 3.56 dB | passes |
+
+Both failures are in the known issues (top_link_master_5g_long_s2 and top_link_master_2g5_long_s2).
+
 The tool that runs each step, and its version, is listed in [tools/README.rst](tools/README.rst).
 Failing tests that are accepted for now are listed in
 [doc/known_issues.rst](doc/known_issues.rst).
