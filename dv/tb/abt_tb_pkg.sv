@@ -686,8 +686,8 @@ package abt_tb_pkg;
     byte code_log[NUM_PAIRS][SYMBOL_LOG];
     bit flag_log[SYMBOL_LOG];
     abt_rand draws;
-    // burst of DATA levels that steer each pair's DAC codes: near zero for quiet_symbols,
-    // then a tone of burst_bins[p] cycles per 128 symbols for tone_symbols
+    // burst of DATA levels that steer each pair's DAC codes, near zero for burst_quiet symbols
+    // and then a tone of burst_bins[p] cycles per 128 symbols for burst_tone symbols
     abt_tx_checker tx_check;
     longint burst_at;  // first symbol of the burst, -1 none
     int burst_quiet;
@@ -1163,7 +1163,6 @@ package abt_tb_pkg;
     longint wander_from;  // symbols into the first DATA
     longint wander_start;  // local sample of its first value, -1 until DATA is seen
     real wander_state;
-    real wander_last;
     abt_rand wander_draws;
 
     function new(virtual abt_line_if vif, abt_cable_plant plant, abt_partner partner,
@@ -1199,7 +1198,6 @@ package abt_tb_pkg;
       wander_from = from;
       wander_start = -1;
       wander_state = 0.0;
-      wander_last = 0.0;
       if (pair < 0) return;
       if (!(kind inside {"sine", "lowpass"}) || pair >= NUM_PAIRS || period < 2.0) begin
         fail($sformatf("wander on pair %0d of kind %s with period %0.1f is not defined", pair, kind,
@@ -1223,16 +1221,14 @@ package abt_tb_pkg;
       end
       if (count < wander_start) return 0.0;
       if (wander_kind == "sine") begin
-        wander_last = wander_lsb * $sin(2.0 * 3.141592653589793 * real'(count - wander_start) /
-                                        wander_period);
-        return wander_last;
+        return wander_lsb * $sin(2.0 * 3.141592653589793 * real'(count - wander_start) /
+                                 wander_period);
       end
       pole = 2.0 * 3.141592653589793 / wander_period;
       if (count == wander_start) wander_state = wander_lsb * wander_draws.gaussian();
       else wander_state += pole * (wander_lsb * $sqrt((2.0 - pole) / pole) * wander_draws.gaussian()
                                    - wander_state);
-      wander_last = wander_state;
-      return wander_last;
+      return wander_state;
     endfunction
 
     function void tick();
