@@ -156,7 +156,8 @@ once where a simulator may evaluate operands or arguments in any order.
 same runner through `--list`. It holds the 100 m master links at 5G and 2.5G, the 10 m master
 link at 5G, the 5G slaves at +100, -100 and 0 ppm, the 2.5G slave at +100 ppm, the three trained
 retrain tests, the two trained cable swaps and the trained MSE jump, each on seeds 1 to 6 and
-ordered seed by seed. The four 5G slave tests of the test list are three configurations, because
+ordered seed by seed. The three long runs of undisturbed DATA with the freeze monitor (100 m at
+5G and 2.5G, 10 m at 5G), whose seed 1 is in the test list, run there on seeds 2 and 3. The four 5G slave tests of the test list are three configurations, because
 the 0 ppm slave runs there on seeds 1 and 3. The table gives the 58 runs that `make regress`
 finished on the RTL of this tree, three at a time beside the `.ci/run` of this tree, before the
 run was stopped for time: every line on seeds 1 to 4, the masters and 5G slaves on seed 5 too.
@@ -184,6 +185,21 @@ which met that draw with or without the retrain. The filter bank's output shift 
 slow level of the block peaks as well (filter bank note, Sudden peaks), and that seed passes when
 run alone from dv/regress.list. The table above was not run again (known issues,
 fbank_output_saturation).
+
+The long runs of undisturbed DATA were run by `make regress` on seeds 2 and 3 of this tree, and
+under Verilator with the same counts. A block end counts as healthy when it is a healthy capture
+boundary, and the margin is that of pair 1's highest block MSE under its jump level.
+
+| test | seed | DATA cycles | healthy block ends | frozen cycles | pair 1 margin | outcome |
+|---|---|---|---|---|---|---|
+| `top_link_master_5g_long` | 2 | 201,260 | 3,142 of 3,144 | none | 0.99 dB | fails |
+| `top_link_master_5g_long` | 3 | 201,226 | 3,144 of 3,144 | none | 1.23 dB | passes |
+| `top_link_master_10m_5g_long` | 2 | 121,249 | 1,894 of 1,894 | none | 12.68 dB | passes |
+| `top_link_master_10m_5g_long` | 3 | 121,245 | 1,894 of 1,894 | none | 12.76 dB | passes |
+| `top_link_master_2g5_long` | 2 | 242,232 | 1,880 of 1,892 | 1,311 on pair 1 | -5.01 dB | fails |
+| `top_link_master_2g5_long` | 3 | 242,226 | 1,892 of 1,892 | none | 3.56 dB | passes |
+
+Both failures are in the known issues (top_link_master_5g_long_s2 and top_link_master_2g5_long_s2).
 
 The tool that runs each step, and its version, is listed in [tools/README.rst](tools/README.rst).
 Failing tests that are accepted for now are listed in
