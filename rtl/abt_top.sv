@@ -154,6 +154,18 @@ module abt_top
     .rst_no          (rst_n)
   );
 
+  // PCS RETRAIN REQUEST
+  // The sequencer takes command pulses in the cycle they arrive, so the pin is registered here.
+  logic                               pcs_retrain_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      pcs_retrain_q <= 1'b0;
+    end else begin
+      pcs_retrain_q <= pcs_retrain_i;
+    end
+  end
+
   // REGISTERS
   abt_regs u_regs (
     .pclk_i          (pclk_i),
@@ -205,7 +217,7 @@ module abt_top
     .thp_precoding_i (thp_precoding),
     .pcs_rx_precode_i(pcs_rx_precode_i),
     .pcs_rx_strobe_i (pcs_rx_strobe_o),
-    .pcs_retrain_i   (pcs_retrain_i),
+    .pcs_retrain_i   (pcs_retrain_q),
     .snap_busy_i     (snap_busy),
     .snap_valid_i    (snap_valid),
     .snap_done_i     (snap_done),

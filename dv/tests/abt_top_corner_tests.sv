@@ -11,6 +11,7 @@ package abt_top_corner_tests_pkg;
   localparam int RESTORE_LIMIT = 1536;  // cycles from request to DATA at 5G
   localparam int RESTORE_LIMIT_2G5 = 1600;  // cycles from request to pcs_rx_valid_o at 2.5G
   localparam int SKIP_LIMIT = 448;  // the same after a capture boundary
+  localparam int RETRAIN_PIN_DELAY = 1;  // pcs_retrain_i reaches the sequencer a cycle late
   localparam logic [31:0] IRQ_ALL = 32'h0000_07FF;
   localparam longint BLOCK = BLOCK_LEN;  // signed copy for index arithmetic
 
@@ -1540,7 +1541,7 @@ package abt_top_corner_tests_pkg;
       command_in_block(env, CMD_CAPTURE, command_block, ok);
       if (!ok) return;
       boundary = capture_boundary(command_block);
-      request = boundary + offset;
+      request = boundary + offset - RETRAIN_PIN_DELAY;
       env.retrain_cycle = request;
       note($sformatf("rate changed, capture boundary in cycle %0d, request in cycle %0d", boundary,
                      request));
@@ -1581,7 +1582,7 @@ package abt_top_corner_tests_pkg;
     boundary_epoch = epoch_of(boundary, epoch_block, epoch);
     restores = env.entries[ST_RESTORE];
     datas = env.entries[ST_DATA];
-    request = boundary + offset;
+    request = boundary + offset - RETRAIN_PIN_DELAY;
     env.retrain_cycle = request;
     note($sformatf(
          "capture boundary in cycle %0d (epoch %0d), request in cycle %0d",
@@ -2377,9 +2378,10 @@ package abt_top_corner_tests_pkg;
 
   // FAST RETRAIN OVER BLOCK PHASES AND ECHO PARTITIONS
   // For each partition count the link trains on the control path and captures, and then
-  // pcs_retrain_i comes at eight phases spread over the block. Every restore must raise
-  // pcs_rx_valid_o within the limit of the rate. At 2.5G the counts give 1 to 4 active echo
-  // partitions.
+  // pcs_retrain_i comes at eight phases spread over the block and in the last cycle of a block,
+  // which the sequencer sees only in the next block and so waits longest. Every restore must
+  // raise pcs_rx_valid_o within the limit of the rate. At 2.5G the counts give 1 to 4 active
+  // echo partitions.
   task automatic retrain_sweep(abt_env env);
     localparam int PHASES = 8;
     localparam int NUM_COUNTS = 4;
@@ -2423,14 +2425,15 @@ package abt_top_corner_tests_pkg;
       capture_or_write(env, slow, ok, epoch);
       if (!ok) return;
 
-      for (int k = 0; k < PHASES; k++) begin
+      for (int k = 0; k <= PHASES; k++) begin
         // the post-restore check of the last restore passes at its first block end
         env.clk_cycles(8 * block_cycles);
         irq_clear(env);
         restores = env.entries[ST_RESTORE];
         datas = env.entries[ST_DATA];
         block_start = env.cycles - phase(env) + 2 * block_cycles;
-        offset = k * block_cycles / PHASES + int'(rand_range(block_cycles / PHASES - 1));
+        offset = (k == PHASES) ? block_cycles - 1 :
+            k * block_cycles / PHASES + int'(rand_range(block_cycles / PHASES - 1));
         request = block_start + offset;
         env.retrain_cycle = request;
         wait_entry(env, ST_RESTORE, restores, 4 * block_cycles, ok);
