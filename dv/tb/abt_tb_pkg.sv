@@ -130,6 +130,68 @@ package abt_tb_pkg;
     end
   endfunction
 
+  // REFILL MONITOR
+  // Filled by the top-level testbench while refill_on is set: the words that every sweep of
+  // the filter bank reads, taken from a copy of the coefficient RAM that follows its writes,
+  // the estimate and residual of every receive block in the canceller sum, the block means of
+  // pair 0's MSE, and the pass and DATA entry of a restore. Blocks are full epochs.
+  typedef struct {
+    longint start;  // cycle of the sweep's first TX slot
+    int     block;
+  } refill_sweep_t;
+
+  typedef struct {
+    int     block;
+    longint first_r;  // cycle of the block's first r sample
+    bit     estimate;  // the canceller sum found the block's echo estimate
+    real    power;  // mean r^2 over the four pairs, ADC LSB^2
+    int     samples;
+  } refill_block_t;
+
+  bit            refill_on;
+  longint        refill_cycle;
+  longint        refill_pass_at;
+  int            refill_pass_block;
+  longint        refill_data_at;
+  longint        refill_restore_at;
+  longint        refill_paths_low_at;
+  int unsigned   refill_read_mismatches;
+  int unsigned   refill_data_mse[NUM_PAIRS];
+  int unsigned   refill_data_block_mse[NUM_PAIRS];
+  refill_sweep_t refill_sweeps[$];
+  coef_word_t    refill_reads[$];  // 64 words per kept sweep
+  coef_word_t    refill_final[NUM_SLOTS];  // the RAM at DATA entry
+  refill_block_t refill_blocks[$];
+  longint        refill_mean_starts[$];  // cycles of the first square of each block mean
+  longint        refill_mean_ends[$];  // cycles in which each block mean is complete
+  longint        refill_out_at[int];  // first output spectrum slot of each block's sweep
+  longint        refill_estimate_at[int];  // first estimate point of each block
+  longint        refill_error_at[int];  // first error spectrum slot of each block
+
+  function automatic void refill_monitor_start();
+    refill_on = 1'b1;
+    refill_pass_at = -1;
+    refill_data_at = -1;
+    refill_restore_at = -1;
+    refill_paths_low_at = -1;
+    refill_read_mismatches = 0;
+    refill_sweeps.delete();
+    refill_reads.delete();
+    refill_blocks.delete();
+    refill_mean_starts.delete();
+    refill_mean_ends.delete();
+    refill_out_at.delete();
+    refill_estimate_at.delete();
+    refill_error_at.delete();
+  endfunction
+
+  // The newest block with this tag epoch at or before the block now running
+  function automatic int refill_block_of(logic [TAG_EPOCH_W-1:0] tag, logic [15:0] now);
+    logic [TAG_EPOCH_W-1:0] back;
+    back = now[TAG_EPOCH_W-1:0] - tag;
+    return int'(now) - int'(back);
+  endfunction
+
   function automatic void fail(string msg);
     error_count++;
     if (error_count <= 200) $display("ERROR %0.1f ns: %s", $realtime, msg);

@@ -188,6 +188,109 @@ module tb_abt_top;
     end
   end
 
+  // REFILL MONITOR
+  // The RAM copy follows every coefficient write. A word that the update writes in cycle 5 of
+  // a slot was read by the filter bank in cycle 4, so the copy's old word is the one this sweep
+  // read, which is checked against coef_rd.
+  coef_word_t    refill_ram    [NUM_SLOTS];
+  coef_word_t    refill_image  [NUM_SLOTS];
+  coef_word_t    refill_rd_q;
+  int unsigned   refill_slots_written;
+  longint        refill_tx_first_at;
+  int            refill_tx_block;
+  logic          refill_restoring;
+  logic          refill_keep;
+
+  always @(posedge clk) begin
+    if (!refill_on) begin
+      refill_slots_written = 0;
+      refill_restoring = 1'b0;
+      refill_keep = 1'b0;
+    end else begin
+      if (dut.tx_spec[0].valid && dut.tx_spec[0].first) begin
+        refill_tx_first_at = clk_count;
+        refill_tx_block = refill_block_of(dut.tx_spec[0].tag.epoch, dut.timebase.epoch);
+      end
+      if (dut.coef_wr_valid) begin
+        if (refill_slots_written >= NUM_SLOTS && refill_rd_q != refill_ram[dut.coef_wr_slot]) begin
+          refill_read_mismatches++;
+        end
+        // a sweep is kept once every slot of the copy has been written
+        if (dut.coef_wr_slot == '0) begin
+          refill_sweep_t sweep;
+          refill_keep = refill_slots_written >= NUM_SLOTS;
+          sweep.start = refill_tx_first_at;
+          sweep.block = refill_tx_block;
+          if (refill_keep) refill_sweeps.push_back(sweep);
+        end
+        refill_image[dut.coef_wr_slot] = refill_ram[dut.coef_wr_slot];
+        refill_ram[dut.coef_wr_slot] = dut.coef_wr;
+        refill_slots_written++;
+        if (refill_keep && dut.coef_wr_slot == SLOT_W'(NUM_SLOTS - 1)) begin
+          foreach (refill_image[slot]) refill_reads.push_back(refill_image[slot]);
+        end
+      end
+      refill_rd_q = dut.coef_rd;
+
+      // estimate and residual of each receive block
+      if (dut.u_ecsum.sample_q && dut.u_ecsum.sample_idx_q == '0) begin
+        refill_block_t block;
+        block.block = refill_block_of(dut.u_ecsum.sample_epoch_q, dut.timebase.epoch);
+        block.estimate = dut.u_ecsum.est_ok;
+        block.first_r = -1;
+        block.power = 0.0;
+        block.samples = 0;
+        refill_blocks.push_back(block);
+      end
+      if (dut.u_ecsum.r_valid_q && refill_blocks.size() != 0) begin
+        if (dut.u_ecsum.r_first_q) refill_blocks[$].first_r = clk_count;
+        for (int p = 0; p < NUM_PAIRS; p++) begin
+          refill_blocks[$].power += (real'(signed'(dut.cancelled[p])) / 16.0) ** 2 / NUM_PAIRS;
+        end
+        refill_blocks[$].samples++;
+      end
+
+      // first points of each block on the canceller path
+      if (dut.out_spec[0].valid && dut.out_spec[0].first) begin
+        refill_out_at[refill_block_of(dut.out_spec[0].tag.epoch, dut.timebase.epoch)] = clk_count;
+      end
+      if (dut.echo_est[0].valid && dut.echo_est[0].first && dut.echo_est[0].tag.kind == XF_OUT_IFFT)
+      begin
+        refill_estimate_at[refill_block_of(dut.echo_est[0].tag.epoch, dut.timebase.epoch)] =
+            clk_count;
+      end
+      if (dut.err_spec[0].valid && dut.err_spec[0].first) begin
+        refill_error_at[refill_block_of(dut.err_spec[0].tag.epoch, dut.timebase.epoch)] = clk_count;
+      end
+
+      // block means of pair 0
+      if (dut.u_rxeq.g_pair[0].u_mse.square_valid_q) begin
+        if (dut.u_rxeq.g_pair[0].u_mse.count_q == '0) refill_mean_starts.push_back(clk_count);
+        if (dut.u_rxeq.g_pair[0].u_mse.count_q == '1) refill_mean_ends.push_back(clk_count);
+      end
+
+      // RESTORE entry, pass and DATA entry
+      if (refill_restore_at < 0 && dut.ctl.state == ST_RESTORE) refill_restore_at = clk_count;
+      if (dut.snap_pass) begin
+        refill_pass_at = clk_count;
+        refill_pass_block = int'(dut.timebase.epoch);
+        refill_restoring = 1'b1;
+      end
+      if (refill_restoring && refill_paths_low_at < 0 && !dut.ctl.restore_paths) begin
+        refill_paths_low_at = clk_count;
+      end
+      if (refill_restoring && dut.ctl.state == ST_DATA) begin
+        refill_restoring = 1'b0;
+        refill_data_at = clk_count;
+        refill_final = refill_ram;
+        for (int p = 0; p < NUM_PAIRS; p++) begin
+          refill_data_mse[p] = dut.mse[p];
+          refill_data_block_mse[p] = dut.mse_block[p];
+        end
+      end
+    end
+  end
+
   // TWO-STATE START
   // An asynchronous clear acts on its level, so a flop behind a synchronized reset that is low
   // holds zero. A two-state random start can still leave such a reset low with its flops at

@@ -28,6 +28,10 @@ package abt_top_review_tests_pkg;
       fork
         freeze_hold(env);
       join
+      "refill":
+      fork
+        refill(env);
+      join
       default: fail({"unknown test ", name});
     endcase
   endtask
@@ -475,6 +479,208 @@ package abt_top_review_tests_pkg;
     check(clips >= 11, $sformatf("only %0d clipped samples logged", clips));
     $display("RESULTS of freeze_hold (make test): %s, FREEZE.HOLD %0d, %0d clipped samples, lag %0d symbols, the freeze outlasts the AGC update by %0d symbols at least",
              rate_name(slow), hold, clips, lag, margin);
+  endtask
+
+  // REFILL AFTER A RESTORE
+  // A master trained on the control path (10 m cable) captures and takes a fast retrain. The monitor of the
+  // testbench keeps the words that every sweep reads and the estimate of every receive block.
+  // The expected cycles come from the latency table of the update note (sweep and first r of a
+  // block), the write timing of a sweep (cycle 5 of slot 63) and the pass four cycles after the
+  // last merged word (snapshot note, Load). The last sweep that reads a word other than those
+  // held at DATA entry must be the one that merges the last load block, every sweep after it
+  // must read restored words only, and the block of the first such sweep must be the first
+  // block after the load that the canceller sum cancels. No block whose sweep read a word of
+  // the old set in RESTORE may be cancelled.
+  localparam int SWEEP_START_5G = 119;  // first TX slot of sweep m after the start of block m
+  localparam int SWEEP_START_2G5 = 183;
+  localparam int FIRST_R_5G = 297;  // first r of block m after its start
+  localparam int FIRST_R_2G5 = 356;
+  localparam int SWEEP_LAST_WRITE = 5 + 63;  // write of slot 63 after the first TX slot
+  localparam int PASS_AFTER_WRITE = 4;
+
+  // r to the square of the MSE: AGC, rest of the FFE window, equalizer and the square register
+  function automatic int r_to_square(bit slow);
+    return slow ? 4 + 62 + 15 + 1 : 2 + 31 + 8 + 1;
+  endfunction
+
+  // Block name against the pass block P, such as P-1 or P+0
+  function automatic string block_name(int block);
+    int offset;
+    offset = block - refill_pass_block;
+    return $sformatf("P%s%0d", (offset < 0) ? "-" : "+", (offset < 0) ? -offset : offset);
+  endfunction
+
+  function automatic int r_to_pcs(bit slow);
+    return slow ? 4 + 62 + 15 + 64 : 2 + 31 + 8 + 33;
+  endfunction
+
+  task automatic refill(abt_env env);
+    bit          slow;
+    bit          ok;
+    int          epoch;
+    int          cycles;
+    int          sweeps;
+    int          last_stale;
+    int          first;
+    int          first_block;
+    int          found;
+    int          stale         [$];
+    int unsigned restores;
+    int unsigned datas;
+    longint      pass;
+    longint      first_r;
+    longint      square;
+    longint      mean_start;
+    longint      mean_end;
+    slow = link_slow();
+    watchdog_limit = 3_000_000;
+    setup(env, link_channel(), slow, 16'hFFFF, ok);
+    if (!ok) return;
+    cycles = abt_top_corner_tests_pkg::block_cycles;
+    capture(env, slow, ok, epoch);
+    if (!ok) return;
+    env.symbols(8 * BLOCK_LEN);
+    refill_monitor_start();
+    env.symbols(4 * BLOCK_LEN);
+    restores = env.entries[ST_RESTORE];
+    datas = env.entries[ST_DATA];
+    void'(retrain_soon(env));
+    wait_entry(env, ST_RESTORE, restores, 3 * cycles, ok);
+    if (ok) wait_entry(env, ST_DATA, datas, 8 * RESTORE_LIMIT, ok);
+    if (!ok) return;
+    env.clk_cycles(6 * cycles);
+    refill_on = 1'b0;
+    if (refill_pass_at < 0 || refill_data_at < 0) begin
+      fail("the monitor saw no pass or no DATA entry");
+      return;
+    end
+    pass = refill_pass_at;
+    check(refill_read_mismatches == 0, $sformatf(
+          "%0d coefficient reads differ from the words last written", refill_read_mismatches));
+
+    // words of each sweep that differ from the set at DATA entry
+    sweeps = (refill_sweeps.size() < refill_reads.size() / NUM_SLOTS) ? refill_sweeps.size() :
+        refill_reads.size() / NUM_SLOTS;
+    last_stale = -1;
+    for (int i = 0; i < sweeps; i++) begin
+      int count;
+      count = 0;
+      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+        coef_word_t read_word;
+        coef_word_t final_word;
+        read_word  = refill_reads[i*NUM_SLOTS+slot];
+        final_word = refill_final[slot];
+        for (int lane = 0; lane < NUM_LANES; lane++) begin
+          if (read_word[lane] != final_word[lane]) count++;
+        end
+      end
+      stale.push_back(count);
+      if (count != 0 && refill_sweeps[i].start < refill_data_at) last_stale = i;
+    end
+    if (last_stale < 0 || last_stale + 1 >= sweeps) begin
+      fail("no sweep read the old set, or none followed the last one that did");
+      return;
+    end
+    first = last_stale + 1;
+    first_block = refill_sweeps[first].block;
+
+    $display("RESULTS of refill at %s: pass in the last cycle of block P, DATA %0d cycles after the pass",
+             rate_name(slow), refill_data_at - pass);
+    $display("block  sweep start  words of the old set  estimate  first r");
+    foreach (refill_blocks[b]) begin
+      int sweep_index;
+      string sweep_text;
+      sweep_index = -1;
+      for (int i = 0; i < sweeps; i++) if (refill_sweeps[i].block == refill_blocks[b].block) sweep_index = i;
+      if (refill_blocks[b].block < refill_pass_block - 14) continue;
+      sweep_text = (sweep_index < 0) ? "           -                     -" :
+          $sformatf("%12d  %20d", refill_sweeps[sweep_index].start - pass, stale[sweep_index]);
+      $display("%5s  %s  %8s  %7d", block_name(refill_blocks[b].block), sweep_text,
+               refill_blocks[b].estimate ? "yes" : "no", refill_blocks[b].first_r - pass);
+      // a block whose sweep in RESTORE read a word of the old set is not cancelled
+      if (sweep_index >= 0 && stale[sweep_index] != 0 &&
+          refill_sweeps[sweep_index].start > refill_restore_at) begin
+        check(!refill_blocks[b].estimate, $sformatf(
+              "block %s was cancelled, but its sweep read %0d words of the old set",
+              block_name(refill_blocks[b].block), stale[sweep_index]));
+      end
+    end
+
+    // the sweep timing
+    $display("RESULTS of refill at %s: last sweep reading the old set starts %0d cycles after the pass (block %s), %0d old words",
+             rate_name(slow), refill_sweeps[last_stale].start - pass,
+             block_name(refill_sweeps[last_stale].block), stale[last_stale]);
+    $display("RESULTS of refill at %s: first sweep reading only restored words starts %0d cycles after the pass (block %s)",
+             rate_name(slow), refill_sweeps[first].start - pass, block_name(first_block));
+    check(refill_sweeps[last_stale].start == pass - PASS_AFTER_WRITE - SWEEP_LAST_WRITE, $sformatf(
+          "the last sweep with old words starts %0d cycles after the pass, %0d expected",
+          refill_sweeps[last_stale].start - pass, -PASS_AFTER_WRITE - SWEEP_LAST_WRITE));
+    check(refill_sweeps[first].start == refill_sweeps[last_stale].start + cycles,
+          "the first sweep of restored words is not the next sweep");
+    check(refill_sweeps[first].start == pass + 1 - longint'(refill_pass_block + 1 - first_block) *
+          cycles + (slow ? SWEEP_START_2G5 : SWEEP_START_5G), $sformatf(
+          "sweep of block %s starts %0d cycles after the pass, off the update's latency table",
+          block_name(first_block), refill_sweeps[first].start - pass));
+
+    // the first cancelled block, and every later one up to DATA
+    found = 0;
+    first_r = -1;
+    foreach (refill_blocks[b]) begin
+      if (refill_blocks[b].block >= first_block && refill_blocks[b].first_r >= 0 &&
+          refill_blocks[b].first_r < refill_data_at) begin
+        check(refill_blocks[b].estimate, $sformatf(
+              "block %s after the first restored sweep has no estimate",
+              block_name(refill_blocks[b].block)));
+      end
+      if (refill_blocks[b].block == first_block) begin
+        found = 1;
+        first_r = refill_blocks[b].first_r;
+      end
+      if (refill_blocks[b].block == first_block - 1 && refill_blocks[b].first_r > refill_restore_at) begin
+        check(!refill_blocks[b].estimate, "the block before the first restored sweep was cancelled");
+      end
+    end
+    if (!found || first_r < 0) begin
+      fail("no receive block of the first restored sweep");
+      return;
+    end
+    $display("RESULTS of refill at %s: first r of block %s %0d cycles after the pass, its first symbol with a whole FFE window at the PCS %0d cycles after the pass",
+             rate_name(slow), block_name(first_block), first_r - pass,
+             first_r - pass + r_to_pcs(slow));
+    check(first_r == pass + 1 - longint'(refill_pass_block + 1 - first_block) * cycles +
+          (slow ? FIRST_R_2G5 : FIRST_R_5G), $sformatf(
+          "first r of block %s %0d cycles after the pass, off the update's latency table",
+          block_name(first_block), first_r - pass));
+
+    // what the MSE holds at DATA entry
+    square = first_r + r_to_square(slow);
+    mean_start = -1;
+    mean_end = -1;
+    foreach (refill_mean_ends[i]) begin
+      if (refill_mean_ends[i] < refill_data_at) begin
+        mean_end = refill_mean_ends[i];
+        foreach (refill_mean_starts[j]) begin
+          if (refill_mean_starts[j] <= mean_end) mean_start = refill_mean_starts[j];
+        end
+      end
+    end
+    $display("RESULTS of refill at %s: at DATA entry the short-term MSE has taken %0d symbols with a whole FFE window of cancelled samples, the block MSE spans %0d to %0d cycles after the pass, from %0d cycles",
+             rate_name(slow), (refill_data_at - square) / (cycles / BLOCK_LEN), mean_start - pass,
+             mean_end - pass, square - pass);
+    check(mean_start >= square, "the block MSE at DATA entry holds a symbol of a block left uncancelled");
+
+    // stage times of the first restored block, from its start
+    begin
+      longint origin;
+      origin = pass + 1 - longint'(refill_pass_block + 1 - first_block) * cycles;
+      $display("RESULTS of refill at %s: block %s from its start: sweep %0d, output spectrum %0d, estimate %0d, first r %0d, error spectrum %0d",
+               rate_name(slow), block_name(first_block),
+               refill_sweeps[first].start - origin,
+               refill_out_at.exists(first_block) ? refill_out_at[first_block] - origin : -1,
+               refill_estimate_at.exists(first_block) ? refill_estimate_at[first_block] - origin : -1,
+               first_r - origin,
+               refill_error_at.exists(first_block) ? refill_error_at[first_block] - origin : -1);
+    end
   endtask
 
 endpackage

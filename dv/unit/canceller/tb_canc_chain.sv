@@ -64,7 +64,8 @@ module tb_canc_chain;
   int snap_parts;
   int capture_lead;  // blocks of held constraint launches before the capture, 0 for none
   int abort_at;  // cycles from a restore request to its stop, 0 for no aborted restore
-  string abort_phase;  // store phase that the stop must meet, load or verify
+  string abort_phase;  // store phase that the stop must meet, load, verify or pass
+  string abort_meets;  // first point that enters the paths with the abort, out or err
   int band_lo;
   int band_hi;
   int model_band_db_x100;
@@ -771,11 +772,20 @@ module tb_canc_chain;
 
   // A restore stopped while its set loads, as the sequencer stops it: the store's abort, and in
   // the next cycle IDLE with the transform paths handed back. The idle blocks that follow must
-  // keep every assertion, and the next training starts with a pipeline restart.
+  // keep every assertion, and the next training starts with a pipeline restart. With
+  // +abort_meets the first slot of an output spectrum (out) or of an error block (err) enters
+  // in the cycle of restore_abort, which flushes the paths, and that block must still be
+  // transformed. A stop in the cycle of the pass (+abort_phase=pass) finds every word merged,
+  // so the whole set must stand in the coefficients.
   task automatic aborted_restore(ref coef_word_t zero_mem[NUM_SLOTS]);
     int waited;
     int late_merges;
+    int met_epoch;
+    int met_at;
+    bit met;
+    bit started;
     string phase;
+    string expected_phase;
     ctl.echo_adapt = 1'b0;
     ctl.next_adapt = 1'b0;
     wait_block_start();
@@ -788,7 +798,7 @@ module tb_canc_chain;
     while (waited < abort_at) begin
       @(negedge clk);
       waited++;
-      if (snap_pass || snap_refuse) begin
+      if ((snap_pass || snap_refuse) && waited < abort_at) begin
         $display("[%0d] restore ended %0d cycles in, before its stop at %0d", cycle, waited,
                  abort_at);
         errors++;
@@ -798,10 +808,16 @@ module tb_canc_chain;
     // a stop in the load into one in the verify pass unnoticed.
     phase = "verify pass";
     if (u_snap.load_busy) phase = "load";
+    if (snap_pass) phase = "pass";
+    expected_phase = (abort_phase == "verify") ? "verify pass" : abort_phase;
     $display("[%0d] restore stopped %0d cycles after its request, in its %s", cycle, abort_at,
              phase);
-    if (u_snap.load_busy != (abort_phase == "load")) begin
+    if (phase != expected_phase) begin
       $display("[%0d] the stop was meant for the %s", cycle, abort_phase);
+      errors++;
+    end
+    if (phase == "pass" && !u_snap.ffe_load_o) begin
+      $display("[%0d] no direct loads with the pass", cycle);
       errors++;
     end
     snap_abort = 1'b1;
@@ -811,9 +827,24 @@ module tb_canc_chain;
     ctl.state = ST_IDLE;
     ctl.restore_paths = 1'b0;
     ctl.restore_abort = 1'b1;
+    met = 1'b0;
+    if (abort_meets == "out") begin
+      met = out_spec[0].valid && out_spec[0].first;
+      met_epoch = int'(out_spec[0].tag.epoch);
+    end else if (abort_meets == "err") begin
+      met = u_xform.err_fft[0].valid && u_xform.err_fft[0].first;
+      met_epoch = int'(u_xform.err_fft[0].tag.epoch);
+    end
+    met_at = cycle;
+    if (abort_meets != "") begin
+      $display("[%0d] first point of %s in the cycle of restore_abort: %0b, block cycle %0d",
+               cycle, abort_meets, met, timebase.cycle);
+      if (!met) errors++;
+    end
     @(negedge clk);
     ctl.restore_abort = 1'b0;
     late_merges = 0;
+    started = 1'b0;
     repeat (8 * period) begin
       @(negedge clk);
       if (snap_pass || snap_refuse || snap_busy) begin
@@ -822,9 +853,30 @@ module tb_canc_chain;
         break;
       end
       if (u_update.restore != '0) late_merges++;
+      if (met && !started && abort_meets == "out" && echo_est[0].valid && echo_est[0].first &&
+          echo_est[0].tag.kind == XF_OUT_IFFT && int'(echo_est[0].tag.epoch) == met_epoch) begin
+        started = 1'b1;
+        $display("[%0d] its estimate left the output IFFT %0d cycles after the abort", cycle,
+                 cycle - met_at);
+      end
+      if (met && !started && abort_meets == "err" && err_spec[0].valid && err_spec[0].first &&
+          int'(err_spec[0].tag.epoch) == met_epoch) begin
+        started = 1'b1;
+        $display("[%0d] its error spectrum left the error FFT %0d cycles after the abort", cycle,
+                 cycle - met_at);
+      end
     end
     $display("[%0d] after the abort: %0d cycles with restore words merged", cycle, late_merges);
     if (late_merges != 0) errors++;
+    if (met && !started) begin
+      $display("[%0d] the block that entered with the abort was dropped", cycle);
+      errors++;
+    end
+    if (phase == "pass") begin
+      grab_sweep("after a stop in the cycle of the pass");
+      compare_sweep("coefficients after a stop in the cycle of the pass", coef_mem, 12.0, 2.0,
+                    1'b1);
+    end
     ctl.freeze = '0;
     ctl.state = ST_ECHO;
     wait_block_start();
@@ -835,6 +887,37 @@ module tb_canc_chain;
     compare_sweep("coefficients after the aborted restore and a restart", zero_mem, 0.0, 0.0,
                   1'b0);
     repeat (4 * period) @(negedge clk);
+  endtask
+
+  int restart_slot;  // TX slot in the cycle of the pipeline restart, -1 for none
+  int unsigned restart_at;
+
+  // Writes from the restart to the first slot of the clearing sweep
+  task automatic watch_restart_cut();
+    int last_slot;
+    int unsigned last_at;
+    last_slot = -1;
+    last_at = 0;
+    forever begin
+      @(negedge clk);
+      if (update_wr_valid && update_wr_slot == '0) break;
+      if (update_wr_valid) begin
+        last_slot = int'(update_wr_slot);
+        last_at = cycle;
+      end
+    end
+    if (last_slot < 0) begin
+      $display("[%0d] restart with TX slot %0d: no slot of a cut sweep written", cycle,
+               restart_slot);
+    end else begin
+      $display("[%0d] restart with TX slot %0d: last slot of the cut sweep written %0d, %0d cycles after the restart",
+               cycle, restart_slot, last_slot, last_at - restart_at);
+    end
+    if (last_slot != restart_slot || (restart_slot >= 0 && last_at - restart_at != 5)) begin
+      $display("[%0d] the sweep cut by the restart did not end at the slot of the restart cycle",
+               cycle);
+      errors++;
+    end
   endtask
 
   task automatic snap_sequence();
@@ -939,9 +1022,16 @@ module tb_canc_chain;
     read_records();
     check_capture();
 
-    // Clearing sweep of the restart
+    // Clearing sweep of the restart. At 5G the restart meets slot 9 of a sweep, which the
+    // update takes like any other, and the transform unit's flush ends the TX stream after it,
+    // so no later slot of that sweep is written before the clearing sweep.
     wait_block_start();
+    restart_slot = tx_spec[0].valid ? int'(tx_spec[0].idx) : -1;
+    restart_at = cycle;
     ctl.pipe_restart = 1'b1;
+    fork
+      watch_restart_cut();
+    join_none
     @(negedge clk);
     ctl.pipe_restart = 1'b0;
     grab_sweep("after restart");
@@ -1108,6 +1198,7 @@ module tb_canc_chain;
     if ($test$plusargs("capture_lead")) capture_lead = rate_2g5 ? 2 : 5;
     if (!$value$plusargs("abort_at=%d", abort_at)) abort_at = 0;
     if (!$value$plusargs("abort_phase=%s", abort_phase)) abort_phase = "load";
+    if (!$value$plusargs("abort_meets=%s", abort_meets)) abort_meets = "";
     // A conditional of two string literals is padded to the longer one by some tools.
     rate_name = "5g";
     if (rate_2g5) rate_name = "2g5";

@@ -742,7 +742,47 @@ module tb_abt_seq;
 
   // A retrain with a new rate enters RESTORE, starts no store job, and is refused
   // at the end of that block. A running capture is aborted.
-  task automatic test_mode_change(bit with_capture);
+  // A clip in the block of RESTORE that a mode change gives, 10 cycles into it. The hold takes
+  // the length of the rate in use at the clip and counts every block end after it, so all but
+  // one of its block ends fall in LISTEN at the new rate. The pair's own freeze inside the
+  // sequencer is followed, a cycle ahead of the control word, because RESTORE freezes every
+  // pair there.
+  task automatic clip_across_rate_change(int pair);
+    rate_e clip_rate;
+    int    hold;
+    int    length;
+    int    new_rate_ends;
+    int    free_cycles;
+    repeat (10) @(negedge clk);
+    check(state == ST_RESTORE, "clip before the rate change not in RESTORE");
+    clip_rate = timebase.rate;
+    hold = hold_length();
+    clip[pair] = 1'b1;
+    @(negedge clk);
+    clip[pair] = 1'b0;
+    length = 0;
+    new_rate_ends = 0;
+    free_cycles = 0;
+    while (free_cycles < 130) begin
+      check(u_dut.pair_freeze[pair] == (hold != 0), $sformatf(
+            "pair %0d %s %0d cycles after a clip before a rate change, %0d block ends to go",
+            pair, u_dut.pair_freeze[pair] ? "frozen" : "free", length, hold));
+      if (hold != 0) length++;
+      else free_cycles++;
+      if (int'(timebase.cycle) == ((timebase.rate == RATE_5G) ? 63 : 127) && hold != 0) begin
+        hold--;
+        if (timebase.rate != clip_rate) new_rate_ends++;
+      end
+      @(negedge clk);
+    end
+    $display("clip in RESTORE at %s: frozen %0d cycles, %0d of its block ends at the new rate",
+             clip_rate.name(), length, new_rate_ends);
+    check(timebase.rate != clip_rate && new_rate_ends == hold_length_at(clip_rate) - 1, $sformatf(
+          "%0d block ends of the hold at the new rate, %0d expected", new_rate_ends,
+          hold_length_at(clip_rate) - 1));
+  endtask
+
+  task automatic test_mode_change(bit with_capture, bit clip_in_restore = 1'b0);
     int    fallbacks = irq_count[IRQ_FALLBACK];
     int    refused = irq_count[IRQ_RESTORE_REFUSED];
     int    done = irq_count[IRQ_RESTORE_DONE];
@@ -760,6 +800,7 @@ module tb_abt_seq;
     check(valid_before || with_capture, "no valid snapshot before the mode change");
     pulse("retrain");
     wait_state(ST_RESTORE, 2, "retrain with a new rate");
+    if (clip_in_restore) clip_across_rate_change(1);
     check(restores == restores_before, "restore started with a new rate");
     check(aborts == aborts_before + int'(with_capture), $sformatf(
           "%0d aborts on a mode change", aborts - aborts_before));
@@ -1044,10 +1085,14 @@ module tb_abt_seq;
   localparam int ClipReach5g = 297 + 3;
   localparam int ClipReach2g5 = 356 + 6;
 
-  function automatic int hold_length();
+  function automatic int hold_length_at(rate_e rate);
     int minimum;
-    minimum = (timebase.rate == RATE_5G) ? HoldMin5g : HoldMin2g5;
+    minimum = (rate == RATE_5G) ? HoldMin5g : HoldMin2g5;
     return (int'(cfg.hold_blocks) < minimum) ? minimum : int'(cfg.hold_blocks);
+  endfunction
+
+  function automatic int hold_length();
+    return hold_length_at(timebase.rate);
   endfunction
 
   int hold_clips = 0;
@@ -1177,6 +1222,24 @@ module tb_abt_seq;
     repeat (30) @(negedge clk);
     check(store_restoring, "restore not running in its seventh block");
     test_stop(-1, 1'b0, "stop in RESTORE during the load");
+  endtask
+
+  // A stop one cycle before the pass puts the abort in the cycle of the pass. The store has
+  // merged every word and passes, but the sequencer drops the block-end decision of that cycle
+  // and enters IDLE without DATA or its event.
+  task automatic test_stop_before_pass();
+    int done = irq_count[IRQ_RESTORE_DONE];
+    int datas = irq_count[IRQ_DATA_UP];
+    int stop_cycle;
+    pulse("retrain");
+    wait_state(ST_RESTORE, 2, "retrain");
+    while (!(store_restoring && store_timer == 1)) @(negedge clk);
+    stop_cycle = cycles;
+    test_stop(-1, 1'b0, "stop one cycle before the pass");
+    check(pass_cycle == stop_cycle + 1, $sformatf(
+          "the pass came %0d cycles after the stop command, 1 expected", pass_cycle - stop_cycle));
+    check(irq_count[IRQ_RESTORE_DONE] == done && irq_count[IRQ_DATA_UP] == datas,
+          "restore done or DATA after a stop one cycle before the pass");
   endtask
 
   task automatic test_stop_in_capture();
@@ -1341,7 +1404,11 @@ module tb_abt_seq;
     thp_precoding = 1'b0;
     train(ROLE_SLAVE, RATE_2G5);
     capture_now();
-    test_mode_change(1'b0);
+    test_stop_before_pass();
+    thp_precoding = 1'b0;
+    train(ROLE_SLAVE, RATE_2G5);
+    capture_now();
+    test_mode_change(1'b0, 1'b1);
     test_stop(7, 1'b0, "stop in LISTEN after a mode change");
     thp_precoding = 1'b0;
     train(ROLE_SLAVE, RATE_2G5);
@@ -1372,6 +1439,10 @@ module tb_abt_seq;
     train(ROLE_MASTER, RATE_5G);
     capture_now();
     test_stop_in_restore();
+    thp_precoding = 1'b0;
+    train(ROLE_MASTER, RATE_5G);
+    capture_now();
+    test_stop_before_pass();
     thp_precoding = 1'b0;
     train(ROLE_MASTER, RATE_5G);
     capture_now();

@@ -984,6 +984,81 @@ module tb_abt_snap;
     check(valid, "valid mark did not validate the set");
   endtask
 
+  // An abort in the cycle of the pass comes after the last merged word. The store still gives
+  // the pass and the direct loads in that cycle, but keeps its MSE reference. A second set with
+  // new MSE values is written so that a reference taken from it would show.
+  task automatic test_abort_at_pass();
+    bit passed;
+    int latency;
+    int differing;
+    logic [NUM_PAIRS-1:0][MSE_W-1:0] ref_before;
+    run_restore(passed, latency, 1'b0);
+    check(passed, "restore before the abort at its pass refused");
+    ref_before = mse_ref;
+    randomize_model(m_rate, m_role, m_parts);
+    write_set();
+    differing = 0;
+    for (int pair = 0; pair < NUM_PAIRS; pair++) differing += int'(16'(m_mse[pair]) != ref_before[pair]);
+    check(differing != 0, "the new set has the MSE reference of the old one");
+    wait_block_start();
+    restore = 1'b1;
+    @(negedge clk);
+    restore = 1'b0;
+    repeat (latency - 1) @(negedge clk);
+    check(pass && ffe_load && freq_load && conv_load, "no pass in the cycle of the abort");
+    abort = 1'b1;
+    @(negedge clk);
+    abort = 1'b0;
+    check(mse_ref == ref_before, "MSE reference taken at a pass with an abort");
+    check(!busy && valid, "store busy or set invalid after an abort at the pass");
+    repeat (4 * 128) begin
+      @(negedge clk);
+      check(!pass && !ffe_load, "verdict or load after an abort at the pass");
+    end
+    $display("abort in the cycle of the pass: pass and direct loads given, MSE reference kept, %0d cycles",
+             latency);
+  endtask
+
+  // A window write of the mark against a pipeline restart 1 cycle before to 2 cycles after the
+  // store takes the request. The row is written in the cycle after the request is taken, and a
+  // restart in that cycle or later leaves the set invalid, while an earlier one does not.
+  task automatic test_restart_mark();
+    logic [31:0] word;
+    for (int offset = -1; offset <= 2; offset++) begin
+      write_row(HeaderRow, build_header(1'b0));
+      check(!valid, "set valid without its mark");
+      read_word(8 * HeaderRow + 2, word);
+      word[15:0] = ValidMark;
+      @(negedge clk);
+      ctl.pipe_restart = offset == -1;
+      @(negedge clk);
+      ctl.pipe_restart = offset == 0;
+      win_req   = 1'b1;
+      win_we    = 1'b1;
+      win_addr  = SNAP_ADDR_W'(8 * HeaderRow + 2);
+      win_wdata = word;
+      #0.01;
+      check(u_dut.win_accept, "mark write not taken in the cycle of the request");
+      @(negedge clk);
+      ctl.pipe_restart = offset == 1;
+      check(u_dut.win_write, "mark not written in the cycle after the request");
+      @(negedge clk);
+      ctl.pipe_restart = offset == 2;
+      check(win_ack && !win_err, "mark write not acknowledged without error");
+      win_req = 1'b0;
+      win_we  = 1'b0;
+      @(negedge clk);
+      ctl.pipe_restart = 1'b0;
+      @(negedge clk);
+      check(valid == (offset < 1), $sformatf(
+            "restart %0d cycles after the mark write was taken: set valid %0b", offset, valid));
+      read_word(8 * HeaderRow + 2, word);
+      check(word[15:0] == ValidMark, "mark not in the header after the write");
+    end
+    write_row(HeaderRow, build_header(1'b1));
+    check(valid, "set invalid after the mark was written again");
+  endtask
+
   // MAIN
 
   initial begin
@@ -1038,6 +1113,8 @@ module tb_abt_snap;
     test_training_start(ST_LISTEN);
 
     test_abort();
+    test_abort_at_pass();
+    test_restart_mark();
     test_capture(1'b1);
     test_restore_valid("restore of a capture restarted after an abort");
 
