@@ -59,6 +59,11 @@ give the cases worked with no fault and the tests that cover them, R46 and R47
 are faults, and R48 to R51 are statements that two readers could build in
 different ways.
 
+Rows R46 and R48 to R51 were closed after that. R46 was settled by a run of the
+link with a monitor of the words each sweep reads, the others by reading the
+RTL, and each row names the tests added for it. The rows' tests were run in the
+simulator (``make test``) and under Verilator (``make coverage``).
+
 .. list-table::
    :header-rows: 1
    :widths: 5 35 8 32 20
@@ -716,8 +721,10 @@ different ways.
        ``pcs_rx_valid_o`` sum to 1,538 against 1,600. At 5G the sum is
        1,282 against 1,536.
      - none
-     - The specification answers it.
-     - ``top_retrain_sweep_2g5_s1`` (1,284 to 1,537 cycles over 32
+     - The specification answers it. With ``pcs_retrain_i`` registered
+       (R51) the request at the pin waits up to 129 cycles for its block end,
+       and the sums are 1,539 and 1,283.
+     - ``top_retrain_sweep_2g5_s1`` (1,284 to 1,539 cycles over 36
        requests), ``top_retrain_sweep_5g_s2``, ``snap_2g5_full_s5``,
        ``snap_2g5_one_s6``, ``seq_s1``
    * - R45
@@ -745,10 +752,18 @@ different ways.
        Either way the Refill and budget figures of the sequencer note and
        the restored symbols of ``mse_i`` at DATA entry are not both right.
      - medium
-     - Not fixed. The refill figures stand as measured (the fast-retrain
-       tests meet their limits), and the note's pipeline table is to be
-       restated from the sweep timing (known issues, refill_first_block).
-     - ``top_retrain_trained_*``, ``top_retrain_sweep_*``
+     - Fixed in the sequencer note. Measured on the link, the sweep that
+       starts 8 cycles before the pass at 5G (block P-1) and 56 cycles after
+       it at 2.5G (block P) is the first to read only restored words, and its
+       block is the first one cancelled after the load. No earlier block in
+       RESTORE has an echo estimate. The update's table was right, but for
+       the first ``r`` at 2.5G, which comes at 356, so the first restored
+       symbol reaches the PCS 244 and 374 cycles after the pass. The block
+       MSE that stands at DATA entry holds only symbols of cancelled blocks
+       at both rates, and ``mse_i`` has taken 173 and 101 such symbols. The
+       pipeline table and these figures are restated. The refill counts and
+       the budget are unchanged.
+     - ``top_refill_5g_s1``, ``top_refill_2g5_s2``, ``top_retrain_sweep_*``
    * - R47
      - The port tables of the transform unit and the update did not list
        ``restore_paths`` and ``restore_abort``, and the update's restore job
@@ -765,10 +780,13 @@ different ways.
        starts a job or is dropped is not stated. The abort tests stop at 400,
        700, 600 and 1,050 cycles and miss those block cycles.
      - low
-     - Not fixed. A stop placed so that the first cycle of IDLE meets the
-       output spectra's first slot (5G block cycle 2, 2.5G 66) and the error
-       block's (32 and 80) is to be added.
-     - none yet
+     - Such a point starts a job. The path registers its input and starts
+       the job in the next cycle, which the flush does not reach (transform
+       unit note). The error block enters in block cycle 81 at 2.5G, not 80.
+     - ``canceller_snap_abort_out_5g_s1``, ``canceller_snap_abort_err_5g_s1``,
+       ``canceller_snap_abort_out_2g5_s2``, ``canceller_snap_abort_err_2g5_s2``
+       (first cycle of IDLE in block cycle 2, 32, 66 and 81, each block
+       transformed)
    * - R49
      - The snapshot note says that an aborted restore gives no verdict and
        loads nothing. Whether ``abort_i`` in the cycle of the pass masks
@@ -776,9 +794,14 @@ different ways.
        stated, and a stop one cycle before the pass (830 cycles at 5G, 894 at
        2.5G) puts the abort there.
      - low
-     - Not fixed. Listed here until the note states the outcome and a test
-       covers it.
-     - none yet
+     - It does not. The abort comes after the last merged word, the store
+       still gives the pass and the direct loads and keeps its MSE reference,
+       and the sequencer drops the pass and enters IDLE (snapshot store note,
+       Abort, and sequencer note, Commands).
+     - ``seq_s1`` (stop one cycle before the pass at 2.5G and 5G), ``snap_*``
+       (abort in the cycle of the pass), ``canceller_snap_abort_pass_full_5g_s3``
+       and ``canceller_snap_abort_pass_2g5_s2`` (the whole set in the
+       coefficients)
    * - R50
      - The pipeline restart wins over a window write of the mark "in the
        same cycle". The note does not say whether that is the cycle the
@@ -786,8 +809,15 @@ different ways.
        a start command comes at the next block end, so a mark written between
        the start and that block end is undone without an error.
      - low
-     - Not fixed (known issues, snapshot_write_back, for the written set).
-     - none yet
+     - The restart wins in the cycle of the row write, the cycle after the
+       store takes the request, and in any later cycle. A mark written
+       between the start command and the block end of the restart is undone
+       and its write completes without an error, so software writes the mark
+       once ``STATUS.STATE`` shows the new training (snapshot store note,
+       Validity). Sets of an earlier training stay a known issue
+       (snapshot_write_back).
+     - ``snap_*`` (restart from one cycle before the write is taken to two
+       cycles after it)
    * - R51
      - Other statements open to two readings: whether a freeze hold started
        in RESTORE before a rate change counts the old rate's hold in the new
@@ -799,7 +829,17 @@ different ways.
        update's stage 0 takes the TX slot that comes with
        ``pipe_restart``.
      - low
-     - ``irq_o`` is a ``clk_i`` output, driven by a register of that domain
-       and timed as one (Clocks and domains now says so). The others are not
-       fixed and stay listed here until the specification gives one reading.
-     - none yet
+     - ``pcs_retrain_i`` reached the sequencer unregistered. ``abt_top`` now
+       registers it, and the bound counts from the pin: 1,283 cycles at 5G
+       and 1,539 at 2.5G. A hold keeps the length of the rate it started at
+       and counts the new rate's block ends (sequencer note, Freeze, with a
+       weakness in the known issues, hold_rate_change). The resets may be
+       asserted apart (Clocks and domains now says so). ``irq_o`` is a
+       ``clk_i`` output, driven by a register of that domain. Stage 0 takes
+       the TX slot of the restart cycle, after which the transform unit's
+       flush ends the cut sweep (update note, Coefficient write).
+     - ``top_retrain_sweep_5g_s2`` (1,159 to 1,283 cycles),
+       ``top_retrain_sweep_2g5_s1`` (1,284 to 1,539 cycles),
+       ``top_retrain_capture_*``, ``seq_s1`` (hold across a change from 2.5G
+       to 5G), ``canceller_snap_*`` (sweep cut by the restart),
+       ``top_reset_*``

@@ -19,8 +19,8 @@ The block has two clock domains.
   the two clocks, and the APB port is timed at 250 MHz.
 
 Each domain has its own active-low asynchronous reset (``rst_ni`` for ``clk_i``,
-``presetn_i`` for ``pclk_i``). Both are asserted at once and released
-synchronously inside the block.
+``presetn_i`` for ``pclk_i``). Either may be asserted alone or both together
+(Resets), and each is released synchronously inside the block.
 
 ``rst_ni`` is released through two flops on ``clk_i``. Counting the first
 rising edge of ``clk_i`` after ``rst_ni`` rises as edge 1, the domain leaves
@@ -195,7 +195,8 @@ four pairs are packed with pair A in the least significant field (index 0).
      - 1
      - clk
      - fast-retrain request from the PCS, a one-cycle pulse (a level still high
-       in DATA after a restore is a new request)
+       in DATA after a restore is a new request); registered on entry, so the
+       block acts on a pulse as if it came one cycle later
    * - ``link_state_o``
      - out
      - 4
@@ -203,7 +204,9 @@ four pairs are packed with pair A in the least significant field (index 0).
      - sequencer state (encoding below)
 
 Every output of the ``clk_i`` domain is driven from a register. Inputs are
-registered on entry.
+registered on entry, except ``pcs_tx_precode_i`` and ``pcs_rx_precode_i``,
+which the precoder and the equalizer take together with the strobe in the
+cycle they arrive (known issues, precode_inputs).
 
 The constraints leave the logic outside the block 30 % of the period of a
 port's clock on its side of the port: 750 ps at ``clk_i`` and 1,200 ps at the
@@ -537,8 +540,9 @@ A refusal raises the restore-refused interrupt and falls back to full training.
 When the snapshot is valid and the modes are unchanged, fast retrain raises
 ``pcs_rx_valid_o`` within 1,536 cycles of the request at 5G and within 1,600
 cycles (4 us) at 2.5G. By the
-sequencer's budget it takes at most 1,282 cycles at 5G and 1,538 at 2.5G,
-whatever the block phase of the request and the number of echo partitions.
+sequencer's budget it takes at most 1,283 cycles at 5G and 1,539 at 2.5G,
+counted from the request at the pin, whatever the block phase of the request
+and the number of echo partitions.
 
 After a restore the MSE must come within the restore margin of the MSE stored
 in the snapshot within the restore window. If it does not, the block falls back
@@ -606,7 +610,9 @@ Where two requests can meet on one resource, the outcome is as follows.
    * - Retrain request before a capture boundary, or in the boundary cycle
      - the pending capture is cancelled, the old snapshot stays valid and is
        used for the restore; the boundary cycle is the first cycle of the block
-       that the capture would start in
+       that the capture would start in, and a ``pcs_retrain_i`` pulse counts in
+       the cycle after it is at the pin, so a pulse in the last cycle before the
+       boundary cycle is the last one that cancels the capture
    * - Retrain request after a capture boundary, modes unchanged
      - verify and load are skipped because every loop has been frozen since the
        boundary (or, in the last three blocks of the capture, has tracked for
@@ -648,7 +654,9 @@ Where two requests can meet on one resource, the outcome is as follows.
      - IDLE two cycles later, TX silent, any armed THP set withdrawn; a valid
        snapshot stays valid until the next start command, a capture in progress
        is aborted and leaves no valid snapshot, and a restore in progress stops
-       at once and loads nothing more
+       at once and loads nothing more; a stop one cycle before the end of a
+       restore comes after its last load, and the block enters IDLE all the
+       same
 
 Resets
 ------

@@ -35,7 +35,8 @@ model_high_snr                The requirement's reference is the double-precisio
 reset_tree_timing             The clk_i reset leaves the synchronizer u_rst_sync of abt_top from one flop and resets every register of the twelve units. The layout of each unit times its release from the unit's rst_ni port with 750 ps outside the unit (recovery and removal at every register), but the net from the synchronizer to the units' ports is timed only by make synth, with ideal clocks and wire loads and recovery alone, because the top is not laid out. Its 2,108.7 ps of recovery slack (build/synth/recovery.rpt) rests on one inverter driving 28,884 set pins, whose buffer tree synthesis leaves to layout, and synthesis times no removal at all. Likewise the path from the transform unit's output registers, through the few gates of first and idx on tx_spec_o, into the update's stage 0 and its constraint launch (u_launch.con_o) is timed in each of the two units against the 30 % port delays and not across them, as every other path between units is. Of the units, only u_regs has been laid out with the constraints of this tree (make pnr-regs).
 snapshot_write_back           Found by reasoning, not tested: a set that software writes back through the window and validates with its mark is restored in the training it is written in, whichever training it was captured in, because the block cannot tell where a set came from (interface specification, Snapshot and fast retrain). A set of an earlier training written back that way would give wrong decisions in DATA until the post-restore check fails after RESTORE.WINDOW blocks. Every other path by which a set could outlive its training ends at the invalidation on entry to LISTEN or AGC.
 jump_margin_100m              The MSE jump check has little room on pair 1 of the 100 m link at 5G, whose long-term MSE (0x0701 to 0x07BD, -15.4 dB) lies 1.3 dB under the EQ exit level. In 200,000 undisturbed DATA symbols its block MSE came within 0.89 dB of its jump level on the tree before the merge (0x1013 against 0x13BB, top_link_master_5g_long_s1) and within 1.06 dB on the merged tree (0x0F6B against 0x13AB), while a pair that loses its signal reaches at most about 0x56A7 there, 6.2 dB over the level at that pair's highest long-term MSE. The two needs leave about 1.2 dB to share on that pair whatever the register values, so another draw or a longer run can freeze it for a hold without an event. On the 10 m link the lost pair's block MSE reached only 0x422D, 6.17 dB over the floor (top_mse_jump_trained_10m_5g_s1, pair 2), which bounds the floor from above. Only pair 2 of seed 1 was disturbed in the jump tests, and no other seed was run.
-refill_first_block            Found by a review of the specification, not by a test: the sequencer note's Refill and budget table takes the block after the pass as the first one cancelled with the restored taps, while the update's latency table makes the sweep that starts 8 cycles before the pass at 5G (the pass block at 2.5G) the first to read only restored words. The two cannot both hold, so the pipeline table, the refill margins (13 and 12 cycles) and the count of restored symbols in mse_i at DATA entry are not settled (design review, R46). The fast-retrain limits are met as measured by top_retrain_sweep_2g5_s1 and top_retrain_sweep_5g_s2.
+precode_inputs                Found by reading the RTL, not by a test: pcs_tx_precode_i and pcs_rx_precode_i reach logic in the cycle they arrive (the precoder's swap condition, and the announcement of the equalizer and the sequencer, each taken with the strobe), against the interface specification's rule that inputs are registered on entry, which now names them as exceptions. Their paths are timed with the 30 % of the period that the constraints leave outside the block. Registering them moves the swap symbol and the announcement by a cycle, which the precoder, the equalizer and their benches would have to follow, and the equalizer is being changed elsewhere, so they were left as they are.
+hold_rate_change              Found by reasoning, not seen: a freeze hold keeps the length of the rate it started at and counts the block ends of the new rate after a rate change (sequencer note, Freeze). A clip late in the one RESTORE block of a change from 2.5G to 5G therefore freezes its pair for as little as three 5G blocks (192 cycles), less than the 300 cycles that a clipped sample takes to reach the AGC at 5G. The entry to LISTEN restarts the DC estimate and the AGC gain, and only a slave adapts them in LISTEN, but the canceller sum keeps the receive samples of blocks before the pipeline restart in its alignment buffer, and whether the new rate's first replays read them back to the converter was not traced.
 untrained_restart_margin      Found by reasoning, not seen to fail: a slave keeps a pair's LISTEN taps over its entry to AGC only while its short-term MSE is under 0xC000 (-1.25 dB), and over the 24 slave draws of make regress pairs 1 to 3 read -1.6 dB at the highest where they had trained and -0.9 dB at the lowest where they were restarted, so the level has about 0.35 dB on either side, and a pair still training can fall on either side of it on the 128-symbol average and lose its LISTEN training to a restart. Pair A is kept whatever its MSE (-0.7 dB in top_link_slave_p100_s5), so an untrained pair A is left to TIMING and to the restart in EQ. The restart in EQ acts after four window ends at or above 0xC000 and gives the pair 32,768 symbols before the next, so a pair that is restarted late in EQ may not finish its start before the limit, and a slow pair that sits above -1.25 dB for four windows is restarted though it would have trained (pair 1 of top_link_slave_p100_s4 read -1.2 dB at EQ block 256 and followed the partner by block 512). No master draw was probed for pairs above -1.25 dB in EQ (receive equalizer note, Pairs that do not follow the partner).
 ============================  ==========================================================================
 

@@ -132,7 +132,13 @@ A stop or fallback that leaves RESTORE while ``ctl_o.restore_paths`` is high,
 that is before the load has passed, also sets ``ctl_o.restore_abort`` in the
 first cycle of the new state. The transform unit and the update then drop the
 restore jobs still in flight, which the output spectra and error blocks that
-return to paths 4 to 11 would otherwise meet out of phase. The
+return to paths 4 to 11 would otherwise meet out of phase. A stop one cycle
+before the pass puts ``snap_abort_o`` in the cycle of the pass, after the last
+merged word. The store still gives ``snap_pass_i`` and its direct loads there
+(snapshot store note, Abort), but the sequencer drops the block-end decision
+of that cycle, enters IDLE without DATA or ``IRQ_RESTORE_DONE``, and sets
+``restore_abort`` with no restore job left to drop. The loaded FFE taps, gains,
+DC offsets and frequency are replaced when the next training starts. The
 ``top_restore_stop_trained_*`` tests stop trained links 371 to 667 cycles into
 RESTORE at 5G and 229 to 1,029 at 2.5G, twice each, and then train, capture
 and restore again with no symbol error.
@@ -430,6 +436,18 @@ A hold one block below the minimum would let the trim and the AGC take the
 clipped sample. The register keeps the value written, and the minimum applies
 only to the hold counter.
 
+The hold counter is loaded with the length of the rate in use in the cycle of
+the trigger, and every later block end counts one, whatever its rate. The rate
+changes only on entry to LISTEN after a fallback, so a hold started in the one
+block of a RESTORE refused for a new rate counts its other block ends at the
+new rate. In ``seq_s1`` a clip 10 cycles into that block at 2.5G froze its pair
+for 308 cycles, three of its four block ends falling at 5G. A clip late in that
+block leaves as little as three 5G blocks (192 cycles), less than the 300
+cycles that a clipped sample needs to reach the AGC at 5G. The entry to LISTEN
+restarts the DC estimate and the AGC gain, but whether a sample of the blocks
+before the restart still reaches the converter after it was not traced (known
+issues, hold_rate_change).
+
 Capture
 -------
 
@@ -520,68 +538,97 @@ sequencer raises ``IRQ_MSE_CHECK_FAIL`` and falls back.
 Refill and budget
 ~~~~~~~~~~~~~~~~~
 
-The store passes in the last cycle of a block, once the restored taps are
-merged, and the next block is the first one cancelled with them. From that
-block on ``ctl_o.restore_paths`` is low, so the output IFFTs and error FFTs of
-the transform unit serve the canceller again and the refill blocks run the
-whole receive pipeline. It is high from the entry to a RESTORE that loads a
-snapshot, and never in one that skips the load or refuses for the modes. The
-first symbol of that block with a full FFE window reaches the PCS after the
-receive pipeline:
+The store passes in the last cycle of a block (block P), four cycles after the
+update has written the last restored word (snapshot store note, Load). A sweep
+writes each word in the cycle after the filter bank has read it, so the sweep
+that merges the last load block still reads old words, and the next sweep is
+the first to read only restored ones. That sweep starts 8 cycles before the
+pass at 5G and is the sweep of block P-1, and at 2.5G it starts 56 cycles
+after the pass and is the sweep of block P (update note, Update delay and
+latency budget). Its output spectra reach the transform unit in block P+1,
+after ``ctl_o.restore_paths`` has fallen, so its block is the first one
+cancelled after the load. Every block whose spectra arrive while
+``restore_paths`` is high gets no echo estimate at all, because the output
+IFFTs serve the restore streams, so no block is cancelled with a partly
+restored set. ``restore_paths`` is high from the entry to a RESTORE that loads
+a snapshot up to the pass, and never in one that skips the load or refuses for
+the modes. The first restored symbol with a full FFE window then reaches the
+PCS after the receive pipeline:
 
-============================================== ========= ===========
-Step after ``snap_pass_i``                     5G cycles 2.5G cycles
-============================================== ========= ===========
-to the next block start                        1         1
-canceller sum, ``rx`` to ``r``                 297       355
-AGC                                            2         4
-rest of the FFE window (31 symbols)            31        62
-equalizer, ``x(n)`` to its outputs             8         15
-deskew, 31 symbols and 2 cycles at most        33        64
-total                                          372       501
-============================================== ========= ===========
+================================================= ========= ===========
+Step after ``snap_pass_i``                        5G cycles 2.5G cycles
+================================================= ========= ===========
+first ``r`` of the first cancelled block          170       229
+AGC                                               2         4
+rest of the FFE window (31 symbols)               31        62
+equalizer, ``x(n)`` to its outputs                8         15
+deskew, 31 symbols and 2 cycles at most           33        64
+total                                             244       374
+================================================= ========= ===========
 
-The refill takes the fewest blocks that end after the pipeline has refilled.
-At 5G five blocks end 321 cycles after the pass, which is too early, and six
-end after 385 cycles, 13 cycles after the last stage. At 2.5G three blocks end
-after 385 cycles and four after 513, 12 cycles after the last stage. The count
-follows ``timebase_o.rate``.
+The first row is measured by ``top_refill_5g_s1`` and ``top_refill_2g5_s2``
+(297 and 356 cycles from the start of the block), and so is the sweep that
+first reads only restored words. Those tests also check that no block whose
+sweep read an old word in RESTORE is cancelled, and that every block from the
+first restored sweep on is. A copy of the sequencer that kept
+``restore_paths`` high for as long as the restore ran failed
+``top_refill_5g_s1`` on blocks P-1 and P+2 without an estimate.
+
+The refill is six blocks at 5G and four at 2.5G, and the count follows
+``timebase_o.rate``. It ends 141 cycles after the first restored symbol
+reaches the PCS at 5G and 139 at 2.5G. What sets it is the jump check, which
+runs from the first cycle of DATA, so the block MSE that stands at DATA entry
+must hold only symbols whose FFE window was cancelled. The first such symbol
+is squared 212 cycles after the pass at 5G and 311 at 2.5G (the first row
+plus AGC, FFE window, equalizer and the square register), and the block means
+of a pair end at a fixed block phase. At DATA entry the block MSE spans the
+squares 298 to 361 cycles after the pass at 5G and 355 to 481 at 2.5G, and
+``top_refill_*`` check that it starts after the first whole window. One block
+less would leave it spanning 234 to 297 at 5G, still clear, and 227 to 353 at
+2.5G, which holds symbols of an uncancelled block. Four blocks are thus the
+least at 2.5G, while five would do at 5G, and the sixth leaves 64 cycles of
+margin inside the 5G budget.
 
 The fast retrain must put the link back in service (``pcs_rx_valid_o``) within
 1,536 cycles of the request at 5G, the requirement's own figure, and within
-1,600 cycles (4 us) at 2.5G. The
-restore runs from ``snap_restore_o`` in the first cycle of RESTORE to
-``snap_pass_i`` as the snapshot store note (Load) gives it, and
-``pcs_rx_valid_o`` follows the DATA entry by two cycles (deskew note).
+1,600 cycles (4 us) at 2.5G. ``abt_top`` registers ``pcs_retrain_i`` before it
+reaches the sequencer, so a request at the pin is seen one cycle later, and
+the budget counts from the pin. The restore runs from ``snap_restore_o`` in
+the first cycle of RESTORE to ``snap_pass_i`` as the snapshot store note
+(Load) gives it, and ``pcs_rx_valid_o`` follows the DATA entry by two cycles
+(deskew note).
 
 ========================================== ============= ==========================
 Step                                       5G cycles     2.5G cycles
 ========================================== ============= ==========================
-request to the block end that acts on it   1 to 64       1 to 128
+request at the pin to the block end that   2 to 65       2 to 129
+acts on it
 ``snap_restore_o`` to ``snap_pass_i``      831 (767)     895 (767)
 pass to DATA, refill blocks                385 (6)       513 (4)
-request to DATA                            at most 1,280 at most 1,536
+request to DATA                            at most 1,281 at most 1,537
 DATA to ``pcs_rx_valid_o``                 2             2
-request to ``pcs_rx_valid_o``              at most 1,282 at most 1,538
+request to ``pcs_rx_valid_o``              at most 1,283 at most 1,539
 limit                                      1,536         1,600
 ========================================== ============= ==========================
 
 The restore figures in parentheses hold for ``echo_parts`` up to 4, and the
 others for every partition count. The request's block phase is the only other
-term, so the worst case is a request just after a block end. A request after a
-capture boundary skips the store and reaches DATA within 448 cycles at 5G and
-640 at 2.5G. The sequencer bench models the store with a pass 896 cycles after
+term, so the worst case is a request in the last cycle of a block, which the
+sequencer sees in the first cycle of the next. A request after a capture
+boundary skips the store and reaches DATA within 448 cycles at 5G and 640 at
+2.5G. The sequencer bench models the store with a pass 896 cycles after
 ``snap_restore_o`` at both rates, the slowest of either. In the link,
-``top_retrain_sweep_2g5_s1`` measured 1,284 to 1,537 cycles from the request
-to ``pcs_rx_valid_o`` over eight block phases with ``echo_parts`` 1, 3, 5 and
-8 (1,284 to 1,402 with the four-block load), and ``top_retrain_sweep_5g_s2``
-1,159 to 1,279 cycles.
+``top_retrain_sweep_2g5_s1`` measured 1,284 to 1,539 cycles from the request
+at the pin to ``pcs_rx_valid_o`` over eight block phases and the last cycle of
+a block with ``echo_parts`` 1, 3, 5 and 8 (1,284 to 1,411 with the four-block
+load), and ``top_retrain_sweep_5g_s2`` 1,159 to 1,283 cycles (``make test``).
 
-Note that ``mse_i`` is a 128-symbol average at the equalizer output, which
-the first fully restored symbol reaches 339 cycles after the pass at 5G and
-437 at 2.5G (the table above less the deskew). At the first block end in DATA
-it therefore covers 110 restored symbols of its 128 at 5G and 102 at 2.5G, and
-from the second block end on restored symbols only.
+Note that ``mse_i`` is an exponential average with a time constant of 128
+symbols. At DATA entry it has taken 173 symbols at 5G and 101 at 2.5G whose
+FFE window was cancelled, so the older symbols, which had no echo estimate,
+still weigh about 26 % and 45 % in it, and at the first block end in DATA 16 %
+and 28 %. A post-restore check can therefore pass a block end or two later
+than the restored MSE alone would allow.
 
 Interrupt events
 ----------------
@@ -681,6 +728,8 @@ slave at 2.5G and a master and a slave at 5G from IDLE to DATA and checks:
   silent and disarmed, the abort only with a capture or restore running, the
   snapshot kept otherwise, no fallback event, and a start in the cycle after
   the stop ignored,
+* a stop one cycle before the pass at 2.5G and at 5G: the pass in the cycle of
+  the abort, IDLE without DATA or ``IRQ_RESTORE_DONE``,
 * ``restore_abort`` in every cycle: high exactly in a cycle outside RESTORE
   that follows one with ``restore_paths`` high, which the stop during a load
   and the refused restore give, and low after every pass,
@@ -690,7 +739,10 @@ slave at 2.5G and a master and a slave at 5G from IDLE to DATA and checks:
 * a failed post-restore check, a retrain during the check, a refused restore,
   a rate change with and without a capture running (RESTORE for one block
   without a store job, then ``IRQ_RESTORE_REFUSED`` and a fallback at the new
-  rate, the capture aborted), an ECHO timeout and a freeze limit,
+  rate, the capture aborted), an ECHO timeout and a freeze limit, with a
+  clip in the RESTORE block of the change from 2.5G to 5G whose hold is
+  followed cycle by cycle inside the sequencer until it ends after three 5G
+  block ends,
 * the MSE jump with the reset values of ``MSE_THRESH``: no freeze at the
   highest block MSE seen on a healthy link (0x1076 with a long-term MSE of
   0x07BD) or with a block MSE equal to its ratio level, a freeze of that pair

@@ -415,9 +415,16 @@ to LISTEN or AGC, where every training starts, after the start command or a
 fallback. A set belongs to the training it was captured in, because a new
 training may run on another cable and exports new DFE taps to the partner's
 precoder. An older set would give wrong decisions in DATA while
-``pcs_rx_valid_o`` is high. The pipeline restart wins over a window write of
-the mark in the same cycle. The rows themselves are left as they are, so the
-records stay readable, and a window write of the mark validates them again.
+``pcs_rx_valid_o`` is high. The store takes a window write in one cycle and
+writes the row in the next. A pipeline restart in the cycle of that row write
+or later leaves the set invalid, and one in the cycle the write is taken or
+earlier comes first, so the mark validates the set after it. A training starts
+at the block end after the start command or the fallback, so a mark written
+between the command and that block end is undone by the restart, and its
+write completes without an error. Software therefore writes the mark once
+``STATUS.STATE`` shows the new training. The rows themselves are left as they
+are, so the records stay readable, and a window write of the mark validates
+them again.
 In ``top_snap_stale_*`` a retrain request 20 blocks into the DATA of a
 training after a stop, or after a cable swap and its fallback, finds
 ``STATUS.SNAP_VALID`` low and falls back without RESTORE.
@@ -431,7 +438,10 @@ Abort
 ``abort_i`` stops any engine at once. An aborted capture leaves ``valid_o`` low
 and the mark cleared, and a point that arrives in the cycle of the abort is
 dropped. An aborted restore gives no verdict, loads nothing directly and
-leaves ``valid_o`` as it was. Canceller coefficients already merged stay in the
+leaves ``valid_o`` as it was. An abort in the cycle of the pass comes after
+the last merged word. ``pass_o`` and the direct loads are registered and are
+given in that cycle all the same, while ``mse_ref_o`` keeps its old value. The
+sequencer drops the pass in a stop (sequencer note, Commands). Canceller coefficients already merged stay in the
 coefficient RAM, and the restore jobs still in the transform unit are dropped
 there and in the update with ``ctl.restore_abort`` (sequencer note, Commands).
 ``capture_i`` or ``restore_i`` together with ``abort_i`` starts nothing.
@@ -502,6 +512,12 @@ runs:
   job and that the number of blocks with two jobs follows the join,
 * capture with abort in one cycle, abort in mid-capture and mid-restore (the
   set stays valid), and the valid mark written through the window,
+* an abort in the cycle of the pass, after a set with other MSE values has
+  been written: pass and direct loads in that cycle, the MSE reference of the
+  earlier restore kept, nothing after it,
+* the mark written through the window with a pipeline restart from one cycle
+  before the write is taken to two cycles after: the set is valid after the
+  first two and invalid after the last two, and the mark stays in the row,
 * a pipeline restart with ``ctl.state`` AGC after a captured set and with
   LISTEN after a written set: ``valid_o`` low in the next cycle and two
   blocks later, and the header row unchanged. The RTL before the validity

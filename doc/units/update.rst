@@ -249,6 +249,15 @@ restored word, the merge, the gradient update, or the word as read. The zero
 sweep writes every word once, so nothing read from the RAM before it is used,
 and the filter bank forces its output to zero during it.
 
+A restart comes in the first cycle of a block, where a 5G sweep is at slot 9
+and a 2.5G sweep has ended. Stage 0 takes the slot of that cycle like any
+other, and the transform unit's flush ends the TX stream after it, so the cut
+sweep writes its slots up to 9 and no later one. A restart in the cycle of a
+first slot makes that sweep the zero sweep, and otherwise the next first slot
+starts it. ``canceller_snap_*`` check at both rates that the last word written
+before the zero sweep is that of the restart cycle's slot (slot 9, 5 cycles
+after the restart at 5G, none at 2.5G).
+
 Sweep timing
 ------------
 
@@ -294,12 +303,16 @@ TX FFT input, point 0                               4      4      68     68
 TX FFT, first slot of sweep ``m`` (forward path)    115    119    115    183
 filter bank, first output slot                      11     130    11     194
 output IFFT, first estimate point                   117    247    117    311
-canceller sum, first ``r``                          50     297    44     355
-slicer lag, first error sample                      21     318    41     396
-error read wait and FFT input                       34     352    68     464
-error FFT forward path (``t_e``)                    115    467    115    579
-scaled error written                                3      470    3      582
+canceller sum, first ``r``                          50     297    45     356
+slicer lag, first error sample                      21     318    41     397
+error read wait and FFT input                       34     352    68     465
+error FFT forward path (``t_e``)                    115    467    115    580
+scaled error written                                3      470    3      583
 =================================================== ====== ====== ====== ======
+
+The rows of the sweep start, output spectrum, estimate, first ``r`` and ``t_e``
+were measured on the link by ``top_refill_5g_s1`` and ``top_refill_2g5_s2``,
+and the 2.5G rows from the canceller sum on follow the measured ``r``.
 
 The sweep that uses error block ``m`` starts at ``s = 64(m + D) + 119`` at 5G
 and ``s = 128(m + D) + 183`` at 2.5G. It must find block ``m`` written and not
@@ -314,7 +327,7 @@ yet overwritten by block ``m + 1``:
 Rate             D       ``s``  lower bound  upper bound  margin
 ================ ======= ====== ============ ============ ==========================
 5G               6       503    471          533          32 cycles early, 30 late
-2.5G             4       695    583          709          112 cycles early, 14 late
+2.5G             4       695    584          710          111 cycles early, 15 late
 ================ ======= ====== ============ ============ ==========================
 
 With the FFE main cursor at tap 10 the slicer error, and with it the training
@@ -332,7 +345,7 @@ error buffer in the cycle of its write.
 
 No single delay serves both rates, and the 2.5G error read is left at 66. A
 change of more than 30 cycles in the latency of the transform unit, the
-filter bank, the canceller sum or the equalizer at 5G, or of more than 14
+filter bank, the canceller sum or the equalizer at 5G, or of more than 15
 cycles at 2.5G, needs a new delay or read wait. The data-mode error rotation
 may add a stage before the scaling, which moves ``t_e`` later and uses the
 early margin.

@@ -63,6 +63,16 @@ zero-half padding, but only once a restore stream has entered them since the
 column was selected. A stop early in RESTORE, before the load, thus leaves
 the output and error jobs that started before RESTORE to finish.
 
+A ``first`` point that enters a path in the cycle of ``restore_abort`` starts a
+job. The path registers its input and starts the job in the next cycle, which
+the flush does not reach, and the flush clears only the jobs started before.
+The first slot of an output spectrum enters in block cycle 2 at 5G and 66 at
+2.5G, and that of an error block in cycles 32 and 81.
+``canceller_snap_abort_out_5g_s1``, ``_err_5g_s1``, ``_out_2g5_s2`` and
+``_err_2g5_s2`` stop a load so that ``restore_abort`` falls in those cycles,
+and each block's estimate or error spectrum leaves its path 117 or 115 cycles
+later.
+
 The paths must be given back at the pass. Held for the whole of RESTORE, the
 refill blocks included, they left the first blocks of DATA uncancelled, and
 every pair made 129 to 163 symbol errors from the first DATA symbol in
