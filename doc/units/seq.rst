@@ -615,8 +615,8 @@ The restore figures in parentheses hold for ``echo_parts`` up to 4, and the
 others for every partition count. The request's block phase is the only other
 term, so the worst case is a request in the last cycle of a block, which the
 sequencer sees in the first cycle of the next. A request after a capture
-boundary skips the store and reaches DATA within 448 cycles at 5G and 640 at
-2.5G. The sequencer bench models the store with a pass 896 cycles after
+boundary skips the store and reaches DATA within 449 cycles of the pin at 5G
+and 641 at 2.5G. The sequencer bench models the store with a pass 896 cycles after
 ``snap_restore_o`` at both rates, the slowest of either. In the link,
 ``top_retrain_sweep_2g5_s1`` measured 1,284 to 1,539 cycles from the request
 at the pin to ``pcs_rx_valid_o`` over eight block phases and the last cycle of
