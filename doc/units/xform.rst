@@ -71,7 +71,9 @@ The first slot of an output spectrum enters in block cycle 2 at 5G and 66 at
 ``canceller_snap_abort_out_5g_s1``, ``_err_5g_s1``, ``_out_2g5_s2`` and
 ``_err_2g5_s2`` stop a load so that ``restore_abort`` falls in those cycles,
 and each block's estimate or error spectrum leaves its path 117 or 115 cycles
-later.
+later. A copy of the path that cleared its jobs in the cycle after the flush as
+well dropped those blocks and failed ``canceller_snap_abort_out_5g_s1`` and
+``canceller_snap_abort_err_2g5_s2``.
 
 The paths must be given back at the pass. Held for the whole of RESTORE, the
 refill blocks included, they left the first blocks of DATA uncancelled, and
