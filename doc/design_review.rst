@@ -62,7 +62,11 @@ different ways.
 Rows R46 and R48 to R51 were closed after that. R46 was settled by a run of the
 link with a monitor of the words each sweep reads, the others by reading the
 RTL, and each row names the tests added for it. The rows' tests were run in the
-simulator (``make test``) and under Verilator (``make coverage``).
+simulator (``make test``) and under Verilator (``make coverage``) with the same
+figures. The other top-level tests that drive ``pcs_retrain_i`` (the corner,
+partition and review lists) passed in the simulator after the input was
+registered, but for ``top_parts_10m_5g_s1``, which fails as its known issue
+gives.
 
 .. list-table::
    :header-rows: 1
