@@ -196,3 +196,130 @@ def test_agc_holds_its_mean_over_the_window_end(agc_blocks, average):
     expected = np.mean(gains[len(gains) - 64 * average :], axis=0) if average else gain
     assert np.allclose(chain.agc, expected)
     assert np.allclose(chain.agc_log[-1], expected)
+
+
+# BASELINE-WANDER LOOP
+def offset_data(offset, count=2048, seed=63):
+    """PAM16 levels at the FFE input behind a unit main tap, shifted by a constant offset."""
+    rng = np.random.default_rng(seed)
+    levels = rng.integers(0, 16, size=(4, count)) * 2.0 - 15.0
+    return levels, (levels + offset) / 4
+
+
+def data_equalizer(shift=6):
+    eq = rxeq.Equalizer()
+    eq.baseline.shift = shift
+    eq.baseline_run = True
+    return eq
+
+
+def test_baseline_term_takes_up_an_offset():
+    levels, samples = offset_data(0.1875)
+    eq = data_equalizer()
+    soft, dec, err = eq.block(samples, np.ones((4, 2048), dtype=bool))
+
+    # every decision right, and the term settles on the offset within one step of 2^-11
+    main = rxeq.FFE_MAIN
+    assert np.array_equal(dec[:, main:], levels[:, :-main])
+    assert np.allclose(eq.baseline.term(), 0.1875, atol=2.0**-10)
+    assert np.all(np.abs(err[:, -256:].mean(axis=1)) < 2.0**-9)
+
+
+def test_baseline_first_step_lands_four_symbols_later():
+    samples = np.full((4, 16), 1.25 / 4)
+    eq = data_equalizer(shift=3)
+    eq.history[:] = 1.25 / 4
+    eq.block(samples[:, :4], np.ones((4, 4), dtype=bool))
+    assert np.all(eq.baseline.acc == 0.0)
+
+    # y = 1.25 is sliced to level 1, so the error of symbol 0 is 0.25, 2^-3 of it in units of 2^-19
+    eq.block(samples[:, 4:5], np.ones((4, 1), dtype=bool))
+    assert np.all(eq.baseline.acc == 0.25 * 2.0**-3 * 2.0**19)
+
+
+def test_baseline_holds_while_frozen_or_outside_data():
+    _, samples = offset_data(0.25, count=512)
+    data = np.ones((4, 512), dtype=bool)
+    eq = data_equalizer()
+    eq.block(samples[:, :256], data[:, :256])
+    held = eq.baseline.acc.copy()
+    assert np.all(held > 0)
+
+    # a hold of many blocks keeps pair 1 frozen over the block ends
+    eq.frozen[1] = True
+    eq.hold[1] = 100
+    eq.baseline_run = False
+    eq.block(samples[:, 256:384], data[:, :128])
+    assert np.array_equal(eq.baseline.acc, held)
+
+    # pair 1 stays frozen, the others step again in DATA
+    eq.baseline_run = True
+    eq.block(samples[:, 384:], data[:, :128])
+    assert eq.baseline.acc[1] == held[1]
+    assert np.all(eq.baseline.acc[[0, 2, 3]] != held[[0, 2, 3]])
+
+
+def test_baseline_not_run_on_training_symbols():
+    _, samples = offset_data(0.25, count=256)
+    eq = data_equalizer()
+    eq.block(samples, np.zeros((4, 256), dtype=bool))
+    assert np.all(eq.baseline.acc == 0.0)
+
+
+def test_baseline_clears_on_restart_restore_and_shift_zero():
+    _, samples = offset_data(0.25, count=256)
+    data = np.ones((4, 256), dtype=bool)
+    for clear in ("restart", "restore", "pair", "shift"):
+        eq = data_equalizer()
+        eq.block(samples, data)
+        assert np.all(eq.baseline.acc != 0.0)
+        if clear == "restart":
+            eq.restart()
+        elif clear == "restore":
+            eq.restore_ffe(eq.ffe.copy())
+        elif clear == "pair":
+            eq._restart_pair(2)
+        else:
+            eq.baseline.shift = 0
+            eq.block(samples[:, :1], data[:, :1])
+        expect = np.zeros(4) if clear != "pair" else np.where(np.arange(4) == 2, 0.0, eq.baseline.acc)
+        assert np.array_equal(eq.baseline.acc, expect), clear
+
+
+def test_baseline_saturates_inside_half_a_level():
+    # an offset of 0.75 is sliced as -0.25 from the next level up, so drive the
+    # loop with a steady error instead
+    loop = rxeq.BaselineLoop()
+    loop.shift = 1
+    for _ in range(64):
+        loop.advance(np.ones(4, dtype=bool))
+        loop.queue(np.array([0.99, -1.0, 0.5, -0.5]))
+    assert np.array_equal(loop.acc, [rxeq.BASELINE_ACC_MAX, rxeq.BASELINE_ACC_MIN] * 2)
+    assert np.array_equal(loop.term(), np.array([1023, -1024, 1023, -1024]) * 2.0**-11)
+
+
+def test_baseline_step_is_a_shift_rounding_down():
+    loop = rxeq.BaselineLoop()
+    loop.shift = 10
+    for _ in range(rxeq.BASELINE_DELAY):
+        loop.queue(np.array([-2.0**-11, 2.0**-11, 3 * 2.0**-11, -(3 * 2.0**-11)]))
+    loop.advance(np.ones(4, dtype=bool))
+    # 2^8 of the error code, shifted right by 10
+    assert np.array_equal(loop.acc, [-1.0, 0.0, 0.0, -1.0])
+
+
+def test_baseline_shift_zero_is_the_equalizer_without_the_loop():
+    _, samples = offset_data(0.125, count=512)
+    data = np.ones((4, 512), dtype=bool)
+    plain = rxeq.Equalizer()
+    off = data_equalizer(shift=0)
+    assert all(np.array_equal(a, b) for a, b in zip(plain.block(samples, data), off.block(samples, data)))
+
+
+def test_link_model_runs_the_loop_in_data_only():
+    chain = model.ReceiveChain()
+    assert chain.eq.baseline.shift == rxeq.BASELINE_SHIFT_RESET
+    for state, run in ((model.ST_EQ, False), (model.ST_EXCHANGE, False), (model.ST_DATA, True)):
+        chain.state_now = state
+        chain._controls(state)
+        assert chain.eq.baseline_run == run
