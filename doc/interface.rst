@@ -305,18 +305,6 @@ without the strobe, or after the first one in EXCHANGE is ignored and not kept,
 so the PCS must announce in EXCHANGE. The slicer switch and the earliest entry
 to DATA both count from the announcement taken.
 
-In DATA each pair also removes a slow offset from its FFE output before the
-wrap. A per-pair term follows the mean of the pair's slicer error with a step
-of ``2^-BASELINE.SHIFT`` per symbol and is subtracted from the FFE output in
-every PAM16 symbol, so the soft value, the code and the MSE are those of the
-FFE output less the term. The term is held while the pair is frozen and in
-every state but DATA, and it is cleared in IDLE, on entry to LISTEN and AGC,
-at the load of a restore, and while ``BASELINE.SHIFT`` is zero, which turns
-the loop off. It is not stored in the snapshot. ``BASELINE_TERM0`` and ``BASELINE_TERM1``
-show it.
-The loop, its formats and its timing are given in the receive equalizer
-note (Baseline-wander loop).
-
 Deskew delays (0 to 31 symbols per pair) are set by software from the PCS's
 frame alignment. With all delays zero the PCS sees the raw pair streams.
 
@@ -454,8 +442,7 @@ decisions are random reads about 1/3 (0x5555).
      - jump check
 
 All three restart from zero on entry to AGC. A pair is frozen (its canceller,
-FFE, DFE, AGC and baseline adaptation stop) while it is in a clip hold or a
-jump hold.
+FFE, DFE and AGC adaptation stop) while it is in a clip hold or a jump hold.
 Each hold lasts until ``FREEZE.HOLD`` block ends (at least 6 at 5G and 4 at
 2.5G) have passed since it last started:
 
@@ -552,10 +539,6 @@ When the snapshot is valid and the modes are unchanged, fast retrain raises
 cycles (4 us) at 2.5G. By the
 sequencer's budget it takes at most 1,282 cycles at 5G and 1,538 at 2.5G,
 whatever the block phase of the request and the number of echo partitions.
-
-The baseline term of the receive path is not stored. It is held from the
-capture boundary like every loop, and the restore clears it when it loads the
-FFE taps, so DATA after a fast retrain starts the term from zero.
 
 After a restore the MSE must come within the restore margin of the MSE stored
 in the snapshot within the restore window. If it does not, the block falls back
@@ -655,10 +638,6 @@ Where two requests can meet on one resource, the outcome is as follows.
        proportional input while pair A is frozen; in DATA a freeze longer than
        the freeze limit raises a retrain request; in training states the
        freeze only delays convergence
-   * - Write of ``BASELINE.SHIFT`` in DATA
-     - the new step applies from the next symbol; a write of zero clears
-       every pair's term in the cycle after the write reaches the ``clk_i``
-       domain and keeps it at zero
    * - Start command outside IDLE, proceed command outside LISTEN or SILENT
      - ignored
    * - ``pcs_rx_precode_i`` outside EXCHANGE, without ``pcs_rx_strobe_o``, or

@@ -131,16 +131,6 @@ Register summary
      - RW
      - see below
      - step-size schedules, one per loop
-   * - 0x0060
-     - ``BASELINE``
-     - RW
-     - 0x0000_0006
-     - step of the receive baseline-wander loop
-   * - 0x0064 to 0x0068
-     - ``BASELINE_TERM0``, ``BASELINE_TERM1``
-     - RO
-     - 
-     - baseline term of each pair
    * - 0x0080
      - ``STATUS``
      - RO
@@ -414,13 +404,6 @@ finds when it next tests the condition.
      - ``PAIR0`` to ``PAIR3``
      - 0
      - deskew delay of each pair in symbols, 0 to 31
-   * - ``BASELINE``
-     - 3:0
-     - ``SHIFT``
-     - 6
-     - step ``2^-SHIFT`` per symbol of the baseline-wander loop of every
-       pair in DATA. Zero turns the loop off and clears every pair's term
-       (interface specification, Receive path)
    * - ``POLARITY``
      - 3:0
      - ``INVERT``
@@ -650,10 +633,6 @@ on it. We chose each one as follows.
   (``top_link_swapped_clear_5g_s1``). A slave's pair A left at zero keeps
   its pin at 1.0 and ends EQ inverted as well
   (``top_link_swapped_slave_pair_a_clear_5g_s1``).
-* ``BASELINE.SHIFT`` is 6, a time constant of 64 symbols. Steps of 2^-3
-  and 2^-4 added loop noise on the 100 m link at 5G and cost pair 1 up to
-  0.7 dB and 0.16 dB of slicer SNR. From 2^-5 to 2^-8 the slicer SNR moved
-  by 0.03 dB at most (receive equalizer note, Slow slicer error).
 * ``CAPTURE.PERIOD`` is 4,096 blocks. A capture of every partition freezes
   every loop for 28 blocks at 5G (snapshot store note, Capture), so the loops
   are frozen for 0.7 % of the time.
@@ -758,13 +737,6 @@ Pair ``p`` (0 to 3) has four RO words at ``0x00C0 + 0x10 * p``.
      - ``PAIR_AGC_GAIN``
      - 11:0
      - AGC gain, u3.9
-
-``BASELINE_TERM0`` (0x0064, RO) holds the baseline term of pair 0 in bits
-15:0 and of pair 1 in bits 31:16, and ``BASELINE_TERM1`` (0x0068, RO) those
-of pairs 2 and 3. Each half is the term that the pair subtracts from its FFE
-output, in units of 2^-11 level (-1024 to 1023, just inside half a level),
-sign-extended to 16 bits. Both halves of a word are sampled in the same
-cycle.
 
 Interrupts
 ~~~~~~~~~~

@@ -138,65 +138,6 @@ the real announcement. It fails on a valid RX strobe before the switch. A copy
 of the sequencer that takes any announcement fails
 ``top_precode_phase_2g5_c0_s1`` there, with DATA entered 1,252 strobes early.
 
-Baseline-wander loop
---------------------
-
-Each pair subtracts a slow term ``t`` from the FFE output ahead of the
-receiver modulo in every symbol that it slices as PAM16:
-
-``z(n) = y(n) - t``
-
-``z`` saturates at the s7.11 range and is then wrapped and sliced as above,
-so the soft value, the code, the slicer error, the MSE and the detector sample
-all come from it. In training symbols ``z`` is the DFE output and ``t`` is not
-used.
-
-The term is the top of a per-pair accumulator ``A``. The loop is a
-decision-directed integrator of the slicer error with a step of
-``2^-k``, where ``k`` is ``BASELINE.SHIFT``:
-
-``A += floor(e * 2^(19-k))``, in units of 2^-19 level
-
-``A`` saturates at -2^18 and 2^18 - 1, just inside half a level, and
-``t = floor(A / 2^8)`` in units of 2^-11 level (-1024 to 1023). The error
-``e`` is the pair's slicer error of the symbol registered one advance
-earlier, the same error that the DFE LMS takes. It lies in [-1, 1) in PAM16,
-so no clip is needed. The term that includes the error of symbol ``n`` is
-first subtracted from ``y(n+4)``. The time constant is ``2^k`` symbols, 64
-at the reset value of 6 (160 ns at 5G and 320 ns at 2.5G).
-
-The accumulator of pair ``p`` takes a step in an advance only when every one
-of these holds:
-
-* ``ctl_i.state`` is DATA and the pair slices PAM16 (``modulo_active_o[p]``),
-* the pair is not frozen (``ctl_i.freeze[p]``, which also covers a capture
-  and RESTORE),
-* the outputs are primed,
-* ``BASELINE.SHIFT`` is not zero.
-
-Otherwise it holds. It is cleared by reset, in IDLE, by the pipeline restart
-(entry to LISTEN or AGC, on every pair, also on a slave's pair kept over
-its entry to AGC), by a restart or turn of the pair by the lock detector,
-by the FFE load of a restore (``ffe_load_i``), and in every cycle in which
-``BASELINE.SHIFT`` is zero. A shift of zero therefore gives exactly the
-equalizer without the loop.
-
-The term is not part of the snapshot. A fast retrain starts it from zero
-with the restored taps, and it settles within about four time constants,
-well inside the 4,096 symbols of the post-restore check. A rate change
-passes through full training, which clears it. A slave runs the same loop
-as a master. The loop never runs before the precode switch, because it
-runs only in DATA and only on a pair that slices PAM16, and it never
-runs in training, where the DFE and the lock detector see ``y`` alone.
-
-``baseline_o[p]`` shows ``t`` of each pair for the register map
-(``BASELINE_TERM0`` and ``BASELINE_TERM1``). The subtraction sits in the
-second decision stage, where ``y`` waits for the DFE candidates, so it adds
-nothing to the decision loop. Per pair the loop takes 19 flip-flops, a
-24-bit shifter of four mux levels for the step, a 25-bit saturating adder and
-a 20-bit saturating subtractor. From the cell areas of the library that is
-about 30 um2 a pair and 120 um2 for the unit, 0.3 % of ``u_rxeq``.
-
 Adaptation
 ----------
 
@@ -1393,37 +1334,12 @@ MSE 0x0433 over the long-term MSE, past the capture margin, with the noise
 and the residual echo and NEXT at their usual power (known issues,
 ``top_link_master_5g_long_s1``).
 
-The baseline-wander loop (see Baseline-wander loop) works against this
-residual, but it does not narrow the scatter of the short-term MSE that
-makes such a rise. We ran a first version of the loop on a copy of the
-design (the term taken from ``y`` ahead of the DFE, the error clipped to two
-levels, DATA only) in ``top_link_master_5g_long`` on two seeds:
-
-======= ========= =================== ========== ===================== ============
-Seed    Step      Highest rise,       Unhealthy  Deviation of the rise Slicer SNR
-                  pair 1              block ends pair 0 to 3           pair 1
-======= ========= =================== ========== ===================== ============
-1       off       0x0433              1          111, 213, 98, 96      34.70 dB
-1       2^-5      0x0384              0          108, 219, 97, 97      34.68 dB
-1       2^-6      0x035C              0          110, 213, 96, 96      34.70 dB
-1       2^-7      0x03F4              0          111, 212, 97, 96      34.71 dB
-1       2^-8      0x0403              1          112, 212, 97, 96      34.70 dB
-2       off       0x051B              2          112, 204, 98, 103     34.75 dB
-2       2^-5      0x04E9              4          114, 202, 99, 103     34.73 dB
-2       2^-6      0x04A1              4          113, 200, 98, 102     34.75 dB
-======= ========= =================== ========== ===================== ============
-
-The rise is ``PAIR_MSE`` less ``PAIR_MSE_LT`` at the block ends of DATA, and
-its deviation is in MSE LSBs. A step of 2^-4 cost pair 1 0.16 dB of slicer
-SNR and one of 2^-3 0.7 dB, with 1 and 17 unhealthy block ends on seed 1.
-Running the loop in EQ and EXCHANGE as well, behind the DFE, moved the
-training and gave 0 to 41 unhealthy block ends. The loop leaves the
-deviation of pair 1's rise where it was. An exponential average over 128
-symbols of a Gaussian error squared scatters by ``sqrt(2/255)`` of its
-mean, 0x00A2 on pair 1, so most of that deviation is the short-term MSE's
-own noise, which no loop on the slicer error removes. The slow part that is
-left lies at 1/256 to 1/32 of the symbol rate, where a first-order loop
-needs a step of 2^-3 or more and then adds more noise than it removes.
+A decision-directed baseline-wander loop ahead of the receiver modulo was
+specified against this residual and is not built. A synthetic estimate put
+its gain at about 1 dB of slicer SNR on pair 0 of the 10 m link at 5G and at
+most 0.25 dB on the 100 m channel. The model has not replayed a link with the
+loop. The model would carry the same loop, so the comparison with the
+requirement's model would not change.
 
 Pairs that do not follow the partner
 ------------------------------------

@@ -149,7 +149,6 @@ class ReceiveChain:
         eq_limit=abt_rxeq.EQ_LIMIT,
         ffe_limit=abt_rxeq.FFE_LIMIT,
         rx_polarity=None,
-        baseline_shift=abt_rxeq.BASELINE_SHIFT_RESET,
         **canceller_args,
     ):
         self.rate = rate
@@ -161,7 +160,6 @@ class ReceiveChain:
         if ffe_main is not None:
             adaptation = dataclasses.replace(adaptation, main=ffe_main)
         self.eq = abt_rxeq.Equalizer(adaptation, ffe_limit=ffe_limit)
-        self.eq.baseline.shift = baseline_shift
         if self.eq.start_unit is not None:
             self.eq.start_unit.cycles_per_symbol = 1 if rate == "5g" else 2
         # expected sign of each pair's largest FFE tap, from the receive polarity (1 inverted)
@@ -301,7 +299,6 @@ class ReceiveChain:
 
         eq = self.eq
         eq.held = eq_frozen
-        eq.baseline_run = state == ST_DATA
         eq.adapt_ffe = (state in PARTNER_TRAINS + (ST_DATA,) or listening) and not eq_frozen
         eq.adapt_dfe = (state in (ST_TIMING, ST_EQ) or listening) and not self.dfe_exported and not eq_frozen
         eq.start_enable = state == ST_EQ and not eq_frozen

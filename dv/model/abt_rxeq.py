@@ -49,14 +49,6 @@ OUT_FRAC = 11  # y and z, s7.11
 ERR_LMS_FRAC = 10  # FFE LMS error, s1.10
 SOFT_FRAC = 7  # soft_o, s4.7
 
-# BASELINE-WANDER LOOP (receive equalizer note, Baseline-wander loop)
-BASELINE_ACC_FRAC = 19  # accumulator in units of 2^-19 level
-BASELINE_ACC_MAX = (1 << 18) - 1  # just under half a level
-BASELINE_ACC_MIN = -(1 << 18)
-BASELINE_TERM_DROP = BASELINE_ACC_FRAC - 11  # the term is in y units, 2^-11 level
-BASELINE_DELAY = 4  # the error of symbol n is first in the term of symbol n + 4
-BASELINE_SHIFT_RESET = 6  # BASELINE.SHIFT
-
 # An error reaches the FFE output 10 symbols and the DFE output 6 symbols after its own.
 FFE_LMS_DELAY = 10
 DFE_LMS_DELAY = 6
@@ -343,53 +335,6 @@ class StartUnit:
             self.selected = self._next_owing(self.selected)
 
 
-class BaselineLoop:
-    """Baseline-wander loop of the four pairs, in the integer units of the receive equalizer note.
-
-    The accumulator is in 2^-19 level and saturates just inside half a level. Each symbol
-    calls advance(), then term(), which the symbol subtracts, then queue() with its slicer
-    error. The term includes the errors of symbols n - BASELINE_DELAY and older.
-    With exact set, the accumulator is a float in levels, limited to half a level.
-    """
-
-    def __init__(self, exact=False):
-        self.exact = exact
-        self.shift = 0
-        self.acc = np.zeros(NUM_PAIRS)
-        self.pending = np.zeros((BASELINE_DELAY, NUM_PAIRS))  # errors still in the pipeline
-        self.slot = 0
-
-    def clear(self, pairs=slice(None)):
-        """Accumulator to zero. The errors still in the pipeline are taken as usual."""
-        self.acc[pairs] = 0.0
-
-    def advance(self, running, clear=False):
-        """Start of a symbol: the error queued BASELINE_DELAY symbols ago steps the
-        accumulator where running. A clear, or a shift of zero, sets it to zero instead."""
-        err = self.pending[self.slot]
-        clear = np.broadcast_to(np.asarray(clear, dtype=bool), (NUM_PAIRS,))
-        running = np.asarray(running, dtype=bool) & ~clear
-        self.acc[clear] = 0.0
-        if self.shift == 0:
-            self.acc[:] = 0.0
-        elif self.exact:
-            self.acc = np.where(running, np.clip(self.acc + err * 2.0**-self.shift, -0.5, 0.5), self.acc)
-        else:
-            step = np.floor(np.floor(err * 2.0**11) * 2.0 ** (BASELINE_TERM_DROP - self.shift))
-            self.acc = np.where(running, np.clip(self.acc + step, BASELINE_ACC_MIN, BASELINE_ACC_MAX), self.acc)
-
-    def term(self):
-        """Term in levels."""
-        if self.exact:
-            return self.acc.copy()
-        return np.floor(self.acc / 2.0**BASELINE_TERM_DROP) * 2.0**-11
-
-    def queue(self, err):
-        """Slicer error of the symbol just formed, in levels."""
-        self.pending[self.slot] = err
-        self.slot = (self.slot + 1) % BASELINE_DELAY
-
-
 def wrap16(value):
     return np.mod(np.asarray(value) + 16.0, 32.0) - 16.0
 
@@ -460,9 +405,6 @@ class Equalizer:
         self.lock_enable = False
         self.expected_sign = np.full(NUM_PAIRS, POLARITY_NORMAL)
         self.lock_events = []  # (symbol of the detector, pair, "restart" or "turn", mean of y a / 9)
-        # baseline-wander loop, run in DATA (baseline_run) on the pairs that slice PAM16
-        self.baseline = BaselineLoop(exact=not adaptation.formats.output)
-        self.baseline_run = False
         self.lock_reset()
         self.restart()
 
@@ -491,7 +433,6 @@ class Equalizer:
         self.mse_lt = np.zeros(NUM_PAIRS)
         self.frozen = np.zeros(NUM_PAIRS, dtype=bool)
         self.hold = np.zeros(NUM_PAIRS, dtype=int)
-        self.baseline.clear()
         if self.start_unit is not None:
             self.start_unit.reset()
 
@@ -558,7 +499,6 @@ class Equalizer:
         self.dfe[pair] = 0.0
         self.ffe_pending[:, pair] = 0.0
         self.dfe_pending[:, pair] = 0.0
-        self.baseline.clear(pair)
         if self.start_unit is not None:
             self.start_unit.restart(pair)
 
@@ -571,18 +511,12 @@ class Equalizer:
             self.ffe[pair] = np.clip(-self.ffe[pair], -self.ffe_limit, self.ffe_top)
         self.ffe_pending[:, pair] = 0.0
         self.dfe_pending[:, pair] = 0.0
-        self.baseline.clear(pair)
         if self.start_unit is not None:
             self.start_unit.restart(pair)
 
     def load_ffe(self, taps):
         self.ffe = np.array(taps, dtype=float)
         self.ffe_pending[:] = 0.0
-
-    def restore_ffe(self, taps):
-        """Load of a restore, which also clears the baseline term."""
-        self.load_ffe(taps)
-        self.baseline.clear()
 
     def _load_start(self, pair, ffe, dfe):
         """A least-squares load, rounded into the tap formats, with the LMS updates in flight dropped."""
@@ -663,12 +597,10 @@ class Equalizer:
             y = np.clip(y, -OUT_LIMIT, OUT_LIMIT - (2.0**-OUT_FRAC if fmt.output else 0.0))
             mode = data_mode[:, n]
 
-            # slicers, PAM16 behind the baseline term
-            top = OUT_LIMIT - (2.0**-OUT_FRAC if fmt.output else 0.0)
-            self.baseline.advance(self.baseline_run & mode & running)
+            # slicers
             z = y - np.einsum("ij,ij->i", self.dfe_taps(), self.past)
-            z = np.clip(z, -OUT_LIMIT, top)
-            wrapped = wrap16(np.clip(y - self.baseline.term(), -OUT_LIMIT, top))
+            z = np.clip(z, -OUT_LIMIT, OUT_LIMIT - (2.0**-OUT_FRAC if fmt.output else 0.0))
+            wrapped = wrap16(y)
             pam2 = np.where(aided[:, n], reference[:, n], slice_pam2(z))
             w_n = np.where(mode, wrapped, wrap16(z))
             s_n = wrap16(round_to(w_n, SOFT_FRAC)) if fmt.soft else w_n
@@ -699,7 +631,6 @@ class Equalizer:
 
             self.past = np.concatenate([d_n[:, None], self.past[:, :-1]], axis=1)
             soft[:, n], dec[:, n], err[:, n] = s_n, d_n, e_n
-            self.baseline.queue(e_n)
 
             # least-squares start; a pinned pair is solved around its main tap and keeps it
             if self.start_enable and self.start_unit is not None:
