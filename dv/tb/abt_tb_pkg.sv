@@ -101,7 +101,8 @@ package abt_tb_pkg;
   // FREEZE MONITOR
   // Filled by the top-level testbench from the sequencer while on is set and the link is in
   // DATA: frozen cycles of each pair, block ends and how many of them were healthy capture
-  // boundaries, and the highest block MSE of each pair against its jump level.
+  // boundaries, the highest block MSE of each pair against its jump level, and the rise of each
+  // pair's short-term MSE over its long-term MSE at the block ends.
   typedef struct {
     bit          on;
     longint      cycles;
@@ -112,6 +113,10 @@ package abt_tb_pkg;
     int unsigned block_at_max[NUM_PAIRS];
     int unsigned level_at_max[NUM_PAIRS];
     int unsigned lt_at_max[NUM_PAIRS];
+    int          rise_max[NUM_PAIRS];  // short-term MSE over long-term MSE at a block end
+    longint      rise_over[NUM_PAIRS];  // block ends with that rise over the capture margin
+    real         rise_sum[NUM_PAIRS];
+    real         rise_square_sum[NUM_PAIRS];
   } freeze_monitor_t;
 
   freeze_monitor_t freeze_monitor;
@@ -127,6 +132,10 @@ package abt_tb_pkg;
       freeze_monitor.block_at_max[p] = 0;
       freeze_monitor.level_at_max[p] = 0;
       freeze_monitor.lt_at_max[p] = 0;
+      freeze_monitor.rise_max[p] = -(1 << MSE_W);
+      freeze_monitor.rise_over[p] = 0;
+      freeze_monitor.rise_sum[p] = 0.0;
+      freeze_monitor.rise_square_sum[p] = 0.0;
     end
   endfunction
 

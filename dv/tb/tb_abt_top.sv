@@ -184,6 +184,14 @@ module tb_abt_top;
       if (dut.u_seq.block_last) begin
         freeze_monitor.block_ends++;
         if (dut.u_seq.capture_healthy) freeze_monitor.healthy_ends++;
+        for (int p = 0; p < NUM_PAIRS; p++) begin
+          int rise;
+          rise = int'(dut.mse[p]) - int'(dut.mse_lt[p]);
+          if (rise > freeze_monitor.rise_max[p]) freeze_monitor.rise_max[p] = rise;
+          if (rise > int'(dut.cfg.capture_margin)) freeze_monitor.rise_over[p]++;
+          freeze_monitor.rise_sum[p] += real'(rise);
+          freeze_monitor.rise_square_sum[p] += real'(rise) ** 2;
+        end
       end
     end
   end

@@ -1530,6 +1530,14 @@ package abt_top_tests_pkg;
     freeze_monitor.on = 1'b0;
     $display("RESULTS of the freeze monitor (make test): %0d cycles of DATA, %0d of %0d block ends healthy capture boundaries",
              freeze_monitor.cycles, freeze_monitor.healthy_ends, freeze_monitor.block_ends);
+    $display("pair  highest rise of PAIR_MSE over PAIR_MSE_LT  block ends over the capture margin  deviation of the rise");
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      real mean;
+      mean = freeze_monitor.rise_sum[p] / real'(freeze_monitor.block_ends);
+      $display("%4d  %42s  %35d  %21.1f", p, $sformatf("0x%04h", freeze_monitor.rise_max[p]),
+               freeze_monitor.rise_over[p],
+               $sqrt(freeze_monitor.rise_square_sum[p] / real'(freeze_monitor.block_ends) - mean ** 2));
+    end
     $display("pair  frozen cycles  highest block MSE  jump level  long-term MSE  margin dB");
     for (int p = 0; p < NUM_PAIRS; p++) begin
       $display("%4d  %13d  %17s  %10s  %13s  %9.2f", p, freeze_monitor.frozen[p],
