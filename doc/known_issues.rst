@@ -34,7 +34,7 @@ inactive_partitions           No port shows the coefficients of an inactive part
 model_high_snr                The requirement's reference is the double-precision model on the 100 m reference channel, and there every pair of the link tests is within 0.21 dB of it (top_link_master_5g_s1, top_link_master_2g5_s1, top_link_slave_2g5_p100_s4, top_retrain_trained_100m_5g_s1 and _2g5_s1). On the 10 m links at 47 to 53 dB the block is up to 0.93 dB below the double-precision model (pair 3 of top_precode_phase_5g_c2_s1, and 9 of the 60 pairs of the 10 m link tests are more than 0.5 dB below), which is outside the requirement's channel, and these tests hold it within 0.5 dB of the model in the formats of the equalizer and converter notes instead, where it is within 0.42 dB. The cause of the gap is found: those formats, mostly the 14-bit FFE taps of the filter, cost 0.17 to 0.44 dB on these links and 0.17 to 0.51 dB all together (dv/model/formats_study.py on top_precode_skew_s1), and the rest is the block's own distance from the formats model. The margin of the formats check is 0.08 dB.
 reset_tree_timing             The clk_i reset leaves the synchronizer u_rst_sync of abt_top from one flop and resets every register of the twelve units. The layout of each unit times its release from the unit's rst_ni port with 750 ps outside the unit (recovery and removal at every register), but the net from the synchronizer to the units' ports is timed only by make synth, with ideal clocks and wire loads and recovery alone, because the top is not laid out. Its 2,108.7 ps of recovery slack (build/synth/recovery.rpt) rests on one inverter driving 28,884 set pins, whose buffer tree synthesis leaves to layout, and synthesis times no removal at all. Likewise the path from the transform unit's output registers, through the few gates of first and idx on tx_spec_o, into the update's stage 0 and its constraint launch (u_launch.con_o) is timed in each of the two units against the 30 % port delays and not across them, as every other path between units is. Of the units, only u_regs has been laid out with the constraints of this tree (make pnr-regs).
 snapshot_write_back           Found by reasoning, not tested: a set that software writes back through the window and validates with its mark is restored in the training it is written in, whichever training it was captured in, because the block cannot tell where a set came from (interface specification, Snapshot and fast retrain). A set of an earlier training written back that way would give wrong decisions in DATA until the post-restore check fails after RESTORE.WINDOW blocks. Every other path by which a set could outlive its training ends at the invalidation on entry to LISTEN or AGC.
-jump_margin_100m              The MSE jump check has little room on pair 1 of the 100 m link at 5G, whose long-term MSE (0x0701 to 0x07BD, -15.4 dB) lies 1.3 dB under the EQ exit level. In 200,000 undisturbed DATA symbols its block MSE came within 0.89 dB of its jump level on the tree before the merge (0x1013 against 0x13BB, top_link_master_5g_long_s1) and within 1.06 dB on the merged tree (0x0F6B against 0x13AB), while a pair that loses its signal reaches at most about 0x56A7 there, 6.2 dB over the level at that pair's highest long-term MSE. The two needs leave about 1.2 dB to share on that pair whatever the register values, so another draw or a longer run can freeze it for a hold without an event. On the 10 m link the lost pair's block MSE reached only 0x422D, 6.17 dB over the floor (top_mse_jump_trained_10m_5g_s1, pair 2), which bounds the floor from above. Only pair 2 of seed 1 was disturbed in the jump tests, and no other seed was run.
+jump_margin_100m              The MSE jump check has little room on pair 1 of the 100 m link at 5G, whose long-term MSE (0x0701 to 0x07BD, -15.4 dB) lies 1.3 dB under the EQ exit level. In 200,000 undisturbed DATA symbols its block MSE came within 0.89 dB of its jump level on the tree before the merge (0x1013 against 0x13BB, top_link_master_5g_long_s1) and within 1.06 dB on the merged tree (0x0F6B against 0x13AB), while a pair that loses its signal reaches at most about 0x56A7 there, 6.2 dB over the level at that pair's highest long-term MSE. The two needs leave about 1.2 dB to share on that pair whatever the register values, so another draw or a longer run can freeze it for a hold without an event. On the 10 m link the lost pair's block MSE reached only 0x422D, 6.17 dB over the floor (top_mse_jump_trained_10m_5g_s1, pair 2), which bounds the floor from above. Only pair 2 of seed 1 was disturbed in the jump tests, and no other seed was run. On copies of the design with GEAR_FFE SHIFT_TRACK at 15 instead of 13, pair 1's block MSE came within 1.68, 1.73, 1.71 and 1.76 dB of its jump level in top_link_master_5g_long on seeds 1 to 4, against 1.06, 0.99, 1.23 and 1.53 dB at 13 (row top_link_master_5g_long_s1).
 refill_first_block            Found by a review of the specification, not by a test: the sequencer note's Refill and budget table takes the block after the pass as the first one cancelled with the restored taps, while the update's latency table makes the sweep that starts 8 cycles before the pass at 5G (the pass block at 2.5G) the first to read only restored words. The two cannot both hold, so the pipeline table, the refill margins (13 and 12 cycles) and the count of restored symbols in mse_i at DATA entry are not settled (design review, R46). The fast-retrain limits are met as measured by top_retrain_sweep_2g5_s1 and top_retrain_sweep_5g_s2.
 untrained_restart_margin      Found by reasoning, not seen to fail: a slave keeps a pair's LISTEN taps over its entry to AGC only while its short-term MSE is under 0xC000 (-1.25 dB), and over the 24 slave draws of make regress pairs 1 to 3 read -1.6 dB at the highest where they had trained and -0.9 dB at the lowest where they were restarted, so the level has about 0.35 dB on either side, and a pair still training can fall on either side of it on the 128-symbol average and lose its LISTEN training to a restart. Pair A is kept whatever its MSE (-0.7 dB in top_link_slave_p100_s5), so an untrained pair A is left to TIMING and to the restart in EQ. The restart in EQ acts after four window ends at or above 0xC000 and gives the pair 32,768 symbols before the next, so a pair that is restarted late in EQ may not finish its start before the limit, and a slow pair that sits above -1.25 dB for four windows is restarted though it would have trained (pair 1 of top_link_slave_p100_s4 read -1.2 dB at EQ block 256 and followed the partner by block 512). No master draw was probed for pairs above -1.25 dB in EQ (receive equalizer note, Pairs that do not follow the partner).
 ============================  ==========================================================================
@@ -52,7 +52,7 @@ Test or target                                     Reason
 =================================================  ===========================================================================
 slave_2g5_data_cancellation                        top_link_slave_2g5_p100_s6 failed in make regress on 738a55b with pair 0 at 55.3 dB of cancellation in DATA against 56.3 dB at the end of NEXT, more than the 1 dB drop that the link test allows (the 50 dB target is met). On this tree it passes, with pair 0 at 56.6 dB in both DATA windows, but pair 3 of the same draw reads 54.7 dB against 55.6 dB, 0.17 dB inside the limit. A probe that unwraps the phase code (not kept) gave the same phase to within 0.0005 UI and the same MSE of every pair to a few LSB on 1ab80ab, where the draw passed, and on 738a55b, through EQ, EXCHANGE and DATA, so the difference lies in the cancellers' tracking in DATA. Its 1,024-symbol windows then vary by up to 1.0 dB within a run (pair 0 at 56.3 and 55.3 dB on 738a55b, 56.7 and 56.9 dB on 1ab80ab), and pair A, whose slicer error drives its canceller's tracking, has the largest error of the four (slave_pair_a_gain). So the drop check has little margin on the 2.5G slave. No defect was found, and the spread over more windows was not measured.
 top_retrain_trained_100m_2g5_s2                    In make regress (dv/regress.list) the fast retrain of the 100 m link at 2.5G on seed 2 fails: pair 1 comes back 1.42 dB above its PAIR_MSE before the request (slicer MSE 1.08 dB above, limit 1 dB for both) with no symbol error, in 1,457 cycles to pcs_rx_valid_o. The excess does not come from the restore but from a saturated output block of the filter bank (fbank_output_saturation). 38 blocks into the DATA after the restore one slot of pair 1's output spectrum saturates (shift 5), pair 1's block MSEs read 0x3164 and 0x1DAB against 0x0100 to 0x0200 before, the jump check freezes it for 11 blocks as specified, and the window after the restore (DATA blocks 48 to 63) follows that freeze. A probe of the same draw with the request left out (a copy of the test, not kept) met the same event in the same epoch (4356, block MSEs 0x315F and 0x1DC0) with pair 1 frozen for the same 11 blocks, although the constraint launches of those blocks named other partitions than after the restore. In that run pair 1's ``r`` carried 9.0 to 9.9 ADC LSB rms of residual echo and NEXT in each 16 samples of the block, against 0.4 to 0.7 LSB rms before and after, with no ADC clip, and its slicer error stayed at 0.5 to 0.9 levels for about 62 symbols. The test therefore compares a window after an event of the draw with one before it, and the row stays until the saturation is dealt with. A probe copy of the RTL with a peak target of 14 in the filter bank's output (two spare bits, not a candidate for the product because of its resolution cost) saturated no output block after training on this draw, pair 1 read 0x011B in epoch 4356 and did not freeze, and the test passed with PAIR_MSE changes of -0.23, -0.40, 0.12 and -0.09 dB. Probes of the same draw (not kept) cleared the suspects named before: the first constraints of pair 1's partitions after the restore (launched 24 to 30 blocks into DATA) removed corrections 64 to 70 dB under their partition's power, as in the DATA before the request (55 to 70 dB under), so no large circular part builds up in the re-convergence gear, and no pair froze at DATA entry (block MSEs 0x00C5 to 0x013E at the first block end in DATA against the floor of 0x1000, design review R37). The jump rule and the constraint schedule are unchanged.
-top_link_master_5g_long_s1                         On the merged tree one of the 3,143 block ends of undisturbed DATA is not a healthy capture boundary, which the freeze monitor fails. No pair froze and no capture, restore check or snapshot job ran. At block end 1,978 (126,592 cycles into DATA) pair 1 read a PAIR_MSE of 0x0BA0 against a PAIR_MSE_LT of 0x076D, 0x0433 over it against the MSE_MARGIN.CAPTURE of 0x0400 (1.9 dB over its long-term MSE), while its block MSEs there (0x0A68 to 0x0DCB) stayed under its jump level of 0x1466. Probes of the run (copies of the testbench, not kept) cleared the filter bank and the canceller: no output slot of the filter bank saturated anywhere in DATA, and over every 128 samples around that end the residual echo and NEXT in pair 1's ``r`` stayed at 1.1 to 1.4 ADC LSB rms and the plant noise at 1.2 to 1.45 LSB rms. Pair 1's slicer error, taken from the soft values and decisions at the PCS port, rose from 0.167 level rms (median of the 128-symbol windows within 4,096 symbols) to 0.211 over the 128 symbols before that end. A fit of that error, symbol by symbol over 8,192 symbols, to the plant noise and to the residual echo and NEXT, each filtered by the pair's FFE taps, explains 51 % and 8 % of its power. Over the 128 symbols up to the end these two parts stood at 1.0 to 1.2 and 0.85 to 1.0 times their median power, while the remainder, the partner's signal left after equalization, stood at 2.0 to 2.8 times. 56 % of that remainder's power over the 256 symbols up to the end lay below 1/32 of the symbol rate (15 % in a typical window), and its 32-symbol mean swung from +0.13 to -0.12 levels, which is the slow slicer error of the through response's tail beyond the FFE's reach (receive equalizer note, Slow slicer error). Its 128-symbol mean stayed small because the swing changed sign within the window. With pair 1's FFE and DFE adaptation forced off from 1,024 symbols into DATA, the scatter of PAIR_MSE over PAIR_MSE_LT at the block ends fell from a standard deviation of 0x00D5 to 0x00B6 and the highest rise was 0x03DB at another block end, so the wander of the taps is not the cause. The margin is 4.8 such deviations on pair 1 (the other pairs scatter by 0x0060 to 0x0070), and pair 1 passed 0x0300 at six block ends. The same probe on the tree before the merge (a63ddaf), where the test passes, reached 0x03BA on pair 1 at the same block end, so the merge did not add the excursion but moved this draw over the margin (its clk_i reset synchronizer starts the link two cycles later). Seed 2 on the merged tree, run by hand, had 2 of 3,144 block ends unhealthy, both on pair 1 (up to 0x051B over its long-term MSE). The block follows the specification, since an unhealthy boundary only moves a capture to the next one due (interface specification, Snapshot and fast retrain), and the capture margin was already known to be thin on trained links (register note, Reset values). The baseline-wander loop that the receive equalizer note names against this residual is not built, and whether the capture margin should instead follow the long-term MSE or the test should accept such block ends is not decided, so neither the margin nor the check was changed.
+top_link_master_5g_long_s1                         On the merged tree one of the 3,143 block ends of undisturbed DATA is not a healthy capture boundary, which the freeze monitor fails. No pair froze and no capture, restore check or snapshot job ran. At block end 1,978 (126,592 cycles into DATA) pair 1 read a PAIR_MSE of 0x0BA0 against a PAIR_MSE_LT of 0x076D, 0x0433 over it against the MSE_MARGIN.CAPTURE of 0x0400 (1.9 dB over its long-term MSE), while its block MSEs there (0x0A68 to 0x0DCB) stayed under its jump level of 0x1466. Probes of the run (copies of the testbench, not kept) cleared the filter bank and the canceller: no output slot of the filter bank saturated anywhere in DATA, and over every 128 samples around that end the residual echo and NEXT in pair 1's ``r`` stayed at 1.1 to 1.4 ADC LSB rms and the plant noise at 1.2 to 1.45 LSB rms. Pair 1's slicer error, taken from the soft values and decisions at the PCS port, rose from 0.167 level rms (median of the 128-symbol windows within 4,096 symbols) to 0.211 over the 128 symbols before that end. A fit of that error, symbol by symbol over 8,192 symbols, to the plant noise and to the residual echo and NEXT, each filtered by the pair's FFE taps, explains 51 % and 8 % of its power. Over the 128 symbols up to the end these two parts stood at 1.0 to 1.2 and 0.85 to 1.0 times their median power, while the remainder, the partner's signal left after equalization, stood at 2.0 to 2.8 times. 56 % of that remainder's power over the 256 symbols up to the end lay below 1/32 of the symbol rate (15 % in a typical window), and its 32-symbol mean swung from +0.13 to -0.12 levels, which is the slow slicer error of the through response's tail beyond the FFE's reach (receive equalizer note, Slow slicer error). Its 128-symbol mean stayed small because the swing changed sign within the window. With pair 1's FFE and DFE adaptation forced off from 1,024 symbols into DATA, the scatter of PAIR_MSE over PAIR_MSE_LT at the block ends fell from a standard deviation of 0x00D5 to 0x00B6 and the highest rise was 0x03DB at another block end. That probe held the taps at one draw of their wander, and a smaller tracking step (below) shows that the wander is the main cause after all. The margin is 4.8 such deviations on pair 1 (the other pairs scatter by 0x0060 to 0x0070), and pair 1 passed 0x0300 at six block ends. The same probe on the tree before the merge (a63ddaf), where the test passes, reached 0x03BA on pair 1 at the same block end, so the merge did not add the excursion but moved this draw over the margin (its clk_i reset synchronizer starts the link two cycles later). Seed 2 on the merged tree, run by hand, had 2 of 3,144 block ends unhealthy, both on pair 1 (up to 0x051B over its long-term MSE). The block follows the specification, since an unhealthy boundary only moves a capture to the next one due (interface specification, Snapshot and fast retrain), and the capture margin was already known to be thin on trained links (register note, Reset values). Seeds 3 and 4, run by hand, had 0 and 1 unhealthy block ends (pair 1 up to 0x0341 and 0x049B). A decision-directed baseline-wander loop on a copy of the design (not kept) did not help (receive equalizer note, Slow slicer error): with steps of 2^-5 to 2^-8 in DATA seed 1 had 0 or 1 unhealthy block ends and seed 2 had 4, the deviation of pair 1's rise stayed at 0x00C8 to 0x00DB, and smaller steps added loop noise. About 60 % of the variance of the rise is the short-term MSE's own noise (an exponential 128-symbol average of a Gaussian error squared scatters by sqrt(2/255) of its mean, 0x00A7 on pair 1), and the rest is the wander of the FFE taps under the gradient noise of the tracking step of DATA. On copies of the design with GEAR_FFE SHIFT_TRACK at 15 instead of 13, seeds 1 to 4 had no unhealthy block end, pair 1's highest rise was 0x0212, 0x0248, 0x0250 and 0x0246, its deviation 0x0092 to 0x009A (the estimator's own scatter at its SNR), and every pair gained 0.4 to 0.6 dB of slicer SNR. With that reset value top_link_master_5g_s1, top_link_master_2g5_s1, top_link_master_short_s2, top_link_slave_p100_s1, top_link_slave_m100_s2, top_retrain_trained_100m_5g_s1, top_mse_jump_trained_100m_5g_s1 and the long 2.5G and 10 m tests also passed, with 0.2 to 1.7 dB more slicer SNR on every pair but pair 3 of the +100 ppm slave (0.07 dB less); a step of 2^-14 cleared seeds 1 and 2 as well, and 2^-16 gave no more. The reset value is not changed here, so the test still fails, and neither the capture margin nor the check was changed.
 fbank_output_saturation                            The filter bank predicts each block's output shift from the previous block with one spare bit, so a block whose output peak more than doubles saturates (filter bank note, Output exponent). In DATA such a block puts its saturation error over a whole estimate block and the equalizer sees a burst of residual echo. On the 100 m link at 2.5G on seed 2 one slot of pair 1 saturated about 670 blocks after the first entry to DATA and the MSE jump check froze the pair for 11 blocks, which fails top_retrain_trained_100m_2g5_s2 (a run of the same draw without the retrain request met the same residual and freeze in the same block). A second spare bit costs about 5 dB of the estimate's resolution ceiling in the reference model, so a fix needs another way to meet a sudden peak (not designed). How often a block saturates over seeds and link lengths was measured only in that run, where training saturated all four pairs in two blocks (one of them the first block of TIMING) and pair 2 in one slot of one block, and in probes of top_link_master_5g_long_s1 (100 m at 5G, 200,000 DATA symbols), where no output slot saturated in DATA on seeds 1 and 2 of the merged tree nor on seed 1 of the tree before the merge.
 swap_training_draws                                Passes since the AGC gain restarts at 1.0 where training starts (converter note, AGC). Before, a fallback trained the new cable from the gains held on the 10 m cable (310, 482, 343 and 310 against 512), and pair 2's FFE trained in TIMING into a wrong solution, so EQ reached its 4,096-block limit with pair 2 at -11.1/-9.9 dB. A probe of the state at the start of every state (not kept) then found the new training as a first training starts: gains of 512, DC estimates of -3 LSB at TIMING entry, unit-impulse FFEs and zero DFEs at AGC entry, and the cancellation at the end of NEXT of a first training on that cable (44.8 to 45.0 dB on seed 6 and 44.6 to 45.1 dB for a first training on seed 5, by the probe's own measure over about 1,000 symbols). Full training after the swap is not yet robust over seeds. Run by hand at 5G, seeds 1, 2, 5 and 6 pass with no symbol error in the first 8,192 DATA symbols on the new cable (slicer MSE -15.4 to -18.7 dB). Seed 3 made 4 symbol errors on pair 3 there at -18.1 dB slicer MSE (not traced). On seed 4 pair 1 left TIMING with its decisions wrong (short-term MSE -0.3 dB), the polarity check turned it about 2,300 blocks into EQ, and it ended EQ at -12.1/-11.9 dB at the limit, so the link fell back again. A first training of the 100 m cable in the same bench (the test with +channel=ref100m, seeds 2 to 6, with a temporary report of the first 8,192 DATA symbols) made no error on those seeds (slicer MSE -15.3 to -18.7 dB), but its noise draw differs from the draw of the training after the swap, and we found no state that still differs. With the gain carried over, seeds 2 and 4 had passed and seed 3 had made 4 errors (recorded here before, not run again), so these outcomes turn on the draw of TIMING, where the equalizer trains from the unit impulse. At 2.5G top_cable_swap_trained_100m_2g5_s1 swaps the other way (100 m to 10 m) and passes (slicer MSE -29.4 to -31.3 dB on the new cable), and the swap from 10 m to 100 m at 2.5G, run by hand on seed 1, passes as well (-22.9 to -24.2 dB). The test now checks that every pair's gain reads 1.0 in LISTEN after the fallback, which a copy of the converter without the restart failed with gains of 0x136, 0x1E2, 0x157 and 0x136 (seed 1, without +defaults). On the merged tree (738a55b) make regress passed seeds 1 to 6 of this swap, seeds 3 and 4 included, where 1ab80ab had failed seed 3 there. Which change of the merged tree turned those draws was not traced, so the outcome may still turn on the draw.
 data_pair_failure                                  Found and fixed in the sequencer: the gear schedule restarted on entry to EXCHANGE, so an FFE trained by LMS ran its first gear of 2^-11 again up to the precode switch with the DFE frozen by the export, and on the 100 m channel at 2.5G the excursions of that gear carried a converged pair into DATA with wrong decisions. The FFE and DFE now run at their tracking shift in EXCHANGE (sequencer note, Gear schedules). On the RTL of ac3735f, where the failure was seen, top_link_master_2g5 on seed 2 left EQ with pair 1 at 0.15 to 0.19 levels rms of slicer error, which rose to 2.4 within 176 symbols of EXCHANGE. The pair met the switch with wrong decisions, froze on its MSE jump on entry to DATA and never thawed (freeze_lockup), made 8,448 errors in 16,448 DATA symbols, and the freeze limit ended DATA. A replay of that EXCHANGE in the model, from the block's FFE and DFE taps at its entry on the recorded equalizer input, rose to 2.3 levels rms at 2^-11 and stayed under 0.32 at the tracking step of 2^-13. The other suspects were cleared on the same run: on pairs 0, 2 and 3 the FFE output less the partner's sent precoder output through 1 + B(z) with the exported taps stayed at 0.09 to 0.27 levels rms from the switch on, against 0.15 to 0.21 at the end of EQ, so the partner precoded with exactly the exported taps from the named symbol, the receiver modulo and slicer were right, and the AGC gain (held), the DC estimate and the timing loop (off in a master) did not move the equalizer output at DATA entry. With the fix that run made 0, 1, 0 and 0 symbol errors in 22,203 DATA symbols per pair at 35.3, 34.9, 34.2 and 36.5 dB and stayed in DATA, and top_retrain_capture_trained_at_100m_2g5_s2 read pair 0 at 0x0560 50 blocks into DATA instead of 0x5F6A (its restore then failed on that older RTL with 2,780 and 145 errors on pairs 0 and 1 after the restore window, which this tree does not show, not traced), and top_precode_phase_2g5_c3_s1 passed there with no wrong decision at the switch or in DATA, pair 1 at 34.9 dB instead of 1,496 errors at 23.8 dB. Since the equalizer start a pair whose last start has loaded already tracks in EQ and EXCHANGE, so on this tree the three tests named here pass with and without the fix, and the change acts on links trained with MODE.LMS_ONLY. A probe of top_link_master_2g5 on seed 2 on this tree with MODE.LMS_ONLY (+lms_only=1, not in the list) made no symbol error with or without the fix, within 0.1 dB of the model on every pair, but pair 0's cancellation in the first DATA window fell to 53.7 dB without the fix and 54.7 dB with it, against 56.2 dB at the end of NEXT, which the link test fails on (not traced). The link tests now fail a pair with more than 128 wrong decisions in any 512 consecutive DATA symbols, and the trained-link tests with the register defaults one with more than a quarter of its symbols wrong in any 50-block window while they settle, which on the RTL of ac3735f failed top_retrain_capture_trained_at_100m_2g5_s2 on pair 0 (1,347 of 3,323 wrong 50 blocks into DATA) and top_precode_phase_2g5_c3_s1 on pair 1 (217 of 512 wrong), beside the 25 wrong decisions at its switch. Figures on this tree (make test, pairs 0 to 3): top_link_master_2g5_s2 cancellation in DATA 56.5, 56.3, 56.8 and 55.6 dB, slicer SNR 43.34, 42.29, 43.33 and 43.42 dB against 43.34, 42.39, 43.35 and 43.42 dB in the model, no symbol error in 24,695 per pair, the same under Verilator (make coverage). top_precode_phase_2g5_c3_s1 cancellation in DATA 55.9, 55.9, 56.2 and 56.0 dB, slicer SNR 43.37, 42.35, 43.52 and 43.61 dB, no error in 4,256 per pair nor within 64 strobes of the switch. The test takes no model column, and run by hand with +model=1, which adds the capture at DATA entry, it gave 43.33, 41.61, 43.52 and 43.51 dB against 43.30, 41.76, 43.58 and 43.64 dB in the model, with no error. top_retrain_capture_trained_at_100m_2g5_s2 MSE 0x00F7, 0x015C, 0x0120 and 0x010D 400 blocks into DATA, no symbol error while settling nor in 8,191 symbols after the restore window, slicer MSE -24.0, -20.9, -24.1 and -24.2 dB there, the same under Verilator (this test measures neither cancellation nor the model).

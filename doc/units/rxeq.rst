@@ -1334,12 +1334,55 @@ MSE 0x0433 over the long-term MSE, past the capture margin, with the noise
 and the residual echo and NEXT at their usual power (known issues,
 ``top_link_master_5g_long_s1``).
 
-A decision-directed baseline-wander loop ahead of the receiver modulo was
-specified against this residual and is not built. A synthetic estimate put
-its gain at about 1 dB of slicer SNR on pair 0 of the 10 m link at 5G and at
-most 0.25 dB on the 100 m channel. The model has not replayed a link with the
-loop. The model would carry the same loop, so the comparison with the
-requirement's model would not change.
+We tried a decision-directed baseline-wander loop against this residual on
+a copy of the design (not kept): per pair, an accumulator of the slicer error
+with a step of ``2^-k`` per symbol, whose value was subtracted from ``y``
+ahead of the DFE and the receiver modulo. Over the 3,143 block ends of
+``top_link_master_5g_long_s1`` it did not narrow the rise of pair 1's
+short-term MSE over its long-term MSE, which is what makes a block end
+unhealthy:
+
+====== ============ ============== ============= ======================== =====================
+Seed   Step         Highest rise,  Unhealthy     Deviation of the rise,   Slicer SNR, pair 1
+                    pair 1         block ends    pairs 0 to 3
+====== ============ ============== ============= ======================== =====================
+1      no loop      0x0433         1             111, 213, 98, 96         34.70 dB
+1      2^-5         0x0384         0             108, 219, 97, 97         34.68 dB
+1      2^-6         0x035C         0             110, 213, 96, 96         34.70 dB
+1      2^-7         0x03F4         0             111, 212, 97, 96         34.71 dB
+1      2^-8         0x0403         1             112, 212, 97, 96         34.70 dB
+2      no loop      0x051B         2             112, 204, 98, 103        34.75 dB
+2      2^-5         0x04E9         4             114, 202, 99, 103        34.73 dB
+2      2^-6         0x04A1         4             113, 200, 98, 102        34.75 dB
+====== ============ ============== ============= ======================== =====================
+
+The loop ran in DATA only. Steps of 2^-3 and 2^-4 added loop noise (17 and
+1 unhealthy block ends on seed 1, pair 1 0.7 and 0.16 dB lower), and
+running it in EQ and EXCHANGE as well, behind the DFE, changed the training
+and gave 0 to 41 unhealthy block ends. In ``top_link_master_5g_s1`` the
+slicer SNR moved by 0.05 dB at most. In ``top_link_master_2g5_s1`` it fell
+by 0.05 to 0.16 dB on every pair. In ``top_link_master_short_s2`` (10 m) it
+rose by 1.2 dB on pair 0 with a step of 2^-5 (50.37 to 51.57 dB) and by 0.2
+to 0.3 dB on pairs 1 and 2, and fell by 0.1 dB on pair 3, so on that link
+the slow error is a real share of the error power, as the table above says.
+These runs are seed 1 (seed 2 for the 10 m link) in the simulator.
+
+The loop removes a slow mean of the error, while the rise that makes a block
+end unhealthy is a slow change of the error power. Part of it is the
+short-term MSE's own noise. An exponential average over 128 symbols of a
+Gaussian error squared scatters by ``sqrt(2/255)`` times its mean, which is
+0x00A7 on pair 1 at its slicer SNR of 34.70 dB, against a deviation of
+0x00D5 of the rise. The rest is the wander of the FFE taps under the
+gradient noise of the tracking step of DATA (2^-13), whose misadjustment
+comes and goes over hundreds of symbols. On a copy of the design with
+``GEAR_FFE`` ``SHIFT_TRACK`` at 15 the deviation of pair 1's rise fell to
+0x0092, 0x0099 and 0x009A on seeds 1 to 3, the estimator's own scatter at
+the higher SNR, while the share of the 128-symbol mean in the error power
+stayed at 2.2 to 3.2 % (known issues, ``top_link_master_5g_long_s1``). On
+the 10 m link the same step took pair 0's share from 23 % to 15 % and its
+slicer SNR up by 1.7 dB (``top_link_master_short_s2``), so there part of the
+slow mean is the wander of the taps as well. The loop is therefore not
+built.
 
 Pairs that do not follow the partner
 ------------------------------------
