@@ -34,7 +34,7 @@ inactive_partitions           No port shows the coefficients of an inactive part
 model_high_snr                The requirement's reference is the double-precision model on the 100 m reference channel, and there every pair of the link tests is within 0.21 dB of it (top_link_master_5g_s1, top_link_master_2g5_s1, top_link_slave_2g5_p100_s4, top_retrain_trained_100m_5g_s1 and _2g5_s1). On the 10 m links at 47 to 53 dB the block is up to 0.93 dB below the double-precision model (pair 3 of top_precode_phase_5g_c2_s1, and 9 of the 60 pairs of the 10 m link tests are more than 0.5 dB below), which is outside the requirement's channel, and these tests hold it within 0.5 dB of the model in the formats of the equalizer and converter notes instead, where it is within 0.42 dB. The cause of the gap is found: those formats, mostly the 14-bit FFE taps of the filter, cost 0.17 to 0.44 dB on these links and 0.17 to 0.51 dB all together (dv/model/formats_study.py on top_precode_skew_s1), and the rest is the block's own distance from the formats model. The margin of the formats check is 0.08 dB.
 reset_tree_timing             The clk_i reset leaves the synchronizer u_rst_sync of abt_top from one flop and resets every register of the twelve units. The layout of each unit times its release from the unit's rst_ni port with 750 ps outside the unit (recovery and removal at every register), but the net from the synchronizer to the units' ports is timed only by make synth, with ideal clocks and wire loads and recovery alone, because the top is not laid out. Its 2,108.7 ps of recovery slack (build/synth/recovery.rpt) rests on one inverter driving 28,884 set pins, whose buffer tree synthesis leaves to layout, and synthesis times no removal at all. Likewise the path from the transform unit's output registers, through the few gates of first and idx on tx_spec_o, into the update's stage 0 and its constraint launch (u_launch.con_o) is timed in each of the two units against the 30 % port delays and not across them, as every other path between units is. Of the units, only u_regs has been laid out with the constraints of this tree (make pnr-regs).
 snapshot_write_back           Found by reasoning, not tested: a set that software writes back through the window and validates with its mark is restored in the training it is written in, whichever training it was captured in, because the block cannot tell where a set came from (interface specification, Snapshot and fast retrain). A set of an earlier training written back that way would give wrong decisions in DATA until the post-restore check fails after RESTORE.WINDOW blocks. Every other path by which a set could outlive its training ends at the invalidation on entry to LISTEN or AGC.
-jump_margin_100m              The MSE jump check has little room on pair 1 of the 100 m link at 5G, whose long-term MSE (0x0701 to 0x07BD, -15.4 dB) lies 1.3 dB under the EQ exit level. In 200,000 undisturbed DATA symbols its block MSE came within 0.89 dB of its jump level on the tree before the merge (0x1013 against 0x13BB, top_link_master_5g_long_s1) and within 1.06 dB on the merged tree (0x0F6B against 0x13AB), while a pair that loses its signal reaches at most about 0x56A7 there, 6.2 dB over the level at that pair's highest long-term MSE. The two needs leave about 1.2 dB to share on that pair whatever the register values, so another draw or a longer run can freeze it for a hold without an event. On the 10 m link the lost pair's block MSE reached only 0x422D, 6.17 dB over the floor (top_mse_jump_trained_10m_5g_s1, pair 2), which bounds the floor from above. Only pair 2 of seed 1 was disturbed in the jump tests, and no other seed was run.
+jump_margin_100m              The MSE jump check has little room on pair 1 of the 100 m link at 5G, whose long-term MSE (0x0701 to 0x07BD, -15.4 dB) lies 1.3 dB under the EQ exit level. In 200,000 undisturbed DATA symbols its block MSE came within 0.89 dB of its jump level on the tree before the merge (0x1013 against 0x13BB, top_link_master_5g_long_s1) and within 1.06 dB on the merged tree (0x0F6B against 0x13AB), while a pair that loses its signal reaches at most about 0x56A7 there, 6.2 dB over the level at that pair's highest long-term MSE. The two needs leave about 1.2 dB to share on that pair whatever the register values, so another draw or a longer run can freeze it for a hold without an event. On the 10 m link the lost pair's block MSE reached only 0x422D, 6.17 dB over the floor (top_mse_jump_trained_10m_5g_s1, pair 2), which bounds the floor from above. Only pair 2 of seed 1 was disturbed in the jump tests, and no other seed was run. On copies of the design with GEAR_FFE SHIFT_TRACK at 15 instead of 13, pair 1's block MSE came within 1.68, 1.73, 1.71 and 1.76 dB of its jump level in top_link_master_5g_long on seeds 1 to 4, against 1.06, 0.99, 1.23 and 1.53 dB at 13 (row top_link_master_5g_long_s1).
 precode_inputs                Found by reading the RTL, not by a test: pcs_tx_precode_i and pcs_rx_precode_i reach logic in the cycle they arrive (the precoder's swap condition, and the announcement of the equalizer and the sequencer, each taken with the strobe), against the interface specification's rule that inputs are registered on entry, which now names them as exceptions. Their paths are timed with the 30 % of the period that the constraints leave outside the block. Registering them moves the swap symbol and the announcement by a cycle, which the precoder, the equalizer and their benches would have to follow, and the equalizer is being changed elsewhere, so they were left as they are.
 hold_rate_change              Found by reasoning, not seen: a freeze hold keeps the length of the rate it started at and counts the block ends of the new rate after a rate change (sequencer note, Freeze). A clip late in the one RESTORE block of a change from 2.5G to 5G therefore freezes its pair for as little as three 5G blocks (192 cycles), less than the 300 cycles that a clipped sample takes to reach the AGC at 5G. The entry to LISTEN restarts the DC estimate and the AGC gain, and only a slave adapts them in LISTEN, but the canceller sum keeps the receive samples of blocks before the pipeline restart in its alignment buffer, and whether the new rate's first replays read them back to the converter was not traced.
 untrained_restart_margin      Found by reasoning, not seen to fail: a slave keeps a pair's LISTEN taps over its entry to AGC only while its short-term MSE is under 0xC000 (-1.25 dB), and over the 24 slave draws of make regress pairs 1 to 3 read -1.6 dB at the highest where they had trained and -0.9 dB at the lowest where they were restarted, so the level has about 0.35 dB on either side, and a pair still training can fall on either side of it on the 128-symbol average and lose its LISTEN training to a restart. Pair A is kept whatever its MSE (-0.7 dB in top_link_slave_p100_s5), so an untrained pair A is left to TIMING and to the restart in EQ. The restart in EQ acts after four window ends at or above 0xC000 and gives the pair 32,768 symbols before the next, so a pair that is restarted late in EQ may not finish its start before the limit, and a slow pair that sits above -1.25 dB for four windows is restarted though it would have trained (pair 1 of top_link_slave_p100_s4 read -1.2 dB at EQ block 256 and followed the partner by block 512). No master draw was probed for pairs above -1.25 dB in EQ (receive equalizer note, Pairs that do not follow the partner).
@@ -52,7 +52,7 @@ start was connected.
 Test or target                                     Reason
 =================================================  ===========================================================================
 slave_2g5_data_cancellation                        top_link_slave_2g5_p100_s6 failed in make regress on 738a55b with pair 0 at 55.3 dB of cancellation in DATA against 56.3 dB at the end of NEXT, more than the 1 dB drop that the link test allows (the 50 dB target is met). On this tree it passes, with pair 0 at 56.6 dB in both DATA windows, but pair 3 of the same draw reads 54.7 dB against 55.6 dB, 0.17 dB inside the limit. A probe that unwraps the phase code (not kept) gave the same phase to within 0.0005 UI and the same MSE of every pair to a few LSB on 1ab80ab, where the draw passed, and on 738a55b, through EQ, EXCHANGE and DATA, so the difference lies in the cancellers' tracking in DATA. Its 1,024-symbol windows then vary by up to 1.0 dB within a run (pair 0 at 56.3 and 55.3 dB on 738a55b, 56.7 and 56.9 dB on 1ab80ab), and pair A, whose slicer error drives its canceller's tracking, has the largest error of the four (slave_pair_a_gain). So the drop check has little margin on the 2.5G slave. No defect was found, and the spread over more windows was not measured.
-top_link_master_5g_long_s1                         On the merged tree one of the 3,143 block ends of undisturbed DATA is not a healthy capture boundary, which the freeze monitor fails. No pair froze and no capture, restore check or snapshot job ran. At block end 1,978 (126,592 cycles into DATA) pair 1 read a PAIR_MSE of 0x0BA0 against a PAIR_MSE_LT of 0x076D, 0x0433 over it against the MSE_MARGIN.CAPTURE of 0x0400 (1.9 dB over its long-term MSE), while its block MSEs there (0x0A68 to 0x0DCB) stayed under its jump level of 0x1466. Probes of the run (copies of the testbench, not kept) cleared the filter bank and the canceller: no output slot of the filter bank saturated anywhere in DATA, and over every 128 samples around that end the residual echo and NEXT in pair 1's ``r`` stayed at 1.1 to 1.4 ADC LSB rms and the plant noise at 1.2 to 1.45 LSB rms. Pair 1's slicer error, taken from the soft values and decisions at the PCS port, rose from 0.167 level rms (median of the 128-symbol windows within 4,096 symbols) to 0.211 over the 128 symbols before that end. A fit of that error, symbol by symbol over 8,192 symbols, to the plant noise and to the residual echo and NEXT, each filtered by the pair's FFE taps, explains 51 % and 8 % of its power. Over the 128 symbols up to the end these two parts stood at 1.0 to 1.2 and 0.85 to 1.0 times their median power, while the remainder, the partner's signal left after equalization, stood at 2.0 to 2.8 times. 56 % of that remainder's power over the 256 symbols up to the end lay below 1/32 of the symbol rate (15 % in a typical window), and its 32-symbol mean swung from +0.13 to -0.12 levels, which is the slow slicer error of the through response's tail beyond the FFE's reach (receive equalizer note, Slow slicer error). Its 128-symbol mean stayed small because the swing changed sign within the window. With pair 1's FFE and DFE adaptation forced off from 1,024 symbols into DATA, the scatter of PAIR_MSE over PAIR_MSE_LT at the block ends fell from a standard deviation of 0x00D5 to 0x00B6 and the highest rise was 0x03DB at another block end, so the wander of the taps is not the cause. The margin is 4.8 such deviations on pair 1 (the other pairs scatter by 0x0060 to 0x0070), and pair 1 passed 0x0300 at six block ends. The same probe on the tree before the merge (a63ddaf), where the test passes, reached 0x03BA on pair 1 at the same block end, so the merge did not add the excursion but moved this draw over the margin (its clk_i reset synchronizer starts the link two cycles later). Seed 2 on the merged tree, run by hand, had 2 of 3,144 block ends unhealthy, both on pair 1 (up to 0x051B over its long-term MSE). The block follows the specification, since an unhealthy boundary only moves a capture to the next one due (interface specification, Snapshot and fast retrain), and the capture margin was already known to be thin on trained links (register note, Reset values). The baseline-wander loop that the receive equalizer note names against this residual is not built, and whether the capture margin should instead follow the long-term MSE or the test should accept such block ends is not decided, so neither the margin nor the check was changed.
+top_link_master_5g_long_s1                         On the merged tree one of the 3,143 block ends of undisturbed DATA is not a healthy capture boundary, which the freeze monitor fails. No pair froze and no capture, restore check or snapshot job ran. At block end 1,978 (126,592 cycles into DATA) pair 1 read a PAIR_MSE of 0x0BA0 against a PAIR_MSE_LT of 0x076D, 0x0433 over it against the MSE_MARGIN.CAPTURE of 0x0400 (1.9 dB over its long-term MSE), while its block MSEs there (0x0A68 to 0x0DCB) stayed under its jump level of 0x1466. Probes of the run (copies of the testbench, not kept) cleared the filter bank and the canceller: no output slot of the filter bank saturated anywhere in DATA, and over every 128 samples around that end the residual echo and NEXT in pair 1's ``r`` stayed at 1.1 to 1.4 ADC LSB rms and the plant noise at 1.2 to 1.45 LSB rms. Pair 1's slicer error, taken from the soft values and decisions at the PCS port, rose from 0.167 level rms (median of the 128-symbol windows within 4,096 symbols) to 0.211 over the 128 symbols before that end. A fit of that error, symbol by symbol over 8,192 symbols, to the plant noise and to the residual echo and NEXT, each filtered by the pair's FFE taps, explains 51 % and 8 % of its power. Over the 128 symbols up to the end these two parts stood at 1.0 to 1.2 and 0.85 to 1.0 times their median power, while the remainder, the partner's signal left after equalization, stood at 2.0 to 2.8 times. 56 % of that remainder's power over the 256 symbols up to the end lay below 1/32 of the symbol rate (15 % in a typical window), and its 32-symbol mean swung from +0.13 to -0.12 levels, which is the slow slicer error of the through response's tail beyond the FFE's reach (receive equalizer note, Slow slicer error). Its 128-symbol mean stayed small because the swing changed sign within the window. With pair 1's FFE and DFE adaptation forced off from 1,024 symbols into DATA, the scatter of PAIR_MSE over PAIR_MSE_LT at the block ends fell from a standard deviation of 0x00D5 to 0x00B6 and the highest rise was 0x03DB at another block end. That probe held the taps at one draw of their wander, and a smaller tracking step (below) shows that the wander is the main cause after all. The margin is 4.8 such deviations on pair 1 (the other pairs scatter by 0x0060 to 0x0070), and pair 1 passed 0x0300 at six block ends. The same probe on the tree before the merge (a63ddaf), where the test passes, reached 0x03BA on pair 1 at the same block end, so the merge did not add the excursion but moved this draw over the margin (its clk_i reset synchronizer starts the link two cycles later). Seed 2 on the merged tree, run by hand, had 2 of 3,144 block ends unhealthy, both on pair 1 (up to 0x051B over its long-term MSE). The block follows the specification, since an unhealthy boundary only moves a capture to the next one due (interface specification, Snapshot and fast retrain), and the capture margin was already known to be thin on trained links (register note, Reset values). Seeds 3 and 4, run by hand, had 0 and 1 unhealthy block ends (pair 1 up to 0x0341 and 0x049B). A decision-directed baseline-wander loop on a copy of the design (not kept) did not help (receive equalizer note, Slow slicer error): with steps of 2^-5 to 2^-8 in DATA seed 1 had 0 or 1 unhealthy block ends and seed 2 had 4, the deviation of pair 1's rise stayed at 0x00C8 to 0x00DB, and smaller steps added loop noise. About 60 % of the variance of the rise is the short-term MSE's own noise (an exponential 128-symbol average of a Gaussian error squared scatters by sqrt(2/255) of its mean, 0x00A7 on pair 1), and the rest is the wander of the FFE taps under the gradient noise of the tracking step of DATA. On copies of the design with GEAR_FFE SHIFT_TRACK at 15 instead of 13, seeds 1 to 4 had no unhealthy block end, pair 1's highest rise was 0x0212, 0x0248, 0x0250 and 0x0246, its deviation 0x0092 to 0x009A (the estimator's own scatter at its SNR), and every pair gained 0.4 to 0.6 dB of slicer SNR. With that reset value top_link_master_5g_s1, top_link_master_2g5_s1, top_link_master_short_s2, top_link_slave_p100_s1, top_link_slave_m100_s2, top_retrain_trained_100m_5g_s1, top_mse_jump_trained_100m_5g_s1 and the long 2.5G and 10 m tests also passed, with 0.2 to 1.7 dB more slicer SNR on every pair but pair 3 of the +100 ppm slave (0.07 dB less); a step of 2^-14 cleared seeds 1 and 2 as well, and 2^-16 gave no more. The reset value is not changed here, so the test still fails, and neither the capture margin nor the check was changed.
 fbank_output_saturation                            The filter bank takes each block's output shift from the previous block's peak and from a slow level of the block peaks, with a margin of 1.25 bits over the level (filter bank note, Output exponent and Sudden peaks). With the previous peak alone one slot of pair 1 saturated in DATA of top_retrain_trained_100m_2g5_s2, which froze the pair for 11 blocks and failed the test, and the test now passes with PAIR_MSE changes of -0.17, -0.14, -0.03 and -0.01 dB. A probe copy of the testbench (not kept) counted no saturated output slot in DATA in that run nor in top_link_master_5g_s1 and top_link_master_2g5_s1, and none at the start of TIMING, which used to saturate on every pair after the silent TX of SILENT. The block in which ECHO starts still saturates on every pair (10 to 36 slots), because no earlier block has sums to predict from, and one slot of pair 1 saturated 5 blocks into ECHO of top_link_master_5g_s1 while the coefficients grew. These lie in training and were not traced further. In DATA the margin leaves a rate: in 8,355,840 pair blocks of model runs (dv/model/fbank_exp_study.py --rates) 4 blocks saturated, 4.8e-7 per pair block or about 3 a second on each pair at 5G and 1.5 at 2.5G, where the previous peak alone saturated 480. Three of them added 0.8 to 1.8 ADC LSB rms to their estimate block, and one 9.7, which is above the roughly 5.4 ADC LSB rms that reached the jump floor in the retrain run, so some of them can still freeze a pair for a hold. A margin of 1.5 bits saturated none of these blocks but costs 1.2 to 1.3 dB of the estimate's ceiling on average over the level's place in its octave, 3.6 dB at worst, and 2.3 dB on the 100 m channel at 5G at the level of the resolution test, so the margin was left at 1.25 bits and its choice is open. The rates come from random TX and the channels' own responses as coefficients. The RTL's own rate in DATA was measured only in the three runs above, and a TX block whose spectrum stands on a few bins far above those of a random block, such as a tone, can still saturate.
 top_link_master_5g_long_s2                         Fails in make regress, and under Verilator with the same counts, for the reason of top_link_master_5g_long_s1: 2 of the 3,144 block ends of undisturbed DATA are not healthy capture boundaries. No pair froze, and pair 1's highest block MSE (0x104E) came within 0.99 dB of its jump level (0x147F, jump_margin_100m). Seed 3 passes with 3,144 of 3,144 healthy ends and pair 1 within 1.23 dB of its jump level. A copy of this tree whose filter bank also takes its output shift from a slow level of the block peaks (not in this tree) gave 4 unhealthy ends on seed 2, so these ends do not come from the filter bank's output saturation.
 top_link_master_2g5_long_s2                        Fails in make regress, and under Verilator with the same figures: pair 1 froze for 1,311 cycles of undisturbed DATA (one jump hold, block MSE 0x32BF against its jump level of 0x1000), 12 of the 1,892 block ends were not healthy capture boundaries, and the cancellation of pair 2 fell to 54.9 dB in one DATA window and that of pair 3 to 53.4 dB in the end window, against 56.2 and 55.9 dB at the end of NEXT (1 dB allowed), with no symbol error. A copy of this tree whose filter bank also takes its output shift from a slow level of the block peaks (not in this tree) passes with 1,892 healthy ends and no freeze, so this draw most likely meets a saturated output block (fbank_output_saturation), which no probe has confirmed. Seed 3 passes.
