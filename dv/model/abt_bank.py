@@ -64,7 +64,8 @@ class Bank:
     """FDL, coefficients and MAC lanes. Spectra are complex integer arrays of
     64 slots in bin order, slot 0 holding bin 0 in re and bin 64 in im."""
 
-    def __init__(self):
+    def __init__(self, out_w=OUT_W, margin=LEVEL_MARGIN):
+        self.out_w = out_w
         self.fdl_re = np.zeros((NUM_PAIRS, FDL_TAPS, SLOTS), dtype=np.int64)
         self.fdl_im = np.zeros((NUM_PAIRS, FDL_TAPS, SLOTS), dtype=np.int64)
         self.fdl_exp = np.zeros((NUM_PAIRS, FDL_TAPS), dtype=np.int64)
@@ -72,7 +73,7 @@ class Bank:
         self.coef_re = np.zeros((NUM_PAIRS, PARTS, SLOTS), dtype=np.int64)
         self.coef_im = np.zeros((NUM_PAIRS, PARTS, SLOTS), dtype=np.int64)
 
-        self.shift = [OutputShift() for _ in range(NUM_PAIRS)]
+        self.shift = [OutputShift(margin, out_w) for _ in range(NUM_PAIRS)]
 
     def restart(self):
         self.held[:] = False
@@ -123,8 +124,8 @@ class Bank:
             # block-floating output, shift predicted from the previous block
             lsb = e_max - SUM_LSB
             shift = self.shift[pair].next(lsb)
-            out_re[pair] = saturate(floor_shift(floor_shift(2 * acc_re, shift) + 1, 1), OUT_W)
-            out_im[pair] = saturate(floor_shift(floor_shift(2 * acc_im, shift) + 1, 1), OUT_W)
+            out_re[pair] = saturate(floor_shift(floor_shift(2 * acc_re, shift) + 1, 1), self.out_w)
+            out_im[pair] = saturate(floor_shift(floor_shift(2 * acc_im, shift) + 1, 1), self.out_w)
             out_exp[pair] = lsb + shift
             if forced_zero:
                 self.shift[pair].clear()
@@ -155,10 +156,12 @@ def log_peak(magnitude, lsb):
 class OutputShift:
     """Output shift of one receive pair, from the previous block's peak and a slow level.
 
-    margin None leaves the level out, which is the rule of the previous block alone."""
+    margin None leaves the level out, which is the rule of the previous block alone. out_w is
+    the width of the output word, and both targets move with it."""
 
-    def __init__(self, margin=LEVEL_MARGIN):
+    def __init__(self, margin=LEVEL_MARGIN, out_w=OUT_W):
         self.margin = margin
+        self.target = PEAK_TARGET + out_w - OUT_W
         self.clear()
 
     def clear(self):
@@ -173,10 +176,10 @@ class OutputShift:
         self.raised = False
         if self.width is None:
             return RESET_SHIFT
-        wanted = self.width + self.lsb - lsb - PEAK_TARGET
+        wanted = self.width + self.lsb - lsb - self.target
         if self.level is not None and self.margin is not None:
             margin = self.margin << LEVEL_AVG
-            from_level = ((self.level + margin) >> (LEVEL_FRAC + LEVEL_AVG)) - lsb - PEAK_TARGET + 1
+            from_level = ((self.level + margin) >> (LEVEL_FRAC + LEVEL_AVG)) - lsb - self.target + 1
             self.raised = from_level > max(wanted, 0) and wanted < MAX_SHIFT
             wanted = max(wanted, from_level)
         return int(np.clip(wanted, 0, MAX_SHIFT))
@@ -217,11 +220,12 @@ def held_taps(model):
     return np.fft.irfft(bins, 2 * SLOTS, axis=-1)
 
 
-def estimate_blocks(model, dac, active):
+def estimate_blocks(model, dac, active, core_drop=0, peaks=None):
     """Echo and NEXT estimate through the TX FFT, the sweep and the output IFFT.
 
     dac holds the DAC codes of the four pairs, a whole number of blocks. Returns
-    the estimate in ADC LSB and the exponent of its last block.
+    the estimate in ADC LSB and the exponent of its last block. core_drop and
+    peaks go to the output IFFT (abt_xform.inverse_int).
     """
     previous = np.zeros((NUM_PAIRS, 64), dtype=np.int64)
     out = []
@@ -233,7 +237,8 @@ def estimate_blocks(model, dac, active):
         tx_re, tx_im = xf.slots_to_bin_order(tx_re, tx_im)
         out_re, out_im, out_exp = model.sweep(tx_re, tx_im, tx_exp, active)
         out_re, out_im = xf.bin_order_to_slots(out_re, out_im)
-        t_re, t_im, t_exp = xf.inverse_int(out_re, out_im, out_exp, flip=True, fine=True)
+        t_re, t_im, t_exp = xf.inverse_int(out_re, out_im, out_exp, flip=True, fine=True, core_drop=core_drop,
+                                           peaks=peaks)
         samples = np.empty((NUM_PAIRS, 64))
         samples[:, 0::2] = t_re[:, :32] * 2.0 ** t_exp[:, None]
         samples[:, 1::2] = t_im[:, :32] * 2.0 ** t_exp[:, None]

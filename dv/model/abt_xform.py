@@ -205,17 +205,22 @@ def _w8(re, im):
     return _round((re + im) * W8_CONST, 16), _round((im - re) * W8_CONST, 16)
 
 
-def _dft8_int(re, im):
-    """Three rounded DIF butterflies on the last axis, output bit-reversed."""
+def _dft8_int(re, im, stages=None):
+    """Three rounded DIF butterflies on the last axis, output bit-reversed. stages, a list,
+    takes the words after each butterfly and rotation."""
     re, im = re.copy(), im.copy()
+    if stages is None:
+        stages = []
 
     # first butterfly, difference m = 2b + c rotated by W8^m
     sr, si, dr, di = _butterfly(re[..., :4], im[..., :4], re[..., 4:], im[..., 4:])
     r1, i1 = _w8(dr[..., 1], di[..., 1])
     r2, i2 = di[..., 2], -dr[..., 2]
     r3, i3 = _w8(di[..., 3], -dr[..., 3])
+    stages += [sr, si, dr, di]
     dr = np.stack([dr[..., 0], r1, r2, r3], axis=-1)
     di = np.stack([di[..., 0], i1, i2, i3], axis=-1)
+    stages += [dr, di]
     re = np.concatenate([sr, dr], axis=-1)
     im = np.concatenate([si, di], axis=-1)
 
@@ -228,29 +233,53 @@ def _dft8_int(re, im):
         out_re[..., base + 2], out_im[..., base + 2] = dr[..., 0], di[..., 0]
         out_re[..., base + 3], out_im[..., base + 3] = di[..., 1], -dr[..., 1]
     re, im = out_re, out_im
+    stages += [re, im]
 
     # third butterfly
     out_re, out_im = np.empty_like(re), np.empty_like(im)
     sr, si, dr, di = _butterfly(re[..., 0::2], im[..., 0::2], re[..., 1::2], im[..., 1::2])
     out_re[..., 0::2], out_im[..., 0::2] = sr, si
     out_re[..., 1::2], out_im[..., 1::2] = dr, di
+    stages += [out_re, out_im]
     return out_re, out_im
 
 
-def core_int(re, im):
-    """Bit-true 64-point core: DFT / 64 in natural bin order."""
+def _track(peaks, key, *parts):
+    """Largest magnitude of each block's components, kept in peaks[key] (8 x 8 grids)."""
+    if peaks is None:
+        return
+    largest = np.max([np.abs(part).max(axis=(-2, -1)) for part in parts], axis=0)
+    peaks[key] = largest if key not in peaks else np.maximum(peaks[key], largest)
+
+
+def _dft8_tracked(re, im, peaks):
+    if peaks is None:
+        return _dft8_int(re, im)
+    stages = []
+    out = _dft8_int(re, im, stages)
+    _track(peaks, "core", *stages)
+    return out
+
+
+def core_int(re, im, peaks=None):
+    """Bit-true 64-point core: DFT / 64 in natural bin order.
+
+    peaks, a dict, takes the largest component of every block at the core input
+    ("core_in") and after any butterfly, rotation or twiddle ("core")."""
     shape = re.shape
     grid_re = np.swapaxes(np.asarray(re, dtype=np.int64).reshape(shape[:-1] + (8, 8)), -1, -2)
     grid_im = np.swapaxes(np.asarray(im, dtype=np.int64).reshape(shape[:-1] + (8, 8)), -1, -2)
+    _track(peaks, "core_in", grid_re, grid_im)
 
     # first group over n1, then W64^(n2 k1)
-    ar, ai = _dft8_int(grid_re, grid_im)
+    ar, ai = _dft8_tracked(grid_re, grid_im, peaks)
     ar, ai = ar[..., BITREV3], ai[..., BITREV3]  # [n2, k1]
     tr = _round(W64_RE * ar - W64_IM * ai, TWIDDLE_FRAC)
     ti = _round(W64_RE * ai + W64_IM * ar, TWIDDLE_FRAC)
+    _track(peaks, "core", tr, ti)
 
     # second group over n2
-    br, bi = _dft8_int(np.swapaxes(tr, -1, -2), np.swapaxes(ti, -1, -2))  # [k1, bitrev(k2)]
+    br, bi = _dft8_tracked(np.swapaxes(tr, -1, -2), np.swapaxes(ti, -1, -2), peaks)  # [k1, bitrev(k2)]
     br, bi = br[..., BITREV3], bi[..., BITREV3]
     out_re = np.swapaxes(br, -1, -2).reshape(shape)
     out_im = np.swapaxes(bi, -1, -2).reshape(shape)
@@ -289,11 +318,16 @@ def forward_int(re, im, exp, fine=False):
     return out_re, out_im, np.asarray(exp) + (5 if fine else 7)
 
 
-def inverse_int(re, im, exp, flip=False, fine=False):
+def inverse_int(re, im, exp, flip=False, fine=False, core_drop=0, peaks=None):
     """Inverse job: 64 slots in slot order to time points m = 0..63 (natural
     order; the stream sends point bitrev6(q) at position q). flip applies the
     (-1)^k of the output IFFT, and fine keeps the two fraction bits with the
-    exponent two lower."""
+    exponent two lower.
+
+    core_drop rounds the merge result by that many bits before the core, with
+    the exponent that much higher, and peaks, a dict, takes the largest
+    component of each block inside the core (core_int) and before the output
+    saturation ("out"). Neither is part of the design."""
     re = np.asarray(re, dtype=np.int64)
     im = np.asarray(im, dtype=np.int64)
     zr = np.zeros(re.shape, dtype=np.int64)
@@ -318,9 +352,15 @@ def inverse_int(re, im, exp, flip=False, fine=False):
         zr[..., k], zi[..., k] = sign * (sr + rr), sign * (si + ri)
         zr[..., 64 - k], zi[..., 64 - k] = sign * (sr - rr), -sign * (si - ri)
 
+    if core_drop:
+        zr, zi = _round(zr, core_drop), _round(zi, core_drop)
+        exp = np.asarray(exp) + core_drop
+
     # swap, forward core, swap back
-    vr, vi = core_int(zi, zr)
+    vr, vi = core_int(zi, zr, peaks)
     if fine:
+        if peaks is not None:
+            _track(peaks, "out", vr.reshape(vr.shape[:-1] + (8, 8)), vi.reshape(vi.shape[:-1] + (8, 8)))
         return _sat(vi), _sat(vr), np.asarray(exp) - 1
     return _sat(_round(vi, 2)), _sat(_round(vr, 2)), np.asarray(exp) + 1
 

@@ -10,14 +10,15 @@ CASES = [("ref100m", "5g"), ("ref100m", "2g5"), ("short10m", "5g")]
 SETTLE_BLOCKS = 12
 
 
-def run(name, rate, blocks=24, seed=34):
+def run(name, rate, blocks=24, seed=34, out_w=bank.OUT_W, margin=bank.LEVEL_MARGIN, core_drop=0, peaks=None):
     """The channel's own echo and NEXT as coefficients, random DAC codes.
 
     Returns the bit-true estimate, the direct convolution with the taps the
-    coefficients hold, and the estimate's LSB in ADC LSB.
+    coefficients hold, and the estimate's LSB in ADC LSB. The other arguments
+    go to the bank and the output IFFT, for a wider output word.
     """
     channel = plant.Channel(name, rate)
-    model = bank.Bank()
+    model = bank.Bank(out_w, margin)
     active = bank.active_set(rate, 8)
     taps = np.zeros((4, bank.PARTS, 64))
     for pair in range(4):
@@ -30,7 +31,7 @@ def run(name, rate, blocks=24, seed=34):
     held = bank.held_taps(model)
 
     dac = np.random.default_rng(seed).integers(-512, 512, (4, blocks * 64))
-    estimate, exp = bank.estimate_blocks(model, dac, active)
+    estimate, exp = bank.estimate_blocks(model, dac, active, core_drop, peaks)
     reference = np.zeros_like(estimate)
     for pair in range(4):
         for j in np.flatnonzero(active):

@@ -95,12 +95,16 @@ def burst_codes(coef, bins, lead, rng):
     return dac
 
 
-def block_figures(taps, active, dac, first):
+def block_figures(taps, active, dac, first, out_w=abt_bank.OUT_W, margin=abt_bank.LEVEL_MARGIN, core_drop=0,
+                  core_peaks=None):
     """Per block from block index first on: exact spectrum peak of each pair's estimate sum,
-    saturated output components of the bit-true bank and the rms error of its estimate."""
+    saturated output components of the bit-true bank and the rms error of its estimate.
+
+    out_w and margin go to the bank, core_drop and core_peaks to the output IFFT, for a wider
+    output word (dv/model/fbank_wide_study.py)."""
     blocks = dac.shape[1] // BLOCK
     dac = dac[:, : blocks * BLOCK]
-    model = abt_bank.Bank()
+    model = abt_bank.Bank(out_w, margin)
     abt_bank.load_taps(model, taps)
     coef = (model.coef_re + 1j * model.coef_im) / 2**abt_bank.COEF_FRAC
     padded = np.concatenate([np.zeros((abt_bank.NUM_PAIRS, BLOCK)), dac], axis=1)
@@ -133,10 +137,15 @@ def block_figures(taps, active, dac, first):
         tx_re, tx_im, tx_exp = xf.forward_int(window[:, 0::2], window[:, 1::2], np.full(abt_bank.NUM_PAIRS, -6))
         tx_re, tx_im = xf.slots_to_bin_order(tx_re, tx_im)
         out_re, out_im, out_exp = model.sweep(tx_re, tx_im, tx_exp, active)
-        limit = (1 << (abt_bank.OUT_W - 1)) - 1
+        limit = (1 << (out_w - 1)) - 1
         saturated[m] = np.sum((np.abs(out_re) >= limit) | (np.abs(out_im) >= limit), axis=1)
         out_re, out_im = xf.bin_order_to_slots(out_re, out_im)
-        t_re, t_im, t_exp = xf.inverse_int(out_re, out_im, out_exp, flip=True, fine=True)
+        tracked = {} if core_peaks is not None else None
+        t_re, t_im, t_exp = xf.inverse_int(out_re, out_im, out_exp, flip=True, fine=True, core_drop=core_drop,
+                                           peaks=tracked)
+        if core_peaks is not None and m >= first:
+            for key, value in tracked.items():
+                core_peaks[key] = max(core_peaks.get(key, 0), int(value.max()))
         samples = np.empty((abt_bank.NUM_PAIRS, BLOCK))
         samples[:, 0::2] = t_re[:, :32] * 2.0 ** t_exp[:, None]
         samples[:, 1::2] = t_im[:, :32] * 2.0 ** t_exp[:, None]
