@@ -176,7 +176,7 @@ weighed these other ways:
   is fixed.
 * A sum that overflows cannot be rescaled later, because the output IFFT takes
   one exponent per block with its first slot, and a wider output word would
-  widen the transform unit's inputs.
+  widen the transform unit's inputs (Wider output word, below).
 
 ``dv/model/fbank_exp_study.py`` runs the bit-true TX FFT and filter bank sums
 of the model with the channel's own responses as coefficients for 16,384
@@ -253,6 +253,139 @@ makes symbol errors at 5G was not measured. We keep
 1.25 bits because 1.5 bits would cost 2.3 dB of the lowest ceiling on the
 100 m channel at 5G at the level of the resolution test (57.5 against
 59.8 dB). The choice is open (known issues, fbank_output_saturation).
+
+Wider output word
+~~~~~~~~~~~~~~~~~
+
+This is a proposal and is not built. A wider output word would let the
+margin grow without a coarser output step. With ``x`` more integer bits (a
+word of ``16 + x`` bits) both targets of the shift rule rise by ``x``, so
+``s_peak = w + b_prev - b - 15 - x`` and
+``s_level = floor(L + m) - b - 14 - x`` for a margin of ``m`` bits. Whether
+a block saturates then depends on ``m`` alone, and the output step on
+``m - x``. An 18-bit word at a margin of 3.25 bits has the output step of
+today's word at 1.25 bits and the headroom of a 16-bit word at 3.25 bits.
+
+The output IFFT can take the wider word in three ways:
+
+* A. The core of the four output paths, or of all 14 paths, is ``x`` bits
+  wider.
+* B. The core keeps its 19 bits, and the merge result is rounded by ``x``
+  bits with the exponent ``x`` higher, so the fine output keeps fewer
+  fraction bits.
+* C. The core of the output paths is ``x - 1`` bits wider, because an inverse
+  job uses only half of the core's range today. A merge result is at most 4
+  times the largest input component in magnitude (2^17 for a 16-bit word in
+  the 19-bit core), and no core stage exceeds the largest magnitude at its
+  input by more than its roundings and the gain of the rounded twiddles
+  (below 1 + 2^-14). The bank must then saturate the word symmetrically and a
+  little inside its range, to +-(2^16 - 16) for 17 bits or +-(2^17 - 32) for
+  18 bits, so that no core word can reach 2^18 or 2^19. C1 is an 18-bit word
+  in the 19-bit core with the merge result rounded by one bit.
+
+``python3 dv/model/fbank_wide_study.py`` runs these on the bit-true model,
+whose bank takes the word width and margin and whose output IFFT rounds the
+merge result and reports the largest word of every core stage, all off by
+default. Its outputs are ``dv/model/fbank_wide_study.txt`` (resolution case,
+level sweep and tone bursts), ``fbank_wide_rates.txt`` (``--rates 524288``,
+the long DATA runs of ``fbank_exp_study.py`` with the same draws) and
+``fbank_wide_area.txt``. A and C give the same estimate while no core word
+overflows, and in C the largest core word of any run reached 0.56 of the
+core's range. The resolution case is that of ``canceller_resolution``
+(lowest of the four pairs), and the level sweep gives the ceiling on the
+100 m channel at 5G against today's word, mean over the level's place in its
+octave, with the lowest ceiling.
+
+============== ======= ============== ==================
+Word and IFFT  Margin  Resolution,    Level sweep, 100 m
+                       5G, 2.5G       5G, mean, lowest
+============== ======= ============== ==================
+16 (today)     1.25    59.4, 58.9 dB  0, 57.7 dB
+16 (today)     2.25    55.9, 54.2 dB  -4.79, 52.3 dB
+16 (today)     3.25    50.0, 48.4 dB  -10.55, 46.4 dB
+17, A or C     1.25    63.0, 63.0 dB  +3.94, 62.1 dB
+17, A or C     2.25    60.6, 59.6 dB  +0.39, 57.7 dB
+17, A or C     3.25    55.9, 54.2 dB  -4.79, 52.3 dB
+17, B          1.25    59.2, 58.8 dB  -0.12, 57.6 dB
+17, B          2.25    55.5, 53.9 dB  -4.93, 52.1 dB
+18, A or C     1.25    65.0, 65.1 dB  +6.01, 64.7 dB
+18, A or C     2.25    63.6, 63.2 dB  +4.16, 62.1 dB
+18, A or C     3.25    60.6, 59.6 dB  +0.39, 57.7 dB
+18, B          3.25    49.9, 48.5 dB  -10.61, 46.3 dB
+18, C1         3.25    55.5, 53.9 dB  -4.93, 52.1 dB
+============== ======= ============== ==================
+
+B gives the ceiling of today's word at the same margin, so its extra bit
+buys nothing, and C1 loses 2 to 5 dB against C. The ceiling is set by the
+rounding inside the output IFFT's core, whose step is the LSB of the merge
+result, more than by the output word, so the extra bit must reach the core.
+The other channels and rates of the level sweep give differences within
+0.5 dB of these.
+
+Saturation depends on the margin only, and these figures hold for every word
+and arrangement. The long runs are the 8,355,840 pair blocks above, and
+"largest peak" is the largest rounded block peak over the word's full scale.
+The tone bursts are the 64 block phases of ``tx_peak_study.py`` on the
+100 m channel.
+
+====== ================= ================ ======== ============ ============
+Margin Long runs,        Per pair block,  Largest  Bursts 5G,   Bursts 2.5G,
+       saturated blocks  per second at 5G peak     phases       phases
+                                                   (slots)      (slots)
+====== ================= ================ ======== ============ ============
+1.25   4                 4.8e-7, 3.0      1.054    40 (129)     34 (90)
+2.25   0                 below 1.2e-7,    0.581    4 (6)        8 (8)
+                         0.75
+3.25   0                 below 1.2e-7,    0.291    0            0
+                         0.75
+====== ================= ================ ======== ============ ============
+
+Each eighth of a bit of margin divided the rate by about 4 (table above), so
+a margin of 2.25 bits would leave in the order of 1e-11 per pair block, once
+in some hours on a pair at 5G. This is an extrapolation, not a count. A
+saturated burst block at 2.25 bits still put up to 18.6 (5G) and 41.4
+(2.5G) ADC LSB rms of error into its estimate block. At 3.25 bits the
+largest error of a burst block was 0.44 and 0.26 ADC LSB rms with 18 bits
+(A or C), against 1.70 and 0.95 with today's word at that margin.
+
+The area is counted from ``rtl/xform`` and the bank's output stage. One more
+core bit in a path adds 238 register bits, 75 adder bits, one operand bit on
+each of the five multipliers and 24 select bits, 111 um^2 with the per-cell
+figures of the transform unit synthesized alone by the synthesis step of
+``make pnr-xform`` (40,669 um^2). A copy of that unit with every core one bit
+wider, synthesized the same way, grew by 1,838 um^2 (131 um^2 a path). One
+more word bit adds about 2.2 um^2 per pair (output register, rounding and
+saturation in the bank, input register and select of the output path), and
+the merge rounding of B and C1 about 8 um^2 per path. The table takes the
+synthesized figure for a core bit.
+
+=================================== ========
+Option                              Adds
+=================================== ========
+17, C                               9 um^2
+17, B                               40 um^2
+17, A on the output paths           534 um^2
+17, A on every path                 1,847 um^2
+18, B or C1                         49 um^2
+18, C                               543 um^2
+18, A on the output paths           1,068 um^2
+18, A on every path                 3,694 um^2
+=================================== ========
+
+We propose the 18-bit word with arrangement C at a margin of 3.25 bits. It
+keeps the ceiling of today's rule (60.6, 59.6 dB in the resolution case
+against 59.4, 58.9 dB, and 0.39 dB higher on average in the level sweep,
+because ``s_peak``, which leaves one spare bit of the wider word, takes a
+finer step than today's wherever it sets the shift), saturated none of the
+long runs with every peak below 0.3 of full scale, and saturated no tone
+burst at either rate. It adds about 543 um^2, 1.3 % of the transform
+unit. The output spectra would carry 18-bit data from the bank to paths 4 to
+7, whose cores take a width parameter of 20 bits, and the bank's rounding
+would saturate to +-(2^17 - 32). The fine output stays 16 bits, and at this
+margin its largest value in the level sweep and the bursts was 4,522,
+against 4,422 with today's word. The 17-bit word in arrangement C at 2.25
+bits costs only 9 um^2 and removes the saturations of the long runs at
+today's ceiling, but still saturates 4 and 8 of the 64 burst phases.
 
 Active partitions
 -----------------
