@@ -52,7 +52,7 @@ Test or target                                     Reason
 =================================================  ===========================================================================
 slave_2g5_data_cancellation                        top_link_slave_2g5_p100_s6 failed in make regress on 738a55b with pair 0 at 55.3 dB of cancellation in DATA against 56.3 dB at the end of NEXT, more than the 1 dB drop that the link test allows (the 50 dB target is met). On this tree it passes, with pair 0 at 56.6 dB in both DATA windows, but pair 3 of the same draw reads 54.7 dB against 55.6 dB, 0.17 dB inside the limit. A probe that unwraps the phase code (not kept) gave the same phase to within 0.0005 UI and the same MSE of every pair to a few LSB on 1ab80ab, where the draw passed, and on 738a55b, through EQ, EXCHANGE and DATA, so the difference lies in the cancellers' tracking in DATA. Its 1,024-symbol windows then vary by up to 1.0 dB within a run (pair 0 at 56.3 and 55.3 dB on 738a55b, 56.7 and 56.9 dB on 1ab80ab), and pair A, whose slicer error drives its canceller's tracking, has the largest error of the four (slave_pair_a_gain). So the drop check has little margin on the 2.5G slave. No defect was found, and the spread over more windows was not measured.
 top_link_master_5g_long_s1                         On the merged tree one of the 3,143 block ends of undisturbed DATA is not a healthy capture boundary, which the freeze monitor fails. No pair froze and no capture, restore check or snapshot job ran. At block end 1,978 (126,592 cycles into DATA) pair 1 read a PAIR_MSE of 0x0BA0 against a PAIR_MSE_LT of 0x076D, 0x0433 over it against the MSE_MARGIN.CAPTURE of 0x0400 (1.9 dB over its long-term MSE), while its block MSEs there (0x0A68 to 0x0DCB) stayed under its jump level of 0x1466. Probes of the run (copies of the testbench, not kept) cleared the filter bank and the canceller: no output slot of the filter bank saturated anywhere in DATA, and over every 128 samples around that end the residual echo and NEXT in pair 1's ``r`` stayed at 1.1 to 1.4 ADC LSB rms and the plant noise at 1.2 to 1.45 LSB rms. Pair 1's slicer error, taken from the soft values and decisions at the PCS port, rose from 0.167 level rms (median of the 128-symbol windows within 4,096 symbols) to 0.211 over the 128 symbols before that end. A fit of that error, symbol by symbol over 8,192 symbols, to the plant noise and to the residual echo and NEXT, each filtered by the pair's FFE taps, explains 51 % and 8 % of its power. Over the 128 symbols up to the end these two parts stood at 1.0 to 1.2 and 0.85 to 1.0 times their median power, while the remainder, the partner's signal left after equalization, stood at 2.0 to 2.8 times. 56 % of that remainder's power over the 256 symbols up to the end lay below 1/32 of the symbol rate (15 % in a typical window), and its 32-symbol mean swung from +0.13 to -0.12 levels, which is the slow slicer error of the through response's tail beyond the FFE's reach (receive equalizer note, Slow slicer error). Its 128-symbol mean stayed small because the swing changed sign within the window. With pair 1's FFE and DFE adaptation forced off from 1,024 symbols into DATA, the scatter of PAIR_MSE over PAIR_MSE_LT at the block ends fell from a standard deviation of 0x00D5 to 0x00B6 and the highest rise was 0x03DB at another block end, so the wander of the taps is not the cause. The margin is 4.8 such deviations on pair 1 (the other pairs scatter by 0x0060 to 0x0070), and pair 1 passed 0x0300 at six block ends. The same probe on the tree before the merge (a63ddaf), where the test passes, reached 0x03BA on pair 1 at the same block end, so the merge did not add the excursion but moved this draw over the margin (its clk_i reset synchronizer starts the link two cycles later). Seed 2 on the merged tree, run by hand, had 2 of 3,144 block ends unhealthy, both on pair 1 (up to 0x051B over its long-term MSE). The block follows the specification, since an unhealthy boundary only moves a capture to the next one due (interface specification, Snapshot and fast retrain), and the capture margin was already known to be thin on trained links (register note, Reset values). The baseline-wander loop that the receive equalizer note names against this residual is not built, and whether the capture margin should instead follow the long-term MSE or the test should accept such block ends is not decided, so neither the margin nor the check was changed.
-fbank_output_saturation                            The filter bank takes each block's output shift from the previous block's peak and from a slow level of the block peaks, with a margin of 1.25 bits over the level (filter bank note, Output exponent and Sudden peaks). With the previous peak alone one slot of pair 1 saturated in DATA of top_retrain_trained_100m_2g5_s2, which froze the pair for 11 blocks and failed the test, and the test now passes with PAIR_MSE changes of -0.17, -0.14, -0.03 and -0.01 dB. A probe copy of the testbench (not kept) counted no saturated output slot in DATA in that run nor in top_link_master_5g_s1 and top_link_master_2g5_s1, and none at the start of TIMING, which used to saturate on every pair after the silent TX of SILENT. The block in which ECHO starts still saturates on every pair (10 to 36 slots), because no earlier block has sums to predict from, and one slot of pair 1 saturated 5 blocks into ECHO of top_link_master_5g_s1 while the coefficients grew. These lie in training and were not traced further. In DATA the margin leaves a rate: in 8,355,840 pair blocks of model runs (dv/model/fbank_exp_study.py --rates) 4 blocks saturated, 4.8e-7 per pair block or about 3 a second on each pair at 5G and 1.5 at 2.5G, where the previous peak alone saturated 480. Three of them added 0.8 to 1.8 ADC LSB rms to their estimate block, and one 9.7, which is above the roughly 5.4 ADC LSB rms that reached the jump floor in the retrain run, so some of them can still freeze a pair for a hold. A margin of 1.5 bits saturated none of these blocks but costs 1.2 to 1.3 dB of the estimate's ceiling on average over the level's place in its octave, 3.6 dB at worst, and 2.3 dB on the 100 m channel at 5G at the level of the resolution test, so the margin was left at 1.25 bits and its choice is open. The rates come from random TX and the channels' own responses as coefficients. The RTL's own rate in DATA was measured only in the three runs above, and a TX block whose spectrum stands on a few bins far above those of a random block, such as a tone, can still saturate.
+fbank_output_saturation                            The filter bank takes each block's output shift from the previous block's peak and from a slow level of the block peaks, with a margin of 1.25 bits over the level (filter bank note, Output exponent and Sudden peaks). With the previous peak alone one slot of pair 1 saturated in DATA of top_retrain_trained_100m_2g5_s2, which froze the pair for 11 blocks and failed the test, and the test now passes with PAIR_MSE changes of -0.17, -0.14, -0.03 and -0.01 dB. A probe copy of the testbench (not kept) counted no saturated output slot in DATA in that run nor in top_link_master_5g_s1 and top_link_master_2g5_s1, and none at the start of TIMING, which used to saturate on every pair after the silent TX of SILENT. The block in which ECHO starts still saturates on every pair (10 to 36 slots), because no earlier block has sums to predict from, and one slot of pair 1 saturated 5 blocks into ECHO of top_link_master_5g_s1 while the coefficients grew. These lie in training and were not traced further. In DATA the margin leaves a rate: in 8,355,840 pair blocks of model runs (dv/model/fbank_exp_study.py --rates) 4 blocks saturated, 4.8e-7 per pair block or about 3 a second on each pair at 5G and 1.5 at 2.5G, where the previous peak alone saturated 480. Three of them added 0.8 to 1.8 ADC LSB rms to their estimate block, and one 9.7, which is above the roughly 5.4 ADC LSB rms that reached the jump floor in the retrain run, so some of them can still freeze a pair for a hold. A margin of 1.5 bits saturated none of these blocks but costs 1.2 to 1.3 dB of the estimate's ceiling on average over the level's place in its octave, 3.6 dB at worst, and 2.3 dB on the 100 m channel at 5G at the level of the resolution test, so the margin was left at 1.25 bits and its choice is open. The rates come from random TX and the channels' own responses as coefficients. The RTL's own rate in DATA was measured only in the three runs above, and a TX block whose spectrum stands on a few bins far above those of a random block, such as a tone, can still saturate. A wider output word was studied in the model, not built (filter bank note, Wider output word; dv/model/fbank_wide_study.py). Saturation depends on the margin alone, and the extra bits of the word keep the output step: at 2.25 bits the long runs saturated no block (largest peak 0.58 of full scale, below 1.2e-7 per pair block or 0.75 a second at 5G by count) but the tone bursts of dv/model/tx_peak_study.py still saturated 4 of 64 block phases at 5G and 8 at 2.5G, and at 3.25 bits neither saturated (largest peak 0.29). An 18-bit word whose output paths take a 20-bit core, the cheapest form that keeps the ceiling at that margin, gave 60.6 and 59.6 dB in the resolution case at 5G and 2.5G against 59.4 and 58.9 dB today, and would add about 543 um^2 to the transform unit. A 17-bit word at 2.25 bits needs no wider core and about 9 um^2.
 top_link_master_5g_long_s2                         Fails in make regress, and under Verilator with the same counts, for the reason of top_link_master_5g_long_s1: 2 of the 3,144 block ends of undisturbed DATA are not healthy capture boundaries. No pair froze, and pair 1's highest block MSE (0x104E) came within 0.99 dB of its jump level (0x147F, jump_margin_100m). Seed 3 passes with 3,144 of 3,144 healthy ends and pair 1 within 1.23 dB of its jump level. A copy of this tree whose filter bank also takes its output shift from a slow level of the block peaks (not in this tree) gave 4 unhealthy ends on seed 2, so these ends do not come from the filter bank's output saturation.
 top_link_master_2g5_long_s2                        Fails in make regress, and under Verilator with the same figures: pair 1 froze for 1,311 cycles of undisturbed DATA (one jump hold, block MSE 0x32BF against its jump level of 0x1000), 12 of the 1,892 block ends were not healthy capture boundaries, and the cancellation of pair 2 fell to 54.9 dB in one DATA window and that of pair 3 to 53.4 dB in the end window, against 56.2 and 55.9 dB at the end of NEXT (1 dB allowed), with no symbol error. A copy of this tree whose filter bank also takes its output shift from a slow level of the block peaks (not in this tree) passes with 1,892 healthy ends and no freeze, so this draw most likely meets a saturated output block (fbank_output_saturation), which no probe has confirmed. Seed 3 passes.
 top_tx_peak_100m_5g_s1                             Fails on this tree, as the filter bank note's Output exponent states for a block whose output peak more than doubles. Three bursts of PCS levels in DATA on the 100 m link at 5G, each three blocks that hold the DAC codes near zero and then two blocks of a tone at the bin where the pair's first echo partition is largest (bins 29, 38, 29 and 37), grow the spectrum peak of the echo estimate 5.86 to 7.80 times from one block to the next at every block phase in the reference model (dv/model/tx_peak_study.py on the DAC codes of the run). The cancellation over the 1,024 samples that hold a burst's echo fell from 53.3 to 54.2 dB before the bursts to 9.7 to 24.8 dB against the 50 dB target, every pair made 70 to 93 symbol errors in each burst, and the MSE jump check froze every pair for 2,437 to 12,954 cycles in all. 2,048 symbols after each burst the cancellation was back at 52.8 to 54.7 dB, 1.2 dB under the window before on pair 2 after the first burst. In the model the bank's output saturates at every phase and leaves up to 349 ADC LSB rms of error in the estimate block. A shift taken from each block's own sums (no rule of the design) saturates nothing, and over the burst window it leaves 0.32 to 0.54 ADC LSB rms of estimate error against 0.24 LSB rms before, which puts the estimate path's own limit there at 53.5 to 57.8 dB instead of about 60 dB (run by hand on the DAC codes of one burst at one block phase). That is why the test holds the burst window to the 50 dB target and only the later window to the 1 dB DATA margin. A copy of this tree whose filter bank also takes its output shift from a slow level of the block peaks with a margin of 1.25 bits (not in this tree) still fails on the same draws: the first burst leaves 24.0 to 27.2 dB and 56 to 61 symbol errors per pair, the second passes, and the third leaves pair 1 at 37.1 dB with 40 errors. With that rule the reference model saturates the tone after random levels without the quiet blocks too, at 10 of 16 block phases.
