@@ -304,7 +304,7 @@ of synthesis from one run to the next (known issue synth).
 | `u_snap` | 8,436 | 5.5 % | 9,395 | 0 | 304.0 | capture row shift (to `u_capture.drain_shift_q`) |
 | `u_thp` | 4,548 | 2.9 % | 2,718 | 96 | 182.4 | precoder group sum (to `group_sum_q`) |
 | `u_ecsum` | 4,425 | 2.9 % | 6,332 | 0 | 329.4 | estimate scaling (to `est_scaled_q`) |
-| `u_regs` | 1,463 | 0.9 % | 1,992 | 0 | 496.6 | THP shadow write (to `u_file.thp_q`) |
+| `u_regs` | ce1bf4f | 22,946 | 840.3 | 5.7 | 1,456.2 | 11.2 | 0 | passes | 2 | 7 | port `status_i` to the read data (`resp_rdata_q`) |
 | `u_deskew` | 1,179 | 0.8 % | 2,157 | 0 | 1,400.7 | FIFO read (to `rd_data_q`) |
 | `u_conv` | 1,059 | 0.7 % | 800 | 4 | 165.1 | AGC gain product (to `product_q`) |
 | `u_seq` | 507 | 0.3 % | 404 | 0 | 299.3 | control word (to `ctl_q`) |
@@ -335,7 +335,7 @@ slack, slew or capacitance violation, or a figure that is missing from the flow'
 
 Each row names the commit whose RTL it was laid out from, with `make pnr-<unit>` and the
 layout settings of this tree, at three threads for `u_rxeq`, two for `u_xform`, `u_fbank`,
-`u_update`, `u_snap` and `u_ecsum`, and one for the others. Every row was laid out on the way to
+`u_update`, `u_snap`, `u_ecsum` and `u_regs`, and one for the others. Every row was laid out on the way to
 this tree, and no RTL line of a unit changed after its layout except a comment of the sequencer
 and two constants that the equalizer's package gained, which the update imports but does not
 use (`make eq` writes the files that differ to `compared.txt`). The layout time is the wall time of
@@ -347,7 +347,7 @@ the `.ci/run` of this tree beside them.
 | unit | RTL | cells after layout | worst setup slack (ps) | worst hold slack (ps) | recovery slack (ps) | removal slack (ps) | router DRC | result | layout (min) | proof (s) | worst setup path |
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | `u_xform` | d240acf | 399,441 | 341.3 | 9.0 | 477.1 | 132.7 | 0 | passes | 48 | 645 | port `res_i` to the inverse flag of a path (`g_path[5].u_path.inverse_job`) |
-| `u_fbank` (58 macros) | 166d22c | 266,384 | 357.1 | 5.7 | 613.9 | 140.4 | 0 | passes | 40 | 721 | MAC product (`coef_re_q` to `high1_q`) |
+| `u_fbank` (58 macros) | 117b68f | 261,410 | 391.9 | 9.6 | 733.3 | 105.7 | 0 | passes | 7 | 85 | MAC product (`coef_re_q` to `high1_q`) |
 | `u_update` (2 macros) | d240acf | 259,840 | 27.1 | 6.0 | 700.3 | 76.8 | 0 | passes | 66 | 597 | port `sweep_i` to a width register of the capture measure (`u_snap.meas_done_width_q`) |
 | `u_rxeq` | 276f96d | 336,688 | 129.1 | 11.1 | 460.1 | 131.8 | 0 | passes | 50 | 1863 | FFE step to an FFE tap of pair 2 (`u_ffe.step_q` to `tap_q`) |
 | `u_snap` (6 macros) | ed15a4e | 71,922 | 790.4 | 5.4 | 998.4 | 50.1 | 0 | passes | 17 | 24 | port `abort_i` to a register file of the store (`u_ram`) |
