@@ -215,24 +215,28 @@ Failing tests that are accepted for now are listed in
 | multipliers in filter bank and update | 280 | 264 | `make synth` |
 | SRAM macros | 320 kbit | 318.5 kbit | `make synth` |
 | worst setup slack, 400 MHz, slow corner | no negative slack | 123.4 ps (filter bank MAC product) | `make synth` |
-| combined echo and NEXT cancellation, 100 m, 5G, end of NEXT | at least 50 dB | 52.7, 53.3, 53.3 and 53.0 dB | `make test` (`top_link_master_5g_s1`) |
-| combined echo and NEXT cancellation, 100 m, 2.5G, end of NEXT | at least 50 dB | 56.3, 56.0, 55.8 and 55.2 dB | `make test` (`top_link_master_2g5_s1`) |
-| combined echo and NEXT cancellation in DATA, 100 m, 5G | at least 50 dB | 52.7, 53.0, 53.9 and 53.7 dB, the lower of two windows, with no symbol error in 27,341 symbols | `make test` (`top_link_master_5g_s1`) |
-| combined echo and NEXT cancellation over 200,000 DATA symbols, 100 m, 5G | at least 50 dB | lowest of 16 windows 53.0, 53.3, 54.0 and 52.3 dB, with no symbol error in 202,309 symbols | `make test` (`top_link_master_5g_long_s1`) |
-| combined echo and NEXT cancellation in DATA, 100 m, 2.5G | at least 50 dB | 56.7, 55.2, 56.6 and 55.7 dB, the lower of two windows, with no symbol error in 24,682 symbols | `make test` (`top_link_master_2g5_s1`) |
-| combined echo and NEXT cancellation in DATA, 10 m, 5G | none | 51.6 to 52.7 dB per pair, no symbol error in 15,291 symbols | `make test` (`top_model_short_5g_s1`) |
-| slicer SNR against the double-precision model, 100 m, 5G | within 0.5 dB | 0.08 to 0.26 dB below it, and 0.07 to 0.23 dB below the formats model (table below) | `make test` (`top_link_master_5g_s1`) |
-| slicer SNR against the double-precision model, 100 m, 2.5G | within 0.5 dB | 0.04 to 0.10 dB below it, and 0.02 to 0.05 dB from the formats model (table below) | `make test` (`top_link_master_2g5_s1`) |
-| slicer SNR against the model, 10 m, 5G | none, the requirement names the 100 m channel (the test holds the formats model within 0.5 dB) | 0.05 to 0.07 dB below the formats model, and 0.21 to 0.44 dB below the double-precision model (table below). In the other 10 m link tests up to 0.42 dB from the formats model and up to 0.93 dB below the double-precision model (known issue model_high_snr) | `make test` (`top_model_short_5g_s1`) |
-| combined echo and NEXT cancellation of a slave in DATA, 100 m, 5G | at least 50 dB | over seeds 1 to 6, 52.6 to 54.3 dB at +100 ppm, 52.7 to 54.2 dB at -100 ppm and 52.9 to 54.2 dB at 0 ppm, each with no symbol error in 27,173 to 27,380 symbols; slicer SNR from 0.25 dB below to 0.01 dB above the double-precision model on every pair (37.22, 34.87, 37.95 and 37.49 dB against 37.34, 34.99, 38.12 and 37.64 dB at +100 ppm on seed 1) | `make regress` (`top_link_slave_p100`, `_m100` and `_0ppm`, seeds 1 to 6) |
-| combined echo and NEXT cancellation of a slave in DATA, 100 m, 2.5G, +100 ppm | at least 50 dB | over seeds 1 to 6, 55.2 to 57.1 dB, each with no symbol error in 24,665 to 24,754 symbols; slicer SNR from 0.19 dB below to 0.15 dB above the double-precision model on every pair (37.61, 42.11, 43.30 and 42.96 dB against 37.61, 42.16, 43.42 and 43.06 dB on seed 4) | `make regress` (`top_link_slave_2g5_p100`, seeds 1 to 6) |
-| fast retrain to DATA at 5G | 1,536 cycles | 1,257 cycles on the 100 m link and 1,259 on the 10 m link, both trained with the register defaults, 1,218 (full restore) and 448 (request after a capture boundary) in the control tests, 1,159 to 1,283 cycles to `pcs_rx_valid_o` over 36 requests at eight block phases and in the last cycle of a block with ECHO_PARTS 1, 3, 5 and 8, all counted from the request at the pin | `make test` (`top_retrain_trained_100m_5g_s1`, `top_retrain_trained_10m_5g_s1`, `top_retrain_capture_before_s1`, `_after_s3`, `top_retrain_sweep_5g_s2`) |
+| combined echo and NEXT cancellation, 100 m, 5G, end of NEXT | at least 50 dB | 52.7, 53.3, 53.4 and 53.1 dB | `make test` (`top_link_master_5g_s1`) |
+| combined echo and NEXT cancellation, 100 m, 2.5G, end of NEXT | at least 50 dB | 56.3, 55.7, 55.8 and 55.1 dB | `make test` (`top_link_master_2g5_s1`) |
+| combined echo and NEXT cancellation in DATA, 100 m, 5G | at least 50 dB | 53.3, 54.4, 54.0 and 53.8 dB, the lower of two windows, with no symbol error in 27,277 symbols | `make test` (`top_link_master_5g_s1`) |
+| combined echo and NEXT cancellation over 200,000 DATA symbols, 100 m, 5G | at least 50 dB | lowest of 16 windows 52.4, 53.5, 53.8 and 52.8 dB, with no symbol error in 202,309 symbols, and 3,143 of 3,143 block ends healthy capture boundaries | `make test` (`top_link_master_5g_long_s1`) |
+| combined echo and NEXT cancellation in DATA, 100 m, 2.5G | at least 50 dB | 56.7, 55.9, 56.4 and 56.1 dB, the lower of two windows, with no symbol error in 24,682 symbols | `make test` (`top_link_master_2g5_s1`) |
+| combined echo and NEXT cancellation in DATA, 10 m, 5G | none | 51.6 to 52.8 dB per pair, no symbol error in 15,351 symbols | `make test` (`top_model_short_5g_s1`) |
+| slicer SNR against the double-precision model, 100 m, 5G | within 0.5 dB | 0.05 to 0.18 dB below it, and 0.03 to 0.17 dB below the formats model (table below) | `make test` (`top_link_master_5g_s1`) |
+| slicer SNR against the double-precision model, 100 m, 2.5G | within 0.5 dB | 0.03 to 0.10 dB below it, and 0.02 to 0.05 dB from the formats model (table below) | `make test` (`top_link_master_2g5_s1`) |
+| slicer SNR against the model, 10 m, 5G | none, the requirement names the 100 m channel (the test holds the formats model within 0.5 dB) | 0.03 to 0.08 dB below the formats model, and 0.23 to 0.41 dB below the double-precision model (table below). In the other 10 m link tests up to 0.18 dB from the formats model and up to 0.61 dB below the double-precision model (known issue model_high_snr), except pair 2 of `top_precode_phase_5g_c1_s1`, which is 0.56 dB above the formats model and fails (known issue top_precode_phase_5g_c1_s1) | `make test` (`top_model_short_5g_s1`) |
+| combined echo and NEXT cancellation of a slave in DATA, 100 m, 5G | at least 50 dB | measured on an earlier tree, before the filter bank's slow level of the block peaks and the FFE tracking step of 2^-15: over seeds 1 to 6, 52.6 to 54.3 dB at +100 ppm, 52.7 to 54.2 dB at -100 ppm and 52.9 to 54.2 dB at 0 ppm, each with no symbol error in 27,173 to 27,380 symbols, and slicer SNR from 0.25 dB below to 0.01 dB above the double-precision model on every pair. On this tree seed 1 at +100 ppm gives 52.5 to 54.3 dB with no symbol error in 27,260 symbols, and slicer SNR 37.76, 35.36, 38.41 and 37.38 dB against 37.90, 35.50, 38.54 and 37.51 dB | `make regress` (`top_link_slave_p100`, `_m100` and `_0ppm`, seeds 1 to 6), `make test` (`top_link_slave_p100_s1`) |
+| combined echo and NEXT cancellation of a slave in DATA, 100 m, 2.5G, +100 ppm | at least 50 dB | measured on an earlier tree, as the row above: over seeds 1 to 6, 55.2 to 57.1 dB, each with no symbol error in 24,665 to 24,754 symbols, and slicer SNR from 0.19 dB below to 0.15 dB above the double-precision model on every pair. On this tree seed 4 gives 55.6 to 56.7 dB with no symbol error in 24,693 symbols, and slicer SNR 38.04, 42.44, 43.76 and 43.42 dB against 38.09, 42.55, 43.81 and 43.45 dB | `make regress` (`top_link_slave_2g5_p100`, seeds 1 to 6), `make test` (`top_link_slave_2g5_p100_s4`) |
+| fast retrain to DATA at 5G | 1,536 cycles | 1,257 cycles on the 100 m link and 1,259 on the 10 m link, both trained with the register defaults, 1,218 (full restore) and 448 (request after a capture boundary) in the control tests, 1,159 to 1,283 cycles to `pcs_rx_valid_o` over 36 requests at eight block phases and in the last cycle of a block with ECHO_PARTS 1, 3, 5 and 8, all counted from the request at the pin (the 5G sweep's figures from a run on this tree, because its `make test` run failed in the control runs that this tree has changed since) | `make test` (`top_retrain_trained_100m_5g_s1`, `top_retrain_trained_10m_5g_s1`, `top_retrain_capture_before_s1`, `_after_s3`, `top_retrain_sweep_5g_s2`) |
 | fast retrain at 2.5G, request to `pcs_rx_valid_o` | 1,600 cycles (4 us) | 1,422 cycles on the 100 m link trained with the register defaults (DATA after 1,420), 1,284 to 1,539 cycles over 36 requests at eight block phases and in the last cycle of a block with ECHO_PARTS 1, 3, 5 and 8 on the 10 m link (at most 1,539 by the sequencer note's budget), counted from the request at the pin | `make test` (`top_retrain_trained_100m_2g5_s1`, `top_retrain_sweep_2g5_s1`) |
-| MSE after fast retrain, within 4,096 symbols | within 1 dB | met: PAIR_MSE of pairs 0 to 3 comes back -0.07, -0.29, -0.12 and -0.05 dB from its value before the request on the 100 m link at 5G, 0.31, 0.21, -0.41 and -0.29 dB on the 10 m link at 5G, and 0.02, -0.03, -0.39 and 0.02 dB on the 100 m link at 2.5G; no symbol error before the request or after the restore | `make test` (`top_retrain_trained_100m_5g_s1`, `top_retrain_trained_10m_5g_s1`, `top_retrain_trained_100m_2g5_s1`) |
+| MSE after fast retrain, within 4,096 symbols | within 1 dB | met: PAIR_MSE of pairs 0 to 3 comes back 0.19, -0.24, 0.09 and -0.10 dB from its value before the request on the 100 m link at 5G, 0.55, 0.13, -0.13 and -0.19 dB on the 10 m link at 5G, and -0.09, -0.06, -0.13 and -0.02 dB on the 100 m link at 2.5G; no symbol error before the request or after the restore | `make test` (`top_retrain_trained_100m_5g_s1`, `top_retrain_trained_10m_5g_s1`, `top_retrain_trained_100m_2g5_s1`) |
 | snapshot round trip, agreement of the lowest partition | none | 55.2 to 56.3 dB with the row shifts, the stored taps 56.4 to 58.0 dB and the restore transform 57.1 to 62.5 dB | `make test` (`canceller_snap_5g_s1`, `_2g5_s2`, `_full_5g_s3`, `_one_5g_s4`) |
 | snapshot capture at 5G, 56 partitions, loops frozen | none (28 blocks planned) | 1,792 cycles (28.0 blocks) | `make test` (`canceller_snap_lead_full_5g_s5`) |
 | snapshot capture at 5G, 56 partitions, boundary to done | none | 1,986 cycles (31.0 blocks), 1,988 in the link | `make test` (`canceller_snap_lead_full_5g_s5`, `top_snap_window_busy_s1`) |
-| line and branch coverage of the RTL | at least 90 % | 97.36 % of lines (1,180 of 1,212), 95.58 % of branches (1,472 of 1,540), every cover point hit, the tests of the known issues skipped and none failing | `make coverage` |
+| line and branch coverage of the RTL | at least 90 % | 97.36 % of lines (1,180 of 1,212), 95.58 % of branches (1,472 of 1,540), every cover point hit, the tests of the known issues skipped and none failing, measured on an earlier tree (c892a96) | `make coverage` |
+
+The synthesis rows are of the tree before the filter bank took the slow level of the block peaks
+and the FFE took its DATA step of 2^-15, which changed the RTL of the filter bank and the
+registers, and `make synth` has not been run since.
 
 Slicer SNR of the block, of the double-precision model and of the model in the equalizer's
 formats, both started from the block's captured state and fed the same converter samples
@@ -241,9 +245,9 @@ the link tests there check. On the 10 m link the test checks the formats column.
 
 | link | pair 0 | pair 1 | pair 2 | pair 3 |
 |---|---|---|---|---|
-| 100 m, 5G, block / double / formats (dB) | 37.47 / 37.66 / 37.64 | 34.94 / 34.98 / 34.97 | 37.72 / 37.83 / 37.79 | 37.78 / 37.94 / 37.93 |
-| 100 m, 2.5G, block / double / formats (dB) | 43.38 / 43.45 / 43.38 | 42.30 / 42.34 / 42.32 | 43.43 / 43.47 / 43.40 | 43.38 / 43.48 / 43.39 |
-| 10 m, 5G, block / double / formats (dB) | 52.04 / 52.39 / 52.10 | 47.31 / 47.52 / 47.37 | 50.99 / 51.43 / 51.06 | 50.83 / 51.14 / 50.88 |
+| 100 m, 5G, block / double / formats (dB) | 38.07 / 38.20 / 38.17 | 35.32 / 35.37 / 35.35 | 38.35 / 38.45 / 38.43 | 38.08 / 38.26 / 38.25 |
+| 100 m, 2.5G, block / double / formats (dB) | 43.57 / 43.60 / 43.52 | 42.71 / 42.79 / 42.74 | 43.90 / 43.99 / 43.92 | 43.83 / 43.93 / 43.85 |
+| 10 m, 5G, block / double / formats (dB) | 52.20 / 52.59 / 52.23 | 47.73 / 47.96 / 47.79 | 51.31 / 51.72 / 51.35 | 52.95 / 53.32 / 53.03 |
 
 The benches draw their noise and symbols from their own streams, and the figures above depend
 on that draw. ECHO and NEXT trim the DC estimate of AGC on the cancelled signal (converter note,
@@ -288,7 +292,8 @@ into each unit is written to `build/synth/paths.rpt`.
 ### Synthesis by unit
 
 The figures of this table and of the synthesis rows above are from `make synth` of commit
-276f96d, whose RTL differs from this tree's only by a comment. Against 738a55b the cell area
+276f96d, whose RTL differed only by a comment from the tree before the filter bank's slow level
+of the block peaks and the FFE step of 2^-15. Against 738a55b the cell area
 fell by 655 um² (0.4 %): the filter bank by 227 um² (its sweep's stage 0 is now formed in the
 update), the equalizer by 307, the transform unit by 150 and the update by 95, while the store
 grew by 107 (the packed 2.5G load) and the sequencer by 32 (the separate jump hold). The
