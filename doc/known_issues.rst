@@ -32,9 +32,10 @@ restore_cancellation          The snapshot round trip still costs cancellation. 
 echo_parts_10m                The echo of the 10 m channel files does not end with the cable. The slow undershoot of the hybrid leakage fills the whole span, so the echo beyond 7, 6 and 5 partitions lies only 52.6, 47.4 and 44.7 dB under pair 3's echo and NEXT at 5G, and beyond 3 of 4 partitions 44.6 dB at 2.5G (white TX, whole response). ECHO_PARTS 7 is the fewest counts that leaves every pair above 50 dB before adaptation, and at 2.5G it still gives all four partitions, so no reduced 2.5G count can meet the target on this channel.
 inactive_partitions           No port shows the coefficients of an inactive partition. The partition tests see them in the residual echo and NEXT, fitted on each TX pair's codes over 4,096 symbols, whose taps at the inactive lags must equal the plant's. The fit fails an inactive partition that holds more than half of its taps only where the plant's taps there stand above the fit noise, which on the 10 m link at 5G holds for pairs 1 to 3 but not for pair 0 (tail 69.4 dB, noise 71.6 dB under the echo and NEXT). Treating one active partition as inactive, on a copy of the bench, fails every pair, by 0.5 to 4.1 dB, where the cancellation bound of 2 dB slack does not fail. The model comparison cannot see the count either: the same run replayed with 8 partitions instead of 7 moved the model's SNR by at most 0.02 dB. After a restore that fails as in restore_cancellation the fit noise rises to 36 to 45 dB under the echo and NEXT.
 model_high_snr                The requirement's reference is the double-precision model on the 100 m reference channel, and there every pair of the link tests is within 0.21 dB of it (top_link_master_5g_s1, top_link_master_2g5_s1, top_link_slave_2g5_p100_s4, top_retrain_trained_100m_5g_s1 and _2g5_s1). On the 10 m links at 47 to 53 dB the block is up to 0.93 dB below the double-precision model (pair 3 of top_precode_phase_5g_c2_s1, and 9 of the 60 pairs of the 10 m link tests are more than 0.5 dB below), which is outside the requirement's channel, and these tests hold it within 0.5 dB of the model in the formats of the equalizer and converter notes instead, where it is within 0.42 dB. The cause of the gap is found: those formats, mostly the 14-bit FFE taps of the filter, cost 0.17 to 0.44 dB on these links and 0.17 to 0.51 dB all together (dv/model/formats_study.py on top_precode_skew_s1), and the rest is the block's own distance from the formats model. The margin of the formats check is 0.08 dB.
+top_precode_phase_5g_c1_s1    The precoder phase test on the 10 m link at 5G with the start one cycle late (precode offset 21) fails its model check on pair 2 in make test: the block's slicer SNR of 52.31 dB lies 0.56 dB above the model in the equalizer's formats (51.75 dB) against the 0.5 dB window, while the double-precision model gives 52.39 dB. The formats model therefore lies 0.64 dB under the double-precision model on that pair, against -0.04 to 0.32 dB on the other 15 pairs of the four precoder phase tests, and the other pairs of this test are within 0.08 dB of the formats model. No pair made a symbol error in 9,343 symbols, no decision was wrong within 64 strobes of the switch, and the cancellation in DATA was 51.7 to 52.7 dB. The cause is being traced.
 reset_tree_timing             The clk_i reset leaves the synchronizer u_rst_sync of abt_top from one flop and resets every register of the twelve units. The layout of each unit times its release from the unit's rst_ni port with 750 ps outside the unit (recovery and removal at every register), but the net from the synchronizer to the units' ports is timed only by make synth, with ideal clocks and wire loads and recovery alone, because the top is not laid out. Its 2,108.7 ps of recovery slack (build/synth/recovery.rpt) rests on one inverter driving 28,884 set pins, whose buffer tree synthesis leaves to layout, and synthesis times no removal at all. Likewise the path from the transform unit's output registers, through the few gates of first and idx on tx_spec_o, into the update's stage 0 and its constraint launch (u_launch.con_o) is timed in each of the two units against the 30 % port delays and not across them, as every other path between units is. Of the units, only u_regs has been laid out with the constraints of this tree (make pnr-regs).
 snapshot_write_back           Found by reasoning, not tested: a set that software writes back through the window and validates with its mark is restored in the training it is written in, whichever training it was captured in, because the block cannot tell where a set came from (interface specification, Snapshot and fast retrain). A set of an earlier training written back that way would give wrong decisions in DATA until the post-restore check fails after RESTORE.WINDOW blocks. Every other path by which a set could outlive its training ends at the invalidation on entry to LISTEN or AGC.
-jump_margin_100m              The MSE jump check has little room on pair 1 of the 100 m link at 5G, whose long-term MSE (0x0701 to 0x07BD, -15.4 dB) lies 1.3 dB under the EQ exit level. In 200,000 undisturbed DATA symbols its block MSE came within 0.89 dB of its jump level on the tree before the merge (0x1013 against 0x13BB, top_link_master_5g_long_s1) and within 1.06 dB on the merged tree (0x0F6B against 0x13AB), while a pair that loses its signal reaches at most about 0x56A7 there, 6.2 dB over the level at that pair's highest long-term MSE. The two needs leave about 1.2 dB to share on that pair whatever the register values, so another draw or a longer run can freeze it for a hold without an event. On the 10 m link the lost pair's block MSE reached only 0x422D, 6.17 dB over the floor (top_mse_jump_trained_10m_5g_s1, pair 2), which bounds the floor from above. Only pair 2 of seed 1 was disturbed in the jump tests, and no other seed was run. On copies of the design with GEAR_FFE SHIFT_TRACK at 15 instead of 13, pair 1's block MSE came within 1.68, 1.73, 1.71 and 1.76 dB of its jump level in top_link_master_5g_long on seeds 1 to 4, against 1.06, 0.99, 1.23 and 1.53 dB at 13 (row top_link_master_5g_long_s1).
+jump_margin_100m              The MSE jump check and the capture margin have little room on pair 1 of the 100 m link at 5G. In the 200,000 undisturbed DATA symbols of top_link_master_5g_long_s1 (make test of this tree), pair 1's highest block MSE was 0x0CF0 against its jump level of 0x1227, 1.47 dB under it, with a long-term MSE of 0x069A (-15.9 dB, 1.8 dB under the EQ exit level). All 3,143 block ends were healthy capture boundaries. Pair 1's short-term MSE rose at most 0x0200 over its long-term MSE against the MSE_MARGIN.CAPTURE of 0x0400, and the freeze monitor gives that rise a standard deviation of 149 (0x0095) on pair 1 and 76 to 81 on the other pairs, so the capture margin is about 6.9 deviations on pair 1. On the tree before the filter bank's slow level of the block peaks and the FFE tracking step of 2^-15 (2^-13 then), the same run came within 1.06 dB of the jump level (0x0F6B against 0x13AB) with one unhealthy block end of 3,143, where pair 1 rose 0x0433 at a deviation of 0x00D5, and make regress came within 0.99 and 1.23 dB on seeds 2 and 3 (top_link_master_5g_long_s2). Probes of that run (copies of the testbench, not kept) cleared the filter bank and the canceller. About 60 % of the variance of the rise was the short-term MSE's own noise (an exponential 128-symbol average of a Gaussian error squared scatters by sqrt(2/255) of its mean), and the rest the wander of the FFE taps under the gradient noise of the tracking step, with the slow slicer error of the through response's tail beyond the FFE's reach on top (receive equalizer note, Slow slicer error). A decision-directed baseline-wander loop on a copy did not narrow the rise, and copies with the step of 2^-15 gave 1.68 to 1.76 dB under the jump level and no unhealthy block end on seeds 1 to 4. A pair that loses its signal reaches at most about 0x56A7 there, 6.2 dB over the level at that pair's highest long-term MSE. The two needs leave about 1.2 dB to share on that pair whatever the register values, so another draw or a longer run can still freeze it for a hold without an event or move a capture. On the 10 m link the lost pair's block MSE reached only 0x422D, 6.17 dB over the floor (top_mse_jump_trained_10m_5g_s1, pair 2), which bounds the floor from above. Only pair 2 of seed 1 was disturbed in the jump tests, and no other seed was run. The other long runs of make test keep every block end healthy, with the closest pair 13.25 dB under its jump level on the 10 m link at 5G (top_link_master_10m_5g_long_s1, 1,893 of 1,893) and 8.71 dB at 2.5G (top_link_master_2g5_long_s1, 1,892 of 1,892).
 precode_inputs                Found by reading the RTL, not by a test: pcs_tx_precode_i and pcs_rx_precode_i reach logic in the cycle they arrive (the precoder's swap condition, and the announcement of the equalizer and the sequencer, each taken with the strobe), against the interface specification's rule that inputs are registered on entry, which now names them as exceptions. Their paths are timed with the 30 % of the period that the constraints leave outside the block. Registering them moves the swap symbol and the announcement by a cycle, which the precoder, the equalizer and their benches would have to follow, and the equalizer is being changed elsewhere, so they were left as they are.
 hold_rate_change              Found by reasoning, not seen: a freeze hold keeps the length of the rate it started at and counts the block ends of the new rate after a rate change (sequencer note, Freeze). A clip late in the one RESTORE block of a change from 2.5G to 5G therefore freezes its pair for as little as three 5G blocks (192 cycles), less than the 300 cycles that a clipped sample takes to reach the AGC at 5G. The entry to LISTEN restarts the DC estimate and the AGC gain, and only a slave adapts them in LISTEN, but the canceller sum keeps the receive samples of blocks before the pipeline restart in its alignment buffer, and whether the new rate's first replays read them back to the converter was not traced.
 untrained_restart_margin      Found by reasoning, not seen to fail: a slave keeps a pair's LISTEN taps over its entry to AGC only while its short-term MSE is under 0xC000 (-1.25 dB), and over the 24 slave draws of make regress pairs 1 to 3 read -1.6 dB at the highest where they had trained and -0.9 dB at the lowest where they were restarted, so the level has about 0.35 dB on either side, and a pair still training can fall on either side of it on the 128-symbol average and lose its LISTEN training to a restart. Pair A is kept whatever its MSE (-0.7 dB in top_link_slave_p100_s5), so an untrained pair A is left to TIMING and to the restart in EQ. The restart in EQ acts after four window ends at or above 0xC000 and gives the pair 32,768 symbols before the next, so a pair that is restarted late in EQ may not finish its start before the limit, and a slow pair that sits above -1.25 dB for four windows is restarted though it would have trained (pair 1 of top_link_slave_p100_s4 read -1.2 dB at EQ block 256 and followed the partner by block 512). No master draw was probed for pairs above -1.25 dB in EQ (receive equalizer note, Pairs that do not follow the partner).
@@ -52,10 +53,9 @@ start was connected.
 Test or target                                     Reason
 =================================================  ===========================================================================
 slave_2g5_data_cancellation                        top_link_slave_2g5_p100_s6 failed in make regress on 738a55b with pair 0 at 55.3 dB of cancellation in DATA against 56.3 dB at the end of NEXT, more than the 1 dB drop that the link test allows (the 50 dB target is met). On this tree it passes, with pair 0 at 56.6 dB in both DATA windows, but pair 3 of the same draw reads 54.7 dB against 55.6 dB, 0.17 dB inside the limit. A probe that unwraps the phase code (not kept) gave the same phase to within 0.0005 UI and the same MSE of every pair to a few LSB on 1ab80ab, where the draw passed, and on 738a55b, through EQ, EXCHANGE and DATA, so the difference lies in the cancellers' tracking in DATA. Its 1,024-symbol windows then vary by up to 1.0 dB within a run (pair 0 at 56.3 and 55.3 dB on 738a55b, 56.7 and 56.9 dB on 1ab80ab), and pair A, whose slicer error drives its canceller's tracking, has the largest error of the four (slave_pair_a_gain). So the drop check has little margin on the 2.5G slave. No defect was found, and the spread over more windows was not measured.
-top_link_master_5g_long_s1                         On the merged tree one of the 3,143 block ends of undisturbed DATA is not a healthy capture boundary, which the freeze monitor fails. No pair froze and no capture, restore check or snapshot job ran. At block end 1,978 (126,592 cycles into DATA) pair 1 read a PAIR_MSE of 0x0BA0 against a PAIR_MSE_LT of 0x076D, 0x0433 over it against the MSE_MARGIN.CAPTURE of 0x0400 (1.9 dB over its long-term MSE), while its block MSEs there (0x0A68 to 0x0DCB) stayed under its jump level of 0x1466. Probes of the run (copies of the testbench, not kept) cleared the filter bank and the canceller: no output slot of the filter bank saturated anywhere in DATA, and over every 128 samples around that end the residual echo and NEXT in pair 1's ``r`` stayed at 1.1 to 1.4 ADC LSB rms and the plant noise at 1.2 to 1.45 LSB rms. Pair 1's slicer error, taken from the soft values and decisions at the PCS port, rose from 0.167 level rms (median of the 128-symbol windows within 4,096 symbols) to 0.211 over the 128 symbols before that end. A fit of that error, symbol by symbol over 8,192 symbols, to the plant noise and to the residual echo and NEXT, each filtered by the pair's FFE taps, explains 51 % and 8 % of its power. Over the 128 symbols up to the end these two parts stood at 1.0 to 1.2 and 0.85 to 1.0 times their median power, while the remainder, the partner's signal left after equalization, stood at 2.0 to 2.8 times. 56 % of that remainder's power over the 256 symbols up to the end lay below 1/32 of the symbol rate (15 % in a typical window), and its 32-symbol mean swung from +0.13 to -0.12 levels, which is the slow slicer error of the through response's tail beyond the FFE's reach (receive equalizer note, Slow slicer error). Its 128-symbol mean stayed small because the swing changed sign within the window. With pair 1's FFE and DFE adaptation forced off from 1,024 symbols into DATA, the scatter of PAIR_MSE over PAIR_MSE_LT at the block ends fell from a standard deviation of 0x00D5 to 0x00B6 and the highest rise was 0x03DB at another block end. That probe held the taps at one draw of their wander, and a smaller tracking step (below) shows that the wander is the main cause after all. The margin is 4.8 such deviations on pair 1 (the other pairs scatter by 0x0060 to 0x0070), and pair 1 passed 0x0300 at six block ends. The same probe on the tree before the merge (a63ddaf), where the test passes, reached 0x03BA on pair 1 at the same block end, so the merge did not add the excursion but moved this draw over the margin (its clk_i reset synchronizer starts the link two cycles later). Seed 2 on the merged tree, run by hand, had 2 of 3,144 block ends unhealthy, both on pair 1 (up to 0x051B over its long-term MSE). The block follows the specification, since an unhealthy boundary only moves a capture to the next one due (interface specification, Snapshot and fast retrain), and the capture margin was already known to be thin on trained links (register note, Reset values). Seeds 3 and 4, run by hand, had 0 and 1 unhealthy block ends (pair 1 up to 0x0341 and 0x049B). A decision-directed baseline-wander loop on a copy of the design (not kept) did not help (receive equalizer note, Slow slicer error): with steps of 2^-5 to 2^-8 in DATA seed 1 had 0 or 1 unhealthy block ends and seed 2 had 4, the deviation of pair 1's rise stayed at 0x00C8 to 0x00DB, and smaller steps added loop noise. About 60 % of the variance of the rise is the short-term MSE's own noise (an exponential 128-symbol average of a Gaussian error squared scatters by sqrt(2/255) of its mean, 0x00A7 on pair 1), and the rest is the wander of the FFE taps under the gradient noise of the tracking step of DATA. On copies of the design with GEAR_FFE SHIFT_TRACK at 15 instead of 13, seeds 1 to 4 had no unhealthy block end, pair 1's highest rise was 0x0212, 0x0248, 0x0250 and 0x0246, its deviation 0x0092 to 0x009A (the estimator's own scatter at its SNR), and every pair gained 0.4 to 0.6 dB of slicer SNR. With that reset value top_link_master_5g_s1, top_link_master_2g5_s1, top_link_master_short_s2, top_link_slave_p100_s1, top_link_slave_m100_s2, top_retrain_trained_100m_5g_s1, top_mse_jump_trained_100m_5g_s1 and the long 2.5G and 10 m tests also passed, with 0.2 to 1.7 dB more slicer SNR on every pair but pair 3 of the +100 ppm slave (0.07 dB less); a step of 2^-14 cleared seeds 1 and 2 as well, and 2^-16 gave no more. The reset value is not changed here, so the test still fails, and neither the capture margin nor the check was changed.
 fbank_output_saturation                            The filter bank takes each block's output shift from the previous block's peak and from a slow level of the block peaks, with a margin of 1.25 bits over the level (filter bank note, Output exponent and Sudden peaks). With the previous peak alone one slot of pair 1 saturated in DATA of top_retrain_trained_100m_2g5_s2, which froze the pair for 11 blocks and failed the test, and the test now passes with PAIR_MSE changes of -0.17, -0.14, -0.03 and -0.01 dB. A probe copy of the testbench (not kept) counted no saturated output slot in DATA in that run nor in top_link_master_5g_s1 and top_link_master_2g5_s1, and none at the start of TIMING, which used to saturate on every pair after the silent TX of SILENT. The block in which ECHO starts still saturates on every pair (10 to 36 slots), because no earlier block has sums to predict from, and one slot of pair 1 saturated 5 blocks into ECHO of top_link_master_5g_s1 while the coefficients grew. These lie in training and were not traced further. In DATA the margin leaves a rate: in 8,355,840 pair blocks of model runs (dv/model/fbank_exp_study.py --rates) 4 blocks saturated, 4.8e-7 per pair block or about 3 a second on each pair at 5G and 1.5 at 2.5G, where the previous peak alone saturated 480. Three of them added 0.8 to 1.8 ADC LSB rms to their estimate block, and one 9.7, which is above the roughly 5.4 ADC LSB rms that reached the jump floor in the retrain run, so some of them can still freeze a pair for a hold. A margin of 1.5 bits saturated none of these blocks but costs 1.2 to 1.3 dB of the estimate's ceiling on average over the level's place in its octave, 3.6 dB at worst, and 2.3 dB on the 100 m channel at 5G at the level of the resolution test, so the margin was left at 1.25 bits and its choice is open. The rates come from random TX and the channels' own responses as coefficients. The RTL's own rate in DATA was measured only in the three runs above, and a TX block whose spectrum stands on a few bins far above those of a random block, such as a tone, can still saturate. A wider output word was studied in the model, not built (filter bank note, Wider output word; dv/model/fbank_wide_study.py). Saturation depends on the margin alone, and the extra bits of the word keep the output step: at 2.25 bits the long runs saturated no block (largest peak 0.58 of full scale, below 1.2e-7 per pair block or 0.75 a second at 5G by count) but the tone bursts of dv/model/tx_peak_study.py still saturated 4 of 64 block phases at 5G and 8 at 2.5G, and at 3.25 bits neither saturated (largest peak 0.29). An 18-bit word whose output paths take a 20-bit core, the cheapest form that keeps the ceiling at that margin, gave 60.6 and 59.6 dB in the resolution case at 5G and 2.5G against 59.4 and 58.9 dB today, and would add about 543 um^2 to the transform unit. A 17-bit word at 2.25 bits needs no wider core and about 9 um^2.
-top_link_master_5g_long_s2                         Fails in make regress, and under Verilator with the same counts, for the reason of top_link_master_5g_long_s1: 2 of the 3,144 block ends of undisturbed DATA are not healthy capture boundaries. No pair froze, and pair 1's highest block MSE (0x104E) came within 0.99 dB of its jump level (0x147F, jump_margin_100m). Seed 3 passes with 3,144 of 3,144 healthy ends and pair 1 within 1.23 dB of its jump level. A copy of this tree whose filter bank also takes its output shift from a slow level of the block peaks (not in this tree) gave 4 unhealthy ends on seed 2, so these ends do not come from the filter bank's output saturation.
-top_link_master_2g5_long_s2                        Fails in make regress, and under Verilator with the same figures: pair 1 froze for 1,311 cycles of undisturbed DATA (one jump hold, block MSE 0x32BF against its jump level of 0x1000), 12 of the 1,892 block ends were not healthy capture boundaries, and the cancellation of pair 2 fell to 54.9 dB in one DATA window and that of pair 3 to 53.4 dB in the end window, against 56.2 and 55.9 dB at the end of NEXT (1 dB allowed), with no symbol error. A copy of this tree whose filter bank also takes its output shift from a slow level of the block peaks (not in this tree) passes with 1,892 healthy ends and no freeze, so this draw most likely meets a saturated output block (fbank_output_saturation), which no probe has confirmed. Seed 3 passes.
+top_link_master_5g_long_s2                         Failed in make regress on the tree before the filter bank's slow level of the block peaks and the FFE tracking step of 2^-15, and under Verilator with the same counts: 2 of the 3,144 block ends of undisturbed DATA were not healthy capture boundaries, both on pair 1 (up to 0x051B over its long-term MSE against the MSE_MARGIN.CAPTURE of 0x0400), which the freeze monitor fails. No pair froze, and pair 1's highest block MSE (0x104E) came within 0.99 dB of its jump level (0x147F). A copy of that tree with the filter bank's level rule gave 4 unhealthy ends on this seed, so these ends do not come from the filter bank's output saturation, and copies with the FFE step of 2^-15 gave none on seeds 1 to 4 (jump_margin_100m). This seed has not been run on this tree yet. Seed 3 passed on the earlier tree with 3,144 of 3,144 healthy ends and pair 1 within 1.23 dB of its jump level. In make test of this tree seed 1 passes with 3,143 of 3,143 healthy block ends, pair 1's highest block MSE 1.47 dB under its jump level (0x0CF0 against 0x1227) and its rise at most 0x0200 at a deviation of 149 (0x0095).
+top_link_master_2g5_long_s2                        Failed in make regress on the tree before the filter bank's slow level of the block peaks and the FFE tracking step of 2^-15, and under Verilator with the same figures: pair 1 froze for 1,311 cycles of undisturbed DATA (one jump hold, block MSE 0x32BF against its jump level of 0x1000), 12 of the 1,892 block ends were not healthy capture boundaries, and the cancellation of pair 2 fell to 54.9 dB in one DATA window and that of pair 3 to 53.4 dB in the end window, against 56.2 and 55.9 dB at the end of NEXT (1 dB allowed), with no symbol error. A copy of that tree whose filter bank also took its output shift from a slow level of the block peaks, as this tree's does, passed with 1,892 healthy ends and no freeze, so this draw most likely met a saturated output block (fbank_output_saturation), which no probe has confirmed. This seed has not been run on this tree yet. Seed 3 passed on the earlier tree. In make test of this tree seed 1 passes with 1,892 of 1,892 healthy block ends, no pair frozen, the closest pair 8.71 dB under its jump level (pair 1, 0x0227 against 0x1000), a highest rise of 0x0067 at deviations of 21 to 27, no symbol error in 122,207 symbols, and its lowest DATA windows at 55.4 to 56.2 dB against 55.1 to 56.3 dB at the end of NEXT.
 top_tx_peak_100m_5g_s1                             Fails on this tree, as the filter bank note's Output exponent states for a block whose output peak more than doubles. Three bursts of PCS levels in DATA on the 100 m link at 5G, each three blocks that hold the DAC codes near zero and then two blocks of a tone at the bin where the pair's first echo partition is largest (bins 29, 38, 29 and 37), grow the spectrum peak of the echo estimate 5.86 to 7.80 times from one block to the next at every block phase in the reference model (dv/model/tx_peak_study.py on the DAC codes of the run). The cancellation over the 1,024 samples that hold a burst's echo fell from 53.3 to 54.2 dB before the bursts to 9.7 to 24.8 dB against the 50 dB target, every pair made 70 to 93 symbol errors in each burst, and the MSE jump check froze every pair for 2,437 to 12,954 cycles in all. 2,048 symbols after each burst the cancellation was back at 52.8 to 54.7 dB, 1.2 dB under the window before on pair 2 after the first burst. In the model the bank's output saturates at every phase and leaves up to 349 ADC LSB rms of error in the estimate block. A shift taken from each block's own sums (no rule of the design) saturates nothing, and over the burst window it leaves 0.32 to 0.54 ADC LSB rms of estimate error against 0.24 LSB rms before, which puts the estimate path's own limit there at 53.5 to 57.8 dB instead of about 60 dB (run by hand on the DAC codes of one burst at one block phase). That is why the test holds the burst window to the 50 dB target and only the later window to the 1 dB DATA margin. A copy of this tree whose filter bank also takes its output shift from a slow level of the block peaks with a margin of 1.25 bits (not in this tree) still fails on the same draws: the first burst leaves 24.0 to 27.2 dB and 56 to 61 symbol errors per pair, the second passes, and the third leaves pair 1 at 37.1 dB with 40 errors. With that rule the reference model saturates the tone after random levels without the quiet blocks too, at 10 of 16 block phases.
 top_tx_peak_100m_2g5_s1                            The same test on the 100 m link at 2.5G (tone bins 16, 30, 28 and 30) fails the same way: a block-to-block growth of the estimate peak of 5.50 to 5.90 at every block phase in the model, cancellation over the bursts of 13.0 to 21.2 dB against 56.1 to 57.0 dB before, 56 to 99 symbol errors per pair in each burst, every pair frozen (4,573 to 15,639 cycles in all), and 55.4 to 57.0 dB 2,048 symbols after each burst. The copy with the slow-level rule leaves 24.4 to 43.2 dB on some pair in every burst, with up to 53 symbol errors.
 swap_training_draws                                Passes since the AGC gain restarts at 1.0 where training starts (converter note, AGC). Before, a fallback trained the new cable from the gains held on the 10 m cable (310, 482, 343 and 310 against 512), and pair 2's FFE trained in TIMING into a wrong solution, so EQ reached its 4,096-block limit with pair 2 at -11.1/-9.9 dB. A probe of the state at the start of every state (not kept) then found the new training as a first training starts: gains of 512, DC estimates of -3 LSB at TIMING entry, unit-impulse FFEs and zero DFEs at AGC entry, and the cancellation at the end of NEXT of a first training on that cable (44.8 to 45.0 dB on seed 6 and 44.6 to 45.1 dB for a first training on seed 5, by the probe's own measure over about 1,000 symbols). Full training after the swap is not yet robust over seeds. Run by hand at 5G, seeds 1, 2, 5 and 6 pass with no symbol error in the first 8,192 DATA symbols on the new cable (slicer MSE -15.4 to -18.7 dB). Seed 3 made 4 symbol errors on pair 3 there at -18.1 dB slicer MSE (not traced). On seed 4 pair 1 left TIMING with its decisions wrong (short-term MSE -0.3 dB), the polarity check turned it about 2,300 blocks into EQ, and it ended EQ at -12.1/-11.9 dB at the limit, so the link fell back again. A first training of the 100 m cable in the same bench (the test with +channel=ref100m, seeds 2 to 6, with a temporary report of the first 8,192 DATA symbols) made no error on those seeds (slicer MSE -15.3 to -18.7 dB), but its noise draw differs from the draw of the training after the swap, and we found no state that still differs. With the gain carried over, seeds 2 and 4 had passed and seed 3 had made 4 errors (recorded here before, not run again), so these outcomes turn on the draw of TIMING, where the equalizer trains from the unit impulse. At 2.5G top_cable_swap_trained_100m_2g5_s1 swaps the other way (100 m to 10 m) and passes (slicer MSE -29.4 to -31.3 dB on the new cable), and the swap from 10 m to 100 m at 2.5G, run by hand on seed 1, passes as well (-22.9 to -24.2 dB). The test now checks that every pair's gain reads 1.0 in LISTEN after the fallback, which a copy of the converter without the restart failed with gains of 0x136, 0x1E2, 0x157 and 0x136 (seed 1, without +defaults). On the merged tree (738a55b) make regress passed seeds 1 to 6 of this swap, seeds 3 and 4 included, where 1ab80ab had failed seed 3 there. Which change of the merged tree turned those draws was not traced, so the outcome may still turn on the draw.
