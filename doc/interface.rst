@@ -510,7 +510,7 @@ The margin is that of the pair closest to its jump level. "Block ends
 healthy" counts the block ends of DATA at which a capture would have started.
 The one block end of the 100 m link at 5G that was not healthy had pair 1's
 short-term MSE 0x0433 over its long-term MSE, with no pair frozen (known
-issues, ``top_link_master_5g_long_s1``).
+issues, jump_margin_100m).
 
 Snapshot and fast retrain
 -------------------------

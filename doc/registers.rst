@@ -626,7 +626,7 @@ on it. We chose each one as follows.
   link at 2.5G. On the 100 m link at 5G pair 1's short-term MSE rose 0x0433
   over its long-term MSE at one block end of 3,143. That rise has a standard
   deviation of 0x00D5 on this pair, so the margin is about five deviations
-  there (known issues, ``top_link_master_5g_long_s1``).
+  there (known issues, jump_margin_100m).
 * ``MSE_MARGIN.RESTORE`` is 0x0280, which is 1 dB at the EQ threshold, the
   bound that the requirements set on the MSE after a fast retrain.
 * ``RESTORE.WINDOW`` is 128 blocks, twice the 4,096 symbols in which the MSE

@@ -1340,7 +1340,7 @@ The slow part also comes in bursts. On pair 1 of the 100 m link at 5G one
 swing of the 32-symbol mean from +0.13 to -0.12 levels raised the short-term
 MSE 0x0433 over the long-term MSE, past the capture margin, with the noise
 and the residual echo and NEXT at their usual power (known issues,
-``top_link_master_5g_long_s1``).
+jump_margin_100m).
 
 We tried a decision-directed baseline-wander loop against this residual on
 a copy of the design (not kept): per pair, an accumulator of the slicer error
@@ -1386,7 +1386,7 @@ comes and goes over hundreds of symbols. On a copy of the design with
 ``GEAR_FFE`` ``SHIFT_TRACK`` at 15 the deviation of pair 1's rise fell to
 0x0092, 0x0099 and 0x009A on seeds 1 to 3, the estimator's own scatter at
 the higher SNR, while the share of the 128-symbol mean in the error power
-stayed at 2.2 to 3.2 % (known issues, ``top_link_master_5g_long_s1``). On
+stayed at 2.2 to 3.2 % (known issues, jump_margin_100m). On
 the 10 m link the same step took pair 0's share from 23 % to 15 % and its
 slicer SNR up by 1.7 dB (``top_link_master_short_s2``), so there part of the
 slow mean is the wander of the taps as well. The loop is therefore not
