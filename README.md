@@ -209,12 +209,12 @@ Failing tests that are accepted for now are listed in
 
 | figure | requirement | measured | measured by |
 |---|---|---|---|
-| cell area, macros included | none | 154,573 um² | `make synth` |
-| flip-flops | none | 174,635 | `make synth` |
+| cell area, macros included | none | 155,268 um² | `make synth` |
+| flip-flops | none | 174,849 | `make synth` |
 | multipliers of 8 bits or wider | 600 | 591 | `make synth` |
 | multipliers in filter bank and update | 280 | 264 | `make synth` |
 | SRAM macros | 320 kbit | 318.5 kbit | `make synth` |
-| worst setup slack, 400 MHz, slow corner | no negative slack | 123.4 ps (filter bank MAC product) | `make synth` |
+| worst setup slack, 400 MHz, slow corner | no negative slack | 164.4 ps (filter bank MAC product) | `make synth` |
 | combined echo and NEXT cancellation, 100 m, 5G, end of NEXT | at least 50 dB | 52.7, 53.3, 53.4 and 53.1 dB | `make test` (`top_link_master_5g_s1`) |
 | combined echo and NEXT cancellation, 100 m, 2.5G, end of NEXT | at least 50 dB | 56.3, 55.7, 55.8 and 55.1 dB | `make test` (`top_link_master_2g5_s1`) |
 | combined echo and NEXT cancellation in DATA, 100 m, 5G | at least 50 dB | 53.3, 54.4, 54.0 and 53.8 dB, the lower of two windows, with no symbol error in 27,277 symbols | `make test` (`top_link_master_5g_s1`) |
@@ -233,10 +233,6 @@ Failing tests that are accepted for now are listed in
 | snapshot capture at 5G, 56 partitions, loops frozen | none (28 blocks planned) | 1,792 cycles (28.0 blocks) | `make test` (`canceller_snap_lead_full_5g_s5`) |
 | snapshot capture at 5G, 56 partitions, boundary to done | none | 1,986 cycles (31.0 blocks), 1,988 in the link | `make test` (`canceller_snap_lead_full_5g_s5`, `top_snap_window_busy_s1`) |
 | line and branch coverage of the RTL | at least 90 % | 97.36 % of lines (1,180 of 1,212), 95.58 % of branches (1,472 of 1,540), every cover point hit, the tests of the known issues skipped and none failing, measured on an earlier tree (c892a96) | `make coverage` |
-
-The synthesis rows are of the tree before the filter bank took the slow level of the block peaks
-and the FFE took its DATA step of 2^-15, which changed the RTL of the filter bank and the
-registers, and `make synth` has not been run since.
 
 Slicer SNR of the block, of the double-precision model and of the model in the equalizer's
 formats, both started from the block's captured state and fed the same converter samples
@@ -292,28 +288,27 @@ into each unit is written to `build/synth/paths.rpt`.
 ### Synthesis by unit
 
 The figures of this table and of the synthesis rows above are from `make synth` of commit
-276f96d, whose RTL differed only by a comment from the tree before the filter bank's slow level
-of the block peaks and the FFE step of 2^-15. Against 738a55b the cell area
-fell by 655 um² (0.4 %): the filter bank by 227 um² (its sweep's stage 0 is now formed in the
-update), the equalizer by 307, the transform unit by 150 and the update by 95, while the store
-grew by 107 (the packed 2.5G load) and the sequencer by 32 (the separate jump hold). The
-equalizer and the transform unit gained a little logic, so most of their change is the spread
-of synthesis from one run to the next (known issue synth).
+ce1bf4f, whose RTL is this tree's. Against 276f96d the cell area grew by 695 um² (0.4 %): the
+filter bank by 448 um² (the slow level of the block peaks in its four output stages, about
+355 um² by a synthesis of the output stage alone), the transform unit by 77, the equalizer by
+155 and the update by 17, while the other units moved by a few um². The transform unit, the
+equalizer and the update did not change, so their change is the spread of synthesis from one
+run to the next (known issue synth).
 
 | unit | area (um²) | share | flip-flops | multipliers | worst setup slack (ps) | worst path |
 |---|---|---|---|---|---|---|
-| `u_xform` | 40,675 | 26.3 % | 78,557 | 70 | 126.4 | twiddle of a path (to `u_twiddle.b_term_q`) |
-| `u_fbank` | 35,918 | 23.2 % | 19,261 | 168 | 123.4 | MAC product (to `high3_q`) |
-| `u_rxeq` | 34,792 | 22.5 % | 32,024 | 157 | 151.2 | FFE tap sum (to `u_ffe.sum1_q`) |
-| `u_update` | 21,065 | 13.6 % | 20,500 | 96 | 151.6 | gradient product (to `u_grad.prod3_q`) |
-| `u_snap` | 8,436 | 5.5 % | 9,395 | 0 | 304.0 | capture row shift (to `u_capture.drain_shift_q`) |
-| `u_thp` | 4,548 | 2.9 % | 2,718 | 96 | 182.4 | precoder group sum (to `group_sum_q`) |
-| `u_ecsum` | 4,425 | 2.9 % | 6,332 | 0 | 329.4 | estimate scaling (to `est_scaled_q`) |
-| `u_regs` | ce1bf4f | 22,946 | 840.3 | 5.7 | 1,456.2 | 11.2 | 0 | passes | 2 | 7 | port `status_i` to the read data (`resp_rdata_q`) |
-| `u_deskew` | 1,179 | 0.8 % | 2,157 | 0 | 1,400.7 | FIFO read (to `rd_data_q`) |
-| `u_conv` | 1,059 | 0.7 % | 800 | 4 | 165.1 | AGC gain product (to `product_q`) |
-| `u_seq` | 507 | 0.3 % | 404 | 0 | 299.3 | control word (to `ctl_q`) |
-| `u_timing` | 470 | 0.3 % | 493 | 0 | 301.2 | reference frequency (to `freq_ref_q`) |
+| `u_xform` | 40,752 | 26.2 % | 78,557 | 70 | 167.8 | pair product of a path (to `u_pair.prod_b_q`) |
+| `u_fbank` | 36,366 | 23.4 % | 19,474 | 168 | 164.4 | MAC product (to `high3_q`) |
+| `u_rxeq` | 34,947 | 22.5 % | 32,024 | 157 | 206.6 | FFE tap sum (to `u_ffe.sum1_q`) |
+| `u_update` | 21,082 | 13.6 % | 20,500 | 96 | 189.6 | gradient product (to `u_grad.prod2_q`) |
+| `u_snap` | 8,434 | 5.4 % | 9,395 | 0 | 386.9 | capture row shift (to `u_capture.drain_shift_q`) |
+| `u_thp` | 4,548 | 2.9 % | 2,718 | 96 | 253.4 | precoder group sum (to `group_sum_q`) |
+| `u_ecsum` | 4,430 | 2.9 % | 6,332 | 0 | 459.7 | estimate scaling (to `est_scaled_q`) |
+| `u_regs` | 1,455 | 0.9 % | 1,992 | 0 | 667.8 | read data (to `resp_rdata_q`) |
+| `u_deskew` | 1,177 | 0.8 % | 2,157 | 0 | 1,437.1 | FIFO read (to `rd_data_q`) |
+| `u_conv` | 1,064 | 0.7 % | 800 | 4 | 283.8 | AGC gain product (to `product_q`) |
+| `u_seq` | 509 | 0.3 % | 404 | 0 | 344.6 | control word (to `ctl_q`) |
+| `u_timing` | 470 | 0.3 % | 493 | 0 | 339.2 | detector total (to `ted_total_q`) |
 
 The multiplier count comes from the word-level design that `syn/multipliers.tcl` writes. A
 product counts when both operands are run-time signals of 8 bits or more, so the timing
@@ -358,7 +353,7 @@ the `.ci/run` of this tree beside them.
 | `u_snap` (6 macros) | ed15a4e | 71,922 | 790.4 | 5.4 | 998.4 | 50.1 | 0 | passes | 17 | 24 | port `abort_i` to a register file of the store (`u_ram`) |
 | `u_ecsum` (3 macros) | d94e9d0 | 48,037 | 583.7 | 8.7 | 1,488.4 | 83.1 | 0 | passes | 12 | 74 | port `dc_fine_i` to the residual (`r_q`) |
 | `u_thp` | e5e9380 | 40,537 | 491.4 | 6.1 | 1,082.9 | 65.0 | 0 | passes | 6 | 71 | precoder group sum (`v_hist_q` to `group_sum_q`) |
-| `u_regs` | e5e9380 | 22,705 | 889.6 | 8.0 | 1,520.3 | 12.1 | 0 | passes | 3 | 25 | port `status_i` to the read data (`resp_rdata_q`) |
+| `u_regs` | ce1bf4f | 22,946 | 840.3 | 5.7 | 1,456.2 | 11.2 | 0 | passes | 2 | 7 | port `status_i` to the read data (`resp_rdata_q`) |
 | `u_deskew` | e5e9380 | 12,239 | 1,139.2 | 9.8 | 1,542.6 | 57.3 | 0 | passes | 2 | 9 | FIFO write flag to port `soft_o` (`written_q`) |
 | `u_conv` | e5e9380 | 11,772 | 309.5 | 9.6 | 1,495.7 | 38.1 | 0 | passes | 2 | 18 | port `r_i` to the gain product of pair 2 (`gen_pair[2].product_q`) |
 | `u_seq` | 7912719 | 5,912 | 459.4 | 6.8 | 1,496.2 | 28.8 | 0 | passes | 7 | 16 | port `cfg_i` to the jump level of pair 2 (`u_freeze.g_pair[2].level_q`) |
