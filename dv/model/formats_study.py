@@ -14,9 +14,15 @@ import abt_plant
 import abt_rxeq as rxeq
 
 
-def prepare(folder):
-    """The chain run to the block where it takes the captured state, and the rest of the inputs."""
+def prepare(folder, ffe_track=None):
+    """The chain run to the block where it takes the captured state, and the rest of the inputs.
+
+    ffe_track, where given, replaces the FFE's tracking step shift of the test's gears.
+    """
     meta = json.loads((folder / "link_meta.json").read_text())
+    if ffe_track is not None:
+        gears = meta.setdefault("gears", {})
+        gears["ffe"] = list(gears.get("ffe", model.DEFAULT_GEARS["ffe"]))[:4] + [ffe_track]
     dump = model.load_dump(folder / "link_dump.txt")
     chain = model.chain_from_meta(meta)
     adc, dac = model.port_framing(dump)
@@ -65,8 +71,10 @@ def replay(meta, chain, stop, inputs, formats, ideal=False):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("folder", help="output folder of a link test, with link_dump.txt and link_meta.json")
+    parser.add_argument("--ffe-track", type=int, help="FFE tracking step shift in place of the test's own")
     args = parser.parse_args()
-    meta, chain, stop, inputs = prepare(pathlib.Path(args.folder))
+    meta, chain, stop, inputs = prepare(pathlib.Path(args.folder), args.ffe_track)
+    print(f"FFE tracking step 2^-{meta['gears']['ffe'][4]}")
     names = [field.name for field in dataclasses.fields(rxeq.Formats)]
     runs = [("none", rxeq.EXACT, False)]
     runs += [(f"{name} alone", dataclasses.replace(rxeq.EXACT, **{name: True}), False) for name in names]

@@ -35,6 +35,25 @@ def test_ffe_update_lands_ten_symbols_later():
     assert eq.ffe[0, 0] == pytest.approx(2.0 * 2.0**-11 * 0.25)
 
 
+@pytest.mark.parametrize("shift", [11, 12, 13, 15])
+def test_ffe_step_follows_the_integer_datapath(shift):
+    rng = np.random.default_rng(shift)
+    err_codes = rng.integers(-(1 << 15), 1 << 15, size=4)  # slicer error, s4.11
+    err_codes[:2] = [4095, -4097]  # just beyond the LMS clip
+    sample_codes = rng.integers(-(1 << 14), 1 << 14, size=(4, 16))  # delay line, s5.9
+    eq = rxeq.Equalizer()
+    step = eq._ffe_step(np.full(4, 2.0**-shift), err_codes / 2.0**11, sample_codes / 2.0**9)
+
+    # error to s1.10 and sample to s5.7 by truncation, the product moved onto the s1.26
+    # accumulator and shifted right by the step, then subtracted from the tap
+    for pair in range(4):
+        err = min(max(int(err_codes[pair]) >> 1, -2048), 2047)
+        for lane in range(16):
+            product = err * (int(sample_codes[pair, lane]) >> 2)
+            expected = -((product << 9) >> shift)
+            assert step[pair, lane] * 2.0**rxeq.FFE_ACC_FRAC == expected
+
+
 def test_dfe_update_lands_six_symbols_later():
     eq = rxeq.Equalizer()
     eq.adapt_dfe = True
