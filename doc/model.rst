@@ -317,7 +317,8 @@ resolution.
 
 ``dv/model/formats_study.py`` replays the dump of a link test from the
 capture on with each switch on alone. For ``top_precode_skew_s1`` (10 m, 5G,
-after ``make test``) it gives these slicer SNRs:
+after ``make test`` with the earlier FFE tracking step of 2^-13) it gives these
+slicer SNRs:
 
 .. list-table::
    :header-rows: 1
@@ -377,6 +378,123 @@ canceller's update is not bit-true (see above), so this was not traced
 further. On ``top_precode_phase_5g_c3_s1``, whose pair 3 has the largest gap
 (0.42 dB), the formats take that pair from 52.56 to 52.16 dB, the ideal
 estimate brings it back to 52.47 dB, and the block reads 51.74 dB.
+
+Tracking step of 2^-15
+^^^^^^^^^^^^^^^^^^^^^^
+
+With the FFE tracking step of DATA at 2^-15, ``top_precode_phase_5g_c1_s1``
+failed its check on pair 2, whose block reads 52.31 dB against 52.39 dB in the
+double-precision model and 51.75 dB in the formats model. The study takes the
+tracking step with ``--ffe-track``, and we replayed the dumps of the four 5G
+precode phase tests (``make test`` at 2^-15) at both steps. Pair 2 gives these
+slicer SNRs in dB:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Formats
+     - c0, 2^-15
+     - c0, 2^-13
+     - c1, 2^-15
+     - c1, 2^-13
+     - c2, 2^-15
+     - c2, 2^-13
+     - c3, 2^-15
+     - c3, 2^-13
+   * - none
+     - 52.31
+     - 52.23
+     - 52.39
+     - 52.00
+     - 52.18
+     - 51.99
+     - 52.18
+     - 52.04
+   * - ``input`` alone
+     - 52.29
+     - 52.21
+     - 52.35
+     - 51.96
+     - 52.14
+     - 51.96
+     - 52.16
+     - 52.02
+   * - ``taps`` alone
+     - 52.11
+     - 51.87
+     - 51.95
+     - 51.69
+     - 51.96
+     - 51.61
+     - 52.13
+     - 51.80
+   * - ``lms`` alone
+     - 52.30
+     - 52.22
+     - 52.39
+     - 52.00
+     - 52.16
+     - 51.99
+     - 52.16
+     - 52.04
+   * - ``soft`` alone
+     - 52.26
+     - 52.18
+     - 52.38
+     - 51.96
+     - 52.12
+     - 51.96
+     - 52.12
+     - 51.97
+   * - all
+     - 52.05
+     - 51.72
+     - 51.75
+     - 51.51
+     - 51.93
+     - 51.44
+     - 52.07
+     - 51.83
+   * - all, the plant's own echo and NEXT as the estimate
+     - 52.45
+     - 52.17
+     - 52.43
+     - 52.06
+     - 52.38
+     - 52.09
+     - 52.48
+     - 52.07
+
+``output``, ``dfe`` and ``start`` alone move no cell by more than 0.01 dB.
+The 14-bit FFE taps of the filter are again the format that costs most, 0.44 dB
+alone on pair 2 of c1 and 0.64 dB with the others. The same dump at 2^-13
+loses 0.31 and 0.49 dB, but on the other three dumps the formats cost less at
+2^-15 (0.11 to 0.26 dB against 0.21 to 0.55 dB), so the smaller step does not
+raise their cost in general. The LMS formats cost at most 0.02 dB on any pair
+at either step. The model's FFE step is the note's: the error truncated to
+s1.10 and clipped, the sample truncated to s5.7, the product moved onto the
+s1.26 accumulator and shifted right by the step (rounding down), then
+subtracted. ``dv/model/test_rxeq.py`` checks it against an integer form of
+that datapath at steps of 2^-11 to 2^-15, and the RTL of the FFE forms its
+step in the same way.
+
+The gap of c1 sits in the test's window. We split the last 80 blocks of DATA,
+all after the capture, into five windows of 16 blocks, the last of which
+overlaps the test's window. On pair 2 the block less the formats model is
+-0.07, +0.03, 0.00 and -0.04 dB
+in the first four and +0.48 dB in the last, where the block reads 52.33 dB,
+the double-precision model 52.33 dB and the formats model 51.84 dB. With the
+plant's own echo and NEXT as the estimate the formats model reads 52.43 dB in
+the test's window, so the dip comes with the model's own canceller, which is
+not bit-true. It was not traced further. Over those windows the difference on
+pair 2 has a standard deviation of 0.20 dB (0.10 to 0.14 dB on the other
+pairs).
+
+On pair 2 of c1 the double-precision model starts 0.8 dB below the replay with
+``taps`` alone over the first 16 blocks, while the captured taps are held
+(50.80 against 51.58 dB). It uses the two bits of the captured s1.14 taps
+below the s1.12 that the block's filter used, and it passes that replay about
+70 blocks after the capture.
 
 Channels
 --------
@@ -664,7 +782,12 @@ tap of the equalizer package to the model. Each cell gives the block's SNR,
 the double-precision model's, the formats model's and the block's difference
 from the column that the test checks (the double-precision one at 100 m, the
 formats one at 10 m), in dB, from runs in the simulator (``make test``) with
-the least-squares start.
+the least-squares start. The rows of ``top_model_short_5g_s1``,
+``top_link_master_short_s1`` and the four ``top_precode_phase_5g`` tests were
+taken with the FFE tracking step of DATA at its reset value of 2^-15
+(``GEAR_FFE``), and ``top_link_master_short_s1`` runs from
+``dv/regress.list``. The other rows were taken at the earlier reset value of
+2^-13 and have not been run again.
 
 .. list-table::
    :header-rows: 1
@@ -685,35 +808,35 @@ the least-squares start.
      - 43.54, 43.63, 43.56, -0.09
      - 43.34, 43.45, 43.37, -0.11
    * - ``top_model_short_5g_s1``, 10 m, 5G
-     - 51.37, 51.68, 51.35, +0.02
-     - 47.32, 47.65, 47.53, -0.21
-     - 51.33, 51.68, 51.38, -0.05
-     - 51.78, 52.26, 51.79, -0.01
+     - 52.20, 52.59, 52.23, -0.03
+     - 47.73, 47.96, 47.79, -0.06
+     - 51.31, 51.72, 51.35, -0.04
+     - 52.95, 53.32, 53.03, -0.08
    * - ``top_precode_skew_s1``, 10 m, 5G
      - 51.10, 51.71, 51.31, -0.21
      - 47.45, 47.67, 47.50, -0.05
      - 51.00, 51.48, 51.15, -0.15
      - 51.93, 52.53, 52.02, -0.09
    * - ``top_precode_phase_5g_c0_s1``, 10 m, 5G
-     - 51.38, 51.75, 51.45, -0.07
-     - 47.58, 47.99, 47.82, -0.24
-     - 50.77, 51.06, 50.72, +0.05
-     - 51.76, 52.49, 52.06, -0.30
+     - 51.85, 51.84, 51.88, -0.03
+     - 47.69, 47.74, 47.55, +0.14
+     - 52.15, 52.31, 52.05, +0.10
+     - 49.55, 49.73, 49.60, -0.05
    * - ``top_precode_phase_5g_c1_s1``, 10 m, 5G
-     - 51.21, 51.65, 51.29, -0.08
-     - 47.34, 47.59, 47.50, -0.16
-     - 50.76, 51.17, 50.69, +0.07
-     - 51.91, 52.64, 52.04, -0.13
+     - 51.18, 51.33, 51.26, -0.08
+     - 47.51, 47.67, 47.55, -0.04
+     - 52.31, 52.39, 51.75, +0.56
+     - 49.78, 49.98, 49.83, -0.05
    * - ``top_precode_phase_5g_c2_s1``, 10 m, 5G
-     - 51.65, 51.89, 51.30, +0.35
-     - 47.46, 47.80, 47.52, -0.06
-     - 50.61, 51.17, 50.71, -0.10
-     - 51.73, 52.66, 52.02, -0.29
+     - 51.59, 51.62, 51.65, -0.06
+     - 47.50, 47.67, 47.56, -0.06
+     - 52.00, 52.18, 51.93, +0.07
+     - 49.60, 49.78, 49.69, -0.09
    * - ``top_precode_phase_5g_c3_s1``, 10 m, 5G
-     - 50.53, 50.77, 50.64, -0.11
-     - 47.06, 47.37, 47.30, -0.24
-     - 50.48, 51.00, 50.47, +0.01
-     - 51.74, 52.56, 52.16, -0.42
+     - 51.10, 51.19, 51.15, -0.05
+     - 47.71, 48.00, 47.68, +0.03
+     - 52.06, 52.18, 52.07, -0.01
+     - 49.79, 50.05, 49.88, -0.09
    * - ``top_parts_change_up_5g_s5``, 10 m, 5G, 5 to 7 partitions
      - 50.49, 50.69, 50.38, +0.11
      - 47.76, 47.96, 47.78, -0.02
@@ -724,6 +847,11 @@ the least-squares start.
      - 47.65, 47.84, 47.72, -0.07
      - 51.05, 51.45, 51.11, -0.06
      - 49.79, 50.04, 49.80, -0.01
+   * - ``top_link_master_short_s1``, 10 m, 5G
+     - 52.24, 52.63, 52.30, -0.06
+     - 47.56, 47.91, 47.67, -0.11
+     - 51.35, 51.74, 51.42, -0.07
+     - 52.06, 52.56, 52.23, -0.17
    * - ``top_link_slave_2g5_p100_s4``, 100 m, 2.5G, slave
      - 32.81, 32.94, 32.93, -0.13
      - 36.29, 36.30, 36.29, -0.01
@@ -776,13 +904,18 @@ the least-squares start.
      - 43.14, 43.19, 43.12, -0.05
 
 On the 100 m links every pair is within 0.21 dB of the double-precision model,
-which is the requirement, and within 0.22 dB of the formats model. On the 10 m
-links every pair is within 0.42 dB of the formats model, which these tests
-check. The block is below it on 45 of the 60 pairs, by up to 0.42 dB (pair 3
-of ``top_precode_phase_5g_c3_s1``), and above it by at most 0.35 dB. Against
-the double-precision model the 10 m links are 0.17 to 0.93 dB below (pair 3 of
-``top_precode_phase_5g_c2_s1``), and 9 of the 60 pairs are more than 0.5 dB
-below. The formats account for most of that (see Formats and the known issue
+which is the requirement, and within 0.22 dB of the formats model. At the
+tracking step of 2^-15 the six 10 m tests that were run again are within
+0.17 dB of the formats model on 23 of their 24 pairs. Pair 2 of
+``top_precode_phase_5g_c1_s1`` is 0.56 dB above it, so that test fails (see
+Formats and the known issues). Against the double-precision model these runs
+are 0.01 dB above to 0.50 dB below (pair 3 of ``top_link_master_short_s1``).
+In the earlier runs at 2^-13 every 10 m pair was within 0.42 dB of the
+formats model, below it by up to 0.42 dB (pair 3 of
+``top_precode_phase_5g_c3_s1``) and above it by at most 0.35 dB, and 0.17 to
+0.93 dB below the double-precision model (pair 3 of
+``top_precode_phase_5g_c2_s1``), where 9 of the 60 pairs were more than
+0.5 dB below. The formats account for most of that (see Formats and the known issue
 model_high_snr), and the 10 m channel is not the requirement's. The 5G slave
 tests do not reach DATA (see the known issues), so they take no comparison.
 ``top_parts_10m_5g_s1`` fails on its cancellation, not on the comparison.
