@@ -315,6 +315,11 @@ replays of ``top_precode_skew_s1`` and ``top_precode_phase_5g_c3_s1`` move by
 at most 0.01 dB, so none of these choices matters at the figures'
 resolution.
 
+The RTL of the FFE also truncates each sum of two products to 14 fraction bits
+ahead of the adder tree, which neither the note nor the model holds. By
+reasoning that lowers ``y`` by 2^-9 on average, about 0.03 dB of slicer SNR at
+52 dB, and it was not measured.
+
 ``dv/model/formats_study.py`` replays the dump of a link test from the
 capture on with each switch on alone. For ``top_precode_skew_s1`` (10 m, 5G,
 after ``make test`` with the earlier FFE tracking step of 2^-13) it gives these
