@@ -924,9 +924,12 @@ formats model, below it by up to 0.42 dB (pair 3 of
 model_high_snr), and the 10 m channel is not the requirement's. The 5G slave
 tests do not reach DATA (see the known issues), so they take no comparison.
 ``top_parts_10m_5g_s1`` fails on its cancellation, not on the comparison.
-Under Verilator (the ``make coverage`` build) ``top_link_master_5g_s1`` and
-``top_model_short_5g_s1`` give the same figures in both columns to the last
-digit, and the other tests of the table were not run there with this report.
+Under Verilator (the ``make coverage`` build) ``top_model_short_5g_s1`` and
+the four ``top_precode_phase_5g`` tests at 2^-15 give the simulator's results
+lines to the last digit, so ``top_precode_phase_5g_c1_s1`` fails there too.
+``top_link_master_5g_s1`` did the same in the earlier runs, and the other
+tests of the table, ``top_link_master_short_s1`` among them, were not run
+there with this report.
 The figures and paragraphs below this point were measured before the
 least-squares start and the formats, with the equalizer then in use.
 
