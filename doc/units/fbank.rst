@@ -22,7 +22,8 @@ Port               Dir   Function
 ================== ===== ========================================================
 ``tx_spec_i``      in    four TX spectra, one slot per cycle, aligned across pairs
 ``ctl_i``          in    ``rate``, ``echo_parts`` and ``pipe_restart`` are used
-``out_spec_o``     out   four output spectra to the output IFFTs
+``out_spec_o``     out   four output spectra to the output IFFTs, 18-bit data
+                         (``out_stream_t``)
 ``sweep_o``        out   sweep stages 1 to 4 (valid, ``first``, ``last``, slot,
                          epoch) from registers, stage 1 being the FDL word on
                          ``fdl_rd_o``
@@ -51,7 +52,8 @@ coefficient W  20 + 20  s2.17, gain in ADC LSB per DAC LSB, so W = 1.0 is 2^17
 product        36       ``W * X`` of one lane, exact
 aligned term   28       ``floor(floor(product / 2^8) / 2^a)``
 sum            32       sum of the aligned terms of a pair, LSB ``2^(e_max - 9)``
-output data    16       ``sat16(floor((floor(2 sum / 2^s) + 1) / 2))``
+output data    18       ``floor((floor(2 sum / 2^s) + 1) / 2)``, saturating to
+                        +-(2^17 - 32)
 output exp     5        ``e_max - 9 + s``
 ============== ======== ==========================================================
 
@@ -61,7 +63,10 @@ partitions of ``p`` that are active and whose delay already holds a spectrum
 exponent, limited to 0..27. The newest spectrum is rounded to 14 bits before it
 enters the MAC, the FDL and the update, so all three see the same value. The
 output rounding is half up for every shift ``s``, including ``s = 0``, where the
-output is the saturated sum.
+output is the saturated sum. The output saturates symmetrically and 32 below
+the end of its range, because the output IFFT's merge forms up to four times
+an input component in a core only two bits wider than the word (transform unit
+note, Arithmetic).
 
 Partition ``j`` of receive pair ``p`` is lane ``14p + j``. Partitions 0 to 7
 are E0 to E7 on the pair's own spectrum at delays 0 to 7. Partition
@@ -81,15 +86,15 @@ before any of its sums is known, so it is predicted from the blocks before it
 in two ways, and the larger shift is taken:
 
 * From the previous block, so that its largest sum would leave with one spare
-  bit. ``w`` is the width of the largest sum of the previous block, the
+  bit of the 18-bit word. ``w`` is the width of the largest sum of the previous block, the
   smallest ``w`` for which every real and imaginary sum ``v`` of its 64 slots
   satisfies ``-2^(w-1) <= v < 2^(w-1)``. It is taken on the exact 32-bit sums,
-  before rounding and saturation. This gives ``s_peak = w + b_prev - b - 15``,
+  before rounding and saturation. This gives ``s_peak = w + b_prev - b - 17``,
   where ``b = e_max - 9`` is the sum LSB exponent of this block and ``b_prev``
   that of the previous block.
 * From the level ``L``, a slow average of log2 of the block peaks, so that a
-  peak 1.25 bits (2.4 times) above the level still fits. This gives
-  ``s_level = floor(L + 1.25) - b - 14``.
+  peak 3.25 bits (9.5 times) above the level still fits. This gives
+  ``s_level = floor(L + 3.25) - b - 16``.
 
 Then ``s = min(max(s_peak, s_level, 0), 16)``, where ``s_level`` is left out
 while the level is not set. After reset, and after a block whose output was
@@ -119,7 +124,7 @@ The level is kept in fixed point:
 * A block's ``g`` enters the level in the cycle after the next block starts,
   so the shift of block ``n`` takes the peak of block ``n - 1`` into
   ``s_peak`` and those up to block ``n - 2`` into the level.
-* ``s_level = floor((L + 160) / 128) - b - 14``.
+* ``s_level = floor((L + 416) / 128) - b - 16``.
 
 On the 100 m reference channel the output exponent settles between -1 and 0,
 where a fixed ``e_max - 1`` gave 2. The output IFFTs keep two more bits of the
@@ -131,261 +136,76 @@ Sudden peaks
 
 A saturated slot is not harmless in DATA. Its error spreads over the whole
 estimate block after the output IFFT, and the equalizer sees it as a burst of
-residual echo. With ``s_peak`` alone, a block saturates when its peak grows
-by more than 2 to 4 times over the previous block, depending on where the
-previous peak lay in its width range.
+residual echo. A block that puts more than about 5.4 ADC LSB rms of error into
+its estimate raises the block MSE past the floor of the jump level (0x1000)
+and freezes the pair for a hold.
 
-Such a block is no change of level. The output peak of a block is its largest
-bin, and the bins of a random TX block scatter in magnitude while the block's
-power hardly moves. With ``s_peak`` alone, one slot of pair 1 saturated in
-``top_retrain_trained_100m_2g5_s2`` (shift 5) about 670 blocks after the
-first entry to DATA. A probe of that run (a copy of the testbench, not kept)
-found the rms of pair 1's sums at 270,000 to 340,000 in that block and the
-ten before it. The block before had its peak at 1.9 times its rms (514,864),
-and the saturated block had one bin at 3.9 times its rms (1,162,349), carried
-entirely by partition E0, the newest TX spectrum. The saturated block put 9.0
-to 9.9 ADC LSB rms of residual into pair 1's ``r``, against 0.4 to 0.7 LSB
-rms before and after, and the MSE jump check froze the pair for 11 blocks.
+The output peak of a block is its largest bin, and the bins of a random TX
+block scatter in magnitude while the block's power hardly moves. With
+``s_peak`` alone a block saturates when its peak grows by more than 2 to 4
+times over the previous block, which happened in
+``top_retrain_trained_100m_2g5_s2`` about 670 blocks into DATA (one bin at 3.9
+times the block's rms, carried by partition E0). The level follows the typical
+peak, so one low block does not lower the next shift, while ``s_peak`` still
+follows a rising level within one block. A block whose sums are all zero
+leaves the level as it is, so the first block of TIMING after SILENT is sized
+by the level from before the silence.
 
-The level follows the typical peak, so one low block no longer lowers the next
-shift, while ``s_peak`` still follows a rising level within one block. A probe
-of ``top_link_master_5g_s1``, ``top_link_master_2g5_s1`` and
-``top_retrain_trained_100m_2g5_s2`` read the shift and the peak of every
-block of the RTL, and the model's rule fed with those peaks gave the RTL's
-shift in every block. No slot saturated in DATA in these runs. Over SILENT
-the level fell by 1.2 to 1.4 bits at 5G and 0.4 to 0.6 bits at 2.5G while the
-delay line emptied, and the first block of TIMING with TX reached 0.26 to 0.59
-of full scale, where with the level following zero blocks it saturated 85 to
-106 slots on every pair. The
-rule is sized for TX of scrambled levels, as the PCS sends in training and
-DATA. A TX block whose spectrum stands on a few bins far above those of a
-random block, such as a tone of some hundreds of DAC LSB, can still saturate a
-block, with or without quiet blocks before it, because the level follows it
-only by 1/16 of the step per block. We
-weighed these other ways:
+The margin over the level sets how often a block saturates, and the word
+width sets what the margin costs in output step. With 16 bits and a margin of
+1.25 bits, about 3 blocks a second per pair still saturated at 5G and a tone
+burst in DATA saturated most block phases. We therefore widened the word by
+two bits and the margin by the same two bits, so the output step, and with it
+the estimate's ceiling, stays that of the 16-bit word at 1.25 bits, while a
+block saturates only when its peak lies 3.25 bits (9.5 times) above the level.
+The TX spectrum that carries most of a sudden peak enters the sweep slot by
+slot with the sums, so the peak is known only after the shift is fixed, and a
+sum that overflows cannot be rescaled later because the output IFFT takes one
+exponent per block with its first slot. The headroom must therefore be there
+in advance.
 
-* A second spare bit on ``s_peak`` alone (a peak target of 14) also removes
-  the saturation, but costs about 5 dB of the estimate's ceiling.
-* The largest width of the last two blocks still saturates, and that of the
-  last four blocks costs about twice the ceiling of the level.
-* A second spare bit where the previous peak lies in the top eighth of its
-  width range, or for some blocks after a saturated one, leaves saturated
-  blocks.
-* The newest TX spectrum, which carries most of a sudden peak, enters the
-  sweep slot by slot with the sums, so its peak is known only after the shift
-  is fixed.
-* A sum that overflows cannot be rescaled later, because the output IFFT takes
-  one exponent per block with its first slot, and a wider output word would
-  widen the transform unit's inputs (Wider output word, below).
+The output IFFT keeps the extra bits to its core, whose rounding step is the
+LSB of the merge result and sets the ceiling more than the output word does.
+Only the four output paths take the 18-bit word, into a core of 20 bits
+(transform unit note, Arithmetic). An inverse job uses only half of a core's
+range, so the core needs one bit more, not two. The bank saturates the word to
++-(2^17 - 32) so that no core word can reach 2^19. The fine output of the
+output IFFT stays 16 bits.
 
-``dv/model/fbank_exp_study.py`` runs the bit-true TX FFT and filter bank sums
-of the model with the channel's own responses as coefficients for 16,384
-blocks per pair, with TX like DATA (uniform codes over the 10-bit range) or
-like training (PAM2 at the training level), and applies each rule to the same
-sums. Its output is kept in ``dv/model/fbank_exp_study.txt``. The table gives
-the saturated blocks of the four pairs after the first 12 blocks, and the
-lowest ceiling of the four pairs.
+``python3 dv/model/fbank_wide_study.py`` runs the bit-true model for 16-, 17-
+and 18-bit words at margins of 1.25, 2.25 and 3.25 bits, into cores of 19 to
+21 bits. It runs the resolution case of ``canceller_resolution``, a level
+sweep (DATA runs of 4,096 blocks with the coefficients scaled by 2^(i/8),
+i = 0 to 7), and the 64 block phases of a tone burst of
+``dv/model/tx_peak_study.py`` on the 100 m channel. With ``--rates 524288``
+it runs the long DATA runs of ``dv/model/fbank_exp_study.py`` (8,355,840 pair
+blocks on the 100 m and 10 m channels at both rates), and with ``--area`` it
+counts the added cells. Its outputs are ``dv/model/fbank_wide_study.txt``,
+``fbank_wide_rates.txt`` and ``fbank_wide_area.txt``, which hold the other
+words and arrangements. The resolution case gives the lowest pair, the level
+sweep the 100 m channel at 5G against the 16-bit word at 1.25 bits.
 
-========= ==== ===== ============== ============== ============== ==============
-Channel   Rate TX    ``s_peak``     With the level Peak target 14 Last 4 widths
-                     alone
-========= ==== ===== ============== ============== ============== ==============
-100 m     5G   DATA  0, 59.8 dB     0, 59.8 dB     0, 54.7 dB     0, 58.4 dB
-100 m     2.5G DATA  5, 58.9 dB     0, 59.2 dB     0, 53.9 dB     0, 58.3 dB
-10 m      5G   DATA  4, 58.9 dB     0, 57.7 dB     0, 53.8 dB     0, 57.8 dB
-10 m      2.5G DATA  9, 56.5 dB     0, 57.4 dB     0, 53.2 dB     0, 57.4 dB
-100 m     5G   PAM2  0, 59.8 dB     0, 59.8 dB     0, 54.7 dB     0, 58.5 dB
-100 m     2.5G PAM2  6, 57.8 dB     0, 59.0 dB     0, 53.8 dB     0, 58.4 dB
-10 m      5G   PAM2  7, 58.0 dB     0, 57.5 dB     0, 53.7 dB     0, 57.7 dB
-10 m      2.5G PAM2  5, 57.3 dB     0, 57.1 dB     0, 53.1 dB     0, 57.2 dB
-========= ==== ===== ============== ============== ============== ==============
+================== ============== ============== ============ =============
+Word, margin       Resolution,    Level sweep,   Long runs,   Burst phases
+                   5G, 2.5G       mean, lowest   saturated    saturated,
+                                                 blocks       5G, 2.5G
+================== ============== ============== ============ =============
+16 bits, 1.25 bits 59.4, 58.9 dB  0, 57.7 dB     4            40, 34
+16 bits, 3.25 bits 50.0, 48.4 dB  -10.55, 46.4   0            0, 0
+18 bits, 3.25 bits 60.6, 59.6 dB  +0.39, 57.7 dB 0            0, 0
+================== ============== ============== ============ =============
 
-In each run the peak grew by more than 2 times over the block before in 24 to
-70 of the 65,536 blocks of the four pairs, by at most 2.97 times, and never by
-more than 3 times. A saturation costs the whole run up to 2 dB of a pair's
-ceiling. The cost of the margin depends on where the level lies within its
-octave, so the study repeats the DATA runs for 4,096 blocks with the
-coefficients scaled by 2^(i/8), i = 0 to 7. Against ``s_peak`` alone, the
-level then lowers the ceiling by 0.35 to 0.47 dB on average over the scales
-and by 1.8 dB at worst, and saturates no block where ``s_peak`` alone
-saturated 24. The last four widths cost 0.89 to 1.12 dB on average, a margin
-of 1.375 bits 0.71 to 0.83 dB (2.7 dB at worst), and one of 1.5 bits 1.16 to
-1.29 dB (3.6 dB at worst).
-
-The margin leaves a rate of saturated blocks that the runs above are too short
-to show. ``python3 dv/model/fbank_exp_study.py --rates 524288`` runs the DATA
-cases alone for 524,288 blocks each, in chunks of 16,384 with the
-coefficients scaled by 2^(i/8) in chunk ``i`` and the first 64 blocks of a
-chunk left out, 8,355,840 pair blocks in all. For each saturated block it
-gives the overshoot (the largest rounded output over 32,768) and the error
-that the saturation adds to the block's estimate, from the output IFFT of the
-clipped part. Its output is kept in ``dv/model/fbank_exp_rates.txt``. The
-rate per second assumes one pair sweeping 6.25 million blocks a second at 5G
-and 3.125 million at 2.5G.
-
-=================== ========= =============== ============== ========= =====================
-Rule                Saturated Per pair block  Per second and Largest   Added error, ADC LSB
-                    blocks                    pair, 5G, 2.5G overshoot rms, largest
-=================== ========= =============== ============== ========= =====================
-``s_peak`` alone    480       5.7e-5          359, 180       1.494     37.3
-margin 1.0 bit      88        1.1e-5          66, 33         1.233     22.2
-margin 1.125 bits   28        3.4e-6          21, 10         1.190     22.2
-margin 1.25 bits    4         4.8e-7          3.0, 1.5       1.054     9.7
-margin 1.375 bits   1         1.2e-7          0.75, 0.37     1.054     9.7
-margin 1.5 bits     0         below 3.6e-7    below 2.2, 1.1
-=================== ========= =============== ============== ========= =====================
-
-Each eighth of a bit of margin divides the rate by about 4, so 1.5 bits would
-leave some 3e-8 per pair block. Of the four blocks at 1.25 bits, three added
-0.8 to 1.8 ADC LSB rms to their estimate block, against 0.25 ADC LSB rms of
-estimate error in a clean block, and one, on the 100 m channel at 2.5G, added
-9.7. The saturated block of ``top_retrain_trained_100m_2g5_s2`` had an
-overshoot of 1.108 at shift 5, and from the RTL's sums of that block the
-study's computation gives 9.81 ADC LSB rms, against the 9.0 to 9.9 measured in
-``r``. It raised the block MSE of that pair to 0x3164, so, scaled by the
-square of the error, about 5.4 ADC LSB rms over a block reaches the floor of
-the jump level (0x1000) there and freezes the pair for a hold. A saturation
-that the margin of 1.25 bits lets through is therefore mostly a small burst,
-but about one in four can freeze a pair, some 0.4 to 0.8 freezes a second on
-each pair at these rates (from the one such block of these runs). The one
-such block seen in the RTL, at 2.5G, made no symbol error, and whether one
-makes symbol errors at 5G was not measured. We keep
-1.25 bits because 1.5 bits would cost 2.3 dB of the lowest ceiling on the
-100 m channel at 5G at the level of the resolution test (57.5 against
-59.8 dB). The choice is open (known issues, fbank_output_saturation).
-
-Wider output word
-~~~~~~~~~~~~~~~~~
-
-This is a proposal and is not built. A wider output word would let the
-margin grow without a coarser output step. With ``x`` more integer bits (a
-word of ``16 + x`` bits) both targets of the shift rule rise by ``x``, so
-``s_peak = w + b_prev - b - 15 - x`` and
-``s_level = floor(L + m) - b - 14 - x`` for a margin of ``m`` bits. Whether
-a block saturates then depends on ``m`` alone, and the output step on
-``m - x``. An 18-bit word at a margin of 3.25 bits has the output step of
-today's word at 1.25 bits and the headroom of a 16-bit word at 3.25 bits.
-
-The output IFFT can take the wider word in three ways:
-
-* A. The core of the four output paths, or of all 14 paths, is ``x`` bits
-  wider.
-* B. The core keeps its 19 bits, and the merge result is rounded by ``x``
-  bits with the exponent ``x`` higher, so the fine output keeps fewer
-  fraction bits.
-* C. The core of the output paths is ``x - 1`` bits wider, because an inverse
-  job uses only half of the core's range today. A merge result is at most 4
-  times the largest input component in magnitude (2^17 for a 16-bit word in
-  the 19-bit core), and no core stage exceeds the largest magnitude at its
-  input by more than its roundings and the gain of the rounded twiddles
-  (below 1 + 2^-14). The bank must then saturate the word symmetrically and a
-  little inside its range, to +-(2^16 - 16) for 17 bits or +-(2^17 - 32) for
-  18 bits, so that no core word can reach 2^18 or 2^19. C1 is an 18-bit word
-  in the 19-bit core with the merge result rounded by one bit.
-
-``python3 dv/model/fbank_wide_study.py`` runs these on the bit-true model,
-whose bank takes the word width and margin and whose output IFFT rounds the
-merge result and reports the largest word of every core stage, all off by
-default. Its outputs are ``dv/model/fbank_wide_study.txt`` (resolution case,
-level sweep and tone bursts), ``fbank_wide_rates.txt`` (``--rates 524288``,
-the long DATA runs of ``fbank_exp_study.py`` with the same draws) and
-``fbank_wide_area.txt``. A and C give the same estimate while no core word
-overflows, and in C the largest core word of any run reached 0.56 of the
-core's range. The resolution case is that of ``canceller_resolution``
-(lowest of the four pairs), and the level sweep gives the ceiling on the
-100 m channel at 5G against today's word, mean over the level's place in its
-octave, with the lowest ceiling.
-
-============== ======= ============== ==================
-Word and IFFT  Margin  Resolution,    Level sweep, 100 m
-                       5G, 2.5G       5G, mean, lowest
-============== ======= ============== ==================
-16 (today)     1.25    59.4, 58.9 dB  0, 57.7 dB
-16 (today)     2.25    55.9, 54.2 dB  -4.79, 52.3 dB
-16 (today)     3.25    50.0, 48.4 dB  -10.55, 46.4 dB
-17, A or C     1.25    63.0, 63.0 dB  +3.94, 62.1 dB
-17, A or C     2.25    60.6, 59.6 dB  +0.39, 57.7 dB
-17, A or C     3.25    55.9, 54.2 dB  -4.79, 52.3 dB
-17, B          1.25    59.2, 58.8 dB  -0.12, 57.6 dB
-17, B          2.25    55.5, 53.9 dB  -4.93, 52.1 dB
-18, A or C     1.25    65.0, 65.1 dB  +6.01, 64.7 dB
-18, A or C     2.25    63.6, 63.2 dB  +4.16, 62.1 dB
-18, A or C     3.25    60.6, 59.6 dB  +0.39, 57.7 dB
-18, B          3.25    49.9, 48.5 dB  -10.61, 46.3 dB
-18, C1         3.25    55.5, 53.9 dB  -4.93, 52.1 dB
-============== ======= ============== ==================
-
-B gives the ceiling of today's word at the same margin, so its extra bit
-buys nothing, and C1 loses 2 to 5 dB against C. The ceiling is set by the
-rounding inside the output IFFT's core, whose step is the LSB of the merge
-result, more than by the output word, so the extra bit must reach the core.
-The other channels and rates of the level sweep give differences within
-0.5 dB of these.
-
-Saturation depends on the margin only, and these figures hold for every word
-and arrangement. The long runs are the 8,355,840 pair blocks above, and
-"largest peak" is the largest rounded block peak over the word's full scale.
-The tone bursts are the 64 block phases of ``tx_peak_study.py`` on the
-100 m channel.
-
-====== ================= ================ ======== ============ ============
-Margin Long runs,        Per pair block,  Largest  Bursts 5G,   Bursts 2.5G,
-       saturated blocks  per second at 5G peak     phases       phases
-                                                   (slots)      (slots)
-====== ================= ================ ======== ============ ============
-1.25   4                 4.8e-7, 3.0      1.054    40 (129)     34 (90)
-2.25   0                 below 1.2e-7,    0.581    4 (6)        8 (8)
-                         0.75
-3.25   0                 below 1.2e-7,    0.291    0            0
-                         0.75
-====== ================= ================ ======== ============ ============
-
-Each eighth of a bit of margin divided the rate by about 4 (table above), so
-a margin of 2.25 bits would leave in the order of 1e-11 per pair block, once
-in some hours on a pair at 5G. This is an extrapolation, not a count. A
-saturated burst block at 2.25 bits still put up to 18.6 (5G) and 41.4
-(2.5G) ADC LSB rms of error into its estimate block. At 3.25 bits the
-largest error of a burst block was 0.44 and 0.26 ADC LSB rms with 18 bits
-(A or C), against 1.70 and 0.95 with today's word at that margin.
-
-The area is counted from ``rtl/xform`` and the bank's output stage. One more
-core bit in a path adds 238 register bits, 75 adder bits, one operand bit on
-each of the five multipliers and 24 select bits, 111 um^2 with the per-cell
-figures of the transform unit synthesized alone by the synthesis step of
-``make pnr-xform`` (40,669 um^2). A copy of that unit with every core one bit
-wider, synthesized the same way, grew by 1,838 um^2 (131 um^2 a path). One
-more word bit adds about 2.2 um^2 per pair (output register, rounding and
-saturation in the bank, input register and select of the output path), and
-the merge rounding of B and C1 about 8 um^2 per path. The table takes the
-synthesized figure for a core bit.
-
-=================================== ========
-Option                              Adds
-=================================== ========
-17, C                               9 um^2
-17, B                               40 um^2
-17, A on the output paths           534 um^2
-17, A on every path                 1,847 um^2
-18, B or C1                         49 um^2
-18, C                               543 um^2
-18, A on the output paths           1,068 um^2
-18, A on every path                 3,694 um^2
-=================================== ========
-
-We propose the 18-bit word with arrangement C at a margin of 3.25 bits. It
-keeps the ceiling of today's rule (60.6, 59.6 dB in the resolution case
-against 59.4, 58.9 dB, and 0.39 dB higher on average in the level sweep,
-because ``s_peak``, which leaves one spare bit of the wider word, takes a
-finer step than today's wherever it sets the shift), saturated none of the
-long runs with every peak below 0.3 of full scale, and saturated no tone
-burst at either rate. It adds about 543 um^2, 1.3 % of the transform
-unit. The output spectra would carry 18-bit data from the bank to paths 4 to
-7, whose cores take a width parameter of 20 bits, and the bank's rounding
-would saturate to +-(2^17 - 32). The fine output stays 16 bits, and at this
-margin its largest value in the level sweep and the bursts was 4,522,
-against 4,422 with today's word. The 17-bit word in arrangement C at 2.25
-bits costs only 9 um^2 and removes the saturations of the long runs at
-today's ceiling, but still saturates 4 and 8 of the 64 burst phases.
+With 18 bits at 3.25 bits the largest rounded block peak of the long runs was
+0.291 of full scale, the largest core word of any run 0.56 of the core's range,
+and the largest error that a burst block's estimate took from rounding 0.44
+(5G) and 0.26 (2.5G) ADC LSB rms. The level sweep gains 0.39 dB on average
+because ``s_peak``, which leaves one spare bit of the wider word, takes a finer
+step than the 16-bit rule wherever it sets the shift. Each eighth of a bit of
+margin divided the rate of saturated blocks by about 4 below 1.5 bits, so 3.25
+bits leaves a rate far below one a day per pair at 5G. This is an
+extrapolation, not a count. The study counts 543 um^2 for the wider word, 1.3 %
+of the transform unit, almost all of it in the four wider cores (Synthesis
+gives the measured figures).
 
 Active partitions
 -----------------

@@ -83,7 +83,8 @@ every pair made 129 to 163 symbol errors from the first DATA symbol in
 Path variants
 -------------
 
-Two parameters of ``abt_xform_path`` leave out logic that a path never uses.
+Two parameters of ``abt_xform_path`` leave out logic that a path never uses,
+and two set its widths.
 
 * The TX paths (``IN_ZERO_BITS`` of 6) take DAC codes placed six bits up in the
   stream word, so every word of the first butterfly's delay line and output
@@ -91,6 +92,11 @@ Two parameters of ``abt_xform_path`` leave out logic that a path never uses.
 * Path 12 (``INVERSE_ONLY``) runs inverse jobs only, so its direction is fixed
   from reset and the split, the forward buffer addressing and the output select
   are not built.
+
+* The output paths 4..7 take the filter bank's 18-bit output spectra
+  (``in_t`` of ``out_stream_t``) into a core of 20 bits (``CORE_WIDTH``). The
+  other ten paths take 16-bit streams into a 19-bit core. A restore stream on
+  an output path enters sign-extended.
 
 Assertions check the zero input bits of the TX paths and the direction of every
 job on both kinds of path.
@@ -105,7 +111,7 @@ Port              Dir   Function
 ``err_i``         in    error sample of each pair with ``err_valid_i``
 ``err_first_i``   in    sample 0 of an error block, with ``err_valid_i``
 ``err_epoch_i``   in    epoch of the receive block of the errors, with ``err_first_i``
-``out_spec_i``    in    output spectra from the filter bank, slot order
+``out_spec_i``    in    output spectra from the filter bank, slot order, 18-bit data
 ``con_i``         in    coefficient spectrum of the partition to constrain, slot order
 ``cap_i``         in    coefficient spectrum of a partition to capture, slot order
 ``cap_fft_i``     in    second partition to capture, on path 13, slot order
@@ -181,7 +187,21 @@ Arithmetic
 All rounding is half up, ``round(v / 2^s) = floor((v + 2^(s-1)) / 2^s)``, and
 all saturation is to the 16-bit range -32768..32767. Inside a path a component
 is 19 bits with 2 bits below the stream LSB, so a stream value ``d`` enters as
-``4d``.
+``4d``. The output paths take 18-bit input and their core words are 20 bits,
+with the same 2 fraction bits.
+
+An inverse job uses half of a core's range, because its input enters the merge
+without the factor 4. A merge result is at most 4 times the largest input
+component in magnitude, and no core stage exceeds the largest magnitude at its
+input by more than its roundings and the gain of the rounded twiddles (below
+1 + 2^-14). A 16-bit input therefore stays below 2^17 in the 19-bit core. An
+18-bit input needs only one more core bit, provided that it stays inside
++-(2^17 - 32), so the filter bank saturates its output to that range, and no
+core word can reach 2^19. At the corners of the full 18-bit range the largest
+merge result is 523,968 and the largest word inside the core 386,624
+(``python3 dv/model/fbank_wide_study.py``, merge bound), so the bound above is
+not tight, but it is the one that the design relies on. The path wraps a core
+word without saturation.
 
 **Forward input.** Point ``m`` of the input stream is ``z[m] = x[2m] + j
 x[2m+1]``. The core input is ``4 z[m]``.
@@ -222,7 +242,7 @@ decimation-in-frequency order. A butterfly on ``p`` and ``q`` gives
 
 The core output is ``DFT(input) / 64`` with these roundings. The pipeline
 emits it in bit-reversed order, and the pairing buffer is the only reordering.
-The buffer has 33 words of 38 bits. Every bin has a fixed address in each
+The buffer has 33 words of 38 bits (40 in the output paths). Every bin has a fixed address in each
 direction, chosen by the generator so that bins sharing an address are never
 live at the same time, even with a new job in every frame.
 The buffer is written in every cycle, so each of its words has a gated clock
@@ -254,7 +274,7 @@ The merge uses its conjugate. All twiddles are s1.14, 16 bits.
 
 **Fine output.** The output IFFTs (paths 4..7 fed by ``out_spec_i``) give
 ``sat(v.im) + j sat(v.re)`` instead, keeping the two fraction bits, with the
-exponent two lower. The echo estimate is far below the full scale of its
+exponent two lower. The fine output stays a 16-bit stream on the wide paths. The echo estimate is far below the full scale of its
 spectrum, because the filter bank normalizes the spectrum's peak bin, so the
 fine output rarely comes near saturation. The restore FFTs (paths 4..11 while
 ``ctl_i.restore_paths`` is high) keep the two fraction bits of the split in the
