@@ -19,18 +19,25 @@ COEF_FRAC = 17
 PROD_DROP = 8
 ALIGN_MAX = 27
 SUM_LSB = 9  # the sum has LSB 2^(e_max - 9)
-OUT_W = 16
+OUT_W = 18
+OUT_LIMIT = (1 << (OUT_W - 1)) - 32  # keeps the merge of the output IFFT inside its 20-bit core
 RESET_SHIFT = 8  # output shift after reset or a block forced to zero
 MAX_SHIFT = 16
-PEAK_TARGET = 15  # output width of the previous block's peak, one bit spare
+PEAK_TARGET = 17  # output width of the previous block's peak, one bit spare
 LEVEL_FRAC = 3  # mantissa bits of a block's log peak
 LEVEL_AVG = 4  # the level moves by 1/16 of each step
-LEVEL_MARGIN = 10  # eighths of a bit between the level and the output's half scale
+LEVEL_MARGIN = 26  # eighths of a bit between the level and the output's half scale
 
 
 def saturate(value, width):
     limit = 1 << (width - 1)
     return np.clip(value, -limit, limit - 1)
+
+
+def out_limit(out_w):
+    """Largest output magnitude: +-OUT_LIMIT for the design's word, the full two's complement
+    range of any other width."""
+    return OUT_LIMIT if out_w == OUT_W else None
 
 
 def floor_shift(value, shift):
@@ -66,6 +73,7 @@ class Bank:
 
     def __init__(self, out_w=OUT_W, margin=LEVEL_MARGIN):
         self.out_w = out_w
+        self.out_limit = out_limit(out_w)
         self.fdl_re = np.zeros((NUM_PAIRS, FDL_TAPS, SLOTS), dtype=np.int64)
         self.fdl_im = np.zeros((NUM_PAIRS, FDL_TAPS, SLOTS), dtype=np.int64)
         self.fdl_exp = np.zeros((NUM_PAIRS, FDL_TAPS), dtype=np.int64)
@@ -124,8 +132,8 @@ class Bank:
             # block-floating output, shift predicted from the previous block
             lsb = e_max - SUM_LSB
             shift = self.shift[pair].next(lsb)
-            out_re[pair] = saturate(floor_shift(floor_shift(2 * acc_re, shift) + 1, 1), self.out_w)
-            out_im[pair] = saturate(floor_shift(floor_shift(2 * acc_im, shift) + 1, 1), self.out_w)
+            out_re[pair] = self.out_round(acc_re, shift)
+            out_im[pair] = self.out_round(acc_im, shift)
             out_exp[pair] = lsb + shift
             if forced_zero:
                 self.shift[pair].clear()
@@ -134,6 +142,13 @@ class Bank:
         if forced_zero:
             out_re[:], out_im[:] = 0, 0
         return out_re, out_im, out_exp
+
+    def out_round(self, sums, shift):
+        """Half up for any shift, then saturation."""
+        rounded = floor_shift(floor_shift(2 * sums, shift) + 1, 1)
+        if self.out_limit is None:
+            return saturate(rounded, self.out_w)
+        return np.clip(rounded, -self.out_limit, self.out_limit)
 
 
 def peak(values):

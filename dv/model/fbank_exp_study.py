@@ -154,7 +154,7 @@ def rule_after_saturation(blocks):
 def rule_level(margin):
     """The filter bank model's own rule, the previous peak and the slow level (margin in eighths)."""
     def shifts(peak, lsb):
-        state = bank.OutputShift(margin)
+        state = bank.OutputShift(margin, 16)
         s = np.zeros(peak.size, dtype=np.int64)
         for m in range(peak.size):
             s[m] = state.next(lsb)

@@ -42,16 +42,16 @@ def test_sweep_matches_exact_sum_within_rounding(rate, echo_parts):
             model.restart()
         out_re, out_im, out_exp = model.sweep(tx_re, tx_im, tx_exp, active)
         exact = exact_output(model, active) / 2.0 ** out_exp[:, None]
-        assert np.all(np.abs(out_re) < (1 << 15) - 1) and np.all(np.abs(out_im) < (1 << 15) - 1)
+        assert np.all(np.abs(out_re) < bank.OUT_LIMIT) and np.all(np.abs(out_im) < bank.OUT_LIMIT)
         diff = np.maximum(np.abs(out_re - exact.real), np.abs(out_im - exact.imag))
         shift = out_exp - (held_max(model, active) - bank.SUM_LSB)
         assert np.all(diff <= 0.5 + 14 * 2 / 2.0 ** shift[:, None])
         worst = max(worst, diff.max())
 
-        # one spare bit: the peak lies between a quarter and a half of full scale
+        # one spare bit of the 18-bit word above the peak, and the level's 3.25 bits below it
         if block > 1:
             peak = np.maximum(np.abs(out_re), np.abs(out_im)).max(axis=1)
-            assert np.all((peak >= 1 << 12) & (peak < 1 << 15))
+            assert np.all((peak >= 1 << 12) & (peak < 1 << 16))
     print(f"{rate} echo {echo_parts}: largest error {worst:.3f} output LSB")
 
 
@@ -144,13 +144,13 @@ def test_canceller_bench_vectors_agree():
         value &= (1 << width) - 1
         return value - (1 << width) if value >> (width - 1) else value
 
-    def unpack_stream(values, blocks):
+    def unpack_stream(values, blocks, width=16):
         data = np.array(values).reshape(blocks, 4, 64)
         re = np.zeros((blocks, 4, 64), dtype=np.int64)
         im = np.zeros((blocks, 4, 64), dtype=np.int64)
         for pos, slot in enumerate(order):
-            re[:, :, slot] = [[signed(v >> 16, 16) for v in row] for row in data[:, :, pos]]
-            im[:, :, slot] = [[signed(v, 16) for v in row] for row in data[:, :, pos]]
+            re[:, :, slot] = [[signed(v >> width, width) for v in row] for row in data[:, :, pos]]
+            im[:, :, slot] = [[signed(v, width) for v in row] for row in data[:, :, pos]]
         return re, im
 
     def coefficient_set(name):
@@ -168,7 +168,7 @@ def test_canceller_bench_vectors_agree():
     order = words("order.hex")
     tx_re, tx_im = unpack_stream(words("tx.hex"), blocks)
     tx_exp = np.array([signed(v, 8) for v in words("tx_exp.hex")]).reshape(blocks, 4)
-    out_re, out_im = unpack_stream(words("out.hex"), blocks)
+    out_re, out_im = unpack_stream(words("out.hex"), blocks, bank.OUT_W)
     out_exp = np.array([signed(v, 8) for v in words("out_exp.hex")]).reshape(blocks, 4)
     ctl = words("ctl.hex")
     sets = [coefficient_set("coef_a.hex"), coefficient_set("coef_b.hex")]
@@ -219,13 +219,13 @@ def test_output_shift_level():
     assert shift.next(-7) == 8  # after reset
     peak = 0x2C0000  # leading one at bit 21, then 011: log 8 * (21 - 7) + 3 = 115, width 23
     shift.push(peak, -7)
-    assert shift.next(-7) == 8 and shift.level is None
+    assert shift.next(-7) == 6 and shift.level is None  # 23 - 17
     shift.push(peak, -7)
     assert shift.level == 16 * 115
-    assert shift.next(-7) == 8 and not shift.raised  # floor((1840 + 160) / 128) + 7 - 14
+    assert shift.next(-7) == 8 and shift.raised  # floor((1840 + 416) / 128) + 7 - 16
     shift.push(1 << 20, -7)  # a low block, width 22
     assert shift.level == 1840
-    assert shift.next(-7) == 8 and shift.raised  # the previous peak alone gives 7
+    assert shift.next(-7) == 8 and shift.raised  # the previous peak alone gives 5
     shift.push(1 << 20, -7)
     assert shift.level == 1840 + ((16 * 104 - 1840) >> 4) == 1829
     assert shift.next(-5) == 6  # a larger sum LSB lowers both terms

@@ -137,7 +137,7 @@ def block_figures(taps, active, dac, first, out_w=abt_bank.OUT_W, margin=abt_ban
         tx_re, tx_im, tx_exp = xf.forward_int(window[:, 0::2], window[:, 1::2], np.full(abt_bank.NUM_PAIRS, -6))
         tx_re, tx_im = xf.slots_to_bin_order(tx_re, tx_im)
         out_re, out_im, out_exp = model.sweep(tx_re, tx_im, tx_exp, active)
-        limit = (1 << (out_w - 1)) - 1
+        limit = model.out_limit or (1 << (out_w - 1)) - 1
         saturated[m] = np.sum((np.abs(out_re) >= limit) | (np.abs(out_im) >= limit), axis=1)
         out_re, out_im = xf.bin_order_to_slots(out_re, out_im)
         tracked = {} if core_peaks is not None else None

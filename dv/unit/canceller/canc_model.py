@@ -32,6 +32,8 @@ FDL_TAPS = ECHO_PARTS + DELAY
 SPEC_W = 14
 SPEC_DROP = 1  # LSBs dropped from the 16-bit transform word, exponent + 1
 XF_W = 16
+OUT_W = 18  # output spectra of the filter bank
+OUT_LIMIT = (1 << (OUT_W - 1)) - 32  # keeps the merge of the output IFFT inside its 20-bit core
 COEF_W = 20
 COEF_FRAC = 17
 SERR_W = 16
@@ -40,10 +42,10 @@ ALIGN_W = 28
 PROD_DROP = 8
 OUT_SHIFT_DEFAULT = 8  # output shift after a block without data
 OUT_SHIFT_MAX = 16
-OUT_PEAK_TARGET = 15  # predicted peak width at the output, one bit below the 16-bit range
+OUT_PEAK_TARGET = 17  # predicted peak width at the output, one bit below the 18-bit range
 OUT_LEVEL_MANT = 3  # bits below the leading one in a block's log peak
 OUT_LEVEL_AVG = 4  # the slow level moves by 2^-4 of each step
-OUT_LEVEL_MARGIN = 10  # 1.25 bits in eighths, from the level to the output's half scale
+OUT_LEVEL_MARGIN = 26  # 3.25 bits in eighths, from the level to the output's half scale
 POW_W = 18
 POW_SHIFT = 10
 POW_ALPHA = 3
@@ -88,8 +90,8 @@ def log_eighths(magnitude, base):
 
 
 def out_round(value, shift):
-    """Half up for any shift, then saturation to the stream width."""
-    return sat((((2 * int(value)) >> shift) + 1) >> 1, XF_W)
+    """Half up for any shift, then symmetric saturation to +-OUT_LIMIT."""
+    return max(-OUT_LIMIT, min(OUT_LIMIT, (((2 * int(value)) >> shift) + 1) >> 1))
 
 
 def spec_round(value):

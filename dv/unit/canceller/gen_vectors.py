@@ -100,8 +100,8 @@ def write_common(folder, tx, tx_exp, ctls):
 
 def write_filter_expect(folder, results):
     write_hex(folder / "out.hex",
-              [pack(int(r["out"][p, ORDER[pos], 0]), int(r["out"][p, ORDER[pos], 1]), cm.XF_W)
-               for r in results for p in range(cm.PAIRS) for pos in range(cm.SLOTS)], 8)
+              [pack(int(r["out"][p, ORDER[pos], 0]), int(r["out"][p, ORDER[pos], 1]), cm.OUT_W)
+               for r in results for p in range(cm.PAIRS) for pos in range(cm.SLOTS)], 9)
     write_hex(folder / "out_exp.hex", [r["out_exp"][p] for r in results for p in range(cm.PAIRS)], 2)
     hashes = []
     for r in results:

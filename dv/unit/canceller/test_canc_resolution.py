@@ -117,7 +117,7 @@ def estimate(rate, blocks=BLOCKS, seed=34):
                     for pair in range(cm.PAIRS)])
         exps.append(result["out_exp"])
         if block >= SETTLE:
-            saturated += int(np.sum(np.abs(result["out"] * 2 + 1) >= (1 << 16) - 1))
+            saturated += int(np.sum(np.abs(result["out"]) >= cm.OUT_LIMIT))
     estimate = np.concatenate([np.array(block) for block in out], axis=1)
 
     reference = np.zeros_like(estimate)
