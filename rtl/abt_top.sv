@@ -1,6 +1,7 @@
 // Four-pair 2.5G/5GBASE-T DSP with spectral echo and NEXT cancellation.
 module abt_top
   import abt_pkg::*;
+  import abt_xform_pkg::out_stream_t;
 (
   // CLOCKS AND RESETS
   input  logic                               clk_i,
@@ -92,7 +93,7 @@ module abt_top
 
   // SPECTRAL CANCELLER
   xf_stream_t [NUM_PAIRS-1:0]         tx_spec;
-  xf_stream_t [NUM_PAIRS-1:0]         out_spec;
+  out_stream_t [NUM_PAIRS-1:0]        out_spec;
   xf_stream_t [NUM_PAIRS-1:0]         echo_est;
   xf_stream_t [NUM_PAIRS-1:0]         err_spec;
   xf_stream_t                         con_to_xf;

@@ -4,13 +4,14 @@
 module abt_fbank
   import abt_pkg::*;
   import abt_canc_pkg::*;
+  import abt_xform_pkg::*;
 (
     input  logic                       clk_i,
     input  logic                       rst_ni,
     input  timebase_t                  timebase_i,
     input  ctl_t                       ctl_i,
     input  xf_stream_t [NUM_PAIRS-1:0] tx_spec_i,
-    output xf_stream_t [NUM_PAIRS-1:0] out_spec_o,
+    output out_stream_t [NUM_PAIRS-1:0] out_spec_o,
     output sweep_t                     sweep_o,
     output coef_word_t                 coef_rd_o,
     output fdl_word_t                  fdl_rd_o,
@@ -537,8 +538,8 @@ module abt_fbank
   end
 
   // OUTPUT SPECTRA
-  xf_cplx_t [NUM_PAIRS-1:0] out_data;
-  exp_t     [NUM_PAIRS-1:0] out_exp;
+  out_cplx_t [NUM_PAIRS-1:0] out_data;
+  exp_t      [NUM_PAIRS-1:0] out_exp;
 
   for (genvar pair = 0; pair < NUM_PAIRS; pair++) begin : g_out
     abt_fbank_out #(

@@ -3,6 +3,7 @@
 
 module abt_fbank_out
   import abt_pkg::*;
+  import abt_xform_pkg::*;
 #(
     parameter int unsigned TERMS  = NUM_PARTS,
     parameter int unsigned TERM_W = 28
@@ -15,7 +16,7 @@ module abt_fbank_out
     input logic data_ok_i,  // with start_i: coefficients are valid
     input logic signed [XF_EXP_W+1:0] base_i,  // with start_i: exponent of the sum LSB
     input logic slot_i,  // a slot is in the sum register
-    output xf_cplx_t data_o,
+    output out_cplx_t data_o,
     output logic signed [XF_EXP_W-1:0] exp_o
 );
 
@@ -24,14 +25,14 @@ module abt_fbank_out
   localparam int unsigned ShiftW = 5;
   localparam int unsigned ShiftMax = 16;
   localparam int unsigned ShiftDefault = 8;  // used when the previous block had no data
-  localparam int unsigned PeakTarget = 15;  // output width of the predicted peak, one bit spare
+  localparam int unsigned PeakTarget = OUT_SPEC_W - 1;  // output width of the predicted peak, one bit spare
   localparam int unsigned WidthW = $clog2(SumW + 1);
   localparam int unsigned BaseW = XF_EXP_W + 2;
   localparam int unsigned CalcW = BaseW + 2;
   localparam int unsigned MagW = SumW - 1;
   localparam int unsigned LevelMant = 3;  // bits below the leading one in a block's log peak
   localparam int unsigned LevelAvg = 4;  // the level moves by 2^-4 of each step
-  localparam int unsigned LevelMargin = 10;  // eighths of a bit from the level to half scale
+  localparam int unsigned LevelMargin = 26;  // eighths of a bit from the level to half scale
   localparam int unsigned LogW = CalcW + LevelMant;  // log peak in eighths of a bit
   localparam int unsigned LevelW = LogW + LevelAvg;
   localparam int unsigned Level1 = (TERMS + 1) / 2;
@@ -232,22 +233,24 @@ module abt_fbank_out
   end
 
   // ROUNDING
-  // Half up for any shift: floor((floor(2 sum / 2^s) + 1) / 2), then saturation.
+  // Half up for any shift: floor((floor(2 sum / 2^s) + 1) / 2), then saturation to
+  // +-OUT_SPEC_LIMIT.
   localparam int unsigned WideW = SumW + 2;
-  localparam logic signed [WideW-1:0] WideMax = WideW'((1 <<< XF_W) - 2);
-  localparam logic signed [WideW-1:0] WideMin = -WideW'((1 <<< XF_W) + 1);
+  localparam logic signed [WideW-1:0] WideMax = WideW'(2 * OUT_SPEC_LIMIT);
+  localparam logic signed [WideW-1:0] WideMin = -WideW'(2 * OUT_SPEC_LIMIT + 1);
+  localparam logic signed [OUT_SPEC_W-1:0] OutMax = OUT_SPEC_W'(OUT_SPEC_LIMIT);
 
-  function automatic logic signed [XF_W-1:0] out_round(sum_t value, logic [ShiftW-1:0] shift);
+  function automatic logic signed [OUT_SPEC_W-1:0] out_round(sum_t value, logic [ShiftW-1:0] shift);
     logic signed [WideW-1:0] doubled;
     doubled = (WideW'(value) <<< 1) >>> shift;
     if (doubled > WideMax) begin
-      return {1'b0, {(XF_W - 1) {1'b1}}};
+      return OutMax;
     end
     if (doubled < WideMin) begin
-      return {1'b1, {(XF_W - 1) {1'b0}}};
+      return -OutMax;
     end
     doubled = doubled + WideW'(1);
-    return XF_W'(doubled >>> 1);
+    return OUT_SPEC_W'(doubled >>> 1);
   endfunction
 
   // OUTPUT

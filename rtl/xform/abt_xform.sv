@@ -19,7 +19,7 @@ module abt_xform
     input  logic                                        err_valid_i,
     input  logic                                        err_first_i,
     input  logic       [    TAG_EPOCH_W-1:0]            err_epoch_i,
-    input  xf_stream_t [      NUM_PAIRS-1:0]            out_spec_i,
+    input  out_stream_t [     NUM_PAIRS-1:0]            out_spec_i,
     input  xf_stream_t                                  con_i,
     input  xf_stream_t                                  cap_i,
     input  xf_stream_t                                  cap_fft_i,
@@ -50,6 +50,7 @@ module abt_xform
   `ABT_STATIC_ASSERT(NUM_RES_STREAMS == 2 * NUM_PAIRS, "restore streams map onto eight paths")
 
   xf_stream_t [ NumPaths-1:0] path_in;
+  out_stream_t [NUM_PAIRS-1:0] out_path_in;  // paths 4..7, 18-bit data
   logic       [ NumPaths-1:0] path_inverse;
   logic       [ NumPaths-1:0] path_flip;
   logic       [ NumPaths-1:0] path_fine;
@@ -167,7 +168,7 @@ module abt_xform
   // frame order.
   logic       [NUM_PAIRS-1:0] out_synced_q;
   logic       [NUM_PAIRS-1:0] err_synced_q;
-  xf_stream_t [NUM_PAIRS-1:0] out_joined;
+  out_stream_t [NUM_PAIRS-1:0] out_joined;
   xf_stream_t [NUM_PAIRS-1:0] err_joined;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -203,19 +204,33 @@ module abt_xform
   end
 
   // PATH INPUTS
+  function automatic out_stream_t widen(xf_stream_t stream);
+    out_stream_t wide;
+    wide.valid   = stream.valid;
+    wide.first   = stream.first;
+    wide.last    = stream.last;
+    wide.idx     = stream.idx;
+    wide.data.re = OUT_SPEC_W'(stream.data.re);
+    wide.data.im = OUT_SPEC_W'(stream.data.im);
+    wide.exp     = stream.exp;
+    wide.tag     = stream.tag;
+    return wide;
+  endfunction
+
   always_comb begin
     for (int pair = 0; pair < NUM_PAIRS; pair++) begin
       path_in[PathTx+pair]      = tx_fft[pair];
       path_inverse[PathTx+pair] = 1'b0;
       path_flip[PathTx+pair]    = 1'b0;
 
+      path_in[PathOut+pair] = '0;
       if (restore_mode) begin
-        path_in[PathOut+pair]      = res_full[pair];
+        out_path_in[pair]          = widen(res_full[pair]);
         path_inverse[PathOut+pair] = 1'b0;
         path_flip[PathOut+pair]    = 1'b0;
         path_in[PathErr+pair]      = res_full[NUM_PAIRS+pair];
       end else begin
-        path_in[PathOut+pair]      = out_joined[pair];
+        out_path_in[pair]          = out_joined[pair];
         path_inverse[PathOut+pair] = 1'b1;
         path_flip[PathOut+pair]    = 1'b1;
         path_in[PathErr+pair]      = err_joined[pair];
@@ -251,21 +266,42 @@ module abt_xform
   // PATHS
   // The TX paths run forward jobs only, on DAC codes placed TX_SHIFT bits up, and the
   // constraint and capture IFFT path runs inverse jobs only.
+  // The output paths take the filter bank's wider word into a core one bit wider.
   for (genvar path = 0; path < NumPaths; path++) begin : g_path
-    abt_xform_path #(
-        .IN_ZERO_BITS((path < PathTx + NUM_PAIRS) ? TX_SHIFT : 0),
-        .INVERSE_ONLY(path == PathConIfft)
-    ) u_path (
-        .clk_i    (clk_i),
-        .rst_ni   (rst_ni),
-        .flush_i  (((path >= PathOut) && (path < PathConIfft)) ? res_flush : flush),
-        .in_i     (path_in[path]),
-        .inverse_i(path_inverse[path]),
-        .flip_i   (path_flip[path]),
-        .fine_i   (path_fine[path]),
-        .out_o    (path_out[path])
-    );
+    if ((path >= PathOut) && (path < PathOut + NUM_PAIRS)) begin : g_out
+      abt_xform_path #(
+          .in_t      (out_stream_t),
+          .CORE_WIDTH(OUT_CORE_W)
+      ) u_path (
+          .clk_i    (clk_i),
+          .rst_ni   (rst_ni),
+          .flush_i  (res_flush),
+          .in_i     (out_path_in[path-PathOut]),
+          .inverse_i(path_inverse[path]),
+          .flip_i   (path_flip[path]),
+          .fine_i   (path_fine[path]),
+          .out_o    (path_out[path])
+      );
+    end else begin : g_stream
+      abt_xform_path #(
+          .IN_ZERO_BITS((path < PathTx + NUM_PAIRS) ? TX_SHIFT : 0),
+          .INVERSE_ONLY(path == PathConIfft)
+      ) u_path (
+          .clk_i    (clk_i),
+          .rst_ni   (rst_ni),
+          .flush_i  (((path >= PathOut) && (path < PathConIfft)) ? res_flush : flush),
+          .in_i     (path_in[path]),
+          .inverse_i(path_inverse[path]),
+          .flip_i   (path_flip[path]),
+          .fine_i   (path_fine[path]),
+          .out_o    (path_out[path])
+      );
+    end
   end
+
+  // Paths 4..7 read out_path_in, so their entries of path_in stay zero.
+  logic unused_out_slots;
+  assign unused_out_slots = ^path_in[PathOut+NUM_PAIRS-1:PathOut];
 
   // CONSTRAINT TURNAROUND
   abt_xform_conbuf u_conbuf (

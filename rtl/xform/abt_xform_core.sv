@@ -5,14 +5,15 @@ module abt_xform_core
   import abt_pkg::*;
   import abt_xform_pkg::*;
 #(
+    parameter type core_t = core_cplx_t,  // core word
     parameter int unsigned IN_ZERO_BITS = 0  // low input bits that are always zero
 ) (
     input  logic             clk_i,
     input  logic             rst_ni,
     input  logic       [5:0] pos_i,
-    input  core_cplx_t       data_i,
+    input  core_t            data_i,
     output logic       [5:0] pos_o,
-    output core_cplx_t       data_o
+    output core_t            data_o
 );
 
   // Each stage scales by one half, so the output is the DFT divided by 64. Position k at the
@@ -25,14 +26,14 @@ module abt_xform_core
   logic       [5:0] pos_bf4;
   logic       [5:0] pos_rot2;
   logic       [5:0] pos_bf5;
-  core_cplx_t       data_bf1;
-  core_cplx_t       data_rot1;
-  core_cplx_t       data_bf2;
-  core_cplx_t       data_bf3;
-  core_cplx_t       data_tw;
-  core_cplx_t       data_bf4;
-  core_cplx_t       data_rot2;
-  core_cplx_t       data_bf5;
+  core_t            data_bf1;
+  core_t            data_rot1;
+  core_t            data_bf2;
+  core_t            data_bf3;
+  core_t            data_tw;
+  core_t            data_bf4;
+  core_t            data_rot2;
+  core_t            data_bf5;
 
   // FIRST RADIX-8 GROUP
   // The first butterfly halves its sums and differences, so its words keep one zero bit
@@ -40,6 +41,7 @@ module abt_xform_core
   localparam int unsigned LineZeroBits = (IN_ZERO_BITS > 0) ? IN_ZERO_BITS - 1 : 0;
 
   abt_xform_bf #(
+      .core_t   (core_t),
       .DELAY    (32),
       .ROT_J    (1'b0),
       .ZERO_BITS(LineZeroBits)
@@ -53,6 +55,7 @@ module abt_xform_core
   );
 
   abt_xform_rot8 #(
+      .core_t   (core_t),
       .BIT(5)
   ) u_rot1 (
       .clk_i (clk_i),
@@ -64,6 +67,7 @@ module abt_xform_core
   );
 
   abt_xform_bf #(
+      .core_t   (core_t),
       .DELAY(16),
       .ROT_J(1'b1)
   ) u_bf2 (
@@ -76,6 +80,7 @@ module abt_xform_core
   );
 
   abt_xform_bf #(
+      .core_t   (core_t),
       .DELAY(8),
       .ROT_J(1'b0)
   ) u_bf3 (
@@ -88,7 +93,9 @@ module abt_xform_core
   );
 
   // GENERAL TWIDDLE
-  abt_xform_twiddle u_twiddle (
+  abt_xform_twiddle #(
+      .core_t(core_t)
+  ) u_twiddle (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
       .pos_i (pos_bf3),
@@ -99,6 +106,7 @@ module abt_xform_core
 
   // SECOND RADIX-8 GROUP
   abt_xform_bf #(
+      .core_t   (core_t),
       .DELAY(4),
       .ROT_J(1'b0)
   ) u_bf4 (
@@ -111,6 +119,7 @@ module abt_xform_core
   );
 
   abt_xform_rot8 #(
+      .core_t   (core_t),
       .BIT(2)
   ) u_rot2 (
       .clk_i (clk_i),
@@ -122,6 +131,7 @@ module abt_xform_core
   );
 
   abt_xform_bf #(
+      .core_t   (core_t),
       .DELAY(2),
       .ROT_J(1'b1)
   ) u_bf5 (
@@ -134,6 +144,7 @@ module abt_xform_core
   );
 
   abt_xform_bf #(
+      .core_t   (core_t),
       .DELAY(1),
       .ROT_J(1'b0)
   ) u_bf6 (

@@ -5,20 +5,24 @@ module abt_xform_pair
   import abt_pkg::*;
   import abt_xform_pkg::*;
   import abt_xform_tables_pkg::*;
-(
+#(
+    parameter type core_t = core_cplx_t  // core word
+) (
     input  logic                    clk_i,
     input  logic                    rst_ni,
     input  logic                    inverse_i,  // path direction, constant while busy
     input  logic                    flip_i,     // negate odd bins of the current inverse job
     input  logic                    fine_i,     // forward result keeps two more bits
     input  logic       [SLOT_W-1:0] pidx_i,     // 2j for the first element of period j
-    input  core_cplx_t              elem_i,
+    input  core_t                   elem_i,
     output logic       [SLOT_W-1:0] slot_o,     // 2j + 1 for the second result
     output xf_cplx_t                fwd_o,      // forward result, stream format
-    output core_cplx_t              inv_o       // inverse result, swapped for the core
+    output core_t                   inv_o       // inverse result, swapped for the core
 );
 
-  localparam int unsigned AbW = CORE_W + 2;
+  localparam int unsigned CoreW = $bits(core_t) / 2;
+
+  localparam int unsigned AbW = CoreW + 2;
   localparam int unsigned ProdW = AbW + TW_W;
   localparam int unsigned SumW = AbW + 2;
   localparam logic signed [ProdW-1:0] ProdHalf = ProdW'(1) <<< (TW_FRAC - 1);
@@ -58,7 +62,7 @@ module abt_xform_pair
   );
 
   // FIRST ELEMENT
-  core_cplx_t first_q;
+  core_t first_q;
 
   always_ff @(posedge clk_even) begin
     first_q <= elem_i;
@@ -217,20 +221,20 @@ module abt_xform_pair
     return scaled[XF_W-1:0];
   endfunction
 
-  function automatic core_cplx_t to_core(logic signed [SumW-1:0] re, logic signed [SumW-1:0] im,
+  function automatic core_t to_core(logic signed [SumW-1:0] re, logic signed [SumW-1:0] im,
                                          logic negate);
-    core_cplx_t word;
-    logic signed [CORE_W-1:0] out_re;
-    logic signed [CORE_W-1:0] out_im;
-    out_re  = CORE_W'(negate ? -re : re);
-    out_im  = CORE_W'(negate ? -im : im);
+    core_t word;
+    logic signed [ CoreW-1:0] out_re;
+    logic signed [ CoreW-1:0] out_im;
+    out_re  = CoreW'(negate ? -re : re);
+    out_im  = CoreW'(negate ? -im : im);
     word.re = out_im;  // swapped: the core runs the inverse as a forward DFT
     word.im = out_re;
     return word;
   endfunction
 
   xf_cplx_t   second_fwd_q;
-  core_cplx_t second_inv_q;
+  core_t second_inv_q;
 
   always_ff @(posedge clk_i) begin
     if (phase_odd) begin

@@ -6,18 +6,25 @@ module abt_xform_path
   import abt_xform_pkg::*;
   import abt_xform_tables_pkg::*;
 #(
+    parameter type in_t = xf_stream_t,  // input stream
+    parameter int unsigned CORE_WIDTH = CORE_W,  // core word component
     parameter int unsigned IN_ZERO_BITS = 0,  // forward-only path: low data bits always zero
     parameter bit INVERSE_ONLY = 1'b0  // every job is an inverse transform
 ) (
     input  logic       clk_i,
     input  logic       rst_ni,
     input  logic       flush_i,    // drop every job in flight (pipeline restart)
-    input  xf_stream_t in_i,
+    input  in_t        in_i,
     input  logic       inverse_i,  // with in_i.first: the job is an inverse transform
     input  logic       flip_i,     // with in_i.first: multiply the inverse input by (-1)^k
     input  logic       fine_i,     // with in_i.first: the output keeps two more bits
     output xf_stream_t out_o
 );
+
+  typedef struct packed {
+    logic signed [CORE_WIDTH-1:0] re;
+    logic signed [CORE_WIDTH-1:0] im;
+  } core_t;
 
   localparam int unsigned Jobs = 2;  // descriptors in flight
   localparam int unsigned PtrW = $clog2(Jobs);
@@ -31,7 +38,7 @@ module abt_xform_path
   endfunction
 
   // INPUT REGISTER
-  xf_stream_t in_q;
+  in_t in_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -79,15 +86,15 @@ module abt_xform_path
   // Forward: the core writes its output here and the split reads bin pairs in slot order.
   // Inverse: the merge writes bin pairs and the core reads the bins in natural order. The
   // address of every bin comes from the generated tables.
-  localparam int unsigned BufW = 2 * CORE_W;
+  localparam int unsigned BufW = 2 * CORE_WIDTH;
   localparam int unsigned BufAddrW = $clog2(BUFFER_DEPTH);
 
   logic                      buf_wr_en;
   logic       [BufAddrW-1:0] buf_wr_addr;
-  core_cplx_t                buf_wr_data;
+  core_t                     buf_wr_data;
   logic       [BufAddrW-1:0] buf_rd_addr;
   logic       [    BufW-1:0] buf_rd_word;
-  core_cplx_t                buf_rd_data;
+  core_t                     buf_rd_data;
 
   abt_ram_1r1w #(
       .DEPTH(BUFFER_DEPTH),
@@ -104,13 +111,13 @@ module abt_xform_path
       .wr_data_i(buf_wr_data)
   );
 
-  assign buf_rd_data = core_cplx_t'(buf_rd_word);
+  assign buf_rd_data = core_t'(buf_rd_word);
 
   // CORE
   logic       [5:0] core_pos_in;
-  core_cplx_t       core_data_in;
+  core_t            core_data_in;
   logic       [5:0] core_pos_out;
-  core_cplx_t       core_data_out;
+  core_t            core_data_out;
 
   always_comb begin
     if (inverse) begin
@@ -118,14 +125,15 @@ module abt_xform_path
       core_data_in = buf_rd_data;
     end else begin
       core_pos_in     = frame_pos;
-      core_data_in.re = CORE_W'(in_q.data.re) <<< CORE_FRAC;
-      core_data_in.im = CORE_W'(in_q.data.im) <<< CORE_FRAC;
+      core_data_in.re = CORE_WIDTH'(in_q.data.re) <<< CORE_FRAC;
+      core_data_in.im = CORE_WIDTH'(in_q.data.im) <<< CORE_FRAC;
     end
   end
 
   localparam int unsigned CoreZeroBits = (IN_ZERO_BITS > 0) ? IN_ZERO_BITS + CORE_FRAC : 0;
 
   abt_xform_core #(
+      .core_t      (core_t),
       .IN_ZERO_BITS(CoreZeroBits)
   ) u_core (
       .clk_i (clk_i),
@@ -138,19 +146,19 @@ module abt_xform_path
 
   // SPLIT AND MERGE
   logic       [5:0] pair_idx;
-  core_cplx_t       pair_elem;
+  core_t            pair_elem;
   logic       [5:0] read_idx;
   logic       [5:0] pair_slot;
   xf_cplx_t         pair_fwd;
-  core_cplx_t       pair_inv;
+  core_t            pair_inv;
 
   assign read_idx = core_pos_out - 6'(SPLIT_READ_OFFSET);
 
   always_comb begin
     if (inverse) begin
       pair_idx     = frame_pos;
-      pair_elem.re = CORE_W'(in_q.data.re);
-      pair_elem.im = CORE_W'(in_q.data.im);
+      pair_elem.re = CORE_WIDTH'(in_q.data.re);
+      pair_elem.im = CORE_WIDTH'(in_q.data.im);
       buf_rd_addr  = BufAddrW'(INV_READ_ADDR[frame_pos-6'(CORE_READ_OFFSET)]);
       buf_wr_en    = 1'b1;
       buf_wr_addr  = BufAddrW'(INV_WRITE_ADDR[pair_slot]);
@@ -165,7 +173,9 @@ module abt_xform_path
     end
   end
 
-  abt_xform_pair u_pair (
+  abt_xform_pair #(
+      .core_t(core_t)
+  ) u_pair (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .inverse_i(inverse),
@@ -181,12 +191,12 @@ module abt_xform_path
   // INVERSE OUTPUT
   // The core ran the inverse on swapped words, so the swap is undone here. Position k holds
   // time point bitrev6(k).
-  localparam int unsigned RoundW = CORE_W + 1;
+  localparam int unsigned RoundW = CORE_WIDTH + 1;
   localparam logic signed [RoundW-1:0] RoundHalf = RoundW'(1) <<< (CORE_FRAC - 1);
   localparam logic signed [XF_W-1:0] OutMax = {1'b0, {(XF_W - 1) {1'b1}}};
   localparam logic signed [XF_W-1:0] OutMin = {1'b1, {(XF_W - 1) {1'b0}}};
 
-  function automatic logic signed [XF_W-1:0] to_stream(logic signed [CORE_W-1:0] value);
+  function automatic logic signed [XF_W-1:0] to_stream(logic signed [CORE_WIDTH-1:0] value);
     logic signed [RoundW-1:0] scaled;
     scaled = (RoundW'(value) + RoundHalf) >>> CORE_FRAC;
     if (scaled > RoundW'(OutMax)) begin
@@ -199,11 +209,11 @@ module abt_xform_path
   endfunction
 
   // A fine job takes the core value with its fraction bits, two bits lower in exponent.
-  function automatic logic signed [XF_W-1:0] to_stream_fine(logic signed [CORE_W-1:0] value);
-    if (value > CORE_W'(OutMax)) begin
+  function automatic logic signed [XF_W-1:0] to_stream_fine(logic signed [CORE_WIDTH-1:0] value);
+    if (value > CORE_WIDTH'(OutMax)) begin
       return OutMax;
     end
-    if (value < CORE_W'(OutMin)) begin
+    if (value < CORE_WIDTH'(OutMin)) begin
       return OutMin;
     end
     return value[XF_W-1:0];

@@ -16,6 +16,29 @@ package abt_xform_pkg;
     logic signed [CORE_W-1:0] im;
   } core_cplx_t;
 
+  // OUTPUT SPECTRA
+  // The filter bank's output word is two bits wider than a stream, and the output IFFTs take
+  // it into a core one bit wider than the others. An inverse job fills half of a core's range,
+  // so the bank saturates the word 32 inside its range to keep the merge below 2^19.
+  localparam int unsigned OUT_SPEC_W = XF_W + 2;
+  localparam int unsigned OUT_SPEC_LIMIT = (1 << (OUT_SPEC_W - 1)) - 32;
+  localparam int unsigned OUT_CORE_W = CORE_W + 1;
+
+  typedef struct packed {
+    logic signed [OUT_SPEC_W-1:0] re;
+    logic signed [OUT_SPEC_W-1:0] im;
+  } out_cplx_t;
+
+  typedef struct packed {
+    logic                       valid;
+    logic                       first;
+    logic                       last;
+    logic [SLOT_W-1:0]          idx;
+    out_cplx_t                  data;
+    logic signed [XF_EXP_W-1:0] exp;
+    xf_tag_t                    tag;
+  } out_stream_t;
+
   // PATH TIMING
   // Latencies count from the cycle a point is presented at the path input to the cycle the
   // matching output point is presented.

@@ -5,17 +5,20 @@ module abt_xform_rot8
   import abt_pkg::*;
   import abt_xform_pkg::*;
 #(
+    parameter type core_t = core_cplx_t,  // core word
     parameter int unsigned BIT = 5  // position bit that selects the rotated half
 ) (
     input  logic             clk_i,
     input  logic             rst_ni,
     input  logic       [5:0] pos_i,
-    input  core_cplx_t       data_i,
+    input  core_t            data_i,
     output logic       [5:0] pos_o,
-    output core_cplx_t       data_o
+    output core_t            data_o
 );
 
-  localparam int unsigned PairW = CORE_W + 1;
+  localparam int unsigned CoreW = $bits(core_t) / 2;
+
+  localparam int unsigned PairW = CoreW + 1;
   localparam int unsigned ProdW = PairW + INV_SQRT2_FRAC;
 
   `ABT_STATIC_ASSERT((BIT >= 2) && (BIT <= 5), "rotation select bit out of range")
@@ -31,7 +34,7 @@ module abt_xform_rot8
   assign by_w8 = rotate && pos_i[BIT-2];
 
   // STAGE 1: -j AND PRE-ADD
-  core_cplx_t              turned;
+  core_t                   turned;
   logic signed [PairW-1:0] pre_sum;
   logic signed [PairW-1:0] pre_diff;
 
@@ -53,7 +56,7 @@ module abt_xform_rot8
   logic        [HoldW-1:0] hold_q;
   logic                    by_w8_q;
   logic        [      5:0] pos_q;
-  core_cplx_t              held_turned;
+  core_t                   held_turned;
   logic signed [PairW-1:0] held_sum;
   logic signed [PairW-1:0] held_diff;
 
@@ -71,7 +74,7 @@ module abt_xform_rot8
     hold_q <= by_w8 ? {pre_sum, pre_diff} : HoldW'(turned);
   end
 
-  assign held_turned = core_cplx_t'(hold_q[$bits(core_cplx_t)-1:0]);
+  assign held_turned = core_t'(hold_q[$bits(core_t)-1:0]);
   assign held_sum = hold_q[HoldW-1-:PairW];
   assign held_diff = hold_q[PairW-1:0];
 
@@ -88,7 +91,7 @@ module abt_xform_rot8
 
   logic signed [ProdW-1:0] scaled_re;
   logic signed [ProdW-1:0] scaled_im;
-  core_cplx_t              result;
+  core_t                   result;
 
   assign scaled_re = (times_inv_sqrt2(held_sum) + Half) >>> INV_SQRT2_FRAC;
   assign scaled_im = (times_inv_sqrt2(held_diff) + Half) >>> INV_SQRT2_FRAC;
@@ -96,8 +99,8 @@ module abt_xform_rot8
   always_comb begin
     result = held_turned;
     if (by_w8_q) begin
-      result.re = scaled_re[CORE_W-1:0];
-      result.im = scaled_im[CORE_W-1:0];
+      result.re = scaled_re[ CoreW-1:0];
+      result.im = scaled_im[ CoreW-1:0];
     end
   end
 
@@ -117,6 +120,6 @@ module abt_xform_rot8
   `ABT_ASSERT_KNOWN(pos_known, pos_o)
 
   logic unused_scaled;
-  assign unused_scaled = ^{scaled_re[ProdW-1:CORE_W], scaled_im[ProdW-1:CORE_W]};
+  assign unused_scaled = ^{scaled_re[ProdW-1:CoreW], scaled_im[ProdW-1:CoreW]};
 
 endmodule

@@ -5,22 +5,26 @@ module abt_xform_twiddle
   import abt_pkg::*;
   import abt_xform_pkg::*;
   import abt_xform_tables_pkg::*;
-(
+#(
+    parameter type core_t = core_cplx_t  // core word
+) (
     input  logic             clk_i,
     input  logic             rst_ni,
     input  logic       [5:0] pos_i,
-    input  core_cplx_t       data_i,
+    input  core_t            data_i,
     output logic       [5:0] pos_o,
-    output core_cplx_t       data_o
+    output core_t            data_o
 );
 
-  localparam int unsigned SumW = CORE_W + 1;
+  localparam int unsigned CoreW = $bits(core_t) / 2;
+
+  localparam int unsigned SumW = CoreW + 1;
   localparam int unsigned ProdW = SumW + TW_W;
 
   // STAGE 1: TABLE AND PRE-ADD
   // (a + jb)(c + js): re = c(a + b) - b(c + s), im = c(a + b) + a(s - c)
-  logic signed [CORE_W-1:0] a_q;
-  logic signed [CORE_W-1:0] b_q;
+  logic signed [ CoreW-1:0] a_q;
+  logic signed [ CoreW-1:0] b_q;
   logic signed [  SumW-1:0] a_plus_b_q;
   logic signed [  TW_W-1:0] c_q;
   logic signed [  TW_W-1:0] c_plus_s_q;
@@ -48,9 +52,9 @@ module abt_xform_twiddle
   logic signed [ ProdW-1:0] a_term;
   logic        [  LowW-1:0] low_re;
   logic        [  LowW-1:0] low_im;
-  logic signed [CORE_W-1:0] common_q;
-  logic signed [CORE_W-1:0] b_term_q;
-  logic signed [CORE_W-1:0] a_term_q;
+  logic signed [ CoreW-1:0] common_q;
+  logic signed [ CoreW-1:0] b_term_q;
+  logic signed [ CoreW-1:0] a_term_q;
   logic        [       1:0] carry_re_q;
   logic        [       1:0] carry_im_q;
   logic        [       5:0] pos2_q;
@@ -62,17 +66,17 @@ module abt_xform_twiddle
   assign low_im = LowW'(common[TW_FRAC-1:0]) + LowW'(a_term[TW_FRAC-1:0]) + LowHalf;
 
   always_ff @(posedge clk_i) begin
-    common_q   <= common[TW_FRAC+:CORE_W];
-    b_term_q   <= b_term[TW_FRAC+:CORE_W];
-    a_term_q   <= a_term[TW_FRAC+:CORE_W];
+    common_q   <= common[TW_FRAC+:CoreW];
+    b_term_q   <= b_term[TW_FRAC+:CoreW];
+    a_term_q   <= a_term[TW_FRAC+:CoreW];
     carry_re_q <= low_re[TW_FRAC+:2];
     carry_im_q <= low_im[TW_FRAC+:2];
   end
 
   // STAGE 3: COMBINE
   always_ff @(posedge clk_i) begin
-    data_o.re <= common_q - b_term_q + CORE_W'(carry_re_q) - CORE_W'(1);
-    data_o.im <= common_q + a_term_q + CORE_W'(carry_im_q);
+    data_o.re <= common_q - b_term_q + CoreW'(carry_re_q) - CoreW'(1);
+    data_o.im <= common_q + a_term_q + CoreW'(carry_im_q);
   end
 
   // POSITION
@@ -92,7 +96,7 @@ module abt_xform_twiddle
   `ABT_ASSERT_KNOWN(pos_known, pos_o)
 
   logic unused_high;
-  assign unused_high = ^{common[ProdW-1:TW_FRAC+CORE_W], b_term[ProdW-1:TW_FRAC+CORE_W],
-                         a_term[ProdW-1:TW_FRAC+CORE_W], low_re[TW_FRAC-1:0], low_im[TW_FRAC-1:0]};
+  assign unused_high = ^{common[ProdW-1:TW_FRAC+CoreW], b_term[ProdW-1:TW_FRAC+CoreW],
+                         a_term[ProdW-1:TW_FRAC+CoreW], low_re[TW_FRAC-1:0], low_im[TW_FRAC-1:0]};
 
 endmodule

@@ -4,6 +4,7 @@
 module tb_canc_chain;
   import abt_pkg::*;
   import abt_xform_pkg::SLICER_LAG;
+  import abt_xform_pkg::out_stream_t;
   import abt_rxeq_pkg::FFE_MAIN;
 
   // LIMITS
@@ -102,7 +103,7 @@ module tb_canc_chain;
   xf_stream_t [NUM_PAIRS-1:0] tx_spec;
   xf_stream_t [NUM_PAIRS-1:0] echo_est;
   xf_stream_t [NUM_PAIRS-1:0] err_spec;
-  xf_stream_t [NUM_PAIRS-1:0] out_spec;
+  out_stream_t [NUM_PAIRS-1:0] out_spec;
   xf_stream_t con_to_xf;
   xf_stream_t con_from_xf;
   xf_stream_t cap_to_xf;

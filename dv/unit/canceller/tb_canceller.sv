@@ -3,6 +3,7 @@
 
 module tb_canceller;
   import abt_pkg::*;
+  import abt_xform_pkg::*;
 
   // SCENARIO LIMITS
   localparam int unsigned MaxBlocks = 32;
@@ -48,7 +49,7 @@ module tb_canceller;
   logic [31:0] ctl_mem[MaxBlocks];
   logic [31:0] tx_mem[Beats];
   logic [7:0] tx_exp_mem[MaxBlocks*NUM_PAIRS];
-  logic [31:0] out_mem[Beats];
+  logic [2*OUT_SPEC_W-1:0] out_mem[Beats];
   logic [7:0] out_exp_mem[MaxBlocks*NUM_PAIRS];
   logic [31:0] fdl_hash_mem[MaxBlocks];
   logic [7:0] err_info_mem[MaxBlocks];
@@ -139,7 +140,7 @@ module tb_canceller;
   snap_job_t                        snap_job;
   xf_stream_t [      NUM_PAIRS-1:0] tx_spec;
   xf_stream_t [      NUM_PAIRS-1:0] err_spec;
-  xf_stream_t [      NUM_PAIRS-1:0] out_spec;
+  out_stream_t [     NUM_PAIRS-1:0] out_spec;
   xf_stream_t                       con_out;
   xf_stream_t                       con_in;
   xf_stream_t                       cap_out;
@@ -392,7 +393,7 @@ module tb_canceller;
     end else if (rst_n && out_spec[0].valid && block != reset_block) begin
       out_count[block]++;
       for (int pair = 0; pair < NUM_PAIRS; pair++) begin
-        logic [31:0] want;
+        logic [2*OUT_SPEC_W-1:0] want;
         want = out_mem[(block*NUM_PAIRS+pair)*NUM_SLOTS+pos];
         checks++;
         if (out_spec[pair].idx != order[pos] || out_spec[pair].first != (pos == 0) ||

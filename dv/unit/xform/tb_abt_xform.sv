@@ -3,6 +3,8 @@
 
 module tb_abt_xform;
   import abt_pkg::*;
+  import abt_xform_pkg::out_stream_t;
+  import abt_xform_pkg::OUT_SPEC_W;
 
   localparam int unsigned MaxBlocks = 32;
   localparam int unsigned MaxRecords = 320;
@@ -42,7 +44,7 @@ module tb_abt_xform;
   logic                                        err_valid;
   logic                                        err_first;
   logic       [    TAG_EPOCH_W-1:0]            err_epoch;
-  xf_stream_t [      NUM_PAIRS-1:0]            out_spec;
+  out_stream_t [     NUM_PAIRS-1:0]            out_spec;
   xf_stream_t                                  con_in;
   xf_stream_t                                  cap_in;
   xf_stream_t                                  cap_fft_in;
@@ -251,6 +253,24 @@ module tb_abt_xform;
     return s;
   endfunction
 
+  // The output spectra carry the filter bank's 18-bit word.
+  function automatic out_stream_t out_word(bit first, int idx, bit last, int re, int im, int exp,
+                                           int pair, int epoch);
+    out_stream_t s;
+    s = '0;
+    s.valid = 1'b1;
+    s.first = first;
+    s.last = last;
+    s.idx = SLOT_W'(idx);
+    s.data.re = OUT_SPEC_W'(re);
+    s.data.im = OUT_SPEC_W'(im);
+    s.exp = XF_EXP_W'(exp);
+    s.tag.kind = XF_OUT_IFFT;
+    s.tag.pair = PAIR_W'(pair);
+    s.tag.epoch = TAG_EPOCH_W'(epoch);
+    return s;
+  endfunction
+
   always @(posedge clk) begin
     int b;
     int c;
@@ -297,16 +317,14 @@ module tb_abt_xform;
       k  = (cycle - OutPhase) % block_cycles;
       for (int p = 0; p < NUM_PAIRS; p++) begin
         if (cycle >= OutPhase && jb < num_blocks && has_out[jb] && k < NUM_SLOTS) begin
-          out_spec[p] <= word(
+          out_spec[p] <= out_word(
               k == 0,
               k,
               k == NUM_SLOTS - 1,
               out_re[jb][p][k],
               out_im[jb][p][k],
               out_exp[jb][p],
-              XF_OUT_IFFT,
               p,
-              0,
               epoch0 + jb
           );
         end else begin

@@ -27,6 +27,7 @@ TOTAL_BLOCKS = RESTORE_FIRST + RESTORE_BLOCKS + 4
 CAPTURE_BOTH = RESTORE_FIRST + RESTORE_BLOCKS
 EPOCH0 = 11  # epoch of block 0, so the 4-bit tags wrap during the run
 DAC_MAX = 511
+OUT_LIMIT = (1 << 17) - 32  # largest output spectrum component of the filter bank
 PORT_TX, PORT_ECHO, PORT_ERR, PORT_CON, PORT_CAP, PORT_RES = range(6)
 KIND_TX, KIND_OUT, KIND_ERR, KIND_CON_IFFT, KIND_CON_FFT, KIND_CAP, KIND_RES = 1, 2, 3, 4, 5, 6, 7
 
@@ -123,8 +124,11 @@ class Plan:
                 # output spectra
                 out = []
                 for pair in range(PAIRS):
-                    scale = [FULL, 3000, 100][(block + pair) % 3]
+                    scale = [OUT_LIMIT, FULL, 3000, 100][(block + pair) % 4]
                     slots = random_spectrum(rng, scale)
+                    if block == 5 and pair == 1:
+                        # every component at +-OUT_LIMIT, the largest merge results
+                        slots = OUT_LIMIT * (np.sign(slots.real + 0.5) + 1j * np.sign(slots.imag + 0.5))
                     exp_in = int(rng.integers(-8, 8))
                     out.append((exp_in, slots))
                     points, exp_out = time_points(slots, exp_in, True, fine=True)
