@@ -214,6 +214,48 @@ def bursts(rate, seed=1):
     return "\n".join(lines)
 
 
+def burst_scales(seed=1):
+    """The tone bursts of the built word and margin, and of the 16-bit word at 1.25 bits, on both
+    channels and rates, with the coefficients scaled by 2^(i/8) so that the level takes every place
+    in its octave."""
+    print("Tone bursts, 64 block phases per case, coefficients scaled by 2^(i/8): phases with a saturated "
+          "slot, saturated slots, largest output over the largest unsaturated value")
+    for name in ("ref100m", "short10m"):
+        for rate in ("5g", "2g5"):
+            channel = plant.Channel(name, rate)
+            taps, active = burst.channel_taps(channel)
+            coef = burst.post_cursors(channel)
+            bins = burst.tone_bins(taps)
+            rng = np.random.default_rng(seed)
+            codes = [burst.burst_codes(coef, bins, burst.LEAD_BLOCKS * burst.BLOCK + phase, rng)
+                     for phase in range(burst.BLOCK)]
+            for out_w, margin in ((16, 10), (bank.OUT_W, bank.LEVEL_MARGIN)):
+                for step in range(8):
+                    phases, slots, shares = 0, 0, []
+                    for dac in codes:
+                        _, saturated, _ = burst.block_figures(taps * 2 ** (step / 8), active, dac,
+                                                              burst.LEAD_BLOCKS - 4, out_w, margin,
+                                                              out_share=shares)
+                        phases += int(saturated.sum() > 0)
+                        slots += int(saturated.sum())
+                    print(f"  {name} {rate} bins {bins}, {out_w}-bit word, margin {margin_label(margin)}, "
+                          f"scale 2^({step}/8): phases {phases:2d}, slots {slots:4d}, largest {max(shares):.3f}",
+                          flush=True)
+
+
+def fine_output(blocks=400):
+    """Largest fine output and core word of the built word in the resolution case over more blocks,
+    with the shift from the level rule and from the previous peak alone."""
+    print(f"Resolution case of {blocks} blocks, {bank.OUT_W}-bit word: largest fine output (of 32767) and largest "
+          "core word, with the level at its margin and with the previous peak alone")
+    for name, rate in (("ref100m", "5g"), ("ref100m", "2g5"), ("short10m", "5g"), ("short10m", "2g5")):
+        for label, margin in (("level", bank.LEVEL_MARGIN), ("previous peak alone", None)):
+            peaks = {}
+            chain_cases.run(name, rate, blocks=blocks, margin=margin, peaks=peaks)
+            inside = max(int(np.max(peaks["core_in"])), int(np.max(peaks["core"])))
+            print(f"  {name} {rate} {label:20s} fine {int(np.max(peaks['out']))}, core {inside}", flush=True)
+
+
 # WORST MERGE RESULT
 def merge_bound():
     """Largest merge result component over all corner inputs of a period, per word."""
@@ -405,9 +447,19 @@ def main():
     parser.add_argument("--seed", type=int, default=7)
     parser.add_argument("--rates", type=int, default=0, help="blocks per case of the rate runs alone")
     parser.add_argument("--workers", type=int, default=2)
+    parser.add_argument("--burst-scales", action="store_true", help="the tone bursts over the level's octave")
+    parser.add_argument("--fine", action="store_true", help="the fine output with and without the level")
     parser.add_argument("--area", nargs=2, metavar=("BASE", "WIDE"),
                         help="cell reports of the transform unit as it is and with every core one bit wider")
     args = parser.parse_args()
+    if args.fine:
+        print("Written by python3 dv/model/fbank_wide_study.py --fine")
+        fine_output()
+        return
+    if args.burst_scales:
+        print("Written by python3 dv/model/fbank_wide_study.py --burst-scales")
+        burst_scales()
+        return
     if args.area:
         print(f"Written by python3 dv/model/fbank_wide_study.py --area {args.area[0]} {args.area[1]}")
         area(*args.area)

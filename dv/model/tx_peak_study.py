@@ -96,12 +96,13 @@ def burst_codes(coef, bins, lead, rng):
 
 
 def block_figures(taps, active, dac, first, out_w=abt_bank.OUT_W, margin=abt_bank.LEVEL_MARGIN, core_drop=0,
-                  core_peaks=None):
+                  core_peaks=None, out_share=None):
     """Per block from block index first on: exact spectrum peak of each pair's estimate sum,
     saturated output components of the bit-true bank and the rms error of its estimate.
 
     out_w and margin go to the bank, core_drop and core_peaks to the output IFFT, for a wider
-    output word (dv/model/fbank_wide_study.py)."""
+    output word (dv/model/fbank_wide_study.py). out_share, a list, takes the largest output
+    component of each block from first on over the largest unsaturated value."""
     blocks = dac.shape[1] // BLOCK
     dac = dac[:, : blocks * BLOCK]
     model = abt_bank.Bank(out_w, margin)
@@ -139,6 +140,8 @@ def block_figures(taps, active, dac, first, out_w=abt_bank.OUT_W, margin=abt_ban
         out_re, out_im, out_exp = model.sweep(tx_re, tx_im, tx_exp, active)
         limit = model.out_limit or (1 << (out_w - 1)) - 1
         saturated[m] = np.sum((np.abs(out_re) >= limit) | (np.abs(out_im) >= limit), axis=1)
+        if out_share is not None and m >= first:
+            out_share.append(max(np.abs(out_re).max(), np.abs(out_im).max()) / limit)
         out_re, out_im = xf.bin_order_to_slots(out_re, out_im)
         tracked = {} if core_peaks is not None else None
         t_re, t_im, t_exp = xf.inverse_int(out_re, out_im, out_exp, flip=True, fine=True, core_drop=core_drop,

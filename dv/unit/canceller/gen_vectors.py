@@ -99,6 +99,9 @@ def write_common(folder, tx, tx_exp, ctls):
 
 
 def write_filter_expect(folder, results):
+    # the bench checks the output saturation at both ends in every scenario
+    outputs = np.concatenate([r["out"].ravel() for r in results])
+    assert outputs.max() == cm.OUT_LIMIT and outputs.min() == -cm.OUT_LIMIT, folder
     write_hex(folder / "out.hex",
               [pack(int(r["out"][p, ORDER[pos], 0]), int(r["out"][p, ORDER[pos], 1]), cm.OUT_W)
                for r in results for p in range(cm.PAIRS) for pos in range(cm.SLOTS)], 9)
