@@ -97,7 +97,9 @@ the gear schedule and the per-pair freeze.
   5G and four at 2.5G.
 
 Spectral streams pass between units as ``xf_stream_t``, one point per cycle
-with valid, first, last, index, data, block exponent and job tag. Nothing in
+with valid, first, last, index, data, block exponent and job tag. The output
+spectra from the filter bank to the output IFFTs are ``out_stream_t``, the
+same fields with 18-bit data. Nothing in
 the block pipeline waits on a handshake. Every consumer aligns on ``first``.
 
 Budgets

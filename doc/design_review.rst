@@ -77,6 +77,14 @@ could build in different ways, and R56 and R57 give the cases worked with no
 fault. The note was then changed for R52 to R55, and those rows say what the
 changed text fixes. No test was run for these rows.
 
+Rows R58 to R66 review, from the specification alone, the 18-bit output word
+of the filter bank at a margin of 3.25 bits into 20-bit cores of the output
+IFFTs (filter bank note, Formats, Output exponent and Sudden peaks; transform
+unit note, Path variants and Arithmetic). R58 and R59 ask for evidence that
+the change did not give, R60 to R63 are faults and gaps in the text, and R64
+to R66 give the cases worked with no fault. The notes, the model and the
+benches were then changed for R58 to R63, and those rows say what was run.
+
 .. list-table::
    :header-rows: 1
    :widths: 5 35 8 32 20
@@ -995,3 +1003,125 @@ changed text fixes. No test was run for these rows.
        slicer SNR figures have not been measured again with the change.
      - ``canceller_resolution``; ``top_link_master_5g_s1`` and
        ``top_link_master_2g5_s1`` not run again on the change
+   * - R58
+     - Tone bursts at 3.25 bits. The level rule leaves ``floor(f + m) + 1 -
+       f`` bits of room over the level, ``f`` being the level's place in its
+       octave, so 3.25 to 4.25 bits at 3.25 bits. The bursts of the study are
+       the 64 block phases of ``tx_peak_study.py`` on the 100 m channel at one
+       scale, so at one ``f``, where 2.25 bits still saturated 4 (5G) and 8
+       (2.5G) phases. Bursts on the 10 m channel, and at other places of the
+       level in its octave, were not run, and the note dropped the statement
+       that a tone can still saturate a block.
+     - medium
+     - Run the bursts with the coefficients scaled by 2^(i/8), i = 0 to 7, at
+       both rates and on both channels, and give the largest burst peak over
+       full scale. Keep the sentence on scrambled levels and tones.
+     - ``python3 dv/model/fbank_wide_study.py --burst-scales``
+       (``dv/model/fbank_wide_bursts.txt``): with the 18-bit word at 3.25
+       bits no phase saturated at any scale, channel or rate, and the
+       largest burst block came to 0.91 and 0.90 of full scale on the 100 m
+       channel and to 0.999 and 0.998 on the 10 m channel (5G, 2.5G), where
+       the 16-bit word at 1.25 bits saturated 33 to 64 phases in every case.
+       The sentence on tones is back in the filter bank note. The tone after
+       random levels without quiet blocks was not run at 3.25 bits.
+       ``top_tx_peak_100m_5g_s1`` passes, and ``top_tx_peak_100m_2g5_s1``
+       no longer saturates but fails its later window (known issues).
+   * - R59
+     - No test named in the change reaches the bits that it adds. The path
+       bench runs a 19-bit path, ``tb_abt_xform`` drove 16-bit output
+       spectra, and no vector is said to reach either end of the saturation
+       to +-(2^17 - 32).
+     - medium
+     - Drive the output paths with 18-bit spectra at the corners of
+       +-(2^17 - 32), and have the canceller vectors saturate at each end.
+     - ``xform_unit_s1``, ``xform_unit_s2`` and ``xform_unit_2g5_s3`` now
+       drive the output spectra at four scales up to +-(2^17 - 32) and one
+       block with every component at +-(2^17 - 32), against ``numpy.fft``.
+       The canceller vectors reach both ends in every scenario, and
+       ``dv/unit/canceller/gen_vectors.py`` fails if one does not, so
+       ``canceller_fbank_s1`` and the update, reset, restore and 2.5G
+       scenarios check the saturation bit for bit. The path bench still runs
+       the 19-bit path alone.
+   * - R60
+     - The transform note gave 386,624 as the largest core word at the
+       corners of the 18-bit range. Worked per node, the first butterfly
+       reaches 447,179 inside +-(2^17 - 32). The component bound alone does
+       not hold through a W8 or W64 rotation, and the note did not give the
+       bound on the merge result's magnitude.
+     - low
+     - Fixed in the text. The transform note (Arithmetic) now bounds the
+       merge result's magnitude by ``|a| |1 + u| + |b| |1 - u|``, at most 4
+       times the input limit, and gives 523,840 and 447,179 (first
+       butterfly) from the coefficient magnitudes of each word.
+     - ``model_xform`` (``test_output_path_core_range``, which works the
+       bound per word from the model and fails at 2^19 - 64)
+   * - R61
+     - The change removed the rate of saturated blocks per margin, the added
+       error, the statement that the rule is sized for scrambled TX, and
+       the 95 % bound. ``fbank_output_saturation`` still gave the margin as
+       1.25 bits and the word as not built, and the note made 5.4 ADC LSB
+       rms the freeze threshold of any pair.
+     - low
+     - Fixed in the text. The rate table, the 95 % bound (below 3.6e-7 per
+       pair block, 2.2 a second at 5G, for none in 8,355,840) and the
+       sentence on tones are back in the filter bank note (Sudden peaks),
+       5.4 ADC LSB rms is given as the figure of that pair in that run, and
+       the known issue is rewritten for the built word.
+     - ``python3 dv/model/fbank_exp_study.py --rates 524288`` (figures of
+       the study, not run again)
+   * - R62
+     - Where ``s_peak`` sets the shift, the block before may leave at up to
+       half the 18-bit word, and the 16-bit fine output of the output IFFT
+       comes closer to saturation than with the 16-bit word.
+     - low
+     - Fixed in the text. Over 400 blocks of the resolution case on both
+       channels and rates the largest fine output was 21,450 of 32,767 with
+       the level left out, so that ``s_peak`` sets every shift, and 21,062
+       with the level (filter bank note, Sudden peaks).
+     - ``python3 dv/model/fbank_wide_study.py --fine``
+       (``dv/model/fbank_wide_fine.txt``)
+   * - R63
+     - Stale or disagreeing figures: the resolution case of the study
+       against the Tests table of the filter bank note, the output exponent
+       and estimate LSB of the 16-bit rule, no synthesis figures, the
+       register count of 19-bit cores, ``xf_stream_t`` for every spectral
+       stream in the design note, and a table cell without a unit.
+     - low
+     - Fixed in the text. ``canceller_resolution`` was run on the change
+       (output exponent -1, lowest pair 60.6 and 59.5 dB), and the study's
+       case is given as 24 blocks against the test's 120. Both notes give
+       the synthesis figures of the units alone before and after the change,
+       the transform note the register counts of the 20-bit cores, and the
+       design note names ``out_stream_t``.
+     - ``canceller_resolution``; the synthesis step of ``make pnr-fbank``
+       and ``make pnr-xform``
+   * - R64
+     - Merge, inner saturation, rounding into the canceller sum, forced-zero
+       block, reset, restart and rate change. The largest merge word is
+       523,840 inside +-(2^17 - 32), under 2^19, so the inner saturation is
+       margin. ``floor((L + 416) / 128) - b - 16`` equals the 16-bit rule's
+       ``floor((L + 160) / 128) - b - 14``, and ``s_peak`` is 2 lower, so on
+       the same sums the shift never exceeds the 16-bit rule's. The output
+       exponent stays in -7 to 9, the canceller sum is unchanged, and the
+       forced block, reset and restart behave as before.
+     - none
+     - The specification answers them.
+     - ``canceller_fbank_s1``, ``canceller_reset_s1``, ``model_bank``
+   * - R65
+     - Shared paths and snapshot. In RESTORE paths 4..7 run restore FFTs on
+       16-bit streams sign-extended into the 20-bit core, whose words stay
+       under 2^18, so the 19- and 20-bit cores give the same words. The
+       captures, the FFE tap FFT and the TX and error FFTs keep 19-bit
+       cores, and the latency is unchanged.
+     - none
+     - The specification answers them.
+     - ``canceller_restore_s1``, ``canceller_snap_*``, ``xform_unit_s1``
+       (restore column)
+   * - R66
+     - Resolution against the 50 dB requirement. The resolution case gives
+       60.6 and 59.6 dB against 59.4 and 58.9 dB, and the lowest ceiling of
+       the level sweep stays at 57.7 dB.
+     - none
+     - The specification answers it.
+     - ``canceller_resolution``; the top-level link tests named in the
+       known issue fbank_output_saturation

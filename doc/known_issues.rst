@@ -53,11 +53,10 @@ Test or target                                     Reason
 =================================================  ===========================================================================
 slave_2g5_data_cancellation                        top_link_slave_2g5_p100_s6 failed in make regress on 738a55b with pair 0 at 55.3 dB of cancellation in DATA against 56.3 dB at the end of NEXT, more than the 1 dB drop that the link test allows (the 50 dB target is met). On this tree it passes, with pair 0 at 56.6 dB in both DATA windows, but pair 3 of the same draw reads 54.7 dB against 55.6 dB, 0.17 dB inside the limit. A probe that unwraps the phase code (not kept) gave the same phase to within 0.0005 UI and the same MSE of every pair to a few LSB on 1ab80ab, where the draw passed, and on 738a55b, through EQ, EXCHANGE and DATA, so the difference lies in the cancellers' tracking in DATA. Its 1,024-symbol windows then vary by up to 1.0 dB within a run (pair 0 at 56.3 and 55.3 dB on 738a55b, 56.7 and 56.9 dB on 1ab80ab), and pair A, whose slicer error drives its canceller's tracking, has the largest error of the four (slave_pair_a_gain). So the drop check has little margin on the 2.5G slave. No defect was found, and the spread over more windows was not measured.
 top_link_master_5g_long_s1                         On the merged tree one of the 3,143 block ends of undisturbed DATA is not a healthy capture boundary, which the freeze monitor fails. No pair froze and no capture, restore check or snapshot job ran. At block end 1,978 (126,592 cycles into DATA) pair 1 read a PAIR_MSE of 0x0BA0 against a PAIR_MSE_LT of 0x076D, 0x0433 over it against the MSE_MARGIN.CAPTURE of 0x0400 (1.9 dB over its long-term MSE), while its block MSEs there (0x0A68 to 0x0DCB) stayed under its jump level of 0x1466. Probes of the run (copies of the testbench, not kept) cleared the filter bank and the canceller: no output slot of the filter bank saturated anywhere in DATA, and over every 128 samples around that end the residual echo and NEXT in pair 1's ``r`` stayed at 1.1 to 1.4 ADC LSB rms and the plant noise at 1.2 to 1.45 LSB rms. Pair 1's slicer error, taken from the soft values and decisions at the PCS port, rose from 0.167 level rms (median of the 128-symbol windows within 4,096 symbols) to 0.211 over the 128 symbols before that end. A fit of that error, symbol by symbol over 8,192 symbols, to the plant noise and to the residual echo and NEXT, each filtered by the pair's FFE taps, explains 51 % and 8 % of its power. Over the 128 symbols up to the end these two parts stood at 1.0 to 1.2 and 0.85 to 1.0 times their median power, while the remainder, the partner's signal left after equalization, stood at 2.0 to 2.8 times. 56 % of that remainder's power over the 256 symbols up to the end lay below 1/32 of the symbol rate (15 % in a typical window), and its 32-symbol mean swung from +0.13 to -0.12 levels, which is the slow slicer error of the through response's tail beyond the FFE's reach (receive equalizer note, Slow slicer error). Its 128-symbol mean stayed small because the swing changed sign within the window. With pair 1's FFE and DFE adaptation forced off from 1,024 symbols into DATA, the scatter of PAIR_MSE over PAIR_MSE_LT at the block ends fell from a standard deviation of 0x00D5 to 0x00B6 and the highest rise was 0x03DB at another block end. That probe held the taps at one draw of their wander, and a smaller tracking step (below) shows that the wander is the main cause after all. The margin is 4.8 such deviations on pair 1 (the other pairs scatter by 0x0060 to 0x0070), and pair 1 passed 0x0300 at six block ends. The same probe on the tree before the merge (a63ddaf), where the test passes, reached 0x03BA on pair 1 at the same block end, so the merge did not add the excursion but moved this draw over the margin (its clk_i reset synchronizer starts the link two cycles later). Seed 2 on the merged tree, run by hand, had 2 of 3,144 block ends unhealthy, both on pair 1 (up to 0x051B over its long-term MSE). The block follows the specification, since an unhealthy boundary only moves a capture to the next one due (interface specification, Snapshot and fast retrain), and the capture margin was already known to be thin on trained links (register note, Reset values). Seeds 3 and 4, run by hand, had 0 and 1 unhealthy block ends (pair 1 up to 0x0341 and 0x049B). A decision-directed baseline-wander loop on a copy of the design (not kept) did not help (receive equalizer note, Slow slicer error): with steps of 2^-5 to 2^-8 in DATA seed 1 had 0 or 1 unhealthy block ends and seed 2 had 4, the deviation of pair 1's rise stayed at 0x00C8 to 0x00DB, and smaller steps added loop noise. About 60 % of the variance of the rise is the short-term MSE's own noise (an exponential 128-symbol average of a Gaussian error squared scatters by sqrt(2/255) of its mean, 0x00A7 on pair 1), and the rest is the wander of the FFE taps under the gradient noise of the tracking step of DATA. On copies of the design with GEAR_FFE SHIFT_TRACK at 15 instead of 13, seeds 1 to 4 had no unhealthy block end, pair 1's highest rise was 0x0212, 0x0248, 0x0250 and 0x0246, its deviation 0x0092 to 0x009A (the estimator's own scatter at its SNR), and every pair gained 0.4 to 0.6 dB of slicer SNR. With that reset value top_link_master_5g_s1, top_link_master_2g5_s1, top_link_master_short_s2, top_link_slave_p100_s1, top_link_slave_m100_s2, top_retrain_trained_100m_5g_s1, top_mse_jump_trained_100m_5g_s1 and the long 2.5G and 10 m tests also passed, with 0.2 to 1.7 dB more slicer SNR on every pair but pair 3 of the +100 ppm slave (0.07 dB less); a step of 2^-14 cleared seeds 1 and 2 as well, and 2^-16 gave no more. The reset value is not changed here, so the test still fails, and neither the capture margin nor the check was changed.
-fbank_output_saturation                            The filter bank takes each block's output shift from the previous block's peak and from a slow level of the block peaks, with a margin of 1.25 bits over the level (filter bank note, Output exponent and Sudden peaks). With the previous peak alone one slot of pair 1 saturated in DATA of top_retrain_trained_100m_2g5_s2, which froze the pair for 11 blocks and failed the test, and the test now passes with PAIR_MSE changes of -0.17, -0.14, -0.03 and -0.01 dB. A probe copy of the testbench (not kept) counted no saturated output slot in DATA in that run nor in top_link_master_5g_s1 and top_link_master_2g5_s1, and none at the start of TIMING, which used to saturate on every pair after the silent TX of SILENT. The block in which ECHO starts still saturates on every pair (10 to 36 slots), because no earlier block has sums to predict from, and one slot of pair 1 saturated 5 blocks into ECHO of top_link_master_5g_s1 while the coefficients grew. These lie in training and were not traced further. In DATA the margin leaves a rate: in 8,355,840 pair blocks of model runs (dv/model/fbank_exp_study.py --rates) 4 blocks saturated, 4.8e-7 per pair block or about 3 a second on each pair at 5G and 1.5 at 2.5G, where the previous peak alone saturated 480. Three of them added 0.8 to 1.8 ADC LSB rms to their estimate block, and one 9.7, which is above the roughly 5.4 ADC LSB rms that reached the jump floor in the retrain run, so some of them can still freeze a pair for a hold. A margin of 1.5 bits saturated none of these blocks but costs 1.2 to 1.3 dB of the estimate's ceiling on average over the level's place in its octave, 3.6 dB at worst, and 2.3 dB on the 100 m channel at 5G at the level of the resolution test, so the margin was left at 1.25 bits and its choice is open. The rates come from random TX and the channels' own responses as coefficients. The RTL's own rate in DATA was measured only in the three runs above, and a TX block whose spectrum stands on a few bins far above those of a random block, such as a tone, can still saturate. A wider output word was studied in the model, not built (filter bank note, Wider output word; dv/model/fbank_wide_study.py). Saturation depends on the margin alone, and the extra bits of the word keep the output step: at 2.25 bits the long runs saturated no block (largest peak 0.58 of full scale, below 1.2e-7 per pair block or 0.75 a second at 5G by count) but the tone bursts of dv/model/tx_peak_study.py still saturated 4 of 64 block phases at 5G and 8 at 2.5G, and at 3.25 bits neither saturated (largest peak 0.29). An 18-bit word whose output paths take a 20-bit core, the cheapest form that keeps the ceiling at that margin, gave 60.6 and 59.6 dB in the resolution case at 5G and 2.5G against 59.4 and 58.9 dB today, and would add about 543 um^2 to the transform unit. A 17-bit word at 2.25 bits needs no wider core and about 9 um^2.
+fbank_output_saturation                            The filter bank takes each block's output shift from the previous block's peak and from a slow level of the block peaks, with an 18-bit output word at a margin of 3.25 bits over the level, into 20-bit cores of the output IFFTs (filter bank note, Sudden peaks). In 8,355,840 pair blocks of model runs in DATA (dv/model/fbank_wide_study.py --rates) no block saturated, which bounds the rate below 3.6e-7 per pair block, 2.2 a second on each pair at 5G, at 95 %, and the largest block peak was 0.29 of full scale. The tone bursts of dv/model/tx_peak_study.py saturated no block phase on the 100 m and 10 m channels at either rate with the coefficients scaled over the level's octave (fbank_wide_study.py --burst-scales), but came to 0.999 of full scale on the 10 m channel at 5G and 0.998 at 2.5G at the worst place, so such a tone on a short cable has almost no headroom. The tone after random levels without quiet blocks was not run at this margin. In the RTL top_tx_peak_100m_5g_s1 passes, and top_tx_peak_100m_2g5_s1 no longer freezes a pair or makes a symbol error (it fails a later window, its own row). The RTL's own rate of saturated slots in DATA was not measured on this word: no probe of the output slots was run, and the block in which ECHO starts, which saturated on every pair with the 16-bit word because no earlier block has sums to predict from, was not traced again.
 top_link_master_5g_long_s2                         Fails in make regress, and under Verilator with the same counts, for the reason of top_link_master_5g_long_s1: 2 of the 3,144 block ends of undisturbed DATA are not healthy capture boundaries. No pair froze, and pair 1's highest block MSE (0x104E) came within 0.99 dB of its jump level (0x147F, jump_margin_100m). Seed 3 passes with 3,144 of 3,144 healthy ends and pair 1 within 1.23 dB of its jump level. A copy of this tree whose filter bank also takes its output shift from a slow level of the block peaks (not in this tree) gave 4 unhealthy ends on seed 2, so these ends do not come from the filter bank's output saturation.
 top_link_master_2g5_long_s2                        Fails in make regress, and under Verilator with the same figures: pair 1 froze for 1,311 cycles of undisturbed DATA (one jump hold, block MSE 0x32BF against its jump level of 0x1000), 12 of the 1,892 block ends were not healthy capture boundaries, and the cancellation of pair 2 fell to 54.9 dB in one DATA window and that of pair 3 to 53.4 dB in the end window, against 56.2 and 55.9 dB at the end of NEXT (1 dB allowed), with no symbol error. A copy of this tree whose filter bank also takes its output shift from a slow level of the block peaks (not in this tree) passes with 1,892 healthy ends and no freeze, so this draw most likely meets a saturated output block (fbank_output_saturation), which no probe has confirmed. Seed 3 passes.
-top_tx_peak_100m_5g_s1                             Fails on this tree, as the filter bank note's Output exponent states for a block whose output peak more than doubles. Three bursts of PCS levels in DATA on the 100 m link at 5G, each three blocks that hold the DAC codes near zero and then two blocks of a tone at the bin where the pair's first echo partition is largest (bins 29, 38, 29 and 37), grow the spectrum peak of the echo estimate 5.86 to 7.80 times from one block to the next at every block phase in the reference model (dv/model/tx_peak_study.py on the DAC codes of the run). The cancellation over the 1,024 samples that hold a burst's echo fell from 53.3 to 54.2 dB before the bursts to 9.7 to 24.8 dB against the 50 dB target, every pair made 70 to 93 symbol errors in each burst, and the MSE jump check froze every pair for 2,437 to 12,954 cycles in all. 2,048 symbols after each burst the cancellation was back at 52.8 to 54.7 dB, 1.2 dB under the window before on pair 2 after the first burst. In the model the bank's output saturates at every phase and leaves up to 349 ADC LSB rms of error in the estimate block. A shift taken from each block's own sums (no rule of the design) saturates nothing, and over the burst window it leaves 0.32 to 0.54 ADC LSB rms of estimate error against 0.24 LSB rms before, which puts the estimate path's own limit there at 53.5 to 57.8 dB instead of about 60 dB (run by hand on the DAC codes of one burst at one block phase). That is why the test holds the burst window to the 50 dB target and only the later window to the 1 dB DATA margin. A copy of this tree whose filter bank also takes its output shift from a slow level of the block peaks with a margin of 1.25 bits (not in this tree) still fails on the same draws: the first burst leaves 24.0 to 27.2 dB and 56 to 61 symbol errors per pair, the second passes, and the third leaves pair 1 at 37.1 dB with 40 errors. With that rule the reference model saturates the tone after random levels without the quiet blocks too, at 10 of 16 block phases.
-top_tx_peak_100m_2g5_s1                            The same test on the 100 m link at 2.5G (tone bins 16, 30, 28 and 30) fails the same way: a block-to-block growth of the estimate peak of 5.50 to 5.90 at every block phase in the model, cancellation over the bursts of 13.0 to 21.2 dB against 56.1 to 57.0 dB before, 56 to 99 symbol errors per pair in each burst, every pair frozen (4,573 to 15,639 cycles in all), and 55.4 to 57.0 dB 2,048 symbols after each burst. The copy with the slow-level rule leaves 24.4 to 43.2 dB on some pair in every burst, with up to 53 symbol errors.
+top_tx_peak_100m_2g5_s1                            Three bursts of PCS levels in DATA on the 100 m link at 2.5G, each three blocks that hold the DAC codes near zero and then two blocks of a tone at the bin where the pair's first echo partition is largest (bins 16, 30, 28 and 30), grow the spectrum peak of the echo estimate 5.50 to 5.90 times from one block to the next in the reference model. With the 18-bit output word at a margin of 3.25 bits (filter bank note, Sudden peaks) the cancellation over the bursts held 56.2 to 57.4 dB against 56.2 to 56.9 dB before them, with no symbol error and no frozen cycle, where the 16-bit word at 1.25 bits left 24.4 to 43.2 dB on some pair in every burst, up to 52 symbol errors and every pair frozen. The test still fails its later window: 2,048 symbols after the second burst pair 3 gave 55.1 dB against 56.8 dB before the bursts, 1.7 dB under where the DATA margin allows 1.0 dB, and the other later windows lay 0 to 0.9 dB under their window before. The cause of that fall was not traced. No pair froze, so the canceller and the equalizer kept adapting through the tone, which the freezes had stopped with the 16-bit word, and the run was made on seed 1 alone. The same test at 5G (top_tx_peak_100m_5g_s1) passes.
 swap_training_draws                                Passes since the AGC gain restarts at 1.0 where training starts (converter note, AGC). Before, a fallback trained the new cable from the gains held on the 10 m cable (310, 482, 343 and 310 against 512), and pair 2's FFE trained in TIMING into a wrong solution, so EQ reached its 4,096-block limit with pair 2 at -11.1/-9.9 dB. A probe of the state at the start of every state (not kept) then found the new training as a first training starts: gains of 512, DC estimates of -3 LSB at TIMING entry, unit-impulse FFEs and zero DFEs at AGC entry, and the cancellation at the end of NEXT of a first training on that cable (44.8 to 45.0 dB on seed 6 and 44.6 to 45.1 dB for a first training on seed 5, by the probe's own measure over about 1,000 symbols). Full training after the swap is not yet robust over seeds. Run by hand at 5G, seeds 1, 2, 5 and 6 pass with no symbol error in the first 8,192 DATA symbols on the new cable (slicer MSE -15.4 to -18.7 dB). Seed 3 made 4 symbol errors on pair 3 there at -18.1 dB slicer MSE (not traced). On seed 4 pair 1 left TIMING with its decisions wrong (short-term MSE -0.3 dB), the polarity check turned it about 2,300 blocks into EQ, and it ended EQ at -12.1/-11.9 dB at the limit, so the link fell back again. A first training of the 100 m cable in the same bench (the test with +channel=ref100m, seeds 2 to 6, with a temporary report of the first 8,192 DATA symbols) made no error on those seeds (slicer MSE -15.3 to -18.7 dB), but its noise draw differs from the draw of the training after the swap, and we found no state that still differs. With the gain carried over, seeds 2 and 4 had passed and seed 3 had made 4 errors (recorded here before, not run again), so these outcomes turn on the draw of TIMING, where the equalizer trains from the unit impulse. At 2.5G top_cable_swap_trained_100m_2g5_s1 swaps the other way (100 m to 10 m) and passes (slicer MSE -29.4 to -31.3 dB on the new cable), and the swap from 10 m to 100 m at 2.5G, run by hand on seed 1, passes as well (-22.9 to -24.2 dB). The test now checks that every pair's gain reads 1.0 in LISTEN after the fallback, which a copy of the converter without the restart failed with gains of 0x136, 0x1E2, 0x157 and 0x136 (seed 1, without +defaults). On the merged tree (738a55b) make regress passed seeds 1 to 6 of this swap, seeds 3 and 4 included, where 1ab80ab had failed seed 3 there. Which change of the merged tree turned those draws was not traced, so the outcome may still turn on the draw.
 data_pair_failure                                  Found and fixed in the sequencer: the gear schedule restarted on entry to EXCHANGE, so an FFE trained by LMS ran its first gear of 2^-11 again up to the precode switch with the DFE frozen by the export, and on the 100 m channel at 2.5G the excursions of that gear carried a converged pair into DATA with wrong decisions. The FFE and DFE now run at their tracking shift in EXCHANGE (sequencer note, Gear schedules). On the RTL of ac3735f, where the failure was seen, top_link_master_2g5 on seed 2 left EQ with pair 1 at 0.15 to 0.19 levels rms of slicer error, which rose to 2.4 within 176 symbols of EXCHANGE. The pair met the switch with wrong decisions, froze on its MSE jump on entry to DATA and never thawed (freeze_lockup), made 8,448 errors in 16,448 DATA symbols, and the freeze limit ended DATA. A replay of that EXCHANGE in the model, from the block's FFE and DFE taps at its entry on the recorded equalizer input, rose to 2.3 levels rms at 2^-11 and stayed under 0.32 at the tracking step of 2^-13. The other suspects were cleared on the same run: on pairs 0, 2 and 3 the FFE output less the partner's sent precoder output through 1 + B(z) with the exported taps stayed at 0.09 to 0.27 levels rms from the switch on, against 0.15 to 0.21 at the end of EQ, so the partner precoded with exactly the exported taps from the named symbol, the receiver modulo and slicer were right, and the AGC gain (held), the DC estimate and the timing loop (off in a master) did not move the equalizer output at DATA entry. With the fix that run made 0, 1, 0 and 0 symbol errors in 22,203 DATA symbols per pair at 35.3, 34.9, 34.2 and 36.5 dB and stayed in DATA, and top_retrain_capture_trained_at_100m_2g5_s2 read pair 0 at 0x0560 50 blocks into DATA instead of 0x5F6A (its restore then failed on that older RTL with 2,780 and 145 errors on pairs 0 and 1 after the restore window, which this tree does not show, not traced), and top_precode_phase_2g5_c3_s1 passed there with no wrong decision at the switch or in DATA, pair 1 at 34.9 dB instead of 1,496 errors at 23.8 dB. Since the equalizer start a pair whose last start has loaded already tracks in EQ and EXCHANGE, so on this tree the three tests named here pass with and without the fix, and the change acts on links trained with MODE.LMS_ONLY. A probe of top_link_master_2g5 on seed 2 on this tree with MODE.LMS_ONLY (+lms_only=1, not in the list) made no symbol error with or without the fix, within 0.1 dB of the model on every pair, but pair 0's cancellation in the first DATA window fell to 53.7 dB without the fix and 54.7 dB with it, against 56.2 dB at the end of NEXT, which the link test fails on (not traced). The link tests now fail a pair with more than 128 wrong decisions in any 512 consecutive DATA symbols, and the trained-link tests with the register defaults one with more than a quarter of its symbols wrong in any 50-block window while they settle, which on the RTL of ac3735f failed top_retrain_capture_trained_at_100m_2g5_s2 on pair 0 (1,347 of 3,323 wrong 50 blocks into DATA) and top_precode_phase_2g5_c3_s1 on pair 1 (217 of 512 wrong), beside the 25 wrong decisions at its switch. Figures on this tree (make test, pairs 0 to 3): top_link_master_2g5_s2 cancellation in DATA 56.5, 56.3, 56.8 and 55.6 dB, slicer SNR 43.34, 42.29, 43.33 and 43.42 dB against 43.34, 42.39, 43.35 and 43.42 dB in the model, no symbol error in 24,695 per pair, the same under Verilator (make coverage). top_precode_phase_2g5_c3_s1 cancellation in DATA 55.9, 55.9, 56.2 and 56.0 dB, slicer SNR 43.37, 42.35, 43.52 and 43.61 dB, no error in 4,256 per pair nor within 64 strobes of the switch. The test takes no model column, and run by hand with +model=1, which adds the capture at DATA entry, it gave 43.33, 41.61, 43.52 and 43.51 dB against 43.30, 41.76, 43.58 and 43.64 dB in the model, with no error. top_retrain_capture_trained_at_100m_2g5_s2 MSE 0x00F7, 0x015C, 0x0120 and 0x010D 400 blocks into DATA, no symbol error while settling nor in 8,191 symbols after the restore window, slicer MSE -24.0, -20.9, -24.1 and -24.2 dB there, the same under Verilator (this test measures neither cancellation nor the model).
 data_mse_swing                                     With no disturbance, the short-term MSE of a 10 m link at 5G in DATA once moved between 0x021B and 0x0C7D on pair 0 and between 0x0691 and 0x2D75 on pair 1 in consecutive reads 50 blocks apart, and the jump check of that tree froze some pair in 7 of 8 such reads. On the tree of the block MSE jump check it is not seen: over 120,000 undisturbed DATA symbols of top_link_master_10m_5g_long_s1 the short-term MSE stayed under 0x00C8 and the block MSE under 0x0116 (long-term 0x0022 to 0x006B), and the reads of top_mse_jump_trained_10m_5g_s1 lie between 0x001E and 0x0073. The cause of the earlier swing was not traced, so the line stays until a run shows what removed it. The slow slicer error that it followed has shrunk since the least-squares start of the equalizer (the 128-symbol mean carries 2.3 to 19 % of the error power on the 10 m link at 5G, against 43 to 75 % before; receive equalizer note, Slow slicer error), which is the likeliest cause, but no run of the old tree was repeated to show it.

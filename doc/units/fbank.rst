@@ -126,86 +126,125 @@ The level is kept in fixed point:
   ``s_peak`` and those up to block ``n - 2`` into the level.
 * ``s_level = floor((L + 416) / 128) - b - 16``.
 
-On the 100 m reference channel the output exponent settles between -1 and 0,
-where a fixed ``e_max - 1`` gave 2. The output IFFTs keep two more bits of the
-result (see the transform note), so the estimate reaches the canceller sum
-with an LSB of 1/4 to 1/2 ADC LSB.
+On the 100 m reference channel the output exponent settles at -1 in
+``canceller_resolution``, where a fixed ``e_max - 1`` gave 2. The output IFFTs
+keep two more bits of the result (see the transform note), so the estimate
+reaches the canceller sum with an LSB of 1/4 ADC LSB.
 
 Sudden peaks
 ------------
 
 A saturated slot is not harmless in DATA. Its error spreads over the whole
 estimate block after the output IFFT, and the equalizer sees it as a burst of
-residual echo. A block that puts more than about 5.4 ADC LSB rms of error into
-its estimate raises the block MSE past the floor of the jump level (0x1000)
-and freezes the pair for a hold.
+residual echo. With ``s_peak`` alone one slot of pair 1 saturated in
+``top_retrain_trained_100m_2g5_s2`` about 670 blocks into DATA (one bin at 3.9
+times the block's rms, carried by partition E0). It put 9.0 to 9.9 ADC LSB rms
+of residual into that pair's ``r`` and raised its block MSE to 0x3164, and the
+MSE jump check froze the pair for 11 blocks. Scaled by the square of the
+error, about 5.4 ADC LSB rms over a block reaches the floor of the jump level
+(0x1000) on that pair in that run.
 
 The output peak of a block is its largest bin, and the bins of a random TX
 block scatter in magnitude while the block's power hardly moves. With
 ``s_peak`` alone a block saturates when its peak grows by more than 2 to 4
-times over the previous block, which happened in
-``top_retrain_trained_100m_2g5_s2`` about 670 blocks into DATA (one bin at 3.9
-times the block's rms, carried by partition E0). The level follows the typical
-peak, so one low block does not lower the next shift, while ``s_peak`` still
-follows a rising level within one block. A block whose sums are all zero
-leaves the level as it is, so the first block of TIMING after SILENT is sized
-by the level from before the silence.
+times over the previous block. The level follows the typical peak, so one low
+block does not lower the next shift, while ``s_peak`` still follows a rising
+level within one block. A block whose sums are all zero leaves the level as it
+is, so the first block of TIMING after SILENT is sized by the level from
+before the silence. The rule is sized for TX of scrambled levels, as the PCS
+sends in training and DATA. A TX block whose spectrum stands on a few bins far
+above those of a random block, such as a tone of some hundreds of DAC LSB, can
+still saturate a block, with or without quiet blocks before it, because the
+level follows it only by 1/16 of the step per block.
 
-The margin over the level sets how often a block saturates, and the word
-width sets what the margin costs in output step. With 16 bits and a margin of
-1.25 bits, about 3 blocks a second per pair still saturated at 5G and a tone
-burst in DATA saturated most block phases. We therefore widened the word by
-two bits and the margin by the same two bits, so the output step, and with it
-the estimate's ceiling, stays that of the 16-bit word at 1.25 bits, while a
-block saturates only when its peak lies 3.25 bits (9.5 times) above the level.
 The TX spectrum that carries most of a sudden peak enters the sweep slot by
 slot with the sums, so the peak is known only after the shift is fixed, and a
 sum that overflows cannot be rescaled later because the output IFFT takes one
 exponent per block with its first slot. The headroom must therefore be there
-in advance.
+in advance, and the margin over the level sets how often a block saturates.
+``python3 dv/model/fbank_exp_study.py --rates 524288`` runs random DATA-like
+TX through the bit-true TX FFT and filter bank sums with the channels' own
+responses as coefficients, on the 100 m and 10 m channels at both rates, in
+chunks of 16,384 blocks with the coefficients scaled by 2^(i/8) in chunk
+``i``, 8,355,840 pair blocks in all (``dv/model/fbank_exp_rates.txt``). The
+rate per second assumes 6.25 million blocks a second per pair at 5G.
 
-The output IFFT keeps the extra bits to its core, whose rounding step is the
-LSB of the merge result and sets the ceiling more than the output word does.
-Only the four output paths take the 18-bit word, into a core of 20 bits
-(transform unit note, Arithmetic). An inverse job uses only half of a core's
-range, so the core needs one bit more, not two. The bank saturates the word to
-+-(2^17 - 32) so that no core word can reach 2^19. The fine output of the
-output IFFT stays 16 bits.
+=================== ========= =============== ============== ========= =====================
+Rule                Saturated Per pair block  Per second and Largest   Added error, ADC LSB
+                    blocks                    pair at 5G     overshoot rms, largest
+=================== ========= =============== ============== ========= =====================
+``s_peak`` alone    480       5.7e-5          359            1.494     37.3
+margin 1.0 bit      88        1.1e-5          66             1.233     22.2
+margin 1.125 bits   28        3.4e-6          21             1.190     22.2
+margin 1.25 bits    4         4.8e-7          3.0            1.054     9.7
+margin 1.375 bits   1         1.2e-7          0.75           1.054     9.7
+margin 1.5 bits     0         below 3.6e-7    below 2.2
+=================== ========= =============== ============== ========= =====================
+
+The bound for no saturated block is the 95 % bound of none in 8,355,840. With
+the 16-bit word a margin of 1.5 bits would have cost 2.3 dB of the lowest
+ceiling on the 100 m channel at 5G, so the 16-bit word kept 1.25 bits, with
+about 3 saturated blocks a second per pair at 5G, and a tone burst in DATA
+saturated most block phases.
+
+We therefore widened the word by two bits and the margin by the same two
+bits. The output step, and with it the estimate's ceiling, stays that of the
+16-bit word at 1.25 bits, while a block saturates only when its peak lies
+3.25 bits (9.5 times) above the level. The level rule leaves
+``floor(f + 3.25) + 1 - f`` bits of room over the level, ``f`` being the
+level's place in its octave, so 3.25 to 4.25 bits. The output IFFT keeps the
+extra bits to its core, whose rounding step is the LSB of the merge result and
+sets the ceiling more than the output word does. Only the four output paths
+take the 18-bit word, into a core of 20 bits (transform unit note,
+Arithmetic). An inverse job uses only half of a core's range, so the core
+needs one bit more, not two. The bank saturates the word to +-(2^17 - 32) so
+that no core word can reach 2^19. The fine output of the output IFFT stays 16
+bits.
 
 ``python3 dv/model/fbank_wide_study.py`` runs the bit-true model for 16-, 17-
 and 18-bit words at margins of 1.25, 2.25 and 3.25 bits, into cores of 19 to
-21 bits. It runs the resolution case of ``canceller_resolution``, a level
-sweep (DATA runs of 4,096 blocks with the coefficients scaled by 2^(i/8),
-i = 0 to 7), and the 64 block phases of a tone burst of
-``dv/model/tx_peak_study.py`` on the 100 m channel. With ``--rates 524288``
-it runs the long DATA runs of ``dv/model/fbank_exp_study.py`` (8,355,840 pair
-blocks on the 100 m and 10 m channels at both rates), and with ``--area`` it
-counts the added cells. Its outputs are ``dv/model/fbank_wide_study.txt``,
-``fbank_wide_rates.txt`` and ``fbank_wide_area.txt``, which hold the other
-words and arrangements. The resolution case gives the lowest pair, the level
-sweep the 100 m channel at 5G against the 16-bit word at 1.25 bits.
+21 bits, and keeps the other words and arrangements in its outputs. It runs
+the resolution case of ``canceller_resolution`` over 24 blocks (seed 34, the
+first 12 left out, where the test runs 120), a level sweep (DATA runs of 4,096
+blocks with the coefficients scaled by 2^(i/8), i = 0 to 7) and the 64 block
+phases of the tone burst of ``dv/model/tx_peak_study.py`` on the 100 m channel
+(``dv/model/fbank_wide_study.txt``). With ``--rates 524288`` it runs the long
+DATA runs above (``fbank_wide_rates.txt``), with ``--burst-scales`` the tone
+bursts on both channels and rates with the coefficients scaled by 2^(i/8)
+(``fbank_wide_bursts.txt``), with ``--fine`` the fine output over 400 blocks
+(``fbank_wide_fine.txt``), and with ``--area`` it counts the added cells
+(``fbank_wide_area.txt``). The resolution case gives the lowest pair, and the
+level sweep the 100 m channel at 5G against the 16-bit word at 1.25 bits.
 
-================== ============== ============== ============ =============
-Word, margin       Resolution,    Level sweep,   Long runs,   Burst phases
-                   5G, 2.5G       mean, lowest   saturated    saturated,
-                                                 blocks       5G, 2.5G
-================== ============== ============== ============ =============
-16 bits, 1.25 bits 59.4, 58.9 dB  0, 57.7 dB     4            40, 34
-16 bits, 3.25 bits 50.0, 48.4 dB  -10.55, 46.4   0            0, 0
-18 bits, 3.25 bits 60.6, 59.6 dB  +0.39, 57.7 dB 0            0, 0
-================== ============== ============== ============ =============
+================== ============== ================ ============ =============
+Word, margin       Resolution,    Level sweep,     Long runs,   Burst phases
+                   5G, 2.5G       mean, lowest     saturated    saturated,
+                                                   blocks       5G, 2.5G
+================== ============== ================ ============ =============
+16 bits, 1.25 bits 59.4, 58.9 dB  0, 57.7 dB       4            40, 34
+16 bits, 3.25 bits 50.0, 48.4 dB  -10.55, 46.4 dB  0            0, 0
+18 bits, 3.25 bits 60.6, 59.6 dB  +0.39, 57.7 dB   0            0, 0
+================== ============== ================ ============ =============
 
 With 18 bits at 3.25 bits the largest rounded block peak of the long runs was
-0.291 of full scale, the largest core word of any run 0.56 of the core's range,
-and the largest error that a burst block's estimate took from rounding 0.44
-(5G) and 0.26 (2.5G) ADC LSB rms. The level sweep gains 0.39 dB on average
-because ``s_peak``, which leaves one spare bit of the wider word, takes a finer
-step than the 16-bit rule wherever it sets the shift. Each eighth of a bit of
-margin divided the rate of saturated blocks by about 4 below 1.5 bits, so 3.25
-bits leaves a rate far below one a day per pair at 5G. This is an
-extrapolation, not a count. The study counts 543 um^2 for the wider word, 1.3 %
-of the transform unit, almost all of it in the four wider cores (Synthesis
-gives the measured figures).
+0.291 of full scale, and the largest error that a burst block's estimate took
+from rounding 0.44 (5G) and 0.26 (2.5G) ADC LSB rms. The level sweep gains
+0.39 dB on average because ``s_peak``, which leaves one spare bit of the wider
+word, takes a finer step than the 16-bit rule wherever it sets the shift. On
+the same sums the shift is never larger than that of the 16-bit rule.
+With ``--burst-scales`` the 16-bit word at 1.25 bits saturated 33 to 64 of
+the 64 burst phases at every scale, channel and rate. The 18-bit word at 3.25
+bits saturated none, but the largest burst block came to 0.91 (5G) and 0.90
+(2.5G) of full scale on the 100 m channel and to 0.999 and 0.998 on the 10 m
+channel at the worst places of the level in its octave, so a tone of this
+kind on a short cable has almost no headroom left.
+
+Where ``s_peak`` sets the shift the block before may leave at up to half the
+word, and the fine output of the output IFFT comes closer to its 16-bit range.
+Over 400 blocks of the resolution case on both channels and rates, the largest
+fine output was 21,450 of 32,767 with the level left out, so that ``s_peak``
+sets every shift, and 21,062 with the level. A saturated fine point would put
+its excess into one sample of ``r``.
 
 Active partitions
 -----------------
@@ -339,10 +378,11 @@ pipeline before sweep 11. Every output slot and exponent, and a hash of every
 FDL word and its exponents, match the reference model
 (``dv/unit/canceller/canc_model.py``) bit for bit. The output timing (11 cycles)
 is checked too. The vectors are written by ``dv/unit/canceller/gen_vectors.py``
-into ``dv/tests/cases/canceller/``. Across the four canceller scenarios the
-output exponents range from -5 to 9, and the outputs of the update scenarios
-include saturated blocks. In the filter bank vectors the level raises 18 of
-the 56 output shifts above ``s_peak``, which ``model_bank`` requires to be
+into ``dv/tests/cases/canceller/``. Across the canceller scenarios the
+output exponents range from -7 to 8, and the outputs of every scenario reach
+both ends of the saturation, +-(2^17 - 32), which the generator requires. In
+the filter bank vectors the level raises 44 of the 56 output shifts above
+``s_peak``, which ``model_bank`` requires to be
 more than none, and ``model_bank`` also checks the level arithmetic on a short
 sequence worked by hand.
 
@@ -357,11 +397,13 @@ figures below are those of ``make test``.
 ======== ================= ============== ========= ===============================
 Rate     Output exponent   Estimate rms   Error rms Ceiling per pair
 ======== ================= ============== ========= ===============================
-5G       -1 to 0           250.9 LSB      0.249 LSB 59.9, 60.5, 59.8, 60.0 dB
-2.5G     -1 to 0           209.3 LSB      0.224 LSB 59.6, 59.3, 59.5, 59.2 dB
+5G       -1                250.9 LSB      0.232 LSB 60.7, 60.7, 60.7, 60.6 dB
+2.5G     -1                209.3 LSB      0.219 LSB 59.6, 59.6, 59.6, 59.5 dB
 ======== ================= ============== ========= ===============================
 
-No output component saturated in these runs. The fixed exponent ``e_max - 1``
+No output component saturated in these runs. With the 16-bit word at a
+margin of 1.25 bits the same test gave an output exponent of -1 to 0 and
+ceilings of 59.8 to 60.5 dB (5G) and 59.2 to 59.6 dB (2.5G). The fixed exponent ``e_max - 1``
 with the plain IFFT output allowed about 38 dB at 5G and 36 dB at 2.5G in the
 reference model. The remaining error comes mostly from the 14-bit stored TX
 spectra.
@@ -382,6 +424,18 @@ registers and 200.1 ps of setup slack, the worst path being a MAC product (to
 and three runs without them gave 36,188 to 36,458 um^2 with the unit's RTL
 unchanged, so the saving of about 180 um^2 is of the order of the spread
 between runs.
+
+The 18-bit output word was measured with the synthesis step of
+``make pnr-fbank`` alone (the unit synthesized on its own, ``THREADS=2``,
+without the layout), on the commit before the change and on the change. The
+wider rounding and output register are within the spread between runs.
+
+=============== =========== ============== ================
+Output word     Registers   Area (um^2)    Setup slack (ps)
+=============== =========== ============== ================
+16 bits         19,710      36,725.6       200.5
+18 bits         19,726      36,718.1       170.2
+=============== =========== ============== ================
 
 Not built
 ---------

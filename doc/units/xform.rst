@@ -191,17 +191,20 @@ is 19 bits with 2 bits below the stream LSB, so a stream value ``d`` enters as
 with the same 2 fraction bits.
 
 An inverse job uses half of a core's range, because its input enters the merge
-without the factor 4. A merge result is at most 4 times the largest input
-component in magnitude, and no core stage exceeds the largest magnitude at its
-input by more than its roundings and the gain of the rounded twiddles (below
-1 + 2^-14). A 16-bit input therefore stays below 2^17 in the 19-bit core. An
-18-bit input needs only one more core bit, provided that it stays inside
-+-(2^17 - 32), so the filter bank saturates its output to that range, and no
-core word can reach 2^19. At the corners of the full 18-bit range the largest
-merge result is 523,968 and the largest word inside the core 386,624
-(``python3 dv/model/fbank_wide_study.py``, merge bound), so the bound above is
-not tight, but it is the one that the design relies on. The path wraps a core
-word without saturation.
+without the factor 4. A merge result ``Z[k] = a (1 + u) + conj(b) (1 - u)``
+has a magnitude of at most ``|a| |1 + u| + |b| |1 - u|``, which is at most 4
+times the input limit per component, because ``|1 + u|^2 + |1 - u|^2 = 4``
+and ``|a|`` and ``|b|`` are at most the square root of 2 times that limit. A
+butterfly halves its sum, and a rotation keeps the magnitude, so no core word
+exceeds the merge bound by more than the roundings and the gain of the rounded
+twiddles (below 1 + 2^-14). A 16-bit input therefore stays below 2^17 in the
+19-bit core. An 18-bit input needs only one more core bit, provided that it
+stays inside +-(2^17 - 32), so the filter bank saturates its output to that
+range, and no core word can reach 2^19. The path wraps a core word without
+saturation. Worked per word from the magnitudes of its coefficients over the
+128 input components (roundings left out), the largest merge result inside
++-(2^17 - 32) is 523,840 and the largest word inside the core 447,179, at the
+first butterfly (``model_xform``, which fails if either reaches 2^19 - 64).
 
 **Forward input.** Point ``m`` of the input stream is ``z[m] = x[2m] + j
 x[2m+1]``. The core input is ``4 z[m]``.
@@ -459,7 +462,11 @@ size jumps up and down so that the normalization shifts and saturates, output
 IFFTs, constraints and captures on path 12, and then RESTORE with restore FFTs
 on paths 4..11 while output spectra and error blocks keep arriving and must be
 dropped. Its stimulus and
-expected blocks come from ``dv/unit/xform/xform_unit_vectors.py``. ``+RATE_2G5``
+expected blocks come from ``dv/unit/xform/xform_unit_vectors.py``. The output
+spectra carry the 18-bit word at four scales up to +-(2^17 - 32), and one
+block has every component at +-(2^17 - 32), so the output paths' input
+register, merge, 20-bit core and pairing buffer are checked at both ends of
+the filter bank's range. ``+RATE_2G5``
 runs the same blocks on the 2.5G time base. The estimate is checked in its fine
 format, with the error divided by 4 so that every port is measured in the LSB
 of a plain inverse output. Every fourth constraint job carries the spectrum of
@@ -490,9 +497,10 @@ All six pass in the simulator. The restore outputs are compared in the LSB of
 their fine format, four to a plain LSB, which gives the unit bench its larger
 worst errors (0.97, 0.94 and 0.99 LSB while the restore output was plain). The
 three unit bench tests also pass under Verilator 5.052 (``make coverage``).
-The path bench runs its jobs with ``fine_i`` low, so the fine forward output is
-checked in the unit bench only, and the path bench was last run under
-Verilator before the fine output was added. A copy of the RTL with the restore
+The path bench runs its jobs with ``fine_i`` low on a 19-bit path, so the fine
+forward output and the 20-bit output paths are checked in the unit bench only.
+With the 18-bit output spectra all six tests and ``xform_path_bittrue_s1``
+gave the figures of the table in the simulator and under Verilator. A copy of the RTL with the restore
 output plain failed ``xform_unit_s1``.
 ``xform_path_bittrue_s1`` runs the path bench on the vectors of the reference
 model in ``dv/model`` with a limit of 0 LSB, and its 33 jobs match bit for bit.
@@ -508,10 +516,27 @@ Synthesized        Registers   Area (um^2)    Setup slack (ps)
 whole unit         78,556      40,809         217.3
 ================== =========== ============== ================
 
+The 20-bit cores of the output paths were measured with the synthesis step
+of ``make pnr-xform`` alone (the unit synthesized on its own, ``THREADS=2``,
+without the layout), on the commit before the change and on the change.
+
+================== =========== ============== ================
+Output path cores  Registers   Area (um^2)    Setup slack (ps)
+================== =========== ============== ================
+19 bits            78,694      40,669.3       126.0
+20 bits            79,670      41,277.6       161.8
+================== =========== ============== ================
+
+The wider cores add 608 um^2 (1.5 %) and 976 registers, against the 543
+um^2 that the study counted (``dv/model/fbank_wide_area.txt``). The worst
+path of the run with 20-bit cores is the general twiddle of an output path.
+
 Most of the registers hold data that the algorithm needs at this word width.
 The delay lines of the 14 cores hold the 63 words of a 64-point single-path
 delay feedback pipeline, less the seven zero bits of the TX paths' first line
-(31,724 bits), the pairing buffers 33 words each (17,252 bits), and the TX
+(31,724 bits with 19-bit cores, 32,228 with the four 20-bit ones), the
+pairing buffers 33 words each (17,252 bits, 17,516 with the 20-bit ones), and
+the TX
 window, error store and constraint taps 11,264 bits. The other 18,316 are
 pipeline registers of the cores, the split and merge stages and the per-path
 control.
