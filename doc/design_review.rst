@@ -1077,7 +1077,10 @@ benches were then changed for R58 to R63, and those rows say what was run.
      - Fixed in the text. Over 400 blocks of the resolution case on both
        channels and rates the largest fine output was 21,450 of 32,767 with
        the level left out, so that ``s_peak`` sets every shift, and 21,062
-       with the level (filter bank note, Sudden peaks).
+       with the level (filter bank note, Sudden peaks), and the transform
+       note (Fine output) gives that headroom in place of "rarely". A rate
+       of saturated fine points over long runs and the fine output in ECHO
+       and NEXT were not measured.
      - ``python3 dv/model/fbank_wide_study.py --fine``
        (``dv/model/fbank_wide_fine.txt``)
    * - R63

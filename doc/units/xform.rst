@@ -278,8 +278,12 @@ The merge uses its conjugate. All twiddles are s1.14, 16 bits.
 **Fine output.** The output IFFTs (paths 4..7 fed by ``out_spec_i``) give
 ``sat(v.im) + j sat(v.re)`` instead, keeping the two fraction bits, with the
 exponent two lower. The fine output stays a 16-bit stream on the wide paths. The echo estimate is far below the full scale of its
-spectrum, because the filter bank normalizes the spectrum's peak bin, so the
-fine output rarely comes near saturation. The restore FFTs (paths 4..11 while
+spectrum, because the filter bank normalizes the spectrum's peak bin. With the
+18-bit output word the largest fine output over 400 blocks of the resolution
+case was 21,450 of 32,767, 3.7 dB under saturation, where the previous peak
+set every shift (filter bank note, Sudden peaks). The rate of saturated fine
+points over long runs, and the fine output in ECHO and NEXT, were not
+measured. The restore FFTs (paths 4..11 while
 ``ctl_i.restore_paths`` is high) keep the two fraction bits of the split in the
 same way. A stored record with a leading impulse has a flat spectrum 7 bits
 below its input, and with the plain output the restore step was the larger
