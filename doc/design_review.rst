@@ -1040,8 +1040,10 @@ benches were then changed for R58 to R63, and those rows say what was run.
        The canceller vectors reach both ends in every scenario, and
        ``dv/unit/canceller/gen_vectors.py`` fails if one does not, so
        ``canceller_fbank_s1`` and the update, reset, restore and 2.5G
-       scenarios check the saturation bit for bit. The path bench still runs
-       the 19-bit path alone.
+       scenarios check the saturation bit for bit.
+       ``xform_path_wide_bittrue_s1`` checks an output path bit for bit
+       against the model on the sign patterns of the largest merge and core
+       words at +-(2^17 - 32), in the simulator and under Verilator.
    * - R60
      - The transform note gave 386,624 as the largest core word at the
        corners of the 18-bit range. Worked per node, the first butterfly

@@ -501,10 +501,20 @@ All six pass in the simulator. The restore outputs are compared in the LSB of
 their fine format, four to a plain LSB, which gives the unit bench its larger
 worst errors (0.97, 0.94 and 0.99 LSB while the restore output was plain). The
 three unit bench tests also pass under Verilator 5.052 (``make coverage``).
-The path bench runs its jobs with ``fine_i`` low on a 19-bit path, so the fine
-forward output and the 20-bit output paths are checked in the unit bench only.
-With the 18-bit output spectra all six tests and ``xform_path_bittrue_s1``
-gave the figures of the table in the simulator and under Verilator. A copy of the RTL with the restore
+The path bench runs its jobs with ``fine_i`` low, so the fine forward output
+is checked in the unit bench only. With the 18-bit output spectra all six
+tests and ``xform_path_bittrue_s1`` gave the figures of the table in the
+simulator and under Verilator.
+``xform_path_wide_bittrue_s1`` runs the path bench on an output path
+(``tb_abt_xform_path_wide``, 18-bit input, 20-bit core) with a limit of 0 LSB
+against the reference model (``python3 dv/model/gen_xform_vectors.py
+--wide``). Its 18 jobs are six forward jobs of 16-bit streams, as a restore
+FFT sends them, and twelve inverse jobs with ``(-1)^k`` whose inputs reach
++-(2^17 - 32): the sign patterns that drive the largest merge word and the
+four largest core words, every component at either end, random corners,
+random values and small values. All 18 match bit for bit in the simulator
+and under Verilator, and a copy of the bench whose output path has a 19-bit
+core failed on the first pattern. A copy of the RTL with the restore
 output plain failed ``xform_unit_s1``.
 ``xform_path_bittrue_s1`` runs the path bench on the vectors of the reference
 model in ``dv/model`` with a limit of 0 LSB, and its 33 jobs match bit for bit.

@@ -4,7 +4,9 @@
 The file has the format that the transform path bench reads with +VECTORS=, so
 the bench can compare the RTL with the model at a tolerance of 0 LSB.
 
-Run from anywhere: python3 dv/model/gen_xform_vectors.py [output file]
+Run from anywhere: python3 dv/model/gen_xform_vectors.py [output file]. With --wide it
+writes the jobs of an output path instead, whose inverse inputs reach the filter bank's
+limit of +-(2^17 - 32), into bittrue_path_wide.txt.
 """
 
 import pathlib
@@ -16,7 +18,9 @@ sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 import abt_xform as xf  # noqa: E402
 
 OUT = pathlib.Path(__file__).resolve().parents[1] / "tests" / "cases" / "xform" / "bittrue_path.txt"
+OUT_WIDE = OUT.with_name("bittrue_path_wide.txt")
 FULL = 32767
+OUT_LIMIT = (1 << 17) - 32  # largest output spectrum component of the filter bank
 KIND_TX_FFT, KIND_OUT_IFFT, KIND_CON_IFFT = 1, 2, 4
 
 
@@ -71,6 +75,69 @@ def build(seed=1):
     return jobs
 
 
+def worst_patterns(count):
+    """Sign patterns over the 128 input components that drive the largest merge word and the
+    largest core words of an inverse job with (-1)^k, from each word's coefficients."""
+    scale = 1 << 24
+    words = []
+
+    def keep(peaks, key, *parts):
+        if key != "out":
+            words.append(np.concatenate([np.asarray(part, dtype=np.int64).ravel() for part in parts]))
+
+    track = xf._track
+    xf._track = keep
+    try:
+        columns = []
+        for component in range(2 * xf.SLOTS):
+            re = np.zeros((1, xf.SLOTS), dtype=np.int64)
+            im = np.zeros((1, xf.SLOTS), dtype=np.int64)
+            (re if component < xf.SLOTS else im)[0, component % xf.SLOTS] = scale
+            words.clear()
+            xf.inverse_int(re, im, np.zeros(1, dtype=int), flip=True, peaks={})
+            columns.append(np.concatenate(words))
+    finally:
+        xf._track = track
+    gain = np.array(columns, dtype=float)  # [input component, word]
+    merge = int(np.argmax(np.abs(gain[:, : 2 * xf.SLOTS]).sum(axis=0)))
+    core = 2 * xf.SLOTS + np.argsort(-np.abs(gain[:, 2 * xf.SLOTS :]).sum(axis=0))
+    chosen, patterns = [merge], []
+    for word in core:
+        if len(chosen) > count:
+            break
+        signs = np.sign(gain[:, word])
+        if not any(np.array_equal(signs, p) or np.array_equal(signs, -p) for p in patterns):
+            chosen.append(int(word))
+            patterns.append(signs)
+    patterns.insert(0, np.sign(gain[:, merge]))
+    return [np.where(p >= 0, 1, -1) for p in patterns]
+
+
+def build_wide(seed=1):
+    """Forward jobs of 16-bit streams (restore FFTs) and inverse jobs at the output word's limit."""
+    rng = np.random.default_rng(seed)
+    jobs = []
+    for name, samples in forward_cases(rng)[:6]:
+        exp_in = int(rng.integers(-16, 9))
+        re, im, exp_out = xf.forward_int(samples[0::2], samples[1::2], exp_in)
+        jobs.append((f"fwd_{name}", 0, 0, exp_in, int(exp_out), KIND_TX_FFT, samples[0::2], samples[1::2], re, im))
+    cases = [(f"worst_{i}", signs[: xf.SLOTS] * OUT_LIMIT + 1j * signs[xf.SLOTS :] * OUT_LIMIT)
+             for i, signs in enumerate(worst_patterns(4))]
+    cases += [("all_max", np.full(xf.SLOTS, OUT_LIMIT * (1 + 1j))), ("all_min", np.full(xf.SLOTS, -OUT_LIMIT * (1 + 1j)))]
+    cases.append(("extremes", rng.choice([OUT_LIMIT, -OUT_LIMIT], xf.SLOTS)
+                  + 1j * rng.choice([OUT_LIMIT, -OUT_LIMIT], xf.SLOTS)))
+    cases += [(f"random_{i}", rng.integers(-OUT_LIMIT, OUT_LIMIT + 1, xf.SLOTS)
+               + 1j * rng.integers(-OUT_LIMIT, OUT_LIMIT + 1, xf.SLOTS)) for i in range(3)]
+    cases.append(("small", rng.integers(-50, 51, xf.SLOTS) + 1j * rng.integers(-50, 51, xf.SLOTS)))
+    for name, slots in cases:
+        exp_in = int(rng.integers(-16, 15))
+        in_re = slots.real.astype(np.int64)
+        in_im = slots.imag.astype(np.int64)
+        re, im, exp_out = xf.inverse_int(in_re, in_im, exp_in, flip=True)
+        jobs.append((f"inv_{name}", 1, 1, exp_in, int(exp_out), KIND_OUT_IFFT, in_re, in_im, re, im))
+    return jobs
+
+
 def write(jobs, path):
     lines = [f"jobs {len(jobs)}"]
     for number, (name, inverse, flip, exp_in, exp_out, kind, in_re, in_im, re, im) in enumerate(jobs):
@@ -84,6 +151,10 @@ def write(jobs, path):
 
 
 def main(argv):
+    if "--wide" in argv:
+        argv = [arg for arg in argv if arg != "--wide"]
+        write(build_wide(), pathlib.Path(argv[1]) if len(argv) > 1 else OUT_WIDE)
+        return
     write(build(), pathlib.Path(argv[1]) if len(argv) > 1 else OUT)
 
 

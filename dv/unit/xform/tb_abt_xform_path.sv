@@ -1,8 +1,13 @@
 // Transform path bench: forward and inverse jobs checked against numpy.fft.
 `timescale 1ns / 1ps
 
-module tb_abt_xform_path;
+module tb_abt_xform_path #(
+    parameter bit WIDE = 1'b0  // an output path: 18-bit input, 20-bit core
+);
   import abt_pkg::*;
+  import abt_xform_pkg::out_stream_t;
+  import abt_xform_pkg::OUT_SPEC_W;
+  import abt_xform_pkg::OUT_CORE_W;
 
   localparam int unsigned MaxJobs = 256;
   localparam int unsigned WatchdogCycles = 200_000;
@@ -23,22 +28,52 @@ module tb_abt_xform_path;
   always #1.25 clk = ~clk;
 
   // DUT
-  xf_stream_t in_stream;
-  logic       in_inverse;
-  logic       in_flip;
-  logic       flush;
-  xf_stream_t out_stream;
+  // The bench drives the 18-bit word, and a 16-bit path takes its low 16 bits.
+  out_stream_t in_stream;
+  logic        in_inverse;
+  logic        in_flip;
+  logic        flush;
+  xf_stream_t  out_stream;
 
-  abt_xform_path dut (
-      .clk_i    (clk),
-      .rst_ni   (rst_n),
-      .flush_i  (flush),
-      .in_i     (in_stream),
-      .inverse_i(in_inverse),
-      .flip_i   (in_flip),
-      .fine_i   (1'b0),
-      .out_o    (out_stream)
-  );
+  if (WIDE) begin : g_wide
+    abt_xform_path #(
+        .in_t      (out_stream_t),
+        .CORE_WIDTH(OUT_CORE_W)
+    ) dut (
+        .clk_i    (clk),
+        .rst_ni   (rst_n),
+        .flush_i  (flush),
+        .in_i     (in_stream),
+        .inverse_i(in_inverse),
+        .flip_i   (in_flip),
+        .fine_i   (1'b0),
+        .out_o    (out_stream)
+    );
+  end else begin : g_stream
+    xf_stream_t narrow;
+
+    always_comb begin
+      narrow.valid   = in_stream.valid;
+      narrow.first   = in_stream.first;
+      narrow.last    = in_stream.last;
+      narrow.idx     = in_stream.idx;
+      narrow.data.re = XF_W'(in_stream.data.re);
+      narrow.data.im = XF_W'(in_stream.data.im);
+      narrow.exp     = in_stream.exp;
+      narrow.tag     = in_stream.tag;
+    end
+
+    abt_xform_path dut (
+        .clk_i    (clk),
+        .rst_ni   (rst_n),
+        .flush_i  (flush),
+        .in_i     (narrow),
+        .inverse_i(in_inverse),
+        .flip_i   (in_flip),
+        .fine_i   (1'b0),
+        .out_o    (out_stream)
+    );
+  end
 
   // JOBS
   typedef struct {
@@ -121,8 +156,8 @@ module tb_abt_xform_path;
       in_stream.first   <= (i == 0);
       in_stream.last    <= (i == NUM_SLOTS - 1);
       in_stream.idx     <= SLOT_W'(i);
-      in_stream.data.re <= XF_W'(job_list[j].in_re[i]);
-      in_stream.data.im <= XF_W'(job_list[j].in_im[i]);
+      in_stream.data.re <= OUT_SPEC_W'(job_list[j].in_re[i]);
+      in_stream.data.im <= OUT_SPEC_W'(job_list[j].in_im[i]);
       in_stream.exp     <= XF_EXP_W'(job_list[j].exp_in);
       in_stream.tag     <= job_list[j].tag;
       in_inverse        <= job_list[j].inverse;
