@@ -83,7 +83,8 @@ every pair made 129 to 163 symbol errors from the first DATA symbol in
 Path variants
 -------------
 
-Two parameters of ``abt_xform_path`` leave out logic that a path never uses.
+Two parameters of ``abt_xform_path`` leave out logic that a path never uses,
+and two set its widths.
 
 * The TX paths (``IN_ZERO_BITS`` of 6) take DAC codes placed six bits up in the
   stream word, so every word of the first butterfly's delay line and output
@@ -91,6 +92,11 @@ Two parameters of ``abt_xform_path`` leave out logic that a path never uses.
 * Path 12 (``INVERSE_ONLY``) runs inverse jobs only, so its direction is fixed
   from reset and the split, the forward buffer addressing and the output select
   are not built.
+
+* The output paths 4..7 take the filter bank's 18-bit output spectra
+  (``in_t`` of ``out_stream_t``) into a core of 20 bits (``CORE_WIDTH``). The
+  other ten paths take 16-bit streams into a 19-bit core. A restore stream on
+  an output path enters sign-extended.
 
 Assertions check the zero input bits of the TX paths and the direction of every
 job on both kinds of path.
@@ -105,7 +111,7 @@ Port              Dir   Function
 ``err_i``         in    error sample of each pair with ``err_valid_i``
 ``err_first_i``   in    sample 0 of an error block, with ``err_valid_i``
 ``err_epoch_i``   in    epoch of the receive block of the errors, with ``err_first_i``
-``out_spec_i``    in    output spectra from the filter bank, slot order
+``out_spec_i``    in    output spectra from the filter bank, slot order, 18-bit data
 ``con_i``         in    coefficient spectrum of the partition to constrain, slot order
 ``cap_i``         in    coefficient spectrum of a partition to capture, slot order
 ``cap_fft_i``     in    second partition to capture, on path 13, slot order
@@ -181,7 +187,24 @@ Arithmetic
 All rounding is half up, ``round(v / 2^s) = floor((v + 2^(s-1)) / 2^s)``, and
 all saturation is to the 16-bit range -32768..32767. Inside a path a component
 is 19 bits with 2 bits below the stream LSB, so a stream value ``d`` enters as
-``4d``.
+``4d``. The output paths take 18-bit input and their core words are 20 bits,
+with the same 2 fraction bits.
+
+An inverse job uses half of a core's range, because its input enters the merge
+without the factor 4. A merge result ``Z[k] = a (1 + u) + conj(b) (1 - u)``
+has a magnitude of at most ``|a| |1 + u| + |b| |1 - u|``, which is at most 4
+times the input limit per component, because ``|1 + u|^2 + |1 - u|^2 = 4``
+and ``|a|`` and ``|b|`` are at most the square root of 2 times that limit. A
+butterfly halves its sum, and a rotation keeps the magnitude, so no core word
+exceeds the merge bound by more than the roundings and the gain of the rounded
+twiddles (below 1 + 2^-14). A 16-bit input therefore stays below 2^17 in the
+19-bit core. An 18-bit input needs only one more core bit, provided that it
+stays inside +-(2^17 - 32), so the filter bank saturates its output to that
+range, and no core word can reach 2^19. The path wraps a core word without
+saturation. Worked per word from the magnitudes of its coefficients over the
+128 input components (roundings left out), the largest merge result inside
++-(2^17 - 32) is 523,840 and the largest word inside the core 447,179, at the
+first butterfly (``model_xform``, which fails if either reaches 2^19 - 64).
 
 **Forward input.** Point ``m`` of the input stream is ``z[m] = x[2m] + j
 x[2m+1]``. The core input is ``4 z[m]``.
@@ -222,7 +245,7 @@ decimation-in-frequency order. A butterfly on ``p`` and ``q`` gives
 
 The core output is ``DFT(input) / 64`` with these roundings. The pipeline
 emits it in bit-reversed order, and the pairing buffer is the only reordering.
-The buffer has 33 words of 38 bits. Every bin has a fixed address in each
+The buffer has 33 words of 38 bits (40 in the output paths). Every bin has a fixed address in each
 direction, chosen by the generator so that bins sharing an address are never
 live at the same time, even with a new job in every frame.
 The buffer is written in every cycle, so each of its words has a gated clock
@@ -254,9 +277,13 @@ The merge uses its conjugate. All twiddles are s1.14, 16 bits.
 
 **Fine output.** The output IFFTs (paths 4..7 fed by ``out_spec_i``) give
 ``sat(v.im) + j sat(v.re)`` instead, keeping the two fraction bits, with the
-exponent two lower. The echo estimate is far below the full scale of its
-spectrum, because the filter bank normalizes the spectrum's peak bin, so the
-fine output rarely comes near saturation. The restore FFTs (paths 4..11 while
+exponent two lower. The fine output stays a 16-bit stream on the wide paths. The echo estimate is far below the full scale of its
+spectrum, because the filter bank normalizes the spectrum's peak bin. With the
+18-bit output word the largest fine output over 400 blocks of the resolution
+case was 21,450 of 32,767, 3.7 dB under saturation, where the previous peak
+set every shift (filter bank note, Sudden peaks). The rate of saturated fine
+points over long runs, and the fine output in ECHO and NEXT, were not
+measured. The restore FFTs (paths 4..11 while
 ``ctl_i.restore_paths`` is high) keep the two fraction bits of the split in the
 same way. A stored record with a leading impulse has a flat spectrum 7 bits
 below its input, and with the plain output the restore step was the larger
@@ -439,7 +466,11 @@ size jumps up and down so that the normalization shifts and saturates, output
 IFFTs, constraints and captures on path 12, and then RESTORE with restore FFTs
 on paths 4..11 while output spectra and error blocks keep arriving and must be
 dropped. Its stimulus and
-expected blocks come from ``dv/unit/xform/xform_unit_vectors.py``. ``+RATE_2G5``
+expected blocks come from ``dv/unit/xform/xform_unit_vectors.py``. The output
+spectra carry the 18-bit word at four scales up to +-(2^17 - 32), and one
+block has every component at +-(2^17 - 32), so the output paths' input
+register, merge, 20-bit core and pairing buffer are checked at both ends of
+the filter bank's range. ``+RATE_2G5``
 runs the same blocks on the 2.5G time base. The estimate is checked in its fine
 format, with the error divided by 4 so that every port is measured in the LSB
 of a plain inverse output. Every fourth constraint job carries the spectrum of
@@ -470,9 +501,20 @@ All six pass in the simulator. The restore outputs are compared in the LSB of
 their fine format, four to a plain LSB, which gives the unit bench its larger
 worst errors (0.97, 0.94 and 0.99 LSB while the restore output was plain). The
 three unit bench tests also pass under Verilator 5.052 (``make coverage``).
-The path bench runs its jobs with ``fine_i`` low, so the fine forward output is
-checked in the unit bench only, and the path bench was last run under
-Verilator before the fine output was added. A copy of the RTL with the restore
+The path bench runs its jobs with ``fine_i`` low, so the fine forward output
+is checked in the unit bench only. With the 18-bit output spectra all six
+tests and ``xform_path_bittrue_s1`` gave the figures of the table in the
+simulator and under Verilator.
+``xform_path_wide_bittrue_s1`` runs the path bench on an output path
+(``tb_abt_xform_path_wide``, 18-bit input, 20-bit core) with a limit of 0 LSB
+against the reference model (``python3 dv/model/gen_xform_vectors.py
+--wide``). Its 18 jobs are six forward jobs of 16-bit streams, as a restore
+FFT sends them, and twelve inverse jobs with ``(-1)^k`` whose inputs reach
++-(2^17 - 32): the sign patterns that drive the largest merge word and the
+four largest core words, every component at either end, random corners,
+random values and small values. All 18 match bit for bit in the simulator
+and under Verilator, and a copy of the bench whose output path has a 19-bit
+core failed on the first pattern. A copy of the RTL with the restore
 output plain failed ``xform_unit_s1``.
 ``xform_path_bittrue_s1`` runs the path bench on the vectors of the reference
 model in ``dv/model`` with a limit of 0 LSB, and its 33 jobs match bit for bit.
@@ -488,10 +530,27 @@ Synthesized        Registers   Area (um^2)    Setup slack (ps)
 whole unit         78,556      40,809         217.3
 ================== =========== ============== ================
 
+The 20-bit cores of the output paths were measured with the synthesis step
+of ``make pnr-xform`` alone (the unit synthesized on its own, ``THREADS=2``,
+without the layout), on the commit before the change and on the change.
+
+================== =========== ============== ================
+Output path cores  Registers   Area (um^2)    Setup slack (ps)
+================== =========== ============== ================
+19 bits            78,694      40,669.3       126.0
+20 bits            79,670      41,277.6       161.8
+================== =========== ============== ================
+
+The wider cores add 608 um^2 (1.5 %) and 976 registers, against the 543
+um^2 that the study counted (``dv/model/fbank_wide_area.txt``). The worst
+path of the run with 20-bit cores is the general twiddle of an output path.
+
 Most of the registers hold data that the algorithm needs at this word width.
 The delay lines of the 14 cores hold the 63 words of a 64-point single-path
 delay feedback pipeline, less the seven zero bits of the TX paths' first line
-(31,724 bits), the pairing buffers 33 words each (17,252 bits), and the TX
+(31,724 bits with 19-bit cores, 32,228 with the four 20-bit ones), the
+pairing buffers 33 words each (17,252 bits, 17,516 with the 20-bit ones), and
+the TX
 window, error store and constraint taps 11,264 bits. The other 18,316 are
 pipeline registers of the cores, the split and merge stages and the per-path
 control.
