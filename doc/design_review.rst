@@ -77,6 +77,16 @@ could build in different ways, and R56 and R57 give the cases worked with no
 fault. The note was then changed for R52 to R55, and those rows say what the
 changed text fixes. No test was run for these rows.
 
+Rows R58 to R66 review, from the specification alone, the filter bank's
+18-bit output word at a margin of 3.25 bits and the 20-bit cores of the four
+output IFFT paths (filter bank note, Output exponent and Sudden peaks;
+transform unit note, Path variants and Arithmetic). R58 and R59 are faults in
+the evidence and the tests of the change, R60 to R63 are figures and
+statements that are wrong, missing or stale, and R64 to R66 give the cases
+worked with no fault. The bounds on the merge and core words were computed
+from the transform note's arithmetic alone, by a script that is not kept, and
+checked against ``numpy.fft``. No test was run for these rows.
+
 .. list-table::
    :header-rows: 1
    :widths: 5 35 8 32 20
@@ -995,3 +1005,179 @@ changed text fixes. No test was run for these rows.
        slicer SNR figures have not been measured again with the change.
      - ``canceller_resolution``; ``top_link_master_5g_s1`` and
        ``top_link_master_2g5_s1`` not run again on the change
+   * - R58
+     - Tone bursts at 3.25 bits. The level rule leaves ``floor(f + m) + 1 -
+       f`` bits of room over the level, ``f`` being the level's place in its
+       octave: 2.25 to 3.25 bits at a margin of 2.25 bits, and 3.25 to 4.25
+       bits at 3.25 bits. The worst place at 3.25 bits thus leaves the room
+       of the best place at 2.25 bits. The long runs sweep ``f`` (coefficients
+       scaled by 2^(i/8)), but the bursts are the 64 block phases of
+       ``tx_peak_study.py`` on the 100 m channel at one scale, so one ``f``.
+       There 2.25 bits saturated 4 (5G) and 8 (2.5G) phases with up to 18.6
+       and 41.4 ADC LSB rms of added error. If that ``f`` gave 2.25 bits a
+       room of ``r`` bits, those bursts fit at the worst ``f`` of 3.25 bits
+       only if they overshot by less than 2^(3.25 - r), which is 1 where ``r``
+       is 3.25. A link at another cable, AGC gain or echo level can sit
+       there. The changed note also drops the statement that closed R53 (the
+       rule is sized for scrambled levels, and a tone can still saturate a
+       block with or without quiet blocks before it). Bursts on the 10 m
+       channel, and a tone after random levels without quiet blocks (10 of
+       16 phases at 1.25 bits), were not run at 3.25 bits.
+     - medium
+     - Run the bursts with the coefficients scaled by 2^(i/8), i = 0 to 7, at
+       both rates and on both channels, and give the largest burst peak over
+       full scale beside the count. Keep the sentence on scrambled levels and
+       tones, with the tone growth that 3.25 bits admits at the worst ``f``.
+     - none yet; ``top_tx_peak_100m_5g_s1`` and ``top_tx_peak_100m_2g5_s1``
+       once the rule is built
+   * - R59
+     - No test named in the change reaches the bits that it adds. The path
+       bench and ``xform_path_bittrue_s1`` run a 19-bit path,
+       ``tb_abt_xform`` drives 16-bit output spectra, and the canceller
+       benches carry sums whose peaks stayed under 0.291 of full scale in
+       the long runs. An output path left at 19 bits in one delay line or
+       pairing-buffer word, or a 16-bit field left in ``out_stream_t``, can
+       pass every listed test. The saturation to +-(2^17 - 32) is new at
+       both ends. The filter bank note says that the update scenarios include
+       saturated blocks, which at a margin of 3.25 bits they may no longer
+       do, and no vector is said to reach either end.
+     - medium
+     - Run the unit bench, or the path bench with ``CORE_WIDTH`` 20 and the
+       18-bit input, on output spectra at the corners of +-(2^17 - 32), with
+       the sign patterns of R60, against ``numpy.fft`` and bit-true against
+       the model, in the simulator and under Verilator. Have
+       ``canceller_fbank_s1`` or the update vectors saturate a component at
+       each end, and fail the bench if none does.
+     - none yet
+   * - R60
+     - The transform note gives 386,624 as the largest word inside the core
+       for inputs at the corners of the 18-bit range. Worked from the note's
+       arithmetic, the first butterfly on core inputs 17 and 49 reaches
+       447,288 with bins 15, 17, 47 and 49 at the corners (447,179 inside
+       +-(2^17 - 32)). The largest merge word agrees (523,968, and 523,840
+       inside the saturation). A check built on the note's figure fails on a
+       legal input. The argument also bounds the merge per component and the
+       core by magnitude. A W8 or W64 rotation can raise a component by up to
+       the square root of 2 over the largest component at its input, so the
+       component bound alone leaves 4 x 2^17 x 1.41 possible. The bound holds
+       because the merge result's magnitude is at most ``|a| |1 + u| + |b|
+       |1 - u|``, which is 4 times the input limit, and the note does not
+       give that step. No core word reaches 2^19.
+     - low
+     - Give 447,288 and its node, and state the bound on the magnitude of the
+       merge result.
+     - the computation above, not kept; none in the test list
+   * - R61
+     - The change removes evidence that R52 to R54 and the known issue cite:
+       the rate of saturated blocks per margin from 1.0 to 1.5 bits, the
+       error that each added, the SILENT and TIMING probe figures, the other
+       rules weighed and the statement that the rule is sized for scrambled
+       TX. The new text still extrapolates from the removed table (the rate
+       divided by about 4 per eighth of a bit). ``fbank_output_saturation``
+       still gives the margin as 1.25 bits, cites the section Wider output
+       word, which is gone, and calls the word not built. For no saturated
+       block in 8,355,840 it gives "below 1.2e-7 per pair block or 0.75 a
+       second at 5G by count", but none observed bounds the rate only under
+       3.6e-7 (2.2 a second at 5G) at 95 %, as the removed table gave for
+       1.5 bits. The new text also makes 5.4 ADC LSB rms of added error the
+       freeze threshold of any pair. That figure came from one pair of
+       ``top_retrain_trained_100m_2g5_s2`` at 2.5G and that pair's jump
+       level.
+     - low
+     - Keep the rate table and the caveat, or cite where they now stand.
+       Give 5.4 ADC LSB rms as that run's figure. Rewrite
+       ``fbank_output_saturation`` for the built rule with the 95 % bound.
+     - none (text)
+   * - R62
+     - Fine output in blocks that ``s_peak`` sets. The 16-bit fine output
+       rests on the estimate lying far below the full scale of its spectrum.
+       Where ``s_peak`` sets the shift, the previous peak now leaves at 2^15
+       to 2^16 and the block may grow to 2^17 - 32 unsaturated. The fine
+       output is twice the normalized inverse in input LSB, so it saturates
+       at a time point of 16,384 input LSB. In 20,000 blocks of a white
+       Gaussian spectrum the largest kept time point was 0.116 of the
+       largest spectral component on average and at most 0.252. A block
+       that grows to 2^17 - 32 therefore saturated the fine output in 31 %
+       of them, where with the 16-bit word's limit of 2^15 none came near
+       it. ``s_peak`` sets the shift when the previous peak is 4.8 to 9.5
+       times the level (1.2 to 2.4 before), as in ECHO and NEXT while the
+       coefficients grow. The removed figure of 4,522 came from the level
+       sweep and bursts, where the level sets the shift. A saturated fine
+       point spoils one sample of ``r``, not the whole block.
+     - low
+     - Give the largest fine output over blocks whose shift ``s_peak`` sets
+       (ECHO and NEXT of a link run, the study with the level cleared), or
+       bound it, and say what a saturated fine point does to ``r``.
+     - none
+   * - R63
+     - Figures that disagree or are stale. The new table gives the
+       resolution case of ``canceller_resolution`` with the 16-bit word at
+       1.25 bits as 59.4 and 58.9 dB (lowest pair), and the Tests section
+       gives the same test's lowest pair as 59.8 and 59.2 dB "of make test",
+       with no word on what differs. That table, the output exponent of -1
+       to 0 and the estimate LSB of 1/4 to 1/2 ADC LSB are those of the
+       16-bit rule. "Synthesis gives the measured figures", but both notes'
+       Synthesis sections hold only the figures of aea4db1, and the transform
+       note's register count (31,724 delay-line bits, 17,252 pairing-buffer
+       bits) is for 19-bit cores. The design note (Dataflow) still passes
+       every spectral stream as ``xf_stream_t``. A cell of the new table
+       ("-10.55, 46.4") has no unit.
+     - low
+     - Measure ``canceller_resolution`` again and give one figure per case,
+       or say what the study's case differs in. Add the synthesis figures
+       when the RTL lands, name ``out_stream_t`` in the design note and add
+       the unit.
+     - none (text)
+   * - R64
+     - Merge, inner saturation, rounding into the canceller sum, forced-zero
+       block, reset, restart and rate change. The largest merge word is
+       523,840 inside +-(2^17 - 32) and 523,968 over the whole 18-bit range,
+       both under 2^19 (R60). The inner saturation is therefore margin, and
+       no 18-bit input can wrap a core word. ``floor((L + 416) / 128) - b -
+       16`` equals the old ``floor((L + 160) / 128) - b - 14``, and
+       ``s_peak`` is 2 lower, so on the same sums the shift never exceeds the
+       16-bit rule's and its output step is never coarser. The output
+       exponent stays in -7 to 9 and the fine exponent in -8 to 8, so the
+       canceller sum's shift of ``exp + 4`` and its 16-bit saturation are
+       unchanged. A 32-bit sum gives ``s_peak`` at most 15, under the clamp.
+       The forced block after reset sends zero data at shift 8 and enters
+       neither prediction. A restart does not reset the prediction, and the
+       rate changes only at a training start (R56). Nothing in the width
+       depends on the rate. The port and format tables (filter bank Ports
+       and Formats, transform unit Ports, Path variants and Arithmetic) agree
+       on 18-bit output spectra, 20-bit cores, 40-bit pairing words and a
+       16-bit fine output.
+     - none
+     - The specification answers them.
+     - ``canceller_fbank_s1``, ``model_bank`` once the model and RTL take the
+       rule; not run for this review
+   * - R65
+     - Shared paths and snapshot. In training and DATA paths 4..7 run only
+       output IFFTs. In RESTORE they run restore FFTs 0 to 3, and paths 8..11
+       run 4 to 7. A restore point enters sign-extended as ``4d`` with two
+       fraction bits, and with ``|d| < 2^15`` no word of a forward job
+       exceeds 1.42 x 2^17, under 2^18. The 19- and 20-bit cores thus give
+       the same words, and restore streams 0 to 3 are bit-identical to
+       streams 4 to 7. The sum limit still keeps the split output under
+       2^14. Captures (paths 12 and 13), the FFE tap FFT and the TX and
+       error FFTs keep 19-bit cores. The latency table is unchanged, so the
+       179-cycle turnaround of paths 4..7 at the pass and ``restore_abort``
+       hold if the wider core adds no register. The shift and the level are
+       not part of the snapshot, and a restore keeps the level (R56).
+     - none
+     - The specification answers them.
+     - ``canceller_snap_*``, ``canceller_restore_s1``, ``xform_unit_s1``
+       (restore column) on the built RTL; not run for this review
+   * - R66
+     - Resolution against the 50 dB requirement. The resolution case gives
+       60.6 and 59.6 dB against 59.4 and 58.9 dB. The lowest ceiling of the
+       level sweep stays at 57.7 dB, and its mean rises by 0.39 dB. The
+       shift never exceeds the 16-bit rule's (R64), so on the same sums the
+       ceiling falls only through a saturated fine output (R62). The link's
+       52.7 dB on the 100 m channel at 5G (R57) sits well under this
+       ceiling.
+     - none
+     - The specification answers it. The README's cancellation and slicer
+       SNR figures have not been measured with the change.
+     - ``canceller_resolution`` (to be measured again, R63);
+       ``top_link_master_5g_s1`` and ``top_link_master_2g5_s1`` not run
