@@ -85,7 +85,10 @@ the evidence and the tests of the change, R60 to R63 are figures and
 statements that are wrong, missing or stale, and R64 to R66 give the cases
 worked with no fault. The bounds on the merge and core words were computed
 from the transform note's arithmetic alone, by a script that is not kept, and
-checked against ``numpy.fft``. No test was run for these rows.
+checked against ``numpy.fft``. No test was run for these rows. The notes, the
+model and the benches were then changed for R58 to R63. R58 to R61 and R63
+are fixed, and R62 is open. The rows give the figures that the changed notes
+report, and the tests they name were not run for this review.
 
 .. list-table::
    :header-rows: 1
@@ -1024,12 +1027,18 @@ checked against ``numpy.fft``. No test was run for these rows.
        channel, and a tone after random levels without quiet blocks (10 of
        16 phases at 1.25 bits), were not run at 3.25 bits.
      - medium
-     - Run the bursts with the coefficients scaled by 2^(i/8), i = 0 to 7, at
-       both rates and on both channels, and give the largest burst peak over
-       full scale beside the count. Keep the sentence on scrambled levels and
-       tones, with the tone growth that 3.25 bits admits at the worst ``f``.
-     - none yet; ``top_tx_peak_100m_5g_s1`` and ``top_tx_peak_100m_2g5_s1``
-       once the rule is built
+     - Fixed in the text. The bursts were run with the coefficients scaled
+       by 2^(i/8), i = 0 to 7, at both rates on both channels. No phase
+       saturated, but the largest burst block came to 0.999 (5G) and 0.998
+       (2.5G) of full scale on the 10 m channel at the worst place, and the
+       filter bank note and ``fbank_output_saturation`` now say that such a
+       tone on a short cable has almost no headroom. The sentence on
+       scrambled levels and tones is back. The tone after random levels
+       without quiet blocks was not run at 3.25 bits.
+     - ``python3 dv/model/fbank_wide_study.py --burst-scales``;
+       ``top_tx_peak_100m_5g_s1`` passes, and ``top_tx_peak_100m_2g5_s1``
+       no longer saturates or freezes but fails its later window (known
+       issues); not run for this review
    * - R59
      - No test named in the change reaches the bits that it adds. The path
        bench and ``xform_path_bittrue_s1`` run a 19-bit path,
@@ -1042,13 +1051,16 @@ checked against ``numpy.fft``. No test was run for these rows.
        saturated blocks, which at a margin of 3.25 bits they may no longer
        do, and no vector is said to reach either end.
      - medium
-     - Run the unit bench, or the path bench with ``CORE_WIDTH`` 20 and the
-       18-bit input, on output spectra at the corners of +-(2^17 - 32), with
-       the sign patterns of R60, against ``numpy.fft`` and bit-true against
-       the model, in the simulator and under Verilator. Have
-       ``canceller_fbank_s1`` or the update vectors saturate a component at
-       each end, and fail the bench if none does.
-     - none yet
+     - Fixed. The unit bench drives the output spectra at four scales up to
+       +-(2^17 - 32) and one block with every component at that limit,
+       against ``numpy.fft``, in the simulator and under Verilator. The
+       canceller vectors reach both ends of the saturation in every
+       scenario, and their generator fails if one does not. No 20-bit path
+       is checked bit-true with a limit of 0, and the sign patterns of R60
+       are worked in the model's bound only, not driven through the RTL.
+     - ``xform_unit_s1``, ``xform_unit_s2``, ``xform_unit_2g5_s3``,
+       ``canceller_fbank_s1`` and the update scenarios; not run for this
+       review
    * - R60
      - The transform note gives 386,624 as the largest word inside the core
        for inputs at the corners of the 18-bit range. Worked from the note's
@@ -1064,9 +1076,12 @@ checked against ``numpy.fft``. No test was run for these rows.
        |1 - u|``, which is 4 times the input limit, and the note does not
        give that step. No core word reaches 2^19.
      - low
-     - Give 447,288 and its node, and state the bound on the magnitude of the
-       merge result.
-     - the computation above, not kept; none in the test list
+     - Fixed in the text. The transform note (Arithmetic) bounds the merge
+       result's magnitude by ``|a| |1 + u| + |b| |1 - u|`` and gives 523,840
+       and 447,179 (first butterfly) inside +-(2^17 - 32), the figures of
+       the computation above.
+     - ``model_xform``, which works the bound per word and fails at
+       2^19 - 64; not run for this review
    * - R61
      - The change removes evidence that R52 to R54 and the known issue cite:
        the rate of saturated blocks per margin from 1.0 to 1.5 bits, the
@@ -1084,9 +1099,12 @@ checked against ``numpy.fft``. No test was run for these rows.
        ``top_retrain_trained_100m_2g5_s2`` at 2.5G and that pair's jump
        level.
      - low
-     - Keep the rate table and the caveat, or cite where they now stand.
-       Give 5.4 ADC LSB rms as that run's figure. Rewrite
-       ``fbank_output_saturation`` for the built rule with the 95 % bound.
+     - Fixed in the text. The rate table with the 95 % bound (below 3.6e-7
+       per pair block, 2.2 a second at 5G) and the caveat are back in the
+       filter bank note (Sudden peaks), 5.4 ADC LSB rms is given as the
+       figure of that pair in that run, and ``fbank_output_saturation`` is
+       written for the built word. The SILENT and TIMING probe figures stay
+       in R54 only.
      - none (text)
    * - R62
      - Fine output in blocks that ``s_peak`` sets. The 16-bit fine output
@@ -1105,10 +1123,17 @@ checked against ``numpy.fft``. No test was run for these rows.
        sweep and bursts, where the level sets the shift. A saturated fine
        point spoils one sample of ``r``, not the whole block.
      - low
-     - Give the largest fine output over blocks whose shift ``s_peak`` sets
-       (ECHO and NEXT of a link run, the study with the level cleared), or
-       bound it, and say what a saturated fine point does to ``r``.
-     - none
+     - Open. The filter bank note now gives the largest fine output over
+       400 blocks of the resolution case on both channels and rates, 21,450
+       of 32,767 with ``s_peak`` setting every shift and 21,062 with the
+       level, and says that a saturated point spoils one sample of ``r``.
+       That is 3.8 dB of headroom within 400 blocks in normal operation,
+       while the transform unit note (Fine output) still says that the fine
+       output rarely comes near saturation. The rate of saturated fine
+       points over long runs, and the ECHO and NEXT of a link, are not
+       given.
+     - ``python3 dv/model/fbank_wide_study.py --fine`` (400 blocks); no
+       long run
    * - R63
      - Figures that disagree or are stale. The new table gives the
        resolution case of ``canceller_resolution`` with the 16-bit word at
@@ -1123,11 +1148,15 @@ checked against ``numpy.fft``. No test was run for these rows.
        every spectral stream as ``xf_stream_t``. A cell of the new table
        ("-10.55, 46.4") has no unit.
      - low
-     - Measure ``canceller_resolution`` again and give one figure per case,
-       or say what the study's case differs in. Add the synthesis figures
-       when the RTL lands, name ``out_stream_t`` in the design note and add
-       the unit.
-     - none (text)
+     - Fixed in the text. ``canceller_resolution`` was run on the change
+       (output exponent -1, lowest pair 60.6 dB at 5G and 59.5 dB at 2.5G),
+       and the study's case is given as 24 blocks against the test's 120.
+       Both notes give the synthesis of the unit alone before and after the
+       change (the transform unit 40,669 to 41,278 um^2), the transform
+       note gives the register counts of the 20-bit cores, the design note
+       names ``out_stream_t``, and the cell has its unit.
+     - ``canceller_resolution``, the synthesis step of ``make pnr-xform``
+       and ``make pnr-fbank``; not run for this review
    * - R64
      - Merge, inner saturation, rounding into the canceller sum, forced-zero
        block, reset, restart and rate change. The largest merge word is
@@ -1149,8 +1178,8 @@ checked against ``numpy.fft``. No test was run for these rows.
        16-bit fine output.
      - none
      - The specification answers them.
-     - ``canceller_fbank_s1``, ``model_bank`` once the model and RTL take the
-       rule; not run for this review
+     - ``canceller_fbank_s1``, ``canceller_reset_s1``, ``model_bank``; not
+       run for this review
    * - R65
      - Shared paths and snapshot. In training and DATA paths 4..7 run only
        output IFFTs. In RESTORE they run restore FFTs 0 to 3, and paths 8..11
@@ -1167,7 +1196,7 @@ checked against ``numpy.fft``. No test was run for these rows.
      - none
      - The specification answers them.
      - ``canceller_snap_*``, ``canceller_restore_s1``, ``xform_unit_s1``
-       (restore column) on the built RTL; not run for this review
+       (restore column); not run for this review
    * - R66
      - Resolution against the 50 dB requirement. The resolution case gives
        60.6 and 59.6 dB against 59.4 and 58.9 dB. The lowest ceiling of the
@@ -1179,5 +1208,6 @@ checked against ``numpy.fft``. No test was run for these rows.
      - none
      - The specification answers it. The README's cancellation and slicer
        SNR figures have not been measured with the change.
-     - ``canceller_resolution`` (to be measured again, R63);
-       ``top_link_master_5g_s1`` and ``top_link_master_2g5_s1`` not run
+     - ``canceller_resolution`` (R63); ``top_link_master_5g_s1`` and
+       ``top_link_master_2g5_s1``, whose figures in the README are not yet
+       those of the change; not run for this review
