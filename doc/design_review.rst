@@ -86,9 +86,9 @@ statements that are wrong, missing or stale, and R64 to R66 give the cases
 worked with no fault. The bounds on the merge and core words were computed
 from the transform note's arithmetic alone, by a script that is not kept, and
 checked against ``numpy.fft``. No test was run for these rows. The notes, the
-model and the benches were then changed for R58 to R63. R58 to R61 and R63
-are fixed, and R62 is open. The rows give the figures that the changed notes
-report, and the tests they name were not run for this review.
+model and the benches were then changed for R58 to R63, and all six are fixed.
+The rows give the figures that the changed notes report, and the tests they
+name were not run for this review.
 
 .. list-table::
    :header-rows: 1
@@ -1123,15 +1123,14 @@ report, and the tests they name were not run for this review.
        sweep and bursts, where the level sets the shift. A saturated fine
        point spoils one sample of ``r``, not the whole block.
      - low
-     - Open. The filter bank note now gives the largest fine output over
-       400 blocks of the resolution case on both channels and rates, 21,450
-       of 32,767 with ``s_peak`` setting every shift and 21,062 with the
-       level, and says that a saturated point spoils one sample of ``r``.
-       That is 3.8 dB of headroom within 400 blocks in normal operation,
-       while the transform unit note (Fine output) still says that the fine
-       output rarely comes near saturation. The rate of saturated fine
-       points over long runs, and the ECHO and NEXT of a link, are not
-       given.
+     - Fixed in the text. The filter bank note gives the largest fine output
+       over 400 blocks of the resolution case on both channels and rates,
+       21,450 of 32,767 with ``s_peak`` setting every shift and 21,062 with
+       the level, and says that a saturated point spoils one sample of
+       ``r``. The transform unit note (Fine output) gives that headroom
+       (3.7 dB) where it said that the fine output rarely comes near
+       saturation, and says that the rate of saturated fine points over long
+       runs and the fine output in ECHO and NEXT were not measured.
      - ``python3 dv/model/fbank_wide_study.py --fine`` (400 blocks); no
        long run
    * - R63
