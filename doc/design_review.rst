@@ -77,13 +77,18 @@ could build in different ways, and R56 and R57 give the cases worked with no
 fault. The note was then changed for R52 to R55, and those rows say what the
 changed text fixes. No test was run for these rows.
 
-Rows R58 to R66 review, from the specification alone, the 18-bit output word
-of the filter bank at a margin of 3.25 bits into 20-bit cores of the output
-IFFTs (filter bank note, Formats, Output exponent and Sudden peaks; transform
-unit note, Path variants and Arithmetic). R58 and R59 ask for evidence that
-the change did not give, R60 to R63 are faults and gaps in the text, and R64
-to R66 give the cases worked with no fault. The notes, the model and the
-benches were then changed for R58 to R63, and those rows say what was run.
+Rows R58 to R66 review, from the specification alone, the filter bank's
+18-bit output word at a margin of 3.25 bits and the 20-bit cores of the four
+output IFFT paths (filter bank note, Output exponent and Sudden peaks;
+transform unit note, Path variants and Arithmetic). R58 and R59 are faults in
+the evidence and the tests of the change, R60 to R63 are figures and
+statements that are wrong, missing or stale, and R64 to R66 give the cases
+worked with no fault. The bounds on the merge and core words were computed
+from the transform note's arithmetic alone, by a script that is not kept, and
+checked against ``numpy.fft``. No test was run for these rows. The notes, the
+model and the benches were then changed for R58 to R63, and all six are fixed.
+The rows give the figures that the changed notes report, and the tests they
+name were not run for this review.
 
 .. list-table::
    :header-rows: 1
@@ -1006,127 +1011,202 @@ benches were then changed for R58 to R63, and those rows say what was run.
    * - R58
      - Tone bursts at 3.25 bits. The level rule leaves ``floor(f + m) + 1 -
        f`` bits of room over the level, ``f`` being the level's place in its
-       octave, so 3.25 to 4.25 bits at 3.25 bits. The bursts of the study are
-       the 64 block phases of ``tx_peak_study.py`` on the 100 m channel at one
-       scale, so at one ``f``, where 2.25 bits still saturated 4 (5G) and 8
-       (2.5G) phases. Bursts on the 10 m channel, and at other places of the
-       level in its octave, were not run, and the note dropped the statement
-       that a tone can still saturate a block.
+       octave: 2.25 to 3.25 bits at a margin of 2.25 bits, and 3.25 to 4.25
+       bits at 3.25 bits. The worst place at 3.25 bits thus leaves the room
+       of the best place at 2.25 bits. The long runs sweep ``f`` (coefficients
+       scaled by 2^(i/8)), but the bursts are the 64 block phases of
+       ``tx_peak_study.py`` on the 100 m channel at one scale, so one ``f``.
+       There 2.25 bits saturated 4 (5G) and 8 (2.5G) phases with up to 18.6
+       and 41.4 ADC LSB rms of added error. If that ``f`` gave 2.25 bits a
+       room of ``r`` bits, those bursts fit at the worst ``f`` of 3.25 bits
+       only if they overshot by less than 2^(3.25 - r), which is 1 where ``r``
+       is 3.25. A link at another cable, AGC gain or echo level can sit
+       there. The changed note also drops the statement that closed R53 (the
+       rule is sized for scrambled levels, and a tone can still saturate a
+       block with or without quiet blocks before it). Bursts on the 10 m
+       channel, and a tone after random levels without quiet blocks (10 of
+       16 phases at 1.25 bits), were not run at 3.25 bits.
      - medium
-     - Run the bursts with the coefficients scaled by 2^(i/8), i = 0 to 7, at
-       both rates and on both channels, and give the largest burst peak over
-       full scale. Keep the sentence on scrambled levels and tones.
-     - ``python3 dv/model/fbank_wide_study.py --burst-scales``
-       (``dv/model/fbank_wide_bursts.txt``): with the 18-bit word at 3.25
-       bits no phase saturated at any scale, channel or rate, and the
-       largest burst block came to 0.91 and 0.90 of full scale on the 100 m
-       channel and to 0.999 and 0.998 on the 10 m channel (5G, 2.5G), where
-       the 16-bit word at 1.25 bits saturated 33 to 64 phases in every case.
-       The sentence on tones is back in the filter bank note. The tone after
-       random levels without quiet blocks was not run at 3.25 bits.
+     - Fixed in the text. The bursts were run with the coefficients scaled
+       by 2^(i/8), i = 0 to 7, at both rates on both channels. No phase
+       saturated, but the largest burst block came to 0.999 (5G) and 0.998
+       (2.5G) of full scale on the 10 m channel at the worst place, and the
+       filter bank note and ``fbank_output_saturation`` now say that such a
+       tone on a short cable has almost no headroom. The sentence on
+       scrambled levels and tones is back. The tone after random levels
+       without quiet blocks was not run at 3.25 bits.
+     - ``python3 dv/model/fbank_wide_study.py --burst-scales``;
        ``top_tx_peak_100m_5g_s1`` passes, and ``top_tx_peak_100m_2g5_s1``
-       no longer saturates but fails its later window (known issues).
+       no longer saturates or freezes but fails its later window (known
+       issues); not run for this review
    * - R59
      - No test named in the change reaches the bits that it adds. The path
-       bench runs a 19-bit path, ``tb_abt_xform`` drove 16-bit output
-       spectra, and no vector is said to reach either end of the saturation
-       to +-(2^17 - 32).
+       bench and ``xform_path_bittrue_s1`` run a 19-bit path,
+       ``tb_abt_xform`` drives 16-bit output spectra, and the canceller
+       benches carry sums whose peaks stayed under 0.291 of full scale in
+       the long runs. An output path left at 19 bits in one delay line or
+       pairing-buffer word, or a 16-bit field left in ``out_stream_t``, can
+       pass every listed test. The saturation to +-(2^17 - 32) is new at
+       both ends. The filter bank note says that the update scenarios include
+       saturated blocks, which at a margin of 3.25 bits they may no longer
+       do, and no vector is said to reach either end.
      - medium
-     - Drive the output paths with 18-bit spectra at the corners of
-       +-(2^17 - 32), and have the canceller vectors saturate at each end.
-     - ``xform_unit_s1``, ``xform_unit_s2`` and ``xform_unit_2g5_s3`` now
-       drive the output spectra at four scales up to +-(2^17 - 32) and one
-       block with every component at +-(2^17 - 32), against ``numpy.fft``.
-       The canceller vectors reach both ends in every scenario, and
-       ``dv/unit/canceller/gen_vectors.py`` fails if one does not, so
-       ``canceller_fbank_s1`` and the update, reset, restore and 2.5G
-       scenarios check the saturation bit for bit.
-       ``xform_path_wide_bittrue_s1`` checks an output path bit for bit
-       against the model on the sign patterns of the largest merge and core
-       words at +-(2^17 - 32), in the simulator and under Verilator.
+     - Fixed. The unit bench drives the output spectra at four scales up to
+       +-(2^17 - 32) and one block with every component at that limit,
+       against ``numpy.fft``, in the simulator and under Verilator. The
+       canceller vectors reach both ends of the saturation in every
+       scenario, and their generator fails if one does not. No 20-bit path
+       is checked bit-true with a limit of 0, and the sign patterns of R60
+       are worked in the model's bound only, not driven through the RTL.
+     - ``xform_unit_s1``, ``xform_unit_s2``, ``xform_unit_2g5_s3``,
+       ``canceller_fbank_s1`` and the update scenarios; not run for this
+       review
    * - R60
-     - The transform note gave 386,624 as the largest core word at the
-       corners of the 18-bit range. Worked per node, the first butterfly
-       reaches 447,179 inside +-(2^17 - 32). The component bound alone does
-       not hold through a W8 or W64 rotation, and the note did not give the
-       bound on the merge result's magnitude.
+     - The transform note gives 386,624 as the largest word inside the core
+       for inputs at the corners of the 18-bit range. Worked from the note's
+       arithmetic, the first butterfly on core inputs 17 and 49 reaches
+       447,288 with bins 15, 17, 47 and 49 at the corners (447,179 inside
+       +-(2^17 - 32)). The largest merge word agrees (523,968, and 523,840
+       inside the saturation). A check built on the note's figure fails on a
+       legal input. The argument also bounds the merge per component and the
+       core by magnitude. A W8 or W64 rotation can raise a component by up to
+       the square root of 2 over the largest component at its input, so the
+       component bound alone leaves 4 x 2^17 x 1.41 possible. The bound holds
+       because the merge result's magnitude is at most ``|a| |1 + u| + |b|
+       |1 - u|``, which is 4 times the input limit, and the note does not
+       give that step. No core word reaches 2^19.
      - low
-     - Fixed in the text. The transform note (Arithmetic) now bounds the
-       merge result's magnitude by ``|a| |1 + u| + |b| |1 - u|``, at most 4
-       times the input limit, and gives 523,840 and 447,179 (first
-       butterfly) from the coefficient magnitudes of each word.
-     - ``model_xform`` (``test_output_path_core_range``, which works the
-       bound per word from the model and fails at 2^19 - 64)
+     - Fixed in the text. The transform note (Arithmetic) bounds the merge
+       result's magnitude by ``|a| |1 + u| + |b| |1 - u|`` and gives 523,840
+       and 447,179 (first butterfly) inside +-(2^17 - 32), the figures of
+       the computation above.
+     - ``model_xform``, which works the bound per word and fails at
+       2^19 - 64; not run for this review
    * - R61
-     - The change removed the rate of saturated blocks per margin, the added
-       error, the statement that the rule is sized for scrambled TX, and
-       the 95 % bound. ``fbank_output_saturation`` still gave the margin as
-       1.25 bits and the word as not built, and the note made 5.4 ADC LSB
-       rms the freeze threshold of any pair.
+     - The change removes evidence that R52 to R54 and the known issue cite:
+       the rate of saturated blocks per margin from 1.0 to 1.5 bits, the
+       error that each added, the SILENT and TIMING probe figures, the other
+       rules weighed and the statement that the rule is sized for scrambled
+       TX. The new text still extrapolates from the removed table (the rate
+       divided by about 4 per eighth of a bit). ``fbank_output_saturation``
+       still gives the margin as 1.25 bits, cites the section Wider output
+       word, which is gone, and calls the word not built. For no saturated
+       block in 8,355,840 it gives "below 1.2e-7 per pair block or 0.75 a
+       second at 5G by count", but none observed bounds the rate only under
+       3.6e-7 (2.2 a second at 5G) at 95 %, as the removed table gave for
+       1.5 bits. The new text also makes 5.4 ADC LSB rms of added error the
+       freeze threshold of any pair. That figure came from one pair of
+       ``top_retrain_trained_100m_2g5_s2`` at 2.5G and that pair's jump
+       level.
      - low
-     - Fixed in the text. The rate table, the 95 % bound (below 3.6e-7 per
-       pair block, 2.2 a second at 5G, for none in 8,355,840) and the
-       sentence on tones are back in the filter bank note (Sudden peaks),
-       5.4 ADC LSB rms is given as the figure of that pair in that run, and
-       the known issue is rewritten for the built word.
-     - ``python3 dv/model/fbank_exp_study.py --rates 524288`` (figures of
-       the study, not run again)
+     - Fixed in the text. The rate table with the 95 % bound (below 3.6e-7
+       per pair block, 2.2 a second at 5G) and the caveat are back in the
+       filter bank note (Sudden peaks), 5.4 ADC LSB rms is given as the
+       figure of that pair in that run, and ``fbank_output_saturation`` is
+       written for the built word. The SILENT and TIMING probe figures stay
+       in R54 only.
+     - none (text)
    * - R62
-     - Where ``s_peak`` sets the shift, the block before may leave at up to
-       half the 18-bit word, and the 16-bit fine output of the output IFFT
-       comes closer to saturation than with the 16-bit word.
+     - Fine output in blocks that ``s_peak`` sets. The 16-bit fine output
+       rests on the estimate lying far below the full scale of its spectrum.
+       Where ``s_peak`` sets the shift, the previous peak now leaves at 2^15
+       to 2^16 and the block may grow to 2^17 - 32 unsaturated. The fine
+       output is twice the normalized inverse in input LSB, so it saturates
+       at a time point of 16,384 input LSB. In 20,000 blocks of a white
+       Gaussian spectrum the largest kept time point was 0.116 of the
+       largest spectral component on average and at most 0.252. A block
+       that grows to 2^17 - 32 therefore saturated the fine output in 31 %
+       of them, where with the 16-bit word's limit of 2^15 none came near
+       it. ``s_peak`` sets the shift when the previous peak is 4.8 to 9.5
+       times the level (1.2 to 2.4 before), as in ECHO and NEXT while the
+       coefficients grow. The removed figure of 4,522 came from the level
+       sweep and bursts, where the level sets the shift. A saturated fine
+       point spoils one sample of ``r``, not the whole block.
      - low
-     - Fixed in the text. Over 400 blocks of the resolution case on both
-       channels and rates the largest fine output was 21,450 of 32,767 with
-       the level left out, so that ``s_peak`` sets every shift, and 21,062
-       with the level (filter bank note, Sudden peaks), and the transform
-       note (Fine output) gives that headroom in place of "rarely". A rate
-       of saturated fine points over long runs and the fine output in ECHO
-       and NEXT were not measured.
-     - ``python3 dv/model/fbank_wide_study.py --fine``
-       (``dv/model/fbank_wide_fine.txt``)
+     - Fixed in the text. The filter bank note gives the largest fine output
+       over 400 blocks of the resolution case on both channels and rates,
+       21,450 of 32,767 with ``s_peak`` setting every shift and 21,062 with
+       the level, and says that a saturated point spoils one sample of
+       ``r``. The transform unit note (Fine output) gives that headroom
+       (3.7 dB) where it said that the fine output rarely comes near
+       saturation, and says that the rate of saturated fine points over long
+       runs and the fine output in ECHO and NEXT were not measured.
+     - ``python3 dv/model/fbank_wide_study.py --fine`` (400 blocks); no
+       long run
    * - R63
-     - Stale or disagreeing figures: the resolution case of the study
-       against the Tests table of the filter bank note, the output exponent
-       and estimate LSB of the 16-bit rule, no synthesis figures, the
-       register count of 19-bit cores, ``xf_stream_t`` for every spectral
-       stream in the design note, and a table cell without a unit.
+     - Figures that disagree or are stale. The new table gives the
+       resolution case of ``canceller_resolution`` with the 16-bit word at
+       1.25 bits as 59.4 and 58.9 dB (lowest pair), and the Tests section
+       gives the same test's lowest pair as 59.8 and 59.2 dB "of make test",
+       with no word on what differs. That table, the output exponent of -1
+       to 0 and the estimate LSB of 1/4 to 1/2 ADC LSB are those of the
+       16-bit rule. "Synthesis gives the measured figures", but both notes'
+       Synthesis sections hold only the figures of aea4db1, and the transform
+       note's register count (31,724 delay-line bits, 17,252 pairing-buffer
+       bits) is for 19-bit cores. The design note (Dataflow) still passes
+       every spectral stream as ``xf_stream_t``. A cell of the new table
+       ("-10.55, 46.4") has no unit.
      - low
      - Fixed in the text. ``canceller_resolution`` was run on the change
-       (output exponent -1, lowest pair 60.6 and 59.5 dB), and the study's
-       case is given as 24 blocks against the test's 120. Both notes give
-       the synthesis figures of the units alone before and after the change,
-       the transform note the register counts of the 20-bit cores, and the
-       design note names ``out_stream_t``.
-     - ``canceller_resolution``; the synthesis step of ``make pnr-fbank``
-       and ``make pnr-xform``
+       (output exponent -1, lowest pair 60.6 dB at 5G and 59.5 dB at 2.5G),
+       and the study's case is given as 24 blocks against the test's 120.
+       Both notes give the synthesis of the unit alone before and after the
+       change (the transform unit 40,669 to 41,278 um^2), the transform
+       note gives the register counts of the 20-bit cores, the design note
+       names ``out_stream_t``, and the cell has its unit.
+     - ``canceller_resolution``, the synthesis step of ``make pnr-xform``
+       and ``make pnr-fbank``; not run for this review
    * - R64
      - Merge, inner saturation, rounding into the canceller sum, forced-zero
        block, reset, restart and rate change. The largest merge word is
-       523,840 inside +-(2^17 - 32), under 2^19, so the inner saturation is
-       margin. ``floor((L + 416) / 128) - b - 16`` equals the 16-bit rule's
-       ``floor((L + 160) / 128) - b - 14``, and ``s_peak`` is 2 lower, so on
-       the same sums the shift never exceeds the 16-bit rule's. The output
-       exponent stays in -7 to 9, the canceller sum is unchanged, and the
-       forced block, reset and restart behave as before.
+       523,840 inside +-(2^17 - 32) and 523,968 over the whole 18-bit range,
+       both under 2^19 (R60). The inner saturation is therefore margin, and
+       no 18-bit input can wrap a core word. ``floor((L + 416) / 128) - b -
+       16`` equals the old ``floor((L + 160) / 128) - b - 14``, and
+       ``s_peak`` is 2 lower, so on the same sums the shift never exceeds the
+       16-bit rule's and its output step is never coarser. The output
+       exponent stays in -7 to 9 and the fine exponent in -8 to 8, so the
+       canceller sum's shift of ``exp + 4`` and its 16-bit saturation are
+       unchanged. A 32-bit sum gives ``s_peak`` at most 15, under the clamp.
+       The forced block after reset sends zero data at shift 8 and enters
+       neither prediction. A restart does not reset the prediction, and the
+       rate changes only at a training start (R56). Nothing in the width
+       depends on the rate. The port and format tables (filter bank Ports
+       and Formats, transform unit Ports, Path variants and Arithmetic) agree
+       on 18-bit output spectra, 20-bit cores, 40-bit pairing words and a
+       16-bit fine output.
      - none
      - The specification answers them.
-     - ``canceller_fbank_s1``, ``canceller_reset_s1``, ``model_bank``
+     - ``canceller_fbank_s1``, ``canceller_reset_s1``, ``model_bank``; not
+       run for this review
    * - R65
-     - Shared paths and snapshot. In RESTORE paths 4..7 run restore FFTs on
-       16-bit streams sign-extended into the 20-bit core, whose words stay
-       under 2^18, so the 19- and 20-bit cores give the same words. The
-       captures, the FFE tap FFT and the TX and error FFTs keep 19-bit
-       cores, and the latency is unchanged.
+     - Shared paths and snapshot. In training and DATA paths 4..7 run only
+       output IFFTs. In RESTORE they run restore FFTs 0 to 3, and paths 8..11
+       run 4 to 7. A restore point enters sign-extended as ``4d`` with two
+       fraction bits, and with ``|d| < 2^15`` no word of a forward job
+       exceeds 1.42 x 2^17, under 2^18. The 19- and 20-bit cores thus give
+       the same words, and restore streams 0 to 3 are bit-identical to
+       streams 4 to 7. The sum limit still keeps the split output under
+       2^14. Captures (paths 12 and 13), the FFE tap FFT and the TX and
+       error FFTs keep 19-bit cores. The latency table is unchanged, so the
+       179-cycle turnaround of paths 4..7 at the pass and ``restore_abort``
+       hold if the wider core adds no register. The shift and the level are
+       not part of the snapshot, and a restore keeps the level (R56).
      - none
      - The specification answers them.
-     - ``canceller_restore_s1``, ``canceller_snap_*``, ``xform_unit_s1``
-       (restore column)
+     - ``canceller_snap_*``, ``canceller_restore_s1``, ``xform_unit_s1``
+       (restore column); not run for this review
    * - R66
      - Resolution against the 50 dB requirement. The resolution case gives
-       60.6 and 59.6 dB against 59.4 and 58.9 dB, and the lowest ceiling of
-       the level sweep stays at 57.7 dB.
+       60.6 and 59.6 dB against 59.4 and 58.9 dB. The lowest ceiling of the
+       level sweep stays at 57.7 dB, and its mean rises by 0.39 dB. The
+       shift never exceeds the 16-bit rule's (R64), so on the same sums the
+       ceiling falls only through a saturated fine output (R62). The link's
+       52.7 dB on the 100 m channel at 5G (R57) sits well under this
+       ceiling.
      - none
-     - The specification answers it.
-     - ``canceller_resolution``; the top-level link tests named in the
-       known issue fbank_output_saturation
+     - The specification answers it. The README's cancellation and slicer
+       SNR figures have not been measured with the change.
+     - ``canceller_resolution`` (R63); ``top_link_master_5g_s1`` and
+       ``top_link_master_2g5_s1``, whose figures in the README are not yet
+       those of the change; not run for this review
