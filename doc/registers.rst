@@ -481,10 +481,10 @@ of the recovery (Sequencer, Gear schedules).
      - 32
    * - 0x0048
      - ``GEAR_FFE``
-     - 0x2814_3D8B
+     - 0x2814_398B
      - 11
      - 12
-     - 15
+     - 14
      - 20
      - 40
    * - 0x004C
@@ -541,17 +541,20 @@ on it. We chose each one as follows.
 * ``GEAR_FFE`` and ``GEAR_DFE`` run 2^-11 for 320 blocks, then 2^-12. A first
   gear of 2^-10 left pairs of the 100 m channel unconverged (Receive
   equalizer, Start-up).
-* The FFE tracks in DATA at 2^-15. At 2^-13 the gradient noise made its taps
+* The FFE tracks in DATA at 2^-14. At 2^-13 the gradient noise made its taps
   wander, and the slow changes of the error power that followed lifted the
   scatter of pair 1's short-term MSE over its long-term MSE on the 100 m link
   at 5G to a deviation of 0x00BF to 0x00D5, so one or two block ends in
-  200,000 DATA symbols passed the capture margin on seeds 1, 2 and 4. At
-  2^-15 that deviation is 0x0092 to 0x009A, the short-term average's own
-  scatter, the highest rise 0x0212 to 0x0250 on seeds 1 to 4, and the slicer
-  SNR of every pair 0.4 to 0.6 dB higher (``top_link_master_5g_long_s1`` in
-  ``make test``, seeds 2 and 3 in ``make regress``, seed 4 run by hand).
-  2^-16 gained nothing more. The DFE's tracking step was left at 2^-13 and not
-  measured again.
+  200,000 DATA symbols passed the capture margin on seeds 1, 2 and 4
+  (``top_link_master_5g_long``). At 2^-15 that deviation fell to 0x0092 to
+  0x009A, the short-term average's own scatter, and the slicer SNR of every
+  pair rose 0.4 to 0.6 dB, but a slave at +100 ppm (``top_link_slave_p100``,
+  seed 4) lost pair 0 in DATA, whose FFE could no longer follow the sampling
+  phase. At 2^-14, with the 16-bit output word of the filter bank, seeds 1 to
+  4 of the long run kept every block end healthy and 23 of the 24 slave draws
+  of ``make regress`` passed (seed 5 at +100 ppm made one symbol error). The
+  figures of this tree are in the README. The DFE's tracking step was left at
+  2^-13 and not measured again.
 * ``GEAR_TKP`` and ``GEAR_TKI`` give kp 10, 11, 12 and ki 22, 24, 26, with 256
   blocks (16,384 symbols) of acquisition. These keep at least 58 degrees of
   phase margin at the loop delay of 323 cycles (Timing recovery, Gains). With

@@ -137,7 +137,7 @@
 #define ABT_GEAR_DUR1_MASK          0xFF000000u
 #define ABT_GEAR_ECHO_RESET         0x081848E6u
 #define ABT_GEAR_NEXT_RESET         0x20204906u
-#define ABT_GEAR_FFE_RESET          0x28143D8Bu
+#define ABT_GEAR_FFE_RESET          0x2814398Bu
 #define ABT_GEAR_DFE_RESET          0x2814358Bu
 #define ABT_GEAR_TKP_RESET          0x0810316Au
 #define ABT_GEAR_TKI_RESET          0x08106B16u

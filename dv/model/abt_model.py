@@ -44,7 +44,7 @@ BEFORE_EQ = (ST_IDLE, ST_LISTEN, ST_AGC, ST_ECHO, ST_NEXT, ST_SILENT, ST_TIMING)
 DEFAULT_GEARS = {
     "echo": (6, 384, 7, 128, 18),
     "next": (6, 512, 8, 512, 18),
-    "ffe": (11, 320, 12, 640, 15),
+    "ffe": (11, 320, 12, 640, 14),
     "dfe": (11, 320, 12, 640, 13),
     "agc": (6, 32, 8, 32, 10),
 }

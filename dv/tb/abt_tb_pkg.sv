@@ -71,7 +71,7 @@ package abt_tb_pkg;
     regs.push_back('{REG_POLARITY, 32'h0000_0000, 32'h0000_000F, "POLARITY"});
     regs.push_back('{REG_GEAR + 16'h00, 32'h0818_48E6, 32'hFFFF_7FFF, "GEAR_ECHO"});
     regs.push_back('{REG_GEAR + 16'h04, 32'h2020_4906, 32'hFFFF_7FFF, "GEAR_NEXT"});
-    regs.push_back('{REG_GEAR + 16'h08, 32'h2814_3D8B, 32'hFFFF_7FFF, "GEAR_FFE"});
+    regs.push_back('{REG_GEAR + 16'h08, 32'h2814_398B, 32'hFFFF_7FFF, "GEAR_FFE"});
     regs.push_back('{REG_GEAR + 16'h0C, 32'h2814_358B, 32'hFFFF_7FFF, "GEAR_DFE"});
     regs.push_back('{REG_GEAR + 16'h10, 32'h0810_316A, 32'hFFFF_7FFF, "GEAR_TKP"});
     regs.push_back('{REG_GEAR + 16'h14, 32'h0810_6B16, 32'hFFFF_7FFF, "GEAR_TKI"});

@@ -143,7 +143,7 @@ package abt_regs_pkg;
   localparam int unsigned GEAR_DUR1_WIDTH = 8;
   localparam logic [31:0] GEAR_ECHO_RESET = 32'h0818_48E6;
   localparam logic [31:0] GEAR_NEXT_RESET = 32'h2020_4906;
-  localparam logic [31:0] GEAR_FFE_RESET = 32'h2814_3D8B;
+  localparam logic [31:0] GEAR_FFE_RESET = 32'h2814_398B;
   localparam logic [31:0] GEAR_DFE_RESET = 32'h2814_358B;
   localparam logic [31:0] GEAR_TKP_RESET = 32'h0810_316A;
   localparam logic [31:0] GEAR_TKI_RESET = 32'h0810_6B16;

@@ -60,7 +60,7 @@ module tb_abt_regs;
       '{AddrDeskew, 32'h0000_0000, 32'h1F1F_1F1F},
       '{AddrGear + 0, 32'h0818_48E6, 32'hFFFF_7FFF},
       '{AddrGear + 4, 32'h2020_4906, 32'hFFFF_7FFF},
-      '{AddrGear + 8, 32'h2814_3D8B, 32'hFFFF_7FFF},
+      '{AddrGear + 8, 32'h2814_398B, 32'hFFFF_7FFF},
       '{AddrGear + 12, 32'h2814_358B, 32'hFFFF_7FFF},
       '{AddrGear + 16, 32'h0810_316A, 32'hFFFF_7FFF},
       '{AddrGear + 20, 32'h0810_6B16, 32'hFFFF_7FFF},
