@@ -557,9 +557,9 @@ package abt_top_corner_tests_pkg;
           if (regs[i].addr < REG_GEAR || regs[i].addr >= REG_GEAR + 16'(4 * NUM_GEARS)) continue;
           if (!full_training) value[31:16] = 16'h0101;
           // Control runs leave EQ unconverged, and the FFE goes on converging in EXCHANGE at
-          // its tracking step. The reset step of 2^-15 left one pair of top_retrain_sweep_5g_s2
-          // with three wrong PAM2 decisions in the window that finds the lag, so these runs
-          // keep 2^-13 there.
+          // its tracking step. A step of 2^-15, an earlier reset value, left one pair of
+          // top_retrain_sweep_5g_s2 with three wrong PAM2 decisions in the window that finds
+          // the lag, so these runs keep 2^-13 there. The reset step of 2^-14 was not tried.
           if (!full_training && regs[i].addr == REG_GEAR + 16'h08) value[14:10] = 5'd13;
         end
       endcase
