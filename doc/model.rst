@@ -387,11 +387,14 @@ estimate brings it back to 52.47 dB, and the block reads 51.74 dB.
 Tracking step of 2^-15
 ^^^^^^^^^^^^^^^^^^^^^^
 
-With the FFE tracking step of DATA at 2^-15, ``top_precode_phase_5g_c1_s1``
-failed its check on pair 2, whose block reads 52.31 dB against 52.39 dB in the
-double-precision model and 51.75 dB in the formats model. The study takes the
-tracking step with ``--ffe-track``, and we replayed the dumps of the four 5G
-precode phase tests (``make test`` at 2^-15) at both steps. Pair 2 gives these
+The FFE tracked DATA at 2^-15 on an earlier tree, before ``GEAR_FFE`` took
+its reset value of 2^-14 (interface specification, Register map, Reset
+values). This subsection is the record of that tree and was not run again at
+2^-14. With the step of 2^-15, ``top_precode_phase_5g_c1_s1`` failed its check
+on pair 2, whose block read 52.31 dB against 52.39 dB in the double-precision
+model and 51.75 dB in the formats model. The study takes the tracking step
+with ``--ffe-track``, and we replayed the dumps of the four 5G precode phase
+tests (``make test`` of that tree) at 2^-15 and 2^-13. Pair 2 gave these
 slicer SNRs in dB:
 
 .. list-table::
@@ -470,11 +473,11 @@ slicer SNRs in dB:
      - 52.48
      - 52.07
 
-``output``, ``dfe`` and ``start`` alone move no cell by more than 0.01 dB.
-The 14-bit FFE taps of the filter are again the format that costs most, 0.44 dB
+``output``, ``dfe`` and ``start`` alone moved no cell by more than 0.01 dB.
+The 14-bit FFE taps of the filter were again the format that cost most, 0.44 dB
 alone on pair 2 of c1 and 0.64 dB with the others. The same dump at 2^-13
-loses 0.31 and 0.49 dB, but on the other three dumps the formats cost less at
-2^-15 (0.11 to 0.26 dB against 0.21 to 0.55 dB), so the smaller step does not
+lost 0.31 and 0.49 dB, but on the other three dumps the formats cost less at
+2^-15 (0.11 to 0.26 dB against 0.21 to 0.55 dB), so the smaller step did not
 raise their cost in general. The LMS formats cost at most 0.02 dB on any pair
 at either step. The model's FFE step is the note's: the error truncated to
 s1.10 and clipped, the sample truncated to s5.7, the product moved onto the
@@ -483,22 +486,21 @@ subtracted. ``dv/model/test_rxeq.py`` checks it against an integer form of
 that datapath at steps of 2^-11 to 2^-15, and the RTL of the FFE forms its
 step in the same way.
 
-The gap of c1 sits in the test's window. We split the last 80 blocks of DATA,
-all after the capture, into five windows of 16 blocks, the last of which
-overlaps the test's window. On pair 2 the block less the formats model is
--0.07, +0.03, 0.00 and -0.04 dB
-in the first four and +0.48 dB in the last, where the block reads 52.33 dB,
-the double-precision model 52.33 dB and the formats model 51.84 dB. With the
-plant's own echo and NEXT as the estimate the formats model reads 52.43 dB in
-the test's window, so the dip comes with the model's own canceller, which is
-not bit-true. It was not traced further. Over those windows the difference on
-pair 2 has a standard deviation of 0.20 dB (0.10 to 0.14 dB on the other
-pairs).
+On that tree the gap of c1 sat in the test's window. We split the last 80
+blocks of DATA, all after the capture, into five windows of 16 blocks, the
+last of which overlaps the test's window. On pair 2 the block less the formats
+model was -0.07, +0.03, 0.00 and -0.04 dB in the first four and +0.48 dB in
+the last, where the block read 52.33 dB, the double-precision model 52.33 dB
+and the formats model 51.84 dB. With the plant's own echo and NEXT as the
+estimate the formats model read 52.43 dB in the test's window, so the dip
+came with the model's own canceller, which is not bit-true. It was not traced
+further. Over those windows the difference on pair 2 had a standard deviation
+of 0.20 dB (0.10 to 0.14 dB on the other pairs).
 
-On pair 2 of c1 the double-precision model starts 0.8 dB below the replay with
-``taps`` alone over the first 16 blocks, while the captured taps are held
-(50.80 against 51.58 dB). It uses the two bits of the captured s1.14 taps
-below the s1.12 that the block's filter used, and it passes that replay about
+On pair 2 of c1 the double-precision model started 0.8 dB below the replay
+with ``taps`` alone over the first 16 blocks, while the captured taps were
+held (50.80 against 51.58 dB). It uses the two bits of the captured s1.14 taps
+below the s1.12 that the block's filter used, and it passed that replay about
 70 blocks after the capture.
 
 Channels
