@@ -711,8 +711,9 @@ Decision directed, seed 1                       Pair 0   Pair 1   Pair 2   Pair 
 
 After the start the LMS of the register defaults (2^-12 in the second gear)
 costs pair 1 at 5G about 1.2 dB of gradient noise against loops that stop,
-which leaves it 0.3 dB under the exit threshold at the end of EQ. The
-tracking step (2^-13) after the load keeps most of it.
+which leaves it 0.3 dB under the exit threshold at the end of EQ. A step of
+2^-13 after the load, the tracking step when this was run (2^-14 now), keeps
+most of it.
 
 In the whole receive chain of the reference model (``model_link_ls_start``,
 decision directed, register defaults, seed 3) the start gives the figures
@@ -1308,7 +1309,7 @@ In DATA the slicer error keeps a small slow part. We measure it as the share
 of the error power that lies in its mean over 128 symbols, which is about
 0.8 % for white noise (``dv/model/slow_error_study.py`` on the dump of each
 test, second half of DATA, with the error taken from the soft values and
-codes):
+codes). These runs are of an earlier tree, whose FFE tracked DATA at 2^-13:
 
 =============================== ========== =========================== ============ ==========
 Test                            DATA       Share, pairs 0 to 3         Largest mean Kurtosis
@@ -1336,19 +1337,19 @@ lowest frequencies. The partner's levels and precoded values are white.
 Stopping the FFE, the canceller update or the DC estimate in DATA on copies
 of the design moved the share of pair 0 on that link by at most one point.
 
-The slow part also comes in bursts. On pair 1 of the 100 m link at 5G one
-swing of the 32-symbol mean from +0.13 to -0.12 levels raised the short-term
-MSE 0x0433 over the long-term MSE, past the capture margin, with the noise
-and the residual echo and NEXT at their usual power (known issues,
-jump_margin_100m).
+The slow part also comes in bursts. On pair 1 of the 100 m link at 5G, with
+the FFE tracking at 2^-13, one swing of the 32-symbol mean from +0.13 to
+-0.12 levels raised the short-term MSE 0x0433 over the long-term MSE, past
+the capture margin, with the noise and the residual echo and NEXT at their
+usual power (known issues, jump_margin_100m).
 
-We tried a decision-directed baseline-wander loop against this residual on
-a copy of the design (not kept): per pair, an accumulator of the slicer error
-with a step of ``2^-k`` per symbol, whose value was subtracted from ``y``
-ahead of the DFE and the receiver modulo. Over the 3,143 block ends of
-``top_link_master_5g_long_s1`` it did not narrow the rise of pair 1's
-short-term MSE over its long-term MSE, which is what makes a block end
-unhealthy:
+We tried a decision-directed baseline-wander loop against this residual on a
+copy of the design with the FFE tracking at 2^-13 (not kept): per pair, an
+accumulator of the slicer error with a step of ``2^-k`` per symbol, whose
+value was subtracted from ``y`` ahead of the DFE and the receiver modulo.
+Over the 3,143 block ends of ``top_link_master_5g_long_s1`` it did not
+narrow the rise of pair 1's short-term MSE over its long-term MSE, which is
+what makes a block end unhealthy:
 
 ====== ============ ============== ============= ======================== =====================
 Seed   Step         Highest rise,  Unhealthy     Deviation of the rise,   Slicer SNR, pair 1
