@@ -503,6 +503,12 @@ held (50.80 against 51.58 dB). It uses the two bits of the captured s1.14 taps
 below the s1.12 that the block's filter used, and it passed that replay about
 70 blocks after the capture.
 
+At the reset step of 2^-14 ``top_precode_phase_5g_c1_s1`` passes in
+``make test`` of this tree, with pair 2 at 51.07 dB in the block, 51.30 dB in
+the double-precision model and 50.91 dB in the formats model (+0.16 dB from
+the checked column). The dumps of this tree were not replayed in the formats
+study.
+
 Channels
 --------
 
