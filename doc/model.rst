@@ -826,95 +826,120 @@ taken with the FFE tracking step of DATA at its reset value of 2^-15
      - 51.31, 51.72, 51.35, -0.04
      - 52.95, 53.32, 53.03, -0.08
    * - ``top_precode_skew_s1``, 10 m, 5G
-     - 51.10, 51.71, 51.31, -0.21
-     - 47.45, 47.67, 47.50, -0.05
-     - 51.00, 51.48, 51.15, -0.15
-     - 51.93, 52.53, 52.02, -0.09
+     - 51.70, 52.15, 51.72, -0.02
+     - 47.19, 47.42, 47.23, -0.04
+     - 51.06, 51.49, 51.03, +0.03
+     - 52.26, 52.91, 52.45, -0.19
    * - ``top_precode_phase_5g_c0_s1``, 10 m, 5G
-     - 51.85, 51.84, 51.88, -0.03
-     - 47.69, 47.74, 47.55, +0.14
-     - 52.15, 52.31, 52.05, +0.10
-     - 49.55, 49.73, 49.60, -0.05
+     - 51.14, 51.42, 51.11, +0.03
+     - 47.23, 47.41, 47.34, -0.11
+     - 51.29, 51.25, 51.01, +0.28
+     - 52.11, 52.99, 52.41, -0.30
    * - ``top_precode_phase_5g_c1_s1``, 10 m, 5G
-     - 51.18, 51.33, 51.26, -0.08
-     - 47.51, 47.67, 47.55, -0.04
-     - 52.31, 52.39, 51.75, +0.56
-     - 49.78, 49.98, 49.83, -0.05
+     - 51.23, 51.41, 51.09, +0.14
+     - 47.43, 47.54, 47.42, +0.01
+     - 51.07, 51.30, 50.91, +0.16
+     - 52.52, 53.13, 52.49, +0.03
    * - ``top_precode_phase_5g_c2_s1``, 10 m, 5G
-     - 51.59, 51.62, 51.65, -0.06
-     - 47.50, 47.67, 47.56, -0.06
-     - 52.00, 52.18, 51.93, +0.07
-     - 49.60, 49.78, 49.69, -0.09
+     - 51.53, 52.04, 51.80, -0.27
+     - 47.28, 47.33, 47.22, +0.06
+     - 51.39, 51.52, 51.25, +0.14
+     - 52.29, 52.89, 52.43, -0.14
    * - ``top_precode_phase_5g_c3_s1``, 10 m, 5G
-     - 51.10, 51.19, 51.15, -0.05
-     - 47.71, 48.00, 47.68, +0.03
-     - 52.06, 52.18, 52.07, -0.01
-     - 49.79, 50.05, 49.88, -0.09
+     - 51.47, 51.85, 51.28, +0.19
+     - 47.27, 47.40, 47.27, 0.00
+     - 51.20, 51.44, 51.11, +0.09
+     - 52.68, 53.23, 52.82, -0.14
    * - ``top_parts_change_up_5g_s5``, 10 m, 5G, 5 to 7 partitions
-     - 50.49, 50.69, 50.38, +0.11
-     - 47.76, 47.96, 47.78, -0.02
-     - 51.45, 51.81, 51.52, -0.07
-     - 52.58, 53.13, 52.73, -0.15
+     - 51.85, 52.21, 51.77, +0.08
+     - 47.31, 47.51, 47.31, 0.00
+     - 51.98, 52.54, 52.08, -0.10
+     - 51.88, 52.34, 51.94, -0.06
    * - ``top_link_master_short_s2``, 10 m, 5G
-     - 50.79, 51.20, 51.00, -0.21
-     - 47.65, 47.84, 47.72, -0.07
-     - 51.05, 51.45, 51.11, -0.06
-     - 49.79, 50.04, 49.80, -0.01
+     - 50.36, 50.69, 50.42, -0.06
+     - 48.07, 48.31, 48.12, -0.05
+     - 51.92, 52.45, 52.04, -0.12
+     - 52.71, 53.24, 52.77, -0.06
    * - ``top_link_master_short_s1``, 10 m, 5G
      - 52.24, 52.63, 52.30, -0.06
      - 47.56, 47.91, 47.67, -0.11
      - 51.35, 51.74, 51.42, -0.07
      - 52.06, 52.56, 52.23, -0.17
    * - ``top_link_slave_2g5_p100_s4``, 100 m, 2.5G, slave
-     - 32.81, 32.94, 32.93, -0.13
-     - 36.29, 36.30, 36.29, -0.01
-     - 38.85, 38.71, 38.69, +0.14
-     - 39.11, 38.92, 38.89, +0.19
+     - 37.78, 37.77, 37.76, +0.01
+     - 42.37, 42.33, 42.31, +0.04
+     - 43.74, 43.73, 43.66, +0.01
+     - 43.52, 43.60, 43.53, -0.08
+   * - ``top_link_master_2g5_s2``, 100 m, 2.5G
+     - 43.58, 43.60, 43.53, -0.02
+     - 42.54, 42.63, 42.57, -0.09
+     - 43.80, 43.85, 43.78, -0.05
+     - 43.61, 43.68, 43.60, -0.07
+   * - ``top_link_slave_p100_s1``, 100 m, 5G, slave, +100 ppm
+     - 37.63, 37.78, 37.76, -0.15
+     - 35.19, 35.32, 35.32, -0.13
+     - 38.27, 38.44, 38.40, -0.17
+     - 37.66, 37.79, 37.77, -0.13
+   * - ``top_link_slave_m100_s2``, 100 m, 5G, slave, -100 ppm
+     - 37.28, 37.40, 37.38, -0.12
+     - 35.12, 35.22, 35.21, -0.10
+     - 37.95, 38.07, 38.05, -0.12
+     - 37.68, 37.78, 37.77, -0.10
+   * - ``top_link_slave_0ppm_s1``, 100 m, 5G, slave, 0 ppm
+     - 37.17, 37.33, 37.32, -0.16
+     - 35.25, 35.28, 35.26, -0.03
+     - 38.06, 38.17, 38.15, -0.11
+     - 37.30, 37.49, 37.46, -0.19
+   * - ``top_link_slave_0ppm_s3``, 100 m, 5G, slave, 0 ppm
+     - 35.29, 35.36, 35.36, -0.07
+     - 34.86, 34.96, 34.95, -0.10
+     - 37.69, 37.86, 37.83, -0.17
+     - 37.54, 37.69, 37.67, -0.15
    * - ``top_parts_10m_5g_s1``, 10 m, 5G, 7 partitions
-     - 51.68, 51.97, 51.64, +0.04
-     - 47.26, 47.47, 47.39, -0.13
-     - 51.07, 51.50, 51.13, -0.06
-     - 50.38, 50.68, 50.44, -0.06
+     - 51.61, 51.91, 51.54, +0.07
+     - 47.59, 47.79, 47.61, -0.02
+     - 51.25, 51.60, 51.23, +0.02
+     - 51.18, 51.57, 51.25, -0.07
    * - ``top_parts_10m_2g5_s2``, 10 m, 2.5G, 4 partitions
-     - 51.99, 52.42, 52.14, -0.15
-     - 50.44, 50.77, 50.36, +0.08
-     - 48.20, 48.45, 48.19, +0.01
-     - 50.61, 50.96, 50.70, -0.09
+     - 51.43, 51.83, 51.46, -0.03
+     - 51.20, 51.49, 51.22, -0.02
+     - 48.83, 49.01, 48.78, +0.05
+     - 51.90, 52.37, 51.96, -0.06
    * - ``top_parts_2g5_below_s4``, 10 m, 2.5G, 2 partitions
-     - 51.78, 52.15, 51.73, +0.05
-     - 50.84, 51.13, 50.83, +0.01
-     - 48.23, 48.40, 48.29, -0.06
-     - 50.82, 51.31, 50.96, -0.14
+     - 51.86, 52.39, 51.89, -0.03
+     - 50.40, 50.62, 50.37, +0.03
+     - 48.52, 48.73, 48.58, -0.06
+     - 50.94, 51.39, 50.96, -0.02
    * - ``top_parts_change_5g_s3``, 10 m, 5G, 7 to 5 partitions
-     - 51.39, 51.69, 51.34, +0.05
-     - 47.49, 47.71, 47.55, -0.06
-     - 51.97, 52.39, 52.01, -0.04
-     - 51.52, 51.89, 51.53, -0.01
+     - 51.71, 52.05, 51.59, +0.12
+     - 47.87, 48.16, 47.98, -0.11
+     - 51.59, 52.14, 51.65, -0.06
+     - 51.47, 51.86, 51.57, -0.10
    * - ``top_parts_change_2g5_s6``, 10 m, 2.5G, 2 to 4 partitions
-     - 51.35, 51.67, 51.38, -0.03
-     - 49.86, 50.33, 50.03, -0.17
-     - 48.79, 49.04, 48.78, +0.01
-     - 51.93, 52.20, 51.81, +0.12
+     - 51.78, 52.11, 51.84, -0.06
+     - 50.94, 51.24, 50.79, +0.15
+     - 49.30, 49.41, 49.27, +0.03
+     - 51.62, 51.90, 51.64, -0.02
    * - ``top_parts_change_cap_5g_s7``, 10 m, 5G, 7 to 8 partitions
-     - 50.28, 50.62, 50.42, -0.14
-     - 47.66, 47.96, 47.81, -0.15
-     - 51.28, 51.69, 51.31, -0.03
-     - 52.03, 52.46, 52.08, -0.05
+     - 51.30, 51.74, 51.42, -0.12
+     - 48.19, 48.46, 48.24, -0.05
+     - 52.07, 52.42, 52.12, -0.05
+     - 50.91, 51.22, 50.96, -0.05
    * - ``top_retrain_trained_10m_5g_s1``, 10 m, 5G, before the request
-     - 51.16, 51.50, 51.20, -0.04
-     - 47.84, 48.09, 47.94, -0.10
-     - 51.82, 52.31, 51.93, -0.11
-     - 51.56, 51.80, 51.56, 0.00
+     - 51.42, 51.99, 51.59, -0.17
+     - 47.65, 47.85, 47.69, -0.04
+     - 51.92, 52.25, 52.02, -0.10
+     - 51.13, 51.36, 51.16, -0.03
    * - ``top_retrain_trained_100m_5g_s1``, 100 m, 5G, before the request
-     - 37.21, 37.36, 37.34, -0.15
-     - 34.96, 35.08, 35.06, -0.12
-     - 37.55, 37.70, 37.72, -0.15
-     - 37.49, 37.70, 37.67, -0.21
+     - 37.93, 38.09, 38.05, -0.16
+     - 35.31, 35.45, 35.44, -0.14
+     - 38.16, 38.26, 38.25, -0.10
+     - 38.05, 38.14, 38.13, -0.09
    * - ``top_retrain_trained_100m_2g5_s1``, 100 m, 2.5G, before the request
-     - 43.47, 43.45, 43.43, +0.02
-     - 41.72, 41.78, 41.71, -0.06
-     - 43.09, 43.20, 43.08, -0.11
-     - 43.14, 43.19, 43.12, -0.05
+     - 43.43, 43.44, 43.34, -0.01
+     - 42.47, 42.60, 42.53, -0.13
+     - 43.69, 43.72, 43.64, -0.03
+     - 43.70, 43.78, 43.69, -0.08
 
 On the 100 m links every pair is within 0.21 dB of the double-precision model,
 which is the requirement, and within 0.22 dB of the formats model. At the
