@@ -811,10 +811,10 @@ taken with the FFE tracking step of DATA at its reset value of 2^-15
      - Pair 2
      - Pair 3
    * - ``top_link_master_5g_s1``, 100 m, 5G
-     - 37.94, 38.07, 38.06, -0.13
-     - 33.05, 32.98, 32.96, +0.07
-     - 38.18, 38.30, 38.28, -0.12
-     - 38.05, 38.19, 38.18, -0.14
+     - 37.98, 38.17, 38.15, -0.19
+     - 35.16, 35.25, 35.23, -0.09
+     - 38.17, 38.27, 38.27, -0.10
+     - 38.01, 38.18, 38.15, -0.17
    * - ``top_link_master_2g5_s1``, 100 m, 2.5G
      - 42.33, 42.38, 42.26, -0.05
      - 41.82, 41.84, 41.79, -0.02
