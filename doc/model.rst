@@ -821,10 +821,10 @@ taken with the FFE tracking step of DATA at its reset value of 2^-15
      - 43.54, 43.63, 43.56, -0.09
      - 43.34, 43.45, 43.37, -0.11
    * - ``top_model_short_5g_s1``, 10 m, 5G
-     - 52.20, 52.59, 52.23, -0.03
-     - 47.73, 47.96, 47.79, -0.06
-     - 51.31, 51.72, 51.35, -0.04
-     - 52.95, 53.32, 53.03, -0.08
+     - 52.24, 52.61, 52.15, +0.09
+     - 47.71, 48.03, 47.82, -0.11
+     - 51.00, 51.65, 51.23, -0.23
+     - 51.66, 52.12, 51.75, -0.09
    * - ``top_precode_skew_s1``, 10 m, 5G
      - 51.70, 52.15, 51.72, -0.02
      - 47.19, 47.42, 47.23, -0.04

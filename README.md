@@ -220,10 +220,10 @@ Failing tests that are accepted for now are listed in
 | combined echo and NEXT cancellation in DATA, 100 m, 5G | at least 50 dB | 53.7, 54.4, 53.9 and 53.7 dB, the lower of two windows, with no symbol error in 27,277 symbols | `make test` (`top_link_master_5g_s1`) |
 | combined echo and NEXT cancellation over 200,000 DATA symbols, 100 m, 5G | at least 50 dB | lowest of 16 windows 52.4, 53.5, 53.8 and 52.8 dB, with no symbol error in 202,309 symbols, and 3,143 of 3,143 block ends healthy capture boundaries | `make test` (`top_link_master_5g_long_s1`) |
 | combined echo and NEXT cancellation in DATA, 100 m, 2.5G | at least 50 dB | 56.7, 55.9, 56.4 and 56.1 dB, the lower of two windows, with no symbol error in 24,682 symbols | `make test` (`top_link_master_2g5_s1`) |
-| combined echo and NEXT cancellation in DATA, 10 m, 5G | none | 51.6 to 52.8 dB per pair, no symbol error in 15,351 symbols | `make test` (`top_model_short_5g_s1`) |
+| combined echo and NEXT cancellation in DATA, 10 m, 5G | none | 51.4 to 52.8 dB per pair, the lower of two windows, no symbol error in 15,351 symbols | `make test` (`top_model_short_5g_s1`) |
 | slicer SNR against the double-precision model, 100 m, 5G | within 0.5 dB | 0.09 to 0.19 dB below it, and 0.07 to 0.17 dB below the formats model (table below) | `make test` (`top_link_master_5g_s1`) |
 | slicer SNR against the double-precision model, 100 m, 2.5G | within 0.5 dB | 0.03 to 0.10 dB below it, and 0.02 to 0.05 dB from the formats model (table below) | `make test` (`top_link_master_2g5_s1`) |
-| slicer SNR against the model, 10 m, 5G | none, the requirement names the 100 m channel (the test holds the formats model within 0.5 dB) | 0.03 to 0.08 dB below the formats model, and 0.23 to 0.41 dB below the double-precision model (table below). In the other 10 m link tests up to 0.19 dB from the formats model and up to 0.61 dB below the double-precision model (known issue model_high_snr), except pair 2 of `top_precode_phase_5g_c1_s1`, which is 0.56 dB above the formats model and fails (known issue top_precode_phase_5g_c1_s1) | `make test` (`top_model_short_5g_s1`) |
+| slicer SNR against the model, 10 m, 5G | none, the requirement names the 100 m channel (the test holds the formats model within 0.5 dB) | from 0.09 dB above to 0.23 dB below the formats model, and 0.32 to 0.65 dB below the double-precision model (table below). In the other 10 m link tests up to 0.30 dB from the formats model and up to 0.88 dB below the double-precision model (known issue model_high_snr) | `make test` (`top_model_short_5g_s1` and the other 10 m link tests) |
 | combined echo and NEXT cancellation of a slave in DATA, 100 m, 5G | at least 50 dB | measured on an earlier tree, whose filter bank had neither the slow level of the block peaks nor the 18-bit output word and whose FFE tracked DATA at 2^-13: over seeds 1 to 6, 52.6 to 54.3 dB at +100 ppm, 52.7 to 54.2 dB at -100 ppm and 52.9 to 54.2 dB at 0 ppm, each with no symbol error in 27,173 to 27,380 symbols, and slicer SNR from 0.25 dB below to 0.01 dB above the double-precision model on every pair. On this tree seed 1 at +100 ppm gives 53.4 to 54.3 dB, the lower of two windows, with no symbol error in 27,260 symbols, and slicer SNR 37.63, 35.19, 38.27 and 37.66 dB against 37.78, 35.32, 38.44 and 37.79 dB | `make regress` (`top_link_slave_p100`, `_m100` and `_0ppm`, seeds 1 to 6), `make test` (`top_link_slave_p100_s1`) |
 | combined echo and NEXT cancellation of a slave in DATA, 100 m, 2.5G, +100 ppm | at least 50 dB | measured on an earlier tree, as the row above: over seeds 1 to 6, 55.2 to 57.1 dB, each with no symbol error in 24,665 to 24,754 symbols, and slicer SNR from 0.19 dB below to 0.15 dB above the double-precision model on every pair. On this tree seed 4 gives 55.5 to 56.9 dB, the lower of two windows, with no symbol error in 24,693 symbols, and slicer SNR 37.78, 42.37, 43.74 and 43.52 dB against 37.77, 42.33, 43.73 and 43.60 dB | `make regress` (`top_link_slave_2g5_p100`, seeds 1 to 6), `make test` (`top_link_slave_2g5_p100_s4`) |
 | fast retrain to DATA at 5G | 1,536 cycles | 1,257 cycles on the 100 m link and 1,259 on the 10 m link, both trained with the register defaults, 1,218 (full restore) and 448 (request after a capture boundary) in the control tests, 1,159 to 1,283 cycles to `pcs_rx_valid_o` over 36 requests at eight block phases and in the last cycle of a block with ECHO_PARTS 1, 3, 5 and 8, all counted from the request at the pin (the 5G sweep's figures from a run on this tree, because its `make test` run failed in the control runs that this tree has changed since) | `make test` (`top_retrain_trained_100m_5g_s1`, `top_retrain_trained_10m_5g_s1`, `top_retrain_capture_before_s1`, `_after_s3`, `top_retrain_sweep_5g_s2`) |
@@ -243,7 +243,7 @@ the link tests there check. On the 10 m link the test checks the formats column.
 |---|---|---|---|---|
 | 100 m, 5G, block / double / formats (dB) | 37.98 / 38.17 / 38.15 | 35.16 / 35.25 / 35.23 | 38.17 / 38.27 / 38.27 | 38.01 / 38.18 / 38.15 |
 | 100 m, 2.5G, block / double / formats (dB) | 43.57 / 43.60 / 43.52 | 42.71 / 42.79 / 42.74 | 43.90 / 43.99 / 43.92 | 43.83 / 43.93 / 43.85 |
-| 10 m, 5G, block / double / formats (dB) | 52.20 / 52.59 / 52.23 | 47.73 / 47.96 / 47.79 | 51.31 / 51.72 / 51.35 | 52.95 / 53.32 / 53.03 |
+| 10 m, 5G, block / double / formats (dB) | 52.24 / 52.61 / 52.15 | 47.71 / 48.03 / 47.82 | 51.00 / 51.65 / 51.23 | 51.66 / 52.12 / 51.75 |
 
 The benches draw their noise and symbols from their own streams, and the figures above depend
 on that draw. ECHO and NEXT trim the DC estimate of AGC on the cancelled signal (converter note,
