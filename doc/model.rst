@@ -816,10 +816,10 @@ taken with the FFE tracking step of DATA at its reset value of 2^-15
      - 38.17, 38.27, 38.27, -0.10
      - 38.01, 38.18, 38.15, -0.17
    * - ``top_link_master_2g5_s1``, 100 m, 2.5G
-     - 42.33, 42.38, 42.26, -0.05
-     - 41.82, 41.84, 41.79, -0.02
-     - 43.54, 43.63, 43.56, -0.09
-     - 43.34, 43.45, 43.37, -0.11
+     - 43.60, 43.67, 43.62, -0.07
+     - 42.49, 42.57, 42.51, -0.08
+     - 43.73, 43.77, 43.73, -0.04
+     - 43.76, 43.83, 43.76, -0.07
    * - ``top_model_short_5g_s1``, 10 m, 5G
      - 52.24, 52.61, 52.15, +0.09
      - 47.71, 48.03, 47.82, -0.11

@@ -216,13 +216,13 @@ Failing tests that are accepted for now are listed in
 | SRAM macros | 320 kbit | 318.5 kbit | `make synth` |
 | worst setup slack, 400 MHz, slow corner | no negative slack | 164.4 ps (filter bank MAC product) | `make synth` |
 | combined echo and NEXT cancellation, 100 m, 5G, end of NEXT | at least 50 dB | 52.7, 53.2, 53.3 and 53.0 dB | `make test` (`top_link_master_5g_s1`) |
-| combined echo and NEXT cancellation, 100 m, 2.5G, end of NEXT | at least 50 dB | 56.3, 55.7, 55.8 and 55.1 dB | `make test` (`top_link_master_2g5_s1`) |
+| combined echo and NEXT cancellation, 100 m, 2.5G, end of NEXT | at least 50 dB | 56.2, 55.9, 55.6 and 55.4 dB | `make test` (`top_link_master_2g5_s1`) |
 | combined echo and NEXT cancellation in DATA, 100 m, 5G | at least 50 dB | 53.7, 54.4, 53.9 and 53.7 dB, the lower of two windows, with no symbol error in 27,277 symbols | `make test` (`top_link_master_5g_s1`) |
 | combined echo and NEXT cancellation over 200,000 DATA symbols, 100 m, 5G | at least 50 dB | lowest of 16 windows 52.4, 53.5, 53.8 and 52.8 dB, with no symbol error in 202,309 symbols, and 3,143 of 3,143 block ends healthy capture boundaries | `make test` (`top_link_master_5g_long_s1`) |
-| combined echo and NEXT cancellation in DATA, 100 m, 2.5G | at least 50 dB | 56.7, 55.9, 56.4 and 56.1 dB, the lower of two windows, with no symbol error in 24,682 symbols | `make test` (`top_link_master_2g5_s1`) |
+| combined echo and NEXT cancellation in DATA, 100 m, 2.5G | at least 50 dB | 56.5, 55.9, 56.7 and 55.9 dB, the lower of two windows, with no symbol error in 24,682 symbols | `make test` (`top_link_master_2g5_s1`) |
 | combined echo and NEXT cancellation in DATA, 10 m, 5G | none | 51.4 to 52.8 dB per pair, the lower of two windows, no symbol error in 15,351 symbols | `make test` (`top_model_short_5g_s1`) |
 | slicer SNR against the double-precision model, 100 m, 5G | within 0.5 dB | 0.09 to 0.19 dB below it, and 0.07 to 0.17 dB below the formats model (table below) | `make test` (`top_link_master_5g_s1`) |
-| slicer SNR against the double-precision model, 100 m, 2.5G | within 0.5 dB | 0.03 to 0.10 dB below it, and 0.02 to 0.05 dB from the formats model (table below) | `make test` (`top_link_master_2g5_s1`) |
+| slicer SNR against the double-precision model, 100 m, 2.5G | within 0.5 dB | 0.04 to 0.08 dB below it, and 0.00 to 0.02 dB below the formats model (table below) | `make test` (`top_link_master_2g5_s1`) |
 | slicer SNR against the model, 10 m, 5G | none, the requirement names the 100 m channel (the test holds the formats model within 0.5 dB) | from 0.09 dB above to 0.23 dB below the formats model, and 0.32 to 0.65 dB below the double-precision model (table below). In the other 10 m link tests up to 0.30 dB from the formats model and up to 0.88 dB below the double-precision model (known issue model_high_snr) | `make test` (`top_model_short_5g_s1` and the other 10 m link tests) |
 | combined echo and NEXT cancellation of a slave in DATA, 100 m, 5G | at least 50 dB | measured on an earlier tree, whose filter bank had neither the slow level of the block peaks nor the 18-bit output word and whose FFE tracked DATA at 2^-13: over seeds 1 to 6, 52.6 to 54.3 dB at +100 ppm, 52.7 to 54.2 dB at -100 ppm and 52.9 to 54.2 dB at 0 ppm, each with no symbol error in 27,173 to 27,380 symbols, and slicer SNR from 0.25 dB below to 0.01 dB above the double-precision model on every pair. On this tree seed 1 at +100 ppm gives 53.4 to 54.3 dB, the lower of two windows, with no symbol error in 27,260 symbols, and slicer SNR 37.63, 35.19, 38.27 and 37.66 dB against 37.78, 35.32, 38.44 and 37.79 dB | `make regress` (`top_link_slave_p100`, `_m100` and `_0ppm`, seeds 1 to 6), `make test` (`top_link_slave_p100_s1`) |
 | combined echo and NEXT cancellation of a slave in DATA, 100 m, 2.5G, +100 ppm | at least 50 dB | measured on an earlier tree, as the row above: over seeds 1 to 6, 55.2 to 57.1 dB, each with no symbol error in 24,665 to 24,754 symbols, and slicer SNR from 0.19 dB below to 0.15 dB above the double-precision model on every pair. On this tree seed 4 gives 55.5 to 56.9 dB, the lower of two windows, with no symbol error in 24,693 symbols, and slicer SNR 37.78, 42.37, 43.74 and 43.52 dB against 37.77, 42.33, 43.73 and 43.60 dB | `make regress` (`top_link_slave_2g5_p100`, seeds 1 to 6), `make test` (`top_link_slave_2g5_p100_s4`) |
@@ -242,7 +242,7 @@ the link tests there check. On the 10 m link the test checks the formats column.
 | link | pair 0 | pair 1 | pair 2 | pair 3 |
 |---|---|---|---|---|
 | 100 m, 5G, block / double / formats (dB) | 37.98 / 38.17 / 38.15 | 35.16 / 35.25 / 35.23 | 38.17 / 38.27 / 38.27 | 38.01 / 38.18 / 38.15 |
-| 100 m, 2.5G, block / double / formats (dB) | 43.57 / 43.60 / 43.52 | 42.71 / 42.79 / 42.74 | 43.90 / 43.99 / 43.92 | 43.83 / 43.93 / 43.85 |
+| 100 m, 2.5G, block / double / formats (dB) | 43.60 / 43.67 / 43.62 | 42.49 / 42.57 / 42.51 | 43.73 / 43.77 / 43.73 | 43.76 / 43.83 / 43.76 |
 | 10 m, 5G, block / double / formats (dB) | 52.24 / 52.61 / 52.15 | 47.71 / 48.03 / 47.82 | 51.00 / 51.65 / 51.23 | 51.66 / 52.12 / 51.75 |
 
 The benches draw their noise and symbols from their own streams, and the figures above depend
