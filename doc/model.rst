@@ -794,13 +794,11 @@ block's captured state, as described above. The testbench passes the FFE main
 tap of the equalizer package to the model. Each cell gives the block's SNR,
 the double-precision model's, the formats model's and the block's difference
 from the column that the test checks (the double-precision one at 100 m, the
-formats one at 10 m), in dB, from runs in the simulator (``make test``) with
-the least-squares start. The rows of ``top_model_short_5g_s1``,
-``top_link_master_short_s1`` and the four ``top_precode_phase_5g`` tests were
-taken with the FFE tracking step of DATA at its reset value of 2^-15
-(``GEAR_FFE``), and ``top_link_master_short_s1`` runs from
-``dv/regress.list``. The other rows were taken at the earlier reset value of
-2^-13 and have not been run again.
+formats one at 10 m), in dB, from ``make test`` of this tree, with the FFE
+tracking DATA at its reset value of 2^-14 (``GEAR_FFE``) and the 18-bit
+output word of the filter bank. Only the row of ``top_link_master_short_s1``,
+which runs from ``dv/regress.list``, is of an earlier tree, whose FFE tracked
+DATA at 2^-15, and it was not run again.
 
 .. list-table::
    :header-rows: 1
@@ -941,28 +939,26 @@ taken with the FFE tracking step of DATA at its reset value of 2^-15
      - 43.69, 43.72, 43.64, -0.03
      - 43.70, 43.78, 43.69, -0.08
 
-On the 100 m links every pair is within 0.21 dB of the double-precision model,
-which is the requirement, and within 0.22 dB of the formats model. At the
-tracking step of 2^-15 the six 10 m tests that were run again are within
-0.17 dB of the formats model on 23 of their 24 pairs. Pair 2 of
-``top_precode_phase_5g_c1_s1`` is 0.56 dB above it, so that test fails (see
-Formats and the known issues). Against the double-precision model these runs
-are 0.01 dB above to 0.50 dB below (pair 3 of ``top_link_master_short_s1``).
-In the earlier runs at 2^-13 every 10 m pair was within 0.42 dB of the
-formats model, below it by up to 0.42 dB (pair 3 of
-``top_precode_phase_5g_c3_s1``) and above it by at most 0.35 dB, and 0.17 to
-0.93 dB below the double-precision model (pair 3 of
-``top_precode_phase_5g_c2_s1``), where 9 of the 60 pairs were more than
-0.5 dB below. The formats account for most of that (see Formats and the known issue
-model_high_snr), and the 10 m channel is not the requirement's. The 5G slave
-tests do not reach DATA (see the known issues), so they take no comparison.
+On the 100 m links every pair is within 0.19 dB of the double-precision model,
+which is the requirement, and within 0.17 dB of the formats model, the 5G
+slaves included. The 10 m pairs of this tree are within 0.30 dB of the
+formats model, from 0.30 dB below it (pair 3 of
+``top_precode_phase_5g_c0_s1``) to 0.28 dB above it (pair 2 of the same test),
+and from 0.04 dB above to 0.88 dB below the double-precision model (pair 3 of
+``top_precode_phase_5g_c0_s1``), where 13 of the 60 pairs are more than
+0.5 dB below. The formats account for most of that (see Formats and the known
+issue model_high_snr), and the 10 m channel is not the requirement's.
 ``top_parts_10m_5g_s1`` fails on its cancellation, not on the comparison.
-Under Verilator (the ``make coverage`` build) ``top_model_short_5g_s1`` and
-the four ``top_precode_phase_5g`` tests at 2^-15 give the simulator's results
-lines to the last digit, so ``top_precode_phase_5g_c1_s1`` fails there too.
-``top_link_master_5g_s1`` did the same in the earlier runs, and the other
-tests of the table, ``top_link_master_short_s1`` among them, were not run
-there with this report.
+
+On earlier trees, with the FFE tracking at 2^-13, every 10 m pair was within
+0.42 dB of the formats model and 0.17 to 0.93 dB below the double-precision
+model, and at 2^-15 pair 2 of ``top_precode_phase_5g_c1_s1`` was 0.56 dB above
+the formats model and failed the check (see Tracking step of 2^-15). Under
+Verilator (the ``make coverage`` build) ``top_model_short_5g_s1`` and the four
+``top_precode_phase_5g`` tests at 2^-15 gave the simulator's results lines to
+the last digit, and ``top_link_master_5g_s1`` did the same at 2^-13. The
+tests of this table were not run under Verilator at 2^-14 for this report.
+
 The figures and paragraphs below this point were measured before the
 least-squares start and the formats, with the equalizer then in use.
 
