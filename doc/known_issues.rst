@@ -10,7 +10,7 @@ fixed.
 Test or target                Reason
 ============================  ==========================================================================
 rxeq_reference_gap            The equalizer bench's reference now starts each pair where the hardware starts and takes its formats, and every plant test passes in both simulators with the same figures. On the 100 m channel decision-directed training still leaves the hardware and the reference up to 1.45 dB apart on a pair (rxeq_ref100m_5g_s4, pair 2, and 1.37 dB on seed 4 of the 2.5G run by hand), against the 1.5 dB window, so that check has little margin there.
-model_comparison_scope        The block and model comparison runs in every link test that reaches DATA but these. The 2.5G precode phase tests do not take it, because its capture freezes every loop about 140 symbols into DATA and pair 1 of c0 and c1 then makes 5 symbol errors during the freeze, where those runs pass without it. The deskew test runs only as top_model_short_5g_s1, which takes it, because the run without it (top_deskew_50ns_s1) repeated the same stimulus and left the list. Of the corner tests only the three trained retrain tests take it, over the window before the request (within 0.21 dB of the column each one checks), and the others have no dump for the model.
+model_comparison_scope        The block and model comparison runs in every link test that reaches DATA but these. The 2.5G precode phase tests do not take it, because its capture freezes every loop about 140 symbols into DATA and pair 1 of c0 and c1 then makes 5 symbol errors during the freeze, where those runs pass without it. The deskew test runs only as top_model_short_5g_s1, which takes it, because the run without it (top_deskew_50ns_s1) repeated the same stimulus and left the list. Of the corner tests only the three trained retrain tests take it, over the window before the request (within 0.17 dB of the column each one checks in make test of this tree), and the others have no dump for the model.
 exchange_phase_step           In a 2.5G slave the sampling phase moves in EXCHANGE, by 0.007 UI in top_link_slave_2g5_p100_s4 with the tracking gear of the timing loop there (0.015 UI with the acquisition gear before), and the data detector pulls it back in DATA, where pair A's slicer error peaked at 0.26 level rms over 125 symbols against 0.15 to 0.19 on either side in that run. Traced with a probe that unwraps the phase code against the partner (not kept) on top_link_slave_2g5_p100_s6, which gives the same phase to 0.0005 UI on 1ab80ab and on 738a55b: the phase moved by -0.008 UI over the 3,100 symbols of EXCHANGE, while over the last 80,000 symbols of EQ it wandered over 0.033 UI in reads 1,024 symbols apart, and over the 23,500 symbols of DATA the data detector took it to -0.329 UI against -0.327 UI at the entry to EXCHANGE. So EXCHANGE sets off no step of its own: the move is the wander of the training detector, whose sample carries the whole ISI of the channel, and DATA's detector behind the FFE has its own lock point and far less noise. Pair A has the least margin of the four pairs (slave_pair_a_gain), so a draw with a larger wander at the switch may still err. The run after the slave kept its LISTEN taps was not probed at 2.5G. The master at 2.5G shows no such move (top_link_master_2g5_s1, 0.06 level throughout).
 slave_timing                  Found and fixed in the link: the training detector sat behind the FFE and DFE, where it has no slope; the integrator wound up on the first phase error and the decisions then slipped; the 2.5G steps were half size once the code moved to clk_i cycles; at 5G pair A's decisions need up to about 40,000 symbols in LISTEN, until then the detector leans towards a late sample, so a fast partner ran the frequency to its limit (now a search over three candidates, and a frequency estimate with twice the proportional gain in the phase-first period); TIMING tracked on the equalizer restarted at AGC entry and ran to the limit (now held through TIMING, and a slave keeps there the equalizer taps of every pair that trained in LISTEN) (timing note). Open: the frequency wanders by 1 to 3 ppm around the offset with the training gears, which we put down to the ISI of the 100 m pulse in the detector sample (not verified), so lock within 1 ppm for eight windows can take most of LISTEN (262,400 symbols in top_link_slave_p100_s1 against 57,344 at -100 ppm), and under Verilator top_link_slave_m100_s2 does not lock within LISTEN with its frequency 0.4 ppm from the offset. The search acts only once the frequency has sat near its limit for four windows. Before it was added, offsets of +50, -200 and -250 ppm (one seed each, 5G, set by plusarg) also ran away in LISTEN. The search can also lead to a false lock: under Verilator top_link_slave_0ppm_s3 locked 69.8 ppm from a partner at 0 ppm, where the decision-directed loop holds a wrong frequency with the phase slipping. The lock detect now also needs the mean detector output of every lock window within a band of the target, which a slipping phase cannot meet (timing_slip_s1, timing_2g5_slip_s2), but that false lock has not been run again under Verilator. A loop whose decisions do not follow the partner at all, with a target of zero, gives a detector mean of zero and would still pass the phase test (found by reasoning, not seen); pair A's MSE would catch it, but the timing unit does not see it. With the phase test top_link_slave_p100_s1 passed and top_link_slave_2g5_p100_s4 made seven errors on pair 3 instead of two on pair 0, which shows how these outcomes in DATA turn on the lock time (timing note, Verification). A frequency taken as the mean of the phase advance over windows of 8,192 symbols and loaded when LISTEN ends (tried, not kept) held 100.0 ppm in top_link_slave_p100_s1 but 4.9 ppm in top_link_slave_0ppm_s3, where the integrator held 2.4 ppm, because the loop's phase moved against the partner over the windows. On the tree of the tracking guard all five slave runs give the simulator's figures under Verilator, lock included, so those two Verilator outcomes were not seen there. With the detector target at its reset value of 24, lock came after 83,456, 35,584, 27,136 and 36,416 symbols (top_link_slave_p100_s1, _m100_s2, _0ppm_s1 and _0ppm_s3), 0.5 to 1.4 ppm from the offset, and the frequency held through TIMING was 0.4 to 2.2 ppm off, so the phase drifted by up to 0.3 UI between LISTEN and TIMING.
 timing_ring_margin            timing_ring_m200ppm_s1 passes, and both simulators print the same acquisition figures. With the ring gear (18 degrees of phase margin) lock rises 83,968 to 111,616 symbols into the 120,000 of acquisition on test seeds 1 to 12 under Verilator, all passing. On Verilator's own streams, before the bench drew from abt_rand_pkg, lock rose after 87,040 symbols and fell again before the end of acquisition, so the outcome can still turn on the noise draw.
@@ -31,7 +31,7 @@ top_parts_10m_5g_s1           On the 10 m channel at 5G with ECHO_PARTS 7 the li
 restore_cancellation          The snapshot round trip still costs cancellation. Rows 1 to 3 of every canceller record now carry a shift of their own beyond the record exponent (snapshot store note, Round-trip loss), and on the 10 m channel with ECHO_PARTS 7 the link in the later window after the restore is 1.1 dB above (pair 3, whose window in DATA had a lower bound from the inactive echo) to 0.9 dB below its cancellation in DATA before the request at 5G (top_parts_10m_5g_s1, make test of this tree), against 0.2 to 0.9 dB below with one exponent per record on an earlier tree, and 0.3 to 1.2 dB below at 2.5G (top_parts_10m_2g5_s2, 53.4 to 54.9 dB, with the present 2.5G load and refill), against 0.9 to 2.1 dB below with one exponent per record. The model study (dv/unit/canceller/snap_round_trip_study.py) puts what the round trip alone leaves on the 10 m channel at 5G at 60.6, 62.4, 60.7 and 56.6 dB under the echo and NEXT of pairs 0 to 3, nearly all of it in the first echo partition. The largest loss left is the power-of-two record exponent: pair 3's first partition peaks just above 1,024, and a full-scale peak would raise that pair to about 61 dB, but the trailer has no spare bit for a finer exponent step. The cancellation rises by up to 1.0 dB from the first 4,096 symbols after the restore to the later window, while the re-convergence gear of 1,024 symbols and then the tracking step adapt.
 echo_parts_10m                The echo of the 10 m channel files does not end with the cable. The slow undershoot of the hybrid leakage fills the whole span, so the echo beyond 7, 6 and 5 partitions lies only 52.6, 47.4 and 44.7 dB under pair 3's echo and NEXT at 5G, and beyond 3 of 4 partitions 44.6 dB at 2.5G (white TX, whole response). ECHO_PARTS 7 is the fewest counts that leaves every pair above 50 dB before adaptation, and at 2.5G it still gives all four partitions, so no reduced 2.5G count can meet the target on this channel.
 inactive_partitions           No port shows the coefficients of an inactive partition. The partition tests see them in the residual echo and NEXT, fitted on each TX pair's codes over 4,096 symbols, whose taps at the inactive lags must equal the plant's. The fit fails an inactive partition that holds more than half of its taps only where the plant's taps there stand above the fit noise, which on the 10 m link at 5G holds for pairs 1 to 3 but not for pair 0 (tail 69.4 dB and noise 69.4 dB under the echo and NEXT in DATA of top_parts_10m_5g_s1, make test of this tree). Treating one active partition as inactive, on a copy of the bench, fails every pair, by 0.5 to 4.1 dB, where the cancellation bound of 2 dB slack does not fail. The model comparison cannot see the count either: the same run replayed with 8 partitions instead of 7 moved the model's SNR by at most 0.02 dB. After a restore that fails as in restore_cancellation the fit noise rises to 36 to 45 dB under the echo and NEXT.
-model_high_snr                The requirement's reference is the double-precision model on the 100 m reference channel, and there every pair of the link tests is within 0.21 dB of it (top_link_master_5g_s1, top_link_master_2g5_s1, top_link_slave_2g5_p100_s4, top_retrain_trained_100m_5g_s1 and _2g5_s1). On the 10 m links at 47 to 53 dB the block is up to 0.93 dB below the double-precision model (pair 3 of top_precode_phase_5g_c2_s1, and 9 of the 60 pairs of the 10 m link tests are more than 0.5 dB below), which is outside the requirement's channel, and these tests hold it within 0.5 dB of the model in the formats of the equalizer and converter notes instead, where it is within 0.42 dB. The cause of the gap is found: those formats, mostly the 14-bit FFE taps of the filter, cost 0.17 to 0.44 dB on these links and 0.17 to 0.51 dB all together (dv/model/formats_study.py on top_precode_skew_s1), and the rest is the block's own distance from the formats model. The margin of the formats check was 0.08 dB in those runs, taken at the earlier FFE tracking step of 2^-13. At 2^-15 the six 10 m tests run again (top_model_short_5g_s1, top_link_master_short_s1 and the four 5G precode phase tests) are within 0.17 dB of the formats model on 23 of 24 pairs and 0.01 dB above to 0.50 dB below the double-precision model, and pair 2 of top_precode_phase_5g_c1_s1 fails the check (its own line).
+model_high_snr                The requirement's reference is the double-precision model on the 100 m reference channel, and there every pair of the link tests is within 0.19 dB of it in make test of this tree (top_link_master_5g_s1, top_link_master_2g5_s1 and _s2, the 5G slaves top_link_slave_p100_s1, _m100_s2, _0ppm_s1 and _0ppm_s3, top_link_slave_2g5_p100_s4, top_retrain_trained_100m_5g_s1 and _2g5_s1). On the 10 m links at 47 to 53 dB the block is up to 0.88 dB below the double-precision model (pair 3 of top_precode_phase_5g_c0_s1, and 13 of the 60 pairs of the 15 10 m link tests are more than 0.5 dB below), which is outside the requirement's channel, and these tests hold it within 0.5 dB of the model in the formats of the equalizer and converter notes instead, where it is within 0.30 dB, so the margin of that check is 0.20 dB (make test of this tree, with the FFE tracking DATA at 2^-14). The cause of the gap is found: those formats, mostly the 14-bit FFE taps of the filter, cost 0.17 to 0.44 dB on these links and 0.17 to 0.51 dB all together (dv/model/formats_study.py on top_precode_skew_s1 of an earlier tree, whose FFE tracked at 2^-13), and the rest is the block's own distance from the formats model. On earlier trees the margin of the formats check was 0.08 dB at the FFE tracking step of 2^-13, and at 2^-15 pair 2 of top_precode_phase_5g_c1_s1 was 0.56 dB above the formats model and failed the check (model note, Tracking step of 2^-15), which it passes at 2^-14 (+0.16 dB).
 reset_tree_timing             The clk_i reset leaves the synchronizer u_rst_sync of abt_top from one flop and resets every register of the twelve units. The layout of each unit times its release from the unit's rst_ni port with 750 ps outside the unit (recovery and removal at every register), but the net from the synchronizer to the units' ports is timed only by make synth, with ideal clocks and wire loads and recovery alone, because the top is not laid out. Its 2,108.7 ps of recovery slack (build/synth/recovery.rpt) rests on one inverter driving 28,884 set pins, whose buffer tree synthesis leaves to layout, and synthesis times no removal at all. Likewise the path from the transform unit's output registers, through the few gates of first and idx on tx_spec_o, into the update's stage 0 and its constraint launch (u_launch.con_o) is timed in each of the two units against the 30 % port delays and not across them, as every other path between units is. Of the units, only u_regs has been laid out with the constraints of this tree (make pnr-regs).
 snapshot_write_back           Found by reasoning, not tested: a set that software writes back through the window and validates with its mark is restored in the training it is written in, whichever training it was captured in, because the block cannot tell where a set came from (interface specification, Snapshot and fast retrain). A set of an earlier training written back that way would give wrong decisions in DATA until the post-restore check fails after RESTORE.WINDOW blocks. Every other path by which a set could outlive its training ends at the invalidation on entry to LISTEN or AGC.
 jump_margin_100m              The MSE jump check and the capture margin have little room on pair 1 of the 100 m link at 5G. In the 200,000 undisturbed DATA symbols of top_link_master_5g_long_s1 (make test of this tree), pair 1's highest block MSE was 0x0CF0 against its jump level of 0x1227, 1.47 dB under it, with a long-term MSE of 0x069A (-15.9 dB, 1.8 dB under the EQ exit level). All 3,143 block ends were healthy capture boundaries. Pair 1's short-term MSE rose at most 0x0200 over its long-term MSE against the MSE_MARGIN.CAPTURE of 0x0400, and the freeze monitor gives that rise a standard deviation of 149 (0x0095) on pair 1 and 76 to 81 on the other pairs, so the capture margin is about 6.9 deviations on pair 1. On the tree before the filter bank's slow level of the block peaks, whose FFE tracked in DATA at 2^-13, the same run came within 1.06 dB of the jump level (0x0F6B against 0x13AB) with one unhealthy block end of 3,143, where pair 1 rose 0x0433 at a deviation of 0x00D5, and make regress came within 0.99 and 1.23 dB on seeds 2 and 3 (top_link_master_5g_long_s2). Probes of that run (copies of the testbench, not kept) cleared the filter bank and the canceller. About 60 % of the variance of the rise was the short-term MSE's own noise (an exponential 128-symbol average of a Gaussian error squared scatters by sqrt(2/255) of its mean), and the rest the wander of the FFE taps under the gradient noise of the tracking step, with the slow slicer error of the through response's tail beyond the FFE's reach on top (receive equalizer note, Slow slicer error). A decision-directed baseline-wander loop on a copy did not narrow the rise, and copies with the step of 2^-15 gave 1.68 to 1.76 dB under the jump level and no unhealthy block end on seeds 1 to 4. A pair that loses its signal reaches at most about 0x56A7 there, 6.2 dB over the level at that pair's highest long-term MSE. The 6 dB that such an event needs and the room that the healthy scatter needs leave about 1.2 dB to share on that pair whatever the register values, so another draw or a longer run can still freeze it for a hold without an event or move a capture. On the 10 m link the lost pair's block MSE reached only 0x422D, 6.17 dB over the floor (top_mse_jump_trained_10m_5g_s1, pair 2), which bounds the floor from above. Only pair 2 of seed 1 was disturbed in the jump tests, and no other seed was run. The other long runs of make test keep every block end healthy, with the closest pair 13.25 dB under its jump level on the 10 m link at 5G (top_link_master_10m_5g_long_s1, 1,893 of 1,893) and 8.71 dB at 2.5G (top_link_master_2g5_long_s1, 1,892 of 1,892).
