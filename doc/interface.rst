@@ -477,8 +477,8 @@ raises a retrain request.
 With the register defaults no pair froze in undisturbed DATA of 200,000
 symbols on the 100 m channel at 5G and 120,000 symbols on the 10 m channel at
 5G and the 100 m channel at 2.5G. A pair whose ADC was held at mid-scale for
-two blocks froze and reached a block MSE 6.17 dB over its jump level on the
-10 m link at 5G, 7.34 dB on the 100 m link at 5G and 7.72 dB at 2.5G (pair 2,
+two blocks froze and reached a block MSE 7.45 dB over its jump level on the
+10 m link at 5G, 7.55 dB on the 100 m link at 5G and 7.52 dB at 2.5G (pair 2,
 ``top_mse_jump_trained_*``).
 
 .. list-table::
