@@ -491,26 +491,26 @@ two blocks froze and reached a block MSE 7.45 dB over its jump level on the
      - Margin dB
      - Block ends healthy
    * - ``top_link_master_5g_long_s1``
-     - 0x0F6B (pair 1)
-     - 0x13AB
-     - 1.06
-     - 3,142 of 3,143
+     - 0x0C5B (pair 1)
+     - 0x1269
+     - 1.73
+     - 3,143 of 3,143
    * - ``top_link_master_10m_5g_long_s1``
-     - 0x00CF (pair 1)
+     - 0x00D1 (pair 1)
      - 0x1000
-     - 12.96
+     - 12.92
      - 1,893 of 1,893
    * - ``top_link_master_2g5_long_s1``
-     - 0x0309 (pair 1)
+     - 0x025D (pair 1)
      - 0x1000
-     - 7.22
+     - 8.31
      - 1,892 of 1,892
 
 The margin is that of the pair closest to its jump level. "Block ends
 healthy" counts the block ends of DATA at which a capture would have started.
-The one block end of the 100 m link at 5G that was not healthy had pair 1's
-short-term MSE 0x0433 over its long-term MSE, with no pair frozen (known
-issues, jump_margin_100m).
+Every block end of the three runs was healthy. Pair 1 of the 100 m link at 5G
+came closest to the capture margin, with its short-term MSE at most 0x032D
+over its long-term MSE (known issues, jump_margin_100m).
 
 Snapshot and fast retrain
 -------------------------

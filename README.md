@@ -218,7 +218,7 @@ Failing tests that are accepted for now are listed in
 | combined echo and NEXT cancellation, 100 m, 5G, end of NEXT | at least 50 dB | 52.7, 53.2, 53.3 and 53.0 dB | `make test` (`top_link_master_5g_s1`) |
 | combined echo and NEXT cancellation, 100 m, 2.5G, end of NEXT | at least 50 dB | 56.2, 55.9, 55.6 and 55.4 dB | `make test` (`top_link_master_2g5_s1`) |
 | combined echo and NEXT cancellation in DATA, 100 m, 5G | at least 50 dB | 53.7, 54.4, 53.9 and 53.7 dB, the lower of two windows, with no symbol error in 27,277 symbols | `make test` (`top_link_master_5g_s1`) |
-| combined echo and NEXT cancellation over 200,000 DATA symbols, 100 m, 5G | at least 50 dB | lowest of 16 windows 52.4, 53.5, 53.8 and 52.8 dB, with no symbol error in 202,309 symbols, and 3,143 of 3,143 block ends healthy capture boundaries | `make test` (`top_link_master_5g_long_s1`) |
+| combined echo and NEXT cancellation over 200,000 DATA symbols, 100 m, 5G | at least 50 dB | lowest of 16 windows 53.4, 53.7, 53.7 and 52.6 dB, with no symbol error in 202,309 symbols, and 3,143 of 3,143 block ends healthy capture boundaries | `make test` (`top_link_master_5g_long_s1`) |
 | combined echo and NEXT cancellation in DATA, 100 m, 2.5G | at least 50 dB | 56.5, 55.9, 56.7 and 55.9 dB, the lower of two windows, with no symbol error in 24,682 symbols | `make test` (`top_link_master_2g5_s1`) |
 | combined echo and NEXT cancellation in DATA, 10 m, 5G | none | 51.4 to 52.8 dB per pair, the lower of two windows, no symbol error in 15,351 symbols | `make test` (`top_model_short_5g_s1`) |
 | slicer SNR against the double-precision model, 100 m, 5G | within 0.5 dB | 0.09 to 0.19 dB below it, and 0.07 to 0.17 dB below the formats model (table below) | `make test` (`top_link_master_5g_s1`) |
