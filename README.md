@@ -226,9 +226,9 @@ Failing tests that are accepted for now are listed in
 | slicer SNR against the model, 10 m, 5G | none, the requirement names the 100 m channel (the test holds the formats model within 0.5 dB) | from 0.09 dB above to 0.23 dB below the formats model, and 0.32 to 0.65 dB below the double-precision model (table below). In the other 10 m link tests up to 0.30 dB from the formats model and up to 0.88 dB below the double-precision model (known issue model_high_snr) | `make test` (`top_model_short_5g_s1` and the other 10 m link tests) |
 | combined echo and NEXT cancellation of a slave in DATA, 100 m, 5G | at least 50 dB | measured on an earlier tree, whose filter bank had neither the slow level of the block peaks nor the 18-bit output word and whose FFE tracked DATA at 2^-13: over seeds 1 to 6, 52.6 to 54.3 dB at +100 ppm, 52.7 to 54.2 dB at -100 ppm and 52.9 to 54.2 dB at 0 ppm, each with no symbol error in 27,173 to 27,380 symbols, and slicer SNR from 0.25 dB below to 0.01 dB above the double-precision model on every pair. On this tree seed 1 at +100 ppm gives 53.4 to 54.3 dB, the lower of two windows, with no symbol error in 27,260 symbols, and slicer SNR 37.63, 35.19, 38.27 and 37.66 dB against 37.78, 35.32, 38.44 and 37.79 dB | `make regress` (`top_link_slave_p100`, `_m100` and `_0ppm`, seeds 1 to 6), `make test` (`top_link_slave_p100_s1`) |
 | combined echo and NEXT cancellation of a slave in DATA, 100 m, 2.5G, +100 ppm | at least 50 dB | measured on an earlier tree, as the row above: over seeds 1 to 6, 55.2 to 57.1 dB, each with no symbol error in 24,665 to 24,754 symbols, and slicer SNR from 0.19 dB below to 0.15 dB above the double-precision model on every pair. On this tree seed 4 gives 55.5 to 56.9 dB, the lower of two windows, with no symbol error in 24,693 symbols, and slicer SNR 37.78, 42.37, 43.74 and 43.52 dB against 37.77, 42.33, 43.73 and 43.60 dB | `make regress` (`top_link_slave_2g5_p100`, seeds 1 to 6), `make test` (`top_link_slave_2g5_p100_s4`) |
-| fast retrain to DATA at 5G | 1,536 cycles | 1,257 cycles on the 100 m link and 1,259 on the 10 m link, both trained with the register defaults, 1,218 (full restore) and 448 (request after a capture boundary) in the control tests, 1,159 to 1,283 cycles to `pcs_rx_valid_o` over 36 requests at eight block phases and in the last cycle of a block with ECHO_PARTS 1, 3, 5 and 8, all counted from the request at the pin (the 5G sweep's figures from a run on this tree, because its `make test` run failed in the control runs that this tree has changed since) | `make test` (`top_retrain_trained_100m_5g_s1`, `top_retrain_trained_10m_5g_s1`, `top_retrain_capture_before_s1`, `_after_s3`, `top_retrain_sweep_5g_s2`) |
+| fast retrain to DATA at 5G | 1,536 cycles | 1,257 cycles on the 100 m link and 1,259 on the 10 m link, both trained with the register defaults, 1,218 (full restore) and 448 (request after a capture boundary) in the control tests, 1,159 to 1,283 cycles to `pcs_rx_valid_o` over 36 requests at eight block phases and in the last cycle of a block with ECHO_PARTS 1, 3, 5 and 8, all counted from the request at the pin | `make test` (`top_retrain_trained_100m_5g_s1`, `top_retrain_trained_10m_5g_s1`, `top_retrain_capture_before_s1`, `_after_s3`, `top_retrain_sweep_5g_s2`) |
 | fast retrain at 2.5G, request to `pcs_rx_valid_o` | 1,600 cycles (4 us) | 1,422 cycles on the 100 m link trained with the register defaults (DATA after 1,420), 1,284 to 1,539 cycles over 36 requests at eight block phases and in the last cycle of a block with ECHO_PARTS 1, 3, 5 and 8 on the 10 m link (at most 1,539 by the sequencer note's budget), counted from the request at the pin | `make test` (`top_retrain_trained_100m_2g5_s1`, `top_retrain_sweep_2g5_s1`) |
-| MSE after fast retrain, within 4,096 symbols | within 1 dB | met: PAIR_MSE of pairs 0 to 3 comes back 0.19, -0.24, 0.09 and -0.10 dB from its value before the request on the 100 m link at 5G, 0.55, 0.13, -0.13 and -0.19 dB on the 10 m link at 5G, and -0.09, -0.06, -0.13 and -0.02 dB on the 100 m link at 2.5G; no symbol error before the request or after the restore | `make test` (`top_retrain_trained_100m_5g_s1`, `top_retrain_trained_10m_5g_s1`, `top_retrain_trained_100m_2g5_s1`) |
+| MSE after fast retrain, within 4,096 symbols | within 1 dB | met: PAIR_MSE of pairs 0 to 3 comes back -0.03, 0.02, 0.16 and -0.22 dB from its value before the request on the 100 m link at 5G, -0.25, -0.05, -0.10 and 0.07 dB on the 10 m link at 5G, and -0.37, -0.19, -0.21 and -0.13 dB on the 100 m link at 2.5G; no symbol error before the request or after the restore | `make test` (`top_retrain_trained_100m_5g_s1`, `top_retrain_trained_10m_5g_s1`, `top_retrain_trained_100m_2g5_s1`) |
 | snapshot round trip, agreement of the lowest partition | none | 55.2 to 56.3 dB with the row shifts, the stored taps 56.4 to 58.0 dB and the restore transform 57.1 to 62.5 dB | `make test` (`canceller_snap_5g_s1`, `_2g5_s2`, `_full_5g_s3`, `_one_5g_s4`) |
 | snapshot capture at 5G, 56 partitions, loops frozen | none (28 blocks planned) | 1,792 cycles (28.0 blocks) | `make test` (`canceller_snap_lead_full_5g_s5`) |
 | snapshot capture at 5G, 56 partitions, boundary to done | none | 1,986 cycles (31.0 blocks), 1,988 in the link | `make test` (`canceller_snap_lead_full_5g_s5`, `top_snap_window_busy_s1`) |
