@@ -23,7 +23,7 @@ pnr                           Layout runs unit by unit with port delays in place
 ci_time                       The CI run aims at half an hour. .ci/run on a clean clone of c892a96 with an empty HOME passed in 6,815 s on 8 cores, beside make regress with three jobs for most of the run at a one-minute load of 7 to 38, bound by make coverage (6,813 s, 98 top-level tests under Verilator, up from 81). The run of 738a55b took 2,970 s at a load of 15 to 39 beside a make regress run of four jobs and a synthesis run. It has not been timed on a quiet machine.
 plant_through_tail            The through responses of the channel files stop at 256 taps (128 at 2.5G) and drop the transformer's slow undershoot, whose sum is -4.3 times the main cursor at 5G. The plant's far-end path therefore passes DC, and the baseline wander of the full response (-18.7 dB of the main cursor at 5G, -20.4 dB at 2.5G) never reaches the design. Fractional sampling phases are the band-limited interpolation of symbol-spaced taps, with no excess bandwidth. The plant can add a slow disturbance to one pair's receive signal from a given symbol of DATA on (plusargs wander_pair, wander_kind of sine or lowpass, wander_lsb, wander_period and wander_from), and no test of the lists turns it on. We measured with it (+TEST=wander_lift, run by hand on the 100 m link at 5G, seed 1, wander on pair 1, slicer MSE over 4,096 symbols against the mean of two windows without it, which differed by up to 0.3 dB) how much slicer MSE a wander costs on this tree. A sine of 4 ADC LSB lifted pair 1 by -0.06, 0.22 and -0.11 dB at periods of 256, 1,024 and 4,096 symbols, one of 32 LSB by 0.95, 0.26 and -0.03 dB, and one of 128 LSB by 7.12, 2.72 and 0.70 dB (one symbol error at period 256). The equalized through response has little gain at these frequencies, so a wander of a few LSB does not show. One-pole low-pass noise reaches further through its high-frequency part. With rms values of 2, 4 and 8 LSB and wander_period of 256, 1,024 and 4,096 symbols (2 pi times the time constant) it lifted pair 1 by 0.74, 0.61 and -0.01 dB, 2.23, 0.89 and 0.29 dB, and 5.29, 2.19 and 0.65 dB, with three symbol errors at 8 LSB and 256 symbols. A sine of 256 LSB at periods of 512 to 2,048 symbols made 191 to 345 symbol errors per window, and the link left DATA.
 adc_offset                    The ADC model has no offset, so no top-level test checks that DC removal settles a real offset. With a time constant of 4,096 symbols the 64 AGC blocks (4,096 symbols) remove only about 63 % of it, and the trim of ECHO and NEXT settles the rest (checked in conv_s1 and conv_s2), with that offset in the canceller error early in ECHO.
-data_tracking_gain            In DATA the canceller adapts each bin at the tracking step times the FFE's gain in that bin, so bins where that gain is small track slowly and a bin with zero gain not at all. With taps -0.6, 1, -0.6 and step shift 3 the bins below the zero crossing rose only from 19.6 to 29.2 dB in 1,000 blocks (canceller_chain_data_dc_5g_s5). The 100 m link in DATA has not been measured with the rotation, because the 5G link does not reach DATA.
+data_tracking_gain            In DATA the canceller adapts each bin at the tracking step times the FFE's gain in that bin, so bins where that gain is small track slowly and a bin with zero gain not at all. With taps -0.6, 1, -0.6 and step shift 3 the bins below the zero crossing rose only from 19.4 to 29.1 dB in 1,000 blocks (canceller_chain_data_dc_5g_s5, make test of this tree). The 100 m link in DATA has not been measured with the rotation, because the 5G link does not reach DATA.
 data_tracking_step            With the reset value of SHIFT_TRACK (18) the canceller tracking in DATA changes nothing that the link tests measure. On copies of the RTL, stopping the canceller updates in DATA moved the DATA cancellation of top_deskew_50ns_s1 by at most 0.3 dB. Written through the gear registers, a tracking shift of 12 took that test from 51.4 to 52.3 dB at the end of NEXT to 39.6 to 45.1 dB in DATA, and 10 to 27.2 to 35.2 dB, as the gradient noise of the slicer error would. At shift 12 a slicer error taken one symbol late gave within 0.9 dB of the same figures, so these runs cannot show that the slicer error is aligned to its block.
 capture_length                After its lead a full 5G capture freezes the loops for 28.0 blocks (1,792 cycles, canceller_snap_lead_full_5g_s5), as planned, but the store stays busy and the snapshot window refuses access until the header write 31.0 blocks after the boundary (1,986 cycles, 1,988 in top_snap_window_busy_s1), because the last records leave the transform unit about three blocks after their sweep. The lead holds the gradient constraint for five blocks before every boundary and delays a commanded capture by five blocks. A capture started without the lead, with constraints in flight, freezes the loops for 31 blocks and ends after 33.9 (canceller_snap_full_5g_s3).
 dfe_self_lock                 In the model's decision-directed training on the 100 m channel at 5G with the main tap at 14 and seed 1, pair 2 ended EQ with every FFE tap at zero and a DFE that reproduces its own decisions, at -58 dB MSE (-96 dB with the first gear held through EQ). Seen in two of thirteen runs on that channel (main taps 10, 12 and 14, seeds 1 to 4), and in the equalizer study with a DFE step of 2^-8 from the blind start on three of four pairs at 5G. A run by hand of the present model with LMS alone on that channel (main tap 14, seed 1) did not lock, with every window mean between 8.69 and 9.06 levels, and timed out in EQ as LMS alone does. The block restarts such a pair in EQ when the mean of y a over a window of 8,192 decisions falls under 4.5 levels at a short-term MSE under -6 dB (receive equalizer note, Pairs that do not follow the partner). The reference model now has the restart and the polarity check as well, with an expected sign per pair for the receive polarity (model_rxeq_lock), so a model run restarts or turns such a pair instead of going on with it. rxeq_restart_self_lock_s1 and rxeq_restart_solve_void_s2 cut one pair's input in EQ, so that its DFE repeats its own decisions, after the start's last load and during the pair's first solve. At the ports the pair's taps return to the unit impulse and a zero DFE one advance after the model's window end, start_done_o is low from the restart cycle on and rises again within 3 advances of the model after two more loads of that pair (the solve in flight not loaded), and the other pairs keep their taps and decisions. rxeq_turn_open_window_s3 loads pair 0's FFE negated on entry to EQ and sees the turn at the first window end, with the DFE kept, the open window of the start dropped and the start done within 3 advances of the model. These tests reach the event that the equalizer's cover point of a restart stood for, which was taken out because no bench reached it. Still checked by no test: the restart and its EQ time at the top level (no link test has fired it, the correlation ended EQ at 8.38 to 9.25 levels on every pair of the seven link tests run), the restart at 2.5G, and the EQ exit held in the cycle of a turn, because start_done_o is low at the only turn tested. Pair 1 of top_link_slave_0ppm_s1, listed here before, was inverted and not locked.
