@@ -11,7 +11,7 @@ Test or target                Reason
 ============================  ==========================================================================
 rxeq_reference_gap            The equalizer bench's reference now starts each pair where the hardware starts and takes its formats, and every plant test passes in both simulators with the same figures. On the 100 m channel decision-directed training still leaves the hardware and the reference up to 1.45 dB apart on a pair (rxeq_ref100m_5g_s4, pair 2, and 1.37 dB on seed 4 of the 2.5G run by hand), against the 1.5 dB window, so that check has little margin there.
 model_comparison_scope        The block and model comparison runs in every link test that reaches DATA but these. The 2.5G precode phase tests do not take it, because its capture freezes every loop about 140 symbols into DATA and pair 1 of c0 and c1 then makes 5 symbol errors during the freeze, where those runs pass without it. The deskew test runs only as top_model_short_5g_s1, which takes it, because the run without it (top_deskew_50ns_s1) repeated the same stimulus and left the list. Of the corner tests only the three trained retrain tests take it, over the window before the request (within 0.17 dB of the column each one checks in make test of this tree), and the others have no dump for the model.
-exchange_phase_step           In a 2.5G slave the sampling phase moves in EXCHANGE, by 0.007 UI in top_link_slave_2g5_p100_s4 with the tracking gear of the timing loop there (0.015 UI with the acquisition gear before), and the data detector pulls it back in DATA, where pair A's slicer error peaked at 0.26 level rms over 125 symbols against 0.15 to 0.19 on either side in that run. Traced with a probe that unwraps the phase code against the partner (not kept) on top_link_slave_2g5_p100_s6, which gives the same phase to 0.0005 UI on 1ab80ab and on 738a55b: the phase moved by -0.008 UI over the 3,100 symbols of EXCHANGE, while over the last 80,000 symbols of EQ it wandered over 0.033 UI in reads 1,024 symbols apart, and over the 23,500 symbols of DATA the data detector took it to -0.329 UI against -0.327 UI at the entry to EXCHANGE. So EXCHANGE sets off no step of its own: the move is the wander of the training detector, whose sample carries the whole ISI of the channel, and DATA's detector behind the FFE has its own lock point and far less noise. Pair A has the least margin of the four pairs (slave_pair_a_gain), so a draw with a larger wander at the switch may still err. The run after the slave kept its LISTEN taps was not probed at 2.5G. The master at 2.5G shows no such move (top_link_master_2g5_s1, 0.06 level throughout).
+exchange_phase_step           In a 2.5G slave the sampling phase moves in EXCHANGE, by 0.004 UI in top_link_slave_2g5_p100_s4 in make test of this tree (from -0.068 to -0.064 UI against the partner) and by 0.007 UI on an earlier tree with the tracking gear of the timing loop there (0.015 UI with the acquisition gear before), and the data detector pulls it back in DATA, where pair A's slicer error peaked at 0.26 level rms over 125 symbols against 0.15 to 0.19 on either side in that earlier run. Traced with a probe that unwraps the phase code against the partner (not kept) on top_link_slave_2g5_p100_s6, which gives the same phase to 0.0005 UI on 1ab80ab and on 738a55b: the phase moved by -0.008 UI over the 3,100 symbols of EXCHANGE, while over the last 80,000 symbols of EQ it wandered over 0.033 UI in reads 1,024 symbols apart, and over the 23,500 symbols of DATA the data detector took it to -0.329 UI against -0.327 UI at the entry to EXCHANGE. So EXCHANGE sets off no step of its own: the move is the wander of the training detector, whose sample carries the whole ISI of the channel, and DATA's detector behind the FFE has its own lock point and far less noise. Pair A has the least margin of the four pairs (slave_pair_a_gain), so a draw with a larger wander at the switch may still err. The run after the slave kept its LISTEN taps was not probed at 2.5G. The master at 2.5G shows no such move (top_link_master_2g5_s1, 0.06 level throughout).
 slave_timing                  Found and fixed in the link: the training detector sat behind the FFE and DFE, where it has no slope; the integrator wound up on the first phase error and the decisions then slipped; the 2.5G steps were half size once the code moved to clk_i cycles; at 5G pair A's decisions need up to about 40,000 symbols in LISTEN, until then the detector leans towards a late sample, so a fast partner ran the frequency to its limit (now a search over three candidates, and a frequency estimate with twice the proportional gain in the phase-first period); TIMING tracked on the equalizer restarted at AGC entry and ran to the limit (now held through TIMING, and a slave keeps there the equalizer taps of every pair that trained in LISTEN) (timing note). Open: the frequency wanders by 1 to 3 ppm around the offset with the training gears, which we put down to the ISI of the 100 m pulse in the detector sample (not verified), so lock within 1 ppm for eight windows can take most of LISTEN (262,400 symbols in top_link_slave_p100_s1 against 57,344 at -100 ppm), and under Verilator top_link_slave_m100_s2 does not lock within LISTEN with its frequency 0.4 ppm from the offset. The search acts only once the frequency has sat near its limit for four windows. Before it was added, offsets of +50, -200 and -250 ppm (one seed each, 5G, set by plusarg) also ran away in LISTEN. The search can also lead to a false lock: under Verilator top_link_slave_0ppm_s3 locked 69.8 ppm from a partner at 0 ppm, where the decision-directed loop holds a wrong frequency with the phase slipping. The lock detect now also needs the mean detector output of every lock window within a band of the target, which a slipping phase cannot meet (timing_slip_s1, timing_2g5_slip_s2), but that false lock has not been run again under Verilator. A loop whose decisions do not follow the partner at all, with a target of zero, gives a detector mean of zero and would still pass the phase test (found by reasoning, not seen); pair A's MSE would catch it, but the timing unit does not see it. With the phase test top_link_slave_p100_s1 passed and top_link_slave_2g5_p100_s4 made seven errors on pair 3 instead of two on pair 0, which shows how these outcomes in DATA turn on the lock time (timing note, Verification). A frequency taken as the mean of the phase advance over windows of 8,192 symbols and loaded when LISTEN ends (tried, not kept) held 100.0 ppm in top_link_slave_p100_s1 but 4.9 ppm in top_link_slave_0ppm_s3, where the integrator held 2.4 ppm, because the loop's phase moved against the partner over the windows. On the tree of the tracking guard all five slave runs give the simulator's figures under Verilator, lock included, so those two Verilator outcomes were not seen there. With the detector target at its reset value of 24, lock came after 57,856, 65,408, 27,136 and 36,416 symbols (top_link_slave_p100_s1, _m100_s2, _0ppm_s1 and _0ppm_s3, make test of this tree), 0.9 to 1.2 ppm from the offset, and the frequency held through TIMING was 0.5 to 1.5 ppm off. On an earlier tree lock came after 83,456, 35,584, 27,136 and 36,416 symbols with the frequency held 0.4 to 2.2 ppm off, and the phase drifted by up to 0.3 UI between LISTEN and TIMING.
 timing_ring_margin            timing_ring_m200ppm_s1 passes, and both simulators print the same acquisition figures. With the ring gear (18 degrees of phase margin) lock rises 83,968 to 111,616 symbols into the 120,000 of acquisition on test seeds 1 to 12 under Verilator, all passing. On Verilator's own streams, before the bench drew from abt_rand_pkg, lock rose after 87,040 symbols and fell again before the end of acquisition, so the outcome can still turn on the noise draw.
 deskew_margin                 top_deskew_50ns_s1 (now run only as top_model_short_5g_s1) passed with slicer SNR 47.7 to 51.6 dB and no symbol error since the equalizer start was connected (34.4 to 36.0 dB before). Before the start, seeds 2 to 4 in the simulator passed with pair 1 at 30.7 to 34.8 dB, where bursts of errors one code off began (receive equalizer note, Slow slicer error). Those seeds and Verilator have not been run with the start.
