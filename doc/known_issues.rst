@@ -28,7 +28,7 @@ data_tracking_step            With the reset value of SHIFT_TRACK (18) the cance
 capture_length                After its lead a full 5G capture freezes the loops for 28.0 blocks (1,792 cycles, canceller_snap_lead_full_5g_s5), as planned, but the store stays busy and the snapshot window refuses access until the header write 31.0 blocks after the boundary (1,986 cycles, 1,988 in top_snap_window_busy_s1), because the last records leave the transform unit about three blocks after their sweep. The lead holds the gradient constraint for five blocks before every boundary and delays a commanded capture by five blocks. A capture started without the lead, with constraints in flight, freezes the loops for 31 blocks and ends after 33.9 (canceller_snap_full_5g_s3).
 dfe_self_lock                 In the model's decision-directed training on the 100 m channel at 5G with the main tap at 14 and seed 1, pair 2 ended EQ with every FFE tap at zero and a DFE that reproduces its own decisions, at -58 dB MSE (-96 dB with the first gear held through EQ). Seen in two of thirteen runs on that channel (main taps 10, 12 and 14, seeds 1 to 4), and in the equalizer study with a DFE step of 2^-8 from the blind start on three of four pairs at 5G. A run by hand of the present model with LMS alone on that channel (main tap 14, seed 1) did not lock, with every window mean between 8.69 and 9.06 levels, and timed out in EQ as LMS alone does. The block restarts such a pair in EQ when the mean of y a over a window of 8,192 decisions falls under 4.5 levels at a short-term MSE under -6 dB (receive equalizer note, Pairs that do not follow the partner). The reference model now has the restart and the polarity check as well, with an expected sign per pair for the receive polarity (model_rxeq_lock), so a model run restarts or turns such a pair instead of going on with it. rxeq_restart_self_lock_s1 and rxeq_restart_solve_void_s2 cut one pair's input in EQ, so that its DFE repeats its own decisions, after the start's last load and during the pair's first solve. At the ports the pair's taps return to the unit impulse and a zero DFE one advance after the model's window end, start_done_o is low from the restart cycle on and rises again within 3 advances of the model after two more loads of that pair (the solve in flight not loaded), and the other pairs keep their taps and decisions. rxeq_turn_open_window_s3 loads pair 0's FFE negated on entry to EQ and sees the turn at the first window end, with the DFE kept, the open window of the start dropped and the start done within 3 advances of the model. These tests reach the event that the equalizer's cover point of a restart stood for, which was taken out because no bench reached it. Still checked by no test: the restart and its EQ time at the top level, the restart at 2.5G, and the EQ exit held in the cycle of a turn, because start_done_o is low at the only turn tested. Pair 1 of top_link_slave_0ppm_s1, listed here before, was inverted and not locked. On earlier trees no link test fired the restart, and the correlation ended EQ at 8.38 to 9.25 levels on every pair of the seven link tests run. In make test of this tree top_link_slave_0ppm_s1 restarted pair 1 between its EQ block reads 0 and 256, at a window correlation of 0.00 levels and a short-term MSE of -9.5 dB, which is the own-decisions condition; the pair trained again, ended EQ at 8.50 levels and the test passed. The bench prints the restart but checks neither it nor its timing, and its cause was not traced. Every pair of the 16 link tests of that run ended EQ at 8.50 to 9.19 levels.
 top_parts_10m_5g_s1           On the 10 m channel at 5G with ECHO_PARTS 7 the link reaches DATA with no symbol error in 71,686 symbols, but pair 3 misses the target before any restore: it ends NEXT at 51.2, 52.4, 51.1 and 49.6 dB and measures 52.4, 53.5, 52.2 and 48.7 dB in DATA, where the echo beyond 448 taps allows pair 3 only 51.3 dB in that window (echo_parts_10m) and the gradient noise of the last gears about 54 dB. After the restore the pairs reach 52.2, 53.3, 51.4 and 49.0 dB over the first 4,096 symbols and 52.5, 53.1, 51.3 and 49.8 dB in the later window (where the tail allows 54.2 dB), with no symbol error and the MSE back within 0.5 dB (restore_cancellation), so pair 3 fails both checks by the channel's echo tail rather than by the snapshot. Slower or longer NEXT gears did not help on this link. On copies of the register defaults (not kept, on an earlier tree with the 16-bit output word of the filter bank) pair 3 ended NEXT at 49.8 dB with a NEXT SHIFT1 of 9, 47.2 dB with an echo SHIFT1 of 8, and 48.5 and 48.4 dB with the second or the first NEXT gear doubled to 1,024 blocks. The other figures are those of make test of this tree, with the 18-bit output word and the FFE tracking DATA at 2^-14.
-restore_cancellation          The snapshot round trip still costs cancellation. Rows 1 to 3 of every canceller record now carry a shift of their own beyond the record exponent (snapshot store note, Round-trip loss), and on the 10 m channel with ECHO_PARTS 7 the link in the later window after the restore is 1.1 dB above (pair 3, whose window in DATA had a lower bound from the inactive echo) to 0.9 dB below its cancellation in DATA before the request at 5G (top_parts_10m_5g_s1, make test of this tree), against 0.2 to 0.9 dB below with one exponent per record on an earlier tree, and 0.3 to 1.2 dB below at 2.5G (top_parts_10m_2g5_s2, 53.4 to 54.9 dB, with the present 2.5G load and refill), against 0.9 to 2.1 dB below with one exponent per record. The model study (dv/unit/canceller/snap_round_trip_study.py) puts what the round trip alone leaves on the 10 m channel at 5G at 60.6, 62.4, 60.7 and 56.6 dB under the echo and NEXT of pairs 0 to 3, nearly all of it in the first echo partition. The largest loss left is the power-of-two record exponent: pair 3's first partition peaks just above 1,024, and a full-scale peak would raise that pair to about 61 dB, but the trailer has no spare bit for a finer exponent step. The cancellation rises by up to 1.0 dB from the first 4,096 symbols after the restore to the later window, while the re-convergence gear of 1,024 symbols and then the tracking step adapt.
+restore_cancellation          The snapshot round trip still costs cancellation. Rows 1 to 3 of every canceller record now carry a shift of their own beyond the record exponent (snapshot store note, Round-trip loss), and on the 10 m channel with ECHO_PARTS 7 the link in the later window after the restore is 1.1 dB above (pair 3, whose window in DATA had a lower bound from the inactive echo) to 0.9 dB below its cancellation in DATA before the request at 5G (top_parts_10m_5g_s1, make test of this tree), against 0.2 to 0.9 dB below with one exponent per record on an earlier tree, and 0.1 to 1.0 dB below at 2.5G (top_parts_10m_2g5_s2, 53.8 to 55.3 dB, make test of this tree), against 0.9 to 2.1 dB below with one exponent per record on an earlier tree. The model study (dv/unit/canceller/snap_round_trip_study.py) puts what the round trip alone leaves on the 10 m channel at 5G at 60.6, 62.4, 60.7 and 56.6 dB under the echo and NEXT of pairs 0 to 3, nearly all of it in the first echo partition. The largest loss left is the power-of-two record exponent: pair 3's first partition peaks just above 1,024, and a full-scale peak would raise that pair to about 61 dB, but the trailer has no spare bit for a finer exponent step. The cancellation rises by up to 1.0 dB from the first 4,096 symbols after the restore to the later window, while the re-convergence gear of 1,024 symbols and then the tracking step adapt.
 echo_parts_10m                The echo of the 10 m channel files does not end with the cable. The slow undershoot of the hybrid leakage fills the whole span, so the echo beyond 7, 6 and 5 partitions lies only 52.6, 47.4 and 44.7 dB under pair 3's echo and NEXT at 5G, and beyond 3 of 4 partitions 44.6 dB at 2.5G (white TX, whole response). ECHO_PARTS 7 is the fewest counts that leaves every pair above 50 dB before adaptation, and at 2.5G it still gives all four partitions, so no reduced 2.5G count can meet the target on this channel.
 inactive_partitions           No port shows the coefficients of an inactive partition. The partition tests see them in the residual echo and NEXT, fitted on each TX pair's codes over 4,096 symbols, whose taps at the inactive lags must equal the plant's. The fit fails an inactive partition that holds more than half of its taps only where the plant's taps there stand above the fit noise, which on the 10 m link at 5G holds for pairs 1 to 3 but not for pair 0 (tail 69.4 dB and noise 69.4 dB under the echo and NEXT in DATA of top_parts_10m_5g_s1, make test of this tree). Treating one active partition as inactive, on a copy of the bench, fails every pair, by 0.5 to 4.1 dB, where the cancellation bound of 2 dB slack does not fail. The model comparison cannot see the count either: the same run replayed with 8 partitions instead of 7 moved the model's SNR by at most 0.02 dB. After a restore that fails as in restore_cancellation the fit noise rises to 36 to 45 dB under the echo and NEXT.
 model_high_snr                The requirement's reference is the double-precision model on the 100 m reference channel, and there every pair of the link tests is within 0.19 dB of it in make test of this tree (top_link_master_5g_s1, top_link_master_2g5_s1 and _s2, the 5G slaves top_link_slave_p100_s1, _m100_s2, _0ppm_s1 and _0ppm_s3, top_link_slave_2g5_p100_s4, top_retrain_trained_100m_5g_s1 and _2g5_s1). On the 10 m links at 47 to 53 dB the block is up to 0.88 dB below the double-precision model (pair 3 of top_precode_phase_5g_c0_s1, and 13 of the 60 pairs of the 15 10 m link tests are more than 0.5 dB below), which is outside the requirement's channel, and these tests hold it within 0.5 dB of the model in the formats of the equalizer and converter notes instead, where it is within 0.30 dB, so the margin of that check is 0.20 dB (make test of this tree, with the FFE tracking DATA at 2^-14). The cause of the gap is found: those formats, mostly the 14-bit FFE taps of the filter, cost 0.17 to 0.44 dB on these links and 0.17 to 0.51 dB all together (dv/model/formats_study.py on top_precode_skew_s1 of an earlier tree, whose FFE tracked at 2^-13), and the rest is the block's own distance from the formats model. On earlier trees the margin of the formats check was 0.08 dB at the FFE tracking step of 2^-13, and at 2^-15 pair 2 of top_precode_phase_5g_c1_s1 was 0.56 dB above the formats model and failed the check (model note, Tracking step of 2^-15), which it passes at 2^-14 (+0.16 dB).
