@@ -51,7 +51,7 @@ start was connected.
 =================================================  ===========================================================================
 Test or target                                     Reason
 =================================================  ===========================================================================
-slave_2g5_data_cancellation                        top_link_slave_2g5_p100_s6 failed in make regress on 738a55b with pair 0 at 55.3 dB of cancellation in DATA against 56.3 dB at the end of NEXT, more than the 1 dB drop that the link test allows (the 50 dB target is met). On a later tree, whose FFE tracked DATA at 2^-13 and whose filter bank had the 16-bit output word, it passed, with pair 0 at 56.6 dB in both DATA windows, but pair 3 of the same draw read 54.7 dB against 55.6 dB, 0.17 dB inside the limit. It is not in make test and was not run on this tree for this row. A probe that unwraps the phase code (not kept) gave the same phase to within 0.0005 UI and the same MSE of every pair to a few LSB on 1ab80ab, where the draw passed, and on 738a55b, through EQ, EXCHANGE and DATA, so the difference lies in the cancellers' tracking in DATA. Its 1,024-symbol windows then vary by up to 1.0 dB within a run (pair 0 at 56.3 and 55.3 dB on 738a55b, 56.7 and 56.9 dB on 1ab80ab), and pair A, whose slicer error drives its canceller's tracking, has the largest error of the four (slave_pair_a_gain). So the drop check has little margin on the 2.5G slave. No defect was found, and the spread over more windows was not measured.
+slave_2g5_data_cancellation                        top_link_slave_2g5_p100_s6 failed in make regress on 738a55b with pair 0 at 55.3 dB of cancellation in DATA against 56.3 dB at the end of NEXT, more than the 1 dB drop that the link test allows (the 50 dB target is met). On a later tree, whose FFE tracked DATA at 2^-13 and whose filter bank had the 16-bit output word, it passed, with pair 0 at 56.6 dB in both DATA windows, but pair 3 of the same draw read 54.7 dB against 55.6 dB, 0.17 dB inside the limit. It runs only in make regress, whose run of this tree is not in this row. A probe that unwraps the phase code (not kept) gave the same phase to within 0.0005 UI and the same MSE of every pair to a few LSB on 1ab80ab, where the draw passed, and on 738a55b, through EQ, EXCHANGE and DATA, so the difference lies in the cancellers' tracking in DATA. Its 1,024-symbol windows then vary by up to 1.0 dB within a run (pair 0 at 56.3 and 55.3 dB on 738a55b, 56.7 and 56.9 dB on 1ab80ab), and pair A, whose slicer error drives its canceller's tracking, has the largest error of the four (slave_pair_a_gain). So the drop check has little margin on the 2.5G slave. No defect was found, and the spread over more windows was not measured.
 fbank_output_saturation                            The filter bank takes each block's output shift from the previous block's peak and from a slow level of the block peaks, with an 18-bit output word at a margin of 3.25 bits over the level, into 20-bit cores of the output IFFTs (filter bank note, Sudden peaks). In 8,355,840 pair blocks of model runs in DATA (dv/model/fbank_wide_study.py --rates) no block saturated, which bounds the rate below 3.6e-7 per pair block, 2.2 a second on each pair at 5G, at 95 %, and the largest block peak was 0.29 of full scale. The tone bursts of dv/model/tx_peak_study.py saturated no block phase on the 100 m and 10 m channels at either rate with the coefficients scaled over the level's octave (fbank_wide_study.py --burst-scales), but came to 0.999 of full scale on the 10 m channel at 5G and 0.998 at 2.5G at the worst place, so such a tone on a short cable has almost no headroom. The tone after random levels without quiet blocks was not run at this margin. In the RTL top_tx_peak_100m_5g_s1 passes, and top_tx_peak_100m_2g5_s1 no longer freezes a pair or makes a symbol error (it fails a later window, its own row). The RTL's own rate of saturated slots in DATA was not measured on this word: no probe of the output slots was run, and the block in which ECHO starts, which saturated on every pair with the 16-bit word because no earlier block has sums to predict from, was not traced again.
 top_link_master_5g_long_s2                         Failed in make regress on an earlier tree, whose filter bank had a 16-bit output word without the slow level of the block peaks and whose FFE tracked DATA at 2^-13, and under Verilator with the same counts: 2 of the 3,144 block ends of undisturbed DATA were not healthy capture boundaries, both on pair 1 (up to 0x051B over its long-term MSE against the MSE_MARGIN.CAPTURE of 0x0400), which the freeze monitor fails. No pair froze, and pair 1's highest block MSE (0x104E) came within 0.99 dB of its jump level (0x147F). A copy of that tree with the filter bank's level rule gave 4 unhealthy ends on this seed, so these ends do not come from the filter bank's output saturation, and copies with the FFE step of 2^-15 gave none on seeds 1 to 4 (jump_margin_100m). This seed has not been run on this tree yet. Seed 3 passed on the earlier tree with 3,144 of 3,144 healthy ends and pair 1 within 1.23 dB of its jump level. In make test of this tree, with the 18-bit output word and the FFE tracking DATA at 2^-14, seed 1 passes with 3,143 of 3,143 healthy block ends, pair 1's highest block MSE 1.73 dB under its jump level (0x0C5B against 0x1269) and its rise at most 0x032D at a deviation of 159 (0x009F).
 top_link_master_2g5_long_s2                        Failed in make regress on an earlier tree, whose filter bank had a 16-bit output word without the slow level of the block peaks and whose FFE tracked DATA at 2^-13, and under Verilator with the same figures: pair 1 froze for 1,311 cycles of undisturbed DATA (one jump hold, block MSE 0x32BF against its jump level of 0x1000), 12 of the 1,892 block ends were not healthy capture boundaries, and the cancellation of pair 2 fell to 54.9 dB in one DATA window and that of pair 3 to 53.4 dB in the end window, against 56.2 and 55.9 dB at the end of NEXT (1 dB allowed), with no symbol error. A copy of that tree whose filter bank also took its output shift from a slow level of the block peaks, as this tree's does, passed with 1,892 healthy ends and no freeze, so this draw most likely met a saturated output block (fbank_output_saturation), which no probe has confirmed. This seed has not been run on this tree yet. Seed 3 passed on the earlier tree. In make test of this tree, with the 18-bit output word and the FFE tracking DATA at 2^-14, seed 1 passes with 1,892 of 1,892 healthy block ends, no pair frozen, the closest pair 8.31 dB under its jump level (pair 1, 0x025D against 0x1000), a highest rise of 0x007C at deviations of 23 to 30, no symbol error in 122,207 symbols, and its lowest DATA windows at 55.5 to 56.1 dB against 55.4 to 56.2 dB at the end of NEXT.
