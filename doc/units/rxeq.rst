@@ -1460,7 +1460,8 @@ trains as on a cable that does not swap it, and its largest tap, the pin,
 has the expected sign. We ran pair 0 of a slave swapped on the 100 m channel
 at 5G, seed 1, in the simulator (``make test``). With its bit set
 (``top_link_swapped_slave_pair_a_5g_s1``) the link reached DATA with no
-symbol error, with pair 0 within 0.11 dB of its model. In that run pair 1
+symbol error, with pair 0 within 0.10 dB of its model (figures of
+``make test`` of this tree). In that run pair 1
 had not trained when LISTEN ended and was restarted on AGC entry and again
 in EQ (Start-up above, Untrained below). With the bit clear
 (``top_link_swapped_slave_pair_a_clear_5g_s1``) pair 0 decided all 256
@@ -1469,8 +1470,8 @@ symbols of the check inverted, and the other pairs all 256 right.
 ========================================= ====== ====== ====== ====== ============
 Slicer SNR in DATA, dB                    Pair 0 Pair 1 Pair 2 Pair 3 Model pair 0
 ========================================= ====== ====== ====== ====== ============
-``top_link_slave_0ppm_s1``                36.76  34.89  37.88  37.56  36.99
-``top_link_swapped_slave_pair_a_5g_s1``   37.17  34.90  37.74  37.63  37.28
+``top_link_slave_0ppm_s1``                37.17  35.25  38.06  37.30  37.33
+``top_link_swapped_slave_pair_a_5g_s1``   37.33  35.34  38.03  37.83  37.43
 ========================================= ====== ====== ====== ====== ============
 
 Own decisions. The detector correlates each training decision with the FFE
