@@ -1055,12 +1055,13 @@ name were not run for this review.
        +-(2^17 - 32) and one block with every component at that limit,
        against ``numpy.fft``, in the simulator and under Verilator. The
        canceller vectors reach both ends of the saturation in every
-       scenario, and their generator fails if one does not. No 20-bit path
-       is checked bit-true with a limit of 0, and the sign patterns of R60
-       are worked in the model's bound only, not driven through the RTL.
+       scenario, and their generator fails if one does not. An output path
+       (18-bit input, 20-bit core) is checked bit for bit against the model
+       on the sign patterns of R60 and other inputs at +-(2^17 - 32), and a
+       19-bit core fails it on the first pattern.
      - ``xform_unit_s1``, ``xform_unit_s2``, ``xform_unit_2g5_s3``,
-       ``canceller_fbank_s1`` and the update scenarios; not run for this
-       review
+       ``xform_path_wide_bittrue_s1``, ``canceller_fbank_s1`` and the update
+       scenarios; not run for this review
    * - R60
      - The transform note gives 386,624 as the largest word inside the core
        for inputs at the corners of the 18-bit range. Worked from the note's
