@@ -60,4 +60,5 @@ top_tx_peak_100m_2g5_s1                            Three bursts of PCS levels in
 swap_training_draws                                Passes since the AGC gain restarts at 1.0 where training starts (converter note, AGC). Before, a fallback trained the new cable from the gains held on the 10 m cable (310, 482, 343 and 310 against 512), and pair 2's FFE trained in TIMING into a wrong solution, so EQ reached its 4,096-block limit with pair 2 at -11.1/-9.9 dB. A probe of the state at the start of every state (not kept) then found the new training as a first training starts: gains of 512, DC estimates of -3 LSB at TIMING entry, unit-impulse FFEs and zero DFEs at AGC entry, and the cancellation at the end of NEXT of a first training on that cable (44.8 to 45.0 dB on seed 6 and 44.6 to 45.1 dB for a first training on seed 5, by the probe's own measure over about 1,000 symbols). Full training after the swap is not yet robust over seeds. Run by hand at 5G, seeds 1, 2, 5 and 6 pass with no symbol error in the first 8,192 DATA symbols on the new cable (slicer MSE -15.4 to -18.7 dB). Seed 3 made 4 symbol errors on pair 3 there at -18.1 dB slicer MSE (not traced). On seed 4 pair 1 left TIMING with its decisions wrong (short-term MSE -0.3 dB), the polarity check turned it about 2,300 blocks into EQ, and it ended EQ at -12.1/-11.9 dB at the limit, so the link fell back again. A first training of the 100 m cable in the same bench (the test with +channel=ref100m, seeds 2 to 6, with a temporary report of the first 8,192 DATA symbols) made no error on those seeds (slicer MSE -15.3 to -18.7 dB), but its noise draw differs from the draw of the training after the swap, and we found no state that still differs. With the gain carried over, seeds 2 and 4 had passed and seed 3 had made 4 errors (recorded here before, not run again), so these outcomes turn on the draw of TIMING, where the equalizer trains from the unit impulse. At 2.5G top_cable_swap_trained_100m_2g5_s1 swaps the other way (100 m to 10 m) and passes (slicer MSE -29.4 to -31.3 dB on the new cable), and the swap from 10 m to 100 m at 2.5G, run by hand on seed 1, passes as well (-22.9 to -24.2 dB). The test now checks that every pair's gain reads 1.0 in LISTEN after the fallback, which a copy of the converter without the restart failed with gains of 0x136, 0x1E2, 0x157 and 0x136 (seed 1, without +defaults). On the merged tree (738a55b) make regress passed seeds 1 to 6 of this swap, seeds 3 and 4 included, where 1ab80ab had failed seed 3 there. Which change of the merged tree turned those draws was not traced, so the outcome may still turn on the draw.
 data_pair_failure                                  Found and fixed in the sequencer: the gear schedule restarted on entry to EXCHANGE, so an FFE trained by LMS ran its first gear of 2^-11 again up to the precode switch with the DFE frozen by the export, and on the 100 m channel at 2.5G the excursions of that gear carried a converged pair into DATA with wrong decisions. The FFE and DFE now run at their tracking shift in EXCHANGE (sequencer note, Gear schedules). On the RTL of ac3735f, where the failure was seen, top_link_master_2g5 on seed 2 left EQ with pair 1 at 0.15 to 0.19 levels rms of slicer error, which rose to 2.4 within 176 symbols of EXCHANGE. The pair met the switch with wrong decisions, froze on its MSE jump on entry to DATA and never thawed (freeze_lockup), made 8,448 errors in 16,448 DATA symbols, and the freeze limit ended DATA. A replay of that EXCHANGE in the model, from the block's FFE and DFE taps at its entry on the recorded equalizer input, rose to 2.3 levels rms at 2^-11 and stayed under 0.32 at the tracking step of 2^-13. The other suspects were cleared on the same run: on pairs 0, 2 and 3 the FFE output less the partner's sent precoder output through 1 + B(z) with the exported taps stayed at 0.09 to 0.27 levels rms from the switch on, against 0.15 to 0.21 at the end of EQ, so the partner precoded with exactly the exported taps from the named symbol, the receiver modulo and slicer were right, and the AGC gain (held), the DC estimate and the timing loop (off in a master) did not move the equalizer output at DATA entry. With the fix that run made 0, 1, 0 and 0 symbol errors in 22,203 DATA symbols per pair at 35.3, 34.9, 34.2 and 36.5 dB and stayed in DATA, and top_retrain_capture_trained_at_100m_2g5_s2 read pair 0 at 0x0560 50 blocks into DATA instead of 0x5F6A (its restore then failed on that older RTL with 2,780 and 145 errors on pairs 0 and 1 after the restore window, which this tree does not show, not traced), and top_precode_phase_2g5_c3_s1 passed there with no wrong decision at the switch or in DATA, pair 1 at 34.9 dB instead of 1,496 errors at 23.8 dB. Since the equalizer start a pair whose last start has loaded already tracks in EQ and EXCHANGE, so on this tree the three tests named here pass with and without the fix, and the change acts on links trained with MODE.LMS_ONLY. A probe of top_link_master_2g5 on seed 2 on this tree with MODE.LMS_ONLY (+lms_only=1, not in the list) made no symbol error with or without the fix, within 0.1 dB of the model on every pair, but pair 0's cancellation in the first DATA window fell to 53.7 dB without the fix and 54.7 dB with it, against 56.2 dB at the end of NEXT, which the link test fails on (not traced). The link tests now fail a pair with more than 128 wrong decisions in any 512 consecutive DATA symbols, and the trained-link tests with the register defaults one with more than a quarter of its symbols wrong in any 50-block window while they settle, which on the RTL of ac3735f failed top_retrain_capture_trained_at_100m_2g5_s2 on pair 0 (1,347 of 3,323 wrong 50 blocks into DATA) and top_precode_phase_2g5_c3_s1 on pair 1 (217 of 512 wrong), beside the 25 wrong decisions at its switch. Figures on this tree (make test, pairs 0 to 3): top_link_master_2g5_s2 cancellation in DATA 56.5, 56.3, 56.8 and 55.6 dB, slicer SNR 43.34, 42.29, 43.33 and 43.42 dB against 43.34, 42.39, 43.35 and 43.42 dB in the model, no symbol error in 24,695 per pair, the same under Verilator (make coverage). top_precode_phase_2g5_c3_s1 cancellation in DATA 55.9, 55.9, 56.2 and 56.0 dB, slicer SNR 43.37, 42.35, 43.52 and 43.61 dB, no error in 4,256 per pair nor within 64 strobes of the switch. The test takes no model column, and run by hand with +model=1, which adds the capture at DATA entry, it gave 43.33, 41.61, 43.52 and 43.51 dB against 43.30, 41.76, 43.58 and 43.64 dB in the model, with no error. top_retrain_capture_trained_at_100m_2g5_s2 MSE 0x00F7, 0x015C, 0x0120 and 0x010D 400 blocks into DATA, no symbol error while settling nor in 8,191 symbols after the restore window, slicer MSE -24.0, -20.9, -24.1 and -24.2 dB there, the same under Verilator (this test measures neither cancellation nor the model).
 data_mse_swing                                     With no disturbance, the short-term MSE of a 10 m link at 5G in DATA once moved between 0x021B and 0x0C7D on pair 0 and between 0x0691 and 0x2D75 on pair 1 in consecutive reads 50 blocks apart, and the jump check of that tree froze some pair in 7 of 8 such reads. On the tree of the block MSE jump check it is not seen: over 120,000 undisturbed DATA symbols of top_link_master_10m_5g_long_s1 the short-term MSE stayed under 0x00C8 and the block MSE under 0x0116 (long-term 0x0022 to 0x006B), and the reads of top_mse_jump_trained_10m_5g_s1 lie between 0x001E and 0x0073. The cause of the earlier swing was not traced, so the line stays until a run shows what removed it. The slow slicer error that it followed has shrunk since the least-squares start of the equalizer (the 128-symbol mean carries 2.3 to 19 % of the error power on the 10 m link at 5G, against 43 to 75 % before; receive equalizer note, Slow slicer error), which is the likeliest cause, but no run of the old tree was repeated to show it.
+top_retrain_trained_10m_5g_s4                      Failed in make regress of 2a4fe09 over symbols 3,072 to 4,095 after the restore, with pair 0's PAIR_MSE 1.07 dB and pair 2's slicer MSE 0.94 dB above the 4,096 symbols before the request and no symbol error. The restore does not cause it. A copy of the bench (not kept) read the same run. The restored FFE taps and AGC gains equal those captured, the DC trims differ by at most 1/16 LSB and the master's timing does not move. The cancellation in r of pairs 0 and 2 is 51.3 to 52.5 dB in the four windows of 1,024 samples after the restore against 51.6 to 52.3 dB before, and what the cancellers leave lies about 13 dB under the slicer error. The round trip leaves the restored coefficients 58.0, 58.0, 57.4 and 55.5 dB under each pair's own, nearly all in echo partition 0 (restore_cancellation), and the re-convergence gear of 16 blocks moves no canceller coefficient. The same draw with the request left out reads pair 0 0.97 dB and pair 2 0.94 dB above the window before (pair 2's slicer MSE 1.14 dB, a failure of its own), and over that window and ten more of 1,024 symbols the run with the restore stays within 0.3 dB of the one without on every pair. The check compares 1,024 symbols with one draw of 4,096 on a link whose error power moves by up to 1 dB between such windows with no event (pair 0's window before lay 0.59 dB under the one ahead of it), so it fails on an undisturbed link too. In both runs a reference over the 8,192 symbols before the request and four windows of 1,024 symbols from about symbol 5,300 after the event differ by at most 0.27 dB.
 =================================================  ===========================================================================
