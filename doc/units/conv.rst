@@ -90,11 +90,30 @@ remove the rest as a fine offset:
   ``d > b`` and by -1 if ``d < -b``, and it saturates at 16 bits. The band
   ``b`` is 0 in ECHO and NEXT and 16 (one LSB) in every other state. The
   canceller sum subtracts ``F`` from ``r``.
+* In DATA ``F`` may step only once per 1,024 symbols. A 10-bit count of DATA
+  symbols, shared by the four pairs, is cleared in every symbol of another
+  state, and ``F`` may step in DATA only in a symbol where the count is zero
+  (the first symbol of DATA and every 1,024th after it). In every other state
+  ``F`` may step in every symbol.
 
 So the offset removed at the end of NEXT is kept through the states that
 follow, and in DATA ``r`` follows an offset drift in steps of 1/16 LSB and
 ignores the wander of the estimate while it stays within one LSB of the
 offset removed. In DATA the estimate adapts on ``a`` again, at ``k = 16``.
+
+We limit the rate of ``F`` in DATA because the estimate wanders there by far
+more than the band on a long cable. On the 100 m channel the partner's low
+frequencies move it by up to 3.8 LSB on a plant without offset (pair 0 of
+``top_link_master_2g5_long_s3`` from -3.1 to +0.7 LSB), and at one step a
+symbol ``F`` followed each excursion out of the band. In one window it rose by
+21 steps within about 1,500 symbols, which stepped ``r`` of pair 0 by 1.3 LSB.
+The cancellation measured over that 1,024-symbol window counts such a step as
+residual, and it read 54.1 dB against 56.0 dB at the end of NEXT (``make
+regress``). With the limit ``F`` moves by at most 1/16 LSB within a window, and
+it still follows an offset drift of up to 1 LSB per 16,384 symbols. The same
+draw then passes, its lowest windows at 55.9, 56.4, 56.2 and 55.4 dB
+(``make regress``). The part of a faster drift that ``F`` has not yet followed
+stays in ``r``.
 
 With a time constant of 4096 symbols in DATA on the 10 m channel at 5G, the
 combined cancellation measured in DATA fell from 47 dB at the end of NEXT to
@@ -204,7 +223,10 @@ removed offset to the loaded value ``L`` (s11.4), ``O = floor(L / 16)`` and
 ``F = L - 16 O``. A load wins over an update in the same cycle.
 
 The snapshot stores the removed offset ``16 O + F`` (``dc_removed_o``), not the
-estimate, and RESTORE keeps ``O`` and ``F`` as DATA does. The restored
+estimate, and RESTORE keeps ``O`` and steps ``F`` outside the band as the
+states after NEXT do, in every symbol. The load sets ``A`` to the removed
+offset, so ``F`` starts inside the band. The count of DATA symbols is zero on
+the return to DATA. The restored
 canceller then sees the offset it was trained with. When the restore formed
 ``O`` afresh from the stored estimate and started ``F`` from zero, the removed
 offset moved by 0.25 to 0.75 LSB on three of four pairs across a fast retrain
@@ -323,6 +345,15 @@ AGC as well (``conv_s1``, which passes under Verilator as well). The model
 holds ``O`` and steps ``F`` in DATA as above, and the bench fails unless some
 DATA symbols have a nonzero ``F``, some hold ``F`` inside the band, and some
 have ``O`` apart from the rounded estimate.
+
+The rate of ``F`` in DATA is also checked from the outputs alone, over the
+20,000 symbols of the offset step above, in which the estimate leaves the band
+after about 1,700 symbols and stays out of it. Every pair's ``F`` must step by
+one at a time, never twice within 1,024 symbols, and at least once per 1,024
+symbols that the estimate spent outside the band, less one. The unit with
+the earlier rule of one step a symbol fails ``conv_s1`` on this check alone,
+with the bench's model of ``F`` set back to that rule as well (a copy run by
+hand).
 
 The converter bench also runs ECHO and NEXT with ``r`` formed as the offset
 left over (the bench's offset less ``dc_removed_o``) plus zero-mean noise of

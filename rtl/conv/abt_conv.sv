@@ -45,6 +45,7 @@ module abt_conv
   localparam int unsigned DIFF_W = ADC_W + 2;
   localparam int unsigned FINE_W = DC_W + 3;
   localparam logic signed [FINE_W-1:0] DC_FINE_BAND = 16;  // one ADC LSB in s11.4
+  localparam int unsigned FINE_COUNT_W = 10;  // one fine step per 1024 symbols in DATA
   localparam logic signed [R_W-1:0] R_MAX = {1'b0, {(R_W - 1) {1'b1}}};
   localparam logic signed [R_W-1:0] R_MIN = {1'b1, {(R_W - 1) {1'b0}}};
   localparam logic signed [DC_ACC_W-1:0] DC_ACC_MAX = {1'b0, {(DC_ACC_W - 1) {1'b1}}};
@@ -92,6 +93,22 @@ module abt_conv
   assign dc_restart    = ctl_i.pipe_restart && (ctl_i.state == ST_AGC);
   assign conv_strobe_o = sym_en;
   assign rx_valid_o    = sym_en;
+
+  // FINE OFFSET RATE IN DATA
+  // In DATA the fine offset may step only on every 1024th symbol, because the estimate
+  // wanders there by several LSB on a long cable and every step lands in r.
+  logic [FINE_COUNT_W-1:0] fine_count_q;
+  logic                    fine_step_en;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fine_count_q <= '0;
+    end else if (sym_en) begin
+      fine_count_q <= dc_slow ? fine_count_q + FINE_COUNT_W'(1) : '0;
+    end
+  end
+
+  assign fine_step_en = !dc_slow || (fine_count_q == '0);
 
   // Training starts the gain from 1.0, on entry to LISTEN and on a master's entry to AGC, so a
   // fallback does not train the new cable from the gain of the old one. A slave takes the gain
@@ -243,7 +260,7 @@ module abt_conv
     // held at its value on entry. The canceller sum removes a fine offset from r, which steps
     // by 1/16 LSB towards the rest of the estimate. In ECHO and NEXT it follows the trimmed
     // estimate closely, and after NEXT it moves only while the estimate lies more than one
-    // LSB away.
+    // LSB away, in DATA at most once per 1024 symbols.
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         dc_applied_q <= '0;
@@ -267,9 +284,9 @@ module abt_conv
       end else if (sym_en) begin
         if (!dc_hold) begin
           dc_fine_q <= '0;
-        end else if ((dc_fine > dc_band) && (dc_fine_q != R_MAX)) begin
+        end else if (fine_step_en && (dc_fine > dc_band) && (dc_fine_q != R_MAX)) begin
           dc_fine_q <= dc_fine_q + R_W'(1);
-        end else if ((dc_fine < -dc_band) && (dc_fine_q != R_MIN)) begin
+        end else if (fine_step_en && (dc_fine < -dc_band) && (dc_fine_q != R_MIN)) begin
           dc_fine_q <= dc_fine_q - R_W'(1);
         end
       end

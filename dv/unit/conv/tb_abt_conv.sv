@@ -99,6 +99,7 @@ module tb_abt_conv;
   longint                     m_dc_acc                         [NUM_PAIRS];
   longint                     m_dc_applied                     [NUM_PAIRS];
   int                         m_dc_fine                        [NUM_PAIRS];
+  int                         m_fine_count;  // symbols of DATA, modulo 1024
   int                         m_adc                            [NUM_PAIRS];
   logic                       m_rail                           [NUM_PAIRS];
   int                         m_rx                             [NUM_PAIRS];
@@ -127,6 +128,7 @@ module tb_abt_conv;
   int                         eq_beyond_s4 = 0;  // unsaturated eq samples outside s4.11
   int                         fine_seen = 0;
   int                         fine_held = 0;
+  int                         fine_rate_steps = 0;  // fine steps seen by the DATA rate check
   int                         applied_held = 0;
   int                         trim_moves = 0;
   int                         settles = 0;
@@ -176,6 +178,7 @@ module tb_abt_conv;
     end
     m_average_count = 0;
     m_average_seen = 1'b0;
+    m_fine_count = 0;
     m_product_valid = 1'b0;
     m_eq_valid = 1'b0;
     m_err_valid = 1'b0;
@@ -359,10 +362,13 @@ module tb_abt_conv;
             else if (dc_rest < -band && m_dc_fine[p] > -32768) m_dc_fine[p]--;
           end else if (ctl.state == ST_DATA) begin
             diff = longint'(m_adc[p]) - m_dc_applied[p];
-            // the fine offset steps by one towards the rest of the estimate outside a band
+            // the fine offset steps by one towards the rest of the estimate outside a band,
+            // only on every 1024th symbol of DATA
             dc_rest = dc_nearest - 16 * m_dc_applied[p] - m_dc_fine[p];
-            if (dc_rest > 16 && m_dc_fine[p] < 32767) m_dc_fine[p]++;
-            else if (dc_rest < -16 && m_dc_fine[p] > -32768) m_dc_fine[p]--;
+            if (m_fine_count == 0) begin
+              if (dc_rest > 16 && m_dc_fine[p] < 32767) m_dc_fine[p]++;
+              else if (dc_rest < -16 && m_dc_fine[p] > -32768) m_dc_fine[p]--;
+            end
             fine_seen += int'(m_dc_fine[p] != 0);
             fine_held += int'(dc_rest != 0 && dc_rest >= -16 && dc_rest <= 16);
             applied_held += int'(dc_round != m_dc_applied[p]);
@@ -407,6 +413,9 @@ module tb_abt_conv;
           m_dc_fine[p] = load_fine;
         end
       end
+      if (timebase.sym_en) begin
+        m_fine_count = (ctl.state == ST_DATA) ? (m_fine_count + 1) % 1024 : 0;
+      end
       m_average_seen = agc_average;
       if (!agc_average) begin
         m_average_count = 0;
@@ -434,6 +443,63 @@ module tb_abt_conv;
         fail($sformatf("DC of pair %0d settled at %0d, offset %0d", p, offset, dc_offset_knob[p]));
       end
     end
+  endtask
+
+  // Rate of the fine offset in DATA, from the outputs alone. Each pair's F must step by one
+  // at most once per 1024 symbols, and keep stepping about that often while the estimate
+  // lies more than one LSB from the removed offset.
+  task automatic check_fine_rate(input rate_e rate, input int count);
+    int                            per_symbol;
+    int                            rest;
+    int                            since   [NUM_PAIRS];
+    int                            steps   [NUM_PAIRS];
+    int                            outside [NUM_PAIRS];
+    logic [NUM_PAIRS-1:0][R_W-1:0] last;
+    per_symbol = (rate == RATE_5G) ? 1 : 2;
+    @(negedge clk);
+    last = dc_fine;
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      since[p] = 1024 * per_symbol;
+      steps[p] = 0;
+      outside[p] = 0;
+    end
+    repeat (count) begin
+      @(negedge clk);
+      for (int p = 0; p < NUM_PAIRS; p++) begin
+        // dc_offset_o is the floor of the estimate in s11.4, so allow 1/16 LSB
+        rest = int'($signed(dc[p])) - int'($signed(dc_removed[p]));
+        outside[p] += int'(rest > 17 || rest < -17);
+        since[p]++;
+        if (dc_fine[p] != last[p]) begin
+          if (since[p] < 1024 * per_symbol) begin
+            fail($sformatf("fine offset of pair %0d stepped %0d cycles after its last step in DATA",
+                           p, since[p]));
+          end
+          if (int'($signed(dc_fine[p])) - int'($signed(last[p])) != 1
+              && int'($signed(last[p])) - int'($signed(dc_fine[p])) != 1) begin
+            fail($sformatf("fine offset of pair %0d moved from %0d to %0d in DATA", p,
+                           $signed(last[p]), $signed(dc_fine[p])));
+          end
+          steps[p]++;
+          since[p] = 0;
+        end
+      end
+      last = dc_fine;
+    end
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      if (outside[p] < 4096 * per_symbol) begin
+        fail($sformatf("estimate of pair %0d left the band for only %0d cycles of DATA", p,
+                       outside[p]));
+      end
+      if (steps[p] < outside[p] / (1024 * per_symbol) - 1) begin
+        fail($sformatf("fine offset of pair %0d took %0d steps in %0d cycles outside the band",
+                       p, steps[p], outside[p]));
+      end
+      fine_rate_steps += steps[p];
+    end
+    $display("DATA rate check: fine steps %0d %0d %0d %0d, cycles outside the band %0d %0d %0d %0d",
+             steps[0], steps[1], steps[2], steps[3], outside[0], outside[1], outside[2],
+             outside[3]);
   endtask
 
   // Mean |eq| over a window, against the target.
@@ -584,13 +650,14 @@ module tb_abt_conv;
     check_dc_converged();
 
     // In DATA the estimate follows an offset step of 40 LSB with a time constant of 65536
-    // symbols, so it covers about a quarter of the step in 20000 symbols.
+    // symbols, so it covers about a quarter of the step in 20000 symbols. It leaves the band
+    // after about 1700 symbols, and the fine offset then lags behind it at its DATA rate.
     state_knob = ST_DATA;
     for (int p = 0; p < NUM_PAIRS; p++) begin
       start_dc[p] = int'($signed(dc[p]));
       dc_offset_knob[p] += 40;
     end
-    cycles((rate == RATE_5G) ? 20000 : 40000);
+    check_fine_rate(rate, (rate == RATE_5G) ? 20000 : 40000);
     for (int p = 0; p < NUM_PAIRS; p++) begin
       int moved;
       moved = (int'($signed(dc[p])) - start_dc[p]) >>> DcFrac;
@@ -756,7 +823,7 @@ module tb_abt_conv;
              cut_lasts);
     if (clips_seen == 0 || saturations == 0 || eq_saturations == 0 || eq_beyond_s4 == 0
         || loads_seen == 0 || gain_moves == 0 || gain_clamps == 0 || fine_seen == 0
-        || fine_held == 0 || applied_held == 0 || trim_moves == 0 || settles == 0
+        || fine_held == 0 || fine_rate_steps == 0 || applied_held == 0 || trim_moves == 0 || settles == 0
         || frozen_settles == 0 || cut_means == 0 || cut_lasts == 0) begin
       fail("coverage hole");
     end
