@@ -349,14 +349,14 @@ the `.ci/run` of this tree beside them.
 
 | unit | RTL | cells after layout | worst setup slack (ps) | worst hold slack (ps) | recovery slack (ps) | removal slack (ps) | router DRC | result | layout (min) | proof (s) | worst setup path |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| `u_xform` | d240acf | 399,441 | 341.3 | 9.0 | 477.1 | 132.7 | 0 | passes | 48 | 645 | port `res_i` to the inverse flag of a path (`g_path[5].u_path.inverse_job`) |
-| `u_fbank` (58 macros) | 117b68f | 261,410 | 391.9 | 9.6 | 733.3 | 105.7 | 0 | passes | 7 | 85 | MAC product (`coef_re_q` to `high1_q`) |
+| `u_xform` | 2a4fe09 | 404,822 | 384.0 | 6.9 | 620.0 | 102.5 | 0 | passes | 13 | 287 | port `err_first_i` to the block epoch of the error stage (`u_errstage.block_epoch_q`) |
+| `u_fbank` (58 macros) | 2a4fe09 | 266,926 | 318.0 | 7.3 | 487.9 | 122.2 | 0 | passes | 45 | 257 | MAC product (`coef_re_q` to `high1_q`) |
 | `u_update` (2 macros) | d240acf | 259,840 | 27.1 | 6.0 | 700.3 | 76.8 | 0 | passes | 66 | 597 | port `sweep_i` to a width register of the capture measure (`u_snap.meas_done_width_q`) |
 | `u_rxeq` | 276f96d | 336,688 | 129.1 | 11.1 | 460.1 | 131.8 | 0 | passes | 50 | 1863 | FFE step to an FFE tap of pair 2 (`u_ffe.step_q` to `tap_q`) |
 | `u_snap` (6 macros) | ed15a4e | 71,922 | 790.4 | 5.4 | 998.4 | 50.1 | 0 | passes | 17 | 24 | port `abort_i` to a register file of the store (`u_ram`) |
 | `u_ecsum` (3 macros) | d94e9d0 | 48,037 | 583.7 | 8.7 | 1,488.4 | 83.1 | 0 | passes | 12 | 74 | port `dc_fine_i` to the residual (`r_q`) |
 | `u_thp` | e5e9380 | 40,537 | 491.4 | 6.1 | 1,082.9 | 65.0 | 0 | passes | 6 | 71 | precoder group sum (`v_hist_q` to `group_sum_q`) |
-| `u_regs` | ce1bf4f | 22,946 | 840.3 | 5.7 | 1,456.2 | 11.2 | 0 | passes | 2 | 7 | port `status_i` to the read data (`resp_rdata_q`) |
+| `u_regs` | 2a4fe09 | 22,213 | 916.8 | 6.2 | 1,371.8 | 11.3 | 0 | passes | 1 | 5 | port `status_i` to the read data (`resp_rdata_q`) |
 | `u_deskew` | e5e9380 | 12,239 | 1,139.2 | 9.8 | 1,542.6 | 57.3 | 0 | passes | 2 | 9 | FIFO write flag to port `soft_o` (`written_q`) |
 | `u_conv` | e5e9380 | 11,772 | 309.5 | 9.6 | 1,495.7 | 38.1 | 0 | passes | 2 | 18 | port `r_i` to the gain product of pair 2 (`gen_pair[2].product_q`) |
 | `u_seq` | 7912719 | 5,912 | 459.4 | 6.8 | 1,496.2 | 28.8 | 0 | passes | 7 | 16 | port `cfg_i` to the jump level of pair 2 (`u_freeze.g_pair[2].level_q`) |
