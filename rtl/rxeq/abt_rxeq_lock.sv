@@ -105,41 +105,46 @@ module abt_rxeq_lock
   end
 
   // POLARITY
-  // The FFE tap of the largest magnitude is positive on a pair that decides the partner's
-  // symbols, and negative where the cable swaps the pair's wires and software says so. One tap
-  // is compared per advance, and a settled pair whose largest tap over the window has the other
-  // sign has converged with inverted decisions. A pinned pair keeps its main tap at its pin and is
-  // never turned.
+  // The detector compares one FFE tap per advance and keeps the largest magnitude of each sign
+  // over the window. A settled pair is turned when the largest tap of the sign opposite to the
+  // expected one exceeds the largest tap of the expected sign by more than a quarter. A pair
+  // early in EQ can hold two taps of nearly equal size and opposite sign, and a bare comparison
+  // of the two would turn a pair that decides right. A pinned pair is never turned.
   localparam int unsigned IndexW = $clog2(FFE_TAPS);
 
   logic signed [FFE_COEF_W-1:0] tap;
-  logic signed [FFE_COEF_W-1:0] peak_q;
   logic        [  FFE_COEF_W:0] tap_size;
-  logic        [  FFE_COEF_W:0] peak_size;
-  logic                         negative;
+  logic        [  FFE_COEF_W:0] positive_q;
+  logic        [  FFE_COEF_W:0] negative_q;
+  logic        [  FFE_COEF_W:0] positive;
+  logic        [  FFE_COEF_W:0] negative;
+  logic                         wrong_sign;
   logic                         invert_q;
 
-  assign tap       = taps_i[count_q[IndexW-1:0]];
-  assign tap_size  = tap[FFE_COEF_W-1] ? -(FFE_COEF_W + 1)'(tap) : (FFE_COEF_W + 1)'(tap);
-  assign peak_size = peak_q[FFE_COEF_W-1] ? -(FFE_COEF_W + 1)'(peak_q) : (FFE_COEF_W + 1)'(peak_q);
-  assign negative  = (tap_size > peak_size) ? tap[FFE_COEF_W-1] : peak_q[FFE_COEF_W-1];
+  assign tap        = taps_i[count_q[IndexW-1:0]];
+  assign tap_size   = tap[FFE_COEF_W-1] ? -(FFE_COEF_W + 1)'(tap) : (FFE_COEF_W + 1)'(tap);
+  assign positive   = (!tap[FFE_COEF_W-1] && tap_size > positive_q) ? tap_size : positive_q;
+  assign negative   = (tap[FFE_COEF_W-1] && tap_size > negative_q) ? tap_size : negative_q;
+  assign wrong_sign = inverted_i ? (positive > negative + (negative >> 2))
+                                 : (negative > positive + (positive >> 2));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      peak_q   <= '0;
-      invert_q <= 1'b0;
+      positive_q <= '0;
+      negative_q <= '0;
+      invert_q   <= 1'b0;
     end else begin
       invert_q <= 1'b0;
-      if (!run_i) begin
-        peak_q <= '0;
+      if (!run_i || (adv_i && window_end)) begin
+        positive_q <= '0;
+        negative_q <= '0;
       end else if (adv_i) begin
-        if (window_end) begin
-          peak_q <= '0;
-          invert_q <= (negative != inverted_i) && !pinned_i && (mean >= LOCK_Y_W'(LOCK_CORR_MIN))
-              && (mse_i < LOCK_MSE_MAX);
-        end else if (tap_size > peak_size) begin
-          peak_q <= tap;
-        end
+        positive_q <= positive;
+        negative_q <= negative;
+      end
+      if (run_i && adv_i && window_end) begin
+        invert_q <= wrong_sign && !pinned_i && (mean >= LOCK_Y_W'(LOCK_CORR_MIN))
+            && (mse_i < LOCK_MSE_MAX);
       end
     end
   end
