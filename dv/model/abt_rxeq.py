@@ -361,7 +361,8 @@ class Equalizer:
     With lock_enable set (EQ) a detector closes a window every LOCK_WINDOW
     decisions. At a window end with the short-term MSE under LOCK_MSE_MAX, a
     pair whose mean of y a / 9 is under LOCK_CORR_MIN restarts, and otherwise a
-    pair whose largest FFE tap has the sign opposite to expected_sign is turned.
+    pair is turned when its largest FFE tap of the sign opposite to expected_sign
+    exceeds its largest tap of the expected sign by more than a quarter.
     A pair whose short-term MSE is at or above UNTRAINED_MSE_MIN at
     UNTRAINED_WINDOWS window ends in a row, counted from the entry to EQ and
     from its last restart, restarts whatever its mean. Each action owes the
@@ -413,7 +414,8 @@ class Equalizer:
         self.lock_count = 0
         self.lock_symbol = 0
         self.lock_sum = np.zeros(NUM_PAIRS)
-        self.lock_largest = np.zeros(NUM_PAIRS)
+        self.lock_positive = np.zeros(NUM_PAIRS)  # largest magnitude of each sign over the window
+        self.lock_negative = np.zeros(NUM_PAIRS)
         self.lock_untrained = np.zeros(NUM_PAIRS, dtype=int)  # window ends in a row at UNTRAINED_MSE_MIN
         self.lock_means = []  # window means of y a / 9, one array per window
 
@@ -463,8 +465,8 @@ class Equalizer:
         self.lock_sum += y_code * np.sign(decision)
         index = self.lock_count % FFE_TAPS
         taps = floor_to(self.ffe[:, index], FFE_PORT_FRAC) if self.formats.taps else self.ffe[:, index]
-        larger = np.abs(taps) > np.abs(self.lock_largest)
-        self.lock_largest = np.where(larger, taps, self.lock_largest)
+        self.lock_positive = np.maximum(self.lock_positive, np.where(taps > 0, taps, 0.0))
+        self.lock_negative = np.maximum(self.lock_negative, np.where(taps < 0, -taps, 0.0))
         self.lock_count += 1
         self.lock_symbol += 1
         if self.lock_count < LOCK_WINDOW:
@@ -485,12 +487,22 @@ class Equalizer:
             if mean[p] < LOCK_CORR_MIN:
                 self.lock_events.append((self.lock_symbol, p, "restart", float(mean[p])))
                 self._restart_pair(p)
-            elif not self.pinned[p] and self.lock_largest[p] * self.expected_sign[p] < 0:
+            elif not self.pinned[p] and self._wrong_sign(p):
                 self.lock_events.append((self.lock_symbol, p, "turn", float(mean[p])))
                 self._turn_pair(p)
         self.lock_count = 0
         self.lock_sum[:] = 0.0
-        self.lock_largest[:] = 0.0
+        self.lock_positive[:] = 0.0
+        self.lock_negative[:] = 0.0
+
+    def _wrong_sign(self, pair):
+        """The largest tap of the unexpected sign leads that of the expected sign by more than a quarter."""
+        if self.expected_sign[pair] < 0:
+            right, wrong = self.lock_negative[pair], self.lock_positive[pair]
+        else:
+            right, wrong = self.lock_positive[pair], self.lock_negative[pair]
+        quarter = floor_to(right / 4, FFE_PORT_FRAC) if self.formats.taps else right / 4
+        return wrong > right + quarter
 
     def _restart_pair(self, pair):
         """Unit impulse and zero DFE, with the LMS updates in flight dropped, and every pass owed again."""

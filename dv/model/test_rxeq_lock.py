@@ -173,6 +173,41 @@ def test_a_restart_wins_over_a_turn():
     assert np.array_equal(eq.ffe[2], UNIT)
 
 
+# POLARITY MARGIN
+# One window of decisions that follow the partner at a low MSE, behind an FFE of pair 2 that holds
+# a tap of each sign. Only a lead of more than a quarter for the unexpected sign turns the pair.
+def window_behind(taps, expected_sign):
+    eq = equalizer()
+    eq.expected_sign[2] = expected_sign
+    eq.ffe[2] = 0.0
+    for index, value in taps.items():
+        eq.ffe[2, index] = value
+    enter_eq(eq)
+    eq.mse = np.full(4, rxeq.LOCK_MSE_MAX / 4)
+    decisions = np.random.default_rng(18).choice([-1.0, 1.0], size=(WINDOW, 4))
+    for decision in decisions:
+        eq._lock_step(9.0 * decision, decision)
+    return [(p, kind) for _, p, kind, _ in eq.lock_events]
+
+
+@pytest.mark.parametrize(
+    "main, other, turned",
+    [
+        (0.75, -0.735, False),  # 0.98
+        (0.75, -0.75, False),
+        (0.75, -0.825, False),  # 1.10
+        (0.75, -0.9375, False),  # exactly 1.25
+        (0.75, -0.9375 - 2.0**-14, True),
+        (0.75, -1.0125, True),  # 1.35
+        (0.0, -0.75, True),
+    ],
+)
+@pytest.mark.parametrize("expected_sign", [1, -1])
+def test_a_turn_needs_a_lead_of_a_quarter(main, other, turned, expected_sign):
+    taps = {rxeq.FFE_MAIN: main * expected_sign, rxeq.FFE_MAIN + 3: other * expected_sign}
+    assert window_behind(taps, expected_sign) == ([(2, "turn")] if turned else [])
+
+
 # START OWED AGAIN
 # A small schedule, so that windows and solves pass quickly: one solver of 600 symbols, reads
 # of 100 and a history of 20 symbols per pair.
