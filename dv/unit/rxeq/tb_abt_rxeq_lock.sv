@@ -1,4 +1,4 @@
-// Testbench of the lock detector behind a training DFE, on a trained channel, a forced lock, inverted decisions and an untrained pair.
+// Testbench of the lock detector behind a training DFE, on a trained channel, a forced lock, inverted decisions, an FFE with taps of both signs and an untrained pair.
 module tb_abt_rxeq_lock;
 
   import abt_pkg::*;
@@ -128,6 +128,8 @@ module tb_abt_rxeq_lock;
   bit untrained;
   bit inverted;
   int windows_run;
+  int ratio;  // lead of the negative tap over the main tap in thousandths, 0 for the usual FFE
+  bit turn_due;  // the bench's own reading of the taps
   int invert_seen = 0;
   bit slow;
   int errors = 0;
@@ -148,6 +150,20 @@ module tb_abt_rxeq_lock;
       end
     end
     return int'($floor(value * LevelUnit + 0.5));
+  endfunction
+
+  // POLARITY OF THE TAPS
+  // Largest magnitude of each sign, and a turn when the unexpected sign leads by over a quarter.
+  function automatic bit taps_turn();
+    int positive = 0;
+    int negative = 0;
+    for (int k = 0; k < FFE_TAPS; k++) begin
+      int value = int'($signed(ffe_taps[k]));
+      if (value > positive) positive = value;
+      if (-value > negative) negative = -value;
+    end
+    return cable ? (positive > negative + negative / 4)
+                 : (negative > positive + positive / 4);
   endfunction
 
   // REFERENCE WINDOW
@@ -180,6 +196,15 @@ module tb_abt_rxeq_lock;
     // main tap and one post-cursor tap of the FFE, s1.14
     ffe_taps[FFE_MAIN] = FFE_COEF_W'((inverted != cable) ? -14746 : 14746);
     ffe_taps[FFE_MAIN+1] = FFE_COEF_W'((inverted != cable) ? 3277 : -3277);
+    // Ambiguous: a main tap of 0.75 on a pair that decides right and a tap three positions
+    // later of the other sign and ratio thousandths of its size, as early in EQ.
+    if (!$value$plusargs("ratio=%d", ratio)) ratio = 0;
+    if (ratio != 0) begin
+      ffe_taps[FFE_MAIN] = FFE_COEF_W'(cable ? -12288 : 12288);
+      ffe_taps[FFE_MAIN+1] = '0;
+      ffe_taps[FFE_MAIN+3] = FFE_COEF_W'((cable ? 12288 : -12288) * ratio / 1000);
+    end
+    turn_due = taps_turn();
     slow = $test$plusargs("rate2g5");
     noise_rms = untrained ? 8.0 : (forced ? 0.3 : 0.05);
 
@@ -228,7 +253,11 @@ module tb_abt_rxeq_lock;
       $error("%0d restarts of the untrained pair, expected 2", lock_seen);
       errors++;
     end
-    if (inverted != (invert_seen == windows_seen) || (!inverted && invert_seen != 0)) begin
+    if (ratio != 0 && turn_due != (ratio > 1250)) begin
+      $error("the taps of ratio %0d read as turn %0b", ratio, turn_due);
+      errors++;
+    end
+    if (turn_due != (invert_seen == windows_seen) || (!turn_due && invert_seen != 0)) begin
       $error("%0d inversions reported in %0d windows", invert_seen, windows_seen);
       errors++;
     end
@@ -275,7 +304,7 @@ module tb_abt_rxeq_lock;
           stuck = (mse >= 16'hC000) && (ref_untrained == 3);
           ref_untrained = (mse >= 16'hC000 && !stuck) ? ref_untrained + 1 : 0;
           ref_lock = ((ref_mean < LOCK_CORR_MIN) && (mse < LOCK_MSE_MAX)) || stuck;
-          ref_invert = inverted && !ref_lock && (mse < LOCK_MSE_MAX);
+          ref_invert = turn_due && !ref_lock && (mse < LOCK_MSE_MAX);
           ref_ready = 1;
           ref_sum = 0;
           ref_count = 0;
