@@ -312,11 +312,13 @@ Deskew delays (0 to 31 symbols per pair) are set by software from the PCS's
 frame alignment. With all delays zero the PCS sees the raw pair streams.
 
 A cable can swap the two wires of a pair, which negates the partner's signal
-on that pair. The equalizer's polarity check expects the FFE tap of the largest
-magnitude to be positive, so such a pair would end EQ with every decision
-inverted. When the PCS reports a pair inverted, software sets that pair's bit
-of ``POLARITY.INVERT`` before EQ, and the check then expects a negative
-largest tap on it. The pair then decides the partner's symbols. A slave's
+on that pair. The equalizer's polarity check expects the FFE taps of a pair
+to be led by a positive tap, and turns a pair whose largest negative tap
+exceeds its largest positive tap by more than a quarter. A swapped pair that
+converges behind a positive lead would end EQ with every decision inverted.
+When the PCS reports a pair inverted, software sets that pair's bit of
+``POLARITY.INVERT`` before EQ, and the check then expects a negative lead on
+it, with the same margin. The pair then decides the partner's symbols. A slave's
 pair A keeps its main FFE tap pinned and is never turned, so its bit sets the
 sign of the pin instead (-1.0 where it is set). The bit must then be written
 before training starts, because the slave's pair A takes its pin at the

@@ -410,7 +410,7 @@ finds when it next tests the condition.
      - 0
      - one bit per pair, pair 0 in bit 0, set where the PCS reports the
        pair inverted. The equalizer's polarity check then expects the
-       largest FFE tap of that pair to be negative. The check runs in EQ
+       FFE taps of that pair to be led by a negative tap. The check runs in EQ
        only, so the bit must be written before EQ. A slave's pair A pins
        its main FFE tap at -1.0 where bit 0 is set, from the entry to
        LISTEN, so for a slave bit 0 must be written before the start.

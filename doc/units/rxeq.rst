@@ -1428,14 +1428,23 @@ on the third only while ``mse_o`` is at or above 0xC000 (-1.25 dB).
   and 5.6 levels where they were noted, so neither of the other checks acted
   on it.
 
-Polarity. The FFE tap of the largest magnitude is positive on a pair that
-decides the partner's symbols, unless the cable swaps the pair's wires. The
-detector compares one tap per advance and keeps the largest over the window.
-Its expected sign is negative on a pair whose bit of ``cfg_i.rx_invert``
-(``POLARITY.INVERT``) is set and positive otherwise. If the largest tap has
-the other sign, the pair's FFE is loaded with its own
-taps negated (saturating at the top code) through the load port, with the
-LMS hold of a load. The decisions turn the right way up in that advance,
+Polarity. A converged pair that decides the partner's symbols has a main
+FFE tap that is positive and clearly the largest, unless the cable swaps the
+pair's wires. Early in EQ, before a pair's first solver load, this does not
+hold. The LMS FFE can carry two taps of nearly equal size and opposite sign,
+and on a pair that decides right the negative one can be the larger. The
+detector compares one tap per advance and keeps the largest magnitude of
+each sign over the window. The expected sign is negative on a pair whose bit
+of ``cfg_i.rx_invert`` (``POLARITY.INVERT``) is set and positive otherwise.
+The pair is turned when the largest tap of the other sign exceeds the
+largest tap of the expected sign by more than a quarter, in integer codes
+of the s1.14 taps:
+
+* expected sign positive: ``negative > positive + (positive >> 2)``
+* expected sign negative: ``positive > negative + (negative >> 2)``
+
+A turn loads the pair's FFE with its own taps negated (saturating at the
+top code) through the load port, with the LMS hold of a load. The decisions turn the right way up in that advance,
 and the DFE keeps its taps, which are right for both polarities. The turn
 also restarts the pair's start (its open window is dropped, its solve in
 flight is void and both passes are owed again), because a window identified
@@ -1451,6 +1460,16 @@ DATA with no symbol error, with the same figures under Verilator. With the bit
 clear
 (``top_link_swapped_clear_5g_s1``) the pair was never turned and ended EQ
 deciding every symbol inverted.
+
+The margin comes from a slave at -100 ppm on the 100 m channel at 5G, seed 3
+(``top_link_slave_m100_s3``, ``make regress``). When any lead of the other
+sign turned a pair, pairs 2 and 3 were turned ten times between blocks 256
+and 2,048 of EQ, the first of them while the pair decided the partner's
+symbols. Every turn voided the pair's solve in flight, so EQ reached
+``LIMIT.BLOCKS`` (4,096) with the last pass of pair 3 still in the solver,
+and the link returned to LISTEN. With the margin no pair of that run is
+turned, EQ ends after about 3,370 blocks and the link reaches DATA. The
+swapped pair of ``top_link_swapped_5g_s1`` is still turned at block 768.
 
 A slave's pair A is pinned, so its bit sets the sign of the pin instead. The
 main tap is pinned at -1.0 where the bit is set, the start solves the other
