@@ -358,7 +358,7 @@ the `.ci/run` of this tree beside them.
 | `u_thp` | e5e9380 | 40,537 | 491.4 | 6.1 | 1,082.9 | 65.0 | 0 | passes | 6 | 71 | precoder group sum (`v_hist_q` to `group_sum_q`) |
 | `u_regs` | 2a4fe09 | 22,213 | 916.8 | 6.2 | 1,371.8 | 11.3 | 0 | passes | 1 | 5 | port `status_i` to the read data (`resp_rdata_q`) |
 | `u_deskew` | e5e9380 | 12,239 | 1,139.2 | 9.8 | 1,542.6 | 57.3 | 0 | passes | 2 | 9 | FIFO write flag to port `soft_o` (`written_q`) |
-| `u_conv` | e5e9380 | 11,772 | 309.5 | 9.6 | 1,495.7 | 38.1 | 0 | passes | 2 | 18 | port `r_i` to the gain product of pair 2 (`gen_pair[2].product_q`) |
+| `u_conv` | b8a8716 | 11,958 | 341.4 | 9.5 | 1,529.4 | 30.9 | 0 | passes | 3 | 10 | port `r_i` to the gain product of pair 2 (`gen_pair[2].product_q`) |
 | `u_seq` | 7912719 | 5,912 | 459.4 | 6.8 | 1,496.2 | 28.8 | 0 | passes | 7 | 16 | port `cfg_i` to the jump level of pair 2 (`u_freeze.g_pair[2].level_q`) |
 | `u_timing` | 7912719 | 4,469 | 358.3 | 9.0 | 1,575.3 | 62.4 | 0 | passes | 6 | 12 | port `timebase_i` to the frequency estimate (`estimate_q`) |
 
