@@ -102,33 +102,29 @@ JOBS slots are shared by the tests and the compile jobs of every build.
 
 ### CI time
 
-The whole `.ci/run` passed on a clean clone of commit c892a96, whose RTL and benches are those
-of this tree (only documents follow it), with an empty HOME in 6,815 s on 8 cores, which misses
-the aim of half an hour by far. The machine was shared with `make regress` of three jobs for
-most of the run, at a one-minute load of 7 to 38.
+The whole `.ci/run` passed on a clean clone of commit 391e208, whose RTL and benches are those
+of this tree (only documents follow it), with an empty HOME in 3,476 s on 8 cores, which misses
+the aim of half an hour. The machine was shared with `make regress` of three jobs and two
+layouts for the whole run, at a one-minute load of 6 to 50.
 
 | target | seconds |
 |---|---|
-| `lint` | 69 |
-| `elab` | 6 |
-| `test` | 4,601 |
-| `formal` | 394 |
-| `mutants` | 70 |
-| `coverage` | 6,813 |
-| whole run | 6,815 |
+| `lint` | 39 |
+| `elab` | 3 |
+| `test` | 1,854 |
+| `formal` | 228 |
+| `mutants` | 30 |
+| `coverage` | 3,475 |
+| whole run | 3,476 |
 
-In that run `make test` passed 239 tests and failed the two of the known issues
-(`top_parts_10m_5g_s1` and `top_link_master_5g_long_s1`), `make formal` proved all 10 proofs,
-`make mutants` killed 26 of the 30 rows of its table and found the other four resolved in
-`dv/mutants/survivors.csv` (see `doc/mutants.rst`), and `make coverage` measured 97.36 % of
-lines (1,180 of 1,212) and 95.58 % of branches (1,472 of 1,540) with every cover point hit and
-no problem. An earlier attempt on 7b4066f failed in `make coverage`, because a build of an
-attempt stopped just before it had left an invalid precompiled header in the same folder, and
-in `make mutants` on a row whose line a comment above had moved.
-
-The run of 738a55b passed in 2,970 s (lint 9 s, elab 1 s, test 1,775 s, formal
-292 s, mutants 36 s, coverage 2,969 s beside the others) at a load of 15 to 39, with 97.24 % of
-lines (1,164 of 1,197) and 95.56 % of branches (1,464 of 1,532) and every cover point hit.
+In that run `make test` passed 256 tests and failed the one of the known issues
+(`top_parts_10m_5g_s1`), `make formal` proved all 10 proofs, `make mutants` killed 26 of the
+30 rows of its table and found the other four resolved in `dv/mutants/survivors.csv` (see
+`doc/mutants.rst`), and `make coverage` measured 97.37 % of lines (1,187 of 1,219) and 95.66 %
+of branches (1,498 of 1,566) with every cover point hit and no problem. The run of 3b1fbc8,
+the tree before the fine offset's DATA rate and the polarity margin, passed in 3,750 s (lint
+53 s, elab 7 s, test 2,197 s, formal 255 s, mutants 35 s, coverage 3,749 s) with 97.37 % of
+lines and 95.64 % of branches.
 
 The coverage run is bound by the top-level bench, whose single build took 821 s and whose 81
 tests took 16,583 s of Verilator time over the 8 slots (the longest 961 s) in the run of 738a55b.
@@ -209,12 +205,12 @@ Failing tests that are accepted for now are listed in
 
 | figure | requirement | measured | measured by |
 |---|---|---|---|
-| cell area, macros included | none | 155,268 um² | `make synth` |
-| flip-flops | none | 174,849 | `make synth` |
+| cell area, macros included | none | 156,202 um² | `make synth` |
+| flip-flops | none | 175,911 | `make synth` |
 | multipliers of 8 bits or wider | 600 | 591 | `make synth` |
 | multipliers in filter bank and update | 280 | 264 | `make synth` |
 | SRAM macros | 320 kbit | 318.5 kbit | `make synth` |
-| worst setup slack, 400 MHz, slow corner | no negative slack | 164.4 ps (filter bank MAC product) | `make synth` |
+| worst setup slack, 400 MHz, slow corner | no negative slack | 154.2 ps (filter bank MAC product) | `make synth` |
 | combined echo and NEXT cancellation, 100 m, 5G, end of NEXT | at least 50 dB | 52.7, 53.2, 53.3 and 53.0 dB | `make test` (`top_link_master_5g_s1`) |
 | combined echo and NEXT cancellation, 100 m, 2.5G, end of NEXT | at least 50 dB | 56.2, 55.9, 55.6 and 55.4 dB | `make test` (`top_link_master_2g5_s1`) |
 | combined echo and NEXT cancellation in DATA, 100 m, 5G | at least 50 dB | 53.7, 54.4, 53.9 and 53.7 dB, the lower of two windows, with no symbol error in 27,277 symbols | `make test` (`top_link_master_5g_s1`) |
@@ -232,7 +228,7 @@ Failing tests that are accepted for now are listed in
 | snapshot round trip, agreement of the lowest partition | none | 55.2 to 56.3 dB with the row shifts, the stored taps 56.4 to 58.0 dB and the restore transform 57.1 to 62.5 dB | `make test` (`canceller_snap_5g_s1`, `_2g5_s2`, `_full_5g_s3`, `_one_5g_s4`) |
 | snapshot capture at 5G, 56 partitions, loops frozen | none (28 blocks planned) | 1,792 cycles (28.0 blocks) | `make test` (`canceller_snap_lead_full_5g_s5`) |
 | snapshot capture at 5G, 56 partitions, boundary to done | none | 1,986 cycles (31.0 blocks), 1,988 in the link | `make test` (`canceller_snap_lead_full_5g_s5`, `top_snap_window_busy_s1`) |
-| line and branch coverage of the RTL | at least 90 % | 97.36 % of lines (1,180 of 1,212), 95.58 % of branches (1,472 of 1,540), every cover point hit, the tests of the known issues skipped and none failing, measured on an earlier tree (c892a96) | `make coverage` |
+| line and branch coverage of the RTL | at least 90 % | 97.37 % of lines (1,187 of 1,219), 95.66 % of branches (1,498 of 1,566), every cover point hit, the tests of the known issues skipped and none failing | `make coverage` |
 
 Slicer SNR of the block, of the double-precision model and of the model in the equalizer's
 formats, both started from the block's captured state and fed the same converter samples
@@ -291,27 +287,26 @@ into each unit is written to `build/synth/paths.rpt`.
 ### Synthesis by unit
 
 The figures of this table and of the synthesis rows above are from `make synth` of commit
-ce1bf4f, whose RTL is this tree's. Against 276f96d the cell area grew by 695 um² (0.4 %): the
-filter bank by 448 um² (the slow level of the block peaks in its four output stages, about
-355 um² by a synthesis of the output stage alone), the transform unit by 77, the equalizer by
-155 and the update by 17, while the other units moved by a few um². The transform unit, the
-equalizer and the update did not change, so their change is the spread of synthesis from one
-run to the next (known issue synth).
+391e208, whose RTL is this tree's. Against ce1bf4f the cell area grew by 934 um² (0.6 %): the
+transform unit by 465 um² (the 20-bit cores of its four output paths) and the filter bank by
+532 (its 18-bit output word), while the other units moved by 86 um² or less, the equalizer's
+72 registers of the polarity margin and the converter's 10 of the DATA symbol count included.
+The spread of synthesis from one run to the next is of the same order (known issue synth).
 
 | unit | area (um²) | share | flip-flops | multipliers | worst setup slack (ps) | worst path |
 |---|---|---|---|---|---|---|
-| `u_xform` | 40,752 | 26.2 % | 78,557 | 70 | 167.8 | pair product of a path (to `u_pair.prod_b_q`) |
-| `u_fbank` | 36,366 | 23.4 % | 19,474 | 168 | 164.4 | MAC product (to `high3_q`) |
-| `u_rxeq` | 34,947 | 22.5 % | 32,024 | 157 | 206.6 | FFE tap sum (to `u_ffe.sum1_q`) |
-| `u_update` | 21,082 | 13.6 % | 20,500 | 96 | 189.6 | gradient product (to `u_grad.prod2_q`) |
-| `u_snap` | 8,434 | 5.4 % | 9,395 | 0 | 386.9 | capture row shift (to `u_capture.drain_shift_q`) |
-| `u_thp` | 4,548 | 2.9 % | 2,718 | 96 | 253.4 | precoder group sum (to `group_sum_q`) |
-| `u_ecsum` | 4,430 | 2.9 % | 6,332 | 0 | 459.7 | estimate scaling (to `est_scaled_q`) |
-| `u_regs` | 1,455 | 0.9 % | 1,992 | 0 | 667.8 | read data (to `resp_rdata_q`) |
-| `u_deskew` | 1,177 | 0.8 % | 2,157 | 0 | 1,437.1 | FIFO read (to `rd_data_q`) |
-| `u_conv` | 1,064 | 0.7 % | 800 | 4 | 283.8 | AGC gain product (to `product_q`) |
-| `u_seq` | 509 | 0.3 % | 404 | 0 | 344.6 | control word (to `ctl_q`) |
-| `u_timing` | 470 | 0.3 % | 493 | 0 | 339.2 | detector total (to `ted_total_q`) |
+| `u_xform` | 41,218 | 26.4 % | 79,533 | 70 | 164.9 | twiddle of a path (to `u_twiddle.a_term_q`) |
+| `u_fbank` | 36,898 | 23.6 % | 19,490 | 168 | 154.2 | MAC product (to `high1_q`) |
+| `u_rxeq` | 34,861 | 22.3 % | 32,084 | 157 | 198.5 | FFE tap sum (to `u_ffe.sum1_q`) |
+| `u_update` | 21,076 | 13.5 % | 20,500 | 96 | 157.6 | restore coefficient of the snapshot path (to `u_snap.res_coef_q`) |
+| `u_snap` | 8,449 | 5.4 % | 9,395 | 0 | 401.5 | record sum of the capture (to `u_capture.record_sum_q`) |
+| `u_thp` | 4,542 | 2.9 % | 2,718 | 96 | 234.9 | precoder group sum (to `group_sum_q`) |
+| `u_ecsum` | 4,449 | 2.8 % | 6,332 | 0 | 342.1 | estimate scaling (to `est_scaled_q`) |
+| `u_regs` | 1,465 | 0.9 % | 1,992 | 0 | 638.9 | read data (to `resp_rdata_q`) |
+| `u_deskew` | 1,175 | 0.8 % | 2,157 | 0 | 1,416.5 | FIFO read (to `rd_data_q`) |
+| `u_conv` | 1,064 | 0.7 % | 810 | 4 | 295.5 | AGC gain accumulator (to `gain_acc_q`) |
+| `u_seq` | 505 | 0.3 % | 404 | 0 | 317.9 | jump level of a pair (to `u_freeze.level_q`) |
+| `u_timing` | 467 | 0.3 % | 493 | 0 | 331.9 | reference frequency (to `freq_ref_q`) |
 
 The multiplier count comes from the word-level design that `syn/multipliers.tcl` writes. A
 product counts when both operands are run-time signals of 8 bits or more, so the timing
@@ -337,22 +332,21 @@ slack, slew or capacitance violation, or a figure that is missing from the flow'
 `syn/pnr_check.py` writes its row to `build/pnr/<unit>/check.txt`.
 
 Each row names the commit whose RTL it was laid out from, with `make pnr-<unit>` and the
-layout settings of this tree, at three threads for `u_rxeq`, two for `u_xform`, `u_fbank`,
-`u_update`, `u_snap`, `u_ecsum` and `u_regs`, and one for the others. Every row was laid out on the way to
+layout settings of this tree, at two threads for `u_rxeq`, `u_xform`, `u_fbank`, `u_update`,
+`u_snap`, `u_ecsum`, `u_regs` and `u_conv`, and one for the others. Every row was laid out on the way to
 this tree, and no RTL line of a unit changed after its layout except a comment of the sequencer
 and two constants that the equalizer's package gained, which the update imports but does not
 use (`make eq` writes the files that differ to `compared.txt`). The layout time is the wall time of
-`make pnr-<unit>`, synthesis included, and the proof time that of `make eq-<unit>`, at two
-threads, or three for `u_rxeq` and one for `u_ecsum`, on the shared machine, whose load average
-was 9 to 67 on its 8 cores during these runs, with up to four layouts, a full `make test` and
-the `.ci/run` of this tree beside them.
+`make pnr-<unit>`, synthesis included, and the proof time that of `make eq-<unit>`, on the
+shared machine, whose load average was 7 to 67 on its 8 cores during these runs, with up to four
+layouts, a full `make test`, `make regress` and the `.ci/run` of this tree beside them.
 
 | unit | RTL | cells after layout | worst setup slack (ps) | worst hold slack (ps) | recovery slack (ps) | removal slack (ps) | router DRC | result | layout (min) | proof (s) | worst setup path |
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | `u_xform` | 2a4fe09 | 404,822 | 384.0 | 6.9 | 620.0 | 102.5 | 0 | passes | 13 | 287 | port `err_first_i` to the block epoch of the error stage (`u_errstage.block_epoch_q`) |
 | `u_fbank` (58 macros) | 2a4fe09 | 266,926 | 318.0 | 7.3 | 487.9 | 122.2 | 0 | passes | 45 | 257 | MAC product (`coef_re_q` to `high1_q`) |
 | `u_update` (2 macros) | d240acf | 259,840 | 27.1 | 6.0 | 700.3 | 76.8 | 0 | passes | 66 | 597 | port `sweep_i` to a width register of the capture measure (`u_snap.meas_done_width_q`) |
-| `u_rxeq` | 276f96d | 336,688 | 129.1 | 11.1 | 460.1 | 131.8 | 0 | passes | 50 | 1863 | FFE step to an FFE tap of pair 2 (`u_ffe.step_q` to `tap_q`) |
+| `u_rxeq` | 391e208 | 324,263 | 178.7 | 12.1 | 501.3 | 65.8 | 0 | passes | 32 | 1404 | FFE step to an FFE tap of pair 2 (`u_ffe.step_q` to `tap_q`) |
 | `u_snap` (6 macros) | ed15a4e | 71,922 | 790.4 | 5.4 | 998.4 | 50.1 | 0 | passes | 17 | 24 | port `abort_i` to a register file of the store (`u_ram`) |
 | `u_ecsum` (3 macros) | d94e9d0 | 48,037 | 583.7 | 8.7 | 1,488.4 | 83.1 | 0 | passes | 12 | 74 | port `dc_fine_i` to the residual (`r_q`) |
 | `u_thp` | e5e9380 | 40,537 | 491.4 | 6.1 | 1,082.9 | 65.0 | 0 | passes | 6 | 71 | precoder group sum (`v_hist_q` to `group_sum_q`) |
