@@ -154,48 +154,47 @@ link at 5G, the 5G slaves at +100, -100 and 0 ppm, the 2.5G slave at +100 ppm, t
 retrain tests, the two trained cable swaps and the trained MSE jump, each on seeds 1 to 6 and
 ordered seed by seed. The three long runs of undisturbed DATA with the freeze monitor (100 m at
 5G and 2.5G, 10 m at 5G), whose seed 1 is in the test list, run there on seeds 2 and 3. The four 5G slave tests of the test list are three configurations, because
-the 0 ppm slave runs there on seeds 1 and 3. The table gives the 58 runs that `make regress`
-finished on the RTL of this tree, three at a time beside the `.ci/run` of this tree, before the
-run was stopped for time: every line on seeds 1 to 4, the masters and 5G slaves on seed 5 too.
-57 passed. The last columns give the other runs of these lines on today's branches, each on RTL
-whose logic is that of this tree for the units the line exercises as far as stated.
+the 0 ppm slave runs there on seeds 1 and 3. The table gives the 84 runs of `make regress` of
+391e208, whose RTL and benches are this tree's, three at a time beside the `.ci/run` of that
+commit and layouts. 83 passed.
 
-| test | passes on this tree | failing seeds | seeds not run | other runs |
+| test | passes | failing seeds |
+|---|---|---|
+| `top_link_master_5g` | 6 of 6 | none |
+| `top_link_master_2g5` | 6 of 6 | none |
+| `top_link_master_short` | 6 of 6 | none |
+| `top_link_slave_p100` | 6 of 6 | none |
+| `top_link_slave_m100` | 6 of 6 | none |
+| `top_link_slave_0ppm` | 6 of 6 | none |
+| `top_link_slave_2g5_p100` | 6 of 6 | none |
+| `top_retrain_trained_100m_5g` | 6 of 6 | none |
+| `top_retrain_trained_10m_5g` | 5 of 6 | 4 |
+| `top_retrain_trained_100m_2g5` | 6 of 6 | none |
+| `top_cable_swap_trained_10m_5g` | 6 of 6 | none |
+| `top_cable_swap_trained_100m_2g5` | 6 of 6 | none |
+| `top_mse_jump_trained_10m_5g` | 6 of 6 | none |
+| `top_link_master_5g_long` | 2 of 2 (seeds 2, 3) | none |
+| `top_link_master_10m_5g_long` | 2 of 2 (seeds 2, 3) | none |
+| `top_link_master_2g5_long` | 2 of 2 (seeds 2, 3) | none |
+
+Seed 4 of the 10 m retrain comes back with pair 0's PAIR_MSE 1.08 dB above its value before the
+request (slicer MSE 0.90 dB), against 1 dB allowed, with no symbol error. The same draw without
+the request reads 0.97 dB in the same window, so the excess is the scatter of the link's error
+power between the windows that the test compares, not the restore (known issues,
+top_retrain_trained_10m_5g_s4).
+
+The long runs of undisturbed DATA check every block end as a capture boundary and every pair's
+block MSE against its jump level. On seeds 2 and 3 no pair froze and every block end was
+healthy. The margin is that of pair 1's highest block MSE under its jump level.
+
+| test | seed | DATA cycles | healthy block ends | pair 1 margin |
 |---|---|---|---|---|
-| `top_link_master_5g` | 5 of 5 | none | 6 | |
-| `top_link_master_2g5` | 5 of 5 | none | 6 | |
-| `top_link_master_short` | 5 of 5 | none | 6 | |
-| `top_link_slave_p100` | 5 of 5 | none | 6 | 6 of 6 on the RTL of this tree (slave lines alone) |
-| `top_link_slave_m100` | 5 of 5 | none | 6 | 6 of 6, as above |
-| `top_link_slave_0ppm` | 5 of 5 | none | 6 | 6 of 6, as above |
-| `top_link_slave_2g5_p100` | 4 of 4 | none | 5, 6 | 6 of 6, as above |
-| `top_retrain_trained_100m_5g` | 4 of 4 | none | 5, 6 | 6 of 6 on 7912719, before the untrained-pair restart |
-| `top_retrain_trained_10m_5g` | 4 of 4 | none | 5, 6 | 6 of 6 on 7912719 |
-| `top_retrain_trained_100m_2g5` | 3 of 4 | 2 | 5, 6 | 5 of 6 on 7912719, seed 2 failing |
-| `top_cable_swap_trained_10m_5g` | 4 of 4 | none | 5, 6 | |
-| `top_cable_swap_trained_100m_2g5` | 4 of 4 | none | 5, 6 | |
-| `top_mse_jump_trained_10m_5g` | 4 of 4 | none | 5, 6 | 6 of 6 on 2abdbad, the freeze change alone |
-
-Seed 2 of the 2.5G retrain failed there on a saturated output block of the filter bank in DATA,
-which met that draw with or without the retrain. The filter bank's output shift now follows a
-slow level of the block peaks as well (filter bank note, Sudden peaks), and that seed passes when
-run alone from dv/regress.list. The table above was not run again (known issues,
-fbank_output_saturation).
-
-The long runs of undisturbed DATA were run by `make regress` on seeds 2 and 3 of this tree, and
-under Verilator with the same counts. A block end counts as healthy when it is a healthy capture
-boundary, and the margin is that of pair 1's highest block MSE under its jump level.
-
-| test | seed | DATA cycles | healthy block ends | frozen cycles | pair 1 margin | outcome |
-|---|---|---|---|---|---|---|
-| `top_link_master_5g_long` | 2 | 201,260 | 3,142 of 3,144 | none | 0.99 dB | fails |
-| `top_link_master_5g_long` | 3 | 201,226 | 3,144 of 3,144 | none | 1.23 dB | passes |
-| `top_link_master_10m_5g_long` | 2 | 121,249 | 1,894 of 1,894 | none | 12.68 dB | passes |
-| `top_link_master_10m_5g_long` | 3 | 121,245 | 1,894 of 1,894 | none | 12.76 dB | passes |
-| `top_link_master_2g5_long` | 2 | 242,232 | 1,880 of 1,892 | 1,311 on pair 1 | -5.01 dB | fails |
-| `top_link_master_2g5_long` | 3 | 242,226 | 1,892 of 1,892 | none | 3.56 dB | passes |
-
-Both failures are in the known issues (top_link_master_5g_long_s2 and top_link_master_2g5_long_s2).
+| `top_link_master_5g_long` | 2 | 201,260 | 3,144 of 3,144 | 1.87 dB |
+| `top_link_master_5g_long` | 3 | 201,226 | 3,144 of 3,144 | 1.81 dB |
+| `top_link_master_10m_5g_long` | 2 | 121,249 | 1,894 of 1,894 | 13.27 dB |
+| `top_link_master_10m_5g_long` | 3 | 121,245 | 1,894 of 1,894 | 13.20 dB |
+| `top_link_master_2g5_long` | 2 | 242,232 | 1,892 of 1,892 | 8.87 dB |
+| `top_link_master_2g5_long` | 3 | 242,226 | 1,892 of 1,892 | 8.39 dB |
 
 The tool that runs each step, and its version, is listed in [tools/README.rst](tools/README.rst).
 Failing tests that are accepted for now are listed in
@@ -220,8 +219,8 @@ Failing tests that are accepted for now are listed in
 | slicer SNR against the double-precision model, 100 m, 5G | within 0.5 dB | 0.09 to 0.19 dB below it, and 0.07 to 0.17 dB below the formats model (table below) | `make test` (`top_link_master_5g_s1`) |
 | slicer SNR against the double-precision model, 100 m, 2.5G | within 0.5 dB | 0.04 to 0.08 dB below it, and 0.00 to 0.02 dB below the formats model (table below) | `make test` (`top_link_master_2g5_s1`) |
 | slicer SNR against the model, 10 m, 5G | none, the requirement names the 100 m channel (the test holds the formats model within 0.5 dB) | from 0.09 dB above to 0.23 dB below the formats model, and 0.32 to 0.65 dB below the double-precision model (table below). In the other 10 m link tests up to 0.30 dB from the formats model and up to 0.88 dB below the double-precision model (known issue model_high_snr) | `make test` (`top_model_short_5g_s1` and the other 10 m link tests) |
-| combined echo and NEXT cancellation of a slave in DATA, 100 m, 5G | at least 50 dB | measured on an earlier tree, whose filter bank had neither the slow level of the block peaks nor the 18-bit output word and whose FFE tracked DATA at 2^-13: over seeds 1 to 6, 52.6 to 54.3 dB at +100 ppm, 52.7 to 54.2 dB at -100 ppm and 52.9 to 54.2 dB at 0 ppm, each with no symbol error in 27,173 to 27,380 symbols, and slicer SNR from 0.25 dB below to 0.01 dB above the double-precision model on every pair. On this tree seed 1 at +100 ppm gives 53.4 to 54.3 dB, the lower of two windows, with no symbol error in 27,260 symbols, and slicer SNR 37.63, 35.19, 38.27 and 37.66 dB against 37.78, 35.32, 38.44 and 37.79 dB | `make regress` (`top_link_slave_p100`, `_m100` and `_0ppm`, seeds 1 to 6), `make test` (`top_link_slave_p100_s1`) |
-| combined echo and NEXT cancellation of a slave in DATA, 100 m, 2.5G, +100 ppm | at least 50 dB | measured on an earlier tree, as the row above: over seeds 1 to 6, 55.2 to 57.1 dB, each with no symbol error in 24,665 to 24,754 symbols, and slicer SNR from 0.19 dB below to 0.15 dB above the double-precision model on every pair. On this tree seed 4 gives 55.5 to 56.9 dB, the lower of two windows, with no symbol error in 24,693 symbols, and slicer SNR 37.78, 42.37, 43.74 and 43.52 dB against 37.77, 42.33, 43.73 and 43.60 dB | `make regress` (`top_link_slave_2g5_p100`, seeds 1 to 6), `make test` (`top_link_slave_2g5_p100_s4`) |
+| combined echo and NEXT cancellation of a slave in DATA, 100 m, 5G | at least 50 dB | over seeds 1 to 6, 53.1 to 54.4 dB at +100 ppm, 53.0 to 54.3 dB at -100 ppm and 53.1 to 54.4 dB at 0 ppm, the lower of two windows, each with no symbol error in 27,190 to 27,380 symbols, and slicer SNR 0.02 to 0.23 dB below the double-precision model on every pair | `make regress` (`top_link_slave_p100`, `_m100` and `_0ppm`, seeds 1 to 6) |
+| combined echo and NEXT cancellation of a slave in DATA, 100 m, 2.5G, +100 ppm | at least 50 dB | over seeds 1 to 6, 55.4 to 57.2 dB, the lower of two windows, each with no symbol error in 24,665 to 24,909 symbols, and slicer SNR from 0.16 dB below to 0.13 dB above the double-precision model on every pair | `make regress` (`top_link_slave_2g5_p100`, seeds 1 to 6) |
 | fast retrain to DATA at 5G | 1,536 cycles | 1,257 cycles on the 100 m link and 1,259 on the 10 m link, both trained with the register defaults, 1,218 (full restore) and 448 (request after a capture boundary) in the control tests, 1,159 to 1,283 cycles to `pcs_rx_valid_o` over 36 requests at eight block phases and in the last cycle of a block with ECHO_PARTS 1, 3, 5 and 8, all counted from the request at the pin | `make test` (`top_retrain_trained_100m_5g_s1`, `top_retrain_trained_10m_5g_s1`, `top_retrain_capture_before_s1`, `_after_s3`, `top_retrain_sweep_5g_s2`) |
 | fast retrain at 2.5G, request to `pcs_rx_valid_o` | 1,600 cycles (4 us) | 1,422 cycles on the 100 m link trained with the register defaults (DATA after 1,420), 1,284 to 1,539 cycles over 36 requests at eight block phases and in the last cycle of a block with ECHO_PARTS 1, 3, 5 and 8 on the 10 m link (at most 1,539 by the sequencer note's budget), counted from the request at the pin | `make test` (`top_retrain_trained_100m_2g5_s1`, `top_retrain_sweep_2g5_s1`) |
 | MSE after fast retrain, within 4,096 symbols | within 1 dB | met: PAIR_MSE of pairs 0 to 3 comes back -0.03, 0.02, 0.16 and -0.22 dB from its value before the request on the 100 m link at 5G, -0.25, -0.05, -0.10 and 0.07 dB on the 10 m link at 5G, and -0.37, -0.19, -0.21 and -0.13 dB on the 100 m link at 2.5G; no symbol error before the request or after the restore | `make test` (`top_retrain_trained_100m_5g_s1`, `top_retrain_trained_10m_5g_s1`, `top_retrain_trained_100m_2g5_s1`) |
@@ -267,12 +266,9 @@ AGC, so its timing loop trims the phase in TIMING with pair A deciding the partn
 has trained, so a pair whose MSE shows that it has not trained restarts on that entry instead, and
 a pair that stays untrained for four detector windows of EQ restarts there (receive equalizer
 note, Start-up and Pairs that do not follow the partner). Of the 24 slave draws of
-`make regress`, at 5G at +100, -100 and 0 ppm and at 2.5G at +100 ppm on seeds 1 to 6, all 24
-reach DATA without a symbol error. In seven of them one pair was restarted on the entry to AGC,
-and in two of those again in EQ. These draws ran on an earlier tree, whose FFE tracked DATA at
-2^-13 and whose filter bank had a 16-bit output word. With the FFE at 2^-14 and the 16-bit word,
-23 of the 24 passed and seed 5 at +100 ppm made one symbol error (interface specification,
-Register map, Reset values).
+`make regress` of this tree, at 5G at +100, -100 and 0 ppm and at 2.5G at +100 ppm on seeds 1 to
+6, all 24 reach DATA without a symbol error. In seven of them a pair was restarted on the entry
+to AGC, and in two of those a pair restarted again in EQ.
 
 The slacks come from the synthesis timing report, which takes ideal clocks, wire loads by
 fan-out and only the buffers that synthesis builds itself. Synthesis sizes each path to just
@@ -345,10 +341,10 @@ layouts, a full `make test`, `make regress` and the `.ci/run` of this tree besid
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | `u_xform` | 2a4fe09 | 404,822 | 384.0 | 6.9 | 620.0 | 102.5 | 0 | passes | 13 | 287 | port `err_first_i` to the block epoch of the error stage (`u_errstage.block_epoch_q`) |
 | `u_fbank` (58 macros) | 2a4fe09 | 266,926 | 318.0 | 7.3 | 487.9 | 122.2 | 0 | passes | 45 | 257 | MAC product (`coef_re_q` to `high1_q`) |
-| `u_update` (2 macros) | d240acf | 259,840 | 27.1 | 6.0 | 700.3 | 76.8 | 0 | passes | 66 | 597 | port `sweep_i` to a width register of the capture measure (`u_snap.meas_done_width_q`) |
+| `u_update` (2 macros) | 391e208 | 259,840 | 27.1 | 6.0 | 700.3 | 76.8 | 0 | passes | 9 | 68 | port `sweep_i` to a width register of the capture measure (`u_snap.meas_done_width_q`) |
 | `u_rxeq` | 391e208 | 324,263 | 178.7 | 12.1 | 501.3 | 65.8 | 0 | passes | 32 | 1404 | FFE step to an FFE tap of pair 2 (`u_ffe.step_q` to `tap_q`) |
-| `u_snap` (6 macros) | ed15a4e | 71,922 | 790.4 | 5.4 | 998.4 | 50.1 | 0 | passes | 17 | 24 | port `abort_i` to a register file of the store (`u_ram`) |
-| `u_ecsum` (3 macros) | d94e9d0 | 48,037 | 583.7 | 8.7 | 1,488.4 | 83.1 | 0 | passes | 12 | 74 | port `dc_fine_i` to the residual (`r_q`) |
+| `u_snap` (6 macros) | 391e208 | 71,922 | 790.4 | 5.4 | 998.4 | 50.1 | 0 | passes | 2 | 14 | port `abort_i` to a register file of the store (`u_ram`) |
+| `u_ecsum` (3 macros) | 391e208 | 48,037 | 583.7 | 8.7 | 1,488.4 | 83.1 | 0 | passes | 2 | 7 | port `dc_fine_i` to the residual (`r_q`) |
 | `u_thp` | e5e9380 | 40,537 | 491.4 | 6.1 | 1,082.9 | 65.0 | 0 | passes | 6 | 71 | precoder group sum (`v_hist_q` to `group_sum_q`) |
 | `u_regs` | 2a4fe09 | 22,213 | 916.8 | 6.2 | 1,371.8 | 11.3 | 0 | passes | 1 | 5 | port `status_i` to the read data (`resp_rdata_q`) |
 | `u_deskew` | e5e9380 | 12,239 | 1,139.2 | 9.8 | 1,542.6 | 57.3 | 0 | passes | 2 | 9 | FIFO write flag to port `soft_o` (`written_q`) |
