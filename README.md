@@ -212,18 +212,18 @@ Failing tests that are accepted for now are listed in
 | worst setup slack, 400 MHz, slow corner | no negative slack | 154.2 ps (filter bank MAC product) | `make synth` |
 | combined echo and NEXT cancellation, 100 m, 5G, end of NEXT | at least 50 dB | 52.7, 53.2, 53.3 and 53.0 dB | `make test` (`top_link_master_5g_s1`) |
 | combined echo and NEXT cancellation, 100 m, 2.5G, end of NEXT | at least 50 dB | 56.2, 55.9, 55.6 and 55.4 dB | `make test` (`top_link_master_2g5_s1`) |
-| combined echo and NEXT cancellation in DATA, 100 m, 5G | at least 50 dB | 53.7, 54.4, 53.9 and 53.7 dB, the lower of two windows, with no symbol error in 27,277 symbols | `make test` (`top_link_master_5g_s1`) |
-| combined echo and NEXT cancellation over 200,000 DATA symbols, 100 m, 5G | at least 50 dB | lowest of 16 windows 53.4, 53.7, 53.7 and 52.6 dB, with no symbol error in 202,309 symbols, and 3,143 of 3,143 block ends healthy capture boundaries | `make test` (`top_link_master_5g_long_s1`) |
-| combined echo and NEXT cancellation in DATA, 100 m, 2.5G | at least 50 dB | 56.5, 55.9, 56.7 and 55.9 dB, the lower of two windows, with no symbol error in 24,682 symbols | `make test` (`top_link_master_2g5_s1`) |
+| combined echo and NEXT cancellation in DATA, 100 m, 5G | at least 50 dB | 53.7, 54.4, 54.0 and 53.7 dB, the lower of two windows, with no symbol error in 27,277 symbols | `make test` (`top_link_master_5g_s1`) |
+| combined echo and NEXT cancellation over 200,000 DATA symbols, 100 m, 5G | at least 50 dB | lowest of 16 windows 53.5, 53.6, 54.0 and 53.3 dB, with no symbol error in 202,309 symbols, and 3,143 of 3,143 block ends healthy capture boundaries | `make test` (`top_link_master_5g_long_s1`) |
+| combined echo and NEXT cancellation in DATA, 100 m, 2.5G | at least 50 dB | 56.6, 56.0, 56.7 and 56.0 dB, the lower of two windows, with no symbol error in 24,682 symbols | `make test` (`top_link_master_2g5_s1`) |
 | combined echo and NEXT cancellation in DATA, 10 m, 5G | none | 51.4 to 52.8 dB per pair, the lower of two windows, no symbol error in 15,351 symbols | `make test` (`top_model_short_5g_s1`) |
-| slicer SNR against the double-precision model, 100 m, 5G | within 0.5 dB | 0.09 to 0.19 dB below it, and 0.07 to 0.17 dB below the formats model (table below) | `make test` (`top_link_master_5g_s1`) |
-| slicer SNR against the double-precision model, 100 m, 2.5G | within 0.5 dB | 0.04 to 0.08 dB below it, and 0.00 to 0.02 dB below the formats model (table below) | `make test` (`top_link_master_2g5_s1`) |
+| slicer SNR against the double-precision model, 100 m, 5G | within 0.5 dB | 0.09 to 0.18 dB below it, and 0.07 to 0.16 dB below the formats model (table below) | `make test` (`top_link_master_5g_s1`) |
+| slicer SNR against the double-precision model, 100 m, 2.5G | within 0.5 dB | 0.04 to 0.07 dB below it, and from 0.01 dB below to 0.02 dB above the formats model (table below) | `make test` (`top_link_master_2g5_s1`) |
 | slicer SNR against the model, 10 m, 5G | none, the requirement names the 100 m channel (the test holds the formats model within 0.5 dB) | from 0.09 dB above to 0.23 dB below the formats model, and 0.32 to 0.65 dB below the double-precision model (table below). In the other 10 m link tests up to 0.30 dB from the formats model and up to 0.88 dB below the double-precision model (known issue model_high_snr) | `make test` (`top_model_short_5g_s1` and the other 10 m link tests) |
 | combined echo and NEXT cancellation of a slave in DATA, 100 m, 5G | at least 50 dB | over seeds 1 to 6, 53.1 to 54.4 dB at +100 ppm, 53.0 to 54.3 dB at -100 ppm and 53.1 to 54.4 dB at 0 ppm, the lower of two windows, each with no symbol error in 27,190 to 27,380 symbols, and slicer SNR 0.02 to 0.23 dB below the double-precision model on every pair | `make regress` (`top_link_slave_p100`, `_m100` and `_0ppm`, seeds 1 to 6) |
 | combined echo and NEXT cancellation of a slave in DATA, 100 m, 2.5G, +100 ppm | at least 50 dB | over seeds 1 to 6, 55.4 to 57.2 dB, the lower of two windows, each with no symbol error in 24,665 to 24,909 symbols, and slicer SNR from 0.16 dB below to 0.13 dB above the double-precision model on every pair | `make regress` (`top_link_slave_2g5_p100`, seeds 1 to 6) |
 | fast retrain to DATA at 5G | 1,536 cycles | 1,257 cycles on the 100 m link and 1,259 on the 10 m link, both trained with the register defaults, 1,218 (full restore) and 448 (request after a capture boundary) in the control tests, 1,159 to 1,283 cycles to `pcs_rx_valid_o` over 36 requests at eight block phases and in the last cycle of a block with ECHO_PARTS 1, 3, 5 and 8, all counted from the request at the pin | `make test` (`top_retrain_trained_100m_5g_s1`, `top_retrain_trained_10m_5g_s1`, `top_retrain_capture_before_s1`, `_after_s3`, `top_retrain_sweep_5g_s2`) |
 | fast retrain at 2.5G, request to `pcs_rx_valid_o` | 1,600 cycles (4 us) | 1,422 cycles on the 100 m link trained with the register defaults (DATA after 1,420), 1,284 to 1,539 cycles over 36 requests at eight block phases and in the last cycle of a block with ECHO_PARTS 1, 3, 5 and 8 on the 10 m link (at most 1,539 by the sequencer note's budget), counted from the request at the pin | `make test` (`top_retrain_trained_100m_2g5_s1`, `top_retrain_sweep_2g5_s1`) |
-| MSE after fast retrain, within 4,096 symbols | within 1 dB | met: PAIR_MSE of pairs 0 to 3 comes back -0.03, 0.02, 0.16 and -0.22 dB from its value before the request on the 100 m link at 5G, -0.25, -0.05, -0.10 and 0.07 dB on the 10 m link at 5G, and -0.37, -0.19, -0.21 and -0.13 dB on the 100 m link at 2.5G; no symbol error before the request or after the restore | `make test` (`top_retrain_trained_100m_5g_s1`, `top_retrain_trained_10m_5g_s1`, `top_retrain_trained_100m_2g5_s1`) |
+| MSE after fast retrain, within 4,096 symbols | within 1 dB | met: PAIR_MSE of pairs 0 to 3 comes back 0.00, -0.01, 0.13 and -0.27 dB from its value before the request on the 100 m link at 5G, -0.25, -0.05, -0.10 and 0.05 dB on the 10 m link at 5G, and -0.38, -0.15, -0.21 and -0.08 dB on the 100 m link at 2.5G; no symbol error before the request or after the restore | `make test` (`top_retrain_trained_100m_5g_s1`, `top_retrain_trained_10m_5g_s1`, `top_retrain_trained_100m_2g5_s1`) |
 | snapshot round trip, agreement of the lowest partition | none | 55.2 to 56.3 dB with the row shifts, the stored taps 56.4 to 58.0 dB and the restore transform 57.1 to 62.5 dB | `make test` (`canceller_snap_5g_s1`, `_2g5_s2`, `_full_5g_s3`, `_one_5g_s4`) |
 | snapshot capture at 5G, 56 partitions, loops frozen | none (28 blocks planned) | 1,792 cycles (28.0 blocks) | `make test` (`canceller_snap_lead_full_5g_s5`) |
 | snapshot capture at 5G, 56 partitions, boundary to done | none | 1,986 cycles (31.0 blocks), 1,988 in the link | `make test` (`canceller_snap_lead_full_5g_s5`, `top_snap_window_busy_s1`) |
@@ -236,8 +236,8 @@ the link tests there check. On the 10 m link the test checks the formats column.
 
 | link | pair 0 | pair 1 | pair 2 | pair 3 |
 |---|---|---|---|---|
-| 100 m, 5G, block / double / formats (dB) | 37.98 / 38.17 / 38.15 | 35.16 / 35.25 / 35.23 | 38.17 / 38.27 / 38.27 | 38.01 / 38.18 / 38.15 |
-| 100 m, 2.5G, block / double / formats (dB) | 43.60 / 43.67 / 43.62 | 42.49 / 42.57 / 42.51 | 43.73 / 43.77 / 43.73 | 43.76 / 43.83 / 43.76 |
+| 100 m, 5G, block / double / formats (dB) | 37.99 / 38.17 / 38.15 | 35.16 / 35.25 / 35.23 | 38.17 / 38.27 / 38.27 | 38.00 / 38.18 / 38.15 |
+| 100 m, 2.5G, block / double / formats (dB) | 43.63 / 43.67 / 43.62 | 42.50 / 42.57 / 42.51 | 43.73 / 43.77 / 43.73 | 43.78 / 43.83 / 43.76 |
 | 10 m, 5G, block / double / formats (dB) | 52.24 / 52.61 / 52.15 | 47.71 / 48.03 / 47.82 | 51.00 / 51.65 / 51.23 | 51.66 / 52.12 / 51.75 |
 
 The benches draw their noise and symbols from their own streams, and the figures above depend
