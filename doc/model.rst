@@ -809,15 +809,15 @@ DATA at 2^-15, and it was not run again.
      - Pair 2
      - Pair 3
    * - ``top_link_master_5g_s1``, 100 m, 5G
-     - 37.98, 38.17, 38.15, -0.19
+     - 37.99, 38.17, 38.15, -0.18
      - 35.16, 35.25, 35.23, -0.09
      - 38.17, 38.27, 38.27, -0.10
-     - 38.01, 38.18, 38.15, -0.17
+     - 38.00, 38.18, 38.15, -0.18
    * - ``top_link_master_2g5_s1``, 100 m, 2.5G
-     - 43.60, 43.67, 43.62, -0.07
-     - 42.49, 42.57, 42.51, -0.08
+     - 43.63, 43.67, 43.62, -0.04
+     - 42.50, 42.57, 42.51, -0.07
      - 43.73, 43.77, 43.73, -0.04
-     - 43.76, 43.83, 43.76, -0.07
+     - 43.78, 43.83, 43.76, -0.05
    * - ``top_model_short_5g_s1``, 10 m, 5G
      - 52.24, 52.61, 52.15, +0.09
      - 47.71, 48.03, 47.82, -0.11
@@ -827,7 +827,7 @@ DATA at 2^-15, and it was not run again.
      - 51.70, 52.15, 51.72, -0.02
      - 47.19, 47.42, 47.23, -0.04
      - 51.06, 51.49, 51.03, +0.03
-     - 52.26, 52.91, 52.45, -0.19
+     - 52.27, 52.91, 52.45, -0.18
    * - ``top_precode_phase_5g_c0_s1``, 10 m, 5G
      - 51.14, 51.42, 51.11, +0.03
      - 47.23, 47.41, 47.34, -0.11
@@ -852,11 +852,11 @@ DATA at 2^-15, and it was not run again.
      - 51.85, 52.21, 51.77, +0.08
      - 47.31, 47.51, 47.31, 0.00
      - 51.98, 52.54, 52.08, -0.10
-     - 51.88, 52.34, 51.94, -0.06
+     - 51.89, 52.34, 51.94, -0.05
    * - ``top_link_master_short_s2``, 10 m, 5G
-     - 50.36, 50.69, 50.42, -0.06
+     - 50.37, 50.69, 50.42, -0.05
      - 48.07, 48.31, 48.12, -0.05
-     - 51.92, 52.45, 52.04, -0.12
+     - 51.91, 52.45, 52.04, -0.13
      - 52.71, 53.24, 52.77, -0.06
    * - ``top_link_master_short_s1``, 10 m, 5G
      - 52.24, 52.63, 52.30, -0.06
@@ -864,48 +864,48 @@ DATA at 2^-15, and it was not run again.
      - 51.35, 51.74, 51.42, -0.07
      - 52.06, 52.56, 52.23, -0.17
    * - ``top_link_slave_2g5_p100_s4``, 100 m, 2.5G, slave
-     - 37.78, 37.77, 37.76, +0.01
-     - 42.37, 42.33, 42.31, +0.04
-     - 43.74, 43.73, 43.66, +0.01
-     - 43.52, 43.60, 43.53, -0.08
+     - 37.78, 37.78, 37.77, 0.00
+     - 42.37, 42.34, 42.31, +0.03
+     - 43.72, 43.73, 43.64, -0.01
+     - 43.55, 43.61, 43.54, -0.06
    * - ``top_link_master_2g5_s2``, 100 m, 2.5G
-     - 43.58, 43.60, 43.53, -0.02
+     - 43.59, 43.60, 43.53, -0.01
      - 42.54, 42.63, 42.57, -0.09
-     - 43.80, 43.85, 43.78, -0.05
+     - 43.79, 43.85, 43.78, -0.06
      - 43.61, 43.68, 43.60, -0.07
    * - ``top_link_slave_p100_s1``, 100 m, 5G, slave, +100 ppm
      - 37.63, 37.78, 37.76, -0.15
-     - 35.19, 35.32, 35.32, -0.13
-     - 38.27, 38.44, 38.40, -0.17
-     - 37.66, 37.79, 37.77, -0.13
+     - 35.20, 35.32, 35.31, -0.12
+     - 38.27, 38.44, 38.39, -0.17
+     - 37.64, 37.79, 37.76, -0.15
    * - ``top_link_slave_m100_s2``, 100 m, 5G, slave, -100 ppm
-     - 37.28, 37.40, 37.38, -0.12
-     - 35.12, 35.22, 35.21, -0.10
+     - 37.29, 37.41, 37.38, -0.12
+     - 35.13, 35.22, 35.21, -0.09
      - 37.95, 38.07, 38.05, -0.12
-     - 37.68, 37.78, 37.77, -0.10
+     - 37.67, 37.78, 37.76, -0.11
    * - ``top_link_slave_0ppm_s1``, 100 m, 5G, slave, 0 ppm
      - 37.17, 37.33, 37.32, -0.16
-     - 35.25, 35.28, 35.26, -0.03
-     - 38.06, 38.17, 38.15, -0.11
+     - 35.24, 35.28, 35.26, -0.04
+     - 38.07, 38.17, 38.15, -0.10
      - 37.30, 37.49, 37.46, -0.19
    * - ``top_link_slave_0ppm_s3``, 100 m, 5G, slave, 0 ppm
-     - 35.29, 35.36, 35.36, -0.07
-     - 34.86, 34.96, 34.95, -0.10
-     - 37.69, 37.86, 37.83, -0.17
-     - 37.54, 37.69, 37.67, -0.15
+     - 35.29, 35.37, 35.36, -0.08
+     - 34.87, 34.96, 34.95, -0.09
+     - 37.70, 37.86, 37.83, -0.16
+     - 37.54, 37.70, 37.68, -0.16
    * - ``top_parts_10m_5g_s1``, 10 m, 5G, 7 partitions
-     - 51.61, 51.91, 51.54, +0.07
-     - 47.59, 47.79, 47.61, -0.02
-     - 51.25, 51.60, 51.23, +0.02
-     - 51.18, 51.57, 51.25, -0.07
+     - 51.51, 51.91, 51.54, -0.03
+     - 47.58, 47.79, 47.61, -0.03
+     - 51.20, 51.60, 51.23, -0.03
+     - 51.21, 51.57, 51.25, -0.04
    * - ``top_parts_10m_2g5_s2``, 10 m, 2.5G, 4 partitions
-     - 51.43, 51.83, 51.46, -0.03
-     - 51.20, 51.49, 51.22, -0.02
-     - 48.83, 49.01, 48.78, +0.05
+     - 51.39, 51.83, 51.46, -0.07
+     - 51.22, 51.49, 51.22, 0.00
+     - 48.76, 49.01, 48.78, -0.02
      - 51.90, 52.37, 51.96, -0.06
    * - ``top_parts_2g5_below_s4``, 10 m, 2.5G, 2 partitions
      - 51.86, 52.39, 51.89, -0.03
-     - 50.40, 50.62, 50.37, +0.03
+     - 50.37, 50.62, 50.37, 0.00
      - 48.52, 48.73, 48.58, -0.06
      - 50.94, 51.39, 50.96, -0.02
    * - ``top_parts_change_5g_s3``, 10 m, 5G, 7 to 5 partitions
@@ -925,22 +925,22 @@ DATA at 2^-15, and it was not run again.
      - 50.91, 51.22, 50.96, -0.05
    * - ``top_retrain_trained_10m_5g_s1``, 10 m, 5G, before the request
      - 51.42, 51.99, 51.59, -0.17
-     - 47.65, 47.85, 47.69, -0.04
+     - 47.66, 47.85, 47.67, -0.01
      - 51.92, 52.25, 52.02, -0.10
      - 51.13, 51.36, 51.16, -0.03
    * - ``top_retrain_trained_100m_5g_s1``, 100 m, 5G, before the request
-     - 37.93, 38.09, 38.05, -0.16
-     - 35.31, 35.45, 35.44, -0.14
-     - 38.16, 38.26, 38.25, -0.10
-     - 38.05, 38.14, 38.13, -0.09
+     - 37.92, 38.09, 38.06, -0.17
+     - 35.32, 35.45, 35.44, -0.13
+     - 38.17, 38.26, 38.26, -0.09
+     - 38.04, 38.15, 38.12, -0.11
    * - ``top_retrain_trained_100m_2g5_s1``, 100 m, 2.5G, before the request
-     - 43.43, 43.44, 43.34, -0.01
-     - 42.47, 42.60, 42.53, -0.13
-     - 43.69, 43.72, 43.64, -0.03
-     - 43.70, 43.78, 43.69, -0.08
+     - 43.42, 43.44, 43.36, -0.02
+     - 42.49, 42.60, 42.51, -0.11
+     - 43.70, 43.72, 43.64, -0.02
+     - 43.70, 43.78, 43.68, -0.08
 
 On the 100 m links every pair is within 0.19 dB of the double-precision model,
-which is the requirement, and within 0.17 dB of the formats model, the 5G
+which is the requirement, and within 0.16 dB of the formats model, the 5G
 slaves included. The 10 m pairs of this tree are within 0.30 dB of the
 formats model, from 0.30 dB below it (pair 3 of
 ``top_precode_phase_5g_c0_s1``) to 0.28 dB above it (pair 2 of the same test),
