@@ -626,7 +626,7 @@ on it. We chose each one as follows.
   (``top_link_master_5g_long_s1``, ``top_link_master_10m_5g_long_s1`` and
   ``top_link_master_2g5_long_s1``), whose freeze monitor checks every block
   end of DATA, keep all of them healthy in ``make test`` of this tree. On the
-  100 m link at 5G pair 1's short-term MSE rose at most 0x032D over its
+  100 m link at 5G pair 1's short-term MSE rose at most 0x0354 over its
   long-term MSE. That rise has a standard deviation of 0x009F on this pair,
   so the margin is about 6.4 deviations there (known issues,
   jump_margin_100m). With the FFE tracking DATA at 2^-13 the same run rose

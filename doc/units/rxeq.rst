@@ -1489,8 +1489,8 @@ symbols of the check inverted, and the other pairs all 256 right.
 ========================================= ====== ====== ====== ====== ============
 Slicer SNR in DATA, dB                    Pair 0 Pair 1 Pair 2 Pair 3 Model pair 0
 ========================================= ====== ====== ====== ====== ============
-``top_link_slave_0ppm_s1``                37.17  35.25  38.06  37.30  37.33
-``top_link_swapped_slave_pair_a_5g_s1``   37.33  35.34  38.03  37.83  37.43
+``top_link_slave_0ppm_s1``                37.17  35.24  38.07  37.30  37.33
+``top_link_swapped_slave_pair_a_5g_s1``   37.34  35.34  38.02  37.84  37.44
 ========================================= ====== ====== ====== ====== ============
 
 Own decisions. The detector correlates each training decision with the FFE
