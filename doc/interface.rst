@@ -480,7 +480,7 @@ With the register defaults no pair froze in undisturbed DATA of 200,000
 symbols on the 100 m channel at 5G and 120,000 symbols on the 10 m channel at
 5G and the 100 m channel at 2.5G. A pair whose ADC was held at mid-scale for
 two blocks froze and reached a block MSE 7.45 dB over its jump level on the
-10 m link at 5G, 7.55 dB on the 100 m link at 5G and 7.52 dB at 2.5G (pair 2,
+10 m link at 5G, 7.54 dB on the 100 m link at 5G and 7.52 dB at 2.5G (pair 2,
 ``top_mse_jump_trained_*``).
 
 .. list-table::
@@ -493,9 +493,9 @@ two blocks froze and reached a block MSE 7.45 dB over its jump level on the
      - Margin dB
      - Block ends healthy
    * - ``top_link_master_5g_long_s1``
-     - 0x0C5B (pair 1)
-     - 0x1269
-     - 1.73
+     - 0x0CE7 (pair 1)
+     - 0x1277
+     - 1.56
      - 3,143 of 3,143
    * - ``top_link_master_10m_5g_long_s1``
      - 0x00D1 (pair 1)
@@ -503,15 +503,15 @@ two blocks froze and reached a block MSE 7.45 dB over its jump level on the
      - 12.92
      - 1,893 of 1,893
    * - ``top_link_master_2g5_long_s1``
-     - 0x025D (pair 1)
+     - 0x026F (pair 1)
      - 0x1000
-     - 8.31
+     - 8.18
      - 1,892 of 1,892
 
 The margin is that of the pair closest to its jump level. "Block ends
 healthy" counts the block ends of DATA at which a capture would have started.
 Every block end of the three runs was healthy. Pair 1 of the 100 m link at 5G
-came closest to the capture margin, with its short-term MSE at most 0x032D
+came closest to the capture margin, with its short-term MSE at most 0x0354
 over its long-term MSE (known issues, jump_margin_100m).
 
 Snapshot and fast retrain
