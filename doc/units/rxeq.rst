@@ -1397,7 +1397,7 @@ The FFE tracks DATA at 2^-14, because at 2^-15 a slave at +100 ppm lost
 pair 0 in DATA, whose FFE could no longer follow the sampling phase
 (interface specification, Register map, Reset values). In ``make test`` of
 this tree the rise of pair 1 in ``top_link_master_5g_long_s1`` has a
-deviation of 159 (0x009F) and reaches at most 0x032D, and every block end is
+deviation of 159 (0x009F) and reaches at most 0x0354, and every block end is
 healthy. The share of the slow mean was not measured at 2^-14.
 
 Pairs that do not follow the partner
