@@ -329,10 +329,11 @@ slack, slew or capacitance violation, or a figure that is missing from the flow'
 
 Each row names the commit whose RTL it was laid out from, with `make pnr-<unit>` and the
 layout settings of this tree, at two threads for `u_rxeq`, `u_xform`, `u_fbank`, `u_update`,
-`u_snap`, `u_ecsum`, `u_regs` and `u_conv`, and one for the others. Every row was laid out on the way to
-this tree, and no RTL line of a unit changed after its layout except a comment of the sequencer
-and two constants that the equalizer's package gained, which the update imports but does not
-use (`make eq` writes the files that differ to `compared.txt`). The layout time is the wall time of
+`u_snap`, `u_ecsum`, `u_regs` and `u_conv`, and one for the others. Every unit's RTL at the
+commit of its row is that of this tree, and `make eq` proved each routed netlist equal to it.
+The update, the store, the canceller sum, the precoder, the deskew, the sequencer and the
+timing unit gave the figures of their layouts of earlier commits again. The
+layout time is the wall time of
 `make pnr-<unit>`, synthesis included, and the proof time that of `make eq-<unit>`, on the
 shared machine, whose load average was 7 to 67 on its 8 cores during these runs, with up to four
 layouts, a full `make test`, `make regress` and the `.ci/run` of this tree beside them.
@@ -345,12 +346,12 @@ layouts, a full `make test`, `make regress` and the `.ci/run` of this tree besid
 | `u_rxeq` | 391e208 | 324,263 | 178.7 | 12.1 | 501.3 | 65.8 | 0 | passes | 32 | 1404 | FFE step to an FFE tap of pair 2 (`u_ffe.step_q` to `tap_q`) |
 | `u_snap` (6 macros) | 391e208 | 71,922 | 790.4 | 5.4 | 998.4 | 50.1 | 0 | passes | 2 | 14 | port `abort_i` to a register file of the store (`u_ram`) |
 | `u_ecsum` (3 macros) | 391e208 | 48,037 | 583.7 | 8.7 | 1,488.4 | 83.1 | 0 | passes | 2 | 7 | port `dc_fine_i` to the residual (`r_q`) |
-| `u_thp` | e5e9380 | 40,537 | 491.4 | 6.1 | 1,082.9 | 65.0 | 0 | passes | 6 | 71 | precoder group sum (`v_hist_q` to `group_sum_q`) |
+| `u_thp` | 391e208 | 40,537 | 491.4 | 6.1 | 1,082.9 | 65.0 | 0 | passes | 2 | 11 | precoder group sum (`v_hist_q` to `group_sum_q`) |
 | `u_regs` | 2a4fe09 | 22,213 | 916.8 | 6.2 | 1,371.8 | 11.3 | 0 | passes | 1 | 5 | port `status_i` to the read data (`resp_rdata_q`) |
-| `u_deskew` | e5e9380 | 12,239 | 1,139.2 | 9.8 | 1,542.6 | 57.3 | 0 | passes | 2 | 9 | FIFO write flag to port `soft_o` (`written_q`) |
+| `u_deskew` | 391e208 | 12,239 | 1,139.2 | 9.8 | 1,542.6 | 57.3 | 0 | passes | 1 | 2 | FIFO write flag to port `soft_o` (`written_q`) |
 | `u_conv` | b8a8716 | 11,958 | 341.4 | 9.5 | 1,529.4 | 30.9 | 0 | passes | 3 | 10 | port `r_i` to the gain product of pair 2 (`gen_pair[2].product_q`) |
-| `u_seq` | 7912719 | 5,912 | 459.4 | 6.8 | 1,496.2 | 28.8 | 0 | passes | 7 | 16 | port `cfg_i` to the jump level of pair 2 (`u_freeze.g_pair[2].level_q`) |
-| `u_timing` | 7912719 | 4,469 | 358.3 | 9.0 | 1,575.3 | 62.4 | 0 | passes | 6 | 12 | port `timebase_i` to the frequency estimate (`estimate_q`) |
+| `u_seq` | 391e208 | 5,912 | 459.4 | 6.8 | 1,496.2 | 28.8 | 0 | passes | 1 | 3 | port `cfg_i` to the jump level of pair 2 (`u_freeze.g_pair[2].level_q`) |
+| `u_timing` | 391e208 | 4,469 | 358.3 | 9.0 | 1,575.3 | 62.4 | 0 | passes | 1 | 1 | port `timebase_i` to the frequency estimate (`estimate_q`) |
 
 Every net is routed in these units, with no router DRC or antenna fault. Hold is repaired a
 second time after the clock tree (`syn/post_cts.tcl`), because the first repair stops at its
