@@ -318,7 +318,7 @@ def forward_int(re, im, exp, fine=False):
     return out_re, out_im, np.asarray(exp) + (5 if fine else 7)
 
 
-def inverse_int(re, im, exp, flip=False, fine=False, core_drop=0, peaks=None):
+def inverse_int(re, im, exp, flip=False, fine=False, core_drop=0, peaks=None, clipped=None):
     """Inverse job: 64 slots in slot order to time points m = 0..63 (natural
     order; the stream sends point bitrev6(q) at position q). flip applies the
     (-1)^k of the output IFFT, and fine keeps the two fraction bits with the
@@ -327,7 +327,8 @@ def inverse_int(re, im, exp, flip=False, fine=False, core_drop=0, peaks=None):
     core_drop rounds the merge result by that many bits before the core, with
     the exponent that much higher, and peaks, a dict, takes the largest
     component of each block inside the core (core_int) and before the output
-    saturation ("out"). Neither is part of the design."""
+    saturation ("out"). clipped, a dict, takes which real ("re") and imaginary
+    ("im") fine outputs saturate. None of these is part of the design."""
     re = np.asarray(re, dtype=np.int64)
     im = np.asarray(im, dtype=np.int64)
     zr = np.zeros(re.shape, dtype=np.int64)
@@ -361,6 +362,8 @@ def inverse_int(re, im, exp, flip=False, fine=False, core_drop=0, peaks=None):
     if fine:
         if peaks is not None:
             _track(peaks, "out", vr.reshape(vr.shape[:-1] + (8, 8)), vi.reshape(vi.shape[:-1] + (8, 8)))
+        if clipped is not None:
+            clipped["re"], clipped["im"] = vi != _sat(vi), vr != _sat(vr)
         return _sat(vi), _sat(vr), np.asarray(exp) - 1
     return _sat(_round(vi, 2)), _sat(_round(vr, 2)), np.asarray(exp) + 1
 

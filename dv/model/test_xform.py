@@ -168,6 +168,23 @@ def test_fine_inverse_keeps_two_more_bits():
     assert np.array_equal((fine_im + 2) >> 2, plain_im)
 
 
+def test_fine_inverse_flags_saturated_points():
+    # the plain output (v + 2) >> 2 never saturates here, so it places v within 4p - 2 .. 4p + 1
+    rng = np.random.default_rng(61)
+    re = rng.integers(-131000, 131000, size=(200, 64))
+    im = rng.integers(-131000, 131000, size=(200, 64))
+    plain_re, plain_im, _ = xf.inverse_int(re, im, 0, flip=True)
+    flags = {}
+    fine_re, fine_im, _ = xf.inverse_int(re, im, 0, flip=True, fine=True, clipped=flags)
+    for plain, fine, flag in ((plain_re, fine_re, flags["re"]), (plain_im, fine_im, flags["im"])):
+        assert np.abs(plain).max() < 32767
+        over = (4 * plain - 2 > 32767) | (4 * plain + 1 < -32768)
+        under = (4 * plain + 1 <= 32767) & (4 * plain - 2 >= -32768)
+        assert np.all(flag[over]) and not np.any(flag[under])
+        assert np.all((fine[flag] == 32767) | (fine[flag] == -32768))
+        assert 0 < flag.sum() < flag.size
+
+
 def test_output_path_core_range(monkeypatch):
     # worst case of every merge and core word over inputs inside +-(2^17 - 32), from the
     # coefficient magnitudes of each word (roundings left out), against the 20-bit core
