@@ -20,6 +20,7 @@ tx_peak_study.py, and the largest component inside the core against its range.
   python3 dv/model/fbank_wide_study.py > dv/model/fbank_wide_study.txt
   python3 dv/model/fbank_wide_study.py --rates 524288 > dv/model/fbank_wide_rates.txt
   python3 dv/model/fbank_wide_study.py --area BASE WIDE > dv/model/fbank_wide_area.txt
+  python3 dv/model/fbank_wide_study.py --fine-rates 524288 > dv/model/fbank_wide_fine_rates.txt
 
 The third form turns the bits that an option adds, counted from rtl/xform, into area with the
 per-cell figures of BASE, the cell report of the transform unit synthesized alone as make
@@ -368,6 +369,93 @@ def rates(blocks, seed, workers):
               f"{rate * exp_study.BLOCKS_PER_SECOND['5g']:.3g} per second per pair at 5G{bound}")
 
 
+# FINE OUTPUT RATES
+SAMPLES_PER_SECOND = 400e6  # fine samples a second per pair at 5G
+FINE_LEVELS = (0.5, 0.75)  # of the fine output's full scale
+
+
+def fine_case(args):
+    """One case of the long runs with the built word and margin: the fine output's largest value,
+    its saturated samples among the 64 that each block adds to the canceller sum and among all 128,
+    and the kept samples above each of FINE_LEVELS, for the settled blocks and for the first blocks
+    of each chunk."""
+    number, name, rate, kind, blocks, seed = args
+    parts = {part: {"blocks": 0, "largest": 0, "largest kept": 0, "saturated": 0, "saturated all": 0,
+                    "saturated blocks": 0, "above": [0] * len(FINE_LEVELS), "word": 0}
+             for part in ("settled", "start")}
+    for chunk in range(blocks // exp_study.CHUNK):
+        base = exp_study.run_sums(name, rate, kind, exp_study.CHUNK, seed + 1000 * number + chunk,
+                                  with_reference=False)
+        sums = exp_study.scaled(base, 2.0 ** ((chunk % 8) / 8))
+        peak = np.maximum(exp_study.magnitude(sums["re"]), exp_study.magnitude(sums["im"])).max(axis=-1)
+        shift = np.stack([shifts(*level_track(peak[p], sums["base"]), sums["base"], bank.OUT_W, bank.LEVEL_MARGIN)
+                          for p in range(4)])
+        saturated, _ = saturated_blocks(sums, peak, shift, bank.OUT_W)
+
+        peaks, flags = {}, {}
+        limit = 1 << (bank.OUT_W - 1)
+        out_re, out_im = [np.clip(v, -limit, limit - 1) for v in rounded(sums, shift)]
+        slot_re, slot_im = xf.bin_order_to_slots(out_re, out_im)
+        t_re, t_im, _ = xf.inverse_int(slot_re, slot_im, sums["base"] + shift, flip=True, fine=True, peaks=peaks,
+                                       clipped=flags)
+        clipped_re, clipped_im = flags["re"], flags["im"]
+        clipped = np.concatenate([clipped_re[..., :32], clipped_im[..., :32]], axis=-1)
+        values = np.abs(np.concatenate([t_re[..., :32], t_im[..., :32]], axis=-1))
+        for part, blocks_of in (("settled", slice(exp_study.CHUNK_SETTLE, None)),
+                                ("start", slice(0, exp_study.CHUNK_SETTLE))):
+            figures = parts[part]
+            figures["word"] += int(saturated[:, blocks_of].sum())
+            figures["blocks"] += clipped[:, blocks_of].shape[0] * clipped[:, blocks_of].shape[1]
+            figures["largest"] = max(figures["largest"], int(np.max(peaks["out"][:, blocks_of])))
+            figures["largest kept"] = max(figures["largest kept"], int(values[:, blocks_of].max()))
+            figures["saturated"] += int(clipped[:, blocks_of].sum())
+            figures["saturated all"] += int(clipped_re[:, blocks_of].sum() + clipped_im[:, blocks_of].sum())
+            figures["saturated blocks"] += int(clipped[:, blocks_of].any(axis=-1).sum())
+            for index, level in enumerate(FINE_LEVELS):
+                figures["above"][index] += int((values[:, blocks_of] > level * FINE_LIMIT).sum())
+    return number, name, rate, kind, parts
+
+
+def fine_rates(blocks, seed, workers):
+    print(f"Fine output over the long runs of --rates {blocks} --seed {seed} (chunks of {exp_study.CHUNK}, each "
+          f"with a fresh delay line and the shift of reset, its first {exp_study.CHUNK_SETTLE} blocks given apart as "
+          f"start and the rest as settled, coefficients scaled by 2^(i/8) in chunk i mod 8), "
+          f"{bank.OUT_W}-bit word at margin {margin_label(bank.LEVEL_MARGIN)} into the 20-bit core, with DATA codes "
+          f"and with PAM2 codes of +-{exp_study.TRAIN_CODE} DAC LSB drawn from the same seeds. Kept samples are the "
+          "64 of each block that reach the canceller sum, all samples the 128 points of the output IFFT. "
+          f"Bounds are 95 % upper bounds (3 / samples) where no kept sample saturates, rates per second at 5G "
+          f"({SAMPLES_PER_SECOND / 1e6:.0f} M samples a second per pair)")
+    names = [(n, r) for n in ("ref100m", "short10m") for r in ("5g", "2g5")]
+    cases = [(number, name, rate, kind, blocks, seed) for kind in ("data", "train")
+             for number, (name, rate) in enumerate(names)]
+    with multiprocessing.Pool(workers) as pool:
+        results = pool.map(fine_case, cases)
+    totals = {}
+    for number, name, rate, kind, parts in results:
+        for part, figures in parts.items():
+            print(f"{name} {rate} {'DATA' if kind == 'data' else 'PAM2'} {part}: {figures['blocks']} pair blocks, "
+                  f"largest fine output {figures['largest kept']} kept, {figures['largest']} of all, saturated kept "
+                  f"samples {figures['saturated']} in {figures['saturated blocks']} blocks, of all "
+                  f"{figures['saturated all']}, kept samples above "
+                  + ", ".join(f"{level:g} of full scale {count}" for level, count in zip(FINE_LEVELS, figures["above"]))
+                  + f", saturated output words {figures['word']}", flush=True)
+            total = totals.setdefault((kind, part), {key: 0 for key in ("blocks", "largest", "largest kept",
+                                                                        "saturated", "saturated all", "word")})
+            for key in total:
+                total[key] = max(total[key], figures[key]) if key.startswith("largest") else total[key] + figures[key]
+    for (kind, part), total in totals.items():
+        samples = 64 * total["blocks"]
+        rate = total["saturated"] / samples
+        line = (f"All {'DATA' if kind == 'data' else 'PAM2'} cases, {part}, {samples} kept samples: largest fine "
+                f"output {total['largest kept']} kept, {total['largest']} of all ({total['largest'] / FINE_LIMIT:.3f} "
+                f"of full scale), saturated kept samples {total['saturated']} ({total['saturated all']} of all), "
+                f"{rate:.2e} per sample, {rate * SAMPLES_PER_SECOND:.3g} a second per pair at 5G")
+        if total["saturated"] == 0:
+            bound = 3 / samples
+            line += f", bound {bound:.1e} per sample, {bound * SAMPLES_PER_SECOND:.3g} a second per pair at 5G"
+        print(line + f", saturated output words {total['word']}")
+
+
 # AREA
 # Bits per path that grow with one more core bit, counted from rtl/xform. Registers: the six
 # butterfly delay lines (63 words), the butterfly outputs (6), the two W8 rotations (hold and
@@ -449,12 +537,18 @@ def main():
     parser.add_argument("--workers", type=int, default=2)
     parser.add_argument("--burst-scales", action="store_true", help="the tone bursts over the level's octave")
     parser.add_argument("--fine", action="store_true", help="the fine output with and without the level")
+    parser.add_argument("--fine-rates", type=int, default=0,
+                        help="blocks per case of the fine output's long runs, DATA and PAM2")
     parser.add_argument("--area", nargs=2, metavar=("BASE", "WIDE"),
                         help="cell reports of the transform unit as it is and with every core one bit wider")
     args = parser.parse_args()
     if args.fine:
         print("Written by python3 dv/model/fbank_wide_study.py --fine")
         fine_output()
+        return
+    if args.fine_rates:
+        print(f"Written by python3 dv/model/fbank_wide_study.py --fine-rates {args.fine_rates} --seed {args.seed}")
+        fine_rates(args.fine_rates, args.seed, args.workers)
         return
     if args.burst_scales:
         print("Written by python3 dv/model/fbank_wide_study.py --burst-scales")
