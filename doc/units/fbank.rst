@@ -202,19 +202,21 @@ that no core word can reach 2^19. The fine output of the output IFFT stays 16
 bits.
 
 ``python3 dv/model/fbank_wide_study.py`` runs the bit-true model for 16-, 17-
-and 18-bit words at margins of 1.25, 2.25 and 3.25 bits, into cores of 19 to
-21 bits, and keeps the other words and arrangements in its outputs. It runs
-the resolution case of ``canceller_resolution`` over 24 blocks (seed 34, the
-first 12 left out, where the test runs 120), a level sweep (DATA runs of 4,096
-blocks with the coefficients scaled by 2^(i/8), i = 0 to 7) and the 64 block
-phases of the tone burst of ``dv/model/tx_peak_study.py`` on the 100 m channel
+and 18-bit words at margins of 1.25, 2.25 and 3.25 bits, into cores of 19 to 21
+bits, and keeps the other words and arrangements in its outputs. It runs the
+resolution case of ``canceller_resolution`` over 24 blocks (seed 34, the first
+12 left out, where the test runs 120), a level sweep (DATA runs of 4,096 blocks
+with the coefficients scaled by 2^(i/8), i = 0 to 7) and the 64 block phases of
+the tone burst of ``dv/model/tx_peak_study.py`` on the 100 m channel
 (``dv/model/fbank_wide_study.txt``). With ``--rates 524288`` it runs the long
 DATA runs above (``fbank_wide_rates.txt``), with ``--burst-scales`` the tone
 bursts on both channels and rates with the coefficients scaled by 2^(i/8)
 (``fbank_wide_bursts.txt``), with ``--fine`` the fine output over 400 blocks
-(``fbank_wide_fine.txt``), and with ``--area`` it counts the added cells
-(``fbank_wide_area.txt``). The resolution case gives the lowest pair, and the
-level sweep the 100 m channel at 5G against the 16-bit word at 1.25 bits.
+(``fbank_wide_fine.txt``), with ``--fine-rates 524288`` the fine output over
+the long runs with DATA and PAM2 codes (``fbank_wide_fine_rates.txt``), and
+with ``--area`` it counts the added cells (``fbank_wide_area.txt``). The
+resolution case gives the lowest pair, and the level sweep the 100 m channel at
+5G against the 16-bit word at 1.25 bits.
 
 ================== ============== ================ ============ =============
 Word, margin       Resolution,    Level sweep,     Long runs,   Burst phases
@@ -243,8 +245,12 @@ Where ``s_peak`` sets the shift the block before may leave at up to half the
 word, and the fine output of the output IFFT comes closer to its 16-bit range.
 Over 400 blocks of the resolution case on both channels and rates, the largest
 fine output was 21,450 of 32,767 with the level left out, so that ``s_peak``
-sets every shift, and 21,062 with the level. A saturated fine point would put
-its excess into one sample of ``r``.
+sets every shift, and 21,062 with the level, at the first block after reset.
+Over the long runs of ``--fine-rates 524288`` no fine sample saturated in 537 M
+samples of each of DATA and PAM2. The largest settled sample was 5,155 (DATA)
+and 3,943 (PAM2), and the largest in the first 64 blocks after a start 28,143
+(transform unit note, Fine output). A saturated fine point would put its excess
+into one sample of ``r``.
 
 Active partitions
 -----------------

@@ -278,12 +278,8 @@ The merge uses its conjugate. All twiddles are s1.14, 16 bits.
 **Fine output.** The output IFFTs (paths 4..7 fed by ``out_spec_i``) give
 ``sat(v.im) + j sat(v.re)`` instead, keeping the two fraction bits, with the
 exponent two lower. The fine output stays a 16-bit stream on the wide paths. The echo estimate is far below the full scale of its
-spectrum, because the filter bank normalizes the spectrum's peak bin. With the
-18-bit output word the largest fine output over 400 blocks of the resolution
-case was 21,450 of 32,767, 3.7 dB under saturation, where the previous peak
-set every shift (filter bank note, Sudden peaks). The rate of saturated fine
-points over long runs, and the fine output in ECHO and NEXT, were not
-measured. The restore FFTs (paths 4..11 while
+spectrum, because the filter bank normalizes the spectrum's peak bin. The
+restore FFTs (paths 4..11 while
 ``ctl_i.restore_paths`` is high) keep the two fraction bits of the split in the
 same way. A stored record with a leading impulse has a flat spectrum 7 bits
 below its input, and with the plain output the restore step was the larger
@@ -291,6 +287,45 @@ loss of the snapshot round trip in the canceller bench (coefficient update
 note, Verification). The path takes the choice with its
 first input point (``fine_i``) and keeps it with the job, so a fine job and a
 plain one can follow each other on a path.
+
+We measured the fine output of the output IFFTs with the bit-true model over
+the long runs of the filter bank study (``python3 dv/model/fbank_wide_study.py
+--fine-rates 524288``, output in ``dv/model/fbank_wide_fine_rates.txt``). It
+runs the 100 m and 10 m channels at 5G and 2.5G, 524,288 blocks per case, with
+the 18-bit word at 3.25 bits and the coefficients scaled over the level's
+octave. Every chunk of 16,384 blocks starts from an empty delay line and the
+shift of reset, and its first 64 blocks are counted apart. The DATA codes are
+those of ``--rates``. PAM2 codes at the training level, drawn from the same
+seeds, stand for ECHO and NEXT with the coefficients already trained, because
+the growth of the coefficients during training was not modelled. The figures
+count the 64 samples of each block that reach the canceller sum, and the
+largest value over all 128 points is given in parentheses.
+
+==================== ============ ============== ================ ========== ==========================
+Codes and blocks     Pair blocks  Samples        Largest fine     Saturated  95 % bound, per sample
+                                                 output                      and a second at 5G
+==================== ============ ============== ================ ========== ==========================
+DATA, settled        8,355,840    534,773,760    5,154 (5,155)    0          5.6e-9, 2.2
+DATA, first 64       32,768       2,097,152      28,143 (28,143)  0          1.4e-6
+PAM2, settled        8,355,840    534,773,760    3,896 (3,943)    0          5.6e-9, 2.2
+PAM2, first 64       32,768       2,097,152      21,331 (23,060)  0          1.4e-6
+==================== ============ ============== ================ ========== ==========================
+
+The bound is 3 over the samples, and a second at 5G takes 400 M samples on each
+pair. A start is a single event, so its rows give no rate a second. Once the
+level has settled the fine output stays 16.1 dB under saturation with DATA and
+18.4 dB with PAM2, and no settled sample came above half of full scale. It
+comes close only in the first blocks after a start, where ``s_peak`` sets the
+shift from a block whose window was half empty. The largest of those was
+28,143, 1.3 dB under saturation, and 3 samples of DATA starts came above three
+quarters of full scale. The largest of the 400-block resolution case with the
+level (filter bank note, Sudden peaks) is of this kind. A probe of that case
+(not kept) put it at block 1 on the 100 m channel at 5G (21,062) and the 10 m
+channel at 2.5G (18,180), with at most 4,517 after block 64. Its 21,450 came
+from the 10 m channel at 2.5G with the level left out, so that ``s_peak`` set
+every shift, at block 166, where the built shift, never below that of
+``s_peak``, keeps it lower. The rate of saturated fine points in the RTL was
+not measured, and neither was the fine output while the cancellers train.
 
 A forward transform of real input never saturates except at +32768, and a plain
 inverse never saturates. A fine inverse saturates when a time point exceeds a
