@@ -1130,10 +1130,13 @@ name were not run for this review.
        the level, and says that a saturated point spoils one sample of
        ``r``. The transform unit note (Fine output) gives that headroom
        (3.7 dB) where it said that the fine output rarely comes near
-       saturation, and says that the rate of saturated fine points over long
-       runs and the fine output in ECHO and NEXT were not measured.
-     - ``python3 dv/model/fbank_wide_study.py --fine`` (400 blocks); no
-       long run
+       saturation. The long runs were measured after this review: no fine
+       sample saturated in 534,773,760 settled samples each of DATA and PAM2
+       codes (largest 5,155 and 3,943), a bound of 5.6e-9 per sample at 95 %,
+       and the first 64 blocks after a start reached 28,143 (transform unit
+       note, Fine output).
+     - ``python3 dv/model/fbank_wide_study.py --fine`` (400 blocks) and
+       ``--fine-rates 524288`` (long runs, model only)
    * - R63
      - Figures that disagree or are stale. The new table gives the
        resolution case of ``canceller_resolution`` with the 16-bit word at
