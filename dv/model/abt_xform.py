@@ -368,6 +368,32 @@ def inverse_int(re, im, exp, flip=False, fine=False, core_drop=0, peaks=None, cl
     return _sat(_round(vi, 2)), _sat(_round(vr, 2)), np.asarray(exp) + 1
 
 
+def inverse_word_gains(scale=1 << 24, fine=False):
+    """Every merge and core word of an inverse job with (-1)^k, driven by one input component
+    at a time at scale: [input component, word], the real components first and the merge
+    words first. Not part of the design."""
+    global _track
+    words = []
+
+    def keep(peaks, key, *parts):
+        if key != "out":
+            words.append(np.concatenate([np.asarray(part, dtype=np.int64).ravel() for part in parts]))
+
+    saved, _track = _track, keep
+    try:
+        columns = []
+        for component in range(2 * SLOTS):
+            re = np.zeros((1, SLOTS), dtype=np.int64)
+            im = np.zeros((1, SLOTS), dtype=np.int64)
+            (re if component < SLOTS else im)[0, component % SLOTS] = scale
+            words.clear()
+            inverse_int(re, im, np.zeros(1, dtype=int), flip=True, fine=fine, peaks={})
+            columns.append(np.concatenate(words))
+    finally:
+        _track = saved
+    return np.array(columns)
+
+
 def slots_to_bin_order(re, im):
     """Slot-order spectrum to 64 slots in bin order (slot 0 packed)."""
     out_re = np.empty_like(re)

@@ -78,27 +78,7 @@ def build(seed=1):
 def worst_patterns(count):
     """Sign patterns over the 128 input components that drive the largest merge word and the
     largest core words of an inverse job with (-1)^k, from each word's coefficients."""
-    scale = 1 << 24
-    words = []
-
-    def keep(peaks, key, *parts):
-        if key != "out":
-            words.append(np.concatenate([np.asarray(part, dtype=np.int64).ravel() for part in parts]))
-
-    track = xf._track
-    xf._track = keep
-    try:
-        columns = []
-        for component in range(2 * xf.SLOTS):
-            re = np.zeros((1, xf.SLOTS), dtype=np.int64)
-            im = np.zeros((1, xf.SLOTS), dtype=np.int64)
-            (re if component < xf.SLOTS else im)[0, component % xf.SLOTS] = scale
-            words.clear()
-            xf.inverse_int(re, im, np.zeros(1, dtype=int), flip=True, peaks={})
-            columns.append(np.concatenate(words))
-    finally:
-        xf._track = track
-    gain = np.array(columns, dtype=float)  # [input component, word]
+    gain = xf.inverse_word_gains().astype(float)  # [input component, word]
     merge = int(np.argmax(np.abs(gain[:, : 2 * xf.SLOTS]).sum(axis=0)))
     core = 2 * xf.SLOTS + np.argsort(-np.abs(gain[:, 2 * xf.SLOTS :]).sum(axis=0))
     chosen, patterns = [merge], []

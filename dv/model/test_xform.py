@@ -185,26 +185,12 @@ def test_fine_inverse_flags_saturated_points():
         assert 0 < flag.sum() < flag.size
 
 
-def test_output_path_core_range(monkeypatch):
+def test_output_path_core_range():
     # worst case of every merge and core word over inputs inside +-(2^17 - 32), from the
     # coefficient magnitudes of each word (roundings left out), against the 20-bit core
     limit = (1 << 17) - 32
     scale = 1 << 24
-    words = []
-
-    def keep(peaks, key, *parts):
-        if key != "out":
-            words.append(np.concatenate([np.asarray(part, dtype=np.int64).ravel() for part in parts]))
-
-    monkeypatch.setattr(xf, "_track", keep)
-    columns = []
-    for component in range(2 * xf.SLOTS):
-        re = np.zeros((1, xf.SLOTS), dtype=np.int64)
-        im = np.zeros((1, xf.SLOTS), dtype=np.int64)
-        (re if component < xf.SLOTS else im)[0, component % xf.SLOTS] = scale
-        words.clear()
-        xf.inverse_int(re, im, np.zeros(1, dtype=int), flip=True, fine=True, peaks={})
-        columns.append(np.concatenate(words))
+    columns = xf.inverse_word_gains(scale, fine=True)
     worst = limit * np.abs(np.array(columns, dtype=float) / scale).sum(axis=0)
     merge, core = worst[: 2 * xf.SLOTS].max(), worst[2 * xf.SLOTS :].max()
     print(f"largest merge word {merge:.0f}, largest core word {core:.0f}")
