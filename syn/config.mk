@@ -54,12 +54,10 @@ ifneq ($(filter $(DESIGN_NAME),abt_fbank abt_snap),)
 export HOLD_SLACK_MARGIN = 20
 endif
 # Hold buffers on the filter bank's shared register-file address nets broke the slew limit.
-ifeq ($(DESIGN_NAME),abt_fbank)
-export POST_GLOBAL_ROUTE_TCL = $(ABT_ROOT)/syn/post_grt.tcl
-endif
 # With the 18-bit output spectra, global routing of the filter bank found 1,531 nets to cross
 # one edge of the core beside its ports with 1,101 tracks there at 40 % utilization.
 ifeq ($(DESIGN_NAME),abt_fbank)
+export POST_GLOBAL_ROUTE_TCL = $(ABT_ROOT)/syn/post_grt.tcl
 export CORE_UTILIZATION = 35
 endif
 export POST_CTS_TCL = $(ABT_ROOT)/syn/post_cts.tcl
