@@ -103,7 +103,7 @@ JOBS slots are shared by the tests and the compile jobs of every build.
 ### CI time
 
 The whole `.ci/run` passed on a clean clone of commit 391e208, whose RTL and benches are those
-of this tree (only documents, a model study option and a model test of the inverse transform follow it), with an empty HOME in 3,476 s on 8 cores, which misses
+of this tree (after it come only documents, model study and test code, a bench file list that now includes another and a layout setting moved into its block), with an empty HOME in 3,476 s on 8 cores, which misses
 the aim of half an hour. The machine was shared with `make regress` of three jobs and two
 layouts for the whole run, at a one-minute load of 6 to 50.
 
