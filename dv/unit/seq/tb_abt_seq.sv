@@ -742,46 +742,6 @@ module tb_abt_seq;
 
   // A retrain with a new rate enters RESTORE, starts no store job, and is refused
   // at the end of that block. A running capture is aborted.
-  // A clip in the block of RESTORE that a mode change gives, 10 cycles into it. The hold takes
-  // the length of the rate in use at the clip and counts every block end after it, so all but
-  // one of its block ends fall in LISTEN at the new rate. The pair's own freeze inside the
-  // sequencer is followed, a cycle ahead of the control word, because RESTORE freezes every
-  // pair there.
-  task automatic clip_across_rate_change(int pair);
-    rate_e clip_rate;
-    int    hold;
-    int    length;
-    int    new_rate_ends;
-    int    free_cycles;
-    repeat (10) @(negedge clk);
-    check(state == ST_RESTORE, "clip before the rate change not in RESTORE");
-    clip_rate = timebase.rate;
-    hold = hold_length();
-    clip[pair] = 1'b1;
-    @(negedge clk);
-    clip[pair] = 1'b0;
-    length = 0;
-    new_rate_ends = 0;
-    free_cycles = 0;
-    while (free_cycles < 130) begin
-      check(u_dut.pair_freeze[pair] == (hold != 0), $sformatf(
-            "pair %0d %s %0d cycles after a clip before a rate change, %0d block ends to go",
-            pair, u_dut.pair_freeze[pair] ? "frozen" : "free", length, hold));
-      if (hold != 0) length++;
-      else free_cycles++;
-      if (int'(timebase.cycle) == ((timebase.rate == RATE_5G) ? 63 : 127) && hold != 0) begin
-        hold--;
-        if (timebase.rate != clip_rate) new_rate_ends++;
-      end
-      @(negedge clk);
-    end
-    $display("clip in RESTORE at %s: frozen %0d cycles, %0d of its block ends at the new rate",
-             clip_rate.name(), length, new_rate_ends);
-    check(timebase.rate != clip_rate && new_rate_ends == hold_length_at(clip_rate) - 1, $sformatf(
-          "%0d block ends of the hold at the new rate, %0d expected", new_rate_ends,
-          hold_length_at(clip_rate) - 1));
-  endtask
-
   task automatic test_mode_change(bit with_capture, bit clip_in_restore = 1'b0);
     int    fallbacks = irq_count[IRQ_FALLBACK];
     int    refused = irq_count[IRQ_RESTORE_REFUSED];
@@ -800,7 +760,7 @@ module tb_abt_seq;
     check(valid_before || with_capture, "no valid snapshot before the mode change");
     pulse("retrain");
     wait_state(ST_RESTORE, 2, "retrain with a new rate");
-    if (clip_in_restore) clip_across_rate_change(1);
+    if (clip_in_restore) clip_across_rate_change();
     check(restores == restores_before, "restore started with a new rate");
     check(aborts == aborts_before + int'(with_capture), $sformatf(
           "%0d aborts on a mode change", aborts - aborts_before));
@@ -1094,6 +1054,81 @@ module tb_abt_seq;
   function automatic int hold_length();
     return hold_length_at(timebase.rate);
   endfunction
+
+  // Clips in that one block of RESTORE: pair 0 10 cycles into it, pair 1 in the cycle before its
+  // last and pair 2 in its last, pair 3 none. A clip loads the hold length of the rate in force
+  // after its cycle, and a hold still running at the block end that changes the rate starts
+  // again with the new rate's length. Each freeze must outlast the way of a clipped sample to the
+  // AGC at the rate in force when it ends. The freeze is followed inside the sequencer, a cycle
+  // ahead of the control word, because RESTORE freezes every pair there.
+  localparam int RateClipPairs = 3;
+
+  task automatic clip_across_rate_change();
+    rate_e clip_rate;
+    rate_e block_rate;
+    bit    block_end;
+    int    clip_cycle [RateClipPairs];
+    bit    clipping   [RateClipPairs];
+    bit    clipped    [RateClipPairs];
+    bit    thawed     [RateClipPairs];
+    int    hold       [RateClipPairs];
+    int    length     [RateClipPairs];
+    int    free_cycles;
+    int    waited;
+    check(state == ST_RESTORE && int'(timebase.cycle) < 10,
+          "clip before the rate change not early in RESTORE");
+    clip_rate = timebase.rate;
+    clip_cycle = '{10, block_cycles() - 2, block_cycles() - 1};
+    foreach (hold[pair]) begin
+      clipped[pair] = 1'b0;
+      thawed[pair]  = 1'b0;
+      hold[pair]    = 0;
+      length[pair]  = 0;
+    end
+    free_cycles = 0;
+    waited = 0;
+    while (free_cycles < 130 && waited < 3000) begin
+      waited++;
+      foreach (clip_cycle[pair]) begin
+        clipping[pair] = (state == ST_RESTORE) && (int'(timebase.cycle) == clip_cycle[pair]);
+        clip[pair] = clipping[pair];
+      end
+      block_rate = timebase.rate;
+      block_end = int'(timebase.cycle) == block_cycles() - 1;
+      @(negedge clk);
+      clip = '0;
+
+      foreach (hold[pair]) begin
+        if (clipping[pair]) begin
+          hold[pair] = hold_length_at(timebase.rate);
+          clipped[pair] = 1'b1;
+        end else if (block_end && hold[pair] != 0) begin
+          hold[pair] = (timebase.rate != block_rate) ? hold_length_at(timebase.rate) :
+              hold[pair] - 1;
+        end
+        check(u_dut.pair_freeze[pair] == (hold[pair] != 0), $sformatf(
+              "pair %0d %s %0d cycles after a clip before a rate change, %0d block ends to go",
+              pair, u_dut.pair_freeze[pair] ? "frozen" : "free", length[pair], hold[pair]));
+        if (clipped[pair] && !thawed[pair]) begin
+          if (u_dut.pair_freeze[pair]) length[pair]++;
+          else thawed[pair] = 1'b1;
+        end
+      end
+      check(!u_dut.pair_freeze[NUM_PAIRS-1], "a clip before a rate change froze another pair");
+      if (clipped.and() && thawed.and() && hold.sum() == 0) free_cycles++;
+    end
+
+    foreach (length[pair]) begin
+      $display("clip in RESTORE at %s, cycle %0d: pair %0d frozen %0d cycles, thawed at %s",
+               clip_rate.name(), clip_cycle[pair], pair, length[pair], timebase.rate.name());
+      check(thawed[pair], $sformatf("pair %0d still frozen %0d cycles after the clips", pair,
+                                    waited));
+      check(timebase.rate != clip_rate &&
+            length[pair] >= ((timebase.rate == RATE_5G) ? ClipReach5g : ClipReach2g5), $sformatf(
+            "a freeze of %0d cycles after a clip in cycle %0d of RESTORE at %s lets the AGC take the clip at %s",
+            length[pair], clip_cycle[pair], clip_rate.name(), timebase.rate.name()));
+    end
+  endtask
 
   int hold_clips = 0;
   int shortest_freeze[2] = '{1 << 30, 1 << 30};  // cycles at 5G and 2.5G
@@ -1481,6 +1516,8 @@ module tb_abt_seq;
     test_stop_in_capture();
     test_short_reset();
     test_no_request();
+    capture_now();
+    test_mode_change(1'b0, 1'b1);
 
     repeat (10) @(negedge clk);
     $display("%0d captures, %0d restores, %0d aborts", captures, restores, aborts);
