@@ -79,6 +79,7 @@ interface abt_line_if (
   logic [NUM_PAIRS-1:0][ AGC_W-1:0] agc_gain;
   logic                             agc_average;
   logic [NUM_PAIRS-1:0]             conv_freeze;
+  logic [NUM_PAIRS-1:0]             conv_clip;  // clip flags to the sequencer
 
   // probe of the equalizer input, the AGC output
   logic [NUM_PAIRS-1:0][EQ_IN_W-1:0] eq;

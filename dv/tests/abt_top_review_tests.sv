@@ -32,6 +32,10 @@ package abt_top_review_tests_pkg;
       fork
         refill(env);
       join
+      "freeze_rate":
+      fork
+        freeze_rate(env);
+      join
       default: fail({"unknown test ", name});
     endcase
   endtask
@@ -681,6 +685,207 @@ package abt_top_review_tests_pkg;
                first_r - origin,
                refill_error_at.exists(first_block) ? refill_error_at[first_block] - origin : -1);
     end
+  endtask
+
+  // FREEZE HOLD ACROSS A RATE CHANGE
+  // A master trained on the control path (10 m cable) at one rate (+rate, 2.5G unless given)
+  // with FREEZE.HOLD at 4 (+hold) is given the other rate and a retrain request, which the
+  // sequencer refuses after one block of RESTORE. As the sequencer sees the flags, pair 0 clips
+  // 16 cycles into that block, pair 1 in its second to last symbol and pair 2 in its last, and
+  // pair 3 not at all. The canceller sum reads blocks from before the pipeline restart back at
+  // the new rate, so a clipped sample can reach the converter after the restart, at the rail
+  // and without an estimate. Its pair must then be frozen at the converter from that sample to
+  // the AGC update AGC_SYMBOLS samples later.
+  localparam int RATE_CLIP_PAIRS = 3;
+  localparam int RAIL_R = 16 * 2000;  // the cancelled sample of a rail sample, s11.4
+  localparam int RATE_WATCH_BLOCKS = 8;  // new-rate blocks after the restart
+
+  bit     rate_watch_done;
+  longint rate_arrival[NUM_PAIRS];  // cycles from the restart to the pair's first rail sample
+  int     rate_rails[NUM_PAIRS];
+  int     rate_frozen[NUM_PAIRS];  // frozen samples from the rail sample on, up to AGC_SYMBOLS + 1
+  real    rate_power[RATE_WATCH_BLOCKS];  // mean square of r in ADC LSB, per new-rate block
+  int     rate_samples[RATE_WATCH_BLOCKS];
+
+  // Watches r at the converter from the first cycle of LISTEN after a RESTORE.
+  task automatic watch_rate_rails(abt_env env, int new_block);
+    int     after[NUM_PAIRS];  // samples since the rail sample, -1 before it
+    int     block;
+    int     value;
+    longint since;
+    bit     in_restore;
+    foreach (after[p]) begin
+      after[p] = -1;
+      rate_arrival[p] = -1;
+      rate_rails[p] = 0;
+      rate_frozen[p] = 0;
+    end
+    foreach (rate_power[b]) begin
+      rate_power[b] = 0.0;
+      rate_samples[b] = 0;
+    end
+    in_restore = 0;
+    while (!(in_restore && env.line_vif.link_state == ST_LISTEN)) begin
+      @(negedge env.line_vif.clk);
+      if (env.line_vif.link_state == ST_RESTORE) in_restore = 1;
+    end
+
+    for (since = 0; since < longint'(RATE_WATCH_BLOCKS * new_block); since++) begin
+      if (env.line_vif.cancelled_valid === 1'b1) begin
+        block = int'(since / new_block);
+        rate_samples[block]++;
+        for (int p = 0; p < NUM_PAIRS; p++) begin
+          value = int'($signed(env.line_vif.cancelled[p]));
+          if (value < RAIL_R && value > -RAIL_R) begin
+            rate_power[block] += (real'(value) / 16.0) ** 2 / NUM_PAIRS;
+          end else begin
+            rate_rails[p]++;
+            if (after[p] < 0) begin
+              rate_arrival[p] = since;
+              after[p] = 0;
+            end
+          end
+          if (after[p] >= 0 && after[p] <= AGC_SYMBOLS) begin
+            if (env.line_vif.conv_freeze[p]) rate_frozen[p]++;
+            after[p]++;
+          end
+        end
+      end
+      @(negedge env.line_vif.clk);
+    end
+    rate_watch_done = 1;
+  endtask
+
+  task automatic freeze_rate(abt_env env);
+    bit          from_slow;
+    bit          ok;
+    int          hold;
+    int          old_block;
+    int          new_block;
+    int          per_symbol;
+    int          latency;
+    int          waited;
+    int          phase;
+    int          flag_parity;
+    int          clip_phase[RATE_CLIP_PAIRS];
+    int          flag_phase[NUM_PAIRS];
+    int          value;
+    logic [31:0] freeze;
+    abt_top_corner_tests_pkg::watchdog_limit = 3_000_000;
+    from_slow = slow_rate(arg_string("rate", "2g5"));
+    hold = arg_int("hold", 4);
+    setup(env, "short10m", from_slow, 16'hFFFF, ok);
+    if (!ok) return;
+    old_block = abt_top_corner_tests_pkg::block_cycles;
+    new_block = from_slow ? BLOCK_LEN : 2 * BLOCK_LEN;
+    per_symbol = old_block / BLOCK_LEN;
+    env.read(REG_FREEZE, freeze);
+    freeze[7:0] = 8'(hold);
+    env.write(REG_FREEZE, freeze);
+
+    // cycles from the override at the ADC to the clip flag, on pair 0 in DATA
+    do @(negedge env.line_vif.clk); while (env.line_vif.block_start !== 1'b1);
+    env.clk_cycles(40);
+    env.frontend.override_value[0] = 2047;
+    env.frontend.override_on[0] = 1'b1;
+    latency = 0;
+    while (env.line_vif.conv_clip[0] !== 1'b1 && latency < 16) begin
+      @(negedge env.line_vif.clk);
+      latency++;
+      if (latency == per_symbol) env.frontend.override_on[0] = 1'b0;
+    end
+    env.frontend.override_on[0] = 1'b0;
+    if (latency >= 16 || latency < per_symbol) begin
+      fail($sformatf("no clip flag within 16 cycles of a rail sample (%0d)", latency));
+      return;
+    end
+    note($sformatf("clip flag %0d cycles after the rail sample was set", latency));
+    env.symbols(16 * BLOCK_LEN);
+
+    // the other rate, then the request
+    env.write(REG_MODE, mode_word() | 32'(!from_slow));
+    env.symbols(8 * BLOCK_LEN);
+    rate_watch_done = 0;
+    fork
+      watch_rate_rails(env, new_block);
+    join_none
+    env.retrain_cycle = env.cycles + 8;
+    waited = 0;
+    while (env.line_vif.link_state != ST_RESTORE && waited < 3 * old_block) begin
+      @(negedge env.line_vif.clk);
+      waited++;
+    end
+    if (env.line_vif.link_state != ST_RESTORE || env.line_vif.block_start !== 1'b1) begin
+      fail("RESTORE not entered at a block start within three blocks of the request");
+      return;
+    end
+
+    // Rail samples timed so that the flags fall on the chosen symbols of the RESTORE block. At
+    // 2.5G a flag spans the two cycles of a symbol, and the last one runs into the next block.
+    flag_parity = (40 + latency) % per_symbol;
+    clip_phase = '{16 + flag_parity, old_block - 2 * per_symbol + flag_parity,
+                   old_block - per_symbol + flag_parity};
+    foreach (flag_phase[p]) flag_phase[p] = -1;
+    for (phase = 0; phase < old_block + 16; phase++) begin
+      for (int p = 0; p < RATE_CLIP_PAIRS; p++) begin
+        env.frontend.override_value[p] = (p % 2 == 0) ? 2047 : -2048;
+        env.frontend.override_on[p] = phase >= clip_phase[p] - latency &&
+            phase < clip_phase[p] - latency + per_symbol;
+      end
+      for (int p = 0; p < NUM_PAIRS; p++) begin
+        if (env.line_vif.conv_clip[p] === 1'b1 && flag_phase[p] < 0) flag_phase[p] = phase;
+      end
+      if (phase == old_block) begin
+        check(env.line_vif.link_state == ST_LISTEN && env.line_vif.block_start === 1'b1,
+              $sformatf("state %0d after one block of RESTORE, LISTEN expected",
+                        env.line_vif.link_state));
+      end
+      @(negedge env.line_vif.clk);
+    end
+    for (int p = 0; p < RATE_CLIP_PAIRS; p++) env.frontend.override_on[p] = 1'b0;
+    for (int p = 0; p < RATE_CLIP_PAIRS; p++) begin
+      check(flag_phase[p] == clip_phase[p], $sformatf(
+            "pair %0d: clip flag in cycle %0d of RESTORE, %0d wanted, so the case was not reached",
+            p, flag_phase[p], clip_phase[p]));
+    end
+    check(flag_phase[NUM_PAIRS-1] < 0, "a clip flag on the pair that did not clip");
+
+    // the clipped samples at the converter after the restart
+    while (!rate_watch_done) @(negedge env.line_vif.clk);
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      if (p >= RATE_CLIP_PAIRS) begin
+        check(rate_rails[p] == 0, $sformatf(
+              "pair %0d: %0d rail samples at the converter without a clip", p, rate_rails[p]));
+        continue;
+      end
+      if (rate_arrival[p] < 0) begin
+        fail($sformatf(
+             "pair %0d: its clipped sample did not reach the converter within %0d blocks of the restart, so the hold was not tried",
+             p, RATE_WATCH_BLOCKS));
+        continue;
+      end
+      $display("RESULTS of freeze_rate (make test): %s to %s, FREEZE.HOLD %0d, pair %0d clipped in cycle %0d of RESTORE reached the converter %0d cycles after the restart (%0d after its flag), frozen for %0d of the %0d samples up to its AGC update",
+               rate_name(from_slow), rate_name(!from_slow), hold, p, clip_phase[p],
+               rate_arrival[p], rate_arrival[p] + old_block - clip_phase[p], rate_frozen[p],
+               AGC_SYMBOLS + 1);
+      check(rate_rails[p] == 1, $sformatf(
+            "pair %0d: %0d rail samples at the converter after the restart, one expected", p,
+            rate_rails[p]));
+      check(rate_frozen[p] == AGC_SYMBOLS + 1, $sformatf(
+            "pair %0d free at the converter within %0d samples of its clipped sample, FREEZE.HOLD %0d",
+            p, AGC_SYMBOLS, hold));
+    end
+    begin
+      string text;
+      text = "";
+      for (int b = 0; b < RATE_WATCH_BLOCKS; b++) begin
+        text = {text, $sformatf(" %0d/%0.0f", rate_samples[b],
+                                rate_samples[b] > 0 ? rate_power[b] / rate_samples[b] : 0.0)};
+      end
+      $display("RESULTS of freeze_rate (make test): cancelled samples and their mean square in ADC LSB^2 in the blocks after the restart, rail samples left out:%s",
+               text);
+    end
+    check(env.line_vif.link_state == ST_LISTEN, "the link left LISTEN");
   endtask
 
 endpackage

@@ -64,6 +64,8 @@ module abt_seq
   logic                       block_last;
   logic                       rate_load;
   rate_e                      rate_next;
+  rate_e                      hold_rate;  // rate after this cycle
+  logic                       rate_change;
 
   // STATE
   seq_state_e                 state_q;
@@ -162,6 +164,8 @@ module abt_seq
 
   assign rate_load = state_change && ((state_d == ST_LISTEN) || (state_d == ST_AGC));
   assign rate_next = modes_d.rate;
+  assign rate_change = rate_load && (rate_next != timebase.rate);
+  assign hold_rate = rate_load ? rate_next : timebase.rate;
 
   abt_seq_timebase u_timebase (
       .clk_i       (clk_i),
@@ -284,7 +288,8 @@ module abt_seq
       .jump_ratio_i  (cfg_i.mse_jump_ratio),
       .jump_floor_i  (cfg_i.mse_jump_floor),
       .hold_blocks_i (cfg_i.hold_blocks),
-      .rate_i        (timebase.rate),
+      .rate_i        (hold_rate),
+      .rate_change_i (rate_change),
       .freeze_limit_i(cfg_i.freeze_limit),
       .freeze_o      (pair_freeze),
       .limit_hit_o   (freeze_limit_hit)

@@ -18,7 +18,8 @@ module abt_seq_freeze
     input logic [JUMP_RATIO_W-1:0] jump_ratio_i,
     input logic [MSE_W-1:0] jump_floor_i,
     input logic [7:0] hold_blocks_i,
-    input rate_e rate_i,
+    input rate_e rate_i,  // rate after this cycle
+    input logic rate_change_i,  // block end into another rate
     input logic [15:0] freeze_limit_i,
     output logic [NUM_PAIRS-1:0] freeze_o,  // combinational, registered by the sequencer
     output logic limit_hit_o  // one cycle, first block past the limit
@@ -105,10 +106,12 @@ module abt_seq_freeze
 
     // HOLD TIMERS
     // Apart, so that the end of DATA clears a jump hold and leaves a clip hold running.
+    // A clip hold restarts at a rate change, because the blocks of a 5G count are too short
+    // for a clipped 2.5G sample that the canceller sum replays at 5G.
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         clip_hold_q[pair] <= '0;
-      end else if (clip) begin
+      end else if (clip || (rate_change_i && (clip_hold_q[pair] != '0))) begin
         clip_hold_q[pair] <= hold_length;
       end else if (block_last_i && (clip_hold_q[pair] != '0)) begin
         clip_hold_q[pair] <= clip_hold_q[pair] - 1'b1;

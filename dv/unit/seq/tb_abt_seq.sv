@@ -1058,9 +1058,11 @@ module tb_abt_seq;
   // Clips in that one block of RESTORE: pair 0 10 cycles into it, pair 1 in the cycle before its
   // last and pair 2 in its last, pair 3 none. A clip loads the hold length of the rate in force
   // after its cycle, and a hold still running at the block end that changes the rate starts
-  // again with the new rate's length. Each freeze must outlast the way of a clipped sample to the
-  // AGC at the rate in force when it ends. The freeze is followed inside the sequencer, a cycle
-  // ahead of the control word, because RESTORE freezes every pair there.
+  // again with the new rate's length. The freeze is followed inside the sequencer, a cycle ahead
+  // of the control word, because RESTORE freezes every pair there.
+  // The canceller sum reads the blocks from before the pipeline restart back on the new rate's
+  // schedule, so a sample clipped anywhere in RESTORE can reach the AGC up to the new rate's
+  // ClipReach after the change. Each freeze must therefore last that long past the change.
   localparam int RateClipPairs = 3;
 
   task automatic clip_across_rate_change();
@@ -1073,6 +1075,7 @@ module tb_abt_seq;
     bit    thawed     [RateClipPairs];
     int    hold       [RateClipPairs];
     int    length     [RateClipPairs];
+    int    after      [RateClipPairs];  // frozen cycles at the new rate
     int    free_cycles;
     int    waited;
     check(state == ST_RESTORE && int'(timebase.cycle) < 10,
@@ -1084,6 +1087,7 @@ module tb_abt_seq;
       thawed[pair]  = 1'b0;
       hold[pair]    = 0;
       length[pair]  = 0;
+      after[pair]   = 0;
     end
     free_cycles = 0;
     waited = 0;
@@ -1110,8 +1114,12 @@ module tb_abt_seq;
               "pair %0d %s %0d cycles after a clip before a rate change, %0d block ends to go",
               pair, u_dut.pair_freeze[pair] ? "frozen" : "free", length[pair], hold[pair]));
         if (clipped[pair] && !thawed[pair]) begin
-          if (u_dut.pair_freeze[pair]) length[pair]++;
-          else thawed[pair] = 1'b1;
+          if (u_dut.pair_freeze[pair]) begin
+            length[pair]++;
+            if (timebase.rate != clip_rate) after[pair]++;
+          end else begin
+            thawed[pair] = 1'b1;
+          end
         end
       end
       check(!u_dut.pair_freeze[NUM_PAIRS-1], "a clip before a rate change froze another pair");
@@ -1119,14 +1127,15 @@ module tb_abt_seq;
     end
 
     foreach (length[pair]) begin
-      $display("clip in RESTORE at %s, cycle %0d: pair %0d frozen %0d cycles, thawed at %s",
-               clip_rate.name(), clip_cycle[pair], pair, length[pair], timebase.rate.name());
+      $display("clip in RESTORE at %s, cycle %0d: pair %0d frozen %0d cycles, %0d of them at %s",
+               clip_rate.name(), clip_cycle[pair], pair, length[pair], after[pair],
+               timebase.rate.name());
       check(thawed[pair], $sformatf("pair %0d still frozen %0d cycles after the clips", pair,
                                     waited));
       check(timebase.rate != clip_rate &&
-            length[pair] >= ((timebase.rate == RATE_5G) ? ClipReach5g : ClipReach2g5), $sformatf(
-            "a freeze of %0d cycles after a clip in cycle %0d of RESTORE at %s lets the AGC take the clip at %s",
-            length[pair], clip_cycle[pair], clip_rate.name(), timebase.rate.name()));
+            after[pair] >= ((timebase.rate == RATE_5G) ? ClipReach5g : ClipReach2g5), $sformatf(
+            "a freeze that ends %0d cycles after a change from %s lets the AGC take the clip of cycle %0d of RESTORE",
+            after[pair], clip_rate.name(), clip_cycle[pair]));
     end
   endtask
 
