@@ -64,7 +64,6 @@ module abt_seq
   logic                       block_last;
   logic                       rate_load;
   rate_e                      rate_next;
-  rate_e                      hold_rate;  // rate after this cycle
   logic                       rate_change;
 
   // STATE
@@ -164,8 +163,7 @@ module abt_seq
 
   assign rate_load = state_change && ((state_d == ST_LISTEN) || (state_d == ST_AGC));
   assign rate_next = modes_d.rate;
-  assign rate_change = rate_load && (rate_next != timebase.rate);
-  assign hold_rate = rate_load ? rate_next : timebase.rate;
+  assign rate_change = rate_next != modes_q.rate;
 
   abt_seq_timebase u_timebase (
       .clk_i       (clk_i),
@@ -288,7 +286,7 @@ module abt_seq
       .jump_ratio_i  (cfg_i.mse_jump_ratio),
       .jump_floor_i  (cfg_i.mse_jump_floor),
       .hold_blocks_i (cfg_i.hold_blocks),
-      .rate_i        (hold_rate),
+      .rate_i        (rate_next),
       .rate_change_i (rate_change),
       .freeze_limit_i(cfg_i.freeze_limit),
       .freeze_o      (pair_freeze),
@@ -749,6 +747,7 @@ module abt_seq
       !(ctl_q.echo_adapt || ctl_q.next_adapt || ctl_q.ffe_adapt || ctl_q.dfe_adapt || ctl_q.agc_adapt || ctl_q.dc_adapt))
   `ABT_ASSERT_IMPLY(master_timing_off, ctl_q.role == ROLE_MASTER, ctl_q.tim_mode == TIM_OFF)
   `ABT_ASSERT(rate_follows_modes, timebase.rate == ctl_q.rate)
+  `ABT_ASSERT_IMPLY(rate_change_loads, rate_change, rate_load && block_last)
   `ABT_ASSERT_IMPLY(restore_abort_outside_restore, ctl_q.restore_abort,
                     (ctl_q.state != ST_RESTORE) && !ctl_q.restore_paths)
   `ABT_COVER(cover_restore_skip, restore_skip)

@@ -106,8 +106,9 @@ module abt_seq_freeze
 
     // HOLD TIMERS
     // Apart, so that the end of DATA clears a jump hold and leaves a clip hold running.
-    // A clip hold restarts at a rate change, because the blocks of a 5G count are too short
-    // for a clipped 2.5G sample that the canceller sum replays at 5G.
+    // A running clip hold starts again with the new rate's length at a rate change. The
+    // canceller sum replays the blocks from before the change at the new rate, and a 2.5G hold
+    // counted on in 5G blocks ended before such a clipped sample reached the AGC.
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         clip_hold_q[pair] <= '0;
