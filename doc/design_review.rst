@@ -857,17 +857,20 @@ name were not run for this review.
      - low
      - ``pcs_retrain_i`` reached the sequencer unregistered. ``abt_top`` now
        registers it, and the bound counts from the pin: 1,283 cycles at 5G
-       and 1,539 at 2.5G. A hold keeps the length of the rate it started at
-       and counts the new rate's block ends (sequencer note, Freeze, with a
-       weakness in the known issues, hold_rate_change). The resets may be
+       and 1,539 at 2.5G. A clip hold still running at a rate change
+       starts again with the new rate's length, because the canceller sum
+       replays the blocks from before the change at the new rate (sequencer
+       note, Freeze). The resets may be
        asserted apart (Clocks and domains now says so). ``irq_o`` is a
        ``clk_i`` output, driven by a register of that domain. Stage 0 takes
        the TX slot of the restart cycle, after which the transform unit's
        flush ends the cut sweep (update note, Coefficient write).
      - ``top_retrain_sweep_5g_s2`` (1,159 to 1,283 cycles),
        ``top_retrain_sweep_2g5_s1`` (1,284 to 1,539 cycles),
-       ``top_retrain_capture_*``, ``seq_s1`` (hold across a change from 2.5G
-       to 5G), ``canceller_snap_*`` (sweep cut by the restart),
+       ``top_retrain_capture_*``, ``seq_s1`` (holds across a change in
+       both directions), ``top_freeze_rate_up_s1`` and
+       ``top_freeze_rate_down_s2``, ``canceller_snap_*`` (sweep cut by the
+       restart),
        ``top_reset_*``
    * - R52
      - The margin of 1.25 bits is the smallest with no saturated block in

@@ -456,6 +456,10 @@ Each hold lasts until ``FREEZE.HOLD`` block ends (at least 6 at 5G and 4 at
 * a jump hold starts in DATA with every jump, and again in every cycle of the
   hold in which the short-term MSE is at or above ``MSE_THRESH.EQ``.
 
+A clip hold that is still running when the symbol rate changes starts again
+at the change, with the hold time of the new rate, because samples received
+before the change still reach the AGC after it (sequencer note, Freeze).
+
 A jump is a block MSE over the pair's jump level, the larger of
 ``MSE_THRESH.RATIO`` times its long-term MSE and ``MSE_THRESH.FLOOR``. A jump
 disarms the pair, and while it is disarmed only a block MSE over both its jump

@@ -413,9 +413,8 @@ lies over ``mse_eq_threshold`` (0x0A00), so a disarmed pair freezes on the
 same blocks as an armed one, and the second rule matters only for a floor set
 under the EQ exit level.
 
-``H`` is ``hold_blocks``, raised to 6 at 5G and 4 at 2.5G where it is smaller
-(``timebase.rate``), so the hold of a trigger is taken at the rate in use. The
-freeze must outlast the time that a clipped sample takes to reach the DC trim
+``H`` is ``hold_blocks``, raised to 6 at 5G and 4 at 2.5G where it is
+smaller. The freeze must outlast the time that a clipped sample takes to reach the DC trim
 and the AGC, and a trigger just before a block end gives the shortest freeze,
 ``H - 1`` blocks and two cycles at the converter. The shortest freeze at the
 minimum is the one that ``seq_s1`` measured, in cycles from the one after a
@@ -436,17 +435,42 @@ A hold one block below the minimum would let the trim and the AGC take the
 clipped sample. The register keeps the value written, and the minimum applies
 only to the hold counter.
 
-The hold counter is loaded with the length of the rate in use in the cycle of
-the trigger, and every later block end counts one, whatever its rate. The rate
-changes only on entry to LISTEN after a fallback, so a hold started in the one
-block of a RESTORE refused for a new rate counts its other block ends at the
-new rate. In ``seq_s1`` a clip 10 cycles into that block at 2.5G froze its pair
-for 308 cycles, three of its four block ends falling at 5G. A clip late in that
-block leaves as little as three 5G blocks (192 cycles), less than the 300
-cycles that a clipped sample needs to reach the AGC at 5G. The entry to LISTEN
-restarts the DC estimate and the AGC gain, but whether a sample of the blocks
-before the restart still reaches the converter after it was not traced (known
-issues, hold_rate_change).
+The hold counter is loaded with the length of the rate that holds from the
+next cycle, and every later block end counts one. A clip hold that is still
+running at the block end where the rate changes is loaded again, with the
+length of the new rate, so the freeze lasts at least ``H`` whole blocks of the
+new rate after the change. The rate changes on entry to LISTEN or AGC, after a
+start or a fallback, for example at the end of the one block of RESTORE that a
+retrain with a new rate gives. A jump hold never runs across a change, because
+the jump check is off outside DATA.
+
+The restart is needed because the canceller sum reads the blocks written
+before the pipeline restart back at the new rate, without their estimates
+(canceller sum note, Pipeline restart). After a change to 5G the first four
+blocks replay the last four 2.5G blocks, and after a change to 2.5G the first
+two replay the last two 5G blocks. The AGC update on a sample clipped before
+the change thus comes up to 300 cycles after it at 5G and 360 at 2.5G, which
+the shortest restarted freeze covers. Counted on from the old rate instead, a
+2.5G hold at the minimum ended 192 cycles after a change to 5G, before any
+sample of the RESTORE block came back, and an early clip in that block was
+replayed 353 cycles after its flag, more than the 300 of a clip at 5G. The
+restart costs no flop, only a compare of the rate and one more term in the
+load enable of each clip hold.
+
+=================================================== ========== ==========
+Clip in the RESTORE block of a change, minimum hold 2.5G to 5G 5G to 2.5G
+=================================================== ========== ==========
+clipped sample at the converter, after the change   242 to 297 260 to 354
+shortest freeze after the change                    384        512
+shortest freeze after the change, old counting      192        640
+=================================================== ========== ==========
+
+The first row is measured by ``top_freeze_rate_up_s1`` and
+``top_freeze_rate_down_s2``, which clip three pairs at the start and in the
+last two symbols of that block and check that each pair is frozen at the
+converter from its clipped sample to the AGC update. The other rows are
+counted by ``seq_s1``. On the sequencer without the restart both
+``seq_s1`` and ``top_freeze_rate_up_s1`` fail.
 
 Capture
 -------
@@ -739,10 +763,12 @@ slave at 2.5G and a master and a slave at 5G from IDLE to DATA and checks:
 * a failed post-restore check, a retrain during the check, a refused restore,
   a rate change with and without a capture running (RESTORE for one block
   without a store job, then ``IRQ_RESTORE_REFUSED`` and a fallback at the new
-  rate, the capture aborted), an ECHO timeout and a freeze limit, with a
-  clip in the RESTORE block of the change from 2.5G to 5G whose hold is
-  followed cycle by cycle inside the sequencer until it ends after three 5G
-  block ends,
+  rate, the capture aborted), an ECHO timeout and a freeze limit,
+* clips 10 cycles into the RESTORE block of a rate change, in the cycle before
+  its last and in its last, on three pairs, from 2.5G to 5G and from 5G to
+  2.5G: each hold followed cycle by cycle inside the sequencer against the
+  restart at the change, no other pair frozen, and each freeze at least 300
+  cycles past a change to 5G and 362 past one to 2.5G,
 * the MSE jump with the reset values of ``MSE_THRESH``: no freeze at the
   highest block MSE seen on a healthy link (0x1076 with a long-term MSE of
   0x07BD) or with a block MSE equal to its ratio level, a freeze of that pair
@@ -776,7 +802,9 @@ slave at 2.5G and a master and a slave at 5G from IDLE to DATA and checks:
 
 It runs as ``seq_s1`` and passes in the simulator and under Verilator 5.052.
 On the RTL with six refill blocks at 2.5G it fails on the refill check (DATA
-770 cycles after the pass).
+770 cycles after the pass). Without the restart of a clip hold at a rate
+change it fails on all three clips before a change to 5G, whose freezes end
+192 and 256 cycles after the change.
 Nine one-line faults in the stop, command and AGC logic were each caught by
 it, and so was a copy of the RTL without the re-convergence gear.
 
@@ -785,4 +813,5 @@ period as input and output delay (the synthesis step of ``make pnr-seq``, run
 alone), gives 3,832 cells, 397 of them flops, 516.5 um2, and meets the clock
 on the layout estimate with 278 ps to spare. The longest path runs from the jump
 ratio of ``cfg_i`` into the registered jump level. The unit has no
-multipliers and no RAM.
+multipliers and no RAM. These figures predate the restart of a clip hold at a
+rate change, which adds no flop, and the unit has not been synthesized since.

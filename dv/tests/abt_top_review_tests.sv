@@ -691,8 +691,8 @@ package abt_top_review_tests_pkg;
   // A master trained on the control path (10 m cable) at one rate (+rate, 2.5G unless given)
   // with FREEZE.HOLD at 4 (+hold) is given the other rate and a retrain request, which the
   // sequencer refuses after one block of RESTORE. As the sequencer sees the flags, pair 0 clips
-  // 16 cycles into that block, pair 1 in its second to last symbol and pair 2 in its last, and
-  // pair 3 not at all. The canceller sum reads blocks from before the pipeline restart back at
+  // early in that block, pair 1 in its second to last symbol and pair 2 in its last, and pair 3
+  // not at all. The canceller sum reads blocks from before the pipeline restart back at
   // the new rate, so a clipped sample can reach the converter after the restart, at the rail
   // and without an estimate. Its pair must then be frozen at the converter from that sample to
   // the AGC update AGC_SYMBOLS samples later.
@@ -704,12 +704,13 @@ package abt_top_review_tests_pkg;
   longint rate_arrival[NUM_PAIRS];  // cycles from the restart to the pair's first rail sample
   int     rate_rails[NUM_PAIRS];
   int     rate_frozen[NUM_PAIRS];  // frozen samples from the rail sample on, up to AGC_SYMBOLS + 1
-  real    rate_power[RATE_WATCH_BLOCKS];  // mean square of r in ADC LSB, per new-rate block
-  int     rate_samples[RATE_WATCH_BLOCKS];
+  real    rate_power[RATE_WATCH_BLOCKS];  // sum of r squared in ADC LSB, per block of r
+  int     rate_samples[RATE_WATCH_BLOCKS];  // samples of every pair in that sum
 
   // Watches r at the converter from the first cycle of LISTEN after a RESTORE.
   task automatic watch_rate_rails(abt_env env, int new_block);
     int     after[NUM_PAIRS];  // samples since the rail sample, -1 before it
+    int     count;  // cancelled samples since the restart
     int     block;
     int     value;
     longint since;
@@ -725,19 +726,21 @@ package abt_top_review_tests_pkg;
       rate_samples[b] = 0;
     end
     in_restore = 0;
+    count = 0;
     while (!(in_restore && env.line_vif.link_state == ST_LISTEN)) begin
       @(negedge env.line_vif.clk);
       if (env.line_vif.link_state == ST_RESTORE) in_restore = 1;
     end
 
     for (since = 0; since < longint'(RATE_WATCH_BLOCKS * new_block); since++) begin
-      if (env.line_vif.cancelled_valid === 1'b1) begin
-        block = int'(since / new_block);
-        rate_samples[block]++;
+      if (env.line_vif.cancelled_valid === 1'b1 && count < RATE_WATCH_BLOCKS * BLOCK_LEN) begin
+        block = count / BLOCK_LEN;
+        count++;
         for (int p = 0; p < NUM_PAIRS; p++) begin
           value = int'($signed(env.line_vif.cancelled[p]));
           if (value < RAIL_R && value > -RAIL_R) begin
-            rate_power[block] += (real'(value) / 16.0) ** 2 / NUM_PAIRS;
+            rate_power[block] += (real'(value) / 16.0) ** 2;
+            rate_samples[block]++;
           end else begin
             rate_rails[p]++;
             if (after[p] < 0) begin
@@ -769,7 +772,6 @@ package abt_top_review_tests_pkg;
     int          flag_parity;
     int          clip_phase[RATE_CLIP_PAIRS];
     int          flag_phase[NUM_PAIRS];
-    int          value;
     logic [31:0] freeze;
     abt_top_corner_tests_pkg::watchdog_limit = 3_000_000;
     from_slow = slow_rate(arg_string("rate", "2g5"));
@@ -882,7 +884,7 @@ package abt_top_review_tests_pkg;
         text = {text, $sformatf(" %0d/%0.0f", rate_samples[b],
                                 rate_samples[b] > 0 ? rate_power[b] / rate_samples[b] : 0.0)};
       end
-      $display("RESULTS of freeze_rate (make test): cancelled samples and their mean square in ADC LSB^2 in the blocks after the restart, rail samples left out:%s",
+      $display("RESULTS of freeze_rate (make test): cancelled samples of the four pairs and their mean square in ADC LSB^2 in each block of r after the restart, rail samples left out:%s",
                text);
     end
     check(env.line_vif.link_state == ST_LISTEN, "the link left LISTEN");
