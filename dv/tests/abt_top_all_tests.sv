@@ -12,7 +12,7 @@ package abt_top_all_tests_pkg;
           "jump_thaw", "snap_stale", "wander_lift", "tx_peak":
       abt_top_corner_tests_pkg::run(env, name);
       "parts_link", "parts_change": abt_top_partition_tests_pkg::run(env, name);
-      "gear_write", "capture_in_gear", "agc_window", "freeze_hold", "refill":
+      "gear_write", "capture_in_gear", "agc_window", "freeze_hold", "refill", "freeze_rate":
       abt_top_review_tests_pkg::run(env, name);
       default: abt_top_tests_pkg::run(env, name);
     endcase
