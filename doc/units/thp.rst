@@ -42,8 +42,8 @@ before the loop stage runs.
 ====== ======== ==================================================================
 Slot   Stage    Work
 ====== ======== ==================================================================
-s      input    level and precode flag taken, swap decision
-s+1    select   far taps loaded from the shadow if the swap was decided
+s      input    level and precode flag registered
+s+1    select   swap decision, far taps loaded from the shadow on a swap
 s+2    groups   taps 4 to 24 as three registered sums of seven products
 s+3    near     the three group sums and tap 3
 s+4    rest     level, rounding constant and tap 2
@@ -74,6 +74,12 @@ active taps.
   is armed, whose precode flag is high, and which is either the first precoded
   symbol (the flag of ``s-1`` was low) or the first symbol of a block. No
   disarm may be present in that cycle.
+* The flag is registered on entry with the level, so the decision is made in
+  slot ``s+1`` from the registered flag and ``ready_q``, which holds the rest
+  of the condition (armed, no disarm, first precoded symbol or block start)
+  as it stood in slot ``s``. The epoch of slot ``s`` is kept in the same way.
+  Every port therefore behaves as if the decision were made in slot ``s``, and
+  ``armed_o`` stays high while the decision is pending.
 * All 96 taps are in force from symbol ``s`` on, in every stage. Each stage
   loads its taps in the slot before it first works on ``s`` (far taps in slot
   ``s+1``, tap 3 in ``s+2``, tap 2 in ``s+3``, tap 1 in ``s+4``).
@@ -101,7 +107,7 @@ Port               Dir   Function
 ``timebase_i``     in    ``sym_en``, ``blk_start`` and ``epoch`` are used
 ``ctl_i``          in    ``tx_silent`` and ``thp_disarm`` are used
 ``level_i``        in    PCS codes of the four pairs, taken in cycles with ``sym_en``
-``precode_i``      in    precode flag of the symbols taken in the same cycle
+``precode_i``      in    precode flag, taken and registered with ``level_i``
 ``shadow_i``       in    armed coefficient set, s3.10, ``[pair][k-1]`` is ``b_k``
 ``commit_i``       in    one-cycle arm request
 ``v_o``            out   DAC codes, s4.5

@@ -23,7 +23,6 @@ module abt_thp_props
     // internal state of the pair
     input logic        [              DAC_W-1:0]                 v_hist_i,
     input logic        [                    4:0]                 swap_stage_i,
-    input logic                                                  last_precode_i,
     input logic                                                  armed_i,
     input logic        [            EPOCH_W-1:0]                 pending_epoch_i,
     input logic                                                  swap_pulse_i,
@@ -489,7 +488,7 @@ module abt_thp_props
   logic track_ok;
 
   always_comb begin
-    track_ok = (last_precode_i == last_precode_q) && (armed_i == armed_q) &&
+    track_ok = (precode_stage_i[0] == last_precode_q) && (stage_q[0].swap || (armed_i == armed_q)) &&
                !(armed_q && in_flight) && (swap_pulse_i == swap_q) &&
                (!in_flight || (shadow_i == pending_q && pending_epoch_i == take_epoch_q));
     for (int s = 0; s < STAGES; s++) begin

@@ -68,9 +68,11 @@ module abt_thp
   // CONTROL
   logic                   sym_en;
   logic                   armed_q;
-  logic                   last_precode_q;
+  logic                   ready_d;
+  logic                   ready_q;  // the symbol in the input stage is a swap symbol if precoded
   logic                   swap_now;
-  logic [SWAP_STAGES-1:0] swap_q;
+  logic [SWAP_STAGES-2:0] swap_q;
+  logic [SWAP_STAGES-1:0] swap_stage;  // swap flags of the stages, the input stage first
   logic [    EPOCH_W-1:0] pending_epoch_q;
   logic [    EPOCH_W-1:0] swap_epoch_q;
   logic                   swap_pulse_q;
@@ -78,9 +80,13 @@ module abt_thp
 
   assign sym_en = timebase_i.sym_en;
 
-  // The first precoded symbol, or the first symbol of a block while precoding.
-  assign swap_now = sym_en && armed_q && !ctl_i.thp_disarm && precode_i &&
-                    (!last_precode_q || timebase_i.blk_start);
+  // The first precoded symbol, or the first symbol of a block while precoding. The flag is
+  // registered on entry with the level, so the swap is decided in the input stage, from the
+  // arming, disarm and block start of the cycle that took the symbol.
+  assign ready_d    = armed_q && !swap_now && !ctl_i.thp_disarm &&
+                      (!precode_q[0] || timebase_i.blk_start);
+  assign swap_now   = ready_q && precode_q[0];
+  assign swap_stage = {swap_q, swap_now};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -94,13 +100,13 @@ module abt_thp
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      last_precode_q <= 1'b0;
-      swap_q         <= '0;
-      precode_q      <= '0;
+      ready_q   <= 1'b0;
+      swap_q    <= '0;
+      precode_q <= '0;
     end else if (sym_en) begin
-      last_precode_q <= precode_i;
-      swap_q         <= {swap_q[SWAP_STAGES-2:0], swap_now};
-      precode_q      <= {precode_q[SWAP_STAGES-1:0], precode_i};
+      ready_q   <= ready_d;
+      swap_q    <= swap_stage[SWAP_STAGES-2:0];
+      precode_q <= {precode_q[SWAP_STAGES-1:0], precode_i};
     end
   end
 
@@ -110,17 +116,17 @@ module abt_thp
       swap_epoch_q    <= '0;
       swap_pulse_q    <= 1'b0;
     end else begin
-      if (swap_now) begin
+      if (sym_en && ready_d) begin
         pending_epoch_q <= timebase_i.epoch;
       end
-      if (sym_en && swap_q[SWAP_DONE]) begin
+      if (sym_en && swap_stage[SWAP_DONE]) begin
         swap_epoch_q <= pending_epoch_q;
       end
-      swap_pulse_q <= sym_en && swap_q[SWAP_DONE];
+      swap_pulse_q <= sym_en && swap_stage[SWAP_DONE];
     end
   end
 
-  assign armed_o      = armed_q || (|swap_q);
+  assign armed_o      = armed_q || (|swap_stage);
   assign precoding_o  = precode_q[SWAP_STAGES];
   assign swap_o       = swap_pulse_q;
   assign swap_epoch_o = swap_epoch_q;
@@ -167,18 +173,18 @@ module abt_thp
         end
         neg_tap1_q <= '0;
       end else if (sym_en) begin
-        if (swap_q[SWAP_FAR]) begin
+        if (swap_stage[SWAP_FAR]) begin
           for (int k = FAR_FIRST; k <= THP_TAPS; k++) begin
             tap_q[k] <= shadow_i[p][k-1];
           end
         end
-        if (swap_q[SWAP_TAP3]) begin
+        if (swap_stage[SWAP_TAP3]) begin
           tap_q[3] <= shadow_i[p][2];
         end
-        if (swap_q[SWAP_TAP2]) begin
+        if (swap_stage[SWAP_TAP2]) begin
           tap_q[2] <= shadow_i[p][1];
         end
-        if (swap_q[SWAP_TAP1]) begin
+        if (swap_stage[SWAP_TAP1]) begin
           neg_tap1_q <= -$signed({shadow_i[p][0][THP_COEF_W-1], shadow_i[p][0]});
         end
       end
@@ -254,13 +260,13 @@ module abt_thp
   `ABT_ASSERT_KNOWN(v_known_a, v_o)
   `ABT_ASSERT_KNOWN(armed_known_a, armed_o)
   `ABT_ASSERT_KNOWN(swap_known_a, swap_o)
-  `ABT_ASSERT_ONEHOT0(one_swap_a, swap_q)
+  `ABT_ASSERT_ONEHOT0(one_swap_a, swap_stage)
   `ABT_ASSERT_IMPLY(armed_idle_a, armed_q, swap_q == '0)
   `ABT_ASSERT(shadow_held_a, !$past(armed_o) || $stable(shadow_i))
-  `ABT_ASSERT_NEXT(swap_ends_arming_a, sym_en && swap_q[SWAP_DONE], swap_o && !armed_o)
+  `ABT_ASSERT_NEXT(swap_ends_arming_a, sym_en && swap_stage[SWAP_DONE], swap_o && !armed_o)
   `ABT_ASSERT_IMPLY(swap_pulse_a, swap_o, $past(armed_o))
-  `ABT_COVER(swap_first_precoded_c, swap_now && !last_precode_q)
-  `ABT_COVER(swap_block_start_c, swap_now && last_precode_q)
+  `ABT_COVER(swap_first_precoded_c, swap_now && !precode_q[1])
+  `ABT_COVER(swap_block_start_c, swap_now && precode_q[1])
   `ABT_COVER(disarm_armed_c, armed_q && ctl_i.thp_disarm)
 
 endmodule
