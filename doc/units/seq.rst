@@ -98,6 +98,12 @@ first cycle in EXCHANGE with both ``pcs_rx_precode_i`` and ``pcs_rx_strobe_i``
 high, as in the equalizer. A pulse in another state or off the strobe is not
 kept, and a later one does not move the exit.
 
+``pcs_rx_precode_i`` is registered on entry, beside a flag that its cycle had
+the strobe in EXCHANGE, and the announcement is taken one cycle after it came.
+The lead then starts one symbol short if that cycle has ``sym_en``, so it
+reaches zero in the same cycle as it would from the announcing cycle, and DATA
+is entered on the same block end.
+
 A master given ``cmd.start`` goes straight to AGC and transmits, so software
 must give it only while the partner is silent. A slave listens first.
 

@@ -88,6 +88,8 @@ module abt_seq
   logic                       armed_seen_q;
   logic                       precoding_seen_q;
   logic                       rx_marker_q;
+  logic                       rx_precode_q;  // pcs_rx_precode_i, registered on entry
+  logic                       rx_window_q;  // the cycle of rx_precode_q had a strobe in EXCHANGE
   logic                       rx_announce;
   logic                       start_seen;
   logic                       stop_now;
@@ -196,7 +198,7 @@ module abt_seq
   assign refuse_seen  = refuse_q || snap_refuse_i;
   assign committed    = armed_seen_q && !thp_armed_i;
   assign rx_lead_done = rx_marker_q && (rx_lead_q == '0);
-  assign rx_announce  = pcs_rx_precode_i && pcs_rx_strobe_i && (state_q == ST_EXCHANGE);
+  assign rx_announce  = rx_precode_q && rx_window_q;
 
   // A stop takes two cycles, so that the snapshot store has dropped its
   // restore streams before the state leaves RESTORE. Both cycles clear the
@@ -236,10 +238,22 @@ module abt_seq
     end
   end
 
+  // RX announcement, taken a cycle late with the strobe and state of its own cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rx_precode_q <= 1'b0;
+      rx_window_q  <= 1'b0;
+    end else begin
+      rx_precode_q <= pcs_rx_precode_i;
+      rx_window_q  <= pcs_rx_strobe_i && (state_q == ST_EXCHANGE);
+    end
+  end
+
   // Precode markers. The RX announcement leads the partner's first precoded
   // symbol by PRECODE_LEAD symbols, so DATA waits until that symbol is due.
   // Only the first announcement on an RX strobe in EXCHANGE is taken, as in
-  // the equalizer, so that both switch on the same one.
+  // the equalizer, so that both switch on the same one. The lead counts the
+  // symbols after the announcing cycle, the one that takes it included.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       armed_seen_q     <= 1'b0;
@@ -260,7 +274,7 @@ module abt_seq
       end
       if (rx_announce && !rx_marker_q) begin
         rx_marker_q <= 1'b1;
-        rx_lead_q   <= LeadW'(PRECODE_LEAD);
+        rx_lead_q   <= LeadW'(PRECODE_LEAD) - LeadW'(timebase.sym_en);
       end else if (rx_marker_q && timebase.sym_en && (rx_lead_q != '0)) begin
         rx_lead_q <= rx_lead_q - 1'b1;
       end
