@@ -117,6 +117,14 @@ unit). The decision made in the advance that takes the counter to zero is the
 first modulo decision. The deskew delays are taken at block boundaries, as in
 the deskew unit. They must not change between the announcement and the switch.
 
+``rx_precode_i`` is registered on entry, beside a flag that its cycle had
+``rx_strobe_i`` in EXCHANGE, so the announcement is taken one cycle after it
+came. A pair's counter is loaded with its count in every cycle while the pair
+is not armed, so it holds the count of the announcing cycle when the
+announcement is taken, and an advance in the taking cycle is counted with it.
+The switch therefore comes on the same advance as if the announcement had been
+taken in its own cycle, with the deskew delay and rate of that cycle.
+
 ``modulo_active_o[p]`` is high from the cycle after the switch. It is cleared
 in every state other than EXCHANGE, DATA and RESTORE. Only the first
 announcement on a strobe in EXCHANGE is taken, which is the sequencer's rule

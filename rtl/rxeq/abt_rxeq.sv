@@ -93,15 +93,30 @@ module abt_rxeq
   // Only the first announcement on a strobe in EXCHANGE is taken, as in the
   // sequencer.
   logic [CountW-1:0] lead;
+  logic precode_q;  // rx_precode_i, registered on entry
+  logic window_q;  // the cycle of precode_q had a strobe in EXCHANGE
   logic announce;
   logic [NUM_PAIRS-1:0] armed_q;
   logic [NUM_PAIRS-1:0][CountW-1:0] count_q;
   logic [NUM_PAIRS-1:0] fire;
 
-  assign announce = rx_precode_i && rx_strobe_i && (ctl_i.state == ST_EXCHANGE);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      precode_q <= 1'b0;
+      window_q  <= 1'b0;
+    end else begin
+      precode_q <= rx_precode_i;
+      window_q  <= rx_strobe_i && (ctl_i.state == ST_EXCHANGE);
+    end
+  end
+
+  assign announce = precode_q && window_q;
   assign lead = CountW'(PRECODE_LEAD - (STAGE_OUT - STAGE_DEC))
       - ((timebase_i.rate == RATE_5G) ? CountW'(STROBE_LAG) : CountW'(STROBE_LAG / 2));
 
+  // The announcement is taken a cycle after it came. An idle counter is loaded in every cycle,
+  // so that it holds the count of the announcing cycle, and the advance of the taking cycle is
+  // counted as the load is taken.
   for (genvar p = 0; p < NUM_PAIRS; p++) begin : g_switch
     assign fire[p] = armed_q[p] && adv && (count_q[p] == CountW'(1));
 
@@ -113,10 +128,14 @@ module abt_rxeq
         armed_q[p] <= 1'b0;
       end else if (announce && !armed_q[p] && !modulo_active_o[p]) begin
         armed_q[p] <= 1'b1;
+        count_q[p] <= count_q[p] - CountW'(adv);
+      end else if (armed_q[p]) begin
+        if (adv) begin
+          armed_q[p] <= (count_q[p] != CountW'(1));
+          count_q[p] <= count_q[p] - 1'b1;
+        end
+      end else begin
         count_q[p] <= lead - CountW'(delay_q[p]);
-      end else if (adv && armed_q[p]) begin
-        armed_q[p] <= (count_q[p] != CountW'(1));
-        count_q[p] <= count_q[p] - 1'b1;
       end
     end
   end
