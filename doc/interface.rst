@@ -203,10 +203,8 @@ four pairs are packed with pair A in the least significant field (index 0).
      - clk
      - sequencer state (encoding below)
 
-Every output of the ``clk_i`` domain is driven from a register. Inputs are
-registered on entry, except ``pcs_tx_precode_i`` and ``pcs_rx_precode_i``,
-which the precoder and the equalizer take together with the strobe in the
-cycle they arrive (known issues, precode_inputs).
+Every output of the ``clk_i`` domain is driven from a register, and every
+input is registered on entry.
 
 The constraints leave the logic outside the block 30 % of the period of a
 port's clock on its side of the port: 750 ps at ``clk_i`` and 1,200 ps at the
