@@ -98,11 +98,16 @@ first cycle in EXCHANGE with both ``pcs_rx_precode_i`` and ``pcs_rx_strobe_i``
 high, as in the equalizer. A pulse in another state or off the strobe is not
 kept, and a later one does not move the exit.
 
+The symbols of the lead are the symbol enables of the cycles after the
+announcing cycle, and a block end counts those before its last cycle. With
+the announcement in block cycle 62 at 5G (127 at 2.5G) EXCHANGE ends with the
+block that holds the 513th (1,024th) cycle after it. With the announcement
+one symbol later it ends a block after that.
+
 ``pcs_rx_precode_i`` is registered on entry, beside a flag that its cycle had
 the strobe in EXCHANGE, and the announcement is taken one cycle after it came.
 The lead then starts one symbol short if that cycle has ``sym_en``, so it
-reaches zero in the same cycle as it would from the announcing cycle, and DATA
-is entered on the same block end.
+reaches zero in the same cycle as it would from the announcing cycle.
 
 A master given ``cmd.start`` goes straight to AGC and transmits, so software
 must give it only while the partner is silent. A slave listens first.
@@ -705,6 +710,12 @@ slave at 2.5G and a master and a slave at 5G from IDLE to DATA and checks:
   with an announcement in EQ, one off the RX strobe at 2.5G (the bench runs
   that strobe in the phase opposite to ``sym_en``) and a repeat 300 cycles
   after the one taken all ignored,
+* the block end of the DATA entry, counted by the bench from the symbol
+  enables after the announcement, with the announcement placed in turn so
+  that the lead runs out in the cycle before a block's last cycle or one
+  symbol later (both cases at both rates). A copy of the sequencer that
+  registers the announcement without starting its lead one symbol short
+  enters DATA a block late there,
 * the EQ exit: no exit while every short-term MSE is under the threshold and
   the long-term MSE is above it, nor while one pair's long-term or short-term
   MSE equals the threshold, nor while both are under it but

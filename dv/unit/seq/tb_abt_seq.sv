@@ -419,6 +419,43 @@ module tb_abt_seq;
     rx_precode = 1'b0;
   endtask
 
+  // PRECODE LEAD
+  // The announcement is placed so that its PRECODE_LEAD-th symbol enable falls in the cycle before
+  // the last one of a block, the latest that lets EXCHANGE end with that block, or just after it.
+  // Trainings alternate between the two.
+  bit lead_late = 1'b0;
+  int lead_cases[2][2];  // [rate is 2.5G][late]
+
+  function automatic int lead_position();
+    if (timebase.rate == RATE_5G) return lead_late ? 63 : 62;
+    return lead_late ? 1 : 127;
+  endfunction
+
+  // Follows the cycles after the announcement and checks that EXCHANGE ends at the first block end
+  // whose last cycle comes after PRECODE_LEAD symbol enables, counted from the cycle after the
+  // announcing one. Returns in the second cycle of DATA, as wait_state does.
+  task automatic follow_lead(int announced_at);
+    int passed = 0;
+    bit due = 1'b0;
+    int limit = cycles + PRECODE_LEAD * 2 + 4 * 128;
+    forever begin
+      if (due) begin
+        check(state == ST_DATA, $sformatf("DATA not entered at the block end after %0d symbols",
+                                          passed));
+        break;
+      end
+      if (state != ST_EXCHANGE || cycles > limit) begin
+        check(1'b0, $sformatf("EXCHANGE left %0d cycles and %0d symbols after the announcement",
+                              cycles - announced_at, passed));
+        break;
+      end
+      if (int'(timebase.cycle) == block_cycles() - 1 && passed >= PRECODE_LEAD) due = 1'b1;
+      if (timebase.sym_en) passed++;
+      @(negedge clk);
+    end
+    @(negedge clk);
+  endtask
+
   task automatic wait_state(seq_state_e target, int max_blocks, string what);
     int waited = 0;
     int limit = max_blocks * 128 + 2;
@@ -527,19 +564,20 @@ module tb_abt_seq;
       announce(1'b0);
     end
     expect_stay(ST_EXCHANGE, PRECODE_LEAD / 64 + 2, "announcement in EQ or off the strobe");
-    announce(1'b1);
+    do @(negedge clk); while (!(rx_strobe && int'(timebase.cycle) == lead_position()));
+    rx_precode = 1'b1;
     blocks = cycles;
+    @(negedge clk);
+    rx_precode = 1'b0;
     fork
       begin
         repeat (300) @(negedge clk);
         announce(1'b1);
       end
     join_none
-    wait_state(ST_DATA, PRECODE_LEAD / 64 + 3, "precode markers");
-    check(cycles - blocks >= PRECODE_LEAD * ((rate == RATE_5G) ? 1 : 2), $sformatf(
-          "DATA %0d cycles after the RX announcement", cycles - blocks));
-    check(cycles - blocks <= PRECODE_LEAD * ((rate == RATE_5G) ? 1 : 2) + 130,
-          "DATA late after the precode markers");
+    follow_lead(blocks);
+    lead_cases[rate == RATE_2G5][lead_late]++;
+    lead_late = !lead_late;
   endtask
 
   // Request to DATA through a restore, in cycles
@@ -1489,6 +1527,10 @@ module tb_abt_seq;
     $display("%0d clips against the freeze hold, shortest freeze %0d cycles at 5G and %0d at 2.5G",
              hold_clips, shortest_freeze[RATE_5G], shortest_freeze[RATE_2G5]);
     check(hold_clips == 2 * (HoldMin5g + HoldMin2g5 + 6), "hold clips missing");
+    $display("precode leads at 5G %0d in time and %0d one symbol late, at 2.5G %0d and %0d",
+             lead_cases[0][0], lead_cases[0][1], lead_cases[1][0], lead_cases[1][1]);
+    check(lead_cases[0][0] > 0 && lead_cases[0][1] > 0 && lead_cases[1][0] > 0
+          && lead_cases[1][1] > 0, "precode lead cases missing");
     $display("%0d errors", errors);
     if (errors == 0) begin
       $display("TEST PASSED");
