@@ -484,12 +484,14 @@ module abt_thp_props
   assign swap_status_ok = (armed_o == (armed_q || in_flight)) && (swap_o == swap_q) &&
                           (swap_epoch_o == epoch_q);
 
-  // Stage flags and the held shadow, which make the tap properties inductive
+  // Stage flags and the held shadow, which make the tap properties inductive. The unit decides
+  // the swap a slot after the reference, so its arming may end only then.
   logic track_ok;
 
   always_comb begin
-    track_ok = (precode_stage_i[0] == last_precode_q) && (stage_q[0].swap || (armed_i == armed_q)) &&
-               !(armed_q && in_flight) && (swap_pulse_i == swap_q) &&
+    track_ok = (precode_stage_i[0] == last_precode_q) &&
+               (stage_q[0].swap || (armed_i == armed_q)) && !(armed_q && in_flight) &&
+               (swap_pulse_i == swap_q) &&
                (!in_flight || (shadow_i == pending_q && pending_epoch_i == take_epoch_q));
     for (int s = 0; s < STAGES; s++) begin
       track_ok &= (swap_stage_i[s] == stage_q[s].swap);
