@@ -795,8 +795,10 @@ and the squares of the residual over its second half are summed for the
 noise. The taps and the noise hold from the end of the window until the
 next clear. The taps and the residual pipeline have no reset, because a
 clear starts every window, and a flag set by reset makes ``tap_o`` read zero
-until that clear. The histories, the residual pipeline and the taps are
-clocked through gates on their own enables.
+until that clear. The decision history (291 signs) has no reset either,
+because the schedule runs ``START_PRIME`` (320) advances of a pair before
+every clear. The histories, the residual pipeline and the taps are clocked
+through gates on their own enables.
 
 ================ ===== ===============================================================
 Port             Dir   Function

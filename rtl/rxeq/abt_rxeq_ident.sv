@@ -98,15 +98,9 @@ module abt_rxeq_ident
 
   assign hist = {sign_q, negative_i};
 
-  always_ff @(posedge clk_history or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sign_q <= '0;
-    end else begin
-      sign_q <= hist[HistW-2:0];
-    end
-  end
-
+  // No reset: the start primes every window with more advances than the history holds.
   always_ff @(posedge clk_history) begin
+    sign_q <= hist[HistW-2:0];
     line_q[0] <= x_i;
     for (int k = 1; k < ID_PRE; k++) begin
       line_q[k] <= line_q[k-1];

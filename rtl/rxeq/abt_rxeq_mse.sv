@@ -43,14 +43,15 @@ module abt_rxeq_mse
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      square_q       <= '0;
       square_valid_q <= 1'b0;
     end else begin
       square_valid_q <= valid_i;
-      if (valid_i) begin
-        square_q <= square;
-      end
     end
+  end
+
+  // Read only behind a valid error, so it needs neither reset nor hold
+  always_ff @(posedge clk_i) begin
+    square_q <= square;
   end
 
   // AVERAGES

@@ -350,11 +350,8 @@ module abt_rxeq_solve
       pin_q   <= 1'b0;
       minus_q <= 1'b0;
       done_o  <= 1'b0;
-      noise_q <= '0;
-      tap_q   <= '0;
     end else begin
       done_o <= 1'b0;
-      tap_q  <= tap_i;
       if (sweep_q) begin
         if (group_q == groups - 1'b1) begin
           group_q <= '0;
@@ -414,9 +411,14 @@ module abt_rxeq_solve
         iter_q  <= '0;
         pin_q   <= pin_i;
         minus_q <= pin_i && pin_negative_i;
-        noise_q <= noise_i;
       end
     end
+  end
+
+  // Read only while a solve runs, which loads the noise at its start
+  always_ff @(posedge clk_i) begin
+    tap_q <= tap_i;
+    if (start_i && state_q == SolveIdle) noise_q <= noise_i;
   end
 
   // Vectors and exponents need no reset, because every solve writes them before it reads them.

@@ -203,5 +203,7 @@ module abt_rxeq_start
   `ABT_ASSERT_IMPLY(a_clear_after_read, clear, !solve_reading)
   `ABT_ASSERT_IMPLY(a_owed_bounded, run_q, owed_q[pair_q] <= PassW'(START_PASSES))
   `ABT_ASSERT_IMPLY(a_solver_tracked, solve_done, busy_q)
+  `ABT_STATIC_ASSERT(START_PRIME >= ID_LAGS + ID_DELAY,
+                     "a window would open on decisions from before the reset", g_prime_failed)
 
 endmodule
