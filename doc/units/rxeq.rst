@@ -784,9 +784,9 @@ The channel identification (``abt_rxeq_ident``), the solver
 (``abt_rxeq_start``) are tested on their own, and one instance of the
 schedule serves the four pairs in ``abt_rxeq`` (see Connection).
 
-``abt_rxeq_ident`` identifies one pair. Every advance takes the pair's FFE
-input and the sign of its training decision for the same output, and the
-residual of the output ``ID_PRE`` (31) advances back is formed over three
+``abt_rxeq_ident`` identifies one pair. Every advance takes the sign of the
+pair's training decision and the FFE input ``ID_PRE`` (31) advances older,
+and the residual of that older output is formed over three
 pipeline stages (groups of eight taps with the corrections of their negated
 terms, then groups of six, then the last six with the input). Each tap then
 takes ``+-(e >>> 4)`` with the sign that its sum used, ``ID_DELAY`` (3)
@@ -797,7 +797,7 @@ next clear. The taps and the residual pipeline have no reset, because a
 clear starts every window, and a flag set by reset makes ``tap_o`` read zero
 until that clear. The decision history (291 signs) has no reset either,
 because the schedule runs ``START_PRIME`` (320) advances of a pair before
-every clear. The histories, the residual pipeline and the taps are clocked
+every clear. The history, the residual pipeline and the taps are clocked
 through gates on their own enables.
 
 ================ ===== ===============================================================
@@ -805,7 +805,7 @@ Port             Dir   Function
 ================ ===== ===============================================================
 ``clear_i``      in    zero the taps, the residual pipeline and the noise, start a window
 ``valid_i``      in    one advance of the selected pair
-``x_i``          in    FFE input of that pair, ``eq_i`` saturated to s4.11
+``x_i``          in    FFE input of that pair ``ID_PRE`` advances before that of ``negative_i``, s4.11
 ``negative_i``   in    the training decision of the same output was -9
 ``index_i``      in    tap to read, lag ``index_i - 31``
 ``tap_o``        out   ``G`` at that lag, s3.16 in the units of ``eq_i``, zero from reset to a clear
@@ -826,7 +826,9 @@ The taps carry 16 fraction bits because with 14 the start of pair 3 on the
 residual sum takes their top 15 bits (s3.11).
 
 Synthesized within ``abt_rxeq_start`` (see Schedule), the identification
-came to 6,915 um2 with 7,418 flip-flops and one multiplier (the square). Its
+came to 6,915 um2 with 7,418 flip-flops and one multiplier (the square),
+496 of them in a delay line of its input that the FFE's line has since
+replaced (see Connection). Its
 worst path meets the clock by 181 ps, from ``negative_i`` into the first
 residual stage, where the constraints give the port 30 % of the period. The
 clock gates took about 440 um2 of hold selects away, and dropping the reset
@@ -1092,17 +1094,23 @@ window 0 on every entry. The solver has no clear, so a solve that is still
 running when EQ is left runs to its end and is dropped without a load, and
 the first solve of the next entry waits for it. Its connections are these:
 
-* The input of each pair is ``eq_i`` delayed by ``STAGE_DEC`` (6) advances
-  in a line of its own, so that it meets the training decision of the output
-  whose newest sample it is (``dec_q`` of the DFE, ``decision_o``). This is
-  how ``u(n)`` and ``s(n)`` meet in the model. One advance more or less
-  shifts ``G`` by one lag and the solved FFE by one tap. The line takes
-  ``eq_i`` saturated to s4.11 (16 bits), because the FFE's own line holds
-  only the top 15 bits of s5.11. The training signal passes 16 with a
-  probability under 10^-15 per symbol on the reference channels at the held
-  gain (the through sum of magnitudes times 9 levels is at most 17.2), so the
-  saturation costs the start nothing and keeps its line and identification
-  in s4.11.
+* The input of each pair is read from the FFE's own delay line
+  ``STAGE_DEC + ID_PRE`` (37) advances back. The training decision of the
+  output whose newest sample is ``STAGE_DEC`` (6) advances back comes with
+  it (``dec_q`` of the DFE, ``decision_o``), so the identification gets the
+  sample ``ID_PRE`` advances older than that decision, whose residual it
+  forms (see Hardware). This is how ``u(n)`` and ``s(n)`` meet in the model.
+  One advance more or less shifts ``G`` by one lag and the solved FFE by one
+  tap. The FFE's line holds only the top 15 bits of s5.11, so the FFE delays
+  the two bits under them beside it, and the start saturates the sample to
+  s4.11 (16 bits). The training signal passes 16 with a probability under
+  10^-15 per symbol on the reference channels at the held gain (the through
+  sum of magnitudes times 9 levels is at most 17.2), so the saturation costs
+  the start nothing and keeps its identification in s4.11. The line is
+  shared with the filter, which shifts it on every advance, while the
+  identification only takes advances while the start runs. A window opens
+  only after ``START_PRIME`` (320) advances of its pair, so every sample of
+  a window is the one that a line of the identification's own would hold.
 * A load of pair ``p`` writes its 32 FFE taps through the FFE's
   ``load_i`` (shared with the snapshot restore, which never runs in EQ) and
   its 24 DFE taps through a new ``load_i`` of the DFE, with the accumulator

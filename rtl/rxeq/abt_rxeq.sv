@@ -122,18 +122,15 @@ module abt_rxeq
   end
 
   // START INPUT ALIGNMENT
-  // The start must see each input sample with the decision of the output whose newest sample it
-  // is, STAGE_DEC advances after the sample enters the FFE. The training signal it takes passes
-  // s4.11 far more rarely than 10^-12 per symbol, so only the FFE carries the wider input.
-  logic [NUM_PAIRS-1:0][EQ_W-1:0] start_x_q[STAGE_DEC+1];
+  // The decision of an output comes STAGE_DEC advances after its newest sample enters the FFE,
+  // and the start takes the sample ID_PRE advances older than that one with it, from the FFE's
+  // delay line. The training signal it takes passes s4.11 far more rarely than 10^-12 per
+  // symbol, so only the FFE carries the wider input.
+  logic signed [NUM_PAIRS-1:0][EQ_IN_W-1:0] ffe_start;
+  logic [NUM_PAIRS-1:0][EQ_W-1:0] start_x;
 
-  always_ff @(posedge clk_i) begin
-    if (adv) begin
-      for (int p = 0; p < NUM_PAIRS; p++) start_x_q[0][p] <= start_sample(eq_i[p]);
-      for (int i = 1; i <= STAGE_DEC; i++) begin
-        start_x_q[i] <= start_x_q[i-1];
-      end
-    end
+  for (genvar p = 0; p < NUM_PAIRS; p++) begin : g_start_x
+    assign start_x[p] = start_sample(ffe_start[p]);
   end
 
   // LEAST-SQUARES START
@@ -161,7 +158,7 @@ module abt_rxeq
       .rst_ni        (rst_ni),
       .run_i         (start_run),
       .adv_i         (adv && primed),
-      .x_i           (start_x_q[STAGE_DEC]),
+      .x_i           (start_x),
       .negative_i    (start_negative),
       .pinned_i      (start_pinned),
       .pin_negative_i(pin_negative),
@@ -296,6 +293,7 @@ module abt_rxeq
         .x_i           (eq_i[p]),
         .y_o           (ffe_y[p]),
         .main_o        (ffe_main[p]),
+        .start_o       (ffe_start[p]),
         .init_i        (init_pair),
         .load_i        (ffe_load),
         .load_taps_i   (ffe_load_taps),

@@ -11,6 +11,7 @@ module abt_rxeq_ffe
     input  logic signed [ EQ_IN_W-1:0]                 x_i,
     output logic signed [ FFE_Y_W-1:0]                 y_o,
     output logic signed [ FFE_X_W-1:0]                 main_o,
+    output logic signed [ EQ_IN_W-1:0]                 start_o,  // x(n - STAGE_DEC - ID_PRE)
     input  logic                                       init_i,
     input  logic                                       load_i,
     input  logic        [FFE_TAPS-1:0][FFE_COEF_W-1:0] load_taps_i,
@@ -81,6 +82,24 @@ module abt_rxeq_ffe
 
   // The main-cursor sample of the symbol whose slicer outputs leave now
   assign main_o = line_q[FFE_MAIN+STAGE_OUT];
+
+  // START SAMPLE
+  // The identification of the start meets each decision with the sample ID_PRE advances
+  // older than the decision's own, which the line holds. Only the input bits under the
+  // filter's sample are delayed here, so the start needs no delay line of its own.
+  localparam int unsigned StartLag = STAGE_DEC + ID_PRE;
+  localparam int unsigned LowW = EQ_IN_W - FFE_X_W;
+
+  logic [LowW-1:0] low_q[StartLag+1];
+
+  always_ff @(posedge clk_pipe) begin
+    low_q[0] <= x_i[LowW-1:0];
+    for (int i = 1; i <= StartLag; i++) begin
+      low_q[i] <= low_q[i-1];
+    end
+  end
+
+  assign start_o = {line_q[StartLag], low_q[StartLag]};
 
   // FILTER PRODUCTS
   // The filter takes the top bits of the sample and of the tap, and the full
@@ -252,16 +271,13 @@ module abt_rxeq_ffe
     end
   end
 
-  // UNUSED
-  logic unused;
-  assign unused = ^x_i[EQ_IN_W-FFE_X_W-1:0];
-
   // ASSERTIONS
   `ABT_STATIC_ASSERT((FFE_TAPS % LMS_PHASES == 0) && (FFE_MAIN < FFE_TAPS),
                      "FFE taps must split evenly over the LMS phases")
   `ABT_STATIC_ASSERT(YDrop >= 1, "FFE output scaling leaves no bit to round", g_ydrop_failed)
   `ABT_STATIC_ASSERT(LMS_OFFSET >= 1, "gradient samples are picked one line position early",
                      g_offset_failed)
+  `ABT_STATIC_ASSERT(LineLen > StartLag, "the start sample lies beyond the line", g_start_failed)
   `ABT_ASSERT_ONEHOT0(a_one_tap_source, {init_i, load_i})
   `ABT_ASSERT_KNOWN(a_taps_known, taps_o)
   `ABT_ASSERT_IMPLY(a_negative_pin_held, pin_negative_i, pin_main_i)

@@ -7,7 +7,7 @@ module abt_rxeq_ident
     input  logic                         rst_ni,
     input  logic                         clear_i,
     input  logic                         valid_i,
-    input  logic signed [      EQ_W-1:0] x_i,
+    input  logic signed [      EQ_W-1:0] x_i,  // ID_PRE advances behind negative_i
     input  logic                         negative_i,
     input  logic        [ID_INDEX_W-1:0] index_i,
     output logic signed [  ID_TAP_W-1:0] tap_o,
@@ -63,7 +63,7 @@ module abt_rxeq_ident
   end
 
   // CLOCK GATES
-  // The histories, the residual pipeline and the taps each take a gated clock on their own
+  // The history, the residual pipeline and the taps each take a gated clock on their own
   // enable in place of a hold select on every flop.
   logic clk_history;
   logic clk_residual;
@@ -90,21 +90,17 @@ module abt_rxeq_ident
       .clk_o    (clk_taps)
   );
 
-  // HISTORIES
+  // HISTORY
   // Sign j of hist is the decision of the advance j back, so that tap j meets lag j - ID_PRE.
+  // The sample arrives ID_PRE advances late for the same reason.
   logic [HistW-2:0] sign_q;
   logic [HistW-1:0] hist;
-  logic signed [EQ_W-1:0] line_q[ID_PRE];
 
   assign hist = {sign_q, negative_i};
 
   // No reset: the start primes every window with more advances than the history holds.
   always_ff @(posedge clk_history) begin
     sign_q <= hist[HistW-2:0];
-    line_q[0] <= x_i;
-    for (int k = 1; k < ID_PRE; k++) begin
-      line_q[k] <= line_q[k-1];
-    end
   end
 
   // RESIDUAL
@@ -168,7 +164,7 @@ module abt_rxeq_ident
     end else begin
       sum1_q <= sum1;
       sum2_q <= sum2;
-      x1_q   <= line_q[ID_PRE-1];
+      x1_q   <= x_i;
       x2_q   <= x1_q;
       if (err_wide > ErrMax) err_q <= ErrMax[EQ_W-1:0];
       else if (err_wide < ErrMin) err_q <= ErrMin[EQ_W-1:0];

@@ -7,7 +7,7 @@ module abt_rxeq_start
     input  logic                                        rst_ni,
     input  logic                                        run_i,
     input  logic                                        adv_i,
-    input  logic signed [NUM_PAIRS-1:0][      EQ_W-1:0] x_i,
+    input  logic signed [NUM_PAIRS-1:0][      EQ_W-1:0] x_i,  // ID_PRE advances behind negative_i
     input  logic        [NUM_PAIRS-1:0]                 negative_i,
     input  logic        [NUM_PAIRS-1:0]                 pinned_i,
     input  logic        [NUM_PAIRS-1:0]                 pin_negative_i,

@@ -53,7 +53,8 @@ module tb_abt_rxeq_ident;
   int errors = 0;
   bit rate_2g5;
 
-  // Inputs change at the falling edge, so that no process of the design races them.
+  // Inputs change at the falling edge, so that no process of the design races them. The sample
+  // goes in ID_PRE advances after its decision, as the equalizer's delay line gives it.
   task automatic advance(input int n);
     if (rate_2g5) begin
       @(negedge clk);
@@ -61,7 +62,7 @@ module tb_abt_rxeq_ident;
     end
     @(negedge clk);
     valid    = 1'b1;
-    x        = in_mem[n][15:0];
+    x        = (n >= ID_PRE) ? in_mem[n-ID_PRE][15:0] : '0;
     negative = in_mem[n][16];
   endtask
 

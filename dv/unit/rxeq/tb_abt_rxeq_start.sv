@@ -49,7 +49,8 @@ module tb_abt_rxeq_start;
   int log_fd;
   bit rate_2g5;
 
-  // Inputs change at the falling edge, so that no process of the design races them.
+  // Inputs change at the falling edge, so that no process of the design races them. The sample
+  // goes in ID_PRE advances after its decision, as the equalizer's delay line gives it.
   always @(negedge clk) begin
     if (run && !done && advances < MaxAdvances) begin
       if (rate_2g5 && adv) begin
@@ -57,7 +58,7 @@ module tb_abt_rxeq_start;
       end else begin
         adv = 1'b1;
         for (int p = 0; p < NUM_PAIRS; p++) begin
-          x[p] = in_mem[advances][16*p+:16];
+          x[p] = (advances >= ID_PRE) ? in_mem[advances-ID_PRE][16*p+:16] : '0;
           negative[p] = in_mem[advances][64+p];
         end
         advances++;

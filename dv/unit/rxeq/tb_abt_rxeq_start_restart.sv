@@ -50,10 +50,12 @@ module tb_abt_rxeq_start_restart;
   // Each pair sees PAM2 training symbols through a short channel with noise, in
   // s4.11 units of the equalizer input (a quarter of a level). Advances run in
   // every cycle, also while the start is stopped, as the equalizer's do. With
-  // slow set they come in every second cycle, as at 2.5G.
+  // slow set they come in every second cycle, as at 2.5G. The sample goes in
+  // ID_PRE advances after its decision, as the equalizer's delay line gives it.
   abt_rand symbol_draws = new("symbols");
   abt_rand noise_draws = new("noise");
   real previous[NUM_PAIRS];
+  logic signed [EQ_W-1:0] line[NUM_PAIRS][ID_PRE+1] = '{default: '0};
   longint cycle = 0;
   bit slow = 1'b0;
 
@@ -66,7 +68,11 @@ module tb_abt_rxeq_start_restart;
       sign = (symbol_draws.range(1) == 1) ? 1.0 : -1.0;
       value = 2.25 * (sign + (0.3 + 0.1 * p) * previous[p]) + 0.05 * noise_draws.gaussian();
       previous[p] = sign;
-      x[p] = EQ_W'($rtoi(value * 2048.0));
+      if (adv) begin
+        for (int i = ID_PRE; i > 0; i--) line[p][i] = line[p][i-1];
+        line[p][0] = EQ_W'($rtoi(value * 2048.0));
+      end
+      x[p] = line[p][ID_PRE];
       negative[p] = sign < 0.0;
     end
   end
