@@ -1505,7 +1505,8 @@ Slicer SNR in DATA, dB                    Pair 0 Pair 1 Pair 2 Pair 3 Model pair
 
 Own decisions. The detector correlates each training decision with the FFE
 output of its own symbol, ``C = mean(y(n) a(n)) / 9`` in levels (``y`` to
-s7.4, window mean truncated). For a pair that follows the partner ``z`` is
+s7.4, window mean truncated). It takes ``y`` from the DFE's own delay of two
+advances and delays it by one more. For a pair that follows the partner ``z`` is
 ``a`` plus a small error, and the feedback of past decisions does not
 correlate with a white training symbol, so ``C`` is close to 9 levels on
 any channel. If ``C`` is under 4.5 levels the pair restarts:

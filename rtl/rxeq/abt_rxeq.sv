@@ -219,6 +219,7 @@ module abt_rxeq
     logic [FfeHoldW-1:0] ffe_hold_q;
     logic [DfeHoldW-1:0] dfe_hold_q;
     logic decision;
+    logic signed [FFE_Y_W-1:0] y_late;
 
     // Pair A keeps its main tap while the timing loop runs, so the loop and
     // the FFE cannot trade phase between them. Its start is solved with the
@@ -325,6 +326,7 @@ module abt_rxeq
         .ted_sample_o  (ted_sample[p]),
         .ted_decision_o(ted_decision[p]),
         .decision_o    (decision),
+        .y_late_o      (y_late),
         .taps_o        (dfe_taps[p])
     );
 
@@ -333,7 +335,7 @@ module abt_rxeq
         .rst_ni      (rst_ni),
         .run_i       (lock_run),
         .adv_i       (adv),
-        .y_i         (ffe_y[p]),
+        .y_i         (y_late),
         .decision_i  (decision),
         .mse_i       (mse_o[p]),
         .taps_i      (ffe_taps_o[p]),

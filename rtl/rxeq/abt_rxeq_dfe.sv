@@ -22,6 +22,7 @@ module abt_rxeq_dfe
     output logic signed [  SOFT_W+2:0]                 ted_sample_o,
     output logic signed [   PAM_W+1:0]                 ted_decision_o,
     output logic                                       decision_o,
+    output logic signed [ FFE_Y_W-1:0]                 y_late_o,  // y_i two advances late
     output logic        [DFE_TAPS-1:0][THP_COEF_W-1:0] taps_o
 );
 
@@ -135,6 +136,8 @@ module abt_rxeq_dfe
     cand_neg_q <= sat_y(cand_neg);
     y_d2_q     <= y_d1_q;
   end
+
+  assign y_late_o = y_d2_q;
 
   function automatic logic signed [FFE_Y_W-1:0] sat_y(input logic signed [CAND_W-1:0] v);
     if (v > YMax) return YMax[FFE_Y_W-1:0];

@@ -7,7 +7,7 @@ module abt_rxeq_lock
     input  logic                                       rst_ni,
     input  logic                                       run_i,
     input  logic                                       adv_i,
-    input  logic signed [ FFE_Y_W-1:0]                 y_i,
+    input  logic signed [ FFE_Y_W-1:0]                 y_i,  // two advances late
     input  logic                                       decision_i,
     input  logic        [   MSE_W-1:0]                 mse_i,
     input  logic        [FFE_TAPS-1:0][FFE_COEF_W-1:0] taps_i,
@@ -27,8 +27,10 @@ module abt_rxeq_lock
 
   // FFE OUTPUT OF THE DECIDED SYMBOL
   // The decision is registered STAGE_DEC advances after its sample and the FFE
-  // output three advances earlier, so the output waits three advances.
-  localparam int unsigned YDelay = STAGE_DEC - 3;
+  // output three advances earlier, so the output waits three advances. It is taken
+  // from the DFE's own delay, two advances on, to avoid a second copy of that delay.
+  localparam int unsigned YLate = 2;
+  localparam int unsigned YDelay = STAGE_DEC - 3 - YLate;
 
   logic signed [LOCK_Y_W-1:0] y_line_q[YDelay];
 

@@ -45,6 +45,7 @@ module tb_abt_rxeq_lock;
   logic [DFE_TAPS-1:0][THP_COEF_W-1:0] taps;
   logic signed [ERR_W-1:0] err;
   logic decision;
+  logic signed [FFE_Y_W-1:0] y_late;
   logic [MSE_W-1:0] mse;
   logic [MSE_W-1:0] mse_lt;
   logic [MSE_W-1:0] mse_block;
@@ -75,6 +76,7 @@ module tb_abt_rxeq_lock;
       .ted_sample_o  (),
       .ted_decision_o(),
       .decision_o    (decision),
+      .y_late_o      (y_late),
       .taps_o        (taps)
   );
 
@@ -97,7 +99,7 @@ module tb_abt_rxeq_lock;
       .rst_ni      (rst_n),
       .run_i       (run),
       .adv_i       (adv),
-      .y_i         (y),
+      .y_i         (y_late),
       .decision_i  (decision),
       .mse_i       (mse),
       .taps_i      (ffe_taps),

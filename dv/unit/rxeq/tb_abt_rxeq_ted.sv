@@ -51,6 +51,7 @@ module tb_abt_rxeq_ted;
       .mod_clear_i   (1'b0),
       .mod_active_o  (mod_active),
       .decision_o    (),
+      .y_late_o      (),
       .soft_o        (soft_value),
       .code_o        (code),
       .err_o         (err),
