@@ -32,7 +32,9 @@ The products with a decision are shift-adds (``9b = 8b + b``). Taps 3 to 24
 are summed in transposed form two symbols ahead, tap 2 one symbol ahead, and
 tap 1 is speculative: both candidates ``y - 9b_1 - ...`` and ``y + 9b_1 - ...``
 are registered, and the previous decision selects one. The loop through the
-decision is therefore a 2:1 mux and a sign bit.
+decision is therefore a 2:1 mux and a sign bit. Each register of the
+transposed sum is as wide as its own terms need at 72 levels a term, from
+s7.10 for tap 24 alone to s11.10 for the sums of 15 taps or more.
 
 In data mode the DFE is bypassed, ``z = y``, and the output is wrapped to
 [-16, 16) by dropping the bits above the s4.11 sign. The DFE keeps running in

@@ -32,6 +32,7 @@ module abt_rxeq_dfe
   localparam int unsigned AccExtra = DFE_ACC_W - THP_COEF_W;
   localparam int unsigned AccFrac = THP_COEF_FRAC + AccExtra;
   localparam int unsigned NineW = THP_COEF_W + 4;  // 9*b, s7.10
+  localparam int unsigned NineMax = 9 * 2 ** (THP_COEF_W - 1);  // largest |9*b| in LSBs
   localparam int unsigned Lanes = DFE_TAPS / LMS_PHASES;
   localparam int unsigned PhaseW = $clog2(LMS_PHASES);
   localparam int unsigned HistLen = DFE_TAPS + 2;
@@ -91,19 +92,26 @@ module abt_rxeq_dfe
   end
 
   // FEEDBACK PARTIAL SUMS
-  // fb_q[j] holds taps j+1 .. 24 of the feedback for the symbol two ahead of
+  // fb[j] holds taps j+1 .. 24 of the feedback for the symbol two ahead of
   // the decision, so the loop through the decision is one mux.
   logic dec_q;  // last training decision, 1 for +9
-  logic signed [DFE_SUM_W-1:0] fb_q[2:DFE_TAPS];
+  logic signed [DFE_SUM_W-1:0] fb[2:DFE_TAPS];
 
-  assign fb_q[DFE_TAPS] = '0;
+  assign fb[DFE_TAPS] = '0;
 
   // No reset: with the decision held at -9 during priming, the chain is
   // rebuilt from known values within DFE_TAPS advances.
+  // Each register is only as wide as its own terms need, at most 72 levels each.
   for (genvar j = 2; j < DFE_TAPS; j++) begin : g_fb
+    localparam int unsigned SumW = $clog2(NineMax * (DFE_TAPS - j) + 1) + 1;
+
+    logic signed [SumW-1:0] fb_q;
+
     always_ff @(posedge clk_pipe) begin
-      fb_q[j] <= dec_q ? fb_q[j+1] + DFE_SUM_W'(nine[j]) : fb_q[j+1] - DFE_SUM_W'(nine[j]);
+      fb_q <= dec_q ? SumW'(fb[j+1]) + SumW'(nine[j]) : SumW'(fb[j+1]) - SumW'(nine[j]);
     end
+
+    assign fb[j] = DFE_SUM_W'(fb_q);
   end
 
   // STAGE 1, FIRST-TAP PRESUBTRACTION
@@ -127,7 +135,7 @@ module abt_rxeq_dfe
   logic signed [FFE_Y_W-1:0] y_d2_q;
 
   assign second   = dec_q ? (NineW + 1)'(nine[1]) : -(NineW + 1)'(nine[1]);
-  assign tail     = (CAND_W'(second) + CAND_W'(fb_q[2])) <<< 1;
+  assign tail     = (CAND_W'(second) + CAND_W'(fb[2])) <<< 1;
   assign cand_pos = pre_pos_q - tail;
   assign cand_neg = pre_neg_q - tail;
 
@@ -318,6 +326,8 @@ module abt_rxeq_dfe
 
   // ASSERTIONS
   `ABT_STATIC_ASSERT(DFE_TAPS % LMS_PHASES == 0, "DFE taps must split evenly over the LMS phases")
+  `ABT_STATIC_ASSERT($clog2(NineMax * (DFE_TAPS - 2) + 1) + 1 <= DFE_SUM_W,
+                     "the feedback sum would wrap", g_sum_failed)
   `ABT_ASSERT_KNOWN(a_taps_known, taps_o)
   `ABT_ASSERT_KNOWN(a_mode_known, mod_q)
   `ABT_ASSERT_ONEHOT0(a_one_tap_source, {init_i, load_i})
