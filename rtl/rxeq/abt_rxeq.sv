@@ -34,7 +34,7 @@ module abt_rxeq
   `include "abt_assert.svh"
 
   localparam int unsigned PrimeW = $clog2(PRIME_SYMBOLS + 1);
-  localparam int unsigned CountW = $clog2(PRECODE_LEAD + 1);
+  localparam int unsigned CountW = $clog2(PRECODE_LEAD);  // the count starts below PRECODE_LEAD
 
   logic adv;
 
