@@ -156,7 +156,10 @@ is registered, with the samples and decisions of that same symbol.
 * DFE: ``b_k += 2^-mu_dfe * e * sign(a(n-k))``, in training only, with
   ``ctl_i.dfe_adapt`` or in TIMING (see Start-up).
 * The step is an arithmetic right shift (rounding down). Every tap saturates at
-  its accumulator range.
+  its accumulator range. A step as large as that whole range takes any tap to
+  its limit, as every larger step does, so the step registers hold the step
+  clipped to one bit more than the accumulator (s2.26 for the FFE, s4.20 for
+  the DFE) and the tap adders are one bit wider than that.
 * ``ctl_i.freeze[p]`` stops both loops of pair ``p``. The DFE also stops in
   modulo mode.
 * While ``ctl_i.tim_mode`` is not ``TIM_OFF``, pair A does not update its main

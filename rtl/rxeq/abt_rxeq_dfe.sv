@@ -36,7 +36,8 @@ module abt_rxeq_dfe
   localparam int unsigned Lanes = DFE_TAPS / LMS_PHASES;
   localparam int unsigned PhaseW = $clog2(LMS_PHASES);
   localparam int unsigned HistLen = DFE_TAPS + 2;
-  localparam int unsigned StepW = ERR_W + AccFrac - EQ_FRAC + 1;
+  localparam int unsigned ShiftW = ERR_W + AccFrac - EQ_FRAC + 1;  // step before clipping
+  localparam int unsigned StepW = DFE_ACC_W + 1;
   localparam int unsigned UpdW = StepW + 1;
   localparam int unsigned SoftDrop = FFE_Y_FRAC - SOFT_FRAC;
   localparam int unsigned TedW = SOFT_W + 3;
@@ -46,6 +47,8 @@ module abt_rxeq_dfe
   localparam logic signed [CAND_W-1:0] YMin = -CAND_W'(2 ** (FFE_Y_W - 1));
   localparam logic signed [UpdW-1:0] AccMax = UpdW'(2 ** (DFE_ACC_W - 1) - 1);
   localparam logic signed [UpdW-1:0] AccMin = -UpdW'(2 ** (DFE_ACC_W - 1));
+  localparam logic signed [ShiftW-1:0] StepMax = ShiftW'(2 ** (StepW - 1) - 1);
+  localparam logic signed [ShiftW-1:0] StepMin = -ShiftW'(2 ** (StepW - 1));
   localparam logic signed [FFE_Y_W:0] ErrMax = (FFE_Y_W + 1)'(2 ** (ERR_W - 1) - 1);
   localparam logic signed [FFE_Y_W:0] ErrMin = -(FFE_Y_W + 1)'(2 ** (ERR_W - 1));
   localparam logic signed [TedRoundW-1:0] TedMax = TedRoundW'(2 ** (TedW - 1) - 1);
@@ -251,15 +254,17 @@ module abt_rxeq_dfe
 
   // DFE LMS
   // The error of symbol n arrives one advance after the outputs, when
-  // hist_q[i] holds the decision of symbol n + 1 - i.
+  // hist_q[i] holds the decision of symbol n + 1 - i. Steps are clipped to
+  // the span of a tap, which takes every tap to its limit as a larger step does.
   logic [HistLen-1:0] hist_q;
   logic [PhaseW-1:0] phase_q;
+  logic signed [ShiftW-1:0] shifted[Lanes];
   logic signed [StepW-1:0] step_q[Lanes];
   logic [PhaseW-1:0] step_phase_q;
   logic step_valid_q;
-  logic signed [StepW-1:0] grad;
+  logic signed [ShiftW-1:0] grad;
 
-  assign grad = StepW'(err_o) <<< (AccFrac - EQ_FRAC);
+  assign grad = ShiftW'(err_o) <<< (AccFrac - EQ_FRAC);
 
   always_ff @(posedge clk_pipe or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -275,9 +280,17 @@ module abt_rxeq_dfe
     end
   end
 
+  always_comb begin
+    for (int i = 0; i < Lanes; i++) begin
+      shifted[i] = (hist_q[Lanes*phase_q+i+2] ? grad : -grad) >>> mu_i;
+    end
+  end
+
   always_ff @(posedge clk_pipe) begin
     for (int i = 0; i < Lanes; i++) begin
-      step_q[i] <= (hist_q[Lanes*phase_q+i+2] ? grad : -grad) >>> mu_i;
+      if (shifted[i] > StepMax) step_q[i] <= StepMax[StepW-1:0];
+      else if (shifted[i] < StepMin) step_q[i] <= StepMin[StepW-1:0];
+      else step_q[i] <= shifted[i][StepW-1:0];
     end
   end
 

@@ -44,7 +44,8 @@ module abt_rxeq_ffe
   localparam int unsigned XLmsW = 13;  // s5.7
   localparam int unsigned GradW = ErrLmsW + XLmsW;
   localparam int unsigned GradFrac = 10 + 7;
-  localparam int unsigned StepW = GradW + AccFrac - GradFrac;
+  localparam int unsigned ShiftW = GradW + AccFrac - GradFrac;  // step before clipping
+  localparam int unsigned StepW = FFE_ACC_W + 1;
   localparam int unsigned UpdW = StepW + 1;
   localparam int unsigned Lanes = FFE_TAPS / LMS_PHASES;
   localparam int unsigned PhaseW = $clog2(LMS_PHASES);
@@ -57,6 +58,8 @@ module abt_rxeq_ffe
   localparam logic signed [ERR_W-1:0] ErrMin = -(ERR_W'(2 ** (ErrLmsW - 1)) <<< 1);
   localparam logic signed [UpdW-1:0] AccMax = UpdW'(2 ** (FFE_ACC_W - 1) - 1);
   localparam logic signed [UpdW-1:0] AccMin = -UpdW'(2 ** (FFE_ACC_W - 1));
+  localparam logic signed [ShiftW-1:0] StepMax = ShiftW'(2 ** (StepW - 1) - 1);
+  localparam logic signed [ShiftW-1:0] StepMin = -ShiftW'(2 ** (StepW - 1));
 
   // PIPELINE CLOCK
   // Every pipeline register moves once a symbol, so the symbol advance gates
@@ -202,6 +205,9 @@ module abt_rxeq_ffe
   end
 
   // LMS STEP
+  // A step as large as the whole span of a tap takes every tap to its limit, as any larger
+  // step does, so steps are clipped to that span and the tap adders stay narrow.
+  logic signed [ShiftW-1:0] shifted[Lanes];
   logic signed [StepW-1:0] step_q[Lanes];
   logic [PhaseW-1:0] step_phase_q;
   logic step_valid_q;
@@ -216,9 +222,17 @@ module abt_rxeq_ffe
     end
   end
 
+  always_comb begin
+    for (int i = 0; i < Lanes; i++) begin
+      shifted[i] = (ShiftW'(grad_q[i]) <<< (AccFrac - GradFrac)) >>> mu_i;
+    end
+  end
+
   always_ff @(posedge clk_pipe) begin
     for (int i = 0; i < Lanes; i++) begin
-      step_q[i] <= (StepW'(grad_q[i]) <<< (AccFrac - GradFrac)) >>> mu_i;
+      if (shifted[i] > StepMax) step_q[i] <= StepMax[StepW-1:0];
+      else if (shifted[i] < StepMin) step_q[i] <= StepMin[StepW-1:0];
+      else step_q[i] <= shifted[i][StepW-1:0];
     end
   end
 
