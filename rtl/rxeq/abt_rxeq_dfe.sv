@@ -254,9 +254,10 @@ module abt_rxeq_dfe
 
   // DFE LMS
   // The error of symbol n arrives one advance after the outputs, when
-  // hist_q[i] holds the decision of symbol n + 1 - i. Steps are clipped to
+  // hist[i] holds the decision of symbol n + 1 - i. Steps are clipped to
   // the span of a tap, which takes every tap to its limit as a larger step does.
-  logic [HistLen-1:0] hist_q;
+  logic [HistLen-1:1] hist_q;
+  logic [HistLen-1:0] hist;
   logic [PhaseW-1:0] phase_q;
   logic signed [ShiftW-1:0] shifted[Lanes];
   logic signed [StepW-1:0] step_q[Lanes];
@@ -268,21 +269,26 @@ module abt_rxeq_dfe
 
   always_ff @(posedge clk_pipe or negedge rst_ni) begin
     if (!rst_ni) begin
-      hist_q       <= '0;
       phase_q      <= '0;
       step_phase_q <= '0;
       step_valid_q <= 1'b0;
     end else begin
-      hist_q       <= {hist_q[HistLen-2:0], dec_next};
       phase_q      <= phase_q + 1'b1;
       step_phase_q <= phase_q;
       step_valid_q <= adapt_i;
     end
   end
 
+  // No reset: the LMS waits for priming, which refills the history many times over.
+  always_ff @(posedge clk_pipe) begin
+    hist_q <= hist[HistLen-2:0];
+  end
+
+  assign hist = {hist_q, dec_q};
+
   always_comb begin
     for (int i = 0; i < Lanes; i++) begin
-      shifted[i] = (hist_q[Lanes*phase_q+i+2] ? grad : -grad) >>> mu_i;
+      shifted[i] = (hist[Lanes*phase_q+i+2] ? grad : -grad) >>> mu_i;
     end
   end
 

@@ -78,30 +78,37 @@ module abt_rxeq_lock
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       count_q      <= '0;
-      sum_q        <= '0;
       corr_o       <= '0;
       corr_valid_o <= 1'b0;
       lock_q       <= 1'b0;
       stuck_q      <= 1'b0;
-      untrained_q  <= '0;
     end else begin
       corr_valid_o <= 1'b0;
       lock_q       <= 1'b0;
       stuck_q      <= 1'b0;
       if (!run_i) begin
-        count_q     <= '0;
-        sum_q       <= '0;
-        untrained_q <= '0;
+        count_q <= '0;
       end else if (adv_i) begin
         count_q <= count_q + 1'b1;
-        sum_q   <= window_end ? '0 : sum;
         if (window_end) begin
           corr_o       <= mean;
           corr_valid_o <= 1'b1;
           lock_q       <= ((mean < LOCK_Y_W'(LOCK_CORR_MIN)) && (mse_i < LOCK_MSE_MAX)) || stuck;
           stuck_q      <= stuck;
-          untrained_q  <= (untrained && !stuck) ? untrained_q + 1'b1 : '0;
         end
+      end
+    end
+  end
+
+  // No reset: the detector runs only once the pipeline is primed, so these clear first.
+  always_ff @(posedge clk_i) begin
+    if (!run_i) begin
+      sum_q       <= '0;
+      untrained_q <= '0;
+    end else if (adv_i) begin
+      sum_q <= window_end ? '0 : sum;
+      if (window_end) begin
+        untrained_q <= (untrained && !stuck) ? untrained_q + 1'b1 : '0;
       end
     end
   end
@@ -132,22 +139,24 @@ module abt_rxeq_lock
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      positive_q <= '0;
-      negative_q <= '0;
-      invert_q   <= 1'b0;
+      invert_q <= 1'b0;
     end else begin
       invert_q <= 1'b0;
-      if (!run_i || (adv_i && window_end)) begin
-        positive_q <= '0;
-        negative_q <= '0;
-      end else if (adv_i) begin
-        positive_q <= positive;
-        negative_q <= negative;
-      end
       if (run_i && adv_i && window_end) begin
         invert_q <= wrong_sign && !pinned_i && (mean >= LOCK_Y_W'(LOCK_CORR_MIN))
             && (mse_i < LOCK_MSE_MAX);
       end
+    end
+  end
+
+  // No reset, as for the sum above
+  always_ff @(posedge clk_i) begin
+    if (!run_i || (adv_i && window_end)) begin
+      positive_q <= '0;
+      negative_q <= '0;
+    end else if (adv_i) begin
+      positive_q <= positive;
+      negative_q <= negative;
     end
   end
 
