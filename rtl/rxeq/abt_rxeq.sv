@@ -306,7 +306,9 @@ module abt_rxeq
         .taps_o        (ffe_taps_o[p])
     );
 
-    abt_rxeq_dfe u_dfe (
+    abt_rxeq_dfe #(
+        .TED(p == 0)
+    ) u_dfe (
         .clk_i         (clk_i),
         .rst_ni        (rst_ni),
         .adv_i         (adv),

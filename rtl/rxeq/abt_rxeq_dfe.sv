@@ -2,7 +2,9 @@
 module abt_rxeq_dfe
   import abt_pkg::*;
   import abt_rxeq_pkg::*;
-(
+#(
+    parameter bit TED = 1'b1  // the pair feeds the timing detector
+) (
     input  logic                                       clk_i,
     input  logic                                       rst_ni,
     input  logic                                       adv_i,
@@ -245,11 +247,24 @@ module abt_rxeq_dfe
 
   // STAGE 4, OUTPUTS
   always_ff @(posedge clk_pipe) begin
-    soft_o         <= SOFT_W'((EQ_W'(wrapped) + EQ_W'(2 ** (SoftDrop - 1))) >>> SoftDrop);
-    code_o         <= sym_mod_q ? code_pam16 : (dec_q ? TRAIN_CODE_HI : TRAIN_CODE_LO);
-    err_o          <= err;
-    ted_sample_o   <= ted_next;
-    ted_decision_o <= unwrapped;
+    soft_o <= SOFT_W'((EQ_W'(wrapped) + EQ_W'(2 ** (SoftDrop - 1))) >>> SoftDrop);
+    code_o <= sym_mod_q ? code_pam16 : (dec_q ? TRAIN_CODE_HI : TRAIN_CODE_LO);
+    err_o  <= err;
+  end
+
+  // Synthesis kept these registers in every pair although only pair A's are read, so the
+  // other pairs leave them out.
+  if (TED) begin : g_ted
+    always_ff @(posedge clk_pipe) begin
+      ted_sample_o   <= ted_next;
+      ted_decision_o <= unwrapped;
+    end
+  end else begin : g_no_ted
+    logic unused;
+
+    assign ted_sample_o   = '0;
+    assign ted_decision_o = '0;
+    assign unused         = ^{ted_next, unwrapped};
   end
 
   // DFE LMS
