@@ -246,7 +246,8 @@ module abt_ecsum
   for (genvar pair = 0; pair < NUM_PAIRS; pair++) begin : g_est
     abt_ram_1r1w #(
         .DEPTH(EST_DEPTH),
-        .WIDTH(2 * XF_W)
+        .WIDTH(2 * XF_W),
+        .GATED(1'b1)
     ) u_est (
         .clk_i    (clk_i),
         .rst_ni   (rst_ni),
@@ -432,7 +433,8 @@ module abt_ecsum
 
   abt_ram_1r1w #(
       .DEPTH(SLICER_LAG),
-      .WIDTH($bits(lag_word_t))
+      .WIDTH($bits(lag_word_t)),
+      .GATED(1'b1)
   ) u_lag (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),

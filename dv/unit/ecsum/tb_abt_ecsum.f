@@ -1,5 +1,6 @@
 +incdir+rtl/include
 rtl/pkg/abt_pkg.sv
+rtl/common/abt_clk_gate.sv
 rtl/common/abt_ram_1r1w.sv
 rtl/common/models/abt_regfile_model.sv
 rtl/common/models/fakeregfile_64x64.sv
