@@ -2,7 +2,9 @@
 module abt_rxeq_dfe
   import abt_pkg::*;
   import abt_rxeq_pkg::*;
-(
+#(
+    parameter bit TED = 1'b1  // the pair feeds the timing detector
+) (
     input  logic                                       clk_i,
     input  logic                                       rst_ni,
     input  logic                                       adv_i,
@@ -22,6 +24,7 @@ module abt_rxeq_dfe
     output logic signed [  SOFT_W+2:0]                 ted_sample_o,
     output logic signed [   PAM_W+1:0]                 ted_decision_o,
     output logic                                       decision_o,
+    output logic signed [ FFE_Y_W-1:0]                 y_late_o,  // y_i two advances late
     output logic        [DFE_TAPS-1:0][THP_COEF_W-1:0] taps_o
 );
 
@@ -31,10 +34,12 @@ module abt_rxeq_dfe
   localparam int unsigned AccExtra = DFE_ACC_W - THP_COEF_W;
   localparam int unsigned AccFrac = THP_COEF_FRAC + AccExtra;
   localparam int unsigned NineW = THP_COEF_W + 4;  // 9*b, s7.10
+  localparam int unsigned NineMax = 9 * 2 ** (THP_COEF_W - 1);  // largest |9*b| in LSBs
   localparam int unsigned Lanes = DFE_TAPS / LMS_PHASES;
   localparam int unsigned PhaseW = $clog2(LMS_PHASES);
   localparam int unsigned HistLen = DFE_TAPS + 2;
-  localparam int unsigned StepW = ERR_W + AccFrac - EQ_FRAC + 1;
+  localparam int unsigned ShiftW = ERR_W + AccFrac - EQ_FRAC + 1;  // step before clipping
+  localparam int unsigned StepW = DFE_ACC_W + 1;
   localparam int unsigned UpdW = StepW + 1;
   localparam int unsigned SoftDrop = FFE_Y_FRAC - SOFT_FRAC;
   localparam int unsigned TedW = SOFT_W + 3;
@@ -44,6 +49,8 @@ module abt_rxeq_dfe
   localparam logic signed [CAND_W-1:0] YMin = -CAND_W'(2 ** (FFE_Y_W - 1));
   localparam logic signed [UpdW-1:0] AccMax = UpdW'(2 ** (DFE_ACC_W - 1) - 1);
   localparam logic signed [UpdW-1:0] AccMin = -UpdW'(2 ** (DFE_ACC_W - 1));
+  localparam logic signed [ShiftW-1:0] StepMax = ShiftW'(2 ** (StepW - 1) - 1);
+  localparam logic signed [ShiftW-1:0] StepMin = -ShiftW'(2 ** (StepW - 1));
   localparam logic signed [FFE_Y_W:0] ErrMax = (FFE_Y_W + 1)'(2 ** (ERR_W - 1) - 1);
   localparam logic signed [FFE_Y_W:0] ErrMin = -(FFE_Y_W + 1)'(2 ** (ERR_W - 1));
   localparam logic signed [TedRoundW-1:0] TedMax = TedRoundW'(2 ** (TedW - 1) - 1);
@@ -90,19 +97,26 @@ module abt_rxeq_dfe
   end
 
   // FEEDBACK PARTIAL SUMS
-  // fb_q[j] holds taps j+1 .. 24 of the feedback for the symbol two ahead of
+  // fb[j] holds taps j+1 .. 24 of the feedback for the symbol two ahead of
   // the decision, so the loop through the decision is one mux.
   logic dec_q;  // last training decision, 1 for +9
-  logic signed [DFE_SUM_W-1:0] fb_q[2:DFE_TAPS];
+  logic signed [DFE_SUM_W-1:0] fb[2:DFE_TAPS];
 
-  assign fb_q[DFE_TAPS] = '0;
+  assign fb[DFE_TAPS] = '0;
 
   // No reset: with the decision held at -9 during priming, the chain is
   // rebuilt from known values within DFE_TAPS advances.
+  // Each register is only as wide as its own terms need, at most 72 levels each.
   for (genvar j = 2; j < DFE_TAPS; j++) begin : g_fb
+    localparam int unsigned SumW = $clog2(NineMax * (DFE_TAPS - j) + 1) + 1;
+
+    logic signed [SumW-1:0] fb_q;
+
     always_ff @(posedge clk_pipe) begin
-      fb_q[j] <= dec_q ? fb_q[j+1] + DFE_SUM_W'(nine[j]) : fb_q[j+1] - DFE_SUM_W'(nine[j]);
+      fb_q <= dec_q ? SumW'(fb[j+1]) + SumW'(nine[j]) : SumW'(fb[j+1]) - SumW'(nine[j]);
     end
+
+    assign fb[j] = DFE_SUM_W'(fb_q);
   end
 
   // STAGE 1, FIRST-TAP PRESUBTRACTION
@@ -126,7 +140,7 @@ module abt_rxeq_dfe
   logic signed [FFE_Y_W-1:0] y_d2_q;
 
   assign second   = dec_q ? (NineW + 1)'(nine[1]) : -(NineW + 1)'(nine[1]);
-  assign tail     = (CAND_W'(second) + CAND_W'(fb_q[2])) <<< 1;
+  assign tail     = (CAND_W'(second) + CAND_W'(fb[2])) <<< 1;
   assign cand_pos = pre_pos_q - tail;
   assign cand_neg = pre_neg_q - tail;
 
@@ -135,6 +149,8 @@ module abt_rxeq_dfe
     cand_neg_q <= sat_y(cand_neg);
     y_d2_q     <= y_d1_q;
   end
+
+  assign y_late_o = y_d2_q;
 
   function automatic logic signed [FFE_Y_W-1:0] sat_y(input logic signed [CAND_W-1:0] v);
     if (v > YMax) return YMax[FFE_Y_W-1:0];
@@ -231,42 +247,71 @@ module abt_rxeq_dfe
 
   // STAGE 4, OUTPUTS
   always_ff @(posedge clk_pipe) begin
-    soft_o         <= SOFT_W'((EQ_W'(wrapped) + EQ_W'(2 ** (SoftDrop - 1))) >>> SoftDrop);
-    code_o         <= sym_mod_q ? code_pam16 : (dec_q ? TRAIN_CODE_HI : TRAIN_CODE_LO);
-    err_o          <= err;
-    ted_sample_o   <= ted_next;
-    ted_decision_o <= unwrapped;
+    soft_o <= SOFT_W'((EQ_W'(wrapped) + EQ_W'(2 ** (SoftDrop - 1))) >>> SoftDrop);
+    code_o <= sym_mod_q ? code_pam16 : (dec_q ? TRAIN_CODE_HI : TRAIN_CODE_LO);
+    err_o  <= err;
+  end
+
+  // Synthesis kept these registers in every pair although only pair A's are read, so the
+  // other pairs leave them out.
+  if (TED) begin : g_ted
+    always_ff @(posedge clk_pipe) begin
+      ted_sample_o   <= ted_next;
+      ted_decision_o <= unwrapped;
+    end
+  end else begin : g_no_ted
+    logic unused;
+
+    assign ted_sample_o   = '0;
+    assign ted_decision_o = '0;
+    assign unused         = ^{ted_next, unwrapped};
   end
 
   // DFE LMS
   // The error of symbol n arrives one advance after the outputs, when
-  // hist_q[i] holds the decision of symbol n + 1 - i.
-  logic [HistLen-1:0] hist_q;
+  // hist[i] holds the decision of symbol n + 1 - i. Steps are clipped to
+  // the span of a tap, which takes every tap to its limit as a larger step does.
+  logic [HistLen-1:1] hist_q;
+  logic [HistLen-1:0] hist;
   logic [PhaseW-1:0] phase_q;
+  logic signed [ShiftW-1:0] shifted[Lanes];
   logic signed [StepW-1:0] step_q[Lanes];
   logic [PhaseW-1:0] step_phase_q;
   logic step_valid_q;
-  logic signed [StepW-1:0] grad;
+  logic signed [ShiftW-1:0] grad;
 
-  assign grad = StepW'(err_o) <<< (AccFrac - EQ_FRAC);
+  assign grad = ShiftW'(err_o) <<< (AccFrac - EQ_FRAC);
 
   always_ff @(posedge clk_pipe or negedge rst_ni) begin
     if (!rst_ni) begin
-      hist_q       <= '0;
       phase_q      <= '0;
       step_phase_q <= '0;
       step_valid_q <= 1'b0;
     end else begin
-      hist_q       <= {hist_q[HistLen-2:0], dec_next};
       phase_q      <= phase_q + 1'b1;
       step_phase_q <= phase_q;
       step_valid_q <= adapt_i;
     end
   end
 
+  // No reset: the LMS waits for priming, which refills the history many times over.
+  always_ff @(posedge clk_pipe) begin
+    hist_q <= hist[HistLen-2:0];
+  end
+
+  assign hist = {hist_q, dec_q};
+
+  always_comb begin
+    for (int i = 0; i < Lanes; i++) begin
+      shifted[i] = (hist[Lanes*phase_q+i+2] ? grad : -grad) >>> mu_i;
+    end
+  end
+
   always_ff @(posedge clk_pipe) begin
     for (int i = 0; i < Lanes; i++) begin
-      step_q[i] <= (hist_q[Lanes*phase_q+i+2] ? grad : -grad) >>> mu_i;
+      if (shifted[i] > StepMax) step_q[i] <= StepMax[StepW-1:0];
+      else if (shifted[i] < StepMin) step_q[i] <= StepMin[StepW-1:0];
+      else step_q[i] <= shifted[i][StepW-1:0];
     end
   end
 
@@ -315,6 +360,8 @@ module abt_rxeq_dfe
 
   // ASSERTIONS
   `ABT_STATIC_ASSERT(DFE_TAPS % LMS_PHASES == 0, "DFE taps must split evenly over the LMS phases")
+  `ABT_STATIC_ASSERT($clog2(NineMax * (DFE_TAPS - 2) + 1) + 1 <= DFE_SUM_W,
+                     "the feedback sum would wrap", g_sum_failed)
   `ABT_ASSERT_KNOWN(a_taps_known, taps_o)
   `ABT_ASSERT_KNOWN(a_mode_known, mod_q)
   `ABT_ASSERT_ONEHOT0(a_one_tap_source, {init_i, load_i})

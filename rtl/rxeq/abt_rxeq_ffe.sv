@@ -11,6 +11,7 @@ module abt_rxeq_ffe
     input  logic signed [ EQ_IN_W-1:0]                 x_i,
     output logic signed [ FFE_Y_W-1:0]                 y_o,
     output logic signed [ FFE_X_W-1:0]                 main_o,
+    output logic signed [ EQ_IN_W-1:0]                 start_o,  // x(n - STAGE_DEC - ID_PRE)
     input  logic                                       init_i,
     input  logic                                       load_i,
     input  logic        [FFE_TAPS-1:0][FFE_COEF_W-1:0] load_taps_i,
@@ -43,7 +44,8 @@ module abt_rxeq_ffe
   localparam int unsigned XLmsW = 13;  // s5.7
   localparam int unsigned GradW = ErrLmsW + XLmsW;
   localparam int unsigned GradFrac = 10 + 7;
-  localparam int unsigned StepW = GradW + AccFrac - GradFrac;
+  localparam int unsigned ShiftW = GradW + AccFrac - GradFrac;  // step before clipping
+  localparam int unsigned StepW = FFE_ACC_W + 1;
   localparam int unsigned UpdW = StepW + 1;
   localparam int unsigned Lanes = FFE_TAPS / LMS_PHASES;
   localparam int unsigned PhaseW = $clog2(LMS_PHASES);
@@ -56,6 +58,8 @@ module abt_rxeq_ffe
   localparam logic signed [ERR_W-1:0] ErrMin = -(ERR_W'(2 ** (ErrLmsW - 1)) <<< 1);
   localparam logic signed [UpdW-1:0] AccMax = UpdW'(2 ** (FFE_ACC_W - 1) - 1);
   localparam logic signed [UpdW-1:0] AccMin = -UpdW'(2 ** (FFE_ACC_W - 1));
+  localparam logic signed [ShiftW-1:0] StepMax = ShiftW'(2 ** (StepW - 1) - 1);
+  localparam logic signed [ShiftW-1:0] StepMin = -ShiftW'(2 ** (StepW - 1));
 
   // PIPELINE CLOCK
   // Every pipeline register moves once a symbol, so the symbol advance gates
@@ -81,6 +85,24 @@ module abt_rxeq_ffe
 
   // The main-cursor sample of the symbol whose slicer outputs leave now
   assign main_o = line_q[FFE_MAIN+STAGE_OUT];
+
+  // START SAMPLE
+  // The identification of the start meets each decision with the sample ID_PRE advances
+  // older than the decision's own, which the line holds. Only the input bits under the
+  // filter's sample are delayed here, so the start needs no delay line of its own.
+  localparam int unsigned StartLag = STAGE_DEC + ID_PRE;
+  localparam int unsigned LowW = EQ_IN_W - FFE_X_W;
+
+  logic [LowW-1:0] low_q[StartLag+1];
+
+  always_ff @(posedge clk_pipe) begin
+    low_q[0] <= x_i[LowW-1:0];
+    for (int i = 1; i <= StartLag; i++) begin
+      low_q[i] <= low_q[i-1];
+    end
+  end
+
+  assign start_o = {line_q[StartLag], low_q[StartLag]};
 
   // FILTER PRODUCTS
   // The filter takes the top bits of the sample and of the tap, and the full
@@ -183,6 +205,9 @@ module abt_rxeq_ffe
   end
 
   // LMS STEP
+  // A step as large as the whole span of a tap takes every tap to its limit, as any larger
+  // step does, so steps are clipped to that span and the tap adders stay narrow.
+  logic signed [ShiftW-1:0] shifted[Lanes];
   logic signed [StepW-1:0] step_q[Lanes];
   logic [PhaseW-1:0] step_phase_q;
   logic step_valid_q;
@@ -197,9 +222,17 @@ module abt_rxeq_ffe
     end
   end
 
+  always_comb begin
+    for (int i = 0; i < Lanes; i++) begin
+      shifted[i] = (ShiftW'(grad_q[i]) <<< (AccFrac - GradFrac)) >>> mu_i;
+    end
+  end
+
   always_ff @(posedge clk_pipe) begin
     for (int i = 0; i < Lanes; i++) begin
-      step_q[i] <= (StepW'(grad_q[i]) <<< (AccFrac - GradFrac)) >>> mu_i;
+      if (shifted[i] > StepMax) step_q[i] <= StepMax[StepW-1:0];
+      else if (shifted[i] < StepMin) step_q[i] <= StepMin[StepW-1:0];
+      else step_q[i] <= shifted[i][StepW-1:0];
     end
   end
 
@@ -252,16 +285,13 @@ module abt_rxeq_ffe
     end
   end
 
-  // UNUSED
-  logic unused;
-  assign unused = ^x_i[EQ_IN_W-FFE_X_W-1:0];
-
   // ASSERTIONS
   `ABT_STATIC_ASSERT((FFE_TAPS % LMS_PHASES == 0) && (FFE_MAIN < FFE_TAPS),
                      "FFE taps must split evenly over the LMS phases")
   `ABT_STATIC_ASSERT(YDrop >= 1, "FFE output scaling leaves no bit to round", g_ydrop_failed)
   `ABT_STATIC_ASSERT(LMS_OFFSET >= 1, "gradient samples are picked one line position early",
                      g_offset_failed)
+  `ABT_STATIC_ASSERT(LineLen > StartLag, "the start sample lies beyond the line", g_start_failed)
   `ABT_ASSERT_ONEHOT0(a_one_tap_source, {init_i, load_i})
   `ABT_ASSERT_KNOWN(a_taps_known, taps_o)
   `ABT_ASSERT_IMPLY(a_negative_pin_held, pin_negative_i, pin_main_i)

@@ -7,7 +7,7 @@ module abt_rxeq_lock
     input  logic                                       rst_ni,
     input  logic                                       run_i,
     input  logic                                       adv_i,
-    input  logic signed [ FFE_Y_W-1:0]                 y_i,
+    input  logic signed [ FFE_Y_W-1:0]                 y_i,  // two advances late
     input  logic                                       decision_i,
     input  logic        [   MSE_W-1:0]                 mse_i,
     input  logic        [FFE_TAPS-1:0][FFE_COEF_W-1:0] taps_i,
@@ -27,8 +27,10 @@ module abt_rxeq_lock
 
   // FFE OUTPUT OF THE DECIDED SYMBOL
   // The decision is registered STAGE_DEC advances after its sample and the FFE
-  // output three advances earlier, so the output waits three advances.
-  localparam int unsigned YDelay = STAGE_DEC - 3;
+  // output three advances earlier, so the output waits three advances. It is taken
+  // from the DFE's own delay, two advances on, to avoid a second copy of that delay.
+  localparam int unsigned YLate = 2;
+  localparam int unsigned YDelay = STAGE_DEC - 3 - YLate;
 
   logic signed [LOCK_Y_W-1:0] y_line_q[YDelay];
 
@@ -76,30 +78,37 @@ module abt_rxeq_lock
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       count_q      <= '0;
-      sum_q        <= '0;
       corr_o       <= '0;
       corr_valid_o <= 1'b0;
       lock_q       <= 1'b0;
       stuck_q      <= 1'b0;
-      untrained_q  <= '0;
     end else begin
       corr_valid_o <= 1'b0;
       lock_q       <= 1'b0;
       stuck_q      <= 1'b0;
       if (!run_i) begin
-        count_q     <= '0;
-        sum_q       <= '0;
-        untrained_q <= '0;
+        count_q <= '0;
       end else if (adv_i) begin
         count_q <= count_q + 1'b1;
-        sum_q   <= window_end ? '0 : sum;
         if (window_end) begin
           corr_o       <= mean;
           corr_valid_o <= 1'b1;
           lock_q       <= ((mean < LOCK_Y_W'(LOCK_CORR_MIN)) && (mse_i < LOCK_MSE_MAX)) || stuck;
           stuck_q      <= stuck;
-          untrained_q  <= (untrained && !stuck) ? untrained_q + 1'b1 : '0;
         end
+      end
+    end
+  end
+
+  // No reset: the detector runs only once the pipeline is primed, so these clear first.
+  always_ff @(posedge clk_i) begin
+    if (!run_i) begin
+      sum_q       <= '0;
+      untrained_q <= '0;
+    end else if (adv_i) begin
+      sum_q <= window_end ? '0 : sum;
+      if (window_end) begin
+        untrained_q <= (untrained && !stuck) ? untrained_q + 1'b1 : '0;
       end
     end
   end
@@ -130,22 +139,24 @@ module abt_rxeq_lock
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      positive_q <= '0;
-      negative_q <= '0;
-      invert_q   <= 1'b0;
+      invert_q <= 1'b0;
     end else begin
       invert_q <= 1'b0;
-      if (!run_i || (adv_i && window_end)) begin
-        positive_q <= '0;
-        negative_q <= '0;
-      end else if (adv_i) begin
-        positive_q <= positive;
-        negative_q <= negative;
-      end
       if (run_i && adv_i && window_end) begin
         invert_q <= wrong_sign && !pinned_i && (mean >= LOCK_Y_W'(LOCK_CORR_MIN))
             && (mse_i < LOCK_MSE_MAX);
       end
+    end
+  end
+
+  // No reset, as for the sum above
+  always_ff @(posedge clk_i) begin
+    if (!run_i || (adv_i && window_end)) begin
+      positive_q <= '0;
+      negative_q <= '0;
+    end else if (adv_i) begin
+      positive_q <= positive;
+      negative_q <= negative;
     end
   end
 
