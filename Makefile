@@ -179,7 +179,7 @@ COVERAGE_CENSUS := -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OP
 COVERAGE_RANDOM_INIT := +verilator+rand+reset+2
 # One build of the top-level bench runs the tests of every top-level package.
 COVERAGE_SHARED := dv/tb/tb_abt_top_all.f=dv/tb/tb_abt_top.f,dv/tb/tb_abt_top_corner.f,$\
-	dv/tb/tb_abt_top_partition.f,dv/tb/tb_abt_top_review.f
+	dv/tb/tb_abt_top_partition.f,dv/tb/tb_abt_top_review.f,dv/tb/tb_abt_top_spec.f
 
 coverage:
 	$(PYTHON) dv/run_coverage.py --list dv/tests.list --known doc/known_issues.rst \

@@ -6,6 +6,7 @@ dv/tests/abt_top_tests.sv
 dv/tests/abt_top_corner_tests.sv
 dv/tests/abt_top_partition_tests.sv
 dv/tests/abt_top_review_tests.sv
+dv/tests/abt_top_spec_tests.sv
 dv/tests/abt_top_all_tests.sv
 +define+ABT_TOP_TESTS=abt_top_all_tests_pkg
 dv/tb/tb_abt_top.sv

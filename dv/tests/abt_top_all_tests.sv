@@ -14,6 +14,10 @@ package abt_top_all_tests_pkg;
       "parts_link", "parts_change": abt_top_partition_tests_pkg::run(env, name);
       "gear_write", "capture_in_gear", "agc_window", "freeze_hold", "refill":
       abt_top_review_tests_pkg::run(env, name);
+      "spec_restore_request", "spec_mode_change", "spec_snap_valid", "spec_commands",
+          "spec_capture_rules", "spec_freeze_rules", "spec_check_freeze_limit", "spec_stop_rules",
+          "spec_training_modes", "spec_irq_rules", "spec_announce", "spec_capture_tail":
+      abt_top_spec_tests_pkg::run(env, name);
       default: abt_top_tests_pkg::run(env, name);
     endcase
   endtask

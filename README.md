@@ -96,7 +96,7 @@ and gives a clean tree the same order. `make regress` keeps the order of its lis
 time a build ends, since in CI `make test` is still running beside it.
 
 The coverage run builds the top-level bench once, from `dv/tb/tb_abt_top_all.f`, whose package
-hands each test name to the package that holds it, and runs the tests of all four top-level
+hands each test name to the package that holds it, and runs the tests of all five top-level
 file lists from that build. Each unit bench and the census of `abt_top` take one build each.
 JOBS slots are shared by the tests and the compile jobs of every build.
 
@@ -135,7 +135,8 @@ seconds of every bench.
 The top-level bench `dv/tb/tb_abt_top.sv` is built once per test package in the simulator, each
 file list carrying one package: `dv/tb/tb_abt_top.f` the link, reset and register tests,
 `tb_abt_top_corner.f` the fast-retrain and snapshot corner cases, `tb_abt_top_partition.f`
-the partition tests and `tb_abt_top_review.f` the register writes during training. A test is
+the partition tests, `tb_abt_top_review.f` the register writes during training and
+`tb_abt_top_spec.f` the ordering and command rules of the interface specification. A test is
 added as a task of its package, a case of that package's `run` task, its name in the `run` task
 of `dv/tests/abt_top_all_tests.sv` and a line of `dv/tests.list` that names the package's file
 list. `run` forks each test, so that Verilator compiles every test as a coroutine of its own and
