@@ -272,14 +272,21 @@ package abt_top_spec_tests_pkg;
 
   // MODE CHANGE AT A RETRAIN REQUEST
   // MODE is written in DATA with the rate, the role or the partition count changed (+change),
-  // and with no valid snapshot unless +snapshot=1. Nothing may change before the request. The
-  // request spends one block in RESTORE, raises RESTORE_REFUSED and FALLBACK, and the link goes
-  // to LISTEN in the new mode with no valid snapshot.
+  // and with no valid snapshot unless +snapshot=1. With +capture_running=1 the request comes two
+  // to three blocks after the boundary of a commanded capture. Nothing may change before the
+  // request. The request spends one block in RESTORE, raises RESTORE_REFUSED and FALLBACK, and
+  // the link goes to LISTEN in the new mode with no valid snapshot, and a running capture never
+  // completes.
   task automatic mode_change(abt_env env);
     bit            slow;
     bit            ok;
     bit            with_snapshot;
+    bit            capture_running;
     int            epoch;
+    int            block_epoch;
+    longint        epoch_block;
+    longint        command_block;
+    longint        boundary;
     int            old_block;
     int unsigned   restores;
     int unsigned   datas;
@@ -294,6 +301,7 @@ package abt_top_spec_tests_pkg;
     slow = rate_arg();
     change = arg_string("change", "role");
     with_snapshot = arg_int("snapshot", 0) != 0;
+    capture_running = arg_int("capture_running", 0) != 0;
     link_up(env, slow, 16'hFFFF, ok);
     if (!ok) return;
     if (with_snapshot) begin
@@ -327,8 +335,18 @@ package abt_top_spec_tests_pkg;
     irq_clear(env);
     restores = env.entries[ST_RESTORE];
     datas = env.entries[ST_DATA];
-    void'(retrain_soon(env));
-    wait_entry(env, ST_RESTORE, restores, 4 * block_cycles, ok);
+    if (capture_running) begin
+      epoch_here(env, epoch_block, block_epoch);
+      command_in_block(env, CMD_CAPTURE, command_block, ok);
+      if (!ok) return;
+      boundary = capture_boundary(command_block);
+      env.retrain_cycle = boundary + 2 * block_cycles + longint'(rand_range(block_cycles - 1));
+      note($sformatf("capture boundary in cycle %0d, request in cycle %0d", boundary,
+                     env.retrain_cycle));
+    end else begin
+      void'(retrain_soon(env));
+    end
+    wait_entry(env, ST_RESTORE, restores, env.retrain_cycle - env.cycles + 3 * block_cycles, ok);
     if (!ok) return;
     entry = env.state_since;
     old_block = block_cycles;
@@ -342,8 +360,8 @@ package abt_top_spec_tests_pkg;
     check_fallback_state(env);
     check(env.entries[ST_DATA] == datas, "DATA entered after a mode change");
     irq_expect(env, irq_bit(IRQ_RESTORE_REFUSED) | irq_bit(IRQ_FALLBACK), irq_bit(
-               IRQ_RESTORE_DONE) | irq_bit(IRQ_DATA_UP) | irq_bit(IRQ_TIMEOUT),
-               {"request with a new ", change});
+               IRQ_RESTORE_DONE) | irq_bit(IRQ_DATA_UP) | irq_bit(IRQ_TIMEOUT) | irq_bit(
+               IRQ_CAPTURE_DONE), {"request with a new ", change});
 
     // the new mode in use in LISTEN, and the snapshot of the old training invalid
     block_cycles = new_mode[0] ? 2 * BLOCK_LEN : BLOCK_LEN;
@@ -354,6 +372,11 @@ package abt_top_spec_tests_pkg;
     check(env.tx_slow == new_mode[0], "pcs_tx_strobe_o does not run at the rate in use");
     check(env.rate_switches == switches + (new_mode[0] != old_mode[0]), $sformatf(
           "%0d symbol rate switches after the request", env.rate_switches - switches));
+    if (capture_running) begin
+      env.symbols(40 * BLOCK_LEN);
+      irq_expect(env, '0, irq_bit(IRQ_CAPTURE_DONE), "40 blocks after the aborted capture");
+      expect_snap_valid(env, 1'b0, "40 blocks after the aborted capture");
+    end
   endtask
 
   // SNAPSHOT VALIDITY AND RESTART
