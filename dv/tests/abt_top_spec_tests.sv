@@ -343,6 +343,10 @@ package abt_top_spec_tests_pkg;
       env.retrain_cycle = boundary + 2 * block_cycles + longint'(rand_range(block_cycles - 1));
       note($sformatf("capture boundary in cycle %0d, request in cycle %0d", boundary,
                      env.retrain_cycle));
+      while (env.cycles < boundary + 4) @(negedge env.line_vif.clk);
+      env.read_expect(REG_STATUS, 32'h1 << STATUS_SNAP_BUSY, 32'h1 << STATUS_SNAP_BUSY,
+                      "STATUS.SNAP_BUSY after the capture boundary");
+      check(env.cycles < env.retrain_cycle, "STATUS read ran past the request");
     end else begin
       void'(retrain_soon(env));
     end
