@@ -946,6 +946,7 @@ package abt_top_spec_tests_pkg;
   // RESTORE.WINDOW. The link must fall back and not restore.
   task automatic check_freeze_limit(abt_env env);
     localparam int LIMIT_BLOCKS = 12;
+    bit            slow;
     bit            ok;
     int            epoch;
     int            pair;
@@ -963,9 +964,10 @@ package abt_top_spec_tests_pkg;
     logic   [31:0] words  [2];
     abt_top_corner_tests_pkg::defaults = 1;
     abt_top_corner_tests_pkg::full_training = 1;
-    link_up(env, 1'b0, 16'hFFFF, ok);
+    slow = rate_arg();
+    link_up(env, slow, 16'hFFFF, ok);
     if (!ok) return;
-    capture(env, 1'b0, ok, epoch);
+    capture(env, slow, ok, epoch);
     if (!ok) return;
     pair = rand_range(NUM_PAIRS - 1);
     for (int w = 0; w < 2; w++) env.read(snap_addr(4 * (PAIR_RECORD + pair) + 3, w), words[w]);
@@ -1009,9 +1011,9 @@ package abt_top_spec_tests_pkg;
     left = env.state_since - clip_from;
     env.symbols(4 * BLOCK_LEN);
     env.read(REG_IRQ_STATUS, value);
-    $display("RESULTS of spec_check_freeze_limit: pair %0d, stored MSE 0x%04h, PAIR_MSE 0x%04h to 0x%04h in DATA, state %0d %0d cycles into the clip, IRQ_STATUS 0x%03h, RESTORE.WINDOW %0d blocks, FREEZE.LIMIT %0d",
-             pair, stored, lowest, highest, env.line_vif.link_state, left, value[NUM_IRQ-1:0],
-             window[15:0], LIMIT_BLOCKS);
+    $display("RESULTS of spec_check_freeze_limit at %s: pair %0d, stored MSE 0x%04h, PAIR_MSE 0x%04h to 0x%04h in DATA, state %0d %0d cycles into the clip, IRQ_STATUS 0x%03h, RESTORE.WINDOW %0d blocks, FREEZE.LIMIT %0d",
+             rate_name(slow), pair, stored, lowest, highest, env.line_vif.link_state, left,
+             value[NUM_IRQ-1:0], window[15:0], LIMIT_BLOCKS);
 
     // the case needs a check that cannot pass
     check(lowest > stored + int'(margins[31:16]), $sformatf(
