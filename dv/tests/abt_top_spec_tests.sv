@@ -123,19 +123,6 @@ package abt_top_spec_tests_pkg;
     return slow ? MIN_HOLD_2G5 : MIN_HOLD_5G;
   endfunction
 
-  // Cycle of the n-th last entry into a state, -1 if there is none.
-  function automatic longint entry_cycle(abt_env env, seq_state_e state, int back = 0);
-    int seen;
-    seen = 0;
-    for (int i = env.change_state.size() - 1; i >= 0; i--) begin
-      if (env.change_state[i] == state) begin
-        if (seen == back) return env.change_cycle[i];
-        seen++;
-      end
-    end
-    return -1;
-  endfunction
-
   // Cycles from the last entry into a state to the next change of state.
   function automatic longint state_length(abt_env env, seq_state_e state);
     for (int i = env.change_state.size() - 2; i >= 0; i--) begin
@@ -177,8 +164,8 @@ package abt_top_spec_tests_pkg;
 
   // RETRAIN REQUESTS DURING RESTORE
   // Two restores without a request give the length of RESTORE. Further restores take a request
-  // by pcs_retrain_i in the verify phase, by CMD.RETRAIN about half-way through, by
-  // pcs_retrain_i in the refill and in the last cycle of RESTORE. Each must run to its end in the
+  // by pcs_retrain_i two blocks in, by CMD.RETRAIN about half-way through, by pcs_retrain_i in
+  // the last three blocks and in the last cycle of RESTORE. Each must run to its end in the
   // same number of cycles, load its set and stay in DATA, and no request may be carried into
   // DATA, where it would restore again or fall back.
   task automatic restore_request(abt_env env);
@@ -230,7 +217,7 @@ package abt_top_spec_tests_pkg;
       entry = env.state_since;
       case (c)
         0: begin
-          kind = "pcs_retrain_i in the verify phase";
+          kind = "pcs_retrain_i two blocks into RESTORE";
           at = entry + 2 * block_cycles + longint'(rand_range(block_cycles - 1));
           env.retrain_cycle = at - RETRAIN_PIN_DELAY;
         end
@@ -241,7 +228,7 @@ package abt_top_spec_tests_pkg;
           env.command(CMD_RETRAIN);
         end
         2: begin
-          kind = "pcs_retrain_i in the refill";
+          kind = "pcs_retrain_i in the last three blocks of RESTORE";
           at = entry + baseline - 3 * block_cycles + longint'(rand_range(block_cycles - 1));
           env.retrain_cycle = at - RETRAIN_PIN_DELAY;
         end
@@ -283,11 +270,9 @@ package abt_top_spec_tests_pkg;
     bit            with_snapshot;
     bit            capture_running;
     int            epoch;
-    int            block_epoch;
-    longint        epoch_block;
+    int            old_block;
     longint        command_block;
     longint        boundary;
-    int            old_block;
     int unsigned   restores;
     int unsigned   datas;
     int unsigned   switches;
@@ -336,7 +321,6 @@ package abt_top_spec_tests_pkg;
     restores = env.entries[ST_RESTORE];
     datas = env.entries[ST_DATA];
     if (capture_running) begin
-      epoch_here(env, epoch_block, block_epoch);
       command_in_block(env, CMD_CAPTURE, command_block, ok);
       if (!ok) return;
       boundary = capture_boundary(command_block);
