@@ -16,7 +16,8 @@ package abt_top_all_tests_pkg;
       abt_top_review_tests_pkg::run(env, name);
       "spec_restore_request", "spec_mode_change", "spec_snap_valid", "spec_commands",
           "spec_capture_rules", "spec_freeze_rules", "spec_check_freeze_limit", "spec_stop_rules",
-          "spec_training_modes", "spec_irq_rules", "spec_announce", "spec_capture_tail":
+          "spec_training_modes", "spec_irq_rules", "spec_announce", "spec_capture_tail",
+          "spec_slave_proceed":
       abt_top_spec_tests_pkg::run(env, name);
       default: abt_top_tests_pkg::run(env, name);
     endcase

@@ -66,6 +66,10 @@ package abt_top_spec_tests_pkg;
       fork
         capture_tail(env);
       join
+      "spec_slave_proceed":
+      fork
+        slave_proceed(env);
+      join
       default: fail({"unknown test ", name});
     endcase
     check(valid_errors == 0, $sformatf(
@@ -370,10 +374,10 @@ package abt_top_spec_tests_pkg;
   // SNAPSHOT VALIDITY AND RESTART
   // A capture leaves STATUS.SNAP_VALID set, and a stop keeps it while the DFE is held at zero
   // in IDLE. A start clears it on entry to AGC, with the records still readable, and AGC starts
-  // from an AGC gain of 1.0 and MSE averages restarted from zero. In the next training a captured set is invalidated by
-  // a write of the header's mark word with another value, and the retrain request then falls
-  // back without RESTORE. The mark written in LISTEN validates the set, and the entry to AGC
-  // invalidates it again and withdraws a THP set armed in LISTEN.
+  // from an AGC gain of 1.0 and MSE averages restarted from zero. In the next training a
+  // captured set is invalidated by a write of the header's mark word with another value, and the
+  // retrain request then falls back without RESTORE. The mark written in LISTEN validates the
+  // set, and the entry to AGC invalidates it again and withdraws a THP set armed in LISTEN.
   task automatic snap_valid(abt_env env);
     localparam int SAMPLE_WORDS = 12;
     bit            slow;
@@ -1487,6 +1491,84 @@ package abt_top_spec_tests_pkg;
     expect_snap_valid(env, 1'b1, "after a request in the tail of a capture");
     env.symbols(24 * BLOCK_LEN);
     check(env.line_vif.link_state == ST_DATA, "link left DATA after the request in the tail");
+  endtask
+
+  // PROCEED OF A SLAVE IN LISTEN
+  // A slave with the register defaults but MODE listens to the partner's training at +ppm. START
+  // in LISTEN is ignored, and a PROCEED given at once, long before the timing loop can lock, is
+  // kept: the slave stays in LISTEN until FREQ_LOCK rises on irq_o and then enters AGC at the
+  // next block end without another command.
+  task automatic slave_proceed(abt_env env);
+    localparam int LISTEN_SYMBOLS = 400_000;
+    bit            slow;
+    bit            ok;
+    int unsigned   listens;
+    int unsigned   agcs;
+    longint        listen_at;
+    longint        proceed_at;
+    longint        lock_at;
+    longint        agc_at;
+    longint        limit;
+    logic   [31:0] value;
+    real           ppm;
+    watchdog_limit = 3_000_000;
+    slow = rate_arg();
+    ppm = arg_real("ppm", 0.0);
+    block_cycles = slow ? 2 * BLOCK_LEN : BLOCK_LEN;
+    if (!env.use_channel(arg_string("channel", "ref100m"), rate_name(slow))) return;
+    env.frontend.partner_period = 1.0 / (1.0 + ppm * 1.0e-6);
+    env.frontend.partner_phase = real'(rand_range(999)) / 1000.0;
+    fork
+      watch_valid(env);
+    join_none
+    env.start();
+    env.reset_both();
+    env.write(REG_MODE, mode_word() | 32'h2 | 32'(slow));
+    env.write(REG_IRQ_ENABLE, irq_bit(IRQ_FREQ_LOCK));
+    quiet_partner(env);
+    env.command(CMD_START);
+    wait_in(env, ST_LISTEN, 4 * block_cycles, ok);
+    if (!ok) return;
+    listen_at = env.state_since;
+    env.partner.mode = PARTNER_TRAIN;
+    listens = env.entries[ST_LISTEN];
+    agcs = env.entries[ST_AGC];
+    env.command(CMD_START);
+    env.command(CMD_PROCEED);
+    proceed_at = env.cycles;
+    env.status(value);
+    check(value[3:0] == ST_LISTEN && !value[STATUS_FREQ_LOCK], $sformatf(
+          "STATUS 0x%08h after PROCEED at the start of LISTEN, LISTEN without lock expected",
+          value));
+
+    // LISTEN until the lock, AGC at the block end after it
+    lock_at = -1;
+    agc_at = -1;
+    limit = env.cycles + longint'(LISTEN_SYMBOLS) * block_cycles / BLOCK_LEN;
+    while (env.cycles < limit && agc_at < 0) begin
+      @(negedge env.line_vif.clk);
+      if (lock_at < 0 && env.line_vif.irq === 1'b1) lock_at = env.cycles;
+      if (env.line_vif.link_state != ST_LISTEN) agc_at = env.cycles;
+    end
+    $display("RESULTS of spec_slave_proceed at %s, %0.1f ppm: PROCEED %0d cycles into LISTEN, FREQ_LOCK on irq_o after %0d cycles, state %0d after %0d cycles",
+             rate_name(slow), ppm, proceed_at - listen_at, lock_at - listen_at,
+             env.line_vif.link_state, agc_at - listen_at);
+    if (agc_at < 0) begin
+      fail($sformatf("slave still in LISTEN after %0d symbols", LISTEN_SYMBOLS));
+      return;
+    end
+    check(env.line_vif.link_state == ST_AGC, $sformatf("LISTEN left for state %0d",
+                                                       env.line_vif.link_state));
+    check(lock_at >= 0 && lock_at <= agc_at, "LISTEN left before FREQ_LOCK was raised");
+    check(agc_at - lock_at <= block_cycles + 4, $sformatf(
+          "AGC entered %0d cycles after FREQ_LOCK, the block end after the lock expected",
+          agc_at - lock_at));
+    check(env.entries[ST_LISTEN] == listens && env.entries[ST_AGC] == agcs + 1,
+          "START in LISTEN restarted the training");
+    env.read(REG_IRQ_STATUS, value);
+    check(value[IRQ_FREQ_LOCK], "IRQ_STATUS.FREQ_LOCK not latched");
+    env.command(CMD_STOP);
+    wait_in(env, ST_IDLE, 4 * block_cycles, ok);
   endtask
 
 endpackage
