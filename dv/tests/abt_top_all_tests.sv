@@ -17,7 +17,7 @@ package abt_top_all_tests_pkg;
       "spec_restore_request", "spec_mode_change", "spec_snap_valid", "spec_commands",
           "spec_capture_rules", "spec_freeze_rules", "spec_check_freeze_limit", "spec_stop_rules",
           "spec_training_modes", "spec_irq_rules", "spec_announce", "spec_capture_tail",
-          "spec_slave_proceed":
+          "spec_slave_proceed", "spec_window_rules":
       abt_top_spec_tests_pkg::run(env, name);
       default: abt_top_tests_pkg::run(env, name);
     endcase

@@ -70,6 +70,10 @@ package abt_top_spec_tests_pkg;
       fork
         slave_proceed(env);
       join
+      "spec_window_rules":
+      fork
+        window_rules(env);
+      join
       default: fail({"unknown test ", name});
     endcase
     check(valid_errors == 0, $sformatf(
@@ -1567,6 +1571,77 @@ package abt_top_spec_tests_pkg;
           "START in LISTEN restarted the training");
     env.read(REG_IRQ_STATUS, value);
     check(value[IRQ_FREQ_LOCK], "IRQ_STATUS.FREQ_LOCK not latched");
+    env.command(CMD_STOP);
+    wait_in(env, ST_IDLE, 4 * block_cycles, ok);
+  endtask
+
+  // SNAPSHOT WINDOW RULES
+  // A window write with a partial strobe is refused and leaves the row as it was. At 2.5G a
+  // mark written back between a START command and the block end that starts the training
+  // completes without an error, but the training's restart undoes it. Written once STATUS shows
+  // AGC, the mark validates the set again.
+  task automatic window_rules(abt_env env);
+    bit            slow;
+    bit            ok;
+    int            epoch;
+    int unsigned   agcs;
+    longint        grid;
+    longint        block_start;
+    longint        written;
+    logic   [31:0] value;
+    logic   [31:0] mark_word;
+    logic   [31:0] spare;
+    apb_resp_e     resp;
+    watchdog_limit = 3_000_000;
+    slow = rate_arg();
+    link_up(env, slow, 16'hFFFF, ok);
+    if (!ok) return;
+    capture(env, slow, ok, epoch);
+    if (!ok) return;
+
+    // partial strobes
+    spare = rand32();
+    env.write(snap_addr(SPARE_ROW, 3), spare);
+    env.expect_error(1'b1, snap_addr(SPARE_ROW, 3), ~spare, 4'b0111);
+    env.expect_error(1'b1, snap_addr(SPARE_ROW, 3), ~spare, 4'b1000);
+    env.expect_error(1'b1, snap_addr(SPARE_ROW, 3), ~spare, 4'b0000);
+    env.read_expect(snap_addr(SPARE_ROW, 3), spare, '1, "snapshot word after refused partial writes");
+
+    // the mark written back ahead of the training start, placed on the block grid of the DATA
+    // entry, because a stop does not come at a block end
+    grid = env.state_since;
+    env.command(CMD_STOP);
+    wait_in(env, ST_IDLE, 4 * block_cycles, ok);
+    if (!ok) return;
+    env.read(snap_addr(HEADER_ROW, 2), mark_word);
+    expect_snap_valid(env, 1'b1, "in IDLE after the stop");
+    quiet_partner(env);
+    agcs = env.entries[ST_AGC];
+    env.clk_cycles(block_cycles);
+    while ((env.cycles - grid) % block_cycles < 2 || (env.cycles - grid) % block_cycles > 6)
+      @(negedge env.line_vif.clk);
+    block_start = env.cycles - (env.cycles - grid) % block_cycles;
+    env.raw(1'b1, REG_CMD, 32'h1 << CMD_START, 4'hF, value, resp, 0);
+    if (resp != APB_OKAY) fail($sformatf("CMD.START: %s", resp.name()));
+    env.write(snap_addr(HEADER_ROW, 2), mark_word);
+    written = env.cycles;
+    if (env.entries[ST_AGC] != agcs || written > block_start + block_cycles - 8) begin
+      fail("the mark write did not complete well ahead of the block end that starts the training");
+      return;
+    end
+    wait_entry(env, ST_AGC, agcs, 2 * block_cycles, ok);
+    if (!ok) return;
+    $display("RESULTS of spec_window_rules at %s: START in the block from cycle %0d, mark written back by cycle %0d, AGC entered in cycle %0d",
+             rate_name(slow), block_start, written, env.state_since);
+    env.read(REG_STATUS, value);
+    check(value[3:0] == ST_AGC && !value[STATUS_SNAP_VALID], $sformatf(
+          "STATUS 0x%08h in AGC, the restart should have undone the mark written before it",
+          value));
+
+    // the mark written in the new training
+    env.write(snap_addr(HEADER_ROW, 2), mark_word);
+    expect_snap_valid(env, 1'b1, "after the mark was written in AGC");
+    env.read_expect(snap_addr(HEADER_ROW, 2), mark_word, '1, "header mark word in AGC");
     env.command(CMD_STOP);
     wait_in(env, ST_IDLE, 4 * block_cycles, ok);
   endtask
