@@ -128,7 +128,7 @@ lines and 95.64 % of branches.
 
 The coverage run is bound by the top-level bench, whose single build took 821 s and whose 81
 tests took 16,583 s of Verilator time over the 8 slots (the longest 961 s) in the run of 738a55b.
-The test list now holds 132 top-level tests. The unit benches
+The test list now holds 135 top-level tests. The unit benches
 build in a few minutes and run their tests in seconds. The end of the coverage report gives the
 seconds of every bench.
 
