@@ -161,7 +161,7 @@ mutants:
 		$(if $(MUTANTS),--ids $(MUTANTS))
 
 # Every simulation bench of the test list is built once under Verilator with line, branch and
-# cover-point counters, and its tests run from that build. The four top-level file lists share
+# cover-point counters, and its tests run from that build. The five top-level file lists share
 # one build (COVERAGE_SHARED). The census builds abt_top alone and
 # runs it for no time, so that lines which no bench reaches still count as missed. The models in
 # rtl/common/models stand in for the memory macros and are not counted. JOBS slots are shared
