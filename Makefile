@@ -161,7 +161,7 @@ mutants:
 		$(if $(MUTANTS),--ids $(MUTANTS))
 
 # Every simulation bench of the test list is built once under Verilator with line, branch and
-# cover-point counters, and its tests run from that build. The four top-level file lists share
+# cover-point counters, and its tests run from that build. The five top-level file lists share
 # one build (COVERAGE_SHARED). The census builds abt_top alone and
 # runs it for no time, so that lines which no bench reaches still count as missed. The models in
 # rtl/common/models stand in for the memory macros and are not counted. JOBS slots are shared
@@ -179,7 +179,7 @@ COVERAGE_CENSUS := -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OP
 COVERAGE_RANDOM_INIT := +verilator+rand+reset+2
 # One build of the top-level bench runs the tests of every top-level package.
 COVERAGE_SHARED := dv/tb/tb_abt_top_all.f=dv/tb/tb_abt_top.f,dv/tb/tb_abt_top_corner.f,$\
-	dv/tb/tb_abt_top_partition.f,dv/tb/tb_abt_top_review.f
+	dv/tb/tb_abt_top_partition.f,dv/tb/tb_abt_top_review.f,dv/tb/tb_abt_top_spec.f
 
 coverage:
 	$(PYTHON) dv/run_coverage.py --list dv/tests.list --known doc/known_issues.rst \
