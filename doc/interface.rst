@@ -530,8 +530,8 @@ blocks at 5G and two at 2.5G, so a commanded capture starts at the sixth block
 end after the command at the earliest (the third at 2.5G), and a periodic one
 on its period. All adaptation is frozen from the boundary until the capture
 has read its last partition, which is ``ceil(n / 2)`` blocks with ``n`` active
-partitions, and the capture ends about three blocks later with the
-capture-done interrupt. The snapshot window refuses every access until then.
+partitions, and the capture ends about three blocks later at 5G and about one
+block later at 2.5G with the capture-done interrupt. The snapshot window refuses every access until then.
 A full capture at 5G (56 partitions) freezes the link for 1,792 cycles (28
 blocks) and ends 1,988 cycles (31 blocks) after the boundary, and one at 2.5G
 (28 partitions) freezes it for 14 blocks and ends after about 15.
