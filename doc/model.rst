@@ -284,6 +284,9 @@ consistency check of the implementation).
    * - ``taps``
      - FFE accumulators in s1.26, saturated at their range, and the filter on
        the top 14 bits of s1.14 (s1.12, truncated)
+   * - ``sums``
+     - the products of FFE taps 2i and 2i + 1 summed and truncated to s8.14
+       ahead of the adder tree
    * - ``output``
      - ``y`` and ``z`` rounded half up to s7.11 and saturated, the slicer error
        saturated to s4.11
@@ -315,10 +318,19 @@ replays of ``top_precode_skew_s1`` and ``top_precode_phase_5g_c3_s1`` move by
 at most 0.01 dB, so none of these choices matters at the figures'
 resolution.
 
-The RTL of the FFE also truncates each sum of two products to 14 fraction bits
-ahead of the adder tree, which neither the note nor the model holds. By
-reasoning that lowers ``y`` by 2^-9 on average, about 0.03 dB of slicer SNR at
-52 dB, and it was not measured.
+The FFE truncates the sum of the products of taps 2i and 2i + 1 to s8.14
+ahead of its adder tree (receive equalizer note, Formats), and the switch
+``sums`` holds that truncation. It lowers ``y`` by 2^-9 on average, which
+alone would cost about 0.03 dB of slicer SNR at 52 dB. We replayed the dumps of
+``make test`` of this tree with ``dv/model/formats_study.py --without sums``,
+which adds a run with every switch on but ``sums``. Against that run the
+formats column moves by -0.08 to +0.08 dB per pair on the 10 m channel at 5G
+(``top_precode_skew_s1``, ``top_model_short_5g_s1`` and
+``top_link_master_short_s2``, 0.00 dB in the mean of the 12 pairs) and by at
+most 0.01 dB on the 100 m channel (``top_link_master_5g_s1`` near 38 dB and
+``top_link_master_2g5_s1`` near 43 dB). The moves go both ways, because the
+changed output also changes the path of the LMS, so the expected loss lies
+within the spread of one replay.
 
 ``dv/model/formats_study.py`` replays the dump of a link test from the
 capture on with each switch on alone. For ``top_precode_skew_s1`` (10 m, 5G,

@@ -60,6 +60,7 @@ Quantity                Format    Notes
 ``eq_i``                s5.11     a quarter of the level, the top 15 bits (s5.9) enter the filter
 FFE tap                 s1.14     ``ffe_taps_o``, the filter uses the top 14 bits (s1.12)
 FFE tap accumulator     s1.26     12 bits below the port format for LMS
+FFE pair sum            s8.14     products of taps 2i and 2i + 1 summed and truncated, in units of ``x c``
 ``y``, ``z``            s7.11     saturating
 DFE tap                 s3.10     ``dfe_taps_o``, the THP coefficient format
 DFE tap accumulator     s3.20     10 bits below the port format for LMS

@@ -43,6 +43,7 @@ LMS_SAMPLE_FRAC = 7  # FFE LMS sample, s5.7
 FFE_ACC_FRAC = 26  # FFE tap accumulator, s1.26
 FFE_PORT_FRAC = 14  # ffe_taps_o and loads, s1.14
 FFE_FILTER_FRAC = 12  # taps in the filter, top 14 bits of s1.14
+FFE_PAIR_FRAC = 14  # sum of two filter products, s8.14
 DFE_ACC_FRAC = 20  # DFE tap accumulator, s3.20
 DFE_PORT_FRAC = 10  # dfe_taps_o, the filter and loads, s3.10
 OUT_FRAC = 11  # y and z, s7.11
@@ -72,7 +73,8 @@ class Formats:
     input: eq_i rounded to s5.11 from r in s11.4 and the u3.9 gain, the
     filter taking its top 15 bits and the start saturating it to s4.11.
     taps: FFE accumulators in s1.26, the filter using the top 14 bits of
-    s1.14. output: y and z rounded to s7.11,
+    s1.14. sums: the sum of the products of taps 2i and 2i + 1 truncated to
+    s8.14 ahead of the adder tree. output: y and z rounded to s7.11,
     the slicer error saturated to s4.11. dfe: DFE accumulators in s3.20, the
     filter and export using s3.10. lms: FFE error in s1.10, sample in s5.7,
     both steps shifted with rounding down into the accumulators. soft: soft_o
@@ -82,6 +84,7 @@ class Formats:
 
     input: bool = True
     taps: bool = True
+    sums: bool = True
     output: bool = True
     dfe: bool = True
     lms: bool = True
@@ -90,7 +93,7 @@ class Formats:
 
 
 SPECIFIED_FORMATS = Formats()
-EXACT = Formats(False, False, False, False, False, False, False)
+EXACT = Formats(False, False, False, False, False, False, False, False)
 
 
 @dataclass(frozen=True)
@@ -603,7 +606,11 @@ class Equalizer:
 
             window = xbuf[:, n : n + FFE_TAPS][:, ::-1]  # x(n-k)
             line = floor_to(window, LINE_FRAC) if fmt.input else window
-            y = FFE_GAIN * np.einsum("ij,ij->i", self.filter_taps(), line)
+            if fmt.sums:
+                products = self.filter_taps() * line
+                y = FFE_GAIN * floor_to(products[:, 0::2] + products[:, 1::2], FFE_PAIR_FRAC).sum(axis=1)
+            else:
+                y = FFE_GAIN * np.einsum("ij,ij->i", self.filter_taps(), line)
             if fmt.output:
                 y = round_to(y, OUT_FRAC)
             y = np.clip(y, -OUT_LIMIT, OUT_LIMIT - (2.0**-OUT_FRAC if fmt.output else 0.0))

@@ -72,12 +72,21 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("folder", help="output folder of a link test, with link_dump.txt and link_meta.json")
     parser.add_argument("--ffe-track", type=int, help="FFE tracking step shift in place of the test's own")
+    parser.add_argument("--without", action="append", default=[], metavar="SWITCH",
+                        help="also replay with every switch on but this one")
+    parser.add_argument("--no-single", action="store_true", help="leave out the runs with one switch on alone")
     args = parser.parse_args()
     meta, chain, stop, inputs = prepare(pathlib.Path(args.folder), args.ffe_track)
     print(f"FFE tracking step 2^-{meta['gears']['ffe'][4]}")
     names = [field.name for field in dataclasses.fields(rxeq.Formats)]
+    unknown = set(args.without) - set(names)
+    if unknown:
+        parser.error(f"no switch {' '.join(sorted(unknown))}")
     runs = [("none", rxeq.EXACT, False)]
-    runs += [(f"{name} alone", dataclasses.replace(rxeq.EXACT, **{name: True}), False) for name in names]
+    if not args.no_single:
+        runs += [(f"{name} alone", dataclasses.replace(rxeq.EXACT, **{name: True}), False) for name in names]
+    runs += [(f"all but {name}", dataclasses.replace(rxeq.SPECIFIED_FORMATS, **{name: False}), False)
+             for name in args.without]
     runs += [("all", rxeq.SPECIFIED_FORMATS, False), ("all, ideal canceller", rxeq.SPECIFIED_FORMATS, True)]
     print(f"{'formats':24s} slicer SNR of pairs 0 to 3 (dB)")
     for label, formats, ideal in runs:

@@ -1,5 +1,7 @@
 """Equalizer formats, LMS timing and the loop controls per state."""
 
+import dataclasses
+
 import numpy as np
 import pytest
 
@@ -52,6 +54,35 @@ def test_ffe_step_follows_the_integer_datapath(shift):
             product = err * (int(sample_codes[pair, lane]) >> 2)
             expected = -((product << 9) >> shift)
             assert step[pair, lane] * 2.0**rxeq.FFE_ACC_FRAC == expected
+
+
+def test_ffe_output_follows_the_pair_sums_of_the_datapath():
+    rng = np.random.default_rng(14)
+    trials = 16
+    moved = 0
+    for _ in range(trials):
+        sample_codes = rng.integers(-(1 << 8), 1 << 8, size=(4, rxeq.FFE_TAPS))  # delay line, s5.9
+        tap_codes = rng.integers(-(1 << 9), 1 << 9, size=(4, rxeq.FFE_TAPS))  # filter taps, s1.12
+        samples = sample_codes[:, ::-1] / 2.0**9  # oldest first, x(n) last
+        outputs = {}
+        for sums in (True, False):
+            formats = dataclasses.replace(rxeq.SPECIFIED_FORMATS, sums=sums)
+            eq = rxeq.Equalizer(dataclasses.replace(rxeq.SPECIFIED, formats=formats))
+            eq.ffe[:] = tap_codes / 2.0**12
+            eq.history = samples[:, :-1].copy()
+            _, dec, err = eq.block(samples[:, -1:], NO_DATA[:, :1])
+            outputs[sums] = (dec + err)[:, 0]  # y, with no DFE in training
+
+        # products of s5.9 and s1.12 in 2^-21, each pair of taps 2i and 2i + 1 truncated to
+        # 2^-14, then y = 4 S 2^-14 rounded half up to s7.11
+        for pair in range(4):
+            products = [int(sample_codes[pair, k]) * int(tap_codes[pair, k]) for k in range(rxeq.FFE_TAPS)]
+            total = sum((products[2 * i] + products[2 * i + 1]) >> 7 for i in range(rxeq.FFE_TAPS // 2))
+            assert outputs[True][pair] * 2.0**11 == (total + 1) >> 1
+            exact = (4 * sum(products) + (1 << 9)) >> 10
+            assert outputs[False][pair] * 2.0**11 == exact
+            moved += outputs[True][pair] != outputs[False][pair]
+    assert moved > 0
 
 
 def test_dfe_update_lands_six_symbols_later():
