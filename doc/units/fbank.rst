@@ -151,7 +151,10 @@ times over the previous block. The level follows the typical peak, so one low
 block does not lower the next shift, while ``s_peak`` still follows a rising
 level within one block. A block whose sums are all zero leaves the level as it
 is, so the first block of TIMING after SILENT is sized by the level from
-before the silence. The rule is sized for TX of scrambled levels, as the PCS
+before the silence. No rule covers the first blocks of ECHO whose sums carry
+coefficients. The blocks before them have zero sums and the level is not yet
+set, so their shift is 0, and on the 100 m channel they can saturate a few
+slots (known issues, ``fbank_output_saturation``). The rule is sized for TX of scrambled levels, as the PCS
 sends in training and DATA. A TX block whose spectrum stands on a few bins far
 above those of a random block, such as a tone of some hundreds of DAC LSB, can
 still saturate a block, with or without quiet blocks before it, because the

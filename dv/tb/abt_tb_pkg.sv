@@ -201,6 +201,80 @@ package abt_tb_pkg;
     return int'(now) - int'(back);
   endfunction
 
+  // FILTER BANK SATURATION
+  // Filled by the top-level testbench from the output rounding of every pair of the filter
+  // bank over the whole run: the output slots that carry coefficients and those of them that
+  // saturated, per sequencer state, the blocks with a saturated slot, and the largest output
+  // of DATA against the saturation limit. A block is counted in the state of its first slot.
+  // Every saturated block of DATA is also kept with its place after DATA entry, so that a
+  // test can leave out the settling blocks.
+  localparam int NUM_STATES = 16;
+  localparam int SATURATION_LOG_LINES = 48;  // saturated blocks printed as they end
+
+  typedef struct {
+    int     pair;
+    int     data_block;  // blocks since DATA entry, 0 for the first block of DATA
+    int     slots;
+    longint cycle;
+  } saturated_block_t;
+
+  typedef struct {
+    longint           slots[NUM_STATES][NUM_PAIRS];
+    longint           saturated[NUM_STATES][NUM_PAIRS];
+    longint           blocks[NUM_STATES][NUM_PAIRS];
+    longint           saturated_blocks[NUM_STATES][NUM_PAIRS];
+    real              data_peak[NUM_PAIRS];  // largest DATA output over the saturation limit
+    int               data_peak_block[NUM_PAIRS];
+    longint           mismatches;  // slots whose output word differs from the rounding
+    int               lines;
+  } fbank_saturation_t;
+
+  fbank_saturation_t fbank_saturation;
+  saturated_block_t  fbank_data_events[$];
+
+  // Saturated slots of DATA from the given block after DATA entry on
+  function automatic longint data_saturated_after(int settle_blocks, int pair);
+    longint count;
+    count = 0;
+    foreach (fbank_data_events[i]) begin
+      if (fbank_data_events[i].pair == pair && fbank_data_events[i].data_block >= settle_blocks)
+      begin
+        count += fbank_data_events[i].slots;
+      end
+    end
+    return count;
+  endfunction
+
+  function automatic void fbank_saturation_report();
+    $display("filter bank output slots with coefficients per pair, and saturated slots and blocks of pairs 0 to 3:");
+    $display("%11s  %10s  %27s  %27s", "state", "slots", "saturated slots",
+             "saturated blocks");
+    for (int s = 0; s < NUM_STATES; s++) begin
+      seq_state_e state;
+      longint     total;
+      state = seq_state_e'(s);
+      total = 0;
+      for (int p = 0; p < NUM_PAIRS; p++) total += fbank_saturation.slots[s][p];
+      if (total != 0) begin
+        $display("%11s  %10d  %6d %6d %6d %6d  %6d %6d %6d %6d",
+                 state.name(), fbank_saturation.slots[s][0],
+                 fbank_saturation.saturated[s][0], fbank_saturation.saturated[s][1],
+                 fbank_saturation.saturated[s][2], fbank_saturation.saturated[s][3],
+                 fbank_saturation.saturated_blocks[s][0], fbank_saturation.saturated_blocks[s][1],
+                 fbank_saturation.saturated_blocks[s][2], fbank_saturation.saturated_blocks[s][3]);
+      end
+    end
+    if (fbank_saturation.blocks[ST_DATA][0] != 0) begin
+      $display("largest DATA output over the saturation limit: %0.3f %0.3f %0.3f %0.3f (blocks %0d %0d %0d %0d after DATA entry)",
+               fbank_saturation.data_peak[0], fbank_saturation.data_peak[1],
+               fbank_saturation.data_peak[2], fbank_saturation.data_peak[3],
+               fbank_saturation.data_peak_block[0], fbank_saturation.data_peak_block[1],
+               fbank_saturation.data_peak_block[2], fbank_saturation.data_peak_block[3]);
+    end
+    $display("filter bank output words that differ from the rounding of their sums: %0d",
+             fbank_saturation.mismatches);
+  endfunction
+
   function automatic void fail(string msg);
     error_count++;
     if (error_count <= 200) $display("ERROR %0.1f ns: %s", $realtime, msg);

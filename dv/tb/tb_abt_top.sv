@@ -299,6 +299,134 @@ module tb_abt_top;
     end
   end
 
+  // FILTER BANK SATURATION
+  // The output rounding of each pair is taken again from the sum registers and the shift of
+  // abt_fbank_out, and the word that the bank writes is checked against it in the next cycle,
+  // so the count follows the clip that the RTL makes. The first blocks of ECHO and TIMING are
+  // printed, because their shift has no earlier sums to go by.
+  localparam int SaturationTraceBlocks = 6;
+  localparam longint OutLimit = longint'(abt_xform_pkg::OUT_SPEC_LIMIT);
+
+  function automatic longint fbank_doubled(longint sum, int shift);
+    return (sum * 2) >>> shift;
+  endfunction
+
+  function automatic bit fbank_clips(longint doubled);
+    return doubled > 2 * OutLimit || doubled < -2 * OutLimit - 1;
+  endfunction
+
+  function automatic longint fbank_word(longint doubled);
+    if (doubled > 2 * OutLimit) return OutLimit;
+    if (doubled < -2 * OutLimit - 1) return -OutLimit;
+    return (doubled + 1) >>> 1;
+  endfunction
+
+  for (genvar p = 0; p < NUM_PAIRS; p++) begin : g_fbank_saturation
+    logic       start_q = 1'b0;
+    logic       expect_q = 1'b0;
+    longint     expect_re;
+    longint     expect_im;
+    bit         block_open = 1'b0;
+    seq_state_e block_state;
+    seq_state_e previous_state = ST_IDLE;
+    int         block_shift;
+    bit         block_level_valid;
+    real        block_level;
+    int         block_saturated;
+    longint     block_peak;
+    longint     block_cycle;
+    int         state_block = -1;  // blocks of its state before this one
+    int         traced = 0;
+    string      last_line;
+
+    function automatic string block_line();
+      return $sformatf(
+          "filter bank pair %0d, %s block %0d: shift %0d, level %s, peak %0.3f of the limit, %0d saturated slots",
+          p, block_state.name(), state_block, block_shift,
+          block_level_valid ? $sformatf("%0.2f", block_level) : "unset",
+          real'(block_peak) / real'(2 * OutLimit), block_saturated);
+    endfunction
+
+    always @(posedge clk) begin
+      longint doubled_re;
+      longint doubled_im;
+
+      if (expect_q && (longint'($signed(dut.u_fbank.g_out[p].u_out.data_o.re)) != expect_re ||
+                       longint'($signed(dut.u_fbank.g_out[p].u_out.data_o.im)) != expect_im)) begin
+        fbank_saturation.mismatches++;
+      end
+      expect_q <= 1'b0;
+
+      if (dut.u_fbank.g_out[p].u_out.slot_i && dut.u_fbank.g_out[p].u_out.data_ok_q) begin
+        // block end and start
+        if (start_q || !block_open) begin
+          if (block_open) begin
+            string line;
+            line = block_line();
+            fbank_saturation.blocks[block_state][p]++;
+            if (block_saturated != 0) fbank_saturation.saturated_blocks[block_state][p]++;
+            if (block_state == ST_DATA) begin
+              real peak;
+              peak = real'(block_peak) / real'(2 * OutLimit);
+              if (peak > fbank_saturation.data_peak[p]) begin
+                fbank_saturation.data_peak[p] = peak;
+                fbank_saturation.data_peak_block[p] = state_block;
+              end
+              if (block_saturated != 0) begin
+                saturated_block_t saturated;
+                saturated.pair = p;
+                saturated.data_block = state_block;
+                saturated.slots = block_saturated;
+                saturated.cycle = block_cycle;
+                fbank_data_events.push_back(saturated);
+              end
+            end
+            if (traced > 0) begin
+              $display("%0.1f ns: %s", $realtime, line);
+              traced--;
+            end else if (block_saturated != 0 &&
+                         fbank_saturation.lines < SATURATION_LOG_LINES) begin
+              $display("%0.1f ns: %s", $realtime, line);
+              fbank_saturation.lines++;
+            end
+            previous_state = block_state;
+            last_line = line;
+          end
+          block_open = 1'b1;
+          block_state = dut.ctl.state;
+          state_block = (block_state == previous_state) ? state_block + 1 : 0;
+          if (state_block == 0 && block_state inside {ST_ECHO, ST_TIMING}) begin
+            if (last_line.len() != 0) $display("%0.1f ns: %s", $realtime, last_line);
+            traced = SaturationTraceBlocks;
+          end
+          block_level_valid = dut.u_fbank.g_out[p].u_out.level_valid_q;
+          block_level = real'(dut.u_fbank.g_out[p].u_out.level_q) / 128.0;
+          block_saturated = 0;
+          block_peak = 0;
+          block_cycle = clk_count;
+        end
+
+        // this slot
+        block_shift = int'(dut.u_fbank.g_out[p].u_out.shift_q);
+        doubled_re = fbank_doubled(longint'(dut.u_fbank.g_out[p].u_out.sum_re_q), block_shift);
+        doubled_im = fbank_doubled(longint'(dut.u_fbank.g_out[p].u_out.sum_im_q), block_shift);
+        fbank_saturation.slots[block_state][p]++;
+        if (fbank_clips(doubled_re) || fbank_clips(doubled_im)) begin
+          fbank_saturation.saturated[block_state][p]++;
+          block_saturated++;
+        end
+        if (doubled_re > block_peak) block_peak = doubled_re;
+        if (-doubled_re > block_peak) block_peak = -doubled_re;
+        if (doubled_im > block_peak) block_peak = doubled_im;
+        if (-doubled_im > block_peak) block_peak = -doubled_im;
+        expect_q  <= 1'b1;
+        expect_re <= fbank_word(doubled_re);
+        expect_im <= fbank_word(doubled_im);
+      end
+      start_q <= dut.u_fbank.g_out[p].u_out.start_i;
+    end
+  end
+
   // TWO-STATE START
   // An asynchronous clear acts on its level, so a flop behind a synchronized reset that is low
   // holds zero. A two-state random start can still leave such a reset low with its flops at
@@ -366,6 +494,13 @@ module tb_abt_top;
   end
 
   function automatic void finish_test();
+`ifndef ABT_GATE_LEVEL
+    fbank_saturation_report();
+    if (fbank_saturation.mismatches != 0) begin
+      fail($sformatf("%0d filter bank output words differ from the rounding of their sums",
+                     fbank_saturation.mismatches));
+    end
+`endif
     if (error_count == 0) begin
       $display("TEST PASSED");
     end else begin

@@ -39,6 +39,13 @@ package abt_top_tests_pkg;
   localparam real MODEL_SNR_TOLERANCE_DB = 0.5;  // per-pair slicer SNR against the model
   localparam string REQUIREMENT_CHANNEL = "ref100m";  // channel of the model requirement
   localparam real DATA_CANCEL_MARGIN_DB = 1.0;  // DATA cancellation below the end of NEXT
+  // The TX turns from PAM2 to precoded PAM16 in EXCHANGE, at nearly the same power, so the
+  // output level of the filter bank has nothing to settle in DATA, and a link test fails on a
+  // saturated output slot from the first block of DATA on. Only the link tests of this package
+  // take the check. The tone bursts of tx_peak (corner tests) are made to outgrow the level
+  // that the output shift follows, so that test only reports its saturated slots and holds the
+  // cancellation instead. The other corner, partition and review tests report them too.
+  localparam int DATA_SATURATION_SETTLE_BLOCKS = 0;
 
   // Every test runs in a process of its own, which Verilator compiles as a coroutine of its own.
   // In a single coroutine the helpers inlined into every test made one C++ function of over
@@ -1214,6 +1221,13 @@ package abt_top_tests_pkg;
       if (env.frontend.eq_saturated[p] != 0) begin
         fail($sformatf("pair %0d: %0d equalizer input samples saturated in DATA", p,
                        env.frontend.eq_saturated[p]));
+      end
+    end
+    foreach (cancel_next[p]) begin
+      longint saturated;
+      saturated = data_saturated_after(DATA_SATURATION_SETTLE_BLOCKS, p);
+      if (saturated != 0) begin
+        fail($sformatf("pair %0d: %0d filter bank output slots saturated in DATA", p, saturated));
       end
     end
     if (cfg.check_switch && env.sink.training_errors != 0) begin
