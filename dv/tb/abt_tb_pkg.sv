@@ -239,7 +239,7 @@ package abt_tb_pkg;
     foreach (fbank_data_events[i]) begin
       if (fbank_data_events[i].pair == pair && fbank_data_events[i].data_block >= settle_blocks)
       begin
-        count += fbank_data_events[i].slots;
+        count += longint'(fbank_data_events[i].slots);
       end
     end
     return count;
