@@ -31,7 +31,7 @@ top_parts_10m_5g_s1           On the 10 m channel at 5G with ECHO_PARTS 7 the li
 restore_cancellation          The snapshot round trip still costs cancellation. Rows 1 to 3 of every canceller record now carry a shift of their own beyond the record exponent (snapshot store note, Round-trip loss), and on the 10 m channel with ECHO_PARTS 7 the link in the later window after the restore is 1.1 dB above (pair 3, whose window in DATA had a lower bound from the inactive echo) to 0.7 dB below its cancellation in DATA before the request at 5G (top_parts_10m_5g_s1, make test of this tree), against 0.2 to 0.9 dB below with one exponent per record on an earlier tree, and 0.1 to 1.0 dB below at 2.5G (top_parts_10m_2g5_s2, 53.8 to 55.3 dB, make test of this tree), against 0.9 to 2.1 dB below with one exponent per record on an earlier tree. The model study (dv/unit/canceller/snap_round_trip_study.py) puts what the round trip alone leaves on the 10 m channel at 5G at 60.6, 62.4, 60.7 and 56.6 dB under the echo and NEXT of pairs 0 to 3, nearly all of it in the first echo partition. The largest loss left is the power-of-two record exponent: pair 3's first partition peaks just above 1,024, and a full-scale peak would raise that pair to about 61 dB, but the trailer has no spare bit for a finer exponent step. The cancellation rises by up to 0.8 dB from the first 4,096 symbols after the restore to the later window, while the re-convergence gear of 1,024 symbols and then the tracking step adapt.
 echo_parts_10m                The echo of the 10 m channel files does not end with the cable. The slow undershoot of the hybrid leakage fills the whole span, so the echo beyond 7, 6 and 5 partitions lies only 52.6, 47.4 and 44.7 dB under pair 3's echo and NEXT at 5G, and beyond 3 of 4 partitions 44.6 dB at 2.5G (white TX, whole response). ECHO_PARTS 7 is the fewest counts that leaves every pair above 50 dB before adaptation, and at 2.5G it still gives all four partitions, so no reduced 2.5G count can meet the target on this channel.
 inactive_partitions           No port shows the coefficients of an inactive partition. The partition tests see them in the residual echo and NEXT, fitted on each TX pair's codes over 4,096 symbols, whose taps at the inactive lags must equal the plant's. The fit fails an inactive partition that holds more than half of its taps only where the plant's taps there stand above the fit noise, which on the 10 m link at 5G holds for pairs 1 to 3 but not for pair 0 (tail 69.4 dB and noise 69.4 dB under the echo and NEXT in DATA of top_parts_10m_5g_s1, make test of this tree). Treating one active partition as inactive, on a copy of the bench, fails every pair, by 0.5 to 4.1 dB, where the cancellation bound of 2 dB slack does not fail. The model comparison cannot see the count either: the same run replayed with 8 partitions instead of 7 moved the model's SNR by at most 0.02 dB. After a restore that fails as in restore_cancellation the fit noise rises to 36 to 45 dB under the echo and NEXT.
-model_high_snr                The requirement's reference is the double-precision model on the 100 m reference channel, and there every pair of the link tests is within 0.19 dB of it in make test of this tree (top_link_master_5g_s1, top_link_master_2g5_s1 and _s2, the 5G slaves top_link_slave_p100_s1, _m100_s2, _0ppm_s1 and _0ppm_s3, top_link_slave_2g5_p100_s4, top_retrain_trained_100m_5g_s1 and _2g5_s1). On the 10 m links at 47 to 53 dB the block is up to 0.88 dB below the double-precision model (pair 3 of top_precode_phase_5g_c0_s1, and 13 of the 60 pairs of the 15 10 m link tests are more than 0.5 dB below), which is outside the requirement's channel, and these tests hold it within 0.5 dB of the model in the formats of the equalizer and converter notes instead, where it is within 0.30 dB, so the margin of that check is 0.20 dB (make test of this tree, with the FFE tracking DATA at 2^-14). The cause of the gap is found: those formats, mostly the 14-bit FFE taps of the filter, cost 0.17 to 0.44 dB on these links and 0.17 to 0.51 dB all together (dv/model/formats_study.py on top_precode_skew_s1 of an earlier tree, whose FFE tracked at 2^-13), and the rest is the block's own distance from the formats model. On earlier trees the margin of the formats check was 0.08 dB at the FFE tracking step of 2^-13, and at 2^-15 pair 2 of top_precode_phase_5g_c1_s1 was 0.56 dB above the formats model and failed the check (model note, Tracking step of 2^-15), which it passes at 2^-14 (+0.16 dB).
+model_high_snr                The requirement's reference is the double-precision model on the 100 m reference channel, and there every pair of the link tests is within 0.19 dB of it in make test of this tree (top_link_master_5g_s1, top_link_master_2g5_s1 and _s2, the 5G slaves top_link_slave_p100_s1, _m100_s2, _0ppm_s1 and _0ppm_s3, top_link_slave_2g5_p100_s4, top_retrain_trained_100m_5g_s1 and _2g5_s1). On the 10 m links at 47 to 53 dB the block is up to 0.88 dB below the double-precision model (pair 3 of top_precode_phase_5g_c0_s1, and 13 of the 60 pairs of the 15 10 m link tests are more than 0.5 dB below), which is outside the requirement's channel, and these tests hold it within 0.5 dB of the model in the formats of the equalizer and converter notes instead, where it is within 0.33 dB (pair 0 of top_precode_phase_5g_c3_s1), so the margin of that check is 0.17 dB (make test of this tree, with the FFE tracking DATA at 2^-14 and the FFE's pair sums truncated in the formats model, which moved the formats column of these tests by -0.14 to +0.17 dB per pair). The cause of the gap is found: those formats, mostly the 14-bit FFE taps of the filter, cost 0.17 to 0.44 dB on these links and 0.17 to 0.51 dB all together (dv/model/formats_study.py on top_precode_skew_s1 of an earlier tree, whose FFE tracked at 2^-13), and the rest is the block's own distance from the formats model. On earlier trees the margin of the formats check was 0.08 dB at the FFE tracking step of 2^-13, and at 2^-15 pair 2 of top_precode_phase_5g_c1_s1 was 0.56 dB above the formats model and failed the check (model note, Tracking step of 2^-15), which it passes at 2^-14 (+0.16 dB).
 reset_tree_timing             The clk_i reset leaves the synchronizer u_rst_sync of abt_top from one flop and resets every register of the twelve units. The layout of each unit times its release from the unit's rst_ni port with 750 ps outside the unit (recovery and removal at every register), but the net from the synchronizer to the units' ports is timed only by make synth, with ideal clocks and wire loads and recovery alone, because the top is not laid out. Its 2,108.7 ps of recovery slack (build/synth/recovery.rpt) rests on one inverter driving 28,884 set pins, whose buffer tree synthesis leaves to layout, and synthesis times no removal at all. Likewise the path from the transform unit's output registers, through the few gates of first and idx on tx_spec_o, into the update's stage 0 and its constraint launch (u_launch.con_o) is timed in each of the two units against the 30 % port delays and not across them, as every other path between units is. Of the units, only u_regs has been laid out with the constraints of this tree (make pnr-regs).
 snapshot_write_back           Found by reasoning, not tested: a set that software writes back through the window and validates with its mark is restored in the training it is written in, whichever training it was captured in, because the block cannot tell where a set came from (interface specification, Snapshot and fast retrain). A set of an earlier training written back that way would give wrong decisions in DATA until the post-restore check fails after RESTORE.WINDOW blocks. Every other path by which a set could outlive its training ends at the invalidation on entry to LISTEN or AGC.
 jump_margin_100m              The MSE jump check and the capture margin have little room on pair 1 of the 100 m link at 5G. In the 200,000 undisturbed DATA symbols of top_link_master_5g_long_s1 (make test of this tree, with the FFE tracking DATA at 2^-14 and the 18-bit output word), pair 1's highest block MSE was 0x0CE7 against its jump level of 0x1277, 1.56 dB under it, with a long-term MSE of 0x06B7 (-15.8 dB, 1.7 dB under the EQ exit level). All 3,143 block ends were healthy capture boundaries. Pair 1's short-term MSE rose at most 0x0354 over its long-term MSE against the MSE_MARGIN.CAPTURE of 0x0400, and the freeze monitor gives that rise a standard deviation of 159 (0x009F) on pair 1 and 82 to 85 on the other pairs, so the capture margin is about 6.4 deviations on pair 1. On the earlier tree whose FFE tracked at 2^-15 the same run gave 1.47 dB, a highest rise of 0x0200 and a deviation of 149 (0x0095). On the tree before the filter bank's slow level of the block peaks, whose FFE tracked in DATA at 2^-13, the same run came within 1.06 dB of the jump level (0x0F6B against 0x13AB) with one unhealthy block end of 3,143, where pair 1 rose 0x0433 at a deviation of 0x00D5, and make regress came within 0.99 and 1.23 dB on seeds 2 and 3, with two unhealthy block ends on seed 2. make regress of this tree keeps pair 1 1.87 and 1.81 dB under its jump level on seeds 2 and 3 with every block end healthy. Probes of that run (copies of the testbench, not kept) cleared the filter bank and the canceller. About 60 % of the variance of the rise was the short-term MSE's own noise (an exponential 128-symbol average of a Gaussian error squared scatters by sqrt(2/255) of its mean), and the rest the wander of the FFE taps under the gradient noise of the tracking step, with the slow slicer error of the through response's tail beyond the FFE's reach on top (receive equalizer note, Slow slicer error). A decision-directed baseline-wander loop on a copy did not narrow the rise, and copies with the step of 2^-15 gave 1.68 to 1.76 dB under the jump level and no unhealthy block end on seeds 1 to 4. A pair that loses its signal reaches about 0x5AD4 there (top_mse_jump_trained_100m_5g_s1, pair 2, make test of this tree, against 0x56A7 on an earlier tree), 8.5 dB over pair 1's highest healthy block MSE in the long run of this tree. The 6 dB that such an event needs therefore leaves about 2.5 dB to share with the healthy scatter on seed 1 of this tree, against about 1.2 dB on seed 2 of the earlier tree at 2^-13 (0x104E against 0x56A7), whatever the register values, so another draw or a longer run can still freeze it for a hold without an event or move a capture. On the 10 m link the lost pair's block MSE reached 0x58F1, 7.45 dB over the floor (top_mse_jump_trained_10m_5g_s1, pair 2, make test of this tree, against 0x422D and 6.17 dB on an earlier tree), which bounds the floor from above. Only pair 2 of seed 1 was disturbed in the jump tests, and no other seed was run. The other long runs of make test of this tree keep every block end healthy, with the closest pair 12.92 dB under its jump level on the 10 m link at 5G (top_link_master_10m_5g_long_s1, 1,893 of 1,893) and 8.18 dB at 2.5G (top_link_master_2g5_long_s1, 1,892 of 1,892).

@@ -320,7 +320,8 @@ resolution.
 
 The FFE truncates the sum of the products of taps 2i and 2i + 1 to s8.14
 ahead of its adder tree (receive equalizer note, Formats), and the switch
-``sums`` holds that truncation. It lowers ``y`` by 2^-9 on average, which
+``sums`` holds that truncation, which ``dv/model/test_rxeq.py`` checks against
+an integer form of the datapath. It lowers ``y`` by 2^-9 on average, which
 alone would cost about 0.03 dB of slicer SNR at 52 dB. We replayed the dumps of
 ``make test`` of this tree with ``dv/model/formats_study.py --without sums``,
 which adds a run with every switch on but ``sums``. Against that run the
@@ -328,9 +329,13 @@ formats column moves by -0.08 to +0.08 dB per pair on the 10 m channel at 5G
 (``top_precode_skew_s1``, ``top_model_short_5g_s1`` and
 ``top_link_master_short_s2``, 0.00 dB in the mean of the 12 pairs) and by at
 most 0.01 dB on the 100 m channel (``top_link_master_5g_s1`` near 38 dB and
-``top_link_master_2g5_s1`` near 43 dB). The moves go both ways, because the
-changed output also changes the path of the LMS, so the expected loss lies
-within the spread of one replay.
+``top_link_master_2g5_s1`` near 43 dB). Over the link tests of the table in
+Slicer SNR against the block, the formats column of ``make test`` moved
+against the run before the switch by -0.14 to +0.17 dB on the 60 pairs at
+10 m (-0.002 dB in the mean) and by at most 0.02 dB on the 40 pairs at 100 m,
+while the block and double-precision columns stayed the same to the last
+digit. The moves go both ways, because the changed output also changes the
+path of the LMS, so the expected loss lies within the spread of one run.
 
 ``dv/model/formats_study.py`` replays the dump of a link test from the
 capture on with each switch on alone. For ``top_precode_skew_s1`` (10 m, 5G,
@@ -807,8 +812,8 @@ tap of the equalizer package to the model. Each cell gives the block's SNR,
 the double-precision model's, the formats model's and the block's difference
 from the column that the test checks (the double-precision one at 100 m, the
 formats one at 10 m), in dB, from ``make test`` of this tree, with the FFE
-tracking DATA at its reset value of 2^-14 (``GEAR_FFE``) and the 18-bit
-output word of the filter bank. Only the row of ``top_link_master_short_s1``,
+tracking DATA at its reset value of 2^-14 (``GEAR_FFE``), the 18-bit
+output word of the filter bank and the FFE's pair sums in the formats model. Only the row of ``top_link_master_short_s1``,
 which runs from ``dv/regress.list``, is of an earlier tree, whose FFE tracked
 DATA at 2^-15, and it was not run again.
 
@@ -824,52 +829,52 @@ DATA at 2^-15, and it was not run again.
      - 37.99, 38.17, 38.15, -0.18
      - 35.16, 35.25, 35.23, -0.09
      - 38.17, 38.27, 38.27, -0.10
-     - 38.00, 38.18, 38.15, -0.18
+     - 38.00, 38.18, 38.16, -0.18
    * - ``top_link_master_2g5_s1``, 100 m, 2.5G
-     - 43.63, 43.67, 43.62, -0.04
-     - 42.50, 42.57, 42.51, -0.07
+     - 43.63, 43.67, 43.61, -0.04
+     - 42.50, 42.57, 42.52, -0.07
      - 43.73, 43.77, 43.73, -0.04
-     - 43.78, 43.83, 43.76, -0.05
+     - 43.78, 43.83, 43.75, -0.05
    * - ``top_model_short_5g_s1``, 10 m, 5G
-     - 52.24, 52.61, 52.15, +0.09
-     - 47.71, 48.03, 47.82, -0.11
-     - 51.00, 51.65, 51.23, -0.23
+     - 52.24, 52.61, 52.19, +0.05
+     - 47.71, 48.03, 47.81, -0.10
+     - 51.00, 51.65, 51.22, -0.22
      - 51.66, 52.12, 51.75, -0.09
    * - ``top_precode_skew_s1``, 10 m, 5G
-     - 51.70, 52.15, 51.72, -0.02
-     - 47.19, 47.42, 47.23, -0.04
-     - 51.06, 51.49, 51.03, +0.03
+     - 51.70, 52.15, 51.80, -0.10
+     - 47.19, 47.42, 47.24, -0.05
+     - 51.06, 51.49, 50.96, +0.10
      - 52.27, 52.91, 52.45, -0.18
    * - ``top_precode_phase_5g_c0_s1``, 10 m, 5G
-     - 51.14, 51.42, 51.11, +0.03
-     - 47.23, 47.41, 47.34, -0.11
-     - 51.29, 51.25, 51.01, +0.28
-     - 52.11, 52.99, 52.41, -0.30
+     - 51.14, 51.42, 51.05, +0.09
+     - 47.23, 47.41, 47.29, -0.06
+     - 51.29, 51.25, 51.18, +0.11
+     - 52.11, 52.99, 52.42, -0.31
    * - ``top_precode_phase_5g_c1_s1``, 10 m, 5G
-     - 51.23, 51.41, 51.09, +0.14
-     - 47.43, 47.54, 47.42, +0.01
-     - 51.07, 51.30, 50.91, +0.16
-     - 52.52, 53.13, 52.49, +0.03
+     - 51.23, 51.41, 51.20, +0.03
+     - 47.43, 47.54, 47.39, +0.04
+     - 51.07, 51.30, 50.97, +0.10
+     - 52.52, 53.13, 52.58, -0.06
    * - ``top_precode_phase_5g_c2_s1``, 10 m, 5G
-     - 51.53, 52.04, 51.80, -0.27
-     - 47.28, 47.33, 47.22, +0.06
-     - 51.39, 51.52, 51.25, +0.14
-     - 52.29, 52.89, 52.43, -0.14
+     - 51.53, 52.04, 51.81, -0.28
+     - 47.28, 47.33, 47.28, 0.00
+     - 51.39, 51.52, 51.33, +0.06
+     - 52.29, 52.89, 52.34, -0.05
    * - ``top_precode_phase_5g_c3_s1``, 10 m, 5G
-     - 51.47, 51.85, 51.28, +0.19
-     - 47.27, 47.40, 47.27, 0.00
-     - 51.20, 51.44, 51.11, +0.09
-     - 52.68, 53.23, 52.82, -0.14
+     - 51.47, 51.85, 51.14, +0.33
+     - 47.27, 47.40, 47.25, +0.02
+     - 51.20, 51.44, 51.14, +0.06
+     - 52.68, 53.23, 52.92, -0.24
    * - ``top_parts_change_up_5g_s5``, 10 m, 5G, 5 to 7 partitions
-     - 51.85, 52.21, 51.77, +0.08
-     - 47.31, 47.51, 47.31, 0.00
-     - 51.98, 52.54, 52.08, -0.10
-     - 51.89, 52.34, 51.94, -0.05
+     - 51.85, 52.21, 51.79, +0.06
+     - 47.31, 47.51, 47.37, -0.06
+     - 51.98, 52.54, 52.01, -0.03
+     - 51.89, 52.34, 51.86, +0.03
    * - ``top_link_master_short_s2``, 10 m, 5G
-     - 50.37, 50.69, 50.42, -0.05
+     - 50.37, 50.69, 50.46, -0.09
      - 48.07, 48.31, 48.12, -0.05
-     - 51.91, 52.45, 52.04, -0.13
-     - 52.71, 53.24, 52.77, -0.06
+     - 51.91, 52.45, 51.96, -0.05
+     - 52.71, 53.24, 52.75, -0.04
    * - ``top_link_master_short_s1``, 10 m, 5G
      - 52.24, 52.63, 52.30, -0.06
      - 47.56, 47.91, 47.67, -0.11
@@ -877,88 +882,88 @@ DATA at 2^-15, and it was not run again.
      - 52.06, 52.56, 52.23, -0.17
    * - ``top_link_slave_2g5_p100_s4``, 100 m, 2.5G, slave
      - 37.78, 37.78, 37.77, 0.00
-     - 42.37, 42.34, 42.31, +0.03
+     - 42.37, 42.34, 42.30, +0.03
      - 43.72, 43.73, 43.64, -0.01
-     - 43.55, 43.61, 43.54, -0.06
+     - 43.55, 43.61, 43.53, -0.06
    * - ``top_link_master_2g5_s2``, 100 m, 2.5G
-     - 43.59, 43.60, 43.53, -0.01
-     - 42.54, 42.63, 42.57, -0.09
+     - 43.59, 43.60, 43.54, -0.01
+     - 42.54, 42.63, 42.58, -0.09
      - 43.79, 43.85, 43.78, -0.06
-     - 43.61, 43.68, 43.60, -0.07
+     - 43.61, 43.68, 43.61, -0.07
    * - ``top_link_slave_p100_s1``, 100 m, 5G, slave, +100 ppm
-     - 37.63, 37.78, 37.76, -0.15
+     - 37.63, 37.78, 37.75, -0.15
      - 35.20, 35.32, 35.31, -0.12
      - 38.27, 38.44, 38.39, -0.17
      - 37.64, 37.79, 37.76, -0.15
    * - ``top_link_slave_m100_s2``, 100 m, 5G, slave, -100 ppm
-     - 37.29, 37.41, 37.38, -0.12
+     - 37.29, 37.41, 37.39, -0.12
      - 35.13, 35.22, 35.21, -0.09
      - 37.95, 38.07, 38.05, -0.12
      - 37.67, 37.78, 37.76, -0.11
    * - ``top_link_slave_0ppm_s1``, 100 m, 5G, slave, 0 ppm
-     - 37.17, 37.33, 37.32, -0.16
-     - 35.24, 35.28, 35.26, -0.04
-     - 38.07, 38.17, 38.15, -0.10
-     - 37.30, 37.49, 37.46, -0.19
+     - 37.17, 37.33, 37.31, -0.16
+     - 35.24, 35.28, 35.27, -0.04
+     - 38.07, 38.17, 38.16, -0.10
+     - 37.30, 37.49, 37.47, -0.19
    * - ``top_link_slave_0ppm_s3``, 100 m, 5G, slave, 0 ppm
      - 35.29, 35.37, 35.36, -0.08
-     - 34.87, 34.96, 34.95, -0.09
+     - 34.87, 34.96, 34.94, -0.09
      - 37.70, 37.86, 37.83, -0.16
-     - 37.54, 37.70, 37.68, -0.16
+     - 37.54, 37.70, 37.67, -0.16
    * - ``top_parts_10m_5g_s1``, 10 m, 5G, 7 partitions
-     - 51.51, 51.91, 51.54, -0.03
-     - 47.58, 47.79, 47.61, -0.03
-     - 51.20, 51.60, 51.23, -0.03
-     - 51.21, 51.57, 51.25, -0.04
+     - 51.51, 51.91, 51.58, -0.07
+     - 47.58, 47.79, 47.62, -0.04
+     - 51.20, 51.60, 51.28, -0.08
+     - 51.21, 51.57, 51.26, -0.05
    * - ``top_parts_10m_2g5_s2``, 10 m, 2.5G, 4 partitions
-     - 51.39, 51.83, 51.46, -0.07
-     - 51.22, 51.49, 51.22, 0.00
+     - 51.39, 51.83, 51.35, +0.04
+     - 51.22, 51.49, 51.15, +0.07
      - 48.76, 49.01, 48.78, -0.02
-     - 51.90, 52.37, 51.96, -0.06
+     - 51.90, 52.37, 51.94, -0.04
    * - ``top_parts_2g5_below_s4``, 10 m, 2.5G, 2 partitions
-     - 51.86, 52.39, 51.89, -0.03
+     - 51.86, 52.39, 51.92, -0.06
      - 50.37, 50.62, 50.37, 0.00
-     - 48.52, 48.73, 48.58, -0.06
-     - 50.94, 51.39, 50.96, -0.02
+     - 48.52, 48.73, 48.57, -0.05
+     - 50.94, 51.39, 50.94, 0.00
    * - ``top_parts_change_5g_s3``, 10 m, 5G, 7 to 5 partitions
-     - 51.71, 52.05, 51.59, +0.12
-     - 47.87, 48.16, 47.98, -0.11
-     - 51.59, 52.14, 51.65, -0.06
-     - 51.47, 51.86, 51.57, -0.10
+     - 51.71, 52.05, 51.71, 0.00
+     - 47.87, 48.16, 47.93, -0.06
+     - 51.59, 52.14, 51.72, -0.13
+     - 51.47, 51.86, 51.51, -0.04
    * - ``top_parts_change_2g5_s6``, 10 m, 2.5G, 2 to 4 partitions
-     - 51.78, 52.11, 51.84, -0.06
-     - 50.94, 51.24, 50.79, +0.15
-     - 49.30, 49.41, 49.27, +0.03
-     - 51.62, 51.90, 51.64, -0.02
+     - 51.78, 52.11, 51.72, +0.06
+     - 50.94, 51.24, 50.76, +0.18
+     - 49.30, 49.41, 49.22, +0.08
+     - 51.62, 51.90, 51.62, 0.00
    * - ``top_parts_change_cap_5g_s7``, 10 m, 5G, 7 to 8 partitions
-     - 51.30, 51.74, 51.42, -0.12
-     - 48.19, 48.46, 48.24, -0.05
-     - 52.07, 52.42, 52.12, -0.05
-     - 50.91, 51.22, 50.96, -0.05
+     - 51.30, 51.74, 51.36, -0.06
+     - 48.19, 48.46, 48.20, -0.01
+     - 52.07, 52.42, 52.11, -0.04
+     - 50.91, 51.22, 50.94, -0.03
    * - ``top_retrain_trained_10m_5g_s1``, 10 m, 5G, before the request
-     - 51.42, 51.99, 51.59, -0.17
-     - 47.66, 47.85, 47.67, -0.01
-     - 51.92, 52.25, 52.02, -0.10
-     - 51.13, 51.36, 51.16, -0.03
+     - 51.42, 51.99, 51.47, -0.05
+     - 47.66, 47.85, 47.71, -0.05
+     - 51.92, 52.25, 52.04, -0.12
+     - 51.13, 51.36, 51.22, -0.09
    * - ``top_retrain_trained_100m_5g_s1``, 100 m, 5G, before the request
      - 37.92, 38.09, 38.06, -0.17
      - 35.32, 35.45, 35.44, -0.13
-     - 38.17, 38.26, 38.26, -0.09
-     - 38.04, 38.15, 38.12, -0.11
+     - 38.17, 38.26, 38.27, -0.09
+     - 38.04, 38.15, 38.14, -0.11
    * - ``top_retrain_trained_100m_2g5_s1``, 100 m, 2.5G, before the request
-     - 43.42, 43.44, 43.36, -0.02
-     - 42.49, 42.60, 42.51, -0.11
+     - 43.42, 43.44, 43.34, -0.02
+     - 42.49, 42.60, 42.53, -0.11
      - 43.70, 43.72, 43.64, -0.02
      - 43.70, 43.78, 43.68, -0.08
 
 On the 100 m links every pair is within 0.19 dB of the double-precision model,
-which is the requirement, and within 0.16 dB of the formats model, the 5G
-slaves included. The 10 m pairs of this tree are within 0.30 dB of the
-formats model, from 0.30 dB below it (pair 3 of
-``top_precode_phase_5g_c0_s1``) to 0.28 dB above it (pair 2 of the same test),
-and from 0.04 dB above to 0.88 dB below the double-precision model (pair 3 of
-``top_precode_phase_5g_c0_s1``), where 13 of the 60 pairs are more than
-0.5 dB below. The formats account for most of that (see Formats and the known
+which is the requirement, and within 0.17 dB of the formats model, the 5G
+slaves included. The 10 m pairs of this tree are within 0.33 dB of the
+formats model, from 0.31 dB below it (pair 3 of
+``top_precode_phase_5g_c0_s1``) to 0.33 dB above it (pair 0 of
+``top_precode_phase_5g_c3_s1``), and from 0.04 dB above to 0.88 dB below
+the double-precision model (pair 3 of ``top_precode_phase_5g_c0_s1``), where
+13 of the 60 pairs are more than 0.5 dB below. The formats account for most of that (see Formats and the known
 issue model_high_snr), and the 10 m channel is not the requirement's.
 ``top_parts_10m_5g_s1`` fails on its cancellation, not on the comparison.
 
@@ -968,8 +973,10 @@ model, and at 2^-15 pair 2 of ``top_precode_phase_5g_c1_s1`` was 0.56 dB above
 the formats model and failed the check (see Tracking step of 2^-15). Under
 Verilator (the ``make coverage`` build) ``top_model_short_5g_s1`` and the four
 ``top_precode_phase_5g`` tests at 2^-15 gave the simulator's results lines to
-the last digit, and ``top_link_master_5g_s1`` did the same at 2^-13. The
-tests of this table were not run under Verilator at 2^-14 for this report.
+the last digit, and ``top_link_master_5g_s1`` did the same at 2^-13. Of the
+tests of this table only ``top_link_master_2g5_s1`` was run under Verilator
+at 2^-14 with the pair sums (``make coverage COVERAGE_ALL=1``), and it gave
+the simulator's results lines to the last digit.
 
 The figures and paragraphs below this point were measured before the
 least-squares start and the formats, with the equalizer then in use.

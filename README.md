@@ -218,7 +218,7 @@ Failing tests that are accepted for now are listed in
 | combined echo and NEXT cancellation in DATA, 10 m, 5G | none | 51.4 to 52.8 dB per pair, the lower of two windows, no symbol error in 15,351 symbols | `make test` (`top_model_short_5g_s1`) |
 | slicer SNR against the double-precision model, 100 m, 5G | within 0.5 dB | 0.09 to 0.18 dB below it, and 0.07 to 0.16 dB below the formats model (table below) | `make test` (`top_link_master_5g_s1`) |
 | slicer SNR against the double-precision model, 100 m, 2.5G | within 0.5 dB | 0.04 to 0.07 dB below it, and from 0.02 dB below to 0.03 dB above the formats model (table below) | `make test` (`top_link_master_2g5_s1`) |
-| slicer SNR against the model, 10 m, 5G | none, the requirement names the 100 m channel (the test holds the formats model within 0.5 dB) | from 0.05 dB above to 0.22 dB below the formats model, and 0.32 to 0.65 dB below the double-precision model (table below). In the other 10 m link tests up to 0.30 dB from the formats model and up to 0.88 dB below the double-precision model (known issue model_high_snr) | `make test` (`top_model_short_5g_s1` and the other 10 m link tests) |
+| slicer SNR against the model, 10 m, 5G | none, the requirement names the 100 m channel (the test holds the formats model within 0.5 dB) | from 0.05 dB above to 0.22 dB below the formats model, and 0.32 to 0.65 dB below the double-precision model (table below). In the other 10 m link tests up to 0.33 dB from the formats model and up to 0.88 dB below the double-precision model (known issue model_high_snr) | `make test` (`top_model_short_5g_s1` and the other 10 m link tests) |
 | combined echo and NEXT cancellation of a slave in DATA, 100 m, 5G | at least 50 dB | over seeds 1 to 6, 53.1 to 54.4 dB at +100 ppm, 53.0 to 54.3 dB at -100 ppm and 53.1 to 54.4 dB at 0 ppm, the lower of two windows, each with no symbol error in 27,190 to 27,380 symbols, and slicer SNR 0.02 to 0.23 dB below the double-precision model on every pair | `make regress` (`top_link_slave_p100`, `_m100` and `_0ppm`, seeds 1 to 6) |
 | combined echo and NEXT cancellation of a slave in DATA, 100 m, 2.5G, +100 ppm | at least 50 dB | over seeds 1 to 6, 55.4 to 57.2 dB, the lower of two windows, each with no symbol error in 24,665 to 24,909 symbols, and slicer SNR from 0.16 dB below to 0.13 dB above the double-precision model on every pair | `make regress` (`top_link_slave_2g5_p100`, seeds 1 to 6) |
 | fast retrain to DATA at 5G | 1,536 cycles | 1,257 cycles on the 100 m link and 1,259 on the 10 m link, both trained with the register defaults, 1,218 (full restore) and 448 (request after a capture boundary) in the control tests, 1,159 to 1,283 cycles to `pcs_rx_valid_o` over 36 requests at eight block phases and in the last cycle of a block with ECHO_PARTS 1, 3, 5 and 8, all counted from the request at the pin | `make test` (`top_retrain_trained_100m_5g_s1`, `top_retrain_trained_10m_5g_s1`, `top_retrain_capture_before_s1`, `_after_s3`, `top_retrain_sweep_5g_s2`) |
