@@ -974,9 +974,10 @@ the formats model and failed the check (see Tracking step of 2^-15). Under
 Verilator (the ``make coverage`` build) ``top_model_short_5g_s1`` and the four
 ``top_precode_phase_5g`` tests at 2^-15 gave the simulator's results lines to
 the last digit, and ``top_link_master_5g_s1`` did the same at 2^-13. Of the
-tests of this table only ``top_link_master_2g5_s1`` was run under Verilator
-at 2^-14 with the pair sums (``make coverage COVERAGE_ALL=1``), and it gave
-the simulator's results lines to the last digit.
+tests of this table only ``top_link_master_2g5_s1`` and
+``top_link_master_5g_s1`` were run under Verilator at 2^-14 with the pair sums
+(``make coverage COVERAGE_ALL=1``), and they gave the simulator's results
+lines to the last digit.
 
 The figures and paragraphs below this point were measured before the
 least-squares start and the formats, with the equalizer then in use.
