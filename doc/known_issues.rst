@@ -53,7 +53,7 @@ start was connected.
 Test or target                                     Reason
 =================================================  ===========================================================================
 slave_2g5_data_cancellation                        top_link_slave_2g5_p100_s6 failed in make regress on 738a55b with pair 0 at 55.3 dB of cancellation in DATA against 56.3 dB at the end of NEXT, more than the 1 dB drop that the link test allows (the 50 dB target is met). Runs of fine DC offset steps in DATA were found to cause falls of this kind on the 2.5G master's long link, and the converter's fine offset now steps at most once per 1,024 DATA symbols (converter note, Held offset and fine offset). make regress of this tree passes the 2.5G slave on seeds 1 to 6 (55.4 to 57.2 dB in DATA), but seeds 2 and 6 also passed without that rule on the tree before it, so these runs do not show that the offset steps caused the fall on 738a55b, whose FFE step and filter bank word differed. The 1,024-symbol windows of the 2.5G slave still vary by up to about 1 dB within a run, and pair A, whose slicer error drives its canceller's tracking, has the largest error of the four (slave_pair_a_gain), so the drop check has little margin there.
-fbank_output_saturation                            The filter bank takes each block's output shift from the previous block's peak and from a slow level of the block peaks, with an 18-bit output word at a margin of 3.25 bits over the level, into 20-bit cores of the output IFFTs (filter bank note, Sudden peaks). In 8,355,840 pair blocks of model runs in DATA (dv/model/fbank_wide_study.py --rates) no block saturated, which bounds the rate below 3.6e-7 per pair block, 2.2 a second on each pair at 5G, at 95 %, and the largest block peak was 0.29 of full scale. The tone bursts of dv/model/tx_peak_study.py saturated no block phase on the 100 m and 10 m channels at either rate with the coefficients scaled over the level's octave (fbank_wide_study.py --burst-scales), but came to 0.999 of full scale on the 10 m channel at 5G and 0.998 at 2.5G at the worst place, so such a tone on a short cable has almost no headroom. The tone after random levels without quiet blocks was not run at this margin. In the RTL top_tx_peak_100m_5g_s1 passes, and top_tx_peak_100m_2g5_s1 passes with no frozen pair and no symbol error since the converter's fine DC offset steps at most once per 1,024 DATA symbols. Its windows 2,048 symbols after the bursts lie at most 0.8 dB under the window before them (pair 3, 56.0 against 56.8 dB, where 1.0 dB is allowed), where the earlier rule left pair 3 at 55.1 dB after the second burst (make test of both trees). The top-level testbench takes the output rounding of every pair again from the bank's sum registers and shift, checks every output word against it, and prints the output slots and the saturated slots of each state at the end of every top-level test. Its counts and block traces of top_link_master_2g5_s1 and top_link_master_5g_s1 under Verilator (make coverage COVERAGE_ALL=1) equal the simulator's, the two saturated slots of ECHO on pairs 0 and 2 of the 5G run included. In make test of this tree no output slot saturated in DATA in any of the 26 link tests of the top-level test package, of which the two that end at the polarity check do not reach DATA: 202,309 slots a pair in top_link_master_5g_long_s1, 122,305 in top_link_master_10m_5g_long_s1, 122,176 in top_link_master_2g5_long_s1, and 4,224 to 27,292 in each of the others. The largest DATA output of these runs lay at 0.10 to 0.20 of the saturation limit. The tone bursts of top_tx_peak_100m_5g_s1 and top_tx_peak_100m_2g5_s1 saturated no slot either and came to 0.54 and 0.39 of the limit. The model's bound makes no saturated slot the expected outcome of such runs, so the link tests now fail on any saturated output slot in DATA, and the tone-burst tests only report theirs. A copy of the RTL whose shift was lowered by 3 in DATA (dv/mutants/run.py with a one-row table of its own, not kept) failed that check in top_link_master_2g5_s1 with 2, 16, 1 and 15 saturated slots on pairs 0 to 3, and with 125 symbol errors on pair 1 and pair 3's cancellation at 45.2 dB. The first block of ECHO whose sums carry coefficients (the third block of ECHO at 5G, the second at 2.5G) can still saturate, because the blocks before it have zero sums and the level is not set, so its shift is 0. On the 100 m channel at 5G it saturated 1 to 3 slots on one to three pairs in every run, with a peak of up to 1.68 of the limit (pair 0 of top_link_master_5g_s1 and top_link_master_5g_long_s1, which train alike), and in top_link_slave_0ppm_s3 one slot of pair 2 saturated in the block after it, which still had no level. At 2.5G it saturated 1 or 2 slots on two pairs of top_link_slave_2g5_p100_s4 and top_link_master_2g5_s2 (peaks up to 1.53 of the limit), reached 0.99 of the limit on pair 1 of top_link_master_2g5_s1 without saturating, and in top_tx_peak_100m_2g5_s1 one slot of pair 1 saturated in the block after it. On the 10 m channel at 5G no slot of ECHO saturated (at most 0.99 of the limit, pair 1 of top_link_master_short_s2 in the block after). These slots fall in the first blocks of echo training, whose error the next updates take, and what they cost the training was not measured. The first six blocks of TIMING came to at most 0.67 of the limit in these runs.
+fbank_output_saturation                            The filter bank takes each block's output shift from the previous block's peak and from a slow level of the block peaks, with an 18-bit output word at a margin of 3.25 bits over the level, into 20-bit cores of the output IFFTs (filter bank note, Sudden peaks). In 8,355,840 pair blocks of model runs in DATA (dv/model/fbank_wide_study.py --rates) no block saturated, which bounds the rate below 3.6e-7 per pair block, 2.2 a second on each pair at 5G, at 95 %, and the largest block peak was 0.29 of full scale. The tone bursts of dv/model/tx_peak_study.py saturated no block phase on the 100 m and 10 m channels at either rate with the coefficients scaled over the level's octave (fbank_wide_study.py --burst-scales), but came to 0.999 of full scale on the 10 m channel at 5G and 0.998 at 2.5G at the worst place, so such a tone on a short cable has almost no headroom. The tone after random levels without quiet blocks was not run at this margin. In the RTL top_tx_peak_100m_5g_s1 passes, and top_tx_peak_100m_2g5_s1 passes with no frozen pair and no symbol error since the converter's fine DC offset steps at most once per 1,024 DATA symbols. Its windows 2,048 symbols after the bursts lie at most 0.8 dB under the window before them (pair 3, 56.0 against 56.8 dB, where 1.0 dB is allowed), where the earlier rule left pair 3 at 55.1 dB after the second burst (make test of both trees). The top-level testbench takes the output rounding of every pair again from the bank's sum registers and shift, checks every output word against it, and prints the output slots and the saturated slots of each state at the end of every top-level test. Its counts and block traces of top_link_master_2g5_s1 and top_link_master_5g_s1 under Verilator (make coverage COVERAGE_ALL=1) equal the simulator's, the two saturated slots of ECHO on pairs 0 and 2 of the 5G run included. In make test of this tree no output slot saturated in DATA in any of the 26 link tests of the top-level test package, of which the two that end at the polarity check do not reach DATA: 202,309 slots a pair in top_link_master_5g_long_s1, 122,305 in top_link_master_10m_5g_long_s1, 122,176 in top_link_master_2g5_long_s1, and 4,224 to 27,292 in each of the others. The largest DATA output of these runs lay at 0.10 to 0.20 of the saturation limit. Over all 104 top-level tests of the test list only ECHO saturated (82 slots in all), and DATA carried 3,770,047 slots a pair (235,627 pair blocks) with none, which by itself bounds the RTL's rate only below 1.3e-5 per pair block at 95 %, far above the model's bound. The tone bursts of top_tx_peak_100m_5g_s1 and top_tx_peak_100m_2g5_s1 saturated no slot either and came to 0.54 and 0.39 of the limit. The model's bound makes no saturated slot the expected outcome of such runs, so the link tests now fail on any saturated output slot in DATA, and the tone-burst tests only report theirs. A copy of the RTL whose shift was lowered by 3 in DATA (dv/mutants/run.py with a one-row table of its own, not kept) failed that check in top_link_master_2g5_s1 with 2, 16, 1 and 15 saturated slots on pairs 0 to 3, and with 125 symbol errors on pair 1 and pair 3's cancellation at 45.2 dB. The first block of ECHO whose sums carry coefficients (the third block of ECHO at 5G, the second at 2.5G) can still saturate, because the blocks before it have zero sums and the level is not set, so its shift is 0. On the 100 m channel at 5G it saturated 1 to 3 slots on one to three pairs in every run, with a peak of up to 1.68 of the limit (pair 0 of top_link_master_5g_s1 and top_link_master_5g_long_s1, which train alike), and in top_link_slave_0ppm_s3 one slot of pair 2 saturated in the block after it, which still had no level. At 2.5G it saturated 1 or 2 slots on two pairs of top_link_slave_2g5_p100_s4 and top_link_master_2g5_s2 (peaks up to 1.53 of the limit), reached 0.99 of the limit on pair 1 of top_link_master_2g5_s1 without saturating, and in top_tx_peak_100m_2g5_s1 one slot of pair 1 saturated in the block after it. On the 10 m channel at 5G no slot of ECHO saturated (at most 0.99 of the limit, pair 1 of top_link_master_short_s2 in the block after). These slots fall in the first blocks of echo training, whose error the next updates take, and what they cost the training was not measured. The first six blocks of TIMING came to at most 0.67 of the limit in these runs.
 swap_training_draws                                Passes since the AGC gain restarts at 1.0 where training starts (converter note, AGC). Before, a fallback trained the new cable from the gains held on the 10 m cable (310, 482, 343 and 310 against 512), and pair 2's FFE trained in TIMING into a wrong solution, so EQ reached its 4,096-block limit with pair 2 at -11.1/-9.9 dB. A probe of the state at the start of every state (not kept) then found the new training as a first training starts: gains of 512, DC estimates of -3 LSB at TIMING entry, unit-impulse FFEs and zero DFEs at AGC entry, and the cancellation at the end of NEXT of a first training on that cable (44.8 to 45.0 dB on seed 6 and 44.6 to 45.1 dB for a first training on seed 5, by the probe's own measure over about 1,000 symbols). Full training after the swap is not yet robust over seeds. Run by hand at 5G, seeds 1, 2, 5 and 6 pass with no symbol error in the first 8,192 DATA symbols on the new cable (slicer MSE -15.4 to -18.7 dB). Seed 3 made 4 symbol errors on pair 3 there at -18.1 dB slicer MSE (not traced). On seed 4 pair 1 left TIMING with its decisions wrong (short-term MSE -0.3 dB), the polarity check turned it about 2,300 blocks into EQ, and it ended EQ at -12.1/-11.9 dB at the limit, so the link fell back again. A first training of the 100 m cable in the same bench (the test with +channel=ref100m, seeds 2 to 6, with a temporary report of the first 8,192 DATA symbols) made no error on those seeds (slicer MSE -15.3 to -18.7 dB), but its noise draw differs from the draw of the training after the swap, and we found no state that still differs. With the gain carried over, seeds 2 and 4 had passed and seed 3 had made 4 errors (recorded here before, not run again), so these outcomes turn on the draw of TIMING, where the equalizer trains from the unit impulse. At 2.5G top_cable_swap_trained_100m_2g5_s1 swaps the other way (100 m to 10 m) and passes (slicer MSE -29.4 to -31.3 dB on the new cable), and the swap from 10 m to 100 m at 2.5G, run by hand on seed 1, passes as well (-22.9 to -24.2 dB). The test now checks that every pair's gain reads 1.0 in LISTEN after the fallback, which a copy of the converter without the restart failed with gains of 0x136, 0x1E2, 0x157 and 0x136 (seed 1, without +defaults). On the merged tree (738a55b) make regress passed seeds 1 to 6 of this swap, seeds 3 and 4 included, where 1ab80ab had failed seed 3 there. Which change of the merged tree turned those draws was not traced, so the outcome may still turn on the draw.
 data_pair_failure                                  Found and fixed in the sequencer: the gear schedule restarted on entry to EXCHANGE, so an FFE trained by LMS ran its first gear of 2^-11 again up to the precode switch with the DFE frozen by the export, and on the 100 m channel at 2.5G the excursions of that gear carried a converged pair into DATA with wrong decisions. The FFE and DFE now run at their tracking shift in EXCHANGE (sequencer note, Gear schedules). On the RTL of ac3735f, where the failure was seen, top_link_master_2g5 on seed 2 left EQ with pair 1 at 0.15 to 0.19 levels rms of slicer error, which rose to 2.4 within 176 symbols of EXCHANGE. The pair met the switch with wrong decisions, froze on its MSE jump on entry to DATA and never thawed (freeze_lockup), made 8,448 errors in 16,448 DATA symbols, and the freeze limit ended DATA. A replay of that EXCHANGE in the model, from the block's FFE and DFE taps at its entry on the recorded equalizer input, rose to 2.3 levels rms at 2^-11 and stayed under 0.32 at the tracking step of 2^-13. The other suspects were cleared on the same run: on pairs 0, 2 and 3 the FFE output less the partner's sent precoder output through 1 + B(z) with the exported taps stayed at 0.09 to 0.27 levels rms from the switch on, against 0.15 to 0.21 at the end of EQ, so the partner precoded with exactly the exported taps from the named symbol, the receiver modulo and slicer were right, and the AGC gain (held), the DC estimate and the timing loop (off in a master) did not move the equalizer output at DATA entry. With the fix that run made 0, 1, 0 and 0 symbol errors in 22,203 DATA symbols per pair at 35.3, 34.9, 34.2 and 36.5 dB and stayed in DATA, and top_retrain_capture_trained_at_100m_2g5_s2 read pair 0 at 0x0560 50 blocks into DATA instead of 0x5F6A (its restore then failed on that older RTL with 2,780 and 145 errors on pairs 0 and 1 after the restore window, which this tree does not show, not traced), and top_precode_phase_2g5_c3_s1 passed there with no wrong decision at the switch or in DATA, pair 1 at 34.9 dB instead of 1,496 errors at 23.8 dB. Since the equalizer start a pair whose last start has loaded already tracks in EQ and EXCHANGE, so on this tree the three tests named here pass with and without the fix, and the change acts on links trained with MODE.LMS_ONLY. A probe of top_link_master_2g5 on seed 2 on this tree with MODE.LMS_ONLY (+lms_only=1, not in the list) made no symbol error with or without the fix, within 0.1 dB of the model on every pair, but pair 0's cancellation in the first DATA window fell to 53.7 dB without the fix and 54.7 dB with it, against 56.2 dB at the end of NEXT, which the link test fails on (not traced). The link tests now fail a pair with more than 128 wrong decisions in any 512 consecutive DATA symbols, and the trained-link tests with the register defaults one with more than a quarter of its symbols wrong in any 50-block window while they settle, which on the RTL of ac3735f failed top_retrain_capture_trained_at_100m_2g5_s2 on pair 0 (1,347 of 3,323 wrong 50 blocks into DATA) and top_precode_phase_2g5_c3_s1 on pair 1 (217 of 512 wrong), beside the 25 wrong decisions at its switch. Figures of make test of this tree (pairs 0 to 3): top_link_master_2g5_s2 cancellation in DATA 56.6, 56.3, 56.6 and 55.6 dB, slicer SNR 43.59, 42.54, 43.79 and 43.61 dB against 43.60, 42.63, 43.85 and 43.68 dB in the model, no symbol error in 24,696 per pair. top_precode_phase_2g5_c3_s1 cancellation in DATA 55.8, 56.0, 56.4 and 56.2 dB, slicer SNR 43.85, 42.49, 44.17 and 43.84 dB, no error in 4,255 per pair nor within 64 strobes of the switch. top_retrain_capture_trained_at_100m_2g5_s2 MSE 0x00F3, 0x0131, 0x00FE and 0x00C0 400 blocks into DATA, no symbol error in 8,192 symbols after the restore window, slicer MSE -24.2, -23.2, -24.4 and -24.6 dB there (this test measures neither cancellation nor the model). On an earlier tree, whose FFE tracked DATA at 2^-13, the first and last of these gave the simulator's figures under Verilator (make coverage), and top_precode_phase_2g5_c3_s1, which takes no model column, run by hand with +model=1, which adds the capture at DATA entry, gave 43.33, 41.61, 43.52 and 43.51 dB against 43.30, 41.76, 43.58 and 43.64 dB in the model, with no error.
 data_mse_swing                                     With no disturbance, the short-term MSE of a 10 m link at 5G in DATA once moved between 0x021B and 0x0C7D on pair 0 and between 0x0691 and 0x2D75 on pair 1 in consecutive reads 50 blocks apart, and the jump check of that tree froze some pair in 7 of 8 such reads. On the tree of the block MSE jump check it is not seen: over 120,000 undisturbed DATA symbols of top_link_master_10m_5g_long_s1 the short-term MSE stayed under 0x00C8 and the block MSE under 0x0116 (long-term 0x0022 to 0x006B), and the reads of top_mse_jump_trained_10m_5g_s1 lay between 0x001E and 0x0073, both on an earlier tree whose FFE tracked DATA at 2^-13. In make test of this tree the long run's highest block MSE is 0x00D1 (pair 1), its long-term MSE at the end 0x0025 to 0x005B, and no pair froze (its log gives no short-term MSE), and the eight short-term reads of top_mse_jump_trained_10m_5g_s1 before its jump lie between 0x001F and 0x006F. The cause of the earlier swing was not traced, so the line stays until a run shows what removed it. The slow slicer error that it followed has shrunk since the least-squares start of the equalizer (the 128-symbol mean carries 2.3 to 19 % of the error power on the 10 m link at 5G, against 43 to 75 % before; receive equalizer note, Slow slicer error), which is the likeliest cause, but no run of the old tree was repeated to show it.

@@ -347,83 +347,93 @@ module tb_abt_top;
           real'(block_peak) / real'(2 * OutLimit), block_saturated);
     endfunction
 
+    function automatic void close_block();
+      string line;
+      line = block_line();
+      fbank_saturation.blocks[block_state][p]++;
+      if (block_saturated != 0) fbank_saturation.saturated_blocks[block_state][p]++;
+      if (block_state == ST_DATA) begin
+        real peak;
+        peak = real'(block_peak) / real'(2 * OutLimit);
+        if (peak > fbank_saturation.data_peak[p]) begin
+          fbank_saturation.data_peak[p] = peak;
+          fbank_saturation.data_peak_block[p] = state_block;
+        end
+        if (block_saturated != 0) begin
+          saturated_block_t saturated;
+          saturated.pair = p;
+          saturated.data_block = state_block;
+          saturated.slots = block_saturated;
+          saturated.cycle = block_cycle;
+          fbank_data_events.push_back(saturated);
+        end
+      end
+      if (traced > 0) begin
+        $display("%0.1f ns: %s", $realtime, line);
+        traced--;
+      end else if (block_saturated != 0 && fbank_saturation.lines < SATURATION_LOG_LINES) begin
+        $display("%0.1f ns: %s", $realtime, line);
+        fbank_saturation.lines++;
+      end
+      previous_state = block_state;
+      last_line = line;
+      block_open = 1'b0;
+    endfunction
+
+    // A reset clears the output word at once, so the slot before it is not compared, and the
+    // block that it cuts ends there.
     always @(posedge clk) begin
       longint doubled_re;
       longint doubled_im;
 
-      if (expect_q && (longint'($signed(dut.u_fbank.g_out[p].u_out.data_o.re)) != expect_re ||
-                       longint'($signed(dut.u_fbank.g_out[p].u_out.data_o.im)) != expect_im)) begin
-        fbank_saturation.mismatches++;
-      end
-      expect_q <= 1'b0;
-
-      if (dut.u_fbank.g_out[p].u_out.slot_i && dut.u_fbank.g_out[p].u_out.data_ok_q) begin
-        // block end and start
-        if (start_q || !block_open) begin
-          if (block_open) begin
-            string line;
-            line = block_line();
-            fbank_saturation.blocks[block_state][p]++;
-            if (block_saturated != 0) fbank_saturation.saturated_blocks[block_state][p]++;
-            if (block_state == ST_DATA) begin
-              real peak;
-              peak = real'(block_peak) / real'(2 * OutLimit);
-              if (peak > fbank_saturation.data_peak[p]) begin
-                fbank_saturation.data_peak[p] = peak;
-                fbank_saturation.data_peak_block[p] = state_block;
-              end
-              if (block_saturated != 0) begin
-                saturated_block_t saturated;
-                saturated.pair = p;
-                saturated.data_block = state_block;
-                saturated.slots = block_saturated;
-                saturated.cycle = block_cycle;
-                fbank_data_events.push_back(saturated);
-              end
-            end
-            if (traced > 0) begin
-              $display("%0.1f ns: %s", $realtime, line);
-              traced--;
-            end else if (block_saturated != 0 &&
-                         fbank_saturation.lines < SATURATION_LOG_LINES) begin
-              $display("%0.1f ns: %s", $realtime, line);
-              fbank_saturation.lines++;
-            end
-            previous_state = block_state;
-            last_line = line;
-          end
-          block_open = 1'b1;
-          block_state = dut.ctl.state;
-          state_block = (block_state == previous_state) ? state_block + 1 : 0;
-          if (state_block == 0 && block_state inside {ST_ECHO, ST_TIMING}) begin
-            if (last_line.len() != 0) $display("%0.1f ns: %s", $realtime, last_line);
-            traced = SaturationTraceBlocks;
-          end
-          block_level_valid = dut.u_fbank.g_out[p].u_out.level_valid_q;
-          block_level = real'(dut.u_fbank.g_out[p].u_out.level_q) / 128.0;
-          block_saturated = 0;
-          block_peak = 0;
-          block_cycle = clk_count;
+      if (dut.u_fbank.rst_ni !== 1'b1) begin
+        if (block_open) close_block();
+        expect_q <= 1'b0;
+        start_q  <= 1'b0;
+      end else begin
+        if (expect_q && (longint'($signed(dut.u_fbank.g_out[p].u_out.data_o.re)) != expect_re ||
+                         longint'($signed(dut.u_fbank.g_out[p].u_out.data_o.im)) != expect_im)) begin
+          fbank_saturation.mismatches++;
         end
+        expect_q <= 1'b0;
 
-        // this slot
-        block_shift = int'(dut.u_fbank.g_out[p].u_out.shift_q);
-        doubled_re = fbank_doubled(longint'(dut.u_fbank.g_out[p].u_out.sum_re_q), block_shift);
-        doubled_im = fbank_doubled(longint'(dut.u_fbank.g_out[p].u_out.sum_im_q), block_shift);
-        fbank_saturation.slots[block_state][p]++;
-        if (fbank_clips(doubled_re) || fbank_clips(doubled_im)) begin
-          fbank_saturation.saturated[block_state][p]++;
-          block_saturated++;
+        if (dut.u_fbank.g_out[p].u_out.slot_i && dut.u_fbank.g_out[p].u_out.data_ok_q) begin
+          // block end and start
+          if (start_q || !block_open) begin
+            if (block_open) close_block();
+            block_open = 1'b1;
+            block_state = dut.ctl.state;
+            state_block = (block_state == previous_state) ? state_block + 1 : 0;
+            if (state_block == 0 && block_state inside {ST_ECHO, ST_TIMING}) begin
+              if (last_line.len() != 0) $display("%0.1f ns: %s", $realtime, last_line);
+              traced = SaturationTraceBlocks;
+            end
+            block_level_valid = dut.u_fbank.g_out[p].u_out.level_valid_q;
+            block_level = real'(dut.u_fbank.g_out[p].u_out.level_q) / 128.0;
+            block_saturated = 0;
+            block_peak = 0;
+            block_cycle = clk_count;
+          end
+
+          // this slot
+          block_shift = int'(dut.u_fbank.g_out[p].u_out.shift_q);
+          doubled_re = fbank_doubled(longint'(dut.u_fbank.g_out[p].u_out.sum_re_q), block_shift);
+          doubled_im = fbank_doubled(longint'(dut.u_fbank.g_out[p].u_out.sum_im_q), block_shift);
+          fbank_saturation.slots[block_state][p]++;
+          if (fbank_clips(doubled_re) || fbank_clips(doubled_im)) begin
+            fbank_saturation.saturated[block_state][p]++;
+            block_saturated++;
+          end
+          if (doubled_re > block_peak) block_peak = doubled_re;
+          if (-doubled_re > block_peak) block_peak = -doubled_re;
+          if (doubled_im > block_peak) block_peak = doubled_im;
+          if (-doubled_im > block_peak) block_peak = -doubled_im;
+          expect_q  <= 1'b1;
+          expect_re <= fbank_word(doubled_re);
+          expect_im <= fbank_word(doubled_im);
         end
-        if (doubled_re > block_peak) block_peak = doubled_re;
-        if (-doubled_re > block_peak) block_peak = -doubled_re;
-        if (doubled_im > block_peak) block_peak = doubled_im;
-        if (-doubled_im > block_peak) block_peak = -doubled_im;
-        expect_q  <= 1'b1;
-        expect_re <= fbank_word(doubled_re);
-        expect_im <= fbank_word(doubled_im);
+        start_q <= dut.u_fbank.g_out[p].u_out.start_i;
       end
-      start_q <= dut.u_fbank.g_out[p].u_out.start_i;
     end
   end
 
