@@ -31,13 +31,14 @@ top_parts_10m_5g_s1           On the 10 m channel at 5G with ECHO_PARTS 7 the li
 restore_cancellation          The snapshot round trip still costs cancellation. Rows 1 to 3 of every canceller record now carry a shift of their own beyond the record exponent (snapshot store note, Round-trip loss), and on the 10 m channel with ECHO_PARTS 7 the link in the later window after the restore is 1.1 dB above (pair 3, whose window in DATA had a lower bound from the inactive echo) to 0.7 dB below its cancellation in DATA before the request at 5G (top_parts_10m_5g_s1, make test of this tree), against 0.2 to 0.9 dB below with one exponent per record on an earlier tree, and 0.1 to 1.0 dB below at 2.5G (top_parts_10m_2g5_s2, 53.8 to 55.3 dB, make test of this tree), against 0.9 to 2.1 dB below with one exponent per record on an earlier tree. The model study (dv/unit/canceller/snap_round_trip_study.py) puts what the round trip alone leaves on the 10 m channel at 5G at 60.6, 62.4, 60.7 and 56.6 dB under the echo and NEXT of pairs 0 to 3, nearly all of it in the first echo partition. The largest loss left is the power-of-two record exponent: pair 3's first partition peaks just above 1,024, and a full-scale peak would raise that pair to about 61 dB, but the trailer has no spare bit for a finer exponent step. The cancellation rises by up to 0.8 dB from the first 4,096 symbols after the restore to the later window, while the re-convergence gear of 1,024 symbols and then the tracking step adapt.
 echo_parts_10m                The echo of the 10 m channel files does not end with the cable. The slow undershoot of the hybrid leakage fills the whole span, so the echo beyond 7, 6 and 5 partitions lies only 52.6, 47.4 and 44.7 dB under pair 3's echo and NEXT at 5G, and beyond 3 of 4 partitions 44.6 dB at 2.5G (white TX, whole response). ECHO_PARTS 7 is the fewest counts that leaves every pair above 50 dB before adaptation, and at 2.5G it still gives all four partitions, so no reduced 2.5G count can meet the target on this channel.
 inactive_partitions           No port shows the coefficients of an inactive partition. The partition tests see them in the residual echo and NEXT, fitted on each TX pair's codes over 4,096 symbols, whose taps at the inactive lags must equal the plant's. The fit fails an inactive partition that holds more than half of its taps only where the plant's taps there stand above the fit noise, which on the 10 m link at 5G holds for pairs 1 to 3 but not for pair 0 (tail 69.4 dB and noise 69.4 dB under the echo and NEXT in DATA of top_parts_10m_5g_s1, make test of this tree). Treating one active partition as inactive, on a copy of the bench, fails every pair, by 0.5 to 4.1 dB, where the cancellation bound of 2 dB slack does not fail. The model comparison cannot see the count either: the same run replayed with 8 partitions instead of 7 moved the model's SNR by at most 0.02 dB. After a restore that fails as in restore_cancellation the fit noise rises to 36 to 45 dB under the echo and NEXT.
-model_high_snr                The requirement's reference is the double-precision model on the 100 m reference channel, and there every pair of the link tests is within 0.19 dB of it in make test of this tree (top_link_master_5g_s1, top_link_master_2g5_s1 and _s2, the 5G slaves top_link_slave_p100_s1, _m100_s2, _0ppm_s1 and _0ppm_s3, top_link_slave_2g5_p100_s4, top_retrain_trained_100m_5g_s1 and _2g5_s1). On the 10 m links at 47 to 53 dB the block is up to 0.88 dB below the double-precision model (pair 3 of top_precode_phase_5g_c0_s1, and 13 of the 60 pairs of the 15 10 m link tests are more than 0.5 dB below), which is outside the requirement's channel, and these tests hold it within 0.5 dB of the model in the formats of the equalizer and converter notes instead, where it is within 0.30 dB, so the margin of that check is 0.20 dB (make test of this tree, with the FFE tracking DATA at 2^-14). The cause of the gap is found: those formats, mostly the 14-bit FFE taps of the filter, cost 0.17 to 0.44 dB on these links and 0.17 to 0.51 dB all together (dv/model/formats_study.py on top_precode_skew_s1 of an earlier tree, whose FFE tracked at 2^-13), and the rest is the block's own distance from the formats model. On earlier trees the margin of the formats check was 0.08 dB at the FFE tracking step of 2^-13, and at 2^-15 pair 2 of top_precode_phase_5g_c1_s1 was 0.56 dB above the formats model and failed the check (model note, Tracking step of 2^-15), which it passes at 2^-14 (+0.16 dB).
+model_high_snr                The requirement's reference is the double-precision model on the 100 m reference channel, and there every pair of the link tests is within 0.19 dB of it in make test of this tree (top_link_master_5g_s1, top_link_master_2g5_s1 and _s2, the 5G slaves top_link_slave_p100_s1, _m100_s2, _0ppm_s1 and _0ppm_s3, top_link_slave_2g5_p100_s4, top_retrain_trained_100m_5g_s1 and _2g5_s1). On the 10 m links at 47 to 53 dB the block is up to 0.88 dB below the double-precision model (pair 3 of top_precode_phase_5g_c0_s1, and 13 of the 60 pairs of the 15 10 m link tests are more than 0.5 dB below), which is outside the requirement's channel, and these tests hold it within 0.5 dB of the model in the formats of the equalizer and converter notes instead, where it is within 0.33 dB (pair 0 of top_precode_phase_5g_c3_s1), so the margin of that check is 0.17 dB (make test of this tree, with the FFE tracking DATA at 2^-14 and the FFE's pair sums truncated in the formats model, which moved the formats column of these tests by -0.14 to +0.17 dB per pair). The cause of the gap is found: those formats, mostly the 14-bit FFE taps of the filter, cost 0.17 to 0.44 dB on these links and 0.17 to 0.51 dB all together (dv/model/formats_study.py on top_precode_skew_s1 of an earlier tree, whose FFE tracked at 2^-13), and the rest is the block's own distance from the formats model. On earlier trees the margin of the formats check was 0.08 dB at the FFE tracking step of 2^-13, and at 2^-15 pair 2 of top_precode_phase_5g_c1_s1 was 0.56 dB above the formats model and failed the check (model note, Tracking step of 2^-15), which it passes at 2^-14 (+0.16 dB).
 reset_tree_timing             The clk_i reset leaves the synchronizer u_rst_sync of abt_top from one flop and resets every register of the twelve units. The layout of each unit times its release from the unit's rst_ni port with 750 ps outside the unit (recovery and removal at every register), but the net from the synchronizer to the units' ports is timed only by make synth, with ideal clocks and wire loads and recovery alone, because the top is not laid out. Its 2,108.7 ps of recovery slack (build/synth/recovery.rpt) rests on one inverter driving 28,884 set pins, whose buffer tree synthesis leaves to layout, and synthesis times no removal at all. Likewise the path from the transform unit's output registers, through the few gates of first and idx on tx_spec_o, into the update's stage 0 and its constraint launch (u_launch.con_o) is timed in each of the two units against the 30 % port delays and not across them, as every other path between units is. Of the units, only u_regs has been laid out with the constraints of this tree (make pnr-regs).
 snapshot_write_back           Found by reasoning, not tested: a set that software writes back through the window and validates with its mark is restored in the training it is written in, whichever training it was captured in, because the block cannot tell where a set came from (interface specification, Snapshot and fast retrain). A set of an earlier training written back that way would give wrong decisions in DATA until the post-restore check fails after RESTORE.WINDOW blocks. Every other path by which a set could outlive its training ends at the invalidation on entry to LISTEN or AGC.
 jump_margin_100m              The MSE jump check and the capture margin have little room on pair 1 of the 100 m link at 5G. In the 200,000 undisturbed DATA symbols of top_link_master_5g_long_s1 (make test of this tree, with the FFE tracking DATA at 2^-14 and the 18-bit output word), pair 1's highest block MSE was 0x0CE7 against its jump level of 0x1277, 1.56 dB under it, with a long-term MSE of 0x06B7 (-15.8 dB, 1.7 dB under the EQ exit level). All 3,143 block ends were healthy capture boundaries. Pair 1's short-term MSE rose at most 0x0354 over its long-term MSE against the MSE_MARGIN.CAPTURE of 0x0400, and the freeze monitor gives that rise a standard deviation of 159 (0x009F) on pair 1 and 82 to 85 on the other pairs, so the capture margin is about 6.4 deviations on pair 1. On the earlier tree whose FFE tracked at 2^-15 the same run gave 1.47 dB, a highest rise of 0x0200 and a deviation of 149 (0x0095). On the tree before the filter bank's slow level of the block peaks, whose FFE tracked in DATA at 2^-13, the same run came within 1.06 dB of the jump level (0x0F6B against 0x13AB) with one unhealthy block end of 3,143, where pair 1 rose 0x0433 at a deviation of 0x00D5, and make regress came within 0.99 and 1.23 dB on seeds 2 and 3, with two unhealthy block ends on seed 2. make regress of this tree keeps pair 1 1.87 and 1.81 dB under its jump level on seeds 2 and 3 with every block end healthy. Probes of that run (copies of the testbench, not kept) cleared the filter bank and the canceller. About 60 % of the variance of the rise was the short-term MSE's own noise (an exponential 128-symbol average of a Gaussian error squared scatters by sqrt(2/255) of its mean), and the rest the wander of the FFE taps under the gradient noise of the tracking step, with the slow slicer error of the through response's tail beyond the FFE's reach on top (receive equalizer note, Slow slicer error). A decision-directed baseline-wander loop on a copy did not narrow the rise, and copies with the step of 2^-15 gave 1.68 to 1.76 dB under the jump level and no unhealthy block end on seeds 1 to 4. A pair that loses its signal reaches about 0x5AD4 there (top_mse_jump_trained_100m_5g_s1, pair 2, make test of this tree, against 0x56A7 on an earlier tree), 8.5 dB over pair 1's highest healthy block MSE in the long run of this tree. The 6 dB that such an event needs therefore leaves about 2.5 dB to share with the healthy scatter on seed 1 of this tree, against about 1.2 dB on seed 2 of the earlier tree at 2^-13 (0x104E against 0x56A7), whatever the register values, so another draw or a longer run can still freeze it for a hold without an event or move a capture. On the 10 m link the lost pair's block MSE reached 0x58F1, 7.45 dB over the floor (top_mse_jump_trained_10m_5g_s1, pair 2, make test of this tree, against 0x422D and 6.17 dB on an earlier tree), which bounds the floor from above. Only pair 2 of seed 1 was disturbed in the jump tests, and no other seed was run. The other long runs of make test of this tree keep every block end healthy, with the closest pair 12.92 dB under its jump level on the 10 m link at 5G (top_link_master_10m_5g_long_s1, 1,893 of 1,893) and 8.18 dB at 2.5G (top_link_master_2g5_long_s1, 1,892 of 1,892).
 restart_replay                Found by a probe, not seen to fail: the canceller sum reads the blocks written before a pipeline restart back at the new rate without their estimates (canceller sum note, Pipeline restart), four 2.5G blocks after a change to 5G and two 5G blocks after a change to 2.5G, and the same number of blocks at an unchanged rate. A slave adapts its AGC gain, FFE, DFE and timing loop in LISTEN, so after a fallback its LISTEN training starts on 256 symbols at 5G (128 at 2.5G) taken before the fallback, with its own transmitter on and its echo uncancelled, and after a rate change taken at the other rate. Clipped samples among them are covered by the clip hold, which now restarts at a rate change (sequencer note, Freeze). In top_freeze_rate_up_s1, a master on the 10 m channel, the four replayed blocks of r had a mean square of 107,000 to 111,000 LSB^2 against 94,000 to 102,000 in the three whole blocks after them, and in top_freeze_rate_down_s2 the two replayed blocks 99,000 and 110,000 against 94,000 to 115,000, so on that channel the level of r hardly changes at the restart. No slave was run through a fallback or a rate change to see whether this moves its LISTEN training. Clearing the alignment buffer's slot flags on the restart would drop those blocks without a flop, but it changes r after every restart, and it was not tried.
 untrained_restart_margin      Found by reasoning, not seen to fail: a slave keeps a pair's LISTEN taps over its entry to AGC only while its short-term MSE is under 0xC000 (-1.25 dB), and over the 24 slave draws of make regress pairs 1 to 3 read -1.6 dB at the highest where they had trained and -0.9 dB at the lowest where they were restarted, so the level has about 0.35 dB on either side, and a pair still training can fall on either side of it on the 128-symbol average and lose its LISTEN training to a restart. Pair A is kept whatever its MSE (-0.7 dB in top_link_slave_p100_s5), so an untrained pair A is left to TIMING and to the restart in EQ. The restart in EQ acts after four window ends at or above 0xC000 and gives the pair 32,768 symbols before the next, so a pair that is restarted late in EQ may not finish its start before the limit, and a slow pair that sits above -1.25 dB for four windows is restarted though it would have trained (pair 1 of top_link_slave_p100_s4 read -1.2 dB at EQ block 256 and followed the partner by block 512). No master draw was probed for pairs above -1.25 dB in EQ (receive equalizer note, Pairs that do not follow the partner).
 input_logic                   Found by reading the RTL, not by a test: a few inputs pass gates before their first register, against the interface specification's rule that every input is registered on entry. adc_data_i feeds each pair's rail compare (rail_q) beside its own register, psel_i and pwrite_i feed the APB handshake's next state and the launch of the request registers, pstrb_i passes a mux on pwrite_i, and pcs_tx_level_i is turned into a level (one inverted bit) on its way into the precoder's level register. Each path ends in a register in the cycle the input arrives and is timed against the port delays, as every input path is. They were left as they are.
+model_rxeq_lock               test_an_untrained_pair_is_restarted_after_four_windows fails since the formats model truncates the FFE's pair sums as the RTL does (reference model note, Formats). The noise-only pair is still restarted by the MSE rule after 4 and 8 windows, as the test expects, and its short-term MSE lies at 0.90 to 0.95 at every window end, so the correlation rule cannot act on it. The test also asserts that every window mean of that pair lies at or above the correlation level of 4.5 levels, to show that only the MSE finds the pair. With the truncation the means of windows 3, 4 and 8 of its one noise draw are 4.125, 4.312 and 3.812 levels, where the lowest was 4.5 without it, exactly on the level (make test, and the test's draw replayed by hand with a record of the means). The premise rests on that draw, which has no margin, and the test was left as it is.
 ============================  ==========================================================================
 
 Trained-link tests
@@ -52,7 +53,7 @@ start was connected.
 Test or target                                     Reason
 =================================================  ===========================================================================
 slave_2g5_data_cancellation                        top_link_slave_2g5_p100_s6 failed in make regress on 738a55b with pair 0 at 55.3 dB of cancellation in DATA against 56.3 dB at the end of NEXT, more than the 1 dB drop that the link test allows (the 50 dB target is met). Runs of fine DC offset steps in DATA were found to cause falls of this kind on the 2.5G master's long link, and the converter's fine offset now steps at most once per 1,024 DATA symbols (converter note, Held offset and fine offset). make regress of this tree passes the 2.5G slave on seeds 1 to 6 (55.4 to 57.2 dB in DATA), but seeds 2 and 6 also passed without that rule on the tree before it, so these runs do not show that the offset steps caused the fall on 738a55b, whose FFE step and filter bank word differed. The 1,024-symbol windows of the 2.5G slave still vary by up to about 1 dB within a run, and pair A, whose slicer error drives its canceller's tracking, has the largest error of the four (slave_pair_a_gain), so the drop check has little margin there.
-fbank_output_saturation                            The filter bank takes each block's output shift from the previous block's peak and from a slow level of the block peaks, with an 18-bit output word at a margin of 3.25 bits over the level, into 20-bit cores of the output IFFTs (filter bank note, Sudden peaks). In 8,355,840 pair blocks of model runs in DATA (dv/model/fbank_wide_study.py --rates) no block saturated, which bounds the rate below 3.6e-7 per pair block, 2.2 a second on each pair at 5G, at 95 %, and the largest block peak was 0.29 of full scale. The tone bursts of dv/model/tx_peak_study.py saturated no block phase on the 100 m and 10 m channels at either rate with the coefficients scaled over the level's octave (fbank_wide_study.py --burst-scales), but came to 0.999 of full scale on the 10 m channel at 5G and 0.998 at 2.5G at the worst place, so such a tone on a short cable has almost no headroom. The tone after random levels without quiet blocks was not run at this margin. In the RTL top_tx_peak_100m_5g_s1 passes, and top_tx_peak_100m_2g5_s1 passes with no frozen pair and no symbol error since the converter's fine DC offset steps at most once per 1,024 DATA symbols. Its windows 2,048 symbols after the bursts lie at most 0.8 dB under the window before them (pair 3, 56.0 against 56.8 dB, where 1.0 dB is allowed), where the earlier rule left pair 3 at 55.1 dB after the second burst (make test of both trees). The RTL's own rate of saturated slots in DATA was not measured on this word: no probe of the output slots was run, and the block in which ECHO starts, which saturated on every pair with the 16-bit word because no earlier block has sums to predict from, was not traced again.
+fbank_output_saturation                            The filter bank takes each block's output shift from the previous block's peak and from a slow level of the block peaks, with an 18-bit output word at a margin of 3.25 bits over the level, into 20-bit cores of the output IFFTs (filter bank note, Sudden peaks). In 8,355,840 pair blocks of model runs in DATA (dv/model/fbank_wide_study.py --rates) no block saturated, which bounds the rate below 3.6e-7 per pair block, 2.2 a second on each pair at 5G, at 95 %, and the largest block peak was 0.29 of full scale. The tone bursts of dv/model/tx_peak_study.py saturated no block phase on the 100 m and 10 m channels at either rate with the coefficients scaled over the level's octave (fbank_wide_study.py --burst-scales), but came to 0.999 of full scale on the 10 m channel at 5G and 0.998 at 2.5G at the worst place, so such a tone on a short cable has almost no headroom. The tone after random levels without quiet blocks was not run at this margin. In the RTL top_tx_peak_100m_5g_s1 passes, and top_tx_peak_100m_2g5_s1 passes with no frozen pair and no symbol error since the converter's fine DC offset steps at most once per 1,024 DATA symbols. Its windows 2,048 symbols after the bursts lie at most 0.8 dB under the window before them (pair 3, 56.0 against 56.8 dB, where 1.0 dB is allowed), where the earlier rule left pair 3 at 55.1 dB after the second burst (make test of both trees). The top-level testbench takes the output rounding of every pair again from the bank's sum registers and shift, checks every output word against it, and prints the output slots and the saturated slots of each state at the end of every top-level test. Its counts and block traces of top_link_master_2g5_s1 and top_link_master_5g_s1 under Verilator (make coverage COVERAGE_ALL=1) equal the simulator's, the two saturated slots of ECHO on pairs 0 and 2 of the 5G run included. In make test of this tree no output slot saturated in DATA in any of the 26 link tests of the top-level test package, of which the two that end at the polarity check do not reach DATA: 202,309 slots a pair in top_link_master_5g_long_s1, 122,305 in top_link_master_10m_5g_long_s1, 122,176 in top_link_master_2g5_long_s1, and 4,224 to 27,292 in each of the others. The largest DATA output of these runs lay at 0.10 to 0.20 of the saturation limit. Over all 104 top-level tests of the test list only ECHO saturated (82 slots in all), and DATA carried 3,770,047 slots a pair (235,627 pair blocks) with none, which by itself bounds the RTL's rate only below 1.3e-5 per pair block at 95 %, far above the model's bound. The tone bursts of top_tx_peak_100m_5g_s1 and top_tx_peak_100m_2g5_s1 saturated no slot either and came to 0.54 and 0.39 of the limit. The model's bound makes no saturated slot the expected outcome of such runs, so the link tests now fail on any saturated output slot in DATA, and the tone-burst tests only report theirs. A copy of the RTL whose shift was lowered by 3 in DATA (dv/mutants/run.py with a one-row table of its own, not kept) failed that check in top_link_master_2g5_s1 with 2, 16, 1 and 15 saturated slots on pairs 0 to 3, and with 125 symbol errors on pair 1 and pair 3's cancellation at 45.2 dB. The first block of ECHO whose sums carry coefficients (the third block of ECHO at 5G, the second at 2.5G) can still saturate, because the blocks before it have zero sums and the level is not set, so its shift is 0. On the 100 m channel at 5G it saturated 1 to 3 slots on one to three pairs in every run, with a peak of up to 1.68 of the limit (pair 0 of top_link_master_5g_s1 and top_link_master_5g_long_s1, which train alike), and in top_link_slave_0ppm_s3 one slot of pair 2 saturated in the block after it, which still had no level. At 2.5G it saturated 1 or 2 slots on two pairs of top_link_slave_2g5_p100_s4 and top_link_master_2g5_s2 (peaks up to 1.53 of the limit), reached 0.99 of the limit on pair 1 of top_link_master_2g5_s1 without saturating, and in top_tx_peak_100m_2g5_s1 one slot of pair 1 saturated in the block after it. On the 10 m channel at 5G no slot of ECHO saturated (at most 0.99 of the limit, pair 1 of top_link_master_short_s2 in the block after). These slots fall in the first blocks of echo training, whose error the next updates take, and what they cost the training was not measured. The first six blocks of TIMING came to at most 0.67 of the limit in these runs.
 swap_training_draws                                Passes since the AGC gain restarts at 1.0 where training starts (converter note, AGC). Before, a fallback trained the new cable from the gains held on the 10 m cable (310, 482, 343 and 310 against 512), and pair 2's FFE trained in TIMING into a wrong solution, so EQ reached its 4,096-block limit with pair 2 at -11.1/-9.9 dB. A probe of the state at the start of every state (not kept) then found the new training as a first training starts: gains of 512, DC estimates of -3 LSB at TIMING entry, unit-impulse FFEs and zero DFEs at AGC entry, and the cancellation at the end of NEXT of a first training on that cable (44.8 to 45.0 dB on seed 6 and 44.6 to 45.1 dB for a first training on seed 5, by the probe's own measure over about 1,000 symbols). Full training after the swap is not yet robust over seeds. Run by hand at 5G, seeds 1, 2, 5 and 6 pass with no symbol error in the first 8,192 DATA symbols on the new cable (slicer MSE -15.4 to -18.7 dB). Seed 3 made 4 symbol errors on pair 3 there at -18.1 dB slicer MSE (not traced). On seed 4 pair 1 left TIMING with its decisions wrong (short-term MSE -0.3 dB), the polarity check turned it about 2,300 blocks into EQ, and it ended EQ at -12.1/-11.9 dB at the limit, so the link fell back again. A first training of the 100 m cable in the same bench (the test with +channel=ref100m, seeds 2 to 6, with a temporary report of the first 8,192 DATA symbols) made no error on those seeds (slicer MSE -15.3 to -18.7 dB), but its noise draw differs from the draw of the training after the swap, and we found no state that still differs. With the gain carried over, seeds 2 and 4 had passed and seed 3 had made 4 errors (recorded here before, not run again), so these outcomes turn on the draw of TIMING, where the equalizer trains from the unit impulse. At 2.5G top_cable_swap_trained_100m_2g5_s1 swaps the other way (100 m to 10 m) and passes (slicer MSE -29.4 to -31.3 dB on the new cable), and the swap from 10 m to 100 m at 2.5G, run by hand on seed 1, passes as well (-22.9 to -24.2 dB). The test now checks that every pair's gain reads 1.0 in LISTEN after the fallback, which a copy of the converter without the restart failed with gains of 0x136, 0x1E2, 0x157 and 0x136 (seed 1, without +defaults). On the merged tree (738a55b) make regress passed seeds 1 to 6 of this swap, seeds 3 and 4 included, where 1ab80ab had failed seed 3 there. Which change of the merged tree turned those draws was not traced, so the outcome may still turn on the draw.
 data_pair_failure                                  Found and fixed in the sequencer: the gear schedule restarted on entry to EXCHANGE, so an FFE trained by LMS ran its first gear of 2^-11 again up to the precode switch with the DFE frozen by the export, and on the 100 m channel at 2.5G the excursions of that gear carried a converged pair into DATA with wrong decisions. The FFE and DFE now run at their tracking shift in EXCHANGE (sequencer note, Gear schedules). On the RTL of ac3735f, where the failure was seen, top_link_master_2g5 on seed 2 left EQ with pair 1 at 0.15 to 0.19 levels rms of slicer error, which rose to 2.4 within 176 symbols of EXCHANGE. The pair met the switch with wrong decisions, froze on its MSE jump on entry to DATA and never thawed (freeze_lockup), made 8,448 errors in 16,448 DATA symbols, and the freeze limit ended DATA. A replay of that EXCHANGE in the model, from the block's FFE and DFE taps at its entry on the recorded equalizer input, rose to 2.3 levels rms at 2^-11 and stayed under 0.32 at the tracking step of 2^-13. The other suspects were cleared on the same run: on pairs 0, 2 and 3 the FFE output less the partner's sent precoder output through 1 + B(z) with the exported taps stayed at 0.09 to 0.27 levels rms from the switch on, against 0.15 to 0.21 at the end of EQ, so the partner precoded with exactly the exported taps from the named symbol, the receiver modulo and slicer were right, and the AGC gain (held), the DC estimate and the timing loop (off in a master) did not move the equalizer output at DATA entry. With the fix that run made 0, 1, 0 and 0 symbol errors in 22,203 DATA symbols per pair at 35.3, 34.9, 34.2 and 36.5 dB and stayed in DATA, and top_retrain_capture_trained_at_100m_2g5_s2 read pair 0 at 0x0560 50 blocks into DATA instead of 0x5F6A (its restore then failed on that older RTL with 2,780 and 145 errors on pairs 0 and 1 after the restore window, which this tree does not show, not traced), and top_precode_phase_2g5_c3_s1 passed there with no wrong decision at the switch or in DATA, pair 1 at 34.9 dB instead of 1,496 errors at 23.8 dB. Since the equalizer start a pair whose last start has loaded already tracks in EQ and EXCHANGE, so on this tree the three tests named here pass with and without the fix, and the change acts on links trained with MODE.LMS_ONLY. A probe of top_link_master_2g5 on seed 2 on this tree with MODE.LMS_ONLY (+lms_only=1, not in the list) made no symbol error with or without the fix, within 0.1 dB of the model on every pair, but pair 0's cancellation in the first DATA window fell to 53.7 dB without the fix and 54.7 dB with it, against 56.2 dB at the end of NEXT, which the link test fails on (not traced). The link tests now fail a pair with more than 128 wrong decisions in any 512 consecutive DATA symbols, and the trained-link tests with the register defaults one with more than a quarter of its symbols wrong in any 50-block window while they settle, which on the RTL of ac3735f failed top_retrain_capture_trained_at_100m_2g5_s2 on pair 0 (1,347 of 3,323 wrong 50 blocks into DATA) and top_precode_phase_2g5_c3_s1 on pair 1 (217 of 512 wrong), beside the 25 wrong decisions at its switch. Figures of make test of this tree (pairs 0 to 3): top_link_master_2g5_s2 cancellation in DATA 56.6, 56.3, 56.6 and 55.6 dB, slicer SNR 43.59, 42.54, 43.79 and 43.61 dB against 43.60, 42.63, 43.85 and 43.68 dB in the model, no symbol error in 24,696 per pair. top_precode_phase_2g5_c3_s1 cancellation in DATA 55.8, 56.0, 56.4 and 56.2 dB, slicer SNR 43.85, 42.49, 44.17 and 43.84 dB, no error in 4,255 per pair nor within 64 strobes of the switch. top_retrain_capture_trained_at_100m_2g5_s2 MSE 0x00F3, 0x0131, 0x00FE and 0x00C0 400 blocks into DATA, no symbol error in 8,192 symbols after the restore window, slicer MSE -24.2, -23.2, -24.4 and -24.6 dB there (this test measures neither cancellation nor the model). On an earlier tree, whose FFE tracked DATA at 2^-13, the first and last of these gave the simulator's figures under Verilator (make coverage), and top_precode_phase_2g5_c3_s1, which takes no model column, run by hand with +model=1, which adds the capture at DATA entry, gave 43.33, 41.61, 43.52 and 43.51 dB against 43.30, 41.76, 43.58 and 43.64 dB in the model, with no error.
 data_mse_swing                                     With no disturbance, the short-term MSE of a 10 m link at 5G in DATA once moved between 0x021B and 0x0C7D on pair 0 and between 0x0691 and 0x2D75 on pair 1 in consecutive reads 50 blocks apart, and the jump check of that tree froze some pair in 7 of 8 such reads. On the tree of the block MSE jump check it is not seen: over 120,000 undisturbed DATA symbols of top_link_master_10m_5g_long_s1 the short-term MSE stayed under 0x00C8 and the block MSE under 0x0116 (long-term 0x0022 to 0x006B), and the reads of top_mse_jump_trained_10m_5g_s1 lay between 0x001E and 0x0073, both on an earlier tree whose FFE tracked DATA at 2^-13. In make test of this tree the long run's highest block MSE is 0x00D1 (pair 1), its long-term MSE at the end 0x0025 to 0x005B, and no pair froze (its log gives no short-term MSE), and the eight short-term reads of top_mse_jump_trained_10m_5g_s1 before its jump lie between 0x001F and 0x006F. The cause of the earlier swing was not traced, so the line stays until a run shows what removed it. The slow slicer error that it followed has shrunk since the least-squares start of the equalizer (the 128-symbol mean carries 2.3 to 19 % of the error power on the 10 m link at 5G, against 43 to 75 % before; receive equalizer note, Slow slicer error), which is the likeliest cause, but no run of the old tree was repeated to show it.
