@@ -30,6 +30,7 @@ module tb_abt_timing;
   localparam int GuardSymbols = 50000;  // tracking after the partner moved during a hold
   localparam real LockPhaseTolerance = 0.02;  // UI, mean error over the window before lock
   localparam int LockPhaseWindow = 1024;
+  localparam real LockPhaseBand = 1024.0;  // detector LSB, window mean at which the phase holds
   localparam real MinSlip = 1.0;  // UI the slip test must see
 
   // Default gears of the timing loop, overridden by plusargs of the same names
@@ -411,7 +412,8 @@ module tb_abt_timing;
     // TIM_TRACK.
     acquire_start = symbol;
     acquiring = 1'b1;
-    ctl.tim_mode = ($test$plusargs("unstable") || $test$plusargs("slip")) ? TIM_TRACK : TIM_ACQUIRE;
+    ctl.tim_mode = ($test$plusargs("unstable") || $test$plusargs("slip") || $test$plusargs("band"))
+        ? TIM_TRACK : TIM_ACQUIRE;
     slip_start = phase_drift;
     if ($test$plusargs("search")) begin
       // The loop specification sets no time for the frequency to run away
@@ -512,6 +514,35 @@ module tb_abt_timing;
         errors++;
       end
       check_no_lock("with the phase slipping");
+      finish_test();
+    end
+
+    // The proportional path alone holds a small offset, with the integrator steps rounded to
+    // zero, so the frequency is still and the detector mean stays off zero by the offset over
+    // the proportional gain. Lock must rise while that mean lies inside the phase band.
+    if ($test$plusargs("band")) begin
+      real held_mean;
+      real model_mean;
+      model_mean = freq_expect / ((rate_2g5 ? 2.0 : 1.0) * 2.0 ** (16 - acquire_kp));
+      held_mean = detector_mean(recent_sum / real'(LockPhaseWindow));
+      $display("band: detector mean %.0f LSB at the held phase, %.0f from the loop equations",
+               held_mean, model_mean);
+      $display("band: lock %b after %0d symbols", lock, lock_symbol);
+      if (model_mean < LockPhaseBand / 2.0 || model_mean > LockPhaseBand * 7.0 / 8.0) begin
+        $error("the offset gives a detector mean of %.0f LSB, outside the upper half of the band",
+               model_mean);
+        errors++;
+      end
+      if (held_mean - model_mean > model_mean / 4.0 || model_mean - held_mean > model_mean / 4.0)
+      begin
+        $error("the loop held the phase at a detector mean of %.0f LSB, %.0f expected", held_mean,
+               model_mean);
+        errors++;
+      end
+      if (!lock_seen) begin
+        $error("no lock with the phase held inside the band");
+        errors++;
+      end
       finish_test();
     end
 
