@@ -1019,6 +1019,16 @@ Copies of the module with the sign of the DFE-span term in ``A p`` flipped,
 or with the divider's remainder left unshifted on a zero bit, failed
 ``rxeq_solve_5g_s1`` at 1.9 and 5.4 dB.
 
+Every solve of these seven tests must also keep to the schedule of the
+reference model (``solve_cycles``, ``pin_cycles`` and ``read_cycles`` of
+``abt_rxeq.Start``), which ``gen_solve_vectors.py`` writes beside the taps. A
+solve must take exactly 22,892 cycles from its start pulse to ``done_o``, or
+23,335 with the pin, and ``reading_o`` must fall within 1,453 cycles of the
+start, because the next window of the identification opens after that read.
+All seven tests gave those counts, with the reads over after 1,451 cycles, in
+the simulator and under Verilator. Mutant m50 of the mutation table took 24,774
+cycles with the same taps and failed ``rxeq_solve_5g_s1`` on the count alone.
+
 Schedule
 ^^^^^^^^
 

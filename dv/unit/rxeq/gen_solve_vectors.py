@@ -2,7 +2,8 @@
 """Identified taps for the solver bench of the equalizer start, and the check of its result.
 
 `gen` trains the floating-point equalizer of the bench through TIMING, identifies
-one pair bit for bit as abt_rxeq_ident does and writes the taps and the noise.
+one pair bit for bit as abt_rxeq_ident does and writes the taps and the noise, and the
+cycles of a solve and of its reads in the model's schedule.
 `check` reads the FFE and DFE taps that the solver wrote and scores them on the
 next 8,192 symbols against the model's floating-point solve of the same taps,
 with the main tap held at 1.0 where --pin is given. With --swapped the pair's input is
@@ -52,6 +53,11 @@ def generate(args):
         for t in taps:
             f.write(f"{int(t) & (2**ident.TAP_W - 1):05x}\n")
         f.write(f"{noise:09x}\n")
+    # The model's schedule gives each solve these cycles and frees the identification after
+    # the solver's reads.
+    start = abt_rxeq.Start()
+    solve_cycles = start.solve_cycles + (start.pin_cycles if args.pin else 0)
+    (args.out / "solve_cycles.txt").write_text(f"{solve_cycles} {start.read_cycles}\n")
     test = slice(ident.PRIME + ident.WINDOW, ident.PRIME + ident.WINDOW + ident.SCORE)
     np.savez(args.out / "solve_score.npz", taps=taps, noise=noise,
              line=sign * line[p, test], past=past[p, test], dec=dec[p, test])

@@ -64,13 +64,15 @@ module tb_abt_rxeq_solve;
   logic signed [FFE_COEF_W-1:0] ffe_first[FFE_TAPS];
   logic signed [THP_COEF_W-1:0] dfe_first[DFE_TAPS];
 
-  task automatic run_solve(output int cycles);
+  task automatic run_solve(output int cycles, output int read_end);
     @(negedge clk);
     start = 1'b1;
     @(negedge clk);
     start  = 1'b0;
     cycles = 1;
+    read_end = 0;
     while (!done) begin
+      if (reading) read_end = cycles;
       @(negedge clk);
       cycles++;
       if (cycles > MaxCycles) begin
@@ -81,9 +83,26 @@ module tb_abt_rxeq_solve;
     end
   endtask
 
+  // The solve must take the cycles of the model's schedule, and its reads must end in time for
+  // the next window.
+  task automatic check_schedule(int cycles, int read_end, int model_cycles, int model_read);
+    if (cycles != model_cycles) begin
+      $display("solve took %0d cycles, the model's schedule gives %0d", cycles, model_cycles);
+      errors++;
+    end
+    if (read_end == 0 || read_end > model_read) begin
+      $display("reads ended after %0d cycles, the model's schedule gives %0d", read_end,
+               model_read);
+      errors++;
+    end
+  endtask
+
   initial begin
     int fd;
     int cycles;
+    int read_end;
+    int model_cycles;
+    int model_read;
     string args;
     vector_options_t options;
 
@@ -96,6 +115,13 @@ module tb_abt_rxeq_solve;
     generate_vectors("gen_solve_vectors.py", "gen", args, "vector generation");
     $readmemh({options.dir, "/solve_in.hex"}, in_mem);
     noise = in_mem[ID_LAGS];
+    fd = $fopen({options.dir, "/solve_cycles.txt"}, "r");
+    if (fd == 0 || $fscanf(fd, "%d %d", model_cycles, model_read) != 2) begin
+      $display("no solve schedule from the vector script");
+      $display("TEST FAILED");
+      $fatal(1);
+    end
+    $fclose(fd);
 
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
@@ -106,8 +132,9 @@ module tb_abt_rxeq_solve;
     end
 
     // first solve, scored against the model
-    run_solve(cycles);
-    $display("solve took %0d cycles", cycles);
+    run_solve(cycles, read_end);
+    $display("solve took %0d cycles, reads ended after %0d", cycles, read_end);
+    check_schedule(cycles, read_end, model_cycles, model_read);
     fd = $fopen({options.dir, "/solve_out.hex"}, "w");
     for (int i = 0; i < FFE_TAPS; i++) begin
       $fdisplay(fd, "%04x", ffe[i]);
@@ -146,7 +173,8 @@ module tb_abt_rxeq_solve;
       $display("busy set after the reset");
       errors++;
     end
-    run_solve(cycles);
+    run_solve(cycles, read_end);
+    check_schedule(cycles, read_end, model_cycles, model_read);
     for (int i = 0; i < FFE_TAPS; i++) begin
       if (ffe[i] !== ffe_first[i]) begin
         $display("FFE tap %0d is %0d after the reset, %0d before", i, ffe[i], ffe_first[i]);
