@@ -10,8 +10,9 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 # The clock-gate wrapper instantiates the ASAP7 cell when read for synthesis, and its port list
-# stands in for the Liberty cell.
-CELL_MODELS = [ROOT / "rtl" / "common" / "models" / "ICGx1_ASAP7_75t_R.sv"]
+# stands in for the Liberty cell. The RAM wrappers instantiate the memory macros, which the
+# reader needs even inside a black box, so their behavioural models are read as well.
+CELL_MODELS = sorted((ROOT / "rtl" / "common" / "models").glob("*.sv"))
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 import run  # noqa: E402
 
