@@ -75,6 +75,11 @@ def main():
     for name in args.blackbox:
         if re.search(rf"^\s*module\s+{name}\b", (ROOT / row["file"]).read_text(), re.MULTILINE):
             raise SystemExit(f"{row['id']}: {name} is defined in the mutated file")
+    # The cell model of the clock gate is a port list, so a register behind it would have an
+    # undriven clock and be swept away on both sides. As a black box its gated clock is the
+    # same free signal on both sides, which keeps those registers in the proof.
+    if not re.search(r"^\s*module\s+abt_clk_gate\b", (ROOT / row["file"]).read_text(), re.MULTILINE):
+        args.blackbox = sorted(set(args.blackbox) | {"abt_clk_gate"})
     config.write_text(f"[gold]\n{script(includes, files, top, args.blackbox)}\n"
                       f"[gate]\n{script(includes, gate_files, top, args.blackbox)}\n"
                       f"[strategy sat]\nuse sat\ndepth {args.depth}\n")
