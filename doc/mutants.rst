@@ -120,7 +120,9 @@ from the equivalence check below, and a ``test`` row needs a check whose
 expected values come from the bench model or the unit note, never from the RTL.
 
 The equivalence check runs eqy on the module of the mutated file, against the
-same module unchanged, with every other source from ``rtl/abt.f``:
+same module unchanged, with every other source from ``rtl/abt.f`` and the cell and memory
+models of ``rtl/common/models``. The RAM wrappers instantiate the macros, which the reader
+needs even where a wrapper is a black box:
 
 .. code-block:: sh
 
@@ -131,8 +133,21 @@ proof of equivalence. ``--jobs N`` proves N partitions at once. ``--blackbox MOD
 a submodule as the same black box on both sides, which is sound only for a module that the
 row does not change (the script refuses the module of the mutated file). It keeps eqy off
 large submodules such as the FFT core of a transform path, whose thousands of partitions
-otherwise outlast the time limit. A fault in a reset value is never equivalent in this
-check, so such a survivor needs a test or, where no test can see it, a waiver.
+otherwise outlast the time limit. ``--depth N`` sets the induction depth of each partition
+(5 by default). A ``PASS`` at any depth is a proof, because each partition is proved by
+induction, and a shallower one only fails sooner where a partition needs a longer
+induction. Depth 1 is faster on modules with thousands of partitions. A fault in a reset
+value is never equivalent in this check, so such a survivor needs a test or, where no test
+can see it, a waiver.
+
+The cell model of the clock gate is only a port list, so a register behind ``abt_clk_gate``
+would have an undriven clock and be swept from both sides, and a module with clock gates
+would pass whatever the fault. m48, which ``rxeq_5g_s1`` kills, passed that way on
+``abt_rxeq_ffe``. The script therefore keeps ``abt_clk_gate`` as a black box unless the row
+lies in it, so that the gated clock is the same free signal on both sides. m48 then fails on
+partition ``y_sat``, and ``equiv.py m08`` still passes. The check reads the module of the
+row with its default parameters, so a proof says nothing about an instance that sets other
+values.
 
 Rows that left the table
 ------------------------
@@ -160,11 +175,23 @@ became ``if (restart_i || abort_i) begin`` when a stopped restore load got its a
 row left the table, and m35, on the swap epoch output of the precoder, was drawn in its place
 with ``draw.py --count 1 --kind control --seed 71 --append``.
 
-Survivors of the committed table
---------------------------------
+Rows m44, m56 and m66 of the second draw (below) left the table because they do not
+build. m44 swapped ``==`` for ``!=`` in the enum comparison of the register map constants,
+and the elaboration check of ``abt_regs_file`` stops the build on it. m56 and m66 are faults
+of the drawing script. In m56 ``drop_term`` took the function name ``lane_active`` as the
+operand to drop and left its argument list behind, and in m66 ``relational`` took the
+nonblocking ``<=`` of a write whose target index holds a function call for a comparison.
+Rows m66 and m67 were drawn for m44 and m56 with ``draw.py --count 2 --kind datapath --seed
+1229 --append``, and m68 for m66 with ``draw.py --count 1 --kind datapath --seed 1231
+--append``, each while the rows they replace were still in the table, so the same lines
+could not be drawn again. The script itself was left as it is, because a change to its
+operators would change the rows that the earlier seeds give.
 
-``make mutants`` kills 26 of the 30 rows (m22 by the test of its survivors row). The four
-survivors are resolved as follows.
+Survivors of the first draw
+---------------------------
+
+``make mutants`` kills 26 of the 30 rows of the first draw (m22 by the test of its survivors
+row). The four survivors are resolved as follows.
 
 =====  ==========  ========================  ==================================
 Row    Verdict     Test or proof             Reason
@@ -215,6 +242,92 @@ m31    equivalent  ``equiv.py`` PASS         a write past the end of an
   never gave a candidate whose every word lay in the range where the fault
   lowers the peak. The restore scenario writes such words into the candidate
   group and checks ``con_o.exp`` of the launch after it.
+
+Second draw
+-----------
+
+The first 30 rows over about 17,000 lines of RTL said little about the strength of the
+benches, so 30 more were drawn with ``draw.py --count 30 --seed 1223 --append`` (m36 to m65,
+with m67 and m68 in place of the rows that left). ``make mutants MUTANTS="m36 ... m68"``
+killed 17 of them with the test of their unit (m36, m37, m39, m40, m42, m43, m45, m46, m48,
+m53, m54, m55, m58, m61, m62, m65 and m68), and 13 survived it. Nine of those are resolved
+and four are open.
+
+=====  ==========  ===================================  ==================================
+Row    Verdict     Test or proof                        Reason
+=====  ==========  ===================================  ==================================
+m38    test        ``ecsum_restart_5g_s1``              fence age of the restart
+m41    equivalent  ``equiv.py`` PASS                    cast width of an operand
+m47    open        none                                 decimation phase of the FFE update
+m49    test        ``rxeq_ident_5g_s1``                 test enable of a clock gate
+m50    test        ``rxeq_solve_5g_s1``                 new check of the solve cycles
+m51    open        none                                 curvature test ``> 1``
+m52    test        ``rxeq_solve_5g_s1``                 ``busy_o`` inverted
+m57    equivalent  ``equiv.py`` PASS                    loop one stream past its end
+m59    test        ``timing_guard_s1``                  guard never armed
+m60    test        ``timing_2g5_band_s1``               new test of the phase band
+m63    open        none                                 wait condition of the turnaround
+m64    open        none                                 reset value
+m67    test        ``canceller_chain_data_edge_5g_s6``  rotation point count
+=====  ==========  ===================================  ==================================
+
+* m38, m49, m52, m59 and m67 live in units with more than one bench or scenario, and
+  another existing test of the same unit kills each of them. The survivors rows name
+  that test.
+* m50 gives the same taps after 24,774 cycles instead of 22,892. The solver bench now
+  holds every solve to ``solve_cycles``, ``pin_cycles`` and ``read_cycles`` of the
+  reference model's schedule (receive equalizer note, Solver), which the start's
+  schedule relies on, and ``rxeq_solve_5g_s1`` fails on the count.
+* m60 widens the condition under which a detector output joins the window sum of the
+  lock detect. It survived the nine timing tests that we ran it against at both rates, and
+  none of them held the phase away from the detector zero long enough for the band to
+  decide lock. ``timing_2g5_band_s1`` holds it at 671 LSB of the 1,024 LSB band by the
+  proportional path alone (timing recovery note, Verification), and lock never rises with
+  the fault.
+* m57 runs the stream loop of the load one index past the end of its arrays. eqy at the
+  default depth of 5 had proved 107 of the 786 partitions of ``abt_snap_load`` after 12
+  minutes on a loaded machine, so it was run with ``--depth 1 --jobs 3`` and passed in 11
+  minutes. The module holds no clock gate, so the black box of the clock gate (section
+  Running) does not touch the proof. With the same options eqy found partition ``block_lane`` of m55 not equivalent.
+* m47 runs a loop of the FFE update over one more entry. It passed the check while the
+  check still read the clock gate through its cell model (section Running), as did m48, which
+  ``rxeq_5g_s1`` kills. With the clock gates as black boxes ``equiv.py m47 --depth 1 --jobs
+  2`` fails on the update partitions of all 32 taps. The new FFE bench (``rxeq_ffe_lms_s1``,
+  receive equalizer note, Adaptation) shows what is left: with the fault every tap still
+  follows the adaptation rules bit for bit, at phase 3 of the decimation counter instead of
+  4 from the same random start. The note leaves that phase free, so no test can tell the
+  fault from another start, and the row is open.
+* m41 casts the first operand of a subtraction to ``COEF_W + 2`` bits instead of
+  ``COEF_W + 1``. Both operands are extended to the width of the expression and the
+  result is cut to the width of ``coef_diff_q``, so by the rules of the language every bit
+  that is kept is the same. ``equiv.py m41 --blackbox abt_ram_1r1w --blackbox abt_fbank_out
+  --blackbox abt_clk_gate --depth 1 --jobs 3`` proved the 11,822 partitions of
+  ``abt_fbank`` in 29 minutes. At depth 5 without the black boxes the partition step alone
+  ran for more than 15 minutes.
+* m51 tests the curvature ``p . A p`` of the solver with ``> 1`` instead of ``> 0``, which
+  differs only for a dot sum of exactly 1. The seven solver tests and
+  ``rxeq_start_5g_s1`` did not reach that value. We did not run ``equiv.py`` on it, because
+  the sum is a register of the solver, and a proof that pairs it can set it to 1 freely.
+  The row is open.
+* m63 turns the ``&&`` of the turnaround wait of ``abt_xform_conbuf`` into ``||``.
+  ``equiv.py m63 --blackbox abt_ram_1r1w`` proves every output partition equal and fails only on two partitions of
+  ``count_q``, the wait count, whose state then differs. In a run by hand with ``count_q``
+  left unpaired, the induction failed on the launch partitions. The row survived the three
+  transform unit tests and ``canceller_chain_conv_5g_s1``, ``canceller_snap_5g_s1``,
+  ``canceller_snap_2g5_s2`` and ``canceller_snap_abort_out_5g_s1``, whose snapshot
+  scenarios restart the pipeline. It is open.
+* m64 changes the reset value of ``flip_d_q`` in ``abt_xform_pair``, which the equivalence
+  check never accepts. It survived ``xform_path_s1``, ``xform_path_reset_s2``,
+  ``xform_unit_s1``, ``xform_unit_2g5_s3``, ``canceller_chain_conv_5g_s1`` and
+  ``canceller_snap_5g_s1``, and the path bench run by hand on its own jobs reordered so
+  that inverse jobs with and without ``(-1)^k`` come first after reset and after a reset in
+  the middle of inverse traffic. Waiving it would make a third waived row, more than the
+  target allows, so the row is open.
+
+On the whole table of 60 rows ``make mutants JOBS=2`` kills 50, m22 and the seven ``test``
+rows of the second draw by the tests of their survivors rows. It finds six survivors
+resolved (m03 and m05 waived, m08, m31, m41 and m57 equivalent) and fails on the four open
+rows. The run took 153 s.
 
 Trial run
 ---------
