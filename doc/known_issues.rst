@@ -38,7 +38,7 @@ jump_margin_100m              The MSE jump check and the capture margin have lit
 precode_inputs                Found by reading the RTL, not by a test: pcs_tx_precode_i and pcs_rx_precode_i reach logic in the cycle they arrive (the precoder's swap condition, and the announcement of the equalizer and the sequencer, each taken with the strobe), against the interface specification's rule that inputs are registered on entry, which now names them as exceptions. Their paths are timed with the 30 % of the period that the constraints leave outside the block. Registering them moves the swap symbol and the announcement by a cycle, which the precoder, the equalizer and their benches would have to follow, and the equalizer is being changed elsewhere, so they were left as they are.
 hold_rate_change              Found by reasoning, not seen: a freeze hold keeps the length of the rate it started at and counts the block ends of the new rate after a rate change (sequencer note, Freeze). A clip late in the one RESTORE block of a change from 2.5G to 5G therefore freezes its pair for as little as three 5G blocks (192 cycles), less than the 300 cycles that a clipped sample takes to reach the AGC at 5G. The entry to LISTEN restarts the DC estimate and the AGC gain, and only a slave adapts them in LISTEN, but the canceller sum keeps the receive samples of blocks before the pipeline restart in its alignment buffer, and whether the new rate's first replays read them back to the converter was not traced.
 untrained_restart_margin      Found by reasoning, not seen to fail: a slave keeps a pair's LISTEN taps over its entry to AGC only while its short-term MSE is under 0xC000 (-1.25 dB), and over the 24 slave draws of make regress pairs 1 to 3 read -1.6 dB at the highest where they had trained and -0.9 dB at the lowest where they were restarted, so the level has about 0.35 dB on either side, and a pair still training can fall on either side of it on the 128-symbol average and lose its LISTEN training to a restart. Pair A is kept whatever its MSE (-0.7 dB in top_link_slave_p100_s5), so an untrained pair A is left to TIMING and to the restart in EQ. The restart in EQ acts after four window ends at or above 0xC000 and gives the pair 32,768 symbols before the next, so a pair that is restarted late in EQ may not finish its start before the limit, and a slow pair that sits above -1.25 dB for four windows is restarted though it would have trained (pair 1 of top_link_slave_p100_s4 read -1.2 dB at EQ block 256 and followed the partner by block 512). No master draw was probed for pairs above -1.25 dB in EQ (receive equalizer note, Pairs that do not follow the partner).
-mutants                       make mutants fails on four open rows of the second draw of the planted-fault table (mutation testing note, Second draw). m47 moves the decimation phase of the FFE update, which the adaptation rules leave free, so rxeq_ffe_lms_s1 and every other test pass with it. m51 differs only for a curvature dot sum of exactly 1, which no test that we ran reached. m63 changes the turnaround wait of the constraint buffer, and the equivalence check fails only on the state of its wait count. m64 changes a reset value, which the check never accepts, and the two waivers that the target allows are taken by m03 and m05. The equivalence check read the clock gate through its port-list cell model until this tree, so a module with clock gates passed whatever the fault (m48 did), and it reads a module with its default parameters only. The recorded proof call of m31 no longer runs, because the reader refuses abt_xform_core and abt_xform_pair as black boxes since they took type parameters. Two fault operators of the drawing script can write a line that does not build (m56 and m66).
+mutants                       make mutants fails on four open rows of the second draw of the planted-fault table (mutation testing note, Second draw). m47 moves the decimation phase of the FFE update, which the adaptation rules leave free, so rxeq_ffe_lms_s1 and every other test pass with it. m51 differs only for a curvature dot sum of exactly 1, which no test that we ran reached. m63 changes the turnaround wait of the constraint buffer, and the equivalence check fails only on the state of its wait count. m64 changes a reset value, which the check never accepts, and the two waivers that the target allows are taken by m03 and m05. The equivalence check read the clock gate through its port-list cell model until this tree, so a module with clock gates passed whatever the fault (m48 did), and it reads a module with its default parameters only. The recorded proof call of m31 no longer runs, because the reader refuses abt_xform_core and abt_xform_pair as black boxes since they took type parameters, and a run without those black boxes did not finish, so the equivalent verdict of m31 rests on a proof of an earlier tree. Two fault operators of the drawing script can write a line that does not build (m56 and m66).
 ============================  ==========================================================================
 
 Trained-link tests
