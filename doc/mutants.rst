@@ -228,7 +228,14 @@ m31    equivalent  ``equiv.py`` PASS         a write past the end of an
   abt_xform_pair --blackbox abt_ram_1r1w`` proves the path equal to the product
   in 5 s. The same call on m29, a real fault of the same module, fails. Without
   the black boxes eqy had proved 2,009 of 9,160 partitions of the FFT core after
-  30 minutes.
+  30 minutes. That call no longer runs on this tree. Since ``abt_xform_core`` and
+  ``abt_xform_pair`` took type parameters for the output paths, the reader refuses
+  them as black boxes ("blackbox cannot have a type parameter"), and every
+  submodule of the core has a type parameter as well. A run with only the RAM
+  wrapper as a black box at ``--depth 1 --jobs 3`` proved 2,246 partitions in its
+  first minute and then stayed more than 20 minutes on the twiddle products of the
+  core, and it was stopped. The row keeps its verdict from the earlier proof, which
+  has not been repeated.
 * m08 sets ``capture_auto_q`` after every state change. Before the capture lead
   a capture started at the first healthy block end in DATA, and ``seq_s1`` got
   a check for it (a wait of four healthy blocks in DATA with no request, and a
