@@ -60,7 +60,7 @@ module tb_abt_rxeq_ffe;
   abt_rand_pkg::abt_rand draws = new("ffe_lms");
 
   // Each tap goes through a signed variable of its own, because $signed of an element of the
-  // packed tap array printed 2^30 for a 16-bit tap under the other simulator.
+  // packed tap array printed 2^30 for a 16-bit tap under Verilator.
   function automatic string tap_value(int k);
     logic signed [FFE_COEF_W-1:0] tap;
     tap = taps[k];
