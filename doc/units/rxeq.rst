@@ -187,19 +187,20 @@ it holds the exported set, which the partner then uses as its precoder. The
 FFE keeps adapting and settles on that target.
 
 ``rxeq_ffe_lms_s1`` checks the FFE update on its own (``tb_abt_rxeq_ffe``). After the
-unit impulse and 64 advances without adaptation, the bench loads random taps and then runs
-6,000 cycles with an advance in three of four, random samples over the whole s5.11 range
-and random errors, one in sixteen beyond the clip, at a step shift of 11.
+unit impulse and 64 advances without adaptation, the bench loads random taps and then
+runs 6,000 cycles with an advance in three of four, random samples over the whole s5.11
+range and random errors, one in sixteen beyond the clip, at a step shift of 11.
 ``check_ffe_lms.py`` replays the rules above on the traced ports and requires every tap
 after every advance, bit for bit. The rules fix neither the phase of the counter nor the
-delays from the ports, so the script tries every phase and every delay of the error (0 to
-4 advances), of the samples (0 to 24) and of the adaptation enable (0 to 4), and passes if
-one of them holds throughout. In the simulator and under Verilator exactly one did, with
-the error two advances, the samples ten and the enable two behind the ports, and the phase
-that the start state gave. Part of the update's state has no reset, so the test starts the
-FFE from random two-state values (``@random_init``). In a four-state run every tap turned
-unknown two advances after adaptation began. Copies of the script with the clip left out,
-with the sample kept in s5.9 or with a step one bit larger fail on the same trace.
+delays from the ports, so the script tries every phase and every delay of the error (0
+to 4 advances), of the samples (0 to 24) and of the adaptation enable (0 to 4), and
+passes if one of them holds throughout. In ``make test`` and under Verilator with the
+build of ``make coverage`` exactly one did, with the error two advances, the samples ten
+and the enable two behind the ports, and the phase that the start state gave. Part of
+the update's state has no reset, so the test starts the FFE from random two-state values
+(``@random_init``). In a four-state run every tap turned unknown two advances after
+adaptation began. Copies of the script with the clip left out, with the sample kept in
+s5.9 or with a step one bit larger fail on the same trace.
 
 Start-up
 --------
@@ -1034,15 +1035,15 @@ Copies of the module with the sign of the DFE-span term in ``A p`` flipped,
 or with the divider's remainder left unshifted on a zero bit, failed
 ``rxeq_solve_5g_s1`` at 1.9 and 5.4 dB.
 
-Every solve of these seven tests must also keep to the schedule of the
-reference model (``solve_cycles``, ``pin_cycles`` and ``read_cycles`` of
-``abt_rxeq.Start``), which ``gen_solve_vectors.py`` writes beside the taps. A
-solve must take exactly 22,892 cycles from its start pulse to ``done_o``, or
-23,335 with the pin, and ``reading_o`` must fall within 1,453 cycles of the
-start, because the next window of the identification opens after that read.
-All seven tests gave those counts, with the reads over after 1,451 cycles, in
-the simulator and under Verilator. Mutant m50 of the mutation table took 24,774
-cycles with the same taps and failed ``rxeq_solve_5g_s1`` on the count alone.
+Every solve of these seven tests must also keep to the schedule of the reference model
+(``solve_cycles``, ``pin_cycles`` and ``read_cycles`` of ``abt_rxeq.Start``), which
+``gen_solve_vectors.py`` writes beside the taps. A solve must take exactly 22,892 cycles
+from its start pulse to ``done_o``, or 23,335 with the pin, and ``reading_o`` must fall
+within 1,453 cycles of the start, because the next window of the identification opens
+after that read. All seven tests gave those counts, with the reads over after 1,451
+cycles, in ``make test`` and under Verilator with the build of ``make coverage``. Mutant
+m50 of the mutation table took 24,774 cycles with the same taps and failed
+``rxeq_solve_5g_s1`` on the count alone.
 
 Schedule
 ^^^^^^^^

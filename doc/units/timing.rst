@@ -451,17 +451,17 @@ check that the phase moved at least one symbol against the partner (4.05 and
 4.07 UI over 60,000 symbols) and that lock never rose. A copy of the unit
 with the former lock detect, on the frequency alone, raised lock in both.
 
-``timing_2g5_band_s1`` (2.5G, +10 ppm) also tracks from the start with ki 31, but
-with kp 12, so the proportional path alone holds the offset while the frequency
-stays at zero. The loop equations then put the mean detector output at the
-offset over ``r * 2^(16 - kp)``, 671 LSB, in the upper half of the phase band of
-1,024 LSB, and the phase and frequency hold, so lock must rise. The test checks
-that lock rises, that the detector mean of the bench's pulse at the mean phase of
-the last 1,024 symbols is within a quarter of the value from the loop equations,
-and that this value lies between a half and seven eighths of the band. Lock rose
-after 17,408 symbols with a detector mean of 666 LSB, in the simulator and under
-Verilator. Mutant m60 of the mutation table, which widens the
-condition that adds a detector output to the window sum, never raised lock.
+``timing_2g5_band_s1`` (2.5G, +10 ppm) also tracks from the start with ki 31, but with
+kp 12, so the proportional path alone holds the offset while the frequency stays at
+zero. The loop equations then put the mean detector output at the offset over ``r *
+2^(16 - kp)``, 671 LSB, in the upper half of the phase band of 1,024 LSB, and the phase
+and frequency hold, so lock must rise. The test checks that lock rises, that the
+detector mean of the bench's pulse at the mean phase of the last 1,024 symbols is within
+a quarter of the value from the loop equations, and that this value lies between a half
+and seven eighths of the band. Lock rose after 17,408 symbols with a detector mean of
+666 LSB, in ``make test`` and under Verilator with the build of ``make coverage``.
+Mutant m60 of the mutation table, which widens the condition that adds a detector output
+to the window sum, never raised lock.
 
 ``timing_limit_s1`` runs 600 ppm, past the range, in ``TIM_TRACK`` and checks
 that the frequency rests at its limit without lock. ``timing_search_s1`` runs
