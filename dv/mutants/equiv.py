@@ -38,7 +38,30 @@ def top_of(row):
 def script(includes, files, top, blackboxes):
     words = ["read_slang", "-DSYNTHESIS"] + [f"-I{path}" for path in includes] + files
     words += [f"--blackboxed-module {name}" for name in blackboxes]
-    return f"{' '.join(words)} --top {top}\nprep -top {top}\nasync2sync\n"
+    # An array that the reader keeps as a memory is matched whole and lies in no partition, so
+    # a fault in its writes would go unseen. Mapped to flip-flops, every word is proved.
+    return f"{' '.join(words)} --top {top}\nprep -top {top}\nmemory_map\nopt_clean\nasync2sync\n"
+
+
+def config(gold, gate, depth):
+    """eqy job of two read scripts. The sat strategy of eqy starts the gate's registers from
+    arbitrary values and the gold's from undefined ones, a pair of constraints that cannot both
+    hold, so it proves every partition that holds a register. Each partition is therefore proved
+    by k-induction in smtbmc."""
+    return (f"[gold]\n{gold}\n[gate]\n{gate}\n"
+            f"[strategy sby]\nuse sby\ndepth {depth}\nengine smtbmc yices\n")
+
+
+def run_eqy(work, config_path, jobs, limit):
+    """PASS, FAIL (exit N) or TIMEOUT, with the log written beside the job."""
+    try:
+        result = subprocess.run(["eqy", "-j", str(jobs), "-f", config_path.name], cwd=work,
+                                timeout=limit, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                                text=True)
+    except subprocess.TimeoutExpired:
+        return "TIMEOUT"
+    (work / "eqy.log").write_text(result.stdout)
+    return "PASS" if result.returncode == 0 else f"FAIL (exit {result.returncode})"
 
 
 def main():
@@ -71,7 +94,7 @@ def main():
     includes, files = sources(args.files)
     gate_files = [str(mutated) if Path(path) == ROOT / row["file"] else path for path in files]
     top = top_of(row)
-    config = work / f"{row['id']}.eqy"
+    config_path = work / f"{row['id']}.eqy"
     for name in args.blackbox:
         if re.search(rf"^\s*module\s+{name}\b", (ROOT / row["file"]).read_text(), re.MULTILINE):
             raise SystemExit(f"{row['id']}: {name} is defined in the mutated file")
@@ -80,16 +103,9 @@ def main():
     # same free signal on both sides, which keeps those registers in the proof.
     if not re.search(r"^\s*module\s+abt_clk_gate\b", (ROOT / row["file"]).read_text(), re.MULTILINE):
         args.blackbox = sorted(set(args.blackbox) | {"abt_clk_gate"})
-    config.write_text(f"[gold]\n{script(includes, files, top, args.blackbox)}\n"
-                      f"[gate]\n{script(includes, gate_files, top, args.blackbox)}\n"
-                      f"[strategy sat]\nuse sat\ndepth {args.depth}\n")
-    try:
-        result = subprocess.run(["eqy", "-j", str(args.jobs), "-f", config.name], cwd=work, timeout=args.limit,
-                                stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
-        status = "PASS" if result.returncode == 0 else f"FAIL (exit {result.returncode})"
-        (work / "eqy.log").write_text(result.stdout)
-    except subprocess.TimeoutExpired:
-        status = "TIMEOUT"
+    config_path.write_text(config(script(includes, files, top, args.blackbox),
+                                  script(includes, gate_files, top, args.blackbox), args.depth))
+    status = run_eqy(work, config_path, args.jobs, args.limit)
     print(f"{status}  {row['id']}  {row['file']}:{row['line']}  {top}  log {work / 'eqy.log'}")
     return 0 if status == "PASS" else 1
 
