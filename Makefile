@@ -156,8 +156,8 @@ formal:
 
 mutants:
 	$(PYTHON) dv/mutants/run.py --table dv/mutants/mutants.csv --enabled dv/mutants/enabled.list \
-		--list dv/tests.list --out $(BUILD)/mutants --jobs $(JOBS) --sim '$(SIM)' \
-		--timeout-scale $(TIMEOUT_SCALE) --sim-option 'random_init=$(SIM_RANDOM_INIT)' \
+		--list dv/tests.list --known doc/known_issues.rst --out $(BUILD)/mutants --jobs $(JOBS) \
+		--sim '$(SIM)' --timeout-scale $(TIMEOUT_SCALE) --sim-option 'random_init=$(SIM_RANDOM_INIT)' \
 		$(if $(MUTANTS),--ids $(MUTANTS))
 
 # Every simulation bench of the test list is built once under Verilator with line, branch and

@@ -5,6 +5,7 @@ import argparse
 import concurrent.futures
 import csv
 import os
+import re
 import subprocess
 import sys
 import time
@@ -94,6 +95,8 @@ def main():
     parser.add_argument("--enabled", type=Path, default=here / "enabled.list")
     parser.add_argument("--survivors", type=Path, default=here / "survivors.csv")
     parser.add_argument("--list", type=Path, default=ROOT / "dv" / "tests.list")
+    parser.add_argument("--known", type=Path, default=ROOT / "doc" / "known_issues.rst",
+                        help="known issues, whose rows named by a mutant id list open survivors")
     parser.add_argument("--out", type=Path, default=ROOT / "build" / "mutants")
     parser.add_argument("--sim", required=True, help="simulator command template")
     parser.add_argument("--sim-option", action="append", default=[],
@@ -110,6 +113,13 @@ def main():
                 for key, row in survivors.items() if row["verdict"] not in VERDICTS]
     problems += [f"{key} listed as a survivor but not in the table"
                  for key in survivors.keys() - {row["id"] for row in rows}]
+    # A survivor that is neither resolved nor waived is listed in the known issues, as a failing
+    # test is, and is then reported without failing the target.
+    ids = {row["id"] for row in rows}
+    known = {name for name in run_tests.known_issues(args.known) if re.fullmatch(r"m\d+", name)}
+    problems += [f"{key} listed as a known issue but not in the table" for key in sorted(known - ids)]
+    problems += [f"{key} listed as a known issue and resolved as {survivors[key]['verdict']}"
+                 for key in sorted(known & survivors.keys())]
     # A survivor resolved by a test runs against that test, which must kill it.
     rows = [dict(row, test=survivors[row["id"]]["test"])
             if survivors.get(row["id"], {}).get("verdict") == "test" else row for row in rows]
@@ -162,22 +172,33 @@ def main():
 
     waived = [key for key, row in survivors.items() if row["verdict"] == "waived"]
     counts = {}
+    known_survivors = []
     for row, state, detail in sorted(results, key=lambda item: item[0]["id"]):
         counts[state] = counts.get(state, 0) + 1
         verdict = survivors.get(row["id"], {}).get("verdict")
+        if row["id"] in known and verdict is None:
+            verdict = "known issue"
         if state == "killed" and verdict in (None, "test"):
             continue
         if state == "killed":
             problems.append(f"{row['id']} killed by {row['test']} but listed as {verdict}")
         elif state in ("survived", "timeout") and verdict in ("equivalent", "waived"):
             continue
+        elif state in ("survived", "timeout") and verdict == "known issue":
+            known_survivors.append(f"{row['id']} ({state})")
         else:
             problems.append(f"{row['id']} {state} {detail}".rstrip())
     if len(waived) > 2:
         problems.append(f"{len(waived)} waived survivors, at most 2 are allowed")
 
     summary = ", ".join(f"{count} {state}" for state, count in sorted(counts.items()))
-    (out / "summary.txt").write_text(summary + "\n" + "\n".join(problems) + "\n")
+    lines = [summary]
+    if known_survivors:
+        lines.append(f"{len(known_survivors)} survivor(s) listed as known issues: "
+                     + " ".join(known_survivors))
+    (out / "summary.txt").write_text("\n".join(lines + problems) + "\n")
+    for line in lines[1:]:
+        print(line)
     print(summary)
     for problem in problems:
         print(f"needs attention: {problem}")
