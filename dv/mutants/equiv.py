@@ -64,6 +64,65 @@ def run_eqy(work, config_path, jobs, limit):
     return "PASS" if result.returncode == 0 else f"FAIL (exit {result.returncode})"
 
 
+def side_script(includes, files, top, blackboxes, side):
+    """One side for the proof from reset: the black boxes become ports, so that both sides can
+    share the outputs of each box and the miter compares its inputs."""
+    # Every register is stepped on every cycle of the proof, so a gated clock is refused. An
+    # expose without a selection would make every internal signal a port.
+    boxes = "".join(f"expose -evert {top}/t:{name}\n" for name in blackboxes)
+    return (script(includes, files, top, blackboxes)
+            + f"flatten\nselect -assert-none {top}/t:abt_clk_gate\n{boxes}"
+            f"hierarchy -top {top}\nrename {top} {side}\n"
+            + "".join(f"delete ={name}\n" for name in blackboxes) + f"write_rtlil {side}.il\n")
+
+
+def ports(rtlil):
+    """Name, width and direction of every port of an RTLIL module."""
+    found = []
+    for line in rtlil.split("\nmodule ")[-1].splitlines():
+        match = re.match(r"\s*wire (?:width (\d+) )?(input|output) \d+ \\(\S+)$", line)
+        if match:
+            found.append((match.group(3), int(match.group(1) or 1), match.group(2)))
+    return found
+
+
+def prove_from_reset(work, gold, gate, top, reset, limit):
+    """Sequential equivalence from reset of the module and its black boxes' inputs, by PDR on a
+    miter of the two sides. Each box output is one free input that both sides share, which
+    covers whatever the box would return to two equal input histories."""
+    for side, text in (("gold", gold), ("gate", gate)):
+        (work / f"{side}.ys").write_text(text)
+        result = subprocess.run(["yosys", "-q", "-l", f"{side}.log", f"{side}.ys"], cwd=work,
+                                stdout=subprocess.DEVNULL, stderr=subprocess.STDOUT)
+        if result.returncode != 0:
+            return f"ERROR (reading {side}, log {work / (side + '.log')})"
+    (work / "miter.ys").write_text("read_rtlil gold.il\nread_rtlil gate.il\n"
+                                   "miter -equiv -flatten -make_assert gold gate miter\n"
+                                   "hierarchy -top miter\nwrite_rtlil miter.il\n")
+    if subprocess.run(["yosys", "-q", "-l", "miter.log", "miter.ys"], cwd=work,
+                      stdout=subprocess.DEVNULL, stderr=subprocess.STDOUT).returncode != 0:
+        return f"ERROR (miter, log {work / 'miter.log'})"
+    inputs = [(name, width) for name, width, direction in ports((work / "gold.il").read_text())
+              if direction == "input"]
+    if reset not in {name for name, _ in inputs}:
+        return f"ERROR (no reset input {reset} on {top})"
+    declared = ",\n".join(f"    input logic [{width - 1}:0] \\{name} " for name, width in inputs)
+    connected = ",\n".join(f"      .\\in_{name} (\\{name} )" for name, _ in inputs)
+    (work / "wrap.sv").write_text(
+        f"module wrap (\n{declared}\n);\n  miter u_miter (\n{connected},\n      .trigger()\n  );\n"
+        f"  always @* if ($initstate) assume (!\\{reset} );\nendmodule\n")
+    (work / "reset.sby").write_text(
+        "[options]\nmode prove\n\n[engines]\nabc pdr\n\n[script]\nread_rtlil miter.il\n"
+        "read_verilog -formal -sv wrap.sv\nprep -top wrap\n\n[files]\nmiter.il\nwrap.sv\n")
+    try:
+        result = subprocess.run(["sby", "-f", "reset.sby"], cwd=work, timeout=limit,
+                                stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+    except subprocess.TimeoutExpired:
+        return "TIMEOUT"
+    (work / "eqy.log").write_text(result.stdout)
+    return "PASS" if result.returncode == 0 else f"FAIL (exit {result.returncode})"
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("id", help="row of the mutant table")
@@ -76,6 +135,10 @@ def main():
     parser.add_argument("--blackbox", action="append", default=[], metavar="MODULE",
                         help="module to keep as the same black box on both sides; only for a "
                              "module whose source the row does not change")
+    parser.add_argument("--from-reset", action="store_true",
+                        help="prove the two sides equal from reset instead of partition by "
+                             "partition from any state; refused for a module with clock gates")
+    parser.add_argument("--reset", default="rst_ni", help="reset input, low at the start")
     args = parser.parse_args()
 
     rows = [row for row in run.read_csv(args.table) if row["id"] == args.id]
@@ -103,9 +166,15 @@ def main():
     # same free signal on both sides, which keeps those registers in the proof.
     if not re.search(r"^\s*module\s+abt_clk_gate\b", (ROOT / row["file"]).read_text(), re.MULTILINE):
         args.blackbox = sorted(set(args.blackbox) | {"abt_clk_gate"})
-    config_path.write_text(config(script(includes, files, top, args.blackbox),
-                                  script(includes, gate_files, top, args.blackbox), args.depth))
-    status = run_eqy(work, config_path, args.jobs, args.limit)
+    if args.from_reset:
+        status = prove_from_reset(work, side_script(includes, files, top, args.blackbox, "gold"),
+                                  side_script(includes, gate_files, top, args.blackbox, "gate"),
+                                  top, args.reset, args.limit)
+    else:
+        config_path.write_text(config(script(includes, files, top, args.blackbox),
+                                      script(includes, gate_files, top, args.blackbox),
+                                      args.depth))
+        status = run_eqy(work, config_path, args.jobs, args.limit)
     print(f"{status}  {row['id']}  {row['file']}:{row['line']}  {top}  log {work / 'eqy.log'}")
     return 0 if status == "PASS" else 1
 
