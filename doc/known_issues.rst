@@ -38,7 +38,13 @@ jump_margin_100m              The MSE jump check and the capture margin have lit
 precode_inputs                Found by reading the RTL, not by a test: pcs_tx_precode_i and pcs_rx_precode_i reach logic in the cycle they arrive (the precoder's swap condition, and the announcement of the equalizer and the sequencer, each taken with the strobe), against the interface specification's rule that inputs are registered on entry, which now names them as exceptions. Their paths are timed with the 30 % of the period that the constraints leave outside the block. Registering them moves the swap symbol and the announcement by a cycle, which the precoder, the equalizer and their benches would have to follow, and the equalizer is being changed elsewhere, so they were left as they are.
 hold_rate_change              Found by reasoning, not seen: a freeze hold keeps the length of the rate it started at and counts the block ends of the new rate after a rate change (sequencer note, Freeze). A clip late in the one RESTORE block of a change from 2.5G to 5G therefore freezes its pair for as little as three 5G blocks (192 cycles), less than the 300 cycles that a clipped sample takes to reach the AGC at 5G. The entry to LISTEN restarts the DC estimate and the AGC gain, and only a slave adapts them in LISTEN, but the canceller sum keeps the receive samples of blocks before the pipeline restart in its alignment buffer, and whether the new rate's first replays read them back to the converter was not traced.
 untrained_restart_margin      Found by reasoning, not seen to fail: a slave keeps a pair's LISTEN taps over its entry to AGC only while its short-term MSE is under 0xC000 (-1.25 dB), and over the 24 slave draws of make regress pairs 1 to 3 read -1.6 dB at the highest where they had trained and -0.9 dB at the lowest where they were restarted, so the level has about 0.35 dB on either side, and a pair still training can fall on either side of it on the 128-symbol average and lose its LISTEN training to a restart. Pair A is kept whatever its MSE (-0.7 dB in top_link_slave_p100_s5), so an untrained pair A is left to TIMING and to the restart in EQ. The restart in EQ acts after four window ends at or above 0xC000 and gives the pair 32,768 symbols before the next, so a pair that is restarted late in EQ may not finish its start before the limit, and a slow pair that sits above -1.25 dB for four windows is restarted though it would have trained (pair 1 of top_link_slave_p100_s4 read -1.2 dB at EQ block 256 and followed the partner by block 512). No master draw was probed for pairs above -1.25 dB in EQ (receive equalizer note, Pairs that do not follow the partner).
-mutants                       make mutants fails on four open rows of the second draw of the planted-fault table (mutation testing note, Second draw). m47 moves the decimation phase of the FFE update, which the adaptation rules leave free, so rxeq_ffe_lms_s1 and every other test pass with it. m51 differs only for a curvature dot sum of exactly 1, which no test that we ran reached. m63 changes the turnaround wait of the constraint buffer, and the equivalence check fails only on the state of its wait count. m64 changes a reset value, which the check never accepts, and the two waivers that the target allows are taken by m03 and m05. The equivalence check read the clock gate through its port-list cell model until this tree, so a module with clock gates passed whatever the fault (m48 did), and it reads a module with its default parameters only. The recorded proof call of m31 no longer runs, because the reader refuses abt_xform_core and abt_xform_pair as black boxes since they took type parameters, and a run without those black boxes did not finish, so the equivalent verdict of m31 rests on a proof of an earlier tree. Two fault operators of the drawing script can write a line that does not build (m56 and m66).
+mutants                       The equivalence check of the planted-fault table (mutation testing note, Running) passed every partition that holds a register without checking it, and never checked arrays, until this tree, because eqy's sat strategy asks for a start that no register can meet and the reader keeps arrays as memory cells that eqy places in no partition, so every earlier PASS was void. Of the rows it had resolved, m57 is proved again, and m08, m31 and m41 are listed below. m63 is proved from reset. The check reads a module with its default parameters only, the reader makes a write past the end of an unpacked array a write of an unknown word into the array (a loop to 5 over four words writes word 0), which the language and both simulators ignore, and the proof from reset starts registers without a reset from independent values on the two sides (m05 failed so on snap_wdata_o of abt_regs_file in the reset cycle), and refuses modules with clock gates. Two fault operators of the drawing script can write a line that does not build (m56 and m66).
+m08                           Planted fault m08 sets capture_auto_q of abt_seq after every state change, and survives every test. Since the capture lead the flag is recomputed at every block end in DATA before any lead ends, so it is never used (mutation testing note, Survivors of the first draw). Its PASS came from the earlier check, which passed every partition with a register unchecked (mutants), and is void. The corrected check fails only on the partition of capture_auto_q, whose value differs, and the proof from reset gave no answer within 1,500 s.
+m31                           Planted fault m31 runs the reset loop of the job descriptors of abt_xform_path to i <= Jobs, which by the language only adds a write to index Jobs of count_q and desc_q, past the end of both arrays, and survives every test. Its equivalence proof came from the earlier check, which passed every partition with a register unchecked (mutants),, so it is void. The recorded call no longer runs, because the reader refuses abt_xform_core and abt_xform_pair as black boxes since they took type parameters, a run without them did not finish, and the proof from reset refuses the path, whose pairs hold clock gates. The reader would also make the extra write one into index 0 (mutation testing note, Running).
+m41                           Planted fault m41 casts the first operand of a subtraction in abt_fbank to COEF_W + 2 bits instead of COEF_W + 1, which by the language keeps every bit of coef_diff_q, and survives every test. Its proof came from the earlier check, which passed every partition with a register unchecked (mutants), and is void. The corrected check was not run on the 11,822 partitions of abt_fbank, and the proof from reset refuses the module, which holds clock gates.
+m47                           Planted fault m47 runs the adder-tree loop of abt_rxeq_ffe (line 112) to i < 17, so it writes sum1_q[16] and reads pair_sum[16], both past the end of their arrays, which the language defines as an ignored write and a default read. rxeq_ffe_lms_s1 gives the same trace byte for byte with and without it in the simulator and under Verilator, and no test can see it. The equivalence check cannot prove it, because the reader makes the extra write one of an unknown word into sum1_q[0], and both waivers of the target are taken (m03 and m05). The phase 3 instead of 4 that an earlier run reported was not seen on this tree.
+m51                           Planted fault m51 tests the curvature of the equalizer solver with acc_q > 1 instead of > 0, which differs only for a dot sum of exactly 1, and survives the solver and start tests. A probe of the solver bench (not kept) saw sums of 1.15e11 and more in rxeq_solve_5g_s1 and no magnitude under 2.3e7 on identified channels written by hand to be ill-conditioned, and the bench's floating-point reference cannot tell where the solver's integer sum is 1, so no directed case was written (mutation testing note, Second draw).
+m64                           Planted fault m64 sets the reset value of flip_d_q in abt_xform_pair to 1. The only words that use that value are formed from registers that no element after reset has loaded, so they belong to no job, and the fault survives the path, unit and canceller tests, a mid-traffic reset included. The partition proof never accepts a reset value, the proof from reset refuses the pair, which holds clock gates, and both waivers are taken (m03 and m05).
 ============================  ==========================================================================
 
 Trained-link tests

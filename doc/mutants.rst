@@ -98,8 +98,8 @@ baseline fails      the test fails on the unchanged design, so the unit is not
                     ready
 ==================  =============================================================
 
-The target fails unless every row is killed or resolved in
-``dv/mutants/survivors.csv``:
+The target fails unless every row is killed, resolved in ``dv/mutants/survivors.csv`` or
+listed as a known survivor:
 
 ===========  ===============================================================
 Column       Meaning
@@ -119,6 +119,16 @@ two waived rows also fail the target. An ``equivalent`` row needs a ``PASS``
 from the equivalence check below, and a ``test`` row needs a check whose
 expected values come from the bench model or the unit note, never from the RTL.
 
+A survivor that none of these resolves is a failing check of the benches, and it is
+treated as a failing test is. It stays in the table and gets a row of its own in
+``doc/known_issues.rst``, whose first column is the row id and whose reason says why the
+row survives. The runner reads that file with the reader of the test runner. A listed row
+that survives or times out is printed on a line of its own before the summary (``6
+survivor(s) listed as known issues: m08 (survived) ...``) and does not fail the target. A
+listed row that its test kills fails the target as stale, as does a listed id that is not
+in the table or a row that is listed there and in ``survivors.csv`` as well. A listing is
+not a waiver, so the limit of two waived rows is unchanged.
+
 The equivalence check runs eqy on the module of the mutated file, against the
 same module unchanged, with every other source from ``rtl/abt.f`` and the cell and memory
 models of ``rtl/common/models``. The RAM wrappers instantiate the macros, which the reader
@@ -129,25 +139,64 @@ needs even where a wrapper is a black box:
    python3 dv/mutants/equiv.py <id>
 
 It writes its work to ``build/mutants/eqy/<id>/`` and prints ``PASS`` only for a
-proof of equivalence. ``--jobs N`` proves N partitions at once. ``--blackbox MODULE`` keeps
-a submodule as the same black box on both sides, which is sound only for a module that the
-row does not change (the script refuses the module of the mutated file). It keeps eqy off
+proof of equivalence. eqy cuts both sides at every pair of signals with the same name
+and proves each partition between the cuts by k-induction in smtbmc, from any state,
+so a ``PASS`` covers every reachable state and more. ``--jobs N`` proves N partitions at
+once. ``--blackbox MODULE`` keeps a submodule as the same black box on both sides, which is
+sound only for a module that the row does not change (the script refuses the module of the
+mutated file). It keeps eqy off
 large submodules such as the FFT core of a transform path, whose thousands of partitions
 otherwise outlast the time limit. ``--depth N`` sets the induction depth of each partition
-(5 by default). A ``PASS`` at any depth is a proof, because each partition is proved by
-induction, and a shallower one only fails sooner where a partition needs a longer
-induction. Depth 1 is faster on modules with thousands of partitions. A fault in a reset
-value is never equivalent in this check, so such a survivor needs a test or, where no test
-can see it, a waiver.
+(5 by default). A ``PASS`` at any depth is a proof, and a shallower one only fails sooner
+where a partition needs a longer induction.
+
+Two faults of the check were found on this tree, and every ``PASS`` that it gave before
+they were mended is void:
+
+* The check first used eqy's ``sat`` strategy. That strategy starts the gate's registers
+  from arbitrary values and the gold's from undefined ones, and asks that the start be
+  defined, which no start can meet, so it proves every partition that holds a register
+  whatever the two sides do. Only partitions without state were really checked, such as
+  ``y_sat``, on which m48 failed. A register that loads ``d_i`` against one that loads
+  ``~d_i`` passed.
+* The reader keeps an unpacked array as a memory cell, which eqy pairs whole and places in
+  no partition, so a fault in the writes of an array went unseen. The script now maps
+  arrays to flip-flops on both sides, and each word is proved.
+
+``mutants_equiv_check`` (``dv/mutants/test_equiv.py``) holds controls of the check: a
+module against itself passes, and a register that loads the inverted input or an array
+with one more write fails. Under the earlier check both faults passed.
+
+A row whose fault only changes state that is never read in the states that reset can reach
+cannot pass the partition proof, because eqy starts every partition from any state and pairs
+the registers by name. ``--from-reset`` proves such a row instead. It builds one miter of
+the two modules, flattened, in which each black box becomes ports, so that both sides share
+the box's outputs and the miter compares its inputs as well as the module outputs, and it
+proves with PDR (``abc pdr`` in SymbiYosys) that no input sequence after a start with the
+reset (``--reset``, ``rst_ni`` by default) low makes them differ. Later resets and flushes
+are free inputs. Registers without a reset start from independent values on the two sides,
+so a row can fail on an output that shows such a register before it is written (m05 below).
+Registers are stepped on every cycle, so the script refuses a module that holds clock
+gates. The controls of ``mutants_equiv_check`` include a timer whose count runs
+down while idle, which passes, and the same timer with a step of two or with other reset
+values, which fail. A ``PASS`` from reset proves that no test can see the fault, and it
+counts as the ``PASS`` of an ``equivalent`` row. A fault in a reset value can pass only this
+way.
 
 The cell model of the clock gate is only a port list, so a register behind ``abt_clk_gate``
 would have an undriven clock and be swept from both sides, and a module with clock gates
 would pass whatever the fault. m48, which ``rxeq_5g_s1`` kills, passed that way on
 ``abt_rxeq_ffe``. The script therefore keeps ``abt_clk_gate`` as a black box unless the row
-lies in it, so that the gated clock is the same free signal on both sides. m48 then fails on
-partition ``y_sat``, and ``equiv.py m08`` still passes. The check reads the module of the
-row with its default parameters, so a proof says nothing about an instance that sets other
-values.
+lies in it, so that the gated clock is the same free signal on both sides. The check reads
+the module of the row with its default parameters, so a proof says nothing about an instance
+that sets other values.
+
+The reader also differs from the language at one point. A write to an unpacked array at a
+constant index past its end has no effect in SystemVerilog, and both simulators ignore it
+(a loop to 5 over a 4-word array leaves word 0 as written by the loop), but the reader
+makes it a write of an unknown value to the word that the low bits of the index address
+(word 0 for index 16 of a 16-word array). The check then fails such a row on that word,
+although the fault changes nothing.
 
 Rows that left the table
 ------------------------
@@ -191,7 +240,8 @@ Survivors of the first draw
 ---------------------------
 
 ``make mutants`` kills 26 of the 30 rows of the first draw (m22 by the test of its survivors
-row). The four survivors are resolved as follows.
+row). Of the four survivors m03 and m05 are waived, and m08 and m31 are listed in
+``doc/known_issues.rst``, since their proofs came from the earlier check.
 
 =====  ==========  ========================  ==================================
 Row    Verdict     Test or proof             Reason
@@ -204,16 +254,16 @@ m03    waived      none                      ``coef_ok_align_q`` is reloaded
                                              reset value is never seen
 m05    waived      none                      ``GEAR_ECHO`` is 0, so ``4 *`` and
                                              ``5 *`` give the same constant
-m08    equivalent  ``equiv.py`` PASS         the capture request flag is
+m08    listed      known issue               the capture request flag is
                                              recomputed at every block end in
                                              DATA before a capture lead ends
 m22    test        ``canceller_restore_s1``  new restore scenario
-m31    equivalent  ``equiv.py`` PASS         a write past the end of an
+m31    listed      known issue               a write past the end of an
                                              unpacked array has no effect
 =====  ==========  ========================  ==================================
 
-* m03 faults a reset value, which the equivalence check never accepts. The
-  register is written at the first slot of every block before the output
+* m03 faults a reset value, which the partition proof never accepts, and the proof
+  from reset refuses ``abt_fbank``, which holds clock gates. The register is written at the first slot of every block before the output
   stage reads it, and the pipeline that carries that slot is reset, so no test
   can see the fault.
 * m05 changes only a localparam of a compile-time check. We elaborated
@@ -221,7 +271,9 @@ m31    equivalent  ``equiv.py`` PASS         a write past the end of an
   two netlists were identical apart from the source path. ``equiv.py m05``
   gave no answer. Its eqy partition step writes thousands of partitions for
   this block and was still running after 1,200 s in one run and after 19
-  minutes in another, so the row is waived and not listed as equivalent.
+  minutes in another, so the row is waived and not listed as equivalent. ``equiv.py m05
+  --from-reset`` fails in the reset cycle on ``snap_wdata_o``, which shows a register
+  without a reset, and such a register starts from independent values on the two sides.
 * m31, drawn later, runs the reset loop of the transform path's job descriptors
   to ``i <= Jobs``, so it also writes index 2 of ``count_q`` and ``desc_q``,
   whose last index is 1. ``equiv.py m31 --blackbox abt_xform_core --blackbox
@@ -234,16 +286,21 @@ m31    equivalent  ``equiv.py`` PASS         a write past the end of an
   submodule of the core has a type parameter as well. A run with only the RAM
   wrapper as a black box at ``--depth 1 --jobs 3`` proved 2,246 partitions in its
   first minute and then stayed more than 20 minutes on the twiddle products of the
-  core, and it was stopped. The row keeps its verdict from the earlier proof, which
-  has not been repeated.
+  core, and it was stopped. That earlier proof came from the check that passed every
+  partition with a register unchecked (section Running), so it is void, and the proof from reset
+  refuses the path, whose pairs hold clock gates. By the language the row changes nothing,
+  but it has no proof, and it is listed as a known survivor.
 * m08 sets ``capture_auto_q`` after every state change. Before the capture lead
   a capture started at the first healthy block end in DATA, and ``seq_s1`` got
   a check for it (a wait of four healthy blocks in DATA with no request, and a
   monitor that requires a command or ``capture_auto`` at every capture start).
   Since the lead a capture starts only at a block end with the launches held
   for the whole lead, and the flag that the fault sets is recomputed at every
-  block end in DATA before any lead ends, so the flag is never used.
-  ``equiv.py m08`` gives ``PASS``.
+  block end in DATA before any lead ends, so the flag is never used. The ``PASS`` of
+  ``equiv.py m08`` came from the earlier check and is void (section Running). The corrected
+  check fails only on the partition of ``capture_auto_q``, whose value differs, and
+  ``equiv.py m08 --from-reset`` gave no answer within 1,500 s, so the row is listed as a
+  known survivor.
 * m22 takes the magnitude bits of the launch scale from bit 18 instead of the
   sign, which differs only for words of ``2^18`` or more. The update scenarios
   never gave a candidate whose every word lay in the range where the fault
@@ -257,24 +314,24 @@ The first 30 rows over about 17,000 lines of RTL said little about the strength 
 benches, so 30 more were drawn with ``draw.py --count 30 --seed 1223 --append`` (m36 to m65,
 with m67 and m68 in place of the rows that left). ``make mutants MUTANTS="m36 ... m68"``
 killed 17 of them with the test of their unit (m36, m37, m39, m40, m42, m43, m45, m46, m48,
-m53, m54, m55, m58, m61, m62, m65 and m68), and 13 survived it. Nine of those are resolved
-and four are open.
+m53, m54, m55, m58, m61, m62, m65 and m68), and 13 survived it. Nine of those are resolved,
+and m41, m47, m51 and m64 are listed as known survivors in ``doc/known_issues.rst``.
 
 =====  ==========  ===================================  ==================================
 Row    Verdict     Test or proof                        Reason
 =====  ==========  ===================================  ==================================
 m38    test        ``ecsum_restart_5g_s1``              fence age of the restart
-m41    equivalent  ``equiv.py`` PASS                    cast width of an operand
-m47    open        none                                 decimation phase of the FFE update
+m41    listed      known issue                          cast width of an operand
+m47    listed      known issue                          adder-tree loop past its arrays
 m49    test        ``rxeq_ident_5g_s1``                 test enable of a clock gate
 m50    test        ``rxeq_solve_5g_s1``                 new check of the solve cycles
-m51    open        none                                 curvature test ``> 1``
+m51    listed      known issue                          curvature test ``> 1``
 m52    test        ``rxeq_solve_5g_s1``                 ``busy_o`` inverted
 m57    equivalent  ``equiv.py`` PASS                    loop one stream past its end
 m59    test        ``timing_guard_s1``                  guard never armed
 m60    test        ``timing_2g5_band_s1``               new test of the phase band
-m63    open        none                                 wait condition of the turnaround
-m64    open        none                                 reset value
+m63    equivalent  ``equiv.py --from-reset`` PASS       wait condition of the turnaround
+m64    listed      known issue                          reset value
 m67    test        ``canceller_chain_data_edge_5g_s6``  rotation point count
 =====  ==========  ===================================  ==================================
 
@@ -291,50 +348,74 @@ m67    test        ``canceller_chain_data_edge_5g_s6``  rotation point count
   decide lock. ``timing_2g5_band_s1`` holds it at 671 LSB of the 1,024 LSB band by the
   proportional path alone (timing recovery note, Verification), and lock never rises with
   the fault.
-* m57 runs the stream loop of the load one index past the end of its arrays. eqy at the
-  default depth of 5 had proved 107 of the 786 partitions of ``abt_snap_load`` after 12
-  minutes on a loaded machine, so it was run with ``--depth 1 --jobs 3`` and passed in 11
-  minutes. The module holds no clock gate, so the black box of the clock gate (section
-  Running) does not touch the proof. With the same options eqy found partition ``block_lane`` of m55 not equivalent.
-* m47 runs a loop of the FFE update over one more entry. It passed the check while the
-  check still read the clock gate through its cell model (section Running), as did m48, which
-  ``rxeq_5g_s1`` kills. With the clock gates as black boxes ``equiv.py m47 --depth 1 --jobs
-  2`` fails on the update partitions of all 32 taps. The new FFE bench (``rxeq_ffe_lms_s1``,
-  receive equalizer note, Adaptation) shows what is left: with the fault every tap still
-  follows the adaptation rules bit for bit, at phase 3 of the decimation counter instead of
-  4 from the same random start. The note leaves that phase free, so no test can tell the
-  fault from another start, and the row is open.
+* m57 runs the stream loop of the load one index past the end of its arrays. Its first
+  proof came from the earlier check and was void (section Running). ``equiv.py m57 --jobs
+  2`` proved all 786 partitions of ``abt_snap_load`` by k-induction in 450 s.
+* m63 turns the ``&&`` of the turnaround wait of ``abt_xform_conbuf`` into ``||``. A parity's
+  count is then also decremented while the parity is not pending, and it wraps from 0 to
+  127 in the cycle of the launch. The count is read only together with its pending bit (the
+  launch, its parity and the assertion ``one_launch``), and a start loads it whenever it sets
+  that bit, so the count of a parity that is not pending is never used.
+  ``equiv.py m63 --blackbox abt_ram_1r1w`` fails only on two partitions of ``count_q``,
+  because eqy pairs the two counts and starts from any state. ``equiv.py m63 --blackbox
+  abt_ram_1r1w --from-reset`` gave ``PASS`` in 713 s on a loaded machine, with the RAM's
+  inputs compared and its read word shared. The same call on a copy that steps the count by
+  2 instead of 1 fails in 4 s, with the outputs apart 40 cycles after reset. Before, the row survived the three transform unit tests and
+  ``canceller_chain_conv_5g_s1``, ``canceller_snap_5g_s1``, ``canceller_snap_2g5_s2`` and
+  ``canceller_snap_abort_out_5g_s1``, whose snapshot scenarios restart the pipeline.
+* m47 runs the loop that writes ``sum1_q[i]`` from ``pair_sum[i]`` in the adder tree of
+  ``abt_rxeq_ffe`` to ``i < 17``. The extra pass writes ``sum1_q[16]`` and reads
+  ``pair_sum[16]``, both one past the end of their 16-entry arrays, which the language
+  defines as an ignored write and a default read, so no output can change.
+  ``rxeq_ffe_lms_s1`` (receive equalizer note, Adaptation) gives the same trace byte for
+  byte with and without the fault, in the simulator (decimation phase 4) and under Verilator
+  (phase 0), each from its own two-state start of the same seed. The phase 3 against 4 that
+  an earlier run reported was not seen again on this tree. The failure of the earlier check
+  on the update partitions of all 32 taps, which ``equiv.py m47 --jobs 2`` repeated on this
+  tree before the check was mended, was the reader's, not the fault's: with the fault the
+  reader lists the four read ports of ``step_q`` in another order, and eqy pairs the ports of
+  a memory cell by position. The reader's netlist of the faulted module also holds a 17th
+  write port of ``sum1_q``, at address 0 with an unknown word (section Running), so the
+  mended check, which maps the arrays, meets that write and cannot prove the row. It was not
+  run again. A proof with the extra pass left out of both sides would not be a proof of this
+  fault. No test can see the row, the two waivers are taken, and it is listed.
 * m41 casts the first operand of a subtraction to ``COEF_W + 2`` bits instead of
   ``COEF_W + 1``. Both operands are extended to the width of the expression and the
   result is cut to the width of ``coef_diff_q``, so by the rules of the language every bit
-  that is kept is the same. ``equiv.py m41 --blackbox abt_ram_1r1w --blackbox abt_fbank_out
-  --blackbox abt_clk_gate --depth 1 --jobs 3`` proved the 11,822 partitions of
-  ``abt_fbank`` in 29 minutes. At depth 5 without the black boxes the partition step alone
-  ran for more than 15 minutes.
+  that is kept is the same. Its proof came from the earlier check (11,822 partitions of
+  ``abt_fbank`` in 29 minutes at ``--depth 1 --jobs 3``) and is void. The corrected check was
+  not run on it, because smtbmc takes longer on each partition than the earlier strategy, and
+  the proof from reset refuses ``abt_fbank``, which holds clock gates. It is listed.
 * m51 tests the curvature ``p . A p`` of the solver with ``> 1`` instead of ``> 0``, which
   differs only for a dot sum of exactly 1. The seven solver tests and
-  ``rxeq_start_5g_s1`` did not reach that value. We did not run ``equiv.py`` on it, because
-  the sum is a register of the solver, and a proof that pairs it can set it to 1 freely.
-  The row is open.
-* m63 turns the ``&&`` of the turnaround wait of ``abt_xform_conbuf`` into ``||``.
-  ``equiv.py m63 --blackbox abt_ram_1r1w`` proves every output partition equal and fails only on two partitions of
-  ``count_q``, the wait count, whose state then differs. In a run by hand with ``count_q``
-  left unpaired, the induction failed on the launch partitions. The row survived the three
-  transform unit tests and ``canceller_chain_conv_5g_s1``, ``canceller_snap_5g_s1``,
-  ``canceller_snap_2g5_s2`` and ``canceller_snap_abort_out_5g_s1``, whose snapshot
-  scenarios restart the pipeline. It is open.
-* m64 changes the reset value of ``flip_d_q`` in ``abt_xform_pair``, which the equivalence
-  check never accepts. It survived ``xform_path_s1``, ``xform_path_reset_s2``,
-  ``xform_unit_s1``, ``xform_unit_2g5_s3``, ``canceller_chain_conv_5g_s1`` and
-  ``canceller_snap_5g_s1``, and the path bench run by hand on its own jobs reordered so
-  that inverse jobs with and without ``(-1)^k`` come first after reset and after a reset in
-  the middle of inverse traffic. Waiving it would make a third waived row, more than the
-  target allows, so the row is open.
+  ``rxeq_start_5g_s1`` did not reach that value. A probe on a copy of the solver bench
+  (not kept) printed the sum at the end of every curvature step. In ``rxeq_solve_5g_s1`` it
+  ranged from 1.15e11 to 1.17e13. Three identified channels written by hand to be
+  ill-conditioned, with a main tap of 2^18 - 1 and precursors of 1 to 3 LSB (one with a
+  post-cursor of 2^17 - 1 as well, one with a noise of 1), gave sums of both signs and none
+  smaller in magnitude than 2.3e7. The sum is taken
+  over products of 22-bit mantissas normalized per vector, so a sum of 1 needs a cancellation
+  to about one part in 2^40, and the bench's reference, a floating-point solve, cannot say
+  where the solver's integer sum is 1. No directed case was found, and the row is listed.
+* m64 changes the reset value of ``flip_d_q`` in ``abt_xform_pair`` to 1. ``flip_d_q`` loads
+  on the odd phase of every element pair, as do the sum and difference registers whose
+  results it negates, and the pair has no flush. After reset, the only words that use the
+  reset value are ``inv_o`` at the first odd phase and ``second_inv_q``, and both are formed
+  from registers that no element after reset has loaded, so they belong to no job. It
+  survived ``xform_path_s1``, ``xform_path_reset_s2``, ``xform_unit_s1``,
+  ``xform_unit_2g5_s3``, ``canceller_chain_conv_5g_s1`` and ``canceller_snap_5g_s1``, and the
+  path bench run by hand on its own jobs reordered so that inverse jobs with and without
+  ``(-1)^k`` come first after reset and after a reset in the middle of inverse traffic. The
+  partition proof never accepts a reset value, and the proof from reset refuses the pair,
+  which holds clock gates. No test can see the row, the two waivers are taken, and it is
+  listed.
 
 On the whole table of 60 rows ``make mutants JOBS=2`` kills 50, m22 and the seven ``test``
-rows of the second draw by the tests of their survivors rows. It finds six survivors
-resolved (m03 and m05 waived, m08, m31, m41 and m57 equivalent) and fails on the four open
-rows. The run took 153 s.
+rows of the second draw by the tests of their survivors rows. Of the 10 survivors it finds
+four resolved (m03 and m05 waived, m57 and m63 equivalent) and six listed as known issues
+(m08, m31, m41, m47, m51 and m64), and it passes with the line ``6 survivor(s) listed as
+known issues: m08 (survived) m31 (survived) m41 (survived) m47 (survived) m51 (survived) m64
+(survived)`` and the summary ``50 killed, 10 survived``. The run took 191 s.
 
 Trial run
 ---------

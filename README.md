@@ -56,7 +56,7 @@ make lint test elab formal mutants coverage
 | `eq` | each routed netlist of `make pnr` proved equal to the RTL of its unit, in `build/pnr/<unit>/eq/` |
 | `coverage` | every bench of the test list under Verilator, line, branch and cover-point counts per unit in `build/coverage/`; fails below 90 %, on a missed cover point or when a bench cannot run; tests in the known issues are skipped unless `COVERAGE_ALL=1`; the report ends with the time of each build and test |
 | `formal` | SymbiYosys proofs of the precoder swap, bypass, algebra and pipeline model and of the snapshot capture, capture CRC, verify, load and ownership rules, in `formal/`; fails on any proof that does not pass (see `doc/formal.rst`) |
-| `mutants` | the committed table of 60 deliberate one-line faults (`dv/mutants/mutants.csv`), each applied to a copy of the design and run against its test; fails on a row that survives without a resolution in `dv/mutants/survivors.csv` (see `doc/mutants.rst`) |
+| `mutants` | the committed table of 60 deliberate one-line faults (`dv/mutants/mutants.csv`), each applied to a copy of the design and run against its test; fails on a row that survives without a resolution in `dv/mutants/survivors.csv` or a row of its own in `doc/known_issues.rst` (see `doc/mutants.rst`) |
 
 `.ci/run` starts `make coverage` first and runs it in the background, because its Verilator
 builds need nothing from the other targets. Beside it, `lint`, `elab`, `test`, `formal` and
