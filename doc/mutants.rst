@@ -263,17 +263,18 @@ m31    listed      known issue               a write past the end of an
 =====  ==========  ========================  ==================================
 
 * m03 faults a reset value, which the partition proof never accepts, and the proof
-  from reset refuses ``abt_fbank``, which holds clock gates. The register is written at the first slot of every block before the output
-  stage reads it, and the pipeline that carries that slot is reset, so no test
-  can see the fault.
+  from reset refuses ``abt_fbank``, which holds clock gates. The register is written at
+  the first slot of every block before the output stage reads it, and the pipeline that
+  carries that slot is reset, so no test can see the fault.
 * m05 changes only a localparam of a compile-time check. We elaborated
   ``abt_regs_file`` with and without it by the script of ``equiv.py``, and the
   two netlists were identical apart from the source path. ``equiv.py m05``
   gave no answer. Its eqy partition step writes thousands of partitions for
   this block and was still running after 1,200 s in one run and after 19
-  minutes in another, so the row is waived and not listed as equivalent. ``equiv.py m05
-  --from-reset`` fails in the reset cycle on ``snap_wdata_o``, which shows a register
-  without a reset, and such a register starts from independent values on the two sides.
+  minutes in another, so the row is waived and not listed as equivalent. ``equiv.py
+  m05 --from-reset`` fails in the reset cycle on ``snap_wdata_o``, which shows a
+  register without a reset, and such a register starts from independent values on the
+  two sides.
 * m31, drawn later, runs the reset loop of the transform path's job descriptors
   to ``i <= Jobs``, so it also writes index 2 of ``count_q`` and ``desc_q``,
   whose last index is 1. ``equiv.py m31 --blackbox abt_xform_core --blackbox
@@ -287,9 +288,9 @@ m31    listed      known issue               a write past the end of an
   wrapper as a black box at ``--depth 1 --jobs 3`` proved 2,246 partitions in its
   first minute and then stayed more than 20 minutes on the twiddle products of the
   core, and it was stopped. That earlier proof came from the check that passed every
-  partition with a register unchecked (section Running), so it is void, and the proof from reset
-  refuses the path, whose pairs hold clock gates. By the language the row changes nothing,
-  but it has no proof, and it is listed as a known survivor.
+  partition with a register unchecked (section Running), so it is void, and the proof
+  from reset refuses the path, whose pairs hold clock gates. By the language the row
+  changes nothing, but it has no proof, and it is listed as a known survivor.
 * m08 sets ``capture_auto_q`` after every state change. Before the capture lead
   a capture started at the first healthy block end in DATA, and ``seq_s1`` got
   a check for it (a wait of four healthy blocks in DATA with no request, and a
@@ -297,10 +298,10 @@ m31    listed      known issue               a write past the end of an
   Since the lead a capture starts only at a block end with the launches held
   for the whole lead, and the flag that the fault sets is recomputed at every
   block end in DATA before any lead ends, so the flag is never used. The ``PASS`` of
-  ``equiv.py m08`` came from the earlier check and is void (section Running). The corrected
-  check fails only on the partition of ``capture_auto_q``, whose value differs, and
-  ``equiv.py m08 --from-reset`` gave no answer within 1,500 s, so the row is listed as a
-  known survivor.
+  ``equiv.py m08`` came from the earlier check and is void (section Running). The
+  corrected check fails only on the partition of ``capture_auto_q``, whose value
+  differs, and ``equiv.py m08 --from-reset`` gave no answer within 1,500 s, so the row
+  is listed as a known survivor.
 * m22 takes the magnitude bits of the launch scale from bit 18 instead of the
   sign, which differs only for words of ``2^18`` or more. The update scenarios
   never gave a candidate whose every word lay in the range where the fault
@@ -350,7 +351,8 @@ m67    test        ``canceller_chain_data_edge_5g_s6``  rotation point count
   the fault.
 * m57 runs the stream loop of the load one index past the end of its arrays. Its first
   proof came from the earlier check and was void (section Running). ``equiv.py m57 --jobs
-  2`` proved all 786 partitions of ``abt_snap_load`` by k-induction in 450 s.
+  2`` proved all 786 partitions of ``abt_snap_load`` by k-induction in 450 s, and the same
+  call on m55, a real fault of the module, finds partition ``block_lane`` not equivalent.
 * m63 turns the ``&&`` of the turnaround wait of ``abt_xform_conbuf`` into ``||``. A parity's
   count is then also decremented while the parity is not pending, and it wraps from 0 to
   127 in the cycle of the launch. The count is read only together with its pending bit (the
