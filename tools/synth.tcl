@@ -58,12 +58,22 @@ read_sdc $::env(SDC)
 # clock. The SDC and the reported slacks keep the full period.
 set_layout_estimate -figures {aim 0.85}
 
+# CLOCK GATING
+# The solver's span registers all load one normalized tap word. Behind gates that word drives
+# their data pins directly, and gatesyn leaves such trees to layout (FLOW-045), so the reports
+# time it unbuffered and it misses the clock by up to 94 ps. With their multiplexers kept the
+# word is buffered in synthesis.
+set_clock_gating -cells ICGx1_ASAP7_75t_R -except {*u_start.u_solve.span_q*}
+
 # The inner stages guide the equivalence checker and leave the netlist as it is.
 set options {}
 if {[info exists ::env(STAGES)] && $::env(STAGES) ne ""} {
   lappend options -stages $::env(STAGES)
 }
 synthesize {*}$options
+if {[info exists ::env(STAGES)] && $::env(STAGES) ne ""} {
+  write_hints $::env(STAGES)
+}
 report_results
 
 # NETLIST AND CELLS
