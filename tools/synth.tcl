@@ -62,8 +62,12 @@ set_layout_estimate -figures {aim 0.85}
 # The solver's span registers all load one normalized tap word. Behind gates that word drives
 # their data pins directly, and gatesyn leaves such trees to layout (FLOW-045), so the reports
 # time it unbuffered and it misses the clock by up to 94 ps. With their multiplexers kept the
-# word is buffered in synthesis.
-set_clock_gating -cells ICGx1_ASAP7_75t_R -except {*u_start.u_solve.span_q*}
+# word is buffered in synthesis. The filter bank has gates for 188 bits only, and its layout
+# with them missed hold by 2 ps on a register-file address net, so it is left without.
+set gated [expr {$top ne "abt_fbank"}]
+if {$gated} {
+  set_clock_gating -cells ICGx1_ASAP7_75t_R -except {*u_start.u_solve.span_q* u_fbank/*}
+}
 
 # The inner stages guide the equivalence checker and leave the netlist as it is.
 set options {}
@@ -71,7 +75,7 @@ if {[info exists ::env(STAGES)] && $::env(STAGES) ne ""} {
   lappend options -stages $::env(STAGES)
 }
 synthesize {*}$options
-if {[info exists ::env(STAGES)] && $::env(STAGES) ne ""} {
+if {$gated && [info exists ::env(STAGES)] && $::env(STAGES) ne ""} {
   write_hints $::env(STAGES)
 }
 report_results
