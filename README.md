@@ -204,12 +204,12 @@ Failing tests that are accepted for now are listed in
 
 | figure | requirement | measured | measured by |
 |---|---|---|---|
-| cell area, macros included | none | 156,202 um² | `make synth` |
-| flip-flops | none | 175,911 | `make synth` |
+| cell area, macros included | none | 152,026 um² | `make synth` |
+| flip-flops | none | 176,041 | `make synth` |
 | multipliers of 8 bits or wider | 600 | 591 | `make synth` |
 | multipliers in filter bank and update | 280 | 264 | `make synth` |
 | SRAM macros | 320 kbit | 318.5 kbit | `make synth` |
-| worst setup slack, 400 MHz, slow corner | no negative slack | 154.2 ps (filter bank MAC product) | `make synth` |
+| worst setup slack, 400 MHz, slow corner | no negative slack | 100.0 ps (snapshot capture record sum) | `make synth` |
 | combined echo and NEXT cancellation, 100 m, 5G, end of NEXT | at least 50 dB | 52.7, 53.2, 53.3 and 53.0 dB | `make test` (`top_link_master_5g_s1`) |
 | combined echo and NEXT cancellation, 100 m, 2.5G, end of NEXT | at least 50 dB | 56.2, 55.9, 55.6 and 55.4 dB | `make test` (`top_link_master_2g5_s1`) |
 | combined echo and NEXT cancellation in DATA, 100 m, 5G | at least 50 dB | 53.7, 54.4, 54.0 and 53.7 dB, the lower of two windows, with no symbol error in 27,277 symbols | `make test` (`top_link_master_5g_s1`) |
@@ -283,26 +283,29 @@ into each unit is written to `build/synth/paths.rpt`.
 ### Synthesis by unit
 
 The figures of this table and of the synthesis rows above are from `make synth` of commit
-391e208, whose RTL is this tree's. Against ce1bf4f the cell area grew by 934 um² (0.6 %): the
-transform unit by 465 um² (the 20-bit cores of its four output paths) and the filter bank by
-532 (its 18-bit output word), while the other units moved by 86 um² or less, the equalizer's
-72 registers of the polarity margin and the converter's 10 of the DATA symbol count included.
-The spread of synthesis from one run to the next is of the same order (known issue synth).
+fa26cfb, whose RTL is this tree's. Synthesis there turns register enables into clock gates,
+beside those that the RTL instantiates, except in the filter bank and at the equalizer
+solver's span registers (see [tools/README.rst](tools/README.rst)). Against 391e208, on the
+same RTL without these gates, the cell area fell by 4,176 um² (2.7 %) and the flip-flops grew
+by 130. Most of the area came off the update (1,232 um²), the snapshot store (977) and the
+canceller sum (811), whose enabled registers lost their multiplexers. The filter bank, which
+gets no inferred gates, moved by 395 um² and 177 flip-flops, which is within the spread of
+synthesis from one run to the next (known issue synth).
 
 | unit | area (um²) | share | flip-flops | multipliers | worst setup slack (ps) | worst path |
 |---|---|---|---|---|---|---|
-| `u_xform` | 41,218 | 26.4 % | 79,533 | 70 | 164.9 | twiddle of a path (to `u_twiddle.a_term_q`) |
-| `u_fbank` | 36,898 | 23.6 % | 19,490 | 168 | 154.2 | MAC product (to `high1_q`) |
-| `u_rxeq` | 34,861 | 22.3 % | 32,084 | 157 | 198.5 | FFE tap sum (to `u_ffe.sum1_q`) |
-| `u_update` | 21,076 | 13.5 % | 20,500 | 96 | 157.6 | restore coefficient of the snapshot path (to `u_snap.res_coef_q`) |
-| `u_snap` | 8,449 | 5.4 % | 9,395 | 0 | 401.5 | record sum of the capture (to `u_capture.record_sum_q`) |
-| `u_thp` | 4,542 | 2.9 % | 2,718 | 96 | 234.9 | precoder group sum (to `group_sum_q`) |
-| `u_ecsum` | 4,449 | 2.8 % | 6,332 | 0 | 342.1 | estimate scaling (to `est_scaled_q`) |
-| `u_regs` | 1,465 | 0.9 % | 1,992 | 0 | 638.9 | read data (to `resp_rdata_q`) |
-| `u_deskew` | 1,175 | 0.8 % | 2,157 | 0 | 1,416.5 | FIFO read (to `rd_data_q`) |
-| `u_conv` | 1,064 | 0.7 % | 810 | 4 | 295.5 | AGC gain accumulator (to `gain_acc_q`) |
-| `u_seq` | 505 | 0.3 % | 404 | 0 | 317.9 | jump level of a pair (to `u_freeze.level_q`) |
-| `u_timing` | 467 | 0.3 % | 493 | 0 | 331.9 | reference frequency (to `freq_ref_q`) |
+| `u_xform` | 41,180 | 27.1 % | 79,532 | 70 | 150.1 | product of a path's pair (to `u_pair.prod_b_q`) |
+| `u_fbank` | 36,503 | 24.0 % | 19,667 | 168 | 105.8 | exponent alignment (to `max_exp_q`) |
+| `u_rxeq` | 34,653 | 22.8 % | 32,084 | 157 | 155.5 | start solver's wide results (to `u_start.u_solve.wide_q`) |
+| `u_update` | 19,844 | 13.1 % | 20,454 | 96 | 202.7 | gradient delta (to `u_grad.delta_q`) |
+| `u_snap` | 7,472 | 4.9 % | 9,395 | 0 | 100.0 | record sum of the capture (to `u_capture.record_sum_q`) |
+| `u_thp` | 4,306 | 2.8 % | 2,718 | 96 | 214.0 | precoder group sum (to `group_sum_q`) |
+| `u_ecsum` | 3,638 | 2.4 % | 6,332 | 0 | 422.1 | estimate scaling (to `est_scaled_q`) |
+| `u_regs` | 1,513 | 1.0 % | 1,992 | 0 | 673.6 | read data (to `resp_rdata_q`) |
+| `u_conv` | 1,047 | 0.7 % | 810 | 4 | 259.2 | DC accumulator (to `dc_acc_q`) |
+| `u_deskew` | 900 | 0.6 % | 2,157 | 0 | 1,324.1 | FIFO read (to `rd_data_q`) |
+| `u_seq` | 504 | 0.3 % | 404 | 0 | 366.0 | control word (to `ctl_q`) |
+| `u_timing` | 445 | 0.3 % | 493 | 0 | 265.0 | detector sum of the window (to `ted_sum_q`) |
 
 The multiplier count comes from the word-level design that `syn/multipliers.tcl` writes. A
 product counts when both operands are run-time signals of 8 bits or more, so the timing
@@ -312,7 +315,7 @@ the RTL, unit by unit.
 ### Layout
 
 The whole design is far past the 40,000 cells that one layout run may take (its units have
-4,469 to 399,441 cells after layout), so `make pnr` synthesizes each unit on its own and lays
+4,183 to 401,962 cells after layout), so `make pnr` synthesizes each unit on its own and lays
 it out from the same `syn/config.mk` and `syn/abt_top.sdc`. The SDC gives every unit port 30 %
 of the period as input or output delay in place of the neighbouring units, and 125 ps as the
 minimum delay. A unit without `pclk_i` gets a virtual APB clock. The APB ports are timed at
@@ -328,34 +331,32 @@ slack, slew or capacitance violation, or a figure that is missing from the flow'
 `syn/pnr_check.py` writes its row to `build/pnr/<unit>/check.txt`.
 
 Each row names the commit whose RTL it was laid out from, with `make pnr-<unit>` and the
-layout settings of this tree, at two threads for `u_rxeq`, `u_xform`, `u_fbank`, `u_update`,
-`u_snap`, `u_ecsum`, `u_regs` and `u_conv`, and one for the others. Every unit's RTL at the
-commit of its row is that of this tree, and `make eq` proved each routed netlist equal to it.
-The update, the store, the canceller sum, the precoder, the deskew, the sequencer and the
-timing unit gave the figures of their layouts of earlier commits again. The
-layout time is the wall time of
-`make pnr-<unit>`, synthesis included, and the proof time that of `make eq-<unit>`, on the
-shared machine, whose load average was 7 to 67 on its 8 cores during these runs, with up to four
-layouts, a full `make test`, `make regress` and the `.ci/run` of this tree beside them.
+layout settings of this tree, at two threads. Every unit's RTL at the commit of its row is
+that of this tree, and `make eq` proved each routed netlist equal to it. The filter bank and
+the converter, which get no inferred clock gates, gave the figures of their layouts of
+2a4fe09 and b8a8716 again. The layout time is the wall time of `make pnr-<unit>`, synthesis
+included, and the proof time that of `make eq-<unit>`, on the shared machine, whose load
+average was 12 to 25 on its 8 cores where we read it during these runs, with two layouts and
+the runs of other trees beside them.
 
 | unit | RTL | cells after layout | worst setup slack (ps) | worst hold slack (ps) | recovery slack (ps) | removal slack (ps) | router DRC | result | layout (min) | proof (s) | worst setup path |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| `u_xform` | 2a4fe09 | 404,822 | 384.0 | 6.9 | 620.0 | 102.5 | 0 | passes | 13 | 287 | port `err_first_i` to the block epoch of the error stage (`u_errstage.block_epoch_q`) |
-| `u_fbank` (58 macros) | 2a4fe09 | 266,926 | 318.0 | 7.3 | 487.9 | 122.2 | 0 | passes | 45 | 257 | MAC product (`coef_re_q` to `high1_q`) |
-| `u_update` (2 macros) | 391e208 | 259,840 | 27.1 | 6.0 | 700.3 | 76.8 | 0 | passes | 9 | 68 | port `sweep_i` to a width register of the capture measure (`u_snap.meas_done_width_q`) |
-| `u_rxeq` | 391e208 | 324,263 | 178.7 | 12.1 | 501.3 | 65.8 | 0 | passes | 32 | 1404 | FFE step to an FFE tap of pair 2 (`u_ffe.step_q` to `tap_q`) |
-| `u_snap` (6 macros) | 391e208 | 71,922 | 790.4 | 5.4 | 998.4 | 50.1 | 0 | passes | 2 | 14 | port `abort_i` to a register file of the store (`u_ram`) |
-| `u_ecsum` (3 macros) | 391e208 | 48,037 | 583.7 | 8.7 | 1,488.4 | 83.1 | 0 | passes | 2 | 7 | port `dc_fine_i` to the residual (`r_q`) |
-| `u_thp` | 391e208 | 40,537 | 491.4 | 6.1 | 1,082.9 | 65.0 | 0 | passes | 2 | 11 | precoder group sum (`v_hist_q` to `group_sum_q`) |
-| `u_regs` | 2a4fe09 | 22,213 | 916.8 | 6.2 | 1,371.8 | 11.3 | 0 | passes | 1 | 5 | port `status_i` to the read data (`resp_rdata_q`) |
-| `u_deskew` | 391e208 | 12,239 | 1,139.2 | 9.8 | 1,542.6 | 57.3 | 0 | passes | 1 | 2 | FIFO write flag to port `soft_o` (`written_q`) |
-| `u_conv` | b8a8716 | 11,958 | 341.4 | 9.5 | 1,529.4 | 30.9 | 0 | passes | 3 | 10 | port `r_i` to the gain product of pair 2 (`gen_pair[2].product_q`) |
-| `u_seq` | 391e208 | 5,912 | 459.4 | 6.8 | 1,496.2 | 28.8 | 0 | passes | 1 | 3 | port `cfg_i` to the jump level of pair 2 (`u_freeze.g_pair[2].level_q`) |
-| `u_timing` | 391e208 | 4,469 | 358.3 | 9.0 | 1,575.3 | 62.4 | 0 | passes | 1 | 1 | port `timebase_i` to the frequency estimate (`estimate_q`) |
+| `u_xform` | 65f797b | 401,962 | 438.4 | 8.9 | 713.0 | 90.2 | 0 | passes | 19 | 269 | twiddle of an output path (`u_twiddle.c_q` to `common_q`) |
+| `u_fbank` (58 macros) | 65f797b | 266,926 | 318.0 | 7.3 | 487.9 | 122.2 | 0 | passes | 16 | 117 | MAC product (`coef_re_q` to `high1_q`) |
+| `u_update` (2 macros) | 65f797b | 198,255 | 94.4 | 8.4 | 1,030.2 | 40.9 | 0 | passes | 9 | 378 | port `snap_job_i` to the lane register of the store interface (`u_snap.next_lane_q`) |
+| `u_rxeq` | 65f797b | 315,545 | 123.3 | 9.3 | 780.3 | 53.1 | 0 | passes | 12 | 593 | FFE step to an FFE tap of pair 1 (`u_ffe.step_q` to `tap_q`) |
+| `u_snap` (6 macros) | 65f797b | 51,036 | 767.9 | 16.0 | 840.3 | 49.2 | 0 | passes | 4 | 66 | capture point lane to the record sum (`u_capture.point_lane_q` to `record_sum_q`) |
+| `u_ecsum` (3 macros) | fa26cfb | 22,242 | 614.3 | 9.9 | 1,509.4 | 75.6 | 0 | passes | 5 | 31 | port `dc_fine_i` to the residual (`r_q`) |
+| `u_thp` | fa26cfb | 45,698 | 394.5 | 1.7 | 1,073.8 | 74.8 | 0 | passes | 3 | 19 | precoder group sum (`v_hist_q` to `group_sum_q`) |
+| `u_regs` | f1ce4f4 | 20,703 | 860.0 | 7.7 | 1,482.4 | 11.8 | 0 | passes | 2 | 7 | port `status_i` to the read data (`resp_rdata_q`) |
+| `u_deskew` | f1ce4f4 | 6,221 | 1,129.2 | 2.4 | 1,413.4 | 48.7 | 0 | passes | 1 | 4 | FIFO write flag to port `code_o` (`written_q`) |
+| `u_conv` | f1ce4f4 | 11,958 | 341.4 | 9.5 | 1,529.4 | 30.9 | 0 | passes | 1 | 5 | port `r_i` to the gain product of pair 2 (`gen_pair[2].product_q`) |
+| `u_seq` | f1ce4f4 | 5,649 | 447.8 | 3.9 | 1,563.3 | 39.5 | 0 | passes | 1 | 4 | port `cfg_i` to the jump level of pair 2 (`u_freeze.g_pair[2].level_q`) |
+| `u_timing` | f1ce4f4 | 4,183 | 457.7 | 7.3 | 1,554.0 | 53.6 | 0 | passes | 1 | 2 | port `timebase_i` to the frequency (`freq_q`) |
 
 Every net is routed in these units, with no router DRC or antenna fault. Hold is repaired a
 second time after the clock tree (`syn/post_cts.tcl`), because the first repair stops at its
-buffer limit in every unit but `u_rxeq`, `u_thp` and `u_timing`.
+buffer limit in every unit but `u_rxeq`, `u_ecsum`, `u_deskew`, `u_seq` and `u_timing`.
 
 Hold is repaired with 10 ps in hand, with 15 ps in `u_xform` and `u_rxeq` and with 20 ps in
 `u_fbank` and `u_snap`, because detailed routing takes a few ps back after the last repair and
@@ -370,12 +371,13 @@ past the slew limit, on address nets that a column of register files shares. Tha
 therefore repairs slew once more before detailed routing (`syn/post_grt.tcl`). On the RTL of
 aea4db1 that step found nothing to repair.
 
-`u_ecsum` is laid out on a die for 30 % utilization with an 8 um macro halo, because at 40 %
+`u_ecsum` is laid out on a die for 24 % utilization with an 8 um macro halo, because at 40 %
 the router left shorts and spacing faults on M4 along the pins of a register file at the edge
 of the die. Its register files are placed by hand (`syn/ecsum_macros.tcl`), stacked on the
 left edge with their pins towards the core. On the RTL of a55a4c4 the macro placer had set two
 of them with their pin edges facing one channel, and the router left 277 faults on M4 along
-one of those edges.
+one of those edges. The stack needs a core over 118 um high. Once clock gates took 19 % off
+the unit's cell area, 30 % utilization gave a core of 110 um and the stack no longer fitted.
 
 `make eq` proves each routed netlist equal to the RTL of its unit in the tree it runs in, with
 the equivalence checker, guided by the stages of the unit's own synthesis (the job is described
@@ -385,8 +387,9 @@ from, so a change that should leave a unit's logic as it is can be checked again
 existing layout. The target writes both commits, and the RTL files that differ between them,
 to `build/pnr/<unit>/eq/compared.txt`.
 
-Every routed netlist in the table was proved equal to the RTL of this tree (the sequencer
-against a tree whose `abt_seq_ctl.sv` differs by a comment), with unknowns of the reference
-taken as free. The proof of `u_regs` does not check its clock crossings. `u_update` keeps only
-27 ps of setup slack, on the path from its `sweep_i` port, which the SDC gives 30 % of the
-period outside the unit, into the capture measure of its store interface.
+Every routed netlist in the table was proved equal to the RTL of this tree, with unknowns of
+the reference taken as free. Where synthesis put in clock gates, the proof takes each gate for
+the enable of the flip-flops behind it. The proof of `u_regs` does not check its clock
+crossings. `u_update` keeps 94 ps of setup slack, on the path from its `snap_job_i` port,
+which the SDC gives 30 % of the period outside the unit, into its store interface. `u_thp`
+and `u_deskew` keep only 1.7 and 2.4 ps of hold slack.
