@@ -32,7 +32,7 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 # files, with a halo of 4 um and of 8 um, until the die grew. On a later netlist the same die
 # failed again, where the macro placer had set two register files with their pin edges facing
 # one channel, so they are now placed by hand with their pins towards the core. The stack needs
-# a core over 118 um high, which 30 % no longer gave once clock gates took 19 % off the
+# a core over 118 um high, which 30 % no longer gave once clock gates took about a fifth off the
 # unit's cell area.
 ifeq ($(DESIGN_NAME),abt_ecsum)
 export MACRO_PLACE_HALO = 8 8
