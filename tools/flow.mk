@@ -46,8 +46,6 @@ EQ_GOLDEN_X = free
 # Every clock port of the unit is listed. With the APB clock beside clk_i the pulse and
 # crossing guard is off, so crossings are not checked here.
 EQ_CLOCKS = $$(for clock in clk_i pclk_i; do grep -qw "input $$clock;" $(EQ_DIR)/in/ref.v && echo "'$$clock'"; done | paste -sd,)
-# A clock gate that synthesis put in for an enable is compared as that enable, which the hints
-# of the unit's synthesis then ask for.
 EQ_JOB = clocks=$(EQ_CLOCKS); printf '%s\n' \
 	"input_paths:" \
 	"  - ['in/ref.v', 'in/ref.v.boxes']" \
@@ -64,8 +62,6 @@ EQ_JOB = clocks=$(EQ_CLOCKS); printf '%s\n' \
 	"budget_wall_s: $(EQ_BUDGET)" \
 	"report_json: 'report.json'" \
 	"log_file: 'eq.log'" \
-	"$$(case $$clocks in *,*) echo "control_rule: off";; esac)" \
-	"$$(zcat -f $(EQ_DIR)/in/stages/hints.lec* | grep -q 'job needs clock_gates: as_enables' && echo "clock_gates: as_enables")" \
-	> $(EQ_DIR)/job.yaml
+	"$$(case $$clocks in *,*) echo "control_rule: off";; esac)" > $(EQ_DIR)/job.yaml
 EQ_BUDGET ?= 3600
 EQ = cd $$(realpath $(EQ_DIR)) && eqcheck --config job.yaml
