@@ -341,18 +341,18 @@ the runs of other trees beside them.
 
 | unit | RTL | cells after layout | worst setup slack (ps) | worst hold slack (ps) | recovery slack (ps) | removal slack (ps) | router DRC | result | layout (min) | proof (s) | worst setup path |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| `u_xform` | 65f797b | 401,962 | 438.4 | 8.9 | 713.0 | 90.2 | 0 | passes | 19 | 269 | twiddle of an output path (`u_twiddle.c_q` to `common_q`) |
+| `u_xform` | 65f797b | 401,962 | 438.4 | 8.9 | 713.0 | 90.2 | 0 | passes | 19 | 227 | twiddle of an output path (`u_twiddle.c_q` to `common_q`) |
 | `u_fbank` (58 macros) | 65f797b | 266,926 | 318.0 | 7.3 | 487.9 | 122.2 | 0 | passes | 16 | 117 | MAC product (`coef_re_q` to `high1_q`) |
-| `u_update` (2 macros) | 65f797b | 198,255 | 94.4 | 8.4 | 1,030.2 | 40.9 | 0 | passes | 9 | 378 | port `snap_job_i` to the lane register of the store interface (`u_snap.next_lane_q`) |
-| `u_rxeq` | 65f797b | 315,545 | 123.3 | 9.3 | 780.3 | 53.1 | 0 | passes | 12 | 593 | FFE step to an FFE tap of pair 1 (`u_ffe.step_q` to `tap_q`) |
-| `u_snap` (6 macros) | 65f797b | 51,036 | 767.9 | 16.0 | 840.3 | 49.2 | 0 | passes | 4 | 66 | capture point lane to the record sum (`u_capture.point_lane_q` to `record_sum_q`) |
-| `u_ecsum` (3 macros) | fa26cfb | 22,242 | 614.3 | 9.9 | 1,509.4 | 75.6 | 0 | passes | 5 | 31 | port `dc_fine_i` to the residual (`r_q`) |
-| `u_thp` | fa26cfb | 45,698 | 394.5 | 1.7 | 1,073.8 | 74.8 | 0 | passes | 3 | 19 | precoder group sum (`v_hist_q` to `group_sum_q`) |
-| `u_regs` | f1ce4f4 | 20,703 | 860.0 | 7.7 | 1,482.4 | 11.8 | 0 | passes | 2 | 7 | port `status_i` to the read data (`resp_rdata_q`) |
-| `u_deskew` | f1ce4f4 | 6,221 | 1,129.2 | 2.4 | 1,413.4 | 48.7 | 0 | passes | 1 | 4 | FIFO write flag to port `code_o` (`written_q`) |
+| `u_update` (2 macros) | 65f797b | 198,255 | 94.4 | 8.4 | 1,030.2 | 40.9 | 0 | passes | 9 | 286 | port `snap_job_i` to the lane register of the store interface (`u_snap.next_lane_q`) |
+| `u_rxeq` | 65f797b | 315,545 | 123.3 | 9.3 | 780.3 | 53.1 | 0 | passes | 12 | 531 | FFE step to an FFE tap of pair 1 (`u_ffe.step_q` to `tap_q`) |
+| `u_snap` (6 macros) | 65f797b | 51,036 | 767.9 | 16.0 | 840.3 | 49.2 | 0 | passes | 4 | 17 | capture point lane to the record sum (`u_capture.point_lane_q` to `record_sum_q`) |
+| `u_ecsum` (3 macros) | fa26cfb | 22,242 | 614.3 | 9.9 | 1,509.4 | 75.6 | 0 | passes | 5 | 10 | port `dc_fine_i` to the residual (`r_q`) |
+| `u_thp` | fa26cfb | 45,698 | 394.5 | 1.7 | 1,073.8 | 74.8 | 0 | passes | 3 | 20 | precoder group sum (`v_hist_q` to `group_sum_q`) |
+| `u_regs` | f1ce4f4 | 20,703 | 860.0 | 7.7 | 1,482.4 | 11.8 | 0 | passes | 2 | 5 | port `status_i` to the read data (`resp_rdata_q`) |
+| `u_deskew` | f1ce4f4 | 6,221 | 1,129.2 | 2.4 | 1,413.4 | 48.7 | 0 | passes | 1 | 2 | FIFO write flag to port `code_o` (`written_q`) |
 | `u_conv` | f1ce4f4 | 11,958 | 341.4 | 9.5 | 1,529.4 | 30.9 | 0 | passes | 1 | 5 | port `r_i` to the gain product of pair 2 (`gen_pair[2].product_q`) |
 | `u_seq` | f1ce4f4 | 5,649 | 447.8 | 3.9 | 1,563.3 | 39.5 | 0 | passes | 1 | 4 | port `cfg_i` to the jump level of pair 2 (`u_freeze.g_pair[2].level_q`) |
-| `u_timing` | f1ce4f4 | 4,183 | 457.7 | 7.3 | 1,554.0 | 53.6 | 0 | passes | 1 | 2 | port `timebase_i` to the frequency (`freq_q`) |
+| `u_timing` | f1ce4f4 | 4,183 | 457.7 | 7.3 | 1,554.0 | 53.6 | 0 | passes | 1 | 4 | port `timebase_i` to the frequency (`freq_q`) |
 
 Every net is routed in these units, with no router DRC or antenna fault. Hold is repaired a
 second time after the clock tree (`syn/post_cts.tcl`), because the first repair stops at its
@@ -388,8 +388,10 @@ existing layout. The target writes both commits, and the RTL files that differ b
 to `build/pnr/<unit>/eq/compared.txt`.
 
 Every routed netlist in the table was proved equal to the RTL of this tree, with unknowns of
-the reference taken as free. Where synthesis put in clock gates, the proof takes each gate for
-the enable of the flip-flops behind it. The proof of `u_regs` does not check its clock
+the reference taken as free. The clock gates that synthesis puts in are read there as the
+library cells they are. For the ten units with such gates the proof times are those of a
+second `make eq` on the same routed netlists, with the stages of a new synthesis of the unit,
+whose netlist was the same byte for byte. The proof of `u_regs` does not check its clock
 crossings. `u_update` keeps 94 ps of setup slack, on the path from its `snap_job_i` port,
 which the SDC gives 30 % of the period outside the unit, into its store interface. `u_thp`
 and `u_deskew` keep only 1.7 and 2.4 ps of hold slack.
