@@ -128,7 +128,7 @@ lines and 95.64 % of branches.
 
 The coverage run is bound by the top-level bench, whose single build took 821 s and whose 81
 tests took 16,583 s of Verilator time over the 8 slots (the longest 961 s) in the run of 738a55b.
-The test list now holds 135 top-level tests. The unit benches
+The test list now holds 137 top-level tests. The unit benches
 build in a few minutes and run their tests in seconds. The end of the coverage report gives the
 seconds of every bench.
 
@@ -156,8 +156,11 @@ retrain tests, the two trained cable swaps and the trained MSE jump, each on see
 ordered seed by seed. The three long runs of undisturbed DATA with the freeze monitor (100 m at
 5G and 2.5G, 10 m at 5G), whose seed 1 is in the test list, run there on seeds 2 and 3. The four 5G slave tests of the test list are three configurations, because
 the 0 ppm slave runs there on seeds 1 and 3. The table gives the 84 runs of `make regress` of
-391e208, whose RTL and benches are this tree's, three at a time beside the `.ci/run` of that
-commit and layouts. 83 passed.
+6d8bf12, whose RTL and top-level benches are this tree's (after it come the second draw of
+planted faults with its unit bench checks, the clock gates of synthesis and documents), three
+at a time beside a full `make test` and layouts. 83 passed. The failing draw and the six long
+runs gave the figures of the run of 391e208, before the registered precode inputs, the
+restarted clip hold and the narrower equalizer, to the last digit.
 
 | test | passes | failing seeds |
 |---|---|---|
@@ -205,12 +208,12 @@ Failing tests that are accepted for now are listed in
 
 | figure | requirement | measured | measured by |
 |---|---|---|---|
-| cell area, macros included | none | 152,026 um² | `make synth` |
-| flip-flops | none | 176,041 | `make synth` |
+| cell area, macros included | none | 151,271 um² | `make synth` |
+| flip-flops | none | 175,186 | `make synth` |
 | multipliers of 8 bits or wider | 600 | 591 | `make synth` |
 | multipliers in filter bank and update | 280 | 264 | `make synth` |
 | SRAM macros | 320 kbit | 318.5 kbit | `make synth` |
-| worst setup slack, 400 MHz, slow corner | no negative slack | 100.0 ps (snapshot capture record sum) | `make synth` |
+| worst setup slack, 400 MHz, slow corner | no negative slack | 45.6 ps (filter bank exponent alignment) | `make synth` |
 | combined echo and NEXT cancellation, 100 m, 5G, end of NEXT | at least 50 dB | 52.7, 53.2, 53.3 and 53.0 dB | `make test` (`top_link_master_5g_s1`) |
 | combined echo and NEXT cancellation, 100 m, 2.5G, end of NEXT | at least 50 dB | 56.2, 55.9, 55.6 and 55.4 dB | `make test` (`top_link_master_2g5_s1`) |
 | combined echo and NEXT cancellation in DATA, 100 m, 5G | at least 50 dB | 53.7, 54.4, 54.0 and 53.7 dB, the lower of two windows, with no symbol error in 27,277 symbols | `make test` (`top_link_master_5g_s1`) |
@@ -284,29 +287,34 @@ into each unit is written to `build/synth/paths.rpt`.
 ### Synthesis by unit
 
 The figures of this table and of the synthesis rows above are from `make synth` of commit
-fa26cfb, whose RTL is this tree's. Synthesis there turns register enables into clock gates,
+264f6d4, whose RTL is this tree's. Synthesis there turns register enables into clock gates,
 beside those that the RTL instantiates, except in the filter bank and at the equalizer
 solver's span registers (see [tools/README.rst](tools/README.rst)). Against 391e208, on the
-same RTL without these gates, the cell area fell by 4,176 um² (2.7 %) and the flip-flops grew
-by 130. Most of the area came off the update (1,232 um²), the snapshot store (977) and the
-canceller sum (811), whose enabled registers lost their multiplexers. The filter bank, which
-gets no inferred gates, moved by 395 um² and 177 flip-flops, which is within the spread of
-synthesis from one run to the next (known issue synth).
+RTL before the registered precode inputs, the restarted clip hold and the narrower equalizer
+and canceller sum, and without these gates, the cell area fell by 4,931 um² (3.2 %) and the
+flip-flops by 725. On 391e208's RTL the gates alone took 4,176 um² off (`make synth` of
+fa26cfb), most of it in the update (1,232 um²), the snapshot store (977) and the canceller
+sum (811). The rest came from the RTL: the equalizer lost 858 flip-flops, since its start and
+identification read the FFE's own delay line and its DFE sums and LMS steps are as wide as
+their values, and the canceller sum's estimate stores and error line became gated flop
+arrays. The filter bank, whose RTL did not change and which gets no inferred gates, came out
+with 45.6 ps of slack against 105.8 ps on fa26cfb and 154.2 ps on 391e208, which is the spread
+of synthesis from one run to the next (known issue synth); its layout meets with 318.0 ps.
 
 | unit | area (um²) | share | flip-flops | multipliers | worst setup slack (ps) | worst path |
 |---|---|---|---|---|---|---|
-| `u_xform` | 41,180 | 27.1 % | 79,532 | 70 | 150.1 | product of a path's pair (to `u_pair.prod_b_q`) |
-| `u_fbank` | 36,503 | 24.0 % | 19,667 | 168 | 105.8 | exponent alignment (to `max_exp_q`) |
-| `u_rxeq` | 34,653 | 22.8 % | 32,084 | 157 | 155.5 | start solver's wide results (to `u_start.u_solve.wide_q`) |
-| `u_update` | 19,844 | 13.1 % | 20,454 | 96 | 202.7 | gradient delta (to `u_grad.delta_q`) |
-| `u_snap` | 7,472 | 4.9 % | 9,395 | 0 | 100.0 | record sum of the capture (to `u_capture.record_sum_q`) |
-| `u_thp` | 4,306 | 2.8 % | 2,718 | 96 | 214.0 | precoder group sum (to `group_sum_q`) |
-| `u_ecsum` | 3,638 | 2.4 % | 6,332 | 0 | 422.1 | estimate scaling (to `est_scaled_q`) |
-| `u_regs` | 1,513 | 1.0 % | 1,992 | 0 | 673.6 | read data (to `resp_rdata_q`) |
-| `u_conv` | 1,047 | 0.7 % | 810 | 4 | 259.2 | DC accumulator (to `dc_acc_q`) |
-| `u_deskew` | 900 | 0.6 % | 2,157 | 0 | 1,324.1 | FIFO read (to `rd_data_q`) |
-| `u_seq` | 504 | 0.3 % | 404 | 0 | 366.0 | control word (to `ctl_q`) |
-| `u_timing` | 445 | 0.3 % | 493 | 0 | 265.0 | detector sum of the window (to `ted_sum_q`) |
+| `u_xform` | 41,240 | 27.3 % | 79,533 | 70 | 92.3 | twiddle of a path (to `u_twiddle.b_term_q`) |
+| `u_fbank` | 36,552 | 24.2 % | 19,667 | 168 | 45.6 | exponent alignment (to `max_exp_q`) |
+| `u_rxeq` | 33,986 | 22.5 % | 31,226 | 157 | 143.1 | start solver's remainder (to `u_start.u_solve.rem_q`) |
+| `u_update` | 19,825 | 13.1 % | 20,454 | 96 | 93.7 | restore coefficient of the snapshot path (to `u_snap.res_coef_q`) |
+| `u_snap` | 7,476 | 4.9 % | 9,395 | 0 | 161.2 | record sum of the capture (to `u_capture.record_sum_q`) |
+| `u_thp` | 4,307 | 2.8 % | 2,718 | 96 | 211.7 | precoder group sum (to `group_sum_q`) |
+| `u_ecsum` | 3,457 | 2.3 % | 6,332 | 0 | 305.1 | estimate scaling (to `est_scaled_q`) |
+| `u_regs` | 1,513 | 1.0 % | 1,992 | 0 | 481.0 | read data (to `resp_rdata_q`) |
+| `u_conv` | 1,048 | 0.7 % | 810 | 4 | 213.0 | AGC gain accumulator (to `gain_acc_q`) |
+| `u_deskew` | 900 | 0.6 % | 2,157 | 0 | 1,274.9 | FIFO read (to `rd_data_q`) |
+| `u_seq` | 503 | 0.3 % | 406 | 0 | 321.5 | control word (to `ctl_q`) |
+| `u_timing` | 447 | 0.3 % | 493 | 0 | 342.8 | frequency (to `freq_q`) |
 
 The multiplier count comes from the word-level design that `syn/multipliers.tcl` writes. A
 product counts when both operands are run-time signals of 8 bits or more, so the timing
@@ -333,11 +341,13 @@ slack, slew or capacitance violation, or a figure that is missing from the flow'
 
 Each row names the commit whose RTL it was laid out from, with `make pnr-<unit>` and the
 layout settings of this tree, at two threads. Every unit's RTL at the commit of its row is
-that of this tree, and `make eq` proved each routed netlist equal to it. The filter bank and
+that of this tree, and `make eq` proved each routed netlist equal to it. The equalizer, the
+canceller sum, the precoder and the sequencer, whose RTL changed after the other units were
+laid out with clock gates, were laid out from 264f6d4. The filter bank and
 the converter, which get no inferred clock gates, gave the figures of their layouts of
 2a4fe09 and b8a8716 again. The layout time is the wall time of `make pnr-<unit>`, synthesis
 included, and the proof time that of `make eq-<unit>`, on the shared machine, whose load
-average was 12 to 25 on its 8 cores where we read it during these runs, with two layouts and
+average was 6 to 28 on its 8 cores where we read it during these runs, with two layouts and
 the runs of other trees beside them.
 
 | unit | RTL | cells after layout | worst setup slack (ps) | worst hold slack (ps) | recovery slack (ps) | removal slack (ps) | router DRC | result | layout (min) | proof (s) | worst setup path |
@@ -345,14 +355,14 @@ the runs of other trees beside them.
 | `u_xform` | 65f797b | 401,962 | 438.4 | 8.9 | 713.0 | 90.2 | 0 | passes | 19 | 227 | twiddle of an output path (`u_twiddle.c_q` to `common_q`) |
 | `u_fbank` (58 macros) | 65f797b | 266,926 | 318.0 | 7.3 | 487.9 | 122.2 | 0 | passes | 16 | 117 | MAC product (`coef_re_q` to `high1_q`) |
 | `u_update` (2 macros) | 65f797b | 198,255 | 94.4 | 8.4 | 1,030.2 | 40.9 | 0 | passes | 9 | 286 | port `snap_job_i` to the lane register of the store interface (`u_snap.next_lane_q`) |
-| `u_rxeq` | 65f797b | 315,545 | 123.3 | 9.3 | 780.3 | 53.1 | 0 | passes | 12 | 531 | FFE step to an FFE tap of pair 1 (`u_ffe.step_q` to `tap_q`) |
+| `u_rxeq` | 264f6d4 | 311,658 | 220.2 | 9.2 | 638.9 | 103.6 | 0 | passes | 9 | 269 | FFE step to an FFE tap of pair 2 (`u_ffe.step_q` to `tap_q`) |
 | `u_snap` (6 macros) | 65f797b | 51,036 | 767.9 | 16.0 | 840.3 | 49.2 | 0 | passes | 4 | 17 | capture point lane to the record sum (`u_capture.point_lane_q` to `record_sum_q`) |
-| `u_ecsum` (3 macros) | fa26cfb | 22,242 | 614.3 | 9.9 | 1,509.4 | 75.6 | 0 | passes | 5 | 10 | port `dc_fine_i` to the residual (`r_q`) |
-| `u_thp` | fa26cfb | 45,698 | 394.5 | 1.7 | 1,073.8 | 74.8 | 0 | passes | 3 | 20 | precoder group sum (`v_hist_q` to `group_sum_q`) |
+| `u_ecsum` (3 macros) | 264f6d4 | 21,399 | 587.8 | 11.6 | 1,290.0 | 80.0 | 0 | passes | 2 | 5 | port `dc_fine_i` to the residual (`r_q`) |
+| `u_thp` | 264f6d4 | 46,502 | 515.6 | 5.7 | 1,165.6 | 48.7 | 0 | passes | 2 | 12 | precoder group sum (`v_hist_q` to `group_sum_q`) |
 | `u_regs` | f1ce4f4 | 20,703 | 860.0 | 7.7 | 1,482.4 | 11.8 | 0 | passes | 2 | 5 | port `status_i` to the read data (`resp_rdata_q`) |
 | `u_deskew` | f1ce4f4 | 6,221 | 1,129.2 | 2.4 | 1,413.4 | 48.7 | 0 | passes | 1 | 2 | FIFO write flag to port `code_o` (`written_q`) |
 | `u_conv` | f1ce4f4 | 11,958 | 341.4 | 9.5 | 1,529.4 | 30.9 | 0 | passes | 1 | 5 | port `r_i` to the gain product of pair 2 (`gen_pair[2].product_q`) |
-| `u_seq` | f1ce4f4 | 5,649 | 447.8 | 3.9 | 1,563.3 | 39.5 | 0 | passes | 1 | 4 | port `cfg_i` to the jump level of pair 2 (`u_freeze.g_pair[2].level_q`) |
+| `u_seq` | 264f6d4 | 5,770 | 435.8 | 6.5 | 1,564.6 | 29.3 | 0 | passes | 2 | 3 | port `cfg_i` to the control word (`ctl_q`) |
 | `u_timing` | f1ce4f4 | 4,183 | 457.7 | 7.3 | 1,554.0 | 53.6 | 0 | passes | 1 | 4 | port `timebase_i` to the frequency (`freq_q`) |
 
 Every net is routed in these units, with no router DRC or antenna fault. Hold is repaired a
@@ -377,8 +387,9 @@ the router left shorts and spacing faults on M4 along the pins of a register fil
 of the die. Its register files are placed by hand (`syn/ecsum_macros.tcl`), stacked on the
 left edge with their pins towards the core. On the RTL of a55a4c4 the macro placer had set two
 of them with their pin edges facing one channel, and the router left 277 faults on M4 along
-one of those edges. The stack needs a core over 118 um high. Once clock gates took 19 % off
-the unit's cell area, 30 % utilization gave a core of 110 um and the stack no longer fitted.
+one of those edges. The stack needs a core over 118 um high. Once clock gates took about a
+fifth off the unit's cell area, 30 % utilization gave a core of 110 um and the stack no longer
+fitted.
 
 `make eq` proves each routed netlist equal to the RTL of its unit in the tree it runs in, with
 the equivalence checker, guided by the stages of the unit's own synthesis (the job is described
@@ -394,5 +405,5 @@ library cells they are. For the ten units with such gates the proof times are th
 second `make eq` on the same routed netlists, with the stages of a new synthesis of the unit,
 whose netlist was the same byte for byte. The proof of `u_regs` does not check its clock
 crossings. `u_update` keeps 94 ps of setup slack, on the path from its `snap_job_i` port,
-which the SDC gives 30 % of the period outside the unit, into its store interface. `u_thp`
-and `u_deskew` keep only 1.7 and 2.4 ps of hold slack.
+which the SDC gives 30 % of the period outside the unit, into its store interface. `u_deskew`
+keeps only 2.4 ps of hold slack.
