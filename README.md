@@ -102,33 +102,34 @@ JOBS slots are shared by the tests and the compile jobs of every build.
 
 ### CI time
 
-The whole `.ci/run` passed on a clean clone of commit 391e208, whose RTL and benches are those
-of this tree (after it come only documents, model study and test code, a bench file list that now includes another and a layout setting moved into its block), with an empty HOME in 3,476 s on 8 cores, which misses
-the aim of half an hour. The machine was shared with `make regress` of three jobs and two
-layouts for the whole run, at a one-minute load of 6 to 50.
+The whole `.ci/run` passed on a clean clone of commit e526d62, whose RTL, benches and flow
+settings are those of this tree (after it come only these figures), with an empty HOME in
+2,947 s on 8 cores, which misses the aim of half an hour. Nothing else ran on the machine for
+most of the run, and its one-minute load read 7 to 35.
 
 | target | seconds |
 |---|---|
-| `lint` | 39 |
-| `elab` | 3 |
-| `test` | 1,854 |
-| `formal` | 228 |
-| `mutants` | 30 |
-| `coverage` | 3,475 |
-| whole run | 3,476 |
+| `lint` | 9 |
+| `elab` | 2 |
+| `test` | 1,455 |
+| `formal` | 167 |
+| `mutants` | 117 |
+| `coverage` | 2,946 |
+| whole run | 2,947 |
 
-In that run `make test` passed 256 tests and failed the one of the known issues
-(`top_parts_10m_5g_s1`), `make formal` proved all 10 proofs, `make mutants` killed 26 of the
-30 rows of its table and found the other four resolved in `dv/mutants/survivors.csv` (see
-`doc/mutants.rst`), and `make coverage` measured 97.37 % of lines (1,187 of 1,219) and 95.66 %
-of branches (1,498 of 1,566) with every cover point hit and no problem. The run of 3b1fbc8,
-the tree before the fine offset's DATA rate and the polarity margin, passed in 3,750 s (lint
-53 s, elab 7 s, test 2,197 s, formal 255 s, mutants 35 s, coverage 3,749 s) with 97.37 % of
-lines and 95.64 % of branches.
+In that run `make test` passed 291 tests and failed the two of the known issues
+(`top_parts_10m_5g_s1` and `model_rxeq_lock`), `make formal` proved all 10 proofs, `make
+mutants` killed 50 of the 60 rows of its table, found four resolved in
+`dv/mutants/survivors.csv` and six listed as known issues (see `doc/mutants.rst`), and `make
+coverage` measured 97.17 % of lines (1,202 of 1,237) and 95.67 % of branches (1,502 of 1,570)
+with every cover point hit and no problem. The run of 391e208 passed in 3,476 s beside `make
+regress` and two layouts (lint 39 s, elab 3 s, test 1,854 s, formal 228 s, mutants 30 s,
+coverage 3,475 s).
 
-The coverage run is bound by the top-level bench, whose single build took 821 s and whose 81
-tests took 16,583 s of Verilator time over the 8 slots (the longest 961 s) in the run of 738a55b.
-The test list now holds 137 top-level tests. The unit benches
+The coverage run is bound by the top-level bench, whose single build took 864 s and whose 136
+tests took 16,024 s of Verilator time over the 8 slots (the longest 565 s) in the run of
+e526d62 (the test list holds 137 top-level tests, and `top_parts_10m_5g_s1` is left out as a
+known issue). The runner stops a build after 1,800 s, about twice this one. The unit benches
 build in a few minutes and run their tests in seconds. The end of the coverage report gives the
 seconds of every bench.
 
@@ -231,7 +232,7 @@ Failing tests that are accepted for now are listed in
 | snapshot round trip, agreement of the lowest partition | none | 55.2 to 56.3 dB with the row shifts, the stored taps 56.4 to 58.0 dB and the restore transform 57.1 to 62.5 dB | `make test` (`canceller_snap_5g_s1`, `_2g5_s2`, `_full_5g_s3`, `_one_5g_s4`) |
 | snapshot capture at 5G, 56 partitions, loops frozen | none (28 blocks planned) | 1,792 cycles (28.0 blocks) | `make test` (`canceller_snap_lead_full_5g_s5`) |
 | snapshot capture at 5G, 56 partitions, boundary to done | none | 1,986 cycles (31.0 blocks), 1,988 in the link | `make test` (`canceller_snap_lead_full_5g_s5`, `top_snap_window_busy_s1`) |
-| line and branch coverage of the RTL | at least 90 % | 97.37 % of lines (1,187 of 1,219), 95.66 % of branches (1,498 of 1,566), every cover point hit, the tests of the known issues skipped and none failing | `make coverage` |
+| line and branch coverage of the RTL | at least 90 % | 97.17 % of lines (1,202 of 1,237), 95.67 % of branches (1,502 of 1,570), every cover point hit, the tests of the known issues skipped and none failing | `make coverage` |
 
 Slicer SNR of the block, of the double-precision model and of the model in the equalizer's
 formats, both started from the block's captured state and fed the same converter samples
