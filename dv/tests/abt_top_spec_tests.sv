@@ -123,6 +123,31 @@ package abt_top_spec_tests_pkg;
     setup(env, arg_string("channel", "short10m"), slow, restore_margin, ok);
   endtask
 
+  // The same start without the training, for tests that drive the training themselves.
+  task automatic start_link(input abt_env env, input bit slow, output bit ok);
+    block_cycles = slow ? 2 * BLOCK_LEN : BLOCK_LEN;
+    ok = env.use_channel(arg_string("channel", "short10m"), rate_name(slow));
+    if (!ok) return;
+    fork
+      watch_valid(env);
+    join_none
+    env.start();
+    env.reset_both();
+  endtask
+
+  // First cycle from now on with irq_o at the level, -1 if none within max_cycles.
+  task automatic wait_level(input abt_env env, input bit level, input int max_cycles,
+                            output longint at);
+    at = -1;
+    for (int i = 0; i < max_cycles; i++) begin
+      if (env.line_vif.irq === level) begin
+        at = env.cycles;
+        return;
+      end
+      @(negedge env.line_vif.clk);
+    end
+  endtask
+
   function automatic bit rate_arg();
     return arg_string("rate", "5g") != "5g";
   endfunction
@@ -531,13 +556,8 @@ package abt_top_spec_tests_pkg;
     logic   [31:0] value;
     watchdog_limit = 3_000_000;
     slow = rate_arg();
-    block_cycles = slow ? 2 * BLOCK_LEN : BLOCK_LEN;
-    if (!env.use_channel(arg_string("channel", "short10m"), rate_name(slow))) return;
-    fork
-      watch_valid(env);
-    join_none
-    env.start();
-    env.reset_both();
+    start_link(env, slow, ok);
+    if (!ok) return;
     fast_settings(env, slow, 16'hFFFF);
     quiet_partner(env);
     for (int p = 0; p < NUM_PAIRS; p++) env.channel.post_cursors(p, taps[p]);
@@ -680,13 +700,8 @@ package abt_top_spec_tests_pkg;
     logic   [31:0] value;
     watchdog_limit = 6_000_000;
     slow = rate_arg();
-    block_cycles = slow ? 2 * BLOCK_LEN : BLOCK_LEN;
-    if (!env.use_channel(arg_string("channel", "short10m"), rate_name(slow))) return;
-    fork
-      watch_valid(env);
-    join_none
-    env.start();
-    env.reset_both();
+    start_link(env, slow, ok);
+    if (!ok) return;
 
     // commands outside DATA
     fast_settings(env, slow, 16'hFFFF);
@@ -820,13 +835,8 @@ package abt_top_spec_tests_pkg;
     poll_t         polls   [$];
     watchdog_limit = 4_000_000;
     slow = rate_arg();
-    block_cycles = slow ? 2 * BLOCK_LEN : BLOCK_LEN;
-    if (!env.use_channel(arg_string("channel", "short10m"), rate_name(slow))) return;
-    fork
-      watch_valid(env);
-    join_none
-    env.start();
-    env.reset_both();
+    start_link(env, slow, ok);
+    if (!ok) return;
     fast_settings(env, slow, 16'hFFFF);
     env.read(REG_FREEZE, freeze);
     hold = int'(freeze[7:0]) < min_hold(slow) ? min_hold(slow) : int'(freeze[7:0]);
@@ -1114,13 +1124,8 @@ package abt_top_spec_tests_pkg;
     longint        limit_cycle;
     watchdog_limit = 3_000_000;
     slow = rate_arg();
-    block_cycles = slow ? 2 * BLOCK_LEN : BLOCK_LEN;
-    if (!env.use_channel(arg_string("channel", "short10m"), rate_name(slow))) return;
-    fork
-      watch_valid(env);
-    join_none
-    env.start();
-    env.reset_both();
+    start_link(env, slow, ok);
+    if (!ok) return;
     fast_settings(env, slow, 16'hFFFF);
     env.read(REG_MODE, first_mode);
     env.read(REG_LIMIT, limit);
@@ -1201,18 +1206,6 @@ package abt_top_spec_tests_pkg;
   // With DATA_UP alone enabled, irq_o stays low through the training while CLIP and THP_SWAP
   // are latched, and rises as DATA is entered. A capture then latches CAPTURE_DONE with irq_o low, and
   // enabling it raises irq_o. Clearing each bit lowers irq_o again.
-  task automatic wait_level(input abt_env env, input bit level, input int max_cycles,
-                            output longint at);
-    at = -1;
-    for (int i = 0; i < max_cycles; i++) begin
-      if (env.line_vif.irq === level) begin
-        at = env.cycles;
-        return;
-      end
-      @(negedge env.line_vif.clk);
-    end
-  endtask
-
   task automatic irq_rules(abt_env env);
     bit            slow;
     bit            ok;
@@ -1224,13 +1217,8 @@ package abt_top_spec_tests_pkg;
     logic   [31:0] value;
     watchdog_limit = 3_000_000;
     slow = rate_arg();
-    block_cycles = slow ? 2 * BLOCK_LEN : BLOCK_LEN;
-    if (!env.use_channel(arg_string("channel", "short10m"), rate_name(slow))) return;
-    fork
-      watch_valid(env);
-    join_none
-    env.start();
-    env.reset_both();
+    start_link(env, slow, ok);
+    if (!ok) return;
     fast_settings(env, slow, 16'hFFFF);
     env.write(REG_IRQ_ENABLE, irq_bit(IRQ_DATA_UP));
     irq_clear(env);
@@ -1315,13 +1303,8 @@ package abt_top_spec_tests_pkg;
     longint        switch_strobe;
     watchdog_limit = 3_000_000;
     slow = rate_arg();
-    block_cycles = slow ? 2 * BLOCK_LEN : BLOCK_LEN;
-    if (!env.use_channel(arg_string("channel", "short10m"), rate_name(slow))) return;
-    fork
-      watch_valid(env);
-    join_none
-    env.start();
-    env.reset_both();
+    start_link(env, slow, ok);
+    if (!ok) return;
     fast_settings(env, slow, 16'hFFFF);
     clear_record_ids(env);
     timing_stray = -1;
@@ -1395,19 +1378,6 @@ package abt_top_spec_tests_pkg;
   // at 5G (31 blocks for 28) and about one block later at 2.5G (about 15 for 14).
   // A second capture takes a retrain request between those two points. The capture must finish,
   // DATA follow it without verify or load, and the set of that capture be the valid one.
-  task automatic wait_irq(input abt_env env, input longint max_cycles, output longint at);
-    longint limit;
-    limit = env.cycles + max_cycles;
-    at = -1;
-    while (env.cycles < limit) begin
-      if (env.line_vif.irq === 1'b1) begin
-        at = env.cycles;
-        return;
-      end
-      @(negedge env.line_vif.clk);
-    end
-  endtask
-
   task automatic capture_tail(abt_env env);
     bit            slow;
     bit            ok;
@@ -1445,7 +1415,7 @@ package abt_top_spec_tests_pkg;
     command_in_block(env, CMD_CAPTURE, command_block, ok);
     if (!ok) return;
     boundary = capture_boundary(command_block);
-    wait_irq(env, 80 * block_cycles, done_at);
+    wait_level(env, 1'b1, 80 * block_cycles, done_at);
     if (done_at < 0) begin
       fail("no CAPTURE_DONE on irq_o within 80 blocks");
       return;
