@@ -20,7 +20,7 @@ slave_pair_a_gain             A slave's pair A keeps its FFE main tap at 1.0, so
 slave_eq_tracking             Found and fixed: at the start of EQ in top_link_slave_p100_s1 pair A's decisions were 24 % wrong after the equalizer's restart on AGC entry, the loop tracked on them and its frequency ran to the limit within 600 blocks and stayed there, the phase slipped by 152 UI over EQ, and the start identified every window on decisions 5 to 49 % wrong (the master's were all right); a tracking guard now sets the frequency back to its held value whenever it strays 10 ppm from it (timing note, Tracking guard). The loop locks pair A where the detector mean meets TIMING.TED_TARGET, near the phase of the master tests, TIMING trims the phase on the held frequency, and a pinned pair A takes a least-squares start solved around its main tap (timing note, Detector target; receive equalizer note, Least-squares start). The push of the target in TIMING came from the same restart: at 5G pair A decided wrongly through most of TIMING, the target stood alone against a Mueller-Muller part that the wrong decisions shrink, and the phase walked a whole symbol early (-0.43 to -1.40 UI in TIMING of top_link_slave_0ppm_s6, read with a probe that unwraps the phase code, not kept). A slave now keeps its LISTEN taps over its entry to AGC (receive equalizer note, Start-up), and the same run went from -0.43 to -0.63 UI and back to -0.39 UI (timing note, The phase trim of TIMING). Tried and not kept: a hold of the loop in EQ until pair A's MSE fell under a level (it kept the frequency error of LISTEN through EQ, top_link_slave_0ppm_s3 2.4 ppm off, then ended EQ at -3.7 to -7.4 dB), and a bound on the sum of the proportional steps from the end of the hold (with 1/8 and 3/8 UI top_link_slave_m100_s2 made one symbol error on pair 2, and at 2.5G the 3/8 UI bound held the phase 0.4 UI early, where pair A never converged). A hold of the proportional path until pair A's MSE shows right decisions was not built, because with the taps kept pair A's short-term MSE stayed at -0.3 to -2.8 dB through TIMING while its decisions pulled the phase back, so the hold would have kept the drift since LISTEN through TIMING. Open: until the partner's signal reaches the detector at the start of TIMING the Mueller-Muller part is zero and the target alone moves the phase early, by about 0.2 UI in the first 1,000 symbols at 5G, which the trim takes back within about 6,000 symbols.
 synth                         make synth of 264f6d4 (this tree's RTL), with clock gates inferred in synthesis, meets 400 MHz with 45.6 ps (the exponent alignment of the filter bank, whose RTL did not change and which met with 105.8 ps on fa26cfb). make synth of fa26cfb, on the RTL before the registered precode inputs and the narrower equalizer and canceller sum, met with 100.0 ps (the capture record sum of the snapshot store). With gates at the equalizer solver's span registers as well it missed by 93.7 ps at ap_q and span_q, whose shared data word the report times with 57 loads and no buffer, so those registers keep their multiplexers (tools/README.rst). make synth of 391e208, without inferred gates, met with 154.2 ps (a MAC product of the filter bank), of ce1bf4f with 164.4 ps, of 276f96d with 123.4 ps, of 738a55b with 132.1 ps, of 3037af9 with 152.8 ps of setup slack (the equalizer start solver's normalization), and of b99e09d with 160.2 ps, but only with synthesis built for 85 % of the period and a fan-out limit of 16, and the slack of a unit moves far between runs when the text of another unit changes. Today's runs gave -6.0 ps in the equalizer start solver (acc_q to rr_q) on aea4db1, +101.7 ps after that path's leading-bit search was registered beside the sum, and -92.0 ps on 9d436e3 in the solver's output conversion (out_q through the shift to wide_q), whose RTL had not changed, before its shift and width were registered with the tap read ahead. Both solver changes keep the result and the schedule. A path that has met once can therefore miss after an unrelated change, and the long combinational paths of the solver are the likeliest to. At the default aim the RTL missed by 25 to 40 ps in the single-cycle multipliers of the transform unit, filter bank and update, which cannot be split further without changing the canceller latency. make synth of be12725, with the s5.11 equalizer input, met with 149.8 ps on the same solver path. On the merged tree the solver gave 84.4 ps (rem_q, from acc_lead_q) on 917a5b3 and 132.1 ps (wide_q) on 738a55b, whose solver RTL differs only by the pin sign.
 pnr                           Layout runs unit by unit with port delays in place of the neighbours (README, Layout), so no run times a path between two units or the reset net from the synchronizer to the units (reset_tree_timing). Every unit was laid out from this tree's RTL and passes with no router DRC or antenna fault, 2.4 to 16.0 ps of hold slack and positive recovery and removal slack at both corners. With clock gates the deskew kept only 2.4 ps and the sequencer 6.5 ps of hold slack, and the precoder 1.7 ps on the RTL before its registered precode flag (5.7 ps on this tree's). The filter bank with its 31 inferred gates (188 bits) missed hold by 2.0 ps at the slow corner, from port coef_wr_slot_i to a register-file write address, and left one hold buffer 4.2 ps past the slew limit, so it gets no inferred gates. The filter bank needed 35 % utilization instead of 40 % once its output spectra were 18 bits wide, because global routing found 1,531 nets to cross one edge of the core beside its ports with 1,101 tracks there. u_update keeps 94.4 ps of setup slack, from its snap_job_i port (30 % of the period outside the unit) into its store interface. make eq proved every routed netlist equal to the RTL of this tree, with unknowns of the reference taken as free, and the proof of u_regs leaves its clock crossings unchecked. The reference tool still warns that the error delay line read of u_ecsum and the tap read of the equalizer's identification (abt_rxeq_ident.sv) can pass the end of their arrays. make gls ran the netlist of make synth of 264f6d4 (this tree's RTL, with the clock gates inferred in synthesis) from unknown values, and gls_x_init_s1, gls_reg_smoke_s1, gls_reset_apb_s1 and gls_reset_clk_s1 pass in the simulator (31 s to 108 s each, compile included), with every control output known after reset and on every clk_i cycle outside it. The gate-level bench does not run under Verilator: with its memory held to 6 GB on the shared machine, Verilator ran out of memory 32 s into reading the netlist (no larger build was tried), and x_init refuses a two-state start in any case. The routed netlists have not been simulated.
-ci_time                       The CI run aims at half an hour, and lint, test and elab at ten minutes. .ci/run on a clean clone of e526d62 with an empty HOME passed in 2,947 s on 8 cores with nothing else running for most of it, bound by make coverage (2,946 s, of which 864 s the build of the top-level bench) with make test at 1,455 s. The run of 391e208 took 3,476 s beside make regress and two layouts, and that of 97d838b 5,134 s beside six other runs at a load of up to 69.
+ci_time                       The CI run aims at half an hour, and lint, test and elab at ten minutes. .ci/run on a clean clone of ad71271 with an empty HOME passed in 3,141 s on 8 cores with nothing else running for most of it, bound by make coverage (3,140 s, of which 902 s the build of the top-level bench) with make test at 1,560 s. The run of e526d62 took 2,947 s. The run of 391e208 took 3,476 s beside make regress and two layouts, and that of 97d838b 5,134 s beside six other runs at a load of up to 69.
 plant_through_tail            The through responses of the channel files stop at 256 taps (128 at 2.5G) and drop the transformer's slow undershoot, whose sum is -4.3 times the main cursor at 5G. The plant's far-end path therefore passes DC, and the baseline wander of the full response (-18.7 dB of the main cursor at 5G, -20.4 dB at 2.5G) never reaches the design. Fractional sampling phases are the band-limited interpolation of symbol-spaced taps, with no excess bandwidth. The plant can add a slow disturbance to one pair's receive signal from a given symbol of DATA on (plusargs wander_pair, wander_kind of sine or lowpass, wander_lsb, wander_period and wander_from), and no test of the lists turns it on. We measured with it (+TEST=wander_lift, run by hand on the 100 m link at 5G, seed 1, wander on pair 1, slicer MSE over 4,096 symbols against the mean of two windows without it, which differed by up to 0.3 dB) how much slicer MSE a wander costs on this tree. A sine of 4 ADC LSB lifted pair 1 by -0.06, 0.22 and -0.11 dB at periods of 256, 1,024 and 4,096 symbols, one of 32 LSB by 0.95, 0.26 and -0.03 dB, and one of 128 LSB by 7.12, 2.72 and 0.70 dB (one symbol error at period 256). The equalized through response has little gain at these frequencies, so a wander of a few LSB does not show. One-pole low-pass noise reaches further through its high-frequency part. With rms values of 2, 4 and 8 LSB and wander_period of 256, 1,024 and 4,096 symbols (2 pi times the time constant) it lifted pair 1 by 0.74, 0.61 and -0.01 dB, 2.23, 0.89 and 0.29 dB, and 5.29, 2.19 and 0.65 dB, with three symbol errors at 8 LSB and 256 symbols. A sine of 256 LSB at periods of 512 to 2,048 symbols made 191 to 345 symbol errors per window, and the link left DATA.
 adc_offset                    The ADC model has no offset, so no top-level test checks that DC removal settles a real offset. With a time constant of 4,096 symbols the 64 AGC blocks (4,096 symbols) remove only about 63 % of it, and the trim of ECHO and NEXT settles the rest (checked in conv_s1 and conv_s2), with that offset in the canceller error early in ECHO.
 data_tracking_gain            In DATA the canceller adapts each bin at the tracking step times the FFE's gain in that bin, so bins where that gain is small track slowly and a bin with zero gain not at all. With taps -0.6, 1, -0.6 and step shift 3 the bins below the zero crossing rose only from 19.4 to 29.1 dB in 1,000 blocks (canceller_chain_data_dc_5g_s5, make test of this tree). The 100 m link in DATA has not been measured with the rotation, because the 5G link does not reach DATA.

@@ -102,33 +102,34 @@ JOBS slots are shared by the tests and the compile jobs of every build.
 
 ### CI time
 
-The whole `.ci/run` passed on a clean clone of commit e526d62, whose RTL, benches and flow
+The whole `.ci/run` passed on a clean clone of commit ad71271, whose RTL, benches and flow
 settings are those of this tree (after it come only these figures), with an empty HOME in
-2,947 s on 8 cores, which misses the aim of half an hour. Nothing else ran on the machine for
-most of the run, and its one-minute load read 7 to 35.
+3,141 s on 8 cores, which misses the aim of half an hour. Nothing else ran on the machine for
+most of the run, and its one-minute load read 5 to 32.
 
 | target | seconds |
 |---|---|
-| `lint` | 9 |
-| `elab` | 2 |
-| `test` | 1,455 |
-| `formal` | 167 |
-| `mutants` | 117 |
-| `coverage` | 2,946 |
-| whole run | 2,947 |
+| `lint` | 10 |
+| `elab` | 1 |
+| `test` | 1,560 |
+| `formal` | 195 |
+| `mutants` | 132 |
+| `coverage` | 3,140 |
+| whole run | 3,141 |
 
 In that run `make test` passed 291 tests and failed the two of the known issues
 (`top_parts_10m_5g_s1` and `model_rxeq_lock`), `make formal` proved all 10 proofs, `make
 mutants` killed 50 of the 60 rows of its table, found four resolved in
 `dv/mutants/survivors.csv` and six listed as known issues (see `doc/mutants.rst`), and `make
 coverage` measured 97.17 % of lines (1,202 of 1,237) and 95.67 % of branches (1,502 of 1,570)
-with every cover point hit and no problem. The run of 391e208 passed in 3,476 s beside `make
+with every cover point hit and no problem. The run of e526d62, before the start of six
+specification tests was shared, passed in 2,947 s with the same results. The run of 391e208 passed in 3,476 s beside `make
 regress` and two layouts (lint 39 s, elab 3 s, test 1,854 s, formal 228 s, mutants 30 s,
 coverage 3,475 s).
 
-The coverage run is bound by the top-level bench, whose single build took 864 s and whose 136
-tests took 16,024 s of Verilator time over the 8 slots (the longest 565 s) in the run of
-e526d62 (the test list holds 137 top-level tests, and `top_parts_10m_5g_s1` is left out as a
+The coverage run is bound by the top-level bench, whose single build took 902 s and whose 136
+tests took 17,575 s of Verilator time over the 8 slots (the longest 664 s) in the run of
+ad71271 (the test list holds 137 top-level tests, and `top_parts_10m_5g_s1` is left out as a
 known issue). The runner stops a build after 1,800 s, about twice this one. The unit benches
 build in a few minutes and run their tests in seconds. The end of the coverage report gives the
 seconds of every bench.
