@@ -203,8 +203,10 @@ four pairs are packed with pair A in the least significant field (index 0).
      - clk
      - sequencer state (encoding below)
 
-Every output of the ``clk_i`` domain is driven from a register, and every
-input is registered on entry.
+Every output of the ``clk_i`` domain is driven from a register. Every input
+but the clocks, the resets and the unused ``penable_i`` and ``pprot_i`` ends in
+a register in the cycle it arrives, through a few gates for ``adc_data_i``,
+``psel_i``, ``pwrite_i``, ``pstrb_i`` and ``pcs_tx_level_i``.
 
 The constraints leave the logic outside the block 30 % of the period of a
 port's clock on its side of the port: 750 ps at ``clk_i`` and 1,200 ps at the

@@ -37,7 +37,6 @@ snapshot_write_back           Found by reasoning, not tested: a set that softwar
 jump_margin_100m              The MSE jump check and the capture margin have little room on pair 1 of the 100 m link at 5G. In the 200,000 undisturbed DATA symbols of top_link_master_5g_long_s1 (make test of this tree, with the FFE tracking DATA at 2^-14 and the 18-bit output word), pair 1's highest block MSE was 0x0CE7 against its jump level of 0x1277, 1.56 dB under it, with a long-term MSE of 0x06B7 (-15.8 dB, 1.7 dB under the EQ exit level). All 3,143 block ends were healthy capture boundaries. Pair 1's short-term MSE rose at most 0x0354 over its long-term MSE against the MSE_MARGIN.CAPTURE of 0x0400, and the freeze monitor gives that rise a standard deviation of 159 (0x009F) on pair 1 and 82 to 85 on the other pairs, so the capture margin is about 6.4 deviations on pair 1. On the earlier tree whose FFE tracked at 2^-15 the same run gave 1.47 dB, a highest rise of 0x0200 and a deviation of 149 (0x0095). On the tree before the filter bank's slow level of the block peaks, whose FFE tracked in DATA at 2^-13, the same run came within 1.06 dB of the jump level (0x0F6B against 0x13AB) with one unhealthy block end of 3,143, where pair 1 rose 0x0433 at a deviation of 0x00D5, and make regress came within 0.99 and 1.23 dB on seeds 2 and 3, with two unhealthy block ends on seed 2. make regress of this tree keeps pair 1 1.87 and 1.81 dB under its jump level on seeds 2 and 3 with every block end healthy. Probes of that run (copies of the testbench, not kept) cleared the filter bank and the canceller. About 60 % of the variance of the rise was the short-term MSE's own noise (an exponential 128-symbol average of a Gaussian error squared scatters by sqrt(2/255) of its mean), and the rest the wander of the FFE taps under the gradient noise of the tracking step, with the slow slicer error of the through response's tail beyond the FFE's reach on top (receive equalizer note, Slow slicer error). A decision-directed baseline-wander loop on a copy did not narrow the rise, and copies with the step of 2^-15 gave 1.68 to 1.76 dB under the jump level and no unhealthy block end on seeds 1 to 4. A pair that loses its signal reaches about 0x5AD4 there (top_mse_jump_trained_100m_5g_s1, pair 2, make test of this tree, against 0x56A7 on an earlier tree), 8.5 dB over pair 1's highest healthy block MSE in the long run of this tree. The 6 dB that such an event needs therefore leaves about 2.5 dB to share with the healthy scatter on seed 1 of this tree, against about 1.2 dB on seed 2 of the earlier tree at 2^-13 (0x104E against 0x56A7), whatever the register values, so another draw or a longer run can still freeze it for a hold without an event or move a capture. On the 10 m link the lost pair's block MSE reached 0x58F1, 7.45 dB over the floor (top_mse_jump_trained_10m_5g_s1, pair 2, make test of this tree, against 0x422D and 6.17 dB on an earlier tree), which bounds the floor from above. Only pair 2 of seed 1 was disturbed in the jump tests, and no other seed was run. The other long runs of make test of this tree keep every block end healthy, with the closest pair 12.92 dB under its jump level on the 10 m link at 5G (top_link_master_10m_5g_long_s1, 1,893 of 1,893) and 8.18 dB at 2.5G (top_link_master_2g5_long_s1, 1,892 of 1,892).
 restart_replay                Found by a probe, not seen to fail: the canceller sum reads the blocks written before a pipeline restart back at the new rate without their estimates (canceller sum note, Pipeline restart), four 2.5G blocks after a change to 5G and two 5G blocks after a change to 2.5G, and the same number of blocks at an unchanged rate. A slave adapts its AGC gain, FFE, DFE and timing loop in LISTEN, so after a fallback its LISTEN training starts on 256 symbols at 5G (128 at 2.5G) taken before the fallback, with its own transmitter on and its echo uncancelled, and after a rate change taken at the other rate. Clipped samples among them are covered by the clip hold, which now restarts at a rate change (sequencer note, Freeze). In top_freeze_rate_up_s1, a master on the 10 m channel, the four replayed blocks of r had a mean square of 107,000 to 111,000 LSB^2 against 94,000 to 102,000 in the three whole blocks after them, and in top_freeze_rate_down_s2 the two replayed blocks 99,000 and 110,000 against 94,000 to 115,000, so on that channel the level of r hardly changes at the restart. No slave was run through a fallback or a rate change to see whether this moves its LISTEN training. Clearing the alignment buffer's slot flags on the restart would drop those blocks without a flop, but it changes r after every restart, and it was not tried.
 untrained_restart_margin      Found by reasoning, not seen to fail: a slave keeps a pair's LISTEN taps over its entry to AGC only while its short-term MSE is under 0xC000 (-1.25 dB), and over the 24 slave draws of make regress pairs 1 to 3 read -1.6 dB at the highest where they had trained and -0.9 dB at the lowest where they were restarted, so the level has about 0.35 dB on either side, and a pair still training can fall on either side of it on the 128-symbol average and lose its LISTEN training to a restart. Pair A is kept whatever its MSE (-0.7 dB in top_link_slave_p100_s5), so an untrained pair A is left to TIMING and to the restart in EQ. The restart in EQ acts after four window ends at or above 0xC000 and gives the pair 32,768 symbols before the next, so a pair that is restarted late in EQ may not finish its start before the limit, and a slow pair that sits above -1.25 dB for four windows is restarted though it would have trained (pair 1 of top_link_slave_p100_s4 read -1.2 dB at EQ block 256 and followed the partner by block 512). No master draw was probed for pairs above -1.25 dB in EQ (receive equalizer note, Pairs that do not follow the partner).
-input_logic                   Found by reading the RTL, not by a test: a few inputs pass gates before their first register, against the interface specification's rule that every input is registered on entry. adc_data_i feeds each pair's rail compare (rail_q) beside its own register, psel_i and pwrite_i feed the APB handshake's next state and the launch of the request registers, pstrb_i passes a mux on pwrite_i, and pcs_tx_level_i is turned into a level (one inverted bit) on its way into the precoder's level register. Each path ends in a register in the cycle the input arrives and is timed against the port delays, as every input path is. They were left as they are.
 model_rxeq_lock               test_an_untrained_pair_is_restarted_after_four_windows fails since the formats model truncates the FFE's pair sums as the RTL does (reference model note, Formats). The noise-only pair is still restarted by the MSE rule after 4 and 8 windows, as the test expects, and its short-term MSE lies at 0.90 to 0.95 at every window end, so the correlation rule cannot act on it. The test also asserts that every window mean of that pair lies at or above the correlation level of 4.5 levels, to show that only the MSE finds the pair. With the truncation the means of windows 3, 4 and 8 of its one noise draw are 4.125, 4.312 and 3.812 levels, where the lowest was 4.5 without it, exactly on the level (make test, and the test's draw replayed by hand with a record of the means). The premise rests on that draw, which has no margin, and the test was left as it is.
 mutants                       The equivalence check of the planted-fault table (mutation testing note, Running) passed every partition that holds a register without checking it, and never checked arrays, until this tree, because eqy's sat strategy asks for a start that no register can meet and the reader keeps arrays as memory cells that eqy places in no partition, so every earlier PASS was void. Of the rows it had resolved, m57 is proved again, and m08, m31 and m41 are listed below. m63 is proved from reset. The check reads a module with its default parameters only, the reader makes a write past the end of an unpacked array a write of an unknown word into the array (a loop to 5 over four words writes word 0), which the language and both simulators ignore, and the proof from reset starts registers without a reset from independent values on the two sides (m05 failed so on snap_wdata_o of abt_regs_file in the reset cycle), and refuses modules with clock gates. Two fault operators of the drawing script can write a line that does not build (m56 and m66).
 m08                           Planted fault m08 sets capture_auto_q of abt_seq after every state change, and survives every test. Since the capture lead the flag is recomputed at every block end in DATA before any lead ends, so it is never used (mutation testing note, Survivors of the first draw). Its PASS came from the earlier check, which passed every partition with a register unchecked (mutants), and is void. The corrected check fails only on the partition of capture_auto_q, whose value differs, and the proof from reset gave no answer within 1,500 s.
