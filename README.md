@@ -83,7 +83,7 @@ A test ends on its own cycle watchdog, so its wall-clock limit only catches a hu
 The timeout column of the test list is sized for a run in the simulator on a quiet machine, and
 the runners stretch it so that a fully loaded machine does not reach it. Runs in the simulator
 (`test`, `regress` and `mutants`) get four times the column (`TIMEOUT_SCALE`) and runs under
-Verilator with coverage counters twelve times (`COVERAGE_TIMEOUT_SCALE`). In the CI run below,
+Verilator with coverage counters twelve times (`COVERAGE_TIMEOUT_SCALE`). In a CI run of 1efb65f,
 at a load of 14 to 72 on 8 cores, `top_parts_change_5g_s3` took 865 s in the simulator and
 1,385 s under Verilator against its column of 600 s, and in `make regress` the 100 m master
 link at 5G took 420 s where it takes about 115 s on a lighter load.
@@ -122,10 +122,7 @@ In that run `make test` passed 291 tests and failed the two of the known issues
 mutants` killed 50 of the 60 rows of its table, found four resolved in
 `dv/mutants/survivors.csv` and six listed as known issues (see `doc/mutants.rst`), and `make
 coverage` measured 97.17 % of lines (1,202 of 1,237) and 95.67 % of branches (1,502 of 1,570)
-with every cover point hit and no problem. The run of e526d62, before the start of six
-specification tests was shared, passed in 2,947 s with the same results. The run of 391e208 passed in 3,476 s beside `make
-regress` and two layouts (lint 39 s, elab 3 s, test 1,854 s, formal 228 s, mutants 30 s,
-coverage 3,475 s).
+with every cover point hit and no problem.
 
 The coverage run is bound by the top-level bench, whose single build took 902 s and whose 136
 tests took 17,575 s of Verilator time over the 8 slots (the longest 664 s) in the run of
@@ -160,8 +157,7 @@ ordered seed by seed. The three long runs of undisturbed DATA with the freeze mo
 the 0 ppm slave runs there on seeds 1 and 3. The table gives the 84 runs of `make regress` of
 6d8bf12, whose RTL and top-level benches are this tree's (after it come the second draw of
 planted faults with its unit bench checks, the clock gates of synthesis and documents), three
-at a time beside a full `make test` and layouts. 83 passed. The failing draw and the six long
-runs gave the figures of the run of 391e208 to the last digit.
+at a time beside a full `make test` and layouts. 83 passed.
 
 | test | passes | failing seeds |
 |---|---|---|
@@ -247,18 +243,18 @@ the link tests there check. On the 10 m link the test checks the formats column.
 
 The benches draw their noise and symbols from their own streams, and the figures above depend
 on that draw. ECHO and NEXT trim the DC estimate of AGC on the cancelled signal (converter note,
-Trim in ECHO and NEXT). Without the trim the estimate's error, up to 2.75 LSB on this draw, held
-pair 1 of the 100 m link at 5G at 48.3 dB at the end of NEXT. The AGC state lasts 64 blocks
-after reset, so that the AGC runs both of its gears. With 32 blocks its gain was one sample of
-the first gear's noisy loop, and the pair with the highest gain saturated the equalizer input and
-made the symbol errors that both 100 m master links showed. The last gain of the second gear was
-still 10 to 12 % rms from the gain of a long average, so the gain is now held at its mean over the
-second gear (converter note, Held gain). With it the 100 m links at 5G, the 200,000-symbol run
-and the slaves at +100 ppm and 0 ppm (seed 3) included, make no symbol error.
+Trim in ECHO and NEXT), because the estimate's error reaches 2.75 LSB on this draw, enough to
+hold pair 1 of the 100 m link at 5G under 50 dB at the end of NEXT. The AGC state lasts 64
+blocks after reset, so that the AGC runs both of its gears, and the gain is then held at its
+mean over the second gear (converter note, Held gain), because the last gain of that gear is
+still 10 to 12 % rms from the gain of a long average. A gain from the first gear's noisy loop
+alone lets the pair with the highest gain saturate the equalizer input. The 100 m links at 5G,
+the 200,000-symbol run and the slaves at +100 ppm and 0 ppm (seed 3) included, make no symbol
+error.
 
 The FFE and training DFE start in EQ from a least-squares solution computed from each pair's
-identified channel (receive equalizer note, Least-squares start), which takes the 100 m link at
-5G out of EQ and lifts the 2.5G link from about 33 to 42 to 44 dB slicer SNR. It costs 9
+identified channel (receive equalizer note, Least-squares start), with which the 100 m link at
+5G leaves EQ and the 2.5G link reaches 42 to 44 dB slicer SNR. It costs 9
 multipliers and about 16,100 um² of cell area with 16,318 flip-flops, most of it the
 identification's 288 taps and residual tree and the solver's vectors and lanes. A slave's pair A
 takes the start too, with its main tap held at the loop's reference (receive equalizer note), and
@@ -290,17 +286,9 @@ into each unit is written to `build/synth/paths.rpt`.
 The figures of this table and of the synthesis rows above are from `make synth` of commit
 264f6d4, whose RTL is this tree's. Synthesis there turns register enables into clock gates,
 beside those that the RTL instantiates, except in the filter bank and at the equalizer
-solver's span registers (see [tools/README.rst](tools/README.rst)). Against 391e208, on the
-RTL before the registered precode inputs, the restarted clip hold and the narrower equalizer
-and canceller sum, and without these gates, the cell area fell by 4,931 um² (3.2 %) and the
-flip-flops by 725. On 391e208's RTL the gates alone took 4,176 um² off (`make synth` of
-fa26cfb), most of it in the update (1,232 um²), the snapshot store (977) and the canceller
-sum (811). The rest came from the RTL: the equalizer lost 858 flip-flops, since its start and
-identification read the FFE's own delay line and its DFE sums and LMS steps are as wide as
-their values, and the canceller sum's estimate stores and error line became gated flop
-arrays. The filter bank, whose RTL did not change and which gets no inferred gates, came out
-with 45.6 ps of slack against 105.8 ps on fa26cfb and 154.2 ps on 391e208, which is the spread
-of synthesis from one run to the next (known issue synth); its layout meets with 318.0 ps.
+solver's span registers (see [tools/README.rst](tools/README.rst)). The filter bank's worst
+path, 45.6 ps, moves by some 60 ps from one synthesis run to the next with no change of its
+RTL (known issue synth), and its layout meets with 318.0 ps.
 
 | unit | area (um²) | share | flip-flops | multipliers | worst setup slack (ps) | worst path |
 |---|---|---|---|---|---|---|
@@ -342,11 +330,7 @@ slack, slew or capacitance violation, or a figure that is missing from the flow'
 
 Each row names the commit whose RTL it was laid out from, with `make pnr-<unit>` and the
 layout settings of this tree, at two threads. Every unit's RTL at the commit of its row is
-that of this tree, and `make eq` proved each routed netlist equal to it. The equalizer, the
-canceller sum, the precoder and the sequencer, whose RTL changed after the other units were
-laid out with clock gates, were laid out from 264f6d4. The filter bank and
-the converter, which get no inferred clock gates, gave the figures of their layouts of
-2a4fe09 and b8a8716 again. The layout time is the wall time of `make pnr-<unit>`, synthesis
+that of this tree, and `make eq` proved each routed netlist equal to it. The layout time is the wall time of `make pnr-<unit>`, synthesis
 included, and the proof time that of `make eq-<unit>`, on the shared machine, whose load
 average was 6 to 28 on its 8 cores where we read it during these runs, with two layouts and
 the runs of other trees beside them.
@@ -372,25 +356,18 @@ buffer limit in every unit but `u_rxeq`, `u_ecsum`, `u_deskew`, `u_seq` and `u_t
 
 Hold is repaired with 10 ps in hand, with 15 ps in `u_xform` and `u_rxeq` and with 20 ps in
 `u_fbank` and `u_snap`, because detailed routing takes a few ps back after the last repair and
-the flow repairs nothing after it. With 10 ps, `u_xform` of aea4db1 kept 1.7 ps into a word of
-a TX window, and `u_rxeq` of 5e0c7f5 missed by 3.1 ps between two registers of a DFE delay
-line. With 15 ps, `u_fbank` of be2b180 kept 3.1 ps between two of its registers at the fast
-corner, and the snapshot store of an earlier RTL was 0.3 ps short on a register to the `res_o`
-port.
+the flow repairs nothing after it. Routing took back up to about 13 ps in our runs.
 
-On the RTL of be2b180 the hold repair after global routing left six hold buffers in `u_fbank`
-past the slew limit, on address nets that a column of register files shares. That unit
-therefore repairs slew once more before detailed routing (`syn/post_grt.tcl`). On the RTL of
-aea4db1 that step found nothing to repair.
+The hold repair after global routing can leave hold buffers in `u_fbank` past the slew limit, on
+address nets that a column of register files shares, so that unit repairs slew once more before
+detailed routing (`syn/post_grt.tcl`).
 
-`u_ecsum` is laid out on a die for 24 % utilization with an 8 um macro halo, because at 40 %
-the router left shorts and spacing faults on M4 along the pins of a register file at the edge
-of the die. Its register files are placed by hand (`syn/ecsum_macros.tcl`), stacked on the
-left edge with their pins towards the core. On the RTL of a55a4c4 the macro placer had set two
-of them with their pin edges facing one channel, and the router left 277 faults on M4 along
-one of those edges. The stack needs a core over 118 um high. Once clock gates took about a
-fifth off the unit's cell area, 30 % utilization gave a core of 110 um and the stack no longer
-fitted.
+`u_ecsum` is laid out on a die for 24 % utilization with an 8 um macro halo, and its register
+files are placed by hand (`syn/ecsum_macros.tcl`), stacked on the left edge with their pins
+towards the core. The router leaves shorts and spacing faults on M4 along the pins of a
+register file at the edge of the die at 40 %, and along a channel where the macro placer sets two
+register files with their pin edges facing each other. The stack needs a core over 118 um
+high, which 24 % gives.
 
 `make eq` proves each routed netlist equal to the RTL of its unit in the tree it runs in, with
 the equivalence checker, guided by the stages of the unit's own synthesis (the job is described
