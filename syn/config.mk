@@ -28,12 +28,10 @@ export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY = 0.55
 # The register file's ports outnumber the pin slots on every second track of its die.
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
-# The router left shorts and spacing faults on M4 along the pins of the canceller sum's register
-# files, with a halo of 4 um and of 8 um, until the die grew. On a later netlist the same die
-# failed again, where the macro placer had set two register files with their pin edges facing
-# one channel, so they are now placed by hand with their pins towards the core. The stack needs
-# a core over 118 um high, which 30 % no longer gave once clock gates took about a fifth off the
-# unit's cell area.
+# The router leaves shorts and spacing faults on M4 along the pins of the canceller sum's register
+# files on a dense die, and where the macro placer sets two of them with their pin edges facing
+# one channel, so they are placed by hand with their pins towards the core. The stack needs a
+# core over 118 um high.
 ifeq ($(DESIGN_NAME),abt_ecsum)
 export MACRO_PLACE_HALO = 8 8
 export CORE_UTILIZATION = 24
