@@ -93,8 +93,7 @@ the gear schedule and the per-pair freeze.
   phase in that bin, rounded to a quadrant, which the update takes from FFE
   tap transforms run on the constraint FFT path in borrowed constraint slots.
   The update scales the error by the reciprocal of the total TX power per bin
-  and applies the gradient in a later sweep, five blocks after the TX block at
-  5G and four at 2.5G.
+  and applies the gradient in a later sweep (see Budgets for the update delay).
 
 Spectral streams pass between units as ``xf_stream_t``, one point per cycle
 with valid, first, last, index, data, block exponent and job tag. The output
@@ -165,13 +164,13 @@ wider.
      - 318.5
 
 The transform paths take 115 cycles (forward) and 117 cycles (inverse) from
-first input to first output, not the 90 of the first plan, because bins ``k``
-and ``64 - k`` leave the FFT pipeline far apart and must be paired. With the
-FFE main cursor at tap 10 the slicer error leaves the equalizer 20 symbols
-after its sample reaches the canceller sum. The update delay is therefore 6
-blocks at 5G and 4 blocks at 2.5G, the delay line holds 13 stored spectra, and
-the receive alignment buffer holds 5 blocks. The unit notes give the
-stage-by-stage budget, and the coefficient update note gives the margins.
+first input to first output, because bins ``k`` and ``64 - k`` leave the FFT
+pipeline far apart and must be paired. With the FFE main cursor at tap 10 the
+slicer error leaves the equalizer 20 symbols after its sample reaches the
+canceller sum. The update delay is therefore 6 blocks at 5G and 4 blocks at
+2.5G, the delay line holds 13 stored spectra, and the receive alignment buffer
+holds 5 blocks. The unit notes give the stage-by-stage budget, and the
+coefficient update note gives the margins.
 
 The same latency sets the length of a snapshot capture. Capture taps two
 partitions per sweep, one into the constraint IFFT path and one into the
@@ -179,8 +178,7 @@ constraint FFT path, which runs it as an inverse transform. The second path
 must first drain the last constraint launched before the capture boundary,
 which takes until the sixth capture block at 5G and the third at 2.5G, and the
 last records leave the transform unit about three blocks after their sweep. A
-full capture at 5G therefore takes 31 job blocks and about 34 blocks in all,
-not the 28 of the first plan.
+full capture at 5G therefore takes 31 job blocks and about 34 blocks in all.
 
 These are the design's figures. The measured ones are in the README, with the
 make target that measured them.
