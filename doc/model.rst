@@ -113,8 +113,7 @@ choices where the note leaves a value open:
 * In DATA the error of sample ``i`` is the slicer error of the symbol whose
   main sample is ``r`` sample ``i``. The block feeds the s4.11 slicer error to
   the error transform in place of the s11.4 ``r`` without rescaling, so the
-  model counts one level of slicer error as 2^7 ADC LSB. The rotation by the
-  FFE phase that the update note proposes is not built, and it is not modeled.
+  model counts one level of slicer error as 2^7 ADC LSB.
 * A pipeline restart (entry to LISTEN or AGC) clears the coefficients, the
   delay line and the power estimates.
 
@@ -205,10 +204,11 @@ short-term MSE exceeds its long-term MSE by the reset value of
 ``MSE_THRESH.JUMP`` (0.19 squared levels). Its FFE, DFE and canceller updates
 then stop until ``FREEZE.HOLD`` (8) block ends have passed without a new jump.
 The model takes the freeze in the equalizer's own time, without the few cycles
-that the sequencer adds, and has no clip freeze and no freeze limit. Entry to EXCHANGE exports the DFE taps, which the partner then uses
-as its precoder. In a slave, pair A keeps its main tap at 1.0 in every state
-but IDLE and SILENT, because its timing loop is running. The model has no
-timing loop, because it works on samples taken after the phase was chosen.
+that the sequencer adds. Entry to EXCHANGE exports the DFE taps, which the
+partner then uses as its precoder. In a slave, pair A keeps its main tap at 1.0
+in every state but IDLE and SILENT, because its timing loop is running. The
+model has no timing loop, because it works on samples taken after the phase was
+chosen.
 
 The AGC follows the converter note. The equalizer input is ``r`` times the gain
 over 64, saturated to +-32 (s5.11). While the AGC adapts, each sample moves
@@ -316,7 +316,9 @@ rounding of ``dfe_taps_o`` from its accumulator (truncation) and that of the
 start's loads (half up). With ``output`` or ``lms`` switched on alone the
 replays of ``top_precode_skew_s1`` and ``top_precode_phase_5g_c3_s1`` move by
 at most 0.01 dB, so none of these choices matters at the figures'
-resolution.
+resolution. ``dv/model/test_rxeq.py`` checks the FFE step against an integer
+form of its datapath at steps of 2^-11 to 2^-15, and the RTL of the FFE forms
+its step in the same way.
 
 The FFE truncates the sum of the products of taps 2i and 2i + 1 to s8.14
 ahead of its adder tree (receive equalizer note, Formats), and the switch
@@ -329,17 +331,13 @@ formats column moves by -0.08 to +0.08 dB per pair on the 10 m channel at 5G
 (``top_precode_skew_s1``, ``top_model_short_5g_s1`` and
 ``top_link_master_short_s2``, 0.00 dB in the mean of the 12 pairs) and by at
 most 0.01 dB on the 100 m channel (``top_link_master_5g_s1`` near 38 dB and
-``top_link_master_2g5_s1`` near 43 dB). Over the link tests of the table in
-Slicer SNR against the block, the formats column of ``make test`` moved
-against the run before the switch by -0.14 to +0.17 dB on the 60 pairs at
-10 m (-0.002 dB in the mean) and by at most 0.02 dB on the 40 pairs at 100 m,
-while the block and double-precision columns stayed the same to the last
-digit. The moves go both ways, because the changed output also changes the
-path of the LMS, so the expected loss lies within the spread of one run.
+``top_link_master_2g5_s1`` near 43 dB). The moves go both ways, because the
+changed output also changes the path of the LMS, so the expected loss lies
+within the spread of one run.
 
 ``dv/model/formats_study.py`` replays the dump of a link test from the
 capture on with each switch on alone. For ``top_precode_skew_s1`` (10 m, 5G,
-after ``make test`` with the earlier FFE tracking step of 2^-13) it gives these
+from a ``make test`` run with the FFE tracking DATA at 2^-13) it gives these
 slicer SNRs:
 
 .. list-table::
@@ -400,131 +398,6 @@ canceller's update is not bit-true (see above), so this was not traced
 further. On ``top_precode_phase_5g_c3_s1``, whose pair 3 has the largest gap
 (0.42 dB), the formats take that pair from 52.56 to 52.16 dB, the ideal
 estimate brings it back to 52.47 dB, and the block reads 51.74 dB.
-
-Tracking step of 2^-15
-^^^^^^^^^^^^^^^^^^^^^^
-
-The FFE tracked DATA at 2^-15 on an earlier tree, before ``GEAR_FFE`` took
-its reset value of 2^-14 (interface specification, Register map, Reset
-values). This subsection is the record of that tree and was not run again at
-2^-14. With the step of 2^-15, ``top_precode_phase_5g_c1_s1`` failed its check
-on pair 2, whose block read 52.31 dB against 52.39 dB in the double-precision
-model and 51.75 dB in the formats model. The study takes the tracking step
-with ``--ffe-track``, and we replayed the dumps of the four 5G precode phase
-tests (``make test`` of that tree) at 2^-15 and 2^-13. Pair 2 gave these
-slicer SNRs in dB:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Formats
-     - c0, 2^-15
-     - c0, 2^-13
-     - c1, 2^-15
-     - c1, 2^-13
-     - c2, 2^-15
-     - c2, 2^-13
-     - c3, 2^-15
-     - c3, 2^-13
-   * - none
-     - 52.31
-     - 52.23
-     - 52.39
-     - 52.00
-     - 52.18
-     - 51.99
-     - 52.18
-     - 52.04
-   * - ``input`` alone
-     - 52.29
-     - 52.21
-     - 52.35
-     - 51.96
-     - 52.14
-     - 51.96
-     - 52.16
-     - 52.02
-   * - ``taps`` alone
-     - 52.11
-     - 51.87
-     - 51.95
-     - 51.69
-     - 51.96
-     - 51.61
-     - 52.13
-     - 51.80
-   * - ``lms`` alone
-     - 52.30
-     - 52.22
-     - 52.39
-     - 52.00
-     - 52.16
-     - 51.99
-     - 52.16
-     - 52.04
-   * - ``soft`` alone
-     - 52.26
-     - 52.18
-     - 52.38
-     - 51.96
-     - 52.12
-     - 51.96
-     - 52.12
-     - 51.97
-   * - all
-     - 52.05
-     - 51.72
-     - 51.75
-     - 51.51
-     - 51.93
-     - 51.44
-     - 52.07
-     - 51.83
-   * - all, the plant's own echo and NEXT as the estimate
-     - 52.45
-     - 52.17
-     - 52.43
-     - 52.06
-     - 52.38
-     - 52.09
-     - 52.48
-     - 52.07
-
-``output``, ``dfe`` and ``start`` alone moved no cell by more than 0.01 dB.
-The 14-bit FFE taps of the filter were again the format that cost most, 0.44 dB
-alone on pair 2 of c1 and 0.64 dB with the others. The same dump at 2^-13
-lost 0.31 and 0.49 dB, but on the other three dumps the formats cost less at
-2^-15 (0.11 to 0.26 dB against 0.21 to 0.55 dB), so the smaller step did not
-raise their cost in general. The LMS formats cost at most 0.02 dB on any pair
-at either step. The model's FFE step is the note's: the error truncated to
-s1.10 and clipped, the sample truncated to s5.7, the product moved onto the
-s1.26 accumulator and shifted right by the step (rounding down), then
-subtracted. ``dv/model/test_rxeq.py`` checks it against an integer form of
-that datapath at steps of 2^-11 to 2^-15, and the RTL of the FFE forms its
-step in the same way.
-
-On that tree the gap of c1 sat in the test's window. We split the last 80
-blocks of DATA, all after the capture, into five windows of 16 blocks, the
-last of which overlaps the test's window. On pair 2 the block less the formats
-model was -0.07, +0.03, 0.00 and -0.04 dB in the first four and +0.48 dB in
-the last, where the block read 52.33 dB, the double-precision model 52.33 dB
-and the formats model 51.84 dB. With the plant's own echo and NEXT as the
-estimate the formats model read 52.43 dB in the test's window, so the dip
-came with the model's own canceller, which is not bit-true. It was not traced
-further. Over those windows the difference on pair 2 had a standard deviation
-of 0.20 dB (0.10 to 0.14 dB on the other pairs).
-
-On pair 2 of c1 the double-precision model started 0.8 dB below the replay
-with ``taps`` alone over the first 16 blocks, while the captured taps were
-held (50.80 against 51.58 dB). It uses the two bits of the captured s1.14 taps
-below the s1.12 that the block's filter used, and it passed that replay about
-70 blocks after the capture.
-
-At the reset step of 2^-14 ``top_precode_phase_5g_c1_s1`` passes in
-``make test`` of this tree, with pair 2 at 51.07 dB in the block, 51.30 dB in
-the double-precision model and 50.91 dB in the formats model (+0.16 dB from
-the checked column). The dumps of this tree were not replayed in the formats
-study.
 
 Channels
 --------
@@ -812,10 +685,7 @@ tap of the equalizer package to the model. Each cell gives the block's SNR,
 the double-precision model's, the formats model's and the block's difference
 from the column that the test checks (the double-precision one at 100 m, the
 formats one at 10 m), in dB, from ``make test`` of this tree, with the FFE
-tracking DATA at its reset value of 2^-14 (``GEAR_FFE``), the 18-bit
-output word of the filter bank and the FFE's pair sums in the formats model. Only the row of ``top_link_master_short_s1``,
-which runs from ``dv/regress.list``, is of an earlier tree, whose FFE tracked
-DATA at 2^-15, and it was not run again.
+tracking DATA at its reset value of 2^-14 (``GEAR_FFE``).
 
 .. list-table::
    :header-rows: 1
@@ -875,11 +745,6 @@ DATA at 2^-15, and it was not run again.
      - 48.07, 48.31, 48.12, -0.05
      - 51.91, 52.45, 51.96, -0.05
      - 52.71, 53.24, 52.75, -0.04
-   * - ``top_link_master_short_s1``, 10 m, 5G
-     - 52.24, 52.63, 52.30, -0.06
-     - 47.56, 47.91, 47.67, -0.11
-     - 51.35, 51.74, 51.42, -0.07
-     - 52.06, 52.56, 52.23, -0.17
    * - ``top_link_slave_2g5_p100_s4``, 100 m, 2.5G, slave
      - 37.78, 37.78, 37.77, 0.00
      - 42.37, 42.34, 42.30, +0.03
@@ -967,108 +832,15 @@ the double-precision model (pair 3 of ``top_precode_phase_5g_c0_s1``), where
 issue model_high_snr), and the 10 m channel is not the requirement's.
 ``top_parts_10m_5g_s1`` fails on its cancellation, not on the comparison.
 
-On earlier trees, with the FFE tracking at 2^-13, every 10 m pair was within
-0.42 dB of the formats model and 0.17 to 0.93 dB below the double-precision
-model, and at 2^-15 pair 2 of ``top_precode_phase_5g_c1_s1`` was 0.56 dB above
-the formats model and failed the check (see Tracking step of 2^-15). Under
-Verilator (the ``make coverage`` build) ``top_model_short_5g_s1`` and the four
-``top_precode_phase_5g`` tests at 2^-15 gave the simulator's results lines to
-the last digit, and ``top_link_master_5g_s1`` did the same at 2^-13. Of the
-tests of this table only ``top_link_master_2g5_s1`` and
-``top_link_master_5g_s1`` were run under Verilator at 2^-14 with the pair sums
+Of the tests of this table only ``top_link_master_2g5_s1`` and
+``top_link_master_5g_s1`` were run under Verilator
 (``make coverage COVERAGE_ALL=1``), and they gave the simulator's results
 lines to the last digit.
 
-The figures and paragraphs below this point were measured before the
-least-squares start and the formats, with the equalizer then in use.
-
 The comparison can fail. Replayed with 2 LSB RMS of extra noise on every ADC
-sample of the dump, the 2.5G link gives model SNRs 0.8 to 1.3 dB below the
-block, and the test reports all four pairs as more than 0.5 dB apart.
-
-Under Verilator, which draws other noise, the same tests give these
-differences (block minus model):
-
-* ``top_link_master_2g5_s1``: +0.06, +0.83, +0.11 and +0.02 dB, so pair 1
-  fails the comparison. We ran the ``make coverage`` build by hand with
-  ``+verilator+error+limit``, because the known canceller sum assertion at the
-  start of AGC stops the run otherwise.
-* ``top_model_short_5g_s1`` (``make coverage``): -0.13, -0.10, +0.09 and
-  -0.42 dB. The test fails
-  there on 7 symbol errors of pair 1, at 30.0 dB in the block and 30.1 dB in
-  the model.
-* the partition tests, from a Verilator build of the top-level bench at -O0
-  run by hand, because the ``make coverage`` build did not finish in its
-  30 minutes: ``top_parts_10m_5g_s1`` +0.09, +0.08, +0.30, -0.03 dB,
-  ``top_parts_10m_2g5_s2`` +0.11, +0.06, +0.09, +0.03 dB,
-  ``top_parts_2g5_below_s4`` -0.02, -0.02, +0.03, +0.05 dB,
-  ``top_parts_change_5g_s3`` +0.37, -0.02, +0.08, +0.05 dB,
-  ``top_parts_change_up_5g_s5`` +0.34, +0.73, +0.23, +0.19 dB, so pair 1
-  fails the comparison at 30.1 dB with 62 symbol errors,
-  ``top_parts_change_2g5_s6`` +0.12, +0.06, +0.01, +0.19 dB and
-  ``top_parts_change_cap_5g_s7`` +0.10, -0.08, +0.12, 0.00 dB.
-
-Pair 1 of the 2.5G link is the unstable one. In an earlier Verilator run, with
-the same training and fewer register reads in DATA, it came out 0.43 dB below
-the final model (0.55 dB before the model took the captured long-term MSE, and
-0.74 dB before it had the MSE jump freeze). In that run its SNR fell 1.2 and
-3.1 dB below the model's in two windows of 16 blocks, and a fit of the
-difference of the soft values on the FFE input explained 85 % of it with tap
-differences of about 0.002, so the two FFEs drift apart and back. With the earlier jump margin of 0x0800
-the freeze held that pair for most of the window, and the blocks in which it
-was frozen depended on small differences of the MSE at the margin, so block
-and model tracked the partner over different stretches.
-
-The testbench samples ``STATUS.FREEZE`` about once a block in the SNR window,
-and the model gives its share of frozen blocks over the same window. The first
-four rows were measured with the earlier ``MSE_THRESH.JUMP`` of 0x0800, the
-others with the reset value of 0x3000:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Run
-     - Block, frozen share per pair
-     - Model, frozen share per pair
-   * - ``top_link_master_2g5_s1``
-     - 0.34, 0.50, 0.40, 0.11
-     - 0.36, 0.53, 0.46, 0.12
-   * - ``top_link_master_2g5_s1`` under Verilator
-     - 0.32, 0.65, 0.43, 0.22
-     - 0.37, 0.80, 0.47, 0.24
-   * - ``top_model_short_5g_s1``
-     - 0.36, 0.16, 0.00, 0.00
-     - 0.38, 0.16, 0.00, 0.00
-   * - ``top_model_short_5g_s1`` under Verilator
-     - 0.00, 0.52, 0.20, 0.00
-     - 0.00, 0.49, 0.21, 0.00
-   * - ``top_link_master_2g5_s1``, jump margin 0x3000
-     - 0.00, 0.00, 0.00, 0.00
-     - 0.00, 0.00, 0.00, 0.00
-   * - ``top_model_short_5g_s1``, jump margin 0x3000
-     - 0.00, 0.00, 0.00, 0.00
-     - 0.00, 0.00, 0.00, 0.00
-   * - ``top_link_master_2g5_s1``, jump margin 0x3000, under Verilator
-     - 0.00, 0.05, 0.00, 0.00
-     - 0.00, 0.06, 0.00, 0.00
-   * - ``top_model_short_5g_s1``, jump margin 0x3000, under Verilator
-     - 0.00, 0.00, 0.00, 0.00
-     - 0.00, 0.00, 0.00, 0.00
-
-With the margin of 0x0800 the pairs of the 100 m link at 2.5G were frozen for
-up to two thirds of the SNR window. With 0x3000 only pair 1 of that link under
-Verilator froze, for 0.05 of the window. Block and model then agreed within
-0.40 dB on every pair of both links under both simulators, the largest gap
-being pair 0 of the 10 m link under the simulator. There the new margin moved
-the slicer SNR of the 2.5G link by at most 0.17 dB (pair 3, from 32.33 to
-32.50 dB) and that of the 10 m link by at most 0.2 dB.
-
-The model's own AGC gains at the capture show how noisy the AGC is. It runs
-only its first gear (2^-6) in its 32 blocks of TIMING, because
-``LIMIT.AGC_BLOCKS`` equals the first gear's length. Replaying the 2.5G link,
-the model's gain over blocks 8 to 32 of TIMING has a mean of 435 to 463 codes
-and a standard deviation of 53 to 84 codes per pair, and the block ended at
-311, 292, 253 and 502. On the 10 m link the two ended within 8 % of each other.
+sample, a dump of the 2.5G link taken with the equalizer training by LMS alone
+gives model SNRs 0.8 to 1.3 dB below the block, and the test reports all four
+pairs as more than 0.5 dB apart. This was not run on this tree.
 
 Model links
 ~~~~~~~~~~~
@@ -1080,98 +852,19 @@ decisions that do not follow the partner), and on the 100 m channel that
 cancellation in DATA reaches 50 dB. ``model_link_specified`` and
 ``model_link_wide_input`` train on the partner's known levels, and
 ``model_dd_training`` trains on decisions as the block does. The wide input
-saturates at +-64 at the equalizer input (256 levels) instead of +-16. The
-figures of this section were printed before the model had the least-squares
-start and the equalizer formats, and have not been taken again. With the
-main tap at 10 (``make test``, seed 3):
+saturates at +-64 at the equalizer input (256 levels) instead of +-16.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Link
-     - Training
-     - EQ
-     - Slicer SNR in DATA
-   * - ``ref100m_2g5``
-     - known levels
-     - 4,014 blocks
-     - 33.7, 33.3, 34.7, 37.6 dB
-   * - ``ref100m_2g5``
-     - own decisions
-     - 4,002 blocks
-     - 34.5, 34.4, 34.5, 37.4 dB
-   * - ``short10m_5g``
-     - known levels
-     - 124 blocks
-     - 35.7, 36.8, 34.1, 34.4 dB
-   * - ``short10m_5g``
-     - own decisions
-     - 121 blocks
-     - 35.8, 36.9, 34.2, 34.4 dB
-   * - ``ref100m_5g``
-     - known levels
-     - timeout, MSE -17.1, -12.3, -17.4, -14.7 dB, long-term -14.6, -10.6, -12.6, -12.1 dB
-     -
-   * - ``ref100m_5g``
-     - own decisions
-     - timeout, MSE -16.9, -12.6, -17.3, -14.6 dB, long-term -14.2, -11.3, -11.7, -12.0 dB
-     -
-   * - ``ref100m_5g``, wide input
-     - known levels
-     - timeout, MSE -17.1, -12.5, -17.4, -14.7 dB, long-term -14.6, -11.0, -12.8, -12.1 dB
-     -
-
-The links that reach DATA make no symbol error in the second half of DATA, and
-cancellation in DATA on ``ref100m_2g5`` is 58.1 to 59.4 dB. The MSE of a
-timeout is the short-term and long-term MSE at the end of EQ, against the exit
-threshold of -14.1 dB. Both ``ref100m_2g5`` links leave EQ less than 100 blocks
-before its limit, so the 2.5G model links pass with little margin. With the earlier
-exit on the short-term MSE alone they left after about 365 blocks and reached
-30.5 to 35.4 dB.
-
-So the specified algorithm cannot bring pair 1 of the 100 m channel at 5G, the
-pair sampled beside the 0.5 precursor, to the EQ exit threshold within the EQ
-state. It ends 1.8 dB short with known levels and 1.5 dB short on its own
-decisions. An FFE and DFE of the specified size, with ideal decisions and the
-optimum taps for that channel and noise, would give pair 1 a slicer SNR of
-35.5 dB (37.2 dB with the main tap at 14), so the limit is the LMS and not the
-filter size.
-
-We also ran the decision-directed link with other start-ups, the rest of the
-algorithm as specified (``abt_rxeq.Adaptation``, seed 3):
-
-.. list-table::
-   :header-rows: 1
-
-   * - Variant
-     - EQ
-     - Slicer SNR in DATA
-     - Symbol errors
-   * - main tap 12
-     - 4,020 blocks
-     - 33.7, 29.8, 31.6, 34.9 dB
-     - 0, 3, 0, 0
-   * - main tap 14
-     - 3,129 blocks
-     - 32.6, 32.0, 32.9, 28.6 dB
-     - 1, 0, 0, 27
-
-Both leave EQ within the limit of 4,096 blocks on seed 3, the main tap at 14
-with about a quarter of the limit to spare, at a cost of four symbols of
-latency and no multiplier. The result does not hold on other seeds. With the
-main tap at 14, seeds 1, 2 and 4 time out with pair 1 at -11.8, -6.9 and
--6.2 dB, and with the main tap at 10 seeds 1, 2 and 4 time out with pair 1 at
--11.8, -4.6 and -4.4 dB. With the main tap at 14 and the FFE and DFE held at
-their first gear (2^-11) through EQ, all four seeds time out, with pair 1 at
--12.1, -7.7, -11.9 and -0.4 dB. So no start-up that we ran reaches the exit
-threshold reliably.
-
-On seed 1 with the main tap at 14, pair 2 ends EQ with every FFE tap at zero
-and a DFE that reproduces its own past decisions exactly, so its MSE is
--58 dB while it ignores the partner. The same happened to pair 2 on seed 1
-with the first gear held (-96 dB). Decision-directed training of the specified
-kind can therefore lock into a state that passes the EQ exit check. We saw it
-in two of the thirteen runs above.
+Trained by LMS alone (``abt_rxeq.LMS_ONLY``), the model does not bring pair 1
+of the 100 m channel at 5G, the pair sampled beside the 0.5 precursor, to the
+EQ exit threshold within the EQ state, on known levels or on its own
+decisions. No start-up by LMS alone that we ran (main taps 12 and 14, other
+seeds, and the first gear held through EQ) reaches it reliably. An FFE and
+DFE of the specified size, with ideal decisions and the optimum taps for that
+channel and noise, would give pair 1 a slicer SNR of 35.5 dB (37.2 dB with the
+main tap at 14), so the limit is the LMS and not the filter size. At 2.5G on
+the 100 m channel LMS alone leaves EQ less than 100 blocks before its limit.
+Decision-directed training by LMS alone can also lock a pair into a state that
+passes the EQ exit check (known issue dfe_self_lock).
 
 Not covered
 -----------
