@@ -72,9 +72,9 @@ blocks at 5G for the MSE to settle after the last load.
 The equalizer restarts a pair in EQ that makes its own decisions, and the
 start then owes that pair both of its passes again, so ``eq_start_done_i``
 falls until they have loaded and the exit waits (receive equalizer note,
-Pairs that do not follow the partner). The sequencer itself is unchanged. A
-restart late in EQ can leave too few blocks for the new passes, and EQ then
-times out into the fallback, as a pair that never converges would.
+Pairs that do not follow the partner). A restart late in EQ can leave too
+few blocks for the new passes, and EQ then times out into the fallback, as a
+pair that never converges would.
 
 A load raises the short-term MSE of its pair for a short time. On the 10 m
 links at 5G the last load, of pair 3, left its short-term MSE at -14.5 to
@@ -84,8 +84,7 @@ would hold the exit until the short-term MSE has settled.
 
 The EQ exit waits for the long-term MSE as well, because the 128-symbol
 ``mse_i`` of a pair still far from convergence dips under the threshold for a
-few blocks at a time. On the 100 m channel at 2.5G a pair left EQ that way
-with a long-term MSE of -4.4 dB. The long-term MSE restarts from zero on entry
+few blocks at a time. The long-term MSE restarts from zero on entry
 to AGC and runs through ECHO and NEXT, where the equalizer sees no partner
 signal and its clipped error is near one level, so it is high when TIMING
 starts. On entry to EQ the 100 m links read -1.1 to -9.6 dB
@@ -219,18 +218,12 @@ RESTORE                                                     hold freq      slice
 ``tim_mode`` is always ``TIM_OFF``.
 
 In TIMING a slave holds its frequency and trims its phase with the
-proportional path alone (``TIM_PHASE``), and it tracks from EQ on. When the
-FFE and DFE of a slave still restarted on AGC entry, pair A's decisions
-needed up to about 40,000 symbols at 5G to settle again, longer than the
-TIMING schedule, and a loop that tracked on them from block 128 of TIMING ran to
-its frequency limit in ``top_link_slave_m100_s2``, and with the tracking
-guard a full loop in TIMING still moved its frequency by 5 ppm and dropped
-lock, and pair 1 of ``top_link_slave_p100_s1`` did not train. The frequency
-from LISTEN is 0.5 to 2.4 ppm off, so the phase has moved by up to 0.3 UI
-since LISTEN when TIMING starts (``top_link_slave_p100_s1``), and pair 2 of
-that run locked onto its own decisions when the phase stayed there through
-TIMING. TIMING ends on the schedule and ``freq_lock_i``, which holds its
-LISTEN value while the frequency is held.
+proportional path alone (``TIM_PHASE``), and it tracks from EQ on. The
+frequency from LISTEN is 0.5 to 2.4 ppm off, so the phase has moved by up to
+0.3 UI since LISTEN when TIMING starts (``top_link_slave_p100_s1``), and a
+pair can lock onto its own decisions if the phase stays there through TIMING
+(timing note, The phase trim of TIMING). TIMING ends on the schedule and
+``freq_lock_i``, which holds its LISTEN value while the frequency is held.
 
 From a capture boundary until the cycle after ``snap_swept_i`` rises, in
 RESTORE, and in the cycle after a stop command, every adapt enable is low,
@@ -288,36 +281,22 @@ loop runs at ``shift_track``.
 
 The timing loop runs at its ``shift_track`` (kp 12, ki 26 with the reset
 values) from EXCHANGE on. EXCHANGE lasts 54 to 76 blocks in the slave link
-tests, so a restarted schedule would run the acquisition gear (kp 10,
-ki 22) through all of it, while the DFE no longer adapts after the export. In
-``top_link_slave_2g5_p100_s4`` that gear moved the sampling phase by about
-0.015 UI over EXCHANGE (-0.035 to -0.020 UI against the partner), the
-slicer error of every pair rose by about half, and the data detector pulled
-the phase back by 0.01 UI in the first 500 symbols of DATA, where pair A
-(35.9 dB slicer SNR, the lowest of the four) made two symbol errors. With
-the tracking gear the phase moved by 0.007 UI in EXCHANGE, pair A's slicer
-error peaked at 0.26 level rms over 125 symbols at the switch against 0.40,
-and the run made no error. The phase still moves on the training
-detector's target in EXCHANGE, and the step at the switch is smaller, not
-gone (known issues, exchange_phase_step).
+tests, and the DFE does not adapt after the export, so a restarted schedule
+would run the acquisition gear (kp 10, ki 22) through all of it and move the
+sampling phase away from the partner before the precode switch. The phase
+still moves on the training detector's target in EXCHANGE (known issues,
+exchange_phase_step).
 
-The FFE and DFE run at their ``shift_track`` in EXCHANGE as well. A restarted
-schedule put a converged FFE back on its first gear of 2^-11 just before the
-precode switch, with the DFE frozen by the export. On the RTL of ac3735f
-(before the equalizer start), a master on the 100 m channel at 2.5G on seed 2
-left EQ with pair 1 at 0.15 to 0.19 levels rms of slicer error. Within 176
-symbols of EXCHANGE it rose to 2.4 levels rms, and it stayed between 0.3 and
-2.7 (windows of 64 symbols) until the switch. The pair met the switch with
-wrong decisions, froze on its MSE jump on entry to DATA, made 8,448 symbol
-errors in 16,448 and the freeze limit ended DATA. Pair 2 rose to 1.6 levels
-rms in the same EXCHANGE and recovered. The reference model, run from the
-FFE and DFE taps of the EXCHANGE entry on the recorded equalizer input, rose
-to 2.3 (pair 1) and 2.0 (pair 2) levels rms at 2^-11, but stayed under 0.5 at
-2^-12 and under 0.32 at the tracking step of 2^-13. With the tracking step in
-EXCHANGE the same run made one symbol error in 22,203 on pair 1 at 34.9 dB
-and stayed in DATA. A pair whose last start has loaded already tracks in EQ
-and EXCHANGE (Receive equalizer, Least-squares start), so the rule changes
-the links trained with ``MODE.LMS_ONLY`` and leaves the others as they were.
+The FFE and DFE run at their ``shift_track`` in EXCHANGE as well, because a
+restarted schedule would put a converged FFE back on its first gear of 2^-11
+just before the precode switch, with the DFE frozen by the export. The
+reference model, run from the FFE and DFE taps of the EXCHANGE entry on the
+equalizer input recorded from a master on the 100 m channel at 2.5G (ac3735f,
+seed 2), rose to 2.3 (pair 1) and 2.0 (pair 2) levels rms of slicer error at
+2^-11, but stayed under 0.5 at 2^-12 and under 0.32 at the tracking step of
+2^-13. A pair whose last start has loaded already tracks in EQ and EXCHANGE
+(Receive equalizer, Least-squares start), so the rule matters only for links
+trained with ``MODE.LMS_ONLY``.
 
 After a restore a short re-convergence gear runs first. For the first 16 blocks
 of DATA every loop, the echo and NEXT cancellers included, runs at
@@ -336,22 +315,15 @@ these reasons:
   LSB against 16 in training, with ``g`` the AGC gain (0.59 to 0.82 on the
   10 m link) and ``|C|`` the FFE gain of the bin (up to 2.2), so the same shift
   is 4.7 to 14 times larger, past the stable step of the delayed update
-  (Coefficient update, Whole canceller). On the 10 m link that step drove the
-  restored set from 49 to 54 dB of agreement with the captured coefficients
-  down to 26 to 30 dB within 20 blocks of DATA.
-* The equalizer's ``shift1`` (2^-12 against the tracking 2^-13) ran for the
-  640 blocks of ``GEAR_FFE.DUR1``. With it the 10 m link came back up to
-  1.1 dB and the 100 m links up to 2.4 dB above their MSE before the request,
-  and a copy of the design with every loop at ``shift_track`` after the
-  restore brought the 10 m link within 0.14 dB.
+  (Coefficient update, Whole canceller).
+* The equalizer's ``shift1`` (2^-12) would run for the 640 blocks of
+  ``GEAR_FFE.DUR1``, and its gradient noise outlasts the 4,096 symbols of the
+  recovery.
 * One binary step above tracking for 1,024 symbols is far inside the stable
   range of every loop and ends well inside the recovery window. We did not
   compare it with a gear of zero length on the 100 m links.
 
-With this gear and the earlier restore transform output, PAIR_MSE came back
-at most 0.74 dB above its value before the request on the 100 m link at 5G,
-0.58 dB on the 10 m link and 0.54 dB on the 100 m link at 2.5G
-(``top_retrain_trained_*``). The figures with the finer restore output are in
+The MSE that ``top_retrain_trained_*`` measure after the restore is given in
 the README.
 
 Those tests compare the MSE after the restore with the 4,096 symbols before
@@ -361,8 +333,7 @@ the long-term MSE latched at the boundary read -24.19, -22.22, -24.03 and
 -23.80 dB and the 4,096 symbols before the request -24.08, -22.09, -24.14 and
 -24.10 dB (``top_retrain_trained_100m_2g5_s1``), so the age of the snapshot
 accounts for 0.3 dB on pair 3 and less than the drift between two such
-windows (up to 0.58 dB) on the others. The restore, not the capture schedule,
-was what missed the bound.
+windows (up to 0.58 dB) on the others.
 
 The power normalization is not involved in the cancellers' step after a
 restore: the per-bin power estimates and the reciprocal table are refreshed
@@ -394,17 +365,17 @@ cycle, so a block MSE over it triggers for the 64 symbols that it stands.
 
 The long-term MSE holds while its pair is frozen. A pair whose MSE settles at
 a new level after the event would then stay over the level of its held
-long-term MSE, and before this rule such a pair never thawed until the freeze
-limit retrained the link (design review, R33). Two more
-rules set the thaw of a pair frozen by a jump:
+long-term MSE and not thaw until the freeze limit retrained the link (design
+review, R33), so two more rules set the thaw of a pair frozen by a jump:
 
 * Its jump hold restarts in every cycle in which its ``mse_i`` is at or above
   ``mse_eq_threshold``, so it thaws only after a whole hold under that level.
   Only such a pair reaches the freeze limit, so the link falls back only
   while a pair cannot leave EQ again. A pair whose MSE hovers just over the
   EQ exit level dips under it for a few symbols at a time, and a plain
-  comparison let such a pair thaw and freeze again without ever reaching the
-  limit (``top_mse_step_fallback_trained_10m_5g_s1``, MSE 0x0AC5 to 0x0FCB).
+  comparison would let such a pair thaw and freeze again without ever
+  reaching the limit (``top_mse_step_fallback_trained_10m_5g_s1``, MSE 0x0AC5
+  to 0x0FCB).
 * A jump disarms the pair, and only a block MSE over both its level and
   ``mse_eq_threshold`` freezes a disarmed pair. The pair is armed again once
   its jump hold has run out and ``mse_lt_i`` is at or above ``mse_i``. Its
@@ -461,27 +432,25 @@ before the pipeline restart back at the new rate, without their estimates
 blocks replay the last four 2.5G blocks, and after a change to 2.5G the first
 two replay the last two 5G blocks. The AGC update on a sample clipped before
 the change thus comes up to 300 cycles after it at 5G and 360 at 2.5G, which
-the shortest restarted freeze covers. Counted on from the old rate instead, a
-2.5G hold at the minimum ended 192 cycles after a change to 5G, before any
-sample of the RESTORE block came back, and an early clip in that block was
-replayed 353 cycles after its flag, more than the 300 of a clip at 5G. The
-restart costs no flop, only a compare of the rate and one more term in the
-load enable of each clip hold.
+the shortest restarted freeze covers. Counted on from the rate before the
+change, a 2.5G hold at the minimum would end 192 cycles after a change to 5G,
+before any sample of the RESTORE block comes back, and an early clip in that
+block is replayed 353 cycles after its flag, more than the 300 of a clip at
+5G. The restart costs no flop, only a compare of the rate and one more term
+in the load enable of each clip hold.
 
 =================================================== ========== ==========
 Clip in the RESTORE block of a change, minimum hold 2.5G to 5G 5G to 2.5G
 =================================================== ========== ==========
 clipped sample at the converter, after the change   242 to 297 260 to 354
 shortest freeze after the change                    384        512
-shortest freeze after the change, old counting      192        640
 =================================================== ========== ==========
 
 The first row is measured by ``top_freeze_rate_up_s1`` and
 ``top_freeze_rate_down_s2``, which clip three pairs at the start and in the
 last two symbols of that block and check that each pair is frozen at the
-converter from its clipped sample to the AGC update. The other rows are
-counted by ``seq_s1``. On the sequencer without the restart both
-``seq_s1`` and ``top_freeze_rate_up_s1`` fail.
+converter from its clipped sample to the AGC update. The other row is
+counted by ``seq_s1``.
 
 Capture
 -------
@@ -651,8 +620,7 @@ others for every partition count. The request's block phase is the only other
 term, so the worst case is a request in the last cycle of a block, which the
 sequencer sees in the first cycle of the next. A request after a capture
 boundary skips the store and reaches DATA within 449 cycles of the pin at 5G
-and 641 at 2.5G. The sequencer bench models the store with a pass 896 cycles after
-``snap_restore_o`` at both rates, the slowest of either. In the link,
+and 641 at 2.5G. In the link,
 ``top_retrain_sweep_2g5_s1`` measured 1,284 to 1,539 cycles from the request
 at the pin to ``pcs_rx_valid_o`` over eight block phases and the last cycle of
 a block with ``echo_parts`` 1, 3, 5 and 8 (1,284 to 1,411 with the four-block
@@ -725,7 +693,8 @@ pulse shorter than a cycle is never seen by ``disable iff``.
 ``dv/unit/seq/tb_abt_seq.sv`` checks the control word in every cycle against
 the table above, with a model of the snapshot store that answers like the
 real one (pass in the last cycle of the 14th block at 5G and of the 7th at
-2.5G, capture done after one block per active partition plus two). It walks a
+2.5G, 896 cycles after ``snap_restore_o`` and the slowest of either rate,
+capture done after one block per active partition plus two). It walks a
 slave at 2.5G and a master and a slave at 5G from IDLE to DATA and checks:
 
 * the rate switch on entry to LISTEN, the AGC in the first ``agc_blocks``
@@ -760,8 +729,7 @@ slave at 2.5G and a master and a slave at 5G from IDLE to DATA and checks:
   fallback),
 * the re-convergence gear in the first 16 blocks of DATA after every restore,
   with a tracking shift of zero on ``GEAR_AGC``,
-* the FFE, DFE and timing kp gears at their ``shift_track`` in EXCHANGE (the
-  bench fails on ``mu_ffe`` there against the sequencer before that rule),
+* the FFE, DFE and timing kp gears at their ``shift_track`` in EXCHANGE,
 * ``cmd.start`` and ``cmd.proceed`` in DATA, and ``cmd.proceed`` in the last
   cycle of NEXT, all without effect,
 * stops in LISTEN, AGC, DATA, RESTORE and during a capture, at several block
@@ -818,10 +786,6 @@ slave at 2.5G and a master and a slave at 5G from IDLE to DATA and checks:
   ``capture_auto`` set.
 
 It runs as ``seq_s1`` and passes in the simulator and under Verilator 5.052.
-On the RTL with six refill blocks at 2.5G it fails on the refill check (DATA
-770 cycles after the pass). Without the restart of a clip hold at a rate
-change it fails on all three clips before a change to 5G, whose freezes end
-192 and 256 cycles after the change.
 Nine one-line faults in the stop, command and AGC logic were each caught by
 it, and so was a copy of the RTL without the re-convergence gear.
 
@@ -830,5 +794,5 @@ period as input and output delay (the synthesis step of ``make pnr-seq``, run
 alone), gives 3,832 cells, 397 of them flops, 516.5 um2, and meets the clock
 on the layout estimate with 278 ps to spare. The longest path runs from the jump
 ratio of ``cfg_i`` into the registered jump level. The unit has no
-multipliers and no RAM. These figures predate the restart of a clip hold at a
-rate change, which adds no flop, and the unit has not been synthesized since.
+multipliers and no RAM. These figures are of afb57da, and the unit has not
+been synthesized alone on this tree.
