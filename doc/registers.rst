@@ -424,10 +424,7 @@ the ``gear_e`` code. A loop runs with step ``2^-SHIFT0`` for ``DUR0`` units of
 ``2^-SHIFT_TRACK`` in DATA. The FFE, the DFE and the timing loop take their
 tracking step from EXCHANGE on (Sequencer, Gear schedules). After a fast retrain every loop runs a fixed
 re-convergence gear of ``2^-(SHIFT_TRACK - 1)`` for the first 16 blocks of
-DATA, and ``2^-SHIFT_TRACK`` after them. The training gears are not used
-there, because the cancellers' ``SHIFT1`` is a step for the training error and
-the equalizer's ``SHIFT1`` leaves gradient noise well past the 4,096 symbols
-of the recovery (Sequencer, Gear schedules).
+DATA, and ``2^-SHIFT_TRACK`` after them.
 
 .. list-table::
    :header-rows: 1
@@ -541,20 +538,13 @@ on it. We chose each one as follows.
 * ``GEAR_FFE`` and ``GEAR_DFE`` run 2^-11 for 320 blocks, then 2^-12. A first
   gear of 2^-10 left pairs of the 100 m channel unconverged (Receive
   equalizer, Start-up).
-* The FFE tracks in DATA at 2^-14. At 2^-13 the gradient noise made its taps
-  wander, and the slow changes of the error power that followed lifted the
-  scatter of pair 1's short-term MSE over its long-term MSE on the 100 m link
-  at 5G to a deviation of 0x00BF to 0x00D5, so one or two block ends in
-  200,000 DATA symbols passed the capture margin on seeds 1, 2 and 4
-  (``top_link_master_5g_long``). At 2^-15 that deviation fell to 0x0092 to
-  0x009A, the short-term average's own scatter, and the slicer SNR of every
-  pair rose 0.4 to 0.6 dB, but a slave at +100 ppm (``top_link_slave_p100``,
-  seed 4) lost pair 0 in DATA, whose FFE could no longer follow the sampling
-  phase. At 2^-14, with the 16-bit output word of the filter bank, seeds 1 to
-  4 of the long run kept every block end healthy and 23 of the 24 slave draws
-  of ``make regress`` passed (seed 5 at +100 ppm made one symbol error). The
-  figures of this tree are in the README. The DFE's tracking step was left at
-  2^-13 and not measured again.
+* The FFE tracks in DATA at 2^-14. A larger step lets the gradient noise of
+  its taps lift the scatter of pair 1's short-term MSE over its long-term MSE
+  on the 100 m link at 5G past the capture margin at some block ends
+  (``top_link_master_5g_long``), and with a smaller one the FFE of a slave at
+  +100 ppm cannot follow the sampling phase (``top_link_slave_p100``). The
+  figures of this tree are in the README. The DFE's tracking step of 2^-13
+  has not been measured with the FFE at 2^-14.
 * ``GEAR_TKP`` and ``GEAR_TKI`` give kp 10, 11, 12 and ki 22, 24, 26, with 256
   blocks (16,384 symbols) of acquisition. These keep at least 58 degrees of
   phase margin at the loop delay of 323 cycles (Timing recovery, Gains). With
@@ -568,11 +558,10 @@ on it. We chose each one as follows.
   plain detector zero, 0.38 UI later, the equalizer does not train pair 1
   (Timing recovery, Detector target). Other cables need their own value.
 * ``LIMIT.AGC_BLOCKS`` is 64, the length of both ``GEAR_AGC`` gears (16 x 2
-  blocks each). With 32 the AGC stopped at the end of its first gear of 2^-6,
-  so its gain was one sample of a noisy loop. On the 100 m channel the pair
-  with the highest gain then saturated the s4.11 equalizer input, and pair 1
-  of ``top_link_master_5g_s1`` and pair 0 of ``top_link_master_2g5_s1`` made
-  their symbol errors after saturated samples.
+  blocks each). With 32 the AGC would stop at the end of its first gear of
+  2^-6, so its gain would be one sample of a noisy loop, and on the 100 m
+  channel the pair with the highest gain would saturate the s4.11 equalizer
+  input.
 * ``AGC.TARGET`` is 0x340 (3.25 equalizer-input units, 13 levels), the value
   that puts the main tap of a slave's pair A at 1.0 on the 100 m channel at 5G.
   Other cables need their own value (Receive equalizer, Start-up). A master
@@ -585,62 +574,56 @@ on it. We chose each one as follows.
   the PAM16 slicer, whose decision distance is one level, errs on about 5e-7
   of the symbols with Gaussian noise.
 * ``MSE_THRESH.RATIO`` is 0xB (2.75) and ``MSE_THRESH.FLOOR`` 0x100, a floor
-  of 0x1000 (0.0625 squared levels, -12.0 dB). In DATA a pair freezes when
-  its block MSE, the mean over 64 symbols, exceeds the larger of the two
+  of 0x1000 (0.0625 squared levels, -12.0 dB). In DATA a pair freezes when its
+  block MSE, the mean over 64 symbols, exceeds the larger of the two
   (interface specification, MSE and freeze). The values come from the
   undisturbed DATA of ``top_link_master_5g_long_s1`` (100 m, 5G, 200,000
   symbols), ``top_link_master_10m_5g_long_s1`` (10 m, 5G, 120,000 symbols) and
   ``top_link_master_2g5_long_s1`` (100 m, 2.5G, 120,000 symbols), and from the
   jump tests at 5G. Recomputed from the soft values and decisions that these
-  tests record (``dv/model/mse_jump_study.py``, the same figures before and
-  after the block MSE), with the window at every eighth symbol offset, the
-  highest block MSE of a healthy pair was 0x1076
+  tests record (``dv/model/mse_jump_study.py``), with the window at every
+  eighth symbol offset, the highest block MSE of a healthy pair was 0x1076
   with a long-term MSE of 0x0701 to 0x07BD (pair 1 of the 100 m link at 5G,
   2.29 times its long-term MSE at most), 0x0AF7 on the other pairs of that
-  link, 0x02C2 at 2.5G and 0x0116 on the 10 m link. On the tree of the block
-  MSE the block's own windows reached 0x1013 on that pair (interface
-  specification, MSE and freeze). A pair whose ADC was held at mid-scale for
-  two blocks reached a block MSE of 0x56A7 on the 100 m link
-  and 0x422D on the 10 m link (``top_mse_jump_trained_100m_5g_s1``,
-  ``top_mse_jump_trained_10m_5g_s1``). The floor must lie 6 dB under the
-  lower of these (0x108B), and over the healthy pairs that the ratio does not
-  cover. The ratio must lift pair 1 of the 100 m link over its scatter and
-  stay 6 dB under 0x56A7 at its highest long-term MSE (at most 2.77). These
-  bounds leave pair 1 of the 100 m link at 5G only 0.8 dB of margin in
-  undisturbed DATA, and 0.4 dB with a ratio of 2.5, so no value of these two
-  fields gives both 6 dB to an event and much room to the scatter on that
-  pair (known issues, jump_margin_100m).
-* ``MSE_MARGIN.CAPTURE`` is 0x0400. It was sized as three deviations of the
-  short-term MSE at the EQ threshold with white noise. On trained links the
-  rise of ``mse_i`` over ``mse_lt_i`` at the block ends of DATA has a
-  standard deviation of 0x02E8 to 0x0BB7 per pair and peaks up to 0x203A,
-  so the margin is only 0.3 to 1.4 deviations. All four pairs were still
-  within it at 68 % of those block ends in ``top_deskew_50ns_s1`` (110 of
-  161) and ``top_model_short_5g_s1`` (161 of 237), and at 71 % in
+  link, 0x02C2 at 2.5G and 0x0116 on the 10 m link. The block MSE of
+  ``make test`` of this tree is given in the interface specification (MSE
+  and freeze). A pair whose ADC was held at mid-scale for two blocks reached a
+  block MSE of 0x56A7 on the 100 m link and 0x422D on the 10 m link
+  (``top_mse_jump_trained_100m_5g_s1``, ``top_mse_jump_trained_10m_5g_s1``).
+  The floor must lie 6 dB under the lower of these (0x108B), and over the
+  healthy pairs that the ratio does not cover. The ratio must lift pair 1 of
+  the 100 m link over its scatter and stay 6 dB under 0x56A7 at its highest
+  long-term MSE (at most 2.77). These bounds leave pair 1 of the 100 m link at
+  5G only 0.8 dB of margin in undisturbed DATA, and 0.4 dB with a ratio of
+  2.5, so no value of these two fields gives both 6 dB to an event and much
+  room to the scatter on that pair (known issues, jump_margin_100m).
+* ``MSE_MARGIN.CAPTURE`` is 0x0400, three deviations of the short-term MSE at
+  the EQ threshold with white noise. On trained links the rise of ``mse_i``
+  over ``mse_lt_i`` at the block ends of DATA has a standard deviation of
+  0x02E8 to 0x0BB7 per pair and peaks up to 0x203A, so the margin is only 0.3
+  to 1.4 deviations. All four pairs were still within it at 68 % of those
+  block ends in ``top_deskew_50ns_s1`` (110 of 161) and
+  ``top_model_short_5g_s1`` (161 of 237), and at 71 % in
   ``top_link_master_2g5_s1`` (272 of 384), with no pair frozen. About three
-  periodic captures in ten are therefore skipped to the next period, and
-  captures are not rare, so we kept the value. A margin of 0x2000 would have
-  passed all but one of those block ends. The figures come from a monitor
-  bound into the sequencer on a copy of the testbench (seed 1, the
-  simulator), which is not part of ``make test``. The long undisturbed runs
+  periodic captures in ten are therefore skipped to the next period, which we
+  accept because captures are not rare. A margin of 0x2000 would have passed
+  all but one of those block ends. The figures come from a monitor bound into
+  the sequencer on a copy of the testbench (seed 1, the simulator), which is
+  not part of ``make test``. The long undisturbed runs
   (``top_link_master_5g_long_s1``, ``top_link_master_10m_5g_long_s1`` and
   ``top_link_master_2g5_long_s1``), whose freeze monitor checks every block
   end of DATA, keep all of them healthy in ``make test`` of this tree. On the
   100 m link at 5G pair 1's short-term MSE rose at most 0x0354 over its
-  long-term MSE. That rise has a standard deviation of 0x009F on this pair,
-  so the margin is about 6.4 deviations there (known issues,
-  jump_margin_100m). With the FFE tracking DATA at 2^-13 the same run rose
-  0x0433 at one block end of 3,143, at a deviation of 0x00D5.
+  long-term MSE. That rise has a standard deviation of 0x009F on this pair, so
+  the margin is about 6.4 deviations there (known issues, jump_margin_100m).
 * ``MSE_MARGIN.RESTORE`` is 0x0280, which is 1 dB at the EQ threshold, the
   bound that the requirements set on the MSE after a fast retrain.
 * ``RESTORE.WINDOW`` is 128 blocks, twice the 4,096 symbols in which the MSE
   must recover, so that a restore that meets the requirement is not failed.
 * ``FREEZE.HOLD`` is 8 blocks, four time constants of the short-term MSE, so
   the average has settled before adaptation resumes. The minimum of 6 blocks
-  at 5G and 4 at 2.5G is the shortest hold whose freeze outlasts the 300
-  cycles (362 at 2.5G) that a clipped sample takes from its clip flag to the
-  AGC update, with the DC trim 3 cycles (6) earlier. A shorter freeze lets
-  both loops take the clipped sample (Sequencer, Freeze).
+  at 5G and 4 at 2.5G is the shortest hold whose freeze outlasts the path of
+  a clipped sample to the DC trim and the AGC (Sequencer, Freeze).
 * ``POLARITY.INVERT`` is zero. Software sets a pair's bit when the PCS
   reports that the cable swaps the pair's wires. A swapped pair left at zero
   ends EQ with inverted decisions, because the polarity check turns it if its
@@ -648,9 +631,9 @@ on it. We chose each one as follows.
   (``top_link_swapped_clear_5g_s1``). A slave's pair A left at zero keeps
   its pin at 1.0 and ends EQ inverted as well
   (``top_link_swapped_slave_pair_a_clear_5g_s1``).
-* ``CAPTURE.PERIOD`` is 4,096 blocks. A capture of every partition freezes
-  every loop for 28 blocks at 5G (snapshot store note, Capture), so the loops
-  are frozen for 0.7 % of the time.
+* ``CAPTURE.PERIOD`` is 4,096 blocks, so a capture of every partition keeps
+  the loops frozen for 0.7 % of the time at 5G (snapshot store note,
+  Capture).
 
 We measured the canceller gears in the top-level testbench with a master
 (``link_master_5g``, ``link_master_2g5`` and ``link_master_5g_short``). The
