@@ -794,5 +794,5 @@ period as input and output delay (the synthesis step of ``make pnr-seq``, run
 alone), gives 3,832 cells, 397 of them flops, 516.5 um2, and meets the clock
 on the layout estimate with 278 ps to spare. The longest path runs from the jump
 ratio of ``cfg_i`` into the registered jump level. The unit has no
-multipliers and no RAM. These figures are of afb57da, and the unit has not
-been synthesized alone on this tree.
+multipliers and no RAM. These figures are of afb57da, and the README gives
+the layout of this tree's sequencer.
