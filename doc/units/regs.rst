@@ -59,10 +59,9 @@ Latency
 -------
 
 With ``Tp`` the ``pclk_i`` period and ``Tc`` the ``clk_i`` period, a register
-access completes at most ``5 Tp + 3 Tc`` after the start of its setup cycle.
-The bound given to verification is ``6 Tp + 4 Tc``. The next access can be
-launched at most ``3 Tp + 3 Tc`` after ``pready_o`` rises, and a back-to-back
-access waits for that with ``pready_o`` low.
+access completes at most ``5 Tp + 3 Tc`` after the start of its setup cycle,
+inside the bound of the Interface specification (Register map, Clock crossing
+and resets).
 
 .. list-table::
    :header-rows: 1
@@ -123,10 +122,8 @@ machine is released and cannot show their reset values to it.
 Interrupts
 ----------
 
-``IRQ_STATUS`` is set by ``irq_event_i`` and cleared by writes of 1, with the
-event winning in the same cycle. ``irq_o`` is registered from the next state of
-status and enable, so it follows either register one cycle after it changes.
-``IRQ_RAW`` reads ``irq_event_i`` in the cycle the read executes.
+``irq_o`` is registered from the next state of ``IRQ_STATUS`` and
+``IRQ_ENABLE`` (Interface specification, Register map, Interrupts).
 
 Clock domain crossings
 ----------------------
@@ -306,12 +303,3 @@ Under Verilator, ``disable iff`` is only evaluated at clock edges, so the
 assertion macros add a flag there that marks a reset since the last edge. The
 bench makes the same resets, shorter than a cycle included, under both
 simulators.
-
-Open points
------------
-
-* The reset values of the gear schedules, thresholds, margins, limits and AGC
-  target are starting values. The sequencer, converter and timing notes decide
-  their final values.
-* A run from a random start state needs an option of the simulator, so it is
-  not in the test list yet.
