@@ -194,7 +194,7 @@ the sweep after the first capture sweep on. The job is held for the whole
 block, so the lanes that follow it are found in two registered steps before
 the next sweep. The second stream adds about 585 flops by count (its output
 register, the 7-stage delay, a second peak measurement and the job registers)
-and no multiplier, and the unit has not been synthesized since.
+and no multiplier.
 
 The capture is block floating. Every sweep measures the peak width ``w`` of two
 partitions, the smallest width that holds every real and imaginary part of
@@ -294,9 +294,8 @@ Cycles below count from the ``blk_start`` of block ``m``, with the stream
 phases of the transform note and the canceller sum note. ``t_e`` is the first
 error slot of block ``m`` at the update, and ``s`` is the first TX slot of the
 sweep that uses it. The slicer lag is ``SLICER_LAG`` (20) samples of ``r``
-plus the one-cycle error register. The error read waits ``ERR_READ_5G`` (32)
-or ``ERR_READ_2G5`` (66) cycles after the first error sample, and the stream
-reaches the error FFT two cycles after that.
+plus the one-cycle error register. The error read wait and the two cycles to
+the error FFT are those of the transform note (Staging).
 
 =================================================== ====== ====== ====== ======
 Step                                                5G     5G     2.5G   2.5G
@@ -333,25 +332,19 @@ Rate             D       ``s``  lower bound  upper bound  margin
 2.5G             4       695    584          710          111 cycles early, 15 late
 ================ ======= ====== ============ ============ ==========================
 
-With the FFE main cursor at tap 10 the slicer error, and with it the training
-error, leaves four samples later than with tap 6. At D = 5 the 5G error block
-then missed the sweep by two cycles. Only one cycle could be taken from the
-error path (a read wait of 1) without removing a pipeline stage of the
-equalizer or the transform unit, one short of the two needed. We chose
-D = 6 and moved the 5G error read from 2 to 32 cycles, which centres the window
-and costs one more stored spectrum per TX pair (two 64 x 64 macros, 8.2 kbit).
-The one-block error store of the transform unit allows a read wait of 1 to 32
-cycles at 5G. At D = 6 with the read wait of 2, the late margin would have
-been zero. A copy of the RTL with the 5G read wait at 1, one cycle past the
-late bound, failed ``canceller_chain_conv_5g_s1`` on a read of the scaled
-error buffer in the cycle of its write.
+D is 6 at 5G, not 5, because with the FFE main cursor at tap 10 the 5G error
+block would miss a sweep at D = 5 by two cycles with a read wait of 2, and by
+one cycle with the shortest wait of 1. A shorter error path would remove a
+pipeline stage of the equalizer or the transform unit. The sixth block costs
+one more stored spectrum per TX pair (two 64 x 64 macros, 8.2 kbit). At D = 6
+a read wait of 2 leaves no late margin. A copy of the RTL with the 5G read wait
+at 1, one cycle past the late bound, failed ``canceller_chain_conv_5g_s1`` on a
+read of the scaled error buffer in the cycle of its write.
 
-No single delay serves both rates, and the 2.5G error read is left at 66. A
-change of more than 30 cycles in the latency of the transform unit, the
-filter bank, the canceller sum or the equalizer at 5G, or of more than 15
-cycles at 2.5G, needs a new delay or read wait. The data-mode error rotation
-may add a stage before the scaling, which moves ``t_e`` later and uses the
-early margin.
+No single delay serves both rates. A change of more than 30 cycles in the
+latency of the transform unit, the filter bank, the canceller sum or the
+equalizer at 5G, or of more than 15 cycles at 2.5G, needs a new delay or read
+wait.
 
 Slicer error through the FFE
 ----------------------------
@@ -384,9 +377,8 @@ scaling, where the reciprocal is read, each error word of pair ``p`` becomes
 
 In slot 0 the real part takes the sign of bin 0's quadrant and the imaginary
 part that of bin 64, whose quadrants are only 0 or 2. A negation saturates, so
--32768 becomes 32767. The rotation adds a multiplexer in front of the stage 0
-register and no cycle, so the error path timing and the update delay are
-unchanged.
+-32768 becomes 32767. The rotation is a multiplexer in front of the stage 0
+register and adds no cycle to the error path.
 
 In training (``ERR_CANCELLED``) nothing is rotated. In DATA the error of a
 pair whose valid flag is low is forced to zero for the whole block, so
@@ -529,10 +521,6 @@ partition adapting at step shift 2, with ``numpy.fft`` rounded to 16 bits and a
 block exponent in place of the transform unit and no partner signal or noise.
 The cancellation of echo and NEXT together must reach 50 dB. It reached 55.2 dB
 with the TX exponent of the transform unit (1) and the stored format above.
-Longer runs of the earlier set-up settled near 71 dB, reaching 50 dB after about
-620 blocks at step shift 2 and about 1000 at step shift 3. Step shift 1 was
-slower than 2, and step shift 0 diverged. These longer runs have not been
-repeated since.
 
 Faults put into a copy of the RTL (parity select, freeze, the error epoch check,
 the tag check on epoch and partition, the capture gate, coefficient saturation)
@@ -728,16 +716,14 @@ Test                           Round trip   Stored taps    Restore FFT
 The round trip is the restored set against the held coefficients, the stored
 taps column is the exact transform of the stored taps against them, and the
 restore FFT column is the restored set against that exact transform. A copy
-of the RTL with the earlier restore output, without the two fraction bits,
-gave 50.9, 54.1 and 53.1 dB in ``canceller_snap_5g_s1`` on the same stimulus,
-so the output step was then the larger loss in the lowest partition. The mean over partitions went from 54.6
-to 56.6 dB for the round trip.
+of the RTL with a plain restore output, without the two fraction bits, gave
+50.9, 54.1 and 53.1 dB in ``canceller_snap_5g_s1`` on the same stimulus, so
+with that output the restore step is the larger loss in the lowest partition.
 
 ``canceller_snap_one_5g_s4`` has one echo partition per pair. Its second
 stream joins with the sixth of its 17 job blocks, as in the full runs. The
 six snapshot tests of this bench and ``canceller_restore_s1`` also pass under
-Verilator 5.052 (``make coverage``) with the same figures. The four update
-bench tests were last run there before the records were normalized.
+Verilator 5.052 (``make coverage``) with the same figures.
 
 ``canceller_snap_abort_*`` add a restore that is stopped as the sequencer
 stops it, after the clearing sweep: the store's abort, then IDLE with
@@ -748,10 +734,7 @@ all in the load, and 100 cycles after it in the verify pass
 meets. Eight blocks in IDLE follow, in which no assertion may fire and no
 restored word may be written, then a pipeline restart whose sweep must write
 zeros, and the full restore of the other tests. The four stops in the load
-failed on the RTL before ``restore_abort`` (bench without that line), both on
-the transform paths' ``job_in_phase`` and ``direction_kept`` and on 42 to 74
-cycles of restored words written in IDLE, and pass with it in the simulator
-and under Verilator.
+pass in the simulator and under Verilator.
 
 Six faults were put into copies of the RTL under ``build/`` and each was run
 once against one test in the simulator, and every one failed it:
@@ -795,9 +778,7 @@ all                                                   60.2       58.4
 With the stored spectrum dropping two bits and the launch at the fixed
 exponent -13, the same runs give 55.4 dB and 53.2 dB. With only the constraint
 path so built and everything else ideal they give 57.2 dB and 54.3 dB, and with
-only the stored spectrum so built 57.1 dB and 56.2 dB. The constraint path was
-therefore the largest cost at 10 m, where the echo is weak against the
-coefficient range that the fixed launch exponent allows, and about equal to the
-stored spectrum at 100 m. In the bench, with the transform unit's own
-rounding, 1,000 blocks at step shift 2 on the 10 m channel gave 47.2 dB with
-the fixed launch exponent and 50.5 dB with the scaled launch (model 51.9 dB).
+only the stored spectrum so built 57.1 dB and 56.2 dB. A constraint path with
+a fixed launch exponent is therefore the largest cost at 10 m, where the echo
+is weak against the coefficient range that the fixed exponent allows, and about
+equal to the stored spectrum at 100 m.
