@@ -75,11 +75,6 @@ later. A copy of the path that cleared its jobs in the cycle after the flush as
 well dropped those blocks and failed ``canceller_snap_abort_out_5g_s1`` and
 ``canceller_snap_abort_err_2g5_s2``.
 
-The paths must be given back at the pass. Held for the whole of RESTORE, the
-refill blocks included, they left the first blocks of DATA uncancelled, and
-every pair made 129 to 163 symbol errors from the first DATA symbol in
-``top_parts_10m_5g_s1``.
-
 Path variants
 -------------
 
@@ -129,8 +124,7 @@ Port              Dir   Function
 ``snap_job_i``    in    not used
 ================= ===== ==============================================================
 
-``err_first_i`` and ``err_epoch_i`` were added to the port list so that the
-error blocks are framed by their producer.
+``err_first_i`` and ``err_epoch_i`` let the producer frame the error blocks.
 
 Stream values
 -------------
@@ -282,9 +276,9 @@ spectrum, because the filter bank normalizes the spectrum's peak bin. The
 restore FFTs (paths 4..11 while
 ``ctl_i.restore_paths`` is high) keep the two fraction bits of the split in the
 same way. A stored record with a leading impulse has a flat spectrum 7 bits
-below its input, and with the plain output the restore step was the larger
+below its input, and with a plain output the restore step would be the larger
 loss of the snapshot round trip in the canceller bench (coefficient update
-note, Verification). The path takes the choice with its
+note, Whole canceller). The path takes the choice with its
 first input point (``fine_i``) and keeps it with the job, so a fine job and a
 plain one can follow each other on a path.
 
@@ -388,18 +382,14 @@ buffer therefore scales them up before the FFT:
 ``con_o`` carries the tag of ``con_i`` with the kind changed to constraint FFT
 and the exponent of ``con_i`` plus 8 minus ``shift``. The buffer starts the FFT
 65 cycles after the first inverse output point, once the last kept point has
-been written, because the FFT takes its exponent with its first point. Without
-the scaling the canceller bench trained to 34 dB in 600 blocks at 5G, against
-46 dB for the NumPy model of the same algorithm.
+been written, because the FFT takes its exponent with its first point.
 
 **FFE taps.** ``ffe_i`` feeds path 13 directly in any frame in which the
 turnaround does not, which the update gives by launching no constraint in a
 borrowed sweep. It carries a plain time-domain block tagged ``XF_FFE_FFT``,
 and ``con_o`` carries its forward transform with that tag. An ``ffe_i`` point
 in the same cycle as a turnaround point is an assertion. The turnaround feeds
-path 13 ``CON_FFT_START`` (184) cycles after the first point of ``con_i``,
-so the free frame of a sweep without a launch starts 184 cycles after the
-launch would have.
+path 13 ``CON_FFT_START`` (184) cycles after the first point of ``con_i``.
 
 **Capture.** ``cap_i`` is transformed by path 12 without the ``(-1)^k`` and
 ``cap_o`` carries taps 0..63 as points 0..31 with exponent plus 1 and the
@@ -465,11 +455,8 @@ TX FFT input, point 0       4                       68
 ``res_o`` slot 0            ``res_i`` + 115         ``res_i`` + 115
 =========================== ======================= =======================
 
-With the 11-cycle filter bank, the canceller sum and a slicer lag of 20
-samples, ``err_spec_o`` of block ``n`` starts 348 cycles after ``tx_spec_o``
-of block ``n`` at 5G (396 at 2.5G). The sweep of block ``n + D`` starts
-``64 D`` cycles (``128 D`` at 2.5G) after the sweep of block ``n``, so D = 6
-at 5G leaves 36 cycles for the normalizer and D = 4 at 2.5G leaves 116.
+The update delay that these phases allow is worked out in the coefficient
+update note (Update delay and latency budget).
 
 Precision
 ---------
@@ -532,14 +519,12 @@ Test                          Blocks checked       Worst error  RMS error
 ``xform_unit_2g5_s3``         232 output blocks    2.13 LSB     0.30 LSB
 ============================= ==================== ============ ==============
 
-All six pass in the simulator. The restore outputs are compared in the LSB of
-their fine format, four to a plain LSB, which gives the unit bench its larger
-worst errors (0.97, 0.94 and 0.99 LSB while the restore output was plain). The
-three unit bench tests also pass under Verilator 5.052 (``make coverage``).
-The path bench runs its jobs with ``fine_i`` low, so the fine forward output
-is checked in the unit bench only. With the 18-bit output spectra all six
-tests and ``xform_path_bittrue_s1`` gave the figures of the table in the
-simulator and under Verilator.
+The restore outputs are compared in the LSB of their fine format, four to a
+plain LSB, which gives the unit bench its larger worst errors. The three unit
+bench tests also pass under Verilator 5.052 (``make coverage``). The path
+bench runs its jobs with ``fine_i`` low, so the fine forward output is checked
+in the unit bench only. All six tests and ``xform_path_bittrue_s1`` gave the
+figures of the table in the simulator and under Verilator.
 ``xform_path_wide_bittrue_s1`` runs the path bench on an output path
 (``tb_abt_xform_path_wide``, 18-bit input, 20-bit core) with a limit of 0 LSB
 against the reference model (``python3 dv/model/gen_xform_vectors.py
@@ -555,9 +540,7 @@ output plain failed ``xform_unit_s1``.
 model in ``dv/model`` with a limit of 0 LSB, and its 33 jobs match bit for bit.
 ``make synth`` builds the unit at 2.5 ns on the ASAP7 slow corner with the rest
 of the design. The figures below are from that run on commit aea4db1, with the
-twiddle multiplier of a path as the worst path. The run on be2b180, before the
-phase clocks, the TX line cut and the inverse-only path, gave 42,286 um^2 and
-80,394 registers.
+twiddle multiplier of a path as the worst path.
 
 ================== =========== ============== ================
 Synthesized        Registers   Area (um^2)    Setup slack (ps)
@@ -567,18 +550,15 @@ whole unit         78,556      40,809         217.3
 
 The 20-bit cores of the output paths were measured with the synthesis step
 of ``make pnr-xform`` alone (the unit synthesized on its own, ``THREADS=2``,
-without the layout), on the commit before the change and on the change.
+without the layout).
 
 ================== =========== ============== ================
 Output path cores  Registers   Area (um^2)    Setup slack (ps)
 ================== =========== ============== ================
-19 bits            78,694      40,669.3       126.0
 20 bits            79,670      41,277.6       161.8
 ================== =========== ============== ================
 
-The wider cores add 608 um^2 (1.5 %) and 976 registers, against the 543
-um^2 that the study counted (``dv/model/fbank_wide_area.txt``). The worst
-path of the run with 20-bit cores is the general twiddle of an output path.
+The worst path of that run is the general twiddle of an output path.
 
 Most of the registers hold data that the algorithm needs at this word width.
 The delay lines of the 14 cores hold the 63 words of a 64-point single-path
