@@ -127,22 +127,17 @@ The level is kept in fixed point:
 * ``s_level = floor((L + 416) / 128) - b - 16``.
 
 On the 100 m reference channel the output exponent settles at -1 in
-``canceller_resolution``, where a fixed ``e_max - 1`` gave 2. The output IFFTs
-keep two more bits of the result (see the transform note), so the estimate
-reaches the canceller sum with an LSB of 1/4 ADC LSB.
+``canceller_resolution``. The output IFFTs keep two more bits of the result
+(see the transform note), so the estimate reaches the canceller sum with an
+LSB of 1/4 ADC LSB.
 
 Sudden peaks
 ------------
 
 A saturated slot is not harmless in DATA. Its error spreads over the whole
 estimate block after the output IFFT, and the equalizer sees it as a burst of
-residual echo. With ``s_peak`` alone one slot of pair 1 saturated in
-``top_retrain_trained_100m_2g5_s2`` about 670 blocks into DATA (one bin at 3.9
-times the block's rms, carried by partition E0). It put 9.0 to 9.9 ADC LSB rms
-of residual into that pair's ``r`` and raised its block MSE to 0x3164, and the
-MSE jump check froze the pair for 11 blocks. Scaled by the square of the
-error, about 5.4 ADC LSB rms over a block reaches the floor of the jump level
-(0x1000) on that pair in that run.
+residual echo, which can raise the pair's block MSE far enough for the MSE
+jump check to freeze the pair.
 
 The output peak of a block is its largest bin, and the bins of a random TX
 block scatter in magnitude while the block's power hardly moves. With
@@ -185,20 +180,20 @@ margin 1.5 bits     0         below 3.6e-7    below 2.2
 =================== ========= =============== ============== ========= =====================
 
 The bound for no saturated block is the 95 % bound of none in 8,355,840. With
-the 16-bit word a margin of 1.5 bits would have cost 2.3 dB of the lowest
-ceiling on the 100 m channel at 5G, so the 16-bit word kept 1.25 bits, with
-about 3 saturated blocks a second per pair at 5G, and a tone burst in DATA
-saturated most block phases.
+a 16-bit word a margin of 1.5 bits costs 2.3 dB of the lowest ceiling on the
+100 m channel at 5G, and a margin of 1.25 bits leaves about 3 saturated blocks
+a second per pair at 5G and lets a tone burst in DATA saturate most block
+phases.
 
-We therefore widened the word by two bits and the margin by the same two
-bits. The output step, and with it the estimate's ceiling, stays that of the
-16-bit word at 1.25 bits, while a block saturates only when its peak lies
-3.25 bits (9.5 times) above the level. The level rule leaves
-``floor(f + 3.25) + 1 - f`` bits of room over the level, ``f`` being the
-level's place in its octave, so 3.25 to 4.25 bits. The output IFFT keeps the
-extra bits to its core, whose rounding step is the LSB of the merge result and
-sets the ceiling more than the output word does. Only the four output paths
-take the 18-bit word, into a core of 20 bits (transform unit note,
+The output word is therefore 18 bits and the margin 3.25 bits, each two bits
+more than the 16-bit word at 1.25 bits. The output step, and with it the
+estimate's ceiling, is that of the 16-bit word at 1.25 bits, while a block
+saturates only when its peak lies 3.25 bits (9.5 times) above the level. The
+level rule leaves ``floor(f + 3.25) + 1 - f`` bits of room over the level,
+``f`` being the level's place in its octave, so 3.25 to 4.25 bits. The output
+IFFT keeps the extra bits to its core, whose rounding step is the LSB of the
+merge result and sets the ceiling more than the output word does. Only the four
+output paths take the 18-bit word, into a core of 20 bits (transform unit note,
 Arithmetic). An inverse job uses only half of a core's range, so the core
 needs one bit more, not two. The bank saturates the word to +-(2^17 - 32) so
 that no core word can reach 2^19. The fine output of the output IFFT stays 16
@@ -249,11 +244,9 @@ word, and the fine output of the output IFFT comes closer to its 16-bit range.
 Over 400 blocks of the resolution case on both channels and rates, the largest
 fine output was 21,450 of 32,767 with the level left out, so that ``s_peak``
 sets every shift, and 21,062 with the level, at the first block after reset.
-Over the long runs of ``--fine-rates 524288`` no fine sample saturated in 537 M
-samples of each of DATA and PAM2. The largest settled sample was 5,155 (DATA)
-and 3,943 (PAM2), and the largest in the first 64 blocks after a start 28,143
-(transform unit note, Fine output). A saturated fine point would put its excess
-into one sample of ``r``.
+The long runs of ``--fine-rates 524288`` are given in the transform unit note
+(Fine output). A saturated fine point would put its excess into one sample of
+``r``.
 
 Active partitions
 -----------------
@@ -341,9 +334,7 @@ unit through the filter bank to the update's constraint launch
 assumes 30 % of the period outside it on either side. Registering stage 0 in
 the filter bank instead would delay every step of the update by a cycle
 against the slot that it reads. Forming it in the update costs one flop and
-leaves the latency as it was, so the update delay ``D``, the sweep timing and
-the alignment of each gradient with its error block are unchanged, and the
-outputs are bit-exact (canceller benches).
+adds no latency.
 
 RAM use
 -------
@@ -410,12 +401,8 @@ Rate     Output exponent   Estimate rms   Error rms Ceiling per pair
 2.5G     -1                209.3 LSB      0.219 LSB 59.6, 59.6, 59.6, 59.5 dB
 ======== ================= ============== ========= ===============================
 
-No output component saturated in these runs. With the 16-bit word at a
-margin of 1.25 bits the same test gave an output exponent of -1 to 0 and
-ceilings of 59.8 to 60.5 dB (5G) and 59.2 to 59.6 dB (2.5G). The fixed exponent ``e_max - 1``
-with the plain IFFT output allowed about 38 dB at 5G and 36 dB at 2.5G in the
-reference model. The remaining error comes mostly from the 14-bit stored TX
-spectra.
+No output component saturated in these runs. The remaining error comes mostly
+from the 14-bit stored TX spectra.
 
 The stored spectrum drops one bit of the transform word, not two. The TX FFT has
 the fixed exponent 1, so its word has room for a block of equal full-scale
@@ -429,20 +416,15 @@ Synthesis
 
 ``make synth`` of commit aea4db1 gives the unit 36,193 um^2 with 19,261
 registers and 200.1 ps of setup slack, the worst path being a MAC product (to
-``high3_q``). The runs with the five sweep clocks gave 36,145 and 36,193 um^2,
-and three runs without them gave 36,188 to 36,458 um^2 with the unit's RTL
-unchanged, so the saving of about 180 um^2 is of the order of the spread
-between runs.
+``high3_q``).
 
 The 18-bit output word was measured with the synthesis step of
 ``make pnr-fbank`` alone (the unit synthesized on its own, ``THREADS=2``,
-without the layout), on the commit before the change and on the change. The
-wider rounding and output register are within the spread between runs.
+without the layout).
 
 =============== =========== ============== ================
 Output word     Registers   Area (um^2)    Setup slack (ps)
 =============== =========== ============== ================
-16 bits         19,710      36,725.6       200.5
 18 bits         19,726      36,718.1       170.2
 =============== =========== ============== ================
 
