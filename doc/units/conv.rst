@@ -31,21 +31,19 @@ bits of ``A`` (s11.4, rounded down). The receive sample is
 ``rx = sat12(a - O)``
 
 with ``O = floor(A / 2^18 + 1/2)`` in IDLE, LISTEN and AGC, using ``A``
-before the update that takes ``a``. In every later state ``O`` is held at its
-value from the last symbol of AGC. With ``dc_adapt`` low the estimate is
+before the update that takes ``a``. In every later state ``O`` is held
+(section Held offset and fine offset). With ``dc_adapt`` low the estimate is
 held, except for the trim of ECHO and NEXT below. A pulse on ``ctl_i.pipe_restart`` in AGC (the entry to AGC)
 clears ``A``, so training forms the estimate anew in AGC. A sample at either rail (code -2048 or +2047) sets ``clip_o`` for that
 pair, aligned with the ``rx_o`` sample it belongs to.
 
 We restart the estimate because a slave forms it in LISTEN on the partner's
 signal. On the 100 m cable that signal has strong low frequencies (see the
-known issue ``plant_through_tail``), and the 4096-symbol average wandered by
--10.3 to -4.4 LSB in ``top_link_slave_p100_s1``. The AGC state removed only
-part of it, the rest stayed in the canceller error through ECHO and NEXT, and
-cancellation at the end of NEXT was 38.2 to 47.2 dB. With the restart the
-estimates at ECHO entry are -1.0 to -0.06 LSB and cancellation is 51.9 to
-53.4 dB (``make test``). A master sees no change, because its estimate is
-still zero on AGC entry.
+known issue ``plant_through_tail``), so the 4096-symbol average of LISTEN
+wanders by several LSB. The AGC state would remove only part of such an
+estimate, and the rest would stay in the canceller error through ECHO and
+NEXT. The restart does not affect a master, because its estimate is still zero
+on AGC entry.
 
 Trim in ECHO and NEXT
 ~~~~~~~~~~~~~~~~~~~~~
@@ -54,11 +52,9 @@ The estimate formed in AGC is still poor. The local echo is on the line, and
 its low frequencies make the 2,048-symbol average wander. The echo of pairs 0
 and 1 of the 100 m channel at 5G has a DC gain of 0.35 and 0.40, and
 ``top_link_master_5g_s1`` entered ECHO with estimates of -0.75, -2.75, 0.19
-and -0.44 LSB on a plant without offset. Rounded to whole LSBs, that left 1
-and 3 LSB of offset in the canceller error of pairs 0 and 1 through ECHO and
-NEXT, and they ended NEXT at 50.8 and 48.3 dB against 53.3 and 53.1 dB on
-pairs 2 and 3. A copy of the design with the estimate forced to zero gave
-52.4, 53.3, 53.1 and 53.1 dB.
+and -0.44 LSB on a plant without offset. Rounded to whole LSBs and held,
+such estimates would leave 1 and 3 LSB of offset in the canceller error of
+pairs 0 and 1 through ECHO and NEXT.
 
 ECHO and NEXT therefore trim the estimate on the cancelled signal, whose mean
 is the offset left over once the echo is cancelled. In every slot of ECHO or
@@ -104,29 +100,21 @@ offset removed. In DATA the estimate adapts on ``a`` again, at ``k = 16``.
 We limit the rate of ``F`` in DATA because the estimate wanders there by far
 more than the band on a long cable. On the 100 m channel the partner's low
 frequencies move it by up to 3.8 LSB on a plant without offset (pair 0 of
-``top_link_master_2g5_long_s3`` from -3.1 to +0.7 LSB), and at one step a
-symbol ``F`` followed each excursion out of the band. In one window it rose by
-21 steps within about 1,500 symbols, which stepped ``r`` of pair 0 by 1.3 LSB.
-The cancellation measured over that 1,024-symbol window counts such a step as
-residual, and it read 54.1 dB against 56.0 dB at the end of NEXT (``make
-regress``). With the limit ``F`` moves by at most 1/16 LSB within a window, and
-it still follows an offset drift of up to 1 LSB per 16,384 symbols. The same
-draw then passes, its lowest windows at 55.9, 56.4, 56.2 and 55.4 dB
-(``make regress``). The part of a faster drift that ``F`` has not yet followed
-stays in ``r``.
+``top_link_master_2g5_long_s3`` from -3.1 to +0.7 LSB). At one step a symbol
+``F`` would follow each excursion out of the band and step ``r`` by more than
+an LSB within a window, and the cancellation measured over a 1,024-symbol
+window counts such a step as residual. With the limit ``F`` moves by at most
+1/16 LSB within a window, and it still follows an offset drift of up to 1 LSB
+per 16,384 symbols. ``top_link_master_2g5_long_s3`` passes, its lowest
+windows at 55.9, 56.4, 56.2 and 55.4 dB (``make regress``). The part of a
+faster drift that ``F`` has not yet followed stays in ``r``.
 
-With a time constant of 4096 symbols in DATA on the 10 m channel at 5G, the
-combined cancellation measured in DATA fell from 47 dB at the end of NEXT to
-39 dB. With 65,536 symbols the estimate still wanders by about one LSB
-(seen from -0.9 to +0.9 LSB), and rounding it to whole LSBs for ``rx`` stepped
-the removed offset every few blocks. That took ``top_deskew_50ns_s1`` to 45.1
-dB on pair 1 against 51.9 dB at the end of NEXT, and pair 1 of
-``top_link_master_2g5_s1`` from 56.1 to 52.1 dB. Moving ``O`` only when the
-estimate left a one-LSB band still let pair 3 at 2.5G step, to 52.0 dB
-midway through DATA. Removing the estimate in s11.4 without the band left pair
-0 of ``top_model_short_5g_s1`` at 50.9 dB, where the band gives 52.1 dB. The
-scheme above gives the figures of the estimate held in DATA (section
-Verification).
+The time constant in DATA is 65,536 symbols because at 4096 symbols the
+wander of the estimate on the 10 m channel at 5G costs several dB of the
+cancellation measured in DATA. Even at 65,536 symbols the estimate wanders by
+about one LSB (seen from -0.9 to +0.9 LSB). A removed offset rounded from it
+would step every few blocks, and a fine offset removed without the band would
+follow the wander, so ``O`` is held and ``F`` moves only outside the band.
 
 AGC
 ---
@@ -155,15 +143,12 @@ slave's entry to AGC keeps the gain of its LISTEN window, which the next
 window in TIMING starts from. A load on ``load_i`` wins over the restart, and
 the restart wins over the average below.
 
-Without the restart a fallback trained the new cable from the gain held on
-the old one. After a swap from the 10 m to the 100 m cable
-(``top_cable_swap_trained_10m_5g_s1``) TIMING started from gains of 310, 482,
-343 and 310 instead of 512. The AGC window still ended at the gains of a
-first training, but pair 2's FFE had trained in TIMING on the rising input to
-a main tap of half its size with large precursor taps, and that pair never
-left EQ (-11.1 dB short-term MSE at the 4,096-block limit). With the restart
-pair 2 entered EQ at the MSE of a first training and the link passed on the
-same seed (``make test``).
+We restart the gain because a fallback would otherwise train the new cable
+from the gain held on the old one. After a swap from the 10 m to the 100 m
+cable (``top_cable_swap_trained_10m_5g_s1``) TIMING would start from gains
+well below 1.0, and an FFE that trains in TIMING on the rising input can
+settle on a main tap of half its size with large precursor taps and never
+leave EQ.
 
 Held gain
 ~~~~~~~~~
@@ -227,17 +212,14 @@ estimate, and RESTORE keeps ``O`` and steps ``F`` outside the band as the
 states after NEXT do, in every symbol. The load sets ``A`` to the removed
 offset, so ``F`` starts inside the band. The count of DATA symbols is zero on
 the return to DATA. The restored
-canceller then sees the offset it was trained with. When the restore formed
-``O`` afresh from the stored estimate and started ``F`` from zero, the removed
-offset moved by 0.25 to 0.75 LSB on three of four pairs across a fast retrain
-of ``top_retrain_trained_100m_2g5_s1``, an offset that the restored canceller
-never saw.
+canceller then sees the offset it was trained with. An ``O`` formed afresh
+from a stored estimate, with ``F`` started from zero, would move the removed
+offset by a fraction of an LSB across a fast retrain, an offset that the
+restored canceller never saw.
 
 Note that peaks of PAM16 with ISI run well above the mean magnitude, so the
-target must leave room below the s5.11 limit of 32. The precoded DATA signal
-has the mean magnitude of the PAM2 training levels (their power differs by
-0.2 dB), so the target of 3.25 puts its rms near 4.0 and the limit at about
-eight times the rms (section Equalizer input range).
+target must leave room below the s5.11 limit of 32 (section Equalizer input
+range).
 
 DAC path
 --------
@@ -300,30 +282,19 @@ Port                    Dir   Function
 Cost
 ----
 
-The unit has four multipliers (16 x 13, one per pair) and about 560
-flip-flops. Synthesis of the unit alone at the slow corner meets 2.5 ns, with
-the gain product from ``r_i`` as the longest path. The held offset and the
-fine offset add about 120 flip-flops and a one-cycle loop of a 19-bit
-three-input add, a compare and a 16-bit increment per pair. The trim adds no
-flip-flop but puts a 31-bit add of ``r_i`` with saturation beside the leaky
-integrator in the estimate's one-cycle loop. With it, synthesis of the unit
-alone (the commands of ``make pnr-conv``) gave 935 um² and 687 flip-flops, a
-worst setup slack of 216 ps on the gain product and 257 ps into the estimate
-(``dc_acc_q``).
+The unit has four multipliers (16 x 13, one per pair). Synthesis of the unit
+alone at the slow corner meets 2.5 ns, with the gain product from ``r_i`` as
+the longest path. The held offset and the fine offset take about 120
+flip-flops and a one-cycle loop of a 19-bit three-input add, a compare and a
+16-bit increment per pair. The trim takes no flip-flop but puts a 31-bit add
+of ``r_i`` with saturation beside the leaky integrator in the estimate's
+one-cycle loop. The held mean takes a 23-bit sum per pair, a shared 12-bit
+count and a shift of the sum into ``G``, 105 flip-flops in all. The magnitude
+error of the AGC is 17 bits, which holds ``8 * target - |eq|`` down to -32.
 
-The held mean adds a 23-bit sum per pair, a shared 12-bit count and a shift of
-the sum into ``G``, 105 flip-flops in all. With it the synthesis step of
-``make pnr-conv`` alone (no layout) gave 1,078 um² and 792 flip-flops, a worst
-setup slack of 250 ps on the gain product and 256 ps into ``gain_acc_q``.
-
-The s5.11 output adds one flip-flop per pair and moves the saturation of the
-gain product by one bit. The magnitude error of the AGC was already 17 bits,
-which holds ``8 * target - |eq|`` down to -32, and its top bit is now used.
 Synthesized alone by the script of ``make synth``, the unit came to 1,089 um²
-and 800 flip-flops with 252.5 ps of setup slack, against 1,080 um² and 792
-flip-flops with the s4.11 output. In ``make synth`` of the whole design
-``u_conv`` came to 1,071 um² and 800 flip-flops (1,063 um² and 792 for commit
-3037af9).
+and 800 flip-flops with 252.5 ps of setup slack. In ``make synth`` of the whole
+design ``u_conv`` came to 1,071 um² and 800 flip-flops.
 
 Verification
 ------------
@@ -350,10 +321,9 @@ The rate of ``F`` in DATA is also checked from the outputs alone, over the
 20,000 symbols of the offset step above, in which the estimate leaves the band
 after about 1,700 symbols and stays out of it. Every pair's ``F`` must step by
 one at a time, never twice within 1,024 symbols, and at least once per 1,024
-symbols that the estimate spent outside the band, less one. The unit with
-the earlier rule of one step a symbol fails ``conv_s1`` on this check alone,
-with the bench's model of ``F`` set back to that rule as well (a copy run by
-hand).
+symbols that the estimate spent outside the band, less one. A copy of the
+unit that lets ``F`` step in every symbol fails ``conv_s1`` on this check
+alone, with the bench's model of ``F`` set to that rule as well (run by hand).
 
 The converter bench also runs ECHO and NEXT with ``r`` formed as the offset
 left over (the bench's offset less ``dc_removed_o``) plus zero-mean noise of
@@ -378,8 +348,8 @@ with the loop adapting until the average falls:
 The bench sums the gain codes that the unit takes itself, and every pair must
 then hold their mean after a power of two and its last gain after any other
 count. The bench fails unless some pair settled while frozen and some windows
-were cut to each kind of count. The unit of the earlier rule, which kept the
-last gain of a frozen pair, fails ``conv_s1`` (a copy run by hand). Copies of
+were cut to each kind of count. A copy of the unit that keeps the last gain
+of a frozen pair fails ``conv_s1`` (run by hand). Copies of
 the unit with the average shifted by one more bit or with the test for a power
 of two broken failed the bench before these cases were added.
 
@@ -388,7 +358,8 @@ of two broken failed the bench before these cases were added.
 takes while ``agc_average`` is high and checks every pair after each window
 end. With the register defaults a pair clipped 57 to 62 blocks into TIMING
 was frozen as the mean of the 2,048 symbols was taken and held it (pair 2 of
-seed 1 at 537, where the earlier rule left 630 on a copy of the unit). A stop
+seed 1 at 537, where a copy of the unit that keeps the last gain of a frozen
+pair left 630). A stop
 1,204 symbols into the average left every last gain, and a timeout of TIMING
 at 48 blocks (``LIMIT.BLOCKS``, with short ECHO and NEXT gears) loaded the
 mean of its 1,024 symbols. Under Verilator the test and ``conv_s1`` and
@@ -403,7 +374,8 @@ from the testbench). The plant has no offset, and every link that trains its
 cancellers fails unless the estimate lies within 1/2 LSB of zero after NEXT.
 The trim brings the mean of ``r`` to zero, so the estimate also takes up the
 mean of the canceller's estimate. After NEXT it read -0.19 LSB on every pair of
-the 100 m links and -0.25 to +0.19 LSB on the 10 m links. With the trim, in the simulator (``make test``):
+the 100 m links and -0.25 to +0.19 LSB on the 10 m links. In the simulator
+(``make test``):
 
 =============================== ========================= =========================
 Test                            End of NEXT (dB)          DATA, lower figure (dB)
@@ -417,17 +389,11 @@ Test                            End of NEXT (dB)          DATA, lower figure (dB
 =============================== ========================= =========================
 
 The slave of ``top_link_slave_0ppm_s1`` entered ECHO with estimates of 0.38,
--1.19, 0.00 and -0.12 LSB and ended NEXT at 52.8, 53.1, 53.2 and 53.5 dB, where
-the known issue list gave 51.3 to 53.4 dB before the trim.
+-1.19, 0.00 and -0.12 LSB and ended NEXT at 52.8, 53.1, 53.2 and 53.5 dB.
 
 Under Verilator (``make coverage`` with ``COVERAGE_ALL=1``) both 100 m links,
 ``top_link_master_short_s2`` and ``top_parts_10m_5g_s1`` gave the same figures,
 and ``conv_s1`` and ``conv_s2`` pass there too.
-
-Before the trim the 100 m links ended NEXT at 50.8, 48.3, 53.3 and 53.1 dB
-(5G) and 55.0, 53.9, 56.2 and 55.4 dB (2.5G), with estimates of -0.75, -2.75,
-0.19 and -0.44 LSB and -0.62, -2.00, 0.25 and -0.19 LSB on entry to ECHO. The
-10 m links entered ECHO within 0.31 LSB of zero and change little.
 
 Equalizer input range
 ~~~~~~~~~~~~~~~~~~~~~
@@ -487,8 +453,8 @@ the equalizer's start takes its input saturated to s4.11 (receive equalizer
 note). Only the FFE's delay line carries the wider range.
 
 The link tests count the equalizer input samples at either limit in DATA and
-fail on any, and they print the samples at or beyond 16 beside them. With the
-s5.11 input, in the simulator (``make test``):
+fail on any, and they print the samples at or beyond 16 beside them. In the
+simulator (``make test``):
 
 ================================ ============ =============== ====================
 Test                             DATA symbols At +-32, pairs  At or beyond +-16,
@@ -502,38 +468,13 @@ Test                             DATA symbols At +-32, pairs  At or beyond +-16,
 ``top_link_slave_2g5_p100_s4``   23,564       0, 0, 0, 0      0, 0, 0, 0
 ================================ ============ =============== ====================
 
-The master runs give the same cancellation, slicer SNR, model columns and
-symbol errors as on the s4.11 input, to the hundredth of a dB. The slave runs
-take another path. A slave's AGC, its timing detector, which takes pair A's
-main sample ahead of the FFE, and its FFE work on the partner's signal in
-LISTEN, TIMING and early EQ while the gain is still far from its held value,
-and their samples now pass 16 there without saturating. ``top_link_slave_p100_s1`` locked as before
-but held gains of 507, 494, 519 and 533 codes (506, 494, 519 and 532 before),
-and ``top_link_slave_2g5_p100_s4`` locked its frequency in LISTEN after 19,584
-symbols instead of 65,472 and tracked 99.9 ppm in TIMING instead of 101.7 ppm.
-From there the per-pair figures moved as on another draw, the slicer SNR by
--0.34 to +0.22 dB and -0.15 to +0.44 dB, and every pair stays within 0.20 dB
-of the model with no symbol error. On a copy of the design with the AGC error
-and the detector sample saturated at s4.11, ``top_link_slave_p100_s1`` held
-the earlier gains and came within 0.07 dB of its earlier slicer SNR on every
-pair, the FFE alone still seeing the wider samples.
+A slave's AGC, its timing detector, which takes pair A's main sample ahead of
+the FFE, and its FFE work on the partner's signal in LISTEN, TIMING and early
+EQ while the gain is still far from its held value, and their samples can pass
+16 there without saturating.
 
-With the last gain of the loop held, the pair with the highest gain took its
-DATA signal past the limit. Pair 2 of ``top_link_slave_p100_s1`` ended at 628
-codes (model 513) and pair 1 of ``top_link_slave_0ppm_s3`` at 570, and their
-symbol errors followed saturated samples. In the 200,000 DATA symbols of
-``top_link_master_5g_long_s1`` pairs 1 and 3 (587 and 611 codes) saturated 13
-and 29 times and made 41 and 57 symbol errors, and each of the eleven errors
-that the bench reports came 40 to 70 ns after a saturated sample of its pair
-(a probe of the equalizer input on a copy of the bench, not kept). In
-``top_retrain_trained_100m_5g_s1`` pair 2 (617 codes) was the only pair that
-saturated in DATA outside the restore, on 6 samples before the request and a
-run of 4 after the restore window, and the only pair that made symbol errors
-(7 before the request and 11 after the window). That bench counts the errors
-but gives no times, so they were not matched one by one.
-
-With the held mean, in the simulator (``make test``, with the lower DATA figure
-of the long run's 16 windows):
+In the simulator (``make test``, with the lower DATA figure of the long run's
+16 windows):
 
 =============================== ======================= ======================= ============= ===========================
 Test                            Gain, block (model)     Cancellation NEXT/DATA  Errors        Slicer SNR, block/model (dB)
@@ -559,7 +500,8 @@ same figures, the model's included, and ``conv_s1``, ``conv_s2`` and ``seq_s1``
 pass there too.
 ``top_link_slave_m100_s2`` stops in EXCHANGE on a pair locked onto its own
 decisions, with gains of 523, 514, 499 and 520 on entry to EQ (known issues).
-The long run saturated no equalizer input sample (the same probe), and
+The long run saturated no equalizer input sample (a probe of the equalizer
+input on a copy of the bench, not kept), and
 ``top_retrain_trained_100m_5g_s1`` (gains 534, 501, 537 and 508) made no symbol
 error before the request or after the restore. The model's gain is its own
 AGC on the same samples, whose window starts about 300 symbols of the cancelled
