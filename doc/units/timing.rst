@@ -13,8 +13,9 @@ In training the detector sample is pair A's FFE input at the main tap, and in
 data mode it is the wrapped FFE output with the unwrapped decision (receive
 equalizer note). The equalizer negates the training sample where pair A's
 main tap is pinned at -1.0 (bit 0 of ``POLARITY.INVERT`` set), so the loop
-itself makes no assumption about pair A's sign. Behind the FFE and DFE the
-training detector had no slope, so the loop drifted with the taps.
+itself makes no assumption about pair A's sign. The training sample is taken
+ahead of the FFE and DFE because behind them the detector has no slope, and
+the loop would drift with the taps.
 
 Loop equations
 --------------
@@ -95,7 +96,7 @@ then reads as early. On the 100 m cable the plain Mueller-Muller zero lies
 about a fifth of a symbol past the peak, so the late side of the S-curve is
 narrow. An integrator that winds up on the first phase error, while the
 equalizer is still converging, drives the phase across it, and the loop slips
-on to its frequency limit (``top_link_slave_0ppm_s1`` before this change).
+on to its frequency limit.
 
 Acquisition
 -----------
@@ -105,7 +106,7 @@ offset moves the phase towards the late side of the detector.
 
 * The proportional shift is ``kp - 1`` during the phase-first period, so the
   held frequency leaves half the phase error. At 100 ppm that is about
-  0.05 UI instead of 0.1 UI. A shift of ``kp - 2`` would leave 17 degrees of
+  0.05 UI instead of 0.1 UI. A shift of ``kp - 2`` would leave too little
   phase margin at 5G (Gains).
 * Over the second half of the phase-first period (symbols 4,096 to 8,191) the
   proportional steps are summed. The phase holds still against the partner
@@ -125,10 +126,8 @@ equalizer needs up to about 40,000 symbols before its decisions are right
 (receive equalizer note, Start-up), and until then the detector leans towards
 a late sample. A slow partner moves the phase early, against that lean, and
 the loop holds it while the equalizer converges. A fast partner moves the
-phase late, the decisions slip, and the frequency runs to its limit. Without
-the search ``top_link_slave_p100_s1`` did so from the start of LISTEN, and so
-did the same test with the offset set to +50, -200 and -250 ppm by plusarg.
-From the right candidate the offset left is a few ppm, and the acquisition
+phase late, the decisions slip, and the frequency runs to its limit. From the
+right candidate the offset left is a few ppm, and the acquisition
 goes on as at 0 ppm. At 2.5G the decisions settle within about 3,300 symbols,
 inside the phase-first period, and a ringing loop at 200 ppm reaches 15/16
 of the 2.5G range, so the search runs at 5G only.
@@ -174,7 +173,7 @@ The frequency test takes window means because the integrator wanders while
 the phase holds. The proportional path carries the difference, so the
 frequency at a window end can be a ppm or more away from the partner in a
 loop that tracks well. With a target away from the detector zero the wander
-grows, and the former test on the frequency at each window end did not lock
+grows, so a test on the frequency at each window end would not lock
 ``timing_target_s1`` and ``timing_2g5_target_s2`` within acquisition. We keep
 the reference at the start of the run, not at the previous window, because a
 ringing loop is nearly still at the peak of an overshoot, and a
@@ -204,14 +203,11 @@ again and the lock run is cleared, as after a search restart. The guard ends
 when the mode leaves ``TIM_TRACK``. A ``TIM_TRACK`` entered from any other
 mode is not guarded.
 
-The guard was built for the start of EQ at 5G, when the equalizer still
-restarted on a slave's entry to AGC. In ``top_link_slave_p100_s1`` pair A's
-decisions were then wrong on 24 % of the symbols in the first 8,192 EQ
-symbols. The loop tracked on them, its frequency ran to the limit within 600
-blocks and stayed there, and the phase slipped by 152 UI over EQ, so that no
-pair converged. With the guard the frequency cannot leave the band. A loop
-that tracks on right decisions stays within about 3 ppm of its held value
-(known issues, slave_timing), far inside the band.
+The guard is there for a loop that resumes tracking on wrong decisions of
+pair A. Such a loop can run its frequency to the limit and slip the phase by
+many symbols, so that no pair converges. With the guard the frequency cannot
+leave the band. A loop that tracks on right decisions stays within about
+3 ppm of its held value (known issues, slave_timing), far inside the band.
 
 The phase trim of TIMING
 ------------------------
@@ -226,35 +222,32 @@ target alone moves the phase early, by about 0.2 UI in the first 1,000
 symbols of TIMING at 5G. The proportional path takes this back with the
 drift.
 
-While the equalizer still restarted on AGC entry, pair A's decisions were
-wrong through most of TIMING at 5G, the target stood alone against a
-Mueller-Muller part that the wrong decisions shrink, and the phase walked a
-whole symbol early before it settled. A probe that unwraps the phase code
-(not part of the testbench) shows both on ``top_link_slave_0ppm_s6``:
+The trim needs pair A's decisions to be right. With wrong decisions the
+target stands alone against a Mueller-Muller part that they shrink, and the
+phase walks a whole symbol early before it settles. A probe that unwraps the
+phase code (not part of the testbench) shows the trim on
+``top_link_slave_0ppm_s6``:
 
 ====================== =========== =========== =========== =============
 Equalizer on AGC entry Entry to    Lowest in   End of      Pair 1, first
                        TIMING (UI) TIMING (UI) TIMING (UI) EQ block
 ====================== =========== =========== =========== =============
-restarted              -0.43       -1.40       -1.39       -0.4 dB
 LISTEN taps kept       -0.43       -0.63       -0.39       -8.2 dB
 ====================== =========== =========== =========== =============
 
-The probe read the phase every 1,024 symbols (256 in TIMING with the taps
-kept), in UI from an arbitrary origin, and it was -0.32 UI when lock rose in
-LISTEN. The testbench notes the phase modulo a symbol, so the walk showed
-there only as a net shift. Pair 1 is given at the first EQ block. With the restart it sat at
--0.2 to -0.5 dB short-term MSE from the walk to the end of EQ.
+The probe read the phase every 1,024 symbols (256 in TIMING), in UI from an
+arbitrary origin, and it was -0.32 UI when lock rose in LISTEN. Pair 1 is
+given at the first EQ block.
 
 Pair A's short-term MSE is no gauge of its decisions in TIMING. In the run
-with the taps kept it stayed between -0.3 and -2.8 dB through TIMING, while
-the detector pulled the phase back to its target with the decisions right,
-and fell to -15 dB only once the least-squares start had loaded in EQ. A hold
+above it stayed between -0.3 and -2.8 dB through TIMING, while the detector
+pulled the phase back to its target with the decisions right, and fell to
+-15 dB only once the least-squares start had loaded in EQ. A hold
 of the proportional path until that MSE falls under a level would therefore
 hold it through TIMING and leave the drift since LISTEN in place, which is
 what the trim is for. A bound on the sum of the proportional steps from the
-end of the hold, tried before, parked the phase where the wrong decisions
-pushed it (known issues, slave_eq_tracking).
+end of the hold parks the phase where wrong decisions push it (known issues,
+slave_eq_tracking).
 
 Detector target
 ---------------
@@ -291,19 +284,17 @@ The lock point still moves with pair A's gain and with its wrong decisions,
 which shrink the detector mean but not the target. In the slave runs on the
 100 m channel the sampling phase against the partner's symbols, as the
 testbench notes it, was -0.08 to +0.02 UI at the end of LISTEN at 5G, and
--0.005 to -0.13 UI at the end of EQ. A target scaled by ``y(n) d(n)`` (28/64 of it)
-was tried and not kept. That product stays large while the decisions are
-wrong, because they follow the sample, so early in LISTEN the target pushed
-the phase early without a detector slope to hold it. ``top_link_slave_0ppm_s1``
-did not lock within LISTEN (31.8 ppm off), and ``top_link_slave_p100_s1``
-locked 36.5 ppm from the partner.
+-0.005 to -0.13 UI at the end of EQ. The target is not scaled by
+``y(n) d(n)``. That product stays large while the decisions are wrong,
+because they follow the sample, so early in LISTEN a scaled target would push
+the phase early without a detector slope to hold it.
 
 A target away from the detector zero costs lock time. Away from its zero the
 detector output carries more data-dependent ISI, and the frequency wanders
 more. In the unit bench at +-100 ppm with a target of 8 (0.126 UI before the
 zero of its pulse) the phase settles within 0.004 UI of the target, and lock
-rises after 56,321 symbols at 5G and 47,104 at 2.5G (``timing_target_s1``,
-``timing_2g5_target_s2``), against 16,384 to 33,793 at the zero.
+rises later than at the zero (section Verification, ``timing_target_s1`` and
+``timing_2g5_target_s2``).
 
 Gains
 -----
@@ -356,10 +347,7 @@ Phase margins (PM) are in degrees and gain margins (GM) in dB, computed with
 ``Kd`` of 15.9. "Acquisition, first" is the phase-first period of
 ``TIM_ACQUIRE`` with the proportional path alone at ``kp - 1``, which has a
 gain margin of 12.0 dB at 2.5G. With ``kp - 2`` (shift 8) the 5G margins
-would be 17 degrees and 1.9 dB. The former
-acquisition gear (kp 9, ki 21) was chosen for a delay of 220 symbols. At 323
-symbols it keeps 47 degrees and 7.7 dB, so we moved every gear down by one
-step.
+would be 17 degrees and 1.9 dB.
 
 The gears map onto ``GEAR_TKP`` and ``GEAR_TKI`` as ``shift0``, ``shift1`` and
 ``shift_track``. At 200 ppm the testbench reaches lock within 35,840 symbols,
@@ -417,11 +405,9 @@ acquisition length.
 
 The two ring tests acquire with kp 12 and ki 22, which leaves 18 degrees of
 phase margin at 5G and a closed-loop peak of 10 dB, for 120,000 symbols. The
-frequency then rings around the offset for tens of thousands of symbols. With
-the former window-to-window detector, lock rose 3.4 ppm (5G) and 4.1 ppm
-(2.5G) from the offset and both tests failed. Their phase-first period at
-``kp`` 11 leaves a 200 ppm offset about 0.4 UI from the zero, so the phase
-slips and the estimate is not checked there.
+frequency then rings around the offset for tens of thousands of symbols.
+Their phase-first period at ``kp`` 11 leaves a 200 ppm offset about 0.4 UI
+from the zero, so the phase slips and the estimate is not checked there.
 
 ``timing_guard_s1`` (5G, +100 ppm) and ``timing_2g5_guard_s2`` (2.5G,
 -100 ppm) acquire, hold for 1,000 symbols while the partner moves by another
@@ -449,7 +435,7 @@ weak to hold the offset, and the integrator steps round to zero, so the
 frequency stays exactly where it started while the phase slips. The tests
 check that the phase moved at least one symbol against the partner (4.05 and
 4.07 UI over 60,000 symbols) and that lock never rose. A copy of the unit
-with the former lock detect, on the frequency alone, raised lock in both.
+whose lock detect tests the frequency alone raised lock in both.
 
 ``timing_2g5_band_s1`` (2.5G, +10 ppm) also tracks from the start with ki 31, but with
 kp 12, so the proportional path alone holds the offset while the frequency stays at
@@ -475,10 +461,8 @@ The loop equations set no time for the frequency to run away from a
 candidate. With the slipping phase at 600 ppm it is a pull-in of the
 integrator, and on test seeds 1 to 6 the three restarts came after 29,696 to
 37,888, 96,256 to 147,456 and 116,736 to 167,936 symbols, the slowest from
-the candidate furthest from the offset. The test first stopped after
-150,000 symbols, a length taken from the simulator's earlier random stream,
-and on the bench's own stream it saw only two restarts. A copy of the unit
-that restarts after three windows fails the test on every restart.
+the candidate furthest from the offset. A copy of the unit that restarts
+after three windows fails the test on every restart.
 
 ============================= ==== ======== ========== ========= ============ ========== ============ ==============
 Test                          Rate Offset   Lock after Estimate  Frequency    Timing     Frequency    Tracking error
@@ -505,9 +489,7 @@ lock point.
 
 All seventeen timing tests pass in the simulator (``make test``) and under
 Verilator (``make coverage``), which gives the same lock figures for the two
-target tests. Lock comes 4,000 to 6,000 symbols earlier than with the former
-phase-first period alone at 200 ppm, because the integrator starts near the
-offset. Note that these benches feed a symmetric pulse with ideal decisions,
+target tests. Note that these benches feed a symmetric pulse with ideal decisions,
 so they cannot show the decision slip described above, and the search only
 acts at an offset past the range.
 
@@ -572,26 +554,17 @@ restarted on AGC entry, pair 2 of ``top_link_slave_2g5_p100_s4`` among them,
 and in two of those the pair was restarted again in EQ (receive equalizer
 note, Start-up and Pairs that do not follow the partner).
 
-Before the detector target the loop locked pair A at the Mueller-Muller
-zero, 0.37 to 0.40 UI after the master's phase. At that phase the equalizer
-did not train pair 1 even in a master: ``top_link_master_5g_s1`` with the
-partner's phase moved by the ``theta`` plusarg (not in the test list) left
-EQ only at 0 and -0.12 UI, while at +0.16, +0.28 and +0.38 UI pair 1 stayed
-at -0.3 dB with 31 to 42 % of its decisions wrong from TIMING on. Every 5G
-slave run then timed out in EQ. With the target alone, TIMING began up to
-0.26 UI early after the drift on the held frequency, and pair 2 of
-``top_link_slave_p100_s1`` locked onto its own decisions there. A full loop
-in TIMING (``TIM_TRACK`` under the guard) moved the frequency by up to 8 ppm,
-dropped lock, left pair 1 of that run at -0.3 dB and gave
-``top_link_slave_m100_s2`` 12 symbol errors, so TIMING runs the
-proportional path alone.
+At the Mueller-Muller zero, 0.37 to 0.40 UI after the master's phase, the
+equalizer does not train pair 1 even in a master. ``top_link_master_5g_s1``
+with the partner's phase moved by the ``theta`` plusarg (not in the test list)
+left EQ only at 0 and -0.12 UI, while at +0.16, +0.28 and +0.38 UI pair 1
+stayed at -0.3 dB with 31 to 42 % of its decisions wrong from TIMING on.
+TIMING runs the proportional path alone, because a full loop there
+(``TIM_TRACK`` under the guard) moves the frequency away from the partner and
+drops lock.
 
 Under Verilator (the top-level bench built with the options of ``make coverage``
 less the coverage counters, and run with its random start)
 ``top_link_slave_0ppm_s6`` gives the figures of the simulator on this tree,
 lock, phases, MSE, cancellation, slicer SNR and model included. The other
 slave runs of the tables above were not run under Verilator on this tree.
-Until the testbench wrote the link's role through a string variable, the
-model read a Verilator run as a master's and left pair A unpinned, so pair 0
-of ``top_link_slave_m100_s2`` failed there on the model's SNR (36.58 dB
-against 34.84 dB).
