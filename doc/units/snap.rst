@@ -183,29 +183,29 @@ and the join would come too early. The steps are:
    record's rows are written before the second is complete, and the next
    record of a stream may start two cycles after its point 31. Where a stream
    brings a point in every cycle, which the transform unit never sends and the
-   capture proofs no longer allow, the next record's point 16 could reach the
+   capture proofs do not allow, the next record's point 16 could reach the
    head of row 2 before the drain reads that row, so the first point of row 2
    is copied aside in the cycle of the shift choice.
 
    We normalize because the capture stream is scaled to the peak of the
    partition's spectrum. A smooth partition of a trained link (the echo tail
    or a NEXT partition) has its time-domain peak 5 to 7 bits below that, so
-   without the shift its taps kept only 5 to 7 bits, and on the 10 m link a
-   restored set matched the captured coefficients only to about 42 dB.
+   without the shift its taps would keep only 5 to 7 bits.
 
    The sum limit protects the restore. The restore FFT keeps two fraction
    bits (transform unit note, Restore), so its output can reach a 32nd of
    the magnitude sum of its input words, which are the taps shifted left by
    4. Under 2^19 the output stays below 2^14 and never saturates. Only a
    record whose magnitude sum is more than 16 times its largest word, a flat
-   part of the echo tail or of a NEXT response, is shifted less than before,
-   by two bits at most. The row shifts leave the input words of the restore
-   FFT as they were, only finer, so the limit still holds.
+   part of the echo tail or of a NEXT response, is shifted less than the word
+   limit alone allows, by two bits at most. The row shifts change the input
+   words of the restore FFT only in their finer step, so the limit holds with
+   them.
 
    The row shifts are there because the trained responses decay inside a
    partition. With one exponent per record, the taps after the peak of the
-   echo's first partition carried the rounding step of the peak, and that
-   partition set the round trip of every pair (Round-trip loss, below). The
+   echo's first partition would carry the rounding step of the peak, and that
+   partition sets the round trip of every pair (Round-trip loss, below). The
    five spare trailer bits allow 3 more bits for rows 1 and 2 and one for row 3.
 
    The magnitudes are summed as one's complements of the registered words with
@@ -520,8 +520,7 @@ runs:
   first two and invalid after the last two, and the mark stays in the row,
 * a pipeline restart with ``ctl.state`` AGC after a captured set and with
   LISTEN after a written set: ``valid_o`` low in the next cycle and two
-  blocks later, and the header row unchanged. The RTL before the validity
-  rule failed all four ``snap_*`` tests there,
+  blocks later, and the header row unchanged,
 * a capture aborted in its seventh job block at 5G (fourth at 2.5G) after the
   job of that block was taken, and a new capture of other taps at the next
   block start. Here the bench answers every job two blocks late, so the last
@@ -535,37 +534,27 @@ runs:
 The test list runs it at 5G and 2.5G with random and full partition sets
 (``snap_*``), and at 2.5G with ``echo_parts`` 8 and 1 (``snap_2g5_full_s5``,
 ``snap_2g5_one_s6``) for the five-block and four-block loads. All six pass in
-the simulator and under Verilator (``make coverage``). On the RTL before the
-2.5G load schedule the two new tests fail on the load block of a lane (lane 12
-in block 1 where the schedule gives block 0, and lane 9 likewise), and
-``canceller_snap_2g5_s2`` fails on its pass time.
+the simulator and under Verilator (``make coverage``).
 
 The canceller chain bench (``canceller_snap_*``) captures random decaying
-responses, reads the records back through the window and compares their
-exponents and row shifts exactly, and their taps within one LSB of the record
-(``2^shift_r`` LSB of a shifted row), with the taps that
-``dv/unit/canceller/chain_vectors.py`` computes from the exact coefficients.
-The capture IFFT's rounding is not modelled, which the tolerance covers. The
-restored coefficients are compared with the exact transform of the records
-read back. Five of the six tests pass in both simulators. In
-``canceller_snap_lead_full_5g_s5`` the bench's check that the restore step
-loses less than the stored taps fails (known issue
-canceller_snap_lead_full_5g_s5).
+responses, drawn clear of row width boundaries, reads the records back through
+the window and compares their exponents and row shifts exactly, and their taps
+within one LSB of the record (``2^shift_r`` LSB of a shifted row), with the
+taps that ``dv/unit/canceller/chain_vectors.py`` computes from the exact
+coefficients. The capture IFFT's rounding is not modelled, which the tolerance
+covers. The restored coefficients are compared with the exact transform of the
+records read back.
 
 Synthesis
 ---------
 
 In ``make synth`` of the whole design the unit has 8,339 um2 of cells with its
-six macros and 9,242 flops, and its worst path has 284.8 ps of slack. That path
-runs from ``u_capture.drain_q`` through the row select, the row shift and
-rounding of the drain and the shared CRC into ``u_verify.crc_q``. The
-capture's record magnitude register (``point_mag_q``), the end of the design's
-worst path at 19.9 ps before, is gone. In a run between the two changes, with
-the shift choice in its own cycle but the magnitude adder still in place, that
-path ended 332.7 ps clear with about 1 ns of its delay in the transform unit's
-capture output. The unit has no multipliers. Most of its flops are the record
-buffers of the two capture streams, the restore stream buffers (two rows per
-stream, 3,072 bits) and the FFE load register (2,048 bits).
+six macros and 9,242 flops, and its worst path has 284.8 ps of slack. That
+path runs from ``u_capture.drain_q`` through the row select, the row shift and
+rounding of the drain and the shared CRC into ``u_verify.crc_q``. The unit has
+no multipliers. Most of its flops are the record buffers of the two capture
+streams, the restore stream buffers (two rows per stream, 3,072 bits) and the
+FFE load register (2,048 bits).
 
 Round-trip loss
 ---------------
@@ -605,20 +594,12 @@ Pair One exponent Stored Without Peak at   Row     Rows scaled
 
 In ``top_parts_10m_5g_s1`` the cancellation in DATA was 52.4, 53.4, 52.2 and
 48.7 dB before the request (pair 3 under its bound of 51.3 dB from the
-inactive echo in that window). With one exponent per record the link reached
-51.2, 52.7, 51.2 and 47.9 dB over the first 4,096 symbols after the restore
-and 51.7, 52.8, 51.3 and 48.5 dB in the later window. With the row shifts it
-reaches 52.2, 53.1, 51.6 and 49.0 dB, then 52.7, 53.1, 51.6 and 50.0 dB. The
-cancellation rises by up to 1.0 dB between the two windows, while the
-re-convergence gear and then the tracking step adapt. In
-``top_parts_10m_2g5_s2`` (55.1, 56.1, 54.4 and 55.4 dB in DATA) the later
-window after the restore went from 53.0, 54.2, 53.1 and 54.5 dB to 53.6, 55.2,
-53.6 and 54.9 dB. With the 2.5G load and refill of Load (above) and of the
-sequencer note, the same test gives 55.1, 56.0, 54.4 and 55.3 dB in DATA and
-53.5, 55.3, 54.4 and 54.9 dB in the later window. The snapshot was taken eight
-blocks before the request,
-and the test does not separate its age from the rest. In
-``canceller_snap_5g_s1`` the lowest lane's agreement of restored and held
-coefficients rose from 53.3 to 55.5 dB and the mean from 56.6 to 59.2 dB, on
-tap sets that differ because the bench now also draws its responses clear of
-row width boundaries.
+inactive echo in that window). After the restore the link reaches 52.2, 53.1,
+51.6 and 49.0 dB over the first 4,096 symbols, then 52.7, 53.1, 51.6 and
+50.0 dB in the later window. The cancellation rises by up to 1.0 dB between
+the two windows, while the re-convergence gear and then the tracking step
+adapt. ``top_parts_10m_2g5_s2`` gives 55.1, 56.0, 54.4 and 55.3 dB in DATA and
+53.5, 55.3, 54.4 and 54.9 dB in the later window after the restore. The
+snapshot was taken eight blocks before the request, and the test does not
+separate its age from the rest. In ``canceller_snap_5g_s1`` the lowest lane's
+agreement of restored and held coefficients is 55.5 dB and the mean 59.2 dB.
