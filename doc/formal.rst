@@ -71,16 +71,13 @@ prover reaches the state within its depth, and fails otherwise.
 ``make formal FORMAL_JOBS=2`` on this tree passed all ten (nine proofs and the
 cover) in about 14 min of wall time, with two at a time on a shared 8-core
 machine whose load average was about 38. The times below are each one's own,
-from the same run. An earlier tree's nine proofs took 3 min 5 s at a lower
-load, with ``snap_capture`` in 27 s and ``snap_capture_crc`` in 120 s. At a
-load of 42 to 55 ``snap_capture_crc`` used 490 s of the 660 s it then had, so
-both long proofs now have 1,800 s.
+from the same run.
 
 The restore load's schedule weighs on ``snap_verify`` although that proof does
-not look at the load, because its script keeps the whole store. A form of the
-2.5G schedule that searched the lane tables for each stream's next group made
-it take 560 s at this load, beyond its 300 s, and the form with a mask of the
-groups left per stream takes 185 s.
+not look at the load, because its script keeps the whole store. The 2.5G
+schedule keeps a mask of the groups left per stream and does not search the
+lane tables for each stream's next group, because with the search the proof
+took 560 s at this load, beyond its 300 s.
 
 ====================== ======
 Proof                  Time
@@ -289,20 +286,17 @@ times.
 Findings
 --------
 
-* The capture engine took a result for any lane that its tag named and did
-  not check the tag's epoch, so a result in flight when a capture was aborted
-  would have been collected by a capture started before it arrived. It now
-  takes only results whose lane and epoch belong to a job of the running
-  capture (snapshot store note). The capture proofs assume results of jobs of
-  the running capture only, so the stale case is checked in simulation only
-  (``snap_*`` tests), and the unit asserts that a taken result names an active
-  lane (``capture_only_active``).
+* The capture engine takes only results whose lane and epoch belong to a job
+  of the running capture (snapshot store note, Capture). The capture proofs
+  assume results of jobs of the running capture only, so the stale result of
+  an aborted capture is checked in simulation only (``snap_*`` tests), and the
+  unit asserts that a taken result names an active lane
+  (``capture_only_active``).
 * A capture requested in the cycle of the previous capture's ``done_o`` is
-  accepted, but the engine's CRC select flop gives ``done_o`` priority over the
-  start, so the CRC circuit follows the verify engine for that whole capture and
-  every stored CRC is wrong. The restore then refuses the set. We found it while
-  writing the invariants of ``snap_capture_crc``. The select now gives the start
-  priority over ``done_o``, and the proof covers that cycle without an
+  accepted, and the engine's CRC select flop gives the start priority over
+  ``done_o``. With ``done_o`` first, the CRC circuit would follow the verify
+  engine for that whole capture, every stored CRC would be wrong and the
+  restore would refuse the set. The proof covers that cycle without an
   assumption.
 * The verify engine reads partition 0 of every pair even when no echo
   partition is active. An echo partition count of 0 or above 8 is outside the
