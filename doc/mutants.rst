@@ -29,7 +29,8 @@ The script lists every logic line that can carry a fault, sorts the lines into
 control and datapath, and draws half of the rows from each list with ``shuf``.
 The random source of ``shuf`` is a byte stream derived from the seed, so a draw
 is repeatable. Declarations, assertion macros, generate constructs and lint
-sinks for unused bits are never drawn.
+sinks for unused bits are never drawn. A fault in a generate construct either
+stops elaboration or changes an unused bank.
 
 A line counts as control when it holds a condition, a case or a signal of
 control by its name (state, valid, enable, start, done, request, count, address,
@@ -79,10 +80,9 @@ The runner first runs each needed test on an unchanged copy, then for each row
 copies ``rtl``, ``dv`` and ``sw`` to ``build/mutants/<id>/``, applies the row and
 runs its test with the simulator command and test list of ``make test``. Every
 copy has an empty ``build/`` of its own, because the benches write their vectors
-and model files there at run time. The copies once shared the tree's ``build/``,
-and the six transform rows, which all run ``xform_unit_s1``, then wrote and read
-one stimulus file at once, so m31 stopped on a torn file. ``JOBS`` runs go at a
-time, with the wall-clock limits of ``make test``.
+and model files there at run time, and rows that run the same test at once would
+otherwise write and read one stimulus file. ``JOBS`` runs go at a time, with the
+wall-clock limits of ``make test``.
 
 ==================  =============================================================
 Verdict             Meaning
@@ -150,22 +150,16 @@ otherwise outlast the time limit. ``--depth N`` sets the induction depth of each
 (5 by default). A ``PASS`` at any depth is a proof, and a shallower one only fails sooner
 where a partition needs a longer induction.
 
-Two faults of the check were found on this tree, and every ``PASS`` that it gave before
-they were mended is void:
-
-* The check first used eqy's ``sat`` strategy. That strategy starts the gate's registers
-  from arbitrary values and the gold's from undefined ones, and asks that the start be
-  defined, which no start can meet, so it proves every partition that holds a register
-  whatever the two sides do. Only partitions without state were really checked, such as
-  ``y_sat``, on which m48 failed. A register that loads ``d_i`` against one that loads
-  ``~d_i`` passed.
-* The reader keeps an unpacked array as a memory cell, which eqy pairs whole and places in
-  no partition, so a fault in the writes of an array went unseen. The script now maps
-  arrays to flip-flops on both sides, and each word is proved.
+The check does not use eqy's ``sat`` strategy. That strategy starts the gate's registers
+from arbitrary values and the gold's from undefined ones, and asks that the start be
+defined, which no start can meet, so it would prove every partition that holds a register
+whatever the two sides do. The reader keeps an unpacked array as a memory cell, which eqy
+pairs whole and places in no partition, so the script maps arrays to flip-flops on both
+sides, and each word is proved.
 
 ``mutants_equiv_check`` (``dv/mutants/test_equiv.py``) holds controls of the check: a
 module against itself passes, and a register that loads the inverted input or an array
-with one more write fails. Under the earlier check both faults passed.
+with one more write fails.
 
 A row whose fault only changes state that is never read in the states that reset can reach
 cannot pass the partition proof, because eqy starts every partition from any state and pairs
@@ -185,11 +179,10 @@ way.
 
 The cell model of the clock gate is only a port list, so a register behind ``abt_clk_gate``
 would have an undriven clock and be swept from both sides, and a module with clock gates
-would pass whatever the fault. m48, which ``rxeq_5g_s1`` kills, passed that way on
-``abt_rxeq_ffe``. The script therefore keeps ``abt_clk_gate`` as a black box unless the row
-lies in it, so that the gated clock is the same free signal on both sides. The check reads
-the module of the row with its default parameters, so a proof says nothing about an instance
-that sets other values.
+would pass whatever the fault. The script therefore keeps ``abt_clk_gate`` as a black box
+unless the row lies in it, so that the gated clock is the same free signal on both sides.
+The check reads the module of the row with its default parameters, so a proof says nothing
+about an instance that sets other values.
 
 The reader also differs from the language at one point. A write to an unpacked array at a
 constant index past its end has no effect in SystemVerilog, and both simulators ignore it
@@ -214,7 +207,7 @@ lines were gone. Rows m32 (the row read of the capture assembly in ``abt_snap_ca
 ``draw.py --count 2 --seed 53 --append``.
 
 Row m32 was drawn on a tree without the second capture stream, whose record double
-buffer changed its line (``record_q`` is now indexed by buffer as well as row), so it left
+buffer changed its line (``record_q`` is indexed by buffer as well as row), so it left
 the table before it was run. Row m34, on the verify issue of ``abt_snap_verify``, was drawn
 in its place from the control lines alone with ``draw.py --count 1 --kind control --seed 67
 --append``, which keeps 15 control and 15 datapath rows.
@@ -240,8 +233,8 @@ Survivors of the first draw
 ---------------------------
 
 ``make mutants`` kills 26 of the 30 rows of the first draw (m22 by the test of its survivors
-row). Of the four survivors m03 and m05 are waived, and m08 and m31 are listed in
-``doc/known_issues.rst``, since their proofs came from the earlier check.
+row). Of the four survivors m03 and m05 are waived, and m08 and m31, which have no
+proof, are listed in ``doc/known_issues.rst``.
 
 =====  ==========  ========================  ==================================
 Row    Verdict     Test or proof             Reason
@@ -277,31 +270,24 @@ m31    listed      known issue               a write past the end of an
   two sides.
 * m31, drawn later, runs the reset loop of the transform path's job descriptors
   to ``i <= Jobs``, so it also writes index 2 of ``count_q`` and ``desc_q``,
-  whose last index is 1. ``equiv.py m31 --blackbox abt_xform_core --blackbox
-  abt_xform_pair --blackbox abt_ram_1r1w`` proves the path equal to the product
-  in 5 s. The same call on m29, a real fault of the same module, fails. Without
-  the black boxes eqy had proved 2,009 of 9,160 partitions of the FFT core after
-  30 minutes. That call no longer runs on this tree. Since ``abt_xform_core`` and
-  ``abt_xform_pair`` took type parameters for the output paths, the reader refuses
-  them as black boxes ("blackbox cannot have a type parameter"), and every
-  submodule of the core has a type parameter as well. A run with only the RAM
-  wrapper as a black box at ``--depth 1 --jobs 3`` proved 2,246 partitions in its
-  first minute and then stayed more than 20 minutes on the twiddle products of the
-  core, and it was stopped. That earlier proof came from the check that passed every
-  partition with a register unchecked (section Running), so it is void, and the proof
-  from reset refuses the path, whose pairs hold clock gates. By the language the row
-  changes nothing, but it has no proof, and it is listed as a known survivor.
-* m08 sets ``capture_auto_q`` after every state change. Before the capture lead
-  a capture started at the first healthy block end in DATA, and ``seq_s1`` got
-  a check for it (a wait of four healthy blocks in DATA with no request, and a
-  monitor that requires a command or ``capture_auto`` at every capture start).
-  Since the lead a capture starts only at a block end with the launches held
-  for the whole lead, and the flag that the fault sets is recomputed at every
-  block end in DATA before any lead ends, so the flag is never used. The ``PASS`` of
-  ``equiv.py m08`` came from the earlier check and is void (section Running). The
-  corrected check fails only on the partition of ``capture_auto_q``, whose value
-  differs, and ``equiv.py m08 --from-reset`` gave no answer within 1,500 s, so the row
-  is listed as a known survivor.
+  whose last index is 1. By the language the row changes nothing, but it has no
+  proof. The reader refuses ``abt_xform_core`` and ``abt_xform_pair`` as black
+  boxes, because they take type parameters for the output paths ("blackbox cannot
+  have a type parameter"), and every submodule of the core has a type parameter as
+  well. A run with only the RAM wrapper as a black box at ``--depth 1 --jobs 3``
+  proved 2,246 partitions in its first minute and then stayed more than 20 minutes
+  on the twiddle products of the core, and it was stopped. The proof from reset
+  refuses the path, whose pairs hold clock gates. The row is listed as a known
+  survivor.
+* m08 sets ``capture_auto_q`` after every state change. A capture starts only at
+  a block end with the launches held for the whole lead, and the flag that the
+  fault sets is recomputed at every block end in DATA before any lead ends, so the
+  flag is never used. ``seq_s1`` checks against a capture without a request (a
+  wait of four healthy blocks in DATA with no request, and a monitor that requires
+  a command or ``capture_auto`` at every capture start). ``equiv.py m08`` fails
+  only on the partition of ``capture_auto_q``, whose value differs, and ``equiv.py
+  m08 --from-reset`` gave no answer within 1,500 s, so the row is listed as a known
+  survivor.
 * m22 takes the magnitude bits of the launch scale from bit 18 instead of the
   sign, which differs only for words of ``2^18`` or more. The update scenarios
   never gave a candidate whose every word lay in the range where the fault
@@ -339,7 +325,7 @@ m67    test        ``canceller_chain_data_edge_5g_s6``  rotation point count
 * m38, m49, m52, m59 and m67 live in units with more than one bench or scenario, and
   another existing test of the same unit kills each of them. The survivors rows name
   that test.
-* m50 gives the same taps after 24,774 cycles instead of 22,892. The solver bench now
+* m50 gives the same taps after 24,774 cycles instead of 22,892. The solver bench
   holds every solve to ``solve_cycles``, ``pin_cycles`` and ``read_cycles`` of the
   reference model's schedule (receive equalizer note, Solver), which the start's
   schedule relies on, and ``rxeq_solve_5g_s1`` fails on the count.
@@ -349,45 +335,41 @@ m67    test        ``canceller_chain_data_edge_5g_s6``  rotation point count
   decide lock. ``timing_2g5_band_s1`` holds it at 671 LSB of the 1,024 LSB band by the
   proportional path alone (timing recovery note, Verification), and lock never rises with
   the fault.
-* m57 runs the stream loop of the load one index past the end of its arrays. Its first
-  proof came from the earlier check and was void (section Running). ``equiv.py m57 --jobs
-  2`` proved all 786 partitions of ``abt_snap_load`` by k-induction in 450 s, and the same
-  call on m55, a real fault of the module, finds partition ``block_lane`` not equivalent.
-* m63 turns the ``&&`` of the turnaround wait of ``abt_xform_conbuf`` into ``||``. A parity's
-  count is then also decremented while the parity is not pending, and it wraps from 0 to
-  127 in the cycle of the launch. The count is read only together with its pending bit (the
-  launch, its parity and the assertion ``one_launch``), and a start loads it whenever it sets
-  that bit, so the count of a parity that is not pending is never used.
-  ``equiv.py m63 --blackbox abt_ram_1r1w`` fails only on two partitions of ``count_q``,
-  because eqy pairs the two counts and starts from any state. ``equiv.py m63 --blackbox
-  abt_ram_1r1w --from-reset`` gave ``PASS`` in 713 s on a loaded machine, with the RAM's
-  inputs compared and its read word shared. The same call on a copy that steps the count by
-  2 instead of 1 fails in 4 s, with the outputs apart 40 cycles after reset. Before, the row survived the three transform unit tests and
-  ``canceller_chain_conv_5g_s1``, ``canceller_snap_5g_s1``, ``canceller_snap_2g5_s2`` and
-  ``canceller_snap_abort_out_5g_s1``, whose snapshot scenarios restart the pipeline.
+* m57 runs the stream loop of the load one index past the end of its arrays. ``equiv.py m57
+  --jobs 2`` proved all 786 partitions of ``abt_snap_load`` by k-induction in 450 s, and the
+  same call on m55, a real fault of the module, finds partition ``block_lane`` not
+  equivalent.
+* m63 turns the ``&&`` of the turnaround wait of ``abt_xform_conbuf`` into ``||``. A
+  parity's count is then also decremented while the parity is not pending, and it wraps from
+  0 to 127 in the cycle of the launch. The count is read only together with its pending bit
+  (the launch, its parity and the assertion ``one_launch``), and a start loads it whenever
+  it sets that bit, so the count of a parity that is not pending is never used. ``equiv.py
+  m63 --blackbox abt_ram_1r1w`` fails only on two partitions of ``count_q``, because eqy
+  pairs the two counts and starts from any state. ``equiv.py m63 --blackbox abt_ram_1r1w
+  --from-reset`` gave ``PASS`` in 713 s on a loaded machine, with the RAM's inputs compared
+  and its read word shared. The same call on a copy that steps the count by 2 instead of 1
+  fails in 4 s, with the outputs apart 40 cycles after reset. The row survived the three
+  transform unit tests and ``canceller_chain_conv_5g_s1``, ``canceller_snap_5g_s1``,
+  ``canceller_snap_2g5_s2`` and ``canceller_snap_abort_out_5g_s1``, whose snapshot scenarios
+  restart the pipeline.
 * m47 runs the loop that writes ``sum1_q[i]`` from ``pair_sum[i]`` in the adder tree of
   ``abt_rxeq_ffe`` to ``i < 17``. The extra pass writes ``sum1_q[16]`` and reads
   ``pair_sum[16]``, both one past the end of their 16-entry arrays, which the language
   defines as an ignored write and a default read, so no output can change.
   ``rxeq_ffe_lms_s1`` (receive equalizer note, Adaptation) gives the same trace byte for
   byte with and without the fault, in the simulator (decimation phase 4) and under Verilator
-  (phase 0), each from its own two-state start of the same seed. The phase 3 against 4 that
-  an earlier run reported was not seen again on this tree. The failure of the earlier check
-  on the update partitions of all 32 taps, which ``equiv.py m47 --jobs 2`` repeated on this
-  tree before the check was mended, was the reader's, not the fault's: with the fault the
-  reader lists the four read ports of ``step_q`` in another order, and eqy pairs the ports of
-  a memory cell by position. The reader's netlist of the faulted module also holds a 17th
-  write port of ``sum1_q``, at address 0 with an unknown word (section Running), so the
-  mended check, which maps the arrays, meets that write and cannot prove the row. It was not
-  run again. A proof with the extra pass left out of both sides would not be a proof of this
-  fault. No test can see the row, the two waivers are taken, and it is listed.
+  (phase 0), each from its own two-state start of the same seed. The reader's netlist of the
+  faulted module holds a 17th write port of ``sum1_q``, at address 0 with an unknown word
+  (section Running), so the check, which maps the arrays, would meet that write and cannot
+  prove the row. The check was not run on it. A proof with the extra pass left out of both
+  sides would not be a proof of this fault. No test can see the row, the two waivers are
+  taken, and it is listed.
 * m41 casts the first operand of a subtraction to ``COEF_W + 2`` bits instead of
   ``COEF_W + 1``. Both operands are extended to the width of the expression and the
   result is cut to the width of ``coef_diff_q``, so by the rules of the language every bit
-  that is kept is the same. Its proof came from the earlier check (11,822 partitions of
-  ``abt_fbank`` in 29 minutes at ``--depth 1 --jobs 3``) and is void. The corrected check was
-  not run on it, because smtbmc takes longer on each partition than the earlier strategy, and
-  the proof from reset refuses ``abt_fbank``, which holds clock gates. It is listed.
+  that is kept is the same. The check was not run on the 11,822 partitions of
+  ``abt_fbank``, and the proof from reset refuses ``abt_fbank``, which holds clock gates, so
+  the row has no proof and is listed.
 * m51 tests the curvature ``p . A p`` of the solver with ``> 1`` instead of ``> 0``, which
   differs only for a dot sum of exactly 1. The seven solver tests and
   ``rxeq_start_5g_s1`` did not reach that value. A probe on a copy of the solver bench
@@ -418,23 +400,3 @@ four resolved (m03 and m05 waived, m57 and m63 equivalent) and six listed as kno
 (m08, m31, m41, m47, m51 and m64), and it passes with the line ``6 survivor(s) listed as
 known issues: m08 (survived) m31 (survived) m41 (survived) m47 (survived) m51 (survived) m64
 (survived)`` and the summary ``50 killed, 10 survived``. The run took 191 s.
-
-Trial run
----------
-
-We tried the scripts on provisional draws of 30 rows from the THP, converter
-and common units, written to ``build/``. The committed table is drawn later over
-every unit.
-
-* In the first draw 25 rows were killed. Four survived and one gave no result,
-  all in generate loops and generate conditions of the RAM and synchronizer
-  wrappers. Such lines are no longer drawn, because the fault either stops
-  elaboration or changes an unused bank.
-* In the second draw (seed 11) 26 rows were killed and 4 survived. Two THP
-  survivors were proved equivalent by eqy: a cast to 14 bits before a sign
-  extension to 15 bits, and one more pass of a loop that only writes past the
-  end of an array. The two converter survivors (the reset value of
-  ``err_valid_q`` and ``agc_enable`` dropped from ``gain_may_change_q``) were
-  not analysed further.
-
-Each trial took about 30 s with two runs at a time.
