@@ -205,10 +205,10 @@ four pairs are packed with pair A in the least significant field (index 0).
 
 Every output of the ``clk_i`` domain is driven from a register,
 ``pcs_rx_soft_o`` and ``pcs_rx_code_o`` through one gate that empties a slot
-that the deskew FIFO has not written. Every input
-but the clocks, the resets and the unused ``penable_i`` and ``pprot_i`` ends in
-a register in the cycle it arrives, through a few gates for ``adc_data_i``,
-``psel_i``, ``pwrite_i``, ``pstrb_i`` and ``pcs_tx_level_i``.
+that the deskew FIFO has not written. Every input but the clocks, the resets
+and the unused ``penable_i`` and ``pprot_i`` ends in a register in the cycle
+it arrives, through a few gates for ``adc_data_i``, ``psel_i``, ``pwrite_i``,
+``pstrb_i`` and ``pcs_tx_level_i``.
 
 The constraints leave the logic outside the block 30 % of the period of a
 port's clock on its side of the port: 750 ps at ``clk_i`` and 1,200 ps at the
