@@ -118,7 +118,7 @@ most of the run, and its one-minute load read 5 to 32.
 | whole run | 3,141 |
 
 In that run `make test` passed 291 tests and failed the two of the known issues
-(`top_parts_10m_5g_s1` and `model_rxeq_lock`), `make formal` proved all 10 proofs, `make
+(`top_parts_10m_5g_s1` and `model_rxeq_lock`), `make formal` passed all 10 checks (nine proofs and one cover), `make
 mutants` killed 50 of the 60 rows of its table, found four resolved in
 `dv/mutants/survivors.csv` and six listed as known issues (see `doc/mutants.rst`), and `make
 coverage` measured 97.17 % of lines (1,202 of 1,237) and 95.67 % of branches (1,502 of 1,570)
