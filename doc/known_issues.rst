@@ -22,9 +22,9 @@ pnr                           Layout runs unit by unit with port delays in place
 ci_time                       The CI run aims at half an hour, and lint, test and elab at ten minutes. .ci/run on a clean clone of ad71271 with an empty HOME passed in 3,141 s on 8 cores with nothing else running for most of it, bound by make coverage (3,140 s, of which 902 s the build of the top-level bench), with make test at 1,560 s, so both aims are missed.
 plant_through_tail            The through responses of the channel files stop at 256 taps (128 at 2.5G) and drop the transformer's slow undershoot, whose sum is -4.3 times the main cursor at 5G. The plant's far-end path therefore passes DC, and the baseline wander of the full response (-18.7 dB of the main cursor at 5G, -20.4 dB at 2.5G) never reaches the design. Fractional sampling phases are the band-limited interpolation of symbol-spaced taps, with no excess bandwidth. The plant can add a slow disturbance to one pair's receive signal from a given symbol of DATA on (plusargs wander_pair, wander_kind of sine or lowpass, wander_lsb, wander_period and wander_from), and no test of the lists turns it on. Run by hand on this tree (+TEST=wander_lift, 100 m link at 5G, seed 1, wander on pair 1, slicer MSE over 4,096 symbols against the mean of two windows without it, which differed by up to 0.3 dB), a sine of 4 ADC LSB lifted pair 1 by -0.06, 0.22 and -0.11 dB at periods of 256, 1,024 and 4,096 symbols and one of 128 LSB by 7.12, 2.72 and 0.70 dB, one-pole low-pass noise of 8 LSB rms lifted it by 5.29, 2.19 and 0.65 dB at wander_period of 256, 1,024 and 4,096 symbols (three symbol errors at 256 symbols), and a sine of 256 LSB at periods of 512 to 2,048 symbols made 191 to 345 symbol errors per window and the link left DATA.
 adc_offset                    The ADC model has no offset, so no top-level test checks that DC removal settles a real offset. With a time constant of 4,096 symbols the 64 AGC blocks (4,096 symbols) remove only about 63 % of it, and the trim of ECHO and NEXT settles the rest (checked in conv_s1 and conv_s2), with that offset in the canceller error early in ECHO.
-data_tracking_gain            In DATA the canceller adapts each bin at the tracking step times the FFE's gain in that bin, so bins where that gain is small track slowly and a bin with zero gain not at all. With taps -0.6, 1, -0.6 and step shift 3 the bins below the zero crossing rose only from 19.4 to 29.1 dB in 1,000 blocks (canceller_chain_data_dc_5g_s5, make test of this tree). How much the rotation gives the 100 m link in DATA has not been measured, because no run of that link without it was made.
-data_tracking_step            With the reset value of SHIFT_TRACK (18) the canceller tracking in DATA changes nothing that the link tests measure. On copies of the RTL, stopping the canceller updates in DATA moved the DATA cancellation of top_deskew_50ns_s1 by at most 0.3 dB. Written through the gear registers, a tracking shift of 12 took that test from 51.4 to 52.3 dB at the end of NEXT to 39.6 to 45.1 dB in DATA, and 10 to 27.2 to 35.2 dB, as the gradient noise of the slicer error would. At shift 12 a slicer error taken one symbol late gave within 0.9 dB of the same figures, so these runs cannot show that the slicer error is aligned to its block.
-capture_length                After its lead a full 5G capture freezes the loops for 28.0 blocks (1,792 cycles, canceller_snap_lead_full_5g_s5), as planned, but the store stays busy and the snapshot window refuses access until the header write 31.0 blocks after the boundary (1,986 cycles, 1,988 in top_snap_window_busy_s1), because the last records leave the transform unit about three blocks after their sweep. The lead holds the gradient constraint for five blocks before every boundary and delays a commanded capture by five blocks. A capture started without the lead, with constraints in flight, freezes the loops for 31 blocks and ends after 33.9 (canceller_snap_full_5g_s3).
+data_tracking_gain            In DATA the canceller adapts each bin at the tracking step times the FFE's gain in that bin, so bins where that gain is small track slowly and a bin with zero gain not at all. With taps -0.6, 1, -0.6 and step shift 3 the bins below the zero crossing rose only from 19.4 to 29.1 dB in 1,000 blocks (canceller_chain_data_dc_5g_s5, make test of 22914e4). How much the rotation gives the 100 m link in DATA has not been measured, because no run of that link without it was made.
+data_tracking_step            With the reset value of SHIFT_TRACK (18) the canceller tracking in DATA changes nothing that the link tests measure. On copies of the RTL of a378f39, run by hand, stopping the canceller updates in DATA moved the DATA cancellation of top_deskew_50ns_s1 (whose stimulus top_model_short_5g_s1 now runs) by at most 0.3 dB. Written through the gear registers, a tracking shift of 12 took that test from 51.4 to 52.3 dB at the end of NEXT to 39.6 to 45.1 dB in DATA, and 10 to 27.2 to 35.2 dB, as the gradient noise of the slicer error would. At shift 12 a slicer error taken one symbol late gave within 0.9 dB of the same figures, so these runs cannot show that the slicer error is aligned to its block.
+capture_length                After its lead a full 5G capture freezes the loops for 28.0 blocks (1,792 cycles, canceller_snap_lead_full_5g_s5), as planned, but the store stays busy and the snapshot window refuses access until the header write 31.0 blocks after the boundary (1,986 cycles, 1,988 in top_snap_window_busy_s1, make test of d1b34a5), because the last records leave the transform unit about three blocks after their sweep. The lead holds the gradient constraint for five blocks before every boundary and delays a commanded capture by five blocks. A capture started without the lead, with constraints in flight, freezes the loops for 31 blocks and ends after 33.9 (canceller_snap_full_5g_s3).
 dfe_self_lock                 In the model's decision-directed training a pair can lock onto its own decisions: on the 100 m channel at 5G with the main tap at 14 and seed 1, pair 2 ended EQ with every FFE tap at zero and a DFE that reproduces its own decisions, seen in two of thirteen runs on that channel (main taps 10, 12 and 14, seeds 1 to 4). The block restarts such a pair in EQ when the mean of y a over a window of 8,192 decisions falls under 4.5 levels at a short-term MSE under -6 dB (receive equalizer note, Pairs that do not follow the partner), and the unit tests rxeq_restart_self_lock_s1, rxeq_restart_solve_void_s2 and rxeq_turn_open_window_s3 check the restart and the turn at the equalizer's ports. No test checks the restart and its EQ time at the top level, the restart at 2.5G, or the EQ exit held in the cycle of a turn, because start_done_o is low at the only turn tested. In make test of this tree top_link_slave_0ppm_s1 restarted pair 1 between its EQ block reads 0 and 256, at a window correlation of 0.00 levels and a short-term MSE of -9.5 dB, which is the own-decisions condition. The pair trained again and the test passed, but the bench prints the restart and checks neither it nor its timing, and its cause was not traced.
 top_parts_10m_5g_s1           On the 10 m channel at 5G with ECHO_PARTS 7 the link reaches DATA with no symbol error in 71,686 symbols, but pair 3 misses the target before any restore. Pairs 0 to 3 end NEXT at 51.2, 52.4, 51.1 and 49.6 dB and measure 52.4, 53.5, 52.0 and 48.7 dB in DATA, where the echo beyond 448 taps allows pair 3 only 51.3 dB in that window (echo_parts_10m) and the gradient noise of the last gears about 54 dB. After the restore the pairs reach 52.2, 53.3, 51.4 and 49.0 dB over the first 4,096 symbols and 52.5, 53.1, 51.3 and 49.8 dB in the later window (where the tail allows 54.2 dB), with no symbol error and the MSE back within 0.5 dB (restore_cancellation), so pair 3 fails both checks by the channel's echo tail rather than by the snapshot. The figures are those of make test of this tree.
 restore_cancellation          The snapshot round trip costs cancellation, though rows 1 to 3 of every canceller record carry a shift of their own beyond the record exponent (snapshot store note, Round-trip loss). On the 10 m channel with ECHO_PARTS 7 the link in the later window after the restore is 1.1 dB above (pair 3, whose window in DATA had a lower bound from the inactive echo) to 0.7 dB below its cancellation in DATA before the request at 5G (top_parts_10m_5g_s1), and 0.1 to 1.0 dB below at 2.5G (top_parts_10m_2g5_s2, 53.8 to 55.3 dB), both in make test of this tree. The model study (dv/unit/canceller/snap_round_trip_study.py) puts what the round trip alone leaves on the 10 m channel at 5G at 60.6, 62.4, 60.7 and 56.6 dB under the echo and NEXT of pairs 0 to 3, nearly all of it in the first echo partition. The largest loss left is the power-of-two record exponent: pair 3's first partition peaks just above 1,024, and a full-scale peak would raise that pair to about 61 dB, but the trailer has no spare bit for a finer exponent step. The cancellation rises by up to 0.8 dB from the first 4,096 symbols after the restore to the later window, while the re-convergence gear of 1,024 symbols and then the tracking step adapt.

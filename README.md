@@ -225,9 +225,9 @@ Failing tests that are accepted for now are listed in
 | fast retrain to DATA at 5G | 1,536 cycles | 1,257 cycles on the 100 m link and 1,259 on the 10 m link, both trained with the register defaults, 1,218 (full restore) and 448 (request after a capture boundary) in the control tests, 1,159 to 1,283 cycles to `pcs_rx_valid_o` over 36 requests at eight block phases and in the last cycle of a block with ECHO_PARTS 1, 3, 5 and 8, all counted from the request at the pin | `make test` (`top_retrain_trained_100m_5g_s1`, `top_retrain_trained_10m_5g_s1`, `top_retrain_capture_before_s1`, `_after_s3`, `top_retrain_sweep_5g_s2`) |
 | fast retrain at 2.5G, request to `pcs_rx_valid_o` | 1,600 cycles (4 us) | 1,422 cycles on the 100 m link trained with the register defaults (DATA after 1,420), 1,284 to 1,539 cycles over 36 requests at eight block phases and in the last cycle of a block with ECHO_PARTS 1, 3, 5 and 8 on the 10 m link (at most 1,539 by the sequencer note's budget), counted from the request at the pin | `make test` (`top_retrain_trained_100m_2g5_s1`, `top_retrain_sweep_2g5_s1`) |
 | MSE after fast retrain, within 4,096 symbols | within 1 dB | met in 17 of the 18 draws of `make regress`, missed on seed 4 of the 10 m link at 5G, which comes back 1.08 dB above on pair 0 (known issues, top_retrain_trained_10m_5g_s4). On seed 1 PAIR_MSE of pairs 0 to 3 comes back 0.00, -0.01, 0.13 and -0.27 dB from its value before the request on the 100 m link at 5G, -0.25, -0.05, -0.10 and 0.05 dB on the 10 m link at 5G, and -0.38, -0.15, -0.21 and -0.08 dB on the 100 m link at 2.5G; no symbol error before the request or after the restore | `make regress` (`top_retrain_trained_100m_5g`, `_10m_5g` and `_100m_2g5`, seeds 1 to 6), `make test` (seed 1) |
-| snapshot round trip, agreement of the lowest partition | none | 55.2 to 56.3 dB with the row shifts, the stored taps 56.4 to 58.0 dB and the restore transform 57.1 to 62.5 dB | `make test` (`canceller_snap_5g_s1`, `_2g5_s2`, `_full_5g_s3`, `_one_5g_s4`) |
+| snapshot round trip, agreement of the lowest partition | none | 55.2 to 56.3 dB with the row shifts, the stored taps 56.4 to 58.0 dB and the restore transform 57.1 to 62.5 dB | `make test` of d1b34a5 (`canceller_snap_5g_s1`, `_2g5_s2`, `_full_5g_s3`, `_one_5g_s4`) |
 | snapshot capture at 5G, 56 partitions, loops frozen | none (28 blocks planned) | 1,792 cycles (28.0 blocks) | `make test` (`canceller_snap_lead_full_5g_s5`) |
-| snapshot capture at 5G, 56 partitions, boundary to done | none | 1,986 cycles (31.0 blocks), 1,988 in the link | `make test` (`canceller_snap_lead_full_5g_s5`, `top_snap_window_busy_s1`) |
+| snapshot capture at 5G, 56 partitions, boundary to done | none | 1,986 cycles (31.0 blocks), 1,988 in the link | `make test` of d1b34a5 (`canceller_snap_lead_full_5g_s5`, `top_snap_window_busy_s1`) |
 | line and branch coverage of the RTL | at least 90 % | 97.17 % of lines (1,202 of 1,237), 95.67 % of branches (1,502 of 1,570), every cover point hit, the tests of the known issues skipped and none failing | `make coverage` |
 
 Slicer SNR of the block, of the double-precision model and of the model in the equalizer's
