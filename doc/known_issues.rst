@@ -14,7 +14,7 @@ model_comparison_scope        The block and model comparison runs in every link 
 exchange_phase_step           In a 2.5G slave the sampling phase moves in EXCHANGE, by 0.004 UI in top_link_slave_2g5_p100_s4 in make test of this tree (from -0.068 to -0.064 UI against the partner), and the data detector pulls it back in DATA. The move is the wander of the training detector, whose sample carries the whole ISI of the channel, and not a step of EXCHANGE: a probe that unwraps the phase code (not kept) saw the phase wander over 0.033 UI in the last 80,000 symbols of EQ and move by -0.008 UI over EXCHANGE in top_link_slave_2g5_p100_s6 on 1ab80ab and 738a55b. Pair A has the least margin of the four pairs (slave_pair_a_gain), so a draw with a larger wander at the switch may still err. No 2.5G run has been probed since the slave keeps its LISTEN taps.
 slave_timing                  With the training gears the frequency of a slave wanders by 1 to 3 ppm around the offset, which we put down to the ISI of the 100 m pulse in the detector sample (not verified), so lock within 1 ppm for eight windows can take most of LISTEN (262,400 symbols in top_link_slave_p100_s1 on an earlier tree). In make test of this tree, with the detector target at its reset value of 24, lock came after 57,856, 65,408, 27,136 and 36,416 symbols (top_link_slave_p100_s1, _m100_s2, _0ppm_s1 and _0ppm_s3), 0.9 to 1.2 ppm from the offset, and the frequency held through TIMING was 0.5 to 1.5 ppm off. The lock detect needs the mean detector output of every lock window within a band of the target, so a decision-directed loop that holds a wrong frequency while its phase slips does not lock (timing_slip_s1, timing_2g5_slip_s2). A loop whose decisions do not follow the partner at all, with a target of zero, gives a detector mean of zero and would still pass that phase test (found by reasoning, not seen). Pair A's MSE would catch it, but the timing unit does not see it.
 timing_ring_margin            timing_ring_m200ppm_s1 passes, and both simulators print the same acquisition figures. With the ring gear (18 degrees of phase margin) lock rises 83,968 to 111,616 symbols into the 120,000 of acquisition on test seeds 1 to 12 under Verilator, all passing. On Verilator's own random stream, which the bench no longer uses, lock rose after 87,040 symbols and fell again before the end of acquisition, so the outcome can still turn on the noise draw.
-deskew_margin                 The deskew test (top_model_short_5g_s1, skew of 50 ns) passed with slicer SNR 47.7 to 51.6 dB and no symbol error with the equalizer start connected. Seeds 2 to 4 have not been run with the start. Before it, those seeds passed in the simulator with pair 1 at 30.7 to 34.8 dB, where bursts of errors one code off began (receive equalizer note, Slow slicer error).
+deskew_margin                 The deskew test (top_model_short_5g_s1, skew of 50 ns) passed with slicer SNR 47.7 to 51.6 dB and no symbol error with the equalizer start connected. Seeds 2 to 4 have not been run with the start. Before it, those seeds passed in the simulator with pair 1 at 30.7 to 34.8 dB.
 slave_pair_a_gain             A slave's pair A keeps its FFE main tap at 1.0, so the AGC gain alone sets the scale of its output, and its slicer SNR follows the gain (on earlier trees pair 0 of top_link_slave_p100_s1 gave 31.96 dB at a gain of 485 and 36.79 dB at 589). In make test of this tree pair 0 reads 37.63 dB in top_link_slave_p100_s1 (model 37.78 dB) and 35.29 dB in top_link_slave_0ppm_s3 (model 35.37 dB), and the logs give no gain. The block stays within 0.2 dB of the model, which pins the same tap, but the target that gives pair A its best SNR on a cable is not known.
 slave_eq_tracking             Until the partner's signal reaches the detector at the start of TIMING the Mueller-Muller part is zero, and the target alone moves the phase early, by about 0.2 UI in the first 1,000 symbols at 5G. The trim of TIMING takes it back within about 6,000 symbols (timing note, The phase trim of TIMING).
 synth                         make synth of 264f6d4 (this tree's RTL), with clock gates inferred in synthesis, meets 400 MHz with 45.6 ps of setup slack (the exponent alignment of the filter bank), but only with synthesis built for 85 % of the period and a fan-out limit of 16. At the default aim the RTL missed by 25 to 40 ps in the single-cycle multipliers of the transform unit, filter bank and update, which cannot be split further without changing the canceller latency. The slack of a unit moves far between runs when the text of another unit changes: the filter bank's path met with 105.8 ps on fa26cfb with the same RTL, and the equalizer solver's output conversion (out_q through the shift to wide_q) missed by 92.0 ps on 9d436e3 with its RTL unchanged. A path that has met once can therefore miss after an unrelated change, and the long combinational paths of the solver are the likeliest to.
@@ -61,6 +61,6 @@ slave_2g5_data_cancellation                        make regress of this tree pas
 fbank_output_saturation                            The filter bank takes each block's output shift from the previous block's peak and from a slow level of the block peaks, with an 18-bit output word at a margin of 3.25 bits over the level, into 20-bit cores of the output IFFTs (filter bank note, Sudden peaks). In 8,355,840 pair blocks of model runs in DATA (dv/model/fbank_wide_study.py --rates) no block saturated, which bounds the rate below 3.6e-7 per pair block, 2.2 a second on each pair at 5G, at 95 %, and the largest block peak was 0.29 of full scale. The tone bursts of dv/model/tx_peak_study.py saturated no block phase on the 100 m and 10 m channels at either rate with the coefficients scaled over the level's octave (fbank_wide_study.py --burst-scales), but came to 0.999 of full scale on the 10 m channel at 5G and 0.998 at 2.5G at the worst place, so such a tone on a short cable has almost no headroom. The tone after random levels without quiet blocks was not run at this margin. In make test of eeb46f9 no output slot saturated in DATA in any of the link tests, and over all 104 top-level tests of its test list only ECHO saturated (82 slots in all), which bounds the RTL's rate only below 1.3e-5 per pair block at 95 %. In the same run the tone bursts of top_tx_peak_100m_5g_s1 and top_tx_peak_100m_2g5_s1 saturated no slot and came to 0.54 and 0.39 of the limit, and in top_tx_peak_100m_2g5_s1 the windows 2,048 symbols after the bursts lay at most 0.8 dB under the window before them (pair 3, 56.0 against 56.8 dB, where 1.0 dB is allowed). The first block of ECHO whose sums carry coefficients (the third block of ECHO at 5G, the second at 2.5G) can still saturate, because the blocks before it have zero sums and the level is not set, so its shift is 0. In those runs it saturated 1 to 3 slots on one to three pairs in every run on the 100 m channel at 5G (peaks up to 1.68 of the limit), 1 or 2 slots on two pairs of top_link_slave_2g5_p100_s4 and top_link_master_2g5_s2 at 2.5G (peaks up to 1.53 of the limit), and no slot on the 10 m channel at 5G. These slots fall in the first blocks of echo training, whose error the next updates take, and what they cost the training was not measured. The first six blocks of TIMING came to at most 0.67 of the limit in these runs.
 swap_training_draws                                Full training after a cable swap from 10 m to 100 m at 5G (top_cable_swap_trained_10m_5g) has turned on the draw of TIMING, where the equalizer trains from the unit impulse. make regress passed seeds 1 to 6 of this swap on 738a55b, where runs by hand on earlier trees had failed seeds 3 and 4 (4 symbol errors on pair 3, and a pair 1 that left TIMING with its decisions wrong and held EQ to its limit, so that the link fell back again). Which change turned those draws was not traced, so the outcome may still turn on the draw.
 data_pair_failure                                  With MODE.LMS_ONLY (+lms_only=1, not in the test list) a probe of top_link_master_2g5 on seed 2 of this tree made no symbol error and stayed within 0.1 dB of the model on every pair, but pair 0's cancellation in the first DATA window fell to 54.7 dB against 56.2 dB at the end of NEXT, which the link test fails on. The cause was not traced.
-data_mse_swing                                     With no disturbance, the short-term MSE of a 10 m link at 5G in DATA once moved between 0x021B and 0x0C7D on pair 0 and between 0x0691 and 0x2D75 on pair 1 in consecutive reads 50 blocks apart, and the jump check of that earlier tree froze some pair in 7 of 8 such reads. make test of this tree does not show it: the highest block MSE of top_link_master_10m_5g_long_s1 is 0x00D1 (pair 1), its long-term MSE at the end 0x0025 to 0x005B, no pair froze (its log gives no short-term MSE), and the eight short-term reads of top_mse_jump_trained_10m_5g_s1 before its jump lie between 0x001F and 0x006F. The cause of the swing was not traced. The likeliest is the slow slicer error, which has shrunk since the least-squares start of the equalizer (receive equalizer note, Slow slicer error), but no run of the old tree was repeated to show it.
+data_mse_swing                                     With no disturbance, the short-term MSE of a 10 m link at 5G in DATA once moved between 0x021B and 0x0C7D on pair 0 and between 0x0691 and 0x2D75 on pair 1 in consecutive reads 50 blocks apart, and the jump check of that earlier tree froze some pair in 7 of 8 such reads. make test of this tree does not show it: the highest block MSE of top_link_master_10m_5g_long_s1 is 0x00D1 (pair 1), its long-term MSE at the end 0x0025 to 0x005B, no pair froze (its log gives no short-term MSE), and the eight short-term reads of top_mse_jump_trained_10m_5g_s1 before its jump lie between 0x001F and 0x006F. The cause of the swing was not traced. The likeliest is the slow slicer error, (receive equalizer note, Slow slicer error), but no run of the old tree was repeated to show it.
 top_retrain_trained_10m_5g_s4                      Fails in make regress of this tree over symbols 3,072 to 4,095 after the restore, with pair 0's PAIR_MSE 1.08 dB and pair 2's slicer MSE 0.94 dB above the 4,096 symbols before the request and no symbol error. The restore does not cause it. A copy of the bench (not kept) traced the same run on 2a4fe09, which gave 1.07 and 0.94 dB: the restored FFE taps and AGC gains equal those captured, the DC trims differ by at most 1/16 LSB, the master's timing does not move, and the cancellation in r of pairs 0 and 2 is 51.3 to 52.5 dB in the four windows of 1,024 samples after the restore against 51.6 to 52.3 dB before. The same draw with the request left out reads pair 0 0.97 dB and pair 2 0.94 dB above the window before (pair 2's slicer MSE 1.14 dB, a failure of its own), and over that window and ten more of 1,024 symbols the run with the restore stays within 0.3 dB of the one without on every pair. The check compares 1,024 symbols with one draw of 4,096 on a link whose error power moves by up to 1 dB between such windows with no event, so it fails on an undisturbed link too. In both runs a reference over the 8,192 symbols before the request and four windows of 1,024 symbols from about symbol 5,300 after the event differ by at most 0.27 dB.
 =================================================  ===========================================================================

@@ -10,7 +10,7 @@ import abt_thp as thp
 
 SCHEDULE = model.DEFAULT_SCHEDULE
 
-# equalizer input range of +-256 levels instead of the specified +-64
+# equalizer input range of +-256 levels instead of the specified +-128
 WIDE_INPUT = {"eq_limit": 64.0}
 
 

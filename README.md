@@ -255,7 +255,8 @@ error.
 The FFE and training DFE start in EQ from a least-squares solution computed from each pair's
 identified channel (receive equalizer note, Least-squares start), with which the 100 m link at
 5G leaves EQ and the 2.5G link reaches 42 to 44 dB slicer SNR. It costs 9
-multipliers and about 16,100 um² of cell area with 16,318 flip-flops, most of it the
+multipliers and, in a synthesis of ad0ab1f before it read the FFE's delay line, about
+16,100 um² of cell area with 16,318 flip-flops, most of it the
 identification's 288 taps and residual tree and the solver's vectors and lanes. A slave's pair A
 takes the start too, with its main tap held at the loop's reference (receive equalizer note), and
 the slave's timing loop settles at a programmed detector target (TIMING.TED_TARGET) where the
