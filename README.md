@@ -243,10 +243,11 @@ the link tests there check. On the 10 m link the test checks the formats column.
 
 The benches draw their noise and symbols from their own streams, and the figures above depend
 on that draw. ECHO and NEXT trim the DC estimate of AGC on the cancelled signal (converter note,
-Trim in ECHO and NEXT), because the estimate's error reaches 2.75 LSB on this draw, enough to
-hold pair 1 of the 100 m link at 5G under 50 dB at the end of NEXT. The AGC state lasts 64
-blocks after reset, so that the AGC runs both of its gears, and the gain is then held at its
-mean over the second gear (converter note, Held gain), because the last gain of that gear is
+Trim in ECHO and NEXT), because the estimate's error can reach several LSB. Before the trim
+(a55a4c4, with 32 AGC blocks) it reached 2.75 LSB on pair 1 of `top_link_master_5g_s1` and held
+that pair under 50 dB at the end of NEXT. `LIMIT.AGC_BLOCKS` is 64 after reset, so that the
+AGC's adaptation in TIMING runs both of its gears, and the gain is then held at its mean over
+the second gear (converter note, Held gain), because the last gain of that gear is
 still 10 to 12 % rms from the gain of a long average. A gain from the first gear's noisy loop
 alone lets the pair with the highest gain saturate the equalizer input. The 100 m links at 5G,
 the 200,000-symbol run and the slaves at +100 ppm and 0 ppm (seed 3) included, make no symbol
