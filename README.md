@@ -243,7 +243,7 @@ the link tests there check. On the 10 m link the test checks the formats column.
 
 The benches draw their noise and symbols from their own streams, and the figures above depend
 on that draw. ECHO and NEXT trim the DC estimate of AGC on the cancelled signal (converter note,
-Trim in ECHO and NEXT), because the estimate's error can reach several LSB. Before the trim
+Trim in ECHO and NEXT), because the estimate of AGC keeps an error of its own. Before the trim
 (a55a4c4, with 32 AGC blocks) it reached 2.75 LSB on pair 1 of `top_link_master_5g_s1` and held
 that pair under 50 dB at the end of NEXT. `LIMIT.AGC_BLOCKS` is 64 after reset, so that the
 AGC's adaptation in TIMING runs both of its gears, and the gain is then held at its mean over
