@@ -4,7 +4,7 @@ Interface specification
 Abutment-EC is the four-pair DSP of a 2.5GBASE-T/5GBASE-T PHY. This note gives
 everything that is seen at the ports and in the registers of ``abt_top``. It is
 written so that the block can be verified from it without reading the RTL.
-Internal formats and pipelines are in ``design.rst`` and the unit notes.
+Internal formats and pipelines are in the design note and the unit notes.
 
 Clocks and domains
 ------------------
@@ -380,16 +380,20 @@ Sequencer states
      - EQ
      - PCS symbols
      - FFE, DFE, timing
-     - short- and long-term MSE of every pair below its threshold
+     - the equalizer's least-squares start has given its last load (not
+       waited for with ``MODE.LMS_ONLY``), and the short- and long-term MSE
+       of every pair are below ``MSE_THRESH.EQ`` (sequencer note, State
+       changes)
    * - 8
      - EXCHANGE
      - PCS symbols
-     - FFE, DFE, timing
+     - FFE, timing (the DFE holds the taps exported on entry)
      - DFE taps exported, partner taps committed, both precode markers seen
    * - 9
      - DATA
      - PCS symbols, THP on
-     - everything at tracking steps
+     - DC, cancellers, FFE and timing at tracking steps (AGC gain and DFE
+       held)
      - retrain request, fallback
    * - 10
      - RESTORE
@@ -397,8 +401,10 @@ Sequencer states
      - nothing
      - loaded (to DATA) or refused (full training)
 
-Every training state has the block limit of the register map. A state that
-reaches it raises the timeout interrupt and falls back. A fallback silences TX,
+AGC, ECHO, NEXT, TIMING, EQ and EXCHANGE have the block limit of
+``LIMIT.BLOCKS``, and RESTORE a fixed limit of 64 blocks. A state that
+reaches its limit raises the timeout interrupt and falls back. IDLE, LISTEN,
+SILENT and DATA wait without a limit. A fallback silences TX,
 withdraws any armed THP set and moves the block to LISTEN in either role, so
 that echo training never starts while the partner transmits. A master adapts
 nothing in LISTEN. Training starts again with the proceed command, which
@@ -558,7 +564,10 @@ to full training with the MSE-check interrupt. Until the check passes, a retrain
 request or an expired freeze limit also falls back, so restores never repeat in
 a loop.
 
-A snapshot is restored only in the training it was captured in. A new
+A snapshot is restored only in the training it was captured in, except a set
+that software writes back through the window and validates with its mark,
+which is restored as written, whichever training it came from. Software must
+therefore write back only a set of the running training. A new
 training may run on another cable, and it exports new DFE taps to the
 partner's precoder, so a set of an earlier training would not match the link.
 Every training starts on entry to LISTEN or AGC, either after the start
@@ -571,10 +580,7 @@ capture with the modes unchanged therefore finds no valid snapshot, and the
 block falls back to full training with the fallback interrupt and without
 entering RESTORE; with rate, partitions or role changed it spends one block in
 RESTORE and is refused, valid snapshot or not (Ordering). A stop
-keeps the snapshot valid in IDLE until the next start command. A set that
-software writes back through the window and validates with its mark is
-restored as written, so software must write back only a set of the running
-training.
+keeps the snapshot valid in IDLE until the next start command.
 
 Snapshot records and window
 ---------------------------
@@ -675,9 +681,12 @@ returns every unit of that domain to IDLE. The DAC codes go to zero,
 ``conv_strobe_o`` are low during the reset, every register returns to its reset
 value, and the snapshot is invalid. The APB side notices the reset even when it
 lasts a single ``clk_i`` cycle. From the moment ``rst_ni`` falls until the APB
-side has seen its synchronized release, every APB access, including one caught
-in flight, completes with ``pslverr_o`` and has no effect. A request that was
-in flight is dropped and never runs after the reset.
+side has seen its synchronized release, every APB access completes with
+``pslverr_o`` and has no effect, one caught in flight included. The exception
+is an access that the ``clk_i`` domain executed before ``rst_ni`` fell, whose
+acknowledge was still crossing. It may complete normally, and the reset then
+undoes its effect. A request that was in flight and not yet executed is
+dropped and never runs after the reset.
 
 A reset of the APB domain alone (``presetn_i`` low, ``rst_ni`` high) does not
 disturb the link. An access that had already reached the ``clk_i`` domain
@@ -696,6 +705,6 @@ access completes within 6 Tp + 4 Tc of its setup cycle. Every response with
 Register map
 ------------
 
-The register map is given in ``registers.rst``.
+Every register of the block is listed below.
 
 .. include:: registers.rst
