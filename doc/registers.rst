@@ -38,7 +38,8 @@ An access completes with ``pslverr_o`` and has no effect in these cases:
 * a write to the snapshot window with any ``pstrb_i`` bit low
 * an access that the snapshot store answers with an error
 * an access while the ``clk_i`` domain is in reset, or before its release has
-  crossed into the APB domain (see below)
+  crossed into the APB domain, as the interface specification gives it
+  (Resets)
 
 Whenever ``pslverr_o`` is high, ``prdata_o`` is zero. A write with every
 strobe low is a legal access and changes nothing in RW, W1C or command
@@ -318,7 +319,8 @@ finds when it next tests the condition.
      - 15:0
      - ``BLOCKS``
      - 4096
-     - block limit of every training state
+     - block limit of AGC, ECHO, NEXT, TIMING, EQ and EXCHANGE. 0 turns the
+       limit off.
    * - ``LIMIT``
      - 23:16
      - ``AGC_BLOCKS``
@@ -328,7 +330,9 @@ finds when it next tests the condition.
      - 15:0
      - ``EQ``
      - 0x0A00
-     - EQ is left once both MSE averages of every pair are below this (u0.16)
+     - EQ is left once both MSE averages of every pair are below this
+       (u0.16) and the equalizer's least-squares start has given its last
+       load, which is not waited for with ``MODE.LMS_ONLY``
    * - ``MSE_THRESH``
      - 27:16
      - ``FLOOR``
@@ -533,8 +537,10 @@ on it. We chose each one as follows.
   channel, and one of 2^-6 up to 2 dB less.
 * ``SHIFT_TRACK`` of the cancellers is 18. In DATA the s4.11 slicer error
   takes the place of ``r`` unscaled, so this step is far below the training
-  steps. It is kept small because the update does not yet rotate the error by
-  the FFE phase (Coefficient update, Slicer error through the FFE).
+  steps. The slicer error is much larger than the training error, and at
+  shifts of 12 and 10 its gradient noise cost the link much of its
+  cancellation in DATA, while at 18 the tracking changes nothing that the
+  link tests measure (known issues, data_tracking_step).
 * ``GEAR_FFE`` and ``GEAR_DFE`` run 2^-11 for 320 blocks, then 2^-12. A first
   gear of 2^-10 left pairs of the 100 m channel unconverged (Receive
   equalizer, Start-up).
@@ -547,8 +553,8 @@ on it. We chose each one as follows.
   has not been measured with the FFE at 2^-14.
 * ``GEAR_TKP`` and ``GEAR_TKI`` give kp 10, 11, 12 and ki 22, 24, 26, with 256
   blocks (16,384 symbols) of acquisition. These keep at least 58 degrees of
-  phase margin at the loop delay of 323 cycles (Timing recovery, Gains). With
-  kp 4 and ki 10 the frequency term runs to its limit.
+  phase margin at the loop delay of the receive path at 5G (Timing recovery,
+  Gains). With kp 4 and ki 10 the frequency term runs to its limit.
 * ``TIMING.LOCK_THRESHOLD`` is 1024 LSB, about 1 ppm per 1024-symbol window.
   With 256 or less, the noise of the acquisition gear makes the lock fall
   again.
@@ -576,46 +582,34 @@ on it. We chose each one as follows.
 * ``MSE_THRESH.RATIO`` is 0xB (2.75) and ``MSE_THRESH.FLOOR`` 0x100, a floor
   of 0x1000 (0.0625 squared levels, -12.0 dB). In DATA a pair freezes when its
   block MSE, the mean over 64 symbols, exceeds the larger of the two
-  (interface specification, MSE and freeze). The values come from the
-  undisturbed DATA of ``top_link_master_5g_long_s1`` (100 m, 5G, 200,000
-  symbols), ``top_link_master_10m_5g_long_s1`` (10 m, 5G, 120,000 symbols) and
-  ``top_link_master_2g5_long_s1`` (100 m, 2.5G, 120,000 symbols), and from the
-  jump tests at 5G. Recomputed from the soft values and decisions that these
-  tests record (``dv/model/mse_jump_study.py``), with the window at every
-  eighth symbol offset, the highest block MSE of a healthy pair was 0x1076
-  with a long-term MSE of 0x0701 to 0x07BD (pair 1 of the 100 m link at 5G,
-  2.29 times its long-term MSE at most), 0x0AF7 on the other pairs of that
-  link, 0x02C2 at 2.5G and 0x0116 on the 10 m link. The block MSE of
-  ``make test`` of this tree is given in the interface specification (MSE
-  and freeze). A pair whose ADC was held at mid-scale for two blocks reached a
-  block MSE of 0x56A7 on the 100 m link and 0x422D on the 10 m link
-  (``top_mse_jump_trained_100m_5g_s1``, ``top_mse_jump_trained_10m_5g_s1``).
-  The floor must lie 6 dB under the lower of these (0x108B), and over the
-  healthy pairs that the ratio does not cover. The ratio must lift pair 1 of
-  the 100 m link over its scatter and stay 6 dB under 0x56A7 at its highest
-  long-term MSE (at most 2.77). These bounds leave pair 1 of the 100 m link at
-  5G only 0.8 dB of margin in undisturbed DATA, and 0.4 dB with a ratio of
-  2.5, so no value of these two fields gives both 6 dB to an event and much
-  room to the scatter on that pair (known issues, jump_margin_100m).
+  (interface specification, MSE and freeze). The floor must lie 6 dB under
+  the block MSE of a pair that loses its signal, and over the healthy pairs
+  that the ratio does not cover. The ratio must lift pair 1 of the 100 m link
+  at 5G over its scatter and keep its level 6 dB under that of a lost signal.
+  We set both in 19a01ca from the undisturbed DATA of
+  ``top_link_master_5g_long_s1`` (100 m, 5G, 200,000 symbols),
+  ``top_link_master_10m_5g_long_s1`` (10 m, 5G, 120,000 symbols) and
+  ``top_link_master_2g5_long_s1`` (100 m, 2.5G, 120,000 symbols) and from the
+  jump tests at 5G of that tree. Recomputed from the soft values and
+  decisions that these tests record (``dv/model/mse_jump_study.py``), with
+  the window at every eighth symbol offset, the highest block MSE of a
+  healthy pair there was 0x1076 with a long-term MSE of 0x0701 to 0x07BD
+  (pair 1 of the 100 m link at 5G, 2.29 times its long-term MSE at most),
+  0x0AF7 on the other pairs of that link, 0x02C2 at 2.5G and 0x0116 on the
+  10 m link, and a pair whose ADC was held at mid-scale for two blocks
+  reached 0x56A7 on the 100 m link and 0x422D on the 10 m link. That put the
+  floor under 0x108B and the ratio at most 2.77. The margins and lost-signal
+  levels of ``make test`` of this tree are given in the interface
+  specification (MSE and freeze). No value of these two fields gives both
+  6 dB to an event and much room to the scatter of pair 1 of the 100 m link
+  at 5G (known issues, jump_margin_100m).
 * ``MSE_MARGIN.CAPTURE`` is 0x0400, three deviations of the short-term MSE at
-  the EQ threshold with white noise. On trained links the rise of ``mse_i``
-  over ``mse_lt_i`` at the block ends of DATA has a standard deviation of
-  0x02E8 to 0x0BB7 per pair and peaks up to 0x203A, so the margin is only 0.3
-  to 1.4 deviations. All four pairs were still within it at 68 % of those
-  block ends in ``top_deskew_50ns_s1`` (110 of 161) and
-  ``top_model_short_5g_s1`` (161 of 237), and at 71 % in
-  ``top_link_master_2g5_s1`` (272 of 384), with no pair frozen. About three
-  periodic captures in ten are therefore skipped to the next period, which we
-  accept because captures are not rare. A margin of 0x2000 would have passed
-  all but one of those block ends. The figures come from a monitor bound into
-  the sequencer on a copy of the testbench (seed 1, the simulator), which is
-  not part of ``make test``. The long undisturbed runs
+  the EQ threshold with white noise. The long undisturbed runs
   (``top_link_master_5g_long_s1``, ``top_link_master_10m_5g_long_s1`` and
   ``top_link_master_2g5_long_s1``), whose freeze monitor checks every block
-  end of DATA, keep all of them healthy in ``make test`` of this tree. On the
-  100 m link at 5G pair 1's short-term MSE rose at most 0x0354 over its
-  long-term MSE. That rise has a standard deviation of 0x009F on this pair, so
-  the margin is about 6.4 deviations there (known issues, jump_margin_100m).
+  end of DATA, keep every block end healthy in ``make test`` of this tree
+  (interface specification, MSE and freeze). Pair 1 of the 100 m link at 5G
+  comes closest to the margin (known issues, jump_margin_100m).
 * ``MSE_MARGIN.RESTORE`` is 0x0280, which is 1 dB at the EQ threshold, the
   bound that the requirements set on the MSE after a fast retrain.
 * ``RESTORE.WINDOW`` is 128 blocks, twice the 4,096 symbols in which the MSE
@@ -635,17 +629,8 @@ on it. We chose each one as follows.
   the loops frozen for 0.7 % of the time at 5G (snapshot store note,
   Capture).
 
-We measured the canceller gears in the top-level testbench with a master
-(``link_master_5g``, ``link_master_2g5`` and ``link_master_5g_short``). The
-table gives the combined cancellation of the four pairs at the end of NEXT.
-
-========================= ================================
-Channel                   Cancellation at the end of NEXT
-========================= ================================
-100 m, 5G                 50.1, 50.5, 50.3, 50.2 dB
-100 m, 2.5G               53.3, 52.0, 53.0, 53.1 dB
-10 m, 5G                  47.1, 48.7, 47.4, 46.9 dB
-========================= ================================
+The cancellation that the canceller gears reach at the end of NEXT on the
+100 m links at both rates is given in the README (Measured results).
 
 Status
 ~~~~~~
@@ -758,7 +743,7 @@ are single-cycle pulses, so it mainly shows level sources such as ``CLIP``.
      - DATA entered
    * - 1
      - ``TIMEOUT``
-     - a training state reached its block limit
+     - a state reached its block limit (Sequencer states)
    * - 2
      - ``FALLBACK``
      - fallback to full training
@@ -827,12 +812,9 @@ next access may be launched once the previous one has been retired in the
 Accesses are executed in the order they are issued, each exactly once.
 
 A reset of the ``clk_i`` domain is noticed on the APB side at once, however
-short. An access that overlaps ``rst_ni`` low completes with ``pslverr_o``,
-unless the ``clk_i`` domain executed it before the reset began, in which case
-it may complete normally and its effect is then undone by the reset. After
-``rst_ni`` rises, accesses keep completing with ``pslverr_o`` for at most
-``8 Tp + 6 Tc``, and are served after that. A request held across the reset is
-never executed afterwards.
+short. The outcome of an access that overlaps it, and how long accesses are
+refused after its release, are given in the interface specification
+(Resets).
 
 While ``presetn_i`` is low, ``pready_o`` is low and no access is taken. An
 access whose request had been launched before the APB reset is still executed
