@@ -104,6 +104,11 @@ it through ``u_down_sync`` (``core_down_apb``), because its assertion is
 asynchronous. While it is set, an access waiting for its acknowledge and every
 new access complete with ``pslverr_o``. A pulse of ``rst_ni`` of any length
 clears the flag flops, so a reset of a single ``clk_i`` cycle is caught.
+The flag needs two ``pclk_i`` edges through ``u_down_sync``, and
+``u_ack_sync`` is not reset by ``rst_ni``, so an acknowledge that is already
+in ``u_ack_sync`` when ``rst_ni`` falls can reach the state machine first.
+That access completes normally, and the reset undoes what it did (Interface
+specification, Resets).
 
 After its reset the core waits in ``CORE_WAIT_LOW`` until it has seen the
 request low. The request synchronizer resets to 1 for this purpose, so the
@@ -195,16 +200,18 @@ Assertions
 Cost
 ----
 
-Synthesis of ``abt_regs`` alone for ASAP7 at the slow corner gave 9,348 cells
-and about 1,426 square micrometres. Of the 1,981 flops, 1,344 hold the THP
-shadow. The read mux sets the longest path, with 380 ps to spare at 400 MHz by
-the estimate of synthesis. The unit has no multipliers and no memory macros.
+The unit has no multipliers and no memory macros. Of its flops, 1,344 hold
+the THP shadow (96 taps of 14 bits), and the read path into ``resp_rdata_q``
+is the longest. Its area, flip-flops and slack in ``make synth`` and its
+layout by ``make pnr-regs`` are given in the README (Synthesis by unit,
+Layout).
 
-``make pnr-regs`` with the constraints of the Clock domain crossings section
-laid the unit out in 22,705 cells with no router DRC or antenna fault. Its
-figures after routing are given below, the worst of the slow and fast corners.
-The flow's report gives only the worst path under a maximum delay, so the last
-two rows were read from the routed database at the slow corner by hand.
+The table gives the slack of each bound of the Clock domain crossings
+section after routing in ``make pnr-regs`` of c4b147a. The flow's report
+gives only the worst path under a maximum delay, so the last two rows were
+read from the routed database at the slow corner by hand. The constraints
+there were those of this tree and the RTL of the unit differed only in the
+reset value of ``GEAR_FFE``, but synthesis did not yet infer clock gates.
 
 .. list-table::
    :header-rows: 1
@@ -213,18 +220,6 @@ two rows were read from the routed database at the slow corner by hand.
    * - Check
      - Slack (ps)
      - Worst path
-   * - setup
-     - 889.6
-     - port ``status_i`` to ``resp_rdata_q``
-   * - hold
-     - 8.0
-     -
-   * - recovery
-     - 1,520.3
-     - port ``rst_ni`` to a register of the THP shadow
-   * - removal
-     - 12.1
-     - ``u_core_rst_sync`` to ``u_live_sync``
    * - payload, 2,500 ps bound
      - 915.7
      - ``addr_q`` through the read mux to ``resp_rdata_q``
@@ -267,6 +262,10 @@ reset the interrupted write must have taken effect once or not at all.
 the address helpers, and compares the values with the localparams of
 ``abt_regs_pkg``. A constant missing on either side fails the test, as does a
 package constant that is not a plain literal.
+
+``make test`` runs the bench on seeds 1 and 2, on seed 3 with 20 epochs and
+from a random start state on seed 7, and the header test. The runs of the
+table below are those of bf0927f, the commit that added the unit.
 
 .. list-table::
    :header-rows: 1
