@@ -53,8 +53,8 @@ NEXT         the NEXT gear schedule has ended                                   
 SILENT       ``cmd.proceed`` was seen                                              TIMING
 TIMING       ``agc_blocks`` blocks and the ``GEAR_TKP`` schedule have passed and,  EQ
              for a slave, ``freq_lock_i`` is high
-EQ           ``eq_start_done_i`` is high, and ``mse_i`` and ``mse_lt_i`` of every   EXCHANGE
-             pair are below ``mse_eq_threshold``
+EQ           ``eq_start_done_i`` or ``lms_only`` is high, and ``mse_i`` and         EXCHANGE
+             ``mse_lt_i`` of every pair are below ``mse_eq_threshold``
 EXCHANGE     the partner taps are committed, ``thp_precoding_i`` has been high,    DATA
              and ``PRECODE_LEAD`` symbols have passed since the announcement
 DATA         a retrain request was seen (see below)                                RESTORE, LISTEN
@@ -63,10 +63,11 @@ RESTORE      the load passed and the refill blocks have passed                  
 
 EQ is left only after the equalizer's least-squares start has given its
 last load (``eq_start_done_i``, receive equalizer note, Least-squares
-start). The start loads the FFE and DFE of each pair twice and ends with
-the eighth load, after about 2,995 blocks at 5G and 1,564 at 2.5G. An MSE
-that is under the threshold before then does not end EQ, because the later
-loads can still raise it. The EQ limit of 4,096 blocks leaves about 1,100
+start), unless ``MODE.LMS_ONLY`` leaves the equalizer without the start.
+The start loads the FFE and DFE of each pair twice and ends with the eighth
+load, after about 2,995 blocks at 5G and 1,564 at 2.5G. An MSE that is
+under the threshold before then does not end EQ, because the later loads can
+still raise it. The EQ limit of 4,096 blocks leaves about 1,100
 blocks at 5G for the MSE to settle after the last load.
 
 The equalizer restarts a pair in EQ that makes its own decisions, and the
@@ -219,11 +220,11 @@ RESTORE                                                     hold freq      slice
 
 In TIMING a slave holds its frequency and trims its phase with the
 proportional path alone (``TIM_PHASE``), and it tracks from EQ on. The
-frequency from LISTEN is 0.5 to 2.4 ppm off, so the phase has moved by up to
-0.3 UI since LISTEN when TIMING starts (``top_link_slave_p100_s1``), and a
-pair can lock onto its own decisions if the phase stays there through TIMING
-(timing note, The phase trim of TIMING). TIMING ends on the schedule and
-``freq_lock_i``, which holds its LISTEN value while the frequency is held.
+frequency held from LISTEN is not exact (known issues, slave_timing), so the
+phase has moved since LISTEN when TIMING starts, and a pair can lock onto its
+own decisions if the phase stays there through TIMING (timing note, The phase
+trim of TIMING). TIMING ends on the schedule and ``freq_lock_i``, which holds
+its LISTEN value while the frequency is held.
 
 From a capture boundary until the cycle after ``snap_swept_i`` rises, in
 RESTORE, and in the cycle after a stop command, every adapt enable is low,
@@ -284,7 +285,7 @@ values) from EXCHANGE on. EXCHANGE lasts 54 to 76 blocks in the slave link
 tests, and the DFE does not adapt after the export, so a restarted schedule
 would run the acquisition gear (kp 10, ki 22) through all of it and move the
 sampling phase away from the partner before the precode switch. The phase
-still moves on the training detector's target in EXCHANGE (known issues,
+still wanders with the training detector in EXCHANGE (known issues,
 exchange_phase_step).
 
 The FFE and DFE run at their ``shift_track`` in EXCHANGE as well, because a
@@ -755,10 +756,11 @@ slave at 2.5G and a master and a slave at 5G from IDLE to DATA and checks:
   restart at the change, no other pair frozen, and each freeze at least 300
   cycles past a change to 5G and 362 past one to 2.5G,
 * the MSE jump with the reset values of ``MSE_THRESH``: no freeze at the
-  highest block MSE seen on a healthy link (0x1076 with a long-term MSE of
-  0x07BD) or with a block MSE equal to its ratio level, a freeze of that pair
-  alone within three cycles of one LSB more or of a block MSE of 0x5555, its
-  release after the hold, a jumped pair held while ``mse_i`` is at the EQ exit
+  highest healthy block MSE from which those values were chosen (0x1076 with
+  a long-term MSE of 0x07BD, register map, Reset values) or with a block
+  MSE equal to its ratio level, a freeze of that pair alone within three
+  cycles of one LSB more or of a block MSE of 0x5555, its release after the
+  hold, a jumped pair held while ``mse_i`` is at the EQ exit
   level and released a hold after it falls under, and, with a floor of
   0x0400, a pair that settles between its level and the EQ exit level: it
   thaws after the hold, is refrozen by a block MSE at the EQ exit level but not
@@ -789,10 +791,6 @@ It runs as ``seq_s1`` and passes in the simulator and under Verilator 5.052.
 Nine one-line faults in the stop, command and AGC logic were each caught by
 it, and so was a copy of the RTL without the re-convergence gear.
 
-Synthesis of the unit alone at 2.5 ns on the slow corner, with 30% of the
-period as input and output delay (the synthesis step of ``make pnr-seq``, run
-alone), gives 3,832 cells, 397 of them flops, 516.5 um2, and meets the clock
-on the layout estimate with 278 ps to spare. The longest path runs from the jump
-ratio of ``cfg_i`` into the registered jump level. The unit has no
-multipliers and no RAM. These figures are of afb57da, and the README gives
-the layout of this tree's sequencer.
+The unit has no multipliers and no RAM. Its area, flip-flops and slack in
+``make synth`` and its layout by ``make pnr-seq`` are given in the README
+(Synthesis by unit, Layout).
