@@ -123,8 +123,7 @@ name were not run for this review.
        ``top_retrain_capture_trained_before_10m_5g_s1``,
        ``top_retrain_capture_trained_at_10m_5g_s2``,
        ``top_retrain_capture_trained_after_10m_5g_s3`` and
-       ``top_retrain_capture_trained_at_100m_2g5_s2``, which fail, see the
-       known issues
+       ``top_retrain_capture_trained_at_100m_2g5_s2``
    * - R3
      - The THP was switched on by an APB commit while the partner still sliced
        PAM2 without modulo, so a symbol such as +15 with ``b1 = 0.5`` and
@@ -138,7 +137,7 @@ name were not run for this review.
        top-level link tests (in EQ and off the strobe),
        ``top_precode_skew_s1`` and the ``top_precode_phase_*`` tests (every
        decision 64 strobes either side of the switch at several start
-       phases); two of the 2.5G phase tests fail, see the known issues
+       phases)
    * - R4
      - A commit between the look-ahead stage and the first-tap stage precoded
        one symbol with mixed taps, and at 2.5G the result depended on the
@@ -165,16 +164,12 @@ name were not run for this review.
      - ``timing_200ppm_s1``, ``timing_m200ppm_s2``, ``timing_limit_s1`` (no
        lock at the frequency limit), ``timing_search_s1``,
        ``timing_guard_s1`` and ``timing_2g5_guard_s2``. The five slave link
-       tests pass in the simulator (make test of the merged tree): they lock
-       in LISTEN 0.7 to 1.2 ppm from the partner (``top_link_slave_p100_s1``
-       at +100 ppm after 57,856 symbols, ``top_link_slave_m100_s2`` at
-       -100 ppm after 65,408, ``top_link_slave_0ppm_s1`` and
-       ``top_link_slave_0ppm_s3`` after 27,136 and 36,416,
-       ``top_link_slave_2g5_p100_s4`` after 65,472), end NEXT at 52.6 to
-       54.0 dB on every pair at 5G and 55.5 to 56.2 dB at 2.5G, and run
-       DATA at 52.8 to 54.4 dB (5G) and 55.9 to 56.4 dB (2.5G) with no
-       symbol error and slicer SNR within 0.24 dB of the double-precision
-       model
+       tests (``top_link_slave_p100_s1``, ``top_link_slave_m100_s2``,
+       ``top_link_slave_0ppm_s1``, ``top_link_slave_0ppm_s3`` and
+       ``top_link_slave_2g5_p100_s4``) lock in LISTEN and run DATA with no
+       symbol error. The known issues (slave_timing) give the lock times of
+       the four 5G tests, and the README (Measured results) the cancellation
+       and slicer SNR of the slaves
    * - R6
      - At a capture boundary the capture took the constraint FFT path with a
        constraint in flight, and the fixed merge wrote captured taps of one
@@ -220,7 +215,8 @@ name were not run for this review.
        ``top_restore_recheck_s1``, ``top_cable_swap_s1``; with the register
        defaults and a relink on the new cable
        ``top_cable_swap_trained_10m_5g_s1`` and
-       ``top_cable_swap_trained_100m_2g5_s1``, which fail, see the known issues
+       ``top_cable_swap_trained_100m_2g5_s1``, whose 10 m swap has turned on
+       the draw (known issues, swap_training_draws)
    * - R9
      - A rate change written before a retrain had two outcomes depending on
        which copy of the rate the restore compared.
@@ -251,8 +247,9 @@ name were not run for this review.
        and restore.
      - ``canceller_chain_data_dc_5g_s5`` (taps -0.6, 1, -0.6),
        ``canceller_chain_data_edge_5g_s6`` (phase past 90 degrees near the
-       band edge), ``canceller_chain_data_dc_2g5_s7``; the 100 m link in
-       DATA is not measured yet
+       band edge), ``canceller_chain_data_dc_2g5_s7``; what the rotation
+       changes on the 100 m link in DATA is not measured (known issues,
+       data_tracking_gain)
    * - R12
      - A fallback sent the sequencer to AGC and ECHO on a block count while the
        partner still transmitted, so the far-end signal became noise in the
@@ -300,11 +297,10 @@ name were not run for this review.
        new target.
      - none
      - The specification answers it (Timing recovery, Detector target, and
-       the register note). The loop settled at -0.0313 UI against the
+       the register map). The loop settled at -0.0313 UI against the
        -0.0314 UI solved from the bench's pulse, 0.13 ppm from the partner.
      - ``timing_target_write_s3``; ``timing_target_s1`` and
-       ``timing_2g5_target_s2`` for lock at a target of 8, see the known
-       issues
+       ``timing_2g5_target_s2`` for lock at a target of 8
    * - R17
      - A slave enters EQ from TIMING, so its ``TIM_TRACK`` follows
        ``TIM_PHASE``. The timing note's mode list puts that entry under the
@@ -340,7 +336,7 @@ name were not run for this review.
      - medium
      - While lock is high, the guard value takes the mean frequency of every
        lock window whose phase held, so a locked loop carries the guard with
-       it. The loop now ends 0.05 ppm from +80 ppm with lock high.
+       it. On 939cde7 the loop ended 0.05 ppm from +80 ppm with lock high.
      - ``timing_drift_s4``; ``timing_guard_s1`` and ``timing_2g5_guard_s2``
        (the guard still sets back a runaway)
    * - R19
@@ -393,15 +389,16 @@ name were not run for this review.
      - A clip on one pair during ECHO freezes that pair, and the DC trim must
        skip the clipped samples. The freeze starts in the cycle after the clip
        at the ADC, but the cancelled value of that sample reaches the trim
-       297 cycles later at 5G (355 at 2.5G), and a freeze lasts at least
-       ``FREEZE.HOLD`` - 1 blocks and a cycle. With a hold below 6 blocks at
-       5G (4 at 2.5G) the trim integrates the clipped samples.
+       297 cycles later at 5G (356 at 2.5G), and a freeze lasts at least
+       ``FREEZE.HOLD`` - 1 blocks and two cycles at the converter (sequencer
+       note, Freeze). With a hold below 6 blocks at 5G (4 at 2.5G) the trim
+       integrates the clipped samples.
      - low
      - Fixed. The hold counter takes the larger of ``FREEZE.HOLD`` and the
        rate's minimum, 6 blocks at 5G and 4 at 2.5G, whose shortest freezes
        of 322 and 386 cycles outlast the 300 and 362 cycles from the clip
        flag to the AGC update. A read returns the value written (register
-       note, Sequencer note, Freeze).
+       map, Training and adaptation, and sequencer note, Freeze).
      - ``seq_s1`` (every hold from 0 to two above the minimum at both rates,
        each freeze followed cycle by cycle), ``top_freeze_hold_min_5g_s1``,
        ``top_freeze_hold_short_5g_s2`` (hold 1),
@@ -469,19 +466,21 @@ name were not run for this review.
        2^14 + 15, just over the half of the 16-bit range that the transform
        note gives, but far from its saturation at 2^15.
      - none
-     - No restore output can saturate. The transform note's bound should
-       read "about half". Not changed here.
-     - ``canceller_snap_5g_s1`` (61.2 dB agreement in the lowest
-       partition), ``canceller_snap_full_5g_s3``,
+     - No restore output can saturate. The bounds of the transform unit
+       note (Arithmetic, below half of the range) and of the snapshot store
+       note (APB window, every captured record under 2^19) hold for the
+       words before the rounding and should allow for it. Not changed here.
+     - ``canceller_snap_5g_s1``, ``canceller_snap_full_5g_s3`` (agreement of
+       the lowest partition in the README, Measured results),
        ``top_retrain_trained_100m_5g_s1``
    * - R27
      - A clip in the last ``hold_blocks`` blocks of an AGC window keeps its
        pair frozen in the cycle where ``agc_average`` falls, so that pair
        keeps its last gain and not the mean. The converter note puts the last
        gain up to 23 to 34 % from a long average, and saturation of the
-       equalizer input begins 4 to 13 % above that average (known issues,
-       agc_headroom), so DATA peaks of that pair can clip. A stop freezes
-       every pair in the falling cycle and keeps every last gain, as stated.
+       equalizer input, then s4.11, began 4 to 13 % above that average, so
+       DATA peaks of that pair can clip. A stop freezes every pair in the
+       falling cycle and keeps every last gain, as stated.
        A fallback after a power of two of averaging blocks loads their mean,
        which the next window adapts from.
      - low
@@ -489,7 +488,9 @@ name were not run for this review.
        pair's gain is held and still summed. A stop cut to a power of two
        of symbols loads the mean, and one cut to another count keeps the
        last gain (converter note, Held gain). A fallback enters LISTEN, where
-       the gain starts again from 1.0.
+       the gain starts again from 1.0. The equalizer input is now s5.11, and
+       a pair that keeps its last gain passes its limit on fewer than 10^-12
+       of the symbols (converter note, Equalizer input range).
      - ``conv_s1``, ``conv_s2`` (a clip in the last eight blocks of a full
        window, fallbacks and stops after a power of two and after another
        count, against the bench's own sums), ``top_agc_window_5g_s1`` (a
@@ -549,10 +550,9 @@ name were not run for this review.
      - The timing loop runs ``shift_track`` from EXCHANGE on. At the EQ exit
        only its step changes, and the integrator, the guard and the lock
        windows carry on. A fallback goes to LISTEN, where every schedule
-       restarts. The phase still moves by 0.007 UI in EXCHANGE of a 2.5G
-       slave.
+       restarts. The phase still moves in EXCHANGE of a 2.5G slave.
      - none
-     - The specification answers it. The remaining step is listed (known
+     - The specification answers it. The move that remains is listed (known
        issues, exchange_phase_step).
      - ``seq_s1`` (control word in every cycle),
        ``top_link_slave_2g5_p100_s4`` (no symbol error),
@@ -620,8 +620,9 @@ name were not run for this review.
        refreeze and re-arm, and settled at 0x1300 with block MSEs across the
        level under an EQ exit level of 0x3000), ``top_mse_step_thaw_trained_10m_5g_s1`` (6 dB
        noise step, thawed 1,032 cycles after the event, link kept in DATA),
-       ``top_mse_step_fallback_trained_10m_5g_s1`` (24 dB noise step, MSE
-       0x0A02 to 0x0E68, frozen until the freeze limit, restore, fallback)
+       ``top_mse_step_fallback_trained_10m_5g_s1`` (24 dB noise step, frozen
+       until the freeze limit, then restore and fallback, with the MSE range
+       in the sequencer note, Freeze)
    * - R34
      - The 128-symbol MSE of a healthy link scatters widely against its
        long-term MSE. A 10 m link at 5G froze some pair in 7 of 8 reads with
@@ -633,11 +634,12 @@ name were not run for this review.
      - The check takes the plain mean of the squared error over 64 symbols
        against ``max(MSE_THRESH.RATIO * long-term MSE, MSE_THRESH.FLOOR)``,
        with a ratio of 2.75 and a floor of 0x1000 from the long DATA runs
-       below and the jump tests (register note, Reset values).
+       below and the jump tests (register map, Reset values).
      - ``top_link_master_5g_long_s1``, ``top_link_master_10m_5g_long_s1``,
        ``top_link_master_2g5_long_s1`` (no pair frozen, every block end a
        healthy boundary), ``top_mse_jump_trained_10m_5g_s1`` and
-       ``top_mse_jump_trained_100m_5g_s1`` (6.17 and 7.34 dB over the level),
+       ``top_mse_jump_trained_100m_5g_s1`` (the block MSE of the lost pair
+       over its level, interface specification, MSE and freeze),
        ``rxeq_lock_trained_s1`` (block MSE against a bench reference). The
        margin left on pair 1 of the 100 m link at 5G is small (known issues,
        jump_margin_100m).
@@ -683,24 +685,24 @@ name were not run for this review.
    * - R39
      - Capture boundary health. A boundary is healthy only with no pair
        frozen, so every false jump skips a capture. With the new defaults no
-       pair froze in the long runs, and the short-term MSE stayed within
-       ``MSE_MARGIN.CAPTURE`` of its long-term value at every block end but
-       one, where pair 1 of the 100 m link at 5G rose 0x0433 over it. That
-       block end only moves a capture to the next boundary.
+       pair froze in the long runs, and on 05f79d9 the short-term MSE stayed
+       within ``MSE_MARGIN.CAPTURE`` of its long-term value at every block
+       end but one, where pair 1 of the 100 m link at 5G rose 0x0433 over
+       it. That block end only moves a capture to the next boundary.
      - none
-     - The specification answers it. The test that counts the block ends is
-       listed in the known issues.
-     - ``top_link_master_5g_long_s1`` (3,142 of 3,143 block ends healthy),
-       ``top_link_master_10m_5g_long_s1`` (1,893 of 1,893),
-       ``top_link_master_2g5_long_s1`` (1,892 of 1,892),
-       ``top_capture_in_gear_*``
+     - The specification answers it. The capture margin left on pair 1 is
+       listed in the known issues (jump_margin_100m).
+     - ``top_link_master_5g_long_s1``, ``top_link_master_10m_5g_long_s1``
+       and ``top_link_master_2g5_long_s1`` (block ends counted, interface
+       specification, MSE and freeze), ``top_capture_in_gear_*``
    * - R40
      - The jump level lies in the middle of a narrow window on pair 1 of the
-       100 m link at 5G. Its healthy block MSE came within 0.89 dB of the
-       level, and a lost pair lies about 6.2 dB over it, so no pair of
-       register values gives both sides much room there.
+       100 m link at 5G. On 06389fb its healthy block MSE came within
+       0.89 dB of the level, and a lost pair lay about 6.2 dB over it, so no
+       pair of register values gives both sides much room there.
      - medium
-     - Not fixed. Listed in the known issues (jump_margin_100m).
+     - Not fixed. Listed in the known issues (jump_margin_100m), which gives
+       the margins of this tree.
      - ``top_link_master_5g_long_s1``, ``top_mse_jump_trained_100m_5g_s1``
 
    * - R41
@@ -892,14 +894,13 @@ name were not run for this review.
        blocks at 1.25 bits (4.8e-7 per pair-block), 1 at 1.375 bits and
        none at 1.5 bits, which costs 2.3 dB of the lowest ceiling on the
        100 m channel at 5G. One of the four added 9.7 ADC LSB rms, enough to
-       freeze a pair, so the note puts the freezes at some 0.4 to 0.8 a
-       second on each pair. The margin is left open (known issues,
-       fbank_output_saturation). The one such block seen in the RTL, at
-       2.5G, made no symbol error, and the note says that symbol errors at
-       5G were not measured.
+       freeze a pair, which put the freezes at some 0.4 to 0.8 a second on
+       each pair. The margin was left open then, and R58 reviews the one
+       built. The one such block seen in the RTL, at 2.5G, made no symbol
+       error, and symbol errors at 5G were not measured.
      - ``top_retrain_trained_100m_2g5_s2`` (the one draw that saturated
-       before, which the known issue gives as passing with the change; not
-       run for this review)
+       before, which passes in ``make regress``, README, Regression over
+       seeds; not run for this review)
    * - R53
      - The rule assumes random TX, in which a sudden peak is one bin of a
        random block, at most 2.97 times the block before in the study. The
@@ -919,9 +920,10 @@ name were not run for this review.
      - Fixed in the text. The filter bank note now sizes the rule for
        scrambled levels and says that a TX block whose spectrum stands on a
        few bins, such as a tone, can still saturate a block with or without
-       quiet blocks before it, and fbank_output_saturation says the same.
-       The burst has not been run on the change.
-     - none yet
+       quiet blocks before it. The burst was not run on that change.
+     - ``top_tx_peak_100m_5g_s1`` and ``top_tx_peak_100m_2g5_s1`` (the
+       burst in the link),
+       ``python3 dv/model/fbank_wide_study.py --burst-scales`` (R58)
    * - R54
      - A master's TX is silent in SILENT while the slave trains its
        cancellers, so its sums fall to zero within 8 blocks and the level
@@ -929,18 +931,17 @@ name were not run for this review.
        some hundreds of blocks the first block of TIMING has ``s_peak`` 0
        and ``s_level`` near 0. Its sums carry E0 and the delay-0 NEXT
        partitions with trained coefficients, so every pair saturates. With
-       ``s_peak`` alone the 2.5G link showed this (known issues,
-       fbank_output_saturation, the first block of TIMING), and the level
-       does not change it. The saturated block falls in the AGC's window at
-       the start of TIMING. A wake from low-power idle, which is later work,
-       will meet the same.
+       ``s_peak`` alone the 2.5G link showed this in the first block of
+       TIMING, and the level does not change it. The saturated block falls
+       in the AGC's window at the start of TIMING. A wake from low-power
+       idle, which is later work, will meet the same.
      - low
-     - Fixed. A block whose sums are all zero leaves the level as it is.
-       In three link runs the level fell by 1.2 to 1.4 bits at 5G and 0.4
-       to 0.6 bits at 2.5G over SILENT while the delay line emptied, and
-       the first block of TIMING reached 0.26 to 0.59 of full scale, where
-       it had saturated 85 to 106 slots on every pair (filter bank note,
-       Sudden peaks). No 10 m link was probed. After a fallback the level
+     - Fixed. A block whose sums are all zero leaves the level as it is
+       (filter bank note, Sudden peaks). In three link runs the level fell
+       by 1.2 to 1.4 bits at 5G and 0.4 to 0.6 bits at 2.5G over SILENT
+       while the delay line emptied, and the first block of TIMING reached
+       0.26 to 0.59 of full scale, where it had saturated 85 to 106 slots on
+       every pair. No 10 m link was probed. After a fallback the level
        is now held from the old training through the zero blocks of AGC,
        which only coarsens the first small sums of ECHO.
      - ``top_link_master_5g_s1``, ``top_link_master_2g5_s1`` and
@@ -995,22 +996,24 @@ name were not run for this review.
      - Resolution and formats. On the 100 m channel the lowest ceiling of
        the study stays at 59.8 dB at 5G and rises from 58.9 to 59.2 dB at
        2.5G. On the 10 m link at 5G it falls from 58.9 to 57.7 dB, which
-       moves the 51.6 dB of cancellation of ``top_model_short_5g_s1`` by
-       about 0.25 dB. The worst octave position of the scaled runs (1.8 dB
-       off the ceiling) would take 52.7 dB on the 100 m link at 5G to about
-       52.3 dB, still over the 50 dB of the requirement. ``s_level`` reaches
-       at most 19 before the clamp at 16, and the output exponent stays in
-       -7 to 9. With an output exponent of -1 to 0 the fine output gives
-       the estimate an LSB of 1/4 to 1/2 ADC LSB. In fixed point the level
+       moves the 51.6 dB of cancellation that ``top_model_short_5g_s1`` then
+       gave by about 0.25 dB. The worst octave position of the scaled runs
+       (1.8 dB off the ceiling) would take 52.7 dB on the 100 m link at 5G
+       to about 52.3 dB, still over the 50 dB of the requirement.
+       ``s_level`` reaches at most 19 before the clamp at 16, and the output
+       exponent stays in -7 to 9. With an output exponent of -1 to 0 the
+       fine output gives the estimate an LSB of 1/4 to 1/2 ADC LSB. In fixed
+       point the level
        sits up to 15/128 bit under ``16 g``, and ``g`` up to about 0.2 bit
        under ``log2 P`` (three mantissa bits read as linear, the rest
        truncated), so the margin holds against ``L`` rather than the true
        mean of the logs, which the bit-true study includes.
      - none
      - The specification answers them. The README's cancellation and
-       slicer SNR figures have not been measured again with the change.
-     - ``canceller_resolution``; ``top_link_master_5g_s1`` and
-       ``top_link_master_2g5_s1`` not run again on the change
+       slicer SNR figures were measured with the change (README, Measured
+       results).
+     - ``canceller_resolution``, ``top_link_master_5g_s1`` and
+       ``top_link_master_2g5_s1``
    * - R58
      - Tone bursts at 3.25 bits. The level rule leaves ``floor(f + m) + 1 -
        f`` bits of room over the level, ``f`` being the level's place in its
@@ -1039,9 +1042,9 @@ name were not run for this review.
        scrambled levels and tones is back. The tone after random levels
        without quiet blocks was not run at 3.25 bits.
      - ``python3 dv/model/fbank_wide_study.py --burst-scales``;
-       ``top_tx_peak_100m_5g_s1`` passes, and ``top_tx_peak_100m_2g5_s1``
-       no longer saturates or freezes but fails its later window (known
-       issues); not run for this review
+       ``top_tx_peak_100m_5g_s1`` and ``top_tx_peak_100m_2g5_s1`` (the
+       bursts in the link, known issues, fbank_output_saturation); not run
+       for this review
    * - R59
      - No test named in the change reaches the bits that it adds. The path
        bench and ``xform_path_bittrue_s1`` run a 19-bit path,
@@ -1105,10 +1108,9 @@ name were not run for this review.
      - low
      - Fixed in the text. The rate table with the 95 % bound (below 3.6e-7
        per pair block, 2.2 a second at 5G) and the caveat are back in the
-       filter bank note (Sudden peaks), 5.4 ADC LSB rms is given as the
-       figure of that pair in that run, and ``fbank_output_saturation`` is
-       written for the built word. The SILENT and TIMING probe figures stay
-       in R54 only.
+       filter bank note (Sudden peaks), which no longer gives a freeze
+       threshold, and ``fbank_output_saturation`` is written for the built
+       word. The SILENT and TIMING probe figures stay in R54 only.
      - none (text)
    * - R62
      - Fine output in blocks that ``s_peak`` sets. The 16-bit fine output
@@ -1131,13 +1133,11 @@ name were not run for this review.
        over 400 blocks of the resolution case on both channels and rates,
        21,450 of 32,767 with ``s_peak`` setting every shift and 21,062 with
        the level, and says that a saturated point spoils one sample of
-       ``r``. The transform unit note (Fine output) gives that headroom
-       (3.7 dB) where it said that the fine output rarely comes near
-       saturation. The long runs were measured after this review: no fine
+       ``r``. The long runs were measured after this review, and the
+       transform unit note (Arithmetic, Fine output) gives them: no fine
        sample saturated in 534,773,760 settled samples each of DATA and PAM2
        codes (largest 5,155 and 3,943), a bound of 5.6e-9 per sample at 95 %,
-       and the first 64 blocks after a start reached 28,143 (transform unit
-       note, Fine output).
+       and the first 64 blocks after a start reached 28,143.
      - ``python3 dv/model/fbank_wide_study.py --fine`` (400 blocks) and
        ``--fine-rates 524288`` (long runs, model only)
    * - R63
@@ -1157,10 +1157,10 @@ name were not run for this review.
      - Fixed in the text. ``canceller_resolution`` was run on the change
        (output exponent -1, lowest pair 60.6 dB at 5G and 59.5 dB at 2.5G),
        and the study's case is given as 24 blocks against the test's 120.
-       Both notes give the synthesis of the unit alone before and after the
-       change (the transform unit 40,669 to 41,278 um^2), the transform
-       note gives the register counts of the 20-bit cores, the design note
-       names ``out_stream_t``, and the cell has its unit.
+       Both notes give the synthesis of the unit alone with the change (the
+       transform unit 41,277.6 um^2), the transform note gives the register
+       counts of the 20-bit cores, the design note names ``out_stream_t``,
+       and the cell has its unit.
      - ``canceller_resolution``, the synthesis step of ``make pnr-xform``
        and ``make pnr-fbank``; not run for this review
    * - R64
@@ -1193,9 +1193,9 @@ name were not run for this review.
        fraction bits, and with ``|d| < 2^15`` no word of a forward job
        exceeds 1.42 x 2^17, under 2^18. The 19- and 20-bit cores thus give
        the same words, and restore streams 0 to 3 are bit-identical to
-       streams 4 to 7. The sum limit still keeps the split output under
-       2^14. Captures (paths 12 and 13), the FFE tap FFT and the TX and
-       error FFTs keep 19-bit cores. The latency table is unchanged, so the
+       streams 4 to 7. The sum limit still keeps the split output within
+       the bound of R26. Captures (paths 12 and 13), the FFE tap FFT and the
+       TX and error FFTs keep 19-bit cores. The latency table is unchanged, so the
        179-cycle turnaround of paths 4..7 at the pass and ``restore_abort``
        hold if the wider core adds no register. The shift and the level are
        not part of the snapshot, and a restore keeps the level (R56).
@@ -1213,7 +1213,6 @@ name were not run for this review.
        ceiling.
      - none
      - The specification answers it. The README's cancellation and slicer
-       SNR figures have not been measured with the change.
-     - ``canceller_resolution`` (R63); ``top_link_master_5g_s1`` and
-       ``top_link_master_2g5_s1``, whose figures in the README are not yet
-       those of the change; not run for this review
+       SNR figures were measured with the change (README, Measured results).
+     - ``canceller_resolution`` (R63), ``top_link_master_5g_s1`` and
+       ``top_link_master_2g5_s1``; not run for this review
