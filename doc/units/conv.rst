@@ -49,8 +49,9 @@ Trim in ECHO and NEXT
 ~~~~~~~~~~~~~~~~~~~~~
 
 The estimate formed in AGC is still poor. The local echo is on the line, and
-its low frequencies make the 2,048-symbol average wander. The echo of pairs 0
-and 1 of the 100 m channel at 5G has a DC gain of 0.35 and 0.40, and
+its low frequencies make the average of the AGC state wander. The echo of
+pairs 0 and 1 of the 100 m channel at 5G has a DC gain of 0.35 and 0.40.
+Before the trim was added (a55a4c4, whose AGC state lasted 32 blocks)
 ``top_link_master_5g_s1`` entered ECHO with estimates of -0.75, -2.75, 0.19
 and -0.44 LSB on a plant without offset. Rounded to whole LSBs and held,
 such estimates would leave 1 and 3 LSB of offset in the canceller error of
@@ -68,8 +69,9 @@ fine offset ``F`` below follows the estimate to 1/16 LSB, so the cancelled
 signal never steps by a whole LSB during training. The loop closes through
 ``F`` and the canceller sum within a few cycles, far inside its time constant.
 Early in ECHO the uncancelled echo makes the estimate wander by a few LSB, and
-it settles as the echo is cancelled. A real ADC offset, of which AGC removes
-only about 40 %, is settled here as well.
+it settles as the echo is cancelled. A real ADC offset, of which the AGC
+state removes only about 63 % in its 64 blocks (the reset
+``LIMIT.AGC_BLOCKS``), is settled here as well.
 
 Held offset and fine offset
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -100,14 +102,14 @@ offset removed. In DATA the estimate adapts on ``a`` again, at ``k = 16``.
 We limit the rate of ``F`` in DATA because the estimate wanders there by far
 more than the band on a long cable. On the 100 m channel the partner's low
 frequencies move it by up to 3.8 LSB on a plant without offset (pair 0 of
-``top_link_master_2g5_long_s3`` from -3.1 to +0.7 LSB). At one step a symbol
-``F`` would follow each excursion out of the band and step ``r`` by more than
-an LSB within a window, and the cancellation measured over a 1,024-symbol
-window counts such a step as residual. With the limit ``F`` moves by at most
-1/16 LSB within a window, and it still follows an offset drift of up to 1 LSB
-per 16,384 symbols. ``top_link_master_2g5_long_s3`` passes, its lowest
-windows at 55.9, 56.4, 56.2 and 55.4 dB (``make regress``). The part of a
-faster drift that ``F`` has not yet followed stays in ``r``.
+``top_link_master_2g5_long_s3`` from -3.1 to +0.7 LSB in ``make regress`` of
+740518c). At one step a symbol ``F`` would follow each excursion out of the
+band and step ``r`` by more than an LSB within a window, and the cancellation
+measured over a 1,024-symbol window counts such a step as residual. With the
+limit ``F`` moves by at most 1/16 LSB within a window, and it still follows an
+offset drift of up to 1 LSB per 16,384 symbols. ``top_link_master_2g5_long``
+passes on seeds 2 and 3 in ``make regress`` (README, Regression over seeds).
+The part of a faster drift that ``F`` has not yet followed stays in ``r``.
 
 The time constant in DATA is 65,536 symbols because at 4096 symbols the
 wander of the estimate on the 10 m channel at 5G costs several dB of the
@@ -282,19 +284,16 @@ Port                    Dir   Function
 Cost
 ----
 
-The unit has four multipliers (16 x 13, one per pair). Synthesis of the unit
-alone at the slow corner meets 2.5 ns, with the gain product from ``r_i`` as
-the longest path. The held offset and the fine offset take about 120
-flip-flops and a one-cycle loop of a 19-bit three-input add, a compare and a
-16-bit increment per pair. The trim takes no flip-flop but puts a 31-bit add
-of ``r_i`` with saturation beside the leaky integrator in the estimate's
-one-cycle loop. The held mean takes a 23-bit sum per pair, a shared 12-bit
+The unit has four multipliers (16 x 13, one per pair). The held offset and the
+fine offset take about 120 flip-flops and a one-cycle loop of a 19-bit
+three-input add, a compare and a 16-bit increment per pair, and the limit of
+``F`` in DATA takes a shared 10-bit count. The trim takes no flip-flop but
+puts a 31-bit add of ``r_i`` with saturation beside the leaky integrator in
+the estimate's one-cycle loop. The held mean takes a 23-bit sum per pair, a shared 12-bit
 count and a shift of the sum into ``G``, 105 flip-flops in all. The magnitude
 error of the AGC is 17 bits, which holds ``8 * target - |eq|`` down to -32.
-
-Synthesized alone by the script of ``make synth``, the unit came to 1,089 um²
-and 800 flip-flops with 252.5 ps of setup slack. In ``make synth`` of the whole
-design ``u_conv`` came to 1,071 um² and 800 flip-flops.
+The area, flip-flops and slack of ``u_conv`` in ``make synth`` and in its
+layout are given in the README (Synthesis by unit, Layout).
 
 Verification
 ------------
@@ -370,30 +369,12 @@ own cancelled signal.
 
 The link tests measure the cancellation against the plant's own echo and NEXT
 at the end of NEXT and in DATA (reference model note, section Feeding the model
-from the testbench). The plant has no offset, and every link that trains its
-cancellers fails unless the estimate lies within 1/2 LSB of zero after NEXT.
+from the testbench), and their figures are given in the README (Measured
+results). The plant has no offset, and the master and slave trainings of the
+link tests fail unless the estimate lies within 1/2 LSB of zero after NEXT.
 The trim brings the mean of ``r`` to zero, so the estimate also takes up the
-mean of the canceller's estimate. After NEXT it read -0.19 LSB on every pair of
-the 100 m links and -0.25 to +0.19 LSB on the 10 m links. In the simulator
-(``make test``):
-
-=============================== ========================= =========================
-Test                            End of NEXT (dB)          DATA, lower figure (dB)
-=============================== ========================= =========================
-``top_link_master_5g_s1``       52.4, 53.1, 53.3, 53.4    54.1, 54.1, 53.9, 53.5
-``top_link_master_2g5_s1``      56.1, 55.9, 56.0, 55.5    56.9, 55.8, 56.3, 55.8
-``top_link_master_short_s2``    50.8, 52.0, 51.3, 52.2    51.7, 52.6, 51.9, 53.2
-``top_deskew_50ns_s1``          50.6, 52.5, 51.1, 52.3    52.0, 52.7, 51.7, 52.6
-``top_model_short_5g_s1``       50.6, 52.5, 51.1, 52.3    52.0, 52.8, 52.0, 52.6
-``top_parts_10m_5g_s1``         51.6, 52.4, 51.1, 50.3    52.3, 53.6, 51.6, 50.3
-=============================== ========================= =========================
-
-The slave of ``top_link_slave_0ppm_s1`` entered ECHO with estimates of 0.38,
--1.19, 0.00 and -0.12 LSB and ended NEXT at 52.8, 53.1, 53.2 and 53.5 dB.
-
-Under Verilator (``make coverage`` with ``COVERAGE_ALL=1``) both 100 m links,
-``top_link_master_short_s2`` and ``top_parts_10m_5g_s1`` gave the same figures,
-and ``conv_s1`` and ``conv_s2`` pass there too.
+mean of the canceller's estimate. ``make coverage`` of ad71271 ran ``conv_s1``
+and ``conv_s2`` under Verilator as well, with none failing (README, CI time).
 
 Equalizer input range
 ~~~~~~~~~~~~~~~~~~~~~
@@ -437,15 +418,11 @@ Channel, rate  Gain      Bound, held     10^-12 level  Beyond 16, gain        Be
 The bound stays under 32 on every pair of both reference channels at both
 rates, so no DATA sample can saturate at a held gain within 11 % of the long
 average. The margin is smallest on pair 1 of the 100 m channel at 5G (31.37).
-A pair that keeps its last gain instead of the mean, up to 34 % high
-(known issue ``agc_average_freeze``), has a bound of 37.5 to 37.9 there, but
-its 10^-12 level is 26.4 to 26.7, so saturation stays rarer than 10^-12 per
-symbol. With s4.11 the 100 m channel at 5G would saturate 2e-6 to 3e-6 of
-the samples at the expected gain. The DATA signal of
-``top_link_master_5g_long_s1`` on the s4.11 input, rebuilt from its dump at
-the gains of the table below (``eq_range_study.py --dump``), peaked at 14.8 to
-15.7 on the four pairs, with 3e-5 to 1.3e-4 of the samples at 14 or more and
-none at 16 in 202,313 symbols.
+A pair that keeps its last gain instead of the mean, up to 34 % high (as
+with a ``LIMIT.AGC_BLOCKS`` below 2, section Held gain), has a bound of 37.5
+to 37.9 there, but its 10^-12 level is 26.4 to 26.7, so saturation stays
+rarer than 10^-12 per symbol. With s4.11 the 100 m channel at 5G would
+saturate 2e-6 to 3e-6 of the samples at the expected gain.
 
 The training signal has a bound of at most 17.2 (9 levels times ``sum|h|`` at
 the held gain), and it passes 16 with a probability under 10^-15 per symbol, so
@@ -453,8 +430,10 @@ the equalizer's start takes its input saturated to s4.11 (receive equalizer
 note). Only the FFE's delay line carries the wider range.
 
 The link tests count the equalizer input samples at either limit in DATA and
-fail on any, and they print the samples at or beyond 16 beside them. In the
-simulator (``make test``):
+fail on any, and they print the samples at or beyond 16 beside them. Every
+test with that check passed in ``make test`` of ad71271 (README, CI time). In
+``make test`` of 13782d4, just after the input was widened to s5.11, the
+counts were:
 
 ================================ ============ =============== ====================
 Test                             DATA symbols At +-32, pairs  At or beyond +-16,
@@ -473,38 +452,7 @@ the FFE, and its FFE work on the partner's signal in LISTEN, TIMING and early
 EQ while the gain is still far from its held value, and their samples can pass
 16 there without saturating.
 
-In the simulator (``make test``, with the lower DATA figure of the long run's
-16 windows):
-
-=============================== ======================= ======================= ============= ===========================
-Test                            Gain, block (model)     Cancellation NEXT/DATA  Errors        Slicer SNR, block/model (dB)
-=============================== ======================= ======================= ============= ===========================
-``top_link_slave_p100_s1``      485 (508), 515 (521),   52.8/53.7, 52.9/54.1,   0, 0, 0, 0    32.0/32.0, 33.8/33.8,
-                                539 (536), 516 (533)    53.4/53.1, 52.6/52.7                  36.5/36.7, 36.5/36.6
-``top_link_slave_0ppm_s3``      516 (515), 514 (541),   52.6/53.6, 53.2/54.0,   0, 0, 0, 0    34.4/34.5, 34.8/34.8,
-                                524 (521), 510 (510)    53.5/53.7, 53.2/53.3                  37.5/37.7, 37.4/37.6
-``top_link_slave_0ppm_s1``      509 (509), 529 (536),   53.1/53.1, 53.6/53.9,   0, 0, 0, 0    36.6/36.7, 34.5/34.6,
-                                508 (519), 539 (519)    53.2/53.7, 52.9/53.5                  37.6/37.7, 37.6/37.8
-``top_link_slave_2g5_p100_s4``  426 (433), 460 (460),   55.8/56.3, 55.8/55.8,   0, 0, 0, 0    37.4/37.4, 42.1/42.2,
-                                448 (448), 430 (439)    56.0/56.3, 55.5/56.1                  43.2/43.3, 43.3/43.3
-``top_link_master_5g_s1``       526 (517), 536 (546),   52.7/52.7, 53.3/53.0,   0, 0, 0, 0    37.5/37.7, 34.9/35.0,
-                                528 (539), 494 (491)    53.3/53.9, 53.0/53.7                  37.7/37.8, 37.8/37.9
-``top_link_master_2g5_s1``      442 (432), 474 (483),   56.3/56.7, 56.0/55.2,   0, 0, 0, 0    43.4/43.5, 42.3/42.3,
-                                451 (449), 428 (433)    55.8/56.6, 55.2/55.7                  43.4/43.5, 43.4/43.5
-``top_link_master_5g_long_s1``  526, 536, 528, 494      52.7/53.1, 53.3/53.1,   0, 0, 0, 0    37.5, 34.7, 37.9, 37.8
-                                                        53.3/54.0, 53.0/52.5
-=============================== ======================= ======================= ============= ===========================
-
-Under Verilator (``make coverage``) the four slave runs of the table gave the
-same figures, the model's included, and ``conv_s1``, ``conv_s2`` and ``seq_s1``
-pass there too.
-``top_link_slave_m100_s2`` stops in EXCHANGE on a pair locked onto its own
-decisions, with gains of 523, 514, 499 and 520 on entry to EQ (known issues).
-The long run saturated no equalizer input sample (a probe of the equalizer
-input on a copy of the bench, not kept), and
-``top_retrain_trained_100m_5g_s1`` (gains 534, 501, 537 and 508) made no symbol
-error before the request or after the restore. The model's gain is its own
-AGC on the same samples, whose window starts about 300 symbols of the cancelled
-signal later than the block's. Note that a slave's pair A, whose main tap is
-pinned, takes the scale of its output from the gain, so its slicer SNR follows
-the gain (known issue ``slave_pair_a_gain``).
+The link figures with the held gain are given in the README (Measured
+results and Regression over seeds). Note that a slave's pair A, whose main tap
+is pinned, takes the scale of its output from the gain, so its slicer SNR
+follows the gain (known issue ``slave_pair_a_gain``).
