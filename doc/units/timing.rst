@@ -5,8 +5,8 @@ Timing recovery
 compares pair A's samples with their decisions, a proportional path and a
 frequency integrator drive a phase accumulator, and the top 10 bits of the
 accumulator are ``phase_code_o``. A code step is 1/1024 of a ``clk_i`` period
-(interface specification, Formats), so a symbol spans 1024 codes at 5G and
-2048 at 2.5G, and the code wraps once per ``clk_i`` period. A larger code
+(interface specification, Number formats), so a symbol spans 1024 codes at 5G
+and 2048 at 2.5G, and the code wraps once per ``clk_i`` period. A larger code
 samples later.
 
 In training the detector sample is pair A's FFE input at the main tap, and in
@@ -226,7 +226,7 @@ The trim needs pair A's decisions to be right. With wrong decisions the
 target stands alone against a Mueller-Muller part that they shrink, and the
 phase walks a whole symbol early before it settles. A probe that unwraps the
 phase code (not part of the testbench) shows the trim on
-``top_link_slave_0ppm_s6``:
+``top_link_slave_0ppm_s6`` of 1a2c895:
 
 ====================== =========== =========== =========== =============
 Equalizer on AGC entry Entry to    Lowest in   End of      Pair 1, first
@@ -246,8 +246,9 @@ pulled the phase back to its target with the decisions right, and fell to
 of the proportional path until that MSE falls under a level would therefore
 hold it through TIMING and leave the drift since LISTEN in place, which is
 what the trim is for. A bound on the sum of the proportional steps from the
-end of the hold parks the phase where wrong decisions push it (known issues,
-slave_eq_tracking).
+end of the hold was tried on a copy of the unit of an earlier tree, while the
+equalizer still restarted on a slave's entry to AGC, and not kept, because it
+parks the phase where wrong decisions push it.
 
 Detector target
 ---------------
@@ -282,12 +283,12 @@ own value, as ``AGC.TARGET`` does.
 
 The lock point still moves with pair A's gain and with its wrong decisions,
 which shrink the detector mean but not the target. In the slave runs on the
-100 m channel the sampling phase against the partner's symbols, as the
-testbench notes it, was -0.08 to +0.02 UI at the end of LISTEN at 5G, and
--0.005 to -0.13 UI at the end of EQ. The target is not scaled by
-``y(n) d(n)``. That product stays large while the decisions are wrong,
-because they follow the sample, so early in LISTEN a scaled target would push
-the phase early without a detector slope to hold it.
+100 m channel at 5G (section Verification) the sampling phase against the
+partner's symbols, as the testbench notes it, lay between -0.095 and -0.050 UI
+at the end of LISTEN and between -0.073 and -0.065 UI at the end of EQ. The
+target is not scaled by ``y(n) d(n)``. That product stays large while the
+decisions are wrong, because they follow the sample, so early in LISTEN a
+scaled target would push the phase early without a detector slope to hold it.
 
 A target away from the detector zero costs lock time. Away from its zero the
 detector output carries more data-dependent ISI, and the frequency wanders
@@ -318,12 +319,12 @@ Stage                                         5G cycles 2.5G cycles
 ============================================= ========= ===========
 front end, code to the sample it sets         1         2
 converter input                               2         4
-canceller sum, ``rx`` to ``r``                297       355
+canceller sum, ``rx`` to ``r``                297       356
 AGC                                           2         4
 equalizer, main sample to detector outputs    18        35
 this unit, ``ted_valid_i`` to the code        7         7
-total                                         327       407
-total in symbols                              327       203.5
+total                                         327       408
+total in symbols                              327       204
 ============================================= ========= ===========
 
 The front end slot is what we assume for the analog front end model. Because
@@ -386,10 +387,10 @@ Verification
 ``dv/unit/timing/tb_abt_timing.sv`` closes the loop around a sampled
 raised-cosine pulse with PAM2 symbols, noise of 0.3 level units and a fixed
 frequency offset. The sample of each symbol sees the phase code of 316 cycles
-earlier at 5G and 392 at 2.5G, which with the 7 cycles of the unit gives the
-loop delay above. At 2.5G ``sym_en`` is high in even cycles. The bench
-unwraps the code as the front-end model does and takes 1024 codes per symbol
-at 5G and 2048 at 2.5G. The bench
+earlier at 5G and 393 at 2.5G, the stages of the loop delay above with 14 and
+27 cycles for the equalizer, and the unit adds its own 7 cycles. At 2.5G
+``sym_en`` is high in even cycles. The bench unwraps the code as the front-end
+model does and takes 1024 codes per symbol at 5G and 2048 at 2.5G. The bench
 acquires for 80,000 symbols, tracks for 20,000 with each tracking gear, then
 holds with noise only at the input, freezes pair A and loads a frequency. It
 checks lock after acquisition, a frequency term within 10 ppm of the offset
@@ -485,21 +486,21 @@ The timing error at lock is the mean over the 1,024 symbols before lock rose,
 less the lock point (-0.1264 UI for the two target tests). The tracking error
 is taken about the code's zero, so for the target tests it is mostly the lock
 point itself. Their mean tracking error lies 0.0012 and -0.0028 UI from the
-lock point.
+lock point. The figures of the table are those of the simulator on 507cde4.
 
-All seventeen timing tests pass in the simulator (``make test``) and under
-Verilator (``make coverage``), which gives the same lock figures for the two
-target tests. Note that these benches feed a symmetric pulse with ideal decisions,
-so they cannot show the decision slip described above, and the search only
-acts at an offset past the range.
+Every timing test of the test list, 18 on this bench and 7 on the mode bench,
+passed in ``make test`` and ``make coverage`` of ad71271 (README, CI time).
+Note that these benches feed a symmetric pulse with ideal decisions, so they
+cannot show the decision slip described above, and the search only acts at an
+offset past the range.
 
 In the link on the 100 m cable the slave reaches these results with the
 detector target at its reset value, the LISTEN taps kept into TIMING and the
-phase trim of TIMING. The runs are those of ``make regress``, which run the
-five slave tests of the test list with the same seeds. Lock gives the
-frequency error when lock was read, NEXT the cancellation at the end of NEXT
-per pair, TIMING the offset the loop holds there, and EQ the short-term and
-long-term MSE of each pair at the end of EQ.
+phase trim of TIMING. The runs are those of ``make regress`` of 822601f,
+which ran the five slave tests of the test list with the same seeds. Lock
+gives the frequency error when lock was read, NEXT the cancellation at the end
+of NEXT per pair, TIMING the offset the loop holds there, and EQ the
+short-term and long-term MSE of each pair at the end of EQ.
 
 ============================== ==== ======== ===================== ============ ========= =======================
 Test                           Rate Offset   Lock in LISTEN        End of NEXT  TIMING    EQ at its end (dB)
@@ -530,25 +531,16 @@ Test                           End of    Start of End of End of Symbol errors
 ``top_link_slave_2g5_p100_s4`` -0.049 UI -0.037   -0.079 -0.068 none
 ============================== ========= ======== ====== ====== =============
 
-Every run locks in LISTEN, reaches 50 dB at the end of NEXT on every pair,
-leaves EQ and makes no symbol error in DATA, where the cancellation and the
-slicer SNR were:
-
-============================== ============ ======================= ===========================
-Test                           Cancellation Slicer SNR (dB)         Double-precision model (dB)
-                               in DATA      pairs 0 to 3            pairs 0 to 3
-============================== ============ ======================= ===========================
-``top_link_slave_p100_s1``     53.2-54.3 dB 37.22 34.87 37.95 37.49 37.34 34.99 38.12 37.64
-``top_link_slave_m100_s2``     53.0-54.0 dB 36.95 34.65 37.53 37.43 37.07 34.76 37.67 37.53
-``top_link_slave_0ppm_s1``     53.1-54.0 dB 36.76 34.89 37.88 37.56 36.99 34.98 38.02 37.76
-``top_link_slave_0ppm_s3``     53.3-54.2 dB 34.74 34.61 37.64 37.24 34.81 34.73 37.82 37.43
-``top_link_slave_2g5_p100_s4`` 55.4-56.8 dB 37.61 42.11 43.30 42.96 37.61 42.16 43.42 43.06
-============================== ============ ======================= ===========================
+Every run locked in LISTEN, reached 50 dB at the end of NEXT on every pair,
+left EQ and made no symbol error in DATA. The cancellation and slicer SNR
+of the slaves in DATA are given in the README (Measured results, over the
+seeds of ``make regress``), per test in the reference model note (Slicer SNR
+against the block), and for pair A in the known issues (slave_pair_a_gain).
 
 At 5G the phase at the start of TIMING lies 0.05 to 0.16 UI earlier than at
-the end of LISTEN, because the held frequency is off by up to 1.2 ppm, and
+the end of LISTEN, because the held frequency is off by up to 1.5 ppm, and
 TIMING brings it back to within 0.03 UI of the end of LISTEN. Over seeds 1
-to 6 of ``make regress`` every slave draw reaches DATA without a symbol
+to 6 of that ``make regress`` every slave draw reached DATA without a symbol
 error. In seven of the 24 one pair had not trained when LISTEN ended and was
 restarted on AGC entry, pair 2 of ``top_link_slave_2g5_p100_s4`` among them,
 and in two of those the pair was restarted again in EQ (receive equalizer
@@ -565,6 +557,7 @@ drops lock.
 
 Under Verilator (the top-level bench built with the options of ``make coverage``
 less the coverage counters, and run with its random start)
-``top_link_slave_0ppm_s6`` gives the figures of the simulator on this tree,
-lock, phases, MSE, cancellation, slicer SNR and model included. The other
-slave runs of the tables above were not run under Verilator on this tree.
+``top_link_slave_0ppm_s6`` gave the figures of the simulator on 1a2c895,
+lock, phases, MSE, cancellation, slicer SNR and model included. ``make
+coverage`` of ad71271 ran the slave tests of the test list under Verilator,
+with none failing (README, CI time).
