@@ -14,10 +14,11 @@ output, and ``strobe_o`` marks it.
 The strobe therefore runs in every symbol slot from the first one after reset,
 also before the equalizer is primed and across the gap in ``r`` after a
 pipeline restart. The PCS counts strobes to find the receive latency of each
-pair, and it would count too few if the strobe followed ``valid_i``. At 5G the
-equalizer starts 361 slots after reset and loses 37 more at the restart on
-entry to AGC, which is more than the 339 symbols from the partner's symbol to
-its decision, so a latency counted from such strobes would be negative.
+pair, and it would count too few if the strobe followed ``valid_i``. On
+27f6902, at 5G, the equalizer started 361 slots after reset and lost 37 more
+at the restart on entry to AGC, which is more than the 339 symbols from the
+partner's symbol to its decision, so a latency counted from such strobes would
+have been negative.
 
 A delay of 31 symbols covers 77.5 ns at 5G and 155 ns at 2.5G, so the 50 ns of
 pair skew fits at both rates.
@@ -103,8 +104,8 @@ arrival skews, programs the delays, and then checks every strobe against the
 alignment it must have, before and after the block boundary that applies the
 change. It also checks ``data_valid_o`` outside and inside DATA.
 ``rxeq_5g_s1`` and ``rxeq_2g5_s3`` pass. In the top-level link tests the
-strobe follows the symbol enable with a constant offset, and the PCS found the
-lag of each pair at 334 to 336 strobes on the 10 m channel.
+strobe follows the symbol enable with a constant offset, and on 27f6902 the
+PCS found the lag of each pair at 334 to 336 strobes on the 10 m channel.
 
 ``dv/unit/deskew/tb_abt_deskew.sv`` checks every strobe against a reference of
 the words written per slot, with random delays of 1 to 31 (one of them 31),
