@@ -149,7 +149,8 @@ The sequence runs at 5G, 2.5G and 5G again, with:
   flags between symbol enables, and reset in mid-traffic followed by a commit in
   the first cycle after reset.
 
-The bench fails if any of these cases was not reached. Seeds 1, 2 and 3 pass
-(about 125,000 codes and 27,000 round trips each). Eight one-line faults of the
-swap staging, disarm, arming, rounding and level alignment were each caught by
-seed 1.
+The bench fails if any of these cases was not reached. Seeds 1, 2 and 3
+(``thp_s1`` to ``thp_s3``) passed in ``make test`` of ad71271. On 0d31062 each
+seed ran about 125,000 codes and 27,000 round trips, and eight one-line faults
+of the swap staging, disarm, arming, rounding and level alignment were each
+caught by seed 1.
