@@ -851,17 +851,15 @@ The taps carry 16 fraction bits because with 14 the start of pair 3 on the
 10 m channel came out 1.4 dB worse than with floating-point taps. The
 residual sum takes their top 15 bits (s3.11).
 
-Synthesized within ``abt_rxeq_start`` (see Schedule), the identification
-came to 6,915 um2 with 7,418 flip-flops and one multiplier (the square),
-496 of them in a delay line of its input that the FFE's line has since
-replaced (see Connection). Its
-worst path meets the clock by 181 ps, from ``negative_i`` into the first
-residual stage, where the constraints give the port 30 % of the period. The
-clock gates save about 440 um2 of hold selects, and the taps and the
-residual pipeline go without reset, which saves 575 um2 of flip-flops. The
-tap read port (a 288-way select of 20 bits) is in that area and would give
-way to a rotating read in the solver's order, which needs a change of the
-port.
+Synthesized within ``abt_rxeq_start`` (see Schedule) on ad0ab1f, before the
+identification read the FFE's delay line, it came to 6,915 um2 with 7,418
+flip-flops and one multiplier (the square). Its worst path met the clock by
+181 ps, from ``negative_i`` into the first residual stage, where the
+constraints give the port 30 % of the period. In that run the clock gates
+saved about 440 um2 of hold selects, and leaving the taps and the residual
+pipeline without reset saved 575 um2 of flip-flops. The tap read port (a
+288-way select of 20 bits) is in that area and would give way to a rotating
+read in the solver's order, which needs a change of the port.
 
 ``rxeq_ident_5g_s1``, ``rxeq_ident_2g5_s2`` and ``rxeq_ident_10m_s3`` drive
 the identification with the FFE input and decisions of the floating-point
@@ -980,11 +978,11 @@ choices below keep its area down:
   read the wide results through its select.
 * The taps are converted in place, so the solver has no output registers.
 
-Synthesized within ``abt_rxeq_start``, the solver came to 9,189 um2 with
-8,869 flip-flops. Its eight 24 x 22 multipliers are the only multipliers,
-and the lane products meet the clock by 302 ps. Clock gates on the vectors
-were tried as well and saved nothing, because synthesis folds the hold
-select into the write select of each vector flip-flop.
+The solver's eight 24 x 22 multipliers are its only multipliers. In the
+same synthesis of ad0ab1f the solver came to 9,189 um2 with 8,869
+flip-flops, and the lane products met the clock by 302 ps. Clock gates on
+the vectors were tried as well and saved nothing, because synthesis folds
+the hold select into the write select of each vector flip-flop.
 
 ``rxeq_solve_5g_s1``, ``rxeq_solve_2g5_s2`` and ``rxeq_solve_10m_s3`` take
 the channels, seeds and pairs of the identification tests.
@@ -1176,20 +1174,21 @@ trains by LMS alone and the first load, about 31,000 symbols into EQ, goes
 to pinned pair A. A load raises
 the short-term MSE of its pair for a short time, probably because the
 outputs in the pipeline mix the old and new taps. On the 10 m links at 5G
-the last load (pair 3) left that pair at -14.5 to -15.6 dB short-term at the
-EQ exit, against -26.9 to -27.7 dB long-term.
+of e8b80da the last load (pair 3) left that pair at -14.5 to -15.6 dB
+short-term at the EQ exit, against -26.9 to -27.7 dB long-term.
 
 The start adds 9 multipliers and no SRAM (591 of 600 multipliers in all,
 with 264 in the filter bank and update). Synthesized alone by the script of
-``make synth`` with ``abt_rxeq_start`` as the top (the design's constraints,
+``make synth`` on ad0ab1f, before the start read its input from the FFE's
+delay line, with ``abt_rxeq_start`` as the top (the design's constraints,
 400 MHz, slow corner), the start (identification, solver and schedule) came
 to 16,129 um2 with 16,318 flip-flops and met the clock by 181 ps. In
-``make synth`` the start holds the same 16,318 flip-flops, and it is about
-10 % of the cell area of the design.
+``make synth`` of the same commit the start held the same 16,318
+flip-flops, about 10 % of the cell area of the design.
 
 With the RTL's 22,892 cycles and the wait for the solver's read the last
 load comes after 191,651 symbols (2,995 of the 4,096 EQ blocks) at 5G and
-100,081 symbols (1,564 blocks) at 2.5G. Sixteen solver multipliers (598 of
+100,081 symbols (1,564 blocks) at 2.5G. Sixteen solver multipliers (599 of
 600) would bring the 5G figure near that of 2.5G.
 
 
@@ -1288,11 +1287,12 @@ error of a symbol two cycles after its ``sym_valid_o``.
 
 The jump check takes the block mean rather than ``mse_o`` because it
 separates a lost pair from the scatter of a healthy one best. On pair 1 of
-``top_link_master_5g_long_s1`` (long-term MSE 0x0701 to 0x07BD) the highest
-value in 200,000 DATA symbols was 0x0BBF for ``mse_o`` and 0x1076 for the
-block mean, but a pair that loses its signal for two blocks lifts ``mse_o``
-only to about 0.63 of its random-decision value of 0x5555, while at least one
-of its block means reaches that value. An exponential average over 32
+``top_link_master_5g_long_s1``, in a run recorded for 05c8cb4 with the FFE
+tracking DATA at 2^-13 (long-term MSE 0x0701 to 0x07BD), the highest value
+in 200,000 DATA symbols was 0x0BBF for ``mse_o`` and 0x1076 for the block
+mean, but a pair that loses its signal for two blocks lifts ``mse_o`` only
+to about 0.63 of its random-decision value of 0x5555, while at least one of
+its block means reaches that value. An exponential average over 32
 symbols reached 0x118F on the same pair. The figures come from the soft
 values and decisions that the test records (``dv/model/mse_jump_study.py``).
 
@@ -1308,7 +1308,7 @@ In DATA the slicer error keeps a small slow part. We measure it as the share
 of the error power that lies in its mean over 128 symbols, which is about
 0.8 % for white noise (``dv/model/slow_error_study.py`` on the dump of each
 test, second half of DATA, with the error taken from the soft values and
-codes). These runs are of an earlier tree, whose FFE tracked DATA at 2^-13:
+codes). These runs are of a28954a, whose FFE tracked DATA at 2^-13:
 
 =============================== ========== =========================== ============ ==========
 Test                            DATA       Share, pairs 0 to 3         Largest mean Kurtosis
@@ -1385,11 +1385,10 @@ misadjustment comes and goes over hundreds of symbols. On a copy of the
 design with ``GEAR_FFE`` ``SHIFT_TRACK`` at 15 the deviation of pair 1's
 rise fell to 0x0092, 0x0099 and 0x009A on seeds 1 to 3, the estimator's own
 scatter at the higher SNR, while the share of the 128-symbol mean in the
-error power stayed at 2.2 to 3.2 % (known issues, jump_margin_100m). On the
-10 m link the same step took pair 0's share from 23 % to 15 % and its
-slicer SNR up by 1.7 dB (``top_link_master_short_s2``), so there part of the
-slow mean is the wander of the taps as well. The loop is therefore not
-built.
+error power stayed at 2.2 to 3.2 %. On the 10 m link the same step took
+pair 0's share from 23 % to 15 % and its slicer SNR up by 1.7 dB
+(``top_link_master_short_s2``), so there part of the slow mean is the wander
+of the taps as well. The loop is therefore not built.
 
 The FFE tracks DATA at 2^-14, because at 2^-15 the FFE of pair 0 in a slave
 at +100 ppm did not follow the sampling phase and the pair was lost in DATA
@@ -1412,10 +1411,10 @@ on the third only while ``mse_o`` is at or above 0xC000 (-1.25 dB).
   decision is the partner's symbol inverted. Its MSE and DFE taps are those
   of a healthy pair, because the DFE learned on the inverted decisions, but
   the PAM16 slicer would negate every level. Pair 1 of
-  ``top_link_slave_0ppm_s1`` did this from about EQ block 1,500 on (a
-  correlation of -1.00 with the partner's symbols in every later window of
-  the recorded run, at a decision delay two symbols short of the other
-  pairs).
+  ``top_link_slave_0ppm_s1`` did this from about EQ block 1,500 on in a run
+  recorded before 6474cdf, which built these checks, with a correlation of
+  -1.00 with the partner's symbols in every later window, at a decision
+  delay two symbols short of the other pairs.
 * Own decisions. The FFE output carries nothing of the decided symbol and
   the DFE reproduces its past decisions, as in the model's decision-directed
   run of dfe_self_lock, where every FFE tap went to zero.
@@ -1423,7 +1422,7 @@ on the third only while ``mse_o`` is at or above 0xC000 (-1.25 dB).
   clipped MSE stays near 0 dB, above the 0x4000 under which the other two
   checks act, and its mean of ``y a`` can stay above 4.5 levels as well (5.4
   and 5.6 levels on pair 1 of ``top_link_slave_m100_s3`` at -0.2 to -0.8 dB
-  in EQ).
+  in EQ, on a copy of 822601f without this check).
 
 Polarity. A converged pair that decides the partner's symbols has a main
 FFE tap that is positive and clearly the largest, unless the cable swaps the
@@ -1646,15 +1645,16 @@ detector products of pair A are 15 x 6 and do not count.
 
 The s5.11 input (converter note, Equalizer input range) widens only the FFE.
 Each pair's delay line of 39 samples, the 16 pair sums and 4 partial sums of
-the filter, and the 4 LMS samples, gradients and steps each gain one bit, 71
-flip-flops a pair and 284 in all, and the filter and LMS multipliers grow by
-one bit of the sample. The start's identification stays in s4.11 (see
-Connection).
+the filter, and the 4 LMS samples and gradients each gain one bit, 67
+flip-flops a pair and 268 in all, and the filter and LMS multipliers grow by
+one bit of the sample. The LMS steps are clipped to the span of a tap (see
+Adaptation), so their width does not depend on the input. The start's
+identification stays in s4.11 (see Connection).
 Synthesized alone by the script of ``make synth`` at 400 MHz on the slow
-corner, one ``abt_rxeq_ffe`` came to 3,157 um2 with 2,240 flip-flops and
-65.5 ps of setup slack (into ``grad_q``), against 2,984 um2, 2,170 flip-flops
-and 85.5 ps with the s4.11 input, so the four pairs add about 690 um2 and 280
-flip-flops.
+corner on a28954a, before the steps were clipped, one ``abt_rxeq_ffe`` came
+to 3,157 um2 with 2,240 flip-flops and 65.5 ps of setup slack (into
+``grad_q``), against 2,984 um2, 2,170 flip-flops and 85.5 ps with the s4.11
+input, so the four pairs added about 690 um2 and 280 flip-flops there.
 
 Verification
 ------------
@@ -1743,7 +1743,7 @@ the reference itself moves by up to 3.2 dB per pair when its LMS start is
 shifted by a few symbols. The 10 m plant test runs at 5G only.
 
 Plant-mode MSE of the hardware over the last 2,048 symbols of training, seed 4,
-with pair A pinned:
+with pair A pinned, on bd26e08:
 
 ================================ ======== ======== ======== ========
 Run, 5G                          Pair 0   Pair 1   Pair 2   Pair 3
