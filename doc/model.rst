@@ -97,7 +97,9 @@ choices where the note leaves a value open:
   error spectrum is the DFT of 64 zeros followed by the error block.
 * The sweep of block ``n`` reads the coefficients, forms the estimate, then
   adds ``2^-mu * conj(X_(n-D-j)) * E_(n-D) / (sum_q P_q + 2^22)`` to every
-  served partition. D is 5 at 5G and 4 at 2.5G.
+  served partition. D is 5 at 5G and 4 at 2.5G. At 5G the model's D is one
+  block shorter than the block's 6 (coefficient update note, Update delay
+  and latency budget).
 * The model works in ADC LSB, while ``r`` reaches the error transform in
   s11.4. A register shift ``s`` is therefore the model's step ``2^-(s-4)``.
 * ``P_q`` per bin is smoothed with weight 2^-3, TX pair ``n mod 4`` in block
@@ -139,9 +141,9 @@ LMS schedule can be run against the specified one. ``abt_rxeq.SPECIFIED``
 holds the values above with the least-squares start of the receive equalizer
 note (``abt_rxeq.Start``), which runs in EQ, replaces a pair's FFE and DFE
 taps at each of its loads and drops the LMS updates in flight. A pinned pair
-is solved with its main tap held at 1.0 and keeps its live main tap at the
-load. Once its last start has loaded, a pair takes the tracking steps of
-DATA.
+is solved with its main tap held at its pin, 1.0 or -1.0 where its
+``rx_polarity`` bit is set, and keeps its live main tap at the load. Once
+its last start has loaded, a pair takes the tracking steps of DATA.
 Every model test uses ``SPECIFIED`` unless it says otherwise, and
 ``abt_rxeq.LMS_ONLY`` trains by LMS alone.
 
@@ -205,8 +207,8 @@ short-term MSE exceeds its long-term MSE by the reset value of
 then stop until ``FREEZE.HOLD`` (8) block ends have passed without a new jump.
 The model takes the freeze in the equalizer's own time, without the few cycles
 that the sequencer adds. Entry to EXCHANGE exports the DFE taps, which the
-partner then uses as its precoder. In a slave, pair A keeps its main tap at 1.0
-in every state but IDLE and SILENT, because its timing loop is running. The
+partner then uses as its precoder. In a slave, pair A keeps its main tap at its
+pin in every state but IDLE and SILENT, because its timing loop is running. The
 model has no timing loop, because it works on samples taken after the phase was
 chosen.
 
@@ -241,7 +243,7 @@ DATA, and the FFE and DFE run theirs from EXCHANGE on, as in the sequencer. The 
    * - FFE
      - 11 for 320 blocks
      - 12
-     - 13
+     - 14
    * - DFE
      - 11 for 320 blocks
      - 12
@@ -337,8 +339,8 @@ within the spread of one run.
 
 ``dv/model/formats_study.py`` replays the dump of a link test from the
 capture on with each switch on alone. For ``top_precode_skew_s1`` (10 m, 5G,
-from a ``make test`` run with the FFE tracking DATA at 2^-13) it gives these
-slicer SNRs:
+from ``make test`` of 767445c, with the FFE tracking DATA at 2^-13) it gave
+these slicer SNRs:
 
 .. list-table::
    :header-rows: 1
@@ -395,9 +397,10 @@ model's own canceller still costs. Its cancellation in DATA (52.5 to
 55.1 dB) is above the block's (51.9 to 53.4 dB), which may account for part
 of the 0.05 to 0.21 dB by which the block stays below the model. The
 canceller's update is not bit-true (see above), so this was not traced
-further. On ``top_precode_phase_5g_c3_s1``, whose pair 3 has the largest gap
-(0.42 dB), the formats take that pair from 52.56 to 52.16 dB, the ideal
-estimate brings it back to 52.47 dB, and the block reads 51.74 dB.
+further. On ``top_precode_phase_5g_c3_s1`` of 19e3e2f, whose pair 3 had the
+largest gap there (0.42 dB), the formats took that pair from 52.56 to
+52.16 dB, the ideal estimate brought it back to 52.47 dB, and the block read
+51.74 dB.
 
 Channels
 --------
@@ -559,6 +562,9 @@ runs are written.
      - train on the partner levels of columns 18 to 21 instead of decisions
    * - ``ffe_main``
      - FFE main tap, 10 unless given
+   * - ``rx_polarity``
+     - per pair, 1 where ``POLARITY.INVERT`` is set, which gives the expected
+       sign of the polarity check and the sign of a pinned main tap
 
 The partner precodes with the taps that the block exported. A model trained on
 its own from the same samples ends with other DFE taps and another FFE, and in
@@ -642,7 +648,8 @@ fires each one on a constructed pair and keeps a trained pair quiet, and
 ``dv/unit/rxeq/gen_restart_vectors.py`` takes the model's restart and turn as
 the expected outcome of the equalizer bench's ``rxeq_restart_*`` and
 ``rxeq_turn_open_window_s3`` tests. The figures below were printed by
-these tests (seed 3 for the links, seed 7 for the canceller).
+these tests (seed 3 for the links, seed 7 for the canceller), on the commit
+given where a row names one.
 
 .. list-table::
    :header-rows: 1
@@ -651,24 +658,25 @@ these tests (seed 3 for the links, seed 7 for the canceller).
      - Result
    * - bit-true transform against numpy.fft, 200 random jobs each way
      - forward at most 0.87 LSB (0.31 RMS), inverse at most 1.09 LSB
-       (0.39 RMS)
+       (0.39 RMS), on 60e8669
    * - bank sweep against exact sums, steady exponents
-     - at most 0.77 output LSB, no saturation, peak between 2^12 and 2^15
+     - at most 0.77 output LSB, no saturation, peak between 2^12 and 2^15,
+       on 60e8669
    * - bank sweep against the canceller bench's vectors
-     - bit exact, outputs and exponents, the level raising 18 of the 56
-       output shifts
+     - bit exact, outputs and exponents, with the level raising some of the
+       output shifts (filter bank note, Tests)
    * - constraint launches of the canceller bench's update vectors
-     - 61 launches, every partition active, exponents -1 to 3
+     - 61 launches, every partition active, exponents -1 to 3, on 3ddd49c
    * - bit-true estimate path against direct convolution, with the channels'
        own echo and NEXT as coefficients
      - at most 1.17 ADC LSB at 100 m and 0.34 at 10 m (estimate LSB 1/4 and
-       1/8 ADC LSB)
+       1/8 ADC LSB), on 3ddd49c
    * - cancellation that the estimate's arithmetic alone allows, 100 m
-     - 59.4 to 60.7 dB at 5G, 58.9 to 59.9 dB at 2.5G
+     - 59.4 to 60.7 dB at 5G, 58.9 to 59.9 dB at 2.5G, on 3ddd49c
    * - floating-point cancellation after NEXT, ``ref100m_5g``
-     - 53.7, 54.1, 54.3, 54.5 dB
+     - 53.7, 54.1, 54.3, 54.5 dB, on 6fb5baf
    * - floating-point cancellation after NEXT, ``ref100m_2g5``
-     - 58.4, 58.2, 57.9, 57.8 dB
+     - 58.4, 58.2, 57.9, 57.8 dB, on 6fb5baf
    * - replay of a 2.5G link in port framing, started in the run's own state
      - SNR within 0.1 dB of the run on every pair
 
@@ -852,7 +860,8 @@ decisions that do not follow the partner), and on the 100 m channel that
 cancellation in DATA reaches 50 dB. ``model_link_specified`` and
 ``model_link_wide_input`` train on the partner's known levels, and
 ``model_dd_training`` trains on decisions as the block does. The wide input
-saturates at +-64 at the equalizer input (256 levels) instead of +-16.
+saturates at +-64 at the equalizer input (256 levels) instead of the
+specified +-32 (128 levels).
 
 Trained by LMS alone (``abt_rxeq.LMS_ONLY``), the model does not bring pair 1
 of the 100 m channel at 5G, the pair sampled beside the 0.5 precursor, to the
@@ -869,7 +878,8 @@ passes the EQ exit check (known issue dfe_self_lock).
 Not covered
 -----------
 
-* The coefficient update is not bit-true.
+* The coefficient update is not bit-true, and at 5G its update delay is 5
+  blocks where the block's is 6.
 * The AGC loop and the MSE averages are modeled in floating point with their
   ranges only. The model has no timing recovery, deskew, snapshot store, clip freeze or
   freeze limit, and no error rotation by the FFE phase in DATA.
