@@ -176,9 +176,12 @@ The same latency sets the length of a snapshot capture. Capture taps two
 partitions per sweep, one into the constraint IFFT path and one into the
 constraint FFT path, which runs it as an inverse transform. The second path
 must first drain the last constraint launched before the capture boundary,
-which takes until the sixth capture block at 5G and the third at 2.5G, and the
-last records leave the transform unit about three blocks after their sweep. A
-full capture at 5G therefore takes 31 job blocks and about 34 blocks in all.
+so the sequencer stops the constraint launches for five blocks at 5G and two
+at 2.5G before the boundary, and both paths take a partition from the
+boundary block's sweep on. The last records leave the transform unit about
+three blocks after their sweep. A full capture at 5G therefore freezes the
+loops for 28 blocks and ends about 31 blocks after the boundary (interface
+specification, Snapshot and fast retrain).
 
 These are the design's figures. The measured ones are in the README, with the
 make target that measured them.
