@@ -209,8 +209,10 @@ with ``w`` from the previous sweep if that sweep measured this partition, and
 ``w = 20`` otherwise. Note that a capture sweep with one job measures two
 partitions too, so both streams of the first two-job sweep are measured. Capture streams carry their exponent plus 16, like the
 constraint streams. The transform unit adds 1 and the store adds 4 less its
-normalizing shift ``s`` (snapshot note), so a record holds ``w - 12 - s`` and
-its tap ``t`` has the value ``t * 2^(w - 28 - s)`` ADC LSB per DAC LSB.
+normalizing shift ``s`` (snapshot note), so a record holds ``w - 12 - s``. A
+tap ``t`` in row ``r`` has the value ``t * 2^(w - 28 - s - shift_r)`` ADC LSB
+per DAC LSB, with ``shift_r`` the further shift of its row (snapshot store
+note, Capture).
 
 **Restore.** A restore job carries the epoch of its load block, and the two
 newest jobs are kept. Restore stream ``s`` may write only a lane ``8g + s``,
@@ -446,10 +448,9 @@ Between refreshes the remaining phase of a bin stays below 90 degrees as long
 as the FFE's phase in that bin moves by less than 45 degrees.
 
 In the link the slicer error is far larger than the training error was, so the
-tracking step sets the gradient noise in DATA. With ``SHIFT_TRACK`` at 18 the
-10 m link in DATA measured the same cancellation with and without the
-canceller updates, and shifts of 12 and 10 lost 8 to 24 dB to gradient noise
-(known issue data_tracking_step).
+tracking step sets the gradient noise in DATA. The known issues give what
+the reset value of ``SHIFT_TRACK`` and larger steps did to the cancellation
+of a link in DATA (data_tracking_step).
 
 Reset and restart
 -----------------
@@ -637,12 +638,16 @@ rotation by 6 dB or does not diverge without it.
 =================================== ====== ========================== =====================
 Test                                Blocks Band, start to end (model) Echo and NEXT (model)
 =================================== ====== ========================== =====================
-``canceller_chain_data_dc_5g_s5``   1000   19.6 to 29.2 (30.1) dB     33.7 (33.8) dB
+``canceller_chain_data_dc_5g_s5``   1000   see known issues           33.7 (33.8) dB
 ``canceller_chain_data_edge_5g_s6`` 1000   19.0 to 46.7 (47.4) dB     52.4 (53.8) dB
 ``canceller_chain_data_dc_2g5_s7``  1000   19.9 to 29.7 (30.4) dB     33.5 (33.4) dB
 =================================== ====== ========================== =====================
 
-All three tests give the same figures in the simulator and under Verilator. The
+The figures are those of 49b4999 for the 5G tests and of 390f193 for the 2.5G
+test, the same in the simulator and under Verilator, from before the 18-bit
+output word of the filter bank. With that word the band of
+``canceller_chain_data_dc_5g_s5`` is given in the known issues
+(data_tracking_gain). On the same trees the
 model without the rotation goes from 18.4 to 9.9 dB in the ``dc`` band (19.3
 to 3.1 dB at 2.5G) and from 17.2 to 0.7 dB in the ``edge`` band. Two faults were put into copies of
 the RTL under ``build/`` and both tests were run against each in the
@@ -666,8 +671,10 @@ the gain passes through zero, hardly adapt at all.
   it would be scaled by the words that the update wrote, not the loaded ones.
 * At a block boundary with constraints in flight (checked) a capture starts and
   every pair is frozen until it ends. Every record's exponent must equal
-  ``w - 12`` of the model and every tap ``floor(h * 2^(28 - w) + 1/2)`` within
-  1 LSB, with ``h`` the taps that the loaded coefficients hold. The bench
+  ``w - 12 - s`` of the model and its row shifts those of the model, and every
+  tap must lie within ``2^shift_r`` LSB of
+  ``floor(h * 2^(28 - w + s + shift_r) + 1/2)``, with ``h`` the taps that the
+  loaded coefficients hold. The bench
   counts the job blocks and the blocks with two jobs against the schedule of
   the snapshot store note, and the capture must end within 262 cycles of the
   start of its last job block (55 cycles to the sweep, 12 to the second
@@ -679,51 +686,47 @@ the gain passes through zero, hardly adapt at all.
   coefficient LSB (four output LSB of the restore FFT) and 1.5 LSB rms per
   partition, the coefficients that ``numpy.fft`` gives for the stored taps,
   and within 12 LSB and 2 LSB rms of the loaded coefficients (round trip).
-* The restored set must agree with the exact transform of the stored taps at
-  least as well as that transform agrees with the coefficients held through
-  the capture, in the lowest partition. Agreement is the power of the
-  reference over that of the difference, over the 64 words of a partition.
-  This fails when the restore FFT's output step, not the 12-bit taps, limits
-  the round trip.
+* Agreement is the power of the reference over that of the difference, over
+  the 64 words of a partition. Where the lowest agreement of the restored set
+  with the exact transform of the stored taps falls below the lowest agreement
+  of that transform with the coefficients held through the capture, every
+  partition in which the restore loses more than the stored taps must have
+  every restored word within 1 LSB of that exact transform. So the restore
+  FFT's output step may limit the round trip only in a partition held to the
+  rounding of the coefficient grid.
 
 Every constraint launched before the capture boundary must also have been
 merged when the capture ends. A capture exponent one too high, restored words
 written into the neighbouring lane, and a load phase one cycle early each made
 ``canceller_snap_5g_s1`` fail when put into a copy of the RTL.
 
-============================== ======= ===== ========== ============ ============ ============
-Test                           Records Taps  Capture    R6 change    Restore      Round trip
-                                             (cycles)   (coef LSB)   worst, rms   worst, rms
-============================== ======= ===== ========== ============ ============ ============
-``canceller_snap_5g_s1``       48      1     1,914      32           0.50, 0.30   3.66, 0.47
-``canceller_snap_full_5g_s3``  56      1     2,170      32           0.50, 0.27   3.75, 0.49
-``canceller_snap_one_5g_s4``   28      1     1,274      32           1.00, 0.32   3.50, 0.49
-``canceller_snap_2g5_s2``      28      1     2,049      32           0.50, 0.28   3.50, 0.49
-============================== ======= ===== ========== ============ ============ ============
+The capture lengths of these tests are given in the snapshot store note
+(Capture). The agreement of the lowest partition was measured in
+``canceller_snap_5g_s1``, ``_2g5_s2``, ``_full_5g_s3`` and ``_one_5g_s4`` by
+``make test`` of d1b34a5, which added the row shifts of the records. The rows
+of b0eaebe, before the row shifts, give ``canceller_snap_5g_s1`` with the
+restore output of this tree and on the same stimulus with a plain restore
+output, without the two fraction bits. The round trip is the restored set
+against the held coefficients, the stored taps column is the exact transform
+of the stored taps against them, and the restore FFT column is the restored
+set against that exact transform.
 
-The agreement of the lowest partition, from the same runs (``make test``):
+===================================== ============ ============ ============
+Run                                   Round trip   Stored taps  Restore FFT
+                                      (dB)         (dB)         (dB)
+===================================== ============ ============ ============
+d1b34a5, the four tests               55.2 to 56.3 56.4 to 58.0 57.1 to 62.5
+b0eaebe                               53.3         54.1         61.2
+b0eaebe, plain restore output         50.9         54.1         53.1
+===================================== ============ ============ ============
 
-============================== ============ ============== ===============
-Test                           Round trip   Stored taps    Restore FFT
-                               (dB)         (dB)           (dB)
-============================== ============ ============== ===============
-``canceller_snap_5g_s1``       53.3         54.1           61.2
-``canceller_snap_full_5g_s3``  51.7         52.1           61.8
-``canceller_snap_one_5g_s4``   52.7         53.1           57.7
-``canceller_snap_2g5_s2``      52.6         52.7           60.0
-============================== ============ ============== ===============
-
-The round trip is the restored set against the held coefficients, the stored
-taps column is the exact transform of the stored taps against them, and the
-restore FFT column is the restored set against that exact transform. A copy
-of the RTL with a plain restore output, without the two fraction bits, gave
-50.9, 54.1 and 53.1 dB in ``canceller_snap_5g_s1`` on the same stimulus, so
-with that output the restore step is the larger loss in the lowest partition.
+With a plain restore output the restore step was therefore the larger loss in
+the lowest partition.
 
 ``canceller_snap_one_5g_s4`` has one echo partition per pair. Its second
 stream joins with the sixth of its 17 job blocks, as in the full runs. The
 six snapshot tests of this bench and ``canceller_restore_s1`` also pass under
-Verilator 5.052 (``make coverage``) with the same figures.
+Verilator 5.052 (``make coverage``).
 
 ``canceller_snap_abort_*`` add a restore that is stopped as the sequencer
 stops it, after the clearing sweep: the store's abort, then IDLE with
