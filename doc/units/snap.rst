@@ -193,7 +193,7 @@ and the join would come too early. The steps are:
    without the shift its taps would keep only 5 to 7 bits.
 
    The sum limit protects the restore. The restore FFT keeps two fraction
-   bits (transform unit note, Restore), so its output can reach a 32nd of
+   bits (transform unit note, Arithmetic), so its output can reach a 32nd of
    the magnitude sum of its input words, which are the taps shifted left by
    4. Under 2^19 the output stays below 2^14 and never saturates. Only a
    record whose magnitude sum is more than 16 times its largest word, a flat
@@ -252,10 +252,11 @@ Rate  Lead Records Job blocks Frozen        To ``done_o`` Test
 Times are in cycles (blocks) from the boundary. The canceller chain bench
 raises ``capture_i`` in the first cycle of the boundary block, counts to
 ``swept_o`` (frozen) and to ``done_o``, and checks the first against the job
-blocks exactly. The runs without a lead start the capture with constraints in
-flight and keep the late join in test. In the link, ``top_snap_window_busy_s1``
-measured 1,988 cycles (31.1 blocks) from the boundary to the interrupt for a
-full 5G capture after its lead. The plan's 28 blocks at 5G are met by the
+blocks exactly and the second only against its limit (coefficient update
+note, Whole canceller). The times to ``done_o`` are those of ``make test`` of
+d1b34a5. The runs without a lead start the capture with constraints in
+flight and keep the late join in test. The capture in the link is given in
+the README (Measured results). The plan's 28 blocks at 5G are met by the
 freeze. The store itself stays busy, and the snapshot window refuses access,
 for about three more blocks, because the last records leave the transform unit
 about three blocks after their sweep.
@@ -548,13 +549,11 @@ records read back.
 Synthesis
 ---------
 
-In ``make synth`` of the whole design the unit has 8,339 um2 of cells with its
-six macros and 9,242 flops, and its worst path has 284.8 ps of slack. That
-path runs from ``u_capture.drain_q`` through the row select, the row shift and
-rounding of the drain and the shared CRC into ``u_verify.crc_q``. The unit has
-no multipliers. Most of its flops are the record buffers of the two capture
-streams, the restore stream buffers (two rows per stream, 3,072 bits) and the
-FFE load register (2,048 bits).
+The area, flip-flops and worst path of the unit in ``make synth`` are given
+in the README (Synthesis by unit). The unit has no multipliers. Most of its
+flops are the record buffers of the two capture streams, the restore stream
+buffers (two rows per stream, 3,072 bits) and the FFE load register (2,048
+bits).
 
 Round-trip loss
 ---------------
@@ -589,17 +588,12 @@ Pair One exponent Stored Without Peak at   Row     Rows scaled
   the first partition lands just above 1,024, so its taps use little more
   than half of their range, and a full-scale peak would give 8.5 dB more.
   The trailer has no spare bit left for a finer exponent step.
-* The row shifts win 2.5 to 4.0 dB here, 0.7 to 2.3 dB on the 100 m channel
+* The row shifts win 2.0 to 4.0 dB here, 0.7 to 2.3 dB on the 100 m channel
   at 5G and 1.4 to 3.0 dB on the 10 m channel at 2.5G.
 
-In ``top_parts_10m_5g_s1`` the cancellation in DATA was 52.4, 53.4, 52.2 and
-48.7 dB before the request (pair 3 under its bound of 51.3 dB from the
-inactive echo in that window). After the restore the link reaches 52.2, 53.1,
-51.6 and 49.0 dB over the first 4,096 symbols, then 52.7, 53.1, 51.6 and
-50.0 dB in the later window. The cancellation rises by up to 1.0 dB between
-the two windows, while the re-convergence gear and then the tracking step
-adapt. ``top_parts_10m_2g5_s2`` gives 55.1, 56.0, 54.4 and 55.3 dB in DATA and
-53.5, 55.3, 54.4 and 54.9 dB in the later window after the restore. The
-snapshot was taken eight blocks before the request, and the test does not
-separate its age from the rest. In ``canceller_snap_5g_s1`` the lowest lane's
-agreement of restored and held coefficients is 55.5 dB and the mean 59.2 dB.
+The link tests with a restore on the 10 m channel, ``top_parts_10m_5g_s1``
+and ``top_parts_10m_2g5_s2``, are given in the known issues
+(top_parts_10m_5g_s1 and restore_cancellation). The snapshot was taken eight
+blocks before the request, and the test does not separate its age from the
+rest. The agreement of restored and held coefficients in the canceller chain
+bench is given in the coefficient update note (Whole canceller).
