@@ -245,7 +245,7 @@ Over 400 blocks of the resolution case on both channels and rates, the largest
 fine output was 21,450 of 32,767 with the level left out, so that ``s_peak``
 sets every shift, and 21,062 with the level, at the first block after reset.
 The long runs of ``--fine-rates 524288`` are given in the transform unit note
-(Fine output). A saturated fine point would put its excess into one sample of
+(Arithmetic). A saturated fine point would put its excess into one sample of
 ``r``.
 
 Active partitions
@@ -392,7 +392,7 @@ bit-true TX FFT of the reference model, the filter bank model and the fine
 output IFFT (merge and output from the transform note, core from the reference
 model). It compares the estimate with the linear convolution of the codes with
 the taps that the coefficients hold, after 12 blocks of settling. The
-figures below are those of ``make test``.
+figures below are those of the test on 6ff5530.
 
 ======== ================= ============== ========= ===============================
 Rate     Output exponent   Estimate rms   Error rms Ceiling per pair
@@ -414,13 +414,10 @@ disturbs the estimate and the gradient only while it is in the delay line.
 Synthesis
 ---------
 
-``make synth`` of commit aea4db1 gives the unit 36,193 um^2 with 19,261
-registers and 200.1 ps of setup slack, the worst path being a MAC product (to
-``high3_q``).
-
-The 18-bit output word was measured with the synthesis step of
-``make pnr-fbank`` alone (the unit synthesized on its own, ``THREADS=2``,
-without the layout).
+The unit's figures in ``make synth`` are given in the README (Synthesis by
+unit). The 18-bit output word was measured when it was built, on df3142f,
+with the synthesis step of ``make pnr-fbank`` alone (the unit synthesized on
+its own, ``THREADS=2``, without the layout).
 
 =============== =========== ============== ================
 Output word     Registers   Area (um^2)    Setup slack (ps)
