@@ -523,8 +523,10 @@ The restore outputs are compared in the LSB of their fine format, four to a
 plain LSB, which gives the unit bench its larger worst errors. The three unit
 bench tests also pass under Verilator 5.052 (``make coverage``). The path
 bench runs its jobs with ``fine_i`` low, so the fine forward output is checked
-in the unit bench only. All six tests and ``xform_path_bittrue_s1`` gave the
-figures of the table in the simulator and under Verilator.
+in the unit bench only. The figures of the table are those of a4641f7, where
+the output spectra of the unit bench were still 16 bits wide, and there all six
+tests and ``xform_path_bittrue_s1`` gave them in the simulator and under
+Verilator.
 ``xform_path_wide_bittrue_s1`` runs the path bench on an output path
 (``tb_abt_xform_path_wide``, 18-bit input, 20-bit core) with a limit of 0 LSB
 against the reference model (``python3 dv/model/gen_xform_vectors.py
@@ -539,18 +541,10 @@ output plain failed ``xform_unit_s1``.
 ``xform_path_bittrue_s1`` runs the path bench on the vectors of the reference
 model in ``dv/model`` with a limit of 0 LSB, and its 33 jobs match bit for bit.
 ``make synth`` builds the unit at 2.5 ns on the ASAP7 slow corner with the rest
-of the design. The figures below are from that run on commit aea4db1, with the
-twiddle multiplier of a path as the worst path.
-
-================== =========== ============== ================
-Synthesized        Registers   Area (um^2)    Setup slack (ps)
-================== =========== ============== ================
-whole unit         78,556      40,809         217.3
-================== =========== ============== ================
-
-The 20-bit cores of the output paths were measured with the synthesis step
-of ``make pnr-xform`` alone (the unit synthesized on its own, ``THREADS=2``,
-without the layout).
+of the design, and its figures are given in the README (Synthesis by unit).
+The 20-bit cores of the output paths were measured when they were built, on
+df3142f, with the synthesis step of ``make pnr-xform`` alone (the unit
+synthesized on its own, ``THREADS=2``, without the layout).
 
 ================== =========== ============== ================
 Output path cores  Registers   Area (um^2)    Setup slack (ps)
@@ -566,6 +560,5 @@ delay feedback pipeline, less the seven zero bits of the TX paths' first line
 (31,724 bits with 19-bit cores, 32,228 with the four 20-bit ones), the
 pairing buffers 33 words each (17,252 bits, 17,516 with the 20-bit ones), and
 the TX
-window, error store and constraint taps 11,264 bits. The other 18,316 are
-pipeline registers of the cores, the split and merge stages and the per-path
-control.
+window, error store and constraint taps 11,264 bits. The rest are pipeline
+registers of the cores, the split and merge stages and the per-path control.
