@@ -68,16 +68,18 @@ Proof                  Unit   Property                                          
 ``snap_capture_meet`` is a reachability check, not a proof. It passes when the
 prover reaches the state within its depth, and fails otherwise.
 
-``make formal FORMAL_JOBS=2`` on this tree passed all ten (nine proofs and the
-cover) in about 14 min of wall time, with two at a time on a shared 8-core
-machine whose load average was about 38. The times below are each one's own,
-from the same run.
+``make formal`` passed all ten (nine proofs and the cover) in the CI run of
+ad71271 (README, CI time). ``make formal FORMAL_JOBS=2`` of 9c2b281, before
+the precoder's registered input stage and the matching change of its
+checker, passed all ten in about 14 min of wall time, with two at a time on a
+shared 8-core machine whose load average was about 38. The times below are
+each one's own, from that run.
 
 The restore load's schedule weighs on ``snap_verify`` although that proof does
 not look at the load, because its script keeps the whole store. The 2.5G
 schedule keeps a mask of the groups left per stream and does not search the
 lane tables for each stream's next group, because with the search the proof
-took 560 s at this load, beyond its 300 s.
+took 560 s at that load, beyond its 300 s.
 
 ====================== ======
 Proof                  Time
@@ -105,14 +107,16 @@ shadow does not change at the end of a cycle with ``armed_o`` high.
 
 The checker (``formal/thp/abt_thp_props.sv``) keeps its own copy of the swap
 rules from the unit's note: the armed flag, the swap decision, the armed set and
-the set in force. It follows each symbol through the five stages with its level,
-flag, swap mark and its own copy of the coefficient set. The swap proof compares
+the set in force. It follows each symbol through the five stage registers,
+from the input register to that of the loop stage, with its level, flag, swap
+mark and its own copy of the coefficient set. The swap proof compares
 the taps each stage holds with the set in force for the symbol that stage works
 on (far taps in the group stage, tap 3 in the near stage, tap 2 in the rest
 stage, tap 1 in the loop stage), and also checks ``armed_o``, ``swap_o`` and
 ``swap_epoch_o``. To make induction close, the checker also asserts that the
 unit's armed flag, swap stage flags, pending epoch and level pipeline agree with
-its own.
+its own. The unit decides the swap one slot after the checker, from its input
+register, so its armed flag may fall one slot later.
 
 Range, model and link
 ~~~~~~~~~~~~~~~~~~~~~
