@@ -394,9 +394,10 @@ m67    test        ``canceller_chain_data_edge_5g_s6``  rotation point count
   which holds clock gates. No test can see the row, the two waivers are taken, and it is
   listed.
 
-On the whole table of 60 rows ``make mutants JOBS=2`` kills 50, m22 and the seven ``test``
+On the whole table of 60 rows ``make mutants`` kills 50, m22 and the seven ``test``
 rows of the second draw by the tests of their survivors rows. Of the 10 survivors it finds
 four resolved (m03 and m05 waived, m57 and m63 equivalent) and six listed as known issues
 (m08, m31, m41, m47, m51 and m64), and it passes with the line ``6 survivor(s) listed as
 known issues: m08 (survived) m31 (survived) m41 (survived) m47 (survived) m51 (survived) m64
-(survived)`` and the summary ``50 killed, 10 survived``. The run took 191 s.
+(survived)`` and the summary ``50 killed, 10 survived``. ``make mutants JOBS=2`` of e5cf0a4
+gave this outcome, and the CI run of ad71271 gave the same counts (README, CI time).
