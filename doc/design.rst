@@ -151,7 +151,7 @@ wider.
      - 2 fakeregfile_64x64
      - 8.2
    * - receive alignment
-     - 320 x 48
+     - 320 x 58 (4 pairs x 12 bits, epoch and index)
      - 2 fakeregfile_128x64, 1 fakeregfile_64x64
      - 20.5
    * - snapshot
