@@ -19,7 +19,10 @@ import run_tests  # noqa: E402
 POINT_LINE = re.compile(r"^C '(.*)' (\d+)$")
 SUMMARY_LINE = re.compile(r"^\s*(line|branch)\s*:\s*[\d.]+%\s*\(\s*(\d+)/\s*(\d+)\)", re.MULTILINE)
 FIRST_ERROR = re.compile(r"^(?:\[\d+\] )?(%Error\b.*|ERROR\b.*|TEST FAILED.*)$", re.MULTILINE)
-BUILD_TIMEOUT = 1800
+# A build only ends on this limit when its compiler hangs. The top-level bench builds in about
+# 900 s on a quiet machine, but beside make test at a load of about 50 on 8 cores it had not
+# finished after 1,800 s, so the limit is an hour.
+BUILD_TIMEOUT = 3600
 CENSUS = "census"
 
 

@@ -127,7 +127,7 @@ with every cover point hit and no problem.
 The coverage run is bound by the top-level bench, whose single build took 902 s and whose 136
 tests took 17,575 s of Verilator time over the 8 slots (the longest 664 s) in the run of
 ad71271 (the test list holds 137 top-level tests, and `top_parts_10m_5g_s1` is left out as a
-known issue). The runner stops a build after 1,800 s, about twice this one. The unit benches
+known issue). The runner stops a build after an hour, which only a hung compiler reaches. The unit benches
 build in a few minutes and run their tests in seconds. The end of the coverage report gives the
 seconds of every bench.
 
