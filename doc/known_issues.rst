@@ -41,7 +41,7 @@ mutants                       The equivalence check of the planted-fault table (
 m08                           Planted fault m08 sets capture_auto_q of abt_seq after every state change, and survives every test. The flag is recomputed at every block end in DATA before any capture lead ends, so its value is never used (mutation testing note, Survivors of the first draw). The equivalence check fails only on the partition of capture_auto_q, whose value differs, and the proof from reset gave no answer within 1,500 s.
 m31                           Planted fault m31 runs the reset loop of the job descriptors of abt_xform_path to i <= Jobs, which by the language only adds a write to index Jobs of count_q and desc_q, past the end of both arrays, and survives every test. The recorded equivalence call does not run, because the reader refuses abt_xform_core and abt_xform_pair as black boxes since they take type parameters, a run without them did not finish, and the proof from reset refuses the path, whose pairs hold clock gates. The reader would also make the extra write one into index 0 (mutation testing note, Running).
 m41                           Planted fault m41 casts the first operand of a subtraction in abt_fbank to COEF_W + 2 bits instead of COEF_W + 1, which by the language keeps every bit of coef_diff_q, and survives every test. The equivalence check was not run on the 11,822 partitions of abt_fbank, and the proof from reset refuses the module, which holds clock gates.
-m47                           Planted fault m47 runs the adder-tree loop of abt_rxeq_ffe (line 112) to i < 17, so it writes sum1_q[16] and reads pair_sum[16], both past the end of their arrays, which the language defines as an ignored write and a default read. rxeq_ffe_lms_s1 gives the same trace byte for byte with and without it in the simulator and under Verilator, and no test can see it. The equivalence check cannot prove it, because the reader makes the extra write one of an unknown word into sum1_q[0], and both waivers of the target are taken (m03 and m05).
+m47                           Planted fault m47 runs the adder-tree loop of abt_rxeq_ffe (line 134) to i < 17, so it writes sum1_q[16] and reads pair_sum[16], both past the end of their arrays, which the language defines as an ignored write and a default read. rxeq_ffe_lms_s1 gives the same trace byte for byte with and without it in the simulator and under Verilator, and no test can see it. The equivalence check cannot prove it, because the reader makes the extra write one of an unknown word into sum1_q[0], and both waivers of the target are taken (m03 and m05).
 m51                           Planted fault m51 tests the curvature of the equalizer solver with acc_q > 1 instead of > 0, which differs only for a dot sum of exactly 1, and survives the solver and start tests. A probe of the solver bench (not kept) saw sums of 1.15e11 and more in rxeq_solve_5g_s1 and no magnitude under 2.3e7 on identified channels written by hand to be ill-conditioned, and the bench's floating-point reference cannot tell where the solver's integer sum is 1, so no directed case was written (mutation testing note, Second draw).
 m64                           Planted fault m64 sets the reset value of flip_d_q in abt_xform_pair to 1. The only words that use that value are formed from registers that no element after reset has loaded, so they belong to no job, and the fault survives the path, unit and canceller tests, a mid-traffic reset included. The partition proof never accepts a reset value, the proof from reset refuses the pair, which holds clock gates, and both waivers are taken (m03 and m05).
 ============================  ==========================================================================
