@@ -12,7 +12,7 @@ Test or target                Reason
 rxeq_reference_gap            On the 100 m channel decision-directed training leaves the hardware and the equalizer bench's reference up to 1.45 dB apart on a pair (rxeq_ref100m_5g_s4, pair 2, and 1.37 dB on seed 4 of the 2.5G run by hand), against the 1.5 dB window, so that check has little margin there.
 model_comparison_scope        The block and model comparison runs in every link test that reaches DATA but these. The 2.5G precode phase tests do not take it, because its capture freezes every loop about 140 symbols into DATA and pair 1 of c0 and c1 then makes 5 symbol errors during the freeze, where those runs pass without it. Of the corner tests only the three trained retrain tests take it, over the window before the request (within 0.17 dB of the column each one checks in make test of this tree), and the others have no dump for the model. top_link_swapped_5g_s1, which reaches DATA with the wires of pair 1 swapped and its polarity bit set, runs with +model=0, so it does not take the comparison either, and no reason is recorded for that setting.
 exchange_phase_step           In a 2.5G slave the sampling phase moves in EXCHANGE, by 0.004 UI in top_link_slave_2g5_p100_s4 in make test of this tree (from -0.068 to -0.064 UI against the partner), and the data detector pulls it back in DATA. The move is the wander of the training detector, whose sample carries the whole ISI of the channel, and not a step of EXCHANGE: a probe that unwraps the phase code (not kept) saw the phase wander over 0.033 UI in the last 80,000 symbols of EQ and move by -0.008 UI over EXCHANGE in top_link_slave_2g5_p100_s6 on 1ab80ab and 738a55b. Pair A has the least margin of the four pairs (slave_pair_a_gain), so a draw with a larger wander at the switch may still err. No 2.5G run has been probed since the slave keeps its LISTEN taps.
-slave_timing                  With the training gears the frequency of a slave wanders by 1 to 3 ppm around the offset, which we put down to the ISI of the 100 m pulse in the detector sample (not verified), so lock within 1 ppm for eight windows can take most of LISTEN (262,400 symbols in top_link_slave_p100_s1 on an earlier tree). In make test of this tree, with the detector target at its reset value of 24, lock came after 57,856, 65,408, 27,136 and 36,416 symbols (top_link_slave_p100_s1, _m100_s2, _0ppm_s1 and _0ppm_s3), 0.9 to 1.2 ppm from the offset, and the frequency held through TIMING was 0.5 to 1.5 ppm off. The lock detect needs the mean detector output of every lock window within a band of the target, so a decision-directed loop that holds a wrong frequency while its phase slips does not lock (timing_slip_s1, timing_2g5_slip_s2). A loop whose decisions do not follow the partner at all, with a target of zero, gives a detector mean of zero and would still pass that phase test (found by reasoning, not seen). Pair A's MSE would catch it, but the timing unit does not see it.
+slave_timing                  With the training gears the frequency of a slave wanders by 1 to 3 ppm around the offset, which we put down to the ISI of the 100 m pulse in the detector sample (not verified), so lock within 1 ppm for eight windows can take most of LISTEN (262,400 symbols in top_link_slave_p100_s1 on an earlier tree). In make regress of 822601f, with the detector target at its reset value of 24, lock came after 57,856, 65,408, 27,136 and 36,416 symbols (top_link_slave_p100_s1, _m100_s2, _0ppm_s1 and _0ppm_s3), 0.9 to 1.2 ppm from the offset, and the frequency held through TIMING was 0.5 to 1.5 ppm off. The lock detect needs the mean detector output of every lock window within a band of the target, so a decision-directed loop that holds a wrong frequency while its phase slips does not lock (timing_slip_s1, timing_2g5_slip_s2). A loop whose decisions do not follow the partner at all, with a target of zero, gives a detector mean of zero and would still pass that phase test (found by reasoning, not seen). Pair A's MSE would catch it, but the timing unit does not see it.
 timing_ring_margin            timing_ring_m200ppm_s1 passes, and both simulators print the same acquisition figures. With the ring gear (18 degrees of phase margin) lock rises 83,968 to 111,616 symbols into the 120,000 of acquisition on test seeds 1 to 12 under Verilator, all passing. On Verilator's own random stream, which the bench no longer uses, lock rose after 87,040 symbols and fell again before the end of acquisition, so the outcome can still turn on the noise draw.
 deskew_margin                 The deskew test (top_model_short_5g_s1, skew of 50 ns) passed with slicer SNR 47.7 to 51.6 dB and no symbol error with the equalizer start connected. Seeds 2 to 4 have not been run with the start. Before it, those seeds passed in the simulator with pair 1 at 30.7 to 34.8 dB.
 slave_pair_a_gain             A slave's pair A keeps its FFE main tap at 1.0, so the AGC gain alone sets the scale of its output, and its slicer SNR follows the gain (on earlier trees pair 0 of top_link_slave_p100_s1 gave 31.96 dB at a gain of 485 and 36.79 dB at 589). In make test of this tree pair 0 reads 37.63 dB in top_link_slave_p100_s1 (model 37.78 dB) and 35.29 dB in top_link_slave_0ppm_s3 (model 35.37 dB), and the logs give no gain. The block stays within 0.2 dB of the model, which pins the same tap, but the target that gives pair A its best SNR on a cable is not known.

@@ -269,9 +269,9 @@ AGC, so its timing loop trims the phase in TIMING with pair A deciding the partn
 has trained, so a pair whose MSE shows that it has not trained restarts on that entry instead, and
 a pair that stays untrained for four detector windows of EQ restarts there (receive equalizer
 note, Start-up and Pairs that do not follow the partner). Of the 24 slave draws of
-`make regress` of this tree, at 5G at +100, -100 and 0 ppm and at 2.5G at +100 ppm on seeds 1 to
-6, all 24 reach DATA without a symbol error. In seven of them a pair was restarted on the entry
-to AGC, and in two of those a pair restarted again in EQ.
+`make regress` of 6d8bf12, at 5G at +100, -100 and 0 ppm and at 2.5G at +100 ppm on seeds 1 to
+6, all 24 reach DATA without a symbol error. In `make regress` of 822601f, seven of them
+restarted a pair on the entry to AGC, and two of those a pair again in EQ.
 
 The slacks come from the synthesis timing report, which takes ideal clocks, wire loads by
 fan-out and only the buffers that synthesis builds itself. Synthesis sizes each path to just
