@@ -27,7 +27,7 @@ Port               Dir   Function
 ``sweep_o``        out   sweep stages 1 to 4 (valid, ``first``, ``last``, slot,
                          epoch) from registers, stage 1 being the FDL word on
                          ``fdl_rd_o``
-``fdl_rd_o``       out   spectra at delays 0 to 11 of all four TX pairs
+``fdl_rd_o``       out   spectra at delays 0 to 13 of all four TX pairs
 ``fdl_exp_o``      out   their block exponents, constant through a sweep
 ``coef_rd_o``      out   coefficient word of the slot in stage 1 of ``sweep_o``
                          three cycles earlier
