@@ -478,7 +478,7 @@ coefficients after every sweep            hash per partition, full words at
                                           the end
 reciprocal of every bin with 0, 64 (R10)  per bin after each sweep
 error block of every partition (R1)       error block 12 missing, block 18
-                                          tagged 19: no update in sweeps 16, 22
+                                          tagged 19: no update in sweeps 18, 24
 lane pairing and parity                   NEXT enabled from block 9, E6 and E7
                                           from block 12
 saturation                                step shift 0 in blocks 6 and 7
@@ -730,14 +730,27 @@ Verilator 5.052 (``make coverage``).
 
 ``canceller_snap_abort_*`` add a restore that is stopped as the sequencer
 stops it, after the clearing sweep: the store's abort, then IDLE with
-``restore_paths`` low and ``restore_abort`` high in the next cycle. The stop
-comes 400 and 700 cycles after the request at 5G and 600 and 1,050 at 2.5G,
-all in the load, and 100 cycles after it in the verify pass
-(``canceller_snap_abort_verify_5g_s4``). Each test checks the phase its stop
-meets. Eight blocks in IDLE follow, in which no assertion may fire and no
+``restore_paths`` low and ``restore_abort`` high in the next cycle. The test
+list sets the stop (``+abort_at``, cycles after the request) and the store
+phase it must meet, which each test checks:
+
+* in the load at 400 and 700 cycles at 5G (``canceller_snap_abort_5g_s1``,
+  ``_late_full_5g_s3``) and at 850 and 600 cycles at 2.5G (``_2g5_s2``,
+  ``_lead_2g5_s6``),
+* in the load in the cycle where the first slot of an output spectrum
+  (``_out_5g_s1`` at 449, ``_out_2g5_s2`` at 577) or of an error block
+  (``_err_5g_s1`` at 543, ``_err_2g5_s2`` at 720) enters, and that block must
+  still be transformed,
+* in the verify pass at 100 cycles (``_verify_5g_s4``),
+* in the cycle of the pass (``_pass_full_5g_s3`` at 831, ``_pass_2g5_s2`` at
+  895), where the whole set must stand in the coefficients, within 12 LSB and
+  2 LSB rms of the loaded ones.
+
+Eight blocks in IDLE follow, in which no assertion may fire and no
 restored word may be written, then a pipeline restart whose sweep must write
-zeros, and the full restore of the other tests. The four stops in the load
-pass in the simulator and under Verilator.
+zeros, and the full restore of the other tests. The eleven tests passed in
+``make test`` of ad71271, and ``make coverage`` of the same commit ran them
+under Verilator with none failing (README, CI time).
 
 Six faults were put into copies of the RTL under ``build/`` and each was run
 once against one test in the simulator, and every one failed it:
