@@ -150,9 +150,12 @@ merged word. The store still gives ``snap_pass_i`` and its direct loads there
 of that cycle, enters IDLE without DATA or ``IRQ_RESTORE_DONE``, and sets
 ``restore_abort`` with no restore job left to drop. The loaded FFE taps, gains,
 DC offsets and frequency are replaced when the next training starts. The
-``top_restore_stop_trained_*`` tests stop trained links 371 to 667 cycles into
-RESTORE at 5G and 229 to 1,029 at 2.5G, twice each, and then train, capture
-and restore again with no symbol error.
+``top_restore_stop_trained_*`` tests stop trained links twice each in RESTORE
+and then train, capture and restore again with no symbol error. The test list
+places the stops from 360 to 680 cycles after the entry to RESTORE at 5G and
+from 230 to 860 at 2.5G (``+stop_first`` and ``+stop_last``), and the bench
+checks that each stop reaches the block 350 to 700 cycles (5G) or 210 to
+1,050 cycles (2.5G) into RESTORE.
 
 Timeouts and fallback
 ~~~~~~~~~~~~~~~~~~~~~
