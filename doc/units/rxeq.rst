@@ -179,7 +179,7 @@ is registered, with the samples and decisions of that same symbol.
   tap, so the FFE cannot follow the timing loop by sliding its main cursor. The
   tap stays at its pin after initialization, so in a slave the AGC sets pair A's
   gain (see Start-up). The pin is 1.0, or -1.0 where pair A's bit of
-  ``cfg_i.rx_invert`` is set (see Polarity).
+  ``cfg_i.rx_invert`` is set (see Pairs that do not follow the partner).
 
 Taps are written in this order of priority:
 
@@ -1166,9 +1166,14 @@ The model does the same. Its start pushes each symbol after the output that
 used it, and a load drops the pending LMS updates. Its LMS has no pipeline,
 so it needs no hold.
 
-No unit bench of the equalizer runs long enough for a load of every pair,
-so the loads, the hold and the tracking steps are checked only by the
-top-level link tests and the model comparison in them. The blind-training
+The restart bench (``tb_abt_rxeq_restart.sv``, run by the
+``rxeq_restart_*`` tests and ``rxeq_turn_open_window_s3``) runs the unit for
+up to 320,000 symbols at 5G, long enough for the loads of every pair. It
+checks the latency of the load port, that ``start_done_o`` rises after the
+loads of every pair within 64 advances of the model, and that a pair on its
+tracking steps moves by at most 8 LSB (FFE) and 2 LSB (DFE) over two cycles
+across a restart of another pair. The hold is not looked at there, and it is checked
+only by the top-level link tests and the model comparison in them. The blind-training
 runs of the equalizer bench set ``lms_only``, because their reference
 trains by LMS alone and the first load, about 31,000 symbols into EQ, goes
 to pinned pair A. A load raises
@@ -1465,7 +1470,9 @@ EQ, the first of them while the pair decided the partner's symbols. Every
 turn voided the pair's solve in flight, so EQ reached ``LIMIT.BLOCKS``
 (4,096) with the last pass of pair 3 still in the solver, and the link
 returned to LISTEN. With the margin no pair of that run is turned, EQ ends
-after about 3,370 blocks and the link reaches DATA.
+after about 3,370 blocks and the link reaches DATA. The unit tests
+``rxeq_lock_ambiguous_*`` and ``rxeq_lock_margin_exceeded_*`` place a lead
+on either side of the margin (table below).
 
 A slave's pair A is pinned, so its bit sets the sign of the pin instead. The
 main tap is pinned at -1.0 where the bit is set, the start solves the other
@@ -1544,9 +1551,11 @@ the pair at window end 5 instead. A copy of the RTL with that fault (a
 deliberate test bug, run by hand and not kept) fails the test there (EQ
 advance 40,961), and a model changed the same way fails
 ``gen_restart_vectors.py``, whose expected restarts are those of this
-section. ``model_rxeq_lock`` makes the same check on the model alone. The
-test passes in the simulator (``make test``) and under Verilator (``make
-coverage``), which give the same window means and MSE.
+section. ``model_rxeq_lock`` makes the same check on the model alone, and it
+fails on another of its assertions (known issues, model_rxeq_lock).
+``rxeq_restart_untrained_between_s4`` passed in ``make test`` of ad71271, and
+``make coverage`` of the same commit ran it under Verilator with none failing
+(README, CI time).
 
 Both actions are taken in the cycle after the window end and only while
 the state is still EQ. In the cycle of a restart ``start_done_o`` is held
@@ -1558,38 +1567,48 @@ delay, which the deskew unit absorbs. No register shows either event. A
 sticky status bit per pair, set by a restart or a turn, would let software
 count them.
 
-=============================== ========================================================
-Test                            Checks
-=============================== ========================================================
-``rxeq_lock_trained_s1``        DFE, MSE and detector at 5G on the partner's PAM2
-                                through five cursors, DFE loaded with the post-cursors,
-                                positive main FFE tap: no restart and no turn
-``rxeq_lock_forced_2g5_s2``     the same chain at 2.5G on a line of noise alone, DFE
-                                loaded to repeat the decision 24 symbols back: a
-                                restart at every window end
-``rxeq_lock_inverted_s3``       the trained channel with the line and the FFE taps
-                                negated: every decision inverted, a turn at every
-                                window end
-``rxeq_lock_cable_s4``          the expected sign negative and the FFE taps negated
-                                behind the trained channel: every decision right, no
-                                turn
-``rxeq_lock_cable_inverted_s5`` the expected sign negative and the line negated behind
-                                positive FFE taps: every decision inverted, a turn at
-                                every window end
-``rxeq_lock_untrained_s6``      a line of noise alone at 8 levels rms behind a DFE that
-                                starts at zero: MSE near -0.3 dB and a window mean near
-                                5.8 levels, a restart at the fourth window end after
-                                the detector's run was cut and at every fourth after it
-=============================== ========================================================
+======================================== ========================================================
+Test                                     Checks
+======================================== ========================================================
+``rxeq_lock_trained_s1``                 DFE, MSE and detector at 5G on the partner's PAM2
+                                         through five cursors, DFE loaded with the post-cursors,
+                                         positive main FFE tap: no restart and no turn
+``rxeq_lock_forced_2g5_s2``              the same chain at 2.5G on a line of noise alone, DFE
+                                         loaded to repeat the decision 24 symbols back: a
+                                         restart at every window end
+``rxeq_lock_inverted_s3``                the trained channel with the line and the FFE taps
+                                         negated: every decision inverted, a turn at every
+                                         window end
+``rxeq_lock_cable_s4``                   the expected sign negative and the FFE taps negated
+                                         behind the trained channel: every decision right, no
+                                         turn
+``rxeq_lock_cable_inverted_s5``          the expected sign negative and the line negated behind
+                                         positive FFE taps: every decision inverted, a turn at
+                                         every window end
+``rxeq_lock_untrained_s6``               a line of noise alone at 8 levels rms behind a DFE that
+                                         starts at zero: MSE near -0.3 dB and a window mean near
+                                         5.8 levels, a restart at the fourth window end after
+                                         the detector's run was cut and at every fourth after it
+``rxeq_lock_ambiguous_s7``               the trained channel behind FFE taps of 0.75 at the main
+                                         tap and -0.825 three taps later, a lead of 1.1 within
+                                         the quarter margin: no turn
+``rxeq_lock_ambiguous_cable_s8``         the same with the expected sign negative and both taps
+                                         negated: no turn
+``rxeq_lock_margin_exceeded_s9``         the taps of ``_ambiguous_s7`` with a lead of 1.35,
+                                         beyond the margin: a turn at every window end
+``rxeq_lock_margin_exceeded_cable_s10``  the same with the expected sign negative and both
+                                         taps negated: a turn at every window end
+======================================== ========================================================
 
-Each test checks every window mean against the bench's own pairing of ``y``
-with the sent symbol (or with the decision of the forced lock), and the
-decisions against the sent symbols. The detector stays on whatever the
+Each test checks every window mean, restart and turn against the bench's own
+pairing of ``y`` with the sent symbol (or with the decision of the forced
+lock), and every block MSE. The decisions that differ from the sent symbols
+are counted and printed but not checked. The detector stays on whatever the
 bench shows, so each window repeats the action. A copy of the detector that
 ignores the expected sign fails ``rxeq_lock_cable_s4`` and
-``rxeq_lock_cable_inverted_s5`` (run by hand). The six tests pass in the
-simulator and under Verilator (``make coverage``), which give the same
-window means.
+``rxeq_lock_cable_inverted_s5`` (run by hand). The ten tests passed in
+``make test`` of ad71271, and ``make coverage`` of the same commit ran them
+under Verilator with none failing (README, CI time).
 
 Timing
 ------
@@ -1629,9 +1648,11 @@ Port                      Dir   Function
 ``ffe_load_i``            in    load ``ffe_load_taps_i`` into every FFE
 ``start_done_o``          out   the least-squares start has given its last load in this EQ
 ``timebase_i``            in    ``blk_start`` (deskew delays), ``rate``
-``ctl_i``                 in    ``state``, ``ffe_adapt``, ``dfe_adapt``, ``mu_ffe``, ``mu_dfe``,
-                                ``freeze``, ``tim_mode``, ``dfe_export``, ``pipe_restart``
-``cfg_i``                 in    ``deskew_delay``
+``ctl_i``                 in    ``state``, ``role``, ``ffe_adapt``, ``dfe_adapt``, ``mu_ffe``,
+                                ``mu_dfe``, ``freeze``, ``tim_mode``, ``dfe_export``,
+                                ``pipe_restart``
+``cfg_i``                 in    ``deskew_delay``, ``rx_invert``, ``lms_only`` and
+                                ``shift_track`` of ``gear[GEAR_FFE]`` and ``gear[GEAR_DFE]``
 ========================= ===== ==============================================================
 
 Multipliers
