@@ -196,15 +196,24 @@ The loops run as the control word of the sequencer note gives them:
 The DC estimate has a time constant of 4,096 symbols while it is acquired and
 65,536 symbols in DATA, as in the converter note. In ECHO and NEXT it
 integrates the cancelled signal of each block with the same time constant, as
-the converter's trim does, and the model removes it unrounded. Entry to LISTEN or AGC resets
-the FFE to the unit impulse and the DFE and MSE to zero.
+the converter's trim does, and the model removes it unrounded. Entry to LISTEN,
+and a master's entry to AGC, reset the FFE to the unit impulse and the DFE to
+zero. A slave's entry to AGC keeps the taps that LISTEN trained on pair A and
+on every pair whose short-term MSE is under 0xC000, and restarts the others.
+Every entry to LISTEN or AGC starts the MSE averages from zero.
 
 The MSE averages follow the equalizer note symbol by symbol (``e`` clipped to
 magnitudes below 1, 2^-7 and 2^-13), and the long-term one holds while its pair
 is frozen. In DATA a pair freezes, as the sequencer note gives it, once its
-short-term MSE exceeds its long-term MSE by the reset value of
-``MSE_THRESH.JUMP`` (0.19 squared levels). Its FFE, DFE and canceller updates
-then stop until ``FREEZE.HOLD`` (8) block ends have passed without a new jump.
+block MSE (the mean over 64 symbols) exceeds the larger of 2.75 times its
+long-term MSE and 0x1000 (0.0625 squared levels), the reset values of
+``MSE_THRESH.RATIO`` and ``MSE_THRESH.FLOOR``. Its FFE, DFE and canceller
+updates then stop until ``FREEZE.HOLD`` (8) block ends have passed without a
+new jump, and a pair frozen by a jump also stays frozen while its short-term
+MSE is at or above the EQ exit level. As in the sequencer, a jump disarms the
+pair, and until the pair has thawed and its long-term MSE has caught up with
+its short-term MSE, only a block MSE that is also at or above the EQ exit
+level counts as a jump.
 The model takes the freeze in the equalizer's own time, without the few cycles
 that the sequencer adds. Entry to EXCHANGE exports the DFE taps, which the
 partner then uses as its precoder. In a slave, pair A keeps its main tap at its
@@ -256,7 +265,8 @@ DATA, and the FFE and DFE run theirs from EXCHANGE on, as in the sequencer. The 
 The model's own link runs as a master, with ECHO 512 blocks, NEXT 1,024,
 TIMING 384, EXCHANGE 16 and DATA 256. EQ ends as the sequencer ends it, at the
 first block end where the short-term and the long-term MSE of every pair are
-below the reset value of ``MSE_THRESH.EQ`` (-14.1 dB), and times out after the
+below the reset value of ``MSE_THRESH.EQ`` (-14.1 dB) and the least-squares
+start has given its last load, and times out after the
 reset value of ``LIMIT.BLOCKS`` (4,096 blocks). A link that times out stops there, because the
 block would fall back to full training. The partner sends PAM2 in TIMING, EQ
 and EXCHANGE and precodes DATA with the model's exported taps.
@@ -327,7 +337,7 @@ ahead of its adder tree (receive equalizer note, Formats), and the switch
 ``sums`` holds that truncation, which ``dv/model/test_rxeq.py`` checks against
 an integer form of the datapath. It lowers ``y`` by 2^-9 on average, which
 alone would cost about 0.03 dB of slicer SNR at 52 dB. We replayed the dumps of
-``make test`` of this tree with ``dv/model/formats_study.py --without sums``,
+``make test`` of b2a2733 with ``dv/model/formats_study.py --without sums``,
 which adds a run with every switch on but ``sums``. Against that run the
 formats column moves by -0.08 to +0.08 dB per pair on the 10 m channel at 5G
 (``top_precode_skew_s1``, ``top_model_short_5g_s1`` and
@@ -692,7 +702,7 @@ block's captured state, as described above. The testbench passes the FFE main
 tap of the equalizer package to the model. Each cell gives the block's SNR,
 the double-precision model's, the formats model's and the block's difference
 from the column that the test checks (the double-precision one at 100 m, the
-formats one at 10 m), in dB, from ``make test`` of this tree, with the FFE
+formats one at 10 m), in dB, from ``make test`` of 79cb1d5, with the FFE
 tracking DATA at its reset value of 2^-14 (``GEAR_FFE``).
 
 .. list-table::
@@ -831,7 +841,7 @@ tracking DATA at its reset value of 2^-14 (``GEAR_FFE``).
 
 On the 100 m links every pair is within 0.19 dB of the double-precision model,
 which is the requirement, and within 0.17 dB of the formats model, the 5G
-slaves included. The 10 m pairs of this tree are within 0.33 dB of the
+slaves included. The 10 m pairs of that run are within 0.33 dB of the
 formats model, from 0.31 dB below it (pair 3 of
 ``top_precode_phase_5g_c0_s1``) to 0.33 dB above it (pair 0 of
 ``top_precode_phase_5g_c3_s1``), and from 0.04 dB above to 0.88 dB below
@@ -840,10 +850,11 @@ the double-precision model (pair 3 of ``top_precode_phase_5g_c0_s1``), where
 issue model_high_snr), and the 10 m channel is not the requirement's.
 ``top_parts_10m_5g_s1`` fails on its cancellation, not on the comparison.
 
-Of the tests of this table only ``top_link_master_2g5_s1`` and
-``top_link_master_5g_s1`` were run under Verilator
-(``make coverage COVERAGE_ALL=1``), and they gave the simulator's results
-lines to the last digit.
+``make coverage`` of ad71271 ran every test of this table but
+``top_parts_10m_5g_s1`` under Verilator as well (README, CI time). Only
+``top_link_master_2g5_s1`` and ``top_link_master_5g_s1`` had their results
+lines compared with the simulator's, in ``make coverage COVERAGE_ALL=1`` on
+the RTL and benches of 79cb1d5, and they matched to the last digit.
 
 The comparison can fail. Replayed with 2 LSB RMS of extra noise on every ADC
 sample, a dump of the 2.5G link taken with the equalizer training by LMS alone
