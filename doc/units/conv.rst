@@ -42,8 +42,8 @@ signal. On the 100 m cable that signal has strong low frequencies (see the
 known issue ``plant_through_tail``), so the 4096-symbol average of LISTEN
 wanders by several LSB. The AGC state would remove only part of such an
 estimate, and the rest would stay in the canceller error through ECHO and
-NEXT. The restart does not affect a master, because its estimate is still zero
-on AGC entry.
+NEXT. On a master's first training the restart changes nothing, because its
+estimate is still zero on AGC entry.
 
 Trim in ECHO and NEXT
 ~~~~~~~~~~~~~~~~~~~~~
@@ -166,8 +166,8 @@ every pair loads
 ``G = S * 2^12 / n``
 
 whether or not its bit of ``ctl_i.freeze`` is set, and the divide is a shift. A
-window cut short to another count (a stop or a fallback in mid-window) keeps
-the last gain. A load on ``load_i`` wins over the average.
+window cut short to another count (a stop in mid-window) keeps the last
+gain. A load on ``load_i`` wins over the average.
 
 A frozen pair loads the mean as well. A clip in the last ``FREEZE.HOLD``
 blocks of a window leaves its pair frozen as the mean is taken, and that pair
@@ -339,8 +339,9 @@ with the loop adapting until the average falls:
 
 * a full window of 2 to 32 blocks with pair 1 frozen from a random symbol of
   its last eight blocks until a block after the window, as a clip does,
-* fallbacks after a power of two of 64 to 1,024 symbols and after another
-  count of 65 to 1,984,
+* windows cut as a fallback cuts them, after a power of two of 64 to 1,024
+  symbols and after another count of 65 to 1,984, without the restart of
+  LISTEN that follows in the block,
 * stops after such counts, with every pair frozen in the falling cycle, one of
   them with pair 2 frozen from early in the window.
 
@@ -353,19 +354,19 @@ the unit with the average shifted by one more bit or with the test for a power
 of two broken failed the bench before these cases were added.
 
 ``top_agc_window_5g_s1`` checks the same rule at the top level, on a master at
-5G on the 100 m channel. The bench sums the gain codes that the converter
-takes while ``agc_average`` is high and checks every pair after each window
-end. With the register defaults a pair clipped 57 to 62 blocks into TIMING
-was frozen as the mean of the 2,048 symbols was taken and held it (pair 2 of
-seed 1 at 537, where a copy of the unit that keeps the last gain of a frozen
-pair left 630). A stop
-1,204 symbols into the average left every last gain, and a timeout of TIMING
-at 48 blocks (``LIMIT.BLOCKS``, with short ECHO and NEXT gears) loaded the
-mean of its 1,024 symbols. Under Verilator the test and ``conv_s1`` and
-``conv_s2`` gave the same gains. The
-sequencer bench (``seq_s1``) checks ``agc_average`` against the state table in
-every cycle, and ``model_rxeq`` runs the rule again on the reference model's
-own cancelled signal.
+5G on the 100 m channel. The bench sums the gain codes that the converter takes
+while ``agc_average`` is high and checks every pair after each window end
+against the mean or the last gain. With the register defaults a pair clipped 57
+to 62 blocks into TIMING must be frozen as the mean of the 2,048 symbols is
+taken and must hold it. A stop at a random cycle of the averaging blocks
+follows, and then a timeout of TIMING at 48 blocks (``LIMIT.BLOCKS``, with
+short ECHO and NEXT gears), 16 blocks into the average, after which every pair
+must read a gain of 1.0 in LISTEN. On 3fdb87f, before the gain restart, the
+clipped pair (pair 2 of seed 1) held its mean of 537, where a copy of the unit
+that keeps the last gain of a frozen pair left 630. The sequencer bench
+(``seq_s1``) checks ``agc_average`` against the state table in every cycle, and
+``model_rxeq`` runs the rule again on the reference model's own cancelled
+signal.
 
 The link tests measure the cancellation against the plant's own echo and NEXT
 at the end of NEXT and in DATA (reference model note, section Feeding the model
@@ -373,8 +374,9 @@ from the testbench), and their figures are given in the README (Measured
 results). The plant has no offset, and the master and slave trainings of the
 link tests fail unless the estimate lies within 1/2 LSB of zero after NEXT.
 The trim brings the mean of ``r`` to zero, so the estimate also takes up the
-mean of the canceller's estimate. ``make coverage`` of ad71271 ran ``conv_s1``
-and ``conv_s2`` under Verilator as well, with none failing (README, CI time).
+mean of the canceller's estimate. ``make coverage`` of ad71271 ran ``conv_s1``,
+``conv_s2`` and ``top_agc_window_5g_s1`` under Verilator as well, with none
+failing (README, CI time).
 
 Equalizer input range
 ~~~~~~~~~~~~~~~~~~~~~
@@ -422,7 +424,7 @@ A pair that keeps its last gain instead of the mean, up to 34 % high (as
 with a ``LIMIT.AGC_BLOCKS`` below 2, section Held gain), has a bound of 37.5
 to 37.9 there, but its 10^-12 level is 26.4 to 26.7, so saturation stays
 rarer than 10^-12 per symbol. With s4.11 the 100 m channel at 5G would
-saturate 2e-6 to 3e-6 of the samples at the expected gain.
+saturate 2.2e-6 to 3.4e-6 of the samples at the gain without the margin.
 
 The training signal has a bound of at most 17.2 (9 levels times ``sum|h|`` at
 the held gain), and it passes 16 with a probability under 10^-15 per symbol, so
