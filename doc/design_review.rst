@@ -255,9 +255,10 @@ name were not run for this review.
        partner still transmitted, so the far-end signal became noise in the
        echo error.
      - high
-     - Every fallback silences TX and sends a slave to LISTEN and a master to
-       IDLE. Training starts again only on a command given once the partner is
-       silent. Rate changes apply on entry to LISTEN too.
+     - Every fallback silences TX and sends the block to LISTEN in either
+       role, where a master adapts nothing. Training starts again only on the
+       proceed command, given once the partner is silent. Rate changes apply
+       on entry to LISTEN too.
      - ``seq_s1`` (fallback from every training state to LISTEN)
    * - R13
      - The AGC gain was set on local echo alone and frozen. On a short cable
@@ -417,8 +418,9 @@ name were not run for this review.
        ``AGC_BLOCKS`` and the ECHO and NEXT gear durations are written below
        the blocks already spent in the running state.
      - low
-     - The known issue now gives 64 blocks and 63 %. The converter note is
-       left to its owner. For the writes the specification answers the case:
+     - The known issue (adc_offset) and the converter note (Trim in ECHO and
+       NEXT) now give 64 blocks and 63 %. For the writes the specification
+       answers the case:
        the sequencer tests the value it finds at the next block end, so the
        state ends there.
      - ``conv_s1``, ``conv_s2`` (trim of the rest of the offset),
@@ -702,7 +704,7 @@ name were not run for this review.
        pair of register values gives both sides much room there.
      - medium
      - Not fixed. Listed in the known issues (jump_margin_100m), which gives
-       the margins of this tree.
+       the measured margins.
      - ``top_link_master_5g_long_s1``, ``top_mse_jump_trained_100m_5g_s1``
 
    * - R41
