@@ -564,10 +564,13 @@ on it. We chose each one as follows.
   plain detector zero, 0.38 UI later, the equalizer does not train pair 1
   (Timing recovery, Detector target). Other cables need their own value.
 * ``LIMIT.AGC_BLOCKS`` is 64, the length of both ``GEAR_AGC`` gears (16 x 2
-  blocks each). With 32 the AGC would stop at the end of its first gear of
-  2^-6, so its gain would be one sample of a noisy loop, and on the 100 m
-  channel the pair with the highest gain would saturate the s4.11 equalizer
-  input.
+  blocks each). The gain is then held at its mean over the 32 blocks of the
+  second gear of 2^-8, which lay within 11 % of the gain of a long average in
+  the converter note's replay, and the s5.11 equalizer input is sized so that
+  no DATA sample saturates at a gain within that margin (Converter interface,
+  Held gain and Equalizer input range). With 32 the AGC would stop at the end
+  of its first gear of 2^-6 and hold the mean of that noisier loop over its
+  last 16 blocks, whose spread was not measured.
 * ``AGC.TARGET`` is 0x340 (3.25 equalizer-input units, 13 levels), the value
   that puts the main tap of a slave's pair A at 1.0 on the 100 m channel at 5G.
   Other cables need their own value (Receive equalizer, Start-up). A master
@@ -599,7 +602,7 @@ on it. We chose each one as follows.
   10 m link, and a pair whose ADC was held at mid-scale for two blocks
   reached 0x56A7 on the 100 m link and 0x422D on the 10 m link. That put the
   floor under 0x108B and the ratio at most 2.77. The margins and lost-signal
-  levels of ``make test`` of this tree are given in the interface
+  levels that ``make test`` measures are given in the interface
   specification (MSE and freeze). No value of these two fields gives both
   6 dB to an event and much room to the scatter of pair 1 of the 100 m link
   at 5G (known issues, jump_margin_100m).
