@@ -503,11 +503,13 @@ runs:
   exponent limit are checked. A copy of the RTL without the sum limit failed
   ``snap_5g_s1`` and ``snap_random_s4``. Rows 1 to 3 of most records are
   narrowed by up to 5 bits more, and the bench fails unless some rows are
-  shifted beyond their record and some reach their row limit (24 to 112 rows
-  per capture in the four tests, 13 to 60 of them at the limit). A copy
-  without the sign carries of the magnitude sum failed all four ``snap_*``
-  tests, and a copy of the load that applied only the shift of row 2 failed
-  ``snap_5g_s1`` and ``canceller_snap_5g_s1``. The bench answers each job
+  shifted beyond their record and some reach their row limit. On d1b34a5,
+  whose test list had only ``snap_5g_s1`` to ``snap_random_s4``, a capture
+  of those four tests shifted 24 to 112 rows beyond their record, 13 to 60
+  of them to their row limit. A copy of that RTL without the sign carries of
+  the magnitude sum failed all four, and a copy of the load that applied
+  only the shift of row 2 failed ``snap_5g_s1`` and
+  ``canceller_snap_5g_s1``. The bench answers each job
   one block later as the transform unit would, with the two streams
   interleaved in bit-reversed order, and checks that every active lane got one
   job and that the number of blocks with two jobs follows the join,
