@@ -248,8 +248,7 @@ Trim in ECHO and NEXT), because the estimate of AGC keeps an error of its own. B
 that pair under 50 dB at the end of NEXT. `LIMIT.AGC_BLOCKS` is 64 after reset, so that the
 AGC's adaptation in TIMING runs both of its gears, and the gain is then held at its mean over
 the second gear (converter note, Held gain), because the last gain of that gear is
-still 10 to 12 % rms from the gain of a long average. A gain from the first gear's noisy loop
-alone lets the pair with the highest gain saturate the equalizer input. The 100 m links at 5G,
+still 10 to 12 % rms from the gain of a long average. The 100 m links at 5G,
 the 200,000-symbol run and the slaves at +100 ppm and 0 ppm (seed 3) included, make no symbol
 error.
 
