@@ -19,7 +19,7 @@ slave_pair_a_gain             A slave's pair A keeps its FFE main tap at 1.0, so
 slave_eq_tracking             Until the partner's signal reaches the detector at the start of TIMING the Mueller-Muller part is zero, and the target alone moves the phase early, by about 0.2 UI in the first 1,000 symbols at 5G. The trim of TIMING takes it back within about 6,000 symbols (timing note, The phase trim of TIMING).
 synth                         make synth of 264f6d4 (this tree's RTL), with clock gates inferred in synthesis, meets 400 MHz with 45.6 ps of setup slack (the exponent alignment of the filter bank), but only with synthesis built for 85 % of the period and a fan-out limit of 16. At the default aim the RTL missed by 25 to 40 ps in the single-cycle multipliers of the transform unit, filter bank and update, which cannot be split further without changing the canceller latency. The slack of a unit moves far between runs when the text of another unit changes: the filter bank's path met with 105.8 ps on fa26cfb with the same RTL, and the equalizer solver's output conversion (out_q through the shift to wide_q) missed by 92.0 ps on 9d436e3 with its RTL unchanged. A path that has met once can therefore miss after an unrelated change, and the long combinational paths of the solver are the likeliest to.
 pnr                           Layout runs unit by unit with port delays in place of the neighbours (README, Layout), so no run times a path between two units or the reset net from the synchronizer to the units (reset_tree_timing). Every unit was laid out from this tree's RTL and passes with no router DRC or antenna fault and positive recovery and removal slack at both corners, with 2.4 to 16.0 ps of hold slack, of which the deskew keeps only 2.4 ps, the precoder 5.7 ps and the sequencer 6.5 ps. u_update keeps 94.4 ps of setup slack, from its snap_job_i port (30 % of the period outside the unit) into its store interface. make eq proved every routed netlist equal to the RTL of this tree, with unknowns of the reference taken as free, and the proof of u_regs leaves its clock crossings unchecked. The reference tool warns that the error delay line read of u_ecsum and the tap read of the equalizer's identification (abt_rxeq_ident.sv) can pass the end of their arrays. make gls runs the netlist of make synth of 264f6d4 in the simulator only, because under Verilator, with its memory held to 6 GB on the shared machine, the build ran out of memory 32 s into reading the netlist (no larger build was tried), and x_init refuses a two-state start in any case. The routed netlists have not been simulated.
-ci_time                       The CI run aims at half an hour, and lint, test and elab at ten minutes. .ci/run on a clean clone of ad71271 with an empty HOME passed in 3,141 s on 8 cores with nothing else running for most of it, bound by make coverage (3,140 s, of which 902 s the build of the top-level bench), with make test at 1,560 s, so both aims are missed.
+ci_time                       The CI run aims at half an hour, and lint, test and elab at ten minutes. .ci/run on a clean clone of 85644b9 with an empty HOME passed in 6,647 s on 8 cores, bound by make coverage (6,646 s, of which 1,610 s the build of the top-level bench), with make test at 3,691 s at a load of up to about 55, so both aims are missed. A run of ad71271 on a quieter machine took 3,141 s, and a run of 1a88724 on this machine failed when the top-level build reached the runner's earlier limit of 1,800 s.
 plant_through_tail            The through responses of the channel files stop at 256 taps (128 at 2.5G) and drop the transformer's slow undershoot, whose sum is -4.3 times the main cursor at 5G. The plant's far-end path therefore passes DC, and the baseline wander of the full response (-18.7 dB of the main cursor at 5G, -20.4 dB at 2.5G) never reaches the design. Fractional sampling phases are the band-limited interpolation of symbol-spaced taps, with no excess bandwidth. The plant can add a slow disturbance to one pair's receive signal from a given symbol of DATA on (plusargs wander_pair, wander_kind of sine or lowpass, wander_lsb, wander_period and wander_from), and no test of the lists turns it on. Run by hand on this tree (+TEST=wander_lift, 100 m link at 5G, seed 1, wander on pair 1, slicer MSE over 4,096 symbols against the mean of two windows without it, which differed by up to 0.3 dB), a sine of 4 ADC LSB lifted pair 1 by -0.06, 0.22 and -0.11 dB at periods of 256, 1,024 and 4,096 symbols and one of 128 LSB by 7.12, 2.72 and 0.70 dB, one-pole low-pass noise of 8 LSB rms lifted it by 5.29, 2.19 and 0.65 dB at wander_period of 256, 1,024 and 4,096 symbols (three symbol errors at 256 symbols), and a sine of 256 LSB at periods of 512 to 2,048 symbols made 191 to 345 symbol errors per window and the link left DATA.
 adc_offset                    The ADC model has no offset, so no top-level test checks that DC removal settles a real offset. With a time constant of 4,096 symbols the 64 AGC blocks (4,096 symbols) remove only about 63 % of it, and the trim of ECHO and NEXT settles the rest (checked in conv_s1 and conv_s2), with that offset in the canceller error early in ECHO.
 data_tracking_gain            In DATA the canceller adapts each bin at the tracking step times the FFE's gain in that bin, so bins where that gain is small track slowly and a bin with zero gain not at all. With taps -0.6, 1, -0.6 and step shift 3 the bins below the zero crossing rose only from 19.4 to 29.1 dB in 1,000 blocks (canceller_chain_data_dc_5g_s5, make test of 22914e4). How much the rotation gives the 100 m link in DATA has not been measured, because no run of that link without it was made.

@@ -102,20 +102,20 @@ JOBS slots are shared by the tests and the compile jobs of every build.
 
 ### CI time
 
-The whole `.ci/run` passed on a clean clone of commit ad71271, whose RTL, benches and flow
-settings are those of this tree (after it come only these figures), with an empty HOME in
-3,141 s on 8 cores, which misses the aim of half an hour. Nothing else ran on the machine for
-most of the run, and its one-minute load read 5 to 32.
+The whole `.ci/run` passed on a clean clone of commit 85644b9, whose RTL, benches and flow
+settings are those of this tree (after it come only documents), with an empty HOME in 6,647 s
+on 8 cores, which misses the aim of half an hour. Nothing else ran on the machine, and its
+one-minute load read up to about 55 while `make test` ran beside the coverage builds.
 
 | target | seconds |
 |---|---|
-| `lint` | 10 |
-| `elab` | 1 |
-| `test` | 1,560 |
-| `formal` | 195 |
-| `mutants` | 132 |
-| `coverage` | 3,140 |
-| whole run | 3,141 |
+| `lint` | 18 |
+| `elab` | 4 |
+| `test` | 3,691 |
+| `formal` | 290 |
+| `mutants` | 233 |
+| `coverage` | 6,646 |
+| whole run | 6,647 |
 
 In that run `make test` passed 291 tests and failed the two of the known issues
 (`top_parts_10m_5g_s1` and `model_rxeq_lock`), `make formal` passed all 10 checks (nine proofs and one cover), `make
@@ -124,9 +124,9 @@ mutants` killed 50 of the 60 rows of its table, found four resolved in
 coverage` measured 97.17 % of lines (1,202 of 1,237) and 95.67 % of branches (1,502 of 1,570)
 with every cover point hit and no problem.
 
-The coverage run is bound by the top-level bench, whose single build took 902 s and whose 136
-tests took 17,575 s of Verilator time over the 8 slots (the longest 664 s) in the run of
-ad71271 (the test list holds 137 top-level tests, and `top_parts_10m_5g_s1` is left out as a
+The coverage run is bound by the top-level bench, whose single build took 1,610 s and whose 136
+tests took 38,266 s of Verilator time over the 8 slots (the longest 1,340 s) in the run of
+85644b9 (902 s and 17,575 s in a run of ad71271 on a quieter machine) (the test list holds 137 top-level tests, and `top_parts_10m_5g_s1` is left out as a
 known issue). The runner stops a build after an hour, which only a hung compiler reaches. The unit benches
 build in a few minutes and run their tests in seconds. The end of the coverage report gives the
 seconds of every bench.
