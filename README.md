@@ -126,8 +126,9 @@ with every cover point hit and no problem.
 
 The coverage run is bound by the top-level bench, whose single build took 1,610 s and whose 136
 tests took 38,266 s of Verilator time over the 8 slots (the longest 1,340 s) in the run of
-85644b9 (902 s and 17,575 s in a run of ad71271 on a quieter machine) (the test list holds 137 top-level tests, and `top_parts_10m_5g_s1` is left out as a
-known issue). The runner stops a build after an hour, which only a hung compiler reaches. The unit benches
+85644b9. The test list holds 137 top-level tests, and `top_parts_10m_5g_s1` is left out as a
+known issue. A run of ad71271 on a quieter machine built the bench in 902 s and ran its tests in
+17,575 s. The runner stops a build after an hour, which only a hung compiler reaches. The unit benches
 build in a few minutes and run their tests in seconds. The end of the coverage report gives the
 seconds of every bench.
 
